@@ -1,0 +1,986 @@
+// Shared constants, encodings, host-memory layouts and inter-unit types
+package cps_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Widths and fixed sizes
+  // ---------------------------------------------------------------------------
+  localparam int unsigned DataW = 512;
+  localparam int unsigned KeepW = DataW / 8;
+  localparam int unsigned BeatBytes = DataW / 8;
+  localparam int unsigned BeatOffW = $clog2(BeatBytes);
+  localparam int unsigned HostAddrW = 64;
+  localparam int unsigned AxiIdW = 5;
+  localparam int unsigned AxiLenW = 8;
+  localparam int unsigned LiteAddrW = 16;
+  localparam int unsigned LiteDataW = 32;
+
+  localparam int unsigned PsnW = 24;
+  localparam int unsigned MsnW = 24;
+  localparam int unsigned WireQpnW = 24;
+  localparam int unsigned QpnW = 16;
+  localparam int unsigned CqnW = 16;
+  localparam int unsigned SrqnW = 16;
+  localparam int unsigned AhnW = 16;
+  localparam int unsigned PdW = 16;
+  localparam int unsigned KeyW = 32;
+  localparam int unsigned KeyIdxW = 24;
+  localparam int unsigned PkeyW = 16;
+  localparam int unsigned QkeyW = 32;
+  localparam int unsigned LidW = 16;
+  localparam int unsigned GidW = 128;
+  localparam int unsigned RingIdxW = 16;
+  localparam int unsigned MsgLenW = 32;
+  localparam int unsigned PktLenW = 13;
+  localparam int unsigned EpochW = 8;
+  localparam int unsigned ImmW = 32;
+  localparam int unsigned AtomicW = 64;
+  localparam int unsigned TickW = 16;
+
+  localparam int unsigned CtxBankW = 256;
+  localparam int unsigned CtxBanks = 3;
+  localparam int unsigned CtxLineW = CtxBankW * CtxBanks;
+
+  localparam int unsigned MaxMtuBytes = 4096;
+  localparam int unsigned MaxInlineBytes = 64;
+  localparam int unsigned PsnWindow = 256;
+  localparam int unsigned AckReqInterval = 64;
+  localparam int unsigned SentWqeLimit = 8;
+  localparam int unsigned PrefetchWqes = 2;
+  localparam int unsigned WqeStoreEntries = 160;
+  localparam int unsigned WqeStoreIdxW = $clog2(WqeStoreEntries);
+  localparam int unsigned ResidencyQuantum = 16;
+
+  localparam int unsigned GidEntries = 16;
+  localparam int unsigned GidIdxW = $clog2(GidEntries);
+  localparam int unsigned PkeyEntries = 16;
+  localparam int unsigned PkeyIdxW = $clog2(PkeyEntries);
+
+  localparam int unsigned RxBufWords = 256;
+  localparam int unsigned RxBufAddrW = $clog2(RxBufWords);
+  localparam int unsigned RxPktSlots = 64;
+  localparam int unsigned RxPktIdxW = $clog2(RxPktSlots);
+
+  localparam int unsigned LandSlots = 384;
+  localparam int unsigned LandSlotW = $clog2(LandSlots);
+  localparam int unsigned LandReserveSlots = MaxMtuBytes / BeatBytes + 1;
+  localparam int unsigned PayTickets = 128;
+  localparam int unsigned PayTicketW = $clog2(PayTickets);
+  localparam int unsigned ReadTags = 32;
+  localparam int unsigned MaxBurstBeats = 64;
+
+  localparam int unsigned AhCacheEntries = 32;
+  localparam int unsigned KeyCacheEntries = 32;
+  localparam int unsigned RecvWqeCacheEntries = 32;
+  localparam int unsigned ReadWindowEntries = 32;
+  localparam int unsigned ReplayEntries = 16;
+  localparam int unsigned AtomicLockEntries = 8;
+  localparam int unsigned TimerBuckets = 32;
+
+  // Host-memory strides in bytes
+  localparam int unsigned QpcStride = 128;
+  localparam int unsigned CqcStride = 32;
+  localparam int unsigned SrqcStride = 32;
+  localparam int unsigned AhStride = 32;
+  localparam int unsigned SendWqeStride = 128;
+  localparam int unsigned RecvWqeStride = 32;
+  localparam int unsigned CqeStride = 32;
+  localparam int unsigned KeyStride = 64;
+  localparam int unsigned PteStride = 8;
+  localparam int unsigned RespRingStride = 32;
+  localparam int unsigned DeferStride = 4;
+  localparam int unsigned EventStride = 16;
+
+  // ---------------------------------------------------------------------------
+  // IBA encodings (opcodes and AETH syndromes as named in scapy's RoCE layer
+  // and tshark's InfiniBand dissector)
+  // ---------------------------------------------------------------------------
+  typedef logic [7:0] ib_opcode_t;
+
+  localparam logic [2:0] TransRc = 3'b000;
+  localparam logic [2:0] TransUc = 3'b001;
+  localparam logic [2:0] TransRd = 3'b010;
+  localparam logic [2:0] TransUd = 3'b011;
+
+  localparam logic [4:0] OpSendFirst = 5'h00;
+  localparam logic [4:0] OpSendMiddle = 5'h01;
+  localparam logic [4:0] OpSendLast = 5'h02;
+  localparam logic [4:0] OpSendLastImm = 5'h03;
+  localparam logic [4:0] OpSendOnly = 5'h04;
+  localparam logic [4:0] OpSendOnlyImm = 5'h05;
+  localparam logic [4:0] OpWriteFirst = 5'h06;
+  localparam logic [4:0] OpWriteMiddle = 5'h07;
+  localparam logic [4:0] OpWriteLast = 5'h08;
+  localparam logic [4:0] OpWriteLastImm = 5'h09;
+  localparam logic [4:0] OpWriteOnly = 5'h0a;
+  localparam logic [4:0] OpWriteOnlyImm = 5'h0b;
+  localparam logic [4:0] OpReadRequest = 5'h0c;
+  localparam logic [4:0] OpReadRespFirst = 5'h0d;
+  localparam logic [4:0] OpReadRespMiddle = 5'h0e;
+  localparam logic [4:0] OpReadRespLast = 5'h0f;
+  localparam logic [4:0] OpReadRespOnly = 5'h10;
+  localparam logic [4:0] OpAcknowledge = 5'h11;
+  localparam logic [4:0] OpAtomicAck = 5'h12;
+  localparam logic [4:0] OpCompareSwap = 5'h13;
+  localparam logic [4:0] OpFetchAdd = 5'h14;
+  localparam logic [4:0] OpSendLastInv = 5'h16;
+  localparam logic [4:0] OpSendOnlyInv = 5'h17;
+
+  // AETH syndrome: bits 7:5 select the kind, bits 4:0 carry credits,
+  // the RNR timer or the NAK code
+  localparam logic [2:0] AethAck = 3'b000;
+  localparam logic [2:0] AethRnrNak = 3'b001;
+  localparam logic [2:0] AethNak = 3'b011;
+
+  localparam logic [4:0] NakPsnSeqError = 5'd0;
+  localparam logic [4:0] NakInvalidRequest = 5'd1;
+  localparam logic [4:0] NakRemoteAccess = 5'd2;
+  localparam logic [4:0] NakRemoteOperational = 5'd3;
+  localparam logic [4:0] NakInvalidRdRequest = 5'd4;
+
+  localparam logic [4:0] CreditInvalid = 5'h1f;
+
+  // LRH, GRH and BTH constants
+  localparam logic [3:0] LrhLver = 4'h0;
+  localparam logic [1:0] LnhIbaLocal = 2'b10;
+  localparam logic [1:0] LnhIbaGlobal = 2'b11;
+  localparam logic [3:0] GrhIpVer = 4'h6;
+  localparam logic [7:0] GrhNextHdrIba = 8'h1b;
+  localparam logic [3:0] BthTver = 4'h0;
+
+  localparam int unsigned LrhBytes = 8;
+  localparam int unsigned GrhBytes = 40;
+  localparam int unsigned BthBytes = 12;
+  localparam int unsigned RethBytes = 16;
+  localparam int unsigned DethBytes = 8;
+  localparam int unsigned AtomicEthBytes = 28;
+  localparam int unsigned AethBytes = 4;
+  localparam int unsigned AtomicAckEthBytes = 8;
+  localparam int unsigned ImmDtBytes = 4;
+  localparam int unsigned IethBytes = 4;
+  localparam int unsigned IcrcBytes = 4;
+
+  // Wire header layouts. These are network byte order, so field order here is
+  // the order on the wire (first field first), and a header is laid into a
+  // beat with its first byte at tdata[7:0].
+  typedef struct packed {
+    logic [3:0] vl;
+    logic [3:0] lver;
+    logic [3:0] sl;
+    logic [1:0] rsvd0;
+    logic [1:0] lnh;
+    logic [LidW-1:0] dlid;
+    logic [4:0] rsvd1;
+    logic [10:0] pkt_len;
+    logic [LidW-1:0] slid;
+  } lrh_t;
+
+  typedef struct packed {
+    logic [3:0] ip_ver;
+    logic [7:0] tclass;
+    logic [19:0] flow_label;
+    logic [15:0] pay_len;
+    logic [7:0] next_hdr;
+    logic [7:0] hop_limit;
+    logic [GidW-1:0] sgid;
+    logic [GidW-1:0] dgid;
+  } grh_t;
+
+  typedef struct packed {
+    ib_opcode_t opcode;
+    logic se;
+    logic mig_req;
+    logic [1:0] pad_cnt;
+    logic [3:0] tver;
+    logic [PkeyW-1:0] pkey;
+    logic [7:0] rsvd0;
+    logic [WireQpnW-1:0] dest_qp;
+    logic ack_req;
+    logic [6:0] rsvd1;
+    logic [PsnW-1:0] psn;
+  } bth_t;
+
+  typedef struct packed {
+    logic [63:0] va;
+    logic [KeyW-1:0] rkey;
+    logic [31:0] dma_len;
+  } reth_t;
+
+  typedef struct packed {
+    logic [QkeyW-1:0] qkey;
+    logic [7:0] rsvd;
+    logic [WireQpnW-1:0] src_qp;
+  } deth_t;
+
+  typedef struct packed {
+    logic [63:0] va;
+    logic [KeyW-1:0] rkey;
+    logic [AtomicW-1:0] swap_add;
+    logic [AtomicW-1:0] compare;
+  } atomic_eth_t;
+
+  typedef struct packed {
+    logic [7:0] syndrome;
+    logic [MsnW-1:0] msn;
+  } aeth_t;
+
+  // ---------------------------------------------------------------------------
+  // Engine encodings
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    QpsReset = 3'd0,
+    QpsInit  = 3'd1,
+    QpsRtr   = 3'd2,
+    QpsRts   = 3'd3,
+    QpsSqd   = 3'd4,
+    QpsSqe   = 3'd5,
+    QpsErr   = 3'd6
+  } qp_state_e;
+
+  typedef enum logic [1:0] {
+    SvcRc = 2'd0,
+    SvcUc = 2'd1,
+    SvcUd = 2'd2
+  } svc_e;
+
+  // IBA MTU code: 1 = 256 B up to 5 = 4096 B
+  typedef logic [2:0] mtu_code_t;
+
+  typedef enum logic [3:0] {
+    WqeSend     = 4'd0,
+    WqeSendImm  = 4'd1,
+    WqeSendInv  = 4'd2,
+    WqeWrite    = 4'd3,
+    WqeWriteImm = 4'd4,
+    WqeRead     = 4'd5,
+    WqeCmpSwap  = 4'd6,
+    WqeFetchAdd = 4'd7,
+    WqeLocalInv = 4'd8
+  } wqe_op_e;
+
+  typedef enum logic [7:0] {
+    CqeOpSend         = 8'd0,
+    CqeOpWrite        = 8'd1,
+    CqeOpRead         = 8'd2,
+    CqeOpCmpSwap      = 8'd3,
+    CqeOpFetchAdd     = 8'd4,
+    CqeOpLocalInv     = 8'd5,
+    CqeOpRecv         = 8'h80,
+    CqeOpRecvWriteImm = 8'h81
+  } cqe_op_e;
+
+  // Completion status values follow the ibverbs numbering
+  typedef enum logic [7:0] {
+    StSuccess        = 8'd0,
+    StLocLenErr      = 8'd1,
+    StLocQpOpErr     = 8'd2,
+    StLocProtErr     = 8'd4,
+    StWrFlushErr     = 8'd5,
+    StBadRespErr     = 8'd7,
+    StLocAccessErr   = 8'd8,
+    StRemInvReqErr   = 8'd9,
+    StRemAccessErr   = 8'd10,
+    StRemOpErr       = 8'd11,
+    StRetryExcErr    = 8'd12,
+    StRnrRetryExcErr = 8'd13
+  } cqe_status_e;
+
+  // Access rights, as held in a key entry and as asked for by a lookup
+  typedef struct packed {
+    logic remote_atomic;
+    logic remote_read;
+    logic remote_write;
+    logic local_write;
+  } access_t;
+
+  typedef enum logic [1:0] {
+    KeyStateFree    = 2'd0,
+    KeyStateValid   = 2'd1,
+    KeyStateInvalid = 2'd2
+  } key_state_e;
+
+  typedef enum logic [2:0] {
+    KeyOk         = 3'd0,
+    KeyErrIndex   = 3'd1,
+    KeyErrState   = 3'd2,
+    KeyErrPd      = 3'd3,
+    KeyErrRights  = 3'd4,
+    KeyErrBounds  = 3'd5,
+    KeyErrKeyByte = 3'd6
+  } key_status_e;
+
+  // ---------------------------------------------------------------------------
+  // Host-memory layouts, little-endian. The last field of each struct is at
+  // byte 0, so struct bit i is bit (i mod 8) of byte (i / 8).
+  // ---------------------------------------------------------------------------
+
+  // QP context, common bank (bytes 0-31 of the 128 B entry)
+  typedef struct packed {
+    logic [22:0] rsvd;
+    logic [4:0] resp_res_used;
+    logic [4:0] min_rnr_timer;
+    logic sig_all;
+    logic in_defer_ring;
+    logic use_srq;
+    logic [SrqnW-1:0] srqn;
+    logic [CqnW-1:0] send_cqn;
+    logic [CqnW-1:0] recv_cqn;
+    logic [RingIdxW-1:0] rq_ci;
+    logic [RingIdxW-1:0] rq_pi;
+    logic [4:0] rq_log_size;
+    logic [HostAddrW-1:5] rq_base;
+    logic [EpochW-1:0] epoch;
+    logic [PdW-1:0] pd;
+    logic [AhnW-1:0] ahn;
+    logic [WireQpnW-1:0] remote_qpn;
+    logic [PkeyIdxW-1:0] pkey_index;
+    mtu_code_t mtu;
+    svc_e svc;
+    qp_state_e state;
+  } qpc_common_t;
+
+  // QP context, requester bank (bytes 32-63)
+  typedef struct packed {
+    logic [12:0] rsvd;
+    logic [TickW-1:0] expiry_tick;
+    logic timer_armed;
+    logic rnr_wait;
+    logic [4:0] timeout;
+    logic [2:0] rnr_retry_left;
+    logic [2:0] retry_left;
+    logic [2:0] rnr_retry_init;
+    logic [2:0] retry_init;
+    logic [3:0] max_rd_atomic;
+    logic [4:0] rd_atomic_out;
+    logic [8:0] act_idx;
+    logic active;
+    logic [MsgLenW-2:0] send_offset;
+    logic [RingIdxW-1:0] send_idx;
+    logic [PsnW-1:0] una_psn;
+    logic [PsnW-1:0] next_psn;
+    logic [RingIdxW-1:0] sq_ci;
+    logic [RingIdxW-1:0] sq_pi;
+    logic [4:0] sq_log_size;
+    logic [HostAddrW-1:7] sq_base;
+  } qpc_req_t;
+
+  // QP context, responder bank (bytes 64-95)
+  typedef struct packed {
+    logic [4:0] rsvd;
+    logic [7:0] owed_syndrome;
+    logic owed_ack;
+    logic nak_suppress;
+    logic rnr_suppress;
+    logic [1:0] place_kind;
+    logic [QkeyW-1:0] qkey;
+    logic [MsgLenW-2:0] recv_bytes;
+    logic [MsgLenW-2:0] place_remain;
+    logic [KeyW-1:0] place_key;
+    logic [63:0] place_va;
+    logic [MsnW-1:0] msn;
+    logic [PsnW-1:0] epsn;
+  } qpc_resp_t;
+
+  typedef struct packed {
+    qpc_resp_t resp;
+    qpc_req_t req;
+    qpc_common_t common;
+  } qpc_t;
+
+  localparam logic [1:0] PlaceIdle = 2'd0;
+  localparam logic [1:0] PlaceSend = 2'd1;
+  localparam logic [1:0] PlaceWrite = 2'd2;
+
+  // CQ context (32 B)
+  typedef struct packed {
+    logic [132:0] rsvd;
+    logic [7:0] eqn;
+    logic [1:0] arm;
+    logic in_error;
+    logic [RingIdxW-1:0] disc_count;
+    logic [RingIdxW-1:0] ci;
+    logic [RingIdxW-1:0] pi;
+    logic [4:0] log_size;
+    logic [HostAddrW-1:5] base;
+  } cqc_t;
+
+  localparam logic [1:0] CqArmNone = 2'd0;
+  localparam logic [1:0] CqArmAny = 2'd1;
+  localparam logic [1:0] CqArmSolicited = 2'd2;
+
+  // SRQ context (32 B)
+  typedef struct packed {
+    logic [126:0] rsvd;
+    logic valid;
+    logic [PdW-1:0] pd;
+    logic [RingIdxW-1:0] limit;
+    logic [RingIdxW-1:0] ci;
+    logic [RingIdxW-1:0] pi;
+    logic [4:0] log_size;
+    logic [HostAddrW-1:5] base;
+  } srqc_t;
+
+  // Address handle (32 B)
+  typedef struct packed {
+    logic [56:0] rsvd;
+    logic [7:0] hop_limit;
+    logic [7:0] tclass;
+    logic [19:0] flow_label;
+    logic [GidW-1:0] dgid;
+    logic [GidIdxW-1:0] sgid_index;
+    logic grh;
+    logic [2:0] rsvd1;
+    logic [6:0] src_path_bits;
+    logic [3:0] sl;
+    logic [LidW-1:0] dlid;
+  } ah_t;
+
+  // Send WQE (64 B), followed in the ring by a 64 B inline payload slot
+  typedef struct packed {
+    logic [15:0] rsvd0;
+    logic [AhnW-1:0] ud_ahn;
+    logic [QkeyW-1:0] ud_qkey;
+    logic [7:0] rsvd1;
+    logic [WireQpnW-1:0] ud_remote_qpn;
+    logic [AtomicW-1:0] compare;
+    logic [AtomicW-1:0] swap_add;
+    logic [63:0] raddr;
+    logic [KeyW-1:0] rkey;
+    logic [63:0] laddr;
+    logic [KeyW-1:0] lkey;
+    logic [ImmW-1:0] imm_inv;
+    logic [MsgLenW-1:0] length;
+    logic [15:0] rsvd2;
+    logic fence;
+    logic inline_data;
+    logic solicited;
+    logic signaled;
+    logic [3:0] rsvd3;
+    logic [3:0] rsvd4;
+    wqe_op_e opcode;
+  } send_wqe_t;
+
+  // Receive WQE (32 B), one scatter entry
+  typedef struct packed {
+    logic [127:0] rsvd;
+    logic [MsgLenW-1:0] length;
+    logic [KeyW-1:0] lkey;
+    logic [63:0] laddr;
+  } recv_wqe_t;
+
+  // CQE (32 B). The owner bit flips on every pass of the ring.
+  typedef struct packed {
+    logic owner;
+    logic [6:0] rsvd0;
+    logic [71:0] rsvd1;
+    logic [3:0] rsvd2;
+    logic [PkeyIdxW-1:0] pkey_index;
+    logic [3:0] sl;
+    logic [3:0] rsvd3;
+    logic [LidW-1:0] slid;
+    logic [WireQpnW-1:0] src_qp;
+    logic [ImmW-1:0] imm_inv;
+    logic [MsgLenW-1:0] byte_len;
+    logic [RingIdxW-1:0] wqe_idx;
+    logic [QpnW-1:0] qpn;
+    logic [3:0] rsvd4;
+    logic solicited;
+    logic is_recv;
+    logic inv_valid;
+    logic imm_valid;
+    cqe_status_e status;
+    cqe_op_e opcode;
+  } cqe_t;
+
+  // Memory key table entry (64 B)
+  typedef struct packed {
+    logic [263:0] rsvd;
+    logic [63:0] pt_addr;
+    logic [63:0] length;
+    logic [63:0] base_va;
+    logic [7:0] generation;
+    logic [6:0] rsvd1;
+    logic page_2m;
+    logic [3:0] rsvd2;
+    access_t rights;
+    logic [5:0] rsvd3;
+    key_state_e state;
+    logic [PdW-1:0] pd;
+    logic [7:0] key_byte;
+  } key_entry_t;
+
+  // Page-table entry (8 B): physical address of the page, low bits zero
+  typedef logic [63:0] pte_t;
+
+  // Event queue entry (16 B)
+  typedef struct packed {
+    logic owner;
+    logic [62:0] rsvd;
+    logic [31:0] rsvd1;
+    logic [23:0] number;
+    logic [7:0] event_type;
+  } event_t;
+
+  // Deferred ring entry (4 B)
+  typedef struct packed {
+    logic [15:0] rsvd;
+    logic [QpnW-1:0] qpn;
+  } defer_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite register map (byte offsets)
+  // ---------------------------------------------------------------------------
+  localparam logic [LiteAddrW-1:0] RegId = 16'h0000;
+  localparam logic [LiteAddrW-1:0] RegCtrl = 16'h0004;
+  localparam logic [LiteAddrW-1:0] RegStatus = 16'h0008;
+  localparam logic [LiteAddrW-1:0] RegPortLid = 16'h0010;
+  localparam logic [LiteAddrW-1:0] RegQpLimit = 16'h0014;
+  localparam logic [LiteAddrW-1:0] RegTimerTick = 16'h0018;
+  localparam logic [LiteAddrW-1:0] RegRecoveryLead = 16'h001c;
+  localparam logic [LiteAddrW-1:0] RegQpcBaseLo = 16'h0040;
+  localparam logic [LiteAddrW-1:0] RegQpcBaseHi = 16'h0044;
+  localparam logic [LiteAddrW-1:0] RegCqcBaseLo = 16'h0048;
+  localparam logic [LiteAddrW-1:0] RegCqcBaseHi = 16'h004c;
+  localparam logic [LiteAddrW-1:0] RegSrqcBaseLo = 16'h0050;
+  localparam logic [LiteAddrW-1:0] RegSrqcBaseHi = 16'h0054;
+  localparam logic [LiteAddrW-1:0] RegAhBaseLo = 16'h0058;
+  localparam logic [LiteAddrW-1:0] RegAhBaseHi = 16'h005c;
+  localparam logic [LiteAddrW-1:0] RegKeyBaseLo = 16'h0060;
+  localparam logic [LiteAddrW-1:0] RegKeyBaseHi = 16'h0064;
+  localparam logic [LiteAddrW-1:0] RegRespRingBaseLo = 16'h0068;
+  localparam logic [LiteAddrW-1:0] RegRespRingBaseHi = 16'h006c;
+  localparam logic [LiteAddrW-1:0] RegDeferSendBaseLo = 16'h0070;
+  localparam logic [LiteAddrW-1:0] RegDeferSendBaseHi = 16'h0074;
+  localparam logic [LiteAddrW-1:0] RegDeferReadBaseLo = 16'h0078;
+  localparam logic [LiteAddrW-1:0] RegDeferReadBaseHi = 16'h007c;
+  localparam logic [LiteAddrW-1:0] RegEqBaseLo = 16'h0080;
+  localparam logic [LiteAddrW-1:0] RegEqBaseHi = 16'h0084;
+  localparam logic [LiteAddrW-1:0] RegEqCtrl = 16'h0088;
+  localparam logic [LiteAddrW-1:0] RegMsiAddrLo = 16'h0090;
+  localparam logic [LiteAddrW-1:0] RegMsiAddrHi = 16'h0094;
+  localparam logic [LiteAddrW-1:0] RegMsiData = 16'h0098;
+  localparam logic [LiteAddrW-1:0] RegGidBase = 16'h0100;
+  localparam logic [LiteAddrW-1:0] RegPkeyBase = 16'h0200;
+  localparam logic [LiteAddrW-1:0] RegSqDoorbell = 16'h0400;
+  localparam logic [LiteAddrW-1:0] RegRqDoorbell = 16'h0404;
+  localparam logic [LiteAddrW-1:0] RegSrqDoorbell = 16'h0408;
+  localparam logic [LiteAddrW-1:0] RegCqDoorbell = 16'h040c;
+  localparam logic [LiteAddrW-1:0] RegCqArm = 16'h0410;
+  localparam logic [LiteAddrW-1:0] RegCmdOpcode = 16'h0500;
+  localparam logic [LiteAddrW-1:0] RegCmdObject = 16'h0504;
+  localparam logic [LiteAddrW-1:0] RegCmdParamLo = 16'h0508;
+  localparam logic [LiteAddrW-1:0] RegCmdParamHi = 16'h050c;
+  localparam logic [LiteAddrW-1:0] RegCmdStatus = 16'h0510;
+  localparam logic [LiteAddrW-1:0] RegCounterBase = 16'h0800;
+
+  localparam logic [31:0] EngineId = 32'h4350_0100;
+
+  typedef enum logic [7:0] {
+    CmdNop        = 8'h00,
+    CmdCreateQp   = 8'h01,
+    CmdModifyQp   = 8'h02,
+    CmdDestroyQp  = 8'h03,
+    CmdCreateCq   = 8'h04,
+    CmdDestroyCq  = 8'h05,
+    CmdCreateSrq  = 8'h06,
+    CmdDestroySrq = 8'h07,
+    CmdCreateAh   = 8'h08,
+    CmdDestroyAh  = 8'h09,
+    CmdDeregMr    = 8'h0a
+  } cmd_opcode_e;
+
+  typedef enum logic [7:0] {
+    CmdStIdle      = 8'h00,
+    CmdStBusy      = 8'h01,
+    CmdStOk        = 8'h02,
+    CmdStBadOpcode = 8'h10,
+    CmdStBadObject = 8'h11,
+    CmdStBadState  = 8'h12,
+    CmdStBadParam  = 8'h13
+  } cmd_status_e;
+
+  // Modify-QP parameter block (128 B in host memory, named by CMD_PARAM)
+  typedef struct packed {
+    qpc_resp_t resp;
+    qpc_req_t req;
+    qpc_common_t common;
+    logic [255:0] mask;
+  } modify_qp_param_t;
+
+  // Drop counters, in counter-register order
+  typedef enum logic [4:0] {
+    CntRxPackets       = 5'd0,
+    CntTxPackets       = 5'd1,
+    CntDropIcrc        = 5'd2,
+    CntDropLinkBad     = 5'd3,
+    CntDropHeader      = 5'd4,
+    CntDropDlid        = 5'd5,
+    CntDropDgid        = 5'd6,
+    CntDropPkey        = 5'd7,
+    CntDropQkey        = 5'd8,
+    CntDropQpState     = 5'd9,
+    CntDropOpcode      = 5'd10,
+    CntDropDestQp      = 5'd11,
+    CntDropBufFull     = 5'd12,
+    CntDropUnsupported = 5'd13,
+    CntAckQueueFull    = 5'd14,
+    CntDupRequests     = 5'd15,
+    CntSeqNaks         = 5'd16,
+    CntRnrNaks         = 5'd17,
+    CntCqDiscards      = 5'd18,
+    CntStaleJobs       = 5'd19,
+    CntDoorbells       = 5'd20
+  } counter_e;
+  localparam int unsigned NumCounters = 21;
+  localparam int unsigned CounterW = 32;
+
+  // ---------------------------------------------------------------------------
+  // Configuration shared with the units (held in the doorbell unit)
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [LidW-1:0] lid;
+    logic [2:0] lmc;
+    logic [QpnW:0] qp_limit;
+    logic [TickW-1:0] timer_tick;
+    logic [TickW-1:0] recovery_lead;
+    logic [HostAddrW-1:0] qpc_base;
+    logic [HostAddrW-1:0] cqc_base;
+    logic [HostAddrW-1:0] srqc_base;
+    logic [HostAddrW-1:0] ah_base;
+    logic [HostAddrW-1:0] key_base;
+    logic [HostAddrW-1:0] resp_ring_base;
+    logic [HostAddrW-1:0] defer_send_base;
+    logic [HostAddrW-1:0] defer_read_base;
+    logic enable;
+  } cfg_t;
+
+  // ---------------------------------------------------------------------------
+  // Context cache ports
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    CtxKindQp  = 2'd0,
+    CtxKindCq  = 2'd1,
+    CtxKindSrq = 2'd2
+  } ctx_kind_e;
+
+  typedef enum logic [2:0] {
+    CtxOpLock        = 3'd0,
+    CtxOpWriteUnlock = 3'd1,
+    CtxOpUnlock      = 3'd2,
+    CtxOpPeek        = 3'd3,
+    CtxOpPin         = 3'd4,
+    CtxOpUnpin       = 3'd5,
+    CtxOpCreate      = 3'd6,
+    CtxOpFlush       = 3'd7
+  } ctx_op_e;
+
+  localparam int unsigned CtxLineIdW = 10;
+
+  typedef struct packed {
+    ctx_op_e op;
+    ctx_kind_e kind;
+    logic [QpnW-1:0] num;
+    logic [CtxLineIdW-1:0] line;
+    logic [CtxBanks-1:0] wr_banks;
+    logic [CtxLineW-1:0] wdata;
+  } ctx_req_t;
+
+  typedef enum logic [1:0] {
+    CtxRspOk     = 2'd0,
+    CtxRspNoPin  = 2'd1,
+    CtxRspBadNum = 2'd2
+  } ctx_rsp_status_e;
+
+  typedef struct packed {
+    ctx_rsp_status_e status;
+    logic [CtxLineIdW-1:0] line;
+    logic [CtxLineW-1:0] rdata;
+  } ctx_rsp_t;
+
+  typedef struct packed {logic [AhnW-1:0] ahn;} ah_req_t;
+
+  typedef struct packed {
+    logic bad;
+    ah_t  ah;
+  } ah_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // DMA ports
+  // ---------------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    DmaClientCtx   = 4'd0,
+    DmaClientWqe   = 4'd1,
+    DmaClientPay   = 4'd2,
+    DmaClientRwqe  = 4'd3,
+    DmaClientKey   = 4'd4,
+    DmaClientCmd   = 4'd5,
+    DmaClientRing  = 4'd6,
+    DmaClientPlace = 4'd7,
+    DmaClientCqe   = 4'd8,
+    DmaClientEvent = 4'd9
+  } dma_client_e;
+
+  localparam int unsigned DmaCookieW = 12;
+  localparam int unsigned DmaRdLenW = 13;
+
+  // Direct-landing read: the data returns on the response bus to its client
+  typedef struct packed {
+    logic [HostAddrW-1:0] addr;
+    logic [DmaRdLenW-1:0] len;
+    logic [DmaCookieW-1:0] cookie;
+    logic land_odd;
+  } dma_rd_req_t;
+
+  typedef struct packed {
+    dma_client_e client;
+    logic [DmaCookieW-1:0] cookie;
+    logic [5:0] beat;
+    logic last;
+    logic ticket_valid;
+    logic [PayTicketW-1:0] ticket;
+    logic [DataW-1:0] data;
+  } dma_rd_rsp_t;
+
+  // Payload read into the landing buffer, up to two physical segments
+  typedef struct packed {
+    logic [HostAddrW-1:0] seg0_addr;
+    logic [PktLenW-1:0] seg0_len;
+    logic [HostAddrW-1:0] seg1_addr;
+    logic [PktLenW-1:0] seg1_len;
+    logic retx;
+  } dma_pay_req_t;
+
+  typedef struct packed {
+    logic [PayTicketW-1:0] ticket;
+    logic discard;
+  } dma_pay_rd_t;
+
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic last;
+  } dma_pay_beat_t;
+
+  // Host write: data beats follow on the client's data channel, the first
+  // payload byte at byte src_off of the first beat
+  typedef struct packed {
+    logic [HostAddrW-1:0] addr;
+    logic [DmaRdLenW-1:0] len;
+    logic [BeatOffW-1:0] src_off;
+    logic fence;
+    logic [DmaCookieW-1:0] cookie;
+  } dma_wr_req_t;
+
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic last;
+  } dma_wr_beat_t;
+
+  // ---------------------------------------------------------------------------
+  // Translation and protection
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [KeyW-1:0] key;
+    logic [63:0] va;
+    logic [PktLenW-1:0] len;
+    logic [PdW-1:0] pd;
+    access_t need;
+    logic remote;
+  } mtt_req_t;
+
+  typedef struct packed {
+    key_status_e status;
+    logic [HostAddrW-1:0] seg0_addr;
+    logic [PktLenW-1:0] seg0_len;
+    logic [HostAddrW-1:0] seg1_addr;
+    logic [PktLenW-1:0] seg1_len;
+  } mtt_rsp_t;
+
+  typedef struct packed {
+    logic [KeyW-1:0] key;
+    logic [PdW-1:0] pd;
+    logic check_pd;
+  } mtt_inv_req_t;
+
+  typedef struct packed {logic ok;} mtt_inv_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Transmit jobs
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    PaySrcNone    = 2'd0,
+    PaySrcLanding = 2'd1
+  } pay_src_e;
+
+  typedef enum logic [1:0] {
+    ExtNone = 2'd0,
+    ExtImm  = 2'd1,
+    ExtIeth = 2'd2
+  } ext_tail_e;
+
+  typedef struct packed {
+    // Ownership and staleness
+    logic [QpnW-1:0] qpn;
+    logic [EpochW-1:0] epoch;
+    // Path
+    logic [LidW-1:0] dlid;
+    logic [6:0] src_path_bits;
+    logic [3:0] sl;
+    logic grh;
+    logic [GidIdxW-1:0] sgid_index;
+    logic [GidW-1:0] dgid;
+    logic [19:0] flow_label;
+    logic [7:0] tclass;
+    logic [7:0] hop_limit;
+    // BTH
+    ib_opcode_t opcode;
+    logic se;
+    logic [PkeyIdxW-1:0] pkey_index;
+    logic [WireQpnW-1:0] dest_qp;
+    logic ack_req;
+    logic [PsnW-1:0] psn;
+    // Extension headers, present as the opcode demands
+    reth_t reth;
+    deth_t deth;
+    atomic_eth_t atomic_eth;
+    aeth_t aeth;
+    logic [AtomicW-1:0] atomic_orig;
+    logic [ImmW-1:0] imm_ieth;
+    // Payload
+    pay_src_e pay_src;
+    logic [PayTicketW-1:0] pay_ticket;
+    logic [BeatOffW-1:0] pay_offset;
+    logic [PktLenW-1:0] pay_len;
+  } tx_job_t;
+
+  // ---------------------------------------------------------------------------
+  // Receive dispatch
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [RxPktIdxW-1:0] pkt;
+    logic [RxBufAddrW-1:0] word;
+    logic [BeatOffW-1:0] pay_off;
+    logic [PktLenW-1:0] pay_len;
+    logic [QpnW-1:0] qpn;
+    logic [LidW-1:0] slid;
+    logic [3:0] sl;
+    logic grh;
+    logic [GidW-1:0] sgid;
+    bth_t bth;
+    reth_t reth;
+    deth_t deth;
+    atomic_eth_t atomic_eth;
+    aeth_t aeth;
+    logic [AtomicW-1:0] atomic_orig;
+    logic [ImmW-1:0] imm_ieth;
+    logic [PkeyIdxW-1:0] pkey_index;
+  } rx_desc_t;
+
+  typedef struct packed {logic [RxBufAddrW-1:0] word;} rxbuf_rd_req_t;
+
+  // ---------------------------------------------------------------------------
+  // Completions
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [CqnW-1:0] cqn;
+    logic [QpnW-1:0] qpn;
+    logic [RingIdxW-1:0] wqe_idx;
+    cqe_op_e opcode;
+    cqe_status_e status;
+    logic [MsgLenW-1:0] byte_len;
+    logic [ImmW-1:0] imm_inv;
+    logic imm_valid;
+    logic inv_valid;
+    logic is_recv;
+    logic solicited;
+    logic [WireQpnW-1:0] src_qp;
+    logic [LidW-1:0] slid;
+    logic [3:0] sl;
+    logic [PkeyIdxW-1:0] pkey_index;
+  } cqe_req_t;
+
+  typedef struct packed {
+    logic [QpnW-1:0] qpn;
+    logic cq_error;
+  } cqe_done_t;
+
+  // ---------------------------------------------------------------------------
+  // Send scheduler, requester completion and command unit
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [QpnW-1:0] qpn;
+    logic [RingIdxW-1:0] sq_pi;
+    logic from_ring;
+  } sq_note_t;
+
+  typedef struct packed {logic [QpnW-1:0] qpn;} defer_req_t;
+
+  typedef struct packed {
+    logic [QpnW-1:0]   qpn;
+    logic [EpochW-1:0] epoch;
+  } epoch_note_t;
+
+  typedef enum logic [1:0] {
+    AckKindAck = 2'd0,
+    AckKindNak = 2'd1,
+    AckKindRnr = 2'd2
+  } ack_kind_e;
+
+  typedef struct packed {
+    logic [8:0] act_idx;
+    logic [QpnW-1:0] qpn;
+    logic [PsnW-1:0] psn;
+    ack_kind_e kind;
+    logic [4:0] code;
+  } sch_retire_req_t;
+
+  typedef struct packed {
+    logic [QpnW-1:0] qpn;
+    logic [RingIdxW-1:0] sq_idx;
+    wqe_op_e opcode;
+    logic signaled;
+    logic [MsgLenW-1:0] byte_len;
+    logic empty;
+    logic last;
+  } sch_retire_rec_t;
+
+  typedef enum logic [3:0] {
+    ErrNone        = 4'd0,
+    ErrRemoteNak   = 4'd1,
+    ErrRetryExc    = 4'd2,
+    ErrRnrRetryExc = 4'd3,
+    ErrRespAccess  = 4'd4,
+    ErrRespInvalid = 4'd5,
+    ErrCqOverflow  = 4'd6,
+    ErrLocalOp     = 4'd7,
+    ErrLocalProt   = 4'd8,
+    ErrLocalLen    = 4'd9
+  } qp_err_e;
+
+  typedef struct packed {
+    logic [QpnW-1:0] qpn;
+    qp_err_e cause;
+  } qp_err_req_t;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic [PktLenW-1:0] mtu_bytes(mtu_code_t code);
+    logic [PktLenW-1:0] bytes;
+    unique case (code)
+      3'd1: bytes = PktLenW'(256);
+      3'd2: bytes = PktLenW'(512);
+      3'd3: bytes = PktLenW'(1024);
+      3'd4: bytes = PktLenW'(2048);
+      default: bytes = PktLenW'(4096);
+    endcase
+    return bytes;
+  endfunction
+
+  function automatic logic [3:0] mtu_shift(mtu_code_t code);
+    return 4'(int'(code) + 7);
+  endfunction
+
+  function automatic logic [2:0] opcode_transport(ib_opcode_t opcode);
+    return opcode[7:5];
+  endfunction
+
+endpackage
