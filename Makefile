@@ -1,0 +1,54 @@
+# cps_engine build and test targets
+
+BUILD_DIR ?= build
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+-include mk/model.mk
+-include mk/formal.mk
+
+TOP := cps_engine
+DESIGN_F := rtl/cps_engine.f
+CHECK_F := rtl/cps_chk.f
+
+PARAMS_default :=
+PARAMS_min := CTX_ENTRIES=32 MAX_QPS=64 RESP_RESOURCES=1 XLATE_ENTRIES=64
+PARAMS_max := CTX_ENTRIES=1024 MAX_QPS=65536 RESP_RESOURCES=16 XLATE_ENTRIES=2048
+BUILDS := default min max
+
+VERILATOR_LINT := verilator --lint-only -Wall --timing --top-module $(TOP)
+SLANG_LINT := slang --top $(TOP) -Wextra --error-limit=50
+
+.PHONY: all ci lint elab test perf model formal format format-check clean
+
+all: ci
+
+ci: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*)) -F $(DESIGN_F) -F $(CHECK_F)
+	$(SLANG_LINT) $(addprefix -G,$(PARAMS_$*)) -F $(DESIGN_F) -F $(CHECK_F)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(call synth_lint,$(TOP),$(DESIGN_F),$(PARAMS_$*))
+
+test:
+	CPS_BUILD_DIR=$(abspath $(BUILD_DIR)) $(PYTHON) -m pytest -n $(JOBS) -m "not perf" \
+	  --junitxml=$(BUILD_DIR)/test-results.xml dv
+
+perf:
+	CPS_BUILD_DIR=$(abspath $(BUILD_DIR)) $(PYTHON) -m pytest -m perf -s dv | tee $(BUILD_DIR)/perf.log
+
+format:
+	verible-verilog-format --inplace $(shell find rtl dv -name '*.sv')
+
+format-check:
+	verible-verilog-format --verify $(shell find rtl dv -name '*.sv')
+
+clean:
+	rm -rf $(BUILD_DIR)
