@@ -59,6 +59,8 @@ package cps_pkg;
   localparam int unsigned RxBufAddrW = $clog2(RxBufWords);
   localparam int unsigned RxPktSlots = 64;
   localparam int unsigned RxPktIdxW = $clog2(RxPktSlots);
+  localparam int unsigned RxBufRdLatency = 2;
+  localparam int unsigned Crc512Latency = 6;
 
   localparam int unsigned LandSlots = 384;
   localparam int unsigned LandSlotW = $clog2(LandSlots);
@@ -371,6 +373,8 @@ package cps_pkg;
     logic nak_suppress;
     logic rnr_suppress;
     logic [1:0] place_kind;
+    // On RC and UC, bits 15:0 hold the receive WQE index that the SEND in
+    // progress claimed; only UD QPs check a Q_Key
     logic [QkeyW-1:0] qkey;
     logic [MsgLenW-2:0] recv_bytes;
     logic [MsgLenW-2:0] place_remain;
@@ -628,7 +632,7 @@ package cps_pkg;
     CntRnrNaks         = 5'd17,
     CntCqDiscards      = 5'd18,
     CntStaleJobs       = 5'd19,
-    CntDoorbells       = 5'd20
+    CntDoorbellDrops       = 5'd20
   } counter_e;
   localparam int unsigned NumCounters = 21;
   localparam int unsigned CounterW = 32;
@@ -659,7 +663,8 @@ package cps_pkg;
   typedef enum logic [1:0] {
     CtxKindQp  = 2'd0,
     CtxKindCq  = 2'd1,
-    CtxKindSrq = 2'd2
+    CtxKindSrq = 2'd2,
+    CtxKindAh  = 2'd3
   } ctx_kind_e;
 
   typedef enum logic [2:0] {

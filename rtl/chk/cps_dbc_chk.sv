@@ -1,0 +1,296 @@
+// Checks of the doorbell unit's ports toward the context cache, DMA, translation and scheduler
+module cps_dbc_chk
+  import cps_pkg::*;
+#(
+    parameter int unsigned MAX_QPS  = 65536,
+    parameter int unsigned RingCntW = $clog2(MAX_QPS + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic     dbc_ctx_req_valid_o,
+    input logic     dbc_ctx_req_ready_i,
+    input ctx_req_t dbc_ctx_req_o,
+    input logic     ctx_dbc_rsp_valid_i,
+    // Payload data is the testbench's to check
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ctx_rsp_t ctx_dbc_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic         dbc_dma_rd_req_valid_o,
+    input logic         dbc_dma_rd_req_ready_i,
+    input dma_rd_req_t  dbc_dma_rd_req_o,
+    input logic         dma_rd_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dma_rd_rsp_t  dma_rd_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         dbc_dma_wr_req_valid_o,
+    input logic         dbc_dma_wr_req_ready_i,
+    input dma_wr_req_t  dbc_dma_wr_req_o,
+    input logic         dbc_dma_wr_beat_valid_o,
+    input logic         dbc_dma_wr_beat_ready_i,
+    input dma_wr_beat_t dbc_dma_wr_beat_o,
+    input logic         dma_dbc_wr_done_i,
+
+    input logic         dbc_mtt_inv_req_valid_o,
+    input logic         dbc_mtt_inv_req_ready_i,
+    input mtt_inv_req_t dbc_mtt_inv_req_o,
+    input logic         mtt_dbc_inv_rsp_valid_i,
+
+    input logic        dbc_sch_note_valid_o,
+    input logic        dbc_sch_note_ready_i,
+    input sq_note_t    dbc_sch_note_o,
+    input logic        sch_dbc_defer_ready_o,
+    input logic        dbc_sch_defer_pending_o,
+    input logic        dbc_epoch_note_valid_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input epoch_note_t dbc_epoch_note_o,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic sch_dbc_err_ready_o,
+    input logic rsp_dbc_err_ready_o,
+    input logic rqc_dbc_err_ready_o,
+    input logic cqe_dbc_err_ready_o,
+
+    input logic [RingCntW-1:0] ring_count,
+    input logic                cmd_busy
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Quiet in reset. The check samples rst_n on the clock on purpose.
+  /* verilator lint_off SYNCASYNCNET */
+  reset_quiet :
+  assert property (disable iff (1'b0) !rst_n |-> !dbc_ctx_req_valid_o && !dbc_dma_rd_req_valid_o &&
+                   !dbc_dma_wr_req_valid_o && !dbc_dma_wr_beat_valid_o &&
+                   !dbc_mtt_inv_req_valid_o && !dbc_sch_note_valid_o && !sch_dbc_defer_ready_o &&
+                   !dbc_epoch_note_valid_o && !sch_dbc_err_ready_o && !rsp_dbc_err_ready_o &&
+                   !rqc_dbc_err_ready_o && !cqe_dbc_err_ready_o);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Requests held until taken
+  ctx_req_held :
+  assert property (dbc_ctx_req_valid_o && !dbc_ctx_req_ready_i |=> dbc_ctx_req_valid_o && $stable(
+      dbc_ctx_req_o
+  ));
+
+  dma_rd_held :
+  assert property (dbc_dma_rd_req_valid_o && !dbc_dma_rd_req_ready_i |=>
+                   dbc_dma_rd_req_valid_o && $stable(
+      dbc_dma_rd_req_o
+  ));
+
+  dma_wr_held :
+  assert property (dbc_dma_wr_req_valid_o && !dbc_dma_wr_req_ready_i |=>
+                   dbc_dma_wr_req_valid_o && $stable(
+      dbc_dma_wr_req_o
+  ));
+
+  dma_beat_held :
+  assert property (dbc_dma_wr_beat_valid_o && !dbc_dma_wr_beat_ready_i |=>
+                   dbc_dma_wr_beat_valid_o && $stable(
+      dbc_dma_wr_beat_o
+  ));
+
+  inv_held :
+  assert property (dbc_mtt_inv_req_valid_o && !dbc_mtt_inv_req_ready_i |=>
+                   dbc_mtt_inv_req_valid_o && $stable(
+      dbc_mtt_inv_req_o
+  ));
+
+  note_held :
+  assert property (dbc_sch_note_valid_o && !dbc_sch_note_ready_i |=>
+                   dbc_sch_note_valid_o && $stable(
+      dbc_sch_note_o
+  ));
+
+  // Context port: one request in flight and the lock discipline
+  logic                       ctx_open_q;
+  logic                       held_q;
+  ctx_kind_e                  held_kind_q;
+  logic      [      QpnW-1:0] held_num_q;
+  logic      [CtxLineIdW-1:0] held_line_q;
+  ctx_op_e                    open_op_q;
+  logic                       ctx_take;
+
+  assign ctx_take = dbc_ctx_req_valid_o && dbc_ctx_req_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_open_q <= 1'b0;
+      open_op_q <= CtxOpLock;
+      held_q <= 1'b0;
+      held_kind_q <= CtxKindQp;
+      held_num_q <= '0;
+      held_line_q <= '0;
+    end else begin
+      if (ctx_take || ctx_dbc_rsp_valid_i) ctx_open_q <= ctx_take;
+      if (ctx_take) open_op_q <= dbc_ctx_req_o.op;
+      if (ctx_take && dbc_ctx_req_o.op == CtxOpLock) begin
+        held_kind_q <= dbc_ctx_req_o.kind;
+        held_num_q  <= dbc_ctx_req_o.num;
+      end
+      if (ctx_dbc_rsp_valid_i && open_op_q == CtxOpLock && ctx_dbc_rsp_i.status == CtxRspOk) begin
+        held_q <= 1'b1;
+        held_line_q <= ctx_dbc_rsp_i.line;
+      end
+      if (ctx_take && dbc_ctx_req_o.op inside {CtxOpWriteUnlock, CtxOpUnlock}) held_q <= 1'b0;
+    end
+  end
+
+  ctx_one_in_flight :
+  assert property (dbc_ctx_req_valid_o |-> !ctx_open_q);
+
+  ctx_rsp_expected :
+  assert property (ctx_dbc_rsp_valid_i |-> ctx_open_q);
+
+  ctx_ops_of_this_port :
+  assert property (dbc_ctx_req_valid_o |-> dbc_ctx_req_o.op inside
+                   {CtxOpLock, CtxOpWriteUnlock, CtxOpUnlock, CtxOpCreate, CtxOpFlush});
+
+  ctx_no_second_lock :
+  assert property (dbc_ctx_req_valid_o && dbc_ctx_req_o.op inside {CtxOpLock, CtxOpCreate, CtxOpFlush}
+                   |-> !held_q);
+
+  ctx_release_of_held_line :
+  assert property (dbc_ctx_req_valid_o && dbc_ctx_req_o.op inside {CtxOpWriteUnlock, CtxOpUnlock}
+                   |-> held_q && dbc_ctx_req_o.kind == held_kind_q &&
+                   dbc_ctx_req_o.num == held_num_q && dbc_ctx_req_o.line == held_line_q);
+
+  ctx_write_selects_banks :
+  assert property (dbc_ctx_req_valid_o && dbc_ctx_req_o.op == CtxOpWriteUnlock |->
+                   dbc_ctx_req_o.wr_banks != '0);
+
+  // Host reads: one in flight, beats only for it
+  logic rd_open_q;
+  logic rd_take;
+  logic cmd_beat;
+
+  assign rd_take  = dbc_dma_rd_req_valid_o && dbc_dma_rd_req_ready_i;
+  assign cmd_beat = dma_rd_rsp_valid_i && dma_rd_rsp_i.client == DmaClientCmd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_open_q <= 1'b0;
+    end else if (rd_take || (cmd_beat && dma_rd_rsp_i.last)) begin
+      rd_open_q <= rd_take;
+    end
+  end
+
+  rd_one_in_flight :
+  assert property (dbc_dma_rd_req_valid_o |-> !rd_open_q);
+
+  rd_beats_expected :
+  assert property (cmd_beat |-> rd_open_q);
+
+  rd_length :
+  assert property (dbc_dma_rd_req_valid_o |-> dbc_dma_rd_req_o.len inside {4, 32, 128} &&
+                   !dbc_dma_rd_req_o.land_odd);
+
+  // Ring writes: a request, then exactly one beat; done never outruns them
+  logic beat_owed_q;
+  int unsigned writes_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_owed_q <= 1'b0;
+      writes_open <= 0;
+    end else begin
+      if ((dbc_dma_wr_req_valid_o && dbc_dma_wr_req_ready_i) ||
+          (dbc_dma_wr_beat_valid_o && dbc_dma_wr_beat_ready_i)) begin
+        beat_owed_q <= dbc_dma_wr_req_valid_o && dbc_dma_wr_req_ready_i;
+      end
+      writes_open <= writes_open + (dbc_dma_wr_req_valid_o && dbc_dma_wr_req_ready_i) -
+          dma_dbc_wr_done_i;
+    end
+  end
+
+  wr_beat_after_req :
+  assert property (dbc_dma_wr_beat_valid_o |-> beat_owed_q && dbc_dma_wr_beat_o.last);
+
+  wr_no_req_while_beat_owed :
+  assert property (dbc_dma_wr_req_valid_o |-> !beat_owed_q);
+
+  wr_done_expected :
+  assert property (dma_dbc_wr_done_i |-> writes_open > 0);
+
+  wr_entry_size :
+  assert property (dbc_dma_wr_req_valid_o |-> dbc_dma_wr_req_o.len == DmaRdLenW'(DeferStride) &&
+                   dbc_dma_wr_req_o.src_off == '0);
+
+  // Key invalidation: one in flight, and only for a command
+  logic inv_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_open_q <= 1'b0;
+    end else if ((dbc_mtt_inv_req_valid_o && dbc_mtt_inv_req_ready_i) || mtt_dbc_inv_rsp_valid_i) begin
+      inv_open_q <= dbc_mtt_inv_req_valid_o && dbc_mtt_inv_req_ready_i;
+    end
+  end
+
+  inv_one_in_flight :
+  assert property (dbc_mtt_inv_req_valid_o |-> !inv_open_q && cmd_busy);
+
+  inv_rsp_expected :
+  assert property (mtt_dbc_inv_rsp_valid_i |-> inv_open_q);
+
+  // Deferred ring occupancy
+  ring_within_bounds :
+  assert property (ring_count <= RingCntW'(MAX_QPS));
+
+  ring_pending_flag :
+  assert property (dbc_sch_defer_pending_o == (ring_count != '0));
+
+  // Notes name a QP inside the table
+  note_qpn_in_range :
+  assert property (dbc_sch_note_valid_o |-> 32'(dbc_sch_note_o.qpn) < MAX_QPS);
+
+  epoch_note_qpn_in_range :
+  assert property (dbc_epoch_note_valid_o |-> 32'(dbc_epoch_note_o.qpn) < MAX_QPS);
+
+endmodule
+
+bind cps_dbc cps_dbc_chk #(
+    .MAX_QPS(MAX_QPS)
+) u_dbc_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .dbc_ctx_req_valid_o    (dbc_ctx_req_valid_o),
+    .dbc_ctx_req_ready_i    (dbc_ctx_req_ready_i),
+    .dbc_ctx_req_o          (dbc_ctx_req_o),
+    .ctx_dbc_rsp_valid_i    (ctx_dbc_rsp_valid_i),
+    .ctx_dbc_rsp_i          (ctx_dbc_rsp_i),
+    .dbc_dma_rd_req_valid_o (dbc_dma_rd_req_valid_o),
+    .dbc_dma_rd_req_ready_i (dbc_dma_rd_req_ready_i),
+    .dbc_dma_rd_req_o       (dbc_dma_rd_req_o),
+    .dma_rd_rsp_valid_i     (dma_rd_rsp_valid_i),
+    .dma_rd_rsp_i           (dma_rd_rsp_i),
+    .dbc_dma_wr_req_valid_o (dbc_dma_wr_req_valid_o),
+    .dbc_dma_wr_req_ready_i (dbc_dma_wr_req_ready_i),
+    .dbc_dma_wr_req_o       (dbc_dma_wr_req_o),
+    .dbc_dma_wr_beat_valid_o(dbc_dma_wr_beat_valid_o),
+    .dbc_dma_wr_beat_ready_i(dbc_dma_wr_beat_ready_i),
+    .dbc_dma_wr_beat_o      (dbc_dma_wr_beat_o),
+    .dma_dbc_wr_done_i      (dma_dbc_wr_done_i),
+    .dbc_mtt_inv_req_valid_o(dbc_mtt_inv_req_valid_o),
+    .dbc_mtt_inv_req_ready_i(dbc_mtt_inv_req_ready_i),
+    .dbc_mtt_inv_req_o      (dbc_mtt_inv_req_o),
+    .mtt_dbc_inv_rsp_valid_i(mtt_dbc_inv_rsp_valid_i),
+    .dbc_sch_note_valid_o   (dbc_sch_note_valid_o),
+    .dbc_sch_note_ready_i   (dbc_sch_note_ready_i),
+    .dbc_sch_note_o         (dbc_sch_note_o),
+    .sch_dbc_defer_ready_o  (sch_dbc_defer_ready_o),
+    .dbc_sch_defer_pending_o(dbc_sch_defer_pending_o),
+    .dbc_epoch_note_valid_o (dbc_epoch_note_valid_o),
+    .dbc_epoch_note_o       (dbc_epoch_note_o),
+    .sch_dbc_err_ready_o    (sch_dbc_err_ready_o),
+    .rsp_dbc_err_ready_o    (rsp_dbc_err_ready_o),
+    .rqc_dbc_err_ready_o    (rqc_dbc_err_ready_o),
+    .cqe_dbc_err_ready_o    (cqe_dbc_err_ready_o),
+    .ring_count             (ring_count),
+    .cmd_busy               (u_regs.cmd_busy)
+);

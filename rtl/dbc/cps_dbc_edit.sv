@@ -1,0 +1,135 @@
+// Context edit of a locked line: the change a doorbell, error request, ring pop or
+// destroy makes, and how the sequencer releases the line afterwards.
+module cps_dbc_edit
+  import cps_pkg::*;
+  import cps_dbc_pkg::*;
+(
+    input job_e                     job_i,
+    input ctx_kind_e                kind_i,
+    input logic      [CtxLineW-1:0] line_i,
+    input logic      [    QpnW-1:0] num_i,
+    input logic      [RingIdxW-1:0] index_i,
+    input logic                     send_side_i,
+
+    output logic     [CtxLineW-1:0] line_o,
+    output logic                    write_o,
+    output logic     [CtxBanks-1:0] banks_o,
+    output logic                    drop_o,
+    output logic                    note_o,
+    output sq_note_t                note_data_o,
+    output logic                    epoch_o,
+    output logic                    flush_o
+);
+
+  localparam logic [CtxBanks-1:0] BankCommon = 3'b001;
+  localparam logic [CtxBanks-1:0] BankReq = 3'b010;
+
+  qpc_t      line_qp;
+  cqc_t      line_cq;
+  srqc_t     line_srq;
+  qp_state_e err_state;
+
+  assign line_qp   = qpc_t'(line_i);
+  assign line_cq   = cqc_t'(line_i[CtxBankW-1:0]);
+  assign line_srq  = srqc_t'(line_i[CtxBankW-1:0]);
+
+  // UC and UD send-side errors stop only the send queue
+  assign err_state = (send_side_i && (line_qp.common.svc != SvcRc)) ? QpsSqe : QpsErr;
+
+  always_comb begin
+    qpc_t  qp_next;
+    cqc_t  cq_next;
+    srqc_t srq_next;
+
+    qp_next = line_qp;
+    cq_next = line_cq;
+    srq_next = line_srq;
+    write_o = 1'b0;
+    banks_o = BankCommon;
+    drop_o = 1'b0;
+    note_o = 1'b0;
+    note_data_o = '{qpn: num_i, sq_pi: index_i, from_ring: 1'b0};
+    epoch_o = 1'b0;
+    flush_o = 1'b0;
+
+    case (job_i)
+      JobDbSq: begin
+        banks_o = BankReq;
+        if (line_qp.common.state == QpsReset) begin
+          drop_o = 1'b1;
+        end else if (index_ahead(index_i, line_qp.req.sq_pi)) begin
+          qp_next.req.sq_pi = index_i;
+          write_o = 1'b1;
+          note_o = (line_qp.common.state == QpsRts);
+        end
+      end
+      JobDbRq: begin
+        if (line_qp.common.state == QpsReset) begin
+          drop_o = 1'b1;
+        end else if (index_ahead(index_i, line_qp.common.rq_pi)) begin
+          qp_next.common.rq_pi = index_i;
+          write_o = 1'b1;
+        end
+      end
+      JobDbSrq: begin
+        if (!line_srq.valid) begin
+          drop_o = 1'b1;
+        end else if (index_ahead(index_i, line_srq.pi)) begin
+          srq_next.pi = index_i;
+          write_o = 1'b1;
+        end
+      end
+      JobDbCq: begin
+        if (index_ahead(index_i, line_cq.ci)) begin
+          cq_next.ci = index_i;
+          write_o = 1'b1;
+        end
+      end
+      JobDbArm: begin
+        cq_next.arm = index_i[1:0];
+        write_o = 1'b1;
+      end
+      JobErr: begin
+        if ((line_qp.common.state != QpsReset) && (line_qp.common.state != QpsErr) &&
+            (line_qp.common.state != err_state)) begin
+          qp_next.common.state = err_state;
+          qp_next.common.epoch = line_qp.common.epoch + 1'b1;
+          write_o = 1'b1;
+          epoch_o = 1'b1;
+        end
+      end
+      JobPop: begin
+        if (line_qp.common.in_defer_ring) begin
+          qp_next.common.in_defer_ring = 1'b0;
+          write_o = 1'b1;
+          note_o = (line_qp.common.state == QpsRts);
+          note_data_o = '{qpn: num_i, sq_pi: line_qp.req.sq_pi, from_ring: 1'b1};
+        end
+      end
+      JobDestroyQp: begin
+        flush_o = 1'b1;
+        if (line_qp.common.state != QpsReset) begin
+          qp_next.common.state = QpsReset;
+          qp_next.common.epoch = line_qp.common.epoch + 1'b1;
+          write_o = 1'b1;
+          epoch_o = 1'b1;
+        end
+      end
+      JobDestroySrq: begin
+        flush_o = 1'b1;
+        srq_next.valid = 1'b0;
+        write_o = 1'b1;
+      end
+      default: ;
+    endcase
+
+    if (kind_i == CtxKindQp) begin
+      line_o = qp_next;
+    end else if (kind_i == CtxKindCq) begin
+      line_o = {{(CtxLineW - CtxBankW) {1'b0}}, CtxBankW'(cq_next)};
+    end else begin
+      line_o = {{(CtxLineW - CtxBankW) {1'b0}}, CtxBankW'(srq_next)};
+    end
+  end
+
+endmodule

@@ -1,0 +1,9 @@
+-f common/common.f
+dbc/cps_dbc_pkg.sv
+dbc/cps_dbc_axil.sv
+dbc/cps_dbc_regs.sv
+dbc/cps_dbc_cnt.sv
+dbc/cps_dbc_edit.sv
+dbc/cps_dbc_seq.sv
+dbc/cps_dbc_host.sv
+dbc/cps_dbc.sv
