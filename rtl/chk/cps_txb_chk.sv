@@ -1,0 +1,133 @@
+// Checker for cps_txb: link stream rules, handshakes, the start-token
+// guarantee and the payload beat count
+module cps_txb_chk
+  import cps_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic sch_txb_retx_ready_o,
+    input logic rdr_txb_rd_ready_o,
+    input logic sch_txb_req_ready_o,
+
+    input logic        txb_dma_pay_rd_valid_o,
+    input logic        txb_dma_pay_rd_ready_i,
+    input dma_pay_rd_t txb_dma_pay_rd_o,
+    input logic        dma_txb_pay_beat_ready_o,
+
+    input logic             m_axis_tx_tvalid_o,
+    input logic             m_axis_tx_tready_i,
+    input logic [DataW-1:0] m_axis_tx_tdata_o,
+    input logic [KeepW-1:0] m_axis_tx_tkeep_o,
+    input logic             m_axis_tx_tlast_o,
+
+    // Internal
+    input logic out_in_packet,
+    input logic out_free,
+    input logic out_head_valid,
+    input logic out_head_icrc_here,
+    input logic out_icrc_valid,
+    input logic crc_done,
+    input logic crc_room,
+    input logic short_room,
+    input logic crc_last_fed,
+    input logic pay_fire,
+    input logic pay_last,
+    input logic pay_expect_last,
+    input logic job_accept,
+    // Only the payload fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tx_job_t job
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // The assertions sample the reset synchronously, the design uses it asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  cps_axis_chk #(
+      .DataW(DataW),
+      .UserW(1),
+      .NoGap(1'b1)
+  ) u_link_chk (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_tx_tvalid_o),
+      .tready(m_axis_tx_tready_i),
+      .tdata (m_axis_tx_tdata_o),
+      .tkeep (m_axis_tx_tkeep_o),
+      .tlast (m_axis_tx_tlast_o),
+      .tuser (1'b0)
+  );
+
+  // Reset, sampled at every edge while it is asserted
+  /* verilator lint_off SYNCASYNCNET */
+  outputs_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !sch_txb_retx_ready_o && !rdr_txb_rd_ready_o && !sch_txb_req_ready_o && !txb_dma_pay_rd_valid_o && !dma_txb_pay_beat_ready_o && !m_axis_tx_tvalid_o);
+  /* verilator lint_on SYNCASYNCNET */
+
+
+  pay_rd_stable :
+  assert property (txb_dma_pay_rd_valid_o && !txb_dma_pay_rd_ready_i
+      |=> txb_dma_pay_rd_valid_o && $stable(
+      txb_dma_pay_rd_o
+  ));
+
+  // Inside a packet the next beat, and its ICRC, are always there in time
+  next_beat_ready_in_packet :
+  assert property (out_in_packet && out_free |-> out_head_valid);
+
+  icrc_ready_when_needed :
+  assert property (out_in_packet && out_head_valid && out_head_icrc_here |-> out_icrc_valid);
+
+  // Result queues never overflow
+  icrc_queue_room :
+  assert property (crc_done |-> crc_room);
+
+  short_queue_room :
+  assert property (crc_last_fed |-> short_room);
+
+  // Payload bytes always come from the landing buffer
+  payload_needs_landing :
+  assert property (job_accept && job.pay_len != '0 |-> job.pay_src == PaySrcLanding);
+
+  // The DMA's last flag falls on the beat count the builder worked out
+  payload_last_matches :
+  assert property (pay_fire |-> pay_last == pay_expect_last);
+
+endmodule
+
+bind cps_txb cps_txb_chk u_txb_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .sch_txb_retx_ready_o    (sch_txb_retx_ready_o),
+    .rdr_txb_rd_ready_o      (rdr_txb_rd_ready_o),
+    .sch_txb_req_ready_o     (sch_txb_req_ready_o),
+    .txb_dma_pay_rd_valid_o  (txb_dma_pay_rd_valid_o),
+    .txb_dma_pay_rd_ready_i  (txb_dma_pay_rd_ready_i),
+    .txb_dma_pay_rd_o        (txb_dma_pay_rd_o),
+    .dma_txb_pay_beat_ready_o(dma_txb_pay_beat_ready_o),
+    .m_axis_tx_tvalid_o      (m_axis_tx_tvalid_o),
+    .m_axis_tx_tready_i      (m_axis_tx_tready_i),
+    .m_axis_tx_tdata_o       (m_axis_tx_tdata_o),
+    .m_axis_tx_tkeep_o       (m_axis_tx_tkeep_o),
+    .m_axis_tx_tlast_o       (m_axis_tx_tlast_o),
+    .out_in_packet           (u_out.in_packet_q),
+    .out_free                (u_out.out_free),
+    .out_head_valid          (u_out.head_valid),
+    .out_head_icrc_here      (u_out.head.icrc_here),
+    .out_icrc_valid          (u_out.icrc_valid),
+    .crc_done                (u_out.crc_done),
+    .crc_room                (u_out.crc_room),
+    .short_room              (u_out.short_room),
+    .crc_last_fed            (u_out.crc_valid_i && u_out.crc_last_i),
+    .pay_fire                (u_fmt.pay_valid_i && u_fmt.pay_ready_o),
+    .pay_last                (u_fmt.pay_i.last),
+    .pay_expect_last         (u_fmt.dma_taken_q == u_fmt.pkt_q.dma_beats - 1'b1),
+    .job_accept              (u_hdr.accept),
+    .job                     (u_hdr.job_i)
+);

@@ -1,0 +1,176 @@
+// Beat engine. Builds one beat per cycle: header bytes from the header
+// stage, payload shifted from its DMA alignment to its packet offset through
+// a two-beat window, then zero pad and room for the ICRC. Each beat goes to
+// the link FIFO, and the bytes ahead of the ICRC, with the variant fields
+// set to ones, go to the ICRC engine.
+module cps_txb_fmt
+  import cps_pkg::*;
+  import cps_txb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic    pkt_valid_i,
+    output logic    pkt_ready_o,
+    input  tx_pkt_t pkt_i,
+
+    input  logic          pay_valid_i,
+    output logic          pay_ready_o,
+    // The last flag is only checked, against the beat count
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_pay_beat_t pay_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic     beat_valid_o,
+    input  logic     beat_room_i,
+    output tx_beat_t beat_o,
+    output logic     start_token_o,
+
+    output logic             crc_valid_o,
+    output logic             crc_first_o,
+    output logic             crc_last_o,
+    output logic [DataW-1:0] crc_data_o,
+    output logic [KeepW-1:0] crc_keep_o,
+    output logic             crc_short_o
+);
+
+  localparam int unsigned PosW = PktLenW + 1;
+
+  function automatic logic [KeepW-1:0] bytes_below(logic signed [PosW-1:0] limit);
+    logic [KeepW-1:0] mask;
+    for (int unsigned j = 0; j < KeepW; j++) begin
+      mask[j] = $signed(PosW'(j)) < limit;
+    end
+    return mask;
+  endfunction
+
+  // Packet state
+  logic                     active_q;
+  tx_pkt_t                  pkt_q;
+  logic    [BeatCountW-1:0] beat_q;
+  logic    [BeatCountW-1:0] dma_taken_q;
+  logic                     prefilled_q;
+  logic    [     DataW-1:0] prev_q;
+
+  logic                     need_prefill;
+  logic                     need_dma;
+  logic                     emit;
+  logic                     prefill;
+  logic                     last_beat;
+
+  assign pkt_ready_o = ~active_q;
+  assign need_prefill = pkt_q.payload & pkt_q.dma_prefill & ~prefilled_q;
+  assign need_dma = pkt_q.payload && (beat_q != '0 || !pkt_q.dma_late) && dma_taken_q < pkt_q.dma_beats;
+  assign prefill = active_q & need_prefill & pay_valid_i;
+  assign emit = active_q & ~need_prefill & beat_room_i & (~need_dma | pay_valid_i);
+  assign last_beat = (beat_q == pkt_q.beats - 1'b1);
+  assign pay_ready_o = prefill | (emit & need_dma);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else if (!active_q) begin
+      active_q <= pkt_valid_i;
+    end else if (emit && last_beat) begin
+      active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!active_q && pkt_valid_i) begin
+      pkt_q       <= pkt_i;
+      beat_q      <= '0;
+      dma_taken_q <= '0;
+      prefilled_q <= 1'b0;
+    end else begin
+      if (emit) begin
+        beat_q <= beat_q + 1'b1;
+      end
+      if (pay_ready_o) begin
+        dma_taken_q <= dma_taken_q + 1'b1;
+        prev_q      <= pay_i.data;
+      end
+      if (prefill) begin
+        prefilled_q <= 1'b1;
+      end
+    end
+  end
+
+  // Beat assembly
+  logic [  DataW-1:0] current;
+  logic [2*DataW-1:0] window;
+  logic [  DataW-1:0] aligned;
+  logic [   PosW-1:0] base;
+  logic [  KeepW-1:0] hdr_mask;
+  logic [  KeepW-1:0] pay_mask;
+  logic [  DataW-1:0] hdr_part;
+  logic [  DataW-1:0] beat_data;
+
+  assign current = need_dma ? pay_i.data : '0;
+  assign window = {current, prev_q};
+  assign aligned = window[8*(KeepW-int'(pkt_q.dma_byte_shift))+:DataW];
+  assign base = PosW'({beat_q, {BeatOffW{1'b0}}});
+
+  assign hdr_mask = bytes_below($signed(PosW'(pkt_q.hdr_len)) - $signed(base));
+  assign pay_mask = bytes_below(
+      $signed(PosW'(pkt_q.hdr_len) + PosW'(pkt_q.pay_len)) - $signed(base)
+  ) & ~hdr_mask;
+
+  always_comb begin
+    hdr_part = '0;
+    if (beat_q == '0) begin
+      hdr_part = pkt_q.hdr[DataW-1:0];
+    end else if (beat_q == BeatCountW'(1)) begin
+      hdr_part[HdrW-DataW-1:0] = pkt_q.hdr[HdrW-1:DataW];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned j = 0; j < KeepW; j++) begin
+      beat_data[8*j+:8] = hdr_mask[j] ? hdr_part[8*j+:8] : (pay_mask[j] ? aligned[8*j+:8] : 8'h00);
+    end
+  end
+
+  // Link beat
+  logic signed [PosW-1:0] icrc_offset;
+
+  assign icrc_offset = $signed(PosW'(pkt_q.total_len) - PosW'(IcrcBytes)) - $signed(base);
+
+  assign beat_valid_o = emit;
+  assign beat_o.data = beat_data;
+  assign beat_o.last = last_beat;
+  assign beat_o.last_bytes = (BeatOffW + 1)'(PosW'(pkt_q.total_len) - base);
+  assign beat_o.icrc_here = icrc_offset > -$signed(
+      PosW'(IcrcBytes)
+  ) && icrc_offset < $signed(
+      PosW'(KeepW)
+  );
+  assign beat_o.icrc_pos = (BeatOffW + 1)'(icrc_offset + $signed(PosW'(IcrcBytes - 1)));
+
+  // A long packet may start once StartLag of its beats are built
+  assign start_token_o = emit && pkt_q.beats >= BeatCountW'(StartLag) && beat_q == BeatCountW'(StartLag - 1);
+
+  // ICRC input: every byte ahead of the ICRC, variant fields set to ones
+  logic [DataW-1:0] variant_mask;
+
+  always_comb begin
+    variant_mask = '0;
+    variant_mask[7:4] = 4'hf;
+    if (pkt_q.hdr[9:8] == LnhIbaGlobal) begin
+      variant_mask[8*8+:4]  = 4'hf;
+      variant_mask[8*9+:24] = 24'hff_ffff;
+      variant_mask[8*15+:8] = 8'hff;
+      variant_mask[8*52+:8] = 8'hff;
+    end else begin
+      variant_mask[8*12+:8] = 8'hff;
+    end
+  end
+
+  assign crc_valid_o = emit && icrc_offset > 0;
+  assign crc_first_o = (beat_q == '0);
+  assign crc_last_o  = icrc_offset <= $signed(PosW'(KeepW));
+  assign crc_data_o  = (beat_q == '0) ? (beat_data | variant_mask) : beat_data;
+  assign crc_keep_o  = bytes_below(icrc_offset);
+  assign crc_short_o = pkt_q.beats < BeatCountW'(StartLag);
+
+endmodule

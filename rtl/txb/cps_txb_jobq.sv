@@ -1,0 +1,98 @@
+// Job queue in flops with a stale flag per entry. An epoch note marks every
+// queued job of its QP whose epoch differs, including a job pushed in the
+// same cycle.
+module cps_txb_jobq
+  import cps_pkg::*;
+  import cps_txb_pkg::*;
+#(
+    parameter int unsigned Depth = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic    push_valid_i,
+    output logic    push_ready_o,
+    input  tx_job_t push_job_i,
+
+    input logic        [1:0] note_valid_i,
+    input epoch_note_t [1:0] note_i,
+
+    output logic    head_valid_o,
+    output tx_job_t head_job_o,
+    output logic    head_stale_o,
+    input  logic    pop_i
+);
+
+  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam logic [PtrW-1:0] LastSlot = PtrW'(Depth - 1);
+
+  tx_job_t [Depth-1:0] job_q;
+  logic [Depth-1:0] stale_q;
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [CountW-1:0] count_q;
+  logic alive_q;
+
+  logic push_fire;
+  logic pop_fire;
+
+  assign push_ready_o = alive_q & (count_q != CountW'(Depth));
+  assign push_fire    = push_valid_i & push_ready_o;
+  assign head_valid_o = (count_q != '0);
+  assign pop_fire     = pop_i & head_valid_o;
+  assign head_job_o   = job_q[rd_ptr_q];
+  assign head_stale_o = stale_q[rd_ptr_q];
+
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q  <= 1'b0;
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      alive_q <= 1'b1;
+      if (push_fire) begin
+        wr_ptr_q <= (wr_ptr_q == LastSlot) ? '0 : wr_ptr_q + 1'b1;
+      end
+      if (pop_fire) begin
+        rd_ptr_q <= (rd_ptr_q == LastSlot) ? '0 : rd_ptr_q + 1'b1;
+      end
+      if (push_fire != pop_fire) begin
+        count_q <= push_fire ? count_q + 1'b1 : count_q - 1'b1;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
+    logic write_here;
+    logic note_here;
+
+    assign write_here = push_fire && wr_ptr_q == PtrW'(slot);
+    assign note_here = note_hits(
+        note_valid_i[0], note_i[0], job_q[slot].qpn, job_q[slot].epoch
+    ) || note_hits(
+        note_valid_i[1], note_i[1], job_q[slot].qpn, job_q[slot].epoch
+    );
+
+    always_ff @(posedge clk) begin
+      if (write_here) begin
+        job_q[slot] <= push_job_i;
+      end
+    end
+
+    // Flags of empty slots are don't-care, so notes may mark them freely
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stale_q[slot] <= 1'b0;
+      end else if (write_here) begin
+        stale_q[slot] <= note_hits(note_valid_i[0], note_i[0], push_job_i.qpn, push_job_i.epoch) ||
+            note_hits(note_valid_i[1], note_i[1], push_job_i.qpn, push_job_i.epoch);
+      end else if (note_here) begin
+        stale_q[slot] <= 1'b1;
+      end
+    end
+  end
+
+endmodule
