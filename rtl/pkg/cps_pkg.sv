@@ -632,7 +632,7 @@ package cps_pkg;
     CntRnrNaks         = 5'd17,
     CntCqDiscards      = 5'd18,
     CntStaleJobs       = 5'd19,
-    CntDoorbellDrops       = 5'd20
+    CntDoorbellDrops   = 5'd20
   } counter_e;
   localparam int unsigned NumCounters = 21;
   localparam int unsigned CounterW = 32;
@@ -922,6 +922,19 @@ package cps_pkg;
     logic [QpnW-1:0]   qpn;
     logic [EpochW-1:0] epoch;
   } epoch_note_t;
+
+  localparam int unsigned ActIdxW = 9;
+
+  // Completion raised by the scheduler itself (UC and UD sends, local
+  // errors); requester completion adds the CQN from the context
+  typedef struct packed {
+    logic [QpnW-1:0] qpn;
+    logic [RingIdxW-1:0] sq_idx;
+    wqe_op_e opcode;
+    logic signaled;
+    logic [MsgLenW-1:0] byte_len;
+    cqe_status_e status;
+  } sch_cpl_req_t;
 
   typedef enum logic [1:0] {
     AckKindAck = 2'd0,
