@@ -1,0 +1,213 @@
+// Checker for the context cache
+module cps_ctx_chk
+  import cps_pkg::*;
+  import cps_ctx_pkg::*;
+#(
+    parameter  int unsigned CTX_ENTRIES = 256,
+    localparam int unsigned LineW       = $clog2(CTX_ENTRIES)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Client ports
+    input logic     [CtxPorts-1:0] req_valid,
+    input logic     [CtxPorts-1:0] req_ready,
+    input ctx_req_t [CtxPorts-1:0] req,
+    input logic     [CtxPorts-1:0] rsp_valid,
+
+    // Locks and references
+    input logic [LockClients-1:0]            holding,
+    input logic [LockClients-1:0][LineW-1:0] held_line,
+    input logic [   CtxPorts-1:0]            ref_valid,
+    input logic [   CtxPorts-1:0][LineW-1:0] ref_line,
+
+    // Line state
+    input logic [CTX_ENTRIES-1:0] line_valid,
+    input logic [CTX_ENTRIES-1:0] line_filling,
+    input logic [CTX_ENTRIES-1:0] line_pinned,
+    input logic                   alloc_valid,
+    input logic [      LineW-1:0] alloc_line,
+    input logic                   fill_done,
+    input logic [      LineW-1:0] fill_done_line,
+
+    // DMA
+    input logic         rd_valid,
+    input logic         rd_ready,
+    input dma_rd_req_t  rd_req,
+    input logic         wr_req_valid,
+    input logic         wr_req_ready,
+    input dma_wr_req_t  wr_req,
+    input logic         wr_beat_valid,
+    input logic         wr_beat_ready,
+    input dma_wr_beat_t wr_beat
+);
+
+  localparam int unsigned QpSets = CTX_ENTRIES / 4;
+  localparam int unsigned QpSetW = $clog2(QpSets);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Reset reaches the checks through a wire, so the reset net itself is not
+  // reported as sampled on the clock
+  logic checks_off;
+  assign checks_off = !rst_n;
+  default disable iff (checks_off);
+
+  // Nothing is taken while in reset
+  for (genvar port = 0; port < CtxPorts; port++) begin : g_reset
+    ready_low_in_reset :
+    assert property (@(posedge clk) disable iff (1'b0) checks_off |-> !req_ready[port] &&
+                     !rsp_valid[port]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // One outstanding request per port, one response each
+  // ---------------------------------------------------------------------------
+  logic [CtxPorts-1:0] outstanding_q;
+
+  for (genvar port = 0; port < CtxPorts; port++) begin : g_port
+    logic taken;
+
+    assign taken = req_valid[port] && req_ready[port];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        outstanding_q[port] <= 1'b0;
+      end else if (taken) begin
+        outstanding_q[port] <= 1'b1;
+      end else if (rsp_valid[port]) begin
+        outstanding_q[port] <= 1'b0;
+      end
+    end
+
+    request_held :
+    assert property (req_valid[port] && !req_ready[port] |=> req_valid[port]);
+
+    request_stable :
+    assert property (req_valid[port] && !req_ready[port] |=> $stable(req[port]));
+
+    single_outstanding :
+    assert property (taken |-> !outstanding_q[port]);
+
+    response_has_request :
+    assert property (rsp_valid[port] |-> outstanding_q[port]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Locks
+  // ---------------------------------------------------------------------------
+  for (genvar first = 0; first < LockClients; first++) begin : g_lock
+    holder_keeps_reference :
+    assert property (holding[first] |-> ref_valid[first] && ref_line[first] == held_line[first]);
+
+    for (genvar second = first + 1; second < LockClients; second++) begin : g_pair
+      one_holder_per_line :
+      assert property (!(holding[first] && holding[second] &&
+                         held_line[first] == held_line[second]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line state
+  // ---------------------------------------------------------------------------
+  for (genvar line = 0; line < CTX_ENTRIES; line++) begin : g_line
+    valid_or_filling :
+    assert property (!(line_valid[line] && line_filling[line]));
+  end
+
+  for (genvar set = 0; set < QpSets; set++) begin : g_set
+    logic [2:0] pinned_ways;
+
+    for (genvar way = 0; way < 3; way++) begin : g_way
+      assign pinned_ways[way] = line_pinned[{2'(way), QpSetW'(set)}];
+    end
+
+    at_most_two_pinned :
+    assert property (pinned_ways != 3'b111);
+  end
+
+  logic [LineW-1:0] victim;
+  logic             victim_referenced;
+  logic             victim_locked;
+
+  assign victim = alloc_line;
+
+  always_comb begin
+    victim_referenced = 1'b0;
+    for (int unsigned port = 0; port < CtxPorts; port++) begin
+      if (ref_valid[port] && ref_line[port] == victim) begin
+        victim_referenced = 1'b1;
+      end
+    end
+    victim_locked = 1'b0;
+    for (int unsigned client = 0; client < LockClients; client++) begin
+      if (holding[client] && held_line[client] == victim) begin
+        victim_locked = 1'b1;
+      end
+    end
+  end
+
+  victim_not_pinned :
+  assert property (alloc_valid |-> !line_pinned[victim]);
+
+  victim_not_locked :
+  assert property (alloc_valid |-> !victim_locked && !victim_referenced);
+
+  victim_not_filling :
+  assert property (alloc_valid |-> !line_filling[victim]);
+
+  fill_ends_filling :
+  assert property (fill_done |-> line_filling[fill_done_line]);
+
+  // ---------------------------------------------------------------------------
+  // DMA handshakes
+  // ---------------------------------------------------------------------------
+  read_stable :
+  assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_req));
+
+  write_stable :
+  assert property (wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(wr_req));
+
+  beat_stable :
+  assert property (wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(wr_beat));
+
+endmodule
+
+bind cps_ctx cps_ctx_chk #(
+    .CTX_ENTRIES(CTX_ENTRIES)
+) u_ctx_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .req_valid(port_req_valid),
+    .req_ready(port_req_ready),
+    .req(port_req),
+    .rsp_valid({
+      ctx_rxp_rsp_valid_o,
+      ctx_cqe_rsp_valid_o,
+      ctx_rqc_rsp_valid_o,
+      ctx_rsp_rsp_valid_o,
+      ctx_sch_rsp_valid_o,
+      ctx_dbc_rsp_valid_o
+    }),
+    .holding(u_lock.holding_q),
+    .held_line(u_lock.held_line_q),
+    .ref_valid(ref_valid),
+    .ref_line(ref_line),
+    .line_valid(line_valid),
+    .line_filling(line_filling),
+    .line_pinned(u_tags.pinned_q),
+    .alloc_valid(alloc_valid),
+    .alloc_line(alloc.line[LineW-1:0]),
+    .fill_done(fill_done),
+    .fill_done_line(fill_done_line),
+    .rd_valid(ctx_dma_rd_req_valid_o),
+    .rd_ready(ctx_dma_rd_req_ready_i),
+    .rd_req(ctx_dma_rd_req_o),
+    .wr_req_valid(ctx_dma_wr_req_valid_o),
+    .wr_req_ready(ctx_dma_wr_req_ready_i),
+    .wr_req(ctx_dma_wr_req_o),
+    .wr_beat_valid(ctx_dma_wr_beat_valid_o),
+    .wr_beat_ready(ctx_dma_wr_beat_ready_i),
+    .wr_beat(ctx_dma_wr_beat_o)
+);

@@ -1,0 +1,139 @@
+// Bank RAMs of the context cache and their per-cycle arbitration.
+// Each RAM serves one claimant a cycle. Fill beats always win, then the
+// write-back entries and the install, then the ports round robin. A claimant
+// marked partial takes whatever of its RAMs are free; the others take all of
+// their RAMs in one cycle or none, because their read data shares one capture
+// register per RAM.
+module cps_ctx_bank
+  import cps_pkg::*;
+  import cps_ctx_pkg::*;
+#(
+    parameter  int unsigned Entries = 256,
+    localparam int unsigned LineW   = $clog2(Entries)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [Claimants-1:0][CtxRams-1:0]               needs_i,
+    input  logic [Claimants-1:0]                            write_i,
+    input  logic [Claimants-1:0]                            partial_i,
+    input  logic [Claimants-1:0][  LineW-1:0]               line_i,
+    input  logic [Claimants-1:0][CtxRams-1:0][CtxBankW-1:0] wdata_i,
+    output logic [Claimants-1:0][CtxRams-1:0]               gnt_o,
+
+    // Read data, the cycle after the grant
+    output logic [Claimants-1:0][ CtxRams-1:0] back_o,
+    output logic [  CtxRams-1:0][CtxBankW-1:0] rdata_o
+);
+
+  localparam int unsigned QpLines = Entries / 4 * 3;
+  localparam int unsigned CqLines = Entries / 4;
+  localparam int unsigned QpAddrW = $clog2(QpLines);
+  localparam int unsigned CqAddrW = $clog2(CqLines);
+
+  logic [CtxPortIdxW-1:0]              port_ptr_q;
+  logic [  Claimants-1:0][CtxRams-1:0] gnt;
+  logic [  Claimants-1:0][CtxRams-1:0] back_q;
+  logic                                port_granted;
+
+  // Greedy claim in priority order
+  always_comb begin
+    logic        [CtxRams-1:0] claimed;
+    logic        [CtxRams-1:0] free_needed;
+    int unsigned               port;
+    gnt     = '0;
+    claimed = '0;
+    for (int unsigned claimant = 0; claimant < ClaimPort; claimant++) begin
+      free_needed = needs_i[claimant] & ~claimed;
+      if (partial_i[claimant] || free_needed == needs_i[claimant]) begin
+        gnt[claimant] = free_needed;
+      end
+      claimed |= gnt[claimant];
+    end
+    for (int unsigned step = 0; step < CtxPorts; step++) begin
+      port = int'(port_ptr_q) + step;
+      if (port >= CtxPorts) begin
+        port -= CtxPorts;
+      end
+      free_needed = needs_i[ClaimPort+port] & ~claimed;
+      if (partial_i[ClaimPort+port] || free_needed == needs_i[ClaimPort+port]) begin
+        gnt[ClaimPort+port] = free_needed;
+      end
+      claimed |= gnt[ClaimPort+port];
+    end
+  end
+
+  assign gnt_o = gnt;
+
+  always_comb begin
+    port_granted = 1'b0;
+    for (int unsigned port = 0; port < CtxPorts; port++) begin
+      if (gnt[ClaimPort+port] != '0) begin
+        port_granted = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_ptr_q <= '0;
+    end else if (port_granted) begin
+      port_ptr_q <= (port_ptr_q == CtxPortIdxW'(CtxPorts - 1)) ? '0 : port_ptr_q + 1'b1;
+    end
+  end
+
+  // Reads come back one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_q <= '0;
+    end else begin
+      for (int unsigned claimant = 0; claimant < Claimants; claimant++) begin
+        back_q[claimant] <= write_i[claimant] ? '0 : gnt[claimant];
+      end
+    end
+  end
+
+  assign back_o = back_q;
+
+  // RAMs
+  for (genvar ram = 0; ram < CtxRams; ram++) begin : g_ram
+    localparam int unsigned Depth = (ram == RamCq) ? CqLines : QpLines;
+    localparam int unsigned AddrW = (ram == RamCq) ? CqAddrW : QpAddrW;
+
+    logic                en;
+    logic                we;
+    // The top line bits name the part, which the RAM address leaves out
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [   LineW-1:0] line;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [CtxBankW-1:0] wdata;
+
+    always_comb begin
+      en    = 1'b0;
+      we    = 1'b0;
+      line  = '0;
+      wdata = '0;
+      for (int unsigned claimant = 0; claimant < Claimants; claimant++) begin
+        if (gnt[claimant][ram]) begin
+          en    = 1'b1;
+          we    = write_i[claimant];
+          line  = line_i[claimant];
+          wdata = wdata_i[claimant][ram];
+        end
+      end
+    end
+
+    cps_ram_sp #(
+        .Depth(Depth),
+        .Width(CtxBankW)
+    ) u_ram (
+        .clk    (clk),
+        .en_i   (en),
+        .we_i   (we),
+        .addr_i (line[AddrW-1:0]),
+        .wdata_i(wdata),
+        .rdata_o(rdata_o[ram])
+    );
+  end
+
+endmodule
