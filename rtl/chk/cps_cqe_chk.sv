@@ -1,0 +1,149 @@
+// Checker for the completion unit
+module cps_cqe_chk
+  import cps_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [1:0] in_valid,
+    input logic [1:0] in_ready,
+
+    input logic            ctx_req_valid,
+    input logic            ctx_req_ready,
+    input ctx_req_t        ctx_req,
+    input logic            ctx_rsp_valid,
+    input ctx_rsp_status_e ctx_rsp_status,
+
+    input logic         wr_req_valid,
+    input logic         wr_req_ready,
+    input dma_wr_req_t  wr_req,
+    input logic         wr_beat_valid,
+    input logic         wr_beat_ready,
+    input dma_wr_beat_t wr_beat,
+
+    input logic        err_valid,
+    input logic        err_ready,
+    input qp_err_req_t err
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Reset reaches the checks through a wire, so the reset net itself is not
+  // reported as sampled on the clock
+  logic checks_off;
+  assign checks_off = !rst_n;
+  default disable iff (checks_off); ready_low_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) checks_off |-> in_ready == '0 &&
+                   !ctx_req_valid && !wr_req_valid);
+
+  // Intake takes one client a cycle
+  intake_one_at_a_time :
+  assert property ($onehot0(in_ready & in_valid));
+
+  // Context requests: one outstanding, and only lock or write-unlock of a CQ
+  logic ctx_outstanding_q;
+  logic lock_pending_q;
+  logic holding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_outstanding_q <= 1'b0;
+    end else if (ctx_req_valid && ctx_req_ready) begin
+      ctx_outstanding_q <= 1'b1;
+    end else if (ctx_rsp_valid) begin
+      ctx_outstanding_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_pending_q <= 1'b0;
+    end else if (ctx_req_valid && ctx_req_ready) begin
+      lock_pending_q <= (ctx_req.op == CtxOpLock);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holding_q <= 1'b0;
+    end else if (ctx_rsp_valid && lock_pending_q) begin
+      holding_q <= (ctx_rsp_status == CtxRspOk);
+    end else if (ctx_req_valid && ctx_req_ready && ctx_req.op == CtxOpWriteUnlock) begin
+      holding_q <= 1'b0;
+    end
+  end
+
+  ctx_single_outstanding :
+  assert property (ctx_req_valid && ctx_req_ready |-> !ctx_outstanding_q);
+
+  ctx_response_has_request :
+  assert property (ctx_rsp_valid |-> ctx_outstanding_q);
+
+  ctx_request_stable :
+  assert property (ctx_req_valid && !ctx_req_ready |=> ctx_req_valid && $stable(ctx_req));
+
+  ctx_cq_only :
+  assert property (ctx_req_valid |-> ctx_req.kind == CtxKindCq);
+
+  ctx_lock_then_write :
+  assert property (ctx_req_valid |-> (ctx_req.op == CtxOpLock && !holding_q) ||
+                   (ctx_req.op == CtxOpWriteUnlock && holding_q && ctx_req.wr_banks == 3'b001));
+
+  // CQE writes: fenced, 32 bytes, one beat after its request
+  logic beat_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_due_q <= 1'b0;
+    end else if (wr_req_valid && wr_req_ready) begin
+      beat_due_q <= 1'b1;
+    end else if (wr_beat_valid && wr_beat_ready) begin
+      beat_due_q <= 1'b0;
+    end
+  end
+
+  write_fenced :
+  assert property (wr_req_valid |-> wr_req.fence && wr_req.len == 13'd32 && wr_req.src_off == '0);
+
+  write_stable :
+  assert property (wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(wr_req));
+
+  beat_after_request :
+  assert property (wr_beat_valid |-> beat_due_q && wr_beat.last);
+
+  request_waits_for_beat :
+  assert property (wr_req_valid |-> !beat_due_q);
+
+  beat_stable :
+  assert property (wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(wr_beat));
+
+  // Error requests
+  error_stable :
+  assert property (err_valid && !err_ready |=> err_valid && $stable(err));
+
+  error_is_overflow :
+  assert property (err_valid |-> err.cause == ErrCqOverflow);
+
+endmodule
+
+bind cps_cqe cps_cqe_chk u_cqe_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      ({rqc_cqe_req_valid_i, rsp_cqe_req_valid_i}),
+    .in_ready      ({rqc_cqe_req_ready_o, rsp_cqe_req_ready_o}),
+    .ctx_req_valid (cqe_ctx_req_valid_o),
+    .ctx_req_ready (cqe_ctx_req_ready_i),
+    .ctx_req       (cqe_ctx_req_o),
+    .ctx_rsp_valid (ctx_cqe_rsp_valid_i),
+    .ctx_rsp_status(ctx_cqe_rsp_i.status),
+    .wr_req_valid  (cqe_dma_wr_req_valid_o),
+    .wr_req_ready  (cqe_dma_wr_req_ready_i),
+    .wr_req        (cqe_dma_wr_req_o),
+    .wr_beat_valid (cqe_dma_wr_beat_valid_o),
+    .wr_beat_ready (cqe_dma_wr_beat_ready_i),
+    .wr_beat       (cqe_dma_wr_beat_o),
+    .err_valid     (cqe_dbc_err_valid_o),
+    .err_ready     (cqe_dbc_err_ready_i),
+    .err           (cqe_dbc_err_o)
+);

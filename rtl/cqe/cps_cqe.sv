@@ -1,0 +1,352 @@
+// Completion unit: writes CQEs for the responder and requester completion.
+// Requests from the two clients are taken round robin into a small queue. For
+// the head we lock its CQ in the context cache and then serve every queued
+// request for that CQ under the one lock (up to BatchLimit), each in a cycle:
+// discard if the CQ is in error, mark it in error on overflow, or queue the
+// CQE write and advance pi. The lock is released as soon as the last write is
+// queued; the DMA's fence keeps every CQE behind its data, so we never wait for
+// a B response under the lock.
+module cps_cqe
+  import cps_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Completion requests
+    input  logic     rsp_cqe_req_valid_i,
+    output logic     rsp_cqe_req_ready_o,
+    input  cqe_req_t rsp_cqe_req_i,
+    input  logic     rqc_cqe_req_valid_i,
+    output logic     rqc_cqe_req_ready_o,
+    input  cqe_req_t rqc_cqe_req_i,
+
+    // CQ context, context-cache port 4
+    output logic     cqe_ctx_req_valid_o,
+    input  logic     cqe_ctx_req_ready_i,
+    output ctx_req_t cqe_ctx_req_o,
+    input  logic     ctx_cqe_rsp_valid_i,
+    // Only the CQ context's bank comes back
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_rsp_t ctx_cqe_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Host writes (CQEs; the event entries will share this port)
+    output logic                          cqe_dma_wr_req_valid_o,
+    input  logic                          cqe_dma_wr_req_ready_i,
+    output dma_wr_req_t                   cqe_dma_wr_req_o,
+    output logic                          cqe_dma_wr_beat_valid_o,
+    input  logic                          cqe_dma_wr_beat_ready_i,
+    output dma_wr_beat_t                  cqe_dma_wr_beat_o,
+    // Completion of CQE writes is not tracked yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                          dma_cqe_wr_done_i,
+    input  logic         [DmaCookieW-1:0] dma_cqe_wr_done_cookie_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // QP errors to the command unit
+    output logic        cqe_dbc_err_valid_o,
+    input  logic        cqe_dbc_err_ready_i,
+    output qp_err_req_t cqe_dbc_err_o,
+
+    output logic [NumCounters-1:0] cqe_cnt_inc_o
+);
+
+  localparam int unsigned BatchLimit = 8;
+  localparam int unsigned BatchW = $clog2(BatchLimit + 1);
+  localparam int unsigned ReqW = $bits(cqe_req_t);
+  localparam int unsigned WriteW = HostAddrW + $bits(cqe_t);
+  localparam int unsigned SizeW = RingIdxW + 1;
+
+  typedef enum logic [2:0] {
+    CsStart      = 3'd0,
+    CsIdle       = 3'd1,
+    CsLockReq    = 3'd2,
+    CsLockWait   = 3'd3,
+    CsServe      = 3'd4,
+    CsUnlockReq  = 3'd5,
+    CsUnlockWait = 3'd6
+  } cqe_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Intake
+  // ---------------------------------------------------------------------------
+  logic     [1:0] in_valid;
+  logic     [1:0] in_pick;
+  logic           in_pick_idx;
+  logic           queue_push_ready;
+  logic           queue_valid;
+  logic           queue_pop;
+  cqe_req_t       queue_head;
+  // Queue depth is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [1:0] queue_count;
+  logic     [1:0] err_count;
+  logic     [1:0] write_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_valid = {rqc_cqe_req_valid_i, rsp_cqe_req_valid_i};
+
+  cps_rr_arb #(
+      .N(2)
+  ) u_in_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_i    (in_valid),
+      .gnt_o    (in_pick),
+      .gnt_idx_o(in_pick_idx),
+      .advance_i(queue_push_ready)
+  );
+
+  assign rsp_cqe_req_ready_o = in_pick[0] && queue_push_ready;
+  assign rqc_cqe_req_ready_o = in_pick[1] && queue_push_ready;
+
+  cps_fifo #(
+      .Width(ReqW),
+      .Depth(2)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(|in_valid),
+      .push_ready_o(queue_push_ready),
+      .push_data_i (in_pick_idx ? rqc_cqe_req_i : rsp_cqe_req_i),
+      .pop_valid_o (queue_valid),
+      .pop_ready_i (queue_pop),
+      .pop_data_o  (queue_head),
+      .count_o     (queue_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CQ lock and service
+  // ---------------------------------------------------------------------------
+  cqe_state_e                  state_q;
+  cqc_t                        cqc_q;
+  logic       [CtxLineIdW-1:0] line_q;
+  logic       [      CqnW-1:0] cqn_q;
+  logic       [    BatchW-1:0] batch_q;
+
+  logic                        err_push_ready;
+  logic                        err_push;
+  logic                        write_push_ready;
+  logic                        write_push;
+  logic                        serve;
+  logic                        serve_more;
+  logic                        overflow;
+  logic       [  RingIdxW-1:0] used;
+  logic       [     SizeW-1:0] size;
+  logic       [  RingIdxW-1:0] slot;
+  logic                        owner;
+  cqe_t                        cqe;
+  logic       [ HostAddrW-1:0] cqe_addr;
+  cqc_t                        cqc_next;
+  logic                        discard;
+
+  assign used = cqc_q.pi - cqc_q.ci;
+  assign size = SizeW'(1) << cqc_q.log_size;
+  assign overflow = {1'b0, used} == size;
+  assign slot = cqc_q.pi & RingIdxW'(size - 1'b1);
+  assign owner = (cqc_q.log_size < 5'(RingIdxW)) ? !cqc_q.pi[cqc_q.log_size[3:0]] : 1'b1;
+  assign cqe_addr = {cqc_q.base, 5'b0} + HostAddrW'({slot, 5'b0});
+
+  // A request is served only while both output queues have room, so the CQ
+  // lock never waits on the command unit taking an error
+  assign serve_more = queue_valid && queue_head.cqn == cqn_q && batch_q < BatchW'(BatchLimit) &&
+      err_push_ready;
+  assign serve = (state_q == CsServe) && serve_more && write_push_ready;
+  assign discard = cqc_q.in_error || overflow;
+  assign queue_pop = serve || (state_q == CsLockWait && ctx_cqe_rsp_valid_i &&
+                               ctx_cqe_rsp_i.status != CtxRspOk);
+  assign write_push = serve && !discard;
+  assign err_push = serve && !cqc_q.in_error && overflow;
+
+  always_comb begin
+    cqc_next = cqc_q;
+    if (discard) begin
+      cqc_next.in_error   = 1'b1;
+      cqc_next.disc_count = cqc_q.disc_count + 1'b1;
+    end else begin
+      cqc_next.pi = cqc_q.pi + 1'b1;
+    end
+  end
+
+  always_comb begin
+    cqe            = '0;
+    cqe.owner      = owner;
+    cqe.pkey_index = queue_head.pkey_index;
+    cqe.sl         = queue_head.sl;
+    cqe.slid       = queue_head.slid;
+    cqe.src_qp     = queue_head.src_qp;
+    cqe.imm_inv    = queue_head.imm_inv;
+    cqe.byte_len   = queue_head.byte_len;
+    cqe.wqe_idx    = queue_head.wqe_idx;
+    cqe.qpn        = queue_head.qpn;
+    cqe.solicited  = queue_head.solicited;
+    cqe.is_recv    = queue_head.is_recv;
+    cqe.inv_valid  = queue_head.inv_valid;
+    cqe.imm_valid  = queue_head.imm_valid;
+    cqe.status     = queue_head.status;
+    cqe.opcode     = queue_head.opcode;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CsStart;
+    end else begin
+      case (state_q)
+        CsStart: state_q <= CsIdle;
+        CsIdle: begin
+          if (queue_valid && err_push_ready) begin
+            state_q <= CsLockReq;
+          end
+        end
+        CsLockReq: begin
+          if (cqe_ctx_req_ready_i) begin
+            state_q <= CsLockWait;
+          end
+        end
+        CsLockWait: begin
+          if (ctx_cqe_rsp_valid_i) begin
+            state_q <= (ctx_cqe_rsp_i.status == CtxRspOk) ? CsServe : CsIdle;
+          end
+        end
+        CsServe: begin
+          if (!serve_more) begin
+            state_q <= CsUnlockReq;
+          end
+        end
+        CsUnlockReq: begin
+          if (cqe_ctx_req_ready_i) begin
+            state_q <= CsUnlockWait;
+          end
+        end
+        CsUnlockWait: begin
+          if (ctx_cqe_rsp_valid_i) begin
+            state_q <= CsIdle;
+          end
+        end
+        default: state_q <= CsIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cqn_q <= '0;
+    end else if (state_q == CsIdle) begin
+      cqn_q <= queue_head.cqn;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cqc_q  <= '0;
+      line_q <= '0;
+    end else if (state_q == CsLockWait && ctx_cqe_rsp_valid_i) begin
+      cqc_q  <= cqc_t'(ctx_cqe_rsp_i.rdata[CtxBankW-1:0]);
+      line_q <= ctx_cqe_rsp_i.line;
+    end else if (serve) begin
+      cqc_q <= cqc_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_q <= '0;
+    end else if (state_q == CsLockWait) begin
+      batch_q <= '0;
+    end else if (serve) begin
+      batch_q <= batch_q + 1'b1;
+    end
+  end
+
+  // Context-cache requests
+  always_comb begin
+    cqe_ctx_req_o          = '0;
+    cqe_ctx_req_o.kind     = CtxKindCq;
+    cqe_ctx_req_o.num      = cqn_q;
+    cqe_ctx_req_o.line     = line_q;
+    cqe_ctx_req_o.wr_banks = 3'b001;
+    cqe_ctx_req_o.wdata    = CtxLineW'(cqc_q);
+    cqe_ctx_req_o.op       = (state_q == CsUnlockReq) ? CtxOpWriteUnlock : CtxOpLock;
+  end
+
+  assign cqe_ctx_req_valid_o = (state_q == CsLockReq) || (state_q == CsUnlockReq);
+
+  always_comb begin
+    cqe_cnt_inc_o = '0;
+    cqe_cnt_inc_o[CntCqDiscards] = (serve && discard) ||
+        (state_q == CsLockWait && ctx_cqe_rsp_valid_i && ctx_cqe_rsp_i.status != CtxRspOk);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error requests
+  // ---------------------------------------------------------------------------
+  qp_err_req_t err_req;
+
+  assign err_req.qpn   = queue_head.qpn;
+  assign err_req.cause = ErrCqOverflow;
+
+  cps_fifo #(
+      .Width($bits(qp_err_req_t)),
+      .Depth(2)
+  ) u_err_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(err_push),
+      .push_ready_o(err_push_ready),
+      .push_data_i (err_req),
+      .pop_valid_o (cqe_dbc_err_valid_o),
+      .pop_ready_i (cqe_dbc_err_ready_i),
+      .pop_data_o  (cqe_dbc_err_o),
+      .count_o     (err_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // CQE writes: request, then the one beat
+  // ---------------------------------------------------------------------------
+  logic                 write_valid;
+  logic [   WriteW-1:0] write_head;
+  logic                 write_pop;
+  logic                 write_req_sent_q;
+  logic [HostAddrW-1:0] write_addr;
+  cqe_t                 write_cqe;
+
+  cps_fifo #(
+      .Width(WriteW),
+      .Depth(2)
+  ) u_write_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(write_push),
+      .push_ready_o(write_push_ready),
+      .push_data_i ({cqe_addr, cqe}),
+      .pop_valid_o (write_valid),
+      .pop_ready_i (write_pop),
+      .pop_data_o  (write_head),
+      .count_o     (write_count)
+  );
+
+  assign {write_addr, write_cqe} = write_head;
+  assign write_pop = cqe_dma_wr_beat_valid_o && cqe_dma_wr_beat_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_req_sent_q <= 1'b0;
+    end else if (cqe_dma_wr_req_valid_o && cqe_dma_wr_req_ready_i) begin
+      write_req_sent_q <= 1'b1;
+    end else if (write_pop) begin
+      write_req_sent_q <= 1'b0;
+    end
+  end
+
+  assign cqe_dma_wr_req_valid_o   = write_valid && !write_req_sent_q;
+  assign cqe_dma_wr_req_o.addr    = write_addr;
+  assign cqe_dma_wr_req_o.len     = DmaRdLenW'(CqeStride);
+  assign cqe_dma_wr_req_o.src_off = '0;
+  assign cqe_dma_wr_req_o.fence   = 1'b1;
+  assign cqe_dma_wr_req_o.cookie  = '0;
+
+  assign cqe_dma_wr_beat_valid_o  = write_valid && write_req_sent_q;
+  assign cqe_dma_wr_beat_o.data   = DataW'(write_cqe);
+  assign cqe_dma_wr_beat_o.last   = 1'b1;
+
+endmodule

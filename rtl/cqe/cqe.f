@@ -1,0 +1,2 @@
+-f common/common.f
+cqe/cps_cqe.sv
