@@ -1,0 +1,235 @@
+// Checker for the send scheduler
+module cps_sch_chk
+  import cps_pkg::*;
+  import cps_sch_pkg::*;
+#(
+    parameter int unsigned AhOutstanding = 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                             dbc_sch_note_ready_o,
+    input logic                             sch_dbc_defer_valid_o,
+    input logic                             sch_dbc_defer_ready_i,
+    input defer_req_t                       sch_dbc_defer_o,
+    input logic                             sch_ctx_req_valid_o,
+    input logic                             sch_ctx_req_ready_i,
+    input ctx_req_t                         sch_ctx_req_o,
+    input logic                             ctx_sch_rsp_valid_i,
+    input logic                             sch_ctx_ah_req_valid_o,
+    input logic                             sch_ctx_ah_req_ready_i,
+    input ah_req_t                          sch_ctx_ah_req_o,
+    input logic                             ctx_sch_ah_rsp_valid_i,
+    input logic                             sch_mtt_req_valid_o,
+    input logic                             sch_mtt_req_ready_i,
+    input mtt_req_t                         sch_mtt_req_o,
+    input logic                             mtt_sch_rsp_ready_o,
+    input logic                             sch_dma_rd_req_valid_o,
+    input logic                             sch_dma_rd_req_ready_i,
+    input dma_rd_req_t                      sch_dma_rd_req_o,
+    input logic                             sch_dma_pay_req_valid_o,
+    input logic                             sch_dma_pay_req_ready_i,
+    input dma_pay_req_t                     sch_dma_pay_req_o,
+    input logic                             sch_dma_free_valid_o,
+    input logic                             sch_dma_free_ready_i,
+    input logic            [PayTicketW-1:0] sch_dma_free_ticket_o,
+    input logic                             sch_txb_req_valid_o,
+    input logic                             sch_txb_req_ready_i,
+    input tx_job_t                          sch_txb_req_o,
+    input logic                             sch_txb_retx_valid_o,
+    input logic                             rqc_sch_retire_ready_o,
+    input logic                             sch_rqc_rec_valid_o,
+    input logic                             sch_rqc_rec_ready_i,
+    input sch_retire_rec_t                  sch_rqc_rec_o,
+    input logic                             sch_rqc_cpl_valid_o,
+    input logic                             sch_rqc_cpl_ready_i,
+    input sch_cpl_req_t                     sch_rqc_cpl_o,
+
+    // Internal
+    input logic seg_rd_en,
+    input logic walk_rd_en,
+    input logic store_wr_en,
+    input logic walk_claim,
+    input logic pick_valid
+);
+
+  // Quiet in reset
+  outputs_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(dbc_sch_note_ready_o | sch_dbc_defer_valid_o |
+      sch_ctx_req_valid_o | sch_ctx_ah_req_valid_o | sch_mtt_req_valid_o | mtt_sch_rsp_ready_o |
+      sch_dma_rd_req_valid_o | sch_dma_pay_req_valid_o | sch_dma_free_valid_o |
+      sch_txb_req_valid_o | sch_txb_retx_valid_o | rqc_sch_retire_ready_o |
+      sch_rqc_rec_valid_o | sch_rqc_cpl_valid_o));
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Held offers
+  defer_held :
+  assert property (sch_dbc_defer_valid_o && !sch_dbc_defer_ready_i |=>
+      sch_dbc_defer_valid_o && $stable(
+      sch_dbc_defer_o
+  ));
+  ctx_held :
+  assert property (sch_ctx_req_valid_o && !sch_ctx_req_ready_i |=> sch_ctx_req_valid_o && $stable(
+      sch_ctx_req_o
+  ));
+  ah_held :
+  assert property (sch_ctx_ah_req_valid_o && !sch_ctx_ah_req_ready_i |=>
+      sch_ctx_ah_req_valid_o && $stable(
+      sch_ctx_ah_req_o
+  ));
+  mtt_held :
+  assert property (sch_mtt_req_valid_o && !sch_mtt_req_ready_i |=> sch_mtt_req_valid_o && $stable(
+      sch_mtt_req_o
+  ));
+  rd_held :
+  assert property (sch_dma_rd_req_valid_o && !sch_dma_rd_req_ready_i |=>
+      sch_dma_rd_req_valid_o && $stable(
+      sch_dma_rd_req_o
+  ));
+  pay_held :
+  assert property (sch_dma_pay_req_valid_o && !sch_dma_pay_req_ready_i |=>
+      sch_dma_pay_req_valid_o && $stable(
+      sch_dma_pay_req_o
+  ));
+  free_held :
+  assert property (sch_dma_free_valid_o && !sch_dma_free_ready_i |=>
+      sch_dma_free_valid_o && $stable(
+      sch_dma_free_ticket_o
+  ));
+  job_held :
+  assert property (sch_txb_req_valid_o && !sch_txb_req_ready_i |=> sch_txb_req_valid_o && $stable(
+      sch_txb_req_o
+  ));
+  rec_held :
+  assert property (sch_rqc_rec_valid_o && !sch_rqc_rec_ready_i |=> sch_rqc_rec_valid_o && $stable(
+      sch_rqc_rec_o
+  ));
+  cpl_held :
+  assert property (sch_rqc_cpl_valid_o && !sch_rqc_cpl_ready_i |=> sch_rqc_cpl_valid_o && $stable(
+      sch_rqc_cpl_o
+  ));
+
+  // One request in flight on each single-outstanding port
+  logic       ctx_outstanding_q;
+  logic [7:0] ah_outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_outstanding_q <= 1'b0;
+      ah_outstanding_q  <= '0;
+    end else begin
+      if (sch_ctx_req_valid_o && sch_ctx_req_ready_i) begin
+        ctx_outstanding_q <= 1'b1;
+      end else if (ctx_sch_rsp_valid_i) begin
+        ctx_outstanding_q <= 1'b0;
+      end
+      ah_outstanding_q <= ah_outstanding_q +
+          8'(sch_ctx_ah_req_valid_o && sch_ctx_ah_req_ready_i) - 8'(ctx_sch_ah_rsp_valid_i);
+    end
+  end
+
+  ctx_one_outstanding :
+  assert property (ctx_outstanding_q |-> !sch_ctx_req_valid_o);
+  ctx_rsp_expected :
+  assert property (ctx_sch_rsp_valid_i |-> ctx_outstanding_q);
+  ah_within_limit :
+  assert property (32'(ah_outstanding_q) >= AhOutstanding |-> !sch_ctx_ah_req_valid_o);
+  ah_rsp_expected :
+  assert property (ctx_sch_ah_rsp_valid_i |-> ah_outstanding_q != '0);
+
+  // Requests as the ports define them
+  ctx_qp_only :
+  assert property (sch_ctx_req_valid_o |-> sch_ctx_req_o.kind == CtxKindQp);
+  ctx_ops :
+  assert property (sch_ctx_req_valid_o |-> sch_ctx_req_o.op inside
+      {CtxOpPin, CtxOpLock, CtxOpWriteUnlock, CtxOpUnlock, CtxOpUnpin});
+  ctx_writes_req_bank :
+  assert property (sch_ctx_req_valid_o &&
+      sch_ctx_req_o.op == CtxOpWriteUnlock |-> sch_ctx_req_o.wr_banks == 3'b010);
+  wqe_read_shape :
+  assert property (sch_dma_rd_req_valid_o |-> sch_dma_rd_req_o.land_odd &&
+      sch_dma_rd_req_o.addr[6:0] == '0 &&
+      (sch_dma_rd_req_o.len == DmaRdLenW'(128) || sch_dma_rd_req_o.len == DmaRdLenW'(256)));
+  pay_length :
+  assert property (sch_dma_pay_req_valid_o |->
+      sch_dma_pay_req_o.seg0_len != '0 &&
+      32'(sch_dma_pay_req_o.seg0_len) + 32'(sch_dma_pay_req_o.seg1_len) <= MaxMtuBytes);
+  job_length :
+  assert property (sch_txb_req_valid_o |->
+      32'(sch_txb_req_o.pay_len) <= MaxMtuBytes &&
+      ((sch_txb_req_o.pay_src == PaySrcNone) == (sch_txb_req_o.pay_len == '0)));
+  mtt_length :
+  assert property (sch_mtt_req_valid_o |->
+      sch_mtt_req_o.len != '0 && 32'(sch_mtt_req_o.len) <= MaxMtuBytes);
+  no_retx_yet :
+  assert property (!sch_txb_retx_valid_o);
+
+  // The WQE store read port is shared without collision
+  store_read_once :
+  assert property (!(seg_rd_en && walk_rd_en));
+  claim_blocks_pick :
+  assert property (walk_claim |-> !pick_valid);
+
+  // Coverage of the interesting paths
+  cover_two_segments :
+  cover property (sch_dma_pay_req_valid_o && sch_dma_pay_req_ready_i &&
+      sch_dma_pay_req_o.seg1_len != '0);
+  cover_empty_record :
+  cover property (sch_rqc_rec_valid_o && sch_rqc_rec_ready_i && sch_rqc_rec_o.empty);
+  cover_error_cpl :
+  cover property (sch_rqc_cpl_valid_o && sch_rqc_cpl_ready_i && sch_rqc_cpl_o.status != StSuccess);
+  cover_store_write_read :
+  cover property (store_wr_en && (seg_rd_en || walk_rd_en));
+
+endmodule
+
+bind cps_sch cps_sch_chk #(
+    .AhOutstanding(AhOutstanding)
+) u_sch_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .dbc_sch_note_ready_o   (dbc_sch_note_ready_o),
+    .sch_dbc_defer_valid_o  (sch_dbc_defer_valid_o),
+    .sch_dbc_defer_ready_i  (sch_dbc_defer_ready_i),
+    .sch_dbc_defer_o        (sch_dbc_defer_o),
+    .sch_ctx_req_valid_o    (sch_ctx_req_valid_o),
+    .sch_ctx_req_ready_i    (sch_ctx_req_ready_i),
+    .sch_ctx_req_o          (sch_ctx_req_o),
+    .ctx_sch_rsp_valid_i    (ctx_sch_rsp_valid_i),
+    .sch_ctx_ah_req_valid_o (sch_ctx_ah_req_valid_o),
+    .sch_ctx_ah_req_ready_i (sch_ctx_ah_req_ready_i),
+    .sch_ctx_ah_req_o       (sch_ctx_ah_req_o),
+    .ctx_sch_ah_rsp_valid_i (ctx_sch_ah_rsp_valid_i),
+    .sch_mtt_req_valid_o    (sch_mtt_req_valid_o),
+    .sch_mtt_req_ready_i    (sch_mtt_req_ready_i),
+    .sch_mtt_req_o          (sch_mtt_req_o),
+    .mtt_sch_rsp_ready_o    (mtt_sch_rsp_ready_o),
+    .sch_dma_rd_req_valid_o (sch_dma_rd_req_valid_o),
+    .sch_dma_rd_req_ready_i (sch_dma_rd_req_ready_i),
+    .sch_dma_rd_req_o       (sch_dma_rd_req_o),
+    .sch_dma_pay_req_valid_o(sch_dma_pay_req_valid_o),
+    .sch_dma_pay_req_ready_i(sch_dma_pay_req_ready_i),
+    .sch_dma_pay_req_o      (sch_dma_pay_req_o),
+    .sch_dma_free_valid_o   (sch_dma_free_valid_o),
+    .sch_dma_free_ready_i   (sch_dma_free_ready_i),
+    .sch_dma_free_ticket_o  (sch_dma_free_ticket_o),
+    .sch_txb_req_valid_o    (sch_txb_req_valid_o),
+    .sch_txb_req_ready_i    (sch_txb_req_ready_i),
+    .sch_txb_req_o          (sch_txb_req_o),
+    .sch_txb_retx_valid_o   (sch_txb_retx_valid_o),
+    .rqc_sch_retire_ready_o (rqc_sch_retire_ready_o),
+    .sch_rqc_rec_valid_o    (sch_rqc_rec_valid_o),
+    .sch_rqc_rec_ready_i    (sch_rqc_rec_ready_i),
+    .sch_rqc_rec_o          (sch_rqc_rec_o),
+    .sch_rqc_cpl_valid_o    (sch_rqc_cpl_valid_o),
+    .sch_rqc_cpl_ready_i    (sch_rqc_cpl_ready_i),
+    .sch_rqc_cpl_o          (sch_rqc_cpl_o),
+    .seg_rd_en              (seg_rd_en),
+    .walk_rd_en             (walk_rd_en),
+    .store_wr_en            (store_wr_en),
+    .walk_claim             (walk_claim),
+    .pick_valid             (pick_valid)
+);

@@ -1,0 +1,577 @@
+// Send scheduler and WQE fetch.
+// QPs with send work hold an entry of the active table while their context
+// line is pinned. Each active QP prefetches its WQEs into the shared WQE
+// store, and a round robin over ready QPs cuts one packet per turn into a
+// self-contained transmit job. WQEs stay in the store until an
+// acknowledgement retires them through the retire walker.
+module cps_sch
+  import cps_pkg::*;
+  import cps_sch_pkg::*;
+#(
+    parameter  int unsigned CTX_ENTRIES   = 256,
+    parameter  int unsigned IssueDepth    = 4,
+    parameter  int unsigned AhOutstanding = 1,
+    localparam int unsigned ActEntries    = CTX_ENTRIES / 4,
+    localparam int unsigned EntIdxW       = (ActEntries > 1) ? $clog2(ActEntries) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Doorbell unit
+    input  logic        dbc_sch_note_valid_i,
+    output logic        dbc_sch_note_ready_o,
+    input  sq_note_t    dbc_sch_note_i,
+    output logic        sch_dbc_defer_valid_o,
+    input  logic        sch_dbc_defer_ready_i,
+    output defer_req_t  sch_dbc_defer_o,
+    output logic        sch_dbc_room_o,
+    input  logic        dbc_sch_defer_pending_i,
+    input  logic        dbc_epoch_note_valid_i,
+    input  epoch_note_t dbc_epoch_note_i,
+
+    // Context cache
+    output logic     sch_ctx_req_valid_o,
+    input  logic     sch_ctx_req_ready_i,
+    output ctx_req_t sch_ctx_req_o,
+    input  logic     ctx_sch_rsp_valid_i,
+    input  ctx_rsp_t ctx_sch_rsp_i,
+    output logic     sch_ctx_ah_req_valid_o,
+    input  logic     sch_ctx_ah_req_ready_i,
+    output ah_req_t  sch_ctx_ah_req_o,
+    input  logic     ctx_sch_ah_rsp_valid_i,
+    input  ah_rsp_t  ctx_sch_ah_rsp_i,
+
+    // Translation
+    output logic     sch_mtt_req_valid_o,
+    input  logic     sch_mtt_req_ready_i,
+    output mtt_req_t sch_mtt_req_o,
+    input  logic     mtt_sch_rsp_valid_i,
+    output logic     mtt_sch_rsp_ready_o,
+    input  mtt_rsp_t mtt_sch_rsp_i,
+
+    // DMA
+    output logic                          sch_dma_rd_req_valid_o,
+    input  logic                          sch_dma_rd_req_ready_i,
+    output dma_rd_req_t                   sch_dma_rd_req_o,
+    input  logic                          dma_rd_rsp_valid_i,
+    input  dma_rd_rsp_t                   dma_rd_rsp_i,
+    output logic                          sch_dma_pay_req_valid_o,
+    input  logic                          sch_dma_pay_req_ready_i,
+    output dma_pay_req_t                  sch_dma_pay_req_o,
+    input  logic         [PayTicketW-1:0] dma_sch_pay_ticket_i,
+    output logic                          sch_dma_free_valid_o,
+    input  logic                          sch_dma_free_ready_i,
+    output logic         [PayTicketW-1:0] sch_dma_free_ticket_o,
+
+    // Packet builder
+    output logic    sch_txb_req_valid_o,
+    input  logic    sch_txb_req_ready_i,
+    output tx_job_t sch_txb_req_o,
+    output logic    sch_txb_retx_valid_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Retransmissions come with go-back-N recovery
+    input  logic    sch_txb_retx_ready_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output tx_job_t sch_txb_retx_o,
+
+    // Requester completion
+    input  logic                          rqc_sch_retire_valid_i,
+    output logic                          rqc_sch_retire_ready_o,
+    input  sch_retire_req_t               rqc_sch_retire_i,
+    output logic                          sch_rqc_rec_valid_o,
+    input  logic                          sch_rqc_rec_ready_i,
+    output sch_retire_rec_t               sch_rqc_rec_o,
+    output logic                          sch_rqc_cpl_valid_o,
+    input  logic                          sch_rqc_cpl_ready_i,
+    output sch_cpl_req_t                  sch_rqc_cpl_o,
+    input  logic            [ActIdxW-1:0] rqc_sch_psn_idx_i,
+    output logic            [   PsnW-1:0] sch_rqc_next_psn_o,
+    input  logic                          rqc_epoch_note_valid_i,
+    input  epoch_note_t                   rqc_epoch_note_i
+);
+
+  localparam int unsigned SpaceW = $clog2(IssueDepth + 1);
+
+  // The table counts each entry's queued packets in four bits
+  if (IssueDepth > 15) begin : g_issue_depth_check
+    $error("IssueDepth must stay below 16");
+  end
+
+  // Admission
+  logic           [      QpnW-1:0] note_qpn;
+  logic                            note_hit;
+  logic           [   EntIdxW-1:0] note_hit_idx;
+  logic                            note_hit_exit;
+  logic                            note_upd_valid;
+  logic           [   EntIdxW-1:0] note_upd_idx;
+  logic           [  RingIdxW-1:0] note_upd_sq_pi;
+  logic                            free_any;
+  logic           [   EntIdxW-1:0] free_idx;
+  logic                            adm_alloc_valid;
+  logic           [   EntIdxW-1:0] adm_alloc_idx;
+  logic           [      QpnW-1:0] adm_alloc_qpn;
+  logic                            adm_load_valid;
+  logic           [   EntIdxW-1:0] adm_load_idx;
+  sch_adm_load_t                   adm_load;
+  logic                            adm_exit_valid;
+  logic           [   EntIdxW-1:0] adm_exit_idx;
+  logic                            adm_free_valid;
+  logic           [   EntIdxW-1:0] adm_free_idx;
+  logic           [ActEntries-1:0] exit_want;
+  logic           [   EntIdxW-1:0] exit_idx;
+  sch_exit_info_t                  exit_info;
+
+  // Segmenter
+  logic           [ActEntries-1:0] pick_ready;
+  logic                            pick_valid;
+  logic           [   EntIdxW-1:0] pick_idx;
+  logic           [   EntIdxW-1:0] info_idx;
+  sch_pick_info_t                  info;
+  logic                            seg_upd_valid;
+  sch_seg_upd_t                    seg_upd;
+  logic                            seg_rd_en;
+  logic           [ StoreIdxW-1:0] seg_rd_addr;
+  logic                            issue_push_valid;
+  sch_issue_t                      issue_push;
+  logic           [      AhnW-1:0] issue_push_ahn;
+  mtt_req_t                        issue_push_mtt;
+  logic           [    SpaceW-1:0] issue_space;
+
+  // Issue
+  logic           [   EntIdxW-1:0] view_idx;
+  logic           [    EpochW-1:0] view_epoch;
+  logic                            view_drop;
+  logic                            job_done_valid;
+  logic                            job_done_ready;
+  sch_job_done_t                   job_done;
+  logic                            issue_cpl_valid;
+  logic                            issue_cpl_ready;
+  sch_cpl_req_t                    issue_cpl;
+
+  // Fetch
+  logic           [ActEntries-1:0] fetch_want;
+  logic           [   EntIdxW-1:0] fetch_view_idx;
+  logic           [ HostAddrW-1:7] fetch_sq_base;
+  logic           [           4:0] fetch_sq_log_size;
+  logic           [  RingIdxW-1:0] fetch_idx;
+  logic           [  RingIdxW-1:0] fetch_sq_pi;
+  logic                            store_alloc_any;
+  logic                            fetch_start_valid;
+  logic           [   EntIdxW-1:0] fetch_start_idx;
+  logic                            fetch_alloc_valid;
+  logic           [   EntIdxW-1:0] fetch_alloc_idx;
+  logic                            fetch_alloc_first;
+  logic                            fetch_issue_valid;
+  logic           [   EntIdxW-1:0] fetch_issue_idx;
+  logic                            fetch_issue_two;
+  logic           [   EntIdxW-1:0] land_view_idx;
+  logic           [ StoreIdxW-1:0] land_first;
+  logic           [ StoreIdxW-1:0] land_second;
+  logic                            land_valid;
+  logic           [   EntIdxW-1:0] land_idx;
+  logic           [ StoreIdxW-1:0] land_store_idx;
+  logic                            land_final;
+  logic                            land_ticket_held;
+  logic           [PayTicketW-1:0] land_ticket;
+  logic                            store_wr_en;
+  logic           [ StoreIdxW-1:0] store_wr_addr;
+  logic           [     DataW-1:0] store_wr_data;
+
+  // Tickets
+  logic                            tk_table_valid;
+  logic           [PayTicketW-1:0] tk_table_ticket;
+  logic                            tk_seg_valid;
+  logic           [PayTicketW-1:0] tk_seg_ticket;
+  logic                            tk_issue_valid;
+  logic           [PayTicketW-1:0] tk_issue_ticket;
+
+  // Walker
+  logic           [ActEntries-1:0] drain_want;
+  logic           [ActEntries-1:0] err_want;
+  logic           [   EntIdxW-1:0] walk_idx;
+  logic                            walk_valid;
+  logic           [      QpnW-1:0] walk_qpn;
+  logic                            walk_active;
+  logic           [  WqeListW-1:0] walk_list_len;
+  logic           [ StoreIdxW-1:0] walk_head;
+  logic           [  RingIdxW-1:0] walk_retire_idx;
+  logic                            walk_head_sent;
+  logic                            walk_head_started;
+  logic                            walk_head_rdat;
+  logic                            walk_head_err;
+  logic           [      PsnW-1:0] walk_head_last_psn;
+  logic                            walk_next_sent;
+  logic                            walk_next_rdat;
+  logic                            walk_next_err;
+  logic           [      PsnW-1:0] walk_next_last_psn;
+  cqe_status_e                     walk_err_status;
+  logic                            walk_una_valid;
+  logic           [      PsnW-1:0] walk_una;
+  logic                            walk_halt_valid;
+  logic                            walk_free_valid;
+  logic                            walk_free_ready;
+  logic                            walk_free_retired;
+  logic                            walk_free_err;
+  logic                            walk_claim;
+  logic                            walk_rd_en;
+  logic           [ StoreIdxW-1:0] walk_rd_addr;
+  logic                            walk_cpl_valid;
+  logic                            walk_cpl_ready;
+  sch_cpl_req_t                    walk_cpl;
+
+  // WQE store
+  logic                            store_rd_en;
+  logic           [ StoreIdxW-1:0] store_rd_addr;
+  logic           [     DataW-1:0] store_rd_data;
+
+  cps_sch_adm #(
+      .ActEntries(ActEntries)
+  ) u_adm (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .dbc_sch_note_valid_i   (dbc_sch_note_valid_i),
+      .dbc_sch_note_ready_o   (dbc_sch_note_ready_o),
+      .dbc_sch_note_i         (dbc_sch_note_i),
+      .sch_dbc_defer_valid_o  (sch_dbc_defer_valid_o),
+      .sch_dbc_defer_ready_i  (sch_dbc_defer_ready_i),
+      .sch_dbc_defer_o        (sch_dbc_defer_o),
+      .sch_dbc_room_o         (sch_dbc_room_o),
+      .dbc_sch_defer_pending_i(dbc_sch_defer_pending_i),
+      .sch_ctx_req_valid_o    (sch_ctx_req_valid_o),
+      .sch_ctx_req_ready_i    (sch_ctx_req_ready_i),
+      .sch_ctx_req_o          (sch_ctx_req_o),
+      .ctx_sch_rsp_valid_i    (ctx_sch_rsp_valid_i),
+      .ctx_sch_rsp_i          (ctx_sch_rsp_i),
+      .note_qpn_o             (note_qpn),
+      .note_hit_i             (note_hit),
+      .note_hit_idx_i         (note_hit_idx),
+      .note_hit_exit_i        (note_hit_exit),
+      .note_upd_valid_o       (note_upd_valid),
+      .note_upd_idx_o         (note_upd_idx),
+      .note_upd_sq_pi_o       (note_upd_sq_pi),
+      .free_any_i             (free_any),
+      .free_idx_i             (free_idx),
+      .adm_alloc_valid_o      (adm_alloc_valid),
+      .adm_alloc_idx_o        (adm_alloc_idx),
+      .adm_alloc_qpn_o        (adm_alloc_qpn),
+      .adm_load_valid_o       (adm_load_valid),
+      .adm_load_idx_o         (adm_load_idx),
+      .adm_load_o             (adm_load),
+      .adm_exit_valid_o       (adm_exit_valid),
+      .adm_exit_idx_o         (adm_exit_idx),
+      .adm_free_valid_o       (adm_free_valid),
+      .adm_free_idx_o         (adm_free_idx),
+      .exit_want_i            (exit_want),
+      .exit_idx_o             (exit_idx),
+      .exit_info_i            (exit_info)
+  );
+
+  cps_sch_table #(
+      .ActEntries(ActEntries)
+  ) u_table (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .defer_pending_i       (dbc_sch_defer_pending_i),
+      .adm_alloc_valid_i     (adm_alloc_valid),
+      .adm_alloc_idx_i       (adm_alloc_idx),
+      .adm_alloc_qpn_i       (adm_alloc_qpn),
+      .adm_load_valid_i      (adm_load_valid),
+      .adm_load_idx_i        (adm_load_idx),
+      .adm_load_i            (adm_load),
+      .adm_exit_valid_i      (adm_exit_valid),
+      .adm_exit_idx_i        (adm_exit_idx),
+      .adm_free_valid_i      (adm_free_valid),
+      .adm_free_idx_i        (adm_free_idx),
+      .free_any_o            (free_any),
+      .free_idx_o            (free_idx),
+      .exit_want_o           (exit_want),
+      .exit_idx_i            (exit_idx),
+      .exit_info_o           (exit_info),
+      .note_qpn_i            (note_qpn),
+      .note_hit_o            (note_hit),
+      .note_hit_idx_o        (note_hit_idx),
+      .note_hit_exit_o       (note_hit_exit),
+      .note_upd_valid_i      (note_upd_valid),
+      .note_upd_idx_i        (note_upd_idx),
+      .note_upd_sq_pi_i      (note_upd_sq_pi),
+      .dbc_epoch_note_valid_i(dbc_epoch_note_valid_i),
+      .dbc_epoch_note_i      (dbc_epoch_note_i),
+      .rqc_epoch_note_valid_i(rqc_epoch_note_valid_i),
+      .rqc_epoch_note_i      (rqc_epoch_note_i),
+      .pick_ready_o          (pick_ready),
+      .pick_valid_i          (pick_valid),
+      .pick_idx_i            (pick_idx),
+      .info_idx_i            (info_idx),
+      .info_o                (info),
+      .seg_upd_valid_i       (seg_upd_valid),
+      .seg_upd_i             (seg_upd),
+      .view_idx_i            (view_idx),
+      .view_epoch_o          (view_epoch),
+      .view_drop_o           (view_drop),
+      .job_done_valid_i      (job_done_valid),
+      .job_done_ready_o      (job_done_ready),
+      .job_done_i            (job_done),
+      .fetch_want_o          (fetch_want),
+      .fetch_view_idx_i      (fetch_view_idx),
+      .fetch_sq_base_o       (fetch_sq_base),
+      .fetch_sq_log_size_o   (fetch_sq_log_size),
+      .fetch_idx_o           (fetch_idx),
+      .fetch_sq_pi_o         (fetch_sq_pi),
+      .store_alloc_any_o     (store_alloc_any),
+      .fetch_start_valid_i   (fetch_start_valid),
+      .fetch_start_idx_i     (fetch_start_idx),
+      .fetch_alloc_valid_i   (fetch_alloc_valid),
+      .fetch_alloc_idx_i     (fetch_alloc_idx),
+      .fetch_alloc_first_i   (fetch_alloc_first),
+      .fetch_issue_valid_i   (fetch_issue_valid),
+      .fetch_issue_idx_i     (fetch_issue_idx),
+      .fetch_issue_two_i     (fetch_issue_two),
+      .land_view_idx_i       (land_view_idx),
+      .land_first_o          (land_first),
+      .land_second_o         (land_second),
+      .land_valid_i          (land_valid),
+      .land_idx_i            (land_idx),
+      .land_store_idx_i      (land_store_idx),
+      .land_final_i          (land_final),
+      .land_ticket_held_i    (land_ticket_held),
+      .land_ticket_i         (land_ticket),
+      .drain_want_o          (drain_want),
+      .err_want_o            (err_want),
+      .walk_idx_i            (walk_idx),
+      .walk_valid_o          (walk_valid),
+      .walk_qpn_o            (walk_qpn),
+      .walk_active_o         (walk_active),
+      .walk_list_len_o       (walk_list_len),
+      .walk_head_o           (walk_head),
+      .walk_retire_idx_o     (walk_retire_idx),
+      .walk_head_sent_o      (walk_head_sent),
+      .walk_head_started_o   (walk_head_started),
+      .walk_head_rdat_o      (walk_head_rdat),
+      .walk_head_err_o       (walk_head_err),
+      .walk_head_last_psn_o  (walk_head_last_psn),
+      .walk_next_sent_o      (walk_next_sent),
+      .walk_next_rdat_o      (walk_next_rdat),
+      .walk_next_err_o       (walk_next_err),
+      .walk_next_last_psn_o  (walk_next_last_psn),
+      .walk_err_status_o     (walk_err_status),
+      .walk_una_valid_i      (walk_una_valid),
+      .walk_una_i            (walk_una),
+      .walk_halt_valid_i     (walk_halt_valid),
+      .walk_free_valid_i     (walk_free_valid),
+      .walk_free_ready_o     (walk_free_ready),
+      .walk_free_retired_i   (walk_free_retired),
+      .walk_free_err_i       (walk_free_err),
+      .tk_free_valid_o       (tk_table_valid),
+      .tk_free_ticket_o      (tk_table_ticket),
+      .psn_idx_i             (rqc_sch_psn_idx_i),
+      .next_psn_o            (sch_rqc_next_psn_o)
+  );
+
+  cps_sch_fetch #(
+      .ActEntries(ActEntries)
+  ) u_fetch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fetch_want_i          (fetch_want),
+      .fetch_view_idx_o      (fetch_view_idx),
+      .sq_base_i             (fetch_sq_base),
+      .sq_log_size_i         (fetch_sq_log_size),
+      .fetch_idx_i           (fetch_idx),
+      .sq_pi_i               (fetch_sq_pi),
+      .store_alloc_any_i     (store_alloc_any),
+      .fetch_start_valid_o   (fetch_start_valid),
+      .fetch_start_idx_o     (fetch_start_idx),
+      .fetch_alloc_valid_o   (fetch_alloc_valid),
+      .fetch_alloc_idx_o     (fetch_alloc_idx),
+      .fetch_alloc_first_o   (fetch_alloc_first),
+      .fetch_issue_valid_o   (fetch_issue_valid),
+      .fetch_issue_idx_o     (fetch_issue_idx),
+      .fetch_issue_two_o     (fetch_issue_two),
+      .sch_dma_rd_req_valid_o(sch_dma_rd_req_valid_o),
+      .sch_dma_rd_req_ready_i(sch_dma_rd_req_ready_i),
+      .sch_dma_rd_req_o      (sch_dma_rd_req_o),
+      .dma_rd_rsp_valid_i    (dma_rd_rsp_valid_i),
+      .dma_rd_rsp_i          (dma_rd_rsp_i),
+      .land_view_idx_o       (land_view_idx),
+      .land_first_i          (land_first),
+      .land_second_i         (land_second),
+      .land_valid_o          (land_valid),
+      .land_idx_o            (land_idx),
+      .land_store_idx_o      (land_store_idx),
+      .land_final_o          (land_final),
+      .land_ticket_held_o    (land_ticket_held),
+      .land_ticket_o         (land_ticket),
+      .store_wr_en_o         (store_wr_en),
+      .store_wr_addr_o       (store_wr_addr),
+      .store_wr_data_o       (store_wr_data),
+      .tk_table_valid_i      (tk_table_valid),
+      .tk_table_ticket_i     (tk_table_ticket),
+      .tk_seg_valid_i        (tk_seg_valid),
+      .tk_seg_ticket_i       (tk_seg_ticket),
+      .tk_issue_valid_i      (tk_issue_valid),
+      .tk_issue_ticket_i     (tk_issue_ticket),
+      .sch_dma_free_valid_o  (sch_dma_free_valid_o),
+      .sch_dma_free_ready_i  (sch_dma_free_ready_i),
+      .sch_dma_free_ticket_o (sch_dma_free_ticket_o)
+  );
+
+  cps_sch_seg #(
+      .ActEntries(ActEntries),
+      .IssueDepth(IssueDepth)
+  ) u_seg (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .pick_ready_i      (pick_ready),
+      .walk_claim_i      (walk_claim),
+      .issue_space_i     (issue_space),
+      .pick_valid_o      (pick_valid),
+      .pick_idx_o        (pick_idx),
+      .info_idx_o        (info_idx),
+      .info_i            (info),
+      .store_rd_en_o     (seg_rd_en),
+      .store_rd_addr_o   (seg_rd_addr),
+      .store_rd_data_i   (store_rd_data),
+      .seg_upd_valid_o   (seg_upd_valid),
+      .seg_upd_o         (seg_upd),
+      .issue_push_valid_o(issue_push_valid),
+      .issue_push_o      (issue_push),
+      .issue_push_ahn_o  (issue_push_ahn),
+      .issue_push_mtt_o  (issue_push_mtt),
+      .tk_free_valid_o   (tk_seg_valid),
+      .tk_free_ticket_o  (tk_seg_ticket)
+  );
+
+  cps_sch_issue #(
+      .ActEntries   (ActEntries),
+      .IssueDepth   (IssueDepth),
+      .AhOutstanding(AhOutstanding)
+  ) u_issue (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .push_valid_i           (issue_push_valid),
+      .push_i                 (issue_push),
+      .push_ahn_i             (issue_push_ahn),
+      .push_mtt_i             (issue_push_mtt),
+      .space_o                (issue_space),
+      .sch_ctx_ah_req_valid_o (sch_ctx_ah_req_valid_o),
+      .sch_ctx_ah_req_ready_i (sch_ctx_ah_req_ready_i),
+      .sch_ctx_ah_req_o       (sch_ctx_ah_req_o),
+      .ctx_sch_ah_rsp_valid_i (ctx_sch_ah_rsp_valid_i),
+      .ctx_sch_ah_rsp_i       (ctx_sch_ah_rsp_i),
+      .sch_mtt_req_valid_o    (sch_mtt_req_valid_o),
+      .sch_mtt_req_ready_i    (sch_mtt_req_ready_i),
+      .sch_mtt_req_o          (sch_mtt_req_o),
+      .mtt_sch_rsp_valid_i    (mtt_sch_rsp_valid_i),
+      .mtt_sch_rsp_ready_o    (mtt_sch_rsp_ready_o),
+      .mtt_sch_rsp_i          (mtt_sch_rsp_i),
+      .sch_dma_pay_req_valid_o(sch_dma_pay_req_valid_o),
+      .sch_dma_pay_req_ready_i(sch_dma_pay_req_ready_i),
+      .sch_dma_pay_req_o      (sch_dma_pay_req_o),
+      .dma_sch_pay_ticket_i   (dma_sch_pay_ticket_i),
+      .sch_txb_req_valid_o    (sch_txb_req_valid_o),
+      .sch_txb_req_ready_i    (sch_txb_req_ready_i),
+      .sch_txb_req_o          (sch_txb_req_o),
+      .cpl_valid_o            (issue_cpl_valid),
+      .cpl_ready_i            (issue_cpl_ready),
+      .cpl_o                  (issue_cpl),
+      .view_idx_o             (view_idx),
+      .view_epoch_i           (view_epoch),
+      .view_drop_i            (view_drop),
+      .job_done_valid_o       (job_done_valid),
+      .job_done_ready_i       (job_done_ready),
+      .job_done_o             (job_done),
+      .tk_free_valid_o        (tk_issue_valid),
+      .tk_free_ticket_o       (tk_issue_ticket)
+  );
+
+  cps_sch_walk #(
+      .ActEntries(ActEntries)
+  ) u_walk (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rqc_sch_retire_valid_i(rqc_sch_retire_valid_i),
+      .rqc_sch_retire_ready_o(rqc_sch_retire_ready_o),
+      .rqc_sch_retire_i      (rqc_sch_retire_i),
+      .sch_rqc_rec_valid_o   (sch_rqc_rec_valid_o),
+      .sch_rqc_rec_ready_i   (sch_rqc_rec_ready_i),
+      .sch_rqc_rec_o         (sch_rqc_rec_o),
+      .cpl_valid_o           (walk_cpl_valid),
+      .cpl_ready_i           (walk_cpl_ready),
+      .cpl_o                 (walk_cpl),
+      .drain_want_i          (drain_want),
+      .err_want_i            (err_want),
+      .walk_idx_o            (walk_idx),
+      .walk_valid_i          (walk_valid),
+      .walk_qpn_i            (walk_qpn),
+      .walk_active_i         (walk_active),
+      .walk_list_len_i       (walk_list_len),
+      .walk_head_i           (walk_head),
+      .walk_retire_idx_i     (walk_retire_idx),
+      .walk_head_sent_i      (walk_head_sent),
+      .walk_head_started_i   (walk_head_started),
+      .walk_head_rdat_i      (walk_head_rdat),
+      .walk_head_err_i       (walk_head_err),
+      .walk_head_last_psn_i  (walk_head_last_psn),
+      .walk_next_sent_i      (walk_next_sent),
+      .walk_next_rdat_i      (walk_next_rdat),
+      .walk_next_err_i       (walk_next_err),
+      .walk_next_last_psn_i  (walk_next_last_psn),
+      .walk_err_status_i     (walk_err_status),
+      .walk_una_valid_o      (walk_una_valid),
+      .walk_una_o            (walk_una),
+      .walk_halt_valid_o     (walk_halt_valid),
+      .walk_free_valid_o     (walk_free_valid),
+      .walk_free_ready_i     (walk_free_ready),
+      .walk_free_retired_o   (walk_free_retired),
+      .walk_free_err_o       (walk_free_err),
+      .walk_claim_o          (walk_claim),
+      .store_rd_en_o         (walk_rd_en),
+      .store_rd_addr_o       (walk_rd_addr),
+      .store_rd_data_i       (store_rd_data)
+  );
+
+  // WQE store: the walker reads only in a cycle the segmenter leaves free
+  assign store_rd_en   = seg_rd_en | walk_rd_en;
+  assign store_rd_addr = walk_rd_en ? walk_rd_addr : seg_rd_addr;
+
+  cps_ram_1r1w #(
+      .Depth(WqeStoreEntries),
+      .Width(DataW)
+  ) u_store (
+      .clk      (clk),
+      .wr_en_i  (store_wr_en),
+      .wr_addr_i(store_wr_addr),
+      .wr_data_i(store_wr_data),
+      .rd_en_i  (store_rd_en),
+      .rd_addr_i(store_rd_addr),
+      .rd_data_o(store_rd_data)
+  );
+
+  // Completions for requester completion, walker first
+  logic         cpl_in_valid;
+  logic         cpl_in_ready;
+  sch_cpl_req_t cpl_in;
+
+  assign cpl_in_valid    = walk_cpl_valid | issue_cpl_valid;
+  assign cpl_in          = walk_cpl_valid ? walk_cpl : issue_cpl;
+  assign walk_cpl_ready  = cpl_in_ready;
+  assign issue_cpl_ready = cpl_in_ready & ~walk_cpl_valid;
+
+  cps_skid #(
+      .Width($bits(sch_cpl_req_t))
+  ) u_cpl_skid (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (cpl_in_valid),
+      .in_ready_o (cpl_in_ready),
+      .in_data_i  (cpl_in),
+      .out_valid_o(sch_rqc_cpl_valid_o),
+      .out_ready_i(sch_rqc_cpl_ready_i),
+      .out_data_o (sch_rqc_cpl_o)
+  );
+
+  // Retransmissions come with go-back-N recovery
+  assign sch_txb_retx_valid_o = 1'b0;
+  assign sch_txb_retx_o       = '0;
+
+endmodule

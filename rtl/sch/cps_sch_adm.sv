@@ -1,0 +1,391 @@
+// Residency control of the send scheduler.
+// Doorbell notes queue here and are taken in order: a note for an active QP
+// only raises its producer index, a note for another QP is admitted through
+// the context port (pin, lock, mark active) or sent to the deferred ring.
+// The same context sequencer writes the send state back and unpins a QP that
+// leaves the active table, one QP at a time.
+module cps_sch_adm
+  import cps_pkg::*;
+  import cps_sch_pkg::*;
+#(
+    parameter  int unsigned ActEntries = 64,
+    parameter  int unsigned NoteDepth  = 8,
+    parameter  int unsigned DeferDepth = 4,
+    localparam int unsigned EntIdxW    = (ActEntries > 1) ? $clog2(ActEntries) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Doorbell unit
+    input  logic       dbc_sch_note_valid_i,
+    output logic       dbc_sch_note_ready_o,
+    input  sq_note_t   dbc_sch_note_i,
+    output logic       sch_dbc_defer_valid_o,
+    input  logic       sch_dbc_defer_ready_i,
+    output defer_req_t sch_dbc_defer_o,
+    output logic       sch_dbc_room_o,
+    input  logic       dbc_sch_defer_pending_i,
+
+    // Context port
+    output logic     sch_ctx_req_valid_o,
+    input  logic     sch_ctx_req_ready_i,
+    output ctx_req_t sch_ctx_req_o,
+    input  logic     ctx_sch_rsp_valid_i,
+    input  ctx_rsp_t ctx_sch_rsp_i,
+
+    // Table
+    output logic           [      QpnW-1:0] note_qpn_o,
+    input  logic                            note_hit_i,
+    input  logic           [   EntIdxW-1:0] note_hit_idx_i,
+    input  logic                            note_hit_exit_i,
+    output logic                            note_upd_valid_o,
+    output logic           [   EntIdxW-1:0] note_upd_idx_o,
+    output logic           [  RingIdxW-1:0] note_upd_sq_pi_o,
+    input  logic                            free_any_i,
+    input  logic           [   EntIdxW-1:0] free_idx_i,
+    output logic                            adm_alloc_valid_o,
+    output logic           [   EntIdxW-1:0] adm_alloc_idx_o,
+    output logic           [      QpnW-1:0] adm_alloc_qpn_o,
+    output logic                            adm_load_valid_o,
+    output logic           [   EntIdxW-1:0] adm_load_idx_o,
+    output sch_adm_load_t                   adm_load_o,
+    output logic                            adm_exit_valid_o,
+    output logic           [   EntIdxW-1:0] adm_exit_idx_o,
+    output logic                            adm_free_valid_o,
+    output logic           [   EntIdxW-1:0] adm_free_idx_o,
+    input  logic           [ActEntries-1:0] exit_want_i,
+    output logic           [   EntIdxW-1:0] exit_idx_o,
+    input  sch_exit_info_t                  exit_info_i
+);
+
+  localparam logic [CtxBanks-1:0] ReqBank = 3'b010;
+
+  typedef enum logic [4:0] {
+    SeqIdle          = 5'd0,
+    SeqAdmPinReq     = 5'd1,
+    SeqAdmPinWait    = 5'd2,
+    SeqAdmLockReq    = 5'd3,
+    SeqAdmLockWait   = 5'd4,
+    SeqAdmWriteReq   = 5'd5,
+    SeqAdmWriteWait  = 5'd6,
+    SeqAdmUnlockReq  = 5'd7,
+    SeqAdmUnlockWait = 5'd8,
+    SeqAdmUnpinReq   = 5'd9,
+    SeqAdmUnpinWait  = 5'd10,
+    SeqAdmDefer      = 5'd11,
+    SeqExLockReq     = 5'd12,
+    SeqExLockWait    = 5'd13,
+    SeqExWriteReq    = 5'd14,
+    SeqExWriteWait   = 5'd15,
+    SeqExUnpinReq    = 5'd16,
+    SeqExUnpinWait   = 5'd17,
+    SeqExDefer       = 5'd18
+  } seq_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Note queue
+  // ---------------------------------------------------------------------------
+  logic     note_valid;
+  logic     note_pop;
+  sq_note_t note;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Both queues are judged by their ready flags alone
+  cps_fifo #(
+      .Width($bits(sq_note_t)),
+      .Depth(NoteDepth)
+  ) u_note_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(dbc_sch_note_valid_i),
+      .push_ready_o(dbc_sch_note_ready_o),
+      .push_data_i (dbc_sch_note_i),
+      .pop_valid_o (note_valid),
+      .pop_ready_i (note_pop),
+      .pop_data_o  (note),
+      .count_o     ()
+  );
+
+  // Deferred ring requests
+  logic            defer_push;
+  logic [QpnW-1:0] defer_qpn;
+  logic            defer_room;
+
+  cps_fifo #(
+      .Width(QpnW),
+      .Depth(DeferDepth)
+  ) u_defer_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(defer_push),
+      .push_ready_o(defer_room),
+      .push_data_i (defer_qpn),
+      .pop_valid_o (sch_dbc_defer_valid_o),
+      .pop_ready_i (sch_dbc_defer_ready_i),
+      .pop_data_o  (sch_dbc_defer_o.qpn),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Note decisions
+  // ---------------------------------------------------------------------------
+  seq_state_e                      state_q;
+  logic                            prefer_exit_q;
+  logic           [   EntIdxW-1:0] idx_q;
+  logic           [      QpnW-1:0] qpn_q;
+  logic           [CtxLineIdW-1:0] line_q;
+  qpc_req_t                        req_bank_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The QPN is kept in qpn_q
+  sch_exit_info_t                  exit_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            requeue_q;
+
+  logic                            seq_idle;
+  logic                            seq_defer;
+  logic                            note_raise;
+  logic                            note_defer;
+  logic                            note_admit;
+  logic                            start_admit;
+  logic                            start_exit;
+  logic                            exit_any;
+  logic           [   EntIdxW-1:0] exit_gnt_idx;
+
+  assign seq_idle = (state_q == SeqIdle);
+  assign seq_defer = ((state_q == SeqAdmDefer) | (state_q == SeqExDefer)) & defer_room;
+  assign exit_any = |exit_want_i;
+
+  assign note_qpn_o = note.qpn;
+
+  // While the ring holds QPs, a fresh doorbell queues behind them so that the
+  // ring keeps its order.
+  assign note_raise = note_valid & note_hit_i & ~note_hit_exit_i;
+  assign note_defer = note_valid & ~note_hit_i &
+      (~free_any_i | (dbc_sch_defer_pending_i & ~note.from_ring)) & defer_room & ~seq_defer;
+  assign note_admit = note_valid & ~note_hit_i & free_any_i &
+      ~(dbc_sch_defer_pending_i & ~note.from_ring);
+
+  assign start_admit = seq_idle & note_admit & (~exit_any | ~prefer_exit_q);
+  assign start_exit = seq_idle & exit_any & ~start_admit;
+
+  assign note_pop = note_raise | note_defer | start_admit;
+
+  assign note_upd_valid_o = note_raise;
+  assign note_upd_idx_o = note_hit_idx_i;
+  assign note_upd_sq_pi_o = note.sq_pi;
+
+  assign defer_push = seq_defer | note_defer;
+  assign defer_qpn = seq_defer ? qpn_q : note.qpn;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The index alone names the winner
+  cps_rr_arb #(
+      .N(ActEntries)
+  ) u_exit_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_i    (exit_want_i),
+      .gnt_o    (),
+      .gnt_idx_o(exit_gnt_idx),
+      .advance_i(start_exit)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign exit_idx_o = seq_idle ? exit_gnt_idx : idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_dbc_room_o <= 1'b0;
+    end else begin
+      sch_dbc_room_o <= free_any_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context sequencer
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The responder bank is not ours
+  qpc_t rsp_qpc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rsp_ok;
+  logic rsp_rts;
+
+  assign rsp_qpc = qpc_t'(ctx_sch_rsp_i.rdata);
+  assign rsp_ok  = (ctx_sch_rsp_i.status == CtxRspOk);
+  assign rsp_rts = (rsp_qpc.common.state == QpsRts);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q       <= SeqIdle;
+      prefer_exit_q <= 1'b0;
+    end else begin
+      if (start_admit) begin
+        prefer_exit_q <= 1'b1;
+      end else if (start_exit) begin
+        prefer_exit_q <= 1'b0;
+      end
+
+      case (state_q)
+        SeqIdle: begin
+          if (start_admit) begin
+            state_q <= SeqAdmPinReq;
+          end else if (start_exit) begin
+            state_q <= SeqExLockReq;
+          end
+        end
+
+        // Admission
+        SeqAdmPinReq:     if (sch_ctx_req_ready_i) state_q <= SeqAdmPinWait;
+        SeqAdmPinWait: begin
+          if (ctx_sch_rsp_valid_i) begin
+            case (ctx_sch_rsp_i.status)
+              CtxRspOk:    state_q <= SeqAdmLockReq;
+              CtxRspNoPin: state_q <= SeqAdmDefer;
+              default:     state_q <= SeqIdle;
+            endcase
+          end
+        end
+        SeqAdmLockReq:    if (sch_ctx_req_ready_i) state_q <= SeqAdmLockWait;
+        SeqAdmLockWait: begin
+          if (ctx_sch_rsp_valid_i) begin
+            if (!rsp_ok) begin
+              state_q <= SeqAdmUnpinReq;
+            end else if (rsp_rts) begin
+              state_q <= SeqAdmWriteReq;
+            end else begin
+              state_q <= SeqAdmUnlockReq;
+            end
+          end
+        end
+        SeqAdmWriteReq:   if (sch_ctx_req_ready_i) state_q <= SeqAdmWriteWait;
+        SeqAdmWriteWait:  if (ctx_sch_rsp_valid_i) state_q <= SeqIdle;
+        SeqAdmUnlockReq:  if (sch_ctx_req_ready_i) state_q <= SeqAdmUnlockWait;
+        SeqAdmUnlockWait: if (ctx_sch_rsp_valid_i) state_q <= SeqAdmUnpinReq;
+        SeqAdmUnpinReq:   if (sch_ctx_req_ready_i) state_q <= SeqAdmUnpinWait;
+        SeqAdmUnpinWait:  if (ctx_sch_rsp_valid_i) state_q <= SeqIdle;
+        SeqAdmDefer:      if (defer_room) state_q <= SeqIdle;
+
+        // Exit
+        SeqExLockReq:   if (sch_ctx_req_ready_i) state_q <= SeqExLockWait;
+        SeqExLockWait: begin
+          if (ctx_sch_rsp_valid_i) begin
+            state_q <= rsp_ok ? SeqExWriteReq : SeqExUnpinReq;
+          end
+        end
+        SeqExWriteReq:  if (sch_ctx_req_ready_i) state_q <= SeqExWriteWait;
+        SeqExWriteWait: if (ctx_sch_rsp_valid_i) state_q <= SeqExUnpinReq;
+        SeqExUnpinReq:  if (sch_ctx_req_ready_i) state_q <= SeqExUnpinWait;
+        SeqExUnpinWait: begin
+          if (ctx_sch_rsp_valid_i) begin
+            state_q <= requeue_q ? SeqExDefer : SeqIdle;
+          end
+        end
+        SeqExDefer:     if (defer_room) state_q <= SeqIdle;
+
+        default: state_q <= SeqIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_admit) begin
+      idx_q <= free_idx_i;
+      qpn_q <= note.qpn;
+    end else if (start_exit) begin
+      idx_q  <= exit_gnt_idx;
+      qpn_q  <= exit_info_i.qpn;
+      exit_q <= exit_info_i;
+    end
+
+    if (ctx_sch_rsp_valid_i) begin
+      line_q <= ctx_sch_rsp_i.line;
+    end
+
+    if (state_q == SeqAdmLockWait && ctx_sch_rsp_valid_i) begin
+      req_bank_q         <= rsp_qpc.req;
+      req_bank_q.active  <= 1'b1;
+      req_bank_q.act_idx <= 9'(idx_q);
+    end else if (state_q == SeqExLockWait && ctx_sch_rsp_valid_i) begin
+      req_bank_q             <= rsp_qpc.req;
+      req_bank_q.active      <= 1'b0;
+      req_bank_q.next_psn    <= exit_q.next_psn;
+      req_bank_q.send_idx    <= exit_q.send_idx;
+      req_bank_q.send_offset <= exit_q.send_offset;
+      requeue_q              <= exit_q.requeue & (rsp_qpc.req.sq_pi != exit_q.send_idx);
+    end
+  end
+
+  // Requests
+  always_comb begin
+    sch_ctx_req_valid_o = 1'b0;
+    sch_ctx_req_o       = '0;
+    sch_ctx_req_o.kind  = CtxKindQp;
+    sch_ctx_req_o.num   = qpn_q;
+    sch_ctx_req_o.line  = line_q;
+    sch_ctx_req_o.wdata = {CtxBankW'(0), req_bank_q, CtxBankW'(0)};
+    case (state_q)
+      SeqAdmPinReq: begin
+        sch_ctx_req_valid_o = 1'b1;
+        sch_ctx_req_o.op    = CtxOpPin;
+      end
+      SeqAdmLockReq, SeqExLockReq: begin
+        sch_ctx_req_valid_o = 1'b1;
+        sch_ctx_req_o.op    = CtxOpLock;
+      end
+      SeqAdmWriteReq, SeqExWriteReq: begin
+        sch_ctx_req_valid_o    = 1'b1;
+        sch_ctx_req_o.op       = CtxOpWriteUnlock;
+        sch_ctx_req_o.wr_banks = ReqBank;
+      end
+      SeqAdmUnlockReq: begin
+        sch_ctx_req_valid_o = 1'b1;
+        sch_ctx_req_o.op    = CtxOpUnlock;
+      end
+      SeqAdmUnpinReq, SeqExUnpinReq: begin
+        sch_ctx_req_valid_o = 1'b1;
+        sch_ctx_req_o.op    = CtxOpUnpin;
+      end
+      default: begin
+        sch_ctx_req_valid_o = 1'b0;
+      end
+    endcase
+  end
+
+  // Table updates
+  always_comb begin
+    adm_load_o                     = '0;
+    adm_load_o.fixed.qpn           = qpn_q;
+    adm_load_o.fixed.svc           = rsp_qpc.common.svc;
+    adm_load_o.fixed.mtu           = rsp_qpc.common.mtu;
+    adm_load_o.fixed.pkey_index    = rsp_qpc.common.pkey_index;
+    adm_load_o.fixed.remote_qpn    = rsp_qpc.common.remote_qpn;
+    adm_load_o.fixed.ahn           = rsp_qpc.common.ahn;
+    adm_load_o.fixed.pd            = rsp_qpc.common.pd;
+    adm_load_o.fixed.max_rd_atomic = rsp_qpc.req.max_rd_atomic;
+    adm_load_o.fixed.sq_base       = rsp_qpc.req.sq_base;
+    adm_load_o.fixed.sq_log_size   = rsp_qpc.req.sq_log_size;
+    adm_load_o.epoch               = rsp_qpc.common.epoch;
+    adm_load_o.sq_pi               = rsp_qpc.req.sq_pi;
+    adm_load_o.sq_ci               = rsp_qpc.req.sq_ci;
+    adm_load_o.next_psn            = rsp_qpc.req.next_psn;
+    adm_load_o.una_psn             = rsp_qpc.req.una_psn;
+  end
+
+  assign adm_alloc_valid_o = start_admit;
+  assign adm_alloc_idx_o = free_idx_i;
+  assign adm_alloc_qpn_o = note.qpn;
+  assign adm_load_valid_o = (state_q == SeqAdmLockWait) & ctx_sch_rsp_valid_i & rsp_ok & rsp_rts;
+  assign adm_load_idx_o = idx_q;
+  assign adm_exit_valid_o = start_exit;
+  assign adm_exit_idx_o = exit_gnt_idx;
+  assign adm_free_valid_o  = ((state_q == SeqAdmPinWait) & ctx_sch_rsp_valid_i &
+                              (ctx_sch_rsp_i.status != CtxRspOk) &
+                              (ctx_sch_rsp_i.status != CtxRspNoPin)) |
+      ((state_q == SeqAdmUnpinWait) & ctx_sch_rsp_valid_i) |
+      ((state_q == SeqAdmDefer) & defer_room) |
+      ((state_q == SeqExUnpinWait) & ctx_sch_rsp_valid_i);
+  assign adm_free_idx_o = idx_q;
+
+endmodule

@@ -1,0 +1,296 @@
+// Issue stage of the send scheduler.
+// Packet headers wait in order while their address-handle and translation
+// lookups run ahead from two request queues. When the head packet has both
+// answers it asks the DMA for its payload, takes the ticket and leaves as a
+// complete transmit job. A failed lookup sends nothing and is reported to the
+// table, which completes the WQE in SQ order.
+module cps_sch_issue
+  import cps_pkg::*;
+  import cps_sch_pkg::*;
+#(
+    parameter  int unsigned ActEntries    = 64,
+    parameter  int unsigned IssueDepth    = 4,
+    parameter  int unsigned AhOutstanding = 1,
+    localparam int unsigned EntIdxW       = (ActEntries > 1) ? $clog2(ActEntries) : 1,
+    localparam int unsigned SpaceW        = $clog2(IssueDepth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // From the segmenter
+    input  logic                    push_valid_i,
+    input  sch_issue_t              push_i,
+    input  logic       [  AhnW-1:0] push_ahn_i,
+    input  mtt_req_t                push_mtt_i,
+    output logic       [SpaceW-1:0] space_o,
+
+    // Address handles
+    output logic    sch_ctx_ah_req_valid_o,
+    input  logic    sch_ctx_ah_req_ready_i,
+    output ah_req_t sch_ctx_ah_req_o,
+    input  logic    ctx_sch_ah_rsp_valid_i,
+    input  ah_rsp_t ctx_sch_ah_rsp_i,
+
+    // Translation
+    output logic     sch_mtt_req_valid_o,
+    input  logic     sch_mtt_req_ready_i,
+    output mtt_req_t sch_mtt_req_o,
+    input  logic     mtt_sch_rsp_valid_i,
+    output logic     mtt_sch_rsp_ready_o,
+    input  mtt_rsp_t mtt_sch_rsp_i,
+
+    // Payload
+    output logic                          sch_dma_pay_req_valid_o,
+    input  logic                          sch_dma_pay_req_ready_i,
+    output dma_pay_req_t                  sch_dma_pay_req_o,
+    input  logic         [PayTicketW-1:0] dma_sch_pay_ticket_i,
+
+    // Jobs and completions
+    output logic         sch_txb_req_valid_o,
+    input  logic         sch_txb_req_ready_i,
+    output tx_job_t      sch_txb_req_o,
+    output logic         cpl_valid_o,
+    input  logic         cpl_ready_i,
+    output sch_cpl_req_t cpl_o,
+
+    // Table
+    output logic          [   EntIdxW-1:0] view_idx_o,
+    input  logic          [    EpochW-1:0] view_epoch_i,
+    input  logic                           view_drop_i,
+    output logic                           job_done_valid_o,
+    input  logic                           job_done_ready_i,
+    output sch_job_done_t                  job_done_o,
+    output logic                           tk_free_valid_o,
+    output logic          [PayTicketW-1:0] tk_free_ticket_o
+);
+
+  localparam int unsigned AhCountW = $clog2(IssueDepth + 1);
+
+  // ---------------------------------------------------------------------------
+  // Queues
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The segmenter pushes only against the item queue's free space, and the
+  // lookup queues never hold more than the item queue, so no push is refused.
+  logic                    item_valid;
+  logic                    item_pop;
+  sch_issue_t              item;
+  logic       [SpaceW-1:0] item_count;
+
+  cps_fifo #(
+      .Width($bits(sch_issue_t)),
+      .Depth(IssueDepth)
+  ) u_item_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(push_valid_i),
+      .push_ready_o(),
+      .push_data_i (push_i),
+      .pop_valid_o (item_valid),
+      .pop_ready_i (item_pop),
+      .pop_data_o  (item),
+      .count_o     (item_count)
+  );
+
+  assign space_o = SpaceW'(IssueDepth) - item_count;
+
+  logic            ah_req_valid;
+  logic [AhnW-1:0] ah_req_ahn;
+  logic            ah_req_fire;
+
+  cps_fifo #(
+      .Width(AhnW),
+      .Depth(IssueDepth)
+  ) u_ah_req_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(push_valid_i & push_i.need_ah),
+      .push_ready_o(),
+      .push_data_i (push_ahn_i),
+      .pop_valid_o (ah_req_valid),
+      .pop_ready_i (ah_req_fire),
+      .pop_data_o  (ah_req_ahn),
+      .count_o     ()
+  );
+
+  logic mtt_req_valid;
+
+  cps_fifo #(
+      .Width($bits(mtt_req_t)),
+      .Depth(IssueDepth)
+  ) u_mtt_req_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(push_valid_i & push_i.need_mtt),
+      .push_ready_o(),
+      .push_data_i (push_mtt_i),
+      .pop_valid_o (mtt_req_valid),
+      .pop_ready_i (sch_mtt_req_ready_i),
+      .pop_data_o  (sch_mtt_req_o),
+      .count_o     ()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign sch_mtt_req_valid_o = mtt_req_valid;
+
+  // Address-handle requests stay within the response queue's room
+  logic    [AhCountW-1:0] ah_inflight_q;
+  logic    [AhCountW-1:0] ah_rsp_count;
+  logic                   ah_rsp_valid;
+  logic                   ah_rsp_pop;
+  ah_rsp_t                ah_rsp;
+
+  assign sch_ctx_ah_req_valid_o = ah_req_valid & (32'(ah_inflight_q) < AhOutstanding) &
+      (32'(ah_inflight_q) + 32'(ah_rsp_count) < IssueDepth);
+  assign sch_ctx_ah_req_o.ahn = ah_req_ahn;
+  assign ah_req_fire = sch_ctx_ah_req_valid_o & sch_ctx_ah_req_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ah_inflight_q <= '0;
+    end else begin
+      ah_inflight_q <= ah_inflight_q + AhCountW'(ah_req_fire) - AhCountW'(ctx_sch_ah_rsp_valid_i);
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Requests are only made with room for their answers
+  cps_fifo #(
+      .Width($bits(ah_rsp_t)),
+      .Depth(IssueDepth)
+  ) u_ah_rsp_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(ctx_sch_ah_rsp_valid_i),
+      .push_ready_o(),
+      .push_data_i (ctx_sch_ah_rsp_i),
+      .pop_valid_o (ah_rsp_valid),
+      .pop_ready_i (ah_rsp_pop),
+      .pop_data_o  (ah_rsp),
+      .count_o     (ah_rsp_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ---------------------------------------------------------------------------
+  // Merge
+  // ---------------------------------------------------------------------------
+  logic    ah_ok;
+  logic    mtt_ok;
+  logic    stale;
+  logic    drop;
+  logic    bad_ah;
+  logic    bad_mtt;
+  logic    failed;
+  logic    send;
+  logic    need_dma;
+  logic    want_cpl;
+  logic    ready_all;
+  logic    fire;
+  logic    out_ready;
+  logic    cpl_in_ready;
+  tx_job_t job;
+
+  assign view_idx_o = EntIdxW'(item.act_idx);
+  assign ah_ok = ~item.need_ah | ah_rsp_valid;
+  assign mtt_ok = ~item.need_mtt | mtt_sch_rsp_valid_i;
+  assign stale = (view_epoch_i != item.hdr.epoch);
+  assign drop = stale | view_drop_i;
+  assign bad_ah = item.need_ah & ah_rsp.bad;
+  assign bad_mtt = item.need_mtt & (mtt_sch_rsp_i.status != KeyOk);
+  assign failed = ~drop & (bad_ah | bad_mtt);
+  assign send = ~drop & ~failed;
+  assign need_dma = send & item.need_mtt;
+  assign want_cpl = send & item.cpl_valid;
+
+  assign ready_all  = item_valid & ah_ok & mtt_ok & job_done_ready_i & (~send | out_ready) &
+      (~want_cpl | cpl_in_ready);
+  assign fire = ready_all & (~need_dma | sch_dma_pay_req_ready_i);
+
+  assign item_pop = fire;
+  assign ah_rsp_pop = fire & item.need_ah;
+  assign mtt_sch_rsp_ready_o = fire & item.need_mtt;
+
+  assign sch_dma_pay_req_valid_o = ready_all & need_dma;
+
+  always_comb begin
+    sch_dma_pay_req_o           = '0;
+    sch_dma_pay_req_o.seg0_addr = mtt_sch_rsp_i.seg0_addr;
+    sch_dma_pay_req_o.seg0_len  = mtt_sch_rsp_i.seg0_len;
+    sch_dma_pay_req_o.seg1_addr = mtt_sch_rsp_i.seg1_addr;
+    sch_dma_pay_req_o.seg1_len  = mtt_sch_rsp_i.seg1_len;
+    sch_dma_pay_req_o.retx      = 1'b0;
+  end
+
+  // Complete job
+  always_comb begin
+    job               = '0;
+    job.qpn           = item.hdr.qpn;
+    job.epoch         = item.hdr.epoch;
+    job.dlid          = ah_rsp.ah.dlid;
+    job.src_path_bits = ah_rsp.ah.src_path_bits;
+    job.sl            = ah_rsp.ah.sl;
+    job.grh           = ah_rsp.ah.grh;
+    job.sgid_index    = ah_rsp.ah.sgid_index;
+    job.dgid          = ah_rsp.ah.dgid;
+    job.flow_label    = ah_rsp.ah.flow_label;
+    job.tclass        = ah_rsp.ah.tclass;
+    job.hop_limit     = ah_rsp.ah.hop_limit;
+    job.opcode        = item.hdr.opcode;
+    job.se            = item.hdr.se;
+    job.pkey_index    = item.hdr.pkey_index;
+    job.dest_qp       = item.hdr.dest_qp;
+    job.ack_req       = item.hdr.ack_req;
+    job.psn           = item.hdr.psn;
+    job.reth          = item.hdr.reth;
+    job.deth          = item.hdr.deth;
+    job.atomic_eth    = item.hdr.atomic_eth;
+    job.imm_ieth      = item.hdr.imm_ieth;
+    job.pay_src       = item.hdr.pay_src;
+    job.pay_ticket    = item.need_mtt ? dma_sch_pay_ticket_i : item.hdr.pay_ticket;
+    job.pay_offset    = item.need_mtt ? mtt_sch_rsp_i.seg0_addr[BeatOffW-1:0] : '0;
+    job.pay_len       = item.hdr.pay_len;
+  end
+
+  cps_skid #(
+      .Width($bits(tx_job_t))
+  ) u_job_skid (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (fire & send),
+      .in_ready_o (out_ready),
+      .in_data_i  (job),
+      .out_valid_o(sch_txb_req_valid_o),
+      .out_ready_i(sch_txb_req_ready_i),
+      .out_data_o (sch_txb_req_o)
+  );
+
+  cps_skid #(
+      .Width($bits(sch_cpl_req_t))
+  ) u_cpl_skid (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (fire & want_cpl),
+      .in_ready_o (cpl_in_ready),
+      .in_data_i  (item.cpl),
+      .out_valid_o(cpl_valid_o),
+      .out_ready_i(cpl_ready_i),
+      .out_data_o (cpl_o)
+  );
+
+  // Table report
+  always_comb begin
+    job_done_valid_o     = fire;
+    job_done_o           = '0;
+    job_done_o.idx       = item.act_idx;
+    job_done_o.free_head = send & item.free_head;
+    job_done_o.error     = failed;
+    job_done_o.store_idx = item.store_idx;
+    job_done_o.status    = bad_mtt ? StLocProtErr : StLocQpOpErr;
+  end
+
+  // An inline payload that will not be sent goes back to the DMA
+  assign tk_free_valid_o  = fire & ~send & (item.hdr.pay_src == PaySrcLanding) & ~item.need_mtt;
+  assign tk_free_ticket_o = item.hdr.pay_ticket;
+
+endmodule

@@ -1,0 +1,798 @@
+// Active table and WQE store bookkeeping of the send scheduler.
+// Each active entry keeps its QP's send state, counters and a linked list of
+// WQE store entries in SQ order: head is the oldest unretired WQE, send_ptr
+// the first unsent one and tail the last fetched one. The other scheduler
+// blocks send events here and read the entries through index ports, so every
+// per-entry flop has exactly one writer.
+module cps_sch_table
+  import cps_pkg::*;
+  import cps_sch_pkg::*;
+#(
+    parameter  int unsigned ActEntries = 64,
+    localparam int unsigned EntIdxW    = (ActEntries > 1) ? $clog2(ActEntries) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic defer_pending_i,
+
+    // Admission and exit
+    input  logic                            adm_alloc_valid_i,
+    input  logic           [   EntIdxW-1:0] adm_alloc_idx_i,
+    input  logic           [      QpnW-1:0] adm_alloc_qpn_i,
+    input  logic                            adm_load_valid_i,
+    input  logic           [   EntIdxW-1:0] adm_load_idx_i,
+    input  sch_adm_load_t                   adm_load_i,
+    input  logic                            adm_exit_valid_i,
+    input  logic           [   EntIdxW-1:0] adm_exit_idx_i,
+    input  logic                            adm_free_valid_i,
+    input  logic           [   EntIdxW-1:0] adm_free_idx_i,
+    output logic                            free_any_o,
+    output logic           [   EntIdxW-1:0] free_idx_o,
+    output logic           [ActEntries-1:0] exit_want_o,
+    input  logic           [   EntIdxW-1:0] exit_idx_i,
+    output sch_exit_info_t                  exit_info_o,
+
+    // Doorbell notes
+    input  logic [    QpnW-1:0] note_qpn_i,
+    output logic                note_hit_o,
+    output logic [ EntIdxW-1:0] note_hit_idx_o,
+    output logic                note_hit_exit_o,
+    input  logic                note_upd_valid_i,
+    input  logic [ EntIdxW-1:0] note_upd_idx_i,
+    input  logic [RingIdxW-1:0] note_upd_sq_pi_i,
+
+    // Epoch changes
+    input logic        dbc_epoch_note_valid_i,
+    input epoch_note_t dbc_epoch_note_i,
+    input logic        rqc_epoch_note_valid_i,
+    input epoch_note_t rqc_epoch_note_i,
+
+    // Segmenter
+    output logic           [ActEntries-1:0] pick_ready_o,
+    input  logic                            pick_valid_i,
+    input  logic           [   EntIdxW-1:0] pick_idx_i,
+    input  logic           [   EntIdxW-1:0] info_idx_i,
+    output sch_pick_info_t                  info_o,
+    input  logic                            seg_upd_valid_i,
+    input  sch_seg_upd_t                    seg_upd_i,
+
+    // Issue stage
+    input  logic          [EntIdxW-1:0] view_idx_i,
+    output logic          [ EpochW-1:0] view_epoch_o,
+    output logic                        view_drop_o,
+    input  logic                        job_done_valid_i,
+    output logic                        job_done_ready_o,
+    input  sch_job_done_t               job_done_i,
+
+    // Fetch
+    output logic [ActEntries-1:0] fetch_want_o,
+    input  logic [   EntIdxW-1:0] fetch_view_idx_i,
+    output logic [ HostAddrW-1:7] fetch_sq_base_o,
+    output logic [           4:0] fetch_sq_log_size_o,
+    output logic [  RingIdxW-1:0] fetch_idx_o,
+    output logic [  RingIdxW-1:0] fetch_sq_pi_o,
+    output logic                  store_alloc_any_o,
+    input  logic                  fetch_start_valid_i,
+    input  logic [   EntIdxW-1:0] fetch_start_idx_i,
+    input  logic                  fetch_alloc_valid_i,
+    input  logic [   EntIdxW-1:0] fetch_alloc_idx_i,
+    input  logic                  fetch_alloc_first_i,
+    input  logic                  fetch_issue_valid_i,
+    input  logic [   EntIdxW-1:0] fetch_issue_idx_i,
+    input  logic                  fetch_issue_two_i,
+    input  logic [   EntIdxW-1:0] land_view_idx_i,
+    output logic [ StoreIdxW-1:0] land_first_o,
+    output logic [ StoreIdxW-1:0] land_second_o,
+    input  logic                  land_valid_i,
+    input  logic [   EntIdxW-1:0] land_idx_i,
+    input  logic [ StoreIdxW-1:0] land_store_idx_i,
+    input  logic                  land_final_i,
+    input  logic                  land_ticket_held_i,
+    input  logic [PayTicketW-1:0] land_ticket_i,
+
+    // Retire walker
+    output logic        [ActEntries-1:0] drain_want_o,
+    output logic        [ActEntries-1:0] err_want_o,
+    input  logic        [   EntIdxW-1:0] walk_idx_i,
+    output logic                         walk_valid_o,
+    output logic        [      QpnW-1:0] walk_qpn_o,
+    output logic                         walk_active_o,
+    output logic        [  WqeListW-1:0] walk_list_len_o,
+    output logic        [ StoreIdxW-1:0] walk_head_o,
+    output logic        [  RingIdxW-1:0] walk_retire_idx_o,
+    output logic                         walk_head_sent_o,
+    output logic                         walk_head_started_o,
+    output logic                         walk_head_rdat_o,
+    output logic                         walk_head_err_o,
+    output logic        [      PsnW-1:0] walk_head_last_psn_o,
+    output logic                         walk_next_sent_o,
+    output logic                         walk_next_rdat_o,
+    output logic                         walk_next_err_o,
+    output logic        [      PsnW-1:0] walk_next_last_psn_o,
+    output cqe_status_e                  walk_err_status_o,
+    input  logic                         walk_una_valid_i,
+    input  logic        [      PsnW-1:0] walk_una_i,
+    input  logic                         walk_halt_valid_i,
+    input  logic                         walk_free_valid_i,
+    output logic                         walk_free_ready_o,
+    input  logic                         walk_free_retired_i,
+    input  logic                         walk_free_err_i,
+
+    // Inline tickets released by the table
+    output logic                  tk_free_valid_o,
+    output logic [PayTicketW-1:0] tk_free_ticket_o,
+
+    // Live PSN for requester completion; the index field is sized for the
+    // largest table
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ActIdxW-1:0] psn_idx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [   PsnW-1:0] next_psn_o
+);
+
+  localparam int unsigned StoreEntries = WqeStoreEntries;
+  localparam int unsigned IdleTickW = 10;
+  localparam int unsigned StoreCountW = $clog2(StoreEntries + 1);
+  localparam logic [4:0] QuantumLimit = 5'(ResidencyQuantum);
+  localparam logic [WqeListW-1:0] SentLimit = WqeListW'(SentWqeLimit);
+  localparam logic [PsnW-1:0] WindowLimit = PsnW'(PsnWindow);
+
+  typedef enum logic [1:0] {
+    EntAdmit  = 2'd0,
+    EntActive = 2'd1,
+    EntExit   = 2'd2
+  } ent_state_e;
+
+  // ---------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------
+  logic           [  ActEntries-1:0]                 valid_q;
+  ent_state_e     [  ActEntries-1:0]                 state_q;
+  logic           [  ActEntries-1:0][      QpnW-1:0] qpn_q;
+  sch_qp_static_t [  ActEntries-1:0]                 fixed_q;
+  logic           [  ActEntries-1:0][    EpochW-1:0] epoch_q;
+  logic           [  ActEntries-1:0][  RingIdxW-1:0] sq_pi_q;
+  logic           [  ActEntries-1:0][  RingIdxW-1:0] fetch_idx_q;
+  logic           [  ActEntries-1:0][  RingIdxW-1:0] retire_idx_q;
+  logic           [  ActEntries-1:0][  RingIdxW-1:0] send_idx_q;
+  logic           [  ActEntries-1:0][   MsgLenW-2:0] send_offset_q;
+  logic           [  ActEntries-1:0][      PsnW-1:0] next_psn_q;
+  logic           [  ActEntries-1:0][      PsnW-1:0] una_psn_q;
+  logic           [  ActEntries-1:0][ StoreIdxW-1:0] head_q;
+  logic           [  ActEntries-1:0][ StoreIdxW-1:0] tail_q;
+  logic           [  ActEntries-1:0][ StoreIdxW-1:0] send_ptr_q;
+  logic           [  ActEntries-1:0][  WqeListW-1:0] list_len_q;
+  logic           [  ActEntries-1:0][           1:0] unsent_q;
+  logic           [  ActEntries-1:0][           1:0] landed_q;
+  logic           [  ActEntries-1:0][  WqeListW-1:0] started_unretired_q;
+  logic           [  ActEntries-1:0][  WqeListW-1:0] rd_out_q;
+  logic           [  ActEntries-1:0][           4:0] started_total_q;
+  logic           [  ActEntries-1:0]                 fetch_busy_q;
+  logic           [  ActEntries-1:0][ StoreIdxW-1:0] fetch_first_q;
+  logic           [  ActEntries-1:0]                 busy_q;
+  logic           [  ActEntries-1:0]                 cool_q;
+  logic           [  ActEntries-1:0][           3:0] jobs_q;
+  logic           [  ActEntries-1:0]                 hold_fence_q;
+  logic           [  ActEntries-1:0]                 hold_rd_q;
+  logic           [  ActEntries-1:0]                 halted_q;
+  logic           [  ActEntries-1:0]                 leaving_q;
+  logic           [  ActEntries-1:0]                 requeue_q;
+  logic           [  ActEntries-1:0]                 idle_seen_q;
+  logic           [  ActEntries-1:0]                 err_wait_q;
+  logic           [  ActEntries-1:0]                 err_merge_q;
+  logic           [  ActEntries-1:0][ StoreIdxW-1:0] err_idx_q;
+  cqe_status_e    [  ActEntries-1:0]                 err_status_q;
+  logic           [  ActEntries-1:0]                 rnr_wait_q;
+  logic           [  ActEntries-1:0]                 win_room_q;
+
+  // Store entry state
+  logic           [StoreEntries-1:0][ StoreIdxW-1:0] st_next_q;
+  logic           [StoreEntries-1:0]                 st_started_q;
+  logic           [StoreEntries-1:0]                 st_sent_q;
+  logic           [StoreEntries-1:0]                 st_rdat_q;
+  logic           [StoreEntries-1:0][      PsnW-1:0] st_last_psn_q;
+  logic           [StoreEntries-1:0][PayTicketW-1:0] st_ticket_q;
+  logic           [StoreEntries-1:0]                 st_tk_held_q;
+  logic           [StoreEntries-1:0]                 st_free_q;
+
+  logic           [   IdleTickW-1:0]                 idle_count_q;
+  logic                                              idle_tick;
+
+  // ---------------------------------------------------------------------------
+  // Event decode
+  // ---------------------------------------------------------------------------
+  logic           [     EntIdxW-1:0]                 seg_idx;
+  logic           [     EntIdxW-1:0]                 done_idx;
+  logic           [     EntIdxW-1:0]                 land_idx;
+  logic                                              seg_packet;
+  logic                                              seg_consume;
+  logic           [   StoreIdxW-1:0]                 seg_store_idx;
+
+  // Head frees: the issue stage (UC and UD sends) wins over the walker
+  logic                                              free_head_valid;
+  logic           [     EntIdxW-1:0]                 free_head_idx;
+  logic                                              free_retired;
+  logic                                              free_err;
+  logic                                              done_free;
+  logic           [   StoreIdxW-1:0]                 free_store_idx;
+
+  assign seg_idx           = seg_upd_i.idx[EntIdxW-1:0];
+  assign done_idx          = job_done_i.idx[EntIdxW-1:0];
+  assign land_idx          = land_idx_i;
+  assign seg_packet        = seg_upd_valid_i & (seg_upd_i.action == SegPacket);
+  assign seg_consume       = seg_packet & seg_upd_i.last;
+  assign seg_store_idx     = send_ptr_q[seg_idx];
+
+  assign job_done_ready_o  = 1'b1;
+  assign done_free         = job_done_valid_i & job_done_i.free_head & ~job_done_i.error;
+  assign walk_free_ready_o = ~done_free;
+  assign free_head_valid   = done_free | walk_free_valid_i;
+  assign free_head_idx     = done_free ? done_idx : walk_idx_i;
+  assign free_retired      = ~done_free & walk_free_retired_i;
+  assign free_err          = ~done_free & walk_free_err_i;
+  assign free_store_idx    = head_q[free_head_idx];
+
+  // Store allocation
+  logic                   alloc_fire;
+  logic [  StoreIdxW-1:0] alloc_idx;
+  logic                   alloc_any;
+  logic [StoreCountW-1:0] free_count_q;
+
+  always_comb begin
+    alloc_any = 1'b0;
+    alloc_idx = '0;
+    for (int i = StoreEntries - 1; i >= 0; i--) begin
+      if (st_free_q[i]) begin
+        alloc_any = 1'b1;
+        alloc_idx = StoreIdxW'(i);
+      end
+    end
+  end
+
+  assign store_alloc_any_o = alloc_any;
+  assign alloc_fire        = fetch_alloc_valid_i & alloc_any;
+
+  // Epoch note lookups
+  logic [ActEntries-1:0] dbc_epoch_hit;
+  logic [ActEntries-1:0] rqc_epoch_hit;
+  logic [ActEntries-1:0] note_hit_vec;
+
+  always_comb begin
+    for (int e = 0; e < ActEntries; e++) begin
+      dbc_epoch_hit[e] = dbc_epoch_note_valid_i & valid_q[e] & (qpn_q[e] == dbc_epoch_note_i.qpn);
+      rqc_epoch_hit[e] = rqc_epoch_note_valid_i & valid_q[e] & (qpn_q[e] == rqc_epoch_note_i.qpn);
+      note_hit_vec[e]  = valid_q[e] & (qpn_q[e] == note_qpn_i);
+    end
+  end
+
+  always_comb begin
+    note_hit_o      = |note_hit_vec;
+    note_hit_idx_o  = '0;
+    note_hit_exit_o = 1'b0;
+    for (int e = ActEntries - 1; e >= 0; e--) begin
+      if (note_hit_vec[e]) begin
+        note_hit_idx_o  = EntIdxW'(e);
+        note_hit_exit_o = (state_q[e] == EntExit);
+      end
+    end
+  end
+
+  // Free entries
+  always_comb begin
+    free_any_o = 1'b0;
+    free_idx_o = '0;
+    for (int e = ActEntries - 1; e >= 0; e--) begin
+      if (!valid_q[e]) begin
+        free_any_o = 1'b1;
+        free_idx_o = EntIdxW'(e);
+      end
+    end
+  end
+
+  // Idle tick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_count_q <= '0;
+    end else begin
+      idle_count_q <= idle_count_q + 1'b1;
+    end
+  end
+
+  assign idle_tick = (idle_count_q == '1);
+
+  // ---------------------------------------------------------------------------
+  // Per-entry conditions
+  // ---------------------------------------------------------------------------
+  logic [ActEntries-1:0] active_ok;
+  logic [ActEntries-1:0] mid_wqe;
+  logic [ActEntries-1:0] quiet;
+  logic [ActEntries-1:0] idle;
+  logic [ActEntries-1:0] quantum_spent;
+  logic [ActEntries-1:0] leave_halt;
+  logic [ActEntries-1:0] leave_quantum;
+  logic [ActEntries-1:0] leave_idle;
+  logic [ActEntries-1:0] hold_release;
+  logic [ActEntries-1:0][PsnW-1:0] outstanding;
+
+  always_comb begin
+    for (int e = 0; e < ActEntries; e++) begin
+      active_ok[e] = valid_q[e] & (state_q[e] == EntActive) & ~halted_q[e] & ~leaving_q[e] &
+          ~err_wait_q[e];
+      mid_wqe[e] = (send_offset_q[e] != '0);
+      quiet[e] = ~busy_q[e] & ~cool_q[e] & (jobs_q[e] == '0) & ~fetch_busy_q[e];
+      idle[e] = (list_len_q[e] == '0) & (sq_pi_q[e] == fetch_idx_q[e]);
+      quantum_spent[e] = (started_total_q[e] >= QuantumLimit);
+
+      pick_ready_o[e] = active_ok[e] & ~busy_q[e] & ~cool_q[e] & (landed_q[e] != '0) &
+          ~hold_fence_q[e] & ~hold_rd_q[e] & ~rnr_wait_q[e] &
+          ((fixed_q[e].svc != SvcRc) | win_room_q[e]) &
+          ((started_unretired_q[e] < SentLimit) | mid_wqe[e]) &
+          (~quantum_spent[e] | ~defer_pending_i | mid_wqe[e]);
+
+      fetch_want_o[e] = active_ok[e] & ~fetch_busy_q[e] & (unsent_q[e] == '0) &
+          (sq_pi_q[e] != fetch_idx_q[e]) & (~quantum_spent[e] | ~defer_pending_i) &
+          (free_count_q >= StoreCountW'(PrefetchWqes));
+
+      leave_halt[e] = valid_q[e] & (state_q[e] == EntActive) & halted_q[e] & ~leaving_q[e] &
+          quiet[e];
+      leave_quantum[e] = active_ok[e] & quiet[e] & quantum_spent[e] & defer_pending_i &
+          (started_unretired_q[e] == '0) & ~mid_wqe[e];
+      leave_idle[e] = active_ok[e] & quiet[e] & idle[e] & (defer_pending_i | idle_seen_q[e]);
+
+      exit_want_o[e] = valid_q[e] & (state_q[e] == EntActive) & leaving_q[e] &
+          (list_len_q[e] == '0);
+      drain_want_o[e] = valid_q[e] & (state_q[e] == EntActive) & leaving_q[e] &
+          (list_len_q[e] != '0);
+      err_want_o[e] = valid_q[e] & (state_q[e] == EntActive) & err_wait_q[e] & ~halted_q[e] &
+          (list_len_q[e] != '0) & (head_q[e] == err_idx_q[e]) & (jobs_q[e] == '0) &
+          ~busy_q[e] & ~cool_q[e];
+
+      hold_release[e] = (hold_fence_q[e] & (started_unretired_q[e] == '0)) |
+          (hold_rd_q[e] & ((rd_out_q[e] == '0) |
+                           (rd_out_q[e] < fixed_q[e].max_rd_atomic)));
+
+      outstanding[e] = next_psn_q[e] - una_psn_q[e];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-entry update
+  // ---------------------------------------------------------------------------
+  for (genvar e = 0; e < ActEntries; e++) begin : g_entry
+    logic alloc_here;
+    logic load_here;
+    logic exit_here;
+    logic free_here;
+    logic note_here;
+    logic pick_here;
+    logic seg_here;
+    logic done_here;
+    logic done_err_here;
+    logic fstart_here;
+    logic fappend_here;
+    logic fissue_here;
+    logic land_here;
+    logic walk_here;
+    logic head_free_here;
+    logic consume_here;
+    logic start_counted;
+    logic start_rd;
+    logic retire_here;
+    logic retire_rd;
+    logic [WqeListW-1:0] len_after_free;
+    logic [1:0] unsent_after;
+
+    assign alloc_here     = adm_alloc_valid_i & (adm_alloc_idx_i == EntIdxW'(e));
+    assign load_here      = adm_load_valid_i & (adm_load_idx_i == EntIdxW'(e));
+    assign exit_here      = adm_exit_valid_i & (adm_exit_idx_i == EntIdxW'(e));
+    assign free_here      = adm_free_valid_i & (adm_free_idx_i == EntIdxW'(e));
+    assign note_here      = note_upd_valid_i & (note_upd_idx_i == EntIdxW'(e));
+    assign pick_here      = pick_valid_i & (pick_idx_i == EntIdxW'(e));
+    assign seg_here       = seg_upd_valid_i & (seg_idx == EntIdxW'(e));
+    assign done_here      = job_done_valid_i & (done_idx == EntIdxW'(e));
+    assign done_err_here  = done_here & job_done_i.error;
+    assign fstart_here    = fetch_start_valid_i & (fetch_start_idx_i == EntIdxW'(e));
+    assign fappend_here   = alloc_fire & (fetch_alloc_idx_i == EntIdxW'(e));
+    assign fissue_here    = fetch_issue_valid_i & (fetch_issue_idx_i == EntIdxW'(e));
+    assign land_here      = land_valid_i & (land_idx == EntIdxW'(e));
+    assign walk_here      = (walk_idx_i == EntIdxW'(e));
+    assign head_free_here = free_head_valid & (free_head_idx == EntIdxW'(e));
+    assign consume_here   = seg_consume & (seg_idx == EntIdxW'(e));
+    assign start_counted  = seg_here & seg_packet & seg_upd_i.first & seg_upd_i.counted;
+    assign start_rd       = seg_here & seg_packet & seg_upd_i.first & seg_upd_i.rd_atomic;
+    assign retire_here    = head_free_here & free_retired;
+    assign retire_rd      = retire_here & st_rdat_q[free_store_idx];
+    assign len_after_free = list_len_q[e] - WqeListW'(head_free_here);
+    assign unsent_after   = unsent_q[e] - 2'(consume_here);
+
+    // Residency and flags
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q[e]      <= 1'b0;
+        state_q[e]      <= EntAdmit;
+        halted_q[e]     <= 1'b0;
+        leaving_q[e]    <= 1'b0;
+        requeue_q[e]    <= 1'b0;
+        idle_seen_q[e]  <= 1'b0;
+        busy_q[e]       <= 1'b0;
+        cool_q[e]       <= 1'b0;
+        hold_fence_q[e] <= 1'b0;
+        hold_rd_q[e]    <= 1'b0;
+        err_wait_q[e]   <= 1'b0;
+        err_merge_q[e]  <= 1'b0;
+        rnr_wait_q[e]   <= 1'b0;
+        win_room_q[e]   <= 1'b0;
+      end else begin
+        win_room_q[e] <= (outstanding[e] < WindowLimit);
+        cool_q[e]     <= seg_here;
+
+        if (alloc_here) begin
+          valid_q[e]      <= 1'b1;
+          state_q[e]      <= EntAdmit;
+          halted_q[e]     <= 1'b0;
+          leaving_q[e]    <= 1'b0;
+          requeue_q[e]    <= 1'b0;
+          idle_seen_q[e]  <= 1'b0;
+          hold_fence_q[e] <= 1'b0;
+          hold_rd_q[e]    <= 1'b0;
+          err_wait_q[e]   <= 1'b0;
+          err_merge_q[e]  <= 1'b0;
+          rnr_wait_q[e]   <= 1'b0;
+        end else begin
+          if (load_here) begin
+            state_q[e] <= EntActive;
+          end
+          if (exit_here) begin
+            state_q[e] <= EntExit;
+          end
+          if (free_here) begin
+            valid_q[e] <= 1'b0;
+          end
+
+          if (dbc_epoch_hit[e] || rqc_epoch_hit[e] || (walk_here && walk_halt_valid_i)) begin
+            halted_q[e] <= 1'b1;
+          end
+
+          if (leave_halt[e] || leave_quantum[e] || leave_idle[e]) begin
+            leaving_q[e] <= 1'b1;
+            requeue_q[e] <= leave_quantum[e] & ~leave_halt[e];
+          end
+
+          if (idle_tick) begin
+            idle_seen_q[e] <= active_ok[e] & idle[e];
+          end else if (!(active_ok[e] && idle[e])) begin
+            idle_seen_q[e] <= 1'b0;
+          end
+
+          if (seg_here && seg_upd_i.action == SegHold) begin
+            hold_fence_q[e] <= ~seg_upd_i.rd_atomic;
+            hold_rd_q[e]    <= seg_upd_i.rd_atomic;
+          end else if (hold_release[e]) begin
+            hold_fence_q[e] <= 1'b0;
+            hold_rd_q[e]    <= 1'b0;
+          end
+
+          // The first error of a QP is kept, except that a failed lookup of
+          // an earlier packet replaces a check failure found at segmentation.
+          if (done_err_here && (!err_wait_q[e] || !err_merge_q[e])) begin
+            err_wait_q[e]  <= 1'b1;
+            err_merge_q[e] <= 1'b1;
+          end else if (seg_here && seg_upd_i.action == SegError && !err_wait_q[e]) begin
+            err_wait_q[e]  <= 1'b1;
+            err_merge_q[e] <= 1'b0;
+          end else if (walk_here && walk_halt_valid_i) begin
+            err_wait_q[e] <= 1'b0;
+          end
+        end
+
+        if (pick_here) begin
+          busy_q[e] <= 1'b1;
+        end else if (seg_here) begin
+          busy_q[e] <= 1'b0;
+        end
+      end
+    end
+
+    // Error record
+    always_ff @(posedge clk) begin
+      if (done_err_here && (!err_wait_q[e] || !err_merge_q[e])) begin
+        err_idx_q[e]    <= job_done_i.store_idx;
+        err_status_q[e] <= job_done_i.status;
+      end else if (seg_here && seg_upd_i.action == SegError && !err_wait_q[e]) begin
+        err_idx_q[e]    <= send_ptr_q[e];
+        err_status_q[e] <= seg_upd_i.status;
+      end
+    end
+
+    // Context fields
+    always_ff @(posedge clk) begin
+      if (alloc_here) begin
+        qpn_q[e] <= adm_alloc_qpn_i;
+      end
+      if (load_here) begin
+        fixed_q[e] <= adm_load_i.fixed;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (dbc_epoch_hit[e]) begin
+        epoch_q[e] <= dbc_epoch_note_i.epoch;
+      end else if (rqc_epoch_hit[e]) begin
+        epoch_q[e] <= rqc_epoch_note_i.epoch;
+      end else if (load_here) begin
+        epoch_q[e] <= adm_load_i.epoch;
+      end
+    end
+
+    // Ring indices
+    always_ff @(posedge clk) begin
+      if (note_here) begin
+        sq_pi_q[e] <= note_upd_sq_pi_i;
+      end else if (load_here) begin
+        sq_pi_q[e] <= adm_load_i.sq_pi;
+      end
+
+      if (load_here) begin
+        fetch_idx_q[e] <= adm_load_i.sq_ci;
+      end else if (fissue_here) begin
+        fetch_idx_q[e] <= fetch_idx_q[e] + (fetch_issue_two_i ? RingIdxW'(2) : RingIdxW'(1));
+      end
+
+      if (load_here) begin
+        retire_idx_q[e] <= adm_load_i.sq_ci;
+      end else if (head_free_here && (free_retired || free_err || done_free)) begin
+        retire_idx_q[e] <= retire_idx_q[e] + 1'b1;
+      end
+
+      if (load_here) begin
+        send_idx_q[e] <= adm_load_i.sq_ci;
+      end else if (consume_here) begin
+        send_idx_q[e] <= send_idx_q[e] + 1'b1;
+      end
+    end
+
+    // Send position and PSNs
+    always_ff @(posedge clk) begin
+      if (load_here) begin
+        send_offset_q[e] <= '0;
+        next_psn_q[e]    <= adm_load_i.next_psn;
+      end else if (seg_here && seg_packet) begin
+        send_offset_q[e] <= seg_upd_i.send_offset;
+        next_psn_q[e]    <= seg_upd_i.next_psn;
+      end
+
+      if (load_here) begin
+        una_psn_q[e] <= adm_load_i.una_psn;
+      end else if (walk_here && walk_una_valid_i) begin
+        una_psn_q[e] <= walk_una_i;
+      end
+    end
+
+    // WQE list
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        list_len_q[e]          <= '0;
+        unsent_q[e]            <= '0;
+        landed_q[e]            <= '0;
+        started_unretired_q[e] <= '0;
+        rd_out_q[e]            <= '0;
+        started_total_q[e]     <= '0;
+        fetch_busy_q[e]        <= 1'b0;
+        jobs_q[e]              <= '0;
+      end else if (alloc_here) begin
+        list_len_q[e]          <= '0;
+        unsent_q[e]            <= '0;
+        landed_q[e]            <= '0;
+        started_unretired_q[e] <= '0;
+        rd_out_q[e]            <= '0;
+        started_total_q[e]     <= '0;
+        fetch_busy_q[e]        <= 1'b0;
+        jobs_q[e]              <= '0;
+      end else begin
+        list_len_q[e] <= len_after_free + WqeListW'(fappend_here);
+        unsent_q[e]   <= unsent_after + 2'(fappend_here);
+        landed_q[e]   <= landed_q[e] + 2'(land_here) - 2'(consume_here);
+
+        if (seg_here && seg_packet && seg_upd_i.first) begin
+          if (started_total_q[e] != '1) begin
+            started_total_q[e] <= started_total_q[e] + 1'b1;
+          end
+        end
+
+        started_unretired_q[e] <= started_unretired_q[e] + WqeListW'(start_counted) -
+            WqeListW'(retire_here);
+        rd_out_q[e] <= rd_out_q[e] + WqeListW'(start_rd) - WqeListW'(retire_rd);
+
+        jobs_q[e] <= jobs_q[e] + 4'(seg_here & seg_packet) - 4'(done_here);
+
+        if (fstart_here) begin
+          fetch_busy_q[e] <= 1'b1;
+        end else if (land_here && land_final_i) begin
+          fetch_busy_q[e] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fappend_here && len_after_free == '0) begin
+        head_q[e] <= alloc_idx;
+      end else if (head_free_here) begin
+        head_q[e] <= st_next_q[head_q[e]];
+      end
+
+      if (fappend_here) begin
+        tail_q[e] <= alloc_idx;
+      end
+
+      if (fappend_here && unsent_after == '0) begin
+        send_ptr_q[e] <= alloc_idx;
+      end else if (consume_here) begin
+        send_ptr_q[e] <= st_next_q[send_ptr_q[e]];
+      end
+
+      if (fappend_here && fetch_alloc_first_i) begin
+        fetch_first_q[e] <= alloc_idx;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Store entries
+  // ---------------------------------------------------------------------------
+  logic [EntIdxW-1:0] append_ent;
+  logic [StoreIdxW-1:0] append_prev;
+  logic append_link;
+  logic drain_ticket;
+
+  assign append_ent = fetch_alloc_idx_i;
+  assign append_prev = tail_q[append_ent];
+
+  // Link behind the tail only when the tail stays in the list this cycle
+  assign append_link  = alloc_fire & (list_len_q[append_ent] !=
+      WqeListW'(free_head_valid & (free_head_idx == append_ent)));
+  assign drain_ticket = free_head_valid & st_tk_held_q[free_store_idx];
+
+  logic [StoreCountW-1:0] free_count_next;
+
+  always_comb begin
+    free_count_next = free_count_q - StoreCountW'(alloc_fire) + StoreCountW'(free_head_valid);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q <= StoreCountW'(StoreEntries);
+    end else begin
+      free_count_q <= free_count_next;
+    end
+  end
+
+  for (genvar s = 0; s < StoreEntries; s++) begin : g_store
+    logic alloc_s;
+    logic free_s;
+    logic seg_s;
+    logic land_s;
+
+    assign alloc_s = alloc_fire & (alloc_idx == StoreIdxW'(s));
+    assign free_s  = free_head_valid & (free_store_idx == StoreIdxW'(s));
+    assign seg_s   = seg_packet & (seg_store_idx == StoreIdxW'(s));
+    assign land_s  = land_valid_i & (land_store_idx_i == StoreIdxW'(s));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        st_free_q[s]    <= 1'b1;
+        st_tk_held_q[s] <= 1'b0;
+      end else begin
+        if (alloc_s) begin
+          st_free_q[s] <= 1'b0;
+        end else if (free_s) begin
+          st_free_q[s] <= 1'b1;
+        end
+
+        if (alloc_s || free_s) begin
+          st_tk_held_q[s] <= 1'b0;
+        end else if (land_s) begin
+          st_tk_held_q[s] <= land_ticket_held_i;
+        end else if (seg_s && seg_upd_i.ticket_taken) begin
+          st_tk_held_q[s] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_s) begin
+        st_started_q[s] <= 1'b0;
+        st_sent_q[s]    <= 1'b0;
+        st_rdat_q[s]    <= 1'b0;
+      end else if (seg_s) begin
+        if (seg_upd_i.first) begin
+          st_started_q[s] <= 1'b1;
+          st_rdat_q[s]    <= seg_upd_i.rd_atomic;
+        end
+        if (seg_upd_i.last) begin
+          st_sent_q[s] <= 1'b1;
+        end
+      end
+
+      if (seg_s && seg_upd_i.last) begin
+        st_last_psn_q[s] <= seg_upd_i.last_psn;
+      end
+      if (land_s) begin
+        st_ticket_q[s] <= land_ticket_i;
+      end
+      if (append_link && append_prev == StoreIdxW'(s)) begin
+        st_next_q[s] <= alloc_idx;
+      end
+    end
+  end
+
+  assign tk_free_valid_o  = drain_ticket;
+  assign tk_free_ticket_o = st_ticket_q[free_store_idx];
+
+  // ---------------------------------------------------------------------------
+  // Read views
+  // ---------------------------------------------------------------------------
+  logic [StoreIdxW-1:0] info_ptr;
+
+  assign info_ptr = send_ptr_q[info_idx_i];
+
+  always_comb begin
+    info_o.fixed             = fixed_q[info_idx_i];
+    info_o.epoch             = epoch_q[info_idx_i];
+    info_o.send_ptr          = info_ptr;
+    info_o.send_offset       = send_offset_q[info_idx_i];
+    info_o.next_psn          = next_psn_q[info_idx_i];
+    info_o.send_idx          = send_idx_q[info_idx_i];
+    info_o.started_unretired = started_unretired_q[info_idx_i];
+    info_o.rd_out            = rd_out_q[info_idx_i];
+    info_o.ticket_held       = st_tk_held_q[info_ptr];
+    info_o.ticket            = st_ticket_q[info_ptr];
+  end
+
+  assign view_epoch_o = epoch_q[view_idx_i];
+  assign view_drop_o  = err_wait_q[view_idx_i] & err_merge_q[view_idx_i];
+
+  always_comb begin
+    exit_info_o.qpn         = qpn_q[exit_idx_i];
+    exit_info_o.send_idx    = send_idx_q[exit_idx_i];
+    exit_info_o.send_offset = send_offset_q[exit_idx_i];
+    exit_info_o.next_psn    = next_psn_q[exit_idx_i];
+    exit_info_o.requeue     = requeue_q[exit_idx_i];
+  end
+
+  assign fetch_sq_base_o     = fixed_q[fetch_view_idx_i].sq_base;
+  assign fetch_sq_log_size_o = fixed_q[fetch_view_idx_i].sq_log_size;
+  assign fetch_idx_o         = fetch_idx_q[fetch_view_idx_i];
+  assign fetch_sq_pi_o       = sq_pi_q[fetch_view_idx_i];
+
+  assign land_first_o        = fetch_first_q[land_view_idx_i];
+  assign land_second_o       = st_next_q[fetch_first_q[land_view_idx_i]];
+
+  logic [StoreIdxW-1:0] walk_head;
+  logic [StoreIdxW-1:0] walk_next;
+
+  assign walk_head            = head_q[walk_idx_i];
+  assign walk_next            = st_next_q[walk_head];
+  assign walk_valid_o         = valid_q[walk_idx_i];
+  assign walk_qpn_o           = qpn_q[walk_idx_i];
+  assign walk_active_o        = valid_q[walk_idx_i] & (state_q[walk_idx_i] != EntAdmit);
+  assign walk_list_len_o      = list_len_q[walk_idx_i];
+  assign walk_head_o          = walk_head;
+  assign walk_retire_idx_o    = retire_idx_q[walk_idx_i];
+  assign walk_head_sent_o     = st_sent_q[walk_head];
+  assign walk_head_started_o  = st_started_q[walk_head];
+  assign walk_head_rdat_o     = st_rdat_q[walk_head];
+  assign walk_head_err_o      = err_wait_q[walk_idx_i] & (err_idx_q[walk_idx_i] == walk_head);
+  assign walk_head_last_psn_o = st_last_psn_q[walk_head];
+  assign walk_next_sent_o     = st_sent_q[walk_next];
+  assign walk_next_rdat_o     = st_rdat_q[walk_next];
+  assign walk_next_err_o      = err_wait_q[walk_idx_i] & (err_idx_q[walk_idx_i] == walk_next);
+  assign walk_next_last_psn_o = st_last_psn_q[walk_next];
+  assign walk_err_status_o    = err_status_q[walk_idx_i];
+
+  // Live next PSN
+  always_ff @(posedge clk) begin
+    next_psn_o <= next_psn_q[psn_idx_i[EntIdxW-1:0]];
+  end
+
+endmodule

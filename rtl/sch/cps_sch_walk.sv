@@ -1,0 +1,362 @@
+// Retire walker of the send scheduler.
+// It answers a retire request by walking the QP's WQE list from its head,
+// one record per sent WQE whose last PSN the acknowledgement covers, and
+// frees each store entry as it goes. The same walker completes a WQE that
+// failed its checks once it reaches the head, and empties the list of an
+// entry that is leaving the active table.
+module cps_sch_walk
+  import cps_pkg::*;
+  import cps_sch_pkg::*;
+#(
+    parameter  int unsigned ActEntries = 64,
+    localparam int unsigned EntIdxW    = (ActEntries > 1) ? $clog2(ActEntries) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Retire requests and records
+    input  logic            rqc_sch_retire_valid_i,
+    output logic            rqc_sch_retire_ready_o,
+    input  sch_retire_req_t rqc_sch_retire_i,
+    output logic            sch_rqc_rec_valid_o,
+    input  logic            sch_rqc_rec_ready_i,
+    output sch_retire_rec_t sch_rqc_rec_o,
+
+    // Error completions
+    output logic         cpl_valid_o,
+    input  logic         cpl_ready_i,
+    output sch_cpl_req_t cpl_o,
+
+    // Table
+    input  logic        [ActEntries-1:0] drain_want_i,
+    input  logic        [ActEntries-1:0] err_want_i,
+    output logic        [   EntIdxW-1:0] walk_idx_o,
+    input  logic                         walk_valid_i,
+    input  logic        [      QpnW-1:0] walk_qpn_i,
+    input  logic                         walk_active_i,
+    input  logic        [  WqeListW-1:0] walk_list_len_i,
+    input  logic        [ StoreIdxW-1:0] walk_head_i,
+    input  logic        [  RingIdxW-1:0] walk_retire_idx_i,
+    input  logic                         walk_head_sent_i,
+    input  logic                         walk_head_started_i,
+    input  logic                         walk_head_rdat_i,
+    input  logic                         walk_head_err_i,
+    input  logic        [      PsnW-1:0] walk_head_last_psn_i,
+    input  logic                         walk_next_sent_i,
+    input  logic                         walk_next_rdat_i,
+    input  logic                         walk_next_err_i,
+    input  logic        [      PsnW-1:0] walk_next_last_psn_i,
+    input  cqe_status_e                  walk_err_status_i,
+    output logic                         walk_una_valid_o,
+    output logic        [      PsnW-1:0] walk_una_o,
+    output logic                         walk_halt_valid_o,
+    output logic                         walk_free_valid_o,
+    input  logic                         walk_free_ready_i,
+    output logic                         walk_free_retired_o,
+    output logic                         walk_free_err_o,
+
+    // WQE store read
+    output logic                 walk_claim_o,
+    output logic                 store_rd_en_o,
+    output logic [StoreIdxW-1:0] store_rd_addr_o,
+    input  logic [    DataW-1:0] store_rd_data_i
+);
+
+  typedef enum logic [2:0] {
+    WalkIdle  = 3'd0,
+    WalkScan  = 3'd1,
+    WalkClaim = 3'd2,
+    WalkRead  = 3'd3,
+    WalkData  = 3'd4,
+    WalkHold  = 3'd5,
+    WalkEmpty = 3'd6,
+    WalkDrain = 3'd7
+  } walk_state_e;
+
+  typedef enum logic [1:0] {
+    StepRetire = 2'd0,
+    StepFail   = 2'd1,
+    StepError  = 2'd2
+  } walk_step_e;
+
+  walk_state_e                   state_q;
+  walk_step_e                    step_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The NAK code matters only to the rewind that recovery adds
+  sch_retire_req_t               req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          req_nak_q;
+  logic            [EntIdxW-1:0] idx_q;
+  logic                          last_q;
+  logic                          alive_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A record carries three fields of the WQE
+  send_wqe_t                     wqe;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wqe_op_e                       hold_opcode_q;
+  logic                          hold_signaled_q;
+  logic            [MsgLenW-1:0] hold_len_q;
+
+  logic                          err_any;
+  logic            [EntIdxW-1:0] err_idx;
+  logic                          drain_any;
+  logic            [EntIdxW-1:0] drain_idx;
+
+  always_comb begin
+    err_any   = 1'b0;
+    err_idx   = '0;
+    drain_any = 1'b0;
+    drain_idx = '0;
+    for (int e = ActEntries - 1; e >= 0; e--) begin
+      if (err_want_i[e]) begin
+        err_any = 1'b1;
+        err_idx = EntIdxW'(e);
+      end
+      if (drain_want_i[e]) begin
+        drain_any = 1'b1;
+        drain_idx = EntIdxW'(e);
+      end
+    end
+  end
+
+  assign walk_idx_o = idx_q;
+
+  // PSN coverage of the head and the one behind it
+  logic head_equal;
+  logic head_before;
+  logic next_equal;
+  logic next_before;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the order of the two PSNs is needed
+  cps_psn_cmp #(
+      .PSN_W(PsnW)
+  ) u_head_cmp (
+      .psn_a_i     (walk_head_last_psn_i),
+      .psn_b_i     (req_q.psn),
+      .diff_o      (),
+      .equal_o     (head_equal),
+      .a_before_b_o(head_before),
+      .a_after_b_o ()
+  );
+
+  cps_psn_cmp #(
+      .PSN_W(PsnW)
+  ) u_next_cmp (
+      .psn_a_i     (walk_next_last_psn_i),
+      .psn_b_i     (req_q.psn),
+      .diff_o      (),
+      .equal_o     (next_equal),
+      .a_before_b_o(next_before),
+      .a_after_b_o ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  logic                          hit;
+  logic                          head_done;
+  logic                          next_done;
+  logic                          head_fail;
+  logic                          rec_room;
+  logic                          rec_push;
+  logic                          free_fire;
+  logic                          step_fire;
+  logic                          emitting;
+  sch_retire_rec_t               rec;
+  logic            [        1:0] rec_count;
+  wqe_op_e                       out_opcode;
+  logic                          out_signaled;
+  logic            [MsgLenW-1:0] out_len;
+
+  assign hit = walk_valid_i & walk_active_i & (walk_qpn_i == req_q.qpn) &
+      (32'(req_q.act_idx) < ActEntries) &
+      ((req_q.kind == AckKindAck) | (req_q.kind == AckKindNak));
+
+  // A NAK acknowledges only the PSNs before its own
+  assign head_done = (walk_list_len_i != '0) & walk_head_sent_i & ~walk_head_rdat_i &
+      ~walk_head_err_i & (head_before | (head_equal & ~req_nak_q));
+  assign next_done = (walk_list_len_i > WqeListW'(1)) & walk_next_sent_i & ~walk_next_rdat_i &
+      ~walk_next_err_i & (next_before | (next_equal & ~req_nak_q));
+  assign head_fail = (walk_list_len_i != '0) & walk_head_started_i & ~head_done;
+
+  assign rec_room = (rec_count == '0);
+
+  // ---------------------------------------------------------------------------
+  // Sequencing
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign rqc_sch_retire_ready_o = alive_q & (state_q == WalkIdle);
+  assign emitting = (state_q == WalkData) | (state_q == WalkHold);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= WalkIdle;
+    end else begin
+      case (state_q)
+        WalkIdle: begin
+          if (rqc_sch_retire_valid_i && alive_q) begin
+            state_q <= WalkScan;
+          end else if (err_any) begin
+            state_q <= WalkClaim;
+          end else if (drain_any) begin
+            state_q <= WalkDrain;
+          end
+        end
+        WalkScan: begin
+          if (!hit) begin
+            state_q <= WalkEmpty;
+          end else if (rec_room) begin
+            state_q <= (head_done || (req_nak_q && head_fail)) ? WalkRead : WalkEmpty;
+          end
+        end
+        WalkClaim: begin
+          state_q <= WalkRead;
+        end
+        WalkRead: begin
+          state_q <= WalkData;
+        end
+        WalkData, WalkHold: begin
+          if (step_fire) begin
+            state_q <= last_q ? WalkIdle : WalkScan;
+          end else begin
+            state_q <= WalkHold;
+          end
+        end
+        WalkEmpty: begin
+          if (rec_room) begin
+            state_q <= WalkIdle;
+          end
+        end
+        WalkDrain: begin
+          if (walk_list_len_i == '0 || (walk_list_len_i == WqeListW'(1) && free_fire)) begin
+            state_q <= WalkIdle;
+          end
+        end
+        default: begin
+          state_q <= WalkIdle;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == WalkIdle) begin
+      if (rqc_sch_retire_valid_i && alive_q) begin
+        req_q     <= rqc_sch_retire_i;
+        req_nak_q <= (rqc_sch_retire_i.kind == AckKindNak);
+        idx_q     <= EntIdxW'(rqc_sch_retire_i.act_idx);
+      end else if (err_any) begin
+        idx_q  <= err_idx;
+        step_q <= StepError;
+        last_q <= 1'b1;
+      end else if (drain_any) begin
+        idx_q <= drain_idx;
+      end
+    end
+
+    if (state_q == WalkScan && hit && rec_room) begin
+      if (head_done) begin
+        step_q <= StepRetire;
+        last_q <= ~req_nak_q & ~next_done;
+      end else begin
+        step_q <= StepFail;
+        last_q <= 1'b1;
+      end
+    end
+
+    if (state_q == WalkData) begin
+      hold_opcode_q   <= wqe.opcode;
+      hold_signaled_q <= wqe.signaled;
+      hold_len_q      <= wqe.length;
+    end
+  end
+
+  // The scan cycle always claims the store read port for the next cycle, so
+  // the claim is a plain state decode.
+  assign walk_claim_o     = (state_q == WalkScan) | (state_q == WalkClaim);
+  assign store_rd_en_o    = (state_q == WalkRead);
+  assign store_rd_addr_o  = walk_head_i;
+  assign wqe              = send_wqe_t'(store_rd_data_i);
+
+  assign walk_una_valid_o = (state_q == WalkScan) & hit;
+  assign walk_una_o       = req_nak_q ? req_q.psn : req_q.psn + 1'b1;
+
+  // Head free, record or completion
+  always_comb begin
+    walk_free_valid_o   = 1'b0;
+    walk_free_retired_o = 1'b0;
+    walk_free_err_o     = 1'b0;
+    if (emitting) begin
+      walk_free_valid_o   = (step_q != StepError) | cpl_ready_i;
+      walk_free_retired_o = (step_q == StepRetire);
+      walk_free_err_o     = (step_q != StepRetire);
+    end else if (state_q == WalkDrain) begin
+      walk_free_valid_o = (walk_list_len_i != '0);
+    end
+  end
+
+  assign free_fire         = walk_free_valid_o & walk_free_ready_i;
+  assign step_fire         = emitting & free_fire;
+  assign walk_halt_valid_o = step_fire & (step_q != StepRetire);
+
+  assign out_opcode        = (state_q == WalkHold) ? hold_opcode_q : wqe.opcode;
+  assign out_signaled      = (state_q == WalkHold) ? hold_signaled_q : wqe.signaled;
+  assign out_len           = (state_q == WalkHold) ? hold_len_q : wqe.length;
+
+  // Records
+  always_comb begin
+    rec      = '0;
+    rec_push = 1'b0;
+    if (emitting && step_q != StepError) begin
+      rec_push     = step_fire;
+      rec.qpn      = walk_qpn_i;
+      rec.sq_idx   = walk_retire_idx_i;
+      rec.opcode   = out_opcode;
+      rec.signaled = out_signaled;
+      rec.byte_len = out_len;
+      rec.last     = last_q;
+    end else if (state_q == WalkEmpty) begin
+      rec_push  = rec_room;
+      rec.qpn   = req_q.qpn;
+      rec.empty = 1'b1;
+      rec.last  = 1'b1;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Room is judged from the count
+  cps_fifo #(
+      .Width($bits(sch_retire_rec_t)),
+      .Depth(2)
+  ) u_rec_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(rec_push),
+      .push_ready_o(),
+      .push_data_i (rec),
+      .pop_valid_o (sch_rqc_rec_valid_o),
+      .pop_ready_i (sch_rqc_rec_ready_i),
+      .pop_data_o  (sch_rqc_rec_o),
+      .count_o     (rec_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Error completion of the head WQE
+  always_comb begin
+    cpl_valid_o    = emitting & (step_q == StepError) & walk_free_ready_i;
+    cpl_o          = '0;
+    cpl_o.qpn      = walk_qpn_i;
+    cpl_o.sq_idx   = walk_retire_idx_i;
+    cpl_o.opcode   = out_opcode;
+    cpl_o.signaled = out_signaled;
+    cpl_o.byte_len = out_len;
+    cpl_o.status   = walk_err_status_i;
+  end
+
+endmodule
