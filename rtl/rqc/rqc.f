@@ -1,0 +1,3 @@
+-f common/common.f
+sch/cps_sch_pkg.sv
+rqc/cps_rqc.sv
