@@ -1,0 +1,350 @@
+// Responder (SEND and RDMA WRITE requests of RC, UC and UD QPs).
+// Descriptors queue in the prefetch stage while their receive WQEs are read,
+// then pass one at a time through the lock stage, which checks the PSN,
+// updates the QP context under its lock and hands placement, completion and
+// ACK work to stages that run outside the lock. The context port is shared
+// by the lock stage and the prefetch peeks. Peeks are only let through while
+// the lock stage holds no line, because a peek that misses may need the very
+// way we hold locked.
+module cps_rsp
+  import cps_pkg::*;
+  import cps_rsp_pkg::*;
+#(
+    parameter int unsigned InFlight = 32
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // Request descriptors
+    input  logic                            rxp_rsp_desc_valid_i,
+    output logic                            rxp_rsp_desc_ready_o,
+    input  rx_desc_t                        rxp_rsp_desc_i,
+    // Receive buffer
+    output logic                            rsp_rxp_rd_valid_o,
+    input  logic                            rsp_rxp_rd_ready_i,
+    output rxbuf_rd_req_t                   rsp_rxp_rd_o,
+    input  logic          [      DataW-1:0] rxp_rsp_rd_data_i,
+    output logic                            rsp_rxp_free_valid_o,
+    output logic          [  RxPktIdxW-1:0] rsp_rxp_free_pkt_o,
+    // Context cache, client 2
+    output logic                            rsp_ctx_req_valid_o,
+    input  logic                            rsp_ctx_req_ready_i,
+    output ctx_req_t                        rsp_ctx_req_o,
+    input  logic                            ctx_rsp_rsp_valid_i,
+    input  ctx_rsp_t                        ctx_rsp_rsp_i,
+    // Address handle cache
+    output logic                            rsp_ctx_ah_req_valid_o,
+    input  logic                            rsp_ctx_ah_req_ready_i,
+    output ah_req_t                         rsp_ctx_ah_req_o,
+    input  logic                            ctx_rsp_ah_rsp_valid_i,
+    input  ah_rsp_t                         ctx_rsp_ah_rsp_i,
+    // Receive WQE reads
+    output logic                            rsp_dma_rd_req_valid_o,
+    input  logic                            rsp_dma_rd_req_ready_i,
+    output dma_rd_req_t                     rsp_dma_rd_req_o,
+    input  logic                            dma_rd_rsp_valid_i,
+    input  dma_rd_rsp_t                     dma_rd_rsp_i,
+    // Placement writes
+    output logic                            rsp_dma_wr_req_valid_o,
+    input  logic                            rsp_dma_wr_req_ready_i,
+    output dma_wr_req_t                     rsp_dma_wr_req_o,
+    output logic                            rsp_dma_wr_beat_valid_o,
+    input  logic                            rsp_dma_wr_beat_ready_i,
+    output dma_wr_beat_t                    rsp_dma_wr_beat_o,
+    input  logic                            dma_rsp_wr_done_i,
+    input  logic          [ DmaCookieW-1:0] dma_rsp_wr_done_cookie_i,
+    // Key checks
+    output logic                            rsp_mtt_req_valid_o,
+    input  logic                            rsp_mtt_req_ready_i,
+    output mtt_req_t                        rsp_mtt_req_o,
+    input  logic                            mtt_rsp_rsp_valid_i,
+    output logic                            mtt_rsp_rsp_ready_o,
+    input  mtt_rsp_t                        mtt_rsp_rsp_i,
+    // Transmit ACK queue
+    output logic                            rsp_txb_ack_valid_o,
+    output tx_job_t                         rsp_txb_ack_job_o,
+    // Completions
+    output logic                            rsp_cqe_req_valid_o,
+    input  logic                            rsp_cqe_req_ready_i,
+    output cqe_req_t                        rsp_cqe_req_o,
+    // Error requests
+    output logic                            rsp_dbc_err_valid_o,
+    input  logic                            rsp_dbc_err_ready_i,
+    output qp_err_req_t                     rsp_dbc_err_o,
+    // Counters
+    output logic          [NumCounters-1:0] rsp_cnt_inc_o
+);
+
+  localparam int unsigned JobDepth = 4;
+  localparam int unsigned JobCountW = $clog2(JobDepth + 1);
+
+  // Completions rely on the fence of the CQE write, so the write-done pulses
+  // and the queue counts are left to the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_done;
+  logic [JobCountW-1:0] place_count;
+  logic [JobCountW-1:0] ack_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_done = ^{dma_rsp_wr_done_i, dma_rsp_wr_done_cookie_i, place_count, ack_count};
+
+  // Prefetch and lock stage
+  logic                                head_valid;
+  rsp_desc_t                           head_desc;
+  logic                                head_wqe_valid;
+  rwqe_key_t                           head_wqe_key;
+  rwqe_t                               head_wqe;
+  logic       [               PdW-1:0] head_pd;
+  logic                                head_pop;
+  logic                                head_srq_done;
+  logic                                peek_valid;
+  logic                                peek_ready;
+  logic       [              QpnW-1:0] peek_num;
+  logic                                peek_rsp_valid;
+  logic                                srq_note_valid;
+  logic       [             SrqnW-1:0] srq_note_num;
+  srqc_t                               srq_note_ctx;
+  logic                                wqe_req_valid;
+  rwqe_key_t                           wqe_req_key;
+  ring_loc_t                           wqe_req_loc;
+  logic                                wqe_rsp_valid;
+  rwqe_t                               wqe_rsp_data;
+  logic                                ctl_req_valid;
+  logic                                ctl_req_ready;
+  ctx_req_t                            ctl_req;
+  logic                                ctl_rsp_valid;
+  logic                                ctl_idle;
+
+  // Later stages
+  logic                                place_push_valid;
+  logic                                place_push_ready;
+  place_job_t                          place_push;
+  logic                                place_pop_valid;
+  logic                                place_pop_ready;
+  logic       [$bits(place_job_t)-1:0] place_pop_bits;
+  logic                                ack_push_valid;
+  logic                                ack_push_ready;
+  ack_job_t                            ack_push;
+  logic                                ack_pop_valid;
+  logic                                ack_pop_ready;
+  logic       [  $bits(ack_job_t)-1:0] ack_pop_bits;
+
+  cps_rsp_prefetch #(
+      .InFlight(InFlight)
+  ) u_prefetch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .desc_valid_i          (rxp_rsp_desc_valid_i),
+      .desc_ready_o          (rxp_rsp_desc_ready_o),
+      .desc_i                (rxp_rsp_desc_i),
+      .head_valid_o          (head_valid),
+      .head_desc_o           (head_desc),
+      .head_wqe_valid_o      (head_wqe_valid),
+      .head_wqe_key_o        (head_wqe_key),
+      .head_wqe_o            (head_wqe),
+      .head_pd_o             (head_pd),
+      .head_pop_i            (head_pop),
+      .head_srq_done_i       (head_srq_done),
+      .peek_valid_o          (peek_valid),
+      .peek_ready_i          (peek_ready),
+      .peek_num_o            (peek_num),
+      .peek_rsp_valid_i      (peek_rsp_valid),
+      .peek_rsp_i            (ctx_rsp_rsp_i),
+      .srq_note_valid_i      (srq_note_valid),
+      .srq_note_num_i        (srq_note_num),
+      .srq_note_ctx_i        (srq_note_ctx),
+      .wqe_req_valid_i       (wqe_req_valid),
+      .wqe_req_key_i         (wqe_req_key),
+      .wqe_req_loc_i         (wqe_req_loc),
+      .wqe_rsp_valid_o       (wqe_rsp_valid),
+      .wqe_rsp_data_o        (wqe_rsp_data),
+      .rsp_dma_rd_req_valid_o(rsp_dma_rd_req_valid_o),
+      .rsp_dma_rd_req_ready_i(rsp_dma_rd_req_ready_i),
+      .rsp_dma_rd_req_o      (rsp_dma_rd_req_o),
+      .dma_rd_rsp_valid_i    (dma_rd_rsp_valid_i),
+      .dma_rd_rsp_i          (dma_rd_rsp_i)
+  );
+
+  cps_rsp_ctl u_ctl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .head_valid_i       (head_valid),
+      .head_desc_i        (head_desc),
+      .head_wqe_valid_i   (head_wqe_valid),
+      .head_wqe_key_i     (head_wqe_key),
+      .head_wqe_i         (head_wqe),
+      .head_pd_i          (head_pd),
+      .head_pop_o         (head_pop),
+      .head_srq_done_o    (head_srq_done),
+      .ctl_ctx_req_valid_o(ctl_req_valid),
+      .ctl_ctx_req_ready_i(ctl_req_ready),
+      .ctl_ctx_req_o      (ctl_req),
+      .ctl_ctx_rsp_valid_i(ctl_rsp_valid),
+      .ctl_ctx_rsp_i      (ctx_rsp_rsp_i),
+      .ctl_idle_o         (ctl_idle),
+      .srq_note_valid_o   (srq_note_valid),
+      .srq_note_num_o     (srq_note_num),
+      .srq_note_ctx_o     (srq_note_ctx),
+      .wqe_req_valid_o    (wqe_req_valid),
+      .wqe_req_key_o      (wqe_req_key),
+      .wqe_req_loc_o      (wqe_req_loc),
+      .wqe_rsp_valid_i    (wqe_rsp_valid),
+      .wqe_rsp_data_i     (wqe_rsp_data),
+      .rsp_mtt_req_valid_o(rsp_mtt_req_valid_o),
+      .rsp_mtt_req_ready_i(rsp_mtt_req_ready_i),
+      .rsp_mtt_req_o      (rsp_mtt_req_o),
+      .mtt_rsp_rsp_valid_i(mtt_rsp_rsp_valid_i),
+      .mtt_rsp_rsp_ready_o(mtt_rsp_rsp_ready_o),
+      .mtt_rsp_rsp_i      (mtt_rsp_rsp_i),
+      .place_room_i       (place_push_ready),
+      .place_job_valid_o  (place_push_valid),
+      .place_job_o        (place_push),
+      .ack_room_i         (ack_push_ready),
+      .ack_job_valid_o    (ack_push_valid),
+      .ack_job_o          (ack_push),
+      .cnt_inc_o          (rsp_cnt_inc_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Context port: one request outstanding, owner recorded for the response
+  // ---------------------------------------------------------------------------
+  logic pending_q;
+  logic pending_peek_q;
+  logic hold_q;
+  logic hold_peek_q;
+  logic prefer_peek_q;
+  logic peek_asks;
+  logic grant_peek;
+  logic grant_any;
+  logic ctx_fire;
+  ctx_req_t peek_req;
+
+  assign peek_asks = peek_valid && ctl_idle;
+
+  always_comb begin
+    grant_any  = 1'b0;
+    grant_peek = 1'b0;
+    if (!pending_q) begin
+      if (hold_q) begin
+        grant_any  = 1'b1;
+        grant_peek = hold_peek_q;
+      end else if (peek_asks && (prefer_peek_q || !ctl_req_valid)) begin
+        grant_any  = 1'b1;
+        grant_peek = 1'b1;
+      end else if (ctl_req_valid) begin
+        grant_any = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    peek_req      = '0;
+    peek_req.op   = CtxOpPeek;
+    peek_req.kind = CtxKindQp;
+    peek_req.num  = peek_num;
+  end
+
+  assign rsp_ctx_req_valid_o = grant_any;
+  assign rsp_ctx_req_o = grant_peek ? peek_req : ctl_req;
+  assign ctx_fire = grant_any && rsp_ctx_req_ready_i;
+  assign ctl_req_ready = ctx_fire && !grant_peek;
+  assign peek_ready = ctx_fire && grant_peek;
+  assign ctl_rsp_valid = ctx_rsp_rsp_valid_i && !pending_peek_q;
+  assign peek_rsp_valid = ctx_rsp_rsp_valid_i && pending_peek_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q      <= 1'b0;
+      pending_peek_q <= 1'b0;
+      hold_q         <= 1'b0;
+      hold_peek_q    <= 1'b0;
+      prefer_peek_q  <= 1'b0;
+    end else begin
+      hold_q      <= grant_any && !rsp_ctx_req_ready_i;
+      hold_peek_q <= grant_peek;
+      if (ctx_fire) begin
+        pending_q      <= 1'b1;
+        pending_peek_q <= grant_peek;
+        prefer_peek_q  <= !grant_peek;
+      end else if (ctx_rsp_rsp_valid_i) begin
+        pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Placement
+  // ---------------------------------------------------------------------------
+  cps_fifo #(
+      .Width($bits(place_job_t)),
+      .Depth(JobDepth)
+  ) u_place_jobs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(place_push_valid),
+      .push_ready_o(place_push_ready),
+      .push_data_i (place_push),
+      .pop_valid_o (place_pop_valid),
+      .pop_ready_i (place_pop_ready),
+      .pop_data_o  (place_pop_bits),
+      .count_o     (place_count)
+  );
+
+  cps_rsp_place u_place (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .job_valid_i            (place_pop_valid),
+      .job_ready_o            (place_pop_ready),
+      .job_i                  (place_job_t'(place_pop_bits)),
+      .rsp_rxp_rd_valid_o     (rsp_rxp_rd_valid_o),
+      .rsp_rxp_rd_ready_i     (rsp_rxp_rd_ready_i),
+      .rsp_rxp_rd_o           (rsp_rxp_rd_o),
+      .rxp_rsp_rd_data_i      (rxp_rsp_rd_data_i),
+      .rsp_rxp_free_valid_o   (rsp_rxp_free_valid_o),
+      .rsp_rxp_free_pkt_o     (rsp_rxp_free_pkt_o),
+      .rsp_dma_wr_req_valid_o (rsp_dma_wr_req_valid_o),
+      .rsp_dma_wr_req_ready_i (rsp_dma_wr_req_ready_i),
+      .rsp_dma_wr_req_o       (rsp_dma_wr_req_o),
+      .rsp_dma_wr_beat_valid_o(rsp_dma_wr_beat_valid_o),
+      .rsp_dma_wr_beat_ready_i(rsp_dma_wr_beat_ready_i),
+      .rsp_dma_wr_beat_o      (rsp_dma_wr_beat_o),
+      .cqe_valid_o            (rsp_cqe_req_valid_o),
+      .cqe_ready_i            (rsp_cqe_req_ready_i),
+      .cqe_o                  (rsp_cqe_req_o),
+      .err_valid_o            (rsp_dbc_err_valid_o),
+      .err_ready_i            (rsp_dbc_err_ready_i),
+      .err_o                  (rsp_dbc_err_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // ACKs
+  // ---------------------------------------------------------------------------
+  cps_fifo #(
+      .Width($bits(ack_job_t)),
+      .Depth(JobDepth)
+  ) u_ack_jobs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(ack_push_valid),
+      .push_ready_o(ack_push_ready),
+      .push_data_i (ack_push),
+      .pop_valid_o (ack_pop_valid),
+      .pop_ready_i (ack_pop_ready),
+      .pop_data_o  (ack_pop_bits),
+      .count_o     (ack_count)
+  );
+
+  cps_rsp_ack u_ack (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .job_valid_i           (ack_pop_valid),
+      .job_ready_o           (ack_pop_ready),
+      .job_i                 (ack_job_t'(ack_pop_bits)),
+      .rsp_ctx_ah_req_valid_o(rsp_ctx_ah_req_valid_o),
+      .rsp_ctx_ah_req_ready_i(rsp_ctx_ah_req_ready_i),
+      .rsp_ctx_ah_req_o      (rsp_ctx_ah_req_o),
+      .ctx_rsp_ah_rsp_valid_i(ctx_rsp_ah_rsp_valid_i),
+      .ctx_rsp_ah_rsp_i      (ctx_rsp_ah_rsp_i),
+      .rsp_txb_ack_valid_o   (rsp_txb_ack_valid_o),
+      .rsp_txb_ack_job_o     (rsp_txb_ack_job_o)
+  );
+
+endmodule

@@ -1,0 +1,578 @@
+// Responder lock stage: one request packet at a time under its QP lock.
+// We lock the QP, classify the packet against the expected PSN and the
+// message in progress, then collect only what the outcome needs: the SRQ
+// lock, the receive WQE and the key check, all of which wait on host memory
+// at worst. The new context is written back with the unlock, and the
+// placement, completion and ACK work goes to the later stages, whose room
+// was checked before the lock was taken. For a SEND First or Only whose WQE
+// has landed, the key check is asked for together with the lock and is used
+// if the locked context confirms its inputs.
+module cps_rsp_ctl
+  import cps_pkg::*;
+  import cps_rsp_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // Head packet
+    input  logic                         head_valid_i,
+    input  rsp_desc_t                    head_desc_i,
+    input  logic                         head_wqe_valid_i,
+    input  rwqe_key_t                    head_wqe_key_i,
+    input  rwqe_t                        head_wqe_i,
+    input  logic       [        PdW-1:0] head_pd_i,
+    output logic                         head_pop_o,
+    output logic                         head_srq_done_o,
+    // Context port
+    output logic                         ctl_ctx_req_valid_o,
+    input  logic                         ctl_ctx_req_ready_i,
+    output ctx_req_t                     ctl_ctx_req_o,
+    input  logic                         ctl_ctx_rsp_valid_i,
+    input  ctx_rsp_t                     ctl_ctx_rsp_i,
+    output logic                         ctl_idle_o,
+    // SRQ state after a claim
+    output logic                         srq_note_valid_o,
+    output logic       [      SrqnW-1:0] srq_note_num_o,
+    output srqc_t                        srq_note_ctx_o,
+    // Receive WQE
+    output logic                         wqe_req_valid_o,
+    output rwqe_key_t                    wqe_req_key_o,
+    output ring_loc_t                    wqe_req_loc_o,
+    input  logic                         wqe_rsp_valid_i,
+    input  rwqe_t                        wqe_rsp_data_i,
+    // Key checks
+    output logic                         rsp_mtt_req_valid_o,
+    input  logic                         rsp_mtt_req_ready_i,
+    output mtt_req_t                     rsp_mtt_req_o,
+    input  logic                         mtt_rsp_rsp_valid_i,
+    output logic                         mtt_rsp_rsp_ready_o,
+    input  mtt_rsp_t                     mtt_rsp_rsp_i,
+    // Later stages
+    input  logic                         place_room_i,
+    output logic                         place_job_valid_o,
+    output place_job_t                   place_job_o,
+    input  logic                         ack_room_i,
+    output logic                         ack_job_valid_o,
+    output ack_job_t                     ack_job_o,
+    output logic       [NumCounters-1:0] cnt_inc_o
+);
+
+  typedef enum logic [3:0] {
+    CtIdle,
+    CtLock,
+    CtLockWait,
+    CtClassify,
+    CtSrqLock,
+    CtSrqWait,
+    CtWqe,
+    CtWqeWait,
+    CtMtt,
+    CtMttWait,
+    CtDecide,
+    CtSrqWrite,
+    CtSrqWriteWait,
+    CtQpWrite,
+    CtQpWriteWait,
+    CtFinish
+  } ctl_state_e;
+
+  typedef enum logic [1:0] {
+    MtIdle,
+    MtReq,
+    MtWait,
+    MtHave
+  } mtt_state_e;
+
+  ctl_state_e state_q;
+  rsp_desc_t desc;
+
+  // Locked state
+  qpc_t qpc_q;
+  logic [CtxLineIdW-1:0] qp_line_q;
+  srqc_t srqc_q;
+  logic [CtxLineIdW-1:0] srq_line_q;
+  logic srq_locked_q;
+  rwqe_t wqe_q;
+  mtt_rsp_t mtt_q;
+
+  // Classification
+  outcome_e outcome_q;
+  logic decided_q;
+  logic claims_q;
+  logic needs_wqe_q;
+  logic abandon_q;
+  logic abandon_flush_q;
+  logic [RingIdxW-1:0] rq_ci_q;
+
+  // Decision
+  qpc_t new_qpc_q;
+  logic [CtxBanks-1:0] wr_banks_q;
+  srqc_t new_srqc_q;
+  logic srq_claim_q;
+  place_job_t place_job_q;
+  logic ack_valid_q;
+  ack_job_t ack_job_q;
+  logic [NumCounters-1:0] cnt_q;
+
+  // Key check requests
+  mtt_state_e mtt_state_q;
+  mtt_req_t mtt_req_q;
+  mtt_rsp_t mtt_rsp_q;
+  logic mtt_discard_q;
+  logic early_q;
+  logic mtt_issue;
+  mtt_req_t mtt_issue_req;
+  logic mtt_take;
+  logic mtt_drop;
+  logic early_fits;
+  logic hand_off;
+  logic pay_nonzero;
+
+  assign desc = head_desc_i;
+
+  // ---------------------------------------------------------------------------
+  // Decision logic
+  // ---------------------------------------------------------------------------
+  outcome_e cls_outcome;
+  logic cls_decided;
+  logic claims;
+  logic needs_wqe;
+  logic abandon;
+  logic abandon_flush;
+  logic is_rc;
+  logic [RingIdxW-1:0] rq_ci_now;
+  logic rq_empty_now;
+  rwqe_key_t wqe_key;
+  ring_loc_t wqe_loc;
+  mtt_req_t mtt_need;
+  qpc_t next_qpc;
+  logic [CtxBanks-1:0] next_banks;
+  srqc_t next_srqc;
+  logic srq_claim;
+  place_job_t next_place;
+  logic next_ack;
+  ack_job_t next_ack_job;
+  logic [NumCounters-1:0] next_cnt;
+
+  cps_rsp_decide u_decide (
+      .desc           (desc),
+      .qpc_i          (qpc_q),
+      .srqc_i         (srqc_q),
+      .wqe_i          (wqe_q),
+      .mtt_i          (mtt_q),
+      .cls_outcome_o  (cls_outcome),
+      .cls_decided_o  (cls_decided),
+      .claims_o       (claims),
+      .needs_wqe_o    (needs_wqe),
+      .abandon_o      (abandon),
+      .abandon_flush_o(abandon_flush),
+      .is_rc_o        (is_rc),
+      .rq_ci_o        (rq_ci_now),
+      .rq_empty_o     (rq_empty_now),
+      .outcome_i      (outcome_q),
+      .decided_i      (decided_q),
+      .claims_i       (claims_q),
+      .needs_wqe_i    (needs_wqe_q),
+      .abandon_i      (abandon_q),
+      .abandon_flush_i(abandon_flush_q),
+      .rq_ci_i        (rq_ci_q),
+      .wqe_key_o      (wqe_key),
+      .wqe_loc_o      (wqe_loc),
+      .mtt_req_o      (mtt_need),
+      .next_qpc_o     (next_qpc),
+      .next_banks_o   (next_banks),
+      .next_srqc_o    (next_srqc),
+      .srq_claim_o    (srq_claim),
+      .next_place_o   (next_place),
+      .next_ack_o     (next_ack),
+      .next_ack_job_o (next_ack_job),
+      .next_cnt_o     (next_cnt)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Receive WQE: the head's landed WQE when the key matches, else a request
+  // ---------------------------------------------------------------------------
+  logic wqe_at_head;
+  logic wqe_fits;
+
+  assign wqe_at_head = head_wqe_valid_i && (head_wqe_key_i == wqe_key);
+  assign wqe_fits = (head_wqe_i.length >= 32'(desc.pay_len));
+  assign wqe_req_valid_o = (state_q == CtWqe) && !wqe_at_head;
+  assign wqe_req_key_o = wqe_key;
+  assign wqe_req_loc_o = wqe_loc;
+
+  // ---------------------------------------------------------------------------
+  // Key checks: one request outstanding, an early one dropped if unused
+  // ---------------------------------------------------------------------------
+  logic start;
+  logic early_start;
+  mtt_req_t early_req;
+  logic head_send_start;
+
+  assign head_send_start = (desc.opcode[4:0] == OpSendFirst) || (desc.opcode[4:0] == OpSendOnly) ||
+      (desc.opcode[4:0] == OpSendOnlyImm) || (desc.opcode[4:0] == OpSendOnlyInv);
+
+  always_comb begin
+    early_req                  = '0;
+    early_req.key              = head_wqe_i.lkey;
+    early_req.va               = head_wqe_i.laddr;
+    early_req.len              = desc.pay_len;
+    early_req.pd               = head_pd_i;
+    early_req.need.local_write = 1'b1;
+  end
+
+  // The next packet starts as soon as the previous unlock is answered
+  assign start = head_valid_i && place_room_i && ack_room_i &&
+      ((state_q == CtIdle) || (state_q == CtQpWriteWait && ctl_ctx_rsp_valid_i));
+  assign early_start = start && head_send_start && head_wqe_valid_i && (desc.pay_len != '0) &&
+      (mtt_state_q == MtIdle);
+
+  assign mtt_issue = early_start || ((state_q == CtMtt) && (mtt_state_q == MtIdle) &&
+      !(early_q && mtt_req_q == mtt_need));
+  assign mtt_issue_req = early_start ? early_req : mtt_need;
+  // The early check fits when the WQE came from the head and the PD agrees
+  assign early_fits = early_q && wqe_at_head && wqe_fits && pay_nonzero &&
+      (head_pd_i == qpc_q.common.pd);
+  assign mtt_take = (mtt_state_q == MtHave) &&
+      ((state_q == CtMttWait) || (state_q == CtWqe && early_fits));
+  assign mtt_drop = (state_q == CtMtt) && (mtt_state_q != MtIdle) && !(early_q && mtt_req_q == mtt_need);
+
+  assign rsp_mtt_req_valid_o = (mtt_state_q == MtReq);
+  assign rsp_mtt_req_o = mtt_req_q;
+  assign mtt_rsp_rsp_ready_o = (mtt_state_q == MtWait);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mtt_state_q   <= MtIdle;
+      mtt_req_q     <= '0;
+      mtt_rsp_q     <= '0;
+      mtt_discard_q <= 1'b0;
+    end else begin
+      unique case (mtt_state_q)
+        MtIdle: begin
+          if (mtt_issue) begin
+            mtt_req_q   <= mtt_issue_req;
+            mtt_state_q <= MtReq;
+          end
+        end
+        MtReq: begin
+          if (rsp_mtt_req_ready_i) begin
+            mtt_state_q <= MtWait;
+          end
+        end
+        MtWait: begin
+          if (mtt_rsp_rsp_valid_i) begin
+            mtt_rsp_q <= mtt_rsp_rsp_i;
+            if (mtt_discard_q || mtt_drop) begin
+              mtt_state_q   <= MtIdle;
+              mtt_discard_q <= 1'b0;
+            end else begin
+              mtt_state_q <= MtHave;
+            end
+          end
+        end
+        MtHave: begin
+          if (mtt_take || mtt_discard_q || mtt_drop) begin
+            mtt_state_q   <= MtIdle;
+            mtt_discard_q <= 1'b0;
+          end
+        end
+        default: mtt_state_q <= MtIdle;
+      endcase
+
+      // An early check the packet did not use is dropped when it returns
+      if (hand_off && early_q && mtt_state_q != MtIdle && !mtt_take) begin
+        mtt_discard_q <= 1'b1;
+      end
+      if (mtt_drop && (mtt_state_q == MtReq)) begin
+        mtt_discard_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context port requests
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    ctl_ctx_req_o = '0;
+    ctl_ctx_req_valid_o = 1'b0;
+    unique case (state_q)
+      CtLock: begin
+        ctl_ctx_req_valid_o = 1'b1;
+        ctl_ctx_req_o.op    = CtxOpLock;
+        ctl_ctx_req_o.kind  = CtxKindQp;
+        ctl_ctx_req_o.num   = desc.qpn;
+      end
+      CtSrqLock: begin
+        ctl_ctx_req_valid_o = 1'b1;
+        ctl_ctx_req_o.op    = CtxOpLock;
+        ctl_ctx_req_o.kind  = CtxKindSrq;
+        ctl_ctx_req_o.num   = qpc_q.common.srqn;
+      end
+      CtSrqWrite: begin
+        ctl_ctx_req_valid_o    = 1'b1;
+        ctl_ctx_req_o.op       = srq_claim_q ? CtxOpWriteUnlock : CtxOpUnlock;
+        ctl_ctx_req_o.kind     = CtxKindSrq;
+        ctl_ctx_req_o.num      = qpc_q.common.srqn;
+        ctl_ctx_req_o.line     = srq_line_q;
+        ctl_ctx_req_o.wr_banks = CtxBanks'(1);
+        ctl_ctx_req_o.wdata    = CtxLineW'(new_srqc_q);
+      end
+      CtQpWrite: begin
+        ctl_ctx_req_valid_o    = 1'b1;
+        ctl_ctx_req_o.op       = (wr_banks_q != '0) ? CtxOpWriteUnlock : CtxOpUnlock;
+        ctl_ctx_req_o.kind     = CtxKindQp;
+        ctl_ctx_req_o.num      = desc.qpn;
+        ctl_ctx_req_o.line     = qp_line_q;
+        ctl_ctx_req_o.wr_banks = wr_banks_q;
+        ctl_ctx_req_o.wdata    = new_qpc_q;
+      end
+      default: ;
+    endcase
+  end
+
+  assign ctl_idle_o = (state_q == CtIdle) || (state_q == CtLock);
+
+  // ---------------------------------------------------------------------------
+  // Hand-off as the unlock is taken. The context port answers in order, so no
+  // peek can see the context before this write, and the next head is loaded
+  // while the unlock is answered.
+  // ---------------------------------------------------------------------------
+  assign hand_off   = (state_q == CtFinish) || ((state_q == CtQpWrite) && ctl_ctx_req_ready_i);
+  place_job_t drop_place;
+
+  always_comb begin
+    drop_place         = '0;
+    drop_place.pkt     = desc.pkt;
+    drop_place.word    = desc.word;
+    drop_place.pay_off = desc.pay_off;
+  end
+
+  assign head_pop_o = hand_off;
+  assign place_job_valid_o = hand_off;
+  assign place_job_o = place_job_q;
+  assign ack_job_valid_o = hand_off && ack_valid_q;
+  assign ack_job_o = ack_job_q;
+  // Counter pulses leave from a flop, so they do not follow the port ready
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_inc_o <= '0;
+    end else begin
+      cnt_inc_o <= hand_off ? cnt_q : '0;
+    end
+  end
+
+  assign srq_note_valid_o = (state_q == CtSrqWriteWait) && ctl_ctx_rsp_valid_i && new_srqc_q.valid;
+  assign srq_note_num_o   = qpc_q.common.srqn;
+  assign srq_note_ctx_o   = new_srqc_q;
+  assign head_srq_done_o  = (state_q == CtSrqWriteWait) && ctl_ctx_rsp_valid_i;
+
+  // ---------------------------------------------------------------------------
+  // Sequencer
+  // ---------------------------------------------------------------------------
+  logic  lock_bad;
+  logic  srq_lock_bad;
+  srqc_t lock_srqc;
+
+  assign lock_bad = (ctl_ctx_rsp_i.status != CtxRspOk);
+  assign lock_srqc = srqc_t'(ctl_ctx_rsp_i.rdata[CtxBankW-1:0]);
+  assign srq_lock_bad = (ctl_ctx_rsp_i.status != CtxRspOk) || !lock_srqc.valid;
+  assign pay_nonzero = (desc.pay_len != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q         <= CtIdle;
+      qpc_q           <= '0;
+      srqc_q          <= '0;
+      wqe_q           <= '0;
+      mtt_q           <= '0;
+      new_qpc_q       <= '0;
+      new_srqc_q      <= '0;
+      qp_line_q       <= '0;
+      srq_line_q      <= '0;
+      srq_locked_q    <= 1'b0;
+      outcome_q       <= OutDrop;
+      decided_q       <= 1'b0;
+      claims_q        <= 1'b0;
+      needs_wqe_q     <= 1'b0;
+      abandon_q       <= 1'b0;
+      abandon_flush_q <= 1'b0;
+      rq_ci_q         <= '0;
+      wr_banks_q      <= '0;
+      srq_claim_q     <= 1'b0;
+      place_job_q     <= '0;
+      ack_job_q       <= '0;
+      ack_valid_q     <= 1'b0;
+      cnt_q           <= '0;
+      early_q         <= 1'b0;
+    end else begin
+      unique case (state_q)
+        CtIdle: begin
+          if (start) begin
+            state_q <= CtLock;
+            early_q <= early_start;
+          end
+        end
+
+        CtLock: begin
+          if (ctl_ctx_req_ready_i) begin
+            state_q <= CtLockWait;
+          end
+        end
+
+        CtLockWait: begin
+          if (ctl_ctx_rsp_valid_i) begin
+            qpc_q        <= qpc_t'(ctl_ctx_rsp_i.rdata);
+            qp_line_q    <= ctl_ctx_rsp_i.line;
+            srq_locked_q <= 1'b0;
+            if (lock_bad) begin
+              // No line is held, so the packet is only freed
+              place_job_q <= drop_place;
+              ack_valid_q <= 1'b0;
+              cnt_q       <= '0;
+              state_q     <= CtFinish;
+            end else begin
+              state_q <= CtClassify;
+            end
+          end
+        end
+
+        CtClassify: begin
+          outcome_q       <= cls_outcome;
+          decided_q       <= cls_decided;
+          claims_q        <= claims && !cls_decided;
+          needs_wqe_q     <= needs_wqe && !cls_decided;
+          abandon_q       <= abandon;
+          abandon_flush_q <= abandon_flush;
+          rq_ci_q         <= rq_ci_now;
+          if (cls_decided) begin
+            state_q <= CtDecide;
+          end else if (claims && qpc_q.common.use_srq) begin
+            state_q <= CtSrqLock;
+          end else if (claims && rq_empty_now) begin
+            outcome_q <= is_rc ? OutRnrNak : OutDrop;
+            decided_q <= 1'b1;
+            state_q   <= CtDecide;
+          end else if (needs_wqe) begin
+            state_q <= CtWqe;
+          end else if (pay_nonzero) begin
+            state_q <= CtMtt;
+          end else begin
+            state_q <= CtDecide;
+          end
+        end
+
+        CtSrqLock: begin
+          if (ctl_ctx_req_ready_i) begin
+            state_q <= CtSrqWait;
+          end
+        end
+
+        CtSrqWait: begin
+          if (ctl_ctx_rsp_valid_i) begin
+            srq_line_q   <= ctl_ctx_rsp_i.line;
+            srqc_q       <= lock_srqc;
+            srq_locked_q <= (ctl_ctx_rsp_i.status == CtxRspOk);
+            if (srq_lock_bad) begin
+              outcome_q <= is_rc ? OutInvalid : OutDrop;
+              decided_q <= 1'b1;
+              state_q   <= CtDecide;
+            end else if (lock_srqc.pi == lock_srqc.ci) begin
+              outcome_q <= is_rc ? OutRnrNak : OutDrop;
+              decided_q <= 1'b1;
+              state_q   <= CtDecide;
+            end else if (needs_wqe_q) begin
+              state_q <= CtWqe;
+            end else begin
+              state_q <= pay_nonzero ? CtMtt : CtDecide;
+            end
+          end
+        end
+
+        CtWqe: begin
+          if (wqe_at_head) begin
+            wqe_q <= head_wqe_i;
+            if (early_fits) begin
+              mtt_q   <= mtt_rsp_q;
+              state_q <= mtt_take ? CtDecide : CtMttWait;
+            end else begin
+              state_q <= (wqe_fits && pay_nonzero) ? CtMtt : CtDecide;
+            end
+          end else begin
+            state_q <= CtWqeWait;
+          end
+        end
+
+        CtWqeWait: begin
+          if (wqe_rsp_valid_i) begin
+            wqe_q <= wqe_rsp_data_i;
+            if (wqe_rsp_data_i.length < 32'(desc.pay_len)) begin
+              state_q <= CtDecide;
+            end else begin
+              state_q <= pay_nonzero ? CtMtt : CtDecide;
+            end
+          end
+        end
+
+        CtMtt: begin
+          if (mtt_issue || (early_q && mtt_req_q == mtt_need && mtt_state_q != MtIdle)) begin
+            state_q <= CtMttWait;
+          end
+        end
+
+        CtMttWait: begin
+          if (mtt_take) begin
+            mtt_q   <= mtt_rsp_q;
+            state_q <= CtDecide;
+          end
+        end
+
+        CtDecide: begin
+          new_qpc_q   <= next_qpc;
+          wr_banks_q  <= next_banks;
+          srq_claim_q <= srq_claim;
+          new_srqc_q  <= next_srqc;
+          place_job_q <= next_place;
+          ack_job_q   <= next_ack_job;
+          ack_valid_q <= next_ack;
+          cnt_q       <= next_cnt;
+          state_q     <= srq_locked_q ? CtSrqWrite : CtQpWrite;
+        end
+
+        CtSrqWrite: begin
+          if (ctl_ctx_req_ready_i) begin
+            state_q <= CtSrqWriteWait;
+          end
+        end
+
+        CtSrqWriteWait: begin
+          if (ctl_ctx_rsp_valid_i) begin
+            srq_locked_q <= 1'b0;
+            state_q      <= CtQpWrite;
+          end
+        end
+
+        CtQpWrite: begin
+          if (ctl_ctx_req_ready_i) begin
+            early_q <= 1'b0;
+            state_q <= CtQpWriteWait;
+          end
+        end
+
+        CtQpWriteWait: begin
+          if (ctl_ctx_rsp_valid_i) begin
+            state_q <= start ? CtLock : CtIdle;
+            early_q <= early_start;
+          end
+        end
+
+        CtFinish: begin
+          early_q <= 1'b0;
+          state_q <= CtIdle;
+        end
+
+        default: state_q <= CtIdle;
+      endcase
+    end
+  end
+
+endmodule

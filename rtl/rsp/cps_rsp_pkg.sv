@@ -1,0 +1,96 @@
+// Responder: local types shared by its stages
+package cps_rsp_pkg;
+
+  import cps_pkg::*;
+
+  // Request descriptor as kept while the packet waits in the receive buffer
+  typedef struct packed {
+    logic [RxPktIdxW-1:0] pkt;
+    logic [RxBufAddrW-1:0] word;
+    logic [BeatOffW-1:0] pay_off;
+    logic [PktLenW-1:0] pay_len;
+    logic [QpnW-1:0] qpn;
+    logic [LidW-1:0] slid;
+    logic [3:0] sl;
+    logic [PkeyIdxW-1:0] pkey_index;
+    ib_opcode_t opcode;
+    logic se;
+    logic ack_req;
+    logic [PsnW-1:0] psn;
+    logic [63:0] va;
+    logic [KeyW-1:0] rkey;
+    logic [31:0] dma_len;
+    logic [WireQpnW-1:0] src_qp;
+    logic [ImmW-1:0] imm_ieth;
+  } rsp_desc_t;
+
+  // Receive WQE fields that placement uses (the low half of recv_wqe_t)
+  typedef struct packed {
+    logic [MsgLenW-1:0] length;
+    logic [KeyW-1:0] lkey;
+    logic [63:0] laddr;
+  } rwqe_t;
+
+  localparam int unsigned RwqeW = $bits(rwqe_t);
+  localparam int unsigned RwqeHalfW = RecvWqeStride * 8;
+
+  // Receive ring that a WQE belongs to. The QP epoch keeps an entry of an
+  // earlier life of the QP from matching; SRQ entries carry epoch zero.
+  typedef struct packed {
+    logic srq;
+    logic [QpnW-1:0] num;
+    logic [EpochW-1:0] epoch;
+  } rq_id_t;
+
+  typedef struct packed {
+    rq_id_t ring;
+    logic [RingIdxW-1:0] index;
+  } rwqe_key_t;
+
+  // Ring location, for a fetch
+  typedef struct packed {
+    logic [HostAddrW-1:5] base;
+    logic [4:0] log_size;
+    logic [RingIdxW-1:0] pi;
+  } ring_loc_t;
+
+  // Packet outcome, decided under the QP lock
+  typedef enum logic [3:0] {
+    OutAccept,
+    OutDrop,
+    OutDuplicate,
+    OutSeqNak,
+    OutRnrNak,
+    OutInvalid,
+    OutAccess,
+    OutLength,
+    OutProtection
+  } outcome_e;
+
+  // Placement stage job, one per packet
+  typedef struct packed {
+    logic [RxPktIdxW-1:0] pkt;
+    logic [RxBufAddrW-1:0] word;
+    logic [BeatOffW-1:0] pay_off;
+    logic [HostAddrW-1:0] seg0_addr;
+    logic [PktLenW-1:0] seg0_len;
+    logic [HostAddrW-1:0] seg1_addr;
+    logic [PktLenW-1:0] seg1_len;
+    logic cqe_valid;
+    cqe_req_t cqe;
+    logic err_valid;
+    qp_err_req_t err;
+  } place_job_t;
+
+  // ACK or NAK waiting for its path
+  typedef struct packed {
+    logic [QpnW-1:0] qpn;
+    logic [EpochW-1:0] epoch;
+    logic [AhnW-1:0] ahn;
+    logic [WireQpnW-1:0] dest_qp;
+    logic [PkeyIdxW-1:0] pkey_index;
+    aeth_t aeth;
+    logic [PsnW-1:0] psn;
+  } ack_job_t;
+
+endpackage

@@ -1,0 +1,643 @@
+// Responder intake and receive WQE prefetch.
+// Request descriptors wait here, in order, while their payload stays in the
+// receive buffer. For each packet that will take a receive WQE we peek at the
+// QP context, predict the ring index (the consumer index plus the older
+// packets still waiting for the same queue) and read that WQE and the next
+// one, so host latency overlaps across up to InFlight packets. The head goes
+// to the lock stage only once its own read has landed. Under the QP lock the
+// lock stage asks for the WQE it really needs, which comes from the head's
+// landing entry, from the cache, or from a fresh read.
+module cps_rsp_prefetch
+  import cps_pkg::*;
+  import cps_rsp_pkg::*;
+#(
+    parameter  int unsigned InFlight = 32,
+    localparam int unsigned SlotW    = $clog2(InFlight)
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    // Descriptors from the parser
+    input  logic                    desc_valid_i,
+    output logic                    desc_ready_o,
+    // Only the fields of SEND and WRITE requests are kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rx_desc_t                desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Oldest packet, to the lock stage
+    output logic                    head_valid_o,
+    output rsp_desc_t               head_desc_o,
+    output logic                    head_wqe_valid_o,
+    output rwqe_key_t               head_wqe_key_o,
+    output rwqe_t                   head_wqe_o,
+    output logic        [  PdW-1:0] head_pd_o,
+    input  logic                    head_pop_i,
+    input  logic                    head_srq_done_i,
+    // Context peeks
+    output logic                    peek_valid_o,
+    input  logic                    peek_ready_i,
+    output logic        [ QpnW-1:0] peek_num_o,
+    input  logic                    peek_rsp_valid_i,
+    // A peek holds no line, so its line number is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_rsp_t                peek_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // SRQ state after each claim by the lock stage
+    input  logic                    srq_note_valid_i,
+    input  logic        [SrqnW-1:0] srq_note_num_i,
+    input  srqc_t                   srq_note_ctx_i,
+    // WQE for the lock stage
+    input  logic                    wqe_req_valid_i,
+    input  rwqe_key_t               wqe_req_key_i,
+    input  ring_loc_t               wqe_req_loc_i,
+    output logic                    wqe_rsp_valid_o,
+    output rwqe_t                   wqe_rsp_data_o,
+    // Receive WQE reads
+    output logic                    rsp_dma_rd_req_valid_o,
+    input  logic                    rsp_dma_rd_req_ready_i,
+    output dma_rd_req_t             rsp_dma_rd_req_o,
+    input  logic                    dma_rd_rsp_valid_i,
+    // Payload tickets belong to the scheduler's reads
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_rd_rsp_t             dma_rd_rsp_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int unsigned CountW = $clog2(InFlight + 1);
+  localparam logic [CountW-1:0] FullCount = CountW'(InFlight);
+  localparam int unsigned DescW = $bits(rsp_desc_t);
+  localparam logic [DmaRdLenW-1:0] PairBytes = DmaRdLenW'(2 * RecvWqeStride);
+  localparam logic [DmaRdLenW-1:0] OneBytes = DmaRdLenW'(RecvWqeStride);
+
+  typedef enum logic [2:0] {
+    PkIdle,
+    PkPeek,
+    PkWait,
+    PkPredict,
+    PkProbe,
+    PkFetch
+  } peek_state_e;
+
+  typedef enum logic [2:0] {
+    WsIdle,
+    WsCheck,
+    WsDemand,
+    WsWait,
+    WsData
+  } wqe_state_e;
+
+  typedef struct packed {
+    logic [HostAddrW-1:0] addr;
+    logic pair;
+    logic [SlotW-1:0] slot;
+    rwqe_key_t key;
+  } fetch_t;
+
+  // ---------------------------------------------------------------------------
+  // Slot table
+  // ---------------------------------------------------------------------------
+  logic        [ InFlight-1:0]           slot_valid_q;
+  logic        [ InFlight-1:0]           slot_claims_q;
+  logic        [ InFlight-1:0]           slot_needs_wqe_q;
+  logic        [ InFlight-1:0]           slot_done_q;
+  logic        [ InFlight-1:0]           slot_known_q;
+  logic        [ InFlight-1:0]           slot_visible_q;
+  logic        [ InFlight-1:0][QpnW-1:0] slot_qpn_q;
+  logic        [ InFlight-1:0][ PdW-1:0] slot_pd_q;
+  rq_id_t      [ InFlight-1:0]           slot_queue_q;
+  logic        [ InFlight-1:0]           slot_busy_q;
+  logic        [ InFlight-1:0]           slot_landed_q;
+  logic        [ InFlight-1:0]           slot_pair_q;
+  logic        [ InFlight-1:0]           slot_half_q;
+  rwqe_key_t   [ InFlight-1:0]           slot_key_q;
+  rwqe_key_t   [ InFlight-1:0]           slot_second_key_q;
+
+  logic        [    SlotW-1:0]           head_q;
+  logic        [    SlotW-1:0]           tail_q;
+  logic        [    SlotW-1:0]           scan_q;
+  logic        [   CountW-1:0]           count_q;
+  logic                                  head_loaded_q;
+  logic                                  alive_q;
+
+  logic                                  push_fire;
+  logic        [    SlotW-1:0]           head_next;
+  logic                                  head_ready;
+  logic                                  head_read;
+  rsp_desc_t                             push_desc;
+  logic        [    DescW-1:0]           head_desc_bits;
+
+  // Peek and prediction
+  peek_state_e                           peek_state_q;
+  rq_id_t                                pred_queue_q;
+  logic                                  pred_loc_ok_q;
+  ring_loc_t                             pred_loc_q;
+  logic        [ RingIdxW-1:0]           pred_ci_q;
+  logic        [ RingIdxW-1:0]           pred_index_q;
+  logic                                  pred_pair_q;
+  logic        [HostAddrW-1:0]           pred_addr_q;
+  // Only the receive queue fields, the epoch and the PD of a peek are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  qpc_common_t                           peek_common;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rq_id_t                                peek_queue;
+  logic        [ InFlight-1:0]           older_match;
+  logic        [   CountW-1:0]           older_count;
+  logic        [ RingIdxW-1:0]           pred_index;
+  logic        [ RingIdxW-1:0]           pred_room;
+  logic        [ RingIdxW-1:0]           ring_mask;
+  logic                                  pred_want;
+  logic        [ InFlight-1:0]           second_match_pred;
+  logic                                  probe_hit;
+  logic                                  peek_fetch_taken;
+
+  // SRQ shadow
+  logic                                  shadow_valid_q;
+  logic        [    SrqnW-1:0]           shadow_num_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  srqc_t                                 shadow_ctx_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read request register
+  logic                                  fetch_valid_q;
+  // The key of a read is recorded in its slot when the read is queued
+  /* verilator lint_off UNUSEDSIGNAL */
+  fetch_t                                fetch_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  fetch_load;
+  logic                                  fetch_from_demand;
+  fetch_t                                fetch_next;
+  fetch_t                                peek_fetch;
+  fetch_t                                demand_fetch;
+
+  // Read responses
+  logic                                  rsp_ours;
+  logic        [    SlotW-1:0]           rsp_slot;
+  logic                                  rsp_half;
+  logic                                  rsp_first_here;
+  logic                                  rsp_second_here;
+  logic        [    RwqeW-1:0]           rsp_first_bits;
+  logic        [    RwqeW-1:0]           rsp_second_bits;
+  rwqe_t                                 landing_data;
+
+  // WQE service
+  wqe_state_e                            wqe_state_q;
+  rwqe_key_t                             wqe_key_q;
+  ring_loc_t                             wqe_loc_q;
+  logic                                  wqe_from_cache_q;
+  logic                                  wqe_own_hit;
+  logic                                  wqe_take;
+  logic                                  wqe_take_hit;
+  rwqe_t                                 wqe_cache_data;
+  logic        [ InFlight-1:0]           second_match_wqe;
+  logic                                  demand_taken;
+  logic        [ RingIdxW-1:0]           demand_mask;
+
+  // ---------------------------------------------------------------------------
+  // Intake
+  // ---------------------------------------------------------------------------
+  assign desc_ready_o = alive_q && (count_q != FullCount);
+  assign push_fire    = desc_valid_i && desc_ready_o;
+
+  always_comb begin
+    push_desc            = '0;
+    push_desc.pkt        = desc_i.pkt;
+    push_desc.word       = desc_i.word;
+    push_desc.pay_off    = desc_i.pay_off;
+    push_desc.pay_len    = desc_i.pay_len;
+    push_desc.qpn        = desc_i.qpn;
+    push_desc.slid       = desc_i.slid;
+    push_desc.sl         = desc_i.sl;
+    push_desc.pkey_index = desc_i.pkey_index;
+    push_desc.opcode     = desc_i.bth.opcode;
+    push_desc.se         = desc_i.bth.se;
+    push_desc.ack_req    = desc_i.bth.ack_req;
+    push_desc.psn        = desc_i.bth.psn;
+    push_desc.va         = desc_i.reth.va;
+    push_desc.rkey       = desc_i.reth.rkey;
+    push_desc.dma_len    = desc_i.reth.dma_len;
+    push_desc.src_qp     = desc_i.deth.src_qp;
+    push_desc.imm_ieth   = desc_i.imm_ieth;
+  end
+
+  function automatic logic op_needs_wqe(logic [4:0] op);
+    return op == OpSendFirst || op == OpSendOnly || op == OpSendOnlyImm || op == OpSendOnlyInv;
+  endfunction
+
+  function automatic logic op_claims(logic [4:0] op);
+    return op_needs_wqe(op) || op == OpWriteLastImm || op == OpWriteOnlyImm;
+  endfunction
+
+  cps_ram_1r1w #(
+      .Depth(InFlight),
+      .Width(DescW)
+  ) u_desc_ram (
+      .clk      (clk),
+      .wr_en_i  (push_fire),
+      .wr_addr_i(tail_q),
+      .wr_data_i(push_desc),
+      .rd_en_i  (head_read),
+      .rd_addr_i(head_next),
+      .rd_data_o(head_desc_bits)
+  );
+
+  // Head, loaded again in the cycle of a pop when the next packet is ready.
+  // Its landed WQE is read with it, so the lock stage needs no extra trip.
+  assign head_next = head_pop_i ? head_q + 1'b1 : head_q;
+  assign head_ready = slot_valid_q[head_next] && slot_done_q[head_next] && !slot_busy_q[head_next];
+  assign head_read = head_ready && (!head_loaded_q || head_pop_i);
+  assign head_valid_o = head_loaded_q;
+  assign head_desc_o = rsp_desc_t'(head_desc_bits);
+  assign head_wqe_valid_o = slot_landed_q[head_q] && !slot_busy_q[head_q];
+  assign head_wqe_key_o = slot_key_q[head_q];
+  assign head_wqe_o = landing_data;
+  assign head_pd_o = slot_pd_q[head_q];
+
+  // Pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q        <= '0;
+      tail_q        <= '0;
+      count_q       <= '0;
+      head_loaded_q <= 1'b0;
+      alive_q       <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+      if (push_fire) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (head_pop_i) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (push_fire != head_pop_i) begin
+        count_q <= push_fire ? count_q + 1'b1 : count_q - 1'b1;
+      end
+      if (head_read) begin
+        head_loaded_q <= 1'b1;
+      end else if (head_pop_i) begin
+        head_loaded_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Peek and predict
+  // ---------------------------------------------------------------------------
+  assign peek_common  = qpc_common_t'(peek_rsp_i.rdata[CtxBankW-1:0]);
+  assign peek_valid_o = (peek_state_q == PkPeek);
+  assign peek_num_o   = slot_qpn_q[scan_q];
+
+  always_comb begin
+    peek_queue = '0;
+    if (peek_common.use_srq) begin
+      peek_queue.srq = 1'b1;
+      peek_queue.num = peek_common.srqn;
+    end else begin
+      peek_queue.num   = slot_qpn_q[scan_q];
+      peek_queue.epoch = peek_common.epoch;
+    end
+  end
+
+  // Older packets that will claim from the same queue and whose claim the
+  // context does not show yet
+  always_comb begin
+    logic [SlotW-1:0] scan_age;
+    logic [SlotW-1:0] slot_age;
+    scan_age    = scan_q - head_q;
+    older_count = '0;
+    for (int unsigned i = 0; i < InFlight; i++) begin
+      slot_age = SlotW'(i) - head_q;
+      older_match[i] = slot_valid_q[i] && (slot_age < scan_age) && slot_claims_q[i] &&
+          slot_known_q[i] && !slot_visible_q[i] && (slot_queue_q[i] == pred_queue_q);
+      older_count = older_count + CountW'(older_match[i]);
+    end
+  end
+
+  assign ring_mask = RingIdxW'((32'd1 << pred_loc_q.log_size) - 32'd1);
+  assign pred_index = pred_ci_q + RingIdxW'(older_count);
+  assign pred_room = pred_loc_q.pi - pred_ci_q;
+  assign pred_want  = slot_needs_wqe_q[scan_q] && pred_loc_ok_q &&
+      (pred_room > RingIdxW'(older_count));
+
+  always_comb begin
+    for (int unsigned i = 0; i < InFlight; i++) begin
+      second_match_pred[i] = slot_busy_q[i] && slot_pair_q[i] &&
+          (slot_second_key_q[i] == {pred_queue_q, pred_index_q});
+      second_match_wqe[i] = slot_busy_q[i] && slot_pair_q[i] && (slot_second_key_q[i] == wqe_key_q);
+    end
+  end
+
+  cps_rsp_rwqe_cache u_cache (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .insert_valid_i(rsp_second_here),
+      .insert_key_i  (slot_second_key_q[rsp_slot]),
+      .insert_data_i (rwqe_t'(rsp_second_bits)),
+      .probe_key_i   ({pred_queue_q, pred_index_q}),
+      .probe_hit_o   (probe_hit),
+      .take_valid_i  (wqe_take),
+      .take_key_i    (wqe_key_q),
+      .take_hit_o    (wqe_take_hit),
+      .take_data_o   (wqe_cache_data)
+  );
+
+  always_comb begin
+    peek_fetch      = '0;
+    peek_fetch.addr = pred_addr_q;
+    peek_fetch.pair = pred_pair_q;
+    peek_fetch.slot = scan_q;
+    peek_fetch.key  = {pred_queue_q, pred_index_q};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peek_state_q  <= PkIdle;
+      scan_q        <= '0;
+      pred_queue_q  <= '0;
+      pred_loc_ok_q <= 1'b0;
+      pred_loc_q    <= '0;
+      pred_ci_q     <= '0;
+      pred_index_q  <= '0;
+      pred_pair_q   <= 1'b0;
+      pred_addr_q   <= '0;
+    end else begin
+      unique case (peek_state_q)
+        PkIdle: begin
+          if (slot_valid_q[scan_q] && !slot_done_q[scan_q]) begin
+            if (slot_claims_q[scan_q]) begin
+              peek_state_q <= PkPeek;
+            end else begin
+              scan_q <= scan_q + 1'b1;
+            end
+          end
+        end
+        PkPeek: begin
+          if (peek_ready_i) begin
+            peek_state_q <= PkWait;
+          end
+        end
+        PkWait: begin
+          if (peek_rsp_valid_i) begin
+            pred_queue_q <= peek_queue;
+            if (peek_rsp_i.status != CtxRspOk) begin
+              peek_state_q <= PkIdle;
+              scan_q       <= scan_q + 1'b1;
+            end else begin
+              peek_state_q <= PkPredict;
+            end
+            if (peek_common.use_srq) begin
+              pred_loc_ok_q <= shadow_valid_q && (shadow_num_q == peek_common.srqn);
+              pred_loc_q    <= {shadow_ctx_q.base, shadow_ctx_q.log_size, shadow_ctx_q.pi};
+              pred_ci_q     <= shadow_ctx_q.ci;
+            end else begin
+              pred_loc_ok_q <= 1'b1;
+              pred_loc_q    <= {peek_common.rq_base, peek_common.rq_log_size, peek_common.rq_pi};
+              pred_ci_q     <= peek_common.rq_ci;
+            end
+          end
+        end
+        PkPredict: begin
+          pred_index_q <= pred_index;
+          pred_pair_q  <= ((pred_loc_q.pi - pred_index) > RingIdxW'(1)) &&
+              ((pred_index & ring_mask) != ring_mask);
+          pred_addr_q <= {pred_loc_q.base, 5'b0} + (HostAddrW'(pred_index & ring_mask) << $clog2(
+              RecvWqeStride
+          ));
+          if (pred_want) begin
+            peek_state_q <= PkProbe;
+          end else begin
+            peek_state_q <= PkIdle;
+            scan_q       <= scan_q + 1'b1;
+          end
+        end
+        PkProbe: begin
+          if (probe_hit || (|second_match_pred)) begin
+            peek_state_q <= PkIdle;
+            scan_q       <= scan_q + 1'b1;
+          end else begin
+            peek_state_q <= PkFetch;
+          end
+        end
+        PkFetch: begin
+          if (peek_fetch_taken) begin
+            peek_state_q <= PkIdle;
+            scan_q       <= scan_q + 1'b1;
+          end
+        end
+        default: peek_state_q <= PkIdle;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SRQ shadow, the last SRQ state the lock stage wrote
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_valid_q <= 1'b0;
+      shadow_num_q   <= '0;
+      shadow_ctx_q   <= '0;
+    end else if (srq_note_valid_i) begin
+      shadow_valid_q <= 1'b1;
+      shadow_num_q   <= srq_note_num_i;
+      shadow_ctx_q   <= srq_note_ctx_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read requests: demand reads of the lock stage go first
+  // ---------------------------------------------------------------------------
+  assign demand_mask = RingIdxW'((32'd1 << wqe_loc_q.log_size) - 32'd1);
+
+  always_comb begin
+    demand_fetch = '0;
+    demand_fetch.addr = {wqe_loc_q.base, 5'b0} +
+        (HostAddrW'(wqe_key_q.index & demand_mask) << $clog2(RecvWqeStride));
+    demand_fetch.pair = ((wqe_loc_q.pi - wqe_key_q.index) > RingIdxW'(1)) &&
+        ((wqe_key_q.index & demand_mask) != demand_mask);
+    demand_fetch.slot = head_q;
+    demand_fetch.key = wqe_key_q;
+  end
+
+  assign fetch_load = !fetch_valid_q || rsp_dma_rd_req_ready_i;
+  assign fetch_from_demand = (wqe_state_q == WsDemand);
+  assign fetch_next = fetch_from_demand ? demand_fetch : peek_fetch;
+  assign demand_taken = fetch_load && fetch_from_demand;
+  assign peek_fetch_taken = fetch_load && !fetch_from_demand && (peek_state_q == PkFetch);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_valid_q <= 1'b0;
+      fetch_q       <= '0;
+    end else if (fetch_load) begin
+      fetch_valid_q <= demand_taken || peek_fetch_taken;
+      if (demand_taken || peek_fetch_taken) begin
+        fetch_q <= fetch_next;
+      end
+    end
+  end
+
+  always_comb begin
+    rsp_dma_rd_req_o        = '0;
+    rsp_dma_rd_req_o.addr   = fetch_q.addr;
+    rsp_dma_rd_req_o.len    = fetch_q.pair ? PairBytes : OneBytes;
+    rsp_dma_rd_req_o.cookie = DmaCookieW'(fetch_q.slot);
+  end
+  assign rsp_dma_rd_req_valid_o = fetch_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Read responses: the first WQE lands in its slot, the second in the cache
+  // ---------------------------------------------------------------------------
+  assign rsp_ours = dma_rd_rsp_valid_i && (dma_rd_rsp_i.client == DmaClientRwqe);
+  assign rsp_slot = SlotW'(dma_rd_rsp_i.cookie);
+  assign rsp_half = slot_half_q[rsp_slot];
+  assign rsp_first_here = rsp_ours && (dma_rd_rsp_i.beat == '0);
+  assign rsp_second_here = rsp_ours && slot_pair_q[rsp_slot] &&
+      (dma_rd_rsp_i.beat == (rsp_half ? 6'd1 : 6'd0));
+  assign rsp_first_bits = rsp_half ? dma_rd_rsp_i.data[RwqeHalfW+:RwqeW] :
+      dma_rd_rsp_i.data[0+:RwqeW];
+  assign rsp_second_bits = rsp_half ? dma_rd_rsp_i.data[0+:RwqeW] :
+      dma_rd_rsp_i.data[RwqeHalfW+:RwqeW];
+
+  cps_ram_1r1w #(
+      .Depth(InFlight),
+      .Width(RwqeW)
+  ) u_landing (
+      .clk      (clk),
+      .wr_en_i  (rsp_first_here),
+      .wr_addr_i(rsp_slot),
+      .wr_data_i(rsp_first_bits),
+      .rd_en_i  (wqe_own_hit || head_read),
+      .rd_addr_i(head_read ? head_next : head_q),
+      .rd_data_o(landing_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot state
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q     <= '0;
+      slot_claims_q    <= '0;
+      slot_needs_wqe_q <= '0;
+      slot_done_q      <= '0;
+      slot_known_q     <= '0;
+      slot_visible_q   <= '0;
+      slot_busy_q      <= '0;
+      slot_landed_q    <= '0;
+      slot_pair_q      <= '0;
+      slot_half_q      <= '0;
+    end else begin
+      for (int unsigned i = 0; i < InFlight; i++) begin
+        // Intake and pop
+        if (push_fire && tail_q == SlotW'(i)) begin
+          slot_valid_q[i]     <= 1'b1;
+          slot_claims_q[i]    <= op_claims(desc_i.bth.opcode[4:0]);
+          slot_needs_wqe_q[i] <= op_needs_wqe(desc_i.bth.opcode[4:0]);
+          slot_done_q[i]      <= 1'b0;
+          slot_known_q[i]     <= 1'b0;
+          slot_visible_q[i]   <= 1'b0;
+          slot_landed_q[i]    <= 1'b0;
+        end else if (head_pop_i && head_q == SlotW'(i)) begin
+          slot_valid_q[i] <= 1'b0;
+        end
+
+        // Scan
+        if (scan_q == SlotW'(i)) begin
+          if (peek_state_q == PkIdle && slot_valid_q[i] && !slot_done_q[i] && !slot_claims_q[i]) begin
+            slot_done_q[i] <= 1'b1;
+          end
+          if (peek_state_q == PkWait && peek_rsp_valid_i) begin
+            slot_known_q[i] <= (peek_rsp_i.status == CtxRspOk);
+            slot_done_q[i]  <= (peek_rsp_i.status != CtxRspOk);
+          end
+          if ((peek_state_q == PkPredict && !pred_want) ||
+              (peek_state_q == PkProbe && (probe_hit || (|second_match_pred))) ||
+              peek_fetch_taken) begin
+            slot_done_q[i] <= 1'b1;
+          end
+        end
+
+        if (head_srq_done_i && head_q == SlotW'(i)) begin
+          slot_visible_q[i] <= 1'b1;
+        end
+
+        // Reads
+        if ((demand_taken || peek_fetch_taken) && fetch_next.slot == SlotW'(i)) begin
+          slot_busy_q[i]   <= 1'b1;
+          slot_landed_q[i] <= 1'b0;
+          slot_pair_q[i]   <= fetch_next.pair;
+          slot_half_q[i]   <= fetch_next.addr[$clog2(RecvWqeStride)];
+        end else if (rsp_ours && dma_rd_rsp_i.last && rsp_slot == SlotW'(i)) begin
+          slot_busy_q[i]   <= 1'b0;
+          slot_landed_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < InFlight; i++) begin
+      if (push_fire && tail_q == SlotW'(i)) begin
+        slot_qpn_q[i] <= desc_i.qpn;
+      end
+      if (peek_state_q == PkWait && peek_rsp_valid_i && scan_q == SlotW'(i)) begin
+        slot_queue_q[i] <= peek_queue;
+        slot_pd_q[i]    <= peek_common.pd;
+      end
+      if ((demand_taken || peek_fetch_taken) && fetch_next.slot == SlotW'(i)) begin
+        slot_key_q[i]              <= fetch_next.key;
+        slot_second_key_q[i].ring  <= fetch_next.key.ring;
+        slot_second_key_q[i].index <= fetch_next.key.index + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // WQE service for the lock stage
+  // ---------------------------------------------------------------------------
+  assign wqe_own_hit = (wqe_state_q == WsCheck) && slot_landed_q[head_q] &&
+      !slot_busy_q[head_q] && (slot_key_q[head_q] == wqe_key_q);
+  assign wqe_take = (wqe_state_q == WsCheck) && !wqe_own_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wqe_state_q      <= WsIdle;
+      wqe_key_q        <= '0;
+      wqe_loc_q        <= '0;
+      wqe_from_cache_q <= 1'b0;
+    end else begin
+      unique case (wqe_state_q)
+        WsIdle: begin
+          if (wqe_req_valid_i) begin
+            wqe_state_q <= WsCheck;
+            wqe_key_q   <= wqe_req_key_i;
+            wqe_loc_q   <= wqe_req_loc_i;
+          end
+        end
+        WsCheck: begin
+          if (wqe_own_hit || wqe_take_hit) begin
+            wqe_state_q      <= WsData;
+            wqe_from_cache_q <= !wqe_own_hit;
+          end else if (!(|second_match_wqe)) begin
+            wqe_state_q <= WsDemand;
+          end
+        end
+        WsDemand: begin
+          if (demand_taken) begin
+            wqe_state_q <= WsWait;
+          end
+        end
+        WsWait: begin
+          if (!slot_busy_q[head_q]) begin
+            wqe_state_q <= WsCheck;
+          end
+        end
+        WsData:  wqe_state_q <= WsIdle;
+        default: wqe_state_q <= WsIdle;
+      endcase
+    end
+  end
+
+  assign wqe_rsp_valid_o = (wqe_state_q == WsData);
+  assign wqe_rsp_data_o  = wqe_from_cache_q ? wqe_cache_data : landing_data;
+
+endmodule
