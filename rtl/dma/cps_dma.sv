@@ -1,0 +1,452 @@
+// DMA engine between the units and the host AXI4 master port.
+// Reads from five direct-landing clients and the payload port share one
+// front end, one burst splitter with 32 tags, and one response router that
+// lands payload in the landing buffer and hands everything else to the
+// shared response bus. Writes from five clients go through one realigning
+// write path; a table of outstanding writes orders fenced writes after
+// earlier B responses and holds reads back from lines still being written.
+module cps_dma
+  import cps_pkg::*;
+  import cps_dma_int_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Direct-landing reads
+    input  logic        ctx_dma_rd_req_valid_i,
+    output logic        ctx_dma_rd_req_ready_o,
+    input  dma_rd_req_t ctx_dma_rd_req_i,
+    input  logic        sch_dma_rd_req_valid_i,
+    output logic        sch_dma_rd_req_ready_o,
+    input  dma_rd_req_t sch_dma_rd_req_i,
+    input  logic        rsp_dma_rd_req_valid_i,
+    output logic        rsp_dma_rd_req_ready_o,
+    input  dma_rd_req_t rsp_dma_rd_req_i,
+    input  logic        mtt_dma_rd_req_valid_i,
+    output logic        mtt_dma_rd_req_ready_o,
+    input  dma_rd_req_t mtt_dma_rd_req_i,
+    input  logic        dbc_dma_rd_req_valid_i,
+    output logic        dbc_dma_rd_req_ready_o,
+    input  dma_rd_req_t dbc_dma_rd_req_i,
+    output logic        dma_rd_rsp_valid_o,
+    output dma_rd_rsp_t dma_rd_rsp_o,
+
+    // Payload reads and the landing buffer
+    input  logic                           sch_dma_pay_req_valid_i,
+    output logic                           sch_dma_pay_req_ready_o,
+    input  dma_pay_req_t                   sch_dma_pay_req_i,
+    output logic          [PayTicketW-1:0] dma_sch_pay_ticket_o,
+    output logic          [PayTickets-1:0] dma_txb_landed_o,
+    input  logic                           txb_dma_pay_rd_valid_i,
+    output logic                           txb_dma_pay_rd_ready_o,
+    input  dma_pay_rd_t                    txb_dma_pay_rd_i,
+    output logic                           dma_txb_pay_beat_valid_o,
+    input  logic                           dma_txb_pay_beat_ready_i,
+    output dma_pay_beat_t                  dma_txb_pay_beat_o,
+    input  logic                           sch_dma_free_valid_i,
+    output logic                           sch_dma_free_ready_o,
+    input  logic          [PayTicketW-1:0] sch_dma_free_ticket_i,
+
+    // Writes
+    input  logic                          ctx_dma_wr_req_valid_i,
+    output logic                          ctx_dma_wr_req_ready_o,
+    input  dma_wr_req_t                   ctx_dma_wr_req_i,
+    input  logic                          ctx_dma_wr_beat_valid_i,
+    output logic                          ctx_dma_wr_beat_ready_o,
+    input  dma_wr_beat_t                  ctx_dma_wr_beat_i,
+    output logic                          dma_ctx_wr_done_o,
+    output logic         [DmaCookieW-1:0] dma_ctx_wr_done_cookie_o,
+    input  logic                          rsp_dma_wr_req_valid_i,
+    output logic                          rsp_dma_wr_req_ready_o,
+    input  dma_wr_req_t                   rsp_dma_wr_req_i,
+    input  logic                          rsp_dma_wr_beat_valid_i,
+    output logic                          rsp_dma_wr_beat_ready_o,
+    input  dma_wr_beat_t                  rsp_dma_wr_beat_i,
+    output logic                          dma_rsp_wr_done_o,
+    output logic         [DmaCookieW-1:0] dma_rsp_wr_done_cookie_o,
+    input  logic                          cqe_dma_wr_req_valid_i,
+    output logic                          cqe_dma_wr_req_ready_o,
+    input  dma_wr_req_t                   cqe_dma_wr_req_i,
+    input  logic                          cqe_dma_wr_beat_valid_i,
+    output logic                          cqe_dma_wr_beat_ready_o,
+    input  dma_wr_beat_t                  cqe_dma_wr_beat_i,
+    output logic                          dma_cqe_wr_done_o,
+    output logic         [DmaCookieW-1:0] dma_cqe_wr_done_cookie_o,
+    input  logic                          dbc_dma_wr_req_valid_i,
+    output logic                          dbc_dma_wr_req_ready_o,
+    input  dma_wr_req_t                   dbc_dma_wr_req_i,
+    input  logic                          dbc_dma_wr_beat_valid_i,
+    output logic                          dbc_dma_wr_beat_ready_o,
+    input  dma_wr_beat_t                  dbc_dma_wr_beat_i,
+    output logic                          dma_dbc_wr_done_o,
+    output logic         [DmaCookieW-1:0] dma_dbc_wr_done_cookie_o,
+    input  logic                          mtt_dma_wr_req_valid_i,
+    output logic                          mtt_dma_wr_req_ready_o,
+    input  dma_wr_req_t                   mtt_dma_wr_req_i,
+    input  logic                          mtt_dma_wr_beat_valid_i,
+    output logic                          mtt_dma_wr_beat_ready_o,
+    input  dma_wr_beat_t                  mtt_dma_wr_beat_i,
+    output logic                          dma_mtt_wr_done_o,
+    output logic         [DmaCookieW-1:0] dma_mtt_wr_done_cookie_o,
+
+    // AXI4 master
+    output logic                 m_axi_awvalid_o,
+    input  logic                 m_axi_awready_i,
+    output logic [   AxiIdW-1:0] m_axi_awid_o,
+    output logic [HostAddrW-1:0] m_axi_awaddr_o,
+    output logic [  AxiLenW-1:0] m_axi_awlen_o,
+    output logic [          2:0] m_axi_awsize_o,
+    output logic [          1:0] m_axi_awburst_o,
+    output logic [          3:0] m_axi_awcache_o,
+    output logic [          2:0] m_axi_awprot_o,
+    output logic                 m_axi_wvalid_o,
+    input  logic                 m_axi_wready_i,
+    output logic [    DataW-1:0] m_axi_wdata_o,
+    output logic [    KeepW-1:0] m_axi_wstrb_o,
+    output logic                 m_axi_wlast_o,
+    input  logic                 m_axi_bvalid_i,
+    output logic                 m_axi_bready_o,
+    input  logic [   AxiIdW-1:0] m_axi_bid_i,
+    input  logic [          1:0] m_axi_bresp_i,
+    output logic                 m_axi_arvalid_o,
+    input  logic                 m_axi_arready_i,
+    output logic [   AxiIdW-1:0] m_axi_arid_o,
+    output logic [HostAddrW-1:0] m_axi_araddr_o,
+    output logic [  AxiLenW-1:0] m_axi_arlen_o,
+    output logic [          2:0] m_axi_arsize_o,
+    output logic [          1:0] m_axi_arburst_o,
+    output logic [          3:0] m_axi_arcache_o,
+    output logic [          2:0] m_axi_arprot_o,
+    input  logic                 m_axi_rvalid_i,
+    output logic                 m_axi_rready_o,
+    input  logic [   AxiIdW-1:0] m_axi_rid_i,
+    input  logic [    DataW-1:0] m_axi_rdata_i,
+    input  logic [          1:0] m_axi_rresp_i,
+    input  logic                 m_axi_rlast_i
+);
+
+  // Client bundles
+  logic         [ RdDirect-1:0]                 rd_req_valid;
+  logic         [ RdDirect-1:0]                 rd_req_ready;
+  dma_rd_req_t  [ RdDirect-1:0]                 rd_req;
+  logic         [WrClients-1:0]                 wr_req_valid;
+  logic         [WrClients-1:0]                 wr_req_ready;
+  dma_wr_req_t  [WrClients-1:0]                 wr_req;
+  logic         [WrClients-1:0]                 wr_beat_valid;
+  logic         [WrClients-1:0]                 wr_beat_ready;
+  dma_wr_beat_t [WrClients-1:0]                 wr_beat;
+  logic         [WrClients-1:0]                 wr_done;
+  logic         [WrClients-1:0][DmaCookieW-1:0] wr_done_cookie;
+
+  assign rd_req_valid = {
+    dbc_dma_rd_req_valid_i,
+    mtt_dma_rd_req_valid_i,
+    rsp_dma_rd_req_valid_i,
+    sch_dma_rd_req_valid_i,
+    ctx_dma_rd_req_valid_i
+  };
+  assign rd_req = {
+    dbc_dma_rd_req_i, mtt_dma_rd_req_i, rsp_dma_rd_req_i, sch_dma_rd_req_i, ctx_dma_rd_req_i
+  };
+  assign ctx_dma_rd_req_ready_o = rd_req_ready[RdCtx];
+  assign sch_dma_rd_req_ready_o = rd_req_ready[RdSch];
+  assign rsp_dma_rd_req_ready_o = rd_req_ready[RdRsp];
+  assign mtt_dma_rd_req_ready_o = rd_req_ready[RdMtt];
+  assign dbc_dma_rd_req_ready_o = rd_req_ready[RdDbc];
+
+  assign wr_req_valid = {
+    mtt_dma_wr_req_valid_i,
+    dbc_dma_wr_req_valid_i,
+    cqe_dma_wr_req_valid_i,
+    rsp_dma_wr_req_valid_i,
+    ctx_dma_wr_req_valid_i
+  };
+  assign wr_req = {
+    mtt_dma_wr_req_i, dbc_dma_wr_req_i, cqe_dma_wr_req_i, rsp_dma_wr_req_i, ctx_dma_wr_req_i
+  };
+  assign wr_beat_valid = {
+    mtt_dma_wr_beat_valid_i,
+    dbc_dma_wr_beat_valid_i,
+    cqe_dma_wr_beat_valid_i,
+    rsp_dma_wr_beat_valid_i,
+    ctx_dma_wr_beat_valid_i
+  };
+  assign wr_beat = {
+    mtt_dma_wr_beat_i, dbc_dma_wr_beat_i, cqe_dma_wr_beat_i, rsp_dma_wr_beat_i, ctx_dma_wr_beat_i
+  };
+
+  assign ctx_dma_wr_req_ready_o = wr_req_ready[WrCtx];
+  assign rsp_dma_wr_req_ready_o = wr_req_ready[WrRsp];
+  assign cqe_dma_wr_req_ready_o = wr_req_ready[WrCqe];
+  assign dbc_dma_wr_req_ready_o = wr_req_ready[WrDbc];
+  assign mtt_dma_wr_req_ready_o = wr_req_ready[WrMtt];
+  assign ctx_dma_wr_beat_ready_o = wr_beat_ready[WrCtx];
+  assign rsp_dma_wr_beat_ready_o = wr_beat_ready[WrRsp];
+  assign cqe_dma_wr_beat_ready_o = wr_beat_ready[WrCqe];
+  assign dbc_dma_wr_beat_ready_o = wr_beat_ready[WrDbc];
+  assign mtt_dma_wr_beat_ready_o = wr_beat_ready[WrMtt];
+  assign dma_ctx_wr_done_o = wr_done[WrCtx];
+  assign dma_rsp_wr_done_o = wr_done[WrRsp];
+  assign dma_cqe_wr_done_o = wr_done[WrCqe];
+  assign dma_dbc_wr_done_o = wr_done[WrDbc];
+  assign dma_mtt_wr_done_o = wr_done[WrMtt];
+  assign dma_ctx_wr_done_cookie_o = wr_done_cookie[WrCtx];
+  assign dma_rsp_wr_done_cookie_o = wr_done_cookie[WrRsp];
+  assign dma_cqe_wr_done_cookie_o = wr_done_cookie[WrCqe];
+  assign dma_dbc_wr_done_cookie_o = wr_done_cookie[WrDbc];
+  assign dma_mtt_wr_done_cookie_o = wr_done_cookie[WrMtt];
+
+  // Front end to splitter
+  logic                         job_valid;
+  logic                         job_ready;
+  rd_job_t                      job;
+  logic       [   SlotCntW-1:0] slot_free;
+  logic       [ TicketCntW-1:0] ticket_free;
+  logic                         pay_ticket_valid;
+  logic       [ PayTicketW-1:0] pay_ticket;
+  logic                         reserve_valid;
+  logic       [   BeatCntW-1:0] reserve_slots;
+  logic       [   BeatCntW-1:0] reserve_tickets;
+  logic                         reserve_pay_ticket;
+  logic       [HazardLineW-1:0] hazard_start0;
+  logic       [   BeatCntW-1:0] hazard_count0;
+  logic       [HazardLineW-1:0] hazard_start1;
+  logic       [   BeatCntW-1:0] hazard_count1;
+  logic                         hazard;
+  logic                         write_retired;
+
+  // Splitter, tags and landing
+  logic       [   ReadTags-1:0] tag_free;
+  logic                         alloc_valid;
+  logic       [       TagW-1:0] alloc_tag;
+  tag_entry_t                   alloc_entry;
+  logic       [  LandSlotW-1:0] slot_pop_slot;
+  logic                         ticket_init_valid;
+  logic       [ PayTicketW-1:0] ticket_init_ticket;
+  logic       [   BeatCntW-1:0] ticket_init_beats;
+  logic                         ticket_head_valid;
+  logic       [ PayTicketW-1:0] ticket_head_ticket;
+  logic       [  LandSlotW-1:0] ticket_head_slot;
+  logic                         route_slot_pop;
+  logic                         route_ticket_pop;
+  logic       [ PayTicketW-1:0] ticket_pop_ticket;
+  logic                         land_wr_valid;
+  logic       [  LandSlotW-1:0] land_wr_slot;
+  logic       [      DataW-1:0] land_wr_data;
+  logic                         link_wr_valid;
+  logic       [  LandSlotW-1:0] link_wr_slot;
+  logic       [  LandSlotW-1:0] link_wr_next;
+  logic                         ticket_beat_valid;
+  logic       [ PayTicketW-1:0] ticket_beat_ticket;
+  logic                         ticket_odd_valid;
+  logic       [ PayTicketW-1:0] ticket_odd_ticket;
+
+  // Write path and table
+  logic                         track_ready;
+  logic       [   WrEntryW-1:0] track_entry;
+  logic                         track_empty;
+  logic                         track_alloc;
+  logic       [  WrClientW-1:0] track_client;
+  logic       [ DmaCookieW-1:0] track_cookie;
+  logic       [HazardLineW-1:0] track_start;
+  logic       [   BeatCntW-1:0] track_count;
+  logic                         aw_issue;
+  logic       [   WrEntryW-1:0] aw_entry;
+  logic                         aw_last;
+
+  cps_dma_rd_front u_rd_front (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rd_req_valid_i      (rd_req_valid),
+      .rd_req_ready_o      (rd_req_ready),
+      .rd_req_i            (rd_req),
+      .pay_req_valid_i     (sch_dma_pay_req_valid_i),
+      .pay_req_ready_o     (sch_dma_pay_req_ready_o),
+      .pay_req_i           (sch_dma_pay_req_i),
+      .slot_free_i         (slot_free),
+      .ticket_free_i       (ticket_free),
+      .pay_ticket_valid_i  (pay_ticket_valid),
+      .pay_ticket_i        (pay_ticket),
+      .reserve_valid_o     (reserve_valid),
+      .reserve_slots_o     (reserve_slots),
+      .reserve_tickets_o   (reserve_tickets),
+      .reserve_pay_ticket_o(reserve_pay_ticket),
+      .hazard_start0_o     (hazard_start0),
+      .hazard_count0_o     (hazard_count0),
+      .hazard_start1_o     (hazard_start1),
+      .hazard_count1_o     (hazard_count1),
+      .hazard_i            (hazard),
+      .write_retired_i     (write_retired),
+      .job_valid_o         (job_valid),
+      .job_ready_i         (job_ready),
+      .job_o               (job)
+  );
+
+  assign dma_sch_pay_ticket_o = pay_ticket;
+
+  cps_dma_rd_issue u_rd_issue (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .job_valid_i         (job_valid),
+      .job_ready_o         (job_ready),
+      .job_i               (job),
+      .tag_free_i          (tag_free),
+      .alloc_valid_o       (alloc_valid),
+      .alloc_tag_o         (alloc_tag),
+      .alloc_entry_o       (alloc_entry),
+      .ticket_init_valid_o (ticket_init_valid),
+      .ticket_init_ticket_o(ticket_init_ticket),
+      .ticket_init_beats_o (ticket_init_beats),
+      .m_axi_arvalid_o     (m_axi_arvalid_o),
+      .m_axi_arready_i     (m_axi_arready_i),
+      .m_axi_arid_o        (m_axi_arid_o),
+      .m_axi_araddr_o      (m_axi_araddr_o),
+      .m_axi_arlen_o       (m_axi_arlen_o),
+      .m_axi_arsize_o      (m_axi_arsize_o),
+      .m_axi_arburst_o     (m_axi_arburst_o),
+      .m_axi_arcache_o     (m_axi_arcache_o),
+      .m_axi_arprot_o      (m_axi_arprot_o)
+  );
+
+  cps_dma_rd_route u_rd_route (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .alloc_valid_i       (alloc_valid),
+      .alloc_tag_i         (alloc_tag),
+      .alloc_entry_i       (alloc_entry),
+      .tag_free_o          (tag_free),
+      .m_axi_rvalid_i      (m_axi_rvalid_i),
+      .m_axi_rready_o      (m_axi_rready_o),
+      .m_axi_rid_i         (m_axi_rid_i),
+      .m_axi_rdata_i       (m_axi_rdata_i),
+      .m_axi_rresp_i       (m_axi_rresp_i),
+      .m_axi_rlast_i       (m_axi_rlast_i),
+      .slot_pop_o          (route_slot_pop),
+      .slot_pop_slot_i     (slot_pop_slot),
+      .ticket_pop_o        (route_ticket_pop),
+      .ticket_pop_ticket_i (ticket_pop_ticket),
+      .land_wr_valid_o     (land_wr_valid),
+      .land_wr_slot_o      (land_wr_slot),
+      .land_wr_data_o      (land_wr_data),
+      .link_wr_valid_o     (link_wr_valid),
+      .link_wr_slot_o      (link_wr_slot),
+      .link_wr_next_o      (link_wr_next),
+      .ticket_head_valid_o (ticket_head_valid),
+      .ticket_head_ticket_o(ticket_head_ticket),
+      .ticket_head_slot_o  (ticket_head_slot),
+      .ticket_beat_valid_o (ticket_beat_valid),
+      .ticket_beat_ticket_o(ticket_beat_ticket),
+      .ticket_odd_valid_o  (ticket_odd_valid),
+      .ticket_odd_ticket_o (ticket_odd_ticket),
+      .dma_rd_rsp_valid_o  (dma_rd_rsp_valid_o),
+      .dma_rd_rsp_o        (dma_rd_rsp_o)
+  );
+
+  cps_dma_land u_land (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .slot_free_o             (slot_free),
+      .ticket_free_o           (ticket_free),
+      .pay_ticket_valid_o      (pay_ticket_valid),
+      .pay_ticket_o            (pay_ticket),
+      .reserve_valid_i         (reserve_valid),
+      .reserve_slots_i         (reserve_slots),
+      .reserve_tickets_i       (reserve_tickets),
+      .reserve_pay_ticket_i    (reserve_pay_ticket),
+      .route_slot_pop_i        (route_slot_pop),
+      .slot_pop_slot_o         (slot_pop_slot),
+      .route_ticket_pop_i      (route_ticket_pop),
+      .ticket_pop_ticket_o     (ticket_pop_ticket),
+      .ticket_init_valid_i     (ticket_init_valid),
+      .ticket_init_ticket_i    (ticket_init_ticket),
+      .ticket_init_beats_i     (ticket_init_beats),
+      .ticket_head_valid_i     (ticket_head_valid),
+      .ticket_head_ticket_i    (ticket_head_ticket),
+      .ticket_head_slot_i      (ticket_head_slot),
+      .ticket_beat_valid_i     (ticket_beat_valid),
+      .ticket_beat_ticket_i    (ticket_beat_ticket),
+      .ticket_odd_valid_i      (ticket_odd_valid),
+      .ticket_odd_ticket_i     (ticket_odd_ticket),
+      .land_wr_valid_i         (land_wr_valid),
+      .land_wr_slot_i          (land_wr_slot),
+      .land_wr_data_i          (land_wr_data),
+      .link_wr_valid_i         (link_wr_valid),
+      .link_wr_slot_i          (link_wr_slot),
+      .link_wr_next_i          (link_wr_next),
+      .dma_txb_landed_o        (dma_txb_landed_o),
+      .txb_dma_pay_rd_valid_i  (txb_dma_pay_rd_valid_i),
+      .txb_dma_pay_rd_ready_o  (txb_dma_pay_rd_ready_o),
+      .txb_dma_pay_rd_i        (txb_dma_pay_rd_i),
+      .dma_txb_pay_beat_valid_o(dma_txb_pay_beat_valid_o),
+      .dma_txb_pay_beat_ready_i(dma_txb_pay_beat_ready_i),
+      .dma_txb_pay_beat_o      (dma_txb_pay_beat_o),
+      .sch_dma_free_valid_i    (sch_dma_free_valid_i),
+      .sch_dma_free_ready_o    (sch_dma_free_ready_o),
+      .sch_dma_free_ticket_i   (sch_dma_free_ticket_i)
+  );
+
+  cps_dma_wr_track u_wr_track (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_ready_o  (track_ready),
+      .alloc_entry_o  (track_entry),
+      .alloc_valid_i  (track_alloc),
+      .alloc_client_i (track_client),
+      .alloc_cookie_i (track_cookie),
+      .alloc_start_i  (track_start),
+      .alloc_count_i  (track_count),
+      .empty_o        (track_empty),
+      .aw_issue_i     (aw_issue),
+      .aw_entry_i     (aw_entry),
+      .aw_last_i      (aw_last),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .hazard_start0_i(hazard_start0),
+      .hazard_count0_i(hazard_count0),
+      .hazard_start1_i(hazard_start1),
+      .hazard_count1_i(hazard_count1),
+      .hazard_o       (hazard),
+      .retired_o      (write_retired),
+      .done_valid_o   (wr_done),
+      .done_cookie_o  (wr_done_cookie)
+  );
+
+  cps_dma_wr u_wr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_req_i       (wr_req),
+      .wr_beat_valid_i(wr_beat_valid),
+      .wr_beat_ready_o(wr_beat_ready),
+      .wr_beat_i      (wr_beat),
+      .track_ready_i  (track_ready),
+      .track_entry_i  (track_entry),
+      .track_empty_i  (track_empty),
+      .track_alloc_o  (track_alloc),
+      .track_client_o (track_client),
+      .track_cookie_o (track_cookie),
+      .track_start_o  (track_start),
+      .track_count_o  (track_count),
+      .aw_issue_o     (aw_issue),
+      .aw_entry_o     (aw_entry),
+      .aw_last_o      (aw_last),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awcache_o(m_axi_awcache_o),
+      .m_axi_awprot_o (m_axi_awprot_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o)
+  );
+
+endmodule

@@ -1,0 +1,108 @@
+// Types shared by the DMA submodules
+package cps_dma_int_pkg;
+
+  import cps_pkg::*;
+
+  localparam int unsigned LineW = HostAddrW - BeatOffW;
+  localparam int unsigned BeatCntW = 8;
+  localparam int unsigned TagW = $clog2(ReadTags);
+  localparam int unsigned TicketCntW = $clog2(PayTickets + 1);
+  localparam int unsigned SlotCntW = $clog2(LandSlots + 1);
+
+  // Read requesters, in arbiter order
+  localparam int unsigned RdClients = 6;
+  localparam int unsigned RdClientW = $clog2(RdClients);
+  localparam int unsigned RdCtx = 0;
+  localparam int unsigned RdSch = 1;
+  localparam int unsigned RdRsp = 2;
+  localparam int unsigned RdMtt = 3;
+  localparam int unsigned RdDbc = 4;
+  localparam int unsigned RdPay = 5;
+  localparam int unsigned RdDirect = 5;
+
+  // Write requesters, in arbiter order
+  localparam int unsigned WrClients = 5;
+  localparam int unsigned WrClientW = $clog2(WrClients);
+  localparam int unsigned WrCtx = 0;
+  localparam int unsigned WrRsp = 1;
+  localparam int unsigned WrCqe = 2;
+  localparam int unsigned WrDbc = 3;
+  localparam int unsigned WrMtt = 4;
+
+  // Outstanding write table; the entry index is the AXI write ID
+  localparam int unsigned WrEntries = 16;
+  localparam int unsigned WrEntryW = $clog2(WrEntries);
+  localparam int unsigned WrBurstCntW = 3;
+
+  // Line addresses are compared modulo 2^HazardLineW (64 GB)
+  localparam int unsigned HazardLineW = 24;
+
+  // AXI attributes of every burst
+  localparam logic [2:0] AxiSizeLine = 3'd6;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [3:0] AxiCacheBufferable = 4'b0011;
+  localparam logic [2:0] AxiProtData = 3'b000;
+
+  // Read request accepted by the front end
+  typedef struct packed {
+    dma_client_e           client;
+    logic [DmaCookieW-1:0] cookie;
+    logic                  land_odd;
+    logic                  payload;
+    logic [PayTicketW-1:0] ticket;
+    logic [LineW-1:0]      seg0_line;
+    logic [BeatCntW-1:0]   seg0_lines;
+    logic [LineW-1:0]      seg1_line;
+    logic [BeatCntW-1:0]   seg1_lines;
+  } rd_job_t;
+
+  // One read request in flight, indexed by its tag. Every burst of the
+  // request carries the tag as its AXI ID, so its beats arrive in order.
+  typedef struct packed {
+    dma_client_e           client;
+    logic [DmaCookieW-1:0] cookie;
+    logic [BeatCntW-1:0]   beat_next;
+    logic [BeatCntW-1:0]   beat_end;
+    logic                  land_odd;
+    logic                  payload;
+    logic [PayTicketW-1:0] ticket;
+    logic [LandSlotW-1:0]  slot;
+  } tag_entry_t;
+
+  // Write burst address, queued beside its data
+  typedef struct packed {
+    logic [WrEntryW-1:0] entry;
+    logic [LineW-1:0]    line;
+    logic [AxiLenW-1:0]  len;
+    logic                last_burst;
+  } wr_aw_t;
+
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic [KeepW-1:0] strb;
+    logic             last;
+  } wr_w_t;
+
+  // Lines touched by len bytes starting at byte offset within a line
+  function automatic logic [BeatCntW-1:0] lines_touched(logic [BeatOffW-1:0] offset,
+                                                        logic [DmaRdLenW-1:0] len);
+    logic [DmaRdLenW:0] span_end;
+    if (len == '0) begin
+      return '0;
+    end
+    span_end = {1'b0, len} + (DmaRdLenW + 1)'(offset) - 1'b1;
+    return BeatCntW'(span_end >> BeatOffW) + 1'b1;
+  endfunction
+
+  // Overlap of two line ranges, exact modulo 2^HazardLineW
+  function automatic logic lines_overlap(
+      logic [HazardLineW-1:0] start_a, logic [BeatCntW-1:0] count_a,
+      logic [HazardLineW-1:0] start_b, logic [BeatCntW-1:0] count_b);
+    logic [HazardLineW-1:0] a_from_b;
+    logic [HazardLineW-1:0] b_from_a;
+    a_from_b = start_a - start_b;
+    b_from_a = start_b - start_a;
+    return (a_from_b < HazardLineW'(count_b)) || (b_from_a < HazardLineW'(count_a));
+  endfunction
+
+endpackage

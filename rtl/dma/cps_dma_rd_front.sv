@@ -1,0 +1,215 @@
+// Read request front end.
+// We pick one requester per cycle round robin, with the payload port as one
+// of them, among those whose landing and ticket needs fit the free credits.
+// The winner is held one cycle while its lines are compared against the
+// outstanding writes. A request that overlaps one is dropped back to its
+// client and that client sits out until some write retires; otherwise the
+// request is accepted, its landing room is reserved and it goes to the burst
+// splitter.
+module cps_dma_rd_front
+  import cps_pkg::*;
+  import cps_dma_int_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Direct-landing clients, in RdCtx..RdDbc order
+    input  logic        [RdDirect-1:0] rd_req_valid_i,
+    output logic        [RdDirect-1:0] rd_req_ready_o,
+    input  dma_rd_req_t [RdDirect-1:0] rd_req_i,
+
+    // Payload port
+    input  logic         pay_req_valid_i,
+    output logic         pay_req_ready_o,
+    input  dma_pay_req_t pay_req_i,
+
+    // Credits from the landing buffer
+    input logic [  SlotCntW-1:0] slot_free_i,
+    input logic [TicketCntW-1:0] ticket_free_i,
+    input logic                  pay_ticket_valid_i,
+    input logic [PayTicketW-1:0] pay_ticket_i,
+
+    output logic                reserve_valid_o,
+    output logic [BeatCntW-1:0] reserve_slots_o,
+    output logic [BeatCntW-1:0] reserve_tickets_o,
+    output logic                reserve_pay_ticket_o,
+
+    // Outstanding write check
+    output logic [HazardLineW-1:0] hazard_start0_o,
+    output logic [   BeatCntW-1:0] hazard_count0_o,
+    output logic [HazardLineW-1:0] hazard_start1_o,
+    output logic [   BeatCntW-1:0] hazard_count1_o,
+    input  logic                   hazard_i,
+    input  logic                   write_retired_i,
+
+    // Accepted job to the splitter
+    output logic    job_valid_o,
+    input  logic    job_ready_i,
+    output rd_job_t job_o
+);
+
+  localparam logic [SlotCntW-1:0] ReserveSlots = SlotCntW'(LandReserveSlots);
+
+  // Arbitration stage
+  logic    [RdClients-1:0] requester_valid;
+  logic    [RdClients-1:0] requester_fits;
+  logic    [RdClients-1:0] requester_eligible;
+  logic    [RdClientW-1:0] arb_index;
+  rd_job_t [RdClients-1:0] requester_job;
+  logic    [ BeatCntW-1:0] requester_slots    [RdClients];
+  logic    [ BeatCntW-1:0] requester_tickets  [RdClients];
+  logic                    capture;
+
+  // Check stage
+  logic                    check_valid_q;
+  logic    [RdClientW-1:0] check_client_q;
+  rd_job_t                 check_job_q;
+  logic    [ BeatCntW-1:0] check_slots_q;
+  logic    [ BeatCntW-1:0] check_tickets_q;
+  logic                    accept;
+  logic                    reject;
+  logic    [RdClients-1:0] blocked_q;
+
+  // Direct requests as jobs
+  for (genvar client = 0; client < RdDirect; client++) begin : g_direct
+    logic [BeatCntW-1:0] request_lines;
+
+    assign request_lines = lines_touched(rd_req_i[client].addr[BeatOffW-1:0], rd_req_i[client].len);
+
+    always_comb begin
+      requester_job[client]            = '0;
+      requester_job[client].cookie     = rd_req_i[client].cookie;
+      requester_job[client].land_odd   = rd_req_i[client].land_odd && (client == RdSch);
+      requester_job[client].seg0_line  = rd_req_i[client].addr[HostAddrW-1:BeatOffW];
+      requester_job[client].seg0_lines = request_lines;
+      case (client)
+        RdCtx:   requester_job[client].client = DmaClientCtx;
+        RdSch:   requester_job[client].client = DmaClientWqe;
+        RdRsp:   requester_job[client].client = DmaClientRwqe;
+        RdMtt:   requester_job[client].client = DmaClientKey;
+        default: requester_job[client].client = DmaClientCmd;
+      endcase
+    end
+
+    // Inline slots of a WQE read take a ticket and a slot each
+    always_comb begin
+      requester_slots[client]   = '0;
+      requester_tickets[client] = '0;
+      requester_fits[client]    = 1'b1;
+      if (requester_job[client].land_odd) begin
+        requester_slots[client] = request_lines >> 1;
+        requester_tickets[client] = request_lines >> 1;
+        requester_fits[client] =
+            (SlotCntW'(request_lines >> 1) + ReserveSlots <= slot_free_i) &&
+            (TicketCntW'(request_lines >> 1) <= ticket_free_i);
+      end
+    end
+
+    assign requester_valid[client] = rd_req_valid_i[client];
+  end
+
+  // Payload request as a job
+  logic [BeatCntW-1:0] pay_seg0_lines;
+  logic [BeatCntW-1:0] pay_seg1_lines;
+  logic [BeatCntW-1:0] pay_lines;
+
+  assign pay_seg0_lines = lines_touched(pay_req_i.seg0_addr[BeatOffW-1:0], pay_req_i.seg0_len);
+  assign pay_seg1_lines = lines_touched(pay_req_i.seg1_addr[BeatOffW-1:0], pay_req_i.seg1_len);
+  assign pay_lines      = pay_seg0_lines + pay_seg1_lines;
+
+  always_comb begin
+    requester_job[RdPay]            = '0;
+    requester_job[RdPay].client     = DmaClientPay;
+    requester_job[RdPay].payload    = 1'b1;
+    requester_job[RdPay].ticket     = pay_ticket_i;
+    requester_job[RdPay].seg0_line  = pay_req_i.seg0_addr[HostAddrW-1:BeatOffW];
+    requester_job[RdPay].seg0_lines = pay_seg0_lines;
+    requester_job[RdPay].seg1_line  = pay_req_i.seg1_addr[HostAddrW-1:BeatOffW];
+    requester_job[RdPay].seg1_lines = pay_seg1_lines;
+  end
+
+  // Retransmissions may dip into the reserve
+  assign requester_slots[RdPay] = pay_lines;
+  assign requester_tickets[RdPay] = '0;
+  assign requester_fits[RdPay] = pay_ticket_valid_i &&
+      (SlotCntW'(pay_lines) + (pay_req_i.retx ? '0 : ReserveSlots) <= slot_free_i);
+  assign requester_valid[RdPay] = pay_req_valid_i;
+
+  // Round robin
+  assign requester_eligible = requester_valid & requester_fits & ~blocked_q;
+  assign capture = !check_valid_q && (requester_eligible != '0);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The index alone picks the winner
+  cps_rr_arb #(
+      .N(RdClients)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_i    (requester_eligible),
+      .gnt_o    (),
+      .gnt_idx_o(arb_index),
+      .advance_i(capture)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Check stage registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+    end else if (capture) begin
+      check_valid_q <= 1'b1;
+    end else if (accept || reject) begin
+      check_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      check_client_q  <= arb_index;
+      check_job_q     <= requester_job[arb_index];
+      check_slots_q   <= requester_slots[arb_index];
+      check_tickets_q <= requester_tickets[arb_index];
+    end
+  end
+
+  // Hazard query
+  assign hazard_start0_o = check_job_q.seg0_line[HazardLineW-1:0];
+  assign hazard_count0_o = check_job_q.seg0_lines;
+  assign hazard_start1_o = check_job_q.seg1_line[HazardLineW-1:0];
+  assign hazard_count1_o = check_job_q.seg1_lines;
+
+  assign reject = check_valid_q && hazard_i;
+  assign accept = check_valid_q && !hazard_i && job_ready_i;
+
+  // A rejected client waits for the next write to retire
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q <= '0;
+    end else if (write_retired_i) begin
+      blocked_q <= '0;
+    end else if (reject) begin
+      blocked_q[check_client_q] <= 1'b1;
+    end
+  end
+
+  // Handshakes back to the clients
+  always_comb begin
+    rd_req_ready_o = '0;
+    for (int unsigned client = 0; client < RdDirect; client++) begin
+      rd_req_ready_o[client] = accept && (check_client_q == RdClientW'(client));
+    end
+  end
+
+  assign pay_req_ready_o = accept && (check_client_q == RdClientW'(RdPay));
+
+  // Landing reservation
+  assign reserve_valid_o = accept;
+  assign reserve_slots_o = check_slots_q;
+  assign reserve_tickets_o = check_tickets_q;
+  assign reserve_pay_ticket_o = accept && check_job_q.payload;
+
+  assign job_valid_o = check_valid_q && !hazard_i;
+  assign job_o = check_job_q;
+
+endmodule

@@ -1,0 +1,326 @@
+// Host write path.
+// Requests are taken round robin, one at a time, and their beats are
+// realigned from the client's source offset to the host address with one
+// byte rotator: each source beat is rotated as it arrives and merged with
+// the previous one. Output beats are cut into bursts at 4 KB boundaries and
+// at 64 beats; the burst address is queued in the same cycle as its first
+// data beat. While any fenced request waits, nothing new is accepted until
+// the outstanding write table drains, and then the fenced request goes.
+module cps_dma_wr
+  import cps_pkg::*;
+  import cps_dma_int_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Clients, in WrCtx..WrMtt order
+    input  logic         [WrClients-1:0] wr_req_valid_i,
+    output logic         [WrClients-1:0] wr_req_ready_o,
+    input  dma_wr_req_t  [WrClients-1:0] wr_req_i,
+    input  logic         [WrClients-1:0] wr_beat_valid_i,
+    output logic         [WrClients-1:0] wr_beat_ready_o,
+    input  dma_wr_beat_t [WrClients-1:0] wr_beat_i,
+
+    // Outstanding write table
+    input  logic                   track_ready_i,
+    input  logic [   WrEntryW-1:0] track_entry_i,
+    input  logic                   track_empty_i,
+    output logic                   track_alloc_o,
+    output logic [  WrClientW-1:0] track_client_o,
+    output logic [ DmaCookieW-1:0] track_cookie_o,
+    output logic [HazardLineW-1:0] track_start_o,
+    output logic [   BeatCntW-1:0] track_count_o,
+    output logic                   aw_issue_o,
+    output logic [   WrEntryW-1:0] aw_entry_o,
+    output logic                   aw_last_o,
+
+    // AXI write address and data
+    output logic                 m_axi_awvalid_o,
+    input  logic                 m_axi_awready_i,
+    output logic [   AxiIdW-1:0] m_axi_awid_o,
+    output logic [HostAddrW-1:0] m_axi_awaddr_o,
+    output logic [  AxiLenW-1:0] m_axi_awlen_o,
+    output logic [          2:0] m_axi_awsize_o,
+    output logic [          1:0] m_axi_awburst_o,
+    output logic [          3:0] m_axi_awcache_o,
+    output logic [          2:0] m_axi_awprot_o,
+    output logic                 m_axi_wvalid_o,
+    input  logic                 m_axi_wready_i,
+    output logic [    DataW-1:0] m_axi_wdata_o,
+    output logic [    KeepW-1:0] m_axi_wstrb_o,
+    output logic                 m_axi_wlast_o
+);
+
+  // Arbitration
+  logic         [WrClients-1:0] client_fenced;
+  logic                         fence_waiting;
+  logic         [WrClients-1:0] eligible;
+  logic         [WrClients-1:0] grant;
+  logic         [WrClientW-1:0] grant_index;
+  logic                         start;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fence bit is taken straight from the request ports
+  dma_wr_req_t                  start_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Request in progress
+  logic                         alive_q;
+  logic                         active_q;
+  logic         [WrClientW-1:0] client_q;
+  logic         [ WrEntryW-1:0] entry_q;
+  logic         [ BeatCntW-1:0] in_left_q;
+  logic         [ BeatCntW-1:0] consumed_q;
+  logic         [ BeatCntW-1:0] out_left_q;
+  logic         [ BeatCntW-1:0] out_index_q;
+  logic         [ BeatCntW-1:0] burst_left_q;
+  logic         [    LineW-1:0] line_q;
+  logic         [ BeatOffW-1:0] rotate_q;
+  logic                         lead_q;
+  logic         [    KeepW-1:0] first_strb_q;
+  logic         [    KeepW-1:0] last_strb_q;
+  logic         [    DataW-1:0] prev_rot_q;
+
+  // Data step
+  logic                         in_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Beats are counted from the request; the bound checker looks at last
+  dma_wr_beat_t                 in_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    DataW-1:0] in_rot;
+  logic         [ BeatCntW-1:0] in_needed;
+  logic                         need_in;
+  logic                         need_more;
+  logic                         out_room;
+  logic                         consume;
+  logic                         emit;
+  logic                         cur_is_low;
+  logic         [    DataW-1:0] low_part;
+  logic         [    KeepW-1:0] low_bytes;
+  logic                         burst_start;
+  logic         [ BeatCntW-1:0] to_boundary;
+  logic         [ BeatCntW-1:0] burst_beats;
+  wr_aw_t                       aw_push_data;
+  wr_w_t                        w_push_data;
+  logic                         aw_push_ready;
+  logic                         w_push_ready;
+  wr_aw_t                       aw_out;
+  wr_w_t                        w_out;
+
+  // -------------------------------------------------------------------------
+  // Arbitration and setup
+  // -------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned client = 0; client < WrClients; client++) begin
+      client_fenced[client] = wr_req_valid_i[client] && wr_req_i[client].fence;
+    end
+  end
+
+  assign fence_waiting = (client_fenced != '0);
+
+  always_comb begin
+    for (int unsigned client = 0; client < WrClients; client++) begin
+      eligible[client] = wr_req_valid_i[client] && alive_q && !active_q && track_ready_i &&
+          (fence_waiting ? (client_fenced[client] && track_empty_i) : 1'b1);
+    end
+  end
+
+  assign start = (eligible != '0);
+
+  cps_rr_arb #(
+      .N(WrClients)
+  ) u_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_i    (eligible),
+      .gnt_o    (grant),
+      .gnt_idx_o(grant_index),
+      .advance_i(start)
+  );
+
+  assign wr_req_ready_o = grant;
+  assign start_req = wr_req_i[grant_index];
+
+  // Setup from the granted request
+  logic [ BeatOffW-1:0] start_offset;
+  logic [ BeatOffW-1:0] start_end_offset;
+  logic [DmaRdLenW+1:0] start_src_end;
+  logic [ BeatCntW-1:0] start_in_beats;
+  logic [ BeatCntW-1:0] start_out_beats;
+
+  assign start_offset = start_req.addr[BeatOffW-1:0];
+  assign start_end_offset = BeatOffW'(start_req.len + DmaRdLenW'(start_offset) - 1'b1);
+  assign start_src_end = (DmaRdLenW + 2)'(start_req.src_off) + (DmaRdLenW + 2)'(start_req.len) +
+      (DmaRdLenW + 2)'(BeatBytes - 1);
+  assign start_in_beats = BeatCntW'(start_src_end >> BeatOffW);
+  assign start_out_beats = lines_touched(start_offset, start_req.len);
+
+  assign track_alloc_o = start;
+  assign track_client_o = grant_index;
+  assign track_cookie_o = start_req.cookie;
+  assign track_start_o = start_req.addr[BeatOffW+:HazardLineW];
+  assign track_count_o = start_out_beats;
+
+  // -------------------------------------------------------------------------
+  // Realignment
+  // -------------------------------------------------------------------------
+  assign in_valid = wr_beat_valid_i[client_q];
+  assign in_beat = wr_beat_i[client_q];
+
+  // Output beat k takes source beats k-1 and k when the data moves up in the
+  // line (lead), else k and k+1.
+  assign in_needed = out_index_q + (lead_q ? BeatCntW'(1) : BeatCntW'(2));
+  assign need_in = (in_left_q != '0) && (consumed_q < in_needed);
+  assign need_more = (in_left_q > BeatCntW'(1)) && (consumed_q + 1'b1 < in_needed);
+  assign burst_start = (burst_left_q == '0);
+  assign out_room = w_push_ready && (!burst_start || aw_push_ready);
+  assign consume = active_q && need_in && in_valid && out_room;
+  assign emit = active_q && out_room && (need_in ? (in_valid && !need_more) : 1'b1);
+  assign cur_is_low = consume && !lead_q && (consumed_q == out_index_q);
+
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < BeatBytes; byte_index++) begin
+      in_rot[byte_index*8+:8] = in_beat.data[BeatOffW'(BeatOffW'(byte_index)+rotate_q)*8+:8];
+      low_bytes[byte_index]   = ((BeatOffW + 1)'(byte_index) < (BeatOffW + 1)'(BeatBytes) - (BeatOffW + 1)'(rotate_q));
+    end
+  end
+
+  assign low_part = cur_is_low ? in_rot : prev_rot_q;
+
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < BeatBytes; byte_index++) begin
+      w_push_data.data[byte_index*8+:8] = low_bytes[byte_index] ? low_part[byte_index*8+:8] :
+          in_rot[byte_index*8+:8];
+    end
+  end
+
+  always_comb begin
+    w_push_data.strb = '1;
+    if (out_index_q == '0) begin
+      w_push_data.strb = w_push_data.strb & first_strb_q;
+    end
+    if (out_left_q == BeatCntW'(1)) begin
+      w_push_data.strb = w_push_data.strb & last_strb_q;
+    end
+  end
+
+  always_comb begin
+    wr_beat_ready_o = '0;
+    for (int unsigned client = 0; client < WrClients; client++) begin
+      wr_beat_ready_o[client] = active_q && client_q == WrClientW'(client) && need_in && out_room;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Bursts
+  // -------------------------------------------------------------------------
+  assign to_boundary = BeatCntW'(7'd64 - 7'(line_q[5:0]));
+  assign burst_beats = (out_left_q < to_boundary) ? out_left_q : to_boundary;
+
+  assign aw_push_data.entry = entry_q;
+  assign aw_push_data.line = line_q;
+  assign aw_push_data.len = AxiLenW'(burst_beats - 1'b1);
+  assign aw_push_data.last_burst = (burst_beats == out_left_q);
+  assign w_push_data.last = burst_start ? (burst_beats == BeatCntW'(1)) :
+      (burst_left_q == BeatCntW'(1));
+
+  // -------------------------------------------------------------------------
+  // Request state
+  // -------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else if (start) begin
+      active_q <= 1'b1;
+    end else if (emit && out_left_q == BeatCntW'(1)) begin
+      active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      client_q     <= grant_index;
+      entry_q      <= track_entry_i;
+      in_left_q    <= start_in_beats;
+      consumed_q   <= '0;
+      out_left_q   <= start_out_beats;
+      out_index_q  <= '0;
+      burst_left_q <= '0;
+      line_q       <= start_req.addr[HostAddrW-1:BeatOffW];
+      rotate_q     <= start_req.src_off - start_offset;
+      lead_q       <= (start_req.src_off < start_offset);
+      first_strb_q <= '1 << start_offset;
+      last_strb_q  <= '1 >> (BeatOffW'(BeatBytes - 1) - start_end_offset);
+    end else begin
+      if (consume) begin
+        in_left_q  <= in_left_q - 1'b1;
+        consumed_q <= consumed_q + 1'b1;
+        prev_rot_q <= in_rot;
+      end
+      if (emit) begin
+        out_left_q   <= out_left_q - 1'b1;
+        out_index_q  <= out_index_q + 1'b1;
+        line_q       <= line_q + 1'b1;
+        burst_left_q <= (burst_start ? burst_beats : burst_left_q) - 1'b1;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // AW and W queues
+  // -------------------------------------------------------------------------
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_fifo #(
+      .Width($bits(wr_aw_t)),
+      .Depth(2)
+  ) u_aw_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(emit && burst_start),
+      .push_ready_o(aw_push_ready),
+      .push_data_i (aw_push_data),
+      .pop_valid_o (m_axi_awvalid_o),
+      .pop_ready_i (m_axi_awready_i),
+      .pop_data_o  (aw_out),
+      .count_o     ()
+  );
+
+  cps_fifo #(
+      .Width($bits(wr_w_t)),
+      .Depth(2)
+  ) u_w_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(emit),
+      .push_ready_o(w_push_ready),
+      .push_data_i (w_push_data),
+      .pop_valid_o (m_axi_wvalid_o),
+      .pop_ready_i (m_axi_wready_i),
+      .pop_data_o  (w_out),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign m_axi_awid_o    = AxiIdW'(aw_out.entry);
+  assign m_axi_awaddr_o  = {aw_out.line, BeatOffW'(0)};
+  assign m_axi_awlen_o   = aw_out.len;
+  assign m_axi_awsize_o  = AxiSizeLine;
+  assign m_axi_awburst_o = AxiBurstIncr;
+  assign m_axi_awcache_o = AxiCacheBufferable;
+  assign m_axi_awprot_o  = AxiProtData;
+  assign m_axi_wdata_o   = w_out.data;
+  assign m_axi_wstrb_o   = w_out.strb;
+  assign m_axi_wlast_o   = w_out.last;
+
+  assign aw_issue_o = m_axi_awvalid_o && m_axi_awready_i;
+  assign aw_entry_o = aw_out.entry;
+  assign aw_last_o  = aw_out.last_burst;
+
+endmodule
