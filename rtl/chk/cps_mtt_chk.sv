@@ -1,0 +1,163 @@
+// Checker for the translation unit's ports, key cache and invalidation
+module cps_mtt_chk
+  import cps_pkg::*;
+  import cps_mtt_int_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Lookup ports
+    input logic     [Ports-1:0]              req_valid,
+    input logic     [Ports-1:0]              req_ready,
+    input logic     [Ports-1:0][PktLenW-1:0] req_len,
+    input logic     [Ports-1:0]              rsp_valid,
+    input logic     [Ports-1:0]              rsp_ready,
+    input mtt_rsp_t [Ports-1:0]              rsp,
+
+    // Key cache
+    input logic                       lookup_use,
+    input logic                       lookup_slot_locked,
+    input logic [KeyCacheEntries-1:0] lookup_hits,
+    input logic [KeyCacheEntries-1:0] inv_hits,
+
+    // Fills
+    input logic               key_fill_push,
+    input logic               key_fill_push_ready,
+    input logic [KeyIdxW-1:0] key_fill_idx,
+    input logic               pt_fill_push,
+    input logic               pt_fill_push_ready,
+    input logic               fill_data_push,
+    input logic               fill_data_push_ready,
+
+    // Invalidation
+    input logic                       inv_idle,
+    input logic [KeyCacheEntries-1:0] locked,
+    input logic                       inv_write_outstanding,
+    input logic [        KeyIdxW-1:0] inv_idx,
+    input logic                       inv_rsp_valid,
+    input logic                       inv_rsp_ok,
+    input logic                       wr_done
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // The properties sample the reset that the design's flops use asynchronously
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Sampled at every edge while reset is asserted
+  /* verilator lint_off SYNCASYNCNET */
+  quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> req_ready == '0 && rsp_valid == '0 && !inv_rsp_valid);
+  /* verilator lint_on SYNCASYNCNET */
+
+  for (genvar port = 0; port < Ports; port++) begin : g_port
+    logic [PktLenW-1:0] held_len_q;
+
+    always_ff @(posedge clk) begin
+      if (req_valid[port] && req_ready[port]) begin
+        held_len_q <= req_len[port];
+      end
+    end
+
+    // One lookup in the unit per port keeps answers in order
+    rsp_held :
+    assert property (rsp_valid[port] && !rsp_ready[port] |=> rsp_valid[port] && $stable(rsp[port]));
+
+    no_request_while_answering :
+    assert property (rsp_valid[port] |-> !req_ready[port]);
+
+    ok_segments_cover_length :
+    assert property (rsp_valid[port] && rsp[port].status == KeyOk |->
+                     rsp[port].seg0_len + rsp[port].seg1_len == held_len_q);
+
+    // A second segment starts a page and the first one ends there
+    second_segment_on_page :
+    assert property (rsp_valid[port] && rsp[port].status == KeyOk && rsp[port].seg1_len != '0 |->
+                     rsp[port].seg1_addr[SmallPageShift-1:0] == '0 &&
+                     PktLenW'(rsp[port].seg0_addr[SmallPageShift-1:0]) + rsp[port].seg0_len ==
+                     PktLenW'(1 << SmallPageShift));
+
+    error_has_no_segments :
+    assert property (rsp_valid[port] && rsp[port].status != KeyOk |->
+                     rsp[port].seg0_len == '0 && rsp[port].seg1_len == '0);
+  end
+
+  // A slot under invalidation serves no lookup
+  no_use_of_locked_slot :
+  assert property (lookup_use |-> !lookup_slot_locked);
+
+  // Only a running invalidation holds a lock, and only one
+  lock_only_while_invalidating :
+  assert property (inv_idle |-> locked == '0);
+
+  single_lock :
+  assert property ($onehot0(locked));
+
+  // At most one slot per key index
+  single_slot_per_key :
+  assert property ($onehot0(lookup_hits) && $onehot0(inv_hits));
+
+  // Queues never overflow
+  key_fill_room :
+  assert property (key_fill_push |-> key_fill_push_ready);
+
+  pt_fill_room :
+  assert property (pt_fill_push |-> pt_fill_push_ready);
+
+  fill_data_room :
+  assert property (fill_data_push |-> fill_data_push_ready);
+
+  // A key read waits for an outstanding write to the same entry
+  no_key_read_under_write :
+  assert property (key_fill_push && inv_write_outstanding |-> key_fill_idx != inv_idx);
+
+  // An invalidation is answered only after its write's B
+  logic done_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_seen_q <= 1'b0;
+    end else if (inv_rsp_valid) begin
+      done_seen_q <= 1'b0;
+    end else if (wr_done) begin
+      done_seen_q <= 1'b1;
+    end
+  end
+
+  inv_ok_after_b :
+  assert property (inv_rsp_valid && inv_rsp_ok |-> done_seen_q);
+
+endmodule
+
+bind cps_mtt cps_mtt_chk u_mtt_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .req_valid            ({rsp_mtt_req_valid_i, sch_mtt_req_valid_i}),
+    .req_ready            ({rsp_mtt_req_ready_o, sch_mtt_req_ready_o}),
+    .req_len              ({rsp_mtt_req_i.len, sch_mtt_req_i.len}),
+    .rsp_valid            ({mtt_rsp_rsp_valid_o, mtt_sch_rsp_valid_o}),
+    .rsp_ready            ({mtt_rsp_rsp_ready_i, mtt_sch_rsp_ready_i}),
+    .rsp                  ({mtt_rsp_rsp_o, mtt_sch_rsp_o}),
+    .lookup_use           (key_use_valid),
+    .lookup_slot_locked   (u_keys.locked_q[key_use_slot]),
+    .lookup_hits          (u_keys.lookup_hits),
+    .inv_hits             (u_keys.inv_hits),
+    .key_fill_push        (pipe_key_fill_valid || inv_key_fill_valid),
+    .key_fill_push_ready  (key_fill_push_ready),
+    .key_fill_idx         (key_fill_push.idx),
+    .pt_fill_push         (pt_fill_push_valid),
+    .pt_fill_push_ready   (pt_fill_push_ready),
+    .fill_data_push       (dma_rd_rsp_valid_i && dma_rd_rsp_i.client == DmaClientKey),
+    .fill_data_push_ready (u_fill_data_fifo.push_ready_o),
+    .inv_idle             (u_inv.state_q == 3'd0),
+    .locked               (u_keys.locked_q),
+    // InvWrite and InvDone: the host entry write is under way
+    .inv_write_outstanding(u_inv.state_q == 3'd4 || u_inv.state_q == 3'd5),
+    .inv_idx              (inv_idx),
+    .inv_rsp_valid        (mtt_dbc_inv_rsp_valid_o),
+    .inv_rsp_ok           (mtt_dbc_inv_rsp_o.ok),
+    .wr_done              (dma_mtt_wr_done_i)
+);

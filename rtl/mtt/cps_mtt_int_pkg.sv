@@ -1,0 +1,68 @@
+// Types shared by the translation submodules
+package cps_mtt_int_pkg;
+
+  import cps_pkg::*;
+
+  localparam int unsigned KeySlotW = $clog2(KeyCacheEntries);
+  localparam int unsigned SmallPageShift = 12;
+  localparam int unsigned LargePageShift = 21;
+  localparam int unsigned PageOffW = LargePageShift;
+  localparam int unsigned PageNumW = HostAddrW - SmallPageShift;
+  localparam int unsigned FrameW = HostAddrW - SmallPageShift;
+  localparam int unsigned PtesPerLine = BeatBytes / PteStride;
+  localparam int unsigned PteSelW = $clog2(PtesPerLine);
+  localparam int unsigned PtLineW = PageNumW - PteSelW;
+  localparam int unsigned Ways = 4;
+  localparam int unsigned WayW = $clog2(Ways);
+  localparam int unsigned PtFills = 4;
+  localparam int unsigned PtFillW = $clog2(PtFills);
+  localparam int unsigned Ports = 2;
+
+  // Fill cookies: the top bit tells a page-table line from a key entry
+  localparam int unsigned CookieKindBit = DmaCookieW - 1;
+
+  typedef enum logic [1:0] {
+    SlotEmpty   = 2'd0,
+    SlotFilling = 2'd1,
+    SlotReady   = 2'd2
+  } slot_status_e;
+
+  // Key cache: the small fields sit in flops, the wide ones in RAM
+  typedef struct packed {
+    logic [7:0]     generation;
+    logic           page_2m;
+    access_t        rights;
+    key_state_e     state;
+    logic [PdW-1:0] pd;
+    logic [7:0]     key_byte;
+  } key_fields_t;
+
+  typedef struct packed {
+    logic [63:0] pt_addr;
+    logic [63:0] length;
+    logic [63:0] base_va;
+  } key_body_t;
+
+  // Translation cache line: eight page frames under one tag
+  typedef struct packed {
+    logic [KeyIdxW-1:0] key_idx;
+    logic [7:0]         generation;
+    logic [PtLineW-1:0] line;
+  } xlate_tag_t;
+
+  typedef logic [PtesPerLine-1:0][FrameW-1:0] xlate_frames_t;
+
+  typedef struct packed {
+    xlate_tag_t    tag;
+    xlate_frames_t frames;
+  } xlate_line_t;
+
+  function automatic xlate_frames_t frames_of(logic [DataW-1:0] data);
+    xlate_frames_t frames;
+    for (int unsigned pte = 0; pte < PtesPerLine; pte++) begin
+      frames[pte] = data[pte*64+SmallPageShift+:FrameW];
+    end
+    return frames;
+  endfunction
+
+endpackage
