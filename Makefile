@@ -9,8 +9,11 @@ include tools/tools.mk
 -include mk/formal.mk
 
 TOP := cps_engine
-DESIGN_F := rtl/cps_engine.f
-CHECK_F := rtl/cps_chk.f
+# File lists name files relative to rtl/, so every tool runs there
+DESIGN_F := cps_engine.f
+CHECK_F := cps_chk.f
+MACRO_FILES := $(shell cat rtl/common/macros.f)
+LINT_CFG := lint/verilator.vlt
 
 PARAMS_default :=
 PARAMS_min := CTX_ENTRIES=32 MAX_QPS=64 RESP_RESOURCES=1 XLATE_ENTRIES=64
@@ -29,13 +32,13 @@ ci: lint elab test
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	$(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*)) -F $(DESIGN_F) -F $(CHECK_F)
-	$(SLANG_LINT) $(addprefix -G,$(PARAMS_$*)) -F $(DESIGN_F) -F $(CHECK_F)
+	cd rtl && $(VERILATOR_LINT) $(addprefix -G,$(PARAMS_$*)) $(LINT_CFG) -f $(DESIGN_F) -f $(CHECK_F)
+	cd rtl && $(SLANG_LINT) $(addprefix -G,$(PARAMS_$*)) -f $(DESIGN_F) -f $(CHECK_F)
 
 elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
-	$(call synth_lint,$(TOP),$(DESIGN_F),$(PARAMS_$*))
+	cd rtl && $(call synth_lint,$(TOP),$(DESIGN_F),$(PARAMS_$*),$(MACRO_FILES))
 
 test:
 	CPS_BUILD_DIR=$(abspath $(BUILD_DIR)) $(PYTHON) -m pytest -n $(JOBS) -m "not perf" \

@@ -1,0 +1,67 @@
+-f common/common.f
+ctx/cps_ctx_pkg.sv
+ctx/cps_ctx_lock.sv
+ctx/cps_ctx_port.sv
+ctx/cps_ctx_tags.sv
+ctx/cps_ctx_fill.sv
+ctx/cps_ctx_wb.sv
+ctx/cps_ctx_bank.sv
+ctx/cps_ctx_ah.sv
+ctx/cps_ctx.sv
+dbc/cps_dbc_pkg.sv
+dbc/cps_dbc_axil.sv
+dbc/cps_dbc_regs.sv
+dbc/cps_dbc_cnt.sv
+dbc/cps_dbc_edit.sv
+dbc/cps_dbc_seq.sv
+dbc/cps_dbc_host.sv
+dbc/cps_dbc.sv
+sch/cps_sch_pkg.sv
+sch/cps_sch_table.sv
+sch/cps_sch_fetch.sv
+sch/cps_sch_seg.sv
+sch/cps_sch_issue.sv
+sch/cps_sch_walk.sv
+sch/cps_sch_adm.sv
+sch/cps_sch.sv
+txb/cps_txb_pkg.sv
+txb/cps_txb_jobq.sv
+txb/cps_txb_ackq.sv
+txb/cps_txb_sel.sv
+txb/cps_txb_hdr.sv
+txb/cps_txb_fmt.sv
+txb/cps_txb_out.sv
+txb/cps_txb.sv
+rxp/cps_rxp_pkg.sv
+rxp/cps_rxp_in.sv
+rxp/cps_rxp_icrc.sv
+rxp/cps_rxp_parse.sv
+rxp/cps_rxp_check.sv
+rxp/cps_rxp_disp.sv
+rxp/cps_rxp_buf.sv
+rxp/cps_rxp.sv
+rsp/cps_rsp_pkg.sv
+rsp/cps_rsp_rwqe_cache.sv
+rsp/cps_rsp_prefetch.sv
+rsp/cps_rsp_decide.sv
+rsp/cps_rsp_ctl.sv
+rsp/cps_rsp_place.sv
+rsp/cps_rsp_ack.sv
+rsp/cps_rsp.sv
+rqc/cps_rqc.sv
+mtt/cps_mtt_int_pkg.sv
+mtt/cps_mtt_keys.sv
+mtt/cps_mtt_xlate.sv
+mtt/cps_mtt_pipe.sv
+mtt/cps_mtt_inv.sv
+mtt/cps_mtt.sv
+dma/cps_dma_int_pkg.sv
+dma/cps_dma_rd_front.sv
+dma/cps_dma_rd_issue.sv
+dma/cps_dma_rd_route.sv
+dma/cps_dma_land.sv
+dma/cps_dma_wr_track.sv
+dma/cps_dma_wr.sv
+dma/cps_dma.sv
+cqe/cps_cqe.sv
+top/cps_engine.sv
