@@ -57,8 +57,8 @@ package cps_rxp_pkg;
   // Byte count of a contiguous keep (1 to 64), from the index of its top bit
   function automatic logic [BeatOffW:0] keep_bytes(logic [KeepW-1:0] keep);
     logic [BeatOffW-1:0] top;
+    top = '0;
     for (int level = BeatOffW - 1; level >= 0; level--) begin
-      top[level] = 1'b0;
       top[level] = keep[top|(BeatOffW'(1)<<level)];
     end
     return {1'b0, top} + 1'b1;
