@@ -21,7 +21,10 @@ PARAMS_max := CTX_ENTRIES=1024 MAX_QPS=65536 RESP_RESOURCES=16 XLATE_ENTRIES=204
 BUILDS := default min max
 
 VERILATOR_LINT := verilator --lint-only -Wall --timing --top-module $(TOP)
-SLANG_LINT := slang --top $(TOP) -Wextra --error-limit=50
+# Waived for slang: a cast that is only useless at some parameter values, and a default arm in
+# a unique case, which we keep so that an unexpected value still gives a defined result.
+SLANG_LINT := slang --top $(TOP) -Wextra -Wno-useless-cast -Wno-case-redundant-default \
+  --error-limit=50
 
 .PHONY: all ci lint elab test perf model formal format format-check clean
 

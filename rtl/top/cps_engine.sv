@@ -328,7 +328,10 @@ module cps_engine
   logic sch_dbc_defer_ready;
   logic sch_dbc_defer_valid;
   qp_err_req_t sch_dbc_err;
+  // The scheduler's error port is tied off, so nothing waits for its ready
+  /* verilator lint_off UNUSEDSIGNAL */
   logic sch_dbc_err_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic sch_dbc_err_valid;
   logic sch_dbc_room;
   logic sch_dma_free_ready;
@@ -370,7 +373,9 @@ module cps_engine
 
   // The read and atomic responder is not built, so its queue stays empty
   logic rdr_txb_rd_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic rdr_txb_rd_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   tx_job_t rdr_txb_rd;
 
   assign rdr_txb_rd_valid = 1'b0;
