@@ -1,0 +1,313 @@
+cps_engine design
+=================
+
+``cps_engine`` is an InfiniBand transport engine for one 100 Gb/s port. It runs RC, UC and UD queue
+pairs between a 512-bit link packet interface and host memory, on one 333 MHz clock (3.0 ns). Up to
+65,536 QPs are supported, and their contexts live in host memory. The engine keeps only caches and
+bounded work queues on chip, so nothing on chip grows with the QP count.
+
+This document explains the design to a new colleague. The ports, registers and host-memory layouts
+are in ``interface.rst``, the review findings in ``design_review.rst``, and what is missing or wrong
+in ``known_issues.rst``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Unit
+     - Module
+     - Job
+   * - Doorbell and command
+     - ``cps_dbc``
+     - AXI4-Lite registers, doorbells, the command mailbox, the QP state machine, error-to-ERR
+       requests, the deferred send ring and the counters
+   * - Context cache
+     - ``cps_ctx``
+     - QP, CQ and SRQ context lines with write-back, the per-line lock, pinning, and the
+       address-handle cache
+   * - Send scheduler
+     - ``cps_sch``
+     - active QP table, round robin, WQE prefetch into the WQE store, segmentation into packet jobs
+   * - Packet builder
+     - ``cps_txb``
+     - job queues and their arbitration, header formatting, payload alignment, PadCnt and ICRC
+   * - Receive parser
+     - ``cps_rxp``
+     - 16 KB receive buffer, ICRC check, header and partition checks, drop counters, dispatch
+   * - Responder
+     - ``cps_rsp``
+     - PSN checks, NAKs and RNR NAKs, SEND and WRITE placement, receive queues, ACK coalescing
+   * - Requester completion
+     - ``cps_rqc``
+     - ACK handling, WQE retirement and send CQEs
+   * - Translation and protection
+     - ``cps_mtt``
+     - key checks, key cache and page translation cache
+   * - DMA
+     - ``cps_dma``
+     - AXI4 read tags, the landing buffer, the write path and its ordering fences
+   * - Completion
+     - ``cps_cqe``
+     - CQE writes, CQ indices and overflow
+
+The read and atomic responder (``cps_rdr``) and the recovery half of ``cps_rqc`` are not built yet.
+Until they are, the receive parser drops READ and atomic requests and counts them as unsupported.
+
+Shared pieces sit in ``rtl/common``: the RAM wrappers, FIFOs, a skid buffer, the reset synchronizer,
+a round-robin arbiter, the 512-bit CRC-32 stage and the wrapped PSN compare. Assertions live in
+checker modules under ``rtl/chk`` and are attached with ``bind``, so the design files carry none.
+
+Block diagram
+-------------
+
+.. code-block:: text
+
+                 AXI4-Lite                                 link RX
+                     |                                        |
+                 +-------+   notes   +-------+   jobs    +---------+
+                 |  dbc  |---------->|  sch  |---------->|   txb   |----> link TX
+                 +-------+           +-------+           +---------+
+                     |                 |   |   ^   ACKs       ^
+                     |     +-----------+   |   |  +-------+   |     +-------+
+                     |     |               |   +--|  rqc  |<--+-----|  rxp  |<-- link RX
+                     v     v               v      +-------+   |     +-------+
+                 +-----------+         +-------+      |       |         |
+                 |    ctx    |<--------|  mtt  |      v       |     +-------+
+                 +-----------+         +-------+  +-------+   +-----|  rsp  |
+                       |                   |      |  cqe  |<--------+-------+
+                       v                   v      +-------+             |
+                 +----------------------------------------------------------+
+                 |                           dma                            |
+                 +----------------------------------------------------------+
+                                               |
+                                          AXI4 master
+
+Contexts and locks
+------------------
+
+A QP context is three 256-bit banks: common state, requester state and responder state. The
+context cache keeps each bank in its own one-port RAM, so a lookup of the common bank by the receive
+parser can proceed while another unit writes a different bank. The QP part has ``CTX_ENTRIES / 4``
+sets of three ways (192 lines at the default of 256 entries). CQ and SRQ contexts have their own
+part of ``CTX_ENTRIES / 4`` lines in four ways, indexed so that CQ ``n`` and SRQ ``n`` land in
+different sets. Beside them sits a 32-entry read-only cache of address handles. QPNs are hashed to
+sets, so that QPs numbered 64 apart do not always collide.
+
+Every context access is a lock, a read, an optional write and an unlock, all by one unit. A lock
+holder may wait for host memory, but never for the link, a transmit queue or a third lock. Locks are
+always taken QP first, then CQ or SRQ. Because of these two rules no cycle of waits can form. The
+lock itself is ``cps_ctx_lock``, which grants each line to one client at a time, round robin among
+the clients that want the same line. Its mutual exclusion, release and bounded grant are proved
+formally (``make formal``).
+
+A miss allocates an unlocked and unpinned way, writes the victim back if it is dirty, and fetches
+the context. The cache keeps several fills in flight, so one miss does not stop hits to other lines.
+
+Residency
+---------
+
+A QP with send work or unacknowledged requests is active. It holds an entry of the scheduler's
+active table, which has ``CTX_ENTRIES / 4`` entries, and its context line is pinned. At most two of
+the three ways of a set may be pinned, so a received packet always finds a way to fill into.
+
+A doorbell writes the new producer index into the context and passes a note to the scheduler. The
+scheduler admits the QP if an active entry is free and its line can be pinned. Otherwise the QPN goes
+to the tail of the deferred send ring in host memory. A flag in the context keeps a QP in the ring at
+most once. Doorbell intake never waits on residency.
+
+Residency has a quantum of 16 WQEs. While the deferred ring is not empty, an active QP that has
+started 16 WQEs since admission starts no more. It leaves once its requests are acknowledged and
+rejoins at the ring tail. A QP popped from the ring whose set has no pinnable way goes back to the
+tail, so it does not block the QPs behind it.
+
+Send path
+---------
+
+The scheduler serves ready active QPs round robin, one packet per turn. A QP is ready when it has a
+WQE to send, fewer than 256 packets are outstanding, fewer than eight WQEs are sent and unretired, and
+no fence or RNR wait holds it.
+
+The WQE store holds 160 WQEs of 64 B from prefetch until an ACK retires them. Each active QP
+prefetches up to two WQEs with one 256 B read. That read brings both 128 B ring slots, and the DMA
+puts the two inline payload slots straight into the landing buffer. Segmentation turns the head WQE
+into packet jobs: First, Middle, Last or Only, with Immediate or Invalidate on the last packet.
+Every packet but the last carries exactly the QP's MTU. The PSN wraps at 2^24. AckReq is set on the
+last packet of a message and on every 64th packet inside one.
+
+For a packet with payload the scheduler asks the translation unit for the physical segments and
+the DMA for the payload, which lands in the 24 KB landing buffer under a ticket. The job then goes to
+the builder with every header field, the payload ticket and the QP's epoch, so the builder never
+reads a context.
+
+Transmit
+--------
+
+The builder takes jobs from four queues: ACK and NAK, retransmission, read response, and request.
+ACKs go first, then retransmissions, then the other two round robin. A packet starts only when its
+whole payload has landed, and then streams at one beat per cycle, so there is never a gap inside a
+packet. The payload is realigned from its host address to its place after the headers, and the ICRC
+is computed on the way out and appended.
+
+When a QP's epoch changes (on ERR or a rewind), its queued jobs with the old epoch are dropped and
+their payload slots freed.
+
+Receive path
+------------
+
+The parser writes each packet into the 16 KB receive buffer as it arrives, extracts the headers from
+the first two beats and computes the ICRC in parallel. A packet is released only when its ICRC
+passes; a failing packet's space is reclaimed at once. The header checks that need no context come
+first, then a read-only lookup of the QP context checks the state, the opcode against the service
+type, the P_Key with the membership rule, and the Q_Key on UD. Every failure is dropped and counted
+by reason. Passing packets go through one in-order dispatch: requests to the responder, responses to
+requester completion.
+
+Responder
+---------
+
+Per QP the responder keeps the expected PSN and sorts each request into new, duplicate (up to 2^23
+behind, across the wrap) or out of sequence. An out-of-sequence packet draws one sequence-error NAK
+for its gap, and a flag in the context silences the rest of the gap until the expected PSN arrives.
+A SEND that finds its receive queue or SRQ empty draws an RNR NAK, leaves the expected PSN alone and
+sets the same flag. Receive WQEs are read two at a time, and the second one waits in a 32-entry cache.
+
+WRITE packets check the R_Key, rights and bounds through the translation unit on every packet, and
+SEND packets translate the receive buffer the same way. Payload goes from the receive buffer straight
+to host memory. Duplicates are acknowledged again and never placed.
+
+ACKs are coalesced in the builder's ACK queue: a newer ACK for a QP replaces a queued one, but a
+queued NAK or RNR NAK is never replaced. If the queue is full the ACK is dropped and counted, because
+receive processing must never wait on the transmit path. The peer's timeout or a later ACK covers the
+loss.
+
+Requester completion
+--------------------
+
+An ACK retires outstanding WQEs in send-queue order up to its PSN, and each signaled WQE gets a CQE.
+The scheduler does the bookkeeping of its WQE store and hands the retired WQEs back to this unit in
+order.
+
+Memory translation and protection
+---------------------------------
+
+The key table and the page tables live in host memory. A 32-entry key cache holds region entries and
+a translation cache of ``XLATE_ENTRIES`` page-table entries (512 at the default) holds translations,
+filled a 64 B line at a time with a prefetch of the next line. A lookup checks the key byte, state,
+PD, rights and bounds, and returns at most two physical segments split at a page boundary.
+
+DMA and ordering
+----------------
+
+Reads use 32 tags, one per AXI ID. Requests are split into bursts of at most 64 beats that never
+cross 4 KB. Every read has its landing space reserved before its address goes out, and RREADY stays
+high, so a slow consumer never holds back another's data. Payload lands in the 384-slot landing
+buffer, from which the builder streams it and frees it beat by beat. One MTU of slots is kept for
+retransmissions. Everything else lands directly in the entry that its consumer reserved.
+
+A CQE write is issued only after every earlier data write has its B response, so a CQE never passes
+its data. A read waits while an outstanding write overlaps its lines.
+
+Progress rules
+--------------
+
+These rules keep two engines wired back to back free of deadlock.
+
+1. Receive processing never waits on the transmit path. A full ACK queue drops the ACK and counts it.
+2. Lock holders wait only on host memory, and locks are taken QP first.
+3. Reads never stall RREADY, and receive-side reads never compete with payload for landing space.
+4. Doorbell intake never waits on residency, and residency has a quantum, so every QP with work is
+   eventually served.
+
+Errors and state changes
+------------------------
+
+A unit that finds an error (a remote NAK, a responder access error, a CQ overflow) posts it to the
+command unit, which moves the QP to ERR under its lock and increments its epoch. UC and UD send errors
+move the QP to SQE instead. A CQ overflow marks the CQ in error and moves the QP whose CQE did not fit
+to ERR. Later completions aimed at a CQ in error are discarded and counted.
+
+Budgets
+-------
+
+Throughput. The link carries 100 Gb/s, which is 37.5 B per cycle, or 0.59 beats. A 4,096 B WRITE
+packet is 4,120 B with headers and ICRC, so payload can reach 99.4 Gb/s against the 95 Gb/s target. A
+64 B SEND is 88 B, two beats. At 25 million packets per second the sender has 13 cycles per packet.
+
+Landing buffer. A payload beat is held from its read issue until it is sent: one host latency
+(about 1.0 µs), 0.19 µs while a 4 KB packet lands and 0.33 µs on the link, up to 1.62 µs in all. At
+95 Gb/s that is 19.3 KB in use, which fits the 20 KB outside the retransmission reserve.
+
+Host reads. At about 1.05 µs per read, 32 tags carry about 30 million reads per second. A 64 B SEND
+whose payload is read from host memory costs 1.5 reads per packet, which caps the rate near 20
+million packets per second. Inline, it costs half a read, so the small-message figure uses inline
+SENDs.
+
+.. list-table:: RAM budget at the default parameters
+   :header-rows: 1
+
+   * - RAM
+     - Organization
+     - Kbit
+   * - Receive buffer
+     - 256 x 512, 1R1W
+     - 128
+   * - Landing buffer
+     - 384 x 512, 1R1W
+     - 192
+   * - QP context
+     - 192 lines x three 256-bit one-port banks
+     - 144
+   * - CQ and SRQ context
+     - 64 x 256
+     - 16
+   * - WQE store
+     - 160 x 512
+     - 80
+   * - Translation cache
+     - 512 x 76 or less
+     - 38
+   * - Receive WQE cache
+     - 32 x 256
+     - 8
+   * - Key cache
+     - 32 x 224 or less
+     - 7
+   * - Address-handle cache
+     - 32 x 184 or less
+     - 6
+   * - Read-response window (not built yet)
+     - 32 x 192 or less
+     - 6
+   * - Total
+     -
+     - 625 of 640
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - What scales with it
+   * - ``CTX_ENTRIES``
+     - 256
+     - 32 to 1,024
+     - QP and CQ/SRQ cache sets; the active table is a quarter
+   * - ``MAX_QPS``
+     - 65,536
+     - 64 to 65,536
+     - QPN checks and table bounds only
+   * - ``RESP_RESOURCES``
+     - 16
+     - 1 to 16
+     - per-QP responder depth
+   * - ``XLATE_ENTRIES``
+     - 512
+     - 64 to 2,048
+     - translation cache sets

@@ -1,0 +1,165 @@
+Design review
+=============
+
+The plan was reviewed before design work started, by reviewers who had only the requirements and
+the plan. They worked concrete cases through it and reported the faults they could show. A second
+reading of the plan later added the cases numbered R1 to R6. Each row gives the failing case, its
+severity, the fix or the reason for none, and the test or run that covers it. Where the feature is
+not built yet, the row says so, and the rule stands in the design for when it is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A READ waits about 1 µs for its payload while a later WRITE with AckReq on the same QP is
+       placed and acknowledged. The requester takes the ACK as the READ's completion and discards
+       the late response.
+     - serious
+     - Responses of one QP leave in PSN order. An ACK of a QP with a READ or atomic response
+       pending is owed in its responder bank and sent after that response. The requester takes an
+       ACK beyond an unanswered READ as an implicit NAK.
+     - Not built yet (read and atomic responder). Planned top-level test: READ then WRITE with
+       AckReq on one QP, and atomic then SEND.
+   * - 2
+     - Three QPs with 16 outstanding 64 KB READs each fill a 32-entry queue, and READ 33 is
+       dropped again and again until the QP times out.
+     - serious
+     - READ and atomic requests are never dropped. Each QP's requests go to its responder resource
+       ring in host memory, and the 32-entry window is refilled from the deferred read ring.
+     - Not built yet (read and atomic responder). Planned test: 3 QPs x 16 outstanding 64 KB READs,
+       no timeout, drop counters zero.
+   * - 3
+     - Two QPs whose numbers share a set hold both pinnable ways with endless work, and a third QP
+       of that set waits in the deferred ring forever. With 8 active entries a ninth busy QP starves
+       the same way.
+     - serious
+     - Residency quantum of 16 WQEs while the deferred ring is not empty. A QP whose set has no
+       pinnable way goes back to the ring tail. QPNs are hashed to sets.
+     - ``test_residency_more_qps_than_entries`` and ``test_residency_aliasing_qpns`` at the
+       default and minimum builds.
+   * - 4
+     - 16 KB of landing space holds four 4 KB packets for about 1.6 µs each, which caps WRITE
+       throughput near 86 Gb/s.
+     - serious
+     - 24 KB landing buffer of 64 B slots, freed beat by beat, with one MTU kept for
+       retransmissions.
+     - ``make perf``: the WRITE throughput measurement in both directions.
+   * - 5
+     - After a NAK, another QP's 4 KB packet starts just before the retransmission's payload lands
+       and holds the link for 110 cycles, and a full landing buffer or a CQ miss before the rewind
+       adds more.
+     - serious
+     - Rewind before retirement and CQEs, a landing reserve for retransmissions, and no other
+       request or read-response packet starts between a retransmission's read and its start.
+     - Not built yet (recovery). The builder's hold after a queued retransmission is built and is
+       checked by the packet-path unit test. Planned: recovery latency under the 8-QP WRITE load.
+   * - 6
+     - At 25 Mpps over 64 QPs, about 96 prefetched and 30 to 55 sent WQEs exceed a 128-entry store.
+     - serious
+     - 160-entry store of 64 B WQEs. Inline payload lands in the landing buffer and is freed when
+       sent.
+     - ``make perf``: the small-message rate measurement.
+   * - 7
+     - The 768-bit QP context line needs over 800 bits.
+     - serious
+     - Paths move to an address-handle table with its own cache, CQ and SRQ contexts get their
+       own part, and the receive-ring fields move to the common bank.
+     - Elaboration-time assertions in ``cps_pkg`` users that each context struct is 256 bits;
+       ``make lint``.
+   * - 8
+     - SENDs at PSNs 100 to 102 reach an empty SRQ. 100 draws an RNR NAK and 101 a sequence-error
+       NAK that replaces it, so the requester retries at once and charges the transport retry
+       counter until the QP is in ERR.
+     - serious
+     - An RNR NAK sets the suppression flag, a queued NAK is never replaced, and the requester
+       ignores a sequence-error NAK at the PSN of an armed RNR wait.
+     - Responder side: ``test_rnr_empty_srq`` (top level) and the responder unit test. Requester
+       side not built yet (recovery). Also the go-back-N protocol model (``make model``).
+   * - 9
+     - Sixteen QPs fetch-and-add one counter, and a duplicate of an atomic that still waits on the
+       address lock executes too.
+     - serious
+     - Atomics enter the replay cache as pending when accepted, a duplicate of a pending atomic is
+       dropped, and no entry is evicted before its ring write is acknowledged.
+     - Not built yet (read and atomic responder). Planned tests: duplicate atomic while the original
+       waits on the lock, and a duplicate after 16 later atomics.
+   * - 10
+     - A WRITE First misses the key cache, a SEND with Invalidate lands first, and the old valid
+       entry is installed when the read returns.
+     - serious
+     - Pending fills are poisoned by a matching invalidation, a key read waits for an outstanding
+       write to the same entry, translations carry the key generation, and an invalidation is
+       reported only after its table write is acknowledged.
+     - Deregistration: the translation unit test. SEND with Invalidate is not built yet.
+   * - 11
+     - Every QP uses SRQ 0 and CQ 0, which evict each other in a direct-mapped cache.
+     - minor
+     - CQ and SRQ contexts in their own four-way part, indexed so that equal numbers do not
+       collide.
+     - ``test_shared_srq_cq_rate``, figure reported.
+   * - 12
+     - After a CQ overflow, completions for the other QPs on that CQ have nowhere to go and their
+       WQE store entries are never freed.
+     - serious
+     - Completions aimed at a CQ in error are discarded and counted, and their resources freed.
+     - ``test_cq_overflow_shared``.
+   * - 13
+     - The key cache row needs about 220 bits, and the second receive WQE of each pair needs
+       storage that no table counted.
+     - minor
+     - Key cache counted at 224 bits, and the 32-entry receive WQE cache is in the budget.
+     - RAM budget in ``design.rst``. Synthesis RAM report not run yet.
+   * - R1
+     - A fetch-and-add at PSN 10 reads X while a WRITE to X at PSN 11 is placed, and the atomic then
+       writes its stale sum over the WRITE. A later SEND can also complete before a deferred atomic
+       has executed.
+     - serious
+     - Atomics get an execution queue that depends only on host memory, and the responder holds
+       that QP's later SENDs and WRITEs until the atomic's write is acknowledged.
+     - Not built yet (read and atomic responder). Planned test: fetch-and-add then WRITE to the same
+       address on one QP; X ends at the WRITE's value.
+   * - R2
+     - Deregistration reports success while WRITE beats translated before it are still queued in
+       the DMA, and they land in pages that software has already reused.
+     - serious
+     - An invalidation is reported only after every access translated before it has finished
+       (B received for writes, last R beat for reads).
+     - See ``known_issues.rst``.
+   * - R3
+     - Sixteen QPs in unlimited RNR retry hold all 160 WQE store entries, and no other QP can fetch
+       a WQE.
+     - serious
+     - A QP entering an RNR wait saves its resume point in the context and gives up its store
+       entries, pin and active entry, and is readmitted through the deferred ring after expiry.
+     - Not built yet (recovery). Planned test: 16 QPs in RNR wait while a 17th QP completes.
+   * - R4
+     - Seventeen pending atomics overflow the 16-entry replay cache, and a duplicate that misses
+       it reads a ring entry that does not hold the original value yet.
+     - serious
+     - Each ring entry holds a pending or done state, set to done with the original value. Pending
+       entries may be evicted after the acceptance write, and a duplicate whose ring entry is
+       pending is dropped.
+     - Not built yet (read and atomic responder). Planned test: 17 QPs fetch-and-add one counter,
+       duplicates of each.
+   * - R5
+     - A responder access error moves the QP to ERR and its new epoch drops the READ responses
+       queued before it, so the peer's valid READ ends in retry exhaustion.
+     - serious
+     - Responder jobs carry a responder epoch that rewinds leave alone. A responder error stops
+       new requests at once, and the QP enters ERR only after its pending responses and the NAK
+       have been sent.
+     - Not built yet (read and atomic responder). Planned test: 1 MiB READ then a WRITE with a bad
+       R_Key.
+   * - R6
+     - A 4 KB retransmission waits for all 64 beats of its payload, which adds 64 cycles to the
+       recovery budget.
+     - serious
+     - A retransmission may start once enough beats have landed to stay ahead of the link, and other
+       payload reads pause around it.
+     - Not built yet (recovery). Planned: recovery latency measurement.

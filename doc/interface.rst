@@ -1,0 +1,830 @@
+cps_engine interface
+====================
+
+This is what software and the link layer see of ``cps_engine``: its ports, registers, doorbells,
+commands and host-memory layouts, and the outcome wherever two requests meet on one object. It is
+written so that a testbench and a driver can be built from it alone. The design behind it is in
+``design.rst``.
+
+Ports and timing
+----------------
+
+Every port is synchronous to ``clk`` (333 MHz). All channels follow the AXI valid/ready rules: a
+transfer happens on a rising edge where both are high, an asserted valid stays asserted with stable
+payload until the transfer, and no valid waits for ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 14 50
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``clk``
+     - in
+     - 1
+     - The only clock.
+   * - ``rst_n``
+     - in
+     - 1
+     - Active low. Asserts asynchronously and is released through a two-flop synchronizer.
+   * - ``s_axil_*``
+     - slave
+     - 16 address, 32 data
+     - AXI4-Lite: registers, doorbells, commands and counters.
+   * - ``m_axi_*``
+     - master
+     - 64 address, 512 data, 5 ID
+     - AXI4 host memory: contexts, WQEs, payload, CQEs, key and page tables, rings.
+   * - ``m_axis_tx_*``
+     - master
+     - 512 data, 64 keep
+     - Link transmit. ``tdata``, ``tkeep``, ``tlast``.
+   * - ``s_axis_rx_*``
+     - slave
+     - 512 data, 64 keep
+     - Link receive. ``tdata``, ``tkeep``, ``tlast``, ``tuser``.
+
+The AXI4 master issues INCR bursts of full 64 B beats (``size`` 6), at most 64 beats long, never
+crossing a 4 KB boundary. Writes of a partial line use ``wstrb``. Read IDs are tags 0 to 31 and
+responses with different IDs may come back in any order. ``rready`` and ``bready`` are high
+whenever the engine is out of reset, so the host never sees read data held back.
+
+Each link stream carries one whole packet per ``tlast``, from the first LRH byte through the ICRC,
+with no VCRC. Byte 0 of a packet is ``tdata[7:0]`` of its first beat. ``tkeep`` is all ones on
+every beat but the last, where it is contiguous from byte 0. On transmit, once a packet's first beat
+is valid its beats follow on consecutive cycles unless ``tready`` is low. On receive, ``tuser`` on
+the last beat marks a packet the link layer found bad, and the engine drops it. The receive stream
+is back-pressured only when the 16 KB receive buffer is full.
+
+Reset
+-----
+
+While reset is asserted every ``valid`` and ``ready`` output is low, so no port accepts a transfer
+while the logic behind it is in reset. A reset discards all on-chip state, including dirty context
+lines, queued packets and outstanding reads, and returns every register to its reset value. An AXI4
+transaction that was outstanding when reset asserted is abandoned, so the host-memory model must
+tolerate lost responses. Software re-creates its QPs, CQs, SRQs and address handles after a reset.
+The peer sees a QP that stops answering, and its requests time out.
+
+The first cycle after ``rst_n`` is released (after the two-flop synchronizer) every port is ready to
+take a transfer. The engine issues nothing on the host port until a doorbell, command or received
+packet asks for it.
+
+Registers
+---------
+
+All registers are 32 bits wide and decoded on address bits 15:2. Write address and write data may
+arrive in either order. One write and one read are in flight at a time, and a read returns its data
+two cycles after the AR handshake. Read-write registers honour ``wstrb`` byte by byte. An unmapped
+address answers a read with zero and ``SLVERR``, and a write with ``SLVERR`` and no change. A write
+to a read-only register is ignored and answered ``OKAY``. A read of a doorbell returns zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 10 12 44
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43500100
+     - Engine identifier.
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - Bit 0 enables the engine.
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - Bit 0 a command runs, 1 the doorbell queue is not empty, 2 the deferred send ring is not
+       empty, 3 the context sequencer is busy, 4 a deferred-ring write awaits its response.
+   * - 0x010
+     - ``PORT_LID``
+     - RW
+     - 0
+     - LID in bits 15:0, LMC in bits 18:16.
+   * - 0x014
+     - ``QP_LIMIT``
+     - RW
+     - ``MAX_QPS``
+     - Bits 16:0. QPNs at or above it are refused. A larger value is stored as ``MAX_QPS``.
+   * - 0x018
+     - ``TIMER_TICK``
+     - RW
+     - 5
+     - Bits 15:0, timer-wheel tick. Stored, used by recovery (not built yet).
+   * - 0x01C
+     - ``RECOVERY_LEAD``
+     - RW
+     - 400
+     - Bits 15:0, timer lead in cycles. Stored, used by recovery (not built yet).
+   * - 0x040 to 0x084
+     - table bases
+     - RW
+     - 0
+     - Low and high words, in this order: QP context, CQ context, SRQ context, address handle,
+       memory key, responder resource ring, deferred send ring, deferred read ring, event queue.
+   * - 0x100 + 16i + 4w
+     - ``GID[i]``
+     - RW
+     - 0
+     - Sixteen source GIDs. Word ``w`` = 0 holds GID bits 127:96, ``w`` = 3 bits 31:0.
+   * - 0x200 + 4i
+     - ``PKEY[i]``
+     - RW
+     - 0xFFFF for ``i`` = 0, else 0
+     - Sixteen P_Keys in bits 15:0. Bit 15 is the membership bit (1 full, 0 limited). An entry
+       whose low 15 bits are zero never matches.
+   * - 0x400
+     - ``SQ_DOORBELL``
+     - WO
+     -
+     - QPN in bits 15:0, new SQ producer index in bits 31:16.
+   * - 0x404
+     - ``RQ_DOORBELL``
+     - WO
+     -
+     - QPN in bits 15:0, new RQ producer index in bits 31:16.
+   * - 0x408
+     - ``SRQ_DOORBELL``
+     - WO
+     -
+     - SRQN in bits 15:0, new producer index in bits 31:16.
+   * - 0x40C
+     - ``CQ_DOORBELL``
+     - WO
+     -
+     - CQN in bits 15:0, new consumer index in bits 31:16.
+   * - 0x410
+     - ``CQ_ARM``
+     - WO
+     -
+     - CQN in bits 15:0, arm type in bits 17:16 (0 none, 1 any, 2 solicited).
+   * - 0x500
+     - ``CMD_OPCODE``
+     - RW
+     - 0
+     - Bits 7:0. A write starts the command.
+   * - 0x504
+     - ``CMD_OBJECT``
+     - RW
+     - 0
+     - QPN, CQN, SRQN, address-handle number or key.
+   * - 0x508, 0x50C
+     - ``CMD_PARAM_LO``, ``_HI``
+     - RW
+     - 0
+     - Host address of the parameter block.
+   * - 0x510
+     - ``CMD_STATUS``
+     - RO
+     - 0
+     - Bits 7:0, status of the last command.
+   * - 0x800 + 4i
+     - ``COUNTER[i]``
+     - RO, write clears
+     - 0
+     - Counters 0 to 20, saturating at 2^32 - 1. A pulse in the cycle of a clear is kept.
+
+Addresses 0x088 to 0x098, which will hold the event-queue and MSI settings, answer ``SLVERR``
+for now.
+
+Doorbells
+---------
+
+A producer index counts WQEs posted, modulo 2^16. Software writes the WQEs into the ring first and
+then rings the doorbell. The slot of index ``i`` is ``i mod 2^size``. A doorbell enters an
+8-entry queue and its B response does not wait for the context update. When the queue is full the
+write is held off. Doorbells are applied in the order written, each under the lock of its context.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 30 36
+
+   * - Doorbell
+     - Context change
+     - Effect
+     - Dropped and counted (counter 20) when
+   * - SQ
+     - ``sq_pi``
+     - The scheduler is told, if the QP is in RTS.
+     - QPN at or above ``QP_LIMIT``, or the QP is in RESET
+   * - RQ
+     - ``rq_pi``
+     -
+     - QPN at or above ``QP_LIMIT``, or the QP is in RESET
+   * - SRQ
+     - SRQ ``pi``
+     -
+     - the SRQ's ``valid`` bit is clear
+   * - CQ
+     - CQ ``ci``
+     -
+     - the number is refused
+   * - CQ_ARM
+     - CQ ``arm``
+     - Stored only (events are not built yet).
+     - the number is refused
+
+An index that is not ahead of the context's value in ring order, that is, where (new - old) mod
+2^16 is not between 1 and 2^15 - 1, is ignored without counting. Two doorbells for one queue that
+arrive out of order are therefore harmless, and the larger index wins. An SQ doorbell to a QP that
+is not in RTS only records the index. The scheduler hears of the work when a ``MODIFY_QP`` moves the
+QP into RTS.
+
+Commands
+--------
+
+Software writes ``CMD_OBJECT`` and the parameter address, then ``CMD_OPCODE``. ``CMD_STATUS`` reads
+0x01 (busy) until the command ends. While a command runs, writes to the mailbox are ignored.
+A failed command changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Code
+     - Command
+     - Effect
+   * - 0x00
+     - ``NOP``
+     - Ends with success.
+   * - 0x01
+     - ``CREATE_QP``
+     - Object is the QPN. The 128 B parameter block (128 B aligned) gives the context. The
+       engine sets ``state`` = RESET, ``epoch`` = 0, ``una_psn`` = ``next_psn``, ``retry_left``
+       and ``rnr_retry_left`` from their initial values, and clears its own run-time fields. The
+       old context is not read.
+   * - 0x02
+     - ``MODIFY_QP``
+     - Object is the QPN. Locks the QP, reads the 128 B block and applies the fields that the mask
+       selects, after checking the state transition.
+   * - 0x03
+     - ``DESTROY_QP``
+     - Moves the QP to RESET, writes its context back to host memory and drops it from the cache.
+   * - 0x04, 0x05
+     - ``CREATE_CQ``, ``DESTROY_CQ``
+     - Installs the 32 B CQ context from the block (32 B aligned), or writes it back and drops it.
+   * - 0x06, 0x07
+     - ``CREATE_SRQ``, ``DESTROY_SRQ``
+     - The same for an SRQ. Create sets ``valid`` and destroy clears it.
+   * - 0x08, 0x09
+     - ``CREATE_AH``, ``DESTROY_AH``
+     - Software writes the address handle into its table first. Both drop any cached copy.
+   * - 0x0A
+     - ``DEREG_MR``
+     - Object is the key. Marks the region invalid in the key table and on chip. The status is
+       reported after the key-table write is acknowledged.
+
+.. list-table:: Command status
+   :header-rows: 1
+
+   * - Value
+     - Meaning
+   * - 0x00
+     - No command since reset
+   * - 0x01
+     - Busy
+   * - 0x02
+     - Success
+   * - 0x10
+     - Unknown opcode
+   * - 0x11
+     - Bad object: number at or above the limit, refused by the context cache, or a key the
+       translation unit refuses
+   * - 0x12
+     - Illegal state transition
+   * - 0x13
+     - Bad parameter: block misaligned, ``svc`` = 3 or ``mtu`` outside 1 to 5
+
+A QP parameter block holds a 256-bit mask in bytes 0 to 31, then the common, requester and responder
+banks in the context layout. ``MODIFY_QP`` changes only the fields whose mask bit is set. Mask bit
+``n`` is bit ``n mod 8`` of byte ``n / 8``. Bits 22 to 255 are ignored, and the fields that the
+engine owns are never changed.
+
+.. list-table:: MODIFY_QP mask bits
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Bit
+     - Name
+     - Fields
+   * - 0
+     - STATE
+     - ``state``
+   * - 1
+     - SVC
+     - ``svc``
+   * - 2
+     - MTU
+     - ``mtu``
+   * - 3
+     - PKEY_INDEX
+     - ``pkey_index``
+   * - 4
+     - REMOTE_QPN
+     - ``remote_qpn``
+   * - 5
+     - AHN
+     - ``ahn``
+   * - 6
+     - PD
+     - ``pd``
+   * - 7
+     - RQ_RING
+     - ``rq_base``, ``rq_log_size``, ``use_srq``, ``srqn``
+   * - 8
+     - RQ_INDEX
+     - ``rq_pi``, ``rq_ci``
+   * - 9
+     - CQS
+     - ``recv_cqn``, ``send_cqn``
+   * - 10
+     - SIG_ALL
+     - ``sig_all``
+   * - 11
+     - MIN_RNR_TIMER
+     - ``min_rnr_timer``
+   * - 12
+     - SQ_RING
+     - ``sq_base``, ``sq_log_size``
+   * - 13
+     - SQ_INDEX
+     - ``sq_pi``, ``sq_ci``, ``send_idx``, ``send_offset``
+   * - 14
+     - SQ_PSN
+     - ``next_psn``, and ``una_psn`` gets the same value
+   * - 15
+     - MAX_RD_ATOMIC
+     - ``max_rd_atomic``
+   * - 16
+     - RETRY
+     - ``retry_init``, and ``retry_left`` gets the same value
+   * - 17
+     - RNR_RETRY
+     - ``rnr_retry_init``, and ``rnr_retry_left`` gets the same value
+   * - 18
+     - TIMEOUT
+     - ``timeout``
+   * - 19
+     - RQ_PSN
+     - ``epsn``
+   * - 20
+     - MSN
+     - ``msn``
+   * - 21
+     - QKEY
+     - ``qkey``
+
+The QP states are RESET (0), INIT (1), RTR (2), RTS (3), SQD (4), SQE (5) and ERR (6). The legal
+transitions are RESET to INIT, INIT to INIT, INIT to RTR, RTR to RTS, RTS to RTS, RTS to SQD, SQD to
+RTS, SQD to SQD, SQE to RTS, any state to ERR and any state to RESET. Without mask bit 0 the
+requested state is the current one, so a change of attributes alone is refused in RTR and SQE. SQE
+is entered only through an error. The transition is checked before the parameters.
+
+Entering RESET, SQE or ERR from another state increments the QP's epoch, so that its queued packets
+are dropped. Entering RTS from another state tells the scheduler of any posted WQEs.
+
+Errors found by the engine move the QP to ERR, or to SQE for a send-side error on a UC or UD QP.
+An error for a QP already in RESET or ERR is ignored.
+
+Deferred send ring
+------------------
+
+The ring holds ``MAX_QPS`` entries of 4 B (QPN in bits 15:0). The engine appends a QP that has
+work but cannot become active, and pops the head when the scheduler has room. The context flag
+``in_defer_ring`` keeps a QP in the ring at most once. An entry whose QP has the flag clear when
+popped (a QP destroyed and created again while queued) is discarded.
+
+Host-memory layouts
+-------------------
+
+Every layout is little-endian. Bit ``n`` of an entry is bit ``n mod 8`` of byte ``n / 8``. Fields
+not listed are reserved and must be written as zero. Addresses stored in contexts omit their
+low bits, as the field names say (``rq_base`` holds address bits 63:5).
+
+.. list-table:: Tables
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Table
+     - Entry
+     - Address of entry ``n``
+   * - QP context
+     - 96 B used of 128 B
+     - QP context base + 128 n
+   * - CQ context, SRQ context
+     - 32 B
+     - base + 32 n
+   * - Address handle
+     - 32 B
+     - base + 32 n
+   * - Send queue ring
+     - 128 B: WQE then inline slot
+     - ``sq_base`` + 128 (i mod 2^``sq_log_size``)
+   * - Receive queue and SRQ rings
+     - 32 B
+     - ring base + 32 (i mod 2^size)
+   * - Completion queue ring
+     - 32 B
+     - CQ base + 32 (i mod 2^size)
+   * - Memory key table
+     - 64 B
+     - key base + 64 (key bits 31:8)
+   * - Page table
+     - 8 B
+     - ``pt_addr`` + 8 p, p the page number within the region
+   * - Deferred send ring
+     - 4 B (QPN in bits 15:0)
+     - base + 4 (i mod ``MAX_QPS``)
+
+QP context
+~~~~~~~~~~
+
+The 96 B context is three 32 B banks: common state (bytes 0 to 31), requester state (32 to 63) and
+responder state (64 to 95). Software initializes all three with ``CREATE_QP``. The engine owns them
+afterwards, and host memory is up to date only after ``DESTROY_QP``.
+
+Common bank:
+
+=========  ===============  ==========================================================
+Bits       Field            Meaning
+=========  ===============  ==========================================================
+2:0        state            QP state, encoded as above
+4:3        svc              0 RC, 1 UC, 2 UD
+7:5        mtu              IBA MTU code, 1 (256 B) to 5 (4,096 B)
+11:8       pkey_index       index into the P_Key table
+35:12      remote_qpn       destination QP for RC and UC
+51:36      ahn              address handle of the path (RC and UC)
+67:52      pd               protection domain
+75:68      epoch            incremented on every change that stales queued packets
+134:76     rq_base          receive ring address bits 63:5
+139:135    rq_log_size      log2 of the receive ring entries
+155:140    rq_pi            receive producer index (written by the RQ doorbell)
+171:156    rq_ci            receive consumer index (engine)
+187:172    recv_cqn         CQ for receive completions
+203:188    send_cqn         CQ for send completions
+219:204    srqn             SRQ, when ``use_srq`` is set
+220        use_srq          receive WQEs come from the SRQ
+221        in_defer_ring    the QP is queued in the deferred send ring (engine)
+222        sig_all          every send WQE completes with a CQE
+227:223    min_rnr_timer    RNR timer code sent in RNR NAKs
+232:228    resp_res_used    responder resources in use (engine)
+=========  ===============  ==========================================================
+
+Requester bank:
+
+=========  ===============  ==========================================================
+Bits       Field            Meaning
+=========  ===============  ==========================================================
+56:0       sq_base          send ring address bits 63:7
+61:57      sq_log_size      log2 of the send ring entries
+77:62      sq_pi            send producer index (written by the SQ doorbell)
+93:78      sq_ci            oldest unretired WQE (engine)
+117:94     next_psn         PSN of the next new packet; software sets the initial PSN here
+141:118    una_psn          oldest unacknowledged PSN; software sets it equal to ``next_psn``
+157:142    send_idx         WQE being segmented (engine)
+188:158    send_offset      byte offset within it (engine)
+189        active           the QP holds a scheduler entry (engine)
+198:190    act_idx          that entry (engine)
+203:199    rd_atomic_out    READ and atomic requests outstanding (engine)
+207:204    max_rd_atomic    initiator depth
+210:208    retry_init       transport retry count
+213:211    rnr_retry_init   RNR retry count, 7 is unlimited
+216:214    retry_left       (engine)
+219:217    rnr_retry_left   (engine)
+224:220    timeout          IBA local ACK timeout code
+225        rnr_wait         an RNR wait is armed (engine)
+226        timer_armed      (engine)
+242:227    expiry_tick      (engine)
+=========  ===============  ==========================================================
+
+Responder bank:
+
+=========  ===============  ==========================================================
+Bits       Field            Meaning
+=========  ===============  ==========================================================
+23:0       epsn             expected PSN; software sets the peer's initial PSN here
+47:24      msn              message sequence number (engine)
+111:48     place_va         placement address of the message in progress (engine)
+143:112    place_key        its key (engine)
+174:144    place_remain     bytes left in the receive buffer or RDMA range (engine)
+205:175    recv_bytes       bytes placed so far (engine)
+237:206    qkey             Q_Key checked on UD
+239:238    place_kind       0 idle, 1 SEND, 2 WRITE (engine)
+240        rnr_suppress     an RNR NAK was sent for this gap (engine)
+241        nak_suppress     a sequence-error NAK was sent for this gap (engine)
+242        owed_ack         an ACK or NAK is owed behind a pending response (engine)
+250:243    owed_syndrome    its AETH syndrome (engine)
+=========  ===============  ==========================================================
+
+CQ and SRQ contexts
+~~~~~~~~~~~~~~~~~~~
+
+=========  ===============  ==========================================================
+Bits       CQ field         Meaning
+=========  ===============  ==========================================================
+58:0       base             CQ ring address bits 63:5
+63:59      log_size         log2 of the CQ entries
+79:64      pi               producer index (engine)
+95:80      ci               consumer index (written by the CQ doorbell)
+111:96     disc_count       completions discarded while in error (engine)
+112        in_error         the CQ overflowed (engine)
+114:113    arm              arm state
+122:115    eqn              event queue
+=========  ===============  ==========================================================
+
+=========  ===============  ==========================================================
+Bits       SRQ field        Meaning
+=========  ===============  ==========================================================
+58:0       base             SRQ ring address bits 63:5
+63:59      log_size         log2 of the SRQ entries
+79:64      pi               producer index (written by the SRQ doorbell)
+95:80      ci               consumer index (engine)
+111:96     limit            limit for the SRQ limit event
+127:112    pd               protection domain
+128        valid            the SRQ exists
+=========  ===============  ==========================================================
+
+Address handle
+~~~~~~~~~~~~~~
+
+=========  ===============  ==========================================================
+Bits       Field            Meaning
+=========  ===============  ==========================================================
+15:0       dlid             destination LID
+19:16      sl               service level
+26:20      src_path_bits    added to the port LID under the LMC mask to form the SLID
+30         grh              send a GRH
+34:31      sgid_index       source GID table index
+162:35     dgid             destination GID
+182:163    flow_label       GRH flow label
+190:183    tclass           GRH traffic class
+198:191    hop_limit        GRH hop limit
+=========  ===============  ==========================================================
+
+Send WQE
+~~~~~~~~
+
+A send-queue slot is 128 B: the 64 B WQE and a 64 B inline payload slot. A WQE with
+``inline_data`` set and a length of at most 64 B takes its payload from the slot, and its
+``laddr`` and ``lkey`` are ignored.
+
+=========  ===============  ==========================================================
+Bits       Field            Meaning
+=========  ===============  ==========================================================
+3:0        opcode           0 SEND, 1 SEND with immediate, 2 SEND with invalidate, 3 WRITE,
+                            4 WRITE with immediate, 5 READ, 6 compare-and-swap,
+                            7 fetch-and-add, 8 local invalidate
+12         signaled         produce a CQE on success
+13         solicited        set SE in the last packet
+14         inline_data      payload is in the inline slot
+15         fence            wait for earlier READs and atomics
+63:32      length           message length in bytes, up to 2^31
+95:64      imm_inv          immediate data, or the R_Key to invalidate
+127:96     lkey             local key of the buffer
+191:128    laddr            local virtual address
+223:192    rkey             remote key (RDMA and atomics)
+287:224    raddr            remote virtual address
+351:288    swap_add         swap or add operand
+415:352    compare          compare operand
+439:416    ud_remote_qpn    UD destination QP
+479:448    ud_qkey          UD Q_Key
+495:480    ud_ahn           UD address handle
+=========  ===============  ==========================================================
+
+Receive WQE
+~~~~~~~~~~~
+
+=========  ===============  ==========================================================
+Bits       Field            Meaning
+=========  ===============  ==========================================================
+63:0       laddr            buffer virtual address
+95:64      lkey             buffer local key
+127:96     length           buffer length in bytes
+=========  ===============  ==========================================================
+
+CQE
+~~~
+
+A CQE is written with one 32 B write, after every write of the data it reports. Its owner bit is 1
+on the first pass through the ring, 0 on the second, and so on, so software polls the entry at its
+consumer index until the owner bit matches the pass it expects. CQEs carry the WQE index, not a
+work-request ID, and software keeps its own table from index to request.
+
+=========  ===============  ==========================================================
+Bits       Field            Meaning
+=========  ===============  ==========================================================
+7:0        opcode           0 SEND, 1 WRITE, 2 READ, 3 compare-and-swap, 4 fetch-and-add,
+                            5 local invalidate, 0x80 receive, 0x81 receive of WRITE with
+                            immediate
+15:8       status           completion status
+16         imm_valid        ``imm_inv`` holds immediate data
+17         inv_valid        ``imm_inv`` holds an invalidated R_Key
+18         is_recv          receive completion
+19         solicited        the last packet had SE set
+39:24      qpn              local QP
+55:40      wqe_idx          send or receive queue index of the WQE (SRQ index for an SRQ)
+87:56      byte_len         bytes received (receive completions) or the message length
+119:88     imm_inv          immediate data or invalidated key
+143:120    src_qp           source QP (UD)
+159:144    slid             source LID (UD)
+167:164    sl               service level (UD)
+171:168    pkey_index       P_Key index (UD)
+255        owner            owner bit
+=========  ===============  ==========================================================
+
+Completion statuses use the ibverbs numbering: 0 success, 1 local length error, 2 local QP
+operation error, 4 local protection error, 5 flush error, 7 bad response, 8 local access error,
+9 remote invalid request, 10 remote access error, 11 remote operation error, 12 transport retry
+exceeded, 13 RNR retry exceeded.
+
+Memory key entry
+~~~~~~~~~~~~~~~~
+
+=========  ===============  ==========================================================
+Bits       Field            Meaning
+=========  ===============  ==========================================================
+7:0        key_byte         must equal key bits 7:0
+23:8       pd               protection domain
+25:24      state            0 free, 1 valid, 2 invalid
+35:32      rights           bit 0 local write, 1 remote write, 2 remote read, 3 remote atomic
+40         page_2m          pages are 2 MB (else 4 KB)
+55:48      generation       advanced by the engine on invalidation
+119:56     base_va          first virtual address of the region
+183:120    length           region length in bytes
+247:184    pt_addr          physical address of the page table
+=========  ===============  ==========================================================
+
+A page-table entry is the 8 B physical address of its page. Page ``p`` of a region covers the
+virtual addresses from ``base_va`` rounded down to the page size, plus ``p`` pages.
+
+Wire format
+-----------
+
+The engine sends and accepts IBA packets with an LRH, an optional GRH, the BTH and the extension
+headers that the opcode calls for, as the InfiniBand packet-format reference describes. Opcodes and
+AETH syndromes use the encodings of scapy's RoCE layer and tshark's InfiniBand dissector.
+
+- The LRH has VL 0, LVer 0 and the SL of the path. LNH is 2 without a GRH and 3 with one. PktLen
+  counts 4-byte words from the first LRH byte through the ICRC.
+- The SLID is the port LID with its low LMC bits replaced by the path's source path bits.
+- The BTH carries the path's P_Key from the QP's P_Key table entry, M = 0, TVer 0, and PadCnt so
+  that payload plus pad is a multiple of four bytes. Pad bytes are zero.
+- ACKs carry the invalid credit count (0x1F). The requester ignores credit fields.
+- The ICRC is zlib's CRC-32 over the packet from the first LRH byte through the last pad byte,
+  with the LRH VL bits, the GRH traffic class, flow label and hop limit, and the BTH reserved byte
+  replaced by ones. It is sent least significant byte first.
+
+A received packet is dropped, and exactly one counter incremented, when a check fails. The checks
+that need no context come first, in this order: ``tuser`` (counter 3), ICRC (2), header fields such
+as LVer, LNH, TVer and the GRH version and next header (4), an opcode that is not defined for its
+transport (10), lengths, that is PktLen, PadCnt, the GRH payload length, a payload over 4,096 B or on
+an opcode that carries none (4), DLID (5), DGID (6), DestQP at or above ``QP_LIMIT`` (11), and a
+READ or atomic request while the read and atomic responder is not built (13). Then the QP's context
+is read and the engine checks a QP number that the context cache refuses (11), the QP state (9), the
+opcode against the service type (10), the P_Key (7) and, on UD, the Q_Key (8).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Counter
+     - Name
+     - Meaning
+   * - 0
+     - ``RX_PACKETS``
+     - packets passed to the responder or requester
+   * - 1
+     - ``TX_PACKETS``
+     - packets started on the link
+   * - 2
+     - ``DROP_ICRC``
+     - ICRC mismatch
+   * - 3
+     - ``DROP_LINK_BAD``
+     - ``tuser`` set on the last beat
+   * - 4
+     - ``DROP_HEADER``
+     - a header field or a length is wrong
+   * - 5
+     - ``DROP_DLID``
+     - DLID differs from the port LID outside the LMC bits
+   * - 6
+     - ``DROP_DGID``
+     - the GRH DGID is not in the GID table
+   * - 7
+     - ``DROP_PKEY``
+     - P_Key low 15 bits differ from the QP's entry, or both are limited members
+   * - 8
+     - ``DROP_QKEY``
+     - UD Q_Key differs from the QP's Q_Key
+   * - 9
+     - ``DROP_QP_STATE``
+     - a request to a QP not in RTR, RTS, SQD or SQE, or a response to a QP not in RTS, SQD or SQE
+   * - 10
+     - ``DROP_OPCODE``
+     - the opcode is undefined, or not allowed for the QP's service type
+   * - 11
+     - ``DROP_DEST_QP``
+     - DestQP at or above ``QP_LIMIT``, or refused by the context cache
+   * - 12
+     - ``DROP_BUF_FULL``
+     - never counted; the receive stream is back-pressured instead
+   * - 13
+     - ``DROP_UNSUPPORTED``
+     - READ and atomic requests, until the read and atomic responder is built
+   * - 14
+     - ``ACK_QUEUE_FULL``
+     - ACKs dropped because the ACK queue was full
+   * - 15
+     - ``DUP_REQUESTS``
+     - duplicate requests
+   * - 16
+     - ``SEQ_NAKS``
+     - sequence-error NAKs sent
+   * - 17
+     - ``RNR_NAKS``
+     - RNR NAKs sent
+   * - 18
+     - ``CQ_DISCARDS``
+     - completions discarded for a CQ in error
+   * - 19
+     - ``STALE_JOBS``
+     - transmit jobs dropped for a stale epoch
+   * - 20
+     - ``DOORBELL_DROPS``
+     - doorbells dropped
+
+The receive stream drops ``tready`` only between packets, when the receive buffer has fewer than 66
+free words, 64 packets are held, or 8 packets wait for dispatch. Beats past the 66th of a packet
+are not stored and the packet is dropped as a header error.
+
+Responder behaviour
+-------------------
+
+For an RC request the responder compares the PSN with the expected PSN. A packet at the expected PSN
+is new. One between 1 and 2^23 behind it, across the wrap, is a duplicate: it is acknowledged again
+with the expected PSN minus one and the current MSN, whether or not it asks for an ACK, and is never
+placed. A packet ahead of the expected PSN is out of sequence. The first one of a gap draws a
+sequence-error NAK carrying the expected PSN, and the rest of the gap is dropped silently until the
+expected PSN arrives.
+
+A SEND First or Only, or a WRITE with immediate, takes a receive WQE from the RQ or SRQ. If none is
+posted it draws an RNR NAK with the QP's ``min_rnr_timer``, and the expected PSN stays where it was.
+Later packets of the gap are dropped silently, as after a sequence-error NAK. Error NAKs (invalid
+request, remote access error, remote operational error) and RNR NAKs carry the PSN of the packet that
+caused them and leave the MSN unchanged.
+
+An ACK is sent for a request with AckReq set, for every duplicate and with every NAK. The MSN
+counts completed messages. UC requests get no ACK or NAK, and a UC packet out of sequence abandons
+the message in progress. UD SENDs are single packets with no PSN check.
+
+A request is an invalid request (NAK code 1, and the QP goes to ERR) when its opcode is out of order
+within a message, a First or Middle packet does not carry exactly the MTU, a Last or Only packet
+carries more, or a WRITE's total does not match the RETH length. A SEND longer than its receive
+buffer completes the receive WQE with a local length error. A WRITE whose R_Key, rights or bounds
+fail draws a remote access error NAK (code 2), and the QP goes to ERR. A SEND whose receive buffer's
+L_Key fails draws a remote operational error NAK (code 3) and completes the receive WQE with a local
+protection error.
+
+Requests that meet
+------------------
+
+Two SQ doorbells for one QP
+    Both update ``sq_pi`` in order. The scheduler sees the newer index. WQEs are sent in ring order.
+
+An RQ doorbell and a SEND for one QP
+    The order is free. If the SEND is checked first and finds the ring empty, it gets an RNR NAK and
+    the peer retries.
+
+A command and traffic on one QP
+    The command takes the QP's context lock, so it falls between two packets. Packets queued for
+    transmit before a change to ERR or RESET are dropped by their stale epoch. A received packet
+    checked before the change is completed under the old state.
+
+A CQE and its data
+    A CQE is written only after every earlier data write has its B response, so software that sees
+    the owner bit change also sees the data.
+
+Two units on one context line
+    Each unit locks the line for a read, an optional write and an unlock, so their updates never
+    interleave. Which unit goes first is free.
+
+A doorbell or command and a reset
+    An access accepted before reset asserts is lost with the rest of the state.
+
+Not built yet
+-------------
+
+The read and atomic responder, requester recovery (NAK rewind, timers, retry counts), the flush of
+outstanding WQEs on entering ERR, events and MSI writes, and invalidation by SEND with Invalidate are
+not built. ``known_issues.rst`` lists each with its effect.
