@@ -124,9 +124,8 @@ Figure                                    Value
 Outstanding writes (AXI write IDs)        32
 Park                                      16 burst addresses, 16 beats
                                           (16 × 577 bit RAM)
-Releasing B to fenced AW handshake        3 cycles
-64 CQEs behind 64 data writes, B latency  2,463 cycles (8.7 million CQEs
-333 cycles                                per second)
+Releasing B to fenced AW, AWREADY high    3 cycles
+64 data writes and CQEs, 333-cycle B      2,463 cycles, 8.7 million CQEs/s
 ========================================  ==================================
 
 Read after write

@@ -18,7 +18,10 @@ module cps_dma_chk
     /* verilator lint_off UNUSEDSIGNAL */
     // Write IDs use the low WrEntryW bits
     input logic [ AxiIdW-1:0] m_axi_awid,
+    input logic [ AxiIdW-1:0] m_axi_bid,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic [AxiLenW-1:0] m_axi_awlen,
+    input logic               m_axi_bvalid,
 
     // Landing credits and pools
     input logic                  reserve_valid,
@@ -53,13 +56,13 @@ module cps_dma_chk
     input logic [17:0] client_outputs,
 
     // Write ordering
-    input logic                 write_start,
-    input logic                 write_fence,
-    input logic [ WrEntryW-1:0] write_entry,
-    input logic [WrEntries-1:0] entry_valid,
-    input logic                 write_consume,
-    input logic [ BeatCntW-1:0] write_in_left,
-    input logic                 write_in_last
+    input logic                write_start,
+    input logic                write_fence,
+    input logic [WrEntryW-1:0] write_entry,
+    input logic [BeatCntW-1:0] write_lines,
+    input logic                write_consume,
+    input logic [BeatCntW-1:0] write_in_left,
+    input logic                write_in_last
 );
 
   default clocking @(posedge clk);
@@ -70,8 +73,7 @@ module cps_dma_chk
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  logic                 out_of_reset_q;
-  logic [WrEntries-1:0] fenced_q;
+  logic out_of_reset_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,33 +142,83 @@ module cps_dma_chk
   request_ends_with_burst :
   assert property (beat_valid && beat_entry.beat_next == beat_entry.beat_end |-> beat_last);
 
-  // Fenced writes reach AW only after every earlier write's B: no entry
-  // allocated before the fenced one may still be outstanding
-  int unsigned write_seq_q;
-  int unsigned entry_seq_q [WrEntries];
+  // Fenced writes reach AW only after the last B of every plain write
+  // accepted before them. We follow each request by write ID from its
+  // acceptance, AW and B handshakes, without looking at the design's table.
+  int unsigned                write_seq_q;
+  int unsigned                seq_q        [WrEntries];
+  logic                       fenced_q     [WrEntries];
+  logic                       busy_q       [WrEntries];
+  int unsigned                lines_left_q [WrEntries];
+  int unsigned                bursts_open_q[WrEntries];
+  logic                       aw_fire;
+  logic                       b_fire;
+  logic        [WrEntryW-1:0] aw_entry;
+  logic        [WrEntryW-1:0] b_entry;
+
+  assign aw_fire  = m_axi_awvalid && m_axi_awready;
+  assign b_fire   = m_axi_bvalid && m_axi_bready;
+  assign aw_entry = WrEntryW'(m_axi_awid);
+  assign b_entry  = WrEntryW'(m_axi_bid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_seq_q <= 0;
-    end else if (write_start) begin
-      write_seq_q <= write_seq_q + 1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (write_start) begin
-      fenced_q[write_entry]    <= write_fence;
-      entry_seq_q[write_entry] <= write_seq_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst_n && m_axi_awvalid && m_axi_awready && fenced_q[WrEntryW'(m_axi_awid)]) begin
       for (int unsigned entry = 0; entry < WrEntries; entry++) begin
-        fence_after_earlier_b :
-        assert (!entry_valid[entry] || entry_seq_q[entry] >= entry_seq_q[WrEntryW'(m_axi_awid)])
+        busy_q[entry] <= 1'b0;
+      end
+    end else begin
+      if (write_start) begin
+        write_seq_q <= write_seq_q + 1;
+      end
+      for (int unsigned entry = 0; entry < WrEntries; entry++) begin
+        int unsigned lines_next;
+        int unsigned open_next;
+        lines_next = lines_left_q[entry];
+        open_next  = bursts_open_q[entry];
+        if (aw_fire && aw_entry == WrEntryW'(entry)) begin
+          lines_next = lines_next - (int'(m_axi_awlen) + 1);
+          open_next  = open_next + 1;
+        end
+        if (b_fire && b_entry == WrEntryW'(entry)) begin
+          open_next = open_next - 1;
+        end
+        if (write_start && write_entry == WrEntryW'(entry)) begin
+          busy_q[entry]        <= 1'b1;
+          seq_q[entry]         <= write_seq_q;
+          fenced_q[entry]      <= write_fence;
+          lines_left_q[entry]  <= int'(write_lines);
+          bursts_open_q[entry] <= 0;
+        end else begin
+          lines_left_q[entry]  <= lines_next;
+          bursts_open_q[entry] <= open_next;
+          if (b_fire && b_entry == WrEntryW'(entry) && lines_next == 0 && open_next == 0) begin
+            busy_q[entry] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  write_entry_free :
+  assert property (write_start |-> !busy_q[write_entry]);
+
+  aw_within_request :
+  assert property (aw_fire |-> busy_q[aw_entry] && lines_left_q[aw_entry] >= int'(m_axi_awlen) + 1);
+
+  b_for_open_burst :
+  assert property (b_fire |-> busy_q[b_entry] && bursts_open_q[b_entry] != 0);
+
+  // A B in the same cycle as the fenced AW does not count as earlier
+  always_ff @(posedge clk) begin
+    if (rst_n && aw_fire && busy_q[aw_entry] && fenced_q[aw_entry]) begin
+      for (int unsigned entry = 0; entry < WrEntries; entry++) begin
+        fence_after_plain_b :
+        assert (!busy_q[entry] || fenced_q[entry] || seq_q[entry] > seq_q[aw_entry])
         else
-          $error("fenced write at AW while write entry %0d from before it is outstanding", entry);
+          $error(
+              "fenced write %0d at AW before the last B of earlier plain write %0d", aw_entry, entry
+          );
       end
     end
   end
@@ -189,6 +241,9 @@ bind cps_dma cps_dma_chk u_dma_chk (
     .m_axi_awvalid(m_axi_awvalid_o),
     .m_axi_awready(m_axi_awready_i),
     .m_axi_awid(m_axi_awid_o),
+    .m_axi_bid(m_axi_bid_i),
+    .m_axi_awlen(m_axi_awlen_o),
+    .m_axi_bvalid(m_axi_bvalid_i),
     .reserve_valid(reserve_valid),
     .reserve_slots(reserve_slots),
     .reserve_tickets(reserve_tickets),
@@ -232,7 +287,7 @@ bind cps_dma cps_dma_chk u_dma_chk (
     .write_start(u_wr.start),
     .write_fence(u_wr.start_req.fence),
     .write_entry(u_wr.track_entry_i),
-    .entry_valid(u_wr_track.entry_valid_q),
+    .write_lines(u_wr.track_count_o),
     .write_consume(u_wr.consume),
     .write_in_left(u_wr.in_left_q),
     .write_in_last(u_wr.in_beat.last)

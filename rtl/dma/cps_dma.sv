@@ -3,8 +3,9 @@
 // front end, one burst splitter with 32 tags, and one response router that
 // lands payload in the landing buffer and hands everything else to the
 // shared response bus. Writes from five clients go through one realigning
-// write path; a table of outstanding writes orders fenced writes after
-// earlier B responses and holds reads back from lines still being written.
+// write path; a table of outstanding writes holds each fenced write in a park
+// until the plain writes accepted before it have their B responses, and holds
+// reads back from lines still being written.
 module cps_dma
   import cps_pkg::*;
   import cps_dma_int_pkg::*;
@@ -244,12 +245,13 @@ module cps_dma
   // Write path and table
   logic                         track_ready;
   logic       [   WrEntryW-1:0] track_entry;
-  logic                         track_empty;
   logic                         track_alloc;
   logic       [  WrClientW-1:0] track_client;
   logic       [ DmaCookieW-1:0] track_cookie;
   logic       [HazardLineW-1:0] track_start;
   logic       [   BeatCntW-1:0] track_count;
+  logic                         track_fence;
+  logic       [  WrEntries-1:0] fence_release;
   logic                         aw_issue;
   logic       [   WrEntryW-1:0] aw_entry;
   logic                         aw_last;
@@ -395,7 +397,8 @@ module cps_dma
       .alloc_cookie_i (track_cookie),
       .alloc_start_i  (track_start),
       .alloc_count_i  (track_count),
-      .empty_o        (track_empty),
+      .alloc_fence_i  (track_fence),
+      .release_o      (fence_release),
       .aw_issue_i     (aw_issue),
       .aw_entry_i     (aw_entry),
       .aw_last_i      (aw_last),
@@ -424,12 +427,13 @@ module cps_dma
       .wr_beat_i      (wr_beat),
       .track_ready_i  (track_ready),
       .track_entry_i  (track_entry),
-      .track_empty_i  (track_empty),
       .track_alloc_o  (track_alloc),
       .track_client_o (track_client),
       .track_cookie_o (track_cookie),
       .track_start_o  (track_start),
       .track_count_o  (track_count),
+      .track_fence_o  (track_fence),
+      .release_i      (fence_release),
       .aw_issue_o     (aw_issue),
       .aw_entry_o     (aw_entry),
       .aw_last_o      (aw_last),

@@ -30,11 +30,18 @@ package cps_dma_int_pkg;
   localparam int unsigned WrMtt = 4;
 
   // Outstanding write table; the entry index is the AXI write ID
-  localparam int unsigned WrEntries = 16;
+  localparam int unsigned WrEntries = 32;
   localparam int unsigned WrEntryW = $clog2(WrEntries);
   localparam int unsigned WrBurstCntW = 3;
 
-  // Line addresses are compared modulo 2^HazardLineW (64 GB)
+  // Park for fenced bursts waiting on earlier writes: addresses in flops,
+  // data in a RAM (FenceBeats a power of two)
+  localparam int unsigned FenceBursts = 16;
+  localparam int unsigned FenceBeats = 16;
+  localparam int unsigned FenceBeatW = $clog2(FenceBeats);
+  localparam int unsigned FenceCountW = $clog2(FenceBeats + 1);
+
+  // Line addresses are compared modulo 2^HazardLineW (1 GB)
   localparam int unsigned HazardLineW = 24;
 
   // AXI attributes of every burst

@@ -4,8 +4,9 @@
 // byte rotator: each source beat is rotated as it arrives and merged with
 // the previous one. Output beats are cut into bursts at 4 KB boundaries and
 // at 64 beats; the burst address is queued in the same cycle as its first
-// data beat. While any fenced request waits, nothing new is accepted until
-// the outstanding write table drains, and then the fenced request goes.
+// data beat. Bursts of plain writes go to AXI in the order they were made.
+// Bursts of fenced writes are parked (addresses in flops, data in a RAM) until
+// the table releases their entry, and plain bursts made later pass them.
 module cps_dma_wr
   import cps_pkg::*;
   import cps_dma_int_pkg::*;
@@ -24,12 +25,13 @@ module cps_dma_wr
     // Outstanding write table
     input  logic                   track_ready_i,
     input  logic [   WrEntryW-1:0] track_entry_i,
-    input  logic                   track_empty_i,
     output logic                   track_alloc_o,
     output logic [  WrClientW-1:0] track_client_o,
     output logic [ DmaCookieW-1:0] track_cookie_o,
     output logic [HazardLineW-1:0] track_start_o,
     output logic [   BeatCntW-1:0] track_count_o,
+    output logic                   track_fence_o,
+    input  logic [  WrEntries-1:0] release_i,
     output logic                   aw_issue_o,
     output logic [   WrEntryW-1:0] aw_entry_o,
     output logic                   aw_last_o,
@@ -51,76 +53,106 @@ module cps_dma_wr
     output logic                 m_axi_wlast_o
 );
 
+  localparam int unsigned OrderDepth = 4;
+
   // Arbitration
-  logic         [WrClients-1:0] client_fenced;
-  logic                         fence_waiting;
-  logic         [WrClients-1:0] eligible;
-  logic         [WrClients-1:0] grant;
-  logic         [WrClientW-1:0] grant_index;
-  logic                         start;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The fence bit is taken straight from the request ports
-  dma_wr_req_t                  start_req;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [  WrClients-1:0] eligible;
+  logic         [  WrClients-1:0] grant;
+  logic         [  WrClientW-1:0] grant_index;
+  logic                           start;
+  dma_wr_req_t                    start_req;
 
   // Request in progress
-  logic                         alive_q;
-  logic                         active_q;
-  logic         [WrClientW-1:0] client_q;
-  logic         [ WrEntryW-1:0] entry_q;
-  logic         [ BeatCntW-1:0] in_left_q;
-  logic         [ BeatCntW-1:0] consumed_q;
-  logic         [ BeatCntW-1:0] out_left_q;
-  logic         [ BeatCntW-1:0] out_index_q;
-  logic         [ BeatCntW-1:0] burst_left_q;
-  logic         [    LineW-1:0] line_q;
-  logic         [ BeatOffW-1:0] rotate_q;
-  logic                         lead_q;
-  logic         [    KeepW-1:0] first_strb_q;
-  logic         [    KeepW-1:0] last_strb_q;
-  logic         [    DataW-1:0] prev_rot_q;
+  logic                           alive_q;
+  logic                           active_q;
+  logic                           fenced_q;
+  logic         [  WrClientW-1:0] client_q;
+  logic         [   WrEntryW-1:0] entry_q;
+  logic         [   BeatCntW-1:0] in_left_q;
+  logic         [   BeatCntW-1:0] consumed_q;
+  logic         [   BeatCntW-1:0] out_left_q;
+  logic         [   BeatCntW-1:0] out_index_q;
+  logic         [   BeatCntW-1:0] burst_left_q;
+  logic         [      LineW-1:0] line_q;
+  logic         [   BeatOffW-1:0] rotate_q;
+  logic                           lead_q;
+  logic         [      KeepW-1:0] first_strb_q;
+  logic         [      KeepW-1:0] last_strb_q;
+  logic         [      DataW-1:0] prev_rot_q;
 
   // Data step
-  logic                         in_valid;
+  logic                           in_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // Beats are counted from the request; the bound checker looks at last
-  dma_wr_beat_t                 in_beat;
+  dma_wr_beat_t                   in_beat;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [    DataW-1:0] in_rot;
-  logic         [ BeatCntW-1:0] in_needed;
-  logic                         need_in;
-  logic                         need_more;
-  logic                         out_room;
-  logic                         consume;
-  logic                         emit;
-  logic                         cur_is_low;
-  logic         [    DataW-1:0] low_part;
-  logic         [    KeepW-1:0] low_bytes;
-  logic                         burst_start;
-  logic         [ BeatCntW-1:0] to_boundary;
-  logic         [ BeatCntW-1:0] burst_beats;
-  wr_aw_t                       aw_push_data;
-  wr_w_t                        w_push_data;
-  logic                         aw_push_ready;
-  logic                         w_push_ready;
-  wr_aw_t                       aw_out;
-  wr_w_t                        w_out;
+  logic         [      DataW-1:0] in_rot;
+  logic         [   BeatCntW-1:0] in_needed;
+  logic                           need_in;
+  logic                           need_more;
+  logic                           out_room;
+  logic                           consume;
+  logic                           emit;
+  logic                           cur_is_low;
+  logic         [      DataW-1:0] low_part;
+  logic         [      KeepW-1:0] low_bytes;
+  logic                           burst_start;
+  logic         [   BeatCntW-1:0] to_boundary;
+  logic         [   BeatCntW-1:0] burst_beats;
+  wr_aw_t                         aw_push_data;
+  wr_w_t                          w_push_data;
+  logic                           aw_push_ready;
+  logic                           w_push_ready;
+
+  // Plain queues
+  logic                           plain_aw_ready;
+  logic                           plain_w_ready;
+  logic                           plain_aw_valid;
+  logic                           plain_aw_pop;
+  wr_aw_t                         plain_aw;
+  logic                           plain_w_valid;
+  logic                           plain_w_pop;
+  wr_w_t                          plain_w;
+
+  // Fenced addresses
+  logic                           fence_aw_ready;
+  logic                           fence_w_ready;
+  logic                           fence_aw_valid;
+  logic                           fence_aw_pop;
+  wr_aw_t                         fence_aw;
+  logic                           fence_aw_go;
+
+  // Fenced data
+  logic         [ FenceBeatW-1:0] park_wr_ptr_q;
+  logic         [ FenceBeatW-1:0] park_rd_ptr_q;
+  logic         [FenceCountW-1:0] park_count_q;
+  logic                           park_head_valid_q;
+  logic                           park_push;
+  logic                           park_pop;
+  logic                           park_wanted;
+  logic                           park_read;
+  logic         [ FenceBeatW-1:0] park_read_addr;
+  wr_w_t                          park_head;
+
+  // AW choice and W order
+  logic                           aw_pick_valid;
+  wr_aw_t                         aw_pick;
+  logic                           aw_skid_ready;
+  logic                           aw_take;
+  wr_aw_t                         aw_out;
+  logic                           order_push_ready;
+  logic                           order_valid;
+  logic                           order_fenced;
+  logic                           order_pop;
+  wr_w_t                          w_out;
 
   // -------------------------------------------------------------------------
   // Arbitration and setup
   // -------------------------------------------------------------------------
+  // A fenced request is taken like any other and waits later, in the park
   always_comb begin
     for (int unsigned client = 0; client < WrClients; client++) begin
-      client_fenced[client] = wr_req_valid_i[client] && wr_req_i[client].fence;
-    end
-  end
-
-  assign fence_waiting = (client_fenced != '0);
-
-  always_comb begin
-    for (int unsigned client = 0; client < WrClients; client++) begin
-      eligible[client] = wr_req_valid_i[client] && alive_q && !active_q && track_ready_i &&
-          (fence_waiting ? (client_fenced[client] && track_empty_i) : 1'b1);
+      eligible[client] = wr_req_valid_i[client] && alive_q && !active_q && track_ready_i;
     end
   end
 
@@ -159,6 +191,7 @@ module cps_dma_wr
   assign track_cookie_o = start_req.cookie;
   assign track_start_o = start_req.addr[BeatOffW+:HazardLineW];
   assign track_count_o = start_out_beats;
+  assign track_fence_o = start_req.fence;
 
   // -------------------------------------------------------------------------
   // Realignment
@@ -172,6 +205,8 @@ module cps_dma_wr
   assign need_in = (in_left_q != '0) && (consumed_q < in_needed);
   assign need_more = (in_left_q > BeatCntW'(1)) && (consumed_q + 1'b1 < in_needed);
   assign burst_start = (burst_left_q == '0);
+  assign aw_push_ready = fenced_q ? fence_aw_ready : plain_aw_ready;
+  assign w_push_ready = fenced_q ? fence_w_ready : plain_w_ready;
   assign out_room = w_push_ready && (!burst_start || aw_push_ready);
   assign consume = active_q && need_in && in_valid && out_room;
   assign emit = active_q && out_room && (need_in ? (in_valid && !need_more) : 1'b1);
@@ -246,6 +281,7 @@ module cps_dma_wr
 
   always_ff @(posedge clk) begin
     if (start) begin
+      fenced_q     <= start_req.fence;
       client_q     <= grant_index;
       entry_q      <= track_entry_i;
       in_left_q    <= start_in_beats;
@@ -274,53 +310,170 @@ module cps_dma_wr
   end
 
   // -------------------------------------------------------------------------
-  // AW and W queues
+  // Plain queues
   // -------------------------------------------------------------------------
   /* verilator lint_off PINCONNECTEMPTY */
   cps_fifo #(
       .Width($bits(wr_aw_t)),
       .Depth(2)
-  ) u_aw_fifo (
+  ) u_plain_aw_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push_valid_i(emit && burst_start),
-      .push_ready_o(aw_push_ready),
+      .push_valid_i(emit && burst_start && !fenced_q),
+      .push_ready_o(plain_aw_ready),
       .push_data_i (aw_push_data),
-      .pop_valid_o (m_axi_awvalid_o),
-      .pop_ready_i (m_axi_awready_i),
-      .pop_data_o  (aw_out),
+      .pop_valid_o (plain_aw_valid),
+      .pop_ready_i (plain_aw_pop),
+      .pop_data_o  (plain_aw),
       .count_o     ()
   );
 
   cps_fifo #(
       .Width($bits(wr_w_t)),
       .Depth(2)
-  ) u_w_fifo (
+  ) u_plain_w_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push_valid_i(emit),
-      .push_ready_o(w_push_ready),
+      .push_valid_i(emit && !fenced_q),
+      .push_ready_o(plain_w_ready),
       .push_data_i (w_push_data),
-      .pop_valid_o (m_axi_wvalid_o),
-      .pop_ready_i (m_axi_wready_i),
-      .pop_data_o  (w_out),
+      .pop_valid_o (plain_w_valid),
+      .pop_ready_i (plain_w_pop),
+      .pop_data_o  (plain_w),
+      .count_o     ()
+  );
+
+  // -------------------------------------------------------------------------
+  // Fenced addresses
+  // -------------------------------------------------------------------------
+  cps_fifo #(
+      .Width($bits(wr_aw_t)),
+      .Depth(FenceBursts)
+  ) u_fence_aw_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(emit && burst_start && fenced_q),
+      .push_ready_o(fence_aw_ready),
+      .push_data_i (aw_push_data),
+      .pop_valid_o (fence_aw_valid),
+      .pop_ready_i (fence_aw_pop),
+      .pop_data_o  (fence_aw),
       .count_o     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign m_axi_awid_o    = AxiIdW'(aw_out.entry);
-  assign m_axi_awaddr_o  = {aw_out.line, BeatOffW'(0)};
-  assign m_axi_awlen_o   = aw_out.len;
-  assign m_axi_awsize_o  = AxiSizeLine;
+  assign fence_aw_go = fence_aw_valid && release_i[fence_aw.entry];
+
+  // -------------------------------------------------------------------------
+  // Fenced data
+  // -------------------------------------------------------------------------
+  assign fence_w_ready = (park_count_q != FenceCountW'(FenceBeats));
+  assign park_push = emit && fenced_q;
+
+  // The head is read only while W is taking fenced beats, and is read again
+  // every cycle it waits, so the RAM output is never relied on to hold.
+  assign park_wanted = order_valid && order_fenced;
+  assign park_read_addr = park_rd_ptr_q + FenceBeatW'(park_pop);
+  assign park_read = park_wanted && (park_count_q != FenceCountW'(park_pop));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_wr_ptr_q     <= '0;
+      park_rd_ptr_q     <= '0;
+      park_count_q      <= '0;
+      park_head_valid_q <= 1'b0;
+    end else begin
+      if (park_push) begin
+        park_wr_ptr_q <= park_wr_ptr_q + 1'b1;
+      end
+      if (park_pop) begin
+        park_rd_ptr_q <= park_rd_ptr_q + 1'b1;
+      end
+      if (park_push != park_pop) begin
+        park_count_q <= park_push ? park_count_q + 1'b1 : park_count_q - 1'b1;
+      end
+      park_head_valid_q <= park_read;
+    end
+  end
+
+  cps_ram_1r1w #(
+      .Depth(FenceBeats),
+      .Width($bits(wr_w_t))
+  ) u_park (
+      .clk      (clk),
+      .wr_en_i  (park_push),
+      .wr_addr_i(park_wr_ptr_q),
+      .wr_data_i(w_push_data),
+      .rd_en_i  (park_read),
+      .rd_addr_i(park_read_addr),
+      .rd_data_o(park_head)
+  );
+
+  // -------------------------------------------------------------------------
+  // AW choice
+  // -------------------------------------------------------------------------
+  // A released fenced burst goes ahead of plain ones, which were made later
+  assign aw_pick_valid = fence_aw_go || plain_aw_valid;
+  assign aw_pick = fence_aw_go ? fence_aw : plain_aw;
+  assign aw_take = aw_pick_valid && aw_skid_ready && order_push_ready;
+  assign fence_aw_pop = aw_take && fence_aw_go;
+  assign plain_aw_pop = aw_take && !fence_aw_go;
+
+  cps_skid #(
+      .Width($bits(wr_aw_t))
+  ) u_aw_skid (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (aw_pick_valid && order_push_ready),
+      .in_ready_o (aw_skid_ready),
+      .in_data_i  (aw_pick),
+      .out_valid_o(m_axi_awvalid_o),
+      .out_ready_i(m_axi_awready_i),
+      .out_data_o (aw_out)
+  );
+
+  // -------------------------------------------------------------------------
+  // W order
+  // -------------------------------------------------------------------------
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_fifo #(
+      .Width(1),
+      .Depth(OrderDepth)
+  ) u_order_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(aw_pick_valid && aw_skid_ready),
+      .push_ready_o(order_push_ready),
+      .push_data_i (fence_aw_go),
+      .pop_valid_o (order_valid),
+      .pop_ready_i (order_pop),
+      .pop_data_o  (order_fenced),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign m_axi_wvalid_o = order_valid && (order_fenced ? park_head_valid_q : plain_w_valid);
+  assign w_out = order_fenced ? park_head : plain_w;
+  assign plain_w_pop = order_valid && !order_fenced && m_axi_wready_i;
+  assign park_pop = order_valid && order_fenced && park_head_valid_q && m_axi_wready_i;
+  assign order_pop = m_axi_wvalid_o && m_axi_wready_i && w_out.last;
+
+  // -------------------------------------------------------------------------
+  // AXI
+  // -------------------------------------------------------------------------
+  assign m_axi_awid_o = AxiIdW'(aw_out.entry);
+  assign m_axi_awaddr_o = {aw_out.line, BeatOffW'(0)};
+  assign m_axi_awlen_o = aw_out.len;
+  assign m_axi_awsize_o = AxiSizeLine;
   assign m_axi_awburst_o = AxiBurstIncr;
   assign m_axi_awcache_o = AxiCacheBufferable;
-  assign m_axi_awprot_o  = AxiProtData;
-  assign m_axi_wdata_o   = w_out.data;
-  assign m_axi_wstrb_o   = w_out.strb;
-  assign m_axi_wlast_o   = w_out.last;
+  assign m_axi_awprot_o = AxiProtData;
+  assign m_axi_wdata_o = w_out.data;
+  assign m_axi_wstrb_o = w_out.strb;
+  assign m_axi_wlast_o = w_out.last;
 
   assign aw_issue_o = m_axi_awvalid_o && m_axi_awready_i;
   assign aw_entry_o = aw_out.entry;
-  assign aw_last_o  = aw_out.last_burst;
+  assign aw_last_o = aw_out.last_burst;
 
 endmodule

@@ -2,8 +2,10 @@
 // Each accepted write request holds one entry from acceptance until its last
 // B response; the entry index is the AXI write ID of all its bursts. The
 // table answers three questions: may a read of these lines go (no entry
-// overlaps them), may a fenced write go (the table is empty), and which
-// client gets a done pulse when a request's last B returns.
+// overlaps them), may a fenced write go to AW, and which client gets a done
+// pulse when a request's last B returns. A fenced entry keeps a wait mask of
+// the plain entries outstanding when it was accepted; each retirement clears
+// its bit in every mask, and the entry is released once its mask is empty.
 module cps_dma_wr_track
   import cps_pkg::*;
   import cps_dma_int_pkg::*;
@@ -19,7 +21,8 @@ module cps_dma_wr_track
     input  logic [ DmaCookieW-1:0] alloc_cookie_i,
     input  logic [HazardLineW-1:0] alloc_start_i,
     input  logic [   BeatCntW-1:0] alloc_count_i,
-    output logic                   empty_o,
+    input  logic                   alloc_fence_i,
+    output logic [  WrEntries-1:0] release_o,
 
     // AW handshakes
     input logic                aw_issue_i,
@@ -58,21 +61,33 @@ module cps_dma_wr_track
     logic [BeatCntW-1:0]    count;
     logic [WrBurstCntW-1:0] bursts;
     logic                   all_issued;
+    logic                   fenced;
   } entry_t;
 
-  entry_t [  WrEntries-1:0] entry_q;
-  logic   [  WrEntries-1:0] entry_valid_q;
-  logic                     alive_q;
-  logic                     b_valid_q;
-  logic   [   WrEntryW-1:0] b_entry_q;
-  logic                     retire;
+  entry_t [  WrEntries-1:0]                entry_q;
+  logic   [  WrEntries-1:0]                entry_valid_q;
+  logic                                    alive_q;
+  logic                                    b_valid_q;
+  logic   [   WrEntryW-1:0]                b_entry_q;
+  logic                                    retire;
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the client, cookie and burst fields matter at a B response
-  entry_t                   b_target;
+  entry_t                                  b_target;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [WrBurstCntW-1:0] b_bursts_after;
-  logic                     b_all_issued;
-  logic   [  WrEntries-1:0] overlap;
+  logic   [WrBurstCntW-1:0]                b_bursts_after;
+  logic                                    b_all_issued;
+  logic   [  WrEntries-1:0]                overlap;
+
+  // Fence waits
+  logic   [  WrEntries-1:0]                fenced;
+  logic   [  WrEntries-1:0]                retire_onehot;
+  logic   [  WrEntries-1:0]                plain_outstanding;
+  logic                                    plain_idle;
+  logic   [  WrEntries-1:0]                alloc_here;
+  logic   [  WrEntries-1:0][WrEntries-1:0] wait_q;
+  logic   [  WrEntries-1:0][WrEntries-1:0] wait_kept;
+  logic   [  WrEntries-1:0][WrEntries-1:0] wait_d;
+  logic   [  WrEntries-1:0]                release_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,8 +110,6 @@ module cps_dma_wr_track
       end
     end
   end
-
-  assign empty_o = (entry_valid_q == '0);
 
   // B responses are registered before they count
   always_ff @(posedge clk or negedge rst_n) begin
@@ -143,6 +156,7 @@ module cps_dma_wr_track
         entry_q[entry].count      <= alloc_count_i;
         entry_q[entry].bursts     <= '0;
         entry_q[entry].all_issued <= 1'b0;
+        entry_q[entry].fenced     <= alloc_fence_i;
       end else begin
         if (b_valid_q && b_entry_q == WrEntryW'(entry)) begin
           entry_q[entry].bursts <= b_bursts_after;
@@ -153,6 +167,40 @@ module cps_dma_wr_track
           entry_q[entry].all_issued <= 1'b1;
         end
       end
+    end
+  end
+
+  // Fence waits
+  always_comb begin
+    for (int unsigned entry = 0; entry < WrEntries; entry++) begin
+      fenced[entry] = entry_q[entry].fenced;
+      retire_onehot[entry] = retire && b_entry_q == WrEntryW'(entry);
+    end
+  end
+
+  // An entry retiring in this cycle is left out, or its bit would never clear
+  assign plain_outstanding = entry_valid_q & ~fenced & ~retire_onehot;
+
+  // Acceptance comes late in the cycle, so it only steers the last mux
+  assign plain_idle = (plain_outstanding == '0);
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < WrEntries; entry++) begin
+      alloc_here[entry] = alloc_valid_i && alloc_entry_o == WrEntryW'(entry);
+      wait_kept[entry] = wait_q[entry] & ~retire_onehot;
+      wait_d[entry] = alloc_here[entry] ? (alloc_fence_i ? plain_outstanding : '0) : wait_kept[entry];
+      release_d[entry] = alloc_here[entry] ? (!alloc_fence_i || plain_idle) :
+          (wait_kept[entry] == '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q    <= '0;
+      release_o <= '0;
+    end else begin
+      wait_q    <= wait_d;
+      release_o <= release_d;
     end
   end
 

@@ -3,7 +3,7 @@
 // and stream the receive buffer words behind it, then free the packet once
 // its last word is read. The completion is posted only after the last beat
 // of the message went to the DMA, and the completion unit's CQE write is
-// fenced behind every earlier write, so the CQE never passes its data.
+// fenced behind every earlier non-fenced write, so the CQE never passes its data.
 module cps_rsp_place
   import cps_pkg::*;
   import cps_rsp_pkg::*;
