@@ -3,6 +3,7 @@ chk/cps_axil_chk.sv
 chk/cps_axis_chk.sv
 chk/cps_cqe_chk.sv
 chk/cps_ctx_chk.sv
+chk/cps_ctx_lock_chk.sv
 chk/cps_dbc_chk.sv
 chk/cps_dma_chk.sv
 chk/cps_fifo_chk.sv

@@ -2,7 +2,7 @@
 // Two PSNs exactly half the space apart are neither before nor after each
 // other; diff_o is then the most negative value, and the caller decides.
 module cps_psn_cmp #(
-    parameter int unsigned PSN_W = 24
+    parameter int unsigned PSN_W = cps_pkg::PsnW
 ) (
     input  logic        [PSN_W-1:0] psn_a_i,
     input  logic        [PSN_W-1:0] psn_b_i,

@@ -1,0 +1,123 @@
+// Checker for the context line lock
+module cps_ctx_lock_chk #(
+    parameter  int unsigned Clients      = 5,
+    parameter  int unsigned Lines        = 256,
+    // Longest wait for a grant that the testbench tolerates; holders wait on
+    // host memory, so this is far above the formal bound for short holds.
+    parameter  int unsigned GrantWaitMax = 8192,
+    localparam int unsigned LineW        = $clog2(Lines),
+    localparam int unsigned WaitW        = $clog2(GrantWaitMax + 1)
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [Clients-1:0]            acq_valid_i,
+    input logic [Clients-1:0][LineW-1:0] acq_line_i,
+    input logic [Clients-1:0]            acq_grant_o,
+    input logic [Clients-1:0]            rel_valid_i,
+    input logic [  Lines-1:0]            line_locked_o
+);
+
+  // Holders seen at the ports
+  logic [Clients-1:0]            holder_valid_q;
+  logic [Clients-1:0][LineW-1:0] holder_line_q;
+  logic [Clients-1:0][WaitW-1:0] wait_count_q;
+  logic [  Lines-1:0]            held_lines;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holder_valid_q <= '0;
+      holder_line_q  <= '0;
+      wait_count_q   <= '0;
+    end else begin
+      for (int c = 0; c < Clients; c++) begin
+        if (acq_grant_o[c]) begin
+          holder_valid_q[c] <= 1'b1;
+          holder_line_q[c]  <= acq_line_i[c];
+        end else if (rel_valid_i[c]) begin
+          holder_valid_q[c] <= 1'b0;
+        end
+
+        if (acq_valid_i[c] && !acq_grant_o[c]) begin
+          if (wait_count_q[c] != WaitW'(GrantWaitMax)) begin
+            wait_count_q[c] <= wait_count_q[c] + 1'b1;
+          end
+        end else begin
+          wait_count_q[c] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    held_lines = '0;
+    for (int c = 0; c < Clients; c++) begin
+      if (holder_valid_q[c]) begin
+        held_lines[holder_line_q[c]] = 1'b1;
+      end
+    end
+  end
+
+  default clocking check_clock @(posedge clk);
+  endclocking
+
+  // The checker samples reset in its properties as well as in its flops.
+  /* verilator lint_off SYNCASYNCNET */
+  default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Locked lines are exactly the held ones
+  locked_lines_held :
+  assert property (line_locked_o == held_lines);
+
+  for (genvar c = 0; c < Clients; c++) begin : g_client
+    // Client rules
+    request_held_until_grant :
+    assume property (acq_valid_i[c] && !acq_grant_o[c] |=> acq_valid_i[c] && $stable(
+        acq_line_i[c]
+    ));
+
+    no_request_while_holding :
+    assume property (!(acq_valid_i[c] && holder_valid_q[c]));
+
+    release_only_when_holding :
+    assume property (rel_valid_i[c] |-> holder_valid_q[c]);
+
+    // Grants
+    grant_needs_request :
+    assert property (acq_grant_o[c] |-> acq_valid_i[c]);
+
+    grant_only_free_line :
+    assert property (acq_grant_o[c] |-> !line_locked_o[acq_line_i[c]]);
+
+    grant_locks_line :
+    assert property (acq_grant_o[c] |=> line_locked_o[holder_line_q[c]]);
+
+    release_frees_line :
+    assert property (rel_valid_i[c] |=> !line_locked_o[$past(holder_line_q[c])]);
+
+    grant_within_bound :
+    assert property (wait_count_q[c] != WaitW'(GrantWaitMax));
+
+    for (genvar d = c + 1; d < Clients; d++) begin : g_other
+      one_grant_per_line :
+      assert property (!(acq_grant_o[c] && acq_grant_o[d] && acq_line_i[c] == acq_line_i[d]));
+
+      one_holder_per_line :
+      assert property (!(holder_valid_q[c] && holder_valid_q[d] && holder_line_q[c] == holder_line_q[d]));
+    end
+  end
+
+endmodule
+
+bind cps_ctx_lock cps_ctx_lock_chk #(
+    .Clients(Clients),
+    .Lines  (Lines)
+) u_ctx_lock_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .acq_valid_i  (acq_valid_i),
+    .acq_line_i   (acq_line_i),
+    .acq_grant_o  (acq_grant_o),
+    .rel_valid_i  (rel_valid_i),
+    .line_locked_o(line_locked_o)
+);
