@@ -20,8 +20,25 @@ module cps_dbc_cnt
 
   logic [NumCounters-1:0][CounterW-1:0] count_q;
 
+  // Pulses and clears are registered before the add, because the pulses come
+  // from the other units and the saturating add takes most of a cycle. Both are
+  // delayed alike, so a clear still keeps the pulses of its own cycle.
+  logic                                 clear_valid_q;
+  logic [     IndexW-1:0]               clear_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_valid_q <= 1'b0;
+      clear_index_q <= '0;
+    end else begin
+      clear_valid_q <= clear_valid_i;
+      clear_index_q <= clear_index_i;
+    end
+  end
+
   for (genvar c = 0; c < NumCounters; c++) begin : g_counter
     logic [    SumW-1:0] pulses;
+    logic [    SumW-1:0] pulses_q;
     logic                clear;
     logic [  CounterW:0] total;
     logic                count_en;
@@ -35,10 +52,18 @@ module cps_dbc_cnt
       end
     end
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pulses_q <= '0;
+      end else begin
+        pulses_q <= pulses;
+      end
+    end
+
     // A clear in the same cycle as pulses keeps the pulses
-    assign clear    = clear_valid_i && (clear_index_i == IndexW'(c));
-    assign total    = (clear ? '0 : {1'b0, count_q[c]}) + (CounterW + 1)'(pulses);
-    assign count_en = clear || (pulses != '0);
+    assign clear    = clear_valid_q && (clear_index_q == IndexW'(c));
+    assign total    = (clear ? '0 : {1'b0, count_q[c]}) + (CounterW + 1)'(pulses_q);
+    assign count_en = clear || (pulses_q != '0);
     assign count_d  = total[CounterW] ? '1 : total[CounterW-1:0];
 
     always_ff @(posedge clk or negedge rst_n) begin
