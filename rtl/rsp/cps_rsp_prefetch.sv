@@ -119,7 +119,7 @@ module cps_rsp_prefetch
   logic                                  alive_q;
 
   logic                                  push_fire;
-  logic        [    SlotW-1:0]           head_next;
+  logic        [    SlotW-1:0]           head_read_slot;
   logic                                  head_ready;
   logic                                  head_read;
   rsp_desc_t                             push_desc;
@@ -235,14 +235,17 @@ module cps_rsp_prefetch
       .wr_addr_i(tail_q),
       .wr_data_i(push_desc),
       .rd_en_i  (head_read),
-      .rd_addr_i(head_next),
+      .rd_addr_i(head_read_slot),
       .rd_data_o(head_desc_bits)
   );
 
   // Head, loaded again in the cycle of a pop when the next packet is ready.
-  // Its landed WQE is read with it, so the lock stage needs no extra trip.
-  assign head_next = head_pop_i ? head_q + 1'b1 : head_q;
-  assign head_ready = slot_valid_q[head_next] && slot_done_q[head_next] && !slot_busy_q[head_next];
+  // Its landed WQE is read with it, so the lock stage needs no extra trip. The
+  // slot to read comes from registers alone, and the pop only enables the read,
+  // because the pop follows the context port's ready late in the cycle.
+  assign head_read_slot = head_loaded_q ? head_q + 1'b1 : head_q;
+  assign head_ready = slot_valid_q[head_read_slot] && slot_done_q[head_read_slot] &&
+      !slot_busy_q[head_read_slot];
   assign head_read = head_ready && (!head_loaded_q || head_pop_i);
   assign head_valid_o = head_loaded_q;
   assign head_desc_o = rsp_desc_t'(head_desc_bits);
@@ -398,9 +401,6 @@ module cps_rsp_prefetch
           pred_index_q <= pred_index;
           pred_pair_q  <= ((pred_loc_q.pi - pred_index) > RingIdxW'(1)) &&
               ((pred_index & ring_mask) != ring_mask);
-          pred_addr_q <= {pred_loc_q.base, 5'b0} + (HostAddrW'(pred_index & ring_mask) << $clog2(
-              RecvWqeStride
-          ));
           if (pred_want) begin
             peek_state_q <= PkProbe;
           end else begin
@@ -408,7 +408,12 @@ module cps_rsp_prefetch
             scan_q       <= scan_q + 1'b1;
           end
         end
+        // The address waits for the registered index, because the count of
+        // older claims and the 64-bit add do not fit in one cycle together.
         PkProbe: begin
+          pred_addr_q <= {pred_loc_q.base, 5'b0} + (HostAddrW'(pred_index_q & ring_mask) << $clog2(
+              RecvWqeStride
+          ));
           if (probe_hit || (|second_match_pred)) begin
             peek_state_q <= PkIdle;
             scan_q       <= scan_q + 1'b1;
@@ -506,7 +511,7 @@ module cps_rsp_prefetch
       .wr_addr_i(rsp_slot),
       .wr_data_i(rsp_first_bits),
       .rd_en_i  (wqe_own_hit || head_read),
-      .rd_addr_i(head_read ? head_next : head_q),
+      .rd_addr_i((wqe_state_q == WsCheck) ? head_q : head_read_slot),
       .rd_data_o(landing_data)
   );
 
