@@ -97,9 +97,8 @@ module cps_mtt_inv
     end
   end
   assign key_idx_o = req_q.key[KeyW-1:KeyW-KeyIdxW];
-  // While finding, the slot is the one matched or about to be allocated
-  assign key_slot_o = (state_q == InvFind) ?
-      (key_match_i ? key_match_slot_i : key_victim_slot_i) : slot_q;
+  // The lock taken while finding goes to the matched slot directly
+  assign key_slot_o = slot_q;
 
   // The pipeline has the allocator and the fill queue first
   assign can_alloc = !key_match_i && !key_pipe_alloc_i && !key_fill_pipe_i &&

@@ -1,6 +1,6 @@
 // Key cache: 32 region entries, fully associative on the key index.
 // Tags, states and the narrow fields are flops; base VA, length and page
-// table address sit in a one-port RAM read one cycle after the tag match.
+// table address sit in a register file read one cycle after the tag match.
 // A slot is empty, filling (its key entry read is in flight) or ready, and
 // an invalidation can lock it, which makes lookups wait. Slots holding a
 // key that is not valid in host memory are dropped by the lookup that sees
@@ -67,6 +67,10 @@ module cps_mtt_keys
   logic         [KeyCacheEntries-1:0]              locked_q;
   logic         [KeyCacheEntries-1:0]              fresh_q;
   logic         [       KeySlotW-1:0]              victim_ptr_q;
+  logic                                            victim_valid_q;
+  logic                                            victim_evict_q;
+  logic         [       KeySlotW-1:0]              victim_slot_q;
+  logic         [KeyCacheEntries-1:0]              allocatable;
 
   logic         [KeyCacheEntries-1:0]              lookup_hits;
   logic         [KeyCacheEntries-1:0]              inv_hits;
@@ -86,25 +90,26 @@ module cps_mtt_keys
     end
   end
 
+  // A key index sits in at most one slot, so the hits are one-hot and the
+  // slot, busy flag and fields are OR-reduced instead of priority-encoded
   always_comb begin
-    lookup_match_o   = 1'b0;
     lookup_slot_o    = '0;
-    inv_match_o      = 1'b0;
     inv_match_slot_o = '0;
-    for (int slot = KeyCacheEntries - 1; slot >= 0; slot--) begin
-      if (lookup_hits[slot]) begin
-        lookup_match_o = 1'b1;
-        lookup_slot_o  = KeySlotW'(slot);
-      end
-      if (inv_hits[slot]) begin
-        inv_match_o      = 1'b1;
-        inv_match_slot_o = KeySlotW'(slot);
-      end
+    lookup_busy_o    = 1'b0;
+    lookup_fields_o  = '0;
+    for (int unsigned slot = 0; slot < KeyCacheEntries; slot++) begin
+      lookup_slot_o = lookup_slot_o | ({KeySlotW{lookup_hits[slot]}} & KeySlotW'(slot));
+      lookup_busy_o = lookup_busy_o |
+          (lookup_hits[slot] && ((status_q[slot] != SlotReady) || locked_q[slot]));
+      lookup_fields_o = lookup_fields_o |
+          ({$bits(key_fields_t) {lookup_hits[slot]}} & fields_q[slot]);
+      inv_match_slot_o = inv_match_slot_o | ({KeySlotW{inv_hits[slot]}} & KeySlotW'(slot));
     end
   end
 
-  assign lookup_busy_o   = (status_q[lookup_slot_o] != SlotReady) || locked_q[lookup_slot_o];
-  assign lookup_fields_o = fields_q[lookup_slot_o];
+  assign lookup_match_o = (lookup_hits != '0);
+  assign inv_match_o    = (inv_hits != '0);
+
   assign inv_status_o    = status_q[inv_slot_i];
   assign inv_fields_o    = fields_q[inv_slot_i];
 
@@ -138,16 +143,38 @@ module cps_mtt_keys
     end
   end
 
-  assign victim_valid_o = empty_any || evict_any;
-  assign victim_slot_o = empty_any ? empty_slot : evict_slot;
+  // The victim is chosen a cycle ahead to keep the search off the fill
+  // path. The slot is checked again when used, since a lock, install or
+  // allocation in between can take it out of the running, and no victim is
+  // offered the cycle after an allocation because its choice was stale.
+  always_comb begin
+    for (int unsigned slot = 0; slot < KeyCacheEntries; slot++) begin
+      allocatable[slot] = (status_q[slot] == SlotEmpty) || evictable[slot];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_valid_q <= 1'b0;
+      victim_evict_q <= 1'b0;
+      victim_slot_q  <= '0;
+    end else begin
+      victim_valid_q <= (empty_any || evict_any) && !alloc;
+      victim_evict_q <= !empty_any;
+      victim_slot_q  <= empty_any ? empty_slot : evict_slot;
+    end
+  end
+
+  assign victim_valid_o = victim_valid_q && allocatable[victim_slot_q];
+  assign victim_slot_o = victim_slot_q;
   assign alloc = (pipe_alloc_i || inv_alloc_i) && victim_valid_o;
   assign alloc_idx = pipe_alloc_i ? pipe_alloc_idx_i : inv_alloc_idx_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       victim_ptr_q <= '0;
-    end else if (alloc && !empty_any) begin
-      victim_ptr_q <= evict_slot + 1'b1;
+    end else if (alloc && victim_evict_q) begin
+      victim_ptr_q <= victim_slot_q + 1'b1;
     end
   end
 
@@ -170,7 +197,7 @@ module cps_mtt_keys
           end else if (use_valid_i && use_slot_i == KeySlotW'(slot)) begin
             fresh_q[slot] <= 1'b0;
           end
-          if (inv_lock_i && inv_slot_i == KeySlotW'(slot)) begin
+          if (inv_lock_i && inv_match_slot_o == KeySlotW'(slot)) begin
             locked_q[slot] <= 1'b1;
           end else if ((inv_release_i || inv_drop_i) && inv_slot_i == KeySlotW'(slot)) begin
             locked_q[slot] <= 1'b0;
@@ -178,7 +205,7 @@ module cps_mtt_keys
           if (inv_drop_i && inv_slot_i == KeySlotW'(slot)) begin
             status_q[slot] <= SlotEmpty;
           end else if (drop_valid_i && drop_slot_i == KeySlotW'(slot) && !locked_q[slot] &&
-                       !(inv_lock_i && inv_slot_i == KeySlotW'(slot))) begin
+                       !(inv_lock_i && inv_match_slot_o == KeySlotW'(slot))) begin
             status_q[slot] <= SlotEmpty;
           end
         end
@@ -212,16 +239,19 @@ module cps_mtt_keys
   assign install_body.length  = install_entry_i.length;
   assign install_body.base_va = install_entry_i.base_va;
 
-  cps_ram_sp #(
+  // A register file rather than a one-port SRAM, because 32 rows would waste
+  // most of the smallest SRAM macro
+  cps_ram_1r1w #(
       .Depth(KeyCacheEntries),
       .Width($bits(key_body_t))
   ) u_body_ram (
-      .clk    (clk),
-      .en_i   (install_valid_i || rd_en_i),
-      .we_i   (install_valid_i),
-      .addr_i (install_valid_i ? install_slot_i : rd_slot_i),
-      .wdata_i(install_body),
-      .rdata_o(rd_body_o)
+      .clk      (clk),
+      .wr_en_i  (install_valid_i),
+      .wr_addr_i(install_slot_i),
+      .wr_data_i(install_body),
+      .rd_en_i  (rd_en_i),
+      .rd_addr_i(rd_slot_i),
+      .rd_data_o(rd_body_o)
   );
 
   // Lookups parked on a slot retry after any install or release

@@ -156,8 +156,6 @@ module cps_mtt_pipe
   xlate_frames_t                                 s2_frames_q;
   prefetch_t                                     s2_prefetch_q;
   key_status_e                                   s2_status;
-  logic          [           5:0]                s2_shift;
-  logic          [   HostAddrW:0]                s2_offset;
   logic          [  PageNumW-1:0]                s2_page_idx;
   logic          [  PageOffW-1:0]                s2_page_off;
   logic          [   HostAddrW:0]                s2_region_end;
@@ -174,7 +172,7 @@ module cps_mtt_pipe
   key_status_e                                   s3_check_q;
   logic          [ HostAddrW-1:0]                s3_pt_addr_q;
   logic          [ HostAddrW-1:0]                s3_length_q;
-  logic          [   HostAddrW:0]                s3_offset_q;
+  logic          [   HostAddrW:0]                s3_offset;
   logic          [  PageNumW-1:0]                s3_page_idx_q;
   logic          [  PageOffW-1:0]                s3_page_off_q;
   logic          [   HostAddrW:0]                s3_region_end_q;
@@ -353,10 +351,36 @@ module cps_mtt_pipe
     end
   end
 
-  assign s2_shift = s2_fields_q.page_2m ? 6'(LargePageShift) : 6'(SmallPageShift);
-  assign s2_offset = {1'b0, s2_req_q.va} - {1'b0, key_rd_body_i.base_va};
-  assign s2_page_idx = PageNumW'(s2_req_q.va >> s2_shift) -
-      PageNumW'(key_rd_body_i.base_va >> s2_shift);
+  // The offset subtract is split at bit 32 and its halves are joined in the
+  // next stage, because the base arrives late from the body RAM and a 65-bit
+  // borrow chain after it misses the clock. Both high halves are made, with
+  // and without the borrow from the low half.
+  localparam int unsigned OffsetSplit = 32;
+  localparam int unsigned OffsetHighW = HostAddrW - OffsetSplit + 1;
+
+  logic [  OffsetSplit:0] s2_offset_low;
+  logic [OffsetHighW-1:0] s2_offset_high;
+  logic [OffsetHighW-1:0] s2_offset_high_borrow;
+  logic [  OffsetSplit:0] s3_offset_low_q;
+  logic [OffsetHighW-1:0] s3_offset_high_q;
+  logic [OffsetHighW-1:0] s3_offset_high_borrow_q;
+
+  assign s2_offset_low = {1'b0, s2_req_q.va[OffsetSplit-1:0]} -
+      {1'b0, key_rd_body_i.base_va[OffsetSplit-1:0]};
+  assign s2_offset_high = {1'b0, s2_req_q.va[HostAddrW-1:OffsetSplit]} -
+      {1'b0, key_rd_body_i.base_va[HostAddrW-1:OffsetSplit]};
+  assign s2_offset_high_borrow = {1'b0, s2_req_q.va[HostAddrW-1:OffsetSplit]} +
+      ~{1'b0, key_rd_body_i.base_va[HostAddrW-1:OffsetSplit]};
+  // Page index for both page sizes at once, so the size select comes after
+  // the subtract and not ahead of it
+  logic [PageNumW-1:0] s2_page_idx_small;
+  logic [PageNumW-1:0] s2_page_idx_large;
+
+  assign s2_page_idx_small = PageNumW'(s2_req_q.va >> SmallPageShift) -
+      PageNumW'(key_rd_body_i.base_va >> SmallPageShift);
+  assign s2_page_idx_large = PageNumW'(s2_req_q.va >> LargePageShift) -
+      PageNumW'(key_rd_body_i.base_va >> LargePageShift);
+  assign s2_page_idx = s2_fields_q.page_2m ? s2_page_idx_large : s2_page_idx_small;
   assign s2_page_off = s2_fields_q.page_2m ? s2_req_q.va[PageOffW-1:0] :
       PageOffW'(s2_req_q.va[SmallPageShift-1:0]);
   assign s2_region_end = (s2_fields_q.page_2m ? (HostAddrW + 1)'(key_rd_body_i.base_va[LargePageShift-1:0]) :
@@ -372,30 +396,36 @@ module cps_mtt_pipe
   end
 
   always_ff @(posedge clk) begin
-    s3_port_q       <= s2_port_q;
-    s3_key_idx_q    <= s2_req_q.key[KeyW-1:KeyW-KeyIdxW];
-    s3_len_q        <= s2_req_q.len;
-    s3_phase2_q     <= s2_phase2_q;
-    s3_zero_q       <= s2_zero_q;
-    s3_page_2m_q    <= s2_fields_q.page_2m;
-    s3_generation_q <= s2_fields_q.generation;
-    s3_check_q      <= s2_status;
-    s3_pt_addr_q    <= key_rd_body_i.pt_addr;
-    s3_length_q     <= key_rd_body_i.length;
-    s3_offset_q     <= s2_offset;
-    s3_page_idx_q   <= s2_page_idx;
-    s3_page_off_q   <= s2_page_off;
-    s3_region_end_q <= s2_region_end;
-    s3_fill_q       <= s2_fill_q;
-    s3_frames_q     <= s2_frames_q;
-    s3_prefetch_q   <= s2_prefetch_q;
+    s3_port_q               <= s2_port_q;
+    s3_key_idx_q            <= s2_req_q.key[KeyW-1:KeyW-KeyIdxW];
+    s3_len_q                <= s2_req_q.len;
+    s3_phase2_q             <= s2_phase2_q;
+    s3_zero_q               <= s2_zero_q;
+    s3_page_2m_q            <= s2_fields_q.page_2m;
+    s3_generation_q         <= s2_fields_q.generation;
+    s3_check_q              <= s2_status;
+    s3_pt_addr_q            <= key_rd_body_i.pt_addr;
+    s3_length_q             <= key_rd_body_i.length;
+    s3_offset_low_q         <= s2_offset_low;
+    s3_offset_high_q        <= s2_offset_high;
+    s3_offset_high_borrow_q <= s2_offset_high_borrow;
+    s3_page_idx_q           <= s2_page_idx;
+    s3_page_off_q           <= s2_page_off;
+    s3_region_end_q         <= s2_region_end;
+    s3_fill_q               <= s2_fill_q;
+    s3_frames_q             <= s2_frames_q;
+    s3_prefetch_q           <= s2_prefetch_q;
   end
 
   // -------------------------------------------------------------------------
   // Stage 3: bounds, segments and the translation cache read
   // -------------------------------------------------------------------------
-  assign s3_end = (HostAddrW + 1)'(s3_offset_q[HostAddrW-1:0]) + (HostAddrW + 1)'(s3_len_q);
-  assign s3_bounds_ok = !s3_offset_q[HostAddrW] && (s3_end <= (HostAddrW + 1)'(s3_length_q));
+  assign s3_offset = {
+    s3_offset_low_q[OffsetSplit] ? s3_offset_high_borrow_q : s3_offset_high_q,
+    s3_offset_low_q[OffsetSplit-1:0]
+  };
+  assign s3_end = (HostAddrW + 1)'(s3_offset[HostAddrW-1:0]) + (HostAddrW + 1)'(s3_len_q);
+  assign s3_bounds_ok = !s3_offset[HostAddrW] && (s3_end <= (HostAddrW + 1)'(s3_length_q));
   assign s3_status = s3_zero_q ? KeyOk :
       ((s3_check_q != KeyOk) ? s3_check_q : (s3_bounds_ok ? KeyOk : KeyErrBounds));
 
