@@ -49,8 +49,11 @@ odd beat that follows it, and the odd beat lands under that ticket. When the
 request ends on an even beat, that beat has no ticket. The last flag is on
 the last beat that goes out on the bus.
 
-A ticket read, discard or free is accepted only once the ticket has fully
-landed. A discard walks the list without reading the data.
+A ticket read, discard or free starts only once the ticket has fully landed.
+The read and free ports each enter through a two-entry register slice, so
+their readies come from flops and never depend on the request in the same
+cycle. A request whose ticket has not landed waits at the head of its slice.
+A discard walks the list without reading the data.
 
 ========================================  ==================================
 Figure                                    Value
@@ -58,7 +61,7 @@ Figure                                    Value
 Read tags (requests in flight)            32
 Request valid to ARVALID, idle engine     3 cycles
 R beat to response bus                    2 cycles
-Ticket read handshake to first beat       3 cycles
+Ticket read handshake to first beat       4 cycles
 Payload stream rate                       1 beat per cycle, also across
                                           tickets
 Landing slots, retransmission reserve     384, 65
@@ -173,6 +176,10 @@ line when that line is still inside the region.
 
 A miss in either cache allocates a slot or way as pending, sends one 64 B
 read, and parks the lookup until a fill of that kind is installed. The key
+cache picks its next victim (an empty slot, else the next slot round robin
+that is neither locked nor filled since its last use) a cycle ahead, and
+checks it again when a miss takes it. For one cycle after each key fill is
+allocated there is no victim, and a key miss in that cycle retries. The key
 table base and every page-table address must be 64 B aligned.
 
 Checks are made in this order, and the first that fails gives the status:

@@ -289,6 +289,39 @@ module cps_dma_land
   // -------------------------------------------------------------------------
   // Read engine
   // -------------------------------------------------------------------------
+  // Reads and frees enter through register slices, so both readies come from
+  // flops, and a request waits in its slice until its ticket has landed
+  logic                         rd_valid;
+  dma_pay_rd_t                  rd;
+  logic                         free_valid;
+  logic        [PayTicketW-1:0] free_ticket;
+
+  cps_skid #(
+      .Width($bits(dma_pay_rd_t))
+  ) u_rd_skid (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (txb_dma_pay_rd_valid_i),
+      .in_ready_o (txb_dma_pay_rd_ready_o),
+      .in_data_i  (txb_dma_pay_rd_i),
+      .out_valid_o(rd_valid),
+      .out_ready_i(take_txb),
+      .out_data_o (rd)
+  );
+
+  cps_skid #(
+      .Width(PayTicketW)
+  ) u_free_skid (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (sch_dma_free_valid_i),
+      .in_ready_o (sch_dma_free_ready_o),
+      .in_data_i  (sch_dma_free_ticket_i),
+      .out_valid_o(free_valid),
+      .out_ready_i(take_free),
+      .out_data_o (free_ticket)
+  );
+
   // The next ticket is taken in the cycle the current one issues its last
   // beat, so tickets stream back to back.
   logic can_take;
@@ -298,16 +331,13 @@ module cps_dma_land
   assign step = walk_active_q && (walk_discard_q || out_used_q != OutCntW'(OutDepth));
   assign step_last = (walk_left_q == BeatCntW'(1));
   assign can_take = !walk_active_q || (step && step_last);
-  assign txb_wants = txb_dma_pay_rd_valid_i && landed_q[txb_dma_pay_rd_i.ticket];
-  assign free_wants = sch_dma_free_valid_i && landed_q[sch_dma_free_ticket_i];
+  assign txb_wants = rd_valid && landed_q[rd.ticket];
+  assign free_wants = free_valid && landed_q[free_ticket];
   assign take_txb = can_take && txb_wants && (!free_wants || !prefer_free_q);
   assign take_free = can_take && free_wants && !take_txb;
   assign take = take_txb || take_free;
-  assign take_ticket = take_txb ? txb_dma_pay_rd_i.ticket : sch_dma_free_ticket_i;
-  assign take_discard = take_free || txb_dma_pay_rd_i.discard;
-
-  assign txb_dma_pay_rd_ready_o = take_txb;
-  assign sch_dma_free_ready_o = take_free;
+  assign take_ticket = take_txb ? rd.ticket : free_ticket;
+  assign take_discard = take_free || rd.discard;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
