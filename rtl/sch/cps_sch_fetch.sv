@@ -197,6 +197,7 @@ module cps_sch_fetch
   send_wqe_t                  rsp_wqe;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       inline_use;
+  logic      [ StoreIdxW-1:0] rsp_store_idx;
 
   assign rsp_take = dma_rd_rsp_valid_i & (dma_rd_rsp_i.client == DmaClientWqe) &
       ~dma_rd_rsp_i.beat[0];
@@ -228,15 +229,44 @@ module cps_sch_fetch
        (rsp_wqe.opcode == WqeWriteImm));
 
   assign land_view_idx_o = rsp_ent_q;
-  assign land_valid_o = rsp_valid_q;
-  assign land_idx_o = rsp_ent_q;
-  assign land_store_idx_o = rsp_second_q ? land_second_i : land_first_i;
-  assign land_final_o = rsp_second_q | ~rsp_two_q;
-  assign land_ticket_held_o = rsp_ticket_valid_q & inline_use;
-  assign land_ticket_o = rsp_ticket_q;
+  assign rsp_store_idx = rsp_second_q ? land_second_i : land_first_i;
   assign store_wr_en_o = rsp_valid_q;
-  assign store_wr_addr_o = land_store_idx_o;
+  assign store_wr_addr_o = rsp_store_idx;
   assign store_wr_data_o = rsp_data_q;
+
+  // The table sees the landing one cycle after the store write, so its
+  // per-entry decode starts from flops rather than from the list lookup.
+  logic                  land_valid_q2;
+  logic [   EntIdxW-1:0] land_idx_q2;
+  logic [ StoreIdxW-1:0] land_store_idx_q2;
+  logic                  land_final_q2;
+  logic                  land_ticket_held_q2;
+  logic [PayTicketW-1:0] land_ticket_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_valid_q2 <= 1'b0;
+    end else begin
+      land_valid_q2 <= rsp_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_valid_q) begin
+      land_idx_q2         <= rsp_ent_q;
+      land_store_idx_q2   <= rsp_store_idx;
+      land_final_q2       <= rsp_second_q | ~rsp_two_q;
+      land_ticket_held_q2 <= rsp_ticket_valid_q & inline_use;
+      land_ticket_q2      <= rsp_ticket_q;
+    end
+  end
+
+  assign land_valid_o       = land_valid_q2;
+  assign land_idx_o         = land_idx_q2;
+  assign land_store_idx_o   = land_store_idx_q2;
+  assign land_final_o       = land_final_q2;
+  assign land_ticket_held_o = land_ticket_held_q2;
+  assign land_ticket_o      = land_ticket_q2;
 
   // ---------------------------------------------------------------------------
   // Ticket release
@@ -249,16 +279,42 @@ module cps_sch_fetch
   logic [PayTicketW-1:0] out_ticket_q;
   logic                  out_load;
 
+  // The table and issue releases come late in the cycle from the lookup
+  // results, so they are registered before the pending set.
+  logic                  tk_table_valid_q;
+  logic [PayTicketW-1:0] tk_table_ticket_q;
+  logic                  tk_issue_valid_q;
+  logic [PayTicketW-1:0] tk_issue_ticket_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tk_table_valid_q <= 1'b0;
+      tk_issue_valid_q <= 1'b0;
+    end else begin
+      tk_table_valid_q <= tk_table_valid_i;
+      tk_issue_valid_q <= tk_issue_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tk_table_valid_i) begin
+      tk_table_ticket_q <= tk_table_ticket_i;
+    end
+    if (tk_issue_valid_i) begin
+      tk_issue_ticket_q <= tk_issue_ticket_i;
+    end
+  end
+
   always_comb begin
     tk_set = '0;
-    if (tk_table_valid_i) begin
-      tk_set[tk_table_ticket_i] = 1'b1;
+    if (tk_table_valid_q) begin
+      tk_set[tk_table_ticket_q] = 1'b1;
     end
     if (tk_seg_valid_i) begin
       tk_set[tk_seg_ticket_i] = 1'b1;
     end
-    if (tk_issue_valid_i) begin
-      tk_set[tk_issue_ticket_i] = 1'b1;
+    if (tk_issue_valid_q) begin
+      tk_set[tk_issue_ticket_q] = 1'b1;
     end
     if (rsp_valid_q && rsp_ticket_valid_q && !inline_use) begin
       tk_set[rsp_ticket_q] = 1'b1;

@@ -401,8 +401,11 @@ module cps_sch_table
     assign consume_here   = seg_consume & (seg_idx == EntIdxW'(e));
     assign start_counted  = seg_here & seg_packet & seg_upd_i.first & seg_upd_i.counted;
     assign start_rd       = seg_here & seg_packet & seg_upd_i.first & seg_upd_i.rd_atomic;
-    assign retire_here    = head_free_here & free_retired;
-    assign retire_rd      = retire_here & st_rdat_q[free_store_idx];
+    // Only the walker retires, and never in a cycle the issue stage frees,
+    // so the walker's own head view is used to keep the lookup results out
+    // of the select.
+    assign retire_here    = walk_here & walk_free_valid_i & free_retired;
+    assign retire_rd      = retire_here & walk_head_rdat_o;
     assign len_after_free = list_len_q[e] - WqeListW'(head_free_here);
     assign unsent_after   = unsent_q[e] - 2'(consume_here);
 

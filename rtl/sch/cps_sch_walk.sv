@@ -122,10 +122,19 @@ module cps_sch_walk
   assign walk_idx_o = idx_q;
 
   // PSN coverage of the head and the one behind it
-  logic head_equal;
-  logic head_before;
-  logic next_equal;
-  logic next_before;
+  logic            head_equal;
+  logic            head_before;
+  logic            next_equal;
+  logic            next_before;
+
+  // The WQE behind the head is judged in the read cycle from a copy taken
+  // in the scan cycle, which keeps the two list lookups and the PSN compare
+  // in separate cycles.
+  logic            next_live_q;
+  logic            next_sent_q;
+  logic            next_rdat_q;
+  logic            next_err_q;
+  logic [PsnW-1:0] next_last_psn_q;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Only the order of the two PSNs is needed
@@ -143,7 +152,7 @@ module cps_sch_walk
   cps_psn_cmp #(
       .PSN_W(PsnW)
   ) u_next_cmp (
-      .psn_a_i     (walk_next_last_psn_i),
+      .psn_a_i     (next_last_psn_q),
       .psn_b_i     (req_q.psn),
       .diff_o      (),
       .equal_o     (next_equal),
@@ -174,8 +183,8 @@ module cps_sch_walk
   // A NAK acknowledges only the PSNs before its own
   assign head_done = (walk_list_len_i != '0) & walk_head_sent_i & ~walk_head_rdat_i &
       ~walk_head_err_i & (head_before | (head_equal & ~req_nak_q));
-  assign next_done = (walk_list_len_i > WqeListW'(1)) & walk_next_sent_i & ~walk_next_rdat_i &
-      ~walk_next_err_i & (next_before | (next_equal & ~req_nak_q));
+  assign next_done = next_live_q & next_sent_q & ~next_rdat_q & ~next_err_q &
+      (next_before | (next_equal & ~req_nak_q));
   assign head_fail = (walk_list_len_i != '0) & walk_head_started_i & ~head_done;
 
   assign rec_room = (rec_count == '0);
@@ -263,11 +272,23 @@ module cps_sch_walk
     if (state_q == WalkScan && hit && rec_room) begin
       if (head_done) begin
         step_q <= StepRetire;
-        last_q <= ~req_nak_q & ~next_done;
+        last_q <= ~req_nak_q;
       end else begin
         step_q <= StepFail;
         last_q <= 1'b1;
       end
+    end
+
+    if (state_q == WalkScan) begin
+      next_live_q     <= (walk_list_len_i > WqeListW'(1));
+      next_sent_q     <= walk_next_sent_i;
+      next_rdat_q     <= walk_next_rdat_i;
+      next_err_q      <= walk_next_err_i;
+      next_last_psn_q <= walk_next_last_psn_i;
+    end
+
+    if (state_q == WalkRead && step_q == StepRetire && next_done) begin
+      last_q <= 1'b0;
     end
 
     if (state_q == WalkData) begin
