@@ -20,6 +20,7 @@ module cps_ctx_chk
     input logic [LockClients-1:0][LineW-1:0] held_line,
     input logic [   CtxPorts-1:0]            ref_valid,
     input logic [   CtxPorts-1:0][LineW-1:0] ref_line,
+    input logic [   CtxPorts-1:0]            dirty_set,
 
     // Line state
     input logic [CTX_ENTRIES-1:0] line_valid,
@@ -116,6 +117,12 @@ module cps_ctx_chk
     assert property (!(line_valid[line] && line_filling[line]));
   end
 
+  // The dirty mark trails the bank write by a cycle, so the line must still be referenced
+  for (genvar port = 0; port < CtxPorts; port++) begin : g_dirty
+    dirty_mark_referenced :
+    assert property (dirty_set[port] |-> ref_valid[port]);
+  end
+
   for (genvar set = 0; set < QpSets; set++) begin : g_set
     logic [2:0] pinned_ways;
 
@@ -194,6 +201,7 @@ bind cps_ctx cps_ctx_chk #(
     .held_line(u_lock.held_line_q),
     .ref_valid(ref_valid),
     .ref_line(ref_line),
+    .dirty_set(dirty_set),
     .line_valid(line_valid),
     .line_filling(line_filling),
     .line_pinned(u_tags.pinned_q),

@@ -111,11 +111,15 @@ module cps_ctx_fill
   logic                  beat_second_q;
   logic                  beat_last_q;
   logic [ CookieAhBit:0] beat_cookie_q;
+  logic [     LineW-1:0] beat_line_q;
   logic [     DataW-1:0] beat_data_q;
   logic                  beat_ah;
   logic [  MshrIdxW-1:0] beat_mshr;
   logic                  beat_cq;
   logic                  fill_beat_done;
+  logic                  fill_done_q;
+  logic [     LineW-1:0] fill_done_line_q;
+  logic                  fill_done_dirty_q;
 
   always_comb begin
     for (int unsigned i = 0; i < MshrCount; i++) begin
@@ -289,6 +293,16 @@ module cps_ctx_fill
     end
   end
 
+  // The entry's line is looked up as the beat arrives, so the bank claim
+  // starts from a flop. It cannot change while the entry waits for beats.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_line_q <= '0;
+    end else if (dma_rd_rsp_valid_i && dma_rd_rsp_i.client == DmaClientCtx) begin
+      beat_line_q <= line_q[dma_rd_rsp_i.cookie[MshrIdxW-1:0]];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (dma_rd_rsp_valid_i && dma_rd_rsp_i.client == DmaClientCtx) begin
       beat_data_q <= dma_rd_rsp_i.data;
@@ -297,7 +311,7 @@ module cps_ctx_fill
 
   assign beat_ah = beat_cookie_q[CookieAhBit];
   assign beat_mshr = beat_cookie_q[MshrIdxW-1:0];
-  assign beat_cq = &line_q[beat_mshr][LineW-1-:2];
+  assign beat_cq = &beat_line_q[LineW-1-:2];
   assign fill_beat_done = beat_valid_q && !beat_ah && beat_last_q;
 
   assign ah_beat_valid_o = beat_valid_q && beat_ah;
@@ -319,7 +333,7 @@ module cps_ctx_fill
     end
   end
 
-  assign fill_line_o = line_q[beat_mshr];
+  assign fill_line_o = beat_line_q;
   assign fill_wdata_o[RamCommon] = beat_data_q[CtxBankW-1:0];
   assign fill_wdata_o[RamReq] = beat_data_q[2*CtxBankW-1:CtxBankW];
   assign fill_wdata_o[RamResp] = beat_data_q[CtxBankW-1:0];
@@ -360,11 +374,25 @@ module cps_ctx_fill
   end
 
   assign install_needs_o = install_active_q ? install_needs_q : '0;
-  assign install_line_o = line_q[install_idx_q];
+  assign install_line_o  = line_q[install_idx_q];
 
   // Line becomes valid
-  assign fill_done_o = fill_beat_done || install_done;
-  assign fill_done_line_o = fill_beat_done ? line_q[beat_mshr] : line_q[install_idx_q];
-  assign fill_done_dirty_o = !fill_beat_done;
+  // The report is registered to keep the bank grants out of the line state
+  // update. The line stays filling, and so protected, for that extra cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_done_q       <= 1'b0;
+      fill_done_line_q  <= '0;
+      fill_done_dirty_q <= 1'b0;
+    end else begin
+      fill_done_q       <= fill_beat_done || install_done;
+      fill_done_line_q  <= fill_beat_done ? beat_line_q : line_q[install_idx_q];
+      fill_done_dirty_q <= !fill_beat_done;
+    end
+  end
+
+  assign fill_done_o = fill_done_q;
+  assign fill_done_line_o = fill_done_line_q;
+  assign fill_done_dirty_o = fill_done_dirty_q;
 
 endmodule

@@ -73,7 +73,8 @@ module cps_ctx_port
     PsWbAlloc   = 4'd8,
     PsFlushWait = 4'd9,
     PsDrain     = 4'd10,
-    PsResp      = 4'd11
+    PsAccept    = 4'd11,
+    PsResp      = 4'd12
   } port_state_e;
 
   port_state_e                   state_q;
@@ -97,7 +98,10 @@ module cps_ctx_port
   ctx_rsp_status_e               status_d;
 
   logic                          start_capture;
+  logic                          dirty_set_d;
+  logic                          dirty_set_q;
   logic                          data_op_in;
+  logic                          unlock_only;
   logic                          data_op_q;
   logic                          ref_is_cq;
   logic            [CtxRams-1:0] ref_rams;
@@ -125,7 +129,7 @@ module cps_ctx_port
     write_d     = write_q;
     status_d    = status_q;
     rel_valid_o = 1'b0;
-    dirty_set_o = 1'b0;
+    dirty_set_d = 1'b0;
     drop_o      = 1'b0;
 
     case (state_q)
@@ -251,7 +255,7 @@ module cps_ctx_port
         needs_d = needs_left;
         if (needs_left == '0) begin
           if (write_q) begin
-            dirty_set_o = 1'b1;
+            dirty_set_d = 1'b1;
             rel_valid_o = holding_q;
             holding_d   = 1'b0;
             state_d     = PsResp;
@@ -285,6 +289,8 @@ module cps_ctx_port
         end
       end
 
+      PsAccept: state_d = PsResp;
+
       PsResp: begin
         ref_valid_d = holding_q;
         state_d     = PsIdle;
@@ -292,6 +298,11 @@ module cps_ctx_port
 
       default: state_d = PsIdle;
     endcase
+
+    // A request with data is taken a cycle before its response, from a state of its own
+    if (data_op_q && state_q != PsIdle && state_q != PsAccept && state_d == PsResp) begin
+      state_d = PsAccept;
+    end
   end
 
   // Port state
@@ -317,6 +328,18 @@ module cps_ctx_port
     end
   end
 
+  // The dirty mark lands a cycle after the write. The line is still
+  // referenced then, so it cannot be picked as a victim in between.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty_set_q <= 1'b0;
+    end else begin
+      dirty_set_q <= dirty_set_d;
+    end
+  end
+
+  assign dirty_set_o = dirty_set_q;
+
   // Request fields
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,31 +353,28 @@ module cps_ctx_port
     end
   end
 
-  // A request with data is taken when it leaves for the response
-  always_comb begin
-    if (state_q == PsIdle) begin
-      req_ready_o = !data_op_in || (state_d == PsResp);
-    end else begin
-      req_ready_o = data_op_q && (state_q != PsResp) && (state_d == PsResp);
-    end
-  end
+  // A request with data is taken once its banks are written, so ready never
+  // waits on the bank grants of the same cycle
+  assign unlock_only = (req_op_i == CtxOpWriteUnlock) && (unlock_rams == '0);
+  assign req_ready_o = ((state_q == PsIdle) && (!data_op_in || unlock_only)) ||
+      (state_q == PsAccept);
 
-  assign rsp_valid_o  = (state_q == PsResp);
+  assign rsp_valid_o = (state_q == PsResp);
   assign rsp_status_o = status_q;
-  assign rsp_line_o   = ref_line_q;
+  assign rsp_line_o = ref_line_q;
 
-  assign lkp_valid_o  = (state_q == PsLookup);
-  assign lkp_op_o     = op_q;
-  assign lkp_kind_o   = kind_q;
-  assign lkp_num_o    = num_q;
+  assign lkp_valid_o = (state_q == PsLookup);
+  assign lkp_op_o = op_q;
+  assign lkp_kind_o = kind_q;
+  assign lkp_num_o = num_q;
 
-  assign acq_valid_o  = (state_q == PsAcquire);
-  assign ref_valid_o  = ref_valid_q;
-  assign ref_line_o   = ref_line_q;
+  assign acq_valid_o = (state_q == PsAcquire);
+  assign ref_valid_o = ref_valid_q;
+  assign ref_line_o = ref_line_q;
 
-  assign ram_needs_o  = (state_q == PsAccess) ? needs_q : '0;
-  assign ram_write_o  = write_q;
+  assign ram_needs_o = (state_q == PsAccess) ? needs_q : '0;
+  assign ram_write_o = write_q;
 
-  assign wb_req_o     = (state_q == PsWbAlloc);
+  assign wb_req_o = (state_q == PsWbAlloc);
 
 endmodule
