@@ -106,8 +106,6 @@ module cps_rqc
   logic         [           2:0] desc_kind;
   logic         [           4:0] desc_code;
   logic                          desc_lock;
-  logic                          desc_seq_nak;
-  logic                          desc_rnr_nak;
   logic                          take_desc;
   logic                          take_cpl;
   logic                          prefer_cpl_q;
@@ -118,8 +116,6 @@ module cps_rqc
   ) == TransRc) & (rxp_rqc_desc_i.bth.opcode[4:0] == OpAcknowledge);
   assign desc_kind = rxp_rqc_desc_i.aeth.syndrome[7:5];
   assign desc_code = rxp_rqc_desc_i.aeth.syndrome[4:0];
-  assign desc_seq_nak = desc_is_ack & (desc_kind == AethNak) & (desc_code == NakPsnSeqError);
-  assign desc_rnr_nak = desc_is_ack & (desc_kind == AethRnrNak);
 
   // Remote error NAKs and their completion status
   always_comb begin
@@ -158,12 +154,9 @@ module cps_rqc
     end
   end
 
-  // Sequence-error and RNR NAKs are only counted for now
-  always_comb begin
-    rqc_cnt_inc_o = '0;
-    rqc_cnt_inc_o[CntSeqNaks] = take_desc & desc_seq_nak;
-    rqc_cnt_inc_o[CntRnrNaks] = take_desc & desc_rnr_nak;
-  end
+  // The NAK counters count NAKs that the responder sends, so a received
+  // sequence-error or RNR NAK counts nothing here
+  assign rqc_cnt_inc_o = '0;
 
   // ---------------------------------------------------------------------------
   // Context checks
