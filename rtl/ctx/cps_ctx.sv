@@ -54,6 +54,12 @@ module cps_ctx
     input  ctx_req_t cqe_ctx_req_i,
     output logic     ctx_cqe_rsp_valid_o,
     output ctx_rsp_t ctx_cqe_rsp_o,
+    // Responder's SRQ lock client, used while the responder holds a QP line
+    input  logic     rsp_ctx_srq_req_valid_i,
+    output logic     rsp_ctx_srq_req_ready_o,
+    input  ctx_req_t rsp_ctx_srq_req_i,
+    output logic     ctx_rsp_srq_rsp_valid_o,
+    output ctx_rsp_t ctx_rsp_srq_rsp_o,
 
     // Receive parser, peeks only
     input  logic     rxp_ctx_req_valid_i,
@@ -149,6 +155,7 @@ module cps_ctx
 
   assign port_req_valid = {
     rxp_ctx_req_valid_i,
+    rsp_ctx_srq_req_valid_i,
     cqe_ctx_req_valid_i,
     rqc_ctx_req_valid_i,
     rsp_ctx_req_valid_i,
@@ -156,12 +163,18 @@ module cps_ctx
     dbc_ctx_req_valid_i
   };
   assign port_req = {
-    rxp_ctx_req_i, cqe_ctx_req_i, rqc_ctx_req_i, rsp_ctx_req_i, sch_ctx_req_i, dbc_ctx_req_i
+    rxp_ctx_req_i,
+    rsp_ctx_srq_req_i,
+    cqe_ctx_req_i,
+    rqc_ctx_req_i,
+    rsp_ctx_req_i,
+    sch_ctx_req_i,
+    dbc_ctx_req_i
   };
 
-  assign {rxp_ctx_req_ready_o, cqe_ctx_req_ready_o, rqc_ctx_req_ready_o, rsp_ctx_req_ready_o,
+  assign {rxp_ctx_req_ready_o, rsp_ctx_srq_req_ready_o, cqe_ctx_req_ready_o, rqc_ctx_req_ready_o, rsp_ctx_req_ready_o,
           sch_ctx_req_ready_o, dbc_ctx_req_ready_o} = port_req_ready;
-  assign {ctx_rxp_rsp_valid_o, ctx_cqe_rsp_valid_o, ctx_rqc_rsp_valid_o, ctx_rsp_rsp_valid_o,
+  assign {ctx_rxp_rsp_valid_o, ctx_rsp_srq_rsp_valid_o, ctx_cqe_rsp_valid_o, ctx_rqc_rsp_valid_o, ctx_rsp_rsp_valid_o,
           ctx_sch_rsp_valid_o} = port_rsp_valid[CtxPorts-1:1];
   assign ctx_dbc_rsp_valid_o = port_rsp_valid[0] || ah_flush_rsp_q;
   assign ctx_dbc_rsp_o = ah_flush_rsp_q ? '{status: CtxRspOk, line: '0, rdata: '0} : port_rsp[0];
@@ -169,7 +182,8 @@ module cps_ctx
   assign ctx_rsp_rsp_o = port_rsp[2];
   assign ctx_rqc_rsp_o = port_rsp[3];
   assign ctx_cqe_rsp_o = port_rsp[4];
-  assign ctx_rxp_rsp_o = port_rsp[5];
+  assign ctx_rsp_srq_rsp_o = port_rsp[5];
+  assign ctx_rxp_rsp_o = port_rsp[PeekPort];
 
   // An address-handle flush never reaches the context lines
 

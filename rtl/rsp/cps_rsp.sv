@@ -31,6 +31,12 @@ module cps_rsp
     output ctx_req_t                        rsp_ctx_req_o,
     input  logic                            ctx_rsp_rsp_valid_i,
     input  ctx_rsp_t                        ctx_rsp_rsp_i,
+    // Context cache, SRQ lock client
+    output logic                            rsp_ctx_srq_req_valid_o,
+    input  logic                            rsp_ctx_srq_req_ready_i,
+    output ctx_req_t                        rsp_ctx_srq_req_o,
+    input  logic                            ctx_rsp_srq_rsp_valid_i,
+    input  ctx_rsp_t                        ctx_rsp_srq_rsp_i,
     // Address handle cache
     output logic                            rsp_ctx_ah_req_valid_o,
     input  logic                            rsp_ctx_ah_req_ready_i,
@@ -111,6 +117,7 @@ module cps_rsp
   logic                                ctl_req_ready;
   ctx_req_t                            ctl_req;
   logic                                ctl_rsp_valid;
+  ctx_rsp_t                            ctl_rsp;
   logic                                ctl_idle;
 
   // Later stages
@@ -178,7 +185,7 @@ module cps_rsp
       .ctl_ctx_req_ready_i(ctl_req_ready),
       .ctl_ctx_req_o      (ctl_req),
       .ctl_ctx_rsp_valid_i(ctl_rsp_valid),
-      .ctl_ctx_rsp_i      (ctx_rsp_rsp_i),
+      .ctl_ctx_rsp_i      (ctl_rsp),
       .ctl_idle_o         (ctl_idle),
       .srq_note_valid_o   (srq_note_valid),
       .srq_note_num_o     (srq_note_num),
@@ -204,8 +211,12 @@ module cps_rsp
   );
 
   // ---------------------------------------------------------------------------
-  // Context port: one request outstanding, owner recorded for the response
+  // Context ports: one request outstanding on each, owner recorded for the
+  // response. The SRQ lock goes through its own client because the QP line is
+  // still held then, and a client of the context cache holds one line at most.
   // ---------------------------------------------------------------------------
+  logic ctl_srq;
+  logic ctl_main_valid;
   logic pending_q;
   logic pending_peek_q;
   logic hold_q;
@@ -218,6 +229,8 @@ module cps_rsp
   ctx_req_t peek_req;
 
   assign peek_asks = peek_valid && ctl_idle;
+  assign ctl_srq = ctl_req.kind == CtxKindSrq;
+  assign ctl_main_valid = ctl_req_valid && !ctl_srq;
 
   always_comb begin
     grant_any  = 1'b0;
@@ -226,10 +239,10 @@ module cps_rsp
       if (hold_q) begin
         grant_any  = 1'b1;
         grant_peek = hold_peek_q;
-      end else if (peek_asks && (prefer_peek_q || !ctl_req_valid)) begin
+      end else if (peek_asks && (prefer_peek_q || !ctl_main_valid)) begin
         grant_any  = 1'b1;
         grant_peek = 1'b1;
-      end else if (ctl_req_valid) begin
+      end else if (ctl_main_valid) begin
         grant_any = 1'b1;
       end
     end
@@ -245,9 +258,13 @@ module cps_rsp
   assign rsp_ctx_req_valid_o = grant_any;
   assign rsp_ctx_req_o = grant_peek ? peek_req : ctl_req;
   assign ctx_fire = grant_any && rsp_ctx_req_ready_i;
-  assign ctl_req_ready = ctx_fire && !grant_peek;
+  assign rsp_ctx_srq_req_valid_o = ctl_req_valid && ctl_srq;
+  assign rsp_ctx_srq_req_o = ctl_req;
+  assign ctl_req_ready = (ctx_fire && !grant_peek) ||
+                         (rsp_ctx_srq_req_valid_o && rsp_ctx_srq_req_ready_i);
   assign peek_ready = ctx_fire && grant_peek;
-  assign ctl_rsp_valid = ctx_rsp_rsp_valid_i && !pending_peek_q;
+  assign ctl_rsp_valid = (ctx_rsp_rsp_valid_i && !pending_peek_q) || ctx_rsp_srq_rsp_valid_i;
+  assign ctl_rsp = ctx_rsp_srq_rsp_valid_i ? ctx_rsp_srq_rsp_i : ctx_rsp_rsp_i;
   assign peek_rsp_valid = ctx_rsp_rsp_valid_i && pending_peek_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -245,6 +245,13 @@ module cps_engine
   logic mtt_sch_rsp_ready;
   logic mtt_sch_rsp_valid;
 
+  // Responder SRQ lock channels
+  logic rsp_ctx_srq_req_valid;
+  logic rsp_ctx_srq_req_ready;
+  ctx_req_t rsp_ctx_srq_req;
+  logic ctx_rsp_srq_rsp_valid;
+  ctx_rsp_t ctx_rsp_srq_rsp;
+
   // Requester completion channels
   logic [NumCounters-1:0] rqc_cnt_inc;
   cqe_req_t rqc_cqe_req;
@@ -494,6 +501,11 @@ module cps_engine
       .cqe_ctx_req_i(cqe_ctx_req),
       .ctx_cqe_rsp_valid_o(ctx_cqe_rsp_valid),
       .ctx_cqe_rsp_o(ctx_cqe_rsp),
+      .rsp_ctx_srq_req_valid_i(rsp_ctx_srq_req_valid),
+      .rsp_ctx_srq_req_ready_o(rsp_ctx_srq_req_ready),
+      .rsp_ctx_srq_req_i(rsp_ctx_srq_req),
+      .ctx_rsp_srq_rsp_valid_o(ctx_rsp_srq_rsp_valid),
+      .ctx_rsp_srq_rsp_o(ctx_rsp_srq_rsp),
       .rxp_ctx_req_valid_i(rxp_ctx_req_valid),
       .rxp_ctx_req_ready_o(rxp_ctx_req_ready),
       .rxp_ctx_req_i(rxp_ctx_req),
@@ -718,6 +730,11 @@ module cps_engine
       .rsp_ctx_req_o(rsp_ctx_req),
       .ctx_rsp_rsp_valid_i(ctx_rsp_rsp_valid),
       .ctx_rsp_rsp_i(ctx_rsp_rsp),
+      .rsp_ctx_srq_req_valid_o(rsp_ctx_srq_req_valid),
+      .rsp_ctx_srq_req_ready_i(rsp_ctx_srq_req_ready),
+      .rsp_ctx_srq_req_o(rsp_ctx_srq_req),
+      .ctx_rsp_srq_rsp_valid_i(ctx_rsp_srq_rsp_valid),
+      .ctx_rsp_srq_rsp_i(ctx_rsp_srq_rsp),
       .rsp_ctx_ah_req_valid_o(rsp_ctx_ah_req_valid),
       .rsp_ctx_ah_req_ready_i(rsp_ctx_ah_req_ready),
       .rsp_ctx_ah_req_o(rsp_ctx_ah_req),
