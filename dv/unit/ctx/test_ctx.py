@@ -1,0 +1,607 @@
+"""Context cache unit test: random lock, write, peek, pin, create and flush traffic."""
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+
+from ctx_model import (  # noqa: E402
+    AH_REQ,
+    AH_RSP,
+    CFG,
+    CTX_REQ,
+    CTX_RSP,
+    DmaModel,
+    HostMemory,
+    pack,
+    qp_set,
+    unpack,
+)
+
+CTX_ENTRIES = int(os.environ.get("CPS_CTX_ENTRIES", "32"))
+LOCK_HIT_CYCLES = 6
+PEEK_HIT_CYCLES = 5
+SEED = int(os.environ.get("CPS_SEED", "7"))
+
+QPC_BASE = 0x1000_0000
+CQC_BASE = 0x2000_0000
+SRQC_BASE = 0x3000_0000
+AH_BASE = 0x4000_0000
+QP_LIMIT = 4000
+
+OP_LOCK, OP_WRITE_UNLOCK, OP_UNLOCK, OP_PEEK, OP_PIN, OP_UNPIN, OP_CREATE, OP_FLUSH = range(8)
+KIND_QP, KIND_CQ, KIND_SRQ, KIND_AH = range(4)
+ST_OK, ST_NOPIN, ST_BADNUM = range(3)
+
+PORTS = ["dbc", "sch", "rsp", "rqc", "cqe", "rxp"]
+BANK_MASK = (1 << 256) - 1
+AH_KEPT_MASK = (1 << 199) - 1
+
+
+def ctx_addr(kind, num):
+    if kind == KIND_QP:
+        return QPC_BASE + num * 128
+    if kind == KIND_CQ:
+        return CQC_BASE + num * 32
+    return SRQC_BASE + num * 32
+
+
+def ctx_len(kind):
+    return 96 if kind == KIND_QP else 32
+
+
+class Reference:
+    """Last value written to every context, with the history a peek may see."""
+
+    def __init__(self, mem):
+        self.mem = mem
+        self.value = {}
+        self.history = {}
+        self.writes = {}
+
+    def get(self, ctx):
+        if ctx not in self.value:
+            kind, num = ctx
+            raw = self.mem.read(ctx_addr(kind, num), ctx_len(kind))
+            self.value[ctx] = int.from_bytes(raw, "little")
+            banks = 3 if kind == KIND_QP else 1
+            self.history[ctx] = [[(0, self.bank(ctx, b))] for b in range(banks)]
+            self.writes[ctx] = 0
+        return self.value[ctx]
+
+    def bank(self, ctx, b):
+        return (self.value[ctx] >> (256 * b)) & BANK_MASK
+
+    def write(self, ctx, banks, data, now):
+        self.get(ctx)
+        value = self.value[ctx]
+        for b in range(len(self.history[ctx])):
+            if banks >> b & 1:
+                value &= ~(BANK_MASK << (256 * b))
+                value |= ((data >> (256 * b)) & BANK_MASK) << (256 * b)
+        self.value[ctx] = value
+        for b in range(len(self.history[ctx])):
+            if banks >> b & 1:
+                self.history[ctx][b].append((now, self.bank(ctx, b)))
+        self.writes[ctx] += 1
+
+    def allowed(self, ctx, b, start, end):
+        """Bank values held at some time in [start, end]."""
+        hist = self.history[ctx][b]
+        seen = set()
+        before = hist[0][1]
+        for t, v in hist:
+            if t <= start:
+                before = v
+            elif t <= end:
+                seen.add(v)
+        seen.add(before)
+        return seen
+
+
+class Port:
+    def __init__(self, index, name):
+        self.index = index
+        self.name = name
+        self.req = None  # request being presented
+        self.waiting = None  # request accepted, response due
+        self.accept_time = 0
+        self.held = None  # (ctx, line)
+        self.hold_until = 0
+        self.script = []  # queued requests for the final phase
+        self.done = 0
+
+
+class Bench:
+    def __init__(self, dut, rng):
+        self.dut = dut
+        self.rng = rng
+        self.now = 0
+        self.mem = HostMemory(seed=SEED)
+        self.ref = Reference(self.mem)
+        self.ports = [Port(i, n) for i, n in enumerate(PORTS)]
+        self.holders = {}  # ctx -> port index
+        self.line_holders = {}  # line -> port index
+        self.pinned = set()
+        self.set_count = CTX_ENTRIES // 4
+        self.errors = []
+        self.stats = {"lock": 0, "peek": 0, "pin": 0, "nopin": 0, "create": 0, "flush": 0,
+                      "badnum": 0, "ah": 0, "ah_flush": 0}
+        self.random_phase = True
+        self.touched = set()
+        self.dma = DmaModel(self.mem, rng, self.check_read, self.check_write)
+        # Number ranges: QPs alias onto few sets
+        qp_count = CTX_ENTRIES * 3  # four times the QP lines
+        self.qp_nums = list(range(qp_count))
+        hot_sets = {0, 1}
+        self.hot_qps = [n for n in range(2000) if qp_set(n, self.set_count) in hot_sets][:24]
+        self.pin_qps = self.hot_qps[:8] + [n for n in self.qp_nums if n % 7 == 3][:6]
+        self.no_flush_qps = set(self.pin_qps)
+        self.cq_nums = list(range(CTX_ENTRIES // 2))
+        self.ah_nums = list(range(40))
+        self.ah_history = {}
+        self.ah_pending = [None, None]
+
+    # -------------------------------------------------------------------------
+    def fail(self, msg):
+        self.errors.append(f"cycle {self.now}: {msg}")
+
+    def check_read(self, addr, length):
+        if QPC_BASE <= addr < CQC_BASE:
+            qpn = (addr - QPC_BASE) // 128
+            if qpn in self.pinned:
+                self.fail(f"fill read of pinned QP {qpn}: the line was evicted")
+            if length != 96 or addr % 128:
+                self.fail(f"bad QP fill read {addr:#x} len {length}")
+        elif addr >= AH_BASE:
+            if length != 32 or addr % 32:
+                self.fail(f"bad AH fill read {addr:#x} len {length}")
+        elif length != 32 or addr % 32:
+            self.fail(f"bad CQ/SRQ fill read {addr:#x} len {length}")
+
+    def check_write(self, addr, length, cookie):
+        if QPC_BASE <= addr < CQC_BASE:
+            qpn = (addr - QPC_BASE) // 128
+            if qpn in self.pinned:
+                self.fail(f"write-back of pinned QP {qpn}")
+            if length != 96:
+                self.fail(f"QP write-back of {length} bytes")
+        elif addr >= AH_BASE:
+            self.fail("write into the address-handle table")
+        elif length != 32:
+            self.fail(f"CQ/SRQ write-back of {length} bytes")
+
+    # -------------------------------------------------------------------------
+    def pick_qp(self):
+        if self.rng.random() < 0.5:
+            return self.rng.choice(self.hot_qps)
+        return self.rng.choice(self.qp_nums)
+
+    def pick_ctx(self, port):
+        r = self.rng.random()
+        if port.name == "cqe":
+            return (KIND_CQ, self.rng.choice(self.cq_nums))
+        if port.name in ("dbc", "rsp") and r < 0.3:
+            return (self.rng.choice([KIND_CQ, KIND_SRQ]), self.rng.choice(self.cq_nums))
+        return (KIND_QP, self.pick_qp())
+
+    def new_request(self, port):
+        rng = self.rng
+        if port.held is not None:
+            ctx, line = port.held
+            if rng.random() < 0.75:
+                banks = rng.randrange(1, 8) if ctx[0] == KIND_QP else 1
+                data = rng.getrandbits(768)
+                return dict(op=OP_WRITE_UNLOCK, kind=ctx[0], num=ctx[1], line=line,
+                            wr_banks=banks, wdata=data)
+            return dict(op=OP_UNLOCK, kind=ctx[0], num=ctx[1], line=line, wr_banks=0, wdata=0)
+        r = rng.random()
+        if port.name == "rxp" or (port.name == "rsp" and r < 0.1):
+            return dict(op=OP_PEEK, kind=KIND_QP, num=self.pick_qp(), line=0, wr_banks=0, wdata=0)
+        if r < 0.03:
+            return dict(op=OP_LOCK, kind=KIND_QP, num=QP_LIMIT + rng.randrange(100), line=0,
+                        wr_banks=0, wdata=0)
+        if port.name == "sch" and r < 0.35:
+            op = OP_PIN if rng.random() < 0.6 else OP_UNPIN
+            return dict(op=op, kind=KIND_QP, num=rng.choice(self.pin_qps), line=0, wr_banks=0,
+                        wdata=0)
+        if port.name == "dbc" and r < 0.15:
+            ctx = self.pick_ctx(port)
+            return dict(op=OP_CREATE, kind=ctx[0], num=ctx[1], line=0, wr_banks=7,
+                        wdata=rng.getrandbits(768 if ctx[0] == KIND_QP else 256))
+        if port.name == "dbc" and r < 0.30:
+            ctx = self.pick_ctx(port)
+            if ctx[0] == KIND_QP and ctx[1] in self.no_flush_qps:
+                ctx = (KIND_CQ, ctx[1] % len(self.cq_nums))
+            return dict(op=OP_FLUSH, kind=ctx[0], num=ctx[1], line=0, wr_banks=0, wdata=0)
+        if port.name == "dbc" and r < 0.34:
+            ahn = rng.choice(self.ah_nums)
+            new = rng.getrandbits(256)
+            addr = AH_BASE + ahn * 32
+            old = int.from_bytes(self.mem.read(addr, 32), "little")
+            self.mem.write(addr, new.to_bytes(32, "little"))
+            hist = self.ah_history.setdefault(ahn, [(0, old)])
+            hist.append((self.now, new))
+            return dict(op=OP_FLUSH, kind=KIND_AH, num=ahn, line=0, wr_banks=0, wdata=0)
+        ctx = self.pick_ctx(port)
+        return dict(op=OP_LOCK, kind=ctx[0], num=ctx[1], line=0, wr_banks=0, wdata=0)
+
+    # -------------------------------------------------------------------------
+    def on_accept(self, port, req):
+        """Request taken by the cache."""
+        port.waiting = req
+        port.accept_time = self.now
+        op = req["op"]
+        if op in (OP_WRITE_UNLOCK, OP_UNLOCK):
+            if port.held is None:
+                self.fail(f"{port.name} unlock while holding nothing")
+                return
+            ctx, line = port.held
+            if op == OP_WRITE_UNLOCK:
+                self.ref.write(ctx, req["wr_banks"], req["wdata"], self.now)
+            del self.holders[ctx]
+            del self.line_holders[line]
+            port.held = None
+        elif op == OP_CREATE:
+            ctx = (req["kind"], req["num"])
+            if req["num"] < QP_LIMIT or req["kind"] != KIND_QP:
+                self.ref.write(ctx, 7, req["wdata"], self.now)
+                self.touched.add(ctx)
+                self.stats["create"] += 1
+            if ctx in self.holders:
+                self.fail(f"create of {ctx} taken while port {self.holders[ctx]} holds it")
+        elif op == OP_FLUSH and req["kind"] != KIND_AH:
+            ctx = (req["kind"], req["num"])
+            self.ref.get(ctx)
+            req["writes_at_start"] = self.ref.writes[ctx]
+
+    def on_response(self, port, rsp):
+        req = port.waiting
+        port.waiting = None
+        port.done += 1
+        op = req["op"]
+        ctx = (req["kind"], req["num"])
+        if op in (OP_LOCK, OP_PEEK, OP_PIN, OP_UNPIN, OP_CREATE, OP_FLUSH) and \
+                req["kind"] == KIND_QP and req["num"] >= QP_LIMIT:
+            if rsp["status"] != ST_BADNUM:
+                self.fail(f"{port.name} op {op} on QP {req['num']} past the limit: status "
+                          f"{rsp['status']}")
+            self.stats["badnum"] += 1
+            return
+        if op == OP_LOCK:
+            self.stats["lock"] += 1
+            if rsp["status"] != ST_OK:
+                self.fail(f"{port.name} lock {ctx} status {rsp['status']}")
+                return
+            line = rsp["line"]
+            if ctx in self.holders:
+                self.fail(f"{port.name} got {ctx} held by {PORTS[self.holders[ctx]]}")
+            if line in self.line_holders:
+                self.fail(f"{port.name} got line {line} held by {PORTS[self.line_holders[line]]}")
+            expect = self.ref.get(ctx)
+            got = rsp["rdata"]
+            if got != expect:
+                self.fail(f"{port.name} lock {ctx} data mismatch: got {got:#x} expected {expect:#x}")
+            if kind_is_qp(ctx) and not line < CTX_ENTRIES * 3 // 4:
+                self.fail(f"QP line {line} outside the QP part")
+            if not kind_is_qp(ctx) and not line >= CTX_ENTRIES * 3 // 4:
+                self.fail(f"CQ/SRQ line {line} outside its part")
+            self.holders[ctx] = port.index
+            self.line_holders[line] = port.index
+            port.held = (ctx, line)
+            port.hold_until = self.now + self.rng.choice([0, 0, 1, 3, 8, 20])
+            self.touched.add(ctx)
+        elif op == OP_PEEK:
+            self.stats["peek"] += 1
+            if rsp["status"] != ST_OK:
+                self.fail(f"peek {ctx} status {rsp['status']}")
+                return
+            self.ref.get(ctx)
+            for b in range(3):
+                got = (rsp["rdata"] >> (256 * b)) & BANK_MASK
+                if got not in self.ref.allowed(ctx, b, port.accept_time, self.now):
+                    self.fail(f"peek {ctx} bank {b} returned a value it never held")
+            self.touched.add(ctx)
+        elif op == OP_PIN:
+            s = qp_set(req["num"], self.set_count)
+            others = [q for q in self.pinned if qp_set(q, self.set_count) == s and q != req["num"]]
+            expect_ok = req["num"] in self.pinned or len(others) < 2
+            if expect_ok and rsp["status"] == ST_OK:
+                self.pinned.add(req["num"])
+                self.stats["pin"] += 1
+                self.touched.add(ctx)
+            elif not expect_ok and rsp["status"] == ST_NOPIN:
+                self.stats["nopin"] += 1
+            else:
+                self.fail(f"pin {req['num']} (set {s}, pinned {sorted(others)}) status "
+                          f"{rsp['status']}")
+            # A pin takes no lock, so like a peek it may see a holder's write land
+            if rsp["status"] == ST_OK:
+                self.ref.get(ctx)
+                for b in range(3):
+                    got = (rsp["rdata"] >> (256 * b)) & BANK_MASK
+                    if got not in self.ref.allowed(ctx, b, port.accept_time, self.now):
+                        self.fail(f"pin {ctx} bank {b} returned a value it never held")
+        elif op == OP_UNPIN:
+            if rsp["status"] != ST_OK:
+                self.fail(f"unpin status {rsp['status']}")
+            self.pinned.discard(req["num"])
+        elif op == OP_FLUSH:
+            self.stats["flush"] += 1
+            if rsp["status"] != ST_OK:
+                self.fail(f"flush {ctx} status {rsp['status']}")
+            if req["kind"] == KIND_AH:
+                self.stats["ah_flush"] += 1
+                hist = self.ah_history[req["num"]]
+                hist.append((self.now, "flushed"))
+                return
+            if self.ref.writes[ctx] == req["writes_at_start"]:
+                host = int.from_bytes(self.mem.read(ctx_addr(*ctx), ctx_len(ctx[0])), "little")
+                if host != self.ref.get(ctx):
+                    self.fail(f"flush {ctx}: host memory does not hold the last value written")
+
+    # -------------------------------------------------------------------------
+    def drive_ports(self):
+        dut = self.dut
+        for port in self.ports:
+            if port.req is None and port.waiting is None and self.now >= port.hold_until:
+                if port.script:
+                    port.req = port.script.pop(0)
+                elif port.held is not None or self.random_phase:
+                    port.req = self.new_request(port)
+            valid_sig = getattr(dut, f"{port.name}_ctx_req_valid_i")
+            if port.req is not None:
+                valid_sig.value = 1
+                getattr(dut, f"{port.name}_ctx_req_i").value = pack(CTX_REQ, port.req)
+            else:
+                valid_sig.value = 0
+
+    def sample_ports(self):
+        dut = self.dut
+        for port in self.ports:
+            ready = int(getattr(dut, f"{port.name}_ctx_req_ready_o").value)
+            rsp_valid = int(getattr(dut, f"ctx_{port.name}_rsp_valid_o").value)
+            if rsp_valid:
+                if port.waiting is None:
+                    self.fail(f"{port.name} response without an outstanding request")
+                else:
+                    rsp = unpack(CTX_RSP, int(getattr(dut, f"ctx_{port.name}_rsp_o").value))
+                    self.on_response(port, rsp)
+            if port.req is not None and ready:
+                req = port.req
+                port.req = None
+                self.on_accept(port, req)
+
+    def drive_ah(self):
+        dut = self.dut
+        for i, name in enumerate(["sch", "rsp"]):
+            pend = self.ah_pending[i]
+            if pend is None and self.random_phase and self.rng.random() < 0.3:
+                pend = dict(ahn=self.rng.choice(self.ah_nums), accepted=False)
+                self.ah_pending[i] = pend
+            valid_sig = getattr(dut, f"{name}_ctx_ah_req_valid_i")
+            if pend is not None and not pend["accepted"]:
+                valid_sig.value = 1
+                getattr(dut, f"{name}_ctx_ah_req_i").value = pack(AH_REQ, {"ahn": pend["ahn"]})
+            else:
+                valid_sig.value = 0
+
+    def sample_ah(self):
+        dut = self.dut
+        for i, name in enumerate(["sch", "rsp"]):
+            pend = self.ah_pending[i]
+            if int(getattr(dut, f"ctx_{name}_ah_rsp_valid_o").value):
+                rsp = unpack(AH_RSP, int(getattr(dut, f"ctx_{name}_ah_rsp_o").value))
+                if pend is None or not pend["accepted"]:
+                    self.fail(f"{name} AH response without a request")
+                else:
+                    self.check_ah(pend, rsp)
+                    self.ah_pending[i] = pend = None
+            if pend is not None and not pend["accepted"] and int(
+                    getattr(dut, f"{name}_ctx_ah_req_ready_o").value):
+                pend["accepted"] = True
+                pend["time"] = self.now
+
+    def check_ah(self, pend, rsp):
+        self.stats["ah"] += 1
+        ahn = pend["ahn"]
+        if rsp["bad"]:
+            self.fail(f"AH {ahn} answered bad")
+        got = rsp["ah"]
+        if got >> 199:
+            self.fail(f"AH {ahn} reserved bits not zero")
+        hist = self.ah_history.get(ahn)
+        current = int.from_bytes(self.mem.read(AH_BASE + ahn * 32, 32), "little")
+        allowed = {current & AH_KEPT_MASK}
+        if hist:
+            # Values written but not yet flushed when the request was taken may still show
+            last_flush = max((t for t, v in hist if v == "flushed" and t <= pend["time"]),
+                             default=-1)
+            values = [v for t, v in hist if v != "flushed"]
+            times = [t for t, v in hist if v != "flushed"]
+            for k, v in enumerate(values):
+                superseded = times[k + 1] if k + 1 < len(times) else None
+                if superseded is None or superseded > last_flush:
+                    allowed.add(v & AH_KEPT_MASK)
+        if got not in allowed:
+            self.fail(f"AH {ahn} returned {got:#x}, not a value it held since its last flush")
+
+    # -------------------------------------------------------------------------
+    async def step(self):
+        # Drive after the falling edge, then sample what the next rising edge will take
+        await FallingEdge(self.dut.clk)
+        self.now += 1
+        self.drive_ports()
+        self.drive_ah()
+        self.dma.drive(self.dut, self.now)
+        await ReadOnly()
+        self.sample_ports()
+        self.sample_ah()
+        self.dma.sample(self.dut, self.now)
+        if self.dma.errors:
+            self.errors += self.dma.errors
+            self.dma.errors = []
+
+    def report(self):
+        lines = [f"stats {self.stats} reads {self.dma.reads} writes {self.dma.writes}"]
+        for p in self.ports:
+            lines.append(f"{p.name}: req {p.req and {k: v for k, v in p.req.items() if k != 'wdata'}} "
+                         f"waiting {p.waiting and {k: v for k, v in p.waiting.items() if k != 'wdata'}} acc {p.accept_time} held {p.held} done {p.done}")
+        return "\n".join(lines)
+
+    def idle(self):
+        return all(p.req is None and p.waiting is None and p.held is None and not p.script
+                   for p in self.ports) and all(a is None for a in self.ah_pending)
+
+
+def kind_is_qp(ctx):
+    return ctx[0] == KIND_QP
+
+
+async def reset(dut):
+    dut.rst_n.value = 0
+    for name in PORTS:
+        getattr(dut, f"{name}_ctx_req_valid_i").value = 0
+        getattr(dut, f"{name}_ctx_req_i").value = 0
+    for name in ["sch", "rsp"]:
+        getattr(dut, f"{name}_ctx_ah_req_valid_i").value = 0
+        getattr(dut, f"{name}_ctx_ah_req_i").value = 0
+    dut.ctx_dma_rd_req_ready_i.value = 0
+    dut.dma_rd_rsp_valid_i.value = 0
+    dut.dma_rd_rsp_i.value = 0
+    dut.ctx_dma_wr_req_ready_i.value = 0
+    dut.ctx_dma_wr_beat_ready_i.value = 0
+    dut.dma_ctx_wr_done_i.value = 0
+    dut.dma_ctx_wr_done_cookie_i.value = 0
+    dut.dbc_cfg_i.value = pack(CFG, dict(qp_limit=QP_LIMIT, qpc_base=QPC_BASE, cqc_base=CQC_BASE,
+                                         srqc_base=SRQC_BASE, ah_base=AH_BASE, enable=1))
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+        for name in PORTS:
+            if int(getattr(dut, f"{name}_ctx_req_ready_o").value):
+                raise AssertionError(f"{name} ready high in reset")
+    dut.rst_n.value = 1
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random traffic from all six ports against a Python host memory."""
+    rng = random.Random(SEED)
+    cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+    await reset(dut)
+    bench = Bench(dut, rng)
+
+    random_cycles = 30000
+    watchdog = 60000
+    while bench.now < random_cycles:
+        await bench.step()
+        assert not bench.errors, "\n".join(bench.errors[:10])
+
+    # Drain, unpin everything, then flush every context touched
+    bench.random_phase = False
+    while not bench.idle():
+        await bench.step()
+        assert bench.now < watchdog, "watchdog: ports did not drain\n" + bench.report()
+        assert not bench.errors, "\n".join(bench.errors[:10])
+    sch = bench.ports[1]
+    for q in sorted(bench.pinned):
+        sch.script.append(dict(op=OP_UNPIN, kind=KIND_QP, num=q, line=0, wr_banks=0, wdata=0))
+    while not bench.idle():
+        await bench.step()
+        assert bench.now < watchdog, "watchdog: unpin did not finish"
+    assert not bench.pinned
+    dbc = bench.ports[0]
+    for ctx in sorted(bench.touched):
+        dbc.script.append(dict(op=OP_FLUSH, kind=ctx[0], num=ctx[1], line=0, wr_banks=0, wdata=0))
+    while not bench.idle() or bench.dma.busy():
+        await bench.step()
+        assert bench.now < watchdog + 20000, "watchdog: final flush did not finish"
+        assert not bench.errors, "\n".join(bench.errors[:10])
+
+    mismatches = []
+    for ctx in sorted(bench.touched):
+        host = int.from_bytes(bench.mem.read(ctx_addr(*ctx), ctx_len(ctx[0])), "little")
+        if host != bench.ref.get(ctx):
+            mismatches.append(ctx)
+    assert not mismatches, f"host memory differs after the final flush for {mismatches[:8]}"
+
+    s = bench.stats
+    dut._log.info(f"stats {s}, fills {bench.dma.reads}, write-backs {bench.dma.writes}, "
+                  f"contexts {len(bench.touched)}")
+    # The run must have exercised what it claims to check
+    assert s["lock"] > 1000 and s["peek"] > 300
+    assert s["pin"] > 20 and s["nopin"] > 5
+    assert s["create"] > 20 and s["flush"] > 50 and s["badnum"] > 10 and s["ah"] > 100
+    assert bench.dma.writes > 200, "too few dirty victims reached host memory"
+    assert bench.dma.max_outstanding_reads >= 4, "fills never overlapped"
+
+
+# Cycle watchdog of 10,000 cycles
+@cocotb.test(timeout_time=30, timeout_unit="us")
+async def hit_latency(dut):
+    """Cycles from request acceptance to response for a lock and a peek that hit."""
+    rng = random.Random(SEED)
+    cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+    await reset(dut)
+    bench = Bench(dut, rng)
+    bench.random_phase = False
+    lat = {}
+    lock = dict(op=OP_LOCK, kind=KIND_QP, num=5, line=0, wr_banks=0, wdata=0)
+    sch = bench.ports[1]
+    rxp = bench.ports[5]
+    for phase in ("miss", "hit"):
+        sch.script.append(dict(lock))
+        while sch.waiting is None:
+            await bench.step()
+        start = bench.now
+        while sch.waiting is not None:
+            await bench.step()
+        lat[f"lock {phase}"] = bench.now - start
+        while not bench.idle():
+            await bench.step()
+    # A hit is served while another port's miss waits for host memory
+    rqc = bench.ports[3]
+    rqc.script.append(dict(lock, num=77))
+    sch.script.append(dict(lock))
+    while sch.waiting is None or rqc.waiting is None:
+        await bench.step()
+    start = bench.now
+    while sch.waiting is not None:
+        await bench.step()
+    lat["lock hit beside a miss"] = bench.now - start
+    assert rqc.waiting is not None, "the miss finished before the hit"
+    while not bench.idle():
+        await bench.step()
+    rxp.script.append(dict(op=OP_PEEK, kind=KIND_QP, num=5, line=0, wr_banks=0, wdata=0))
+    while rxp.waiting is None:
+        await bench.step()
+    start = bench.now
+    while rxp.waiting is not None:
+        await bench.step()
+    lat["peek hit"] = bench.now - start
+    assert not bench.errors, "\n".join(bench.errors)
+    dut._log.info(f"latency in cycles from acceptance to response: {lat}")
+    assert lat["lock hit"] == LOCK_HIT_CYCLES and lat["peek hit"] == PEEK_HIT_CYCLES
+    assert lat["lock hit beside a miss"] <= LOCK_HIT_CYCLES + 2
+    assert lat["lock miss"] > lat["lock hit"]
+
+
+def test_ctx():
+    os.environ.setdefault("CPS_CTX_ENTRIES", str(CTX_ENTRIES))
+    from runner import RTL, read_filelist, run
+
+    run(
+        toplevel="cps_ctx",
+        sources=read_filelist("ctx/ctx.f") + [RTL / "chk" / "cps_ctx_chk.sv"],
+        test_module="test_ctx",
+        test_dir=Path(__file__).resolve().parent,
+        parameters={"CTX_ENTRIES": CTX_ENTRIES},
+        build_name=f"cps_ctx_{CTX_ENTRIES}",
+    )

@@ -1,0 +1,1243 @@
+"""Doorbell and command unit: registers, doorbells, commands, counters, deferred ring, errors."""
+
+import random
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+
+REPO = Path(__file__).resolve().parents[3]
+if str(REPO) not in sys.path:
+    sys.path.insert(0, str(REPO))
+
+from dv.model.pkgdefs import PKG_DEFS as P  # noqa: E402
+
+MAX_QPS = 64
+CLK_NS = 4
+RING_BASE = 0x0004_0000
+PARAM_BASE = 0x0010_0000
+
+OKAY = 0
+SLVERR = 2
+
+QPC = P.struct("qpc_t")
+COMMON = P.struct("qpc_common_t")
+CQC = P.struct("cqc_t")
+SRQC = P.struct("srqc_t")
+CTX_REQ = P.struct("ctx_req_t")
+CTX_RSP = P.struct("ctx_rsp_t")
+RD_REQ = P.struct("dma_rd_req_t")
+RD_RSP = P.struct("dma_rd_rsp_t")
+WR_REQ = P.struct("dma_wr_req_t")
+WR_BEAT = P.struct("dma_wr_beat_t")
+NOTE = P.struct("sq_note_t")
+EPOCH = P.struct("epoch_note_t")
+ERR = P.struct("qp_err_req_t")
+INV_REQ = P.struct("mtt_inv_req_t")
+MODIFY = P.struct("modify_qp_param_t")
+CFG = P.struct("cfg_t")
+
+RESET, INIT, RTR, RTS, SQD, SQE, ERROR = range(7)
+STATE_NAMES = ["RESET", "INIT", "RTR", "RTS", "SQD", "SQE", "ERR"]
+RC, UC, UD = 0, 1, 2
+KIND_QP, KIND_CQ, KIND_SRQ, KIND_AH = 0, 1, 2, 3
+OP_LOCK, OP_WRITE_UNLOCK, OP_UNLOCK, OP_CREATE, OP_FLUSH = 0, 1, 2, 6, 7
+
+# ModifyQp mask bits as the register description gives them
+MOD = {
+    "state": 0, "svc": 1, "mtu": 2, "pkey_index": 3, "remote_qpn": 4, "ahn": 5, "pd": 6,
+    "rq_ring": 7, "rq_index": 8, "cqs": 9, "sig_all": 10, "min_rnr_timer": 11, "sq_ring": 12,
+    "sq_index": 13, "sq_psn": 14, "max_rd_atomic": 15, "retry": 16, "rnr_retry": 17,
+    "timeout": 18, "rq_psn": 19, "msn": 20, "qkey": 21,
+}
+MOD_FIELDS = {
+    "svc": [("common__svc", "common__svc")],
+    "mtu": [("common__mtu", "common__mtu")],
+    "pkey_index": [("common__pkey_index", "common__pkey_index")],
+    "remote_qpn": [("common__remote_qpn", "common__remote_qpn")],
+    "ahn": [("common__ahn", "common__ahn")],
+    "pd": [("common__pd", "common__pd")],
+    "rq_ring": [(f"common__{f}", f"common__{f}") for f in ("rq_base", "rq_log_size", "use_srq", "srqn")],
+    "rq_index": [("common__rq_pi", "common__rq_pi"), ("common__rq_ci", "common__rq_ci")],
+    "cqs": [("common__recv_cqn", "common__recv_cqn"), ("common__send_cqn", "common__send_cqn")],
+    "sig_all": [("common__sig_all", "common__sig_all")],
+    "min_rnr_timer": [("common__min_rnr_timer", "common__min_rnr_timer")],
+    "sq_ring": [("req__sq_base", "req__sq_base"), ("req__sq_log_size", "req__sq_log_size")],
+    "sq_index": [(f"req__{f}", f"req__{f}") for f in ("sq_pi", "sq_ci", "send_idx", "send_offset")],
+    "sq_psn": [("req__next_psn", "req__next_psn"), ("req__una_psn", "req__next_psn")],
+    "max_rd_atomic": [("req__max_rd_atomic", "req__max_rd_atomic")],
+    "retry": [("req__retry_init", "req__retry_init"), ("req__retry_left", "req__retry_init")],
+    "rnr_retry": [("req__rnr_retry_init", "req__rnr_retry_init"),
+                  ("req__rnr_retry_left", "req__rnr_retry_init")],
+    "timeout": [("req__timeout", "req__timeout")],
+    "rq_psn": [("resp__epsn", "resp__epsn")],
+    "msn": [("resp__msn", "resp__msn")],
+    "qkey": [("resp__qkey", "resp__qkey")],
+}
+
+LEGAL = {(RESET, INIT), (INIT, INIT), (INIT, RTR), (RTR, RTS), (RTS, RTS), (RTS, SQD),
+         (SQD, RTS), (SQD, SQD), (SQE, RTS)}
+LEGAL |= {(s, ERROR) for s in range(7)} | {(s, RESET) for s in range(7)}
+
+BASES = ["QpcBase", "CqcBase", "SrqcBase", "AhBase", "KeyBase", "RespRingBase", "DeferSendBase",
+         "DeferReadBase", "EqBase"]
+REG = {name: P.consts[name] for name in P.consts if name.startswith("Reg")}
+
+
+# ---------------------------------------------------------------------------
+# Field access on packed words
+# ---------------------------------------------------------------------------
+def _locate(struct, path):
+    pos = 0
+    width = struct.width
+    for part in path.split("__"):
+        offset, width, sub = struct.fields[part]
+        pos += offset
+        struct = sub
+    return pos, width
+
+
+def fget(struct, word, path):
+    pos, width = _locate(struct, path)
+    return (word >> pos) & ((1 << width) - 1)
+
+
+def fset(struct, word, path, value):
+    pos, width = _locate(struct, path)
+    mask = ((1 << width) - 1) << pos
+    return (word & ~mask) | ((value << pos) & mask)
+
+
+def random_qpc(rng, state, svc=RC):
+    word = rng.getrandbits(QPC.width)
+    word = fset(QPC, word, "common__state", state)
+    word = fset(QPC, word, "common__svc", svc)
+    word = fset(QPC, word, "common__mtu", rng.randint(1, 5))
+    word = fset(QPC, word, "common__in_defer_ring", 0)
+    return word
+
+
+# ---------------------------------------------------------------------------
+# Port models
+# ---------------------------------------------------------------------------
+class SuffixEntity:
+    """Presents the unit's `_i`/`_o` ports under the names cocotbext-axi looks for."""
+
+    def __init__(self, dut, prefix):
+        self._log = dut._log
+        self._name = dut._name
+        self._handles = {}
+        for name in ("awvalid", "awaddr", "awprot", "wvalid", "wdata", "wstrb", "bready",
+                     "arvalid", "araddr", "arprot", "rready"):
+            self._handles[f"{prefix}_{name}"] = getattr(dut, f"{prefix}_{name}_i")
+        for name in ("awready", "wready", "bvalid", "bresp", "arready", "rvalid", "rdata", "rresp"):
+            self._handles[f"{prefix}_{name}"] = getattr(dut, f"{prefix}_{name}_o")
+
+    def __dir__(self):
+        return list(self._handles)
+
+    def __getattr__(self, name):
+        try:
+            return self.__dict__["_handles"][name]
+        except KeyError:
+            raise AttributeError(name) from None
+
+
+class Env:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.errors = []
+        self.cycle = 0
+        # context cache
+        self.ctx = {}
+        self.ctx_log = []
+        self.ctx_held = None
+        self.ctx_stall = False
+        self.ctx_bad_nums = set()
+        # host memory
+        self.mem = {}
+        self.rd_log = []
+        self.wr_log = []
+        self.foreign_beats = True
+        # scheduler
+        self.notes = []
+        self.epoch_notes = []
+        self.note_ready_rate = 0.7
+        self.defer_queue = []
+        self.room = 0
+        # translation
+        self.inv_log = []
+        self.valid_keys = set()
+        # error requests, one queue per port
+        self.err_queues = {name: [] for name in ("sch", "rsp", "rqc", "cqe")}
+        self.cnt_pulses = []
+        self.cnt_log = []
+
+    # -- host memory --------------------------------------------------------
+    def mem_write(self, addr, data):
+        for i, byte in enumerate(data):
+            self.mem[addr + i] = byte
+
+    def mem_read(self, addr, length):
+        return bytes(self.mem.get(addr + i, 0) for i in range(length))
+
+    def line(self, line_addr):
+        return int.from_bytes(self.mem_read(line_addr, 64), "little")
+
+    def note_error(self, text):
+        self.dut._log.error(text)
+        self.errors.append(text)
+
+    def line_of(self, kind, num):
+        return (num * 7 + kind * 3) % 192
+
+    # -- context port 0 ----------------------------------------------------
+    def ctx_apply(self, req):
+        op, kind, num = req["op"], req["kind"], req["num"]
+        self.ctx_log.append((op, kind, num, req["wr_banks"]))
+        status, line, rdata = 0, 0, 0
+        if op == OP_LOCK:
+            if self.ctx_held is not None:
+                self.note_error(f"lock while holding {self.ctx_held}")
+            if (kind == KIND_QP and num >= MAX_QPS) or (kind, num) in self.ctx_bad_nums:
+                status = 2
+            else:
+                line = self.line_of(kind, num)
+                rdata = self.ctx.get((kind, num), 0)
+                self.ctx_held = (kind, num, line)
+        elif op in (OP_WRITE_UNLOCK, OP_UNLOCK):
+            if self.ctx_held != (kind, num, req["line"]):
+                self.note_error(f"release of {(kind, num, req['line'])} holding {self.ctx_held}")
+            if op == OP_WRITE_UNLOCK:
+                old = self.ctx.get((kind, num), 0)
+                new = old
+                for bank in range(3):
+                    if req["wr_banks"] >> bank & 1:
+                        mask = ((1 << 256) - 1) << (256 * bank)
+                        new = (new & ~mask) | (req["wdata"] & mask)
+                self.ctx[(kind, num)] = new
+            self.ctx_held = None
+        elif op == OP_CREATE:
+            if self.ctx_held is not None:
+                self.note_error("create while holding a line")
+            if kind == KIND_QP and num >= MAX_QPS:
+                status = 2
+            else:
+                width = 768 if kind == KIND_QP else 256
+                self.ctx[(kind, num)] = req["wdata"] & ((1 << width) - 1)
+        elif op == OP_FLUSH:
+            if self.ctx_held is not None:
+                self.note_error("flush while holding a line")
+        else:
+            self.note_error(f"unexpected context op {op}")
+        return CTX_RSP.pack(status=status, line=line, rdata=rdata)
+
+    async def ctx_port(self):
+        dut = self.dut
+        pending = None
+        while True:
+            await FallingEdge(dut.clk)
+            dut.ctx_dbc_rsp_valid_i.value = 0
+            if pending is not None and self.cycle >= pending[1] and not self.ctx_stall:
+                dut.ctx_dbc_rsp_valid_i.value = 1
+                dut.ctx_dbc_rsp_i.value = pending[0]
+                pending = None
+            ready = pending is None and self.rng.random() < 0.6
+            dut.dbc_ctx_req_ready_i.value = int(ready)
+            await ReadOnly()
+            if ready and dut.dbc_ctx_req_valid_o.value:
+                req = CTX_REQ.unpack(int(dut.dbc_ctx_req_o.value))
+                pending = (self.ctx_apply(req), self.cycle + self.rng.randint(1, 4))
+
+    # -- DMA ---------------------------------------------------------------
+    async def dma_port(self):
+        dut = self.dut
+        beats = []
+        wr_req = None
+        done_at = []
+        while True:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            dut.dma_rd_rsp_valid_i.value = 0
+            dut.dma_dbc_wr_done_i.value = 0
+            if beats and beats[0][0] <= self.cycle:
+                dut.dma_rd_rsp_valid_i.value = 1
+                dut.dma_rd_rsp_i.value = beats.pop(0)[1]
+            elif self.foreign_beats and self.rng.random() < 0.2:
+                dut.dma_rd_rsp_valid_i.value = 1
+                dut.dma_rd_rsp_i.value = RD_RSP.pack(client=P.DmaClientWqe, beat=0, last=1,
+                                                     data=self.rng.getrandbits(512))
+            if done_at and done_at[0] <= self.cycle:
+                done_at.pop(0)
+                dut.dma_dbc_wr_done_i.value = 1
+            rd_ready = self.rng.random() < 0.7
+            wr_ready = self.rng.random() < 0.7
+            beat_ready = self.rng.random() < 0.7
+            dut.dbc_dma_rd_req_ready_i.value = int(rd_ready)
+            dut.dbc_dma_wr_req_ready_i.value = int(wr_ready and wr_req is None)
+            dut.dbc_dma_wr_beat_ready_i.value = int(beat_ready and wr_req is not None)
+            await ReadOnly()
+            if rd_ready and dut.dbc_dma_rd_req_valid_o.value:
+                req = RD_REQ.unpack(int(dut.dbc_dma_rd_req_o.value))
+                self.rd_log.append(req)
+                first = req["addr"] // 64
+                last = (req["addr"] + req["len"] - 1) // 64
+                at = self.cycle + self.rng.randint(3, 10)
+                for i, line_index in enumerate(range(first, last + 1)):
+                    beats.append((at + i * self.rng.randint(1, 3), RD_RSP.pack(
+                        client=P.DmaClientCmd, cookie=req["cookie"], beat=i,
+                        last=int(line_index == last), data=self.line(line_index * 64))))
+            if beat_ready and wr_req is not None and dut.dbc_dma_wr_beat_valid_o.value:
+                beat = WR_BEAT.unpack(int(dut.dbc_dma_wr_beat_o.value))
+                data = beat["data"].to_bytes(64, "little")
+                off = wr_req["src_off"]
+                self.mem_write(wr_req["addr"], data[off:off + wr_req["len"]])
+                self.wr_log.append((wr_req, beat))
+                if not beat["last"]:
+                    self.note_error("ring write beat without last")
+                done_at.append(self.cycle + self.rng.randint(2, 8))
+                wr_req = None
+            elif wr_ready and wr_req is None and dut.dbc_dma_wr_req_valid_o.value:
+                wr_req = WR_REQ.unpack(int(dut.dbc_dma_wr_req_o.value))
+
+    # -- scheduler, translation, error and counter ports ---------------------
+    async def sch_port(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            note_ready = self.rng.random() < self.note_ready_rate
+            dut.dbc_sch_note_ready_i.value = int(note_ready)
+            dut.sch_dbc_room_i.value = self.room
+            defer_valid = bool(self.defer_queue)
+            dut.sch_dbc_defer_valid_i.value = int(defer_valid)
+            if defer_valid:
+                dut.sch_dbc_defer_i.value = self.defer_queue[0]
+            await ReadOnly()
+            if note_ready and dut.dbc_sch_note_valid_o.value:
+                self.notes.append(NOTE.unpack(int(dut.dbc_sch_note_o.value)))
+            if dut.dbc_epoch_note_valid_o.value:
+                self.epoch_notes.append(EPOCH.unpack(int(dut.dbc_epoch_note_o.value)))
+            if defer_valid and dut.sch_dbc_defer_ready_o.value:
+                self.defer_queue.pop(0)
+
+    async def mtt_port(self):
+        dut = self.dut
+        answer_at = None
+        while True:
+            await FallingEdge(dut.clk)
+            dut.mtt_dbc_inv_rsp_valid_i.value = 0
+            if answer_at is not None and self.cycle >= answer_at[0]:
+                dut.mtt_dbc_inv_rsp_valid_i.value = 1
+                dut.mtt_dbc_inv_rsp_i.value = answer_at[1]
+                answer_at = None
+            ready = answer_at is None and self.rng.random() < 0.5
+            dut.dbc_mtt_inv_req_ready_i.value = int(ready)
+            await ReadOnly()
+            if ready and dut.dbc_mtt_inv_req_valid_o.value:
+                req = INV_REQ.unpack(int(dut.dbc_mtt_inv_req_o.value))
+                self.inv_log.append(req)
+                answer_at = (self.cycle + self.rng.randint(5, 20), int(req["key"] in self.valid_keys))
+
+    async def err_ports(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            driven = {}
+            for name, queue in self.err_queues.items():
+                valid = bool(queue)
+                getattr(dut, f"{name}_dbc_err_valid_i").value = int(valid)
+                if valid:
+                    getattr(dut, f"{name}_dbc_err_i").value = queue[0]
+                driven[name] = valid
+            pulses = self.cnt_pulses.pop(0) if self.cnt_pulses else {}
+            for unit in ("rxp", "txb", "rsp", "rqc", "cqe", "sch"):
+                getattr(dut, f"{unit}_cnt_inc_i").value = pulses.get(unit, 0)
+            await ReadOnly()
+            clear = int(dut.u_cnt.clear_valid_i.value)
+            self.cnt_log.append((pulses, int(dut.u_cnt.clear_index_i.value) if clear else None))
+            for name, valid in driven.items():
+                if valid and getattr(dut, f"{name}_dbc_err_ready_o").value:
+                    self.err_queues[name].pop(0)
+
+
+async def watchdog(dut, cycles):
+    await ClockCycles(dut.clk, cycles)
+    raise AssertionError(f"watchdog: test still running after {cycles} cycles")
+
+
+def tie_inputs(dut):
+    for name in ("s_axil_awvalid_i", "s_axil_wvalid_i", "s_axil_bready_i", "s_axil_arvalid_i",
+                 "s_axil_rready_i", "s_axil_awaddr_i", "s_axil_awprot_i", "s_axil_wdata_i",
+                 "s_axil_wstrb_i", "s_axil_araddr_i", "s_axil_arprot_i",
+                 "dbc_ctx_req_ready_i", "ctx_dbc_rsp_valid_i", "ctx_dbc_rsp_i",
+                 "dbc_dma_rd_req_ready_i", "dma_rd_rsp_valid_i", "dma_rd_rsp_i",
+                 "dbc_dma_wr_req_ready_i", "dbc_dma_wr_beat_ready_i", "dma_dbc_wr_done_i",
+                 "dma_dbc_wr_done_cookie_i", "dbc_sch_note_ready_i", "sch_dbc_defer_valid_i",
+                 "sch_dbc_defer_i", "sch_dbc_room_i", "dbc_mtt_inv_req_ready_i",
+                 "mtt_dbc_inv_rsp_valid_i", "mtt_dbc_inv_rsp_i",
+                 "rxp_cnt_inc_i", "txb_cnt_inc_i", "rsp_cnt_inc_i", "rqc_cnt_inc_i",
+                 "cqe_cnt_inc_i", "sch_cnt_inc_i"):
+        getattr(dut, name).value = 0
+    for port in ("sch", "rsp", "rqc", "cqe"):
+        getattr(dut, f"{port}_dbc_err_valid_i").value = 0
+        getattr(dut, f"{port}_dbc_err_i").value = 0
+
+
+async def start(dut, seed, cycles=20000, models=True):
+    """Clock, reset and the port models; returns the environment and an AXI4-Lite master."""
+    from cocotbext.axi import AxiLiteBus, AxiLiteMaster
+
+    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+    cocotb.start_soon(watchdog(dut, cycles))
+    tie_inputs(dut)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 5)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    env = Env(dut, seed)
+    axil = None
+    if models:
+        axil = AxiLiteMaster(AxiLiteBus.from_prefix(SuffixEntity(dut, "s_axil"), "s_axil"),
+                             dut.clk, dut.rst_n, reset_active_level=False)
+        for model in (env.ctx_port, env.dma_port, env.sch_port, env.mtt_port, env.err_ports):
+            cocotb.start_soon(model())
+    return env, axil
+
+
+async def wr32(axil, addr, value, strb_bytes=None):
+    data = value.to_bytes(4, "little")
+    if strb_bytes is None:
+        resp = await axil.write(addr, data)
+        return int(resp.resp)
+    # a partial write: only the listed byte lanes
+    resp_all = OKAY
+    for lane in strb_bytes:
+        resp = await axil.write(addr + lane, data[lane:lane + 1])
+        resp_all |= int(resp.resp)
+    return resp_all
+
+
+async def rd32(axil, addr):
+    resp = await axil.read(addr, 4)
+    return int.from_bytes(resp.data, "little"), int(resp.resp)
+
+
+async def command(env, axil, opcode, obj=0, param=0, poll_limit=400):
+    await wr32(axil, REG["RegCmdObject"], obj)
+    await wr32(axil, REG["RegCmdParamLo"], param & 0xFFFF_FFFF)
+    await wr32(axil, REG["RegCmdParamHi"], param >> 32)
+    await wr32(axil, REG["RegCmdOpcode"], opcode)
+    for _ in range(poll_limit):
+        status, _ = await rd32(axil, REG["RegCmdStatus"])
+        if status != P.CmdStBusy:
+            return status
+    raise AssertionError(f"command {opcode:#x} still busy")
+
+
+async def settle(env, cycles=60):
+    """Wait until the sequencer, the doorbell queue and the notes are idle."""
+    dut = env.dut
+    quiet = 0
+    while quiet < cycles:
+        await RisingEdge(dut.clk)
+        busy = (int(dut.dbc_ctx_req_valid_o.value) or int(dut.dbc_sch_note_valid_o.value)
+                or int(dut.u_seq.busy_o.value) or int(dut.u_db_fifo.pop_valid_o.value)
+                or env.defer_queue or any(env.err_queues.values()))
+        quiet = 0 if busy else quiet + 1
+
+
+def modify_block(mask_bits, fields):
+    return MODIFY.pack(mask=mask_bits, **fields)
+
+
+def put_block(env, addr, word, nbytes):
+    env.mem_write(addr, word.to_bytes(nbytes, "little"))
+
+
+def check_no_errors(env):
+    assert not env.errors, env.errors
+
+
+# ---------------------------------------------------------------------------
+# Tests
+# ---------------------------------------------------------------------------
+@cocotb.test()
+async def register_reset_values_and_access(dut):
+    env, axil = await start(dut, 1)
+    expect = {
+        "RegId": P.EngineId, "RegCtrl": 0, "RegStatus": 0, "RegPortLid": 0, "RegQpLimit": MAX_QPS,
+        "RegTimerTick": 5, "RegRecoveryLead": 400, "RegCmdOpcode": 0, "RegCmdObject": 0,
+        "RegCmdParamLo": 0, "RegCmdParamHi": 0, "RegCmdStatus": P.CmdStIdle,
+    }
+    for base in BASES:
+        expect[f"Reg{base}Lo"] = 0
+        expect[f"Reg{base}Hi"] = 0
+    for name, value in expect.items():
+        got, resp = await rd32(axil, REG[name])
+        assert resp == OKAY, f"{name} read answered {resp}"
+        assert got == value, f"{name} resets to {got:#x}, expected {value:#x}"
+    for i in range(16):
+        for w in range(4):
+            got, resp = await rd32(axil, REG["RegGidBase"] + 16 * i + 4 * w)
+            assert (got, resp) == (0, OKAY)
+        got, resp = await rd32(axil, REG["RegPkeyBase"] + 4 * i)
+        assert (got, resp) == ((0xFFFF if i == 0 else 0), OKAY)
+    for i in range(P.NumCounters):
+        got, resp = await rd32(axil, REG["RegCounterBase"] + 4 * i)
+        assert (got, resp) == (0, OKAY)
+
+    # read-write registers and their implemented widths
+    rw = [("RegCtrl", 0x1), ("RegPortLid", 0x7FFFF), ("RegTimerTick", 0xFFFF),
+          ("RegRecoveryLead", 0xFFFF)]
+    rw += [(f"Reg{b}{half}", 0xFFFF_FFFF) for b in BASES for half in ("Lo", "Hi")]
+    rw += [("RegCmdObject", 0xFFFF_FFFF), ("RegCmdParamLo", 0xFFFF_FFFF),
+           ("RegCmdParamHi", 0xFFFF_FFFF)]
+    written = {}
+    for name, mask in rw:
+        value = env.rng.getrandbits(32)
+        assert await wr32(axil, REG[name], value) == OKAY
+        written[name] = value & mask
+    for name, _ in rw:
+        got, _ = await rd32(axil, REG[name])
+        assert got == written[name], f"{name}: read {got:#x}, expected {written[name]:#x}"
+
+    # byte strobes: only lanes 1 and 3 of a table base
+    await wr32(axil, REG["RegAhBaseLo"], 0x1122_3344)
+    await wr32(axil, REG["RegAhBaseLo"], 0xAABB_CCDD, strb_bytes=[1, 3])
+    got, _ = await rd32(axil, REG["RegAhBaseLo"])
+    assert got == 0xAA22_CC44, f"strobed write gave {got:#x}"
+    written["RegAhBaseLo"] = got
+
+    # QP_LIMIT clamps at MAX_QPS
+    for value, stored in ((17, 17), (MAX_QPS + 1, MAX_QPS), (0xFFFF_FFFF, MAX_QPS), (0, 0),
+                          (MAX_QPS, MAX_QPS)):
+        await wr32(axil, REG["RegQpLimit"], value)
+        got, _ = await rd32(axil, REG["RegQpLimit"])
+        assert got == stored, f"QP_LIMIT {value:#x} reads {got:#x}"
+
+    # GID and P_Key tables on the configuration outputs
+    gids = [env.rng.getrandbits(128) for _ in range(16)]
+    pkeys = [env.rng.getrandbits(16) for _ in range(16)]
+    for i in range(16):
+        for w in range(4):
+            await wr32(axil, REG["RegGidBase"] + 16 * i + 4 * w, gids[i] >> (96 - 32 * w) & 0xFFFF_FFFF)
+        await wr32(axil, REG["RegPkeyBase"] + 4 * i, pkeys[i] | 0xABCD_0000)
+    await ClockCycles(dut.clk, 2)
+    gid_table = int(dut.dbc_gid_table_o.value)
+    pkey_table = int(dut.dbc_pkey_table_o.value)
+    for i in range(16):
+        assert gid_table >> (128 * i) & ((1 << 128) - 1) == gids[i], f"GID {i} output"
+        assert pkey_table >> (16 * i) & 0xFFFF == pkeys[i], f"P_Key {i} output"
+        got, _ = await rd32(axil, REG["RegGidBase"] + 16 * i)
+        assert got == gids[i] >> 96
+
+    # configuration struct
+    cfg = CFG.unpack(int(dut.dbc_cfg_o.value))
+    assert cfg["lid"] == written["RegPortLid"] & 0xFFFF
+    assert cfg["lmc"] == written["RegPortLid"] >> 16
+    assert cfg["timer_tick"] == written["RegTimerTick"]
+    assert cfg["recovery_lead"] == written["RegRecoveryLead"]
+    assert cfg["enable"] == written["RegCtrl"]
+    assert cfg["qp_limit"] == MAX_QPS
+    for field, base in (("qpc_base", "QpcBase"), ("cqc_base", "CqcBase"), ("srqc_base", "SrqcBase"),
+                        ("ah_base", "AhBase"), ("key_base", "KeyBase"),
+                        ("resp_ring_base", "RespRingBase"), ("defer_send_base", "DeferSendBase"),
+                        ("defer_read_base", "DeferReadBase")):
+        value = written[f"Reg{base}Lo"] | written[f"Reg{base}Hi"] << 32
+        assert cfg[field] == value, f"cfg.{field}"
+
+    # read-only registers ignore writes
+    for name in ("RegId", "RegStatus", "RegCmdStatus"):
+        before, _ = await rd32(axil, REG[name])
+        assert await wr32(axil, REG[name], 0x5A5A_5A5A) == OKAY
+        after, _ = await rd32(axil, REG[name])
+        assert before == after, f"{name} changed on a write"
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def unmapped_addresses_slverr(dut):
+    env, axil = await start(dut, 2)
+    unmapped = [0x000C, 0x0020, 0x003C, 0x0088, 0x008C, 0x0090, 0x0098, 0x00FC, 0x0240, 0x02FC,
+                0x0300, 0x0414, 0x04FC, 0x0514, 0x0600, 0x07FC, 0x0800 + 4 * P.NumCounters,
+                0x08FC, 0x0900, 0x4000, 0xFFFC]
+    for addr in unmapped:
+        _, resp = await rd32(axil, addr)
+        assert resp == SLVERR, f"read of {addr:#06x} answered {resp}"
+        assert await wr32(axil, addr, 0xFFFF_FFFF) == SLVERR, f"write of {addr:#06x}"
+    mapped = [REG["RegCtrl"], REG["RegSqDoorbell"] + 0, REG["RegCqArm"], REG["RegCmdStatus"],
+              REG["RegCounterBase"] + 4 * (P.NumCounters - 1), REG["RegPkeyBase"] + 60,
+              REG["RegGidBase"] + 0xFC, REG["RegEqBaseHi"]]
+    for addr in mapped:
+        _, resp = await rd32(axil, addr)
+        assert resp == OKAY, f"read of {addr:#06x} answered {resp}"
+    # writes queued back to back are taken one at a time, each answered in order
+    tasks = [cocotb.start_soon(axil.write(REG["RegGidBase"] + 4 * i, (0x100 + i).to_bytes(4, "little")))
+             for i in range(4)]
+    tasks.append(cocotb.start_soon(axil.write(0x0020, bytes(4))))
+    responses = [int((await task).resp) for task in tasks]
+    assert responses == [OKAY] * 4 + [SLVERR]
+    for i in range(4):
+        got, _ = await rd32(axil, REG["RegGidBase"] + 4 * i)
+        assert got == 0x100 + i
+
+    # nothing changed under the failed writes
+    for name, value in (("RegCtrl", 0), ("RegQpLimit", MAX_QPS), ("RegTimerTick", 5)):
+        got, _ = await rd32(axil, REG[name])
+        assert got == value
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def access_in_first_cycle_after_reset(dut):
+    """Drive the slave by hand: address and data wait through reset and go the first cycle out."""
+    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+    cocotb.start_soon(watchdog(dut, 2000))
+    tie_inputs(dut)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    dut.s_axil_awvalid_i.value = 1
+    dut.s_axil_awaddr_i.value = REG["RegTimerTick"]
+    dut.s_axil_wvalid_i.value = 1
+    dut.s_axil_wdata_i.value = 0x1234
+    dut.s_axil_wstrb_i.value = 0xF
+    dut.s_axil_arvalid_i.value = 1
+    dut.s_axil_araddr_i.value = REG["RegId"]
+    dut.s_axil_bready_i.value = 1
+    dut.s_axil_rready_i.value = 1
+    for _ in range(3):
+        await ReadOnly()
+        for port in ("awready", "wready", "arready", "bvalid", "rvalid"):
+            assert not int(getattr(dut, f"s_axil_{port}_o").value), f"{port} high in reset"
+        for port in ("dbc_ctx_req_valid_o", "dbc_dma_rd_req_valid_o", "dbc_dma_wr_req_valid_o",
+                     "dbc_sch_note_valid_o", "sch_dbc_defer_ready_o", "sch_dbc_err_ready_o",
+                     "dbc_mtt_inv_req_valid_o", "dbc_epoch_note_valid_o"):
+            assert not int(getattr(dut, port).value), f"{port} high in reset"
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    await ReadOnly()
+    assert int(dut.s_axil_awready_o.value) and int(dut.s_axil_wready_o.value)
+    assert int(dut.s_axil_arready_o.value)
+    await FallingEdge(dut.clk)
+    dut.s_axil_awvalid_i.value = 0
+    dut.s_axil_wvalid_i.value = 0
+    dut.s_axil_arvalid_i.value = 0
+    got_b = got_r = False
+    for _ in range(10):
+        await ReadOnly()
+        if int(dut.s_axil_bvalid_o.value):
+            assert int(dut.s_axil_bresp_o.value) == OKAY
+            got_b = True
+        if int(dut.s_axil_rvalid_o.value):
+            assert int(dut.s_axil_rresp_o.value) == OKAY
+            assert int(dut.s_axil_rdata_o.value) == P.EngineId
+            got_r = True
+        await FallingEdge(dut.clk)
+    assert got_b and got_r, "no response to the first-cycle access"
+    cfg = CFG.unpack(int(dut.dbc_cfg_o.value))
+    assert cfg["timer_tick"] == 0x1234
+
+    # data before address, then address before data
+    for first, second in (("w", "aw"), ("aw", "w")):
+        value = 0x4000 + len(first)
+        for channel in (first, second):
+            if channel == "aw":
+                dut.s_axil_awvalid_i.value = 1
+                dut.s_axil_awaddr_i.value = REG["RegRecoveryLead"]
+            else:
+                dut.s_axil_wvalid_i.value = 1
+                dut.s_axil_wdata_i.value = value
+            taken = 0
+            for _ in range(20):
+                await ReadOnly()
+                taken = int(getattr(dut, f"s_axil_{channel}ready_o").value)
+                await FallingEdge(dut.clk)
+                if taken:
+                    break
+            assert taken, f"{channel} not taken"
+            getattr(dut, f"s_axil_{channel}valid_i").value = 0
+            await ClockCycles(dut.clk, 3)
+            await FallingEdge(dut.clk)
+        await ClockCycles(dut.clk, 4)
+        cfg = CFG.unpack(int(dut.dbc_cfg_o.value))
+        assert cfg["recovery_lead"] == value, f"{first} before {second}"
+        await FallingEdge(dut.clk)
+
+
+@cocotb.test()
+async def qp_state_transitions(dut):
+    env, axil = await start(dut, 3, cycles=60000)
+    qpn = 5
+    for cur in range(7):
+        for new in range(7):
+            before = random_qpc(env.rng, cur, svc=env.rng.choice([RC, UC, UD]))
+            env.ctx[(KIND_QP, qpn)] = before
+            block_ctx = random_qpc(env.rng, new)
+            put_block(env, PARAM_BASE, modify_block(1 << MOD["state"] | 1 << MOD["pd"],
+                                                    {"common": block_ctx & ((1 << 256) - 1)}), 128)
+            epochs_before = len(env.epoch_notes)
+            status = await command(env, axil, P.CmdModifyQp, qpn, PARAM_BASE)
+            await settle(env, 10)
+            after = env.ctx[(KIND_QP, qpn)]
+            label = f"{STATE_NAMES[cur]} -> {STATE_NAMES[new]}"
+            if (cur, new) in LEGAL:
+                assert status == P.CmdStOk, f"{label} refused with {status:#x}"
+                assert fget(QPC, after, "common__state") == new, label
+                assert fget(QPC, after, "common__pd") == fget(QPC, block_ctx, "common__pd"), label
+                bump = new != cur and new in (RESET, SQE, ERROR)
+                old_epoch = fget(QPC, before, "common__epoch")
+                assert fget(QPC, after, "common__epoch") == (old_epoch + bump) % 256, label
+                expect_notes = [{"qpn": qpn, "epoch": (old_epoch + 1) % 256}] if bump else []
+                assert env.epoch_notes[epochs_before:] == expect_notes, label
+                untouched = fset(QPC, fset(QPC, fset(QPC, after, "common__state", cur),
+                                           "common__pd", fget(QPC, before, "common__pd")),
+                                 "common__epoch", fget(QPC, before, "common__epoch"))
+                assert untouched == before, f"{label} changed other fields"
+            else:
+                assert status == P.CmdStBadState, f"{label} gave {status:#x}"
+                assert after == before, f"{label} changed the context"
+                assert len(env.epoch_notes) == epochs_before
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def modify_field_groups(dut):
+    env, axil = await start(dut, 4, cycles=60000)
+    qpn = 9
+    for trial in range(24):
+        before = random_qpc(env.rng, INIT)
+        env.ctx[(KIND_QP, qpn)] = before
+        block = random_qpc(env.rng, INIT)
+        groups = [g for g in MOD_FIELDS if env.rng.random() < 0.4]
+        mask = sum(1 << MOD[g] for g in groups) | (env.rng.getrandbits(234) << 22)
+        words = {"common": block & ((1 << 256) - 1), "req": block >> 256 & ((1 << 256) - 1),
+                 "resp": block >> 512}
+        put_block(env, PARAM_BASE + 128 * (trial % 4), modify_block(mask, words), 128)
+        status = await command(env, axil, P.CmdModifyQp, qpn, PARAM_BASE + 128 * (trial % 4))
+        expect = before
+        for group in groups:
+            for dst, src in MOD_FIELDS[group]:
+                expect = fset(QPC, expect, dst, fget(QPC, block, src))
+        mtu = fget(QPC, expect, "common__mtu")
+        svc = fget(QPC, expect, "common__svc")
+        await settle(env, 10)
+        if 1 <= mtu <= 5 and svc <= 2:
+            assert status == P.CmdStOk, f"trial {trial}: status {status:#x}"
+            assert env.ctx[(KIND_QP, qpn)] == expect, f"trial {trial}: groups {groups}"
+        else:
+            assert status == P.CmdStBadParam
+            assert env.ctx[(KIND_QP, qpn)] == before
+    # a bad MTU is refused and changes nothing
+    block = fset(QPC, random_qpc(env.rng, INIT), "common__mtu", 6)
+    put_block(env, PARAM_BASE, modify_block(1 << MOD["mtu"], {"common": block & ((1 << 256) - 1)}), 128)
+    before = env.ctx[(KIND_QP, qpn)]
+    assert await command(env, axil, P.CmdModifyQp, qpn, PARAM_BASE) == P.CmdStBadParam
+    assert env.ctx[(KIND_QP, qpn)] == before
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def object_commands(dut):
+    env, axil = await start(dut, 5, cycles=60000)
+    # CreateQp installs the block with the engine's fields cleared
+    block = random_qpc(env.rng, RTS)
+    block = fset(QPC, block, "common__in_defer_ring", 1)
+    put_block(env, PARAM_BASE, MODIFY.pack(mask=0, common=block & ((1 << 256) - 1),
+                                           req=block >> 256 & ((1 << 256) - 1), resp=block >> 512), 128)
+    assert await command(env, axil, P.CmdCreateQp, 12, PARAM_BASE) == P.CmdStOk
+    expect = block
+    for path, value in (("common__state", RESET), ("common__epoch", 0), ("common__in_defer_ring", 0),
+                        ("common__resp_res_used", 0), ("req__active", 0), ("req__act_idx", 0),
+                        ("req__rd_atomic_out", 0), ("req__rnr_wait", 0), ("req__timer_armed", 0),
+                        ("resp__place_kind", 0), ("resp__rnr_suppress", 0), ("resp__nak_suppress", 0),
+                        ("resp__owed_ack", 0)):
+        expect = fset(QPC, expect, path, value)
+    for dst, src in (("req__una_psn", "req__next_psn"), ("req__retry_left", "req__retry_init"),
+                     ("req__rnr_retry_left", "req__rnr_retry_init")):
+        expect = fset(QPC, expect, dst, fget(QPC, block, src))
+    assert env.ctx[(KIND_QP, 12)] == expect
+    assert env.ctx_log[-1] == (OP_CREATE, KIND_QP, 12, 7)
+
+    # checks of object and parameter
+    assert await command(env, axil, P.CmdCreateQp, MAX_QPS, PARAM_BASE) == P.CmdStBadObject
+    assert await command(env, axil, P.CmdCreateQp, 3, PARAM_BASE + 64) == P.CmdStBadParam
+    assert await command(env, axil, P.CmdModifyQp, 0x1_0003, PARAM_BASE) == P.CmdStBadObject
+    bad = fset(QPC, block, "common__svc", 3)
+    put_block(env, PARAM_BASE + 128, MODIFY.pack(mask=0, common=bad & ((1 << 256) - 1)), 128)
+    assert await command(env, axil, P.CmdCreateQp, 13, PARAM_BASE + 128) == P.CmdStBadParam
+    assert (KIND_QP, 13) not in env.ctx
+    assert await command(env, axil, 0x7F) == P.CmdStBadOpcode
+    assert await command(env, axil, P.CmdNop) == P.CmdStOk
+
+    # QP limit applies to commands
+    await wr32(axil, REG["RegQpLimit"], 10)
+    assert await command(env, axil, P.CmdDestroyQp, 12) == P.CmdStBadObject
+    await wr32(axil, REG["RegQpLimit"], MAX_QPS)
+
+    # DestroyQp: RESET, epoch + 1, epoch note, then the line is flushed
+    env.ctx[(KIND_QP, 12)] = fset(QPC, env.ctx[(KIND_QP, 12)], "common__state", RTS)
+    epoch = fget(QPC, env.ctx[(KIND_QP, 12)], "common__epoch")
+    assert await command(env, axil, P.CmdDestroyQp, 12) == P.CmdStOk
+    assert fget(QPC, env.ctx[(KIND_QP, 12)], "common__state") == RESET
+    assert fget(QPC, env.ctx[(KIND_QP, 12)], "common__epoch") == epoch + 1
+    assert env.epoch_notes[-1] == {"qpn": 12, "epoch": epoch + 1}
+    assert env.ctx_log[-1][:3] == (OP_FLUSH, KIND_QP, 12)
+
+    # CQ and SRQ contexts from a 32 B block; the block may sit in either half of a line
+    cqc = env.rng.getrandbits(256)
+    put_block(env, PARAM_BASE + 0x220, cqc, 32)
+    assert await command(env, axil, P.CmdCreateCq, 40, PARAM_BASE + 0x220) == P.CmdStOk
+    assert env.ctx[(KIND_CQ, 40)] == cqc
+    assert await command(env, axil, P.CmdCreateCq, 40, PARAM_BASE + 0x208) == P.CmdStBadParam
+    assert await command(env, axil, P.CmdCreateCq, 0x1_0000, PARAM_BASE) == P.CmdStBadObject
+    assert await command(env, axil, P.CmdDestroyCq, 40) == P.CmdStOk
+    assert env.ctx_log[-1][:3] == (OP_FLUSH, KIND_CQ, 40)
+    srqc = fset(SRQC, env.rng.getrandbits(256), "valid", 0)
+    put_block(env, PARAM_BASE + 0x300, srqc, 32)
+    assert await command(env, axil, P.CmdCreateSrq, 7, PARAM_BASE + 0x300) == P.CmdStOk
+    assert env.ctx[(KIND_SRQ, 7)] == fset(SRQC, srqc, "valid", 1)
+    assert await command(env, axil, P.CmdDestroySrq, 7) == P.CmdStOk
+    assert fget(SRQC, env.ctx[(KIND_SRQ, 7)], "valid") == 0
+    assert env.ctx_log[-1][:3] == (OP_FLUSH, KIND_SRQ, 7)
+
+    assert await command(env, axil, P.CmdDestroySrq, 0x1_0007) == P.CmdStBadObject
+    assert await command(env, axil, P.CmdDestroyAh, 0x2_0000) == P.CmdStBadObject
+    env.ctx_bad_nums = {(KIND_QP, 14)}
+    assert await command(env, axil, P.CmdModifyQp, 14, PARAM_BASE) == P.CmdStBadObject
+    env.ctx_bad_nums = set()
+
+    # address handles: both commands drop the cached copy
+    for opcode in (P.CmdCreateAh, P.CmdDestroyAh):
+        assert await command(env, axil, opcode, 33) == P.CmdStOk
+        assert env.ctx_log[-1][:3] == (OP_FLUSH, KIND_AH, 33)
+
+    # DeregMr waits for the translation unit's answer
+    env.valid_keys = {0x0000_2A11}
+    assert await command(env, axil, P.CmdDeregMr, 0x0000_2A11) == P.CmdStOk
+    assert await command(env, axil, P.CmdDeregMr, 0x0000_2B11) == P.CmdStBadObject
+    assert [r["key"] for r in env.inv_log] == [0x2A11, 0x2B11]
+
+    # a second start while busy is ignored
+    env.ctx_stall = True
+    await wr32(axil, REG["RegCmdOpcode"], P.CmdDestroyCq)
+    status, _ = await rd32(axil, REG["RegCmdStatus"])
+    assert status == P.CmdStBusy
+    stat_word, _ = await rd32(axil, REG["RegStatus"])
+    assert stat_word & 1
+    await wr32(axil, REG["RegCmdOpcode"], 0x7F)
+    await wr32(axil, REG["RegCmdObject"], 99)
+    opcode, _ = await rd32(axil, REG["RegCmdOpcode"])
+    obj, _ = await rd32(axil, REG["RegCmdObject"])
+    assert (opcode, obj) == (P.CmdDestroyCq, 0x2B11)
+    env.ctx_stall = False
+    for _ in range(50):
+        status, _ = await rd32(axil, REG["RegCmdStatus"])
+        if status != P.CmdStBusy:
+            break
+    assert status == P.CmdStOk
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def doorbells(dut):
+    env, axil = await start(dut, 6, cycles=60000)
+    env.note_ready_rate = 1.0
+    qps = {1: RTS, 2: INIT, 3: RESET, 4: SQD, 5: RTS}
+    for qpn, state in qps.items():
+        ctx = fset(QPC, random_qpc(env.rng, state), "req__sq_pi", 100)
+        env.ctx[(KIND_QP, qpn)] = fset(QPC, ctx, "common__rq_pi", 200)
+    drops = 0
+
+    async def counter(index):
+        value, _ = await rd32(axil, REG["RegCounterBase"] + 4 * index)
+        return value
+
+    # SQ doorbells: RTS gets a note, other live states only the index, RESET drops
+    for qpn, state in qps.items():
+        await wr32(axil, REG["RegSqDoorbell"], 105 << 16 | qpn)
+    await settle(env)
+    for qpn, state in qps.items():
+        expect = 100 if state == RESET else 105
+        assert fget(QPC, env.ctx[(KIND_QP, qpn)], "req__sq_pi") == expect, f"QP {qpn}"
+    drops += 1
+    assert env.notes == [{"qpn": 1, "sq_pi": 105, "from_ring": 0},
+                         {"qpn": 5, "sq_pi": 105, "from_ring": 0}]
+    assert await counter(P.CntDoorbellDrops) == drops
+
+    # QPN at or above QP_LIMIT is dropped without touching a context
+    await wr32(axil, REG["RegQpLimit"], 5)
+    lock_count = len(env.ctx_log)
+    await wr32(axil, REG["RegSqDoorbell"], 110 << 16 | 5)
+    await wr32(axil, REG["RegRqDoorbell"], 210 << 16 | 6)
+    await settle(env)
+    drops += 2
+    assert len(env.ctx_log) == lock_count
+    assert await counter(P.CntDoorbellDrops) == drops
+    await wr32(axil, REG["RegQpLimit"], MAX_QPS)
+
+    # a number the context cache refuses is a drop too
+    env.ctx_bad_nums = {(KIND_QP, 2), (KIND_CQ, 9)}
+    await wr32(axil, REG["RegRqDoorbell"], 300 << 16 | 2)
+    await wr32(axil, REG["RegCqDoorbell"], 3 << 16 | 9)
+    await settle(env)
+    env.ctx_bad_nums = set()
+    drops += 2
+    assert await counter(P.CntDoorbellDrops) == drops
+    assert fget(QPC, env.ctx[(KIND_QP, 2)], "common__rq_pi") == 200
+
+    # an index behind the context is ignored, and is not a drop
+    await wr32(axil, REG["RegSqDoorbell"], 104 << 16 | 1)
+    await wr32(axil, REG["RegSqDoorbell"], 105 << 16 | 1)
+    await settle(env)
+    assert fget(QPC, env.ctx[(KIND_QP, 1)], "req__sq_pi") == 105
+    assert len(env.notes) == 2
+    # wrap of the 16-bit index counts as forward
+    env.ctx[(KIND_QP, 1)] = fset(QPC, env.ctx[(KIND_QP, 1)], "req__sq_pi", 0xFFF0)
+    await wr32(axil, REG["RegSqDoorbell"], 0x0003 << 16 | 1)
+    await settle(env)
+    assert fget(QPC, env.ctx[(KIND_QP, 1)], "req__sq_pi") == 3
+    assert env.notes[-1] == {"qpn": 1, "sq_pi": 3, "from_ring": 0}
+
+    # RQ doorbells
+    for qpn in (1, 2, 3):
+        await wr32(axil, REG["RegRqDoorbell"], 201 << 16 | qpn)
+    await settle(env)
+    assert [fget(QPC, env.ctx[(KIND_QP, q)], "common__rq_pi") for q in (1, 2, 3)] == [201, 201, 200]
+    drops += 1
+    assert await counter(P.CntDoorbellDrops) == drops
+
+    # SRQ doorbells: a valid SRQ takes the index, an invalid one drops
+    env.ctx[(KIND_SRQ, 4)] = fset(SRQC, fset(SRQC, 0, "valid", 1), "pi", 7)
+    env.ctx[(KIND_SRQ, 5)] = fset(SRQC, 0, "pi", 7)
+    await wr32(axil, REG["RegSrqDoorbell"], 9 << 16 | 4)
+    await wr32(axil, REG["RegSrqDoorbell"], 9 << 16 | 5)
+    await settle(env)
+    assert fget(SRQC, env.ctx[(KIND_SRQ, 4)], "pi") == 9
+    assert fget(SRQC, env.ctx[(KIND_SRQ, 5)], "pi") == 7
+    drops += 1
+    assert await counter(P.CntDoorbellDrops) == drops
+
+    # CQ consumer index and arm
+    cqc = fset(CQC, env.rng.getrandbits(256), "ci", 30)
+    env.ctx[(KIND_CQ, 8)] = cqc
+    await wr32(axil, REG["RegCqDoorbell"], 31 << 16 | 8)
+    await wr32(axil, REG["RegCqArm"], 0xFFFE_0000 | 2 << 16 | 8)
+    await settle(env)
+    assert env.ctx[(KIND_CQ, 8)] == fset(CQC, fset(CQC, cqc, "ci", 31), "arm", 2)
+
+    # the B response does not wait for the context
+    env.ctx_stall = True
+    await ClockCycles(dut.clk, 10)
+    log_len = len(env.ctx_log)
+    await wr32(axil, REG["RegRqDoorbell"], 202 << 16 | 1)
+    status, _ = await rd32(axil, REG["RegStatus"])
+    assert status & 0b1010, "doorbell not pending after its B response"
+    assert fget(QPC, env.ctx[(KIND_QP, 1)], "common__rq_pi") != 202 or len(env.ctx_log) > log_len
+    # fill the queue; the writes beyond it stall and finish once the context answers
+    async def release():
+        await ClockCycles(dut.clk, 300)
+        env.ctx_stall = False
+
+    cocotb.start_soon(release())
+    start_cycle = env.cycle
+    done_cycles = []
+    for i in range(12):
+        await wr32(axil, REG["RegCqDoorbell"], (32 + i) << 16 | 8)
+        done_cycles.append(env.cycle - start_cycle)
+    assert done_cycles[0] < 20 and done_cycles[-1] >= 300, done_cycles
+    await settle(env)
+    assert fget(QPC, env.ctx[(KIND_QP, 1)], "common__rq_pi") == 202
+    assert fget(CQC, env.ctx[(KIND_CQ, 8)], "ci") == 43
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def counters_sum_pulses(dut):
+    env, axil = await start(dut, 7)
+    units = ("rxp", "txb", "rsp", "rqc", "cqe", "sch")
+    expect = [0] * P.NumCounters
+    for _ in range(200):
+        pulses = {u: env.rng.getrandbits(P.NumCounters) for u in units}
+        env.cnt_pulses.append(pulses)
+        for u in units:
+            for c in range(P.NumCounters):
+                expect[c] += pulses[u] >> c & 1
+    # every source on the same counter in one cycle
+    env.cnt_pulses.append({u: 1 << P.CntDropPkey for u in units})
+    expect[P.CntDropPkey] += 6
+    await ClockCycles(dut.clk, 220)
+    for c in range(P.NumCounters):
+        got, resp = await rd32(axil, REG["RegCounterBase"] + 4 * c)
+        assert resp == OKAY and got == expect[c], f"counter {c}: {got} vs {expect[c]}"
+    # clear on write of any value; pulses in the clear's own cycle are kept
+    for _ in range(60):
+        env.cnt_pulses.append({u: env.rng.getrandbits(1) << 3 for u in units})
+    env.cnt_log.clear()
+    await ClockCycles(dut.clk, 10)
+    assert await wr32(axil, REG["RegCounterBase"] + 4 * 3, 0x1234) == OKAY
+    await ClockCycles(dut.clk, 60)
+    clears = [i for i, (_, index) in enumerate(env.cnt_log) if index is not None]
+    assert len(clears) == 1 and env.cnt_log[clears[0]][1] == 3
+    kept = sum(p.get(u, 0) >> 3 & 1 for p, _ in env.cnt_log[clears[0]:] for u in units)
+    before = sum(p.get(u, 0) >> 3 & 1 for p, _ in env.cnt_log[:clears[0]] for u in units)
+    assert before > 0 and kept > 0
+    got, _ = await rd32(axil, REG["RegCounterBase"] + 4 * 3)
+    assert got == kept, f"counter 3 after clear: {got}, expected {kept}"
+    got, _ = await rd32(axil, REG["RegCounterBase"] + 4 * 4)
+    assert got == expect[4]
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def deferred_ring(dut):
+    env, axil = await start(dut, 8, cycles=80000)
+    env.note_ready_rate = 1.0
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    qpns = [3, 17, 40, 9]
+    for qpn in qpns:
+        ctx = fset(QPC, random_qpc(env.rng, RTS), "req__sq_pi", 0x100 + qpn)
+        env.ctx[(KIND_QP, qpn)] = ctx
+    env.defer_queue += [3, 17, 3, 40, 17, 9]
+    await settle(env)
+    # each QP once, in order, each with its flag set
+    assert len(env.wr_log) == 4
+    for i, qpn in enumerate(qpns):
+        req, _ = env.wr_log[i]
+        assert req["addr"] == RING_BASE + 4 * i and req["len"] == 4
+        assert int.from_bytes(env.mem_read(RING_BASE + 4 * i, 4), "little") == qpn
+        assert fget(QPC, env.ctx[(KIND_QP, qpn)], "common__in_defer_ring") == 1
+    assert int(dut.dbc_sch_defer_pending_o.value) == 1
+    status, _ = await rd32(axil, REG["RegStatus"])
+    assert status & 0b100
+
+    # pops: room lets the head go, with from_ring and the context's producer index
+    env.ctx[(KIND_QP, 40)] = fset(QPC, env.ctx[(KIND_QP, 40)], "common__state", SQD)
+    env.room = 1
+    await settle(env)
+    env.room = 0
+    assert int(dut.dbc_sch_defer_pending_o.value) == 0
+    reads = [r for r in env.rd_log if r["cookie"] == 1]
+    assert [r["addr"] for r in reads] == [RING_BASE + 4 * i for i in range(4)]
+    assert env.notes == [{"qpn": q, "sq_pi": 0x100 + q, "from_ring": 1} for q in (3, 17, 9)]
+    for qpn in qpns:
+        assert fget(QPC, env.ctx[(KIND_QP, qpn)], "common__in_defer_ring") == 0
+
+    # an entry above a lowered QP_LIMIT is dropped when it pops
+    env.room = 0
+    env.ctx[(KIND_QP, 50)] = random_qpc(env.rng, RTS)
+    env.defer_queue.append(50)
+    await settle(env)
+    await wr32(axil, REG["RegQpLimit"], 40)
+    locks = len(env.ctx_log)
+    env.room = 1
+    await settle(env)
+    env.room = 0
+    await wr32(axil, REG["RegQpLimit"], MAX_QPS)
+    assert int(dut.dbc_sch_defer_pending_o.value) == 0
+    assert len(env.ctx_log) == locks and len(env.notes) == 3
+    env.ctx[(KIND_QP, 50)] = fset(QPC, env.ctx[(KIND_QP, 50)], "common__in_defer_ring", 0)
+
+    # a QP can be queued again once it left, and the ring wraps after MAX_QPS entries
+    for qpn in range(MAX_QPS):
+        env.ctx[(KIND_QP, qpn)] = fset(QPC, random_qpc(env.rng, RTS), "req__sq_pi", qpn)
+    env.defer_queue += list(range(MAX_QPS))
+    await settle(env)
+    assert len(env.wr_log) == 5 + MAX_QPS
+    assert env.wr_log[-1][0]["addr"] == RING_BASE + 4 * ((5 + MAX_QPS - 1) % MAX_QPS)
+    # the ring is full: another append waits, then goes after a pop
+    env.ctx[(KIND_QP, 0)] = fset(QPC, env.ctx[(KIND_QP, 0)], "common__in_defer_ring", 0)
+    env.defer_queue.append(0)
+    await ClockCycles(dut.clk, 100)
+    assert len(env.wr_log) == 5 + MAX_QPS
+    env.room = 1
+    await settle(env)
+    # the stale first entry of QP 0 found its flag clear when it popped, so only one note for it
+    assert len(env.wr_log) == 6 + MAX_QPS
+    ring_notes = env.notes[3:]
+    assert [n["qpn"] for n in ring_notes] == list(range(1, MAX_QPS)) + [0]
+    assert all(n["from_ring"] for n in ring_notes)
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def error_requests(dut):
+    env, axil = await start(dut, 9, cycles=60000)
+    cases = [  # qpn, state, svc, port, expected state
+        (1, RTS, RC, "rsp", ERROR), (2, RTS, UC, "sch", SQE), (3, RTS, UD, "rqc", SQE),
+        (4, RTS, UC, "rsp", ERROR), (5, SQE, UD, "cqe", ERROR), (6, RTR, RC, "sch", ERROR),
+        (7, ERROR, RC, "rsp", ERROR), (8, RESET, RC, "rqc", RESET), (9, SQE, UC, "sch", SQE),
+    ]
+    before = {}
+    for qpn, state, svc, port, _ in cases:
+        env.ctx[(KIND_QP, qpn)] = random_qpc(env.rng, state, svc)
+        before[qpn] = env.ctx[(KIND_QP, qpn)]
+    # all four ports at once
+    for qpn, _, _, port, _ in cases:
+        env.err_queues[port].append(ERR.pack(qpn=qpn, cause=P.ErrRemoteNak))
+    env.err_queues["cqe"].append(ERR.pack(qpn=MAX_QPS + 1, cause=P.ErrCqOverflow))
+    await settle(env)
+    expect_notes = []
+    for qpn, state, _, _, new in cases:
+        after = env.ctx[(KIND_QP, qpn)]
+        epoch = fget(QPC, before[qpn], "common__epoch")
+        if new == state:
+            assert after == before[qpn], f"QP {qpn} changed"
+        else:
+            assert fget(QPC, after, "common__state") == new, f"QP {qpn}"
+            assert fget(QPC, after, "common__epoch") == (epoch + 1) % 256
+            changed = fset(QPC, fset(QPC, after, "common__state", state), "common__epoch", epoch)
+            assert changed == before[qpn]
+            expect_notes.append({"qpn": qpn, "epoch": (epoch + 1) % 256})
+    key = lambda n: n["qpn"]  # noqa: E731
+    assert sorted(env.epoch_notes, key=key) == sorted(expect_notes, key=key)
+
+    # ModifyQp into ERR does the same
+    env.ctx[(KIND_QP, 10)] = random_qpc(env.rng, RTS)
+    epoch = fget(QPC, env.ctx[(KIND_QP, 10)], "common__epoch")
+    put_block(env, PARAM_BASE, modify_block(1, {"common": ERROR}), 128)
+    assert await command(env, axil, P.CmdModifyQp, 10, PARAM_BASE) == P.CmdStOk
+    await settle(env, 10)
+    assert env.epoch_notes[-1] == {"qpn": 10, "epoch": (epoch + 1) % 256}
+
+    # SQE and SQD back to RTS note the scheduler when the send queue holds work
+    env.note_ready_rate = 1.0
+    for qpn, state, pi, ci in ((11, SQE, 5, 2), (12, SQD, 7, 7), (13, RTR, 9, 1)):
+        ctx = fset(QPC, fset(QPC, random_qpc(env.rng, state), "req__sq_pi", pi), "req__sq_ci", ci)
+        env.ctx[(KIND_QP, qpn)] = ctx
+        put_block(env, PARAM_BASE, modify_block(1, {"common": RTS}), 128)
+        assert await command(env, axil, P.CmdModifyQp, qpn, PARAM_BASE) == P.CmdStOk
+    await settle(env)
+    assert env.notes == [{"qpn": 11, "sq_pi": 5, "from_ring": 0},
+                         {"qpn": 13, "sq_pi": 9, "from_ring": 0}]
+    check_no_errors(env)
+
+
+def test_dbc():
+    from dv.common.runner import read_filelist, run
+
+    here = Path(__file__).resolve().parent
+    rtl = here.parents[2] / "rtl"
+    run(
+        toplevel="cps_dbc",
+        sources=read_filelist("dbc/dbc.f") + [rtl / "chk" / "cps_axil_chk.sv",
+                                              rtl / "chk" / "cps_dbc_chk.sv"],
+        test_module="test_dbc",
+        test_dir=here,
+        parameters={"MAX_QPS": MAX_QPS},
+        build_name="dbc",
+    )
+
+
+# ---------------------------------------------------------------------------
+# Software header against the package
+# ---------------------------------------------------------------------------
+HEADER_LAYOUTS = {
+    "QPC": ["qpc_common_t", "qpc_req_t", "qpc_resp_t"], "CQC": ["cqc_t"], "SRQC": ["srqc_t"],
+    "AH": ["ah_t"], "SWQE": ["send_wqe_t"], "RWQE": ["recv_wqe_t"], "CQE": ["cqe_t"],
+    "KEY": ["key_entry_t"], "EVENT": ["event_t"], "DEFER": ["defer_entry_t"],
+}
+
+
+def snake(name):
+    return re.sub(r"(?<=[a-z0-9])(?=[A-Z])", "_", name).upper()
+
+
+def header_defines(text):
+    return {m.group(1): m.group(2).strip() for m in re.finditer(r"#define\s+(CPS_\w+)\s+(.+)", text)}
+
+
+def header_enums(text):
+    return {m.group(1): int(m.group(2), 0) for m in re.finditer(r"\b(CPS_\w+)\s*=\s*(0x[0-9a-f]+|\d+)", text)}
+
+
+def expected_fields():
+    fields = {}
+    for prefix, structs in HEADER_LAYOUTS.items():
+        base = 0
+        for sname in structs:
+            struct = P.struct(sname)
+            for name in struct.order:
+                pos, width, _ = struct.fields[name]
+                if name.startswith("rsvd"):
+                    continue
+                if width > 64:
+                    fields[f"CPS_{prefix}_{name.upper()}_LO"] = (base + pos, 64)
+                    fields[f"CPS_{prefix}_{name.upper()}_HI"] = (base + pos + 64, width - 64)
+                else:
+                    fields[f"CPS_{prefix}_{name.upper()}"] = (base + pos, width)
+            base += struct.width
+    return fields
+
+
+def test_dbc_header(tmp_path):
+    header = REPO / "include" / "cps_regs.h"
+    text = header.read_text()
+    defines = header_defines(text)
+    enums = header_enums(text)
+
+    # register offsets; the event unit's control registers are not mapped yet
+    unlisted = ("RegGidBase", "RegPkeyBase", "RegCounterBase", "RegEqCtrl", "RegMsiAddrLo",
+                "RegMsiAddrHi", "RegMsiData")
+    for name, value in P.consts.items():
+        if name.startswith("Reg") and name not in unlisted:
+            assert int(defines[f"CPS_REG_{snake(name[3:])}"].rstrip("u"), 16) == value, name
+    assert int(defines["CPS_ENGINE_ID"].rstrip("u"), 16) == P.EngineId
+
+    # encodings
+    for enum, prefix, rename in (("cmd_opcode_e", "CPS_CMD_", {}), ("cmd_status_e", "CPS_CMD_ST_", {}),
+                                 ("qp_state_e", "CPS_QPS_", {}), ("svc_e", "CPS_SVC_", {}),
+                                 ("wqe_op_e", "CPS_WQE_", {}),
+                                 ("counter_e", "CPS_CNT_", {"Doorbells": "DOORBELL_DROPS"})):
+        for member, value in P.enums[enum].items():
+            stem = re.sub(r"^(CmdSt|Cmd|Qps|Svc|Wqe|Cnt)", "", member)
+            cname = prefix + rename.get(stem, snake(stem))
+            assert enums[cname] == value, cname
+    assert enums["CPS_NUM_COUNTERS"] == P.NumCounters
+    dbc_pkg = (REPO / "rtl" / "dbc" / "cps_dbc_pkg.sv").read_text()
+    mods = dict(re.findall(r"localparam int unsigned Mod(\w+) = (\d+);", dbc_pkg))
+    assert int(mods.pop("Groups")) == len(mods)
+    for name, value in mods.items():
+        assert enums[f"CPS_MOD_{snake(name)}"] == int(value), name
+        assert MOD[snake(name).lower()] == int(value), name
+
+    # field positions
+    expect = expected_fields()
+    got = {n: tuple(int(x) for x in v.split(",")) for n, v in defines.items()
+           if re.fullmatch(r"\d+, \d+", v)}
+    assert got == expect
+
+    # the accessors place fields where the package does
+    rng = random.Random(11)
+    values = {name: rng.getrandbits(width) for name, (_, width) in expect.items()}
+    groups = {prefix: [n for n in expect if n.startswith(f"CPS_{prefix}_")] for prefix in HEADER_LAYOUTS}
+    lines = ["#include <stdio.h>", "#include <string.h>", '#include "cps_regs.h"', "int main(void) {",
+             "    uint8_t buf[128];", "    unsigned i;"]
+    for prefix, names in groups.items():
+        lines.append("    memset(buf, 0, sizeof buf);")
+        for name in names:
+            lines.append(f"    CPS_SET(buf, {name}, {values[name]}ull);")
+            lines.append(f"    if (CPS_GET(buf, {name}) != {values[name]}ull) return 1;")
+        lines.append(f'    printf("{prefix} "); for (i = 0; i < 128; i++) printf("%02x", buf[i]); printf("\\n");')
+    lines += ["    return 0;", "}"]
+    source = tmp_path / "layout.c"
+    source.write_text("\n".join(lines) + "\n")
+    binary = tmp_path / "layout"
+    subprocess.run(["gcc", "-std=c11", "-Wall", "-Wextra", "-Werror", "-O1", f"-I{header.parent}",
+                    str(source), "-o", str(binary)], check=True)
+    subprocess.run(["g++", "-std=c++17", "-Wall", "-Wextra", "-Werror", "-fsyntax-only", "-x", "c++",
+                    str(header)], check=True)
+    dumped = dict(line.split() for line in subprocess.run([str(binary)], check=True, capture_output=True,
+                                                          text=True).stdout.splitlines())
+    for prefix, names in groups.items():
+        word = 0
+        for name in names:
+            pos, width = expect[name]
+            word |= values[name] << pos
+        assert dumped[prefix] == word.to_bytes(128, "little").hex(), prefix

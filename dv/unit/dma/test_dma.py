@@ -1,0 +1,1243 @@
+"""Unit tests of the DMA engine and the translation unit on an AXI host memory model."""
+
+import os
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+from cocotbext.axi import AxiBus, AxiRam
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from runner import RTL, read_filelist, run  # noqa: E402
+
+LINE = 64
+PAGE = 4096
+MEM_SIZE = 1 << 24
+
+# dma_client_e
+CLIENT_CTX, CLIENT_WQE, CLIENT_PAY, CLIENT_RWQE, CLIENT_KEY, CLIENT_CMD = range(6)
+READ_PORTS = {"ctx": CLIENT_CTX, "sch": CLIENT_WQE, "rsp": CLIENT_RWQE, "dbc": CLIENT_CMD}
+WRITE_PORTS = ["ctx", "rsp", "cqe", "dbc"]
+
+# key_status_e and key_state_e
+KEY_OK, KEY_ERR_INDEX, KEY_ERR_STATE, KEY_ERR_PD, KEY_ERR_RIGHTS, KEY_ERR_BOUNDS, KEY_ERR_KEY_BYTE = range(7)
+STATE_FREE, STATE_VALID, STATE_INVALID = range(3)
+# access_t bits
+LOCAL_WRITE, REMOTE_WRITE, REMOTE_READ, REMOTE_ATOMIC = 1, 2, 4, 8
+
+LANDING_SLOTS = 384
+FENCE_BEATS = 16
+
+# Every test runs on its own fixed seed; CPS_SEED shifts them all for soak runs
+SEED_OFFSET = int(os.environ.get("CPS_SEED", "0"))
+
+
+def lines_of(addr, length):
+    """First line address and line count that a byte range touches."""
+    if length == 0:
+        return addr // LINE, 0
+    first = addr // LINE
+    return first, (addr + length - 1) // LINE - first + 1
+
+
+def bursts_of(addr, length):
+    """AXI bursts a range is cut into: at most 64 lines, never across 4 KB."""
+    line, count = lines_of(addr, length)
+    bursts = []
+    while count:
+        beats = min(count, 64 - line % 64)
+        bursts.append((line * LINE, beats))
+        line += beats
+        count -= beats
+    return bursts
+
+
+def sig(handle):
+    return int(handle.value)
+
+
+def random_pause(rng, busy):
+    while True:
+        yield rng.random() < busy
+
+
+class HostMemory:
+    """AxiRam with a random read and B latency, interleaved read data and random backpressure."""
+
+    @classmethod
+    def attach(cls, env, latency=(50, 200), busy=0.2):
+        host = cls(env)
+        host.start(env, latency, busy)
+        return host
+
+    def __init__(self, env):
+        dut = env.dut
+        self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                          reset_active_level=False, size=MEM_SIZE)
+        self.rd = self.ram.read_if
+        self.wr = self.ram.write_if
+        self.rd._process_read = self._accept_reads
+        self.wr._process_write = self._accept_writes
+        # The model starts its own handlers when it is built, so restart both to run ours
+        for port in (self.rd, self.wr):
+            port._handle_reset(True)
+            port._handle_reset(False)
+
+    def start(self, env, latency, busy):
+        self.env = env
+        self.rng = env.rng
+        self.latency = latency
+        self.busy = busy
+        self.bursts = []
+        self.b_due = []
+        self.b_last = {}
+        self.rd.ar_channel.set_pause_generator(random_pause(self.rng, busy))
+        self.wr.aw_channel.set_pause_generator(random_pause(self.rng, busy))
+        self.wr.w_channel.set_pause_generator(random_pause(self.rng, busy))
+        cocotb.start_soon(self._send_reads())
+        cocotb.start_soon(self._send_bs())
+
+    def read(self, addr, length):
+        return bytes(self.ram.read(addr % MEM_SIZE, length))
+
+    def write(self, addr, data):
+        self.ram.write(addr % MEM_SIZE, bytes(data))
+
+    async def _accept_reads(self):
+        while True:
+            ar = await self.rd.ar_channel.recv()
+            addr = int(ar.araddr)
+            beats = int(ar.arlen) + 1
+            assert (addr % PAGE) + beats * LINE <= PAGE, f"read burst {addr:#x}+{beats} crosses 4 KB"
+            data = [self.read(addr + LINE * n, LINE) for n in range(beats)]
+            due = self.env.cycle + self.rng.randint(*self.latency)
+            self.bursts.append({"id": int(ar.arid), "data": data, "due": due})
+
+    async def _send_reads(self):
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            if not sig(self.env.dut.rst_n):
+                self.bursts.clear()
+                continue
+            if self.rd.r_channel.count() >= 2 or self.rng.random() < self.busy:
+                continue
+            # Bursts of one ID stay in order; different IDs interleave freely
+            seen = set()
+            ready = []
+            for burst in self.bursts:
+                if burst["id"] not in seen and burst["due"] <= self.env.cycle:
+                    ready.append(burst)
+                seen.add(burst["id"])
+            if not ready:
+                continue
+            burst = self.rng.choice(ready)
+            beat = self.rd.r_channel._transaction_obj()
+            beat.rid = burst["id"]
+            beat.rdata = int.from_bytes(burst["data"].pop(0), "little")
+            beat.rlast = int(not burst["data"])
+            beat.rresp = 0
+            self.rd.r_channel.send_nowait(beat)
+            if not burst["data"]:
+                self.bursts.remove(burst)
+
+    async def _accept_writes(self):
+        while True:
+            aw = await self.wr.aw_channel.recv()
+            addr = int(aw.awaddr)
+            beats = int(aw.awlen) + 1
+            assert (addr % PAGE) + beats * LINE <= PAGE, f"write burst {addr:#x}+{beats} crosses 4 KB"
+            for n in range(beats):
+                w = await self.wr.w_channel.recv()
+                data = int(w.wdata).to_bytes(LINE, "little")
+                strb = int(w.wstrb)
+                for byte in range(LINE):
+                    if strb >> byte & 1:
+                        self.write(addr + n * LINE + byte, data[byte:byte + 1])
+                assert int(w.wlast) == (n == beats - 1), "WLAST on the wrong beat"
+            awid = int(aw.awid)
+            due = max(self.env.cycle + self.rng.randint(*self.latency), self.b_last.get(awid, 0) + 1)
+            self.b_last[awid] = due
+            self.b_due.append((due, awid))
+
+    async def _send_bs(self):
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            if not sig(self.env.dut.rst_n):
+                self.b_due.clear()
+                continue
+            if not self.wr.b_channel.empty():
+                continue
+            due = [entry for entry in self.b_due if entry[0] <= self.env.cycle]
+            if not due:
+                continue
+            entry = min(due)
+            self.b_due.remove(entry)
+            b = self.wr.b_channel._transaction_obj()
+            b.bid = entry[1]
+            b.bresp = 0
+            self.wr.b_channel.send_nowait(b)
+
+
+class AxiMonitor:
+    """Watches the master port: shape, RREADY, fences and read-after-write order."""
+
+    def __init__(self, env):
+        self.env = env
+        self.ars = []
+        self.r_beats = []
+        self.w_beats = []
+        self.writes = []
+        self.fence_checks = 0
+        self.fence_overlaps = 0
+        cocotb.start_soon(self._run())
+
+    def add_write(self, req):
+        req["accepted"] = self.env.cycle
+        req["aw"] = 0
+        req["b"] = 0
+        req["ids"] = []
+        req["expected_bursts"] = len(bursts_of(req["addr"], req["len"]))
+        self.writes.append(req)
+
+    def _owner(self, addr):
+        line = addr // LINE
+        for req in self.writes:
+            first, count = lines_of(req["addr"], req["len"])
+            if req["b"] < req["expected_bursts"] and first <= line < first + count:
+                return req
+        return None
+
+    async def _run(self):
+        dut = self.env.dut
+        out_of_reset = 0
+        while True:
+            await RisingEdge(dut.clk)
+            if not sig(dut.rst_n):
+                out_of_reset = 0
+                continue
+            out_of_reset += 1
+            if out_of_reset > 1:
+                assert sig(dut.m_axi_rready) == 1, "RREADY low out of reset"
+            cycle = self.env.cycle
+            if sig(dut.m_axi_bvalid) and sig(dut.m_axi_bready):
+                bid = sig(dut.m_axi_bid)
+                for req in self.writes:
+                    if req["b"] < req["aw"] and req["ids"][req["b"]] == bid:
+                        req["b"] += 1
+                        if req["b"] == req["expected_bursts"]:
+                            req["b_cycle"] = cycle
+                        break
+            if sig(dut.m_axi_rvalid) and sig(dut.m_axi_rready):
+                self.r_beats.append(cycle)
+            if sig(dut.m_axi_wvalid) and sig(dut.m_axi_wready):
+                self.w_beats.append(cycle)
+            if sig(dut.m_axi_arvalid) and sig(dut.m_axi_arready):
+                addr = sig(dut.m_axi_araddr)
+                beats = sig(dut.m_axi_arlen) + 1
+                assert beats <= 64 and (addr % PAGE) + beats * LINE <= PAGE
+                self.ars.append((cycle, addr, beats))
+            if sig(dut.m_axi_awvalid) and sig(dut.m_axi_awready):
+                addr = sig(dut.m_axi_awaddr)
+                beats = sig(dut.m_axi_awlen) + 1
+                assert beats <= 64 and (addr % PAGE) + beats * LINE <= PAGE
+                req = self._owner(addr)
+                if req is not None:
+                    if req["aw"] == 0:
+                        req["aw_cycle"] = cycle
+                        if req["fence"]:
+                            self._check_fence(req, cycle)
+                    req["aw"] += 1
+                    req["ids"].append(sig(dut.m_axi_awid))
+
+    def _check_fence(self, req, cycle):
+        """A fenced write's first AW comes after the last B of every earlier non-fenced write.
+
+        Earlier fenced writes may still be waiting for their B; those are counted as overlaps."""
+        overlapped = False
+        for earlier in self.writes:
+            if earlier is req:
+                break
+            if earlier["fence"]:
+                overlapped |= earlier.get("b_cycle", cycle) >= cycle
+                continue
+            assert earlier.get("b_cycle", cycle) < cycle, \
+                f"fenced write {req['addr']:#x} at AW before the B of {earlier['addr']:#x}"
+        self.fence_checks += 1
+        self.fence_overlaps += overlapped
+
+
+class Env:
+    def __init__(self, dut, seed, latency=(50, 200), busy=0.2):
+        self.dut = dut
+        self.rng = random.Random(seed + SEED_OFFSET)
+        self.cycle = 0
+        self._zero_inputs()
+        self.mem = HostMemory.attach(self, latency=latency, busy=busy)
+        self.monitor = AxiMonitor(self)
+
+    def _zero_inputs(self):
+        dut = self.dut
+        inputs = ["pay_valid", "pay_seg0_addr", "pay_seg0_len", "pay_seg1_addr", "pay_seg1_len", "pay_retx",
+                  "txb_rd_valid", "txb_rd_ticket", "txb_rd_discard", "beat_ready", "free_valid",
+                  "free_ticket", "key_base", "inv_valid", "inv_key", "inv_pd", "inv_check_pd"]
+        for port in READ_PORTS:
+            inputs += [f"{port}_rd_{f}" for f in ("valid", "addr", "len", "cookie", "land_odd")]
+        for port in WRITE_PORTS:
+            inputs += [f"{port}_wr_{f}" for f in ("valid", "addr", "len", "src_off", "fence", "cookie")]
+            inputs += [f"{port}_wb_{f}" for f in ("valid", "data", "last")]
+        for port in ("sch", "rsp"):
+            inputs += [f"{port}_mtt_{f}" for f in ("valid", "key", "va", "len", "pd", "need", "remote",
+                                                    "rsp_ready")]
+        for name in inputs:
+            getattr(dut, name).value = 0
+
+    async def start(self):
+        Clock(self.dut.clk, 3, unit="ns").start()
+        cocotb.start_soon(self._count())
+        self.dut.rst_n.value = 0
+        for _ in range(8):
+            await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        for _ in range(2):
+            await RisingEdge(self.dut.clk)
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    def watchdog(self, cycles, report=None):
+        async def run():
+            for _ in range(cycles):
+                await RisingEdge(self.dut.clk)
+            if report is not None:
+                self.dut._log.error("state at the watchdog: %s", report())
+            assert False, f"watchdog: test still running after {cycles} cycles"
+        cocotb.start_soon(run())
+
+    async def handshake(self, prefix, fields, valid="valid", ready="ready"):
+        """Drive one valid/ready transfer; returns the cycle it happened."""
+        for name, value in fields.items():
+            getattr(self.dut, f"{prefix}_{name}").value = value
+        getattr(self.dut, f"{prefix}_{valid}").value = 1
+        while True:
+            await RisingEdge(self.dut.clk)
+            if sig(getattr(self.dut, f"{prefix}_{ready}")):
+                break
+        getattr(self.dut, f"{prefix}_{valid}").value = 0
+        return self.cycle
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await RisingEdge(self.dut.clk)
+
+
+class ReadScoreboard:
+    """Expected direct-landing beats per (client, cookie) and inline tickets seen on the bus."""
+
+    def __init__(self, env):
+        self.env = env
+        self.pending = {}
+        self.tickets = []
+        self.beats_checked = 0
+        self.tasks = [cocotb.start_soon(self._run())]
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+    def expect(self, client, cookie, addr, length, land_odd):
+        line, count = lines_of(addr, length)
+        beats = []
+        for index in range(count):
+            data = self.env.mem.read((line + index) * LINE, LINE)
+            beats.append((index, data))
+        key = (client, cookie)
+        assert key not in self.pending
+        self.pending[key] = {"beats": beats, "land_odd": land_odd, "count": count}
+
+    async def _run(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not sig(dut.rst_n) or not sig(dut.rsp_valid):
+                continue
+            client = sig(dut.rsp_client)
+            if client == CLIENT_KEY:
+                continue
+            key = (client, sig(dut.rsp_cookie))
+            assert key in self.pending, f"unexpected response {key}"
+            entry = self.pending[key]
+            index, data = entry["beats"].pop(0)
+            assert sig(dut.rsp_beat) == index % 64, f"{key}: beat {sig(dut.rsp_beat)} for {index}"
+            assert sig(dut.rsp_data).to_bytes(LINE, "little") == data, f"{key}: data of beat {index}"
+            has_odd = entry["land_odd"] and entry["beats"]
+            if has_odd:
+                odd_index, odd_data = entry["beats"].pop(0)
+                assert sig(dut.rsp_ticket_valid) == 1, f"{key}: no ticket on beat {index}"
+                self.tickets.append((sig(dut.rsp_ticket), [odd_data]))
+            else:
+                assert sig(dut.rsp_ticket_valid) == 0
+            assert sig(dut.rsp_last) == (not entry["beats"]), f"{key}: last flag on beat {index}"
+            self.beats_checked += 1
+            if not entry["beats"]:
+                del self.pending[key]
+
+
+class Builder:
+    """Stands in for the builder and the scheduler's ticket frees; checks every streamed beat."""
+
+    def __init__(self, env, scoreboard, free_share=0.3, discard_share=0.15):
+        self.env = env
+        self.sb = scoreboard
+        self.rng = env.rng
+        self.free_share = free_share
+        self.discard_share = discard_share
+        self.tickets = {}
+        self.to_free = set()
+        self.stream = []
+        self.streamed = 0
+        self.inflight = 0
+        self.tasks = [cocotb.start_soon(job()) for job in (self._reads, self._frees, self._beats)]
+
+    def stop(self):
+        for task in self.tasks:
+            task.cancel()
+
+    def add(self, ticket, beats, freeable=False):
+        assert ticket not in self.tickets and ticket not in self.to_free, f"ticket {ticket} reused early"
+        if freeable and self.rng.random() < self.free_share:
+            self.to_free.add(ticket)
+        else:
+            self.tickets[ticket] = beats
+
+    def busy(self):
+        return bool(self.tickets or self.to_free or self.stream or self.sb.tickets or self.inflight)
+
+    def _landed(self):
+        value = sig(self.env.dut.landed)
+        return {t for t in self.tickets if value >> t & 1}
+
+    async def _reads(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            while self.sb.tickets:
+                self.add(*self.sb.tickets.pop(0), freeable=True)
+            landed = self._landed()
+            if not landed or self.rng.random() < 0.3:
+                continue
+            ticket = self.rng.choice(sorted(landed))
+            discard = self.rng.random() < self.discard_share
+            beats = self.tickets.pop(ticket)
+            self.inflight += 1
+            await self.env.handshake("txb_rd", {"ticket": ticket, "discard": int(discard)})
+            self.inflight -= 1
+            if not discard:
+                self.stream.append({"beats": list(beats), "accepted": self.env.cycle})
+
+    async def _frees(self):
+        dut = self.env.dut
+        while True:
+            await RisingEdge(dut.clk)
+            value = sig(dut.landed)
+            ready = [t for t in self.to_free if value >> t & 1]
+            if not ready:
+                continue
+            ticket = self.rng.choice(sorted(ready))
+            self.to_free.discard(ticket)
+            self.inflight += 1
+            await self.env.handshake("free", {"ticket": ticket})
+            self.inflight -= 1
+
+    async def _beats(self):
+        dut = self.env.dut
+        while True:
+            dut.beat_ready.value = int(self.rng.random() < 0.8)
+            await RisingEdge(dut.clk)
+            if not (sig(dut.beat_valid) and sig(dut.beat_ready)):
+                continue
+            assert self.stream, "payload beat with no read outstanding"
+            head = self.stream[0]
+            if "first" not in head:
+                head["first"] = self.env.cycle
+            expected = head["beats"].pop(0)
+            assert sig(dut.beat_data).to_bytes(LINE, "little") == expected, "payload beat data"
+            assert sig(dut.beat_last) == (not head["beats"]), "payload last flag"
+            self.streamed += 1
+            if not head["beats"]:
+                self.stream.pop(0)
+
+
+def source_files():
+    files = []
+    for name in ("dma/dma.f", "mtt/mtt.f"):
+        for path in read_filelist(name):
+            if path not in files:
+                files.append(path)
+    files += [RTL / "chk" / name for name in ("cps_fifo_chk.sv", "cps_axi4_chk.sv", "cps_dma_chk.sv",
+                                              "cps_mtt_chk.sv")]
+    files.append(Path(__file__).resolve().parent / "tb_dma.sv")
+    return files
+
+
+# ---------------------------------------------------------------------------
+# Reads
+# ---------------------------------------------------------------------------
+
+async def direct_reader(env, sb, port, count, region, odd_share=0.0):
+    rng = env.rng
+    for cookie in range(count):
+        if port == "sch" and rng.random() < odd_share:
+            addr = region[0] + rng.randrange(0, (region[1] - region[0]) // 128 - 2) * 128
+            length = rng.choice([64, 128, 192, 256])
+            land_odd = 1
+        else:
+            length = rng.choice([rng.randint(1, 128), rng.randint(1, 512), rng.randint(1, 4096)])
+            addr = rng.randrange(region[0], region[1] - length)
+            land_odd = 0
+        sb.expect(READ_PORTS[port], cookie, addr, length, land_odd)
+        await env.handshake(f"{port}_rd", {"addr": addr, "len": length, "cookie": cookie, "land_odd": land_odd})
+        await env.idle(rng.randint(0, 20))
+
+
+async def payload_reader(env, builder, count, region):
+    rng = env.rng
+    dut = env.dut
+    for _ in range(count):
+        if rng.random() < 0.3:
+            seg0_len = rng.randint(1, 2048)
+            page = rng.randrange(region[0] // PAGE + 1, region[1] // PAGE - 1)
+            seg0_addr = page * PAGE - seg0_len
+            seg1_addr = rng.randrange(region[0] // PAGE, region[1] // PAGE - 1) * PAGE
+            seg1_len = rng.randint(1, 4096 - seg0_len)
+        else:
+            seg0_len = rng.choice([rng.randint(1, 64), rng.randint(1, 512), rng.randint(1, 4096)])
+            seg0_addr = rng.randrange(region[0], region[1] - seg0_len)
+            seg1_addr = 0
+            seg1_len = 0
+        beats = []
+        for addr, length in ((seg0_addr, seg0_len), (seg1_addr, seg1_len)):
+            line, lines = lines_of(addr, length)
+            beats += [env.mem.read((line + n) * LINE, LINE) for n in range(lines)]
+        fields = {"seg0_addr": seg0_addr, "seg0_len": seg0_len, "seg1_addr": seg1_addr, "seg1_len": seg1_len,
+                  "retx": int(rng.random() < 0.2)}
+        for name, value in fields.items():
+            getattr(dut, f"pay_{name}").value = value
+        dut.pay_valid.value = 1
+        while True:
+            await RisingEdge(dut.clk)
+            if sig(dut.pay_ready):
+                ticket = sig(dut.pay_ticket)
+                break
+        dut.pay_valid.value = 0
+        builder.add(ticket, beats)
+        await env.idle(rng.randint(0, 10))
+
+
+@cocotb.test()
+async def test_reads_and_payload(dut):
+    """Direct-landing reads from four clients, inline WQE slots and payload tickets, all at once."""
+    env = Env(dut, seed=11)
+    await env.start()
+    env.watchdog(60000)
+    region = (0x10000, 0x90000)
+    env.mem.write(region[0], env.rng.randbytes(region[1] - region[0]))
+    sb = ReadScoreboard(env)
+    builder = Builder(env, sb)
+
+    # Read-issue latency on an idle engine: edges from request valid to ARVALID seen
+    sb.expect(CLIENT_CTX, 999, region[0] + 0x40, 64, 0)
+    dut.ctx_rd_addr.value = region[0] + 0x40
+    dut.ctx_rd_len.value = 64
+    dut.ctx_rd_cookie.value = 999
+    dut.ctx_rd_land_odd.value = 0
+    dut.ctx_rd_valid.value = 1
+    issue_latency = None
+    edges = 0
+    while issue_latency is None:
+        await RisingEdge(dut.clk)
+        edges += 1
+        if sig(dut.ctx_rd_ready):
+            dut.ctx_rd_valid.value = 0
+        if sig(dut.m_axi_arvalid):
+            issue_latency = edges
+    dut.ctx_rd_valid.value = 0
+    while sb.pending:
+        await RisingEdge(dut.clk)
+    # Sampled on the edge after it rose, so one edge more than the cycles
+    dut._log.info("read issue latency: ARVALID %d cycles after request valid", issue_latency - 1)
+    assert issue_latency - 1 <= 3
+
+    tasks = [cocotb.start_soon(direct_reader(env, sb, port, 40, region, odd_share=0.5))
+             for port in ("ctx", "sch", "rsp", "dbc")]
+    tasks.append(cocotb.start_soon(payload_reader(env, builder, 100, region)))
+    for task in tasks:
+        await task
+    while sb.pending or builder.busy():
+        await RisingEdge(dut.clk)
+    # A discard goes on freeing one slot per cycle after its handshake
+    await env.idle(LANDING_SLOTS // 4)
+
+    assert sig(dut.landed) == 0
+    assert sig(dut.u_dma.u_land.slot_free_q) == LANDING_SLOTS, "landing slots leaked"
+    assert sig(dut.u_dma.u_land.ticket_free_q) + sig(dut.u_dma.u_land.stage_valid_q) == 128, "tickets leaked"
+    assert sb.beats_checked > 1000 and builder.streamed > 1000
+    for cycle, addr, beats in env.monitor.ars:
+        assert beats <= 64 and addr % PAGE + beats * LINE <= PAGE
+    dut._log.info("checked %d response beats and %d payload beats over %d cycles",
+                  sb.beats_checked, builder.streamed, env.cycle)
+
+
+@cocotb.test()
+async def test_payload_stream_rate(dut):
+    """Back-to-back tickets stream at one beat per cycle; also measures the stream latency."""
+    env = Env(dut, seed=12)
+    await env.start()
+    env.watchdog(20000)
+    region = (0x100000, 0x110000)
+    env.mem.write(region[0], env.rng.randbytes(region[1] - region[0]))
+    tickets = []
+    for n in range(4):
+        addr = region[0] + n * 2 * PAGE
+        fields = {"seg0_addr": addr, "seg0_len": PAGE, "seg1_addr": 0, "seg1_len": 0, "retx": 0}
+        for name, value in fields.items():
+            getattr(dut, f"pay_{name}").value = value
+        dut.pay_valid.value = 1
+        while True:
+            await RisingEdge(dut.clk)
+            if sig(dut.pay_ready):
+                tickets.append((sig(dut.pay_ticket), addr))
+                break
+        dut.pay_valid.value = 0
+    while any(not (sig(dut.landed) >> t & 1) for t, _ in tickets):
+        await RisingEdge(dut.clk)
+
+    dut.beat_ready.value = 1
+    beats = []
+    first_valid = None
+    accepted = None
+
+    async def collect():
+        nonlocal first_valid
+        while len(beats) < 4 * 64:
+            await RisingEdge(dut.clk)
+            if sig(dut.beat_valid):
+                if first_valid is None:
+                    first_valid = env.cycle
+                beats.append((env.cycle, sig(dut.beat_data).to_bytes(LINE, "little"), sig(dut.beat_last)))
+
+    collector = cocotb.start_soon(collect())
+    for index, (ticket, _) in enumerate(tickets):
+        cycle = await env.handshake("txb_rd", {"ticket": ticket, "discard": 0})
+        if index == 0:
+            accepted = cycle
+    await collector
+    expected = b"".join(env.mem.read(addr, PAGE) for _, addr in tickets)
+    assert b"".join(data for _, data, _ in beats) == expected
+    assert [last for _, _, last in beats] == ([0] * 63 + [1]) * 4
+    span = beats[-1][0] - beats[0][0] + 1
+    dut._log.info("payload stream latency: first beat valid %d cycles after the read handshake; "
+                  "256 beats in %d cycles", first_valid - accepted - 1, span)
+    assert span == 256, "stream is not one beat per cycle"
+    assert first_valid - accepted - 1 <= 4
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """4 KB payload reads and 4 KB writes at once, 100-cycle host latency, no backpressure."""
+    env = Env(dut, seed=51, latency=(100, 100), busy=0.0)
+    await env.start()
+    env.watchdog(20000)
+    rng = env.rng
+    count = 40
+    region = (0x400000, 0x400000 + count * PAGE)
+    env.mem.write(region[0], rng.randbytes(region[1] - region[0]))
+    tickets = []
+
+    async def requests():
+        for n in range(count):
+            fields = {"seg0_addr": region[0] + n * PAGE, "seg0_len": PAGE, "seg1_addr": 0, "seg1_len": 0,
+                      "retx": 0}
+            for name, value in fields.items():
+                getattr(dut, f"pay_{name}").value = value
+            dut.pay_valid.value = 1
+            while True:
+                await RisingEdge(dut.clk)
+                if sig(dut.pay_ready):
+                    tickets.append((sig(dut.pay_ticket), region[0] + n * PAGE))
+                    break
+            dut.pay_valid.value = 0
+
+    streamed = []
+
+    async def builder():
+        dut.beat_ready.value = 1
+        for n in range(count):
+            while len(tickets) <= n or not sig(dut.landed) >> tickets[n][0] & 1:
+                await RisingEdge(dut.clk)
+            await env.handshake("txb_rd", {"ticket": tickets[n][0], "discard": 0})
+
+    async def beats():
+        while len(streamed) < count * 64:
+            await RisingEdge(dut.clk)
+            if sig(dut.beat_valid) and sig(dut.beat_ready):
+                streamed.append(sig(dut.beat_data).to_bytes(LINE, "little"))
+
+    async def writes():
+        for n in range(count):
+            addr = 0x600000 + n * PAGE
+            data = rng.randbytes(PAGE)
+            await env.handshake("rsp_wr", {"addr": addr, "len": PAGE, "src_off": 0, "fence": 0, "cookie": n})
+            for beat in range(64):
+                await env.handshake("rsp_wb", {"data": int.from_bytes(data[beat * LINE:(beat + 1) * LINE],
+                                                                        "little"),
+                                                "last": int(beat == 63)})
+            written.append((addr, data))
+
+    written = []
+    tasks = [cocotb.start_soon(job()) for job in (requests, builder, beats, writes)]
+    for task in tasks:
+        await task
+    await env.idle(300)
+    assert b"".join(streamed) == env.mem.read(region[0], count * PAGE), "payload data"
+    for addr, data in written:
+        assert env.mem.read(addr, PAGE) == data, f"write at {addr:#x}"
+    mon = env.monitor
+    read_rate = len(mon.r_beats) / (mon.r_beats[-1] - mon.r_beats[0] + 1)
+    write_rate = len(mon.w_beats) / (mon.w_beats[-1] - mon.w_beats[0] + 1)
+    dut._log.info("throughput: reads %.2f beats/cycle (%.0f Gb/s), writes %.2f beats/cycle (%.0f Gb/s)",
+                  read_rate, read_rate * 512 * 0.333, write_rate, write_rate * 512 * 0.333)
+    assert read_rate >= 0.59 and write_rate >= 0.59, "below 100 Gb/s"
+
+
+# ---------------------------------------------------------------------------
+# Writes
+# ---------------------------------------------------------------------------
+
+class WriteRegions:
+    def __init__(self, start, end):
+        self.next = start
+        self.end = end
+
+    def take(self, length, rng):
+        addr = self.next + rng.randrange(0, 128)
+        self.next = (addr + length + 256) // LINE * LINE
+        assert self.next < self.end
+        return addr
+
+
+async def writer(env, port, count, regions, checks, fence_share=0.0):
+    rng = env.rng
+    for cookie in range(count):
+        fence = int(rng.random() < fence_share)
+        if fence:
+            # Mostly CQEs, and now and then a long fenced write that overfills the park
+            length = 32 if rng.random() < 0.75 else rng.randint(1, 4096)
+        else:
+            length = rng.choice([rng.randint(1, 64), rng.randint(1, 700), rng.randint(1, 4096)])
+        addr = regions.take(length, rng)
+        src_off = rng.randrange(0, LINE)
+        await write_request(env, port, cookie, addr, length, src_off, fence, checks, beat_pause=0.2)
+        await env.idle(rng.randint(0, 8))
+
+
+async def write_request(env, port, cookie, addr, length, src_off, fence, checks, beat_pause=0.0):
+    """One write with random data inside a guard band; done_watcher checks memory when it completes."""
+    rng = env.rng
+    dut = env.dut
+    data = rng.randbytes(length)
+    guard = rng.randbytes(length + 128)
+    env.mem.write(addr - 64, guard)
+    beats = (src_off + length + LINE - 1) // LINE
+    stream = rng.randbytes(src_off) + data
+    stream += rng.randbytes(beats * LINE - len(stream))
+    req = {"port": port, "cookie": cookie, "addr": addr, "len": length, "data": data, "guard": guard,
+           "fence": fence}
+    checks[(port, cookie)] = req
+    await env.handshake(f"{port}_wr", {"addr": addr, "len": length, "src_off": src_off, "fence": fence,
+                                        "cookie": cookie})
+    env.monitor.add_write(req)
+    for beat in range(beats):
+        while rng.random() < beat_pause:
+            await RisingEdge(dut.clk)
+        await env.handshake(f"{port}_wb", {"data": int.from_bytes(stream[beat * LINE:(beat + 1) * LINE], "little"),
+                                            "last": int(beat == beats - 1)})
+
+
+async def done_watcher(env, checks, completed):
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.clk)
+        for port in ("ctx", "rsp", "cqe"):
+            if sig(getattr(dut, f"{port}_wr_done")):
+                key = (port, sig(getattr(dut, f"{port}_wr_done_cookie")))
+                assert key in checks, f"done for unknown write {key}"
+                req = checks.pop(key)
+                assert req["b"] == req["expected_bursts"], f"done before every B of {key}"
+                got = env.mem.read(req["addr"] - 64, req["len"] + 128)
+                expected = req["guard"][:64] + req["data"] + req["guard"][64 + req["len"]:]
+                assert got == expected, f"memory after write {key} ({req['addr']:#x}, {req['len']} bytes)"
+                completed.append(key)
+
+
+@cocotb.test()
+async def test_writes_and_fences(dut):
+    """Unaligned writes from four clients, fenced CQE writes, and reads of lines still being written."""
+    env = Env(dut, seed=21)
+    await env.start()
+    env.watchdog(60000)
+    regions = WriteRegions(0x200000, 0x800000)
+    checks = {}
+    completed = []
+    cocotb.start_soon(done_watcher(env, checks, completed))
+    tasks = [cocotb.start_soon(writer(env, port, 40, regions, checks,
+                                      fence_share=0.6 if port == "cqe" else 0.0))
+             for port in ("ctx", "rsp", "cqe")]
+    park_full = []
+
+    async def watch_park():
+        while True:
+            await RisingEdge(dut.clk)
+            if sig(dut.u_dma.u_wr.park_count_q) == FENCE_BEATS:
+                park_full.append(env.cycle)
+
+    cocotb.start_soon(watch_park())
+
+    # Read-after-write: ctx reads lines that rsp is still writing
+    raw_checked = 0
+    for n in range(6):
+        await env.idle(env.rng.randint(50, 150))
+        length = env.rng.randint(64, 1024)
+        addr = regions.take(length, env.rng)
+        data = env.rng.randbytes(length)
+        req = {"port": "dbc_raw", "addr": addr, "len": length, "fence": 0}
+        write = cocotb.start_soon(raw_write(env, addr, data, req))
+        while "accepted" not in req:
+            await RisingEdge(dut.clk)
+        read_addr = addr + env.rng.randrange(0, length)
+        read_len = min(16, LINE - read_addr % LINE, addr + length - read_addr)
+        read_cookie = 500 + n
+        ars_before = len(env.monitor.ars)
+        got = await read_back(env, read_addr, read_len, read_cookie)
+        await write
+        expected = env.mem.read(read_addr, read_len)
+        assert got[read_addr % LINE:read_addr % LINE + read_len] == expected == \
+            data[read_addr - addr:read_addr - addr + read_len], "read returned stale data"
+        line = read_addr // LINE
+        for cycle, ar_addr, ar_beats in env.monitor.ars[ars_before:]:
+            if ar_addr // LINE <= line < ar_addr // LINE + ar_beats:
+                assert cycle > req["b_cycle"], "read issued before the overlapping write's B"
+                raw_checked += 1
+    for task in tasks:
+        await task
+    while checks:
+        await RisingEdge(dut.clk)
+    assert len(completed) == 3 * 40
+    assert env.monitor.fence_checks >= 10
+    assert park_full, "no long fenced write filled the park"
+    assert raw_checked == 6
+    dut._log.info("%d writes checked, %d fenced, %d read-after-write cases, %d cycles",
+                  len(completed), env.monitor.fence_checks, raw_checked, env.cycle)
+
+
+async def raw_write(env, addr, data, req):
+    """A write on the dbc port whose completion the read-after-write case waits on."""
+    dut = env.dut
+    beats = (len(data) + LINE - 1) // LINE
+    stream = data + bytes(beats * LINE - len(data))
+    await env.handshake("dbc_wr", {"addr": addr, "len": len(data), "src_off": 0, "fence": 0, "cookie": 4000})
+    env.monitor.add_write(req)
+    for beat in range(beats):
+        await env.handshake("dbc_wb", {"data": int.from_bytes(stream[beat * LINE:(beat + 1) * LINE], "little"),
+                                       "last": int(beat == beats - 1)})
+    while not sig(dut.dbc_wr_done):
+        await RisingEdge(dut.clk)
+
+
+async def read_back(env, addr, length, cookie):
+    dut = env.dut
+    await env.handshake("ctx_rd", {"addr": addr, "len": length, "cookie": cookie, "land_odd": 0})
+    while True:
+        await RisingEdge(dut.clk)
+        if sig(dut.rsp_valid) and sig(dut.rsp_client) == CLIENT_CTX and sig(dut.rsp_cookie) == cookie:
+            return sig(dut.rsp_data).to_bytes(LINE, "little")
+
+
+CQ_RING = 0xA00000
+CLOCK_NS = 3
+
+
+@cocotb.test()
+async def test_fence_pipeline(dut):
+    """Placement writes and CQEs from two clients with a 1 us B latency: CQEs overlap their round trips."""
+    round_trip = 333
+    pairs = 64
+    # A pair keeps write-table entries busy for about three round trips (the data write for one, the CQE
+    # for one parked and one in flight), so 32 entries carry 64 pairs in about six, plus one to fill and
+    # one to drain. A fence that waits for every earlier B needs at least 64.
+    bound = 10
+    env = Env(dut, seed=61, latency=(round_trip, round_trip), busy=0.0)
+    await env.start()
+    env.watchdog(80000)
+    rng = env.rng
+    regions = WriteRegions(0x300000, 0x900000)
+    checks = {}
+    completed = []
+    cocotb.start_soon(done_watcher(env, checks, completed))
+    placed = []
+    cqe_done = []
+
+    async def placement():
+        for cookie in range(pairs):
+            length = rng.randint(1, 256)
+            addr = regions.take(length, rng)
+            src_off = rng.randrange(0, LINE)
+            await write_request(env, "rsp", cookie, addr, length, src_off, 0, checks)
+            placed.append(env.cycle)
+
+    async def completions():
+        for cookie in range(pairs):
+            while len(placed) <= cookie:
+                await RisingEdge(dut.clk)
+            # Spaced out so that the guard bands around each CQE stay apart
+            addr = CQ_RING + cookie * 256 + (cookie % 2) * 32
+            await write_request(env, "cqe", cookie, addr, 32, 0, 1, checks)
+
+    async def done_times():
+        while len(cqe_done) < pairs:
+            await RisingEdge(dut.clk)
+            if sig(dut.cqe_wr_done):
+                cqe_done.append(env.cycle)
+
+    timer = cocotb.start_soon(done_times())
+    tasks = [cocotb.start_soon(job()) for job in (placement, completions)]
+    for task in tasks:
+        await task
+    await timer
+    while checks:
+        await RisingEdge(dut.clk)
+
+    # Cycles from the B that released a parked CQE to the CQE's AW handshake (AWREADY is always high here)
+    release_delays = []
+    for index, req in enumerate(env.monitor.writes):
+        if req["fence"]:
+            last_b = max(earlier["b_cycle"] for earlier in env.monitor.writes[:index] if not earlier["fence"])
+            if last_b > req["accepted"]:
+                release_delays.append(req["aw_cycle"] - last_b)
+    elapsed = cqe_done[-1] - placed[0]
+    rate = pairs / (elapsed * CLOCK_NS * 1e-9)
+    dut._log.info("%d CQEs behind placement writes in %d cycles (%.1f B round trips): %.1f million CQEs/s, "
+                  "%d fenced AWs overlapped an earlier CQE's round trip, parked CQE at AW %d to %d cycles "
+                  "after its releasing B", pairs, elapsed, elapsed / round_trip, rate / 1e6,
+                  env.monitor.fence_overlaps, min(release_delays), max(release_delays))
+    assert len(completed) == 2 * pairs
+    assert env.monitor.fence_checks == pairs
+    assert env.monitor.fence_overlaps >= pairs // 2, "CQEs did not overlap each other's round trips"
+    assert len(release_delays) >= pairs // 2 and max(release_delays) <= 3
+    assert elapsed < bound * round_trip, f"{pairs} CQEs took {elapsed} cycles, over {bound} round trips"
+
+
+# ---------------------------------------------------------------------------
+# Translation
+# ---------------------------------------------------------------------------
+
+KEY_BASE = 0xC00000
+PT_BASE = 0xD00000
+
+
+def key_entry(key_byte, pd, state, rights, page_2m, generation, base_va, length, pt_addr):
+    value = key_byte | pd << 8 | state << 24 | rights << 32 | page_2m << 40 | generation << 48
+    value |= base_va << 56 | length << 120 | pt_addr << 184
+    return value.to_bytes(64, "little")
+
+
+class Region:
+    def __init__(self, env, index, key_byte, pd, rights, page_2m, base_va, length, state=STATE_VALID):
+        self.index = index
+        self.key = index << 8 | key_byte
+        self.key_byte = key_byte
+        self.pd = pd
+        self.rights = rights
+        self.page_2m = page_2m
+        self.base_va = base_va
+        self.length = length
+        self.state = state
+        self.shift = 21 if page_2m else 12
+        self.pt_addr = PT_BASE + index * 0x1000
+        pages = ((base_va % (1 << self.shift)) + length + (1 << self.shift) - 1) >> self.shift
+        self.frames = [env.rng.randrange(1, 1 << 30) << self.shift for _ in range(pages)]
+        table = b"".join(frame.to_bytes(8, "little") for frame in self.frames)
+        env.mem.write(self.pt_addr, table)
+        self.write_entry(env, generation=env.rng.randrange(0, 255))
+
+    def write_entry(self, env, generation):
+        self.generation = generation
+        env.mem.write(KEY_BASE + self.index * 64,
+                      key_entry(self.key_byte, self.pd, self.state, self.rights, self.page_2m, generation,
+                                self.base_va, self.length, self.pt_addr))
+
+    def expect(self, key, va, length, pd, need):
+        """Reference answer of a lookup: status, then the two segments."""
+        if length == 0:
+            return (KEY_OK, 0, 0, 0, 0)
+        if self.state != STATE_VALID:
+            return (KEY_ERR_STATE, 0, 0, 0, 0)
+        if key & 0xFF != self.key_byte:
+            return (KEY_ERR_KEY_BYTE, 0, 0, 0, 0)
+        if pd != self.pd:
+            return (KEY_ERR_PD, 0, 0, 0, 0)
+        if need & ~self.rights:
+            return (KEY_ERR_RIGHTS, 0, 0, 0, 0)
+        if va < self.base_va or va + length > self.base_va + self.length:
+            return (KEY_ERR_BOUNDS, 0, 0, 0, 0)
+        size = 1 << self.shift
+        page = (va >> self.shift) - (self.base_va >> self.shift)
+        offset = va % size
+        seg0_len = min(length, size - offset)
+        seg1_len = length - seg0_len
+        seg1_addr = self.frames[page + 1] if seg1_len else 0
+        return (KEY_OK, self.frames[page] + offset, seg0_len, seg1_addr, seg1_len)
+
+
+async def lookup(env, port, key, va, length, pd, need, remote=0):
+    dut = env.dut
+    await env.handshake(f"{port}_mtt", {"key": key, "va": va, "len": length, "pd": pd, "need": need,
+                                         "remote": remote})
+    getattr(dut, f"{port}_mtt_rsp_ready").value = 1
+    while True:
+        await RisingEdge(dut.clk)
+        if sig(getattr(dut, f"{port}_mtt_rsp_valid")):
+            break
+    getattr(dut, f"{port}_mtt_rsp_ready").value = 0
+    return tuple(sig(getattr(dut, f"{port}_mtt_{f}"))
+                 for f in ("status", "seg0_addr", "seg0_len", "seg1_addr", "seg1_len"))
+
+
+async def invalidate(env, key, pd, check_pd=1):
+    dut = env.dut
+    await env.handshake("inv", {"key": key, "pd": pd, "check_pd": check_pd})
+    while True:
+        await RisingEdge(dut.clk)
+        if sig(dut.inv_rsp_valid):
+            return sig(dut.inv_rsp_ok)
+
+
+@cocotb.test()
+async def test_mtt(dut):
+    """Key checks, 4 KB and 2 MB pages, page crossings, prefetch and deregistration."""
+    env = Env(dut, seed=31)
+    dut.key_base.value = KEY_BASE
+    await env.start()
+    env.watchdog(60000)
+    rng = env.rng
+    small = Region(env, 5, 0x3C, 0x11, LOCAL_WRITE | REMOTE_WRITE | REMOTE_READ, 0, 0x7F0012345A00, 48 * PAGE)
+    large = Region(env, 0x1234, 0x9A, 0x22, LOCAL_WRITE | REMOTE_READ, 1, 0x40000000 + 0x1F0000, 5 << 20)
+    freed = Region(env, 77, 0x01, 0x11, LOCAL_WRITE, 0, 0x100000, 8 * PAGE, state=STATE_FREE)
+    # Key index 0 as software leaves it when nothing is registered there: an all-zero free entry
+    blank = Region(env, 0, 0x00, 0, 0, 0, 0, 0, state=STATE_FREE)
+
+    cases = []
+    # Hits within a page, page crossings in and across page-table lines, streaming through the region
+    for offset in range(0, 40 * PAGE, PAGE):
+        cases.append((small, small.key, small.base_va + offset + 0x80, 2048, small.pd, LOCAL_WRITE))
+    cases.append((small, small.key, small.base_va + 7 * PAGE - 0x5A00 + 0xF00, 1000, small.pd, REMOTE_WRITE))
+    cases.append((small, small.key, (small.base_va | 0xFFF) - 100 + 7 * PAGE, 300, small.pd, REMOTE_READ))
+    cases.append((small, small.key, (small.base_va | 0xFFF) - 10 + 2 * PAGE, 4096, small.pd, 0))
+    cases.append((small, small.key, small.base_va, 0, small.pd, 0))
+    # Errors
+    cases.append((small, small.key ^ 0x01, small.base_va + 100, 64, small.pd, 0))
+    cases.append((small, small.key, small.base_va + 100, 64, small.pd + 1, 0))
+    cases.append((small, small.key, small.base_va + 100, 64, small.pd, REMOTE_ATOMIC))
+    cases.append((small, small.key, small.base_va - 1, 64, small.pd, 0))
+    cases.append((small, small.key, small.base_va + small.length - 63, 64, small.pd, 0))
+    cases.append((freed, freed.key, freed.base_va, 64, freed.pd, 0))
+    cases.append((blank, blank.key, 0x0, 64, 0, 0))
+    cases.append((blank, blank.key, 0x40, 62, 0, LOCAL_WRITE))
+    # 2 MB pages, one crossing a 2 MB boundary
+    cases.append((large, large.key, large.base_va + 0x100, 4096, large.pd, LOCAL_WRITE))
+    cases.append((large, large.key, 0x40200000 - 1000, 3000, large.pd, REMOTE_READ))
+    cases.append((large, large.key, 0x40400000 - 4000, 4096, large.pd, REMOTE_READ))
+    cases.append((large, large.key, large.base_va + 0x100, 64, large.pd, REMOTE_WRITE))
+
+    crossings = 0
+    for index, (region, key, va, length, pd, need) in enumerate(cases):
+        port = "sch" if index % 2 == 0 else "rsp"
+        got = await lookup(env, port, key, va, length, pd, need, remote=int(port == "rsp"))
+        if region.key != key:
+            expected = (KEY_ERR_KEY_BYTE, 0, 0, 0, 0)
+        else:
+            expected = region.expect(key, va, length, pd, need)
+        assert got == expected, f"lookup {index} key {key:#x} va {va:#x} len {length}: {got} != {expected}"
+        crossings += expected[0] == KEY_OK and expected[4] != 0
+
+    # Hit latency: edges from the request handshake to the answer seen
+    va = small.base_va + 0x80
+    await env.handshake("sch_mtt", {"key": small.key, "va": va, "len": 64, "pd": small.pd, "need": 0,
+                                    "remote": 0})
+    edges = 0
+    while not sig(dut.sch_mtt_rsp_valid):
+        await RisingEdge(dut.clk)
+        edges += 1
+    dut.sch_mtt_rsp_ready.value = 1
+    await RisingEdge(dut.clk)
+    dut.sch_mtt_rsp_ready.value = 0
+    dut._log.info("lookup hit latency: answer valid %d cycles after the request handshake", edges - 1)
+    assert edges - 1 <= 5
+
+    # Both ports at once, in order per port
+    async def stream(port, count):
+        for n in range(count):
+            va = small.base_va + rng.randrange(0, small.length - 4096)
+            length = rng.randint(1, 4096)
+            got = await lookup(env, port, small.key, va, length, small.pd, 0)
+            assert got == small.expect(small.key, va, length, small.pd, 0), f"{port} stream lookup {n}"
+
+    both = [cocotb.start_soon(stream(port, 40)) for port in ("sch", "rsp")]
+    for task in both:
+        await task
+
+    # Deregistration: a wrong key byte is refused, the right one invalidates in cache and host memory
+    assert await invalidate(env, small.key ^ 0x80, small.pd) == 0
+    assert await invalidate(env, small.key, small.pd) == 1
+    entry = env.mem.read(KEY_BASE + small.index * 64, 64)
+    assert entry[3] & 3 == STATE_INVALID, "host key entry not invalidated"
+    assert entry[6] == (small.generation + 1) % 256, "generation not advanced in host memory"
+    small.state = STATE_INVALID
+    for port in ("sch", "rsp"):
+        got = await lookup(env, port, small.key, small.base_va + 0x80, 64, small.pd, 0)
+        assert got[0] == KEY_ERR_STATE, f"lookup after deregistration answered {got}"
+
+    # Re-registration at the same index with a new page table: the stale lines never hit
+    small.state = STATE_VALID
+    small.frames = [rng.randrange(1, 1 << 30) << 12 for _ in small.frames]
+    env.mem.write(small.pt_addr, b"".join(frame.to_bytes(8, "little") for frame in small.frames))
+    small.write_entry(env, generation=entry[6])
+    for offset in (0x80, 5 * PAGE + 0x10, 9 * PAGE):
+        va = small.base_va + offset
+        got = await lookup(env, "sch", small.key, va, 256, small.pd, 0)
+        assert got == small.expect(small.key, va, 256, small.pd, 0), "lookup after re-registration"
+
+    # Invalidating a key whose fill is still in flight: the fill is poisoned
+    fresh = Region(env, 900, 0x5F, 0x33, LOCAL_WRITE, 0, 0x2000000, 4 * PAGE)
+    task = cocotb.start_soon(lookup(env, "rsp", fresh.key, fresh.base_va + 0x40, 64, fresh.pd, 0))
+    await env.idle(3)
+    ok = await invalidate(env, fresh.key, fresh.pd)
+    got = await task
+    assert ok == 1
+    assert got[0] == KEY_ERR_STATE, f"lookup racing the invalidation answered {got}"
+    got = await lookup(env, "sch", fresh.key, fresh.base_va + 0x40, 64, fresh.pd, 0)
+    assert got[0] == KEY_ERR_STATE
+
+    assert crossings >= 4
+    dut._log.info("%d lookups checked, %d with two segments, %d cycles", len(cases) + 80 + 6, crossings,
+                  env.cycle)
+
+
+@cocotb.test()
+async def test_key_churn(dut):
+    """More regions than key cache slots on both ports, bases near 4 GB lines, then deregistrations."""
+    env = Env(dut, seed=61, latency=(20, 60))
+    dut.key_base.value = KEY_BASE
+    await env.start()
+    env.watchdog(80000)
+    rng = env.rng
+    regions = []
+    for n in range(44):
+        if n % 2:
+            base_va = ((rng.randrange(1, 1 << 15)) << 32) - rng.randrange(1, 4) * PAGE + rng.randrange(0, PAGE)
+        else:
+            base_va = rng.randrange(1 << 20, 1 << 46)
+        regions.append(Region(env, 200 + n, rng.randrange(256), rng.randrange(1, 1 << 16),
+                              LOCAL_WRITE | REMOTE_READ, 0, base_va, 8 * PAGE - rng.randrange(0, PAGE)))
+
+    def pick():
+        region = rng.choice(regions)
+        length = rng.randint(1, 4096)
+        choice = rng.random()
+        if choice < 0.1:
+            va = region.base_va - rng.randint(1, 2 * PAGE)
+        elif choice < 0.2:
+            va = region.base_va + region.length - rng.randint(0, length)
+        else:
+            va = region.base_va + rng.randrange(0, region.length - length + 1)
+        return region, va, length
+
+    async def churn(port, count):
+        for n in range(count):
+            region, va, length = pick()
+            need = rng.choice((0, REMOTE_READ, LOCAL_WRITE))
+            got = await lookup(env, port, region.key, va, length, region.pd, need)
+            expected = region.expect(region.key, va, length, region.pd, need)
+            assert got == expected, f"{port} churn lookup {n} key {region.key:#x} va {va:#x}: {got} != {expected}"
+
+    tasks = [cocotb.start_soon(churn(port, 90)) for port in ("sch", "rsp")]
+    for task in tasks:
+        await task
+
+    for region in rng.sample(regions, 4):
+        assert await invalidate(env, region.key, region.pd) == 1
+        region.state = STATE_INVALID
+
+    tasks = [cocotb.start_soon(churn(port, 40)) for port in ("sch", "rsp")]
+    for task in tasks:
+        await task
+    dut._log.info("key churn over %d regions took %d cycles", len(regions), env.cycle)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset during reads and writes: ports are quiet in reset, and work in the first cycle after it."""
+    env = Env(dut, seed=41)
+    await env.start()
+    region = (0x10000, 0x30000)
+    env.mem.write(region[0], env.rng.randbytes(region[1] - region[0]))
+    sb = ReadScoreboard(env)
+    builder = Builder(env, sb)
+    env.watchdog(30000, lambda: f"pending {list(sb.pending)} tickets {sorted(builder.tickets)} "
+                 f"free {sorted(builder.to_free)} stream {len(builder.stream)} inflight {builder.inflight} "
+                 f"landed {sig(dut.landed):#x} bursts {len(env.mem.bursts)}")
+    tasks = [cocotb.start_soon(direct_reader(env, sb, "ctx", 30, region)),
+             cocotb.start_soon(payload_reader(env, builder, 30, region))]
+    await env.idle(400)
+    for task in tasks:
+        task.cancel()
+    sb.stop()
+    builder.stop()
+    for name in ("ctx_rd_valid", "pay_valid", "txb_rd_valid", "free_valid"):
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        for name in ("ctx_rd_ready", "sch_rd_ready", "rsp_rd_ready", "dbc_rd_ready", "pay_ready",
+                     "ctx_wr_ready", "rsp_wr_ready", "cqe_wr_ready", "dbc_wr_ready", "ctx_wb_ready",
+                     "m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid", "m_axi_rready", "m_axi_bready",
+                     "rsp_valid", "beat_valid", "txb_rd_ready", "free_ready", "sch_mtt_ready", "rsp_mtt_ready",
+                     "sch_mtt_rsp_valid", "rsp_mtt_rsp_valid", "inv_ready", "inv_rsp_valid"):
+            assert sig(getattr(dut, name)) == 0, f"{name} high in reset"
+    assert sig(dut.landed) == 0
+    sb = ReadScoreboard(env)
+    builder = Builder(env, sb)
+
+    # A request presented from the first cycle after reset
+    dut.rst_n.value = 1
+    cookie = 77
+    sb.expect(CLIENT_CTX, cookie, region[0] + 0x100, 200, 0)
+    await env.handshake("ctx_rd", {"addr": region[0] + 0x100, "len": 200, "cookie": cookie, "land_odd": 0})
+    await payload_reader(env, builder, 5, region)
+    while sb.pending or builder.busy():
+        await RisingEdge(dut.clk)
+    # A discard goes on freeing one slot per cycle after its handshake
+    await env.idle(LANDING_SLOTS // 4)
+    assert sig(dut.u_dma.u_land.slot_free_q) == LANDING_SLOTS
+
+
+def test_dma():
+    # CPS_XLATE_ENTRIES picks another translation cache size (64 to 2048)
+    entries = int(os.environ.get("CPS_XLATE_ENTRIES", "512"))
+    run(toplevel="tb_dma", sources=source_files(), test_module="test_dma",
+        test_dir=Path(__file__).resolve().parent, parameters={"XLATE_ENTRIES": entries},
+        build_name=f"dma_x{entries}")

@@ -1,0 +1,582 @@
+"""Responder unit test: SEND and WRITE traffic with duplicates, gaps, RNR, key faults and PSN wrap."""
+
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+sys.path.insert(0, str(HERE.parents[1] / "model"))
+sys.path.insert(0, str(HERE))
+
+from memory import SparseMem  # noqa: E402
+from pkgdefs import PKG_DEFS as P  # noqa: E402
+from rsp_env import AH, QPC, SRQC, Bench, Keys, Knobs  # noqa: E402
+from rsp_ref import PLACE_IDLE, QpState, Reference, SrqState  # noqa: E402
+
+SEED = 11
+WATCHDOG_CYCLES = 60000
+CLOCK_NS = 3
+
+RX_KEY = 0x0000_1100
+WR_KEY = 0x0000_22AB
+RO_KEY = 0x0000_33CD
+PD = 7
+RX_BASE = 0x2000_0000
+WR_BASE = 0x3000_0000
+RING_BASE = 0x0100_0000
+TRANSPORT = {P.SvcRc: 0x00, P.SvcUc: 0x20, P.SvcUd: 0x60}
+PSN_MOD = 1 << 24
+
+
+class Sender:
+    """Requester side of one QP: segments messages into request packets."""
+
+    def __init__(self, rng, qpn, svc, mtu_code, psn, slid=0x11, src_qp=0x777):
+        self.rng = rng
+        self.qpn = qpn
+        self.svc = svc
+        self.mtu = 256 << (mtu_code - 1)
+        self.psn = psn
+        self.slid = slid
+        self.src_qp = src_qp
+
+    def _packet(self, op, payload, **extra):
+        pkt = dict(qpn=self.qpn, opcode=TRANSPORT[self.svc] | op, psn=self.psn, ack_req=0, se=0,
+                   payload=payload, slid=self.slid, src_qp=self.src_qp, imm=0)
+        pkt.update(extra)
+        self.psn = (self.psn + 1) % PSN_MOD
+        return pkt
+
+    def _split(self, length):
+        data = self.rng.randbytes(length)
+        chunks = [data[i:i + self.mtu] for i in range(0, length, self.mtu)] or [b""]
+        return data, chunks
+
+    def send(self, length, imm=None, inv=None, se=0):
+        _, chunks = self._split(length)
+        pkts = []
+        for i, chunk in enumerate(chunks):
+            first, last = i == 0, i == len(chunks) - 1
+            if first and last:
+                op = P.OpSendOnlyImm if imm is not None else P.OpSendOnlyInv if inv is not None else P.OpSendOnly
+            elif first:
+                op = P.OpSendFirst
+            elif last:
+                op = P.OpSendLastImm if imm is not None else P.OpSendLastInv if inv is not None else P.OpSendLast
+            else:
+                op = P.OpSendMiddle
+            pkt = self._packet(op, chunk, ack_req=int(last or i % 4 == 3), se=se if last else 0)
+            if last and (imm is not None or inv is not None):
+                pkt["imm"] = imm if imm is not None else inv
+            pkts.append(pkt)
+        return pkts
+
+    def write(self, va, rkey, length, imm=None):
+        _, chunks = self._split(length)
+        pkts = []
+        for i, chunk in enumerate(chunks):
+            first, last = i == 0, i == len(chunks) - 1
+            if first and last:
+                op = P.OpWriteOnlyImm if imm is not None else P.OpWriteOnly
+            elif first:
+                op = P.OpWriteFirst
+            elif last:
+                op = P.OpWriteLastImm if imm is not None else P.OpWriteLast
+            else:
+                op = P.OpWriteMiddle
+            extra = dict(ack_req=int(last))
+            if first:
+                extra.update(va=va, rkey=rkey, dma_len=length)
+            if last and imm is not None:
+                extra["imm"] = imm
+            pkts.append(self._packet(op, chunk, **extra))
+        return pkts
+
+
+class World:
+    """QPs, rings and buffers, kept in step in the context model and the reference."""
+
+    def __init__(self, dut, stress=True):
+        self.rng = random.Random(SEED)
+        self.mem = SparseMem()
+        self.keys = Keys(self.rng)
+        self.keys.add(RX_KEY, PD, RX_BASE, 8 << 20, 0x8000_0000, local_write=True)
+        self.keys.add(WR_KEY, PD, WR_BASE, 8 << 20, 0x9000_0000, remote_write=True)
+        self.keys.add(RO_KEY, PD, 0x4000_0000, 1 << 20, 0xA000_0000)
+        self.knobs = Knobs(stress)
+        self.bench = Bench(dut, self.rng, self.keys, self.mem, self.knobs)
+        self.ref = Reference(self.mem, self.keys.translate)
+        self.senders = {}
+        self.rx_next = RX_BASE
+        self.wr_next = WR_BASE
+        self.ring_next = RING_BASE
+        self.expect = dict(acks=[], cqes=[], errs=[], writes=[])
+        self.counters = {}
+        self.msg_writes = {}
+        self.cqe_writes = deque()
+        self.bench.cqe_check = self.check_cqe_data
+        self.bench.ah[1] = AH.pack(dlid=0x0042, sl=3, src_path_bits=1)
+
+    # Setup
+    def add_qp(self, qpn, svc, mtu_code, epsn, rq_log_size=4, srqn=None, epoch=None, msn=0):
+        ring = self.ring_next
+        self.ring_next += 0x1_0000
+        st = QpState(qpn=qpn, svc=svc, mtu=mtu_code, rq_base=ring, rq_log_size=rq_log_size,
+                     use_srq=int(srqn is not None), srqn=srqn or 0, recv_cqn=0x30 + qpn % 8,
+                     remote_qpn=0x1000 + qpn, ahn=1, pd=PD,
+                     epoch=epoch if epoch is not None else qpn % 251, pkey_index=qpn % 16,
+                     min_rnr_timer=qpn % 32, epsn=epsn, msn=msn)
+        self.ref.qps[qpn] = st
+        self.bench.qpc[qpn] = QPC.pack(
+            common=dict(state=P.QpsRts, svc=svc, mtu=mtu_code, pkey_index=st.pkey_index,
+                        remote_qpn=st.remote_qpn, ahn=1, pd=PD, epoch=st.epoch,
+                        rq_base=ring >> 5, rq_log_size=rq_log_size, use_srq=st.use_srq,
+                        srqn=st.srqn, recv_cqn=st.recv_cqn, min_rnr_timer=st.min_rnr_timer),
+            resp=dict(epsn=epsn, msn=msn))
+        self.senders[qpn] = Sender(self.rng, qpn, svc, mtu_code, epsn)
+        self.bench.rings.append((ring, 32 << rq_log_size))
+        return self.senders[qpn]
+
+    def add_srq(self, srqn, log_size=5):
+        ring = self.ring_next
+        self.ring_next += 0x1_0000
+        self.ref.srqs[srqn] = SrqState(srqn=srqn, base=ring, log_size=log_size, pd=PD)
+        self.bench.srqc[srqn] = SRQC.pack(base=ring >> 5, log_size=log_size, pd=PD, valid=1)
+        self.bench.rings.append((ring, 32 << log_size))
+
+    def _buffer(self, length):
+        addr = self.rx_next + self.rng.randrange(0, 64)
+        self.rx_next = (addr + length + 4095) & ~4095
+        return addr
+
+    def write_target(self, length):
+        addr = self.wr_next + self.rng.randrange(0, 64)
+        self.wr_next = (addr + length + 4095) & ~4095
+        return addr
+
+    def post_recv(self, qpn, count, length=16384, srqn=None):
+        """Post receive WQEs to an RQ (or an SRQ), as the doorbell path would."""
+        if srqn is not None:
+            s = self.ref.srqs[srqn]
+            base, log_size, pi = s.base, s.log_size, s.pi
+        else:
+            st = self.ref.qps[qpn]
+            base, log_size, pi = st.rq_base, st.rq_log_size, st.rq_pi
+        for _ in range(count):
+            buf = self._buffer(length)
+            wqe = buf.to_bytes(8, "little") + RX_KEY.to_bytes(4, "little") + length.to_bytes(4, "little")
+            self.mem.write(base + (pi % (1 << log_size)) * 32, wqe + bytes(16))
+            pi = (pi + 1) % (1 << 16)
+        if srqn is not None:
+            self.ref.srqs[srqn].pi = pi
+            self.bench.srq_set_fields(srqn, pi=pi)
+        else:
+            self.ref.qps[qpn].rq_pi = pi
+            self.bench.qpc_set_fields(qpn, common__rq_pi=pi)
+
+    # Traffic
+    def push(self, pkt):
+        self.bench.queue_packet(pkt)
+        res = self.ref.process(pkt)
+        qp = self.ref.qps.get(pkt["qpn"])
+        self.expect["acks"] += [dict(a, epoch=qp.epoch, dest_qp=qp.remote_qpn,
+                                     pkey_index=qp.pkey_index) for a in res.acks]
+        self.expect["errs"] += res.errs
+        self.expect["writes"] += res.writes
+        pending = self.msg_writes.setdefault(pkt["qpn"], [])
+        if res.abandoned:
+            pending.clear()
+        pending += res.writes
+        for cqe in res.cqes:
+            self.expect["cqes"].append(cqe)
+            self.cqe_writes.append(list(pending))
+            pending.clear()
+        for name, n in res.counters.items():
+            self.counters[name] = self.counters.get(name, 0) + n
+
+    def push_all(self, pkts):
+        for pkt in pkts:
+            self.push(pkt)
+
+    def check_cqe_data(self, cqe):
+        # The data of a message is in host memory before its CQE is requested
+        if not self.cqe_writes:
+            self.bench.fail("CQE with no message behind it")
+            return
+        for addr, data in self.cqe_writes.popleft():
+            if self.mem.read(addr, len(data)) != data:
+                self.bench.fail(f"CQE for QP {cqe['qpn']} before its data at {addr:#x}")
+
+    async def idle(self, dut, limit=20000):
+        start = self.bench.cycle
+        while not self.bench.idle():
+            await FallingEdge(dut.clk)
+            assert self.bench.cycle - start < limit, "responder did not drain"
+            assert not self.bench.errors, self.bench.errors[:5]
+
+    def compare(self, tag):
+        b = self.bench
+        assert not b.errors, f"{tag}: {b.errors[:5]}"
+        exp = self.expect
+        assert len(b.writes) == len(exp["writes"]), \
+            f"{tag}: {len(b.writes)} placement writes, expected {len(exp['writes'])}"
+        for i, (got, want) in enumerate(zip(b.writes, exp["writes"])):
+            assert got == want, f"{tag}: write {i} at {got[0]:#x}, expected {want[0]:#x}"
+        assert len(b.acks) == len(exp["acks"]), \
+            f"{tag}: {len(b.acks)} ACK jobs, expected {len(exp['acks'])}: {exp['acks'][len(b.acks):][:3]}"
+        for i, (got, want) in enumerate(zip(b.acks, exp["acks"])):
+            seen = dict(qpn=got["qpn"], syndrome=got["aeth"]["syndrome"], psn=got["psn"],
+                        msn=got["aeth"]["msn"], epoch=got["epoch"], dest_qp=got["dest_qp"],
+                        pkey_index=got["pkey_index"])
+            assert seen == want, f"{tag}: ACK {i} {seen} expected {want}"
+            assert got["opcode"] == P.OpAcknowledge and got["dlid"] == 0x42 and got["sl"] == 3
+            assert got["pay_src"] == P.PaySrcNone and got["ack_req"] == 0
+        assert len(b.cqes) == len(exp["cqes"]), \
+            f"{tag}: {len(b.cqes)} CQE requests, expected {len(exp['cqes'])}"
+        for i, (got, want) in enumerate(zip(b.cqes, exp["cqes"])):
+            for name, value in want.items():
+                if value is not None:
+                    assert got[name] == value, f"{tag}: CQE {i} {name}={got[name]:#x} expected {value:#x}"
+        errs = [dict(qpn=e["qpn"], cause=e["cause"]) for e in b.errs]
+        assert errs == exp["errs"], f"{tag}: error requests {errs} expected {exp['errs']}"
+        names = {"dup": P.CntDupRequests, "seq": P.CntSeqNaks, "rnr": P.CntRnrNaks}
+        for name, index in names.items():
+            assert b.counters.get(index, 0) == self.counters.get(name, 0), f"{tag}: counter {name}"
+        for qpn, st in self.ref.qps.items():
+            got = QPC.unpack(b.qpc[qpn])
+            r, c = got["resp"], got["common"]
+            want = dict(epsn=st.epsn, msn=st.msn, nak_suppress=st.nak_suppress,
+                        rnr_suppress=st.rnr_suppress, place_kind=st.place_kind)
+            seen = {k: r[k] for k in want}
+            assert seen == want, f"{tag}: QP {qpn} context {seen} expected {want}"
+            assert c["rq_ci"] == st.rq_ci, f"{tag}: QP {qpn} rq_ci {c['rq_ci']} expected {st.rq_ci}"
+            if st.place_kind != PLACE_IDLE:
+                assert (r["place_va"], r["place_remain"], r["recv_bytes"], r["place_key"]) == \
+                    (st.place_va, st.place_remain, st.recv_bytes, st.place_key), f"{tag}: QP {qpn} placement"
+        for srqn, s in self.ref.srqs.items():
+            assert SRQC.unpack(b.srqc[srqn])["ci"] == s.ci, f"{tag}: SRQ {srqn} ci"
+
+
+def interleave(rng, *streams):
+    """Merge per-QP packet lists, keeping each list in order."""
+    queues = [deque(s) for s in streams if s]
+    out = []
+    while queues:
+        q = rng.choice(queues)
+        out.append(q.popleft())
+        if not q:
+            queues.remove(q)
+    return out
+
+
+def run_bench(dut, world):
+    async def loop():
+        while True:
+            await FallingEdge(dut.clk)
+            world.bench.step()
+
+    return cocotb.start_soon(loop())
+
+
+async def start(dut, world):
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+    world.bench.reset_inputs()
+    dut.rst_n.value = 0
+    for _ in range(5):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    async def watchdog():
+        for _ in range(WATCHDOG_CYCLES):
+            await RisingEdge(dut.clk)
+        raise AssertionError(f"watchdog: {WATCHDOG_CYCLES} cycles")
+
+    cocotb.start_soon(watchdog())
+    return run_bench(dut, world)
+
+
+@cocotb.test()
+async def protocol(dut):
+    """In-order messages, duplicates, a gap, RNR, key faults, SRQ, UC, UD and PSN wrap."""
+    w = World(dut, stress=True)
+    rng = w.rng
+    await start(dut, w)
+
+    # In-order SEND and WRITE on three RC QPs with different MTUs
+    a = w.add_qp(5, P.SvcRc, 3, 100)
+    b = w.add_qp(6, P.SvcRc, 1, 0x5000)
+    c = w.add_qp(7, P.SvcRc, 5, 7)
+    for qpn in (5, 6, 7):
+        w.post_recv(qpn, 12)
+    sa = []
+    for n in (0, 1, 64, 1000, 1024, 1025, 3000):
+        sa += a.send(n)
+    sa += a.send(200, imm=0xCAFE0001, se=1) + a.send(2100, inv=0x00002201)
+    sb = b.send(100) + b.write(w.write_target(700), WR_KEY, 700) + b.write(w.write_target(1), WR_KEY, 0)
+    sb += b.write(w.write_target(256), WR_KEY, 256, imm=0xBEEF) + b.write(w.write_target(900), WR_KEY, 900, imm=7)
+    sb += b.send(256) + b.send(513)
+    sc = c.write(w.write_target(10000), WR_KEY, 10000) + c.send(4096) + c.send(8192, imm=3)
+    w.push_all(interleave(rng, sa, sb, sc))
+    await w.idle(dut)
+    w.compare("in order")
+
+    # Duplicates: a whole message again, then a First replayed inside a message
+    dup = a.send(1500)
+    w.push_all(dup)
+    w.push_all([dict(p) for p in dup])
+    msg = a.send(3000)
+    w.push_all(msg[:2] + [dict(msg[0])] + msg[2:])
+    await w.idle(dut)
+    w.compare("duplicates")
+
+    # A gap: one sequence NAK, silence, then the retransmission is accepted
+    gap = b.send(1024)
+    w.push_all([gap[0], gap[2], gap[3]])
+    w.push_all(gap[1:])
+    await w.idle(dut)
+    w.compare("gap")
+
+    # RNR on an empty RQ, the rest of the gap silent, recovery after posting
+    d = w.add_qp(8, P.SvcRc, 2, 900)
+    first = d.send(100)
+    second = d.send(1500)
+    w.push_all(first + second)
+    await w.idle(dut)
+    w.post_recv(8, 3)
+    w.push_all(first + second)
+    await w.idle(dut)
+    w.compare("rnr")
+
+    # Key faults: read-only key, then bounds, on separate QPs
+    e = w.add_qp(9, P.SvcRc, 3, 50)
+    w.post_recv(9, 2)
+    w.push_all(e.write(0x4000_0000, RO_KEY, 300) + e.send(20))
+    f = w.add_qp(10, P.SvcRc, 3, 60)
+    w.push_all(f.write(WR_BASE + (8 << 20) - 1000, WR_KEY, 2048))
+    await w.idle(dut)
+    w.compare("key faults")
+
+    # PSN wrap in the middle of a SEND and of a WRITE
+    g = w.add_qp(11, P.SvcRc, 1, PSN_MOD - 3)
+    w.post_recv(11, 4)
+    w.push_all(g.send(1280) + g.write(w.write_target(1000), WR_KEY, 1000, imm=5) + g.send(300))
+    await w.idle(dut)
+    w.compare("wrap")
+
+    # Two QPs on one SRQ, RNR on the empty SRQ and recovery
+    w.add_srq(4)
+    h = w.add_qp(12, P.SvcRc, 2, 10, srqn=4)
+    i = w.add_qp(13, P.SvcRc, 2, 20, srqn=4)
+    w.post_recv(None, 3, srqn=4)
+    sh = h.send(700) + h.send(40)
+    si = i.send(1200) + i.send(10)
+    w.push_all(interleave(rng, sh, si))
+    await w.idle(dut)
+    w.post_recv(None, 6, srqn=4)
+    w.push_all([p for p in sh + si if (p["psn"] - w.ref.qps[p["qpn"]].epsn) % PSN_MOD < 1 << 23])
+    await w.idle(dut)
+    w.compare("srq")
+
+    # UC: a lost middle drops the message and its WQE is used again
+    u = w.add_qp(14, P.SvcUc, 1, 300)
+    w.post_recv(14, 3)
+    lost = u.send(700)
+    w.push_all([lost[0], lost[2]] + u.send(300) + u.write(w.write_target(600), WR_KEY, 600))
+    await w.idle(dut)
+    w.compare("uc")
+
+    # UD SENDs, one longer than its receive buffer
+    v = w.add_qp(15, P.SvcUd, 3, 0)
+    w.post_recv(15, 1, length=4096)
+    w.post_recv(15, 1, length=100)
+    w.post_recv(15, 1, length=4096)
+    w.push_all(v.send(1000) + v.send(200) + v.send(64, imm=9))
+    await w.idle(dut)
+    w.compare("ud")
+
+    # RC local length error
+    x = w.add_qp(16, P.SvcRc, 3, 1)
+    w.post_recv(16, 1, length=1500)
+    w.push_all(x.send(2000))
+    await w.idle(dut)
+    w.compare("length")
+
+    stats = w.bench.ctx_stats
+    dut._log.info(f"cycles {w.bench.cycle}, context {stats}, mtt {w.bench.mtt_count}, "
+                  f"WQE reads {w.bench.rd_count}, acks {len(w.bench.acks)}, cqes {len(w.bench.cqes)}")
+    assert stats["peek"] > 10 and stats["srq"] > 4 and w.bench.rd_count > 10
+    assert w.counters.get("seq", 0) >= 1 and w.counters.get("rnr", 0) >= 2 and w.counters.get("dup", 0) >= 3
+    assert len(w.expect["errs"]) >= 3
+
+
+@cocotb.test()
+async def throughput(dut):
+    """64 B SENDs over 64 QPs and 4 KB WRITE packets, with a 1 us host read latency."""
+    w = World(dut, stress=False)
+    rng = w.rng
+    await start(dut, w)
+    senders = [w.add_qp(100 + q, P.SvcRc, 5, rng.randrange(PSN_MOD)) for q in range(64)]
+    for q in range(64):
+        w.post_recv(100 + q, 4, length=256)
+    rounds = 4
+    pkts = [s.send(64)[0] for _ in range(rounds) for s in senders]
+    w.push_all(pkts)
+    await w.idle(dut)
+    w.compare("send rate")
+    b = w.bench
+    span = b.last_activity - b.first_accept
+    # Steady state: completions after the first round, past the first host read
+    times = b.cqe_times[len(senders):]
+    per_packet = (times[-1] - times[0]) / (len(times) - 1)
+    dut._log.info(f"64 B SENDs: {len(pkts)} packets in {span} cycles from the first descriptor, "
+                  f"{per_packet:.1f} cycles each in steady state ({333 / per_packet:.1f} Mpps at 333 MHz), "
+                  f"{b.rd_count} WQE reads")
+
+    wr = w.add_qp(200, P.SvcRc, 5, 1000)
+    start_cycle = b.cycle
+    n = 16
+    w.push_all(wr.write(w.write_target(4096 * n), WR_KEY, 4096 * n))
+    await w.idle(dut)
+    w.compare("write rate")
+    span = b.last_activity - start_cycle
+    dut._log.info(f"4 KB WRITE packets: {n} in {span} cycles, {span / n:.1f} cycles each")
+    assert span / n < 110, "4 KB WRITE packets slower than one per 110 cycles"
+    assert per_packet < 14, "64 B SENDs slower than 24 Mpps"
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset with packets, reads and locks in flight, then traffic from the first cycle after it."""
+    w = World(dut, stress=True)
+    loop = await start(dut, w)
+    qps = [w.add_qp(30 + q, P.SvcRc, 2, 1000 * q) for q in range(4)]
+    for q in range(4):
+        w.post_recv(30 + q, 8)
+    w.push_all(interleave(w.rng, *[s.send(1500) + s.write(w.write_target(900), WR_KEY, 900) for s in qps]))
+    for _ in range(150):
+        await FallingEdge(dut.clk)
+    assert w.bench.accepted > 0 and w.bench.frees < w.bench.accepted, "reset did not land mid-traffic"
+    loop.cancel()
+
+    # Reset: the checker holds every valid and ready low from the second edge on
+    w.bench.reset_inputs()
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+    # Software creates its objects again; the first descriptor is offered at once
+    w2 = World(dut, stress=True)
+    qp = w2.add_qp(30, P.SvcRc, 2, 77)
+    w2.post_recv(30, 4)
+    w2.push_all(qp.send(1100) + qp.write(w2.write_target(600), WR_KEY, 600, imm=1) + qp.send(8))
+    w2.bench.step()
+    run_bench(dut, w2)
+    await w2.idle(dut)
+    w2.compare("after reset")
+    assert len(w2.bench.cqes) == 3
+
+
+@cocotb.test()
+async def qp_states(dut):
+    """Requests to a QP in each state: only RTR, RTS, SQD and SQE take them, the rest free them silently."""
+    w = World(dut, stress=True)
+    await start(dut, w)
+    states = [P.QpsReset, P.QpsInit, P.QpsRtr, P.QpsRts, P.QpsSqd, P.QpsSqe, P.QpsErr]
+    streams = []
+    for n, state in enumerate(states):
+        for svc in (P.SvcRc, P.SvcUc):
+            qpn = 50 + 2 * n + (svc == P.SvcUc)
+            sender = w.add_qp(qpn, svc, 2, 40 * qpn)
+            w.ref.qps[qpn].state = state
+            w.bench.qpc_set_fields(qpn, common__state=state)
+            w.post_recv(qpn, 4)
+            streams.append(sender.send(600) + sender.write(w.write_target(300), WR_KEY, 300, imm=qpn)
+                           + sender.send(20))
+
+        # A receive buffer too short and a read-only key, faults only where the QP takes requests
+        qpn = 80 + n
+        sender = w.add_qp(qpn, P.SvcRc, 2, 40 * qpn)
+        w.ref.qps[qpn].state = state
+        w.bench.qpc_set_fields(qpn, common__state=state)
+        w.post_recv(qpn, 1, length=100)
+        streams.append(sender.send(600) + sender.write(0x4000_0000, RO_KEY, 64))
+    w.push_all(interleave(w.rng, *streams))
+    await w.idle(dut)
+    w.compare("states")
+    assert w.bench.frees == w.bench.accepted == sum(len(s) for s in streams)
+
+    # Eight QPs take their messages, three CQEs each, and the four fault QPs that take them fail
+    assert len(w.bench.cqes) == 8 * 3 + 4
+    assert len(w.bench.errs) == 4
+
+
+@cocotb.test()
+async def duplicates_need_no_wqe(dut):
+    """A replayed SEND is acknowledged again even when the RQ is empty or its next buffer is short."""
+    w = World(dut, stress=True)
+    await start(dut, w)
+    empty = w.add_qp(60, P.SvcRc, 2, 500)
+    w.post_recv(60, 1)
+    short = w.add_qp(61, P.SvcRc, 2, 900)
+    w.post_recv(61, 1)
+    w.post_recv(61, 1, length=16)
+    first = empty.send(300) + empty.send(1200)
+    second = short.send(300) + short.send(20)
+    w.push_all(first[:1] + second[:1])
+    await w.idle(dut)
+
+    # Replays of the whole first messages, then the second messages in order
+    w.push_all([dict(p) for p in first[:1] + second[:1]])
+    w.push_all([dict(p) for p in first[:1]])
+    await w.idle(dut)
+    w.compare("replays")
+    w.push_all(first[1:] + second[1:])
+    await w.idle(dut)
+    w.compare("after replays")
+    assert w.counters.get("dup", 0) == 3 and w.counters.get("rnr", 0) == 1
+
+
+@cocotb.test()
+async def small_ring_wrap(dut):
+    """Many SENDs wait on one QP whose small RQ holds fewer WQEs than packets, so indices wrap."""
+    w = World(dut, stress=False)
+    await start(dut, w)
+    rq = w.add_qp(90, P.SvcRc, 2, 3000, rq_log_size=2)
+    w.add_srq(9, log_size=2)
+    sq = [w.add_qp(91, P.SvcRc, 2, 5000, srqn=9), w.add_qp(92, P.SvcRc, 2, 7000, srqn=9)]
+    rq_msgs = [rq.send(64)[0] for _ in range(24)]
+    srq_msgs = [s.send(64)[0] for _ in range(12) for s in sq]
+    qp, srq = w.ref.qps[90], w.ref.srqs[9]
+    for count in (3, 4, 1, 4, 2, 4, 3, 4, 4, 4, 4, 4):
+        # Replay from each QP's expected PSN, as the requester does after an RNR NAK
+        waiting = [p for p in rq_msgs + srq_msgs
+                   if (p["psn"] - w.ref.qps[p["qpn"]].epsn) % PSN_MOD < 1 << 23]
+        if not waiting:
+            break
+        w.post_recv(90, min(count, 4 - (qp.rq_pi - qp.rq_ci) % 65536), length=256)
+        w.post_recv(None, min(count, 4 - (srq.pi - srq.ci) % 65536), length=256, srqn=9)
+        w.push_all([dict(p) for p in waiting])
+        await w.idle(dut)
+        w.compare(f"wrap after {count} posted")
+    assert w.ref.qps[90].rq_ci == 24 and w.ref.srqs[9].ci == 24
+    assert w.counters.get("rnr", 0) >= 4 and len(w.bench.cqes) == 48
+
+
+def test_rsp():
+    from runner import RTL, read_filelist, run
+
+    run(
+        toplevel="cps_rsp",
+        sources=read_filelist("rsp/rsp.f") + [RTL / "chk" / "cps_rsp_chk.sv"],
+        test_module="test_rsp",
+        test_dir=HERE,
+        build_name="cps_rsp",
+    )

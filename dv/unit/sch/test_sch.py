@@ -1,0 +1,325 @@
+"""Send scheduler: segmentation, lookups, WQE prefetch, retirement, residency and errors."""
+
+import sys
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from sch_env import (  # noqa: E402
+    CMP_SWAP, FETCH_ADD, READ, RC, SEND, SEND_IMM, SEND_INV, ST_LOC_LEN, ST_LOC_PROT,
+    ST_LOC_QP_OP, UC, UD, WRITE, WRITE_IMM, Env, Qp, mtu_bytes, EPOCH,
+)
+
+CLK_NS = 3
+INPUTS = [
+    "dbc_sch_note_valid_i", "sch_dbc_defer_ready_i", "dbc_sch_defer_pending_i",
+    "dbc_epoch_note_valid_i", "rqc_epoch_note_valid_i", "sch_ctx_req_ready_i",
+    "ctx_sch_rsp_valid_i", "sch_ctx_ah_req_ready_i", "ctx_sch_ah_rsp_valid_i",
+    "sch_mtt_req_ready_i", "mtt_sch_rsp_valid_i", "sch_dma_rd_req_ready_i", "dma_rd_rsp_valid_i",
+    "sch_dma_pay_req_ready_i", "sch_dma_free_ready_i", "sch_txb_req_ready_i",
+    "sch_txb_retx_ready_i", "rqc_sch_retire_valid_i", "sch_rqc_rec_ready_i",
+    "sch_rqc_cpl_ready_i",
+]
+OUTPUT_VALIDS = [
+    "sch_dbc_defer_valid_o", "sch_ctx_req_valid_o", "sch_ctx_ah_req_valid_o",
+    "sch_mtt_req_valid_o", "sch_dma_rd_req_valid_o", "sch_dma_pay_req_valid_o",
+    "sch_dma_free_valid_o", "sch_txb_req_valid_o", "sch_txb_retx_valid_o", "sch_rqc_rec_valid_o",
+    "sch_rqc_cpl_valid_o", "dbc_sch_note_ready_o", "rqc_sch_retire_ready_o",
+]
+
+
+async def start(dut, **kwargs):
+    """Clock, reset with every valid and ready output checked low, and the model loop."""
+    cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    for name in OUTPUT_VALIDS:
+        assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    dut.rst_n.value = 1
+    env = Env(dut, **kwargs)
+    cocotb.start_soon(env.run())
+    return env
+
+
+async def settle(env, cycles, until=None, limit=60000):
+    """Run until `until()` holds (then `cycles` more), failing past `limit` cycles."""
+    start_cycle = env.cycle
+    while until is not None and not until():
+        await RisingEdge(env.dut.clk)
+        assert env.cycle - start_cycle < limit, f"watchdog: no progress in {limit} cycles"
+        assert not env.errors, "\n".join(env.errors[:20])
+    for _ in range(cycles):
+        await RisingEdge(env.dut.clk)
+    assert not env.errors, "\n".join(env.errors[:20])
+
+
+def drained(env, qps):
+    return all(not qp.exp_pkts for qp in qps) and all(
+        qp.retire_ptr == sum(1 for w in qp.posted if w.get("error") is None)
+        for qp in qps if qp.svc == RC and not any(
+            w["opcode"] in (READ, CMP_SWAP, FETCH_ADD) for w in qp.posted)
+    ) and all(not qp.exp_cpls for qp in qps)
+
+
+def idle_exit_done(env, qps):
+    return all(qp.req["active"] == 0 and not qp.pinned for qp in qps)
+
+
+def check_tickets(env):
+    inline_left = {t: o for t, o in env.ticket_owner.items()}
+    assert not inline_left, f"tickets never returned: {inline_left}"
+    assert sorted(env.tickets_free) == list(range(128)), "ticket pool corrupt"
+
+
+@cocotb.test()
+async def send_segmentation(dut):
+    """RC, UC and UD sends and writes over every MTU and the awkward lengths."""
+    env = await start(dut, seed=3, wqe_lat=60, txb_ready=0.7, pay_ready=0.8)
+    qps = []
+    for code in range(1, 6):
+        mtu = mtu_bytes(code)
+        psn = 0xFFFFF0 if code == 2 else 0x1000 * code
+        qp = env.add_qp(Qp(10 + code, RC, mtu=code, psn=psn))
+        qps.append(qp)
+        lengths = [0, 1, mtu - 1, mtu, mtu + 1, 3 * mtu + 7]
+        ops = [SEND, SEND_IMM, WRITE, WRITE_IMM, SEND_INV, WRITE]
+        for i, length in enumerate(lengths):
+            env.post(qp, ops[i % len(ops)], length, signaled=i % 2, solicited=(i >> 1) % 2)
+        for length in (0, 1, 33, 64):
+            env.post(qp, SEND_IMM if length % 2 else WRITE, length, inline=1, solicited=1)
+        env.post(qp, WRITE, 4096 + 100, laddr=0x7000_0F00)
+    # A long message for the AckReq every 64 packets, across the PSN wrap
+    long_qp = env.add_qp(Qp(30, RC, mtu=1, psn=0xFFFFC0, log_size=4))
+    qps.append(long_qp)
+    env.post(long_qp, WRITE, 140 * 256 + 5)
+    for i in range(9):
+        env.post(long_qp, SEND, 20 + i, inline=i % 2)
+    # UC and UD
+    uc = env.add_qp(Qp(40, UC, mtu=1, psn=0x500))
+    qps.append(uc)
+    for length, op in ((0, SEND), (700, WRITE_IMM), (256, SEND_IMM), (12, WRITE)):
+        env.post(uc, op, length, signaled=length % 2)
+    env.post(uc, SEND, 40, inline=1)
+    ud = env.add_qp(Qp(41, UD, mtu=2, psn=0x7))
+    qps.append(ud)
+    for length, op in ((0, SEND), (512, SEND_IMM), (100, SEND), (64, SEND_IMM)):
+        env.post(ud, op, length, signaled=1, inline=int(length == 64))
+    for qp in qps:
+        env.ring_doorbell(qp)
+    await settle(env, 50, until=lambda: drained(env, qps), limit=40000)
+    sent = len(env.jobs)
+    assert sent > 250, f"only {sent} jobs"
+    # The live next PSN port
+    for qp in qps:
+        env.psn_idx = qp.req["act_idx"]
+        await settle(env, 3)
+        assert int(dut.sch_rqc_next_psn_o.value) == qp.exp_psn, f"QP {qp.qpn} live PSN"
+    # Idle QPs leave after the idle ticks and write their send state back
+    await settle(env, 10, until=lambda: idle_exit_done(env, qps), limit=5000)
+    for qp in qps:
+        assert qp.req["next_psn"] == qp.exp_psn, f"QP {qp.qpn}: next_psn written back"
+        assert qp.req["send_idx"] == qp.req["sq_pi"], f"QP {qp.qpn}: send_idx written back"
+        assert qp.req["send_offset"] == 0
+    check_tickets(env)
+    assert len(env.cpls) == 9, "UC and UD completions"
+    dut._log.info("%d jobs, %d acknowledgements", sent, len(env.rec_log))
+
+
+@cocotb.test()
+async def read_and_atomics(dut):
+    """READ requests with RETH and atomics with AtomicETH; they wait for their responses."""
+    env = await start(dut, seed=5)
+    qp = env.add_qp(Qp(50, RC, mtu=3, psn=0xFFFFFE))
+    env.post(qp, SEND, 10)
+    env.post(qp, READ, 5000)
+    env.post(qp, READ, 0)
+    env.post(qp, CMP_SWAP, 8)
+    env.post(qp, FETCH_ADD, 8)
+    env.ring_doorbell(qp)
+    await settle(env, 100, until=lambda: not qp.exp_pkts, limit=5000)
+    assert qp.retire_ptr == 1, "only the SEND ahead of the READ retires"
+    assert qp.req["active"] == 1, "a QP with unanswered READs stays active"
+
+
+@cocotb.test()
+async def local_errors(dut):
+    """Checks before sending, a failed translation after an earlier WQE, and an epoch change."""
+    env = await start(dut, seed=7)
+    uc = env.add_qp(Qp(60, UC, mtu=1))
+    env.post(uc, SEND, 300)
+    env.post(uc, READ, 10)          # not on UC
+    env.post(uc, SEND, 5)           # behind the failure, never sent
+    ud = env.add_qp(Qp(61, UD, mtu=1))
+    env.post(ud, SEND, 257)         # over the MTU
+    rc = env.add_qp(Qp(62, RC, mtu=1))
+    env.post(rc, SEND, 65, inline=1)  # inline too long
+    prot = env.add_qp(Qp(63, RC, mtu=1))
+    env.post(prot, SEND, 600)
+    prot.bad_key = True
+    w_bad = env.post(prot, WRITE, 10)
+    prot.bad_key = False
+    env.post(prot, SEND, 20)
+    # The reference sends nothing of the failed WRITE or after it
+    prot.exp_pkts = type(prot.exp_pkts)(p for p in prot.exp_pkts if p["uid"] < w_bad["uid"])
+    prot.exp_cpls.append((1, WRITE, 1, 10, ST_LOC_PROT))
+    w_bad["error"] = ST_LOC_PROT
+    prot.posted[2]["error"] = ST_LOC_PROT
+    for qp in (uc, ud, rc, prot):
+        env.ring_doorbell(qp)
+    qps = [uc, ud, rc, prot]
+    await settle(env, 20, until=lambda: all(not q.exp_cpls and not q.exp_pkts for q in qps),
+                 limit=6000)
+    statuses = [(c["qpn"], c["status"]) for c in env.cpls]
+    assert (60, ST_LOC_QP_OP) in statuses and (61, ST_LOC_LEN) in statuses
+    assert (62, ST_LOC_LEN) in statuses and (63, ST_LOC_PROT) in statuses
+    # Every failed QP stops and leaves the table at once
+    await settle(env, 10, until=lambda: idle_exit_done(env, qps), limit=3000)
+
+    # An epoch change in the middle of a long message
+    ep = env.add_qp(Qp(64, RC, mtu=1))
+    env.post(ep, WRITE, 60 * 256)
+    env.ring_doorbell(ep)
+    await settle(env, 0, until=lambda: len(ep.seen) >= 5, limit=3000)
+    ep.ignore_jobs = True
+    env.auto_ack = False
+    env.epoch_notes.append(EPOCH.pack(qpn=ep.qpn, epoch=(ep.epoch + 1) & 0xFF))
+    seen = len(ep.seen)
+    await settle(env, 10, until=lambda: ep.req["active"] == 0 and not ep.pinned, limit=2000)
+    late = [j for _, j in env.jobs if j["qpn"] == ep.qpn][seen:]
+    assert len(late) <= 8, f"{len(late)} jobs after the epoch change"
+    await settle(env, 50)
+    check_tickets(env)
+
+
+@cocotb.test()
+async def residency(dut):
+    """Quantum with a waiting deferred ring, a set with no pinnable way, and ring order."""
+    env = await start(dut, seed=11)
+    qp = env.add_qp(Qp(70, RC, mtu=1, psn=0x20))
+    for i in range(20):
+        env.post(qp, SEND, 8, inline=1)
+    env.defer_pending = 1
+    env.ring_doorbell(qp, from_ring=1)
+    await settle(env, 10, until=lambda: qp.req["active"] == 0 and qp.req["send_idx"] == 16,
+                 limit=8000)
+    assert env.deferred == [qp.qpn], f"deferred {env.deferred}"
+    assert len(qp.exp_pkts) == 4 and qp.req["next_psn"] == 0x30
+    # Back from the ring with the ring empty
+    env.defer_pending = 0
+    env.ring_doorbell(qp, from_ring=1)
+    await settle(env, 10, until=lambda: not qp.exp_pkts and qp.retire_ptr == 20, limit=8000)
+    # No pinnable way: back to the ring; a fresh doorbell queues behind a waiting ring
+    blocked = env.add_qp(Qp(71, RC))
+    env.post(blocked, SEND, 1)
+    env.nopin.add(blocked.qpn)
+    env.ring_doorbell(blocked, from_ring=1)
+    fresh = env.add_qp(Qp(72, RC))
+    env.post(fresh, SEND, 1)
+    await settle(env, 20, until=lambda: len(env.deferred) == 2, limit=500)
+    env.defer_pending = 1
+    env.ring_doorbell(fresh)
+    await settle(env, 20, until=lambda: len(env.deferred) == 3, limit=500)
+    assert env.deferred[1:] == [71, 72]
+    assert not blocked.pinned and blocked.req["active"] == 0 and fresh.req["active"] == 0
+    env.defer_pending = 0
+    env.ring_doorbell(fresh, from_ring=1)
+    await settle(env, 10, until=lambda: not fresh.exp_pkts and fresh.retire_ptr == 1, limit=3000)
+    check_tickets(env)
+
+
+@cocotb.test()
+async def reset_in_traffic(dut):
+    """Reset in the middle of traffic: outputs drop at once and fresh work runs after it."""
+    env = await start(dut, seed=17)
+    qps = [env.add_qp(Qp(80 + i, RC, mtu=1)) for i in range(4)]
+    for qp in qps:
+        for _ in range(6):
+            env.post(qp, WRITE, 700)
+        env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(env.jobs) >= 10, limit=3000)
+    env.stopped = True
+    await FallingEdge(dut.clk)
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        for name in OUTPUT_VALIDS:
+            assert int(getattr(dut, name).value) == 0, f"{name} high in reset"
+    dut.rst_n.value = 1
+    env = Env(dut, seed=18)
+    cocotb.start_soon(env.run())
+    fresh = [env.add_qp(Qp(90 + i, RC, mtu=2, psn=0x300)) for i in range(3)]
+    for qp in fresh:
+        env.post(qp, SEND, 1000)
+        env.post(qp, WRITE_IMM, 40, inline=1)
+        env.ring_doorbell(qp)
+    await settle(env, 10, until=lambda: drained(env, fresh), limit=4000)
+    await settle(env, 10, until=lambda: idle_exit_done(env, fresh), limit=5000)
+    check_tickets(env)
+
+
+@cocotb.test()
+async def write_stream(dut):
+    """4 KB WRITE packets on eight QPs leave far faster than the link takes them."""
+    env = await start(dut, seed=19, mtt_lat=8)
+    qps = [env.add_qp(Qp(100 + i, RC, mtu=5, psn=i << 12)) for i in range(8)]
+    for qp in qps:
+        env.post(qp, WRITE, 16 * 4096, laddr=0x7100_0000 + qp.qpn * 0x20000 + 0x40)
+        env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: drained(env, qps), limit=6000)
+    cycles = [c for c, _ in env.jobs]
+    rate = (cycles[-1] - cycles[0]) / (len(cycles) - 1)
+    dut._log.info("%d WRITE packets of 4 KB, %.2f cycles apart", len(cycles), rate)
+    # The link carries a 4 KB packet in about 110 cycles
+    assert len(cycles) == 128 and rate <= 20.0, f"{rate:.2f} cycles per packet"
+    check_tickets(env)
+
+
+@cocotb.test()
+async def small_send_rate(dut):
+    """64 QPs of inline 64 B SENDs: the issue rate must reach one packet per 13 cycles."""
+    env = await start(dut, seed=13, ah_lat=4, ctx_lat=4, wqe_lat=333, mtt_lat=6)
+    env.ack_delay = 40
+    qps = [env.add_qp(Qp(200 + i, RC, mtu=5, psn=i * 1000, log_size=5)) for i in range(64)]
+    per_qp = 12
+    for qp in qps:
+        for _ in range(per_qp):
+            env.post(qp, SEND, 64, inline=1, signaled=0)
+        env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: drained(env, qps), limit=30000)
+    cycles = [c for c, _ in env.jobs]
+    total = len(cycles)
+    # Steady state: skip the first fetch round trip
+    window = cycles[total // 4:]
+    rate = (window[-1] - window[0]) / (len(window) - 1)
+    dut._log.info("%d packets, %.2f cycles per packet in steady state", total, rate)
+    assert total == 64 * per_qp
+    assert rate <= 13.0, f"{rate:.2f} cycles per packet"
+    check_tickets(env)
+
+
+def test_sch():
+    sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+    from runner import RTL, read_filelist, run
+
+    # The design is wide and the run short, so an unoptimized C++ build is faster overall
+    sources = read_filelist("sch/sch.f") + [RTL / "chk" / "cps_sch_chk.sv"]
+    run(toplevel="cps_sch", sources=sources, test_module="test_sch",
+        test_dir=Path(__file__).resolve().parent, extra_args=["-CFLAGS", "-O0"])
+
+
+def test_rqc():
+    sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+    from runner import RTL, read_filelist, run
+
+    sources = read_filelist("rqc/rqc.f") + [RTL / "chk" / "cps_rqc_chk.sv"]
+    run(toplevel="cps_rqc", sources=sources, test_module="rqc_tests",
+        test_dir=Path(__file__).resolve().parent, extra_args=["-CFLAGS", "-O0"])
