@@ -1,0 +1,893 @@
+"""Transaction-level model of one cps_engine endpoint, written from the interface specification.
+
+Software drives it through the same register writes and host-memory layouts as the engine. Packets
+come in through rx() and leave through the tx callback. Timers run on the simulation clock that the
+environment supplies, and can be switched off when the model only shadows an engine.
+"""
+
+from dataclasses import dataclass, field
+
+from . import packet as pk
+from .pkgdefs import PKG_DEFS as P
+
+S_QPC = P.struct("qpc_t")
+S_COMMON = P.struct("qpc_common_t")
+S_MODIFY = P.struct("modify_qp_param_t")
+S_CQC = P.struct("cqc_t")
+S_SRQC = P.struct("srqc_t")
+S_AH = P.struct("ah_t")
+S_SWQE = P.struct("send_wqe_t")
+S_RWQE = P.struct("recv_wqe_t")
+S_CQE = P.struct("cqe_t")
+S_KEY = P.struct("key_entry_t")
+
+RESET, INIT, RTR, RTS, SQD, SQE, ERR = range(7)
+SVC_RC, SVC_UC, SVC_UD = 0, 1, 2
+SVC_PREFIX = {SVC_RC: pk.RC, SVC_UC: pk.UC, SVC_UD: pk.UD}
+
+W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE, W_WRITE_IMM = 0, 1, 2, 3, 4
+
+CQE_SEND, CQE_WRITE, CQE_RECV, CQE_RECV_WRITE_IMM = 0, 1, 0x80, 0x81
+ST_SUCCESS = 0
+ST_LOC_LEN = 1
+ST_LOC_QP_OP = 2
+ST_LOC_PROT = 4
+ST_FLUSH = 5
+ST_REM_INV_REQ = 9
+ST_REM_ACCESS = 10
+ST_REM_OP = 11
+ST_RETRY_EXC = 12
+ST_RNR_RETRY_EXC = 13
+
+CNT = P.enums["counter_e"]
+RIGHT_LOCAL_WRITE, RIGHT_REMOTE_WRITE, RIGHT_REMOTE_READ = 1, 2, 4
+
+# IBA RNR NAK timer codes in microseconds
+RNR_US = [655360, 10, 20, 30, 40, 60, 80, 120, 160, 240, 320, 480, 640, 960, 1280, 1920, 2560,
+          3840, 5120, 7680, 10240, 15360, 20480, 30720, 40960, 61440, 81920, 122880, 163840,
+          245760, 327680, 491520]
+
+LEGAL = {(RESET, INIT), (INIT, INIT), (INIT, RTR), (RTR, RTS), (RTS, RTS), (RTS, SQD),
+         (SQD, RTS), (SQD, SQD), (SQE, RTS)}
+
+
+def mtu_bytes(code):
+    return 1 << (code + 7)
+
+
+def timeout_ns(code):
+    return 4096.0 * (1 << code) if code else None
+
+
+@dataclass
+class SentWqe:
+    idx: int
+    wqe: dict
+    first_psn: int
+    last_psn: int = None
+    length: int = 0
+    signaled: bool = False
+    done: bool = False
+
+
+@dataclass
+class Qp:
+    qpn: int
+    c: dict
+    r: dict
+    s: dict
+    state: int = RESET
+    epoch: int = 0
+    send_idx: int = 0
+    cursor: object = None
+    outstanding: list = field(default_factory=list)
+    unacked: dict = field(default_factory=dict)
+    nak_suppress: bool = False
+    rnr_suppress: bool = False
+    rnr_wait: bool = False
+    retry_left: int = 0
+    rnr_left: int = 0
+    timer: object = None
+    rx_msg: dict = None
+    msn_after: dict = field(default_factory=dict)
+    held_recv: tuple = None
+
+
+class Endpoint:
+    def __init__(self, name, mem, sim=None, tx=None, max_qps=65536, timers=True, window=256):
+        self.name = name
+        self.mem = mem
+        self.sim = sim
+        self.tx_cb = tx
+        self.max_qps = max_qps
+        self.timers = timers and sim is not None
+        self.window = window
+        self.log = []
+        self.reset()
+
+    # ------------------------------------------------------------------ state
+    def reset(self):
+        self.regs = {}
+        self.lid = 0
+        self.lmc = 0
+        self.enable = False
+        self.qp_limit = self.max_qps
+        self.bases = [0] * 10
+        self.gids = [[0] * 4 for _ in range(P.GidEntries)]
+        self.pkeys = [0] * P.PkeyEntries
+        self.counters = [0] * P.NumCounters
+        self.qps = {}
+        self.cqs = {}
+        self.srqs = {}
+        self.cmd = dict(opcode=0, obj=0, param=0, status=0)
+        self.cqes = []  # (cqn, cqe dict) in the order written
+        self.sent = []  # every packet sent
+        self.sent_index = {}
+        self.acks = []
+
+    def count(self, name, n=1):
+        self.counters[CNT[name]] = min(self.counters[CNT[name]] + n, 0xFFFFFFFF)
+
+    @property
+    def qpc_base(self):
+        return self.bases[0]
+
+    @property
+    def cqc_base(self):
+        return self.bases[1]
+
+    @property
+    def srqc_base(self):
+        return self.bases[2]
+
+    @property
+    def ah_base(self):
+        return self.bases[3]
+
+    @property
+    def key_base(self):
+        return self.bases[4]
+
+    def gid(self, index):
+        value = 0
+        for word in self.gids[index]:
+            value = (value << 32) | word
+        return value
+
+    # -------------------------------------------------------------- registers
+    def reg_write(self, addr, value):
+        value &= 0xFFFFFFFF
+        if addr == P.RegCtrl:
+            self.enable = bool(value & 1)
+            self.regs[addr] = value & 1
+        elif addr == P.RegPortLid:
+            self.lid = value & 0xFFFF
+            self.lmc = (value >> 16) & 7
+            self.regs[addr] = value & 0x7FFFF
+        elif addr == P.RegQpLimit:
+            self.qp_limit = min(value, self.max_qps)
+            self.regs[addr] = self.qp_limit
+        elif P.RegQpcBaseLo <= addr <= P.RegEqBaseHi:
+            slot, high = divmod((addr - P.RegQpcBaseLo) // 4, 2)
+            if high:
+                self.bases[slot] = (self.bases[slot] & 0xFFFFFFFF) | (value << 32)
+            else:
+                self.bases[slot] = (self.bases[slot] & ~0xFFFFFFFF) | value
+            self.regs[addr] = value
+        elif P.RegGidBase <= addr < P.RegGidBase + 16 * P.GidEntries:
+            index, word = divmod((addr - P.RegGidBase) // 4, 4)
+            self.gids[index][word] = value
+        elif P.RegPkeyBase <= addr < P.RegPkeyBase + 4 * P.PkeyEntries:
+            self.pkeys[(addr - P.RegPkeyBase) // 4] = value & 0xFFFF
+        elif addr == P.RegSqDoorbell:
+            self.count("CntDoorbellDrops")
+            self.sq_doorbell(value & 0xFFFF, value >> 16)
+        elif addr == P.RegRqDoorbell:
+            self.count("CntDoorbellDrops")
+            qp = self.qps.get(value & 0xFFFF)
+            if qp is not None and qp.state != RESET:
+                qp.c["rq_pi"] = value >> 16
+        elif addr == P.RegSrqDoorbell:
+            self.count("CntDoorbellDrops")
+            srq = self.srqs.get(value & 0xFFFF)
+            if srq is not None:
+                srq["pi"] = value >> 16
+        elif addr == P.RegCqDoorbell:
+            self.count("CntDoorbellDrops")
+            cq = self.cqs.get(value & 0xFFFF)
+            if cq is not None:
+                cq["ci"] = value >> 16
+        elif addr == P.RegCqArm:
+            cq = self.cqs.get(value & 0xFFFF)
+            if cq is not None:
+                cq["arm"] = (value >> 16) & 3
+        elif addr == P.RegCmdObject:
+            self.cmd["obj"] = value
+        elif addr == P.RegCmdParamLo:
+            self.cmd["param"] = (self.cmd["param"] & ~0xFFFFFFFF) | value
+        elif addr == P.RegCmdParamHi:
+            self.cmd["param"] = (self.cmd["param"] & 0xFFFFFFFF) | (value << 32)
+        elif addr == P.RegCmdOpcode:
+            self.cmd["status"] = self.command(value & 0xFF, self.cmd["obj"], self.cmd["param"])
+        elif P.RegCounterBase <= addr < P.RegCounterBase + 4 * P.NumCounters:
+            self.counters[(addr - P.RegCounterBase) // 4] = 0
+
+    def reg_read(self, addr):
+        if addr == P.RegId:
+            return P.EngineId
+        if addr == P.RegStatus:
+            return 0
+        if addr == P.RegCmdStatus:
+            return self.cmd["status"]
+        if P.RegCounterBase <= addr < P.RegCounterBase + 4 * P.NumCounters:
+            return self.counters[(addr - P.RegCounterBase) // 4]
+        if P.RegPkeyBase <= addr < P.RegPkeyBase + 4 * P.PkeyEntries:
+            return self.pkeys[(addr - P.RegPkeyBase) // 4]
+        if P.RegGidBase <= addr < P.RegGidBase + 16 * P.GidEntries:
+            index, word = divmod((addr - P.RegGidBase) // 4, 4)
+            return self.gids[index][word]
+        if addr == P.RegQpLimit:
+            return self.qp_limit
+        return self.regs.get(addr, 0)
+
+    # --------------------------------------------------------------- commands
+    def command(self, opcode, obj, param):
+        ok = P.CmdStOk
+        if opcode == P.CmdCreateQp:
+            if obj >= self.qp_limit:
+                return P.CmdStBadObject
+            # The block has the MODIFY_QP layout: a 32 B mask, then the three banks.
+            fields = S_MODIFY.unpack(S_MODIFY.from_bytes(self.mem.read(param, 128)))
+            if not 1 <= fields["common"]["mtu"] <= 5:
+                return P.CmdStBadParam
+            qp = Qp(obj, fields["common"], fields["req"], fields["resp"])
+            qp.c["state"] = RESET
+            qp.c["epoch"] = 0
+            qp.send_idx = qp.r["sq_pi"]
+            qp.r["sq_ci"] = qp.r["sq_pi"]
+            qp.c["rq_ci"] = qp.c["rq_pi"]
+            self.qps[obj] = qp
+        elif opcode == P.CmdModifyQp:
+            qp = self.qps.get(obj)
+            if qp is None:
+                return P.CmdStBadObject
+            raw = S_MODIFY.from_bytes(self.mem.read(param, 128))
+            mask = S_MODIFY.get(raw, "mask")
+            new_common = S_COMMON.pack(**qp.c)
+            upd = S_MODIFY.get(raw, "common")
+            new_common = (new_common & ~mask) | (upd & mask)
+            fields = S_COMMON.unpack(new_common)
+            new_state = fields["state"]
+            if mask & 7 and new_state not in (ERR, RESET) and (qp.state, new_state) not in LEGAL:
+                return P.CmdStBadState
+            for name in fields:
+                if name not in ("epoch", "rq_ci", "rq_pi", "in_defer_ring", "resp_res_used"):
+                    qp.c[name] = fields[name]
+            self.set_state(qp, new_state)
+        elif opcode == P.CmdDestroyQp:
+            qp = self.qps.get(obj)
+            if qp is None:
+                return P.CmdStBadObject
+            self.set_state(qp, RESET)
+        elif opcode == P.CmdCreateCq:
+            self.cqs[obj] = S_CQC.unpack(S_CQC.from_bytes(self.mem.read(param, 32)))
+        elif opcode == P.CmdDestroyCq:
+            self.cqs.pop(obj, None)
+        elif opcode == P.CmdCreateSrq:
+            self.srqs[obj] = S_SRQC.unpack(S_SRQC.from_bytes(self.mem.read(param, 32)))
+        elif opcode == P.CmdDestroySrq:
+            self.srqs.pop(obj, None)
+        elif opcode in (P.CmdCreateAh, P.CmdDestroyAh, P.CmdNop):
+            pass
+        elif opcode == P.CmdDeregMr:
+            self.invalidate_key(obj)
+        else:
+            ok = P.CmdStBadOpcode
+        return ok
+
+    def set_state(self, qp, state):
+        old = qp.state
+        qp.state = state
+        qp.c["state"] = state
+        if state in (ERR, RESET) and old != state:
+            qp.epoch = (qp.epoch + 1) & 0xFF
+            qp.c["epoch"] = qp.epoch
+            self._cancel_timer(qp)
+        if state == ERR and old != ERR:
+            self._flush(qp)
+        if state == RTS and old in (RTR, SQD, SQE):
+            qp.retry_left = qp.r["retry_init"]
+            qp.rnr_left = qp.r["rnr_retry_init"]
+            self._pump(qp)
+
+    def _flush(self, qp):
+        for w in qp.outstanding:
+            if not w.done:
+                self._send_cqe(qp, w, ST_FLUSH)
+        qp.outstanding.clear()
+        qp.unacked.clear()
+        qp.cursor = None
+        idx = qp.send_idx
+        while idx != qp.r["sq_pi"]:
+            wqe = self._read_wqe(qp, idx)
+            self._send_cqe(qp, SentWqe(idx, wqe, 0, length=wqe["length"]), ST_FLUSH, force=True)
+            idx = (idx + 1) & 0xFFFF
+        qp.send_idx = idx
+        qp.r["sq_ci"] = idx
+        if not qp.c["use_srq"]:
+            while qp.c["rq_ci"] != qp.c["rq_pi"]:
+                self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=CQE_RECV, status=ST_FLUSH, is_recv=1,
+                                                          qpn=qp.qpn, wqe_idx=qp.c["rq_ci"]))
+                qp.c["rq_ci"] = (qp.c["rq_ci"] + 1) & 0xFFFF
+
+    # ------------------------------------------------------------ memory keys
+    def key_entry(self, key):
+        addr = self.key_base + (key >> 8) * 64
+        word = S_KEY.from_bytes(self.mem.read(addr, 64))
+        entry = S_KEY.unpack(word)
+        entry["rights"] = S_KEY.get(word, "rights")
+        return entry, addr
+
+    def check_key(self, key, va, length, pd, need):
+        entry, _ = self.key_entry(key)
+        if entry["state"] != 1 or entry["key_byte"] != key & 0xFF or entry["pd"] != pd:
+            return None
+        if need & ~entry["rights"] & 0xF:
+            return None
+        if length and (va < entry["base_va"] or va + length > entry["base_va"] + entry["length"]):
+            return None
+        return entry
+
+    def translate(self, entry, va, length):
+        """Physical (address, length) pieces of a virtual range."""
+        shift = 21 if entry["page_2m"] else 12
+        page_base = entry["base_va"] >> shift << shift
+        pieces = []
+        while length > 0:
+            page = (va - page_base) >> shift
+            off = (va - page_base) & ((1 << shift) - 1)
+            n = min(length, (1 << shift) - off)
+            pa = int.from_bytes(self.mem.read(entry["pt_addr"] + 8 * page, 8), "little")
+            pieces.append((pa + off, n))
+            va += n
+            length -= n
+        return pieces
+
+    def vread(self, entry, va, length):
+        return b"".join(self.mem.read(a, n) for a, n in self.translate(entry, va, length))
+
+    def vwrite(self, entry, va, data):
+        pos = 0
+        for a, n in self.translate(entry, va, len(data)):
+            self.mem.write(a, data[pos:pos + n])
+            pos += n
+
+    def invalidate_key(self, key):
+        entry, addr = self.key_entry(key)
+        if entry["key_byte"] != key & 0xFF or entry["state"] != 1:
+            return False
+        entry["state"] = 2
+        entry["generation"] = (entry["generation"] + 1) & 0xFF
+        self.mem.write(addr, S_KEY.to_bytes(S_KEY.pack(**entry)))
+        return True
+
+    # -------------------------------------------------------------- requester
+    def _read_wqe(self, qp, idx):
+        slot = idx & ((1 << qp.r["sq_log_size"]) - 1)
+        raw = self.mem.read((qp.r["sq_base"] << 7) + 128 * slot, 128)
+        wqe = S_SWQE.unpack(S_SWQE.from_bytes(raw[:64]))
+        wqe["inline_bytes"] = raw[64:128]
+        return wqe
+
+    def _ah(self, ahn):
+        return S_AH.unpack(S_AH.from_bytes(self.mem.read(self.ah_base + 32 * ahn, 32)))
+
+    def _path(self, ah, qp):
+        mask = (1 << self.lmc) - 1
+        fields = dict(dlid=ah["dlid"], sl=ah["sl"], slid=(self.lid & ~mask) | (ah["src_path_bits"] & mask),
+                      pkey=self.pkeys[qp.c["pkey_index"]])
+        if ah["grh"]:
+            fields["grh"] = dict(ipver=6, tclass=ah["tclass"], flow_label=ah["flow_label"], next_hdr=0x1B,
+                                 hop_limit=ah["hop_limit"], sgid=self.gid(ah["sgid_index"]), dgid=ah["dgid"])
+        return fields
+
+    def sq_doorbell(self, qpn, pi):
+        qp = self.qps.get(qpn)
+        if qpn >= self.qp_limit or qp is None or qp.state == RESET:
+            return
+        qp.r["sq_pi"] = pi
+        self._pump(qp)
+
+    def _window_full(self, qp):
+        if qp.c["svc"] != SVC_RC or self.window is None:
+            return False
+        return pk.psn_diff(qp.r["next_psn"], qp.r["una_psn"]) >= self.window
+
+    def _pump(self, qp):
+        while qp.state == RTS and not qp.rnr_wait:
+            if qp.cursor is None:
+                if qp.send_idx == qp.r["sq_pi"]:
+                    return
+                if not self._start_wqe(qp):
+                    return
+                continue
+            if self._window_full(qp):
+                return
+            self._emit_next(qp)
+
+    def _start_wqe(self, qp):
+        idx = qp.send_idx
+        wqe = self._read_wqe(qp, idx)
+        svc = qp.c["svc"]
+        op = wqe["opcode"]
+        length = wqe["length"]
+        allowed = {SVC_RC: {0, 1, 2, 3, 4}, SVC_UC: {0, 1, 3, 4}, SVC_UD: {0, 1}}[svc]
+        w = SentWqe(idx, wqe, qp.r["next_psn"], length=length,
+                    signaled=bool(wqe["signaled"] or qp.c["sig_all"]))
+        status = ST_SUCCESS
+        data = b""
+        if op not in allowed:
+            status = ST_LOC_QP_OP
+        elif svc == SVC_UD and length > mtu_bytes(qp.c["mtu"]):
+            status = ST_LOC_LEN
+        elif wqe["inline_data"] and length <= P.MaxInlineBytes:
+            data = wqe["inline_bytes"][:length]
+        elif length:
+            entry = self.check_key(wqe["lkey"], wqe["laddr"], length, qp.c["pd"], 0)
+            if entry is None:
+                status = ST_LOC_PROT
+            else:
+                data = self.vread(entry, wqe["laddr"], length)
+        qp.send_idx = (idx + 1) & 0xFFFF
+        if status != ST_SUCCESS:
+            w.done = True
+            self._send_cqe(qp, w, status, force=True)
+            self.set_state(qp, ERR if svc == SVC_RC else SQE)
+            return False
+        qp.outstanding.append(w)
+        qp.cursor = dict(w=w, data=data, offset=0, index=0)
+        return True
+
+    def _emit_next(self, qp):
+        cur = qp.cursor
+        w = cur["w"]
+        wqe = w.wqe
+        svc = qp.c["svc"]
+        mtu = mtu_bytes(qp.c["mtu"])
+        op = wqe["opcode"]
+        total = w.length
+        chunk = cur["data"][cur["offset"]:cur["offset"] + mtu]
+        first = cur["offset"] == 0
+        last = cur["offset"] + mtu >= total
+        is_send = op in (W_SEND, W_SEND_IMM, W_SEND_INV)
+        if first and last:
+            code = {W_SEND: pk.SEND_ONLY, W_SEND_IMM: pk.SEND_ONLY_IMM, W_SEND_INV: pk.SEND_ONLY_INV,
+                    W_WRITE: pk.WRITE_ONLY, W_WRITE_IMM: pk.WRITE_ONLY_IMM}[op]
+        elif first:
+            code = pk.SEND_FIRST if is_send else pk.WRITE_FIRST
+        elif last:
+            code = {W_SEND: pk.SEND_LAST, W_SEND_IMM: pk.SEND_LAST_IMM, W_SEND_INV: pk.SEND_LAST_INV,
+                    W_WRITE: pk.WRITE_LAST, W_WRITE_IMM: pk.WRITE_LAST_IMM}[op]
+        else:
+            code = pk.SEND_MIDDLE if is_send else pk.WRITE_MIDDLE
+        if svc == SVC_UD:
+            ah = self._ah(wqe["ud_ahn"])
+            dest = wqe["ud_remote_qpn"]
+        else:
+            ah = self._ah(qp.c["ahn"])
+            dest = qp.c["remote_qpn"]
+        psn = qp.r["next_psn"]
+        ack_req = int(svc == SVC_RC and (last or cur["index"] % P.AckReqInterval == P.AckReqInterval - 1))
+        p = pk.Packet(opcode=SVC_PREFIX[svc] | code, psn=psn, dest_qp=dest, ack_req=ack_req,
+                      se=int(last and bool(wqe["solicited"]) and op != W_WRITE), payload=bytes(chunk),
+                      **self._path(ah, qp))
+        if code in pk.RETH_OPS:
+            p.reth = (wqe["raddr"], wqe["rkey"], total)
+        if code in pk.IMM_OPS:
+            p.imm = wqe["imm_inv"]
+        if code in pk.IETH_OPS:
+            p.ieth = wqe["imm_inv"]
+        if svc == SVC_UD:
+            p.deth = (wqe["ud_qkey"], qp.qpn)
+        cur["offset"] += mtu
+        cur["index"] += 1
+        qp.r["next_psn"] = pk.psn_add(psn, 1)
+        if last:
+            w.last_psn = psn
+            qp.cursor = None
+        if svc == SVC_RC:
+            qp.unacked[psn] = p
+            self._arm_timer(qp)
+        self.transmit(p, qp)
+        if last and svc != SVC_RC:
+            w.done = True
+            qp.outstanding.remove(w)
+            qp.r["sq_ci"] = qp.send_idx
+            self._send_cqe(qp, w, ST_SUCCESS)
+
+    def transmit(self, p, qp=None):
+        self.count("CntTxPackets")
+        self.sent.append(p)
+        if p.op not in pk.RESPONSE_OPS:
+            self.sent_index[(p.dest_qp, p.psn, p.deth[1] if p.deth else None)] = p
+        if self.tx_cb is not None:
+            self.tx_cb(p)
+
+    def _send_cqe(self, qp, w, status, force=False):
+        if not (w.signaled or force or status != ST_SUCCESS):
+            return
+        op = w.wqe["opcode"]
+        cqe = dict(opcode=CQE_SEND if op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE,
+                   status=status, qpn=qp.qpn, wqe_idx=w.idx, byte_len=w.length)
+        self._post_cqe(qp.c["send_cqn"], qp, cqe)
+
+    # requester: responses
+    def _on_response(self, qp, p):
+        if qp.c["svc"] != SVC_RC or p.op != pk.ACKNOWLEDGE:
+            return
+        syndrome, _ = p.aeth
+        kind = syndrome >> 5
+        psn = p.psn
+        una = qp.r["una_psn"]
+        # valid range: una - 1 .. next_psn - 1
+        if not (-1 <= pk.psn_diff(psn, una) < pk.psn_diff(qp.r["next_psn"], una)):
+            return
+        if kind == pk.AETH_ACK:
+            qp.rnr_wait = False
+            self._retire(qp, psn, inclusive=True)
+            qp.retry_left = qp.r["retry_init"]
+            qp.rnr_left = qp.r["rnr_retry_init"]
+            self._restart_timer(qp)
+            self._pump(qp)
+        elif kind == pk.AETH_RNR:
+            self._retire(qp, psn, inclusive=False)
+            if qp.r["rnr_retry_init"] != 7:
+                if qp.rnr_left == 0:
+                    self._fail_head(qp, ST_RNR_RETRY_EXC)
+                    return
+                qp.rnr_left -= 1
+            self._cancel_timer(qp)
+            delay = RNR_US[syndrome & 0x1F] * 1000.0
+            # a shadow model leaves the waiting and the retry to the engine it shadows
+            if self.timers:
+                qp.rnr_wait = True
+                self.sim.call_later(delay, lambda: self._rnr_expire(qp, psn, qp.epoch))
+        elif kind == pk.AETH_NAK:
+            code = syndrome & 0x1F
+            if code == pk.NAK_PSN_SEQ:
+                if qp.rnr_wait:
+                    return
+                self._retire(qp, psn, inclusive=False)
+                self._retransmit(qp, psn)
+            else:
+                self._retire(qp, psn, inclusive=False)
+                status = {pk.NAK_INVALID_REQ: ST_REM_INV_REQ, pk.NAK_REMOTE_ACCESS: ST_REM_ACCESS}.get(
+                    code, ST_REM_OP)
+                self._fail_head(qp, status)
+
+    def _fail_head(self, qp, status):
+        if qp.outstanding:
+            w = qp.outstanding.pop(0)
+            w.done = True
+            self._send_cqe(qp, w, status, force=True)
+        self.set_state(qp, ERR)
+
+    def _retire(self, qp, psn, inclusive):
+        limit = psn if inclusive else pk.psn_add(psn, -1)
+        while qp.outstanding:
+            w = qp.outstanding[0]
+            if w.last_psn is None or pk.psn_diff(w.last_psn, limit) > 0:
+                break
+            qp.outstanding.pop(0)
+            w.done = True
+            qp.r["sq_ci"] = (w.idx + 1) & 0xFFFF
+            self._send_cqe(qp, w, ST_SUCCESS)
+        new_una = pk.psn_add(limit, 1)
+        if pk.psn_diff(new_una, qp.r["una_psn"]) > 0:
+            p = qp.r["una_psn"]
+            while p != new_una:
+                qp.unacked.pop(p, None)
+                p = pk.psn_add(p, 1)
+            qp.r["una_psn"] = new_una
+
+    def _retransmit(self, qp, psn):
+        p = psn
+        while p != qp.r["next_psn"]:
+            pkt = qp.unacked.get(p)
+            if pkt is not None:
+                self.transmit(pkt, qp)
+            p = pk.psn_add(p, 1)
+        self._arm_timer(qp)
+
+    def _rnr_expire(self, qp, psn, epoch):
+        if qp.epoch != epoch or not qp.rnr_wait:
+            return
+        qp.rnr_wait = False
+        self._retransmit(qp, psn)
+        self._pump(qp)
+
+    def _arm_timer(self, qp):
+        if not self.timers or qp.timer is not None:
+            return
+        t = timeout_ns(qp.r["timeout"])
+        if t is None:
+            return
+        epoch = qp.epoch
+        una = qp.r["una_psn"]
+
+        def expire():
+            qp.timer = None
+            if qp.epoch != epoch or qp.state != RTS or qp.rnr_wait or not qp.unacked:
+                return
+            if qp.r["una_psn"] != una:
+                self._arm_timer(qp)
+                return
+            if qp.retry_left == 0:
+                self._fail_head(qp, ST_RETRY_EXC)
+                return
+            qp.retry_left -= 1
+            self._retransmit(qp, qp.r["una_psn"])
+
+        qp.timer = self.sim.call_later(t, expire)
+
+    def _restart_timer(self, qp):
+        self._cancel_timer(qp)
+        if qp.unacked:
+            self._arm_timer(qp)
+
+    def _cancel_timer(self, qp):
+        if qp.timer is not None:
+            qp.timer.cancel()
+            qp.timer = None
+
+    # -------------------------------------------------------------- completion
+    def _post_cqe(self, cqn, qp, fields):
+        cq = self.cqs.get(cqn)
+        if cq is None:
+            return
+        if cq["in_error"]:
+            self.count("CntCqDiscards")
+            return
+        size = 1 << cq["log_size"]
+        if ((cq["pi"] - cq["ci"]) & 0xFFFF) >= size:
+            cq["in_error"] = 1
+            self.count("CntCqDiscards")
+            if qp is not None and qp.state != ERR:
+                self.set_state(qp, ERR)
+            return
+        pi = cq["pi"]
+        full = dict(fields)
+        full["owner"] = 0 if (pi >> cq["log_size"]) & 1 else 1
+        word = S_CQE.pack(**full)
+        full = S_CQE.unpack(word)
+        self.mem.write((cq["base"] << 5) + 32 * (pi & (size - 1)), S_CQE.to_bytes(word))
+        cq["pi"] = (pi + 1) & 0xFFFF
+        self.cqes.append((cqn, full))
+
+    # ---------------------------------------------------------------- receive
+    def rx(self, data: bytes, link_bad=False):
+        """One packet from the link, LRH through ICRC."""
+        if not self.enable:
+            return "disabled"
+        if link_bad:
+            self.count("CntDropLinkBad")
+            return "link_bad"
+        try:
+            p = pk.decode(data)
+        except pk.DecodeError:
+            self.count("CntDropHeader")
+            return "header"
+        if not p.icrc_ok:
+            self.count("CntDropIcrc")
+            return "icrc"
+        if pk.header_errors(p) or p.service not in SVC_PREFIX.values():
+            self.count("CntDropHeader")
+            return "header"
+        if (p.dlid >> self.lmc) != (self.lid >> self.lmc):
+            self.count("CntDropDlid")
+            return "dlid"
+        if p.grh is not None and p.grh["dgid"] not in [self.gid(i) for i in range(P.GidEntries)]:
+            self.count("CntDropDgid")
+            return "dgid"
+        if p.dest_qp >= self.qp_limit:
+            self.count("CntDropDestQp")
+            return "dest_qp"
+        qp = self.qps.get(p.dest_qp)
+        response = p.op in pk.RESPONSE_OPS
+        states = (RTS, SQD, SQE) if response else (RTR, RTS, SQD, SQE)
+        if qp is None or qp.state not in states:
+            self.count("CntDropQpState")
+            return "qp_state"
+        svc = qp.c["svc"]
+        if p.service != SVC_PREFIX[svc] or p.op not in pk.ALLOWED[SVC_PREFIX[svc]]:
+            self.count("CntDropOpcode")
+            return "opcode"
+        mine = self.pkeys[qp.c["pkey_index"]]
+        if (mine & 0x7FFF) != (p.pkey & 0x7FFF) or not ((mine | p.pkey) & 0x8000):
+            self.count("CntDropPkey")
+            return "pkey"
+        if svc == SVC_UD and p.deth[0] != qp.s["qkey"]:
+            self.count("CntDropQkey")
+            return "qkey"
+        if p.op in (pk.READ_REQUEST, pk.CMP_SWAP, pk.FETCH_ADD):
+            self.count("CntDropUnsupported")
+            return "unsupported"
+        self.count("CntRxPackets")
+        if response:
+            self._on_response(qp, p)
+        elif svc == SVC_RC:
+            self._rc_request(qp, p)
+        elif svc == SVC_UC:
+            self._uc_request(qp, p)
+        else:
+            self._ud_request(qp, p)
+        return "ok"
+
+    def _send_ack(self, qp, psn, syndrome):
+        ah = self._ah(qp.c["ahn"])
+        p = pk.Packet(opcode=pk.RC | pk.ACKNOWLEDGE, psn=psn, dest_qp=qp.c["remote_qpn"],
+                      aeth=(syndrome, qp.s["msn"]), **self._path(ah, qp))
+        self.acks.append(p)
+        self.transmit(p, qp)
+
+    def _take_recv(self, qp, peek=False):
+        """Next receive WQE (index, fields) or None."""
+        if qp.c["use_srq"]:
+            srq = self.srqs.get(qp.c["srqn"])
+            if srq is None or srq["ci"] == srq["pi"]:
+                return None
+            idx = srq["ci"]
+            addr = (srq["base"] << 5) + 32 * (idx & ((1 << srq["log_size"]) - 1))
+            if not peek:
+                srq["ci"] = (idx + 1) & 0xFFFF
+        else:
+            if qp.c["rq_ci"] == qp.c["rq_pi"]:
+                return None
+            idx = qp.c["rq_ci"]
+            addr = (qp.c["rq_base"] << 5) + 32 * (idx & ((1 << qp.c["rq_log_size"]) - 1))
+            if not peek:
+                qp.c["rq_ci"] = (idx + 1) & 0xFFFF
+        return idx, S_RWQE.unpack(S_RWQE.from_bytes(self.mem.read(addr, 32)))
+
+    def _rc_request(self, qp, p):
+        d = pk.psn_diff(p.psn, qp.s["epsn"])
+        if d < 0:
+            self.count("CntDupRequests")
+            self._send_ack(qp, pk.psn_add(qp.s["epsn"], -1), (pk.AETH_ACK << 5) | pk.CREDIT_INVALID)
+            return
+        if d > 0:
+            if not (qp.nak_suppress or qp.rnr_suppress):
+                qp.nak_suppress = True
+                self.count("CntSeqNaks")
+                self._send_ack_psn(qp, qp.s["epsn"], (pk.AETH_NAK << 5) | pk.NAK_PSN_SEQ)
+            return
+        status = self._place(qp, p)
+        if status == "rnr":
+            qp.rnr_suppress = True
+            self.count("CntRnrNaks")
+            self._send_ack_psn(qp, p.psn, (pk.AETH_RNR << 5) | qp.c["min_rnr_timer"])
+            return
+        if status is not None:
+            self._send_ack_psn(qp, p.psn, (pk.AETH_NAK << 5) | status)
+            return
+        qp.s["epsn"] = pk.psn_add(p.psn, 1)
+        qp.nak_suppress = qp.rnr_suppress = False
+        qp.msn_after[p.psn] = qp.s["msn"]
+        if p.ack_req:
+            self._send_ack(qp, p.psn, (pk.AETH_ACK << 5) | pk.CREDIT_INVALID)
+
+    def _send_ack_psn(self, qp, psn, syndrome):
+        self._send_ack(qp, psn, syndrome)
+
+    def _uc_abandon(self, qp):
+        if qp.rx_msg is not None and qp.rx_msg.get("recv") is not None:
+            qp.held_recv = qp.rx_msg["recv"]
+        qp.rx_msg = None
+
+    def _uc_request(self, qp, p):
+        if p.psn != qp.s["epsn"]:
+            self._uc_abandon(qp)
+        qp.s["epsn"] = pk.psn_add(p.psn, 1)
+        if qp.rx_msg is None and p.op not in pk.FIRST_OPS | pk.ONLY_OPS:
+            return
+        if p.op in pk.FIRST_OPS | pk.ONLY_OPS:
+            self._uc_abandon(qp)
+        status = self._place(qp, p)
+        if status is not None:
+            self._uc_abandon(qp)
+
+    def _ud_request(self, qp, p):
+        taken = self._take_recv(qp)
+        if taken is None:
+            return
+        idx, rwqe = taken
+        if len(p.payload) > rwqe["length"]:
+            self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=CQE_RECV, status=ST_LOC_LEN, is_recv=1,
+                                                      qpn=qp.qpn, wqe_idx=idx))
+            return
+        if p.payload:
+            entry = self.check_key(rwqe["lkey"], rwqe["laddr"], len(p.payload), qp.c["pd"], RIGHT_LOCAL_WRITE)
+            if entry is None:
+                self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=CQE_RECV, status=ST_LOC_PROT, is_recv=1,
+                                                          qpn=qp.qpn, wqe_idx=idx))
+                return
+            self.vwrite(entry, rwqe["laddr"], p.payload)
+        cqe = dict(opcode=CQE_RECV, status=ST_SUCCESS, is_recv=1, qpn=qp.qpn, wqe_idx=idx,
+                   byte_len=len(p.payload), solicited=p.se, src_qp=p.deth[1], slid=p.slid, sl=p.sl,
+                   pkey_index=qp.c["pkey_index"])
+        if p.imm is not None:
+            cqe.update(imm_valid=1, imm_inv=p.imm)
+        self._post_cqe(qp.c["recv_cqn"], qp, cqe)
+
+    def _place(self, qp, p):
+        """Place one in-sequence request packet. Returns None, 'rnr' or a NAK code."""
+        op = p.op
+        first = op in pk.FIRST_OPS | pk.ONLY_OPS
+        last = op in pk.LAST_OPS | pk.ONLY_OPS
+        mtu = mtu_bytes(qp.c["mtu"])
+        if (not last and len(p.payload) != mtu) or len(p.payload) > mtu:
+            return pk.NAK_INVALID_REQ
+        if first:
+            if qp.rx_msg is not None and qp.c["svc"] == SVC_RC:
+                return pk.NAK_INVALID_REQ
+            msg = dict(kind="send" if op in pk.SEND_OPS else "write", offset=0, recv=None)
+            if msg["kind"] == "send":
+                taken = qp.held_recv or self._take_recv(qp)
+                qp.held_recv = None
+                if taken is None:
+                    return "rnr" if qp.c["svc"] == SVC_RC else pk.NAK_INVALID_REQ
+                msg["recv"] = taken
+            else:
+                va, rkey, dma_len = p.reth
+                entry = self.check_key(rkey, va, dma_len, qp.c["pd"], RIGHT_REMOTE_WRITE) if dma_len else {}
+                if entry is None:
+                    return pk.NAK_REMOTE_ACCESS
+                msg.update(va=va, entry=entry, length=dma_len)
+            qp.rx_msg = msg
+        msg = qp.rx_msg
+        if msg is None or (msg["kind"] == "send") != (op in pk.SEND_OPS):
+            return pk.NAK_INVALID_REQ
+        data = p.payload
+        if msg["kind"] == "send":
+            idx, rwqe = msg["recv"]
+            if msg["offset"] + len(data) > rwqe["length"]:
+                qp.rx_msg = None
+                return pk.NAK_INVALID_REQ
+            if data:
+                entry = self.check_key(rwqe["lkey"], rwqe["laddr"] + msg["offset"], len(data), qp.c["pd"],
+                                       RIGHT_LOCAL_WRITE)
+                if entry is None:
+                    qp.rx_msg = None
+                    return pk.NAK_REMOTE_OP
+                self.vwrite(entry, rwqe["laddr"] + msg["offset"], data)
+        else:
+            if msg["offset"] + len(data) > msg["length"]:
+                qp.rx_msg = None
+                return pk.NAK_INVALID_REQ
+            if data:
+                self.vwrite(msg["entry"], msg["va"] + msg["offset"], data)
+        msg["offset"] += len(data)
+        if last:
+            qp.rx_msg = None
+            if qp.c["svc"] == SVC_RC:
+                qp.s["msn"] = (qp.s["msn"] + 1) & 0xFFFFFF
+            needs_recv = msg["kind"] == "send" or p.imm is not None
+            if needs_recv:
+                if msg["kind"] == "send":
+                    idx = msg["recv"][0]
+                else:
+                    taken = self._take_recv(qp)
+                    if taken is None:
+                        return None
+                    idx = taken[0]
+                cqe = dict(opcode=CQE_RECV if msg["kind"] == "send" else CQE_RECV_WRITE_IMM,
+                           status=ST_SUCCESS, is_recv=1, qpn=qp.qpn, wqe_idx=idx,
+                           byte_len=msg["offset"] if msg["kind"] == "send" else msg["length"],
+                           solicited=p.se)
+                if p.imm is not None:
+                    cqe.update(imm_valid=1, imm_inv=p.imm)
+                if p.ieth is not None:
+                    self.invalidate_key(p.ieth)
+                    cqe.update(inv_valid=1, imm_inv=p.ieth)
+                self._post_cqe(qp.c["recv_cqn"], qp, cqe)
+        return None
