@@ -1,0 +1,312 @@
+"""Bus models around cps_tb_top: host memory with read latency, AXI4-Lite master, link streams."""
+
+import heapq
+import itertools
+import logging
+import math
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.utils import get_sim_time
+from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiRamWrite, AxiResp, AxiStreamBus,
+                           AxiStreamFrame, AxiStreamSink, AxiStreamSource)
+from cocotbext.axi.axi_channels import AxiARSink, AxiRSource
+from cocotbext.axi.sparse_memory import SparseMemory
+
+from env import link as ln
+from env.driver import Driver
+from env.env import LID_A, LID_B, Env, Side
+from env.scoreboard import WireChecker
+from env.simtime import CocotbSim
+from model.endpoint import Endpoint
+from model.memory import MirrorMem, SparseMem
+
+CLOCK_NS = 3.0
+
+
+def pause_generator(rng, probability):
+    while True:
+        yield rng.random() < probability
+
+
+class HostMemory:
+    """Byte access to a SparseMemory shared by the AXI models.
+
+    The engine may only touch memory that software allocated; any other access is recorded as a
+    problem (with zeros read) rather than stopping the run."""
+
+    LIMIT = 2 ** 63 - 1
+
+    def __init__(self, problems, name):
+        self.mem = SparseMemory(self.LIMIT)
+        self.problems = problems
+        self.name = name
+        self.driver = None
+
+    def allowed(self, addr, length):
+        if self.driver is None:
+            return True
+        d = self.driver
+        from env.driver import DATA_BASE, RING_BASE, TABLE_BASE
+
+        return any(lo <= addr and addr + length <= hi for lo, hi in
+                   ((TABLE_BASE, d.tables.next), (RING_BASE, d.rings.next), (DATA_BASE, d.data.next)))
+
+    def read(self, addr, length):
+        return self.mem.read(addr, length)
+
+    def write(self, addr, data):
+        self.mem.write(addr, bytes(data))
+
+    def engine_read(self, addr, length):
+        if not self.allowed(addr, length):
+            self.problems.add(f"{self.name} engine read {length} B at {addr:#x}, outside memory software allocated")
+            return bytes(length)
+        return self.mem.read(addr, length)
+
+
+class CheckedRamWrite(AxiRamWrite):
+    """AXI4 write slave that records engine writes outside software's memory instead of placing them."""
+
+    def __init__(self, *args, host=None, **kwargs):
+        super().__init__(*args, **kwargs)
+        self.host = host
+
+    async def _write(self, address, data):
+        if not self.host.allowed(address, len(data)):
+            self.host.problems.add(f"{self.host.name} engine wrote {len(data)} B at {address:#x}, outside memory "
+                                   "software allocated")
+            return
+        self.write(address % self.size, data)
+
+
+class DelayedAxiRead:
+    """AXI4 read slave that answers each burst a fixed latency (plus seeded jitter) after its AR.
+
+    Bursts with one ID return in order; bursts with different IDs may pass each other. The
+    cocotbext-axi RAM has no latency option, so the read side is modelled here on its channel
+    classes. Protocol faults on AR are recorded in problems.
+    """
+
+    def __init__(self, bus, clock, reset, memory, latency_ns, rng, jitter_ns=0.0, backpressure=0.0,
+                 problems=None):
+        self.ar = AxiARSink(bus.ar, clock, reset, reset_active_level=False)
+        self.r = AxiRSource(bus.r, clock, reset, reset_active_level=False)
+        self.r.queue_occupancy_limit = 4
+        self.clock = clock
+        self.reset = reset
+        self.memory = memory
+        self.latency_ns = latency_ns
+        self.jitter_ns = jitter_ns
+        self.rng = rng
+        self.problems = problems if problems is not None else []
+        self.pending = []
+        self.seq = itertools.count()
+        self.last_due = {}
+        self.generation = 0
+        self.wake = cocotb.triggers.Event()
+        self.bursts = 0
+        self.beats = 0
+        if backpressure:
+            self.ar.set_pause_generator(pause_generator(random.Random(rng.random()), backpressure))
+            self.r.set_pause_generator(pause_generator(random.Random(rng.random()), backpressure))
+        for channel in (self.ar, self.r):
+            channel.log.setLevel(logging.WARNING)
+        cocotb.start_soon(self._accept())
+        cocotb.start_soon(self._answer())
+        cocotb.start_soon(self._watch_reset())
+
+    async def _watch_reset(self):
+        while True:
+            await FallingEdge(self.reset)
+            self.generation += 1
+            self.pending.clear()
+            self.last_due.clear()
+
+    async def _accept(self):
+        while True:
+            ar = await self.ar.recv()
+            now = get_sim_time("ns")
+            arid, addr, length = int(ar.arid), int(ar.araddr), int(ar.arlen) + 1
+            size, burst = int(ar.arsize), int(ar.arburst)
+            if size != 6 or burst != 1:
+                self.problems.append(f"AR size {size} burst {burst} at {addr:#x}")
+            if length > 64 or (addr & 0xFFF) + 64 * length > 0x1000 or addr & 0x3F:
+                self.problems.append(f"AR {addr:#x} len {length} crosses 4 KB, is unaligned or is too long")
+            due = now + self.latency_ns + (self.rng.random() * self.jitter_ns if self.jitter_ns else 0.0)
+            due = max(due, self.last_due.get(arid, 0.0) + CLOCK_NS)
+            self.last_due[arid] = due
+            heapq.heappush(self.pending, (due, next(self.seq), arid, addr, length, self.generation))
+            self.wake.set()
+
+    async def _answer(self):
+        while True:
+            if not self.pending:
+                self.wake.clear()
+                await self.wake.wait()
+                continue
+            due = self.pending[0][0]
+            now = get_sim_time("ns")
+            if due > now:
+                await Timer(math.ceil((due - now) / CLOCK_NS) * CLOCK_NS, "ns")
+                continue
+            _, _, arid, addr, length, generation = heapq.heappop(self.pending)
+            self.bursts += 1
+            for beat in range(length):
+                if generation != self.generation:
+                    break
+                r = self.r._transaction_obj()
+                r.rid = arid
+                r.rdata = int.from_bytes(self.memory.engine_read(addr + 64 * beat, 64), "little")
+                r.rresp = AxiResp.OKAY
+                r.rlast = beat == length - 1
+                await self.r.send(r)
+                self.beats += 1
+
+
+class RtlDevice:
+    """Register access through AXI4-Lite; each write goes to the shadow model first."""
+
+    def __init__(self, name, axil, shadow, problems):
+        self.name = name
+        self.axil = axil
+        self.shadow = shadow
+        self.problems = problems
+
+    async def reg_write(self, addr, value):
+        self.shadow.reg_write(addr, value)
+        resp = await self.axil.write(addr, value.to_bytes(4, "little"))
+        if resp.resp != AxiResp.OKAY:
+            self.problems.add(f"{self.name} AXI4-Lite write {addr:#x} answered {resp.resp}")
+
+    async def reg_read(self, addr):
+        resp = await self.axil.read(addr, 4)
+        if resp.resp != AxiResp.OKAY:
+            self.problems.add(f"{self.name} AXI4-Lite read {addr:#x} answered {resp.resp}")
+        return int.from_bytes(resp.data, "little")
+
+
+class RtlSide(Side):
+    def __init__(self, env, dut, prefix, lid):
+        cfg = env.cfg
+        clk = dut.clk
+        self.rst = getattr(dut, f"{prefix}_rst_n")
+        self.dut = dut
+        self.prefix = prefix
+        rng = random.Random(f"bus-{prefix}-{cfg.seed}")
+        self.host = HostMemory(env.problems, prefix.upper())
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, f"{prefix}_s_axil"), clk, self.rst,
+                                  reset_active_level=False)
+        axi = AxiBus.from_prefix(dut, f"{prefix}_m_axi")
+        self.ram_write = CheckedRamWrite(axi.write, clk, self.rst, reset_active_level=False, mem=self.host.mem,
+                                         host=self.host)
+        self.ram_read = DelayedAxiRead(axi.read, clk, self.rst, self.host, cfg.host_latency_ns, rng,
+                                       cfg.jitter_ns, cfg.backpressure, env.problems)
+        self.tx = AxiStreamSink(AxiStreamBus.from_prefix(dut, f"{prefix}_m_axis_tx"), clk, self.rst,
+                                reset_active_level=False)
+        self.tx.queue_occupancy_limit_frames = 2
+        self.rx = AxiStreamSource(AxiStreamBus.from_prefix(dut, f"{prefix}_s_axis_rx"), clk, self.rst,
+                                  reset_active_level=False)
+        self.rx.queue_occupancy_limit_frames = 2
+        if cfg.backpressure:
+            self.tx.set_pause_generator(pause_generator(random.Random(rng.random()), cfg.backpressure))
+            for channel in (self.ram_write.aw_channel, self.ram_write.w_channel, self.ram_write.b_channel):
+                channel.set_pause_generator(pause_generator(random.Random(rng.random()), cfg.backpressure))
+            for channel in (self.axil.write_if.aw_channel, self.axil.write_if.w_channel,
+                            self.axil.read_if.ar_channel):
+                channel.set_pause_generator(pause_generator(random.Random(rng.random()), cfg.backpressure))
+        for item in (self.axil.write_if, self.axil.read_if, self.ram_write, self.tx, self.rx):
+            item.log.setLevel(logging.WARNING)
+        for channel in (self.ram_write.aw_channel, self.ram_write.w_channel, self.ram_write.b_channel,
+                        self.axil.write_if.aw_channel, self.axil.write_if.w_channel, self.axil.write_if.b_channel,
+                        self.axil.read_if.ar_channel, self.axil.read_if.r_channel):
+            channel.log.setLevel(logging.WARNING)
+        super().__init__(prefix.upper(), lid, None, None, self.host)
+        self.renew(env)
+
+    def renew(self, env, previous=None):
+        """New software and shadow model on the same buses, as after a reset of this engine.
+
+        Rings and data buffers continue above what the previous software used, so the host memory
+        it left behind is never mistaken for the new run's."""
+        cfg = env.cfg
+        shadow = Endpoint(self.name, SparseMem(), env.sim, tx=None, max_qps=cfg.max_qps, timers=False,
+                          window=None)
+        device = RtlDevice(self.name, self.axil, shadow, env.problems)
+        driver = Driver(self.name, device, MirrorMem(self.host, shadow.mem), env.sim, self.lid, seed=cfg.seed + 17,
+                        max_qps=cfg.max_qps)
+        if previous is not None:
+            driver.rings.next = previous.rings.next
+            driver.data.next = previous.data.next
+            driver.data_start = previous.data.next
+            driver.next_va = previous.next_va
+        self.driver = driver
+        self.model = shadow
+        self.host.driver = driver
+        direction = "AB" if self.name == "A" else "BA"
+        if direction in env.wire:
+            env.wire[direction].shadow = shadow
+
+
+async def start_clock(dut):
+    from cocotb.clock import Clock
+
+    cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+
+
+IDLE_INPUTS = ("s_axil_awvalid", "s_axil_wvalid", "s_axil_bready", "s_axil_arvalid", "s_axil_rready",
+               "m_axi_awready", "m_axi_wready", "m_axi_bvalid", "m_axi_arready", "m_axi_rvalid",
+               "m_axis_tx_tready", "s_axis_rx_tvalid")
+
+
+async def reset_both(dut, cycles=8):
+    # Inputs are idle in reset and until the drivers attach, as an AXI master's are; from a random
+    # initial state they would otherwise offer stray transfers in the first cycles after reset
+    for prefix in ("a", "b"):
+        for name in IDLE_INPUTS:
+            getattr(dut, f"{prefix}_{name}").value = 0
+    dut.a_rst_n.value = 0
+    dut.b_rst_n.value = 0
+    await ClockCycles(dut.clk, cycles)
+    dut.a_rst_n.value = 1
+    dut.b_rst_n.value = 1
+    await ClockCycles(dut.clk, 4)
+
+
+def rtl_pair(dut, cfg):
+    env = Env(CocotbSim(dut.clk), cfg)
+    env.mode = "rtl"
+    env.dut = dut
+    for prefix, lid in (("a", LID_A), ("b", LID_B)):
+        env.sides[prefix.upper()] = RtlSide(env, dut, prefix, lid)
+    env.wire["AB"] = WireChecker("A", env.sides["A"].model, env.problems)
+    env.wire["BA"] = WireChecker("B", env.sides["B"].model, env.problems)
+    env.link_tasks = [cocotb.start_soon(_link_direction(env, "AB")), cocotb.start_soon(_link_direction(env, "BA"))]
+    return env
+
+
+async def _link_direction(env, direction):
+    src = env.sides["A" if direction == "AB" else "B"]
+    dst = env.sides["B" if direction == "AB" else "A"]
+    clk = env.dut.clk
+
+    out = []
+
+    def deliver(_direction, data, link_bad, _delay):
+        out.append(AxiStreamFrame(data, tuser=int(link_bad)))
+        dst.model.rx(data, link_bad)
+
+    while True:
+        frame = await src.tx.recv(compact=False)
+        keep = list(frame.tkeep)
+        count = sum(keep)
+        if keep[:count] != [1] * count or len(keep) - count >= 64:
+            env.problems.add(f"{src.name} TX frame keep is not contiguous from byte 0 or has an empty beat")
+        data = bytes(frame.tdata[:count])
+        env._on_link(direction, data, deliver)
+        for item in out:
+            await dst.rx.send(item)
+        out.clear()
+        # pace the link at 100 Gb/s
+        await ClockCycles(clk, max(1, math.ceil(len(data) / (ln.LINK_BYTES_PER_NS * CLOCK_NS))))

@@ -1,0 +1,483 @@
+"""Test programs, each run on two models or on two engines through the same environment.
+
+Each scenario takes (env, build) where build holds the build parameters, and ends with
+env.finish(), which raises on any difference from the intent or the model.
+"""
+
+from env import link as ln
+from env.env import LID_B, Config
+from model import packet as pk
+from model.endpoint import SVC_RC, SVC_UC, SVC_UD
+from model.pkgdefs import PKG_DEFS as P
+
+SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM = 0, 1, 2, 3, 4
+MTU_CODES = {256: 1, 512: 2, 1024: 3, 2048: 4, 4096: 5}
+
+
+async def run_messages(env, qp, src, items, batch=None, **kw):
+    """Post (op, length) items on qp from src, ringing every batch WQEs, and drain."""
+    batch = batch or (1 << 5)
+    for i, (op, length) in enumerate(items):
+        env.post_message(src, qp, op, length, **kw)
+        if (i + 1) % batch == 0:
+            await env.ring(src, qp)
+            await env.drain()
+    await env.ring(src, qp)
+
+
+def lengths_around(mtu):
+    return [0, 1, mtu - 1, mtu, mtu + 1]
+
+
+# --------------------------------------------------------------------------- basic
+async def basic_ops(env, build):
+    """SEND, SEND with immediate, WRITE, WRITE with immediate at 0, 1, MTU-1, MTU and MTU+1 B,
+    both directions, RC and UC."""
+    await env.setup()
+    mtu = 1024
+    for svc, qpn_a, qpn_b in ((SVC_RC, 2, 3), (SVC_UC, 4, 5)):
+        qa, qb = await env.connect(svc, qpn_a, qpn_b, mtu=MTU_CODES[mtu], sq_log=6, rq_log=6)
+        items = [(op, n) for op in (SEND, SEND_IMM, WRITE, WRITE_IMM) for n in lengths_around(mtu)]
+        for i, (op, n) in enumerate(items):
+            env.post_message("A", qa, op, n, solicited=bool(i % 3 == 0))
+            env.post_message("B", qb, op, n)
+        await env.ring("A", qa)
+        await env.ring("B", qb)
+        await env.drain()
+    await env.finish()
+
+
+async def ud_basic(env, build):
+    """UD SENDs and SENDs with immediate up to one MTU, both directions, with a GRH on one pair."""
+    await env.setup(gids_a=[0xFE80_0000_0000_0000_0000_0000_0000_0011],
+                    gids_b=[0xFE80_0000_0000_0000_0000_0000_0000_0022])
+    for grh, qpn_a, qpn_b in ((False, 8, 9), (True, 10, 11)):
+        qa, qb = await env.connect(SVC_UD, qpn_a, qpn_b, mtu=MTU_CODES[2048], grh=grh)
+        for n in (0, 1, 100, 2047, 2048):
+            env.post_message("A", qa, SEND, n)
+            env.post_message("B", qb, SEND_IMM, n)
+        await env.ring("A", qa)
+        await env.ring("B", qb)
+        await env.drain()
+    await env.finish()
+
+
+async def mtu_sweep(env, build):
+    """Every MTU from 256 to 4096 B, with lengths around one and several MTUs."""
+    await env.setup()
+    qpn = 16
+    for mtu, code in MTU_CODES.items():
+        qa, _ = await env.connect(SVC_RC, qpn, qpn + 1, mtu=code)
+        qpn += 2
+        items = [(SEND, n) for n in (mtu - 1, mtu, mtu + 1, 3 * mtu + 5)] + [(WRITE, 2 * mtu), (WRITE_IMM, mtu + 3)]
+        for op, n in items:
+            env.post_message("A", qa, op, n)
+        await env.ring("A", qa)
+    await env.drain()
+    await env.finish()
+
+
+async def large_messages(env, build):
+    """Several MB in one WRITE and one SEND (run with a fast host so simulated time stays short)."""
+    await env.setup()
+    qa, qb = await env.connect(SVC_RC, 20, 21, mtu=MTU_CODES[4096])
+    env.post_message("A", qa, WRITE, 2 << 20)
+    env.post_message("A", qa, SEND, (1 << 20) + 13)
+    await env.ring("A", qa)
+    env.post_message("B", qb, WRITE_IMM, (1 << 20) + 1)
+    await env.ring("B", qb)
+    await env.drain(timeout_ns=4_000_000.0)
+    await env.finish()
+
+
+async def inline_sends(env, build):
+    """Inline SENDs and WRITEs from 0 to 64 B, mixed with non-inline ones."""
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 30, 31, mtu=MTU_CODES[256])
+    for n in (0, 1, 3, 4, 17, 32, 63, 64):
+        env.post_message("A", qa, SEND, n, inline=True)
+        env.post_message("A", qa, WRITE, n, inline=True)
+        env.post_message("A", qa, SEND_IMM, n, inline=False)
+    await env.ring("A", qa)
+    await env.drain()
+    await env.finish()
+
+
+async def unsignaled(env, build):
+    """Unsignaled WQEs produce no CQE; a sig_all QP signals them anyway; receives still complete."""
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 34, 35, mtu=MTU_CODES[512])
+    qc, _ = await env.connect(SVC_RC, 36, 37, mtu=MTU_CODES[512], sig_all=True)
+    for i in range(24):
+        env.post_message("A", qa, SEND if i % 2 else WRITE, 100 + 37 * i, signaled=(i % 4 == 3))
+        env.post_message("A", qc, SEND, 40 + i, signaled=False)
+    await env.ring("A", qa)
+    await env.ring("A", qc)
+    await env.drain()
+    await env.finish()
+
+
+async def shared_cq_srq(env, build, nqps=16, per_qp=6):
+    """Many QPs on each side share one send CQ, and on B one SRQ and one receive CQ."""
+    await env.setup()
+    srq = await env.b.create_srq(1, 9, pd=1)
+    await env.cq_for(env.b, 1, 11)
+    qps = []
+    for i in range(nqps):
+        qa, _ = await env.connect(SVC_RC, 20 + i, 40 + i, cqn_a=0, cqn_b=0, rcqn_b=1, srq_b=srq,
+                                  mtu=MTU_CODES[1024])
+        qps.append(qa)
+    for round_ in range(per_qp):
+        for i, qa in enumerate(qps):
+            env.post_message("A", qa, SEND if (i + round_) % 3 else SEND_IMM, 64 + 97 * ((i * 7 + round_) % 23))
+    for qa in qps:
+        await env.ring("A", qa)
+    await env.drain()
+    await env.finish()
+
+
+async def psn_wrap(env, build):
+    """Multi-packet messages whose PSNs cross 2^24 in the middle."""
+    await env.setup()
+    qa, qb = await env.connect(SVC_RC, 40, 41, mtu=MTU_CODES[256], psn_a=(1 << 24) - 3, psn_b=(1 << 24) - 1)
+    env.post_message("A", qa, SEND, 256 * 6 + 9)
+    env.post_message("A", qa, WRITE, 256 * 5)
+    env.post_message("B", qb, WRITE_IMM, 256 * 3 + 1)
+    await env.ring("A", qa)
+    await env.ring("B", qb)
+    await env.drain()
+    await env.finish()
+
+
+async def rnr_recovery(env, build, use_srq=False):
+    """SENDs reach an empty receive queue, get RNR NAKs, and complete once receives are posted."""
+    await env.setup()
+    srq = await env.b.create_srq(2, 6, pd=1) if use_srq else None
+    qa, qb = await env.connect(SVC_RC, 44, 45, mtu=MTU_CODES[512], srq_b=srq, min_rnr_timer=1, rnr_retry=7)
+    recs = [env.post_message("A", qa, SEND, 300 + 700 * i, post_recv=False) for i in range(4)]
+    await env.a.ring_sq(qa)
+    waited = 0.0
+    while await env.b.counter("CntRnrNaks") == 0 and waited < 200_000.0:
+        await env.sim.sleep(2000.0)
+        waited += 2000.0
+    if await env.b.counter("CntRnrNaks") == 0:
+        env.problems.add("no RNR NAK was counted for a SEND to an empty receive queue")
+    peer = env.b.qps[qa.peer]
+    for rec in recs:
+        env.b.post_recv(peer, env.b.reg_mr(rec.length), 0, rec.length)
+    await env.b.ring_rq(peer)
+    await env.drain(timeout_ns=300_000.0)
+    await env.finish()
+
+
+async def rnr_recovery_srq(env, build):
+    await rnr_recovery(env, build, use_srq=True)
+
+
+# --------------------------------------------------------------------- drops
+def _ud_lost(env, qp, start_psn, direction="AB"):
+    for d, action, p in env.link_log:
+        if d == direction and action in ("drop", "corrupt", "link_bad") and p.dest_qp == qp.peer:
+            env.intent.lost.add(("A" if direction == "AB" else "B", qp.qpn, (p.psn - start_psn) & 0xFFFFFF))
+
+
+async def _ud_traffic(env, qa, count=12, op=SEND):
+    start = qa.start_psn
+    for i in range(count):
+        env.post_message("A", qa, op, 64 + 8 * i)
+    await env.ring("A", qa)
+    await env.sim.sleep(30_000.0)
+    return start
+
+
+async def drop_checks(env, build):
+    """ICRC corruption, a link-bad mark, a wrong DLID, a P_Key mismatch, two limited members and a
+    wrong Q_Key: each packet is dropped and counted by its own counter, and nothing is placed."""
+    pkeys_a = [0xFFFF, 0x8123, 0x0456, 0x0456, 0x8777]
+    pkeys_b = [0xFFFF, 0x8124, 0x0456, 0x8456, 0x0777]
+    await env.setup(pkeys_a=pkeys_a, pkeys_b=pkeys_b)
+    expected_drops = {}
+
+    def expect(counter, n):
+        expected_drops[counter] = expected_drops.get(counter, 0) + n
+
+    # ICRC and link-bad on chosen packets of one UD QP
+    qa, _ = await env.connect(SVC_UD, 50, 51, psn_a=100)
+    qa.start_psn = 100
+    env.dirs["AB"].rules += [[lambda i, p: p.dest_qp == 51 and p.psn in (102, 105, 106), "corrupt", 3],
+                             [lambda i, p: p.dest_qp == 51 and p.psn == 108, "link_bad", 1]]
+    start = await _ud_traffic(env, qa)
+    _ud_lost(env, qa, start)
+    await env.drain(timeout_ns=300_000.0)
+    expect("CntDropIcrc", 3)
+    expect("CntDropLinkBad", 1)
+
+    # DLID: A's path to this QP names a LID B does not own
+    qd, _ = await env.connect(SVC_UD, 52, 53, psn_a=200)
+    qd.start_psn = 200
+    await env.a.create_ah(qd.ahn, LID_B + 1)
+    start = await _ud_traffic(env, qd, count=3)
+    for k in range(3):
+        env.intent.lost.add(("A", qd.qpn, k))
+    expect("CntDropDlid", 3)
+
+    # P_Key: partition differs (index 1), both limited (index 2); full and limited pass (index 3)
+    for index, qpn, passes, counter in ((1, 54, False, "CntDropPkey"), (2, 56, False, "CntDropPkey"),
+                                        (3, 58, True, None), (4, 60, True, None)):
+        qp, _ = await env.connect(SVC_UD, qpn, qpn + 1, psn_a=300, pkey_index_a=index, pkey_index_b=index)
+        qp.start_psn = 300
+        await _ud_traffic(env, qp, count=2)
+        if not passes:
+            for k in range(2):
+                env.intent.lost.add(("A", qp.qpn, k))
+            expect(counter, 2)
+
+    # Q_Key mismatch on UD
+    qq, _ = await env.connect(SVC_UD, 62, 63, psn_a=400)
+    qq.qkey ^= 0x0F0F
+    await _ud_traffic(env, qq, count=3)
+    for k in range(3):
+        env.intent.lost.add(("A", qq.qpn, k))
+    expect("CntDropQkey", 3)
+
+    # RC P_Key mismatch: the request never arrives, so nothing completes; only the counter moves
+    qr, _ = await env.connect(SVC_RC, 46, 47, pkey_index_a=1, pkey_index_b=1, timeout=0)
+    rec = env.post_message("A", qr, SEND, 40, signaled=False)
+    env.intent.lost.add(("A", qr.qpn, rec.idx))
+    await env.ring("A", qr)
+    await env.sim.sleep(8000.0)
+    expect("CntDropPkey", 1)
+
+    await env.drain(timeout_ns=300_000.0)
+    for counter, n in expected_drops.items():
+        await env.expect_counter("B", counter, n)
+    await env.finish()
+
+
+async def duplicates(env, build):
+    """Duplicated request packets are acknowledged again and never placed twice."""
+    await env.setup()
+    env.dirs["AB"].faults.duplicate = 0.15
+    qa, _ = await env.connect(SVC_RC, 70, 71, mtu=MTU_CODES[512])
+    for i in range(30):
+        env.post_message("A", qa, (SEND, WRITE, SEND_IMM, WRITE_IMM)[i % 4], 200 + 333 * i)
+    await env.ring("A", qa)
+    await env.drain()
+    dups = sum(1 for d, action, p in env.link_log if d == "AB" and action == "duplicate")
+    if dups == 0:
+        env.problems.add("the link duplicated nothing; raise the rate or change the seed")
+    await env.expect_counter("B", "CntDupRequests", dups)
+    await env.finish()
+
+
+async def lossy_rc(env, build):
+    """RC traffic both ways over a link that drops, corrupts and duplicates on fixed seeds."""
+    await env.setup()
+    for d in env.dirs.values():
+        d.faults.drop, d.faults.corrupt, d.faults.duplicate = 0.03, 0.02, 0.03
+    qa, qb = await env.connect(SVC_RC, 74, 75, mtu=MTU_CODES[1024], timeout=4, retry=7)
+    for i in range(40):
+        env.post_message("A", qa, (SEND, WRITE, SEND_IMM, WRITE_IMM)[i % 4], 50 + 401 * i)
+        env.post_message("B", qb, (WRITE, SEND)[i % 2], 3000 - 61 * i)
+    await env.ring("A", qa)
+    await env.ring("B", qb)
+    await env.drain(timeout_ns=6_000_000.0)
+    await env.finish()
+
+
+# ---------------------------------------------------------------- residency
+async def busy_qps(env, build, per_qp=P.ResidencyQuantum + 4):
+    """More busy QPs than the active table holds, with QPNs that alias in the context cache.
+
+    The bound: every QP's last CQE arrives within twice the link time of the whole load plus
+    200 us, which a QP left waiting in the deferred ring behind the others cannot meet."""
+    await env.setup()
+    active = build.get("CTX_ENTRIES", 256) // 4
+    sets = active
+    nqps = active + active // 2
+    limit = build.get("MAX_QPS", 65536)
+    qpns = sorted({(i * sets) % limit for i in range(1, nqps + 1)} | {(i * sets + 1) % limit for i in range(nqps)})
+    qpns = [q for q in qpns if q][:nqps]
+    ahn = None
+    for qpn in qpns:
+        qa, _ = await env.connect(SVC_RC, qpn, qpn, mtu=MTU_CODES[1024], sq_log=5, rq_log=5, ahn=ahn,
+                                  cq_log=12 if nqps * per_qp > 1024 else 10)
+        ahn = qa.ahn
+    qps = [env.a.qps[q] for q in qpns]
+    total_bytes = 0
+    for qa in qps:
+        for k in range(per_qp):
+            env.post_message("A", qa, SEND if k % 2 else WRITE, 128)
+            total_bytes += 128 + 48
+    start = env.sim.now()
+    for qa in qps:
+        await env.ring("A", qa)
+    bound = 2 * total_bytes / ln.LINK_BYTES_PER_NS + 200_000.0
+    await env.drain(timeout_ns=bound)
+    elapsed = env.sim.now() - start
+    env.result = dict(qps=len(qps), per_qp=per_qp, elapsed_us=elapsed / 1000, bound_us=bound / 1000)
+    await env.finish()
+
+
+async def cq_overflow(env, build):
+    """A CQ shared by four QPs overflows; QPs on another CQ finish normally."""
+    await env.setup()
+    small = await env.a.create_cq(5, 4)
+    victims = []
+    for i in range(4):
+        qa, _ = await env.connect(SVC_RC, 80 + i, 90 + i, cqn_a=5, cqn_b=6, mtu=MTU_CODES[256])
+        victims.append(qa)
+    keepers = []
+    for i in range(3):
+        qa, _ = await env.connect(SVC_RC, 84 + i, 94 + i, cqn_a=7, cqn_b=7, mtu=MTU_CODES[256])
+        keepers.append(qa)
+    per_qp = 8
+    for qa in victims:
+        for k in range(per_qp):
+            env.post_message("A", qa, WRITE, 64 + k)
+    for qa in keepers:
+        for k in range(per_qp):
+            env.post_message("A", qa, SEND, 100 + k)
+    for qa in victims + keepers:
+        await env.ring("A", qa)
+    # software never polls CQ 5, and its QPs' completions are checked here rather than by the intent
+    kept = env.a.cqs.pop(5)
+    for qa in victims:
+        env.intent.messages[("A", qa.qpn)] = []
+        env.a.qps.pop(qa.qpn)
+    await env.drain(timeout_ns=400_000.0)
+    await env.sim.sleep(20_000.0)
+    env.a.cqs[5] = kept
+    valid = 0
+    while True:
+        cqe = env.a.peek_cqe(kept)
+        if cqe is None:
+            break
+        valid += 1
+        kept.ci = (kept.ci + 1) & 0xFFFF
+        if valid > kept.size:
+            break
+    if valid != kept.size:
+        env.problems.add(f"overflowed CQ holds {valid} CQEs, expected exactly {kept.size}")
+    discards = await env.a.counter("CntCqDiscards")
+    if discards < len(victims) * per_qp - kept.size:
+        env.problems.add(f"CntCqDiscards = {discards}, expected at least {len(victims) * per_qp - kept.size}")
+    env.a.cqs.pop(5)
+    await env.finish(check_model=False)
+
+
+# ---------------------------------------------------------------------- perf
+async def perf_write_throughput(env, build, qps=8, message=1 << 20, messages=1):
+    """RDMA WRITE both directions at once: 1 MiB messages on 8 RC QPs, 4 KB MTU."""
+    await env.setup()
+    pairs = []
+    ahn = None
+    for i in range(qps):
+        pair = await env.connect(SVC_RC, 300 + i, 400 + i, mtu=MTU_CODES[4096], sq_log=4, ahn=ahn)
+        ahn = pair[0].ahn
+        pairs.append(pair)
+    src = {"A": env.a.reg_mr(message), "B": env.b.reg_mr(message)}
+    dst = {"A": env.b.reg_mr(message), "B": env.a.reg_mr(message)}
+    data = {"A": env.payload(message), "B": env.payload(message)}
+    for k in range(messages):
+        for qa, qb in pairs:
+            env.post_message("A", qa, WRITE, message, src_mr=src["A"], dst_mr=dst["A"], data=data["A"])
+            env.post_message("B", qb, WRITE, message, src_mr=src["B"], dst_mr=dst["B"], data=data["B"])
+    for qa, qb in pairs:
+        await env.a.ring_sq(qa)
+        await env.b.ring_sq(qb)
+    await env.drain(timeout_ns=20_000_000.0, settle_ns=0.0)
+    env.result = dict(write_gbps_ab=wire_rate(env, "AB", bits=True), write_gbps_ba=wire_rate(env, "BA", bits=True))
+    await env.finish(check_model=False)
+
+
+async def perf_message_rate(env, build, qps=64, per_qp=48, inline=True, shared=False):
+    """64 B RC SENDs over 64 QPs; transmitted packets per second."""
+    await env.setup()
+    srq = await env.b.create_srq(3, 12, pd=1) if shared else None
+    if shared:
+        await env.cq_for(env.b, 1, 13)
+    pairs = []
+    ahn = None
+    for i in range(qps):
+        pair = await env.connect(SVC_RC, 500 + i, 600 + i, mtu=MTU_CODES[4096], sq_log=6, rq_log=6, srq_b=srq,
+                                 rcqn_b=1 if shared else None, cq_log=13, ahn=ahn)
+        ahn = pair[0].ahn
+        pairs.append(pair)
+    src = env.a.reg_mr(64 * qps * per_qp)
+    rmr = env.b.reg_mr(64 * qps * per_qp)
+    for k in range(per_qp):
+        for i, (qa, qb) in enumerate(pairs):
+            slot = 64 * (k * qps + i)
+            env.post_message("A", qa, SEND, 64, inline=inline, src_mr=None if inline else src, src_offset=slot,
+                             dst_mr=rmr, dst_offset=slot, signaled=(k % 8 == 7), recv_size=64)
+    for qa, qb in pairs:
+        await env.b.ring_rq(env.b.qps[qa.peer])
+    for qa, _ in pairs:
+        await env.a.ring_sq(qa)
+    await env.drain(timeout_ns=20_000_000.0, settle_ns=0.0)
+    env.result = dict(mpps=wire_rate(env, "AB", bits=False))
+    await env.finish(check_model=False)
+
+
+def wire_rate(env, direction, bits):
+    """Payload Gb/s (bits) or request packets per microsecond (Mpps) on one direction of the link,
+    from the first request packet leaving to the end of the last one."""
+    times, payload = [], 0
+    for rec in env.capture.records:
+        if rec.direction != direction:
+            continue
+        p = pk.decode(rec.data)
+        if p.op in pk.RESPONSE_OPS:
+            continue
+        times.append(rec.time_ns + ln.serialize_ns(len(rec.data)))
+        if not times[1:]:
+            times[0] = rec.time_ns
+        payload += len(p.payload)
+    if len(times) < 2:
+        return 0.0
+    span = times[-1] - times[0]
+    return payload * 8 / span if bits else (len(times) - 1) / span * 1000.0
+
+
+SCENARIOS = {
+    "basic_ops": (basic_ops, {}),
+    "ud_basic": (ud_basic, {}),
+    "mtu_sweep": (mtu_sweep, {}),
+    "large_messages": (large_messages, dict(host_latency_ns=100.0)),
+    "inline_sends": (inline_sends, {}),
+    "unsignaled": (unsignaled, {}),
+    "shared_cq_srq": (shared_cq_srq, {}),
+    "psn_wrap": (psn_wrap, {}),
+    "rnr_recovery": (rnr_recovery, {}),
+    "rnr_recovery_srq": (rnr_recovery_srq, {}),
+    "drop_checks": (drop_checks, {}),
+    "duplicates": (duplicates, {}),
+    "lossy_rc": (lossy_rc, {}),
+    "busy_qps": (busy_qps, dict(host_latency_ns=200.0)),
+    "cq_overflow": (cq_overflow, {}),
+}
+
+async def perf_message_rate_dma(env, build):
+    await perf_message_rate(env, build, inline=False)
+
+
+async def perf_message_rate_shared(env, build):
+    await perf_message_rate(env, build, shared=True)
+
+
+PERF = {
+    "perf_write_throughput": (perf_write_throughput, dict(backpressure=0.0, jitter_ns=0.0)),
+    "perf_message_rate_inline": (perf_message_rate, dict(backpressure=0.0, jitter_ns=0.0)),
+    "perf_message_rate_dma": (perf_message_rate_dma, dict(backpressure=0.0, jitter_ns=0.0)),
+    "perf_message_rate_shared": (perf_message_rate_shared, dict(backpressure=0.0, jitter_ns=0.0)),
+}
+
+
+def config_for(name, seed=1, **overrides):
+    fn, extra = {**SCENARIOS, **PERF}[name]
+    cfg = Config(seed=seed)
+    for key, value in {**extra, **overrides}.items():
+        setattr(cfg, key, value)
+    return fn, cfg
+

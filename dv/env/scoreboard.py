@@ -1,0 +1,221 @@
+"""Checks: each link packet against the shadow model, CQEs and memory against intent and model."""
+
+from model import packet as pk
+from model.endpoint import CQE_RECV, CQE_RECV_WRITE_IMM, CQE_SEND, CQE_WRITE, SVC_RC, SVC_UD
+from model.endpoint import W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
+
+CQE_FIELDS = ("opcode", "status", "imm_valid", "inv_valid", "is_recv", "solicited", "qpn", "wqe_idx",
+              "byte_len", "imm_inv")
+UD_FIELDS = ("src_qp", "slid", "sl", "pkey_index")
+COMPARED_COUNTERS = ("CntRxPackets", "CntDropIcrc", "CntDropLinkBad", "CntDropHeader", "CntDropDlid",
+                     "CntDropDgid", "CntDropPkey", "CntDropQkey", "CntDropQpState", "CntDropOpcode",
+                     "CntDropDestQp", "CntDropUnsupported", "CntDupRequests", "CntSeqNaks", "CntRnrNaks")
+PACKET_FIELDS = ("opcode", "psn", "dest_qp", "pkey", "dlid", "slid", "sl", "vl", "se", "ack_req",
+                 "pad_cnt", "payload", "reth", "deth", "imm", "ieth", "tver", "lver", "mig")
+
+
+class Problems(list):
+    def add(self, text):
+        if len(self) < 200:
+            self.append(text)
+
+
+class WireChecker:
+    """Every packet an endpoint sends, checked against its shadow model when there is one."""
+
+    def __init__(self, name, shadow, problems):
+        self.name = name
+        self.shadow = shadow
+        self.problems = problems
+        self.count = 0
+        self.requests = 0
+        self.acks = 0
+
+    def expected_request(self, p):
+        return self.shadow.sent_index.get((p.dest_qp, p.psn, p.deth[1] if p.deth else None))
+
+    def check(self, data):
+        """Returns the (opcode, psn, pkey, dest_qp) that the model gives for the packet."""
+        self.count += 1
+        try:
+            p = pk.decode(data)
+        except pk.DecodeError as exc:
+            self.problems.add(f"{self.name} sent an undecodable packet: {exc}")
+            return None
+        if not p.icrc_ok:
+            self.problems.add(f"{self.name} sent a bad ICRC: opcode {p.opcode:#x} psn {p.psn}")
+        errs = pk.header_errors(p)
+        if errs:
+            self.problems.add(f"{self.name} sent header errors {errs}: opcode {p.opcode:#x} psn {p.psn}")
+        if p.vl != 0 or p.mig != 0:
+            self.problems.add(f"{self.name} sent VL {p.vl} M {p.mig}")
+        if (len(p.payload) + p.pad_cnt) % 4 or p.pad_cnt > 3 or any(p.raw[-4 - p.pad_cnt:-4]):
+            self.problems.add(f"{self.name} sent bad padding on psn {p.psn}")
+        model = (p.opcode, p.psn, p.pkey, p.dest_qp)
+        if self.shadow is None:
+            return model
+        if p.op in pk.RESPONSE_OPS:
+            self.acks += 1
+            self.check_ack(p)
+            return model
+        self.requests += 1
+        q = self.expected_request(p)
+        if q is None:
+            self.problems.add(f"{self.name} sent a request the model never made: qp {p.dest_qp:#x} psn {p.psn} "
+                              f"opcode {p.opcode:#x}")
+            return model
+        for name in PACKET_FIELDS:
+            got, exp = getattr(p, name), getattr(q, name)
+            if name == "pad_cnt":
+                exp = (-len(q.payload)) & 3
+            if got != exp:
+                if name == "payload":
+                    got, exp = f"{len(got)} B {got[:16].hex()}", f"{len(exp)} B {exp[:16].hex()}"
+                self.problems.add(f"{self.name} psn {p.psn} qp {p.dest_qp:#x}: {name} {got} expected {exp}")
+        if (p.grh is None) != (q.grh is None):
+            self.problems.add(f"{self.name} psn {p.psn}: GRH presence differs")
+        elif p.grh is not None:
+            for name in ("tclass", "flow_label", "hop_limit", "sgid", "dgid", "next_hdr", "ipver"):
+                if p.grh[name] != q.grh[name]:
+                    self.problems.add(f"{self.name} psn {p.psn}: GRH {name} {p.grh[name]:#x} expected {q.grh[name]:#x}")
+        return (q.opcode, q.psn, q.pkey, q.dest_qp)
+
+    def check_ack(self, p):
+        if p.op != pk.ACKNOWLEDGE:
+            self.problems.add(f"{self.name} sent response opcode {p.opcode:#x}, no READ or atomic was asked")
+            return
+        qp = next((q for q in self.shadow.qps.values() if q.c["remote_qpn"] == p.dest_qp and q.c["svc"] == SVC_RC),
+                  None)
+        if qp is None:
+            self.problems.add(f"{self.name} sent an ACK to unknown QP {p.dest_qp:#x}")
+            return
+        syndrome, msn = p.aeth
+        kind = syndrome >> 5
+        ahead = pk.psn_diff(p.psn, qp.s["epsn"])
+        if kind == pk.AETH_ACK:
+            if syndrome & 0x1F != pk.CREDIT_INVALID:
+                self.problems.add(f"{self.name} ACK credit field {syndrome & 0x1F:#x}")
+            if ahead >= 0:
+                self.problems.add(f"{self.name} ACKed psn {p.psn} before the model received it (epsn {qp.s['epsn']})")
+            elif p.psn in qp.msn_after and msn not in (qp.msn_after[p.psn], qp.s["msn"]):
+                self.problems.add(f"{self.name} ACK psn {p.psn} msn {msn}, model msn {qp.msn_after[p.psn]}")
+        elif kind == pk.AETH_NAK and syndrome & 0x1F == pk.NAK_PSN_SEQ:
+            if ahead > 0:
+                self.problems.add(f"{self.name} sequence NAK psn {p.psn} ahead of epsn {qp.s['epsn']}")
+        elif kind == pk.AETH_RNR:
+            if syndrome & 0x1F != qp.c["min_rnr_timer"]:
+                self.problems.add(f"{self.name} RNR NAK timer {syndrome & 0x1F} expected {qp.c['min_rnr_timer']}")
+        else:
+            self.problems.add(f"{self.name} sent NAK syndrome {syndrome:#x} psn {p.psn}")
+
+
+class Intent:
+    """What software asked for, and what it must see."""
+
+    def __init__(self, problems):
+        self.problems = problems
+        self.messages = {}  # (driver name, qpn) -> list of send records in post order
+        self.lost = set()  # (driver name, qpn, send idx) that an unreliable link may lose
+
+    def posted(self, driver, qp, rec):
+        self.messages.setdefault((driver.name, qp.qpn), []).append(rec)
+
+    def check_send_cqes(self, driver):
+        for qp in driver.qps.values():
+            expected = [r for r in self.messages.get((driver.name, qp.qpn), []) if r.signaled]
+            got = [c for c in qp.cq.polled if c["qpn"] == qp.qpn and not c["is_recv"]]
+            if len(got) != len(expected):
+                self.problems.add(f"{driver.name} QP {qp.qpn}: {len(got)} send CQEs, expected {len(expected)}")
+            for rec, cqe in zip(expected, got):
+                op = CQE_SEND if rec.op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE
+                exp = dict(opcode=op, status=0, qpn=qp.qpn, wqe_idx=rec.idx, byte_len=rec.length, is_recv=0)
+                bad = {k: (cqe[k], v) for k, v in exp.items() if cqe[k] != v}
+                if bad:
+                    self.problems.add(f"{driver.name} QP {qp.qpn} send CQE idx {rec.idx}: (got, expected) {bad}")
+
+    def check_receives(self, driver, peer):
+        """Receive CQEs on driver's QPs against the messages that peer's QPs sent to them."""
+        for qp in driver.qps.values():
+            if qp.peer is None:
+                continue
+            sender_qpn = qp.peer
+            msgs = [r for r in self.messages.get((peer.name, sender_qpn), [])
+                    if r.op in (W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM)
+                    and (peer.name, sender_qpn, r.idx) not in self.lost]
+            got = [c for c in qp.rcq.polled if c["qpn"] == qp.qpn and c["is_recv"]]
+            if len(got) != len(msgs):
+                self.problems.add(f"{driver.name} QP {qp.qpn}: {len(got)} receive CQEs, expected {len(msgs)}")
+            posted = qp.srq.posted if qp.srq is not None else qp.recv_posted
+            for rec, cqe in zip(msgs, got):
+                is_send = rec.op != W_WRITE_IMM
+                exp = dict(opcode=CQE_RECV if is_send else CQE_RECV_WRITE_IMM, status=0, qpn=qp.qpn,
+                           byte_len=rec.length, imm_valid=int(rec.op in (W_SEND_IMM, W_WRITE_IMM)),
+                           inv_valid=int(rec.op == W_SEND_INV), solicited=int(rec.solicited))
+                if rec.op in (W_SEND_IMM, W_WRITE_IMM, W_SEND_INV):
+                    exp["imm_inv"] = rec.imm
+                if rec.ud is not None:
+                    exp.update(src_qp=sender_qpn, slid=peer.lid)
+                bad = {k: (cqe[k], v) for k, v in exp.items() if cqe[k] != v}
+                if bad:
+                    self.problems.add(f"{driver.name} QP {qp.qpn} receive CQE for {peer.name} idx {rec.idx}: "
+                                      f"(got, expected) {bad}")
+                    continue
+                buf = posted.get(cqe["wqe_idx"])
+                if buf is None:
+                    self.problems.add(f"{driver.name} QP {qp.qpn}: receive CQE names unposted index {cqe['wqe_idx']}")
+                    continue
+                if buf.completed:
+                    self.problems.add(f"{driver.name} QP {qp.qpn}: receive index {cqe['wqe_idx']} completed twice")
+                buf.completed += 1
+                if is_send and rec.length:
+                    placed = buf.mr.read(buf.offset, rec.length)
+                    if placed != rec.data:
+                        self.problems.add(f"{driver.name} QP {qp.qpn}: receive buffer {cqe['wqe_idx']} data differs "
+                                          f"from {peer.name} idx {rec.idx} ({_first_diff(placed, rec.data)})")
+
+
+def _first_diff(a, b):
+    for i, (x, y) in enumerate(zip(a, b)):
+        if x != y:
+            return f"first difference at byte {i}: {x:#04x} expected {y:#04x}"
+    return f"lengths {len(a)} and {len(b)}"
+
+
+def check_cqes_against_model(name, driver, shadow, problems):
+    """Per QP and direction, the CQEs software polled must equal the model's, in order."""
+    model = {}
+    for cqn, cqe in shadow.cqes:
+        model.setdefault((cqn, cqe["qpn"], cqe["is_recv"]), []).append(cqe)
+    got = {}
+    for cq in driver.cqs.values():
+        for cqe in cq.polled:
+            got.setdefault((cq.cqn, cqe["qpn"], cqe["is_recv"]), []).append(cqe)
+    for key in sorted(set(model) | set(got)):
+        exp_list, got_list = model.get(key, []), got.get(key, [])
+        if len(got_list) > len(exp_list):
+            problems.add(f"{name} CQ {key[0]} QP {key[1]} recv={key[2]}: {len(got_list)} CQEs, model made "
+                         f"{len(exp_list)}")
+        for i, (g, e) in enumerate(zip(got_list, exp_list)):
+            fields = CQE_FIELDS + (UD_FIELDS if driver.qps.get(key[1]) is not None
+                                   and driver.qps[key[1]].svc == SVC_UD and key[2] else ())
+            bad = {f: (g[f], e.get(f, 0)) for f in fields if g[f] != e.get(f, 0)}
+            if e.get("status") == 5:
+                bad.pop("byte_len", None)
+            if bad:
+                problems.add(f"{name} CQ {key[0]} QP {key[1]} recv={key[2]} CQE {i}: (got, model) {bad}")
+
+
+def compare_memory(name, driver, rtl_mem, model_mem, problems):
+    """Every data page software allocated must match the model's image byte for byte."""
+    from env.driver import DATA_BASE
+
+    addr = getattr(driver, "data_start", DATA_BASE)
+    end = driver.data.next
+    while addr < end:
+        n = min(65536, end - addr)
+        got = bytes(rtl_mem.read(addr, n))
+        exp = bytes(model_mem.read(addr, n))
+        if got != exp:
+            problems.add(f"{name} host memory differs from the model in [{addr:#x}, {addr + n:#x}): "
+                         f"{_first_diff(got, exp)}")
+        addr += n

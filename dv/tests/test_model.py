@@ -1,0 +1,60 @@
+"""Model against model through the link model: checks the environment, capture and tshark path."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+DV = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(DV))
+
+from env.env import Env  # noqa: E402
+from env.link import Capture, tshark_check  # noqa: E402
+from env.runner_support import build_dir  # noqa: E402
+from env.scenarios import PERF, SCENARIOS, config_for  # noqa: E402
+from model import packet as pk  # noqa: E402
+
+
+def run_scenario(name, seed=1, **overrides):
+    fn, cfg = config_for(name, seed=seed, **overrides)
+    cfg.capture = str(build_dir() / "model" / f"{name}.pcap")
+    env = Env.model_pair(cfg)
+    env.sim.run_main(fn(env, {}), until_ns=200_000_000.0)
+    return env
+
+
+@pytest.mark.parametrize("name", sorted(SCENARIOS))
+def test_model_pair(name):
+    run_scenario(name)
+
+
+@pytest.mark.perf
+@pytest.mark.parametrize("name", sorted(PERF))
+def test_model_perf(name):
+    env = run_scenario(name)
+    for key, value in env.result.items():
+        print(f"RESULT model.{name}.{key} {value:.2f} {'Gb/s' if 'gbps' in key else 'Mpps'}")
+
+
+def test_tshark_flags_a_malformed_packet(tmp_path):
+    good = pk.encode(pk.Packet(opcode=pk.RC | pk.SEND_ONLY, psn=5, dest_qp=9, payload=b"abcd"))
+    bad = good[:14]
+    capture = Capture()
+    capture.add(0.0, "AB", good)
+    capture.add(10.0, "AB", bad)
+    path = tmp_path / "bad.pcap"
+    capture.write(path)
+    problems = tshark_check(path, capture.records, [(0x04, 5, 0xFFFF, 9), (0x04, 5, 0xFFFF, 9)])
+    assert any("frame 2" in p for p in problems), problems
+    assert not any("frame 1" in p for p in problems), problems
+
+
+def test_tshark_flags_a_wrong_field(tmp_path):
+    good = pk.encode(pk.Packet(opcode=pk.RC | pk.WRITE_ONLY, psn=77, dest_qp=3, reth=(0x1000, 0x55, 4),
+                               payload=b"wxyz"))
+    capture = Capture()
+    capture.add(0.0, "AB", good)
+    path = tmp_path / "one.pcap"
+    capture.write(path)
+    assert tshark_check(path, capture.records, [(0x0A, 77, 0xFFFF, 3)]) == []
+    assert tshark_check(path, capture.records, [(0x0A, 78, 0xFFFF, 3)])

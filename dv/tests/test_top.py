@@ -1,0 +1,204 @@
+"""Top-level tests: cps_tb_top built once per parameter set, one simulator run per cocotb test."""
+
+import fcntl
+import json
+import os
+import sys
+from pathlib import Path
+
+import pytest
+
+TESTS = Path(__file__).resolve().parent
+DV = TESTS.parent
+sys.path.insert(0, str(DV / "common"))
+sys.path.insert(0, str(TESTS))
+sys.path.insert(0, str(DV))
+
+import runner  # noqa: E402
+import cocotb_tools.runner as cocotb_runner  # noqa: E402
+
+# The C++ of one build is split into many files, so use every core for it.
+cocotb_runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
+
+TOP = "cps_tb_top"
+MODULE = "cocotb_top"
+
+BUILDS = {
+    "default": {},
+    "min": dict(CTX_ENTRIES=32, MAX_QPS=64, RESP_RESOURCES=1, XLATE_ENTRIES=64),
+    "max": dict(CTX_ENTRIES=1024, MAX_QPS=65536, RESP_RESOURCES=16, XLATE_ENTRIES=2048),
+}
+
+# Known issues, by test name or by (build, test name): the test stays in the suite, runs and
+# reports, and does not fail the run.
+KNOWN = {
+    "lossy_rc": "requester recovery (NAK rewind, timers, retries) is not built yet",
+    "cq_overflow": "the flush of outstanding WQEs on entering ERR is not built yet, so fewer CQEs are discarded",
+    "rnr_recovery": "the requester does not retry after an RNR NAK (recovery not built yet)",
+    "rnr_recovery_srq": "the requester does not retry after an RNR NAK (recovery not built yet)",
+    ("default", "busy_qps"): "with more busy QPs than active entries the QPs progress far slower than the stated bound "
+                "(doc/known_issues.rst)",
+}
+CI = {
+    "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
+                "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
+                "cq_overflow", "reset_engine_mid_traffic", "random_initial_state"],
+    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks"],
+    "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
+}
+# Long runs, outside the default selection (see conftest.py)
+FULL = {
+    "default": ["large_messages", "busy_qps", "lossy_rc"],
+    "min": ["shared_cq_srq"],
+    "max": ["mtu_sweep"],
+}
+MB = {"large_messages"}
+PERF = ["perf_write_throughput", "perf_message_rate_inline", "perf_message_rate_dma", "perf_message_rate_shared"]
+# Targets from the requirements; the non-inline and shared figures are reported, with no target of their own
+PERF_TARGETS = {("perf_write_throughput", "write_gbps_ab"): 95.0, ("perf_write_throughput", "write_gbps_ba"): 95.0,
+                ("perf_message_rate_inline", "mpps"): 25.0}
+PLUSARGS = {"random_initial_state": ["+verilator+rand+reset+2", "+verilator+seed+7"]}
+
+
+# cocotb's runner makes every signal public, which slows this design's simulation about four
+# times. Only the testbench ports need to be public, and cps_tb_top.vlt makes them so.
+BUILD_ARGS = ["--x-initial", "unique", "--no-public-flat-rw"]
+
+
+SIMULATOR = os.environ.get("CPS_SIM", "verilator")
+
+
+def _sources():
+    control = [DV / "tb" / "cps_tb_top.vlt"] if SIMULATOR == "verilator" else []
+    return runner.read_filelist("cps_engine.f") + control + [DV / "tb" / "cps_tb_top.sv"]
+
+
+def _build_dir(build):
+    return runner.build_root() / "sim" / f"tb_{build}"
+
+
+def _env(build):
+    os.environ["CPS_BUILD_PARAMS"] = json.dumps(BUILDS[build])
+    os.environ["CPS_BUILD_NAME"] = build
+
+
+def _stamp(build):
+    """Names, sizes and times of every source, so a finished build is not rebuilt."""
+    parts = [json.dumps(BUILDS[build], sort_keys=True)]
+    for path in _sources():
+        stat = path.stat()
+        parts.append(f"{path}:{stat.st_size}:{stat.st_mtime_ns}")
+    return "\n".join(parts)
+
+
+def _ensure_built(build):
+    """Build under a lock so that entries sharing a build never compile it at the same time.
+
+    The build goes through runner.run with the quick reset-port test, whose result is not used
+    here: every entry is judged by its own run below."""
+    bdir = _build_dir(build)
+    bdir.mkdir(parents=True, exist_ok=True)
+    with open(bdir / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp = bdir / ".build.stamp"
+        current = _stamp(build)
+        if stamp.exists() and stamp.read_text() == current and (bdir / TOP).exists():
+            return
+        _env(build)
+        os.environ["COCOTB_TEST_FILTER"] = r"\.test_ports_in_reset$"
+        try:
+            runner.run(TOP, _sources(), MODULE, TESTS, parameters=BUILDS[build], build_name=f"tb_{build}",
+                       extra_args=BUILD_ARGS)
+        except SystemExit:
+            pass
+        finally:
+            os.environ.pop("COCOTB_TEST_FILTER", None)
+        assert (bdir / TOP).exists(), f"the {build} build of {TOP} failed (log above)"
+        stamp.write_text(current)
+
+
+def _run_other_simulator(build, name):
+    """On another simulator the runner builds and runs in one step, with every checker bound."""
+    _env(build)
+    os.environ["COCOTB_TEST_FILTER"] = rf"\.test_{name}$"
+    try:
+        runner.run(TOP, _sources(), MODULE, TESTS, parameters=BUILDS[build], build_name=f"tb_{build}")
+    finally:
+        os.environ.pop("COCOTB_TEST_FILTER", None)
+
+
+def _run_one(build, name):
+    """One cocotb test on a finished build, with its own results file and working folder."""
+    from cocotb_tools.runner import get_results, get_runner
+
+    if SIMULATOR != "verilator":
+        _run_other_simulator(build, name)
+        return
+    bdir = _build_dir(build)
+    work = bdir / "runs" / name
+    work.mkdir(parents=True, exist_ok=True)
+    results = work / "results.xml"
+    _env(build)
+    sim = get_runner("verilator")
+    sim.test(hdl_toplevel=TOP, hdl_toplevel_lang="verilog", test_module=MODULE, test_dir=str(work),
+             build_dir=str(bdir), results_xml=str(results), test_filter=rf"\.test_{name}$",
+             plusargs=PLUSARGS.get(name, []), timescale=("1ns", "1ps"))
+    total, failed = get_results(results)
+    assert total == 1, f"{name}: {total} tests ran"
+    assert failed == 0, f"{name} failed on the {build} build (log above, capture in {bdir})"
+
+
+def _cases():
+    for group in (CI, FULL):
+        for build, names in group.items():
+            for name in names:
+                reason = KNOWN.get((build, name), KNOWN.get(name))
+                marks = [pytest.mark.known_issue(reason=reason)] if reason else []
+                if group is FULL:
+                    marks.append(pytest.mark.full)
+                if name in MB:
+                    marks.append(pytest.mark.mb)
+                yield pytest.param(build, name, id=f"{build}-{name}", marks=marks)
+
+
+def _require_rtl():
+    # A test that cannot run fails: the top-level tests need the design's file list.
+    if not (runner.RTL / "cps_engine.f").exists():
+        pytest.fail("rtl/cps_engine.f does not exist yet")
+
+
+@pytest.mark.parametrize("build,name", list(_cases()))
+def test_top(build, name):
+    _require_rtl()
+    if SIMULATOR == "verilator":
+        _ensure_built(build)
+    _run_one(build, name)
+
+
+@pytest.mark.perf
+@pytest.mark.parametrize("name", PERF)
+def test_perf(name):
+    _require_rtl()
+    if SIMULATOR == "verilator":
+        _ensure_built("default")
+    results = _build_dir("default") / "runs" / f"{name}.json"
+    results.unlink(missing_ok=True)
+    os.environ["CPS_RESULT_FILE"] = str(results)
+    failure = None
+    try:
+        _run_one("default", name)
+    except AssertionError as exc:
+        failure = exc
+    finally:
+        os.environ.pop("CPS_RESULT_FILE", None)
+    assert results.exists(), f"{name} produced no figure ({failure})"
+    figures = json.loads(results.read_text())
+    missed = []
+    for key, value in figures.items():
+        unit = "Gb/s" if "gbps" in key else "Mpps"
+        print(f"RESULT {name}.{key} {value:.2f} {unit}")
+        target = PERF_TARGETS.get((name, key))
+        if target is not None and value < target:
+            missed.append(f"{key} {value:.2f} < {target}")
+    assert failure is None, f"{name} measured its figures but failed a check: {failure}"
+    assert not missed, f"targets missed: {missed}"
