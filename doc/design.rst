@@ -100,7 +100,8 @@ Every context access is a lock, a read, an optional write and an unlock, all by 
 holder may wait for host memory, but never for the link, a transmit queue or a third lock. Locks are
 always taken QP first, then CQ or SRQ. Because of these two rules no cycle of waits can form. The
 lock itself is ``cps_ctx_lock``, which grants each line to one client at a time, round robin among
-the clients that want the same line. Its mutual exclusion, release and bounded grant are proved
+the clients that want the same line. A client holds one line at most, so the responder, which locks an
+SRQ line while it holds the QP line, has a second client for SRQ lines. Its mutual exclusion, release and bounded grant are proved
 formally (``make formal``).
 
 A miss allocates an unlocked and unpinned way, writes the victim back if it is dirty, and fetches
@@ -229,6 +230,63 @@ command unit, which moves the QP to ERR under its lock and increments its epoch.
 move the QP to SQE instead. A CQ overflow marks the CQ in error and moves the QP whose CQE did not fit
 to ERR. Later completions aimed at a CQ in error are discarded and counted.
 
+Latencies and rates as built
+----------------------------
+
+The unit testbenches measure these figures and assert bounds on them. They are not the top-level
+targets, which ``make perf`` measures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 22 28
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Context lock on a hit, from request to response
+     - 6 cycles
+     - ``dv/unit/ctx`` (hit_latency)
+   * - Context peek on a hit
+     - 5 cycles
+     - ``dv/unit/ctx`` (hit_latency)
+   * - Translation lookup on a hit
+     - 5 cycles
+     - ``dv/unit/dma``
+   * - Read request to ARVALID, idle DMA
+     - 3 cycles
+     - ``dv/unit/dma``
+   * - Builder's payload read to its first beat
+     - 4 cycles, then one beat per cycle
+     - ``dv/unit/dma`` (payload stream rate)
+   * - ICRC stage, last beat in to CRC out
+     - 6 cycles
+     - ``dv/unit/pkt`` (infra)
+   * - Receive buffer read
+     - 2 cycles
+     - ``dv/unit/pkt``
+   * - Scheduler issue of 64 B inline SENDs over 64 QPs
+     - 5.2 cycles per packet
+     - ``dv/unit/sch`` (small_send_rate)
+   * - Scheduler issue of 4 KB WRITE packets
+     - 3.3 cycles apart
+     - ``dv/unit/sch`` (write_stream)
+   * - Responder, 64 B SENDs over 64 QPs
+     - 12.9 cycles per packet
+     - ``dv/unit/rsp`` (throughput)
+   * - Responder, 4 KB WRITE packets
+     - 75 cycles per packet
+     - ``dv/unit/rsp`` (throughput)
+   * - CQE writes at a 1 µs write latency
+     - 8.7 million per second
+     - ``dv/unit/dma`` (fence pipeline)
+
+The context cache hashes a QPN to its set by XOR-folding its 16 bits into slices of the set-index
+width. CQ and SRQ numbers fold the same way, with the top set bit inverted for an SRQ, so CQ ``n``
+and SRQ ``n`` never share a set. The cache keeps four misses in flight. The responder holds up to 32
+packets in its intake while their receive WQEs are fetched, so SENDs to many QPs overlap the host
+latency. The DMA keeps 32 reads in flight, one per AXI ID, and 32 writes. A CQE write waits only for
+the writes accepted before it that are not themselves fenced.
+
 Budgets
 -------
 
@@ -311,3 +369,37 @@ Parameters
      - 512
      - 64 to 2,048
      - translation cache sets
+
+Rules for parts not built yet
+-----------------------------
+
+These rules come from the design review and the protocol models. They bind the read and atomic
+responder, requester recovery and invalidation when those are built, and each has a planned test
+in the test plan.
+
+- Responses of one QP leave in PSN order. An ACK or NAK of a QP with a READ or atomic response
+  pending is kept as owed in the responder bank and sent after that response. The requester treats
+  an ACK or NAK beyond an unanswered READ or atomic as an implicit NAK for it.
+- Responder jobs carry a responder epoch that requester rewinds leave alone. A responder error
+  stops the QP accepting new requests at once, but the QP enters ERR only after its pending
+  responses and the error NAK have been sent, so a valid READ ahead of a bad WRITE still completes.
+- Atomics execute from an execution queue that waits only on host memory, never on the read
+  response window or the transmit path. While an atomic of a QP has not had its write acknowledged,
+  the responder holds that QP's later SENDs and WRITEs, so a WRITE to the same address cannot
+  overtake it and a later SEND cannot complete first.
+- Every accepted atomic has a responder resource ring entry with a pending or done state, set to
+  done together with the original value. A replay cache entry may be evicted once the acceptance
+  write is acknowledged. A duplicate atomic that hits a pending entry, in the cache or in the ring,
+  is dropped, because the original's response will answer it.
+- A QP that enters an RNR wait saves its resume point and expiry in the context and gives up its
+  WQE store entries, its pin and its active entry. It is readmitted through the deferred send ring
+  after the expiry and reads its WQEs again, so QPs in unlimited RNR retry never hold the store.
+- A retransmission may start once enough of its payload has landed to stay ahead of the link,
+  which takes 0.59 beats per cycle, and other payload reads pause until its data has arrived. The
+  recovery budget is then met without waiting for the whole 4 KB payload.
+- An invalidation (deregistration, local invalidate, SEND with Invalidate) is reported only after
+  every access translated before it has finished: B received for writes and the last R beat
+  received for reads. This rule is not met by the deregistration built today.
+- After any rewind to an unanswered READ or atomic, implicit NAKs from a skipped response or from
+  an ACK beyond it are ignored until the response at the rewound PSN arrives. The transport timer
+  restarts when the retransmission is sent, not at the rewind.

@@ -41,15 +41,16 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - serious
      - Residency quantum of 16 WQEs while the deferred ring is not empty. A QP whose set has no
        pinnable way goes back to the ring tail. QPNs are hashed to sets.
-     - ``test_residency_more_qps_than_entries`` and ``test_residency_aliasing_qpns`` at the
-       default and minimum builds.
+     - Top-level ``busy_qps`` at the default and minimum builds: 1.5 times as many busy QPs as
+       active entries, with QPNs that alias onto the same sets. Also the scheduler unit test
+       ``residency``.
    * - 4
      - 16 KB of landing space holds four 4 KB packets for about 1.6 µs each, which caps WRITE
        throughput near 86 Gb/s.
      - serious
      - 24 KB landing buffer of 64 B slots, freed beat by beat, with one MTU kept for
        retransmissions.
-     - ``make perf``: the WRITE throughput measurement in both directions.
+     - ``perf_write_throughput`` (``make perf``), both directions at once.
    * - 5
      - After a NAK, another QP's 4 KB packet starts just before the retransmission's payload lands
        and holds the link for 110 cycles, and a full landing buffer or a CQ miss before the rewind
@@ -64,14 +65,14 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - serious
      - 160-entry store of 64 B WQEs. Inline payload lands in the landing buffer and is freed when
        sent.
-     - ``make perf``: the small-message rate measurement.
+     - ``perf_message_rate_inline`` (``make perf``).
    * - 7
      - The 768-bit QP context line needs over 800 bits.
      - serious
      - Paths move to an address-handle table with its own cache, CQ and SRQ contexts get their
        own part, and the receive-ring fields move to the common bank.
-     - Elaboration-time assertions in ``cps_pkg`` users that each context struct is 256 bits;
-       ``make lint``.
+     - Elaboration-time checks in ``cps_engine`` that each context struct is exactly 256 bits
+       (``make lint`` and ``make elab``), and the RAM report of ``make synth``.
    * - 8
      - SENDs at PSNs 100 to 102 reach an empty SRQ. 100 draws an RNR NAK and 101 a sequence-error
        NAK that replaces it, so the requester retries at once and charges the transport retry
@@ -79,8 +80,9 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - serious
      - An RNR NAK sets the suppression flag, a queued NAK is never replaced, and the requester
        ignores a sequence-error NAK at the PSN of an armed RNR wait.
-     - Responder side: ``test_rnr_empty_srq`` (top level) and the responder unit test. Requester
-       side not built yet (recovery). Also the go-back-N protocol model (``make model``).
+     - Responder side: top-level ``rnr_recovery_srq`` and the responder unit test. The requester
+       side is not built yet (recovery). The go-back-N model (``make model``) replays the failure
+       when the rule is switched off.
    * - 9
      - Sixteen QPs fetch-and-add one counter, and a duplicate of an atomic that still waits on the
        address lock executes too.
@@ -96,25 +98,27 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - Pending fills are poisoned by a matching invalidation, a key read waits for an outstanding
        write to the same entry, translations carry the key generation, and an invalidation is
        reported only after its table write is acknowledged.
-     - Deregistration: the translation unit test. SEND with Invalidate is not built yet.
+     - Deregistration during fills: the DMA and translation unit test. SEND with Invalidate is not
+       built yet.
    * - 11
      - Every QP uses SRQ 0 and CQ 0, which evict each other in a direct-mapped cache.
      - minor
      - CQ and SRQ contexts in their own four-way part, indexed so that equal numbers do not
        collide.
-     - ``test_shared_srq_cq_rate``, figure reported.
+     - Top-level ``shared_cq_srq`` at the default and minimum builds. The rate with a shared SRQ
+       and CQ is not measured yet.
    * - 12
      - After a CQ overflow, completions for the other QPs on that CQ have nowhere to go and their
        WQE store entries are never freed.
      - serious
      - Completions aimed at a CQ in error are discarded and counted, and their resources freed.
-     - ``test_cq_overflow_shared``.
+     - Top-level ``cq_overflow``. It is a known issue until the flush on entering ERR is built.
    * - 13
      - The key cache row needs about 220 bits, and the second receive WQE of each pair needs
        storage that no table counted.
      - minor
      - Key cache counted at 224 bits, and the 32-entry receive WQE cache is in the budget.
-     - RAM budget in ``design.rst``. Synthesis RAM report not run yet.
+     - The RAM report of ``make synth``. It shows the budget exceeded; see ``known_issues.rst``.
    * - R1
      - A fetch-and-add at PSN 10 reads X while a WRITE to X at PSN 11 is placed, and the atomic then
        writes its stale sum over the WRITE. A later SEND can also complete before a deferred atomic
@@ -130,7 +134,9 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - serious
      - An invalidation is reported only after every access translated before it has finished
        (B received for writes, last R beat for reads).
-     - See ``known_issues.rst``.
+     - Still open, listed in ``known_issues.rst``. The rule is in ``design.rst``. Planned test: a
+       deregistration while a 4 KB WRITE stream is placed, after which no write lands in the
+       region.
    * - R3
      - Sixteen QPs in unlimited RNR retry hold all 160 WQE store entries, and no other QP can fetch
        a WQE.

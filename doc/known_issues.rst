@@ -1,0 +1,141 @@
+Known issues
+============
+
+This list holds every feature not built yet, every test that fails, every missed target and every
+weakness found by review, a line and a reason each. A release has all its features and no known
+data corruption or hang, so this version is not a release.
+
+Features not built yet
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - Effect today
+   * - Read and atomic responder
+     - A received READ or atomic request is dropped and counted in ``DROP_UNSUPPORTED``. READ and
+       atomic WQEs are sent, but their responses are dropped by requester completion, so such a
+       WQE never completes and its QP stays active.
+   * - Requester recovery (NAK rewind, timer wheel, retry and RNR retry counts)
+     - A sequence-error NAK or an RNR NAK is counted and otherwise ignored, and there is no
+       timeout. A lost request or ACK, or an RNR NAK, stalls its QP for good.
+   * - Flush on entering ERR
+     - Outstanding and posted WQEs of a QP that enters ERR get no flush-error CQE.
+   * - SQD drain, events and MSI, CQ arming
+     - SQD drains nothing. CQ_ARM is stored only. The event-queue and MSI registers answer
+       ``SLVERR``.
+   * - Invalidation by SEND with Invalidate
+     - The receive CQE reports the key with ``inv_valid``, but the region is not invalidated.
+   * - Responder epoch and owed ACKs
+     - The design-review rules R1, R4 and R5 and finding 1 belong to the read and atomic
+       responder and stand in the design for when it is built.
+
+Failing tests
+-------------
+
+Each of these stays in the suite and is marked as a known issue, so it runs and reports without
+failing CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``lossy_rc``
+     - Needs requester recovery. Packets dropped or corrupted on the link are never resent.
+   * - ``cq_overflow``
+     - The QP whose CQE did not fit goes to ERR, but without the flush its remaining WQEs produce
+       no discarded completions, so ``CQ_DISCARDS`` is lower than the specification implies.
+   * - ``rnr_recovery``, ``rnr_recovery_srq``
+     - Need requester recovery. After an RNR NAK the requester never retries the SEND, so nothing
+       completes once the receives are posted.
+   * - ``busy_qps`` at the default build (outside the CI selection)
+     - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
+       messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a
+       second). The minimum build's version, in CI, passes.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 20 30
+
+   * - Target
+     - Required
+     - Best figure
+     - Make target
+   * - RDMA WRITE throughput, each direction
+     - 95 Gb/s
+     - not measured yet
+     - ``make perf``
+   * - 64 B inline RC SENDs over 64 QPs
+     - 25 Mpps
+     - 16.4 Mpps
+     - ``make perf``
+   * - Timing at 333 MHz, ASAP7 slow corner
+     - 0 ps slack
+     - -34 ps in the context cache (whole engine, before the last fixes)
+     - ``make synth``
+   * - SRAM at the default parameters
+     - 640 Kbit
+     - 747 Kbit of macros
+     - ``make synth``
+   * - Flop arrays
+     - 40 Kbit
+     - 104 Kbit
+     - ``make synth``
+   * - Recovery latency
+     - 64 cycles plus one host read
+     - not built
+     -
+
+Weaknesses found by review and by the unit engineers
+----------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Weakness
+     - Detail
+   * - Deregistration against writes in flight (review case R2)
+     - ``DEREG_MR`` reports success after the key-table write is acknowledged, but WRITE beats
+       translated before the invalidation can still be queued in the DMA and land afterwards. Only
+       the fenced CQE that follows them is ordered behind them. This can corrupt pages that software
+       has already reused.
+   * - Re-creating a QP resets its epoch
+     - ``CREATE_QP`` sets the epoch to 0, so a transmit job of a destroyed QP that also had epoch 0
+       could still be sent after a quick re-create, and the receive WQE cache, which is keyed by
+       QPN and epoch (and by SRQN alone for an SRQ), can hit an entry of the old object.
+   * - CQE write rate
+     - A CQE may not be written before every earlier data write has its B response. The DMA's
+       32-entry table of outstanding writes then limits CQEs to about 8.7 million per second at a
+       1 µs write latency (measured by the DMA unit test), well below the 25 Mpps SEND target when
+       every SEND completes with a CQE.
+   * - ACK handling rate
+     - Requester completion handles one ACK at a time, for about 17 cycles each at the context
+       cache's hit latency. Without coalescing, one ACK per 64 B SEND would exceed the 13-cycle
+       budget of the small-message target.
+   * - UC and UD send completions
+     - They are posted once the last packet's payload read is issued, not once it has been sent.
+   * - Transmit job queues in flops
+     - Each job-queue entry holds the whole 854-bit job, so the builder has about 22,800 flops,
+       most of the 40 Kbit budget for flop arrays.
+   * - Responder descriptor RAM
+     - The responder's 32-entry intake holds 291-bit descriptors, 17.4 Kbit of RAM against the
+       8 Kbit receive WQE cache line of the budget.
+   * - Receive drop counter for a full buffer
+     - ``DROP_BUF_FULL`` is never counted, because the receive stream is back-pressured instead.
+   * - Key invalidation against a key miss
+     - If an invalidation locks its key-cache slot in the same cycle that a lookup miss takes that
+       slot as its victim, the allocation wins and the invalidation checks a slot that now holds
+       another key. It then most likely answers that the key is unknown.
+   * - Translation cache RAM
+     - Each of the four ways is a 16 x 497 RAM mapped onto 64 x 256 macros, 128 Kbit of macros for
+       31 Kbit of data. One RAM of all four ways with the tags in flops would take 32 Kbit.
+   * - Link addressing
+     - Multicast and permissive DLIDs are not supported, and QP0 and QP1 get no special treatment.

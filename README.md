@@ -1,0 +1,70 @@
+# cps_engine
+
+`cps_engine` is an InfiniBand transport engine in SystemVerilog for one 100 Gb/s port. It carries
+RC, UC and UD queue pairs between a 512-bit link packet interface and host memory, for up to 65,536
+QPs whose contexts live in host memory, on one 333 MHz clock. The target library is ASAP7.
+
+```
+   AXI4-Lite ──► dbc ──► sch ──────────────► txb ──► link TX
+                  │       │  ▲                ▲
+                  │       │  └── rqc ◄────────┼──── rxp ◄── link RX
+                  ▼       ▼        │          │      │
+                 ctx ◄── mtt       ▼          │      ▼
+                  │       │       cqe ◄───────┴──── rsp
+                  ▼       ▼        ▼                 │
+               ┌──────────────────────────────────────────┐
+               │                   dma                    │──► AXI4 host memory
+               └──────────────────────────────────────────┘
+```
+
+## Features
+
+Built and tested at the top level in this version:
+
+- RC SEND, SEND with immediate, RDMA WRITE and WRITE with immediate, from doorbell to CQE, between
+  two engines back to back; UC and UD SENDs.
+- Segmentation into First, Middle, Last and Only packets for MTUs from 256 to 4,096 B, 24-bit PSN
+  wrap, AckReq on the last packet and every 64th, inline SENDs of up to 64 B.
+- A context cache of QP, CQ and SRQ lines with per-line locks and write-back, an address-handle
+  cache, an active-QP table with pinning, a residency quantum and a deferred send ring.
+- ICRC generation and checking, DLID with LMC, GRH DGID, P_Key and membership, and Q_Key checks,
+  with every drop counted by reason.
+- Responder PSN checks with one sequence-error NAK per gap, RNR NAKs on an empty RQ or SRQ,
+  duplicate detection, SEND and WRITE placement with key checks on every packet, coalesced ACKs.
+- Key checks and page translation for 4 KB and 2 MB pages through a translation cache.
+- A DMA engine with 32 read tags, a 24 KB landing buffer and a CQE-after-data write fence.
+
+Not built yet: the read and atomic responder, requester recovery (NAK rewind, timers, retries),
+flushing WQEs on entering ERR, events and MSI, and invalidation by SEND with Invalidate. The full
+list, with every failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
+
+## Using it
+
+| Command | What it does |
+|---|---|
+| `make ci` | lint, elab and test, as CI runs them |
+| `make lint` | Verilator `-Wall` and slang on the default, minimum and maximum builds |
+| `make elab` | synthesis lint of the three builds: no latch, loop, undriven or multiply driven net |
+| `make test` | unit and top-level cocotb tests on Verilator |
+| `make perf` | the throughput and message-rate measurements |
+| `make model` | the Murphi protocol models |
+| `make formal` | the SymbiYosys proofs |
+
+CI runs `bash .ci/run`, which installs the Python packages and tshark and then runs `make lint`,
+`make elab` and `make test`. The tools behind the synthesis and simulation steps are listed in
+[tools/README.rst](tools/README.rst).
+
+## Documents
+
+- [doc/design.rst](doc/design.rst): the design as built.
+- [doc/interface.rst](doc/interface.rst): ports, registers, commands and host-memory layouts.
+- [doc/design_review.rst](doc/design_review.rst): review findings and the tests that cover them.
+- [doc/known_issues.rst](doc/known_issues.rst): what is missing, failing or short of target.
+- `include/cps_regs.h`: the register and layout header for software.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| RDMA WRITE payload throughput, each direction | 95 Gb/s | not measured yet | `make perf` |
+| 64 B inline RC SENDs over 64 QPs | 25 Mpps | not measured yet | `make perf` |
