@@ -408,8 +408,9 @@ module cps_rsp_ctl
       unique case (state_q)
         CtIdle: begin
           if (start) begin
-            state_q <= CtLock;
-            early_q <= early_start;
+            state_q      <= CtLock;
+            early_q      <= early_start;
+            mtt_q.status <= KeyErrState;
           end
         end
 
@@ -558,10 +559,13 @@ module cps_rsp_ctl
           end
         end
 
+        // A packet starts with a failed key check, so one that reaches the
+        // decision without its own answer is never placed
         CtQpWriteWait: begin
           if (ctl_ctx_rsp_valid_i) begin
-            state_q <= start ? CtLock : CtIdle;
-            early_q <= early_start;
+            state_q      <= start ? CtLock : CtIdle;
+            early_q      <= early_start;
+            mtt_q.status <= KeyErrState;
           end
         end
 

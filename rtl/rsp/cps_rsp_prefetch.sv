@@ -144,6 +144,7 @@ module cps_rsp_prefetch
   logic        [ RingIdxW-1:0]           pred_index;
   logic        [ RingIdxW-1:0]           pred_room;
   logic        [ RingIdxW-1:0]           ring_mask;
+  logic                                  pred_sane;
   logic                                  pred_want;
   logic        [ InFlight-1:0]           second_match_pred;
   logic                                  probe_hit;
@@ -316,8 +317,10 @@ module cps_rsp_prefetch
 
   assign ring_mask = RingIdxW'((32'd1 << pred_loc_q.log_size) - 32'd1);
   assign pred_index = pred_ci_q + RingIdxW'(older_count);
+  // A queue that shows more posted WQEs than its ring holds is not trusted
   assign pred_room = pred_loc_q.pi - pred_ci_q;
-  assign pred_want  = slot_needs_wqe_q[scan_q] && pred_loc_ok_q &&
+  assign pred_sane = ({1'b0, pred_room} <= ({1'b0, ring_mask} + 1'b1));
+  assign pred_want = slot_needs_wqe_q[scan_q] && pred_loc_ok_q && pred_sane &&
       (pred_room > RingIdxW'(older_count));
 
   always_comb begin
