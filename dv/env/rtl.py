@@ -44,14 +44,23 @@ class HostMemory:
         self.name = name
         self.driver = None
 
-    def allowed(self, addr, length):
-        if self.driver is None:
-            return True
-        d = self.driver
+    def _ranges(self):
         from env.driver import DATA_BASE, RING_BASE, TABLE_BASE
 
-        return any(lo <= addr and addr + length <= hi for lo, hi in
-                   ((TABLE_BASE, d.tables.next), (RING_BASE, d.rings.next), (DATA_BASE, d.data.next)))
+        d = self.driver
+        return ((TABLE_BASE, d.tables.next), (RING_BASE, d.rings.next), (DATA_BASE, d.data.next))
+
+    def allowed(self, addr, length):
+        """Every byte inside memory software allocated (for writes, which are byte exact)."""
+        if self.driver is None:
+            return True
+        return any(lo <= addr and addr + length <= hi for lo, hi in self._ranges())
+
+    def touches(self, addr, length):
+        """Some byte inside memory software allocated (for reads, which fetch whole 64 B lines)."""
+        if self.driver is None:
+            return True
+        return any(addr < hi and lo < addr + length for lo, hi in self._ranges())
 
     def read(self, addr, length):
         return self.mem.read(addr, length)
@@ -60,9 +69,8 @@ class HostMemory:
         self.mem.write(addr, bytes(data))
 
     def engine_read(self, addr, length):
-        if not self.allowed(addr, length):
+        if not self.touches(addr, length):
             self.problems.add(f"{self.name} engine read {length} B at {addr:#x}, outside memory software allocated")
-            return bytes(length)
         return self.mem.read(addr, length)
 
 
