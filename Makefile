@@ -5,8 +5,11 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 
 include tools/tools.mk
--include mk/model.mk
--include mk/formal.mk
+include mk/model.mk
+include mk/formal.mk
+include mk/sva.mk
+include mk/synth.mk
+include mk/mutants.mk
 
 TOP := cps_engine
 # File lists name files relative to rtl/, so every tool runs there

@@ -645,9 +645,19 @@ def read_table(path=TABLE):
     return list(csv.DictReader(lines))
 
 
-def write_table(rows, path=TABLE):
+def removals(path=TABLE):
+    """Comment lines that record the rows taken out, whose ids stay used."""
+    if not path.exists():
+        return []
+    return [line.rstrip("\n") for line in path.open() if line.startswith("# row ")]
+
+
+def write_table(rows, path=TABLE, removed=None):
+    removed = removals(path) if removed is None else removed
     with open(path, "w", newline="") as handle:
         handle.write(BANNER + "\n")
+        for line in removed:
+            handle.write(line + "\n")
         writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
         writer.writeheader()
         for row in rows:
@@ -658,7 +668,9 @@ def draw(requests, existing):
     """Rows for the requested (unit, class, count), skipping lines already in the table."""
     pool_map, rows = pools()
     taken = {(row["file"], row["old"]) for row in existing}
-    next_id = max([int(row["id"]) for row in existing] + [0]) + 1
+    used = [int(row["id"]) for row in existing]
+    used += [int(re.match(r"# row (\d+)", line).group(1)) for line in removals()]
+    next_id = max(used + [0]) + 1
     new_rows = []
     for unit, klass, count in requests:
         keys = [key for key in pool_map.get((unit, klass), [])
@@ -685,6 +697,8 @@ def main():
     parser.add_argument("--stats", action="store_true", help="print the pool sizes only")
     parser.add_argument("--add", nargs="+", metavar="UNIT:CLASS:COUNT",
                         help="a later draw, which appends rows to the table")
+    parser.add_argument("--remove", nargs="+", type=int, metavar="ID",
+                        help="take out rows whose line is gone or whose result is 'not built'")
     args = parser.parse_args()
 
     if args.make_source:
@@ -697,6 +711,24 @@ def main():
         return 0
     if not RANDOM_SOURCE.exists():
         sys.exit(f"draw: {RANDOM_SOURCE.name} is missing; it is committed with the table")
+
+    if args.remove:
+        kept = []
+        removed = removals()
+        for row in read_table():
+            if int(row["id"]) in args.remove:
+                lines = [text.strip() for text in (RTL / row["file"]).read_text().splitlines()]
+                if row["result"] == "not built":
+                    why = "it does not build"
+                elif row["old"] not in lines:
+                    why = "its line is gone"
+                else:
+                    sys.exit(f"draw: row {row['id']} still has its line and builds; it stays")
+                removed.append(f"# row {row['id']} removed, {why}: {row['file']}: {row['old']}")
+                continue
+            kept.append(row)
+        write_table(kept, removed=removed)
+        return 0
 
     if args.add:
         existing = read_table()
