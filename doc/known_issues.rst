@@ -76,13 +76,16 @@ Targets
      - 25 Mpps
      - 16.4 Mpps
      - ``make perf``
-   * - Timing at 333 MHz, ASAP7 slow corner
+   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
-     - -34 ps in the context cache (whole engine, before the last fixes)
-     - ``make synth``
+     - The last whole-engine run, made before the final scheduler and context fixes, missed by
+       85 ps in the scheduler and 34 ps in the context cache. Alone, every unit but the context
+       cache has since met the clock (scheduler +57 ps, translation +3 ps, DMA +49 ps). The
+       whole engine was not synthesized again on the final RTL.
+     - ``make synth``, ``make synth-units``
    * - SRAM at the default parameters
      - 640 Kbit
-     - 747 Kbit of macros
+     - 747 Kbit of macros (the translation cache and the DMA write park are the excess)
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
@@ -93,8 +96,8 @@ Targets
      - not built
      -
 
-Weaknesses found by review and by the unit engineers
-----------------------------------------------------
+Weaknesses found by review, by tests and by the unit engineers
+--------------------------------------------------------------
 
 .. list-table::
    :header-rows: 1
@@ -102,6 +105,15 @@ Weaknesses found by review and by the unit engineers
 
    * - Weakness
      - Detail
+   * - Receive placement outside any region, seen once
+     - One run of ``perf_message_rate_inline`` reported a read past a receive ring and payload
+       written at host address 0 under a free key, with successful CQEs. It did not happen again on
+       the same test with later RTL, and the cause was not found. The testbench's check of reads
+       against allocated memory was too strict at the time (a read fetches whole 64 B lines), so
+       the read may be a false report, but the writes were not. The responder now refuses a
+       receive WQE prediction from a ring that shows more WQEs than it holds, and places nothing
+       without its own key check. Until the cause is known this counts as possible data
+       corruption.
    * - Deregistration against writes in flight (review case R2)
      - ``DEREG_MR`` reports success after the key-table write is acknowledged, but WRITE beats
        translated before the invalidation can still be queued in the DMA and land afterwards. Only
@@ -137,5 +149,14 @@ Weaknesses found by review and by the unit engineers
    * - Translation cache RAM
      - Each of the four ways is a 16 x 497 RAM mapped onto 64 x 256 macros, 128 Kbit of macros for
        31 Kbit of data. One RAM of all four ways with the tags in flops would take 32 Kbit.
+   * - Mutants are not in CI
+     - The 30 mutants are drawn and their table is committed, and ``make mutants`` runs them,
+       but the CI script does not run that target yet, although the units' own tests pass. The
+       table was frozen before the first run and committed after it, unchanged.
+   * - Four-state simulation of some unit testbenches
+     - The packet-path infrastructure, scheduler and requester-completion testbenches read
+       undefined values on the assertion simulator (RAMs never written, request fields that
+       the interface leaves undefined, an unreset data register), so ``make test-sva`` fails
+       on them. They pass on Verilator.
    * - Link addressing
      - Multicast and permissive DLIDs are not supported, and QP0 and QP1 get no special treatment.

@@ -49,6 +49,9 @@ list, with every failing test and missed target, is in [doc/known_issues.rst](do
 | `make perf` | the throughput and message-rate measurements |
 | `make model` | the Murphi protocol models |
 | `make formal` | the SymbiYosys proofs |
+| `make synth`, `make synth-units` | synthesis at the ASAP7 slow corner, with timing and the RAM report |
+| `make test-sva` | the unit tests on the simulator with assertions, every checker bound |
+| `make mutants` | the 30 planted test bugs of `dv/mutants/mutants.csv`, each against its unit test |
 
 CI runs `bash .ci/run`, which installs the Python packages and tshark and then runs `make lint`,
 `make elab` and `make test`. The tools behind the synthesis and simulation steps are listed in
@@ -67,4 +70,8 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark and then r
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | RDMA WRITE payload throughput, each direction | 95 Gb/s | not measured yet | `make perf` |
-| 64 B inline RC SENDs over 64 QPs | 25 Mpps | not measured yet | `make perf` |
+| 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 16.4 Mpps | `make perf` |
+| Worst setup slack, whole engine, slow corner | 0 ps | -85 ps (before the last fixes) | `make synth` |
+| SRAM at default parameters | 640 Kbit | 747 Kbit | `make synth` |
+
+Every figure that misses its target is listed in the known issues.
