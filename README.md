@@ -69,8 +69,10 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark and then r
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RDMA WRITE payload throughput, each direction | 95 Gb/s | not measured yet | `make perf` |
+| RDMA WRITE payload throughput, A to B and B to A at once | 95 Gb/s | 99.16 and 99.17 Gb/s | `make perf` |
 | 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 16.4 Mpps | `make perf` |
+| The same with payload read from host memory | none | 5.86 Mpps | `make perf` |
+| Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
 | Worst setup slack, whole engine, slow corner | 0 ps | -85 ps (before the last fixes) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 747 Kbit | `make synth` |
 
