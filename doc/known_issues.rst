@@ -144,9 +144,11 @@ Weaknesses found by review, by tests and by the unit engineers
      - ``make test`` took 14 minutes on eight cores shared with other work, against the aim of
        about ten. Most of it is the three two-engine builds.
    * - Mutants are not in CI
-     - The 30 mutants are drawn and their table is committed, and ``make mutants`` runs them,
-       but the CI script does not run that target yet, although the units' own tests pass. The
-       table was frozen before the first run and committed after it, unchanged.
+     - ``make mutants`` runs the 30 rows of ``dv/mutants/mutants.csv`` in about four minutes on
+       eight cores: 24 killed, 4 proved equivalent (three of them only with fields that the
+       interface leaves undefined masked out), 2 waived with reasons. The CI script does not run
+       the target yet, although the units' own tests pass. The table was frozen before the first
+       run and committed after it, unchanged.
    * - Four-state simulation of some unit testbenches
      - The packet-path infrastructure, scheduler and requester-completion testbenches read
        undefined values on the assertion simulator (RAMs never written, request fields that

@@ -1,11 +1,11 @@
-# The RAM wrappers stay black boxes: the fault cannot reach their contents, and
-# their ports are still compared
+# The fault sits in the top-level glue, so the unchanged submodules stay black
+# boxes: their outputs are shared inputs of the proof and their inputs are compared
 [gold]
-read_slang {gold:common/macros.f} {gold:rsp/rsp.f} {wrapper} --blackboxed-module cps_ram_1r1w --top cps_rsp_masked
+read_slang {gold:common/macros.f} {gold:rsp/rsp.f} {wrapper} --blackboxed-module cps_rsp_prefetch --blackboxed-module cps_rsp_ctl --blackboxed-module cps_rsp_place --blackboxed-module cps_rsp_ack --blackboxed-module cps_fifo --top cps_rsp_masked
 prep -top cps_rsp_masked
 
 [gate]
-read_slang {gate:common/macros.f} {gate:rsp/rsp.f} {wrapper} --blackboxed-module cps_ram_1r1w --top cps_rsp_masked
+read_slang {gate:common/macros.f} {gate:rsp/rsp.f} {wrapper} --blackboxed-module cps_rsp_prefetch --blackboxed-module cps_rsp_ctl --blackboxed-module cps_rsp_place --blackboxed-module cps_rsp_ack --blackboxed-module cps_fifo --top cps_rsp_masked
 prep -top cps_rsp_masked
 
 # The mutated nets differ by construction and stay unmatched; the masked
