@@ -50,8 +50,11 @@ test:
 	CPS_BUILD_DIR=$(abspath $(BUILD_DIR)) $(PYTHON) -m pytest -n $(JOBS) -m "not perf" \
 	  --junitxml=$(BUILD_DIR)/test-results.xml dv
 
+# The log is kept, and the run's own exit status is the target's, so a missed target fails it
 perf:
-	CPS_BUILD_DIR=$(abspath $(BUILD_DIR)) $(PYTHON) -m pytest -m perf -s dv | tee $(BUILD_DIR)/perf.log
+	mkdir -p $(BUILD_DIR)
+	CPS_BUILD_DIR=$(abspath $(BUILD_DIR)) $(PYTHON) -m pytest -m perf -s dv > $(BUILD_DIR)/perf.log 2>&1; \
+	  status=$$?; cat $(BUILD_DIR)/perf.log; exit $$status
 
 format:
 	verible-verilog-format --inplace $(shell find rtl dv -name '*.sv')
