@@ -6,6 +6,7 @@ chk/cps_ctx_chk.sv
 chk/cps_ctx_lock_chk.sv
 chk/cps_dbc_chk.sv
 chk/cps_dma_chk.sv
+chk/cps_dma_rd_front_chk.sv
 chk/cps_fifo_chk.sv
 chk/cps_mtt_chk.sv
 chk/cps_psn_cmp_chk.sv

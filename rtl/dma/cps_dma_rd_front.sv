@@ -11,7 +11,9 @@
 // while its lines are compared against the outstanding writes. A request that
 // overlaps one is dropped back to its client and that client sits out until
 // some write retires; otherwise the request is accepted, its landing room is
-// reserved and it goes to the burst splitter.
+// reserved and it goes to the burst splitter. The payload port sees its ready
+// from a register one cycle after acceptance, while the staged ticket still
+// names the reserved one, so the hazard check stays out of the scheduler.
 module cps_dma_rd_front
   import cps_pkg::*;
   import cps_dma_int_pkg::*;
@@ -179,6 +181,7 @@ module cps_dma_rd_front
   // Retransmissions may dip into the reserve
   logic pay_room;
   logic pay_room_q;
+  logic pay_ready_q;
 
   assign requester_slots[RdPay] = pay_lines;
   assign requester_tickets[RdPay] = '0;
@@ -189,13 +192,13 @@ module cps_dma_rd_front
     if (!rst_n) begin
       pay_room_q <= 1'b0;
     end else begin
-      pay_room_q <= pay_req_valid_i && !pay_req_ready_o && pay_room;
+      pay_room_q <= pay_req_valid_i && !pay_ready_q && pay_room;
     end
   end
 
   assign requester_fits[RdPay] = pay_ticket_valid_i && pay_room_q &&
       (pay_req_i.retx || retx_open_q == '0);
-  assign requester_valid[RdPay] = pay_req_valid_i;
+  assign requester_valid[RdPay] = pay_req_valid_i && !pay_ready_q;
 
   // Retransmissions not yet landed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -303,7 +306,17 @@ module cps_dma_rd_front
     end
   end
 
-  assign pay_req_ready_o = accept && (check_client_q == RdClientW'(RdPay));
+  // The client holds its request until this ready, and the landing buffer
+  // refills the staged ticket one cycle after the reservation at the earliest
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pay_ready_q <= 1'b0;
+    end else begin
+      pay_ready_q <= accept && (check_client_q == RdClientW'(RdPay));
+    end
+  end
+
+  assign pay_req_ready_o = pay_ready_q;
 
   // Landing reservation
   assign reserve_valid_o = accept;

@@ -493,6 +493,7 @@ def source_files():
             if path not in files:
                 files.append(path)
     files += [RTL / "chk" / name for name in ("cps_fifo_chk.sv", "cps_axi4_chk.sv", "cps_dma_chk.sv",
+                                              "cps_dma_rd_front_chk.sv",
                                               "cps_mtt_chk.sv")]
     files.append(Path(__file__).resolve().parent / "tb_dma.sv")
     return files
