@@ -12,7 +12,7 @@ RAM_BUDGET = [
     ("DMA landing buffer", 192, r"^u_dma\.u_land\.u_land_ram$"),
     ("QP context", 144, r"^u_ctx\.u_bank\.g_ram\[[012]\]\.u_ram$"),
     ("CQ and SRQ context", 16, r"^u_ctx\.u_bank\.g_ram\[3\]\.u_ram$"),
-    ("WQE store", 80, r"^u_sch\.u_store$"),
+    ("WQE store", 80, r"^u_sch\.u_store_(low|high)$"),
     ("Translation cache", 38, r"^u_mtt\.u_xlate\.u_frame_ram$"),
     ("Receive WQE cache", 8, r"^u_rsp\.u_prefetch\.u_cache\.u_data$"),
     ("Key cache", 7, r"^u_mtt\.u_keys\.u_body_ram$"),

@@ -585,18 +585,62 @@ module cps_sch
   assign store_rd_en   = seg_rd_en | walk_rd_en;
   assign store_rd_addr = walk_rd_en ? walk_rd_addr : seg_rd_addr;
 
+  // The 160 entries sit in a bank of 128 and a bank of 32, so that each bank
+  // fills whole macros of its own shape. One bank of 160 would take three
+  // rows of the 64-deep macro, 16 Kbit more.
+  localparam int unsigned StoreLowEntries = 128;
+  localparam int unsigned StoreHighEntries = WqeStoreEntries - StoreLowEntries;
+  localparam int unsigned StoreLowW = $clog2(StoreLowEntries);
+  localparam int unsigned StoreHighW = $clog2(StoreHighEntries);
+
+  logic                  store_wr_high;
+  logic                  store_rd_high;
+  logic                  store_rd_high_q;
+  logic [StoreHighW-1:0] store_wr_high_addr;
+  logic [StoreHighW-1:0] store_rd_high_addr;
+  logic [     DataW-1:0] store_low_rd_data;
+  logic [     DataW-1:0] store_high_rd_data;
+
+  assign store_wr_high      = (store_wr_addr >= StoreIdxW'(StoreLowEntries));
+  assign store_rd_high      = (store_rd_addr >= StoreIdxW'(StoreLowEntries));
+  assign store_wr_high_addr = StoreHighW'(store_wr_addr - StoreIdxW'(StoreLowEntries));
+  assign store_rd_high_addr = StoreHighW'(store_rd_addr - StoreIdxW'(StoreLowEntries));
+
   cps_ram_1r1w #(
-      .Depth(WqeStoreEntries),
+      .Depth(StoreLowEntries),
       .Width(DataW)
-  ) u_store (
+  ) u_store_low (
       .clk      (clk),
-      .wr_en_i  (store_wr_en),
-      .wr_addr_i(store_wr_addr),
+      .wr_en_i  (store_wr_en & ~store_wr_high),
+      .wr_addr_i(store_wr_addr[StoreLowW-1:0]),
       .wr_data_i(store_wr_data),
-      .rd_en_i  (store_rd_en),
-      .rd_addr_i(store_rd_addr),
-      .rd_data_o(store_rd_data)
+      .rd_en_i  (store_rd_en & ~store_rd_high),
+      .rd_addr_i(store_rd_addr[StoreLowW-1:0]),
+      .rd_data_o(store_low_rd_data)
   );
+
+  cps_ram_1r1w #(
+      .Depth(StoreHighEntries),
+      .Width(DataW)
+  ) u_store_high (
+      .clk      (clk),
+      .wr_en_i  (store_wr_en & store_wr_high),
+      .wr_addr_i(store_wr_high_addr),
+      .wr_data_i(store_wr_data),
+      .rd_en_i  (store_rd_en & store_rd_high),
+      .rd_addr_i(store_rd_high_addr),
+      .rd_data_o(store_high_rd_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_rd_high_q <= 1'b0;
+    end else if (store_rd_en) begin
+      store_rd_high_q <= store_rd_high;
+    end
+  end
+
+  assign store_rd_data = store_rd_high_q ? store_high_rd_data : store_low_rd_data;
 
   // Completions for requester completion, walker first
   logic         cpl_in_valid;
