@@ -69,7 +69,22 @@ module cps_sch_chk
     input logic wake_room,
     input logic [EntIdxW-1:0] walk_idx,
     input logic [ActEntries-1:0][WqeListW-1:0] list_len,
-    input logic [ActEntries-1:0][WqeListW-1:0] unsent
+    input logic [ActEntries-1:0][WqeListW-1:0] unsent,
+
+    // WQE store entry numbers
+    input logic                 store_rd_en,
+    input logic [StoreIdxW-1:0] store_rd_addr,
+    input logic [StoreIdxW-1:0] store_wr_addr,
+    input logic                 store_free_valid,
+    input logic [StoreIdxW-1:0] store_free_idx,
+    input logic                 store_seg_valid,
+    input logic [StoreIdxW-1:0] store_seg_idx,
+    input logic                 store_land_valid,
+    input logic [StoreIdxW-1:0] store_land_idx,
+    input logic                 store_link_valid,
+    input logic [StoreIdxW-1:0] store_link_prev,
+    input logic                 store_alloc_valid,
+    input logic [StoreIdxW-1:0] store_alloc_idx
 );
 
   // Quiet in reset
@@ -237,6 +252,23 @@ module cps_sch_chk
   claim_blocks_pick :
   assert property (walk_claim |-> !pick_valid);
 
+  // Every WQE store entry number in use names one of the 160 entries, so no
+  // read of the store or its bookkeeping falls past the end
+  store_write_in_range :
+  assert property (store_wr_en |-> 32'(store_wr_addr) < WqeStoreEntries);
+  store_read_in_range :
+  assert property (store_rd_en |-> 32'(store_rd_addr) < WqeStoreEntries);
+  store_free_in_range :
+  assert property (store_free_valid |-> 32'(store_free_idx) < WqeStoreEntries);
+  store_seg_in_range :
+  assert property (store_seg_valid |-> 32'(store_seg_idx) < WqeStoreEntries);
+  store_land_in_range :
+  assert property (store_land_valid |-> 32'(store_land_idx) < WqeStoreEntries);
+  store_link_in_range :
+  assert property (store_link_valid |-> 32'(store_link_prev) < WqeStoreEntries);
+  store_alloc_in_range :
+  assert property (store_alloc_valid |-> 32'(store_alloc_idx) < WqeStoreEntries);
+
   // Coverage of the interesting paths
   cover_two_segments :
   cover property (sch_dma_pay_req_valid_o && sch_dma_pay_req_ready_i &&
@@ -315,5 +347,18 @@ bind cps_sch cps_sch_chk #(
     .wake_room              (wake_room),
     .walk_idx               (walk_idx),
     .list_len               (u_table.list_len),
-    .unsent                 (u_table.unsent)
+    .unsent                 (u_table.unsent),
+    .store_rd_en            (store_rd_en),
+    .store_rd_addr          (store_rd_addr),
+    .store_wr_addr          (store_wr_addr),
+    .store_free_valid       (u_table.u_list.u_store.free_valid_i),
+    .store_free_idx         (u_table.u_list.u_store.free_idx_i),
+    .store_seg_valid        (u_table.u_list.u_store.seg_valid_i),
+    .store_seg_idx          (u_table.u_list.u_store.seg_idx_i),
+    .store_land_valid       (u_table.u_list.u_store.land_valid_i),
+    .store_land_idx         (u_table.u_list.u_store.land_idx_i),
+    .store_link_valid       (u_table.u_list.u_store.link_valid_i),
+    .store_link_prev        (u_table.u_list.u_store.link_prev_i),
+    .store_alloc_valid      (u_table.u_list.u_store.alloc_fire),
+    .store_alloc_idx        (u_table.u_list.u_store.alloc_idx_o)
 );

@@ -146,19 +146,29 @@ module cps_sch_store
   end
 
   // Shared lookups
-  assign free_next_o          = next_q[free_idx_i];
-  assign free_tk_held_o       = tk_held_q[free_idx_i];
-  assign free_ticket_o        = ticket_q[free_idx_i];
-  assign free_last_psn_o      = last_psn_q[free_idx_i];
-  assign seg_next_o           = next_q[seg_idx_i];
-  assign land_second_o        = next_q[land_first_i];
-  assign info_tk_held_o       = tk_held_q[info_idx_i];
-  assign info_ticket_o        = ticket_q[info_idx_i];
+  // Indices are entry numbers, but their width reaches past the last entry.
+  // A read out of range gives zero, so that simulation and netlist agree;
+  // the scheduler's checker asserts that none happens.
+  function automatic logic in_range(logic [StoreIdxW-1:0] idx);
+    return 32'(idx) < StoreEntries;
+  endfunction
 
-  assign walk_next_o          = next_q[walk_head_i];
-  assign walk_head_rdat_o     = rdat_q[walk_head_i];
-  assign walk_head_last_psn_o = last_psn_q[walk_head_i];
-  assign walk_next_rdat_o     = rdat_q[walk_next_o];
-  assign walk_next_last_psn_o = last_psn_q[walk_next_o];
+  logic [StoreIdxW-1:0] walk_next;
+
+  assign free_next_o          = in_range(free_idx_i) ? next_q[free_idx_i] : '0;
+  assign free_tk_held_o       = in_range(free_idx_i) ? tk_held_q[free_idx_i] : 1'b0;
+  assign free_ticket_o        = in_range(free_idx_i) ? ticket_q[free_idx_i] : '0;
+  assign free_last_psn_o      = in_range(free_idx_i) ? last_psn_q[free_idx_i] : '0;
+  assign seg_next_o           = in_range(seg_idx_i) ? next_q[seg_idx_i] : '0;
+  assign land_second_o        = in_range(land_first_i) ? next_q[land_first_i] : '0;
+  assign info_tk_held_o       = in_range(info_idx_i) ? tk_held_q[info_idx_i] : 1'b0;
+  assign info_ticket_o        = in_range(info_idx_i) ? ticket_q[info_idx_i] : '0;
+
+  assign walk_next            = in_range(walk_head_i) ? next_q[walk_head_i] : '0;
+  assign walk_next_o          = walk_next;
+  assign walk_head_rdat_o     = in_range(walk_head_i) ? rdat_q[walk_head_i] : 1'b0;
+  assign walk_head_last_psn_o = in_range(walk_head_i) ? last_psn_q[walk_head_i] : '0;
+  assign walk_next_rdat_o     = in_range(walk_next) ? rdat_q[walk_next] : 1'b0;
+  assign walk_next_last_psn_o = in_range(walk_next) ? last_psn_q[walk_next] : '0;
 
 endmodule
