@@ -60,6 +60,28 @@ module cps_sch_recov
   logic [ActEntries-1:0][TickW-1:0] wake_tick_q;
   logic [     TickW-1:0]            tick_q;
 
+  // A head free reaches the entries a cycle late, which keeps the store
+  // lookup behind it off the per-entry enables. The walker's view takes the
+  // pending value.
+  logic                             head_free_q;
+  logic [   EntIdxW-1:0]            head_free_idx_q;
+  logic [      PsnW-1:0]            head_free_first_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_free_q <= 1'b0;
+    end else begin
+      head_free_q <= head_free_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_free_valid_i) begin
+      head_free_idx_q   <= head_free_idx_i;
+      head_free_first_q <= head_free_last_psn_i + 1'b1;
+    end
+  end
+
   // Wheel tick, registered once for the per-entry wake compares
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,8 +138,8 @@ module cps_sch_recov
     always_ff @(posedge clk) begin
       if (load_valid_i && load_idx_i == EntIdxW'(e)) begin
         head_first_q[e] <= load_first_psn_i;
-      end else if (head_free_valid_i && head_free_idx_i == EntIdxW'(e)) begin
-        head_first_q[e] <= head_free_last_psn_i + 1'b1;
+      end else if (head_free_q && head_free_idx_q == EntIdxW'(e)) begin
+        head_first_q[e] <= head_free_first_q;
       end
 
       // A second rewind during a retransmission keeps the first one's end
@@ -131,8 +153,9 @@ module cps_sch_recov
   end
 
   assign info_retx_active_o = retx_active_q[info_idx_i];
-  assign info_retx_end_o    = retx_end_q[info_idx_i];
-  assign walk_head_first_o  = head_first_q[walk_idx_i];
-  assign exit_wake_tick_o   = wake_tick_q[exit_idx_i];
+  assign info_retx_end_o = retx_end_q[info_idx_i];
+  assign walk_head_first_o  = (head_free_q && head_free_idx_q == walk_idx_i) ? head_free_first_q :
+      head_first_q[walk_idx_i];
+  assign exit_wake_tick_o = wake_tick_q[exit_idx_i];
 
 endmodule
