@@ -61,11 +61,12 @@ module cps_sch_recov
   logic [     TickW-1:0]            tick_q;
 
   // A head free reaches the entries a cycle late, which keeps the store
-  // lookup behind it off the per-entry enables. The walker's view takes the
-  // pending value.
+  // lookup behind it off the increment and the per-entry enables. The
+  // walker's view takes the pending value.
   logic                             head_free_q;
   logic [   EntIdxW-1:0]            head_free_idx_q;
-  logic [      PsnW-1:0]            head_free_first_q;
+  logic [      PsnW-1:0]            head_free_last_q;
+  logic [      PsnW-1:0]            head_free_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,10 +78,12 @@ module cps_sch_recov
 
   always_ff @(posedge clk) begin
     if (head_free_valid_i) begin
-      head_free_idx_q   <= head_free_idx_i;
-      head_free_first_q <= head_free_last_psn_i + 1'b1;
+      head_free_idx_q  <= head_free_idx_i;
+      head_free_last_q <= head_free_last_psn_i;
     end
   end
+
+  assign head_free_first = head_free_last_q + 1'b1;
 
   // Wheel tick, registered once for the per-entry wake compares
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,7 +142,7 @@ module cps_sch_recov
       if (load_valid_i && load_idx_i == EntIdxW'(e)) begin
         head_first_q[e] <= load_first_psn_i;
       end else if (head_free_q && head_free_idx_q == EntIdxW'(e)) begin
-        head_first_q[e] <= head_free_first_q;
+        head_first_q[e] <= head_free_first;
       end
 
       // A second rewind during a retransmission keeps the first one's end
@@ -154,7 +157,7 @@ module cps_sch_recov
 
   assign info_retx_active_o = retx_active_q[info_idx_i];
   assign info_retx_end_o = retx_end_q[info_idx_i];
-  assign walk_head_first_o  = (head_free_q && head_free_idx_q == walk_idx_i) ? head_free_first_q :
+  assign walk_head_first_o  = (head_free_q && head_free_idx_q == walk_idx_i) ? head_free_first :
       head_first_q[walk_idx_i];
   assign exit_wake_tick_o = wake_tick_q[exit_idx_i];
 
