@@ -240,6 +240,16 @@ class Env:
             obj = getattr(obj, part)
         return int(obj.value)
 
+    def get_free(self, name, struct, defined):
+        """A word whose other fields the interface leaves free. The fields named in defined must
+        carry known bits; undefined bits elsewhere read as 0."""
+        text = str(getattr(self.dut, name).value).lower()
+        for field in defined:
+            pos, width, _ = struct.fields[field]
+            bits = text[len(text) - pos - width:len(text) - pos]
+            self.check(set(bits) <= {"0", "1"}, f"{name}.{field} undefined ({bits})")
+        return int(text.translate(str.maketrans("xzuwl-", "000000")), 2)
+
     def fail(self, msg):
         self.errors.append(f"cycle {self.cycle}: {msg}")
 
@@ -394,7 +404,11 @@ class Env:
         if g("sch_dbc_defer_valid_o"):
             self.deferred.append(g("sch_dbc_defer_o"))
         if g("sch_ctx_req_valid_o"):
-            self.ctx_request(CTX_REQ.unpack(g("sch_ctx_req_o")))
+            word = self.get_free("sch_ctx_req_o", CTX_REQ, ("op", "kind", "num"))
+            req = CTX_REQ.unpack(word)
+            if req["op"] == OP_WRITE_UNLOCK:
+                self.get_free("sch_ctx_req_o", CTX_REQ, ("line", "wr_banks", "wdata"))
+            self.ctx_request(req)
         if g("sch_ctx_ah_req_valid_o"):
             ahn = g("sch_ctx_ah_req_o")
             ah = self.ahs.get(ahn)
@@ -424,7 +438,9 @@ class Env:
         if self.cache.get("sch_txb_retx_ready_i") and g("sch_txb_retx_valid_o"):
             self.job(JOB.unpack(g("sch_txb_retx_o")), retx=True)
         self.check(len(self.taken) <= 1, "two jobs taken in one cycle")
-        self.sent_note(g("sch_rqc_sent_valid_o"), SENT.unpack(g("sch_rqc_sent_o")))
+        # The note's fields are only defined while it is valid
+        sent_valid = g("sch_rqc_sent_valid_o")
+        self.sent_note(sent_valid, SENT.unpack(g("sch_rqc_sent_o")) if sent_valid else None)
         if self.retire_busy is not None and not self.retire_busy.get("sent") and \
                 g("rqc_sch_retire_ready_o"):
             self.retire_busy["sent"] = True
