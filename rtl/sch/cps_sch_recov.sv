@@ -60,9 +60,13 @@ module cps_sch_recov
   logic [ActEntries-1:0][TickW-1:0] wake_tick_q;
   logic [     TickW-1:0]            tick_q;
 
-  // A head free reaches the entries a cycle late, which keeps the store
-  // lookup behind it off the increment and the per-entry enables. The
-  // walker's view takes the pending value.
+  // Loads and head frees reach the entries a cycle late, which keeps the
+  // admission arithmetic, the store lookup and the increment off the
+  // per-entry enables. Both keep their order, and the walker's view takes a
+  // pending value.
+  logic                             load_q;
+  logic [   EntIdxW-1:0]            load_idx_q;
+  logic [      PsnW-1:0]            load_first_q;
   logic                             head_free_q;
   logic [   EntIdxW-1:0]            head_free_idx_q;
   logic [      PsnW-1:0]            head_free_last_q;
@@ -70,13 +74,19 @@ module cps_sch_recov
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      load_q      <= 1'b0;
       head_free_q <= 1'b0;
     end else begin
+      load_q      <= load_valid_i;
       head_free_q <= head_free_valid_i;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (load_valid_i) begin
+      load_idx_q   <= load_idx_i;
+      load_first_q <= load_first_psn_i;
+    end
     if (head_free_valid_i) begin
       head_free_idx_q  <= head_free_idx_i;
       head_free_last_q <= head_free_last_psn_i;
@@ -139,8 +149,8 @@ module cps_sch_recov
     end
 
     always_ff @(posedge clk) begin
-      if (load_valid_i && load_idx_i == EntIdxW'(e)) begin
-        head_first_q[e] <= load_first_psn_i;
+      if (load_q && load_idx_q == EntIdxW'(e)) begin
+        head_first_q[e] <= load_first_q;
       end else if (head_free_q && head_free_idx_q == EntIdxW'(e)) begin
         head_first_q[e] <= head_free_first;
       end
@@ -157,8 +167,15 @@ module cps_sch_recov
 
   assign info_retx_active_o = retx_active_q[info_idx_i];
   assign info_retx_end_o = retx_end_q[info_idx_i];
-  assign walk_head_first_o  = (head_free_q && head_free_idx_q == walk_idx_i) ? head_free_first :
-      head_first_q[walk_idx_i];
+  always_comb begin
+    if (load_q && load_idx_q == walk_idx_i) begin
+      walk_head_first_o = load_first_q;
+    end else if (head_free_q && head_free_idx_q == walk_idx_i) begin
+      walk_head_first_o = head_free_first;
+    end else begin
+      walk_head_first_o = head_first_q[walk_idx_i];
+    end
+  end
   assign exit_wake_tick_o = wake_tick_q[exit_idx_i];
 
 endmodule
