@@ -239,7 +239,20 @@ module cps_ctx_ah
     end
   end
 
+  // Entry address, the base plus 32 B a handle. The handle reaches bit 20
+  // only, so the bits above take the base or the base plus one by the carry
+  // of the low sum, which keeps the long carry off the request's path.
+  localparam int unsigned AhLowW = AhnW + 5;
+
+  logic [HostAddrW-1:AhLowW] ah_base_high_next;
+
+  assign ah_base_high_next = ah_base_i[HostAddrW-1:AhLowW] + 1'b1;
+
   for (genvar port = 0; port < AhPorts; port++) begin : g_port
+    logic [AhLowW:0] addr_low;
+
+    assign addr_low = {1'b0, ah_base_i[AhLowW-1:0]} + {1'b0, req_i[port].ahn, 5'b0};
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_q[port] <= AsStart;
@@ -292,8 +305,10 @@ module cps_ctx_ah
         ahn_q[port]  <= '0;
         addr_q[port] <= '0;
       end else if (state_q[port] == AsIdle && req_valid_i[port]) begin
-        ahn_q[port]  <= req_i[port].ahn;
-        addr_q[port] <= ah_base_i + HostAddrW'({req_i[port].ahn, 5'b0});
+        ahn_q[port] <= req_i[port].ahn;
+        addr_q[port] <= {
+          addr_low[AhLowW] ? ah_base_high_next : ah_base_i[HostAddrW-1:AhLowW], addr_low[AhLowW-1:0]
+        };
       end
     end
 
