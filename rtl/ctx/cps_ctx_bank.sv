@@ -36,13 +36,42 @@ module cps_ctx_bank
   logic [  Claimants-1:0][CtxRams-1:0] back_q;
   logic                                port_granted;
 
-  // Greedy claim in priority order. The ports go round robin from port_ptr_q: first those at or
-  // above the pointer, then those below it, so every index is a constant.
+  // Greedy claim in priority order. The ports go round robin from port_ptr_q. Their requests are
+  // rotated into that order first and their grants rotated back, so the claim chain passes each
+  // port once rather than in two passes over all of them.
+  logic [   CtxPorts-1:0][CtxRams-1:0] turn_needs;
+  logic [   CtxPorts-1:0]              turn_partial;
+  logic [   CtxPorts-1:0][CtxRams-1:0] turn_gnt;
+
+  function automatic logic [CtxPortIdxW-1:0] port_at_turn(logic [CtxPortIdxW-1:0] ptr,
+                                                          logic [CtxPortIdxW-1:0] turn);
+    logic [CtxPortIdxW:0] index;
+    index = (CtxPortIdxW + 1)'(ptr) + (CtxPortIdxW + 1)'(turn);
+    if (index >= (CtxPortIdxW + 1)'(CtxPorts)) begin
+      index = index - (CtxPortIdxW + 1)'(CtxPorts);
+    end
+    return CtxPortIdxW'(index);
+  endfunction
+
+  always_comb begin
+    for (int unsigned turn = 0; turn < CtxPorts; turn++) begin
+      turn_needs[turn]   = '0;
+      turn_partial[turn] = 1'b0;
+      for (int unsigned port = 0; port < CtxPorts; port++) begin
+        if (port_at_turn(port_ptr_q, CtxPortIdxW'(turn)) == CtxPortIdxW'(port)) begin
+          turn_needs[turn]   = needs_i[ClaimPort+port];
+          turn_partial[turn] = partial_i[ClaimPort+port];
+        end
+      end
+    end
+  end
+
   always_comb begin
     logic [CtxRams-1:0] claimed;
     logic [CtxRams-1:0] free_needed;
-    gnt     = '0;
-    claimed = '0;
+    gnt      = '0;
+    turn_gnt = '0;
+    claimed  = '0;
     for (int unsigned claimant = 0; claimant < ClaimPort; claimant++) begin
       free_needed = needs_i[claimant] & ~claimed;
       if (partial_i[claimant] || free_needed == needs_i[claimant]) begin
@@ -50,14 +79,17 @@ module cps_ctx_bank
       end
       claimed |= gnt[claimant];
     end
-    for (int unsigned pass = 0; pass < 2; pass++) begin
+    for (int unsigned turn = 0; turn < CtxPorts; turn++) begin
+      free_needed = turn_needs[turn] & ~claimed;
+      if (turn_partial[turn] || free_needed == turn_needs[turn]) begin
+        turn_gnt[turn] = free_needed;
+      end
+      claimed |= turn_gnt[turn];
+    end
+    for (int unsigned turn = 0; turn < CtxPorts; turn++) begin
       for (int unsigned port = 0; port < CtxPorts; port++) begin
-        if ((pass == 0) == (CtxPortIdxW'(port) >= port_ptr_q)) begin
-          free_needed = needs_i[ClaimPort+port] & ~claimed;
-          if (partial_i[ClaimPort+port] || free_needed == needs_i[ClaimPort+port]) begin
-            gnt[ClaimPort+port] = free_needed;
-          end
-          claimed |= gnt[ClaimPort+port];
+        if (port_at_turn(port_ptr_q, CtxPortIdxW'(turn)) == CtxPortIdxW'(port)) begin
+          gnt[ClaimPort+port] = turn_gnt[turn];
         end
       end
     end
