@@ -77,13 +77,29 @@ package cps_ctx_pkg;
     logic [HostAddrW-1:0] srqc;
   } ctx_bases_t;
 
+  // The offset of a context reaches bit 22 only, so the bits above take the
+  // base or the base plus one by the carry of the low sum, which keeps the
+  // 64-bit carry off the path from the context number.
+  localparam int unsigned CtxOffsetW = QpnW + 7;
+
+  function automatic logic [HostAddrW-1:0] ctx_base_plus(logic [HostAddrW-1:0] base,
+                                                         logic [CtxOffsetW-1:0] offset);
+    logic [CtxOffsetW:0] low;
+    logic [HostAddrW-1:CtxOffsetW] high;
+    logic [HostAddrW-1:CtxOffsetW] high_next;
+    low       = {1'b0, base[CtxOffsetW-1:0]} + {1'b0, offset};
+    high      = base[HostAddrW-1:CtxOffsetW];
+    high_next = high + 1'b1;
+    return {low[CtxOffsetW] ? high_next : high, low[CtxOffsetW-1:0]};
+  endfunction
+
   function automatic logic [HostAddrW-1:0] ctx_host_addr(ctx_bases_t bases, ctx_kind_e kind,
                                                          logic [QpnW-1:0] num);
     logic [HostAddrW-1:0] addr;
     case (kind)
-      CtxKindCq: addr = bases.cqc + HostAddrW'({num, 5'b0});
-      CtxKindSrq: addr = bases.srqc + HostAddrW'({num, 5'b0});
-      default: addr = bases.qpc + HostAddrW'({num, 7'b0});
+      CtxKindCq: addr = ctx_base_plus(bases.cqc, CtxOffsetW'({num, 5'b0}));
+      CtxKindSrq: addr = ctx_base_plus(bases.srqc, CtxOffsetW'({num, 5'b0}));
+      default: addr = ctx_base_plus(bases.qpc, {num, 7'b0});
     endcase
     return addr;
   endfunction
