@@ -787,6 +787,12 @@ tag to retransmissions, so they use 31 tags at most. The splitter therefore neve
 waiting for a tag, and a retransmission waits only for the request in hand to issue its bursts
 (2 to 4 cycles in the unit test, with every other requester busy).
 
+The payload port's ready comes from a register, one cycle after the read front accepts the
+request, so the scheduler's issue stage never waits on the DMA's compare against outstanding
+writes. The landing buffer refills its staged ticket no earlier than that cycle, so the ticket
+shown with the ready is the one reserved for the request. A payload request therefore takes one
+cycle more than a direct-landing read, which the retransmission's 64-cycle budget absorbs.
+
 Each ticket has a landed bit and an early bit for the builder (``dma_txb_landed_o`` and
 ``dma_txb_early_o``). The early bit is set when a beat of the ticket's last burst has landed and at
 least as many beats have landed as are still to come, and it stays set, like the landed bit, until
@@ -953,7 +959,7 @@ SENDs.
      - 64 x 256
      - 16
    * - WQE store
-     - 160 x 512
+     - 160 x 512, 1R1W, as banks of 128 and 32
      - 80
    * - Translation cache
      - 512 x 76 or less

@@ -95,19 +95,24 @@ Targets
      - 25 Mpps
      - 16.38 Mpps
      - ``make perf``
-   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
+   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
-     - -382 ps on the whole engine after this version's merge, all of it in one path: from the DMA's
-       read front (``check_job_q``), through the combinational ready of the payload request port,
-       into the scheduler's go-back-N state (``u_recov.head_first_q``). Every other unit meets the
-       clock in the same run (context cache +67 ps, responder +87 ps, DMA +136 ps, requester
-       completion +330 ps). Registering the payload request's ready, or the scheduler's use of it,
-       is the next step.
-     - ``make synth``
-   * - SRAM at the default parameters
+     - +39 ps on the whole engine, in the scheduler's admission path from the doorbell note queue
+       through the QPN lookup into an entry's ``sq_pi``. The worst path of each unit in the same
+       run is listed in the README. The margin is thin: runs of unchanged context-cache RTL gave
+       its worst path from -81 to +48 ps as the rest of the netlist changed, before its bank
+       claim chain and address adders were shortened (+190 ps now). Each unit synthesized alone
+       sees 1,200 ps spent outside every border port. Under that budget only the scheduler
+       misses (-80 ps), on two paths from its inputs: the context response through admission's
+       PSN arithmetic, and the wheel tick through the retire walker into ``una_psn``. In the
+       engine both start at registers.
+     - ``make synth``, ``make synth-units``
+   * - SRAM at the default parameters (met)
      - 640 Kbit
-     - 643.9 Kbit of macros. The WQE store takes 96 Kbit of macros for its 80 Kbit, and the DMA
-       write park and the responder's descriptor RAM have no line in the budget.
+     - 627.8 Kbit of macros. The WQE store is two banks, 128 x 512 on eight 128 x 64 register
+       files and 32 x 512 on eleven 32 x 46 ones (79.8 Kbit). The read response window of the read
+       and atomic responder is not in the engine yet and will add 6 to 8 Kbit. The DMA write park
+       (11.5 Kbit) and the responder's descriptor RAM (10.1 Kbit) have no line in the budget.
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
@@ -170,11 +175,13 @@ Weaknesses found by review, by tests and by reading the design
      - Such a QP keeps its active entry, pinned line and WQE store entries for the whole wait,
        because the timer wheel runs over active entries. Only RNR waits are parked.
    * - Scheduler flop arrays
-     - The active table, its WQE lists and go-back-N state and the store bookkeeping are about
-       40 Kbit of flops at the default build (the go-back-N state adds 4.4 Kbit and the wake list
-       0.5 Kbit), the whole budget for the engine's flop arrays. Only the duplicated QPN was taken
-       out. The per-entry context fields (about 9 Kbit) could move to a RAM that the segmenter
-       reads, at the cost of one more pipeline stage.
+     - The active table, its WQE lists and go-back-N state and the store bookkeeping are 36.7 Kbit
+       of flop arrays at the default build, nearly the whole budget for the engine's flop arrays.
+       The per-entry context fields (64 x 136 bits) are the largest part. Two of them are read
+       for every entry at once and the rest at three index ports, and a RAM for the 127 bits that
+       only the segmenter, the fetch and the walker read would take two 64 x 64 register files
+       (8 Kbit of macros), more than the SRAM budget has left once the read response window
+       joins. They stay in flops until the budget is settled.
    * - Early start assumes a steady host
      - A ticket's early bit promises a stream without a gap only if the host returns the rest of
        the payload at one beat every two cycles or faster. A slower host stalls the stream inside
@@ -193,10 +200,6 @@ Weaknesses found by review, by tests and by reading the design
    * - Responder descriptor RAM
      - The responder's 32-entry intake holds 291-bit descriptors, 17.4 Kbit of RAM against the
        8 Kbit receive WQE cache line of the budget.
-   * - Reads past the end of the WQE store's bookkeeping arrays
-     - Synthesis lint (``make elab``) warns that five reads of the scheduler's 160-entry store
-       arrays (``cps_sch_store``) can pass their end. The index is a store entry number, which
-       never reaches 160, but no assertion says so yet.
    * - Receive drop counter for a full buffer
      - ``DROP_BUF_FULL`` is never counted, because the receive stream is back-pressured instead.
    * - SEND with Invalidate waits for the invalidation engine
@@ -219,10 +222,11 @@ Weaknesses found by review, by tests and by reading the design
        then gives the same result. No equivalence proof is used. Rows whose lines went away in
        this version's changes left the table by its rule, and rows for requester completion,
        translation, the completion unit and the read and atomic responder were drawn.
-   * - Four-state simulation of some unit testbenches
-     - The scheduler and requester-completion testbenches read undefined values on the assertion
-       simulator (RAMs never written, request fields that the interface leaves undefined, an
-       unreset data register), so ``make test-sva`` fails on them. They pass on Verilator.
+   * - Four-state simulation of the requester-completion testbench
+     - On the assertion simulator the testbench reads ``rqc_sch_psn_idx_o`` every cycle, and it is
+       undefined until the lanes have held a request, because it is taken from their unreset
+       request registers. ``make test-sva`` fails on it. It passes on Verilator. The scheduler's
+       testbench passes on both.
    * - Unused fields of context lock and unlock requests
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
