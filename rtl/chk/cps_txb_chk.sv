@@ -2,6 +2,7 @@
 // guarantee and the payload beat count
 module cps_txb_chk
   import cps_pkg::*;
+  import cps_txb_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -9,6 +10,16 @@ module cps_txb_chk
     input logic sch_txb_retx_ready_o,
     input logic rdr_txb_rd_ready_o,
     input logic sch_txb_req_ready_o,
+
+    // Only the payload fields and the opcode are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic    sch_txb_retx_valid_i,
+    input tx_job_t sch_txb_retx_job_i,
+    input logic    rdr_txb_rd_valid_i,
+    input tx_job_t rdr_txb_rd_job_i,
+    input logic    sch_txb_req_valid_i,
+    input tx_job_t sch_txb_req_job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic        txb_dma_pay_rd_valid_o,
     input logic        txb_dma_pay_rd_ready_i,
@@ -33,12 +44,7 @@ module cps_txb_chk
     input logic crc_last_fed,
     input logic pay_fire,
     input logic pay_last,
-    input logic pay_expect_last,
-    input logic job_accept,
-    // Only the payload fields are checked
-    /* verilator lint_off UNUSEDSIGNAL */
-    input tx_job_t job
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic pay_expect_last
 );
 
   default clocking cb @(posedge clk);
@@ -92,8 +98,23 @@ module cps_txb_chk
   assert property (crc_last_fed |-> short_room);
 
   // Payload bytes always come from the landing buffer
-  payload_needs_landing :
-  assert property (job_accept && job.pay_len != '0 |-> job.pay_src == PaySrcLanding);
+  retx_payload_needs_landing :
+  assert property (sch_txb_retx_valid_i && sch_txb_retx_job_i.pay_len != '0
+      |-> sch_txb_retx_job_i.pay_src == PaySrcLanding);
+
+  rd_payload_needs_landing :
+  assert property (rdr_txb_rd_valid_i && rdr_txb_rd_job_i.pay_len != '0
+      |-> rdr_txb_rd_job_i.pay_src == PaySrcLanding);
+
+  req_payload_needs_landing :
+  assert property (sch_txb_req_valid_i && sch_txb_req_job_i.pay_len != '0
+      |-> sch_txb_req_job_i.pay_src == PaySrcLanding);
+
+  // The read-response queue keeps the AETH and atomic original only
+  rd_ext_fits :
+  assert property (rdr_txb_rd_valid_i |-> 32'(ext_bytes(
+      rdr_txb_rd_job_i.opcode
+  )) <= ReadRespExtW / 8);
 
   // The DMA's last flag falls on the beat count the builder worked out
   payload_last_matches :
@@ -107,6 +128,12 @@ bind cps_txb cps_txb_chk u_txb_chk (
     .sch_txb_retx_ready_o    (sch_txb_retx_ready_o),
     .rdr_txb_rd_ready_o      (rdr_txb_rd_ready_o),
     .sch_txb_req_ready_o     (sch_txb_req_ready_o),
+    .sch_txb_retx_valid_i    (sch_txb_retx_valid_i),
+    .sch_txb_retx_job_i      (sch_txb_retx_job_i),
+    .rdr_txb_rd_valid_i      (rdr_txb_rd_valid_i),
+    .rdr_txb_rd_job_i        (rdr_txb_rd_job_i),
+    .sch_txb_req_valid_i     (sch_txb_req_valid_i),
+    .sch_txb_req_job_i       (sch_txb_req_job_i),
     .txb_dma_pay_rd_valid_o  (txb_dma_pay_rd_valid_o),
     .txb_dma_pay_rd_ready_i  (txb_dma_pay_rd_ready_i),
     .txb_dma_pay_rd_o        (txb_dma_pay_rd_o),
@@ -127,7 +154,5 @@ bind cps_txb cps_txb_chk u_txb_chk (
     .crc_last_fed            (u_out.crc_valid_i && u_out.crc_last_i),
     .pay_fire                (u_fmt.pay_valid_i && u_fmt.pay_ready_o),
     .pay_last                (u_fmt.pay_i.last),
-    .pay_expect_last         (u_fmt.dma_taken_q == u_fmt.pkt_q.dma_beats - 1'b1),
-    .job_accept              (u_hdr.accept),
-    .job                     (u_hdr.job_i)
+    .pay_expect_last         (u_fmt.dma_taken_q == u_fmt.pkt_q.dma_beats - 1'b1)
 );

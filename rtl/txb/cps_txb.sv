@@ -1,8 +1,10 @@
 // Packet builder. Jobs wait in four queues (ACK, retransmission, read
-// response, request) and are picked by priority. Each picked job becomes a
-// header and a payload read, the beat engine lays header, realigned payload
-// and pad into beats at one per cycle, and the link stage appends the ICRC.
-// Jobs made stale by an epoch note are dropped with their payload freed.
+// response, request) and are picked by priority. A job is queued in a
+// compact form with its extension headers already in wire order. Each
+// picked job becomes a header and a payload read, the beat engine lays
+// header, realigned payload and pad into beats at one per cycle, and the
+// link stage appends the ICRC. Jobs made stale by an epoch note are
+// dropped with their payload freed.
 module cps_txb
   import cps_pkg::*;
   import cps_txb_pkg::*;
@@ -64,11 +66,19 @@ module cps_txb
   assign note = {rqc_epoch_note_i, dbc_epoch_note_i};
 
   // Queues
-  logic    ack_valid;
-  tx_job_t ack_job;
-  logic    ack_stale;
-  logic    ack_pop;
-  logic    ack_full_drop;
+  txb_job_t retx_push_job;
+  txb_job_t rd_push_job;
+  txb_job_t req_push_job;
+
+  assign retx_push_job = compact_job(sch_txb_retx_job_i);
+  assign rd_push_job   = compact_job(rdr_txb_rd_job_i);
+  assign req_push_job  = compact_job(sch_txb_req_job_i);
+
+  logic     ack_valid;
+  txb_job_t ack_job;
+  logic     ack_stale;
+  logic     ack_pop;
+  logic     ack_full_drop;
 
   cps_txb_ackq u_ackq (
       .clk         (clk),
@@ -84,10 +94,10 @@ module cps_txb
       .full_drop_o (ack_full_drop)
   );
 
-  logic    retx_valid;
-  tx_job_t retx_job;
-  logic    retx_stale;
-  logic    retx_pop;
+  logic     retx_valid;
+  txb_job_t retx_job;
+  logic     retx_stale;
+  logic     retx_pop;
 
 
   cps_txb_jobq #(
@@ -97,7 +107,7 @@ module cps_txb
       .rst_n       (rst_n),
       .push_valid_i(sch_txb_retx_valid_i),
       .push_ready_o(sch_txb_retx_ready_o),
-      .push_job_i  (sch_txb_retx_job_i),
+      .push_job_i  (retx_push_job),
       .note_valid_i(note_valid),
       .note_i      (note),
       .head_valid_o(retx_valid),
@@ -106,20 +116,21 @@ module cps_txb
       .pop_i       (retx_pop)
   );
 
-  logic    rd_valid;
-  tx_job_t rd_job;
-  logic    rd_stale;
-  logic    rd_pop;
+  logic     rd_valid;
+  txb_job_t rd_job;
+  logic     rd_stale;
+  logic     rd_pop;
 
 
   cps_txb_jobq #(
-      .Depth(ReadRespDepth)
+      .Depth   (ReadRespDepth),
+      .ExtKeepW(ReadRespExtW)
   ) u_rdq (
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid_i(rdr_txb_rd_valid_i),
       .push_ready_o(rdr_txb_rd_ready_o),
-      .push_job_i  (rdr_txb_rd_job_i),
+      .push_job_i  (rd_push_job),
       .note_valid_i(note_valid),
       .note_i      (note),
       .head_valid_o(rd_valid),
@@ -128,10 +139,10 @@ module cps_txb
       .pop_i       (rd_pop)
   );
 
-  logic    req_valid;
-  tx_job_t req_job;
-  logic    req_stale;
-  logic    req_pop;
+  logic     req_valid;
+  txb_job_t req_job;
+  logic     req_stale;
+  logic     req_pop;
 
   cps_txb_jobq #(
       .Depth(ReqDepth)
@@ -140,7 +151,7 @@ module cps_txb
       .rst_n       (rst_n),
       .push_valid_i(sch_txb_req_valid_i),
       .push_ready_o(sch_txb_req_ready_o),
-      .push_job_i  (sch_txb_req_job_i),
+      .push_job_i  (req_push_job),
       .note_valid_i(note_valid),
       .note_i      (note),
       .head_valid_o(req_valid),
@@ -150,10 +161,10 @@ module cps_txb
   );
 
   // Arbitration
-  logic    job_valid;
-  logic    job_ready;
-  tx_job_t job;
-  logic    job_stale;
+  logic     job_valid;
+  logic     job_ready;
+  txb_job_t job;
+  logic     job_stale;
 
   cps_txb_sel u_sel (
       .clk             (clk),

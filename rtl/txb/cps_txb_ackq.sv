@@ -16,10 +16,10 @@ module cps_txb_ackq
     input logic        [1:0] note_valid_i,
     input epoch_note_t [1:0] note_i,
 
-    output logic    head_valid_o,
-    output tx_job_t head_job_o,
-    output logic    head_stale_o,
-    input  logic    pop_i,
+    output logic     head_valid_o,
+    output txb_job_t head_job_o,
+    output logic     head_stale_o,
+    input  logic     pop_i,
 
     output logic full_drop_o
 );

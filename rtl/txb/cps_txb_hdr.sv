@@ -16,10 +16,10 @@ module cps_txb_hdr
     input logic [PkeyEntries-1:0][PkeyW-1:0] dbc_pkey_table_i,
     input logic [ GidEntries-1:0][ GidW-1:0] dbc_gid_table_i,
 
-    input  logic    job_valid_i,
-    output logic    job_ready_o,
-    input  tx_job_t job_i,
-    input  logic    job_stale_i,
+    input  logic     job_valid_i,
+    output logic     job_ready_o,
+    input  txb_job_t job_i,
+    input  logic     job_stale_i,
 
     output logic        txb_dma_pay_rd_valid_o,
     input  logic        txb_dma_pay_rd_ready_i,
@@ -32,71 +32,18 @@ module cps_txb_hdr
     output logic stale_drop_o
 );
 
-  // Extension bytes, in IBA order, first byte at the top
-  typedef struct packed {
-    logic [HdrLenW-1:0] bytes;
-    logic [ExtW-1:0]    data;
-  } ext_t;
-
-  // Reads only the extension fields of the job
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic ext_t build_ext(tx_job_t job);
-    /* verilator lint_on UNUSEDSIGNAL */
-    ext_t result;
-    logic [4:0] code;
-    code   = job.opcode[4:0];
-    result = '0;
-    if (opcode_transport(job.opcode) == TransUd) begin
-      result.data[ExtW-1-:8*DethBytes] = job.deth;
-      result.bytes = HdrLenW'(DethBytes);
-      if (code == OpSendOnlyImm) begin
-        result.data[ExtW-1-8*DethBytes-:ImmW] = job.imm_ieth;
-        result.bytes = HdrLenW'(DethBytes + ImmDtBytes);
-      end
-    end else begin
-      case (code)
-        OpWriteFirst, OpWriteOnly, OpReadRequest: begin
-          result.data[ExtW-1-:8*RethBytes] = job.reth;
-          result.bytes = HdrLenW'(RethBytes);
-        end
-        OpWriteOnlyImm: begin
-          result.data[ExtW-1-:8*RethBytes] = job.reth;
-          result.data[ExtW-1-8*RethBytes-:ImmW] = job.imm_ieth;
-          result.bytes = HdrLenW'(RethBytes + ImmDtBytes);
-        end
-        OpSendLastImm, OpSendOnlyImm, OpWriteLastImm, OpSendLastInv, OpSendOnlyInv: begin
-          result.data[ExtW-1-:ImmW] = job.imm_ieth;
-          result.bytes = HdrLenW'(ImmDtBytes);
-        end
-        OpReadRespFirst, OpReadRespLast, OpReadRespOnly, OpAcknowledge: begin
-          result.data[ExtW-1-:8*AethBytes] = job.aeth;
-          result.bytes = HdrLenW'(AethBytes);
-        end
-        OpAtomicAck: begin
-          result.data[ExtW-1-:8*AethBytes] = job.aeth;
-          result.data[ExtW-1-8*AethBytes-:AtomicW] = job.atomic_orig;
-          result.bytes = HdrLenW'(AethBytes + AtomicAckEthBytes);
-        end
-        OpCompareSwap, OpFetchAdd: begin
-          result.data  = job.atomic_eth;
-          result.bytes = HdrLenW'(AtomicEthBytes);
-        end
-        default: begin
-        end
-      endcase
-    end
-    return result;
-  endfunction
-
   // Job register
-  logic    busy_q;
-  tx_job_t job_q;
-  logic    stale_q;
-  logic    rd_pending_q;
-  logic    pkt_pending_q;
-  logic    rd_fire;
-  logic    pkt_load;
-  logic    accept;
+  logic     busy_q;
+  // The owner fields are used only before the job is taken
+  /* verilator lint_off UNUSEDSIGNAL */
+  txb_job_t job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     stale_q;
+  logic     rd_pending_q;
+  logic     pkt_pending_q;
+  logic     rd_fire;
+  logic     pkt_load;
+  logic     accept;
 
   assign job_ready_o = ~busy_q;
   assign accept = job_valid_i & ~busy_q;
@@ -110,7 +57,7 @@ module cps_txb_hdr
       pkt_pending_q <= 1'b0;
     end else if (accept) begin
       busy_q        <= 1'b1;
-      rd_pending_q  <= job_has_payload(job_i.pay_src, job_i.pay_len);
+      rd_pending_q  <= job_i.payload;
       pkt_pending_q <= ~job_stale_i;
     end else begin
       if (rd_fire) begin
@@ -150,7 +97,6 @@ module cps_txb_hdr
   assign stale_drop_o = stale_drop_q;
 
   // Headers
-  ext_t               ext;
   logic [HdrLenW-1:0] hdr_len;
   logic [PktLenW-1:0] pay_len;
   logic [        1:0] pad;
@@ -162,8 +108,10 @@ module cps_txb_hdr
   logic [   HdrW-1:0] wire_order;
   logic [   HdrW-1:0] link_order;
 
-  assign ext = build_ext(job_q);
-  assign hdr_len = HdrLenW'(LrhBytes + BthBytes) + (job_q.grh ? HdrLenW'(GrhBytes) : '0) + ext.bytes;
+  assign hdr_len = HdrLenW'(LrhBytes + BthBytes) + (job_q.path.grh ? HdrLenW'(GrhBytes) : '0) +
+      ext_bytes(
+      job_q.opcode
+  );
   assign pay_len = job_q.pay_len;
   assign pad = 2'b00 - pay_len[1:0];
   assign total_len = PktLenW'(hdr_len) + pay_len + PktLenW'(pad) + PktLenW'(IcrcBytes);
@@ -173,21 +121,21 @@ module cps_txb_hdr
     lrh            = '0;
     lrh.vl         = '0;
     lrh.lver       = LrhLver;
-    lrh.sl         = job_q.sl;
-    lrh.lnh        = job_q.grh ? LnhIbaGlobal : LnhIbaLocal;
-    lrh.dlid       = job_q.dlid;
+    lrh.sl         = job_q.path.sl;
+    lrh.lnh        = job_q.path.grh ? LnhIbaGlobal : LnhIbaLocal;
+    lrh.dlid       = job_q.path.dlid;
     lrh.pkt_len    = total_len[PktLenW-1:2];
-    lrh.slid       = dbc_cfg_i.lid | (LidW'(job_q.src_path_bits) & lmc_mask);
+    lrh.slid       = dbc_cfg_i.lid | (LidW'(job_q.path.src_path_bits) & lmc_mask);
 
     grh            = '0;
     grh.ip_ver     = GrhIpVer;
-    grh.tclass     = job_q.tclass;
-    grh.flow_label = job_q.flow_label;
+    grh.tclass     = job_q.path.tclass;
+    grh.flow_label = job_q.path.flow_label;
     grh.pay_len    = 16'(total_len - PktLenW'(LrhBytes + GrhBytes));
     grh.next_hdr   = GrhNextHdrIba;
-    grh.hop_limit  = job_q.hop_limit;
-    grh.sgid       = dbc_gid_table_i[job_q.sgid_index];
-    grh.dgid       = job_q.dgid;
+    grh.hop_limit  = job_q.path.hop_limit;
+    grh.sgid       = dbc_gid_table_i[job_q.path.sgid_index];
+    grh.dgid       = job_q.path.dgid;
 
     bth            = '0;
     bth.opcode     = job_q.opcode;
@@ -200,7 +148,8 @@ module cps_txb_hdr
     bth.psn        = job_q.psn;
   end
 
-  assign wire_order = job_q.grh ? {lrh, grh, bth, ext.data} : {lrh, bth, ext.data, {(8 * GrhBytes) {1'b0}}};
+  assign wire_order = job_q.path.grh ? {lrh, grh, bth, job_q.ext} :
+      {lrh, bth, job_q.ext, {(8 * GrhBytes) {1'b0}}};
 
   // Byte 0 of the packet goes to the low byte of the beat
   always_comb begin
@@ -237,7 +186,7 @@ module cps_txb_hdr
       pkt_q.pay_len        <= pay_len;
       pkt_q.total_len      <= total_len;
       pkt_q.beats          <= BeatCountW'((total_len + PktLenW'(BeatBytes - 1)) >> BeatOffW);
-      pkt_q.payload        <= job_has_payload(job_q.pay_src, job_q.pay_len);
+      pkt_q.payload        <= job_q.payload;
       pkt_q.dma_beats      <= BeatCountW'(dma_span >> BeatOffW);
       pkt_q.dma_prefill    <= shift_bytes < 0;
       pkt_q.dma_late       <= shift_bytes >= $signed((PktLenW + 1)'(BeatBytes));

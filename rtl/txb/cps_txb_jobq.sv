@@ -1,33 +1,93 @@
 // Job queue in flops with a stale flag per entry. An epoch note marks every
 // queued job of its QP whose epoch differs, including a job pushed in the
-// same cycle and a job offered at the input while the queue is full.
+// same cycle and a job offered at the input while the queue is full. Only
+// the top ExtKeepW bits of the extension headers are kept.
 module cps_txb_jobq
   import cps_pkg::*;
   import cps_txb_pkg::*;
 #(
-    parameter int unsigned Depth = 2
+    parameter int unsigned Depth = 2,
+    parameter int unsigned ExtKeepW = ExtW
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic    push_valid_i,
-    output logic    push_ready_o,
-    input  tx_job_t push_job_i,
+    input  logic     push_valid_i,
+    output logic     push_ready_o,
+    input  txb_job_t push_job_i,
 
     input logic        [1:0] note_valid_i,
     input epoch_note_t [1:0] note_i,
 
-    output logic    head_valid_o,
-    output tx_job_t head_job_o,
-    output logic    head_stale_o,
-    input  logic    pop_i
+    output logic     head_valid_o,
+    output txb_job_t head_job_o,
+    output logic     head_stale_o,
+    input  logic     pop_i
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam logic [PtrW-1:0] LastSlot = PtrW'(Depth - 1);
 
-  tx_job_t [Depth-1:0] job_q;
+  typedef struct packed {
+    logic [QpnW-1:0]       qpn;
+    logic [EpochW-1:0]     epoch;
+    tx_path_t              path;
+    ib_opcode_t            opcode;
+    logic                  se;
+    logic [PkeyIdxW-1:0]   pkey_index;
+    logic [WireQpnW-1:0]   dest_qp;
+    logic                  ack_req;
+    logic [PsnW-1:0]       psn;
+    logic [ExtKeepW-1:0]   ext;
+    logic                  payload;
+    logic [PayTicketW-1:0] pay_ticket;
+    logic [BeatOffW-1:0]   pay_offset;
+    logic [PktLenW-1:0]    pay_len;
+  } entry_t;
+
+  // The producer leaves the bits past ExtKeepW at zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic entry_t to_entry(txb_job_t job);
+    /* verilator lint_on UNUSEDSIGNAL */
+    entry_t entry;
+    entry.qpn        = job.qpn;
+    entry.epoch      = job.epoch;
+    entry.path       = job.path;
+    entry.opcode     = job.opcode;
+    entry.se         = job.se;
+    entry.pkey_index = job.pkey_index;
+    entry.dest_qp    = job.dest_qp;
+    entry.ack_req    = job.ack_req;
+    entry.psn        = job.psn;
+    entry.ext        = job.ext[ExtW-1-:ExtKeepW];
+    entry.payload    = job.payload;
+    entry.pay_ticket = job.pay_ticket;
+    entry.pay_offset = job.pay_offset;
+    entry.pay_len    = job.pay_len;
+    return entry;
+  endfunction
+
+  function automatic txb_job_t to_job(entry_t entry);
+    txb_job_t job;
+    job.qpn        = entry.qpn;
+    job.epoch      = entry.epoch;
+    job.path       = entry.path;
+    job.opcode     = entry.opcode;
+    job.se         = entry.se;
+    job.pkey_index = entry.pkey_index;
+    job.dest_qp    = entry.dest_qp;
+    job.ack_req    = entry.ack_req;
+    job.psn        = entry.psn;
+    job.ext        = ExtW'(entry.ext) << (ExtW - ExtKeepW);
+    job.payload    = entry.payload;
+    job.pay_ticket = entry.pay_ticket;
+    job.pay_offset = entry.pay_offset;
+    job.pay_len    = entry.pay_len;
+    return job;
+  endfunction
+
+  entry_t [Depth-1:0] job_q;
   logic [Depth-1:0] stale_q;
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
@@ -43,7 +103,7 @@ module cps_txb_jobq
   assign push_fire = push_valid_i & push_ready_o;
   assign head_valid_o = (count_q != '0);
   assign pop_fire = pop_i & head_valid_o;
-  assign head_job_o = job_q[rd_ptr_q];
+  assign head_job_o = to_job(job_q[rd_ptr_q]);
   assign head_stale_o = stale_q[rd_ptr_q];
 
 
@@ -90,7 +150,7 @@ module cps_txb_jobq
 
     always_ff @(posedge clk) begin
       if (write_here) begin
-        job_q[slot] <= push_job_i;
+        job_q[slot] <= to_entry(push_job_i);
       end
     end
 

@@ -23,19 +23,35 @@ package cps_txb_pkg;
   localparam int unsigned HdrLenW = 7;
   localparam int unsigned BeatCountW = 7;
 
+  // Extension bytes that a read-response job can carry: AETH and the
+  // atomic original
+  localparam int unsigned ReadRespExtW = 8 * (AethBytes + AtomicAckEthBytes);
+
+  // Queued job. The extension headers of a packet never coexist beyond what
+  // the opcode allows, so they are laid out in wire order when the job is
+  // queued and the opcode alone gives their length.
+  typedef struct packed {
+    logic [QpnW-1:0]       qpn;
+    logic [EpochW-1:0]     epoch;
+    tx_path_t              path;
+    ib_opcode_t            opcode;
+    logic                  se;
+    logic [PkeyIdxW-1:0]   pkey_index;
+    logic [WireQpnW-1:0]   dest_qp;
+    logic                  ack_req;
+    logic [PsnW-1:0]       psn;
+    logic [ExtW-1:0]       ext;
+    logic                  payload;
+    logic [PayTicketW-1:0] pay_ticket;
+    logic [BeatOffW-1:0]   pay_offset;
+    logic [PktLenW-1:0]    pay_len;
+  } txb_job_t;
+
   // ACK queue entry: a job without extension fields other than the AETH
   typedef struct packed {
     logic [QpnW-1:0]     qpn;
     logic [EpochW-1:0]   epoch;
-    logic [LidW-1:0]     dlid;
-    logic [6:0]          src_path_bits;
-    logic [3:0]          sl;
-    logic                grh;
-    logic [GidIdxW-1:0]  sgid_index;
-    logic [GidW-1:0]     dgid;
-    logic [19:0]         flow_label;
-    logic [7:0]          tclass;
-    logic [7:0]          hop_limit;
+    tx_path_t            path;
     ib_opcode_t          opcode;
     logic                se;
     logic [PkeyIdxW-1:0] pkey_index;
@@ -68,29 +84,101 @@ package cps_txb_pkg;
     logic [BeatOffW:0] icrc_pos;
   } tx_beat_t;
 
-  function automatic tx_job_t ack_to_job(ack_entry_t entry);
-    tx_job_t job;
-    job               = '0;
-    job.qpn           = entry.qpn;
-    job.epoch         = entry.epoch;
-    job.dlid          = entry.dlid;
-    job.src_path_bits = entry.src_path_bits;
-    job.sl            = entry.sl;
-    job.grh           = entry.grh;
-    job.sgid_index    = entry.sgid_index;
-    job.dgid          = entry.dgid;
-    job.flow_label    = entry.flow_label;
-    job.tclass        = entry.tclass;
-    job.hop_limit     = entry.hop_limit;
-    job.opcode        = entry.opcode;
-    job.se            = entry.se;
-    job.pkey_index    = entry.pkey_index;
-    job.dest_qp       = entry.dest_qp;
-    job.ack_req       = entry.ack_req;
-    job.psn           = entry.psn;
-    job.aeth          = entry.aeth;
-    job.pay_src       = PaySrcNone;
-    return job;
+  // Each of these reads only its own fields of the job
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tx_path_t job_path(tx_job_t job);
+    tx_path_t path;
+    path.dlid          = job.dlid;
+    path.src_path_bits = job.src_path_bits;
+    path.sl            = job.sl;
+    path.grh           = job.grh;
+    path.sgid_index    = job.sgid_index;
+    path.dgid          = job.dgid;
+    path.flow_label    = job.flow_label;
+    path.tclass        = job.tclass;
+    path.hop_limit     = job.hop_limit;
+    return path;
+  endfunction
+
+  // Length of the extension headers, in bytes
+  function automatic logic [HdrLenW-1:0] ext_bytes(ib_opcode_t opcode);
+    logic [HdrLenW-1:0] bytes;
+    bytes = '0;
+    if (opcode_transport(opcode) == TransUd) begin
+      bytes = (opcode[4:0] == OpSendOnlyImm) ? HdrLenW'(DethBytes + ImmDtBytes) : HdrLenW'(DethBytes);
+    end else begin
+      case (opcode[4:0])
+        OpWriteFirst, OpWriteOnly, OpReadRequest: bytes = HdrLenW'(RethBytes);
+        OpWriteOnlyImm: bytes = HdrLenW'(RethBytes + ImmDtBytes);
+        OpSendLastImm, OpSendOnlyImm, OpWriteLastImm, OpSendLastInv, OpSendOnlyInv:
+        bytes = HdrLenW'(ImmDtBytes);
+        OpReadRespFirst, OpReadRespLast, OpReadRespOnly, OpAcknowledge: bytes = HdrLenW'(AethBytes);
+        OpAtomicAck: bytes = HdrLenW'(AethBytes + AtomicAckEthBytes);
+        OpCompareSwap, OpFetchAdd: bytes = HdrLenW'(AtomicEthBytes);
+        default: bytes = '0;
+      endcase
+    end
+    return bytes;
+  endfunction
+
+  // Extension bytes in wire order, first byte at the top, zero past their
+  // length
+  function automatic logic [ExtW-1:0] ext_data(tx_job_t job);
+    logic [ExtW-1:0] data;
+    logic [4:0] code;
+    code = job.opcode[4:0];
+    data = '0;
+    if (opcode_transport(job.opcode) == TransUd) begin
+      data[ExtW-1-:8*DethBytes] = job.deth;
+      if (code == OpSendOnlyImm) begin
+        data[ExtW-1-8*DethBytes-:ImmW] = job.imm_ieth;
+      end
+    end else begin
+      case (code)
+        OpWriteFirst, OpWriteOnly, OpReadRequest: data[ExtW-1-:8*RethBytes] = job.reth;
+        OpWriteOnlyImm: begin
+          data[ExtW-1-:8*RethBytes] = job.reth;
+          data[ExtW-1-8*RethBytes-:ImmW] = job.imm_ieth;
+        end
+        OpSendLastImm, OpSendOnlyImm, OpWriteLastImm, OpSendLastInv, OpSendOnlyInv:
+        data[ExtW-1-:ImmW] = job.imm_ieth;
+        OpReadRespFirst, OpReadRespLast, OpReadRespOnly, OpAcknowledge:
+        data[ExtW-1-:8*AethBytes] = job.aeth;
+        OpAtomicAck: begin
+          data[ExtW-1-:8*AethBytes] = job.aeth;
+          data[ExtW-1-8*AethBytes-:AtomicW] = job.atomic_orig;
+        end
+        OpCompareSwap, OpFetchAdd: data = job.atomic_eth;
+        default: begin
+        end
+      endcase
+    end
+    return data;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A job reads the landing buffer when it names it and carries bytes
+  function automatic logic job_has_payload(pay_src_e pay_src, logic [PktLenW-1:0] pay_len);
+    return pay_src == PaySrcLanding && pay_len != '0;
+  endfunction
+
+  function automatic txb_job_t compact_job(tx_job_t job);
+    txb_job_t result;
+    result.qpn        = job.qpn;
+    result.epoch      = job.epoch;
+    result.path       = job_path(job);
+    result.opcode     = job.opcode;
+    result.se         = job.se;
+    result.pkey_index = job.pkey_index;
+    result.dest_qp    = job.dest_qp;
+    result.ack_req    = job.ack_req;
+    result.psn        = job.psn;
+    result.ext        = ext_data(job);
+    result.payload    = job_has_payload(job.pay_src, job.pay_len);
+    result.pay_ticket = job.pay_ticket;
+    result.pay_offset = job.pay_offset;
+    result.pay_len    = job.pay_len;
+    return result;
   endfunction
 
   // An ACK job carries no fields beyond these
@@ -98,30 +186,33 @@ package cps_txb_pkg;
   function automatic ack_entry_t job_to_ack(tx_job_t job);
     /* verilator lint_on UNUSEDSIGNAL */
     ack_entry_t entry;
-    entry.qpn           = job.qpn;
-    entry.epoch         = job.epoch;
-    entry.dlid          = job.dlid;
-    entry.src_path_bits = job.src_path_bits;
-    entry.sl            = job.sl;
-    entry.grh           = job.grh;
-    entry.sgid_index    = job.sgid_index;
-    entry.dgid          = job.dgid;
-    entry.flow_label    = job.flow_label;
-    entry.tclass        = job.tclass;
-    entry.hop_limit     = job.hop_limit;
-    entry.opcode        = job.opcode;
-    entry.se            = job.se;
-    entry.pkey_index    = job.pkey_index;
-    entry.dest_qp       = job.dest_qp;
-    entry.ack_req       = job.ack_req;
-    entry.psn           = job.psn;
-    entry.aeth          = job.aeth;
+    entry.qpn        = job.qpn;
+    entry.epoch      = job.epoch;
+    entry.path       = job_path(job);
+    entry.opcode     = job.opcode;
+    entry.se         = job.se;
+    entry.pkey_index = job.pkey_index;
+    entry.dest_qp    = job.dest_qp;
+    entry.ack_req    = job.ack_req;
+    entry.psn        = job.psn;
+    entry.aeth       = job.aeth;
     return entry;
   endfunction
 
-  // A job reads the landing buffer when it names it and carries bytes
-  function automatic logic job_has_payload(pay_src_e pay_src, logic [PktLenW-1:0] pay_len);
-    return pay_src == PaySrcLanding && pay_len != '0;
+  function automatic txb_job_t ack_to_job(ack_entry_t entry);
+    txb_job_t job;
+    job                          = '0;
+    job.qpn                      = entry.qpn;
+    job.epoch                    = entry.epoch;
+    job.path                     = entry.path;
+    job.opcode                   = entry.opcode;
+    job.se                       = entry.se;
+    job.pkey_index               = entry.pkey_index;
+    job.dest_qp                  = entry.dest_qp;
+    job.ack_req                  = entry.ack_req;
+    job.psn                      = entry.psn;
+    job.ext[ExtW-1-:8*AethBytes] = entry.aeth;
+    return job;
   endfunction
 
 endpackage
