@@ -154,5 +154,5 @@ bind cps_txb cps_txb_chk u_txb_chk (
     .crc_last_fed            (u_out.crc_valid_i && u_out.crc_last_i),
     .pay_fire                (u_fmt.pay_valid_i && u_fmt.pay_ready_o),
     .pay_last                (u_fmt.pay_i.last),
-    .pay_expect_last         (u_fmt.dma_taken_q == u_fmt.pkt_q.dma_beats - 1'b1)
+    .pay_expect_last         (u_fmt.dma_taken_q == u_fmt.pkt.dma_beats - 1'b1)
 );

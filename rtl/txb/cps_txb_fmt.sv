@@ -44,9 +44,9 @@ module cps_txb_fmt
     return mask;
   endfunction
 
-  // Packet state
-  logic                     active_q;
-  tx_pkt_t                  pkt_q;
+  // Packet state. The packet is read in place from the header stage's
+  // register and taken on its last beat.
+  tx_pkt_t                  pkt;
   logic    [BeatCountW-1:0] beat_q;
   logic    [BeatCountW-1:0] dma_taken_q;
   logic                     prefilled_q;
@@ -57,28 +57,24 @@ module cps_txb_fmt
   logic                     emit;
   logic                     prefill;
   logic                     last_beat;
+  logic                     done;
 
-  assign pkt_ready_o = ~active_q;
-  assign need_prefill = pkt_q.payload & pkt_q.dma_prefill & ~prefilled_q;
-  assign need_dma = pkt_q.payload && (beat_q != '0 || !pkt_q.dma_late) && dma_taken_q < pkt_q.dma_beats;
-  assign prefill = active_q & need_prefill & pay_valid_i;
-  assign emit = active_q & ~need_prefill & beat_room_i & (~need_dma | pay_valid_i);
-  assign last_beat = (beat_q == pkt_q.beats - 1'b1);
+  assign pkt = pkt_i;
+  assign need_prefill = pkt.payload & pkt.dma_prefill & ~prefilled_q;
+  assign need_dma = pkt.payload && (beat_q != '0 || !pkt.dma_late) && dma_taken_q < pkt.dma_beats;
+  assign prefill = pkt_valid_i & need_prefill & pay_valid_i;
+  assign emit = pkt_valid_i & ~need_prefill & beat_room_i & (~need_dma | pay_valid_i);
+  assign last_beat = (beat_q == pkt.beats - 1'b1);
+  assign done = emit & last_beat;
   assign pay_ready_o = prefill | (emit & need_dma);
+  assign pkt_ready_o = done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
-    end else if (!active_q) begin
-      active_q <= pkt_valid_i;
-    end else if (emit && last_beat) begin
-      active_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!active_q && pkt_valid_i) begin
-      pkt_q       <= pkt_i;
+      beat_q      <= '0;
+      dma_taken_q <= '0;
+      prefilled_q <= 1'b0;
+    end else if (done) begin
       beat_q      <= '0;
       dma_taken_q <= '0;
       prefilled_q <= 1'b0;
@@ -88,11 +84,16 @@ module cps_txb_fmt
       end
       if (pay_ready_o) begin
         dma_taken_q <= dma_taken_q + 1'b1;
-        prev_q      <= pay_i.data;
       end
       if (prefill) begin
         prefilled_q <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pay_ready_o) begin
+      prev_q <= pay_i.data;
     end
   end
 
@@ -108,20 +109,20 @@ module cps_txb_fmt
 
   assign current = need_dma ? pay_i.data : '0;
   assign window = {current, prev_q};
-  assign aligned = window[8*(KeepW-int'(pkt_q.dma_byte_shift))+:DataW];
+  assign aligned = window[8*(KeepW-int'(pkt.dma_byte_shift))+:DataW];
   assign base = PosW'({beat_q, {BeatOffW{1'b0}}});
 
-  assign hdr_mask = bytes_below($signed(PosW'(pkt_q.hdr_len)) - $signed(base));
+  assign hdr_mask = bytes_below($signed(PosW'(pkt.hdr_len)) - $signed(base));
   assign pay_mask = bytes_below(
-      $signed(PosW'(pkt_q.hdr_len) + PosW'(pkt_q.pay_len)) - $signed(base)
+      $signed(PosW'(pkt.hdr_len) + PosW'(pkt.pay_len)) - $signed(base)
   ) & ~hdr_mask;
 
   always_comb begin
     hdr_part = '0;
     if (beat_q == '0) begin
-      hdr_part = pkt_q.hdr[DataW-1:0];
+      hdr_part = pkt.hdr[DataW-1:0];
     end else if (beat_q == BeatCountW'(1)) begin
-      hdr_part[HdrW-DataW-1:0] = pkt_q.hdr[HdrW-1:DataW];
+      hdr_part[HdrW-DataW-1:0] = pkt.hdr[HdrW-1:DataW];
     end
   end
 
@@ -134,12 +135,12 @@ module cps_txb_fmt
   // Link beat
   logic signed [PosW-1:0] icrc_offset;
 
-  assign icrc_offset = $signed(PosW'(pkt_q.total_len) - PosW'(IcrcBytes)) - $signed(base);
+  assign icrc_offset = $signed(PosW'(pkt.total_len) - PosW'(IcrcBytes)) - $signed(base);
 
   assign beat_valid_o = emit;
   assign beat_o.data = beat_data;
   assign beat_o.last = last_beat;
-  assign beat_o.last_bytes = (BeatOffW + 1)'(PosW'(pkt_q.total_len) - base);
+  assign beat_o.last_bytes = (BeatOffW + 1)'(PosW'(pkt.total_len) - base);
   assign beat_o.icrc_here = icrc_offset > -$signed(
       PosW'(IcrcBytes)
   ) && icrc_offset < $signed(
@@ -148,7 +149,7 @@ module cps_txb_fmt
   assign beat_o.icrc_pos = (BeatOffW + 1)'(icrc_offset + $signed(PosW'(IcrcBytes - 1)));
 
   // A long packet may start once StartLag of its beats are built
-  assign start_token_o = emit && pkt_q.beats >= BeatCountW'(StartLag) && beat_q == BeatCountW'(StartLag - 1);
+  assign start_token_o = emit && pkt.beats >= BeatCountW'(StartLag) && beat_q == BeatCountW'(StartLag - 1);
 
   // ICRC input: every byte ahead of the ICRC, variant fields set to ones
   logic [DataW-1:0] variant_mask;
@@ -156,7 +157,7 @@ module cps_txb_fmt
   always_comb begin
     variant_mask = '0;
     variant_mask[7:4] = 4'hf;
-    if (pkt_q.hdr[9:8] == LnhIbaGlobal) begin
+    if (pkt.hdr[9:8] == LnhIbaGlobal) begin
       variant_mask[8*8+:4]  = 4'hf;
       variant_mask[8*9+:24] = 24'hff_ffff;
       variant_mask[8*15+:8] = 8'hff;
@@ -171,6 +172,6 @@ module cps_txb_fmt
   assign crc_last_o  = icrc_offset <= $signed(PosW'(KeepW));
   assign crc_data_o  = (beat_q == '0) ? (beat_data | variant_mask) : beat_data;
   assign crc_keep_o  = bytes_below(icrc_offset);
-  assign crc_short_o = pkt_q.beats < BeatCountW'(StartLag);
+  assign crc_short_o = pkt.beats < BeatCountW'(StartLag);
 
 endmodule
