@@ -83,6 +83,8 @@ class Bench:
         self.arm_corrupt = False
         self.arm_bad = False
         self.notes = deque()
+        self.note_at = {}
+        self.rd_first = {}
         self.hold_frees = False
         self.rx_stalled_cycles = 0
 
@@ -180,8 +182,8 @@ class Bench:
         # epoch notes
         dut.dbc_note_valid.value = 0
         dut.rqc_note_valid.value = 0
-        if self.notes:
-            source, qpn, epoch = self.notes.popleft()
+        if self.notes or self.cycle in self.note_at:
+            source, qpn, epoch = self.note_at.pop(self.cycle, None) or self.notes.popleft()
             getattr(dut, source + "_note_valid").value = 1
             getattr(dut, source + "_note_qpn").value = qpn
             getattr(dut, source + "_note_epoch").value = epoch
@@ -237,8 +239,11 @@ class Bench:
                     self.ack_in_flight += 1
                 if job.landing and job.payload and job.land_delay is not None:
                     self.land_at[job.ticket] = self.cycle + job.land_delay
+                job.push_cycle = self.cycle
                 self.push_current = None
         # payload reads
+        if int(dut.pay_rd_valid.value):
+            self.rd_first.setdefault(int(dut.pay_rd_ticket.value), self.cycle)
         if int(dut.pay_rd_valid.value) and int(dut.pay_rd_ready.value):
             ticket = int(dut.pay_rd_ticket.value)
             discard = int(dut.pay_rd_discard.value)
@@ -797,6 +802,43 @@ async def transmit_rules(dut):
     dropped = bench.txb_cnt[CNT["AckQueueFull"]]
     assert dropped > 0, "the ACK queue never filled"
     assert len(other_seen) + dropped == len(others)
+
+
+@cocotb.test()
+async def note_at_pick(dut):
+    """An epoch note at each cycle around the pick of a waiting job. The job is dropped, its
+    payload read as a discard, exactly when the note comes no later than the cycle the job enters
+    the header stage, which is the cycle before its payload read is first seen."""
+    cocotb.start_soon(watchdog(dut, 20000))
+    bench = Bench(dut, seed=53)
+    await bench.start()
+    bench.pay_rd_ready_p = 1.0
+    rng = bench.rng
+    outcomes = []
+    for delay in range(-3, 6):
+        made = random_job(rng, 7000 + delay, opcode=0x04, pay_len=100)
+        made.dest_qp = 300 + delay
+        made.queue = rng.choice(["req", "retx"])
+        bench.qps[made.dest_qp] = context_for(made)
+        bench.queue_job(made, land_delay=None)
+        await bench.wait_until(lambda: getattr(made, "push_cycle", None) is not None, 200)
+        # The job is picked as its payload lands
+        land_cycle = bench.cycle + 6
+        note_cycle = land_cycle + delay
+        bench.land_at[made.ticket] = land_cycle
+        bench.note_at[note_cycle] = (rng.choice(["dbc", "rqc"]), made.qpn, (made.epoch + 1) % 256)
+        await bench.wait_until(lambda: made.ticket not in bench.tickets and not bench.note_at, 500)
+        stale = note_cycle < bench.rd_first[made.ticket]
+        assert (made.ticket, int(stale)) in bench.pay_rd_log, \
+            f"note {delay} cycles after the landing: expected {'a discard' if stale else 'a send'}"
+        outcomes.append(stale)
+        if stale:
+            del bench.expected[(made.dest_qp, made.psn)]
+        await ClockCycles(dut.clk, 60)
+    assert set(outcomes) == {True, False}, "the sweep did not cross the pick"
+    check_link(bench)
+    assert len(bench.link_packets) == outcomes.count(False)
+    assert bench.txb_cnt[CNT["StaleJobs"]] == outcomes.count(True)
 
 
 @cocotb.test()
