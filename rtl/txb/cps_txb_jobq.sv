@@ -29,65 +29,23 @@ module cps_txb_jobq
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam logic [PtrW-1:0] LastSlot = PtrW'(Depth - 1);
 
-  typedef struct packed {
-    logic [QpnW-1:0]       qpn;
-    logic [EpochW-1:0]     epoch;
-    tx_path_t              path;
-    ib_opcode_t            opcode;
-    logic                  se;
-    logic [PkeyIdxW-1:0]   pkey_index;
-    logic [WireQpnW-1:0]   dest_qp;
-    logic                  ack_req;
-    logic [PsnW-1:0]       psn;
-    logic [ExtKeepW-1:0]   ext;
-    logic                  payload;
-    logic [PayTicketW-1:0] pay_ticket;
-    logic [BeatOffW-1:0]   pay_offset;
-    logic [PktLenW-1:0]    pay_len;
-  } entry_t;
+  localparam int unsigned JobW = $bits(txb_job_t);
+  localparam int unsigned EntryW = JobW - ExtW + ExtKeepW;
 
   // The producer leaves the bits past ExtKeepW at zero
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic entry_t to_entry(txb_job_t job);
+  function automatic logic [EntryW-1:0] to_entry(txb_job_t job);
     /* verilator lint_on UNUSEDSIGNAL */
-    entry_t entry;
-    entry.qpn        = job.qpn;
-    entry.epoch      = job.epoch;
-    entry.path       = job.path;
-    entry.opcode     = job.opcode;
-    entry.se         = job.se;
-    entry.pkey_index = job.pkey_index;
-    entry.dest_qp    = job.dest_qp;
-    entry.ack_req    = job.ack_req;
-    entry.psn        = job.psn;
-    entry.ext        = job.ext[ExtW-1-:ExtKeepW];
-    entry.payload    = job.payload;
-    entry.pay_ticket = job.pay_ticket;
-    entry.pay_offset = job.pay_offset;
-    entry.pay_len    = job.pay_len;
-    return entry;
+    return {job[JobW-1:ExtW], job.ext[ExtW-1-:ExtKeepW]};
   endfunction
 
-  function automatic txb_job_t to_job(entry_t entry);
-    txb_job_t job;
-    job.qpn        = entry.qpn;
-    job.epoch      = entry.epoch;
-    job.path       = entry.path;
-    job.opcode     = entry.opcode;
-    job.se         = entry.se;
-    job.pkey_index = entry.pkey_index;
-    job.dest_qp    = entry.dest_qp;
-    job.ack_req    = entry.ack_req;
-    job.psn        = entry.psn;
-    job.ext        = ExtW'(entry.ext) << (ExtW - ExtKeepW);
-    job.payload    = entry.payload;
-    job.pay_ticket = entry.pay_ticket;
-    job.pay_offset = entry.pay_offset;
-    job.pay_len    = entry.pay_len;
-    return job;
+  function automatic txb_job_t to_job(logic [EntryW-1:0] entry);
+    logic [ExtW-1:0] ext;
+    ext = ExtW'(entry[ExtKeepW-1:0]) << (ExtW - ExtKeepW);
+    return txb_job_t'({entry[EntryW-1:ExtKeepW], ext});
   endfunction
 
-  entry_t [Depth-1:0] job_q;
+  logic [Depth-1:0][EntryW-1:0] job_q;
   logic [Depth-1:0] stale_q;
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
@@ -144,9 +102,14 @@ module cps_txb_jobq
   for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
     logic write_here;
     logic note_here;
+    // Only the owner fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    txb_job_t slot_job;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign write_here = push_fire && wr_ptr_q == PtrW'(slot);
-    assign note_here  = note_hits(note_valid_i, note_i, job_q[slot].qpn, job_q[slot].epoch);
+    assign slot_job   = to_job(job_q[slot]);
+    assign note_here  = note_hits(note_valid_i, note_i, slot_job.qpn, slot_job.epoch);
 
     always_ff @(posedge clk) begin
       if (write_here) begin

@@ -29,7 +29,8 @@ package cps_txb_pkg;
 
   // Queued job. The extension headers of a packet never coexist beyond what
   // the opcode allows, so they are laid out in wire order when the job is
-  // queued and the opcode alone gives their length.
+  // queued and the opcode alone gives their length. They come last, so a
+  // queue can keep only their first bytes.
   typedef struct packed {
     logic [QpnW-1:0]       qpn;
     logic [EpochW-1:0]     epoch;
@@ -40,11 +41,11 @@ package cps_txb_pkg;
     logic [WireQpnW-1:0]   dest_qp;
     logic                  ack_req;
     logic [PsnW-1:0]       psn;
-    logic [ExtW-1:0]       ext;
     logic                  payload;
     logic [PayTicketW-1:0] pay_ticket;
     logic [BeatOffW-1:0]   pay_offset;
     logic [PktLenW-1:0]    pay_len;
+    logic [ExtW-1:0]       ext;
   } txb_job_t;
 
   // ACK queue entry: a job without extension fields other than the AETH
@@ -173,11 +174,11 @@ package cps_txb_pkg;
     result.dest_qp    = job.dest_qp;
     result.ack_req    = job.ack_req;
     result.psn        = job.psn;
-    result.ext        = ext_data(job);
     result.payload    = job_has_payload(job.pay_src, job.pay_len);
     result.pay_ticket = job.pay_ticket;
     result.pay_offset = job.pay_offset;
     result.pay_len    = job.pay_len;
+    result.ext        = ext_data(job);
     return result;
   endfunction
 
