@@ -172,8 +172,44 @@ retransmission waits for its whole payload like any other packet.
 
 When a QP's epoch changes (on ERR or a rewind), its queued jobs with the old epoch are dropped and
 their payload slots freed. The epoch note marks the jobs of the QP that are queued at that moment,
-including one pushed in the same cycle, one offered at a full queue's input and one already picked
-and waiting for the header stage. A job that has reached the header stage is sent.
+including one pushed in the same cycle and one offered at a full queue's input. A note in the cycle
+that a job is picked is checked against the queue heads as the job goes to the header stage. A job
+that has reached the header stage is sent.
+
+The producers hand over the whole ``tx_job_t`` (854 bits), but the queues keep a compact job
+(``txb_job_t``, 533 bits). An opcode allows only one combination of extension headers (RETH with or
+without ImmDt, DETH with or without ImmDt, ImmDt or IETH alone, AETH with or without the atomic
+original, or the AtomicETH), so they are laid out in wire order as the job is queued, in one 28-byte
+field, and the header stage takes their length from the opcode. The read-response queue keeps only
+the first 12 bytes of that field, which hold an AETH and an atomic original. The arbiter has no
+register of its own, and its pick is loaded straight into the header stage's job register, which
+takes one job every two cycles. The beat engine reads the built header in place from the header
+stage's packet register and releases it with the packet's last beat, so the next header is loaded
+in that cycle and a two-beat packet leaves every two cycles. The builder's registers, counted by
+``make synth-txb``, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Part
+     - Flip-flops
+   * - Request queue (4 jobs)
+     - 2,132
+   * - Retransmission queue (2 jobs)
+     - 1,066
+   * - Read-response queue (2 jobs)
+     - 810
+   * - Header stage job register
+     - 509
+   * - ACK queue (8 entries)
+     - 2,512
+   * - Built header and lengths
+     - 721
+   * - Link beat FIFO (12 beats)
+     - 6,312
+   * - Whole builder
+     - 18,147
 
 Go-back-N in the scheduler
 --------------------------
@@ -933,6 +969,26 @@ Host reads. At about 1.05 µs per read, 32 tags carry about 30 million reads per
 whose payload is read from host memory costs 1.5 reads per packet, which caps the rate near 20
 million packets per second. Inline, it costs half a read, so the small-message figure uses inline
 SENDs.
+
+Small-message rate as measured. ``make perf`` (``perf_message_rate_inline``) sends 64 B inline SENDs
+over 64 QPs at 16.40 million packets per second, about 20 cycles a packet, and the receiving
+engine's responder sets that pace. Its lock stage takes one packet at a time, and its context port
+carries one request at a time, alternating the intake's peeks for later packets with the lock
+stage's own requests. A SEND Only spends about 7 cycles waiting while a peek is answered, 6 for the
+locked read, 3 to classify the packet, take its receive WQE and decide, and 4 to write the context
+back and unlock. The 32-entry intake stays full, the receive buffer fills, and the link holds the
+sender back. The sending engine's scheduler and builder spend 90% of the run waiting for the link.
+Meeting 25 Mpps (13 cycles) needs a context port that keeps several requests in flight, since the
+context cache answers in order, and a lock stage that locks and reads the next packet's QP while
+the current one is written back.
+
+With the payload read from host memory (``perf_message_rate_dma``) the rate is 5.84 million packets
+per second, about 57 cycles a packet. Each packet's payload read is issued as its job leaves the
+issue stage, and the job then waits in order for the payload to land. The reads in flight are
+therefore bounded by the jobs held between the two points, two in the issue stage's output buffer,
+four in the builder's request queue and one in the header stage, or seven reads per host latency of
+about 370 cycles with the transfer. More reads in flight would take a deeper request queue, at 533
+flip-flops a job.
 
 .. list-table:: RAM budget at the default parameters
    :header-rows: 1

@@ -74,7 +74,13 @@ failing CI.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
        messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a
-       second). The minimum build's version, in CI, passes.
+       second). The minimum build's version, in CI, passes. Every message of the test registers its
+       own memory region, so every translation misses the key and translation caches and takes two
+       host reads, about 196 cycles at the test's 200 ns host latency. The translation unit holds one
+       lookup per port, so the sender's issue stage waits on a translation for 99% of the run, and
+       the receiver's lock stage waits on one (an R_Key or receive-buffer key check) for 92% of it.
+       Meeting the bound needs several lookups in flight per port, and key checks that the
+       responder starts from its intake, ahead of the lock stage, as it does its receive WQE reads.
 
 Targets
 -------
@@ -93,8 +99,11 @@ Targets
      - ``make perf``
    * - 64 B inline RC SENDs over 64 QPs
      - 25 Mpps
-     - 16.38 Mpps
-     - ``make perf``
+     - 16.40 Mpps, set by the receiving responder's lock stage at about 20 cycles a SEND: its
+       context port carries one request at a time and alternates intake peeks with the lock
+       stage's lock, read and write-back (see Budgets in ``design.rst``). The sending engine
+       waits on the link for 90% of the run.
+     - ``make perf`` (``perf_message_rate_inline``)
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
      - -382 ps on the whole engine after this version's merge, all of it in one path: from the DMA's
@@ -111,8 +120,9 @@ Targets
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 114.5 Kbit, the scheduler's active table and go-back-N state (36.7 Kbit), the DMA (18.1),
-       the responder (17.4) and the builder's job queues (13.8) the largest
+     - 113.3 Kbit, the scheduler's active table and go-back-N state (35.8 Kbit), the DMA (17.7),
+       the responder (17.0), the builder (12.3, half of it the link FIFO) and translation (10.5)
+       the largest
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
@@ -188,8 +198,10 @@ Weaknesses found by review, by tests and by reading the design
    * - UC and UD send completions
      - They are posted once the last packet's payload read is issued, not once it has been sent.
    * - Transmit job queues in flops
-     - Each job-queue entry holds the whole 854-bit job, so the builder has about 22,800 flops,
-       most of the 40 Kbit budget for flop arrays.
+     - The builder queues compact 533-bit jobs, and has 18,147 flip-flops in ``make synth-txb``
+       (22,838 with whole jobs). A third of them are the 12-beat link FIFO that covers the ICRC
+       latency, and the eight ACK queue entries keep the whole path of each ACK. The scheduler's
+       two-job output buffer still holds ``tx_job_t``.
    * - Responder descriptor RAM
      - The responder's 32-entry intake holds 291-bit descriptors, 17.4 Kbit of RAM against the
        8 Kbit receive WQE cache line of the budget.

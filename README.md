@@ -85,13 +85,13 @@ tools behind the synthesis and simulation steps are listed in [tools/README.rst]
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | RDMA WRITE payload throughput, A to B and B to A at once | 95 Gb/s | 99.19 and 99.17 Gb/s | `make perf` |
-| 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 16.38 Mpps | `make perf` |
+| 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 16.40 Mpps | `make perf` |
 | The same with payload read from host memory | none | 5.84 Mpps | `make perf` |
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 1,005 cycles | `make perf` |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 1.61 µs | `make perf` |
 | Worst setup slack, whole engine, slow corner | 0 ps | -382 ps (DMA payload ready into the scheduler) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 643.9 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 114.5 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 113.3 Kbit | `make synth` |
 
 Every figure that misses its target is listed in the known issues.
