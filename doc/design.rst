@@ -972,7 +972,9 @@ SENDs.
 
 Small-message rate as measured. ``make perf`` (``perf_message_rate_inline``) sends 64 B inline SENDs
 over 64 QPs at 16.40 million packets per second, about 20 cycles a packet, and the receiving
-engine's responder sets that pace. Its lock stage takes one packet at a time, and its context port
+engine's responder sets that pace. The breakdown below was taken from cycle counters bound into
+the responder and the builder for one run of that test (they are not kept in the repository). The
+lock stage takes one packet at a time, and its context port
 carries one request at a time, alternating the intake's peeks for later packets with the lock
 stage's own requests. A SEND Only spends about 7 cycles waiting while a peek is answered, 6 for the
 locked read, 3 to classify the packet, take its receive WQE and decide, and 4 to write the context
@@ -987,8 +989,8 @@ per second, about 57 cycles a packet. Each packet's payload read is issued as it
 issue stage, and the job then waits in order for the payload to land. The reads in flight are
 therefore bounded by the jobs held between the two points, two in the issue stage's output buffer,
 four in the builder's request queue and one in the header stage, or seven reads per host latency of
-about 370 cycles with the transfer. More reads in flight would take a deeper request queue, at 533
-flip-flops a job.
+about 370 cycles with the transfer. That bound comes from reading the design, and no counter has
+confirmed it. More reads in flight would take a deeper request queue, at 533 flip-flops a job.
 
 .. list-table:: RAM budget at the default parameters
    :header-rows: 1

@@ -77,8 +77,9 @@ failing CI.
        second). The minimum build's version, in CI, passes. Every message of the test registers its
        own memory region, so every translation misses the key and translation caches and takes two
        host reads, about 196 cycles at the test's 200 ns host latency. The translation unit holds one
-       lookup per port, so the sender's issue stage waits on a translation for 99% of the run, and
-       the receiver's lock stage waits on one (an R_Key or receive-buffer key check) for 92% of it.
+       lookup per port, and cycle counters bound into the units for one run (not kept in the
+       repository) show the sender's issue stage waiting on a translation for 99% of the run and
+       the receiver's lock stage waiting on one (an R_Key or receive-buffer key check) for 92%.
        Meeting the bound needs several lookups in flight per port, and key checks that the
        responder starts from its intake, ahead of the lock stage, as it does its receive WQE reads.
 
