@@ -1,33 +1,51 @@
 // Job queue in flops with a stale flag per entry. An epoch note marks every
 // queued job of its QP whose epoch differs, including a job pushed in the
-// same cycle and a job offered at the input while the queue is full.
+// same cycle and a job offered at the input while the queue is full. Only
+// the top ExtKeepW bits of the extension headers are kept.
 module cps_txb_jobq
   import cps_pkg::*;
   import cps_txb_pkg::*;
 #(
-    parameter int unsigned Depth = 2
+    parameter int unsigned Depth = 2,
+    parameter int unsigned ExtKeepW = ExtW
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic    push_valid_i,
-    output logic    push_ready_o,
-    input  tx_job_t push_job_i,
+    input  logic     push_valid_i,
+    output logic     push_ready_o,
+    input  txb_job_t push_job_i,
 
     input logic        [1:0] note_valid_i,
     input epoch_note_t [1:0] note_i,
 
-    output logic    head_valid_o,
-    output tx_job_t head_job_o,
-    output logic    head_stale_o,
-    input  logic    pop_i
+    output logic     head_valid_o,
+    output txb_job_t head_job_o,
+    output logic     head_stale_o,
+    input  logic     pop_i
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam logic [PtrW-1:0] LastSlot = PtrW'(Depth - 1);
 
-  tx_job_t [Depth-1:0] job_q;
+  localparam int unsigned JobW = $bits(txb_job_t);
+  localparam int unsigned EntryW = JobW - ExtW + ExtKeepW;
+
+  // The producer leaves the bits past ExtKeepW at zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [EntryW-1:0] to_entry(txb_job_t job);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return {job[JobW-1:ExtW], job.ext[ExtW-1-:ExtKeepW]};
+  endfunction
+
+  function automatic txb_job_t to_job(logic [EntryW-1:0] entry);
+    logic [ExtW-1:0] ext;
+    ext = ExtW'(entry[ExtKeepW-1:0]) << (ExtW - ExtKeepW);
+    return txb_job_t'({entry[EntryW-1:ExtKeepW], ext});
+  endfunction
+
+  logic [Depth-1:0][EntryW-1:0] job_q;
   logic [Depth-1:0] stale_q;
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
@@ -43,7 +61,7 @@ module cps_txb_jobq
   assign push_fire = push_valid_i & push_ready_o;
   assign head_valid_o = (count_q != '0);
   assign pop_fire = pop_i & head_valid_o;
-  assign head_job_o = job_q[rd_ptr_q];
+  assign head_job_o = to_job(job_q[rd_ptr_q]);
   assign head_stale_o = stale_q[rd_ptr_q];
 
 
@@ -84,13 +102,18 @@ module cps_txb_jobq
   for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
     logic write_here;
     logic note_here;
+    // Only the owner fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    txb_job_t slot_job;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign write_here = push_fire && wr_ptr_q == PtrW'(slot);
-    assign note_here  = note_hits(note_valid_i, note_i, job_q[slot].qpn, job_q[slot].epoch);
+    assign slot_job   = to_job(job_q[slot]);
+    assign note_here  = note_hits(note_valid_i, note_i, slot_job.qpn, slot_job.epoch);
 
     always_ff @(posedge clk) begin
       if (write_here) begin
-        job_q[slot] <= push_job_i;
+        job_q[slot] <= to_entry(push_job_i);
       end
     end
 
