@@ -349,6 +349,28 @@ module cps_sch_table
     end
   end
 
+  // Doorbell notes reach an entry's producer index a cycle late, which keeps
+  // the QPN lookup behind them off the per-entry enables. An entry with a
+  // note pending is not idle, so it cannot leave on the old index.
+  logic                note_upd_q;
+  logic [ EntIdxW-1:0] note_upd_idx_q;
+  logic [RingIdxW-1:0] note_upd_sq_pi_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      note_upd_q <= 1'b0;
+    end else begin
+      note_upd_q <= note_upd_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (note_upd_valid_i) begin
+      note_upd_idx_q   <= note_upd_idx_i;
+      note_upd_sq_pi_q <= note_upd_sq_pi_i;
+    end
+  end
+
   // Idle tick
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -384,7 +406,8 @@ module cps_sch_table
           ~err_wait_q[e] & ~park[e];
       mid_wqe[e] = (send_offset_q[e] != '0);
       quiet[e] = ~busy_q[e] & ~cool_q[e] & (jobs[e] == '0) & ~fetch_busy[e];
-      idle[e] = (list_len[e] == '0) & (sq_pi_q[e] == fetch_idx_q[e]);
+      idle[e] = (list_len[e] == '0) & (sq_pi_q[e] == fetch_idx_q[e]) &
+          ~(note_upd_q & (note_upd_idx_q == EntIdxW'(e)));
       quantum_spent[e] = (started_total[e] >= QuantumLimit);
 
       pick_ready_o[e] = active_ok[e] & ~busy_q[e] & ~cool_q[e] & (landed[e] != '0) &
@@ -445,7 +468,7 @@ module cps_sch_table
     assign load_here = adm_load_valid_i & (adm_load_idx_i == EntIdxW'(e));
     assign exit_here = adm_exit_valid_i & (adm_exit_idx_i == EntIdxW'(e));
     assign free_here = adm_free_valid_i & (adm_free_idx_i == EntIdxW'(e));
-    assign note_here = note_upd_valid_i & (note_upd_idx_i == EntIdxW'(e));
+    assign note_here = note_upd_q & (note_upd_idx_q == EntIdxW'(e));
     assign pick_here = pick_valid_i & (pick_idx_i == EntIdxW'(e));
     assign seg_here = seg_upd_valid_i & (seg_idx == EntIdxW'(e));
     assign done_here = job_done_valid_i & (done_idx == EntIdxW'(e));
@@ -576,7 +599,7 @@ module cps_sch_table
     // Ring indices
     always_ff @(posedge clk) begin
       if (note_here) begin
-        sq_pi_q[e] <= note_upd_sq_pi_i;
+        sq_pi_q[e] <= note_upd_sq_pi_q;
       end else if (load_here) begin
         sq_pi_q[e] <= adm_load_i.sq_pi;
       end
