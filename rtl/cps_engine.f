@@ -65,6 +65,7 @@ mtt/cps_mtt_pipe.sv
 mtt/cps_mtt_inv.sv
 mtt/cps_mtt.sv
 dma/cps_dma_int_pkg.sv
+dma/cps_dma_rd_order.sv
 dma/cps_dma_rd_front.sv
 dma/cps_dma_rd_issue.sv
 dma/cps_dma_rd_route.sv

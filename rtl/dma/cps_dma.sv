@@ -1,8 +1,9 @@
 // DMA engine between the units and the host AXI4 master port.
-// Reads from five direct-landing clients and the payload port share one
+// Reads from six direct-landing clients and two payload ports share one
 // front end, one burst splitter with 32 tags, and one response router that
 // lands payload in the landing buffer and hands everything else to the
-// shared response bus. Writes from five clients go through one realigning
+// shared response bus. The read responder's reads first wait for the
+// placement writes taken before them. Writes from seven clients go through one realigning
 // write path. Plain writes are tracked in one ring and hold reads back from
 // lines still being written; fenced writes wait in a park until the placement
 // writes accepted before them have their B responses, and then use a ring of
@@ -30,6 +31,9 @@ module cps_dma
     input  logic        dbc_dma_rd_req_valid_i,
     output logic        dbc_dma_rd_req_ready_o,
     input  dma_rd_req_t dbc_dma_rd_req_i,
+    input  logic        rdr_dma_rd_req_valid_i,
+    output logic        rdr_dma_rd_req_ready_o,
+    input  dma_rd_req_t rdr_dma_rd_req_i,
     output logic        dma_rd_rsp_valid_o,
     output dma_rd_rsp_t dma_rd_rsp_o,
 
@@ -38,6 +42,10 @@ module cps_dma
     output logic                           sch_dma_pay_req_ready_o,
     input  dma_pay_req_t                   sch_dma_pay_req_i,
     output logic          [PayTicketW-1:0] dma_sch_pay_ticket_o,
+    input  logic                           rdr_dma_pay_req_valid_i,
+    output logic                           rdr_dma_pay_req_ready_o,
+    input  dma_pay_req_t                   rdr_dma_pay_req_i,
+    output logic          [PayTicketW-1:0] dma_rdr_pay_ticket_o,
     output logic          [PayTickets-1:0] dma_txb_landed_o,
     output logic          [PayTickets-1:0] dma_txb_early_o,
     input  logic                           txb_dma_pay_rd_valid_i,
@@ -96,6 +104,24 @@ module cps_dma
     output logic                          dma_mtt_wr_done_o,
     output logic                          dma_mtt_wr_done_error_o,
     output logic         [DmaCookieW-1:0] dma_mtt_wr_done_cookie_o,
+    input  logic                          rdr_dma_wr_req_valid_i,
+    output logic                          rdr_dma_wr_req_ready_o,
+    input  dma_wr_req_t                   rdr_dma_wr_req_i,
+    input  logic                          rdr_dma_wr_beat_valid_i,
+    output logic                          rdr_dma_wr_beat_ready_o,
+    input  dma_wr_beat_t                  rdr_dma_wr_beat_i,
+    output logic                          dma_rdr_wr_done_o,
+    output logic                          dma_rdr_wr_done_error_o,
+    output logic         [DmaCookieW-1:0] dma_rdr_wr_done_cookie_o,
+    input  logic                          rqc_dma_wr_req_valid_i,
+    output logic                          rqc_dma_wr_req_ready_o,
+    input  dma_wr_req_t                   rqc_dma_wr_req_i,
+    input  logic                          rqc_dma_wr_beat_valid_i,
+    output logic                          rqc_dma_wr_beat_ready_o,
+    input  dma_wr_beat_t                  rqc_dma_wr_beat_i,
+    output logic                          dma_rqc_wr_done_o,
+    output logic                          dma_rqc_wr_done_error_o,
+    output logic         [DmaCookieW-1:0] dma_rqc_wr_done_cookie_o,
 
     // Host error count
     output logic [NumCounters-1:0] dma_dbc_cnt_inc_o,
@@ -155,7 +181,14 @@ module cps_dma
   logic         [WrClients-1:0]                 wr_done_error;
   logic         [WrClients-1:0][DmaCookieW-1:0] wr_done_cookie;
 
+  logic         [ PayPorts-1:0]                 pay_req_valid;
+  logic         [ PayPorts-1:0]                 pay_req_ready;
+  dma_pay_req_t [ PayPorts-1:0]                 pay_req;
+  logic         [          1:0]                 order_valid;
+  logic         [          1:0]                 order_ready;
+
   assign rd_req_valid = {
+    order_valid[0],
     dbc_dma_rd_req_valid_i,
     mtt_dma_rd_req_valid_i,
     rsp_dma_rd_req_valid_i,
@@ -163,15 +196,27 @@ module cps_dma
     ctx_dma_rd_req_valid_i
   };
   assign rd_req = {
-    dbc_dma_rd_req_i, mtt_dma_rd_req_i, rsp_dma_rd_req_i, sch_dma_rd_req_i, ctx_dma_rd_req_i
+    rdr_dma_rd_req_i,
+    dbc_dma_rd_req_i,
+    mtt_dma_rd_req_i,
+    rsp_dma_rd_req_i,
+    sch_dma_rd_req_i,
+    ctx_dma_rd_req_i
   };
   assign ctx_dma_rd_req_ready_o = rd_req_ready[RdCtx];
   assign sch_dma_rd_req_ready_o = rd_req_ready[RdSch];
   assign rsp_dma_rd_req_ready_o = rd_req_ready[RdRsp];
   assign mtt_dma_rd_req_ready_o = rd_req_ready[RdMtt];
   assign dbc_dma_rd_req_ready_o = rd_req_ready[RdDbc];
+  assign pay_req_valid = {order_valid[1], sch_dma_pay_req_valid_i};
+  assign pay_req = {rdr_dma_pay_req_i, sch_dma_pay_req_i};
+  assign sch_dma_pay_req_ready_o = pay_req_ready[0];
+  assign order_ready = {pay_req_ready[1], rd_req_ready[RdRdr]};
+
 
   assign wr_req_valid = {
+    rqc_dma_wr_req_valid_i,
+    rdr_dma_wr_req_valid_i,
     mtt_dma_wr_req_valid_i,
     dbc_dma_wr_req_valid_i,
     cqe_dma_wr_req_valid_i,
@@ -179,9 +224,17 @@ module cps_dma
     ctx_dma_wr_req_valid_i
   };
   assign wr_req = {
-    mtt_dma_wr_req_i, dbc_dma_wr_req_i, cqe_dma_wr_req_i, rsp_dma_wr_req_i, ctx_dma_wr_req_i
+    rqc_dma_wr_req_i,
+    rdr_dma_wr_req_i,
+    mtt_dma_wr_req_i,
+    dbc_dma_wr_req_i,
+    cqe_dma_wr_req_i,
+    rsp_dma_wr_req_i,
+    ctx_dma_wr_req_i
   };
   assign wr_beat_valid = {
+    rqc_dma_wr_beat_valid_i,
+    rdr_dma_wr_beat_valid_i,
     mtt_dma_wr_beat_valid_i,
     dbc_dma_wr_beat_valid_i,
     cqe_dma_wr_beat_valid_i,
@@ -189,7 +242,13 @@ module cps_dma
     ctx_dma_wr_beat_valid_i
   };
   assign wr_beat = {
-    mtt_dma_wr_beat_i, dbc_dma_wr_beat_i, cqe_dma_wr_beat_i, rsp_dma_wr_beat_i, ctx_dma_wr_beat_i
+    rqc_dma_wr_beat_i,
+    rdr_dma_wr_beat_i,
+    mtt_dma_wr_beat_i,
+    dbc_dma_wr_beat_i,
+    cqe_dma_wr_beat_i,
+    rsp_dma_wr_beat_i,
+    ctx_dma_wr_beat_i
   };
 
   assign ctx_dma_wr_req_ready_o = wr_req_ready[WrCtx];
@@ -197,26 +256,36 @@ module cps_dma
   assign cqe_dma_wr_req_ready_o = wr_req_ready[WrCqe];
   assign dbc_dma_wr_req_ready_o = wr_req_ready[WrDbc];
   assign mtt_dma_wr_req_ready_o = wr_req_ready[WrMtt];
+  assign rdr_dma_wr_req_ready_o = wr_req_ready[WrRdr];
+  assign rqc_dma_wr_req_ready_o = wr_req_ready[WrRqc];
   assign ctx_dma_wr_beat_ready_o = wr_beat_ready[WrCtx];
   assign rsp_dma_wr_beat_ready_o = wr_beat_ready[WrRsp];
   assign cqe_dma_wr_beat_ready_o = wr_beat_ready[WrCqe];
   assign dbc_dma_wr_beat_ready_o = wr_beat_ready[WrDbc];
   assign mtt_dma_wr_beat_ready_o = wr_beat_ready[WrMtt];
+  assign rdr_dma_wr_beat_ready_o = wr_beat_ready[WrRdr];
+  assign rqc_dma_wr_beat_ready_o = wr_beat_ready[WrRqc];
   assign dma_ctx_wr_done_o = wr_done[WrCtx];
   assign dma_rsp_wr_done_o = wr_done[WrRsp];
   assign dma_cqe_wr_done_o = wr_done[WrCqe];
   assign dma_dbc_wr_done_o = wr_done[WrDbc];
   assign dma_mtt_wr_done_o = wr_done[WrMtt];
+  assign dma_rdr_wr_done_o = wr_done[WrRdr];
+  assign dma_rqc_wr_done_o = wr_done[WrRqc];
   assign dma_ctx_wr_done_error_o = wr_done_error[WrCtx];
   assign dma_rsp_wr_done_error_o = wr_done_error[WrRsp];
   assign dma_cqe_wr_done_error_o = wr_done_error[WrCqe];
   assign dma_dbc_wr_done_error_o = wr_done_error[WrDbc];
   assign dma_mtt_wr_done_error_o = wr_done_error[WrMtt];
+  assign dma_rdr_wr_done_error_o = wr_done_error[WrRdr];
+  assign dma_rqc_wr_done_error_o = wr_done_error[WrRqc];
   assign dma_ctx_wr_done_cookie_o = wr_done_cookie[WrCtx];
   assign dma_rsp_wr_done_cookie_o = wr_done_cookie[WrRsp];
   assign dma_cqe_wr_done_cookie_o = wr_done_cookie[WrCqe];
   assign dma_dbc_wr_done_cookie_o = wr_done_cookie[WrDbc];
   assign dma_mtt_wr_done_cookie_o = wr_done_cookie[WrMtt];
+  assign dma_rdr_wr_done_cookie_o = wr_done_cookie[WrRdr];
+  assign dma_rqc_wr_done_cookie_o = wr_done_cookie[WrRqc];
 
   // Front end to splitter
   logic                         job_valid;
@@ -298,15 +367,29 @@ module cps_dma
   logic       [  WrEntries-1:0] fenced_busy;
   logic       [  WrEntries-1:0] fenced_retire;
 
+  // The read responder's reads wait for earlier placement writes
+  cps_dma_rd_order #(
+      .Lanes(2)
+  ) u_rd_order (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i ({rdr_dma_pay_req_valid_i, rdr_dma_rd_req_valid_i}),
+      .in_ready_o ({rdr_dma_pay_req_ready_o, rdr_dma_rd_req_ready_o}),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_ready),
+      .track_seq_i(track_seq),
+      .data_head_i(data_head)
+  );
+
   cps_dma_rd_front u_rd_front (
       .clk                 (clk),
       .rst_n               (rst_n),
       .rd_req_valid_i      (rd_req_valid),
       .rd_req_ready_o      (rd_req_ready),
       .rd_req_i            (rd_req),
-      .pay_req_valid_i     (sch_dma_pay_req_valid_i),
-      .pay_req_ready_o     (sch_dma_pay_req_ready_o),
-      .pay_req_i           (sch_dma_pay_req_i),
+      .pay_req_valid_i     (pay_req_valid),
+      .pay_req_ready_o     (pay_req_ready),
+      .pay_req_i           (pay_req),
       .slot_free_i         (slot_free),
       .ticket_free_i       (ticket_free),
       .pay_ticket_valid_i  (pay_ticket_valid),
@@ -330,6 +413,7 @@ module cps_dma
   );
 
   assign dma_sch_pay_ticket_o = pay_ticket;
+  assign dma_rdr_pay_ticket_o = pay_ticket;
 
   cps_dma_rd_issue u_rd_issue (
       .clk                 (clk),

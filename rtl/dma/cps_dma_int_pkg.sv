@@ -9,28 +9,34 @@ package cps_dma_int_pkg;
   localparam int unsigned TicketCntW = $clog2(PayTickets + 1);
   localparam int unsigned SlotCntW = $clog2(LandSlots + 1);
 
-  // Read requesters, in arbiter order
-  localparam int unsigned RdClients = 6;
+  // Read requesters, in arbiter order: the direct-landing clients, then the
+  // scheduler's and the read responder's payload ports
+  localparam int unsigned RdClients = 8;
   localparam int unsigned RdClientW = $clog2(RdClients);
   localparam int unsigned RdCtx = 0;
   localparam int unsigned RdSch = 1;
   localparam int unsigned RdRsp = 2;
   localparam int unsigned RdMtt = 3;
   localparam int unsigned RdDbc = 4;
-  localparam int unsigned RdPay = 5;
-  localparam int unsigned RdDirect = 5;
+  localparam int unsigned RdRdr = 5;
+  localparam int unsigned RdPay = 6;
+  localparam int unsigned RdDirect = 6;
+  localparam int unsigned PayPorts = 2;
 
   // Write requesters, in arbiter order
-  localparam int unsigned WrClients = 5;
+  localparam int unsigned WrClients = 7;
   localparam int unsigned WrClientW = $clog2(WrClients);
   localparam int unsigned WrCtx = 0;
   localparam int unsigned WrRsp = 1;
   localparam int unsigned WrCqe = 2;
   localparam int unsigned WrDbc = 3;
   localparam int unsigned WrMtt = 4;
+  localparam int unsigned WrRdr = 5;
+  localparam int unsigned WrRqc = 6;
 
-  // Placement writes, which fenced writes wait for
-  localparam logic [(1<<WrClientW)-1:0] WrDataClients = (1 << WrRsp) | (1 << WrCqe);
+  // Placement writes, which fenced writes and the read responder's reads
+  // wait for
+  localparam logic [(1<<WrClientW)-1:0] WrDataClients = (1 << WrRsp) | (1 << WrCqe) | (1 << WrRqc);
 
   // Outstanding writes: a ring of plain writes and a ring of fenced ones,
   // each on half of the AXI write IDs. Entries i and i + 16 of a ring share

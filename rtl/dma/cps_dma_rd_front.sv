@@ -2,7 +2,8 @@
 // We pick one requester per cycle round robin, with the payload port as one
 // of them, among those whose landing and ticket needs fit the free credits.
 // A retransmission's payload read skips the round robin, and while one has
-// not fully landed the other payload reads wait. A request is taken only
+// not fully landed the other payload reads wait. Only the scheduler's port
+// carries retransmissions. A request is taken only
 // when a read tag is sure to be free for it, and one tag is kept for
 // retransmissions, so the splitter never holds a request waiting for a tag.
 // Landing room is checked one cycle ahead from the held request, against the
@@ -24,10 +25,10 @@ module cps_dma_rd_front
     output logic        [RdDirect-1:0] rd_req_ready_o,
     input  dma_rd_req_t [RdDirect-1:0] rd_req_i,
 
-    // Payload port
-    input  logic         pay_req_valid_i,
-    output logic         pay_req_ready_o,
-    input  dma_pay_req_t pay_req_i,
+    // Payload ports, the scheduler's first
+    input  logic         [PayPorts-1:0] pay_req_valid_i,
+    output logic         [PayPorts-1:0] pay_req_ready_o,
+    input  dma_pay_req_t [PayPorts-1:0] pay_req_i,
 
     // Credits from the landing buffer
     input logic [  SlotCntW-1:0] slot_free_i,
@@ -119,6 +120,7 @@ module cps_dma_rd_front
         RdSch:   requester_job[client].client = DmaClientWqe;
         RdRsp:   requester_job[client].client = DmaClientRwqe;
         RdMtt:   requester_job[client].client = DmaClientKey;
+        RdRdr:   requester_job[client].client = DmaClientRdr;
         default: requester_job[client].client = DmaClientCmd;
       endcase
     end
@@ -155,47 +157,60 @@ module cps_dma_rd_front
     assign requester_valid[client] = rd_req_valid_i[client];
   end
 
-  // Payload request as a job
-  logic [BeatCntW-1:0] pay_seg0_lines;
-  logic [BeatCntW-1:0] pay_seg1_lines;
-  logic [BeatCntW-1:0] pay_lines;
+  // Payload requests as jobs
+  logic retx_wanted;
 
-  assign pay_seg0_lines = lines_touched(pay_req_i.seg0_addr[BeatOffW-1:0], pay_req_i.seg0_len);
-  assign pay_seg1_lines = lines_touched(pay_req_i.seg1_addr[BeatOffW-1:0], pay_req_i.seg1_len);
-  assign pay_lines      = pay_seg0_lines + pay_seg1_lines;
+  assign retx_wanted = pay_req_i[0].retx;
 
-  always_comb begin
-    requester_job[RdPay]            = '0;
-    requester_job[RdPay].client     = DmaClientPay;
-    requester_job[RdPay].payload    = 1'b1;
-    requester_job[RdPay].retx       = pay_req_i.retx;
-    requester_job[RdPay].ticket     = pay_ticket_i;
-    requester_job[RdPay].seg0_line  = pay_req_i.seg0_addr[HostAddrW-1:BeatOffW];
-    requester_job[RdPay].seg0_lines = pay_seg0_lines;
-    requester_job[RdPay].seg1_line  = pay_req_i.seg1_addr[HostAddrW-1:BeatOffW];
-    requester_job[RdPay].seg1_lines = pay_seg1_lines;
-  end
+  for (genvar port = 0; port < PayPorts; port++) begin : g_pay
+    localparam int unsigned Client = RdPay + port;
 
-  // Retransmissions may dip into the reserve
-  logic pay_room;
-  logic pay_room_q;
+    logic [BeatCntW-1:0] seg0_lines;
+    logic [BeatCntW-1:0] seg1_lines;
+    logic [BeatCntW-1:0] lines;
+    logic retx;
+    logic room;
+    logic room_q;
 
-  assign requester_slots[RdPay] = pay_lines;
-  assign requester_tickets[RdPay] = '0;
-  assign pay_room = PendW'(pay_lines) + (pay_req_i.retx ? '0 : PendW'(ReserveSlots)) + pending_slots <=
-      PendW'(slot_free_i);
+    assign seg0_lines = lines_touched(
+        pay_req_i[port].seg0_addr[BeatOffW-1:0], pay_req_i[port].seg0_len
+    );
+    assign seg1_lines = lines_touched(
+        pay_req_i[port].seg1_addr[BeatOffW-1:0], pay_req_i[port].seg1_len
+    );
+    assign lines = seg0_lines + seg1_lines;
+    assign retx = (port == 0) && pay_req_i[port].retx;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pay_room_q <= 1'b0;
-    end else begin
-      pay_room_q <= pay_req_valid_i && !pay_req_ready_o && pay_room;
+    always_comb begin
+      requester_job[Client]            = '0;
+      requester_job[Client].client     = DmaClientPay;
+      requester_job[Client].payload    = 1'b1;
+      requester_job[Client].retx       = retx;
+      requester_job[Client].ticket     = pay_ticket_i;
+      requester_job[Client].seg0_line  = pay_req_i[port].seg0_addr[HostAddrW-1:BeatOffW];
+      requester_job[Client].seg0_lines = seg0_lines;
+      requester_job[Client].seg1_line  = pay_req_i[port].seg1_addr[HostAddrW-1:BeatOffW];
+      requester_job[Client].seg1_lines = seg1_lines;
     end
-  end
 
-  assign requester_fits[RdPay] = pay_ticket_valid_i && pay_room_q &&
-      (pay_req_i.retx || retx_open_q == '0);
-  assign requester_valid[RdPay] = pay_req_valid_i;
+    // Retransmissions may dip into the reserve
+    assign requester_slots[Client] = lines;
+    assign requester_tickets[Client] = '0;
+    assign room = PendW'(lines) + (retx ? '0 : PendW'(ReserveSlots)) + pending_slots <=
+        PendW'(slot_free_i);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        room_q <= 1'b0;
+      end else begin
+        room_q <= pay_req_valid_i[port] && !pay_req_ready_o[port] && room;
+      end
+    end
+
+    assign requester_fits[Client]  = pay_ticket_valid_i && room_q && (retx || retx_open_q == '0);
+    assign requester_valid[Client] = pay_req_valid_i[port];
+    assign pay_req_ready_o[port]   = accept && (check_client_q == RdClientW'(Client));
+  end
 
   // Retransmissions not yet landed
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,11 +235,11 @@ module cps_dma_rd_front
   always_comb begin
     requester_eligible = requester_valid & requester_fits & ~blocked_q;
     if (!tag_for_any) begin
-      requester_eligible = requester_eligible & (RdClients'(tag_for_retx && pay_req_i.retx) << RdPay);
+      requester_eligible = requester_eligible & (RdClients'(tag_for_retx && retx_wanted) << RdPay);
     end
   end
 
-  assign retx_first = requester_eligible[RdPay] && pay_req_i.retx;
+  assign retx_first = requester_eligible[RdPay] && retx_wanted;
   assign capture = !check_valid_q && (requester_eligible != '0);
 
   cps_rr_arb #(
@@ -241,7 +256,7 @@ module cps_dma_rd_front
   assign pick = retx_first ? RdClients'(1) << RdPay : arb_grant;
   assign pick_index = retx_first ? RdClientW'(RdPay) : arb_index;
 
-  // One-hot select, so no index reaches past the six requesters
+  // One-hot select, so no index reaches past the last requester
   always_comb begin
     pick_job     = '0;
     pick_slots   = '0;
@@ -303,7 +318,6 @@ module cps_dma_rd_front
     end
   end
 
-  assign pay_req_ready_o = accept && (check_client_q == RdClientW'(RdPay));
 
   // Landing reservation
   assign reserve_valid_o = accept;

@@ -1,5 +1,6 @@
 -f common/common.f
 dma/cps_dma_int_pkg.sv
+dma/cps_dma_rd_order.sv
 dma/cps_dma_rd_front.sv
 dma/cps_dma_rd_issue.sv
 dma/cps_dma_rd_route.sv

@@ -1,6 +1,7 @@
 // Memory translation and protection unit.
-// Two lookup ports (sch for local keys, rsp for remote and receive keys)
-// share one pipeline over a 32-entry key cache and a translation cache of
+// Four lookup ports (sch for local keys, rsp for remote and receive keys,
+// rdr for READ and atomic keys, rqc for the local keys of READ responses and
+// atomic results) share one pipeline over a 32-entry key cache and a translation cache of
 // page-table lines. Key entries and page-table lines are read through the
 // DMA as whole 64 B lines. Invalidations from dbc and rsp patch the host key
 // entry through the DMA write port and are answered once the accesses
@@ -32,6 +33,18 @@ module cps_mtt
     output logic     mtt_rsp_rsp_valid_o,
     input  logic     mtt_rsp_rsp_ready_i,
     output mtt_rsp_t mtt_rsp_rsp_o,
+    input  logic     rdr_mtt_req_valid_i,
+    output logic     rdr_mtt_req_ready_o,
+    input  mtt_req_t rdr_mtt_req_i,
+    output logic     mtt_rdr_rsp_valid_o,
+    input  logic     mtt_rdr_rsp_ready_i,
+    output mtt_rsp_t mtt_rdr_rsp_o,
+    input  logic     rqc_mtt_req_valid_i,
+    output logic     rqc_mtt_req_ready_o,
+    input  mtt_req_t rqc_mtt_req_i,
+    output logic     mtt_rqc_rsp_valid_o,
+    input  logic     mtt_rqc_rsp_ready_i,
+    output mtt_rsp_t mtt_rqc_rsp_o,
 
     // Invalidation
     input  logic         dbc_mtt_inv_req_valid_i,
@@ -89,6 +102,34 @@ module cps_mtt
     logic [DmaCookieW-1:0] cookie;
     logic [DataW-1:0]      data;
   } fill_data_t;
+
+  // Lookup ports
+  logic     [Ports-1:0] req_valid;
+  logic     [Ports-1:0] req_ready;
+  mtt_req_t [Ports-1:0] req;
+  logic     [Ports-1:0] rsp_valid;
+  logic     [Ports-1:0] rsp_ready;
+  mtt_rsp_t [Ports-1:0] rsp;
+
+  assign req_valid = {
+    rqc_mtt_req_valid_i, rdr_mtt_req_valid_i, rsp_mtt_req_valid_i, sch_mtt_req_valid_i
+  };
+  assign req = {rqc_mtt_req_i, rdr_mtt_req_i, rsp_mtt_req_i, sch_mtt_req_i};
+  assign rsp_ready = {
+    mtt_rqc_rsp_ready_i, mtt_rdr_rsp_ready_i, mtt_rsp_rsp_ready_i, mtt_sch_rsp_ready_i
+  };
+  assign sch_mtt_req_ready_o = req_ready[PortSch];
+  assign rsp_mtt_req_ready_o = req_ready[PortRsp];
+  assign rdr_mtt_req_ready_o = req_ready[PortRdr];
+  assign rqc_mtt_req_ready_o = req_ready[PortRqc];
+  assign mtt_sch_rsp_valid_o = rsp_valid[PortSch];
+  assign mtt_rsp_rsp_valid_o = rsp_valid[PortRsp];
+  assign mtt_rdr_rsp_valid_o = rsp_valid[PortRdr];
+  assign mtt_rqc_rsp_valid_o = rsp_valid[PortRqc];
+  assign mtt_sch_rsp_o = rsp[PortSch];
+  assign mtt_rsp_rsp_o = rsp[PortRsp];
+  assign mtt_rdr_rsp_o = rsp[PortRdr];
+  assign mtt_rqc_rsp_o = rsp[PortRqc];
 
   // Key cache wiring
   logic          [ KeyIdxW-1:0] key_lookup_idx;
@@ -242,12 +283,12 @@ module cps_mtt
   ) u_pipe (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .req_valid_i           ({rsp_mtt_req_valid_i, sch_mtt_req_valid_i}),
-      .req_ready_o           ({rsp_mtt_req_ready_o, sch_mtt_req_ready_o}),
-      .req_i                 ({rsp_mtt_req_i, sch_mtt_req_i}),
-      .rsp_valid_o           ({mtt_rsp_rsp_valid_o, mtt_sch_rsp_valid_o}),
-      .rsp_ready_i           ({mtt_rsp_rsp_ready_i, mtt_sch_rsp_ready_i}),
-      .rsp_o                 ({mtt_rsp_rsp_o, mtt_sch_rsp_o}),
+      .req_valid_i           (req_valid),
+      .req_ready_o           (req_ready),
+      .req_i                 (req),
+      .rsp_valid_o           (rsp_valid),
+      .rsp_ready_i           (rsp_ready),
+      .rsp_o                 (rsp),
       .key_lookup_idx_o      (key_lookup_idx),
       .key_lookup_match_i    (key_lookup_match),
       .key_lookup_busy_i     (key_lookup_busy),
@@ -359,9 +400,7 @@ module cps_mtt
   );
 
   // Answers taken; a translation with segments will reach the DMA
-  assign port_take = {
-    mtt_rsp_rsp_valid_o && mtt_rsp_rsp_ready_i, mtt_sch_rsp_valid_o && mtt_sch_rsp_ready_i
-  };
+  assign port_take = rsp_valid & rsp_ready;
   assign rsp_take_countable = (mtt_rsp_rsp_o.status == KeyOk) && (mtt_rsp_rsp_o.seg0_len != '0);
 
   // Fill requests: key entries and page-table lines queue apart

@@ -16,7 +16,13 @@ package cps_mtt_int_pkg;
   localparam int unsigned WayW = $clog2(Ways);
   localparam int unsigned PtFills = 4;
   localparam int unsigned PtFillW = $clog2(PtFills);
-  localparam int unsigned Ports = 2;
+  // Lookup ports: scheduler, responder, read responder, requester completion
+  localparam int unsigned Ports = 4;
+  localparam int unsigned PortW = $clog2(Ports);
+  localparam int unsigned PortSch = 0;
+  localparam int unsigned PortRsp = 1;
+  localparam int unsigned PortRdr = 2;
+  localparam int unsigned PortRqc = 3;
 
   // Fill cookies: the top bit tells a page-table line from a key entry
   localparam int unsigned CookieKindBit = DmaCookieW - 1;

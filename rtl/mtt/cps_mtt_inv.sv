@@ -205,9 +205,9 @@ module cps_mtt_inv
   // responder uses its translations in order and drops only its newest, so
   // those owed are the oldest it holds and never more than it holds.
   always_comb begin
-    held_next = held_q + HeldW'(port_take_i[1] && rsp_take_countable_i) -
+    held_next = held_q + HeldW'(port_take_i[PortRsp] && rsp_take_countable_i) -
         HeldW'(rsp_mtt_used_i) - HeldW'(rsp_mtt_drop_i);
-    owed_next = owed_q + HeldW'(track_q[1] && port_take_i[1] && rsp_take_countable_i) -
+    owed_next = owed_q + HeldW'(track_q[PortRsp] && port_take_i[PortRsp] && rsp_take_countable_i) -
         HeldW'(rsp_mtt_used_i && owed_q != '0);
     if (accept) begin
       owed_next = held_next;

@@ -124,8 +124,7 @@ module cps_mtt_pipe
 
   // Stage 0
   logic          [     Ports-1:0]                port_wants;
-  logic                                          port_pick;
-  logic                                          port_rr_q;
+  logic          [     PortW-1:0]                port_pick;
   logic                                          take_install;
   logic                                          take_port;
   logic                                          take_prefetch;
@@ -135,7 +134,7 @@ module cps_mtt_pipe
 
   // Stage 1
   op_e                                           s1_op_q;
-  logic                                          s1_port_q;
+  logic          [     PortW-1:0]                s1_port_q;
   mtt_req_t                                      s1_req_q;
   logic                                          s1_phase2_q;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -152,7 +151,7 @@ module cps_mtt_pipe
 
   // Stage 2
   op_e                                           s2_op_q;
-  logic                                          s2_port_q;
+  logic          [     PortW-1:0]                s2_port_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Rights are checked from need alone, so the remote flag is not used
   mtt_req_t                                      s2_req_q;
@@ -170,7 +169,7 @@ module cps_mtt_pipe
 
   // Stage 3
   op_e                                           s3_op_q;
-  logic                                          s3_port_q;
+  logic          [     PortW-1:0]                s3_port_q;
   logic          [   KeyIdxW-1:0]                s3_key_idx_q;
   logic          [   PktLenW-1:0]                s3_len_q;
   logic                                          s3_phase2_q;
@@ -202,7 +201,7 @@ module cps_mtt_pipe
 
   // Stage 4
   op_e                                           s4_op_q;
-  logic                                          s4_port_q;
+  logic          [     PortW-1:0]                s4_port_q;
   logic          [   PktLenW-1:0]                s4_len_q;
   logic                                          s4_phase2_q;
   logic                                          s4_zero_q;
@@ -249,19 +248,23 @@ module cps_mtt_pipe
     end
   end
 
-  assign port_pick = (port_wants[1] && (!port_wants[0] || port_rr_q));
   assign take_install = fill_valid_i;
   assign take_port = !take_install && (port_wants != '0);
   assign take_prefetch = !take_install && !take_port && prefetch_valid_q;
   assign fill_ready_o = take_install;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_rr_q <= 1'b0;
-    end else if (take_port) begin
-      port_rr_q <= !port_pick;
-    end
-  end
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_rr_arb #(
+      .N(Ports)
+  ) u_port_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_i    (port_wants),
+      .gnt_o    (),
+      .gnt_idx_o(port_pick),
+      .advance_i(take_port)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -588,8 +591,8 @@ module cps_mtt_pipe
     logic at_s1;
     logic at_s4;
 
-    assign at_s1 = (s1_op_q == OpLookup) && (s1_port_q == 1'(port));
-    assign at_s4 = (s4_op_q == OpLookup) && (s4_port_q == 1'(port));
+    assign at_s1 = (s1_op_q == OpLookup) && (s1_port_q == PortW'(port));
+    assign at_s4 = (s4_op_q == OpLookup) && (s4_port_q == PortW'(port));
 
     assign req_ready_o[port] = alive_q && (port_state_q[port] == PortIdle);
     assign port_active_o[port] = (port_state_q[port] != PortIdle) &&
@@ -608,7 +611,7 @@ module cps_mtt_pipe
             end
           end
           PortReady: begin
-            if (take_port && port_pick == 1'(port)) begin
+            if (take_port && port_pick == PortW'(port)) begin
               port_state_q[port] <= PortBusy;
             end
           end

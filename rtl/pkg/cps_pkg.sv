@@ -765,7 +765,8 @@ package cps_pkg;
     DmaClientRing  = 4'd6,
     DmaClientPlace = 4'd7,
     DmaClientCqe   = 4'd8,
-    DmaClientEvent = 4'd9
+    DmaClientEvent = 4'd9,
+    DmaClientRdr   = 4'd10
   } dma_client_e;
 
   localparam int unsigned DmaCookieW = 12;

@@ -422,6 +422,73 @@ module cps_engine
   assign rdr_txb_rd_valid = 1'b0;
   assign rdr_txb_rd = '0;
 
+  // Read responder ports of the translation unit and the DMA, idle until
+  // the read responder is connected
+  logic rdr_mtt_req_valid;
+  mtt_req_t rdr_mtt_req;
+  logic mtt_rdr_rsp_ready;
+  logic rdr_dma_rd_req_valid;
+  dma_rd_req_t rdr_dma_rd_req;
+  logic rdr_dma_pay_req_valid;
+  dma_pay_req_t rdr_dma_pay_req;
+  logic rdr_dma_wr_req_valid;
+  dma_wr_req_t rdr_dma_wr_req;
+  logic rdr_dma_wr_beat_valid;
+  dma_wr_beat_t rdr_dma_wr_beat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rdr_mtt_req_ready;
+  logic mtt_rdr_rsp_valid;
+  mtt_rsp_t mtt_rdr_rsp;
+  logic rdr_dma_rd_req_ready;
+  logic rdr_dma_pay_req_ready;
+  logic [PayTicketW-1:0] dma_rdr_pay_ticket;
+  logic rdr_dma_wr_req_ready;
+  logic rdr_dma_wr_beat_ready;
+  logic dma_rdr_wr_done;
+  logic dma_rdr_wr_done_error;
+  logic [DmaCookieW-1:0] dma_rdr_wr_done_cookie;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rdr_mtt_req_valid = 1'b0;
+  assign rdr_mtt_req = '0;
+  assign mtt_rdr_rsp_ready = 1'b1;
+  assign rdr_dma_rd_req_valid = 1'b0;
+  assign rdr_dma_rd_req = '0;
+  assign rdr_dma_pay_req_valid = 1'b0;
+  assign rdr_dma_pay_req = '0;
+  assign rdr_dma_wr_req_valid = 1'b0;
+  assign rdr_dma_wr_req = '0;
+  assign rdr_dma_wr_beat_valid = 1'b0;
+  assign rdr_dma_wr_beat = '0;
+
+  // Requester completion's ports for READ responses and atomic results,
+  // idle until it places them
+  logic rqc_mtt_req_valid;
+  mtt_req_t rqc_mtt_req;
+  logic mtt_rqc_rsp_ready;
+  logic rqc_dma_wr_req_valid;
+  dma_wr_req_t rqc_dma_wr_req;
+  logic rqc_dma_wr_beat_valid;
+  dma_wr_beat_t rqc_dma_wr_beat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rqc_mtt_req_ready;
+  logic mtt_rqc_rsp_valid;
+  mtt_rsp_t mtt_rqc_rsp;
+  logic rqc_dma_wr_req_ready;
+  logic rqc_dma_wr_beat_ready;
+  logic dma_rqc_wr_done;
+  logic dma_rqc_wr_done_error;
+  logic [DmaCookieW-1:0] dma_rqc_wr_done_cookie;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rqc_mtt_req_valid = 1'b0;
+  assign rqc_mtt_req = '0;
+  assign mtt_rqc_rsp_ready = 1'b1;
+  assign rqc_dma_wr_req_valid = 1'b0;
+  assign rqc_dma_wr_req = '0;
+  assign rqc_dma_wr_beat_valid = 1'b0;
+  assign rqc_dma_wr_beat = '0;
+
 
   cps_dbc #(
       .MAX_QPS(MAX_QPS)
@@ -853,6 +920,18 @@ module cps_engine
       .mtt_rsp_rsp_valid_o(mtt_rsp_rsp_valid),
       .mtt_rsp_rsp_ready_i(mtt_rsp_rsp_ready),
       .mtt_rsp_rsp_o(mtt_rsp_rsp),
+      .rdr_mtt_req_valid_i(rdr_mtt_req_valid),
+      .rdr_mtt_req_ready_o(rdr_mtt_req_ready),
+      .rdr_mtt_req_i(rdr_mtt_req),
+      .mtt_rdr_rsp_valid_o(mtt_rdr_rsp_valid),
+      .mtt_rdr_rsp_ready_i(mtt_rdr_rsp_ready),
+      .mtt_rdr_rsp_o(mtt_rdr_rsp),
+      .rqc_mtt_req_valid_i(rqc_mtt_req_valid),
+      .rqc_mtt_req_ready_o(rqc_mtt_req_ready),
+      .rqc_mtt_req_i(rqc_mtt_req),
+      .mtt_rqc_rsp_valid_o(mtt_rqc_rsp_valid),
+      .mtt_rqc_rsp_ready_i(mtt_rqc_rsp_ready),
+      .mtt_rqc_rsp_o(mtt_rqc_rsp),
       .dbc_mtt_inv_req_valid_i(dbc_mtt_inv_req_valid),
       .dbc_mtt_inv_req_ready_o(dbc_mtt_inv_req_ready),
       .dbc_mtt_inv_req_i(dbc_mtt_inv_req),
@@ -901,12 +980,19 @@ module cps_engine
       .dbc_dma_rd_req_valid_i(dbc_dma_rd_req_valid),
       .dbc_dma_rd_req_ready_o(dbc_dma_rd_req_ready),
       .dbc_dma_rd_req_i(dbc_dma_rd_req),
+      .rdr_dma_rd_req_valid_i(rdr_dma_rd_req_valid),
+      .rdr_dma_rd_req_ready_o(rdr_dma_rd_req_ready),
+      .rdr_dma_rd_req_i(rdr_dma_rd_req),
       .dma_rd_rsp_valid_o(dma_rd_rsp_valid),
       .dma_rd_rsp_o(dma_rd_rsp),
       .sch_dma_pay_req_valid_i(sch_dma_pay_req_valid),
       .sch_dma_pay_req_ready_o(sch_dma_pay_req_ready),
       .sch_dma_pay_req_i(sch_dma_pay_req),
       .dma_sch_pay_ticket_o(dma_sch_pay_ticket),
+      .rdr_dma_pay_req_valid_i(rdr_dma_pay_req_valid),
+      .rdr_dma_pay_req_ready_o(rdr_dma_pay_req_ready),
+      .rdr_dma_pay_req_i(rdr_dma_pay_req),
+      .dma_rdr_pay_ticket_o(dma_rdr_pay_ticket),
       .dma_txb_landed_o(dma_txb_landed),
       .dma_txb_early_o(dma_txb_early),
       .txb_dma_pay_rd_valid_i(txb_dma_pay_rd_valid),
@@ -963,6 +1049,24 @@ module cps_engine
       .dma_mtt_wr_done_o(dma_mtt_wr_done),
       .dma_mtt_wr_done_error_o(dma_mtt_wr_done_error),
       .dma_mtt_wr_done_cookie_o(dma_mtt_wr_done_cookie),
+      .rdr_dma_wr_req_valid_i(rdr_dma_wr_req_valid),
+      .rdr_dma_wr_req_ready_o(rdr_dma_wr_req_ready),
+      .rdr_dma_wr_req_i(rdr_dma_wr_req),
+      .rdr_dma_wr_beat_valid_i(rdr_dma_wr_beat_valid),
+      .rdr_dma_wr_beat_ready_o(rdr_dma_wr_beat_ready),
+      .rdr_dma_wr_beat_i(rdr_dma_wr_beat),
+      .dma_rdr_wr_done_o(dma_rdr_wr_done),
+      .dma_rdr_wr_done_error_o(dma_rdr_wr_done_error),
+      .dma_rdr_wr_done_cookie_o(dma_rdr_wr_done_cookie),
+      .rqc_dma_wr_req_valid_i(rqc_dma_wr_req_valid),
+      .rqc_dma_wr_req_ready_o(rqc_dma_wr_req_ready),
+      .rqc_dma_wr_req_i(rqc_dma_wr_req),
+      .rqc_dma_wr_beat_valid_i(rqc_dma_wr_beat_valid),
+      .rqc_dma_wr_beat_ready_o(rqc_dma_wr_beat_ready),
+      .rqc_dma_wr_beat_i(rqc_dma_wr_beat),
+      .dma_rqc_wr_done_o(dma_rqc_wr_done),
+      .dma_rqc_wr_done_error_o(dma_rqc_wr_done_error),
+      .dma_rqc_wr_done_cookie_o(dma_rqc_wr_done_cookie),
       .dma_dbc_cnt_inc_o(dma_cnt_inc),
       .mtt_dma_fence_valid_i(mtt_dma_fence_valid),
       .mtt_dma_fence_ready_o(mtt_dma_fence_ready),
