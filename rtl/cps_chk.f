@@ -11,6 +11,7 @@ chk/cps_mtt_chk.sv
 chk/cps_psn_cmp_chk.sv
 chk/cps_ram_1r1w_chk.sv
 chk/cps_ram_sp_chk.sv
+chk/cps_rdr_chk.sv
 chk/cps_rqc_chk.sv
 chk/cps_rsp_chk.sv
 chk/cps_rxp_chk.sv

@@ -52,6 +52,13 @@ rsp/cps_rsp_ctl.sv
 rsp/cps_rsp_place.sv
 rsp/cps_rsp_ack.sv
 rsp/cps_rsp.sv
+rdr/cps_rdr_pkg.sv
+rdr/cps_rdr_replay.sv
+rdr/cps_rdr_atomic.sv
+rdr/cps_rdr_win.sv
+rdr/cps_rdr_ring.sv
+rdr/cps_rdr_out.sv
+rdr/cps_rdr.sv
 rqc/cps_rqc_pkg.sv
 rqc/cps_rqc_intake.sv
 rqc/cps_rqc_lane.sv

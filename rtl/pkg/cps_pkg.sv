@@ -316,8 +316,14 @@ package cps_pkg;
   // ---------------------------------------------------------------------------
 
   // QP context, common bank (bytes 0-31 of the 128 B entry)
+  // The responder depth is the QP's negotiated number of responder
+  // resources; zero, or a value above RESP_RESOURCES, means RESP_RESOURCES.
+  // resp_res_tail is the resource ring slot that the next new READ or atomic
+  // takes.
   typedef struct packed {
-    logic [22:0] rsvd;
+    logic [13:0] rsvd;
+    logic [4:0] resp_depth;
+    logic [3:0] resp_res_tail;
     logic [4:0] resp_res_used;
     logic [4:0] min_rnr_timer;
     logic sig_all;
@@ -946,7 +952,9 @@ package cps_pkg;
   // READ or atomic request passed from the responder to the read and atomic
   // responder. The responder has classified it as new or duplicate, msn is
   // the MSN that its responses carry, and a new request names the slot of
-  // the QP's resource ring that it takes.
+  // the QP's resource ring that it takes. An ACK or NAK of a QP with
+  // responses pending comes the same way with opcode Acknowledge, its AETH
+  // syndrome in syndrome and duplicate set, because it holds no resource.
   typedef struct packed {
     logic [QpnW-1:0] qpn;
     logic [EpochW-1:0] epoch;
@@ -954,6 +962,7 @@ package cps_pkg;
     logic [4:0] opcode;
     logic duplicate;
     logic [RespSlotIdxW-1:0] resource_slot;
+    logic [7:0] syndrome;
     logic [MsnW-1:0] msn;
     mtu_code_t mtu;
     logic [PkeyIdxW-1:0] pkey_index;

@@ -127,9 +127,11 @@ module cps_rdr
 
   logic is_read;
   logic is_atomic;
+  logic is_ack;
   logic misaligned;
 
   assign is_read = sort_q.opcode == OpReadRequest;
+  assign is_ack = sort_q.opcode == OpAcknowledge;
   assign is_atomic = sort_q.opcode == OpCompareSwap || sort_q.opcode == OpFetchAdd;
   assign misaligned = sort_q.atomic_eth.va[2:0] != '0;
 
@@ -234,7 +236,11 @@ module cps_rdr
     entry.pd = sort_q.pd;
     entry.path = sort_q.path;
     entry.replay_idx = alloc_idx;
-    if (is_read) begin
+    if (is_ack) begin
+      need_win = 1'b1;
+      entry.kind = WinNak;
+      entry.syndrome = sort_q.syndrome;
+    end else if (is_read) begin
       need_win = 1'b1;
       need_slot = !sort_q.duplicate;
       entry.kind = WinRead;
@@ -244,7 +250,7 @@ module cps_rdr
     end else if (is_atomic && misaligned) begin
       need_win = 1'b1;
       entry.kind = WinNak;
-      entry.nak_code = NakInvalidRequest;
+      entry.syndrome = {AethNak, NakInvalidRequest};
     end else if (is_atomic && !sort_q.duplicate) begin
       need_win   = 1'b1;
       need_exec  = 1'b1;
@@ -254,7 +260,7 @@ module cps_rdr
       need_win = 1'b1;
       entry.kind = lookup_code != '0 ? WinNak : WinReplay;
       entry.va_orig = lookup_orig;
-      entry.nak_code = lookup_code;
+      entry.syndrome = {AethNak, lookup_code};
     end else if (is_atomic && lookup_hit) begin
       dup_drop = 1'b1;
     end else if (is_atomic) begin
@@ -264,7 +270,7 @@ module cps_rdr
       need_win = ring_found && ring_done;
       entry.kind = ring_code != '0 ? WinNak : WinReplay;
       entry.va_orig = ring_orig;
-      entry.nak_code = ring_code;
+      entry.syndrome = {AethNak, ring_code};
       dup_drop = ring_found && !ring_done;
       dup_miss = !ring_found;
     end

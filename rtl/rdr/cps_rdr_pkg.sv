@@ -15,7 +15,8 @@ package cps_rdr_pkg;
   } win_kind_e;
 
   // Window entry. A READ keeps its RETH in va_orig, rkey and len; a replayed
-  // atomic keeps the original value in va_orig.
+  // atomic keeps the original value in va_orig; an ACK or NAK keeps its AETH
+  // syndrome.
   typedef struct packed {
     win_kind_e kind;
     logic duplicate;
@@ -32,7 +33,7 @@ package cps_rdr_pkg;
     logic [KeyW-1:0] rkey;
     logic [MsgLenW-1:0] len;
     logic [ReplayIdxW-1:0] replay_idx;
-    logic [4:0] nak_code;
+    logic [7:0] syndrome;
   } win_entry_t;
 
   // One response packet on its way from the segmenter to the builder

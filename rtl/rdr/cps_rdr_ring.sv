@@ -365,7 +365,7 @@ module cps_rdr_ring
   end
 
   assign ring_beat = look_state_q == LookWait && dma_rd_rsp_valid_i &&
-      dma_rd_rsp_i.client == DmaClientRing && dma_rd_rsp_i.cookie[DmaCookieW-1];
+      dma_rd_rsp_i.client == DmaClientRdr && dma_rd_rsp_i.cookie[DmaCookieW-1];
   for (genvar k = 0; k < SlotsPerBeat; k++) begin : g_slot
     assign beat_slot[k] = dma_rd_rsp_i.data[k*SlotBytes*8+:$bits(resp_slot_t)];
   end

@@ -261,7 +261,7 @@ module cps_rdr_win
       end
       default: begin
         job.opcode = {TransRc, OpAcknowledge};
-        job.aeth.syndrome = {AethNak, seg_entry_q.nak_code};
+        job.aeth.syndrome = seg_entry_q.syndrome;
       end
     endcase
   end

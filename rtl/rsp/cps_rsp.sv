@@ -10,81 +10,91 @@ module cps_rsp
   import cps_pkg::*;
   import cps_rsp_pkg::*;
 #(
-    parameter int unsigned InFlight = 32
+    parameter int unsigned InFlight = 32,
+    parameter int unsigned RESP_RESOURCES = 16
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // Request descriptors
-    input  logic                            rxp_rsp_desc_valid_i,
-    output logic                            rxp_rsp_desc_ready_o,
-    input  rx_desc_t                        rxp_rsp_desc_i,
+    input  logic                              rxp_rsp_desc_valid_i,
+    output logic                              rxp_rsp_desc_ready_o,
+    input  rx_desc_t                          rxp_rsp_desc_i,
     // Receive buffer
-    output logic                            rsp_rxp_rd_valid_o,
-    input  logic                            rsp_rxp_rd_ready_i,
-    output rxbuf_rd_req_t                   rsp_rxp_rd_o,
-    input  logic          [      DataW-1:0] rxp_rsp_rd_data_i,
-    output logic                            rsp_rxp_free_valid_o,
-    output logic          [  RxPktIdxW-1:0] rsp_rxp_free_pkt_o,
+    output logic                              rsp_rxp_rd_valid_o,
+    input  logic                              rsp_rxp_rd_ready_i,
+    output rxbuf_rd_req_t                     rsp_rxp_rd_o,
+    input  logic            [      DataW-1:0] rxp_rsp_rd_data_i,
+    output logic                              rsp_rxp_free_valid_o,
+    output logic            [  RxPktIdxW-1:0] rsp_rxp_free_pkt_o,
     // Context cache, client 2
-    output logic                            rsp_ctx_req_valid_o,
-    input  logic                            rsp_ctx_req_ready_i,
-    output ctx_req_t                        rsp_ctx_req_o,
-    input  logic                            ctx_rsp_rsp_valid_i,
-    input  ctx_rsp_t                        ctx_rsp_rsp_i,
+    output logic                              rsp_ctx_req_valid_o,
+    input  logic                              rsp_ctx_req_ready_i,
+    output ctx_req_t                          rsp_ctx_req_o,
+    input  logic                              ctx_rsp_rsp_valid_i,
+    input  ctx_rsp_t                          ctx_rsp_rsp_i,
     // Context cache, SRQ lock client
-    output logic                            rsp_ctx_srq_req_valid_o,
-    input  logic                            rsp_ctx_srq_req_ready_i,
-    output ctx_req_t                        rsp_ctx_srq_req_o,
-    input  logic                            ctx_rsp_srq_rsp_valid_i,
-    input  ctx_rsp_t                        ctx_rsp_srq_rsp_i,
+    output logic                              rsp_ctx_srq_req_valid_o,
+    input  logic                              rsp_ctx_srq_req_ready_i,
+    output ctx_req_t                          rsp_ctx_srq_req_o,
+    input  logic                              ctx_rsp_srq_rsp_valid_i,
+    input  ctx_rsp_t                          ctx_rsp_srq_rsp_i,
     // Address handle cache
-    output logic                            rsp_ctx_ah_req_valid_o,
-    input  logic                            rsp_ctx_ah_req_ready_i,
-    output ah_req_t                         rsp_ctx_ah_req_o,
-    input  logic                            ctx_rsp_ah_rsp_valid_i,
-    input  ah_rsp_t                         ctx_rsp_ah_rsp_i,
+    output logic                              rsp_ctx_ah_req_valid_o,
+    input  logic                              rsp_ctx_ah_req_ready_i,
+    output ah_req_t                           rsp_ctx_ah_req_o,
+    input  logic                              ctx_rsp_ah_rsp_valid_i,
+    input  ah_rsp_t                           ctx_rsp_ah_rsp_i,
     // Receive WQE reads
-    output logic                            rsp_dma_rd_req_valid_o,
-    input  logic                            rsp_dma_rd_req_ready_i,
-    output dma_rd_req_t                     rsp_dma_rd_req_o,
-    input  logic                            dma_rd_rsp_valid_i,
-    input  dma_rd_rsp_t                     dma_rd_rsp_i,
+    output logic                              rsp_dma_rd_req_valid_o,
+    input  logic                              rsp_dma_rd_req_ready_i,
+    output dma_rd_req_t                       rsp_dma_rd_req_o,
+    input  logic                              dma_rd_rsp_valid_i,
+    input  dma_rd_rsp_t                       dma_rd_rsp_i,
     // Placement writes
-    output logic                            rsp_dma_wr_req_valid_o,
-    input  logic                            rsp_dma_wr_req_ready_i,
-    output dma_wr_req_t                     rsp_dma_wr_req_o,
-    output logic                            rsp_dma_wr_beat_valid_o,
-    input  logic                            rsp_dma_wr_beat_ready_i,
-    output dma_wr_beat_t                    rsp_dma_wr_beat_o,
-    input  logic                            dma_rsp_wr_done_i,
-    input  logic          [ DmaCookieW-1:0] dma_rsp_wr_done_cookie_i,
+    output logic                              rsp_dma_wr_req_valid_o,
+    input  logic                              rsp_dma_wr_req_ready_i,
+    output dma_wr_req_t                       rsp_dma_wr_req_o,
+    output logic                              rsp_dma_wr_beat_valid_o,
+    input  logic                              rsp_dma_wr_beat_ready_i,
+    output dma_wr_beat_t                      rsp_dma_wr_beat_o,
+    input  logic                              dma_rsp_wr_done_i,
+    input  logic            [ DmaCookieW-1:0] dma_rsp_wr_done_cookie_i,
     // Key checks
-    output logic                            rsp_mtt_req_valid_o,
-    input  logic                            rsp_mtt_req_ready_i,
-    output mtt_req_t                        rsp_mtt_req_o,
-    input  logic                            mtt_rsp_rsp_valid_i,
-    output logic                            mtt_rsp_rsp_ready_o,
-    input  mtt_rsp_t                        mtt_rsp_rsp_i,
-    output logic                            rsp_mtt_used_o,
-    output logic          [            1:0] rsp_mtt_drop_o,
-    output logic                            rsp_mtt_inv_req_valid_o,
-    input  logic                            rsp_mtt_inv_req_ready_i,
-    output mtt_inv_req_t                    rsp_mtt_inv_req_o,
-    input  logic                            mtt_rsp_inv_rsp_valid_i,
-    input  mtt_inv_rsp_t                    mtt_rsp_inv_rsp_i,
+    output logic                              rsp_mtt_req_valid_o,
+    input  logic                              rsp_mtt_req_ready_i,
+    output mtt_req_t                          rsp_mtt_req_o,
+    input  logic                              mtt_rsp_rsp_valid_i,
+    output logic                              mtt_rsp_rsp_ready_o,
+    input  mtt_rsp_t                          mtt_rsp_rsp_i,
+    output logic                              rsp_mtt_used_o,
+    output logic            [            1:0] rsp_mtt_drop_o,
+    output logic                              rsp_mtt_inv_req_valid_o,
+    input  logic                              rsp_mtt_inv_req_ready_i,
+    output mtt_inv_req_t                      rsp_mtt_inv_req_o,
+    input  logic                              mtt_rsp_inv_rsp_valid_i,
+    input  mtt_inv_rsp_t                      mtt_rsp_inv_rsp_i,
     // Transmit ACK queue
-    output logic                            rsp_txb_ack_valid_o,
-    output tx_job_t                         rsp_txb_ack_job_o,
+    output logic                              rsp_txb_ack_valid_o,
+    output tx_job_t                           rsp_txb_ack_job_o,
+    // Read and atomic responder
+    output logic                              rsp_rdr_req_valid_o,
+    input  logic                              rsp_rdr_req_ready_i,
+    output rsp_rdr_req_t                      rsp_rdr_req_o,
+    input  logic                              rdr_rsp_retire_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Notes of a QP come in PSN order, so the PSN is not needed
+    input  rdr_rsp_retire_t                   rdr_rsp_retire_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Completions
-    output logic                            rsp_cqe_req_valid_o,
-    input  logic                            rsp_cqe_req_ready_i,
-    output cqe_req_t                        rsp_cqe_req_o,
+    output logic                              rsp_cqe_req_valid_o,
+    input  logic                              rsp_cqe_req_ready_i,
+    output cqe_req_t                          rsp_cqe_req_o,
     // Error requests
-    output logic                            rsp_dbc_err_valid_o,
-    input  logic                            rsp_dbc_err_ready_i,
-    output qp_err_req_t                     rsp_dbc_err_o,
+    output logic                              rsp_dbc_err_valid_o,
+    input  logic                              rsp_dbc_err_ready_i,
+    output qp_err_req_t                       rsp_dbc_err_o,
     // Counters
-    output logic          [NumCounters-1:0] rsp_cnt_inc_o
+    output logic            [NumCounters-1:0] rsp_cnt_inc_o
 );
 
   localparam int unsigned JobDepth = 4;
@@ -138,7 +148,11 @@ module cps_rsp
   logic       [$bits(place_job_t)-1:0] place_pop_bits;
   logic                                ack_push_valid;
   logic                                ack_push_ready;
+  ack_job_t                            ack_ctl_job;
   ack_job_t                            ack_push;
+  logic       [         PlaceSeqW-1:0] place_pushed_q;
+  logic       [         PlaceSeqW-1:0] place_issued_q;
+  logic                                place_noseg_pop;
   logic                                ack_pop_valid;
   logic                                ack_pop_ready;
   logic       [  $bits(ack_job_t)-1:0] ack_pop_bits;
@@ -179,9 +193,50 @@ module cps_rsp
       .dma_rd_rsp_i          (dma_rd_rsp_i)
   );
 
-  cps_rsp_ctl u_ctl (
+  // ---------------------------------------------------------------------------
+  // Retire notes. Only those that give back a resource or carry an error
+  // need the lock stage. Every note comes from a window entry that this
+  // stage handed off, and notes go ahead of packets there, so the queue
+  // does not fill.
+  // ---------------------------------------------------------------------------
+  logic retire_keep;
+  logic retire_valid;
+  logic retire_pop;
+  retire_note_t retire_push;
+  logic [$bits(retire_note_t)-1:0] retire_bits;
+
+  assign retire_keep = rdr_rsp_retire_valid_i && (!rdr_rsp_retire_i.duplicate ||
+      (rdr_rsp_retire_i.error && rdr_rsp_retire_i.nak_code != '0));
+  assign retire_push.qpn = rdr_rsp_retire_i.qpn;
+  assign retire_push.duplicate = rdr_rsp_retire_i.duplicate;
+  assign retire_push.error = rdr_rsp_retire_i.error && rdr_rsp_retire_i.nak_code != '0;
+  assign retire_push.nak_code = rdr_rsp_retire_i.nak_code;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_fifo #(
+      .Width($bits(retire_note_t)),
+      .Depth(ReadWindowEntries)
+  ) u_retire (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(retire_keep),
+      .push_ready_o(),
+      .push_data_i (retire_push),
+      .pop_valid_o (retire_valid),
+      .pop_ready_i (retire_pop),
+      .pop_data_o  (retire_bits),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  cps_rsp_ctl #(
+      .RESP_RESOURCES(RESP_RESOURCES)
+  ) u_ctl (
       .clk                    (clk),
       .rst_n                  (rst_n),
+      .retire_valid_i         (retire_valid),
+      .retire_i               (retire_note_t'(retire_bits)),
+      .retire_pop_o           (retire_pop),
       .head_valid_i           (head_valid),
       .head_desc_i            (head_desc),
       .head_wqe_valid_i       (head_wqe_valid),
@@ -220,7 +275,7 @@ module cps_rsp
       .place_job_o            (place_push),
       .ack_room_i             (ack_push_ready),
       .ack_job_valid_o        (ack_push_valid),
-      .ack_job_o              (ack_push),
+      .ack_job_o              (ack_ctl_job),
       .cnt_inc_o              (rsp_cnt_inc_o)
   );
 
@@ -302,8 +357,34 @@ module cps_rsp
   end
 
   // ---------------------------------------------------------------------------
-  // Placement
+  // Placement. Jobs are counted as they are pushed and once their writes are
+  // all issued, so that a READ or atomic can wait for the earlier ones.
   // ---------------------------------------------------------------------------
+  always_comb begin
+    ack_push = ack_ctl_job;
+    ack_push.place_mark = place_pushed_q;
+  end
+
+  place_job_t place_head;
+
+  assign place_head = place_job_t'(place_pop_bits);
+  assign place_noseg_pop = place_pop_valid && place_pop_ready && place_head.seg0_len == '0 &&
+      place_head.seg1_len == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_pushed_q <= '0;
+      place_issued_q <= '0;
+    end else begin
+      if (place_push_valid && place_push_ready) begin
+        place_pushed_q <= place_pushed_q + 1'b1;
+      end
+      if (place_noseg_pop || rsp_mtt_used_o) begin
+        place_issued_q <= place_issued_q + 1'b1;
+      end
+    end
+  end
+
   cps_fifo #(
       .Width($bits(place_job_t)),
       .Depth(JobDepth)
@@ -324,7 +405,7 @@ module cps_rsp
       .rst_n                  (rst_n),
       .job_valid_i            (place_pop_valid),
       .job_ready_o            (place_pop_ready),
-      .job_i                  (place_job_t'(place_pop_bits)),
+      .job_i                  (place_head),
       .rsp_rxp_rd_valid_o     (rsp_rxp_rd_valid_o),
       .rsp_rxp_rd_ready_i     (rsp_rxp_rd_ready_i),
       .rsp_rxp_rd_o           (rsp_rxp_rd_o),
@@ -379,8 +460,12 @@ module cps_rsp
       .rsp_ctx_ah_req_o      (rsp_ctx_ah_req_o),
       .ctx_rsp_ah_rsp_valid_i(ctx_rsp_ah_rsp_valid_i),
       .ctx_rsp_ah_rsp_i      (ctx_rsp_ah_rsp_i),
+      .place_issued_i        (place_issued_q),
       .rsp_txb_ack_valid_o   (rsp_txb_ack_valid_o),
-      .rsp_txb_ack_job_o     (rsp_txb_ack_job_o)
+      .rsp_txb_ack_job_o     (rsp_txb_ack_job_o),
+      .rsp_rdr_req_valid_o   (rsp_rdr_req_valid_o),
+      .rsp_rdr_req_ready_i   (rsp_rdr_req_ready_i),
+      .rsp_rdr_req_o         (rsp_rdr_req_o)
   );
 
 endmodule

@@ -1,24 +1,33 @@
 // Responder ACK stage: looks up the QP's address handle and posts the ACK
-// or NAK to the transmit ACK queue, which has no ready and coalesces
+// or NAK to the transmit ACK queue, which has no ready and coalesces. READ
+// and atomic requests, and the ACKs that must follow their responses, go to
+// the read responder instead, once every placement job handed off before
+// them has issued its writes.
 module cps_rsp_ack
   import cps_pkg::*;
   import cps_rsp_pkg::*;
 (
-    input  logic     clk,
-    input  logic     rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // Jobs
-    input  logic     job_valid_i,
-    output logic     job_ready_o,
-    input  ack_job_t job_i,
+    input  logic                         job_valid_i,
+    output logic                         job_ready_o,
+    input  ack_job_t                     job_i,
     // Address handle cache
-    output logic     rsp_ctx_ah_req_valid_o,
-    input  logic     rsp_ctx_ah_req_ready_i,
-    output ah_req_t  rsp_ctx_ah_req_o,
-    input  logic     ctx_rsp_ah_rsp_valid_i,
-    input  ah_rsp_t  ctx_rsp_ah_rsp_i,
+    output logic                         rsp_ctx_ah_req_valid_o,
+    input  logic                         rsp_ctx_ah_req_ready_i,
+    output ah_req_t                      rsp_ctx_ah_req_o,
+    input  logic                         ctx_rsp_ah_rsp_valid_i,
+    input  ah_rsp_t                      ctx_rsp_ah_rsp_i,
+    // Placement jobs whose writes have all been issued
+    input  logic         [PlaceSeqW-1:0] place_issued_i,
     // Transmit ACK queue
-    output logic     rsp_txb_ack_valid_o,
-    output tx_job_t  rsp_txb_ack_job_o
+    output logic                         rsp_txb_ack_valid_o,
+    output tx_job_t                      rsp_txb_ack_job_o,
+    // Read responder
+    output logic                         rsp_rdr_req_valid_o,
+    input  logic                         rsp_rdr_req_ready_i,
+    output rsp_rdr_req_t                 rsp_rdr_req_o
 );
 
   typedef enum logic [1:0] {
@@ -28,13 +37,15 @@ module cps_rsp_ack
     AkPost
   } ack_state_e;
 
-  ack_state_e state_q;
-  ack_job_t   job_q;
+  ack_state_e                 state_q;
+  logic       [PlaceSeqW-1:0] place_ahead;
+  logic                       rdr_clear;
+  ack_job_t                   job_q;
   // The handle's reserved bits and static rate are not part of a job
   /* verilator lint_off UNUSEDSIGNAL */
-  ah_t        ah_q;
+  ah_t                        ah_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       ah_bad_q;
+  logic                       ah_bad_q;
 
   assign job_ready_o = (state_q == AkIdle);
   assign rsp_ctx_ah_req_valid_o = (state_q == AkLookup);
@@ -66,14 +77,54 @@ module cps_rsp_ack
             state_q  <= AkPost;
           end
         end
-        AkPost:  state_q <= AkIdle;
+        AkPost: begin
+          if (!job_q.to_rdr || ah_bad_q || (rdr_clear && rsp_rdr_req_ready_i)) begin
+            state_q <= AkIdle;
+          end
+        end
         default: state_q <= AkIdle;
       endcase
     end
   end
 
   // A bad address handle leaves no path, so the ACK is dropped
-  assign rsp_txb_ack_valid_o = (state_q == AkPost) && !ah_bad_q;
+  assign rsp_txb_ack_valid_o = (state_q == AkPost) && !ah_bad_q && !job_q.to_rdr;
+
+  // Placement jobs before the request: the mark is at most a few jobs ahead
+  // of the issued count, and the count is never a half range past it
+
+  assign place_ahead = job_q.place_mark - place_issued_i;
+  assign rdr_clear = place_ahead == '0 || place_ahead[PlaceSeqW-1];
+  assign rsp_rdr_req_valid_o = (state_q == AkPost) && !ah_bad_q && job_q.to_rdr && rdr_clear;
+
+  always_comb begin
+    rsp_rdr_req_o = '0;
+    rsp_rdr_req_o.qpn = job_q.qpn;
+    rsp_rdr_req_o.epoch = job_q.epoch;
+    rsp_rdr_req_o.psn = job_q.psn;
+    rsp_rdr_req_o.opcode = job_q.opcode;
+    rsp_rdr_req_o.duplicate = job_q.duplicate;
+    rsp_rdr_req_o.resource_slot = job_q.resource_slot;
+    rsp_rdr_req_o.syndrome = job_q.aeth.syndrome;
+    rsp_rdr_req_o.msn = job_q.aeth.msn;
+    rsp_rdr_req_o.mtu = job_q.mtu;
+    rsp_rdr_req_o.pkey_index = job_q.pkey_index;
+    rsp_rdr_req_o.remote_qpn = job_q.dest_qp;
+    rsp_rdr_req_o.pd = job_q.pd;
+    rsp_rdr_req_o.path.dlid = ah_q.dlid;
+    rsp_rdr_req_o.path.src_path_bits = ah_q.src_path_bits;
+    rsp_rdr_req_o.path.sl = ah_q.sl;
+    rsp_rdr_req_o.path.grh = ah_q.grh;
+    rsp_rdr_req_o.path.sgid_index = ah_q.sgid_index;
+    rsp_rdr_req_o.path.dgid = ah_q.dgid;
+    rsp_rdr_req_o.path.flow_label = ah_q.flow_label;
+    rsp_rdr_req_o.path.tclass = ah_q.tclass;
+    rsp_rdr_req_o.path.hop_limit = ah_q.hop_limit;
+    rsp_rdr_req_o.reth.va = job_q.eth.va;
+    rsp_rdr_req_o.reth.rkey = job_q.eth.rkey;
+    rsp_rdr_req_o.reth.dma_len = job_q.dma_len;
+    rsp_rdr_req_o.atomic_eth = job_q.eth;
+  end
 
   always_comb begin
     rsp_txb_ack_job_o               = '0;

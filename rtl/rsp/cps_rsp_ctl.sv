@@ -6,11 +6,15 @@
 // placement, completion and ACK work goes to the later stages, whose room
 // was checked before the lock was taken. For a SEND First or Only whose WQE
 // has landed, the key check is asked for together with the lock and is used
-// if the locked context confirms its inputs.
+// if the locked context confirms its inputs. Retire notes of the read
+// responder take the same path ahead of packets: they lock the QP to give
+// back its responder resource and post any error that waited for them.
 module cps_rsp_ctl
   import cps_pkg::*;
   import cps_rsp_pkg::*;
-(
+#(
+    parameter int unsigned RESP_RESOURCES = 16
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     // Head packet
@@ -22,6 +26,10 @@ module cps_rsp_ctl
     input  logic         [        PdW-1:0] head_pd_i,
     output logic                           head_pop_o,
     output logic                           head_srq_done_o,
+    // Retire notes
+    input  logic                           retire_valid_i,
+    input  retire_note_t                   retire_i,
+    output logic                           retire_pop_o,
     // Context port
     output logic                           ctl_ctx_req_valid_o,
     input  logic                           ctl_ctx_req_ready_i,
@@ -160,7 +168,9 @@ module cps_rsp_ctl
   ack_job_t next_ack_job;
   logic [NumCounters-1:0] next_cnt;
 
-  cps_rsp_decide u_decide (
+  cps_rsp_decide #(
+      .RESP_RESOURCES(RESP_RESOURCES)
+  ) u_decide (
       .desc           (desc),
       .qpc_i          (qpc_q),
       .srqc_i         (srqc_q),
@@ -196,6 +206,37 @@ module cps_rsp_ctl
   );
 
   // ---------------------------------------------------------------------------
+  // Retire notes
+  // ---------------------------------------------------------------------------
+  logic retire_q;
+  retire_note_t note_q;
+  qpc_t retire_qpc;
+  place_job_t retire_place;
+  logic [QpnW-1:0] lock_qpn;
+  logic start_retire;
+
+  assign lock_qpn = retire_q ? note_q.qpn : desc.qpn;
+
+  always_comb begin
+    retire_qpc = qpc_q;
+    if (!note_q.duplicate && qpc_q.common.resp_res_used != '0) begin
+      retire_qpc.common.resp_res_used = qpc_q.common.resp_res_used - 1'b1;
+    end
+  end
+
+  always_comb begin
+    retire_place = '0;
+    retire_place.no_pkt = 1'b1;
+    retire_place.err.qpn = note_q.qpn;
+    retire_place.err_valid = note_q.error;
+    unique case (note_q.nak_code)
+      NakRemoteAccess: retire_place.err.cause = ErrRespAccess;
+      NakRemoteOperational: retire_place.err.cause = ErrLocalProt;
+      default: retire_place.err.cause = ErrRespInvalid;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
   // Receive WQE: the head's landed WQE when the key matches, else a request
   // ---------------------------------------------------------------------------
   logic wqe_at_head;
@@ -227,9 +268,17 @@ module cps_rsp_ctl
     early_req.need.local_write = 1'b1;
   end
 
-  // The next packet starts as soon as the previous unlock is answered
-  assign start = head_valid_i && place_room_i && ack_room_i &&
+  // The next packet starts as soon as the previous unlock is answered, and a
+  // retire note goes first
+  logic free_to_start;
+  logic begin_any;
+
+  assign free_to_start = place_room_i &&
       ((state_q == CtIdle) || (state_q == CtQpWriteWait && ctl_ctx_rsp_valid_i));
+  assign start_retire = retire_valid_i && free_to_start;
+  assign start = !retire_valid_i && head_valid_i && ack_room_i && free_to_start;
+  assign begin_any = start || start_retire;
+  assign retire_pop_o = start_retire;
   assign early_start = start && head_send_start && head_wqe_valid_i && (desc.pay_len != '0) &&
       (mtt_state_q == MtIdle);
 
@@ -328,7 +377,7 @@ module cps_rsp_ctl
         ctl_ctx_req_valid_o = 1'b1;
         ctl_ctx_req_o.op    = CtxOpLock;
         ctl_ctx_req_o.kind  = CtxKindQp;
-        ctl_ctx_req_o.num   = desc.qpn;
+        ctl_ctx_req_o.num   = lock_qpn;
       end
       CtSrqLock: begin
         ctl_ctx_req_valid_o = 1'b1;
@@ -349,7 +398,7 @@ module cps_rsp_ctl
         ctl_ctx_req_valid_o    = !inv_q;
         ctl_ctx_req_o.op       = (wr_banks_q != '0) ? CtxOpWriteUnlock : CtxOpUnlock;
         ctl_ctx_req_o.kind     = CtxKindQp;
-        ctl_ctx_req_o.num      = desc.qpn;
+        ctl_ctx_req_o.num      = lock_qpn;
         ctl_ctx_req_o.line     = qp_line_q;
         ctl_ctx_req_o.wr_banks = wr_banks_q;
         ctl_ctx_req_o.wdata    = new_qpc_q;
@@ -376,10 +425,10 @@ module cps_rsp_ctl
     drop_place.pay_off = desc.pay_off;
   end
 
-  assign head_pop_o = hand_off;
-  assign place_job_valid_o = hand_off;
+  assign head_pop_o = hand_off && !retire_q;
+  assign place_job_valid_o = hand_off && (!retire_q || place_job_q.err_valid);
   assign place_job_o = place_job_q;
-  assign ack_job_valid_o = hand_off && ack_valid_q;
+  assign ack_job_valid_o = hand_off && ack_valid_q && !retire_q;
   assign ack_job_o = ack_job_q;
   // Counter pulses leave from a flop, so they do not follow the port ready
   always_ff @(posedge clk or negedge rst_n) begin
@@ -405,7 +454,7 @@ module cps_rsp_ctl
     if (!rst_n) begin
       inv_q <= 1'b0;
     end else if (state_q == CtDecide) begin
-      inv_q <= next_place.inv_wait;
+      inv_q <= next_place.inv_wait && !retire_q;
     end else if (rsp_mtt_inv_req_valid_o && rsp_mtt_inv_req_ready_i) begin
       inv_q <= 1'b0;
     end
@@ -415,6 +464,23 @@ module cps_rsp_ctl
   assign rsp_mtt_inv_req_o.key      = desc.imm_ieth;
   assign rsp_mtt_inv_req_o.pd       = qpc_q.common.pd;
   assign rsp_mtt_inv_req_o.check_pd = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Retire mode of the job in the lock stage
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_q <= 1'b0;
+    end else if (begin_any) begin
+      retire_q <= start_retire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_retire) begin
+      note_q <= retire_i;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -457,7 +523,7 @@ module cps_rsp_ctl
     end else begin
       unique case (state_q)
         CtIdle: begin
-          if (start) begin
+          if (begin_any) begin
             state_q      <= CtLock;
             early_q      <= early_start;
             mtt_q.status <= KeyErrState;
@@ -477,12 +543,12 @@ module cps_rsp_ctl
             srq_locked_q <= 1'b0;
             if (lock_bad) begin
               // No line is held, so the packet is only freed
-              place_job_q <= drop_place;
+              place_job_q <= retire_q ? retire_place : drop_place;
               ack_valid_q <= 1'b0;
               cnt_q       <= '0;
               state_q     <= CtFinish;
             end else begin
-              state_q <= CtClassify;
+              state_q <= retire_q ? CtDecide : CtClassify;
             end
           end
         end
@@ -578,14 +644,14 @@ module cps_rsp_ctl
         end
 
         CtDecide: begin
-          new_qpc_q   <= next_qpc;
-          wr_banks_q  <= next_banks;
+          new_qpc_q   <= retire_q ? retire_qpc : next_qpc;
+          wr_banks_q  <= retire_q ? CtxBanks'(!note_q.duplicate) : next_banks;
           srq_claim_q <= srq_claim;
           new_srqc_q  <= next_srqc;
-          place_job_q <= next_place;
+          place_job_q <= retire_q ? retire_place : next_place;
           ack_job_q   <= next_ack_job;
-          ack_valid_q <= next_ack;
-          cnt_q       <= next_cnt;
+          ack_valid_q <= next_ack && !retire_q;
+          cnt_q       <= retire_q ? '0 : next_cnt;
           state_q     <= srq_locked_q ? CtSrqWrite : CtQpWrite;
         end
 
@@ -613,7 +679,7 @@ module cps_rsp_ctl
         // decision without its own answer is never placed
         CtQpWriteWait: begin
           if (ctl_ctx_rsp_valid_i) begin
-            state_q      <= start ? CtLock : CtIdle;
+            state_q      <= begin_any ? CtLock : CtIdle;
             early_q      <= early_start;
             mtt_q.status <= KeyErrState;
           end

@@ -8,7 +8,9 @@
 module cps_rsp_decide
   import cps_pkg::*;
   import cps_rsp_pkg::*;
-(
+#(
+    parameter int unsigned RESP_RESOURCES = 16
+) (
     // Packet and locked state
     input  rsp_desc_t                    desc,
     input  qpc_t                         qpc_i,
@@ -59,7 +61,7 @@ module cps_rsp_decide
   logic [4:0] op;
   logic send_first, send_middle, send_last, send_only;
   logic write_first, write_middle, write_last, write_only;
-  logic is_send, is_write, starts, ends, known_op;
+  logic is_send, is_write, is_read, is_atomic, rd_atomic, starts, ends, known_op;
   logic has_imm, has_inv, claims, needs_wqe;
 
   assign op = desc.opcode[4:0];
@@ -73,9 +75,12 @@ module cps_rsp_decide
   assign write_only = (op == OpWriteOnly) || (op == OpWriteOnlyImm);
   assign is_send = send_first || send_middle || send_last || send_only;
   assign is_write = write_first || write_middle || write_last || write_only;
-  assign known_op = is_send || is_write;
-  assign starts = send_first || send_only || write_first || write_only;
-  assign ends = send_last || send_only || write_last || write_only;
+  assign is_read = (op == OpReadRequest);
+  assign is_atomic = (op == OpCompareSwap) || (op == OpFetchAdd);
+  assign rd_atomic = is_read || is_atomic;
+  assign known_op = is_send || is_write || rd_atomic;
+  assign starts = send_first || send_only || write_first || write_only || rd_atomic;
+  assign ends = send_last || send_only || write_last || write_only || rd_atomic;
   assign has_imm = (op == OpSendLastImm) || (op == OpSendOnlyImm) || (op == OpWriteLastImm) ||
       (op == OpWriteOnlyImm);
   assign has_inv = (op == OpSendLastInv) || (op == OpSendOnlyInv);
@@ -137,6 +142,43 @@ module cps_rsp_decide
 
   assign send_room_ok = ((MsgLenW - 1)'(desc.pay_len) <= qpc_i.resp.place_remain);
 
+  // Responder resources. A READ covers one PSN per MTU of its length.
+  localparam logic [4:0] ResDefault = 5'(RESP_RESOURCES);
+  localparam logic [3:0] ResLastSlot = 4'(RESP_RESOURCES - 1);
+
+  logic [4:0] res_depth;
+  logic res_full;
+  logic read_len_ok;
+  // Only the bits above the smallest MTU count PSNs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] read_len_less_one;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PsnW-1:0] read_span;
+  logic [PsnW-1:0] request_span;
+  logic pending;
+
+  assign res_depth = (qpc_i.common.resp_depth == '0 || qpc_i.common.resp_depth > ResDefault) ?
+      ResDefault : qpc_i.common.resp_depth;
+  assign res_full = qpc_i.common.resp_res_used >= res_depth;
+  assign read_len_ok = !is_read || !desc.dma_len[31];
+  assign read_len_less_one = desc.dma_len - 1'b1;
+  assign pending = qpc_i.common.resp_res_used != '0;
+
+  always_comb begin
+    unique case (qpc_i.common.mtu)
+      3'd1: read_span = PsnW'(read_len_less_one[30:8]);
+      3'd2: read_span = PsnW'(read_len_less_one[30:9]);
+      3'd3: read_span = PsnW'(read_len_less_one[30:10]);
+      3'd4: read_span = PsnW'(read_len_less_one[30:11]);
+      default: read_span = PsnW'(read_len_less_one[30:12]);
+    endcase
+    if (desc.dma_len == '0) begin
+      read_span = '0;
+    end
+  end
+
+  assign request_span = is_read ? read_span + PsnOne : PsnOne;
+
   // A UC packet out of sequence drops the message in progress
   assign uc_in_seq = psn_equal && known_op &&
       (starts ? (qpc_i.resp.place_kind == PlaceIdle) :
@@ -162,13 +204,17 @@ module cps_rsp_decide
       cls_decided = 1'b1;
     end else if (is_rc) begin
       if (!psn_equal && !psn_after) begin
-        cls_outcome = OutDuplicate;
+        cls_outcome = rd_atomic ? OutReadDup : OutDuplicate;
         cls_decided = 1'b1;
       end else if (psn_after) begin
         cls_outcome = (qpc_i.resp.nak_suppress || qpc_i.resp.rnr_suppress) ? OutDrop : OutSeqNak;
         cls_decided = 1'b1;
-      end else if (!seq_ok || !len_ok || !write_len_ok) begin
+      end else if (!seq_ok || !len_ok || !write_len_ok || !read_len_ok ||
+                   (rd_atomic && res_full)) begin
         cls_outcome = OutInvalid;
+        cls_decided = 1'b1;
+      end else if (rd_atomic) begin
+        cls_outcome = OutRead;
         cls_decided = 1'b1;
       end else if ((send_middle || send_last) && !send_room_ok) begin
         cls_outcome = OutLength;
@@ -349,6 +395,17 @@ module cps_rsp_decide
           next_qpc.resp.rnr_suppress = 1'b1;
           next_write_resp            = 1'b1;
         end
+        OutRead: begin
+          next_qpc.resp.epsn = qpc_i.resp.epsn + request_span;
+          next_qpc.resp.msn = qpc_i.resp.msn + MsnW'(1);
+          next_qpc.resp.nak_suppress = 1'b0;
+          next_qpc.resp.rnr_suppress = 1'b0;
+          next_qpc.common.resp_res_used = qpc_i.common.resp_res_used + 1'b1;
+          next_qpc.common.resp_res_tail = (qpc_i.common.resp_res_tail == ResLastSlot) ? '0 :
+              qpc_i.common.resp_res_tail + 1'b1;
+          next_write_resp = 1'b1;
+          next_write_common = 1'b1;
+        end
         OutInvalid, OutAccess, OutLength, OutProtection: begin
           next_qpc.resp.nak_suppress = 1'b1;
           next_qpc.resp.place_kind   = PlaceIdle;
@@ -465,6 +522,12 @@ module cps_rsp_decide
       default: ;
     endcase
 
+    // With responses pending, the error is posted once the NAK has followed
+    // them out
+    if (is_rc && pending) begin
+      next_place.err_valid = 1'b0;
+    end
+
     // The claimed SRQ WQE of an abandoned UC message is not returned
     if (abandon_flush_i) begin
       next_place.cqe_valid     = 1'b1;
@@ -489,6 +552,17 @@ module cps_rsp_decide
     next_ack_job.aeth.syndrome = {AethAck, CreditInvalid};
     next_ack_job.aeth.msn = qpc_i.resp.msn;
     next_ack_job.psn = desc.psn;
+    next_ack_job.to_rdr = pending;
+    next_ack_job.opcode = OpAcknowledge;
+    next_ack_job.duplicate = 1'b1;
+    next_ack_job.resource_slot = qpc_i.common.resp_res_tail;
+    next_ack_job.mtu = qpc_i.common.mtu;
+    next_ack_job.pd = qpc_i.common.pd;
+    next_ack_job.eth.va = desc.va;
+    next_ack_job.eth.rkey = desc.rkey;
+    next_ack_job.eth.swap_add = {desc.dma_len, desc.imm_ieth};
+    next_ack_job.eth.compare = desc.compare;
+    next_ack_job.dma_len = desc.dma_len;
     next_cnt = '0;
     if (is_rc && state_ok) begin
       unique case (final_outcome)
@@ -499,6 +573,19 @@ module cps_rsp_decide
         OutDuplicate: begin
           next_ack = 1'b1;
           next_ack_job.psn = qpc_i.resp.epsn - PsnOne;
+          next_cnt[CntDupRequests] = 1'b1;
+        end
+        OutRead: begin
+          next_ack = 1'b1;
+          next_ack_job.to_rdr = 1'b1;
+          next_ack_job.opcode = op;
+          next_ack_job.duplicate = 1'b0;
+          next_ack_job.aeth.msn = next_qpc.resp.msn;
+        end
+        OutReadDup: begin
+          next_ack = 1'b1;
+          next_ack_job.to_rdr = 1'b1;
+          next_ack_job.opcode = op;
           next_cnt[CntDupRequests] = 1'b1;
         end
         OutSeqNak: begin

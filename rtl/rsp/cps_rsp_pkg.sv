@@ -3,7 +3,10 @@ package cps_rsp_pkg;
 
   import cps_pkg::*;
 
-  // Request descriptor as kept while the packet waits in the receive buffer
+  // Request descriptor as kept while the packet waits in the receive buffer.
+  // An atomic keeps its AtomicETH VA and R_Key in va and rkey, its swap or
+  // add value in dma_len (high half) and imm_ieth (low half), and its compare
+  // value in compare.
   typedef struct packed {
     logic [RxPktIdxW-1:0] pkt;
     logic [RxBufAddrW-1:0] word;
@@ -22,6 +25,7 @@ package cps_rsp_pkg;
     logic [31:0] dma_len;
     logic [WireQpnW-1:0] src_qp;
     logic [ImmW-1:0] imm_ieth;
+    logic [AtomicW-1:0] compare;
   } rsp_desc_t;
 
   // Receive WQE fields that placement uses (the low half of recv_wqe_t)
@@ -64,11 +68,14 @@ package cps_rsp_pkg;
     OutInvalid,
     OutAccess,
     OutLength,
-    OutProtection
+    OutProtection,
+    OutRead,
+    OutReadDup
   } outcome_e;
 
   // Placement stage job, one per packet
   typedef struct packed {
+    logic no_pkt;
     logic [RxPktIdxW-1:0] pkt;
     logic [RxBufAddrW-1:0] word;
     logic [BeatOffW-1:0] pay_off;
@@ -83,7 +90,13 @@ package cps_rsp_pkg;
     qp_err_req_t err;
   } place_job_t;
 
-  // ACK or NAK waiting for its path
+  // Placement jobs are numbered so that a READ or atomic can wait for the
+  // placement writes handed off before it
+  localparam int unsigned PlaceSeqW = 8;
+
+  // ACK, NAK or READ and atomic request waiting for its path. A job for the
+  // read responder names the request in opcode, and an ACK or NAK goes
+  // there too while the QP has READ or atomic responses pending.
   typedef struct packed {
     logic [QpnW-1:0] qpn;
     logic [EpochW-1:0] epoch;
@@ -92,6 +105,23 @@ package cps_rsp_pkg;
     logic [PkeyIdxW-1:0] pkey_index;
     aeth_t aeth;
     logic [PsnW-1:0] psn;
+    logic to_rdr;
+    logic [4:0] opcode;
+    logic duplicate;
+    logic [RespSlotIdxW-1:0] resource_slot;
+    mtu_code_t mtu;
+    logic [PdW-1:0] pd;
+    atomic_eth_t eth;
+    logic [31:0] dma_len;
+    logic [PlaceSeqW-1:0] place_mark;
   } ack_job_t;
+
+  // Note from the read responder that a request's responses have gone
+  typedef struct packed {
+    logic [QpnW-1:0] qpn;
+    logic duplicate;
+    logic error;
+    logic [4:0] nak_code;
+  } retire_note_t;
 
 endpackage

@@ -231,7 +231,7 @@ module cps_rsp_place
   // Sequencer
   // ---------------------------------------------------------------------------
   assign job_ready_o = (state_q == PlIdle);
-  assign rsp_rxp_free_valid_o = (state_q == PlDrain) && pipe_empty;
+  assign rsp_rxp_free_valid_o = (state_q == PlDrain) && pipe_empty && !job_q.no_pkt;
   assign rsp_rxp_free_pkt_o = job_q.pkt;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -217,6 +217,13 @@ module cps_rsp_prefetch
     push_desc.dma_len    = desc_i.reth.dma_len;
     push_desc.src_qp     = desc_i.deth.src_qp;
     push_desc.imm_ieth   = desc_i.imm_ieth;
+    if (desc_i.bth.opcode[4:0] == OpCompareSwap || desc_i.bth.opcode[4:0] == OpFetchAdd) begin
+      push_desc.va       = desc_i.atomic_eth.va;
+      push_desc.rkey     = desc_i.atomic_eth.rkey;
+      push_desc.dma_len  = desc_i.atomic_eth.swap_add[AtomicW-1:32];
+      push_desc.imm_ieth = desc_i.atomic_eth.swap_add[31:0];
+      push_desc.compare  = desc_i.atomic_eth.compare;
+    end
   end
 
   function automatic logic op_needs_wqe(logic [4:0] op);

@@ -25,7 +25,6 @@ module cps_rxp_parse
   typedef struct packed {
     logic                 valid;
     logic                 response;
-    logic                 unsupported;
     logic                 no_payload;
     logic [HdrBytesW-1:0] ext_bytes;
   } op_class_t;
@@ -41,7 +40,6 @@ module cps_rxp_parse
       TransRc: begin
         cls.valid = (code <= OpFetchAdd) || code == OpSendLastInv || code == OpSendOnlyInv;
         cls.response = (code >= OpReadRespFirst) && (code <= OpAtomicAck);
-        cls.unsupported = code == OpReadRequest || code == OpCompareSwap || code == OpFetchAdd;
         cls.no_payload = code == OpReadRequest || code == OpAcknowledge || code == OpAtomicAck
             || code == OpCompareSwap || code == OpFetchAdd;
       end
@@ -234,8 +232,6 @@ module cps_rxp_parse
         hdr_q2.reason <= CntDropDgid;
       end else if (destqp_bad) begin
         hdr_q2.reason <= CntDropDestQp;
-      end else if (class_q1.unsupported) begin
-        hdr_q2.reason <= CntDropUnsupported;
       end else begin
         hdr_q2.drop   <= 1'b0;
         hdr_q2.reason <= CntRxPackets;

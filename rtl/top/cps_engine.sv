@@ -412,54 +412,45 @@ module cps_engine
   assign sch_dbc_err = '0;
   assign sch_cnt_inc = '0;
 
-  // The read and atomic responder is not built, so its queue stays empty
+  // Read and atomic responder channels
+  logic rsp_rdr_req_valid;
+  logic rsp_rdr_req_ready;
+  rsp_rdr_req_t rsp_rdr_req;
+  logic rdr_rsp_retire_valid;
+  rdr_rsp_retire_t rdr_rsp_retire;
   logic rdr_txb_rd_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rdr_txb_rd_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   tx_job_t rdr_txb_rd;
-
-  assign rdr_txb_rd_valid = 1'b0;
-  assign rdr_txb_rd = '0;
-
-  // Read responder ports of the translation unit and the DMA, idle until
-  // the read responder is connected
   logic rdr_mtt_req_valid;
+  logic rdr_mtt_req_ready;
   mtt_req_t rdr_mtt_req;
+  logic mtt_rdr_rsp_valid;
   logic mtt_rdr_rsp_ready;
+  mtt_rsp_t mtt_rdr_rsp;
   logic rdr_dma_rd_req_valid;
+  logic rdr_dma_rd_req_ready;
   dma_rd_req_t rdr_dma_rd_req;
   logic rdr_dma_pay_req_valid;
+  logic rdr_dma_pay_req_ready;
   dma_pay_req_t rdr_dma_pay_req;
+  logic [PayTicketW-1:0] dma_rdr_pay_ticket;
   logic rdr_dma_wr_req_valid;
+  logic rdr_dma_wr_req_ready;
   dma_wr_req_t rdr_dma_wr_req;
   logic rdr_dma_wr_beat_valid;
-  dma_wr_beat_t rdr_dma_wr_beat;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic rdr_mtt_req_ready;
-  logic mtt_rdr_rsp_valid;
-  mtt_rsp_t mtt_rdr_rsp;
-  logic rdr_dma_rd_req_ready;
-  logic rdr_dma_pay_req_ready;
-  logic [PayTicketW-1:0] dma_rdr_pay_ticket;
-  logic rdr_dma_wr_req_ready;
   logic rdr_dma_wr_beat_ready;
+  dma_wr_beat_t rdr_dma_wr_beat;
   logic dma_rdr_wr_done;
   logic dma_rdr_wr_done_error;
   logic [DmaCookieW-1:0] dma_rdr_wr_done_cookie;
+  // Later SENDs and WRITEs do not wait for an atomic's write yet, and the
+  // duplicate notes are not counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rdr_rsp_atomic_done_valid;
+  logic [QpnW-1:0] rdr_rsp_atomic_done_qpn;
+  logic rdr_rsp_dup_drop;
+  logic rdr_rsp_dup_miss;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rdr_mtt_req_valid = 1'b0;
-  assign rdr_mtt_req = '0;
-  assign mtt_rdr_rsp_ready = 1'b1;
-  assign rdr_dma_rd_req_valid = 1'b0;
-  assign rdr_dma_rd_req = '0;
-  assign rdr_dma_pay_req_valid = 1'b0;
-  assign rdr_dma_pay_req = '0;
-  assign rdr_dma_wr_req_valid = 1'b0;
-  assign rdr_dma_wr_req = '0;
-  assign rdr_dma_wr_beat_valid = 1'b0;
-  assign rdr_dma_wr_beat = '0;
 
   // Requester completion's ports for READ responses and atomic results,
   // idle until it places them
@@ -838,7 +829,9 @@ module cps_engine
       .rxp_cnt_inc_o(rxp_cnt_inc)
   );
 
-  cps_rsp u_rsp (
+  cps_rsp #(
+      .RESP_RESOURCES(RESP_RESOURCES)
+  ) u_rsp (
       .clk(clk),
       .rst_n(rst_sync_n),
       .rxp_rsp_desc_valid_i(rxp_rsp_desc_valid),
@@ -893,6 +886,11 @@ module cps_engine
       .mtt_rsp_inv_rsp_i(mtt_rsp_inv_rsp),
       .rsp_txb_ack_valid_o(rsp_txb_ack_valid),
       .rsp_txb_ack_job_o(rsp_txb_ack),
+      .rsp_rdr_req_valid_o(rsp_rdr_req_valid),
+      .rsp_rdr_req_ready_i(rsp_rdr_req_ready),
+      .rsp_rdr_req_o(rsp_rdr_req),
+      .rdr_rsp_retire_valid_i(rdr_rsp_retire_valid),
+      .rdr_rsp_retire_i(rdr_rsp_retire),
       .rsp_cqe_req_valid_o(rsp_cqe_req_valid),
       .rsp_cqe_req_ready_i(rsp_cqe_req_ready),
       .rsp_cqe_req_o(rsp_cqe_req),
@@ -900,6 +898,50 @@ module cps_engine
       .rsp_dbc_err_ready_i(rsp_dbc_err_ready),
       .rsp_dbc_err_o(rsp_dbc_err),
       .rsp_cnt_inc_o(rsp_cnt_inc)
+  );
+
+  cps_rdr #(
+      .RESP_RESOURCES(RESP_RESOURCES)
+  ) u_rdr (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_resp_ring_base_i(dbc_cfg.resp_ring_base),
+      .rsp_rdr_req_valid_i(rsp_rdr_req_valid),
+      .rsp_rdr_req_ready_o(rsp_rdr_req_ready),
+      .rsp_rdr_req_i(rsp_rdr_req),
+      .rdr_rsp_retire_valid_o(rdr_rsp_retire_valid),
+      .rdr_rsp_retire_o(rdr_rsp_retire),
+      .rdr_rsp_atomic_done_valid_o(rdr_rsp_atomic_done_valid),
+      .rdr_rsp_atomic_done_qpn_o(rdr_rsp_atomic_done_qpn),
+      .rdr_rsp_dup_drop_o(rdr_rsp_dup_drop),
+      .rdr_rsp_dup_miss_o(rdr_rsp_dup_miss),
+      .rdr_mtt_req_valid_o(rdr_mtt_req_valid),
+      .rdr_mtt_req_ready_i(rdr_mtt_req_ready),
+      .rdr_mtt_req_o(rdr_mtt_req),
+      .mtt_rdr_rsp_valid_i(mtt_rdr_rsp_valid),
+      .mtt_rdr_rsp_ready_o(mtt_rdr_rsp_ready),
+      .mtt_rdr_rsp_i(mtt_rdr_rsp),
+      .rdr_dma_pay_req_valid_o(rdr_dma_pay_req_valid),
+      .rdr_dma_pay_req_ready_i(rdr_dma_pay_req_ready),
+      .rdr_dma_pay_req_o(rdr_dma_pay_req),
+      .dma_rdr_pay_ticket_i(dma_rdr_pay_ticket),
+      .rdr_dma_rd_req_valid_o(rdr_dma_rd_req_valid),
+      .rdr_dma_rd_req_ready_i(rdr_dma_rd_req_ready),
+      .rdr_dma_rd_req_o(rdr_dma_rd_req),
+      .dma_rd_rsp_valid_i(dma_rd_rsp_valid),
+      .dma_rd_rsp_i(dma_rd_rsp),
+      .rdr_dma_wr_req_valid_o(rdr_dma_wr_req_valid),
+      .rdr_dma_wr_req_ready_i(rdr_dma_wr_req_ready),
+      .rdr_dma_wr_req_o(rdr_dma_wr_req),
+      .rdr_dma_wr_beat_valid_o(rdr_dma_wr_beat_valid),
+      .rdr_dma_wr_beat_ready_i(rdr_dma_wr_beat_ready),
+      .rdr_dma_wr_beat_o(rdr_dma_wr_beat),
+      .dma_rdr_wr_done_i(dma_rdr_wr_done),
+      .dma_rdr_wr_done_error_i(dma_rdr_wr_done_error),
+      .dma_rdr_wr_done_cookie_i(dma_rdr_wr_done_cookie),
+      .rdr_txb_rd_valid_o(rdr_txb_rd_valid),
+      .rdr_txb_rd_ready_i(rdr_txb_rd_ready),
+      .rdr_txb_rd_job_o(rdr_txb_rd)
   );
 
   cps_mtt #(

@@ -20,7 +20,6 @@ AETH_CODES = {0x0D, 0x0F, 0x10, 0x11, 0x12}
 ATOMIC_CODES = {0x13, 0x14}
 NO_PAYLOAD_CODES = {0x0C, 0x11, 0x12, 0x13, 0x14}
 RESPONSE_CODES = set(range(0x0D, 0x13))
-UNSUPPORTED_CODES = {0x0C, 0x13, 0x14}
 
 
 def transport(opcode):
@@ -33,10 +32,6 @@ def has_payload(opcode):
 
 def is_response(opcode):
     return transport(opcode) == 0 and (opcode & 0x1F) in RESPONSE_CODES
-
-
-def is_unsupported(opcode):
-    return transport(opcode) == 0 and (opcode & 0x1F) in UNSUPPORTED_CODES
 
 
 @dataclass

@@ -464,7 +464,9 @@ def check_desc(bench, desc, job):
     imm_present = (ud and code == 0x05) or (not ud and (code in ib_ref.IMM_CODES
                                                          or code in ib_ref.IETH_CODES))
     assert desc["imm"] == (job.imm if imm_present else 0)
-    assert desc["atomic_eth"] == 0
+    atomic_eth = ((job.atomic_va << 160) | (job.atomic_rkey << 128) | (job.atomic_swap << 64)
+                  | job.atomic_compare)
+    assert desc["atomic_eth"] == (atomic_eth if not ud and code in (0x13, 0x14) else 0)
     assert desc["pkey_index"] == bench.qps[job.dest_qp]["pkey_index"]
     assert desc["payload"] == job.payload, f"payload of psn {job.psn}"
 
@@ -543,24 +545,21 @@ async def random_loopback(dut):
     check_link(bench)
     by_key = {(d["dest_qp"], d["psn"]): d for d in bench.consumers["rsp"].done
               + bench.consumers["rqc"].done}
-    passing = [j for j in jobs if not ib_ref.is_unsupported(j.opcode)]
-    unsupported = [j for j in jobs if ib_ref.is_unsupported(j.opcode)]
+    passing = jobs
     for job in passing:
         assert (job.dest_qp, job.psn) in by_key, f"no descriptor for psn {job.psn}"
         check_desc(bench, by_key[(job.dest_qp, job.psn)], job)
     assert len(by_key) == len(passing)
     assert bench.txb_cnt[CNT["TxPackets"]] == len(jobs)
     assert bench.rxp_cnt[CNT["RxPackets"]] == len(passing)
-    assert bench.rxp_cnt[CNT["DropUnsupported"]] == len(unsupported)
     for name, index in CNT.items():
-        if name.startswith("Drop") and name != "DropUnsupported":
+        if name.startswith("Drop"):
             assert bench.rxp_cnt[index] == 0, f"unexpected {name}"
     # every payload read was a real read, and each ticket read once
     assert sorted(t for t, d in bench.pay_rd_log if not d) == sorted(
         j.ticket for j in jobs if j.landing and j.payload)
     # the descriptor order follows the link order
-    link_order = [packet_key(p) for p, _, _ in bench.link_packets
-                  if not ib_ref.is_unsupported(bench.expected[packet_key(p)].opcode)]
+    link_order = [packet_key(p) for p, _, _ in bench.link_packets]
     desc_order = [(d["dest_qp"], d["psn"]) for d in bench.descs]
     assert desc_order == link_order, "dispatch out of link order"
     # every packet freed, in any order, gave its slot and words back
@@ -652,10 +651,11 @@ async def receive_drops(dut):
     uc_on_rc = job(opcode=0x24)
     await expect("DropOpcode", uc_on_rc, ctx=context_for(uc_on_rc, svc=0))
 
-    # Not yet handled by a responder
-    await expect("DropUnsupported", job(opcode=0x0C, pay_len=None))
-    await expect("DropUnsupported", job(opcode=0x13, pay_len=None))
-    await expect("DropUnsupported", job(opcode=0x14, pay_len=None))
+    # READ and atomic requests pass on RC and are opcode drops on UC
+    await expect("RxPackets", job(opcode=0x0C, pay_len=None))
+    await expect("RxPackets", job(opcode=0x13, pay_len=None))
+    await expect("RxPackets", job(opcode=0x14, pay_len=None))
+    await expect("DropOpcode", job(opcode=0x2C, pay_len=None))
 
     check_link(bench)
     assert bench.gap_errors == 0

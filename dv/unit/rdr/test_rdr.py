@@ -20,7 +20,7 @@ SEED_OFFSET = int(os.environ.get("CPS_SEED", "0"))
 
 PAGE = 4096
 PHYS_PAGES = 512
-CLIENT_RING = 6
+CLIENT_RDR = 10
 PAY_TICKETS = 128
 KEY_OK, KEY_ERR_INDEX, KEY_ERR_PD, KEY_ERR_RIGHTS, KEY_ERR_BOUNDS = 0, 1, 3, 4, 5
 REMOTE_READ, REMOTE_ATOMIC = 4, 8
@@ -66,7 +66,7 @@ PATH = Layout(("dlid", 16), ("src_path_bits", 7), ("sl", 4), ("grh", 1), ("sgid_
 RETH = Layout(("va", 64), ("rkey", 32), ("len", 32))
 ATOMIC_ETH = Layout(("va", 64), ("rkey", 32), ("swap_add", 64), ("compare", 64))
 REQ = Layout(("qpn", 16), ("epoch", 8), ("psn", 24), ("opcode", 5), ("duplicate", 1), ("resource_slot", 4),
-             ("msn", 24),
+             ("syndrome", 8), ("msn", 24),
              ("mtu", 3), ("pkey_index", 4), ("remote_qpn", 24), ("pd", 16), ("path", PATH), ("reth", RETH),
              ("atomic", ATOMIC_ETH))
 JOB = Layout(("qpn", 16), ("epoch", 8), ("path", PATH), ("opcode", 8), ("se", 1), ("pkey_index", 4),
@@ -315,7 +315,7 @@ class Tb:
                 line = req["line"]
                 data = int.from_bytes(self.host.mem[line:line + 64], "little")
                 error = int(req["addr"] in self.read_errors)
-                dut.dma_rd_rsp_i.value = RD_RSP.pack({"client": CLIENT_RING, "cookie": req["cookie"],
+                dut.dma_rd_rsp_i.value = RD_RSP.pack({"client": CLIENT_RDR, "cookie": req["cookie"],
                                                        "last": int(req["last"]), "data": data, "error": error})
                 dut.dma_rd_rsp_valid_i.value = 1
 
