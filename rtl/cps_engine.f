@@ -55,6 +55,7 @@ rsp/cps_rsp.sv
 rdr/cps_rdr_pkg.sv
 rdr/cps_rdr_replay.sv
 rdr/cps_rdr_atomic.sv
+rdr/cps_rdr_hdr.sv
 rdr/cps_rdr_win.sv
 rdr/cps_rdr_ring.sv
 rdr/cps_rdr_out.sv

@@ -202,7 +202,24 @@ module cps_rdr
   logic [4:0] ring_code;
   logic sort_ready;
   win_entry_t entry;
+  win_tag_t tag;
   resp_slot_t slot;
+  qp_hdr_t hdr;
+  logic hdr_ready;
+  logic [HdrIdxW-1:0] hdr_idx;
+  logic [HdrIdxW-1:0] seg_hdr_idx;
+  qp_hdr_t seg_hdr;
+  logic win_release;
+
+  always_comb begin
+    hdr.qpn = sort_q.qpn;
+    hdr.epoch = sort_q.epoch;
+    hdr.mtu = sort_q.mtu;
+    hdr.pkey_index = sort_q.pkey_index;
+    hdr.remote_qpn = sort_q.remote_qpn;
+    hdr.pd = sort_q.pd;
+    hdr.path = sort_q.path;
+  end
 
   always_comb begin
     slot = '0;
@@ -225,21 +242,16 @@ module cps_rdr
     dup_drop = 1'b0;
     dup_miss = 1'b0;
     entry = '0;
+    tag = '0;
     entry.duplicate = sort_q.duplicate;
-    entry.qpn = sort_q.qpn;
-    entry.epoch = sort_q.epoch;
+    entry.hdr = hdr_idx;
     entry.psn = sort_q.psn;
     entry.msn = sort_q.msn;
-    entry.mtu = sort_q.mtu;
-    entry.pkey_index = sort_q.pkey_index;
-    entry.remote_qpn = sort_q.remote_qpn;
-    entry.pd = sort_q.pd;
-    entry.path = sort_q.path;
-    entry.replay_idx = alloc_idx;
+    tag.replay_idx = alloc_idx;
     if (is_ack) begin
       need_win = 1'b1;
       entry.kind = WinNak;
-      entry.syndrome = sort_q.syndrome;
+      tag.syndrome = sort_q.syndrome;
     end else if (is_read) begin
       need_win = 1'b1;
       need_slot = !sort_q.duplicate;
@@ -250,7 +262,7 @@ module cps_rdr
     end else if (is_atomic && misaligned) begin
       need_win = 1'b1;
       entry.kind = WinNak;
-      entry.syndrome = {AethNak, NakInvalidRequest};
+      tag.syndrome = {AethNak, NakInvalidRequest};
     end else if (is_atomic && !sort_q.duplicate) begin
       need_win   = 1'b1;
       need_exec  = 1'b1;
@@ -260,7 +272,7 @@ module cps_rdr
       need_win = 1'b1;
       entry.kind = lookup_code != '0 ? WinNak : WinReplay;
       entry.va_orig = lookup_orig;
-      entry.syndrome = {AethNak, lookup_code};
+      tag.syndrome = {AethNak, lookup_code};
     end else if (is_atomic && lookup_hit) begin
       dup_drop = 1'b1;
     end else if (is_atomic) begin
@@ -270,13 +282,16 @@ module cps_rdr
       need_win = ring_found && ring_done;
       entry.kind = ring_code != '0 ? WinNak : WinReplay;
       entry.va_orig = ring_orig;
-      entry.syndrome = {AethNak, ring_code};
+      tag.syndrome = {AethNak, ring_code};
       dup_drop = ring_found && !ring_done;
       dup_miss = !ring_found;
     end
+    if (entry.kind != WinRead) begin
+      entry.rkey = KeyW'(tag);
+    end
   end
 
-  assign sort_ready = (!need_win || win_ready) && (!need_exec || (alloc_ready && op_ready)) &&
+  assign sort_ready = (!need_win || (win_ready && hdr_ready)) && (!need_exec || (alloc_ready && op_ready)) &&
       (!need_slot || slot_ready) && (!need_lookup || ring_valid);
   assign sort_done = sort_valid_q && sort_ready;
   assign alloc_valid = sort_done && need_exec;
@@ -428,6 +443,19 @@ module cps_rdr
   logic pkt_lookup_ready;
   seg_pkt_t pkt;
 
+  cps_rdr_hdr u_hdr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .find_hdr_i   (hdr),
+      .find_ready_o (hdr_ready),
+      .find_idx_o   (hdr_idx),
+      .take_i       (sort_valid_q && need_win && sort_ready),
+      .release_i    (win_release),
+      .release_idx_i(seg_hdr_idx),
+      .rd_idx_i     (seg_hdr_idx),
+      .rd_hdr_o     (seg_hdr)
+  );
+
   /* verilator lint_off PINCONNECTEMPTY */
   cps_rdr_win u_win (
       .clk                (clk),
@@ -435,7 +463,11 @@ module cps_rdr
       .push_valid_i       (sort_valid_q && need_win && sort_ready),
       .push_ready_o       (win_ready),
       .push_entry_i       (entry),
+      .push_qpn_i         (sort_q.qpn),
       .push_end_psn_i     (sort_q.psn + sort_span_q),
+      .hdr_idx_o          (seg_hdr_idx),
+      .hdr_i              (seg_hdr),
+      .release_o          (win_release),
       .replay_rd_idx_o    (replay_rd_idx),
       .replay_rd_done_i   (replay_rd_done && slot_written[replay_rd_idx]),
       .replay_rd_orig_i   (replay_rd_orig),

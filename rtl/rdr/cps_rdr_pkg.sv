@@ -7,6 +7,11 @@ package cps_rdr_pkg;
   localparam int unsigned ReplayIdxW = $clog2(ReplayEntries);
   localparam int unsigned LockIdxW = $clog2(AtomicLockEntries);
 
+  // QP headers shared by the window entries of one QP
+  localparam int unsigned HdrEntries = 8;
+  localparam int unsigned HdrIdxW = $clog2(HdrEntries);
+  localparam int unsigned HdrRefW = $clog2(ReadWindowEntries + 1);
+
   typedef enum logic [1:0] {
     WinRead   = 2'd0,
     WinAtomic = 2'd1,
@@ -14,26 +19,38 @@ package cps_rdr_pkg;
     WinNak    = 2'd3
   } win_kind_e;
 
-  // Window entry. A READ keeps its RETH in va_orig, rkey and len; a replayed
-  // atomic keeps the original value in va_orig; an ACK or NAK keeps its AETH
-  // syndrome.
+  // What every response of a QP carries besides its own fields
   typedef struct packed {
-    win_kind_e kind;
-    logic duplicate;
     logic [QpnW-1:0] qpn;
     logic [EpochW-1:0] epoch;
-    logic [PsnW-1:0] psn;
-    logic [MsnW-1:0] msn;
     mtu_code_t mtu;
     logic [PkeyIdxW-1:0] pkey_index;
     logic [WireQpnW-1:0] remote_qpn;
     logic [PdW-1:0] pd;
     tx_path_t path;
+  } qp_hdr_t;
+
+  // Fields that only an atomic or an ACK entry uses, in the place of a
+  // READ's R_Key
+  typedef struct packed {
+    logic [KeyW-ReplayIdxW-8-1:0] rsvd;
+    logic [ReplayIdxW-1:0] replay_idx;
+    logic [7:0] syndrome;
+  } win_tag_t;
+
+  // Window entry. A READ keeps its RETH in va_orig, rkey and len; a replayed
+  // atomic keeps the original value in va_orig; an atomic or an ACK or NAK
+  // keeps its tag in the place of rkey. The QP's own fields sit in the
+  // header table entry named by hdr.
+  typedef struct packed {
+    win_kind_e kind;
+    logic duplicate;
+    logic [HdrIdxW-1:0] hdr;
+    logic [PsnW-1:0] psn;
+    logic [MsnW-1:0] msn;
     logic [63:0] va_orig;
     logic [KeyW-1:0] rkey;
     logic [MsgLenW-1:0] len;
-    logic [ReplayIdxW-1:0] replay_idx;
-    logic [7:0] syndrome;
   } win_entry_t;
 
   // One response packet on its way from the segmenter to the builder

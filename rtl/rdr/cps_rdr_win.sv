@@ -15,7 +15,13 @@ module cps_rdr_win
     input  logic                  push_valid_i,
     output logic                  push_ready_o,
     input  win_entry_t            push_entry_i,
+    input  logic       [QpnW-1:0] push_qpn_i,
     input  logic       [PsnW-1:0] push_end_psn_i,
+
+    // QP header of the segmenter's entry, and the entry leaving
+    output logic    [HdrIdxW-1:0] hdr_idx_o,
+    input  qp_hdr_t               hdr_i,
+    output logic                  release_o,
 
     // Replay cache state of the head atomic
     output logic [ReplayIdxW-1:0] replay_rd_idx_o,
@@ -99,8 +105,8 @@ module cps_rdr_win
     );
 
     // Entries that left the window keep ent_read_q clear
-    assign cut_kill[e] = cut_valid && ent_read_q[e] && ent_qpn_q[e] == push_entry_i.qpn && !first_before;
-    assign cut_trim[e] = cut_valid && ent_read_q[e] && ent_qpn_q[e] == push_entry_i.qpn && first_before &&
+    assign cut_kill[e] = cut_valid && ent_read_q[e] && ent_qpn_q[e] == push_qpn_i && !first_before;
+    assign cut_trim[e] = cut_valid && ent_read_q[e] && ent_qpn_q[e] == push_qpn_i && first_before &&
         !end_before;
   end
   /* verilator lint_on PINCONNECTEMPTY */
@@ -127,7 +133,7 @@ module cps_rdr_win
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < ReadWindowEntries; e++) begin
       if (push_fire && tail_q == WinIdxW'(e)) begin
-        ent_qpn_q[e]   <= push_entry_i.qpn;
+        ent_qpn_q[e]   <= push_qpn_i;
         ent_first_q[e] <= push_entry_i.psn;
         ent_end_q[e]   <= push_end_psn_i;
       end else if (cut_trim[e]) begin
@@ -185,7 +191,17 @@ module cps_rdr_win
   logic [4:0] read_op;
   tx_job_t job;
 
-  assign mtu_len = mtu_bytes(seg_entry_q.mtu);
+  // The tag's spare bits stay zero
+
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  win_tag_t tag;
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign hdr_idx_o = seg_entry_q.hdr;
+  assign tag = win_tag_t'(seg_entry_q.rkey);
+  assign mtu_len = mtu_bytes(hdr_i.mtu);
   assign fits = seg_remain_q <= MsgLenW'(mtu_len);
   assign pkt_len = fits ? seg_remain_q[PktLenW-1:0] : mtu_len;
 
@@ -203,7 +219,7 @@ module cps_rdr_win
   assign read_silent = seg_entry_q.kind == WinRead && (ent_killed_q[head_q] || past_cut);
   assign atomic_wait = seg_entry_q.kind == WinAtomic && !replay_rd_done_i;
   assign pkt_send = !read_silent;
-  assign replay_rd_idx_o = seg_entry_q.replay_idx;
+  assign replay_rd_idx_o = tag.replay_idx;
 
   always_comb begin
     if (seg_first_q && fits) begin
@@ -219,19 +235,19 @@ module cps_rdr_win
 
   always_comb begin
     job = '0;
-    job.qpn = seg_entry_q.qpn;
-    job.epoch = seg_entry_q.epoch;
-    job.dlid = seg_entry_q.path.dlid;
-    job.src_path_bits = seg_entry_q.path.src_path_bits;
-    job.sl = seg_entry_q.path.sl;
-    job.grh = seg_entry_q.path.grh;
-    job.sgid_index = seg_entry_q.path.sgid_index;
-    job.dgid = seg_entry_q.path.dgid;
-    job.flow_label = seg_entry_q.path.flow_label;
-    job.tclass = seg_entry_q.path.tclass;
-    job.hop_limit = seg_entry_q.path.hop_limit;
-    job.pkey_index = seg_entry_q.pkey_index;
-    job.dest_qp = seg_entry_q.remote_qpn;
+    job.qpn = hdr_i.qpn;
+    job.epoch = hdr_i.epoch;
+    job.dlid = hdr_i.path.dlid;
+    job.src_path_bits = hdr_i.path.src_path_bits;
+    job.sl = hdr_i.path.sl;
+    job.grh = hdr_i.path.grh;
+    job.sgid_index = hdr_i.path.sgid_index;
+    job.dgid = hdr_i.path.dgid;
+    job.flow_label = hdr_i.path.flow_label;
+    job.tclass = hdr_i.path.tclass;
+    job.hop_limit = hdr_i.path.hop_limit;
+    job.pkey_index = hdr_i.pkey_index;
+    job.dest_qp = hdr_i.remote_qpn;
     job.psn = seg_psn_q;
     job.aeth.msn = seg_entry_q.msn;
     job.aeth.syndrome = {AethAck, CreditInvalid};
@@ -261,7 +277,7 @@ module cps_rdr_win
       end
       default: begin
         job.opcode = {TransRc, OpAcknowledge};
-        job.aeth.syndrome = seg_entry_q.syndrome;
+        job.aeth.syndrome = tag.syndrome;
       end
     endcase
   end
@@ -272,7 +288,7 @@ module cps_rdr_win
     pkt_o.send = pkt_send;
     pkt_o.lookup = pkt_send && seg_entry_q.kind == WinRead && pkt_len != '0;
     pkt_o.rkey = seg_entry_q.rkey;
-    pkt_o.pd = seg_entry_q.pd;
+    pkt_o.pd = hdr_i.pd;
     pkt_o.va = seg_va_q;
     pkt_o.entry_end = seg_entry_q.kind != WinRead || read_silent || fits || at_cut;
     pkt_o.duplicate = seg_entry_q.duplicate;
@@ -283,7 +299,8 @@ module cps_rdr_win
   assign pkt_fire = pkt_valid_o && pkt_ready_i && (!pkt_o.lookup || pkt_lookup_ready_i);
   assign head_done = pkt_fire && pkt_o.entry_end;
   assign replay_sent_valid_o = pkt_fire && seg_entry_q.kind == WinAtomic;
-  assign replay_sent_idx_o = seg_entry_q.replay_idx;
+  assign replay_sent_idx_o = tag.replay_idx;
+  assign release_o = head_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -58,9 +58,12 @@ module cps_txb
 );
 
   logic        [1:0] note_valid;
+  logic        [1:0] resp_note_valid;
   epoch_note_t [1:0] note;
 
+  // Responder queues ignore requester rewinds
   assign note_valid = {rqc_epoch_note_valid_i, dbc_epoch_note_valid_i};
+  assign resp_note_valid = {1'b0, dbc_epoch_note_valid_i};
   assign note = {rqc_epoch_note_i, dbc_epoch_note_i};
 
   // Queues
@@ -75,7 +78,7 @@ module cps_txb
       .rst_n       (rst_n),
       .push_valid_i(rsp_txb_ack_valid_i),
       .push_job_i  (rsp_txb_ack_job_i),
-      .note_valid_i(note_valid),
+      .note_valid_i(resp_note_valid),
       .note_i      (note),
       .head_valid_o(ack_valid),
       .head_job_o  (ack_job),
@@ -120,7 +123,7 @@ module cps_txb
       .push_valid_i(rdr_txb_rd_valid_i),
       .push_ready_o(rdr_txb_rd_ready_o),
       .push_job_i  (rdr_txb_rd_job_i),
-      .note_valid_i(note_valid),
+      .note_valid_i(resp_note_valid),
       .note_i      (note),
       .head_valid_o(rd_valid),
       .head_job_o  (rd_job),

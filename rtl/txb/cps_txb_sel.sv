@@ -117,9 +117,21 @@ module cps_txb_sel
   // A job waiting here for the header stage still hears the epoch notes.
   // Its queue flag does not include a note of the cycle it was popped in, so
   // the notes are also kept for one cycle and checked against the job.
+  // Responder jobs (ACKs and read responses) hear only the command unit's
+  // notes, because a requester rewind leaves the responder's work alone.
   logic        [1:0] note_valid_q;
   epoch_note_t [1:0] note_q;
   logic              held_hit;
+  logic              held_resp_q;
+  logic        [1:0] note_mask;
+
+  assign note_mask = held_resp_q ? 2'b01 : 2'b11;
+
+  always_ff @(posedge clk) begin
+    if (any_pop) begin
+      held_resp_q <= ack_pop_o || rd_pop_o;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,9 +146,9 @@ module cps_txb_sel
   end
 
   assign held_hit = note_hits(
-      note_valid_i, note_i, job_q.qpn, job_q.epoch
+      note_valid_i & note_mask, note_i, job_q.qpn, job_q.epoch
   ) || note_hits(
-      note_valid_q, note_q, job_q.qpn, job_q.epoch
+      note_valid_q & note_mask, note_q, job_q.qpn, job_q.epoch
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -740,6 +740,24 @@ async def transmit_rules(dut):
     assert bench.txb_cnt[CNT["StaleJobs"]] == 1
     del bench.expected[(stale.dest_qp, stale.psn)]
 
+    # A requester rewind leaves read responses alone, the command unit's note does not
+    kept = job(qpn=79, epoch=3, pay_len=300, opcode=0x10, queue="rd")
+    gone = job(qpn=80, epoch=3, pay_len=100, opcode=0x10, queue="rd")
+    bench.queue_job(kept, land_delay=None)
+    bench.queue_job(gone, land_delay=None)
+    await ClockCycles(dut.clk, 20)
+    bench.notes.append(("rqc", 79, 4))
+    bench.notes.append(("dbc", 80, 4))
+    await ClockCycles(dut.clk, 5)
+    bench.land(kept)
+    bench.land(gone)
+    await bench.wait_until(lambda: len(bench.link_packets) == 2, 2000)
+    await ClockCycles(dut.clk, 50)
+    assert len(bench.link_packets) == 2
+    assert packet_key(bench.link_packets[1][0]) == (kept.dest_qp, kept.psn)
+    assert bench.txb_cnt[CNT["StaleJobs"]] == 2
+    del bench.expected[(gone.dest_qp, gone.psn)]
+
     # Retransmission hold: requests wait while a retransmission is queued
     retx = job(queue="retx", pay_len=700)
     bench.queue_job(retx, land_delay=None)

@@ -1,0 +1,88 @@
+// QP header table of the read-response window.
+// Window entries of one QP and epoch share one entry here, which holds the
+// path and BTH fields of their responses, so the window RAM keeps only the
+// fields of each request. An entry counts the window entries that name it
+// and is free again when the count drops to zero. While every entry is taken
+// by other QPs, a new QP's request waits at intake.
+module cps_rdr_hdr
+  import cps_pkg::*;
+  import cps_rdr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Lookup and take, from the intake's sort stage
+    input  qp_hdr_t               find_hdr_i,
+    output logic                  find_ready_o,
+    output logic    [HdrIdxW-1:0] find_idx_o,
+    input  logic                  take_i,
+
+    // A window entry has left
+    input logic               release_i,
+    input logic [HdrIdxW-1:0] release_idx_i,
+
+    // Header of the segmenter's entry
+    input  logic    [HdrIdxW-1:0] rd_idx_i,
+    output qp_hdr_t               rd_hdr_o
+);
+
+  logic    [HdrEntries-1:0]              used;
+  logic    [HdrEntries-1:0][HdrRefW-1:0] ref_q;
+  qp_hdr_t                               hdr_q    [HdrEntries];
+  logic    [HdrEntries-1:0]              match;
+  logic                                  hit;
+  logic                                  free_any;
+  logic    [   HdrIdxW-1:0]              hit_idx;
+  logic    [   HdrIdxW-1:0]              free_idx;
+
+  // A QP re-created under the same number gets its own entry
+  always_comb begin
+    hit      = 1'b0;
+    free_any = 1'b0;
+    hit_idx  = '0;
+    free_idx = '0;
+    for (int e = HdrEntries - 1; e >= 0; e--) begin
+      used[e]  = ref_q[e] != '0;
+      match[e] = used[e] && hdr_q[e].qpn == find_hdr_i.qpn && hdr_q[e].epoch == find_hdr_i.epoch;
+      if (match[e]) begin
+        hit     = 1'b1;
+        hit_idx = HdrIdxW'(e);
+      end
+      if (!used[e]) begin
+        free_any = 1'b1;
+        free_idx = HdrIdxW'(e);
+      end
+    end
+  end
+
+  assign find_ready_o = hit || free_any;
+  assign find_idx_o   = hit ? hit_idx : free_idx;
+
+  // Counts. A take and a release of one entry in a cycle cancel.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < HdrEntries; e++) begin
+        if (take_i && find_idx_o == HdrIdxW'(e) && !(release_i && release_idx_i == HdrIdxW'(e))) begin
+          ref_q[e] <= ref_q[e] + 1'b1;
+        end else if (!(take_i && find_idx_o == HdrIdxW'(e)) && release_i &&
+                     release_idx_i == HdrIdxW'(e)) begin
+          ref_q[e] <= ref_q[e] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // A free entry's header is only compared once it is taken again
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < HdrEntries; e++) begin
+      if (take_i && !hit && free_idx == HdrIdxW'(e)) begin
+        hdr_q[e] <= find_hdr_i;
+      end
+    end
+  end
+
+  assign rd_hdr_o = hdr_q[rd_idx_i];
+
+endmodule
