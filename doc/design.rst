@@ -54,9 +54,8 @@ Units
      - ``cps_cqe``
      - CQE writes, CQ indices and overflow, CQ arming, the event queue and MSI writes
 
-The read and atomic responder (``cps_rdr``) is built and tested as a unit but is not yet in the
-engine, and the placement of READ responses in ``cps_rqc`` is not built yet. Until both are, the
-receive parser drops READ and atomic requests and counts them as unsupported.
+READ and atomic requests on RC pass through the responder, which checks their PSN and resources,
+to the read and atomic responder (``cps_rdr``), which sends their responses.
 
 Shared pieces sit in ``rtl/common``: the RAM wrappers, FIFOs, a skid buffer, the reset synchronizer,
 a round-robin arbiter, the 512-bit CRC-32 stage and the wrapped PSN compare. Assertions live in
@@ -294,18 +293,52 @@ queued NAK or RNR NAK is never replaced. If the queue is full the ACK is dropped
 receive processing must never wait on the transmit path. The peer's timeout or a later ACK covers the
 loss.
 
+READ and atomic requests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+READs and atomics go through the same lock stage. A new one moves the expected PSN past its
+response span, bumps the MSN, takes the resource ring slot in ``resp_res_tail`` and counts itself in
+``resp_res_used``. Past the QP's depth it is an invalid request instead. New and duplicate requests
+leave the lock stage as jobs of the ACK stage, which looks up the path and hands them to ``cps_rdr``
+on ``rsp_rdr_req``. Before it does, it waits until every placement job handed off before the request
+has issued its writes. The DMA then holds the READ's payload read until those writes have their B
+responses (below), so a READ always sees the WRITEs before it.
+
+We keep the responses of a QP in PSN order without an owed-ACK state. While ``resp_res_used`` is not
+zero, the lock stage sends the QP's ACKs and NAKs the same way as a duplicate READ, as window
+entries of ``cps_rdr`` with opcode Acknowledge and the AETH syndrome. The window sends them behind
+the QP's earlier responses, and they go to the builder's read-response queue, so the ACK queue's
+priority cannot move them ahead. An error found while responses are pending does not post its
+QP-to-ERR request at once. Its NAK travels through the window, and the error is posted when the NAK's
+retire note comes back, so the QP's earlier responses still leave before its epoch changes. The
+cost is that these ACKs are not coalesced and each takes a window entry.
+
+Retire notes (``rdr_rsp_retire``) wait in a 32-entry queue and go through the lock stage ahead of
+packets. A note of a new request gives its resource back, and a note with a NAK code from 1 to 3
+posts the error (invalid request, remote access or remote operational). Notes of duplicates and of
+plain ACKs are dropped at the queue's input. The queue cannot fill, because each note belongs to a
+window entry that the lock stage handed off, and notes are served first.
+
+A table of eight QPs with atomics open (``cps_rsp_hold``) counts each new aligned atomic from its
+hand-off until ``rdr_rsp_atomic_done`` names its QP. A SEND or WRITE classified while its QP is in
+the table is marked, and its placement job waits at the head of the placement queue until the QP's
+count is back to zero. The wait holds placement of every QP behind it, but only for host memory
+latency. A head atomic whose QP has no entry and finds the table full waits before its lock.
+
 Read and atomic responder
 -------------------------
 
-``cps_rdr`` answers RDMA READ and atomic requests. It is built and tested as a unit
-(``dv/unit/rdr``) with ports shaped for the engine, but it is not yet instantiated in
-``cps_engine``, so ``rdr_txb_rd_*`` on the builder is still tied off. The responder keeps the
-expected PSN and the per-QP count of responder resources, sorts each READ or atomic into new or
-duplicate, and hands it over on ``rsp_rdr_req`` with everything the response headers need (path,
-P_Key index, remote QPN, PD, MTU, MSN and the responder's epoch). A new request also names the slot
-of the QP's responder resource ring that it takes (``resource_slot``, below ``RESP_RESOURCES``).
-``cps_rdr`` never drops a request for lack of room. When its window is full it holds the request
-port instead.
+``cps_rdr`` answers RDMA READ and atomic requests. The responder keeps the expected PSN and the
+per-QP count of responder resources, sorts each READ or atomic into new or duplicate, and hands it
+over on ``rsp_rdr_req`` with everything the response headers need (path, P_Key index, remote QPN,
+PD, MTU, MSN and the QP's epoch). A new request also names the slot of the QP's responder resource
+ring that it takes (``resource_slot``, below ``RESP_RESOURCES``). ACKs and NAKs that must follow a
+pending response come the same way with opcode Acknowledge. ``cps_rdr`` never drops a request for
+lack of room. When its window is full it holds the request port instead.
+
+Responses carry the QP's epoch, and the builder's read-response and ACK queues hear only the
+command unit's epoch notes. A requester rewind bumps the same epoch, but it leaves the responder's
+queued work alone, while a move to ERR or RESET drops it.
 
 Ports
 ~~~~~
@@ -378,7 +411,11 @@ Window and segmentation
 
 The read-response window is a ring of 32 entries in a 1R1W RAM. Entries leave it in arrival order,
 so the responses of one QP leave in PSN order and every job carries the epoch its request came
-with. The segmenter reads the head entry and makes one response packet per cycle. Every packet but
+with. An entry is 182 bits (5.8 Kbit for the window): the request's kind, PSN, MSN, VA, R_Key and
+length, with an atomic's replay index or an ACK's syndrome in place of the R_Key. The fields that
+are the same for all requests of a QP (path, P_Key index, remote QPN, PD, MTU, epoch, 267 bits) sit
+once in an 8-entry header table beside the window, keyed by QPN and epoch and counted by the window
+entries that use it. A request of a ninth QP waits at intake until an entry frees. The segmenter reads the head entry and makes one response packet per cycle. Every packet but
 the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only, with an AETH on
 First, Last and Only that carries the request's MSN and an ACK with the invalid credit count
 (syndrome ``0x1F``). PSNs wrap at 2^24 inside a response. A zero-length READ gets one Only packet
@@ -432,41 +469,12 @@ Resource ring
 ~~~~~~~~~~~~~
 
 Each QP has ``RESP_RESOURCES`` (1 to 16) slots of 32 B at ``resp_ring_base + (QPN x
-RESP_RESOURCES + slot) x 32``. A new READ or atomic is written to its slot as pending when it is
+RESP_RESOURCES + slot) x 32``, laid out as the interface specification gives. A new READ or atomic
+is written to its slot as pending when it is
 accepted. An atomic's slot is written again, as done with its original value or NAK code, once its
 data write and its first slot write are both acknowledged, and its atomic ACK waits for that second
 write. The responder hands a slot out again only after the retire note of the request that held
-it, so a slot is final before it is reused. The slot layout (``resp_slot_t``), little-endian:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 60
-
-   * - Bytes
-     - Field
-     - Meaning
-   * - 0-3
-     - ``len``
-     - READ length, 0 for an atomic
-   * - 4-7
-     - ``rkey``
-     - READ R_Key, 0 for an atomic
-   * - 8-15
-     - ``va_orig``
-     - READ virtual address, or the atomic's original value once done
-   * - 16-18
-     - ``msn``
-     - MSN of the request's responses
-   * - 19-21
-     - ``psn``
-     - PSN of the request
-   * - 22
-     - ``state``, ``atomic``, ``nak_code``
-     - bits 1:0 state (0 empty, 1 pending, 2 done), bit 2 atomic, bits 7:3 NAK code of a done
-       atomic, 0 if it succeeded
-   * - 23-31
-     - reserved
-     - written as zero
+it, so a slot is final before it is reused.
 
 A READ's slot stays pending, because nothing reads it back yet. Slot writes use cookies with bit 11
 set, which also sets them apart from the atomics' own reads and writes on the shared ports.
@@ -483,15 +491,15 @@ Notes to the responder
    * - ``rdr_rsp_retire``
      - The last job of a request has gone to the builder, or the request sent nothing more. It
        carries the QPN, the request's PSN, the duplicate flag and any NAK code. For a new request
-       the responder gives back the resource, and it sends an owed ACK after the QP's last
-       pending response. After an error note it moves the QP to ERR.
+       the responder gives back the resource, and after a NAK code from 1 to 3 it moves the QP to
+       ERR.
    * - ``rdr_rsp_atomic_done``
-     - An atomic's write is acknowledged. The responder may release that QP's later SENDs and
-       WRITEs.
+     - An atomic's write is acknowledged. The responder releases that QP's later SENDs and
+       WRITEs once none of its atomics is open.
    * - ``rdr_rsp_dup_drop``, ``rdr_rsp_dup_miss``
      - One pulse per dropped duplicate atomic.
 
-Atomic reads and ring reads use the direct-landing client ``DmaClientRing``, atomics with the lock
+Atomic reads and ring reads use the direct-landing client ``DmaClientRdr``, atomics with the lock
 entry as cookie and ring reads with bit 11 set. All writes go through one plain write port, which
 is held by one write until both its request and its beat are taken.
 
@@ -499,12 +507,11 @@ Not built yet
 ~~~~~~~~~~~~~
 
 - The deferred read ring is not built, and the window is not refilled from the resource ring. A
-  full window holds the request port, so the receive path can wait on the transmit path when the
+  full window, or a full header table, holds the request port, and with it the responder's ACK
+  stage and then its lock stage, so the receive path can wait on the transmit path when the
   builder is slow, against the first progress rule.
 - Two writes to one slot (a done write, then the next request's pending write) rely on the DMA
   keeping same-address plain writes in issue order.
-- The window entry is 455 bits, because it carries the whole path, so the window takes 14.2 Kbit
-  against the 6 Kbit of the budget.
 - An atomic at the window head waits for its execution and holds the responses of other QPs behind
   it for about two host round trips.
 
@@ -712,8 +719,9 @@ a translation cache of ``XLATE_ENTRIES`` page-table entries (512 at the default)
 filled a 64 B line at a time with a prefetch of the next line. A lookup checks the key byte, state,
 PD, rights and bounds, and returns at most two physical segments split at a page boundary.
 
-The scheduler and the responder each have one lookup port, and each port has at most one lookup in
-the unit, so answers come back in request order. A lookup goes through a five-stage pipeline: port
+The scheduler, the responder, the read and atomic responder and requester completion each have one
+lookup port, and each port has at most one lookup in the unit, so answers come back in request
+order. The ports are picked round robin. A lookup goes through a five-stage pipeline: port
 pick, key-cache match, entry checks and page arithmetic (two stages), then the answer. A lookup
 whose key or page-table line is missing starts a fill through the DMA and waits until a fill of
 that kind installs, then runs again from the start. A lookup that reaches the upper half of a
@@ -804,14 +812,22 @@ released they take an entry of a second 32-entry ring on IDs 16 to 31. Each ring
 so entries ``i`` and ``i + 16`` share an ID, their bursts reach AW in ring order, and a generation
 bit per ID tells which of the two a B response belongs to.
 
-A fenced write waits only for placement writes, which are the plain writes of the responder's and
-the completion unit's ports. The plain ring keeps a data head that steps over retired entries and
+A fenced write waits only for placement writes, which are the plain writes of the responder's,
+requester completion's and the completion unit's ports. The plain ring keeps a data head that steps over retired entries and
 over entries of other clients, and a parked write is released once the data head has reached its
 mark. Releases are in order, and a released write goes to AW ahead of plain bursts made later. For a
 64 B receive SEND with its CQE at a 1 µs write latency, each message holds a plain entry for one
 round trip and a park and a fenced entry for one each, so both rings and the park carry about 32
 messages per microsecond. The plain ring's tail never passes the data head, which is also what
 keeps the sequence numbers between them unambiguous.
+
+The read and atomic responder's reads (its payload port and its direct-landing port) first pass an
+order gate. When a request shows up, the gate notes the plain ring's tail, and it passes the request
+on once the data head has reached that mark, that is once every placement write accepted before it
+has its B response. Together with the responder, which hands a READ over only after the placement
+jobs before it have issued their writes, this makes a READ return the data of the WRITEs before it.
+The payload port of the read responder is a second payload requester in the round robin, beside the
+scheduler's, and shares its tickets. Only the scheduler's port carries retransmissions.
 
 Reads are checked against every plain write outstanding, and a read waits while one overlaps its
 lines. Fenced writes are not checked, because the engine never reads the CQ ring, the event queue or

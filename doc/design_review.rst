@@ -22,17 +22,20 @@ not built yet, the row says so, and the rule stands in the design for when it is
        the late response.
      - serious
      - Responses of one QP leave in PSN order. An ACK of a QP with a READ or atomic response
-       pending is owed in its responder bank and sent after that response. The requester takes an
-       ACK beyond an unanswered READ as an implicit NAK.
-     - Not built yet (read and atomic responder). Planned top-level test: READ then WRITE with
-       AckReq on one QP, and atomic then SEND.
+       pending is sent after that response. As built it travels through the read-response window
+       behind the response instead of waiting in the responder bank. The requester takes an ACK
+       beyond an unanswered READ as an implicit NAK.
+     - Responder unit test ``read_atomic_requests`` (the ACK goes to the read responder while a
+       READ holds a resource). Top-level ``atomic_then_write`` (READ then WRITE with AckReq, atomic
+       then SEND), which needs READ placement at the requester.
    * - 2
      - Three QPs with 16 outstanding 64 KB READs each fill a 32-entry queue, and READ 33 is
        dropped again and again until the QP times out.
      - serious
      - READ and atomic requests are never dropped. Each QP's requests go to its responder resource
        ring in host memory, and the 32-entry window is refilled from the deferred read ring.
-     - Not built yet (read and atomic responder). Planned test: 3 QPs x 16 outstanding 64 KB READs,
+     - Not built yet: nothing is dropped, but without the deferred read ring a full window holds
+       the receive path (``known_issues.rst``). Planned test: 3 QPs x 16 outstanding 64 KB READs,
        no timeout, drop counters zero.
    * - 3
      - Two QPs whose numbers share a set hold both pinnable ways with endless work, and a third QP
@@ -133,8 +136,8 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - serious
      - Atomics get an execution queue that depends only on host memory, and the responder holds
        that QP's later SENDs and WRITEs until the atomic's write is acknowledged.
-     - Not built yet (read and atomic responder). Planned test: fetch-and-add then WRITE to the same
-       address on one QP; X ends at the WRITE's value.
+     - Responder unit test ``read_atomic_requests`` (a WRITE's placement waits for the atomic's
+       done note). Top-level ``atomic_then_write``.
    * - R2
      - Deregistration reports success while WRITE beats translated before it are still queued in
        the DMA, and they land in pages that software has already reused.
@@ -158,9 +161,8 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - Each ring entry holds a pending or done state, set to done with the original value. Pending
        entries may be evicted after the acceptance write, and a duplicate whose ring entry is
        pending is dropped.
-     - The responder side is built as a unit and not yet in the engine. Its unit test
-       ``test_duplicate_atomic`` answers a duplicate from a ring entry after the cache entry left.
-       Planned top-level test: 17 QPs fetch-and-add one counter, duplicates of each.
+     - Read responder unit test ``test_duplicate_atomic`` answers a duplicate from a ring entry
+       after the cache entry left. Top-level ``atomics_seventeen_qps``.
    * - R5
      - A responder access error moves the QP to ERR and its new epoch drops the READ responses
        queued before it, so the peer's valid READ ends in retry exhaustion.
@@ -168,8 +170,10 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - Responder jobs carry a responder epoch that rewinds leave alone. A responder error stops
        new requests at once, and the QP enters ERR only after its pending responses and the NAK
        have been sent.
-     - Not built yet (read and atomic responder). Planned test: 1 MiB READ then a WRITE with a bad
-       R_Key.
+     - Built. The builder's read-response and ACK queues ignore requester rewinds, and an error
+       found while responses are pending is posted when its NAK retires from the window. Responder
+       unit test ``read_atomic_requests``, packet-path unit test ``transmit_rules`` (a rewind note keeps
+       a read response), top-level ``read_then_bad_write``.
    * - R6
      - A 4 KB retransmission waits for all 64 beats of its payload, which adds 64 cycles to the
        recovery budget.

@@ -473,6 +473,9 @@ low bits, as the field names say (``rq_base`` holds address bits 63:5).
    * - Page table
      - 8 B
      - ``pt_addr`` + 8 p, p the page number within the region
+   * - Responder resource ring
+     - 32 B
+     - base + 32 (QPN x ``RESP_RESOURCES`` + slot)
    * - Deferred send ring
      - 4 B (QPN in bits 15:0)
      - base + 4 (i mod ``MAX_QPS``)
@@ -512,6 +515,10 @@ Bits       Field            Meaning
 222        sig_all          every send WQE completes with a CQE
 227:223    min_rnr_timer    RNR timer code sent in RNR NAKs
 232:228    resp_res_used    responder resources in use (engine)
+236:233    resp_res_tail    resource ring slot of the next new READ or atomic (engine)
+241:237    resp_depth       responder depth, the QP's negotiated number of responder
+                            resources, set by ``CREATE_QP``; 0, or a value above
+                            ``RESP_RESOURCES``, means ``RESP_RESOURCES``
 =========  ===============  ==========================================================
 
 Requester bank:
@@ -556,8 +563,8 @@ Bits       Field            Meaning
 239:238    place_kind       0 idle, 1 SEND, 2 WRITE (engine)
 240        rnr_suppress     an RNR NAK was sent for this gap (engine)
 241        nak_suppress     a sequence-error NAK was sent for this gap (engine)
-242        owed_ack         an ACK or NAK is owed behind a pending response (engine)
-250:243    owed_syndrome    its AETH syndrome (engine)
+242        owed_ack         not used; the engine leaves it zero
+250:243    owed_syndrome    not used; the engine leaves it zero
 =========  ===============  ==========================================================
 
 CQ and SRQ contexts
@@ -733,6 +740,26 @@ The ``QP_FATAL`` causes are: 1 remote error NAK, 2 transport retries exceeded, 3
 exceeded, 4 responder access error, 5 responder invalid request, 6 CQ overflow, 7 local operation
 error, 8 local protection error, 9 local length error.
 
+Responder resource ring
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each QP has ``RESP_RESOURCES`` slots of 32 B. The engine writes a new READ or atomic to its slot as
+pending when it accepts it, and an atomic's slot again as done once its result is written, before
+the atomic is answered. A slot is reused only after the request that held it has retired.
+
+=========  ===============  ==========================================================
+Bits       Field            Meaning
+=========  ===============  ==========================================================
+31:0       len              READ length, 0 for an atomic
+63:32      rkey             READ R_Key, 0 for an atomic
+127:64     va_orig          READ virtual address, or the atomic's original value once done
+151:128    msn              MSN of the request's responses
+175:152    psn              PSN of the request
+177:176    state            0 empty, 1 pending, 2 done
+178        atomic           the request is an atomic
+183:179    nak_code         NAK code of a done atomic, 0 if it succeeded
+=========  ===============  ==========================================================
+
 Memory key entry
 ~~~~~~~~~~~~~~~~
 
@@ -774,8 +801,7 @@ A received packet is dropped, and exactly one counter incremented, when a check 
 that need no context come first, in this order: ``tuser`` (counter 3), ICRC (2), header fields such
 as LVer, LNH, TVer and the GRH version and next header (4), an opcode that is not defined for its
 transport (10), lengths, that is PktLen, PadCnt, the GRH payload length, a payload over 4,096 B or on
-an opcode that carries none (4), DLID (5), DGID (6), DestQP at or above ``QP_LIMIT`` (11), and a
-READ or atomic request while the read and atomic responder is not built (13). Then the QP's context
+an opcode that carries none (4), DLID (5), DGID (6) and DestQP at or above ``QP_LIMIT`` (11). Then the QP's context
 is read and the engine checks a QP number that the context cache refuses (11), the QP state (9), the
 opcode against the service type (10), the P_Key (7) and, on UD, the Q_Key (8).
 
@@ -827,7 +853,7 @@ opcode against the service type (10), the P_Key (7) and, on UD, the Q_Key (8).
      - never counted; the receive stream is back-pressured instead
    * - 13
      - ``DROP_UNSUPPORTED``
-     - READ and atomic requests, until the read and atomic responder is built
+     - never counted; READ and atomic requests on RC go to the responder
    * - 14
      - ``ACK_QUEUE_FULL``
      - ACKs dropped because the ACK queue was full
@@ -900,6 +926,51 @@ buffer completes the receive WQE with a local length error. A WRITE whose R_Key,
 fail draws a remote access error NAK (code 2), and the QP goes to ERR. A SEND whose receive buffer's
 L_Key fails draws a remote operational error NAK (code 3) and completes the receive WQE with a local
 protection error.
+
+READ and atomic requests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+READ, compare-and-swap and fetch-and-add requests are accepted on RC only. On UC and UD they are
+dropped as opcode errors (counter 10). They follow the PSN rules above, with these additions.
+
+- A new READ moves the expected PSN past its whole response, that is by ``ceil(length / MTU)``,
+  or by one for a zero-length READ. A new atomic moves it by one. Either one counts as a message, so
+  the MSN goes up by one, and its responses carry the new MSN.
+- A new READ or atomic takes a responder resource of its QP. With ``resp_res_used`` already at the
+  QP's depth (``resp_depth``, see the QP context), the request is an invalid request (NAK code 1)
+  and the QP goes to ERR. A READ longer than 2^31 bytes is an invalid request too. The resource is
+  given back once the request's last response has gone to the builder.
+- A duplicate READ is executed again from its own RETH and PSN, even when that PSN lies inside an
+  earlier response, and its responses carry the current MSN. Responses of the same QP's older READs
+  that are not yet cut into packets stop just before the duplicate's PSN.
+- A duplicate atomic is never executed again. It is answered with the original value of the first
+  execution, or dropped while that execution is still in progress, because the original's ACK
+  answers it.
+- An atomic whose virtual address is not a multiple of 8 draws an invalid request NAK.
+
+Responses leave in this form:
+
+- READ responses are First, Middle and Last, or Only, at consecutive PSNs from the request's PSN,
+  across the 2^24 wrap. Every packet but the last carries exactly the MTU, and a zero-length READ
+  gets one Only packet with no payload. First, Last and Only carry an AETH with syndrome 0x1F (ACK,
+  invalid credit count) and the MSN. Middle packets carry no AETH.
+- An atomic is answered with an Atomic Acknowledge at its PSN, with syndrome 0x1F, the MSN and the
+  8-byte original value in the AtomicAckETH.
+- A READ packet whose R_Key, remote read right or bounds fail is replaced by a remote access error
+  NAK (code 2) at its own PSN, nothing more of that READ is sent, and the QP goes to ERR. An atomic
+  whose key check fails is answered with the same NAK, and one whose host read or write fails with
+  a remote operational error NAK (code 3).
+
+Responses of one QP, ACKs and NAKs included, leave in PSN order. While a READ or atomic of the QP
+still holds a resource, its ACKs and NAKs are queued behind its responses instead of in the ACK
+queue, so they are not coalesced. An error that moves the QP to ERR is posted only after its NAK
+has gone to the builder, so the responses before it are still sent. A requester rewind does not
+drop queued ACKs or responses; a move to ERR or RESET does.
+
+While an atomic of a QP has not had its write acknowledged, the placement writes and completions
+of that QP's later SENDs and WRITEs wait, so they land after the atomic's write. A READ's payload
+and an atomic's read are read only after every placement write received before them has its B
+response, so they see that data.
 
 Requester completion and recovery
 ---------------------------------
@@ -1462,10 +1533,28 @@ A rewind and packets of the QP already queued for transmit
     Every queued packet of the QP carries the old epoch and is dropped, in the scheduler or in the
     builder, so the link sees the QP's packets in PSN order from the rewound PSN on.
 
+A READ and a WRITE of one QP to the same bytes
+    The READ's payload is read after the WRITE's placement has its B response, so a READ that
+    follows a WRITE in PSN order returns the WRITE's data.
+
+An atomic and a later SEND or WRITE of its QP
+    The SEND or WRITE is placed and completed only after the atomic's write is acknowledged.
+
+Atomics of different QPs on one 8-byte word
+    They execute one at a time, in the order the engine accepted them, and each sees the result of
+    the one before.
+
+A READ and an atomic on one word
+    A READ's payload read waits while an atomic holds a word inside it, so it sees the word either
+    before the atomic's read or after its write.
+
+An ACK and a READ response of one QP
+    The ACK of a request after the READ leaves after the READ's last response packet.
+
 Not built yet
 -------------
 
-The read and atomic responder, implicit NAKs for READ and atomic requests, the flush of
+The deferred read ring, implicit NAKs for READ and atomic requests, the flush of
 outstanding WQEs on entering ERR, SQD drain with its ``SQ_DRAINED`` event, the ``SRQ_LIMIT`` and
 ``LAST_WQE_REACHED`` events, and the local invalidate WQE are not built. ``known_issues.rst`` lists
 each with its effect.

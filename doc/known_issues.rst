@@ -14,10 +14,9 @@ Features not built yet
 
    * - Feature
      - Effect today
-   * - Read and atomic responder
-     - A received READ or atomic request is dropped and counted in ``DROP_UNSUPPORTED``. READ and
-       atomic WQEs are sent, but their responses are dropped by requester completion, so such a
-       WQE never completes and its QP stays active.
+   * - READ responses and atomic ACKs at the requester
+     - READ and atomic WQEs are sent and answered, but requester completion drops their responses,
+       so such a WQE never completes and its QP stays active.
    * - Implicit NAK for READ and atomic requests
      - An ACK or NAK beyond an unanswered READ or atomic should rewind to it and never complete it.
        Requester completion does not apply this rule yet, because the retire records do not say
@@ -36,15 +35,13 @@ Features not built yet
        flag beside each write-done pulse). No unit acts on the flag yet: the QP does not go to ERR
        with a local error CQE, no event is raised, and a command does not fail. Failed read data is
        used as it is.
-   * - Responder epoch and owed ACKs
-     - The design-review rules R1, R4 and R5 and finding 1 belong to the read and atomic
-       responder and stand in the design for when it is built into the engine.
-   * - Read and atomic responder in the engine
-     - ``cps_rdr`` is built and passes its own unit testbench (READ segmentation, duplicate READ
-       restart, atomics under the address lock, the replay cache and the resource ring), but it is
-       not instantiated in ``cps_engine`` yet. It has no deferred read ring, so a full 32-entry
-       window holds its request port, and the window entry carries the whole path (455 bits,
-       14.2 Kbit against 6 Kbit in the budget).
+   * - Deferred read ring
+     - Not built, and the read-response window is not refilled from the resource ring. When the
+       32-entry window or its 8-entry QP header table is full, the read responder holds its request
+       port, the responder's ACK stage and then its lock stage wait, and the receive stream is
+       back-pressured. For example, three QPs with 16 outstanding 64 KB READs each fill the window
+       while the builder sends the first responses, so requests and ACKs of every QP behind them
+       wait on the transmit path, against the first progress rule. Nothing is dropped.
    * - UD receive details
      - The GRH of a UD packet is not placed in the first 40 bytes of the receive buffer, and the
        receive CQE has no field that says a GRH was present.
@@ -138,6 +135,26 @@ Weaknesses found by review, by tests and by reading the design
 
    * - Weakness
      - Detail
+   * - ACKs behind pending READ and atomic responses
+     - While a QP holds a responder resource, each of its ACKs and NAKs takes a read-response window
+       entry and is not coalesced, so a stream of WRITEs with AckReq behind a long READ fills the
+       window faster.
+   * - ACK behind a duplicate READ
+     - A duplicate READ holds no resource, so an ACK of a later request of the QP goes to the ACK
+       queue and can leave before the duplicate's responses. The requester then takes it as an
+       implicit NAK and asks again.
+   * - SENDs and WRITEs behind an atomic
+     - The wait for an open atomic is at the head of the responder's placement queue, so it holds
+       the placement of every QP behind it for the atomic's host read and write. The table of QPs
+       with atomics open has eight entries, and a ninth QP's atomic waits before its lock.
+   * - Invalidation and READ or atomic in flight
+     - The translation unit waits for the lookups of the read responder and of requester completion
+       that are in the unit when an invalidation is accepted, but not for their payload reads,
+       atomic writes or placements that follow the answer, as it does for the responder's
+       placements. An access translated just before an invalidation can still reach host memory
+       after the invalidation is reported.
+   * - Dropped duplicate atomics
+     - ``rdr_rsp_dup_drop`` and ``rdr_rsp_dup_miss`` are not counted in any counter.
    * - Re-creating a QP resets its epoch
      - ``CREATE_QP`` sets the epoch to 0, so a transmit job of a destroyed QP that also had epoch 0
        could still be sent after a quick re-create, and the receive WQE cache, which is keyed by

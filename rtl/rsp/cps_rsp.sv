@@ -81,6 +81,8 @@ module cps_rsp
     input  logic                              rsp_rdr_req_ready_i,
     output rsp_rdr_req_t                      rsp_rdr_req_o,
     input  logic                              rdr_rsp_retire_valid_i,
+    input  logic                              rdr_rsp_atomic_done_valid_i,
+    input  logic            [       QpnW-1:0] rdr_rsp_atomic_done_qpn_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Notes of a QP come in PSN order, so the PSN is not needed
     input  rdr_rsp_retire_t                   rdr_rsp_retire_i,
@@ -153,6 +155,7 @@ module cps_rsp
   logic       [         PlaceSeqW-1:0] place_pushed_q;
   logic       [         PlaceSeqW-1:0] place_issued_q;
   logic                                place_noseg_pop;
+  place_job_t                          place_head;
   logic                                ack_pop_valid;
   logic                                ack_pop_ready;
   logic       [  $bits(ack_job_t)-1:0] ack_pop_bits;
@@ -229,6 +232,26 @@ module cps_rsp
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Atomics open per QP
+  logic atomic_room;
+  logic atomic_lock_open;
+  logic atomic_new;
+  logic atomic_place_open;
+
+  cps_rsp_hold u_hold (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .open_valid_i(atomic_new),
+      .open_qpn_i  (ack_ctl_job.qpn),
+      .open_room_o (atomic_room),
+      .done_valid_i(rdr_rsp_atomic_done_valid_i),
+      .done_qpn_i  (rdr_rsp_atomic_done_qpn_i),
+      .lock_qpn_i  (head_desc.qpn),
+      .lock_open_o (atomic_lock_open),
+      .place_qpn_i (place_head.cqe.qpn),
+      .place_open_o(atomic_place_open)
+  );
+
   cps_rsp_ctl #(
       .RESP_RESOURCES(RESP_RESOURCES)
   ) u_ctl (
@@ -237,6 +260,9 @@ module cps_rsp
       .retire_valid_i         (retire_valid),
       .retire_i               (retire_note_t'(retire_bits)),
       .retire_pop_o           (retire_pop),
+      .atomic_room_i          (atomic_room),
+      .atomic_open_i          (atomic_lock_open),
+      .atomic_new_o           (atomic_new),
       .head_valid_i           (head_valid),
       .head_desc_i            (head_desc),
       .head_wqe_valid_i       (head_wqe_valid),
@@ -365,10 +391,13 @@ module cps_rsp
     ack_push.place_mark = place_pushed_q;
   end
 
-  place_job_t place_head;
 
   assign place_head = place_job_t'(place_pop_bits);
-  assign place_noseg_pop = place_pop_valid && place_pop_ready && place_head.seg0_len == '0 &&
+  // A job behind an open atomic of its QP waits at the head
+  logic place_go;
+
+  assign place_go = place_pop_valid && !(place_head.atomic_wait && atomic_place_open);
+  assign place_noseg_pop = place_go && place_pop_ready && place_head.seg0_len == '0 &&
       place_head.seg1_len == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -395,7 +424,7 @@ module cps_rsp
       .push_ready_o(place_push_ready),
       .push_data_i (place_push),
       .pop_valid_o (place_pop_valid),
-      .pop_ready_i (place_pop_ready),
+      .pop_ready_i (place_pop_ready && place_go),
       .pop_data_o  (place_pop_bits),
       .count_o     (place_count)
   );
@@ -403,7 +432,7 @@ module cps_rsp
   cps_rsp_place u_place (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .job_valid_i            (place_pop_valid),
+      .job_valid_i            (place_go),
       .job_ready_o            (place_pop_ready),
       .job_i                  (place_head),
       .rsp_rxp_rd_valid_o     (rsp_rxp_rd_valid_o),

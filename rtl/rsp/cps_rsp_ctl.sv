@@ -30,6 +30,10 @@ module cps_rsp_ctl
     input  logic                           retire_valid_i,
     input  retire_note_t                   retire_i,
     output logic                           retire_pop_o,
+    // Atomics open per QP
+    input  logic                           atomic_room_i,
+    input  logic                           atomic_open_i,
+    output logic                           atomic_new_o,
     // Context port
     output logic                           ctl_ctx_req_valid_o,
     input  logic                           ctl_ctx_req_ready_i,
@@ -276,7 +280,12 @@ module cps_rsp_ctl
   assign free_to_start = place_room_i &&
       ((state_q == CtIdle) || (state_q == CtQpWriteWait && ctl_ctx_rsp_valid_i));
   assign start_retire = retire_valid_i && free_to_start;
-  assign start = !retire_valid_i && head_valid_i && ack_room_i && free_to_start;
+  // A head atomic starts only when it could be counted
+  logic head_atomic;
+
+  assign head_atomic = (desc.opcode[4:0] == OpCompareSwap) || (desc.opcode[4:0] == OpFetchAdd);
+  assign start = !retire_valid_i && head_valid_i && ack_room_i && free_to_start &&
+      (atomic_room_i || !head_atomic);
   assign begin_any = start || start_retire;
   assign retire_pop_o = start_retire;
   assign early_start = start && head_send_start && head_wqe_valid_i && (desc.pay_len != '0) &&
@@ -429,6 +438,9 @@ module cps_rsp_ctl
   assign place_job_valid_o = hand_off && (!retire_q || place_job_q.err_valid);
   assign place_job_o = place_job_q;
   assign ack_job_valid_o = hand_off && ack_valid_q && !retire_q;
+  assign atomic_new_o = ack_job_valid_o && ack_job_q.to_rdr && !ack_job_q.duplicate &&
+      (ack_job_q.opcode == OpCompareSwap || ack_job_q.opcode == OpFetchAdd) &&
+      (ack_job_q.eth.va[2:0] == '0);
   assign ack_job_o = ack_job_q;
   // Counter pulses leave from a flop, so they do not follow the port ready
   always_ff @(posedge clk or negedge rst_n) begin
@@ -644,15 +656,18 @@ module cps_rsp_ctl
         end
 
         CtDecide: begin
-          new_qpc_q   <= retire_q ? retire_qpc : next_qpc;
-          wr_banks_q  <= retire_q ? CtxBanks'(!note_q.duplicate) : next_banks;
+          new_qpc_q <= retire_q ? retire_qpc : next_qpc;
+          wr_banks_q <= retire_q ? CtxBanks'(!note_q.duplicate) : next_banks;
           srq_claim_q <= srq_claim;
-          new_srqc_q  <= next_srqc;
+          new_srqc_q <= next_srqc;
           place_job_q <= retire_q ? retire_place : next_place;
-          ack_job_q   <= next_ack_job;
+          // SENDs and WRITEs behind an open atomic of the QP wait for its write
+          place_job_q.atomic_wait <= !retire_q && atomic_open_i && !head_atomic &&
+              (desc.opcode[4:0] != OpReadRequest);
+          ack_job_q <= next_ack_job;
           ack_valid_q <= next_ack && !retire_q;
-          cnt_q       <= retire_q ? '0 : next_cnt;
-          state_q     <= srq_locked_q ? CtSrqWrite : CtQpWrite;
+          cnt_q <= retire_q ? '0 : next_cnt;
+          state_q <= srq_locked_q ? CtSrqWrite : CtQpWrite;
         end
 
         CtSrqWrite: begin

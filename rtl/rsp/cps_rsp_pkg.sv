@@ -76,6 +76,7 @@ package cps_rsp_pkg;
   // Placement stage job, one per packet
   typedef struct packed {
     logic no_pkt;
+    logic atomic_wait;
     logic [RxPktIdxW-1:0] pkt;
     logic [RxBufAddrW-1:0] word;
     logic [BeatOffW-1:0] pay_off;

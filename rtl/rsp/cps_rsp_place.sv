@@ -58,7 +58,10 @@ module cps_rsp_place
   } place_state_e;
 
   place_state_e                  state_q;
+  // The atomic hold is settled before a job gets here
+  /* verilator lint_off UNUSEDSIGNAL */
   place_job_t                    job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          seg_second_q;
   logic         [RxBufAddrW-1:0] rd_word_q;
   logic         [    OffW-1-6:0] rd_left_q;

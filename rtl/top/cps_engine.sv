@@ -443,11 +443,10 @@ module cps_engine
   logic dma_rdr_wr_done;
   logic dma_rdr_wr_done_error;
   logic [DmaCookieW-1:0] dma_rdr_wr_done_cookie;
-  // Later SENDs and WRITEs do not wait for an atomic's write yet, and the
-  // duplicate notes are not counted
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rdr_rsp_atomic_done_valid;
   logic [QpnW-1:0] rdr_rsp_atomic_done_qpn;
+  // The dropped duplicates are not counted
+  /* verilator lint_off UNUSEDSIGNAL */
   logic rdr_rsp_dup_drop;
   logic rdr_rsp_dup_miss;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -891,6 +890,8 @@ module cps_engine
       .rsp_rdr_req_o(rsp_rdr_req),
       .rdr_rsp_retire_valid_i(rdr_rsp_retire_valid),
       .rdr_rsp_retire_i(rdr_rsp_retire),
+      .rdr_rsp_atomic_done_valid_i(rdr_rsp_atomic_done_valid),
+      .rdr_rsp_atomic_done_qpn_i(rdr_rsp_atomic_done_qpn),
       .rsp_cqe_req_valid_o(rsp_cqe_req_valid),
       .rsp_cqe_req_ready_i(rsp_cqe_req_ready),
       .rsp_cqe_req_o(rsp_cqe_req),

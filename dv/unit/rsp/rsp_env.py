@@ -24,6 +24,8 @@ MTT_INV_REQ = S("mtt_inv_req_t")
 TX_JOB = S("tx_job_t")
 CQE_REQ = S("cqe_req_t")
 QP_ERR = S("qp_err_req_t")
+RDR_REQ = S("rsp_rdr_req_t")
+RETIRE = S("rdr_rsp_retire_t")
 
 BANK = 256
 BANK_MASK = (1 << BANK) - 1
@@ -149,6 +151,11 @@ class Bench:
         self.writes = []
         self.noise_beat = 0
 
+        # Read responder: requests taken, and notes to send back one a cycle
+        self.rdr_reqs = []
+        self.retires = deque()
+        self.atomic_dones = deque()
+
         # Sinks
         self.acks = []
         self.cqes = []
@@ -233,7 +240,8 @@ class Bench:
             bth=dict(opcode=pkt["opcode"], se=pkt["se"], ack_req=pkt["ack_req"], psn=pkt["psn"],
                      dest_qp=pkt["qpn"], pad_cnt=(-len(pay)) % 4),
             reth=dict(va=pkt.get("va", 0), rkey=pkt.get("rkey", 0), dma_len=pkt.get("dma_len", 0)),
-            deth=dict(src_qp=pkt.get("src_qp", 0), qkey=pkt.get("qkey", 0)))
+            deth=dict(src_qp=pkt.get("src_qp", 0), qkey=pkt.get("qkey", 0)),
+            atomic_eth=pkt.get("atomic_eth", dict(va=0)))
         pkt["desc"] = desc
         return pkt
 
@@ -561,6 +569,21 @@ class Bench:
             self.acks.append(TX_JOB.unpack(bits(dut.rsp_txb_ack_job_o.value)))
             self.last_activity = self.cycle
         ready = self.rdy()
+        dut.rsp_rdr_req_ready_i.value = ready
+        if bits(dut.rsp_rdr_req_valid_o.value) and ready:
+            self.rdr_reqs.append(RDR_REQ.unpack(bits(dut.rsp_rdr_req_o.value)))
+            self.last_activity = self.cycle
+        dut.rdr_rsp_retire_valid_i.value = 0
+        if self.retires:
+            dut.rdr_rsp_retire_valid_i.value = 1
+            dut.rdr_rsp_retire_i.value = RETIRE.pack(**self.retires.popleft())
+            self.last_activity = self.cycle
+        dut.rdr_rsp_atomic_done_valid_i.value = 0
+        if self.atomic_dones:
+            dut.rdr_rsp_atomic_done_valid_i.value = 1
+            dut.rdr_rsp_atomic_done_qpn_i.value = self.atomic_dones.popleft()
+            self.last_activity = self.cycle
+        ready = self.rdy()
         dut.rsp_cqe_req_ready_i.value = ready
         if bits(dut.rsp_cqe_req_valid_o.value) and ready:
             cqe = CQE_REQ.unpack(bits(dut.rsp_cqe_req_o.value))
@@ -596,8 +619,10 @@ class Bench:
                      "rsp_dma_rd_req_ready_i", "dma_rd_rsp_valid_i", "rsp_dma_wr_req_ready_i",
                      "rsp_dma_wr_beat_ready_i", "dma_rsp_wr_done_i", "rsp_mtt_req_ready_i",
                      "mtt_rsp_rsp_valid_i", "rsp_cqe_req_ready_i", "rsp_dbc_err_ready_i",
-                     "rsp_mtt_inv_req_ready_i", "mtt_rsp_inv_rsp_valid_i"):
+                     "rsp_mtt_inv_req_ready_i", "mtt_rsp_inv_rsp_valid_i", "rsp_rdr_req_ready_i",
+                     "rdr_rsp_retire_valid_i", "rdr_rsp_atomic_done_valid_i"):
             getattr(dut, name).value = 0
         for name in ("rxp_rsp_desc_i", "rxp_rsp_rd_data_i", "ctx_rsp_rsp_i", "ctx_rsp_srq_rsp_i", "ctx_rsp_ah_rsp_i",
-                     "dma_rd_rsp_i", "dma_rsp_wr_done_cookie_i", "mtt_rsp_rsp_i", "mtt_rsp_inv_rsp_i"):
+                     "dma_rd_rsp_i", "dma_rsp_wr_done_cookie_i", "mtt_rsp_rsp_i", "mtt_rsp_inv_rsp_i",
+                     "rdr_rsp_retire_i", "rdr_rsp_atomic_done_qpn_i"):
             getattr(dut, name).value = 0

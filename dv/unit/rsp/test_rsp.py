@@ -575,6 +575,96 @@ async def small_ring_wrap(dut):
     assert w.counters.get("rnr", 0) >= 4 and len(w.bench.cqes) == 48
 
 
+@cocotb.test()
+async def read_atomic_requests(dut):
+    """READs and atomics on RC: PSN span and MSN, resource slots and the depth limit, duplicates,
+    ACKs that follow pending responses, a WRITE held behind an open atomic, and an error posted
+    only after its NAK has gone."""
+    w = World(dut, stress=True)
+    b = w.bench
+    await start(dut, w)
+    qpn, start_psn, msn = 40, 0xFFFFFE, 10
+    s = w.add_qp(qpn, P.SvcRc, 1, start_psn, msn=msn)
+    b.qpc_set_fields(qpn, common__resp_depth=2)
+    ack = (P.AethAck << 5) | P.CreditInvalid
+    nak_invalid = (P.AethNak << 5) | P.NakInvalidRequest
+
+    def read(psn, va, length):
+        s.psn = psn
+        return s._packet(P.OpReadRequest, b"", va=va, rkey=0x1234_5678, dma_len=length)
+
+    def fetch_add(psn, va, add):
+        s.psn = psn
+        return s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=va, rkey=0x1234_5678, swap_add=add, compare=0))
+
+    def write(psn, length):
+        s.psn = psn
+        return s.write(w.write_target(length), WR_KEY, length)
+
+    async def settle(cycles):
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        assert not b.errors, b.errors[:5]
+
+    def expect_req(index, **want):
+        got = b.rdr_reqs[index]
+        for name, value in want.items():
+            field = got
+            for part in name.split("__"):
+                field = field[part]
+            assert field == value, f"request {index}: {name} {field:#x}, expected {value:#x}"
+
+    # A READ of four 256 B packets crosses the PSN wrap, and a WRITE behind it is acknowledged
+    # through the read responder; a duplicate READ inside the first response is passed on
+    b.queue_packet(read(start_psn, 0x7000_0010, 1000))
+    b.queue_packet(write(0x000002, 100)[0])
+    b.queue_packet(read(0xFFFFFF, 0x7000_0110, 744))
+    await settle(400)
+    assert len(b.rdr_reqs) == 3 and not b.acks and len(b.writes) == 1
+    expect_req(0, qpn=qpn, epoch=qpn % 251, psn=start_psn, opcode=P.OpReadRequest, duplicate=0,
+               resource_slot=0, msn=11, mtu=1, pkey_index=qpn % 16, remote_qpn=0x1000 + qpn, pd=PD,
+               path__dlid=0x42, path__sl=3, reth__va=0x7000_0010, reth__rkey=0x1234_5678,
+               reth__dma_len=1000)
+    expect_req(1, psn=0x000002, opcode=P.OpAcknowledge, duplicate=1, syndrome=ack, msn=12)
+    expect_req(2, psn=0xFFFFFF, opcode=P.OpReadRequest, duplicate=1, reth__dma_len=744)
+    assert b.counters.get(P.CntDupRequests, 0) == 1
+
+    # Once the READ retires, an ACK goes straight to the ACK queue again
+    b.retires.append(dict(qpn=qpn, psn=start_psn, duplicate=0, error=0, nak_code=0))
+    b.queue_packet(write(0x000003, 64)[0])
+    await settle(300)
+    assert len(b.acks) == 1 and b.acks[0]["psn"] == 0x000003 and b.acks[0]["aeth"]["msn"] == 13
+
+    # A fetch-and-add takes the next slot, and a WRITE behind it waits for its write
+    b.queue_packet(fetch_add(0x000004, 0x7000_1000, 5))
+    b.queue_packet(write(0x000005, 64)[0])
+    await settle(500)
+    assert len(b.rdr_reqs) == 5 and len(b.writes) == 2, "the WRITE passed the open atomic"
+    expect_req(3, psn=0x000004, opcode=P.OpFetchAdd, duplicate=0, resource_slot=1, msn=14,
+               atomic_eth__va=0x7000_1000, atomic_eth__swap_add=5)
+    expect_req(4, psn=0x000005, opcode=P.OpAcknowledge, syndrome=ack, msn=15)
+    b.atomic_dones.append(qpn)
+    await settle(300)
+    assert len(b.writes) == 3, "the WRITE did not follow the atomic's write"
+
+    # With the atomic still holding a resource, one more READ fits the depth of two and the next
+    # draws an invalid request NAK, which follows the responses; the error waits for its retire
+    b.queue_packet(read(0x000006, 0x7000_2000, 0))
+    b.queue_packet(read(0x000007, 0x7000_3000, 8))
+    await settle(400)
+    assert len(b.rdr_reqs) == 7 and not b.errs
+    expect_req(5, psn=0x000006, opcode=P.OpReadRequest, duplicate=0, resource_slot=2, msn=16)
+    expect_req(6, psn=0x000007, opcode=P.OpAcknowledge, duplicate=1, syndrome=nak_invalid, msn=16)
+    b.retires.append(dict(qpn=qpn, psn=0x000004, duplicate=0, error=0, nak_code=0))
+    b.retires.append(dict(qpn=qpn, psn=0x000006, duplicate=0, error=0, nak_code=0))
+    b.retires.append(dict(qpn=qpn, psn=0x000007, duplicate=1, error=1, nak_code=P.NakInvalidRequest))
+    await settle(300)
+    assert [(e["qpn"], e["cause"]) for e in b.errs] == [(qpn, P.ErrRespInvalid)]
+    ctx = QPC.unpack(b.qpc[qpn])
+    assert ctx["resp"]["epsn"] == 0x000007 and ctx["resp"]["msn"] == 16 and ctx["resp"]["nak_suppress"] == 1
+    assert ctx["common"]["resp_res_used"] == 0 and ctx["common"]["resp_res_tail"] == 3
+
+
 def test_rsp():
     from runner import RTL, read_filelist, run
 
