@@ -943,9 +943,9 @@ dropped as opcode errors (counter 10). They follow the PSN rules above, with the
 - A duplicate READ is executed again from its own RETH and PSN, even when that PSN lies inside an
   earlier response, and its responses carry the current MSN. Responses of the same QP's older READs
   that are not yet cut into packets stop just before the duplicate's PSN.
-- A duplicate atomic is never executed again. It is answered with the original value of the first
-  execution, or dropped while that execution is still in progress, because the original's ACK
-  answers it.
+- A duplicate atomic is never executed again. It is answered with the original value and the MSN
+  of the first execution, or dropped while that execution is still in progress, because the
+  original's ACK answers it.
 - An atomic whose virtual address is not a multiple of 8 draws an invalid request NAK.
 
 Responses leave in this form:

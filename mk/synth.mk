@@ -6,7 +6,7 @@ SYNTH_MARGIN := $(abspath syn/synth_margin.sdc)
 SYNTH_SCRIPT := $(abspath tools/synth.tcl)
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_PARAMS ?= $(PARAMS_default)
-SYNTH_UNITS := dbc ctx sch rqc txb rxp rsp mtt dma cqe
+SYNTH_UNITS := dbc ctx sch rqc txb rxp rsp rdr mtt dma cqe
 
 # Units stay modules in the engine's netlist, so each gets its own figures
 synth_comma := ,

@@ -140,6 +140,7 @@ module cps_rdr
   logic lookup_done;
   logic [AtomicW-1:0] lookup_orig;
   logic [4:0] lookup_code;
+  logic [MsnW-1:0] lookup_msn;
   logic alloc_ready;
   logic [ReplayIdxW-1:0] alloc_idx;
   logic alloc_valid;
@@ -164,11 +165,13 @@ module cps_rdr
       .lookup_done_o(lookup_done),
       .lookup_orig_o(lookup_orig),
       .lookup_code_o(lookup_code),
+      .lookup_msn_o (lookup_msn),
       .alloc_ready_o(alloc_ready),
       .alloc_idx_o  (alloc_idx),
       .alloc_valid_i(alloc_valid),
       .alloc_qpn_i  (sort_q.qpn),
       .alloc_psn_i  (sort_q.psn),
+      .alloc_msn_i  (sort_q.msn),
       .done_valid_i (atomic_done_valid),
       .done_idx_i   (atomic_done_idx),
       .done_orig_i  (atomic_done_orig),
@@ -200,6 +203,7 @@ module cps_rdr
   logic ring_done;
   logic [AtomicW-1:0] ring_orig;
   logic [4:0] ring_code;
+  logic [MsnW-1:0] ring_msn;
   logic sort_ready;
   win_entry_t entry;
   win_tag_t tag;
@@ -272,6 +276,7 @@ module cps_rdr
       need_win = 1'b1;
       entry.kind = lookup_code != '0 ? WinNak : WinReplay;
       entry.va_orig = lookup_orig;
+      entry.msn = lookup_msn;
       tag.syndrome = {AethNak, lookup_code};
     end else if (is_atomic && lookup_hit) begin
       dup_drop = 1'b1;
@@ -282,6 +287,7 @@ module cps_rdr
       need_win = ring_found && ring_done;
       entry.kind = ring_code != '0 ? WinNak : WinReplay;
       entry.va_orig = ring_orig;
+      entry.msn = ring_msn;
       tag.syndrome = {AethNak, ring_code};
       dup_drop = ring_found && !ring_done;
       dup_miss = !ring_found;
@@ -396,6 +402,7 @@ module cps_rdr
       .result_done_o           (ring_done),
       .result_orig_o           (ring_orig),
       .result_code_o           (ring_code),
+      .result_msn_o            (ring_msn),
       .result_take_i           (sort_done && need_lookup),
       .atomic_wr_req_valid_i   (atomic_wr_req_valid),
       .atomic_wr_req_ready_o   (atomic_wr_req_ready),

@@ -17,6 +17,7 @@ module cps_rdr_replay
     output logic               lookup_done_o,
     output logic [AtomicW-1:0] lookup_orig_o,
     output logic [        4:0] lookup_code_o,
+    output logic [   MsnW-1:0] lookup_msn_o,
 
     // Allocation
     output logic                  alloc_ready_o,
@@ -24,6 +25,7 @@ module cps_rdr_replay
     input  logic                  alloc_valid_i,
     input  logic [      QpnW-1:0] alloc_qpn_i,
     input  logic [      PsnW-1:0] alloc_psn_i,
+    input  logic [      MsnW-1:0] alloc_msn_i,
 
     // Execution result
     input  logic                  done_valid_i,
@@ -51,6 +53,7 @@ module cps_rdr_replay
   logic [PsnW-1:0] psn_q[ReplayEntries];
   logic [AtomicW-1:0] orig_q[ReplayEntries];
   logic [4:0] code_q[ReplayEntries];
+  logic [MsnW-1:0] msn_q[ReplayEntries];
 
   // Lookup
   logic [ReplayEntries-1:0] hit;
@@ -70,6 +73,7 @@ module cps_rdr_replay
   assign lookup_done_o = done_q[hit_idx];
   assign lookup_orig_o = orig_q[hit_idx];
   assign lookup_code_o = code_q[hit_idx];
+  assign lookup_msn_o  = msn_q[hit_idx];
 
   // Victim: a free entry, or a done entry whose ACK has left
   logic [ReplayEntries-1:0] reusable;
@@ -120,6 +124,7 @@ module cps_rdr_replay
       if (alloc_fire && victim_gnt[e]) begin
         qpn_q[e] <= alloc_qpn_i;
         psn_q[e] <= alloc_psn_i;
+        msn_q[e] <= alloc_msn_i;
       end
       if (done_valid_i && done_idx_i == ReplayIdxW'(e)) begin
         orig_q[e] <= done_orig_i;

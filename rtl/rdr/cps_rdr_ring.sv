@@ -40,6 +40,7 @@ module cps_rdr_ring
     output logic               result_done_o,
     output logic [AtomicW-1:0] result_orig_o,
     output logic [        4:0] result_code_o,
+    output logic [   MsnW-1:0] result_msn_o,
     input  logic               result_take_i,
 
     // Atomic data writes
@@ -352,6 +353,7 @@ module cps_rdr_ring
   logic look_done_q;
   logic [AtomicW-1:0] look_orig_q;
   logic [4:0] look_code_q;
+  logic [MsnW-1:0] look_msn_q;
   logic [SlotCountW-1:0] look_slot_q;
   logic ring_beat;
   resp_slot_t beat_slot[SlotsPerBeat];
@@ -420,6 +422,7 @@ module cps_rdr_ring
           look_done_q <= beat_slot[k].state == RespSlotDone && !dma_rd_rsp_i.error;
           look_orig_q <= beat_slot[k].va_orig;
           look_code_q <= beat_slot[k].nak_code;
+          look_msn_q  <= beat_slot[k].msn;
         end
       end
     end
@@ -430,5 +433,6 @@ module cps_rdr_ring
   assign result_done_o  = look_done_q;
   assign result_orig_o  = look_orig_q;
   assign result_code_o  = look_code_q;
+  assign result_msn_o   = look_msn_q;
 
 endmodule
