@@ -94,22 +94,24 @@ Targets
      - ``make perf``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
-     - -382 ps on the whole engine after this version's merge, all of it in one path: from the DMA's
-       read front (``check_job_q``), through the combinational ready of the payload request port,
-       into the scheduler's go-back-N state (``u_recov.head_first_q``). Every other unit meets the
-       clock in the same run (context cache +67 ps, responder +87 ps, DMA +136 ps, requester
-       completion +330 ps). Registering the payload request's ready, or the scheduler's use of it,
-       is the next step.
+     - -28.7 ps on the whole engine with the read responder in, in the scheduler's go-back-N state
+       (``u_recov.head_first_q``), from its WQE store. Every other unit meets the clock in the same
+       run (read responder +352 ps, responder +137 ps, DMA +93 ps, translation +157 ps, requester
+       completion +161 ps).
      - ``make synth``
    * - SRAM at the default parameters
      - 640 Kbit
-     - 643.9 Kbit of macros. The WQE store takes 96 Kbit of macros for its 80 Kbit, and the DMA
-       write park and the responder's descriptor RAM have no line in the budget.
+     - 651.1 Kbit of macros with the read responder in the engine. The WQE store takes 96 Kbit
+       of macros for its 80 Kbit, and the DMA write park and the responder's descriptor RAM
+       (11.5 Kbit, grown by 64 bits an entry for the atomic compare value) have no line in the
+       budget. The read-response window is 32 x 182 bits, 5.8 Kbit of macros against its 6 Kbit.
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 114.5 Kbit, the scheduler's active table and go-back-N state (36.7 Kbit), the DMA (18.1),
-       the responder (17.4) and the builder's job queues (13.8) the largest
+     - 133.3 Kbit, the scheduler's active table and go-back-N state (36.7 Kbit), the responder
+       (19.4), the DMA (18.4), the read responder (15.2, half of it its 8-entry queue of cut
+       response packets, which holds whole builder jobs) and the builder's job queues (14.6) the
+       largest
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
