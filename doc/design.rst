@@ -489,8 +489,11 @@ Notes to the responder
    * - Port
      - Meaning
    * - ``rdr_rsp_retire``
-     - The last job of a request has gone to the builder, or the request sent nothing more. It
-       carries the QPN, the request's PSN, the duplicate flag and any NAK code. For a new request
+     - The builder has taken the last job of a request from its read-response queue, or the
+       request sent nothing more. The note waits in an 8-entry queue until the builder's pop
+       count (``txb_rdr_rd_pop``) reaches the job, because a response still in that queue could
+       be overtaken by an ACK that the responder sends to the ACK queue once the resource is back.
+       It carries the QPN, the request's PSN, the duplicate flag and any NAK code. For a new request
        the responder gives back the resource, and after a NAK code from 1 to 3 it moves the QP to
        ERR.
    * - ``rdr_rsp_atomic_done``

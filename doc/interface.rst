@@ -939,7 +939,7 @@ dropped as opcode errors (counter 10). They follow the PSN rules above, with the
 - A new READ or atomic takes a responder resource of its QP. With ``resp_res_used`` already at the
   QP's depth (``resp_depth``, see the QP context), the request is an invalid request (NAK code 1)
   and the QP goes to ERR. A READ longer than 2^31 bytes is an invalid request too. The resource is
-  given back once the request's last response has gone to the builder.
+  given back once the request's last response has started on the link.
 - A duplicate READ is executed again from its own RETH and PSN, even when that PSN lies inside an
   earlier response, and its responses carry the current MSN. Responses of the same QP's older READs
   that are not yet cut into packets stop just before the duplicate's PSN.
@@ -964,7 +964,7 @@ Responses leave in this form:
 Responses of one QP, ACKs and NAKs included, leave in PSN order. While a READ or atomic of the QP
 still holds a resource, its ACKs and NAKs are queued behind its responses instead of in the ACK
 queue, so they are not coalesced. An error that moves the QP to ERR is posted only after its NAK
-has gone to the builder, so the responses before it are still sent. A requester rewind does not
+has started on the link, so the responses before it are still sent. A requester rewind does not
 drop queued ACKs or responses; a move to ERR or RESET does.
 
 While an atomic of a QP has not had its write acknowledged, the placement writes and completions

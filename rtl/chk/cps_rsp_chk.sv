@@ -48,7 +48,15 @@ module cps_rsp_chk
     input logic                            rsp_dbc_err_valid_o,
     input logic                            rsp_dbc_err_ready_i,
     input qp_err_req_t                     rsp_dbc_err_o,
-    input logic          [NumCounters-1:0] rsp_cnt_inc_o
+    input logic          [NumCounters-1:0] rsp_cnt_inc_o,
+    input logic                            rsp_rdr_req_valid_o,
+    input logic                            rsp_rdr_req_ready_i,
+    input rsp_rdr_req_t                    rsp_rdr_req_o,
+    // Internal: retire notes and atomics open
+    input logic                            retire_keep,
+    input logic                            retire_room,
+    input logic                            atomic_new,
+    input logic                            atomic_room
 );
 
   default clocking cb @(posedge clk);
@@ -78,6 +86,19 @@ module cps_rsp_chk
   /* verilator lint_on SYNCASYNCNET */
 
   // Requests held until taken
+  rdr_req_stable :
+  assert property (rsp_rdr_req_valid_o && !rsp_rdr_req_ready_i |=> rsp_rdr_req_valid_o && $stable(
+      rsp_rdr_req_o
+  ));
+
+  // A retire note has no ready, so its queue must never be full when one comes
+  retire_never_lost :
+  assert property (retire_keep |-> retire_room);
+
+  // A new atomic is counted only when the table has room for its QP
+  atomic_counted :
+  assert property (atomic_new |-> atomic_room);
+
   ctx_req_stable :
   assert property (rsp_ctx_req_valid_o && !rsp_ctx_req_ready_i |=> rsp_ctx_req_valid_o && $stable(
       rsp_ctx_req_o

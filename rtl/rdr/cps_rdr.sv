@@ -61,7 +61,8 @@ module cps_rdr
     // Read-response queue of the builder
     output logic    rdr_txb_rd_valid_o,
     input  logic    rdr_txb_rd_ready_i,
-    output tx_job_t rdr_txb_rd_job_o
+    output tx_job_t rdr_txb_rd_job_o,
+    input  logic    txb_rdr_rd_pop_i
 );
 
   localparam int unsigned MttInFlight = 8;
@@ -565,6 +566,7 @@ module cps_rdr
       .rdr_txb_rd_valid_o     (rdr_txb_rd_valid_o),
       .rdr_txb_rd_ready_i     (rdr_txb_rd_ready_i),
       .rdr_txb_rd_job_o       (rdr_txb_rd_job_o),
+      .txb_rdr_rd_pop_i       (txb_rdr_rd_pop_i),
       .rdr_rsp_retire_valid_o (rdr_rsp_retire_valid_o),
       .rdr_rsp_retire_o       (rdr_rsp_retire_o)
   );

@@ -35,11 +35,14 @@ module cps_rdr_out
     output tx_job_t rdr_txb_rd_job_o,
 
     // Finished requests
+    input  logic            txb_rdr_rd_pop_i,
     output logic            rdr_rsp_retire_valid_o,
     output rdr_rsp_retire_t rdr_rsp_retire_o
 );
 
   localparam int unsigned PktQueueDepth = 8;
+  localparam int unsigned NoteDepth = 8;
+  localparam int unsigned JobSeqW = 6;
 
   logic head_valid;
   logic head_pop;
@@ -119,9 +122,13 @@ module cps_rdr_out
   end
 
   // The head waits for its key check, then for the job queue, then for the
-  // payload request, and all three move in one cycle
+  // payload request, and all three move in one cycle. The last packet of an
+  // entry also needs room for its retire note.
   logic mtt_ok;
-  assign mtt_ok = !head.lookup || (mtt_rsp_valid_i && !(payload && locked));
+  logic note_room;
+
+  assign mtt_ok = (!head.lookup || (mtt_rsp_valid_i && !(payload && locked))) &&
+      (!head.entry_end || note_room);
   assign rdr_dma_pay_req_valid_o = head_valid && mtt_ok && payload && job_ready;
   always_comb begin
     rdr_dma_pay_req_o = '0;
@@ -171,21 +178,76 @@ module cps_rdr_out
     end
   end
 
-  // Retire note with the entry's outcome
+  // Retire note with the entry's outcome. It waits until the builder has
+  // taken the entry's last job from its queue, because a job still queued
+  // there can be overtaken by an ACK that the responder sends once the note
+  // has given the resource back. Jobs leave that queue in order, so a count
+  // of jobs handed over and of jobs taken is enough.
+  typedef struct packed {
+    rdr_rsp_retire_t note;
+    logic [JobSeqW-1:0] after;
+  } note_wait_t;
+
+  note_wait_t note_push;
+  note_wait_t note_head;
+  logic note_valid;
+  logic note_release;
+  logic [JobSeqW-1:0] handed_q;
+  logic [JobSeqW-1:0] taken_q;
+  logic [JobSeqW-1:0] note_ahead;
+
   always_comb begin
-    rdr_rsp_retire_o = '0;
-    rdr_rsp_retire_o.qpn = head.job.qpn;
-    rdr_rsp_retire_o.psn = head.entry_psn;
-    rdr_rsp_retire_o.duplicate = head.duplicate;
-    rdr_rsp_retire_o.error = error_q || fail_now || head.job.aeth.syndrome[7:5] == AethNak;
+    note_push = '0;
+    note_push.note.qpn = head.job.qpn;
+    note_push.note.psn = head.entry_psn;
+    note_push.note.duplicate = head.duplicate;
+    note_push.note.error = error_q || fail_now || head.job.aeth.syndrome[7:5] == AethNak;
     if (fail_now) begin
-      rdr_rsp_retire_o.nak_code = NakRemoteAccess;
+      note_push.note.nak_code = NakRemoteAccess;
     end else if (error_q) begin
-      rdr_rsp_retire_o.nak_code = code_q;
+      note_push.note.nak_code = code_q;
     end else if (head.job.aeth.syndrome[7:5] == AethNak) begin
-      rdr_rsp_retire_o.nak_code = head.job.aeth.syndrome[4:0];
+      note_push.note.nak_code = head.job.aeth.syndrome[4:0];
+    end
+    note_push.after = handed_q + JobSeqW'(job_valid && job_ready);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_q <= '0;
+      taken_q  <= '0;
+    end else begin
+      if (job_valid && job_ready) begin
+        handed_q <= handed_q + 1'b1;
+      end
+      if (txb_rdr_rd_pop_i) begin
+        taken_q <= taken_q + 1'b1;
+      end
     end
   end
-  assign rdr_rsp_retire_valid_o = head_pop && head.entry_end;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_fifo #(
+      .Width($bits(note_wait_t)),
+      .Depth(NoteDepth)
+  ) u_notes (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(head_pop && head.entry_end),
+      .push_ready_o(note_room),
+      .push_data_i (note_push),
+      .pop_valid_o (note_valid),
+      .pop_ready_i (note_release),
+      .pop_data_o  (note_head),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The builder never takes more jobs than were handed over, so the mark is
+  // at most a few jobs ahead of the taken count and never far behind it
+  assign note_ahead = note_head.after - taken_q;
+  assign note_release = note_valid && (note_ahead == '0 || note_ahead[JobSeqW-1]);
+  assign rdr_rsp_retire_valid_o = note_release;
+  assign rdr_rsp_retire_o = note_head.note;
 
 endmodule

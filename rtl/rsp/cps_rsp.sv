@@ -203,6 +203,7 @@ module cps_rsp
   // does not fill.
   // ---------------------------------------------------------------------------
   logic retire_keep;
+  logic retire_room;
   logic retire_valid;
   logic retire_pop;
   retire_note_t retire_push;
@@ -223,7 +224,7 @@ module cps_rsp
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid_i(retire_keep),
-      .push_ready_o(),
+      .push_ready_o(retire_room),
       .push_data_i (retire_push),
       .pop_valid_o (retire_valid),
       .pop_ready_i (retire_pop),

@@ -421,6 +421,7 @@ module cps_engine
   logic rdr_txb_rd_valid;
   logic rdr_txb_rd_ready;
   tx_job_t rdr_txb_rd;
+  logic txb_rdr_rd_pop;
   logic rdr_mtt_req_valid;
   logic rdr_mtt_req_ready;
   mtt_req_t rdr_mtt_req;
@@ -764,6 +765,7 @@ module cps_engine
       .rdr_txb_rd_valid_i(rdr_txb_rd_valid),
       .rdr_txb_rd_ready_o(rdr_txb_rd_ready),
       .rdr_txb_rd_job_i(rdr_txb_rd),
+      .txb_rdr_rd_pop_o(txb_rdr_rd_pop),
       .sch_txb_req_valid_i(sch_txb_req_valid),
       .sch_txb_req_ready_o(sch_txb_req_ready),
       .sch_txb_req_job_i(sch_txb_req),
@@ -942,7 +944,8 @@ module cps_engine
       .dma_rdr_wr_done_cookie_i(dma_rdr_wr_done_cookie),
       .rdr_txb_rd_valid_o(rdr_txb_rd_valid),
       .rdr_txb_rd_ready_i(rdr_txb_rd_ready),
-      .rdr_txb_rd_job_o(rdr_txb_rd)
+      .rdr_txb_rd_job_o(rdr_txb_rd),
+      .txb_rdr_rd_pop_i(txb_rdr_rd_pop)
   );
 
   cps_mtt #(

@@ -21,6 +21,8 @@ module cps_txb
     input  logic    rdr_txb_rd_valid_i,
     output logic    rdr_txb_rd_ready_o,
     input  tx_job_t rdr_txb_rd_job_i,
+    // A read-response job has left its queue, sent or dropped
+    output logic    txb_rdr_rd_pop_o,
 
     input  logic    sch_txb_req_valid_i,
     output logic    sch_txb_req_ready_o,
@@ -113,6 +115,8 @@ module cps_txb
   tx_job_t rd_job;
   logic    rd_stale;
   logic    rd_pop;
+
+  assign txb_rdr_rd_pop_o = rd_pop;
 
 
   cps_txb_jobq #(

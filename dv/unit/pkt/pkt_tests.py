@@ -49,6 +49,7 @@ class Bench:
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
+        self.rd_pops = 0
         self.jobs_to_push = deque()
         self.push_current = None
         self.ack_in_flight = 0
@@ -229,6 +230,7 @@ class Bench:
     # -------------------------------------------------------------- sample
     def sample(self):
         dut = self.dut
+        self.rd_pops += int(dut.rd_pop.value)
         # job handshakes
         if self.push_current is not None:
             job = self.push_current
@@ -756,6 +758,7 @@ async def transmit_rules(dut):
     assert len(bench.link_packets) == 2
     assert packet_key(bench.link_packets[1][0]) == (kept.dest_qp, kept.psn)
     assert bench.txb_cnt[CNT["StaleJobs"]] == 2
+    assert bench.rd_pops == 2, "a read-response job left its queue without a pop note"
     del bench.expected[(gone.dest_qp, gone.psn)]
 
     # Retransmission hold: requests wait while a retransmission is queued

@@ -163,6 +163,7 @@ class Tb:
         self.ring_reads = 0
         self.outstanding = {}
         self.jobs = []
+        self.popped = 0
         self.retires = []
         self.dup_drops = 0
         self.dup_misses = 0
@@ -178,7 +179,7 @@ class Tb:
                      "mtt_rdr_rsp_i", "rdr_dma_pay_req_ready_i", "dma_rdr_pay_ticket_i", "rdr_dma_rd_req_ready_i",
                      "dma_rd_rsp_valid_i", "dma_rd_rsp_i", "rdr_dma_wr_req_ready_i", "rdr_dma_wr_beat_ready_i",
                      "dma_rdr_wr_done_i", "dma_rdr_wr_done_error_i", "dma_rdr_wr_done_cookie_i",
-                     "rdr_txb_rd_ready_i"):
+                     "rdr_txb_rd_ready_i", "txb_rdr_rd_pop_i"):
             getattr(dut, name).value = 0
         dut.cfg_resp_ring_base_i.value = RING_BASE
 
@@ -354,10 +355,22 @@ class Tb:
                 dut.dma_rdr_wr_done_i.value = 1
 
     async def _builder(self):
+        """The builder's queue: each job taken is popped some cycles later, in order."""
         dut = self.dut
+        queued = []
         while True:
             await FallingEdge(dut.clk)
+            dut.txb_rdr_rd_pop_i.value = 0
+            # The builder is reset with the read responder, and its queue with it
+            if not sig(dut.rst_n):
+                queued.clear()
+                self.popped = len(self.jobs)
+            if sig(dut.rst_n) and queued and queued[0] <= self.cycle and not self.stall_builder:
+                queued.pop(0)
+                dut.txb_rdr_rd_pop_i.value = 1
+                self.popped += 1
             if sig(dut.rst_n) and sig(dut.rdr_txb_rd_valid_o) and sig(dut.rdr_txb_rd_ready_i):
+                queued.append(max([self.cycle + self.rng.randint(1, 30)] + queued[-1:]))
                 job = JOB.unpack(sig(dut.rdr_txb_rd_job_o))
                 job["cycle"] = self.cycle
                 job["payload"] = b""
@@ -375,6 +388,11 @@ class Tb:
                 continue
             if sig(dut.rdr_rsp_retire_valid_o):
                 note = RETIRE.unpack(sig(dut.rdr_rsp_retire_o))
+                # The first job of the note's entry, the latest one at its PSN, must have left
+                first = [i for i, job in enumerate(self.jobs)
+                         if job["qpn"] == note["qpn"] and job["psn"] == note["psn"]]
+                assert not first or self.popped > first[-1], \
+                    f"retire note of QP {note['qpn']} PSN {note['psn']} before the builder took its job"
                 self.retires.append(note)
                 if not note["duplicate"]:
                     self.outstanding[note["qpn"]] -= 1
