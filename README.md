@@ -44,14 +44,16 @@ Built and tested at the top level in this version:
 - CQ arming for the next or the next solicited completion, an event queue in host memory with
   completion, CQ error and QP-fatal events, and MSI writes.
 
-Built and tested in its own unit testbench, but not yet part of the engine: the read and atomic
-responder (`cps_rdr`), with READ segmentation, duplicate READ restart, atomics under an address
-lock and a replay cache.
+Built into the engine and tested in the unit testbenches of the responder and the read and atomic
+responder (`cps_rdr`), with READ and atomic tests at the top level waiting for READ placement at
+the requester: the responder side of RDMA READ and atomics, with responder resources counted per
+QP, READ segmentation, duplicate READ restart, atomics under an address lock and a replay cache,
+ACKs kept behind pending responses, and later SENDs and WRITEs held behind an open atomic.
 
-Not built yet: READ and atomics in the engine, implicit NAKs for READ and atomic requests,
-flushing WQEs on entering ERR, SQD drain, the SQ drained, SRQ limit and last-WQE events, the local
-invalidate WQE, and any unit's reaction to a host bus error beyond the count. The full list, with
-every failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
+Not built yet: READ placement at the requester, the deferred read ring, implicit NAKs for READ
+and atomic requests, flushing WQEs on entering ERR, SQD drain, the SQ drained, SRQ limit and
+last-WQE events, the local invalidate WQE, and any unit's reaction to a host bus error beyond the
+count. The full list, with every failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
 
@@ -90,8 +92,8 @@ tools behind the synthesis and simulation steps are listed in [tools/README.rst]
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 1,005 cycles | `make perf` |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 1.61 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | -382 ps (DMA payload ready into the scheduler) | `make synth` |
-| SRAM at default parameters | 640 Kbit | 643.9 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 114.5 Kbit | `make synth` |
+| Worst setup slack, whole engine, slow corner | 0 ps | -28.7 ps (in the scheduler's go-back-N state) | `make synth` |
+| SRAM at default parameters | 640 Kbit | 651.1 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 133.3 Kbit | `make synth` |
 
 Every figure that misses its target is listed in the known issues.
