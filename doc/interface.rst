@@ -414,6 +414,9 @@ engine owns are never changed.
    * - 21
      - QKEY
      - ``qkey``
+   * - 22
+     - RESP_DEPTH
+     - ``resp_depth``
 
 The QP states are RESET (0), INIT (1), RTR (2), RTS (3), SQD (4), SQE (5) and ERR (6). The legal
 transitions are RESET to INIT, INIT to INIT, INIT to RTR, RTR to RTS, RTS to RTS, RTS to SQD, SQD to
@@ -517,7 +520,7 @@ Bits       Field            Meaning
 232:228    resp_res_used    responder resources in use (engine)
 236:233    resp_res_tail    resource ring slot of the next new READ or atomic (engine)
 241:237    resp_depth       responder depth, the QP's negotiated number of responder
-                            resources, set by ``CREATE_QP``; 0, or a value above
+                            resources; 0, or a value above
                             ``RESP_RESOURCES``, means ``RESP_RESOURCES``
 =========  ===============  ==========================================================
 

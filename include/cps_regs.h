@@ -162,7 +162,8 @@ enum cps_modify_mask {
     CPS_MOD_TIMEOUT       = 18,
     CPS_MOD_RQ_PSN        = 19, /* epsn */
     CPS_MOD_MSN           = 20,
-    CPS_MOD_QKEY          = 21
+    CPS_MOD_QKEY          = 21,
+    CPS_MOD_RESP_DEPTH    = 22
 };
 
 /* QP states, services and MTU codes */
@@ -346,6 +347,8 @@ CPS_STATIC_ASSERT(sizeof(struct cps_defer_entry) == 4, "deferred ring entry is 4
 #define CPS_QPC_SIG_ALL       222, 1
 #define CPS_QPC_MIN_RNR_TIMER 223, 5
 #define CPS_QPC_RESP_RES_USED 228, 5
+#define CPS_QPC_RESP_RES_TAIL 233, 4
+#define CPS_QPC_RESP_DEPTH    237, 5
 
 /* QP context, requester bank */
 #define CPS_QPC_SQ_BASE        256, 57

@@ -64,7 +64,8 @@ package cps_dbc_pkg;
   localparam int unsigned ModRqPsn = 19;
   localparam int unsigned ModMsn = 20;
   localparam int unsigned ModQkey = 21;
-  localparam int unsigned ModGroups = 22;
+  localparam int unsigned ModRespDepth = 22;
+  localparam int unsigned ModGroups = 23;
 
   typedef logic [ModGroups-1:0] mod_sel_t;
 
@@ -132,6 +133,7 @@ package cps_dbc_pkg;
     end
     if (sel[ModSigAll]) bank.sig_all = block.sig_all;
     if (sel[ModMinRnrTimer]) bank.min_rnr_timer = block.min_rnr_timer;
+    if (sel[ModRespDepth]) bank.resp_depth = block.resp_depth;
     return bank;
   endfunction
 

@@ -52,7 +52,7 @@ MOD = {
     "state": 0, "svc": 1, "mtu": 2, "pkey_index": 3, "remote_qpn": 4, "ahn": 5, "pd": 6,
     "rq_ring": 7, "rq_index": 8, "cqs": 9, "sig_all": 10, "min_rnr_timer": 11, "sq_ring": 12,
     "sq_index": 13, "sq_psn": 14, "max_rd_atomic": 15, "retry": 16, "rnr_retry": 17,
-    "timeout": 18, "rq_psn": 19, "msn": 20, "qkey": 21,
+    "timeout": 18, "rq_psn": 19, "msn": 20, "qkey": 21, "resp_depth": 22,
 }
 MOD_FIELDS = {
     "svc": [("common__svc", "common__svc")],
@@ -77,6 +77,7 @@ MOD_FIELDS = {
     "rq_psn": [("resp__epsn", "resp__epsn")],
     "msn": [("resp__msn", "resp__msn")],
     "qkey": [("resp__qkey", "resp__qkey")],
+    "resp_depth": [("common__resp_depth", "common__resp_depth")],
 }
 
 LEGAL = {(RESET, INIT), (INIT, INIT), (INIT, RTR), (RTR, RTS), (RTS, RTS), (RTS, SQD),
@@ -738,7 +739,7 @@ async def modify_field_groups(dut):
         env.ctx[(KIND_QP, qpn)] = before
         block = random_qpc(env.rng, INIT)
         groups = [g for g in MOD_FIELDS if env.rng.random() < 0.4]
-        mask = sum(1 << MOD[g] for g in groups) | (env.rng.getrandbits(234) << 22)
+        mask = sum(1 << MOD[g] for g in groups) | (env.rng.getrandbits(233) << 23)
         words = {"common": block & ((1 << 256) - 1), "req": block >> 256 & ((1 << 256) - 1),
                  "resp": block >> 512}
         put_block(env, PARAM_BASE + 128 * (trial % 4), modify_block(mask, words), 128)
