@@ -412,15 +412,73 @@ module cps_engine
   assign sch_dbc_err = '0;
   assign sch_cnt_inc = '0;
 
-  // The read and atomic responder is not built, so its queue stays empty
+  // Read and atomic responder channels
+  logic rsp_rdr_req_valid;
+  logic rsp_rdr_req_ready;
+  rsp_rdr_req_t rsp_rdr_req;
+  logic rdr_rsp_retire_valid;
+  rdr_rsp_retire_t rdr_rsp_retire;
   logic rdr_txb_rd_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rdr_txb_rd_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   tx_job_t rdr_txb_rd;
+  logic txb_rdr_rd_pop;
+  logic rdr_mtt_req_valid;
+  logic rdr_mtt_req_ready;
+  mtt_req_t rdr_mtt_req;
+  logic mtt_rdr_rsp_valid;
+  logic mtt_rdr_rsp_ready;
+  mtt_rsp_t mtt_rdr_rsp;
+  logic rdr_dma_rd_req_valid;
+  logic rdr_dma_rd_req_ready;
+  dma_rd_req_t rdr_dma_rd_req;
+  logic rdr_dma_pay_req_valid;
+  logic rdr_dma_pay_req_ready;
+  dma_pay_req_t rdr_dma_pay_req;
+  logic [PayTicketW-1:0] dma_rdr_pay_ticket;
+  logic rdr_dma_wr_req_valid;
+  logic rdr_dma_wr_req_ready;
+  dma_wr_req_t rdr_dma_wr_req;
+  logic rdr_dma_wr_beat_valid;
+  logic rdr_dma_wr_beat_ready;
+  dma_wr_beat_t rdr_dma_wr_beat;
+  logic dma_rdr_wr_done;
+  logic dma_rdr_wr_done_error;
+  logic [DmaCookieW-1:0] dma_rdr_wr_done_cookie;
+  logic rdr_rsp_atomic_done_valid;
+  logic [QpnW-1:0] rdr_rsp_atomic_done_qpn;
+  // The dropped duplicates are not counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rdr_rsp_dup_drop;
+  logic rdr_rsp_dup_miss;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rdr_txb_rd_valid = 1'b0;
-  assign rdr_txb_rd = '0;
+  // Requester completion's ports for READ responses and atomic results,
+  // idle until it places them
+  logic rqc_mtt_req_valid;
+  mtt_req_t rqc_mtt_req;
+  logic mtt_rqc_rsp_ready;
+  logic rqc_dma_wr_req_valid;
+  dma_wr_req_t rqc_dma_wr_req;
+  logic rqc_dma_wr_beat_valid;
+  dma_wr_beat_t rqc_dma_wr_beat;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rqc_mtt_req_ready;
+  logic mtt_rqc_rsp_valid;
+  mtt_rsp_t mtt_rqc_rsp;
+  logic rqc_dma_wr_req_ready;
+  logic rqc_dma_wr_beat_ready;
+  logic dma_rqc_wr_done;
+  logic dma_rqc_wr_done_error;
+  logic [DmaCookieW-1:0] dma_rqc_wr_done_cookie;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rqc_mtt_req_valid = 1'b0;
+  assign rqc_mtt_req = '0;
+  assign mtt_rqc_rsp_ready = 1'b1;
+  assign rqc_dma_wr_req_valid = 1'b0;
+  assign rqc_dma_wr_req = '0;
+  assign rqc_dma_wr_beat_valid = 1'b0;
+  assign rqc_dma_wr_beat = '0;
 
 
   cps_dbc #(
@@ -707,6 +765,7 @@ module cps_engine
       .rdr_txb_rd_valid_i(rdr_txb_rd_valid),
       .rdr_txb_rd_ready_o(rdr_txb_rd_ready),
       .rdr_txb_rd_job_i(rdr_txb_rd),
+      .txb_rdr_rd_pop_o(txb_rdr_rd_pop),
       .sch_txb_req_valid_i(sch_txb_req_valid),
       .sch_txb_req_ready_o(sch_txb_req_ready),
       .sch_txb_req_job_i(sch_txb_req),
@@ -771,7 +830,9 @@ module cps_engine
       .rxp_cnt_inc_o(rxp_cnt_inc)
   );
 
-  cps_rsp u_rsp (
+  cps_rsp #(
+      .RESP_RESOURCES(RESP_RESOURCES)
+  ) u_rsp (
       .clk(clk),
       .rst_n(rst_sync_n),
       .rxp_rsp_desc_valid_i(rxp_rsp_desc_valid),
@@ -826,6 +887,13 @@ module cps_engine
       .mtt_rsp_inv_rsp_i(mtt_rsp_inv_rsp),
       .rsp_txb_ack_valid_o(rsp_txb_ack_valid),
       .rsp_txb_ack_job_o(rsp_txb_ack),
+      .rsp_rdr_req_valid_o(rsp_rdr_req_valid),
+      .rsp_rdr_req_ready_i(rsp_rdr_req_ready),
+      .rsp_rdr_req_o(rsp_rdr_req),
+      .rdr_rsp_retire_valid_i(rdr_rsp_retire_valid),
+      .rdr_rsp_retire_i(rdr_rsp_retire),
+      .rdr_rsp_atomic_done_valid_i(rdr_rsp_atomic_done_valid),
+      .rdr_rsp_atomic_done_qpn_i(rdr_rsp_atomic_done_qpn),
       .rsp_cqe_req_valid_o(rsp_cqe_req_valid),
       .rsp_cqe_req_ready_i(rsp_cqe_req_ready),
       .rsp_cqe_req_o(rsp_cqe_req),
@@ -833,6 +901,51 @@ module cps_engine
       .rsp_dbc_err_ready_i(rsp_dbc_err_ready),
       .rsp_dbc_err_o(rsp_dbc_err),
       .rsp_cnt_inc_o(rsp_cnt_inc)
+  );
+
+  cps_rdr #(
+      .RESP_RESOURCES(RESP_RESOURCES)
+  ) u_rdr (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_resp_ring_base_i(dbc_cfg.resp_ring_base),
+      .rsp_rdr_req_valid_i(rsp_rdr_req_valid),
+      .rsp_rdr_req_ready_o(rsp_rdr_req_ready),
+      .rsp_rdr_req_i(rsp_rdr_req),
+      .rdr_rsp_retire_valid_o(rdr_rsp_retire_valid),
+      .rdr_rsp_retire_o(rdr_rsp_retire),
+      .rdr_rsp_atomic_done_valid_o(rdr_rsp_atomic_done_valid),
+      .rdr_rsp_atomic_done_qpn_o(rdr_rsp_atomic_done_qpn),
+      .rdr_rsp_dup_drop_o(rdr_rsp_dup_drop),
+      .rdr_rsp_dup_miss_o(rdr_rsp_dup_miss),
+      .rdr_mtt_req_valid_o(rdr_mtt_req_valid),
+      .rdr_mtt_req_ready_i(rdr_mtt_req_ready),
+      .rdr_mtt_req_o(rdr_mtt_req),
+      .mtt_rdr_rsp_valid_i(mtt_rdr_rsp_valid),
+      .mtt_rdr_rsp_ready_o(mtt_rdr_rsp_ready),
+      .mtt_rdr_rsp_i(mtt_rdr_rsp),
+      .rdr_dma_pay_req_valid_o(rdr_dma_pay_req_valid),
+      .rdr_dma_pay_req_ready_i(rdr_dma_pay_req_ready),
+      .rdr_dma_pay_req_o(rdr_dma_pay_req),
+      .dma_rdr_pay_ticket_i(dma_rdr_pay_ticket),
+      .rdr_dma_rd_req_valid_o(rdr_dma_rd_req_valid),
+      .rdr_dma_rd_req_ready_i(rdr_dma_rd_req_ready),
+      .rdr_dma_rd_req_o(rdr_dma_rd_req),
+      .dma_rd_rsp_valid_i(dma_rd_rsp_valid),
+      .dma_rd_rsp_i(dma_rd_rsp),
+      .rdr_dma_wr_req_valid_o(rdr_dma_wr_req_valid),
+      .rdr_dma_wr_req_ready_i(rdr_dma_wr_req_ready),
+      .rdr_dma_wr_req_o(rdr_dma_wr_req),
+      .rdr_dma_wr_beat_valid_o(rdr_dma_wr_beat_valid),
+      .rdr_dma_wr_beat_ready_i(rdr_dma_wr_beat_ready),
+      .rdr_dma_wr_beat_o(rdr_dma_wr_beat),
+      .dma_rdr_wr_done_i(dma_rdr_wr_done),
+      .dma_rdr_wr_done_error_i(dma_rdr_wr_done_error),
+      .dma_rdr_wr_done_cookie_i(dma_rdr_wr_done_cookie),
+      .rdr_txb_rd_valid_o(rdr_txb_rd_valid),
+      .rdr_txb_rd_ready_i(rdr_txb_rd_ready),
+      .rdr_txb_rd_job_o(rdr_txb_rd),
+      .txb_rdr_rd_pop_i(txb_rdr_rd_pop)
   );
 
   cps_mtt #(
@@ -853,6 +966,18 @@ module cps_engine
       .mtt_rsp_rsp_valid_o(mtt_rsp_rsp_valid),
       .mtt_rsp_rsp_ready_i(mtt_rsp_rsp_ready),
       .mtt_rsp_rsp_o(mtt_rsp_rsp),
+      .rdr_mtt_req_valid_i(rdr_mtt_req_valid),
+      .rdr_mtt_req_ready_o(rdr_mtt_req_ready),
+      .rdr_mtt_req_i(rdr_mtt_req),
+      .mtt_rdr_rsp_valid_o(mtt_rdr_rsp_valid),
+      .mtt_rdr_rsp_ready_i(mtt_rdr_rsp_ready),
+      .mtt_rdr_rsp_o(mtt_rdr_rsp),
+      .rqc_mtt_req_valid_i(rqc_mtt_req_valid),
+      .rqc_mtt_req_ready_o(rqc_mtt_req_ready),
+      .rqc_mtt_req_i(rqc_mtt_req),
+      .mtt_rqc_rsp_valid_o(mtt_rqc_rsp_valid),
+      .mtt_rqc_rsp_ready_i(mtt_rqc_rsp_ready),
+      .mtt_rqc_rsp_o(mtt_rqc_rsp),
       .dbc_mtt_inv_req_valid_i(dbc_mtt_inv_req_valid),
       .dbc_mtt_inv_req_ready_o(dbc_mtt_inv_req_ready),
       .dbc_mtt_inv_req_i(dbc_mtt_inv_req),
@@ -901,12 +1026,19 @@ module cps_engine
       .dbc_dma_rd_req_valid_i(dbc_dma_rd_req_valid),
       .dbc_dma_rd_req_ready_o(dbc_dma_rd_req_ready),
       .dbc_dma_rd_req_i(dbc_dma_rd_req),
+      .rdr_dma_rd_req_valid_i(rdr_dma_rd_req_valid),
+      .rdr_dma_rd_req_ready_o(rdr_dma_rd_req_ready),
+      .rdr_dma_rd_req_i(rdr_dma_rd_req),
       .dma_rd_rsp_valid_o(dma_rd_rsp_valid),
       .dma_rd_rsp_o(dma_rd_rsp),
       .sch_dma_pay_req_valid_i(sch_dma_pay_req_valid),
       .sch_dma_pay_req_ready_o(sch_dma_pay_req_ready),
       .sch_dma_pay_req_i(sch_dma_pay_req),
       .dma_sch_pay_ticket_o(dma_sch_pay_ticket),
+      .rdr_dma_pay_req_valid_i(rdr_dma_pay_req_valid),
+      .rdr_dma_pay_req_ready_o(rdr_dma_pay_req_ready),
+      .rdr_dma_pay_req_i(rdr_dma_pay_req),
+      .dma_rdr_pay_ticket_o(dma_rdr_pay_ticket),
       .dma_txb_landed_o(dma_txb_landed),
       .dma_txb_early_o(dma_txb_early),
       .txb_dma_pay_rd_valid_i(txb_dma_pay_rd_valid),
@@ -963,6 +1095,24 @@ module cps_engine
       .dma_mtt_wr_done_o(dma_mtt_wr_done),
       .dma_mtt_wr_done_error_o(dma_mtt_wr_done_error),
       .dma_mtt_wr_done_cookie_o(dma_mtt_wr_done_cookie),
+      .rdr_dma_wr_req_valid_i(rdr_dma_wr_req_valid),
+      .rdr_dma_wr_req_ready_o(rdr_dma_wr_req_ready),
+      .rdr_dma_wr_req_i(rdr_dma_wr_req),
+      .rdr_dma_wr_beat_valid_i(rdr_dma_wr_beat_valid),
+      .rdr_dma_wr_beat_ready_o(rdr_dma_wr_beat_ready),
+      .rdr_dma_wr_beat_i(rdr_dma_wr_beat),
+      .dma_rdr_wr_done_o(dma_rdr_wr_done),
+      .dma_rdr_wr_done_error_o(dma_rdr_wr_done_error),
+      .dma_rdr_wr_done_cookie_o(dma_rdr_wr_done_cookie),
+      .rqc_dma_wr_req_valid_i(rqc_dma_wr_req_valid),
+      .rqc_dma_wr_req_ready_o(rqc_dma_wr_req_ready),
+      .rqc_dma_wr_req_i(rqc_dma_wr_req),
+      .rqc_dma_wr_beat_valid_i(rqc_dma_wr_beat_valid),
+      .rqc_dma_wr_beat_ready_o(rqc_dma_wr_beat_ready),
+      .rqc_dma_wr_beat_i(rqc_dma_wr_beat),
+      .dma_rqc_wr_done_o(dma_rqc_wr_done),
+      .dma_rqc_wr_done_error_o(dma_rqc_wr_done_error),
+      .dma_rqc_wr_done_cookie_o(dma_rqc_wr_done_cookie),
       .dma_dbc_cnt_inc_o(dma_cnt_inc),
       .mtt_dma_fence_valid_i(mtt_dma_fence_valid),
       .mtt_dma_fence_ready_o(mtt_dma_fence_ready),

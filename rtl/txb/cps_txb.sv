@@ -23,6 +23,8 @@ module cps_txb
     input  logic    rdr_txb_rd_valid_i,
     output logic    rdr_txb_rd_ready_o,
     input  tx_job_t rdr_txb_rd_job_i,
+    // A read-response job has left its queue, sent or dropped
+    output logic    txb_rdr_rd_pop_o,
 
     input  logic    sch_txb_req_valid_i,
     output logic    sch_txb_req_ready_o,
@@ -62,7 +64,11 @@ module cps_txb
   logic        [1:0] note_valid;
   epoch_note_t [1:0] note;
 
+  logic        [1:0] resp_note_valid;
+
+  // Responder queues ignore requester rewinds
   assign note_valid = {rqc_epoch_note_valid_i, dbc_epoch_note_valid_i};
+  assign resp_note_valid = {1'b0, dbc_epoch_note_valid_i};
   assign note = {rqc_epoch_note_i, dbc_epoch_note_i};
 
   // Queues
@@ -85,7 +91,7 @@ module cps_txb
       .rst_n       (rst_n),
       .push_valid_i(rsp_txb_ack_valid_i),
       .push_job_i  (rsp_txb_ack_job_i),
-      .note_valid_i(note_valid),
+      .note_valid_i(resp_note_valid),
       .note_i      (note),
       .head_valid_o(ack_valid),
       .head_job_o  (ack_job),
@@ -121,6 +127,8 @@ module cps_txb
   logic     rd_stale;
   logic     rd_pop;
 
+  assign txb_rdr_rd_pop_o = rd_pop;
+
 
   cps_txb_jobq #(
       .Depth   (ReadRespDepth),
@@ -131,7 +139,7 @@ module cps_txb
       .push_valid_i(rdr_txb_rd_valid_i),
       .push_ready_o(rdr_txb_rd_ready_o),
       .push_job_i  (rd_push_job),
-      .note_valid_i(note_valid),
+      .note_valid_i(resp_note_valid),
       .note_i      (note),
       .head_valid_o(rd_valid),
       .head_job_o  (rd_job),

@@ -83,15 +83,19 @@ module cps_txb_sel
   assign req_pop_o  = job_ready_i & ~ack_valid_i & ~retx_ok & rr_grant[1];
 
   // Chosen job. A queue's flag does not include a note of this cycle, so
-  // the notes are checked against each head as well.
+  // the notes are checked against each head as well. Responder jobs (ACKs
+  // and read responses) hear only the command unit's notes, because a
+  // requester rewind leaves the responder's work alone.
+  logic [1:0] resp_note_valid;
   logic ack_hit;
   logic retx_hit;
   logic rd_hit;
   logic req_hit;
 
-  assign ack_hit  = note_hits(note_valid_i, note_i, ack_job_i.qpn, ack_job_i.epoch);
+  assign resp_note_valid = {1'b0, note_valid_i[0]};
+  assign ack_hit  = note_hits(resp_note_valid, note_i, ack_job_i.qpn, ack_job_i.epoch);
   assign retx_hit = note_hits(note_valid_i, note_i, retx_job_i.qpn, retx_job_i.epoch);
-  assign rd_hit   = note_hits(note_valid_i, note_i, rd_job_i.qpn, rd_job_i.epoch);
+  assign rd_hit   = note_hits(resp_note_valid, note_i, rd_job_i.qpn, rd_job_i.epoch);
   assign req_hit  = note_hits(note_valid_i, note_i, req_job_i.qpn, req_job_i.epoch);
 
   always_comb begin
