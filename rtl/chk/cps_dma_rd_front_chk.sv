@@ -1,12 +1,12 @@
-// Checker for the DMA read front end's payload port
+// Checker for the DMA read front end's payload ports
 module cps_dma_rd_front_chk
   import cps_pkg::*;
   import cps_dma_int_pkg::*;
 (
     input logic                  clk,
     input logic                  rst_n,
-    input logic                  pay_req_valid_i,
-    input logic                  pay_req_ready_o,
+    input logic [  PayPorts-1:0] pay_req_valid_i,
+    input logic [  PayPorts-1:0] pay_req_ready_o,
     input logic                  pay_ticket_valid_i,
     input logic [PayTicketW-1:0] pay_ticket_i,
     input logic                  reserve_pay_ticket_o,
@@ -19,28 +19,35 @@ module cps_dma_rd_front_chk
   endclocking
   default disable iff (!rst_n);
 
-  // Registered ready
-  pay_ready_after_accept :
-  assert property (pay_req_ready_o |-> $past(accept && check_client_q == RdClientW'(RdPay)));
+  for (genvar port = 0; port < PayPorts; port++) begin : g_port
+    // Registered ready
+    pay_ready_after_accept :
+    assert property (pay_req_ready_o[port] |-> $past(
+        accept && check_client_q == RdClientW'(RdPay + port)
+    ));
 
-  pay_ready_while_held :
-  assert property (pay_req_ready_o |-> pay_req_valid_i);
+    pay_ready_while_held :
+    assert property (pay_req_ready_o[port] |-> pay_req_valid_i[port]);
 
-  pay_ready_not_twice :
-  assert property (pay_req_ready_o |=> !pay_req_ready_o);
+    pay_ready_not_twice :
+    assert property (pay_req_ready_o[port] |=> !pay_req_ready_o[port]);
 
-  // The scheduler takes the ticket at its ready, so the staged ticket must
+    cover_back_to_back_payload :
+    cover property (pay_req_ready_o[port] ##[1:4] pay_req_ready_o[port]);
+  end
+
+  pay_ready_one_port :
+  assert property ($onehot0(pay_req_ready_o));
+
+  // The client takes the ticket at its ready, so the staged ticket must
   // still be the one that was reserved
   pay_ticket_at_ready :
-  assert property (pay_req_ready_o |-> !pay_ticket_valid_i && pay_ticket_i == $past(
+  assert property (pay_req_ready_o != '0 |-> !pay_ticket_valid_i && pay_ticket_i == $past(
       check_ticket_q
   ));
 
   pay_reserve_once :
-  assert property (reserve_pay_ticket_o |-> check_client_q == RdClientW'(RdPay));
-
-  cover_back_to_back_payload :
-  cover property (pay_req_ready_o ##[1:4] pay_req_ready_o);
+  assert property (reserve_pay_ticket_o |-> check_client_q >= RdClientW'(RdPay));
 
 endmodule
 
