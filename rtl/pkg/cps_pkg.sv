@@ -342,7 +342,8 @@ package cps_pkg;
 
   // QP context, requester bank (bytes 32-63)
   typedef struct packed {
-    logic [12:0] rsvd;
+    logic [11:0] rsvd;
+    logic implicit_nak;
     logic [TickW-1:0] expiry_tick;
     logic timer_armed;
     logic rnr_wait;
@@ -1035,9 +1036,12 @@ package cps_pkg;
   } ack_kind_e;
 
   // Retirement up to a PSN, and the go-back-N rewind that may follow it. A
-  // rewind restarts sending at psn under the new epoch. An RNR rewind also
+  // rewind restarts sending at psn under the new epoch, or at the resume
+  // point of an unanswered READ or atomic ahead of psn. An RNR rewind also
   // holds the QP until wake_tick, and park lets the scheduler give up its
-  // active entry for the wait.
+  // active entry for the wait. A READ response or atomic ACK asks with peek
+  // for the WQE at the head once the WQEs before it are retired, and with
+  // answer it retires that READ or atomic.
   typedef struct packed {
     logic [8:0] act_idx;
     logic [QpnW-1:0] qpn;
@@ -1048,6 +1052,9 @@ package cps_pkg;
     logic [EpochW-1:0] epoch;
     logic park;
     logic [TickW-1:0] wake_tick;
+    logic peek;
+    logic answer;
+    logic [PsnW-1:0] resume_psn;
   } sch_retire_req_t;
 
   // A request packet of an active entry went to the builder
@@ -1064,9 +1071,25 @@ package cps_pkg;
     wqe_op_e opcode;
     logic signaled;
     logic [MsgLenW-1:0] byte_len;
+    logic failed;
     logic empty;
     logic last;
   } sch_retire_rec_t;
+
+  // Where a retire walk stopped: the WQE then at the head of the list, if it
+  // is a sent READ or atomic, and the PSN that a rewind went back to. The
+  // WQE fields are read only for a peek.
+  typedef struct packed {
+    logic rdat;
+    logic implicit;
+    logic [PsnW-1:0] first_psn;
+    logic [PsnW-1:0] last_psn;
+    logic [PsnW-1:0] rewind_psn;
+    wqe_op_e opcode;
+    logic [63:0] laddr;
+    logic [KeyW-1:0] lkey;
+    logic [MsgLenW-1:0] length;
+  } sch_retire_stop_t;
 
   typedef enum logic [3:0] {
     ErrNone        = 4'd0,

@@ -1,11 +1,14 @@
 // Retire walker of the send scheduler.
 // It answers a retire request by walking the QP's WQE list from its head,
 // one record per sent WQE whose last PSN the acknowledgement covers, and
-// frees each store entry as it goes. The same walker completes a WQE that
-// failed its checks once it reaches the head, and empties the list of an
-// entry that is leaving the active table. A go-back-N request retires up to
-// the rewound PSN first, so the head then holds that PSN, and the rewind is
-// applied to the table once no packet of the entry is being cut.
+// frees each store entry as it goes. A READ or atomic stops the walk unless
+// the request answers it. Every walk leaves a note of the WQE it stopped at,
+// with its fields read from the store when the request peeks. The same
+// walker completes a WQE that failed its checks once it reaches the head,
+// and empties the list of an entry that is leaving the active table. A
+// go-back-N request retires up to the rewound PSN first, so the head then
+// holds that PSN, and the rewind is applied to the table once no packet of
+// the entry is being cut.
 module cps_sch_walk
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -17,12 +20,13 @@ module cps_sch_walk
     input logic rst_n,
 
     // Retire requests and records
-    input  logic            rqc_sch_retire_valid_i,
-    output logic            rqc_sch_retire_ready_o,
-    input  sch_retire_req_t rqc_sch_retire_i,
-    output logic            sch_rqc_rec_valid_o,
-    input  logic            sch_rqc_rec_ready_i,
-    output sch_retire_rec_t sch_rqc_rec_o,
+    input  logic             rqc_sch_retire_valid_i,
+    output logic             rqc_sch_retire_ready_o,
+    input  sch_retire_req_t  rqc_sch_retire_i,
+    output logic             sch_rqc_rec_valid_o,
+    input  logic             sch_rqc_rec_ready_i,
+    output sch_retire_rec_t  sch_rqc_rec_o,
+    output sch_retire_stop_t sch_rqc_stop_o,
 
     // Error completions
     output logic         cpl_valid_o,
@@ -90,7 +94,8 @@ module cps_sch_walk
   typedef enum logic [1:0] {
     StepRetire = 2'd0,
     StepFail   = 2'd1,
-    StepError  = 2'd2
+    StepError  = 2'd2,
+    StepPeek   = 2'd3
   } walk_step_e;
 
   walk_state_e                   state_q;
@@ -143,6 +148,11 @@ module cps_sch_walk
   // PSN coverage of the head and the one behind it
   logic            head_equal;
   logic            head_before;
+  logic            first_before;
+  logic            resume_before;
+  logic [PsnW-1:0] cand_first;
+  logic            cand_before;
+  logic            cand_resume_before;
   logic            next_equal;
   logic            next_before;
 
@@ -168,6 +178,54 @@ module cps_sch_walk
       .a_after_b_o ()
   );
 
+  // An unanswered READ or atomic at the head that starts before the PSN
+  cps_psn_cmp #(
+      .PSN_W(PsnW)
+  ) u_first_cmp (
+      .psn_a_i     (walk_head_first_i),
+      .psn_b_i     (req_q.psn),
+      .diff_o      (),
+      .equal_o     (),
+      .a_before_b_o(first_before),
+      .a_after_b_o ()
+  );
+
+  cps_psn_cmp #(
+      .PSN_W(PsnW)
+  ) u_resume_cmp (
+      .psn_a_i     (req_q.resume_psn),
+      .psn_b_i     (walk_head_first_i),
+      .diff_o      (),
+      .equal_o     (),
+      .a_before_b_o(resume_before),
+      .a_after_b_o ()
+  );
+
+  // The same for the WQE behind the head, whose first PSN follows the head's last
+  assign cand_first = walk_head_last_psn_i + 1'b1;
+
+  cps_psn_cmp #(
+      .PSN_W(PsnW)
+  ) u_cand_cmp (
+      .psn_a_i     (cand_first),
+      .psn_b_i     (req_q.psn),
+      .diff_o      (),
+      .equal_o     (),
+      .a_before_b_o(cand_before),
+      .a_after_b_o ()
+  );
+
+  cps_psn_cmp #(
+      .PSN_W(PsnW)
+  ) u_cand_resume_cmp (
+      .psn_a_i     (req_q.resume_psn),
+      .psn_b_i     (cand_first),
+      .diff_o      (),
+      .equal_o     (),
+      .a_before_b_o(cand_resume_before),
+      .a_after_b_o ()
+  );
+
   cps_psn_cmp #(
       .PSN_W(PsnW)
   ) u_next_cmp (
@@ -180,31 +238,66 @@ module cps_sch_walk
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  logic                            hit;
-  logic                            head_done;
-  logic                            next_done;
-  logic                            head_fail;
-  logic                            rec_room;
-  logic                            rec_push;
-  logic                            free_fire;
-  logic                            step_fire;
-  logic                            emitting;
-  sch_retire_rec_t                 rec;
-  logic            [RecCountW-1:0] rec_count;
-  wqe_op_e                         out_opcode;
-  logic                            out_signaled;
-  logic            [  MsgLenW-1:0] out_len;
+  logic                             hit;
+  logic                             head_open;
+  logic                             head_gap;
+  logic             [     PsnW-1:0] rewind_psn;
+  logic             [     PsnW-1:0] rewind_psn_q;
+  logic                             peek_now;
+  logic                             peek_after;
+  logic                             cand_open_q;
+  logic                             cand_gap_q;
+  logic             [     PsnW-1:0] cand_first_q;
+  logic             [     PsnW-1:0] cand_rewind_q;
+  logic                             stop_push;
+  sch_retire_stop_t                 stop_q;
+  logic                             head_done;
+  logic                             next_done;
+  logic                             head_fail;
+  logic                             rec_room;
+  logic                             rec_push;
+  logic                             free_fire;
+  logic                             step_fire;
+  logic                             emitting;
+  sch_retire_rec_t                  rec;
+  logic             [RecCountW-1:0] rec_count;
+  wqe_op_e                          out_opcode;
+  logic                             out_signaled;
+  logic             [  MsgLenW-1:0] out_len;
 
   assign hit = walk_valid_i & walk_active_i & (walk_qpn_i == req_q.qpn) &
       (32'(req_q.act_idx) < ActEntries) &
       ((req_q.kind == AckKindAck) | (req_q.kind == AckKindNak) | req_q.rewind);
 
-  // A NAK acknowledges only the PSNs before its own, and a timeout none
-  assign head_done = req_retire_q & (walk_list_len_i != '0) & walk_head_sent_i & ~walk_head_rdat_i &
-      ~walk_head_err_i & (head_before | (head_equal & ~req_nak_q));
+  // A NAK acknowledges only the PSNs before its own, and a timeout none. A
+  // READ or atomic is retired only by a request that answers it.
+  assign head_open = (walk_list_len_i != '0) & walk_head_sent_i & walk_head_rdat_i;
+  assign head_done = req_retire_q & (walk_list_len_i != '0) & walk_head_sent_i &
+      (~walk_head_rdat_i | req_q.answer) & ~walk_head_err_i &
+      (head_before | (head_equal & ~req_nak_q));
   assign next_done = next_live_q & next_sent_q & ~next_rdat_q & ~next_err_q &
       (next_before | (next_equal & ~req_nak_q));
-  assign head_fail = (walk_list_len_i != '0) & walk_head_started_i & ~head_done;
+
+  // A READ or atomic left unanswered ahead of the PSN is not failed by the
+  // NAK. Requester completion takes it as an implicit NAK instead.
+  assign head_gap = head_open & first_before;
+  assign head_fail = (walk_list_len_i != '0) & walk_head_started_i & ~head_done & ~head_gap;
+
+  // A rewind past an unanswered READ or atomic goes back to its resume point
+  assign rewind_psn = ~head_gap ? req_q.psn : (resume_before ? walk_head_first_i : req_q.resume_psn);
+  assign peek_now = req_q.peek & hit & head_open;
+  assign peek_after = req_q.peek & cand_open_q & (step_q == StepRetire);
+
+  // Stop note of a walk that ends with a retirement, judged in the read cycle
+  always_ff @(posedge clk) begin
+    if (state_q == WalkRead) begin
+      cand_open_q <= next_live_q & next_sent_q & next_rdat_q;
+      cand_gap_q <= next_live_q & next_sent_q & next_rdat_q & cand_before;
+      cand_first_q <= cand_first;
+      cand_rewind_q <= ~(next_live_q & next_sent_q & next_rdat_q & cand_before) ? req_q.psn :
+          (cand_resume_before ? cand_first : req_q.resume_psn);
+    end
+  end
 
   // One record at most is in flight between the room check and its push
   assign rec_room = (32'(rec_count) < RecDepth);
@@ -263,15 +356,23 @@ module cps_sch_walk
           state_q <= WalkData;
         end
         WalkData, WalkHold: begin
-          if (step_fire) begin
-            state_q <= !last_q ? WalkScan : (rewind_go_q ? WalkDelta : WalkIdle);
+          if (step_q == StepPeek) begin
+            state_q <= rec_room ? WalkIdle : WalkHold;
+          end else if (step_fire) begin
+            if (!last_q) begin
+              state_q <= WalkScan;
+            end else if (peek_after) begin
+              state_q <= WalkClaim;
+            end else begin
+              state_q <= rewind_go_q ? WalkDelta : WalkIdle;
+            end
           end else begin
             state_q <= WalkHold;
           end
         end
         WalkEmpty: begin
           if (rec_room) begin
-            state_q <= rewind_go_q ? WalkDelta : WalkIdle;
+            state_q <= peek_now ? WalkClaim : (rewind_go_q ? WalkDelta : WalkIdle);
           end
         end
         WalkDelta: begin
@@ -334,9 +435,20 @@ module cps_sch_walk
       last_q <= 1'b0;
     end
 
+    if ((state_q == WalkEmpty && rec_room && peek_now) ||
+        (emitting && step_fire && last_q && peek_after)) begin
+      step_q <= StepPeek;
+      last_q <= 1'b1;
+    end
+
     // The head now holds the rewound PSN
+    if (state_q == WalkEmpty) begin
+      rewind_psn_q <= rewind_psn;
+    end else if (emitting && step_fire && last_q) begin
+      rewind_psn_q <= cand_rewind_q;
+    end
     if (state_q == WalkDelta) begin
-      delta_q <= req_q.psn - walk_head_first_i;
+      delta_q <= rewind_psn_q - walk_head_first_i;
     end
 
     if (state_q == WalkData) begin
@@ -349,7 +461,7 @@ module cps_sch_walk
   // The scan cycle always claims the store read port for the next cycle, so
   // the claim is a plain state decode.
   // The claim also keeps the segmenter off the entry while a rewind waits
-  assign walk_claim_o     = (state_q == WalkScan) | (state_q == WalkClaim) |
+  assign walk_claim_o = (state_q == WalkScan) | (state_q == WalkClaim) |
       (state_q == WalkDelta) | (state_q == WalkRewind);
   assign store_rd_en_o = (state_q == WalkRead);
   assign store_rd_addr_o = walk_head_i;
@@ -363,7 +475,7 @@ module cps_sch_walk
     walk_free_valid_o   = 1'b0;
     walk_free_retired_o = 1'b0;
     walk_free_err_o     = 1'b0;
-    if (emitting) begin
+    if (emitting && step_q != StepPeek) begin
       walk_free_valid_o   = (step_q != StepError) | cpl_ready_i;
       walk_free_retired_o = (step_q == StepRetire);
       walk_free_err_o     = (step_q != StepRetire);
@@ -372,28 +484,33 @@ module cps_sch_walk
     end
   end
 
-  assign free_fire         = walk_free_valid_o & walk_free_ready_i;
-  assign step_fire         = emitting & free_fire;
+  assign free_fire = walk_free_valid_o & walk_free_ready_i;
+  assign step_fire = emitting & free_fire;
+  assign stop_push         = ((state_q == WalkEmpty) & rec_room & ~peek_now) |
+      (emitting & (step_q == StepPeek) & rec_room);
+
+  // The last retirement ends the walk, unless a peek follows it
   assign walk_halt_valid_o = step_fire & (step_q != StepRetire);
 
-  assign out_opcode        = (state_q == WalkHold) ? hold_opcode_q : wqe.opcode;
-  assign out_signaled      = (state_q == WalkHold) ? hold_signaled_q : wqe.signaled;
-  assign out_len           = (state_q == WalkHold) ? hold_len_q : wqe.length;
+  assign out_opcode = (state_q == WalkHold) ? hold_opcode_q : wqe.opcode;
+  assign out_signaled = (state_q == WalkHold) ? hold_signaled_q : wqe.signaled;
+  assign out_len = (state_q == WalkHold) ? hold_len_q : wqe.length;
 
   // Records
   always_comb begin
     rec      = '0;
     rec_push = 1'b0;
-    if (emitting && step_q != StepError) begin
+    if (emitting && step_q != StepError && step_q != StepPeek) begin
       rec_push     = step_fire;
       rec.qpn      = walk_qpn_i;
       rec.sq_idx   = walk_retire_idx_i;
       rec.opcode   = out_opcode;
       rec.signaled = out_signaled;
       rec.byte_len = out_len;
-      rec.last     = last_q;
-    end else if (state_q == WalkEmpty) begin
-      rec_push  = rec_room;
+      rec.failed   = (step_q == StepFail);
+      rec.last     = last_q & ~peek_after;
+    end else if (stop_push) begin
+      rec_push  = 1'b1;
       rec.qpn   = req_q.qpn;
       rec.empty = 1'b1;
       rec.last  = 1'b1;
@@ -417,6 +534,35 @@ module cps_sch_walk
       .count_o     (rec_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Stop note, held until the next walk ends
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q <= '0;
+    end else begin
+      if (state_q == WalkEmpty && rec_room) begin
+        stop_q.rdat       <= hit & head_open;
+        stop_q.implicit   <= rewind_go_q & head_gap;
+        stop_q.first_psn  <= walk_head_first_i;
+        stop_q.last_psn   <= walk_head_last_psn_i;
+        stop_q.rewind_psn <= rewind_psn;
+      end else if (emitting && step_q != StepError && step_fire && last_q) begin
+        stop_q.rdat       <= cand_open_q & (step_q == StepRetire);
+        stop_q.implicit   <= rewind_go_q & cand_gap_q;
+        stop_q.first_psn  <= cand_first_q;
+        stop_q.last_psn   <= next_last_psn_q;
+        stop_q.rewind_psn <= cand_rewind_q;
+      end
+      if (state_q == WalkData && step_q == StepPeek) begin
+        stop_q.opcode <= wqe.opcode;
+        stop_q.laddr  <= wqe.laddr;
+        stop_q.lkey   <= wqe.lkey;
+        stop_q.length <= wqe.length;
+      end
+    end
+  end
+
+  assign sch_rqc_stop_o = stop_q;
 
   // Error completion of the head WQE
   always_comb begin
@@ -449,7 +595,7 @@ module cps_sch_walk
   always_comb begin
     rewind_o             = '0;
     rewind_o.send_offset = (MsgLenW - 1)'(delta_q) << mtu_shift(walk_mtu_i);
-    rewind_o.psn         = req_q.psn;
+    rewind_o.psn         = rewind_psn_q;
     rewind_o.park        = rnr_wait & req_q.park & wake_room_i;
     rewind_o.hold        = rnr_wait & ~(req_q.park & wake_room_i);
     rewind_o.wake_tick   = req_q.wake_tick;

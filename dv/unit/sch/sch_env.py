@@ -33,6 +33,7 @@ JOB = P.struct("tx_job_t")
 NOTE = P.struct("sq_note_t")
 EPOCH = P.struct("epoch_note_t")
 RETIRE = P.struct("sch_retire_req_t")
+STOP = P.struct("sch_retire_stop_t")
 REC = P.struct("sch_retire_rec_t")
 SENT = P.struct("sch_sent_note_t")
 # The scheduler's completion request (rtl/sch/cps_sch_pkg.sv), most significant field first
@@ -641,6 +642,10 @@ class Env:
         exp = cur["expect"]
         got = cur["got"]
         tag = f"QP {qp.qpn} ack {cur['psn']:#x}"
+        # A walk that peeks at a READ or atomic after retiring ends with an empty record
+        if exp and len(got) == len(exp) + 1 and got[-1]["empty"] and \
+                RETIRE.unpack(cur["word"])["peek"]:
+            got = got[:-1]
         if not exp:
             self.check(len(got) == 1 and got[0]["empty"] == 1, f"{tag}: expected one empty record")
         else:
@@ -692,16 +697,20 @@ class Env:
                    f"QP {qp.qpn}: sent note {note if valid else None} for psn {j['psn']:#x}")
 
     # ----------------------------------------------------------------- rewinds
-    def retire_req(self, qp, psn, kind, rewind=0, park=0, wake_tick=0, code=NAK_PSN_SEQ):
-        """Queue a retire request and the records the scheduler owes for it."""
+    def retire_req(self, qp, psn, kind, rewind=0, park=0, wake_tick=0, code=NAK_PSN_SEQ,
+                   peek=0, answer=0, resume_psn=None):
+        """Queue a retire request and the records the scheduler owes for it. A READ or atomic
+        stops the walk unless the request answers it."""
         word = RETIRE.pack(act_idx=qp.req["act_idx"], qpn=qp.qpn, psn=psn, kind=kind, code=code,
                            rewind=rewind, epoch=qp.common["epoch"], park=park,
-                           wake_tick=wake_tick & 0xFFFF)
+                           wake_tick=wake_tick & 0xFFFF, peek=peek, answer=answer,
+                           resume_psn=psn if resume_psn is None else resume_psn)
         expect = []
         i = qp.retire_ptr
         while kind != TIMEOUT_KIND and i < len(qp.posted):
             w = qp.posted[i]
-            if w.get("error") is not None or w["opcode"] in (READ, CMP_SWAP, FETCH_ADD):
+            if w.get("error") is not None or \
+                    (w["opcode"] in (READ, CMP_SWAP, FETCH_ADD) and not answer):
                 break
             done = psn_le(w["last_psn"], psn) if kind == ACK_KIND else \
                 psn_before(w["last_psn"], psn)

@@ -11,8 +11,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from sch_env import (  # noqa: E402
     ACK_KIND, CMP_SWAP, FETCH_ADD, NAK_KIND, PSN_MASK, READ, RC, RNR_KIND, SEND, SEND_IMM,
-    SEND_INV, ST_LOC_LEN, ST_LOC_PROT, ST_LOC_QP_OP, TIMEOUT_KIND, UC, UD, WRITE, WRITE_IMM, Env,
-    Qp, mtu_bytes, psn_before, EPOCH,
+    SEND_INV, ST_LOC_LEN, ST_LOC_PROT, ST_LOC_QP_OP, STOP, TIMEOUT_KIND, UC, UD, WRITE, WRITE_IMM,
+    Env, Qp, mtu_bytes, psn_before, EPOCH,
 )
 
 CLK_NS = 3
@@ -429,6 +429,66 @@ async def rewind_read(dut):
     await settle(env, 20, until=lambda: not qp.exp_pkts, limit=3000)
     assert qp.retire_ptr == 1 and qp.retx_seen == 2
     assert qp.req["active"] == 1, "a QP with an unanswered READ stays active"
+
+
+def stop_note(env):
+    return STOP.unpack(int(env.dut.sch_rqc_stop_o.value))
+
+
+@cocotb.test()
+async def read_walks(dut):
+    """Walks that peek at a READ behind a retired SEND and at a READ at the head, a walk that
+    answers the READ, an ACK that stops at an unanswered atomic, and a sequence-error NAK beyond
+    the atomic whose rewind goes back to it."""
+    env = await start(dut, seed=53)
+    qp = env.add_qp(Qp(115, RC, mtu=1, psn=0x400))
+    qp.no_ack = True
+    env.post(qp, SEND, 100)
+    read = env.post(qp, READ, 600, laddr=0x5000_0100)
+    atomic = env.post(qp, FETCH_ADD, 8, laddr=0x5000_0208)
+    env.post(qp, WRITE, 10)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=3000)
+    assert (read["first_psn"], read["last_psn"], atomic["first_psn"]) == (0x401, 0x403, 0x404)
+
+    async def walk(psn, kind=ACK_KIND, **kw):
+        env.retire_req(qp, psn, kind, **kw)
+        await settle(env, 4, until=lambda: env.retire_busy is None and not env.retire_q,
+                     limit=500)
+        return stop_note(env)
+
+    # A READ response at 0x401 retires the SEND and peeks at the READ
+    stop = await walk(0x400, peek=1)
+    assert qp.retire_ptr == 1
+    assert (stop["rdat"], stop["first_psn"], stop["last_psn"]) == (1, 0x401, 0x403), stop
+    assert (stop["opcode"], stop["laddr"], stop["lkey"], stop["length"]) == \
+        (READ, read["laddr"], read["lkey"], 600), stop
+    # Peeking with nothing to retire reads the same WQE
+    stop = await walk(0x401, peek=1)
+    assert (stop["rdat"], stop["laddr"], stop["length"]) == (1, read["laddr"], 600), stop
+    # An ACK beyond the READ retires nothing and reports it
+    stop = await walk(0x405)
+    assert qp.retire_ptr == 1 and (stop["rdat"], stop["first_psn"]) == (1, 0x401), stop
+    # The last response answers the READ, and the walk stops at the atomic
+    stop = await walk(0x403, answer=1)
+    assert qp.retire_ptr == 2
+    assert (stop["rdat"], stop["first_psn"], stop["last_psn"]) == (1, 0x404, 0x404), stop
+    # A NAK beyond the atomic rewinds to it, not to its own PSN
+    env.new_epoch(qp)
+    env.psn_idx = qp.req["act_idx"]
+    await settle(env, 12)
+    reached = int(env.dut.sch_rqc_next_psn_o.value)
+    env.retire_req(qp, 0x405, NAK_KIND, rewind=1, resume_psn=0x402)
+    env.rewind_model(qp, 0x404, reached)
+    qp.retx_end = reached
+    await settle(env, 4, until=lambda: env.retire_busy is None and not env.retire_q, limit=500)
+    stop = stop_note(env)
+    assert (stop["implicit"], stop["rewind_psn"]) == (1, 0x404), stop
+    await settle(env, 20, until=lambda: not qp.exp_pkts, limit=3000)
+    assert qp.retx_seen == 2
+    await walk(0x404, answer=1)
+    assert qp.retire_ptr == 3
+    await finish(env, [qp])
 
 
 @cocotb.test()
