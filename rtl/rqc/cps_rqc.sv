@@ -3,10 +3,13 @@
 // and each goes to one of two lanes, which lock the QP on their own context
 // client. A shared stage decides the outcome and retires WQEs through the
 // scheduler, and the lane writes the context back and posts the error, counts
-// and buffer free. The timer wheel turns the tick that the scheduler sees.
+// and buffer free. READ response payload goes to host memory through the
+// responder's placement module. The timer wheel turns the tick that the
+// scheduler sees.
 module cps_rqc
   import cps_pkg::*;
   import cps_rqc_pkg::*;
+  import cps_rsp_pkg::place_job_t;
 #(
     parameter int unsigned CTX_ENTRIES = 256
 ) (
@@ -25,11 +28,8 @@ module cps_rqc
     output logic                          rqc_rxp_free_valid_o,
     output logic          [RxPktIdxW-1:0] rqc_rxp_free_pkt_o,
     output logic                          rqc_rxp_rd_valid_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Read response placement comes with the READ and atomic work
     input  logic                          rqc_rxp_rd_ready_i,
     input  logic          [    DataW-1:0] rxp_rqc_rd_data_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output rxbuf_rd_req_t                 rqc_rxp_rd_o,
 
     // Context clients, one per lane
@@ -45,22 +45,23 @@ module cps_rqc
     input  ctx_rsp_t ctx_rqc_lane1_rsp_i,
 
     // Scheduler
-    output logic                          rqc_sch_retire_valid_o,
-    input  logic                          rqc_sch_retire_ready_i,
-    output sch_retire_req_t               rqc_sch_retire_o,
-    input  logic                          sch_rqc_rec_valid_i,
-    output logic                          sch_rqc_rec_ready_o,
-    input  sch_retire_rec_t               sch_rqc_rec_i,
-    input  logic                          sch_rqc_cpl_valid_i,
-    output logic                          sch_rqc_cpl_ready_o,
-    input  sch_cpl_req_t                  sch_rqc_cpl_i,
-    output logic            [ActIdxW-1:0] rqc_sch_psn_idx_o,
-    input  logic            [   PsnW-1:0] sch_rqc_next_psn_i,
-    output logic                          rqc_epoch_note_valid_o,
-    output epoch_note_t                   rqc_epoch_note_o,
-    input  logic                          sch_rqc_sent_valid_i,
-    input  sch_sent_note_t                sch_rqc_sent_i,
-    output logic            [  TickW-1:0] rqc_sch_tick_o,
+    output logic                           rqc_sch_retire_valid_o,
+    input  logic                           rqc_sch_retire_ready_i,
+    output sch_retire_req_t                rqc_sch_retire_o,
+    input  logic                           sch_rqc_rec_valid_i,
+    output logic                           sch_rqc_rec_ready_o,
+    input  sch_retire_rec_t                sch_rqc_rec_i,
+    input  sch_retire_stop_t               sch_rqc_stop_i,
+    input  logic                           sch_rqc_cpl_valid_i,
+    output logic                           sch_rqc_cpl_ready_o,
+    input  sch_cpl_req_t                   sch_rqc_cpl_i,
+    output logic             [ActIdxW-1:0] rqc_sch_psn_idx_o,
+    input  logic             [   PsnW-1:0] sch_rqc_next_psn_i,
+    output logic                           rqc_epoch_note_valid_o,
+    output epoch_note_t                    rqc_epoch_note_o,
+    input  logic                           sch_rqc_sent_valid_i,
+    input  sch_sent_note_t                 sch_rqc_sent_i,
+    output logic             [  TickW-1:0] rqc_sch_tick_o,
 
     // Completions and errors
     output logic        rqc_cqe_req_valid_o,
@@ -69,6 +70,20 @@ module cps_rqc
     output logic        rqc_dbc_err_valid_o,
     input  logic        rqc_dbc_err_ready_i,
     output qp_err_req_t rqc_dbc_err_o,
+
+    // Translation of the local buffer, and its host writes
+    output logic         rqc_mtt_req_valid_o,
+    input  logic         rqc_mtt_req_ready_i,
+    output mtt_req_t     rqc_mtt_req_o,
+    input  logic         mtt_rqc_rsp_valid_i,
+    output logic         mtt_rqc_rsp_ready_o,
+    input  mtt_rsp_t     mtt_rqc_rsp_i,
+    output logic         rqc_dma_wr_req_valid_o,
+    input  logic         rqc_dma_wr_req_ready_i,
+    output dma_wr_req_t  rqc_dma_wr_req_o,
+    output logic         rqc_dma_wr_beat_valid_o,
+    input  logic         rqc_dma_wr_beat_ready_i,
+    output dma_wr_beat_t rqc_dma_wr_beat_o,
 
     output logic [NumCounters-1:0] rqc_cnt_inc_o
 );
@@ -135,27 +150,35 @@ module cps_rqc
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  logic        [   Lanes-1:0] lane_ctx_req_valid;
-  logic        [   Lanes-1:0] lane_ctx_req_ready;
-  ctx_req_t    [   Lanes-1:0] lane_ctx_req;
-  logic        [   Lanes-1:0] lane_ctx_rsp_valid;
-  ctx_rsp_t    [   Lanes-1:0] lane_ctx_rsp;
-  logic        [   Lanes-1:0] lane_exec_req;
-  logic        [   Lanes-1:0] lane_exec_grant;
-  rqc_ev_t     [   Lanes-1:0] lane_ev;
-  qpc_common_t [   Lanes-1:0] lane_common;
-  qpc_req_t    [   Lanes-1:0] lane_bank;
-  logic        [   Lanes-1:0] lane_post_req;
-  logic        [   Lanes-1:0] lane_post_grant;
-  lane_done_t  [   Lanes-1:0] lane_post;
+  logic         [   Lanes-1:0] lane_ctx_req_valid;
+  logic         [   Lanes-1:0] lane_ctx_req_ready;
+  ctx_req_t     [   Lanes-1:0] lane_ctx_req;
+  logic         [   Lanes-1:0] lane_ctx_rsp_valid;
+  ctx_rsp_t     [   Lanes-1:0] lane_ctx_rsp;
+  logic         [   Lanes-1:0] lane_exec_req;
+  logic         [   Lanes-1:0] lane_exec_grant;
+  rqc_ev_t      [   Lanes-1:0] lane_ev;
+  qpc_common_t  [   Lanes-1:0] lane_common;
+  qpc_req_t     [   Lanes-1:0] lane_bank;
+  logic         [   Lanes-1:0] lane_post_req;
+  logic         [   Lanes-1:0] lane_post_grant;
+  lane_done_t   [   Lanes-1:0] lane_post;
 
-  logic                       dec_upd;
-  qpc_req_t                   dec_bank;
-  logic        [  EpochW-1:0] dec_epoch;
-  logic                       sq_ci_upd;
-  logic        [RingIdxW-1:0] sq_ci;
-  logic                       exec_done;
-  lane_done_t                 exec_result;
+  logic                        dec_upd;
+  qpc_req_t                    dec_bank;
+  logic         [  EpochW-1:0] dec_epoch;
+  logic                        sq_ci_upd;
+  logic         [RingIdxW-1:0] sq_ci;
+  logic                        exec_done;
+  lane_done_t                  exec_result;
+
+  logic                        place_valid;
+  logic                        place_ready;
+  place_job_t                  place_job;
+  logic                        atomic_req_valid;
+  dma_wr_req_t                 atomic_req;
+  logic                        atomic_beat_valid;
+  dma_wr_beat_t                atomic_beat;
 
   assign rqc_ctx_req_valid_o       = lane_ctx_req_valid[0];
   assign rqc_ctx_req_o             = lane_ctx_req[0];
@@ -224,14 +247,81 @@ module cps_rqc
       .sch_rqc_rec_valid_i   (sch_rqc_rec_valid_i),
       .sch_rqc_rec_ready_o   (sch_rqc_rec_ready_o),
       .sch_rqc_rec_i         (sch_rqc_rec_i),
+      .sch_rqc_stop_i        (sch_rqc_stop_i),
       .rqc_sch_psn_idx_o     (rqc_sch_psn_idx_o),
       .sch_rqc_next_psn_i    (sch_rqc_next_psn_i),
       .rqc_epoch_note_valid_o(rqc_epoch_note_valid_o),
       .rqc_epoch_note_o      (rqc_epoch_note_o),
       .rqc_cqe_req_valid_o   (rqc_cqe_req_valid_o),
       .rqc_cqe_req_ready_i   (rqc_cqe_req_ready_i),
-      .rqc_cqe_req_o         (rqc_cqe_req_o)
+      .rqc_cqe_req_o         (rqc_cqe_req_o),
+      .mtt_req_valid_o       (rqc_mtt_req_valid_o),
+      .mtt_req_ready_i       (rqc_mtt_req_ready_i),
+      .mtt_req_o             (rqc_mtt_req_o),
+      .mtt_rsp_valid_i       (mtt_rqc_rsp_valid_i),
+      .mtt_rsp_ready_o       (mtt_rqc_rsp_ready_o),
+      .mtt_rsp_i             (mtt_rqc_rsp_i),
+      .place_valid_o         (place_valid),
+      .place_ready_i         (place_ready),
+      .place_job_o           (place_job),
+      .atomic_req_valid_o    (atomic_req_valid),
+      .atomic_req_ready_i    (rqc_dma_wr_req_ready_i),
+      .atomic_req_o          (atomic_req),
+      .atomic_beat_valid_o   (atomic_beat_valid),
+      .atomic_beat_ready_i   (rqc_dma_wr_beat_ready_i),
+      .atomic_beat_o         (atomic_beat)
   );
+
+  // ---------------------------------------------------------------------------
+  // READ response placement
+  // ---------------------------------------------------------------------------
+  // The decision stage starts one job at a time and waits for it to finish,
+  // so the placement and the atomic write never hold the DMA port together.
+  logic                         place_free_valid;
+  logic         [RxPktIdxW-1:0] place_free_pkt;
+  logic                         place_wr_req_valid;
+  dma_wr_req_t                  place_wr_req;
+  logic                         place_wr_beat_valid;
+  dma_wr_beat_t                 place_wr_beat;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Jobs carry no CQE, error or invalidation
+  cps_rsp_place u_place (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .job_valid_i            (place_valid),
+      .job_ready_o            (place_ready),
+      .job_i                  (place_job),
+      .rsp_rxp_rd_valid_o     (rqc_rxp_rd_valid_o),
+      .rsp_rxp_rd_ready_i     (rqc_rxp_rd_ready_i),
+      .rsp_rxp_rd_o           (rqc_rxp_rd_o),
+      .rxp_rsp_rd_data_i      (rxp_rqc_rd_data_i),
+      .rsp_rxp_free_valid_o   (place_free_valid),
+      .rsp_rxp_free_pkt_o     (place_free_pkt),
+      .rsp_dma_wr_req_valid_o (place_wr_req_valid),
+      .rsp_dma_wr_req_ready_i (rqc_dma_wr_req_ready_i),
+      .rsp_dma_wr_req_o       (place_wr_req),
+      .rsp_dma_wr_beat_valid_o(place_wr_beat_valid),
+      .rsp_dma_wr_beat_ready_i(rqc_dma_wr_beat_ready_i),
+      .rsp_dma_wr_beat_o      (place_wr_beat),
+      .cqe_valid_o            (),
+      .cqe_ready_i            (1'b1),
+      .cqe_o                  (),
+      .err_valid_o            (),
+      .err_ready_i            (1'b1),
+      .err_o                  (),
+      .rsp_mtt_used_o         (),
+      .inv_asked_i            (1'b0),
+      .mtt_rsp_inv_rsp_valid_i(1'b0),
+      .mtt_rsp_inv_rsp_i      ('0),
+      .inv_free_o             ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign rqc_dma_wr_req_valid_o  = place_wr_req_valid | atomic_req_valid;
+  assign rqc_dma_wr_req_o        = atomic_req_valid ? atomic_req : place_wr_req;
+  assign rqc_dma_wr_beat_valid_o = place_wr_beat_valid | atomic_beat_valid;
+  assign rqc_dma_wr_beat_o       = atomic_beat_valid ? atomic_beat : place_wr_beat;
 
   // ---------------------------------------------------------------------------
   // Post: errors after the unlock, buffer frees and counts
@@ -246,8 +336,14 @@ module cps_rqc
 
   assign err_free = ~err_valid_q | rqc_dbc_err_ready_i;
 
+  // A buffer free of the post waits while the placement frees a packet
+  logic free_wait;
+
+  assign free_wait = free_valid_q & place_free_valid;
+
   always_comb begin
-    post_ok         = lane_post_req & ~({Lanes{~err_free}} &{lane_post[1].err, lane_post[0].err});
+    post_ok         = lane_post_req & ~({Lanes{~err_free}} &{lane_post[1].err, lane_post[0].err}) &
+        {Lanes{~free_wait}};
     lane_post_grant = '0;
     for (int lane = Lanes - 1; lane >= 0; lane--) begin
       if (post_ok[lane]) begin
@@ -279,8 +375,10 @@ module cps_rqc
       end else if (rqc_dbc_err_ready_i) begin
         err_valid_q <= 1'b0;
       end
-      free_valid_q <= post_fire & post_ev.from_rx;
-      cnt_q        <= post_fire ? post_sel.counts : '0;
+      if (!free_wait) begin
+        free_valid_q <= post_fire & post_ev.from_rx & ~post_sel.placed;
+      end
+      cnt_q <= post_fire ? post_sel.counts : '0;
     end
   end
 
@@ -289,19 +387,15 @@ module cps_rqc
       err_q.qpn   <= post_ev.qpn;
       err_q.cause <= post_sel.cause;
     end
-    if (post_fire) begin
+    if (post_fire && !free_wait) begin
       free_pkt_q <= post_ev.pkt;
     end
   end
 
   assign rqc_dbc_err_valid_o  = err_valid_q;
   assign rqc_dbc_err_o        = err_q;
-  assign rqc_rxp_free_valid_o = free_valid_q;
-  assign rqc_rxp_free_pkt_o   = free_pkt_q;
+  assign rqc_rxp_free_valid_o = free_valid_q | place_free_valid;
+  assign rqc_rxp_free_pkt_o   = place_free_valid ? place_free_pkt : free_pkt_q;
   assign rqc_cnt_inc_o        = cnt_q;
-
-  // Read response placement comes with the READ and atomic work
-  assign rqc_rxp_rd_valid_o   = 1'b0;
-  assign rqc_rxp_rd_o         = '0;
 
 endmodule

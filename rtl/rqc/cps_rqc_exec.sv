@@ -4,9 +4,15 @@
 // check, retry counts, rewind, RNR wait, timer) and hands the lane its new
 // requester bank, then it sends the retire request and turns the records into
 // CQEs. Lock and write-back stay in the lanes, so they overlap this stage.
+// Where the walk stopped at an unanswered READ or atomic, the stop stage
+// takes the event as an implicit NAK and sends a second request that rewinds
+// to it. A READ response or atomic ACK first retires the WQEs before it and
+// peeks at its WQE, is then checked and placed, and its last response
+// retires the WQE with a third request.
 module cps_rqc_exec
   import cps_pkg::*;
   import cps_rqc_pkg::*;
+  import cps_rsp_pkg::place_job_t;
 (
     input logic clk,
     input logic rst_n,
@@ -32,34 +38,67 @@ module cps_rqc_exec
     output wheel_cmd_t             wheel_cmd_o,
 
     // Scheduler
-    output logic                          rqc_sch_retire_valid_o,
-    input  logic                          rqc_sch_retire_ready_i,
-    output sch_retire_req_t               rqc_sch_retire_o,
-    input  logic                          sch_rqc_rec_valid_i,
-    output logic                          sch_rqc_rec_ready_o,
+    output logic                           rqc_sch_retire_valid_o,
+    input  logic                           rqc_sch_retire_ready_i,
+    output sch_retire_req_t                rqc_sch_retire_o,
+    input  logic                           sch_rqc_rec_valid_i,
+    output logic                           sch_rqc_rec_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // The QPN of a record is the granted lane's
-    input  sch_retire_rec_t               sch_rqc_rec_i,
+    input  sch_retire_rec_t                sch_rqc_rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic            [ActIdxW-1:0] rqc_sch_psn_idx_o,
-    input  logic            [   PsnW-1:0] sch_rqc_next_psn_i,
-    output logic                          rqc_epoch_note_valid_o,
-    output epoch_note_t                   rqc_epoch_note_o,
+    input  sch_retire_stop_t               sch_rqc_stop_i,
+    output logic             [ActIdxW-1:0] rqc_sch_psn_idx_o,
+    input  logic             [   PsnW-1:0] sch_rqc_next_psn_i,
+    output logic                           rqc_epoch_note_valid_o,
+    output epoch_note_t                    rqc_epoch_note_o,
 
     // Completions
     output logic     rqc_cqe_req_valid_o,
     input  logic     rqc_cqe_req_ready_i,
-    output cqe_req_t rqc_cqe_req_o
+    output cqe_req_t rqc_cqe_req_o,
+
+    // Response placement
+    output logic         mtt_req_valid_o,
+    input  logic         mtt_req_ready_i,
+    output mtt_req_t     mtt_req_o,
+    input  logic         mtt_rsp_valid_i,
+    output logic         mtt_rsp_ready_o,
+    input  mtt_rsp_t     mtt_rsp_i,
+    output logic         place_valid_o,
+    input  logic         place_ready_i,
+    output place_job_t   place_job_o,
+    output logic         atomic_req_valid_o,
+    input  logic         atomic_req_ready_i,
+    output dma_wr_req_t  atomic_req_o,
+    output logic         atomic_beat_valid_o,
+    input  logic         atomic_beat_ready_i,
+    output dma_wr_beat_t atomic_beat_o
 );
 
-  typedef enum logic [2:0] {
-    ExecIdle    = 3'd0,
-    ExecPsn     = 3'd1,
-    ExecDecide  = 3'd2,
-    ExecRetire  = 3'd3,
-    ExecRecords = 3'd4,
-    ExecCpl     = 3'd5
+  typedef enum logic [3:0] {
+    ExecIdle    = 4'd0,
+    ExecPsn     = 4'd1,
+    ExecDecide  = 4'd2,
+    ExecRetire  = 4'd3,
+    ExecRecords = 4'd4,
+    ExecCpl     = 4'd5,
+    ExecAddr    = 4'd6,
+    ExecMtt     = 4'd7,
+    ExecMttWait = 4'd8,
+    ExecPlace   = 4'd9,
+    ExecDrain   = 4'd10,
+    ExecAtomic  = 4'd11,
+    ExecBeat    = 4'd12,
+    ExecDone    = 4'd13
   } exec_state_e;
+
+  // Which walk the records belong to
+  typedef enum logic [1:0] {
+    WalkFirst  = 2'd0,
+    WalkRewind = 2'd1,
+    WalkAnswer = 2'd2
+  } walk_phase_e;
 
   exec_state_e                state_q;
   logic        [   Lanes-1:0] grant_q;
@@ -215,6 +254,7 @@ module cps_rqc_exec
     dec_retire_req.psn = ev.psn;
     dec_retire_req.code = ev.code;
     dec_retire_req.epoch = next_epoch;
+    dec_retire_req.resume_psn = bank.una_psn;
 
     progress = (ev.kind == EvAck) ? (ack_offset != '0) : (nak_offset != '0);
     retry_left = progress ? bank.retry_init : bank.retry_left;
@@ -287,6 +327,19 @@ module cps_rqc_exec
         end
       end
 
+      // The WQEs before the response are retired and its own is peeked at.
+      // The rest is decided once the walk has stopped.
+      EvResp: begin
+        if (!(state_ok && nak_in)) begin
+          dec_counts[CntAckDrops] = 1'b1;
+        end else begin
+          dec_retire          = 1'b1;
+          dec_retire_req.kind = AckKindAck;
+          dec_retire_req.psn  = ev.psn - 1'b1;
+          dec_retire_req.peek = 1'b1;
+        end
+      end
+
       EvTimer: begin
         if (state_ok && bank.active && bank.act_idx == ev.act_idx && timeout_log2 != '0 &&
             span != '0 && !rnr_armed && (ev.exact || bank.timer_armed)) begin
@@ -353,36 +406,221 @@ module cps_rqc_exec
   end
 
   // ---------------------------------------------------------------------------
+  // Stop: implicit NAK, response checks and placement
+  // ---------------------------------------------------------------------------
+  // Registered at the decision, for the stop cycle
+  walk_phase_e                 phase_q;
+  logic             [PsnW-1:0] una_before_q;
+  logic                        first_rewound_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The stop note's fields are used by kind
+  sch_retire_stop_t            stop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        resume_from_una;
+  logic             [PsnW-1:0] resume_psn;
+  logic                        resume_before;
+  logic                        first_equal;
+  logic                        first_before;
+  logic                        gap;
+  logic                        repeat_gap;
+  logic                        resp_op_ok;
+  logic                        resp_pos_ok;
+
+  assign stop = sch_rqc_stop_i;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the order of each pair is needed
+  cps_psn_cmp #(
+      .PSN_W(PsnW)
+  ) u_una_cmp (
+      .psn_a_i     (una_before_q),
+      .psn_b_i     (stop.first_psn),
+      .diff_o      (),
+      .equal_o     (),
+      .a_before_b_o(),
+      .a_after_b_o (resume_from_una)
+  );
+
+  cps_psn_cmp #(
+      .PSN_W(PsnW)
+  ) u_resume_cmp (
+      .psn_a_i     (resume_psn),
+      .psn_b_i     (ev.psn),
+      .diff_o      (),
+      .equal_o     (),
+      .a_before_b_o(resume_before),
+      .a_after_b_o ()
+  );
+
+  cps_psn_cmp #(
+      .PSN_W(PsnW)
+  ) u_first_cmp (
+      .psn_a_i     (stop.first_psn),
+      .psn_b_i     (ev.psn),
+      .diff_o      (),
+      .equal_o     (first_equal),
+      .a_before_b_o(first_before),
+      .a_after_b_o ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // The oldest response PSN the READ or atomic still owes
+  assign resume_psn = resume_from_una ? una_before_q : stop.first_psn;
+
+  // An ACK covers its own PSN, a NAK and a response only those before it
+  assign gap = stop.rdat & ((ev.kind == EvAck) ? (first_before | first_equal) :
+                            (ev.kind == EvResp) ? resume_before : first_before);
+  // One implicit NAK per gap: nothing has moved since the last one
+  assign repeat_gap = bank.implicit_nak & (resume_psn == una_before_q);
+
+  assign resp_op_ok = ev.resp_atomic ? ((stop.opcode == WqeCmpSwap) | (stop.opcode == WqeFetchAdd)) :
+      (stop.opcode == WqeRead);
+  assign resp_pos_ok = ev.resp_last == (stop.last_psn == ev.psn);
+
+  typedef enum logic [2:0] {
+    StopFinish = 3'd0,
+    StopRewind = 3'd1,
+    StopPlace  = 3'd2
+  } stop_next_e;
+
+  qpc_req_t                     stop_bank;
+  logic                         stop_common;
+  logic                         stop_err_clear;
+  logic       [NumCounters-1:0] stop_counts;
+  stop_next_e                   stop_next;
+  wheel_op_e                    stop_wheel_op;
+  logic       [      TickW-1:0] stop_wheel_expiry;
+  logic       [       PsnW-1:0] response_una;
+  logic       [       PsnW-1:0] response_span;
+
+  assign response_una  = ev.psn + 1'b1;
+  assign response_span = next_psn - response_una;
+
+  always_comb begin
+    stop_bank         = bank;
+    stop_common       = 1'b0;
+    stop_err_clear    = 1'b0;
+    stop_counts       = '0;
+    stop_next         = StopFinish;
+    stop_wheel_op     = WheelNone;
+    stop_wheel_expiry = restart_expiry;
+
+    if (phase_q == WalkFirst && first_rewound_q) begin
+      // The walker has already moved a rewind back to the READ or atomic
+      if (stop.implicit) begin
+        stop_bank.una_psn      = stop.rewind_psn;
+        stop_bank.implicit_nak = 1'b1;
+      end
+    end else if (phase_q == WalkFirst && gap) begin
+      if (repeat_gap) begin
+        stop_bank.una_psn = una_before_q;
+        stop_err_clear    = 1'b1;
+        stop_counts[CntAckDrops] = 1'b1;
+      end else begin
+        stop_bank.una_psn       = resume_psn;
+        stop_bank.implicit_nak  = 1'b1;
+        stop_bank.timer_armed   = 1'b0;
+        stop_wheel_op           = WheelStop;
+        stop_common             = 1'b1;
+        stop_err_clear          = 1'b1;
+        stop_counts[CntRewinds] = 1'b1;
+        stop_next               = StopRewind;
+      end
+    end else if (phase_q == WalkFirst && ev.kind == EvResp) begin
+      if (!stop.rdat || !resp_op_ok || !resp_pos_ok) begin
+        stop_counts[CntAckDrops] = 1'b1;
+      end else begin
+        // In order: the response makes progress like an ACK at its PSN
+        stop_bank.una_psn = response_una;
+        stop_bank.implicit_nak = 1'b0;
+        stop_bank.retry_left = bank.retry_init;
+        stop_bank.rnr_retry_left = bank.rnr_retry_init;
+        stop_bank.rnr_wait = 1'b0;
+        if (response_span == '0) begin
+          stop_bank.timer_armed = 1'b0;
+          stop_wheel_op = WheelStop;
+        end else begin
+          stop_bank.timer_armed = (timeout_log2 != '0);
+          stop_bank.expiry_tick = restart_expiry;
+          stop_wheel_op = WheelRestart;
+        end
+        stop_next = StopPlace;
+      end
+    end else if (phase_q == WalkFirst && bank.una_psn != una_before_q) begin
+      stop_bank.implicit_nak = 1'b0;
+    end
+
+    if (!bank.active) begin
+      stop_wheel_op = WheelNone;
+    end
+
+    // The last record retires a WQE in the same cycle
+    if (!sch_rqc_rec_i.empty) begin
+      stop_bank.sq_ci = sch_rqc_rec_i.sq_idx + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sequencing
   // ---------------------------------------------------------------------------
-  logic            cqe_valid_q;
-  cqe_req_t        cqe_q;
-  logic            cqe_free;
-  logic            rec_take;
-  logic            rec_post;
-  logic            cpl_post;
-  logic            cpl_done;
-  cqe_req_t        cqe_next;
-  sch_retire_req_t retire_q;
-  logic            fail_q;
-  cqe_status_e     fail_status_q;
-  lane_done_t      result_q;
-  logic            note_valid_q;
-  epoch_note_t     note_q;
-  logic            decide_done;
+  logic                          cqe_valid_q;
+  cqe_req_t                      cqe_q;
+  logic                          cqe_free;
+  logic                          rec_take;
+  logic                          rec_post;
+  logic                          cpl_post;
+  logic                          cpl_done;
+  logic                          stop_take;
+  logic                          stop_done;
+  cqe_req_t                      cqe_next;
+  sch_retire_req_t               retire_q;
+  logic                          fail_q;
+  cqe_status_e                   fail_status_q;
+  lane_done_t                    result_q;
+  logic                          note_valid_q;
+  epoch_note_t                   note_q;
+  logic                          decide_done;
+
+  // Placement state
+  logic            [MsgLenW-1:0] offset_q;
+  logic            [       63:0] va_q;
+  logic                          len_bad;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The status is judged before the answer is kept
+  mtt_rsp_t                      mtt_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          local_fail;
+  cqe_status_e                   local_status;
 
   assign cqe_free = ~cqe_valid_q | rqc_cqe_req_ready_i;
   assign decide_done = (state_q == ExecDecide) & ~dec_retire & (~dec_cpl | cqe_free);
 
   assign rec_take = (state_q == ExecRecords) & sch_rqc_rec_valid_i & cqe_free;
   assign rec_post    = rec_take & ~sch_rqc_rec_i.empty &
-      (sch_rqc_rec_i.signaled | common.sig_all | (fail_q & sch_rqc_rec_i.last));
+      (sch_rqc_rec_i.signaled | common.sig_all | (fail_q & sch_rqc_rec_i.failed));
   assign sch_rqc_rec_ready_o = rec_take;
+
+  // The last record ends the walk, and the stop note is read with it
+  assign stop_take = rec_take & sch_rqc_rec_i.last;
+  assign stop_done = stop_take & (phase_q != WalkFirst || stop_next == StopFinish);
 
   // A completion's CQE goes out from the decision cycle when the slot is free
   assign cpl_done = ((state_q == ExecCpl) | ((state_q == ExecDecide) & dec_cpl & ~dec_retire)) &
       cqe_free;
   assign cpl_post = cpl_done & ((ev.status != StSuccess) | ev.signaled | common.sig_all);
+
+  // A response that fails its local checks completes its WQE with the error
+  // Response longer than its WQE
+  assign len_bad = ~ev.resp_atomic & ((33'(offset_q) + 33'(ev.pay_len)) > 33'(stop.length));
+
+  assign local_fail = ((state_q == ExecAddr) & len_bad) |
+      ((state_q == ExecMttWait) & mtt_rsp_valid_i &
+       ((mtt_rsp_i.status != KeyOk) | (ev.resp_atomic & (mtt_rsp_i.seg1_len != '0))));
+  assign local_status = (state_q == ExecAddr) ? StLocLenErr : StLocProtErr;
+
+  logic place_more;
+  assign place_more = ev.resp_atomic | (ev.pay_len != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,9 +653,11 @@ module cps_rqc_exec
           end
         end
         ExecRecords: begin
-          if (rec_take && sch_rqc_rec_i.last) begin
+          if (stop_done) begin
             state_q <= ExecIdle;
             grant_q <= '0;
+          end else if (stop_take) begin
+            state_q <= (stop_next == StopPlace) ? ExecAddr : ExecRetire;
           end
         end
         ExecCpl: begin
@@ -425,6 +665,54 @@ module cps_rqc_exec
             state_q <= ExecIdle;
             grant_q <= '0;
           end
+        end
+        ExecAddr: begin
+          if (len_bad) begin
+            state_q <= ExecRetire;
+          end else if (place_more) begin
+            state_q <= ExecMtt;
+          end else begin
+            state_q <= ev.resp_last ? ExecRetire : ExecDone;
+          end
+        end
+        ExecMtt: begin
+          if (mtt_req_ready_i) begin
+            state_q <= ExecMttWait;
+          end
+        end
+        ExecMttWait: begin
+          if (mtt_rsp_valid_i) begin
+            if (local_fail) begin
+              state_q <= ExecRetire;
+            end else begin
+              state_q <= ev.resp_atomic ? ExecAtomic : ExecPlace;
+            end
+          end
+        end
+        ExecPlace: begin
+          if (place_ready_i) begin
+            state_q <= ExecDrain;
+          end
+        end
+        ExecDrain: begin
+          // The placement is idle again once every beat has gone to the DMA
+          if (place_ready_i) begin
+            state_q <= ev.resp_last ? ExecRetire : ExecDone;
+          end
+        end
+        ExecAtomic: begin
+          if (atomic_req_ready_i) begin
+            state_q <= ExecBeat;
+          end
+        end
+        ExecBeat: begin
+          if (atomic_beat_ready_i) begin
+            state_q <= ExecRetire;
+          end
+        end
+        ExecDone: begin
+          state_q <= ExecIdle;
+          grant_q <= '0;
         end
         default: begin
           state_q <= ExecIdle;
@@ -434,25 +722,87 @@ module cps_rqc_exec
     end
   end
 
+  // Retire requests, outcome and the walk phase
   always_ff @(posedge clk) begin
     if (state_q == ExecDecide) begin
       retire_q              <= dec_retire_req;
       fail_q                <= dec_fail;
       fail_status_q         <= dec_fail_status;
+      result_q.placed       <= 1'b0;
       result_q.write_req    <= dec_write;
       result_q.write_common <= dec_common;
       result_q.err          <= dec_err;
       result_q.cause        <= dec_cause;
       result_q.counts       <= dec_counts;
+      phase_q               <= WalkFirst;
+      una_before_q          <= bank.una_psn;
+      first_rewound_q       <= dec_retire_req.rewind;
+    end
+
+    // An implicit NAK rewinds to the READ or atomic with a second walk
+    if (stop_take && phase_q == WalkFirst && stop_next == StopRewind) begin
+      retire_q            <= '0;
+      retire_q.act_idx    <= bank.act_idx;
+      retire_q.qpn        <= ev.qpn;
+      retire_q.psn        <= resume_psn;
+      retire_q.kind       <= AckKindNak;
+      retire_q.code       <= NakPsnSeqError;
+      retire_q.rewind     <= 1'b1;
+      retire_q.epoch      <= next_epoch;
+      retire_q.resume_psn <= resume_psn;
+      phase_q             <= WalkRewind;
+    end
+    if (stop_take && phase_q == WalkFirst) begin
+      result_q.write_req    <= 1'b1;
+      result_q.write_common <= result_q.write_common | stop_common;
+      result_q.counts       <= result_q.counts | stop_counts;
+      if (stop_err_clear) begin
+        result_q.err <= 1'b0;
+      end
+      offset_q <= MsgLenW'(ev.psn - stop.first_psn) << mtu_shift(common.mtu);
+    end
+
+    // The last response retires its WQE, and a local error fails it
+    if (state_q == ExecAddr) begin
+      va_q <= stop.laddr + 64'(offset_q);
+    end
+    if (state_q == ExecMttWait && mtt_rsp_valid_i) begin
+      mtt_q <= mtt_rsp_i;
+    end
+    if (state_q == ExecPlace && place_ready_i) begin
+      result_q.placed <= 1'b1;
+    end
+    if (state_q == ExecAddr) begin
+      retire_q         <= '0;
+      retire_q.act_idx <= bank.act_idx;
+      retire_q.qpn     <= ev.qpn;
+      retire_q.psn     <= ev.psn;
+      retire_q.kind    <= AckKindAck;
+      retire_q.answer  <= 1'b1;
+      phase_q          <= WalkAnswer;
+    end
+    if (local_fail) begin
+      retire_q         <= '0;
+      retire_q.act_idx <= bank.act_idx;
+      retire_q.qpn     <= ev.qpn;
+      retire_q.psn     <= stop.first_psn;
+      retire_q.kind    <= AckKindNak;
+      retire_q.code    <= NakRemoteOperational;
+      phase_q          <= WalkAnswer;
+      fail_q           <= 1'b1;
+      fail_status_q    <= local_status;
+      result_q.err     <= 1'b1;
+      result_q.cause   <= (local_status == StLocLenErr) ? ErrLocalLen : ErrLocalProt;
     end
   end
 
-  // Epoch note, with the retire request's first cycle
+  // Epoch note, with the first cycle of a rewind request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       note_valid_q <= 1'b0;
     end else begin
-      note_valid_q <= (state_q == ExecDecide) & dec_retire & dec_retire_req.rewind;
+      note_valid_q <= ((state_q == ExecDecide) & dec_retire & dec_retire_req.rewind) |
+          (stop_take & (phase_q == WalkFirst) & (stop_next == StopRewind));
     end
   end
 
@@ -469,12 +819,15 @@ module cps_rqc_exec
   // Timer-wheel command
   logic       wheel_valid_q;
   wheel_cmd_t wheel_q;
+  logic       stop_wheel;
+
+  assign stop_wheel = stop_take & (phase_q == WalkFirst) & (stop_wheel_op != WheelNone);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wheel_valid_q <= 1'b0;
     end else begin
-      wheel_valid_q <= (state_q == ExecDecide) & (dec_wheel_op != WheelNone);
+      wheel_valid_q <= ((state_q == ExecDecide) & (dec_wheel_op != WheelNone)) | stop_wheel;
     end
   end
 
@@ -484,6 +837,11 @@ module cps_rqc_exec
       wheel_q.act_idx <= (ev.kind == EvTimer) ? ev.act_idx : bank.act_idx;
       wheel_q.timeout <= bank.timeout;
       wheel_q.expiry  <= dec_wheel_expiry;
+    end else if (stop_wheel) begin
+      wheel_q.op      <= stop_wheel_op;
+      wheel_q.act_idx <= bank.act_idx;
+      wheel_q.timeout <= bank.timeout;
+      wheel_q.expiry  <= stop_wheel_expiry;
     end
   end
 
@@ -491,28 +849,77 @@ module cps_rqc_exec
   assign wheel_cmd_o       = wheel_q;
 
   // Lane updates
-  assign lane_grant_o      = grant_q;
-  assign dec_upd_o         = (state_q == ExecDecide);
-  assign dec_req_bank_o    = dec_bank;
-  assign dec_epoch_o       = dec_common ? next_epoch : common.epoch;
-  assign sq_ci_upd_o       = rec_take & ~sch_rqc_rec_i.empty;
-  assign sq_ci_o           = sch_rqc_rec_i.sq_idx + 1'b1;
-  assign done_o            = decide_done | (rec_take & sch_rqc_rec_i.last) | cpl_done;
+  logic stop_upd;
+
+  assign stop_upd = stop_take & (phase_q == WalkFirst);
+  assign lane_grant_o = grant_q;
+  assign dec_upd_o = (state_q == ExecDecide) | stop_upd;
+  assign dec_req_bank_o = stop_upd ? stop_bank : dec_bank;
+  assign dec_epoch_o       = stop_upd ? (stop_common ? next_epoch : common.epoch) :
+      (dec_common ? next_epoch : common.epoch);
+  assign sq_ci_upd_o = rec_take & ~sch_rqc_rec_i.empty;
+  assign sq_ci_o = sch_rqc_rec_i.sq_idx + 1'b1;
+  assign done_o = decide_done | stop_done | cpl_done | (state_q == ExecDone);
 
   always_comb begin
     result_o = result_q;
     if (state_q == ExecDecide) begin
+      result_o.placed       = 1'b0;
       result_o.write_req    = dec_write;
       result_o.write_common = dec_common;
       result_o.err          = dec_err;
       result_o.cause        = dec_cause;
       result_o.counts       = dec_counts;
+    end else if (stop_upd) begin
+      result_o.write_req    = 1'b1;
+      result_o.write_common = result_q.write_common | stop_common;
+      result_o.counts       = result_q.counts | stop_counts;
+      if (stop_err_clear) begin
+        result_o.err = 1'b0;
+      end
     end
   end
 
   // Retire request
   assign rqc_sch_retire_valid_o = (state_q == ExecRetire);
   assign rqc_sch_retire_o       = retire_q;
+
+  // ---------------------------------------------------------------------------
+  // Translation, placement and the atomic's original value
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    mtt_req_valid_o = (state_q == ExecMtt);
+    mtt_rsp_ready_o = (state_q == ExecMttWait);
+    mtt_req_o = '0;
+    mtt_req_o.key = stop.lkey;
+    mtt_req_o.va = va_q;
+    mtt_req_o.len = ev.resp_atomic ? PktLenW'(AtomicW / 8) : ev.pay_len;
+    mtt_req_o.pd = common.pd;
+    mtt_req_o.need.local_write = 1'b1;
+  end
+
+  always_comb begin
+    place_valid_o         = (state_q == ExecPlace);
+    place_job_o           = '0;
+    place_job_o.pkt       = ev.pkt;
+    place_job_o.word      = ev.word;
+    place_job_o.pay_off   = ev.pay_off;
+    place_job_o.seg0_addr = mtt_q.seg0_addr;
+    place_job_o.seg0_len  = mtt_q.seg0_len;
+    place_job_o.seg1_addr = mtt_q.seg1_addr;
+    place_job_o.seg1_len  = mtt_q.seg1_len;
+  end
+
+  always_comb begin
+    atomic_req_valid_o  = (state_q == ExecAtomic);
+    atomic_req_o        = '0;
+    atomic_req_o.addr   = mtt_q.seg0_addr;
+    atomic_req_o.len    = DmaRdLenW'(AtomicW / 8);
+    atomic_beat_valid_o = (state_q == ExecBeat);
+    atomic_beat_o       = '0;
+    atomic_beat_o.data  = DataW'(ev.atomic_orig);
+    atomic_beat_o.last  = 1'b1;
+  end
 
   // ---------------------------------------------------------------------------
   // Completions

@@ -14,7 +14,7 @@ module cps_rqc_intake
     input  logic         rxp_rqc_desc_valid_i,
     output logic         rxp_rqc_desc_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    // A response needs its BTH, AETH, QPN and buffer slot only
+    // A response needs its BTH, AETH, QPN, buffer place and atomic value only
     input  rx_desc_t     rxp_rqc_desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         sch_rqc_cpl_valid_i,
@@ -93,9 +93,15 @@ module cps_rqc_intake
   cqe_status_e       desc_status;
   rqc_ev_t           desc_ev;
 
-  assign desc_is_ack = (opcode_transport(
-      rxp_rqc_desc_i.bth.opcode
-  ) == TransRc) & (rxp_rqc_desc_i.bth.opcode[4:0] == OpAcknowledge);
+  logic              desc_rc;
+  logic              desc_is_read;
+  logic              desc_is_atomic;
+
+  assign desc_rc = (opcode_transport(rxp_rqc_desc_i.bth.opcode) == TransRc);
+  assign desc_is_ack = desc_rc & (rxp_rqc_desc_i.bth.opcode[4:0] == OpAcknowledge);
+  assign desc_is_read = desc_rc & (rxp_rqc_desc_i.bth.opcode[4:0] >= OpReadRespFirst) &
+      (rxp_rqc_desc_i.bth.opcode[4:0] <= OpReadRespOnly);
+  assign desc_is_atomic = desc_rc & (rxp_rqc_desc_i.bth.opcode[4:0] == OpAtomicAck);
   assign desc_kind = rxp_rqc_desc_i.aeth.syndrome[7:5];
   assign desc_code = rxp_rqc_desc_i.aeth.syndrome[4:0];
 
@@ -108,15 +114,24 @@ module cps_rqc_intake
   end
 
   always_comb begin
-    desc_ev         = '0;
+    desc_ev = '0;
     desc_ev.from_rx = 1'b1;
-    desc_ev.pkt     = rxp_rqc_desc_i.pkt;
-    desc_ev.qpn     = rxp_rqc_desc_i.qpn;
-    desc_ev.psn     = rxp_rqc_desc_i.bth.psn;
-    desc_ev.code    = desc_code;
-    desc_ev.status  = desc_status;
-    desc_ev.delay   = RnrTicks[desc_code];
-    if (!desc_is_ack) begin
+    desc_ev.pkt = rxp_rqc_desc_i.pkt;
+    desc_ev.qpn = rxp_rqc_desc_i.qpn;
+    desc_ev.psn = rxp_rqc_desc_i.bth.psn;
+    desc_ev.code = desc_code;
+    desc_ev.status = desc_status;
+    desc_ev.delay = RnrTicks[desc_code];
+    desc_ev.resp_atomic = desc_is_atomic;
+    desc_ev.resp_last = desc_is_atomic | (rxp_rqc_desc_i.bth.opcode[4:0] == OpReadRespLast) |
+        (rxp_rqc_desc_i.bth.opcode[4:0] == OpReadRespOnly);
+    desc_ev.word = rxp_rqc_desc_i.word;
+    desc_ev.pay_off = rxp_rqc_desc_i.pay_off;
+    desc_ev.pay_len = rxp_rqc_desc_i.pay_len;
+    desc_ev.atomic_orig = rxp_rqc_desc_i.atomic_orig;
+    if (desc_is_read || desc_is_atomic) begin
+      desc_ev.kind = EvResp;
+    end else if (!desc_is_ack) begin
       desc_ev.kind = EvSkip;
     end else begin
       case (desc_kind)

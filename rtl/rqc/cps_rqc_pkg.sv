@@ -17,14 +17,23 @@ package cps_rqc_pkg;
     EvTimer = 3'd3,
     EvCpl   = 3'd4,
     EvSkip  = 3'd5,
-    EvBad   = 3'd6
+    EvBad   = 3'd6,
+    EvResp  = 3'd7
   } rqc_ev_e;
 
-  // One event for a lane: a response, a scheduler completion or a timer check
+  // One event for a lane: a response, a scheduler completion or a timer check.
+  // A READ response or atomic ACK also carries its payload's place in the
+  // receive buffer, or the atomic's original value.
   typedef struct packed {
     rqc_ev_e kind;
     logic from_rx;
     logic [RxPktIdxW-1:0] pkt;
+    logic resp_atomic;
+    logic resp_last;
+    logic [RxBufAddrW-1:0] word;
+    logic [BeatOffW-1:0] pay_off;
+    logic [PktLenW-1:0] pay_len;
+    logic [AtomicW-1:0] atomic_orig;
     logic [QpnW-1:0] qpn;
     logic [PsnW-1:0] psn;
     logic [4:0] code;
@@ -56,6 +65,7 @@ package cps_rqc_pkg;
 
   // What a lane does once the decision and retirement are over
   typedef struct packed {
+    logic placed;
     logic write_req;
     logic write_common;
     logic err;

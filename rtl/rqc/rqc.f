@@ -1,5 +1,7 @@
 -f common/common.f
 sch/cps_sch_pkg.sv
+rsp/cps_rsp_pkg.sv
+rsp/cps_rsp_place.sv
 rqc/cps_rqc_pkg.sv
 rqc/cps_rqc_intake.sv
 rqc/cps_rqc_lane.sv

@@ -392,6 +392,7 @@ module cps_engine
   logic sch_rqc_cpl_valid;
   logic [PsnW-1:0] sch_rqc_next_psn;
   sch_retire_rec_t sch_rqc_rec;
+  sch_retire_stop_t sch_rqc_stop;
   logic sch_rqc_rec_ready;
   logic sch_rqc_rec_valid;
   tx_job_t sch_txb_req;
@@ -634,6 +635,7 @@ module cps_engine
       .sch_rqc_rec_valid_o(sch_rqc_rec_valid),
       .sch_rqc_rec_ready_i(sch_rqc_rec_ready),
       .sch_rqc_rec_o(sch_rqc_rec),
+      .sch_rqc_stop_o(sch_rqc_stop),
       .sch_rqc_cpl_valid_o(sch_rqc_cpl_valid),
       .sch_rqc_cpl_ready_i(sch_rqc_cpl_ready),
       .sch_rqc_cpl_o(sch_rqc_cpl),
@@ -677,6 +679,7 @@ module cps_engine
       .sch_rqc_rec_valid_i(sch_rqc_rec_valid),
       .sch_rqc_rec_ready_o(sch_rqc_rec_ready),
       .sch_rqc_rec_i(sch_rqc_rec),
+      .sch_rqc_stop_i(sch_rqc_stop),
       .sch_rqc_cpl_valid_i(sch_rqc_cpl_valid),
       .sch_rqc_cpl_ready_o(sch_rqc_cpl_ready),
       .sch_rqc_cpl_i(sch_rqc_cpl),
@@ -693,6 +696,21 @@ module cps_engine
       .rqc_dbc_err_valid_o(rqc_dbc_err_valid),
       .rqc_dbc_err_ready_i(rqc_dbc_err_ready),
       .rqc_dbc_err_o(rqc_dbc_err),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // Tied off until the translation and DMA ports for requester completion are in
+      .rqc_mtt_req_valid_o(),
+      .rqc_mtt_req_ready_i(1'b0),
+      .rqc_mtt_req_o(),
+      .mtt_rqc_rsp_valid_i(1'b0),
+      .mtt_rqc_rsp_ready_o(),
+      .mtt_rqc_rsp_i('0),
+      .rqc_dma_wr_req_valid_o(),
+      .rqc_dma_wr_req_ready_i(1'b0),
+      .rqc_dma_wr_req_o(),
+      .rqc_dma_wr_beat_valid_o(),
+      .rqc_dma_wr_beat_ready_i(1'b0),
+      .rqc_dma_wr_beat_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .rqc_cnt_inc_o(rqc_cnt_inc)
   );
 

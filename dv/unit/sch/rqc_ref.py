@@ -14,6 +14,8 @@ ST_SUCCESS, ST_LOC_LEN, ST_LOC_PROT = 0, 1, 4
 ST_REM_INV, ST_REM_ACCESS, ST_REM_OP, ST_RETRY_EXC, ST_RNR_EXC = 9, 10, 11, 12, 13
 ERR_REMOTE_NAK, ERR_RETRY_EXC, ERR_RNR_EXC, ERR_LOCAL_OP, ERR_LOCAL_PROT, ERR_LOCAL_LEN = 1, 2, 3, 7, 8, 9
 CNT_ACK_DROPS, CNT_TIMEOUTS, CNT_REWINDS, CNT_RNR_WAITS = 21, 22, 23, 24
+READ, CMP_SWAP, FETCH_ADD = 5, 6, 7
+RDAT = (READ, CMP_SWAP, FETCH_ADD)
 NAK_STATUS = {1: ST_REM_INV, 2: ST_REM_ACCESS, 3: ST_REM_OP, 4: ST_REM_INV}
 # IBA RNR NAK timer values in units of 10 us, and the same in ticks of 4.096 us rounded up
 RNR_10US = [65536, 1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48, 64, 96, 128, 192, 256, 384, 512, 768,
@@ -31,6 +33,12 @@ def timeout_ticks(code):
     return 1 << min(code, 14)
 
 
+def before(a, b):
+    """PSN a lies before b, across the wrap."""
+    d = (b - a) & M
+    return d != 0 and d < (1 << 23)
+
+
 @dataclass
 class Wqe:
     idx: int
@@ -38,6 +46,9 @@ class Wqe:
     signaled: int
     length: int
     last_psn: int
+    laddr: int = 0
+    lkey: int = 0
+    first_psn: int | None = None
 
 
 @dataclass
@@ -47,28 +58,38 @@ class Outcome:
     err: int | None = None
     counts: dict = field(default_factory=dict)
     note: tuple | None = None
+    retires: list = field(default_factory=list)
+    writes: list = field(default_factory=list)
 
 
 class RefQp:
     def __init__(self, qpn, act_idx, una, nxt, wqes=(), state=RTS, svc=RC, sig_all=0, epoch=3,
-                 retry=7, rnr_retry=7, timeout=0, active=1, send_cqn=None):
+                 retry=7, rnr_retry=7, timeout=0, active=1, send_cqn=None, mtu=1, pd=5, keys=None):
         self.qpn = qpn
-        self.common = dict(state=state, svc=svc, sig_all=sig_all, epoch=epoch,
+        self.common = dict(state=state, svc=svc, sig_all=sig_all, epoch=epoch, mtu=mtu, pd=pd,
                            send_cqn=0x40 + qpn if send_cqn is None else send_cqn)
-        self.req = dict(una_psn=una, next_psn=nxt, sq_ci=wqes[0][0] if wqes else 0, sq_pi=40,
+        self.keys = keys or {}
+        self.req = dict(una_psn=una, next_psn=nxt, sq_ci=(wqes[0].idx if isinstance(wqes[0], Wqe) else wqes[0][0]) if wqes else 0, sq_pi=40,
                         active=active, act_idx=act_idx, sq_base=0x777, retry_init=retry,
                         retry_left=retry, rnr_retry_init=rnr_retry, rnr_retry_left=rnr_retry,
-                        timeout=timeout, rnr_wait=0, timer_armed=0, expiry_tick=0)
+                        timeout=timeout, rnr_wait=0, timer_armed=0, expiry_tick=0,
+                        implicit_nak=0)
         self.live_next = nxt
-        self.wqes = deque(Wqe(*w) for w in wqes)
+        self.wqes = deque(w if isinstance(w, Wqe) else Wqe(*w) for w in wqes)
+        first = una
+        for w in self.wqes:
+            if w.first_psn is None:
+                w.first_psn = first
+            first = (w.last_psn + 1) & M
 
     # --- helpers
     def _cqe(self, w, status):
         return dict(cqn=self.common["send_cqn"], qpn=self.qpn, wqe_idx=w.idx,
                     opcode=WQE_CQE_OP[w.opcode], status=status, byte_len=w.length)
 
-    def _retire(self, out, covered):
-        while self.wqes and covered(self.wqes[0].last_psn):
+    def _retire(self, out, covered, answer=False):
+        while self.wqes and covered(self.wqes[0].last_psn) and \
+                (answer or self.wqes[0].opcode not in RDAT):
             w = self.wqes.popleft()
             self.req["sq_ci"] = (w.idx + 1) & 0xFFFF
             if w.signaled or self.common["sig_all"]:
@@ -125,10 +146,28 @@ class RefQp:
             elif progress:
                 r["timer_armed"] = int(r["timeout"] != 0)
                 r["expiry_tick"] = (now + timeout_ticks(r["timeout"]) + 1) & TICK_MASK
+            if progress:
+                resume = self._gap(una, lambda first: not before(psn, first))
+                if resume is not None:
+                    self._implicit(out, una, resume)
+                elif r["una_psn"] != una:
+                    r["implicit_nak"] = 0
             return out
         r["una_psn"] = psn
         r["timer_armed"] = 0
         self._retire(out, lambda last: last != psn and ((psn - last) & M) < (1 << 23))
+        resume = self._gap(una, lambda first: before(first, psn))
+        exhausted = (seq and r["retry_left"] == 0) or \
+            (kind == RNR and r["rnr_retry_init"] != 7 and r["rnr_retry_left"] == 0)
+        if resume is not None and (seq or kind == RNR) and not exhausted:
+            # The rewind goes back to the READ or atomic instead of psn
+            r["implicit_nak"] = 1
+        elif resume is not None:
+            out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code)
+            self._implicit(out, una, resume)
+            return out
+        elif not seq and kind != RNR and r["una_psn"] != una:
+            r["implicit_nak"] = 0
         if seq:
             if r["retry_left"] == 0:
                 out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0)
@@ -152,6 +191,91 @@ class RefQp:
                 r["rnr_wait"], r["expiry_tick"] = 1, wake
                 self._rewind(out, KIND_RNR, psn, park=1, wake_tick=wake)
                 out.counts[CNT_RNR_WAITS] = 1
+        if resume is not None and out.retire and out.retire.get("rewind"):
+            r["una_psn"] = resume
+        return out
+
+    # --- implicit NAK
+    def _gap(self, una_old, limit_ok):
+        """The unanswered READ or atomic at the head, if limit_ok(its first PSN), and where it
+        resumes: its first PSN, or una_psn if the READ is part answered."""
+        if not self.wqes or self.wqes[0].opcode not in RDAT:
+            return None
+        w = self.wqes[0]
+        if not limit_ok(w.first_psn):
+            return None
+        return una_old if not before(una_old, w.first_psn) else w.first_psn
+
+    def _implicit(self, out, una_old, resume):
+        """Rewind to the READ or atomic, once per gap. Returns whether it rewound."""
+        r = self.req
+        if r["implicit_nak"] and resume == una_old:
+            r["una_psn"] = una_old
+            out.counts[CNT_ACK_DROPS] = out.counts.get(CNT_ACK_DROPS, 0) + 1
+            return False
+        r["una_psn"], r["implicit_nak"], r["timer_armed"] = resume, 1, 0
+        self.common["epoch"] = (self.common["epoch"] + 1) & 0xFF
+        out.retires.append(dict(kind=KIND_NAK, psn=resume, rewind=1, code=0,
+                                epoch=self.common["epoch"]))
+        out.note = (self.qpn, self.common["epoch"])
+        out.counts[CNT_REWINDS] = out.counts.get(CNT_REWINDS, 0) + 1
+        return True
+
+    def read_response(self, psn, atomic, last, payload=b"", orig=0, now=0):
+        """A READ response (atomic=False) or atomic ACK at psn. Returns the outcome with the
+        host writes it makes, as (address, bytes)."""
+        out = Outcome()
+        r = self.req
+        una = r["una_psn"]
+        nxt = self.live_next if r["active"] else una
+        if not self._state_ok() or ((psn - una) & M) >= ((nxt - una) & M):
+            out.counts[CNT_ACK_DROPS] = 1
+            return out
+        out.retires.append(dict(kind=KIND_ACK, psn=(psn - 1) & M, rewind=0, peek=1))
+        self._retire(out, lambda last_psn: not before(psn, last_psn) and last_psn != psn)
+        if not self.wqes or self.wqes[0].opcode not in RDAT:
+            out.counts[CNT_ACK_DROPS] = 1
+            return out
+        w = self.wqes[0]
+        resume = una if not before(una, w.first_psn) else w.first_psn
+        if before(resume, psn):
+            self._implicit(out, una, resume)
+            return out
+        op_ok = (w.opcode in (CMP_SWAP, FETCH_ADD)) if atomic else w.opcode == READ
+        if not op_ok or bool(last) != (w.last_psn == psn):
+            out.counts[CNT_ACK_DROPS] = 1
+            return out
+        r["una_psn"], r["implicit_nak"] = (psn + 1) & M, 0
+        r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = r["retry_init"], r["rnr_retry_init"], 0
+        if nxt == r["una_psn"]:
+            r["timer_armed"] = 0
+        else:
+            r["timer_armed"] = int(r["timeout"] != 0)
+            r["expiry_tick"] = (now + timeout_ticks(r["timeout"]) + 1) & TICK_MASK
+        mtu = 128 << self.common["mtu"]
+        offset = ((psn - w.first_psn) & M) * mtu
+        size = 8 if atomic else len(payload)
+        if not atomic and offset + size > w.length:
+            return self._local_fail(out, w, ST_LOC_LEN, ERR_LOCAL_LEN)
+        va = w.laddr + offset
+        if size:
+            key = self.keys.get(w.lkey)
+            if key is None or not (key[0] <= va and va + size <= key[0] + key[1]) or \
+                    (atomic and va % 8):
+                return self._local_fail(out, w, ST_LOC_PROT, ERR_LOCAL_PROT)
+            data = orig.to_bytes(8, "little") if atomic else payload
+            out.writes.append((key[2] + va - key[0], data))
+        if last:
+            out.retires.append(dict(kind=KIND_ACK, psn=psn, rewind=0, answer=1))
+            self._retire(out, lambda last_psn: last_psn == psn, answer=True)
+        return out
+
+    def _local_fail(self, out, w, status, cause):
+        out.retires.append(dict(kind=KIND_NAK, psn=w.first_psn, rewind=0))
+        self.wqes.popleft()
+        self.req["sq_ci"] = (w.idx + 1) & 0xFFFF
+        out.cqes.append(self._cqe(w, status))
+        out.err = cause
         return out
 
     def timeout(self):
@@ -159,6 +283,8 @@ class RefQp:
         out = Outcome()
         r = self.req
         r["timer_armed"] = 0
+        if self.wqes and self.wqes[0].opcode in RDAT and before(self.wqes[0].first_psn, r["una_psn"]):
+            r["implicit_nak"] = 1
         if r["retry_left"] == 0:
             out.retire = dict(kind=KIND_NAK, psn=r["una_psn"], rewind=0)
             self._fail(out, ST_RETRY_EXC, ERR_RETRY_EXC)

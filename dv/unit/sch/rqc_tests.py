@@ -14,11 +14,13 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from rqc_ref import (  # noqa: E402
-    ACK, CNT_ACK_DROPS, CNT_REWINDS, CNT_RNR_WAITS, CNT_TIMEOUTS, ERR, ERR_LOCAL_LEN, ERR_RETRY_EXC,
-    KIND_ACK, KIND_NAK, KIND_TIMEOUT, NAK, RNR, RNR_TICKS, RTS, ST_LOC_LEN, ST_RETRY_EXC, UC, RefQp,
-    timeout_ticks,
+    ACK, CNT_ACK_DROPS, CNT_REWINDS, CNT_RNR_WAITS, CNT_TIMEOUTS, ERR, ERR_LOCAL_LEN,
+    ERR_LOCAL_PROT, ERR_RETRY_EXC, KIND_ACK, KIND_NAK, KIND_TIMEOUT, NAK, RDAT, RNR, RNR_TICKS,
+    RTS, ST_LOC_LEN, ST_LOC_PROT, ST_RETRY_EXC, UC, RefQp, Wqe, before, timeout_ticks,
 )
-from sch_env import CPL, CTX_REQ, CTX_RSP, P, QPC, REQ, COMMON, REC, RETIRE, READ, SEND, WRITE  # noqa: E402
+from sch_env import (  # noqa: E402
+    CMP_SWAP, COMMON, CPL, CTX_REQ, CTX_RSP, FETCH_ADD, P, QPC, READ, REC, REQ, RETIRE, SEND, WRITE,
+)
 
 DESC = P.struct("rx_desc_t")
 CQE_REQ = P.struct("cqe_req_t")
@@ -26,10 +28,16 @@ ERR_REQ = P.struct("qp_err_req_t")
 NOTE = P.struct("sch_sent_note_t")
 EPOCH = P.struct("epoch_note_t")
 CFG = P.struct("cfg_t")
+STOP = P.struct("sch_retire_stop_t")
+MTT_REQ = P.struct("mtt_req_t")
+MTT_RSP = P.struct("mtt_rsp_t")
+WR_REQ = P.struct("dma_wr_req_t")
+WR_BEAT = P.struct("dma_wr_beat_t")
+OP_READ_FIRST, OP_READ_MIDDLE, OP_READ_LAST, OP_READ_ONLY, OP_ATOMIC_ACK = 0x0D, 0x0E, 0x0F, 0x10, 0x12
 OP_LOCK, OP_WRITE_UNLOCK, OP_UNLOCK = 0, 1, 2
 M = (1 << 24) - 1
 PORTS = [("rqc_ctx_req", "ctx_rqc_rsp"), ("rqc_ctx_lane1_req", "ctx_rqc_lane1_rsp")]
-CHECKED_REQ = ("una_psn", "sq_ci", "retry_left", "rnr_retry_left", "rnr_wait")
+CHECKED_REQ = ("una_psn", "sq_ci", "retry_left", "rnr_retry_left", "rnr_wait", "implicit_nak")
 
 
 class CtxPort:
@@ -126,6 +134,18 @@ class RqcEnv:
         self.freed = []
         self.ack_cycles = []
         self.err_seen = False
+        # Receive buffer words, translation answers in flight, host writes
+        self.rxbuf = {}
+        self.rd_pipe = deque()
+        self.next_word = 0
+        self.keys = {}
+        self.mtt_busy = None
+        self.wr_open = deque()
+        self.host = {}
+        self.exp_host = {}
+        self.write_done_cycle = {}
+        self.stop_word = 0
+        self.cqe_cycle = {}
 
     def drive(self, name, value):
         if self.cache.get(name) != value:
@@ -145,6 +165,8 @@ class RqcEnv:
         self.sch_wqes[qp.qpn] = deque(qp.wqes)
         self.live[qp.req["act_idx"]] = qp.qpn
         qp.wqes = deque(qp.wqes)
+        for key, (base, size, phys) in qp.keys.items():
+            self.keys[key] = (base, size, phys, qp.common["pd"])
         return qp
 
     # --- stimulus with its prediction
@@ -153,6 +175,21 @@ class RqcEnv:
                                     aeth=dict(syndrome=syndrome, msn=7)))
         if opcode == 0x11:
             self.expect(qpn, self.model[qpn].response(syndrome, psn, now))
+
+    def read_resp(self, qpn, psn, opcode, pkt, payload=b"", orig=0, now=0, pay_off=None):
+        """A READ response or atomic ACK, its payload put in the receive buffer."""
+        pay_off = (24 + 3 * pkt) % 64 if pay_off is None else pay_off
+        word = self.next_word
+        self.next_word = (word + 1 + (pay_off + len(payload)) // 64 + 1) % 256
+        for i, byte in enumerate(payload):
+            w, b = (word + (pay_off + i) // 64) % 256, (pay_off + i) % 64
+            self.rxbuf[w] = (self.rxbuf.get(w, 0) & ~(0xFF << 8 * b)) | byte << 8 * b
+        self.descs.append(DESC.pack(qpn=qpn, pkt=pkt, word=word, pay_off=pay_off,
+                                    pay_len=len(payload), bth=dict(opcode=opcode, psn=psn),
+                                    aeth=dict(syndrome=ack(), msn=7), atomic_orig=orig))
+        atomic = opcode == OP_ATOMIC_ACK
+        last = opcode in (OP_READ_LAST, OP_READ_ONLY, OP_ATOMIC_ACK)
+        self.expect(qpn, self.model[qpn].read_response(psn, atomic, last, payload, orig, now))
 
     def complete(self, qpn, sq_idx, opcode, signaled, length, status=0):
         self.cpl_in.append(CPL.pack(qpn=qpn, sq_idx=sq_idx, opcode=opcode, signaled=signaled,
@@ -163,6 +200,10 @@ class RqcEnv:
         exp = self.out[qpn]
         if outcome.retire:
             exp["exp_retire"].append(outcome.retire)
+        exp["exp_retire"] += outcome.retires
+        for addr, data in outcome.writes:
+            for i, byte in enumerate(data):
+                self.exp_host[addr + i] = byte
         exp["exp_cqe"] += outcome.cqes
         if outcome.err is not None:
             exp["exp_err"].append(outcome.err)
@@ -203,6 +244,16 @@ class RqcEnv:
         self.drive("rqc_cqe_req_ready_i", int(self.rng.random() < self.cqe_ready))
         self.drive("rqc_dbc_err_ready_i", int(self.rng.random() < self.err_ready))
         self.drive("rqc_rxp_rd_ready_i", 1)
+        self.drive("sch_rqc_stop_i", self.stop_word)
+        if self.rd_pipe and self.rd_pipe[0][0] == self.cycle:
+            self.drive("rxp_rqc_rd_data_i", self.rxbuf.get(self.rd_pipe.popleft()[1], 0))
+        self.drive("rqc_mtt_req_ready_i", int(self.mtt_busy is None))
+        rsp = self.mtt_busy is not None and self.mtt_busy[0] <= self.cycle
+        self.drive("mtt_rqc_rsp_valid_i", int(rsp))
+        if rsp:
+            self.drive("mtt_rqc_rsp_i", self.mtt_busy[1])
+        self.drive("rqc_dma_wr_req_ready_i", int(self.rng.random() < 0.7))
+        self.drive("rqc_dma_wr_beat_ready_i", int(self.rng.random() < 0.8))
 
     def sample(self):
         g = self.get
@@ -232,6 +283,7 @@ class RqcEnv:
             self.rec_out.popleft()
         if self.cache.get("rqc_cqe_req_ready_i") and g("rqc_cqe_req_valid_o"):
             c = CQE_REQ.unpack(g("rqc_cqe_req_o"))
+            self.cqe_cycle[(c["qpn"], c["wqe_idx"])] = self.cycle
             self.out[c["qpn"]]["cqe"].append({k: c[k] for k in ("cqn", "qpn", "wqe_idx", "opcode",
                                                                "status", "byte_len")})
         if g("rqc_epoch_note_valid_o"):
@@ -239,16 +291,55 @@ class RqcEnv:
             self.out[n["qpn"]]["note"].append((n["qpn"], n["epoch"]))
         if g("rqc_rxp_free_valid_o"):
             self.freed.append(g("rqc_rxp_free_pkt_o"))
+        if g("rqc_rxp_rd_valid_o"):
+            word = g("rqc_rxp_rd_o")
+            self.rd_pipe.append((self.cycle + 2, word))
+        if self.mtt_busy is not None and self.mtt_busy[0] <= self.cycle and g("mtt_rqc_rsp_ready_o"):
+            self.mtt_busy = None
+        elif self.mtt_busy is None and g("rqc_mtt_req_valid_o"):
+            self.mtt_busy = (self.cycle + 3, self.translate(MTT_REQ.unpack(g("rqc_mtt_req_o"))))
+        if self.cache.get("rqc_dma_wr_req_ready_i") and g("rqc_dma_wr_req_valid_o"):
+            self.wr_open.append(dict(WR_REQ.unpack(g("rqc_dma_wr_req_o")), beats=[]))
+        if self.cache.get("rqc_dma_wr_beat_ready_i") and g("rqc_dma_wr_beat_valid_o"):
+            self.beat(WR_BEAT.unpack(g("rqc_dma_wr_beat_o")))
         inc = g("rqc_cnt_inc_o")
         for bit in (CNT_ACK_DROPS, CNT_TIMEOUTS, CNT_REWINDS, CNT_RNR_WAITS):
             self.counts[("got", bit)] += (inc >> bit) & 1
+
+    def translate(self, req):
+        """The translation unit's answer: one segment, or a failure for a key out of bounds."""
+        key = self.keys.get(req["key"])
+        va, size = req["va"], req["len"]
+        self.check(req["need"] == dict(local_write=1, remote_write=0, remote_read=0, remote_atomic=0)
+                   and req["remote"] == 0, f"translation asks {req}")
+        if key is None or req["pd"] != key[3] or not (key[0] <= va and va + size <= key[0] + key[1]):
+            return MTT_RSP.pack(status=5)
+        return MTT_RSP.pack(status=0, seg0_addr=key[2] + va - key[0], seg0_len=size)
+
+    def beat(self, b):
+        if not self.wr_open:
+            self.check(False, "write beat before its request")
+            return
+        w = self.wr_open[0]
+        w["beats"].append(b["data"])
+        need = (w["src_off"] + w["len"] + 63) // 64
+        if len(w["beats"]) < need:
+            self.check(not b["last"], f"early last beat {w}")
+            return
+        self.check(b["last"], f"missing last beat {w}")
+        self.wr_open.popleft()
+        raw = b"".join(d.to_bytes(64, "little") for d in w["beats"])
+        for i in range(w["len"]):
+            self.host[w["addr"] + i] = raw[w["src_off"] + i]
+            self.write_done_cycle[w["addr"] + i] = self.cycle
 
     def retire(self, r):
         """The scheduler's answer, from the retire rules of the contract."""
         qpn = r["qpn"]
         self.check(any(p.held == qpn for p in self.ports), f"retire for QP {qpn} without its lock")
         got = dict(kind=r["kind"], psn=r["psn"], rewind=r["rewind"], epoch=r["epoch"], park=r["park"],
-                   wake_tick=r["wake_tick"], code=r["code"], act_idx=r["act_idx"], cycle=self.cycle)
+                   wake_tick=r["wake_tick"], code=r["code"], act_idx=r["act_idx"], cycle=self.cycle,
+                   peek=r["peek"], answer=r["answer"])
         self.out[qpn]["retire"].append(got)
         wqes = self.sch_wqes[qpn]
         # An ACK, or a NAK other than a sequence error, neither rewinds nor parks the QP
@@ -262,13 +353,32 @@ class RqcEnv:
                 last = wqes[0].last_psn
                 if not (((p - last) & M) < (1 << 23) and not (nak and last == p)):
                     break
+                if wqes[0].opcode in RDAT and not r["answer"]:
+                    break
                 w = wqes.popleft()
                 recs.append(dict(qpn=qpn, sq_idx=w.idx, opcode=w.opcode, signaled=w.signaled,
                                  byte_len=w.length))
-            if r["kind"] == KIND_NAK and not r["rewind"] and wqes:
+            head = wqes[0] if wqes else None
+            gap = head is not None and head.opcode in RDAT and before(head.first_psn, p)
+            if r["kind"] == KIND_NAK and not r["rewind"] and wqes and not gap:
                 w = wqes.popleft()
                 recs.append(dict(qpn=qpn, sq_idx=w.idx, opcode=w.opcode, signaled=w.signaled,
-                                 byte_len=w.length))
+                                 byte_len=w.length, failed=1))
+        # Where the walk stopped, and where a rewind goes
+        head = wqes[0] if wqes else None
+        is_open = head is not None and head.opcode in RDAT
+        gap = is_open and r["kind"] != KIND_TIMEOUT and before(head.first_psn, p) or \
+            is_open and r["kind"] == KIND_TIMEOUT and before(head.first_psn, p)
+        rewind_psn = p
+        if gap:
+            rewind_psn = head.first_psn if before(r["resume_psn"], head.first_psn) else r["resume_psn"]
+        stop = dict(rdat=int(is_open), implicit=int(bool(r["rewind"] and gap)),
+                    rewind_psn=rewind_psn)
+        if head is not None:
+            stop.update(first_psn=head.first_psn, last_psn=head.last_psn)
+            if r["peek"] and is_open:
+                stop.update(opcode=head.opcode, laddr=head.laddr, lkey=head.lkey, length=head.length)
+        self.stop_word = STOP.pack(**stop)
         if not recs:
             recs.append(dict(qpn=qpn, empty=1))
         for i, rec in enumerate(recs):
@@ -293,6 +403,8 @@ class RqcEnv:
                 assert got["req"][key] == qp.req[key], \
                     f"QP {qpn} {key} {got['req'][key]:#x} expected {qp.req[key]:#x}"
             assert got["common"]["epoch"] == qp.common["epoch"], f"QP {qpn} epoch"
+        assert self.host == self.exp_host, \
+            f"host writes {sorted(self.host.items())[:8]} expected {sorted(self.exp_host.items())[:8]}"
 
 
 async def start(dut, **kw):
@@ -338,6 +450,69 @@ def ack(code=0x1F):
     return ACK << 5 | code
 
 
+def payload(n, seed):
+    rng = random.Random(seed)
+    return bytes(rng.randrange(256) for _ in range(n))
+
+
+K1, K2 = 0x1234_5601, 0x0BAD_0002
+
+
+@cocotb.test()
+async def read_responses(dut):
+    """READ responses placed at their offsets, an atomic ACK's original value, implicit NAKs for a
+    skipped READ response and for an ACK beyond an atomic, taken once per gap, a READ response
+    longer than its WQE, an L_Key that fails, and a NAK beyond an unanswered READ."""
+    env = await start(dut, lock_latency=9, rec_latency=4)
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    env.add_qp(RefQp(70, 4, una=0x100, nxt=0x107, mtu=1, keys=keys, wqes=[
+        Wqe(0, SEND, 1, 40, 0x100),
+        Wqe(1, READ, 0, 600, 0x103, laddr=0x10000, lkey=K1),
+        Wqe(2, FETCH_ADD, 1, 8, 0x104, laddr=0x20008, lkey=K1),
+        Wqe(3, WRITE, 1, 10, 0x105),
+        Wqe(4, READ, 1, 256, 0x106, laddr=0x30000, lkey=K1)]))
+    first, middle, last = payload(256, 1), payload(256, 2), payload(88, 3)
+    env.respond(70, 0x100, ack(), pkt=1)
+    env.read_resp(70, 0x101, OP_READ_FIRST, pkt=2, payload=first)
+    env.read_resp(70, 0x103, OP_READ_LAST, pkt=3, payload=last)       # skips 0x102
+    env.read_resp(70, 0x103, OP_READ_LAST, pkt=4, payload=last)       # the same gap again
+    env.read_resp(70, 0x102, OP_READ_MIDDLE, pkt=5, payload=middle)
+    env.read_resp(70, 0x103, OP_READ_LAST, pkt=6, payload=last)
+    env.respond(70, 0x105, ack(), pkt=7)                              # beyond the atomic
+    env.read_resp(70, 0x104, OP_ATOMIC_ACK, pkt=8, orig=0x1122_3344_5566_7788)
+    env.read_resp(70, 0x105, OP_READ_ONLY, pkt=9, payload=b"x")       # PSN of the WRITE
+    env.respond(70, 0x105, ack(), pkt=10)
+    env.read_resp(70, 0x106, OP_READ_ONLY, pkt=11, payload=payload(300, 4))  # too long
+
+    env.add_qp(RefQp(71, 5, una=0x50, nxt=0x51, mtu=2, keys=keys, wqes=[
+        Wqe(9, READ, 0, 100, 0x50, laddr=0x10000, lkey=K2)]))
+    env.read_resp(71, 0x50, OP_READ_ONLY, pkt=12, payload=payload(100, 5))
+
+    env.add_qp(RefQp(72, 6, una=0xFFFFFF, nxt=0x3, mtu=1, keys=keys, wqes=[
+        Wqe(0, READ, 1, 512, 0x0, laddr=0x12000, lkey=K1),
+        Wqe(1, SEND, 1, 8, 0x1),
+        Wqe(2, CMP_SWAP, 1, 8, 0x2, laddr=0x13000, lkey=K1)]))
+    env.respond(72, 0x1, NAK << 5 | 2, pkt=13)                        # remote access beyond READ
+    env.respond(72, 0x1, NAK << 5, pkt=14)                            # sequence error beyond it
+    env.read_resp(72, 0xFFFFFF, OP_READ_FIRST, pkt=15, payload=payload(256, 6))
+    env.read_resp(72, 0x0, OP_READ_LAST, pkt=16, payload=payload(256, 7))
+    env.respond(72, 0x1, ack(), pkt=17)
+    env.read_resp(72, 0x2, OP_ATOMIC_ACK, pkt=18, orig=5)
+    await wait_idle(env, limit=20000)
+    env.compare()
+    assert sorted(env.freed) == list(range(1, 19)), env.freed
+    assert env.out[70]["err"] == [ERR_LOCAL_LEN] and env.out[71]["err"] == [ERR_LOCAL_PROT]
+    assert not env.out[72]["err"]
+    assert [c["wqe_idx"] for c in env.out[72]["cqe"]] == [0, 1, 2]
+    # Every CQE of a READ or atomic comes after the writes of its data
+    for qpn, idx, base, size in ((70, 2, 0x8001_0008, 8), (72, 0, 0x8000_2000, 512),
+                                 (72, 2, 0x8000_3000, 8)):
+        done = max(env.write_done_cycle[base + i] for i in range(size))
+        assert env.cqe_cycle[(qpn, idx)] > done, (qpn, idx)
+    got = {bit: env.counts[("got", bit)] for bit in (CNT_ACK_DROPS, CNT_REWINDS)}
+    assert got[CNT_REWINDS] >= 3 and got[CNT_ACK_DROPS] >= 2, got
+
+
 @cocotb.test()
 async def acks_and_naks(dut):
     """ACK range across the wrap, every NAK code, reserved syndromes, and non-ACK responses."""
@@ -360,7 +535,7 @@ async def acks_and_naks(dut):
     env.respond(9, 0x8, ack(), pkt=4)              # at next_psn
     env.respond(9, 0x2, NAK << 5, pkt=5)           # NAK below una
     env.respond(9, 0x3, 0x40, pkt=6)               # reserved syndrome
-    env.respond(9, 0x3, ack(), pkt=7, opcode=0x10)  # READ response, freed only
+    env.read_resp(9, 0x3, OP_READ_ONLY, pkt=7, payload=b"ab")  # READ response for a SEND
     env.respond(11, 0x12, ack(), pkt=8)            # QP in ERR
     env.respond(12, 0xFF, ack(), pkt=9)            # nothing outstanding, repeat of una - 1
     env.respond(12, 0x100, ack(), pkt=10)          # nothing outstanding
