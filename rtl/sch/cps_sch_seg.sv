@@ -196,7 +196,7 @@ module cps_sch_seg
     end
   end
 
-  assign p2_hold_fence = p2_wqe.fence & p2_first & (p2_info_q.started_unretired != '0);
+  assign p2_hold_fence = p2_wqe.fence & p2_first & (p2_info_q.rd_out != '0);
   assign p2_hold_rd    = (p2_is_read | p2_is_atomic) & p2_first & (p2_info_q.rd_out != '0) &
       (p2_info_q.rd_out >= p2_info_q.fixed.max_rd_atomic);
 

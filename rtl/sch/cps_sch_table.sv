@@ -414,7 +414,7 @@ module cps_sch_table
           (list_len[e] != '0) & (head[e] == err_idx_q[e]) & (jobs[e] == '0) &
           ~busy_q[e] & ~cool_q[e];
 
-      hold_release[e] = (hold_fence_q[e] & (started_unretired[e] == '0)) |
+      hold_release[e] = (hold_fence_q[e] & (rd_out[e] == '0)) |
           (hold_rd_q[e] & ((rd_out[e] == '0) |
                            (rd_out[e] < fixed_q[e].max_rd_atomic)));
 

@@ -492,6 +492,29 @@ async def read_walks(dut):
 
 
 @cocotb.test()
+async def fence(dut):
+    """A fenced WQE waits for an earlier READ to be answered, but not for an earlier WRITE or
+    SEND to be acknowledged."""
+    env = await start(dut, seed=59)
+    after_write = env.add_qp(Qp(116, RC, mtu=1, psn=0x10))
+    after_read = env.add_qp(Qp(117, RC, mtu=1, psn=0x20))
+    for qp in (after_write, after_read):
+        qp.no_ack = True
+    env.post(after_write, WRITE, 300)
+    env.post(after_write, SEND, 20, fence=1)
+    env.post(after_read, READ, 100)
+    env.post(after_read, SEND, 20, fence=1)
+    for qp in (after_write, after_read):
+        env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: not after_write.exp_pkts, limit=3000)
+    await settle(env, 300)
+    assert len(after_read.seen) == 1, "the fenced SEND went out before the READ was answered"
+    env.retire_req(after_read, 0x20, ACK_KIND, answer=1)
+    await settle(env, 0, until=lambda: not after_read.exp_pkts, limit=3000)
+    await finish(env, [after_write, after_read])
+
+
+@cocotb.test()
 async def rewind_with_queued_jobs(dut):
     """A rewind while the builder is slow and old-epoch jobs sit in the scheduler's queues,
     with other QPs sending around it."""
