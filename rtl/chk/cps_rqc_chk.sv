@@ -38,13 +38,29 @@ module cps_rqc_chk
     input qp_err_req_t                           rqc_dbc_err_o,
     input logic                                  rqc_epoch_note_valid_o,
     input epoch_note_t                           rqc_epoch_note_o,
-    input logic                                  rqc_rxp_rd_valid_o
+    input logic                                  rqc_rxp_rd_valid_o,
+    input logic                                  rqc_mtt_req_valid_o,
+    input logic                                  rqc_mtt_req_ready_i,
+    input mtt_req_t                              rqc_mtt_req_o,
+    input logic                                  rqc_dma_wr_req_valid_o,
+    input logic                                  rqc_dma_wr_req_ready_i,
+    input dma_wr_req_t                           rqc_dma_wr_req_o,
+    input logic                                  rqc_dma_wr_beat_valid_o,
+    input logic                                  rqc_dma_wr_beat_ready_i,
+    input dma_wr_beat_t                          rqc_dma_wr_beat_o,
+    input logic                                  place_wr_req_valid,
+    input logic                                  place_wr_beat_valid,
+    input logic                                  atomic_req_valid,
+    input logic                                  atomic_beat_valid,
+    input logic                                  place_free_valid,
+    input logic                                  post_free_valid
 );
 
   outputs_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !(rxp_rqc_desc_ready_o | rqc_rxp_free_valid_o |
       (|ctx_req_valid) | rqc_sch_retire_valid_o | sch_rqc_rec_ready_o | sch_rqc_cpl_ready_o |
-      rqc_cqe_req_valid_o | rqc_dbc_err_valid_o | rqc_epoch_note_valid_o | rqc_rxp_rd_valid_o));
+      rqc_cqe_req_valid_o | rqc_dbc_err_valid_o | rqc_epoch_note_valid_o | rqc_rxp_rd_valid_o |
+      rqc_mtt_req_valid_o | rqc_dma_wr_req_valid_o | rqc_dma_wr_beat_valid_o));
 
   default clocking cb @(posedge clk);
   endclocking
@@ -64,6 +80,29 @@ module cps_rqc_chk
   assert property (rqc_dbc_err_valid_o && !rqc_dbc_err_ready_i |=> rqc_dbc_err_valid_o && $stable(
       rqc_dbc_err_o
   ));
+
+  mtt_req_held :
+  assert property (rqc_mtt_req_valid_o && !rqc_mtt_req_ready_i |=> rqc_mtt_req_valid_o && $stable(
+      rqc_mtt_req_o
+  ));
+  wr_req_held :
+  assert property (rqc_dma_wr_req_valid_o && !rqc_dma_wr_req_ready_i |=>
+      rqc_dma_wr_req_valid_o && $stable(
+      rqc_dma_wr_req_o
+  ));
+  wr_beat_held :
+  assert property (rqc_dma_wr_beat_valid_o && !rqc_dma_wr_beat_ready_i |=>
+      rqc_dma_wr_beat_valid_o && $stable(
+      rqc_dma_wr_beat_o
+  ));
+
+  // The placement and the atomic write never share the write port, and a
+  // post's buffer free never meets a placement's
+  one_writer :
+  assert property (!((place_wr_req_valid | place_wr_beat_valid) &
+                     (atomic_req_valid | atomic_beat_valid)));
+  free_apart :
+  assert property (place_free_valid && post_free_valid |=> post_free_valid);
 
   // Lock discipline of each lane's context client: one request at a time,
   // a lock only when free, a release only when held
@@ -181,33 +220,48 @@ endmodule
 bind cps_rqc cps_rqc_chk #(
     .ActEntries(ActEntries)
 ) u_rqc_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .wheel_bucket          (u_wheel.bucket_q),
-    .wheel_due             (u_wheel.due_q),
-    .rxp_rqc_desc_ready_o  (rxp_rqc_desc_ready_o),
-    .rqc_rxp_free_valid_o  (rqc_rxp_free_valid_o),
-    .ctx_req_valid         (lane_ctx_req_valid),
-    .ctx_req_ready         (lane_ctx_req_ready),
-    .ctx_req               (lane_ctx_req),
-    .ctx_rsp_valid         (lane_ctx_rsp_valid),
-    .lane_idle             (lane_idle),
-    .lane_qpn              (lane_qpn),
-    .exec_grant            (lane_exec_grant),
-    .rqc_sch_retire_valid_o(rqc_sch_retire_valid_o),
-    .rqc_sch_retire_ready_i(rqc_sch_retire_ready_i),
-    .rqc_sch_retire_o      (rqc_sch_retire_o),
-    .sch_rqc_rec_valid_i   (sch_rqc_rec_valid_i),
-    .sch_rqc_rec_ready_o   (sch_rqc_rec_ready_o),
-    .sch_rqc_rec_i         (sch_rqc_rec_i),
-    .sch_rqc_cpl_ready_o   (sch_rqc_cpl_ready_o),
-    .rqc_cqe_req_valid_o   (rqc_cqe_req_valid_o),
-    .rqc_cqe_req_ready_i   (rqc_cqe_req_ready_i),
-    .rqc_cqe_req_o         (rqc_cqe_req_o),
-    .rqc_dbc_err_valid_o   (rqc_dbc_err_valid_o),
-    .rqc_dbc_err_ready_i   (rqc_dbc_err_ready_i),
-    .rqc_dbc_err_o         (rqc_dbc_err_o),
-    .rqc_epoch_note_valid_o(rqc_epoch_note_valid_o),
-    .rqc_epoch_note_o      (rqc_epoch_note_o),
-    .rqc_rxp_rd_valid_o    (rqc_rxp_rd_valid_o)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .wheel_bucket           (u_wheel.bucket_q),
+    .wheel_due              (u_wheel.due_q),
+    .rxp_rqc_desc_ready_o   (rxp_rqc_desc_ready_o),
+    .rqc_rxp_free_valid_o   (rqc_rxp_free_valid_o),
+    .ctx_req_valid          (lane_ctx_req_valid),
+    .ctx_req_ready          (lane_ctx_req_ready),
+    .ctx_req                (lane_ctx_req),
+    .ctx_rsp_valid          (lane_ctx_rsp_valid),
+    .lane_idle              (lane_idle),
+    .lane_qpn               (lane_qpn),
+    .exec_grant             (lane_exec_grant),
+    .rqc_sch_retire_valid_o (rqc_sch_retire_valid_o),
+    .rqc_sch_retire_ready_i (rqc_sch_retire_ready_i),
+    .rqc_sch_retire_o       (rqc_sch_retire_o),
+    .sch_rqc_rec_valid_i    (sch_rqc_rec_valid_i),
+    .sch_rqc_rec_ready_o    (sch_rqc_rec_ready_o),
+    .sch_rqc_rec_i          (sch_rqc_rec_i),
+    .sch_rqc_cpl_ready_o    (sch_rqc_cpl_ready_o),
+    .rqc_cqe_req_valid_o    (rqc_cqe_req_valid_o),
+    .rqc_cqe_req_ready_i    (rqc_cqe_req_ready_i),
+    .rqc_cqe_req_o          (rqc_cqe_req_o),
+    .rqc_dbc_err_valid_o    (rqc_dbc_err_valid_o),
+    .rqc_dbc_err_ready_i    (rqc_dbc_err_ready_i),
+    .rqc_dbc_err_o          (rqc_dbc_err_o),
+    .rqc_epoch_note_valid_o (rqc_epoch_note_valid_o),
+    .rqc_epoch_note_o       (rqc_epoch_note_o),
+    .rqc_rxp_rd_valid_o     (rqc_rxp_rd_valid_o),
+    .rqc_mtt_req_valid_o    (rqc_mtt_req_valid_o),
+    .rqc_mtt_req_ready_i    (rqc_mtt_req_ready_i),
+    .rqc_mtt_req_o          (rqc_mtt_req_o),
+    .rqc_dma_wr_req_valid_o (rqc_dma_wr_req_valid_o),
+    .rqc_dma_wr_req_ready_i (rqc_dma_wr_req_ready_i),
+    .rqc_dma_wr_req_o       (rqc_dma_wr_req_o),
+    .rqc_dma_wr_beat_valid_o(rqc_dma_wr_beat_valid_o),
+    .rqc_dma_wr_beat_ready_i(rqc_dma_wr_beat_ready_i),
+    .rqc_dma_wr_beat_o      (rqc_dma_wr_beat_o),
+    .place_wr_req_valid     (place_wr_req_valid),
+    .place_wr_beat_valid    (place_wr_beat_valid),
+    .atomic_req_valid       (atomic_req_valid),
+    .atomic_beat_valid      (atomic_beat_valid),
+    .place_free_valid       (place_free_valid),
+    .post_free_valid        (free_valid_q)
 );

@@ -1041,7 +1041,8 @@ package cps_pkg;
   // holds the QP until wake_tick, and park lets the scheduler give up its
   // active entry for the wait. A READ response or atomic ACK asks with peek
   // for the WQE at the head once the WQEs before it are retired, and with
-  // answer it retires that READ or atomic.
+  // answer it retires that READ or atomic. An exhausted retry count fails the
+  // WQE at the head even where a READ or atomic there is unanswered.
   typedef struct packed {
     logic [8:0] act_idx;
     logic [QpnW-1:0] qpn;
@@ -1054,6 +1055,7 @@ package cps_pkg;
     logic [TickW-1:0] wake_tick;
     logic peek;
     logic answer;
+    logic exhausted;
     logic [PsnW-1:0] resume_psn;
   } sch_retire_req_t;
 

@@ -389,6 +389,8 @@ module cps_rqc_exec
     // An exhausted count completes the WQE at the PSN through an error retire
     if (dec_fail) begin
       dec_err = 1'b1;
+      dec_retire_req.exhausted = (dec_fail_status == StRetryExcErr) |
+          (dec_fail_status == StRnrRetryExcErr);
       dec_retire_req.kind = AckKindNak;
       if (ev.kind != EvNak || seq_error) begin
         dec_retire_req.code = NakRemoteOperational;
@@ -412,6 +414,7 @@ module cps_rqc_exec
   walk_phase_e                 phase_q;
   logic             [PsnW-1:0] una_before_q;
   logic                        first_rewound_q;
+  logic                        exhausted_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The stop note's fields are used by kind
@@ -468,9 +471,11 @@ module cps_rqc_exec
   // The oldest response PSN the READ or atomic still owes
   assign resume_psn = resume_from_una ? una_before_q : stop.first_psn;
 
-  // An ACK covers its own PSN, a NAK and a response only those before it
-  assign gap = stop.rdat & ((ev.kind == EvAck) ? (first_before | first_equal) :
-                            (ev.kind == EvResp) ? resume_before : first_before);
+  // An ACK covers its own PSN, a NAK and a response only those before it. A
+  // timeout or an exhausted retry count is never an implicit NAK.
+  assign gap = stop.rdat & (ev.kind != EvTimer) & ~exhausted_q &
+      ((ev.kind == EvAck) ? (first_before | first_equal) :
+       (ev.kind == EvResp) ? resume_before : first_before);
   // One implicit NAK per gap: nothing has moved since the last one
   assign repeat_gap = bank.implicit_nak & (resume_psn == una_before_q);
 
@@ -737,6 +742,7 @@ module cps_rqc_exec
       phase_q               <= WalkFirst;
       una_before_q          <= bank.una_psn;
       first_rewound_q       <= dec_retire_req.rewind;
+      exhausted_q           <= dec_retire_req.exhausted;
     end
 
     // An implicit NAK rewinds to the READ or atomic with a second walk

@@ -281,7 +281,8 @@ module cps_sch_walk
   // A READ or atomic left unanswered ahead of the PSN is not failed by the
   // NAK. Requester completion takes it as an implicit NAK instead.
   assign head_gap = head_open & first_before;
-  assign head_fail = (walk_list_len_i != '0) & walk_head_started_i & ~head_done & ~head_gap;
+  assign head_fail = (walk_list_len_i != '0) & walk_head_started_i & ~head_done &
+      ~(head_gap & ~req_q.exhausted);
 
   // A rewind past an unanswered READ or atomic goes back to its resume point
   assign rewind_psn = ~head_gap ? req_q.psn : (resume_before ? walk_head_first_i : req_q.resume_psn);

@@ -162,7 +162,7 @@ class RefQp:
         if resume is not None and (seq or kind == RNR) and not exhausted:
             # The rewind goes back to the READ or atomic instead of psn
             r["implicit_nak"] = 1
-        elif resume is not None:
+        elif resume is not None and not exhausted:
             out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code)
             self._implicit(out, una, resume)
             return out
@@ -283,7 +283,8 @@ class RefQp:
         out = Outcome()
         r = self.req
         r["timer_armed"] = 0
-        if self.wqes and self.wqes[0].opcode in RDAT and before(self.wqes[0].first_psn, r["una_psn"]):
+        if r["retry_left"] and self.wqes and self.wqes[0].opcode in RDAT and \
+                before(self.wqes[0].first_psn, r["una_psn"]):
             r["implicit_nak"] = 1
         if r["retry_left"] == 0:
             out.retire = dict(kind=KIND_NAK, psn=r["una_psn"], rewind=0)

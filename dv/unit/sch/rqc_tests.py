@@ -360,7 +360,7 @@ class RqcEnv:
                                  byte_len=w.length))
             head = wqes[0] if wqes else None
             gap = head is not None and head.opcode in RDAT and before(head.first_psn, p)
-            if r["kind"] == KIND_NAK and not r["rewind"] and wqes and not gap:
+            if r["kind"] == KIND_NAK and not r["rewind"] and wqes and not (gap and not r["exhausted"]):
                 w = wqes.popleft()
                 recs.append(dict(qpn=qpn, sq_idx=w.idx, opcode=w.opcode, signaled=w.signaled,
                                  byte_len=w.length, failed=1))
@@ -498,9 +498,15 @@ async def read_responses(dut):
     env.read_resp(72, 0x0, OP_READ_LAST, pkt=16, payload=payload(256, 7))
     env.respond(72, 0x1, ack(), pkt=17)
     env.read_resp(72, 0x2, OP_ATOMIC_ACK, pkt=18, orig=5)
+    env.add_qp(RefQp(73, 7, una=0x300, nxt=0x302, mtu=1, retry=0, keys=keys, wqes=[
+        Wqe(4, READ, 0, 100, 0x300, laddr=0x14000, lkey=K1),
+        Wqe(5, SEND, 1, 8, 0x301)]))
+    env.respond(73, 0x301, NAK << 5, pkt=19)                          # no retries left
     await wait_idle(env, limit=20000)
     env.compare()
-    assert sorted(env.freed) == list(range(1, 19)), env.freed
+    assert env.out[73]["err"] == [ERR_RETRY_EXC]
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[73]["cqe"]] == [(4, ST_RETRY_EXC)]
+    assert sorted(env.freed) == list(range(1, 20)), env.freed
     assert env.out[70]["err"] == [ERR_LOCAL_LEN] and env.out[71]["err"] == [ERR_LOCAL_PROT]
     assert not env.out[72]["err"]
     assert [c["wqe_idx"] for c in env.out[72]["cqe"]] == [0, 1, 2]
