@@ -1079,13 +1079,19 @@ package cps_pkg;
   } sch_retire_rec_t;
 
   // Where a retire walk stopped: the WQE then at the head of the list, if it
-  // is a sent READ or atomic, and the PSN that a rewind went back to. The
-  // WQE fields are read only for a peek.
+  // is a sent READ or atomic, where it resumes (resume_psn of the request, or
+  // its first PSN if that is later), whether the request's PSN lies beyond
+  // it, and the PSN that a rewind went back to. Beyond means from its first
+  // PSN on for an ACK, after it for a NAK, and past the resume PSN for a
+  // peek, whose PSN is the response's minus one. The WQE fields are read only
+  // for a peek.
   typedef struct packed {
     logic rdat;
+    logic gap;
     logic implicit;
     logic [PsnW-1:0] first_psn;
     logic [PsnW-1:0] last_psn;
+    logic [PsnW-1:0] resume_psn;
     logic [PsnW-1:0] rewind_psn;
     wqe_op_e opcode;
     logic [63:0] laddr;

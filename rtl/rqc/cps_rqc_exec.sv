@@ -420,11 +420,7 @@ module cps_rqc_exec
   // The stop note's fields are used by kind
   sch_retire_stop_t            stop;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        resume_from_una;
   logic             [PsnW-1:0] resume_psn;
-  logic                        resume_before;
-  logic                        first_equal;
-  logic                        first_before;
   logic                        gap;
   logic                        repeat_gap;
   logic                        resp_op_ok;
@@ -432,50 +428,12 @@ module cps_rqc_exec
 
   assign stop = sch_rqc_stop_i;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Only the order of each pair is needed
-  cps_psn_cmp #(
-      .PSN_W(PsnW)
-  ) u_una_cmp (
-      .psn_a_i     (una_before_q),
-      .psn_b_i     (stop.first_psn),
-      .diff_o      (),
-      .equal_o     (),
-      .a_before_b_o(),
-      .a_after_b_o (resume_from_una)
-  );
-
-  cps_psn_cmp #(
-      .PSN_W(PsnW)
-  ) u_resume_cmp (
-      .psn_a_i     (resume_psn),
-      .psn_b_i     (ev.psn),
-      .diff_o      (),
-      .equal_o     (),
-      .a_before_b_o(resume_before),
-      .a_after_b_o ()
-  );
-
-  cps_psn_cmp #(
-      .PSN_W(PsnW)
-  ) u_first_cmp (
-      .psn_a_i     (stop.first_psn),
-      .psn_b_i     (ev.psn),
-      .diff_o      (),
-      .equal_o     (first_equal),
-      .a_before_b_o(first_before),
-      .a_after_b_o ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
   // The oldest response PSN the READ or atomic still owes
-  assign resume_psn = resume_from_una ? una_before_q : stop.first_psn;
+  assign resume_psn = stop.resume_psn;
 
-  // An ACK covers its own PSN, a NAK and a response only those before it. A
-  // timeout or an exhausted retry count is never an implicit NAK.
-  assign gap = stop.rdat & (ev.kind != EvTimer) & ~exhausted_q &
-      ((ev.kind == EvAck) ? (first_before | first_equal) :
-       (ev.kind == EvResp) ? resume_before : first_before);
+  // The walker has judged whether the event lies beyond the READ or atomic.
+  // A timeout or an exhausted retry count is never an implicit NAK.
+  assign gap = stop.gap & (ev.kind != EvTimer) & ~exhausted_q;
   // One implicit NAK per gap: nothing has moved since the last one
   assign repeat_gap = bank.implicit_nak & (resume_psn == una_before_q);
 
@@ -589,6 +547,8 @@ module cps_rqc_exec
 
   // Placement state
   logic            [MsgLenW-1:0] offset_q;
+  logic            [MsgLenW-1:0] length_q;
+  logic            [       63:0] laddr_q;
   logic            [       63:0] va_q;
   logic                          len_bad;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -617,7 +577,7 @@ module cps_rqc_exec
 
   // A response that fails its local checks completes its WQE with the error
   // Response longer than its WQE
-  assign len_bad = ~ev.resp_atomic & ((33'(offset_q) + 33'(ev.pay_len)) > 33'(stop.length));
+  assign len_bad = ~ev.resp_atomic & ((33'(offset_q) + 33'(ev.pay_len)) > 33'(length_q));
 
   assign local_fail = ((state_q == ExecAddr) & len_bad) |
       ((state_q == ExecMttWait) & mtt_rsp_valid_i &
@@ -766,11 +726,13 @@ module cps_rqc_exec
         result_q.err <= 1'b0;
       end
       offset_q <= MsgLenW'(ev.psn - stop.first_psn) << mtu_shift(common.mtu);
+      laddr_q  <= stop.laddr;
+      length_q <= stop.length;
     end
 
     // The last response retires its WQE, and a local error fails it
     if (state_q == ExecAddr) begin
-      va_q <= stop.laddr + 64'(offset_q);
+      va_q <= laddr_q + 64'(offset_q);
     end
     if (state_q == ExecMttWait && mtt_rsp_valid_i) begin
       mtt_q <= mtt_rsp_i;

@@ -144,7 +144,8 @@ module cps_sch_list
     assign retire_here = walk_here & retire_valid_i;
     assign rewind_here = walk_here & rewind_valid_i;
     assign start_counted = seg_here & seg_first_i & seg_counted_i;
-    assign start_rd = seg_here & seg_first_i & seg_rd_atomic_i;
+    // A READ or atomic is one request packet, counted again when it is resumed
+    assign start_rd = seg_here & seg_rd_atomic_i;
     assign len_after_free = list_len_o[e] - WqeListW'(free_here);
 
     // A rewind makes every listed WQE unsent again, and the sent ones have
@@ -188,7 +189,7 @@ module cps_sch_list
           started_unretired_o[e] <= WqeListW'(load_resumed_i);
         end else if (rewind_here) begin
           started_unretired_o[e] <= WqeListW'(rewind_resumed_i);
-          rd_out_o[e]            <= WqeListW'(rewind_resumed_i & walk_head_rdat_o);
+          rd_out_o[e]            <= '0;
         end else begin
           started_unretired_o[e] <= started_unretired_o[e] +
               WqeListW'(start_counted) - WqeListW'(retire_here);

@@ -129,7 +129,8 @@ module cps_sch_store
     always_ff @(posedge clk) begin
       if (alloc_s) begin
         rdat_q[s] <= 1'b0;
-      end else if (seg_s && seg_first_i) begin
+      end else if (seg_s && (seg_first_i || seg_rd_atomic_i)) begin
+        // A READ resumed after a park is cut from its middle
         rdat_q[s] <= seg_rd_atomic_i;
       end
 

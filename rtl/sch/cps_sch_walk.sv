@@ -149,6 +149,11 @@ module cps_sch_walk
   logic            head_equal;
   logic            head_before;
   logic            first_before;
+  logic            first_equal;
+  logic            cand_equal;
+  logic            req_resume_before;
+  logic            req_resume_equal;
+  logic            cand_beyond_q;
   logic            resume_before;
   logic [PsnW-1:0] cand_first;
   logic            cand_before;
@@ -185,7 +190,7 @@ module cps_sch_walk
       .psn_a_i     (walk_head_first_i),
       .psn_b_i     (req_q.psn),
       .diff_o      (),
-      .equal_o     (),
+      .equal_o     (first_equal),
       .a_before_b_o(first_before),
       .a_after_b_o ()
   );
@@ -204,13 +209,25 @@ module cps_sch_walk
   // The same for the WQE behind the head, whose first PSN follows the head's last
   assign cand_first = walk_head_last_psn_i + 1'b1;
 
+  // The resume PSN of the request against its PSN, for a peek
+  cps_psn_cmp #(
+      .PSN_W(PsnW)
+  ) u_req_resume_cmp (
+      .psn_a_i     (req_q.resume_psn),
+      .psn_b_i     (req_q.psn),
+      .diff_o      (),
+      .equal_o     (req_resume_equal),
+      .a_before_b_o(req_resume_before),
+      .a_after_b_o ()
+  );
+
   cps_psn_cmp #(
       .PSN_W(PsnW)
   ) u_cand_cmp (
       .psn_a_i     (cand_first),
       .psn_b_i     (req_q.psn),
       .diff_o      (),
-      .equal_o     (),
+      .equal_o     (cand_equal),
       .a_before_b_o(cand_before),
       .a_after_b_o ()
   );
@@ -249,6 +266,7 @@ module cps_sch_walk
   logic                             cand_gap_q;
   logic             [     PsnW-1:0] cand_first_q;
   logic             [     PsnW-1:0] cand_rewind_q;
+  logic             [     PsnW-1:0] cand_resume_q;
   logic                             stop_push;
   sch_retire_stop_t                 stop_q;
   logic                             head_done;
@@ -287,6 +305,23 @@ module cps_sch_walk
   // A rewind past an unanswered READ or atomic goes back to its resume point
   assign rewind_psn = ~head_gap ? req_q.psn : (resume_before ? walk_head_first_i : req_q.resume_psn);
   assign peek_now = req_q.peek & hit & head_open;
+
+  // The request's PSN lies beyond a READ or atomic with the given order of
+  // its first PSN. A peek compares the resume PSN, which is the later of the
+  // request's and the first PSN.
+  function automatic logic beyond(logic wqe_first_before, logic wqe_first_equal,
+                                  logic resume_before_first);
+    logic result;
+    if (req_q.peek) begin
+      result = resume_before_first ? (wqe_first_before | wqe_first_equal) :
+          (req_resume_before | req_resume_equal);
+    end else if (req_q.kind == AckKindAck) begin
+      result = wqe_first_before | wqe_first_equal;
+    end else begin
+      result = wqe_first_before;
+    end
+    return result;
+  endfunction
   assign peek_after = req_q.peek & cand_open_q & (step_q == StepRetire);
 
   // Stop note of a walk that ends with a retirement, judged in the read cycle
@@ -295,6 +330,8 @@ module cps_sch_walk
       cand_open_q <= next_live_q & next_sent_q & next_rdat_q;
       cand_gap_q <= next_live_q & next_sent_q & next_rdat_q & cand_before;
       cand_first_q <= cand_first;
+      cand_beyond_q <= beyond(cand_before, cand_equal, cand_resume_before);
+      cand_resume_q <= cand_resume_before ? cand_first : req_q.resume_psn;
       cand_rewind_q <= ~(next_live_q & next_sent_q & next_rdat_q & cand_before) ? req_q.psn :
           (cand_resume_before ? cand_first : req_q.resume_psn);
     end
@@ -543,15 +580,19 @@ module cps_sch_walk
     end else begin
       if (state_q == WalkEmpty && rec_room) begin
         stop_q.rdat       <= hit & head_open;
+        stop_q.gap        <= hit & head_open & beyond(first_before, first_equal, resume_before);
         stop_q.implicit   <= rewind_go_q & head_gap;
         stop_q.first_psn  <= walk_head_first_i;
         stop_q.last_psn   <= walk_head_last_psn_i;
+        stop_q.resume_psn <= resume_before ? walk_head_first_i : req_q.resume_psn;
         stop_q.rewind_psn <= rewind_psn;
       end else if (emitting && step_q != StepError && step_fire && last_q) begin
         stop_q.rdat       <= cand_open_q & (step_q == StepRetire);
+        stop_q.gap        <= cand_open_q & (step_q == StepRetire) & cand_beyond_q;
         stop_q.implicit   <= rewind_go_q & cand_gap_q;
         stop_q.first_psn  <= cand_first_q;
         stop_q.last_psn   <= next_last_psn_q;
+        stop_q.resume_psn <= cand_resume_q;
         stop_q.rewind_psn <= cand_rewind_q;
       end
       if (state_q == WalkData && step_q == StepPeek) begin

@@ -375,7 +375,15 @@ class RqcEnv:
         stop = dict(rdat=int(is_open), implicit=int(bool(r["rewind"] and gap)),
                     rewind_psn=rewind_psn)
         if head is not None:
-            stop.update(first_psn=head.first_psn, last_psn=head.last_psn)
+            resume = head.first_psn if before(r["resume_psn"], head.first_psn) else r["resume_psn"]
+            if r["peek"]:
+                beyond = not before(p, resume)
+            elif r["kind"] == KIND_ACK:
+                beyond = not before(p, head.first_psn)
+            else:
+                beyond = before(head.first_psn, p)
+            stop.update(first_psn=head.first_psn, last_psn=head.last_psn, resume_psn=resume,
+                        gap=int(is_open and beyond))
             if r["peek"] and is_open:
                 stop.update(opcode=head.opcode, laddr=head.laddr, lkey=head.lkey, length=head.length)
         self.stop_word = STOP.pack(**stop)

@@ -660,6 +660,9 @@ class Env:
             qp.req["sq_ci"] = (exp[-1]["idx"] + 1) & 0xFFFF
         if cur.get("kind", ACK_KIND) == ACK_KIND:
             qp.req["una_psn"] = (cur["psn"] + 1) & PSN_MASK
+        elif RETIRE.unpack(cur["word"])["rewind"]:
+            # Requester completion takes the PSN the walker rewound to
+            qp.req["una_psn"] = STOP.unpack(int(self.dut.sch_rqc_stop_o.value))["rewind_psn"]
         elif cur.get("kind") != TIMEOUT_KIND:
             qp.req["una_psn"] = cur["psn"]
         self.rec_log.append((qp.qpn, cur["psn"], len(exp)))

@@ -460,7 +460,8 @@ async def read_walks(dut):
     # A READ response at 0x401 retires the SEND and peeks at the READ
     stop = await walk(0x400, peek=1)
     assert qp.retire_ptr == 1
-    assert (stop["rdat"], stop["first_psn"], stop["last_psn"]) == (1, 0x401, 0x403), stop
+    assert (stop["rdat"], stop["first_psn"], stop["last_psn"], stop["resume_psn"]) == \
+        (1, 0x401, 0x403, 0x401), stop
     assert (stop["opcode"], stop["laddr"], stop["lkey"], stop["length"]) == \
         (READ, read["laddr"], read["lkey"], 600), stop
     # Peeking with nothing to retire reads the same WQE
@@ -488,6 +489,41 @@ async def read_walks(dut):
     assert qp.retx_seen == 2
     await walk(0x404, answer=1)
     assert qp.retire_ptr == 3
+    await finish(env, [qp])
+
+
+@cocotb.test()
+async def read_parked_and_resumed(dut):
+    """An RNR NAK beyond a part-answered READ parks the QP and rewinds to the READ's resume
+    point. After the wake the READ is asked for again from there, and once it is answered the
+    next READ, held by a READ and atomic limit of one, goes out."""
+    env = await start(dut, seed=61)
+    env.tick = 0x100
+    qp = env.add_qp(Qp(118, RC, mtu=1, psn=0x700, max_rd=1))
+    qp.no_ack = True
+    first = env.post(qp, READ, 600)
+    env.post(qp, SEND, 20)
+    second = env.post(qp, READ, 100)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) == 2, limit=3000)
+    await settle(env, 200)
+    assert len(qp.seen) == 2, "the second READ went out past the limit"
+    env.new_epoch(qp)
+    env.psn_idx = qp.req["act_idx"]
+    await settle(env, 12)
+    reached = int(env.dut.sch_rqc_next_psn_o.value)
+    env.retire_req(qp, 0x703, RNR_KIND, rewind=1, park=1, wake_tick=0x104, resume_psn=0x701)
+    env.rewind_model(qp, 0x701, reached, retx=False)
+    qp.retx_end = reached
+    await settle(env, 0, until=lambda: qp.req["active"] == 0 and not qp.pinned, limit=3000)
+    env.tick = 0x105
+    await settle(env, 0, until=lambda: len(qp.exp_pkts) == 1, limit=5000)
+    await settle(env, 200)
+    assert len(qp.exp_pkts) == 1, "the second READ went out before the first was answered"
+    env.retire_req(qp, first["last_psn"], ACK_KIND, answer=1)
+    env.retire_req(qp, 0x703, ACK_KIND)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=3000)
+    env.retire_req(qp, second["last_psn"], ACK_KIND, answer=1)
     await finish(env, [qp])
 
 
