@@ -42,8 +42,8 @@ Units
      - PSN checks, NAKs and RNR NAKs, SEND and WRITE placement, receive queues, ACK coalescing
    * - Requester completion
      - ``cps_rqc``
-     - ACK and NAK handling, WQE retirement, send CQEs, go-back-N rewinds, RNR waits, the
-       transport timer wheel and retry counts
+     - ACK and NAK handling, WQE retirement, send CQEs, go-back-N rewinds, implicit NAKs, RNR
+       waits, the transport timer wheel and retry counts, READ response and atomic ACK placement
    * - Translation and protection
      - ``cps_mtt``
      - key checks, key cache and page translation cache
@@ -55,8 +55,9 @@ Units
      - CQE writes, CQ indices and overflow, CQ arming, the event queue and MSI writes
 
 The read and atomic responder (``cps_rdr``) is built and tested as a unit but is not yet in the
-engine, and the placement of READ responses in ``cps_rqc`` is not built yet. Until both are, the
-receive parser drops READ and atomic requests and counts them as unsupported.
+engine, so the receive parser drops READ and atomic requests and counts them as unsupported.
+Requester completion places READ responses and atomic ACKs, but its translation and host-write
+ports are tied off in the engine until those clients of ``cps_mtt`` and ``cps_dma`` are in.
 
 Shared pieces sit in ``rtl/common``: the RAM wrappers, FIFOs, a skid buffer, the reset synchronizer,
 a round-robin arbiter, the 512-bit CRC-32 stage and the wrapped PSN compare. Assertions live in
@@ -139,7 +140,7 @@ Send path
 
 The scheduler serves ready active QPs round robin, one packet per turn. A QP is ready when it has a
 WQE to send, fewer than 256 packets are outstanding, fewer than eight WQEs are sent and unretired, and
-no fence or RNR wait holds it.
+no fence, READ and atomic limit or RNR wait holds it.
 
 The WQE store holds 160 WQEs of 64 B from prefetch until an ACK retires them. Each active QP
 prefetches up to two WQEs with one 256 B read. That read brings both 128 B ring slots, and the DMA
@@ -147,6 +148,12 @@ puts the two inline payload slots straight into the landing buffer. Segmentation
 into packet jobs: First, Middle, Last or Only, with Immediate or Invalidate on the last packet.
 Every packet but the last carries exactly the QP's MTU. The PSN wraps at 2^24. AckReq is set on the
 last packet of a message and on every 64th packet inside one.
+
+A READ is one request packet whose PSN span is its response count, and an atomic is one packet.
+The segmenter holds the first packet of a READ or atomic while the QP has ``max_rd_atomic`` of them
+outstanding, and a fenced WQE while it has any. It counts outstanding READs and atomics per entry in
+the WQE list (``rd_out``), which rises when one is sent and falls when requester completion retires
+one, so a hold is released by the retirement that brings the count down.
 
 For a packet with payload the scheduler asks the translation unit for the physical segments and
 the DMA for the payload, which lands in the 24 KB landing buffer under a ticket. The job then goes to
@@ -590,7 +597,8 @@ The unit is a pipeline of five parts:
    * - Decision and retirement
      - ``cps_rqc_exec``
      - Shared by the lanes. Reads the QP's next PSN from the scheduler and registers it, decides
-       the outcome in one cycle, sends the retire request and turns the records into CQEs.
+       the outcome in one cycle, sends the retire request and turns the records into CQEs. Takes
+       implicit NAKs and checks, translates and places READ responses and atomic ACKs.
    * - Post
      - ``cps_rqc``
      - Posts the error request to the command unit after the unlock, frees the receive buffer slot
@@ -668,8 +676,47 @@ Synthesized alone at the slow corner (``make synth-rqc``), the unit has 23,663 c
 flops and meets the 3.0 ns clock with 139 ps to spare. The wheel's buckets are 2,048 of those flops
 and its QPN table 1,024, at the default of 64 active entries.
 
-The implicit NAK for READ and atomic requests is not built. It needs the scheduler to say, in its
-retire records, that it stopped at an unanswered READ or atomic, and READ responses to be placed.
+READ responses, atomic ACKs and implicit NAKs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A READ or atomic stays in the scheduler's WQE store until its last response retires it, so the
+store is where we find its local buffer. The retire walker stops at the first READ or atomic it
+meets unless the request answers it, and every walk leaves a stop note beside the records: whether
+the WQE it stopped at is a sent READ or atomic, its first and last PSN, and the PSN a rewind went
+back to. A request with ``peek`` also reads that WQE from the store and adds its opcode, ``laddr``,
+``lkey`` and ``length`` to the note. The note stays put until the next walk ends, and requester
+completion reads it together with the last record.
+
+The walker learns the stop from what it already looks at. When a walk ends at the head of the list,
+the head's fields are there. When it ends by retiring a WQE, the WQE behind it becomes the head, and
+its first PSN is the retired WQE's last PSN plus one, so the note is judged in the read cycle from
+the copy of the next WQE that the walker keeps anyway. That keeps an ACK's walk as short as it was,
+and the unit tests still measure 9.5 cycles per ACK and 12.7 with completions beside them.
+
+After the last record of a walk, the decision stage looks at the note in the same cycle. For an
+ACK or NAK it checks for an implicit NAK, and for a READ response or atomic ACK it applies the
+checks of the interface specification. An implicit NAK rewrites ``una_psn`` in the lane's copy of
+the requester bank, sends the epoch note and a second retire request with ``rewind`` and the
+READ's resume PSN. A sequence-error or RNR NAK already carries ``rewind``, so the walker itself
+moves the rewind back to the resume PSN (``resume_psn`` in the request is the old ``una_psn``) and
+reports it in the note, and the epoch note has gone out before the retire request as usual.
+
+A response that passes its checks goes through four more steps of the decision stage: the offset
+and the length check, the L_Key translation on requester completion's own translation port, the
+write, and for a Last, Only or atomic ACK a third retire request that answers the WQE and returns
+its record for the CQE. The payload is written by ``cps_rsp_place``, the responder's placement
+module, instantiated unchanged inside ``cps_rqc``. Its jobs carry the packet's place in the receive
+buffer and the translated segments, with no CQE, error or invalidation, and it frees the receive
+buffer slot itself. The decision stage waits for the job to finish, that is for every beat to reach
+the DMA, before it asks for the retirement. The CQE write then waits in the DMA for those writes'
+B responses like any CQE. The atomic's 8 bytes come from the receive descriptor, not from the
+receive buffer, so the decision stage writes them itself on the same DMA port, one request and one
+beat. Since one response is placed at a time, the two writers never meet on the port.
+
+The decision stage is shared by both lanes, so a 4 KB READ response holds it for about 80 cycles,
+most of them the 64 beats of the write. At 100 Gb/s a 4 KB response arrives every 110 cycles, so a
+stream of READ responses leaves the stage free for about a quarter of the time. ACKs of other QPs
+wait behind a placement meanwhile.
 
 Completions and events
 ----------------------

@@ -529,7 +529,7 @@ Bits       Field            Meaning
 188:158    send_offset      byte offset within it (engine)
 189        active           the QP holds a scheduler entry (engine)
 198:190    act_idx          that entry (engine)
-203:199    rd_atomic_out    READ and atomic requests outstanding (engine)
+203:199    rd_atomic_out    unused; the scheduler counts outstanding READs and atomics
 207:204    max_rd_atomic    initiator depth
 210:208    retry_init       transport retry count
 213:211    rnr_retry_init   RNR retry count, 7 is unlimited
@@ -539,6 +539,8 @@ Bits       Field            Meaning
 225        rnr_wait         parked for an RNR wait until ``expiry_tick`` (engine)
 226        timer_armed      (engine)
 242:227    expiry_tick      (engine)
+243        implicit_nak     an implicit NAK was taken and ``una_psn`` has not moved since
+                            (engine)
 =========  ===============  ==========================================================
 
 Responder bank:
@@ -904,9 +906,9 @@ protection error.
 Requester completion and recovery
 ---------------------------------
 
-Requester completion takes the responses to an RC QP's requests (ACK, NAK and RNR NAK packets),
-the scheduler's own completions (UC and UD sends, and WQEs that fail their local checks) and the
-expiries of the transport timer. Events of one QP are handled one after another in the order they
+Requester completion takes the responses to an RC QP's requests (ACK, NAK and RNR NAK packets,
+READ responses and atomic ACKs), the scheduler's own completions (UC and UD sends, and WQEs that
+fail their local checks) and the expiries of the transport timer. Events of one QP are handled one after another in the order they
 reach the unit, and the CQEs of one QP are written in send-queue order. Events of different QPs may
 overlap, so the order of CQEs between QPs is free.
 
@@ -1191,12 +1193,119 @@ and writes a CQE when the status is not 0 or the WQE is signaled or the QP has `
 status other than 0 then moves the QP to ERR with cause 9 for status 1, 8 for status 4 and 7
 otherwise. A completion for a QP in RESET or ERR is discarded without a CQE.
 
+READ and atomic requests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A READ WQE is sent as one READ request packet whose RETH carries ``raddr``, ``rkey`` and
+``length``. It takes as many PSNs as it will get response packets, ``length`` divided by the MTU
+and rounded up, and at least one, so a zero-length READ takes one PSN. A compare-and-swap or
+fetch-and-add WQE is sent as one packet with an AtomicETH (``raddr``, ``rkey``, ``swap_add`` and
+``compare``) and takes one PSN. Both ask for an ACK. Both exist only on RC. On UC or UD the WQE
+completes with status 2 and the QP goes to ERR, as for any other scheduler completion with an
+error.
+
+A READ or atomic is outstanding from its request until its WQE is retired. A new READ or atomic is
+not sent while the QP already has ``max_rd_atomic`` of them outstanding (a ``max_rd_atomic`` of 0
+acts as 1). A WQE with ``fence`` set is not started while any earlier READ or atomic of its QP is
+outstanding. Other WQEs, earlier SENDs and WRITEs that are not yet acknowledged included, never
+hold up a fenced WQE. Both holds keep the QP's later WQEs waiting too, because WQEs are sent in
+send-queue order.
+
+A READ that is rewound to a PSN ``p`` after its first PSN ``f`` is asked for again from there: the
+new request has PSN ``p``, VA ``raddr + (p - f) x MTU`` and length ``length - (p - f) x MTU``.
+
+READ responses and atomic ACKs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A READ response (First, Middle, Last or Only) or an atomic ACK with PSN ``p`` is taken when ``p``
+lies from ``una_psn`` to ``next_psn - 1``, as for a NAK. Otherwise it is dropped and counted in
+``ACK_DROPS``. A response that is taken acknowledges every earlier request: each outstanding WQE
+whose last PSN is before ``p`` is retired with its CQE, up to the oldest unanswered READ or atomic,
+which stays. What follows depends on that oldest unretired WQE, with first PSN ``f`` and last PSN
+``l``. Its resume PSN ``r`` is ``una_psn`` if that lies after ``f``, and ``f`` otherwise.
+
+- If it is not a READ or atomic, the response is dropped and counted in ``ACK_DROPS``.
+- If ``r`` is before ``p``, some responses are missing, and the response is an implicit NAK
+  (below). It is not placed.
+- Otherwise ``p`` equals ``r``. A READ response must answer a READ WQE and an atomic ACK an atomic
+  WQE, and a Last, Only or atomic ACK must come at ``l`` and a First or Middle before it. If not,
+  the response is dropped and counted in ``ACK_DROPS``.
+
+A response that passes these checks makes progress as an ACK at ``p`` would: ``una_psn`` becomes
+``p + 1``, the retry counts reload, an RNR wait ends and the transport timer restarts or stops. Its
+payload is then written to host memory at byte offset ``(p - f) x MTU`` of the WQE's local buffer,
+that is at VA ``laddr + (p - f) x MTU``, translated with ``lkey`` and the QP's PD. The key must
+grant local write and cover the payload, as ``Memory key entry`` describes. An atomic ACK writes its
+8-byte original value, least significant byte first, at ``laddr``. The payload length of a First or
+Middle response is not checked against the MTU, and the AETH of a response is not checked.
+
+A Last or Only response, or an atomic ACK, then retires its WQE. Its CQE carries status 0, the
+opcode 2, 3 or 4, and the WQE's ``length`` as the byte count, and is written only after every
+write of the WQE's data has its B response, so software that sees the CQE sees the data. An ACK
+never retires a READ or atomic, whatever its PSN.
+
+A response that fails a local check completes its WQE with an error CQE, written even if the WQE is
+not signaled, and the QP goes to ERR:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 14 22
+
+   * - Failing check
+     - CQE status
+     - ERR cause
+     - Data written
+   * - ``(p - f) x MTU`` plus the payload length is more than the WQE's ``length``
+     - 1
+     - 9
+     - none of this packet
+   * - The L_Key check fails, or the atomic's 8 bytes cross a 4 KB page
+     - 4
+     - 8
+     - none of this packet
+
+Earlier responses of the READ stay where they were written. A NAK at a READ's or atomic's own PSN
+completes it with the status of the NAK codes table, as for any other WQE.
+
+Implicit NAK
+~~~~~~~~~~~~
+
+Responses of one QP come back in PSN order, so a response for a later PSN means that the responses
+still owed by an earlier READ or atomic were lost. These events are implicit NAKs for the oldest
+unanswered READ or atomic, with first PSN ``f`` and resume PSN ``r`` as above:
+
+- an ACK at ``p`` where ``f`` is at or before ``p``;
+- a NAK or RNR NAK at ``p`` where ``f`` is before ``p``;
+- a READ response or atomic ACK at ``p`` where ``r`` is before ``p``.
+
+The event first retires the WQEs before the READ or atomic, with their CQEs, as it would
+otherwise. Then ``una_psn`` becomes ``r``, and the QP rewinds to ``r`` as after a sequence-error
+NAK: the epoch advances, the transport timer stops and one is counted in ``REWINDS``. An implicit
+NAK does not spend ``retry_left``, because only a later response can cause one. A remote error NAK
+that is an implicit NAK is otherwise ignored, so its WQE is sent again and the QP does not go to
+ERR. A sequence-error or RNR NAK rewinds to ``r`` instead of ``p``, spending its own retry count as
+usual, and an RNR wait still applies. A NAK that exhausts a retry count is never an implicit NAK.
+It completes the READ or atomic with status 12 or 13. A timeout is never an implicit NAK either. It
+rewinds to ``una_psn``, which is ``r`` when the oldest unanswered READ has part of its responses.
+
+An implicit NAK is taken once per gap. It sets ``implicit_nak``, and progress clears it. While it is
+set, an event that would be an implicit NAK with ``r`` equal to ``una_psn`` is dropped and counted
+in ``ACK_DROPS``, after the WQEs before the READ or atomic have been retired. A sequence-error NAK or
+an RNR NAK is not dropped this way.
+
+For example, take a READ of 600 B at PSNs 0x101 to 0x103 with a 256 B MTU, and ``una_psn`` 0x101.
+The First response at 0x101 is written at ``laddr`` and moves ``una_psn`` to 0x102. The Middle
+response at 0x102 is lost. The Last response at 0x103 is then an implicit NAK: the READ is asked for
+again from 0x102, at ``raddr + 256`` for 344 B. A second copy of the Last response at 0x103, still
+on the link, is dropped as the same gap. The new responses at 0x102 and 0x103 are written at
+``laddr + 256`` and ``laddr + 512``, and the Last one completes the READ.
+
 Fields and counters
 ~~~~~~~~~~~~~~~~~~~
 
 Requester completion writes these context fields, always under the QP's lock: ``una_psn``,
-``sq_ci``, ``retry_left``, ``rnr_retry_left``, ``rnr_wait``, ``timer_armed`` and ``expiry_tick``
-in the requester bank, and ``epoch`` in the common bank. While an RNR wait is armed,
+``sq_ci``, ``retry_left``, ``rnr_retry_left``, ``rnr_wait``, ``timer_armed``, ``expiry_tick`` and
+``implicit_nak`` in the requester bank, and ``epoch`` in the common bank. While an RNR wait is armed,
 ``expiry_tick`` holds its wake tick.
 
 .. list-table::
@@ -1208,21 +1317,18 @@ in the requester bank, and ``epoch`` in the common bank. While an RNR wait is ar
      - Counts one for each
    * - 21
      - ``ACK_DROPS``
-     - ACK or NAK dropped by the range check or the QP state, and sequence-error NAK ignored at an
-       armed RNR wait
+     - ACK, NAK, READ response or atomic ACK dropped by the range check, the QP state or the
+       response checks, sequence-error NAK ignored at an armed RNR wait, and implicit NAK not taken
+       again for the same gap
    * - 22
      - ``TIMEOUTS``
      - timeout that rewinds (not one that exhausts the retry count)
    * - 23
      - ``REWINDS``
-     - rewind for a sequence-error NAK or a timeout
+     - rewind for a sequence-error NAK, a timeout or an implicit NAK
    * - 24
      - ``RNR_WAITS``
      - RNR NAK that starts a wait (not one that exhausts the count)
-
-Responses other than ACK, NAK and RNR NAK (READ responses and atomic ACKs) are not handled yet.
-They are dropped without a count. An ACK or NAK beyond an unanswered READ or atomic is not yet
-taken as an implicit NAK for it, because the engine sends no READ or atomic requests yet.
 
 Memory invalidation
 -------------------
@@ -1465,7 +1571,7 @@ A rewind and packets of the QP already queued for transmit
 Not built yet
 -------------
 
-The read and atomic responder, implicit NAKs for READ and atomic requests, the flush of
+The read and atomic responder, the flush of
 outstanding WQEs on entering ERR, SQD drain with its ``SQ_DRAINED`` event, the ``SRQ_LIMIT`` and
 ``LAST_WQE_REACHED`` events, and the local invalidate WQE are not built. ``known_issues.rst`` lists
 each with its effect.

@@ -16,12 +16,11 @@ Features not built yet
      - Effect today
    * - Read and atomic responder
      - A received READ or atomic request is dropped and counted in ``DROP_UNSUPPORTED``. READ and
-       atomic WQEs are sent, but their responses are dropped by requester completion, so such a
-       WQE never completes and its QP stays active.
-   * - Implicit NAK for READ and atomic requests
-     - An ACK or NAK beyond an unanswered READ or atomic should rewind to it and never complete it.
-       Requester completion does not apply this rule yet, because the retire records do not say
-       where the scheduler stopped at such a WQE and no READ response is placed yet.
+       atomic WQEs are sent, and requester completion places their responses and takes implicit
+       NAKs in its unit testbench, but its translation and host-write ports are tied off in the
+       engine. A READ response that reaches it there waits for a translation that never comes,
+       and no engine ever sends one, so a READ or atomic WQE never completes and its QP stays
+       active.
    * - Flush on entering ERR
      - Outstanding and posted WQEs of a QP that enters ERR get no flush-error CQE.
    * - SQD drain, and the ``SQ_DRAINED``, ``SRQ_LIMIT`` and ``LAST_WQE_REACHED`` events
@@ -229,8 +228,27 @@ Weaknesses found by review, by tests and by reading the design
        ``design.rst`` lists are zero and checked.
    * - Recovery cases with READs and atomics
      - The go-back-N model's counterexamples for owed ACKs, implicit NAKs and duplicate atomics
-       have no top-level test, because the engine sends no READ or atomic requests yet and the
-       endpoint model has no READ or atomic requester.
+       have no top-level test, because the engine answers no READ or atomic requests yet and the
+       endpoint model has no READ or atomic requester. Implicit NAKs are tested in the
+       requester-completion and scheduler unit testbenches only (``read_responses``,
+       ``read_walks``).
+   * - READ response placement holds the decision stage
+     - Requester completion places one READ response or atomic ACK at a time, in its shared
+       decision stage, and waits for the payload to reach the DMA. A 4 KB response holds the stage
+       for about 80 cycles, during which ACKs of other QPs wait.
+   * - Local buffers of READ responses and invalidation
+     - Requester completion does not report its translations to the invalidation drain, as the
+       responder's placement does, so an invalidation of a local key can be reported while a READ
+       response is still being written through it.
+   * - Loose checks of READ responses
+     - The payload length of a First or Middle READ response is not checked against the MTU, and
+       a Last or Only response shorter than the rest of the READ completes it. A READ response or
+       atomic ACK dropped by the response checks leaves the WQEs before it retired but ``una_psn``
+       where it was, so the next ACK moves it.
+   * - READs and atomics outstanding across a park
+     - The scheduler counts outstanding READs and atomics in its active entry, not in the context
+       (``rd_atomic_out`` is never written). A QP parked for an RNR wait rewinds first, so it has
+       none outstanding when it leaves, and the count starts again from zero.
    * - Timeouts seen by the shadow model
      - A shadow model keeps no time, so the testbench tells it of a transport timeout when the
        engine resends ``una_psn`` with no NAK to explain it. A timeout that the engine takes while
