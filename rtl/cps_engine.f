@@ -51,7 +51,16 @@ rsp/cps_rsp_decide.sv
 rsp/cps_rsp_ctl.sv
 rsp/cps_rsp_place.sv
 rsp/cps_rsp_ack.sv
+rsp/cps_rsp_hold.sv
 rsp/cps_rsp.sv
+rdr/cps_rdr_pkg.sv
+rdr/cps_rdr_replay.sv
+rdr/cps_rdr_atomic.sv
+rdr/cps_rdr_hdr.sv
+rdr/cps_rdr_win.sv
+rdr/cps_rdr_ring.sv
+rdr/cps_rdr_out.sv
+rdr/cps_rdr.sv
 rqc/cps_rqc_pkg.sv
 rqc/cps_rqc_intake.sv
 rqc/cps_rqc_lane.sv
@@ -65,6 +74,7 @@ mtt/cps_mtt_pipe.sv
 mtt/cps_mtt_inv.sv
 mtt/cps_mtt.sv
 dma/cps_dma_int_pkg.sv
+dma/cps_dma_rd_order.sv
 dma/cps_dma_rd_front.sv
 dma/cps_dma_rd_issue.sv
 dma/cps_dma_rd_route.sv
