@@ -679,9 +679,10 @@ RNR delays are a constant table of the 32 IBA timer values converted to ticks of
 elaboration, so no division is done in hardware and the delay scales with the tick like the ACK
 timeout.
 
-Synthesized alone at the slow corner (``make synth-rqc``), the unit has 23,663 cells and 5,070
-flops and meets the 3.0 ns clock with 139 ps to spare. The wheel's buckets are 2,048 of those flops
-and its QPN table 1,024, at the default of 64 active entries.
+Synthesized alone at the slow corner (``make synth-rqc``), the unit has 34,720 cells and 8,134
+flops and meets the 3.0 ns clock with 4 ps to spare, on the intake's path from the descriptor's
+valid to its ready. The wheel's buckets are 2,048 of those flops and its QPN table 1,024, at the
+default of 64 active entries. The placement module brings 2,269, most of them its four-beat FIFO.
 
 READ responses, atomic ACKs and implicit NAKs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
