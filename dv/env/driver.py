@@ -309,14 +309,15 @@ class Driver:
 
     # ---------------------------------------------------------------- posting
     def post_send(self, qp, op, data=b"", mr=None, offset=0, signaled=True, inline=False, imm=0,
-                  raddr=0, rkey=0, solicited=False, ud=None, length=None):
+                  raddr=0, rkey=0, solicited=False, ud=None, length=None, swap_add=0, compare=0, fence=False):
         """Write one send WQE into the ring. The doorbell is separate."""
         length = len(data) if length is None else length
         idx = qp.sq_pi
         slot = idx & ((1 << qp.sq_log) - 1)
         assert ((qp.sq_pi - qp.sq_ci) & 0xFFFF) < (1 << qp.sq_log), f"{self.name}: SQ of QP {qp.qpn} full"
         fields = dict(opcode=op, length=length, signaled=int(signaled), solicited=int(solicited),
-                      inline_data=int(inline), imm_inv=imm, raddr=raddr, rkey=rkey)
+                      inline_data=int(inline), imm_inv=imm, raddr=raddr, rkey=rkey, swap_add=swap_add,
+                      compare=compare, fence=int(fence))
         if not inline and length:
             mr.write(offset, data)
             fields.update(lkey=mr.key, laddr=mr.va + offset)

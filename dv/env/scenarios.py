@@ -1616,3 +1616,9 @@ async def gaps_on_two_qps(env, build, writes=24):
 
 
 SCENARIOS["gaps_on_two_qps"] = (gaps_on_two_qps, {})
+
+
+# READ and atomics live in their own file, which imports the helpers above
+from env.scen_read import SCENARIOS as READ_SCENARIOS  # noqa: E402
+
+SCENARIOS.update(READ_SCENARIOS)

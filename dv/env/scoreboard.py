@@ -3,6 +3,7 @@
 from model import packet as pk
 from model.endpoint import CQE_RECV, CQE_RECV_WRITE_IMM, CQE_SEND, CQE_WRITE, SVC_RC, SVC_UD
 from model.endpoint import W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
+from model.read_atomic import ACK_SYNDROME, CQE_OF_WQE, READ_RESPONSE_OPS, packets_of
 
 CQE_FIELDS = ("opcode", "status", "imm_valid", "inv_valid", "is_recv", "solicited", "qpn", "wqe_idx",
               "byte_len", "imm_inv")
@@ -13,7 +14,7 @@ COMPARED_COUNTERS = ("CntRxPackets", "CntDropIcrc", "CntDropLinkBad", "CntDropHe
                      "CntDropDgid", "CntDropPkey", "CntDropQkey", "CntDropQpState", "CntDropOpcode",
                      "CntDropDestQp", "CntDropUnsupported", "CntDupRequests", "CntSeqNaks", "CntRnrNaks")
 PACKET_FIELDS = ("opcode", "psn", "dest_qp", "pkey", "dlid", "slid", "sl", "vl", "se", "ack_req",
-                 "pad_cnt", "payload", "reth", "deth", "imm", "ieth", "tver", "lver", "mig")
+                 "pad_cnt", "payload", "reth", "deth", "imm", "ieth", "tver", "lver", "mig", "atomic_eth")
 
 
 # How long a NAK may take to show as a rewind on the wire, and an ACK to reach the engine after
@@ -122,21 +123,29 @@ class WireChecker:
             else:
                 self.problems.add(f"{self.name} QP {qp.qpn} went back to psn {p.psn} from {qp.engine_next} with no NAK "
                                   f"or timeout to explain it (una {qp.r['una_psn']})")
-        qp.engine_next = pk.psn_add(p.psn, 1)
+        span = packets_of(p.reth[2], 1 << (qp.c["mtu"] + 7)) if p.op == pk.READ_REQUEST else 1
+        qp.engine_next = pk.psn_add(p.psn, span)
         wait = self.shadow.engine_sent(qp, p.psn, left_ns)
         if wait is not None and wait[0] < wait[1]:
             self.problems.add(f"{self.name} QP {qp.qpn} resent psn {p.psn} {wait[0]:.0f} ns after an RNR NAK, "
                               f"before its delay of at least {wait[1]:.0f} ns")
 
     def check_ack(self, p):
-        if p.op != pk.ACKNOWLEDGE:
-            self.problems.add(f"{self.name} sent response opcode {p.opcode:#x}, no READ or atomic was asked")
-            return
         qp = next((q for q in self.shadow.qps.values() if q.c["remote_qpn"] == p.dest_qp and q.c["svc"] == SVC_RC),
                   None)
         if qp is None:
-            self.problems.add(f"{self.name} sent an ACK to unknown QP {p.dest_qp:#x}")
+            self.problems.add(f"{self.name} sent a response to unknown QP {p.dest_qp:#x}")
             return
+        if p.op in READ_RESPONSE_OPS or p.op == pk.ATOMIC_ACK:
+            self.check_rd_response(qp, p)
+            return
+        if p.op != pk.ACKNOWLEDGE:
+            self.problems.add(f"{self.name} sent response opcode {p.opcode:#x}")
+            return
+        owed = [psn for psn in getattr(qp, "rd_owed", []) if pk.psn_diff(p.psn, psn) >= 0]
+        if owed:
+            self.problems.add(f"{self.name} QP {qp.qpn} sent an ACK or NAK at psn {p.psn} before the response "
+                              f"ending at psn {owed[0]}")
         syndrome, msn = p.aeth
         kind = syndrome >> 5
         ahead = pk.psn_diff(p.psn, qp.s["epsn"])
@@ -162,6 +171,38 @@ class WireChecker:
             self.problems.add(f"{self.name} sent AETH syndrome {syndrome:#x} psn {p.psn}")
 
 
+    def check_rd_response(self, qp, p):
+        """A READ response packet must be the packet at its PSN of a READ that the responder model
+        executed (a duplicate restarts at its own PSN, so either answer may come), and an atomic ACK
+        must carry the original value of the atomic's one execution."""
+        owed = getattr(qp, "rd_owed", [])
+        if p.op == pk.ATOMIC_ACK:
+            done = self.shadow.replay.get(qp.qpn, {}).get(p.psn)
+            if done is None:
+                self.problems.add(f"{self.name} QP {qp.qpn} sent an atomic ACK at psn {p.psn} for no atomic executed")
+            elif p.atomic_ack != done[0] or p.aeth[0] != ACK_SYNDROME or p.aeth[1] != done[1]:
+                self.problems.add(f"{self.name} QP {qp.qpn} atomic ACK psn {p.psn}: value {p.atomic_ack:#x} AETH "
+                                  f"{p.aeth}, model {done[0]:#x} ({ACK_SYNDROME:#x}, {done[1]})")
+            if p.psn in owed:
+                owed.remove(p.psn)
+            return
+        found = None
+        for served in reversed(getattr(qp, "served_reads", [])):
+            if not served.holds(p.psn):
+                continue
+            index = pk.psn_diff(p.psn, served.psn)
+            aeth_ok = p.aeth is None if served.opcode(index) == pk.READ_RESP_MIDDLE else (
+                p.aeth is not None and p.aeth[0] == ACK_SYNDROME and p.aeth[1] in (served.msn, served.msn - 1))
+            if p.op == served.opcode(index) and p.payload == served.chunk(index) and aeth_ok:
+                found = served
+                break
+        if found is None:
+            self.problems.add(f"{self.name} QP {qp.qpn} sent READ response opcode {p.opcode:#x} psn {p.psn} "
+                              f"({len(p.payload)} B, AETH {p.aeth}) that no READ the model executed explains")
+        elif p.psn in owed and p.op in (pk.READ_RESP_LAST, pk.READ_RESP_ONLY):
+            owed.remove(p.psn)
+
+
 class Intent:
     """What software asked for, and what it must see."""
 
@@ -181,7 +222,7 @@ class Intent:
             if len(got) != len(expected):
                 self.problems.add(f"{driver.name} QP {qp.qpn}: {len(got)} send CQEs, expected {len(expected)}")
             for rec, cqe in zip(expected, got):
-                op = CQE_SEND if rec.op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE
+                op = CQE_OF_WQE.get(rec.op, CQE_SEND if rec.op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE)
                 status = getattr(rec, "expect_status", 0)
                 exp = dict(opcode=op, status=status, qpn=qp.qpn, wqe_idx=rec.idx, byte_len=rec.length, is_recv=0)
                 if status == 5:

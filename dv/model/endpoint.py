@@ -11,6 +11,7 @@ from . import packet as pk
 from .events import CAUSE_CQ_OVERFLOW, EV_CQ_ERROR, STATUS_CAUSE, EventUnit
 from .invalidation import Invalidation
 from .pkgdefs import PKG_DEFS as P
+from .read_atomic import CQE_OF_WQE, RD_REQUEST_OPS, RD_WQE_OPS, READ_RESPONSE_OPS, ReadAtomic
 
 S_QPC = P.struct("qpc_t")
 S_COMMON = P.struct("qpc_common_t")
@@ -113,7 +114,7 @@ class Qp:
     held_recv: tuple = None
 
 
-class Endpoint(EventUnit, Invalidation):
+class Endpoint(EventUnit, Invalidation, ReadAtomic):
     ERR_STATE = ERR
     RESET_STATE = RESET
     KEY_STRUCT = S_KEY
@@ -147,7 +148,12 @@ class Endpoint(EventUnit, Invalidation):
         self.cqes = []  # (cqn, cqe dict) in the order written
         self.sent = []  # every packet sent
         self.sent_index = {}
+        self.replay = {}  # QPN -> {PSN: (original value, MSN)} of every atomic executed
+        self.executed_atomics = []
         self.reset_events()
+
+    def mtu_of(self, qp):
+        return mtu_bytes(qp.c["mtu"])
 
     def count(self, name, n=1):
         self.counters[CNT[name]] = min(self.counters[CNT[name]] + n, 0xFFFFFFFF)
@@ -442,7 +448,7 @@ class Endpoint(EventUnit, Invalidation):
                 if qp.r["next_psn"] != qp.sent_end:
                     self._resume(qp)
                     continue
-                if qp.send_idx == qp.r["sq_pi"] or self._store_full(qp):
+                if qp.send_idx == qp.r["sq_pi"] or self._store_full(qp) or self.rd_gate(qp):
                     return
                 if not self._start_wqe(qp):
                     return
@@ -473,7 +479,7 @@ class Endpoint(EventUnit, Invalidation):
         svc = qp.c["svc"]
         op = wqe["opcode"]
         length = wqe["length"]
-        allowed = {SVC_RC: {0, 1, 2, 3, 4}, SVC_UC: {0, 1, 3, 4}, SVC_UD: {0, 1}}[svc]
+        allowed = {SVC_RC: {0, 1, 2, 3, 4, *RD_WQE_OPS}, SVC_UC: {0, 1, 3, 4}, SVC_UD: {0, 1}}[svc]
         first = qp.r["next_psn"]
         w = SentWqe(idx, wqe, first, pk.psn_add(first, self._packets(qp, length) - 1), length=length,
                     signaled=bool(wqe["signaled"] or qp.c["sig_all"]))
@@ -483,6 +489,9 @@ class Endpoint(EventUnit, Invalidation):
             status = ST_LOC_QP_OP
         elif svc == SVC_UD and length > mtu_bytes(qp.c["mtu"]):
             status = ST_LOC_LEN
+        elif op in RD_WQE_OPS:
+            status = self.rd_local_check(qp, wqe) or ST_SUCCESS
+            w.span = self.rd_span(qp, wqe)
         else:
             status, data = self._payload(qp, wqe)
         qp.send_idx = (idx + 1) & 0xFFFF
@@ -506,7 +515,7 @@ class Endpoint(EventUnit, Invalidation):
             qp.r["next_psn"] = qp.sent_end
             return
         w.wqe = self._read_wqe(qp, w.idx)
-        _, data = self._payload(qp, w.wqe)
+        data = b"" if self.is_rd(w) else self._payload(qp, w.wqe)[1]
         index = pk.psn_diff(psn, w.first_psn)
         qp.cursor = dict(w=w, data=data, offset=index * mtu_bytes(qp.c["mtu"]), index=index)
 
@@ -514,6 +523,9 @@ class Endpoint(EventUnit, Invalidation):
         cur = qp.cursor
         w = cur["w"]
         wqe = w.wqe
+        if wqe["opcode"] in RD_WQE_OPS:
+            self.rd_emit(qp)
+            return
         svc = qp.c["svc"]
         mtu = mtu_bytes(qp.c["mtu"])
         op = wqe["opcode"]
@@ -580,12 +592,15 @@ class Endpoint(EventUnit, Invalidation):
         if not (w.signaled or force or status != ST_SUCCESS):
             return
         op = w.wqe["opcode"]
-        cqe = dict(opcode=CQE_SEND if op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE,
+        cqe = dict(opcode=CQE_OF_WQE.get(op, CQE_SEND if op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE),
                    status=status, qpn=qp.qpn, wqe_idx=w.idx, byte_len=w.length)
         self._post_cqe(qp.c["send_cqn"], qp, cqe)
 
     # requester: responses
     def _on_response(self, qp, p):
+        if p.op in READ_RESPONSE_OPS or p.op == pk.ATOMIC_ACK:
+            self.rd_response(qp, p)
+            return
         if p.op != pk.ACKNOWLEDGE:
             return
         syndrome, _ = p.aeth
@@ -607,6 +622,11 @@ class Endpoint(EventUnit, Invalidation):
             return
         if kind == pk.AETH_NAK and syndrome == pk.AETH_NAK << 5 and qp.rnr_wait and psn == qp.r["una_psn"]:
             self.count("CntAckDrops")
+            return
+        # a response beyond an unanswered READ or atomic is an implicit NAK for it
+        unanswered = self.rd_beyond(qp, psn, strict=kind != pk.AETH_ACK)
+        if unanswered is not None:
+            self.rd_implicit_nak(qp, unanswered)
             return
         if kind == pk.AETH_ACK:
             self._retire(qp, psn)
@@ -832,9 +852,6 @@ class Endpoint(EventUnit, Invalidation):
         if svc == SVC_UD and p.deth[0] != qp.s["qkey"]:
             self.count("CntDropQkey")
             return "qkey"
-        if p.op in (pk.READ_REQUEST, pk.CMP_SWAP, pk.FETCH_ADD):
-            self.count("CntDropUnsupported")
-            return "unsupported"
         self.count("CntRxPackets")
         if response:
             self._on_response(qp, p)
@@ -875,6 +892,9 @@ class Endpoint(EventUnit, Invalidation):
         d = pk.psn_diff(p.psn, qp.s["epsn"])
         if d < 0:
             self.count("CntDupRequests")
+            if p.op in RD_REQUEST_OPS:
+                self.rd_duplicate(qp, p)
+                return
             self._send_ack(qp, pk.psn_add(qp.s["epsn"], -1), (pk.AETH_ACK << 5) | pk.CREDIT_INVALID)
             return
         if d > 0:
@@ -883,7 +903,14 @@ class Endpoint(EventUnit, Invalidation):
                 self.count("CntSeqNaks")
                 self._send_ack(qp, qp.s["epsn"], (pk.AETH_NAK << 5) | pk.NAK_PSN_SEQ)
             return
-        status = self._place(qp, p)
+        if p.op in RD_REQUEST_OPS:
+            status = pk.NAK_INVALID_REQ if qp.rx_msg is not None else self.rd_new(qp, p)
+            if status is None:
+                qp.nak_suppress = qp.rnr_suppress = False
+                self.after_request(qp)
+                return
+        else:
+            status = self._place(qp, p)
         if status == "rnr":
             qp.rnr_suppress = True
             self.count("CntRnrNaks")

@@ -31,7 +31,10 @@ def test_model_pair(name):
 # The recovery scenarios with each model shadowed as an engine is, so the shadow's following of
 # rewinds, timeouts and RNR waits is tested against an endpoint known to keep the rules
 SHADOWED = ["lossy_random", "lossy_random_long", "nak_in_wrapped_message", "lost_ack", "lost_nak", "retry_exhaustion", "rnr_exhaustion",
-            "rnr_srq_back_to_back", "rnr_ignores_seq_nak", "ack_range", "gaps_on_two_qps", "basic_ops", "duplicates"]
+            "rnr_srq_back_to_back", "rnr_ignores_seq_nak", "ack_range", "gaps_on_two_qps", "basic_ops", "duplicates",
+            "read_atomic_basic", "read_psn_wrap", "read_duplicate_mid_response", "atomic_duplicate",
+            "atomics_seventeen_qps", "rd_errors", "owed_ack_after_duplicate", "rnr_flag_before_read",
+            "one_retry_per_lost_read_response", "lossy_random_rd"]
 
 
 @pytest.mark.parametrize("name", SHADOWED)

@@ -45,22 +45,26 @@ KNOWN.update({
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
 })
+READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
+               "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
+               "rd_service_matrix", "reads_outstanding_short", "owed_ack_after_duplicate", "rnr_flag_before_read",
+               "one_retry_per_lost_read_response", "duplicate_atomic_pending", "lossy_random_rd"]
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
-                "eq_overflow", "host_errors"] + RECOVERY,
-    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks"] + RECOVERY_MIN,
+                "eq_overflow", "host_errors"] + RECOVERY + READ_ATOMIC,
+    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)
 FULL = {
-    "default": ["large_messages", "busy_qps", "lossy_rc"] + RECOVERY_FULL,
+    "default": ["large_messages", "busy_qps", "lossy_rc", "read_large", "reads_outstanding"] + RECOVERY_FULL,
     "min": ["shared_cq_srq"],
     "max": ["mtu_sweep"],
 }
-MB = {"large_messages"}
+MB = {"large_messages", "read_large"}
 PERF = ["perf_write_throughput", "perf_message_rate_inline", "perf_message_rate_dma", "perf_message_rate_shared",
         "perf_recovery"]
 # Targets from the requirements; the non-inline and shared figures are reported, with no target of their own

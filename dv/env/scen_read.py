@@ -1,0 +1,630 @@
+"""RDMA READ and atomic scenarios, on two models or on two engines."""
+
+import dataclasses
+
+from env.env import LID_A, LID_B
+from env.scenarios import (RECOVERY_COUNTERS, expect_counters, requests_of, resends, wait_until)
+from model import packet as pk
+from model.endpoint import SVC_RC, SVC_UC, SVC_UD
+from model.read_atomic import MASK64, W_CMP_SWAP, W_FETCH_ADD, W_READ
+from model.pkgdefs import PKG_DEFS as P
+
+SEND, WRITE = 0, 3
+MTU_CODES = {256: 1, 512: 2, 1024: 3, 2048: 4, 4096: 5}
+FILL = 0xA5
+ST_LOC_LEN, ST_LOC_QP_OP, ST_LOC_PROT, ST_FLUSH = 1, 2, 4, 5
+ST_REM_INV_REQ, ST_REM_ACCESS = 9, 10
+CQE_RECV = 0x80
+
+
+# --------------------------------------------------------------------------- posting
+def post_read(env, src, qp, length, source=None, source_offset=0, signaled=True, fence=False, data=None,
+              rkey=None):
+    """A READ of length bytes from a region of the peer, which software there fills first. The
+    local buffer starts filled with FILL, so bytes that were never placed show."""
+    sender, receiver = env.pair_of(src)
+    data = env.payload(length) if data is None else data
+    if source is None:
+        source = receiver.reg_mr(max(source_offset + length, 1))
+    if length:
+        source.write(source_offset, data)
+    sink = sender.reg_mr(max(length, 1))
+    rec = sender.post_send(qp, W_READ, bytes([FILL]) * length, mr=sink, signaled=signaled, fence=fence,
+                           raddr=source.va + source_offset, rkey=source.key if rkey is None else rkey)
+    rec.expect = data
+    rec.sink = sink
+    env.intent.posted(sender, qp, rec)
+    return rec
+
+
+def post_atomic(env, src, qp, op, target, offset, swap_add, compare=0, signaled=True, fence=False, length=8,
+                rkey=None):
+    """A compare-and-swap or fetch-and-add on the 8 bytes at offset in the peer's region target.
+    The original value lands in an 8-byte local buffer that starts filled with FILL."""
+    sender, _ = env.pair_of(src)
+    sink = sender.reg_mr(max(length, 8))
+    rec = sender.post_send(qp, op, bytes([FILL]) * length, mr=sink, signaled=signaled, fence=fence,
+                           raddr=target.va + offset, rkey=target.key if rkey is None else rkey,
+                           swap_add=swap_add & MASK64, compare=compare & MASK64)
+    rec.sink = sink
+    env.intent.posted(sender, qp, rec)
+    return rec
+
+
+def atomic_region(driver, length):
+    """A registered region whose first byte is 8-byte aligned, as atomic targets must be."""
+    mr = driver.reg_mr(length + 8)
+    return dataclasses.replace(mr, va=mr.va + (-mr.va) % 8, length=length)
+
+
+def returned(rec):
+    return int.from_bytes(rec.sink.read(0, 8), "little")
+
+
+def word(mr, offset=0):
+    return int.from_bytes(mr.read(offset, 8), "little")
+
+
+def set_word(mr, offset, value):
+    mr.write(offset, (value & MASK64).to_bytes(8, "little"))
+
+
+def check_reads(env):
+    """Each READ that completed with success has the source's bytes in its local buffer."""
+    for (name, qpn), recs in env.intent.messages.items():
+        for rec in recs:
+            if rec.op != W_READ or getattr(rec, "expect_status", 0) or not rec.length:
+                continue
+            got = rec.sink.read(0, rec.length)
+            if got != rec.expect:
+                first = next(i for i, (x, y) in enumerate(zip(got, rec.expect)) if x != y)
+                env.problems.add(f"{name} QP {qpn} READ idx {rec.idx} ({rec.length} B): local buffer differs "
+                                 f"from the source at byte {first}")
+
+
+def expect_values(env, label, got, expected):
+    if got != expected:
+        env.problems.add(f"{label}: {got if not isinstance(got, int) else hex(got)}, expected "
+                         f"{expected if not isinstance(expected, int) else hex(expected)}")
+
+
+async def finish(env, **kw):
+    check_reads(env)
+    await env.finish(**kw)
+
+
+def responses(env, qp, direction="BA"):
+    """Response packets to qp, as they left the responder, in order."""
+    return [e for e in env.events if e.direction == direction and e.packet is not None
+            and e.packet.dest_qp == qp.qpn and e.packet.op in pk.RESPONSE_OPS and e.action != "inject"]
+
+
+def request_packet(env, qp, psn, direction="AB"):
+    for e in requests_of(env, qp, direction):
+        if e.packet.psn == psn:
+            return e.packet
+    return None
+
+
+# --------------------------------------------------------------------------- traffic
+async def read_atomic_basic(env, build):
+    """READs of 0, 1, MTU-1, MTU, MTU+1 and 3 MTU+5 B both ways, then compare-and-swap that hits
+    and misses and fetch-and-add that wraps at 2^64, all checked against values the test computes."""
+    await env.setup()
+    mtu = 1024
+    qa, qb = await env.connect(SVC_RC, 2, 3, mtu=MTU_CODES[mtu])
+    for n in (0, 1, mtu - 1, mtu, mtu + 1, 3 * mtu + 5):
+        post_read(env, "A", qa, n)
+        post_read(env, "B", qb, n)
+    await env.ring("A", qa, rq=False)
+    await env.ring("B", qb, rq=False)
+    await env.drain()
+    target = atomic_region(env.b, 64)
+    start = [0x0123456789ABCDEF, MASK64 - 2, 17, 0]
+    for i, value in enumerate(start):
+        set_word(target, 8 * i, value)
+    hit = post_atomic(env, "A", qa, W_CMP_SWAP, target, 0, swap_add=0x1111, compare=start[0])
+    miss = post_atomic(env, "A", qa, W_CMP_SWAP, target, 8, swap_add=0x2222, compare=5)
+    wrap = post_atomic(env, "A", qa, W_FETCH_ADD, target, 8, swap_add=7)
+    add = post_atomic(env, "A", qa, W_FETCH_ADD, target, 16, swap_add=1 << 40)
+    again = post_atomic(env, "A", qa, W_FETCH_ADD, target, 16, swap_add=3)
+    await env.ring("A", qa, rq=False)
+    await env.drain()
+    expect_values(env, "compare-and-swap that hits returned", returned(hit), start[0])
+    expect_values(env, "compare-and-swap that misses returned", returned(miss), start[1])
+    expect_values(env, "fetch-and-add returned", returned(wrap), start[1])
+    expect_values(env, "fetch-and-add returned", returned(add), 17)
+    expect_values(env, "second fetch-and-add returned", returned(again), 17 + (1 << 40))
+    expect_values(env, "word 0", word(target, 0), 0x1111)
+    expect_values(env, "word 1", word(target, 8), (start[1] + 7) & MASK64)
+    expect_values(env, "word 2", word(target, 16), 17 + (1 << 40) + 3)
+    expect_values(env, "word 3", word(target, 24), 0)
+    await finish(env)
+
+
+async def read_mtu_sweep(env, build):
+    """READs around one and several MTUs at every MTU, and an atomic between them."""
+    await env.setup()
+    target = atomic_region(env.b, 8 * len(MTU_CODES))
+    qpn = 16
+    adds = []
+    for i, (mtu, code) in enumerate(MTU_CODES.items()):
+        qa, _ = await env.connect(SVC_RC, qpn, qpn + 1, mtu=code)
+        qpn += 2
+        for n in (mtu - 1, mtu, mtu + 1):
+            post_read(env, "A", qa, n)
+        adds.append(post_atomic(env, "A", qa, W_FETCH_ADD, target, 8 * i, swap_add=mtu))
+        post_read(env, "A", qa, 3 * mtu + 5)
+        await env.ring("A", qa, rq=False)
+    await env.drain()
+    for i, (mtu, rec) in enumerate(zip(MTU_CODES, adds)):
+        expect_values(env, f"fetch-and-add at MTU {mtu} returned", returned(rec), 0)
+        expect_values(env, f"counter at MTU {mtu}", word(target, 8 * i), mtu)
+    await finish(env)
+
+
+async def read_large(env, build):
+    """READs of several MiB at the largest and the smallest MTU (run with a fast host)."""
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 20, 21, mtu=MTU_CODES[4096])
+    qc, _ = await env.connect(SVC_RC, 22, 23, mtu=MTU_CODES[256])
+    post_read(env, "A", qa, (3 << 20) + 13)
+    post_read(env, "A", qc, (1 << 20) + 1)
+    await env.ring("A", qa, rq=False)
+    await env.ring("A", qc, rq=False)
+    await env.drain(timeout_ns=4_000_000.0)
+    await finish(env)
+
+
+async def read_psn_wrap(env, build):
+    """A READ whose response PSNs cross 2^24, then an atomic and a WRITE after the wrap."""
+    await env.setup()
+    mtu = 256
+    qa, _ = await env.connect(SVC_RC, 40, 41, mtu=MTU_CODES[mtu], psn_a=(1 << 24) - 3)
+    target = atomic_region(env.b, 8)
+    set_word(target, 0, 1000)
+    read = post_read(env, "A", qa, 6 * mtu + 9)
+    add = post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=24)
+    env.post_message("A", qa, WRITE, 2 * mtu)
+    post_read(env, "A", qa, mtu)
+    await env.ring("A", qa, rq=False)
+    await env.drain()
+    psns = sorted({e.packet.psn for e in responses(env, qa) if e.packet.op in (
+        pk.READ_RESP_FIRST, pk.READ_RESP_MIDDLE, pk.READ_RESP_LAST, pk.READ_RESP_ONLY)})
+    first = [pk.psn_add(qa.start_psn, k) for k in range(7)]
+    if not set(first) <= set(psns):
+        env.problems.add(f"READ response PSNs {psns}, expected {first} among them")
+    del read
+    expect_values(env, "fetch-and-add after the wrap returned", returned(add), 1000)
+    expect_values(env, "counter", word(target), 1024)
+    await finish(env)
+
+
+# --------------------------------------------------------------------------- duplicates
+async def read_duplicate_mid_response(env, build):
+    """A long READ loses a response packet in its middle. The requester takes the next packet as
+    an implicit NAK and asks again from the lost PSN, while the responder is still sending the
+    first response, which it cuts short there. A second READ's request is duplicated by the link,
+    so the duplicate restarts at its first PSN. Data, CQEs and one rewind per loss are checked."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    mtu = 256
+    qa, _ = await env.connect(SVC_RC, 50, 51, mtu=MTU_CODES[mtu], timeout=10)
+    first = qa.start_psn
+    lost = pk.psn_add(first, 9)
+    env.dirs["BA"].rules.append([lambda i, p: p.dest_qp == 50 and p.psn == lost and p.op == pk.READ_RESP_MIDDLE,
+                                 "drop", 1])
+    post_read(env, "A", qa, 40 * mtu)
+    await env.ring("A", qa, rq=False)
+    await env.drain()
+    second = pk.psn_add(first, 40)
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 51 and p.psn == second and p.op == pk.READ_REQUEST,
+                                 "duplicate", 1])
+    post_read(env, "A", qa, 24 * mtu + 100)
+    await env.ring("A", qa, rq=False)
+    await env.drain()
+    sent = [(e.packet.psn, e.packet.reth[2]) for e in requests_of(env, qa) if e.packet.op == pk.READ_REQUEST]
+    expected = [(first, 40 * mtu), (lost, 31 * mtu), (second, 24 * mtu + 100)]
+    if sent != expected:
+        env.problems.add(f"READ requests {[(hex(n), m) for n, m in sent]}, expected {[(hex(n), m) for n, m in expected]}")
+    await expect_counters(env, "A", CntRewinds=1, CntTimeouts=0)
+    await expect_counters(env, "B", CntDupRequests=2, CntSeqNaks=0)
+    await finish(env)
+
+
+async def atomic_duplicate(env, build):
+    """A fetch-and-add is duplicated by the link while the original waits for its host read, and
+    sent again by software's hand after it completed. It runs once, and both duplicates are
+    answered with the original value."""
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 52, 53, mtu=MTU_CODES[1024])
+    target = atomic_region(env.b, 16)
+    set_word(target, 8, 41)
+    psn = qa.start_psn
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 53 and p.op == pk.FETCH_ADD, "duplicate", 1])
+    add = post_atomic(env, "A", qa, W_FETCH_ADD, target, 8, swap_add=1)
+    swap = post_atomic(env, "A", qa, W_CMP_SWAP, target, 0, swap_add=0xFEED, compare=0)
+    await env.ring("A", qa, rq=False)
+    await env.drain()
+    original = request_packet(env, qa, psn)
+    if original is None:
+        env.problems.add("the fetch-and-add request never left")
+    else:
+        env.inject("AB", original.copy(raw=None))
+        await env.sim.sleep(5000.0)
+    answers = [e.packet for e in responses(env, qa) if e.packet.op == pk.ATOMIC_ACK and e.packet.psn == psn]
+    if len(answers) != 3 or any(p.atomic_ack != 41 for p in answers):
+        env.problems.add(f"atomic ACKs at psn {psn:#x}: {[hex(p.atomic_ack) for p in answers]}, expected three "
+                         "with 0x29")
+    expect_values(env, "fetch-and-add returned", returned(add), 41)
+    expect_values(env, "compare-and-swap returned", returned(swap), 0)
+    expect_values(env, "counter", word(target, 8), 42)
+    expect_values(env, "swapped word", word(target, 0), 0xFEED)
+    await expect_counters(env, "B", CntDupRequests=2)
+    await finish(env)
+
+
+async def atomic_then_write(env, build):
+    """On one QP a fetch-and-add, then a WRITE to the same address, then a SEND; and a
+    compare-and-swap followed by a WRITE over it. The atomics read the old values, the WRITEs win,
+    and each SEND completes after the atomic before it."""
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 54, 55, mtu=MTU_CODES[512])
+    target = atomic_region(env.b, 64)
+    set_word(target, 0, 5)
+    set_word(target, 32, 9)
+    add = post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=100)
+    env.post_message("A", qa, WRITE, 8, dst_mr=target, dst_offset=0, data=(777).to_bytes(8, "little"))
+    env.post_message("A", qa, SEND, 300)
+    swap = post_atomic(env, "A", qa, W_CMP_SWAP, target, 32, swap_add=0xAB, compare=9)
+    env.post_message("A", qa, WRITE, 16, dst_mr=target, dst_offset=32, data=bytes(range(16)))
+    env.post_message("A", qa, SEND, 0)
+    await env.ring("A", qa)
+    await env.drain()
+    expect_values(env, "fetch-and-add returned", returned(add), 5)
+    expect_values(env, "compare-and-swap returned", returned(swap), 9)
+    expect_values(env, "word after the WRITE", word(target, 0), 777)
+    expect_values(env, "bytes after the second WRITE", target.read(32, 16), bytes(range(16)))
+    await finish(env)
+
+
+async def atomics_seventeen_qps(env, build, qps=17):
+    """Seventeen QPs fetch-and-add one counter at once, and the link duplicates every atomic. Each
+    adds a different power of two, so every returned value names the additions before it: the
+    values must form one order of execution. Then the first atomic is sent again after sixteen
+    later ones and is answered from the resource ring with its first value."""
+    await env.setup()
+    target = atomic_region(env.b, 8)
+    base = 1 << 60
+    set_word(target, 0, base)
+    pairs = []
+    ahn = None
+    for i in range(qps):
+        qa, _ = await env.connect(SVC_RC, 60 + i, 100 + i, mtu=MTU_CODES[1024], sq_log=2, rq_log=2, ahn=ahn,
+                                  cq_log=6)
+        ahn = qa.ahn
+        pairs.append(qa)
+    env.dirs["AB"].rules.append([lambda i, p: p.op == pk.FETCH_ADD, "duplicate", qps])
+    recs = [post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=1 << i) for i, qa in enumerate(pairs)]
+    for qa in pairs:
+        await env.a.ring_sq(qa)
+    await env.drain()
+    values = [returned(rec) - base for rec in recs]
+    seen = 0
+    for value in sorted(values):
+        if value != seen:
+            env.problems.add(f"returned values {[hex(v) for v in values]} do not form one order of execution")
+            break
+        seen |= 1 << values.index(value)
+    expect_values(env, "counter", word(target), base + (1 << qps) - 1)
+    first = request_packet(env, pairs[0], pairs[0].start_psn)
+    if first is not None:
+        env.inject("AB", first.copy(raw=None))
+        await env.sim.sleep(5000.0)
+        answers = [e.packet.atomic_ack for e in responses(env, pairs[0]) if e.packet.op == pk.ATOMIC_ACK]
+        if answers[-1:] != [base + values[0]]:
+            env.problems.add(f"late duplicate answered {[hex(a) for a in answers]}, expected {base + values[0]:#x} "
+                             "last")
+    expect_values(env, "counter after the late duplicate", word(target), base + (1 << qps) - 1)
+    await expect_counters(env, "B", CntDupRequests=qps + 1)
+    await finish(env)
+
+
+# --------------------------------------------------------------------------- errors and limits
+async def read_then_bad_write(env, build, length=1 << 20):
+    """A 1 MiB READ followed by a WRITE with a bad R_Key on the same QP: the READ completes with
+    its data, the WRITE fails with a remote access error, and both QPs go to ERR."""
+    await env.setup()
+    qa, qb = await env.connect(SVC_RC, 56, 57, mtu=MTU_CODES[4096])
+    post_read(env, "A", qa, length)
+    good = env.b.reg_mr(64)
+    rec = env.post_message("A", qa, WRITE, 64, dst_mr=good)
+    rec.expect_status = ST_REM_ACCESS
+    rec.may_be_lost = True
+    # the key names an index nobody registered
+    _rewrite_rkey(env.a, qa, rec, (good.key & 0xFF) | (4000 << 8))
+    await env.ring("A", qa, rq=False)
+    await env.drain(timeout_ns=1_000_000.0)
+    expect_values(env, "target of the failed WRITE", good.read(0, 64), bytes(64))
+    await finish(env)
+
+
+def _rewrite_rkey(driver, qp, rec, rkey):
+    from model.endpoint import S_SWQE
+
+    slot = rec.idx & ((1 << qp.sq_log) - 1)
+    addr = qp.sq_base + 128 * slot
+    fields = S_SWQE.unpack(S_SWQE.from_bytes(driver.mem.read(addr, 64)))
+    fields["rkey"] = rkey
+    driver.mem.write(addr, S_SWQE.to_bytes(S_SWQE.pack(**fields)))
+    rec.rkey = rkey
+
+
+async def rd_errors(env, build):
+    """One error per QP, each with its completion status: a READ with a bad R_Key (remote access),
+    a misaligned atomic (remote invalid request), a READ into a buffer whose L_Key fails (local
+    protection) and an atomic whose local length is not 8 B (local length)."""
+    await env.setup()
+    target = atomic_region(env.b, 64)
+    cases = []
+    for i in range(4):
+        qa, _ = await env.connect(SVC_RC, 70 + i, 80 + i, mtu=MTU_CODES[1024])
+        cases.append(qa)
+    bad_key = (target.key & 0xFF) | (4001 << 8)
+    recs = [post_read(env, "A", cases[0], 100, rkey=bad_key),
+            post_atomic(env, "A", cases[1], W_FETCH_ADD, target, 4, swap_add=1),
+            post_read(env, "A", cases[2], 100),
+            post_atomic(env, "A", cases[3], W_FETCH_ADD, target, 8, swap_add=1, length=4)]
+    _rewrite_lkey(env.a, cases[2], recs[2], (recs[2].sink.key & 0xFF) | (4002 << 8))
+    for rec, status in zip(recs, (ST_REM_ACCESS, ST_REM_INV_REQ, ST_LOC_PROT, ST_LOC_LEN)):
+        rec.expect_status = status
+    for qa in cases:
+        await env.a.ring_sq(qa)
+    await env.drain()
+    expect_values(env, "target after the failed atomics", target.read(0, 64), bytes(64))
+    await finish(env)
+
+
+def _rewrite_lkey(driver, qp, rec, lkey):
+    from model.endpoint import S_SWQE
+
+    slot = rec.idx & ((1 << qp.sq_log) - 1)
+    addr = qp.sq_base + 128 * slot
+    fields = S_SWQE.unpack(S_SWQE.from_bytes(driver.mem.read(addr, 64)))
+    fields["lkey"] = lkey
+    driver.mem.write(addr, S_SWQE.to_bytes(S_SWQE.pack(**fields)))
+
+
+async def rd_service_matrix(env, build):
+    """READ and atomics exist only on RC. A READ WQE on a UC QP completes with a local QP operation
+    error. READ and atomic requests that reach a UC or a UD QP are dropped and counted as opcodes
+    not allowed for the service, and the RC QP beside them keeps working."""
+    await env.setup()
+    qu, qub = await env.connect(SVC_UC, 90, 91, mtu=MTU_CODES[1024])
+    qd, qdb = await env.connect(SVC_UD, 92, 93, mtu=MTU_CODES[1024])
+    qa, _ = await env.connect(SVC_RC, 94, 95, mtu=MTU_CODES[1024])
+    rec = post_read(env, "A", qu, 64)
+    rec.expect_status = ST_LOC_QP_OP
+    await env.a.ring_sq(qu)
+    target = atomic_region(env.b, 8)
+    path = dict(dlid=LID_B, slid=LID_A, pkey=0xFFFF)
+    env.inject("AB", pk.Packet(opcode=pk.UC | pk.READ_REQUEST, psn=qub.start_psn, dest_qp=91, reth=(target.va, target.key, 8), **path))
+    env.inject("AB", pk.Packet(opcode=pk.UC | pk.FETCH_ADD, psn=0, dest_qp=91,
+                               atomic_eth=(target.va, target.key, 1, 0), **path))
+    env.inject("AB", pk.Packet(opcode=pk.UD | pk.CMP_SWAP, psn=0, dest_qp=93, deth=(qd.qkey, 92),
+                               atomic_eth=(target.va, target.key, 1, 0), **path))
+    read = post_read(env, "A", qa, 3000)
+    await env.ring("A", qa, rq=False)
+    await env.drain()
+    expect_values(env, "target", word(target), 0)
+    del read
+    await expect_counters(env, "B", CntDropOpcode=3)
+    await finish(env)
+
+
+async def reads_outstanding(env, build, qps=3, per_qp=16, length=64 << 10):
+    """Three QPs post sixteen 64 KB READs each at once, more than the responder's window holds.
+    All complete without a timeout, a rewind or a dropped request."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    pairs = []
+    for i in range(qps):
+        qa, _ = await env.connect(SVC_RC, 120 + i, 130 + i, mtu=MTU_CODES[4096], max_rd_atomic=min(per_qp, 15),
+                                  timeout=12)
+        pairs.append(qa)
+    for qa in pairs:
+        for _ in range(per_qp):
+            post_read(env, "A", qa, length)
+    for qa in pairs:
+        await env.a.ring_sq(qa)
+    await env.drain(timeout_ns=3_000_000.0)
+    await expect_counters(env, "A", CntTimeouts=0, CntRewinds=0)
+    await expect_counters(env, "B", CntAckQueueFull=0, CntDropUnsupported=0, CntDupRequests=0)
+    await finish(env)
+
+
+async def reads_outstanding_short(env, build):
+    await reads_outstanding(env, build, length=4 << 10)
+
+
+async def rd_one_resource(env, build):
+    """With one responder resource per QP, READs and atomics of an initiator depth of one run one
+    at a time on each of two QPs, mixed with WRITEs and SENDs."""
+    await env.setup()
+    target = atomic_region(env.b, 16)
+    pairs = []
+    for i in range(2):
+        qa, _ = await env.connect(SVC_RC, 10 + i, 20 + i, mtu=MTU_CODES[512], max_rd_atomic=1)
+        pairs.append(qa)
+    adds = []
+    for k in range(6):
+        for i, qa in enumerate(pairs):
+            post_read(env, "A", qa, 700 + 300 * k)
+            adds.append(post_atomic(env, "A", qa, W_FETCH_ADD, target, 8 * i, swap_add=k + 1))
+            env.post_message("A", qa, (SEND, WRITE)[k % 2], 200 + k)
+    for qa in pairs:
+        await env.ring("A", qa)
+    await env.drain()
+    for i in range(2):
+        expect_values(env, f"counter {i}", word(target, 8 * i), 21)
+        expect_values(env, f"values returned to QP {pairs[i].qpn}", [returned(r) for r in adds[i::2]],
+                      [k * (k + 1) // 2 for k in range(6)])
+    await finish(env)
+
+
+# --------------------------------------------------------------------------- go-back-N counterexamples
+async def owed_ack_after_duplicate(env, build):
+    """RULE_OWED_ACK: SEND then a 2-packet READ. A copy of the SEND reaches the responder after the
+    READ request, while the READ response waits for its host read. The ACK of the duplicate is
+    owed behind the READ response, so the requester sees no ACK beyond the READ first and never
+    asks for the READ again."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    mtu = 256
+    qa, _ = await env.connect(SVC_RC, 150, 151, mtu=MTU_CODES[mtu])
+    send_psn = qa.start_psn
+    read_psn = pk.psn_add(send_psn, 1)
+    env.post_message("A", qa, SEND, 100)
+    read = post_read(env, "A", qa, 2 * mtu)
+    await env.ring("A", qa)
+    if not await wait_until(env, lambda: request_packet(env, qa, read_psn) is not None, 50_000.0, 30.0):
+        env.problems.add("the READ request never left")
+    else:
+        env.inject("AB", request_packet(env, qa, send_psn).copy(raw=None))
+    await env.drain()
+    order = [(e.packet.op, e.packet.psn) for e in responses(env, qa)]
+    last = pk.psn_add(read_psn, 1)
+    ends = [i for i, (op, psn) in enumerate(order) if op == pk.READ_RESP_LAST and psn == last]
+    early = [psn for op, psn in order[:ends[0] if ends else len(order)]
+             if op == pk.ACKNOWLEDGE and pk.psn_diff(psn, read_psn) >= 0]
+    if not ends or early:
+        env.problems.add(f"responses {[(hex(op), hex(psn)) for op, psn in order]}: ACK beyond the READ before its "
+                         "last response packet")
+    if resends(env, qa):
+        env.problems.add(f"requests sent again: {[hex(e.packet.psn) for _, e in resends(env, qa)]}")
+    del read
+    await expect_counters(env, "A", CntRewinds=0, CntTimeouts=0)
+    await expect_counters(env, "B", CntDupRequests=1)
+    await finish(env)
+
+
+async def rnr_flag_before_read(env, build):
+    """RULE_RNR_SETS_FLAG: a SEND to an empty receive queue draws an RNR NAK, and the READ right
+    behind it on the link draws nothing, because the RNR NAK opened the gap. After several RNR
+    NAKs a receive is posted, and both complete in order with no transport retry."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 152, 153, mtu=MTU_CODES[512], min_rnr_timer=1, rnr_retry=7, timeout=12)
+    send = env.post_message("A", qa, SEND, 300, post_recv=False)
+    post_read(env, "A", qa, 1000)
+    await env.a.ring_sq(qa)
+    if not await wait_until(env, lambda: sum(1 for e in responses(env, qa) if e.packet.aeth is not None
+                                             and e.packet.aeth[0] >> 5 == pk.AETH_RNR) >= 3, 300_000.0):
+        env.problems.add("fewer than three RNR NAKs came")
+    peer = env.b.qps[qa.peer]
+    env.b.post_recv(peer, env.b.reg_mr(send.length), 0, send.length)
+    await env.b.ring_rq(peer)
+    await env.drain(timeout_ns=300_000.0)
+    naks = [e.packet.psn for e in responses(env, qa) if e.packet.aeth is not None
+            and e.packet.aeth[0] == pk.AETH_NAK << 5]
+    if naks:
+        env.problems.add(f"sequence-error NAKs at {[hex(n) for n in naks]}")
+    await expect_counters(env, "A", CntTimeouts=0)
+    await expect_counters(env, "B", CntSeqNaks=0)
+    await finish(env)
+
+
+async def one_retry_per_lost_read_response(env, build):
+    """RULE_IMPLICIT_NAK_ONCE: a 2-packet READ and a WRITE with AckReq. The link drops the READ's
+    first response packet. The second packet is an implicit NAK and the READ is asked for again
+    from the lost PSN. The WRITE's ACK, which also lies beyond the READ, is not a second one."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    mtu = 1024
+    qa, _ = await env.connect(SVC_RC, 154, 155, mtu=MTU_CODES[mtu], timeout=12)
+    read_psn = qa.start_psn
+    env.dirs["BA"].rules.append([lambda i, p: p.dest_qp == 154 and p.op == pk.READ_RESP_FIRST, "drop", 1])
+    post_read(env, "A", qa, 2 * mtu)
+    env.post_message("A", qa, WRITE, 500)
+    await env.ring("A", qa, rq=False)
+    await env.drain()
+    again = [e.packet for _, e in resends(env, qa) if e.packet.op == pk.READ_REQUEST]
+    if [(p.psn, p.reth[2]) for p in again] != [(read_psn, 2 * mtu)]:
+        env.problems.add(f"READ requests sent again {[(hex(p.psn), p.reth) for p in again]}, expected one at "
+                         f"{read_psn:#x}")
+    await expect_counters(env, "A", CntRewinds=1, CntTimeouts=0)
+    await finish(env)
+
+
+async def duplicate_atomic_pending(env, build):
+    """RULE_REPLAY_PENDING_DROP: the responder's host reads take 2 us, and the link duplicates a
+    fetch-and-add, so the copy arrives while the original waits. It runs once."""
+    await atomic_duplicate(env, build)
+
+
+# --------------------------------------------------------------------------- lossy
+async def lossy_random_rd(env, build, qps=2, messages=20, drop=0.02, corrupt=0.015, duplicate=0.02):
+    """The lossy random test with READs and atomics mixed in: SENDs, WRITEs, READs, compare-and-swap
+    and fetch-and-add of mixed sizes both ways through a link that drops, corrupts and duplicates.
+    Every atomic adds to its side's counter, so the final count is known, and every READ reads a
+    region that nothing writes."""
+    await env.setup()
+    for d in env.dirs.values():
+        d.faults.drop, d.faults.corrupt, d.faults.duplicate = drop, corrupt, duplicate
+    rng = env.rng
+    counters = {"A": atomic_region(env.b, 8 * qps), "B": atomic_region(env.a, 8 * qps)}
+    pairs = []
+    for i in range(qps):
+        mtu = (256, 512, 1024, 2048, 4096)[(i + env.cfg.seed) % 5]
+        psn = rng.choice((None, (1 << 24) - 5))
+        pair = await env.connect(SVC_RC, 200 + 2 * i, 201 + 2 * i, mtu=MTU_CODES[mtu], sq_log=7, rq_log=7,
+                                 timeout=3, retry=7, rnr_retry=7, psn_a=psn, psn_b=psn)
+        pairs.append((mtu, pair))
+    added = {("A", i): 0 for i in range(qps)} | {("B", i): 0 for i in range(qps)}
+    for _ in range(messages):
+        for i, (mtu, (qa, qb)) in enumerate(pairs):
+            for src, qp in (("A", qa), ("B", qb)):
+                kind = rng.random()
+                if kind < 0.25:
+                    post_read(env, src, qp, rng.choice((0, 1, mtu, mtu + 1, rng.randrange(1, 6 * mtu))),
+                              fence=rng.random() < 0.1)
+                elif kind < 0.4:
+                    amount = rng.randrange(1, 1 << 20)
+                    post_atomic(env, src, qp, W_FETCH_ADD, counters[src], 8 * i, swap_add=amount)
+                    added[(src, i)] += amount
+                else:
+                    length = rng.choice((0, 4, 64, rng.randrange(1, 3 * mtu + 2)))
+                    env.post_message(src, qp, rng.choice((0, 1, 3, 4)), length, signaled=rng.random() < 0.8,
+                                     inline=length <= 64 and rng.random() < 0.5)
+    for mtu, (qa, qb) in pairs:
+        await env.ring("A", qa)
+        await env.ring("B", qb)
+    await env.drain(timeout_ns=2_000_000.0)
+    for (src, i), total in added.items():
+        expect_values(env, f"{src} counter {i}", word(counters[src], 8 * i), total)
+    if not any(env.dirs[d].stats["dropped"] for d in env.dirs):
+        env.problems.add("the link dropped nothing; change the seed or the rates")
+    await finish(env)
+
+
+SCENARIOS = {
+    "read_atomic_basic": (read_atomic_basic, {}),
+    "read_mtu_sweep": (read_mtu_sweep, {}),
+    "read_large": (read_large, dict(host_latency_ns=100.0)),
+    "read_psn_wrap": (read_psn_wrap, {}),
+    "read_duplicate_mid_response": (read_duplicate_mid_response, {}),
+    "atomic_duplicate": (atomic_duplicate, {}),
+    "atomic_then_write": (atomic_then_write, {}),
+    "atomics_seventeen_qps": (atomics_seventeen_qps, {}),
+    "read_then_bad_write": (read_then_bad_write, {}),
+    "rd_errors": (rd_errors, {}),
+    "rd_service_matrix": (rd_service_matrix, {}),
+    "reads_outstanding": (reads_outstanding, {}),
+    "reads_outstanding_short": (reads_outstanding_short, {}),
+    "rd_one_resource": (rd_one_resource, {}),
+    "owed_ack_after_duplicate": (owed_ack_after_duplicate, {}),
+    "rnr_flag_before_read": (rnr_flag_before_read, {}),
+    "one_retry_per_lost_read_response": (one_retry_per_lost_read_response, {}),
+    "duplicate_atomic_pending": (duplicate_atomic_pending, dict(host_latency_ns=2000.0)),
+    "lossy_random_rd": (lossy_random_rd, {}),
+}
