@@ -33,6 +33,7 @@ def post_read(env, src, qp, length, source=None, source_offset=0, signaled=True,
                            raddr=source.va + source_offset, rkey=source.key if rkey is None else rkey)
     rec.expect = data
     rec.sink = sink
+    rec.qpn = qp.qpn
     env.intent.posted(sender, qp, rec)
     return rec
 
@@ -47,6 +48,7 @@ def post_atomic(env, src, qp, op, target, offset, swap_add, compare=0, signaled=
                            raddr=target.va + offset, rkey=target.key if rkey is None else rkey,
                            swap_add=swap_add & MASK64, compare=compare & MASK64)
     rec.sink = sink
+    rec.qpn = qp.qpn
     env.intent.posted(sender, qp, rec)
     return rec
 
@@ -82,6 +84,36 @@ def check_reads(env):
                                  f"from the source at byte {first}")
 
 
+def watch_order(env, side, recs, cq):
+    """Log the engine's writes into the local buffers of recs and into the ring of cq (only on
+    the engines, whose host memory sees each write)."""
+    if env.mode != "rtl":
+        return
+    host = env.sides[side].host
+    for rec in recs:
+        host.watched.extend((a, a + n) for a, n in rec.sink.pieces(0, max(rec.length, 1)))
+    host.watched.append((cq.base, cq.base + 32 * cq.size))
+
+
+def check_data_before_cqe(env, side, recs, cq):
+    """The last write of each READ's data or atomic's value landed before its CQE was written."""
+    if env.mode != "rtl":
+        return
+    log = env.sides[side].host.watch_log
+    for rec in recs:
+        position = next((i for i, c in enumerate(cq.polled) if c["wqe_idx"] == rec.idx and not c["is_recv"]
+                         and c["qpn"] == rec.qpn), None)
+        if position is None or not rec.length:
+            continue
+        slot = cq.base + 32 * (position & (cq.size - 1))
+        cqe_time = min((t for t, a, n, _ in log if a <= slot < a + n), default=None)
+        pieces = rec.sink.pieces(0, rec.length)
+        data_time = max((t for t, a, n, _ in log if any(a < lo + m and lo < a + n for lo, m in pieces)),
+                        default=None)
+        if cqe_time is None or data_time is None or data_time > cqe_time:
+            env.problems.add(f"{side} WQE {rec.idx}: last data write at {data_time} ns, CQE written at {cqe_time} ns")
+
+
 def expect_values(env, label, got, expected):
     if got != expected:
         env.problems.add(f"{label}: {got if not isinstance(got, int) else hex(got)}, expected "
@@ -113,9 +145,11 @@ async def read_atomic_basic(env, build):
     await env.setup()
     mtu = 1024
     qa, qb = await env.connect(SVC_RC, 2, 3, mtu=MTU_CODES[mtu])
+    reads = []
     for n in (0, 1, mtu - 1, mtu, mtu + 1, 3 * mtu + 5):
-        post_read(env, "A", qa, n)
+        reads.append(post_read(env, "A", qa, n))
         post_read(env, "B", qb, n)
+    watch_order(env, "A", reads, qa.cq)
     await env.ring("A", qa, rq=False)
     await env.ring("B", qb, rq=False)
     await env.drain()
@@ -128,8 +162,10 @@ async def read_atomic_basic(env, build):
     wrap = post_atomic(env, "A", qa, W_FETCH_ADD, target, 8, swap_add=7)
     add = post_atomic(env, "A", qa, W_FETCH_ADD, target, 16, swap_add=1 << 40)
     again = post_atomic(env, "A", qa, W_FETCH_ADD, target, 16, swap_add=3)
+    watch_order(env, "A", [hit, miss, wrap, add, again], qa.cq)
     await env.ring("A", qa, rq=False)
     await env.drain()
+    check_data_before_cqe(env, "A", reads + [hit, miss, wrap, add, again], qa.cq)
     expect_values(env, "compare-and-swap that hits returned", returned(hit), start[0])
     expect_values(env, "compare-and-swap that misses returned", returned(miss), start[1])
     expect_values(env, "fetch-and-add returned", returned(wrap), start[1])
@@ -472,6 +508,59 @@ async def rd_one_resource(env, build):
     await finish(env)
 
 
+async def rd_fence_and_depth(env, build, depth=2):
+    """With an initiator depth of two, five READs and atomics never have more than two requests
+    without their last response on the link. A fenced WRITE behind them leaves only after the last
+    response has arrived, and an unfenced SEND behind that does not wait for a READ before it."""
+    await env.setup()
+    mtu = 1024
+    qa, _ = await env.connect(SVC_RC, 156, 157, mtu=MTU_CODES[mtu], max_rd_atomic=depth)
+    target = atomic_region(env.b, 8)
+    for k in range(5):
+        if k == 2:
+            post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=5)
+        else:
+            post_read(env, "A", qa, 3 * mtu + k)
+    sink = env.b.reg_mr(2000)
+    fenced = env.a.post_send(qa, WRITE, env.payload(2000), mr=env.a.reg_mr(2000), raddr=sink.va, rkey=sink.key,
+                             fence=True)
+    fenced.dst_mr, fenced.dst_offset = sink, 0
+    env.intent.posted(env.a, qa, fenced)
+    post_read(env, "A", qa, 5 * mtu)
+    env.post_message("A", qa, SEND, 100)
+    await env.ring("A", qa)
+    await env.drain()
+    expect_values(env, "counter", word(target), 5)
+    # walk the link in time order: requests leaving A, responses reaching A
+    timeline = []
+    for e in env.events:
+        p = e.packet
+        if p is None or e.action == "drop":
+            continue
+        if e.direction == "AB" and p.dest_qp == qa.peer and p.op in (pk.READ_REQUEST, pk.FETCH_ADD):
+            span = -(-p.reth[2] // mtu) or 1 if p.op == pk.READ_REQUEST else 1
+            timeline.append((e.left_ns, "request", pk.psn_add(p.psn, span - 1)))
+        elif e.direction == "AB" and p.dest_qp == qa.peer and p.op in pk.WRITE_OPS:
+            timeline.append((e.left_ns, "fenced", p.psn))
+        elif e.direction == "BA" and p.dest_qp == qa.qpn and p.op in (pk.READ_RESP_LAST, pk.READ_RESP_ONLY,
+                                                                      pk.ATOMIC_ACK):
+            timeline.append((env.arrival_ns(e), "answer", p.psn))
+    open_requests = set()
+    deepest = 0
+    for t, kind, psn in sorted(timeline, key=lambda x: (x[0], x[1] != "answer")):
+        if kind == "request":
+            open_requests.add(psn)
+            deepest = max(deepest, len(open_requests))
+        elif kind == "answer":
+            open_requests.discard(psn)
+        elif kind == "fenced" and open_requests:
+            env.problems.add(f"fenced WRITE left at {t:.0f} ns with READs or atomics unanswered "
+                             f"{sorted(hex(n) for n in open_requests)}")
+    if deepest > depth:
+        env.problems.add(f"{deepest} READs and atomics outstanding at once, initiator depth {depth}")
+    await finish(env)
+
+
 # --------------------------------------------------------------------------- go-back-N counterexamples
 async def owed_ack_after_duplicate(env, build):
     """RULE_OWED_ACK: SEND then a 2-packet READ. A copy of the SEND reaches the responder after the
@@ -486,6 +575,7 @@ async def owed_ack_after_duplicate(env, build):
     read_psn = pk.psn_add(send_psn, 1)
     env.post_message("A", qa, SEND, 100)
     read = post_read(env, "A", qa, 2 * mtu)
+    watch_order(env, "A", [read], qa.cq)
     await env.ring("A", qa)
     if not await wait_until(env, lambda: request_packet(env, qa, read_psn) is not None, 50_000.0, 30.0):
         env.problems.add("the READ request never left")
@@ -502,7 +592,7 @@ async def owed_ack_after_duplicate(env, build):
                          "last response packet")
     if resends(env, qa):
         env.problems.add(f"requests sent again: {[hex(e.packet.psn) for _, e in resends(env, qa)]}")
-    del read
+    check_data_before_cqe(env, "A", [read], qa.cq)
     await expect_counters(env, "A", CntRewinds=0, CntTimeouts=0)
     await expect_counters(env, "B", CntDupRequests=1)
     await finish(env)
@@ -622,6 +712,7 @@ SCENARIOS = {
     "reads_outstanding": (reads_outstanding, {}),
     "reads_outstanding_short": (reads_outstanding_short, {}),
     "rd_one_resource": (rd_one_resource, {}),
+    "rd_fence_and_depth": (rd_fence_and_depth, {}),
     "owed_ack_after_duplicate": (owed_ack_after_duplicate, {}),
     "rnr_flag_before_read": (rnr_flag_before_read, {}),
     "one_retry_per_lost_read_response": (one_retry_per_lost_read_response, {}),
