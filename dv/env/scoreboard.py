@@ -142,7 +142,7 @@ class WireChecker:
         if p.op != pk.ACKNOWLEDGE:
             self.problems.add(f"{self.name} sent response opcode {p.opcode:#x}")
             return
-        owed = [psn for psn in getattr(qp, "rd_owed", []) if pk.psn_diff(p.psn, psn) >= 0]
+        owed = [last for _, last, _ in getattr(qp, "rd_owed", []) if pk.psn_diff(p.psn, last) >= 0]
         if owed:
             self.problems.add(f"{self.name} QP {qp.qpn} sent an ACK or NAK at psn {p.psn} before the response "
                               f"ending at psn {owed[0]}")
@@ -176,6 +176,7 @@ class WireChecker:
         executed (a duplicate restarts at its own PSN, so either answer may come), and an atomic ACK
         must carry the original value of the atomic's one execution."""
         owed = getattr(qp, "rd_owed", [])
+        ended = [o for o in owed if o[1] == p.psn]
         if p.op == pk.ATOMIC_ACK:
             done = self.shadow.replay.get(qp.qpn, {}).get(p.psn)
             if done is None:
@@ -183,8 +184,8 @@ class WireChecker:
             elif p.atomic_ack != done[0] or p.aeth[0] != ACK_SYNDROME or p.aeth[1] != done[1]:
                 self.problems.add(f"{self.name} QP {qp.qpn} atomic ACK psn {p.psn}: value {p.atomic_ack:#x} AETH "
                                   f"{p.aeth}, model {done[0]:#x} ({ACK_SYNDROME:#x}, {done[1]})")
-            if p.psn in owed:
-                owed.remove(p.psn)
+            for o in ended:
+                owed.remove(o)
             return
         found = None
         for served in reversed(getattr(qp, "served_reads", [])):
@@ -199,8 +200,9 @@ class WireChecker:
         if found is None:
             self.problems.add(f"{self.name} QP {qp.qpn} sent READ response opcode {p.opcode:#x} psn {p.psn} "
                               f"({len(p.payload)} B, AETH {p.aeth}) that no READ the model executed explains")
-        elif p.psn in owed and p.op in (pk.READ_RESP_LAST, pk.READ_RESP_ONLY):
-            owed.remove(p.psn)
+        elif p.op in (pk.READ_RESP_LAST, pk.READ_RESP_ONLY):
+            for o in ended:
+                owed.remove(o)
 
 
 class Intent:

@@ -685,6 +685,7 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
         qp.cursor = None
         qp.epoch = (qp.epoch + 1) & 0xFF
         qp.c["epoch"] = qp.epoch
+        self.rd_rewound(qp, psn)
 
     def timeout(self, qpn):
         """The transport timer of a QP expired. Tests call it on a shadow model, whose engine keeps

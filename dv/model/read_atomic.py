@@ -121,6 +121,13 @@ class ReadAtomic:
         self._restart_timer(qp)
         self.transmit(p, qp)
 
+    def rd_rewound(self, qp, psn):
+        """A rewind that sends again the missing part of the first unanswered READ or atomic: later
+        implicit NAKs for it wait for a response at its PSN."""
+        w = self.rd_first_unanswered(qp)
+        if w is not None and pk.psn_diff(psn, w.resp_next) <= 0:
+            w.retrying = True
+
     def rd_first_unanswered(self, qp):
         for w in qp.outstanding:
             if self.is_rd(w) and not getattr(w, "answered", False) and hasattr(w, "resp_next"):
@@ -207,7 +214,7 @@ class ReadAtomic:
             served = ServedRead(p.psn, va, rkey, length, data, self.mtu_of(qp), qp.s["msn"])
             qp.s["epsn"] = pk.psn_add(p.psn, served.count)
             qp.msn_after[pk.psn_add(p.psn, served.count - 1)] = qp.s["msn"]
-            self.rd_owe(qp, pk.psn_add(p.psn, served.count - 1))
+            self.rd_owe(qp, p.psn, pk.psn_add(p.psn, served.count - 1), True)
             self.rd_send_read(qp, served)
             return None
         va, rkey, swap_add, compare = p.atomic_eth
@@ -227,7 +234,7 @@ class ReadAtomic:
         qp.msn_after[p.psn] = qp.s["msn"]
         self.replay.setdefault(qp.qpn, {})[p.psn] = (original, qp.s["msn"])
         self.executed_atomics.append((qp.qpn, p.psn, va, original, result))
-        self.rd_owe(qp, p.psn)
+        self.rd_owe(qp, p.psn, p.psn, False)
         self.rd_send_atomic_ack(qp, p.psn, original, qp.s["msn"])
         return None
 
@@ -244,6 +251,9 @@ class ReadAtomic:
                     return
                 data = self.vread(entry, va, length)
             served = ServedRead(p.psn, va, rkey, length, data, self.mtu_of(qp), qp.s["msn"])
+            # a response still queued from this PSN on may be dropped, because the requester asks for
+            # everything behind the duplicate again
+            qp.rd_owed = [o for o in getattr(qp, "rd_owed", []) if not (o[2] and pk.psn_diff(o[0], p.psn) >= 0)]
             self.rd_send_read(qp, served)
             return
         done = self.replay.get(qp.qpn, {}).get(p.psn)
@@ -251,10 +261,10 @@ class ReadAtomic:
             self.rd_send_atomic_ack(qp, p.psn, *done)
 
     @staticmethod
-    def rd_owe(qp, psn):
-        """The last PSN of a response that every later ACK or NAK of the QP must follow on the link.
-        Only the wire checker takes entries off."""
-        qp.rd_owed = getattr(qp, "rd_owed", [])[-63:] + [psn]
+    def rd_owe(qp, first, last, read):
+        """A response that every later ACK or NAK of the QP must follow on the link, kept as its
+        first and last PSN. The wire checker takes an entry off when the last packet leaves."""
+        qp.rd_owed = getattr(qp, "rd_owed", [])[-63:] + [(first, last, read)]
 
     def rd_send_read(self, qp, served):
         qp.served_reads = getattr(qp, "served_reads", [])[-63:] + [served]
