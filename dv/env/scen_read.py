@@ -301,26 +301,46 @@ async def atomic_duplicate(env, build):
 
 
 async def atomic_then_write(env, build):
-    """On one QP a fetch-and-add, then a WRITE to the same address, then a SEND; and a
-    compare-and-swap followed by a WRITE over it. The atomics read the old values, the WRITEs win,
-    and each SEND completes after the atomic before it."""
+    """On one QP: a READ then a WRITE with AckReq; a fetch-and-add, then a WRITE to the same
+    address, then a SEND; and a compare-and-swap followed by a WRITE over it and a SEND. The WRITE's
+    ACK leaves after the READ response, the atomics read the old values, the WRITEs win, each SEND
+    completes at the responder after the atomic before it has written, and nothing is sent again."""
+    env.extra_counters = RECOVERY_COUNTERS
     await env.setup()
-    qa, _ = await env.connect(SVC_RC, 54, 55, mtu=MTU_CODES[512])
+    qa, qb = await env.connect(SVC_RC, 54, 55, mtu=MTU_CODES[512])
     target = atomic_region(env.b, 64)
     set_word(target, 0, 5)
     set_word(target, 32, 9)
+    read = post_read(env, "A", qa, 1200)
+    env.post_message("A", qa, WRITE, 700)
     add = post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=100)
     env.post_message("A", qa, WRITE, 8, dst_mr=target, dst_offset=0, data=(777).to_bytes(8, "little"))
     env.post_message("A", qa, SEND, 300)
     swap = post_atomic(env, "A", qa, W_CMP_SWAP, target, 32, swap_add=0xAB, compare=9)
     env.post_message("A", qa, WRITE, 16, dst_mr=target, dst_offset=32, data=bytes(range(16)))
     env.post_message("A", qa, SEND, 0)
+    watch_order(env, "A", [read, add, swap], qa.cq)
+    if env.mode == "rtl":
+        env.sides["B"].host.watched.extend((a, a + n) for a, n in target.pieces(0, 64))
+        env.sides["B"].host.watched.append((qb.rcq.base, qb.rcq.base + 32 * qb.rcq.size))
     await env.ring("A", qa)
     await env.drain()
     expect_values(env, "fetch-and-add returned", returned(add), 5)
     expect_values(env, "compare-and-swap returned", returned(swap), 9)
     expect_values(env, "word after the WRITE", word(target, 0), 777)
     expect_values(env, "bytes after the second WRITE", target.read(32, 16), bytes(range(16)))
+    check_data_before_cqe(env, "A", [read, add, swap], qa.cq)
+    if env.mode == "rtl":
+        log = env.sides["B"].host.watch_log
+        for offset, position in ((0, 0), (32, 1)):
+            word_at = target.pieces(offset, 8)[0][0]
+            first_write = min((t for t, a, n, _ in log if a <= word_at < a + n), default=None)
+            slot = qb.rcq.base + 32 * position
+            cqe_time = min((t for t, a, n, _ in log if a <= slot < a + n), default=None)
+            if first_write is None or cqe_time is None or first_write > cqe_time:
+                env.problems.add(f"SEND {position} completed at {cqe_time} ns, the atomic before it wrote at "
+                                 f"{first_write} ns")
+    await expect_counters(env, "A", CntRewinds=0, CntTimeouts=0)
     await finish(env)
 
 
@@ -625,18 +645,26 @@ async def rnr_flag_before_read(env, build):
 
 
 async def one_retry_per_lost_read_response(env, build):
-    """RULE_IMPLICIT_NAK_ONCE: a 2-packet READ and a WRITE with AckReq. The link drops the READ's
-    first response packet. The second packet is an implicit NAK and the READ is asked for again
-    from the lost PSN. The WRITE's ACK, which also lies beyond the READ, is not a second one."""
+    """RULE_IMPLICIT_NAK_ONCE: a SEND, a 2-packet READ and a WRITE. A copy of the SEND reaches the
+    responder behind the READ request, so its ACK is owed behind the READ response, and the link
+    drops the READ's first response packet. The READ's last packet is an implicit NAK and the READ
+    is asked for again from its first PSN. The owed ACK and the WRITE's ACK, which also lie beyond
+    the READ, are not taken as second ones."""
     env.extra_counters = RECOVERY_COUNTERS
     await env.setup()
     mtu = 1024
     qa, _ = await env.connect(SVC_RC, 154, 155, mtu=MTU_CODES[mtu], timeout=12)
-    read_psn = qa.start_psn
+    send_psn = qa.start_psn
+    read_psn = pk.psn_add(send_psn, 1)
     env.dirs["BA"].rules.append([lambda i, p: p.dest_qp == 154 and p.op == pk.READ_RESP_FIRST, "drop", 1])
+    env.post_message("A", qa, SEND, 64)
     post_read(env, "A", qa, 2 * mtu)
     env.post_message("A", qa, WRITE, 500)
-    await env.ring("A", qa, rq=False)
+    await env.ring("A", qa)
+    if not await wait_until(env, lambda: request_packet(env, qa, read_psn) is not None, 50_000.0, 30.0):
+        env.problems.add("the READ request never left")
+    else:
+        env.inject("AB", request_packet(env, qa, send_psn).copy(raw=None))
     await env.drain()
     again = [e.packet for _, e in resends(env, qa) if e.packet.op == pk.READ_REQUEST]
     if [(p.psn, p.reth[2]) for p in again] != [(read_psn, 2 * mtu)]:
