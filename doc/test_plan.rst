@@ -26,6 +26,13 @@ tests leave them out, because they depend on where the engine's send point stood
 response came, which a shadow cannot see. Stray ACKs and NAKs are put on the link by the test
 where the responder never sends them.
 
+READ responses and atomic ACKs are checked against the responder's shadow model. Each READ
+response packet must be the packet at its PSN of a READ that the model executed, either the
+original or a duplicate that restarted inside it, and each atomic ACK must carry the original
+value of the atomic's one execution. In every test an ACK or NAK whose PSN reaches the last PSN of
+a pending READ or atomic response must leave after that response. A duplicate READ releases the
+responses queued from its PSN on, because the requester asks for them again.
+
 The hardest units also have testbenches of their own under ``dv/unit``, each against a Python
 reference written from the rules of its unit. The bound checkers run with every simulation.
 
@@ -218,6 +225,84 @@ Top-level tests
        in ``HOST_ERRORS``, and another QP then runs clean. What the requesting unit does next is
        not specified yet, so the two QPs are not checked further
 
+   * - ``read_atomic_basic``
+     - default (CI)
+     - READs of 0, 1, MTU-1, MTU, MTU+1 and 3 MTU+5 B both ways, compare-and-swap that hits and
+       misses, fetch-and-add across 2^64. Returned values and targets against values the test
+       computes, and each READ's data and atomic's value written before its CQE
+   * - ``read_mtu_sweep``
+     - default (CI)
+     - READs around one and several MTUs at every MTU, with a fetch-and-add on each QP
+   * - ``read_large``
+     - default
+     - READs of 3 MiB at a 4 KB MTU and 1 MiB at a 256 B MTU with a fast host
+   * - ``read_psn_wrap``
+     - default (CI)
+     - A READ response whose PSNs cross 2^24, then a fetch-and-add, a WRITE and a READ after it
+   * - ``read_duplicate_mid_response``
+     - default (CI)
+     - A READ response loses a middle packet. The next one is an implicit NAK, and the READ is asked
+       for again from the lost PSN with its RETH moved on, while the first response is still being
+       sent. Then a READ request that the link duplicates. One rewind, no timeout
+   * - ``atomic_duplicate``, ``duplicate_atomic_pending``
+     - default (CI)
+     - A fetch-and-add that the link duplicates while the original waits for its host read (2 µs
+       in the second), and the same request again after it completed. One execution, and all three
+       atomic ACKs carry the original value (go-back-N model rule ``RULE_REPLAY_PENDING_DROP``,
+       design review 9)
+   * - ``atomic_then_write``
+     - default (CI)
+     - On one QP a READ then a WRITE, a fetch-and-add then a WRITE to its address and a SEND, and a
+       compare-and-swap then a WRITE and a SEND. The WRITEs win, each SEND completes after the
+       atomic before it wrote, and nothing is sent again (design review 1 and R1)
+   * - ``atomics_seventeen_qps``
+     - default (CI)
+     - Seventeen QPs fetch-and-add powers of two to one counter, each request duplicated on the
+       link. The returned values form one order of execution, and the first atomic sent again after
+       sixteen later ones gets its first value (design review 9 and R4)
+   * - ``read_then_bad_write``
+     - default (CI)
+     - A 1 MiB READ then a WRITE with an R_Key nobody registered. The READ completes with its data,
+       the WRITE with status 10 (design review R5)
+   * - ``rd_errors``
+     - default (CI)
+     - Completion statuses, one QP each: a READ with a bad R_Key (10), a misaligned atomic (9), a
+       READ into a buffer whose L_Key fails (4) and an atomic with a local length other than 8 B
+       (1)
+   * - ``rd_service_matrix``
+     - default (CI)
+     - A READ WQE on UC completes with status 2. READ and atomic requests put on the link to UC and
+       UD QPs are dropped and counted in ``DROP_OPCODE``
+   * - ``reads_outstanding``, ``reads_outstanding_short``
+     - default, default (CI)
+     - Three QPs post sixteen READs each, 64 KB or 4 KB, an initiator depth of 15. All complete
+       with no timeout, no rewind and no request dropped (design review 2)
+   * - ``rd_fence_and_depth``
+     - default (CI)
+     - With an initiator depth of 2, never more than two READs and atomics without their last
+       response on the link, and a fenced WRITE leaves only after every response before it arrived
+   * - ``rd_one_resource``
+     - min (CI)
+     - One responder resource and an initiator depth of one: READs, fetch-and-adds, SENDs and
+       WRITEs on two QPs
+   * - ``owed_ack_after_duplicate``
+     - default (CI)
+     - A copy of a SEND reaches the responder behind a READ request. Its ACK leaves after the READ
+       response, and the READ is not asked for again (go-back-N model rule ``RULE_OWED_ACK``)
+   * - ``rnr_flag_before_read``
+     - default (CI)
+     - A SEND to an empty RQ and a READ behind it. Only RNR NAKs, no sequence-error NAK and no
+       timeout, and both complete once a receive is posted (rule ``RULE_RNR_SETS_FLAG``)
+   * - ``one_retry_per_lost_read_response``
+     - default (CI)
+     - The counterexample of rule ``RULE_IMPLICIT_NAK_ONCE``: a SEND copy owes its ACK behind a
+       2-packet READ whose first response packet is lost. One rewind, and the READ is asked for
+       again once
+   * - ``lossy_random_rd``
+     - default (CI)
+     - ``lossy_random`` with READs, fenced READs and fetch-and-adds mixed in, on their own QPs.
+       Every counter ends at the sum of its additions
+
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.
 
@@ -261,43 +346,3 @@ sets, so the proof no longer holds and the requester-completion test now kills t
 
 Later draws only add rows: ``dv/mutants/draw.sh UNIT CLASS COUNT TEST FILE...`` appends rows with
 new numbers, drawn with ``shuf`` from the same random source and a fixed list of operators.
-
-Planned tests for parts not built yet
--------------------------------------
-
-These come from the design review and the protocol models (``protocol_models.rst`` gives the
-model's cases in full). Each is added when its feature is built.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Case
-     - Stimulus and expected result
-   * - READ then WRITE with AckReq
-     - On one QP. The READ response precedes the WRITE's ACK on the link, the READ data is in
-       memory before its CQE, and there is no retry.
-   * - 48 outstanding READs
-     - 3 QPs with 16 outstanding 64 KB READs each. All complete, no timeout, no drops.
-   * - Fetch-and-add then WRITE
-     - To the same address on one QP. The address ends at the WRITE's value, and a following
-       SEND completes after the atomic.
-   * - Seventeen pending atomics
-     - 17 QPs fetch-and-add one counter within 1 µs, with a duplicate of each. Every returned value
-       and the final count match the model.
-   * - Duplicate atomics
-     - A duplicate while the original waits on the address lock, and one after 16 later atomics.
-       One execution each.
-   * - READ then a bad WRITE
-     - A 1 MiB READ followed by a WRITE with a bad R_Key. The READ succeeds and the WRITE fails with
-       a remote access error.
-   * - Owed ACK after a duplicate, one retry per lost READ response, duplicate atomic while
-       pending
-     - The go-back-N model's counterexamples that need READs or atomics (``protocol_models.rst``).
-       They wait for the engine to send READ and atomic requests.
-   * - Deregistration during a stream
-     - Deregister a region while a 4 KB WRITE stream is placed into it. No write lands after the
-       command reports success.
-   * - SEND with Invalidate racing a WRITE
-     - A WRITE whose key misses the key cache races a SEND with Invalidate of that key. No write
-       lands after the invalidation's CQE.
