@@ -270,8 +270,8 @@ async def read_duplicate_mid_response(env, build):
 
 async def atomic_duplicate(env, build):
     """A fetch-and-add is duplicated by the link while the original waits for its host read, and
-    sent again by software's hand after it completed. It runs once, and both duplicates are
-    answered with the original value."""
+    put on the link again after it completed. It runs once, and every answer carries the original
+    value."""
     await env.setup()
     qa, _ = await env.connect(SVC_RC, 52, 53, mtu=MTU_CODES[1024])
     target = atomic_region(env.b, 16)
@@ -288,10 +288,12 @@ async def atomic_duplicate(env, build):
     else:
         env.inject("AB", original.copy(raw=None))
         await env.sim.sleep(5000.0)
+    # A copy that finds the original still pending is dropped, because the original's ACK answers
+    # it, so the link's copy may go unanswered. The late copy is always answered.
     answers = [e.packet for e in responses(env, qa) if e.packet.op == pk.ATOMIC_ACK and e.packet.psn == psn]
-    if len(answers) != 3 or any(p.atomic_ack != 41 for p in answers):
-        env.problems.add(f"atomic ACKs at psn {psn:#x}: {[hex(p.atomic_ack) for p in answers]}, expected three "
-                         "with 0x29")
+    if len(answers) not in (2, 3) or any(p.atomic_ack != 41 for p in answers):
+        env.problems.add(f"atomic ACKs at psn {psn:#x}: {[hex(p.atomic_ack) for p in answers]}, expected two or "
+                         "three, each with 0x29")
     expect_values(env, "fetch-and-add returned", returned(add), 41)
     expect_values(env, "compare-and-swap returned", returned(swap), 0)
     expect_values(env, "counter", word(target, 8), 42)
