@@ -48,6 +48,8 @@ async def run_scenario(dut, name, **overrides):
         await fn(env, BUILD)
     finally:
         dog.cancel()
+        # the capture is kept for a run that stopped early, such as one the watchdog ended
+        env.capture.write(cfg.capture)
         # figures are reported even when a check of the same run failed
         result = getattr(env, "result", None)
         if result:
