@@ -419,27 +419,44 @@ def _rewrite_rkey(driver, qp, rec, rkey):
 
 
 async def rd_errors(env, build):
-    """One error per QP, each with its completion status: a READ with a bad R_Key (remote access),
-    a misaligned atomic (remote invalid request), a READ into a buffer whose L_Key fails (local
-    protection) and an atomic whose local length is not 8 B (local length)."""
+    """One error per QP, each with its completion status: a READ with a bad R_Key (remote access,
+    10), a misaligned atomic (remote invalid request, 9), a READ into a buffer whose L_Key fails
+    (local protection, 4), a READ answered with more data than its buffer holds (local length, 1,
+    the response put on the link by the test) and an atomic whose 8-byte result would cross a 4 KB
+    page of the local buffer (local protection, 4, after the responder executed it)."""
     await env.setup()
     target = atomic_region(env.b, 64)
     cases = []
-    for i in range(4):
+    for i in range(5):
         qa, _ = await env.connect(SVC_RC, 70 + i, 80 + i, mtu=MTU_CODES[1024])
         cases.append(qa)
     bad_key = (target.key & 0xFF) | (4001 << 8)
     recs = [post_read(env, "A", cases[0], 100, rkey=bad_key),
             post_atomic(env, "A", cases[1], W_FETCH_ADD, target, 4, swap_add=1),
             post_read(env, "A", cases[2], 100),
-            post_atomic(env, "A", cases[3], W_FETCH_ADD, target, 8, swap_add=1, length=4)]
+            post_read(env, "A", cases[3], 100)]
     _rewrite_lkey(env.a, cases[2], recs[2], (recs[2].sink.key & 0xFF) | (4002 << 8))
-    for rec, status in zip(recs, (ST_REM_ACCESS, ST_REM_INV_REQ, ST_LOC_PROT, ST_LOC_LEN)):
+    near_end = env.a.reg_mr(3 * 4096)
+    offset = (0xFFC - near_end.va) % 4096
+    cross = env.a.post_send(cases[4], W_FETCH_ADD, bytes([FILL]) * 8, mr=near_end, offset=offset,
+                            raddr=target.va + 16, rkey=target.key, swap_add=1)
+    cross.qpn = cases[4].qpn
+    env.intent.posted(env.a, cases[4], cross)
+    recs.append(cross)
+    for rec, status in zip(recs, (ST_REM_ACCESS, ST_REM_INV_REQ, ST_LOC_PROT, ST_LOC_LEN, ST_LOC_PROT)):
         rec.expect_status = status
-    for qa in cases:
+    for qa in cases[:3] + cases[4:]:
         await env.a.ring_sq(qa)
+    await env.a.ring_sq(cases[3])
+    long_psn = cases[3].start_psn
+    if not await wait_until(env, lambda: request_packet(env, cases[3], long_psn) is not None, 50_000.0, 30.0):
+        env.problems.add("the READ request of the local length case never left")
+    else:
+        env.inject("BA", pk.Packet(opcode=pk.RC | pk.READ_RESP_ONLY, psn=long_psn, dest_qp=cases[3].qpn,
+                                   aeth=(0x1F, 1), payload=bytes(104), dlid=LID_A, slid=LID_B, pkey=0xFFFF))
     await env.drain()
-    expect_values(env, "target after the failed atomics", target.read(0, 64), bytes(64))
+    expect_values(env, "words 0 and 1 after the failed atomics", target.read(0, 16), bytes(16))
+    expect_values(env, "word 2 after the atomic that failed at the requester", word(target, 16), 1)
     await finish(env)
 
 

@@ -193,7 +193,7 @@ class WireChecker:
                 continue
             index = pk.psn_diff(p.psn, served.psn)
             aeth_ok = p.aeth is None if served.opcode(index) == pk.READ_RESP_MIDDLE else (
-                p.aeth is not None and p.aeth[0] == ACK_SYNDROME and p.aeth[1] in (served.msn, served.msn - 1))
+                p.aeth is not None and p.aeth[0] == ACK_SYNDROME and p.aeth[1] == served.msn)
             if p.op == served.opcode(index) and p.payload == served.chunk(index) and aeth_ok:
                 found = served
                 break

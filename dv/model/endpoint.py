@@ -490,7 +490,6 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
         elif svc == SVC_UD and length > mtu_bytes(qp.c["mtu"]):
             status = ST_LOC_LEN
         elif op in RD_WQE_OPS:
-            status = self.rd_local_check(qp, wqe) or ST_SUCCESS
             w.span = self.rd_span(qp, wqe)
         else:
             status, data = self._payload(qp, wqe)
@@ -498,7 +497,7 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
         if status != ST_SUCCESS:
             w.done = True
             self._send_cqe(qp, w, status, force=True)
-            if svc == SVC_RC:
+            if svc == SVC_RC or op in RD_WQE_OPS:
                 self.qp_fatal(qp, STATUS_CAUSE[status])
             else:
                 self.set_state(qp, SQE)
@@ -624,9 +623,9 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
             self.count("CntAckDrops")
             return
         # a response beyond an unanswered READ or atomic is an implicit NAK for it
-        unanswered = self.rd_beyond(qp, psn, strict=kind != pk.AETH_ACK)
+        unanswered = self.rd_beyond(qp, psn, kind)
         if unanswered is not None:
-            self.rd_implicit_nak(qp, unanswered)
+            self.rd_implicit_nak(qp, unanswered, kind, syndrome)
             return
         if kind == pk.AETH_ACK:
             self._retire(qp, psn)
@@ -685,7 +684,6 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
         qp.cursor = None
         qp.epoch = (qp.epoch + 1) & 0xFF
         qp.c["epoch"] = qp.epoch
-        self.rd_rewound(qp, psn)
 
     def timeout(self, qpn):
         """The transport timer of a QP expired. Tests call it on a shadow model, whose engine keeps
@@ -736,6 +734,7 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
             return False
         qp.una_history = qp.una_history[-7:] + [(qp.r["una_psn"], self._now())]
         qp.r["una_psn"] = new_una
+        qp.implicit_nak = False
         qp.retry_left = qp.r["retry_init"]
         qp.rnr_left = qp.r["rnr_retry_init"]
         self._end_rnr_wait(qp)

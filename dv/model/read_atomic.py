@@ -12,7 +12,7 @@ READ_RESPONSE_OPS = (pk.READ_RESP_FIRST, pk.READ_RESP_MIDDLE, pk.READ_RESP_LAST,
 RIGHT_LOCAL_WRITE, RIGHT_REMOTE_READ, RIGHT_REMOTE_ATOMIC = 1, 4, 8
 ATOMIC_BYTES = 8
 MAX_MESSAGE = 1 << 31
-ST_SUCCESS, ST_LOC_LEN, ST_LOC_PROT = 0, 1, 4
+ST_LOC_LEN, ST_LOC_PROT = 1, 4
 ACK_SYNDROME = (pk.AETH_ACK << 5) | pk.CREDIT_INVALID
 MASK64 = (1 << 64) - 1
 
@@ -49,70 +49,56 @@ class ServedRead:
 
 
 class ReadAtomic:
-    """Mixed into Endpoint. Requester state lives on the SentWqe of each READ or atomic:
-    resp_next is the next response PSN it waits for, and retrying is set by a rewind to it until a
-    response at that PSN comes (an implicit NAK is taken once per gap)."""
+    """Mixed into Endpoint. The requester keeps one flag per QP, implicit_nak, set by an implicit
+    NAK and cleared by progress, so that each gap is taken once."""
 
     # ------------------------------------------------------------ requester
     @staticmethod
     def is_rd(w):
         return w.wqe["opcode"] in RD_WQE_OPS
 
-    def rd_local_check(self, qp, wqe):
-        """Local checks of a READ or atomic WQE before it is sent: a status, or None."""
-        length = wqe["length"]
-        if wqe["opcode"] == W_READ:
-            if length > MAX_MESSAGE:
-                return ST_LOC_LEN
-        elif length != ATOMIC_BYTES:
-            return ST_LOC_LEN
-        if length and self.check_key(wqe["lkey"], wqe["laddr"], length, qp.c["pd"], RIGHT_LOCAL_WRITE) is None:
-            return ST_LOC_PROT
-        return None
-
     def rd_span(self, qp, wqe):
         if wqe["opcode"] == W_READ:
             return packets_of(wqe["length"], self.mtu_of(qp))
         return 1
 
-    def rd_unanswered(self, qp):
-        return [w for w in qp.outstanding if self.is_rd(w) and not getattr(w, "answered", False)]
+    def rd_oldest(self, qp):
+        """The oldest READ or atomic that has been sent and is not retired, or None."""
+        for w in qp.outstanding:
+            if self.is_rd(w):
+                return w if pk.psn_diff(w.first_psn, qp.sent_end) < 0 else None
+        return None
 
     def rd_gate(self, qp):
-        """True while the next WQE must wait: a fence behind unanswered READs or atomics, or a
+        """True while the next WQE must wait: a fence behind outstanding READs or atomics, or a
         READ or atomic beyond the QP's initiator depth. Shadows never wait, because their engine
         keeps its own time."""
         if self.window is None or qp.send_idx == qp.r["sq_pi"]:
             return False
         wqe = self._read_wqe(qp, qp.send_idx)
-        pending = len(self.rd_unanswered(qp))
+        pending = sum(1 for w in qp.outstanding if self.is_rd(w))
         if wqe["fence"] and pending:
             return True
         return wqe["opcode"] in RD_WQE_OPS and pending >= max(1, qp.r["max_rd_atomic"])
 
     def rd_emit(self, qp):
-        """The request packet of the READ or atomic under the cursor, from its PSN index on."""
+        """The request packet of the READ or atomic under the cursor, from its PSN index on. A READ
+        resumed part way asks for the rest, with its RETH moved on by the offset."""
         cur = qp.cursor
         w = cur["w"]
         wqe = w.wqe
-        mtu = self.mtu_of(qp)
-        index = cur["index"]
         psn = qp.r["next_psn"]
         p = pk.Packet(opcode=pk.RC, psn=psn, dest_qp=qp.c["remote_qpn"], ack_req=1,
                       **self._path(self._ah(qp.c["ahn"]), qp))
         if wqe["opcode"] == W_READ:
-            offset = index * mtu
+            offset = cur["index"] * self.mtu_of(qp)
             p.opcode |= pk.READ_REQUEST
             p.reth = (wqe["raddr"] + offset, wqe["rkey"], wqe["length"] - offset)
-            span = w.span - index
+            span = w.span - cur["index"]
         else:
             p.opcode |= pk.CMP_SWAP if wqe["opcode"] == W_CMP_SWAP else pk.FETCH_ADD
             p.atomic_eth = (wqe["raddr"], wqe["rkey"], wqe["swap_add"], wqe["compare"])
             span = 1
-        if not hasattr(w, "resp_next"):
-            w.resp_next = w.first_psn
-            w.answered = False
-            w.retrying = False
         retransmission = pk.psn_diff(psn, qp.sent_end) < 0
         qp.r["next_psn"] = pk.psn_add(psn, span)
         if not retransmission:
@@ -121,80 +107,91 @@ class ReadAtomic:
         self._restart_timer(qp)
         self.transmit(p, qp)
 
-    def rd_rewound(self, qp, psn):
-        """A rewind that sends again the missing part of the first unanswered READ or atomic: later
-        implicit NAKs for it wait for a response at its PSN."""
-        w = self.rd_first_unanswered(qp)
-        if w is not None and pk.psn_diff(psn, w.resp_next) <= 0:
-            w.retrying = True
-
-    def rd_first_unanswered(self, qp):
-        for w in qp.outstanding:
-            if self.is_rd(w) and not getattr(w, "answered", False) and hasattr(w, "resp_next"):
-                return w
-        return None
-
-    def rd_implicit_nak(self, qp, w):
-        """A response beyond the READ or atomic w, which still lacks its response at resp_next.
-        Everything before that PSN is acknowledged, and the first such gap rewinds to it."""
-        gap = w.resp_next
-        self._retire(qp, pk.psn_add(gap, -1))
-        if w.retrying:
-            self._pump(qp)
-            return
-        w.retrying = True
-        qp.nak_rewinds.append((gap, self._now()))
-        self._retry(qp, gap)
-
-    def rd_beyond(self, qp, psn, strict):
-        """The unanswered READ or atomic that a response at psn lies beyond, or None."""
-        w = self.rd_first_unanswered(qp)
+    def rd_beyond(self, qp, psn, kind):
+        """The READ or atomic that an ACK or NAK at psn is an implicit NAK for, or None."""
+        w = self.rd_oldest(qp)
         if w is None:
             return None
-        ahead = pk.psn_diff(psn, w.resp_next)
-        return w if ahead > 0 or (ahead == 0 and not strict) else None
+        ahead = pk.psn_diff(psn, w.first_psn)
+        return w if ahead > 0 or (ahead == 0 and kind == pk.AETH_ACK) else None
+
+    def rd_implicit_nak(self, qp, w, kind=None, syndrome=0):
+        """Retire what comes before w, then rewind to its resume PSN, which is una_psn by then.
+        A sequence-error or RNR NAK rewinds there and spends its own count. Any other event
+        rewinds without a retry, once per gap."""
+        self._retire(qp, pk.psn_add(w.first_psn, -1))
+        resume = qp.r["una_psn"]
+        if kind == pk.AETH_NAK and syndrome & 0x1F == pk.NAK_PSN_SEQ or kind == pk.AETH_RNR:
+            qp.nak_rewinds.append((resume, self._now()))
+            if kind == pk.AETH_RNR:
+                self._rnr_nak(qp, resume, syndrome & 0x1F)
+            else:
+                self._retry(qp, resume)
+            if qp.state != 6:
+                qp.implicit_nak = True
+            return
+        if getattr(qp, "implicit_nak", False):
+            self.count("CntAckDrops")
+            self._pump(qp)
+            return
+        qp.implicit_nak = True
+        qp.nak_rewinds.append((resume, self._now()))
+        self.count("CntRewinds")
+        self._cancel_timer(qp)
+        self._set_send_point(qp, resume)
+        self._pump(qp)
 
     def rd_response(self, qp, p):
         """A READ response or an atomic ACK for the requester."""
         ahead = pk.psn_diff(p.psn, qp.r["una_psn"])
         top = qp.r["next_psn"] if self.timers else qp.sent_end
-        if qp.c["svc"] != 0 or qp.state not in (3, 4) or not 0 <= ahead < pk.psn_diff(top, qp.r["una_psn"]):
+        sent = 0 if qp.rnr_wait else pk.psn_diff(top, qp.r["una_psn"])
+        if qp.c["svc"] != 0 or qp.state not in (3, 4) or not 0 <= ahead < sent:
+            self.count("CntAckDrops")
             return
-        w = self.rd_first_unanswered(qp)
-        if w is None:
+        oldest = self.rd_oldest(qp)
+        limit = pk.psn_add(p.psn, -1)
+        if oldest is not None and pk.psn_diff(oldest.first_psn, p.psn) < 0:
+            limit = pk.psn_add(oldest.first_psn, -1)
+        self._retire(qp, limit)
+        head = qp.outstanding[0] if qp.outstanding else None
+        if head is None or not self.is_rd(head):
+            self.count("CntAckDrops")
+            self._pump(qp)
             return
-        ahead = pk.psn_diff(p.psn, w.resp_next)
-        if ahead < 0:
+        una = qp.r["una_psn"]
+        resume = una if pk.psn_diff(una, head.first_psn) > 0 else head.first_psn
+        if pk.psn_diff(resume, p.psn) < 0:
+            self.rd_implicit_nak(qp, head)
             return
-        if ahead > 0:
-            self.rd_implicit_nak(qp, w)
+        opcode = head.wqe["opcode"]
+        ends = p.op in (pk.READ_RESP_LAST, pk.READ_RESP_ONLY, pk.ATOMIC_ACK)
+        if (p.psn != resume or (p.op == pk.ATOMIC_ACK) != (opcode != W_READ)
+                or ends != (p.psn == head.last_psn)):
+            self.count("CntAckDrops")
+            self._pump(qp)
             return
-        opcode = w.wqe["opcode"]
-        if p.op == pk.ATOMIC_ACK:
-            if opcode == W_READ:
+        self._retire(qp, pk.psn_add(p.psn, -1) if ends else p.psn)
+        wqe = head.wqe
+        offset = pk.psn_diff(p.psn, head.first_psn) * self.mtu_of(qp)
+        if opcode == W_READ:
+            data = p.payload
+            if offset + len(data) > head.length:
+                self._fail_head(qp, ST_LOC_LEN)
                 return
-            entry = self.check_key(w.wqe["lkey"], w.wqe["laddr"], ATOMIC_BYTES, qp.c["pd"], RIGHT_LOCAL_WRITE)
-            if entry is not None:
-                self.vwrite(entry, w.wqe["laddr"], (p.atomic_ack & MASK64).to_bytes(ATOMIC_BYTES, "little"))
-            w.answered = True
         else:
-            if opcode != W_READ:
+            data = (p.atomic_ack & MASK64).to_bytes(ATOMIC_BYTES, "little")
+            if (wqe["laddr"] & 0xFFF) > 0x1000 - ATOMIC_BYTES:
+                self._fail_head(qp, ST_LOC_PROT)
                 return
-            mtu = self.mtu_of(qp)
-            index = pk.psn_diff(p.psn, w.first_psn)
-            offset = index * mtu
-            last = index == w.span - 1
-            if len(p.payload) != (w.length - offset if last else mtu):
+        if data:
+            entry = self.check_key(wqe["lkey"], wqe["laddr"] + offset, len(data), qp.c["pd"], RIGHT_LOCAL_WRITE)
+            if entry is None:
+                self._fail_head(qp, ST_LOC_PROT)
                 return
-            if p.payload:
-                entry = self.check_key(w.wqe["lkey"], w.wqe["laddr"] + offset, len(p.payload), qp.c["pd"],
-                                       RIGHT_LOCAL_WRITE)
-                if entry is not None:
-                    self.vwrite(entry, w.wqe["laddr"] + offset, p.payload)
-            w.resp_next = pk.psn_add(p.psn, 1)
-            w.answered = last
-        w.retrying = False
-        self._retire(qp, p.psn)
+            self.vwrite(entry, wqe["laddr"] + offset, data)
+        if ends:
+            self._retire(qp, p.psn)
         self._pump(qp)
 
     # ------------------------------------------------------------ responder
@@ -248,6 +245,7 @@ class ReadAtomic:
                 entry = self.check_key(rkey, va, length, qp.c["pd"], RIGHT_REMOTE_READ)
                 if entry is None:
                     self._send_ack(qp, p.psn, (pk.AETH_NAK << 5) | pk.NAK_REMOTE_ACCESS)
+                    self.responder_error(qp, pk.NAK_REMOTE_ACCESS)
                     return
                 data = self.vread(entry, va, length)
             served = ServedRead(p.psn, va, rkey, length, data, self.mtu_of(qp), qp.s["msn"])
