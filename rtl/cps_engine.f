@@ -51,10 +51,12 @@ rsp/cps_rsp_decide.sv
 rsp/cps_rsp_ctl.sv
 rsp/cps_rsp_place.sv
 rsp/cps_rsp_ack.sv
+rsp/cps_rsp_hold.sv
 rsp/cps_rsp.sv
 rdr/cps_rdr_pkg.sv
 rdr/cps_rdr_replay.sv
 rdr/cps_rdr_atomic.sv
+rdr/cps_rdr_hdr.sv
 rdr/cps_rdr_win.sv
 rdr/cps_rdr_ring.sv
 rdr/cps_rdr_out.sv
