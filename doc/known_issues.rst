@@ -237,12 +237,15 @@ Weaknesses found by review, by tests and by reading the design
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
        ``design.rst`` lists are zero and checked.
-   * - Recovery cases with READs and atomics
-     - The go-back-N model's counterexamples for owed ACKs, implicit NAKs and duplicate atomics
-       have no top-level test, because the engine answers no READ or atomic requests yet and the
-       endpoint model has no READ or atomic requester. Implicit NAKs are tested in the
-       requester-completion and scheduler unit testbenches only (``read_responses``,
-       ``read_walks``).
+   * - Duplicate READs and the order of responses
+     - The wire checker holds every ACK and NAK of a QP behind the responses of its pending new
+       READs and atomics, but not behind the responses of a duplicate READ, which the specification
+       lets a later duplicate cut short. An ACK that passes a duplicate's responses is caught only
+       by its effect, an extra implicit NAK at the requester.
+   * - Checks of READ and atomic timing
+     - The fence and initiator-depth checks of ``rd_fence_and_depth`` compare when a request left
+       the engine with when the last beat of a response entered the other engine. A request that
+       leaves in the same cycle as the response arrives counts as after it.
    * - READ response placement holds the decision stage
      - Requester completion places one READ response or atomic ACK at a time, in its shared
        decision stage, and waits for the payload to reach the DMA. A 4 KB response holds the stage
