@@ -7,14 +7,12 @@ from env.scenarios import (RECOVERY_COUNTERS, expect_counters, requests_of, rese
 from model import packet as pk
 from model.endpoint import SVC_RC, SVC_UC, SVC_UD
 from model.read_atomic import MASK64, W_CMP_SWAP, W_FETCH_ADD, W_READ
-from model.pkgdefs import PKG_DEFS as P
 
 SEND, WRITE = 0, 3
 MTU_CODES = {256: 1, 512: 2, 1024: 3, 2048: 4, 4096: 5}
 FILL = 0xA5
-ST_LOC_LEN, ST_LOC_QP_OP, ST_LOC_PROT, ST_FLUSH = 1, 2, 4, 5
+ST_LOC_LEN, ST_LOC_QP_OP, ST_LOC_PROT = 1, 2, 4
 ST_REM_INV_REQ, ST_REM_ACCESS = 9, 10
-CQE_RECV = 0x80
 
 
 # --------------------------------------------------------------------------- posting
@@ -219,7 +217,7 @@ async def read_psn_wrap(env, build):
     qa, _ = await env.connect(SVC_RC, 40, 41, mtu=MTU_CODES[mtu], psn_a=(1 << 24) - 3)
     target = atomic_region(env.b, 8)
     set_word(target, 0, 1000)
-    read = post_read(env, "A", qa, 6 * mtu + 9)
+    post_read(env, "A", qa, 6 * mtu + 9)
     add = post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=24)
     env.post_message("A", qa, WRITE, 2 * mtu)
     post_read(env, "A", qa, mtu)
@@ -230,7 +228,6 @@ async def read_psn_wrap(env, build):
     first = [pk.psn_add(qa.start_psn, k) for k in range(7)]
     if not set(first) <= set(psns):
         env.problems.add(f"READ response PSNs {psns}, expected {first} among them")
-    del read
     expect_values(env, "fetch-and-add after the wrap returned", returned(add), 1000)
     expect_values(env, "counter", word(target), 1024)
     await finish(env)
@@ -488,11 +485,10 @@ async def rd_service_matrix(env, build):
                                atomic_eth=(target.va, target.key, 1, 0), **path))
     env.inject("AB", pk.Packet(opcode=pk.UD | pk.CMP_SWAP, psn=0, dest_qp=93, deth=(qd.qkey, 92),
                                atomic_eth=(target.va, target.key, 1, 0), **path))
-    read = post_read(env, "A", qa, 3000)
+    post_read(env, "A", qa, 3000)
     await env.ring("A", qa, rq=False)
     await env.drain()
     expect_values(env, "target", word(target), 0)
-    del read
     await expect_counters(env, "B", CntDropOpcode=3)
     await finish(env)
 
