@@ -41,19 +41,21 @@ Built and tested at the top level in this version:
   rewinds to the WQE and byte offset of a sequence-error NAK or a timeout, RNR waits that give up
   the QP's scheduler entry, retry and RNR retry counts, and a 32-bucket timer wheel over the active
   QPs.
+- RDMA READ and atomics at the requester: requests under the QP's initiator depth and fence, READ
+  responses placed at their offset with the L_Key checked on every packet, the atomic's original
+  value written back, and implicit NAKs that rewind to an unanswered READ or atomic once per gap.
 - CQ arming for the next or the next solicited completion, an event queue in host memory with
   completion, CQ error and QP-fatal events, and MSI writes.
 
 Built into the engine and tested in the unit testbenches of the responder and the read and atomic
-responder (`cps_rdr`), with READ and atomic tests at the top level waiting for READ placement at
-the requester: the responder side of RDMA READ and atomics, with responder resources counted per
-QP, READ segmentation, duplicate READ restart, atomics under an address lock and a replay cache,
-ACKs kept behind pending responses, and later SENDs and WRITEs held behind an open atomic.
+responder (`cps_rdr`) and at the top level: the responder side of RDMA READ and atomics, with
+responder resources counted per QP, READ segmentation, duplicate READ restart, atomics under an
+address lock and a replay cache, ACKs kept behind pending responses, and later SENDs and WRITEs
+held behind an open atomic.
 
-Not built yet: READ placement at the requester, the deferred read ring, implicit NAKs for READ
-and atomic requests, flushing WQEs on entering ERR, SQD drain, the SQ drained, SRQ limit and
-last-WQE events, the local invalidate WQE, and any unit's reaction to a host bus error beyond the
-count. The full list, with every failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
+Not built yet: the deferred read ring, flushing WQEs on entering ERR, SQD drain, the SQ drained,
+SRQ limit and last-WQE events, the local invalidate WQE, and any unit's reaction to a host bus
+error beyond the count. The full list, with every failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
 
