@@ -27,7 +27,7 @@ not built yet, the row says so, and the rule stands in the design for when it is
        beyond an unanswered READ as an implicit NAK.
      - Responder unit test ``read_atomic_requests`` (the ACK goes to the read responder while a
        READ holds a resource). Top-level ``atomic_then_write`` (READ then WRITE with AckReq, atomic
-       then SEND), which needs READ placement at the requester.
+       then SEND), and requester unit test ``read_responses`` for the implicit NAK.
    * - 2
      - Three QPs with 16 outstanding 64 KB READs each fill a 32-entry queue, and READ 33 is
        dropped again and again until the QP times out.
