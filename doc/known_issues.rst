@@ -239,6 +239,12 @@ Weaknesses found by review, by tests and by reading the design
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
        ``design.rst`` lists are zero and checked.
+   * - ``one_retry_per_lost_read_response`` fails
+     - After the requester's implicit NAK resends the READ and the WRITE behind it, the responder
+       sends the ACK of the duplicate WRITE between the First and Last responses of the duplicate
+       READ. The requester has taken the First response, so the ACK lies beyond a new gap and is a
+       second implicit NAK, which asks for the READ's last packet again. ``REWINDS`` is 2 against
+       1. The test is marked as a known issue.
    * - Duplicate READs and the order of responses
      - The wire checker holds every ACK and NAK of a QP behind the responses of its pending new
        READs and atomics, but not behind the responses of a duplicate READ, which the specification

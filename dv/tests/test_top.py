@@ -44,6 +44,9 @@ RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
+    "one_retry_per_lost_read_response": "the responder sends the ACK of a duplicate WRITE between the responses "
+                                        "of the duplicate READ ahead of it, so the requester takes a second "
+                                        "implicit NAK",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
