@@ -14,13 +14,6 @@ Features not built yet
 
    * - Feature
      - Effect today
-   * - READ responses and atomic ACKs at the requester
-     - READ and atomic WQEs are sent and answered, but requester completion drops their responses,
-       so such a WQE never completes and its QP stays active.
-   * - Implicit NAK for READ and atomic requests
-     - An ACK or NAK beyond an unanswered READ or atomic should rewind to it and never complete it.
-       Requester completion does not apply this rule yet, because the retire records do not say
-       where the scheduler stopped at such a WQE and no READ response is placed yet.
    * - Flush on entering ERR
      - Outstanding and posted WQEs of a QP that enters ERR get no flush-error CQE.
    * - SQD drain, and the ``SQ_DRAINED``, ``SRQ_LIMIT`` and ``LAST_WQE_REACHED`` events
@@ -261,10 +254,38 @@ Weaknesses found by review, by tests and by reading the design
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
        ``design.rst`` lists are zero and checked.
-   * - Recovery cases with READs and atomics
-     - The go-back-N model's counterexamples for owed ACKs, implicit NAKs and duplicate atomics
-       have no top-level test, because the engine sends no READ or atomic requests yet and the
-       endpoint model has no READ or atomic requester.
+   * - ``one_retry_per_lost_read_response`` fails
+     - After the requester's implicit NAK resends the READ and the WRITE behind it, the responder
+       sends the ACK of the duplicate WRITE between the First and Last responses of the duplicate
+       READ. The requester has taken the First response, so the ACK lies beyond a new gap and is a
+       second implicit NAK, which asks for the READ's last packet again. ``REWINDS`` is 2 against
+       1. The test is marked as a known issue.
+   * - Duplicate READs and the order of responses
+     - The wire checker holds every ACK and NAK of a QP behind the responses of its pending new
+       READs and atomics, but not behind the responses of a duplicate READ, which the specification
+       lets a later duplicate cut short. An ACK that passes a duplicate's responses is caught only
+       by its effect, an extra implicit NAK at the requester.
+   * - Checks of READ and atomic timing
+     - The fence and initiator-depth checks of ``rd_fence_and_depth`` compare when a request left
+       the engine with when the last beat of a response entered the other engine. A request that
+       leaves in the same cycle as the response arrives counts as after it.
+   * - READ response placement holds the decision stage
+     - Requester completion places one READ response or atomic ACK at a time, in its shared
+       decision stage, and waits for the payload to reach the DMA. A 4 KB response holds the stage
+       for about 80 cycles, during which ACKs of other QPs wait.
+   * - Local buffers of READ responses and invalidation
+     - Requester completion does not report its translations to the invalidation drain, as the
+       responder's placement does, so an invalidation of a local key can be reported while a READ
+       response is still being written through it.
+   * - Loose checks of READ responses
+     - The payload length of a First or Middle READ response is not checked against the MTU, and
+       a Last or Only response shorter than the rest of the READ completes it. A READ response or
+       atomic ACK dropped by the response checks leaves the WQEs before it retired but ``una_psn``
+       where it was, so the next ACK moves it.
+   * - READs and atomics outstanding across a park
+     - The scheduler counts outstanding READs and atomics in its active entry, not in the context
+       (``rd_atomic_out`` is never written). A QP parked for an RNR wait rewinds first, so it has
+       none outstanding when it leaves, and the count starts again from zero.
    * - Timeouts seen by the shadow model
      - A shadow model keeps no time, so the testbench tells it of a transport timeout when the
        engine resends ``una_psn`` with no NAK to explain it. A timeout that the engine takes while

@@ -348,7 +348,8 @@ package cps_pkg;
 
   // QP context, requester bank (bytes 32-63)
   typedef struct packed {
-    logic [12:0] rsvd;
+    logic [11:0] rsvd;
+    logic implicit_nak;
     logic [TickW-1:0] expiry_tick;
     logic timer_armed;
     logic rnr_wait;
@@ -1045,9 +1046,13 @@ package cps_pkg;
   } ack_kind_e;
 
   // Retirement up to a PSN, and the go-back-N rewind that may follow it. A
-  // rewind restarts sending at psn under the new epoch. An RNR rewind also
+  // rewind restarts sending at psn under the new epoch, or at the resume
+  // point of an unanswered READ or atomic ahead of psn. An RNR rewind also
   // holds the QP until wake_tick, and park lets the scheduler give up its
-  // active entry for the wait.
+  // active entry for the wait. A READ response or atomic ACK asks with peek
+  // for the WQE at the head once the WQEs before it are retired, and with
+  // answer it retires that READ or atomic. An exhausted retry count fails the
+  // WQE at the head even where a READ or atomic there is unanswered.
   typedef struct packed {
     logic [8:0] act_idx;
     logic [QpnW-1:0] qpn;
@@ -1058,6 +1063,10 @@ package cps_pkg;
     logic [EpochW-1:0] epoch;
     logic park;
     logic [TickW-1:0] wake_tick;
+    logic peek;
+    logic answer;
+    logic exhausted;
+    logic [PsnW-1:0] resume_psn;
   } sch_retire_req_t;
 
   // A request packet of an active entry went to the builder
@@ -1074,9 +1083,31 @@ package cps_pkg;
     wqe_op_e opcode;
     logic signaled;
     logic [MsgLenW-1:0] byte_len;
+    logic failed;
     logic empty;
     logic last;
   } sch_retire_rec_t;
+
+  // Where a retire walk stopped: the WQE then at the head of the list, if it
+  // is a sent READ or atomic, where it resumes (resume_psn of the request, or
+  // its first PSN if that is later), whether the request's PSN lies beyond
+  // it, and the PSN that a rewind went back to. Beyond means from its first
+  // PSN on for an ACK, after it for a NAK, and past the resume PSN for a
+  // peek, whose PSN is the response's minus one. The WQE fields are read only
+  // for a peek.
+  typedef struct packed {
+    logic rdat;
+    logic gap;
+    logic implicit;
+    logic [PsnW-1:0] first_psn;
+    logic [PsnW-1:0] last_psn;
+    logic [PsnW-1:0] resume_psn;
+    logic [PsnW-1:0] rewind_psn;
+    wqe_op_e opcode;
+    logic [63:0] laddr;
+    logic [KeyW-1:0] lkey;
+    logic [MsgLenW-1:0] length;
+  } sch_retire_stop_t;
 
   typedef enum logic [3:0] {
     ErrNone        = 4'd0,

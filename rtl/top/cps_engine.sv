@@ -392,6 +392,7 @@ module cps_engine
   logic sch_rqc_cpl_valid;
   logic [PsnW-1:0] sch_rqc_next_psn;
   sch_retire_rec_t sch_rqc_rec;
+  sch_retire_stop_t sch_rqc_stop;
   logic sch_rqc_rec_ready;
   logic sch_rqc_rec_valid;
   tx_job_t sch_txb_req;
@@ -452,8 +453,8 @@ module cps_engine
   logic rdr_rsp_dup_miss;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Requester completion's ports for READ responses and atomic results,
-  // idle until it places them
+  // Requester completion's translations and host writes for READ responses
+  // and atomic results
   logic rqc_mtt_req_valid;
   mtt_req_t rqc_mtt_req;
   logic mtt_rqc_rsp_ready;
@@ -461,24 +462,17 @@ module cps_engine
   dma_wr_req_t rqc_dma_wr_req;
   logic rqc_dma_wr_beat_valid;
   dma_wr_beat_t rqc_dma_wr_beat;
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rqc_mtt_req_ready;
   logic mtt_rqc_rsp_valid;
   mtt_rsp_t mtt_rqc_rsp;
   logic rqc_dma_wr_req_ready;
   logic rqc_dma_wr_beat_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // CQEs follow the data through the DMA's fence, so the write answers are not needed
   logic dma_rqc_wr_done;
   logic dma_rqc_wr_done_error;
   logic [DmaCookieW-1:0] dma_rqc_wr_done_cookie;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rqc_mtt_req_valid = 1'b0;
-  assign rqc_mtt_req = '0;
-  assign mtt_rqc_rsp_ready = 1'b1;
-  assign rqc_dma_wr_req_valid = 1'b0;
-  assign rqc_dma_wr_req = '0;
-  assign rqc_dma_wr_beat_valid = 1'b0;
-  assign rqc_dma_wr_beat = '0;
 
 
   cps_dbc #(
@@ -692,6 +686,7 @@ module cps_engine
       .sch_rqc_rec_valid_o(sch_rqc_rec_valid),
       .sch_rqc_rec_ready_i(sch_rqc_rec_ready),
       .sch_rqc_rec_o(sch_rqc_rec),
+      .sch_rqc_stop_o(sch_rqc_stop),
       .sch_rqc_cpl_valid_o(sch_rqc_cpl_valid),
       .sch_rqc_cpl_ready_i(sch_rqc_cpl_ready),
       .sch_rqc_cpl_o(sch_rqc_cpl),
@@ -735,6 +730,7 @@ module cps_engine
       .sch_rqc_rec_valid_i(sch_rqc_rec_valid),
       .sch_rqc_rec_ready_o(sch_rqc_rec_ready),
       .sch_rqc_rec_i(sch_rqc_rec),
+      .sch_rqc_stop_i(sch_rqc_stop),
       .sch_rqc_cpl_valid_i(sch_rqc_cpl_valid),
       .sch_rqc_cpl_ready_o(sch_rqc_cpl_ready),
       .sch_rqc_cpl_i(sch_rqc_cpl),
@@ -751,6 +747,18 @@ module cps_engine
       .rqc_dbc_err_valid_o(rqc_dbc_err_valid),
       .rqc_dbc_err_ready_i(rqc_dbc_err_ready),
       .rqc_dbc_err_o(rqc_dbc_err),
+      .rqc_mtt_req_valid_o(rqc_mtt_req_valid),
+      .rqc_mtt_req_ready_i(rqc_mtt_req_ready),
+      .rqc_mtt_req_o(rqc_mtt_req),
+      .mtt_rqc_rsp_valid_i(mtt_rqc_rsp_valid),
+      .mtt_rqc_rsp_ready_o(mtt_rqc_rsp_ready),
+      .mtt_rqc_rsp_i(mtt_rqc_rsp),
+      .rqc_dma_wr_req_valid_o(rqc_dma_wr_req_valid),
+      .rqc_dma_wr_req_ready_i(rqc_dma_wr_req_ready),
+      .rqc_dma_wr_req_o(rqc_dma_wr_req),
+      .rqc_dma_wr_beat_valid_o(rqc_dma_wr_beat_valid),
+      .rqc_dma_wr_beat_ready_i(rqc_dma_wr_beat_ready),
+      .rqc_dma_wr_beat_o(rqc_dma_wr_beat),
       .rqc_cnt_inc_o(rqc_cnt_inc)
   );
 
