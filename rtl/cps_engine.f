@@ -75,5 +75,6 @@ dma/cps_dma_fence.sv
 dma/cps_dma.sv
 cqe/cps_cqe_pkg.sv
 cqe/cps_cqe_wr.sv
+cqe/cps_cqe_flush.sv
 cqe/cps_cqe.sv
 top/cps_engine.sv

@@ -5,8 +5,8 @@ module cps_cqe_chk
     input logic clk,
     input logic rst_n,
 
-    input logic [1:0] in_valid,
-    input logic [1:0] in_ready,
+    input logic [2:0] in_valid,
+    input logic [2:0] in_ready,
 
     input logic            ctx_req_valid,
     input logic            ctx_req_ready,
@@ -26,9 +26,13 @@ module cps_cqe_chk
     input logic        err_valid,
     input logic        err_ready,
     input qp_err_req_t err,
-    input logic        fatal_valid,
-    input logic        fatal_ready,
-    input qp_err_req_t fatal
+    input logic        flush_valid,
+    input logic        flush_ready,
+    input qp_flush_t   flush,
+
+    input logic     flush_req_valid,
+    input logic     flush_req_ready,
+    input cqe_req_t flush_req
 );
 
   default clocking cb @(posedge clk);
@@ -40,7 +44,7 @@ module cps_cqe_chk
   assign checks_off = !rst_n;
   default disable iff (checks_off); ready_low_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) checks_off |-> in_ready == '0 &&
-                   !ctx_req_valid && !wr_req_valid && !fatal_ready);
+                   !ctx_req_valid && !wr_req_valid && !flush_ready);
 
   // Intake takes one client a cycle
   intake_one_at_a_time :
@@ -202,34 +206,44 @@ module cps_cqe_chk
   error_is_overflow :
   assert property (err_valid |-> err.cause == ErrCqOverflow);
 
-  // QP-fatal notes from the command unit
-  fatal_stable :
-  assert property (fatal_valid && !fatal_ready |=> fatal_valid && $stable(fatal));
+  // Flush notes from the command unit
+  flush_note_stable :
+  assert property (flush_valid && !flush_ready |=> flush_valid && $stable(flush));
+
+  // Flush stream: requests held until taken, and every one a flush error
+  flush_req_stable :
+  assert property (flush_req_valid && !flush_req_ready |=> flush_req_valid && $stable(flush_req));
+
+  flush_req_status :
+  assert property (flush_req_valid |-> flush_req.status == StWrFlushErr);
 
 endmodule
 
 bind cps_cqe cps_cqe_chk u_cqe_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .in_valid      ({rqc_cqe_req_valid_i, rsp_cqe_req_valid_i}),
-    .in_ready      ({rqc_cqe_req_ready_o, rsp_cqe_req_ready_o}),
-    .ctx_req_valid (cqe_ctx_req_valid_o),
-    .ctx_req_ready (cqe_ctx_req_ready_i),
-    .ctx_req       (cqe_ctx_req_o),
-    .ctx_rsp_valid (ctx_cqe_rsp_valid_i),
-    .ctx_rsp_status(ctx_cqe_rsp_i.status),
-    .wr_req_valid  (cqe_dma_wr_req_valid_o),
-    .wr_req_ready  (cqe_dma_wr_req_ready_i),
-    .wr_req        (cqe_dma_wr_req_o),
-    .wr_beat_valid (cqe_dma_wr_beat_valid_o),
-    .wr_beat_ready (cqe_dma_wr_beat_ready_i),
-    .wr_beat       (cqe_dma_wr_beat_o),
-    .wr_done       (dma_cqe_wr_done_i),
-    .wr_done_cookie(dma_cqe_wr_done_cookie_i),
-    .err_valid     (cqe_dbc_err_valid_o),
-    .err_ready     (cqe_dbc_err_ready_i),
-    .err           (cqe_dbc_err_o),
-    .fatal_valid   (dbc_cqe_fatal_valid_i),
-    .fatal_ready   (cqe_dbc_fatal_ready_o),
-    .fatal         (dbc_cqe_fatal_i)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .in_valid       ({flush_req_valid, rqc_cqe_req_valid_i, rsp_cqe_req_valid_i}),
+    .in_ready       ({flush_req_ready, rqc_cqe_req_ready_o, rsp_cqe_req_ready_o}),
+    .ctx_req_valid  (cqe_ctx_req_valid_o),
+    .ctx_req_ready  (cqe_ctx_req_ready_i),
+    .ctx_req        (cqe_ctx_req_o),
+    .ctx_rsp_valid  (ctx_cqe_rsp_valid_i),
+    .ctx_rsp_status (ctx_cqe_rsp_i.status),
+    .wr_req_valid   (cqe_dma_wr_req_valid_o),
+    .wr_req_ready   (cqe_dma_wr_req_ready_i),
+    .wr_req         (cqe_dma_wr_req_o),
+    .wr_beat_valid  (cqe_dma_wr_beat_valid_o),
+    .wr_beat_ready  (cqe_dma_wr_beat_ready_i),
+    .wr_beat        (cqe_dma_wr_beat_o),
+    .wr_done        (dma_cqe_wr_done_i),
+    .wr_done_cookie (dma_cqe_wr_done_cookie_i),
+    .err_valid      (cqe_dbc_err_valid_o),
+    .err_ready      (cqe_dbc_err_ready_i),
+    .err            (cqe_dbc_err_o),
+    .flush_valid    (dbc_cqe_flush_valid_i),
+    .flush_ready    (cqe_dbc_flush_ready_o),
+    .flush          (dbc_cqe_flush_i),
+    .flush_req_valid(flush_req_valid),
+    .flush_req_ready(flush_req_ready),
+    .flush_req      (flush_req)
 );

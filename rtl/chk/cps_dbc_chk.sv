@@ -52,9 +52,9 @@ module cps_dbc_chk
     input logic rqc_dbc_err_ready_o,
     input logic cqe_dbc_err_ready_o,
 
-    input logic        dbc_cqe_fatal_valid_o,
-    input logic        cqe_dbc_fatal_ready_i,
-    input qp_err_req_t dbc_cqe_fatal_o,
+    input logic      dbc_cqe_flush_valid_o,
+    input logic      cqe_dbc_flush_ready_i,
+    input qp_flush_t dbc_cqe_flush_o,
 
     input logic [RingCntW-1:0] ring_count,
     input logic                cmd_busy
@@ -72,14 +72,14 @@ module cps_dbc_chk
                    !dbc_dma_wr_req_valid_o && !dbc_dma_wr_beat_valid_o &&
                    !dbc_mtt_inv_req_valid_o && !dbc_sch_note_valid_o && !sch_dbc_defer_ready_o &&
                    !dbc_epoch_note_valid_o && !sch_dbc_err_ready_o && !rsp_dbc_err_ready_o &&
-                   !rqc_dbc_err_ready_o && !cqe_dbc_err_ready_o && !dbc_cqe_fatal_valid_o);
+                   !rqc_dbc_err_ready_o && !cqe_dbc_err_ready_o && !dbc_cqe_flush_valid_o);
   /* verilator lint_on SYNCASYNCNET */
 
   // Requests held until taken
-  fatal_note_held :
-  assert property (dbc_cqe_fatal_valid_o && !cqe_dbc_fatal_ready_i |=> dbc_cqe_fatal_valid_o &&
+  flush_note_held :
+  assert property (dbc_cqe_flush_valid_o && !cqe_dbc_flush_ready_i |=> dbc_cqe_flush_valid_o &&
                    $stable(
-      dbc_cqe_fatal_o
+      dbc_cqe_flush_o
   ));
 
   ctx_req_held :
@@ -301,9 +301,9 @@ bind cps_dbc cps_dbc_chk #(
     .rsp_dbc_err_ready_o    (rsp_dbc_err_ready_o),
     .rqc_dbc_err_ready_o    (rqc_dbc_err_ready_o),
     .cqe_dbc_err_ready_o    (cqe_dbc_err_ready_o),
-    .dbc_cqe_fatal_valid_o  (dbc_cqe_fatal_valid_o),
-    .cqe_dbc_fatal_ready_i  (cqe_dbc_fatal_ready_i),
-    .dbc_cqe_fatal_o        (dbc_cqe_fatal_o),
+    .dbc_cqe_flush_valid_o  (dbc_cqe_flush_valid_o),
+    .cqe_dbc_flush_ready_i  (cqe_dbc_flush_ready_i),
+    .dbc_cqe_flush_o        (dbc_cqe_flush_o),
     .ring_count             (ring_count),
     .cmd_busy               (u_regs.cmd_busy)
 );

@@ -4,9 +4,10 @@
 // every queued request for that CQ under the one lock (up to BatchLimit), each
 // in a cycle: discard if the CQ is in error, mark it in error on overflow and
 // raise a CQ error event, or queue the CQE write and advance pi, with a
-// completion event when the CQ's arm asks for one. QP-fatal notes from the
-// command unit join the same write queue, which cps_cqe_wr turns into CQE
-// writes, event entries and MSIs.
+// completion event when the CQ's arm asks for one. Flush notes from the command
+// unit are expanded by cps_cqe_flush into flush-error CQE requests, which join
+// the intake as a third client, and into QP events, which join the write queue
+// that cps_cqe_wr turns into CQE writes, event entries and MSIs.
 module cps_cqe
   import cps_pkg::*;
   import cps_cqe_pkg::*;
@@ -51,16 +52,25 @@ module cps_cqe
     output logic        cqe_dbc_err_valid_o,
     input  logic        cqe_dbc_err_ready_i,
     output qp_err_req_t cqe_dbc_err_o,
-    input  logic        dbc_cqe_fatal_valid_i,
-    output logic        cqe_dbc_fatal_ready_o,
-    input  qp_err_req_t dbc_cqe_fatal_i,
+    input  logic        dbc_cqe_flush_valid_i,
+    output logic        cqe_dbc_flush_ready_o,
+    input  qp_flush_t   dbc_cqe_flush_i,
 
     output logic [NumCounters-1:0] cqe_cnt_inc_o
 );
 
   localparam int unsigned BatchLimit = 8;
   localparam int unsigned BatchW = $clog2(BatchLimit + 1);
-  localparam int unsigned ReqW = $bits(cqe_req_t);
+  localparam int unsigned Clients = 3;
+  localparam int unsigned ClientRsp = 0;
+  localparam int unsigned ClientRqc = 1;
+  localparam int unsigned ClientFlush = 2;
+
+  // Intake entry: the request and whether it is a flush CQE
+  typedef struct packed {
+    logic     flush;
+    cqe_req_t req;
+  } intake_t;
   localparam int unsigned SizeW = RingIdxW + 1;
 
   typedef enum logic [2:0] {
@@ -76,23 +86,36 @@ module cps_cqe
   // ---------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------
-  logic     [1:0] in_valid;
-  logic     [1:0] in_pick;
-  logic           in_pick_idx;
-  logic           queue_push_ready;
-  logic           queue_valid;
-  logic           queue_pop;
-  cqe_req_t       queue_head;
+  logic        [Clients-1:0] in_valid;
+  logic        [Clients-1:0] in_pick;
+  logic        [        1:0] in_pick_idx;
+  intake_t                   in_entry;
+  logic                      queue_push_ready;
+  logic                      queue_valid;
+  logic                      queue_pop;
+  intake_t                   queue_entry;
+  cqe_req_t                  queue_head;
+  logic                      head_flush;
+
+  // Flush stream
+  logic                      flush_req_valid;
+  logic                      flush_req_ready;
+  cqe_req_t                  flush_req;
+  logic                      flush_event_valid;
+  logic                      flush_event_ready;
+  event_type_e               flush_event_type;
+  qp_err_e                   flush_event_cause;
+  logic        [   QpnW-1:0] flush_event_qpn;
   // Queue depth is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [1:0] queue_count;
-  logic     [1:0] err_count;
+  logic        [        1:0] queue_count;
+  logic        [        1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign in_valid = {rqc_cqe_req_valid_i, rsp_cqe_req_valid_i};
+  assign in_valid = {flush_req_valid, rqc_cqe_req_valid_i, rsp_cqe_req_valid_i};
 
   cps_rr_arb #(
-      .N(2)
+      .N(Clients)
   ) u_in_arb (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -102,22 +125,52 @@ module cps_cqe
       .advance_i(queue_push_ready)
   );
 
-  assign rsp_cqe_req_ready_o = in_pick[0] && queue_push_ready;
-  assign rqc_cqe_req_ready_o = in_pick[1] && queue_push_ready;
+  assign rsp_cqe_req_ready_o = in_pick[ClientRsp] && queue_push_ready;
+  assign rqc_cqe_req_ready_o = in_pick[ClientRqc] && queue_push_ready;
+  assign flush_req_ready = in_pick[ClientFlush] && queue_push_ready;
+
+  always_comb begin
+    in_entry.flush = (32'(in_pick_idx) == ClientFlush);
+    case (32'(in_pick_idx))
+      ClientRsp: in_entry.req = rsp_cqe_req_i;
+      ClientRqc: in_entry.req = rqc_cqe_req_i;
+      default:   in_entry.req = flush_req;
+    endcase
+  end
 
   cps_fifo #(
-      .Width(ReqW),
+      .Width($bits(intake_t)),
       .Depth(2)
   ) u_queue (
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid_i(|in_valid),
       .push_ready_o(queue_push_ready),
-      .push_data_i (in_pick_idx ? rqc_cqe_req_i : rsp_cqe_req_i),
+      .push_data_i (in_entry),
       .pop_valid_o (queue_valid),
       .pop_ready_i (queue_pop),
-      .pop_data_o  (queue_head),
+      .pop_data_o  (queue_entry),
       .count_o     (queue_count)
+  );
+
+  assign queue_head = queue_entry.req;
+  assign head_flush = queue_entry.flush;
+
+  cps_cqe_flush u_flush (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .note_valid_i (dbc_cqe_flush_valid_i),
+      .note_ready_o (cqe_dbc_flush_ready_o),
+      .note_i       (dbc_cqe_flush_i),
+      .req_valid_o  (flush_req_valid),
+      .req_ready_i  (flush_req_ready),
+      .req_o        (flush_req),
+      .req_served_i (queue_pop && head_flush),
+      .event_valid_o(flush_event_valid),
+      .event_ready_i(flush_event_ready),
+      .event_type_o (flush_event_type),
+      .event_cause_o(flush_event_cause),
+      .event_qpn_o  (flush_event_qpn)
   );
 
   // ---------------------------------------------------------------------------
@@ -134,7 +187,8 @@ module cps_cqe
   logic                        item_ready;
   logic                        item_push;
   logic                        events_full;
-  logic                        fatal_push;
+  logic                        event_push;
+  logic                        err_room;
   logic                        serve;
   logic                        serve_more;
   logic                        overflow;
@@ -161,16 +215,19 @@ module cps_cqe
   // A request is served only while both output queues have room, so the CQ
   // lock never waits on the command unit taking an error. While the writer's
   // event slots are full, which can last a host write latency, the lock is let
-  // go.
-  // A QP-fatal note takes the write queue before a request.
+  // go. A flush CQE posts no error when it overflows, because its QP is leaving
+  // RTS already, so it never waits for the error queue. The command unit waits
+  // on the flush stream, and an error queue wait here would close the loop.
+  // An event of the flush stream takes the write queue before a request.
+  assign err_room = err_push_ready || head_flush;
   assign serve_more = queue_valid && queue_head.cqn == cqn_q && batch_q < BatchW'(BatchLimit) &&
-      err_push_ready && !events_full;
-  assign serve = (state_q == CsServe) && serve_more && item_ready && !dbc_cqe_fatal_valid_i;
+      err_room && !events_full;
+  assign serve = (state_q == CsServe) && serve_more && item_ready && !flush_event_valid;
   assign discard = cqc_q.in_error || overflow;
   assign cq_error = !cqc_q.in_error && overflow;
   assign queue_pop = serve || (state_q == CsLockWait && ctx_cqe_rsp_valid_i &&
                                ctx_cqe_rsp_i.status != CtxRspOk);
-  assign err_push = serve && cq_error;
+  assign err_push = serve && cq_error && !head_flush;
 
   // Solicited CQEs are receive completions with SE set, and every error
   always_comb begin
@@ -203,18 +260,18 @@ module cps_cqe
     item.number      = cqn_q;
     item.cqe_addr    = cqe_addr;
     item.cqe         = cqe;
-    if (fatal_push) begin
+    if (event_push) begin
       item             = '0;
       item.event_valid = 1'b1;
-      item.event_type  = EvQpFatal;
-      item.cause       = dbc_cqe_fatal_i.cause;
-      item.number      = dbc_cqe_fatal_i.qpn;
+      item.event_type  = flush_event_type;
+      item.cause       = flush_event_cause;
+      item.number      = flush_event_qpn;
     end
   end
 
-  assign fatal_push = dbc_cqe_fatal_valid_i && item_ready;
-  assign cqe_dbc_fatal_ready_o = fatal_push;
-  assign item_push = fatal_push || (serve && (!discard || cq_error));
+  assign event_push = flush_event_valid && item_ready;
+  assign flush_event_ready = event_push;
+  assign item_push = event_push || (serve && (!discard || cq_error));
 
   always_comb begin
     cqe            = '0;
@@ -242,7 +299,7 @@ module cps_cqe
       case (state_q)
         CsStart: state_q <= CsIdle;
         CsIdle: begin
-          if (queue_valid && err_push_ready && !events_full) begin
+          if (queue_valid && err_room && !events_full) begin
             state_q <= CsLockReq;
           end
         end

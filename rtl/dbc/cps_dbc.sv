@@ -102,10 +102,10 @@ module cps_dbc
     output logic        cqe_dbc_err_ready_o,
     input  qp_err_req_t cqe_dbc_err_i,
 
-    // QPs moved to ERR by an error, for the event queue
-    output logic        dbc_cqe_fatal_valid_o,
-    input  logic        cqe_dbc_fatal_ready_i,
-    output qp_err_req_t dbc_cqe_fatal_o
+    // Flushes and QP-fatal events for the completion unit
+    output logic      dbc_cqe_flush_valid_o,
+    input  logic      cqe_dbc_flush_ready_i,
+    output qp_flush_t dbc_cqe_flush_o
 );
 
   localparam int unsigned DbFifoDepth = 8;
@@ -411,9 +411,9 @@ module cps_dbc
       .note_push_o            (note_push),
       .dbc_epoch_note_valid_o (dbc_epoch_note_valid_o),
       .dbc_epoch_note_o       (dbc_epoch_note_o),
-      .dbc_cqe_fatal_valid_o  (dbc_cqe_fatal_valid_o),
-      .cqe_dbc_fatal_ready_i  (cqe_dbc_fatal_ready_i),
-      .dbc_cqe_fatal_o        (dbc_cqe_fatal_o),
+      .dbc_cqe_flush_valid_o  (dbc_cqe_flush_valid_o),
+      .cqe_dbc_flush_ready_i  (cqe_dbc_flush_ready_i),
+      .dbc_cqe_flush_o        (dbc_cqe_flush_o),
       .db_drop_o              (db_drop),
       .busy_o                 (seq_busy)
   );

@@ -1,5 +1,6 @@
 // Context edit of a locked line: the change a doorbell, error request, ring pop or
-// destroy makes, and how the sequencer releases the line afterwards.
+// destroy makes, how the sequencer releases the line afterwards, and the flush
+// that the completion unit is to run for it.
 module cps_dbc_edit
   import cps_pkg::*;
   import cps_dbc_pkg::*;
@@ -11,19 +12,21 @@ module cps_dbc_edit
     input logic      [RingIdxW-1:0] index_i,
     input logic                     send_side_i,
 
-    output logic     [CtxLineW-1:0] line_o,
-    output logic                    write_o,
-    output logic     [CtxBanks-1:0] banks_o,
-    output logic                    drop_o,
-    output logic                    note_o,
-    output sq_note_t                note_data_o,
-    output logic                    epoch_o,
-    output logic                    flush_o,
-    output logic                    fatal_o
+    output logic      [CtxLineW-1:0] line_o,
+    output logic                     write_o,
+    output logic      [CtxBanks-1:0] banks_o,
+    output logic                     drop_o,
+    output logic                     note_o,
+    output sq_note_t                 note_data_o,
+    output logic                     epoch_o,
+    output logic                     flush_o,
+    output logic                     flush_note_o,
+    output qp_flush_t                flush_note_data_o
 );
 
   localparam logic [CtxBanks-1:0] BankCommon = 3'b001;
   localparam logic [CtxBanks-1:0] BankReq = 3'b010;
+  localparam logic [CtxBanks-1:0] BankCommonReq = 3'b011;
 
   qpc_t      line_qp;
   cqc_t      line_cq;
@@ -52,9 +55,11 @@ module cps_dbc_edit
     note_data_o = '{qpn: num_i, sq_pi: index_i, from_ring: 1'b0};
     epoch_o = 1'b0;
     flush_o = 1'b0;
-    fatal_o = 1'b0;
+    flush_note_o = 1'b0;
+    flush_note_data_o = flush_note(line_qp, num_i, 1'b0);
 
     case (job_i)
+      // WQEs posted to a queue that is being flushed are flushed at once
       JobDbSq: begin
         banks_o = BankReq;
         if (line_qp.common.state == QpsReset) begin
@@ -63,6 +68,11 @@ module cps_dbc_edit
           qp_next.req.sq_pi = index_i;
           write_o = 1'b1;
           note_o = (line_qp.common.state == QpsRts);
+          if ((line_qp.common.state == QpsErr) || (line_qp.common.state == QpsSqe)) begin
+            flush_note_o = 1'b1;
+            flush_note_data_o = flush_note(qp_next, num_i, 1'b0);
+            qp_next = flush_indices(qp_next, 1'b0);
+          end
         end
       end
       JobDbRq: begin
@@ -71,6 +81,14 @@ module cps_dbc_edit
         end else if (index_ahead(index_i, line_qp.common.rq_pi)) begin
           qp_next.common.rq_pi = index_i;
           write_o = 1'b1;
+          if ((line_qp.common.state == QpsErr) && !line_qp.common.use_srq) begin
+            flush_note_o = 1'b1;
+            flush_note_data_o = flush_note(qp_next, num_i, 1'b1);
+            flush_note_data_o.sq_from = '0;
+            flush_note_data_o.sq_to = '0;
+            flush_note_data_o.last_wqe = 1'b0;
+            qp_next.common.rq_ci = index_i;
+          end
         end
       end
       JobDbSrq: begin
@@ -98,11 +116,15 @@ module cps_dbc_edit
       JobErr: begin
         if ((line_qp.common.state != QpsReset) && (line_qp.common.state != QpsErr) &&
             (line_qp.common.state != err_state)) begin
+          qp_next = flush_indices(line_qp, err_state == QpsErr);
           qp_next.common.state = err_state;
           qp_next.common.epoch = line_qp.common.epoch + 1'b1;
+          banks_o = BankCommonReq;
           write_o = 1'b1;
           epoch_o = 1'b1;
-          fatal_o = (err_state == QpsErr);
+          flush_note_o = 1'b1;
+          flush_note_data_o = flush_note(line_qp, num_i, err_state == QpsErr);
+          flush_note_data_o.fatal = (err_state == QpsErr);
         end
       end
       JobPop: begin

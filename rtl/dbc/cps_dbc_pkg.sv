@@ -174,14 +174,46 @@ package cps_dbc_pkg;
     return bank;
   endfunction
 
+  // Entering ERR flushes both queues (an SRQ is left alone and its QP gets the
+  // last-WQE-reached event instead), entering SQE the send queue only. The
+  // consumer indices jump to the producer indices, and the completion unit
+  // writes the flush-error CQEs for the skipped range.
+  function automatic qp_flush_t flush_note(qpc_t qpc, logic [QpnW-1:0] qpn, logic both_queues);
+    qp_flush_t note;
+    note = '0;
+    note.qpn = qpn;
+    note.sq_from = qpc.req.sq_ci;
+    note.sq_to = qpc.req.sq_pi;
+    note.send_cqn = qpc.common.send_cqn;
+    note.recv_cqn = qpc.common.recv_cqn;
+    if (both_queues && !qpc.common.use_srq) begin
+      note.rq_from = qpc.common.rq_ci;
+      note.rq_to   = qpc.common.rq_pi;
+    end
+    note.last_wqe = both_queues && qpc.common.use_srq;
+    return note;
+  endfunction
+
+  function automatic qpc_t flush_indices(qpc_t qpc, logic both_queues);
+    qpc_t next;
+    next = qpc;
+    next.req.sq_ci = qpc.req.sq_pi;
+    if (both_queues && !qpc.common.use_srq) begin
+      next.common.rq_ci = qpc.common.rq_pi;
+    end
+    return next;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // CreateQp takes the block whole but clears the engine's own state
-  function automatic qpc_t create_qp_context(qpc_t block);
+  // CreateQp takes the block whole but clears the engine's own state. The
+  // epoch goes on from the QP's previous context, so that nothing left over
+  // from a destroyed QP of the same number matches the new one.
+  function automatic qpc_t create_qp_context(qpc_t block, logic [EpochW-1:0] old_epoch);
     qpc_t qpc;
     qpc = block;
     qpc.common.state = QpsReset;
-    qpc.common.epoch = '0;
+    qpc.common.epoch = old_epoch + 1'b1;
     qpc.common.in_defer_ring = 1'b0;
     qpc.common.resp_res_used = '0;
     qpc.req.una_psn = block.req.next_psn;

@@ -2,7 +2,8 @@
 // Doorbells, error requests, deferred-ring appends and pops, and mailbox commands
 // all run here one at a time, because they share context port 0, which allows one
 // request in flight. A job locks its context, changes it and releases it, and may
-// then queue a scheduler note or pulse an epoch note.
+// then queue a scheduler note, pulse an epoch note or hand a flush note to the
+// completion unit.
 module cps_dbc_seq
   import cps_pkg::*;
   import cps_dbc_pkg::*;
@@ -67,9 +68,9 @@ module cps_dbc_seq
     output sq_note_t    note_push_o,
     output logic        dbc_epoch_note_valid_o,
     output epoch_note_t dbc_epoch_note_o,
-    output logic        dbc_cqe_fatal_valid_o,
-    input  logic        cqe_dbc_fatal_ready_i,
-    output qp_err_req_t dbc_cqe_fatal_o,
+    output logic        dbc_cqe_flush_valid_o,
+    input  logic        cqe_dbc_flush_ready_i,
+    output qp_flush_t   dbc_cqe_flush_o,
 
     output logic db_drop_o,
     output logic busy_o
@@ -189,12 +190,14 @@ module cps_dbc_seq
   logic                            flush_after_q;
   logic                            flush_after_d;
 
-  // QP-fatal note to the event unit
+  // Flush note to the completion unit
   qp_err_e                         cause_q;
-  logic                            fatal_pend_q;
-  logic                            fatal_valid_q;
-  qp_err_e                         fatal_cause_q;
-  logic      [           QpnW-1:0] fatal_qpn_q;
+  logic      [         EpochW-1:0] old_epoch_q;
+  logic                            flush_pend_q;
+  logic                            flush_pend_d;
+  qp_flush_t                       flush_note_q;
+  qp_flush_t                       flush_note_d;
+  logic                            flush_valid_q;
 
   // Arbitration of job classes
   logic      [        Classes-1:0] class_req;
@@ -202,12 +205,14 @@ module cps_dbc_seq
   logic      [$clog2(Classes)-1:0] class_idx;
   logic                            take;
 
-  // An error waits while the last QP-fatal note is still with the event unit
-  assign class_req[ClassErr] = err_valid_i && !fatal_valid_q;
-  assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i;
+  // A job that can end in a flush note waits while the last one is still with
+  // the completion unit
+  assign class_req[ClassErr] = err_valid_i && !flush_valid_q;
+  assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i && !flush_valid_q;
   assign class_req[ClassAppend] = defer_valid_i && !ring_full_i;
   assign class_req[ClassPop] = ring_pending_i && sch_dbc_room_i && note_push_ready_i;
-  assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i);
+  assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i) &&
+      (!flush_valid_q || (db_entry_i.kind != DbSq && db_entry_i.kind != DbRq));
 
   // Jobs that can end in a note start only with a free note slot, so the
   // sequencer never waits on the scheduler and keeps taking its ring appends.
@@ -229,32 +234,34 @@ module cps_dbc_seq
   assign db_ready_o    = class_gnt[ClassDb];
 
   // Edit of a locked line
-  logic     [CtxLineW-1:0] edit_line;
-  logic                    edit_write;
-  logic     [CtxBanks-1:0] edit_banks;
-  logic                    edit_drop;
-  logic                    edit_note;
-  sq_note_t                edit_note_data;
-  logic                    edit_epoch;
-  logic                    edit_flush;
-  logic                    edit_fatal;
+  logic      [CtxLineW-1:0] edit_line;
+  logic                     edit_write;
+  logic      [CtxBanks-1:0] edit_banks;
+  logic                     edit_drop;
+  logic                     edit_note;
+  sq_note_t                 edit_note_data;
+  logic                     edit_epoch;
+  logic                     edit_flush;
+  logic                     edit_flush_note;
+  qp_flush_t                edit_flush_note_data;
 
   cps_dbc_edit u_edit (
-      .job_i      (job_q),
-      .kind_i     (ctx_kind_q),
-      .line_i     (line_q),
-      .num_i      (ctx_num_q),
-      .index_i    (index_q),
-      .send_side_i(send_side_q),
-      .line_o     (edit_line),
-      .write_o    (edit_write),
-      .banks_o    (edit_banks),
-      .drop_o     (edit_drop),
-      .note_o     (edit_note),
-      .note_data_o(edit_note_data),
-      .epoch_o    (edit_epoch),
-      .flush_o    (edit_flush),
-      .fatal_o    (edit_fatal)
+      .job_i            (job_q),
+      .kind_i           (ctx_kind_q),
+      .line_i           (line_q),
+      .num_i            (ctx_num_q),
+      .index_i          (index_q),
+      .send_side_i      (send_side_q),
+      .line_o           (edit_line),
+      .write_o          (edit_write),
+      .banks_o          (edit_banks),
+      .drop_o           (edit_drop),
+      .note_o           (edit_note),
+      .note_data_o      (edit_note_data),
+      .epoch_o          (edit_epoch),
+      .flush_o          (edit_flush),
+      .flush_note_o     (edit_flush_note),
+      .flush_note_data_o(edit_flush_note_data)
   );
 
   // Checks and host data used by several states
@@ -277,7 +284,7 @@ module cps_dbc_seq
       (job_q == JobDbCq) || (job_q == JobDbArm);
   assign block_common = qpc_common_t'(dma_rd_rsp_i.data[DataW-1:CtxBankW]);
   assign create_block = qpc_t'({dma_rd_rsp_i.data, line_q[CtxBankW-1:0]});
-  assign created_qp = create_qp_context(create_block);
+  assign created_qp = create_qp_context(create_block, old_epoch_q);
   assign object_block = cmd_param_low_i[5] ? dma_rd_rsp_i.data[DataW-1:CtxBankW] :
       dma_rd_rsp_i.data[CtxBankW-1:0];
 
@@ -313,6 +320,8 @@ module cps_dbc_seq
     note_pend_d = note_pend_q;
     note_d = note_q;
     flush_after_d = flush_after_q;
+    flush_pend_d = flush_pend_q;
+    flush_note_d = flush_note_q;
     rd_issue_o = 1'b0;
     rd_ring_o = 1'b0;
     rd_param_len_o = QpParamBytes;
@@ -333,6 +342,7 @@ module cps_dbc_seq
           epoch_pend_d = 1'b0;
           note_pend_d = 1'b0;
           flush_after_d = 1'b0;
+          flush_pend_d = 1'b0;
           index_d = '0;
           num_d = '0;
           case (32'(class_idx))
@@ -395,9 +405,6 @@ module cps_dbc_seq
             end else if ((job_q != JobDestroyQp) && (cmd_param_low_i != '0)) begin
               status_d = CmdStBadParam;
               state_d  = StDone;
-            end else if (job_q == JobCreateQp) begin
-              rd_issue_o = 1'b1;
-              state_d = StRead;
             end else begin
               ctx_issue = 1'b1;
             end
@@ -475,7 +482,7 @@ module cps_dbc_seq
         end else if ((job_q == JobAppend) && !line_qp.common.in_defer_ring) begin
           wr_issue_o = 1'b1;
           state_d = StWrite;
-        end else if (job_q == JobModifyQp) begin
+        end else if ((job_q == JobModifyQp) || (job_q == JobCreateQp)) begin
           cur_state_d = line_qp.common.state;
           rd_issue_o = 1'b1;
           state_d = StRead;
@@ -489,6 +496,11 @@ module cps_dbc_seq
           note_d = edit_note_data;
           epoch_pend_d = edit_epoch;
           flush_after_d = edit_flush;
+          flush_pend_d = edit_flush_note;
+          if (edit_flush_note) begin
+            flush_note_d = edit_flush_note_data;
+            flush_note_d.cause = edit_flush_note_data.fatal ? cause_q : ErrNone;
+          end
           state_d = StCtx;
         end
       end
@@ -519,17 +531,17 @@ module cps_dbc_seq
               end else begin
                 line_d = created_qp;
               end
+              // A refused block releases the old context unchanged
               if (dma_rd_rsp_i.last) begin
+                ctx_issue = 1'b1;
+                state_d   = StCtx;
                 if (!qp_params_ok(created_qp.common)) begin
                   status_d = CmdStBadParam;
-                  state_d  = StDone;
+                  ctx_op_d = CtxOpUnlock;
+                  ctx_banks_d = '0;
                 end else begin
-                  ctx_issue = 1'b1;
-                  ctx_op_d = CtxOpCreate;
-                  ctx_kind_d = CtxKindQp;
-                  ctx_num_d = num_q;
+                  ctx_op_d = CtxOpWriteUnlock;
                   ctx_banks_d = BankAll;
-                  state_d = StCtx;
                 end
               end
             end
@@ -588,6 +600,11 @@ module cps_dbc_seq
           note_pend_d = (new_state_q == QpsRts) && (cur_state_q != QpsRts) &&
               (line_qp.req.sq_pi != line_qp.req.sq_ci);
           note_d = '{qpn: num_q, sq_pi: line_qp.req.sq_pi, from_ring: 1'b0};
+          if ((new_state_q == QpsErr) && (cur_state_q != QpsErr) && (cur_state_q != QpsReset)) begin
+            flush_pend_d = 1'b1;
+            flush_note_d = flush_note(line_qp, num_q, 1'b1);
+            qp_next = flush_indices(qp_next, 1'b1);
+          end
           line_d = qp_next;
           line_en = 1'b1;
           ctx_op_d = CtxOpWriteUnlock;
@@ -651,6 +668,7 @@ module cps_dbc_seq
       epoch_pend_q <= 1'b0;
       note_pend_q <= 1'b0;
       flush_after_q <= 1'b0;
+      flush_pend_q <= 1'b0;
       cur_state_q <= QpsReset;
       new_state_q <= QpsReset;
       sel_q <= '0;
@@ -662,6 +680,7 @@ module cps_dbc_seq
       epoch_pend_q <= epoch_pend_d;
       note_pend_q <= note_pend_d;
       flush_after_q <= flush_after_d;
+      flush_pend_q <= flush_pend_d;
       cur_state_q <= cur_state_d;
       new_state_q <= new_state_d;
       sel_q <= sel_d;
@@ -685,40 +704,36 @@ module cps_dbc_seq
     end
   end
 
-  // QP-fatal note: an error job that moved its QP to ERR tells the event unit
-  // once the line is written back
+  // Flush note: handed over once the line is written back, so the flush CQEs
+  // follow every completion that was posted under the QP's lock before it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fatal_pend_q <= 1'b0;
+      flush_valid_q <= 1'b0;
+    end else if (state_q == StReleased && flush_pend_q) begin
+      flush_valid_q <= 1'b1;
+    end else if (cqe_dbc_flush_ready_i) begin
+      flush_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_note_q <= '0;
+    end else if (state_q == StIdle || state_q == StLocked || state_q == StModify) begin
+      flush_note_q <= flush_note_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_epoch_q <= '0;
     end else if (state_q == StLocked) begin
-      fatal_pend_q <= (job_q == JobErr) && !rsp_bad_q && edit_fatal;
-    end else if (state_q == StReleased) begin
-      fatal_pend_q <= 1'b0;
+      old_epoch_q <= line_qp.common.epoch;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fatal_valid_q <= 1'b0;
-    end else if (state_q == StReleased && fatal_pend_q) begin
-      fatal_valid_q <= 1'b1;
-    end else if (cqe_dbc_fatal_ready_i) begin
-      fatal_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fatal_qpn_q   <= '0;
-      fatal_cause_q <= ErrNone;
-    end else if (state_q == StReleased && fatal_pend_q) begin
-      fatal_qpn_q   <= num_q;
-      fatal_cause_q <= cause_q;
-    end
-  end
-
-  assign dbc_cqe_fatal_valid_o = fatal_valid_q;
-  assign dbc_cqe_fatal_o = '{qpn: fatal_qpn_q, cause: fatal_cause_q};
+  assign dbc_cqe_flush_valid_o = flush_valid_q;
+  assign dbc_cqe_flush_o = flush_note_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

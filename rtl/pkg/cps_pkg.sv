@@ -1086,6 +1086,22 @@ package cps_pkg;
     qp_err_e cause;
   } qp_err_req_t;
 
+  // A QP state change for the completion unit: an optional QP-fatal event,
+  // flush-error CQEs for the index ranges [from, to) of each queue, then an
+  // optional last-WQE-reached event
+  typedef struct packed {
+    logic [QpnW-1:0] qpn;
+    logic fatal;
+    qp_err_e cause;
+    logic [RingIdxW-1:0] sq_from;
+    logic [RingIdxW-1:0] sq_to;
+    logic [CqnW-1:0] send_cqn;
+    logic [RingIdxW-1:0] rq_from;
+    logic [RingIdxW-1:0] rq_to;
+    logic [CqnW-1:0] recv_cqn;
+    logic last_wqe;
+  } qp_flush_t;
+
   // ---------------------------------------------------------------------------
   // Helpers
 

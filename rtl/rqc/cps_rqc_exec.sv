@@ -319,7 +319,8 @@ module cps_rqc_exec
       end
 
       EvCpl: begin
-        if (common.state != QpsReset && common.state != QpsErr) begin
+        // The flush of a QP that left for SQE or ERR has completed its WQEs
+        if (common.state != QpsReset && common.state != QpsErr && common.state != QpsSqe) begin
           dec_write = 1'b1;
           dec_cpl = 1'b1;
           dec_bank.sq_ci = ev.sq_idx + 1'b1;

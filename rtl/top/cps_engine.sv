@@ -147,9 +147,9 @@ module cps_engine
   qp_err_req_t cqe_dbc_err;
   logic cqe_dbc_err_ready;
   logic cqe_dbc_err_valid;
-  qp_err_req_t dbc_cqe_fatal;
-  logic cqe_dbc_fatal_ready;
-  logic dbc_cqe_fatal_valid;
+  qp_flush_t dbc_cqe_flush;
+  logic cqe_dbc_flush_ready;
+  logic dbc_cqe_flush_valid;
   dma_wr_beat_t cqe_dma_wr_beat;
   logic cqe_dma_wr_beat_ready;
   logic cqe_dma_wr_beat_valid;
@@ -502,9 +502,9 @@ module cps_engine
       .cqe_dbc_err_valid_i(cqe_dbc_err_valid),
       .cqe_dbc_err_ready_o(cqe_dbc_err_ready),
       .cqe_dbc_err_i(cqe_dbc_err),
-      .dbc_cqe_fatal_valid_o(dbc_cqe_fatal_valid),
-      .cqe_dbc_fatal_ready_i(cqe_dbc_fatal_ready),
-      .dbc_cqe_fatal_o(dbc_cqe_fatal)
+      .dbc_cqe_flush_valid_o(dbc_cqe_flush_valid),
+      .cqe_dbc_flush_ready_i(cqe_dbc_flush_ready),
+      .dbc_cqe_flush_o(dbc_cqe_flush)
   );
 
   cps_ctx #(
@@ -1028,9 +1028,9 @@ module cps_engine
       .cqe_dbc_err_valid_o(cqe_dbc_err_valid),
       .cqe_dbc_err_ready_i(cqe_dbc_err_ready),
       .cqe_dbc_err_o(cqe_dbc_err),
-      .dbc_cqe_fatal_valid_i(dbc_cqe_fatal_valid),
-      .cqe_dbc_fatal_ready_o(cqe_dbc_fatal_ready),
-      .dbc_cqe_fatal_i(dbc_cqe_fatal),
+      .dbc_cqe_flush_valid_i(dbc_cqe_flush_valid),
+      .cqe_dbc_flush_ready_o(cqe_dbc_flush_ready),
+      .dbc_cqe_flush_i(dbc_cqe_flush),
       .cqe_cnt_inc_o(cqe_cnt_inc)
   );
 
