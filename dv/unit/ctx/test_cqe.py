@@ -21,6 +21,7 @@ from ctx_model import (  # noqa: E402
     DMA_WR_BEAT,
     DMA_WR_REQ,
     QP_ERR,
+    QP_FLUSH,
     pack,
     unpack,
 )
@@ -39,7 +40,9 @@ BANK_MASK = (1 << 256) - 1
 # Event entry and encodings, as interface.rst gives them
 EVENT = [("owner", 1), ("rsvd0", 63), ("rsvd1", 28), ("cause", 4), ("number", 24),
          ("event_type", 8)]
-EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL = 0, 1, 2
+EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EV_LAST_WQE = 0, 1, 2, 5
+ST_FLUSH = 5
+OP_SEND, OP_RECV = 0, 0x80
 ARM_NONE, ARM_ANY, ARM_SOLICITED = 0, 1, 2
 EQ_BASE = 0x7_0000_1230  # bits 3:0 are ignored
 MSI_ADDR = 0xfee0_0047  # bits 1:0 are ignored
@@ -65,7 +68,7 @@ class CqReference:
         self.event_needs = []  # CQEs that must be in memory before each event's entry
         self.solicited_skips = 0  # CQEs that a solicited arm let pass
 
-    def complete(self, req):
+    def complete(self, req, flush=False):
         n = req["cqn"]
         if n not in self.cq:
             self.discards += 1
@@ -79,7 +82,8 @@ class CqReference:
             c["in_error"] = 1
             c["disc_count"] = (c["disc_count"] + 1) & 0xffff
             self.discards += 1
-            self.errors.append(dict(qpn=req["qpn"], cause=ERR_CQ_OVERFLOW))
+            if not flush:
+                self.errors.append(dict(qpn=req["qpn"], cause=ERR_CQ_OVERFLOW))
             self.events.append((EV_CQ_ERROR, n, 0))
             self.event_needs.append(len(self.writes))
         else:
@@ -142,6 +146,8 @@ class Bench:
         self.fatal_presenting = None
         self.fatal_taken = []
         self.fatal_needs = []  # CQEs written before each note was taken
+        self.flush_expect = []  # flush CQE requests still owed, from the notes taken
+        self.last_wqe_needs = []  # CQEs that must precede each last-WQE-reached entry
         self.ctx_req_ready = 0
         self.ctx_pending = None  # (due, rsp)
         self.ctx_outstanding = False
@@ -160,6 +166,7 @@ class Bench:
         self.entries_since_msi = 0
         self.err_ready = 0
         self.err_reqs = []
+        self.b_hold_until = 0  # the host answers no write before this cycle
         self.discards = 0
         self.event_drops = 0
         self.drive_cfg()
@@ -187,9 +194,12 @@ class Bench:
                 getattr(dut, f"{name}_cqe_req_i").value = pack(CQE_REQ, req)
         if self.fatal_presenting is None and self.fatal_queue:
             self.fatal_presenting = self.fatal_queue.pop(0)
-        dut.dbc_cqe_fatal_valid_i.value = int(self.fatal_presenting is not None)
+        dut.dbc_cqe_flush_valid_i.value = int(self.fatal_presenting is not None)
         if self.fatal_presenting is not None:
-            dut.dbc_cqe_fatal_i.value = pack(QP_ERR, self.fatal_presenting)
+            note = self.fatal_presenting
+            if "sq_from" not in note:
+                note = dict(note, fatal=1)  # a QP-fatal event alone
+            dut.dbc_cqe_flush_i.value = pack(QP_FLUSH, note)
         # Context cache port
         self.ctx_req_ready = int(not self.ctx_outstanding and rng.random() < 0.7)
         dut.cqe_ctx_req_ready_i.value = self.ctx_req_ready
@@ -214,7 +224,8 @@ class Bench:
         accepted before it, as the DMA's fence works."""
         eligible = []
         plain_open = False
-        for w in self.host_writes:
+        held = self.now < self.b_hold_until
+        for w in ([] if held else self.host_writes):
             if w["done"]:
                 continue
             if w["due"] <= self.now and (not w["fence"] or not plain_open):
@@ -241,10 +252,27 @@ class Bench:
                 # Taken in this order, so served in this order
                 self.ref.complete(self.presenting[name])
                 self.presenting[name] = None
-        if self.fatal_presenting is not None and int(dut.cqe_dbc_fatal_ready_o.value):
+        if self.fatal_presenting is not None and int(dut.cqe_dbc_flush_ready_o.value):
             self.fatal_taken.append(self.fatal_presenting)
             self.fatal_needs.append(len(self.writes))
+            owed = flush_requests(self.fatal_presenting)
+            self.flush_expect.extend(owed)
+            if self.fatal_presenting.get("last_wqe") and not owed:
+                self.last_wqe_needs.append(len(self.ref.writes))
             self.fatal_presenting = None
+        # The flush stream's requests enter the intake beside the two clients
+        if int(dut.flush_req_valid.value) and int(dut.flush_req_ready.value):
+            got = unpack(CQE_REQ, int(dut.flush_req.value))
+            if not self.flush_expect:
+                self.fail(f"flush CQE request {got} with no flush expected")
+            else:
+                exp = self.flush_expect.pop(0)
+                if any(got[k] != v for k, v in exp.items() if k != "last"):
+                    self.fail(f"flush CQE request {got}, expected {exp}")
+                self.ref.complete(dict(got, **{k: v for k, v in exp.items() if k != "last"}),
+                                  flush=True)
+                if exp["last"]:
+                    self.last_wqe_needs.append(len(self.ref.writes))
         if self.ctx_req_ready and int(dut.cqe_ctx_req_valid_o.value):
             self.ctx_request(unpack(CTX_REQ, int(dut.cqe_ctx_req_o.value)))
         if self.dma_req_ready and int(dut.cqe_dma_wr_req_valid_o.value):
@@ -343,6 +371,7 @@ class Bench:
         dut = self.dut
         return (not any(self.clients.values()) and all(v is None for v in self.presenting.values())
                 and not self.fatal_queue and self.fatal_presenting is None
+                and not self.flush_expect
                 and self.locked is None and not self.ctx_outstanding and self.ctx_pending is None
                 and not self.host_writes and not self.dma_reqs
                 and not int(dut.cqe_dma_wr_req_valid_o.value)
@@ -425,14 +454,31 @@ async def start(dut):
     dut.dma_cqe_wr_done_i.value = 0
     dut.dma_cqe_wr_done_cookie_i.value = 0
     dut.cqe_dbc_err_ready_i.value = 0
-    dut.dbc_cqe_fatal_valid_i.value = 0
-    dut.dbc_cqe_fatal_i.value = 0
+    dut.dbc_cqe_flush_valid_i.value = 0
+    dut.dbc_cqe_flush_i.value = 0
     dut.dbc_cfg_i.value = 0
     for _ in range(4):
         await FallingEdge(dut.clk)
         assert not int(dut.rsp_cqe_req_ready_o.value) and not int(dut.rqc_cqe_req_ready_o.value)
-        assert not int(dut.cqe_dbc_fatal_ready_o.value)
+        assert not int(dut.cqe_dbc_flush_ready_o.value)
     dut.rst_n.value = 1
+
+
+def flush_requests(note):
+    """The flush CQE requests a note asks for, in order: the send queue range, then the receive
+    queue range, each index modulo 2^16. The last one carries the last-WQE-reached event."""
+    if "sq_from" not in note:
+        return []
+    reqs = []
+    for is_recv, first, end, cqn in ((0, note["sq_from"], note["sq_to"], note["send_cqn"]),
+                                    (1, note["rq_from"], note["rq_to"], note["recv_cqn"])):
+        for k in range((end - first) % 65536):
+            reqs.append(dict(qpn=note["qpn"], cqn=cqn, wqe_idx=(first + k) % 65536,
+                             status=ST_FLUSH, is_recv=is_recv,
+                             opcode=OP_RECV if is_recv else OP_SEND, byte_len=0, last=0))
+    if reqs and note["last_wqe"]:
+        reqs[-1]["last"] = 1
+    return reqs
 
 
 def interleave(actual, stream, fatals):
@@ -441,7 +487,7 @@ def interleave(actual, stream, fatals):
     merged = []
     s = f = 0
     for key in actual:
-        if key[0] == EV_QP_FATAL:
+        if key[0] in (EV_QP_FATAL, EV_LAST_WQE):
             assert f < len(fatals) and fatals[f][0] == key, \
                 f"QP-fatal entry {key} out of order, expected {fatals[f:f + 1]}"
             merged.append(fatals[f])
@@ -571,6 +617,69 @@ async def events(dut):
 
 
 @cocotb.test()
+async def flush_stream(dut):
+    """Flush notes: a QP-fatal event, flush-error CQEs for the send range and then the receive
+    range, in index order across the wrap, then a last-WQE-reached event behind them. Flush CQEs
+    meet completions of the two clients, overflow a CQ without an error request, and are discarded
+    and counted on a CQ in error."""
+    rng = random.Random(41)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=6)
+    notes_seen = 0
+    for rnd in range(30):
+        bench.eq.ci = bench.eq.pi
+        bench.drive_cfg()
+        first_event = len(bench.ref.events)
+        first_entry = len(bench.entries)
+        first_last = len(bench.last_wqe_needs)
+        notes = []
+        for _ in range(rng.randrange(1, 4)):
+            sq_from = rng.choice([0, 0xfffe, rng.getrandbits(16)])
+            rq_from = rng.choice([0, 0xffff, rng.getrandbits(16)])
+            notes.append(dict(qpn=rng.getrandbits(16), fatal=rng.getrandbits(1),
+                              cause=rng.randrange(1, 10), sq_from=sq_from,
+                              sq_to=(sq_from + rng.randrange(0, 7)) % 65536,
+                              send_cqn=rng.randrange(CQ_COUNT), rq_from=rq_from,
+                              rq_to=(rq_from + rng.choice([0, 0, 1, 5])) % 65536,
+                              recv_cqn=rng.randrange(CQ_COUNT), last_wqe=rng.getrandbits(1)))
+        for note in notes:
+            if not note["fatal"]:
+                note["cause"] = 0
+        bench.fatal_queue.extend(notes)
+        if rnd % 3:
+            for _ in range(rng.randrange(2, 12)):
+                bench.clients[rng.choice(["rsp", "rqc"])].append(bench.random_request())
+        await bench.settle(watchdog=bench.now + 50000)
+        notes_seen += len(notes)
+        assert bench.fatal_taken[-len(notes):] == notes
+
+        # Events of the notes, in note order, interleaved with the CQ error events
+        stream = list(zip(bench.ref.events[first_event:], bench.ref.event_needs[first_event:]))
+        flush_events = []
+        needs = iter(bench.fatal_needs[-len(notes):])
+        last_needs = iter(bench.last_wqe_needs[first_last:])
+        for note in notes:
+            need = next(needs)
+            if note["fatal"]:
+                flush_events.append(((EV_QP_FATAL, note["qpn"], note["cause"]), need))
+            if note["last_wqe"]:
+                flush_events.append(((EV_LAST_WQE, note["qpn"], 0), next(last_needs)))
+        written = [(e["event_type"], e["number"], e["cause"]) for _, e in bench.entries[first_entry:]]
+        for event, need in interleave(written, stream, flush_events):
+            bench.eq.deliver(event, need)
+        bench.check_entries()
+        bench.consume_cqes(everything=rng.random() < 0.5)
+
+    bench.check_completions()
+    flushed = [cqe for _, cqe in bench.writes if cqe["status"] == ST_FLUSH and cqe["byte_len"] == 0]
+    dut._log.info(f"{notes_seen} notes, {len(bench.writes)} CQEs, {len(flushed)} flush CQEs, "
+                  f"{bench.discards} discards, {len(bench.entries)} entries")
+    assert len(flushed) > 50 and bench.ref.cq[3]["in_error"] and bench.discards > 5
+    kinds = {e["event_type"] for _, e in bench.entries}
+    assert {EV_QP_FATAL, EV_LAST_WQE, EV_CQ_ERROR} <= kinds
+
+
+@cocotb.test()
 async def msi_per_event(dut):
     """Events raised one at a time, each after the MSI of the one before: one MSI per entry,
     and every completion event stays one per arm."""
@@ -614,10 +723,12 @@ async def msi_per_event(dut):
     assert 1 <= bench.msis - msis < 4, f"{bench.msis - msis} MSIs for four back-to-back events"
 
     # Two armed CQs complete together: the second event is raised before the first entry is
-    # written, and it waits for its own CQE's B response, so one MSI follows both entries
+    # written, and it waits for its own CQE's B response, so one MSI follows both entries. The
+    # host holds its B responses long enough for both events to be raised.
     for trial in range(4):
         bench.eq.ci = bench.eq.pi
         bench.drive_cfg()
+        bench.b_hold_until = bench.now + 150
         msis, first = bench.msis, len(bench.ref.events)
         for n in (0, 1):
             bench.arm(n, ARM_ANY)
@@ -653,12 +764,12 @@ async def reset_mid_traffic(dut):
             await ReadOnly()
             for name in ("rsp_cqe_req_ready_o", "rqc_cqe_req_ready_o", "cqe_ctx_req_valid_o",
                          "cqe_dma_wr_req_valid_o", "cqe_dma_wr_beat_valid_o", "cqe_dbc_err_valid_o",
-                         "cqe_dbc_fatal_ready_o"):
+                         "cqe_dbc_flush_ready_o"):
                 assert not int(getattr(dut, name).value), f"{name} high in reset"
             await FallingEdge(dut.clk)
             for name in ("rsp", "rqc"):
                 getattr(dut, f"{name}_cqe_req_valid_i").value = 0
-            dut.dbc_cqe_fatal_valid_i.value = 0
+            dut.dbc_cqe_flush_valid_i.value = 0
             dut.ctx_cqe_rsp_valid_i.value = 0
             dut.dma_cqe_wr_done_i.value = 0
         dut.rst_n.value = 1

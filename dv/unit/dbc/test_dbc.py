@@ -37,6 +37,7 @@ WR_BEAT = P.struct("dma_wr_beat_t")
 NOTE = P.struct("sq_note_t")
 EPOCH = P.struct("epoch_note_t")
 ERR = P.struct("qp_err_req_t")
+FLUSH = P.struct("qp_flush_t")
 INV_REQ = P.struct("mtt_inv_req_t")
 MODIFY = P.struct("modify_qp_param_t")
 CFG = P.struct("cfg_t")
@@ -175,7 +176,7 @@ class Env:
         self.valid_keys = set()
         # error requests, one queue per port
         self.err_queues = {name: [] for name in ("sch", "rsp", "rqc", "cqe")}
-        self.fatal_notes = []
+        self.flush_notes = []
         self.cnt_pulses = []
         self.cnt_log = []
 
@@ -361,8 +362,8 @@ class Env:
                 if valid:
                     getattr(dut, f"{name}_dbc_err_i").value = queue[0]
                 driven[name] = valid
-            fatal_ready = self.rng.random() < 0.5
-            dut.cqe_dbc_fatal_ready_i.value = int(fatal_ready)
+            flush_ready = self.rng.random() < 0.5
+            dut.cqe_dbc_flush_ready_i.value = int(flush_ready)
             pulses = self.cnt_pulses.pop(0) if self.cnt_pulses else {}
             for unit in ("rxp", "txb", "rsp", "rqc", "cqe", "sch"):
                 getattr(dut, f"{unit}_cnt_inc_i").value = pulses.get(unit, 0)
@@ -372,8 +373,8 @@ class Env:
             for name, valid in driven.items():
                 if valid and getattr(dut, f"{name}_dbc_err_ready_o").value:
                     self.err_queues[name].pop(0)
-            if fatal_ready and dut.dbc_cqe_fatal_valid_o.value:
-                self.fatal_notes.append(ERR.unpack(int(dut.dbc_cqe_fatal_o.value)))
+            if flush_ready and dut.dbc_cqe_flush_valid_o.value:
+                self.flush_notes.append(FLUSH.unpack(int(dut.dbc_cqe_flush_o.value)))
 
 
 async def watchdog(dut, cycles):
@@ -392,7 +393,7 @@ def tie_inputs(dut):
                  "sch_dbc_defer_i", "sch_dbc_room_i", "dbc_mtt_inv_req_ready_i",
                  "mtt_dbc_inv_rsp_valid_i", "mtt_dbc_inv_rsp_i",
                  "rxp_cnt_inc_i", "txb_cnt_inc_i", "rsp_cnt_inc_i", "rqc_cnt_inc_i",
-                 "cqe_cnt_inc_i", "sch_cnt_inc_i", "cqe_dbc_fatal_ready_i"):
+                 "cqe_cnt_inc_i", "sch_cnt_inc_i", "cqe_dbc_flush_ready_i"):
         getattr(dut, name).value = 0
     for port in ("sch", "rsp", "rqc", "cqe"):
         getattr(dut, f"{port}_dbc_err_valid_i").value = 0
@@ -458,7 +459,7 @@ async def settle(env, cycles=60):
         await RisingEdge(dut.clk)
         busy = (int(dut.dbc_ctx_req_valid_o.value) or int(dut.dbc_sch_note_valid_o.value)
                 or int(dut.u_seq.busy_o.value) or int(dut.u_db_fifo.pop_valid_o.value)
-                or int(dut.dbc_cqe_fatal_valid_o.value)
+                or int(dut.dbc_cqe_flush_valid_o.value)
                 or env.defer_queue or any(env.err_queues.values()))
         quiet = 0 if busy else quiet + 1
 
@@ -473,6 +474,31 @@ def put_block(env, addr, word, nbytes):
 
 def check_no_errors(env):
     assert not env.errors, env.errors
+
+
+def flushed(ctx, both):
+    """Entering ERR (both queues) or SQE (send queue): the consumer indices jump to the producer
+    indices. A receive queue on an SRQ is not the QP's to flush."""
+    ctx = fset(QPC, ctx, "req__sq_ci", fget(QPC, ctx, "req__sq_pi"))
+    if both and not fget(QPC, ctx, "common__use_srq"):
+        ctx = fset(QPC, ctx, "common__rq_ci", fget(QPC, ctx, "common__rq_pi"))
+    return ctx
+
+
+def flush_note(ctx, qpn, both, cause=0, sq=None, rq=None):
+    """The note the completion unit gets: the skipped index ranges, the CQs and the events."""
+    srq = fget(QPC, ctx, "common__use_srq")
+    sq_from, sq_to = sq if sq is not None else (fget(QPC, ctx, "req__sq_ci"),
+                                                fget(QPC, ctx, "req__sq_pi"))
+    rq_from, rq_to = (0, 0)
+    if rq is not None:
+        rq_from, rq_to = rq
+    elif both and not srq:
+        rq_from, rq_to = fget(QPC, ctx, "common__rq_ci"), fget(QPC, ctx, "common__rq_pi")
+    return {"qpn": qpn, "fatal": int(cause != 0), "cause": cause, "sq_from": sq_from,
+            "sq_to": sq_to, "send_cqn": fget(QPC, ctx, "common__send_cqn"), "rq_from": rq_from,
+            "rq_to": rq_to, "recv_cqn": fget(QPC, ctx, "common__recv_cqn"),
+            "last_wqe": int(both and bool(srq))}
 
 
 # ---------------------------------------------------------------------------
@@ -718,10 +744,13 @@ async def qp_state_transitions(dut):
                 assert fget(QPC, after, "common__epoch") == (old_epoch + bump) % 256, label
                 expect_notes = [{"qpn": qpn, "epoch": (old_epoch + 1) % 256}] if bump else []
                 assert env.epoch_notes[epochs_before:] == expect_notes, label
+                expect = before
+                if new == ERROR and cur not in (ERROR, RESET):
+                    expect = flushed(before, True)
                 untouched = fset(QPC, fset(QPC, fset(QPC, after, "common__state", cur),
                                            "common__pd", fget(QPC, before, "common__pd")),
                                  "common__epoch", fget(QPC, before, "common__epoch"))
-                assert untouched == before, f"{label} changed other fields"
+                assert untouched == expect, f"{label} changed other fields"
             else:
                 assert status == P.CmdStBadState, f"{label} gave {status:#x}"
                 assert after == before, f"{label} changed the context"
@@ -768,7 +797,9 @@ async def modify_field_groups(dut):
 @cocotb.test()
 async def object_commands(dut):
     env, axil = await start(dut, 5, cycles=60000)
-    # CreateQp installs the block with the engine's fields cleared
+    # CreateQp installs the block with the engine's fields cleared, and the epoch goes on from
+    # the QP's previous context
+    env.ctx[(KIND_QP, 12)] = fset(QPC, random_qpc(env.rng, RESET), "common__epoch", 0xFF)
     block = random_qpc(env.rng, RTS)
     block = fset(QPC, block, "common__in_defer_ring", 1)
     put_block(env, PARAM_BASE, MODIFY.pack(mask=0, common=block & ((1 << 256) - 1),
@@ -785,7 +816,7 @@ async def object_commands(dut):
                      ("req__rnr_retry_left", "req__rnr_retry_init")):
         expect = fset(QPC, expect, dst, fget(QPC, block, src))
     assert env.ctx[(KIND_QP, 12)] == expect
-    assert env.ctx_log[-1] == (OP_CREATE, KIND_QP, 12, 7)
+    assert env.ctx_log[-2:] == [(OP_LOCK, KIND_QP, 12, 0), (OP_WRITE_UNLOCK, KIND_QP, 12, 7)]
 
     # checks of object and parameter
     assert await command(env, axil, P.CmdCreateQp, MAX_QPS, PARAM_BASE) == P.CmdStBadObject
@@ -811,6 +842,11 @@ async def object_commands(dut):
     assert fget(QPC, env.ctx[(KIND_QP, 12)], "common__epoch") == epoch + 1
     assert env.epoch_notes[-1] == {"qpn": 12, "epoch": epoch + 1}
     assert env.ctx_log[-1][:3] == (OP_FLUSH, KIND_QP, 12)
+
+    # Created again, the QP keeps counting: nothing stamped with an older epoch matches it
+    assert await command(env, axil, P.CmdCreateQp, 12, PARAM_BASE) == P.CmdStOk
+    assert fget(QPC, env.ctx[(KIND_QP, 12)], "common__epoch") == epoch + 2
+    assert fget(QPC, env.ctx[(KIND_QP, 12)], "common__state") == RESET
 
     # CQ and SRQ contexts from a 32 B block; the block may sit in either half of a line
     cqc = env.rng.getrandbits(256)
@@ -1121,23 +1157,25 @@ async def error_requests(dut):
             assert fget(QPC, after, "common__state") == new, f"QP {qpn}"
             assert fget(QPC, after, "common__epoch") == (epoch + 1) % 256
             changed = fset(QPC, fset(QPC, after, "common__state", state), "common__epoch", epoch)
-            assert changed == before[qpn]
+            assert changed == flushed(before[qpn], new == ERROR)
             expect_notes.append({"qpn": qpn, "epoch": (epoch + 1) % 256})
     key = lambda n: n["qpn"]  # noqa: E731
     assert sorted(env.epoch_notes, key=key) == sorted(expect_notes, key=key)
-    # a QP-fatal note for each error that moved its QP to ERR, none for SQE or an ERR QP
-    expect_fatal = [{"qpn": qpn, "cause": P.ErrRemoteNak} for qpn, state, _, _, new in cases
-                    if new == ERROR and state != ERROR]
-    assert sorted(env.fatal_notes, key=key) == expect_fatal
+    # a flush note for each error that moved its QP: QP-fatal for ERR, none for an ERR QP
+    expect_flush = [flush_note(before[qpn], qpn, new == ERROR,
+                               cause=P.ErrRemoteNak if new == ERROR else 0)
+                    for qpn, state, _, _, new in cases if new != state]
+    assert sorted(env.flush_notes, key=key) == sorted(expect_flush, key=key)
 
-    # ModifyQp into ERR does the same
+    # ModifyQp into ERR flushes too, with no QP-fatal event
     env.ctx[(KIND_QP, 10)] = random_qpc(env.rng, RTS)
-    epoch = fget(QPC, env.ctx[(KIND_QP, 10)], "common__epoch")
+    before10 = env.ctx[(KIND_QP, 10)]
+    epoch = fget(QPC, before10, "common__epoch")
     put_block(env, PARAM_BASE, modify_block(1, {"common": ERROR}), 128)
     assert await command(env, axil, P.CmdModifyQp, 10, PARAM_BASE) == P.CmdStOk
     await settle(env, 10)
     assert env.epoch_notes[-1] == {"qpn": 10, "epoch": (epoch + 1) % 256}
-    assert len(env.fatal_notes) == len(expect_fatal), "a QP-fatal note for a ModifyQp"
+    assert env.flush_notes[len(expect_flush):] == [flush_note(before10, 10, True)]
 
     # SQE and SQD back to RTS note the scheduler when the send queue holds work
     env.note_ready_rate = 1.0
@@ -1149,6 +1187,58 @@ async def error_requests(dut):
     await settle(env)
     assert env.notes == [{"qpn": 11, "sq_pi": 5, "from_ring": 0},
                          {"qpn": 13, "sq_pi": 9, "from_ring": 0}]
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def flush_on_post(dut):
+    """WQEs posted to a queue that is being flushed: an SQ doorbell in ERR or SQE and an RQ
+    doorbell in ERR move the consumer index along and ask for a flush of the new WQEs. An RQ in
+    SQE keeps working, an SRQ is never the QP's to flush, and a stale index changes nothing."""
+    env, axil = await start(dut, 10, cycles=60000)
+    cases = [  # qpn, state, use_srq, doorbell, index ahead
+        (20, ERROR, 0, "sq", 1), (21, ERROR, 0, "rq", 1), (22, SQE, 0, "sq", 1),
+        (23, SQE, 0, "rq", 1), (24, ERROR, 1, "rq", 1), (25, ERROR, 0, "sq", 0),
+        (26, RTS, 0, "rq", 1),
+    ]
+    before = {}
+    for qpn, state, srq, _, _ in cases:
+        ctx = fset(QPC, random_qpc(env.rng, state, svc=UD if state == SQE else RC),
+                   "common__use_srq", srq)
+        for path in ("req__sq_pi", "req__sq_ci", "common__rq_pi", "common__rq_ci"):
+            ctx = fset(QPC, ctx, path, 0xFFFE)
+        env.ctx[(KIND_QP, qpn)] = ctx
+        before[qpn] = ctx
+    expect = []
+    for qpn, state, srq, bell, ahead in cases:
+        index = 0x0003 if ahead else 0xFFF0
+        reg = REG["RegSqDoorbell"] if bell == "sq" else REG["RegRqDoorbell"]
+        await wr32(axil, reg, index << 16 | qpn)
+        await settle(env, 20)
+        after = env.ctx[(KIND_QP, qpn)]
+        ctx = before[qpn]
+        if not ahead:
+            assert after == ctx, f"QP {qpn}: a stale doorbell changed the context"
+            continue
+        if bell == "sq":
+            ctx = fset(QPC, fset(QPC, ctx, "req__sq_pi", index), "req__sq_ci", index)
+            expect.append(flush_note(before[qpn], qpn, False, sq=(0xFFFE, index)))
+        else:
+            ctx = fset(QPC, ctx, "common__rq_pi", index)
+            if state == ERROR and not srq:
+                ctx = fset(QPC, ctx, "common__rq_ci", index)
+                expect.append(flush_note(before[qpn], qpn, False, sq=(0, 0), rq=(0xFFFE, index)))
+        assert after == ctx, f"QP {qpn} in {STATE_NAMES[state]}: {bell} doorbell"
+    assert env.flush_notes == expect
+    assert not env.notes, "a flushed queue told the scheduler of work"
+
+    # ERR from RESET has nothing posted to flush; ERR from ERR changes nothing
+    for qpn, state in ((27, RESET), (28, ERROR)):
+        env.ctx[(KIND_QP, qpn)] = random_qpc(env.rng, state)
+        put_block(env, PARAM_BASE, modify_block(1, {"common": ERROR}), 128)
+        assert await command(env, axil, P.CmdModifyQp, qpn, PARAM_BASE) == P.CmdStOk
+    await settle(env, 20)
+    assert env.flush_notes == expect
     check_no_errors(env)
 
 
