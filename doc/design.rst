@@ -855,6 +855,49 @@ move the QP to SQE instead. A CQ overflow marks the CQ in error, raises a CQ err
 QP whose CQE did not fit to ERR, which raises a QP-fatal event behind it. Later completions aimed at a
 CQ in error are discarded and counted.
 
+Flush
+~~~~~
+
+The flush never reads a WQE. A flush-error CQE names only the QP, the queue and the WQE index, so
+all the command unit needs is the range of indices to complete. In the same locked update that
+changes the state, it moves ``sq_ci`` to ``sq_pi`` (and ``rq_ci`` to ``rq_pi`` for ERR on a QP
+without an SRQ) and writes the two old ranges, the CQ numbers, the QP-fatal cause and a
+last-WQE flag into a flush note (``qp_flush_t``). A doorbell to a queue that is being flushed does
+the same for the newly posted range. The note goes to the completion unit once the line is written
+back.
+
+In the completion unit, ``cps_cqe_flush`` queues two notes and expands the head one: the QP-fatal
+event into the write queue, then one CQE request per index into the intake, one a cycle, as a third
+client beside the responder and requester completion, and last the last-WQE-reached event. The
+flush requests are batched under the CQ lock like any others, so a long flush runs at one CQE a
+cycle. The closing event waits until the stream's last request has left the intake queue, which puts
+its entry behind the CQEs it reports. For example, a QP with 40 WQEs posted on a 16-entry CQ that
+overflows writes what fits, raises one ``CQ_ERROR`` and discards and counts the rest.
+
+Everything else already happens on the epoch change. The scheduler entry of the QP halts on the
+epoch note, empties its WQE list without records, writes back its send state and unpins its line,
+so its active entry, pinned line and store entries are free once its queued packets have drained.
+Jobs still queued for the builder carry the old epoch and are dropped there. Requester completion
+drops ACKs for a QP that is not in RTS or SQD and discards scheduler completions for a QP in RESET,
+SQE or ERR, so nothing completes a WQE twice. The receive parser drops packets for the QP as a QP
+state error.
+
+The two units never wait on each other in a loop. The command unit takes a job that can end in a
+flush note only while its note register is empty, and the completion unit takes notes into its own
+queue. A flush CQE that overflows its CQ posts no error to the command unit, and flush requests
+never wait for the error queue, because that queue is drained by the command unit, which may be
+waiting for the note register. Other requests still need room in the error queue, and one of them
+at the head of the intake can hold the flush behind it (see ``known_issues.rst``).
+
+Re-creation
+~~~~~~~~~~~
+
+``CREATE_QP`` locks the QP's current context instead of writing a new line blind. After
+``DESTROY_QP`` the line is gone from the cache, so the lock fetches the entry that the destroy wrote
+back, and the new context takes its epoch plus one. A transmit job, a receive WQE cache entry
+(keyed by QPN and epoch) or a scheduler entry left from the old QP therefore never matches the new
+one. The cost is one host read per create.
+
 Latencies and rates as built
 ----------------------------
 

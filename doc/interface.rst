@@ -292,9 +292,11 @@ A failed command changes nothing.
    * - 0x01
      - ``CREATE_QP``
      - Object is the QPN. The 128 B parameter block (128 B aligned) gives the context. The
-       engine sets ``state`` = RESET, ``epoch`` = 0, ``una_psn`` = ``next_psn``, ``retry_left``
-       and ``rnr_retry_left`` from their initial values, and clears its own run-time fields. The
-       old context is not read.
+       engine locks the QP's current context (the cached line, or the QP context table entry,
+       which ``DESTROY_QP`` wrote back) and replaces all three banks. It sets ``state`` = RESET,
+       ``epoch`` = the old context's ``epoch`` plus one (modulo 256), ``una_psn`` = ``next_psn``,
+       ``retry_left`` and ``rnr_retry_left`` from their initial values, and clears its own
+       run-time fields.
    * - 0x02
      - ``MODIFY_QP``
      - Object is the QPN. Locks the QP, reads the 128 B block and applies the fields that the mask
@@ -426,6 +428,44 @@ are dropped. Entering RTS from another state tells the scheduler of any posted W
 
 Errors found by the engine move the QP to ERR, or to SQE for a send-side error on a UC or UD QP.
 An error for a QP already in RESET or ERR is ignored.
+
+The epoch is never reset. ``CREATE_QP`` carries it on from the QP's previous context, so a transmit
+job, a receive WQE cache entry or a context line stamped by a destroyed QP never matches the QP
+created in its place, unless 256 epoch changes happen while the stale item is still queued.
+
+Flush
+~~~~~
+
+A QP that enters ERR from INIT, RTR, RTS, SQD or SQE, by an error or by ``MODIFY_QP``, flushes its
+queues. In the same context update as the state change, ``sq_ci`` is set to ``sq_pi`` and, unless
+the QP uses an SRQ, ``rq_ci`` to ``rq_pi``. Every WQE that these indices skip, outstanding or only
+posted, then gets a flush-error CQE, in this order:
+
+1. the ``QP_FATAL`` event, if an error moved the QP (not for ``MODIFY_QP``);
+2. one CQE per send WQE from the old ``sq_ci`` to ``sq_pi`` - 1, in ring order, on ``send_cqn``;
+3. one CQE per receive WQE from the old ``rq_ci`` to ``rq_pi`` - 1, in ring order, on
+   ``recv_cqn`` (none for a QP on an SRQ, whose WQEs stay with the SRQ);
+4. for a QP on an SRQ, the ``LAST_WQE_REACHED`` event.
+
+A UC or UD QP that enters SQE flushes its send queue the same way (step 2 only), and its receive
+queue keeps working. A QP that leaves RESET for ERR has nothing posted and flushes nothing.
+
+Flush-error CQEs are written for every WQE, signaled or not, and they follow every completion
+that requester completion had posted for the QP before the change, because both are posted under
+the QP's lock. WQEs posted while the QP stays in ERR (either queue) or in SQE (send queue) are
+flushed by their doorbell: the doorbell moves both indices to the new producer index and the
+skipped WQEs get flush-error CQEs behind those of earlier flushes of the QP. Packets that arrive
+for a QP in ERR are dropped and counted in ``DROP_QP_STATE``, and its ACKs in ``ACK_DROPS``.
+
+A flush-error CQE follows the rules of any other CQE. On a CQ in error it is discarded and counted
+in ``CQ_DISCARDS``. If it finds its CQ full, the CQ enters its error state and raises
+``CQ_ERROR``, but no error is posted for the QP, which is already leaving RTS. So a UC or UD QP
+whose SQE flush overflows its CQ stays in SQE.
+
+For example, a QP with ``sq_ci`` 10, ``sq_pi`` 13, ``rq_ci`` 4 and ``rq_pi`` 6 that exhausts its
+retries gets the CQE of WQE 10 with status 12, then ``QP_FATAL`` with cause 2, then flush-error CQEs
+for send WQEs 11 and 12 and receive WQEs 4 and 5. A later SQ doorbell with index 15 adds flush-error
+CQEs for send WQEs 13 and 14.
 
 Deferred send ring
 ------------------
@@ -654,6 +694,9 @@ on the first pass through the ring, 0 on the second, and so on, so software poll
 consumer index until the owner bit matches the pass it expects. CQEs carry the WQE index, not a
 work-request ID, and software keeps its own table from index to request.
 
+A flush-error CQE (status 5) names its WQE only: ``qpn``, ``wqe_idx``, ``is_recv`` and ``status``
+are valid, ``opcode`` is 0 for a send WQE and 0x80 for a receive WQE, and every other field is 0.
+
 =========  ===============  ==========================================================
 Bits       Field            Meaning
 =========  ===============  ==========================================================
@@ -719,7 +762,7 @@ Bits       Field            Meaning
    * - 0x03
      - ``SQ_DRAINED``
      - QPN
-     - A QP in SQD has no outstanding WQE left. Not raised yet.
+     - A QP in SQD has no outstanding WQE left. Not raised yet, because SQD does not drain yet.
    * - 0x04
      - ``SRQ_LIMIT``
      - SRQN
@@ -727,7 +770,7 @@ Bits       Field            Meaning
    * - 0x05
      - ``LAST_WQE_REACHED``
      - QPN
-     - A QP on an SRQ in ERR has completed its last receive WQE. Not raised yet.
+     - A QP on an SRQ has entered ERR, after the flush-error CQEs of its send queue.
 
 The ``QP_FATAL`` causes are: 1 remote error NAK, 2 transport retries exceeded, 3 RNR retries
 exceeded, 4 responder access error, 5 responder invalid request, 6 CQ overflow, 7 local operation
@@ -1189,7 +1232,8 @@ The scheduler completes UC and UD WQEs once their last packet is handed to the b
 that fails its local checks (status 1, 2 or 4). Each such completion moves ``sq_ci`` past the WQE
 and writes a CQE when the status is not 0 or the WQE is signaled or the QP has ``sig_all``. A
 status other than 0 then moves the QP to ERR with cause 9 for status 1, 8 for status 4 and 7
-otherwise. A completion for a QP in RESET or ERR is discarded without a CQE.
+otherwise, or a UC or UD QP to SQE. A completion for a QP in RESET, SQE or ERR is discarded without
+a CQE, because the flush has completed the WQE.
 
 Fields and counters
 ~~~~~~~~~~~~~~~~~~~
@@ -1329,7 +1373,7 @@ raises nothing, so software arms first and then polls the CQ once more, as usual
 Sources
 ~~~~~~~
 
-The engine raises ``COMPLETION``, ``CQ_ERROR`` and ``QP_FATAL`` today.
+The engine raises ``COMPLETION``, ``CQ_ERROR``, ``QP_FATAL`` and ``LAST_WQE_REACHED`` today.
 
 - ``CQ_ERROR`` is raised once, by the completion that finds the CQ full (its producer index is
   2^``log_size`` ahead of ``ci``). The CQ enters its error state, and that completion is discarded.
@@ -1337,7 +1381,10 @@ The engine raises ``COMPLETION``, ``CQ_ERROR`` and ``QP_FATAL`` today.
   behind the ``CQ_ERROR`` entry.
 - ``QP_FATAL`` is raised when an error found by any unit (the causes listed with the event entry)
   moves a QP to ERR. An error that finds the QP already in RESET or ERR, an error that moves a UC or
-  UD QP to SQE, and a ``MODIFY_QP`` to ERR raise no event.
+  UD QP to SQE, and a ``MODIFY_QP`` to ERR raise no event. The flush-error CQEs of the QP follow
+  the entry.
+- ``LAST_WQE_REACHED`` is raised when a QP on an SRQ enters ERR, by an error or by ``MODIFY_QP``,
+  once its flush-error CQEs are written. The responder takes no SRQ WQE for the QP after that.
 
 Writing the event queue
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1411,6 +1458,13 @@ A command and traffic on one QP
     transmit before a change to ERR or RESET are dropped by their stale epoch. A received packet
     checked before the change is completed under the old state.
 
+A flush and the completions of its QP
+    A send completion posted before the move to ERR or SQE comes before the flush-error CQEs, and
+    one that requester completion handles after it is discarded without a CQE, because the flush
+    has completed that WQE. A receive completion of a SEND checked before the move to ERR is posted
+    by placement after the QP's lock is released, so it can land after flush-error CQEs of later
+    receive WQEs (see ``known_issues.rst``).
+
 A CQE and its data
     A CQE is written only after every earlier data write has its B response, so software that sees
     the owner bit change also sees the data.
@@ -1465,7 +1519,6 @@ A rewind and packets of the QP already queued for transmit
 Not built yet
 -------------
 
-The read and atomic responder, implicit NAKs for READ and atomic requests, the flush of
-outstanding WQEs on entering ERR, SQD drain with its ``SQ_DRAINED`` event, the ``SRQ_LIMIT`` and
-``LAST_WQE_REACHED`` events, and the local invalidate WQE are not built. ``known_issues.rst`` lists
-each with its effect.
+The read and atomic responder, implicit NAKs for READ and atomic requests, SQD drain with its
+``SQ_DRAINED`` event, the ``SRQ_LIMIT`` event and the local invalidate WQE are not built.
+``known_issues.rst`` lists each with its effect.

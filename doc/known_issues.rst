@@ -22,11 +22,10 @@ Features not built yet
      - An ACK or NAK beyond an unanswered READ or atomic should rewind to it and never complete it.
        Requester completion does not apply this rule yet, because the retire records do not say
        where the scheduler stopped at such a WQE and no READ response is placed yet.
-   * - Flush on entering ERR
-     - Outstanding and posted WQEs of a QP that enters ERR get no flush-error CQE.
-   * - SQD drain, and the ``SQ_DRAINED``, ``SRQ_LIMIT`` and ``LAST_WQE_REACHED`` events
-     - SQD drains nothing. The three event types are defined, but no unit raises them, because SQD
-       drain, SRQ limits and the flush on entering ERR are not built.
+   * - SQD drain, and the ``SQ_DRAINED`` and ``SRQ_LIMIT`` events
+     - ``MODIFY_QP`` to SQD only changes the state. A QP in SQD is not admitted to the scheduler, but
+       one that is already active goes on sending every WQE it has, not stopping at a message
+       boundary, and no ``SQ_DRAINED`` event is raised. No unit raises ``SRQ_LIMIT``.
    * - Local invalidate WQE
      - The send opcode 8 is not handled by the scheduler, so a local invalidate WQE does not
        invalidate its key.
@@ -61,9 +60,6 @@ failing CI.
 
    * - Test
      - Reason
-   * - ``cq_overflow``
-     - The QP whose CQE did not fit goes to ERR, but without the flush its remaining WQEs produce
-       no discarded completions, so ``CQ_DISCARDS`` is lower than the specification implies.
    * - ``nak_held_in_queue``
      - The first retransmission leaves about 850 cycles after the sequence-error NAK reaches the
        receive port on an otherwise idle engine, against 64 cycles plus one host read. The
@@ -138,10 +134,26 @@ Weaknesses found by review, by tests and by reading the design
 
    * - Weakness
      - Detail
-   * - Re-creating a QP resets its epoch
-     - ``CREATE_QP`` sets the epoch to 0, so a transmit job of a destroyed QP that also had epoch 0
-       could still be sent after a quick re-create, and the receive WQE cache, which is keyed by
-       QPN and epoch (and by SRQN alone for an SRQ), can hit an entry of the old object.
+   * - Receive WQE cache after re-creation
+     - ``CREATE_QP`` carries the epoch on, so QP entries of the receive WQE cache (keyed by QPN and
+       epoch) do not hit for a new QP, but nothing clears them on ``DESTROY_QP``, and the 8-bit
+       epoch also advances on every rewind, so an entry left for 256 epoch changes could hit again.
+       SRQ entries are keyed by SRQN alone, so a destroyed and re-created SRQ can hit an entry of
+       the old one.
+   * - Receive completions around a flush
+     - The responder posts a receive CQE from placement, after it has released the QP's lock. A
+       SEND checked before the QP moved to ERR can therefore have its CQE written after the
+       flush-error CQEs of later receive WQEs of the same QP. No test has met it. A fence on the
+       placement jobs handed off before the flush note would close it.
+   * - Flush behind a request that waits for the error queue
+     - Flush CQE requests share the completion unit's intake queue with the other requests. A
+       request at its head that overflows a CQ waits for room in the error queue to the command
+       unit, and the command unit stops taking errors while its flush note waits for the
+       completion unit's note queue. With two errors already queued, a third new CQ overflow and
+       three flush notes pending at once, the two units wait on each other. No test has met it.
+   * - Flush CQE that overflows its CQ
+     - It raises ``CQ_ERROR`` but posts no error for its QP, so a UC or UD QP whose SQE flush
+       overflows stays in SQE.
    * - Timer check in flight
      - A timer check that has left the wheel is not withdrawn by a send note that arrives before
        its lane decides, so a packet sent in those few cycles does not restart the timer and the

@@ -362,9 +362,11 @@ async def cq_overflow(env, build):
             break
     if valid != kept.size:
         env.problems.add(f"overflowed CQ holds {valid} CQEs, expected exactly {kept.size}")
+    # every victim WQE completes once: its CQE is in the ring, or it is discarded and counted, the
+    # flush-error CQEs of the QP that went to ERR among them
     discards = await env.a.counter("CntCqDiscards")
-    if discards < len(victims) * per_qp - kept.size:
-        env.problems.add(f"CntCqDiscards = {discards}, expected at least {len(victims) * per_qp - kept.size}")
+    if discards != len(victims) * per_qp - kept.size:
+        env.problems.add(f"CntCqDiscards = {discards}, expected {len(victims) * per_qp - kept.size}")
     env.a.cqs.pop(5)
     await env.finish(check_model=False)
 
@@ -1616,3 +1618,78 @@ async def gaps_on_two_qps(env, build, writes=24):
 
 
 SCENARIOS["gaps_on_two_qps"] = (gaps_on_two_qps, {})
+
+
+async def qp_flush(env, build):
+    """A QP that enters ERR flushes its outstanding and posted send WQEs and its posted receive WQEs,
+    in ring order, with flush-error CQEs; WQEs posted while it stays in ERR are flushed by their
+    doorbell; a QP on an SRQ leaves the SRQ alone and raises LAST_WQE_REACHED."""
+    from model.events import EV_LAST_WQE
+
+    await env.setup()
+    queues, _ = await _events_setup(env, "AB")
+    srq = await env.b.create_srq(4, 6, pd=1)
+    qa, qb = await env.connect(SVC_RC, 210, 211, cqn_a=52, cqn_b=53, mtu=MTU_CODES[1024])
+    _, sb = await env.connect(SVC_RC, 212, 213, cqn_a=54, cqn_b=55, srq_b=srq, mtu=MTU_CODES[1024])
+
+    def check_flushed(cqes, qpn, first, count, is_recv, label):
+        want = [dict(qpn=qpn, wqe_idx=(first + k) & 0xFFFF, status=5, is_recv=is_recv,
+                     opcode=0x80 if is_recv else 0, byte_len=0) for k in range(count)]
+        got = [{f: c[f] for f in want[0]} for c in cqes] if want else cqes
+        if got != want:
+            env.problems.add(f"{label}: CQEs {got}, expected {want}")
+
+    # B's own receive queue: three posted receives are flushed when B enters ERR
+    first = qb.rq_pi
+    for _ in range(3):
+        env.b.post_recv(qb, env.b.reg_mr(256), 0, 256)
+    await env.b.ring_rq(qb)
+    await env.b.modify_qp(qb, 6)
+    check_flushed(await env.b.poll_cq(qb.rcq, 3), 211, first, 3, 1, "B receive flush")
+    # software has handled these, and the receive check below counts messages of A only
+    qb.rcq.polled = [c for c in qb.rcq.polled if c["status"] != 5]
+
+    # A's requests go unanswered, because B drops them in ERR, and A then enters ERR with four
+    # outstanding WRITEs
+    dst = env.b.reg_mr(4096)
+    first = qa.sq_pi
+    for k in range(4):
+        rec = env.post_message("A", qa, WRITE, 200 + k, dst_mr=dst, dst_offset=512 * k)
+        rec.expect_status, rec.may_be_lost = 5, True
+    await env.a.ring_sq(qa)
+    await env.sim.sleep(4_000.0)
+    dropped = await env.b.counter("CntDropQpState")
+    if dropped < 4:
+        env.problems.add(f"B counted {dropped} packets dropped for the QP state, expected at least 4")
+    await env.a.modify_qp(qa, 6)
+    check_flushed(await env.a.poll_cq(qa.cq, 4), 210, first, 4, 0, "A send flush")
+
+    # posted while in ERR: the doorbell flushes them
+    first = qa.sq_pi
+    for k in range(2):
+        rec = env.post_message("A", qa, WRITE, 64, dst_mr=dst, dst_offset=3000 + 64 * k,
+                               signaled=bool(k))
+        rec.expect_status, rec.may_be_lost = 5, True
+    await env.a.ring_sq(qa)
+    check_flushed(await env.a.poll_cq(qa.cq, 2), 210, first, 2, 0, "A posted in ERR")
+    if env.a.peek_cqe(qa.cq) is not None:
+        env.problems.add("A wrote a CQE beyond the flushed WQEs")
+
+    # a QP on an SRQ: no receive flush, the last-WQE-reached event instead
+    srq_pi = srq.pi
+    env.b.post_recv(sb, env.b.reg_mr(256), 0, 256)
+    await env.b.ring_rq(sb)
+    await env.b.modify_qp(sb, 6)
+    await env.sim.sleep(2_000.0)
+    if env.b.peek_cqe(sb.rcq) is not None:
+        env.problems.add("B flushed a receive WQE of the SRQ")
+    if srq.pi != (srq_pi + 1) & 0xFFFF:
+        env.problems.add("the SRQ's producer index moved")
+    _events_match(env, queues["B"], [(EV_LAST_WQE, 213, 0)], "SRQ QP to ERR")
+    _events_match(env, queues["A"], [], "ModifyQp to ERR raises no QP-fatal event")
+    for qp in (qa, qb, sb):
+        qp.sq_ci = qp.sq_pi
+    await env.finish(check_model=False)
+
+
+SCENARIOS["qp_flush"] = (qp_flush, {})

@@ -185,7 +185,8 @@ class Intent:
                 status = getattr(rec, "expect_status", 0)
                 exp = dict(opcode=op, status=status, qpn=qp.qpn, wqe_idx=rec.idx, byte_len=rec.length, is_recv=0)
                 if status == 5:
-                    exp.pop("byte_len")
+                    # a flush-error CQE names the WQE only, with opcode 0
+                    exp.update(opcode=CQE_SEND, byte_len=0)
                 bad = {k: (cqe[k], v) for k, v in exp.items() if cqe[k] != v}
                 if bad:
                     self.problems.add(f"{driver.name} QP {qp.qpn} send CQE idx {rec.idx}: (got, expected) {bad}")

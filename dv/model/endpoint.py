@@ -8,7 +8,7 @@ environment supplies, and can be switched off when the model only shadows an eng
 from dataclasses import dataclass, field
 
 from . import packet as pk
-from .events import CAUSE_CQ_OVERFLOW, EV_CQ_ERROR, STATUS_CAUSE, EventUnit
+from .events import CAUSE_CQ_OVERFLOW, EV_CQ_ERROR, EV_LAST_WQE, STATUS_CAUSE, EventUnit
 from .invalidation import Invalidation
 from .pkgdefs import PKG_DEFS as P
 
@@ -215,6 +215,8 @@ class Endpoint(EventUnit, Invalidation):
             qp = self.qps.get(value & 0xFFFF)
             if qp is not None and qp.state != RESET:
                 qp.c["rq_pi"] = value >> 16
+                if qp.state == ERR and not qp.c["use_srq"]:
+                    self._flush_recv(qp)
         elif addr == P.RegSrqDoorbell:
             self.count("CntDoorbellDrops")
             srq = self.srqs.get(value & 0xFFFF)
@@ -322,8 +324,12 @@ class Endpoint(EventUnit, Invalidation):
             qp.c["epoch"] = qp.epoch
             self._cancel_timer(qp)
             self._end_rnr_wait(qp)
-        if state == ERR and old != ERR:
-            self._flush(qp)
+        if state == SQE and old != SQE:
+            qp.epoch = (qp.epoch + 1) & 0xFF
+            qp.c["epoch"] = qp.epoch
+            self._flush(qp, recv=False)
+        if state == ERR and old not in (ERR, RESET):
+            self._flush(qp, recv=True)
         if state == RTS and old in (RTR, SQD, SQE):
             qp.retry_left = qp.r["retry_init"]
             qp.rnr_left = qp.r["rnr_retry_init"]
@@ -331,7 +337,10 @@ class Endpoint(EventUnit, Invalidation):
                 qp.sent_end = qp.r["next_psn"]
             self._pump(qp)
 
-    def _flush(self, qp):
+    def _flush(self, qp, recv):
+        """Every outstanding and posted send WQE, and with recv every posted receive WQE of the
+        QP's own receive queue, completes with a flush error; a QP on an SRQ raises the
+        last-WQE-reached event behind them."""
         for w in qp.outstanding:
             if not w.done:
                 self._send_cqe(qp, w, ST_FLUSH)
@@ -344,11 +353,16 @@ class Endpoint(EventUnit, Invalidation):
             idx = (idx + 1) & 0xFFFF
         qp.send_idx = idx
         qp.r["sq_ci"] = idx
-        if not qp.c["use_srq"]:
-            while qp.c["rq_ci"] != qp.c["rq_pi"]:
-                self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=CQE_RECV, status=ST_FLUSH, is_recv=1,
-                                                          qpn=qp.qpn, wqe_idx=qp.c["rq_ci"]))
-                qp.c["rq_ci"] = (qp.c["rq_ci"] + 1) & 0xFFFF
+        if recv and not qp.c["use_srq"]:
+            self._flush_recv(qp)
+        if recv and qp.c["use_srq"]:
+            self.raise_event(EV_LAST_WQE, qp.qpn)
+
+    def _flush_recv(self, qp):
+        while qp.c["rq_ci"] != qp.c["rq_pi"]:
+            self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=CQE_RECV, status=ST_FLUSH, is_recv=1,
+                                                      qpn=qp.qpn, wqe_idx=qp.c["rq_ci"]))
+            qp.c["rq_ci"] = (qp.c["rq_ci"] + 1) & 0xFFFF
 
     # ------------------------------------------------------------ memory keys
     def key_entry(self, key):
@@ -426,6 +440,8 @@ class Endpoint(EventUnit, Invalidation):
         if qpn >= self.qp_limit or qp is None or qp.state == RESET:
             return
         qp.r["sq_pi"] = pi
+        if qp.state in (ERR, SQE):
+            self._flush(qp, recv=False)
         self._pump(qp)
 
     def _window_full(self, qp):
@@ -582,6 +598,9 @@ class Endpoint(EventUnit, Invalidation):
         op = w.wqe["opcode"]
         cqe = dict(opcode=CQE_SEND if op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE,
                    status=status, qpn=qp.qpn, wqe_idx=w.idx, byte_len=w.length)
+        if status == ST_FLUSH:
+            # a flush-error CQE names the WQE only
+            cqe.update(opcode=CQE_SEND, byte_len=0)
         self._post_cqe(qp.c["send_cqn"], qp, cqe)
 
     # requester: responses

@@ -32,7 +32,6 @@ BUILDS = {
 # Known issues, by test name or by (build, test name): the test stays in the suite, runs and
 # reports, and does not fail the run.
 KNOWN = {
-    "cq_overflow": "the flush of outstanding WQEs on entering ERR is not built yet, so fewer CQEs are discarded",
     ("default", "busy_qps"): "with more busy QPs than active entries the QPs progress far slower than the stated "
                              "bound",
 }
@@ -50,7 +49,7 @@ CI = {
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
-                "eq_overflow", "host_errors"] + RECOVERY,
+                "eq_overflow", "host_errors", "qp_flush"] + RECOVERY,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks"] + RECOVERY_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
