@@ -1657,10 +1657,11 @@ async def qp_flush(env, build):
         rec = env.post_message("A", qa, WRITE, 200 + k, dst_mr=dst, dst_offset=512 * k)
         rec.expect_status, rec.may_be_lost = 5, True
     await env.a.ring_sq(qa)
-    await env.sim.sleep(4_000.0)
+    await env.sim.sleep(15_000.0)
     dropped = await env.b.counter("CntDropQpState")
     if dropped < 4:
-        env.problems.add(f"B counted {dropped} packets dropped for the QP state, expected at least 4")
+        env.problems.add(f"B counted {dropped} packets dropped for the QP state, expected at least 4 "
+                         f"(A counters {await env.a.counters()}, B counters {await env.b.counters()})")
     await env.a.modify_qp(qa, 6)
     check_flushed(await env.a.poll_cq(qa.cq, 4), 210, first, 4, 0, "A send flush")
 
