@@ -30,6 +30,9 @@ module cps_cqe_chk
     input logic        flush_ready,
     input qp_flush_t   flush,
 
+    input logic drained_valid,
+    input logic drained_ready,
+
     input logic     flush_req_valid,
     input logic     flush_req_ready,
     input cqe_req_t flush_req
@@ -214,6 +217,10 @@ module cps_cqe_chk
   flush_req_stable :
   assert property (flush_req_valid && !flush_req_ready |=> flush_req_valid && $stable(flush_req));
 
+  // The scheduler raises a drained event only with room for it
+  drained_has_room :
+  assert property (drained_valid |-> drained_ready);
+
   flush_req_status :
   assert property (flush_req_valid |-> flush_req.status == StWrFlushErr);
 
@@ -243,6 +250,8 @@ bind cps_cqe cps_cqe_chk u_cqe_chk (
     .flush_valid    (dbc_cqe_flush_valid_i),
     .flush_ready    (cqe_dbc_flush_ready_o),
     .flush          (dbc_cqe_flush_i),
+    .drained_valid  (sch_cqe_drained_valid_i),
+    .drained_ready  (sch_cqe_drained_ready_o),
     .flush_req_valid(flush_req_valid),
     .flush_req_ready(flush_req_ready),
     .flush_req      (flush_req)

@@ -56,6 +56,11 @@ module cps_cqe
     output logic        cqe_dbc_flush_ready_o,
     input  qp_flush_t   dbc_cqe_flush_i,
 
+    // SQ drained events from the scheduler
+    input  logic            sch_cqe_drained_valid_i,
+    output logic            sch_cqe_drained_ready_o,
+    input  logic [QpnW-1:0] sch_cqe_drained_qpn_i,
+
     output logic [NumCounters-1:0] cqe_cnt_inc_o
 );
 
@@ -90,6 +95,7 @@ module cps_cqe
   logic        [Clients-1:0] in_pick;
   logic        [        1:0] in_pick_idx;
   intake_t                   in_entry;
+  logic                      queue_push;
   logic                      queue_push_ready;
   logic                      queue_valid;
   logic                      queue_pop;
@@ -106,9 +112,9 @@ module cps_cqe
   event_type_e               flush_event_type;
   qp_err_e                   flush_event_cause;
   logic        [   QpnW-1:0] flush_event_qpn;
-  // Queue depth is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
   logic        [        1:0] queue_count;
+  // The error queue is judged by its ready flag
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        [        1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -125,6 +131,7 @@ module cps_cqe
       .advance_i(queue_push_ready)
   );
 
+  assign queue_push = |in_valid && queue_push_ready;
   assign rsp_cqe_req_ready_o = in_pick[ClientRsp] && queue_push_ready;
   assign rqc_cqe_req_ready_o = in_pick[ClientRqc] && queue_push_ready;
   assign flush_req_ready = in_pick[ClientFlush] && queue_push_ready;
@@ -144,7 +151,7 @@ module cps_cqe
   ) u_queue (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push_valid_i(|in_valid),
+      .push_valid_i(queue_push),
       .push_ready_o(queue_push_ready),
       .push_data_i (in_entry),
       .pop_valid_o (queue_valid),
@@ -157,20 +164,24 @@ module cps_cqe
   assign head_flush = queue_entry.flush;
 
   cps_cqe_flush u_flush (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .note_valid_i (dbc_cqe_flush_valid_i),
-      .note_ready_o (cqe_dbc_flush_ready_o),
-      .note_i       (dbc_cqe_flush_i),
-      .req_valid_o  (flush_req_valid),
-      .req_ready_i  (flush_req_ready),
-      .req_o        (flush_req),
-      .req_served_i (queue_pop && head_flush),
-      .event_valid_o(flush_event_valid),
-      .event_ready_i(flush_event_ready),
-      .event_type_o (flush_event_type),
-      .event_cause_o(flush_event_cause),
-      .event_qpn_o  (flush_event_qpn)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .note_valid_i   (dbc_cqe_flush_valid_i),
+      .note_ready_o   (cqe_dbc_flush_ready_o),
+      .note_i         (dbc_cqe_flush_i),
+      .req_valid_o    (flush_req_valid),
+      .req_ready_i    (flush_req_ready),
+      .req_o          (flush_req),
+      .drained_valid_i(sch_cqe_drained_valid_i),
+      .drained_ready_o(sch_cqe_drained_ready_o),
+      .drained_qpn_i  (sch_cqe_drained_qpn_i),
+      .queue_next_i   (queue_count + 2'(queue_push) - 2'(queue_pop)),
+      .queue_pop_i    (queue_pop),
+      .event_valid_o  (flush_event_valid),
+      .event_ready_i  (flush_event_ready),
+      .event_type_o   (flush_event_type),
+      .event_cause_o  (flush_event_cause),
+      .event_qpn_o    (flush_event_qpn)
   );
 
   // ---------------------------------------------------------------------------

@@ -2,8 +2,10 @@
 // Each flush note from the command unit becomes, in this order, a QP-fatal
 // event, one flush-error CQE request per WQE of the send queue range and then
 // of the receive queue range, and a last-WQE-reached event. CQE requests go out
-// one a cycle through the unit's intake, and the closing event waits until the
-// last of them has been served, so it lands behind the CQEs it reports.
+// one a cycle through the unit's intake. SQ drained events from the scheduler
+// are taken between notes. The last-WQE-reached and SQ drained events wait until
+// every request that was in the intake queue when they came up has been served,
+// so their entries land behind the CQEs they report.
 module cps_cqe_flush
   import cps_pkg::*;
 (
@@ -15,11 +17,17 @@ module cps_cqe_flush
     output logic      note_ready_o,
     input  qp_flush_t note_i,
 
-    // CQE requests into the intake
-    output logic     req_valid_o,
-    input  logic     req_ready_i,
-    output cqe_req_t req_o,
-    input  logic     req_served_i,
+    // SQ drained events from the scheduler
+    input  logic            drained_valid_i,
+    output logic            drained_ready_o,
+    input  logic [QpnW-1:0] drained_qpn_i,
+
+    // CQE requests into the intake, and the intake queue's occupancy
+    output logic           req_valid_o,
+    input  logic           req_ready_i,
+    output cqe_req_t       req_o,
+    input  logic     [1:0] queue_next_i,
+    input  logic           queue_pop_i,
 
     // Events into the write queue
     output logic                   event_valid_o,
@@ -29,29 +37,31 @@ module cps_cqe_flush
     output logic        [QpnW-1:0] event_qpn_o
 );
 
-  // Flush requests between the intake and the CQ stage: the intake queue holds
-  // two, and one more can be in the stage
-  localparam int unsigned InFlightW = 2;
+  localparam int unsigned NoteDepth = 2;
+  localparam int unsigned DrainedDepth = 4;
 
   typedef enum logic [2:0] {
-    FlIdle  = 3'd0,
-    FlFatal = 3'd1,
-    FlSend  = 3'd2,
-    FlRecv  = 3'd3,
-    FlLast  = 3'd4
+    FlIdle    = 3'd0,
+    FlFatal   = 3'd1,
+    FlSend    = 3'd2,
+    FlRecv    = 3'd3,
+    FlLast    = 3'd4,
+    FlDrained = 3'd5
   } flush_state_e;
 
-  logic note_valid;
-  logic note_pop;
-  qp_flush_t note;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Occupancy is not needed
-  logic [1:0] note_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Note and drained queues
+  logic                 note_valid;
+  logic                 note_pop;
+  qp_flush_t            note;
+  logic                 drained_valid;
+  logic                 drained_pop;
+  logic      [QpnW-1:0] drained_qpn;
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Both queues are judged by their flags
   cps_fifo #(
       .Width($bits(qp_flush_t)),
-      .Depth(2)
+      .Depth(NoteDepth)
   ) u_note_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -61,36 +71,62 @@ module cps_cqe_flush
       .pop_valid_o (note_valid),
       .pop_ready_i (note_pop),
       .pop_data_o  (note),
-      .count_o     (note_count)
+      .count_o     ()
   );
 
-  flush_state_e                 state_q;
-  flush_state_e                 state_d;
-  logic         [ RingIdxW-1:0] index_q;
-  logic         [ RingIdxW-1:0] index_d;
-  logic         [InFlightW-1:0] in_flight_q;
-  logic                         req_take;
-  logic                         send_more;
-  logic                         recv_more;
+  cps_fifo #(
+      .Width(QpnW),
+      .Depth(DrainedDepth)
+  ) u_drained_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(drained_valid_i),
+      .push_ready_o(drained_ready_o),
+      .push_data_i (drained_qpn_i),
+      .pop_valid_o (drained_valid),
+      .pop_ready_i (drained_pop),
+      .pop_data_o  (drained_qpn),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign req_take  = req_valid_o && req_ready_i;
-  assign send_more = (index_q != note.sq_to);
-  assign recv_more = (index_q != note.rq_to);
+  flush_state_e                state_q;
+  flush_state_e                state_d;
+  logic         [RingIdxW-1:0] index_q;
+  logic         [RingIdxW-1:0] index_d;
+  logic         [         1:0] ahead_q;
+  logic                        fence_start;
+  logic                        req_take;
+  logic                        event_take;
+  logic                        send_more;
+  logic                        recv_more;
+  logic                        fenced;
 
-  // Next step of the note at the queue head
+  assign req_take   = req_valid_o && req_ready_i;
+  assign event_take = event_valid_o && event_ready_i;
+  assign send_more  = (index_q != note.sq_to);
+  assign recv_more  = (index_q != note.rq_to);
+  assign fenced     = (state_q == FlLast) || (state_q == FlDrained);
+
+  // Next step of the note at the queue head, or of a drained event between notes
   always_comb begin
-    state_d  = state_q;
-    index_d  = index_q;
-    note_pop = 1'b0;
+    state_d     = state_q;
+    index_d     = index_q;
+    note_pop    = 1'b0;
+    drained_pop = 1'b0;
+    fence_start = 1'b0;
     case (state_q)
       FlIdle: begin
         if (note_valid) begin
           state_d = note.fatal ? FlFatal : FlSend;
           index_d = note.sq_from;
+        end else if (drained_valid) begin
+          state_d     = FlDrained;
+          fence_start = 1'b1;
         end
       end
       FlFatal: begin
-        if (event_ready_i) begin
+        if (event_take) begin
           state_d = FlSend;
         end
       end
@@ -104,16 +140,23 @@ module cps_cqe_flush
       end
       FlRecv: begin
         if (!recv_more) begin
-          state_d  = note.last_wqe ? FlLast : FlIdle;
-          note_pop = !note.last_wqe;
+          state_d     = note.last_wqe ? FlLast : FlIdle;
+          note_pop    = !note.last_wqe;
+          fence_start = note.last_wqe;
         end else if (req_take) begin
           index_d = index_q + 1'b1;
         end
       end
-      default: begin
-        if (event_valid_o && event_ready_i) begin
+      FlLast: begin
+        if (event_take) begin
           state_d  = FlIdle;
           note_pop = 1'b1;
+        end
+      end
+      default: begin
+        if (event_take) begin
+          state_d     = FlIdle;
+          drained_pop = 1'b1;
         end
       end
     endcase
@@ -129,12 +172,15 @@ module cps_cqe_flush
     end
   end
 
-  // Requests taken by the intake and not yet served
+  // Requests in the intake queue ahead of a fenced event, counted down as the CQ
+  // stage serves them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight_q <= '0;
-    end else if (req_take != req_served_i) begin
-      in_flight_q <= req_take ? in_flight_q + 1'b1 : in_flight_q - 1'b1;
+      ahead_q <= '0;
+    end else if (fence_start) begin
+      ahead_q <= queue_next_i;
+    end else if (queue_pop_i && ahead_q != '0) begin
+      ahead_q <= ahead_q - 1'b1;
     end
   end
 
@@ -150,9 +196,17 @@ module cps_cqe_flush
     req_o.opcode  = (state_q == FlRecv) ? CqeOpRecv : CqeOpSend;
   end
 
-  assign event_valid_o = (state_q == FlFatal) || ((state_q == FlLast) && (in_flight_q == '0));
-  assign event_type_o  = (state_q == FlFatal) ? EvQpFatal : EvLastWqeReached;
+  assign event_valid_o = (state_q == FlFatal) || (fenced && (ahead_q == '0));
+
+  always_comb begin
+    case (state_q)
+      FlFatal: event_type_o = EvQpFatal;
+      FlLast:  event_type_o = EvLastWqeReached;
+      default: event_type_o = EvSqDrained;
+    endcase
+  end
+
   assign event_cause_o = (state_q == FlFatal) ? note.cause : ErrNone;
-  assign event_qpn_o   = note.qpn;
+  assign event_qpn_o   = (state_q == FlDrained) ? drained_qpn : note.qpn;
 
 endmodule

@@ -52,7 +52,7 @@ module cps_dbc_edit
     banks_o = BankCommon;
     drop_o = 1'b0;
     note_o = 1'b0;
-    note_data_o = '{qpn: num_i, sq_pi: index_i, from_ring: 1'b0};
+    note_data_o = '{qpn: num_i, sq_pi: index_i, from_ring: 1'b0, drain: 1'b0};
     epoch_o = 1'b0;
     flush_o = 1'b0;
     flush_note_o = 1'b0;
@@ -132,7 +132,7 @@ module cps_dbc_edit
           qp_next.common.in_defer_ring = 1'b0;
           write_o = 1'b1;
           note_o = (line_qp.common.state == QpsRts);
-          note_data_o = '{qpn: num_i, sq_pi: line_qp.req.sq_pi, from_ring: 1'b1};
+          note_data_o = '{qpn: num_i, sq_pi: line_qp.req.sq_pi, from_ring: 1'b1, drain: 1'b0};
         end
       end
       JobDestroyQp: begin

@@ -597,9 +597,17 @@ module cps_dbc_seq
             qp_next.common.epoch = line_qp.common.epoch + 1'b1;
             epoch_pend_d = 1'b1;
           end
-          note_pend_d = (new_state_q == QpsRts) && (cur_state_q != QpsRts) &&
-              (line_qp.req.sq_pi != line_qp.req.sq_ci);
-          note_d = '{qpn: num_q, sq_pi: line_qp.req.sq_pi, from_ring: 1'b0};
+          // Entering SQD from RTS always tells the scheduler, which raises the
+          // drained event once the send queue has stopped
+          note_pend_d = ((new_state_q == QpsRts) && (cur_state_q != QpsRts) &&
+                         (line_qp.req.sq_pi != line_qp.req.sq_ci)) ||
+              ((new_state_q == QpsSqd) && (cur_state_q == QpsRts));
+          note_d = '{
+              qpn: num_q,
+              sq_pi: line_qp.req.sq_pi,
+              from_ring: 1'b0,
+              drain: (new_state_q == QpsSqd)
+          };
           if ((new_state_q == QpsErr) && (cur_state_q != QpsErr) && (cur_state_q != QpsReset)) begin
             flush_pend_d = 1'b1;
             flush_note_d = flush_note(line_qp, num_q, 1'b1);

@@ -1001,10 +1001,13 @@ package cps_pkg;
   // ---------------------------------------------------------------------------
   // Send scheduler, requester completion and command unit
   // ---------------------------------------------------------------------------
+  // A note with drain set stops the QP's send queue at the next message
+  // boundary for SQD
   typedef struct packed {
     logic [QpnW-1:0] qpn;
     logic [RingIdxW-1:0] sq_pi;
     logic from_ring;
+    logic drain;
   } sq_note_t;
 
   typedef struct packed {logic [QpnW-1:0] qpn;} defer_req_t;

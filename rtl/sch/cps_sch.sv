@@ -89,7 +89,12 @@ module cps_sch
     input  epoch_note_t                   rqc_epoch_note_i,
     output logic                          sch_rqc_sent_valid_o,
     output sch_sent_note_t                sch_rqc_sent_o,
-    input  logic            [  TickW-1:0] rqc_sch_tick_i
+    input  logic            [  TickW-1:0] rqc_sch_tick_i,
+
+    // Completion unit
+    output logic            sch_cqe_drained_valid_o,
+    input  logic            sch_cqe_drained_ready_i,
+    output logic [QpnW-1:0] sch_cqe_drained_qpn_o
 );
 
   localparam int unsigned SpaceW = $clog2(IssueDepth + 1);
@@ -107,6 +112,7 @@ module cps_sch
   logic                            note_upd_valid;
   logic           [   EntIdxW-1:0] note_upd_idx;
   logic           [  RingIdxW-1:0] note_upd_sq_pi;
+  logic                            note_upd_drain;
   logic                            free_any;
   logic           [   EntIdxW-1:0] free_idx;
   logic                            adm_alloc_valid;
@@ -274,6 +280,7 @@ module cps_sch
       .note_upd_valid_o       (note_upd_valid),
       .note_upd_idx_o         (note_upd_idx),
       .note_upd_sq_pi_o       (note_upd_sq_pi),
+      .note_upd_drain_o       (note_upd_drain),
       .free_any_i             (free_any),
       .free_idx_i             (free_idx),
       .adm_alloc_valid_o      (adm_alloc_valid),
@@ -288,7 +295,10 @@ module cps_sch
       .adm_free_idx_o         (adm_free_idx),
       .exit_want_i            (exit_want),
       .exit_idx_o             (exit_idx),
-      .exit_info_i            (exit_info)
+      .exit_info_i            (exit_info),
+      .sch_cqe_drained_valid_o(sch_cqe_drained_valid_o),
+      .sch_cqe_drained_ready_i(sch_cqe_drained_ready_i),
+      .sch_cqe_drained_qpn_o  (sch_cqe_drained_qpn_o)
   );
 
   cps_sch_table #(
@@ -320,6 +330,7 @@ module cps_sch
       .note_upd_valid_i      (note_upd_valid),
       .note_upd_idx_i        (note_upd_idx),
       .note_upd_sq_pi_i      (note_upd_sq_pi),
+      .note_upd_drain_i      (note_upd_drain),
       .dbc_epoch_note_valid_i(dbc_epoch_note_valid_i),
       .dbc_epoch_note_i      (dbc_epoch_note_i),
       .rqc_epoch_note_valid_i(rqc_epoch_note_valid_i),

@@ -5,7 +5,10 @@
 // The same context sequencer writes the send state back and unpins a QP that
 // leaves the active table, one QP at a time. A QP parked for an RNR wait is
 // written out with its resume point and wake tick, and comes back through a
-// wake note; until its wake tick it is not admitted on a doorbell.
+// wake note; until its wake tick it is not admitted on a doorbell. A drain note
+// for SQD stops an active QP at its next message boundary; the QP leaves once
+// its sent WQEs are retired, and the exit, or a check under the lock for a QP
+// that was not active, raises the SQ drained event.
 module cps_sch_adm
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -52,6 +55,7 @@ module cps_sch_adm
     output logic                            note_upd_valid_o,
     output logic           [   EntIdxW-1:0] note_upd_idx_o,
     output logic           [  RingIdxW-1:0] note_upd_sq_pi_o,
+    output logic                            note_upd_drain_o,
     input  logic                            free_any_i,
     input  logic           [   EntIdxW-1:0] free_idx_i,
     output logic                            adm_alloc_valid_o,
@@ -66,7 +70,12 @@ module cps_sch_adm
     output logic           [   EntIdxW-1:0] adm_free_idx_o,
     input  logic           [ActEntries-1:0] exit_want_i,
     output logic           [   EntIdxW-1:0] exit_idx_o,
-    input  sch_exit_info_t                  exit_info_i
+    input  sch_exit_info_t                  exit_info_i,
+
+    // SQ drained events
+    output logic            sch_cqe_drained_valid_o,
+    input  logic            sch_cqe_drained_ready_i,
+    output logic [QpnW-1:0] sch_cqe_drained_qpn_o
 );
 
   localparam logic [CtxBanks-1:0] ReqBank = 3'b010;
@@ -90,7 +99,11 @@ module cps_sch_adm
     SeqExWriteWait   = 5'd15,
     SeqExUnpinReq    = 5'd16,
     SeqExUnpinWait   = 5'd17,
-    SeqExDefer       = 5'd18
+    SeqExDefer       = 5'd18,
+    SeqChkLockReq    = 5'd19,
+    SeqChkLockWait   = 5'd20,
+    SeqChkUnlockReq  = 5'd21,
+    SeqChkUnlockWait = 5'd22
   } seq_state_e;
 
   // ---------------------------------------------------------------------------
@@ -189,6 +202,7 @@ module cps_sch_adm
   sch_exit_info_t                  exit_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            requeue_q;
+  logic                            drained_q;
 
   logic                            seq_idle;
   logic                            seq_defer;
@@ -196,7 +210,9 @@ module cps_sch_adm
   logic                            note_drop;
   logic                            note_defer;
   logic                            note_admit;
+  logic                            note_check;
   logic                            start_admit;
+  logic                            start_check;
   logic                            start_exit;
   logic                            exit_any;
   logic           [   EntIdxW-1:0] exit_gnt_idx;
@@ -211,19 +227,25 @@ module cps_sch_adm
   // ring keeps its order.
   assign note_raise = note_valid & note_hit_i & ~note_hit_exit_i & ~note_wake;
   assign note_drop = note_valid & note_hit_i & ~note_hit_exit_i & note_wake;
-  assign note_defer = note_valid & ~note_hit_i &
+  // A drain note for a QP without an entry is never deferred or admitted, only
+  // checked under the lock. Sequences that may end in a drained event start only
+  // while the completion unit has room for it.
+  assign note_defer = note_valid & ~note_hit_i & ~note.drain &
       (~free_any_i | (dbc_sch_defer_pending_i & ~note.from_ring)) & defer_room & ~seq_defer;
-  assign note_admit = note_valid & ~note_hit_i & free_any_i &
+  assign note_admit = note_valid & ~note_hit_i & free_any_i & ~note.drain &
       ~(dbc_sch_defer_pending_i & ~note.from_ring);
+  assign note_check = note_valid & ~note_hit_i & note.drain & sch_cqe_drained_ready_i;
 
   assign start_admit = seq_idle & note_admit & (~exit_any | ~prefer_exit_q);
-  assign start_exit = seq_idle & exit_any & ~start_admit;
+  assign start_check = seq_idle & note_check & (~exit_any | ~prefer_exit_q);
+  assign start_exit = seq_idle & exit_any & ~start_admit & ~start_check & sch_cqe_drained_ready_i;
 
-  assign note_pop = note_raise | note_drop | note_defer | start_admit;
+  assign note_pop = note_raise | note_drop | note_defer | start_admit | start_check;
 
   assign note_upd_valid_o = note_raise;
   assign note_upd_idx_o = note_hit_idx_i;
   assign note_upd_sq_pi_o = note.sq_pi;
+  assign note_upd_drain_o = note.drain;
 
   assign defer_push = seq_defer | note_defer;
   assign defer_qpn = seq_defer ? qpn_q : note.qpn;
@@ -279,7 +301,7 @@ module cps_sch_adm
       state_q       <= SeqIdle;
       prefer_exit_q <= 1'b0;
     end else begin
-      if (start_admit) begin
+      if (start_admit || start_check) begin
         prefer_exit_q <= 1'b1;
       end else if (start_exit) begin
         prefer_exit_q <= 1'b0;
@@ -289,6 +311,8 @@ module cps_sch_adm
         SeqIdle: begin
           if (start_admit) begin
             state_q <= SeqAdmPinReq;
+          end else if (start_check) begin
+            state_q <= SeqChkLockReq;
           end else if (start_exit) begin
             state_q <= SeqExLockReq;
           end
@@ -342,13 +366,23 @@ module cps_sch_adm
         end
         SeqExDefer:     if (defer_room) state_q <= SeqIdle;
 
+        // Drain check of a QP without an entry
+        SeqChkLockReq:    if (sch_ctx_req_ready_i) state_q <= SeqChkLockWait;
+        SeqChkLockWait: begin
+          if (ctx_sch_rsp_valid_i) begin
+            state_q <= rsp_ok ? SeqChkUnlockReq : SeqIdle;
+          end
+        end
+        SeqChkUnlockReq:  if (sch_ctx_req_ready_i) state_q <= SeqChkUnlockWait;
+        SeqChkUnlockWait: if (ctx_sch_rsp_valid_i) state_q <= SeqIdle;
+
         default: state_q <= SeqIdle;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start_admit) begin
+    if (start_admit || start_check) begin
       idx_q <= free_idx_i;
       qpn_q <= note.qpn;
     end else if (start_exit) begin
@@ -393,7 +427,7 @@ module cps_sch_adm
         sch_ctx_req_valid_o = 1'b1;
         sch_ctx_req_o.op    = CtxOpPin;
       end
-      SeqAdmLockReq, SeqExLockReq: begin
+      SeqAdmLockReq, SeqExLockReq, SeqChkLockReq: begin
         sch_ctx_req_valid_o = 1'b1;
         sch_ctx_req_o.op    = CtxOpLock;
       end
@@ -402,7 +436,7 @@ module cps_sch_adm
         sch_ctx_req_o.op       = CtxOpWriteUnlock;
         sch_ctx_req_o.wr_banks = ReqBank;
       end
-      SeqAdmUnlockReq: begin
+      SeqAdmUnlockReq, SeqChkUnlockReq: begin
         sch_ctx_req_valid_o = 1'b1;
         sch_ctx_req_o.op    = CtxOpUnlock;
       end
@@ -442,6 +476,23 @@ module cps_sch_adm
     adm_load_o.first_psn = rsp_qpc.req.next_psn -
         PsnW'(adm_load_o.send_offset >> mtu_shift(rsp_qpc.common.mtu));
   end
+
+  // SQ drained: a QP in SQD that left by its drain, or that had no entry, no
+  // RNR wait and nothing active when checked
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_q <= 1'b0;
+    end else if (ctx_sch_rsp_valid_i && state_q == SeqChkLockWait) begin
+      drained_q <= rsp_ok & (rsp_qpc.common.state == QpsSqd) & ~rsp_qpc.req.rnr_wait &
+          ~rsp_qpc.req.active;
+    end else if (ctx_sch_rsp_valid_i && state_q == SeqExLockWait) begin
+      drained_q <= rsp_ok & (rsp_qpc.common.state == QpsSqd) & exit_q.drained & ~exit_q.park;
+    end
+  end
+
+  assign sch_cqe_drained_valid_o = drained_q & ctx_sch_rsp_valid_i &
+      ((state_q == SeqChkUnlockWait) | (state_q == SeqExUnpinWait));
+  assign sch_cqe_drained_qpn_o = qpn_q;
 
   // The parked QP joins the wake list once its context is written
   assign wake_push_o = (state_q == SeqExUnpinWait) & ctx_sch_rsp_valid_i & exit_q.park;

@@ -40,6 +40,7 @@ package cps_sch_pkg;
     logic [PsnW-1:0]     next_psn;
     logic                requeue;
     logic                park;
+    logic                drained;
     logic [TickW-1:0]    wake_tick;
   } sch_exit_info_t;
 
@@ -144,5 +145,12 @@ package cps_sch_pkg;
     logic [StoreIdxW-1:0] store_idx;
     cqe_status_e          status;
   } sch_job_done_t;
+
+  // Ring index a comes before b, across the 16-bit wrap
+  function automatic logic ring_before(logic [RingIdxW-1:0] a, logic [RingIdxW-1:0] b);
+    logic [RingIdxW-1:0] distance;
+    distance = b - a;
+    return (distance != '0) && !distance[RingIdxW-1];
+  endfunction
 
 endpackage

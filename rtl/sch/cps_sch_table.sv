@@ -43,6 +43,7 @@ module cps_sch_table
     input  logic                note_upd_valid_i,
     input  logic [ EntIdxW-1:0] note_upd_idx_i,
     input  logic [RingIdxW-1:0] note_upd_sq_pi_i,
+    input  logic                note_upd_drain_i,
 
     // Epoch changes
     input logic        dbc_epoch_note_valid_i,
@@ -173,6 +174,8 @@ module cps_sch_table
   logic           [ActEntries-1:0]                halted_q;
   logic           [ActEntries-1:0]                leaving_q;
   logic           [ActEntries-1:0]                requeue_q;
+  logic           [ActEntries-1:0]                drain_q;
+  logic           [ActEntries-1:0][ RingIdxW-1:0] drain_idx_q;
   logic           [ActEntries-1:0]                idle_seen_q;
   logic           [ActEntries-1:0]                err_wait_q;
   logic           [ActEntries-1:0]                err_merge_q;
@@ -372,6 +375,8 @@ module cps_sch_table
   logic [ActEntries-1:0] leave_quantum;
   logic [ActEntries-1:0] leave_idle;
   logic [ActEntries-1:0] leave_park;
+  logic [ActEntries-1:0] drain_allow;
+  logic [ActEntries-1:0] leave_drain;
   logic [ActEntries-1:0] hold_release;
   logic [ActEntries-1:0] rewind_wait;
   logic [ActEntries-1:0] park;
@@ -387,13 +392,18 @@ module cps_sch_table
       idle[e] = (list_len[e] == '0) & (sq_pi_q[e] == fetch_idx_q[e]);
       quantum_spent[e] = (started_total[e] >= QuantumLimit);
 
+      // SQD: WQEs before the drain boundary, and the one in progress at it, may still be cut,
+      // which covers retransmissions after a rewind too
+      drain_allow[e] = ~drain_q[e] | ring_before(send_idx_q[e], drain_idx_q[e]) |
+          ((send_idx_q[e] == drain_idx_q[e]) & mid_wqe[e]);
+
       pick_ready_o[e] = active_ok[e] & ~busy_q[e] & ~cool_q[e] & (landed[e] != '0) &
           ~hold_fence_q[e] & ~hold_rd_q[e] & ~rnr_wait[e] & ~rewind_wait[e] &
           ((fixed_q[e].svc != SvcRc) | win_room_q[e]) &
           ((started_unretired[e] < SentLimit) | mid_wqe[e]) &
-          (~quantum_spent[e] | ~defer_pending_i | mid_wqe[e]);
+          (~quantum_spent[e] | ~defer_pending_i | mid_wqe[e]) & drain_allow[e];
 
-      fetch_want_o[e] = active_ok[e] & ~fetch_busy[e] & (unsent[e] == '0) &
+      fetch_want_o[e] = active_ok[e] & ~fetch_busy[e] & (unsent[e] == '0) & ~drain_q[e] &
           (sq_pi_q[e] != fetch_idx_q[e]) & (~quantum_spent[e] | ~defer_pending_i) &
           (free_count >= StoreCountW'(PrefetchWqes));
 
@@ -402,7 +412,10 @@ module cps_sch_table
       // An entry waiting out an RNR NAK in place stays until the wait is
       // over, because its exit would clear the wait in the context.
       leave_quantum[e] = active_ok[e] & quiet[e] & quantum_spent[e] & defer_pending_i &
-          (started_unretired[e] == '0) & ~mid_wqe[e] & ~rnr_wait[e] & ~rewind_wait[e];
+          (started_unretired[e] == '0) & ~mid_wqe[e] & ~rnr_wait[e] & ~rewind_wait[e] & ~drain_q[e];
+      // Drained once every WQE before the boundary is retired
+      leave_drain[e] = active_ok[e] & quiet[e] & drain_q[e] & ~drain_allow[e] &
+          (retire_idx_q[e] == send_idx_q[e]) & ~rnr_wait[e] & ~rewind_wait[e];
       leave_idle[e] = active_ok[e] & quiet[e] & idle[e] & (defer_pending_i | idle_seen_q[e]) &
           ~rewind_wait[e] & ~rnr_wait[e];
       leave_park[e] = valid_q[e] & (state_q[e] == EntActive) & park[e] & ~halted_q[e] &
@@ -464,6 +477,7 @@ module cps_sch_table
         halted_q[e]     <= 1'b0;
         leaving_q[e]    <= 1'b0;
         requeue_q[e]    <= 1'b0;
+        drain_q[e]      <= 1'b0;
         idle_seen_q[e]  <= 1'b0;
         busy_q[e]       <= 1'b0;
         cool_q[e]       <= 1'b0;
@@ -482,6 +496,7 @@ module cps_sch_table
           halted_q[e]     <= 1'b0;
           leaving_q[e]    <= 1'b0;
           requeue_q[e]    <= 1'b0;
+          drain_q[e]      <= 1'b0;
           idle_seen_q[e]  <= 1'b0;
           hold_fence_q[e] <= 1'b0;
           hold_rd_q[e]    <= 1'b0;
@@ -502,9 +517,16 @@ module cps_sch_table
             halted_q[e] <= 1'b1;
           end
 
-          if (leave_halt[e] || leave_quantum[e] || leave_idle[e] || leave_park[e]) begin
+          if (leave_halt[e] || leave_quantum[e] || leave_idle[e] || leave_park[e] ||
+              leave_drain[e]) begin
             leaving_q[e] <= 1'b1;
             requeue_q[e] <= leave_quantum[e] & ~leave_halt[e] & ~leave_park[e];
+          end
+
+          // Every note names the queue's state: a drain note sets the boundary, any
+          // other one lifts it
+          if (note_here) begin
+            drain_q[e] <= note_upd_drain_i;
           end
 
           if (idle_tick) begin
@@ -575,6 +597,10 @@ module cps_sch_table
 
     // Ring indices
     always_ff @(posedge clk) begin
+      if (note_here) begin
+        drain_idx_q[e] <= send_idx_q[e] + RingIdxW'(mid_wqe[e]);
+      end
+
       if (note_here) begin
         sq_pi_q[e] <= note_upd_sq_pi_i;
       end else if (load_here) begin
@@ -690,6 +716,7 @@ module cps_sch_table
     exit_info_o.next_psn    = next_psn_q[exit_idx_i];
     exit_info_o.requeue     = requeue_q[exit_idx_i];
     exit_info_o.park        = park[exit_idx_i];
+    exit_info_o.drained     = drain_q[exit_idx_i];
     exit_info_o.wake_tick   = exit_wake_tick;
   end
 

@@ -150,6 +150,9 @@ module cps_engine
   qp_flush_t dbc_cqe_flush;
   logic cqe_dbc_flush_ready;
   logic dbc_cqe_flush_valid;
+  logic sch_cqe_drained_valid;
+  logic sch_cqe_drained_ready;
+  logic [QpnW-1:0] sch_cqe_drained_qpn;
   dma_wr_beat_t cqe_dma_wr_beat;
   logic cqe_dma_wr_beat_ready;
   logic cqe_dma_wr_beat_valid;
@@ -643,7 +646,10 @@ module cps_engine
       .rqc_epoch_note_i(rqc_epoch_note),
       .sch_rqc_sent_valid_o(sch_rqc_sent_valid),
       .sch_rqc_sent_o(sch_rqc_sent),
-      .rqc_sch_tick_i(rqc_sch_tick)
+      .rqc_sch_tick_i(rqc_sch_tick),
+      .sch_cqe_drained_valid_o(sch_cqe_drained_valid),
+      .sch_cqe_drained_ready_i(sch_cqe_drained_ready),
+      .sch_cqe_drained_qpn_o(sch_cqe_drained_qpn)
   );
 
   cps_rqc #(
@@ -1031,6 +1037,9 @@ module cps_engine
       .dbc_cqe_flush_valid_i(dbc_cqe_flush_valid),
       .cqe_dbc_flush_ready_o(cqe_dbc_flush_ready),
       .dbc_cqe_flush_i(dbc_cqe_flush),
+      .sch_cqe_drained_valid_i(sch_cqe_drained_valid),
+      .sch_cqe_drained_ready_o(sch_cqe_drained_ready),
+      .sch_cqe_drained_qpn_i(sch_cqe_drained_qpn),
       .cqe_cnt_inc_o(cqe_cnt_inc)
   );
 
