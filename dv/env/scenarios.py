@@ -1694,3 +1694,54 @@ async def qp_flush(env, build):
 
 
 SCENARIOS["qp_flush"] = (qp_flush, {})
+
+
+async def sqd_drain(env, build):
+    """MODIFY_QP to SQD in the middle of a stream of WRITEs: the send queue stops at a message
+    boundary, SQ_DRAINED is raised once what was sent is acknowledged, and nothing more is sent
+    until the QP is back in RTS, when the rest completes. Attributes can change in SQD."""
+    from model.events import EV_SQ_DRAINED
+
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    qa, qb = await env.connect(SVC_RC, 220, 221, cqn_a=56, cqn_b=57, mtu=MTU_CODES[256])
+    size = 8192
+    recs = [env.post_message("A", qa, WRITE, size, dst_mr=env.b.reg_mr(size)) for _ in range(6)]
+    await env.a.ring_sq(qa)
+    await env.sim.sleep(2_500.0)
+    await env.a.modify_qp(qa, 4)
+    events = []
+    start = env.sim.now()
+    while not events and env.sim.now() - start < 200_000.0:
+        await env.sim.sleep(1_000.0)
+        events = queues["A"].poll()
+    if [(e.event_type, e.number) for e in events] != [(EV_SQ_DRAINED, 220)]:
+        env.problems.add(f"events after SQD: {[(e.event_type, e.number) for e in events]}")
+
+    # Whole messages only, every one of them acknowledged, and then silence
+    done = await env.a.poll_cq(qa.cq, 6, timeout_ns=2_000.0)
+    sent = await env.a.counter("CntTxPackets")
+    await env.sim.sleep(20_000.0)
+    if await env.a.counter("CntTxPackets") != sent:
+        env.problems.add("A sent packets while drained in SQD")
+    if len(done) >= 6:
+        env.problems.add("the drain did not stop the stream; the test needs an earlier SQD")
+    for k, rec in enumerate(recs):
+        placed = rec.dst_mr.read(0, size)
+        if k < len(done) and placed != rec.data:
+            env.problems.add(f"WRITE {k} completed before SQD_DRAINED but not placed")
+        if k >= len(done) and placed != bytes(size):
+            env.problems.add(f"WRITE {k} placed in part or whole after the drain boundary")
+    if await env.a.modify_qp(qa, 4, min_rnr_timer=9) != P.CmdStOk:
+        env.problems.add("an attribute change in SQD was refused")
+
+    # Back to RTS: the rest goes out
+    await env.a.modify_qp(qa, 3)
+    await env.drain()
+    if queues["A"].poll():
+        env.problems.add("an event after the QP went back to RTS")
+    env.result = dict(completed_before_drain=len(done))
+    await env.finish(check_model=False)
+
+
+SCENARIOS["sqd_drain"] = (sqd_drain, {})

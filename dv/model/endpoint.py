@@ -8,7 +8,7 @@ environment supplies, and can be switched off when the model only shadows an eng
 from dataclasses import dataclass, field
 
 from . import packet as pk
-from .events import CAUSE_CQ_OVERFLOW, EV_CQ_ERROR, EV_LAST_WQE, STATUS_CAUSE, EventUnit
+from .events import CAUSE_CQ_OVERFLOW, EV_CQ_ERROR, EV_LAST_WQE, EV_SQ_DRAINED, STATUS_CAUSE, EventUnit
 from .invalidation import Invalidation
 from .pkgdefs import PKG_DEFS as P
 
@@ -324,12 +324,15 @@ class Endpoint(EventUnit, Invalidation):
             qp.c["epoch"] = qp.epoch
             self._cancel_timer(qp)
             self._end_rnr_wait(qp)
+        qp.drain_pending = state == SQD and (old == RTS or getattr(qp, "drain_pending", False))
         if state == SQE and old != SQE:
             qp.epoch = (qp.epoch + 1) & 0xFF
             qp.c["epoch"] = qp.epoch
             self._flush(qp, recv=False)
         if state == ERR and old not in (ERR, RESET):
             self._flush(qp, recv=True)
+        if state == SQD and old == RTS:
+            self._pump(qp)
         if state == RTS and old in (RTR, SQD, SQE):
             qp.retry_left = qp.r["retry_init"]
             qp.rnr_left = qp.r["rnr_retry_init"]
@@ -453,19 +456,24 @@ class Endpoint(EventUnit, Invalidation):
         return qp.c["svc"] == SVC_RC and self.window is not None and len(qp.outstanding) >= P.SentWqeLimit
 
     def _pump(self, qp):
-        while qp.state == RTS and not qp.rnr_wait:
+        # In SQD the message in progress and retransmissions go on, and no new WQE starts
+        while qp.state in (RTS, SQD) and not qp.rnr_wait:
             if qp.cursor is None:
                 if qp.r["next_psn"] != qp.sent_end:
                     self._resume(qp)
                     continue
-                if qp.send_idx == qp.r["sq_pi"] or self._store_full(qp):
-                    return
+                if qp.state == SQD or qp.send_idx == qp.r["sq_pi"] or self._store_full(qp):
+                    break
                 if not self._start_wqe(qp):
                     return
                 continue
             if self._window_full(qp):
                 return
             self._emit_next(qp)
+        if (qp.state == SQD and getattr(qp, "drain_pending", False) and not qp.rnr_wait
+                and not qp.outstanding and qp.cursor is None and qp.r["next_psn"] == qp.sent_end):
+            qp.drain_pending = False
+            self.raise_event(EV_SQ_DRAINED, qp.qpn)
 
     def _payload(self, qp, wqe):
         """(status, bytes) of a WQE's message, read from host memory as the engine reads it."""

@@ -40,7 +40,7 @@ BANK_MASK = (1 << 256) - 1
 # Event entry and encodings, as interface.rst gives them
 EVENT = [("owner", 1), ("rsvd0", 63), ("rsvd1", 28), ("cause", 4), ("number", 24),
          ("event_type", 8)]
-EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EV_LAST_WQE = 0, 1, 2, 5
+EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EV_SQ_DRAINED, EV_LAST_WQE = 0, 1, 2, 3, 5
 ST_FLUSH = 5
 OP_SEND, OP_RECV = 0, 0x80
 ARM_NONE, ARM_ANY, ARM_SOLICITED = 0, 1, 2
@@ -148,6 +148,9 @@ class Bench:
         self.fatal_needs = []  # CQEs written before each note was taken
         self.flush_expect = []  # flush CQE requests still owed, from the notes taken
         self.last_wqe_needs = []  # CQEs that must precede each last-WQE-reached entry
+        self.drained_queue = []  # QPNs the scheduler reports drained
+        self.drained_presenting = None
+        self.drained_taken = []  # (qpn, CQEs that must precede its entry)
         self.ctx_req_ready = 0
         self.ctx_pending = None  # (due, rsp)
         self.ctx_outstanding = False
@@ -194,6 +197,13 @@ class Bench:
                 getattr(dut, f"{name}_cqe_req_i").value = pack(CQE_REQ, req)
         if self.fatal_presenting is None and self.fatal_queue:
             self.fatal_presenting = self.fatal_queue.pop(0)
+        # The scheduler raises a drained event only when the unit has room for it
+        if self.drained_presenting is None and self.drained_queue and \
+                int(dut.sch_cqe_drained_ready_o.value):
+            self.drained_presenting = self.drained_queue.pop(0)
+        dut.sch_cqe_drained_valid_i.value = int(self.drained_presenting is not None)
+        if self.drained_presenting is not None:
+            dut.sch_cqe_drained_qpn_i.value = self.drained_presenting
         dut.dbc_cqe_flush_valid_i.value = int(self.fatal_presenting is not None)
         if self.fatal_presenting is not None:
             note = self.fatal_presenting
@@ -260,6 +270,11 @@ class Bench:
             if self.fatal_presenting.get("last_wqe") and not owed:
                 self.last_wqe_needs.append(len(self.ref.writes))
             self.fatal_presenting = None
+        if self.drained_presenting is not None:
+            if not int(dut.sch_cqe_drained_ready_o.value):
+                self.fail("drained event presented without room")
+            self.drained_taken.append((self.drained_presenting, len(self.ref.writes)))
+            self.drained_presenting = None
         # The flush stream's requests enter the intake beside the two clients
         if int(dut.flush_req_valid.value) and int(dut.flush_req_ready.value):
             got = unpack(CQE_REQ, int(dut.flush_req.value))
@@ -371,7 +386,8 @@ class Bench:
         dut = self.dut
         return (not any(self.clients.values()) and all(v is None for v in self.presenting.values())
                 and not self.fatal_queue and self.fatal_presenting is None
-                and not self.flush_expect
+                and not self.flush_expect and not self.drained_queue
+                and self.drained_presenting is None
                 and self.locked is None and not self.ctx_outstanding and self.ctx_pending is None
                 and not self.host_writes and not self.dma_reqs
                 and not int(dut.cqe_dma_wr_req_valid_o.value)
@@ -456,6 +472,8 @@ async def start(dut):
     dut.cqe_dbc_err_ready_i.value = 0
     dut.dbc_cqe_flush_valid_i.value = 0
     dut.dbc_cqe_flush_i.value = 0
+    dut.sch_cqe_drained_valid_i.value = 0
+    dut.sch_cqe_drained_qpn_i.value = 0
     dut.dbc_cfg_i.value = 0
     for _ in range(4):
         await FallingEdge(dut.clk)
@@ -487,7 +505,7 @@ def interleave(actual, stream, fatals):
     merged = []
     s = f = 0
     for key in actual:
-        if key[0] in (EV_QP_FATAL, EV_LAST_WQE):
+        if key[0] in (EV_QP_FATAL, EV_LAST_WQE, EV_SQ_DRAINED):
             assert f < len(fatals) and fatals[f][0] == key, \
                 f"QP-fatal entry {key} out of order, expected {fatals[f:f + 1]}"
             merged.append(fatals[f])
@@ -632,6 +650,26 @@ async def flush_stream(dut):
         first_event = len(bench.ref.events)
         first_entry = len(bench.entries)
         first_last = len(bench.last_wqe_needs)
+        if rnd % 4 == 3:
+            # SQ drained events from the scheduler, among completions of the two clients
+            first_drained = len(bench.drained_taken)
+            qpns = [rng.getrandbits(16) for _ in range(rng.randrange(1, 4))]
+            for qpn in qpns:
+                for _ in range(rng.randrange(0, 4)):
+                    bench.clients[rng.choice(["rsp", "rqc"])].append(bench.random_request())
+                bench.drained_queue.append(qpn)
+            await bench.settle(watchdog=bench.now + 50000)
+            taken = bench.drained_taken[first_drained:]
+            assert [q for q, _ in taken] == qpns
+            stream = list(zip(bench.ref.events[first_event:], bench.ref.event_needs[first_event:]))
+            written = [(e["event_type"], e["number"], e["cause"])
+                       for _, e in bench.entries[first_entry:]]
+            drained_events = [((EV_SQ_DRAINED, q, 0), need) for q, need in taken]
+            for event, need in interleave(written, stream, drained_events):
+                bench.eq.deliver(event, need)
+            bench.check_entries()
+            bench.consume_cqes(everything=rng.random() < 0.5)
+            continue
         notes = []
         for _ in range(rng.randrange(1, 4)):
             sq_from = rng.choice([0, 0xfffe, rng.getrandbits(16)])
@@ -676,7 +714,7 @@ async def flush_stream(dut):
                   f"{bench.discards} discards, {len(bench.entries)} entries")
     assert len(flushed) > 50 and bench.ref.cq[3]["in_error"] and bench.discards > 5
     kinds = {e["event_type"] for _, e in bench.entries}
-    assert {EV_QP_FATAL, EV_LAST_WQE, EV_CQ_ERROR} <= kinds
+    assert {EV_QP_FATAL, EV_LAST_WQE, EV_CQ_ERROR, EV_SQ_DRAINED} <= kinds
 
 
 @cocotb.test()

@@ -731,6 +731,7 @@ async def qp_state_transitions(dut):
             put_block(env, PARAM_BASE, modify_block(1 << MOD["state"] | 1 << MOD["pd"],
                                                     {"common": block_ctx & ((1 << 256) - 1)}), 128)
             epochs_before = len(env.epoch_notes)
+            notes_before = len(env.notes)
             status = await command(env, axil, P.CmdModifyQp, qpn, PARAM_BASE)
             await settle(env, 10)
             after = env.ctx[(KIND_QP, qpn)]
@@ -744,6 +745,11 @@ async def qp_state_transitions(dut):
                 assert fget(QPC, after, "common__epoch") == (old_epoch + bump) % 256, label
                 expect_notes = [{"qpn": qpn, "epoch": (old_epoch + 1) % 256}] if bump else []
                 assert env.epoch_notes[epochs_before:] == expect_notes, label
+                # RTS to SQD asks the scheduler to drain the send queue
+                drain = [n for n in env.notes[notes_before:] if n["drain"]]
+                expect_drain = [{"qpn": qpn, "sq_pi": fget(QPC, after, "req__sq_pi"), "from_ring": 0,
+                                 "drain": 1}] if (cur, new) == (RTS, SQD) else []
+                assert drain == expect_drain, label
                 expect = before
                 if new == ERROR and cur not in (ERROR, RESET):
                     expect = flushed(before, True)
@@ -925,8 +931,8 @@ async def doorbells(dut):
         expect = 100 if state == RESET else 105
         assert fget(QPC, env.ctx[(KIND_QP, qpn)], "req__sq_pi") == expect, f"QP {qpn}"
     drops += 1
-    assert env.notes == [{"qpn": 1, "sq_pi": 105, "from_ring": 0},
-                         {"qpn": 5, "sq_pi": 105, "from_ring": 0}]
+    assert env.notes == [{"qpn": 1, "sq_pi": 105, "from_ring": 0, "drain": 0},
+                         {"qpn": 5, "sq_pi": 105, "from_ring": 0, "drain": 0}]
     assert await counter(P.CntDoorbellDrops) == drops
 
     # QPN at or above QP_LIMIT is dropped without touching a context
@@ -961,7 +967,7 @@ async def doorbells(dut):
     await wr32(axil, REG["RegSqDoorbell"], 0x0003 << 16 | 1)
     await settle(env)
     assert fget(QPC, env.ctx[(KIND_QP, 1)], "req__sq_pi") == 3
-    assert env.notes[-1] == {"qpn": 1, "sq_pi": 3, "from_ring": 0}
+    assert env.notes[-1] == {"qpn": 1, "sq_pi": 3, "from_ring": 0, "drain": 0}
 
     # RQ doorbells
     for qpn in (1, 2, 3):
@@ -1089,7 +1095,7 @@ async def deferred_ring(dut):
     assert int(dut.dbc_sch_defer_pending_o.value) == 0
     reads = [r for r in env.rd_log if r["cookie"] == 1]
     assert [r["addr"] for r in reads] == [RING_BASE + 4 * i for i in range(4)]
-    assert env.notes == [{"qpn": q, "sq_pi": 0x100 + q, "from_ring": 1} for q in (3, 17, 9)]
+    assert env.notes == [{"qpn": q, "sq_pi": 0x100 + q, "from_ring": 1, "drain": 0} for q in (3, 17, 9)]
     for qpn in qpns:
         assert fget(QPC, env.ctx[(KIND_QP, qpn)], "common__in_defer_ring") == 0
 
@@ -1185,8 +1191,8 @@ async def error_requests(dut):
         put_block(env, PARAM_BASE, modify_block(1, {"common": RTS}), 128)
         assert await command(env, axil, P.CmdModifyQp, qpn, PARAM_BASE) == P.CmdStOk
     await settle(env)
-    assert env.notes == [{"qpn": 11, "sq_pi": 5, "from_ring": 0},
-                         {"qpn": 13, "sq_pi": 9, "from_ring": 0}]
+    assert env.notes == [{"qpn": 11, "sq_pi": 5, "from_ring": 0, "drain": 0},
+                         {"qpn": 13, "sq_pi": 9, "from_ring": 0, "drain": 0}]
     check_no_errors(env)
 
 

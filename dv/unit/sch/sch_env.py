@@ -47,6 +47,7 @@ RC, UC, UD = 0, 1, 2
 TRANSPORT = {RC: 0x00, UC: 0x20, UD: 0x60}
 SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, READ, CMP_SWAP, FETCH_ADD, LOCAL_INV = range(9)
 QPS_RTS = 3
+QPS_SQD = 4
 OP_LOCK, OP_WRITE_UNLOCK, OP_UNLOCK, OP_PEEK, OP_PIN, OP_UNPIN = range(6)
 RSP_OK, RSP_NOPIN, RSP_BADNUM = range(3)
 CLIENT_WQE = 1
@@ -227,6 +228,8 @@ class Env:
         self.notes_seen = 0
         self.rewind_start = None
         self.recovery = []          # cycles from a rewind's retire request to its payload read
+        self.drained_events = []    # QPNs of SQ drained events
+        self.drained_ready = 1.0
 
     # ------------------------------------------------------------------ helpers
     def drive(self, name, value):
@@ -301,8 +304,9 @@ class Env:
             return ST_LOC_LEN
         return None
 
-    def ring_doorbell(self, qp, from_ring=0):
-        self.notes.append(NOTE.pack(qpn=qp.qpn, sq_pi=qp.req["sq_pi"], from_ring=from_ring))
+    def ring_doorbell(self, qp, from_ring=0, drain=0):
+        self.notes.append(NOTE.pack(qpn=qp.qpn, sq_pi=qp.req["sq_pi"], from_ring=from_ring,
+                                    drain=drain))
 
     # --------------------------------------------------------------- main loop
     async def run(self):
@@ -385,6 +389,8 @@ class Env:
         self.drive("sch_rqc_rec_ready_i", int(self.rng.random() < 0.9))
         self.drive("sch_rqc_cpl_ready_i", int(self.rng.random() < 0.9))
         self.drive("rqc_sch_psn_idx_i", self.psn_idx)
+        # completion unit
+        self.drive("sch_cqe_drained_ready_i", int(self.rng.random() < self.drained_ready))
 
     def sample(self):
         cyc = self.cycle
@@ -434,6 +440,9 @@ class Env:
             self.record(REC.unpack(g("sch_rqc_rec_o")))
         if self.cache.get("sch_rqc_cpl_ready_i") and g("sch_rqc_cpl_valid_o"):
             self.completion(CPL.unpack(g("sch_rqc_cpl_o")))
+        if g("sch_cqe_drained_valid_o"):
+            self.check(self.cache.get("sch_cqe_drained_ready_i"), "drained event with no room")
+            self.drained_events.append(g("sch_cqe_drained_qpn_o"))
         if self.auto_ack:
             self.ack_policy()
 

@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from sch_env import (  # noqa: E402
     ACK_KIND, CMP_SWAP, FETCH_ADD, NAK_KIND, PSN_MASK, READ, RC, RNR_KIND, SEND, SEND_IMM,
     SEND_INV, ST_LOC_LEN, ST_LOC_PROT, ST_LOC_QP_OP, TIMEOUT_KIND, UC, UD, WRITE, WRITE_IMM, Env,
-    Qp, mtu_bytes, psn_before, EPOCH,
+    Qp, mtu_bytes, psn_before, EPOCH, QPS_RTS, QPS_SQD,
 )
 
 CLK_NS = 3
@@ -23,14 +23,14 @@ INPUTS = [
     "sch_mtt_req_ready_i", "mtt_sch_rsp_valid_i", "sch_dma_rd_req_ready_i", "dma_rd_rsp_valid_i",
     "sch_dma_pay_req_ready_i", "sch_dma_free_ready_i", "sch_txb_req_ready_i",
     "sch_txb_retx_ready_i", "rqc_sch_retire_valid_i", "sch_rqc_rec_ready_i",
-    "sch_rqc_cpl_ready_i", "rqc_sch_tick_i",
+    "sch_rqc_cpl_ready_i", "rqc_sch_tick_i", "sch_cqe_drained_ready_i",
 ]
 OUTPUT_VALIDS = [
     "sch_dbc_defer_valid_o", "sch_ctx_req_valid_o", "sch_ctx_ah_req_valid_o",
     "sch_mtt_req_valid_o", "sch_dma_rd_req_valid_o", "sch_dma_pay_req_valid_o",
     "sch_dma_free_valid_o", "sch_txb_req_valid_o", "sch_txb_retx_valid_o", "sch_rqc_rec_valid_o",
     "sch_rqc_cpl_valid_o", "dbc_sch_note_ready_o", "rqc_sch_retire_ready_o",
-    "sch_rqc_sent_valid_o",
+    "sch_rqc_sent_valid_o", "sch_cqe_drained_valid_o",
 ]
 
 
@@ -517,6 +517,57 @@ async def rnr_wake_list(dut):
     assert all(len(q.seen) == 16 for q in waiting), "a waiting QP sent"
     env.tick = 0x120
     await finish(env, waiting + [busy], limit=60000)
+
+
+@cocotb.test()
+async def sqd_drain(dut):
+    """SQD: a drain note stops the send queue at the next message boundary, the QP leaves once
+    every WQE it started is retired, and the exit raises one SQ drained event. A note back in RTS
+    resumes the queue. A drain note for a QP without an entry is checked under the lock: the event
+    is raised for a QP still in SQD with no RNR wait, and not otherwise."""
+    env = await start(dut, seed=31)
+    env.drained_ready = 0.7
+    qp = env.add_qp(Qp(80, RC, mtu=1, psn=0x100))
+    per_wqe = -(-1500 // mtu_bytes(1))
+    for _ in range(6):
+        env.post(qp, WRITE, 1500)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) >= per_wqe + 2, limit=4000)
+    qp.common["state"] = QPS_SQD
+    env.ring_doorbell(qp, drain=1)
+    await settle(env, 0, until=lambda: not env.notes, limit=100)
+    started = -(-len(qp.seen) // per_wqe)
+    await settle(env, 0, until=lambda: env.drained_events, limit=8000)
+    await settle(env, 400)
+    sent = len(qp.seen)
+    assert sent % per_wqe == 0, f"stopped inside a message after {sent} packets"
+    # a pick already under way at the note may start one more message
+    assert sent // per_wqe in (started, started + 1), f"{sent} packets, {started} WQEs started"
+    assert qp.retire_ptr == sent // per_wqe, "drained before the sent WQEs were retired"
+    assert qp.req["active"] == 0 and not qp.pinned
+    assert env.drained_events == [qp.qpn]
+    assert qp.req["send_idx"] == sent // per_wqe
+
+    # Back to RTS: the rest goes out and no further drained event is raised
+    qp.common["state"] = QPS_RTS
+    env.ring_doorbell(qp)
+    await finish(env, [qp])
+    assert len(qp.seen) == 6 * per_wqe and env.drained_events == [qp.qpn]
+
+    # Drain notes for QPs without an entry
+    idle = env.add_qp(Qp(81, RC))
+    idle.common["state"] = QPS_SQD
+    waiting = env.add_qp(Qp(82, RC))
+    waiting.common["state"] = QPS_SQD
+    waiting.req["rnr_wait"] = 1
+    back = env.add_qp(Qp(83, RC))
+    for q in (idle, waiting, back):
+        env.ring_doorbell(q, drain=1)
+    await settle(env, 200, until=lambda: not env.notes, limit=2000)
+    assert env.drained_events == [qp.qpn, idle.qpn], f"drained events {env.drained_events}"
+    assert not any(q.pinned for q in (idle, waiting, back))
+    assert all(q.req["active"] == 0 for q in (idle, waiting, back))
+    check_tickets(env)
 
 
 def test_sch():
