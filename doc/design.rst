@@ -870,8 +870,8 @@ In the completion unit, ``cps_cqe_flush`` queues two notes and expands the head 
 event into the write queue, then one CQE request per index into the intake, one a cycle, as a third
 client beside the responder and requester completion, and last the last-WQE-reached event. The
 flush requests are batched under the CQ lock like any others, so a long flush runs at one CQE a
-cycle. The closing event waits until the stream's last request has left the intake queue, which puts
-its entry behind the CQEs it reports. For example, a QP with 40 WQEs posted on a 16-entry CQ that
+cycle. The closing event waits until every request that was in the intake queue when it came up has been
+served, which puts its entry behind the CQEs it reports. For example, a QP with 40 WQEs posted on a 16-entry CQ that
 overflows writes what fits, raises one ``CQ_ERROR`` and discards and counts the rest.
 
 Everything else already happens on the epoch change. The scheduler entry of the QP halts on the
@@ -888,6 +888,27 @@ queue. A flush CQE that overflows its CQ posts no error to the command unit, and
 never wait for the error queue, because that queue is drained by the command unit, which may be
 waiting for the note register. Other requests still need room in the error queue, and one of them
 at the head of the intake can hold the flush behind it (see ``known_issues.rst``).
+
+SQD
+~~~
+
+SQD reuses the machinery of the residency quantum. ``MODIFY_QP`` from RTS to SQD sends the
+scheduler a doorbell note with ``drain`` set. If the QP has an active entry, the note sets the
+entry's drain flag and a drain boundary: the send index, plus one if a message is in progress. The
+entry may then cut packets only for WQEs before the boundary, or for the one at it while it is in
+progress, so retransmissions after a rewind, which move the send index back, still go out. Prefetch
+stops. Once the send index is at the boundary and the retire index has caught up with it, every WQE
+started before the drain is retired, and the entry leaves the table like an idle one. Its exit locks
+the QP anyway to write back the send state, and if the QP is still in SQD it hands an SQ drained
+event to the completion unit. Any later note without ``drain`` (a doorbell in RTS, or the return to
+RTS) clears the flag, and the QP carries on.
+
+A drain note for a QP without an entry takes a short path in admission: lock, look, unlock. The
+event is raised if the QP is still in SQD, not active and not parked for an RNR wait. Admission and
+exit start only while the completion unit has room for an event, so the event port needs no
+backpressure. The completion unit queues up to four drained events and writes each one behind the
+CQEs that were in its intake queue when the event came up, which covers the CQE of the last WQE
+retired, because requester completion posts it under the QP's lock, before the exit gets the lock.
 
 Re-creation
 ~~~~~~~~~~~

@@ -429,6 +429,28 @@ are dropped. Entering RTS from another state tells the scheduler of any posted W
 Errors found by the engine move the QP to ERR, or to SQE for a send-side error on a UC or UD QP.
 An error for a QP already in RESET or ERR is ignored.
 
+SQD
+~~~
+
+``MODIFY_QP`` from RTS to SQD stops the send queue at a message boundary. A message whose first
+packet has been handed to the packet builder is finished, a retransmission that a NAK or a timeout
+asks for is still sent, and no later WQE is started. WQEs posted in SQD wait. When every WQE started
+before the boundary has been retired (acknowledged on RC, completed on UC and UD), the engine raises
+``SQ_DRAINED`` for the QP, once, behind the CQEs of those WQEs. A QP with nothing outstanding raises
+it right after the command. The receive side works as in RTS.
+
+``MODIFY_QP`` from SQD to SQD may change any field that the mask selects. The scheduler loads the
+fields it keeps (``mtu``, ``ahn``, ``pkey_index``, ``remote_qpn``, ``pd``, ``timeout``,
+``max_rd_atomic``, the send ring) when it next admits the QP, which after ``SQ_DRAINED`` is the
+return to RTS, so software changes them after the event. ``MODIFY_QP`` from SQD to RTS resumes at
+the first WQE not started. Going back to RTS before the event cancels it.
+
+For example, a QP that has sent packets 1 to 3 of a 5-packet WRITE (WQE 7) when it enters SQD sends
+packets 4 and 5, starts no WQE 8, and raises ``SQ_DRAINED`` after the CQE of WQE 7.
+
+Epoch
+~~~~~
+
 The epoch is never reset. ``CREATE_QP`` carries it on from the QP's previous context, so a transmit
 job, a receive WQE cache entry or a context line stamped by a destroyed QP never matches the QP
 created in its place, unless 256 epoch changes happen while the stale item is still queued.
@@ -762,7 +784,7 @@ Bits       Field            Meaning
    * - 0x03
      - ``SQ_DRAINED``
      - QPN
-     - A QP in SQD has no outstanding WQE left. Not raised yet, because SQD does not drain yet.
+     - A QP that entered SQD from RTS has retired every WQE it started.
    * - 0x04
      - ``SRQ_LIMIT``
      - SRQN
@@ -1373,7 +1395,7 @@ raises nothing, so software arms first and then polls the CQ once more, as usual
 Sources
 ~~~~~~~
 
-The engine raises ``COMPLETION``, ``CQ_ERROR``, ``QP_FATAL`` and ``LAST_WQE_REACHED`` today.
+The engine raises every event type but ``SRQ_LIMIT`` today.
 
 - ``CQ_ERROR`` is raised once, by the completion that finds the CQ full (its producer index is
   2^``log_size`` ahead of ``ci``). The CQ enters its error state, and that completion is discarded.
@@ -1385,6 +1407,9 @@ The engine raises ``COMPLETION``, ``CQ_ERROR``, ``QP_FATAL`` and ``LAST_WQE_REAC
   the entry.
 - ``LAST_WQE_REACHED`` is raised when a QP on an SRQ enters ERR, by an error or by ``MODIFY_QP``,
   once its flush-error CQEs are written. The responder takes no SRQ WQE for the QP after that.
+- ``SQ_DRAINED`` is raised as `SQD`_ describes. Its entry, like that of ``LAST_WQE_REACHED``, is
+  issued after the B response of every CQE that the completion unit had accepted when the event
+  came up.
 
 Writing the event queue
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1519,6 +1544,6 @@ A rewind and packets of the QP already queued for transmit
 Not built yet
 -------------
 
-The read and atomic responder, implicit NAKs for READ and atomic requests, SQD drain with its
-``SQ_DRAINED`` event, the ``SRQ_LIMIT`` event and the local invalidate WQE are not built.
+The read and atomic responder, implicit NAKs for READ and atomic requests, the ``SRQ_LIMIT`` event
+and the local invalidate WQE are not built.
 ``known_issues.rst`` lists each with its effect.

@@ -22,10 +22,8 @@ Features not built yet
      - An ACK or NAK beyond an unanswered READ or atomic should rewind to it and never complete it.
        Requester completion does not apply this rule yet, because the retire records do not say
        where the scheduler stopped at such a WQE and no READ response is placed yet.
-   * - SQD drain, and the ``SQ_DRAINED`` and ``SRQ_LIMIT`` events
-     - ``MODIFY_QP`` to SQD only changes the state. A QP in SQD is not admitted to the scheduler, but
-       one that is already active goes on sending every WQE it has, not stopping at a message
-       boundary, and no ``SQ_DRAINED`` event is raised. No unit raises ``SRQ_LIMIT``.
+   * - ``SRQ_LIMIT`` event
+     - No unit raises it.
    * - Local invalidate WQE
      - The send opcode 8 is not handled by the scheduler, so a local invalidate WQE does not
        invalidate its key.
@@ -151,6 +149,10 @@ Weaknesses found by review, by tests and by reading the design
        unit, and the command unit stops taking errors while its flush note waits for the
        completion unit's note queue. With two errors already queued, a third new CQ overflow and
        three flush notes pending at once, the two units wait on each other. No test has met it.
+   * - SQD with an RNR wait
+     - A QP parked for an RNR wait when it enters SQD is not admitted at its wake tick, because the
+       scheduler admits only QPs in RTS. It stays parked, with its NAKed message unsent, and raises
+       no ``SQ_DRAINED`` until it returns to RTS.
    * - Flush CQE that overflows its CQ
      - It raises ``CQ_ERROR`` but posts no error for its QP, so a UC or UD QP whose SQE flush
        overflows stays in SQE.

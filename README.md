@@ -42,17 +42,18 @@ Built and tested at the top level in this version:
   the QP's scheduler entry, retry and RNR retry counts, and a 32-bucket timer wheel over the active
   QPs.
 - CQ arming for the next or the next solicited completion, an event queue in host memory with
-  completion, CQ error, QP-fatal and last-WQE-reached events, and MSI writes.
+  completion, CQ error, QP-fatal, SQ drained and last-WQE-reached events, and MSI writes.
 - The flush of a QP that enters ERR (both queues) or SQE (send queue), with flush-error CQEs in
-  queue order for outstanding and posted WQEs, and an epoch that survives re-creation of a QP.
+  queue order for outstanding and posted WQEs, SQD with its drained event, and an epoch that
+  survives re-creation of a QP.
 
 Built and tested in its own unit testbench, but not yet part of the engine: the read and atomic
 responder (`cps_rdr`), with READ segmentation, duplicate READ restart, atomics under an address
 lock and a replay cache.
 
-Not built yet: READ and atomics in the engine, implicit NAKs for READ and atomic requests, SQD
-drain, the SQ drained and SRQ limit events, the local invalidate WQE, and any unit's reaction to a
-host bus error beyond the count. The full list, with
+Not built yet: READ and atomics in the engine, implicit NAKs for READ and atomic requests, the
+SRQ limit event, the local invalidate WQE, and any unit's reaction to a host bus error beyond the
+count. The full list, with
 every failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
