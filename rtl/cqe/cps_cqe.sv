@@ -21,12 +21,15 @@ module cps_cqe
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Completion requests
-    input  logic     rsp_cqe_req_valid_i,
-    output logic     rsp_cqe_req_ready_o,
-    input  cqe_req_t rsp_cqe_req_i,
-    input  logic     rqc_cqe_req_valid_i,
-    output logic     rqc_cqe_req_ready_o,
-    input  cqe_req_t rqc_cqe_req_i,
+    input  logic                   rsp_cqe_req_valid_i,
+    output logic                   rsp_cqe_req_ready_o,
+    input  cqe_req_t               rsp_cqe_req_i,
+    input  logic     [RspSeqW-1:0] rsp_cqe_handed_i,
+    input  logic     [RspSeqW-1:0] rsp_cqe_done_i,
+    input  logic     [        1:0] rsp_cqe_queued_i,
+    input  logic                   rqc_cqe_req_valid_i,
+    output logic                   rqc_cqe_req_ready_o,
+    input  cqe_req_t               rqc_cqe_req_i,
 
     // CQ context, context-cache port 4
     output logic     cqe_ctx_req_valid_o,
@@ -177,6 +180,10 @@ module cps_cqe
       .drained_qpn_i  (sch_cqe_drained_qpn_i),
       .queue_next_i   (queue_count + 2'(queue_push) - 2'(queue_pop)),
       .queue_pop_i    (queue_pop),
+      .rsp_handed_i   (rsp_cqe_handed_i),
+      .rsp_done_i     (rsp_cqe_done_i),
+      .rsp_queued_i   (rsp_cqe_queued_i),
+      .rsp_take_i     (rsp_cqe_req_valid_i && rsp_cqe_req_ready_o),
       .event_valid_o  (flush_event_valid),
       .event_ready_i  (flush_event_ready),
       .event_type_o   (flush_event_type),

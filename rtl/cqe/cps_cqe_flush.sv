@@ -2,7 +2,10 @@
 // Each flush note from the command unit becomes, in this order, a QP-fatal
 // event, one flush-error CQE request per WQE of the send queue range and then
 // of the receive queue range, and a last-WQE-reached event. CQE requests go out
-// one a cycle through the unit's intake. SQ drained events from the scheduler
+// one a cycle through the unit's intake. Before the receive range, the stream
+// waits for every responder job that was handed to placement before the note,
+// and for the receive CQEs those jobs queued, so no receive completion of the
+// QP checked before its move to ERR lands behind the flush. SQ drained events from the scheduler
 // are taken between notes. The last-WQE-reached and SQ drained events wait until
 // every request that was in the intake queue when they came up has been served,
 // so their entries land behind the CQEs they report.
@@ -29,6 +32,12 @@ module cps_cqe_flush
     input  logic     [1:0] queue_next_i,
     input  logic           queue_pop_i,
 
+    // Responder placement progress, and its CQEs taken by the intake
+    input logic [RspSeqW-1:0] rsp_handed_i,
+    input logic [RspSeqW-1:0] rsp_done_i,
+    input logic [        1:0] rsp_queued_i,
+    input logic               rsp_take_i,
+
     // Events into the write queue
     output logic                   event_valid_o,
     input  logic                   event_ready_i,
@@ -46,7 +55,8 @@ module cps_cqe_flush
     FlSend    = 3'd2,
     FlRecv    = 3'd3,
     FlLast    = 3'd4,
-    FlDrained = 3'd5
+    FlDrained = 3'd5,
+    FlRsp     = 3'd6
   } flush_state_e;
 
   // Note and drained queues
@@ -101,12 +111,23 @@ module cps_cqe_flush
   logic                        send_more;
   logic                        recv_more;
   logic                        fenced;
+  logic         [ RspSeqW-1:0] rsp_mark_q;
+  logic         [ RspSeqW-1:0] rsp_behind;
+  logic                        rsp_caught_up;
+  logic                        rsp_seen_q;
+  logic         [         1:0] rsp_ahead_q;
+  logic                        recv_start;
 
-  assign req_take   = req_valid_o && req_ready_i;
-  assign event_take = event_valid_o && event_ready_i;
-  assign send_more  = (index_q != note.sq_to);
-  assign recv_more  = (index_q != note.rq_to);
-  assign fenced     = (state_q == FlLast) || (state_q == FlDrained);
+  assign req_take      = req_valid_o && req_ready_i;
+  assign event_take    = event_valid_o && event_ready_i;
+  assign send_more     = (index_q != note.sq_to);
+  assign recv_more     = (index_q != note.rq_to);
+  assign fenced        = (state_q == FlLast) || (state_q == FlDrained);
+
+  // Placement has finished every job handed to it before the note was taken
+  assign rsp_behind    = rsp_mark_q - rsp_done_i;
+  assign rsp_caught_up = (rsp_behind == '0) || rsp_behind[RspSeqW-1];
+  assign recv_start    = rsp_seen_q && (rsp_ahead_q == '0);
 
   // Next step of the note at the queue head, or of a drained event between notes
   always_comb begin
@@ -132,8 +153,7 @@ module cps_cqe_flush
       end
       FlSend: begin
         if (!send_more) begin
-          state_d = FlRecv;
-          index_d = note.rq_from;
+          state_d = FlRsp;
         end else if (req_take) begin
           index_d = index_q + 1'b1;
         end
@@ -153,6 +173,12 @@ module cps_cqe_flush
           note_pop = 1'b1;
         end
       end
+      FlRsp: begin
+        if (!recv_more || recv_start) begin
+          state_d = FlRecv;
+          index_d = note.rq_from;
+        end
+      end
       default: begin
         if (event_take) begin
           state_d     = FlIdle;
@@ -169,6 +195,30 @@ module cps_cqe_flush
     end else begin
       state_q <= state_d;
       index_q <= index_d;
+    end
+  end
+
+  // Responder fence of the receive range: the placement count at the note, then
+  // the receive CQEs still queued in the responder once placement got there
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_mark_q <= '0;
+    end else if (state_q == FlIdle) begin
+      rsp_mark_q <= rsp_handed_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_seen_q  <= 1'b0;
+      rsp_ahead_q <= '0;
+    end else if (state_q != FlRsp) begin
+      rsp_seen_q <= 1'b0;
+    end else if (!rsp_seen_q) begin
+      rsp_seen_q  <= rsp_caught_up;
+      rsp_ahead_q <= rsp_queued_i - 2'(rsp_take_i);
+    end else if (rsp_take_i && rsp_ahead_q != '0) begin
+      rsp_ahead_q <= rsp_ahead_q - 1'b1;
     end
   end
 

@@ -1089,6 +1089,10 @@ package cps_pkg;
     qp_err_e cause;
   } qp_err_req_t;
 
+  // Counters of responder jobs handed to placement and finished by it, modulo
+  // 2^RspSeqW, well above the jobs that can be between the two
+  localparam int unsigned RspSeqW = 4;
+
   // A QP state change for the completion unit: an optional QP-fatal event,
   // flush-error CQEs for the index ranges [from, to) of each queue, then an
   // optional last-WQE-reached event

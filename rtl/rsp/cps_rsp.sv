@@ -79,6 +79,10 @@ module cps_rsp
     output logic                            rsp_cqe_req_valid_o,
     input  logic                            rsp_cqe_req_ready_i,
     output cqe_req_t                        rsp_cqe_req_o,
+    // Placement progress, for the completion unit's receive flush
+    output logic          [    RspSeqW-1:0] rsp_cqe_handed_o,
+    output logic          [    RspSeqW-1:0] rsp_cqe_done_o,
+    output logic          [            1:0] rsp_cqe_queued_o,
     // Error requests
     output logic                            rsp_dbc_err_valid_o,
     input  logic                            rsp_dbc_err_ready_i,
@@ -319,6 +323,26 @@ module cps_rsp
       .count_o     (place_count)
   );
 
+  // Jobs handed to placement and jobs it finished, so that a flush of a QP's
+  // receive queue can wait for the completions that placement still owes
+  logic place_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_cqe_handed_o <= '0;
+    end else if (place_push_valid && place_push_ready) begin
+      rsp_cqe_handed_o <= rsp_cqe_handed_o + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_cqe_done_o <= '0;
+    end else if (place_done) begin
+      rsp_cqe_done_o <= rsp_cqe_done_o + 1'b1;
+    end
+  end
+
   cps_rsp_place u_place (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -343,6 +367,8 @@ module cps_rsp
       .err_valid_o            (rsp_dbc_err_valid_o),
       .err_ready_i            (rsp_dbc_err_ready_i),
       .err_o                  (rsp_dbc_err_o),
+      .job_done_o             (place_done),
+      .cqe_count_o            (rsp_cqe_queued_o),
       .rsp_mtt_used_o         (rsp_mtt_used_o),
       .inv_asked_i            (rsp_mtt_inv_req_valid_o && rsp_mtt_inv_req_ready_i),
       .mtt_rsp_inv_rsp_valid_i(mtt_rsp_inv_rsp_valid_i),

@@ -35,6 +35,8 @@ module cps_rsp_place
     output logic                          err_valid_o,
     input  logic                          err_ready_i,
     output qp_err_req_t                   err_o,
+    output logic                          job_done_o,
+    output logic          [          1:0] cqe_count_o,
     // Translations handed to the DMA, and the invalidation answers
     output logic                          rsp_mtt_used_o,
     input  logic                          inv_asked_i,
@@ -94,9 +96,9 @@ module cps_rsp_place
   logic                          cqe_push_ready;
   logic                          err_push_ready;
   logic                          post_done;
-  // Occupancy of the output queues is not needed, ready says enough
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [           1:0] cqe_count;
+  // Occupancy of the error queue is not needed, ready says enough
+  /* verilator lint_off UNUSEDSIGNAL */
   logic         [           1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -194,7 +196,11 @@ module cps_rsp_place
       .count_o     (err_count)
   );
 
-  assign post_done = (cqe_push_ready || !job_q.cqe_valid) && (err_push_ready || !job_q.err_valid);
+  assign post_done   = (cqe_push_ready || !job_q.cqe_valid) && (err_push_ready || !job_q.err_valid);
+
+  // Every job ends here, its CQE in the queue
+  assign job_done_o  = (state_q == PlPost) && post_done;
+  assign cqe_count_o = cqe_count;
 
   // ---------------------------------------------------------------------------
   // Invalidation of a SEND with Invalidate. The answer may come before the

@@ -151,6 +151,9 @@ module cps_engine
   logic cqe_dbc_flush_ready;
   logic dbc_cqe_flush_valid;
   logic sch_cqe_drained_valid;
+  logic [RspSeqW-1:0] rsp_cqe_handed;
+  logic [RspSeqW-1:0] rsp_cqe_done;
+  logic [1:0] rsp_cqe_queued;
   logic sch_cqe_drained_ready;
   logic [QpnW-1:0] sch_cqe_drained_qpn;
   dma_wr_beat_t cqe_dma_wr_beat;
@@ -835,6 +838,9 @@ module cps_engine
       .rsp_cqe_req_valid_o(rsp_cqe_req_valid),
       .rsp_cqe_req_ready_i(rsp_cqe_req_ready),
       .rsp_cqe_req_o(rsp_cqe_req),
+      .rsp_cqe_handed_o(rsp_cqe_handed),
+      .rsp_cqe_done_o(rsp_cqe_done),
+      .rsp_cqe_queued_o(rsp_cqe_queued),
       .rsp_dbc_err_valid_o(rsp_dbc_err_valid),
       .rsp_dbc_err_ready_i(rsp_dbc_err_ready),
       .rsp_dbc_err_o(rsp_dbc_err),
@@ -1015,6 +1021,9 @@ module cps_engine
       .rsp_cqe_req_valid_i(rsp_cqe_req_valid),
       .rsp_cqe_req_ready_o(rsp_cqe_req_ready),
       .rsp_cqe_req_i(rsp_cqe_req),
+      .rsp_cqe_handed_i(rsp_cqe_handed),
+      .rsp_cqe_done_i(rsp_cqe_done),
+      .rsp_cqe_queued_i(rsp_cqe_queued),
       .rqc_cqe_req_valid_i(rqc_cqe_req_valid),
       .rqc_cqe_req_ready_o(rqc_cqe_req_ready),
       .rqc_cqe_req_i(rqc_cqe_req),
