@@ -148,6 +148,9 @@ class Bench:
         self.fatal_needs = []  # CQEs written before each note was taken
         self.flush_expect = []  # flush CQE requests still owed, from the notes taken
         self.last_wqe_needs = []  # CQEs that must precede each last-WQE-reached entry
+        self.rsp_progress = (0, 0, 0)  # placement's handed and done counts, CQEs it queued
+        self.flush_taken = []  # (cycle, is_recv) of each flush CQE request taken
+        self.rsp_taken = []  # cycles at which the responder's requests were taken
         self.drained_queue = []  # QPNs the scheduler reports drained
         self.drained_presenting = None
         self.drained_taken = []  # (qpn, CQEs that must precede its entry)
@@ -204,6 +207,10 @@ class Bench:
         dut.sch_cqe_drained_valid_i.value = int(self.drained_presenting is not None)
         if self.drained_presenting is not None:
             dut.sch_cqe_drained_qpn_i.value = self.drained_presenting
+        handed, done, queued = self.rsp_progress
+        dut.rsp_cqe_handed_i.value = handed
+        dut.rsp_cqe_done_i.value = done
+        dut.rsp_cqe_queued_i.value = queued
         dut.dbc_cqe_flush_valid_i.value = int(self.fatal_presenting is not None)
         if self.fatal_presenting is not None:
             note = self.fatal_presenting
@@ -261,6 +268,8 @@ class Bench:
                     getattr(dut, f"{name}_cqe_req_ready_o").value):
                 # Taken in this order, so served in this order
                 self.ref.complete(self.presenting[name])
+                if name == "rsp":
+                    self.rsp_taken.append(self.now)
                 self.presenting[name] = None
         if self.fatal_presenting is not None and int(dut.cqe_dbc_flush_ready_o.value):
             self.fatal_taken.append(self.fatal_presenting)
@@ -288,6 +297,7 @@ class Bench:
                                   flush=True)
                 if exp["last"]:
                     self.last_wqe_needs.append(len(self.ref.writes))
+                self.flush_taken.append((self.now, got["is_recv"]))
         if self.ctx_req_ready and int(dut.cqe_ctx_req_valid_o.value):
             self.ctx_request(unpack(CTX_REQ, int(dut.cqe_ctx_req_o.value)))
         if self.dma_req_ready and int(dut.cqe_dma_wr_req_valid_o.value):
@@ -474,6 +484,9 @@ async def start(dut):
     dut.dbc_cqe_flush_i.value = 0
     dut.sch_cqe_drained_valid_i.value = 0
     dut.sch_cqe_drained_qpn_i.value = 0
+    dut.rsp_cqe_handed_i.value = 0
+    dut.rsp_cqe_done_i.value = 0
+    dut.rsp_cqe_queued_i.value = 0
     dut.dbc_cfg_i.value = 0
     for _ in range(4):
         await FallingEdge(dut.clk)
@@ -715,6 +728,49 @@ async def flush_stream(dut):
     assert len(flushed) > 50 and bench.ref.cq[3]["in_error"] and bench.discards > 5
     kinds = {e["event_type"] for _, e in bench.entries}
     assert {EV_QP_FATAL, EV_LAST_WQE, EV_CQ_ERROR, EV_SQ_DRAINED} <= kinds
+
+
+@cocotb.test()
+async def flush_waits_for_placement(dut):
+    """The receive range of a flush waits until placement has finished every job handed to it
+    before the note, and until the receive CQEs those jobs queued have been taken, across the
+    wrap of the job counts. The send range does not wait."""
+    rng = random.Random(53)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=6)
+    for trial, (handed, done) in enumerate(((3, 1), (1, 14), (9, 9))):
+        bench.rsp_progress = (handed, done, 0)
+        note = dict(qpn=300 + trial, fatal=0, cause=0, sq_from=10, sq_to=12, send_cqn=0,
+                    rq_from=0xFFFF, rq_to=1, recv_cqn=1, last_wqe=0)
+        bench.fatal_queue.append(note)
+        first = len(bench.flush_taken)
+        for _ in range(120):
+            await bench.step()
+        taken = bench.flush_taken[first:]
+        sends = [c for c, recv in taken if not recv]
+        recvs = [c for c, recv in taken if recv]
+        assert len(sends) == 2, f"trial {trial}: {len(sends)} send flush requests"
+        if handed == done:
+            assert len(recvs) == 2, f"trial {trial}: the receive range waited with nothing owed"
+            await bench.settle(watchdog=bench.now + 20000)
+            continue
+        assert not recvs, f"trial {trial}: receive flush before placement finished"
+        # Placement finishes the owed jobs; the last one queued a receive CQE of the QP
+        owed = dict(bench.random_request(1), qpn=note["qpn"], is_recv=1, status=0)
+        bench.rsp_progress = (handed, handed, 1)
+        for _ in range(40):
+            await bench.step()
+        assert len(bench.flush_taken) == first + 2, f"trial {trial}: flush passed a queued CQE"
+        rsp_first = len(bench.rsp_taken)
+        bench.clients["rsp"].append(owed)
+        await bench.step()
+        await bench.step()
+        bench.rsp_progress = (handed, handed, 0)
+        await bench.settle(watchdog=bench.now + 20000)
+        recvs = [c for c, recv in bench.flush_taken[first:] if recv]
+        assert len(recvs) == 2 and bench.rsp_taken[rsp_first] < recvs[0], \
+            f"trial {trial}: receive flush {recvs} against the owed CQE {bench.rsp_taken[rsp_first:]}"
+    bench.check_completions()
 
 
 @cocotb.test()
