@@ -472,9 +472,9 @@ posted, then gets a flush-error CQE, in this order:
 A UC or UD QP that enters SQE flushes its send queue the same way (step 2 only), and its receive
 queue keeps working. A QP that leaves RESET for ERR has nothing posted and flushes nothing.
 
-Flush-error CQEs are written for every WQE, signaled or not, and they follow every completion
-that requester completion had posted for the QP before the change, because both are posted under
-the QP's lock. WQEs posted while the QP stays in ERR (either queue) or in SQE (send queue) are
+Flush-error CQEs are written for every WQE, signaled or not, and they follow every completion of
+the QP that was under way when it changed state: send completions of WQEs retired before the
+change, and receive completions of packets checked before it. WQEs posted while the QP stays in ERR (either queue) or in SQE (send queue) are
 flushed by their doorbell: the doorbell moves both indices to the new producer index and the
 skipped WQEs get flush-error CQEs behind those of earlier flushes of the QP. Packets that arrive
 for a QP in ERR are dropped and counted in ``DROP_QP_STATE``, and its ACKs in ``ACK_DROPS``.
@@ -1486,9 +1486,8 @@ A command and traffic on one QP
 A flush and the completions of its QP
     A send completion posted before the move to ERR or SQE comes before the flush-error CQEs, and
     one that requester completion handles after it is discarded without a CQE, because the flush
-    has completed that WQE. A receive completion of a SEND checked before the move to ERR is posted
-    by placement after the QP's lock is released, so it can land after flush-error CQEs of later
-    receive WQEs (see ``known_issues.rst``).
+    has completed that WQE. A receive completion of a packet checked before the move to ERR also
+    comes before the flush-error CQEs of the receive queue.
 
 A CQE and its data
     A CQE is written only after every earlier data write has its B response, so software that sees

@@ -138,11 +138,6 @@ Weaknesses found by review, by tests and by reading the design
        epoch also advances on every rewind, so an entry left for 256 epoch changes could hit again.
        SRQ entries are keyed by SRQN alone, so a destroyed and re-created SRQ can hit an entry of
        the old one.
-   * - Receive completions around a flush
-     - The responder posts a receive CQE from placement, after it has released the QP's lock. A
-       SEND checked before the QP moved to ERR can therefore have its CQE written after the
-       flush-error CQEs of later receive WQEs of the same QP. No test has met it. A fence on the
-       placement jobs handed off before the flush note would close it.
    * - Flush behind a request that waits for the error queue
      - Flush CQE requests share the completion unit's intake queue with the other requests. A
        request at its head that overflows a CQ waits for room in the error queue to the command
