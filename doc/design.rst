@@ -870,9 +870,19 @@ In the completion unit, ``cps_cqe_flush`` queues two notes and expands the head 
 event into the write queue, then one CQE request per index into the intake, one a cycle, as a third
 client beside the responder and requester completion, and last the last-WQE-reached event. The
 flush requests are batched under the CQ lock like any others, so a long flush runs at one CQE a
-cycle. The closing event waits until every request that was in the intake queue when it came up has been
-served, which puts its entry behind the CQEs it reports. For example, a QP with 40 WQEs posted on a 16-entry CQ that
-overflows writes what fits, raises one ``CQ_ERROR`` and discards and counts the rest.
+cycle. The closing event waits until every request that was in the intake queue when it came up
+has been served, which puts its entry behind the CQEs it reports. For example, a QP with 40 WQEs
+posted on a 16-entry CQ that overflows writes what fits, raises one ``CQ_ERROR`` and discards and
+counts the rest.
+
+Send completions need no care, because requester completion posts them under the QP's lock before
+the command unit can take it. Receive completions are posted by the responder's placement stage
+after the QP's lock is released, so the receive range waits. The responder counts the jobs it hands
+to placement and the jobs placement finishes (4-bit counts, ``rsp_cqe_handed`` and
+``rsp_cqe_done``), and shows how many receive CQEs placement holds in its output queue. The stream
+marks the handed count when it takes the note, waits until the finished count reaches it, and then
+waits for the CQEs that placement had queued to be taken into the intake. Every receive completion
+of a packet checked before the move to ERR then sits ahead of the flush-error CQEs in the intake.
 
 Everything else already happens on the epoch change. The scheduler entry of the QP halts on the
 epoch note, empties its WQE list without records, writes back its send state and unpins its line,
