@@ -727,7 +727,7 @@ module cps_dbc_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_note_q <= '0;
-    end else if (state_q == StIdle || state_q == StLocked || state_q == StModify) begin
+    end else if (state_q == StLocked || state_q == StModify) begin
       flush_note_q <= flush_note_d;
     end
   end

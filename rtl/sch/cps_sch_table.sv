@@ -403,8 +403,8 @@ module cps_sch_table
           ((started_unretired[e] < SentLimit) | mid_wqe[e]) &
           (~quantum_spent[e] | ~defer_pending_i | mid_wqe[e]) & drain_allow[e];
 
-      fetch_want_o[e] = active_ok[e] & ~fetch_busy[e] & (unsent[e] == '0) & ~drain_q[e] &
-          (sq_pi_q[e] != fetch_idx_q[e]) & (~quantum_spent[e] | ~defer_pending_i) &
+      fetch_want_o[e] = active_ok[e] & ~fetch_busy[e] & (unsent[e] == '0) &
+          ~drain_q[e] & (sq_pi_q[e] != fetch_idx_q[e]) & (~quantum_spent[e] | ~defer_pending_i) &
           (free_count >= StoreCountW'(PrefetchWqes));
 
       leave_halt[e] = valid_q[e] & (state_q[e] == EntActive) & halted_q[e] & ~leaving_q[e] &
