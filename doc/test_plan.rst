@@ -78,7 +78,9 @@ Top-level tests
      - Duplicated requests are acknowledged again and placed once
    * - ``cq_overflow``
      - default (CI)
-     - A CQ shared by four QPs overflows while QPs on another CQ finish
+     - A CQ shared by four QPs overflows while QPs on another CQ finish. Every WQE of the four QPs
+       ends as a CQE in the ring or as one count in ``CQ_DISCARDS``, the flush-error CQEs of the QP
+       that went to ERR among them
    * - ``reset_engine_mid_traffic``
      - default (CI)
      - One engine reset alone while sending, accesses queued during reset taken after it
@@ -217,6 +219,22 @@ Top-level tests
      - Ports and timing: a SEND's payload read and a CQE write answered ``SLVERR`` count once each
        in ``HOST_ERRORS``, and another QP then runs clean. What the requesting unit does next is
        not specified yet, so the two QPs are not checked further
+   * - ``qp_flush``
+     - default (CI)
+     - State changes: a QP entering ERR flushes its posted receive WQEs and its outstanding send
+       WQEs in ring order with flush-error CQEs, a doorbell in ERR flushes the WQEs it posts, packets
+       to the QP are dropped as ``DROP_QP_STATE``, and a QP on an SRQ raises ``LAST_WQE_REACHED``
+       and leaves the SRQ alone
+   * - ``sqd_drain``
+     - default (CI)
+     - State changes: SQD in the middle of a WRITE stream stops at a message boundary, raises
+       ``SQ_DRAINED`` once, sends nothing more, accepts an attribute change, and finishes the queue
+       after the return to RTS
+   * - ``sqe_flush``
+     - default (CI)
+     - State changes: a local protection error moves a UC QP to SQE, the WQEs behind it and one
+       posted in SQE are flushed with no event, and the QP runs again after the return to RTS, all
+       against the model
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.
