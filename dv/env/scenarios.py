@@ -1745,3 +1745,38 @@ async def sqd_drain(env, build):
 
 
 SCENARIOS["sqd_drain"] = (sqd_drain, {})
+
+
+async def sqe_flush(env, build):
+    """A local protection error on a UC QP moves it to SQE: the failing WQE completes with its
+    error, the WQEs behind it are flushed in order, no event is raised, a WQE posted in SQE is
+    flushed by its doorbell, and after MODIFY_QP back to RTS new WQEs complete. The model checks
+    every CQE."""
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    qa, _ = await env.connect(SVC_UC, 230, 231, cqn_a=58, cqn_b=59, mtu=MTU_CODES[512])
+    src = env.a.reg_mr(2048)
+    good_key, src.key = src.key, src.key ^ 0x01
+    bad = env.post_message("A", qa, WRITE, 700, src_mr=src)
+    src.key = good_key
+    bad.expect_status = 4
+    behind = [env.post_message("A", qa, WRITE, 300 + 100 * k) for k in range(3)]
+    for rec in behind:
+        rec.expect_status, rec.may_be_lost = 5, True
+    await env.ring("A", qa)
+    await env.drain()
+    posted = env.post_message("A", qa, WRITE, 64, signaled=False)
+    posted.expect_status, posted.may_be_lost = 5, True
+    await env.ring("A", qa)
+    await env.drain()
+    if queues["A"].poll():
+        env.problems.add("an event for a move to SQE")
+    await env.a.modify_qp(qa, 3)
+    for k in range(2):
+        env.post_message("A", qa, WRITE, 128 + k)
+    await env.ring("A", qa)
+    await env.drain()
+    await env.finish()
+
+
+SCENARIOS["sqe_flush"] = (sqe_flush, {})
