@@ -220,7 +220,9 @@ Weaknesses found by review, by tests and by reading the design
        acceptance, whatever their keys, because the responder does not report which key each one
        belongs to. Heavy receive traffic therefore lengthens every invalidation.
    * - Mutant rows 17 and 42 are waived
-     - ``make mutants``, which CI runs, kills 35 of the 37 rows of ``dv/mutants/mutants.csv``. Row
+     - ``make mutants``, which CI runs, killed 35 of the 37 rows of ``dv/mutants/mutants.csv`` in
+       its last run. Rows 10 and 39 have since left the table, because the flush rewrote their
+       lines, and the run has not been repeated on the remaining 35. Row
        17 survives under its waiver: the fault only sets the halt flag and epoch of a free
        scheduler entry, which allocation overwrites before anything reads them. Row 42 survives
        under its waiver: it moves the last PSN that the read response window keeps for a READ whose
