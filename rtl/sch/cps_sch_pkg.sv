@@ -146,11 +146,4 @@ package cps_sch_pkg;
     cqe_status_e          status;
   } sch_job_done_t;
 
-  // Ring index a comes before b, across the 16-bit wrap
-  function automatic logic ring_before(logic [RingIdxW-1:0] a, logic [RingIdxW-1:0] b);
-    logic [RingIdxW-1:0] distance;
-    distance = b - a;
-    return (distance != '0) && !distance[RingIdxW-1];
-  endfunction
-
 endpackage

@@ -392,10 +392,9 @@ module cps_sch_table
       idle[e] = (list_len[e] == '0) & (sq_pi_q[e] == fetch_idx_q[e]);
       quantum_spent[e] = (started_total[e] >= QuantumLimit);
 
-      // SQD: WQEs before the drain boundary, and the one in progress at it, may still be cut,
-      // which covers retransmissions after a rewind too
-      drain_allow[e] = ~drain_q[e] | ring_before(send_idx_q[e], drain_idx_q[e]) |
-          ((send_idx_q[e] == drain_idx_q[e]) & mid_wqe[e]);
+      // SQD: WQEs before the drain boundary may still be cut, retransmissions after a rewind
+      // among them, because the send index never passes the boundary
+      drain_allow[e] = ~drain_q[e] | (send_idx_q[e] != drain_idx_q[e]);
 
       pick_ready_o[e] = active_ok[e] & ~busy_q[e] & ~cool_q[e] & (landed[e] != '0) &
           ~hold_fence_q[e] & ~hold_rd_q[e] & ~rnr_wait[e] & ~rewind_wait[e] &
@@ -445,6 +444,7 @@ module cps_sch_table
     logic free_here;
     logic note_here;
     logic pick_here;
+    logic in_progress;
     logic seg_here;
     logic done_here;
     logic done_err_here;
@@ -460,6 +460,7 @@ module cps_sch_table
     assign free_here = adm_free_valid_i & (adm_free_idx_i == EntIdxW'(e));
     assign note_here = note_upd_valid_i & (note_upd_idx_i == EntIdxW'(e));
     assign pick_here = pick_valid_i & (pick_idx_i == EntIdxW'(e));
+    assign in_progress = mid_wqe[e] | busy_q[e] | pick_here;
     assign seg_here = seg_upd_valid_i & (seg_idx == EntIdxW'(e));
     assign done_here = job_done_valid_i & (done_idx == EntIdxW'(e));
     assign done_err_here = done_here & job_done_i.error;
@@ -598,7 +599,7 @@ module cps_sch_table
     // Ring indices
     always_ff @(posedge clk) begin
       if (note_here) begin
-        drain_idx_q[e] <= send_idx_q[e] + RingIdxW'(mid_wqe[e]);
+        drain_idx_q[e] <= send_idx_q[e] + RingIdxW'(in_progress);
       end
 
       if (note_here) begin
