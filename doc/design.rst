@@ -904,9 +904,10 @@ SQD
 
 SQD reuses the machinery of the residency quantum. ``MODIFY_QP`` from RTS to SQD sends the
 scheduler a doorbell note with ``drain`` set. If the QP has an active entry, the note sets the
-entry's drain flag and a drain boundary: the send index, plus one if a message is in progress. The
-entry may then cut packets only for WQEs before the boundary, or for the one at it while it is in
-progress, so retransmissions after a rewind, which move the send index back, still go out. Prefetch
+entry's drain flag and a drain boundary: the send index, plus one if a message is in progress or a
+packet of the WQE at the send index is being picked in that cycle. The entry may then cut packets
+only while its send index differs from the boundary. The send index only moves forward to the
+boundary, or back to the oldest unretired WQE on a rewind, so retransmissions still go out. Prefetch
 stops. Once the send index is at the boundary and the retire index has caught up with it, every WQE
 started before the drain is retired, and the entry leaves the table like an idle one. Its exit locks
 the QP anyway to write back the send state, and if the QP is still in SQD it hands an SQ drained
