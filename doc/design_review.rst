@@ -119,7 +119,8 @@ not built yet, the row says so, and the rule stands in the design for when it is
        WQE store entries are never freed.
      - serious
      - Completions aimed at a CQ in error are discarded and counted, and their resources freed.
-     - Top-level ``cq_overflow``. It is a known issue until the flush on entering ERR is built.
+     - Top-level ``cq_overflow``: every WQE of the QPs on the overflowed CQ ends as a CQE in the
+       ring or as one count in ``CQ_DISCARDS``.
    * - 13
      - The key cache row needs about 220 bits, and the second receive WQE of each pair needs
        storage that no table counted.
