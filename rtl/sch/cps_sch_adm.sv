@@ -238,7 +238,8 @@ module cps_sch_adm
 
   assign start_admit = seq_idle & note_admit & (~exit_any | ~prefer_exit_q);
   assign start_check = seq_idle & note_check & (~exit_any | ~prefer_exit_q);
-  assign start_exit = seq_idle & exit_any & ~start_admit & ~start_check & sch_cqe_drained_ready_i;
+  assign start_exit = seq_idle & exit_any & ~start_admit & ~start_check &
+      (sch_cqe_drained_ready_i | ~exit_info_i.drained);
 
   assign note_pop = note_raise | note_drop | note_defer | start_admit | start_check;
 
