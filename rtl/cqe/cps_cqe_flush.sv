@@ -1,14 +1,9 @@
 // Flush stream of the completion unit.
-// Each flush note from the command unit becomes, in this order, a QP-fatal
-// event, one flush-error CQE request per WQE of the send queue range and then
-// of the receive queue range, and a last-WQE-reached event. CQE requests go out
-// one a cycle through the unit's intake. Before the receive range, the stream
-// waits for every responder job that was handed to placement before the note,
-// and for the receive CQEs those jobs queued, so no receive completion of the
-// QP checked before its move to ERR lands behind the flush. SQ drained events from the scheduler
-// are taken between notes. The last-WQE-reached and SQ drained events wait until
-// every request that was in the intake queue when they came up has been served,
-// so their entries land behind the CQEs they report.
+// Each flush note becomes a QP-fatal event, one flush-error CQE request a cycle
+// for the send range and then the receive range, and a last-WQE-reached event.
+// The receive range waits until the responder has posted the receive CQEs it
+// owed when the note came, and the closing event, like the SQ drained events
+// taken between notes, waits until the intake queue ahead of it has drained.
 module cps_cqe_flush
   import cps_pkg::*;
 (
