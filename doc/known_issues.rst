@@ -183,7 +183,8 @@ Weaknesses found by review, by tests and by reading the design
        40 Kbit of flops at the default build (the go-back-N state adds 4.4 Kbit and the wake list
        0.5 Kbit), the whole budget for the engine's flop arrays. Only the duplicated QPN was taken
        out. The per-entry context fields (about 9 Kbit) could move to a RAM that the segmenter
-       reads, at the cost of one more pipeline stage.
+       reads, at the cost of one more pipeline stage. The SQD drain boundary adds 17 bits per entry
+       (1.1 Kbit at the default build), counted from the RTL. Synthesis has not been run since.
    * - Early start assumes a steady host
      - A ticket's early bit promises a stream without a gap only if the host returns the rest of
        the payload at one beat every two cycles or faster. A slower host stalls the stream inside
