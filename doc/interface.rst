@@ -458,10 +458,14 @@ created in its place, unless 256 epoch changes happen while the stale item is st
 Flush
 ~~~~~
 
+The reference documents give the work request, WQE and CQE model (*InfiniBand transport layer:
+QP, segmentation and reassembly, transport services and partitions*, section 3) but not the QP
+state machine or the flush, so the rules below are our own, after the usual verbs behaviour.
+
 A QP that enters ERR from INIT, RTR, RTS, SQD or SQE, by an error or by ``MODIFY_QP``, flushes its
 queues. In the same context update as the state change, ``sq_ci`` is set to ``sq_pi`` and, unless
 the QP uses an SRQ, ``rq_ci`` to ``rq_pi``. Every WQE that these indices skip, outstanding or only
-posted, then gets a flush-error CQE, in this order:
+posted, gets a flush-error CQE. The completion unit writes, in this order:
 
 1. the ``QP_FATAL`` event, if an error moved the QP (not for ``MODIFY_QP``);
 2. one CQE per send WQE from the old ``sq_ci`` to ``sq_pi`` - 1, in ring order, on ``send_cqn``;
@@ -474,9 +478,9 @@ queue keeps working. A QP that leaves RESET for ERR has nothing posted and flush
 
 Flush-error CQEs are written for every WQE, signaled or not, and they follow every completion of
 the QP that was under way when it changed state: send completions of WQEs retired before the
-change, and receive completions of packets checked before it. WQEs posted while the QP stays in ERR (either queue) or in SQE (send queue) are
-flushed by their doorbell: the doorbell moves both indices to the new producer index and the
-skipped WQEs get flush-error CQEs behind those of earlier flushes of the QP. Packets that arrive
+change, and receive completions of packets checked before it. WQEs posted while the QP stays in ERR
+(either queue) or in SQE (send queue) are flushed by their doorbell, which moves both indices to the
+new producer index. Their flush-error CQEs follow those of earlier flushes of the QP. Packets that arrive
 for a QP in ERR are dropped and counted in ``DROP_QP_STATE``, and its ACKs in ``ACK_DROPS``.
 
 A flush-error CQE follows the rules of any other CQE. On a CQ in error it is discarded and counted
