@@ -1259,7 +1259,10 @@ that fails its local checks (status 1, 2 or 4). Each such completion moves ``sq_
 and writes a CQE when the status is not 0 or the WQE is signaled or the QP has ``sig_all``. A
 status other than 0 then moves the QP to ERR with cause 9 for status 1, 8 for status 4 and 7
 otherwise, or a UC or UD QP to SQE. A completion for a QP in RESET, SQE or ERR is discarded without
-a CQE, because the flush has completed the WQE.
+a CQE, because the flush has completed the WQE. When a WQE fails its local checks, ``next_psn``
+goes back to the WQE's first PSN, so a UC or UD QP that returns from SQE to RTS sends its next WQE
+with that PSN. Packets of the failed WQE that had already been sent (a later packet failing its
+bounds check) are not taken back.
 
 Fields and counters
 ~~~~~~~~~~~~~~~~~~~

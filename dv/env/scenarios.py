@@ -1759,7 +1759,7 @@ async def sqe_flush(env, build):
     good_key, src.key = src.key, src.key ^ 0x01
     bad = env.post_message("A", qa, WRITE, 700, src_mr=src)
     src.key = good_key
-    bad.expect_status = 4
+    bad.expect_status, bad.may_be_lost = 4, True
     behind = [env.post_message("A", qa, WRITE, 300 + 100 * k) for k in range(3)]
     for rec in behind:
         rec.expect_status, rec.may_be_lost = 5, True
@@ -1776,6 +1776,8 @@ async def sqe_flush(env, build):
         env.post_message("A", qa, WRITE, 128 + k)
     await env.ring("A", qa)
     await env.drain()
+    # UC completes a WQE once its payload is read, so give the last packet time to land
+    await env.sim.sleep(5_000.0)
     await env.finish()
 
 

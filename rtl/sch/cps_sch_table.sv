@@ -640,6 +640,11 @@ module cps_sch_table
       end else if (seg_here && seg_packet) begin
         send_offset_q[e] <= seg_upd_i.send_offset;
         next_psn_q[e]    <= seg_upd_i.next_psn;
+      end else if (walk_here && walk_halt_valid_i) begin
+        // A WQE that failed its local checks gives back the PSNs cut for it and
+        // behind it, none of which were sent, so a UC or UD QP that returns from
+        // SQE goes on from the failed WQE's first PSN
+        next_psn_q[e] <= walk_head_first_o;
       end
 
       // Every rewind goes back to the oldest unacknowledged PSN
