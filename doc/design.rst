@@ -892,6 +892,13 @@ drops ACKs for a QP that is not in RTS or SQD and discards scheduler completions
 SQE or ERR, so nothing completes a WQE twice. The receive parser drops packets for the QP as a QP
 state error.
 
+A UC or UD QP goes to SQE when a WQE fails its local checks, usually at the translation of its first
+packet, by which time the segmenter has already cut that packet and perhaps packets of the WQEs
+behind it. When the retire walker completes the failed WQE, the entry's next PSN goes back to the
+first PSN of that WQE, which the go-back-N state keeps for every list head. The exit writes it to
+the context, so after SQE to RTS the QP's next WQE takes the PSN that the failed one would have
+used, and the peer sees no gap.
+
 The two units never wait on each other in a loop. The command unit takes a job that can end in a
 flush note only while its note register is empty, and the completion unit takes notes into its own
 queue. A flush CQE that overflows its CQ posts no error to the command unit, and flush requests
