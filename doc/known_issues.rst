@@ -144,6 +144,12 @@ Weaknesses found by review, by tests and by reading the design
        unit, and the command unit stops taking errors while its flush note waits for the
        completion unit's note queue. With two errors already queued, a third new CQ overflow and
        three flush notes pending at once, the two units wait on each other. No test has met it.
+   * - Doorbells behind long flushes
+     - The command unit takes no error request, command, SQ doorbell or RQ doorbell while its flush
+       note waits for room in the completion unit's two-note queue. A flush writes one CQE a cycle,
+       so when three QPs with long queues enter ERR together, doorbells wait up to the length of
+       the flushes ahead (a full 64K-entry queue takes about 200 µs). SQ drained events are taken
+       between notes and wait the same way.
    * - SQD with an RNR wait
      - A QP parked for an RNR wait when it enters SQD is not admitted at its wake tick, because the
        scheduler admits only QPs in RTS. It stays parked, with its NAKed message unsent, and raises
