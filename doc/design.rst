@@ -964,6 +964,88 @@ move the QP to SQE instead. A CQ overflow marks the CQ in error, raises a CQ err
 QP whose CQE did not fit to ERR, which raises a QP-fatal event behind it. Later completions aimed at a
 CQ in error are discarded and counted.
 
+Flush
+~~~~~
+
+The flush never reads a WQE. A flush-error CQE names only the QP, the queue and the WQE index, so
+all the command unit needs is the range of indices to complete. In the same locked update that
+changes the state, it moves ``sq_ci`` to ``sq_pi`` (and ``rq_ci`` to ``rq_pi`` for ERR on a QP
+without an SRQ) and writes the two old ranges, the CQ numbers, the QP-fatal cause and a
+last-WQE flag into a flush note (``qp_flush_t``). A doorbell to a queue that is being flushed does
+the same for the newly posted range. The note goes to the completion unit once the line is written
+back.
+
+In the completion unit, ``cps_cqe_flush`` queues two notes and expands the head one: the QP-fatal
+event into the write queue, then one CQE request per index into the intake, one a cycle, as a third
+client beside the responder and requester completion, and last the last-WQE-reached event. The
+flush requests are batched under the CQ lock like any others, so a long flush runs at one CQE a
+cycle. The closing event waits until every request that was in the intake queue when it came up
+has been served, which puts its entry behind the CQEs it reports. For example, a QP with 40 WQEs
+posted on a 16-entry CQ that overflows writes what fits, raises one ``CQ_ERROR`` and discards and
+counts the rest.
+
+Send completions need no care, because requester completion posts them under the QP's lock before
+the command unit can take it. Receive completions are posted by the responder's placement stage
+after the QP's lock is released, so the receive range waits. The responder counts the jobs it hands
+to placement and the jobs placement finishes (4-bit counts, ``rsp_cqe_handed`` and
+``rsp_cqe_done``), and shows how many receive CQEs placement holds in its output queue. The stream
+marks the handed count when it takes the note, waits until the finished count reaches it, and then
+waits for the CQEs that placement had queued to be taken into the intake. Every receive completion
+of a packet checked before the move to ERR then sits ahead of the flush-error CQEs in the intake.
+
+Everything else already happens on the epoch change. The scheduler entry of the QP halts on the
+epoch note, empties its WQE list without records, writes back its send state and unpins its line,
+so its active entry, pinned line and store entries are free once its queued packets have drained.
+Jobs still queued for the builder carry the old epoch and are dropped there. Requester completion
+drops ACKs for a QP that is not in RTS or SQD and discards scheduler completions for a QP in RESET,
+SQE or ERR, so nothing completes a WQE twice. The receive parser drops packets for the QP as a QP
+state error.
+
+A UC or UD QP goes to SQE when a WQE fails its local checks, usually at the translation of its first
+packet, by which time the segmenter has already cut that packet and perhaps packets of the WQEs
+behind it. When the retire walker completes the failed WQE, the entry's next PSN goes back to the
+first PSN of that WQE, which the go-back-N state keeps for every list head. The exit writes it to
+the context, so after SQE to RTS the QP's next WQE takes the PSN that the failed one would have
+used, and the peer sees no gap.
+
+The two units never wait on each other in a loop. The command unit takes a job that can end in a
+flush note only while its note register is empty, and the completion unit takes notes into its own
+queue. A flush CQE that overflows its CQ posts no error to the command unit, and flush requests
+never wait for the error queue, because that queue is drained by the command unit, which may be
+waiting for the note register. Other requests still need room in the error queue, and one of them
+at the head of the intake can hold the flush behind it (see ``known_issues.rst``).
+
+SQD
+~~~
+
+SQD reuses the machinery of the residency quantum. ``MODIFY_QP`` from RTS to SQD sends the
+scheduler a doorbell note with ``drain`` set. If the QP has an active entry, the note sets the
+entry's drain flag and a drain boundary: the send index, plus one if a message is in progress or a
+packet of the WQE at the send index is being picked in that cycle. The entry may then cut packets
+only while its send index differs from the boundary. The send index only moves forward to the
+boundary, or back to the oldest unretired WQE on a rewind, so retransmissions still go out. Prefetch
+stops. Once the send index is at the boundary and the retire index has caught up with it, every WQE
+started before the drain is retired, and the entry leaves the table like an idle one. Its exit locks
+the QP anyway to write back the send state, and if the QP is still in SQD it hands an SQ drained
+event to the completion unit. Any later note without ``drain`` (a doorbell in RTS, or the return to
+RTS) clears the flag, and the QP carries on.
+
+A drain note for a QP without an entry takes a short path in admission: lock, look, unlock. The
+event is raised if the QP is still in SQD, not active and not parked for an RNR wait. Admission and
+exit start only while the completion unit has room for an event, so the event port needs no
+backpressure. The completion unit queues up to four drained events and writes each one behind the
+CQEs that were in its intake queue when the event came up, which covers the CQE of the last WQE
+retired, because requester completion posts it under the QP's lock, before the exit gets the lock.
+
+Re-creation
+~~~~~~~~~~~
+
+``CREATE_QP`` locks the QP's current context instead of writing a new line blind. After
+``DESTROY_QP`` the line is gone from the cache, so the lock fetches the entry that the destroy wrote
+back, and the new context takes its epoch plus one. A transmit job, a receive WQE cache entry
+(keyed by QPN and epoch) or a scheduler entry left from the old QP therefore never matches the new
+one. The cost is one host read per create.
+
 Latencies and rates as built
 ----------------------------
 

@@ -292,9 +292,11 @@ A failed command changes nothing.
    * - 0x01
      - ``CREATE_QP``
      - Object is the QPN. The 128 B parameter block (128 B aligned) gives the context. The
-       engine sets ``state`` = RESET, ``epoch`` = 0, ``una_psn`` = ``next_psn``, ``retry_left``
-       and ``rnr_retry_left`` from their initial values, and clears its own run-time fields. The
-       old context is not read.
+       engine locks the QP's current context (the cached line, or the QP context table entry,
+       which ``DESTROY_QP`` wrote back) and replaces all three banks. It sets ``state`` = RESET,
+       ``epoch`` = the old context's ``epoch`` plus one (modulo 256), ``una_psn`` = ``next_psn``,
+       ``retry_left`` and ``rnr_retry_left`` from their initial values, and clears its own
+       run-time fields.
    * - 0x02
      - ``MODIFY_QP``
      - Object is the QPN. Locks the QP, reads the 128 B block and applies the fields that the mask
@@ -429,6 +431,70 @@ are dropped. Entering RTS from another state tells the scheduler of any posted W
 
 Errors found by the engine move the QP to ERR, or to SQE for a send-side error on a UC or UD QP.
 An error for a QP already in RESET or ERR is ignored.
+
+SQD
+~~~
+
+``MODIFY_QP`` from RTS to SQD stops the send queue at a message boundary. A message whose first
+packet has been handed to the packet builder is finished, a retransmission that a NAK or a timeout
+asks for is still sent, and no later WQE is started. WQEs posted in SQD wait. When every WQE started
+before the boundary has been retired (acknowledged on RC, completed on UC and UD), the engine raises
+``SQ_DRAINED`` for the QP, once, behind the CQEs of those WQEs. A QP with nothing outstanding raises
+it right after the command. The receive side works as in RTS.
+
+``MODIFY_QP`` from SQD to SQD may change any field that the mask selects. The scheduler loads the
+fields it keeps (``mtu``, ``ahn``, ``pkey_index``, ``remote_qpn``, ``pd``, ``timeout``,
+``max_rd_atomic``, the send ring) when it next admits the QP, which after ``SQ_DRAINED`` is the
+return to RTS, so software changes them after the event. ``MODIFY_QP`` from SQD to RTS resumes at
+the first WQE not started. Going back to RTS before the event cancels it.
+
+For example, a QP that has sent packets 1 to 3 of a 5-packet WRITE (WQE 7) when it enters SQD sends
+packets 4 and 5, starts no WQE 8, and raises ``SQ_DRAINED`` after the CQE of WQE 7.
+
+Epoch
+~~~~~
+
+The epoch is never reset. ``CREATE_QP`` carries it on from the QP's previous context, so a transmit
+job, a receive WQE cache entry or a context line stamped by a destroyed QP never matches the QP
+created in its place, unless 256 epoch changes happen while the stale item is still queued.
+
+Flush
+~~~~~
+
+The reference documents give the work request, WQE and CQE model (*InfiniBand transport layer:
+QP, segmentation and reassembly, transport services and partitions*, section 3) but not the QP
+state machine or the flush, so the rules below are our own, after the usual verbs behaviour.
+
+A QP that enters ERR from INIT, RTR, RTS, SQD or SQE, by an error or by ``MODIFY_QP``, flushes its
+queues. In the same context update as the state change, ``sq_ci`` is set to ``sq_pi`` and, unless
+the QP uses an SRQ, ``rq_ci`` to ``rq_pi``. Every WQE that these indices skip, outstanding or only
+posted, gets a flush-error CQE. The completion unit writes, in this order:
+
+1. the ``QP_FATAL`` event, if an error moved the QP (not for ``MODIFY_QP``);
+2. one CQE per send WQE from the old ``sq_ci`` to ``sq_pi`` - 1, in ring order, on ``send_cqn``;
+3. one CQE per receive WQE from the old ``rq_ci`` to ``rq_pi`` - 1, in ring order, on
+   ``recv_cqn`` (none for a QP on an SRQ, whose WQEs stay with the SRQ);
+4. for a QP on an SRQ, the ``LAST_WQE_REACHED`` event.
+
+A UC or UD QP that enters SQE flushes its send queue the same way (step 2 only), and its receive
+queue keeps working. A QP that leaves RESET for ERR has nothing posted and flushes nothing.
+
+Flush-error CQEs are written for every WQE, signaled or not, and they follow every completion of
+the QP that was under way when it changed state: send completions of WQEs retired before the
+change, and receive completions of packets checked before it. WQEs posted while the QP stays in ERR
+(either queue) or in SQE (send queue) are flushed by their doorbell, which moves both indices to the
+new producer index. Their flush-error CQEs follow those of earlier flushes of the QP. Packets that arrive
+for a QP in ERR are dropped and counted in ``DROP_QP_STATE``, and its ACKs in ``ACK_DROPS``.
+
+A flush-error CQE follows the rules of any other CQE. On a CQ in error it is discarded and counted
+in ``CQ_DISCARDS``. If it finds its CQ full, the CQ enters its error state and raises
+``CQ_ERROR``, but no error is posted for the QP, which is already leaving RTS. So a UC or UD QP
+whose SQE flush overflows its CQ stays in SQE.
+
+For example, a QP with ``sq_ci`` 10, ``sq_pi`` 13, ``rq_ci`` 4 and ``rq_pi`` 6 that exhausts its
+retries gets the CQE of WQE 10 with status 12, then ``QP_FATAL`` with cause 2, then flush-error CQEs
+for send WQEs 11 and 12 and receive WQEs 4 and 5. A later SQ doorbell with index 15 adds flush-error
+CQEs for send WQEs 13 and 14.
 
 Deferred send ring
 ------------------
@@ -666,6 +732,9 @@ on the first pass through the ring, 0 on the second, and so on, so software poll
 consumer index until the owner bit matches the pass it expects. CQEs carry the WQE index, not a
 work-request ID, and software keeps its own table from index to request.
 
+A flush-error CQE (status 5) names its WQE only: ``qpn``, ``wqe_idx``, ``is_recv`` and ``status``
+are valid, ``opcode`` is 0 for a send WQE and 0x80 for a receive WQE, and every other field is 0.
+
 =========  ===============  ==========================================================
 Bits       Field            Meaning
 =========  ===============  ==========================================================
@@ -731,7 +800,7 @@ Bits       Field            Meaning
    * - 0x03
      - ``SQ_DRAINED``
      - QPN
-     - A QP in SQD has no outstanding WQE left. Not raised yet.
+     - A QP that entered SQD from RTS has retired every WQE it started.
    * - 0x04
      - ``SRQ_LIMIT``
      - SRQN
@@ -739,7 +808,7 @@ Bits       Field            Meaning
    * - 0x05
      - ``LAST_WQE_REACHED``
      - QPN
-     - A QP on an SRQ in ERR has completed its last receive WQE. Not raised yet.
+     - A QP on an SRQ has entered ERR, after the flush-error CQEs of its send queue.
 
 The ``QP_FATAL`` causes are: 1 remote error NAK, 2 transport retries exceeded, 3 RNR retries
 exceeded, 4 responder access error, 5 responder invalid request, 6 CQ overflow, 7 local operation
@@ -1265,7 +1334,11 @@ The scheduler completes UC and UD WQEs once their last packet is handed to the b
 that fails its local checks (status 1, 2 or 4). Each such completion moves ``sq_ci`` past the WQE
 and writes a CQE when the status is not 0 or the WQE is signaled or the QP has ``sig_all``. A
 status other than 0 then moves the QP to ERR with cause 9 for status 1, 8 for status 4 and 7
-otherwise. A completion for a QP in RESET or ERR is discarded without a CQE.
+otherwise, or a UC or UD QP to SQE. A completion for a QP in RESET, SQE or ERR is discarded without
+a CQE, because the flush has completed the WQE. When a WQE fails its local checks, ``next_psn``
+goes back to the WQE's first PSN, so a UC or UD QP that returns from SQE to RTS sends its next WQE
+with that PSN. Packets of the failed WQE that had already been sent (a later packet failing its
+bounds check) are not taken back.
 
 READ and atomic requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1509,7 +1582,7 @@ raises nothing, so software arms first and then polls the CQ once more, as usual
 Sources
 ~~~~~~~
 
-The engine raises ``COMPLETION``, ``CQ_ERROR`` and ``QP_FATAL`` today.
+The engine raises every event type but ``SRQ_LIMIT`` today.
 
 - ``CQ_ERROR`` is raised once, by the completion that finds the CQ full (its producer index is
   2^``log_size`` ahead of ``ci``). The CQ enters its error state, and that completion is discarded.
@@ -1517,7 +1590,13 @@ The engine raises ``COMPLETION``, ``CQ_ERROR`` and ``QP_FATAL`` today.
   behind the ``CQ_ERROR`` entry.
 - ``QP_FATAL`` is raised when an error found by any unit (the causes listed with the event entry)
   moves a QP to ERR. An error that finds the QP already in RESET or ERR, an error that moves a UC or
-  UD QP to SQE, and a ``MODIFY_QP`` to ERR raise no event.
+  UD QP to SQE, and a ``MODIFY_QP`` to ERR raise no event. The flush-error CQEs of the QP follow
+  the entry.
+- ``LAST_WQE_REACHED`` is raised when a QP on an SRQ enters ERR, by an error or by ``MODIFY_QP``,
+  once its flush-error CQEs are written. The responder takes no SRQ WQE for the QP after that.
+- ``SQ_DRAINED`` is raised as `SQD`_ describes. Its entry, like that of ``LAST_WQE_REACHED``, is
+  issued after the B response of every CQE that the completion unit had accepted when the event
+  came up.
 
 Writing the event queue
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1591,6 +1670,12 @@ A command and traffic on one QP
     transmit before a change to ERR or RESET are dropped by their stale epoch. A received packet
     checked before the change is completed under the old state.
 
+A flush and the completions of its QP
+    A send completion posted before the move to ERR or SQE comes before the flush-error CQEs, and
+    one that requester completion handles after it is discarded without a CQE, because the flush
+    has completed that WQE. A receive completion of a packet checked before the move to ERR also
+    comes before the flush-error CQEs of the receive queue.
+
 A CQE and its data
     A CQE is written only after every earlier data write has its B response, so software that sees
     the owner bit change also sees the data.
@@ -1663,7 +1748,5 @@ An ACK and a READ response of one QP
 Not built yet
 -------------
 
-The deferred read ring, the flush of
-outstanding WQEs on entering ERR, SQD drain with its ``SQ_DRAINED`` event, the ``SRQ_LIMIT`` and
-``LAST_WQE_REACHED`` events, and the local invalidate WQE are not built. ``known_issues.rst`` lists
-each with its effect.
+The deferred read ring, the ``SRQ_LIMIT`` event and the local invalidate WQE are not built.
+``known_issues.rst`` lists each with its effect.

@@ -14,11 +14,8 @@ Features not built yet
 
    * - Feature
      - Effect today
-   * - Flush on entering ERR
-     - Outstanding and posted WQEs of a QP that enters ERR get no flush-error CQE.
-   * - SQD drain, and the ``SQ_DRAINED``, ``SRQ_LIMIT`` and ``LAST_WQE_REACHED`` events
-     - SQD drains nothing. The three event types are defined, but no unit raises them, because SQD
-       drain, SRQ limits and the flush on entering ERR are not built.
+   * - ``SRQ_LIMIT`` event
+     - No unit raises it.
    * - Local invalidate WQE
      - The send opcode 8 is not handled by the scheduler, so a local invalidate WQE does not
        invalidate its key.
@@ -51,9 +48,6 @@ failing CI.
 
    * - Test
      - Reason
-   * - ``cq_overflow``
-     - The QP whose CQE did not fit goes to ERR, but without the flush its remaining WQEs produce
-       no discarded completions, so ``CQ_DISCARDS`` is lower than the specification implies.
    * - ``nak_held_in_queue``
      - The first retransmission leaves about 850 cycles after the sequence-error NAK reaches the
        receive port on an otherwise idle engine, against 64 cycles plus one host read. The
@@ -164,10 +158,31 @@ Weaknesses found by review, by tests and by reading the design
        after the invalidation is reported.
    * - Dropped duplicate atomics
      - ``rdr_rsp_dup_drop`` and ``rdr_rsp_dup_miss`` are not counted in any counter.
-   * - Re-creating a QP resets its epoch
-     - ``CREATE_QP`` sets the epoch to 0, so a transmit job of a destroyed QP that also had epoch 0
-       could still be sent after a quick re-create, and the receive WQE cache, which is keyed by
-       QPN and epoch (and by SRQN alone for an SRQ), can hit an entry of the old object.
+   * - Receive WQE cache after re-creation
+     - ``CREATE_QP`` carries the epoch on, so QP entries of the receive WQE cache (keyed by QPN and
+       epoch) do not hit for a new QP, but nothing clears them on ``DESTROY_QP``, and the 8-bit
+       epoch also advances on every rewind, so an entry left for 256 epoch changes could hit again.
+       SRQ entries are keyed by SRQN alone, so a destroyed and re-created SRQ can hit an entry of
+       the old one.
+   * - Flush behind a request that waits for the error queue
+     - Flush CQE requests share the completion unit's intake queue with the other requests. A
+       request at its head that overflows a CQ waits for room in the error queue to the command
+       unit, and the command unit stops taking errors while its flush note waits for the
+       completion unit's note queue. With two errors already queued, a third new CQ overflow and
+       three flush notes pending at once, the two units wait on each other. No test has met it.
+   * - Doorbells behind long flushes
+     - The command unit takes no error request, command, SQ doorbell or RQ doorbell while its flush
+       note waits for room in the completion unit's two-note queue. A flush writes one CQE a cycle,
+       so when three QPs with long queues enter ERR together, doorbells wait up to the length of
+       the flushes ahead (a full 64K-entry queue takes about 200 µs). SQ drained events are taken
+       between notes and wait the same way.
+   * - SQD with an RNR wait
+     - A QP parked for an RNR wait when it enters SQD is not admitted at its wake tick, because the
+       scheduler admits only QPs in RTS. It stays parked, with its NAKed message unsent, and raises
+       no ``SQ_DRAINED`` until it returns to RTS.
+   * - Flush CQE that overflows its CQ
+     - It raises ``CQ_ERROR`` but posts no error for its QP, so a UC or UD QP whose SQE flush
+       overflows stays in SQE.
    * - Timer check in flight
      - A timer check that has left the wheel is not withdrawn by a send note that arrives before
        its lane decides, so a packet sent in those few cycles does not restart the timer and the
@@ -202,7 +217,8 @@ Weaknesses found by review, by tests and by reading the design
        for every entry at once and the rest at three index ports, and a RAM for the 127 bits that
        only the segmenter, the fetch and the walker read would take two 64 x 64 register files
        (8 Kbit of macros), more than the SRAM budget has left once the read response window
-       joins. They stay in flops until the budget is settled.
+       joins. They stay in flops until the budget is settled. The SQD drain boundary adds 17 bits per entry (1.1 Kbit at the
+       default build).
    * - Early start assumes a steady host
      - A ticket's early bit promises a stream without a gap only if the host returns the rest of
        the payload at one beat every two cycles or faster. A slower host stalls the stream inside
@@ -237,7 +253,9 @@ Weaknesses found by review, by tests and by reading the design
        acceptance, whatever their keys, because the responder does not report which key each one
        belongs to. Heavy receive traffic therefore lengthens every invalidation.
    * - Mutant rows 17 and 42 are waived
-     - ``make mutants``, which CI runs, kills 35 of the 37 rows of ``dv/mutants/mutants.csv``. Row
+     - ``make mutants``, which CI runs, killed 35 of the 37 rows of ``dv/mutants/mutants.csv`` in
+       its last run. Rows 10 and 39 have since left the table, because the flush rewrote their
+       lines, and the run has not been repeated on the remaining 35. Row
        17 survives under its waiver: the fault only sets the halt flag and epoch of a free
        scheduler entry, which allocation overwrites before anything reads them. Row 42 survives
        under its waiver: it moves the last PSN that the read response window keeps for a READ whose

@@ -40,6 +40,7 @@ package cps_sch_pkg;
     logic [PsnW-1:0]     next_psn;
     logic                requeue;
     logic                park;
+    logic                drained;
     logic [TickW-1:0]    wake_tick;
   } sch_exit_info_t;
 

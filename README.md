@@ -45,7 +45,10 @@ Built and tested at the top level in this version:
   responses placed at their offset with the L_Key checked on every packet, the atomic's original
   value written back, and implicit NAKs that rewind to an unanswered READ or atomic once per gap.
 - CQ arming for the next or the next solicited completion, an event queue in host memory with
-  completion, CQ error and QP-fatal events, and MSI writes.
+  completion, CQ error, QP-fatal, SQ drained and last-WQE-reached events, and MSI writes.
+- The flush of a QP that enters ERR (both queues) or SQE (send queue), with flush-error CQEs in
+  queue order for outstanding and posted WQEs, SQD with its drained event, and an epoch that
+  survives re-creation of a QP.
 
 Built into the engine and tested in the unit testbenches of the responder and the read and atomic
 responder (`cps_rdr`) and at the top level: the responder side of RDMA READ and atomics, with
@@ -53,9 +56,9 @@ responder resources counted per QP, READ segmentation, duplicate READ restart, a
 address lock and a replay cache, ACKs kept behind pending responses, and later SENDs and WRITEs
 held behind an open atomic.
 
-Not built yet: the deferred read ring, flushing WQEs on entering ERR, SQD drain, the SQ drained,
-SRQ limit and last-WQE events, the local invalidate WQE, and any unit's reaction to a host bus
-error beyond the count. The full list, with every failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
+Not built yet: the deferred read ring, the SRQ limit event, the local invalidate WQE, and any
+unit's reaction to a host bus error beyond the count. The full list, with every failing test and
+missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
 
