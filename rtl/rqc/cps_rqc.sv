@@ -310,6 +310,8 @@ module cps_rqc
       .err_valid_o            (),
       .err_ready_i            (1'b1),
       .err_o                  (),
+      .job_done_o             (),
+      .cqe_count_o            (),
       .rsp_mtt_used_o         (),
       .inv_asked_i            (1'b0),
       .mtt_rsp_inv_rsp_valid_i(1'b0),
