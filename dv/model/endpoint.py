@@ -10,6 +10,7 @@ from dataclasses import dataclass, field
 from . import packet as pk
 from .events import CAUSE_CQ_OVERFLOW, EV_CQ_ERROR, STATUS_CAUSE, EventUnit
 from .invalidation import Invalidation
+from .qpstate import QpStates
 from .pkgdefs import PKG_DEFS as P
 
 S_QPC = P.struct("qpc_t")
@@ -30,6 +31,10 @@ SVC_PREFIX = {SVC_RC: pk.RC, SVC_UC: pk.UC, SVC_UD: pk.UD}
 W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE, W_WRITE_IMM = 0, 1, 2, 3, 4
 
 CQE_SEND, CQE_WRITE, CQE_RECV, CQE_RECV_WRITE_IMM = 0, 1, 0x80, 0x81
+CQE_LOCAL_INV = 5
+# send opcode to CQE opcode
+CQE_OPCODE = {W_SEND: CQE_SEND, W_SEND_IMM: CQE_SEND, W_SEND_INV: CQE_SEND, W_WRITE: CQE_WRITE,
+              W_WRITE_IMM: CQE_WRITE, 5: 2, 6: 3, 7: 4, 8: CQE_LOCAL_INV}
 ST_SUCCESS = 0
 ST_LOC_LEN = 1
 ST_LOC_QP_OP = 2
@@ -111,9 +116,10 @@ class Qp:
     rx_msg: dict = None
     msn_after: dict = field(default_factory=dict)
     held_recv: tuple = None
+    drain_reported: bool = False
 
 
-class Endpoint(EventUnit, Invalidation):
+class Endpoint(QpStates, EventUnit, Invalidation):
     ERR_STATE = ERR
     RESET_STATE = RESET
     KEY_STRUCT = S_KEY
@@ -215,6 +221,7 @@ class Endpoint(EventUnit, Invalidation):
             qp = self.qps.get(value & 0xFFFF)
             if qp is not None and qp.state != RESET:
                 qp.c["rq_pi"] = value >> 16
+                self.rq_posted_in_error(qp)
         elif addr == P.RegSrqDoorbell:
             self.count("CntDoorbellDrops")
             srq = self.srqs.get(value & 0xFFFF)
@@ -313,43 +320,6 @@ class Endpoint(EventUnit, Invalidation):
             ok = P.CmdStBadOpcode
         return ok
 
-    def set_state(self, qp, state):
-        old = qp.state
-        qp.state = state
-        qp.c["state"] = state
-        if state in (ERR, RESET) and old != state:
-            qp.epoch = (qp.epoch + 1) & 0xFF
-            qp.c["epoch"] = qp.epoch
-            self._cancel_timer(qp)
-            self._end_rnr_wait(qp)
-        if state == ERR and old != ERR:
-            self._flush(qp)
-        if state == RTS and old in (RTR, SQD, SQE):
-            qp.retry_left = qp.r["retry_init"]
-            qp.rnr_left = qp.r["rnr_retry_init"]
-            if not qp.outstanding:
-                qp.sent_end = qp.r["next_psn"]
-            self._pump(qp)
-
-    def _flush(self, qp):
-        for w in qp.outstanding:
-            if not w.done:
-                self._send_cqe(qp, w, ST_FLUSH)
-        qp.outstanding.clear()
-        qp.cursor = None
-        idx = qp.send_idx
-        while idx != qp.r["sq_pi"]:
-            wqe = self._read_wqe(qp, idx)
-            self._send_cqe(qp, SentWqe(idx, wqe, 0, length=wqe["length"]), ST_FLUSH, force=True)
-            idx = (idx + 1) & 0xFFFF
-        qp.send_idx = idx
-        qp.r["sq_ci"] = idx
-        if not qp.c["use_srq"]:
-            while qp.c["rq_ci"] != qp.c["rq_pi"]:
-                self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=CQE_RECV, status=ST_FLUSH, is_recv=1,
-                                                          qpn=qp.qpn, wqe_idx=qp.c["rq_ci"]))
-                qp.c["rq_ci"] = (qp.c["rq_ci"] + 1) & 0xFFFF
-
     # ------------------------------------------------------------ memory keys
     def key_entry(self, key):
         addr = self.key_base + (key >> 8) * 64
@@ -426,7 +396,8 @@ class Endpoint(EventUnit, Invalidation):
         if qpn >= self.qp_limit or qp is None or qp.state == RESET:
             return
         qp.r["sq_pi"] = pi
-        self._pump(qp)
+        if not self.sq_posted_in_error(qp):
+            self._pump(qp)
 
     def _window_full(self, qp):
         if qp.c["svc"] != SVC_RC or self.window is None:
@@ -437,19 +408,21 @@ class Endpoint(EventUnit, Invalidation):
         return qp.c["svc"] == SVC_RC and self.window is not None and len(qp.outstanding) >= P.SentWqeLimit
 
     def _pump(self, qp):
-        while qp.state == RTS and not qp.rnr_wait:
+        # SQD finishes the WQEs already started, rewinds included, and starts no new one
+        while qp.state in (RTS, SQD) and not qp.rnr_wait:
             if qp.cursor is None:
                 if qp.r["next_psn"] != qp.sent_end:
                     self._resume(qp)
                     continue
-                if qp.send_idx == qp.r["sq_pi"] or self._store_full(qp):
-                    return
+                if qp.state == SQD or qp.send_idx == qp.r["sq_pi"] or self._store_full(qp):
+                    break
                 if not self._start_wqe(qp):
-                    return
+                    break
                 continue
             if self._window_full(qp):
-                return
+                break
             self._emit_next(qp)
+        self.check_drained(qp)
 
     def _payload(self, qp, wqe):
         """(status, bytes) of a WQE's message, read from host memory as the engine reads it."""
@@ -579,9 +552,8 @@ class Endpoint(EventUnit, Invalidation):
     def _send_cqe(self, qp, w, status, force=False):
         if not (w.signaled or force or status != ST_SUCCESS):
             return
-        op = w.wqe["opcode"]
-        cqe = dict(opcode=CQE_SEND if op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE,
-                   status=status, qpn=qp.qpn, wqe_idx=w.idx, byte_len=w.length)
+        cqe = dict(opcode=CQE_OPCODE.get(w.wqe["opcode"], CQE_WRITE), status=status, qpn=qp.qpn, wqe_idx=w.idx,
+                   byte_len=w.length)
         self._post_cqe(qp.c["send_cqn"], qp, cqe)
 
     # requester: responses

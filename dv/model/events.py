@@ -13,6 +13,7 @@ MSI_EN = 1 << 9
 EVENT_BYTES = 16
 
 EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL = 0x00, 0x01, 0x02
+EV_SQ_DRAINED, EV_SRQ_LIMIT, EV_LAST_WQE_REACHED = 0x03, 0x04, 0x05
 ARM_NONE, ARM_ANY, ARM_SOLICITED = 0, 1, 2
 
 # QP_FATAL causes
@@ -32,6 +33,7 @@ class Event:
     cause: int = 0
     owner: int = 1
     cqe_addr: int = None  # the CQE that raised a COMPLETION, which its entry must not pass
+    time_ns: float = None  # when the model raised it
 
     def encode(self):
         word = self.event_type | (self.number & 0xFFFFFF) << 8 | (self.cause & 0xF) << 32 | self.owner << 127
@@ -102,7 +104,7 @@ class EventUnit:
             self.events_dropped.append(Event(event_type, number, cause))
             return
         owner = 0 if (self.eq_pi >> self.eq_log_size) & 1 else 1
-        event = Event(event_type, number, cause, owner, cqe_addr)
+        event = Event(event_type, number, cause, owner, cqe_addr, self._now())
         self.mem.write(self.eq_base + EVENT_BYTES * (self.eq_pi & (size - 1)), event.encode())
         self.eq_pi = (self.eq_pi + 1) & 0xFFFF
         self.events.append(event)
