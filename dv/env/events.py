@@ -180,3 +180,44 @@ def check_event_writes(env, monitor, queue, cq_rings, since=0.0, msi_expected=Tr
         got = int.from_bytes(queue.driver.mem.read(queue.msi_addr, 4), "little")
         if msis and got != queue.msi_data:
             problems.add(f"{queue.side}: MSI wrote {got:#x}, expected {queue.msi_data:#x}")
+
+
+class ReadMonitor:
+    """AR and last R handshakes of one engine's host port: each burst with its address, length
+    and the time of its last beat."""
+
+    def __init__(self, env, side):
+        import cocotb
+
+        self.dut = env.dut
+        self.prefix = side.lower()
+        self.bursts = []
+        cocotb.start_soon(self._run())
+
+    def _sig(self, name):
+        return getattr(self.dut, f"{self.prefix}_m_axi_{name}")
+
+    async def _run(self):
+        from cocotb.triggers import ReadOnly, RisingEdge
+        from cocotb.utils import get_sim_time
+
+        pending = {}
+        names = ("arvalid", "arready", "arid", "araddr", "arlen", "rvalid", "rready", "rid", "rlast")
+        signals = [self._sig(n) for n in names]
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            arvalid, arready, arid, araddr, arlen, rvalid, rready, rid, rlast = signals
+            now = get_sim_time("ns")
+            if arvalid.value.is_resolvable and int(arvalid.value) and int(arready.value):
+                rec = dict(ar=now, addr=int(araddr.value), length=64 * (int(arlen.value) + 1), last=None)
+                pending.setdefault(int(arid.value), deque()).append(rec)
+                self.bursts.append(rec)
+            if rvalid.value.is_resolvable and int(rvalid.value) and int(rready.value) and int(rlast.value):
+                queue = pending.get(int(rid.value))
+                if queue:
+                    queue.popleft()["last"] = now
+
+    def covering(self, addr, length):
+        """Bursts that read some byte of [addr, addr + length)."""
+        return [b for b in self.bursts if b["addr"] < addr + length and addr < b["addr"] + b["length"]]

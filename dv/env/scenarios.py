@@ -1616,3 +1616,8 @@ async def gaps_on_two_qps(env, build, writes=24):
 
 
 SCENARIOS["gaps_on_two_qps"] = (gaps_on_two_qps, {})
+
+
+from env.scen_qp import SCENARIOS_QP  # noqa: E402
+
+SCENARIOS.update(SCENARIOS_QP)

@@ -39,6 +39,7 @@ class WireChecker:
         self.requests = 0
         self.acks = 0
         self.loose_qps = set()  # destination QPs whose request payload the specification leaves open
+        self.loose_acks = set()  # destination QPs whose ACKs the shadow cannot judge for a while
 
     def expected_request(self, p):
         return self.shadow.sent_index.get((p.dest_qp, p.psn, p.deth[1] if p.deth else None))
@@ -129,6 +130,8 @@ class WireChecker:
                               f"before its delay of at least {wait[1]:.0f} ns")
 
     def check_ack(self, p):
+        if p.dest_qp in self.loose_acks:
+            return
         if p.op != pk.ACKNOWLEDGE:
             self.problems.add(f"{self.name} sent response opcode {p.opcode:#x}, no READ or atomic was asked")
             return

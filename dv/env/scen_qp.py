@@ -1,0 +1,564 @@
+"""QP state tests: the flush on ERR, SQD drain, SQE on UC and UD, re-created QPs, and the events
+that these raise."""
+
+from env.scenarios import (SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, MTU_CODES, _events_setup, _watch,
+                           _writes_into)
+from env.events import check_event_writes
+from model import packet as pk
+from model.endpoint import CQE_OPCODE, ERR, RTR, RTS, SQD, SQE, SVC_RC, SVC_UC, SVC_UD
+from model.events import EVENT_BYTES, EV_CQ_ERROR, EV_LAST_WQE_REACHED, EV_SQ_DRAINED, Event
+from model.pkgdefs import PKG_DEFS as P
+
+ST_OK, ST_LOC_LEN, ST_LOC_PROT, ST_FLUSH = 0, 1, 4, 5
+RECV_OPS = (SEND, SEND_IMM, SEND_INV, WRITE_IMM)
+
+
+# ---------------------------------------------------------------- helpers
+async def poll_until(env, driver, cq, done, timeout_ns=300_000.0):
+    """Poll cq until done(polled) holds; False on time-out."""
+    start = env.sim.now()
+    while not done(cq.polled):
+        if env.sim.now() - start > timeout_ns:
+            return False
+        await driver.poll_cq(cq, 64, timeout_ns=0.0)
+        await env.sim.cycles(64)
+    return True
+
+
+def cqes_of(cq, qpn, recv):
+    return [c for c in cq.polled if c["qpn"] == qpn and bool(c["is_recv"]) == recv]
+
+
+def last_index_seen(cq, qpn, recv, idx):
+    return lambda polled: any(c["wqe_idx"] == idx for c in cqes_of(cq, qpn, recv))
+
+
+def forget(env, side, qpns=(), cqns=()):
+    """Take objects that a test has checked by its own rules out of the common checks."""
+    driver = env.sides[side].driver
+    for qpn in qpns:
+        driver.qps.pop(qpn, None)
+        env.intent.messages.pop((side, qpn), None)
+    for cqn in cqns:
+        driver.cqs.pop(cqn, None)
+
+
+def requests_from(env, direction, dest_qp):
+    return [e for e in env.events if e.direction == direction and e.packet is not None and e.action != "inject"
+            and e.packet.dest_qp == dest_qp and e.packet.op not in pk.RESPONSE_OPS]
+
+
+def arrivals(env, direction, dest_qp):
+    """Arrival times at the receiving engine of every delivered packet to dest_qp."""
+    out = []
+    for e in env.events:
+        if e.direction == direction and e.packet is not None and e.packet.dest_qp == dest_qp and e.arrivals:
+            out.append(env.arrival_ns(e))
+    return [t for t in out if t is not None]
+
+
+def event_log(env, side):
+    """(time, Event) of every event entry written, from the host's write log on an engine and from
+    the model's own record on a model."""
+    if env.mode == "rtl":
+        driver = env.sides[side].driver
+        lo, hi = driver.eq_base, driver.eq_base + (EVENT_BYTES << 10)
+        return [(t, Event.decode(d[:EVENT_BYTES])) for t, a, n, d in env.sides[side].host.watch_log
+                if lo <= a < hi]
+    return [(e.time_ns, e) for e in env.engines[side].events]
+
+
+def event_keys(log):
+    return [(e.event_type, e.number, e.cause) for _, e in log]
+
+
+def watch_receives(env, side, qp):
+    buffers = qp.srq.posted if qp.srq is not None else qp.recv_posted
+    return [piece for rec in buffers.values() for piece in _watch(env, side, rec.mr)]
+
+
+def watch_writes(env, peer, records):
+    return [piece for rec in records if getattr(rec, "dst_mr", None) for piece in _watch(env, peer, rec.dst_mr)]
+
+
+def check_flushed_sends(env, label, qp, records):
+    """Send CQEs of a QP flushed under traffic: signaled WQEs complete with success in SQ order up
+    to some WQE, and from it on every WQE posted completes with a flush error, each exactly once.
+    Returns the index of the first WQE flushed, or None."""
+    got = cqes_of(qp.cq, qp.qpn, False)
+    statuses = [c["status"] for c in got]
+    first = statuses.index(ST_FLUSH) if ST_FLUSH in statuses else len(got)
+    if any(s != ST_OK for s in statuses[:first]) or any(s != ST_FLUSH for s in statuses[first:]):
+        env.problems.add(f"{label}: send statuses {statuses}, expected successes then flush errors")
+        return None
+    boundary = got[first]["wqe_idx"] if first < len(got) else None
+    by_idx = {r.idx: r for r in records}
+    before = [r.idx for r in records if r.signaled and (boundary is None or r.idx < boundary)]
+    after = [r.idx for r in records if boundary is not None and r.idx >= boundary]
+    if [c["wqe_idx"] for c in got[:first]] != before or [c["wqe_idx"] for c in got[first:]] != after:
+        env.problems.add(f"{label}: send CQE indices {[c['wqe_idx'] for c in got]}, expected {before} with "
+                         f"success then {after} flushed")
+        return boundary
+    for c in got:
+        rec = by_idx[c["wqe_idx"]]
+        if c["opcode"] != CQE_OPCODE[rec.op] or (c["status"] == ST_OK and c["byte_len"] != rec.length):
+            env.problems.add(f"{label}: CQE idx {c['wqe_idx']} opcode {c['opcode']} length {c['byte_len']}, "
+                             f"expected {CQE_OPCODE[rec.op]} and {rec.length}")
+    return boundary
+
+
+def check_flushed_receives(env, label, qp, peer_records, posted):
+    """Receive CQEs of a QP flushed under traffic: the peer's messages in order with their data,
+    then a flush error for every receive WQE left, in RQ order. Returns the messages delivered."""
+    got = cqes_of(qp.rcq, qp.qpn, True)
+    statuses = [c["status"] for c in got]
+    first = statuses.index(ST_FLUSH) if ST_FLUSH in statuses else len(got)
+    if any(s != ST_OK for s in statuses[:first]) or any(s != ST_FLUSH for s in statuses[first:]):
+        env.problems.add(f"{label}: receive statuses {statuses}, expected successes then flush errors")
+        return 0
+    indices = sorted(posted)
+    messages = [r for r in peer_records if r.op in RECV_OPS]
+    if [c["wqe_idx"] for c in got] != indices:
+        env.problems.add(f"{label}: receive CQE indices {[c['wqe_idx'] for c in got]}, expected every posted one "
+                         f"{indices} once, in order")
+    for c, rec in zip(got[:first], messages):
+        buf = posted.get(c["wqe_idx"])
+        if c["byte_len"] != rec.length:
+            env.problems.add(f"{label}: receive idx {c['wqe_idx']} length {c['byte_len']}, sent {rec.length}")
+        elif rec.op != WRITE_IMM and buf is not None and buf.mr.read(buf.offset, rec.length) != rec.data:
+            env.problems.add(f"{label}: receive idx {c['wqe_idx']} data differs from the message sent")
+    return first
+
+
+def check_sends_delivered(env, label, records, boundary, delivered):
+    """Every message that completed with success reached the peer: its receive completed, or its
+    WRITE data is in place."""
+    receiving = [r for r in records if r.op in RECV_OPS]
+    for rec in records:
+        if boundary is not None and rec.idx >= boundary:
+            break
+        if not rec.signaled:
+            continue
+        if rec.op in RECV_OPS and receiving.index(rec) >= delivered:
+            env.problems.add(f"{label}: idx {rec.idx} completed with success but its receive did not")
+        if rec.op in (WRITE, WRITE_IMM) and rec.length and rec.dst_mr.read(rec.dst_offset, rec.length) != rec.data:
+            env.problems.add(f"{label}: WRITE idx {rec.idx} completed with success but its data is not in place")
+
+
+def check_no_writes_after(env, label, side, pieces, after_ns):
+    late = [(t, a) for t, a, _ in _writes_into(env, side, pieces) if t > after_ns]
+    if late:
+        env.problems.add(f"{label}: {len(late)} writes landed after the QP entered ERR, the first at "
+                         f"{late[0][0]:.0f} ns (ERR at {after_ns:.0f} ns)")
+
+
+async def timed_modify(env, driver, qp, state, expect=P.CmdStOk):
+    start = env.sim.now()
+    await driver.modify_qp(qp, state, expect=expect)
+    return start, env.sim.now()
+
+
+# ----------------------------------------------------------------- ERR
+async def err_under_traffic(env, build):
+    """Both sides send SENDs and WRITEs when MODIFY_QP moves A's QP and then B's to ERR. Each
+    side's signaled WQEs complete with success up to some point and every later WQE, those posted
+    in ERR included, with a flush error in SQ order. Every receive WQE completes once, the unused
+    ones flushed in RQ order. Nothing lands after a QP is in ERR, its packets are dropped and
+    counted, no request leaves it, and a command to ERR raises no event."""
+    await env.setup()
+    queues, monitors = await _events_setup(env, "AB")
+    qa, qb = await env.connect(SVC_RC, 210, 211, mtu=MTU_CODES[1024], cqn_a=60, cqn_b=61, sq_log=6, rq_log=6)
+    ops = (SEND, WRITE, SEND_IMM, WRITE_IMM)
+    sent = {"A": [], "B": []}
+    for k in range(24):
+        sent["A"].append(env.post_message("A", qa, ops[k % 4], 1500 + 211 * k, signaled=k % 3 != 2))
+        if k < 16:
+            sent["B"].append(env.post_message("B", qb, ops[(k + 1) % 4], 3000 - 97 * k))
+    for side, qp in (("A", qa), ("B", qb)):
+        driver = env.sides[side].driver
+        for _ in range(4):
+            driver.post_recv(qp, driver.reg_mr(4096), 0, 4096)
+    pieces = {"A": watch_receives(env, "A", qa) + watch_writes(env, "A", sent["B"]),
+              "B": watch_receives(env, "B", qb) + watch_writes(env, "B", sent["A"])}
+    await env.ring("A", qa)
+    await env.ring("B", qb)
+    if not await poll_until(env, env.a, qa.cq, lambda polled: len(polled) >= 5, 200_000.0):
+        env.problems.add("A's QP completed fewer than five WQEs before the ERR")
+    start_a, err_a = await timed_modify(env, env.a, qa, ERR)
+    await env.sim.sleep(5000.0)
+    start_b, err_b = await timed_modify(env, env.b, qb, ERR)
+
+    # posted in ERR
+    for k in range(3):
+        sent["A"].append(env.post_message("A", qa, SEND, 100 + k, post_recv=False, signaled=k != 1))
+    await env.a.ring_sq(qa)
+    for _ in range(2):
+        env.a.post_recv(qa, env.a.reg_mr(256), 0, 256)
+    await env.a.ring_rq(qa)
+
+    for side, qp in (("A", qa), ("B", qb)):
+        driver = env.sides[side].driver
+        ok = await poll_until(env, driver, qp.cq, last_index_seen(qp.cq, qp.qpn, False, sent[side][-1].idx))
+        ok &= await poll_until(env, driver, qp.rcq, last_index_seen(qp.rcq, qp.qpn, True, (qp.rq_pi - 1) & 0xFFFF))
+        if not ok:
+            env.problems.add(f"{side} QP {qp.qpn}: the flush did not complete every WQE within 300 us")
+    await env.sim.sleep(5000.0)
+    for driver, qp in ((env.a, qa), (env.b, qb)):
+        await driver.poll_cq(qp.cq, 256, timeout_ns=0.0)
+        await driver.poll_cq(qp.rcq, 256, timeout_ns=0.0)
+
+    flushed = 0
+    for side, peer, qp, err in (("A", "B", qa, err_a), ("B", "A", qb, err_b)):
+        boundary = check_flushed_sends(env, f"{side} QP {qp.qpn} sends", qp, sent[side])
+        delivered = check_flushed_receives(env, f"{side} QP {qp.qpn} receives", qp, sent[peer], qp.recv_posted)
+        peer_qp = env.sides[peer].driver.qps[qp.peer]
+        delivered_at_peer = len([c for c in cqes_of(peer_qp.rcq, peer_qp.qpn, True) if c["status"] == ST_OK])
+        check_sends_delivered(env, f"{side} QP {qp.qpn}", sent[side], boundary, delivered_at_peer)
+        if boundary is not None and boundary < sent[side][-4].idx:
+            flushed += 1
+        check_no_writes_after(env, f"{side} QP {qp.qpn}", side, pieces[side], err)
+        # a model queues its packets for the link at once, so only an engine's send times say this
+        late = [e for e in requests_from(env, "AB" if side == "A" else "BA", qp.peer)
+                if e.left_ns > err and env.mode == "rtl"]
+        if late:
+            env.problems.add(f"{side} QP {qp.qpn} sent psn {late[0].packet.psn:#x} at {late[0].left_ns:.0f} ns, "
+                             f"after it entered ERR at {err:.0f} ns")
+    if not flushed:
+        env.problems.add("every WQE had completed before its QP entered ERR; the traffic was over too soon")
+
+    # packets that reached a QP in ERR are dropped and counted
+    for side, qp, start, err in (("A", qa, start_a, err_a), ("B", qb, start_b, err_b)):
+        times = arrivals(env, "BA" if side == "A" else "AB", qp.qpn)
+        least, most = sum(t > err for t in times), sum(t > start for t in times)
+        got = await env.sides[side].driver.counter("CntDropQpState")
+        if not least <= got <= most:
+            env.problems.add(f"{side} DROP_QP_STATE = {got}, expected {least} to {most} for the packets that "
+                             "arrived while the command ran or after it")
+    for side in "AB":
+        if event_log(env, side):
+            env.problems.add(f"{side} wrote events {event_keys(event_log(env, side))} for a MODIFY_QP to ERR")
+    forget(env, "A", (210,), (60,))
+    forget(env, "B", (211,), (61,))
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    await env.finish()
+
+
+async def err_on_srq(env, build):
+    """A QP on an SRQ enters ERR by command while SENDs arrive. It raises LAST_WQE_REACHED, its
+    message in progress, if any, completes with a flush error, and the SRQ's other WQEs stay for a
+    second QP on the same SRQ."""
+    await env.setup()
+    queues, monitors = await _events_setup(env, "B")
+    srq = await env.b.create_srq(7, 6, pd=1)
+    qa, qb = await env.connect(SVC_RC, 212, 213, mtu=MTU_CODES[512], srq_b=srq, cqn_a=62, cqn_b=63)
+    qc, qd = await env.connect(SVC_RC, 214, 215, mtu=MTU_CODES[512], srq_b=srq, cqn_a=64, cqn_b=64)
+    sent = [env.post_message("A", qa, SEND, 2500 + 10 * k) for k in range(16)]
+    await env.ring("A", qa)
+    if not await poll_until(env, env.b, qb.rcq, lambda polled: len(polled) >= 3, 200_000.0):
+        env.problems.add("B's QP received fewer than three SENDs before the ERR")
+    _, err_b = await timed_modify(env, env.b, qb, ERR)
+    await env.sim.sleep(2000.0)
+    await timed_modify(env, env.a, qa, ERR)
+    await poll_until(env, env.a, qa.cq, last_index_seen(qa.cq, qa.qpn, False, sent[-1].idx))
+    await env.sim.sleep(5000.0)
+    await env.b.poll_cq(qb.rcq, 64, timeout_ns=0.0)
+
+    boundary = check_flushed_sends(env, "A QP 212 sends", qa, sent)
+    got = cqes_of(qb.rcq, qb.qpn, True)
+    ok = [c for c in got if c["status"] == ST_OK]
+    flushes = [c for c in got if c["status"] == ST_FLUSH]
+    if len(ok) + len(flushes) != len(got) or len(flushes) > 1 or got[:len(ok)] != ok:
+        env.problems.add(f"B QP 213 receive statuses {[c['status'] for c in got]}, expected successes then at "
+                         "most one flush error for a message in progress")
+    for c, rec in zip(ok, sent):
+        buf = srq.posted.get(c["wqe_idx"])
+        if buf is None or c["byte_len"] != rec.length or buf.mr.read(buf.offset, rec.length) != rec.data:
+            env.problems.add(f"B QP 213 receive idx {c['wqe_idx']} does not hold A's idx {rec.idx}")
+    for c in got:
+        if c["wqe_idx"] in srq.posted:
+            srq.posted[c["wqe_idx"]].completed += 1
+    check_sends_delivered(env, "A QP 212", sent, boundary, len(ok))
+    logged = event_keys(event_log(env, "B"))
+    if logged != [(EV_LAST_WQE_REACHED, 213, 0)]:
+        env.problems.add(f"B events {logged}, expected one LAST_WQE_REACHED for QP 213")
+
+    forget(env, "A", (212,), (62,))
+    forget(env, "B", (213,), (63,))
+
+    # the SRQ still serves the other QP, from the WQEs the first one left
+    expected = {c["wqe_idx"] for c in got}
+    for k in range(6):
+        env.post_message("A", qc, SEND, 700 + k)
+    await env.ring("A", qc)
+    await env.drain()
+    taken = {c["wqe_idx"] for c in cqes_of(qd.rcq, qd.qpn, True)}
+    if taken & expected:
+        env.problems.add(f"QP 215 took SRQ WQEs {sorted(taken & expected)} that QP 213 had completed")
+    # the SENDs of QP 212 that never arrived leave their SRQ WQEs to QP 215
+    await env.finish(check_model=False)
+
+
+async def flush_full_cq(env, build):
+    """A QP enters ERR with ten receive WQEs posted and a receive CQ of four entries. Four flush
+    CQEs fit, the CQ raises CQ_ERROR once and discards the other six, and the QP, already in ERR,
+    raises nothing more. Send WQEs posted in ERR then complete with flush errors on the send CQ."""
+    await env.setup()
+    queues, monitors = await _events_setup(env, "A")
+    await env.a.create_cq(71, 2)
+    qa, _ = await env.connect(SVC_RC, 220, 221, mtu=MTU_CODES[1024], cqn_a=70, rcqn_a=71, cqn_b=72)
+    for _ in range(10):
+        env.a.post_recv(qa, env.a.reg_mr(512), 0, 512)
+    await env.a.ring_rq(qa)
+    await env.sim.sleep(3000.0)
+    await env.a.modify_qp(qa, ERR)
+    await env.sim.sleep(10_000.0)
+    recs = []
+    for k in range(5):
+        rec = env.post_message("A", qa, (SEND, WRITE)[k % 2], 64 * k, post_recv=False, signaled=k != 2)
+        rec.expect_status = ST_FLUSH
+        env.intent.lost.add(("A", qa.qpn, rec.idx))
+        recs.append(rec)
+    await env.a.ring_sq(qa)
+    await env.drain()
+    await env.sim.sleep(5000.0)
+    rcq = env.a.cqs[71]
+    await env.a.poll_cq(rcq, 16, timeout_ns=0.0)
+    got = [(c["wqe_idx"], c["status"], c["is_recv"], c["qpn"]) for c in rcq.polled]
+    if got != [(k, ST_FLUSH, 1, 220) for k in range(4)]:
+        env.problems.add(f"receive CQ holds {got}, expected flush errors for receive WQEs 0 to 3 of QP 220")
+    await env.expect_counter("A", "CntCqDiscards", 6)
+    logged = event_keys(event_log(env, "A"))
+    if logged != [(EV_CQ_ERROR, 71, 0)]:
+        env.problems.add(f"A events {logged}, expected one CQ_ERROR for CQ 71")
+    if "A" in monitors:
+        check_event_writes(env, monitors["A"], queues["A"], {71: (rcq.base, rcq.base + 32 * rcq.size)})
+    env.a.cqs.pop(71)
+    env.a.qps[220].rcq = env.a.cqs[70]
+    await env.finish()
+
+
+# ----------------------------------------------------------------- SQD
+async def sqd_drain(env, build):
+    """MODIFY_QP to SQD while A's QP sends and B sends to it. The WQEs already started complete,
+    no new one starts, and SQ_DRAINED is raised once, after the last request sent has been
+    acknowledged. A's receive side keeps working. Illegal moves out of SQD fail, SQD to RTS sends
+    the rest, and every WQE completes once, in order."""
+    await env.setup()
+    queues, monitors = await _events_setup(env, "A")
+    qa, qb = await env.connect(SVC_RC, 240, 241, mtu=MTU_CODES[256], cqn_a=66, cqn_b=67, sq_log=6)
+    for k in range(40):
+        env.post_message("A", qa, (WRITE, SEND)[k % 2], 2048 - 3 * k)
+    for k in range(16):
+        env.post_message("B", qb, SEND, 900 + k)
+    await env.ring("A", qa)
+    await env.ring("B", qb)
+    waited = 0.0
+    while len(requests_from(env, "AB", 241)) < 24 and waited < 100_000.0:
+        await env.sim.sleep(200.0)
+        waited += 200.0
+    _, sqd_at = await timed_modify(env, env.a, qa, SQD)
+    waited = 0.0
+    while not event_log(env, "A") and waited < 200_000.0:
+        await env.sim.sleep(500.0)
+        waited += 500.0
+    await env.sim.sleep(10_000.0)
+    await env.a.modify_qp(qa, RTR, expect=P.CmdStBadState)
+    await env.a.modify_qp(qa, SQE, expect=P.CmdStBadState)
+    await env.a.modify_qp(qa, SQD)
+    rts_at = env.sim.now()
+    await env.a.modify_qp(qa, RTS)
+    await env.drain()
+
+    log = event_log(env, "A")
+    if event_keys(log) != [(EV_SQ_DRAINED, 240, 0)]:
+        env.problems.add(f"A events {event_keys(log)}, expected one SQ_DRAINED for QP 240")
+    if log:
+        drained_at = log[0][0]
+        requests = requests_from(env, "AB", 241)
+        before = [e for e in requests if e.left_ns < drained_at]
+        quiet = [e for e in requests if drained_at <= e.left_ns < rts_at]
+        if quiet:
+            env.problems.add(f"QP 240 sent psn {quiet[0].packet.psn:#x} after SQ_DRAINED and before RTS")
+        if drained_at < sqd_at - 3000.0:
+            env.problems.add("SQ_DRAINED came before the MODIFY_QP to SQD")
+        if before:
+            top = max((e.packet.psn for e in before), key=lambda psn: pk.psn_diff(psn, qa.start_psn))
+            acks = [e for e in env.events if e.direction == "BA" and e.packet is not None
+                    and e.packet.dest_qp == 240 and e.packet.op == pk.ACKNOWLEDGE and e.arrivals
+                    and (env.arrival_ns(e) or drained_at + 1) <= drained_at and pk.psn_diff(e.packet.psn, top) >= 0]
+            if not acks:
+                env.problems.add(f"SQ_DRAINED at {drained_at:.0f} ns before psn {top:#x}, the last request sent, "
+                                 "was acknowledged")
+        if not [e for e in requests if e.left_ns >= rts_at]:
+            env.problems.add("no request was left for after SQD; the drain stopped nothing")
+    if "A" in monitors:
+        check_event_writes(env, monitors["A"], queues["A"], {})
+    # the shadow cannot tell which WQEs the engine had started, so its events are not compared
+    await env.finish()
+
+
+# ----------------------------------------------------------------- SQE
+async def sqe_uc_ud(env, build):
+    """A send error on a UC QP (a bad L_Key) and on a UD QP (a SEND over one MTU) moves each to
+    SQE. The failed WQE completes with its error and every later one, those posted in SQE too,
+    with a flush error, while B's SENDs keep landing in A's receive queue. SQE to SQE is refused,
+    SQE to RTS resumes with new WQEs, and no event is raised."""
+    await env.setup()
+    queues, monitors = await _events_setup(env, "A")
+    mtu = 1024
+    qu, qv = await env.connect(SVC_UC, 250, 251, mtu=MTU_CODES[mtu], cqn_a=68, cqn_b=69)
+    qd, qe = await env.connect(SVC_UD, 252, 253, mtu=MTU_CODES[mtu], cqn_a=68, cqn_b=69)
+    for k in range(10):
+        env.post_message("B", qv, SEND, 100 + 50 * k)
+        env.post_message("B", qe, SEND_IMM, 30 * k)
+    bad_mr = env.a.reg_mr(600)
+    bad_mr.key ^= 0x01
+    failures = {250: (bad_mr, ST_LOC_PROT, 600), 252: (None, ST_LOC_LEN, mtu + 1)}
+    for qp in (qu, qd):
+        mr, status, length = failures[qp.qpn]
+        for k in range(2):
+            env.post_message("A", qp, SEND, 200 + k)
+        bad = env.post_message("A", qp, SEND, length, src_mr=mr, post_recv=False)
+        bad.expect_status = status
+        env.intent.lost.add(("A", qp.qpn, bad.idx))
+        for k in range(3):
+            rec = env.post_message("A", qp, (SEND, SEND_IMM)[k % 2], 300 + k, post_recv=False, signaled=k != 1)
+            rec.expect_status = ST_FLUSH
+            env.intent.lost.add(("A", qp.qpn, rec.idx))
+    for qp in (qu, qd):
+        await env.ring("A", qp)
+    await env.ring("B", qv)
+    await env.ring("B", qe)
+    await env.drain()
+    for qp in (qu, qd):
+        rec = env.post_message("A", qp, SEND, 64, post_recv=False)
+        rec.expect_status = ST_FLUSH
+        env.intent.lost.add(("A", qp.qpn, rec.idx))
+        await env.a.ring_sq(qp)
+    await env.drain()
+    for qp in (qu, qd):
+        await env.a.modify_qp(qp, SQE, expect=P.CmdStBadState)
+        await env.a.modify_qp(qp, RTS)
+        for k in range(3):
+            env.post_message("A", qp, SEND, 500 + k)
+            env.post_message("B", qv if qp is qu else qe, SEND, 40 + k)
+        await env.ring("A", qp)
+        await env.ring("B", qv if qp is qu else qe)
+    await env.drain()
+    if event_log(env, "A"):
+        env.problems.add(f"A wrote events {event_keys(event_log(env, 'A'))}; a move to SQE raises none")
+    await env.finish()
+
+
+# ----------------------------------------------------------- re-creation
+async def qp_recreate(env, build):
+    """Each side destroys its QP while a WRITE and SENDs of it are still in flight and creates it
+    again at once, with new rings and PSNs. No packet of the old QP leaves after the DESTROY_QP,
+    nothing of it lands after the receiver's DESTROY_QP, and the new QP's messages use its own
+    receive WQEs and complete as usual."""
+    await env.setup()
+    mtu = 1024
+    old_psn = 0x123456
+    qa, qb = await env.connect(SVC_RC, 230, 231, mtu=MTU_CODES[mtu], cqn_a=80, cqn_b=81, psn_a=old_psn,
+                               psn_b=0x654321)
+    old = [env.post_message("A", qa, WRITE, 48 * mtu)]
+    old += [env.post_message("A", qa, SEND, 3 * mtu + 7) for _ in range(3)]
+    old.append(env.post_message("A", qa, WRITE, 20 * mtu))
+    # more receive WQEs than the old QP takes, so one sits in the receive WQE cache
+    extra = [env.b.post_recv(qb, env.b.reg_mr(4096), 0, 4096) for _ in range(3)]
+    pieces = watch_receives(env, "B", qb) + watch_writes(env, "B", old)
+    await env.ring("A", qa)
+    waited = 0.0
+    while len(requests_from(env, "AB", 231)) < 8 and waited < 100_000.0:
+        await env.sim.cycles(16)
+        waited += 48.0
+    # the shadows destroy their QPs when the command is written, ahead of the engines, so B's
+    # ACKs of the old QP are not checked against them until the old traffic is over
+    env.wire["BA"].loose_acks.add(230)
+    await env.a.command(P.CmdDestroyQp, 230)
+    gone_a = env.sim.now()
+    await env.b.command(P.CmdDestroyQp, 231)
+    gone_b = env.sim.now()
+    forget(env, "A", (230,), (80,))
+    forget(env, "B", (231,), (81,))
+    new_psn = pk.psn_add(old_psn, 0x1000)
+    qa, qb = await env.connect(SVC_RC, 230, 231, mtu=MTU_CODES[mtu], cqn_a=82, cqn_b=83, psn_a=new_psn,
+                               psn_b=0x700000, ahn=qa.ahn)
+    await env.sim.sleep(5000.0)
+    env.wire["BA"].loose_acks.discard(230)
+    for k in range(8):
+        env.post_message("A", qa, (SEND, WRITE, SEND_IMM)[k % 3], 900 + 300 * k)
+        env.post_message("B", qb, (SEND, WRITE)[k % 2], 1200 + 100 * k)
+    await env.ring("A", qa)
+    await env.ring("B", qb)
+    await env.drain()
+
+    stale = [e for e in requests_from(env, "AB", 231) if e.left_ns > gone_a and env.mode == "rtl"
+             and 0 <= pk.psn_diff(e.packet.psn, old_psn) < 0x1000]
+    if stale:
+        env.problems.add(f"A sent psn {stale[0].packet.psn:#x} of the destroyed QP at {stale[0].left_ns:.0f} ns, "
+                         f"after DESTROY_QP ended at {gone_a:.0f} ns")
+    late = [(t, a) for t, a, _ in _writes_into(env, "B", pieces) if t > gone_b]
+    if late:
+        env.problems.add(f"{len(late)} writes of the destroyed QP landed in B's memory after its DESTROY_QP, the "
+                         f"first at {late[0][0]:.0f} ns")
+    if env.mode == "rtl" and not [e for e in requests_from(env, "AB", 231) if e.left_ns < gone_a]:
+        env.problems.add("the old QP sent nothing before it was destroyed")
+    del extra
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    env.extra_counters = ()
+    await env.finish()
+
+
+# --------------------------------------------------- UC and UD completions
+async def uc_ud_send_completions(env, build):
+    """UC and UD SENDs whose payload is read from host memory complete only once that payload has
+    been read: the write address of each send CQE is issued after the last beat of every read of
+    the message's payload."""
+    await env.setup()
+    mtu = 1024
+    qu, _ = await env.connect(SVC_UC, 260, 261, mtu=MTU_CODES[mtu], cqn_a=84, cqn_b=85)
+    qd, _ = await env.connect(SVC_UD, 262, 263, mtu=MTU_CODES[mtu], cqn_a=84, cqn_b=85)
+    if env.mode == "rtl":
+        from env.events import ReadMonitor, WriteMonitor
+
+        reads, writes = ReadMonitor(env, "A"), WriteMonitor(env, "A")
+    sources = {}
+    for k in range(12):
+        for qp, length in ((qu, 100 + 700 * k), (qd, 65 + 87 * k)):
+            source = env.a.reg_mr(length)
+            rec = env.post_message("A", qp, SEND, length, src_mr=source)
+            sources[(qp.qpn, rec.idx)] = (source, length)
+    await env.ring("A", qu)
+    await env.ring("A", qd)
+    await env.drain()
+    if env.mode == "rtl":
+        cq = env.a.cqs[84]
+        for position, cqe in enumerate(cq.polled):
+            line = (cq.base + 32 * position) & ~0x3F
+            issued = [w["aw"] for w in writes.writes if w["addr"] == line]
+            if len(issued) <= (position & 1) or cqe["is_recv"]:
+                env.problems.add(f"CQE {position} of CQ 84: no write of its own was seen")
+                continue
+            aw = issued[position & 1]
+            source, length = sources[(cqe["qpn"], cqe["wqe_idx"])]
+            for address, n in source.pieces(0, length):
+                bursts = reads.covering(address, n)
+                late = [b for b in bursts if b["last"] is None or b["last"] > aw]
+                if not bursts or late:
+                    seen = f"until {late[0]['last']} ns" if late else "never"
+                    env.problems.add(f"QP {cqe['qpn']} idx {cqe['wqe_idx']}: CQE issued at {aw:.0f} ns, payload "
+                                     f"at {address:#x} read {seen}")
+                    break
+    await env.finish()
+
+
+SCENARIOS_QP = {
+    "err_under_traffic": (err_under_traffic, {}),
+    "err_on_srq": (err_on_srq, {}),
+    "flush_full_cq": (flush_full_cq, {}),
+    "sqd_drain": (sqd_drain, {}),
+    "sqe_uc_ud": (sqe_uc_ud, {}),
+    "qp_recreate": (qp_recreate, dict(backpressure=0.0)),
+    "uc_ud_send_completions": (uc_ud_send_completions, dict(jitter_ns=300.0)),
+}
