@@ -40,8 +40,15 @@ RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_shor
             "rnr_srq_back_to_back", "rnr_waits_free_the_store", "rnr_ignores_seq_nak", "ack_range",
             "nak_held_in_queue"]
 RECOVERY_FULL = ["lossy_random_long"]
+QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_drain", "sqe_uc_ud", "qp_recreate",
+             "uc_ud_send_completions"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
+    "err_under_traffic": "the flush of outstanding and posted WQEs on entering ERR is not built yet",
+    "err_on_srq": "the flush on entering ERR and the LAST_WQE_REACHED event are not built yet",
+    "flush_full_cq": "the flush of posted WQEs on entering ERR and in ERR is not built yet",
+    "sqd_drain": "SQD drain and the SQ_DRAINED event are not built yet",
+    "sqe_uc_ud": "a UC or UD send error does not flush the WQEs behind it, which are sent",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
 })
@@ -50,7 +57,7 @@ CI = {
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
-                "eq_overflow", "host_errors"] + RECOVERY,
+                "eq_overflow", "host_errors"] + RECOVERY + QP_STATES,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks"] + RECOVERY_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
