@@ -100,10 +100,12 @@ def check_flushed_sends(env, label, qp, records):
                          f"success then {after} flushed")
         return boundary
     for c in got:
+        # a flush-error CQE names the WQE only, with opcode 0 and length 0
         rec = by_idx[c["wqe_idx"]]
-        if c["opcode"] != CQE_OPCODE[rec.op] or (c["status"] == ST_OK and c["byte_len"] != rec.length):
+        opcode, length = (CQE_OPCODE[rec.op], rec.length) if c["status"] == ST_OK else (0, 0)
+        if c["opcode"] != opcode or c["byte_len"] != length:
             env.problems.add(f"{label}: CQE idx {c['wqe_idx']} opcode {c['opcode']} length {c['byte_len']}, "
-                             f"expected {CQE_OPCODE[rec.op]} and {rec.length}")
+                             f"expected {opcode} and {length}")
     return boundary
 
 
@@ -121,6 +123,10 @@ def check_flushed_receives(env, label, qp, peer_records, posted):
     if [c["wqe_idx"] for c in got] != indices:
         env.problems.add(f"{label}: receive CQE indices {[c['wqe_idx'] for c in got]}, expected every posted one "
                          f"{indices} once, in order")
+    for c in got[first:]:
+        if c["opcode"] != 0x80 or c["byte_len"] != 0:
+            env.problems.add(f"{label}: flush CQE idx {c['wqe_idx']} opcode {c['opcode']} length {c['byte_len']}, "
+                             "expected 0x80 and 0")
     for c, rec in zip(got[:first], messages):
         buf = posted.get(c["wqe_idx"])
         if c["byte_len"] != rec.length:

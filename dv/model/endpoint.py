@@ -554,6 +554,9 @@ class Endpoint(QpStates, EventUnit, Invalidation):
             return
         cqe = dict(opcode=CQE_OPCODE.get(w.wqe["opcode"], CQE_WRITE), status=status, qpn=qp.qpn, wqe_idx=w.idx,
                    byte_len=w.length)
+        if status == ST_FLUSH:
+            # a flush-error CQE names the WQE only
+            cqe.update(opcode=CQE_SEND, byte_len=0)
         self._post_cqe(qp.c["send_cqn"], qp, cqe)
 
     # requester: responses
@@ -746,7 +749,8 @@ class Endpoint(QpStates, EventUnit, Invalidation):
             cq["in_error"] = 1
             self.count("CntCqDiscards")
             self.raise_event(EV_CQ_ERROR, cqn)
-            if qp is not None and qp.state != ERR:
+            # a flush CQE posts no error, because its QP is already leaving RTS
+            if qp is not None and qp.state != ERR and fields.get("status") != ST_FLUSH:
                 self.qp_fatal(qp, CAUSE_CQ_OVERFLOW)
             return
         pi = cq["pi"]

@@ -17,7 +17,8 @@ class QpStates:
             qp.c["epoch"] = qp.epoch
             self._cancel_timer(qp)
             self._end_rnr_wait(qp)
-        if state == ERR and old != ERR:
+        # a QP that leaves RESET has nothing posted
+        if state == ERR and old not in (ERR, RESET):
             self.flush_send(qp)
             self.flush_receive(qp)
         elif state == SQE and old != SQE:
@@ -60,7 +61,11 @@ class QpStates:
 
     def flush_receive(self, qp):
         """The receive WQE of a message in progress, then every posted one, in RQ order. A QP on an
-        SRQ leaves the SRQ's WQEs alone and raises LAST_WQE_REACHED instead."""
+        SRQ leaves the SRQ's WQEs alone and raises LAST_WQE_REACHED behind its flush CQEs.
+
+        The specification flushes only the WQEs that rq_ci skips, which leaves out the WQE that a
+        message in progress has taken. The requirements flush every outstanding WQE, so the model
+        flushes that one too."""
         taken = qp.rx_msg.get("recv") if qp.rx_msg is not None else None
         qp.rx_msg = None
         for held in (taken, qp.held_recv):
