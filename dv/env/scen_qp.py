@@ -5,7 +5,7 @@ from env.scenarios import (SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, MTU_CODES
                            _writes_into)
 from env.events import check_event_writes
 from model import packet as pk
-from model.endpoint import CQE_OPCODE, ERR, RTR, RTS, SQD, SQE, SVC_RC, SVC_UC, SVC_UD
+from model.endpoint import CQE_OPCODE, ERR, RTR, RTS, S_KEY, SQD, SQE, SVC_RC, SVC_UC, SVC_UD, W_LOCAL_INV
 from model.events import EVENT_BYTES, EV_CQ_ERROR, EV_LAST_WQE_REACHED, EV_SQ_DRAINED, Event
 from model.pkgdefs import PKG_DEFS as P
 
@@ -559,6 +559,76 @@ async def uc_ud_send_completions(env, build):
     await env.finish()
 
 
+# ------------------------------------------------------- local invalidate
+def post_local_invalidate(env, side, qp, key, signaled=True):
+    driver = env.sides[side].driver
+    rec = driver.post_send(qp, W_LOCAL_INV, b"", imm=key, signaled=signaled)
+    env.intent.posted(driver, qp, rec)
+    return rec
+
+
+async def local_invalidate(env, build):
+    """A local invalidate WQE on B invalidates one of B's regions, and a WRITE from A with its key
+    then fails with a remote access error and places nothing. A local invalidate on A of its own
+    source buffer makes a later SEND from that buffer fail with a local protection error, and one
+    that names a region of another PD fails itself. Every outcome, key entry and event matches the
+    model."""
+    from env.scenarios import _events_match, _key_invalidated
+    from model.events import EV_QP_FATAL
+
+    await env.setup()
+    queues, monitors = await _events_setup(env, "AB")
+    mtu = 1024
+    qa, qb = await env.connect(SVC_RC, 270, 271, mtu=MTU_CODES[mtu], cqn_a=86, cqn_b=87)
+    region = env.b.reg_mr(4 * mtu)
+    _watch(env, "B", region)
+    post_local_invalidate(env, "B", qb, region.key)
+    await env.b.ring_sq(qb)
+    await env.drain()
+    _key_invalidated(env, env.b, region, "local invalidate")
+    write = env.post_message("A", qa, WRITE, 3 * mtu, dst_mr=region)
+    write.expect_status, write.may_be_lost = 10, True
+    await env.ring("A", qa)
+    await env.drain()
+    if any(region.read(0, 4 * mtu)):
+        env.problems.add("a WRITE with a key that a local invalidate WQE had invalidated placed data")
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 270, 1)], "WRITE after local invalidate, requester")
+    _events_match(env, queues["B"], [(EV_QP_FATAL, 271, 4)], "WRITE after local invalidate, responder")
+
+    # the sender's own buffer: a SEND behind the invalidate fails, and the WQE after it is flushed
+    qc, _ = await env.connect(SVC_RC, 272, 273, mtu=MTU_CODES[mtu], cqn_a=88, cqn_b=89)
+    source = env.a.reg_mr(2000)
+    env.post_message("A", qc, SEND, 500)
+    await env.ring("A", qc)
+    await env.drain()
+    post_local_invalidate(env, "A", qc, source.key, signaled=False)
+    failed = env.post_message("A", qc, SEND, 2000, src_mr=source, post_recv=False)
+    failed.expect_status = ST_LOC_PROT
+    env.intent.lost.add(("A", qc.qpn, failed.idx))
+    flushed = env.post_message("A", qc, WRITE, 100, post_recv=False)
+    flushed.expect_status, flushed.may_be_lost = ST_FLUSH, True
+    env.intent.lost.add(("A", qc.qpn, flushed.idx))
+    await env.ring("A", qc)
+    await env.drain()
+    _key_invalidated(env, env.a, source, "local invalidate of a source buffer")
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 272, 8)], "SEND from an invalidated buffer")
+
+    # a region of another PD is not the QP's to invalidate
+    qe, _ = await env.connect(SVC_RC, 274, 275, mtu=MTU_CODES[mtu], cqn_a=90, cqn_b=91)
+    other = env.a.reg_mr(256, pd=2)
+    bad = post_local_invalidate(env, "A", qe, other.key, signaled=False)
+    bad.expect_status = ST_LOC_PROT
+    await env.a.ring_sq(qe)
+    await env.drain()
+    entry = S_KEY.unpack(S_KEY.from_bytes(env.a.mem.read(env.a.key_base + 64 * (other.key >> 8), 64)))
+    if entry["state"] != 1 or entry["generation"] != 0:
+        env.problems.add("a local invalidate of another PD's region wrote its key entry")
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 274, 8)], "local invalidate of another PD's region")
+    for side, monitor in monitors.items():
+        check_event_writes(env, monitor, queues[side], {})
+    await env.finish()
+
+
 SCENARIOS_QP = {
     "err_under_traffic": (err_under_traffic, {}),
     "err_on_srq": (err_on_srq, {}),
@@ -567,4 +637,5 @@ SCENARIOS_QP = {
     "sqe_uc_ud": (sqe_uc_ud, {}),
     "qp_recreate": (qp_recreate, dict(backpressure=0.0)),
     "uc_ud_send_completions": (uc_ud_send_completions, dict(jitter_ns=300.0)),
+    "local_invalidate": (local_invalidate, {}),
 }

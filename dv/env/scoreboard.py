@@ -1,7 +1,7 @@
 """Checks: each link packet against the shadow model, CQEs and memory against intent and model."""
 
 from model import packet as pk
-from model.endpoint import CQE_RECV, CQE_RECV_WRITE_IMM, CQE_SEND, CQE_WRITE, SVC_RC, SVC_UD
+from model.endpoint import CQE_OPCODE, CQE_RECV, CQE_RECV_WRITE_IMM, CQE_SEND, CQE_WRITE, SVC_RC, SVC_UD
 from model.endpoint import W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
 
 CQE_FIELDS = ("opcode", "status", "imm_valid", "inv_valid", "is_recv", "solicited", "qpn", "wqe_idx",
@@ -184,7 +184,7 @@ class Intent:
             if len(got) != len(expected):
                 self.problems.add(f"{driver.name} QP {qp.qpn}: {len(got)} send CQEs, expected {len(expected)}")
             for rec, cqe in zip(expected, got):
-                op = CQE_SEND if rec.op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE
+                op = CQE_OPCODE.get(rec.op, CQE_WRITE)
                 status = getattr(rec, "expect_status", 0)
                 exp = dict(opcode=op, status=status, qpn=qp.qpn, wqe_idx=rec.idx, byte_len=rec.length, is_recv=0)
                 if status == 5:

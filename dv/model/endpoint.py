@@ -29,12 +29,13 @@ SVC_RC, SVC_UC, SVC_UD = 0, 1, 2
 SVC_PREFIX = {SVC_RC: pk.RC, SVC_UC: pk.UC, SVC_UD: pk.UD}
 
 W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE, W_WRITE_IMM = 0, 1, 2, 3, 4
+W_LOCAL_INV = 8
 
 CQE_SEND, CQE_WRITE, CQE_RECV, CQE_RECV_WRITE_IMM = 0, 1, 0x80, 0x81
 CQE_LOCAL_INV = 5
 # send opcode to CQE opcode
 CQE_OPCODE = {W_SEND: CQE_SEND, W_SEND_IMM: CQE_SEND, W_SEND_INV: CQE_SEND, W_WRITE: CQE_WRITE,
-              W_WRITE_IMM: CQE_WRITE, 5: 2, 6: 3, 7: 4, 8: CQE_LOCAL_INV}
+              W_WRITE_IMM: CQE_WRITE, 5: 2, 6: 3, 7: 4, W_LOCAL_INV: CQE_LOCAL_INV}
 ST_SUCCESS = 0
 ST_LOC_LEN = 1
 ST_LOC_QP_OP = 2
@@ -121,6 +122,7 @@ class Qp:
 
 class Endpoint(QpStates, EventUnit, Invalidation):
     ERR_STATE = ERR
+    SQE_STATE = SQE
     RESET_STATE = RESET
     KEY_STRUCT = S_KEY
 
@@ -446,7 +448,9 @@ class Endpoint(QpStates, EventUnit, Invalidation):
         svc = qp.c["svc"]
         op = wqe["opcode"]
         length = wqe["length"]
-        allowed = {SVC_RC: {0, 1, 2, 3, 4}, SVC_UC: {0, 1, 3, 4}, SVC_UD: {0, 1}}[svc]
+        allowed = {SVC_RC: {0, 1, 2, 3, 4, W_LOCAL_INV}, SVC_UC: {0, 1, 3, 4, W_LOCAL_INV}, SVC_UD: {0, 1}}[svc]
+        if op == W_LOCAL_INV and op in allowed:
+            return self.local_invalidate(qp, idx, wqe)
         first = qp.r["next_psn"]
         w = SentWqe(idx, wqe, first, pk.psn_add(first, self._packets(qp, length) - 1), length=length,
                     signaled=bool(wqe["signaled"] or qp.c["sig_all"]))

@@ -2,7 +2,7 @@
 check that every WRITE packet makes."""
 
 from . import packet as pk
-from .events import CAUSE_RESP_ACCESS, CAUSE_RESP_INVALID
+from .events import CAUSE_LOCAL_PROT, CAUSE_RESP_ACCESS, CAUSE_RESP_INVALID
 from .pkgdefs import PKG_DEFS as P
 
 KEY_VALID, KEY_INVALID = 1, 2
@@ -50,6 +50,31 @@ class Invalidation:
             return dict(inv_valid=1, imm_inv=key)
         qp.fatal_after_request = CAUSE_RESP_INVALID
         return dict(status=ST_REM_INV_REQ, inv_valid=0, imm_inv=key)
+
+    def local_invalidate(self, qp, idx, wqe):
+        """A local invalidate WQE takes effect when the QP reaches it and completes in SQ order, behind
+        the WQEs still outstanding. A failed check completes it with a local protection error and
+        moves the QP to ERR, or a UC QP to SQE."""
+        from .endpoint import SentWqe
+
+        qp.send_idx = (idx + 1) & 0xFFFF
+        w = SentWqe(idx, wqe, qp.r["next_psn"], pk.psn_add(qp.r["next_psn"], -1), length=wqe["length"],
+                    signaled=bool(wqe["signaled"] or qp.c["sig_all"]))
+        if not self.invalidate_checked(wqe["imm_inv"], pd=qp.c["pd"]):
+            w.done = True
+            self._send_cqe(qp, w, ST_LOC_PROT, force=True)
+            if qp.c["svc"] == 0:
+                self.qp_fatal(qp, CAUSE_LOCAL_PROT)
+            else:
+                self.set_state(qp, self.SQE_STATE)
+            return False
+        if qp.outstanding:
+            qp.outstanding.append(w)
+        else:
+            w.done = True
+            qp.r["sq_ci"] = qp.send_idx
+            self._send_cqe(qp, w, 0)
+        return True
 
     def receive_buffer_failed(self, qp, idx):
         """A receive buffer whose L_Key fails completes with a local protection error."""

@@ -40,7 +40,7 @@ RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_shor
             "nak_held_in_queue"]
 RECOVERY_FULL = ["lossy_random_long"]
 QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_drain", "sqe_uc_ud", "qp_recreate",
-             "uc_ud_send_completions"]
+             "uc_ud_send_completions", "local_invalidate"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
     "err_under_traffic": "the flush of outstanding and posted WQEs on entering ERR is not built yet",
@@ -48,6 +48,7 @@ KNOWN.update({
     "flush_full_cq": "the flush of posted WQEs on entering ERR and in ERR is not built yet",
     "sqd_drain": "SQD drain and the SQ_DRAINED event are not built yet",
     "sqe_uc_ud": "a UC or UD send error does not flush the WQEs behind it, which are sent",
+    "local_invalidate": "the local invalidate WQE is not built yet",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
 })
