@@ -67,24 +67,19 @@ failing CI.
        and in this test every new WRITE misses both the key and the page-table caches, so the
        retransmission's lookup waits up to two host reads for it. The same two reads per new
        WRITE limit an idle QP to one 900 B packet every 2.15 µs, as before this version.
-   * - ``err_under_traffic``
-     - Both QPs of an RC pair are moved to ERR by command while SENDs and WRITEs run both ways.
-       Every WQE not yet completed, and every posted receive WQE, should complete with a flush
-       error in queue order, and WQEs posted in ERR as well. No flush CQE is written, because the
-       flush is not built.
-   * - ``err_on_srq``
-     - A QP on an SRQ is moved to ERR by command while SENDs arrive. It should raise
-       ``LAST_WQE_REACHED``, and its peer, moved to ERR too, should flush its send queue. Neither
-       happens.
-   * - ``flush_full_cq``
-     - A QP with ten posted receive WQEs enters ERR with a four-entry receive CQ. Four flush CQEs,
-       one ``CQ_ERROR`` and six discards are expected, then a flush error for each send WQE posted
-       in ERR. Nothing is written.
    * - ``sqd_drain``
      - A QP is moved to SQD while it sends. ``SQ_DRAINED`` is never raised.
    * - ``sqe_uc_ud``
      - A UC SEND with a bad L_Key and a UD SEND over one MTU complete with their errors, but the
        WQEs behind them are sent as usual instead of completing with a flush error.
+   * - ``uc_ud_send_completions``
+     - Twelve UC and twelve UD SENDs are posted with payload in host memory and a host read
+       latency of 1 us with up to 0.3 us of jitter. Each send CQE should be issued after the last
+       beat of its payload read. The CQE of the first UD SEND was issued at 33,963 ns and its
+       payload's last beat came at 35,127 ns.
+   * - ``local_invalidate``
+     - The local invalidate WQE is not built, so the key stays valid and the WRITE behind it
+       lands.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
        messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a

@@ -32,6 +32,8 @@ async def watchdog(dut, cycles, name, env=None):
     if env is not None:
         waiting = {k: v for k, v in env.outstanding().items() if v > 0}
         detail = f"; completions still awaited {waiting}; problems so far: {list(env.problems[:20])}"
+        # keep the capture of a run that hangs, for its debugging
+        env.capture.write(Path(env.cfg.capture))
     raise AssertionError(f"{name}: cycle watchdog expired after {cycles} cycles{detail}")
 
 

@@ -43,12 +43,10 @@ QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_drain", "s
              "uc_ud_send_completions", "local_invalidate"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
-    "err_under_traffic": "the flush of outstanding and posted WQEs on entering ERR is not built yet",
-    "err_on_srq": "the flush on entering ERR and the LAST_WQE_REACHED event are not built yet",
-    "flush_full_cq": "the flush of posted WQEs on entering ERR and in ERR is not built yet",
     "sqd_drain": "SQD drain and the SQ_DRAINED event are not built yet",
     "sqe_uc_ud": "a UC or UD send error does not flush the WQEs behind it, which are sent",
     "local_invalidate": "the local invalidate WQE is not built yet",
+    "uc_ud_send_completions": "a UC or UD send CQE is written before the last beat of its payload read",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
 })
