@@ -70,8 +70,11 @@ failing CI.
    * - ``sqd_drain``
      - A QP is moved to SQD while it sends. ``SQ_DRAINED`` is never raised.
    * - ``sqe_uc_ud``
-     - A UC SEND with a bad L_Key and a UD SEND over one MTU complete with their errors, but the
-       WQEs behind them are sent as usual instead of completing with a flush error.
+     - A UD QP posts SENDs of 200 and 201 B and then one of 1,025 B, over its MTU of 1,024 B. The
+       last completes with a local length error and the QP enters SQE, which the specification
+       expects. The 201 B SEND also completes with success, but it is never sent: entering SQE
+       advances the epoch, and the packet of that earlier WQE, still queued for transmit, is
+       dropped as stale. Its receive never completes at the peer.
    * - ``uc_ud_send_completions``
      - Twelve UC and twelve UD SENDs are posted with payload in host memory and a host read
        latency of 1 us with up to 0.3 us of jitter. Each send CQE should be issued after the last

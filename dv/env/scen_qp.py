@@ -420,6 +420,9 @@ async def sqe_uc_ud(env, build):
     bad_mr = env.a.reg_mr(600)
     bad_mr.key ^= 0x01
     failures = {250: (bad_mr, ST_LOC_PROT, 600), 252: (None, ST_LOC_LEN, mtu + 1)}
+    # whether a failed or flushed WQE uses up PSNs is not specified, so the packets after SQE are
+    # matched to the model's by their contents
+    env.wire["AB"].psn_free_qps |= {251, 253}
     for qp in (qu, qd):
         mr, status, length = failures[qp.qpn]
         for k in range(2):

@@ -40,6 +40,7 @@ class WireChecker:
         self.acks = 0
         self.loose_qps = set()  # destination QPs whose request payload the specification leaves open
         self.loose_acks = set()  # destination QPs whose ACKs the shadow cannot judge for a while
+        self.psn_free_qps = set()  # UC and UD destination QPs whose PSNs the specification leaves open
 
     def expected_request(self, p):
         return self.shadow.sent_index.get((p.dest_qp, p.psn, p.deth[1] if p.deth else None))
@@ -71,12 +72,17 @@ class WireChecker:
         self.requests += 1
         self.follow_requester(p, left_ns)
         q = self.expected_request(p)
+        if q is None and p.dest_qp in self.psn_free_qps:
+            q = next((s for s in reversed(self.shadow.sent) if s.dest_qp == p.dest_qp and s.opcode == p.opcode
+                      and s.payload == p.payload), None)
         if q is None:
             self.problems.add(f"{self.name} sent a request the model never made: qp {p.dest_qp:#x} psn {p.psn} "
                               f"opcode {p.opcode:#x}")
             return model
         for name in PACKET_FIELDS:
             if name == "payload" and p.dest_qp in self.loose_qps:
+                continue
+            if name == "psn" and p.dest_qp in self.psn_free_qps:
                 continue
             got, exp = getattr(p, name), getattr(q, name)
             if name == "pad_cnt":

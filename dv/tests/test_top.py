@@ -44,7 +44,8 @@ QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_drain", "s
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
     "sqd_drain": "SQD drain and the SQ_DRAINED event are not built yet",
-    "sqe_uc_ud": "a UC or UD send error does not flush the WQEs behind it, which are sent",
+    "sqe_uc_ud": "a UD SEND just ahead of the one that moves its QP to SQE completes with success but is "
+                 "dropped as stale and never sent",
     "local_invalidate": "the local invalidate WQE is not built yet",
     "uc_ud_send_completions": "a UC or UD send CQE is written before the last beat of its payload read",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
