@@ -217,6 +217,50 @@ Top-level tests
      - Ports and timing: a SEND's payload read and a CQE write answered ``SLVERR`` count once each
        in ``HOST_ERRORS``, and another QP then runs clean. What the requesting unit does next is
        not specified yet, so the two QPs are not checked further
+   * - ``err_under_traffic``
+     - default (CI)
+     - QP states: both QPs of an RC pair are moved to ERR by command while SENDs and WRITEs run both
+       ways. Each side's signaled WQEs complete with success up to some WQE and every later one,
+       posted in ERR included, with a flush error in SQ order. Every receive WQE completes once,
+       the unused ones flushed in RQ order. Every message completed with success reached the peer,
+       nothing lands after the move, no request leaves after it, ``DROP_QP_STATE`` counts the
+       packets that arrived during or after the command, and no event is raised
+   * - ``err_on_srq``
+     - default (CI)
+     - QP states: a QP on an SRQ is moved to ERR while SENDs arrive. It raises one
+       ``LAST_WQE_REACHED``, flushes at most the WQE of a message in progress, and leaves the other
+       SRQ WQEs to a second QP on the SRQ
+   * - ``flush_full_cq``
+     - default (CI)
+     - QP states: ten posted receive WQEs flushed into a four-entry CQ give four flush CQEs, one
+       ``CQ_ERROR``, six ``CQ_DISCARDS`` and no ``QP_FATAL``. Send WQEs posted in ERR are flushed by
+       their doorbell
+   * - ``sqd_drain``
+     - default (CI)
+     - QP states: SQD under traffic both ways. One ``SQ_DRAINED``, raised after the last request
+       sent was acknowledged, no request between it and the move back to RTS, some WQEs left for
+       after it, illegal moves out of SQD refused, and every WQE complete in order
+   * - ``sqe_uc_ud``
+     - default (CI)
+     - QP states: a UC SEND with a bad L_Key and a UD SEND over one MTU complete with their errors
+       and move their QPs to SQE. Later WQEs, and those posted in SQE, complete with flush errors,
+       the receive queues keep taking the peer's SENDs, SQE to SQE is refused, SQE to RTS resumes,
+       and no event is raised
+   * - ``qp_recreate``
+     - default (CI)
+     - QP states: both QPs of a pair are destroyed while a WRITE and SENDs are in flight and
+       created again at once with new rings and PSNs. No packet of the old QP leaves after its
+       ``DESTROY_QP``, none of its data lands after the peer's, and the new QPs run clean
+   * - ``uc_ud_send_completions``
+     - default (CI)
+     - CQE: the write address of every UC and UD send CQE is issued after the last beat of every
+       read of its payload, with host read jitter
+   * - ``local_invalidate``
+     - default (CI)
+     - Memory invalidation: a local invalidate WQE, and a WRITE with its key that then fails with a
+       remote access error and places nothing. A SEND from a buffer that its own QP invalidated
+       fails with a local protection error, a local invalidate of another PD's region fails, and
+       the key entries and ``QP_FATAL`` events match the model
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.
