@@ -1,8 +1,8 @@
 """QP state tests: the flush on ERR, SQD drain, SQE on UC and UD, re-created QPs, and the events
 that these raise."""
 
-from env.scenarios import (SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, MTU_CODES, _events_setup, _watch,
-                           _writes_into)
+from env.scenarios import (SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, MTU_CODES, _events_match, _events_setup,
+                           _watch, _writes_into)
 from env.events import check_event_writes
 from model import packet as pk
 from model.endpoint import CQE_OPCODE, ERR, RTR, RTS, S_KEY, SQD, SQE, SVC_RC, SVC_UC, SVC_UD, W_LOCAL_INV
@@ -284,9 +284,9 @@ async def err_on_srq(env, build):
         if c["wqe_idx"] in srq.posted:
             srq.posted[c["wqe_idx"]].completed += 1
     check_sends_delivered(env, "A QP 212", sent, boundary, len(ok))
-    logged = event_keys(event_log(env, "B"))
-    if logged != [(EV_LAST_WQE_REACHED, 213, 0)]:
-        env.problems.add(f"B events {logged}, expected one LAST_WQE_REACHED for QP 213")
+    _events_match(env, queues["B"], [(EV_LAST_WQE_REACHED, 213, 0)], "SRQ QP to ERR")
+    if "B" in monitors:
+        check_event_writes(env, monitors["B"], queues["B"], {})
 
     forget(env, "A", (212,), (62,))
     forget(env, "B", (213,), (63,))
@@ -576,7 +576,7 @@ async def local_invalidate(env, build):
     source buffer makes a later SEND from that buffer fail with a local protection error, and one
     that names a region of another PD fails itself. Every outcome, key entry and event matches the
     model."""
-    from env.scenarios import _events_match, _key_invalidated
+    from env.scenarios import _key_invalidated
     from model.events import EV_QP_FATAL
 
     await env.setup()
