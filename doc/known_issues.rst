@@ -22,10 +22,8 @@ Features not built yet
      - An ACK or NAK beyond an unanswered READ or atomic should rewind to it and never complete it.
        Requester completion does not apply this rule yet, because the retire records do not say
        where the scheduler stopped at such a WQE and no READ response is placed yet.
-   * - SQD drain, and the ``SQ_DRAINED`` and ``SRQ_LIMIT`` events
-     - ``MODIFY_QP`` to SQD only changes the state. A QP in SQD is not admitted to the scheduler, but
-       one that is already active goes on sending every WQE it has, not stopping at a message
-       boundary, and no ``SQ_DRAINED`` event is raised. No unit raises ``SRQ_LIMIT``.
+   * - ``SRQ_LIMIT`` event
+     - No unit raises it.
    * - Local invalidate WQE
      - The send opcode 8 is not handled by the scheduler, so a local invalidate WQE does not
        invalidate its key.
@@ -67,8 +65,6 @@ failing CI.
        and in this test every new WRITE misses both the key and the page-table caches, so the
        retransmission's lookup waits up to two host reads for it. The same two reads per new
        WRITE limit an idle QP to one 900 B packet every 2.15 µs, as before this version.
-   * - ``sqd_drain``
-     - A QP is moved to SQD while it sends. ``SQ_DRAINED`` is never raised.
    * - ``sqe_uc_ud``
      - A UD QP posts SENDs of 200 and 201 B and then one of 1,025 B, over its MTU of 1,024 B. The
        last completes with a local length error and the QP enters SQE, which the specification
@@ -156,17 +152,16 @@ Weaknesses found by review, by tests and by reading the design
        epoch also advances on every rewind, so an entry left for 256 epoch changes could hit again.
        SRQ entries are keyed by SRQN alone, so a destroyed and re-created SRQ can hit an entry of
        the old one.
-   * - Receive completions around a flush
-     - The responder posts a receive CQE from placement, after it has released the QP's lock. A
-       SEND checked before the QP moved to ERR can therefore have its CQE written after the
-       flush-error CQEs of later receive WQEs of the same QP. No test has met it. A fence on the
-       placement jobs handed off before the flush note would close it.
    * - Flush behind a request that waits for the error queue
      - Flush CQE requests share the completion unit's intake queue with the other requests. A
        request at its head that overflows a CQ waits for room in the error queue to the command
        unit, and the command unit stops taking errors while its flush note waits for the
        completion unit's note queue. With two errors already queued, a third new CQ overflow and
        three flush notes pending at once, the two units wait on each other. No test has met it.
+   * - SQD with an RNR wait
+     - A QP parked for an RNR wait when it enters SQD is not admitted at its wake tick, because the
+       scheduler admits only QPs in RTS. It stays parked, with its NAKed message unsent, and raises
+       no ``SQ_DRAINED`` until it returns to RTS.
    * - Flush CQE that overflows its CQ
      - It raises ``CQ_ERROR`` but posts no error for its QP, so a UC or UD QP whose SQE flush
        overflows stays in SQE.

@@ -235,7 +235,7 @@ Top-level tests
      - QP states: ten posted receive WQEs flushed into a four-entry CQ give four flush CQEs, one
        ``CQ_ERROR``, six ``CQ_DISCARDS`` and no ``QP_FATAL``. Send WQEs posted in ERR are flushed by
        their doorbell
-   * - ``sqd_drain``
+   * - ``sqd_under_traffic``
      - default (CI)
      - QP states: SQD under traffic both ways. One ``SQ_DRAINED``, raised after the last request
        sent was acknowledged, no request between it and the move back to RTS, some WQEs left for

@@ -344,7 +344,7 @@ async def flush_full_cq(env, build):
 
 
 # ----------------------------------------------------------------- SQD
-async def sqd_drain(env, build):
+async def sqd_under_traffic(env, build):
     """MODIFY_QP to SQD while A's QP sends and B sends to it. The WQEs already started complete,
     no new one starts, and SQ_DRAINED is raised once, after the last request sent has been
     acknowledged. A's receive side keeps working. Illegal moves out of SQD fail, SQD to RTS sends
@@ -636,7 +636,7 @@ SCENARIOS_QP = {
     "err_under_traffic": (err_under_traffic, {}),
     "err_on_srq": (err_on_srq, {}),
     "flush_full_cq": (flush_full_cq, {}),
-    "sqd_drain": (sqd_drain, {}),
+    "sqd_under_traffic": (sqd_under_traffic, {}),
     "sqe_uc_ud": (sqe_uc_ud, {}),
     "qp_recreate": (qp_recreate, dict(backpressure=0.0)),
     "uc_ud_send_completions": (uc_ud_send_completions, dict(jitter_ns=300.0)),

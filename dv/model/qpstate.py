@@ -101,6 +101,6 @@ class QpStates:
     def check_drained(self, qp):
         """SQ_DRAINED once per entry into SQD, when no started WQE is left outstanding."""
         if (qp.state == SQD and not qp.drain_reported and not qp.outstanding and qp.cursor is None
-                and qp.r["next_psn"] == qp.sent_end):
+                and not qp.rnr_wait and qp.r["next_psn"] == qp.sent_end):
             qp.drain_reported = True
             self.raise_event(EV_SQ_DRAINED, qp.qpn)

@@ -39,11 +39,10 @@ RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_shor
             "rnr_srq_back_to_back", "rnr_waits_free_the_store", "rnr_ignores_seq_nak", "ack_range",
             "nak_held_in_queue"]
 RECOVERY_FULL = ["lossy_random_long"]
-QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_drain", "sqe_uc_ud", "qp_recreate",
+QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traffic", "sqe_uc_ud", "qp_recreate",
              "uc_ud_send_completions", "local_invalidate"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
-    "sqd_drain": "SQD drain and the SQ_DRAINED event are not built yet",
     "sqe_uc_ud": "a UD SEND just ahead of the one that moves its QP to SQE completes with success but is "
                  "dropped as stale and never sent",
     "local_invalidate": "the local invalidate WQE is not built yet",
@@ -56,7 +55,7 @@ CI = {
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
-                "eq_overflow", "host_errors", "qp_flush"] + RECOVERY + QP_STATES,
+                "eq_overflow", "host_errors", "qp_flush", "sqd_drain"] + RECOVERY + QP_STATES,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks"] + RECOVERY_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }

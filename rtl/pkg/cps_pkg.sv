@@ -1001,10 +1001,13 @@ package cps_pkg;
   // ---------------------------------------------------------------------------
   // Send scheduler, requester completion and command unit
   // ---------------------------------------------------------------------------
+  // A note with drain set stops the QP's send queue at the next message
+  // boundary for SQD
   typedef struct packed {
     logic [QpnW-1:0] qpn;
     logic [RingIdxW-1:0] sq_pi;
     logic from_ring;
+    logic drain;
   } sq_note_t;
 
   typedef struct packed {logic [QpnW-1:0] qpn;} defer_req_t;
@@ -1085,6 +1088,10 @@ package cps_pkg;
     logic [QpnW-1:0] qpn;
     qp_err_e cause;
   } qp_err_req_t;
+
+  // Counters of responder jobs handed to placement and finished by it, modulo
+  // 2^RspSeqW, well above the jobs that can be between the two
+  localparam int unsigned RspSeqW = 4;
 
   // A QP state change for the completion unit: an optional QP-fatal event,
   // flush-error CQEs for the index ranges [from, to) of each queue, then an

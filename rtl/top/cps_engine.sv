@@ -150,6 +150,12 @@ module cps_engine
   qp_flush_t dbc_cqe_flush;
   logic cqe_dbc_flush_ready;
   logic dbc_cqe_flush_valid;
+  logic sch_cqe_drained_valid;
+  logic [RspSeqW-1:0] rsp_cqe_handed;
+  logic [RspSeqW-1:0] rsp_cqe_done;
+  logic [1:0] rsp_cqe_queued;
+  logic sch_cqe_drained_ready;
+  logic [QpnW-1:0] sch_cqe_drained_qpn;
   dma_wr_beat_t cqe_dma_wr_beat;
   logic cqe_dma_wr_beat_ready;
   logic cqe_dma_wr_beat_valid;
@@ -643,7 +649,10 @@ module cps_engine
       .rqc_epoch_note_i(rqc_epoch_note),
       .sch_rqc_sent_valid_o(sch_rqc_sent_valid),
       .sch_rqc_sent_o(sch_rqc_sent),
-      .rqc_sch_tick_i(rqc_sch_tick)
+      .rqc_sch_tick_i(rqc_sch_tick),
+      .sch_cqe_drained_valid_o(sch_cqe_drained_valid),
+      .sch_cqe_drained_ready_i(sch_cqe_drained_ready),
+      .sch_cqe_drained_qpn_o(sch_cqe_drained_qpn)
   );
 
   cps_rqc #(
@@ -829,6 +838,9 @@ module cps_engine
       .rsp_cqe_req_valid_o(rsp_cqe_req_valid),
       .rsp_cqe_req_ready_i(rsp_cqe_req_ready),
       .rsp_cqe_req_o(rsp_cqe_req),
+      .rsp_cqe_handed_o(rsp_cqe_handed),
+      .rsp_cqe_done_o(rsp_cqe_done),
+      .rsp_cqe_queued_o(rsp_cqe_queued),
       .rsp_dbc_err_valid_o(rsp_dbc_err_valid),
       .rsp_dbc_err_ready_i(rsp_dbc_err_ready),
       .rsp_dbc_err_o(rsp_dbc_err),
@@ -1009,6 +1021,9 @@ module cps_engine
       .rsp_cqe_req_valid_i(rsp_cqe_req_valid),
       .rsp_cqe_req_ready_o(rsp_cqe_req_ready),
       .rsp_cqe_req_i(rsp_cqe_req),
+      .rsp_cqe_handed_i(rsp_cqe_handed),
+      .rsp_cqe_done_i(rsp_cqe_done),
+      .rsp_cqe_queued_i(rsp_cqe_queued),
       .rqc_cqe_req_valid_i(rqc_cqe_req_valid),
       .rqc_cqe_req_ready_o(rqc_cqe_req_ready),
       .rqc_cqe_req_i(rqc_cqe_req),
@@ -1031,6 +1046,9 @@ module cps_engine
       .dbc_cqe_flush_valid_i(dbc_cqe_flush_valid),
       .cqe_dbc_flush_ready_o(cqe_dbc_flush_ready),
       .dbc_cqe_flush_i(dbc_cqe_flush),
+      .sch_cqe_drained_valid_i(sch_cqe_drained_valid),
+      .sch_cqe_drained_ready_o(sch_cqe_drained_ready),
+      .sch_cqe_drained_qpn_i(sch_cqe_drained_qpn),
       .cqe_cnt_inc_o(cqe_cnt_inc)
   );
 
