@@ -77,8 +77,12 @@ failing CI.
        beat of its payload read. The CQE of the first UD SEND was issued at 33,963 ns and its
        payload's last beat came at 35,127 ns.
    * - ``local_invalidate``
-     - The local invalidate WQE is not built, so the key stays valid and the WRITE behind it
-       lands.
+     - The local invalidate WQE is not built. The engine completes it with status 2 and moves its
+       QP to ERR (``QP_FATAL`` cause 7), where the specification expects the key to be invalidated
+       and a WRITE with the key to fail with a remote access error.
+   * - ``srq_limit``
+     - The ``SRQ_ARM`` doorbell and the ``SRQ_LIMIT`` event are not built, so no event is raised
+       when a SEND leaves fewer WQEs in an armed SRQ than its limit.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
        messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a

@@ -261,6 +261,11 @@ Top-level tests
        remote access error and places nothing. A SEND from a buffer that its own QP invalidated
        fails with a local protection error, a local invalidate of another PD's region fails, and
        the key entries and ``QP_FATAL`` events match the model
+   * - ``srq_limit``
+     - default (CI)
+     - Events: ``SRQ_LIMIT`` once per arm, from the SEND that leaves fewer WQEs than the limit, an
+       arm above the posted count that fires at the next SEND, a limit of 0 that disarms, and a
+       limit given to ``CREATE_SRQ``, with entries and MSIs matching the model
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

@@ -220,9 +220,9 @@ class Driver:
         self.cqs[cqn] = cq
         return cq
 
-    async def create_srq(self, srqn, log_size, pd):
+    async def create_srq(self, srqn, log_size, pd, limit=0):
         base = self.rings.take(32 << log_size, 4096)
-        ctx = S_SRQC.pack(base=base >> 5, log_size=log_size, pd=pd, valid=1)
+        ctx = S_SRQC.pack(base=base >> 5, log_size=log_size, pd=pd, valid=1, limit=limit)
         self.mem.write(self.param, S_SRQC.to_bytes(ctx))
         await self.command(P.CmdCreateSrq, srqn, self.param)
         srq = Srq(srqn, base, log_size, pd)

@@ -632,6 +632,58 @@ async def local_invalidate(env, build):
     await env.finish()
 
 
+# -------------------------------------------------------------- SRQ limit
+async def srq_limit(env, build):
+    """SRQ_LIMIT is raised once per arm, by the SEND that leaves fewer WQEs posted than the limit,
+    and the arm is then spent. An arm above the posted count fires at the next WQE taken, a limit of
+    0 disarms, and a limit given to CREATE_SRQ arms as well. Entries, MSIs and the model agree."""
+    from model.events import EV_SRQ_LIMIT, REG_SRQ_ARM
+
+    await env.setup()
+    queues, monitors = await _events_setup(env, "B")
+    eq = queues["B"]
+    srq = await env.b.create_srq(9, 5, pd=1)
+    armed = await env.b.create_srq(10, 5, pd=1, limit=2)
+    qa, qb = await env.connect(SVC_RC, 280, 281, mtu=MTU_CODES[1024], srq_b=srq, cqn_a=92, cqn_b=93)
+    qc, qd = await env.connect(SVC_RC, 282, 283, mtu=MTU_CODES[1024], srq_b=armed, cqn_a=92, cqn_b=93)
+
+    def post(qp, count):
+        for _ in range(count):
+            env.b.post_recv(qp, env.b.reg_mr(4096), 0, 4096)
+
+    async def arm(number, limit):
+        await env.b.dev.reg_write(REG_SRQ_ARM, number | limit << 16)
+
+    async def sends(qp, count, label, expected):
+        for k in range(count):
+            env.post_message("A", qp, SEND, 300 + k, post_recv=False)
+        await env.a.ring_sq(qp)
+        await env.drain()
+        _events_match(env, eq, expected, label)
+
+    post(qb, 6)
+    await env.b.ring_rq(qb)
+    await arm(9, 3)
+    await sends(qa, 3, "three of six taken, three left", [])
+    await sends(qa, 1, "two left, below the limit of 3", [(EV_SRQ_LIMIT, 9, 0)])
+    await sends(qa, 1, "one left, the arm spent", [])
+    post(qb, 4)
+    await env.b.ring_rq(qb)
+    await arm(9, 8)
+    await sends(qa, 1, "armed above the five posted", [(EV_SRQ_LIMIT, 9, 0)])
+    await arm(9, 6)
+    await arm(9, 0)
+    await sends(qa, 2, "disarmed", [])
+
+    post(qd, 4)
+    await env.b.ring_rq(qd)
+    await sends(qc, 2, "armed by CREATE_SRQ, two left", [])
+    await sends(qc, 1, "armed by CREATE_SRQ, one left", [(EV_SRQ_LIMIT, 10, 0)])
+    if "B" in monitors:
+        check_event_writes(env, monitors["B"], eq, {})
+    await env.finish()
+
+
 SCENARIOS_QP = {
     "err_under_traffic": (err_under_traffic, {}),
     "err_on_srq": (err_on_srq, {}),
@@ -641,4 +693,5 @@ SCENARIOS_QP = {
     "qp_recreate": (qp_recreate, dict(backpressure=0.0)),
     "uc_ud_send_completions": (uc_ud_send_completions, dict(jitter_ns=300.0)),
     "local_invalidate": (local_invalidate, {}),
+    "srq_limit": (srq_limit, {}),
 }

@@ -8,7 +8,7 @@ environment supplies, and can be switched off when the model only shadows an eng
 from dataclasses import dataclass, field
 
 from . import packet as pk
-from .events import CAUSE_CQ_OVERFLOW, EV_CQ_ERROR, STATUS_CAUSE, EventUnit
+from .events import CAUSE_CQ_OVERFLOW, EV_CQ_ERROR, REG_SRQ_ARM, STATUS_CAUSE, EventUnit
 from .invalidation import Invalidation
 from .qpstate import QpStates
 from .pkgdefs import PKG_DEFS as P
@@ -234,6 +234,10 @@ class Endpoint(QpStates, EventUnit, Invalidation):
             cq = self.cqs.get(value & 0xFFFF)
             if cq is not None:
                 cq["ci"] = value >> 16
+        elif addr == REG_SRQ_ARM:
+            srq = self.srqs.get(value & 0xFFFF)
+            if srq is not None and srq["valid"]:
+                srq["limit"] = value >> 16
         elif addr == P.RegCqArm:
             cq = self.cqs.get(value & 0xFFFF)
             if cq is not None:
@@ -842,6 +846,7 @@ class Endpoint(QpStates, EventUnit, Invalidation):
             addr = (srq["base"] << 5) + 32 * (idx & ((1 << srq["log_size"]) - 1))
             if not peek:
                 srq["ci"] = (idx + 1) & 0xFFFF
+                self.srq_taken(qp.c["srqn"], srq)
         else:
             if qp.c["rq_ci"] == qp.c["rq_pi"]:
                 return None

@@ -8,6 +8,7 @@ REG_EQ_CI = 0x08C
 REG_MSI_ADDR_LO = 0x090
 REG_MSI_ADDR_HI = 0x094
 REG_MSI_DATA = 0x098
+REG_SRQ_ARM = 0x414
 EQ_EN = 1 << 8
 MSI_EN = 1 << 9
 EVENT_BYTES = 16
@@ -111,6 +112,12 @@ class EventUnit:
         self.events.append(event)
         if self.eq_ctrl & MSI_EN:
             self.mem.write(self.msi_addr, self.msi_data.to_bytes(4, "little"))
+
+    def srq_taken(self, srqn, srq):
+        """An armed SRQ left with fewer WQEs than its limit raises SRQ_LIMIT once and disarms."""
+        if srq["limit"] and (srq["pi"] - srq["ci"]) & 0xFFFF < srq["limit"]:
+            srq["limit"] = 0
+            self.raise_event(EV_SRQ_LIMIT, srqn)
 
     def qp_fatal(self, qp, cause):
         """An error found by the engine moves the QP to ERR; QP_FATAL unless it was in RESET or ERR."""
