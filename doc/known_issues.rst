@@ -80,6 +80,10 @@ failing CI.
      - The local invalidate WQE is not built. The engine completes it with status 2 and moves its
        QP to ERR (``QP_FATAL`` cause 7), where the specification expects the key to be invalidated
        and a WRITE with the key to fail with a remote access error.
+   * - ``host_error_outcomes``
+     - No unit acts on a failed host access. An RC SEND whose payload read fails should leave with
+       an inverted ICRC, complete with status 2 and move its QP to ERR with ``QP_FATAL`` cause 7,
+       and a failed CQE write should raise ``CQ_ERROR`` with cause 10.
    * - ``srq_limit``
      - The ``SRQ_ARM`` doorbell and the ``SRQ_LIMIT`` event are not built, so no event is raised
        when a SEND leaves fewer WQEs in an armed SRQ than its limit.

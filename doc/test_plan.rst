@@ -266,6 +266,12 @@ Top-level tests
      - Events: ``SRQ_LIMIT`` once per arm, from the SEND that leaves fewer WQEs than the limit, an
        arm above the posted count that fires at the next SEND, a limit of 0 that disarms, and a
        limit given to ``CREATE_SRQ``, with entries and MSIs matching the model
+   * - ``host_error_outcomes``
+     - default (CI)
+     - Ports and timing, against the model: an RC and a UD SEND whose payload reads fail leave with
+       an inverted ICRC that the peer drops and counts, complete with status 2, and move the RC QP
+       to ERR with ``QP_FATAL`` cause 7 and the UD QP to SQE, and later WQEs are flushed. A failed
+       receive CQE write raises ``CQ_ERROR`` with cause 10 and the next CQE takes the next slot
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

@@ -9,7 +9,7 @@ from model.endpoint import CQE_OPCODE, ERR, RTR, RTS, S_KEY, SQD, SQE, SVC_RC, S
 from model.events import EVENT_BYTES, EV_CQ_ERROR, EV_LAST_WQE_REACHED, EV_SQ_DRAINED, Event
 from model.pkgdefs import PKG_DEFS as P
 
-ST_OK, ST_LOC_LEN, ST_LOC_PROT, ST_FLUSH = 0, 1, 4, 5
+ST_OK, ST_LOC_LEN, ST_LOC_QP_OP, ST_LOC_PROT, ST_FLUSH = 0, 1, 2, 4, 5
 RECV_OPS = (SEND, SEND_IMM, SEND_INV, WRITE_IMM)
 
 
@@ -684,6 +684,87 @@ async def srq_limit(env, build):
     await env.finish()
 
 
+# ------------------------------------------------------------ host errors
+def fail_host(env, side, reads=(), writes=()):
+    """Make the host answer reads or writes of physical ranges with SLVERR, and tell the models."""
+    models = [env.sides[side].model]
+    if env.mode == "rtl":
+        host = env.sides[side].host
+        host.read_errors.extend(reads)
+        host.write_errors.extend(writes)
+    else:
+        models.append(env.engines[side])
+    for model in {id(m): m for m in models}.values():
+        model.read_errors.extend(reads)
+        model.write_errors.extend(writes)
+
+
+async def host_error_outcomes(env, build):
+    """Failed host accesses against the model: an RC SEND whose payload read fails leaves with an
+    inverted ICRC, completes with status 2 and moves its QP to ERR with QP_FATAL cause 7, and a WQE
+    posted after it is flushed. A UD SEND whose payload read fails completes with status 2 and
+    moves its QP to SQE with no event, and SQE to RTS resumes. A failed CQE write raises CQ_ERROR
+    with cause 10, the CQ stays usable, and the next CQE takes the next slot."""
+    from model.events import EV_CQ_ERROR, EV_QP_FATAL
+
+    await env.setup()
+    queues, monitors = await _events_setup(env, "AB")
+    mtu = 1024
+    drops = 0
+    for svc, qpn in ((SVC_RC, 290), (SVC_UD, 292)):
+        qp, _ = await env.connect(svc, qpn, qpn + 1, mtu=MTU_CODES[mtu], cqn_a=94, cqn_b=95)
+        env.post_message("A", qp, SEND, 300)
+        await env.ring("A", qp)
+        await env.drain()
+        source = env.a.reg_mr(700)
+        fail_host(env, "A", reads=[(address, address + n) for address, n in source.pieces(0, 700)])
+        # the packet's payload is what the host returned for the failed read
+        env.wire["AB"].loose_qps.add(qpn + 1)
+        failed = env.post_message("A", qp, SEND, 700, src_mr=source, post_recv=False)
+        failed.expect_status = ST_LOC_QP_OP
+        env.intent.lost.add(("A", qpn, failed.idx))
+        await env.a.ring_sq(qp)
+        await env.drain()
+        drops += 1
+        flushed = env.post_message("A", qp, SEND, 64, post_recv=False)
+        flushed.expect_status = ST_FLUSH
+        env.intent.lost.add(("A", qpn, flushed.idx))
+        await env.a.ring_sq(qp)
+        await env.drain()
+        if svc == SVC_UD:
+            await env.a.modify_qp(qp, RTS)
+            env.post_message("A", qp, SEND, 200)
+            await env.ring("A", qp)
+            await env.drain()
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 290, 7)], "failed payload reads")
+    await env.expect_counter("B", "CntDropIcrc", drops)
+
+    # a receive CQE write that fails
+    qa, qb = await env.connect(SVC_RC, 294, 295, mtu=MTU_CODES[mtu], cqn_a=96, cqn_b=97)
+    cq = qb.rcq
+    fail_host(env, "B", writes=[(cq.base + 32, cq.base + 64)])
+    recs = [env.post_message("A", qa, SEND, 100 + k) for k in range(3)]
+    env.intent.lost.add(("A", qa.qpn, recs[1].idx))
+    await env.ring("A", qa)
+    await poll_until(env, env.b, cq, lambda polled: len(polled) >= 1, 100_000.0)
+    await env.sim.sleep(10_000.0)
+    _events_match(env, queues["B"], [(EV_CQ_ERROR, cq.cqn, 10)], "failed CQE write")
+    # software steps over the slot that was never written
+    cq.ci = (cq.ci + 1) & 0xFFFF
+    await env.b.dev.reg_write(P.RegCqDoorbell, cq.cqn | cq.ci << 16)
+    await env.drain()
+    placed = env.b.qps[295].recv_posted[recs[1].idx]
+    if placed.mr.read(placed.offset, recs[1].length) != recs[1].data:
+        env.problems.add("the SEND whose CQE write failed was not placed")
+    placed.completed += 1
+    for side, monitor in monitors.items():
+        check_event_writes(env, monitor, queues[side], {cq.cqn: (cq.base, cq.base + 32 * cq.size)})
+    if env.mode == "rtl":
+        await env.expect_counter("A", "CntHostErrors", 2)
+        await env.expect_counter("B", "CntHostErrors", 1)
+    await env.finish()
+
+
 SCENARIOS_QP = {
     "err_under_traffic": (err_under_traffic, {}),
     "err_on_srq": (err_on_srq, {}),
@@ -694,4 +775,5 @@ SCENARIOS_QP = {
     "uc_ud_send_completions": (uc_ud_send_completions, dict(jitter_ns=300.0)),
     "local_invalidate": (local_invalidate, {}),
     "srq_limit": (srq_limit, {}),
+    "host_error_outcomes": (host_error_outcomes, {}),
 }

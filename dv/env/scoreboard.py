@@ -53,7 +53,10 @@ class WireChecker:
         except pk.DecodeError as exc:
             self.problems.add(f"{self.name} sent an undecodable packet: {exc}")
             return None
-        if not p.icrc_ok:
+        # a request whose payload read failed leaves with a bad ICRC, as the model's does
+        spoiled = self.shadow is not None and p.op not in pk.RESPONSE_OPS and \
+            getattr(self.expected_request(p), "spoiled", False)
+        if not p.icrc_ok and not spoiled:
             self.problems.add(f"{self.name} sent a bad ICRC: opcode {p.opcode:#x} psn {p.psn}")
         errs = pk.header_errors(p)
         if errs:
@@ -80,7 +83,7 @@ class WireChecker:
                               f"opcode {p.opcode:#x}")
             return model
         for name in PACKET_FIELDS:
-            if name == "payload" and p.dest_qp in self.loose_qps:
+            if name == "payload" and (p.dest_qp in self.loose_qps or spoiled):
                 continue
             if name == "psn" and p.dest_qp in self.psn_free_qps:
                 continue

@@ -10,6 +10,7 @@ from dataclasses import dataclass, field
 from . import packet as pk
 from .events import CAUSE_CQ_OVERFLOW, EV_CQ_ERROR, REG_SRQ_ARM, STATUS_CAUSE, EventUnit
 from .invalidation import Invalidation
+from .hosterr import CAUSE_HOST_BUS, HostErrors
 from .qpstate import QpStates
 from .pkgdefs import PKG_DEFS as P
 
@@ -120,7 +121,7 @@ class Qp:
     drain_reported: bool = False
 
 
-class Endpoint(QpStates, EventUnit, Invalidation):
+class Endpoint(QpStates, HostErrors, EventUnit, Invalidation):
     ERR_STATE = ERR
     SQE_STATE = SQE
     RESET_STATE = RESET
@@ -156,6 +157,7 @@ class Endpoint(QpStates, EventUnit, Invalidation):
         self.sent = []  # every packet sent
         self.sent_index = {}
         self.reset_events()
+        self.reset_host_errors()
 
     def count(self, name, n=1):
         self.counters[CNT[name]] = min(self.counters[CNT[name]] + n, 0xFFFFFFFF)
@@ -532,6 +534,7 @@ class Endpoint(QpStates, EventUnit, Invalidation):
             p.ieth = wqe["imm_inv"]
         if svc == SVC_UD:
             p.deth = (wqe["ud_qkey"], qp.qpn)
+        failed = self.spoil_request(qp, wqe, cur["offset"], p)
         cur["offset"] += mtu
         cur["index"] += 1
         retransmission = pk.psn_diff(psn, qp.sent_end) < 0
@@ -543,7 +546,9 @@ class Endpoint(QpStates, EventUnit, Invalidation):
         if svc == SVC_RC:
             self._restart_timer(qp)
         self.transmit(p, qp)
-        if last and svc != SVC_RC:
+        if failed:
+            self.request_payload_failed(qp, w, last)
+        elif last and svc != SVC_RC:
             w.done = True
             qp.outstanding.remove(w)
             qp.r["sq_ci"] = qp.send_idx
@@ -762,6 +767,11 @@ class Endpoint(QpStates, EventUnit, Invalidation):
                 self.qp_fatal(qp, CAUSE_CQ_OVERFLOW)
             return
         pi = cq["pi"]
+        if self.cqe_write_fails((cq["base"] << 5) + 32 * (pi & (size - 1))):
+            # the CQE is lost, and the CQ stays as it was
+            cq["pi"] = (pi + 1) & 0xFFFF
+            self.raise_event(EV_CQ_ERROR, cqn, CAUSE_HOST_BUS)
+            return
         full = dict(fields)
         full["owner"] = 0 if (pi >> cq["log_size"]) & 1 else 1
         word = S_CQE.pack(**full)

@@ -1,0 +1,47 @@
+"""Failed host accesses: a payload read of a request packet and a CQE write, on the ranges that a
+test makes fail."""
+
+from . import packet as pk
+
+ST_LOC_QP_OP = 2
+CAUSE_HOST_BUS = 10
+
+
+def _overlaps(ranges, addr, length):
+    return any(addr < hi and lo < addr + length for lo, hi in ranges)
+
+
+class HostErrors:
+    def reset_host_errors(self):
+        # physical (start, end) ranges whose reads or writes the host answers with an error
+        self.read_errors = []
+        self.write_errors = []
+
+    def cqe_write_fails(self, addr):
+        return _overlaps(self.write_errors, addr, 32)
+
+    def spoil_request(self, qp, wqe, offset, p):
+        """A packet whose payload read failed leaves with its ICRC inverted. True if it did."""
+        if not p.payload or (wqe["inline_data"] and wqe["length"] <= 64) or not self.read_errors:
+            return False
+        entry = self.check_key(wqe["lkey"], wqe["laddr"], wqe["length"], qp.c["pd"], 0)
+        pieces = self.translate(entry, wqe["laddr"] + offset, len(p.payload))
+        if not any(_overlaps(self.read_errors, a, n) for a, n in pieces):
+            return False
+        p.icrc = int.from_bytes(pk.encode(p)[-4:], "little") ^ 0xFFFFFFFF
+        p.spoiled = True
+        return True
+
+    def request_payload_failed(self, qp, w, last):
+        """RC: the oldest unacknowledged WQE fails and the QP goes to ERR. UC and UD: a failed last
+        packet fails its WQE and a failed earlier one only moves the QP to SQE, whose flush then
+        completes the WQE."""
+        if qp.c["svc"] == 0:
+            self._fail_head(qp, ST_LOC_QP_OP)
+            return
+        if last:
+            w.done = True
+            qp.outstanding.remove(w)
+            qp.r["sq_ci"] = qp.send_idx
+            self._send_cqe(qp, w, ST_LOC_QP_OP, force=True)
+        self.set_state(qp, self.SQE_STATE)
