@@ -84,6 +84,10 @@ failing CI.
      - No unit acts on a failed host access. An RC SEND whose payload read fails should leave with
        an inverted ICRC, complete with status 2 and move its QP to ERR with ``QP_FATAL`` cause 7,
        and a failed CQE write should raise ``CQ_ERROR`` with cause 10.
+   * - ``ud_grh``, and its run on the model pair
+     - A UD SEND with a GRH should place the 40 GRH bytes as received at the start of the receive
+       buffer, the payload behind them, set the CQE's ``grh`` bit and count the 40 bytes in its
+       length. Neither the engine nor the endpoint model does this yet.
    * - ``srq_limit``
      - The ``SRQ_ARM`` doorbell and the ``SRQ_LIMIT`` event are not built, so no event is raised
        when a SEND leaves fewer WQEs in an armed SRQ than its limit.

@@ -272,6 +272,12 @@ Top-level tests
        an inverted ICRC that the peer drops and counts, complete with status 2, and move the RC QP
        to ERR with ``QP_FATAL`` cause 7 and the UD QP to SQE, and later WQEs are flushed. A failed
        receive CQE write raises ``CQ_ERROR`` with cause 10 and the next CQE takes the next slot
+   * - ``ud_grh``
+     - default (CI)
+     - CQE: UD SENDs of 0 B to one MTU with and without a GRH into buffers of exactly the size they
+       need. The GRH as received fills the first 40 bytes, the payload follows, the CQE's ``grh``
+       bit and length follow, a buffer one byte short gives a local length error, and nothing is
+       written past the datagram
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

@@ -3,6 +3,7 @@ that these raise."""
 
 from env.scenarios import (SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, MTU_CODES, _events_match, _events_setup,
                            _watch, _writes_into)
+from env.env import LID_B
 from env.events import check_event_writes
 from model import packet as pk
 from model.endpoint import CQE_OPCODE, ERR, RTR, RTS, S_KEY, SQD, SQE, SVC_RC, SVC_UC, SVC_UD, W_LOCAL_INV
@@ -765,6 +766,74 @@ async def host_error_outcomes(env, build):
     await env.finish()
 
 
+# ------------------------------------------------------------------ UD GRH
+async def ud_grh(env, build):
+    """UD SENDs with and without a GRH into receive buffers of exactly the size they need. With a
+    GRH the 40 GRH bytes as received fill the start of the buffer, the payload follows, the CQE has
+    its grh bit set and counts the 40 bytes, and a buffer one byte short completes with a local
+    length error. Without a GRH the payload starts at the first byte and the bit is clear. Bytes
+    past what was placed are never written."""
+    gid_a, gid_b = 0xFE80_0000_0000_0000_0000_0000_0000_00C1, 0xFE80_0000_0000_0000_0000_0000_0000_00D2
+    await env.setup(gids_a=[gid_a], gids_b=[gid_b])
+    mtu = 1024
+    await env.a.create_ah(30, LID_B, sl=2, grh=dict(dgid=gid_b, hop_limit=17, tclass=0x28, flow_label=0xBEEF))
+    await env.b.create_ah(30, env.a.lid, grh=dict(dgid=gid_a))
+    await env.a.create_ah(31, LID_B)
+    await env.b.create_ah(31, env.a.lid)
+    pairs = [(True, *await env.connect(SVC_UD, 300, 301, mtu=MTU_CODES[mtu], ahn=30, cqn_a=100, cqn_b=98)),
+             (False, *await env.connect(SVC_UD, 302, 303, mtu=MTU_CODES[mtu], ahn=31, cqn_a=100, cqn_b=99))]
+    sent = {}
+    for grh, qa, qb in pairs:
+        head = 40 if grh else 0
+        cases = [(n, n + head) for n in (0, 1, 100, mtu - 40, mtu)]
+        if grh:
+            cases.append((100, 139))
+        for n, size in cases:
+            mr = env.b.reg_mr(size + 64)
+            mr.write(0, b"\xA5" * (size + 64))
+            env.b.post_recv(qb, mr, 0, size)
+            rec = env.post_message("A", qa, SEND, n, post_recv=False)
+            sent.setdefault(qb.qpn, []).append((rec, mr, size))
+        for piece in watch_receives(env, "B", qb):
+            pass
+        await env.ring("A", qa, rq=True)
+    for grh, qa, qb in pairs:
+        await poll_until(env, env.b, qb.rcq, lambda polled, q=qb: len(polled) >= len(sent[q.qpn]), 200_000.0)
+    raw_requests = {}
+    for record in env.capture.records:
+        if record.direction == "AB":
+            p = pk.decode(record.data)
+            raw_requests[(p.dest_qp, p.payload)] = record.data
+    for grh, qa, qb in pairs:
+        cq = qb.rcq
+        got = cq.polled
+        if len(got) != len(sent[qb.qpn]):
+            env.problems.add(f"QP {qb.qpn}: {len(got)} receive CQEs, expected {len(sent[qb.qpn])}")
+        for position, (cqe, (rec, mr, size)) in enumerate(zip(got, sent[qb.qpn])):
+            raw = env.b.mem.read(cq.base + 32 * position, 32)
+            flag = (raw[2] >> 4) & 1
+            head = 40 if grh else 0
+            label = f"QP {qb.qpn} SEND of {rec.length} B into {size} B"
+            if rec.length + head > size:
+                if cqe["status"] != ST_LOC_LEN:
+                    env.problems.add(f"{label}: status {cqe['status']}, expected a local length error")
+                continue
+            if (cqe["status"], cqe["byte_len"], flag, cqe["src_qp"]) != (ST_OK, rec.length + head, int(grh), qa.qpn):
+                env.problems.add(f"{label}: status, length, grh and source QP {cqe['status']}, "
+                                 f"{cqe['byte_len']}, {flag}, {cqe['src_qp']}, expected 0, {rec.length + head}, "
+                                 f"{int(grh)}, {qa.qpn}")
+            data = raw_requests.get((qb.qpn, rec.data))
+            placed = mr.read(0, size + 64)
+            want = (data[8:48] if grh and data else b"") + rec.data
+            if data is None or placed[:len(want)] != want:
+                env.problems.add(f"{label}: buffer holds {placed[:48].hex()}..., expected the GRH as received "
+                                 "and the payload behind it" if grh else f"{label}: payload not at the start")
+            if placed[len(want):] != b"\xA5" * (size + 64 - len(want)):
+                env.problems.add(f"{label}: bytes written past the datagram")
+    forget(env, "B", (301, 303), (98, 99))
+    await env.finish()
+
+
 SCENARIOS_QP = {
     "err_under_traffic": (err_under_traffic, {}),
     "err_on_srq": (err_on_srq, {}),
@@ -776,4 +845,5 @@ SCENARIOS_QP = {
     "local_invalidate": (local_invalidate, {}),
     "srq_limit": (srq_limit, {}),
     "host_error_outcomes": (host_error_outcomes, {}),
+    "ud_grh": (ud_grh, {}),
 }

@@ -41,7 +41,7 @@ RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_shor
 RECOVERY_FULL = ["lossy_random_long"]
 QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traffic", "sqe_uc_ud", "qp_recreate",
              "uc_ud_send_completions", "local_invalidate", "srq_limit",
-             "host_error_outcomes"]
+             "host_error_outcomes", "ud_grh"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
     "sqe_uc_ud": "a UD SEND just ahead of the one that moves its QP to SQE completes with success but is "
@@ -49,6 +49,7 @@ KNOWN.update({
     "local_invalidate": "the local invalidate WQE is not built yet",
     "srq_limit": "the SRQ_ARM doorbell and the SRQ_LIMIT event are not built yet",
     "host_error_outcomes": "no unit acts on a failed host access yet",
+    "ud_grh": "the UD GRH is not placed in the receive buffer and the CQE has no grh bit yet",
     "uc_ud_send_completions": "a UC or UD send CQE is written before the last beat of its payload read",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
