@@ -159,6 +159,18 @@ def check_no_writes_after(env, label, side, pieces, after_ns):
                          f"{late[0][0]:.0f} ns (ERR at {after_ns:.0f} ns)")
 
 
+def check_entry_after_cqes(env, monitor, queue, cq):
+    """Every event entry is issued after the B response of each CQE of cq issued before it."""
+    base = queue.driver.eq_base
+    entries = monitor.within([(base, base + (EVENT_BYTES << queue.log_size))])
+    cqes = monitor.within([(cq.base, cq.base + 32 * cq.size)])
+    for entry in entries:
+        early = [c for c in cqes if c["aw"] < entry["aw"] and (c["b"] is None or c["b"] >= entry["aw"])]
+        if early:
+            env.problems.add(f"{queue.side} event entry issued at {entry['aw']:.0f} ns before the B of the CQE "
+                             f"issued at {early[0]['aw']:.0f} ns")
+
+
 async def timed_modify(env, driver, qp, state, expect=P.CmdStOk):
     start = env.sim.now()
     await driver.modify_qp(qp, state, expect=expect)
@@ -400,6 +412,7 @@ async def sqd_under_traffic(env, build):
             env.problems.add("no request was left for after SQD; the drain stopped nothing")
     if "A" in monitors:
         check_event_writes(env, monitors["A"], queues["A"], {})
+        check_entry_after_cqes(env, monitors["A"], queues["A"], qa.cq)
     # the shadow cannot tell which WQEs the engine had started, so its events are not compared
     await env.finish()
 
@@ -794,8 +807,7 @@ async def ud_grh(env, build):
             env.b.post_recv(qb, mr, 0, size)
             rec = env.post_message("A", qa, SEND, n, post_recv=False)
             sent.setdefault(qb.qpn, []).append((rec, mr, size))
-        for piece in watch_receives(env, "B", qb):
-            pass
+        watch_receives(env, "B", qb)
         await env.ring("A", qa, rq=True)
     for grh, qa, qb in pairs:
         await poll_until(env, env.b, qb.rcq, lambda polled, q=qb: len(polled) >= len(sent[q.qpn]), 200_000.0)
