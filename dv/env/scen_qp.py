@@ -346,9 +346,7 @@ async def flush_full_cq(env, build):
     if got != [(k, ST_FLUSH, 1, 220) for k in range(4)]:
         env.problems.add(f"receive CQ holds {got}, expected flush errors for receive WQEs 0 to 3 of QP 220")
     await env.expect_counter("A", "CntCqDiscards", 6)
-    logged = event_keys(event_log(env, "A"))
-    if logged != [(EV_CQ_ERROR, 71, 0)]:
-        env.problems.add(f"A events {logged}, expected one CQ_ERROR for CQ 71")
+    _events_match(env, queues["A"], [(EV_CQ_ERROR, 71, 0)], "flush into a full CQ")
     if "A" in monitors:
         check_event_writes(env, monitors["A"], queues["A"], {71: (rcq.base, rcq.base + 32 * rcq.size)})
     env.a.cqs.pop(71)
