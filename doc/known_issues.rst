@@ -286,3 +286,18 @@ Weaknesses found by review, by tests and by reading the design
    * - Events after a dropped QP-fatal event
      - A QP-fatal event dropped on a full event queue is not raised again. Software learns of it
        only from ``EVENT_DROPS``, and no command reads a QP's state back.
+   * - Receive WQE of a message in progress at a flush
+     - The flush completes the receive WQEs that ``rq_ci`` skips, so a WQE that a multi-packet SEND
+       took before its QP entered ERR, and whose last packet is then dropped, gets no CQE. The
+       requirements flush every outstanding WQE, and the endpoint model flushes this one first.
+       ``err_under_traffic`` would report it, but has not met the case on its seed.
+   * - Local error behind outstanding RC WQEs
+     - When an RC WQE fails its local checks while earlier WQEs of the QP wait for their ACK, the
+       specification moves ``sq_ci`` past the failed WQE and then flushes from ``sq_ci``, which
+       leaves the earlier WQEs without a CQE. The endpoint model writes the error CQE first and
+       flushes the earlier ones after it, out of SQ order. No test posts this case, so neither
+       behaviour is checked.
+   * - PSNs after SQE
+     - The specification does not say whether a failed or flushed UC or UD WQE uses up PSNs. The
+       engine does (four on the UC QP of ``sqe_uc_ud``) and the model does not, so that test
+       matches the UC and UD packets sent after SQE by their contents.
