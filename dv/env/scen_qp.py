@@ -12,6 +12,8 @@ from model.pkgdefs import PKG_DEFS as P
 
 ST_OK, ST_LOC_LEN, ST_LOC_QP_OP, ST_LOC_PROT, ST_FLUSH = 0, 1, 2, 4, 5
 RECV_OPS = (SEND, SEND_IMM, SEND_INV, WRITE_IMM)
+# every message here completes within a few microseconds, so a failing run ends early
+DRAIN_NS = 150_000.0
 
 
 # ---------------------------------------------------------------- helpers
@@ -309,7 +311,7 @@ async def err_on_srq(env, build):
     for k in range(6):
         env.post_message("A", qc, SEND, 700 + k)
     await env.ring("A", qc)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     taken = {c["wqe_idx"] for c in cqes_of(qd.rcq, qd.qpn, True)}
     if taken & expected:
         env.problems.add(f"QP 215 took SRQ WQEs {sorted(taken & expected)} that QP 213 had completed")
@@ -338,7 +340,7 @@ async def flush_full_cq(env, build):
         env.intent.lost.add(("A", qa.qpn, rec.idx))
         recs.append(rec)
     await env.a.ring_sq(qa)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     await env.sim.sleep(5000.0)
     rcq = env.a.cqs[71]
     await env.a.poll_cq(rcq, 16, timeout_ns=0.0)
@@ -384,7 +386,7 @@ async def sqd_under_traffic(env, build):
     await env.a.modify_qp(qa, SQD)
     rts_at = env.sim.now()
     await env.a.modify_qp(qa, RTS)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
 
     log = event_log(env, "A")
     if event_keys(log) != [(EV_SQ_DRAINED, 240, 0)]:
@@ -450,13 +452,13 @@ async def sqe_uc_ud(env, build):
         await env.ring("A", qp)
     await env.ring("B", qv)
     await env.ring("B", qe)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     for qp in (qu, qd):
         rec = env.post_message("A", qp, SEND, 64, post_recv=False)
         rec.expect_status = ST_FLUSH
         env.intent.lost.add(("A", qp.qpn, rec.idx))
         await env.a.ring_sq(qp)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     for qp in (qu, qd):
         await env.a.modify_qp(qp, SQE, expect=P.CmdStBadState)
         await env.a.modify_qp(qp, RTS)
@@ -465,7 +467,7 @@ async def sqe_uc_ud(env, build):
             env.post_message("B", qv if qp is qu else qe, SEND, 40 + k)
         await env.ring("A", qp)
         await env.ring("B", qv if qp is qu else qe)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     if event_log(env, "A"):
         env.problems.add(f"A wrote events {event_keys(event_log(env, 'A'))}; a move to SQE raises none")
     await env.finish()
@@ -512,7 +514,7 @@ async def qp_recreate(env, build):
         env.post_message("B", qb, (SEND, WRITE)[k % 2], 1200 + 100 * k)
     await env.ring("A", qa)
     await env.ring("B", qb)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
 
     stale = [e for e in requests_from(env, "AB", 231) if e.left_ns > gone_a and env.mode == "rtl"
              and 0 <= pk.psn_diff(e.packet.psn, old_psn) < 0x1000]
@@ -552,7 +554,7 @@ async def uc_ud_send_completions(env, build):
             sources[(qp.qpn, rec.idx)] = (source, length)
     await env.ring("A", qu)
     await env.ring("A", qd)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     if env.mode == "rtl":
         cq = env.a.cqs[84]
         for position, cqe in enumerate(cq.polled):
@@ -599,12 +601,12 @@ async def local_invalidate(env, build):
     _watch(env, "B", region)
     post_local_invalidate(env, "B", qb, region.key)
     await env.b.ring_sq(qb)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     _key_invalidated(env, env.b, region, "local invalidate")
     write = env.post_message("A", qa, WRITE, 3 * mtu, dst_mr=region)
     write.expect_status, write.may_be_lost = 10, True
     await env.ring("A", qa)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     if any(region.read(0, 4 * mtu)):
         env.problems.add("a WRITE with a key that a local invalidate WQE had invalidated placed data")
     _events_match(env, queues["A"], [(EV_QP_FATAL, 270, 1)], "WRITE after local invalidate, requester")
@@ -615,7 +617,7 @@ async def local_invalidate(env, build):
     source = env.a.reg_mr(2000)
     env.post_message("A", qc, SEND, 500)
     await env.ring("A", qc)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     post_local_invalidate(env, "A", qc, source.key, signaled=False)
     failed = env.post_message("A", qc, SEND, 2000, src_mr=source, post_recv=False)
     failed.expect_status = ST_LOC_PROT
@@ -624,7 +626,7 @@ async def local_invalidate(env, build):
     flushed.expect_status, flushed.may_be_lost = ST_FLUSH, True
     env.intent.lost.add(("A", qc.qpn, flushed.idx))
     await env.ring("A", qc)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     _key_invalidated(env, env.a, source, "local invalidate of a source buffer")
     _events_match(env, queues["A"], [(EV_QP_FATAL, 272, 8)], "SEND from an invalidated buffer")
 
@@ -634,7 +636,7 @@ async def local_invalidate(env, build):
     bad = post_local_invalidate(env, "A", qe, other.key, signaled=False)
     bad.expect_status = ST_LOC_PROT
     await env.a.ring_sq(qe)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     entry = S_KEY.unpack(S_KEY.from_bytes(env.a.mem.read(env.a.key_base + 64 * (other.key >> 8), 64)))
     if entry["state"] != 1 or entry["generation"] != 0:
         env.problems.add("a local invalidate of another PD's region wrote its key entry")
@@ -670,7 +672,7 @@ async def srq_limit(env, build):
         for k in range(count):
             env.post_message("A", qp, SEND, 300 + k, post_recv=False)
         await env.a.ring_sq(qp)
-        await env.drain()
+        await env.drain(timeout_ns=DRAIN_NS)
         _events_match(env, eq, expected, label)
 
     post(qb, 6)
@@ -727,7 +729,7 @@ async def host_error_outcomes(env, build):
         qp, _ = await env.connect(svc, qpn, qpn + 1, mtu=MTU_CODES[mtu], cqn_a=94, cqn_b=95)
         env.post_message("A", qp, SEND, 300)
         await env.ring("A", qp)
-        await env.drain()
+        await env.drain(timeout_ns=DRAIN_NS)
         source = env.a.reg_mr(700)
         fail_host(env, "A", reads=[(address, address + n) for address, n in source.pieces(0, 700)])
         # the packet's payload is what the host returned for the failed read
@@ -736,18 +738,18 @@ async def host_error_outcomes(env, build):
         failed.expect_status = ST_LOC_QP_OP
         env.intent.lost.add(("A", qpn, failed.idx))
         await env.a.ring_sq(qp)
-        await env.drain()
+        await env.drain(timeout_ns=DRAIN_NS)
         drops += 1
         flushed = env.post_message("A", qp, SEND, 64, post_recv=False)
         flushed.expect_status = ST_FLUSH
         env.intent.lost.add(("A", qpn, flushed.idx))
         await env.a.ring_sq(qp)
-        await env.drain()
+        await env.drain(timeout_ns=DRAIN_NS)
         if svc == SVC_UD:
             await env.a.modify_qp(qp, RTS)
             env.post_message("A", qp, SEND, 200)
             await env.ring("A", qp)
-            await env.drain()
+            await env.drain(timeout_ns=DRAIN_NS)
     _events_match(env, queues["A"], [(EV_QP_FATAL, 290, 7)], "failed payload reads")
     await env.expect_counter("B", "CntDropIcrc", drops)
 
@@ -764,7 +766,7 @@ async def host_error_outcomes(env, build):
     # software steps over the slot that was never written
     cq.ci = (cq.ci + 1) & 0xFFFF
     await env.b.dev.reg_write(P.RegCqDoorbell, cq.cqn | cq.ci << 16)
-    await env.drain()
+    await env.drain(timeout_ns=DRAIN_NS)
     placed = env.b.qps[295].recv_posted[recs[1].idx]
     if placed.mr.read(placed.offset, recs[1].length) != recs[1].data:
         env.problems.add("the SEND whose CQE write failed was not placed")
