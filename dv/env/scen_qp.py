@@ -732,8 +732,10 @@ async def host_error_outcomes(env, build):
         await env.drain(timeout_ns=DRAIN_NS)
         source = env.a.reg_mr(700)
         fail_host(env, "A", reads=[(address, address + n) for address, n in source.pieces(0, 700)])
-        # the packet's payload is what the host returned for the failed read
+        # the packet's payload is what the host returned for the failed read, and whether the
+        # flushed WQE uses up a PSN is not specified
         env.wire["AB"].loose_qps.add(qpn + 1)
+        env.wire["AB"].psn_free_qps.add(qpn + 1)
         failed = env.post_message("A", qp, SEND, 700, src_mr=source, post_recv=False)
         failed.expect_status = ST_LOC_QP_OP
         env.intent.lost.add(("A", qpn, failed.idx))
@@ -843,6 +845,7 @@ async def ud_grh(env, build):
             if placed[len(want):] != b"\xA5" * (size + 64 - len(want)):
                 env.problems.add(f"{label}: bytes written past the datagram")
     forget(env, "B", (301, 303), (98, 99))
+    await env.drain(timeout_ns=DRAIN_NS)
     await env.finish()
 
 
