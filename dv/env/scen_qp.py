@@ -1,5 +1,5 @@
-"""QP state tests: the flush on ERR, SQD drain, SQE on UC and UD, re-created QPs, and the events
-that these raise."""
+"""Top-level tests of QP states and flushes, events, UD receive, local invalidation and failed host
+accesses."""
 
 from env.scenarios import (SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, MTU_CODES, _events_match, _events_setup,
                            _watch, _writes_into)
