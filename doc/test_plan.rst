@@ -258,9 +258,10 @@ Top-level tests
    * - ``local_invalidate``
      - default (CI)
      - Memory invalidation: a local invalidate WQE, and a WRITE with its key that then fails with a
-       remote access error and places nothing. A SEND from a buffer that its own QP invalidated
-       fails with a local protection error, a local invalidate of another PD's region fails, and
-       the key entries and ``QP_FATAL`` events match the model
+       remote access error and places nothing. An RC QP posts a SEND from region K, a local
+       invalidate of K and a SEND from K at once: the first SEND and the invalidate complete and
+       the second fails with a local protection error. A local invalidate of another PD's region
+       fails, and the key entries and ``QP_FATAL`` events match the model
    * - ``srq_limit``
      - default (CI)
      - Events: ``SRQ_LIMIT`` once per arm, from the SEND that leaves fewer WQEs than the limit, an

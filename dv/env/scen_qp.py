@@ -589,7 +589,7 @@ async def local_invalidate(env, build):
     then fails with a remote access error and places nothing. A local invalidate on A of its own
     source buffer makes a later SEND from that buffer fail with a local protection error, and one
     that names a region of another PD fails itself. Every outcome, key entry and event matches the
-    model."""
+    model, and each CQE sits in SQ order."""
     from env.scenarios import _key_invalidated
     from model.events import EV_QP_FATAL
 
@@ -612,14 +612,13 @@ async def local_invalidate(env, build):
     _events_match(env, queues["A"], [(EV_QP_FATAL, 270, 1)], "WRITE after local invalidate, requester")
     _events_match(env, queues["B"], [(EV_QP_FATAL, 271, 4)], "WRITE after local invalidate, responder")
 
-    # the sender's own buffer: a SEND behind the invalidate fails, and the WQE after it is flushed
+    # the sender's own buffer, posted at once: the SEND ahead of the invalidate completes, the one
+    # behind it fails, and the WQE after that is flushed
     qc, _ = await env.connect(SVC_RC, 272, 273, mtu=MTU_CODES[mtu], cqn_a=88, cqn_b=89)
-    source = env.a.reg_mr(2000)
-    env.post_message("A", qc, SEND, 500)
-    await env.ring("A", qc)
-    await env.drain(timeout_ns=DRAIN_NS)
-    post_local_invalidate(env, "A", qc, source.key, signaled=False)
-    failed = env.post_message("A", qc, SEND, 2000, src_mr=source, post_recv=False)
+    source = env.a.reg_mr(4000)
+    env.post_message("A", qc, SEND, 2000, src_mr=source)
+    post_local_invalidate(env, "A", qc, source.key)
+    failed = env.post_message("A", qc, SEND, 2000, src_mr=source, src_offset=2000, post_recv=False)
     failed.expect_status = ST_LOC_PROT
     env.intent.lost.add(("A", qc.qpn, failed.idx))
     flushed = env.post_message("A", qc, WRITE, 100, post_recv=False)

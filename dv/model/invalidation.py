@@ -52,28 +52,25 @@ class Invalidation:
         return dict(status=ST_REM_INV_REQ, inv_valid=0, imm_inv=key)
 
     def local_invalidate(self, qp, idx, wqe):
-        """A local invalidate WQE takes effect when the QP reaches it and completes in SQ order, behind
-        the WQEs still outstanding. A failed check completes it with a local protection error and
-        moves the QP to ERR, or a UC QP to SQE."""
+        """A local invalidate WQE starts once every earlier WQE of its QP is retired, and later WQEs
+        wait for it, so its CQE sits in SQ order. A failed check completes it with a local
+        protection error and moves the QP to ERR, or a UC QP to SQE."""
         from .endpoint import SentWqe
 
+        if qp.outstanding:
+            return False
         qp.send_idx = (idx + 1) & 0xFFFF
-        w = SentWqe(idx, wqe, qp.r["next_psn"], pk.psn_add(qp.r["next_psn"], -1), length=wqe["length"],
-                    signaled=bool(wqe["signaled"] or qp.c["sig_all"]))
+        qp.r["sq_ci"] = qp.send_idx
+        w = SentWqe(idx, wqe, qp.r["next_psn"], length=0, signaled=bool(wqe["signaled"] or qp.c["sig_all"]),
+                    done=True)
         if not self.invalidate_checked(wqe["imm_inv"], pd=qp.c["pd"]):
-            w.done = True
             self._send_cqe(qp, w, ST_LOC_PROT, force=True)
             if qp.c["svc"] == 0:
                 self.qp_fatal(qp, CAUSE_LOCAL_PROT)
             else:
                 self.set_state(qp, self.SQE_STATE)
             return False
-        if qp.outstanding:
-            qp.outstanding.append(w)
-        else:
-            w.done = True
-            qp.r["sq_ci"] = qp.send_idx
-            self._send_cqe(qp, w, 0)
+        self._send_cqe(qp, w, 0)
         return True
 
     def receive_buffer_failed(self, qp, idx):
