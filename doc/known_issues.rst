@@ -55,6 +55,32 @@ failing CI.
        and in this test every new WRITE misses both the key and the page-table caches, so the
        retransmission's lookup waits up to two host reads for it. The same two reads per new
        WRITE limit an idle QP to one 900 B packet every 2.15 µs, as before this version.
+   * - ``sqe_uc_ud``
+     - A UD QP posts SENDs of 200 and 201 B and then one of 1,025 B, over its MTU of 1,024 B. The
+       last completes with a local length error and the QP enters SQE, which the specification
+       expects. The 201 B SEND also completes with success, but it is never sent: entering SQE
+       advances the epoch, and the packet of that earlier WQE, still queued for transmit, is
+       dropped as stale. Its receive never completes at the peer.
+   * - ``uc_ud_send_completions``
+     - Twelve UC and twelve UD SENDs are posted with payload in host memory and a host read
+       latency of 1 us with up to 0.3 us of jitter. Each send CQE should be issued after the last
+       beat of its payload read. The CQE of the first UD SEND was issued at 33,963 ns and its
+       payload's last beat came at 35,127 ns.
+   * - ``local_invalidate``
+     - The local invalidate WQE is not built. The engine completes it with status 2 and moves its
+       QP to ERR (``QP_FATAL`` cause 7), where the specification expects the key to be invalidated
+       and a WRITE with the key to fail with a remote access error.
+   * - ``host_error_outcomes``
+     - No unit acts on a failed host access. An RC SEND whose payload read fails should leave with
+       an inverted ICRC, complete with status 2 and move its QP to ERR with ``QP_FATAL`` cause 7,
+       and a failed CQE write should raise ``CQ_ERROR`` with cause 10.
+   * - ``ud_grh``, and its run on the model pair
+     - A UD SEND with a GRH should place the 40 GRH bytes as received at the start of the receive
+       buffer, the payload behind them, set the CQE's ``grh`` bit and count the 40 bytes in its
+       length. Neither the engine nor the endpoint model does this yet.
+   * - ``srq_limit``
+     - The ``SRQ_ARM`` doorbell and the ``SRQ_LIMIT`` event are not built, so no event is raised
+       when a SEND leaves fewer WQEs in an armed SRQ than its limit.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
        messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a
@@ -324,3 +350,18 @@ Weaknesses found by review, by tests and by reading the design
    * - Events after a dropped QP-fatal event
      - A QP-fatal event dropped on a full event queue is not raised again. Software learns of it
        only from ``EVENT_DROPS``, and no command reads a QP's state back.
+   * - Receive WQE of a message in progress at a flush
+     - The flush completes the receive WQEs that ``rq_ci`` skips, so a WQE that a multi-packet SEND
+       took before its QP entered ERR, and whose last packet is then dropped, gets no CQE. The
+       requirements flush every outstanding WQE, and the endpoint model flushes this one first.
+       ``err_under_traffic`` would report it, but has not met the case on its seed.
+   * - Local error behind outstanding RC WQEs
+     - When an RC WQE fails its local checks while earlier WQEs of the QP wait for their ACK, the
+       specification moves ``sq_ci`` past the failed WQE and then flushes from ``sq_ci``, which
+       leaves the earlier WQEs without a CQE. The endpoint model writes the error CQE first and
+       flushes the earlier ones after it, out of SQ order. No test posts this case, so neither
+       behaviour is checked.
+   * - PSNs after SQE
+     - The specification does not say whether a failed or flushed UC or UD WQE uses up PSNs. The
+       engine does (four on the UC QP of ``sqe_uc_ud``) and the model does not, so that test
+       matches the UC and UD packets sent after SQE by their contents.

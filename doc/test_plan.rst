@@ -320,6 +320,68 @@ Top-level tests
      - default (CI)
      - ``lossy_random`` with READs, fenced READs and fetch-and-adds mixed in, on their own QPs.
        Every counter ends at the sum of its additions
+   * - ``err_under_traffic``
+     - default (CI)
+     - QP states: both QPs of an RC pair are moved to ERR by command while SENDs and WRITEs run both
+       ways. Each side's signaled WQEs complete with success up to some WQE and every later one,
+       posted in ERR included, with a flush error in SQ order. Every receive WQE completes once,
+       the unused ones flushed in RQ order. Every message completed with success reached the peer,
+       nothing lands after the move, no request leaves after it, ``DROP_QP_STATE`` counts the
+       packets that arrived during or after the command, and no event is raised
+   * - ``err_on_srq``
+     - default (CI)
+     - QP states: a QP on an SRQ is moved to ERR while SENDs arrive. It raises one
+       ``LAST_WQE_REACHED``, flushes at most the WQE of a message in progress, and leaves the other
+       SRQ WQEs to a second QP on the SRQ
+   * - ``flush_full_cq``
+     - default (CI)
+     - QP states: ten posted receive WQEs flushed into a four-entry CQ give four flush CQEs, one
+       ``CQ_ERROR``, six ``CQ_DISCARDS`` and no ``QP_FATAL``. Send WQEs posted in ERR are flushed by
+       their doorbell
+   * - ``sqd_under_traffic``
+     - default (CI)
+     - QP states: SQD under traffic both ways. One ``SQ_DRAINED``, raised after the last request
+       sent was acknowledged, no request between it and the move back to RTS, some WQEs left for
+       after it, illegal moves out of SQD refused, and every WQE complete in order
+   * - ``sqe_uc_ud``
+     - default (CI)
+     - QP states: a UC SEND with a bad L_Key and a UD SEND over one MTU complete with their errors
+       and move their QPs to SQE. Later WQEs, and those posted in SQE, complete with flush errors,
+       the receive queues keep taking the peer's SENDs, SQE to SQE is refused, SQE to RTS resumes,
+       and no event is raised
+   * - ``qp_recreate``
+     - default (CI)
+     - QP states: both QPs of a pair are destroyed while a WRITE and SENDs are in flight and
+       created again at once with new rings and PSNs. No packet of the old QP leaves after its
+       ``DESTROY_QP``, none of its data lands after the peer's, and the new QPs run clean
+   * - ``uc_ud_send_completions``
+     - default (CI)
+     - CQE: the write address of every UC and UD send CQE is issued after the last beat of every
+       read of its payload, with host read jitter
+   * - ``local_invalidate``
+     - default (CI)
+     - Memory invalidation: a local invalidate WQE, and a WRITE with its key that then fails with a
+       remote access error and places nothing. An RC QP posts a SEND from region K, a local
+       invalidate of K and a SEND from K at once: the first SEND and the invalidate complete and
+       the second fails with a local protection error. A local invalidate of another PD's region
+       fails, and the key entries and ``QP_FATAL`` events match the model
+   * - ``srq_limit``
+     - default (CI)
+     - Events: ``SRQ_LIMIT`` once per arm, from the SEND that leaves fewer WQEs than the limit, an
+       arm above the posted count that fires at the next SEND, a limit of 0 that disarms, and a
+       limit given to ``CREATE_SRQ``, with entries and MSIs matching the model
+   * - ``host_error_outcomes``
+     - default (CI)
+     - Ports and timing, against the model: an RC and a UD SEND whose payload reads fail leave with
+       an inverted ICRC that the peer drops and counts, complete with status 2, and move the RC QP
+       to ERR with ``QP_FATAL`` cause 7 and the UD QP to SQE, and later WQEs are flushed. A failed
+       receive CQE write raises ``CQ_ERROR`` with cause 10 and the next CQE takes the next slot
+   * - ``ud_grh``
+     - default (CI)
+     - CQE: UD SENDs of 0 B to one MTU with and without a GRH into buffers of exactly the size they
+       need. The GRH as received fills the first 40 bytes, the payload follows, the CQE's ``grh``
+       bit and length follow, a buffer one byte short gives a local length error, and nothing is
+       written past the datagram
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

@@ -1724,7 +1724,8 @@ async def sqd_drain(env, build):
     await env.sim.sleep(20_000.0)
     if await env.a.counter("CntTxPackets") != sent:
         env.problems.add("A sent packets while drained in SQD")
-    if len(done) >= 6:
+    # a model starts every WQE at the doorbell, so only an engine leaves some for after SQD
+    if len(done) >= 6 and env.mode == "rtl":
         env.problems.add("the drain did not stop the stream; the test needs an earlier SQD")
     for k, rec in enumerate(recs):
         placed = rec.dst_mr.read(0, size)
@@ -1788,3 +1789,8 @@ SCENARIOS["sqe_flush"] = (sqe_flush, {})
 from env.scen_read import SCENARIOS as READ_SCENARIOS  # noqa: E402
 
 SCENARIOS.update(READ_SCENARIOS)
+
+
+from env.scen_qp import SCENARIOS_QP  # noqa: E402
+
+SCENARIOS.update(SCENARIOS_QP)

@@ -1,9 +1,9 @@
 """Checks: each link packet against the shadow model, CQEs and memory against intent and model."""
 
 from model import packet as pk
-from model.endpoint import CQE_RECV, CQE_RECV_WRITE_IMM, CQE_SEND, CQE_WRITE, SVC_RC, SVC_UD
+from model.endpoint import CQE_OPCODE, CQE_RECV, CQE_RECV_WRITE_IMM, CQE_SEND, CQE_WRITE, SVC_RC, SVC_UD
 from model.endpoint import W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
-from model.read_atomic import ACK_SYNDROME, CQE_OF_WQE, READ_RESPONSE_OPS, packets_of
+from model.read_atomic import ACK_SYNDROME, READ_RESPONSE_OPS, packets_of
 
 CQE_FIELDS = ("opcode", "status", "imm_valid", "inv_valid", "is_recv", "solicited", "qpn", "wqe_idx",
               "byte_len", "imm_inv")
@@ -40,6 +40,8 @@ class WireChecker:
         self.requests = 0
         self.acks = 0
         self.loose_qps = set()  # destination QPs whose request payload the specification leaves open
+        self.loose_acks = set()  # destination QPs whose ACKs the shadow cannot judge for a while
+        self.psn_free_qps = set()  # UC and UD destination QPs whose PSNs the specification leaves open
 
     def expected_request(self, p):
         return self.shadow.sent_index.get((p.dest_qp, p.psn, p.deth[1] if p.deth else None))
@@ -52,7 +54,10 @@ class WireChecker:
         except pk.DecodeError as exc:
             self.problems.add(f"{self.name} sent an undecodable packet: {exc}")
             return None
-        if not p.icrc_ok:
+        # a request whose payload read failed leaves with a bad ICRC, as the model's does
+        spoiled = self.shadow is not None and p.op not in pk.RESPONSE_OPS and \
+            getattr(self.expected_request(p), "spoiled", False)
+        if not p.icrc_ok and not spoiled:
             self.problems.add(f"{self.name} sent a bad ICRC: opcode {p.opcode:#x} psn {p.psn}")
         errs = pk.header_errors(p)
         if errs:
@@ -71,12 +76,17 @@ class WireChecker:
         self.requests += 1
         self.follow_requester(p, left_ns)
         q = self.expected_request(p)
+        if q is None and p.dest_qp in self.psn_free_qps:
+            q = next((s for s in reversed(self.shadow.sent) if s.dest_qp == p.dest_qp and s.opcode == p.opcode
+                      and s.payload == p.payload), None)
         if q is None:
             self.problems.add(f"{self.name} sent a request the model never made: qp {p.dest_qp:#x} psn {p.psn} "
                               f"opcode {p.opcode:#x}")
             return model
         for name in PACKET_FIELDS:
-            if name == "payload" and p.dest_qp in self.loose_qps:
+            if name == "payload" and (p.dest_qp in self.loose_qps or spoiled):
+                continue
+            if name == "psn" and p.dest_qp in self.psn_free_qps:
                 continue
             got, exp = getattr(p, name), getattr(q, name)
             if name == "pad_cnt":
@@ -131,6 +141,8 @@ class WireChecker:
                               f"before its delay of at least {wait[1]:.0f} ns")
 
     def check_ack(self, p):
+        if p.dest_qp in self.loose_acks:
+            return
         qp = next((q for q in self.shadow.qps.values() if q.c["remote_qpn"] == p.dest_qp and q.c["svc"] == SVC_RC),
                   None)
         if qp is None:
@@ -224,7 +236,7 @@ class Intent:
             if len(got) != len(expected):
                 self.problems.add(f"{driver.name} QP {qp.qpn}: {len(got)} send CQEs, expected {len(expected)}")
             for rec, cqe in zip(expected, got):
-                op = CQE_OF_WQE.get(rec.op, CQE_SEND if rec.op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE)
+                op = CQE_OPCODE.get(rec.op, CQE_WRITE)
                 status = getattr(rec, "expect_status", 0)
                 exp = dict(opcode=op, status=status, qpn=qp.qpn, wqe_idx=rec.idx, byte_len=rec.length, is_recv=0)
                 if status == 5:

@@ -8,10 +8,12 @@ environment supplies, and can be switched off when the model only shadows an eng
 from dataclasses import dataclass, field
 
 from . import packet as pk
-from .events import CAUSE_CQ_OVERFLOW, EV_CQ_ERROR, EV_LAST_WQE, EV_SQ_DRAINED, STATUS_CAUSE, EventUnit
+from .events import CAUSE_CQ_OVERFLOW, EV_CQ_ERROR, REG_SRQ_ARM, STATUS_CAUSE, EventUnit
 from .invalidation import Invalidation
+from .hosterr import CAUSE_HOST_BUS, HostErrors
+from .qpstate import QpStates
 from .pkgdefs import PKG_DEFS as P
-from .read_atomic import CQE_OF_WQE, RD_REQUEST_OPS, RD_WQE_OPS, READ_RESPONSE_OPS, ReadAtomic
+from .read_atomic import RD_REQUEST_OPS, RD_WQE_OPS, READ_RESPONSE_OPS, ReadAtomic
 
 S_QPC = P.struct("qpc_t")
 S_COMMON = P.struct("qpc_common_t")
@@ -29,8 +31,13 @@ SVC_RC, SVC_UC, SVC_UD = 0, 1, 2
 SVC_PREFIX = {SVC_RC: pk.RC, SVC_UC: pk.UC, SVC_UD: pk.UD}
 
 W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE, W_WRITE_IMM = 0, 1, 2, 3, 4
+W_LOCAL_INV = 8
 
 CQE_SEND, CQE_WRITE, CQE_RECV, CQE_RECV_WRITE_IMM = 0, 1, 0x80, 0x81
+CQE_LOCAL_INV = 5
+# send opcode to CQE opcode
+CQE_OPCODE = {W_SEND: CQE_SEND, W_SEND_IMM: CQE_SEND, W_SEND_INV: CQE_SEND, W_WRITE: CQE_WRITE,
+              W_WRITE_IMM: CQE_WRITE, 5: 2, 6: 3, 7: 4, W_LOCAL_INV: CQE_LOCAL_INV}
 ST_SUCCESS = 0
 ST_LOC_LEN = 1
 ST_LOC_QP_OP = 2
@@ -112,10 +119,12 @@ class Qp:
     rx_msg: dict = None
     msn_after: dict = field(default_factory=dict)
     held_recv: tuple = None
+    drain_reported: bool = False
 
 
-class Endpoint(EventUnit, Invalidation, ReadAtomic):
+class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
     ERR_STATE = ERR
+    SQE_STATE = SQE
     RESET_STATE = RESET
     KEY_STRUCT = S_KEY
 
@@ -151,6 +160,7 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
         self.replay = {}  # QPN -> {PSN: (original value, MSN)} of every atomic executed
         self.executed_atomics = []
         self.reset_events()
+        self.reset_host_errors()
 
     def mtu_of(self, qp):
         return mtu_bytes(qp.c["mtu"])
@@ -221,8 +231,7 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
             qp = self.qps.get(value & 0xFFFF)
             if qp is not None and qp.state != RESET:
                 qp.c["rq_pi"] = value >> 16
-                if qp.state == ERR and not qp.c["use_srq"]:
-                    self._flush_recv(qp)
+                self.rq_posted_in_error(qp)
         elif addr == P.RegSrqDoorbell:
             self.count("CntDoorbellDrops")
             srq = self.srqs.get(value & 0xFFFF)
@@ -233,6 +242,10 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
             cq = self.cqs.get(value & 0xFFFF)
             if cq is not None:
                 cq["ci"] = value >> 16
+        elif addr == REG_SRQ_ARM:
+            srq = self.srqs.get(value & 0xFFFF)
+            if srq is not None and srq["valid"]:
+                srq["limit"] = value >> 16
         elif addr == P.RegCqArm:
             cq = self.cqs.get(value & 0xFFFF)
             if cq is not None:
@@ -321,58 +334,6 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
             ok = P.CmdStBadOpcode
         return ok
 
-    def set_state(self, qp, state):
-        old = qp.state
-        qp.state = state
-        qp.c["state"] = state
-        if state in (ERR, RESET) and old != state:
-            qp.epoch = (qp.epoch + 1) & 0xFF
-            qp.c["epoch"] = qp.epoch
-            self._cancel_timer(qp)
-            self._end_rnr_wait(qp)
-        qp.drain_pending = state == SQD and (old == RTS or getattr(qp, "drain_pending", False))
-        if state == SQE and old != SQE:
-            qp.epoch = (qp.epoch + 1) & 0xFF
-            qp.c["epoch"] = qp.epoch
-            self._flush(qp, recv=False)
-        if state == ERR and old not in (ERR, RESET):
-            self._flush(qp, recv=True)
-        if state == SQD and old == RTS:
-            self._pump(qp)
-        if state == RTS and old in (RTR, SQD, SQE):
-            qp.retry_left = qp.r["retry_init"]
-            qp.rnr_left = qp.r["rnr_retry_init"]
-            if not qp.outstanding:
-                qp.sent_end = qp.r["next_psn"]
-            self._pump(qp)
-
-    def _flush(self, qp, recv):
-        """Every outstanding and posted send WQE, and with recv every posted receive WQE of the
-        QP's own receive queue, completes with a flush error; a QP on an SRQ raises the
-        last-WQE-reached event behind them."""
-        for w in qp.outstanding:
-            if not w.done:
-                self._send_cqe(qp, w, ST_FLUSH)
-        qp.outstanding.clear()
-        qp.cursor = None
-        idx = qp.send_idx
-        while idx != qp.r["sq_pi"]:
-            wqe = self._read_wqe(qp, idx)
-            self._send_cqe(qp, SentWqe(idx, wqe, 0, length=wqe["length"]), ST_FLUSH, force=True)
-            idx = (idx + 1) & 0xFFFF
-        qp.send_idx = idx
-        qp.r["sq_ci"] = idx
-        if recv and not qp.c["use_srq"]:
-            self._flush_recv(qp)
-        if recv and qp.c["use_srq"]:
-            self.raise_event(EV_LAST_WQE, qp.qpn)
-
-    def _flush_recv(self, qp):
-        while qp.c["rq_ci"] != qp.c["rq_pi"]:
-            self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=CQE_RECV, status=ST_FLUSH, is_recv=1,
-                                                      qpn=qp.qpn, wqe_idx=qp.c["rq_ci"]))
-            qp.c["rq_ci"] = (qp.c["rq_ci"] + 1) & 0xFFFF
-
     # ------------------------------------------------------------ memory keys
     def key_entry(self, key):
         addr = self.key_base + (key >> 8) * 64
@@ -449,9 +410,8 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
         if qpn >= self.qp_limit or qp is None or qp.state == RESET:
             return
         qp.r["sq_pi"] = pi
-        if qp.state in (ERR, SQE):
-            self._flush(qp, recv=False)
-        self._pump(qp)
+        if not self.sq_posted_in_error(qp):
+            self._pump(qp)
 
     def _window_full(self, qp):
         if qp.c["svc"] != SVC_RC or self.window is None:
@@ -462,7 +422,7 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
         return qp.c["svc"] == SVC_RC and self.window is not None and len(qp.outstanding) >= P.SentWqeLimit
 
     def _pump(self, qp):
-        # In SQD the message in progress and retransmissions go on, and no new WQE starts
+        # SQD finishes the WQEs already started, rewinds included, and starts no new one
         while qp.state in (RTS, SQD) and not qp.rnr_wait:
             if qp.cursor is None:
                 if qp.r["next_psn"] != qp.sent_end:
@@ -472,15 +432,12 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
                         or self.rd_gate(qp)):
                     break
                 if not self._start_wqe(qp):
-                    return
+                    break
                 continue
             if self._window_full(qp):
-                return
+                break
             self._emit_next(qp)
-        if (qp.state == SQD and getattr(qp, "drain_pending", False) and not qp.rnr_wait
-                and not qp.outstanding and qp.cursor is None and qp.r["next_psn"] == qp.sent_end):
-            qp.drain_pending = False
-            self.raise_event(EV_SQ_DRAINED, qp.qpn)
+        self.check_drained(qp)
 
     def _payload(self, qp, wqe):
         """(status, bytes) of a WQE's message, read from host memory as the engine reads it."""
@@ -504,7 +461,10 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
         svc = qp.c["svc"]
         op = wqe["opcode"]
         length = wqe["length"]
-        allowed = {SVC_RC: {0, 1, 2, 3, 4, *RD_WQE_OPS}, SVC_UC: {0, 1, 3, 4}, SVC_UD: {0, 1}}[svc]
+        allowed = {SVC_RC: {0, 1, 2, 3, 4, W_LOCAL_INV, *RD_WQE_OPS}, SVC_UC: {0, 1, 3, 4, W_LOCAL_INV},
+                   SVC_UD: {0, 1}}[svc]
+        if op == W_LOCAL_INV and op in allowed:
+            return self.local_invalidate(qp, idx, wqe)
         first = qp.r["next_psn"]
         w = SentWqe(idx, wqe, first, pk.psn_add(first, self._packets(qp, length) - 1), length=length,
                     signaled=bool(wqe["signaled"] or qp.c["sig_all"]))
@@ -587,6 +547,7 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
             p.ieth = wqe["imm_inv"]
         if svc == SVC_UD:
             p.deth = (wqe["ud_qkey"], qp.qpn)
+        failed = self.spoil_request(qp, wqe, cur["offset"], p)
         cur["offset"] += mtu
         cur["index"] += 1
         retransmission = pk.psn_diff(psn, qp.sent_end) < 0
@@ -598,7 +559,9 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
         if svc == SVC_RC:
             self._restart_timer(qp)
         self.transmit(p, qp)
-        if last and svc != SVC_RC:
+        if failed:
+            self.request_payload_failed(qp, w, last)
+        elif last and svc != SVC_RC:
             w.done = True
             qp.outstanding.remove(w)
             qp.r["sq_ci"] = qp.send_idx
@@ -615,9 +578,8 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
     def _send_cqe(self, qp, w, status, force=False):
         if not (w.signaled or force or status != ST_SUCCESS):
             return
-        op = w.wqe["opcode"]
-        cqe = dict(opcode=CQE_OF_WQE.get(op, CQE_SEND if op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE),
-                   status=status, qpn=qp.qpn, wqe_idx=w.idx, byte_len=w.length)
+        cqe = dict(opcode=CQE_OPCODE.get(w.wqe["opcode"], CQE_WRITE), status=status, qpn=qp.qpn, wqe_idx=w.idx,
+                   byte_len=w.length)
         if status == ST_FLUSH:
             # a flush-error CQE names the WQE only
             cqe.update(opcode=CQE_SEND, byte_len=0)
@@ -822,10 +784,16 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
             cq["in_error"] = 1
             self.count("CntCqDiscards")
             self.raise_event(EV_CQ_ERROR, cqn)
-            if qp is not None and qp.state != ERR:
+            # a flush CQE posts no error, because its QP is already leaving RTS
+            if qp is not None and qp.state != ERR and fields.get("status") != ST_FLUSH:
                 self.qp_fatal(qp, CAUSE_CQ_OVERFLOW)
             return
         pi = cq["pi"]
+        if self.cqe_write_fails((cq["base"] << 5) + 32 * (pi & (size - 1))):
+            # the CQE is lost, and the CQ stays as it was
+            cq["pi"] = (pi + 1) & 0xFFFF
+            self.raise_event(EV_CQ_ERROR, cqn, CAUSE_HOST_BUS)
+            return
         full = dict(fields)
         full["owner"] = 0 if (pi >> cq["log_size"]) & 1 else 1
         word = S_CQE.pack(**full)
@@ -907,6 +875,7 @@ class Endpoint(EventUnit, Invalidation, ReadAtomic):
             addr = (srq["base"] << 5) + 32 * (idx & ((1 << srq["log_size"]) - 1))
             if not peek:
                 srq["ci"] = (idx + 1) & 0xFFFF
+                self.srq_taken(qp.c["srqn"], srq)
         else:
             if qp.c["rq_ci"] == qp.c["rq_pi"]:
                 return None

@@ -39,8 +39,18 @@ RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_shor
             "rnr_srq_back_to_back", "rnr_waits_free_the_store", "rnr_ignores_seq_nak", "ack_range",
             "nak_held_in_queue"]
 RECOVERY_FULL = ["lossy_random_long"]
+QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traffic", "sqe_uc_ud", "qp_recreate",
+             "uc_ud_send_completions", "local_invalidate", "srq_limit",
+             "host_error_outcomes", "ud_grh"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
+    "sqe_uc_ud": "a UD SEND just ahead of the one that moves its QP to SQE completes with success but is "
+                 "dropped as stale and never sent",
+    "local_invalidate": "the local invalidate WQE is not built yet",
+    "srq_limit": "the SRQ_ARM doorbell and the SRQ_LIMIT event are not built yet",
+    "host_error_outcomes": "no unit acts on a failed host access yet",
+    "ud_grh": "the UD GRH is not placed in the receive buffer and the CQE has no grh bit yet",
+    "uc_ud_send_completions": "a UC or UD send CQE is written before the last beat of its payload read",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
     "one_retry_per_lost_read_response": "the responder sends the ACK of a duplicate WRITE between the responses "
@@ -57,7 +67,8 @@ CI = {
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
-                "eq_overflow", "host_errors", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + READ_ATOMIC,
+                "eq_overflow", "host_errors", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
+                + READ_ATOMIC,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
