@@ -681,10 +681,19 @@ async def one_retry_per_lost_read_response(env, build):
     else:
         env.inject("AB", request_packet(env, qa, send_psn).copy(raw=None))
     await env.drain()
-    again = [e.packet for _, e in resends(env, qa) if e.packet.op == pk.READ_REQUEST]
-    if [(p.psn, p.reth[2]) for p in again] != [(read_psn, 2 * mtu)]:
-        env.problems.add(f"READ requests sent again {[(hex(p.psn), p.reth) for p in again]}, expected one at "
-                         f"{read_psn:#x}")
+    again = [e for _, e in resends(env, qa) if e.packet.op == pk.READ_REQUEST]
+    if [(e.packet.psn, e.packet.reth[2]) for e in again] != [(read_psn, 2 * mtu)]:
+        env.problems.add(f"READ requests sent again {[(hex(e.packet.psn), e.packet.reth) for e in again]}, "
+                         f"expected one at {read_psn:#x}")
+    if again:
+        # the READ asked for again is a duplicate at the responder, and its responses, like any
+        # other, leave ahead of the ACKs of the requests behind it
+        after = [(e.packet.op, e.packet.psn) for e in responses(env, qa) if e.left_ns > again[0].left_ns]
+        last = next((i for i, (op, psn) in enumerate(after) if op == pk.READ_RESP_LAST), len(after))
+        early = [hex(psn) for op, psn in after[:last] if op == pk.ACKNOWLEDGE and pk.psn_diff(psn, read_psn) > 0]
+        if early:
+            env.problems.add(f"ACKs at {early} left before the last response of the READ asked for again: "
+                             f"{[(hex(op), hex(psn)) for op, psn in after]}")
     await expect_counters(env, "A", CntRewinds=1, CntTimeouts=0)
     await finish(env)
 
