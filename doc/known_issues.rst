@@ -61,6 +61,11 @@ failing CI.
        and in this test every new WRITE misses both the key and the page-table caches, so the
        retransmission's lookup waits up to two host reads for it. The same two reads per new
        WRITE limit an idle QP to one 900 B packet every 2.15 µs, as before this version.
+   * - ``one_retry_per_lost_read_response``
+     - A READ asked for again after an implicit NAK is a duplicate at the responder, and the ACK of
+       the WRITE behind it, sent again too, leaves ahead of the duplicate's Last response. The
+       requester takes that ACK as a second implicit NAK for the same loss and asks for the rest of
+       the READ once more, so two rewinds are counted where the specification expects one.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
        messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a
