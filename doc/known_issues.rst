@@ -62,10 +62,11 @@ failing CI.
        retransmission's lookup waits up to two host reads for it. The same two reads per new
        WRITE limit an idle QP to one 900 B packet every 2.15 µs, as before this version.
    * - ``one_retry_per_lost_read_response``
-     - A READ asked for again after an implicit NAK is a duplicate at the responder, and the ACK of
-       the WRITE behind it, sent again too, leaves ahead of the duplicate's Last response. The
-       requester takes that ACK as a second implicit NAK for the same loss and asks for the rest of
-       the READ once more, so two rewinds are counted where the specification expects one.
+     - After the requester's implicit NAK sends the READ and the WRITE behind it again, the responder
+       sends the ACK of the duplicate WRITE between the First and Last responses of the duplicate
+       READ, against the rule that responses of one QP leave in PSN order. The requester has taken
+       the First response, so the ACK lies beyond a new gap and is a second implicit NAK, which asks
+       for the READ's last packet again. ``REWINDS`` is 2 against 1.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
        messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a
@@ -244,12 +245,6 @@ Weaknesses found by review, by tests and by reading the design
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
        ``design.rst`` lists are zero and checked.
-   * - ``one_retry_per_lost_read_response`` fails
-     - After the requester's implicit NAK resends the READ and the WRITE behind it, the responder
-       sends the ACK of the duplicate WRITE between the First and Last responses of the duplicate
-       READ. The requester has taken the First response, so the ACK lies beyond a new gap and is a
-       second implicit NAK, which asks for the READ's last packet again. ``REWINDS`` is 2 against
-       1. The test is marked as a known issue.
    * - Duplicate READs and the order of responses
      - The wire checker holds every ACK and NAK of a QP behind the responses of its pending new
        READs and atomics, but not behind the responses of a duplicate READ, which the specification

@@ -42,8 +42,6 @@ RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_shor
 RECOVERY_FULL = ["lossy_random_long"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
-    "one_retry_per_lost_read_response": "an ACK of a later request leaves ahead of the responses of a duplicate READ, "
-                                        "so the requester takes a second implicit NAK",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
     "one_retry_per_lost_read_response": "the responder sends the ACK of a duplicate WRITE between the responses "
