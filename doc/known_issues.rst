@@ -97,15 +97,14 @@ Targets
      - ``make perf``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
-     - +39 ps on the whole engine, in the scheduler's admission path from the doorbell note queue
-       through the QPN lookup into an entry's ``sq_pi``. The worst path of each unit in the same
-       run is listed in the README. The margin is thin: runs of unchanged context-cache RTL gave
-       its worst path from -81 to +48 ps as the rest of the netlist changed, before its bank
-       claim chain and address adders were shortened (+190 ps now). Each unit synthesized alone
-       sees 1,200 ps spent outside every border port. Under that budget only the scheduler
-       misses (-80 ps), on two paths from its inputs: the context response through admission's
-       PSN arithmetic, and the wheel tick through the retire walker into ``una_psn``. In the
-       engine both start at registers.
+     - +67 ps on the whole engine, in the translation pipeline (``s3_page_idx_q``). The scheduler
+       has +102 ps and the context cache +150 ps, and the worst path of each unit in the same run
+       is listed in the README. The margin is thin: runs of unchanged context-cache RTL gave its
+       worst path from -81 to +48 ps as the rest of the netlist changed, before its bank claim
+       chain and address adders were shortened. Each unit synthesized alone sees 1,200 ps spent
+       outside every border port. Under that budget only the scheduler misses (-150 ps), on the
+       path from its context response through admission's PSN arithmetic (``first_psn``, a shift
+       and a subtraction) into the go-back-N state. In the engine that path starts at a register.
      - ``make synth``, ``make synth-units``
    * - SRAM at the default parameters (met)
      - 640 Kbit

@@ -90,7 +90,7 @@ tools behind the synthesis and simulation steps are listed in [tools/README.rst]
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 1,005 cycles | `make perf` |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 1.61 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | +39 ps (scheduler admission) | `make synth` |
+| Worst setup slack, whole engine, slow corner | 0 ps | +67 ps (translation pipeline) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 627.8 Kbit | `make synth` |
 | Flop arrays at default parameters | 40 Kbit | 114.5 Kbit | `make synth` |
 
@@ -102,13 +102,13 @@ paths that start at an input.
 
 | Unit | In the engine (`make synth`) | Alone (`make synth-units`) |
 |---|---|---|
-| Doorbell and command (`cps_dbc`) | +289 ps | +105 ps |
-| Context cache (`cps_ctx`) | +190 ps | +16 ps |
-| Send scheduler (`cps_sch`) | +39 ps | -80 ps |
-| Requester completion (`cps_rqc`) | +218 ps | +110 ps |
-| Packet builder (`cps_txb`) | +571 ps | +476 ps |
-| Receive parser (`cps_rxp`) | +516 ps | +229 ps |
-| Responder (`cps_rsp`) | +78 ps | +19 ps |
-| Translation (`cps_mtt`) | +161 ps | +116 ps |
-| DMA (`cps_dma`) | +251 ps | +124 ps |
-| Completions and events (`cps_cqe`) | +217 ps | +72 ps |
+| Doorbell and command (`cps_dbc`) | +218 ps | +105 ps |
+| Context cache (`cps_ctx`) | +150 ps | +16 ps |
+| Send scheduler (`cps_sch`) | +102 ps | -150 ps |
+| Requester completion (`cps_rqc`) | +289 ps | +110 ps |
+| Packet builder (`cps_txb`) | +661 ps | +476 ps |
+| Receive parser (`cps_rxp`) | +618 ps | +229 ps |
+| Responder (`cps_rsp`) | +125 ps | +19 ps |
+| Translation (`cps_mtt`) | +67 ps | +116 ps |
+| DMA (`cps_dma`) | +222 ps | +124 ps |
+| Completions and events (`cps_cqe`) | +348 ps | +72 ps |
