@@ -221,11 +221,13 @@ Weaknesses found by review, by tests and by reading the design
        then gives the same result. No equivalence proof is used. Rows whose lines went away in
        this version's changes left the table by its rule, and rows for requester completion,
        translation, the completion unit and the read and atomic responder were drawn.
-   * - Four-state simulation of the requester-completion testbench
-     - On the assertion simulator the testbench reads ``rqc_sch_psn_idx_o`` every cycle, and it is
-       undefined until the lanes have held a request, because it is taken from their unreset
-       request registers. ``make test-sva`` fails on it. It passes on Verilator. The scheduler's
-       testbench passes on both.
+   * - Four-state simulation of two unit testbenches
+     - On the assertion simulator the requester-completion testbench reads ``rqc_sch_psn_idx_o``
+       every cycle, and it is undefined until the lanes have held a request, because it is taken
+       from their unreset request registers. The doorbell unit's testbench fails two of its ten
+       tests there (``doorbells`` and ``counters_sum_pulses``), whose cause has not been looked
+       into. ``make test-sva`` fails on both. They pass on Verilator. The scheduler's testbench
+       passes on both simulators.
    * - Unused fields of context lock and unlock requests
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
