@@ -167,6 +167,9 @@ module cps_sch_recov
 
   assign info_retx_active_o = retx_active_q[info_idx_i];
   assign info_retx_end_o = retx_end_q[info_idx_i];
+  assign exit_wake_tick_o = wake_tick_q[exit_idx_i];
+
+  // Walker's view, with a pending load or head free first
   always_comb begin
     if (load_q && load_idx_q == walk_idx_i) begin
       walk_head_first_o = load_first_q;
@@ -176,6 +179,5 @@ module cps_sch_recov
       walk_head_first_o = head_first_q[walk_idx_i];
     end
   end
-  assign exit_wake_tick_o = wake_tick_q[exit_idx_i];
 
 endmodule
