@@ -109,7 +109,8 @@ Targets
    * - SRAM at the default parameters (met)
      - 640 Kbit
      - 627.8 Kbit of macros. The WQE store is two banks, 128 x 512 on eight 128 x 64 register
-       files and 32 x 512 on eleven 32 x 46 ones (79.8 Kbit). The read response window of the read
+       files and 32 x 512 on eleven 32 x 46 ones, because synthesis drops the WQE bits that no
+       unit reads (79.8 Kbit). The read response window of the read
        and atomic responder is not in the engine yet and will add 6 to 8 Kbit. The DMA write park
        (11.5 Kbit) and the responder's descriptor RAM (10.1 Kbit) have no line in the budget.
      - ``make synth``
@@ -180,7 +181,7 @@ Weaknesses found by review, by tests and by reading the design
        for every entry at once and the rest at three index ports, and a RAM for the 127 bits that
        only the segmenter, the fetch and the walker read would take two 64 x 64 register files
        (8 Kbit of macros), more than the SRAM budget has left once the read response window
-       joins. They stay in flops until the budget is settled.
+       joins, so they stay in flops.
    * - Early start assumes a steady host
      - A ticket's early bit promises a stream without a gap only if the host returns the rest of
        the payload at one beat every two cycles or faster. A slower host stalls the stream inside
