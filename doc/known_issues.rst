@@ -123,20 +123,20 @@ Targets
      - ``make perf`` (``perf_message_rate_inline``)
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
-     - +39 ps on the whole engine, in the scheduler's admission path from the doorbell note queue
-       through the QPN lookup into an entry's ``sq_pi``. The worst path of each unit in the same
-       run is listed in the README. The margin is thin: runs of unchanged context-cache RTL gave
-       its worst path from -81 to +48 ps as the rest of the netlist changed, before its bank
-       claim chain and address adders were shortened (+190 ps now). Each unit synthesized alone
-       sees 1,200 ps spent outside every border port. Under that budget only the scheduler
-       misses (-80 ps), on two paths from its inputs: the context response through admission's
-       PSN arithmetic, and the wheel tick through the retire walker into ``una_psn``. In the
-       engine both start at registers.
+     - +67 ps on the whole engine, in the translation pipeline (``s3_page_idx_q``). The scheduler
+       has +102 ps and the context cache +150 ps, and the worst path of each unit in the same run
+       is listed in the README. The margin is thin: runs of unchanged context-cache RTL gave its
+       worst path from -81 to +48 ps as the rest of the netlist changed, before its bank claim
+       chain and address adders were shortened. Each unit synthesized alone sees 1,200 ps spent
+       outside every border port. Under that budget only the scheduler misses (-150 ps), on the
+       path from its context response through admission's PSN arithmetic (``first_psn``, a shift
+       and a subtraction) into the go-back-N state. In the engine that path starts at a register.
      - ``make synth``, ``make synth-units``
    * - SRAM at the default parameters (met)
      - 640 Kbit
      - 627.8 Kbit of macros. The WQE store is two banks, 128 x 512 on eight 128 x 64 register
-       files and 32 x 512 on eleven 32 x 46 ones (79.8 Kbit). The read response window of the read
+       files and 32 x 512 on eleven 32 x 46 ones, because synthesis drops the WQE bits that no
+       unit reads (79.8 Kbit). The read response window of the read
        and atomic responder is not in the engine yet and will add 6 to 8 Kbit. The DMA write park
        (11.5 Kbit) and the responder's descriptor RAM (10.1 Kbit) have no line in the budget.
      - ``make synth``
@@ -249,7 +249,7 @@ Weaknesses found by review, by tests and by reading the design
        for every entry at once and the rest at three index ports, and a RAM for the 127 bits that
        only the segmenter, the fetch and the walker read would take two 64 x 64 register files
        (8 Kbit of macros), more than the SRAM budget has left once the read response window
-       joins. They stay in flops until the budget is settled. The SQD drain boundary adds 17 bits per entry (1.1 Kbit at the
+       joins, so they stay in flops. The SQD drain boundary adds 17 bits per entry (1.1 Kbit at the
        default build).
    * - Early start assumes a steady host
      - A ticket's early bit promises a stream without a gap only if the host returns the rest of
@@ -295,11 +295,13 @@ Weaknesses found by review, by tests and by reading the design
        then gives the same result. No equivalence proof is used. Rows whose lines went away in
        this version's changes left the table by its rule, and rows for requester completion,
        translation, the completion unit and the read and atomic responder were drawn.
-   * - Four-state simulation of the requester-completion testbench
-     - On the assertion simulator the testbench reads ``rqc_sch_psn_idx_o`` every cycle, and it is
-       undefined until the lanes have held a request, because it is taken from their unreset
-       request registers. ``make test-sva`` fails on it. It passes on Verilator. The scheduler's
-       testbench passes on both.
+   * - Four-state simulation of two unit testbenches
+     - On the assertion simulator the requester-completion testbench reads ``rqc_sch_psn_idx_o``
+       every cycle, and it is undefined until the lanes have held a request, because it is taken
+       from their unreset request registers. The doorbell unit's testbench fails two of its ten
+       tests there (``doorbells`` and ``counters_sum_pulses``), whose cause has not been looked
+       into. ``make test-sva`` fails on both. They pass on Verilator. The scheduler's testbench
+       passes on both simulators.
    * - Unused fields of context lock and unlock requests
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
