@@ -986,11 +986,12 @@ the current one is written back.
 
 With the payload read from host memory (``perf_message_rate_dma``) the rate is 5.84 million packets
 per second, about 57 cycles a packet. Each packet's payload read is issued as its job leaves the
-issue stage, and the job then waits in order for the payload to land. The reads in flight are
-therefore bounded by the jobs held between the two points, two in the issue stage's output buffer,
-four in the builder's request queue and one in the header stage, or seven reads per host latency of
-about 370 cycles with the transfer. That bound comes from reading the design, and no counter has
-confirmed it. More reads in flight would take a deeper request queue, at 533 flip-flops a job.
+issue stage, and the job then waits in order for the payload to land before the builder takes it.
+The reads in flight are therefore bounded by the jobs held between the two points, two in the issue
+stage's output buffer and four in the builder's request queue. A counter bound into the sending
+engine for one run of the test saw 5.95 reads in flight on average and never more than six, so
+each packet waits about 340 cycles (one host read) for six packets. More reads in flight would take
+a deeper request queue, at 533 flip-flops a job.
 
 .. list-table:: RAM budget at the default parameters
    :header-rows: 1
