@@ -972,17 +972,17 @@ SENDs.
 
 Small-message rate as measured. ``make perf`` (``perf_message_rate_inline``) sends 64 B inline SENDs
 over 64 QPs at 16.40 million packets per second, about 20 cycles a packet, and the receiving
-engine's responder sets that pace. The breakdown below was taken from cycle counters bound into
-the responder and the builder for one run of that test (they are not kept in the repository). The
-lock stage takes one packet at a time, and its context port
-carries one request at a time, alternating the intake's peeks for later packets with the lock
-stage's own requests. A SEND Only spends about 7 cycles waiting while a peek is answered, 6 for the
-locked read, 3 to classify the packet, take its receive WQE and decide, and 4 to write the context
-back and unlock. The 32-entry intake stays full, the receive buffer fills, and the link holds the
-sender back. The sending engine's scheduler and builder spend 90% of the run waiting for the link.
-Meeting 25 Mpps (13 cycles) needs a context port that keeps several requests in flight, since the
-context cache answers in order, and a lock stage that locks and reads the next packet's QP while
-the current one is written back.
+engine's responder sets that pace. The breakdown below was taken from cycle counters bound into the
+responder and the builder for one run of that test (they are not kept in the repository). The lock
+stage takes one packet at a time, and its context port carries one request at a time, alternating
+the intake's peeks for later packets with the lock stage's own requests. A SEND Only spends about 7
+cycles waiting for the port, mostly while a peek is answered, 6 for the locked read, 3 to classify
+the packet, take its receive WQE and decide, and 4 to write the context back and unlock. The
+32-entry intake stays full, the receive buffer fills, and the link holds the sender back. The
+sending engine's scheduler and builder spend 90% of the run waiting for the link. Meeting 25 Mpps
+(13 cycles) needs a context port that keeps several requests in flight, since the context cache
+answers in order, and a lock stage that locks and reads the next packet's QP while the current one
+is written back.
 
 With the payload read from host memory (``perf_message_rate_dma``) the rate is 5.84 million packets
 per second, about 57 cycles a packet. Each packet's payload read is issued as its job leaves the
