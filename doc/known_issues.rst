@@ -94,10 +94,13 @@ Targets
      - ``make perf``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
-     - -28.7 ps on the whole engine with the read responder in, in the scheduler's go-back-N state
-       (``u_recov.head_first_q``), from its WQE store. Every other unit meets the clock in the same
-       run (read responder +352 ps, responder +137 ps, DMA +93 ps, translation +157 ps, requester
-       completion +161 ps).
+     - -76.9 ps on the whole engine with the read responder in (-28.7 ps in a run before the
+       last small changes), all of it in one path: from the DMA's read front (``check_job_q``),
+       through the combinational ready of the payload request port, into the scheduler's go-back-N
+       state (``u_recov.head_first_q``). Every other unit meets the clock in the same run (read
+       responder +86 ps, responder +141 ps, DMA +181 ps, translation +91 ps, requester completion
+       +148 ps). Registering the payload request's ready, or the scheduler's use of it, is the
+       next step.
      - ``make synth``
    * - SRAM at the default parameters
      - 640 Kbit
@@ -108,8 +111,8 @@ Targets
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 133.3 Kbit, the scheduler's active table and go-back-N state (36.7 Kbit), the responder
-       (19.4), the DMA (18.4), the read responder (15.2, half of it its 8-entry queue of cut
+     - 133.9 Kbit, the scheduler's active table and go-back-N state (36.7 Kbit), the responder
+       (19.4), the DMA (18.4), the read responder (15.8, half of it its 8-entry queue of cut
        response packets, which holds whole builder jobs) and the builder's job queues (14.6) the
        largest
      - ``make synth``

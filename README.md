@@ -92,8 +92,8 @@ tools behind the synthesis and simulation steps are listed in [tools/README.rst]
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 1,005 cycles | `make perf` |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 1.61 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | -28.7 ps (in the scheduler's go-back-N state) | `make synth` |
+| Worst setup slack, whole engine, slow corner | 0 ps | -76.9 ps (DMA payload ready into the scheduler) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 651.1 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 133.3 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 133.9 Kbit | `make synth` |
 
 Every figure that misses its target is listed in the known issues.
