@@ -1352,10 +1352,12 @@ unanswered READ or atomic, with first PSN ``f`` and resume PSN ``r`` as above:
 The event first retires the WQEs before the READ or atomic, with their CQEs, as it would
 otherwise. Then ``una_psn`` becomes ``r``, and the QP rewinds to ``r`` as after a sequence-error
 NAK: the epoch advances, the transport timer stops and one is counted in ``REWINDS``. An implicit
-NAK does not spend ``retry_left``, because only a later response can cause one. A remote error NAK
-that is an implicit NAK is otherwise ignored, so its WQE is sent again and the QP does not go to
-ERR. A sequence-error or RNR NAK rewinds to ``r`` instead of ``p``, spending its own retry count as
-usual, and an RNR wait still applies. A NAK that exhausts a retry count is never an implicit NAK.
+NAK does not spend ``retry_left``, because only a later response can cause one. Its progress goes
+only as far as ``r``: the retry counts reload and an RNR wait ends if ``r`` is after the old
+``una_psn``, and otherwise they keep the values they had before the event. A remote error NAK that
+is an implicit NAK is otherwise ignored, so its WQE is sent again and the QP does not go to ERR. A
+sequence-error or RNR NAK rewinds to ``r`` instead of ``p``, and its retry counts are handled as for
+a NAK at ``p``, reload and spend included. An RNR wait still applies. A NAK that exhausts a retry count is never an implicit NAK.
 It completes the READ or atomic with status 12 or 13. A timeout is never an implicit NAK either. It
 rewinds to ``una_psn``, which is ``r`` when the oldest unanswered READ has part of its responses.
 

@@ -415,6 +415,9 @@ module cps_rqc_exec
   logic             [PsnW-1:0] una_before_q;
   logic                        first_rewound_q;
   logic                        exhausted_q;
+  logic                        rnr_wait_before_q;
+  logic             [     2:0] retry_before_q;
+  logic             [     2:0] rnr_retry_before_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The stop note's fields are used by kind
@@ -476,6 +479,16 @@ module cps_rqc_exec
         stop_bank.implicit_nak = 1'b1;
       end
     end else if (phase_q == WalkFirst && gap) begin
+      // Progress is only what the WQEs before the READ or atomic give
+      if (resume_psn != una_before_q) begin
+        stop_bank.retry_left     = bank.retry_init;
+        stop_bank.rnr_retry_left = bank.rnr_retry_init;
+        stop_bank.rnr_wait       = 1'b0;
+      end else begin
+        stop_bank.retry_left     = retry_before_q;
+        stop_bank.rnr_retry_left = rnr_retry_before_q;
+        stop_bank.rnr_wait       = rnr_wait_before_q;
+      end
       if (repeat_gap) begin
         stop_bank.una_psn = una_before_q;
         stop_err_clear    = 1'b1;
@@ -703,6 +716,9 @@ module cps_rqc_exec
       una_before_q          <= bank.una_psn;
       first_rewound_q       <= dec_retire_req.rewind;
       exhausted_q           <= dec_retire_req.exhausted;
+      retry_before_q        <= bank.retry_left;
+      rnr_retry_before_q    <= bank.rnr_retry_left;
+      rnr_wait_before_q     <= bank.rnr_wait;
     end
 
     // An implicit NAK rewinds to the READ or atomic with a second walk

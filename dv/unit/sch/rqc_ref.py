@@ -117,6 +117,7 @@ class RefQp:
         kind, code = syndrome >> 5, syndrome & 0x1F
         r = self.req
         una = r["una_psn"]
+        self.before_counts = (r["retry_left"], r["rnr_retry_left"], r["rnr_wait"])
         nxt = self.live_next if r["active"] else una
         span = (nxt - una) & M
         if kind not in (ACK, RNR, NAK):
@@ -207,8 +208,14 @@ class RefQp:
         return una_old if not before(una_old, w.first_psn) else w.first_psn
 
     def _implicit(self, out, una_old, resume):
-        """Rewind to the READ or atomic, once per gap. Returns whether it rewound."""
+        """Rewind to the READ or atomic, once per gap. Returns whether it rewound. Progress, with
+        its reload of the retry counts, is only what the WQEs before the READ or atomic give."""
         r = self.req
+        if resume != una_old:
+            r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = \
+                r["retry_init"], r["rnr_retry_init"], 0
+        else:
+            r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = self.before_counts
         if r["implicit_nak"] and resume == una_old:
             r["una_psn"] = una_old
             out.counts[CNT_ACK_DROPS] = out.counts.get(CNT_ACK_DROPS, 0) + 1
@@ -227,6 +234,7 @@ class RefQp:
         out = Outcome()
         r = self.req
         una = r["una_psn"]
+        self.before_counts = (r["retry_left"], r["rnr_retry_left"], r["rnr_wait"])
         nxt = self.live_next if r["active"] else una
         if not self._state_ok() or ((psn - una) & M) >= ((nxt - una) & M):
             out.counts[CNT_ACK_DROPS] = 1

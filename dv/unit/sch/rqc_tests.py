@@ -510,11 +510,23 @@ async def read_responses(dut):
         Wqe(4, READ, 0, 100, 0x300, laddr=0x14000, lkey=K1),
         Wqe(5, SEND, 1, 8, 0x301)]))
     env.respond(73, 0x301, NAK << 5, pkt=19)                          # no retries left
+
+    # Retries spent before: an ACK beyond an unanswered READ at una_psn makes no progress and
+    # reloads nothing, and an error NAK for the same gap is dropped
+    spent = RefQp(74, 8, una=0x400, nxt=0x404, mtu=1, retry=5, keys=keys, wqes=[
+        Wqe(0, READ, 1, 512, 0x401, laddr=0x15000, lkey=K1),
+        Wqe(1, SEND, 1, 8, 0x402),
+        Wqe(2, READ, 1, 100, 0x403, laddr=0x16000, lkey=K1)])
+    spent.req["retry_left"] = 2
+    env.add_qp(spent)
+    env.respond(74, 0x402, ack(), pkt=20)
+    env.respond(74, 0x402, NAK << 5 | 3, pkt=21)
     await wait_idle(env, limit=20000)
     env.compare()
     assert env.out[73]["err"] == [ERR_RETRY_EXC]
     assert [(c["wqe_idx"], c["status"]) for c in env.out[73]["cqe"]] == [(4, ST_RETRY_EXC)]
-    assert sorted(env.freed) == list(range(1, 20)), env.freed
+    assert sorted(env.freed) == list(range(1, 22)), env.freed
+    assert not env.out[74]["err"] and spent.req["retry_left"] == 2
     assert env.out[70]["err"] == [ERR_LOCAL_LEN] and env.out[71]["err"] == [ERR_LOCAL_PROT]
     assert not env.out[72]["err"]
     assert [c["wqe_idx"] for c in env.out[72]["cqe"]] == [0, 1, 2]
