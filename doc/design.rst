@@ -200,7 +200,10 @@ of the entry is in the segmenter and applies the rewind in one cycle:
 The first PSN of every list head is kept in the entry, so the offset needs one subtraction and a
 shift. For example, with a 512 B MTU and a WRITE whose first PSN is 0xFFFFFA, a NAK at PSN 0x000002
 resumes the WRITE at byte 4,096. A READ resumed part way sends a new request for the rest of its
-data, with the RETH address and length moved on by the offset.
+data, with the RETH address and length moved on by the offset. If the head after the retirement
+is a sent READ or atomic that starts before ``p``, its responses were lost, so the walker rewinds
+to its resume point instead: the request's ``resume_psn`` (requester completion's old ``una_psn``)
+if that lies inside the READ, and its first PSN otherwise.
 
 Every packet cut below the end of the retransmission is a retransmission. Its job goes to the
 builder's retransmission queue and its payload read carries ``retx``. The WQE itself stays in the
