@@ -305,6 +305,7 @@ module cps_sch_walk
   // A rewind past an unanswered READ or atomic goes back to its resume point
   assign rewind_psn = ~head_gap ? req_q.psn : (resume_before ? walk_head_first_i : req_q.resume_psn);
   assign peek_now = req_q.peek & hit & head_open;
+  assign peek_after = req_q.peek & cand_open_q & (step_q == StepRetire);
 
   // The request's PSN lies beyond a READ or atomic with the given order of
   // its first PSN. A peek compares the resume PSN, which is the later of the
@@ -322,7 +323,6 @@ module cps_sch_walk
     end
     return result;
   endfunction
-  assign peek_after = req_q.peek & cand_open_q & (step_q == StepRetire);
 
   // Stop note of a walk that ends with a retirement, judged in the read cycle
   always_ff @(posedge clk) begin
