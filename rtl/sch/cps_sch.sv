@@ -74,23 +74,23 @@ module cps_sch
     output tx_job_t sch_txb_retx_o,
 
     // Requester completion
-    input  logic                          rqc_sch_retire_valid_i,
-    output logic                          rqc_sch_retire_ready_o,
-    input  sch_retire_req_t               rqc_sch_retire_i,
-    output logic                          sch_rqc_rec_valid_o,
-    input  logic                          sch_rqc_rec_ready_i,
-    output sch_retire_rec_t               sch_rqc_rec_o,
-    output sch_retire_stop_t              sch_rqc_stop_o,
-    output logic                          sch_rqc_cpl_valid_o,
-    input  logic                          sch_rqc_cpl_ready_i,
-    output sch_cpl_req_t                  sch_rqc_cpl_o,
-    input  logic            [ActIdxW-1:0] rqc_sch_psn_idx_i,
-    output logic            [   PsnW-1:0] sch_rqc_next_psn_o,
-    input  logic                          rqc_epoch_note_valid_i,
-    input  epoch_note_t                   rqc_epoch_note_i,
-    output logic                          sch_rqc_sent_valid_o,
-    output sch_sent_note_t                sch_rqc_sent_o,
-    input  logic            [  TickW-1:0] rqc_sch_tick_i
+    input  logic                           rqc_sch_retire_valid_i,
+    output logic                           rqc_sch_retire_ready_o,
+    input  sch_retire_req_t                rqc_sch_retire_i,
+    output logic                           sch_rqc_rec_valid_o,
+    input  logic                           sch_rqc_rec_ready_i,
+    output sch_retire_rec_t                sch_rqc_rec_o,
+    output sch_retire_stop_t               sch_rqc_stop_o,
+    output logic                           sch_rqc_cpl_valid_o,
+    input  logic                           sch_rqc_cpl_ready_i,
+    output sch_cpl_req_t                   sch_rqc_cpl_o,
+    input  logic             [ActIdxW-1:0] rqc_sch_psn_idx_i,
+    output logic             [   PsnW-1:0] sch_rqc_next_psn_o,
+    input  logic                           rqc_epoch_note_valid_i,
+    input  epoch_note_t                    rqc_epoch_note_i,
+    output logic                           sch_rqc_sent_valid_o,
+    output sch_sent_note_t                 sch_rqc_sent_o,
+    input  logic             [  TickW-1:0] rqc_sch_tick_i
 );
 
   localparam int unsigned SpaceW = $clog2(IssueDepth + 1);
