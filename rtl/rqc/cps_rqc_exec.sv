@@ -646,11 +646,11 @@ module cps_rqc_exec
         end
         ExecAddr: begin
           if (len_bad) begin
-            state_q <= ExecRetire;
+            state_q <= ExecDrain;
           end else if (place_more) begin
             state_q <= ExecMtt;
           end else begin
-            state_q <= ev.resp_last ? ExecRetire : ExecDone;
+            state_q <= ev.resp_last ? ExecDrain : ExecDone;
           end
         end
         ExecMtt: begin
@@ -661,25 +661,28 @@ module cps_rqc_exec
         ExecMttWait: begin
           if (mtt_rsp_valid_i) begin
             if (local_fail) begin
-              state_q <= ExecRetire;
+              state_q <= ExecDrain;
             end else begin
               state_q <= ev.resp_atomic ? ExecAtomic : ExecPlace;
             end
           end
         end
+        // A response that is not the last leaves its payload to the placement
+        // and frees the stage. The last one waits until the placement is idle,
+        // which is when every beat of the WQE has gone to the DMA, so the CQE
+        // write is fenced behind them.
         ExecPlace: begin
           if (place_ready_i) begin
-            state_q <= ExecDrain;
+            state_q <= ev.resp_last ? ExecDrain : ExecDone;
           end
         end
         ExecDrain: begin
-          // The placement is idle again once every beat has gone to the DMA
           if (place_ready_i) begin
-            state_q <= ev.resp_last ? ExecRetire : ExecDone;
+            state_q <= (ev.resp_last || fail_q) ? ExecRetire : ExecDone;
           end
         end
         ExecAtomic: begin
-          if (atomic_req_ready_i) begin
+          if (place_ready_i && atomic_req_ready_i) begin
             state_q <= ExecBeat;
           end
         end
@@ -895,7 +898,8 @@ module cps_rqc_exec
   end
 
   always_comb begin
-    atomic_req_valid_o  = (state_q == ExecAtomic);
+    // The atomic write waits for an earlier response's placement to end
+    atomic_req_valid_o  = (state_q == ExecAtomic) & place_ready_i;
     atomic_req_o        = '0;
     atomic_req_o.addr   = mtt_q.seg0_addr;
     atomic_req_o.len    = DmaRdLenW'(AtomicW / 8);
