@@ -721,16 +721,17 @@ write, and for a Last, Only or atomic ACK a third retire request that answers th
 its record for the CQE. The payload is written by ``cps_rsp_place``, the responder's placement
 module, instantiated unchanged inside ``cps_rqc``. Its jobs carry the packet's place in the receive
 buffer and the translated segments, with no CQE, error or invalidation, and it frees the receive
-buffer slot itself. The decision stage waits for the job to finish, that is for every beat to reach
-the DMA, before it asks for the retirement. The CQE write then waits in the DMA for those writes'
-B responses like any CQE. The atomic's 8 bytes come from the receive descriptor, not from the
-receive buffer, so the decision stage writes them itself on the same DMA port, one request and one
-beat. Since one response is placed at a time, the two writers never meet on the port.
+buffer slot itself. A First or Middle response is done once the job is handed over, and the
+placement streams its payload while the decision stage serves other events. The last response,
+and one that fails a check, waits until the placement is idle, that is until every beat of the
+WQE has reached the DMA, before it asks for the retirement. The CQE write then waits in the DMA for
+those writes' B responses like any CQE. The atomic's 8 bytes come from the receive descriptor, not
+from the receive buffer, so the decision stage writes them itself on the same DMA port, one request
+and one beat, once the placement is idle, so the two writers never meet on the port.
 
-The decision stage is shared by both lanes, so a 4 KB READ response holds it for about 80 cycles,
-most of them the 64 beats of the write. At 100 Gb/s a 4 KB response arrives every 110 cycles, so a
-stream of READ responses leaves the stage free for about a quarter of the time. ACKs of other QPs
-wait behind a placement meanwhile.
+The decision stage is shared by both lanes. A middle response holds it for the translation and the
+hand-over, about 15 cycles on a translation hit, but the last response of a 4 KB READ waits about
+70 more for its payload to drain. ACKs of other QPs wait behind it meanwhile.
 
 Completions and events
 ----------------------

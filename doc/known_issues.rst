@@ -254,10 +254,10 @@ Weaknesses found by review, by tests and by reading the design
      - The fence and initiator-depth checks of ``rd_fence_and_depth`` compare when a request left
        the engine with when the last beat of a response entered the other engine. A request that
        leaves in the same cycle as the response arrives counts as after it.
-   * - READ response placement holds the decision stage
-     - Requester completion places one READ response or atomic ACK at a time, in its shared
-       decision stage, and waits for the payload to reach the DMA. A 4 KB response holds the stage
-       for about 80 cycles, during which ACKs of other QPs wait.
+   * - The last READ response holds the decision stage
+     - Requester completion's shared decision stage waits for the last response of a READ to
+       reach the DMA before it retires the READ, about 70 cycles for 4 KB, and an atomic ACK waits
+       for any placement still running. ACKs of other QPs wait behind them.
    * - Local buffers of READ responses and invalidation
      - Requester completion does not report its translations to the invalidation drain, as the
        responder's placement does, so an invalidation of a local key can be reported while a READ
