@@ -685,8 +685,8 @@ RNR delays are a constant table of the 32 IBA timer values converted to ticks of
 elaboration, so no division is done in hardware and the delay scales with the tick like the ACK
 timeout.
 
-Synthesized alone at the slow corner (``make synth-rqc``), the unit has 34,720 cells and 8,134
-flops and meets the 3.0 ns clock with 4 ps to spare, on the intake's path from the descriptor's
+Synthesized alone at the slow corner (``make synth-rqc``), the unit has 34,725 cells and 8,141
+flops and meets the 3.0 ns clock with 2 ps to spare, on the intake's path from the descriptor's
 valid to its ready. The wheel's buckets are 2,048 of those flops and its QPN table 1,024, at the
 default of 64 active entries. The placement module brings 2,269, most of them its four-beat FIFO.
 
