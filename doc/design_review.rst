@@ -35,8 +35,9 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - READ and atomic requests are never dropped. Each QP's requests go to its responder resource
        ring in host memory, and the 32-entry window is refilled from the deferred read ring.
      - Not built yet: nothing is dropped, but without the deferred read ring a full window holds
-       the receive path (``known_issues.rst``). Planned test: 3 QPs x 16 outstanding 64 KB READs,
-       no timeout, drop counters zero.
+       the receive path (``known_issues.rst``). Top-level ``reads_outstanding`` (3 QPs x 16 READs of
+       64 KB, outside CI) and ``reads_outstanding_short`` (4 KB, in CI): no timeout, no rewind,
+       drop counters zero.
    * - 3
      - Two QPs whose numbers share a set hold both pinnable ways with endless work, and a third QP
        of that set waits in the deferred ring forever. With 8 active entries a ninth busy QP starves
@@ -98,10 +99,10 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - serious
      - Atomics enter the replay cache as pending when accepted, a duplicate of a pending atomic is
        dropped, and no entry is evicted before its ring write is acknowledged.
-     - The responder side is built as a unit and not yet in the engine. Its unit tests
-       ``test_duplicate_atomic`` (duplicates of pending, done and evicted atomics) and
-       ``test_address_lock`` cover the rule. Planned top-level tests: duplicate atomic while the
-       original waits on the lock, and a duplicate after 16 later atomics.
+     - Read responder unit tests ``test_duplicate_atomic`` (duplicates of pending, done and
+       evicted atomics) and ``test_address_lock``. Top-level ``atomic_duplicate`` and
+       ``duplicate_atomic_pending`` (a duplicate while the original waits for its host read, and one
+       after it completed) and ``atomics_seventeen_qps`` (a duplicate after 16 later atomics).
    * - 10
      - A WRITE First misses the key cache, a SEND with Invalidate lands first, and the old valid
        entry is installed when the read returns.

@@ -245,6 +245,10 @@ Weaknesses found by review, by tests and by reading the design
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
        ``design.rst`` lists are zero and checked.
+   * - Initiator depth of 16
+     - ``max_rd_atomic`` is four bits wide, so a QP can have at most 15 READs and atomics
+       outstanding although a responder can grant 16 resources. ``reads_outstanding`` therefore
+       posts sixteen READs per QP with an initiator depth of 15.
    * - Duplicate READs and the order of responses
      - The wire checker holds every ACK and NAK of a QP behind the responses of its pending new
        READs and atomics, but not behind the responses of a duplicate READ, which the specification
