@@ -296,8 +296,8 @@ Top-level tests
    * - ``one_retry_per_lost_read_response``
      - default (CI)
      - The counterexample of rule ``RULE_IMPLICIT_NAK_ONCE``: a SEND copy owes its ACK behind a
-       2-packet READ whose first response packet is lost. One rewind, and the READ is asked for
-       again once
+       2-packet READ whose first response packet is lost. One rewind, the READ is asked for again
+       once, and the responses to that request leave ahead of the ACKs of the requests behind it
    * - ``lossy_random_rd``
      - default (CI)
      - ``lossy_random`` with READs, fenced READs and fetch-and-adds mixed in, on their own QPs.
