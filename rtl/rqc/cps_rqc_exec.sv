@@ -416,6 +416,9 @@ module cps_rqc_exec
   logic             [PsnW-1:0] una_before_q;
   logic                        first_rewound_q;
   logic                        exhausted_q;
+  logic                        rnr_wait_before_q;
+  logic             [     2:0] retry_before_q;
+  logic             [     2:0] rnr_retry_before_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The stop note's fields are used by kind
@@ -477,6 +480,16 @@ module cps_rqc_exec
         stop_bank.implicit_nak = 1'b1;
       end
     end else if (phase_q == WalkFirst && gap) begin
+      // Progress is only what the WQEs before the READ or atomic give
+      if (resume_psn != una_before_q) begin
+        stop_bank.retry_left     = bank.retry_init;
+        stop_bank.rnr_retry_left = bank.rnr_retry_init;
+        stop_bank.rnr_wait       = 1'b0;
+      end else begin
+        stop_bank.retry_left     = retry_before_q;
+        stop_bank.rnr_retry_left = rnr_retry_before_q;
+        stop_bank.rnr_wait       = rnr_wait_before_q;
+      end
       if (repeat_gap) begin
         stop_bank.una_psn = una_before_q;
         stop_err_clear    = 1'b1;
@@ -634,11 +647,11 @@ module cps_rqc_exec
         end
         ExecAddr: begin
           if (len_bad) begin
-            state_q <= ExecRetire;
+            state_q <= ExecDrain;
           end else if (place_more) begin
             state_q <= ExecMtt;
           end else begin
-            state_q <= ev.resp_last ? ExecRetire : ExecDone;
+            state_q <= ev.resp_last ? ExecDrain : ExecDone;
           end
         end
         ExecMtt: begin
@@ -649,25 +662,28 @@ module cps_rqc_exec
         ExecMttWait: begin
           if (mtt_rsp_valid_i) begin
             if (local_fail) begin
-              state_q <= ExecRetire;
+              state_q <= ExecDrain;
             end else begin
               state_q <= ev.resp_atomic ? ExecAtomic : ExecPlace;
             end
           end
         end
+        // A response that is not the last leaves its payload to the placement
+        // and frees the stage. The last one waits until the placement is idle,
+        // which is when every beat of the WQE has gone to the DMA, so the CQE
+        // write is fenced behind them.
         ExecPlace: begin
           if (place_ready_i) begin
-            state_q <= ExecDrain;
+            state_q <= ev.resp_last ? ExecDrain : ExecDone;
           end
         end
         ExecDrain: begin
-          // The placement is idle again once every beat has gone to the DMA
           if (place_ready_i) begin
-            state_q <= ev.resp_last ? ExecRetire : ExecDone;
+            state_q <= (ev.resp_last || fail_q) ? ExecRetire : ExecDone;
           end
         end
         ExecAtomic: begin
-          if (atomic_req_ready_i) begin
+          if (place_ready_i && atomic_req_ready_i) begin
             state_q <= ExecBeat;
           end
         end
@@ -704,6 +720,9 @@ module cps_rqc_exec
       una_before_q          <= bank.una_psn;
       first_rewound_q       <= dec_retire_req.rewind;
       exhausted_q           <= dec_retire_req.exhausted;
+      retry_before_q        <= bank.retry_left;
+      rnr_retry_before_q    <= bank.rnr_retry_left;
+      rnr_wait_before_q     <= bank.rnr_wait;
     end
 
     // An implicit NAK rewinds to the READ or atomic with a second walk
@@ -880,7 +899,8 @@ module cps_rqc_exec
   end
 
   always_comb begin
-    atomic_req_valid_o  = (state_q == ExecAtomic);
+    // The atomic write waits for an earlier response's placement to end
+    atomic_req_valid_o  = (state_q == ExecAtomic) & place_ready_i;
     atomic_req_o        = '0;
     atomic_req_o.addr   = mtt_q.seg0_addr;
     atomic_req_o.len    = DmaRdLenW'(AtomicW / 8);
