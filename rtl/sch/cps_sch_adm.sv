@@ -203,6 +203,7 @@ module cps_sch_adm
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            requeue_q;
   logic                            drained_q;
+  logic                            same_qp;
 
   logic                            seq_idle;
   logic                            seq_defer;
@@ -402,16 +403,18 @@ module cps_sch_adm
       req_bank_q.act_idx  <= 9'(idx_q);
       req_bank_q.rnr_wait <= 1'b0;
     end else if (state_q == SeqExLockWait && ctx_sch_rsp_valid_i) begin
-      req_bank_q             <= rsp_qpc.req;
-      req_bank_q.active      <= 1'b0;
-      req_bank_q.next_psn    <= exit_q.next_psn;
-      req_bank_q.send_idx    <= exit_q.send_idx;
-      req_bank_q.send_offset <= exit_q.send_offset;
-      req_bank_q.rnr_wait    <= exit_q.park;
-      if (exit_q.park) begin
-        req_bank_q.expiry_tick <= exit_q.wake_tick;
+      req_bank_q        <= rsp_qpc.req;
+      req_bank_q.active <= 1'b0;
+      if (same_qp) begin
+        req_bank_q.next_psn    <= exit_q.next_psn;
+        req_bank_q.send_idx    <= exit_q.send_idx;
+        req_bank_q.send_offset <= exit_q.send_offset;
+        req_bank_q.rnr_wait    <= exit_q.park;
+        if (exit_q.park) begin
+          req_bank_q.expiry_tick <= exit_q.wake_tick;
+        end
       end
-      requeue_q <= exit_q.requeue & (rsp_qpc.req.sq_pi != exit_q.send_idx);
+      requeue_q <= same_qp & exit_q.requeue & (rsp_qpc.req.sq_pi != exit_q.send_idx);
     end
   end
 
@@ -478,6 +481,12 @@ module cps_sch_adm
         PsnW'(adm_load_o.send_offset >> mtu_shift(rsp_qpc.common.mtu));
   end
 
+  // A QP destroyed and created again while its entry was leaving has a new epoch
+  // that no note brought, and its exit then clears only the active flag, so the
+  // old send state is not written over the new QP's. A parked exit still goes to
+  // the wake list, whose slot it holds, and the wake finds the new context.
+  assign same_qp = (rsp_qpc.common.epoch == exit_info_i.epoch);
+
   // SQ drained: a QP in SQD that left by its drain, or that had no entry, no
   // RNR wait and nothing active when checked
   always_ff @(posedge clk or negedge rst_n) begin
@@ -487,7 +496,8 @@ module cps_sch_adm
       drained_q <= rsp_ok & (rsp_qpc.common.state == QpsSqd) & ~rsp_qpc.req.rnr_wait &
           ~rsp_qpc.req.active;
     end else if (ctx_sch_rsp_valid_i && state_q == SeqExLockWait) begin
-      drained_q <= rsp_ok & (rsp_qpc.common.state == QpsSqd) & exit_q.drained & ~exit_q.park;
+      drained_q <= rsp_ok & same_qp & (rsp_qpc.common.state == QpsSqd) & exit_q.drained &
+          ~exit_q.park;
     end
   end
 

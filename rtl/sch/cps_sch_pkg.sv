@@ -41,6 +41,7 @@ package cps_sch_pkg;
     logic                requeue;
     logic                park;
     logic                drained;
+    logic [EpochW-1:0]   epoch;
     logic [TickW-1:0]    wake_tick;
   } sch_exit_info_t;
 

@@ -723,6 +723,7 @@ module cps_sch_table
     exit_info_o.requeue     = requeue_q[exit_idx_i];
     exit_info_o.park        = park[exit_idx_i];
     exit_info_o.drained     = drain_q[exit_idx_i];
+    exit_info_o.epoch       = epoch_q[exit_idx_i];
     exit_info_o.wake_tick   = exit_wake_tick;
   end
 

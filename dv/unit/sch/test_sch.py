@@ -570,6 +570,50 @@ async def sqd_drain(dut):
     check_tickets(env)
 
 
+@cocotb.test()
+async def recreate_while_leaving(dut):
+    """DESTROY_QP and CREATE_QP while the QP's entry is still leaving: the exit finds an epoch
+    that no note brought and clears only the active flag, so the old send state is not written
+    over the new QP's context. An exit that finds the epoch of the last note writes it back."""
+    env = await start(dut, seed=37)
+    qp = env.add_qp(Qp(90, RC, mtu=1, psn=0x300))
+    for _ in range(4):
+        env.post(qp, WRITE, 1000)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) >= 3, limit=4000)
+    env.auto_ack = False
+    qp.ignore_jobs = True
+    epoch = qp.common["epoch"]
+    qp.old_epochs.add(epoch)
+    env.epoch_notes.append(EPOCH.pack(qpn=qp.qpn, epoch=(epoch + 1) & 0xFF))
+    # The destroy's epoch, then the create's one more, which no note brings
+    qp.common["epoch"] = (epoch + 2) & 0xFF
+    qp.req.update(active=0, next_psn=0x777, una_psn=0x777, send_idx=0, send_offset=0, sq_ci=0,
+                  sq_pi=0, rnr_wait=0)
+    await settle(env, 50, until=lambda: not qp.pinned, limit=6000)
+    assert (qp.req["next_psn"], qp.req["send_idx"], qp.req["send_offset"], qp.req["active"]) == \
+        (0x777, 0, 0, 0), f"the old entry wrote over the new context: {qp.req}"
+
+    # The same sequence without the create: the exit writes its send state back
+    other = env.add_qp(Qp(91, RC, mtu=1, psn=0x500))
+    for _ in range(3):
+        env.post(other, WRITE, 1000)
+    env.auto_ack = True
+    env.ring_doorbell(other)
+    await settle(env, 0, until=lambda: len(other.seen) >= 3, limit=4000)
+    env.auto_ack = False
+    other.ignore_jobs = True
+    epoch = other.common["epoch"]
+    other.old_epochs.add(epoch)
+    other.common["epoch"] = (epoch + 1) & 0xFF
+    env.epoch_notes.append(EPOCH.pack(qpn=other.qpn, epoch=other.common["epoch"]))
+    await settle(env, 50, until=lambda: not other.pinned, limit=6000)
+    assert other.req["active"] == 0 and other.req["next_psn"] != 0x500, \
+        f"the exit did not write the send state back: {other.req}"
+    await settle(env, 50)
+    check_tickets(env)
+
+
 def test_sch():
     sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
     from runner import RTL, read_filelist, run
