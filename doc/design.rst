@@ -933,9 +933,15 @@ Re-creation
 
 ``CREATE_QP`` locks the QP's current context instead of writing a new line blind. After
 ``DESTROY_QP`` the line is gone from the cache, so the lock fetches the entry that the destroy wrote
-back, and the new context takes its epoch plus one. A transmit job, a receive WQE cache entry
-(keyed by QPN and epoch) or a scheduler entry left from the old QP therefore never matches the new
-one. The cost is one host read per create.
+back, and the new context takes its epoch plus one. A transmit job or a receive WQE cache entry
+(keyed by QPN and epoch) left from the old QP therefore never matches the new one. The cost is one
+host read per create.
+
+The old QP's scheduler entry may still be leaving when the new QP is created, because the exit
+waits for its queued packets to drain. ``DESTROY_QP`` dropped the pinned line, so the exit's lock
+fetches the new context. The entry's epoch follows every epoch note, and only ``CREATE_QP`` moves
+the context's epoch without one, so the exit compares the two. If they differ it clears the
+``active`` flag and writes nothing else, and the new QP keeps its own send state.
 
 Latencies and rates as built
 ----------------------------

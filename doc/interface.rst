@@ -453,7 +453,8 @@ Epoch
 
 The epoch is never reset. ``CREATE_QP`` carries it on from the QP's previous context, so a transmit
 job, a receive WQE cache entry or a context line stamped by a destroyed QP never matches the QP
-created in its place, unless 256 epoch changes happen while the stale item is still queued.
+created in its place, unless 256 epoch changes happen while the stale item is still queued. The
+destroyed QP's send state is never written into the new QP's context.
 
 Flush
 ~~~~~
