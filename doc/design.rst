@@ -200,7 +200,10 @@ of the entry is in the segmenter and applies the rewind in one cycle:
 The first PSN of every list head is kept in the entry, so the offset needs one subtraction and a
 shift. For example, with a 512 B MTU and a WRITE whose first PSN is 0xFFFFFA, a NAK at PSN 0x000002
 resumes the WRITE at byte 4,096. A READ resumed part way sends a new request for the rest of its
-data, with the RETH address and length moved on by the offset.
+data, with the RETH address and length moved on by the offset. If the head after the retirement
+is a sent READ or atomic that starts before ``p``, its responses were lost, so the walker rewinds
+to its resume point instead: the request's ``resume_psn`` (requester completion's old ``una_psn``)
+if that lies inside the READ, and its first PSN otherwise.
 
 Every packet cut below the end of the retransmission is a retransmission. Its job goes to the
 builder's retransmission queue and its payload read carries ``retx``. The WQE itself stays in the
@@ -682,8 +685,8 @@ RNR delays are a constant table of the 32 IBA timer values converted to ticks of
 elaboration, so no division is done in hardware and the delay scales with the tick like the ACK
 timeout.
 
-Synthesized alone at the slow corner (``make synth-rqc``), the unit has 34,720 cells and 8,134
-flops and meets the 3.0 ns clock with 4 ps to spare, on the intake's path from the descriptor's
+Synthesized alone at the slow corner (``make synth-rqc``), the unit has 34,725 cells and 8,141
+flops and meets the 3.0 ns clock with 2 ps to spare, on the intake's path from the descriptor's
 valid to its ready. The wheel's buckets are 2,048 of those flops and its QPN table 1,024, at the
 default of 64 active entries. The placement module brings 2,269, most of them its four-beat FIFO.
 
@@ -718,16 +721,17 @@ write, and for a Last, Only or atomic ACK a third retire request that answers th
 its record for the CQE. The payload is written by ``cps_rsp_place``, the responder's placement
 module, instantiated unchanged inside ``cps_rqc``. Its jobs carry the packet's place in the receive
 buffer and the translated segments, with no CQE, error or invalidation, and it frees the receive
-buffer slot itself. The decision stage waits for the job to finish, that is for every beat to reach
-the DMA, before it asks for the retirement. The CQE write then waits in the DMA for those writes'
-B responses like any CQE. The atomic's 8 bytes come from the receive descriptor, not from the
-receive buffer, so the decision stage writes them itself on the same DMA port, one request and one
-beat. Since one response is placed at a time, the two writers never meet on the port.
+buffer slot itself. A First or Middle response is done once the job is handed over, and the
+placement streams its payload while the decision stage serves other events. The last response,
+and one that fails a check, waits until the placement is idle, that is until every beat of the
+WQE has reached the DMA, before it asks for the retirement. The CQE write then waits in the DMA for
+those writes' B responses like any CQE. The atomic's 8 bytes come from the receive descriptor, not
+from the receive buffer, so the decision stage writes them itself on the same DMA port, one request
+and one beat, once the placement is idle, so the two writers never meet on the port.
 
-The decision stage is shared by both lanes, so a 4 KB READ response holds it for about 80 cycles,
-most of them the 64 beats of the write. At 100 Gb/s a 4 KB response arrives every 110 cycles, so a
-stream of READ responses leaves the stage free for about a quarter of the time. ACKs of other QPs
-wait behind a placement meanwhile.
+The decision stage is shared by both lanes. A middle response holds it for the translation and the
+hand-over, about 15 cycles on a translation hit, but the last response of a 4 KB READ waits about
+70 more for its payload to drain. ACKs of other QPs wait behind it meanwhile.
 
 Completions and events
 ----------------------
