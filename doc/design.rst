@@ -892,6 +892,13 @@ drops ACKs for a QP that is not in RTS or SQD and discards scheduler completions
 SQE or ERR, so nothing completes a WQE twice. The receive parser drops packets for the QP as a QP
 state error.
 
+A UC or UD QP goes to SQE when a WQE fails its local checks, usually at the translation of its first
+packet, by which time the segmenter has already cut that packet and perhaps packets of the WQEs
+behind it. When the retire walker completes the failed WQE, the entry's next PSN goes back to the
+first PSN of that WQE, which the go-back-N state keeps for every list head. The exit writes it to
+the context, so after SQE to RTS the QP's next WQE takes the PSN that the failed one would have
+used, and the peer sees no gap.
+
 The two units never wait on each other in a loop. The command unit takes a job that can end in a
 flush note only while its note register is empty, and the completion unit takes notes into its own
 queue. A flush CQE that overflows its CQ posts no error to the command unit, and flush requests
@@ -904,9 +911,10 @@ SQD
 
 SQD reuses the machinery of the residency quantum. ``MODIFY_QP`` from RTS to SQD sends the
 scheduler a doorbell note with ``drain`` set. If the QP has an active entry, the note sets the
-entry's drain flag and a drain boundary: the send index, plus one if a message is in progress. The
-entry may then cut packets only for WQEs before the boundary, or for the one at it while it is in
-progress, so retransmissions after a rewind, which move the send index back, still go out. Prefetch
+entry's drain flag and a drain boundary: the send index, plus one if a message is in progress or a
+packet of the WQE at the send index is being picked in that cycle. The entry may then cut packets
+only while its send index differs from the boundary. The send index only moves forward to the
+boundary, or back to the oldest unretired WQE on a rewind, so retransmissions still go out. Prefetch
 stops. Once the send index is at the boundary and the retire index has caught up with it, every WQE
 started before the drain is retired, and the entry leaves the table like an idle one. Its exit locks
 the QP anyway to write back the send state, and if the QP is still in SQD it hands an SQ drained

@@ -170,6 +170,12 @@ Weaknesses found by review, by tests and by reading the design
        unit, and the command unit stops taking errors while its flush note waits for the
        completion unit's note queue. With two errors already queued, a third new CQ overflow and
        three flush notes pending at once, the two units wait on each other. No test has met it.
+   * - Doorbells behind long flushes
+     - The command unit takes no error request, command, SQ doorbell or RQ doorbell while its flush
+       note waits for room in the completion unit's two-note queue. A flush writes one CQE a cycle,
+       so when three QPs with long queues enter ERR together, doorbells wait up to the length of
+       the flushes ahead (a full 64K-entry queue takes about 200 µs). SQ drained events are taken
+       between notes and wait the same way.
    * - SQD with an RNR wait
      - A QP parked for an RNR wait when it enters SQD is not admitted at its wake tick, because the
        scheduler admits only QPs in RTS. It stays parked, with its NAKed message unsent, and raises
@@ -209,7 +215,8 @@ Weaknesses found by review, by tests and by reading the design
        40 Kbit of flops at the default build (the go-back-N state adds 4.4 Kbit and the wake list
        0.5 Kbit), the whole budget for the engine's flop arrays. Only the duplicated QPN was taken
        out. The per-entry context fields (about 9 Kbit) could move to a RAM that the segmenter
-       reads, at the cost of one more pipeline stage.
+       reads, at the cost of one more pipeline stage. The SQD drain boundary adds 17 bits per entry
+       (1.1 Kbit at the default build), counted from the RTL. Synthesis has not been run since.
    * - Early start assumes a steady host
      - A ticket's early bit promises a stream without a gap only if the host returns the rest of
        the payload at one beat every two cycles or faster. A slower host stalls the stream inside
@@ -246,7 +253,9 @@ Weaknesses found by review, by tests and by reading the design
        acceptance, whatever their keys, because the responder does not report which key each one
        belongs to. Heavy receive traffic therefore lengthens every invalidation.
    * - Mutant rows 17 and 42 are waived
-     - ``make mutants``, which CI runs, kills 35 of the 37 rows of ``dv/mutants/mutants.csv``. Row
+     - ``make mutants``, which CI runs, killed 35 of the 37 rows of ``dv/mutants/mutants.csv`` in
+       its last run. Rows 10 and 39 have since left the table, because the flush rewrote their
+       lines, and the run has not been repeated on the remaining 35. Row
        17 survives under its waiver: the fault only sets the halt flag and epoch of a free
        scheduler entry, which allocation overwrites before anything reads them. Row 42 survives
        under its waiver: it moves the last PSN that the read response window keeps for a READ whose
