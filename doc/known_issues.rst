@@ -307,6 +307,6 @@ Weaknesses found by review, by tests and by reading the design
        flushes the earlier ones after it, out of SQ order. No test posts this case, so neither
        behaviour is checked.
    * - PSNs after SQE
-     - The specification does not say whether a failed or flushed UC or UD WQE uses up PSNs. The
-       engine does (four on the UC QP of ``sqe_uc_ud``) and the model does not, so that test
-       matches the UC and UD packets sent after SQE by their contents.
+     - The specification does not say whether a failed or flushed UC or UD WQE uses up PSNs, so
+       ``sqe_uc_ud`` and ``host_error_outcomes`` match the UC and UD packets sent after SQE to the
+       model's by their contents.
