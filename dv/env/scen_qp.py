@@ -114,13 +114,13 @@ def check_flushed_sends(env, label, qp, records):
 
 def check_flushed_receives(env, label, qp, peer_records, posted):
     """Receive CQEs of a QP flushed under traffic: the peer's messages in order with their data,
-    then a flush error for every receive WQE left, in RQ order. Returns the messages delivered."""
+    then a flush error for every receive WQE left, in RQ order."""
     got = cqes_of(qp.rcq, qp.qpn, True)
     statuses = [c["status"] for c in got]
     first = statuses.index(ST_FLUSH) if ST_FLUSH in statuses else len(got)
     if any(s != ST_OK for s in statuses[:first]) or any(s != ST_FLUSH for s in statuses[first:]):
         env.problems.add(f"{label}: receive statuses {statuses}, expected successes then flush errors")
-        return 0
+        return
     indices = sorted(posted)
     messages = [r for r in peer_records if r.op in RECV_OPS]
     if [c["wqe_idx"] for c in got] != indices:
@@ -136,7 +136,6 @@ def check_flushed_receives(env, label, qp, peer_records, posted):
             env.problems.add(f"{label}: receive idx {c['wqe_idx']} length {c['byte_len']}, sent {rec.length}")
         elif rec.op != WRITE_IMM and buf is not None and buf.mr.read(buf.offset, rec.length) != rec.data:
             env.problems.add(f"{label}: receive idx {c['wqe_idx']} data differs from the message sent")
-    return first
 
 
 def check_sends_delivered(env, label, records, boundary, delivered):
@@ -231,7 +230,7 @@ async def err_under_traffic(env, build):
     flushed = 0
     for side, peer, qp, err in (("A", "B", qa, err_a), ("B", "A", qb, err_b)):
         boundary = check_flushed_sends(env, f"{side} QP {qp.qpn} sends", qp, sent[side])
-        delivered = check_flushed_receives(env, f"{side} QP {qp.qpn} receives", qp, sent[peer], qp.recv_posted)
+        check_flushed_receives(env, f"{side} QP {qp.qpn} receives", qp, sent[peer], qp.recv_posted)
         peer_qp = env.sides[peer].driver.qps[qp.peer]
         delivered_at_peer = len([c for c in cqes_of(peer_qp.rcq, peer_qp.qpn, True) if c["status"] == ST_OK])
         check_sends_delivered(env, f"{side} QP {qp.qpn}", sent[side], boundary, delivered_at_peer)
@@ -488,7 +487,8 @@ async def qp_recreate(env, build):
     old += [env.post_message("A", qa, SEND, 3 * mtu + 7) for _ in range(3)]
     old.append(env.post_message("A", qa, WRITE, 20 * mtu))
     # more receive WQEs than the old QP takes, so one sits in the receive WQE cache
-    extra = [env.b.post_recv(qb, env.b.reg_mr(4096), 0, 4096) for _ in range(3)]
+    for _ in range(3):
+        env.b.post_recv(qb, env.b.reg_mr(4096), 0, 4096)
     pieces = watch_receives(env, "B", qb) + watch_writes(env, "B", old)
     await env.ring("A", qa)
     waited = 0.0
@@ -527,7 +527,6 @@ async def qp_recreate(env, build):
                          f"first at {late[0][0]:.0f} ns")
     if env.mode == "rtl" and not [e for e in requests_from(env, "AB", 231) if e.left_ns < gone_a]:
         env.problems.add("the old QP sent nothing before it was destroyed")
-    del extra
     env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
     env.extra_counters = ()
     await env.finish()
