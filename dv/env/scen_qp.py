@@ -318,6 +318,35 @@ async def err_on_srq(env, build):
     await env.finish(check_model=False)
 
 
+async def err_mid_message(env, build):
+    """The last packet of a four-packet SEND is lost, so the receive WQE it took stays open, and the
+    receiving QP is then moved to ERR. That WQE and the two posted behind it complete with flush
+    errors in RQ order, and the sender's SEND, once its QP is moved to ERR too, with a flush error."""
+    await env.setup()
+    mtu = 256
+    qa, qb = await env.connect(SVC_RC, 310, 311, mtu=MTU_CODES[mtu], cqn_a=102, cqn_b=103, timeout=0)
+    last = pk.psn_add(qa.start_psn, 3)
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 311 and p.psn == last, "drop", 100])
+    rec = env.post_message("A", qa, SEND, 4 * mtu)
+    rec.expect_status = ST_FLUSH
+    env.intent.lost.add(("A", qa.qpn, rec.idx))
+    for _ in range(2):
+        env.b.post_recv(qb, env.b.reg_mr(512), 0, 512)
+    await env.ring("A", qa)
+    await env.sim.sleep(10_000.0)
+    await env.b.modify_qp(qb, ERR)
+    await env.a.modify_qp(qa, ERR)
+    await poll_until(env, env.b, qb.rcq, lambda polled: len(polled) >= 3, 50_000.0)
+    await env.drain(timeout_ns=DRAIN_NS)
+    got = [(c["wqe_idx"], c["status"], c["is_recv"]) for c in cqes_of(qb.rcq, qb.qpn, True)]
+    if got != [(k, ST_FLUSH, 1) for k in range(3)]:
+        env.problems.add(f"B receive CQEs {got}, expected flush errors for receive WQEs 0, 1 and 2, the first "
+                         "taken by the SEND whose last packet was lost")
+    # the receive side is judged here, and its CQEs against the model
+    env.b.qps.pop(311)
+    await env.finish()
+
+
 async def flush_full_cq(env, build):
     """A QP enters ERR with ten receive WQEs posted and a receive CQ of four entries. Four flush
     CQEs fit, the CQ raises CQ_ERROR once and discards the other six, and the QP, already in ERR,
@@ -851,6 +880,7 @@ SCENARIOS_QP = {
     "err_under_traffic": (err_under_traffic, {}),
     "err_on_srq": (err_on_srq, {}),
     "flush_full_cq": (flush_full_cq, {}),
+    "err_mid_message": (err_mid_message, {}),
     "sqd_under_traffic": (sqd_under_traffic, {}),
     "sqe_uc_ud": (sqe_uc_ud, {}),
     "qp_recreate": (qp_recreate, dict(backpressure=0.0)),
