@@ -71,6 +71,12 @@ failing CI.
        expects. The 201 B SEND also completes with success, but it is never sent: entering SQE
        advances the epoch, and the packet of that earlier WQE, still queued for transmit, is
        dropped as stale. Its receive never completes at the peer.
+   * - ``err_mid_message``
+     - A 1,024 B RC SEND at an MTU of 256 B loses its last packet, so the receive WQE 0 it took
+       stays open, with WQEs 1 and 2 posted behind it. The receiving QP is moved to ERR. The
+       requirements flush every outstanding WQE, so flush errors for WQEs 0, 1 and 2 are expected.
+       Only 1 and 2 are written, because the flush covers the WQEs that ``rq_ci`` skips and WQE 0
+       was taken before. The specification says nothing of such a WQE.
    * - ``uc_ud_send_completions``
      - Twelve UC and twelve UD SENDs are posted with payload in host memory and a host read
        latency of 1 us with up to 0.3 us of jitter. Each send CQE should be issued after the last
@@ -295,11 +301,6 @@ Weaknesses found by review, by tests and by reading the design
    * - Events after a dropped QP-fatal event
      - A QP-fatal event dropped on a full event queue is not raised again. Software learns of it
        only from ``EVENT_DROPS``, and no command reads a QP's state back.
-   * - Receive WQE of a message in progress at a flush
-     - The flush completes the receive WQEs that ``rq_ci`` skips, so a WQE that a multi-packet SEND
-       took before its QP entered ERR, and whose last packet is then dropped, gets no CQE. The
-       requirements flush every outstanding WQE, and the endpoint model flushes this one first.
-       ``err_under_traffic`` would report it, but has not met the case on its seed.
    * - Local error behind outstanding RC WQEs
      - When an RC WQE fails its local checks while earlier WQEs of the QP wait for their ACK, the
        specification moves ``sq_ci`` past the failed WQE and then flushes from ``sq_ci``, which

@@ -248,6 +248,10 @@ Top-level tests
      - QP states: a QP on an SRQ is moved to ERR while SENDs arrive. It raises one
        ``LAST_WQE_REACHED``, flushes at most the WQE of a message in progress, and leaves the other
        SRQ WQEs to a second QP on the SRQ
+   * - ``err_mid_message``
+     - default (CI)
+     - QP states: a SEND loses its last packet and the receiving QP is moved to ERR. The receive
+       WQE the SEND took and the two behind it complete with flush errors in RQ order
    * - ``flush_full_cq``
      - default (CI)
      - QP states: ten posted receive WQEs flushed into a four-entry CQ give four flush CQEs, one

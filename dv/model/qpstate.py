@@ -65,7 +65,7 @@ class QpStates:
 
         The specification flushes only the WQEs that rq_ci skips, which leaves out the WQE that a
         message in progress has taken. The requirements flush every outstanding WQE, so the model
-        flushes that one too."""
+        flushes that one too, ahead of the others."""
         taken = qp.rx_msg.get("recv") if qp.rx_msg is not None else None
         qp.rx_msg = None
         for held in (taken, qp.held_recv):

@@ -49,6 +49,8 @@ KNOWN.update({
     "local_invalidate": "the local invalidate WQE is not built yet",
     "srq_limit": "the SRQ_ARM doorbell and the SRQ_LIMIT event are not built yet",
     "host_error_outcomes": "no unit acts on a failed host access yet",
+    "err_mid_message": "the receive WQE taken by a SEND whose last packet never came gets no CQE when its QP "
+                       "enters ERR",
     "ud_grh": "the UD GRH is not placed in the receive buffer and the CQE has no grh bit yet",
     "uc_ud_send_completions": "a UC or UD send CQE is written before the last beat of its payload read",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
