@@ -347,6 +347,58 @@ async def err_mid_message(env, build):
     await env.finish()
 
 
+async def fatal_then_flush(env, build):
+    """A WRITE with a bad R_Key draws a remote access error NAK. The requester's WQE completes with
+    status 10, QP_FATAL with cause 1 is written, and then the three WQEs behind it and the two
+    posted receive WQEs complete with flush errors. The responder raises QP_FATAL with cause 4 and
+    flushes its own two receive WQEs. CQEs, events and MSIs match the model, and on the host port
+    each flush CQE is issued after its QP's QP_FATAL entry."""
+    from model.events import EV_QP_FATAL
+
+    await env.setup()
+    queues, monitors = await _events_setup(env, "AB")
+    qa, qb = await env.connect(SVC_RC, 320, 321, mtu=MTU_CODES[1024], cqn_a=104, cqn_b=105)
+    region = env.b.reg_mr(2048)
+    good_key, region.key = region.key, region.key ^ 0x01
+    bad = env.post_message("A", qa, WRITE, 2048, dst_mr=region)
+    region.key = good_key
+    bad.expect_status, bad.may_be_lost = 10, True
+    for k in range(3):
+        rec = env.post_message("A", qa, (SEND, WRITE, SEND_IMM)[k], 100 + k, post_recv=False, signaled=k != 1)
+        rec.expect_status, rec.may_be_lost = ST_FLUSH, True
+        env.intent.lost.add(("A", qa.qpn, rec.idx))
+    for side, qp in (("A", qa), ("B", qb)):
+        driver = env.sides[side].driver
+        for _ in range(2):
+            driver.post_recv(qp, driver.reg_mr(256), 0, 256)
+        await driver.ring_rq(qp)
+    await env.a.ring_sq(qa)
+    for side, qp in (("A", qa), ("B", qb)):
+        driver = env.sides[side].driver
+        await poll_until(env, driver, qp.rcq, lambda polled, q=qp: len(cqes_of(q.rcq, q.qpn, True)) >= 2, 100_000.0)
+        got = [(c["wqe_idx"], c["status"]) for c in cqes_of(qp.rcq, qp.qpn, True)]
+        if got != [(0, ST_FLUSH), (1, ST_FLUSH)]:
+            env.problems.add(f"{side} QP {qp.qpn} receive CQEs {got}, expected flush errors for WQEs 0 and 1")
+    await env.drain(timeout_ns=DRAIN_NS)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 320, 1)], "remote access error, requester")
+    _events_match(env, queues["B"], [(EV_QP_FATAL, 321, 4)], "remote access error, responder")
+    for side, qp in (("A", qa), ("B", qb)):
+        if side not in monitors:
+            continue
+        check_event_writes(env, monitors[side], queues[side], {})
+        base = env.sides[side].driver.eq_base
+        entries = monitors[side].within([(base, base + EVENT_BYTES * 16)])
+        cqes = monitors[side].within([(qp.cq.base, qp.cq.base + 32 * qp.cq.size)])
+        first_flush = 1 if side == "A" else 0
+        if entries and len(cqes) > first_flush and cqes[first_flush]["aw"] < entries[0]["aw"]:
+            env.problems.add(f"{side}: a flush CQE was issued at {cqes[first_flush]['aw']:.0f} ns, before the "
+                             f"QP_FATAL entry at {entries[0]['aw']:.0f} ns")
+    # the receive flushes are judged above, and their CQEs against the model
+    for side, qp in (("A", qa), ("B", qb)):
+        env.sides[side].driver.qps[qp.qpn].peer = None
+    await env.finish()
+
+
 async def flush_full_cq(env, build):
     """A QP enters ERR with ten receive WQEs posted and a receive CQ of four entries. Four flush
     CQEs fit, the CQ raises CQ_ERROR once and discards the other six, and the QP, already in ERR,
@@ -881,6 +933,7 @@ SCENARIOS_QP = {
     "err_on_srq": (err_on_srq, {}),
     "flush_full_cq": (flush_full_cq, {}),
     "err_mid_message": (err_mid_message, {}),
+    "fatal_then_flush": (fatal_then_flush, {}),
     "sqd_under_traffic": (sqd_under_traffic, {}),
     "sqe_uc_ud": (sqe_uc_ud, {}),
     "qp_recreate": (qp_recreate, dict(backpressure=0.0)),

@@ -41,7 +41,8 @@ RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_shor
 RECOVERY_FULL = ["lossy_random_long"]
 QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traffic", "sqe_uc_ud", "qp_recreate",
              "uc_ud_send_completions", "local_invalidate", "srq_limit",
-             "host_error_outcomes", "ud_grh", "err_mid_message"]
+             "host_error_outcomes", "ud_grh", "err_mid_message",
+             "fatal_then_flush"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
     "sqe_uc_ud": "a UD SEND just ahead of the one that moves its QP to SQE completes with success but is "
