@@ -396,6 +396,8 @@ async def fatal_then_flush(env, build):
     # the receive flushes are judged above, and their CQEs against the model
     for side, qp in (("A", qa), ("B", qb)):
         env.sides[side].driver.qps[qp.qpn].peer = None
+    # the WRITE's second packet may be checked before or after the responder's QP is in ERR
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
     await env.finish()
 
 
