@@ -252,6 +252,12 @@ Top-level tests
      - default (CI)
      - QP states: a SEND loses its last packet and the receiving QP is moved to ERR. The receive
        WQE the SEND took and the two behind it complete with flush errors in RQ order
+   * - ``fatal_then_flush``
+     - default (CI)
+     - QP states and events: a remote access error NAK completes the WRITE with status 10, then
+       ``QP_FATAL`` cause 1 and the flush of three WQEs and two receive WQEs, and the responder
+       raises cause 4 and flushes its receive WQEs. CQEs, events and MSIs match the model, and
+       each flush CQE is issued after its QP's ``QP_FATAL`` entry
    * - ``flush_full_cq``
      - default (CI)
      - QP states: ten posted receive WQEs flushed into a four-entry CQ give four flush CQEs, one
