@@ -36,7 +36,10 @@ def test_model_pair(name):
 # The recovery scenarios with each model shadowed as an engine is, so the shadow's following of
 # rewinds, timeouts and RNR waits is tested against an endpoint known to keep the rules
 SHADOWED = ["lossy_random", "lossy_random_long", "nak_in_wrapped_message", "lost_ack", "lost_nak", "retry_exhaustion", "rnr_exhaustion",
-            "rnr_srq_back_to_back", "rnr_ignores_seq_nak", "ack_range", "gaps_on_two_qps", "basic_ops", "duplicates"]
+            "rnr_srq_back_to_back", "rnr_ignores_seq_nak", "ack_range", "gaps_on_two_qps", "basic_ops", "duplicates",
+            "err_under_traffic", "err_on_srq", "err_mid_message", "fatal_then_flush", "flush_full_cq",
+            "sqd_under_traffic", "sqe_uc_ud", "qp_recreate", "local_invalidate", "srq_limit", "host_error_outcomes",
+            "uc_ud_send_completions"]
 
 
 @pytest.mark.parametrize("name", SHADOWED)
