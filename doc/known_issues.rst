@@ -84,8 +84,8 @@ failing CI.
        payload's last beat came at 35,127 ns.
    * - ``local_invalidate``
      - The local invalidate WQE is not built. The engine completes it with status 2 and moves its
-       QP to ERR (``QP_FATAL`` cause 7), where the specification expects the key to be invalidated
-       and a WRITE with the key to fail with a remote access error.
+       QP to ERR (``QP_FATAL`` cause 7). The test expects the key to be invalidated and a WRITE
+       with it to fail with a remote access error.
    * - ``host_error_outcomes``
      - No unit acts on a failed host access. An RC SEND whose payload read fails should leave with
        an inverted ICRC, complete with status 2 and move its QP to ERR with ``QP_FATAL`` cause 7,
