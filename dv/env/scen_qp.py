@@ -114,13 +114,13 @@ def check_flushed_sends(env, label, qp, records):
 
 def check_flushed_receives(env, label, qp, peer_records, posted):
     """Receive CQEs of a QP flushed under traffic: the peer's messages in order with their data,
-    then a flush error for every receive WQE left, in RQ order. Returns the messages delivered."""
+    then a flush error for every receive WQE left, in RQ order."""
     got = cqes_of(qp.rcq, qp.qpn, True)
     statuses = [c["status"] for c in got]
     first = statuses.index(ST_FLUSH) if ST_FLUSH in statuses else len(got)
     if any(s != ST_OK for s in statuses[:first]) or any(s != ST_FLUSH for s in statuses[first:]):
         env.problems.add(f"{label}: receive statuses {statuses}, expected successes then flush errors")
-        return 0
+        return
     indices = sorted(posted)
     messages = [r for r in peer_records if r.op in RECV_OPS]
     if [c["wqe_idx"] for c in got] != indices:
@@ -136,7 +136,6 @@ def check_flushed_receives(env, label, qp, peer_records, posted):
             env.problems.add(f"{label}: receive idx {c['wqe_idx']} length {c['byte_len']}, sent {rec.length}")
         elif rec.op != WRITE_IMM and buf is not None and buf.mr.read(buf.offset, rec.length) != rec.data:
             env.problems.add(f"{label}: receive idx {c['wqe_idx']} data differs from the message sent")
-    return first
 
 
 def check_sends_delivered(env, label, records, boundary, delivered):
@@ -231,7 +230,7 @@ async def err_under_traffic(env, build):
     flushed = 0
     for side, peer, qp, err in (("A", "B", qa, err_a), ("B", "A", qb, err_b)):
         boundary = check_flushed_sends(env, f"{side} QP {qp.qpn} sends", qp, sent[side])
-        delivered = check_flushed_receives(env, f"{side} QP {qp.qpn} receives", qp, sent[peer], qp.recv_posted)
+        check_flushed_receives(env, f"{side} QP {qp.qpn} receives", qp, sent[peer], qp.recv_posted)
         peer_qp = env.sides[peer].driver.qps[qp.peer]
         delivered_at_peer = len([c for c in cqes_of(peer_qp.rcq, peer_qp.qpn, True) if c["status"] == ST_OK])
         check_sends_delivered(env, f"{side} QP {qp.qpn}", sent[side], boundary, delivered_at_peer)
@@ -317,6 +316,89 @@ async def err_on_srq(env, build):
         env.problems.add(f"QP 215 took SRQ WQEs {sorted(taken & expected)} that QP 213 had completed")
     # the SENDs of QP 212 that never arrived leave their SRQ WQEs to QP 215
     await env.finish(check_model=False)
+
+
+async def err_mid_message(env, build):
+    """The last packet of a four-packet SEND is lost, so the receive WQE it took stays open, and the
+    receiving QP is then moved to ERR. That WQE and the two posted behind it complete with flush
+    errors in RQ order, and the sender's SEND, once its QP is moved to ERR too, with a flush error."""
+    await env.setup()
+    mtu = 256
+    qa, qb = await env.connect(SVC_RC, 310, 311, mtu=MTU_CODES[mtu], cqn_a=102, cqn_b=103, timeout=0)
+    last = pk.psn_add(qa.start_psn, 3)
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 311 and p.psn == last, "drop", 100])
+    rec = env.post_message("A", qa, SEND, 4 * mtu)
+    rec.expect_status = ST_FLUSH
+    env.intent.lost.add(("A", qa.qpn, rec.idx))
+    for _ in range(2):
+        env.b.post_recv(qb, env.b.reg_mr(512), 0, 512)
+    await env.ring("A", qa)
+    await env.sim.sleep(10_000.0)
+    await env.b.modify_qp(qb, ERR)
+    await env.a.modify_qp(qa, ERR)
+    await poll_until(env, env.b, qb.rcq, lambda polled: len(polled) >= 3, 50_000.0)
+    await env.drain(timeout_ns=DRAIN_NS)
+    got = [(c["wqe_idx"], c["status"], c["is_recv"]) for c in cqes_of(qb.rcq, qb.qpn, True)]
+    if got != [(k, ST_FLUSH, 1) for k in range(3)]:
+        env.problems.add(f"B receive CQEs {got}, expected flush errors for receive WQEs 0, 1 and 2, the first "
+                         "taken by the SEND whose last packet was lost")
+    # the receive side is judged here, and its CQEs against the model
+    env.b.qps.pop(311)
+    await env.finish()
+
+
+async def fatal_then_flush(env, build):
+    """A WRITE with a bad R_Key draws a remote access error NAK. The requester's WQE completes with
+    status 10, QP_FATAL with cause 1 is written, and then the three WQEs behind it and the two
+    posted receive WQEs complete with flush errors. The responder raises QP_FATAL with cause 4 and
+    flushes its own two receive WQEs. CQEs, events and MSIs match the model, and on the host port
+    each flush CQE is issued after its QP's QP_FATAL entry."""
+    from model.events import EV_QP_FATAL
+
+    await env.setup()
+    queues, monitors = await _events_setup(env, "AB")
+    qa, qb = await env.connect(SVC_RC, 320, 321, mtu=MTU_CODES[1024], cqn_a=104, cqn_b=105)
+    region = env.b.reg_mr(2048)
+    good_key, region.key = region.key, region.key ^ 0x01
+    bad = env.post_message("A", qa, WRITE, 2048, dst_mr=region)
+    region.key = good_key
+    bad.expect_status, bad.may_be_lost = 10, True
+    for k in range(3):
+        rec = env.post_message("A", qa, (SEND, WRITE, SEND_IMM)[k], 100 + k, post_recv=False, signaled=k != 1)
+        rec.expect_status, rec.may_be_lost = ST_FLUSH, True
+        env.intent.lost.add(("A", qa.qpn, rec.idx))
+    for side, qp in (("A", qa), ("B", qb)):
+        driver = env.sides[side].driver
+        for _ in range(2):
+            driver.post_recv(qp, driver.reg_mr(256), 0, 256)
+        await driver.ring_rq(qp)
+    await env.a.ring_sq(qa)
+    for side, qp in (("A", qa), ("B", qb)):
+        driver = env.sides[side].driver
+        await poll_until(env, driver, qp.rcq, lambda polled, q=qp: len(cqes_of(q.rcq, q.qpn, True)) >= 2, 100_000.0)
+        got = [(c["wqe_idx"], c["status"]) for c in cqes_of(qp.rcq, qp.qpn, True)]
+        if got != [(0, ST_FLUSH), (1, ST_FLUSH)]:
+            env.problems.add(f"{side} QP {qp.qpn} receive CQEs {got}, expected flush errors for WQEs 0 and 1")
+    await env.drain(timeout_ns=DRAIN_NS)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 320, 1)], "remote access error, requester")
+    _events_match(env, queues["B"], [(EV_QP_FATAL, 321, 4)], "remote access error, responder")
+    for side, qp in (("A", qa), ("B", qb)):
+        if side not in monitors:
+            continue
+        check_event_writes(env, monitors[side], queues[side], {})
+        base = env.sides[side].driver.eq_base
+        entries = monitors[side].within([(base, base + EVENT_BYTES * 16)])
+        cqes = monitors[side].within([(qp.cq.base, qp.cq.base + 32 * qp.cq.size)])
+        first_flush = 1 if side == "A" else 0
+        if entries and len(cqes) > first_flush and cqes[first_flush]["aw"] < entries[0]["aw"]:
+            env.problems.add(f"{side}: a flush CQE was issued at {cqes[first_flush]['aw']:.0f} ns, before the "
+                             f"QP_FATAL entry at {entries[0]['aw']:.0f} ns")
+    # the receive flushes are judged above, and their CQEs against the model
+    for side, qp in (("A", qa), ("B", qb)):
+        env.sides[side].driver.qps[qp.qpn].peer = None
+    # the WRITE's second packet may be checked before or after the responder's QP is in ERR
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    await env.finish()
 
 
 async def flush_full_cq(env, build):
@@ -488,7 +570,8 @@ async def qp_recreate(env, build):
     old += [env.post_message("A", qa, SEND, 3 * mtu + 7) for _ in range(3)]
     old.append(env.post_message("A", qa, WRITE, 20 * mtu))
     # more receive WQEs than the old QP takes, so one sits in the receive WQE cache
-    extra = [env.b.post_recv(qb, env.b.reg_mr(4096), 0, 4096) for _ in range(3)]
+    for _ in range(3):
+        env.b.post_recv(qb, env.b.reg_mr(4096), 0, 4096)
     pieces = watch_receives(env, "B", qb) + watch_writes(env, "B", old)
     await env.ring("A", qa)
     waited = 0.0
@@ -527,7 +610,6 @@ async def qp_recreate(env, build):
                          f"first at {late[0][0]:.0f} ns")
     if env.mode == "rtl" and not [e for e in requests_from(env, "AB", 231) if e.left_ns < gone_a]:
         env.problems.add("the old QP sent nothing before it was destroyed")
-    del extra
     env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
     env.extra_counters = ()
     await env.finish()
@@ -852,6 +934,8 @@ SCENARIOS_QP = {
     "err_under_traffic": (err_under_traffic, {}),
     "err_on_srq": (err_on_srq, {}),
     "flush_full_cq": (flush_full_cq, {}),
+    "err_mid_message": (err_mid_message, {}),
+    "fatal_then_flush": (fatal_then_flush, {}),
     "sqd_under_traffic": (sqd_under_traffic, {}),
     "sqe_uc_ud": (sqe_uc_ud, {}),
     "qp_recreate": (qp_recreate, dict(backpressure=0.0)),
