@@ -49,6 +49,7 @@ extern "C" {
 #define CPS_REG_SRQ_DOORBELL        0x0408u
 #define CPS_REG_CQ_DOORBELL         0x040cu
 #define CPS_REG_CQ_ARM              0x0410u
+#define CPS_REG_SRQ_ARM             0x0414u
 #define CPS_REG_CMD_OPCODE          0x0500u
 #define CPS_REG_CMD_OBJECT          0x0504u
 #define CPS_REG_CMD_PARAM_LO        0x0508u
@@ -77,6 +78,7 @@ extern "C" {
 #define CPS_DB_SRQ(srqn, pi)        ((uint32_t)((pi) & 0xffffu) << 16 | ((srqn) & 0xffffu))
 #define CPS_DB_CQ(cqn, ci)          ((uint32_t)((ci) & 0xffffu) << 16 | ((cqn) & 0xffffu))
 #define CPS_DB_CQ_ARM(cqn, type)    ((uint32_t)((type) & 0x3u) << 16 | ((cqn) & 0xffffu))
+#define CPS_DB_SRQ_ARM(srqn, limit) ((uint32_t)((limit) & 0xffffu) << 16 | ((srqn) & 0xffffu))
 
 #define CPS_CQ_ARM_NONE             0u
 #define CPS_CQ_ARM_ANY              1u
@@ -88,7 +90,7 @@ extern "C" {
 #define CPS_EQ_CTRL_EQ_EN           (1u << 8)
 #define CPS_EQ_CTRL_MSI_EN          (1u << 9)
 
-/* Event types, and the causes that a QP_FATAL event carries */
+/* Event types, and the causes that a QP_FATAL or CQ_ERROR event carries */
 enum cps_event_type {
     CPS_EV_COMPLETION       = 0x00,
     CPS_EV_CQ_ERROR         = 0x01,
@@ -107,7 +109,8 @@ enum cps_fatal_cause {
     CPS_FATAL_CQ_OVERFLOW    = 6,
     CPS_FATAL_LOCAL_OP       = 7,
     CPS_FATAL_LOCAL_PROT     = 8,
-    CPS_FATAL_LOCAL_LEN      = 9
+    CPS_FATAL_LOCAL_LEN      = 9,
+    CPS_FATAL_HOST_BUS       = 10
 };
 
 /* Commands */
@@ -132,7 +135,8 @@ enum cps_cmd_status {
     CPS_CMD_ST_BAD_OPCODE = 0x10,
     CPS_CMD_ST_BAD_OBJECT = 0x11,
     CPS_CMD_ST_BAD_STATE  = 0x12,
-    CPS_CMD_ST_BAD_PARAM  = 0x13
+    CPS_CMD_ST_BAD_PARAM  = 0x13,
+    CPS_CMD_ST_HOST_ERROR = 0x14
 };
 
 /* Parameter block alignment: QP commands 128 B, CQ and SRQ commands 32 B */
@@ -444,6 +448,7 @@ CPS_STATIC_ASSERT(sizeof(struct cps_defer_entry) == 4, "deferred ring entry is 4
 #define CPS_CQE_INV_VALID  17, 1
 #define CPS_CQE_IS_RECV    18, 1
 #define CPS_CQE_SOLICITED  19, 1
+#define CPS_CQE_GRH        20, 1
 #define CPS_CQE_QPN        24, 16
 #define CPS_CQE_WQE_IDX    40, 16
 #define CPS_CQE_BYTE_LEN   56, 32

@@ -5,8 +5,8 @@
 // in a cycle: discard if the CQ is in error, mark it in error on overflow and
 // raise a CQ error event, or queue the CQE write and advance pi, with a
 // completion event when the CQ's arm asks for one. QP-fatal notes from the
-// command unit join the same write queue, which cps_cqe_wr turns into CQE
-// writes, event entries and MSIs.
+// command unit, failed context accesses and SRQ limit notes join the same
+// write queue, which cps_cqe_wr turns into CQE writes, event entries and MSIs.
 module cps_cqe
   import cps_pkg::*;
   import cps_cqe_pkg::*;
@@ -45,7 +45,13 @@ module cps_cqe
     input  logic                          cqe_dma_wr_beat_ready_i,
     output dma_wr_beat_t                  cqe_dma_wr_beat_o,
     input  logic                          dma_cqe_wr_done_i,
+    input  logic                          dma_cqe_wr_done_error_i,
     input  logic         [DmaCookieW-1:0] dma_cqe_wr_done_cookie_i,
+
+    // QP and CQ contexts whose host access failed
+    input  logic          ctx_cqe_err_valid_i,
+    output logic          ctx_cqe_err_ready_o,
+    input  ctx_host_err_t ctx_cqe_err_i,
 
     // QP errors to the command unit, and QPs it moved to ERR
     output logic        cqe_dbc_err_valid_o,
@@ -54,6 +60,11 @@ module cps_cqe
     input  logic        dbc_cqe_fatal_valid_i,
     output logic        cqe_dbc_fatal_ready_o,
     input  qp_err_req_t dbc_cqe_fatal_i,
+
+    // SRQs that fell below their limit
+    input  logic             rsp_cqe_srq_valid_i,
+    output logic             rsp_cqe_srq_ready_o,
+    input  logic [SrqnW-1:0] rsp_cqe_srq_i,
 
     output logic [NumCounters-1:0] cqe_cnt_inc_o
 );
@@ -135,6 +146,8 @@ module cps_cqe
   logic                        item_push;
   logic                        events_full;
   logic                        fatal_push;
+  logic                        srq_push;
+  logic                        ctx_push;
   logic                        serve;
   logic                        serve_more;
   logic                        overflow;
@@ -165,7 +178,8 @@ module cps_cqe
   // A QP-fatal note takes the write queue before a request.
   assign serve_more = queue_valid && queue_head.cqn == cqn_q && batch_q < BatchW'(BatchLimit) &&
       err_push_ready && !events_full;
-  assign serve = (state_q == CsServe) && serve_more && item_ready && !dbc_cqe_fatal_valid_i;
+  assign serve = (state_q == CsServe) && serve_more && item_ready && !dbc_cqe_fatal_valid_i &&
+      !rsp_cqe_srq_valid_i && !ctx_cqe_err_valid_i;
   assign discard = cqc_q.in_error || overflow;
   assign cq_error = !cqc_q.in_error && overflow;
   assign queue_pop = serve || (state_q == CsLockWait && ctx_cqe_rsp_valid_i &&
@@ -209,12 +223,28 @@ module cps_cqe
       item.event_type  = EvQpFatal;
       item.cause       = dbc_cqe_fatal_i.cause;
       item.number      = dbc_cqe_fatal_i.qpn;
+    end else if (ctx_push) begin
+      item             = '0;
+      item.event_valid = 1'b1;
+      item.event_type  = (ctx_cqe_err_i.kind == CtxKindCq) ? EvCqError : EvQpFatal;
+      item.cause       = ErrHostBus;
+      item.number      = ctx_cqe_err_i.num;
+    end else if (srq_push) begin
+      item             = '0;
+      item.event_valid = 1'b1;
+      item.event_type  = EvSrqLimit;
+      item.number      = QpnW'(rsp_cqe_srq_i);
     end
   end
 
   assign fatal_push = dbc_cqe_fatal_valid_i && item_ready;
   assign cqe_dbc_fatal_ready_o = fatal_push;
-  assign item_push = fatal_push || (serve && (!discard || cq_error));
+  assign ctx_push = ctx_cqe_err_valid_i && item_ready && !dbc_cqe_fatal_valid_i;
+  assign ctx_cqe_err_ready_o = ctx_push;
+  assign srq_push = rsp_cqe_srq_valid_i && item_ready && !dbc_cqe_fatal_valid_i &&
+      !ctx_cqe_err_valid_i;
+  assign rsp_cqe_srq_ready_o = srq_push;
+  assign item_push = fatal_push || ctx_push || srq_push || (serve && (!discard || cq_error));
 
   always_comb begin
     cqe            = '0;
@@ -228,6 +258,7 @@ module cps_cqe
     cqe.wqe_idx    = queue_head.wqe_idx;
     cqe.qpn        = queue_head.qpn;
     cqe.solicited  = queue_head.solicited;
+    cqe.grh        = queue_head.grh;
     cqe.is_recv    = queue_head.is_recv;
     cqe.inv_valid  = queue_head.inv_valid;
     cqe.imm_valid  = queue_head.imm_valid;
@@ -373,6 +404,7 @@ module cps_cqe
       .cqe_dma_wr_beat_ready_i (cqe_dma_wr_beat_ready_i),
       .cqe_dma_wr_beat_o       (cqe_dma_wr_beat_o),
       .dma_cqe_wr_done_i       (dma_cqe_wr_done_i),
+      .dma_cqe_wr_done_error_i (dma_cqe_wr_done_error_i),
       .dma_cqe_wr_done_cookie_i(dma_cqe_wr_done_cookie_i),
       .event_drop_o            (event_drop)
   );

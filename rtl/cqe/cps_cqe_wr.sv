@@ -36,6 +36,7 @@ module cps_cqe_wr
     input  logic                          cqe_dma_wr_beat_ready_i,
     output dma_wr_beat_t                  cqe_dma_wr_beat_o,
     input  logic                          dma_cqe_wr_done_i,
+    input  logic                          dma_cqe_wr_done_error_i,
     input  logic         [DmaCookieW-1:0] dma_cqe_wr_done_cookie_i,
 
     output logic event_drop_o
@@ -134,6 +135,34 @@ module cps_cqe_wr
     end
   end
 
+  // CQN of each tag's CQE, so a failed write can name its CQ
+  logic [Tags-1:0][CqnW-1:0] tag_cqn_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == WsCqe && req_taken) begin
+      tag_cqn_q[tag_next_q] <= CqnW'(head.number);
+    end
+  end
+
+  // A failed CQE write raises a CQ error event. One waits at a time, and a
+  // second failure in that time is only counted by the DMA.
+  logic            fail_valid_q;
+  logic [CqnW-1:0] fail_cqn_q;
+  logic            fail_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_valid_q <= 1'b0;
+      fail_cqn_q   <= '0;
+    end else if (!fail_valid_q && dma_cqe_wr_done_i && dma_cqe_wr_done_error_i &&
+                 !done_cookie[TagW]) begin
+      fail_valid_q <= 1'b1;
+      fail_cqn_q   <= tag_cqn_q[done_cookie[TagW-1:0]];
+    end else if (fail_push) begin
+      fail_valid_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_next_q <= '0;
@@ -151,10 +180,14 @@ module cps_cqe_wr
   logic                                   event_push;
   logic                                   cqe_done_q;
   event_note_t                            head_event;
+  event_note_t                            fail_event;
+
+  assign fail_event = '{event_type: EvCqError, cause: ErrHostBus, number: QpnW'(fail_cqn_q)};
 
   assign event_room = !slot_valid_q[EventSlots-1];
   assign event_ready = slot_valid_q[0] && (slot_wait_q[0] == '0);
   assign head_event = '{event_type: head.event_type, cause: head.cause, number: head.number};
+  assign fail_push = fail_valid_q && !event_push && event_room;
 
   // An item leaves once its CQE is written and its event has a slot
   assign event_push = head_valid && head.event_valid && event_room &&
@@ -194,10 +227,10 @@ module cps_cqe_wr
       slot_valid_d[EventSlots-1] = 1'b0;
     end
     for (int s = 0; s < EventSlots; s++) begin
-      if (event_push && !slot_found && !slot_valid_d[s]) begin
+      if ((event_push || fail_push) && !slot_found && !slot_valid_d[s]) begin
         slot_found      = 1'b1;
         slot_valid_d[s] = 1'b1;
-        slot_event_d[s] = head_event;
+        slot_event_d[s] = event_push ? head_event : fail_event;
         slot_wait_d[s]  = tag_busy_q & ~tag_clear;
       end
     end

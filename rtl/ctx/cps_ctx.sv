@@ -99,7 +99,13 @@ module cps_ctx
     input  logic                          ctx_dma_wr_beat_ready_i,
     output dma_wr_beat_t                  ctx_dma_wr_beat_o,
     input  logic                          dma_ctx_wr_done_i,
-    input  logic         [DmaCookieW-1:0] dma_ctx_wr_done_cookie_i
+    input  logic                          dma_ctx_wr_done_error_i,
+    input  logic         [DmaCookieW-1:0] dma_ctx_wr_done_cookie_i,
+
+    // QP and CQ contexts whose host access failed, for their events
+    output logic          ctx_cqe_err_valid_o,
+    input  logic          ctx_cqe_err_ready_i,
+    output ctx_host_err_t ctx_cqe_err_o
 );
 
   localparam int unsigned LineW = $clog2(CTX_ENTRIES);
@@ -324,31 +330,36 @@ module cps_ctx
   assign bases = '{qpc: dbc_cfg_i.qpc_base, cqc: dbc_cfg_i.cqc_base, srqc: dbc_cfg_i.srqc_base};
   localparam int unsigned WbRequesters = MshrCount + 1;
 
-  logic      [   MshrCount-1:0]               victim_req;
-  logic      [   MshrCount-1:0]               victim_pending;
-  logic      [   MshrCount-1:0][   LineW-1:0] victim_line;
-  ctx_kind_e [   MshrCount-1:0]               victim_kind;
-  logic      [   MshrCount-1:0][    QpnW-1:0] victim_num;
-  logic      [WbRequesters-1:0]               wb_alloc_req;
-  logic      [WbRequesters-1:0][   LineW-1:0] wb_alloc_line;
-  ctx_kind_e [WbRequesters-1:0]               wb_alloc_kind;
-  logic      [WbRequesters-1:0][    QpnW-1:0] wb_alloc_num;
-  logic      [WbRequesters-1:0]               wb_alloc_gnt;
+  logic          [   MshrCount-1:0]               victim_req;
+  logic          [   MshrCount-1:0]               victim_pending;
+  logic          [   MshrCount-1:0][   LineW-1:0] victim_line;
+  ctx_kind_e     [   MshrCount-1:0]               victim_kind;
+  logic          [   MshrCount-1:0][    QpnW-1:0] victim_num;
+  logic          [WbRequesters-1:0]               wb_alloc_req;
+  logic          [WbRequesters-1:0][   LineW-1:0] wb_alloc_line;
+  ctx_kind_e     [WbRequesters-1:0]               wb_alloc_kind;
+  logic          [WbRequesters-1:0][    QpnW-1:0] wb_alloc_num;
+  logic          [WbRequesters-1:0]               wb_alloc_gnt;
 
-  logic      [     CtxRams-1:0]               fill_needs;
-  logic      [       LineW-1:0]               fill_line;
-  logic      [     CtxRams-1:0][CtxBankW-1:0] fill_wdata;
-  logic      [     CtxRams-1:0]               install_needs;
-  logic      [       LineW-1:0]               install_line;
-  logic      [     CtxRams-1:0]               install_gnt;
+  logic          [     CtxRams-1:0]               fill_needs;
+  logic          [       LineW-1:0]               fill_line;
+  logic          [     CtxRams-1:0][CtxBankW-1:0] fill_wdata;
+  logic          [     CtxRams-1:0]               install_needs;
+  logic          [       LineW-1:0]               install_line;
+  logic          [     CtxRams-1:0]               install_gnt;
 
-  logic                                       ah_rd_valid;
-  logic      [   HostAddrW-1:0]               ah_rd_addr;
-  logic      [             4:0]               ah_rd_entry;
-  logic                                       ah_rd_take;
-  logic                                       ah_beat_valid;
-  logic      [             4:0]               ah_beat_entry;
-  logic      [       DataW-1:0]               ah_beat_data;
+  logic                                           ah_rd_valid;
+  logic          [   HostAddrW-1:0]               ah_rd_addr;
+  logic          [             4:0]               ah_rd_entry;
+  logic                                           ah_rd_take;
+  logic                                           ah_beat_valid;
+  logic          [             4:0]               ah_beat_entry;
+  logic          [       DataW-1:0]               ah_beat_data;
+  logic                                           fill_error_valid;
+  ctx_host_err_t                                  fill_error;
+  logic                                           ah_beat_error;
+  logic                                           wb_error_valid;
+  ctx_host_err_t                                  wb_error;
 
   cps_ctx_fill #(
       .LineW(LineW)
@@ -382,12 +393,50 @@ module cps_ctx
       .ah_beat_valid_o       (ah_beat_valid),
       .ah_beat_entry_o       (ah_beat_entry),
       .ah_beat_data_o        (ah_beat_data),
+      .ah_beat_error_o       (ah_beat_error),
+      .fill_error_valid_o    (fill_error_valid),
+      .fill_error_o          (fill_error),
       .ctx_dma_rd_req_valid_o(ctx_dma_rd_req_valid_o),
       .ctx_dma_rd_req_ready_i(ctx_dma_rd_req_ready_i),
       .ctx_dma_rd_req_o      (ctx_dma_rd_req_o),
       .dma_rd_rsp_valid_i    (dma_rd_rsp_valid_i),
       .dma_rd_rsp_i          (dma_rd_rsp_i)
   );
+
+  // Failed fills and write-backs wait here for the completion unit, one of
+  // each kind. A failure that finds its register full is only counted by the
+  // DMA.
+  logic          fill_err_q;
+  ctx_host_err_t fill_err_note_q;
+  logic          wb_err_q;
+  ctx_host_err_t wb_err_note_q;
+  logic          err_take;
+
+  assign ctx_cqe_err_valid_o = fill_err_q | wb_err_q;
+  assign ctx_cqe_err_o = fill_err_q ? fill_err_note_q : wb_err_note_q;
+  assign err_take = ctx_cqe_err_valid_o & ctx_cqe_err_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_err_q      <= 1'b0;
+      fill_err_note_q <= '0;
+      wb_err_q        <= 1'b0;
+      wb_err_note_q   <= '0;
+    end else begin
+      if (fill_error_valid && (!fill_err_q || err_take)) begin
+        fill_err_q      <= 1'b1;
+        fill_err_note_q <= fill_error;
+      end else if (err_take && fill_err_q) begin
+        fill_err_q <= 1'b0;
+      end
+      if (wb_error_valid && (!wb_err_q || (err_take && !fill_err_q))) begin
+        wb_err_q      <= 1'b1;
+        wb_err_note_q <= wb_error;
+      end else if (err_take && !fill_err_q) begin
+        wb_err_q <= 1'b0;
+      end
+    end
+  end
 
   // Victims, then the flush of the command port's line
   assign wb_alloc_req  = {wb_req[PortDbc], victim_req};
@@ -430,8 +479,11 @@ module cps_ctx
       .ctx_dma_wr_beat_ready_i (ctx_dma_wr_beat_ready_i),
       .ctx_dma_wr_beat_o       (ctx_dma_wr_beat_o),
       .dma_ctx_wr_done_i       (dma_ctx_wr_done_i),
+      .dma_ctx_wr_done_error_i (dma_ctx_wr_done_error_i),
       .dma_ctx_wr_done_cookie_i(dma_ctx_wr_done_cookie_i),
       .flush_done_o            (flush_done),
+      .wb_error_valid_o        (wb_error_valid),
+      .wb_error_o              (wb_error),
       .query_kind_i            (lkp_kind[PortDbc]),
       .query_num_i             (lkp_num[PortDbc]),
       .query_pending_o         (wb_query_pending)
@@ -633,6 +685,7 @@ module cps_ctx
       .rd_take_i   (ah_rd_take),
       .beat_valid_i(ah_beat_valid),
       .beat_entry_i(ah_beat_entry),
+      .beat_error_i(ah_beat_error),
       .beat_data_i (ah_beat_data)
   );
 

@@ -31,6 +31,7 @@ module cps_ctx_ah
     input  logic                 rd_take_i,
     input  logic                 beat_valid_i,
     input  logic [          4:0] beat_entry_i,
+    input  logic                 beat_error_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the handle's half of the beat is kept, without its reserved top bits
     input  logic [    DataW-1:0] beat_data_i
@@ -84,8 +85,10 @@ module cps_ctx_ah
   logic                                   read_valid;
   logic      [ EntryW-1:0]                read_entry;
   logic      [AhPorts-1:0]                fetch_pick;
-  logic      [AhKeptW-1:0]                ram_rdata;
-  logic      [AhKeptW-1:0]                rdata_q;
+  // A handle whose read failed is kept with its failed flag, and every
+  // lookup of it answers bad until it is evicted or invalidated
+  logic      [  AhKeptW:0]                ram_rdata;
+  logic      [  AhKeptW:0]                rdata_q;
   logic      [AhKeptW-1:0]                beat_kept;
   logic      [Entries-1:0]                inv_match;
 
@@ -299,8 +302,8 @@ module cps_ctx_ah
 
     assign req_ready_o[port] = (state_q[port] == AsIdle);
     assign rsp_valid_o[port] = (state_q[port] == AsResp);
-    assign rsp_o[port].bad   = 1'b0;
-    assign rsp_o[port].ah    = ah_t'({57'b0, rdata_q});
+    assign rsp_o[port].bad   = rdata_q[AhKeptW];
+    assign rsp_o[port].ah    = ah_t'({57'b0, rdata_q[AhKeptW-1:0]});
   end
 
   // ---------------------------------------------------------------------------
@@ -311,12 +314,12 @@ module cps_ctx_ah
 
   cps_ram_1r1w #(
       .Depth(Entries),
-      .Width(AhKeptW)
+      .Width(AhKeptW + 1)
   ) u_ram (
       .clk      (clk),
       .wr_en_i  (beat_valid_i),
       .wr_addr_i(beat_entry_i),
-      .wr_data_i(beat_kept),
+      .wr_data_i({beat_error_i, beat_kept}),
       .rd_en_i  (read_valid),
       .rd_addr_i(read_entry),
       .rd_data_o(ram_rdata)

@@ -50,6 +50,11 @@ module cps_ctx_fill
     output logic                 ah_beat_valid_o,
     output logic [          4:0] ah_beat_entry_o,
     output logic [    DataW-1:0] ah_beat_data_o,
+    output logic                 ah_beat_error_o,
+
+    // A QP or CQ fill whose read failed
+    output logic          fill_error_valid_o,
+    output ctx_host_err_t fill_error_o,
 
     // DMA
     output logic        ctx_dma_rd_req_valid_o,
@@ -113,6 +118,7 @@ module cps_ctx_fill
   logic [ CookieAhBit:0] beat_cookie_q;
   logic [     LineW-1:0] beat_line_q;
   logic [     DataW-1:0] beat_data_q;
+  logic                  beat_error_q;
   logic                  beat_ah;
   logic [  MshrIdxW-1:0] beat_mshr;
   logic                  beat_cq;
@@ -303,11 +309,26 @@ module cps_ctx_fill
     end
   end
 
+  // A failed beat is written as zeros, which leaves a QP in RESET, or a
+  // responder bank cleared, and an SRQ not valid. A CQ is also marked in
+  // error, so no CQE is written for it.
   always_ff @(posedge clk) begin
     if (dma_rd_rsp_valid_i && dma_rd_rsp_i.client == DmaClientCtx) begin
-      beat_data_q <= dma_rd_rsp_i.data;
+      beat_data_q  <= dma_rd_rsp_i.error ? '0 : dma_rd_rsp_i.data;
+      beat_error_q <= dma_rd_rsp_i.error;
     end
   end
+
+  cqc_t failed_cqc;
+
+  always_comb begin
+    failed_cqc          = '0;
+    failed_cqc.in_error = 1'b1;
+  end
+
+  assign fill_error_valid_o = fill_beat_done && beat_error_q &&
+      (kind_q[beat_mshr] == CtxKindQp || kind_q[beat_mshr] == CtxKindCq);
+  assign fill_error_o = '{kind: kind_q[beat_mshr], num: num_q[beat_mshr]};
 
   assign beat_ah = beat_cookie_q[CookieAhBit];
   assign beat_mshr = beat_cookie_q[MshrIdxW-1:0];
@@ -317,6 +338,7 @@ module cps_ctx_fill
   assign ah_beat_valid_o = beat_valid_q && beat_ah;
   assign ah_beat_entry_o = beat_cookie_q[4:0];
   assign ah_beat_data_o = beat_data_q;
+  assign ah_beat_error_o = beat_error_q;
 
   // A QP context comes in two beats: common and requester banks, then responder
   always_comb begin
@@ -337,7 +359,8 @@ module cps_ctx_fill
   assign fill_wdata_o[RamCommon] = beat_data_q[CtxBankW-1:0];
   assign fill_wdata_o[RamReq] = beat_data_q[2*CtxBankW-1:CtxBankW];
   assign fill_wdata_o[RamResp] = beat_data_q[CtxBankW-1:0];
-  assign fill_wdata_o[RamCq] = addr_q[beat_mshr][5] ?
+  assign fill_wdata_o[RamCq] = (beat_error_q && kind_q[beat_mshr] == CtxKindCq) ?
+      CtxBankW'(failed_cqc) : addr_q[beat_mshr][5] ?
       beat_data_q[2*CtxBankW-1:CtxBankW] : beat_data_q[CtxBankW-1:0];
 
   // ---------------------------------------------------------------------------

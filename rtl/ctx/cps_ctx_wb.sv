@@ -41,9 +41,12 @@ module cps_ctx_wb
     input  logic                          ctx_dma_wr_beat_ready_i,
     output dma_wr_beat_t                  ctx_dma_wr_beat_o,
     input  logic                          dma_ctx_wr_done_i,
+    input  logic                          dma_ctx_wr_done_error_i,
     input  logic         [DmaCookieW-1:0] dma_ctx_wr_done_cookie_i,
 
-    output logic flush_done_o,
+    output logic          flush_done_o,
+    output logic          wb_error_valid_o,
+    output ctx_host_err_t wb_error_o,
 
     // Is a write-back of this context under way?
     input  ctx_kind_e            query_kind_i,
@@ -316,6 +319,11 @@ module cps_ctx_wb
   end
 
   assign flush_done_o = dma_ctx_wr_done_i && dma_ctx_wr_done_cookie_i[CookieFlushBit];
+
+  // A QP or CQ write-back that failed
+  assign wb_error_valid_o = dma_ctx_wr_done_i && dma_ctx_wr_done_error_i &&
+      (tracker_kind_q[done_idx] == CtxKindQp || tracker_kind_q[done_idx] == CtxKindCq);
+  assign wb_error_o = '{kind: tracker_kind_q[done_idx], num: tracker_num_q[done_idx]};
 
   always_comb begin
     query_pending_o = 1'b0;

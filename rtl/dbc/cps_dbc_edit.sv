@@ -81,6 +81,15 @@ module cps_dbc_edit
           write_o = 1'b1;
         end
       end
+      // The limit is armed as written, and 0 disarms it
+      JobDbSrqArm: begin
+        if (!line_srq.valid) begin
+          drop_o = 1'b1;
+        end else begin
+          srq_next.limit = index_i;
+          write_o = 1'b1;
+        end
+      end
       JobDbCq: begin
         if (index_ahead(index_i, line_cq.ci)) begin
           cq_next.ci = index_i;

@@ -9,7 +9,8 @@ package cps_dbc_pkg;
     DbRq    = 3'd1,
     DbSrq   = 3'd2,
     DbCq    = 3'd3,
-    DbCqArm = 3'd4
+    DbCqArm = 3'd4,
+    DbSrqArm = 3'd5
   } db_kind_e;
 
   typedef struct packed {
@@ -25,6 +26,7 @@ package cps_dbc_pkg;
     JobDbSrq,
     JobDbCq,
     JobDbArm,
+    JobDbSrqArm,
     JobErr,
     JobAppend,
     JobPop,

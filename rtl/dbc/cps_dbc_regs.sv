@@ -160,6 +160,7 @@ module cps_dbc_regs
       word_of(RegSrqDoorbell): wr_db_kind = DbSrq;
       word_of(RegCqDoorbell): wr_db_kind = DbCq;
       word_of(RegCqArm): wr_db_kind = DbCqArm;
+      word_of(RegSrqArm): wr_db_kind = DbSrqArm;
       default: wr_doorbell = 1'b0;
     endcase
   end
@@ -486,7 +487,7 @@ module cps_dbc_regs
           rd_value = base_q[t][32*rd_word[0]+:32];
         end
       end
-    end else if ((rd_word >= word_of(RegSqDoorbell)) && (rd_word <= word_of(RegCqArm))) begin
+    end else if ((rd_word >= word_of(RegSqDoorbell)) && (rd_word <= word_of(RegSrqArm))) begin
       rd_value = '0;
     end else begin
       case (rd_word)

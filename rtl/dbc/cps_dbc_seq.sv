@@ -127,6 +127,7 @@ module cps_dbc_seq
       DbRq: job = JobDbRq;
       DbSrq: job = JobDbSrq;
       DbCq: job = JobDbCq;
+      DbSrqArm: job = JobDbSrqArm;
       default: job = JobDbArm;
     endcase
     return job;
@@ -169,6 +170,8 @@ module cps_dbc_seq
   logic      [       CtxBanks-1:0] ctx_banks_d;
   logic                            ctx_line_en;
   logic                            rsp_bad_q;
+  logic                            rd_failed_q;
+  logic                            rd_failed_d;
   logic                            rsp_bad_d;
 
   // ModifyQp
@@ -274,7 +277,7 @@ module cps_dbc_seq
   assign object_wide = (cmd_object_i[31:QpnW] != '0);
   assign cmd_beat = dma_rd_rsp_valid_i && (dma_rd_rsp_i.client == DmaClientCmd);
   assign is_doorbell = (job_q == JobDbSq) || (job_q == JobDbRq) || (job_q == JobDbSrq) ||
-      (job_q == JobDbCq) || (job_q == JobDbArm);
+      (job_q == JobDbCq) || (job_q == JobDbArm) || (job_q == JobDbSrqArm);
   assign block_common = qpc_common_t'(dma_rd_rsp_i.data[DataW-1:CtxBankW]);
   assign create_block = qpc_t'({dma_rd_rsp_i.data, line_q[CtxBankW-1:0]});
   assign created_qp = create_qp_context(create_block);
@@ -297,6 +300,7 @@ module cps_dbc_seq
     send_side_d = send_side_q;
     job_en = 1'b0;
     status_d = status_q;
+    rd_failed_d = rd_failed_q;
     line_d = line_q;
     line_en = 1'b0;
     ctx_issue = 1'b0;
@@ -375,9 +379,9 @@ module cps_dbc_seq
               ctx_issue = 1'b1;
             end
           end
-          JobDbSrq, JobDbCq, JobDbArm: begin
+          JobDbSrq, JobDbCq, JobDbArm, JobDbSrqArm: begin
             ctx_issue  = 1'b1;
-            ctx_kind_d = (job_q == JobDbSrq) ? CtxKindSrq : CtxKindCq;
+            ctx_kind_d = (job_q == JobDbSrq || job_q == JobDbSrqArm) ? CtxKindSrq : CtxKindCq;
           end
           JobErr, JobAppend: begin
             ctx_issue = !num_out_of_range;
@@ -493,9 +497,12 @@ module cps_dbc_seq
         end
       end
 
-      // Parameter block or ring entry from host memory
+      // Parameter block or ring entry from host memory. A failed read is
+      // marked on its last beat, and nothing of it is used: a ring entry is
+      // dropped and a command ends with a host error.
       StRead: begin
         if (cmd_beat) begin
+          rd_failed_d = dma_rd_rsp_i.error;
           case (job_q)
             JobPop: begin
               if (dma_rd_rsp_i.last) begin
@@ -566,6 +573,13 @@ module cps_dbc_seq
               end
             end
           endcase
+          if (dma_rd_rsp_i.last && dma_rd_rsp_i.error && job_q != JobModifyQp) begin
+            ctx_issue = 1'b0;
+            state_d   = StDone;
+            if (job_q != JobPop) begin
+              status_d = CmdStHostError;
+            end
+          end
         end
       end
 
@@ -575,7 +589,9 @@ module cps_dbc_seq
         ctx_op_d = CtxOpUnlock;
         ctx_banks_d = '0;
         state_d = StCtx;
-        if (!qp_transition_ok(cur_state_q, new_state_q)) begin
+        if (rd_failed_q) begin
+          status_d = CmdStHostError;
+        end else if (!qp_transition_ok(cur_state_q, new_state_q)) begin
           status_d = CmdStBadState;
         end else if (!qp_params_ok(line_qp.common)) begin
           status_d = CmdStBadParam;
@@ -647,6 +663,7 @@ module cps_dbc_seq
     if (!rst_n) begin
       state_q <= StIdle;
       status_q <= CmdStIdle;
+      rd_failed_q <= 1'b0;
       rsp_bad_q <= 1'b0;
       epoch_pend_q <= 1'b0;
       note_pend_q <= 1'b0;
@@ -658,6 +675,7 @@ module cps_dbc_seq
     end else begin
       state_q <= state_d;
       status_q <= status_d;
+      rd_failed_q <= rd_failed_d;
       rsp_bad_q <= rsp_bad_d;
       epoch_pend_q <= epoch_pend_d;
       note_pend_q <= note_pend_d;

@@ -65,6 +65,7 @@ module cps_mtt
     input  logic                          mtt_dma_wr_beat_ready_i,
     output dma_wr_beat_t                  mtt_dma_wr_beat_o,
     input  logic                          dma_mtt_wr_done_i,
+    input  logic                          dma_mtt_wr_done_error_i,
     input  logic         [DmaCookieW-1:0] dma_mtt_wr_done_cookie_i,
     output logic                          mtt_dma_fence_valid_o,
     input  logic                          mtt_dma_fence_ready_i,
@@ -86,6 +87,7 @@ module cps_mtt
   } pt_fill_t;
 
   typedef struct packed {
+    logic                  failed;
     logic [DmaCookieW-1:0] cookie;
     logic [DataW-1:0]      data;
   } fill_data_t;
@@ -144,6 +146,7 @@ module cps_mtt
   logic                         xlate_install_valid;
   logic          [ PtFillW-1:0] xlate_install_fill;
   xlate_frames_t                xlate_install_frames;
+  logic                         xlate_install_failed;
   logic                         poison_valid;
   logic          [ KeyIdxW-1:0] poison_idx;
   logic                         flush;
@@ -231,6 +234,7 @@ module cps_mtt
       .install_valid_i (xlate_install_valid),
       .install_fill_i  (xlate_install_fill),
       .install_frames_i(xlate_install_frames),
+      .install_failed_i(xlate_install_failed),
       .poison_valid_i  (poison_valid),
       .poison_idx_i    (poison_idx),
       .flush_i         (flush),
@@ -283,6 +287,7 @@ module cps_mtt
       .xlate_install_valid_o (xlate_install_valid),
       .xlate_install_fill_o  (xlate_install_fill),
       .xlate_install_frames_o(xlate_install_frames),
+      .xlate_install_failed_o(xlate_install_failed),
       .xlate_event_i         (xlate_event),
       .key_fill_valid_o      (pipe_key_fill_valid),
       .key_fill_ready_i      (key_fill_push_ready),
@@ -300,7 +305,8 @@ module cps_mtt
       .fill_valid_i          (fill_data_valid),
       .fill_ready_o          (fill_data_ready),
       .fill_cookie_i         (fill_data_head.cookie),
-      .fill_data_i           (fill_data_head.data)
+      .fill_data_i           (fill_data_head.data),
+      .fill_failed_i         (fill_data_head.failed)
   );
 
   cps_mtt_inv u_inv (
@@ -352,6 +358,7 @@ module cps_mtt
       .mtt_dma_wr_beat_ready_i (mtt_dma_wr_beat_ready_i),
       .mtt_dma_wr_beat_o       (mtt_dma_wr_beat_o),
       .dma_mtt_wr_done_i       (dma_mtt_wr_done_i),
+      .dma_mtt_wr_done_error_i (dma_mtt_wr_done_error_i),
       .dma_mtt_wr_done_cookie_i(dma_mtt_wr_done_cookie_i),
       .mtt_dma_fence_valid_o   (mtt_dma_fence_valid_o),
       .mtt_dma_fence_ready_i   (mtt_dma_fence_ready_i),
@@ -432,9 +439,12 @@ module cps_mtt
       .out_data_o (mtt_dma_rd_req_o)
   );
 
-  // Fill data, installed at one line per cycle
+  // Fill data, installed at one line per cycle. A failed read installs as
+  // zeros, which a key entry takes as free, and a page-table line is not made
+  // valid, so the lookup waiting on it reads it again.
+  assign fill_data_push.failed = dma_rd_rsp_i.error;
   assign fill_data_push.cookie = dma_rd_rsp_i.cookie;
-  assign fill_data_push.data   = dma_rd_rsp_i.data;
+  assign fill_data_push.data   = dma_rd_rsp_i.error ? '0 : dma_rd_rsp_i.data;
 
   /* verilator lint_off PINCONNECTEMPTY */
   cps_fifo #(

@@ -71,6 +71,7 @@ module cps_mtt_inv
     input  logic                          mtt_dma_wr_beat_ready_i,
     output dma_wr_beat_t                  mtt_dma_wr_beat_o,
     input  logic                          dma_mtt_wr_done_i,
+    input  logic                          dma_mtt_wr_done_error_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // One write is outstanding at a time, so the cookie needs no check
     input  logic         [DmaCookieW-1:0] dma_mtt_wr_done_cookie_i,
@@ -279,8 +280,10 @@ module cps_mtt_inv
             state_q     <= InvDone;
           end
         end
+        // A host entry write that failed fails the invalidation
         InvDone: begin
           if (dma_mtt_wr_done_i) begin
+            ok_q    <= ok_q && !dma_mtt_wr_done_error_i;
             state_q <= InvDrain;
           end
         end

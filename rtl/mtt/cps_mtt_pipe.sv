@@ -65,6 +65,7 @@ module cps_mtt_pipe
     output logic                        xlate_install_valid_o,
     output logic          [PtFillW-1:0] xlate_install_fill_o,
     output xlate_frames_t               xlate_install_frames_o,
+    output logic                        xlate_install_failed_o,
     input  logic                        xlate_event_i,
 
     // Fill requests
@@ -89,7 +90,8 @@ module cps_mtt_pipe
     input  logic                  fill_valid_i,
     output logic                  fill_ready_o,
     input  logic [DmaCookieW-1:0] fill_cookie_i,
-    input  logic [     DataW-1:0] fill_data_i
+    input  logic [     DataW-1:0] fill_data_i,
+    input  logic                  fill_failed_i
 );
 
   typedef enum logic [2:0] {
@@ -141,6 +143,7 @@ module cps_mtt_pipe
   /* verilator lint_off UNUSEDSIGNAL */
   // The fill kind was decoded at stage 0; the low bits name the slot or fill
   logic          [DmaCookieW-1:0]                s1_cookie_q;
+  logic                                          s1_failed_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [     DataW-1:0]                s1_data_q;
   prefetch_t                                     s1_prefetch_q;
@@ -161,6 +164,7 @@ module cps_mtt_pipe
   logic                                          s2_zero_q;
   key_fields_t                                   s2_fields_q;
   logic          [   PtFillW-1:0]                s2_fill_q;
+  logic                                          s2_failed_q;
   xlate_frames_t                                 s2_frames_q;
   prefetch_t                                     s2_prefetch_q;
   key_status_e                                   s2_status;
@@ -185,6 +189,7 @@ module cps_mtt_pipe
   logic          [  PageOffW-1:0]                s3_page_off_q;
   logic          [   HostAddrW:0]                s3_region_end_q;
   logic          [   PtFillW-1:0]                s3_fill_q;
+  logic                                          s3_failed_q;
   xlate_frames_t                                 s3_frames_q;
   prefetch_t                                     s3_prefetch_q;
   logic          [   HostAddrW:0]                s3_end;
@@ -281,6 +286,7 @@ module cps_mtt_pipe
     if (take_install) begin
       s1_cookie_q <= fill_cookie_i;
       s1_data_q   <= fill_data_i;
+      s1_failed_q <= fill_failed_i;
     end
     if (take_port) begin
       s1_port_q   <= port_pick;
@@ -339,6 +345,7 @@ module cps_mtt_pipe
     s2_zero_q     <= s1_zero;
     s2_fields_q   <= key_lookup_fields_i;
     s2_fill_q     <= PtFillW'(s1_cookie_q);
+    s2_failed_q   <= s1_failed_q;
     s2_frames_q   <= frames_of(s1_data_q);
     s2_prefetch_q <= s1_prefetch_q;
   end
@@ -422,6 +429,7 @@ module cps_mtt_pipe
     s3_page_off_q           <= s2_page_off;
     s3_region_end_q         <= s2_region_end;
     s3_fill_q               <= s2_fill_q;
+    s3_failed_q             <= s2_failed_q;
     s3_frames_q             <= s2_frames_q;
     s3_prefetch_q           <= s2_prefetch_q;
   end
@@ -469,6 +477,7 @@ module cps_mtt_pipe
   assign xlate_install_valid_o = (s3_op_q == OpInstallPt);
   assign xlate_install_fill_o = s3_fill_q;
   assign xlate_install_frames_o = s3_frames_q;
+  assign xlate_install_failed_o = s3_failed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

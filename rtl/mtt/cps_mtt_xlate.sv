@@ -37,6 +37,7 @@ module cps_mtt_xlate
     input logic                        install_valid_i,
     input logic          [PtFillW-1:0] install_fill_i,
     input xlate_frames_t               install_frames_i,
+    input logic                        install_failed_i,
 
     // Invalidation
     input logic               poison_valid_i,
@@ -176,7 +177,7 @@ module cps_mtt_xlate
       end
       if (install_valid_i) begin
         pending_q[install_set][install_way] <= 1'b0;
-        if (!install_poisoned && !flush_i) begin
+        if (!install_poisoned && !install_failed_i && !flush_i) begin
           valid_q[install_set][install_way] <= 1'b1;
         end
       end

@@ -486,7 +486,8 @@ package cps_pkg;
     logic [MsgLenW-1:0] byte_len;
     logic [RingIdxW-1:0] wqe_idx;
     logic [QpnW-1:0] qpn;
-    logic [3:0] rsvd4;
+    logic [2:0] rsvd4;
+    logic grh;
     logic solicited;
     logic is_recv;
     logic inv_valid;
@@ -600,6 +601,7 @@ package cps_pkg;
   localparam logic [LiteAddrW-1:0] RegSrqDoorbell = 16'h0408;
   localparam logic [LiteAddrW-1:0] RegCqDoorbell = 16'h040c;
   localparam logic [LiteAddrW-1:0] RegCqArm = 16'h0410;
+  localparam logic [LiteAddrW-1:0] RegSrqArm = 16'h0414;
   localparam logic [LiteAddrW-1:0] RegCmdOpcode = 16'h0500;
   localparam logic [LiteAddrW-1:0] RegCmdObject = 16'h0504;
   localparam logic [LiteAddrW-1:0] RegCmdParamLo = 16'h0508;
@@ -630,7 +632,8 @@ package cps_pkg;
     CmdStBadOpcode = 8'h10,
     CmdStBadObject = 8'h11,
     CmdStBadState  = 8'h12,
-    CmdStBadParam  = 8'h13
+    CmdStBadParam  = 8'h13,
+    CmdStHostError = 8'h14
   } cmd_status_e;
 
   // Modify-QP parameter block (128 B in host memory, named by CMD_PARAM)
@@ -746,6 +749,12 @@ package cps_pkg;
   } ctx_rsp_t;
 
   typedef struct packed {logic [AhnW-1:0] ahn;} ah_req_t;
+
+  // A QP or CQ context whose host read or write-back failed
+  typedef struct packed {
+    ctx_kind_e kind;
+    logic [QpnW-1:0] num;
+  } ctx_host_err_t;
 
   typedef struct packed {
     logic bad;
@@ -867,6 +876,19 @@ package cps_pkg;
     ExtIeth = 2'd2
   } ext_tail_e;
 
+  // Completion raised by the scheduler itself (UC and UD sends, local
+  // errors); requester completion adds the CQN from the context. A UC or UD
+  // send rides on the job of its last packet and the builder posts it once
+  // the packet is on the link.
+  typedef struct packed {
+    logic [QpnW-1:0] qpn;
+    logic [RingIdxW-1:0] sq_idx;
+    wqe_op_e opcode;
+    logic signaled;
+    logic [MsgLenW-1:0] byte_len;
+    cqe_status_e status;
+  } sch_cpl_req_t;
+
   typedef struct packed {
     // Ownership and staleness
     logic [QpnW-1:0] qpn;
@@ -900,6 +922,9 @@ package cps_pkg;
     logic [PayTicketW-1:0] pay_ticket;
     logic [BeatOffW-1:0] pay_offset;
     logic [PktLenW-1:0] pay_len;
+    // Completion owed when the packet has been sent
+    logic cpl_valid;
+    sch_cpl_req_t cpl;
   } tx_job_t;
 
   // ---------------------------------------------------------------------------
@@ -987,6 +1012,7 @@ package cps_pkg;
     logic inv_valid;
     logic is_recv;
     logic solicited;
+    logic grh;
     logic [WireQpnW-1:0] src_qp;
     logic [LidW-1:0] slid;
     logic [3:0] sl;
@@ -1015,17 +1041,6 @@ package cps_pkg;
   } epoch_note_t;
 
   localparam int unsigned ActIdxW = 9;
-
-  // Completion raised by the scheduler itself (UC and UD sends, local
-  // errors); requester completion adds the CQN from the context
-  typedef struct packed {
-    logic [QpnW-1:0] qpn;
-    logic [RingIdxW-1:0] sq_idx;
-    wqe_op_e opcode;
-    logic signaled;
-    logic [MsgLenW-1:0] byte_len;
-    cqe_status_e status;
-  } sch_cpl_req_t;
 
   typedef enum logic [1:0] {
     AckKindAck     = 2'd0,
@@ -1078,13 +1093,20 @@ package cps_pkg;
     ErrCqOverflow  = 4'd6,
     ErrLocalOp     = 4'd7,
     ErrLocalProt   = 4'd8,
-    ErrLocalLen    = 4'd9
+    ErrLocalLen    = 4'd9,
+    ErrHostBus     = 4'd10
   } qp_err_e;
 
   typedef struct packed {
     logic [QpnW-1:0] qpn;
     qp_err_e cause;
   } qp_err_req_t;
+
+  // A request packet whose payload read failed went out with a bad ICRC
+  typedef struct packed {
+    logic [QpnW-1:0] qpn;
+    logic [PsnW-1:0] psn;
+  } txb_host_err_t;
 
   // ---------------------------------------------------------------------------
   // Helpers

@@ -62,6 +62,11 @@ module cps_rqc
     input  sch_sent_note_t                sch_rqc_sent_i,
     output logic            [  TickW-1:0] rqc_sch_tick_o,
 
+    // Packet builder
+    input  logic          txb_rqc_err_valid_i,
+    output logic          txb_rqc_err_ready_o,
+    input  txb_host_err_t txb_rqc_err_i,
+
     // Completions and errors
     output logic        rqc_cqe_req_valid_o,
     input  logic        rqc_cqe_req_ready_i,
@@ -126,6 +131,9 @@ module cps_rqc
       .wheel_check_valid_i (check_valid),
       .wheel_check_ready_o (check_ready),
       .wheel_check_i       (check_ev),
+      .txb_rqc_err_valid_i (txb_rqc_err_valid_i),
+      .txb_rqc_err_ready_o (txb_rqc_err_ready_o),
+      .txb_rqc_err_i       (txb_rqc_err_i),
       .lane_idle_i         (lane_idle),
       .lane_qpn_i          (lane_qpn),
       .lane_take_o         (lane_take),

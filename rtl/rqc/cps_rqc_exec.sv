@@ -216,7 +216,7 @@ module cps_rqc_exec
     dec_retire_req.code = ev.code;
     dec_retire_req.epoch = next_epoch;
 
-    progress = (ev.kind == EvAck) ? (ack_offset != '0) : (nak_offset != '0);
+    progress = (ev.kind == EvAck) ? (ack_offset != '0) : ((ev.kind != EvHost) & (nak_offset != '0));
     retry_left = progress ? bank.retry_init : bank.retry_left;
     rnr_left = progress ? bank.rnr_retry_init : bank.rnr_retry_left;
     rnr_unlimited = (bank.rnr_retry_init == 3'd7);
@@ -225,12 +225,24 @@ module cps_rqc_exec
         ~(seq_error & rnr_armed & (nak_offset == '0));
 
     case (ev.kind)
-      EvAck, EvNak, EvRnr: begin
-        if (!taken) begin
+      EvAck, EvNak, EvRnr, EvHost: begin
+        if (!taken && ev.kind == EvHost) begin
+          // Not an outstanding packet of an RC QP in RTS or SQD: the QP still
+          // goes to ERR, without a CQE
+          dec_err   = (common.state != QpsReset) & (common.state != QpsErr);
+          dec_cause = ErrLocalOp;
+        end else if (!taken) begin
           dec_counts[CntAckDrops] = 1'b1;
         end else begin
           dec_write = 1'b1;
           dec_bank.una_psn = (ev.kind == EvAck) ? ev.psn + 1'b1 : ev.psn;
+          // The peer has acknowledged nothing new, so a failed payload read
+          // completes the oldest unacknowledged WQE in error and the flush on
+          // entering ERR takes the rest, in SQ order
+          if (ev.kind == EvHost) begin
+            dec_bank.una_psn   = bank.una_psn;
+            dec_retire_req.psn = bank.una_psn;
+          end
           dec_bank.retry_left = retry_left;
           dec_bank.rnr_retry_left = rnr_left;
           if (progress) begin
@@ -264,10 +276,10 @@ module cps_rqc_exec
               dec_retire_req.rewind = 1'b1;
               dec_counts[CntRewinds] = 1'b1;
             end
-          end else if (ev.kind == EvNak) begin
+          end else if (ev.kind == EvNak || ev.kind == EvHost) begin
             dec_fail        = 1'b1;
             dec_fail_status = ev.status;
-            dec_cause       = ErrRemoteNak;
+            dec_cause       = (ev.kind == EvHost) ? ErrLocalOp : ErrRemoteNak;
           end else if (ev.kind == EvRnr) begin
             if (!rnr_unlimited && rnr_left == '0) begin
               dec_fail        = 1'b1;

@@ -1,8 +1,9 @@
 // Intake of requester completion.
-// Responses from the receive parser, completions from the scheduler and timer
-// checks from the wheel are taken round robin, decoded into one event and held
-// in a one-entry stage. From there an event goes to an idle lane, unless a lane
-// is still busy with the same QP, so the events of one QP stay in order.
+// Responses from the receive parser, completions from the scheduler, timer
+// checks from the wheel and failed payload reads from the builder are taken
+// round robin, decoded into one event and held in a one-entry stage. From
+// there an event goes to an idle lane, unless a lane is still busy with the
+// same QP, so the events of one QP stay in order.
 module cps_rqc_intake
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -11,18 +12,21 @@ module cps_rqc_intake
     input logic rst_n,
 
     // Sources
-    input  logic         rxp_rqc_desc_valid_i,
-    output logic         rxp_rqc_desc_ready_o,
+    input  logic          rxp_rqc_desc_valid_i,
+    output logic          rxp_rqc_desc_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */
     // A response needs its BTH, AETH, QPN and buffer slot only
-    input  rx_desc_t     rxp_rqc_desc_i,
+    input  rx_desc_t      rxp_rqc_desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         sch_rqc_cpl_valid_i,
-    output logic         sch_rqc_cpl_ready_o,
-    input  sch_cpl_req_t sch_rqc_cpl_i,
-    input  logic         wheel_check_valid_i,
-    output logic         wheel_check_ready_o,
-    input  rqc_ev_t      wheel_check_i,
+    input  logic          sch_rqc_cpl_valid_i,
+    output logic          sch_rqc_cpl_ready_o,
+    input  sch_cpl_req_t  sch_rqc_cpl_i,
+    input  logic          wheel_check_valid_i,
+    output logic          wheel_check_ready_o,
+    input  rqc_ev_t       wheel_check_i,
+    input  logic          txb_rqc_err_valid_i,
+    output logic          txb_rqc_err_ready_o,
+    input  txb_host_err_t txb_rqc_err_i,
 
     // Lanes
     input  logic    [Lanes-1:0]           lane_idle_i,
@@ -142,6 +146,18 @@ module cps_rqc_intake
     cpl_ev.byte_len = sch_rqc_cpl_i.byte_len;
   end
 
+  // Failed payload read of a request packet
+  rqc_ev_t host_ev;
+
+  always_comb begin
+    host_ev        = '0;
+    host_ev.kind   = EvHost;
+    host_ev.qpn    = txb_rqc_err_i.qpn;
+    host_ev.psn    = txb_rqc_err_i.psn;
+    host_ev.code   = NakRemoteOperational;
+    host_ev.status = StLocQpOpErr;
+  end
+
   // ---------------------------------------------------------------------------
   // Source pick and event stage
   // ---------------------------------------------------------------------------
@@ -149,8 +165,8 @@ module cps_rqc_intake
   logic          ev_valid_q;
   rqc_ev_t       ev_q;
   logic          stage_free;
-  logic    [2:0] src_req;
-  logic    [2:0] src_gnt;
+  logic    [3:0] src_req;
+  logic    [3:0] src_gnt;
   logic    [1:0] src_idx;
   logic          load;
 
@@ -162,11 +178,13 @@ module cps_rqc_intake
     end
   end
 
-  assign src_req = {wheel_check_valid_i, sch_rqc_cpl_valid_i, rxp_rqc_desc_valid_i};
-  assign load    = alive_q & stage_free & (|src_req);
+  assign src_req = {
+    txb_rqc_err_valid_i, wheel_check_valid_i, sch_rqc_cpl_valid_i, rxp_rqc_desc_valid_i
+  };
+  assign load = alive_q & stage_free & (|src_req);
 
   cps_rr_arb #(
-      .N(3)
+      .N(4)
   ) u_src_arb (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -179,6 +197,7 @@ module cps_rqc_intake
   assign rxp_rqc_desc_ready_o = load & src_gnt[0];
   assign sch_rqc_cpl_ready_o  = load & src_gnt[1];
   assign wheel_check_ready_o  = load & src_gnt[2];
+  assign txb_rqc_err_ready_o  = load & src_gnt[3];
 
   // Dispatch to the lowest idle lane unless the QP is in a lane already
   logic             hazard;
@@ -219,7 +238,8 @@ module cps_rqc_intake
       case (src_idx)
         2'd0:    ev_q <= desc_ev;
         2'd1:    ev_q <= cpl_ev;
-        default: ev_q <= wheel_check_i;
+        2'd2:    ev_q <= wheel_check_i;
+        default: ev_q <= host_ev;
       endcase
     end
   end

@@ -17,10 +17,12 @@ package cps_rqc_pkg;
     EvTimer = 3'd3,
     EvCpl   = 3'd4,
     EvSkip  = 3'd5,
-    EvBad   = 3'd6
+    EvBad   = 3'd6,
+    EvHost  = 3'd7
   } rqc_ev_e;
 
-  // One event for a lane: a response, a scheduler completion or a timer check
+  // One event for a lane: a response, a scheduler completion, a timer check
+  // or a request packet whose payload read failed
   typedef struct packed {
     rqc_ev_e kind;
     logic from_rx;

@@ -57,6 +57,7 @@ module cps_rsp
     input  logic                            rsp_dma_wr_beat_ready_i,
     output dma_wr_beat_t                    rsp_dma_wr_beat_o,
     input  logic                            dma_rsp_wr_done_i,
+    input  logic                            dma_rsp_wr_done_error_i,
     input  logic          [ DmaCookieW-1:0] dma_rsp_wr_done_cookie_i,
     // Key checks
     output logic                            rsp_mtt_req_valid_o,
@@ -79,6 +80,10 @@ module cps_rsp
     output logic                            rsp_cqe_req_valid_o,
     input  logic                            rsp_cqe_req_ready_i,
     output cqe_req_t                        rsp_cqe_req_o,
+    // SRQ limit events
+    output logic                            rsp_cqe_srq_valid_o,
+    input  logic                            rsp_cqe_srq_ready_i,
+    output logic          [      SrqnW-1:0] rsp_cqe_srq_o,
     // Error requests
     output logic                            rsp_dbc_err_valid_o,
     input  logic                            rsp_dbc_err_ready_i,
@@ -92,14 +97,13 @@ module cps_rsp
 
   logic inv_free;
 
-  // Completions rely on the fence of the CQE write, so the write-done pulses
-  // and the queue counts are left to the checker
+  // The queue counts are left to the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_done;
+  logic unused_count;
   logic [JobCountW-1:0] place_count;
   logic [JobCountW-1:0] ack_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_done = ^{dma_rsp_wr_done_i, dma_rsp_wr_done_cookie_i, place_count, ack_count};
+  assign unused_count = ^{place_count, ack_count};
 
   // Prefetch and lock stage
   logic                                head_valid;
@@ -115,6 +119,8 @@ module cps_rsp
   logic       [              QpnW-1:0] peek_num;
   logic                                peek_rsp_valid;
   logic                                srq_note_valid;
+  logic                                srq_limit_valid;
+  logic       [       NumCounters-1:0] ctl_cnt_inc;
   logic       [             SrqnW-1:0] srq_note_num;
   srqc_t                               srq_note_ctx;
   logic                                wqe_req_valid;
@@ -199,6 +205,7 @@ module cps_rsp
       .srq_note_valid_o       (srq_note_valid),
       .srq_note_num_o         (srq_note_num),
       .srq_note_ctx_o         (srq_note_ctx),
+      .srq_limit_valid_o      (srq_limit_valid),
       .wqe_req_valid_o        (wqe_req_valid),
       .wqe_req_key_o          (wqe_req_key),
       .wqe_req_loc_o          (wqe_req_loc),
@@ -221,8 +228,45 @@ module cps_rsp
       .ack_room_i             (ack_push_ready),
       .ack_job_valid_o        (ack_push_valid),
       .ack_job_o              (ack_push),
-      .cnt_inc_o              (rsp_cnt_inc_o)
+      .cnt_inc_o              (ctl_cnt_inc)
   );
+
+  // SRQ limit events wait here for the completion unit. The lock stage never
+  // waits for them, because the completion unit may wait on the command unit,
+  // which may wait on this QP's lock, so an event that finds the queue full is
+  // dropped and counted.
+  logic srq_room;
+  logic srq_drop_q;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_fifo #(
+      .Width(SrqnW),
+      .Depth(2)
+  ) u_srq_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(srq_limit_valid),
+      .push_ready_o(srq_room),
+      .push_data_i (srq_note_num),
+      .pop_valid_o (rsp_cqe_srq_valid_o),
+      .pop_ready_i (rsp_cqe_srq_ready_i),
+      .pop_data_o  (rsp_cqe_srq_o),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srq_drop_q <= 1'b0;
+    end else begin
+      srq_drop_q <= srq_limit_valid & ~srq_room;
+    end
+  end
+
+  always_comb begin
+    rsp_cnt_inc_o = ctl_cnt_inc;
+    rsp_cnt_inc_o[CntEventDrops] = ctl_cnt_inc[CntEventDrops] | srq_drop_q;
+  end
 
   // ---------------------------------------------------------------------------
   // Context ports: one request outstanding on each, owner recorded for the
@@ -320,34 +364,37 @@ module cps_rsp
   );
 
   cps_rsp_place u_place (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .job_valid_i            (place_pop_valid),
-      .job_ready_o            (place_pop_ready),
-      .job_i                  (place_job_t'(place_pop_bits)),
-      .rsp_rxp_rd_valid_o     (rsp_rxp_rd_valid_o),
-      .rsp_rxp_rd_ready_i     (rsp_rxp_rd_ready_i),
-      .rsp_rxp_rd_o           (rsp_rxp_rd_o),
-      .rxp_rsp_rd_data_i      (rxp_rsp_rd_data_i),
-      .rsp_rxp_free_valid_o   (rsp_rxp_free_valid_o),
-      .rsp_rxp_free_pkt_o     (rsp_rxp_free_pkt_o),
-      .rsp_dma_wr_req_valid_o (rsp_dma_wr_req_valid_o),
-      .rsp_dma_wr_req_ready_i (rsp_dma_wr_req_ready_i),
-      .rsp_dma_wr_req_o       (rsp_dma_wr_req_o),
-      .rsp_dma_wr_beat_valid_o(rsp_dma_wr_beat_valid_o),
-      .rsp_dma_wr_beat_ready_i(rsp_dma_wr_beat_ready_i),
-      .rsp_dma_wr_beat_o      (rsp_dma_wr_beat_o),
-      .cqe_valid_o            (rsp_cqe_req_valid_o),
-      .cqe_ready_i            (rsp_cqe_req_ready_i),
-      .cqe_o                  (rsp_cqe_req_o),
-      .err_valid_o            (rsp_dbc_err_valid_o),
-      .err_ready_i            (rsp_dbc_err_ready_i),
-      .err_o                  (rsp_dbc_err_o),
-      .rsp_mtt_used_o         (rsp_mtt_used_o),
-      .inv_asked_i            (rsp_mtt_inv_req_valid_o && rsp_mtt_inv_req_ready_i),
-      .mtt_rsp_inv_rsp_valid_i(mtt_rsp_inv_rsp_valid_i),
-      .mtt_rsp_inv_rsp_i      (mtt_rsp_inv_rsp_i),
-      .inv_free_o             (inv_free)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .job_valid_i             (place_pop_valid),
+      .job_ready_o             (place_pop_ready),
+      .job_i                   (place_job_t'(place_pop_bits)),
+      .rsp_rxp_rd_valid_o      (rsp_rxp_rd_valid_o),
+      .rsp_rxp_rd_ready_i      (rsp_rxp_rd_ready_i),
+      .rsp_rxp_rd_o            (rsp_rxp_rd_o),
+      .rxp_rsp_rd_data_i       (rxp_rsp_rd_data_i),
+      .rsp_rxp_free_valid_o    (rsp_rxp_free_valid_o),
+      .rsp_rxp_free_pkt_o      (rsp_rxp_free_pkt_o),
+      .rsp_dma_wr_req_valid_o  (rsp_dma_wr_req_valid_o),
+      .rsp_dma_wr_req_ready_i  (rsp_dma_wr_req_ready_i),
+      .rsp_dma_wr_req_o        (rsp_dma_wr_req_o),
+      .rsp_dma_wr_beat_valid_o (rsp_dma_wr_beat_valid_o),
+      .rsp_dma_wr_beat_ready_i (rsp_dma_wr_beat_ready_i),
+      .rsp_dma_wr_beat_o       (rsp_dma_wr_beat_o),
+      .dma_rsp_wr_done_i       (dma_rsp_wr_done_i),
+      .dma_rsp_wr_done_error_i (dma_rsp_wr_done_error_i),
+      .dma_rsp_wr_done_cookie_i(dma_rsp_wr_done_cookie_i),
+      .cqe_valid_o             (rsp_cqe_req_valid_o),
+      .cqe_ready_i             (rsp_cqe_req_ready_i),
+      .cqe_o                   (rsp_cqe_req_o),
+      .err_valid_o             (rsp_dbc_err_valid_o),
+      .err_ready_i             (rsp_dbc_err_ready_i),
+      .err_o                   (rsp_dbc_err_o),
+      .rsp_mtt_used_o          (rsp_mtt_used_o),
+      .inv_asked_i             (rsp_mtt_inv_req_valid_o && rsp_mtt_inv_req_ready_i),
+      .mtt_rsp_inv_rsp_valid_i (mtt_rsp_inv_rsp_valid_i),
+      .mtt_rsp_inv_rsp_i       (mtt_rsp_inv_rsp_i),
+      .inv_free_o              (inv_free)
   );
 
   // ---------------------------------------------------------------------------

@@ -33,6 +33,7 @@ module cps_rsp_ctl
     output logic                           srq_note_valid_o,
     output logic         [      SrqnW-1:0] srq_note_num_o,
     output srqc_t                          srq_note_ctx_o,
+    output logic                           srq_limit_valid_o,
     // Receive WQE
     output logic                           wqe_req_valid_o,
     output rwqe_key_t                      wqe_req_key_o,
@@ -114,6 +115,7 @@ module cps_rsp_ctl
   logic [CtxBanks-1:0] wr_banks_q;
   srqc_t new_srqc_q;
   logic srq_claim_q;
+  logic srq_limit_q;
   place_job_t place_job_q;
   logic ack_valid_q;
   ack_job_t ack_job_q;
@@ -155,6 +157,7 @@ module cps_rsp_ctl
   logic [CtxBanks-1:0] next_banks;
   srqc_t next_srqc;
   logic srq_claim;
+  logic srq_limit;
   place_job_t next_place;
   logic next_ack;
   ack_job_t next_ack_job;
@@ -189,6 +192,7 @@ module cps_rsp_ctl
       .next_banks_o   (next_banks),
       .next_srqc_o    (next_srqc),
       .srq_claim_o    (srq_claim),
+      .srq_limit_o    (srq_limit),
       .next_place_o   (next_place),
       .next_ack_o     (next_ack),
       .next_ack_job_o (next_ack_job),
@@ -200,9 +204,13 @@ module cps_rsp_ctl
   // ---------------------------------------------------------------------------
   logic wqe_at_head;
   logic wqe_fits;
+  logic [PktLenW-1:0] place_len;
+
+  // A UD GRH goes into the receive buffer ahead of the payload
+  assign place_len = desc.pay_len + (desc.grh_place ? PktLenW'(GrhBytes) : '0);
 
   assign wqe_at_head = head_wqe_valid_i && (head_wqe_key_i == wqe_key);
-  assign wqe_fits = (head_wqe_i.length >= 32'(desc.pay_len));
+  assign wqe_fits = (head_wqe_i.length >= 32'(place_len));
   assign wqe_req_valid_o = (state_q == CtWqe) && !wqe_at_head;
   assign wqe_req_key_o = wqe_key;
   assign wqe_req_loc_o = wqe_loc;
@@ -222,7 +230,7 @@ module cps_rsp_ctl
     early_req                  = '0;
     early_req.key              = head_wqe_i.lkey;
     early_req.va               = head_wqe_i.laddr;
-    early_req.len              = desc.pay_len;
+    early_req.len              = place_len;
     early_req.pd               = head_pd_i;
     early_req.need.local_write = 1'b1;
   end
@@ -230,7 +238,7 @@ module cps_rsp_ctl
   // The next packet starts as soon as the previous unlock is answered
   assign start = head_valid_i && place_room_i && ack_room_i &&
       ((state_q == CtIdle) || (state_q == CtQpWriteWait && ctl_ctx_rsp_valid_i));
-  assign early_start = start && head_send_start && head_wqe_valid_i && (desc.pay_len != '0) &&
+  assign early_start = start && head_send_start && head_wqe_valid_i && (place_len != '0) &&
       (mtt_state_q == MtIdle);
 
   assign mtt_issue = early_start || ((state_q == CtMtt) && (mtt_state_q == MtIdle) &&
@@ -391,9 +399,10 @@ module cps_rsp_ctl
   end
 
   assign srq_note_valid_o = (state_q == CtSrqWriteWait) && ctl_ctx_rsp_valid_i && new_srqc_q.valid;
-  assign srq_note_num_o   = qpc_q.common.srqn;
-  assign srq_note_ctx_o   = new_srqc_q;
-  assign head_srq_done_o  = (state_q == CtSrqWriteWait) && ctl_ctx_rsp_valid_i;
+  assign srq_note_num_o = qpc_q.common.srqn;
+  assign srq_note_ctx_o = new_srqc_q;
+  assign head_srq_done_o = (state_q == CtSrqWriteWait) && ctl_ctx_rsp_valid_i;
+  assign srq_limit_valid_o = (state_q == CtSrqWriteWait) && ctl_ctx_rsp_valid_i && srq_limit_q;
 
   // ---------------------------------------------------------------------------
   // Invalidation named by the IETH. It is asked for under the QP lock and
@@ -426,7 +435,7 @@ module cps_rsp_ctl
   assign lock_bad = (ctl_ctx_rsp_i.status != CtxRspOk);
   assign lock_srqc = srqc_t'(ctl_ctx_rsp_i.rdata[CtxBankW-1:0]);
   assign srq_lock_bad = (ctl_ctx_rsp_i.status != CtxRspOk) || !lock_srqc.valid;
-  assign pay_nonzero = (desc.pay_len != '0);
+  assign pay_nonzero = (place_len != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -449,6 +458,7 @@ module cps_rsp_ctl
       rq_ci_q         <= '0;
       wr_banks_q      <= '0;
       srq_claim_q     <= 1'b0;
+      srq_limit_q     <= 1'b0;
       place_job_q     <= '0;
       ack_job_q       <= '0;
       ack_valid_q     <= 1'b0;
@@ -556,7 +566,7 @@ module cps_rsp_ctl
         CtWqeWait: begin
           if (wqe_rsp_valid_i) begin
             wqe_q <= wqe_rsp_data_i;
-            if (wqe_rsp_data_i.length < 32'(desc.pay_len)) begin
+            if (wqe_rsp_data_i.length < 32'(place_len)) begin
               state_q <= CtDecide;
             end else begin
               state_q <= pay_nonzero ? CtMtt : CtDecide;
@@ -581,6 +591,7 @@ module cps_rsp_ctl
           new_qpc_q   <= next_qpc;
           wr_banks_q  <= next_banks;
           srq_claim_q <= srq_claim;
+          srq_limit_q <= srq_limit;
           new_srqc_q  <= next_srqc;
           place_job_q <= next_place;
           ack_job_q   <= next_ack_job;

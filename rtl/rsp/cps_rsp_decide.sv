@@ -42,6 +42,7 @@ module cps_rsp_decide
     output logic       [   CtxBanks-1:0] next_banks_o,
     output srqc_t                        next_srqc_o,
     output logic                         srq_claim_o,
+    output logic                         srq_limit_o,
     output place_job_t                   next_place_o,
     output logic                         next_ack_o,
     output ack_job_t                     next_ack_job_o,
@@ -232,6 +233,11 @@ module cps_rsp_decide
   // ---------------------------------------------------------------------------
   // Key check
   // ---------------------------------------------------------------------------
+  // Bytes placed: a UD GRH goes ahead of the payload
+  logic [PktLenW-1:0] place_len;
+
+  assign place_len = desc.pay_len + (desc.grh_place ? PktLenW'(GrhBytes) : '0);
+
   logic [63:0] place_va;
   logic [KeyW-1:0] place_key;
 
@@ -252,7 +258,7 @@ module cps_rsp_decide
     mtt_req_o        = '0;
     mtt_req_o.key    = place_key;
     mtt_req_o.va     = place_va;
-    mtt_req_o.len    = desc.pay_len;
+    mtt_req_o.len    = place_len;
     mtt_req_o.pd     = qpc_i.common.pd;
     mtt_req_o.remote = is_write;
     mtt_req_o.need   = '0;
@@ -281,9 +287,9 @@ module cps_rsp_decide
   logic [MsgLenW-2:0] start_room;
   srqc_t next_srqc;
 
-  assign wqe_long = (wqe_i.length > 32'(desc.pay_len)) || (wqe_i.length == 32'(desc.pay_len));
+  assign wqe_long = (wqe_i.length > 32'(place_len)) || (wqe_i.length == 32'(place_len));
   assign mtt_ok = (mtt_i.status == KeyOk);
-  assign total_len = (starts ? '0 : MsgLenW'(qpc_i.resp.recv_bytes)) + MsgLenW'(desc.pay_len);
+  assign total_len = (starts ? '0 : MsgLenW'(qpc_i.resp.recv_bytes)) + MsgLenW'(place_len);
 
   always_comb begin
     if (is_send) begin
@@ -297,9 +303,11 @@ module cps_rsp_decide
   always_comb begin
     final_outcome = outcome_i;
     if (!decided_i) begin
-      if (needs_wqe_i && !wqe_long) begin
+      if (needs_wqe_i && wqe_i.failed) begin
+        final_outcome = OutProtection;
+      end else if (needs_wqe_i && !wqe_long) begin
         final_outcome = OutLength;
-      end else if (desc.pay_len != '0 && !mtt_ok) begin
+      end else if (place_len != '0 && !mtt_ok) begin
         if (is_send) begin
           final_outcome = OutProtection;
         end else begin
@@ -312,15 +320,25 @@ module cps_rsp_decide
   assign claimed = claims_i &&
       (final_outcome == OutAccept || final_outcome == OutLength || final_outcome == OutProtection);
 
+  // An armed SRQ that falls below its limit with this claim raises its event
+  // once and disarms
+  logic srq_low;
+
+  assign srq_low = (srqc_i.limit != '0) && (RingIdxW'(srqc_i.pi - srqc_i.ci - 1'b1) < srqc_i.limit);
+
   always_comb begin
     next_srqc    = srqc_i;
     next_srqc.ci = srqc_i.ci + RingIdxW'(claimed);
+    if (claimed && srq_low) begin
+      next_srqc.limit = '0;
+    end
   end
 
   assign next_qpc_o = next_qpc;
   assign next_banks_o = {next_write_resp, 1'b0, next_write_common};
   assign next_srqc_o = next_srqc;
   assign srq_claim_o = claimed && qpc_i.common.use_srq;
+  assign srq_limit_o = claimed && qpc_i.common.use_srq && srq_low;
   assign next_place_o = next_place;
   assign next_ack_o = next_ack;
   assign next_ack_job_o = next_ack_job;
@@ -407,7 +425,8 @@ module cps_rsp_decide
     next_place.pkt = desc.pkt;
     next_place.word = desc.word;
     next_place.pay_off = desc.pay_off;
-    if (final_outcome == OutAccept && desc.pay_len != '0) begin
+    next_place.grh = desc.grh_place;
+    if (final_outcome == OutAccept && place_len != '0) begin
       next_place.seg0_addr = mtt_i.seg0_addr;
       next_place.seg0_len  = mtt_i.seg0_len;
       next_place.seg1_addr = mtt_i.seg1_addr;
@@ -425,6 +444,7 @@ module cps_rsp_decide
     next_place.cqe.inv_valid = has_inv;
     next_place.cqe.is_recv = 1'b1;
     next_place.cqe.solicited = desc.se;
+    next_place.cqe.grh = desc.grh_place;
     next_place.cqe.src_qp = is_ud ? desc.src_qp : qpc_i.common.remote_qpn;
     next_place.cqe.slid = desc.slid;
     next_place.cqe.sl = desc.sl;
@@ -445,14 +465,15 @@ module cps_rsp_decide
         next_place.err_valid    = !is_ud;
         next_place.err.cause    = ErrLocalLen;
       end
+      // A receive WQE whose read failed takes this path with its own status
       OutProtection: begin
         next_place.cqe_valid    = 1'b1;
-        next_place.cqe.status   = StLocProtErr;
+        next_place.cqe.status   = wqe_i.failed ? StLocQpOpErr : StLocProtErr;
         next_place.cqe.opcode   = CqeOpRecv;
         next_place.cqe.imm_valid = 1'b0;
         next_place.cqe.inv_valid = 1'b0;
         next_place.err_valid    = 1'b1;
-        next_place.err.cause    = ErrLocalProt;
+        next_place.err.cause    = wqe_i.failed ? ErrLocalOp : ErrLocalProt;
       end
       OutInvalid: begin
         next_place.err_valid = 1'b1;

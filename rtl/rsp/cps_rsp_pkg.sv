@@ -22,16 +22,21 @@ package cps_rsp_pkg;
     logic [31:0] dma_len;
     logic [WireQpnW-1:0] src_qp;
     logic [ImmW-1:0] imm_ieth;
+    // A UD packet with a GRH, whose GRH is placed ahead of the payload
+    logic grh_place;
   } rsp_desc_t;
 
-  // Receive WQE fields that placement uses (the low half of recv_wqe_t)
+  // Receive WQE fields that placement uses (the low half of recv_wqe_t), and
+  // whether its read failed
   typedef struct packed {
+    logic failed;
     logic [MsgLenW-1:0] length;
     logic [KeyW-1:0] lkey;
     logic [63:0] laddr;
   } rwqe_t;
 
   localparam int unsigned RwqeW = $bits(rwqe_t);
+  localparam int unsigned RwqeHostW = RwqeW - 1;
   localparam int unsigned RwqeHalfW = RecvWqeStride * 8;
 
   // Receive ring that a WQE belongs to. The QP epoch keeps an entry of an
@@ -76,6 +81,7 @@ package cps_rsp_pkg;
     logic [PktLenW-1:0] seg0_len;
     logic [HostAddrW-1:0] seg1_addr;
     logic [PktLenW-1:0] seg1_len;
+    logic grh;
     logic cqe_valid;
     logic inv_wait;
     cqe_req_t cqe;

@@ -1,46 +1,54 @@
 // Responder placement: payload from the receive buffer to host memory.
-// Jobs come in packet order. For each physical segment we issue one DMA write
-// and stream the receive buffer words behind it, then free the packet once
-// its last word is read. The completion is posted only after the last beat
+// Jobs come in packet order. A job is cut into up to four pieces, each one
+// DMA write with the receive buffer words streamed behind it: the payload in
+// each physical segment, preceded by the GRH of a UD packet, which goes into
+// the first 40 bytes of the buffer. The packet is freed once its last word is
+// read. The completion is posted only after the last beat
 // of the message went to the DMA, and the completion unit's CQE write is
 // fenced behind every earlier non-fenced write, so the CQE never passes its data.
 module cps_rsp_place
   import cps_pkg::*;
   import cps_rsp_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // Jobs
-    input  logic                          job_valid_i,
-    output logic                          job_ready_o,
-    input  place_job_t                    job_i,
+    input  logic                           job_valid_i,
+    output logic                           job_ready_o,
+    input  place_job_t                     job_i,
     // Receive buffer
-    output logic                          rsp_rxp_rd_valid_o,
-    input  logic                          rsp_rxp_rd_ready_i,
-    output rxbuf_rd_req_t                 rsp_rxp_rd_o,
-    input  logic          [    DataW-1:0] rxp_rsp_rd_data_i,
-    output logic                          rsp_rxp_free_valid_o,
-    output logic          [RxPktIdxW-1:0] rsp_rxp_free_pkt_o,
+    output logic                           rsp_rxp_rd_valid_o,
+    input  logic                           rsp_rxp_rd_ready_i,
+    output rxbuf_rd_req_t                  rsp_rxp_rd_o,
+    input  logic          [     DataW-1:0] rxp_rsp_rd_data_i,
+    output logic                           rsp_rxp_free_valid_o,
+    output logic          [ RxPktIdxW-1:0] rsp_rxp_free_pkt_o,
     // Host writes
-    output logic                          rsp_dma_wr_req_valid_o,
-    input  logic                          rsp_dma_wr_req_ready_i,
-    output dma_wr_req_t                   rsp_dma_wr_req_o,
-    output logic                          rsp_dma_wr_beat_valid_o,
-    input  logic                          rsp_dma_wr_beat_ready_i,
-    output dma_wr_beat_t                  rsp_dma_wr_beat_o,
+    output logic                           rsp_dma_wr_req_valid_o,
+    input  logic                           rsp_dma_wr_req_ready_i,
+    output dma_wr_req_t                    rsp_dma_wr_req_o,
+    output logic                           rsp_dma_wr_beat_valid_o,
+    input  logic                           rsp_dma_wr_beat_ready_i,
+    output dma_wr_beat_t                   rsp_dma_wr_beat_o,
+    input  logic                           dma_rsp_wr_done_i,
+    input  logic                           dma_rsp_wr_done_error_i,
+    // The low cookie bits name the write
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          [DmaCookieW-1:0] dma_rsp_wr_done_cookie_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Completions and errors
-    output logic                          cqe_valid_o,
-    input  logic                          cqe_ready_i,
-    output cqe_req_t                      cqe_o,
-    output logic                          err_valid_o,
-    input  logic                          err_ready_i,
-    output qp_err_req_t                   err_o,
+    output logic                           cqe_valid_o,
+    input  logic                           cqe_ready_i,
+    output cqe_req_t                       cqe_o,
+    output logic                           err_valid_o,
+    input  logic                           err_ready_i,
+    output qp_err_req_t                    err_o,
     // Translations handed to the DMA, and the invalidation answers
-    output logic                          rsp_mtt_used_o,
-    input  logic                          inv_asked_i,
-    input  logic                          mtt_rsp_inv_rsp_valid_i,
-    input  mtt_inv_rsp_t                  mtt_rsp_inv_rsp_i,
-    output logic                          inv_free_o
+    output logic                           rsp_mtt_used_o,
+    input  logic                           inv_asked_i,
+    input  logic                           mtt_rsp_inv_rsp_valid_i,
+    input  mtt_inv_rsp_t                   mtt_rsp_inv_rsp_i,
+    output logic                           inv_free_o
 );
 
   localparam int unsigned BeatFifoDepth = 4;
@@ -57,9 +65,23 @@ module cps_rsp_place
     PlPost
   } place_state_e;
 
+  localparam int unsigned Pieces = 4;
+  localparam int unsigned PieceIdxW = $clog2(Pieces);
+
+  typedef struct packed {
+    logic [HostAddrW-1:0]  addr;
+    logic [PktLenW-1:0]    len;
+    logic [RxBufAddrW-1:0] word;
+    logic [BeatOffW-1:0]   src_off;
+  } piece_t;
+
   place_state_e                  state_q;
+  // The segments of the job in hand live on as its pieces
+  /* verilator lint_off UNUSEDSIGNAL */
   place_job_t                    job_q;
-  logic                          seg_second_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  piece_t       [    Pieces-1:0] piece_q;
+  logic         [ PieceIdxW-1:0] piece_idx_q;
   logic         [RxBufAddrW-1:0] rd_word_q;
   logic         [    OffW-1-6:0] rd_left_q;
   logic         [DmaCookieW-1:0] cookie_q;
@@ -67,15 +89,13 @@ module cps_rsp_place
   logic                          inv_answered_q;
   logic                          inv_ok_q;
 
-  logic         [      OffW-1:0] seg1_start;
-  logic         [   PktLenW-1:0] seg_len;
-  logic         [  BeatOffW-1:0] seg_src_off;
-  logic         [RxBufAddrW-1:0] seg_word;
+  piece_t                        piece;
+  logic         [    Pieces-1:0] piece_left;
+  logic         [ PieceIdxW-1:0] piece_next;
   // Only the beat count, the upper bits of the span, is kept
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [      OffW-1:0] seg_span;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [ HostAddrW-1:0] seg_addr;
 
   logic                          rd_fire;
   logic         [           1:0] rd_pipe_q;
@@ -91,6 +111,8 @@ module cps_rsp_place
   logic         [     BeatW-1:0] beat_pop_bits;
   logic                          pipe_empty;
 
+  logic                          fail_push;
+  qp_err_req_t                   err_push_data;
   logic                          cqe_push_ready;
   logic                          err_push_ready;
   logic                          post_done;
@@ -101,21 +123,85 @@ module cps_rsp_place
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
-  // Segment in hand
+  // Pieces of a new job. A UD header with a GRH is 68 or 72 bytes, so the
+  // payload starts in the packet's second word and the GRH sits at byte 8 of
+  // the first. The GRH takes the first 40 bytes of the translated range, which
+  // may end in either segment.
   // ---------------------------------------------------------------------------
-  assign seg1_start = OffW'(job_q.pay_off) + OffW'(job_q.seg0_len);
-  assign seg_len = seg_second_q ? job_q.seg1_len : job_q.seg0_len;
-  assign seg_addr = seg_second_q ? job_q.seg1_addr : job_q.seg0_addr;
-  assign seg_src_off = seg_second_q ? seg1_start[BeatOffW-1:0] : job_q.pay_off;
-  assign seg_word    = seg_second_q ? job_q.word + RxBufAddrW'(seg1_start[OffW-1:BeatOffW]) :
-      job_q.word;
-  assign seg_span = OffW'(seg_src_off) + OffW'(seg_len) + OffW'(BeatBytes - 1);
+  piece_t       [    Pieces-1:0] new_pieces;
+  logic         [ PieceIdxW-1:0] new_first;
+
+  always_comb begin
+    logic [   PktLenW-1:0] grh0_len;
+    logic [   PktLenW-1:0] grh1_len;
+    logic [   PktLenW-1:0] pay0_len;
+    logic [      OffW-1:0] pay1_start;
+    logic [RxBufAddrW-1:0] grh_word;
+
+    grh_word = job_i.word - 1'b1;
+    grh0_len = '0;
+    grh1_len = '0;
+    if (job_i.grh) begin
+      grh0_len = (job_i.seg0_len < PktLenW'(GrhBytes)) ? job_i.seg0_len : PktLenW'(GrhBytes);
+      grh1_len = PktLenW'(GrhBytes) - grh0_len;
+    end
+    pay0_len = job_i.seg0_len - grh0_len;
+    pay1_start = OffW'(job_i.pay_off) + OffW'(pay0_len);
+
+    new_pieces[0] = '{
+        addr: job_i.seg0_addr,
+        len: grh0_len,
+        word: grh_word,
+        src_off: BeatOffW'(LrhBytes)
+    };
+    new_pieces[1] = '{
+        addr: job_i.seg1_addr,
+        len: grh1_len,
+        word: grh_word,
+        src_off: BeatOffW'(LrhBytes) + BeatOffW'(grh0_len)
+    };
+    new_pieces[2] = '{
+        addr: job_i.seg0_addr + HostAddrW'(grh0_len),
+        len: pay0_len,
+        word: job_i.word,
+        src_off: job_i.pay_off
+    };
+    new_pieces[3] = '{
+        addr: job_i.seg1_addr + HostAddrW'(grh1_len),
+        len: job_i.seg1_len - grh1_len,
+        word: job_i.word + RxBufAddrW'(pay1_start[OffW-1:BeatOffW]),
+        src_off: pay1_start[BeatOffW-1:0]
+    };
+
+    new_first = PieceIdxW'(Pieces - 1);
+    for (int i = Pieces - 2; i >= 0; i--) begin
+      if (new_pieces[i].len != '0) begin
+        new_first = PieceIdxW'(i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Piece in hand, and the next one with bytes
+  // ---------------------------------------------------------------------------
+  assign piece = piece_q[piece_idx_q];
+  assign seg_span = OffW'(piece.src_off) + OffW'(piece.len) + OffW'(BeatBytes - 1);
+
+  always_comb begin
+    piece_next = piece_idx_q;
+    for (int i = Pieces - 1; i >= 0; i--) begin
+      piece_left[i] = (PieceIdxW'(i) > piece_idx_q) && (piece_q[i].len != '0);
+      if (piece_left[i]) begin
+        piece_next = PieceIdxW'(i);
+      end
+    end
+  end
 
   always_comb begin
     rsp_dma_wr_req_o         = '0;
-    rsp_dma_wr_req_o.addr    = seg_addr;
-    rsp_dma_wr_req_o.len     = DmaRdLenW'(seg_len);
-    rsp_dma_wr_req_o.src_off = seg_src_off;
+    rsp_dma_wr_req_o.addr    = piece.addr;
+    rsp_dma_wr_req_o.len     = DmaRdLenW'(piece.len);
+    rsp_dma_wr_req_o.src_off = piece.src_off;
     rsp_dma_wr_req_o.fence   = 1'b0;
     rsp_dma_wr_req_o.cookie  = cookie_q;
   end
@@ -183,18 +269,60 @@ module cps_rsp_place
       .Width($bits(qp_err_req_t)),
       .Depth(2)
   ) u_err (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(state_q == PlPost && job_q.err_valid && (cqe_push_ready || !job_q.cqe_valid)),
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid_i((state_q == PlPost && job_q.err_valid && (cqe_push_ready || !job_q.cqe_valid)) ||
+                    fail_push),
       .push_ready_o(err_push_ready),
-      .push_data_i (job_q.err),
-      .pop_valid_o (err_valid_o),
-      .pop_ready_i (err_ready_i),
-      .pop_data_o  (err_o),
-      .count_o     (err_count)
+      .push_data_i(err_push_data),
+      .pop_valid_o(err_valid_o),
+      .pop_ready_i(err_ready_i),
+      .pop_data_o(err_o),
+      .count_o(err_count)
   );
 
   assign post_done = (cqe_push_ready || !job_q.cqe_valid) && (err_push_ready || !job_q.err_valid);
+
+  // ---------------------------------------------------------------------------
+  // Failed writes. The DMA's plain ring holds 32 writes, so the low cookie
+  // bits name the piece, and its QP goes to ERR. The message's CQE is not
+  // changed. One failure waits at a time, and a second one in that time is
+  // only counted by the DMA.
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WrTags = 32;
+  localparam int unsigned WrTagW = $clog2(WrTags);
+
+  logic [WrTags-1:0][QpnW-1:0] wr_qpn_q;
+  logic                        fail_valid_q;
+  logic [  QpnW-1:0]           fail_qpn_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == PlReq && rsp_dma_wr_req_ready_i) begin
+      wr_qpn_q[cookie_q[WrTagW-1:0]] <= job_q.err.qpn;
+    end
+  end
+
+  assign fail_push = fail_valid_q && !(state_q == PlPost && job_q.err_valid);
+
+  always_comb begin
+    err_push_data = job_q.err;
+    if (fail_push) begin
+      err_push_data.qpn   = fail_qpn_q;
+      err_push_data.cause = ErrHostBus;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_valid_q <= 1'b0;
+      fail_qpn_q   <= '0;
+    end else if (!fail_valid_q && dma_rsp_wr_done_i && dma_rsp_wr_done_error_i) begin
+      fail_valid_q <= 1'b1;
+      fail_qpn_q   <= wr_qpn_q[dma_rsp_wr_done_cookie_i[WrTagW-1:0]];
+    end else if (fail_push && err_push_ready) begin
+      fail_valid_q <= 1'b0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Invalidation of a SEND with Invalidate. The answer may come before the
@@ -223,9 +351,8 @@ module cps_rsp_place
 
   assign inv_free_o = !inv_open_q;
 
-  // The job's last segment request carries its translation to the DMA
-  assign rsp_mtt_used_o = (state_q == PlReq) && rsp_dma_wr_req_ready_i &&
-      (seg_second_q || job_q.seg1_len == '0);
+  // The job's last piece request carries its translation to the DMA
+  assign rsp_mtt_used_o = (state_q == PlReq) && rsp_dma_wr_req_ready_i && (piece_left == '0);
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -236,28 +363,26 @@ module cps_rsp_place
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= PlIdle;
-      job_q        <= '0;
-      seg_second_q <= 1'b0;
-      rd_word_q    <= '0;
-      rd_left_q    <= '0;
-      cookie_q     <= '0;
+      state_q     <= PlIdle;
+      job_q       <= '0;
+      piece_q     <= '0;
+      piece_idx_q <= '0;
+      rd_word_q   <= '0;
+      rd_left_q   <= '0;
+      cookie_q    <= '0;
     end else begin
       unique case (state_q)
         PlIdle: begin
           if (job_valid_i) begin
-            job_q        <= job_i;
-            seg_second_q <= (job_i.seg0_len == '0);
-            if (job_i.seg0_len != '0 || job_i.seg1_len != '0) begin
-              state_q <= PlReq;
-            end else begin
-              state_q <= PlDrain;
-            end
+            job_q       <= job_i;
+            piece_q     <= new_pieces;
+            piece_idx_q <= new_first;
+            state_q     <= (job_i.seg0_len != '0 || job_i.seg1_len != '0) ? PlReq : PlDrain;
           end
         end
         PlReq: begin
           if (rsp_dma_wr_req_ready_i) begin
-            rd_word_q <= seg_word;
+            rd_word_q <= piece.word;
             rd_left_q <= seg_span[OffW-1:BeatOffW];
             cookie_q  <= cookie_q + 1'b1;
             state_q   <= PlStream;
@@ -269,9 +394,9 @@ module cps_rsp_place
             rd_left_q <= rd_left_q - 1'b1;
           end
           if (rd_left_q == '0 || (rd_fire && rd_left_q == (OffW - 6)'(1))) begin
-            if (!seg_second_q && job_q.seg1_len != '0) begin
-              seg_second_q <= 1'b1;
-              state_q      <= PlReq;
+            if (piece_left != '0) begin
+              piece_idx_q <= piece_next;
+              state_q     <= PlReq;
             end else begin
               state_q <= PlDrain;
             end

@@ -217,6 +217,7 @@ module cps_rsp_prefetch
     push_desc.dma_len    = desc_i.reth.dma_len;
     push_desc.src_qp     = desc_i.deth.src_qp;
     push_desc.imm_ieth   = desc_i.imm_ieth;
+    push_desc.grh_place  = desc_i.grh && (opcode_transport(desc_i.bth.opcode) == TransUd);
   end
 
   function automatic logic op_needs_wqe(logic [4:0] op);
@@ -500,10 +501,12 @@ module cps_rsp_prefetch
   assign rsp_first_here = rsp_ours && (dma_rd_rsp_i.beat == '0);
   assign rsp_second_here = rsp_ours && slot_pair_q[rsp_slot] &&
       (dma_rd_rsp_i.beat == (rsp_half ? 6'd1 : 6'd0));
-  assign rsp_first_bits = rsp_half ? dma_rd_rsp_i.data[RwqeHalfW+:RwqeW] :
-      dma_rd_rsp_i.data[0+:RwqeW];
-  assign rsp_second_bits = rsp_half ? dma_rd_rsp_i.data[0+:RwqeW] :
-      dma_rd_rsp_i.data[RwqeHalfW+:RwqeW];
+  // A WQE whose read failed keeps only its failed flag, so nothing of it is
+  // used and the lock stage completes it in error
+  assign rsp_first_bits = dma_rd_rsp_i.error ? {1'b1, RwqeHostW'(0)} :
+      {1'b0, rsp_half ? dma_rd_rsp_i.data[RwqeHalfW+:RwqeHostW] : dma_rd_rsp_i.data[0+:RwqeHostW]};
+  assign rsp_second_bits = dma_rd_rsp_i.error ? {1'b1, RwqeHostW'(0)} :
+      {1'b0, rsp_half ? dma_rd_rsp_i.data[0+:RwqeHostW] : dma_rd_rsp_i.data[RwqeHalfW+:RwqeHostW]};
 
   cps_ram_1r1w #(
       .Depth(InFlight),

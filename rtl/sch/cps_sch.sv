@@ -66,12 +66,16 @@ module cps_sch
     output logic         [PayTicketW-1:0] sch_dma_free_ticket_o,
 
     // Packet builder
-    output logic    sch_txb_req_valid_o,
-    input  logic    sch_txb_req_ready_i,
-    output tx_job_t sch_txb_req_o,
-    output logic    sch_txb_retx_valid_o,
-    input  logic    sch_txb_retx_ready_i,
-    output tx_job_t sch_txb_retx_o,
+    output logic         sch_txb_req_valid_o,
+    input  logic         sch_txb_req_ready_i,
+    output tx_job_t      sch_txb_req_o,
+    output logic         sch_txb_retx_valid_o,
+    input  logic         sch_txb_retx_ready_i,
+    output tx_job_t      sch_txb_retx_o,
+    input  logic         txb_sch_cpl_valid_i,
+    output logic         txb_sch_cpl_ready_o,
+    input  sch_cpl_req_t txb_sch_cpl_i,
+    input  logic         txb_sch_cpl_drop_i,
 
     // Requester completion
     input  logic                          rqc_sch_retire_valid_i,
@@ -146,9 +150,6 @@ module cps_sch
   logic                            job_done_valid;
   logic                            job_done_ready;
   sch_job_done_t                   job_done;
-  logic                            issue_cpl_valid;
-  logic                            issue_cpl_ready;
-  sch_cpl_req_t                    issue_cpl;
 
   // Fetch
   logic           [ActEntries-1:0] fetch_want;
@@ -222,6 +223,9 @@ module cps_sch
   logic                            walk_cpl_valid;
   logic                            walk_cpl_ready;
   sch_cpl_req_t                    walk_cpl;
+  logic                            cpl_hold_q;
+  logic                            cpl_issue;
+  logic                            cpl_stale;
   logic           [      PsnW-1:0] walk_head_first;
   mtu_code_t                       walk_mtu;
   logic                            walk_quiet;
@@ -509,9 +513,9 @@ module cps_sch
       .sch_txb_retx_o         (sch_txb_retx_o),
       .sch_rqc_sent_valid_o   (sch_rqc_sent_valid_o),
       .sch_rqc_sent_o         (sch_rqc_sent_o),
-      .cpl_valid_o            (issue_cpl_valid),
-      .cpl_ready_i            (issue_cpl_ready),
-      .cpl_o                  (issue_cpl),
+      .cpl_hold_i             (cpl_hold_q),
+      .cpl_issue_o            (cpl_issue),
+      .cpl_stale_o            (cpl_stale),
       .dbc_epoch_note_valid_i (dbc_epoch_note_valid_i),
       .dbc_epoch_note_i       (dbc_epoch_note_i),
       .rqc_epoch_note_valid_i (rqc_epoch_note_valid_i),
@@ -598,15 +602,41 @@ module cps_sch
       .rd_data_o(store_rd_data)
   );
 
-  // Completions for requester completion, walker first
-  logic         cpl_in_valid;
-  logic         cpl_in_ready;
-  sch_cpl_req_t cpl_in;
+  // Completions for requester completion. A UC or UD send completes in the
+  // builder once its packet is out, so an error completion of the walker,
+  // which follows it in SQ order, waits until every such completion handed
+  // out has come back. New ones are held meanwhile, so the wait is short.
+  localparam int unsigned CplOutW = 5;
 
-  assign cpl_in_valid    = walk_cpl_valid | issue_cpl_valid;
-  assign cpl_in          = walk_cpl_valid ? walk_cpl : issue_cpl;
-  assign walk_cpl_ready  = cpl_in_ready;
-  assign issue_cpl_ready = cpl_in_ready & ~walk_cpl_valid;
+  logic         [CplOutW-1:0] cpl_out_q;
+  logic                       cpl_in_valid;
+  logic                       cpl_in_ready;
+  sch_cpl_req_t               cpl_in;
+  logic                       cpl_back;
+
+  assign cpl_back = txb_sch_cpl_valid_i & txb_sch_cpl_ready_o;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_hold_q <= 1'b0;
+    end else begin
+      cpl_hold_q <= walk_cpl_valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_out_q <= '0;
+    end else if (cpl_issue || cpl_stale || cpl_back || txb_sch_cpl_drop_i) begin
+      cpl_out_q <= cpl_out_q + CplOutW'(cpl_issue) - CplOutW'(cpl_stale) - CplOutW'(cpl_back) -
+          CplOutW'(txb_sch_cpl_drop_i);
+    end
+  end
+
+  assign cpl_in_valid = txb_sch_cpl_valid_i | (walk_cpl_valid & (cpl_out_q == '0));
+  assign cpl_in = txb_sch_cpl_valid_i ? txb_sch_cpl_i : walk_cpl;
+  assign txb_sch_cpl_ready_o = cpl_in_ready;
+  assign walk_cpl_ready = cpl_in_ready & ~txb_sch_cpl_valid_i & (cpl_out_q == '0);
 
   cps_skid #(
       .Width($bits(sch_cpl_req_t))

@@ -204,6 +204,11 @@ module cps_sch_fetch
   assign rsp_take = dma_rd_rsp_valid_i & (dma_rd_rsp_i.client == DmaClientWqe) &
       ~dma_rd_rsp_i.beat[0];
 
+  // A WQE whose read failed is stored with an opcode that no service
+  // carries and no length, so the segmenter completes it with a local QP
+  // operation error and the QP goes to ERR
+  localparam logic [DataW-1:0] FailedWqe = DataW'(4'hf);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;
@@ -219,7 +224,7 @@ module cps_sch_fetch
       rsp_second_q       <= dma_rd_rsp_i.beat[1];
       rsp_ticket_valid_q <= dma_rd_rsp_i.ticket_valid;
       rsp_ticket_q       <= dma_rd_rsp_i.ticket;
-      rsp_data_q         <= dma_rd_rsp_i.data;
+      rsp_data_q         <= dma_rd_rsp_i.error ? FailedWqe : dma_rd_rsp_i.data;
     end
   end
 

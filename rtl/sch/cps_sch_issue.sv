@@ -56,9 +56,12 @@ module cps_sch_issue
     output tx_job_t        sch_txb_retx_o,
     output logic           sch_rqc_sent_valid_o,
     output sch_sent_note_t sch_rqc_sent_o,
-    output logic           cpl_valid_o,
-    input  logic           cpl_ready_i,
-    output sch_cpl_req_t   cpl_o,
+
+    // UC and UD completions riding on jobs: counted out here, and held while
+    // an error completion waits for them
+    input  logic cpl_hold_i,
+    output logic cpl_issue_o,
+    output logic cpl_stale_o,
 
     // Epoch notes
     input logic        dbc_epoch_note_valid_i,
@@ -226,11 +229,9 @@ module cps_sch_issue
   logic    failed;
   logic    send;
   logic    need_dma;
-  logic    want_cpl;
   logic    ready_all;
   logic    fire;
   logic    out_ready;
-  logic    cpl_in_ready;
   tx_job_t job;
 
   assign view_idx_o = EntIdxW'(item.act_idx);
@@ -244,10 +245,9 @@ module cps_sch_issue
   assign failed = ~drop & (bad_ah | bad_mtt);
   assign send = ~drop & ~failed;
   assign need_dma = send & (item.need_mtt | item.reread);
-  assign want_cpl = send & item.cpl_valid;
 
-  assign ready_all  = item_valid & ah_ok & mtt_ok & job_done_ready_i & (~send | out_ready) &
-      (~want_cpl | cpl_in_ready);
+  assign ready_all = item_valid & ah_ok & mtt_ok & job_done_ready_i & (~send | out_ready) &
+      ~(item.cpl_valid & cpl_hold_i);
   assign fire = ready_all & (~need_dma | sch_dma_pay_req_ready_i);
 
   assign item_pop = fire;
@@ -299,6 +299,8 @@ module cps_sch_issue
     job.pay_ticket    = (item.need_mtt | item.reread) ? dma_sch_pay_ticket_i : item.hdr.pay_ticket;
     job.pay_offset    = item.need_mtt ? mtt_sch_rsp_i.seg0_addr[BeatOffW-1:0] : '0;
     job.pay_len       = item.hdr.pay_len;
+    job.cpl_valid     = item.cpl_valid;
+    job.cpl           = item.cpl;
   end
 
   // One output buffer feeds both builder queues, so the jobs of a QP stay
@@ -401,23 +403,13 @@ module cps_sch_issue
     sch_rqc_sent_o.retx    = head_retx_q;
   end
 
+  assign cpl_issue_o = fire & send & item.cpl_valid;
+  assign cpl_stale_o = head_valid_q & head_stale_q & head_job_q.cpl_valid;
+
   // A stale job gives its payload back
   assign tk_stale_valid_o  = head_valid_q & head_stale_q & (head_job_q.pay_src == PaySrcLanding) &
       (head_job_q.pay_len != '0);
   assign tk_stale_ticket_o = head_job_q.pay_ticket;
-
-  cps_skid #(
-      .Width($bits(sch_cpl_req_t))
-  ) u_cpl_skid (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (fire & want_cpl),
-      .in_ready_o (cpl_in_ready),
-      .in_data_i  (item.cpl),
-      .out_valid_o(cpl_valid_o),
-      .out_ready_i(cpl_ready_i),
-      .out_data_o (cpl_o)
-  );
 
   // Table report
   always_comb begin

@@ -231,13 +231,16 @@ module cps_engine
   dma_pay_beat_t dma_txb_pay_beat;
   logic [NumCounters-1:0] dma_cnt_inc;
 
-  // The clients of the write path do not act on host errors yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic dma_ctx_wr_done_error;
   logic dma_rsp_wr_done_error;
   logic dma_cqe_wr_done_error;
-  logic dma_dbc_wr_done_error;
   logic dma_mtt_wr_done_error;
+  ctx_host_err_t ctx_cqe_err;
+  logic ctx_cqe_err_ready;
+  logic ctx_cqe_err_valid;
+  // A failed ring append of the command unit is only counted
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic dma_dbc_wr_done_error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Invalidation fence
@@ -314,6 +317,9 @@ module cps_engine
   logic rsp_ctx_req_ready;
   logic rsp_ctx_req_valid;
   qp_err_req_t rsp_dbc_err;
+  logic [SrqnW-1:0] rsp_cqe_srq;
+  logic rsp_cqe_srq_ready;
+  logic rsp_cqe_srq_valid;
   logic rsp_dbc_err_ready;
   logic rsp_dbc_err_valid;
   dma_rd_req_t rsp_dma_rd_req;
@@ -403,6 +409,13 @@ module cps_engine
 
   // Packet builder channels
   logic [NumCounters-1:0] txb_cnt_inc;
+  sch_cpl_req_t txb_sch_cpl;
+  logic txb_sch_cpl_ready;
+  logic txb_sch_cpl_valid;
+  logic txb_sch_cpl_drop;
+  txb_host_err_t txb_rqc_err;
+  logic txb_rqc_err_ready;
+  logic txb_rqc_err_valid;
   dma_pay_rd_t txb_dma_pay_rd;
   logic txb_dma_pay_rd_ready;
   logic txb_dma_pay_rd_valid;
@@ -576,7 +589,11 @@ module cps_engine
       .ctx_dma_wr_beat_ready_i(ctx_dma_wr_beat_ready),
       .ctx_dma_wr_beat_o(ctx_dma_wr_beat),
       .dma_ctx_wr_done_i(dma_ctx_wr_done),
-      .dma_ctx_wr_done_cookie_i(dma_ctx_wr_done_cookie)
+      .dma_ctx_wr_done_error_i(dma_ctx_wr_done_error),
+      .dma_ctx_wr_done_cookie_i(dma_ctx_wr_done_cookie),
+      .ctx_cqe_err_valid_o(ctx_cqe_err_valid),
+      .ctx_cqe_err_ready_i(ctx_cqe_err_ready),
+      .ctx_cqe_err_o(ctx_cqe_err)
   );
 
   cps_sch #(
@@ -628,6 +645,10 @@ module cps_engine
       .sch_txb_retx_valid_o(sch_txb_retx_valid),
       .sch_txb_retx_ready_i(sch_txb_retx_ready),
       .sch_txb_retx_o(sch_txb_retx),
+      .txb_sch_cpl_valid_i(txb_sch_cpl_valid),
+      .txb_sch_cpl_ready_o(txb_sch_cpl_ready),
+      .txb_sch_cpl_i(txb_sch_cpl),
+      .txb_sch_cpl_drop_i(txb_sch_cpl_drop),
       .rqc_sch_retire_valid_i(rqc_sch_retire_valid),
       .rqc_sch_retire_ready_o(rqc_sch_retire_ready),
       .rqc_sch_retire_i(rqc_sch_retire),
@@ -687,6 +708,9 @@ module cps_engine
       .sch_rqc_sent_valid_i(sch_rqc_sent_valid),
       .sch_rqc_sent_i(sch_rqc_sent),
       .rqc_sch_tick_o(rqc_sch_tick),
+      .txb_rqc_err_valid_i(txb_rqc_err_valid),
+      .txb_rqc_err_ready_o(txb_rqc_err_ready),
+      .txb_rqc_err_i(txb_rqc_err),
       .rqc_cqe_req_valid_o(rqc_cqe_req_valid),
       .rqc_cqe_req_ready_i(rqc_cqe_req_ready),
       .rqc_cqe_req_o(rqc_cqe_req),
@@ -730,6 +754,13 @@ module cps_engine
       .m_axis_tx_tdata_o(m_axis_tx_tdata),
       .m_axis_tx_tkeep_o(m_axis_tx_tkeep),
       .m_axis_tx_tlast_o(m_axis_tx_tlast),
+      .txb_sch_cpl_valid_o(txb_sch_cpl_valid),
+      .txb_sch_cpl_ready_i(txb_sch_cpl_ready),
+      .txb_sch_cpl_o(txb_sch_cpl),
+      .txb_sch_cpl_drop_o(txb_sch_cpl_drop),
+      .txb_rqc_err_valid_o(txb_rqc_err_valid),
+      .txb_rqc_err_ready_i(txb_rqc_err_ready),
+      .txb_rqc_err_o(txb_rqc_err),
       .txb_cnt_inc_o(txb_cnt_inc)
   );
 
@@ -810,6 +841,7 @@ module cps_engine
       .rsp_dma_wr_beat_ready_i(rsp_dma_wr_beat_ready),
       .rsp_dma_wr_beat_o(rsp_dma_wr_beat),
       .dma_rsp_wr_done_i(dma_rsp_wr_done),
+      .dma_rsp_wr_done_error_i(dma_rsp_wr_done_error),
       .dma_rsp_wr_done_cookie_i(dma_rsp_wr_done_cookie),
       .rsp_mtt_req_valid_o(rsp_mtt_req_valid),
       .rsp_mtt_req_ready_i(rsp_mtt_req_ready),
@@ -829,6 +861,9 @@ module cps_engine
       .rsp_cqe_req_valid_o(rsp_cqe_req_valid),
       .rsp_cqe_req_ready_i(rsp_cqe_req_ready),
       .rsp_cqe_req_o(rsp_cqe_req),
+      .rsp_cqe_srq_valid_o(rsp_cqe_srq_valid),
+      .rsp_cqe_srq_ready_i(rsp_cqe_srq_ready),
+      .rsp_cqe_srq_o(rsp_cqe_srq),
       .rsp_dbc_err_valid_o(rsp_dbc_err_valid),
       .rsp_dbc_err_ready_i(rsp_dbc_err_ready),
       .rsp_dbc_err_o(rsp_dbc_err),
@@ -877,6 +912,7 @@ module cps_engine
       .mtt_dma_wr_beat_ready_i(mtt_dma_wr_beat_ready),
       .mtt_dma_wr_beat_o(mtt_dma_wr_beat),
       .dma_mtt_wr_done_i(dma_mtt_wr_done),
+      .dma_mtt_wr_done_error_i(dma_mtt_wr_done_error),
       .dma_mtt_wr_done_cookie_i(dma_mtt_wr_done_cookie),
       .mtt_dma_fence_valid_o(mtt_dma_fence_valid),
       .mtt_dma_fence_ready_i(mtt_dma_fence_ready),
@@ -1024,6 +1060,10 @@ module cps_engine
       .cqe_dma_wr_beat_ready_i(cqe_dma_wr_beat_ready),
       .cqe_dma_wr_beat_o(cqe_dma_wr_beat),
       .dma_cqe_wr_done_i(dma_cqe_wr_done),
+      .dma_cqe_wr_done_error_i(dma_cqe_wr_done_error),
+      .ctx_cqe_err_valid_i(ctx_cqe_err_valid),
+      .ctx_cqe_err_ready_o(ctx_cqe_err_ready),
+      .ctx_cqe_err_i(ctx_cqe_err),
       .dma_cqe_wr_done_cookie_i(dma_cqe_wr_done_cookie),
       .cqe_dbc_err_valid_o(cqe_dbc_err_valid),
       .cqe_dbc_err_ready_i(cqe_dbc_err_ready),
@@ -1031,6 +1071,9 @@ module cps_engine
       .dbc_cqe_fatal_valid_i(dbc_cqe_fatal_valid),
       .cqe_dbc_fatal_ready_o(cqe_dbc_fatal_ready),
       .dbc_cqe_fatal_i(dbc_cqe_fatal),
+      .rsp_cqe_srq_valid_i(rsp_cqe_srq_valid),
+      .rsp_cqe_srq_ready_o(rsp_cqe_srq_ready),
+      .rsp_cqe_srq_i(rsp_cqe_srq),
       .cqe_cnt_inc_o(cqe_cnt_inc)
   );
 

@@ -54,6 +54,15 @@ module cps_txb
     output logic [KeepW-1:0] m_axis_tx_tkeep_o,
     output logic             m_axis_tx_tlast_o,
 
+    // Sends completed on the link, and requests whose payload read failed
+    output logic          txb_sch_cpl_valid_o,
+    input  logic          txb_sch_cpl_ready_i,
+    output sch_cpl_req_t  txb_sch_cpl_o,
+    output logic          txb_sch_cpl_drop_o,
+    output logic          txb_rqc_err_valid_o,
+    input  logic          txb_rqc_err_ready_i,
+    output txb_host_err_t txb_rqc_err_o,
+
     output logic [NumCounters-1:0] txb_cnt_inc_o
 );
 
@@ -207,7 +216,8 @@ module cps_txb
       .pkt_valid_o           (pkt_valid),
       .pkt_ready_i           (pkt_ready),
       .pkt_o                 (pkt),
-      .stale_drop_o          (stale_drop)
+      .stale_drop_o          (stale_drop),
+      .cpl_drop_o            (txb_sch_cpl_drop_o)
   );
 
   // Payload beats enter through a register slice
@@ -229,37 +239,87 @@ module cps_txb
   );
 
   // Beats
-  logic                 beat_valid;
-  logic                 beat_room;
-  tx_beat_t             beat;
-  logic                 start_token;
-  logic                 crc_valid;
-  logic                 crc_first;
-  logic                 crc_last;
-  logic     [DataW-1:0] crc_data;
-  logic     [KeepW-1:0] crc_keep;
-  logic                 crc_short;
+  logic                      beat_valid;
+  logic                      beat_room;
+  tx_beat_t                  beat;
+  logic                      start_token;
+  logic                      crc_valid;
+  logic                      crc_first;
+  logic                      crc_last;
+  logic          [DataW-1:0] crc_data;
+  logic          [KeepW-1:0] crc_keep;
+  logic                      crc_short;
+
+  logic                      report_room;
+  logic                      cpl_valid;
+  sch_cpl_req_t              cpl;
+  logic                      host_err_valid;
+  txb_host_err_t             host_err;
 
   cps_txb_fmt u_fmt (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .pkt_valid_i  (pkt_valid),
-      .pkt_ready_o  (pkt_ready),
-      .pkt_i        (pkt),
-      .pay_valid_i  (pay_valid),
-      .pay_ready_o  (pay_ready),
-      .pay_i        (pay),
-      .beat_valid_o (beat_valid),
-      .beat_room_i  (beat_room),
-      .beat_o       (beat),
-      .start_token_o(start_token),
-      .crc_valid_o  (crc_valid),
-      .crc_first_o  (crc_first),
-      .crc_last_o   (crc_last),
-      .crc_data_o   (crc_data),
-      .crc_keep_o   (crc_keep),
-      .crc_short_o  (crc_short)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pkt_valid_i     (pkt_valid),
+      .pkt_ready_o     (pkt_ready),
+      .pkt_i           (pkt),
+      .pay_valid_i     (pay_valid),
+      .pay_ready_o     (pay_ready),
+      .pay_i           (pay),
+      .report_room_i   (report_room),
+      .cpl_valid_o     (cpl_valid),
+      .cpl_o           (cpl),
+      .host_err_valid_o(host_err_valid),
+      .host_err_o      (host_err),
+      .beat_valid_o    (beat_valid),
+      .beat_room_i     (beat_room),
+      .beat_o          (beat),
+      .start_token_o   (start_token),
+      .crc_valid_o     (crc_valid),
+      .crc_first_o     (crc_first),
+      .crc_last_o      (crc_last),
+      .crc_data_o      (crc_data),
+      .crc_keep_o      (crc_keep),
+      .crc_short_o     (crc_short)
   );
+
+  // Reports wait here so the link never does. The beat engine takes room in
+  // both queues at a packet's first beat, and only it pushes.
+  logic cpl_room;
+  logic host_err_room;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_fifo #(
+      .Width($bits(sch_cpl_req_t)),
+      .Depth(ReportDepth)
+  ) u_cpl_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(cpl_valid),
+      .push_ready_o(cpl_room),
+      .push_data_i (cpl),
+      .pop_valid_o (txb_sch_cpl_valid_o),
+      .pop_ready_i (txb_sch_cpl_ready_i),
+      .pop_data_o  (txb_sch_cpl_o),
+      .count_o     ()
+  );
+
+  cps_fifo #(
+      .Width($bits(txb_host_err_t)),
+      .Depth(ReportDepth)
+  ) u_host_err_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(host_err_valid),
+      .push_ready_o(host_err_room),
+      .push_data_i (host_err),
+      .pop_valid_o (txb_rqc_err_valid_o),
+      .pop_ready_i (txb_rqc_err_ready_i),
+      .pop_data_o  (txb_rqc_err_o),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign report_room = cpl_room & host_err_room;
 
   // Link
   logic tx_packet;

@@ -21,6 +21,13 @@ module cps_txb_fmt
     input  dma_pay_beat_t pay_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Reports of finished packets
+    input  logic          report_room_i,
+    output logic          cpl_valid_o,
+    output sch_cpl_req_t  cpl_o,
+    output logic          host_err_valid_o,
+    output txb_host_err_t host_err_o,
+
     output logic     beat_valid_o,
     input  logic     beat_room_i,
     output tx_beat_t beat_o,
@@ -51,18 +58,23 @@ module cps_txb_fmt
   logic    [BeatCountW-1:0] dma_taken_q;
   logic                     prefilled_q;
   logic    [     DataW-1:0] prev_q;
+  logic                     pay_error_q;
 
   logic                     need_prefill;
   logic                     need_dma;
   logic                     emit;
   logic                     prefill;
   logic                     last_beat;
+  logic                     report_owed;
+  logic                     pay_error;
 
   assign pkt_ready_o = ~active_q;
   assign need_prefill = pkt_q.payload & pkt_q.dma_prefill & ~prefilled_q;
   assign need_dma = pkt_q.payload && (beat_q != '0 || !pkt_q.dma_late) && dma_taken_q < pkt_q.dma_beats;
   assign prefill = active_q & need_prefill & pay_valid_i;
-  assign emit = active_q & ~need_prefill & beat_room_i & (~need_dma | pay_valid_i);
+  assign report_owed = pkt_q.cpl_valid | (pkt_q.request & pkt_q.payload);
+  assign emit = active_q & ~need_prefill & beat_room_i & (~need_dma | pay_valid_i) &
+      ~((beat_q == '0) & report_owed & ~report_room_i);
   assign last_beat = (beat_q == pkt_q.beats - 1'b1);
   assign pay_ready_o = prefill | (emit & need_dma);
 
@@ -82,6 +94,7 @@ module cps_txb_fmt
       beat_q      <= '0;
       dma_taken_q <= '0;
       prefilled_q <= 1'b0;
+      pay_error_q <= 1'b0;
     end else begin
       if (emit) begin
         beat_q <= beat_q + 1'b1;
@@ -89,6 +102,7 @@ module cps_txb_fmt
       if (pay_ready_o) begin
         dma_taken_q <= dma_taken_q + 1'b1;
         prev_q      <= pay_i.data;
+        pay_error_q <= pay_error_q | pay_i.error;
       end
       if (prefill) begin
         prefilled_q <= 1'b1;
@@ -146,6 +160,24 @@ module cps_txb_fmt
       PosW'(KeepW)
   );
   assign beat_o.icrc_pos = (BeatOffW + 1)'(icrc_offset + $signed(PosW'(IcrcBytes - 1)));
+
+  // Every payload beat has been taken by the first beat of the ICRC, so
+  // a failed read always spoils the ICRC and the peer drops the packet
+  assign pay_error = pay_error_q | (pay_ready_o & pay_i.error);
+  assign beat_o.poison = pay_error;
+
+  // Reports, room for them taken at the first beat. A failed UC or UD send
+  // completes with a local QP operation error, and any other failed request
+  // goes to requester completion by its PSN.
+  always_comb begin
+    cpl_valid_o = emit & last_beat & pkt_q.cpl_valid;
+    cpl_o       = pkt_q.cpl;
+    if (pay_error) begin
+      cpl_o.status = StLocQpOpErr;
+    end
+    host_err_valid_o = emit & last_beat & ~pkt_q.cpl_valid & pkt_q.request & pay_error;
+    host_err_o       = pkt_q.note;
+  end
 
   // A long packet may start once StartLag of its beats are built
   assign start_token_o = emit && pkt_q.beats >= BeatCountW'(StartLag) && beat_q == BeatCountW'(StartLag - 1);

@@ -29,7 +29,8 @@ module cps_txb_hdr
     input  logic    pkt_ready_i,
     output tx_pkt_t pkt_o,
 
-    output logic stale_drop_o
+    output logic stale_drop_o,
+    output logic cpl_drop_o
 );
 
   // Extension bytes, in IBA order, first byte at the top
@@ -136,18 +137,23 @@ module cps_txb_hdr
   assign txb_dma_pay_rd_o.ticket  = job_q.pay_ticket;
   assign txb_dma_pay_rd_o.discard = stale_q;
 
-  // Stale drops are counted as they are accepted
+  // Stale drops are counted as they are accepted, and a dropped completion
+  // is given back to the scheduler
   logic stale_drop_q;
+  logic cpl_drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale_drop_q <= 1'b0;
+      cpl_drop_q   <= 1'b0;
     end else begin
       stale_drop_q <= accept & job_stale_i;
+      cpl_drop_q   <= accept & job_stale_i & job_i.cpl_valid;
     end
   end
 
   assign stale_drop_o = stale_drop_q;
+  assign cpl_drop_o   = cpl_drop_q;
 
   // Headers
   ext_t               ext;
@@ -217,6 +223,13 @@ module cps_txb_hdr
   assign dma_span = (PktLenW + 1)'(job_q.pay_offset) + (PktLenW + 1)'(pay_len) + (PktLenW + 1)'(BeatBytes - 1);
   assign shift_bytes = $signed((PktLenW + 1)'(hdr_len)) - $signed((PktLenW + 1)'(job_q.pay_offset));
 
+  // Read responses and ACKs are the only packets that answer a request
+  logic request;
+
+  assign request = !(opcode_transport(
+      job_q.opcode
+  ) == TransRc && job_q.opcode[4:0] >= OpReadRespFirst && job_q.opcode[4:0] <= OpAtomicAck);
+
   logic    pkt_valid_q;
   tx_pkt_t pkt_q;
 
@@ -242,6 +255,11 @@ module cps_txb_hdr
       pkt_q.dma_prefill    <= shift_bytes < 0;
       pkt_q.dma_late       <= shift_bytes >= $signed((PktLenW + 1)'(BeatBytes));
       pkt_q.dma_byte_shift <= shift_bytes[BeatOffW-1:0];
+      pkt_q.cpl_valid      <= job_q.cpl_valid;
+      pkt_q.cpl            <= job_q.cpl;
+      pkt_q.request        <= request;
+      pkt_q.note.qpn       <= job_q.qpn;
+      pkt_q.note.psn       <= job_q.psn;
     end
   end
 

@@ -155,7 +155,7 @@ module cps_txb_out
 
   // ICRC byte k lands at beat byte icrc_pos - 3 + k; bytes before the beat
   // fall off the bottom
-  assign icrc_spread = (DataW + 8 * (IcrcBytes - 1))'(icrc) << (8 * head.icrc_pos);
+  assign icrc_spread = (DataW + 8 * (IcrcBytes - 1))'(icrc ^ {IcrcBits{head.poison}}) << (8 * head.icrc_pos);
 
   always_comb begin
     load_data = head.data;

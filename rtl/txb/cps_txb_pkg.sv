@@ -7,6 +7,7 @@ package cps_txb_pkg;
   localparam int unsigned RetxDepth = 2;
   localparam int unsigned ReadRespDepth = 2;
   localparam int unsigned ReqDepth = 4;
+  localparam int unsigned ReportDepth = 2;
 
 
 
@@ -57,6 +58,11 @@ package cps_txb_pkg;
     logic                  dma_prefill;
     logic                  dma_late;
     logic [BeatOffW-1:0]   dma_byte_shift;
+    // Reports once the packet is out
+    logic                  cpl_valid;
+    sch_cpl_req_t          cpl;
+    logic                  request;
+    txb_host_err_t         note;
   } tx_pkt_t;
 
   // A beat on its way to the link
@@ -66,6 +72,7 @@ package cps_txb_pkg;
     logic [BeatOffW:0] last_bytes;
     logic              icrc_here;
     logic [BeatOffW:0] icrc_pos;
+    logic              poison;
   } tx_beat_t;
 
   function automatic tx_job_t ack_to_job(ack_entry_t entry);
