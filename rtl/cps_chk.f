@@ -13,6 +13,7 @@ chk/cps_ram_1r1w_chk.sv
 chk/cps_ram_sp_chk.sv
 chk/cps_rqc_chk.sv
 chk/cps_rsp_chk.sv
+chk/cps_rsp_place_chk.sv
 chk/cps_rxp_chk.sv
 chk/cps_sch_chk.sv
 chk/cps_txb_chk.sv

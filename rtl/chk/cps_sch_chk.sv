@@ -53,6 +53,9 @@ module cps_sch_chk
     input logic                             sch_rqc_cpl_valid_o,
     input logic                             sch_rqc_cpl_ready_i,
     input sch_cpl_req_t                     sch_rqc_cpl_o,
+    input logic                             sch_mtt_inv_req_valid_o,
+    input logic                             sch_mtt_inv_req_ready_i,
+    input mtt_inv_req_t                     sch_mtt_inv_req_o,
 
     // Internal
     input logic seg_rd_en,
@@ -69,7 +72,16 @@ module cps_sch_chk
     input logic wake_room,
     input logic [EntIdxW-1:0] walk_idx,
     input logic [ActEntries-1:0][WqeListW-1:0] list_len,
-    input logic [ActEntries-1:0][WqeListW-1:0] unsent
+    input logic [ActEntries-1:0][WqeListW-1:0] unsent,
+    input logic [4:0] cpl_out,
+    input logic cpl_issue,
+    input logic cpl_stale,
+    input logic cpl_back,
+    input logic cpl_drop,
+    input logic walk_cpl_valid,
+    input logic walk_cpl_ready,
+    input logic li_cpl_valid,
+    input logic li_cpl_ready
 );
 
   // Quiet in reset
@@ -251,6 +263,24 @@ module cps_sch_chk
   cover property (rewind_valid && rewind.send_offset != '0);
   cover_park :
   cover property (wake_push);
+  inv_held :
+  assert property (sch_mtt_inv_req_valid_o && !sch_mtt_inv_req_ready_i |=>
+      sch_mtt_inv_req_valid_o && $stable(
+      sch_mtt_inv_req_o
+  ));
+
+  // Completions handed to the builder come back once each, and the walker's
+  // and a local invalidate's completions leave only when none is out
+  cpl_out_no_underflow :
+  assert property (32'(cpl_out) + 32'(cpl_issue) >= 32'(cpl_stale) + 32'(cpl_back) + 32'(cpl_drop));
+  cpl_out_no_overflow :
+  assert property (!(cpl_out == '1 && cpl_issue));
+  walk_cpl_in_order :
+  assert property (walk_cpl_valid && walk_cpl_ready |-> cpl_out == '0);
+  li_cpl_in_order :
+  assert property (li_cpl_valid && li_cpl_ready |-> cpl_out == '0);
+  cover_local_invalidate :
+  cover property (li_cpl_valid && li_cpl_ready);
   cover_rnr_hold :
   cover property (rewind_valid && rewind.hold);
   cover_retx_payload :
@@ -315,5 +345,17 @@ bind cps_sch cps_sch_chk #(
     .wake_room              (wake_room),
     .walk_idx               (walk_idx),
     .list_len               (u_table.list_len),
-    .unsent                 (u_table.unsent)
+    .unsent                 (u_table.unsent),
+    .sch_mtt_inv_req_valid_o(sch_mtt_inv_req_valid_o),
+    .sch_mtt_inv_req_ready_i(sch_mtt_inv_req_ready_i),
+    .sch_mtt_inv_req_o      (sch_mtt_inv_req_o),
+    .cpl_out                (cpl_out_q),
+    .cpl_issue              (cpl_issue),
+    .cpl_stale              (cpl_stale),
+    .cpl_back               (cpl_back),
+    .cpl_drop               (txb_sch_cpl_drop_i),
+    .walk_cpl_valid         (walk_cpl_valid),
+    .walk_cpl_ready         (walk_cpl_ready),
+    .li_cpl_valid           (li_cpl_valid),
+    .li_cpl_ready           (li_cpl_ready)
 );

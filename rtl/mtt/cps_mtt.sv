@@ -44,6 +44,11 @@ module cps_mtt
     input  mtt_inv_req_t rsp_mtt_inv_req_i,
     output logic         mtt_rsp_inv_rsp_valid_o,
     output mtt_inv_rsp_t mtt_rsp_inv_rsp_o,
+    input  logic         sch_mtt_inv_req_valid_i,
+    output logic         sch_mtt_inv_req_ready_o,
+    input  mtt_inv_req_t sch_mtt_inv_req_i,
+    output logic         mtt_sch_inv_rsp_valid_o,
+    output mtt_inv_rsp_t mtt_sch_inv_rsp_o,
 
     // Responder's translations reaching the DMA, and those it drops
     input logic       rsp_mtt_used_i,
@@ -322,6 +327,11 @@ module cps_mtt
       .rsp_mtt_inv_req_i       (rsp_mtt_inv_req_i),
       .mtt_rsp_inv_rsp_valid_o (mtt_rsp_inv_rsp_valid_o),
       .mtt_rsp_inv_rsp_o       (mtt_rsp_inv_rsp_o),
+      .sch_mtt_inv_req_valid_i (sch_mtt_inv_req_valid_i),
+      .sch_mtt_inv_req_ready_o (sch_mtt_inv_req_ready_o),
+      .sch_mtt_inv_req_i       (sch_mtt_inv_req_i),
+      .mtt_sch_inv_rsp_valid_o (mtt_sch_inv_rsp_valid_o),
+      .mtt_sch_inv_rsp_o       (mtt_sch_inv_rsp_o),
       .key_base_i              (dbc_cfg_i.key_base),
       .key_idx_o               (inv_idx),
       .key_match_i             (inv_match),

@@ -27,6 +27,13 @@ package cps_mtt_int_pkg;
     SlotReady   = 2'd2
   } slot_status_e;
 
+  // Requester of an invalidation
+  typedef enum logic [1:0] {
+    InvFromDbc = 2'd0,
+    InvFromRsp = 2'd1,
+    InvFromSch = 2'd2
+  } inv_src_e;
+
   // Key cache: the small fields sit in flops, the wide ones in RAM
   typedef struct packed {
     logic [7:0]     generation;

@@ -1,5 +1,5 @@
-// Key invalidation, for deregistration commands and SENDs with Invalidate.
-// One invalidation runs at a time. We find or fill the key's cache slot and
+// Key invalidation, for deregistration commands, SENDs with Invalidate and
+// local invalidate WQEs. One invalidation runs at a time. We find or fill the key's cache slot and
 // lock it, check the entry, mark it invalid with the next generation, poison
 // pending page-table fills of the key and rewrite bytes 3 to 6 of the host
 // entry. Once that write has its B, the slot is emptied so that the next
@@ -13,7 +13,8 @@ module cps_mtt_inv
     input logic clk,
     input logic rst_n,
 
-    // Requests: deregistration from dbc, SEND with Invalidate from rsp
+    // Requests: deregistration from dbc, SEND with Invalidate from rsp, local
+    // invalidate from sch
     input  logic                         dbc_mtt_inv_req_valid_i,
     output logic                         dbc_mtt_inv_req_ready_o,
     input  mtt_inv_req_t                 dbc_mtt_inv_req_i,
@@ -24,6 +25,11 @@ module cps_mtt_inv
     input  mtt_inv_req_t                 rsp_mtt_inv_req_i,
     output logic                         mtt_rsp_inv_rsp_valid_o,
     output mtt_inv_rsp_t                 mtt_rsp_inv_rsp_o,
+    input  logic                         sch_mtt_inv_req_valid_i,
+    output logic                         sch_mtt_inv_req_ready_o,
+    input  mtt_inv_req_t                 sch_mtt_inv_req_i,
+    output logic                         mtt_sch_inv_rsp_valid_o,
+    output mtt_inv_rsp_t                 mtt_sch_inv_rsp_o,
     input  logic         [HostAddrW-1:0] key_base_i,
 
     // Key cache
@@ -107,14 +113,13 @@ module cps_mtt_inv
   inv_state_e                  state_q;
   logic                        alive_q;
   mtt_inv_req_t                req_q;
-  logic                        from_rsp_q;
-  logic                        prefer_rsp_q;
+  inv_src_e                    from_q;
+  inv_src_e                    turn_q;
   logic         [KeySlotW-1:0] slot_q;
   logic                        req_sent_q;
   logic                        beat_sent_q;
   logic         [        31:0] patch_q;
   logic                        ok_q;
-  logic                        pick_rsp;
   logic                        accept;
   logic                        rights_ok;
   logic                        entry_ok;
@@ -128,8 +133,8 @@ module cps_mtt_inv
   logic                        drained;
 
   // ---------------------------------------------------------------------------
-  // Requests. The turn passes between the two on every idle cycle, so no
-  // ready depends on the other requester's valid.
+  // Requests. The turn passes among the three on every idle cycle, so no
+  // ready depends on another requester's valid.
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,27 +144,41 @@ module cps_mtt_inv
     end
   end
 
-  assign pick_rsp = prefer_rsp_q;
-  assign dbc_mtt_inv_req_ready_o = alive_q && (state_q == InvIdle) && !prefer_rsp_q;
-  assign rsp_mtt_inv_req_ready_o = alive_q && (state_q == InvIdle) && prefer_rsp_q;
+  mtt_inv_req_t turn_req;
+
+  assign dbc_mtt_inv_req_ready_o = alive_q && (state_q == InvIdle) && (turn_q == InvFromDbc);
+  assign rsp_mtt_inv_req_ready_o = alive_q && (state_q == InvIdle) && (turn_q == InvFromRsp);
+  assign sch_mtt_inv_req_ready_o = alive_q && (state_q == InvIdle) && (turn_q == InvFromSch);
   assign accept = (dbc_mtt_inv_req_valid_i && dbc_mtt_inv_req_ready_o) ||
-      (rsp_mtt_inv_req_valid_i && rsp_mtt_inv_req_ready_o);
+      (rsp_mtt_inv_req_valid_i && rsp_mtt_inv_req_ready_o) ||
+      (sch_mtt_inv_req_valid_i && sch_mtt_inv_req_ready_o);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prefer_rsp_q <= 1'b0;
+      turn_q <= InvFromDbc;
     end else if (alive_q && state_q == InvIdle) begin
-      prefer_rsp_q <= !prefer_rsp_q;
+      unique case (turn_q)
+        InvFromDbc: turn_q <= InvFromRsp;
+        InvFromRsp: turn_q <= InvFromSch;
+        default:    turn_q <= InvFromDbc;
+      endcase
     end
   end
 
-  assign accept_idx_o = pick_rsp ? rsp_mtt_inv_req_i.key[KeyW-1:KeyW-KeyIdxW] :
-      dbc_mtt_inv_req_i.key[KeyW-1:KeyW-KeyIdxW];
+  always_comb begin
+    unique case (turn_q)
+      InvFromRsp: turn_req = rsp_mtt_inv_req_i;
+      InvFromSch: turn_req = sch_mtt_inv_req_i;
+      default:    turn_req = dbc_mtt_inv_req_i;
+    endcase
+  end
+
+  assign accept_idx_o = turn_req.key[KeyW-1:KeyW-KeyIdxW];
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      req_q      <= pick_rsp ? rsp_mtt_inv_req_i : dbc_mtt_inv_req_i;
-      from_rsp_q <= pick_rsp;
+      req_q  <= turn_req;
+      from_q <= turn_q;
     end
   end
 
@@ -180,7 +199,7 @@ module cps_mtt_inv
   assign key_lock_o = (state_q == InvFind) && key_match_i;
 
   // A remote invalidation needs a region that grants remote access
-  assign rights_ok = !from_rsp_q || key_fields_i.rights.remote_write ||
+  assign rights_ok = (from_q != InvFromRsp) || key_fields_i.rights.remote_write ||
       key_fields_i.rights.remote_read || key_fields_i.rights.remote_atomic;
   assign entry_ok = (key_fields_i.state == KeyStateValid) &&
       (key_fields_i.key_byte == req_q.key[7:0]) &&
@@ -346,9 +365,11 @@ module cps_mtt_inv
   assign mtt_dma_fence_valid_o = (state_q == InvFence);
 
   // Answers
-  assign mtt_dbc_inv_rsp_valid_o = (state_q == InvAnswer) && !from_rsp_q;
-  assign mtt_rsp_inv_rsp_valid_o = (state_q == InvAnswer) && from_rsp_q;
+  assign mtt_dbc_inv_rsp_valid_o = (state_q == InvAnswer) && (from_q == InvFromDbc);
+  assign mtt_rsp_inv_rsp_valid_o = (state_q == InvAnswer) && (from_q == InvFromRsp);
+  assign mtt_sch_inv_rsp_valid_o = (state_q == InvAnswer) && (from_q == InvFromSch);
   assign mtt_dbc_inv_rsp_o.ok = ok_q;
   assign mtt_rsp_inv_rsp_o.ok = ok_q;
+  assign mtt_sch_inv_rsp_o.ok = ok_q;
 
 endmodule

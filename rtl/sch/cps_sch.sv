@@ -44,12 +44,17 @@ module cps_sch
     input  ah_rsp_t  ctx_sch_ah_rsp_i,
 
     // Translation
-    output logic     sch_mtt_req_valid_o,
-    input  logic     sch_mtt_req_ready_i,
-    output mtt_req_t sch_mtt_req_o,
-    input  logic     mtt_sch_rsp_valid_i,
-    output logic     mtt_sch_rsp_ready_o,
-    input  mtt_rsp_t mtt_sch_rsp_i,
+    output logic         sch_mtt_req_valid_o,
+    input  logic         sch_mtt_req_ready_i,
+    output mtt_req_t     sch_mtt_req_o,
+    input  logic         mtt_sch_rsp_valid_i,
+    output logic         mtt_sch_rsp_ready_o,
+    input  mtt_rsp_t     mtt_sch_rsp_i,
+    output logic         sch_mtt_inv_req_valid_o,
+    input  logic         sch_mtt_inv_req_ready_i,
+    output mtt_inv_req_t sch_mtt_inv_req_o,
+    input  logic         mtt_sch_inv_rsp_valid_i,
+    input  mtt_inv_rsp_t mtt_sch_inv_rsp_i,
 
     // DMA
     output logic                          sch_dma_rd_req_valid_o,
@@ -223,6 +228,9 @@ module cps_sch
   logic                            walk_cpl_valid;
   logic                            walk_cpl_ready;
   sch_cpl_req_t                    walk_cpl;
+  logic                            li_cpl_valid;
+  logic                            li_cpl_ready;
+  sch_cpl_req_t                    li_cpl;
   logic                            cpl_hold_q;
   logic                            cpl_issue;
   logic                            cpl_stale;
@@ -516,6 +524,14 @@ module cps_sch
       .cpl_hold_i             (cpl_hold_q),
       .cpl_issue_o            (cpl_issue),
       .cpl_stale_o            (cpl_stale),
+      .sch_mtt_inv_req_valid_o(sch_mtt_inv_req_valid_o),
+      .sch_mtt_inv_req_ready_i(sch_mtt_inv_req_ready_i),
+      .sch_mtt_inv_req_o      (sch_mtt_inv_req_o),
+      .mtt_sch_inv_rsp_valid_i(mtt_sch_inv_rsp_valid_i),
+      .mtt_sch_inv_rsp_i      (mtt_sch_inv_rsp_i),
+      .li_cpl_valid_o         (li_cpl_valid),
+      .li_cpl_ready_i         (li_cpl_ready),
+      .li_cpl_o               (li_cpl),
       .dbc_epoch_note_valid_i (dbc_epoch_note_valid_i),
       .dbc_epoch_note_i       (dbc_epoch_note_i),
       .rqc_epoch_note_valid_i (rqc_epoch_note_valid_i),
@@ -633,10 +649,12 @@ module cps_sch
     end
   end
 
-  assign cpl_in_valid = txb_sch_cpl_valid_i | (walk_cpl_valid & (cpl_out_q == '0));
-  assign cpl_in = txb_sch_cpl_valid_i ? txb_sch_cpl_i : walk_cpl;
+  // A local invalidate completes from the issue stage with the same wait
+  assign cpl_in_valid = txb_sch_cpl_valid_i | ((walk_cpl_valid | li_cpl_valid) & (cpl_out_q == '0));
+  assign cpl_in = txb_sch_cpl_valid_i ? txb_sch_cpl_i : li_cpl_valid ? li_cpl : walk_cpl;
   assign txb_sch_cpl_ready_o = cpl_in_ready;
-  assign walk_cpl_ready = cpl_in_ready & ~txb_sch_cpl_valid_i & (cpl_out_q == '0);
+  assign li_cpl_ready = cpl_in_ready & ~txb_sch_cpl_valid_i & (cpl_out_q == '0);
+  assign walk_cpl_ready = cpl_in_ready & ~txb_sch_cpl_valid_i & ~li_cpl_valid & (cpl_out_q == '0);
 
   cps_skid #(
       .Width($bits(sch_cpl_req_t))

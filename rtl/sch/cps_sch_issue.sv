@@ -5,7 +5,8 @@
 // complete transmit job, on the builder's retransmission queue when it is
 // one. A failed lookup sends nothing and is reported to the table, which
 // completes the WQE in SQ order. Jobs of an old epoch are dropped here, both
-// in the queue and in the output buffer.
+// in the queue and in the output buffer. A local invalidate waits at the head
+// for its invalidation and leaves as a completion instead of a job.
 module cps_sch_issue
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -62,6 +63,16 @@ module cps_sch_issue
     input  logic cpl_hold_i,
     output logic cpl_issue_o,
     output logic cpl_stale_o,
+
+    // Local invalidation and its completion
+    output logic         sch_mtt_inv_req_valid_o,
+    input  logic         sch_mtt_inv_req_ready_i,
+    output mtt_inv_req_t sch_mtt_inv_req_o,
+    input  logic         mtt_sch_inv_rsp_valid_i,
+    input  mtt_inv_rsp_t mtt_sch_inv_rsp_i,
+    output logic         li_cpl_valid_o,
+    input  logic         li_cpl_ready_i,
+    output sch_cpl_req_t li_cpl_o,
 
     // Epoch notes
     input logic        dbc_epoch_note_valid_i,
@@ -159,12 +170,15 @@ module cps_sch_issue
   // retransmission would wait for a translation, and a miss costs two host
   // reads.
   logic                 mtt_skip;
+  logic                 li_queued;
+  logic                 li_ready;
   logic                 mtt_req_fire;
   logic                 mtt_rsp_fire;
   logic                 mtt_offered_q;
   logic [MttCountW-1:0] mtt_out_q;
 
-  assign sch_mtt_req_valid_o = mtt_req_valid & (mtt_offered_q | ((mtt_out_q == '0) & ~mtt_skip));
+  assign sch_mtt_req_valid_o = mtt_req_valid &
+      (mtt_offered_q | ((mtt_out_q == '0) & ~mtt_skip & ~li_queued));
   assign mtt_req_fire = sch_mtt_req_valid_o & sch_mtt_req_ready_i;
   assign mtt_rsp_fire = mtt_sch_rsp_valid_i & mtt_sch_rsp_ready_o;
   assign mtt_req_pop = mtt_req_fire | (item_pop & mtt_skip);
@@ -246,8 +260,9 @@ module cps_sch_issue
   assign send = ~drop & ~failed;
   assign need_dma = send & (item.need_mtt | item.reread);
 
-  assign ready_all = item_valid & ah_ok & mtt_ok & job_done_ready_i & (~send | out_ready) &
-      ~(item.cpl_valid & cpl_hold_i);
+  assign ready_all = item_valid & ah_ok & mtt_ok & job_done_ready_i & li_ready &
+      (~send | item.li | out_ready) & ~(item.cpl_valid & cpl_hold_i) &
+      ~(item.li & send & ~li_cpl_ready_i);
   assign fire = ready_all & (~need_dma | sch_dma_pay_req_ready_i);
 
   assign item_pop = fire;
@@ -303,6 +318,75 @@ module cps_sch_issue
     job.cpl           = item.cpl;
   end
 
+  // ---------------------------------------------------------------------------
+  // Local invalidate. The segmenter queues one only into an empty issue queue,
+  // so every lookup offered after it belongs to a later packet, and those are
+  // held back until it leaves: the invalidation waits for a lookup of its key
+  // that is in the unit, whose answer would be taken only behind it.
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    LiIdle = 2'd0,
+    LiReq  = 2'd1,
+    LiWait = 2'd2,
+    LiDone = 2'd3
+  } li_state_e;
+
+  li_state_e              li_state_q;
+  logic                   li_ok_q;
+  logic      [SpaceW-1:0] li_count_q;
+  logic                   li_start;
+
+  assign li_queued = (li_count_q != '0);
+  assign li_start = (li_state_q == LiIdle) & item_valid & item.li & ~drop & (mtt_out_q == '0) &
+      ~mtt_offered_q;
+  assign li_ready = ~item.li | (li_state_q == LiDone) | ((li_state_q == LiIdle) & drop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      li_state_q <= LiIdle;
+      li_ok_q    <= 1'b0;
+      li_count_q <= '0;
+    end else begin
+      li_count_q <= li_count_q + SpaceW'(push_valid_i & push_i.li) - SpaceW'(item_pop & item.li);
+      unique case (li_state_q)
+        LiIdle: begin
+          if (li_start) begin
+            li_state_q <= LiReq;
+          end
+        end
+        LiReq: begin
+          if (sch_mtt_inv_req_ready_i) begin
+            li_state_q <= LiWait;
+          end
+        end
+        LiWait: begin
+          if (mtt_sch_inv_rsp_valid_i) begin
+            li_ok_q    <= mtt_sch_inv_rsp_i.ok;
+            li_state_q <= LiDone;
+          end
+        end
+        default: begin
+          if (fire) begin
+            li_state_q <= LiIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign sch_mtt_inv_req_valid_o = (li_state_q == LiReq);
+  assign sch_mtt_inv_req_o.key = item.hdr.imm_ieth;
+  assign sch_mtt_inv_req_o.pd = item.li_pd;
+  assign sch_mtt_inv_req_o.check_pd = 1'b1;
+
+  // The completion leaves as the item does, or not at all if the QP's epoch
+  // moved meanwhile, and then the WQE is left to the flush
+  always_comb begin
+    li_cpl_valid_o = item_valid & item.li & (li_state_q == LiDone) & send;
+    li_cpl_o = item.cpl;
+    li_cpl_o.status = li_ok_q ? StSuccess : StLocProtErr;
+  end
+
   // One output buffer feeds both builder queues, so the jobs of a QP stay
   // in PSN order and at most one sent note leaves per cycle. A job may wait
   // here after its epoch has moved on, when the issue queue no longer sees
@@ -342,7 +426,7 @@ module cps_sch_issue
   logic          spare_hit;
 
   assign out_ready = buf_ready_q;
-  assign in_fire   = fire & send & buf_ready_q;
+  assign in_fire   = fire & send & buf_ready_q & ~item.li;
   assign out_load  = ~head_valid_q | out_take;
 
   assign in_hit    = note_hits(note_valid, note, job.qpn, job.epoch);

@@ -126,6 +126,9 @@ package cps_sch_pkg;
     logic                 cpl_valid;
     sch_cpl_req_t         cpl;
     logic                 stale;
+    // A local invalidate of key imm_ieth in protection domain li_pd
+    logic                 li;
+    logic [PdW-1:0]       li_pd;
     sch_job_hdr_t         hdr;
   } sch_issue_t;
 

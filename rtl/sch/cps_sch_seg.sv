@@ -5,7 +5,9 @@
 // the issue queue and the new send state for the table. The entry stays busy
 // until its update is written, so a QP has one packet in here at a time.
 // Packets below the PSN a QP had reached before its last rewind are marked
-// as retransmissions.
+// as retransmissions. A local invalidate takes no PSN and goes to the issue
+// queue as an item of its own, once every earlier WQE is acknowledged and the
+// queue is empty.
 module cps_sch_seg
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -121,6 +123,7 @@ module cps_sch_seg
   logic                       p2_is_write;
   logic                       p2_is_read;
   logic                       p2_is_atomic;
+  logic                       p2_is_li;
   logic                       p2_op_ok;
   cqe_status_e                p2_status;
   logic        [ PktLenW-1:0] p2_mtu_bytes;
@@ -146,13 +149,15 @@ module cps_sch_seg
   assign p2_is_write = (p2_wqe.opcode == WqeWrite) | (p2_wqe.opcode == WqeWriteImm);
   assign p2_is_read = (p2_wqe.opcode == WqeRead);
   assign p2_is_atomic = (p2_wqe.opcode == WqeCmpSwap) | (p2_wqe.opcode == WqeFetchAdd);
+  assign p2_is_li = (p2_wqe.opcode == WqeLocalInv);
 
   // Operations each service carries
   always_comb begin
     case (p2_info_q.fixed.svc)
-      SvcRc:   p2_op_ok = p2_is_send | p2_is_write | p2_is_read | p2_is_atomic;
-      SvcUc:   p2_op_ok = (p2_wqe.opcode == WqeSend) | (p2_wqe.opcode == WqeSendImm) | p2_is_write;
-      SvcUd:   p2_op_ok = (p2_wqe.opcode == WqeSend) | (p2_wqe.opcode == WqeSendImm);
+      SvcRc: p2_op_ok = p2_is_send | p2_is_write | p2_is_read | p2_is_atomic | p2_is_li;
+      SvcUc:
+      p2_op_ok = (p2_wqe.opcode == WqeSend) | (p2_wqe.opcode == WqeSendImm) | p2_is_write | p2_is_li;
+      SvcUd: p2_op_ok = (p2_wqe.opcode == WqeSend) | (p2_wqe.opcode == WqeSendImm);
       default: p2_op_ok = 1'b0;
     endcase
   end
@@ -169,14 +174,14 @@ module cps_sch_seg
     end else if (p2_wqe.inline_data && (p2_is_send || p2_is_write) &&
                  p2_wqe.length > MaxInlineBytes) begin
       p2_status = StLocLenErr;
-    end else if (p2_wqe.length > MaxMsgBytes) begin
+    end else if (!p2_is_li && p2_wqe.length > MaxMsgBytes) begin
       p2_status = StLocLenErr;
     end
   end
 
   assign p2_remaining = p2_wqe.length - p2_offset;
   assign p2_first = (p2_info_q.send_offset == '0);
-  assign p2_last = p2_is_read | p2_is_atomic | (p2_remaining <= MsgLenW'(p2_mtu_bytes));
+  assign p2_last = p2_is_read | p2_is_atomic | p2_is_li | (p2_remaining <= MsgLenW'(p2_mtu_bytes));
   assign p2_pay_len   = (p2_is_send | p2_is_write) ?
       (p2_last ? PktLenW'(p2_remaining) : p2_mtu_bytes) : '0;
   assign p2_pkt_phase = 6'(p2_offset >> p2_shift);
@@ -193,10 +198,12 @@ module cps_sch_seg
     p2_npkts = PsnW'(1);
     if (p2_is_read && p2_wqe.length != '0) begin
       p2_npkts = PsnW'(p2_read_span >> p2_shift);
+    end else if (p2_is_li) begin
+      p2_npkts = '0;
     end
   end
 
-  assign p2_hold_fence = p2_wqe.fence & p2_first & (p2_info_q.started_unretired != '0);
+  assign p2_hold_fence = (p2_wqe.fence | p2_is_li) & p2_first & (p2_info_q.started_unretired != '0);
   assign p2_hold_rd    = (p2_is_read | p2_is_atomic) & p2_first & (p2_info_q.rd_out != '0) &
       (p2_info_q.rd_out >= p2_info_q.fixed.max_rd_atomic);
 
@@ -210,6 +217,7 @@ module cps_sch_seg
   logic                           p3_is_write_q;
   logic                           p3_is_read_q;
   logic                           p3_is_atomic_q;
+  logic                           p3_is_li_q;
   cqe_status_e                    p3_status_q;
   logic                           p3_first_q;
   logic                           p3_last_q;
@@ -230,6 +238,7 @@ module cps_sch_seg
       p3_is_write_q  <= p2_is_write;
       p3_is_read_q   <= p2_is_read;
       p3_is_atomic_q <= p2_is_atomic;
+      p3_is_li_q     <= p2_is_li;
       p3_status_q    <= p2_first ? p2_status : StSuccess;
       p3_first_q     <= p2_first;
       p3_last_q      <= p2_last;
@@ -269,7 +278,7 @@ module cps_sch_seg
   always_comb begin
     if (p3_status_q != StSuccess) begin
       p3_action = SegError;
-    end else if (p3_hold_q) begin
+    end else if (p3_hold_q || (p3_is_li_q && issue_space_i != SpaceW'(IssueDepth))) begin
       p3_action = SegHold;
     end else begin
       p3_action = SegPacket;
@@ -349,7 +358,7 @@ module cps_sch_seg
       p3_hdr.atomic_eth.compare  = p3_wqe_q.compare;
     end
     if (p3_last_q && (p3_wqe_q.opcode == WqeSendImm || p3_wqe_q.opcode == WqeSendInv ||
-                      p3_wqe_q.opcode == WqeWriteImm)) begin
+                      p3_wqe_q.opcode == WqeWriteImm || p3_is_li_q)) begin
       p3_hdr.imm_ieth = p3_wqe_q.imm_inv;
     end
 
@@ -369,7 +378,7 @@ module cps_sch_seg
     seg_upd_o.first = p3_first_q;
     seg_upd_o.last = p3_last_q;
     seg_upd_o.rd_atomic = (p3_action == SegHold) ? p3_hold_rd_q : (p3_is_read_q | p3_is_atomic_q);
-    seg_upd_o.counted = p3_rc;
+    seg_upd_o.counted = p3_rc & ~p3_is_li_q;
     seg_upd_o.next_psn = p3_info_q.next_psn + p3_npkts_q;
     seg_upd_o.send_offset = p3_last_q ? '0 : (MsgLenW - 1)'(p3_offset + MsgLenW'(p3_pay_len_q));
     seg_upd_o.last_psn = p3_info_q.next_psn + p3_npkts_q - 1'b1;
@@ -389,21 +398,23 @@ module cps_sch_seg
     issue_push_o = '0;
     issue_push_o.act_idx = ActIdxW'(p3_idx_q);
     issue_push_o.store_idx = p3_info_q.send_ptr;
-    issue_push_o.need_ah = 1'b1;
+    issue_push_o.need_ah = ~p3_is_li_q;
     issue_push_o.need_mtt = p3_has_pay & ~p3_inline;
-    issue_push_o.free_head = ~p3_rc & p3_last_q;
+    issue_push_o.free_head = (~p3_rc & p3_last_q) | p3_is_li_q;
     issue_push_o.reread = p3_reread;
     issue_push_o.reread_addr = {p3_slot_line_q, 1'b1};
-    issue_push_o.note = p3_rc;
+    issue_push_o.note = p3_rc & ~p3_is_li_q;
     issue_push_o.timeout = p3_info_q.fixed.timeout;
-    issue_push_o.cpl_valid = ~p3_rc & p3_last_q;
+    issue_push_o.cpl_valid = ~p3_rc & p3_last_q & ~p3_is_li_q;
     issue_push_o.cpl.qpn = p3_info_q.qpn;
     issue_push_o.cpl.sq_idx = p3_info_q.send_idx;
     issue_push_o.cpl.opcode = p3_wqe_q.opcode;
     issue_push_o.cpl.signaled = p3_wqe_q.signaled;
-    issue_push_o.cpl.byte_len = p3_wqe_q.length;
+    issue_push_o.cpl.byte_len = p3_is_li_q ? '0 : p3_wqe_q.length;
     issue_push_o.cpl.status = StSuccess;
     issue_push_o.stale = p3_info_q.epoch_moved;
+    issue_push_o.li = p3_is_li_q;
+    issue_push_o.li_pd = p3_info_q.fixed.pd;
     issue_push_o.hdr = p3_hdr;
 
     issue_push_ahn_o = p3_ud ? p3_wqe_q.ud_ahn : p3_info_q.fixed.ahn;

@@ -391,6 +391,11 @@ module cps_engine
   logic sch_dma_rd_req_ready;
   logic sch_dma_rd_req_valid;
   mtt_req_t sch_mtt_req;
+  mtt_inv_req_t sch_mtt_inv_req;
+  logic sch_mtt_inv_req_ready;
+  logic sch_mtt_inv_req_valid;
+  mtt_inv_rsp_t mtt_sch_inv_rsp;
+  logic mtt_sch_inv_rsp_valid;
   logic sch_mtt_req_ready;
   logic sch_mtt_req_valid;
   sch_cpl_req_t sch_rqc_cpl;
@@ -627,6 +632,11 @@ module cps_engine
       .mtt_sch_rsp_valid_i(mtt_sch_rsp_valid),
       .mtt_sch_rsp_ready_o(mtt_sch_rsp_ready),
       .mtt_sch_rsp_i(mtt_sch_rsp),
+      .sch_mtt_inv_req_valid_o(sch_mtt_inv_req_valid),
+      .sch_mtt_inv_req_ready_i(sch_mtt_inv_req_ready),
+      .sch_mtt_inv_req_o(sch_mtt_inv_req),
+      .mtt_sch_inv_rsp_valid_i(mtt_sch_inv_rsp_valid),
+      .mtt_sch_inv_rsp_i(mtt_sch_inv_rsp),
       .sch_dma_rd_req_valid_o(sch_dma_rd_req_valid),
       .sch_dma_rd_req_ready_i(sch_dma_rd_req_ready),
       .sch_dma_rd_req_o(sch_dma_rd_req),
@@ -898,6 +908,11 @@ module cps_engine
       .rsp_mtt_inv_req_i(rsp_mtt_inv_req),
       .mtt_rsp_inv_rsp_valid_o(mtt_rsp_inv_rsp_valid),
       .mtt_rsp_inv_rsp_o(mtt_rsp_inv_rsp),
+      .sch_mtt_inv_req_valid_i(sch_mtt_inv_req_valid),
+      .sch_mtt_inv_req_ready_o(sch_mtt_inv_req_ready),
+      .sch_mtt_inv_req_i(sch_mtt_inv_req),
+      .mtt_sch_inv_rsp_valid_o(mtt_sch_inv_rsp_valid),
+      .mtt_sch_inv_rsp_o(mtt_sch_inv_rsp),
       .rsp_mtt_used_i(rsp_mtt_used),
       .rsp_mtt_drop_i(rsp_mtt_drop),
       .mtt_dma_rd_req_valid_o(mtt_dma_rd_req_valid),
