@@ -87,6 +87,7 @@ class SendRecord:
     rkey: int = 0
     solicited: bool = False
     ud: tuple = None
+    grh: dict = None  # the UD path's GRH fields, when its address handle has one
     completed: int = 0
 
 

@@ -15,7 +15,7 @@ from env.driver import Driver
 from env.scoreboard import (COMPARED_COUNTERS, Intent, Problems, WireChecker, check_cqes_against_model,
                             compare_memory)
 from model import packet as pk
-from model.endpoint import SVC_UD, Endpoint
+from model.endpoint import S_AH, SVC_UD, Endpoint
 from model.memory import MirrorMem, SparseMem
 from model.pkgdefs import PKG_DEFS as P
 
@@ -263,7 +263,7 @@ class Env:
         kwargs = dict(signaled=signaled, inline=inline, imm=imm, solicited=solicited)
         if op in (0, 1, 2):
             if post_recv:
-                size = recv_size or (max(length, 4096) if qp.svc == SVC_UD or peer_qp.srq is not None
+                size = recv_size or (max(length + 40, 4096) if qp.svc == SVC_UD or peer_qp.srq is not None
                                      else max(length, 1))
                 rmr = dst_mr or receiver.reg_mr(size)
                 receiver.post_recv(peer_qp, rmr, dst_offset, size)
@@ -277,8 +277,20 @@ class Env:
             kwargs["ud"] = (qp.ahn, qp.peer, qp.qkey)
         mr = None if inline or not length else (src_mr or sender.reg_mr(length))
         rec = sender.post_send(qp, op, data, mr=mr, offset=src_offset, **kwargs)
+        if qp.svc == SVC_UD:
+            ah = S_AH.unpack(S_AH.from_bytes(sender.mem.read(sender.ah_base + 32 * qp.ahn, 32)))
+            if ah["grh"]:
+                rec.grh = dict(sgid=sender.gids[ah["sgid_index"]], dgid=ah["dgid"], tclass=ah["tclass"],
+                               flow_label=ah["flow_label"], hop_limit=ah["hop_limit"])
         rec.dst_mr = kwargs.get("rkey") and wmr
         rec.dst_offset = dst_offset
+        self.intent.posted(sender, qp, rec)
+        return rec
+
+    def post_local_invalidate(self, src, qp, key, signaled=True):
+        """Post a local invalidate WQE of key on side src's qp."""
+        sender, _ = self.pair_of(src)
+        rec = sender.post_send(qp, 8, imm=key, signaled=signaled, length=0)
         self.intent.posted(sender, qp, rec)
         return rec
 

@@ -51,7 +51,10 @@ async def basic_ops(env, build):
 
 
 async def ud_basic(env, build):
-    """UD SENDs and SENDs with immediate up to one MTU, both directions, with a GRH on one pair."""
+    """UD SENDs and SENDs with immediate up to one MTU, both directions, with a GRH on one pair.
+    A GRH is placed in the first 40 bytes of the receive buffer with the payload behind it, also
+    when a page boundary cuts the GRH or the payload, and a buffer too short for both completes
+    with a local length error."""
     await env.setup(gids_a=[0xFE80_0000_0000_0000_0000_0000_0000_0011],
                     gids_b=[0xFE80_0000_0000_0000_0000_0000_0000_0022])
     for grh, qpn_a, qpn_b in ((False, 8, 9), (True, 10, 11)):
@@ -61,6 +64,15 @@ async def ud_basic(env, build):
             env.post_message("B", qb, SEND_IMM, n)
         await env.ring("A", qa)
         await env.ring("B", qb)
+        await env.drain()
+        region = env.b.reg_mr(5 * 4096)
+        edge = (4096 - region.va % 4096) % 4096 + 4096
+        for before, n in ((24, 300), (100, 1000)):
+            env.post_message("A", qa, SEND, n, dst_mr=region, dst_offset=edge - before, recv_size=n + 40)
+            edge += 2 * 4096
+        short = env.post_message("A", qa, SEND, 200, recv_size=200 + 39 if grh else 199)
+        short.expect_recv_status = 1
+        await env.ring("A", qa)
         await env.drain()
     await env.finish()
 
@@ -1023,9 +1035,16 @@ async def eq_overflow(env, build):
 
 async def host_errors(env, build):
     """A payload read of a SEND and a CQE write are answered SLVERR. Each failed request counts
-    once in HOST_ERRORS, and other QPs keep running. What the requesting unit does next is not
-    specified yet, so the two QPs involved are left out of the other checks."""
+    once in HOST_ERRORS. The SEND's packet leaves with a bad ICRC, which the peer drops, its WQE
+    completes with status 2 (local QP operation error) and the QP goes to ERR with a QP_FATAL
+    event of cause 7. The failed CQE write raises CQ_ERROR for its CQ with cause 10. Other QPs
+    keep running. The model knows nothing of host errors, so the four QPs involved are left out
+    of the model's checks and their outcomes are checked here."""
+    from env.events import event_keys
+    from model.events import EV_CQ_ERROR, EV_QP_FATAL
+
     await env.setup()
+    queues, _ = await _events_setup(env, "AB")
     mtu = 1024
     qa, qb = await env.connect(SVC_RC, 200, 201, mtu=MTU_CODES[mtu], cqn_a=50, cqn_b=51)
     source = env.a.reg_mr(2 * 4096)
@@ -1035,10 +1054,23 @@ async def host_errors(env, build):
     buffer = env.b.qps[201].recv_posted[rec.idx]
     env.memory_exempt.setdefault("B", []).extend(buffer.mr.pieces(0, buffer.mr.length))
     env.wire["AB"].loose_qps.add(201)
+    env.wire["AB"].spoiled_qps.add(201)
     if env.mode == "rtl":
         env.sides["A"].host.read_errors.append((page, page + 4096))
     await env.ring("A", qa)
     await env.sim.sleep(20_000.0)
+    if env.mode == "rtl":
+        cqes = await env.a.poll_cq(env.a.cqs[50], 1, timeout_ns=20_000.0)
+        got = [(c["qpn"], c["wqe_idx"], c["status"], c["is_recv"]) for c in cqes]
+        if got != [(200, rec.idx, 2, 0)]:
+            env.problems.add(f"failed payload read: send CQEs {got}, expected status 2 for WQE {rec.idx}")
+        recv = await env.b.poll_cq(env.b.cqs[51], 1, timeout_ns=0.0)
+        if recv:
+            env.problems.add(f"failed payload read: the peer completed a receive {recv}")
+        await env.expect_counter("B", "CntDropIcrc", 1)
+        events = event_keys(queues["A"].poll())
+        if events != [(EV_QP_FATAL, 200, 7)]:
+            env.problems.add(f"failed payload read: A event entries {events}, expected QP_FATAL 200 cause 7")
 
     qc, qd = await env.connect(SVC_RC, 202, 203, mtu=MTU_CODES[mtu], cqn_a=52, cqn_b=53)
     cq = env.b.cqs[53]
@@ -1048,6 +1080,10 @@ async def host_errors(env, build):
         env.post_message("A", qc, SEND, 100 + k)
     await env.ring("A", qc)
     await env.sim.sleep(20_000.0)
+    if env.mode == "rtl":
+        events = event_keys(queues["B"].poll())
+        if events != [(EV_CQ_ERROR, 53, 10)]:
+            env.problems.add(f"failed CQE write: B event entries {events}, expected CQ_ERROR 53 cause 10")
     for driver, qpns, cqns in ((env.a, (200, 202), (50, 52)), (env.b, (201, 203), (51, 53))):
         for qpn in qpns:
             driver.qps.pop(qpn)
@@ -1062,7 +1098,70 @@ async def host_errors(env, build):
     if env.mode == "rtl":
         await env.expect_counter("A", "CntHostErrors", 1)
         await env.expect_counter("B", "CntHostErrors", 1)
+        env.counter_groups.append(("CntRxPackets", "CntDropIcrc"))
     await env.finish()
+
+async def local_invalidate(env, build):
+    """A local invalidate WQE invalidates its key in host memory once the WQEs before it have
+    completed, and completes with opcode 5 and status 0. A SEND behind it that uses the key
+    completes with a local protection error and its QP goes to ERR. A local invalidate whose key
+    byte or protection domain does not match completes with status 4, changes nothing and moves
+    its QP to ERR. The same on UC, where a failure moves the QP to SQE."""
+    from model.events import EV_QP_FATAL
+
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+
+    def key_entry(mr):
+        return S_KEY.unpack(S_KEY.from_bytes(env.a.mem.read(env.a.key_base + 64 * (mr.key >> 8), 64)))
+
+    qa, _ = await env.connect(SVC_RC, 210, 211, mtu=MTU_CODES[1024], cqn_a=60)
+    source = env.a.reg_mr(3000)
+    env.post_message("A", qa, SEND, 3000, src_mr=source)
+    env.post_message("A", qa, WRITE, 2000, src_mr=source)
+    env.post_local_invalidate("A", qa, source.key)
+    await env.ring("A", qa)
+    await env.drain()
+    entry = key_entry(source)
+    if entry["state"] != 2 or entry["generation"] != 1:
+        env.problems.add(f"RC local invalidate: key entry state {entry['state']} generation {entry['generation']}")
+    late = env.post_message("A", qa, SEND, 100, src_mr=source)
+    late.expect_status = 4
+    env.intent.lost.add(("A", qa.qpn, late.idx))
+    await env.ring("A", qa)
+    await env.drain()
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 210, 8)], "SEND with an invalidated key")
+
+    qc, _ = await env.connect(SVC_RC, 212, 213, mtu=MTU_CODES[1024], cqn_a=61)
+    kept = env.a.reg_mr(100)
+    bad = env.post_local_invalidate("A", qc, kept.key ^ 0x01)
+    bad.expect_status = 4
+    await env.ring("A", qc)
+    await env.drain()
+    qd, _ = await env.connect(SVC_RC, 214, 215, mtu=MTU_CODES[1024], cqn_a=62)
+    foreign = env.a.reg_mr(100, pd=2)
+    other = env.post_local_invalidate("A", qd, foreign.key)
+    other.expect_status = 4
+    await env.ring("A", qd)
+    await env.drain()
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 212, 8), (EV_QP_FATAL, 214, 8)], "failed local invalidates")
+    for mr, name in ((kept, "wrong key byte"), (foreign, "other protection domain")):
+        entry = key_entry(mr)
+        if entry["state"] != 1 or entry["generation"] != 0:
+            env.problems.add(f"{name}: key entry state {entry['state']} generation {entry['generation']}")
+
+    qu, _ = await env.connect(SVC_UC, 216, 217, mtu=MTU_CODES[1024], cqn_a=63)
+    region = env.a.reg_mr(2500)
+    env.post_message("A", qu, SEND, 2500, src_mr=region)
+    env.post_local_invalidate("A", qu, region.key, signaled=False)
+    env.post_message("A", qu, SEND, 10)
+    await env.ring("A", qu)
+    await env.drain()
+    entry = key_entry(region)
+    if entry["state"] != 2:
+        env.problems.add(f"UC local invalidate: key entry state {entry['state']}")
+    await env.finish()
+
 
 SCENARIOS.update({
     "uc_drops": (uc_drops, {}),
@@ -1073,6 +1172,7 @@ SCENARIOS.update({
     "cq_events": (cq_events, {}),
     "eq_overflow": (eq_overflow, {}),
     "host_errors": (host_errors, {}),
+    "local_invalidate": (local_invalidate, {}),
 })
 # ----------------------------------------------------------------- recovery
 RECOVERY_COUNTERS = ("CntAckDrops", "CntTimeouts", "CntRewinds", "CntRnrWaits")

@@ -2,9 +2,9 @@
 
 from model import packet as pk
 from model.endpoint import CQE_RECV, CQE_RECV_WRITE_IMM, CQE_SEND, CQE_WRITE, SVC_RC, SVC_UD
-from model.endpoint import W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
+from model.endpoint import CQE_LOCAL_INV, W_LOCAL_INV, W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
 
-CQE_FIELDS = ("opcode", "status", "imm_valid", "inv_valid", "is_recv", "solicited", "qpn", "wqe_idx",
+CQE_FIELDS = ("opcode", "status", "imm_valid", "inv_valid", "is_recv", "solicited", "grh", "qpn", "wqe_idx",
               "byte_len", "imm_inv")
 UD_FIELDS = ("src_qp", "slid", "sl", "pkey_index")
 ERROR_CQE_FIELDS = ("opcode", "status", "qpn", "wqe_idx", "is_recv")
@@ -39,6 +39,7 @@ class WireChecker:
         self.requests = 0
         self.acks = 0
         self.loose_qps = set()  # destination QPs whose request payload the specification leaves open
+        self.spoiled_qps = set()  # destination QPs whose requests may carry a spoiled ICRC
 
     def expected_request(self, p):
         return self.shadow.sent_index.get((p.dest_qp, p.psn, p.deth[1] if p.deth else None))
@@ -51,7 +52,7 @@ class WireChecker:
         except pk.DecodeError as exc:
             self.problems.add(f"{self.name} sent an undecodable packet: {exc}")
             return None
-        if not p.icrc_ok:
+        if not p.icrc_ok and p.dest_qp not in self.spoiled_qps:
             self.problems.add(f"{self.name} sent a bad ICRC: opcode {p.opcode:#x} psn {p.psn}")
         errs = pk.header_errors(p)
         if errs:
@@ -182,6 +183,8 @@ class Intent:
                 self.problems.add(f"{driver.name} QP {qp.qpn}: {len(got)} send CQEs, expected {len(expected)}")
             for rec, cqe in zip(expected, got):
                 op = CQE_SEND if rec.op in (W_SEND, W_SEND_IMM, W_SEND_INV) else CQE_WRITE
+                if rec.op == W_LOCAL_INV:
+                    op = CQE_LOCAL_INV
                 status = getattr(rec, "expect_status", 0)
                 exp = dict(opcode=op, status=status, qpn=qp.qpn, wqe_idx=rec.idx, byte_len=rec.length, is_recv=0)
                 if status == 5:
@@ -212,6 +215,9 @@ class Intent:
                     exp["imm_inv"] = rec.imm
                 if rec.ud is not None:
                     exp.update(src_qp=sender_qpn, slid=peer.lid)
+                # A UD GRH fills the first 40 bytes of the buffer, ahead of the payload
+                grh_len = 40 if rec.grh is not None else 0
+                exp.update(grh=int(grh_len != 0), byte_len=rec.length + grh_len)
                 status = getattr(rec, "expect_recv_status", 0)
                 if status:
                     exp = dict(status=status, qpn=qp.qpn, is_recv=1)
@@ -229,8 +235,17 @@ class Intent:
                 if buf.completed:
                     self.problems.add(f"{driver.name} QP {qp.qpn}: receive index {cqe['wqe_idx']} completed twice")
                 buf.completed += 1
+                if grh_len and not status:
+                    g = rec.grh
+                    word0 = (6 << 28) | (g["tclass"] << 20) | g["flow_label"]
+                    want = word0.to_bytes(4, "big") + g["sgid"].to_bytes(16, "big") + g["dgid"].to_bytes(16, "big")
+                    head = buf.mr.read(buf.offset, grh_len)
+                    got_fields = head[0:4] + head[8:40]
+                    if got_fields != want or head[6] != 0x1B or head[7] != g["hop_limit"]:
+                        self.problems.add(f"{driver.name} QP {qp.qpn}: receive buffer {cqe['wqe_idx']} GRH "
+                                          f"{head.hex()} does not match the sender's path")
                 if is_send and rec.length and not status:
-                    placed = buf.mr.read(buf.offset, rec.length)
+                    placed = buf.mr.read(buf.offset + grh_len, rec.length)
                     if placed != rec.data:
                         self.problems.add(f"{driver.name} QP {qp.qpn}: receive buffer {cqe['wqe_idx']} data differs "
                                           f"from {peer.name} idx {rec.idx} ({_first_diff(placed, rec.data)})")

@@ -28,6 +28,8 @@ SVC_RC, SVC_UC, SVC_UD = 0, 1, 2
 SVC_PREFIX = {SVC_RC: pk.RC, SVC_UC: pk.UC, SVC_UD: pk.UD}
 
 W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE, W_WRITE_IMM = 0, 1, 2, 3, 4
+W_LOCAL_INV = 8
+CQE_LOCAL_INV = 5
 
 CQE_SEND, CQE_WRITE, CQE_RECV, CQE_RECV_WRITE_IMM = 0, 1, 0x80, 0x81
 ST_SUCCESS = 0
@@ -467,12 +469,33 @@ class Endpoint(EventUnit, Invalidation):
         mtu = mtu_bytes(qp.c["mtu"])
         return max(1, (length + mtu - 1) // mtu)
 
+    def _local_invalidate(self, qp, idx, wqe):
+        """A local invalidate starts once every earlier WQE is acknowledged, takes no PSN and
+        completes with opcode 5, status 0 or 4."""
+        if qp.outstanding:
+            return False
+        qp.send_idx = (idx + 1) & 0xFFFF
+        ok = self.invalidate_checked(wqe["imm_inv"], pd=qp.c["pd"])
+        status = ST_SUCCESS if ok else ST_LOC_PROT
+        if wqe["signaled"] or qp.c["sig_all"] or not ok:
+            self._post_cqe(qp.c["send_cqn"], qp, dict(opcode=CQE_LOCAL_INV, status=status, qpn=qp.qpn,
+                                                      wqe_idx=idx, byte_len=0))
+        if ok:
+            return True
+        if qp.c["svc"] == SVC_RC:
+            self.qp_fatal(qp, STATUS_CAUSE[status])
+        else:
+            self.set_state(qp, SQE)
+        return False
+
     def _start_wqe(self, qp):
         idx = qp.send_idx
         wqe = self._read_wqe(qp, idx)
         svc = qp.c["svc"]
         op = wqe["opcode"]
         length = wqe["length"]
+        if op == W_LOCAL_INV and svc != SVC_UD:
+            return self._local_invalidate(qp, idx, wqe)
         allowed = {SVC_RC: {0, 1, 2, 3, 4}, SVC_UC: {0, 1, 3, 4}, SVC_UD: {0, 1}}[svc]
         first = qp.r["next_psn"]
         w = SentWqe(idx, wqe, first, pk.psn_add(first, self._packets(qp, length) - 1), length=length,
@@ -922,20 +945,22 @@ class Endpoint(EventUnit, Invalidation):
         if taken is None:
             return
         idx, rwqe = taken
-        if len(p.payload) > rwqe["length"]:
+        # A GRH takes the first 40 bytes of the buffer and the payload follows it
+        placed = (pk.grh_bytes(p.grh) if p.grh is not None else b"") + p.payload
+        if len(placed) > rwqe["length"]:
             self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=CQE_RECV, status=ST_LOC_LEN, is_recv=1,
                                                       qpn=qp.qpn, wqe_idx=idx))
             return
-        if p.payload:
-            entry = self.check_key(rwqe["lkey"], rwqe["laddr"], len(p.payload), qp.c["pd"], RIGHT_LOCAL_WRITE)
+        if placed:
+            entry = self.check_key(rwqe["lkey"], rwqe["laddr"], len(placed), qp.c["pd"], RIGHT_LOCAL_WRITE)
             if entry is None:
                 self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=CQE_RECV, status=ST_LOC_PROT, is_recv=1,
                                                           qpn=qp.qpn, wqe_idx=idx))
                 return
-            self.vwrite(entry, rwqe["laddr"], p.payload)
+            self.vwrite(entry, rwqe["laddr"], placed)
         cqe = dict(opcode=CQE_RECV, status=ST_SUCCESS, is_recv=1, qpn=qp.qpn, wqe_idx=idx,
-                   byte_len=len(p.payload), solicited=p.se, src_qp=p.deth[1], slid=p.slid, sl=p.sl,
-                   pkey_index=qp.c["pkey_index"])
+                   byte_len=len(placed), solicited=p.se, src_qp=p.deth[1], slid=p.slid, sl=p.sl,
+                   pkey_index=qp.c["pkey_index"], grh=int(p.grh is not None))
         if p.imm is not None:
             cqe.update(imm_valid=1, imm_inv=p.imm)
         self._post_cqe(qp.c["recv_cqn"], qp, cqe)

@@ -193,6 +193,13 @@ def encode(p: Packet) -> bytes:
     return data + struct.pack("<I", icrc)
 
 
+def grh_bytes(grh: dict) -> bytes:
+    """The 40 GRH bytes as received, from a decoded GRH."""
+    word0 = (grh["ipver"] << 28) | (grh["tclass"] << 20) | grh["flow_label"]
+    return struct.pack(">IHBB", word0, grh["pay_len"], grh["next_hdr"], grh["hop_limit"]) + \
+        grh["sgid"].to_bytes(16, "big") + grh["dgid"].to_bytes(16, "big")
+
+
 class DecodeError(Exception):
     pass
 

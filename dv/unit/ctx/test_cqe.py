@@ -39,7 +39,8 @@ BANK_MASK = (1 << 256) - 1
 # Event entry and encodings, as interface.rst gives them
 EVENT = [("owner", 1), ("rsvd0", 63), ("rsvd1", 28), ("cause", 4), ("number", 24),
          ("event_type", 8)]
-EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL = 0, 1, 2
+EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EV_SRQ_LIMIT = 0, 1, 2, 4
+CAUSE_HOST_BUS = 10
 ARM_NONE, ARM_ANY, ARM_SOLICITED = 0, 1, 2
 EQ_BASE = 0x7_0000_1230  # bits 3:0 are ignored
 MSI_ADDR = 0xfee0_0047  # bits 1:0 are ignored
@@ -86,7 +87,7 @@ class CqReference:
             addr = (c["base"] << 5) + (c["pi"] % size) * 32
             owner = 1 - ((c["pi"] >> c["log_size"]) & 1)
             fields = {k: req[k] for k in ("pkey_index", "sl", "slid", "src_qp", "imm_inv",
-                                          "byte_len", "wqe_idx", "qpn", "solicited", "is_recv",
+                                          "byte_len", "wqe_idx", "qpn", "solicited", "grh", "is_recv",
                                           "inv_valid", "imm_valid", "status", "opcode")}
             fields["owner"] = owner
             self.writes.append((addr, fields))
@@ -160,6 +161,9 @@ class Bench:
         self.entries_since_msi = 0
         self.err_ready = 0
         self.err_reqs = []
+        self.failing_cqes = set()  # CQE write indexes answered with an error
+        self.side_notes = []  # (port, value) for the context and SRQ note inputs
+        self.side_presenting = None
         self.discards = 0
         self.event_drops = 0
         self.drive_cfg()
@@ -185,6 +189,14 @@ class Bench:
             getattr(dut, f"{name}_cqe_req_valid_i").value = int(req is not None)
             if req is not None:
                 getattr(dut, f"{name}_cqe_req_i").value = pack(CQE_REQ, req)
+        if self.side_presenting is None and self.side_notes:
+            self.side_presenting = self.side_notes.pop(0)
+        dut.ctx_cqe_err_valid_i.value = 0
+        dut.rsp_cqe_srq_valid_i.value = 0
+        if self.side_presenting is not None:
+            port, value = self.side_presenting
+            getattr(dut, f"{port}_valid_i").value = 1
+            getattr(dut, f"{port}_i").value = value
         if self.fatal_presenting is None and self.fatal_queue:
             self.fatal_presenting = self.fatal_queue.pop(0)
         dut.dbc_cqe_fatal_valid_i.value = int(self.fatal_presenting is not None)
@@ -222,6 +234,8 @@ class Bench:
             plain_open = plain_open or not w["fence"]
         done = self.rng.choice(eligible) if eligible and self.rng.random() < 0.7 else None
         self.dut.dma_cqe_wr_done_i.value = int(done is not None)
+        self.dut.dma_cqe_wr_done_error_i.value = int(
+            done is not None and done["kind"] == "cqe" and done["index"] in self.failing_cqes)
         if done is not None:
             done["done"] = True
             self.dut.dma_cqe_wr_done_cookie_i.value = done["cookie"]
@@ -241,6 +255,9 @@ class Bench:
                 # Taken in this order, so served in this order
                 self.ref.complete(self.presenting[name])
                 self.presenting[name] = None
+        if self.side_presenting is not None and int(
+                getattr(dut, self.side_presenting[0] + "_ready_o").value):
+            self.side_presenting = None
         if self.fatal_presenting is not None and int(dut.cqe_dbc_fatal_ready_o.value):
             self.fatal_taken.append(self.fatal_presenting)
             self.fatal_needs.append(len(self.writes))
@@ -335,7 +352,7 @@ class Bench:
                     opcode=rng.choice([0, 1, 2, 0x80, 0x81]), status=rng.choice([0, 0, 0, 5, 10]),
                     byte_len=rng.getrandbits(32), imm_inv=rng.getrandbits(32),
                     imm_valid=rng.getrandbits(1), inv_valid=rng.getrandbits(1),
-                    is_recv=rng.getrandbits(1), solicited=int(rng.random() < 0.3),
+                    is_recv=rng.getrandbits(1), solicited=int(rng.random() < 0.3), grh=rng.getrandbits(1),
                     src_qp=rng.getrandbits(24), slid=rng.getrandbits(16), sl=rng.getrandbits(4),
                     pkey_index=rng.getrandbits(4))
 
@@ -343,6 +360,7 @@ class Bench:
         dut = self.dut
         return (not any(self.clients.values()) and all(v is None for v in self.presenting.values())
                 and not self.fatal_queue and self.fatal_presenting is None
+                and not self.side_notes and self.side_presenting is None
                 and self.locked is None and not self.ctx_outstanding and self.ctx_pending is None
                 and not self.host_writes and not self.dma_reqs
                 and not int(dut.cqe_dma_wr_req_valid_o.value)
@@ -424,6 +442,11 @@ async def start(dut):
     dut.cqe_dma_wr_beat_ready_i.value = 0
     dut.dma_cqe_wr_done_i.value = 0
     dut.dma_cqe_wr_done_cookie_i.value = 0
+    dut.dma_cqe_wr_done_error_i.value = 0
+    dut.rsp_cqe_srq_valid_i.value = 0
+    dut.rsp_cqe_srq_i.value = 0
+    dut.ctx_cqe_err_valid_i.value = 0
+    dut.ctx_cqe_err_i.value = 0
     dut.cqe_dbc_err_ready_i.value = 0
     dut.dbc_cqe_fatal_valid_i.value = 0
     dut.dbc_cqe_fatal_i.value = 0
@@ -629,6 +652,35 @@ async def msi_per_event(dut):
         bench.consume_cqes(everything=True)
         assert len(bench.ref.events) - first == 2
         assert bench.msis - msis == 1, f"trial {trial}: {bench.msis - msis} MSIs for two events"
+
+
+@cocotb.test()
+async def host_failures(dut):
+    """A CQE write answered with an error raises CQ_ERROR for its CQ with cause 10, and the CQ
+    goes on. A failed QP or CQ context raises QP_FATAL or CQ_ERROR with cause 10, and an SRQ that
+    fell below its limit raises SRQ_LIMIT."""
+    rng = random.Random(31)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=4)
+    bench.failing_cqes = {1, 4}
+    for k in range(8):
+        bench.clients["rsp"].append(bench.random_request(k % 3))
+    bench.side_notes += [("ctx_cqe_err", 0 << 16 | 77), ("rsp_cqe_srq", 12),
+                         ("ctx_cqe_err", 1 << 16 | 2)]
+    await bench.settle(watchdog=60000)
+    bench.check_completions()
+    bases = {(c["base"] << 5): n for n, c in bench.ref.cq.items()}
+    failed_cqs = []
+    for index in sorted(bench.failing_cqes):
+        addr = bench.writes[index][0]
+        failed_cqs.append(next(n for base, n in bases.items()
+                               if base <= addr < base + 32 * (1 << bench.ref.cq[n]["log_size"])))
+    got = sorted((e["event_type"], e["number"], e["cause"]) for _, e in bench.entries)
+    want = sorted([(EV_CQ_ERROR, n, CAUSE_HOST_BUS) for n in failed_cqs] +
+                  [(EV_QP_FATAL, 77, CAUSE_HOST_BUS), (EV_SRQ_LIMIT, 12, 0),
+                   (EV_CQ_ERROR, 2, CAUSE_HOST_BUS)])
+    assert got == want, f"event entries {got}, expected {want}"
+    assert all(e["owner"] == 1 for _, e in bench.entries)
 
 
 @cocotb.test()

@@ -483,6 +483,8 @@ async def reset(dut):
     dut.ctx_dma_wr_beat_ready_i.value = 0
     dut.dma_ctx_wr_done_i.value = 0
     dut.dma_ctx_wr_done_cookie_i.value = 0
+    dut.dma_ctx_wr_done_error_i.value = 0
+    dut.ctx_cqe_err_ready_i.value = 1
     dut.dbc_cfg_i.value = pack(CFG, dict(qp_limit=QP_LIMIT, qpc_base=QPC_BASE, cqc_base=CQC_BASE,
                                          srqc_base=SRQC_BASE, ah_base=AH_BASE, enable=1))
     for _ in range(5):

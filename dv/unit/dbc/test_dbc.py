@@ -586,7 +586,7 @@ async def register_reset_values_and_access(dut):
 async def unmapped_addresses_slverr(dut):
     env, axil = await start(dut, 2)
     unmapped = [0x000C, 0x0020, 0x003C, 0x009C, 0x00A0, 0x00FC, 0x0240, 0x02FC,
-                0x0300, 0x0414, 0x04FC, 0x0514, 0x0600, 0x07FC, 0x0800 + 4 * P.NumCounters,
+                0x0300, 0x0418, 0x04FC, 0x0514, 0x0600, 0x07FC, 0x0800 + 4 * P.NumCounters,
                 0x08FC, 0x0900, 0x4000, 0xFFFC]
     for addr in unmapped:
         _, resp = await rd32(axil, addr)
@@ -945,6 +945,19 @@ async def doorbells(dut):
     assert fget(SRQC, env.ctx[(KIND_SRQ, 5)], "pi") == 7
     drops += 1
     assert await counter(P.CntDoorbellDrops) == drops
+
+    # SRQ limit arm: written as given on a valid SRQ, 0 disarms, an invalid SRQ drops
+    await wr32(axil, REG["RegSrqArm"], 0x1234 << 16 | 4)
+    await wr32(axil, REG["RegSrqArm"], 3 << 16 | 5)
+    await settle(env)
+    assert fget(SRQC, env.ctx[(KIND_SRQ, 4)], "limit") == 0x1234
+    assert fget(SRQC, env.ctx[(KIND_SRQ, 4)], "pi") == 9
+    assert fget(SRQC, env.ctx[(KIND_SRQ, 5)], "limit") == 0
+    drops += 1
+    assert await counter(P.CntDoorbellDrops) == drops
+    await wr32(axil, REG["RegSrqArm"], 4)
+    await settle(env)
+    assert fget(SRQC, env.ctx[(KIND_SRQ, 4)], "limit") == 0
 
     # CQ consumer index and arm
     cqc = fset(CQC, fset(CQC, env.rng.getrandbits(256), "ci", 30), "arm", 0)

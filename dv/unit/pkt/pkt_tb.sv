@@ -55,6 +55,14 @@ module pkt_tb
     input logic [PayTicketW-1:0] job_ticket,
     input logic [BeatOffW-1:0] job_pay_offset,
     input logic [PktLenW-1:0] job_pay_len,
+    input logic job_cpl_valid,
+    input logic pay_beat_error,
+
+    // Builder reports
+    output logic txb_cpl_valid,
+    output logic [7:0] txb_cpl_status,
+    output logic txb_err_valid,
+    output logic [PsnW-1:0] txb_err_psn,
 
     // Epoch notes
     input logic dbc_note_valid,
@@ -197,6 +205,8 @@ module pkt_tb
     job.pay_ticket = job_ticket;
     job.pay_offset = job_pay_offset;
     job.pay_len = job_pay_len;
+    job.cpl_valid = job_cpl_valid;
+    job.cpl.qpn = job_qpn;
 
     dbc_note.qpn = dbc_note_qpn;
     dbc_note.epoch = dbc_note_epoch;
@@ -207,11 +217,14 @@ module pkt_tb
   // Builder
   dma_pay_rd_t   pay_rd;
   dma_pay_beat_t pay_beat;
+  sch_cpl_req_t  txb_cpl;
+  txb_host_err_t txb_err;
   logic          txb_tvalid;
   logic          txb_tready;
 
   assign pay_beat.data  = pay_beat_data;
   assign pay_beat.last  = pay_beat_last;
+  assign pay_beat.error = pay_beat_error;
   assign pay_rd_ticket  = pay_rd.ticket;
   assign pay_rd_discard = pay_rd.discard;
 
@@ -249,8 +262,18 @@ module pkt_tb
       .m_axis_tx_tdata_o       (tx_tdata),
       .m_axis_tx_tkeep_o       (tx_tkeep),
       .m_axis_tx_tlast_o       (tx_tlast),
+      .txb_sch_cpl_valid_o     (txb_cpl_valid),
+      .txb_sch_cpl_ready_i     (1'b1),
+      .txb_sch_cpl_o           (txb_cpl),
+      .txb_sch_cpl_drop_o      (),
+      .txb_rqc_err_valid_o     (txb_err_valid),
+      .txb_rqc_err_ready_i     (1'b1),
+      .txb_rqc_err_o           (txb_err),
       .txb_cnt_inc_o           (txb_cnt)
   );
+
+  assign txb_cpl_status = txb_cpl.status;
+  assign txb_err_psn    = txb_err.psn;
 
   // Link: a stall holds both sides, but never withdraws a beat the parser
   // has already seen

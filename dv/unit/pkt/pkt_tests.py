@@ -82,6 +82,8 @@ class Bench:
         self.rxp_cnt = [0] * NUM_COUNTERS
         self.arm_corrupt = False
         self.arm_bad = False
+        self.cpl_reports = []
+        self.err_reports = []
         self.notes = deque()
         self.hold_frees = False
         self.rx_stalled_cycles = 0
@@ -95,7 +97,7 @@ class Bench:
                      "rqc_note_valid", "pay_rd_ready", "pay_beat_valid", "link_stall",
                      "corrupt_arm", "bad_arm", "ctx_req_ready", "ctx_rsp_valid",
                      "rsp_desc_ready", "rqc_desc_ready", "rsp_rd_valid", "rqc_rd_valid",
-                     "rsp_free_valid", "rqc_free_valid"):
+                     "rsp_free_valid", "rqc_free_valid", "pay_beat_error", "job_cpl_valid"):
             getattr(dut, name).value = 0
         dut.landed.value = 0
         dut.cfg_lid.value = LID
@@ -145,6 +147,7 @@ class Bench:
         dut.job_grh.value = int(job.grh)
         dut.job_landing.value = int(job.landing)
         dut.job_pay_len.value = len(job.payload)
+        dut.job_cpl_valid.value = int(getattr(job, "cpl_valid", False))
 
     def queue_job(self, job, land_delay=0):
         """Queue a job for pushing; its payload lands land_delay cycles after the push
@@ -195,10 +198,11 @@ class Bench:
         if self.pay_delay > 0:
             self.pay_delay -= 1
         if self.pay_stream and self.pay_delay == 0:
-            data, last = self.pay_stream[0]
+            data, last, error = self.pay_stream[0]
             dut.pay_beat_valid.value = 1
             dut.pay_beat_data.value = data
             dut.pay_beat_last.value = int(last)
+            dut.pay_beat_error.value = int(error)
         else:
             dut.pay_beat_valid.value = 0
         # link
@@ -253,7 +257,7 @@ class Bench:
                     self.pay_delay = 3
                 for start in range(0, len(lines), 64):
                     self.pay_stream.append((int.from_bytes(lines[start:start + 64], "little"),
-                                            start + 64 >= len(lines)))
+                                            start + 64 >= len(lines), getattr(job, "pay_error", False)))
         if self.pay_stream and self.pay_delay == 0 and int(dut.pay_beat_valid.value) \
                 and int(dut.pay_beat_ready.value):
             self.pay_stream.popleft()
@@ -294,6 +298,11 @@ class Bench:
                 self.consumers[name].take(desc)
         for consumer in self.consumers.values():
             consumer.sample()
+        # reports
+        if int(dut.txb_cpl_valid.value):
+            self.cpl_reports.append(int(dut.txb_cpl_status.value))
+        if int(dut.txb_err_valid.value):
+            self.err_reports.append(int(dut.txb_err_psn.value))
         # counters
         txb = int(dut.txb_cnt.value)
         rxp = int(dut.rxp_cnt.value)
@@ -797,6 +806,29 @@ async def transmit_rules(dut):
     dropped = bench.txb_cnt[CNT["AckQueueFull"]]
     assert dropped > 0, "the ACK queue never filled"
     assert len(other_seen) + dropped == len(others)
+
+
+@cocotb.test()
+async def payload_errors(dut):
+    """A request whose payload read failed goes out with a bad ICRC, so the parser drops it, and
+    is reported: a UC or UD send with its completion at status 2, an RC request by its PSN. A
+    clean send reports status 0, and a clean RC request nothing."""
+    cocotb.start_soon(watchdog(dut, 40000))
+    bench = Bench(dut, seed=57)
+    await bench.start()
+    rng = bench.rng
+    cases = [(0x64, True, True), (0x64, True, False), (0x04, False, True), (0x04, False, False),
+             (0x24, True, True)]
+    for k, (opcode, cpl, error) in enumerate(cases):
+        made = random_job(rng, 4000 + k, opcode=opcode, pay_len=300 + 64 * k, grh=False)
+        made.dest_qp = 300 + k
+        made.landing = True
+        made.cpl_valid = cpl
+        made.pay_error = error
+        moved = await send_one(bench, made)
+        assert moved == (["DropIcrc"] if error else ["RxPackets"]), f"case {k}: counters {moved}"
+    assert bench.cpl_reports == [2, 0, 2], f"completion reports {bench.cpl_reports}"
+    assert bench.err_reports == [4002], f"failed-read reports {bench.err_reports}"
 
 
 @cocotb.test()

@@ -154,6 +154,7 @@ class Bench:
         self.cqes = []
         self.cqe_times = []
         self.errs = []
+        self.srq_events = []
         self.counters = {}
         self.frees = 0
         self.cqe_check = None
@@ -573,6 +574,10 @@ class Bench:
         dut.rsp_dbc_err_ready_i.value = ready
         if bits(dut.rsp_dbc_err_valid_o.value) and ready:
             self.errs.append(QP_ERR.unpack(bits(dut.rsp_dbc_err_o.value)))
+        ready = self.rdy()
+        dut.rsp_cqe_srq_ready_i.value = ready
+        if bits(dut.rsp_cqe_srq_valid_o.value) and ready:
+            self.srq_events.append(bits(dut.rsp_cqe_srq_o.value))
         cnt = bits(dut.rsp_cnt_inc_o.value)
         for i in range(P.NumCounters):
             if (cnt >> i) & 1:
@@ -594,8 +599,8 @@ class Bench:
         for name in ("rxp_rsp_desc_valid_i", "rsp_rxp_rd_ready_i", "rsp_ctx_req_ready_i",
                      "ctx_rsp_rsp_valid_i", "rsp_ctx_srq_req_ready_i", "ctx_rsp_srq_rsp_valid_i", "rsp_ctx_ah_req_ready_i", "ctx_rsp_ah_rsp_valid_i",
                      "rsp_dma_rd_req_ready_i", "dma_rd_rsp_valid_i", "rsp_dma_wr_req_ready_i",
-                     "rsp_dma_wr_beat_ready_i", "dma_rsp_wr_done_i", "rsp_mtt_req_ready_i",
-                     "mtt_rsp_rsp_valid_i", "rsp_cqe_req_ready_i", "rsp_dbc_err_ready_i",
+                     "rsp_dma_wr_beat_ready_i", "dma_rsp_wr_done_i", "dma_rsp_wr_done_error_i", "rsp_mtt_req_ready_i",
+                     "mtt_rsp_rsp_valid_i", "rsp_cqe_req_ready_i", "rsp_dbc_err_ready_i", "rsp_cqe_srq_ready_i",
                      "rsp_mtt_inv_req_ready_i", "mtt_rsp_inv_rsp_valid_i"):
             getattr(dut, name).value = 0
         for name in ("rxp_rsp_desc_i", "rxp_rsp_rd_data_i", "ctx_rsp_rsp_i", "ctx_rsp_srq_rsp_i", "ctx_rsp_ah_rsp_i",

@@ -575,12 +575,42 @@ async def small_ring_wrap(dut):
     assert w.counters.get("rnr", 0) >= 4 and len(w.bench.cqes) == 48
 
 
+@cocotb.test()
+async def srq_limit(dut):
+    """An SRQ armed with a limit raises one event when a SEND leaves fewer WQEs posted than the
+    limit, and is disarmed in its context. Arming again above the posted count raises it at the
+    next SEND."""
+    w = World(dut, stress=False)
+    await start(dut, w)
+    w.add_srq(6, log_size=4)
+    q = w.add_qp(95, P.SvcRc, 2, 800, srqn=6)
+    w.post_recv(None, 6, length=256, srqn=6)
+    w.bench.srq_set_fields(6, limit=3)
+    for posted_after in (5, 4, 3):
+        w.push_all(q.send(64))
+        await w.idle(dut)
+        assert w.bench.srq_events == [], f"event with {posted_after} posted and a limit of 3"
+    w.push_all(q.send(64))
+    await w.idle(dut)
+    assert w.bench.srq_events == [6], f"events {w.bench.srq_events} with 2 posted"
+    assert SRQC.unpack(w.bench.srqc[6])["limit"] == 0, "the limit stays armed after its event"
+    w.push_all(q.send(64) + q.send(64))
+    await w.idle(dut)
+    assert w.bench.srq_events == [6], "a disarmed SRQ raised another event"
+    w.post_recv(None, 3, length=256, srqn=6)
+    w.bench.srq_set_fields(6, limit=5)
+    w.push_all(q.send(64))
+    await w.idle(dut)
+    assert w.bench.srq_events == [6, 6], f"events {w.bench.srq_events} after arming above the count"
+    w.compare("srq limit")
+
+
 def test_rsp():
     from runner import RTL, read_filelist, run
 
     run(
         toplevel="cps_rsp",
-        sources=read_filelist("rsp/rsp.f") + [RTL / "chk" / "cps_rsp_chk.sv"],
+        sources=read_filelist("rsp/rsp.f") + [RTL / "chk" / "cps_rsp_chk.sv", RTL / "chk" / "cps_rsp_place_chk.sv"],
         test_module="test_rsp",
         test_dir=HERE,
         build_name="cps_rsp",

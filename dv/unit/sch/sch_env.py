@@ -223,6 +223,10 @@ class Env:
         self.rqc_notes = deque()
         self.tick = 0
         self.retx_ready = retx_ready
+        self.txb_cpls = deque()
+        self.txb_cpl_drops = 0
+        self.inv_due = None
+        self.inv_reqs = []
         self.taken = []             # jobs the builder took this cycle, for the sent notes
         self.notes_seen = 0
         self.rewind_start = None
@@ -376,6 +380,12 @@ class Env:
         # builder
         self.drive("sch_txb_req_ready_i", int(self.rng.random() < self.txb_ready))
         self.drive("sch_txb_retx_ready_i", int(self.rng.random() < self.retx_ready))
+        self.drive("txb_sch_cpl_drop_i", int(self.txb_cpl_drops > 0))
+        self.txb_cpl_drops -= int(self.txb_cpl_drops > 0)
+        cpl_due = bool(self.txb_cpls) and self.txb_cpls[0][0] <= self.cycle
+        self.drive("txb_sch_cpl_valid_i", int(cpl_due))
+        if cpl_due:
+            self.drive("txb_sch_cpl_i", CPL.pack(**self.txb_cpls[0][1]))
         # requester completion
         if self.retire_busy is None and self.retire_q:
             self.retire_busy = self.retire_q.popleft()
@@ -384,6 +394,13 @@ class Env:
                                                  not self.retire_busy.get("sent")))
         self.drive("sch_rqc_rec_ready_i", int(self.rng.random() < 0.9))
         self.drive("sch_rqc_cpl_ready_i", int(self.rng.random() < 0.9))
+        # Local invalidations are answered ok after a while
+        self.drive("sch_mtt_inv_req_ready_i", int(self.inv_due is None))
+        answer = self.inv_due is not None and self.inv_due <= self.cycle
+        self.drive("mtt_sch_inv_rsp_valid_i", int(answer))
+        self.drive("mtt_sch_inv_rsp_i", 1)
+        if answer:
+            self.inv_due = None
         self.drive("rqc_sch_psn_idx_i", self.psn_idx)
 
     def sample(self):
@@ -434,6 +451,11 @@ class Env:
             self.record(REC.unpack(g("sch_rqc_rec_o")))
         if self.cache.get("sch_rqc_cpl_ready_i") and g("sch_rqc_cpl_valid_o"):
             self.completion(CPL.unpack(g("sch_rqc_cpl_o")))
+        if self.cache.get("txb_sch_cpl_valid_i") and g("txb_sch_cpl_ready_o"):
+            self.txb_cpls.popleft()
+        if self.cache.get("sch_mtt_inv_req_ready_i") and g("sch_mtt_inv_req_valid_o"):
+            self.inv_reqs.append(g("sch_mtt_inv_req_o"))
+            self.inv_due = self.cycle + self.rng.randrange(5, 40)
         if self.auto_ack:
             self.ack_policy()
 
@@ -534,8 +556,12 @@ class Env:
         # The builder drops a job of an old epoch
         if j["epoch"] in qp.old_epochs and j["epoch"] != qp.common["epoch"]:
             qp.stale += 1
+            self.txb_cpl_drops += j["cpl_valid"]
             return
         self.jobs.append((self.cycle, j))
+        # The builder posts a UC or UD send's completion once the packet is out
+        if j["cpl_valid"]:
+            self.txb_cpls.append((self.cycle + self.rng.randrange(2, 20), j["cpl"]))
         if qp.ignore_jobs:
             return
         if not qp.exp_pkts:

@@ -23,14 +23,15 @@ INPUTS = [
     "sch_mtt_req_ready_i", "mtt_sch_rsp_valid_i", "sch_dma_rd_req_ready_i", "dma_rd_rsp_valid_i",
     "sch_dma_pay_req_ready_i", "sch_dma_free_ready_i", "sch_txb_req_ready_i",
     "sch_txb_retx_ready_i", "rqc_sch_retire_valid_i", "sch_rqc_rec_ready_i",
-    "sch_rqc_cpl_ready_i", "rqc_sch_tick_i",
+    "sch_rqc_cpl_ready_i", "rqc_sch_tick_i", "txb_sch_cpl_valid_i", "txb_sch_cpl_drop_i",
+    "mtt_sch_inv_rsp_valid_i",
 ]
 OUTPUT_VALIDS = [
     "sch_dbc_defer_valid_o", "sch_ctx_req_valid_o", "sch_ctx_ah_req_valid_o",
     "sch_mtt_req_valid_o", "sch_dma_rd_req_valid_o", "sch_dma_pay_req_valid_o",
     "sch_dma_free_valid_o", "sch_txb_req_valid_o", "sch_txb_retx_valid_o", "sch_rqc_rec_valid_o",
     "sch_rqc_cpl_valid_o", "dbc_sch_note_ready_o", "rqc_sch_retire_ready_o",
-    "sch_rqc_sent_valid_o",
+    "sch_rqc_sent_valid_o", "txb_sch_cpl_ready_o", "sch_mtt_inv_req_valid_o",
 ]
 
 
