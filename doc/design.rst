@@ -148,6 +148,15 @@ into packet jobs: First, Middle, Last or Only, with Immediate or Invalidate on t
 Every packet but the last carries exactly the QP's MTU. The PSN wraps at 2^24. AckReq is set on the
 last packet of a message and on every 64th packet inside one.
 
+A local invalidate WQE takes no PSN. The segmenter holds it, like a fenced WQE, until every earlier
+WQE of an RC QP is acknowledged, and queues it only into an empty issue queue, so it is the oldest
+item there. At the head of the queue it sends its request to the translation unit's invalidation
+engine and waits for the answer, and then leaves as a completion with status 0 or 4 and its store
+entry freed. While it is queued the issue stage offers no translation for the packets behind
+it. The invalidation waits for any lookup of its key that is in the translation unit to be taken,
+and such a lookup could only be taken behind the local invalidate, so without this hold the two
+would wait on each other.
+
 For a packet with payload the scheduler asks the translation unit for the physical segments and
 the DMA for the payload, which lands in the 24 KB landing buffer under a ticket. The job then goes to
 the builder with every header field, the payload ticket and the QP's epoch, so the builder never
@@ -169,6 +178,23 @@ cycle after it issues the payload read, and from that cycle until the retransmis
 response or request packet starts. Until the DMA
 provides the early flags, the engine drives ``dma_txb_early`` from the landed flags, and a
 retransmission waits for its whole payload like any other packet.
+
+A UC or UD send completes in the builder. Its last packet's job carries the completion, and the
+beat engine passes it on when it emits the packet's last beat, so the payload has been read in full
+before software can see the CQE. The completion goes through a two-entry queue to the scheduler,
+which merges it with its own error completions toward requester completion. Room in the queue is
+taken at the packet's first beat, so the link never waits for it. A job dropped for its stale epoch
+completes nothing and only gives back a count (``txb_sch_cpl_drop``). The scheduler counts the
+completions it has handed out, and a local error completion of the walker waits until that count
+is zero, holding back further UC and UD last packets meanwhile, so the CQEs of a QP stay in SQ
+order.
+
+The beat engine also watches the ``error`` flag of the payload beats. A packet with a failed beat
+leaves with its ICRC inverted, so the peer drops it, and since the ICRC follows all the payload the
+flag is always known by then. A failed UC or UD send completes with status 2. Any other failed
+request packet is reported by QPN and PSN on ``txb_rqc_err`` to requester completion, which
+completes the oldest unacknowledged WQE of an RC QP with status 2 and posts the QP error. Read
+responses are only spoiled.
 
 When a QP's epoch changes (on ERR or a rewind), its queued jobs with the old epoch are dropped and
 their payload slots freed. The epoch note marks the jobs of the QP that are queued at that moment,
@@ -288,6 +314,22 @@ sets the same flag. Receive WQEs are read two at a time, and the second one wait
 WRITE packets check the R_Key, rights and bounds through the translation unit on every packet, and
 SEND packets translate the receive buffer the same way. Payload goes from the receive buffer straight
 to host memory. Duplicates are acknowledged again and never placed.
+
+A UD packet with a GRH places the GRH too. The prefetch stage marks such a descriptor
+(``grh_place``), and the lock stage checks and translates 40 bytes more than the payload. Placement
+cuts the job into up to four pieces, one DMA write each: the GRH part in the first physical segment,
+the GRH part in the second, then the payload in each segment. The GRH is read from byte 8 of the
+packet's first receive-buffer word, which is the word before the payload's because a UD header with
+a GRH is 68 or 72 bytes. For example, a receive buffer that starts 24 bytes before a page boundary
+gets 24 GRH bytes in the first page, the other 16 at the start of the second, and the payload behind
+them.
+
+When a SEND takes a WQE from an armed SRQ, the decision stage also compares the WQEs left with the
+SRQ's ``limit``. If fewer remain, the SRQ context is written back with the limit cleared, and once
+that write is answered the SRQN goes to a two-entry queue toward the completion unit, which raises
+``SRQ_LIMIT``. The lock stage never waits on that queue, because the completion unit can wait on
+the command unit, which can wait on the QP lock that the lock stage holds, so an event that finds it
+full is dropped and counted in ``EVENT_DROPS``.
 
 ACKs are coalesced in the builder's ACK queue: a newer ACK for a QP replaces a queued one, but a
 queued NAK or RNR NAK is never replaced. If the queue is full the ACK is dropped and counted, because
@@ -735,8 +777,9 @@ default this is one 64-word RAM, two 64 x 256 macros (32 Kbit), and 5,184 bits o
 Invalidation
 ~~~~~~~~~~~~
 
-Deregistration (from ``cps_dbc``) and SEND with Invalidate (from ``cps_rsp``) share one invalidation
-engine, which runs one request at a time and gives the two requesters turns. It finds the
+Deregistration (from ``cps_dbc``), SEND with Invalidate (from ``cps_rsp``) and the local
+invalidate WQE (from ``cps_sch``) share one invalidation engine, which runs one request at a time
+and gives the three requesters turns. It finds the
 key's slot in the key cache, or allocates one and reads the entry, and locks it, so that lookups of
 the key wait. While the engine looks for the slot, new lookups of the same key index are held back
 at the pipeline's first stage, so a lookup accepted after the invalidation never misses it. A slot
@@ -822,7 +865,8 @@ beats with ``error`` from the failing beat on, so the last beat always tells. A 
 carries the flag on every beat streamed after the failing beat has landed, which is every beat when
 the ticket is streamed after it has landed. A write's done pulse comes with an error flag. Each
 failed request is counted once in ``HOST_ERRORS`` through the command unit's counters. A read and a
-write can fail in one cycle, so the DMA keeps a backlog of up to three counts.
+write can fail in one cycle, so the DMA keeps a backlog of up to three counts. What each client
+does with the flag is described under Host errors below.
 
 An invalidation must not be reported while an access translated before it can still touch the
 region. For this the DMA takes a fence from the translation unit (``mtt_dma_fence_valid_i`` and
@@ -854,6 +898,26 @@ command unit, which moves the QP to ERR under its lock and increments its epoch.
 move the QP to SQE instead. A CQ overflow marks the CQ in error, raises a CQ error event and moves the
 QP whose CQE did not fit to ERR, which raises a QP-fatal event behind it. Later completions aimed at a
 CQ in error are discarded and counted.
+
+Host errors
+-----------
+
+Every client of the DMA acts on a failed access, and the interface lists the outcome of each. The
+rule is that failed read data is replaced, where it lands, by something that cannot be used as
+good. The scheduler stores a failed send WQE with an opcode that no service carries, so the
+segmenter completes it with status 2 as it would any bad opcode. The responder keeps a ``failed``
+flag with each receive WQE, which the decision stage turns into a local QP operation error. The
+translation unit installs a failed key entry as zeros, which is a free entry, and does not make a
+failed page-table line valid. The context cache writes a failed bank as zeros and a failed CQ
+context as a CQ in error, and the address-handle cache keeps a failed flag with the handle and
+answers bad. The command unit ends a command whose parameter block failed with status 0x14.
+
+Failures that no CQE reports become events with cause 10. The completion unit keeps the CQN of each
+CQE write's tag, so a failed CQE write raises ``CQ_ERROR`` for its CQ, and the context cache sends
+the kind and number of a failed QP or CQ fill or write-back, which become ``QP_FATAL`` or
+``CQ_ERROR``. A failed placement write names its QP through a 32-entry table indexed by the low
+cookie bits, which the DMA's 32-entry plain ring keeps unique, and the responder posts the QP's
+error. Each of these keeps one failure waiting at a time, so none of them can hold its unit.
 
 Latencies and rates as built
 ----------------------------

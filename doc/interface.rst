@@ -60,9 +60,69 @@ the data it reports. Context, ring and key-table writes do not hold it back, bec
 not read those while the engine owns them.
 
 A read or write response other than ``OKAY`` is never ignored. It is counted in ``HOST_ERRORS``,
-once per request however many bursts failed, and the unit that asked for the access is told with
-its data or its write completion. What that unit then does (an error CQE and the QP to ERR, or a
-failed command) is not built yet.
+once per request however many bursts failed, and the unit that asked for the access acts on it as
+the table below gives. Data of a failed read is never used. Where a WQE reports the failure it
+completes with status 2, local QP operation error, which is the completion status the IBA gives
+for an internal error found while a work request is processed, and the QP goes to ERR with
+``QP_FATAL`` cause 7 (to SQE, with no event, for a send-side error of a UC or UD QP, as for any
+other send error). A failure that no CQE can report raises an event with cause 10 (host bus
+error) instead.
+
+.. list-table:: Reaction to a failed host access
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Access
+     - Outcome
+   * - Send WQE read
+     - The WQE is not sent. It completes with status 2, byte length 0 and the send opcode, and
+       the QP goes to ERR (cause 7). A failed inline payload slot is handled as a payload read.
+   * - Payload read of a request packet
+     - The packet leaves with its ICRC inverted, so the peer drops it (``DROP_ICRC``). On RC the
+       oldest unacknowledged WQE completes with status 2, because the peer has acknowledged none of
+       the packets from there on, and the QP goes to ERR (cause 7). A UC or UD send whose last
+       packet failed completes with status 2 and the QP goes to SQE. A UC packet other than the
+       last moves the QP to SQE without a CQE.
+   * - Payload read of a READ response
+     - The response leaves with its ICRC inverted. The requester recovers by its own timeout.
+   * - Receive WQE read
+     - The SEND that needs the WQE completes it with status 2, nothing is placed, the peer gets a
+       remote operational error NAK (code 3) on RC, and the QP goes to ERR (cause 7).
+   * - Placement write
+     - The QP goes to ERR with ``QP_FATAL`` cause 10. The CQE of the message is not changed, and
+       it may already be written with status 0.
+   * - Key entry read
+     - The entry is taken as free, so the lookup fails as a key in the invalid state (the outcome
+       is that of any key check that fails).
+   * - Page-table read
+     - The line is not installed, and the lookup reads it again.
+   * - Key entry write of an invalidation
+     - The invalidation fails: ``DEREG_MR`` ends with status 0x11 and a SEND with Invalidate
+       completes as a failed invalidation.
+   * - QP context read
+     - The failed bank is taken as zeros, so a QP whose common bank failed is in RESET.
+       ``QP_FATAL`` is raised with cause 10, and the QP is not moved to ERR.
+   * - CQ context read
+     - The CQ is taken as being in its error state, so its completions are discarded and counted,
+       and ``CQ_ERROR`` is raised with cause 10.
+   * - SRQ context read
+     - The SRQ is taken as not valid. No event is raised.
+   * - QP or CQ context write-back
+     - ``QP_FATAL`` or ``CQ_ERROR`` is raised with cause 10.
+   * - Address-handle read
+     - Lookups of the handle answer bad until it is evicted or invalidated, so a send that uses it
+       completes with status 2 and the QP goes to ERR (cause 7).
+   * - CQE write
+     - ``CQ_ERROR`` is raised for the CQ with cause 10. The CQ stays as it was.
+   * - Command parameter block read
+     - The command ends with status 0x14 and changes nothing.
+   * - Deferred ring entry read
+     - The entry is dropped.
+   * - Event entry, MSI or deferred ring write
+     - Counted only.
+
+Each unit keeps one failure at a time that waits for its event or ERR request, and a second one
+that fails in that time is counted only.
 
 Each link stream carries one whole packet per ``tlast``, from the first LRH byte through the ICRC,
 with no VCRC. Byte 0 of a packet is ``tdata[7:0]`` of its first beat. ``tkeep`` is all ones on
@@ -203,6 +263,11 @@ to a read-only register is ignored and answered ``OKAY``. A read of a doorbell r
      - WO
      -
      - CQN in bits 15:0, arm type in bits 17:16 (0 none, 1 any, 2 solicited).
+   * - 0x414
+     - ``SRQ_ARM``
+     - WO
+     -
+     - SRQN in bits 15:0, new SRQ ``limit`` in bits 31:16 (0 disarms).
    * - 0x500
      - ``CMD_OPCODE``
      - RW
@@ -265,6 +330,10 @@ write is held off. Doorbells are applied in the order written, each under the lo
      - CQ ``arm``
      - Arms the CQ for one completion event (see Events).
      - the number is refused
+   * - SRQ_ARM
+     - SRQ ``limit``
+     - Arms the SRQ limit event (see Events).
+     - the SRQ's ``valid`` bit is clear
 
 An index that is not ahead of the context's value in ring order, that is, where (new - old) mod
 2^16 is not between 1 and 2^15 - 1, is ignored without counting. Two doorbells for one queue that
@@ -335,6 +404,9 @@ A failed command changes nothing.
      - Illegal state transition
    * - 0x13
      - Bad parameter: block misaligned, ``svc`` = 3 or ``mtu`` outside 1 to 5
+   * - 0x14
+     - Host error: the read of the parameter block was answered with a response other than
+       ``OKAY``
 
 A QP parameter block holds a 256-bit mask in bytes 0 to 31, then the common, requester and responder
 banks in the context layout. ``MODIFY_QP`` changes only the fields whose mask bit is set. Mask bit
@@ -665,9 +737,11 @@ Bits       Field            Meaning
 17         inv_valid        ``imm_inv`` holds the R_Key that this SEND invalidated
 18         is_recv          receive completion
 19         solicited        the last packet had SE set
+20         grh              a UD receive: a GRH was placed in the first 40 bytes
 39:24      qpn              local QP
 55:40      wqe_idx          send or receive queue index of the WQE (SRQ index for an SRQ)
-87:56      byte_len         bytes received (receive completions) or the message length
+87:56      byte_len         bytes received, a placed GRH included (receive completions), or
+                            the message length
 119:88     imm_inv          immediate data or invalidated key
 143:120    src_qp           source QP (UD)
 159:144    slid             source LID (UD)
@@ -692,7 +766,7 @@ Bits       Field            Meaning
 =========  ===============  ==========================================================
 7:0        event_type       see the table below
 31:8       number           the CQN, QPN or SRQN that the event names
-35:32      cause            for ``QP_FATAL``, the error that moved the QP to ERR, else 0
+35:32      cause            for ``QP_FATAL`` and ``CQ_ERROR``, the error that raised it, else 0
 127        owner            owner bit
 =========  ===============  ==========================================================
 
@@ -723,7 +797,7 @@ Bits       Field            Meaning
    * - 0x04
      - ``SRQ_LIMIT``
      - SRQN
-     - The SRQ holds fewer WQEs than its ``limit``. Not raised yet.
+     - A receive WQE taken from an armed SRQ leaves fewer WQEs posted than its ``limit``.
    * - 0x05
      - ``LAST_WQE_REACHED``
      - QPN
@@ -731,7 +805,8 @@ Bits       Field            Meaning
 
 The ``QP_FATAL`` causes are: 1 remote error NAK, 2 transport retries exceeded, 3 RNR retries
 exceeded, 4 responder access error, 5 responder invalid request, 6 CQ overflow, 7 local operation
-error, 8 local protection error, 9 local length error.
+error, 8 local protection error, 9 local length error, 10 host bus error. A ``CQ_ERROR`` has cause
+0 for an overflow and 10 for a failed host access.
 
 Memory key entry
 ~~~~~~~~~~~~~~~~
@@ -892,6 +967,16 @@ caused them and leave the MSN unchanged.
 An ACK is sent for a request with AckReq set, for every duplicate and with every NAK. The MSN
 counts completed messages. UC requests get no ACK or NAK, and a UC packet out of sequence abandons
 the message in progress. UD SENDs are single packets with no PSN check.
+
+A UD SEND whose packet carries a GRH places the 40 GRH bytes, as received, in the first 40 bytes of
+the receive buffer and the payload behind them, so the buffer must hold the payload plus 40 bytes.
+The receive CQE then has ``grh`` set and a byte length that counts the 40 GRH bytes. Without a GRH
+the payload starts at the first byte of the buffer. The GRH is placed only on UD. The
+reference texts give the GRH's layout and its 40 bytes (*RDMA-InfiniBand packet format analysis,
+part two*, section 2.2.2, Global Route Header), but not where a receiver puts it, so this rule is
+the one verbs software expects. For example, a 100 B UD SEND with a GRH into a 4,096 B buffer at
+address A writes the GRH at A to A + 39 and the payload at A + 40 to A + 139, and its CQE reports
+140 bytes.
 
 A request is an invalid request (NAK code 1, and the QP goes to ERR) when its opcode is out of order
 within a message, a First or Middle packet does not carry exactly the MTU, a Last or Only packet
@@ -1185,11 +1270,18 @@ timeout and nothing is counted.
 Scheduler completions
 ~~~~~~~~~~~~~~~~~~~~~
 
-The scheduler completes UC and UD WQEs once their last packet is handed to the builder, and any WQE
-that fails its local checks (status 1, 2 or 4). Each such completion moves ``sq_ci`` past the WQE
-and writes a CQE when the status is not 0 or the WQE is signaled or the QP has ``sig_all``. A
-status other than 0 then moves the QP to ERR with cause 9 for status 1, 8 for status 4 and 7
-otherwise. A completion for a QP in RESET or ERR is discarded without a CQE.
+The scheduler completes a UC or UD WQE once the builder has made the last beat of its last packet,
+so the whole payload has been read from host memory before software can see the CQE and reuse the
+buffer. It also completes any WQE that fails its local checks (status 1, 2 or 4). Each such
+completion moves ``sq_ci`` past the WQE and writes a CQE when the status is not 0 or the WQE is
+signaled or the QP has ``sig_all``. A status other than 0 then moves the QP to ERR with cause 9
+for status 1, 8 for status 4 and 7 otherwise, or to SQE on UC and UD. A completion for a QP in
+RESET or ERR is discarded without a CQE. A UC or UD packet dropped because its QP's epoch moved
+completes nothing, and its WQE is left to the flush.
+
+The CQEs of one QP stay in SQ order. A WQE that fails its local checks behind UC or UD sends still
+on their way to the link completes after them: while such a completion waits, the scheduler hands
+the builder no further UC or UD last packets until every one already handed over has completed.
 
 Fields and counters
 ~~~~~~~~~~~~~~~~~~~
@@ -1296,8 +1388,19 @@ after it accepted the invalidation always see it.
        receive CQE has status 9 (remote invalid request), ``inv_valid`` = 0 and the R_Key in
        ``imm_inv``, and the QP goes to ERR.
    * - Local invalidate
-     - Not built yet.
-     - Not built yet.
+     - The send CQE has opcode 5, status 0 and byte length 0, and is written after the report
+       point above. A local invalidate that is not signaled, on a QP without ``sig_all``, writes
+       no CQE.
+     - The entry is not written. The send CQE has opcode 5 and status 4 (local protection error),
+       and the QP goes to ERR with cause 8, or to SQE on UC.
+
+A local invalidate WQE is carried on RC and UC QPs, and on UD it fails its local checks with
+status 2. It takes no PSN and sends no packet. On RC it starts once every earlier WQE of the QP has
+been acknowledged, and it holds the QP's later WQEs until its invalidation is reported, so its CQE
+sits in SQ order and the accesses of the WQEs before it have finished by then. For example, an RC
+QP that posts a 3,000 B SEND from region K, a local invalidate of K and a SEND from K gets a
+status 0 CQE for the first SEND, then the local invalidate's, and the second SEND completes with
+status 4 because K is invalid by the time it is translated.
 
 The engine itself never writes the entry back to valid. Software registers the region again, after
 the invalidation was reported, by writing a valid entry that keeps the generation the engine wrote
@@ -1329,15 +1432,27 @@ raises nothing, so software arms first and then polls the CQ once more, as usual
 Sources
 ~~~~~~~
 
-The engine raises ``COMPLETION``, ``CQ_ERROR`` and ``QP_FATAL`` today.
+The engine raises ``COMPLETION``, ``CQ_ERROR``, ``QP_FATAL`` and ``SRQ_LIMIT`` today.
 
 - ``CQ_ERROR`` is raised once, by the completion that finds the CQ full (its producer index is
   2^``log_size`` ahead of ``ci``). The CQ enters its error state, and that completion is discarded.
   The QP of the discarded completion is then moved to ERR, which raises a ``QP_FATAL`` with cause 6
-  behind the ``CQ_ERROR`` entry.
+  behind the ``CQ_ERROR`` entry. A failed CQE write, CQ context read or CQ context write-back also
+  raises ``CQ_ERROR``, with cause 10 (see the host port).
 - ``QP_FATAL`` is raised when an error found by any unit (the causes listed with the event entry)
   moves a QP to ERR. An error that finds the QP already in RESET or ERR, an error that moves a UC or
-  UD QP to SQE, and a ``MODIFY_QP`` to ERR raise no event.
+  UD QP to SQE, and a ``MODIFY_QP`` to ERR raise no event. A failed QP context read or write-back
+  raises ``QP_FATAL`` with cause 10 without moving the QP.
+- ``SRQ_LIMIT`` is raised by an SRQ whose ``limit`` is not 0 when a SEND takes a receive WQE from it
+  and fewer than ``limit`` WQEs remain posted, that is when (pi - ci) mod 2^16 after the take is
+  below ``limit``. The same context update writes ``limit`` = 0, so the event is raised once per
+  arm. Software arms the SRQ with the ``limit`` of ``CREATE_SRQ`` or with an ``SRQ_ARM`` doorbell,
+  after posting WQEs. An SRQ armed with a limit above its posted count raises the event at the next
+  WQE taken. For example, an SRQ with 6 WQEs posted and armed with a limit of 3 raises it when the
+  fourth SEND leaves 2 posted. The reference texts say nothing of an SRQ limit, so this rule is our
+  own, and it follows the verbs SRQ limit. The event may be dropped like any other
+  (``EVENT_DROPS``), and an event that finds the responder's two-entry queue toward the completion
+  unit full is dropped and counted the same way.
 
 Writing the event queue
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1419,6 +1534,19 @@ A CQ_ARM and a CQE on one CQ
     Both take the CQ's context lock, and the order is free. If the CQE is written first, it raises
     no event and the arm waits for the next one.
 
+An SRQ_ARM and a SEND taking a WQE from the SRQ
+    Both take the SRQ's context lock, and the order is free. If the SEND comes first, it sees the
+    old limit, and the new one is checked at the next WQE taken.
+
+A UC or UD send and the reuse of its buffer
+    The CQE is written after the builder has made the last beat of the last packet, so the payload
+    has been read in full. A buffer reused after the CQE is seen never changes a packet sent.
+
+A failed host access and the QP's later work
+    The QP goes to ERR (or SQE) after the failure is seen, which can take a host latency. Packets
+    of the QP that are built meanwhile are sent, and completions that reach requester completion
+    before the state change are written as usual.
+
 An event and an EQ_CI write
     The full check uses ``EQ_CI`` as it stands when the entry is about to be written. An ``EQ_CI``
     write that lands first makes room for it.
@@ -1466,6 +1594,6 @@ Not built yet
 -------------
 
 The read and atomic responder, implicit NAKs for READ and atomic requests, the flush of
-outstanding WQEs on entering ERR, SQD drain with its ``SQ_DRAINED`` event, the ``SRQ_LIMIT`` and
-``LAST_WQE_REACHED`` events, and the local invalidate WQE are not built. ``known_issues.rst`` lists
+outstanding WQEs on entering ERR, SQD drain with its ``SQ_DRAINED`` event, and the
+``LAST_WQE_REACHED`` event are not built. ``known_issues.rst`` lists
 each with its effect.

@@ -24,18 +24,9 @@ Features not built yet
        where the scheduler stopped at such a WQE and no READ response is placed yet.
    * - Flush on entering ERR
      - Outstanding and posted WQEs of a QP that enters ERR get no flush-error CQE.
-   * - SQD drain, and the ``SQ_DRAINED``, ``SRQ_LIMIT`` and ``LAST_WQE_REACHED`` events
-     - SQD drains nothing. The three event types are defined, but no unit raises them, because SQD
-       drain, SRQ limits and the flush on entering ERR are not built.
-   * - Local invalidate WQE
-     - The send opcode 8 is not handled by the scheduler, so a local invalidate WQE does not
-       invalidate its key.
-   * - Reaction to host bus errors
-     - The DMA counts every read or write answered with a response other than ``OKAY`` and flags it
-       to the unit that asked (the ``error`` bit of a read response or payload beat, and the error
-       flag beside each write-done pulse). No unit acts on the flag yet: the QP does not go to ERR
-       with a local error CQE, no event is raised, and a command does not fail. Failed read data is
-       used as it is.
+   * - SQD drain, and the ``SQ_DRAINED`` and ``LAST_WQE_REACHED`` events
+     - SQD drains nothing. The two event types are defined, but no unit raises them, because SQD
+       drain and the flush on entering ERR are not built.
    * - Responder epoch and owed ACKs
      - The design-review rules R1, R4 and R5 and finding 1 belong to the read and atomic
        responder and stand in the design for when it is built into the engine.
@@ -45,9 +36,6 @@ Features not built yet
        not instantiated in ``cps_engine`` yet. It has no deferred read ring, so a full 32-entry
        window holds its request port, and the window entry carries the whole path (455 bits,
        14.2 Kbit against 6 Kbit in the budget).
-   * - UD receive details
-     - The GRH of a UD packet is not placed in the first 40 bytes of the receive buffer, and the
-       receive CQE has no field that says a GRH was present.
 
 Failing tests
 -------------
@@ -185,8 +173,48 @@ Weaknesses found by review, by tests and by reading the design
    * - Host error count backlog
      - A read and a write that fail in the same cycle need two counts, and the counter takes one a
        cycle. The DMA keeps a backlog of up to three, and counts beyond it are lost.
-   * - UC and UD send completions
-     - They are posted once the last packet's payload read is issued, not once it has been sent.
+   * - Host errors reported against the oldest WQE
+     - A failed payload read of an RC request completes the oldest unacknowledged WQE with status 2,
+       which need not be the WQE whose read failed, because the peer has acknowledged nothing from
+       there on. The flush on entering ERR then covers the others.
+   * - Host errors on a UC message
+     - A failed packet other than the last moves the QP to SQE without a CQE. If the last packet is
+       sent before the state changes, the WQE completes with status 0 although the peer dropped the
+       message.
+   * - Placement write errors leave the CQE as it is
+     - A failed placement write moves its QP to ERR with a ``QP_FATAL`` event, but the receive CQE
+       of the message is already queued behind the write and keeps status 0. The QP is named by a
+       table indexed by the low cookie bits, so a QP destroyed and created again within one host
+       write latency could be the one moved.
+   * - Half a QP context read
+     - A QP context is read in two beats written straight into the banks. If only the second beat
+       fails, the common and requester banks are good and the responder bank is zeros, so the QP
+       keeps its state. ``QP_FATAL`` with cause 10 tells software.
+   * - Page-table reads that keep failing
+     - A failed page-table line is not installed, and the lookup waiting on it reads it again. A
+       region whose page table always fails holds its lookup, and with it its QP, for good.
+   * - Deferred ring entries whose read fails
+     - The entry is dropped, and its QP keeps ``in_defer_ring`` set, so its doorbells do not
+       append it again and it waits until software resets it.
+   * - Failed invalidation writes
+     - When the key entry write of an invalidation fails, the invalidation is reported as failed,
+       but the key's slot is emptied as after any invalidation, so the next lookup reads the host
+       entry, which is still valid, and the region stays usable until software deregisters it
+       again.
+   * - One host failure waiting per unit
+     - Each unit keeps one failure that waits for its event or ERR request (the builder two, the
+       completion unit's SRQ queue two). A further failure in that time is counted in
+       ``HOST_ERRORS`` only.
+   * - Local invalidates hold the scheduler's issue stage
+     - A local invalidate waits at the head of the scheduler's issue queue, which is shared by all
+       QPs, for its whole invalidation, a few microseconds with a key miss and the DMA fence, and
+       it is only queued into an empty issue queue. Other QPs send nothing meanwhile. The
+       scheduler's unit testbench has no local invalidate case, so only the top-level test
+       (``local_invalidate``) covers it.
+   * - Error completions behind UC and UD sends
+     - A local error completion waits until every UC or UD completion already handed to the
+       builder is back, and no further UC or UD last packet is handed over meanwhile, so such
+       traffic on all QPs pauses for up to a few packet times.
    * - Transmit job queues in flops
      - Each job-queue entry holds the whole 854-bit job, so the builder has about 22,800 flops,
        most of the 40 Kbit budget for flop arrays.

@@ -50,7 +50,9 @@ Top-level tests
        both directions, RC and UC
    * - ``ud_basic``
      - default (CI)
-     - UD SENDs up to one MTU, with and without a GRH
+     - UD SENDs up to one MTU, with and without a GRH. A GRH in the first 40 bytes of the receive
+       buffer with the payload behind it, the CQE's ``grh`` flag and byte length, a page boundary
+       inside the GRH and inside the payload, and a buffer too short for GRH and payload
    * - ``mtu_sweep``
      - default (CI), max
      - Every MTU from 256 to 4,096 B around its boundaries
@@ -215,8 +217,15 @@ Top-level tests
    * - ``host_errors``
      - default (CI)
      - Ports and timing: a SEND's payload read and a CQE write answered ``SLVERR`` count once each
-       in ``HOST_ERRORS``, and another QP then runs clean. What the requesting unit does next is
-       not specified yet, so the two QPs are not checked further
+       in ``HOST_ERRORS``. The SEND's packet is dropped by the peer for its ICRC, its WQE completes
+       with status 2 and ``QP_FATAL`` cause 7 follows. The failed CQE write raises ``CQ_ERROR``
+       with cause 10. Another QP then runs clean
+   * - ``local_invalidate``
+     - default (CI)
+     - Local invalidate WQEs on RC and UC: the key entry in host memory written invalid with the
+       next generation, a CQE with opcode 5 in SQ order, a SEND behind it with the key failing with
+       status 4 and ``QP_FATAL`` cause 8, and a wrong key byte or protection domain failing with
+       status 4 and the entry unchanged
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

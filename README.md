@@ -22,7 +22,8 @@ QPs whose contexts live in host memory, on one 333 MHz clock. The target library
 Built and tested at the top level in this version:
 
 - RC SEND, SEND with immediate, RDMA WRITE and WRITE with immediate, from doorbell to CQE, between
-  two engines back to back; UC and UD SENDs.
+  two engines back to back; UC and UD SENDs, completed once their last packet is on the link, and
+  the GRH of a UD packet placed ahead of its payload.
 - Segmentation into First, Middle, Last and Only packets for MTUs from 256 to 4,096 B, 24-bit PSN
   wrap, AckReq on the last packet and every 64th, inline SENDs of up to 64 B.
 - A context cache of QP, CQ and SRQ lines with per-line locks and write-back, an address-handle
@@ -32,8 +33,8 @@ Built and tested at the top level in this version:
 - Responder PSN checks with one sequence-error NAK per gap, RNR NAKs on an empty RQ or SRQ,
   duplicate detection, SEND and WRITE placement with key checks on every packet, coalesced ACKs.
 - Key checks and page translation for 4 KB and 2 MB pages through a translation cache, and
-  invalidation by deregistration or SEND with Invalidate, reported once the accesses translated
-  before it have finished.
+  invalidation by deregistration, SEND with Invalidate or a local invalidate WQE, reported once
+  the accesses translated before it have finished.
 - A DMA engine with 32 read tags, a 24 KB landing buffer, a CQE-after-data write fence that lets a
   CQE wait only for the data writes it must follow, priority for retransmission reads, and a count
   of every host response other than OKAY.
@@ -42,15 +43,16 @@ Built and tested at the top level in this version:
   the QP's scheduler entry, retry and RNR retry counts, and a 32-bucket timer wheel over the active
   QPs.
 - CQ arming for the next or the next solicited completion, an event queue in host memory with
-  completion, CQ error and QP-fatal events, and MSI writes.
+  completion, CQ error, QP-fatal and SRQ limit events, and MSI writes.
+- A reaction to every host response other than `OKAY`: failed read data is never used, the WQE
+  involved completes in error and its QP leaves RTS, or an event is raised.
 
 Built and tested in its own unit testbench, but not yet part of the engine: the read and atomic
 responder (`cps_rdr`), with READ segmentation, duplicate READ restart, atomics under an address
 lock and a replay cache.
 
 Not built yet: READ and atomics in the engine, implicit NAKs for READ and atomic requests,
-flushing WQEs on entering ERR, SQD drain, the SQ drained, SRQ limit and last-WQE events, the local
-invalidate WQE, and any unit's reaction to a host bus error beyond the count. The full list, with
+flushing WQEs on entering ERR, SQD drain, and the SQ drained and last-WQE events. The full list, with
 every failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
