@@ -210,7 +210,7 @@ Weaknesses found by review, by tests and by reading the design
        QPs, for its whole invalidation, a few microseconds with a key miss and the DMA fence, and
        it is only queued into an empty issue queue. Other QPs send nothing meanwhile. The
        scheduler's unit testbench has no local invalidate case, so only the top-level test
-       (``local_invalidate``) covers it.
+       (``local_invalidate_keys``) covers it.
    * - Error completions behind UC and UD sends
      - A local error completion waits until every UC or UD completion already handed to the
        builder is back, and no further UC or UD last packet is handed over meanwhile, so such
@@ -239,7 +239,9 @@ Weaknesses found by review, by tests and by reading the design
        acceptance, whatever their keys, because the responder does not report which key each one
        belongs to. Heavy receive traffic therefore lengthens every invalidation.
    * - Mutant rows 17 and 42 are waived
-     - ``make mutants``, which CI runs, kills 35 of the 37 rows of ``dv/mutants/mutants.csv``. Row
+     - ``dv/mutants/mutants.csv`` has 34 rows. Rows 5, 25 and 39 left the table in this version
+       because the host error, GRH and SRQ event work changed their lines, and ``make mutants`` has
+       not been run on the 34 that remain since then. It last killed 35 of 37. Row
        17 survives under its waiver: the fault only sets the halt flag and epoch of a free
        scheduler entry, which allocation overwrites before anything reads them. Row 42 survives
        under its waiver: it moves the last PSN that the read response window keeps for a READ whose

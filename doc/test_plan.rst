@@ -220,7 +220,7 @@ Top-level tests
        in ``HOST_ERRORS``. The SEND's packet is dropped by the peer for its ICRC, its WQE completes
        with status 2 and ``QP_FATAL`` cause 7 follows. The failed CQE write raises ``CQ_ERROR``
        with cause 10. Another QP then runs clean
-   * - ``local_invalidate``
+   * - ``local_invalidate_keys``
      - default (CI)
      - Local invalidate WQEs on RC and UC: the key entry in host memory written invalid with the
        next generation, a CQE with opcode 5 in SQ order, a SEND behind it with the key failing with

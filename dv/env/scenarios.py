@@ -1101,7 +1101,7 @@ async def host_errors(env, build):
         env.counter_groups.append(("CntRxPackets", "CntDropIcrc"))
     await env.finish()
 
-async def local_invalidate(env, build):
+async def local_invalidate_keys(env, build):
     """A local invalidate WQE invalidates its key in host memory once the WQEs before it have
     completed, and completes with opcode 5 and status 0. A SEND behind it that uses the key
     completes with a local protection error and its QP goes to ERR. A local invalidate whose key
@@ -1116,9 +1116,9 @@ async def local_invalidate(env, build):
         return S_KEY.unpack(S_KEY.from_bytes(env.a.mem.read(env.a.key_base + 64 * (mr.key >> 8), 64)))
 
     qa, _ = await env.connect(SVC_RC, 210, 211, mtu=MTU_CODES[1024], cqn_a=60)
-    source = env.a.reg_mr(3000)
+    source = env.a.reg_mr(5000)
     env.post_message("A", qa, SEND, 3000, src_mr=source)
-    env.post_message("A", qa, WRITE, 2000, src_mr=source)
+    env.post_message("A", qa, WRITE, 2000, src_mr=source, src_offset=3000)
     env.post_local_invalidate("A", qa, source.key)
     await env.ring("A", qa)
     await env.drain()
@@ -1172,7 +1172,7 @@ SCENARIOS.update({
     "cq_events": (cq_events, {}),
     "eq_overflow": (eq_overflow, {}),
     "host_errors": (host_errors, {}),
-    "local_invalidate": (local_invalidate, {}),
+    "local_invalidate_keys": (local_invalidate_keys, {}),
 })
 # ----------------------------------------------------------------- recovery
 RECOVERY_COUNTERS = ("CntAckDrops", "CntTimeouts", "CntRewinds", "CntRnrWaits")
