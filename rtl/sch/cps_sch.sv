@@ -102,6 +102,8 @@ module cps_sch
 );
 
   localparam int unsigned SpaceW = $clog2(IssueDepth + 1);
+  // UC and UD completions the builder may hold: its queues, pipeline and report queue
+  localparam int unsigned CplOutW = 5;
 
   // The table counts each entry's queued packets in four bits
   if (IssueDepth > 15) begin : g_issue_depth_check
@@ -231,7 +233,9 @@ module cps_sch
   logic                            li_cpl_valid;
   logic                            li_cpl_ready;
   sch_cpl_req_t                    li_cpl;
-  logic                            cpl_hold_q;
+  logic                            cpl_hold;
+  logic           [           4:0] cpl_out_q;
+  logic                            cpl_none_out;
   logic                            cpl_issue;
   logic                            cpl_stale;
   logic           [      PsnW-1:0] walk_head_first;
@@ -521,7 +525,7 @@ module cps_sch
       .sch_txb_retx_o         (sch_txb_retx_o),
       .sch_rqc_sent_valid_o   (sch_rqc_sent_valid_o),
       .sch_rqc_sent_o         (sch_rqc_sent_o),
-      .cpl_hold_i             (cpl_hold_q),
+      .cpl_hold_i             (cpl_hold),
       .cpl_issue_o            (cpl_issue),
       .cpl_stale_o            (cpl_stale),
       .sch_mtt_inv_req_valid_o(sch_mtt_inv_req_valid_o),
@@ -563,7 +567,7 @@ module cps_sch
       .cpl_ready_i           (walk_cpl_ready),
       .cpl_o                 (walk_cpl),
       .drain_want_i          (drain_want),
-      .err_want_i            (err_want),
+      .err_want_i            (err_want & {ActEntries{cpl_none_out}}),
       .walk_idx_o            (walk_idx),
       .walk_valid_i          (walk_valid),
       .walk_qpn_i            (walk_qpn),
@@ -622,23 +626,19 @@ module cps_sch
   // builder once its packet is out, so an error completion of the walker,
   // which follows it in SQ order, waits until every such completion handed
   // out has come back. New ones are held meanwhile, so the wait is short.
-  localparam int unsigned CplOutW = 5;
-
-  logic         [CplOutW-1:0] cpl_out_q;
-  logic                       cpl_in_valid;
-  logic                       cpl_in_ready;
-  sch_cpl_req_t               cpl_in;
-  logic                       cpl_back;
+  logic         cpl_in_valid;
+  logic         cpl_in_ready;
+  sch_cpl_req_t cpl_in;
+  logic         cpl_back;
 
   assign cpl_back = txb_sch_cpl_valid_i & txb_sch_cpl_ready_o;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_hold_q <= 1'b0;
-    end else begin
-      cpl_hold_q <= walk_cpl_valid;
-    end
-  end
+  // The walker starts an error walk only when none is out, and no new one is
+  // handed out while an error waits, so the walker never waits on the builder
+  // with a walk in hand, where a retire request from requester completion
+  // could be waiting on it.
+  assign cpl_hold = |err_want;
+  assign cpl_none_out = (cpl_out_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
