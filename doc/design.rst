@@ -185,9 +185,11 @@ before software can see the CQE. The completion goes through a two-entry queue t
 which merges it with its own error completions toward requester completion. Room in the queue is
 taken at the packet's first beat, so the link never waits for it. A job dropped for its stale epoch
 completes nothing and only gives back a count (``txb_sch_cpl_drop``). The scheduler counts the
-completions it has handed out, and a local error completion of the walker waits until that count
-is zero, holding back further UC and UD last packets meanwhile, so the CQEs of a QP stay in SQ
-order.
+completions it has handed out. The walker starts the walk of a local error only when that count is
+zero, and while such an error waits no further UC or UD last packet is handed out, so the CQEs of
+a QP stay in SQ order. The walker never waits on the builder with a walk in hand, because a retire
+request of requester completion may be waiting for the walker while requester completion holds
+the builder's completions back.
 
 The beat engine also watches the ``error`` flag of the payload beats. A packet with a failed beat
 leaves with its ICRC inverted, so the peer drops it, and since the ICRC follows all the payload the

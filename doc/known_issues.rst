@@ -208,16 +208,17 @@ Weaknesses found by review, by tests and by reading the design
    * - Local invalidates hold the scheduler's issue stage
      - A local invalidate waits at the head of the scheduler's issue queue, which is shared by all
        QPs, for its whole invalidation, a few microseconds with a key miss and the DMA fence, and
-       it is only queued into an empty issue queue. Other QPs send nothing meanwhile. The
-       scheduler's unit testbench has no local invalidate case, so only the top-level test
-       (``local_invalidate_keys``) covers it.
+       it is only queued into an empty issue queue. Other QPs send nothing meanwhile.
    * - Error completions behind UC and UD sends
      - A local error completion waits until every UC or UD completion already handed to the
        builder is back, and no further UC or UD last packet is handed over meanwhile, so such
        traffic on all QPs pauses for up to a few packet times.
    * - Transmit job queues in flops
-     - Each job-queue entry holds the whole 854-bit job, so the builder has about 22,800 flops,
-       most of the 40 Kbit budget for flop arrays.
+     - Each job-queue entry holds the whole job, 854 bits before this version and 932 now that a
+       UC or UD completion rides on its last packet's job, so the builder had about 22,800 flops,
+       most of the 40 Kbit budget for flop arrays, and now has about 700 more. Only a UC or UD
+       last packet uses the 78 completion bits, and the number was not measured again with
+       ``make synth``.
    * - Responder descriptor RAM
      - The responder's 32-entry intake holds 291-bit descriptors, 17.4 Kbit of RAM against the
        8 Kbit receive WQE cache line of the budget.

@@ -35,6 +35,7 @@ EPOCH = P.struct("epoch_note_t")
 RETIRE = P.struct("sch_retire_req_t")
 REC = P.struct("sch_retire_rec_t")
 SENT = P.struct("sch_sent_note_t")
+INV_REQ = P.struct("mtt_inv_req_t")
 # The scheduler's completion request (rtl/sch/cps_sch_pkg.sv), most significant field first
 CPL = Struct(
     "sch_cpl_req_t",
@@ -276,7 +277,11 @@ class Env:
         qp.ring[idx % (1 << qp.log_size)] = (word, self.uid)
         qp.req["sq_pi"] = (idx + 1) & 0xFFFF
         w["error"] = self.local_error(qp, w)
-        if w["error"] is None and not qp.halted:
+        w["li"] = opcode == LOCAL_INV and w["error"] is None
+        if w["li"] and not qp.halted:
+            # A local invalidate takes no PSN and completes through the scheduler
+            qp.exp_cpls.append((idx, opcode, signaled, 0, ST_SUCCESS))
+        elif w["error"] is None and not qp.halted:
             pkts, nxt = segment(qp, w, qp.exp_psn)
             w["first_psn"], w["last_psn"] = qp.exp_psn, (nxt - 1) & PSN_MASK
             w["npkts"] = len(pkts)
@@ -293,8 +298,8 @@ class Env:
     @staticmethod
     def local_error(qp, w):
         op, length = w["opcode"], w["length"]
-        allowed = {RC: {SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, READ, CMP_SWAP, FETCH_ADD},
-                   UC: {SEND, SEND_IMM, WRITE, WRITE_IMM}, UD: {SEND, SEND_IMM}}[qp.svc]
+        allowed = {RC: {SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, READ, CMP_SWAP, FETCH_ADD, LOCAL_INV},
+                   UC: {SEND, SEND_IMM, WRITE, WRITE_IMM, LOCAL_INV}, UD: {SEND, SEND_IMM}}[qp.svc]
         if op not in allowed:
             return ST_LOC_QP_OP
         if qp.svc == UD and length > mtu_bytes(qp.mtu):
@@ -454,7 +459,8 @@ class Env:
         if self.cache.get("txb_sch_cpl_valid_i") and g("txb_sch_cpl_ready_o"):
             self.txb_cpls.popleft()
         if self.cache.get("sch_mtt_inv_req_ready_i") and g("sch_mtt_inv_req_valid_o"):
-            self.inv_reqs.append(g("sch_mtt_inv_req_o"))
+            self.inv_reqs.append((self.cycle, INV_REQ.unpack(g("sch_mtt_inv_req_o")),
+                                  len(self.rec_log), len(self.jobs)))
             self.inv_due = self.cycle + self.rng.randrange(5, 40)
         if self.auto_ack:
             self.ack_policy()
@@ -645,6 +651,9 @@ class Env:
         i = qp.retire_ptr
         while i < len(qp.posted):
             w = qp.posted[i]
+            if w.get("li"):
+                i += 1
+                continue
             if w.get("error") is not None or w["opcode"] in (READ, CMP_SWAP, FETCH_ADD):
                 break
             if not w.get("sent") or not psn_le(w["last_psn"], psn):
@@ -727,6 +736,9 @@ class Env:
         i = qp.retire_ptr
         while kind != TIMEOUT_KIND and i < len(qp.posted):
             w = qp.posted[i]
+            if w.get("li"):
+                i += 1
+                continue
             if w.get("error") is not None or w["opcode"] in (READ, CMP_SWAP, FETCH_ADD):
                 break
             done = psn_le(w["last_psn"], psn) if kind == ACK_KIND else \

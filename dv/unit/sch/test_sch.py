@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from sch_env import (  # noqa: E402
     ACK_KIND, CMP_SWAP, FETCH_ADD, NAK_KIND, PSN_MASK, READ, RC, RNR_KIND, SEND, SEND_IMM,
     SEND_INV, ST_LOC_LEN, ST_LOC_PROT, ST_LOC_QP_OP, TIMEOUT_KIND, UC, UD, WRITE, WRITE_IMM, Env,
-    Qp, mtu_bytes, psn_before, EPOCH,
+    Qp, mtu_bytes, psn_before, EPOCH, LOCAL_INV,
 )
 
 CLK_NS = 3
@@ -133,6 +133,40 @@ async def send_segmentation(dut):
     check_tickets(env)
     assert len(env.cpls) == 9, "UC and UD completions"
     dut._log.info("%d jobs, %d acknowledgements", sent, len(env.rec_log))
+
+
+@cocotb.test()
+async def local_invalidate(dut):
+    """A local invalidate on RC asks for its invalidation only once the WQEs before it are
+    acknowledged, sends no packet, and completes with opcode 8 in SQ order before the WQEs behind
+    it are sent. On UC it completes after the UC send before it."""
+    env = await start(dut, seed=13)
+    rc = env.add_qp(Qp(50, RC, mtu=1, psn=0x100))
+    env.post(rc, SEND, 700)
+    li = env.post(rc, LOCAL_INV, 0, imm=0x1234_56A5)
+    env.post(rc, WRITE, 300)
+    uc = env.add_qp(Qp(51, UC, mtu=1, psn=0x200))
+    env.post(uc, SEND, 600)
+    env.post(uc, LOCAL_INV, 0, imm=0x0000_33C3, signaled=0)
+    env.post(uc, SEND, 10)
+    for qp in (rc, uc):
+        env.ring_doorbell(qp)
+    await settle(env, 50, until=lambda: drained(env, [rc, uc]) and all(not q.exp_cpls for q in (rc, uc)),
+                 limit=20000)
+    assert len(env.inv_reqs) == 2, f"{len(env.inv_reqs)} invalidation requests"
+    keys = {req["key"]: (req, recs, jobs) for _, req, recs, jobs in env.inv_reqs}
+    req, recs, jobs = keys[li["imm_inv"]]
+    assert req["pd"] == rc.pd and req["check_pd"] == 1
+    assert any(q == rc.qpn and n > 0 for q, _, n in env.rec_log[:recs]), \
+        "the RC local invalidate ran before its SEND was acknowledged"
+    before = [j for _, j in env.jobs[:jobs] if j["qpn"] == rc.qpn]
+    assert len(before) == 3, f"{len(before)} RC packets sent before the local invalidate, expected the SEND's 3"
+    rc_psns = [j["psn"] for _, j in env.jobs if j["qpn"] == rc.qpn]
+    assert rc_psns == list(range(0x100, 0x100 + len(rc_psns))) and len(rc_psns) == 5, \
+        f"PSNs {rc_psns}: the local invalidate took a PSN"
+    li_cpls = [c for c in env.cpls if c["opcode"] == LOCAL_INV]
+    assert sorted(c["qpn"] for c in li_cpls) == [rc.qpn, uc.qpn]
+    check_tickets(env)
 
 
 @cocotb.test()
