@@ -22,7 +22,7 @@ QPs whose contexts live in host memory, on one 333 MHz clock. The target library
 Built and tested at the top level in this version:
 
 - RC SEND, SEND with immediate, RDMA WRITE and WRITE with immediate, from doorbell to CQE, between
-  two engines back to back; UC and UD SENDs, completed once their last packet is on the link, and
+  two engines back to back; UC and UD SENDs, completed once their last packet has been built, and
   the GRH of a UD packet placed ahead of its payload.
 - Segmentation into First, Middle, Last and Only packets for MTUs from 256 to 4,096 B, 24-bit PSN
   wrap, AckReq on the last packet and every 64th, inline SENDs of up to 64 B.
@@ -43,7 +43,8 @@ Built and tested at the top level in this version:
   the QP's scheduler entry, retry and RNR retry counts, and a 32-bucket timer wheel over the active
   QPs.
 - CQ arming for the next or the next solicited completion, an event queue in host memory with
-  completion, CQ error, QP-fatal and SRQ limit events, and MSI writes.
+  completion, CQ error, QP-fatal and SRQ limit events (the last tested in the unit testbenches
+  only), and MSI writes.
 - A reaction to every host response other than `OKAY`: failed read data is never used, the WQE
   involved completes in error and its QP leaves RTS, or an event is raised.
 
