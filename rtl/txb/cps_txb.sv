@@ -250,7 +250,8 @@ module cps_txb
   logic          [KeepW-1:0] crc_keep;
   logic                      crc_short;
 
-  logic                      report_room;
+  logic                      cpl_room;
+  logic                      host_err_room;
   logic                      cpl_valid;
   sch_cpl_req_t              cpl;
   logic                      host_err_valid;
@@ -265,7 +266,8 @@ module cps_txb
       .pay_valid_i     (pay_valid),
       .pay_ready_o     (pay_ready),
       .pay_i           (pay),
-      .report_room_i   (report_room),
+      .cpl_room_i      (cpl_room),
+      .host_err_room_i (host_err_room),
       .cpl_valid_o     (cpl_valid),
       .cpl_o           (cpl),
       .host_err_valid_o(host_err_valid),
@@ -283,9 +285,7 @@ module cps_txb
   );
 
   // Reports wait here so the link never does. The beat engine takes room in
-  // both queues at a packet's first beat, and only it pushes.
-  logic cpl_room;
-  logic host_err_room;
+  // the queue a packet may report to at its first beat, and only it pushes.
 
   /* verilator lint_off PINCONNECTEMPTY */
   cps_fifo #(
@@ -318,8 +318,6 @@ module cps_txb
       .count_o     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
-
-  assign report_room = cpl_room & host_err_room;
 
   // Link
   logic tx_packet;

@@ -22,7 +22,8 @@ module cps_txb_fmt
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Reports of finished packets
-    input  logic          report_room_i,
+    input  logic          cpl_room_i,
+    input  logic          host_err_room_i,
     output logic          cpl_valid_o,
     output sch_cpl_req_t  cpl_o,
     output logic          host_err_valid_o,
@@ -65,16 +66,17 @@ module cps_txb_fmt
   logic                     emit;
   logic                     prefill;
   logic                     last_beat;
-  logic                     report_owed;
+  logic                     report_wait;
   logic                     pay_error;
 
   assign pkt_ready_o = ~active_q;
   assign need_prefill = pkt_q.payload & pkt_q.dma_prefill & ~prefilled_q;
   assign need_dma = pkt_q.payload && (beat_q != '0 || !pkt_q.dma_late) && dma_taken_q < pkt_q.dma_beats;
   assign prefill = active_q & need_prefill & pay_valid_i;
-  assign report_owed = pkt_q.cpl_valid | (pkt_q.request & pkt_q.payload);
+  assign report_wait = (pkt_q.cpl_valid & ~cpl_room_i) |
+      (pkt_q.request & pkt_q.payload & ~pkt_q.cpl_valid & ~host_err_room_i);
   assign emit = active_q & ~need_prefill & beat_room_i & (~need_dma | pay_valid_i) &
-      ~((beat_q == '0) & report_owed & ~report_room_i);
+      ~((beat_q == '0) & report_wait);
   assign last_beat = (beat_q == pkt_q.beats - 1'b1);
   assign pay_ready_o = prefill | (emit & need_dma);
 
