@@ -261,13 +261,53 @@ Weaknesses found by review, by tests and by reading the design
    * - Host error count backlog
      - A read and a write that fail in the same cycle need two counts, and the counter takes one a
        cycle. The DMA keeps a backlog of up to three, and counts beyond it are lost.
-   * - UC and UD send completions
-     - They are posted once the last packet's payload read is issued, not once it has been sent.
+   * - Host errors reported against the oldest WQE
+     - A failed payload read of an RC request completes the oldest unacknowledged WQE with status 2,
+       which need not be the WQE whose read failed, because the peer has acknowledged nothing from
+       there on. The flush on entering ERR then covers the others.
+   * - Host errors on a UC message
+     - A failed packet other than the last moves the QP to SQE without a CQE. If the last packet is
+       sent before the state changes, the WQE completes with status 0 although the peer dropped the
+       message.
+   * - Placement write errors leave the CQE as it is
+     - A failed placement write moves its QP to ERR with a ``QP_FATAL`` event, but the receive CQE
+       of the message is already queued behind the write and keeps status 0. The QP is named by a
+       table indexed by the low cookie bits, so a QP destroyed and created again within one host
+       write latency could be the one moved.
+   * - Half a QP context read
+     - A QP context is read in two beats written straight into the banks. If only the second beat
+       fails, the common and requester banks are good and the responder bank is zeros, so the QP
+       keeps its state. ``QP_FATAL`` with cause 10 tells software.
+   * - Page-table reads that keep failing
+     - A failed page-table line is not installed, and the lookup waiting on it reads it again. A
+       region whose page table always fails holds its lookup, and with it its QP, for good.
+   * - Deferred ring entries whose read fails
+     - The entry is dropped, and its QP keeps ``in_defer_ring`` set, so its doorbells do not
+       append it again and it waits until software resets it.
+   * - Failed invalidation writes
+     - When the key entry write of an invalidation fails, the invalidation is reported as failed,
+       but the key's slot is emptied as after any invalidation, so the next lookup reads the host
+       entry, which is still valid, and the region stays usable until software deregisters it
+       again.
+   * - One host failure waiting per unit
+     - Each unit keeps one failure that waits for its event or ERR request (the builder two, the
+       completion unit's SRQ queue two). A further failure in that time is counted in
+       ``HOST_ERRORS`` only.
+   * - Local invalidates hold the scheduler's issue stage
+     - A local invalidate waits at the head of the scheduler's issue queue, which is shared by all
+       QPs, for its whole invalidation, a few microseconds with a key miss and the DMA fence, and
+       it is only queued into an empty issue queue. Other QPs send nothing meanwhile.
+   * - Error completions behind UC and UD sends
+     - A local error completion waits until every UC or UD completion already handed to the
+       builder is back, and no further UC or UD last packet is handed over meanwhile, so such
+       traffic on all QPs pauses for up to a few packet times.
    * - Transmit job queues in flops
-     - The builder queues compact 533-bit jobs, and has 18,147 flip-flops in ``make synth-txb``
-       (22,838 with whole jobs). A third of them are the 12-beat link FIFO that covers the ICRC
-       latency, and the eight ACK queue entries keep the whole path of each ACK. The scheduler's
-       two-job output buffer still holds ``tx_job_t``.
+     - The builder queues compact jobs, 533 bits before the UC and UD send completions and 78 bits
+       more now that such a completion rides on its last packet's job. It had 18,147 flip-flops in
+       ``make synth-txb`` at 533 bits (22,838 with whole jobs) and was not measured again. A third
+       of them are the 12-beat link FIFO that covers the ICRC latency, and the eight ACK queue
+       entries keep the whole path of each ACK. The scheduler's two-job output buffer still holds
+       ``tx_job_t``.
    * - Responder descriptor RAM
      - The responder's 32-entry intake holds 291-bit descriptors, 17.4 Kbit of RAM against the
        8 Kbit receive WQE cache line of the budget.
@@ -285,9 +325,9 @@ Weaknesses found by review, by tests and by reading the design
        acceptance, whatever their keys, because the responder does not report which key each one
        belongs to. Heavy receive traffic therefore lengthens every invalidation.
    * - Mutant rows 17 and 42 are waived
-     - ``make mutants``, which CI runs, killed 35 of the 37 rows of ``dv/mutants/mutants.csv`` in
-       its last run. Rows 10 and 39 have since left the table, because the flush rewrote their
-       lines, and the run has not been repeated on the remaining 35. Row
+     - ``dv/mutants/mutants.csv`` has 34 rows. Rows 5, 10, 25 and 39 left the table because the
+       flush, host error and GRH work rewrote their lines, and ``make mutants`` has not been run on
+       the 34 that remain. Its last run killed 35 of 37. Row
        17 survives under its waiver: the fault only sets the halt flag and epoch of a free
        scheduler entry, which allocation overwrites before anything reads them. Row 42 survives
        under its waiver: it moves the last PSN that the read response window keeps for a READ whose

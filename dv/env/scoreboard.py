@@ -5,7 +5,7 @@ from model.endpoint import CQE_OPCODE, CQE_RECV, CQE_RECV_WRITE_IMM, CQE_SEND, C
 from model.endpoint import W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
 from model.read_atomic import ACK_SYNDROME, READ_RESPONSE_OPS, packets_of
 
-CQE_FIELDS = ("opcode", "status", "imm_valid", "inv_valid", "is_recv", "solicited", "qpn", "wqe_idx",
+CQE_FIELDS = ("opcode", "status", "imm_valid", "inv_valid", "is_recv", "solicited", "grh", "qpn", "wqe_idx",
               "byte_len", "imm_inv")
 UD_FIELDS = ("src_qp", "slid", "sl", "pkey_index")
 ERROR_CQE_FIELDS = ("opcode", "status", "qpn", "wqe_idx", "is_recv")
@@ -42,6 +42,7 @@ class WireChecker:
         self.loose_qps = set()  # destination QPs whose request payload the specification leaves open
         self.loose_acks = set()  # destination QPs whose ACKs the shadow cannot judge for a while
         self.psn_free_qps = set()  # UC and UD destination QPs whose PSNs the specification leaves open
+        self.spoiled_qps = set()  # destination QPs whose requests may carry a spoiled ICRC
 
     def expected_request(self, p):
         return self.shadow.sent_index.get((p.dest_qp, p.psn, p.deth[1] if p.deth else None))
@@ -57,7 +58,7 @@ class WireChecker:
         # a request whose payload read failed leaves with a bad ICRC, as the model's does
         spoiled = self.shadow is not None and p.op not in pk.RESPONSE_OPS and \
             getattr(self.expected_request(p), "spoiled", False)
-        if not p.icrc_ok and not spoiled:
+        if not p.icrc_ok and not spoiled and p.dest_qp not in self.spoiled_qps:
             self.problems.add(f"{self.name} sent a bad ICRC: opcode {p.opcode:#x} psn {p.psn}")
         errs = pk.header_errors(p)
         if errs:
@@ -268,6 +269,9 @@ class Intent:
                     exp["imm_inv"] = rec.imm
                 if rec.ud is not None:
                     exp.update(src_qp=sender_qpn, slid=peer.lid)
+                # A UD GRH fills the first 40 bytes of the buffer, ahead of the payload
+                grh_len = 40 if rec.grh is not None else 0
+                exp.update(grh=int(grh_len != 0), byte_len=rec.length + grh_len)
                 status = getattr(rec, "expect_recv_status", 0)
                 if status:
                     exp = dict(status=status, qpn=qp.qpn, is_recv=1)
@@ -285,8 +289,17 @@ class Intent:
                 if buf.completed:
                     self.problems.add(f"{driver.name} QP {qp.qpn}: receive index {cqe['wqe_idx']} completed twice")
                 buf.completed += 1
+                if grh_len and not status:
+                    g = rec.grh
+                    word0 = (6 << 28) | (g["tclass"] << 20) | g["flow_label"]
+                    want = word0.to_bytes(4, "big") + g["sgid"].to_bytes(16, "big") + g["dgid"].to_bytes(16, "big")
+                    head = buf.mr.read(buf.offset, grh_len)
+                    got_fields = head[0:4] + head[8:40]
+                    if got_fields != want or head[6] != 0x1B or head[7] != g["hop_limit"]:
+                        self.problems.add(f"{driver.name} QP {qp.qpn}: receive buffer {cqe['wqe_idx']} GRH "
+                                          f"{head.hex()} does not match the sender's path")
                 if is_send and rec.length and not status:
-                    placed = buf.mr.read(buf.offset, rec.length)
+                    placed = buf.mr.read(buf.offset + grh_len, rec.length)
                     if placed != rec.data:
                         self.problems.add(f"{driver.name} QP {qp.qpn}: receive buffer {cqe['wqe_idx']} data differs "
                                           f"from {peer.name} idx {rec.idx} ({_first_diff(placed, rec.data)})")

@@ -946,20 +946,22 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         if taken is None:
             return
         idx, rwqe = taken
-        if len(p.payload) > rwqe["length"]:
+        # A GRH takes the first 40 bytes of the buffer and the payload follows it
+        placed = (pk.grh_bytes(p.grh) if p.grh is not None else b"") + p.payload
+        if len(placed) > rwqe["length"]:
             self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=CQE_RECV, status=ST_LOC_LEN, is_recv=1,
                                                       qpn=qp.qpn, wqe_idx=idx))
             return
-        if p.payload:
-            entry = self.check_key(rwqe["lkey"], rwqe["laddr"], len(p.payload), qp.c["pd"], RIGHT_LOCAL_WRITE)
+        if placed:
+            entry = self.check_key(rwqe["lkey"], rwqe["laddr"], len(placed), qp.c["pd"], RIGHT_LOCAL_WRITE)
             if entry is None:
                 self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=CQE_RECV, status=ST_LOC_PROT, is_recv=1,
                                                           qpn=qp.qpn, wqe_idx=idx))
                 return
-            self.vwrite(entry, rwqe["laddr"], p.payload)
+            self.vwrite(entry, rwqe["laddr"], placed)
         cqe = dict(opcode=CQE_RECV, status=ST_SUCCESS, is_recv=1, qpn=qp.qpn, wqe_idx=idx,
-                   byte_len=len(p.payload), solicited=p.se, src_qp=p.deth[1], slid=p.slid, sl=p.sl,
-                   pkey_index=qp.c["pkey_index"])
+                   byte_len=len(placed), solicited=p.se, src_qp=p.deth[1], slid=p.slid, sl=p.sl,
+                   pkey_index=qp.c["pkey_index"], grh=int(p.grh is not None))
         if p.imm is not None:
             cqe.update(imm_valid=1, imm_inv=p.imm)
         self._post_cqe(qp.c["recv_cqn"], qp, cqe)

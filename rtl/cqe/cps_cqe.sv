@@ -6,8 +6,9 @@
 // raise a CQ error event, or queue the CQE write and advance pi, with a
 // completion event when the CQ's arm asks for one. Flush notes from the command
 // unit are expanded by cps_cqe_flush into flush-error CQE requests, which join
-// the intake as a third client, and into QP events, which join the write queue
-// that cps_cqe_wr turns into CQE writes, event entries and MSIs.
+// the intake as a third client, and into QP events. Those events, failed
+// context accesses and SRQ limit notes join the write queue that cps_cqe_wr
+// turns into CQE writes, event entries and MSIs.
 module cps_cqe
   import cps_pkg::*;
   import cps_cqe_pkg::*;
@@ -49,7 +50,13 @@ module cps_cqe
     input  logic                          cqe_dma_wr_beat_ready_i,
     output dma_wr_beat_t                  cqe_dma_wr_beat_o,
     input  logic                          dma_cqe_wr_done_i,
+    input  logic                          dma_cqe_wr_done_error_i,
     input  logic         [DmaCookieW-1:0] dma_cqe_wr_done_cookie_i,
+
+    // QP and CQ contexts whose host access failed
+    input  logic          ctx_cqe_err_valid_i,
+    output logic          ctx_cqe_err_ready_o,
+    input  ctx_host_err_t ctx_cqe_err_i,
 
     // QP errors to the command unit, and QPs it moved to ERR
     output logic        cqe_dbc_err_valid_o,
@@ -63,6 +70,11 @@ module cps_cqe
     input  logic            sch_cqe_drained_valid_i,
     output logic            sch_cqe_drained_ready_o,
     input  logic [QpnW-1:0] sch_cqe_drained_qpn_i,
+
+    // SRQs that fell below their limit
+    input  logic             rsp_cqe_srq_valid_i,
+    output logic             rsp_cqe_srq_ready_o,
+    input  logic [SrqnW-1:0] rsp_cqe_srq_i,
 
     output logic [NumCounters-1:0] cqe_cnt_inc_o
 );
@@ -207,6 +219,8 @@ module cps_cqe
   logic                        events_full;
   logic                        event_push;
   logic                        err_room;
+  logic                        srq_push;
+  logic                        ctx_push;
   logic                        serve;
   logic                        serve_more;
   logic                        overflow;
@@ -240,7 +254,8 @@ module cps_cqe
   assign err_room = err_push_ready || head_flush;
   assign serve_more = queue_valid && queue_head.cqn == cqn_q && batch_q < BatchW'(BatchLimit) &&
       err_room && !events_full;
-  assign serve = (state_q == CsServe) && serve_more && item_ready && !flush_event_valid;
+  assign serve = (state_q == CsServe) && serve_more && item_ready && !flush_event_valid &&
+      !rsp_cqe_srq_valid_i && !ctx_cqe_err_valid_i;
   assign discard = cqc_q.in_error || overflow;
   assign cq_error = !cqc_q.in_error && overflow;
   assign queue_pop = serve || (state_q == CsLockWait && ctx_cqe_rsp_valid_i &&
@@ -284,12 +299,27 @@ module cps_cqe
       item.event_type  = flush_event_type;
       item.cause       = flush_event_cause;
       item.number      = flush_event_qpn;
+    end else if (ctx_push) begin
+      item             = '0;
+      item.event_valid = 1'b1;
+      item.event_type  = (ctx_cqe_err_i.kind == CtxKindCq) ? EvCqError : EvQpFatal;
+      item.cause       = ErrHostBus;
+      item.number      = ctx_cqe_err_i.num;
+    end else if (srq_push) begin
+      item             = '0;
+      item.event_valid = 1'b1;
+      item.event_type  = EvSrqLimit;
+      item.number      = QpnW'(rsp_cqe_srq_i);
     end
   end
 
   assign event_push = flush_event_valid && item_ready;
   assign flush_event_ready = event_push;
-  assign item_push = event_push || (serve && (!discard || cq_error));
+  assign ctx_push = ctx_cqe_err_valid_i && item_ready && !flush_event_valid;
+  assign ctx_cqe_err_ready_o = ctx_push;
+  assign srq_push = rsp_cqe_srq_valid_i && item_ready && !flush_event_valid && !ctx_cqe_err_valid_i;
+  assign rsp_cqe_srq_ready_o = srq_push;
+  assign item_push = event_push || ctx_push || srq_push || (serve && (!discard || cq_error));
 
   always_comb begin
     cqe            = '0;
@@ -303,6 +333,7 @@ module cps_cqe
     cqe.wqe_idx    = queue_head.wqe_idx;
     cqe.qpn        = queue_head.qpn;
     cqe.solicited  = queue_head.solicited;
+    cqe.grh        = queue_head.grh;
     cqe.is_recv    = queue_head.is_recv;
     cqe.inv_valid  = queue_head.inv_valid;
     cqe.imm_valid  = queue_head.imm_valid;
@@ -448,6 +479,7 @@ module cps_cqe
       .cqe_dma_wr_beat_ready_i (cqe_dma_wr_beat_ready_i),
       .cqe_dma_wr_beat_o       (cqe_dma_wr_beat_o),
       .dma_cqe_wr_done_i       (dma_cqe_wr_done_i),
+      .dma_cqe_wr_done_error_i (dma_cqe_wr_done_error_i),
       .dma_cqe_wr_done_cookie_i(dma_cqe_wr_done_cookie_i),
       .event_drop_o            (event_drop)
   );

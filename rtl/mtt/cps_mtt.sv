@@ -57,6 +57,11 @@ module cps_mtt
     input  mtt_inv_req_t rsp_mtt_inv_req_i,
     output logic         mtt_rsp_inv_rsp_valid_o,
     output mtt_inv_rsp_t mtt_rsp_inv_rsp_o,
+    input  logic         sch_mtt_inv_req_valid_i,
+    output logic         sch_mtt_inv_req_ready_o,
+    input  mtt_inv_req_t sch_mtt_inv_req_i,
+    output logic         mtt_sch_inv_rsp_valid_o,
+    output mtt_inv_rsp_t mtt_sch_inv_rsp_o,
 
     // Responder's translations reaching the DMA, and those it drops
     input logic       rsp_mtt_used_i,
@@ -78,6 +83,7 @@ module cps_mtt
     input  logic                          mtt_dma_wr_beat_ready_i,
     output dma_wr_beat_t                  mtt_dma_wr_beat_o,
     input  logic                          dma_mtt_wr_done_i,
+    input  logic                          dma_mtt_wr_done_error_i,
     input  logic         [DmaCookieW-1:0] dma_mtt_wr_done_cookie_i,
     output logic                          mtt_dma_fence_valid_o,
     input  logic                          mtt_dma_fence_ready_i,
@@ -99,6 +105,7 @@ module cps_mtt
   } pt_fill_t;
 
   typedef struct packed {
+    logic                  failed;
     logic [DmaCookieW-1:0] cookie;
     logic [DataW-1:0]      data;
   } fill_data_t;
@@ -185,6 +192,7 @@ module cps_mtt
   logic                         xlate_install_valid;
   logic          [ PtFillW-1:0] xlate_install_fill;
   xlate_frames_t                xlate_install_frames;
+  logic                         xlate_install_failed;
   logic                         poison_valid;
   logic          [ KeyIdxW-1:0] poison_idx;
   logic                         flush;
@@ -272,6 +280,7 @@ module cps_mtt
       .install_valid_i (xlate_install_valid),
       .install_fill_i  (xlate_install_fill),
       .install_frames_i(xlate_install_frames),
+      .install_failed_i(xlate_install_failed),
       .poison_valid_i  (poison_valid),
       .poison_idx_i    (poison_idx),
       .flush_i         (flush),
@@ -324,6 +333,7 @@ module cps_mtt
       .xlate_install_valid_o (xlate_install_valid),
       .xlate_install_fill_o  (xlate_install_fill),
       .xlate_install_frames_o(xlate_install_frames),
+      .xlate_install_failed_o(xlate_install_failed),
       .xlate_event_i         (xlate_event),
       .key_fill_valid_o      (pipe_key_fill_valid),
       .key_fill_ready_i      (key_fill_push_ready),
@@ -341,7 +351,8 @@ module cps_mtt
       .fill_valid_i          (fill_data_valid),
       .fill_ready_o          (fill_data_ready),
       .fill_cookie_i         (fill_data_head.cookie),
-      .fill_data_i           (fill_data_head.data)
+      .fill_data_i           (fill_data_head.data),
+      .fill_failed_i         (fill_data_head.failed)
   );
 
   cps_mtt_inv u_inv (
@@ -357,6 +368,11 @@ module cps_mtt
       .rsp_mtt_inv_req_i       (rsp_mtt_inv_req_i),
       .mtt_rsp_inv_rsp_valid_o (mtt_rsp_inv_rsp_valid_o),
       .mtt_rsp_inv_rsp_o       (mtt_rsp_inv_rsp_o),
+      .sch_mtt_inv_req_valid_i (sch_mtt_inv_req_valid_i),
+      .sch_mtt_inv_req_ready_o (sch_mtt_inv_req_ready_o),
+      .sch_mtt_inv_req_i       (sch_mtt_inv_req_i),
+      .mtt_sch_inv_rsp_valid_o (mtt_sch_inv_rsp_valid_o),
+      .mtt_sch_inv_rsp_o       (mtt_sch_inv_rsp_o),
       .key_base_i              (dbc_cfg_i.key_base),
       .key_idx_o               (inv_idx),
       .key_match_i             (inv_match),
@@ -393,6 +409,7 @@ module cps_mtt
       .mtt_dma_wr_beat_ready_i (mtt_dma_wr_beat_ready_i),
       .mtt_dma_wr_beat_o       (mtt_dma_wr_beat_o),
       .dma_mtt_wr_done_i       (dma_mtt_wr_done_i),
+      .dma_mtt_wr_done_error_i (dma_mtt_wr_done_error_i),
       .dma_mtt_wr_done_cookie_i(dma_mtt_wr_done_cookie_i),
       .mtt_dma_fence_valid_o   (mtt_dma_fence_valid_o),
       .mtt_dma_fence_ready_i   (mtt_dma_fence_ready_i),
@@ -471,9 +488,12 @@ module cps_mtt
       .out_data_o (mtt_dma_rd_req_o)
   );
 
-  // Fill data, installed at one line per cycle
+  // Fill data, installed at one line per cycle. A failed read installs as
+  // zeros, which a key entry takes as free, and a page-table line is not made
+  // valid, so the lookup waiting on it reads it again.
+  assign fill_data_push.failed = dma_rd_rsp_i.error;
   assign fill_data_push.cookie = dma_rd_rsp_i.cookie;
-  assign fill_data_push.data   = dma_rd_rsp_i.data;
+  assign fill_data_push.data   = dma_rd_rsp_i.error ? '0 : dma_rd_rsp_i.data;
 
   /* verilator lint_off PINCONNECTEMPTY */
   cps_fifo #(

@@ -63,6 +63,11 @@ module cps_rqc
     input  sch_sent_note_t                 sch_rqc_sent_i,
     output logic             [  TickW-1:0] rqc_sch_tick_o,
 
+    // Packet builder
+    input  logic          txb_rqc_err_valid_i,
+    output logic          txb_rqc_err_ready_o,
+    input  txb_host_err_t txb_rqc_err_i,
+
     // Completions and errors
     output logic        rqc_cqe_req_valid_o,
     input  logic        rqc_cqe_req_ready_i,
@@ -141,6 +146,9 @@ module cps_rqc
       .wheel_check_valid_i (check_valid),
       .wheel_check_ready_o (check_ready),
       .wheel_check_i       (check_ev),
+      .txb_rqc_err_valid_i (txb_rqc_err_valid_i),
+      .txb_rqc_err_ready_o (txb_rqc_err_ready_o),
+      .txb_rqc_err_i       (txb_rqc_err_i),
       .lane_idle_i         (lane_idle),
       .lane_qpn_i          (lane_qpn),
       .lane_take_o         (lane_take),
@@ -285,38 +293,42 @@ module cps_rqc
   dma_wr_beat_t                 place_wr_beat;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Jobs carry no CQE, error or invalidation
+  // Jobs carry no CQE, error or invalidation. The write answers are not
+  // watched, so a failed READ response write is not acted on yet.
   cps_rsp_place u_place (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .job_valid_i            (place_valid),
-      .job_ready_o            (place_ready),
-      .job_i                  (place_job),
-      .rsp_rxp_rd_valid_o     (rqc_rxp_rd_valid_o),
-      .rsp_rxp_rd_ready_i     (rqc_rxp_rd_ready_i),
-      .rsp_rxp_rd_o           (rqc_rxp_rd_o),
-      .rxp_rsp_rd_data_i      (rxp_rqc_rd_data_i),
-      .rsp_rxp_free_valid_o   (place_free_valid),
-      .rsp_rxp_free_pkt_o     (place_free_pkt),
-      .rsp_dma_wr_req_valid_o (place_wr_req_valid),
-      .rsp_dma_wr_req_ready_i (rqc_dma_wr_req_ready_i),
-      .rsp_dma_wr_req_o       (place_wr_req),
-      .rsp_dma_wr_beat_valid_o(place_wr_beat_valid),
-      .rsp_dma_wr_beat_ready_i(rqc_dma_wr_beat_ready_i),
-      .rsp_dma_wr_beat_o      (place_wr_beat),
-      .cqe_valid_o            (),
-      .cqe_ready_i            (1'b1),
-      .cqe_o                  (),
-      .err_valid_o            (),
-      .err_ready_i            (1'b1),
-      .err_o                  (),
-      .job_done_o             (),
-      .cqe_count_o            (),
-      .rsp_mtt_used_o         (),
-      .inv_asked_i            (1'b0),
-      .mtt_rsp_inv_rsp_valid_i(1'b0),
-      .mtt_rsp_inv_rsp_i      ('0),
-      .inv_free_o             ()
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .job_valid_i             (place_valid),
+      .job_ready_o             (place_ready),
+      .job_i                   (place_job),
+      .rsp_rxp_rd_valid_o      (rqc_rxp_rd_valid_o),
+      .rsp_rxp_rd_ready_i      (rqc_rxp_rd_ready_i),
+      .rsp_rxp_rd_o            (rqc_rxp_rd_o),
+      .rxp_rsp_rd_data_i       (rxp_rqc_rd_data_i),
+      .rsp_rxp_free_valid_o    (place_free_valid),
+      .rsp_rxp_free_pkt_o      (place_free_pkt),
+      .rsp_dma_wr_req_valid_o  (place_wr_req_valid),
+      .rsp_dma_wr_req_ready_i  (rqc_dma_wr_req_ready_i),
+      .rsp_dma_wr_req_o        (place_wr_req),
+      .rsp_dma_wr_beat_valid_o (place_wr_beat_valid),
+      .rsp_dma_wr_beat_ready_i (rqc_dma_wr_beat_ready_i),
+      .rsp_dma_wr_beat_o       (place_wr_beat),
+      .dma_rsp_wr_done_i       (1'b0),
+      .dma_rsp_wr_done_error_i (1'b0),
+      .dma_rsp_wr_done_cookie_i('0),
+      .cqe_valid_o             (),
+      .cqe_ready_i             (1'b1),
+      .cqe_o                   (),
+      .err_valid_o             (),
+      .err_ready_i             (1'b1),
+      .err_o                   (),
+      .job_done_o              (),
+      .cqe_count_o             (),
+      .rsp_mtt_used_o          (),
+      .inv_asked_i             (1'b0),
+      .mtt_rsp_inv_rsp_valid_i (1'b0),
+      .mtt_rsp_inv_rsp_i       ('0),
+      .inv_free_o              ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -5,7 +5,8 @@
 // complete transmit job, on the builder's retransmission queue when it is
 // one. A failed lookup sends nothing and is reported to the table, which
 // completes the WQE in SQ order. Jobs of an old epoch are dropped here, both
-// in the queue and in the output buffer.
+// in the queue and in the output buffer. A local invalidate waits at the head
+// for its invalidation and leaves as a completion instead of a job.
 module cps_sch_issue
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -56,9 +57,22 @@ module cps_sch_issue
     output tx_job_t        sch_txb_retx_o,
     output logic           sch_rqc_sent_valid_o,
     output sch_sent_note_t sch_rqc_sent_o,
-    output logic           cpl_valid_o,
-    input  logic           cpl_ready_i,
-    output sch_cpl_req_t   cpl_o,
+
+    // UC and UD completions riding on jobs: counted out here, and held while
+    // an error completion waits for them
+    input  logic cpl_hold_i,
+    output logic cpl_issue_o,
+    output logic cpl_stale_o,
+
+    // Local invalidation and its completion
+    output logic         sch_mtt_inv_req_valid_o,
+    input  logic         sch_mtt_inv_req_ready_i,
+    output mtt_inv_req_t sch_mtt_inv_req_o,
+    input  logic         mtt_sch_inv_rsp_valid_i,
+    input  mtt_inv_rsp_t mtt_sch_inv_rsp_i,
+    output logic         li_cpl_valid_o,
+    input  logic         li_cpl_ready_i,
+    output sch_cpl_req_t li_cpl_o,
 
     // Epoch notes
     input logic        dbc_epoch_note_valid_i,
@@ -156,12 +170,15 @@ module cps_sch_issue
   // retransmission would wait for a translation, and a miss costs two host
   // reads.
   logic                 mtt_skip;
+  logic                 li_queued;
+  logic                 li_ready;
   logic                 mtt_req_fire;
   logic                 mtt_rsp_fire;
   logic                 mtt_offered_q;
   logic [MttCountW-1:0] mtt_out_q;
 
-  assign sch_mtt_req_valid_o = mtt_req_valid & (mtt_offered_q | ((mtt_out_q == '0) & ~mtt_skip));
+  assign sch_mtt_req_valid_o = mtt_req_valid &
+      (mtt_offered_q | ((mtt_out_q == '0) & ~mtt_skip & ~li_queued));
   assign mtt_req_fire = sch_mtt_req_valid_o & sch_mtt_req_ready_i;
   assign mtt_rsp_fire = mtt_sch_rsp_valid_i & mtt_sch_rsp_ready_o;
   assign mtt_req_pop = mtt_req_fire | (item_pop & mtt_skip);
@@ -226,11 +243,9 @@ module cps_sch_issue
   logic    failed;
   logic    send;
   logic    need_dma;
-  logic    want_cpl;
   logic    ready_all;
   logic    fire;
   logic    out_ready;
-  logic    cpl_in_ready;
   tx_job_t job;
 
   assign view_idx_o = EntIdxW'(item.act_idx);
@@ -244,10 +259,10 @@ module cps_sch_issue
   assign failed = ~drop & (bad_ah | bad_mtt);
   assign send = ~drop & ~failed;
   assign need_dma = send & (item.need_mtt | item.reread);
-  assign want_cpl = send & item.cpl_valid;
 
-  assign ready_all  = item_valid & ah_ok & mtt_ok & job_done_ready_i & (~send | out_ready) &
-      (~want_cpl | cpl_in_ready);
+  assign ready_all = item_valid & ah_ok & mtt_ok & job_done_ready_i & li_ready &
+      (~send | item.li | out_ready) & ~(item.cpl_valid & cpl_hold_i) &
+      ~(item.li & send & ~li_cpl_ready_i);
   assign fire = ready_all & (~need_dma | sch_dma_pay_req_ready_i);
 
   assign item_pop = fire;
@@ -299,6 +314,77 @@ module cps_sch_issue
     job.pay_ticket    = (item.need_mtt | item.reread) ? dma_sch_pay_ticket_i : item.hdr.pay_ticket;
     job.pay_offset    = item.need_mtt ? mtt_sch_rsp_i.seg0_addr[BeatOffW-1:0] : '0;
     job.pay_len       = item.hdr.pay_len;
+    job.cpl_valid     = item.cpl_valid;
+    job.cpl           = item.cpl;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Local invalidate. The segmenter queues one only into an empty issue queue,
+  // so every lookup offered after it belongs to a later packet, and those are
+  // held back until it leaves: the invalidation waits for a lookup of its key
+  // that is in the unit, whose answer would be taken only behind it.
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    LiIdle = 2'd0,
+    LiReq  = 2'd1,
+    LiWait = 2'd2,
+    LiDone = 2'd3
+  } li_state_e;
+
+  li_state_e              li_state_q;
+  logic                   li_ok_q;
+  logic      [SpaceW-1:0] li_count_q;
+  logic                   li_start;
+
+  assign li_queued = (li_count_q != '0);
+  assign li_start = (li_state_q == LiIdle) & item_valid & item.li & ~drop & (mtt_out_q == '0) &
+      ~mtt_offered_q;
+  assign li_ready = ~item.li | (li_state_q == LiDone) | ((li_state_q == LiIdle) & drop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      li_state_q <= LiIdle;
+      li_ok_q    <= 1'b0;
+      li_count_q <= '0;
+    end else begin
+      li_count_q <= li_count_q + SpaceW'(push_valid_i & push_i.li) - SpaceW'(item_pop & item.li);
+      unique case (li_state_q)
+        LiIdle: begin
+          if (li_start) begin
+            li_state_q <= LiReq;
+          end
+        end
+        LiReq: begin
+          if (sch_mtt_inv_req_ready_i) begin
+            li_state_q <= LiWait;
+          end
+        end
+        LiWait: begin
+          if (mtt_sch_inv_rsp_valid_i) begin
+            li_ok_q    <= mtt_sch_inv_rsp_i.ok;
+            li_state_q <= LiDone;
+          end
+        end
+        default: begin
+          if (fire) begin
+            li_state_q <= LiIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign sch_mtt_inv_req_valid_o = (li_state_q == LiReq);
+  assign sch_mtt_inv_req_o.key = item.hdr.imm_ieth;
+  assign sch_mtt_inv_req_o.pd = item.li_pd;
+  assign sch_mtt_inv_req_o.check_pd = 1'b1;
+
+  // The completion leaves as the item does, or not at all if the QP's epoch
+  // moved meanwhile, and then the WQE is left to the flush
+  always_comb begin
+    li_cpl_valid_o = item_valid & item.li & (li_state_q == LiDone) & send;
+    li_cpl_o = item.cpl;
+    li_cpl_o.status = li_ok_q ? StSuccess : StLocProtErr;
   end
 
   // One output buffer feeds both builder queues, so the jobs of a QP stay
@@ -340,7 +426,7 @@ module cps_sch_issue
   logic          spare_hit;
 
   assign out_ready = buf_ready_q;
-  assign in_fire   = fire & send & buf_ready_q;
+  assign in_fire   = fire & send & buf_ready_q & ~item.li;
   assign out_load  = ~head_valid_q | out_take;
 
   assign in_hit    = note_hits(note_valid, note, job.qpn, job.epoch);
@@ -401,23 +487,13 @@ module cps_sch_issue
     sch_rqc_sent_o.retx    = head_retx_q;
   end
 
+  assign cpl_issue_o = fire & send & item.cpl_valid;
+  assign cpl_stale_o = head_valid_q & head_stale_q & head_job_q.cpl_valid;
+
   // A stale job gives its payload back
   assign tk_stale_valid_o  = head_valid_q & head_stale_q & (head_job_q.pay_src == PaySrcLanding) &
       (head_job_q.pay_len != '0);
   assign tk_stale_ticket_o = head_job_q.pay_ticket;
-
-  cps_skid #(
-      .Width($bits(sch_cpl_req_t))
-  ) u_cpl_skid (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (fire & want_cpl),
-      .in_ready_o (cpl_in_ready),
-      .in_data_i  (item.cpl),
-      .out_valid_o(cpl_valid_o),
-      .out_ready_i(cpl_ready_i),
-      .out_data_o (cpl_o)
-  );
 
   // Table report
   always_comb begin

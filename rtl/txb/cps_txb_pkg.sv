@@ -7,6 +7,7 @@ package cps_txb_pkg;
   localparam int unsigned RetxDepth = 2;
   localparam int unsigned ReadRespDepth = 2;
   localparam int unsigned ReqDepth = 4;
+  localparam int unsigned ReportDepth = 2;
 
 
 
@@ -45,6 +46,8 @@ package cps_txb_pkg;
     logic [PayTicketW-1:0] pay_ticket;
     logic [BeatOffW-1:0]   pay_offset;
     logic [PktLenW-1:0]    pay_len;
+    logic                  cpl_valid;
+    sch_cpl_req_t          cpl;
     logic [ExtW-1:0]       ext;
   } txb_job_t;
 
@@ -74,6 +77,11 @@ package cps_txb_pkg;
     logic                  dma_prefill;
     logic                  dma_late;
     logic [BeatOffW-1:0]   dma_byte_shift;
+    // Reports once the packet is out
+    logic                  cpl_valid;
+    sch_cpl_req_t          cpl;
+    logic                  request;
+    txb_host_err_t         note;
   } tx_pkt_t;
 
   // A beat on its way to the link
@@ -83,6 +91,7 @@ package cps_txb_pkg;
     logic [BeatOffW:0] last_bytes;
     logic              icrc_here;
     logic [BeatOffW:0] icrc_pos;
+    logic              poison;
   } tx_beat_t;
 
   // Each of these reads only its own fields of the job
@@ -178,6 +187,8 @@ package cps_txb_pkg;
     result.pay_ticket = job.pay_ticket;
     result.pay_offset = job.pay_offset;
     result.pay_len    = job.pay_len;
+    result.cpl_valid  = job.cpl_valid;
+    result.cpl        = job.cpl;
     result.ext        = ext_data(job);
     return result;
   endfunction

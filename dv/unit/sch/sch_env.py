@@ -36,6 +36,7 @@ RETIRE = P.struct("sch_retire_req_t")
 STOP = P.struct("sch_retire_stop_t")
 REC = P.struct("sch_retire_rec_t")
 SENT = P.struct("sch_sent_note_t")
+INV_REQ = P.struct("mtt_inv_req_t")
 # The scheduler's completion request (rtl/sch/cps_sch_pkg.sv), most significant field first
 CPL = Struct(
     "sch_cpl_req_t",
@@ -225,6 +226,10 @@ class Env:
         self.rqc_notes = deque()
         self.tick = 0
         self.retx_ready = retx_ready
+        self.txb_cpls = deque()
+        self.txb_cpl_drops = 0
+        self.inv_due = None
+        self.inv_reqs = []
         self.taken = []             # jobs the builder took this cycle, for the sent notes
         self.notes_seen = 0
         self.rewind_start = None
@@ -286,7 +291,11 @@ class Env:
         qp.ring[idx % (1 << qp.log_size)] = (word, self.uid)
         qp.req["sq_pi"] = (idx + 1) & 0xFFFF
         w["error"] = self.local_error(qp, w)
-        if w["error"] is None and not qp.halted:
+        w["li"] = opcode == LOCAL_INV and w["error"] is None
+        if w["li"] and not qp.halted:
+            # A local invalidate takes no PSN and completes through the scheduler
+            qp.exp_cpls.append((idx, opcode, signaled, 0, ST_SUCCESS))
+        elif w["error"] is None and not qp.halted:
             pkts, nxt = segment(qp, w, qp.exp_psn)
             w["first_psn"], w["last_psn"] = qp.exp_psn, (nxt - 1) & PSN_MASK
             w["npkts"] = len(pkts)
@@ -303,8 +312,8 @@ class Env:
     @staticmethod
     def local_error(qp, w):
         op, length = w["opcode"], w["length"]
-        allowed = {RC: {SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, READ, CMP_SWAP, FETCH_ADD},
-                   UC: {SEND, SEND_IMM, WRITE, WRITE_IMM}, UD: {SEND, SEND_IMM}}[qp.svc]
+        allowed = {RC: {SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, READ, CMP_SWAP, FETCH_ADD, LOCAL_INV},
+                   UC: {SEND, SEND_IMM, WRITE, WRITE_IMM, LOCAL_INV}, UD: {SEND, SEND_IMM}}[qp.svc]
         if op not in allowed:
             return ST_LOC_QP_OP
         if qp.svc == UD and length > mtu_bytes(qp.mtu):
@@ -391,6 +400,12 @@ class Env:
         # builder
         self.drive("sch_txb_req_ready_i", int(self.rng.random() < self.txb_ready))
         self.drive("sch_txb_retx_ready_i", int(self.rng.random() < self.retx_ready))
+        self.drive("txb_sch_cpl_drop_i", int(self.txb_cpl_drops > 0))
+        self.txb_cpl_drops -= int(self.txb_cpl_drops > 0)
+        cpl_due = bool(self.txb_cpls) and self.txb_cpls[0][0] <= self.cycle
+        self.drive("txb_sch_cpl_valid_i", int(cpl_due))
+        if cpl_due:
+            self.drive("txb_sch_cpl_i", CPL.pack(**self.txb_cpls[0][1]))
         # requester completion
         if self.retire_busy is None and self.retire_q:
             self.retire_busy = self.retire_q.popleft()
@@ -399,6 +414,13 @@ class Env:
                                                  not self.retire_busy.get("sent")))
         self.drive("sch_rqc_rec_ready_i", int(self.rng.random() < 0.9))
         self.drive("sch_rqc_cpl_ready_i", int(self.rng.random() < 0.9))
+        # Local invalidations are answered ok after a while
+        self.drive("sch_mtt_inv_req_ready_i", int(self.inv_due is None))
+        answer = self.inv_due is not None and self.inv_due <= self.cycle
+        self.drive("mtt_sch_inv_rsp_valid_i", int(answer))
+        self.drive("mtt_sch_inv_rsp_i", 1)
+        if answer:
+            self.inv_due = None
         self.drive("rqc_sch_psn_idx_i", self.psn_idx)
         # completion unit
         self.drive("sch_cqe_drained_ready_i", int(self.rng.random() < self.drained_ready))
@@ -460,6 +482,12 @@ class Env:
         if g("sch_cqe_drained_valid_o"):
             self.check(self.cache.get("sch_cqe_drained_ready_i"), "drained event with no room")
             self.drained_events.append(g("sch_cqe_drained_qpn_o"))
+        if self.cache.get("txb_sch_cpl_valid_i") and g("txb_sch_cpl_ready_o"):
+            self.txb_cpls.popleft()
+        if self.cache.get("sch_mtt_inv_req_ready_i") and g("sch_mtt_inv_req_valid_o"):
+            self.inv_reqs.append((self.cycle, INV_REQ.unpack(g("sch_mtt_inv_req_o")),
+                                  len(self.rec_log), len(self.jobs)))
+            self.inv_due = self.cycle + self.rng.randrange(5, 40)
         if self.auto_ack:
             self.ack_policy()
 
@@ -560,8 +588,12 @@ class Env:
         # The builder drops a job of an old epoch
         if j["epoch"] in qp.old_epochs and j["epoch"] != qp.common["epoch"]:
             qp.stale += 1
+            self.txb_cpl_drops += j["cpl_valid"]
             return
         self.jobs.append((self.cycle, j))
+        # The builder posts a UC or UD send's completion once the packet is out
+        if j["cpl_valid"]:
+            self.txb_cpls.append((self.cycle + self.rng.randrange(2, 20), j["cpl"]))
         if qp.ignore_jobs:
             return
         if not qp.exp_pkts:
@@ -645,6 +677,9 @@ class Env:
         i = qp.retire_ptr
         while i < len(qp.posted):
             w = qp.posted[i]
+            if w.get("li"):
+                i += 1
+                continue
             if w.get("error") is not None or w["opcode"] in (READ, CMP_SWAP, FETCH_ADD):
                 break
             if not w.get("sent") or not psn_le(w["last_psn"], psn):
@@ -737,6 +772,9 @@ class Env:
         i = qp.retire_ptr
         while kind != TIMEOUT_KIND and i < len(qp.posted):
             w = qp.posted[i]
+            if w.get("li"):
+                i += 1
+                continue
             if w.get("error") is not None or \
                     (w["opcode"] in (READ, CMP_SWAP, FETCH_ADD) and not answer):
                 break
