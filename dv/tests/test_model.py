@@ -24,7 +24,7 @@ def run_scenario(name, seed=1, shadowed=False, **overrides):
 
 
 # Scenarios whose rule the endpoint model does not follow yet
-MODEL_KNOWN = {"ud_grh": "the endpoint model places no UD GRH and sets no CQE grh bit yet"}
+MODEL_KNOWN = {}
 
 
 @pytest.mark.parametrize("name", [pytest.param(n, marks=[pytest.mark.known_issue(reason=MODEL_KNOWN[n])]
