@@ -14,17 +14,10 @@ Features not built yet
 
    * - Feature
      - Effect today
-   * - ``SRQ_LIMIT`` event
-     - No unit raises it.
-   * - Local invalidate WQE
-     - The send opcode 8 is not handled by the scheduler, so a local invalidate WQE does not
-       invalidate its key.
-   * - Reaction to host bus errors
-     - The DMA counts every read or write answered with a response other than ``OKAY`` and flags it
-       to the unit that asked (the ``error`` bit of a read response or payload beat, and the error
-       flag beside each write-done pulse). No unit acts on the flag yet: the QP does not go to ERR
-       with a local error CQE, no event is raised, and a command does not fail. Failed read data is
-       used as it is.
+   * - Failed writes at the requester
+     - Requester completion places READ responses through the responder's placement stage and
+       writes atomic results, but does not watch the write answers. A failed write there is counted
+       in ``HOST_ERRORS`` only, and the WQE completes with status 0.
    * - Deferred read ring
      - Not built, and the read-response window is not refilled from the resource ring. When the
        32-entry window or its 8-entry QP header table is full, the read responder holds its request
@@ -32,9 +25,6 @@ Features not built yet
        back-pressured. For example, three QPs with 16 outstanding 64 KB READs each fill the window
        while the builder sends the first responses, so requests and ACKs of every QP behind them
        wait on the transmit path, against the first progress rule. Nothing is dropped.
-   * - UD receive details
-     - The GRH of a UD packet is not placed in the first 40 bytes of the receive buffer, and the
-       receive CQE has no field that says a GRH was present.
 
 Failing tests
 -------------
@@ -55,32 +45,6 @@ failing CI.
        and in this test every new WRITE misses both the key and the page-table caches, so the
        retransmission's lookup waits up to two host reads for it. The same two reads per new
        WRITE limit an idle QP to one 900 B packet every 2.15 µs, as before this version.
-   * - ``sqe_uc_ud``
-     - A UD QP posts SENDs of 200 and 201 B and then one of 1,025 B, over its MTU of 1,024 B. The
-       last completes with a local length error and the QP enters SQE, which the specification
-       expects. The 201 B SEND also completes with success, but it is never sent: entering SQE
-       advances the epoch, and the packet of that earlier WQE, still queued for transmit, is
-       dropped as stale. Its receive never completes at the peer.
-   * - ``uc_ud_send_completions``
-     - Twelve UC and twelve UD SENDs are posted with payload in host memory and a host read
-       latency of 1 us with up to 0.3 us of jitter. Each send CQE should be issued after the last
-       beat of its payload read. The CQE of the first UD SEND was issued at 33,963 ns and its
-       payload's last beat came at 35,127 ns.
-   * - ``local_invalidate``
-     - The local invalidate WQE is not built. The engine completes it with status 2 and moves its
-       QP to ERR (``QP_FATAL`` cause 7), where the specification expects the key to be invalidated
-       and a WRITE with the key to fail with a remote access error.
-   * - ``host_error_outcomes``
-     - No unit acts on a failed host access. An RC SEND whose payload read fails should leave with
-       an inverted ICRC, complete with status 2 and move its QP to ERR with ``QP_FATAL`` cause 7,
-       and a failed CQE write should raise ``CQ_ERROR`` with cause 10.
-   * - ``ud_grh``, and its run on the model pair
-     - A UD SEND with a GRH should place the 40 GRH bytes as received at the start of the receive
-       buffer, the payload behind them, set the CQE's ``grh`` bit and count the 40 bytes in its
-       length. Neither the engine nor the endpoint model does this yet.
-   * - ``srq_limit``
-     - The ``SRQ_ARM`` doorbell and the ``SRQ_LIMIT`` event are not built, so no event is raised
-       when a SEND leaves fewer WQEs in an armed SRQ than its limit.
    * - ``one_retry_per_lost_read_response``
      - After the requester's implicit NAK sends the READ and the WRITE behind it again, the responder
        sends the ACK of the duplicate WRITE between the First and Last responses of the duplicate

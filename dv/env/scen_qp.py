@@ -642,6 +642,9 @@ async def local_invalidate(env, build):
     _events_match(env, queues["A"], [(EV_QP_FATAL, 274, 8)], "local invalidate of another PD's region")
     for side, monitor in monitors.items():
         check_event_writes(env, monitor, queues[side], {})
+    # The WRITE's later packets reach B while its error is on the way, so their split between
+    # received and QP-state drops is timing's
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
     await env.finish()
 
 

@@ -44,13 +44,6 @@ QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traf
              "host_error_outcomes", "ud_grh"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
-    "sqe_uc_ud": "a UD SEND just ahead of the one that moves its QP to SQE completes with success but is "
-                 "dropped as stale and never sent",
-    "local_invalidate": "the local invalidate WQE is not built yet",
-    "srq_limit": "the SRQ_ARM doorbell and the SRQ_LIMIT event are not built yet",
-    "host_error_outcomes": "no unit acts on a failed host access yet",
-    "ud_grh": "the UD GRH is not placed in the receive buffer and the CQE has no grh bit yet",
-    "uc_ud_send_completions": "a UC or UD send CQE is written before the last beat of its payload read",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
     "one_retry_per_lost_read_response": "the responder sends the ACK of a duplicate WRITE between the responses "
