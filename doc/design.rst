@@ -1214,7 +1214,7 @@ The reads in flight are therefore bounded by the jobs held between the two point
 stage's output buffer and four in the builder's request queue. A counter bound into the sending
 engine for one run of the test saw 5.95 reads in flight on average and never more than six, so
 each packet waits about 340 cycles (one host read) for six packets. More reads in flight would take
-a deeper request queue, at 533 flip-flops a job.
+a deeper request queue, at 611 flip-flops a job.
 
 .. list-table:: RAM budget at the default parameters
    :header-rows: 1
