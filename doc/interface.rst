@@ -91,6 +91,8 @@ error) instead.
    * - Placement write
      - The QP goes to ERR with ``QP_FATAL`` cause 10. The CQE of the message is not changed, and
        it may already be written with status 0.
+   * - READ response or atomic result write at the requester
+     - Counted only, and the WQE completes with status 0. This is a known gap.
    * - Key entry read
      - The entry is taken as free, so the lookup fails as a key in the invalid state (the outcome
        is that of any key check that fails).

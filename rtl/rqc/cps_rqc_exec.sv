@@ -445,8 +445,9 @@ module cps_rqc_exec
   assign resume_psn = stop.resume_psn;
 
   // The walker has judged whether the event lies beyond the READ or atomic.
-  // A timeout or an exhausted retry count is never an implicit NAK.
-  assign gap = stop.gap & (ev.kind != EvTimer) & ~exhausted_q;
+  // A timeout or an exhausted retry count is never an implicit NAK, and
+  // neither is a failed payload read, whose error must stand.
+  assign gap = stop.gap & (ev.kind != EvTimer) & (ev.kind != EvHost) & ~exhausted_q;
   // One implicit NAK per gap: nothing has moved since the last one
   assign repeat_gap = bank.implicit_nak & (resume_psn == una_before_q);
 
