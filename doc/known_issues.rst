@@ -290,8 +290,8 @@ Weaknesses found by review, by tests and by reading the design
        belongs to. Heavy receive traffic therefore lengthens every invalidation.
    * - Mutant rows 17 and 42 are waived
      - ``dv/mutants/mutants.csv`` has 34 rows. Rows 5, 10, 25 and 39 left the table because the
-       flush, host error and GRH work rewrote their lines, and ``make mutants`` has not been run on
-       the 34 that remain. Its last run killed 35 of 37. Row
+       flush, host error and GRH work rewrote their lines, and ``make mutants``, which CI runs, has
+       not been run on this table. On the host error work's own table of 34 rows it killed 32. Row
        17 survives under its waiver: the fault only sets the halt flag and epoch of a free
        scheduler entry, which allocation overwrites before anything reads them. Row 42 survives
        under its waiver: it moves the last PSN that the read response window keeps for a READ whose
