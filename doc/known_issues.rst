@@ -14,17 +14,10 @@ Features not built yet
 
    * - Feature
      - Effect today
-   * - ``SRQ_LIMIT`` event
-     - No unit raises it.
-   * - Local invalidate WQE
-     - The send opcode 8 is not handled by the scheduler, so a local invalidate WQE does not
-       invalidate its key.
-   * - Reaction to host bus errors
-     - The DMA counts every read or write answered with a response other than ``OKAY`` and flags it
-       to the unit that asked (the ``error`` bit of a read response or payload beat, and the error
-       flag beside each write-done pulse). No unit acts on the flag yet: the QP does not go to ERR
-       with a local error CQE, no event is raised, and a command does not fail. Failed read data is
-       used as it is.
+   * - Failed writes at the requester
+     - Requester completion places READ responses through the responder's placement stage and
+       writes atomic results, but does not watch the write answers. A failed write there is counted
+       in ``HOST_ERRORS`` only, and the WQE completes with status 0.
    * - Deferred read ring
      - Not built, and the read-response window is not refilled from the resource ring. When the
        32-entry window or its 8-entry QP header table is full, the read responder holds its request
@@ -32,9 +25,6 @@ Features not built yet
        back-pressured. For example, three QPs with 16 outstanding 64 KB READs each fill the window
        while the builder sends the first responses, so requests and ACKs of every QP behind them
        wait on the transmit path, against the first progress rule. Nothing is dropped.
-   * - UD receive details
-     - The GRH of a UD packet is not placed in the first 40 bytes of the receive buffer, and the
-       receive CQE has no field that says a GRH was present.
 
 Failing tests
 -------------
@@ -55,38 +45,12 @@ failing CI.
        and in this test every new WRITE misses both the key and the page-table caches, so the
        retransmission's lookup waits up to two host reads for it. The same two reads per new
        WRITE limit an idle QP to one 900 B packet every 2.15 µs, as before this version.
-   * - ``sqe_uc_ud``
-     - A UD QP posts SENDs of 200 and 201 B and then one of 1,025 B, over its MTU of 1,024 B. The
-       last completes with a local length error and the QP enters SQE, which the specification
-       expects. The 201 B SEND also completes with success, but it is never sent: entering SQE
-       advances the epoch, and the packet of that earlier WQE, still queued for transmit, is
-       dropped as stale. Its receive never completes at the peer.
    * - ``err_mid_message``
      - A 1,024 B RC SEND at an MTU of 256 B loses its last packet, so the receive WQE 0 it took
        stays open, with WQEs 1 and 2 posted behind it. The receiving QP is moved to ERR. The
        requirements flush every outstanding WQE, so flush errors for WQEs 0, 1 and 2 are expected.
        Only 1 and 2 are written, because the flush covers the WQEs that ``rq_ci`` skips and WQE 0
        was taken before. The specification says nothing of such a WQE.
-   * - ``uc_ud_send_completions``
-     - Twelve UC and twelve UD SENDs are posted with payload in host memory and a host read
-       latency of 1 us with up to 0.3 us of jitter. Each send CQE should be issued after the last
-       beat of its payload read. The CQE of the first UD SEND was issued at 33,963 ns and its
-       payload's last beat came at 35,127 ns.
-   * - ``local_invalidate``
-     - The local invalidate WQE is not built. The engine completes it with status 2 and moves its
-       QP to ERR (``QP_FATAL`` cause 7). The test expects the key to be invalidated and a WRITE
-       with it to fail with a remote access error.
-   * - ``host_error_outcomes``
-     - No unit acts on a failed host access. An RC SEND whose payload read fails should leave with
-       an inverted ICRC, complete with status 2 and move its QP to ERR with ``QP_FATAL`` cause 7,
-       and a failed CQE write should raise ``CQ_ERROR`` with cause 10.
-   * - ``ud_grh``, and its run on the model pair
-     - A UD SEND with a GRH should place the 40 GRH bytes as received at the start of the receive
-       buffer, the payload behind them, set the CQE's ``grh`` bit and count the 40 bytes in its
-       length. Neither the engine nor the endpoint model does this yet.
-   * - ``srq_limit``
-     - The ``SRQ_ARM`` doorbell and the ``SRQ_LIMIT`` event are not built, so no event is raised
-       when a SEND leaves fewer WQEs in an armed SRQ than its limit.
    * - ``one_retry_per_lost_read_response``
      - After the requester's implicit NAK sends the READ and the WRITE behind it again, the responder
        sends the ACK of the duplicate WRITE between the First and Last responses of the duplicate
@@ -267,13 +231,53 @@ Weaknesses found by review, by tests and by reading the design
    * - Host error count backlog
      - A read and a write that fail in the same cycle need two counts, and the counter takes one a
        cycle. The DMA keeps a backlog of up to three, and counts beyond it are lost.
-   * - UC and UD send completions
-     - They are posted once the last packet's payload read is issued, not once it has been sent.
+   * - Host errors reported against the oldest WQE
+     - A failed payload read of an RC request completes the oldest unacknowledged WQE with status 2,
+       which need not be the WQE whose read failed, because the peer has acknowledged nothing from
+       there on. The flush on entering ERR then covers the others.
+   * - Host errors on a UC message
+     - A failed packet other than the last moves the QP to SQE without a CQE. If the last packet is
+       sent before the state changes, the WQE completes with status 0 although the peer dropped the
+       message.
+   * - Placement write errors leave the CQE as it is
+     - A failed placement write moves its QP to ERR with a ``QP_FATAL`` event, but the receive CQE
+       of the message is already queued behind the write and keeps status 0. The QP is named by a
+       table indexed by the low cookie bits, so a QP destroyed and created again within one host
+       write latency could be the one moved.
+   * - Half a QP context read
+     - A QP context is read in two beats written straight into the banks. If only the second beat
+       fails, the common and requester banks are good and the responder bank is zeros, so the QP
+       keeps its state. ``QP_FATAL`` with cause 10 tells software.
+   * - Page-table reads that keep failing
+     - A failed page-table line is not installed, and the lookup waiting on it reads it again. A
+       region whose page table always fails holds its lookup, and with it its QP, for good.
+   * - Deferred ring entries whose read fails
+     - The entry is dropped, and its QP keeps ``in_defer_ring`` set, so its doorbells do not
+       append it again and it waits until software resets it.
+   * - Failed invalidation writes
+     - When the key entry write of an invalidation fails, the invalidation is reported as failed,
+       but the key's slot is emptied as after any invalidation, so the next lookup reads the host
+       entry, which is still valid, and the region stays usable until software deregisters it
+       again.
+   * - One host failure waiting per unit
+     - Each unit keeps one failure that waits for its event or ERR request (the builder two, the
+       completion unit's SRQ queue two). A further failure in that time is counted in
+       ``HOST_ERRORS`` only.
+   * - Local invalidates hold the scheduler's issue stage
+     - A local invalidate waits at the head of the scheduler's issue queue, which is shared by all
+       QPs, for its whole invalidation, a few microseconds with a key miss and the DMA fence, and
+       it is only queued into an empty issue queue. Other QPs send nothing meanwhile.
+   * - Error completions behind UC and UD sends
+     - A local error completion waits until every UC or UD completion already handed to the
+       builder is back, and no further UC or UD last packet is handed over meanwhile, so such
+       traffic on all QPs pauses for up to a few packet times.
    * - Transmit job queues in flops
-     - The builder queues compact 533-bit jobs, and has 18,147 flip-flops in ``make synth-txb``
-       (22,838 with whole jobs). A third of them are the 12-beat link FIFO that covers the ICRC
-       latency, and the eight ACK queue entries keep the whole path of each ACK. The scheduler's
-       two-job output buffer still holds ``tx_job_t``.
+     - The builder queues compact jobs, 533 bits before the UC and UD send completions and 78 bits
+       more now that such a completion rides on its last packet's job. It had 18,147 flip-flops in
+       ``make synth-txb`` at 533 bits (22,838 with whole jobs) and was not measured again. A third
+       of them are the 12-beat link FIFO that covers the ICRC latency, and the eight ACK queue
+       entries keep the whole path of each ACK. The scheduler's two-job output buffer still holds
+       ``tx_job_t``.
    * - Responder descriptor RAM
      - The responder's 32-entry intake holds 291-bit descriptors, 17.4 Kbit of RAM against the
        8 Kbit receive WQE cache line of the budget.
@@ -291,9 +295,9 @@ Weaknesses found by review, by tests and by reading the design
        acceptance, whatever their keys, because the responder does not report which key each one
        belongs to. Heavy receive traffic therefore lengthens every invalidation.
    * - Mutant rows 17 and 42 are waived
-     - ``make mutants``, which CI runs, killed 35 of the 37 rows of ``dv/mutants/mutants.csv`` in
-       its last run. Rows 10 and 39 have since left the table, because the flush rewrote their
-       lines, and the run has not been repeated on the remaining 35. Row
+     - ``dv/mutants/mutants.csv`` has 34 rows. Rows 5, 10, 25 and 39 left the table because the
+       flush, host error and GRH work rewrote their lines, and ``make mutants``, which CI runs, has
+       not been run on this table. On the host error work's own table of 34 rows it killed 32. Row
        17 survives under its waiver: the fault only sets the halt flag and epoch of a free
        scheduler entry, which allocation overwrites before anything reads them. Row 42 survives
        under its waiver: it moves the last PSN that the read response window keeps for a READ whose

@@ -10,20 +10,22 @@ package cps_rqc_pkg;
   localparam int unsigned MaxTimeoutCode = 14;
   localparam logic [TickW-1:0] MaxWaitTicks = TickW'((1 << (TickW - 1)) - 1);
 
-  typedef enum logic [2:0] {
-    EvAck   = 3'd0,
-    EvNak   = 3'd1,
-    EvRnr   = 3'd2,
-    EvTimer = 3'd3,
-    EvCpl   = 3'd4,
-    EvSkip  = 3'd5,
-    EvBad   = 3'd6,
-    EvResp  = 3'd7
+  typedef enum logic [3:0] {
+    EvAck   = 4'd0,
+    EvNak   = 4'd1,
+    EvRnr   = 4'd2,
+    EvTimer = 4'd3,
+    EvCpl   = 4'd4,
+    EvSkip  = 4'd5,
+    EvBad   = 4'd6,
+    EvResp  = 4'd7,
+    EvHost  = 4'd8
   } rqc_ev_e;
 
-  // One event for a lane: a response, a scheduler completion or a timer check.
-  // A READ response or atomic ACK also carries its payload's place in the
-  // receive buffer, or the atomic's original value.
+  // One event for a lane: a response, a scheduler completion, a timer check
+  // or a request packet whose payload read failed. A READ response or atomic
+  // ACK also carries its payload's place in the receive buffer, or the
+  // atomic's original value.
   typedef struct packed {
     rqc_ev_e kind;
     logic from_rx;

@@ -44,12 +44,17 @@ module cps_sch
     input  ah_rsp_t  ctx_sch_ah_rsp_i,
 
     // Translation
-    output logic     sch_mtt_req_valid_o,
-    input  logic     sch_mtt_req_ready_i,
-    output mtt_req_t sch_mtt_req_o,
-    input  logic     mtt_sch_rsp_valid_i,
-    output logic     mtt_sch_rsp_ready_o,
-    input  mtt_rsp_t mtt_sch_rsp_i,
+    output logic         sch_mtt_req_valid_o,
+    input  logic         sch_mtt_req_ready_i,
+    output mtt_req_t     sch_mtt_req_o,
+    input  logic         mtt_sch_rsp_valid_i,
+    output logic         mtt_sch_rsp_ready_o,
+    input  mtt_rsp_t     mtt_sch_rsp_i,
+    output logic         sch_mtt_inv_req_valid_o,
+    input  logic         sch_mtt_inv_req_ready_i,
+    output mtt_inv_req_t sch_mtt_inv_req_o,
+    input  logic         mtt_sch_inv_rsp_valid_i,
+    input  mtt_inv_rsp_t mtt_sch_inv_rsp_i,
 
     // DMA
     output logic                          sch_dma_rd_req_valid_o,
@@ -66,12 +71,16 @@ module cps_sch
     output logic         [PayTicketW-1:0] sch_dma_free_ticket_o,
 
     // Packet builder
-    output logic    sch_txb_req_valid_o,
-    input  logic    sch_txb_req_ready_i,
-    output tx_job_t sch_txb_req_o,
-    output logic    sch_txb_retx_valid_o,
-    input  logic    sch_txb_retx_ready_i,
-    output tx_job_t sch_txb_retx_o,
+    output logic         sch_txb_req_valid_o,
+    input  logic         sch_txb_req_ready_i,
+    output tx_job_t      sch_txb_req_o,
+    output logic         sch_txb_retx_valid_o,
+    input  logic         sch_txb_retx_ready_i,
+    output tx_job_t      sch_txb_retx_o,
+    input  logic         txb_sch_cpl_valid_i,
+    output logic         txb_sch_cpl_ready_o,
+    input  sch_cpl_req_t txb_sch_cpl_i,
+    input  logic         txb_sch_cpl_drop_i,
 
     // Requester completion
     input  logic                           rqc_sch_retire_valid_i,
@@ -99,6 +108,8 @@ module cps_sch
 );
 
   localparam int unsigned SpaceW = $clog2(IssueDepth + 1);
+  // UC and UD completions the builder may hold: its queues, pipeline and report queue
+  localparam int unsigned CplOutW = 5;
 
   // The table counts each entry's queued packets in four bits
   if (IssueDepth > 15) begin : g_issue_depth_check
@@ -153,9 +164,6 @@ module cps_sch
   logic                            job_done_valid;
   logic                            job_done_ready;
   sch_job_done_t                   job_done;
-  logic                            issue_cpl_valid;
-  logic                            issue_cpl_ready;
-  sch_cpl_req_t                    issue_cpl;
 
   // Fetch
   logic           [ActEntries-1:0] fetch_want;
@@ -229,6 +237,14 @@ module cps_sch
   logic                            walk_cpl_valid;
   logic                            walk_cpl_ready;
   sch_cpl_req_t                    walk_cpl;
+  logic                            li_cpl_valid;
+  logic                            li_cpl_ready;
+  sch_cpl_req_t                    li_cpl;
+  logic                            cpl_hold;
+  logic           [           4:0] cpl_out_q;
+  logic                            cpl_none_out;
+  logic                            cpl_issue;
+  logic                            cpl_stale;
   logic           [      PsnW-1:0] walk_head_first;
   mtu_code_t                       walk_mtu;
   logic                            walk_quiet;
@@ -521,9 +537,17 @@ module cps_sch
       .sch_txb_retx_o         (sch_txb_retx_o),
       .sch_rqc_sent_valid_o   (sch_rqc_sent_valid_o),
       .sch_rqc_sent_o         (sch_rqc_sent_o),
-      .cpl_valid_o            (issue_cpl_valid),
-      .cpl_ready_i            (issue_cpl_ready),
-      .cpl_o                  (issue_cpl),
+      .cpl_hold_i             (cpl_hold),
+      .cpl_issue_o            (cpl_issue),
+      .cpl_stale_o            (cpl_stale),
+      .sch_mtt_inv_req_valid_o(sch_mtt_inv_req_valid_o),
+      .sch_mtt_inv_req_ready_i(sch_mtt_inv_req_ready_i),
+      .sch_mtt_inv_req_o      (sch_mtt_inv_req_o),
+      .mtt_sch_inv_rsp_valid_i(mtt_sch_inv_rsp_valid_i),
+      .mtt_sch_inv_rsp_i      (mtt_sch_inv_rsp_i),
+      .li_cpl_valid_o         (li_cpl_valid),
+      .li_cpl_ready_i         (li_cpl_ready),
+      .li_cpl_o               (li_cpl),
       .dbc_epoch_note_valid_i (dbc_epoch_note_valid_i),
       .dbc_epoch_note_i       (dbc_epoch_note_i),
       .rqc_epoch_note_valid_i (rqc_epoch_note_valid_i),
@@ -556,7 +580,7 @@ module cps_sch
       .cpl_ready_i           (walk_cpl_ready),
       .cpl_o                 (walk_cpl),
       .drain_want_i          (drain_want),
-      .err_want_i            (err_want),
+      .err_want_i            (err_want & {ActEntries{cpl_none_out}}),
       .walk_idx_o            (walk_idx),
       .walk_valid_i          (walk_valid),
       .walk_qpn_i            (walk_qpn),
@@ -655,15 +679,39 @@ module cps_sch
 
   assign store_rd_data = store_rd_high_q ? store_high_rd_data : store_low_rd_data;
 
-  // Completions for requester completion, walker first
+  // Completions for requester completion. A UC or UD send completes in the
+  // builder once its packet is out, so an error completion of the walker,
+  // which follows it in SQ order, waits until every such completion handed
+  // out has come back. New ones are held meanwhile, so the wait is short.
   logic         cpl_in_valid;
   logic         cpl_in_ready;
   sch_cpl_req_t cpl_in;
+  logic         cpl_back;
 
-  assign cpl_in_valid    = walk_cpl_valid | issue_cpl_valid;
-  assign cpl_in          = walk_cpl_valid ? walk_cpl : issue_cpl;
-  assign walk_cpl_ready  = cpl_in_ready;
-  assign issue_cpl_ready = cpl_in_ready & ~walk_cpl_valid;
+  assign cpl_back = txb_sch_cpl_valid_i & txb_sch_cpl_ready_o;
+
+  // The walker starts an error walk only when none is out, and no new one is
+  // handed out while an error waits, so the walker never waits on the builder
+  // with a walk in hand, where a retire request from requester completion
+  // could be waiting on it.
+  assign cpl_hold = |err_want;
+  assign cpl_none_out = (cpl_out_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_out_q <= '0;
+    end else if (cpl_issue || cpl_stale || cpl_back || txb_sch_cpl_drop_i) begin
+      cpl_out_q <= cpl_out_q + CplOutW'(cpl_issue) - CplOutW'(cpl_stale) - CplOutW'(cpl_back) -
+          CplOutW'(txb_sch_cpl_drop_i);
+    end
+  end
+
+  // A local invalidate completes from the issue stage with the same wait
+  assign cpl_in_valid = txb_sch_cpl_valid_i | ((walk_cpl_valid | li_cpl_valid) & (cpl_out_q == '0));
+  assign cpl_in = txb_sch_cpl_valid_i ? txb_sch_cpl_i : li_cpl_valid ? li_cpl : walk_cpl;
+  assign txb_sch_cpl_ready_o = cpl_in_ready;
+  assign li_cpl_ready = cpl_in_ready & ~txb_sch_cpl_valid_i & (cpl_out_q == '0);
+  assign walk_cpl_ready = cpl_in_ready & ~txb_sch_cpl_valid_i & ~li_cpl_valid & (cpl_out_q == '0);
 
   cps_skid #(
       .Width($bits(sch_cpl_req_t))
