@@ -67,6 +67,12 @@ failing CI.
        READ, against the rule that responses of one QP leave in PSN order. The requester has taken
        the First response, so the ACK lies beyond a new gap and is a second implicit NAK, which asks
        for the READ's last packet again. ``REWINDS`` is 2 against 1.
+   * - ``lost_read_retry``
+     - A READ's Last response is lost, the WRITE's ACK behind it is taken as an implicit NAK, and
+       the request that asks for the last packet again is lost too. The ACKs that follow are the
+       same gap and are dropped, as specified, but the transport timer never fires afterwards, so
+       nothing is sent again and the QP's three WQEs never complete. The random test
+       ``lossy_random_rd`` hangs the same way on seed 3 (``CPS_SEED=3``).
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
        messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a

@@ -298,6 +298,11 @@ Top-level tests
      - The counterexample of rule ``RULE_IMPLICIT_NAK_ONCE``: a SEND copy owes its ACK behind a
        2-packet READ whose first response packet is lost. One rewind, the READ is asked for again
        once, and the responses to that request leave ahead of the ACKs of the requests behind it
+   * - ``lost_read_retry``
+     - default (CI)
+     - A READ's Last response and then its re-request are lost. The ACKs behind it are the same
+       gap, the transport timer sends the request again, and everything completes after one
+       timeout
    * - ``lossy_random_rd``
      - default (CI)
      - ``lossy_random`` with READs, fenced READs and fetch-and-adds mixed in, on their own QPs.

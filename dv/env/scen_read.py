@@ -698,6 +698,34 @@ async def one_retry_per_lost_read_response(env, build):
     await finish(env)
 
 
+async def lost_read_retry(env, build):
+    """A 2-packet READ, a WRITE and a fetch-and-add. The link drops the READ's Last response, so the
+    WRITE's ACK is an implicit NAK, and then drops the request that asks for the last packet again.
+    The later ACKs are the same gap and change nothing, and the transport timer sends the request
+    once more. Everything completes after one timeout. The ACK that the resent WRITE draws carries
+    the expected PSN minus one, which reaches the resent fetch-and-add before its answer, so the
+    rewinds are compared with the model's count rather than a fixed number."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    mtu = 2048
+    qa, _ = await env.connect(SVC_RC, 158, 159, mtu=MTU_CODES[mtu], timeout=3)
+    read_psn = qa.start_psn
+    again = pk.psn_add(read_psn, 1)
+    env.dirs["BA"].rules.append([lambda i, p: p.dest_qp == 158 and p.op == pk.READ_RESP_LAST, "drop", 1])
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 159 and p.op == pk.READ_REQUEST and p.psn == again,
+                                 "drop", 1])
+    target = atomic_region(env.b, 8)
+    post_read(env, "A", qa, mtu + 1)
+    env.post_message("A", qa, WRITE, 1455)
+    add = post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=3)
+    await env.ring("A", qa, rq=False)
+    await env.drain()
+    expect_values(env, "fetch-and-add returned", returned(add), 0)
+    expect_values(env, "counter", word(target), 3)
+    await expect_counters(env, "A", CntTimeouts=1)
+    await finish(env)
+
+
 async def duplicate_atomic_pending(env, build):
     """RULE_REPLAY_PENDING_DROP: the responder's host reads take 2 us, and the link duplicates a
     fetch-and-add, so the copy arrives while the original waits. It runs once."""
@@ -768,6 +796,7 @@ SCENARIOS = {
     "owed_ack_after_duplicate": (owed_ack_after_duplicate, {}),
     "rnr_flag_before_read": (rnr_flag_before_read, {}),
     "one_retry_per_lost_read_response": (one_retry_per_lost_read_response, {}),
+    "lost_read_retry": (lost_read_retry, {}),
     "duplicate_atomic_pending": (duplicate_atomic_pending, dict(host_latency_ns=2000.0)),
     "lossy_random_rd": (lossy_random_rd, {}),
 }

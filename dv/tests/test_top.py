@@ -42,6 +42,7 @@ RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_shor
 RECOVERY_FULL = ["lossy_random_long"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
+    "lost_read_retry": "after a lost READ re-request the transport timer never fires, so the QP hangs",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
     "one_retry_per_lost_read_response": "the responder sends the ACK of a duplicate WRITE between the responses "
@@ -51,7 +52,7 @@ KNOWN.update({
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
                "rd_service_matrix", "reads_outstanding_short", "rd_fence_and_depth", "owed_ack_after_duplicate",
-               "rnr_flag_before_read", "one_retry_per_lost_read_response", "duplicate_atomic_pending",
+               "rnr_flag_before_read", "one_retry_per_lost_read_response", "lost_read_retry", "duplicate_atomic_pending",
                "lossy_random_rd"]
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
