@@ -72,7 +72,8 @@ failing CI.
        the request that asks for the last packet again is lost too. The ACKs that follow are the
        same gap and are dropped, as specified, but the transport timer never fires afterwards, so
        nothing is sent again and the QP's three WQEs never complete. The random test
-       ``lossy_random_rd`` hangs the same way on seed 3 (``CPS_SEED=3``).
+       ``lossy_random_rd`` passes on its CI seed but hangs on seeds 3 and 6 (``CPS_SEED``). Seed 3
+       shows this pattern, and seed 6 was not traced.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
        messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a
