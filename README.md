@@ -6,12 +6,12 @@ QPs whose contexts live in host memory, on one 333 MHz clock. The target library
 
 ```
    AXI4-Lite ──► dbc ──► sch ──────────────► txb ──► link TX
-                  │       │  ▲                ▲
-                  │       │  └── rqc ◄────────┼──── rxp ◄── link RX
-                  ▼       ▼        │          │      │
-                 ctx ◄── mtt       ▼          │      ▼
-                  │       │       cqe ◄───────┴──── rsp
-                  ▼       ▼        ▼                 │
+                  │       │  ▲               ▲  ▲
+                  │       │  └── rqc ◄───────┼──┼─── rxp ◄── link RX
+                  ▼       ▼        │         │  │     │
+                 ctx ◄── mtt       ▼         │ rdr ◄──┤
+                  │       │       cqe ◄──────┴────── rsp
+                  ▼       ▼        ▼                  │
                ┌──────────────────────────────────────────┐
                │                   dma                    │──► AXI4 host memory
                └──────────────────────────────────────────┘
@@ -54,11 +54,10 @@ Built and tested at the top level in this version:
 - A reaction to every host response other than `OKAY`: failed read data is never used, the WQE
   involved completes in error and its QP leaves RTS, or an event is raised.
 
-Built into the engine and tested in the unit testbenches of the responder and the read and atomic
-responder (`cps_rdr`) and at the top level: the responder side of RDMA READ and atomics, with
-responder resources counted per QP, READ segmentation, duplicate READ restart, atomics under an
-address lock and a replay cache, ACKs kept behind pending responses, and later SENDs and WRITEs
-held behind an open atomic.
+- The responder side of RDMA READ and atomics (`cps_rdr`): responder resources counted per QP,
+  READ responses cut to the MTU, duplicate READs restarted from their own PSN, atomics under an
+  8-entry address lock with a replay cache for duplicates, ACKs kept behind pending responses, and
+  later SENDs and WRITEs of a QP held behind its open atomic.
 
 Not built yet: the deferred read ring, and a reaction to a failed write of a READ response or
 atomic result at the requester. The full list, with every failing test and missed target, is in
