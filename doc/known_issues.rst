@@ -100,28 +100,27 @@ Targets
      - ``make perf`` (``perf_message_rate_inline``)
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
-     - +67 ps on the whole engine, in the translation pipeline (``s3_page_idx_q``). The scheduler
-       has +102 ps and the context cache +150 ps, and the worst path of each unit in the same run
-       is listed in the README. The margin is thin: runs of unchanged context-cache RTL gave its
-       worst path from -81 to +48 ps as the rest of the netlist changed, before its bank claim
-       chain and address adders were shortened. Each unit synthesized alone sees 1,200 ps spent
-       outside every border port. Under that budget only the scheduler misses (-150 ps), on the
-       path from its context response through admission's PSN arithmetic (``first_psn``, a shift
-       and a subtraction) into the go-back-N state. In the engine that path starts at a register.
-     - ``make synth``, ``make synth-units``
-   * - SRAM at the default parameters (met)
+     - +72.8 ps on the whole engine with every unit in, in the responder's receive WQE prefetch
+       (``pred_pair_q``). The worst path of each unit in the same run is listed in the README. The
+       margin is thin, and earlier runs moved a unit's worst path by up to 130 ps as the rest of the
+       netlist changed. Synthesized alone, under 1,200 ps spent outside every border port, the
+       scheduler missed by 150 ps before the last merge (``make synth-units`` was not run again).
+     - ``make synth``
+   * - SRAM at the default parameters
      - 640 Kbit
-     - 627.8 Kbit of macros. The WQE store is two banks, 128 x 512 on eight 128 x 64 register
-       files and 32 x 512 on eleven 32 x 46 ones, because synthesis drops the WQE bits that no
-       unit reads (79.8 Kbit). The read response window of the read
-       and atomic responder is not in the engine yet and will add 6 to 8 Kbit. The DMA write park
-       (11.5 Kbit) and the responder's descriptor RAM (10.1 Kbit) have no line in the budget.
+     - 643.6 Kbit of macros with every unit in, 3.6 Kbit over. The best figure, 627.8 Kbit, was
+       measured before the read response window (5.8 Kbit), the responder's wider descriptors
+       (atomic compare value and GRH placement, 11.5 Kbit of macros) and its receive WQE landing
+       RAM (4.3 Kbit) joined. The translation cache maps 26 Kbit onto 32 Kbit of macros, and the
+       DMA write park (11.5 Kbit) has no line in the budget. This target has had two attempts and
+       stays open.
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 113.3 Kbit, the scheduler's active table and go-back-N state (35.8 Kbit), the DMA (17.7),
-       the responder (17.0), the builder (12.3, half of it the link FIFO) and translation (10.5)
-       the largest
+     - 130.2 Kbit: the scheduler 37.8, the DMA 18.4, the read and atomic responder 15.8, the
+       builder 14.0, the responder 11.9, translation 11.5 and the context cache 8.4. Queuing compact
+       jobs took the builder from 22,838 to 18,147 flops (``make synth-txb``), and the completion
+       fields added to every job later put part of that back.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
