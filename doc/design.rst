@@ -377,7 +377,8 @@ over on ``rsp_rdr_req`` with everything the response headers need (path, P_Key i
 PD, MTU, MSN and the QP's epoch). A new request also names the slot of the QP's responder resource
 ring that it takes (``resource_slot``, below ``RESP_RESOURCES``). ACKs and NAKs that must follow a
 pending response come the same way with opcode Acknowledge. ``cps_rdr`` never drops a request for
-lack of room. When its window is full it holds the request port instead.
+lack of room. A new READ that finds the window full waits in its resource ring slot and is read
+back later, so a full window does not hold the request port.
 
 Responses carry the QP's epoch, and the builder's read-response and ACK queues hear only the
 command unit's epoch notes. A requester rewind bumps the same epoch, but it leaves the responder's
@@ -432,8 +433,9 @@ A request passes a skid register and one sort stage, which decides what it needs
    * - Request
      - Action
    * - READ, new or duplicate
-     - Window entry, and for a new READ a pending slot in the resource ring. A duplicate also cuts
-       the same QP's older READs (below).
+     - Window entry, and for a new READ a pending slot in the resource ring. A new READ is deferred
+       instead of taking a window entry when the window is full or its QP has a deferred READ
+       (below). A duplicate also cuts the same QP's older READs.
    * - Atomic with a VA not 8-byte aligned
      - Window entry that answers with an invalid request NAK (code 1).
    * - New atomic
@@ -519,8 +521,37 @@ data write and its first slot write are both acknowledged, and its atomic ACK wa
 write. The responder hands a slot out again only after the retire note of the request that held
 it, so a slot is final before it is reused.
 
-A READ's slot stays pending, because nothing reads it back yet. Slot writes use cookies with bit 11
-set, which also sets them apart from the atomics' own reads and writes on the shared ports.
+A READ's slot stays pending, and a deferred READ is read back from it. Slot writes use cookies with
+bit 11 set, which also sets them apart from the atomics' own reads and writes on the shared ports.
+
+Deferred READs
+~~~~~~~~~~~~~~
+
+A new READ goes into the window only when the window has room and no earlier READ of its QP is
+deferred. Otherwise ``cps_rdr_defer`` defers it. Its slot write goes out as usual, and the READ is
+counted against its QP's header table entry, which it keeps taken like a window entry would. Header
+entries with deferred READs wait in an 8-entry queue in the order of their first deferral. The
+refill takes the entry at the head and reads its deferred slots back one by one, oldest first, until
+none is left. Each slot read is 32 B, reserves a window entry when it is issued, and up to four are
+in flight. The slot gives the READ's PSN, MSN, VA, R_Key and length, and the header entry gives the
+rest, so the window entry is the one the READ would have had. A landed slot is written to the window
+in the next cycle, and the sort stage sees no room in that cycle or while reserved entries fill the
+window.
+
+A slot is read only after its own write has been taken by the write port, because the DMA orders a
+read behind the writes it already holds and no others. Each header entry keeps the sequence number
+of its last slot write for this, and the ring reports every pending-slot write it posts.
+
+Anything else of a QP with deferred READs (an ACK, a duplicate READ, an atomic) waits at intake until
+the QP's last deferred READ is in the window. This keeps the QP's responses in PSN order and an owed
+ACK behind them. For example, four QPs post 16 READs each while the builder is stalled. The first 32
+READs fill the window and the other 32 are taken at once and deferred. As the builder frees window
+entries, the refill reads the deferred slots of the first QP that deferred, then of the next.
+
+The plan keeps deferred QPs in the deferred read ring in host memory, marked by a context flag. While
+the header table bounds the QPs with deferred READs to eight, the on-chip queue of header entries
+does the same job without a host write and read per QP, so that ring and its base register are not
+used yet.
 
 Notes to the responder
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -552,10 +583,12 @@ is held by one write until both its request and its beat are taken.
 Not built yet
 ~~~~~~~~~~~~~
 
-- The deferred read ring is not built, and the window is not refilled from the resource ring. A
-  full window, or a full header table, holds the request port, and with it the responder's ACK
-  stage and then its lock stage, so the receive path can wait on the transmit path when the
-  builder is slow, against the first progress rule.
+- Only new READs of QPs with a header table entry are deferred. A request of a ninth QP while all
+  eight header entries are taken, an ACK, atomic or duplicate READ that finds the window full, and
+  anything else of a QP with deferred READs still hold the request port, and with it the
+  responder's ACK stage and then its lock stage, against the first progress rule.
+- The refill serves one QP at a time, so a QP that keeps deferring READs delays the QPs queued
+  behind it.
 - Two writes to one slot (a done write, then the next request's pending write) rely on the DMA
   keeping same-address plain writes in issue order.
 - An atomic at the window head waits for its execution and holds the responses of other QPs behind
@@ -571,7 +604,10 @@ with its own random backpressure. Its reference (``rdr_ref.py``) gives the packe
 owed. A READ cut by a later duplicate is owed only its packets before the duplicate's PSN and may
 send more. Every test also checks the last request in each ring slot against the layout above. The
 bound checker ``cps_rdr_chk`` runs in every test. The tests run at ``RESP_RESOURCES`` 16 and 1, and
-at 1 the duplicate READ test is skipped because it needs two READs of one QP outstanding.
+at 1 the duplicate READ test is skipped because it needs two READs of one QP outstanding. The
+reference expects only each QP's own order, so a deferred READ may leave after later READs of other
+QPs. The host model asserts that no slot is read back while its write is still waiting for its
+data beat.
 
 .. list-table::
    :header-rows: 1
@@ -610,7 +646,14 @@ at 1 the duplicate READ test is skipped because it needs two READs of one QP out
    * - ``mixed_traffic``
      - 150 READs and atomics on eight QPs with every port held back half the time.
    * - ``window_full``
-     - 48 READs against a stalled builder. Intake waits, and nothing is lost.
+     - Four QPs post ``RESP_RESOURCES`` READs each with the builder stalled. At 16 resources every
+       request is taken before the builder takes a job, and no slot is read back while the window
+       is full. Then atomics and READs of five QPs follow the deferred READs.
+   * - ``deferred_random``
+     - 300 READs, duplicate READs that restart inside a response, and atomics of eight QPs while
+       the builder stalls in bursts of 100 to 600 cycles, so the window fills and drains many
+       times. At least one slot is read back. Skipped at ``RESP_RESOURCES`` 1, where eight QPs
+       cannot fill the window.
    * - ``reset_mid_traffic``
      - Reset during a 2^31-byte READ and an atomic. Nothing moves in reset, and a READ and an atomic
        offered in the first cycle after it are answered.

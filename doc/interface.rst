@@ -819,7 +819,9 @@ Responder resource ring
 
 Each QP has ``RESP_RESOURCES`` slots of 32 B. The engine writes a new READ or atomic to its slot as
 pending when it accepts it, and an atomic's slot again as done once its result is written, before
-the atomic is answered. A slot is reused only after the request that held it has retired.
+the atomic is answered. A READ accepted while the read-response window is full is read back from
+its slot later, so software must not change a slot. A slot is reused only after the request that
+held it has retired.
 
 =========  ===============  ==========================================================
 Bits       Field            Meaning
@@ -1748,5 +1750,6 @@ An ACK and a READ response of one QP
 Not built yet
 -------------
 
-The deferred read ring, the ``SRQ_LIMIT`` event and the local invalidate WQE are not built.
-``known_issues.rst`` lists each with its effect.
+The deferred read ring, the ``SRQ_LIMIT`` event and the local invalidate WQE are not built. READs
+that find the read-response window full are read back from their resource ring slots instead, and
+the deferred read ring base is not used. ``known_issues.rst`` lists each with its effect.

@@ -26,12 +26,15 @@ Features not built yet
        with a local error CQE, no event is raised, and a command does not fail. Failed read data is
        used as it is.
    * - Deferred read ring
-     - Not built, and the read-response window is not refilled from the resource ring. When the
-       32-entry window or its 8-entry QP header table is full, the read responder holds its request
-       port, the responder's ACK stage and then its lock stage wait, and the receive stream is
-       back-pressured. For example, three QPs with 16 outstanding 64 KB READs each fill the window
-       while the builder sends the first responses, so requests and ACKs of every QP behind them
-       wait on the transmit path, against the first progress rule. Nothing is dropped.
+     - Not built. New READs that find the read-response window full wait in their resource ring
+       slots and are read back, with the QPs kept in an on-chip queue of the 8-entry QP header
+       table instead of the host ring. Intake still waits on the window, and with it the
+       responder's ACK stage and then its lock stage, in three cases: a request of a ninth QP
+       while all eight header entries are taken, an ACK, atomic or duplicate READ that finds the
+       window full, and any request but a new READ of a QP with deferred READs. For example, a
+       WRITE with AckReq behind 16 deferred 64 KB READs of its QP holds the receive stream until
+       the last of them is back in the window, against the first progress rule. Nothing is
+       dropped.
    * - UD receive details
      - The GRH of a UD packet is not placed in the first 40 bytes of the receive buffer, and the
        receive CQE has no field that says a GRH was present.

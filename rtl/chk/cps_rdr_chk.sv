@@ -44,7 +44,12 @@ module cps_rdr_chk
     input logic         [        HostAddrW-1:3] lock_addr              [AtomicLockEntries],
     input logic                                 lock_take,
     input logic                                 rd_return,
-    input logic         [         LockIdxW-1:0] rd_return_idx
+    input logic         [         LockIdxW-1:0] rd_return_idx,
+    input logic                                 win_push,
+    input logic                                 win_push_ready,
+    input logic                                 defer_push,
+    input logic                                 sort_push,
+    input logic                                 defer
 );
 
   default clocking cb @(posedge clk);
@@ -110,6 +115,12 @@ module cps_rdr_chk
   window_bound :
   assert property (win_count <= WinCountW'(ReadWindowEntries));
 
+  // Window intake never meets a full window, and read-back READs have the port to themselves
+  window_push_room :
+  assert property (win_push |-> win_push_ready);
+  window_push_single :
+  assert property (!(defer_push && sort_push));
+
   // A replay entry is reused only when done and answered
   replay_reuse :
   assert property (replay_alloc |->
@@ -137,6 +148,10 @@ module cps_rdr_chk
   cover property (rdr_dma_pay_req_valid_o && rdr_dma_pay_req_o.seg1_len != '0);
   cover_retire :
   cover property (rdr_rsp_retire_valid_o);
+  cover_defer :
+  cover property (defer);
+  cover_defer_push :
+  cover property (defer_push);
 
   logic unused_ok;
   assign unused_ok = mtt_rdr_rsp_valid_i ^ mtt_rdr_rsp_ready_o ^ rsp_rdr_req_ready_o;
@@ -157,5 +172,10 @@ bind cps_rdr cps_rdr_chk #(
     .lock_addr(u_atomic.lock_addr_q),
     .lock_take(u_atomic.lock_take),
     .rd_return(u_atomic.rd_valid_q),
-    .rd_return_idx(u_atomic.rd_idx_q)
+    .rd_return_idx(u_atomic.rd_idx_q),
+    .win_push(u_win.push_valid_i),
+    .win_push_ready(u_win.push_ready_o),
+    .defer_push(refill_valid),
+    .sort_push(sort_done && need_win),
+    .defer(sort_done && need_defer)
 );

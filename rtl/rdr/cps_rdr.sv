@@ -1,7 +1,9 @@
 // Read and atomic responder. READ and atomic requests from the responder are
 // sorted at intake: READs and atomic answers go into the read-response window
 // in arrival order, new requests take their slot of the QP's resource ring,
-// and new atomics also go to the execution unit and the replay cache. The window's segmenter cuts each READ into MTU-sized response
+// and new atomics also go to the execution unit and the replay cache. A new
+// READ that finds the window full waits in its ring slot and is read back
+// later. The window's segmenter cuts each READ into MTU-sized response
 // packets, whose key checks and payload reads are issued in order, so the
 // responses of every QP leave in PSN order.
 module cps_rdr
@@ -86,22 +88,9 @@ module cps_rdr
   );
 
   // Last PSN of a READ response, less the first
-  logic [MsgLenW-1:0] len_less_one;
   logic [PsnW-1:0] in_span;
 
-  assign len_less_one = in_req.reth.dma_len - 1'b1;
-  always_comb begin
-    unique case (in_req.mtu)
-      3'd1: in_span = PsnW'(len_less_one >> 8);
-      3'd2: in_span = PsnW'(len_less_one >> 9);
-      3'd3: in_span = PsnW'(len_less_one >> 10);
-      3'd4: in_span = PsnW'(len_less_one >> 11);
-      default: in_span = PsnW'(len_less_one >> 12);
-    endcase
-    if (in_req.reth.dma_len == '0) begin
-      in_span = '0;
-    end
-  end
+  assign in_span = read_span(in_req.reth.dma_len, in_req.mtu);
 
   // Sort stage
   logic sort_valid_q;
@@ -191,10 +180,12 @@ module cps_rdr
 
   // What the sorted request needs
   logic need_win;
+  logic need_defer;
   logic need_exec;
   logic need_slot;
   logic need_lookup;
-  logic win_ready;
+  logic win_room;
+  logic hdr_deferred;
   logic op_ready;
   logic slot_ready;
   logic dup_drop;
@@ -241,6 +232,7 @@ module cps_rdr
 
   always_comb begin
     need_win = 1'b0;
+    need_defer = 1'b0;
     need_exec = 1'b0;
     need_slot = 1'b0;
     need_lookup = 1'b0;
@@ -258,7 +250,9 @@ module cps_rdr
       entry.kind = WinNak;
       tag.syndrome = sort_q.syndrome;
     end else if (is_read) begin
-      need_win = 1'b1;
+      // A new READ behind a deferred one of its QP is deferred too
+      need_defer = !sort_q.duplicate && (hdr_deferred || !win_room);
+      need_win = !need_defer;
       need_slot = !sort_q.duplicate;
       entry.kind = WinRead;
       entry.va_orig = sort_q.reth.va;
@@ -298,7 +292,9 @@ module cps_rdr
     end
   end
 
-  assign sort_ready = (!need_win || (win_ready && hdr_ready)) && (!need_exec || (alloc_ready && op_ready)) &&
+  // Anything else of a QP with deferred READs waits for them to be read back
+  assign sort_ready = (!need_win || (win_room && hdr_ready && !hdr_deferred)) &&
+      (!need_defer || hdr_ready) && (!need_exec || (alloc_ready && op_ready)) &&
       (!need_slot || slot_ready) && (!need_lookup || ring_valid);
   assign sort_done = sort_valid_q && sort_ready;
   assign alloc_valid = sort_done && need_exec;
@@ -376,6 +372,7 @@ module cps_rdr
   logic ring_rd_valid;
   logic ring_rd_ready;
   dma_rd_req_t ring_rd_req;
+  logic slot_posted;
 
   cps_rdr_ring #(
       .RESP_RESOURCES(RESP_RESOURCES)
@@ -395,6 +392,7 @@ module cps_rdr
       .done_orig_i             (atomic_done_orig),
       .done_code_i             (atomic_done_code),
       .written_o               (slot_written),
+      .posted_o                (slot_posted),
       .lookup_valid_i          (sort_valid_q && need_lookup),
       .lookup_qpn_i            (sort_q.qpn),
       .lookup_psn_i            (sort_q.psn),
@@ -426,21 +424,89 @@ module cps_rdr
       .dma_rdr_wr_done_cookie_i(dma_rdr_wr_done_cookie_i)
   );
 
-  // Host reads: atomics first, unless a ring read is already on offer
-  logic ring_rd_hold_q;
-  logic atomic_rd_wins;
+  // Deferred READs
+  logic refill_rd_valid;
+  logic refill_rd_ready;
+  dma_rd_req_t refill_rd_req;
+  logic refill_valid;
+  win_entry_t refill_entry;
+  logic [QpnW-1:0] refill_qpn;
+  logic [PsnW-1:0] refill_end_psn;
+  logic [HdrIdxW-1:0] issue_hdr_idx;
+  qp_hdr_t issue_hdr;
+  logic [WinCountW-1:0] win_count;
 
-  assign atomic_rd_wins = atomic_rd_valid && !ring_rd_hold_q;
-  assign rdr_dma_rd_req_valid_o = atomic_rd_wins || ring_rd_valid;
-  assign rdr_dma_rd_req_o = atomic_rd_wins ? atomic_rd_req : ring_rd_req;
-  assign atomic_rd_ready = rdr_dma_rd_req_ready_i && !ring_rd_hold_q;
-  assign ring_rd_ready = rdr_dma_rd_req_ready_i && !atomic_rd_wins;
+  cps_rdr_defer #(
+      .RESP_RESOURCES(RESP_RESOURCES)
+  ) u_defer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ring_base_i       (cfg_resp_ring_base_i),
+      .sort_hdr_idx_i    (hdr_idx),
+      .sort_deferred_o   (hdr_deferred),
+      .defer_valid_i     (sort_done && need_defer),
+      .defer_slot_i      (sort_q.resource_slot),
+      .slot_accept_i     (sort_done && need_slot),
+      .slot_posted_i     (slot_posted),
+      .win_count_i       (win_count),
+      .room_o            (win_room),
+      .issue_hdr_idx_o   (issue_hdr_idx),
+      .issue_hdr_i       (issue_hdr),
+      .rd_req_valid_o    (refill_rd_valid),
+      .rd_req_ready_i    (refill_rd_ready),
+      .rd_req_o          (refill_rd_req),
+      .dma_rd_rsp_valid_i(dma_rd_rsp_valid_i),
+      .dma_rd_rsp_i      (dma_rd_rsp_i),
+      .push_valid_o      (refill_valid),
+      .push_entry_o      (refill_entry),
+      .push_qpn_o        (refill_qpn),
+      .push_end_psn_o    (refill_end_psn)
+  );
+
+  // Host reads: atomics, then ring lookups, then slot reads. An offer that
+  // was not taken keeps the port.
+  typedef enum logic [1:0] {
+    RdNone   = 2'd0,
+    RdAtomic = 2'd1,
+    RdLookup = 2'd2,
+    RdRefill = 2'd3
+  } rd_source_e;
+
+  rd_source_e rd_hold_q;
+  rd_source_e rd_pick;
+
+  always_comb begin
+    if (rd_hold_q != RdNone) begin
+      rd_pick = rd_hold_q;
+    end else if (atomic_rd_valid) begin
+      rd_pick = RdAtomic;
+    end else if (ring_rd_valid) begin
+      rd_pick = RdLookup;
+    end else if (refill_rd_valid) begin
+      rd_pick = RdRefill;
+    end else begin
+      rd_pick = RdNone;
+    end
+  end
+
+  always_comb begin
+    unique case (rd_pick)
+      RdAtomic: rdr_dma_rd_req_o = atomic_rd_req;
+      RdLookup: rdr_dma_rd_req_o = ring_rd_req;
+      default:  rdr_dma_rd_req_o = refill_rd_req;
+    endcase
+  end
+
+  assign rdr_dma_rd_req_valid_o = rd_pick != RdNone;
+  assign atomic_rd_ready = rdr_dma_rd_req_ready_i && rd_pick == RdAtomic;
+  assign ring_rd_ready = rdr_dma_rd_req_ready_i && rd_pick == RdLookup;
+  assign refill_rd_ready = rdr_dma_rd_req_ready_i && rd_pick == RdRefill;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ring_rd_hold_q <= 1'b0;
+      rd_hold_q <= RdNone;
     end else begin
-      ring_rd_hold_q <= ring_rd_valid && !ring_rd_ready;
+      rd_hold_q <= rdr_dma_rd_req_ready_i ? RdNone : rd_pick;
     end
   end
 
@@ -457,22 +523,36 @@ module cps_rdr
       .find_hdr_i   (hdr),
       .find_ready_o (hdr_ready),
       .find_idx_o   (hdr_idx),
-      .take_i       (sort_valid_q && need_win && sort_ready),
+      .take_i       (sort_done && (need_win || need_defer)),
       .release_i    (win_release),
       .release_idx_i(seg_hdr_idx),
       .rd_idx_i     (seg_hdr_idx),
-      .rd_hdr_o     (seg_hdr)
+      .rd_hdr_o     (seg_hdr),
+      .issue_idx_i  (issue_hdr_idx),
+      .issue_hdr_o  (issue_hdr)
   );
+
+  // Window intake. Read-back READs have room reserved and go first, and the
+  // sort stage sees no room while one is offered.
+  logic win_push_valid;
+  win_entry_t win_push_entry;
+  logic [QpnW-1:0] win_push_qpn;
+  logic [PsnW-1:0] win_push_end_psn;
+
+  assign win_push_valid = refill_valid || (sort_done && need_win);
+  assign win_push_entry = refill_valid ? refill_entry : entry;
+  assign win_push_qpn = refill_valid ? refill_qpn : sort_q.qpn;
+  assign win_push_end_psn = refill_valid ? refill_end_psn : sort_q.psn + sort_span_q;
 
   /* verilator lint_off PINCONNECTEMPTY */
   cps_rdr_win u_win (
       .clk                (clk),
       .rst_n              (rst_n),
-      .push_valid_i       (sort_valid_q && need_win && sort_ready),
-      .push_ready_o       (win_ready),
-      .push_entry_i       (entry),
-      .push_qpn_i         (sort_q.qpn),
-      .push_end_psn_i     (sort_q.psn + sort_span_q),
+      .push_valid_i       (win_push_valid),
+      .push_ready_o       (),
+      .push_entry_i       (win_push_entry),
+      .push_qpn_i         (win_push_qpn),
+      .push_end_psn_i     (win_push_end_psn),
       .hdr_idx_o          (seg_hdr_idx),
       .hdr_i              (seg_hdr),
       .release_o          (win_release),
@@ -486,7 +566,7 @@ module cps_rdr
       .pkt_ready_i        (pkt_ready),
       .pkt_lookup_ready_i (pkt_lookup_ready),
       .pkt_o              (pkt),
-      .count_o            ()
+      .count_o            (win_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -1,8 +1,8 @@
 // QP header table of the read-response window.
 // Window entries of one QP and epoch share one entry here, which holds the
 // path and BTH fields of their responses, so the window RAM keeps only the
-// fields of each request. An entry counts the window entries that name it
-// and is free again when the count drops to zero. While every entry is taken
+// fields of each request. An entry counts the window entries and deferred
+// READs that name it and is free again when the count drops to zero. While every entry is taken
 // by other QPs, a new QP's request waits at intake.
 module cps_rdr_hdr
   import cps_pkg::*;
@@ -23,7 +23,11 @@ module cps_rdr_hdr
 
     // Header of the segmenter's entry
     input  logic    [HdrIdxW-1:0] rd_idx_i,
-    output qp_hdr_t               rd_hdr_o
+    output qp_hdr_t               rd_hdr_o,
+
+    // Header of the QP whose deferred READs are read back
+    input  logic    [HdrIdxW-1:0] issue_idx_i,
+    output qp_hdr_t               issue_hdr_o
 );
 
   logic    [HdrEntries-1:0]              used;
@@ -84,5 +88,6 @@ module cps_rdr_hdr
   end
 
   assign rd_hdr_o = hdr_q[rd_idx_i];
+  assign issue_hdr_o = hdr_q[issue_idx_i];
 
 endmodule

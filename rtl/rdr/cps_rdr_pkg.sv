@@ -66,6 +66,33 @@ package cps_rdr_pkg;
     logic [PsnW-1:0] entry_psn;
   } seg_pkt_t;
 
+  // PSNs a READ response spans beyond its first, a shift so that lengths up to
+  // 2^31 bytes need no divider
+  function automatic logic [PsnW-1:0] read_span(logic [MsgLenW-1:0] len, mtu_code_t mtu);
+    logic [MsgLenW-1:0] len_less_one;
+    logic [PsnW-1:0] span;
+    len_less_one = len - 1'b1;
+    unique case (mtu)
+      3'd1: span = PsnW'(len_less_one >> 8);
+      3'd2: span = PsnW'(len_less_one >> 9);
+      3'd3: span = PsnW'(len_less_one >> 10);
+      3'd4: span = PsnW'(len_less_one >> 11);
+      default: span = PsnW'(len_less_one >> 12);
+    endcase
+    if (len == '0) begin
+      span = '0;
+    end
+    return span;
+  endfunction
+
+  // Slot of a QP's resource ring
+  function automatic logic [HostAddrW-1:0] resp_slot_addr(
+      logic [HostAddrW-1:0] base, logic [QpnW-1:0] qpn, logic [RespSlotIdxW-1:0] slot,
+      int unsigned resources);
+    return base + HostAddrW'(qpn) * HostAddrW'(resources * RespRingStride) +
+        HostAddrW'(slot) * HostAddrW'(RespRingStride);
+  endfunction
+
   // Atomic waiting for translation
   typedef struct packed {
     logic [ReplayIdxW-1:0] replay_idx;

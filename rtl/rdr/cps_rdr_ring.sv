@@ -31,6 +31,9 @@ module cps_rdr_ring
     input  logic [              4:0] done_code_i,
     output logic [ReplayEntries-1:0] written_o,
 
+    // A pending slot's write is taken by the write port
+    output logic posted_o,
+
     // Ring lookup of a duplicate atomic
     input  logic               lookup_valid_i,
     input  logic [   QpnW-1:0] lookup_qpn_i,
@@ -92,7 +95,7 @@ module cps_rdr_ring
 
   function automatic logic [HostAddrW-1:0] slot_addr(
       logic [HostAddrW-1:0] base, logic [QpnW-1:0] qpn, logic [RespSlotIdxW-1:0] slot);
-    return base + HostAddrW'(qpn) * HostAddrW'(RingBytes) + HostAddrW'(slot) * HostAddrW'(SlotBytes);
+    return resp_slot_addr(base, qpn, slot, RESP_RESOURCES);
   endfunction
 
   // Atomic slots
@@ -263,6 +266,7 @@ module cps_rdr_ring
   end
 
   assign written_o = written_q;
+  assign posted_o  = rw_finish && !rw_q.cookie[DmaCookieW-2];
 
   // Write port, held by one source until both its parts are taken
   typedef enum logic [1:0] {
@@ -367,7 +371,8 @@ module cps_rdr_ring
   end
 
   assign ring_beat = look_state_q == LookWait && dma_rd_rsp_valid_i &&
-      dma_rd_rsp_i.client == DmaClientRdr && dma_rd_rsp_i.cookie[DmaCookieW-1];
+      dma_rd_rsp_i.client == DmaClientRdr && dma_rd_rsp_i.cookie[DmaCookieW-1] &&
+      !dma_rd_rsp_i.cookie[DmaCookieW-2];
   for (genvar k = 0; k < SlotsPerBeat; k++) begin : g_slot
     assign beat_slot[k] = dma_rd_rsp_i.data[k*SlotBytes*8+:$bits(resp_slot_t)];
   end

@@ -5,4 +5,5 @@ rdr/cps_rdr_hdr.sv
 rdr/cps_rdr_win.sv
 rdr/cps_rdr_ring.sv
 rdr/cps_rdr_out.sv
+rdr/cps_rdr_defer.sv
 rdr/cps_rdr.sv

@@ -25,6 +25,7 @@ PAY_TICKETS = 128
 KEY_OK, KEY_ERR_INDEX, KEY_ERR_PD, KEY_ERR_RIGHTS, KEY_ERR_BOUNDS = 0, 1, 3, 4, 5
 REMOTE_READ, REMOTE_ATOMIC = 4, 8
 REPLAY = 16
+WINDOW = 32
 LOCK_ENTRIES = 8
 SLOT_BYTES = 32
 # Resource rings sit in the last 16 pages of the host memory
@@ -161,6 +162,7 @@ class Tb:
         self.hold_reads = False
         self.read_errors = set()
         self.ring_reads = 0
+        self.slot_reads = 0
         self.outstanding = {}
         self.jobs = []
         self.popped = 0
@@ -296,7 +298,15 @@ class Tb:
             dut.dma_rd_rsp_valid_i.value = 0
             if not live:
                 continue
-            if req is not None and req["cookie"] & 0x800:
+            if req is not None and req["cookie"] & 0xC00 == 0xC00:
+                # A deferred READ's slot read back, once its write is done
+                assert req["len"] == SLOT_BYTES and (req["addr"] - RING_BASE) % SLOT_BYTES == 0
+                assert not any(r["addr"] == req["addr"] for r in self.wr_reqs), \
+                    f"slot {req['addr']:#x} read before its write was taken"
+                self.slot_reads += 1
+                self.rd_pending.append((self.cycle + self.rng.randint(4, 30),
+                                        req | {"line": req["addr"] & ~63, "last": True}))
+            elif req is not None and req["cookie"] & 0x800:
                 # A ring read: the QP's whole ring, one beat a cycle
                 assert req["len"] == RESOURCES * SLOT_BYTES and (req["addr"] - RING_BASE) % req["len"] == 0
                 self.ring_reads += 1
@@ -949,28 +959,93 @@ async def test_mixed_traffic(dut):
 
 @cocotb.test()
 async def test_window_full(dut):
-    """More READs than the window holds, with a stalled builder: intake waits and nothing is lost."""
+    """More READs than the window holds, with a stalled builder. The READs past the window wait in their
+    ring slots and intake takes every request while the builder stays stalled. Then atomics and READs of
+    the same QPs follow their deferred READs."""
     tb = Tb(dut, seed=7, busy=0.2)
     await tb.start()
-    tb.watchdog(80000)
+    tb.watchdog(120000)
     sb = Scoreboard(tb)
-    qps = [sb.qp(70 + index, mtu=tb.rng.randint(1, 5)) for index in range(3)]
+    qps = [sb.qp(70 + index, mtu=tb.rng.randint(1, 5), psn=tb.rng.choice([0, PSN_MOD - 9]))
+           for index in range(5)]
     keys = [qp_region(tb, sb, qp) for qp in qps]
     tb.stall_builder = True
-
-    async def release():
-        for _ in range(600):
-            await RisingEdge(dut.clk)
-        tb.stall_builder = False
-    task = cocotb.start_soon(release())
-    for step in range(48):
-        index = step % 3
+    count = 4 * RESOURCES
+    for step in range(count):
+        index = step % 4
         rkey, base = keys[index]
         await tb.send(sb.read(qps[index], rkey, base + tb.rng.randrange(PAGE), tb.rng.randrange(3 * PAGE)),
                       gap=False)
-    await task
+    assert not tb.jobs, "the builder took a job while stalled"
+    if count > WINDOW:
+        for _ in range(100):
+            await RisingEdge(dut.clk)
+        assert tb.slot_reads == 0, "a deferred READ was read back with the window full"
+    tb.stall_builder = False
+    for step in range(12):
+        index = step % 5
+        qp, (rkey, base) = qps[index], keys[index]
+        if step % 3 == 0:
+            va = ((base + 7) & ~7) + 8 * tb.rng.randrange(8) + 12 * PAGE
+            await tb.send(sb.atomic(qp, rkey, va, FETCH_ADD, tb.rng.randrange(1 << 64)))
+        else:
+            await tb.send(sb.read(qp, rkey, base + tb.rng.randrange(PAGE), tb.rng.randrange(2 * PAGE)))
     await tb.settle()
+    if count > WINDOW:
+        assert tb.slot_reads > 0
     sb.check()
+    for addr, value in sb.shadow.items():
+        assert tb.host.word(addr) == value
+
+
+@cocotb.test(skip=RESOURCES < 2)
+async def test_deferred_random(dut):
+    """READs, duplicate READs and atomics of eight QPs while the builder stalls in bursts, so that the
+    window fills and empties again and again."""
+    tb = Tb(dut, seed=11, busy=0.3)
+    await tb.start()
+    tb.watchdog(400000)
+    sb = Scoreboard(tb)
+    qps = [sb.qp(100 + index, mtu=tb.rng.randint(1, 3), psn=tb.rng.choice([0, PSN_MOD - 6]))
+           for index in range(8)]
+    keys = [qp_region(tb, sb, qp) for qp in qps]
+    last_read = {}
+
+    async def bursts():
+        while True:
+            tb.stall_builder = True
+            for _ in range(tb.rng.randint(100, 600)):
+                await RisingEdge(dut.clk)
+            tb.stall_builder = False
+            for _ in range(tb.rng.randint(50, 300)):
+                await RisingEdge(dut.clk)
+    stalls = cocotb.start_soon(bursts())
+    for _ in range(300):
+        index = tb.rng.randrange(len(qps))
+        qp, (rkey, base) = qps[index], keys[index]
+        pick = tb.rng.random()
+        mtu = 128 << qp["mtu"]
+        if pick < 0.08 and index in last_read and last_read[index]["reth_len"] > mtu:
+            # Restart inside the response, so that the notes of the two stay apart by PSN
+            orig = last_read[index]
+            skip = tb.rng.randrange(1, -(-orig["reth_len"] // mtu))
+            await tb.send(sb.read(qp, rkey, orig["reth_va"] + skip * mtu, orig["reth_len"] - skip * mtu,
+                                  duplicate_of=orig, psn=(orig["psn"] + skip) % PSN_MOD))
+        elif pick < 0.8:
+            req = sb.read(qp, rkey, base + tb.rng.randrange(2 * PAGE), tb.rng.randrange(3 * PAGE))
+            last_read[index] = req
+            await tb.send(req)
+        else:
+            va = ((base + 7) & ~7) + 8 * tb.rng.randrange(8) + 12 * PAGE
+            await tb.send(sb.atomic(qp, rkey, va, tb.rng.choice([COMPARE_SWAP, FETCH_ADD]),
+                                    tb.rng.randrange(1 << 64), tb.rng.randrange(4)))
+    stalls.kill()
+    tb.stall_builder = False
+    await tb.settle(400)
+    assert tb.slot_reads > 0
+    sb.check()
+    for addr, value in sb.shadow.items():
+        assert tb.host.word(addr) == value
 
 
 @cocotb.test()

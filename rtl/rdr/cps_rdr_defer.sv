@@ -1,0 +1,314 @@
+// Deferred READs. A new READ that finds no room in the read-response window,
+// or whose QP already has a deferred READ, is not written to the window. Its
+// slot in the QP's resource ring holds everything the window needs, so we
+// only count it against the QP's header table entry and queue that entry.
+// The refill reads deferred slots back, a QP at a time and oldest first, with
+// window room reserved for every read it has issued.
+module cps_rdr_defer
+  import cps_pkg::*;
+  import cps_rdr_pkg::*;
+#(
+    parameter int unsigned RESP_RESOURCES = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [HostAddrW-1:0] ring_base_i,
+
+    // Sort stage
+    input  logic [     HdrIdxW-1:0] sort_hdr_idx_i,
+    output logic                    sort_deferred_o,
+    input  logic                    defer_valid_i,
+    input  logic [RespSlotIdxW-1:0] defer_slot_i,
+
+    // Slot writes of the resource ring, accepted and posted to the write port
+    input logic slot_accept_i,
+    input logic slot_posted_i,
+
+    // Window room
+    input  logic [WinCountW-1:0] win_count_i,
+    output logic                 room_o,
+
+    // Header of the QP whose slots are read, of which the QPN and MTU are used
+    output logic    [HdrIdxW-1:0] issue_hdr_idx_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  qp_hdr_t               issue_hdr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Slot reads
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output dma_rd_req_t rd_req_o,
+    input  logic        dma_rd_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dma_rd_rsp_t dma_rd_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Window entries, taken whenever offered
+    output logic                  push_valid_o,
+    output win_entry_t            push_entry_o,
+    output logic       [QpnW-1:0] push_qpn_o,
+    output logic       [PsnW-1:0] push_end_psn_o
+);
+
+  localparam int unsigned RefillReads = 4;
+  localparam int unsigned PendCountW = $clog2(RefillReads + 1);
+  localparam int unsigned DeferCountW = $clog2(RESP_RESOURCES + 1);
+  localparam int unsigned WriteSeqW = 4;
+  localparam int unsigned ReserveW = WinCountW + 1;
+  localparam logic [RespSlotIdxW-1:0] LastSlot = RespSlotIdxW'(RESP_RESOURCES - 1);
+
+  // Cookie of a slot read: the ring bit and bit 10, which ring lookups leave clear
+  localparam logic [DmaCookieW-1:0] ReadCookie = DmaCookieW'(3) << (DmaCookieW - 2);
+
+  typedef struct packed {
+    logic [HdrIdxW-1:0] hdr;
+    logic [QpnW-1:0] qpn;
+    mtu_code_t mtu;
+    logic upper_half;
+  } refill_rd_t;
+
+  // Per header entry: deferred READs not yet read, not yet in the window, the
+  // slot to read next, and the slot write the refill must wait for
+  logic [HdrEntries-1:0][DeferCountW-1:0] unread_q;
+  logic [HdrEntries-1:0][DeferCountW-1:0] owed_q;
+  logic [RespSlotIdxW-1:0] next_slot_q[HdrEntries];
+  logic [HdrEntries-1:0] wr_wait_q;
+  logic [WriteSeqW-1:0] wr_seq_q[HdrEntries];
+
+  logic issue;
+  logic [HdrIdxW-1:0] cur_hdr_q;
+  logic land_valid_q;
+  // The slot's state bits and the half it came from are not needed once landed
+  /* verilator lint_off UNUSEDSIGNAL */
+  refill_rd_t land_rd_q;
+  resp_slot_t land_slot_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign sort_deferred_o = owed_q[sort_hdr_idx_i] != '0;
+
+  // Slot write order. A slot is read only once its write is posted, because
+  // the DMA orders a read behind writes it has already taken, and no others.
+  logic [WriteSeqW-1:0] accept_seq_q;
+  logic [WriteSeqW-1:0] posted_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_seq_q <= '0;
+      posted_seq_q <= '0;
+    end else begin
+      if (slot_accept_i) begin
+        accept_seq_q <= accept_seq_q + 1'b1;
+      end
+      if (slot_posted_i) begin
+        posted_seq_q <= posted_seq_q + 1'b1;
+      end
+    end
+  end
+
+  // Per-entry counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unread_q  <= '0;
+      owed_q    <= '0;
+      wr_wait_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < HdrEntries; h++) begin
+        logic add;
+        logic read;
+        logic land;
+        add  = defer_valid_i && sort_hdr_idx_i == HdrIdxW'(h);
+        read = issue && cur_hdr_q == HdrIdxW'(h);
+        land = land_valid_q && land_rd_q.hdr == HdrIdxW'(h);
+        if (add != read) begin
+          unread_q[h] <= add ? unread_q[h] + 1'b1 : unread_q[h] - 1'b1;
+        end
+        if (add != land) begin
+          owed_q[h] <= add ? owed_q[h] + 1'b1 : owed_q[h] - 1'b1;
+        end
+        if (add) begin
+          wr_wait_q[h] <= 1'b1;
+        end else if (slot_posted_i && posted_seq_q == wr_seq_q[h]) begin
+          wr_wait_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Next slot and write sequence need no reset, a deferral sets them first
+  always_ff @(posedge clk) begin
+    for (int unsigned h = 0; h < HdrEntries; h++) begin
+      if (defer_valid_i && sort_hdr_idx_i == HdrIdxW'(h)) begin
+        wr_seq_q[h] <= accept_seq_q;
+        if (unread_q[h] == '0) begin
+          next_slot_q[h] <= defer_slot_i;
+        end
+      end
+      if (issue && cur_hdr_q == HdrIdxW'(h)) begin
+        next_slot_q[h] <= next_slot_q[h] == LastSlot ? '0 : next_slot_q[h] + 1'b1;
+      end
+    end
+  end
+
+  // Entries with READs to read, in the order they were first deferred. An
+  // entry is queued exactly while its unread count is not zero and it is not
+  // the current one.
+  logic queue_push;
+  logic queue_valid;
+  logic queue_pop;
+  logic [HdrIdxW-1:0] queue_head;
+  logic cur_valid_q;
+  logic cur_more;
+
+  assign queue_push = defer_valid_i && unread_q[sort_hdr_idx_i] == '0 &&
+      !(cur_valid_q && cur_hdr_q == sort_hdr_idx_i);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_fifo #(
+      .Width(HdrIdxW),
+      .Depth(HdrEntries)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(queue_push),
+      .push_ready_o(),
+      .push_data_i (sort_hdr_idx_i),
+      .pop_valid_o (queue_valid),
+      .pop_ready_i (queue_pop),
+      .pop_data_o  (queue_head),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign queue_pop = !cur_valid_q;
+  assign cur_more = unread_q[cur_hdr_q] != DeferCountW'(1) ||
+      (defer_valid_i && sort_hdr_idx_i == cur_hdr_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q <= 1'b0;
+    end else if (!cur_valid_q) begin
+      cur_valid_q <= queue_valid;
+    end else if (issue && !cur_more) begin
+      cur_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!cur_valid_q && queue_valid) begin
+      cur_hdr_q <= queue_head;
+    end
+  end
+
+  // Window reservation: every issued or offered read, and the landed slot
+  logic rd_valid_q;
+  logic [PendCountW-1:0] pend_count;
+  logic [ReserveW-1:0] reserved;
+
+  assign reserved = ReserveW'(win_count_i) + ReserveW'(pend_count) + ReserveW'(rd_valid_q) +
+      ReserveW'(land_valid_q);
+  assign issue = cur_valid_q && !wr_wait_q[cur_hdr_q] && !rd_valid_q &&
+      reserved < ReserveW'(ReadWindowEntries) && pend_count < PendCountW'(RefillReads);
+  assign room_o = !land_valid_q && reserved + ReserveW'(issue) < ReserveW'(ReadWindowEntries);
+  assign issue_hdr_idx_o = cur_hdr_q;
+
+  // Slot read, offered from a register
+  refill_rd_t rd_q;
+  logic [HostAddrW-1:0] rd_addr_q;
+  logic rd_fire;
+  logic [HostAddrW-1:0] issue_addr;
+
+  assign issue_addr = resp_slot_addr(
+      ring_base_i, issue_hdr_i.qpn, next_slot_q[cur_hdr_q], RESP_RESOURCES
+  );
+  assign rd_fire = rd_valid_q && rd_req_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q <= 1'b0;
+    end else if (issue) begin
+      rd_valid_q <= 1'b1;
+    end else if (rd_req_ready_i) begin
+      rd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      rd_addr_q       <= issue_addr;
+      rd_q.hdr        <= cur_hdr_q;
+      rd_q.qpn        <= issue_hdr_i.qpn;
+      rd_q.mtu        <= issue_hdr_i.mtu;
+      rd_q.upper_half <= issue_addr[5];
+    end
+  end
+
+  assign rd_req_valid_o = rd_valid_q;
+  always_comb begin
+    rd_req_o        = '0;
+    rd_req_o.addr   = rd_addr_q;
+    rd_req_o.len    = DmaRdLenW'(RespRingStride);
+    rd_req_o.cookie = ReadCookie;
+  end
+
+  // Reads in flight, answered in order
+  logic beat;
+  refill_rd_t pend_head;
+
+  assign beat = dma_rd_rsp_valid_i && dma_rd_rsp_i.client == DmaClientRdr &&
+      dma_rd_rsp_i.cookie[DmaCookieW-1] && dma_rd_rsp_i.cookie[DmaCookieW-2];
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_fifo #(
+      .Width($bits(refill_rd_t)),
+      .Depth(RefillReads)
+  ) u_pend (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(rd_fire),
+      .push_ready_o(),
+      .push_data_i (rd_q),
+      .pop_valid_o (),
+      .pop_ready_i (beat),
+      .pop_data_o  (pend_head),
+      .count_o     (pend_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Landed slot, written to the window in the next cycle. A failed read is
+  // used as it is, like every other host read of the engine today.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      land_valid_q <= 1'b0;
+    end else begin
+      land_valid_q <= beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat) begin
+      land_rd_q <= pend_head;
+      land_slot_q <= pend_head.upper_half ? dma_rd_rsp_i.data[RespRingStride*8+:$bits(
+          resp_slot_t
+      )] : dma_rd_rsp_i.data[$bits(
+          resp_slot_t
+      )-1:0];
+    end
+  end
+
+  always_comb begin
+    push_entry_o         = '0;
+    push_entry_o.kind    = WinRead;
+    push_entry_o.hdr     = land_rd_q.hdr;
+    push_entry_o.psn     = land_slot_q.psn;
+    push_entry_o.msn     = land_slot_q.msn;
+    push_entry_o.va_orig = land_slot_q.va_orig;
+    push_entry_o.rkey    = land_slot_q.rkey;
+    push_entry_o.len     = land_slot_q.len;
+  end
+
+  assign push_valid_o   = land_valid_q;
+  assign push_qpn_o     = land_rd_q.qpn;
+  assign push_end_psn_o = land_slot_q.psn + read_span(land_slot_q.len, land_rd_q.mtu);
+
+endmodule
