@@ -203,6 +203,8 @@ module cps_rdr
   qp_hdr_t hdr;
   logic hdr_ready;
   logic [HdrIdxW-1:0] hdr_idx;
+  logic [HdrEntries-1:0] hdr_match;
+  logic [HdrEntries-1:0] hdr_deferred_vec;
   logic [HdrIdxW-1:0] seg_hdr_idx;
   qp_hdr_t seg_hdr;
   logic win_release;
@@ -443,7 +445,7 @@ module cps_rdr
       .rst_n             (rst_n),
       .ring_base_i       (cfg_resp_ring_base_i),
       .sort_hdr_idx_i    (hdr_idx),
-      .sort_deferred_o   (hdr_deferred),
+      .deferred_o        (hdr_deferred_vec),
       .defer_valid_i     (sort_done && need_defer),
       .defer_slot_i      (sort_q.resource_slot),
       .slot_accept_i     (sort_done && need_slot),
@@ -462,6 +464,9 @@ module cps_rdr
       .push_qpn_o        (refill_qpn),
       .push_end_psn_o    (refill_end_psn)
   );
+
+  // Only a QP with a header entry can have deferred READs
+  assign hdr_deferred = |(hdr_match & hdr_deferred_vec);
 
   // Host reads: atomics, then ring lookups, then slot reads. An offer that
   // was not taken keeps the port.
@@ -523,6 +528,7 @@ module cps_rdr
       .find_hdr_i   (hdr),
       .find_ready_o (hdr_ready),
       .find_idx_o   (hdr_idx),
+      .find_match_o (hdr_match),
       .take_i       (sort_done && (need_win || need_defer)),
       .release_i    (win_release),
       .release_idx_i(seg_hdr_idx),

@@ -17,7 +17,7 @@ module cps_rdr_defer
 
     // Sort stage
     input  logic [     HdrIdxW-1:0] sort_hdr_idx_i,
-    output logic                    sort_deferred_o,
+    output logic [  HdrEntries-1:0] deferred_o,
     input  logic                    defer_valid_i,
     input  logic [RespSlotIdxW-1:0] defer_slot_i,
 
@@ -85,7 +85,9 @@ module cps_rdr_defer
   resp_slot_t land_slot_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sort_deferred_o = owed_q[sort_hdr_idx_i] != '0;
+  for (genvar h = 0; h < HdrEntries; h++) begin : g_deferred
+    assign deferred_o[h] = owed_q[h] != '0;
+  end
 
   // Slot write order. A slot is read only once its write is posted, because
   // the DMA orders a read behind writes it has already taken, and no others.

@@ -12,10 +12,11 @@ module cps_rdr_hdr
     input logic rst_n,
 
     // Lookup and take, from the intake's sort stage
-    input  qp_hdr_t               find_hdr_i,
-    output logic                  find_ready_o,
-    output logic    [HdrIdxW-1:0] find_idx_o,
-    input  logic                  take_i,
+    input  qp_hdr_t                  find_hdr_i,
+    output logic                     find_ready_o,
+    output logic    [   HdrIdxW-1:0] find_idx_o,
+    output logic    [HdrEntries-1:0] find_match_o,
+    input  logic                     take_i,
 
     // A window entry has left
     input logic               release_i,
@@ -60,6 +61,7 @@ module cps_rdr_hdr
   end
 
   assign find_ready_o = hit || free_any;
+  assign find_match_o = match;
   assign find_idx_o   = hit ? hit_idx : free_idx;
 
   // Counts. A take and a release of one entry in a cycle cancel.

@@ -1026,8 +1026,9 @@ async def test_deferred_random(dut):
         pick = tb.rng.random()
         mtu = 128 << qp["mtu"]
         if pick < 0.08 and index in last_read and last_read[index]["reth_len"] > mtu:
-            # Restart inside the response, so that the notes of the two stay apart by PSN
-            orig = last_read[index]
+            # Restart inside the response, once per READ, so that no two notes share a PSN with
+            # a later job and the model can tell which job each note follows
+            orig = last_read.pop(index)
             skip = tb.rng.randrange(1, -(-orig["reth_len"] // mtu))
             await tb.send(sb.read(qp, rkey, orig["reth_va"] + skip * mtu, orig["reth_len"] - skip * mtu,
                                   duplicate_of=orig, psn=(orig["psn"] + skip) % PSN_MOD))
