@@ -103,10 +103,11 @@ module cps_rdr_chk
                    rdr_dma_rd_req_o.len == DmaRdLenW'(8) &&
                    rdr_dma_rd_req_o.addr[2:0] == '0);
 
-  // Requests are READs and atomics only
+  // Requests are READs, atomics, and ACKs owed behind a response, which come as duplicates
   req_opcode :
   assert property (rsp_rdr_req_valid_i |-> rsp_rdr_req_i.opcode inside {OpReadRequest,
-                   OpCompareSwap, OpFetchAdd});
+                   OpCompareSwap, OpFetchAdd} || (rsp_rdr_req_i.opcode == OpAcknowledge &&
+                   rsp_rdr_req_i.duplicate));
 
   req_slot :
   assert property (rsp_rdr_req_valid_i && !rsp_rdr_req_i.duplicate |->

@@ -181,6 +181,7 @@ module cps_rdr
   // What the sorted request needs
   logic need_win;
   logic need_defer;
+  logic need_ack_defer;
   logic need_exec;
   logic need_slot;
   logic need_lookup;
@@ -205,6 +206,8 @@ module cps_rdr
   logic [HdrIdxW-1:0] hdr_idx;
   logic [HdrEntries-1:0] hdr_match;
   logic [HdrEntries-1:0] hdr_deferred_vec;
+  logic [HdrEntries-1:0] ack_free_vec;
+  logic ack_room;
   logic [HdrIdxW-1:0] seg_hdr_idx;
   qp_hdr_t seg_hdr;
   logic win_release;
@@ -235,6 +238,7 @@ module cps_rdr
   always_comb begin
     need_win = 1'b0;
     need_defer = 1'b0;
+    need_ack_defer = 1'b0;
     need_exec = 1'b0;
     need_slot = 1'b0;
     need_lookup = 1'b0;
@@ -248,7 +252,9 @@ module cps_rdr
     entry.msn = sort_q.msn;
     tag.replay_idx = alloc_idx;
     if (is_ack) begin
-      need_win = 1'b1;
+      // An ACK owed behind a deferred READ waits with it
+      need_ack_defer = hdr_deferred;
+      need_win = !need_ack_defer;
       entry.kind = WinNak;
       tag.syndrome = sort_q.syndrome;
     end else if (is_read) begin
@@ -296,7 +302,8 @@ module cps_rdr
 
   // Anything else of a QP with deferred READs waits for them to be read back
   assign sort_ready = (!need_win || (win_room && hdr_ready && !hdr_deferred)) &&
-      (!need_defer || hdr_ready) && (!need_exec || (alloc_ready && op_ready)) &&
+      (!need_defer || hdr_ready) && (!need_ack_defer || ack_room) &&
+      (!need_exec || (alloc_ready && op_ready)) &&
       (!need_slot || slot_ready) && (!need_lookup || ring_valid);
   assign sort_done = sort_valid_q && sort_ready;
   assign alloc_valid = sort_done && need_exec;
@@ -446,6 +453,12 @@ module cps_rdr
       .ring_base_i       (cfg_resp_ring_base_i),
       .sort_hdr_idx_i    (hdr_idx),
       .deferred_o        (hdr_deferred_vec),
+      .ack_free_o        (ack_free_vec),
+      .ack_valid_i       (sort_done && need_ack_defer),
+      .ack_psn_i         (sort_q.psn),
+      .ack_msn_i         (sort_q.msn),
+      .ack_syndrome_i    (sort_q.syndrome),
+      .ack_duplicate_i   (sort_q.duplicate),
       .defer_valid_i     (sort_done && need_defer),
       .defer_slot_i      (sort_q.resource_slot),
       .slot_accept_i     (sort_done && need_slot),
@@ -467,6 +480,7 @@ module cps_rdr
 
   // Only a QP with a header entry can have deferred READs
   assign hdr_deferred = |(hdr_match & hdr_deferred_vec);
+  assign ack_room = !(|(hdr_match & ~ack_free_vec));
 
   // Host reads: atomics, then ring lookups, then slot reads. An offer that
   // was not taken keeps the port.
@@ -529,7 +543,7 @@ module cps_rdr
       .find_ready_o (hdr_ready),
       .find_idx_o   (hdr_idx),
       .find_match_o (hdr_match),
-      .take_i       (sort_done && (need_win || need_defer)),
+      .take_i       (sort_done && (need_win || need_defer || need_ack_defer)),
       .release_i    (win_release),
       .release_idx_i(seg_hdr_idx),
       .rd_idx_i     (seg_hdr_idx),

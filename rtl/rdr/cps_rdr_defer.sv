@@ -2,8 +2,9 @@
 // or whose QP already has a deferred READ, is not written to the window. Its
 // slot in the QP's resource ring holds everything the window needs, so we
 // only count it against the QP's header table entry and queue that entry.
-// The refill reads deferred slots back, a QP at a time and oldest first, with
-// window room reserved for every read it has issued.
+// An ACK or NAK owed behind a deferred READ is kept in the entry, at its place
+// among the READs. The refill reads deferred slots back, a QP at a time and
+// oldest first, with window room reserved for every read it has issued.
 module cps_rdr_defer
   import cps_pkg::*;
   import cps_rdr_pkg::*;
@@ -20,6 +21,14 @@ module cps_rdr_defer
     output logic [  HdrEntries-1:0] deferred_o,
     input  logic                    defer_valid_i,
     input  logic [RespSlotIdxW-1:0] defer_slot_i,
+
+    // Owed ACKs and NAKs of QPs with deferred READs
+    output logic [HdrEntries-1:0] ack_free_o,
+    input  logic                  ack_valid_i,
+    input  logic [      PsnW-1:0] ack_psn_i,
+    input  logic [      MsnW-1:0] ack_msn_i,
+    input  logic [           7:0] ack_syndrome_i,
+    input  logic                  ack_duplicate_i,
 
     // Slot writes of the resource ring, accepted and posted to the write port
     input logic slot_accept_i,
@@ -76,18 +85,36 @@ module cps_rdr_defer
   logic [HdrEntries-1:0] wr_wait_q;
   logic [WriteSeqW-1:0] wr_seq_q[HdrEntries];
 
+  typedef struct packed {
+    logic [PsnW-1:0] psn;
+    logic [MsnW-1:0] msn;
+    logic [7:0] syndrome;
+    logic duplicate;
+  } owed_ack_t;
+
+  // Per header entry: an owed ACK, and how many deferred READs still go out
+  // ahead of it
+  logic [HdrEntries-1:0] ack_valid_q;
+  logic [HdrEntries-1:0][DeferCountW-1:0] ack_after_q;
+  owed_ack_t ack_q[HdrEntries];
+
   logic issue;
+  logic ack_issue;
   logic [HdrIdxW-1:0] cur_hdr_q;
   logic land_valid_q;
+  logic land_ack_q;
+  owed_ack_t land_ack_fields_q;
   // The slot's state bits and the half it came from are not needed once landed
   /* verilator lint_off UNUSEDSIGNAL */
   refill_rd_t land_rd_q;
   resp_slot_t land_slot_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A second ACK of a QP waits at intake until the first is in the window
   for (genvar h = 0; h < HdrEntries; h++) begin : g_deferred
     assign deferred_o[h] = owed_q[h] != '0;
   end
+  assign ack_free_o = ~ack_valid_q;
 
   // Slot write order. A slot is read only once its write is posted, because
   // the DMA orders a read behind writes it has already taken, and no others.
@@ -111,22 +138,36 @@ module cps_rdr_defer
   // Per-entry counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unread_q  <= '0;
-      owed_q    <= '0;
-      wr_wait_q <= '0;
+      unread_q    <= '0;
+      owed_q      <= '0;
+      wr_wait_q   <= '0;
+      ack_valid_q <= '0;
+      ack_after_q <= '0;
     end else begin
       for (int unsigned h = 0; h < HdrEntries; h++) begin
         logic add;
+        logic store;
         logic read;
         logic land;
-        add  = defer_valid_i && sort_hdr_idx_i == HdrIdxW'(h);
-        read = issue && cur_hdr_q == HdrIdxW'(h);
-        land = land_valid_q && land_rd_q.hdr == HdrIdxW'(h);
+        add   = defer_valid_i && sort_hdr_idx_i == HdrIdxW'(h);
+        store = ack_valid_i && sort_hdr_idx_i == HdrIdxW'(h);
+        read  = issue && cur_hdr_q == HdrIdxW'(h);
+        land  = land_valid_q && land_rd_q.hdr == HdrIdxW'(h);
         if (add != read) begin
           unread_q[h] <= add ? unread_q[h] + 1'b1 : unread_q[h] - 1'b1;
         end
-        if (add != land) begin
-          owed_q[h] <= add ? owed_q[h] + 1'b1 : owed_q[h] - 1'b1;
+        if ((add || store) != land) begin
+          owed_q[h] <= land ? owed_q[h] - 1'b1 : owed_q[h] + 1'b1;
+        end
+        if (store) begin
+          ack_valid_q[h] <= 1'b1;
+        end else if (ack_issue && cur_hdr_q == HdrIdxW'(h)) begin
+          ack_valid_q[h] <= 1'b0;
+        end
+        if (store) begin
+          ack_after_q[h] <= read ? unread_q[h] - 1'b1 : unread_q[h];
+        end else if (read && ack_after_q[h] != '0) begin
+          ack_after_q[h] <= ack_after_q[h] - 1'b1;
         end
         if (add) begin
           wr_wait_q[h] <= 1'b1;
@@ -137,9 +178,16 @@ module cps_rdr_defer
     end
   end
 
-  // Next slot and write sequence need no reset, a deferral sets them first
+  // Next slot, write sequence and ACK fields need no reset, a deferral sets
+  // them first
   always_ff @(posedge clk) begin
     for (int unsigned h = 0; h < HdrEntries; h++) begin
+      if (ack_valid_i && sort_hdr_idx_i == HdrIdxW'(h)) begin
+        ack_q[h].psn       <= ack_psn_i;
+        ack_q[h].msn       <= ack_msn_i;
+        ack_q[h].syndrome  <= ack_syndrome_i;
+        ack_q[h].duplicate <= ack_duplicate_i;
+      end
       if (defer_valid_i && sort_hdr_idx_i == HdrIdxW'(h)) begin
         wr_seq_q[h] <= accept_seq_q;
         if (unread_q[h] == '0) begin
@@ -152,18 +200,19 @@ module cps_rdr_defer
     end
   end
 
-  // Entries with READs to read, in the order they were first deferred. An
-  // entry is queued exactly while its unread count is not zero and it is not
-  // the current one.
+  // Entries with READs to read or an ACK to send, in the order they were first
+  // deferred. An entry is queued exactly while it has either and it is not the
+  // current one.
   logic queue_push;
   logic queue_valid;
   logic queue_pop;
   logic [HdrIdxW-1:0] queue_head;
   logic cur_valid_q;
-  logic cur_more;
+  logic cur_add;
+  logic cur_leave;
 
-  assign queue_push = defer_valid_i && unread_q[sort_hdr_idx_i] == '0 &&
-      !(cur_valid_q && cur_hdr_q == sort_hdr_idx_i);
+  assign queue_push = (defer_valid_i || ack_valid_i) && unread_q[sort_hdr_idx_i] == '0 &&
+      !ack_valid_q[sort_hdr_idx_i] && !(cur_valid_q && cur_hdr_q == sort_hdr_idx_i);
 
   /* verilator lint_off PINCONNECTEMPTY */
   cps_fifo #(
@@ -183,15 +232,16 @@ module cps_rdr_defer
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign queue_pop = !cur_valid_q;
-  assign cur_more = unread_q[cur_hdr_q] != DeferCountW'(1) ||
-      (defer_valid_i && sort_hdr_idx_i == cur_hdr_q);
+  assign cur_add = (defer_valid_i || ack_valid_i) && sort_hdr_idx_i == cur_hdr_q;
+  assign cur_leave = (issue && unread_q[cur_hdr_q] == DeferCountW'(1) && !ack_valid_q[cur_hdr_q] &&
+                      !cur_add) || (ack_issue && unread_q[cur_hdr_q] == '0 && !cur_add);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid_q <= 1'b0;
     end else if (!cur_valid_q) begin
       cur_valid_q <= queue_valid;
-    end else if (issue && !cur_more) begin
+    end else if (cur_leave) begin
       cur_valid_q <= 1'b0;
     end
   end
@@ -209,9 +259,17 @@ module cps_rdr_defer
 
   assign reserved = ReserveW'(win_count_i) + ReserveW'(pend_count) + ReserveW'(rd_valid_q) +
       ReserveW'(land_valid_q);
-  assign issue = cur_valid_q && !wr_wait_q[cur_hdr_q] && !rd_valid_q &&
-      reserved < ReserveW'(ReadWindowEntries) && pend_count < PendCountW'(RefillReads);
-  assign room_o = !land_valid_q && reserved + ReserveW'(issue) < ReserveW'(ReadWindowEntries);
+  // The owed ACK goes once every READ ahead of it is in the window
+  logic ack_step;
+
+  assign ack_step = ack_valid_q[cur_hdr_q] && ack_after_q[cur_hdr_q] == '0;
+  assign issue = cur_valid_q && !ack_step && unread_q[cur_hdr_q] != '0 && !wr_wait_q[cur_hdr_q] &&
+      !rd_valid_q && reserved < ReserveW'(ReadWindowEntries) &&
+      pend_count < PendCountW'(RefillReads);
+  assign ack_issue = cur_valid_q && ack_step && !rd_valid_q && pend_count == '0 &&
+      reserved < ReserveW'(ReadWindowEntries);
+  assign room_o = !land_valid_q &&
+      reserved + ReserveW'(issue) + ReserveW'(ack_issue) < ReserveW'(ReadWindowEntries);
   assign issue_hdr_idx_o = cur_hdr_q;
 
   // Slot read, offered from a register
@@ -277,37 +335,61 @@ module cps_rdr_defer
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Landed slot, written to the window in the next cycle. A failed read is
-  // used as it is, like every other host read of the engine today.
+  // Landed slot or owed ACK, written to the window in the next cycle. A failed
+  // read is used as it is, like every other host read of the engine today.
+  resp_slot_t beat_slot;
+
+  assign beat_slot = pend_head.upper_half ? dma_rd_rsp_i.data[RespRingStride*8+:$bits(
+      resp_slot_t
+  )] : dma_rd_rsp_i.data[$bits(
+      resp_slot_t
+  )-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       land_valid_q <= 1'b0;
     end else begin
-      land_valid_q <= beat;
+      land_valid_q <= beat || ack_issue;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (beat) begin
-      land_rd_q <= pend_head;
-      land_slot_q <= pend_head.upper_half ? dma_rd_rsp_i.data[RespRingStride*8+:$bits(
-          resp_slot_t
-      )] : dma_rd_rsp_i.data[$bits(
-          resp_slot_t
-      )-1:0];
+    if (ack_issue) begin
+      land_ack_q        <= 1'b1;
+      land_ack_fields_q <= ack_q[cur_hdr_q];
+      land_rd_q.hdr     <= cur_hdr_q;
+      land_rd_q.qpn     <= issue_hdr_i.qpn;
+    end else if (beat) begin
+      land_ack_q  <= 1'b0;
+      land_rd_q   <= pend_head;
+      land_slot_q <= beat_slot;
     end
   end
 
+  win_tag_t land_tag;
+
   always_comb begin
-    push_entry_o         = '0;
-    push_entry_o.kind    = WinRead;
-    push_entry_o.hdr     = land_rd_q.hdr;
-    push_entry_o.psn     = land_slot_q.psn;
-    push_entry_o.msn     = land_slot_q.msn;
-    push_entry_o.va_orig = land_slot_q.va_orig;
-    push_entry_o.rkey    = land_slot_q.rkey;
-    push_entry_o.len     = land_slot_q.len;
+    land_tag = '0;
+    land_tag.syndrome = land_ack_fields_q.syndrome;
+    push_entry_o = '0;
+    push_entry_o.hdr = land_rd_q.hdr;
+    if (land_ack_q) begin
+      push_entry_o.kind = WinNak;
+      push_entry_o.duplicate = land_ack_fields_q.duplicate;
+      push_entry_o.psn = land_ack_fields_q.psn;
+      push_entry_o.msn = land_ack_fields_q.msn;
+      push_entry_o.rkey = KeyW'(land_tag);
+    end else begin
+      push_entry_o.kind = WinRead;
+      push_entry_o.psn = land_slot_q.psn;
+      push_entry_o.msn = land_slot_q.msn;
+      push_entry_o.va_orig = land_slot_q.va_orig;
+      push_entry_o.rkey = land_slot_q.rkey;
+      push_entry_o.len = land_slot_q.len;
+    end
   end
+
+  // The end PSN of an ACK entry is never looked at
 
   assign push_valid_o   = land_valid_q;
   assign push_qpn_o     = land_rd_q.qpn;

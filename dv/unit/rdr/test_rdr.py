@@ -531,6 +531,17 @@ class Scoreboard:
         self._add(qp, req, packets, span=1, duplicate=duplicate_of, retire=bool(packets))
         return req
 
+    def ack(self, qp):
+        """An ACK owed behind the QP's pending responses, for a WRITE at the QP's next PSN."""
+        req = self.base(qp) | {"opcode": ACKNOWLEDGE, "duplicate": 1, "syndrome": ACK_SYNDROME}
+        packets = [(req["psn"], ACKNOWLEDGE, b"", ACK_SYNDROME)]
+        req["packets"] = packets
+        self.requests[qp["qpn"]].append({"req": req, "packets": packets, "later_dups": [], "retire": True,
+                                         "new": False})
+        qp["psn"] = (qp["psn"] + 1) % PSN_MOD
+        qp["msn"] = (qp["msn"] + 1) % (1 << 24)
+        return req
+
     def _add(self, qp, req, packets, span, duplicate, retire=True):
         entry = {"req": req, "packets": packets, "later_dups": [], "retire": retire, "new": duplicate is None}
         if duplicate is not None and req["opcode"] == READ_REQUEST:
@@ -575,7 +586,8 @@ class Scoreboard:
             assert len(notes) == len(owed_notes), f"QP {qpn}: {len(notes)} retire notes for {len(owed_notes)}"
             for note, req in zip(notes, owed_notes):
                 assert note["psn"] == req["psn"] and note["duplicate"] == req.get("duplicate", 0)
-                nak = req["packets"] and req["packets"][0][1] == ACKNOWLEDGE
+                nak = (req["packets"] and req["packets"][0][1] == ACKNOWLEDGE
+                       and req["packets"][0][3] & 0xE0 == NAK)
                 assert note["error"] == int(bool(nak))
             self.check_ring(qpn, entries)
         assert not jobs, f"jobs for unknown QPs {list(jobs)}"
@@ -587,7 +599,7 @@ class Scoreboard:
         last = {}
         for entry in entries:
             req = entry["req"]
-            misaligned = req["opcode"] != READ_REQUEST and req["atomic_va"] % 8
+            misaligned = req["opcode"] not in (READ_REQUEST, ACKNOWLEDGE) and req["atomic_va"] % 8
             if entry["new"] and not misaligned:
                 last[req["resource_slot"]] = entry
         for index, entry in last.items():
@@ -974,6 +986,9 @@ async def test_window_full(dut):
     for step in range(count):
         index = step % 4
         rkey, base = keys[index]
+        # The last READ of each QP follows an ACK owed behind the earlier ones
+        if step >= count - 4:
+            await tb.send(sb.ack(qps[index]), gap=False)
         await tb.send(sb.read(qps[index], rkey, base + tb.rng.randrange(PAGE), tb.rng.randrange(3 * PAGE)),
                       gap=False)
     assert not tb.jobs, "the builder took a job while stalled"
@@ -1025,7 +1040,9 @@ async def test_deferred_random(dut):
         qp, (rkey, base) = qps[index], keys[index]
         pick = tb.rng.random()
         mtu = 128 << qp["mtu"]
-        if pick < 0.08 and index in last_read and last_read[index]["reth_len"] > mtu:
+        if pick < 0.05:
+            await tb.send(sb.ack(qp))
+        elif pick < 0.1 and index in last_read and last_read[index]["reth_len"] > mtu:
             # Restart inside the response, once per READ, so that no two notes share a PSN with
             # a later job and the model can tell which job each note follows
             orig = last_read.pop(index)
