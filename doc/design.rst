@@ -542,11 +542,19 @@ A slot is read only after its own write has been taken by the write port, becaus
 read behind the writes it already holds and no others. Each header entry keeps the sequence number
 of its last slot write for this, and the ring reports every pending-slot write it posts.
 
-Anything else of a QP with deferred READs (an ACK, a duplicate READ, an atomic) waits at intake until
-the QP's last deferred READ is in the window. This keeps the QP's responses in PSN order and an owed
-ACK behind them. For example, four QPs post 16 READs each while the builder is stalled. The first 32
-READs fill the window and the other 32 are taken at once and deferred. As the builder frees window
-entries, the refill reads the deferred slots of the first QP that deferred, then of the next.
+An ACK or NAK owed behind a deferred READ is kept in the QP's header entry (one per QP) together with
+the number of deferred READs still to be read ahead of it. The refill sends it to the window once
+those READs are there and no slot read is in flight, so it lands right behind them, and READs
+deferred after it follow it. A second ACK of the QP waits at intake until the first is in the
+window. A duplicate READ or an atomic of a QP with deferred READs also waits at intake until the
+last of them is in the window. This keeps the QP's responses in PSN order and every owed ACK behind
+the responses it follows.
+
+For example, four QPs post 16 READs each while the builder is stalled, with a WRITE that asks for
+an ACK before the last READ of each. The first 32 READs fill the window. The other 28 READs and the
+four ACKs are taken at once and deferred. As the builder frees window entries, the refill reads the
+deferred slots of the first QP that deferred, sends its ACK, reads its last READ, and goes on to the
+next QP.
 
 The plan keeps deferred QPs in the deferred read ring in host memory, marked by a context flag. While
 the header table bounds the QPs with deferred READs to eight, the on-chip queue of header entries
@@ -583,10 +591,11 @@ is held by one write until both its request and its beat are taken.
 Not built yet
 ~~~~~~~~~~~~~
 
-- Only new READs of QPs with a header table entry are deferred. A request of a ninth QP while all
-  eight header entries are taken, an ACK, atomic or duplicate READ that finds the window full, and
-  anything else of a QP with deferred READs still hold the request port, and with it the
-  responder's ACK stage and then its lock stage, against the first progress rule.
+- Only new READs and owed ACKs of QPs with a header table entry are deferred. A request of a ninth
+  QP while all eight header entries are taken, an ACK, atomic or duplicate READ that finds the
+  window full, a duplicate READ or atomic of a QP with deferred READs, and a second owed ACK of such
+  a QP still hold the request port, and with it the responder's ACK stage and then its lock stage,
+  against the first progress rule.
 - The refill serves one QP at a time, so a QP that keeps deferring READs delays the QPs queued
   behind it.
 - Two writes to one slot (a done write, then the next request's pending write) rely on the DMA
@@ -646,12 +655,13 @@ data beat.
    * - ``mixed_traffic``
      - 150 READs and atomics on eight QPs with every port held back half the time.
    * - ``window_full``
-     - Four QPs post ``RESP_RESOURCES`` READs each with the builder stalled. At 16 resources every
-       request is taken before the builder takes a job, and no slot is read back while the window
-       is full. Then atomics and READs of five QPs follow the deferred READs.
+     - Four QPs post ``RESP_RESOURCES`` READs each, with an owed ACK before the last READ of each,
+       while the builder is stalled. At 16 resources every request and ACK is taken before the
+       builder takes a job, and no slot is read back while the window is full. Then atomics and
+       READs of five QPs follow the deferred READs.
    * - ``deferred_random``
-     - 300 READs, duplicate READs that restart inside a response, and atomics of eight QPs while
-       the builder stalls in bursts of 100 to 600 cycles, so the window fills and drains many
+     - 300 READs, owed ACKs, duplicate READs that restart inside a response, and atomics of eight
+       QPs while the builder stalls in bursts of 100 to 600 cycles, so the window fills and drains many
        times. At least one slot is read back. Skipped at ``RESP_RESOURCES`` 1, where eight QPs
        cannot fill the window.
    * - ``reset_mid_traffic``

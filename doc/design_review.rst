@@ -35,9 +35,9 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - READ and atomic requests are never dropped. Each QP's requests go to its responder resource
        ring in host memory, and the 32-entry window is refilled from the deferred read ring.
      - Partly built: a new READ that finds the window full waits in its resource ring slot and is
-       read back as entries free (``cps_rdr_defer``), with the deferred QPs queued on chip. Other
-       requests of such a QP, and any QP past the 8-entry header table, still hold the receive
-       path (``known_issues.rst``). Unit tests ``window_full`` and ``deferred_random``, and
+       read back as entries free (``cps_rdr_defer``), with the deferred QPs queued on chip, and an
+       ACK owed behind it waits with it. Atomics and duplicate READs of such a QP, and any QP past
+       the 8-entry header table, still hold the receive path (``known_issues.rst``). Unit tests ``window_full`` and ``deferred_random``, and
        top-level ``reads_outstanding`` (long run, 3 QPs x 16 outstanding 64 KB READs, no timeout,
        no rewind, drop and duplicate counters zero) and ``reads_outstanding_short`` (4 KB).
    * - 3

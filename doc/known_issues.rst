@@ -28,13 +28,13 @@ Features not built yet
    * - Deferred read ring
      - Not built. New READs that find the read-response window full wait in their resource ring
        slots and are read back, with the QPs kept in an on-chip queue of the 8-entry QP header
-       table instead of the host ring. Intake still waits on the window, and with it the
-       responder's ACK stage and then its lock stage, in three cases: a request of a ninth QP
-       while all eight header entries are taken, an ACK, atomic or duplicate READ that finds the
-       window full, and any request but a new READ of a QP with deferred READs. For example, a
-       WRITE with AckReq behind 16 deferred 64 KB READs of its QP holds the receive stream until
-       the last of them is back in the window, against the first progress rule. Nothing is
-       dropped.
+       table instead of the host ring. An ACK owed behind them waits with them. Intake still
+       waits on the window, and with it the responder's ACK stage and then its lock stage, in
+       four cases: a request of a ninth QP while all eight header entries are taken, an ACK,
+       atomic or duplicate READ that finds the window full, a duplicate READ or an atomic of a QP
+       with deferred READs, and a second owed ACK of such a QP. For example, an atomic behind 16
+       deferred 64 KB READs of its QP holds the receive stream until the last of them is back in
+       the window, against the first progress rule. Nothing is dropped.
    * - UD receive details
      - The GRH of a UD packet is not placed in the first 40 bytes of the receive buffer, and the
        receive CQE has no field that says a GRH was present.
