@@ -551,10 +551,10 @@ last of them is in the window. This keeps the QP's responses in PSN order and ev
 the responses it follows.
 
 For example, four QPs post 16 READs each while the builder is stalled, with a WRITE that asks for
-an ACK before the last READ of each. The first 32 READs fill the window. The other 28 READs and the
-four ACKs are taken at once and deferred. As the builder frees window entries, the refill reads the
-deferred slots of the first QP that deferred, sends its ACK, reads its last READ, and goes on to the
-next QP.
+an ACK before the last READ of each. The first 32 READs fill the window, and the remaining READs and
+the four ACKs are taken at once and deferred. As the builder frees window entries, the refill reads
+back the deferred READs of the first QP that deferred, then sends its ACK and its last READ, and goes
+on to the next QP.
 
 The plan keeps deferred QPs in the deferred read ring in host memory, marked by a context flag. While
 the header table bounds the QPs with deferred READs to eight, the on-chip queue of header entries
