@@ -63,6 +63,7 @@ module cps_rdr_defer
   localparam int unsigned RefillReads = 4;
   localparam int unsigned PendCountW = $clog2(RefillReads + 1);
   localparam int unsigned DeferCountW = $clog2(RESP_RESOURCES + 1);
+  // Wide enough for the ring's four queued slot writes and the one being written
   localparam int unsigned WriteSeqW = 4;
   localparam int unsigned ReserveW = WinCountW + 1;
   localparam logic [RespSlotIdxW-1:0] LastSlot = RespSlotIdxW'(RESP_RESOURCES - 1);
