@@ -59,9 +59,10 @@ Built and tested at the top level in this version:
   8-entry address lock with a replay cache for duplicates, ACKs kept behind pending responses, and
   later SENDs and WRITEs of a QP held behind its open atomic.
 
-Not built yet: the deferred read ring, and a reaction to a failed write of a READ response or
-atomic result at the requester. The full list, with every failing test and missed target, is in
-[doc/known_issues.rst](doc/known_issues.rst).
+Not built yet: the deferred read ring in host memory (READs that find the read-response window
+full wait in their resource ring slots instead, with their QPs queued on chip), and a reaction to a
+failed write of a READ response or atomic result at the requester. The full list, with every
+failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
 
