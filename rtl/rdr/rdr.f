@@ -1,3 +1,4 @@
+-f common/common.f
 rdr/cps_rdr_pkg.sv
 rdr/cps_rdr_replay.sv
 rdr/cps_rdr_atomic.sv

@@ -1114,7 +1114,7 @@ async def test_reset_mid_traffic(dut):
 
 def run_rdr(resources):
     # The unit is not in the engine yet, so its checker is not in the shared checker list
-    sources = read_filelist("common/common.f") + read_filelist("rdr/rdr.f") + [RTL / "chk" / "cps_rdr_chk.sv"]
+    sources = read_filelist("rdr/rdr.f") + [RTL / "chk" / "cps_rdr_chk.sv"]
     os.environ["CPS_RESP_RESOURCES"] = str(resources)
     run(toplevel="cps_rdr", sources=sources, test_module="test_rdr", test_dir=Path(__file__).resolve().parent,
         parameters={"RESP_RESOURCES": resources}, build_name=f"rdr_r{resources}")
