@@ -303,17 +303,14 @@ Weaknesses found by review, by tests and by reading the design
      - An invalidation waits for the responder to place or drop every translation it holds at
        acceptance, whatever their keys, because the responder does not report which key each one
        belongs to. Heavy receive traffic therefore lengthens every invalidation.
-   * - Mutant rows 17 and 42 are waived
-     - ``dv/mutants/mutants.csv`` has 34 rows. Rows 5, 10, 25 and 39 left the table because the
-       flush, host error and GRH work rewrote their lines, and ``make mutants``, which CI runs, has
-       not been run on this table. On the host error work's own table of 34 rows it killed 32. Row
-       17 survives under its waiver: the fault only sets the halt flag and epoch of a free
-       scheduler entry, which allocation overwrites before anything reads them. Row 42 survives
-       under its waiver: it moves the last PSN that the read response window keeps for a READ whose
-       length is a whole number of MTUs one PSN too far, and the duplicate cut, its only reader,
-       then gives the same result. No equivalence proof is used. Rows whose lines went away in
-       this version's changes left the table by its rule, and rows for requester completion,
-       translation, the completion unit and the read and atomic responder were drawn.
+   * - Mutant row 17 is waived
+     - ``dv/mutants/mutants.csv`` has 36 rows. Rows 5, 10, 25, 39, 41 and 42 left the table because
+       this version rewrote or moved their lines, and rows 44 to 47 were drawn for the read
+       responder's deferral, the flush stream and the atomic hold. ``make mutants`` killed 32 of the
+       34 rows before the deferral was merged, and rows 44 to 47 were killed on their own after it.
+       Row 17 survives under its waiver: the fault only sets the halt flag and epoch of a free
+       scheduler entry, which allocation overwrites before anything reads them. No equivalence
+       proof is used.
    * - Four-state simulation of two unit testbenches
      - On the assertion simulator the requester-completion testbench reads ``rqc_sch_psn_idx_o``
        every cycle, and it is undefined until the lanes have held a request, because it is taken
