@@ -306,8 +306,9 @@ Weaknesses found by review, by tests and by reading the design
    * - Mutant row 17 is waived
      - ``dv/mutants/mutants.csv`` has 36 rows. Rows 5, 10, 25, 39, 41 and 42 left the table because
        this version rewrote or moved their lines, and rows 44 to 47 were drawn for the read
-       responder's deferral, the flush stream and the atomic hold. ``make mutants`` killed 32 of the
-       34 rows before the deferral was merged, and rows 44 to 47 were killed on their own after it.
+       responder's deferral, the flush stream and the atomic hold. Before the deferral was merged,
+       ``make mutants`` killed 32 of the 34 rows then in the table, with rows 17 and 42 surviving
+       under their waivers. Rows 44 to 47 were killed on their own after it.
        Row 17 survives under its waiver: the fault only sets the halt flag and epoch of a free
        scheduler entry, which allocation overwrites before anything reads them. No equivalence
        proof is used.
