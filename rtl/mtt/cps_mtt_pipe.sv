@@ -162,6 +162,7 @@ module cps_mtt_pipe
   logic                                          s2_phase2_q;
   logic                                          s2_zero_q;
   key_fields_t                                   s2_fields_q;
+  logic                                          s2_small_q;
   logic          [   PtFillW-1:0]                s2_fill_q;
   logic                                          s2_failed_q;
   xlate_frames_t                                 s2_frames_q;
@@ -347,6 +348,7 @@ module cps_mtt_pipe
     s2_phase2_q   <= s1_phase2_q;
     s2_zero_q     <= s1_zero;
     s2_fields_q   <= key_lookup_fields_i;
+    s2_small_q    <= !key_lookup_fields_i.page_2m;
     s2_fill_q     <= PtFillW'(s1_cookie_q);
     s2_failed_q   <= s1_failed_q;
     s2_frames_q   <= frames_of(s1_data_q);
@@ -391,7 +393,8 @@ module cps_mtt_pipe
   assign s2_offset_high_borrow = {1'b0, s2_req_q.va[HostAddrW-1:OffsetSplit]} +
       ~{1'b0, key_rd_body_i.base_va[HostAddrW-1:OffsetSplit]};
   // Page index for both page sizes at once, so the size select comes after
-  // the subtract and not ahead of it
+  // the subtract and not ahead of it. The small-page select has a flop of its
+  // own, which halves the fanout of the page size on this path.
   logic [PageNumW-1:0] s2_page_idx_small;
   logic [PageNumW-1:0] s2_page_idx_large;
 
@@ -399,7 +402,8 @@ module cps_mtt_pipe
       PageNumW'(key_rd_body_i.base_va >> SmallPageShift);
   assign s2_page_idx_large = PageNumW'(s2_req_q.va >> LargePageShift) -
       PageNumW'(key_rd_body_i.base_va >> LargePageShift);
-  assign s2_page_idx = s2_fields_q.page_2m ? s2_page_idx_large : s2_page_idx_small;
+  assign s2_page_idx = ({PageNumW{s2_fields_q.page_2m}} & s2_page_idx_large) |
+      ({PageNumW{s2_small_q}} & s2_page_idx_small);
   assign s2_page_off = s2_fields_q.page_2m ? s2_req_q.va[PageOffW-1:0] :
       PageOffW'(s2_req_q.va[SmallPageShift-1:0]);
   assign s2_region_end = (s2_fields_q.page_2m ? (HostAddrW + 1)'(key_rd_body_i.base_va[LargePageShift-1:0]) :

@@ -95,31 +95,27 @@ tools behind the synthesis and simulation steps are listed in [tools/README.rst]
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RDMA WRITE payload throughput, A to B and B to A at once | 95 Gb/s | 99.19 and 99.17 Gb/s | `make perf` |
+| RDMA WRITE payload throughput, A to B and B to A at once | 95 Gb/s | 99.08 and 99.09 Gb/s | `make perf` |
 | 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 16.40 Mpps | `make perf` |
 | The same with payload read from host memory | none | 5.84 Mpps | `make perf` |
-| Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
-| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 1,005 cycles | `make perf` |
-| First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 1.61 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | +67 ps (translation pipeline) | `make synth` |
-| SRAM at default parameters | 640 Kbit | 627.8 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 113.3 Kbit | `make synth` |
+| Inline, one SRQ and one receive CQ on the receiver | none | SHARED_MPPS | `make perf` |
+| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | NAK_CYCLES | `make perf` |
+| First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | TIMEOUT_US | `make perf` |
+| Worst setup slack, whole engine, slow corner | 0 ps | +72.8 ps (responder's receive WQE prefetch) | `make synth` |
+| SRAM at default parameters | 640 Kbit | 643.6 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 130.2 Kbit | `make synth` |
 
-Every figure that misses its target is listed in the known issues.
+Every figure that misses its target is listed in the known issues. The synthesis figures come from
+the merged design before the read responder's deferral of READs was added, which `make synth` has
+not been run on.
 
-Worst setup slack of each unit at the slow corner, in the whole engine and synthesized alone. A unit
-alone sees 1,200 ps spent outside each of its border ports, which is stricter than the engine for
-paths that start at an input.
+Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
-| Unit | In the engine (`make synth`) | Alone (`make synth-units`) |
-|---|---|---|
-| Doorbell and command (`cps_dbc`) | +218 ps | +105 ps |
-| Context cache (`cps_ctx`) | +150 ps | +16 ps |
-| Send scheduler (`cps_sch`) | +102 ps | -150 ps |
-| Requester completion (`cps_rqc`) | +289 ps | +110 ps |
-| Packet builder (`cps_txb`) | +661 ps | +476 ps |
-| Receive parser (`cps_rxp`) | +618 ps | +229 ps |
-| Responder (`cps_rsp`) | +125 ps | +19 ps |
-| Translation (`cps_mtt`) | +67 ps | +116 ps |
-| DMA (`cps_dma`) | +222 ps | +124 ps |
-| Completions and events (`cps_cqe`) | +348 ps | +72 ps |
+| Unit | Slack | Unit | Slack |
+|---|---|---|---|
+| Doorbell and command (`cps_dbc`) | +374.6 ps | Responder (`cps_rsp`) | +72.8 ps |
+| Context cache (`cps_ctx`) | +223.9 ps | Read and atomic responder (`cps_rdr`) | +336.5 ps |
+| Send scheduler (`cps_sch`) | +190.6 ps | Translation (`cps_mtt`) | +137.9 ps |
+| Requester completion (`cps_rqc`) | +234.8 ps | DMA (`cps_dma`) | +206.9 ps |
+| Packet builder (`cps_txb`) | +580.9 ps | Completions and events (`cps_cqe`) | +387.6 ps |
+| Receive parser (`cps_rxp`) | +426.8 ps | | |
