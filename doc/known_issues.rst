@@ -92,7 +92,7 @@ Targets
      - Make target
    * - RDMA WRITE throughput, each direction (met)
      - 95 Gb/s
-     - 99.19 and 99.17 Gb/s
+     - 99.08 and 99.09 Gb/s
      - ``make perf``
    * - 64 B inline RC SENDs over 64 QPs
      - 25 Mpps
@@ -103,11 +103,12 @@ Targets
      - ``make perf`` (``perf_message_rate_inline``)
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
-     - +72.8 ps on the whole engine with every unit in, in the responder's receive WQE prefetch
-       (``pred_pair_q``). The worst path of each unit in the same run is listed in the README. The
-       margin is thin, and earlier runs moved a unit's worst path by up to 130 ps as the rest of the
-       netlist changed. Synthesized alone, under 1,200 ps spent outside every border port, the
-       scheduler missed by 150 ps before the last merge (``make synth-units`` was not run again).
+     - +32.8 ps on the whole engine, in the context cache's bank read (``rd_row_q``). The worst path
+       of each unit in the same run is listed in the README. The margin is thin: the run before,
+       with the translation pipeline's page-size select still on one flop, gave -8.1 ps there, and
+       an earlier run of the same translation RTL gave +137.9 ps, as the rest of the netlist moved.
+       Synthesized alone, under 1,200 ps spent outside every border port, the scheduler missed by
+       150 ps before this version's merges (``make synth-units`` was not run again).
      - ``make synth``
    * - SRAM at the default parameters
      - 640 Kbit
@@ -120,7 +121,7 @@ Targets
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 130.2 Kbit: the scheduler 37.8, the DMA 18.4, the read and atomic responder 15.8, the
+     - 131.0 Kbit: the scheduler 37.8, the DMA 18.4, the read and atomic responder 16.5, the
        builder 14.0, the responder 11.9, translation 11.5 and the context cache 8.4. Queuing compact
        jobs took the builder from 22,838 to 18,147 flops (``make synth-txb``), and the completion
        fields added to every job later put part of that back.
@@ -137,7 +138,7 @@ Targets
      - ``make perf`` (``perf_recovery``), ``make test`` (``nak_latency``, ``rewind_mid_message``)
    * - Recovery latency after a lost ACK (met)
      - one timer tick (4.095 µs) past the programmed timeout
-     - 1.61 µs past a 65.5 µs timeout
+     - 1.34 µs past a 65.5 µs timeout
      - ``make perf`` (``perf_recovery``)
 
 Weaknesses found by review, by tests and by reading the design

@@ -98,24 +98,22 @@ tools behind the synthesis and simulation steps are listed in [tools/README.rst]
 | RDMA WRITE payload throughput, A to B and B to A at once | 95 Gb/s | 99.08 and 99.09 Gb/s | `make perf` |
 | 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 16.40 Mpps | `make perf` |
 | The same with payload read from host memory | none | 5.84 Mpps | `make perf` |
-| Inline, one SRQ and one receive CQ on the receiver | none | SHARED_MPPS | `make perf` |
-| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | NAK_CYCLES | `make perf` |
-| First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | TIMEOUT_US | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | +72.8 ps (responder's receive WQE prefetch) | `make synth` |
+| Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
+| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 1,005 cycles | `make perf` |
+| First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 1.34 µs | `make perf` |
+| Worst setup slack, whole engine, slow corner | 0 ps | +32.8 ps (context cache bank read) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 643.6 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 130.2 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 131.0 Kbit | `make synth` |
 
-Every figure that misses its target is listed in the known issues. The synthesis figures come from
-the merged design before the read responder's deferral of READs was added, which `make synth` has
-not been run on.
+Every figure that misses its target is listed in the known issues.
 
 Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +374.6 ps | Responder (`cps_rsp`) | +72.8 ps |
-| Context cache (`cps_ctx`) | +223.9 ps | Read and atomic responder (`cps_rdr`) | +336.5 ps |
-| Send scheduler (`cps_sch`) | +190.6 ps | Translation (`cps_mtt`) | +137.9 ps |
-| Requester completion (`cps_rqc`) | +234.8 ps | DMA (`cps_dma`) | +206.9 ps |
-| Packet builder (`cps_txb`) | +580.9 ps | Completions and events (`cps_cqe`) | +387.6 ps |
-| Receive parser (`cps_rxp`) | +426.8 ps | | |
+| Doorbell and command (`cps_dbc`) | +229.1 ps | Responder (`cps_rsp`) | +114.5 ps |
+| Context cache (`cps_ctx`) | +32.8 ps | Read and atomic responder (`cps_rdr`) | +163.0 ps |
+| Send scheduler (`cps_sch`) | +171.6 ps | Translation (`cps_mtt`) | +115.2 ps |
+| Requester completion (`cps_rqc`) | +260.5 ps | DMA (`cps_dma`) | +56.6 ps |
+| Packet builder (`cps_txb`) | +648.0 ps | Completions and events (`cps_cqe`) | +373.6 ps |
+| Receive parser (`cps_rxp`) | +477.1 ps | | |
