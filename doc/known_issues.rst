@@ -99,7 +99,10 @@ Targets
      - 16.40 Mpps, set by the receiving responder's lock stage at about 20 cycles a SEND: its
        context port carries one request at a time and alternates intake peeks with the lock
        stage's lock, read and write-back (see Budgets in ``design.rst``). The sending engine
-       waits on the link for 90% of the run.
+       waits on the link for 90% of the run, and alone reaches 41.8 Mpps. Serving the intake's
+       peeks on the SRQ client while a QP lock is held was tried and dropped the rate to 3.34 Mpps:
+       the prefetch ran further ahead, and the receive WQE cache evicted predicted entries before
+       their packets were taken. It was not kept. This target has had two attempts and stays open.
      - ``make perf`` (``perf_message_rate_inline``)
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
@@ -313,6 +316,11 @@ Weaknesses found by review, by tests and by reading the design
        Row 17 survives under its waiver: the fault only sets the halt flag and epoch of a free
        scheduler entry, which allocation overwrites before anything reads them. No equivalence
        proof is used.
+   * - Modules past the split size
+     - Five modules hold more than about 600 lines of logic: requester completion's decision stage
+       (``cps_rqc_exec``, 950 lines), the doorbell unit's command sequencer (``cps_dbc_seq``), the
+       scheduler's active table (``cps_sch_table``), the responder's lock stage (``cps_rsp_ctl``)
+       and the read responder's top (``cps_rdr``, mostly ports and instances).
    * - Four-state simulation of two unit testbenches
      - On the assertion simulator the requester-completion testbench reads ``rqc_sch_psn_idx_o``
        every cycle, and it is undefined until the lanes have held a request, because it is taken
