@@ -318,7 +318,7 @@ Weaknesses found by review, by tests and by reading the design
        proof is used.
    * - Modules past the split size
      - Five modules hold more than about 600 lines of logic: requester completion's decision stage
-       (``cps_rqc_exec``, 950 lines), the doorbell unit's command sequencer (``cps_dbc_seq``), the
+       (``cps_rqc_exec``, 965 lines), the doorbell unit's command sequencer (``cps_dbc_seq``), the
        scheduler's active table (``cps_sch_table``), the responder's lock stage (``cps_rsp_ctl``)
        and the read responder's top (``cps_rdr``, mostly ports and instances).
    * - Four-state simulation of two unit testbenches
