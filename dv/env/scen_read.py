@@ -397,22 +397,23 @@ async def read_then_bad_write(env, build, length=1 << 20):
     rec.expect_status = ST_REM_ACCESS
     rec.may_be_lost = True
     # the key names an index nobody registered
-    _rewrite_rkey(env.a, qa, rec, (good.key & 0xFF) | (4000 << 8))
+    rec.rkey = (good.key & 0xFF) | (4000 << 8)
+    _rewrite_wqe(env.a, qa, rec, rkey=rec.rkey)
     await env.ring("A", qa, rq=False)
     await env.drain(timeout_ns=1_000_000.0)
     expect_values(env, "target of the failed WRITE", good.read(0, 64), bytes(64))
     await finish(env)
 
 
-def _rewrite_rkey(driver, qp, rec, rkey):
+def _rewrite_wqe(driver, qp, rec, **changes):
+    """Change fields of a posted send WQE in host memory before its doorbell."""
     from model.endpoint import S_SWQE
 
     slot = rec.idx & ((1 << qp.sq_log) - 1)
     addr = qp.sq_base + 128 * slot
     fields = S_SWQE.unpack(S_SWQE.from_bytes(driver.mem.read(addr, 64)))
-    fields["rkey"] = rkey
+    fields.update(changes)
     driver.mem.write(addr, S_SWQE.to_bytes(S_SWQE.pack(**fields)))
-    rec.rkey = rkey
 
 
 async def rd_errors(env, build):
@@ -432,7 +433,7 @@ async def rd_errors(env, build):
             post_atomic(env, "A", cases[1], W_FETCH_ADD, target, 4, swap_add=1),
             post_read(env, "A", cases[2], 100),
             post_read(env, "A", cases[3], 100)]
-    _rewrite_lkey(env.a, cases[2], recs[2], (recs[2].sink.key & 0xFF) | (4002 << 8))
+    _rewrite_wqe(env.a, cases[2], recs[2], lkey=(recs[2].sink.key & 0xFF) | (4002 << 8))
     near_end = env.a.reg_mr(3 * 4096)
     offset = (0xFFC - near_end.va) % 4096
     cross = env.a.post_send(cases[4], W_FETCH_ADD, bytes([FILL]) * 8, mr=near_end, offset=offset,
@@ -455,16 +456,6 @@ async def rd_errors(env, build):
     expect_values(env, "words 0 and 1 after the failed atomics", target.read(0, 16), bytes(16))
     expect_values(env, "word 2 after the atomic that failed at the requester", word(target, 16), 1)
     await finish(env)
-
-
-def _rewrite_lkey(driver, qp, rec, lkey):
-    from model.endpoint import S_SWQE
-
-    slot = rec.idx & ((1 << qp.sq_log) - 1)
-    addr = qp.sq_base + 128 * slot
-    fields = S_SWQE.unpack(S_SWQE.from_bytes(driver.mem.read(addr, 64)))
-    fields["lkey"] = lkey
-    driver.mem.write(addr, S_SWQE.to_bytes(S_SWQE.pack(**fields)))
 
 
 async def rd_service_matrix(env, build):
