@@ -17,8 +17,15 @@ RTL = REPO / "rtl"
 CHECKERS = "cps_chk.f"
 
 
+def coverage_enabled() -> bool:
+    return os.environ.get("CPS_COVERAGE", "") not in ("", "0")
+
+
 def build_root() -> Path:
-    return Path(os.environ.get("CPS_BUILD_DIR", REPO / "build"))
+    """Builds with coverage go to a folder of their own, so that a switch never reuses the other
+    kind of build."""
+    root = Path(os.environ.get("CPS_BUILD_DIR", REPO / "build"))
+    return root / "cov" if coverage_enabled() else root
 
 
 def read_filelist(name: str) -> list[Path]:
@@ -65,7 +72,8 @@ def run(
         "-Wno-UNOPTFLAT",
         "-O2",
     ]
-    if coverage or os.environ.get("CPS_COVERAGE"):
+    coverage = coverage or coverage_enabled()
+    if coverage:
         args += ["--coverage-line", "--coverage-user"]
     args += extra_args or []
     runner = get_runner("verilator")
@@ -96,6 +104,7 @@ def run(
         test_dir=str(test_dir),
         build_dir=str(build_dir),
         results_xml=str(build_dir / f"{test_module}.xml"),
+        plusargs=[f"+verilator+coverage+file+{build_dir / 'coverage.dat'}"] if coverage else [],
     )
 
 
