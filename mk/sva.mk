@@ -10,3 +10,13 @@
 test-sva:
 	CPS_SIM=$(SIM_TOOL) CPS_BUILD_DIR=$(abspath $(BUILD_DIR)) $(PYTHON) -m pytest -n $(JOBS) \
 	  --junitxml=$(BUILD_DIR)/test-sva-results.xml dv/unit
+
+# The formal properties also stand as concurrent SVA in cps_psn_cmp_chk and cps_ctx_lock_chk. These
+# unit tests hold the two modules, so make formal runs them here with the checkers bound.
+SVA_FORMAL_TESTS := dv/unit/ctx/test_ctx.py::test_ctx dv/unit/rsp/test_rsp.py::test_rsp
+
+.PHONY: test-sva-formal
+
+test-sva-formal:
+	CPS_SIM=$(SIM_TOOL) CPS_BUILD_DIR=$(abspath $(BUILD_DIR)) $(PYTHON) -m pytest -n 2 \
+	  --junitxml=$(BUILD_DIR)/test-sva-formal-results.xml $(SVA_FORMAL_TESTS)
