@@ -10,6 +10,7 @@ include mk/formal.mk
 include mk/sva.mk
 include mk/synth.mk
 include mk/mutants.mk
+include mk/coverage.mk
 
 TOP := cps_engine
 # File lists name files relative to rtl/, so every tool runs there
@@ -35,7 +36,10 @@ SLANG_LINT := slang --top $(TOP) -Wextra -Wno-useless-cast -Wno-case-redundant-d
 
 all: ci
 
-ci: lint elab test mutants
+# The suite runs once, with coverage, and make coverage reports from those runs
+ci: lint elab
+	CPS_COVERAGE=1 $(MAKE) test
+	$(MAKE) formal coverage mutants
 
 lint: $(addprefix lint-,$(BUILDS))
 
