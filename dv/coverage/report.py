@@ -68,7 +68,7 @@ def read_points(path):
 
 
 def read_exclusions(path):
-    """Rows of FILE_GLOB | LINE_REGEX | REASON. Every row needs a reason."""
+    """Rows of FILE_GLOB | LINES | REASON, where LINES is a regex or FIRST_REGEX ... LAST_REGEX."""
     rows = []
     for number, raw in enumerate(path.read_text().splitlines(), 1):
         text = raw.strip()
@@ -76,26 +76,50 @@ def read_exclusions(path):
             continue
         parts = [part.strip() for part in text.split(" | ")]
         if len(parts) != 3 or not all(parts):
-            fail(f"{path}:{number}: expected FILE_GLOB | LINE_REGEX | REASON")
-        rows.append((number, parts[0], re.compile(parts[1]), parts[2]))
+            fail(f"{path}:{number}: expected FILE_GLOB | LINES | REASON")
+        ends = [re.compile(end) for end in parts[1].split(" ... ")]
+        if len(ends) > 2:
+            fail(f"{path}:{number}: a range has one first and one last pattern")
+        rows.append((number, parts[0], ends, parts[2]))
     return rows
 
 
-def read_known_figures(path):
-    """The known line and branch figures of the coverage row in the Targets table, if there is one."""
+def matching_lines(source, ends):
+    """Numbers of the lines that match, or of every line from a first match to the next last match."""
+    found = set()
+    first = None
+    for number, text in enumerate(source, 1):
+        if len(ends) == 1:
+            if ends[0].search(text):
+                found.add(number)
+        elif first is None and ends[0].search(text):
+            first = number
+        elif first is not None and ends[1].search(text):
+            found.update(range(first, number + 1))
+            first = None
+    return found
+
+
+def read_known_misses(path):
+    """The line and branch figures and the cover points that the coverage row of the Targets table
+    gives as known misses, or None without such a row."""
     text = path.read_text()
     targets = text.split("\nTargets\n", 1)
     if len(targets) != 2:
         fail(f"{path} has no Targets section")
     section = re.split(r"\n\S[^\n]*\n-{3,}\n", targets[1], maxsplit=1)[0]
     for row in re.split(r"\n   \* - ", section):
-        if "``make coverage``" not in row:
+        cells = re.split(r"\n     - ", row)
+        if "``make coverage``" not in cells[-1]:
             continue
-        line = re.search(r"([\d.]+)% of lines", row)
-        branch = re.search(r"([\d.]+)% of branches", row)
+        if len(cells) != 4:
+            fail(f"{path}: the make coverage row does not have the table's four cells")
+        line = re.search(r"([\d.]+)% of lines", cells[2])
+        branch = re.search(r"([\d.]+)% of branches", cells[2])
         if not (line and branch):
             fail(f"{path}: the make coverage row gives no 'N% of lines' and 'N% of branches'")
-        return float(line.group(1)), float(branch.group(1))
+        points = set(re.findall(r"``(rtl/chk/[\w./]+:\d+)``", cells[2]))
+        return float(line.group(1)), float(branch.group(1)), points
     return None
 
 
@@ -154,13 +178,11 @@ def main():
     excluded = defaultdict(set)
     for name in rtl:
         source = (REPO / name).read_text().splitlines()
-        for number, glob, pattern, _ in exclusions:
-            if not fnmatch.fnmatch(name, glob):
-                continue
-            for line in lines[name]:
-                if line <= len(source) and pattern.search(source[line - 1]):
-                    excluded[name].add(line)
-                    used[number] += 1
+        for number, glob, ends, _ in exclusions:
+            if fnmatch.fnmatch(name, glob):
+                found = matching_lines(source, ends) & set(lines[name])
+                excluded[name] |= found
+                used[number] += len(found)
     stale = [number for number, *_ in exclusions if not used[number]]
     if stale:
         fail(f"exclusion rows that match no covered line: {', '.join(map(str, stale))}")
@@ -190,25 +212,33 @@ def main():
           f"{len(missed)} lines never run (listed in {args.out_dir / 'missed.txt'})")
 
     # Cover properties of the checkers and testbenches
+    known = read_known_misses(args.known)
+    known_points = known[2] if known else set()
     unhit = []
     print(f"\n{'cover point':60} hits")
     for (name, line, label), count in sorted(points.items()):
         if name.startswith("rtl/") and not name.startswith("rtl/chk/"):
             continue
-        print(f"{name + ':' + str(line) + ' ' + label:60} {count}")
-        if not count:
-            unhit.append(f"{name}:{line}")
+        place = f"{name}:{line}"
+        print(f"{place + ' ' + label:60} {count}{' (known miss)' if place in known_points else ''}")
+        if not count and place not in known_points:
+            unhit.append(place)
+        if count and place in known_points:
+            print(f"{place} was hit, so the known issues can drop it")
 
     # Target, or the known figure written in the known issues
     all_lines = round(percent(*totals["all"][:2]), 1)
     all_branches = round(percent(*totals["all"][2:]), 1)
     problems = []
+    places = {f"{name}:{line}" for name, line, _ in points}
+    if known_points - places:
+        problems.append(f"known misses that name no cover point: {', '.join(sorted(known_points - places))}")
     if unhit:
         problems.append(f"cover points never hit: {', '.join(unhit)}")
-    known = read_known_figures(args.known)
     if all_lines >= TARGET and all_branches >= TARGET:
         if known is not None:
-            print(f"\nthe {TARGET:.0f}% target is met, so the make coverage row of {args.known} can go")
+            print(f"\nthe {TARGET:.0f}% target is met, so the make coverage row of {args.known} can drop "
+                  f"its figures")
     else:
         if known is None:
             problems.append(f"{all_lines}% of lines and {all_branches}% of branches miss the {TARGET:.0f}% "
