@@ -104,6 +104,16 @@ Targets
        the prefetch ran further ahead, and the receive WQE cache evicted predicted entries before
        their packets were taken. It was not kept. This target has had two attempts and stays open.
      - ``make perf`` (``perf_message_rate_inline``)
+   * - Line and branch coverage of ``rtl/``, and the checkers' cover points
+     - 90% of lines and of branches, every cover point hit
+     - 94.2% of lines and 89.8% of branches, from part of the suite only: the unit tests of the
+       packet path, the read responder at 16 resources, the context cache, the scheduler,
+       requester completion, the responder and the DMA, and the top-level ``basic_ops``,
+       ``psn_wrap`` and ``read_duplicate_mid_response`` at the default build. The whole suite has
+       not been run with coverage. The cover point ``rtl/chk/cps_rsp_place_chk.sv:29`` (GRH
+       placement) is never hit, because the responder's unit test sends no UD SEND with a GRH,
+       and the top-level builds, where ``ud_grh`` sends them, bind no checkers.
+     - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
      - +32.8 ps on the whole engine, in the context cache's bank read (``rd_row_q``). The worst path
@@ -362,6 +372,17 @@ Weaknesses found by review, by tests and by reading the design
      - The scheduler counts outstanding READs and atomics in its active entry, not in the context
        (``rd_atomic_out`` is never written). A QP parked for an RNR wait rewinds first, so it has
        none outstanding when it leaves, and the count starts again from zero.
+   * - Cover points only in the unit tests
+     - The top-level Verilator builds bind no checkers, so the checkers' cover properties are counted
+       in the unit tests alone. The checkers of the doorbell unit, the context cache, the packet
+       builder and parser, requester completion, translation and the completion unit have no cover
+       property, so those units have no cover point at all.
+   * - Proof sizes against the engine
+     - The context lock is proved for 4 clients and 4 lines with holds of at most 2 cycles, and its
+       grant bound of 10 cycles holds only there. The checker bound into the engine allows 8,192
+       cycles, because holders wait on host memory. The PSN comparison's symmetry under swapped
+       inputs has no assertion of its own in the checker, and follows from its before and after
+       assertions.
    * - Timeouts seen by the shadow model
      - A shadow model keeps no time, so the testbench tells it of a transport timeout when the
        engine resends ``una_psn`` with no NAK to explain it. A timeout that the engine takes while

@@ -410,6 +410,91 @@ Top-level tests
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of the two pieces that the requirements name, and then
+the same properties as concurrent SVA in the bound checkers, on the simulator with assertions, in
+the unit tests whose designs contain the two modules (``test_ctx`` and ``test_rsp``). A proof that
+fails or stays undecided fails the target, and so does a failed assertion in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Property
+     - Proof size
+     - Concurrent SVA
+   * - PSN comparison: difference, equal, before and after against a wide-integer reference
+     - 24-bit PSNs, every input pair (no state, so one step is complete)
+     - ``cps_psn_cmp_chk``: ``diff_matches``, ``equal_matches``, ``before_matches``,
+       ``after_matches``
+   * - PSN comparison: exactly one of equal, before, after and half apart, and a difference of
+       -2^23 at the half point
+     - the same
+     - ``flags_exclusive``, ``half_is_neither``, ``half_diff_most_negative``
+   * - PSN comparison: swapping the inputs swaps before and after
+     - the same
+     - none of its own. It follows from ``before_matches`` and ``after_matches``, which every
+       instance checks.
+   * - Context lock: one holder per line, one grant per line and cycle
+     - 4 clients, 4 lines, holds of up to 2 cycles, unbounded (PDR)
+     - ``cps_ctx_lock_chk``: ``one_holder_per_line``, ``one_grant_per_line``
+   * - Context lock: a grant goes to a requesting client that holds nothing, for a free line
+     - the same
+     - ``grant_needs_request``, ``grant_only_free_line``, with ``no_request_while_holding`` as an
+       assumption
+   * - Context lock: the locked lines are exactly the held ones, so no release is lost or doubled
+     - the same
+     - ``locked_lines_held``, ``grant_locks_line``, ``release_frees_line``
+   * - Context lock: a request is granted within 10 cycles
+     - the same (``Clients * (HoldMax + 1) - 2``)
+     - ``grant_within_bound``, at 8,192 cycles, because holders in the engine wait on host memory
+
+The cover tasks reach the half point, both wrap directions and equality of the comparison, and for
+the lock two clients asking for one line, the longest wait and every line locked at once. On the
+shared eight-core machine ``make formal`` took 31 s for the proofs in one run and 4 minutes in
+another under heavier load (the lock's PDR proof varies the most), and 39 s and 110 s for the two
+unit tests. A planted fault in each module (the PSN difference off by one bit, a grant for a held
+line) was caught by the checker's assertions on the simulator (``diff_matches``, and
+``grant_only_free_line`` with ``one_holder_per_line``).
+
+Coverage
+--------
+
+Coverage is collected by Verilator from the runs that ``make test`` does anyway. With
+``CPS_COVERAGE=1`` in its environment, every unit and top-level model is built with
+``--coverage-line`` and ``--coverage-user`` into ``build/cov/sim``, and every run writes its
+``coverage.dat`` beside its results file. ``make coverage`` then merges them with
+``verilator_coverage``, writes annotated sources to ``build/cov/report/annotated`` and prints the
+figures per unit and in all. ``make ci`` and CI run the suite this way, once.
+
+Coverage costs simulation time. We ran ``psn_wrap`` and ``read_duplicate_mid_response`` four times
+each way on the default build, side by side on a shared and loaded machine, and the coverage build
+used 21% more CPU time in all (2% to 41% from pair to pair). The coverage build of ``cps_tb_top``
+itself took about 10 minutes against 8. A ``make test`` with coverage should therefore take about a
+quarter longer than one without.
+
+The figures cover ``rtl/`` without the checkers in ``rtl/chk``, as Verilator classes its coverage
+points. A line counts as run when a point on it was hit. A branch is one arm of an ``if``, the
+unwritten ``else`` included, or of a conditional operator, while the inner arms of an ``else if``
+chain and the items of a ``case`` count as lines. Continuous assignments without a conditional
+operator carry no point. ``dv/coverage/exclusions.txt`` lists the lines left out, each row with its
+reason, by file and by the text of a line or of the first and last lines of a range, so a row
+follows its lines when the file changes. A row that matches nothing fails the report, so rows do not
+outlive their lines.
+
+The target is 90% of lines and 90% of branches. A figure under it passes only while the Targets
+table of ``known_issues.rst`` gives the miss for ``make coverage`` as ``N% of lines`` and ``N% of
+branches``, and a figure under those fails. A results file without a data file beside it fails too.
+
+The cover points are the ``cover property`` statements of the checkers. Verilator counts them with
+``--coverage-user``, ``make coverage`` lists each with its hit count, and a cover point that was
+never hit fails. Only the unit tests bind checkers in their Verilator builds, so the cover points
+are counted there and not in the top-level runs. The corner cases of the requirements (a PSN wrap
+inside a message, a duplicate READ mid-response, a duplicate atomic, RNR on an empty SRQ and
+SEND with Invalidate against a WRITE in flight) are top-level tests above, not cover points.
+
 Mutants
 -------
 

@@ -68,20 +68,22 @@ failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rs
 
 | Command | What it does |
 |---|---|
-| `make ci` | lint, elab, test and mutants, as CI runs them |
+| `make ci` | lint, elab, test with coverage, formal, coverage and mutants, as CI runs them |
 | `make lint` | Verilator `-Wall` and slang on the default, minimum and maximum builds |
 | `make elab` | synthesis lint of the three builds: no latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level cocotb tests on Verilator |
 | `make perf` | the throughput and message-rate measurements |
 | `make model` | the Murphi protocol models |
-| `make formal` | the SymbiYosys proofs |
+| `make formal` | the SymbiYosys proofs, then the same properties as SVA in two unit tests on the simulator with assertions |
+| `make coverage` | line and branch coverage of `rtl/` and the checkers' cover points, from a `make test` run with `CPS_COVERAGE=1` |
 | `make synth`, `make synth-units` | synthesis at the ASAP7 slow corner, with timing and the RAM report |
 | `make test-sva` | the unit tests on the simulator with assertions, every checker bound |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.csv`, each against its unit test |
 
 CI runs `bash .ci/run`, which installs the Python packages and tshark, checks its tools with
-`make tools-check`, and then runs `make lint`, `make elab`, `make test` and `make mutants`. The
-tools behind the synthesis and simulation steps are listed in [tools/README.rst](tools/README.rst).
+`make tools-check`, and then runs `make lint`, `make elab`, `make test` with coverage, `make formal`,
+`make coverage` and `make mutants`. The tools behind the synthesis and simulation steps are listed in
+[tools/README.rst](tools/README.rst).
 
 ## Documents
 
@@ -104,6 +106,8 @@ tools behind the synthesis and simulation steps are listed in [tools/README.rst]
 | Worst setup slack, whole engine, slow corner | 0 ps | +32.8 ps (context cache bank read) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 643.6 Kbit | `make synth` |
 | Flop arrays at default parameters | 40 Kbit | 131.0 Kbit | `make synth` |
+| Lines of `rtl/` run, from part of the suite (see the known issues) | 90% | 94.2% | `make coverage` |
+| Branches of `rtl/` taken, from the same runs | 90% | 89.8% | `make coverage` |
 
 Every figure that misses its target is listed in the known issues.
 
