@@ -413,9 +413,10 @@ expected failures.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs of the two pieces that the requirements name, and then
-the same properties as concurrent SVA in the bound checkers, on the simulator with assertions, in
-the unit tests whose designs contain the two modules (``test_ctx`` and ``test_rsp``). A proof that
+``make formal`` runs the SymbiYosys proofs of the wrapped PSN comparison (``cps_psn_cmp``) and the
+context line lock (``cps_ctx_lock``). It then runs the same properties, written as concurrent SVA in
+the bound checkers, on the simulator with assertions, in the two unit tests whose designs contain
+the modules (``test_ctx`` and ``test_rsp``). A proof that
 fails or stays undecided fails the target, and so does a failed assertion in simulation.
 
 .. list-table::
@@ -447,7 +448,7 @@ fails or stays undecided fails the target, and so does a failed assertion in sim
    * - Context lock: the locked lines are exactly the held ones, so no release is lost or doubled
      - the same
      - ``locked_lines_held``, ``grant_locks_line``, ``release_frees_line``
-   * - Context lock: a request is granted within 10 cycles
+   * - Context lock: a request waits at most 10 cycles for its grant
      - the same (``Clients * (HoldMax + 1) - 2``)
      - ``grant_within_bound``, at 8,192 cycles, because holders in the engine wait on host memory
 
@@ -489,8 +490,8 @@ table of ``known_issues.rst`` gives the miss for ``make coverage`` as ``N% of li
 branches``, and a figure under those fails. A results file without a data file beside it fails too.
 
 The cover points are the ``cover property`` statements of the checkers. Verilator counts them with
-``--coverage-user``, ``make coverage`` lists each with its hit count, and a cover point that was
-never hit fails. Only the unit tests bind checkers in their Verilator builds, so the cover points
+``--coverage-user``, and ``make coverage`` lists each with its hit count. A cover point that was
+never hit fails, unless the ``make coverage`` row of the known issues names it. Only the unit tests bind checkers in their Verilator builds, so the cover points
 are counted there and not in the top-level runs. The corner cases of the requirements (a PSN wrap
 inside a message, a duplicate READ mid-response, a duplicate atomic, RNR on an empty SRQ and
 SEND with Invalidate against a WRITE in flight) are top-level tests above, not cover points.
