@@ -47,7 +47,6 @@ RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
     "err_mid_message": "the receive WQE taken by a SEND whose last packet never came gets no CQE when its QP "
                        "enters ERR",
-    "lost_read_retry": "after a lost READ re-request the transport timer never fires, so the QP hangs",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
     "one_retry_per_lost_read_response": "the responder sends the ACK of a duplicate WRITE between the responses "

@@ -225,6 +225,7 @@ module cps_rqc_exec
   logic            [NumCounters-1:0] dec_counts;
   sch_retire_req_t                   dec_retire_req;
   wheel_op_e                         dec_wheel_op;
+  logic                              dec_settle;
   logic            [      TickW-1:0] dec_wheel_expiry;
 
   always_comb begin
@@ -247,6 +248,7 @@ module cps_rqc_exec
     dec_counts = '0;
     dec_wheel_op = WheelNone;
     dec_wheel_expiry = timer_expiry;
+    dec_settle = 1'b0;
 
     dec_retire_req = '0;
     dec_retire_req.act_idx = bank.act_idx;
@@ -291,19 +293,18 @@ module cps_rqc_exec
           dec_retire = progress;
           dec_retire_req.kind = AckKindAck;
 
-          // Every NAK stops the timer
           if (ev.kind != EvAck) begin
             dec_retire = 1'b1;
             dec_retire_req.kind = AckKindNak;
+          end
+
+          // An ACK or remote error NAK that walks can still turn out to repeat an
+          // implicit NAK, which must leave the timer running, so we settle its timer
+          // when the walk stops. Rewinds and failed reads stop it here.
+          dec_settle = (ev.kind == EvAck) ? progress : ((ev.kind == EvNak) & ~seq_error);
+          if (!dec_settle && (ev.kind != EvAck || next_psn == dec_bank.una_psn)) begin
             dec_bank.timer_armed = 1'b0;
             dec_wheel_op = WheelStop;
-          end else if (next_psn == dec_bank.una_psn) begin
-            dec_bank.timer_armed = 1'b0;
-            dec_wheel_op = WheelStop;
-          end else if (progress) begin
-            dec_bank.timer_armed = (timeout_log2 != '0);
-            dec_bank.expiry_tick = restart_expiry;
-            dec_wheel_op = WheelRestart;
           end
 
           if (seq_error) begin
@@ -431,6 +432,8 @@ module cps_rqc_exec
   logic                        rnr_wait_before_q;
   logic             [     2:0] retry_before_q;
   logic             [     2:0] rnr_retry_before_q;
+  logic                        settle_q;
+  logic             [PsnW-1:0] live_next_psn;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The stop note's fields are used by kind
@@ -443,6 +446,9 @@ module cps_rqc_exec
   logic                        resp_pos_ok;
 
   assign stop = sch_rqc_stop_i;
+
+  // The index has pointed at this QP since the grant, so the scheduler's answer is current
+  assign live_next_psn = bank.active ? sch_rqc_next_psn_i : bank.una_psn;
 
   // The oldest response PSN the READ or atomic still owes
   assign resume_psn = stop.resume_psn;
@@ -537,8 +543,22 @@ module cps_rqc_exec
         end
         stop_next = StopPlace;
       end
-    end else if (phase_q == WalkFirst && bank.una_psn != una_before_q) begin
-      stop_bank.implicit_nak = 1'b0;
+    end else if (phase_q == WalkFirst) begin
+      if (bank.una_psn != una_before_q) begin
+        stop_bank.implicit_nak = 1'b0;
+      end
+
+      // Timer of an ACK or NAK that was not an implicit NAK after all
+      if (settle_q) begin
+        if (ev.kind == EvNak || live_next_psn == bank.una_psn) begin
+          stop_bank.timer_armed = 1'b0;
+          stop_wheel_op = WheelStop;
+        end else begin
+          stop_bank.timer_armed = (timeout_log2 != '0);
+          stop_bank.expiry_tick = restart_expiry;
+          stop_wheel_op = WheelRestart;
+        end
+      end
     end
 
     if (!bank.active) begin
@@ -736,6 +756,7 @@ module cps_rqc_exec
       retry_before_q        <= bank.retry_left;
       rnr_retry_before_q    <= bank.rnr_retry_left;
       rnr_wait_before_q     <= bank.rnr_wait;
+      settle_q              <= dec_retire & dec_settle;
     end
 
     // An implicit NAK rewinds to the READ or atomic with a second walk
