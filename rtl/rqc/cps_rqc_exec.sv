@@ -132,9 +132,14 @@ module cps_rqc_exec
   assign common = lane_common_i[cur_idx];
   assign bank = lane_req_bank_i[cur_idx];
 
-  // The scheduler's next PSN comes a cycle after its index
-  assign rqc_sch_psn_idx_o = (state_q == ExecIdle) ? lane_req_bank_i[pick_idx].act_idx :
-      bank.act_idx;
+  // The scheduler's next PSN comes a cycle after its index. A lane's bank is
+  // only loaded once it asks, so an idle stage with no request drives zero.
+  always_comb begin
+    rqc_sch_psn_idx_o = bank.act_idx;
+    if (state_q == ExecIdle) begin
+      rqc_sch_psn_idx_o = (|lane_req_i) ? lane_req_bank_i[pick_idx].act_idx : '0;
+    end
+  end
 
   // The answer is registered, so that the decision starts from a flop
   logic [PsnW-1:0] sch_next_psn_q;

@@ -157,22 +157,25 @@ module cps_rqc_lane
     end
   end
 
-  // Context requests. The lock is offered in the cycle the event arrives.
+  // Context requests. The lock is offered in the cycle the event arrives. The
+  // line and banks are not loaded before the first lock answer, so a lock
+  // carries zero in the fields it does not use.
   always_comb begin
     ctx_req_valid_o = (state_q == LaneLock) | (state_q == LaneWrite) |
         ((state_q == LaneIdle) & take_i & ev_locks);
     ctx_req_o = '0;
     ctx_req_o.kind = CtxKindQp;
     ctx_req_o.num = (state_q == LaneIdle) ? ev_i.qpn : ev_q.qpn;
-    ctx_req_o.line = line_q;
-    ctx_req_o.wdata = {CtxBankW'(0), req_q, common_q};
     if (state_q == LaneIdle || state_q == LaneLock) begin
       ctx_req_o.op = CtxOpLock;
     end else if (done_q.write_req) begin
       ctx_req_o.op       = CtxOpWriteUnlock;
+      ctx_req_o.line     = line_q;
       ctx_req_o.wr_banks = {1'b0, 1'b1, done_q.write_common};
+      ctx_req_o.wdata    = {CtxBankW'(0), req_q, common_q};
     end else begin
-      ctx_req_o.op = CtxOpUnlock;
+      ctx_req_o.op   = CtxOpUnlock;
+      ctx_req_o.line = line_q;
     end
   end
 

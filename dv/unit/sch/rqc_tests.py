@@ -420,7 +420,9 @@ async def start(dut, **kw):
     for name in ("rxp_rqc_desc_valid_i", "sch_rqc_cpl_valid_i", "ctx_rqc_rsp_valid_i",
                  "ctx_rqc_lane1_rsp_valid_i", "sch_rqc_rec_valid_i", "rqc_ctx_req_ready_i",
                  "rqc_ctx_lane1_req_ready_i", "rqc_sch_retire_ready_i", "rqc_cqe_req_ready_i",
-                 "rqc_dbc_err_ready_i", "sch_rqc_sent_valid_i"):
+                 "rqc_dbc_err_ready_i", "sch_rqc_sent_valid_i", "txb_rqc_err_valid_i",
+                 "rqc_dma_wr_req_ready_i", "rqc_dma_wr_beat_ready_i", "rqc_mtt_req_ready_i",
+                 "mtt_rqc_rsp_valid_i", "rqc_rxp_rd_ready_i"):
         getattr(dut, name).value = 0
     dut.dbc_cfg_i.value = 0
     dut.rst_n.value = 0
