@@ -98,13 +98,15 @@ module cps_rqc
   // ---------------------------------------------------------------------------
   // Timer wheel
   // ---------------------------------------------------------------------------
-  logic       [TickW-1:0] tick;
-  logic       [TickW-1:0] horizon;
-  logic                   wheel_cmd_valid;
-  wheel_cmd_t             wheel_cmd;
-  logic                   check_valid;
-  logic                   check_ready;
-  rqc_ev_t                check_ev;
+  logic       [     TickW-1:0] tick;
+  logic       [     TickW-1:0] horizon;
+  logic                        wheel_cmd_valid;
+  wheel_cmd_t                  wheel_cmd;
+  logic                        check_valid;
+  logic                        check_ready;
+  rqc_ev_t                     check_ev;
+  logic       [ActEntries-1:0] check_withdrawn;
+  logic                        exec_withdrawn;
 
   cps_rqc_wheel #(
       .ActEntries(ActEntries)
@@ -121,8 +123,12 @@ module cps_rqc
       .horizon_o           (horizon),
       .check_valid_o       (check_valid),
       .check_ready_i       (check_ready),
-      .check_o             (check_ev)
+      .check_o             (check_ev),
+      .withdrawn_o         (check_withdrawn)
   );
+
+  // The decision's PSN index is the QP's entry, so it also picks the check's bit
+  assign exec_withdrawn = check_withdrawn[$clog2(ActEntries)'(rqc_sch_psn_idx_o)];
 
   assign rqc_sch_tick_o = tick;
 
@@ -247,6 +253,7 @@ module cps_rqc
       .result_o              (exec_result),
       .tick_i                (tick),
       .horizon_i             (horizon),
+      .check_withdrawn_i     (exec_withdrawn),
       .wheel_cmd_valid_o     (wheel_cmd_valid),
       .wheel_cmd_o           (wheel_cmd),
       .rqc_sch_retire_valid_o(rqc_sch_retire_valid_o),

@@ -34,6 +34,7 @@ module cps_rqc_exec
     // Ticks
     input  logic       [TickW-1:0] tick_i,
     input  logic       [TickW-1:0] horizon_i,
+    input  logic                   check_withdrawn_i,
     output logic                   wheel_cmd_valid_o,
     output wheel_cmd_t             wheel_cmd_o,
 
@@ -360,7 +361,7 @@ module cps_rqc_exec
 
       EvTimer: begin
         if (state_ok && bank.active && bank.act_idx == ev.act_idx && timeout_log2 != '0 &&
-            span != '0 && !rnr_armed && (ev.exact || bank.timer_armed)) begin
+            span != '0 && !rnr_armed && !check_withdrawn_i && (ev.exact || bank.timer_armed)) begin
           dec_write = 1'b1;
           // A finished RNR wait gives up expiry_tick to the timer
           dec_bank.rnr_wait = 1'b0;

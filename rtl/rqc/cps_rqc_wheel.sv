@@ -32,10 +32,11 @@ module cps_rqc_wheel
     output logic [TickW-1:0] tick_o,
     output logic [TickW-1:0] horizon_o,
 
-    // Timer checks
-    output logic    check_valid_o,
-    input  logic    check_ready_i,
-    output rqc_ev_t check_o
+    // Timer checks, and those overtaken by a send note or a command
+    output logic                     check_valid_o,
+    input  logic                     check_ready_i,
+    output rqc_ev_t                  check_o,
+    output logic    [ActEntries-1:0] withdrawn_o
 );
 
   localparam int unsigned BucketW = $clog2(TimerBuckets);
@@ -208,6 +209,26 @@ module cps_rqc_wheel
       end
     end
   end
+
+  // A check that has left keeps its old expiry, so a later send note or command
+  // for its entry withdraws it. The decision ignores a withdrawn check.
+  logic [ActEntries-1:0] withdrawn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      withdrawn_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ActEntries; e++) begin
+        if (col_clear[e]) begin
+          withdrawn_q[e] <= 1'b1;
+        end else if (check_take && check_idx == EntIdxW'(e)) begin
+          withdrawn_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign withdrawn_o = withdrawn_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
