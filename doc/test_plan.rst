@@ -334,6 +334,12 @@ Top-level tests
      - default (CI)
      - ``lossy_random`` with READs, fenced READs and fetch-and-adds mixed in, on their own QPs.
        Every counter ends at the sum of its additions
+   * - ``read_write_errors``
+     - default (CI)
+     - The host fails the write of a READ's second response on one QP and of a fetch-and-add's
+       original value on another. Each WQE completes with status 4 once its last response is
+       placed, its QP raises ``QP_FATAL`` with cause 8 and the SEND behind it is flushed, and a READ
+       on a third QP completes
    * - ``err_under_traffic``
      - default (CI)
      - QP states: both QPs of an RC pair are moved to ERR by command while SENDs and WRITEs run both

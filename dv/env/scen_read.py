@@ -12,7 +12,7 @@ SEND, WRITE = 0, 3
 MTU_CODES = {256: 1, 512: 2, 1024: 3, 2048: 4, 4096: 5}
 FILL = 0xA5
 ST_LOC_LEN, ST_LOC_QP_OP, ST_LOC_PROT = 1, 2, 4
-ST_REM_INV_REQ, ST_REM_ACCESS = 9, 10
+ST_FLUSH, ST_REM_INV_REQ, ST_REM_ACCESS = 5, 9, 10
 
 
 # --------------------------------------------------------------------------- posting
@@ -723,6 +723,44 @@ async def duplicate_atomic_pending(env, build):
     await atomic_duplicate(env, build)
 
 
+async def read_write_errors(env, build):
+    """Writes that the host fails at the requester. The second response of a 3-packet READ and the
+    original value of a fetch-and-add land on ranges whose writes fail. Each WQE completes with a
+    local protection error (4) once its last response is placed, its QP goes to ERR with QP_FATAL
+    cause 8, and the SEND posted behind it is flushed. A READ on a third QP completes beside them,
+    and the responder has still executed the fetch-and-add."""
+    from env.scen_qp import fail_host
+    from env.scenarios import _events_match, _events_setup
+    from model.events import EV_QP_FATAL
+
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    mtu = 1024
+    target = atomic_region(env.b, 8)
+    qr, _ = await env.connect(SVC_RC, 300, 301, mtu=MTU_CODES[mtu])
+    qx, _ = await env.connect(SVC_RC, 302, 303, mtu=MTU_CODES[mtu])
+    qk, _ = await env.connect(SVC_RC, 304, 305, mtu=MTU_CODES[mtu])
+    read = post_read(env, "A", qr, 3 * mtu)
+    add = post_atomic(env, "A", qx, W_FETCH_ADD, target, 0, swap_add=5)
+    failing = read.sink.pieces(mtu, mtu) + add.sink.pieces(0, 8)
+    fail_host(env, "A", writes=[(address, address + n) for address, n in failing])
+    read.expect_status = add.expect_status = ST_LOC_PROT
+    for qp in (qr, qx):
+        behind = env.post_message("A", qp, SEND, 64, post_recv=False)
+        behind.expect_status = ST_FLUSH
+        env.intent.lost.add(("A", qp.qpn, behind.idx))
+    post_read(env, "A", qk, 2 * mtu + 100)
+    for qp in (qr, qx, qk):
+        await env.a.ring_sq(qp)
+    await env.drain()
+    expect_values(env, "counter", word(target), 5)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 300, 8), (EV_QP_FATAL, 302, 8)], "failed response writes",
+                  ordered=False)
+    if env.mode == "rtl":
+        await env.expect_counter("A", "CntHostErrors", 2)
+    await finish(env)
+
+
 # --------------------------------------------------------------------------- lossy
 async def lossy_random_rd(env, build, qps=2, messages=20, drop=0.02, corrupt=0.015, duplicate=0.02):
     """The lossy random test with READs and atomics mixed in: SENDs, WRITEs, READs, compare-and-swap
@@ -790,4 +828,5 @@ SCENARIOS = {
     "lost_read_retry": (lost_read_retry, {}),
     "duplicate_atomic_pending": (duplicate_atomic_pending, dict(host_latency_ns=2000.0)),
     "lossy_random_rd": (lossy_random_rd, {}),
+    "read_write_errors": (read_write_errors, {}),
 }

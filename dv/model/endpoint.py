@@ -90,6 +90,8 @@ class SentWqe:
     length: int = 0
     signaled: bool = False
     done: bool = False
+    # a READ response or atomic result write of this WQE failed at the host
+    write_failed: bool = False
 
 
 @dataclass

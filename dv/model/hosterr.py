@@ -1,5 +1,5 @@
-"""Failed host accesses: a payload read of a request packet and a CQE write, on the ranges that a
-test makes fail."""
+"""Failed host accesses: a payload read of a request packet, a CQE write and a READ response or
+atomic result write at the requester, on the ranges that a test makes fail."""
 
 from . import packet as pk
 
@@ -19,6 +19,18 @@ class HostErrors:
 
     def cqe_write_fails(self, addr):
         return _overlaps(self.write_errors, addr, 32)
+
+    def place_response(self, entry, va, data):
+        """A READ response or atomic result written at the requester. The host keeps no byte of a
+        failed piece. True if a piece failed."""
+        failed, pos = False, 0
+        for a, n in self.translate(entry, va, len(data)):
+            if _overlaps(self.write_errors, a, n):
+                failed = True
+            else:
+                self.mem.write(a, data[pos:pos + n])
+            pos += n
+        return failed
 
     def spoil_request(self, qp, wqe, offset, p):
         """A packet whose payload read failed leaves with its ICRC inverted. True if it did."""

@@ -189,8 +189,13 @@ class ReadAtomic:
             if entry is None:
                 self._fail_head(qp, ST_LOC_PROT)
                 return
-            self.vwrite(entry, wqe["laddr"] + offset, data)
+            if self.place_response(entry, wqe["laddr"] + offset, data):
+                head.write_failed = True
         if ends:
+            # a failed write of any response of the WQE fails it once the last one is placed
+            if head.write_failed:
+                self._fail_head(qp, ST_LOC_PROT)
+                return
             self._retire(qp, p.psn)
         self._pump(qp)
 

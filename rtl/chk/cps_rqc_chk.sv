@@ -53,7 +53,9 @@ module cps_rqc_chk
     input logic                                  atomic_req_valid,
     input logic                                  atomic_beat_valid,
     input logic                                  place_free_valid,
-    input logic                                  post_free_valid
+    input logic                                  post_free_valid,
+    input logic                                  dma_rqc_wr_done_i,
+    input logic            [      5:0]           writes_open
 );
 
   outputs_low_in_reset :
@@ -103,6 +105,12 @@ module cps_rqc_chk
                      (atomic_req_valid | atomic_beat_valid)));
   free_apart :
   assert property (place_free_valid && post_free_valid |=> post_free_valid);
+
+  // Every write answer belongs to a write still open, and the count never wraps
+  answer_expected :
+  assert property (dma_rqc_wr_done_i |-> writes_open != '0);
+  open_bounded :
+  assert property (writes_open != '1);
 
   // Lock discipline of each lane's context client: one request at a time,
   // a lock only when free, a release only when held
@@ -263,5 +271,7 @@ bind cps_rqc cps_rqc_chk #(
     .atomic_req_valid       (atomic_req_valid),
     .atomic_beat_valid      (atomic_beat_valid),
     .place_free_valid       (place_free_valid),
-    .post_free_valid        (free_valid_q)
+    .post_free_valid        (free_valid_q),
+    .dma_rqc_wr_done_i      (dma_rqc_wr_done_i),
+    .writes_open            (writes_open_q)
 );

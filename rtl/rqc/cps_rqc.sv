@@ -77,18 +77,21 @@ module cps_rqc
     output qp_err_req_t rqc_dbc_err_o,
 
     // Translation of the local buffer, and its host writes
-    output logic         rqc_mtt_req_valid_o,
-    input  logic         rqc_mtt_req_ready_i,
-    output mtt_req_t     rqc_mtt_req_o,
-    input  logic         mtt_rqc_rsp_valid_i,
-    output logic         mtt_rqc_rsp_ready_o,
-    input  mtt_rsp_t     mtt_rqc_rsp_i,
-    output logic         rqc_dma_wr_req_valid_o,
-    input  logic         rqc_dma_wr_req_ready_i,
-    output dma_wr_req_t  rqc_dma_wr_req_o,
-    output logic         rqc_dma_wr_beat_valid_o,
-    input  logic         rqc_dma_wr_beat_ready_i,
-    output dma_wr_beat_t rqc_dma_wr_beat_o,
+    output logic                          rqc_mtt_req_valid_o,
+    input  logic                          rqc_mtt_req_ready_i,
+    output mtt_req_t                      rqc_mtt_req_o,
+    input  logic                          mtt_rqc_rsp_valid_i,
+    output logic                          mtt_rqc_rsp_ready_o,
+    input  mtt_rsp_t                      mtt_rqc_rsp_i,
+    output logic                          rqc_dma_wr_req_valid_o,
+    input  logic                          rqc_dma_wr_req_ready_i,
+    output dma_wr_req_t                   rqc_dma_wr_req_o,
+    output logic                          rqc_dma_wr_beat_valid_o,
+    input  logic                          rqc_dma_wr_beat_ready_i,
+    output dma_wr_beat_t                  rqc_dma_wr_beat_o,
+    input  logic                          dma_rqc_wr_done_i,
+    input  logic                          dma_rqc_wr_done_error_i,
+    input  logic         [DmaCookieW-1:0] dma_rqc_wr_done_cookie_i,
 
     output logic [NumCounters-1:0] rqc_cnt_inc_o
 );
@@ -193,6 +196,12 @@ module cps_rqc
   dma_wr_req_t                 atomic_req;
   logic                        atomic_beat_valid;
   dma_wr_beat_t                atomic_beat;
+  logic                        wr_settled;
+  logic                        wr_failed;
+  logic         [    QpnW-1:0] wr_failed_qpn;
+  logic                        wr_failed_clear;
+  logic                        wr_atomic_clear;
+  logic                        atomic_fail_q;
 
   assign rqc_ctx_req_valid_o       = lane_ctx_req_valid[0];
   assign rqc_ctx_req_o             = lane_ctx_req[0];
@@ -284,7 +293,13 @@ module cps_rqc
       .atomic_req_o          (atomic_req),
       .atomic_beat_valid_o   (atomic_beat_valid),
       .atomic_beat_ready_i   (rqc_dma_wr_beat_ready_i),
-      .atomic_beat_o         (atomic_beat)
+      .atomic_beat_o         (atomic_beat),
+      .wr_settled_i          (wr_settled),
+      .wr_failed_i           (wr_failed),
+      .wr_failed_qpn_i       (wr_failed_qpn),
+      .wr_atomic_failed_i    (atomic_fail_q),
+      .wr_failed_clear_o     (wr_failed_clear),
+      .wr_atomic_clear_o     (wr_atomic_clear)
   );
 
   // ---------------------------------------------------------------------------
@@ -299,9 +314,17 @@ module cps_rqc
   logic                         place_wr_beat_valid;
   dma_wr_beat_t                 place_wr_beat;
 
+  logic                         place_fail_valid;
+  logic                         place_fail_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Every failure it reports is a failed write, so only the QPN matters
+  qp_err_req_t                  place_fail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         place_done;
+
   /* verilator lint_off PINCONNECTEMPTY */
-  // Jobs carry no CQE, error or invalidation. The write answers are not
-  // watched, so a failed READ response write is not acted on yet.
+  // Jobs carry no CQE, error or invalidation, only their QPN. A failed write
+  // comes back from the error queue with that QPN.
   cps_rsp_place u_place (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -320,15 +343,15 @@ module cps_rqc
       .rsp_dma_wr_beat_valid_o (place_wr_beat_valid),
       .rsp_dma_wr_beat_ready_i (rqc_dma_wr_beat_ready_i),
       .rsp_dma_wr_beat_o       (place_wr_beat),
-      .dma_rsp_wr_done_i       (1'b0),
-      .dma_rsp_wr_done_error_i (1'b0),
-      .dma_rsp_wr_done_cookie_i('0),
+      .dma_rsp_wr_done_i       (place_done),
+      .dma_rsp_wr_done_error_i (dma_rqc_wr_done_error_i),
+      .dma_rsp_wr_done_cookie_i(dma_rqc_wr_done_cookie_i),
       .cqe_valid_o             (),
       .cqe_ready_i             (1'b1),
       .cqe_o                   (),
-      .err_valid_o             (),
-      .err_ready_i             (1'b1),
-      .err_o                   (),
+      .err_valid_o             (place_fail_valid),
+      .err_ready_i             (place_fail_ready),
+      .err_o                   (place_fail),
       .job_done_o              (),
       .cqe_count_o             (),
       .rsp_mtt_used_o          (),
@@ -339,10 +362,82 @@ module cps_rqc
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // The cookie's top bit tells the atomic's write from the placement's
+  localparam int unsigned AtomicCookieBit = DmaCookieW - 1;
+
+  always_comb begin
+    rqc_dma_wr_req_o = place_wr_req;
+    rqc_dma_wr_req_o.cookie[AtomicCookieBit] = 1'b0;
+    if (atomic_req_valid) begin
+      rqc_dma_wr_req_o = atomic_req;
+      rqc_dma_wr_req_o.cookie[AtomicCookieBit] = 1'b1;
+    end
+  end
+
   assign rqc_dma_wr_req_valid_o  = place_wr_req_valid | atomic_req_valid;
-  assign rqc_dma_wr_req_o        = atomic_req_valid ? atomic_req : place_wr_req;
   assign rqc_dma_wr_beat_valid_o = place_wr_beat_valid | atomic_beat_valid;
   assign rqc_dma_wr_beat_o       = atomic_beat_valid ? atomic_beat : place_wr_beat;
+  assign place_done              = dma_rqc_wr_done_i & ~dma_rqc_wr_done_cookie_i[AtomicCookieBit];
+
+  // ---------------------------------------------------------------------------
+  // Write answers
+  // ---------------------------------------------------------------------------
+  // The decision stage retires a READ or atomic only once every write it has
+  // handed to the DMA is answered. A failure reaches us from the placement's
+  // error queue a few cycles after its answer, so the count must stay at zero
+  // for QuietCycles before the writes count as settled.
+  localparam int unsigned WritesOpenW = 6;
+  localparam logic [1:0] QuietCycles = 2'd3;
+
+  logic [WritesOpenW-1:0] writes_open_q;
+  logic [            1:0] quiet_q;
+  logic                   wr_issue;
+  logic                   fail_valid_q;
+  logic [       QpnW-1:0] fail_qpn_q;
+
+  assign wr_issue = rqc_dma_wr_req_valid_o & rqc_dma_wr_req_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open_q <= '0;
+      quiet_q       <= '0;
+    end else begin
+      writes_open_q <= writes_open_q + WritesOpenW'(wr_issue) - WritesOpenW'(dma_rqc_wr_done_i);
+      if (dma_rqc_wr_done_i) begin
+        quiet_q <= QuietCycles;
+      end else if (quiet_q != '0) begin
+        quiet_q <= quiet_q - 1'b1;
+      end
+    end
+  end
+
+  // One placement failure is kept at a time, and the queue holds the next
+  assign place_fail_ready = ~fail_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_valid_q  <= 1'b0;
+      fail_qpn_q    <= '0;
+      atomic_fail_q <= 1'b0;
+    end else begin
+      if (place_fail_valid && place_fail_ready) begin
+        fail_valid_q <= 1'b1;
+        fail_qpn_q   <= place_fail.qpn;
+      end else if (wr_failed_clear) begin
+        fail_valid_q <= 1'b0;
+      end
+      if (dma_rqc_wr_done_i && dma_rqc_wr_done_error_i &&
+          dma_rqc_wr_done_cookie_i[AtomicCookieBit]) begin
+        atomic_fail_q <= 1'b1;
+      end else if (wr_atomic_clear) begin
+        atomic_fail_q <= 1'b0;
+      end
+    end
+  end
+
+  assign wr_settled    = (writes_open_q == '0) & (quiet_q == '0) & ~wr_issue;
+  assign wr_failed     = fail_valid_q;
+  assign wr_failed_qpn = fail_qpn_q;
 
   // ---------------------------------------------------------------------------
   // Post: errors after the unlock, buffer frees and counts

@@ -74,7 +74,15 @@ module cps_rqc_exec
     output dma_wr_req_t  atomic_req_o,
     output logic         atomic_beat_valid_o,
     input  logic         atomic_beat_ready_i,
-    output dma_wr_beat_t atomic_beat_o
+    output dma_wr_beat_t atomic_beat_o,
+
+    // Write answers
+    input  logic            wr_settled_i,
+    input  logic            wr_failed_i,
+    input  logic [QpnW-1:0] wr_failed_qpn_i,
+    input  logic            wr_atomic_failed_i,
+    output logic            wr_failed_clear_o,
+    output logic            wr_atomic_clear_o
 );
 
   typedef enum logic [3:0] {
@@ -91,7 +99,8 @@ module cps_rqc_exec
     ExecDrain   = 4'd10,
     ExecAtomic  = 4'd11,
     ExecBeat    = 4'd12,
-    ExecDone    = 4'd13
+    ExecSettle  = 4'd13,
+    ExecDone    = 4'd14
   } exec_state_e;
 
   // Which walk the records belong to
@@ -632,9 +641,23 @@ module cps_rqc_exec
   // Response longer than its WQE
   assign len_bad = ~ev.resp_atomic & ((33'(offset_q) + 33'(ev.pay_len)) > 33'(length_q));
 
+  // A write of this WQE that the host failed
+  logic settle_done;
+  logic write_failed;
+
+  assign settle_done = (state_q == ExecSettle) & wr_settled_i;
+  assign write_failed = (wr_failed_i & (wr_failed_qpn_i == ev.qpn)) | wr_atomic_failed_i;
+
+  // The record of a QP found in RESET or ERR is stale, because the flush has
+  // completed its WQEs
+  assign wr_failed_clear_o = wr_failed_i & (wr_failed_qpn_i == ev.qpn) & (settle_done |
+      ((state_q == ExecDecide) & ((common.state == QpsReset) | (common.state == QpsErr))));
+  assign wr_atomic_clear_o = settle_done;
+
   assign local_fail = ((state_q == ExecAddr) & len_bad) |
       ((state_q == ExecMttWait) & mtt_rsp_valid_i &
-       ((mtt_rsp_i.status != KeyOk) | (ev.resp_atomic & (mtt_rsp_i.seg1_len != '0))));
+       ((mtt_rsp_i.status != KeyOk) | (ev.resp_atomic & (mtt_rsp_i.seg1_len != '0)))) |
+      (settle_done & write_failed & ~fail_q);
   assign local_status = (state_q == ExecAddr) ? StLocLenErr : StLocProtErr;
 
   logic place_more;
@@ -718,7 +741,7 @@ module cps_rqc_exec
         end
         ExecDrain: begin
           if (place_ready_i) begin
-            state_q <= (ev.resp_last || fail_q) ? ExecRetire : ExecDone;
+            state_q <= (ev.resp_last || fail_q) ? ExecSettle : ExecDone;
           end
         end
         ExecAtomic: begin
@@ -728,6 +751,11 @@ module cps_rqc_exec
         end
         ExecBeat: begin
           if (atomic_beat_ready_i) begin
+            state_q <= ExecSettle;
+          end
+        end
+        ExecSettle: begin
+          if (wr_settled_i) begin
             state_q <= ExecRetire;
           end
         end
@@ -932,6 +960,7 @@ module cps_rqc_exec
     place_job_o.pkt       = ev.pkt;
     place_job_o.word      = ev.word;
     place_job_o.pay_off   = ev.pay_off;
+    place_job_o.err.qpn   = ev.qpn;
     place_job_o.seg0_addr = mtt_q.seg0_addr;
     place_job_o.seg0_len  = mtt_q.seg0_len;
     place_job_o.seg1_addr = mtt_q.seg1_addr;

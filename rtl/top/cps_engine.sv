@@ -491,12 +491,9 @@ module cps_engine
   mtt_rsp_t mtt_rqc_rsp;
   logic rqc_dma_wr_req_ready;
   logic rqc_dma_wr_beat_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // CQEs follow the data through the DMA's fence, so the write answers are not needed
   logic dma_rqc_wr_done;
   logic dma_rqc_wr_done_error;
   logic [DmaCookieW-1:0] dma_rqc_wr_done_cookie;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 
   cps_dbc #(
@@ -802,6 +799,9 @@ module cps_engine
       .rqc_dma_wr_beat_valid_o(rqc_dma_wr_beat_valid),
       .rqc_dma_wr_beat_ready_i(rqc_dma_wr_beat_ready),
       .rqc_dma_wr_beat_o(rqc_dma_wr_beat),
+      .dma_rqc_wr_done_i(dma_rqc_wr_done),
+      .dma_rqc_wr_done_error_i(dma_rqc_wr_done_error),
+      .dma_rqc_wr_done_cookie_i(dma_rqc_wr_done_cookie),
       .rqc_cnt_inc_o(rqc_cnt_inc)
   );
 

@@ -49,6 +49,7 @@ class Wqe:
     laddr: int = 0
     lkey: int = 0
     first_psn: int | None = None
+    write_failed: bool = False
 
 
 @dataclass
@@ -228,9 +229,10 @@ class RefQp:
         out.counts[CNT_REWINDS] = out.counts.get(CNT_REWINDS, 0) + 1
         return True
 
-    def read_response(self, psn, atomic, last, payload=b"", orig=0, now=0):
+    def read_response(self, psn, atomic, last, payload=b"", orig=0, now=0, write_fails=False):
         """A READ response (atomic=False) or atomic ACK at psn. Returns the outcome with the
-        host writes it makes, as (address, bytes)."""
+        host writes it makes, as (address, bytes). With write_fails the host fails the write, and
+        the WQE completes with a local protection error once its last response is placed."""
         out = Outcome()
         r = self.req
         una = r["una_psn"]
@@ -272,7 +274,12 @@ class RefQp:
                     (atomic and va % 8):
                 return self._local_fail(out, w, ST_LOC_PROT, ERR_LOCAL_PROT)
             data = orig.to_bytes(8, "little") if atomic else payload
-            out.writes.append((key[2] + va - key[0], data))
+            if write_fails:
+                w.write_failed = True
+            else:
+                out.writes.append((key[2] + va - key[0], data))
+        if last and w.write_failed:
+            return self._local_fail(out, w, ST_LOC_PROT, ERR_LOCAL_PROT)
         if last:
             out.retires.append(dict(kind=KIND_ACK, psn=psn, rewind=0, answer=1))
             self._retire(out, lambda last_psn: last_psn == psn, answer=True)

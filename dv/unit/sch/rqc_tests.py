@@ -146,6 +146,9 @@ class RqcEnv:
         self.write_done_cycle = {}
         self.stop_word = 0
         self.cqe_cycle = {}
+        # DMA write answers, in request order, and the host addresses whose writes fail
+        self.wr_answers = deque()
+        self.fail_addrs = set()
 
     def drive(self, name, value):
         if self.cache.get(name) != value:
@@ -176,8 +179,11 @@ class RqcEnv:
         if opcode == 0x11:
             self.expect(qpn, self.model[qpn].response(syndrome, psn, now))
 
-    def read_resp(self, qpn, psn, opcode, pkt, payload=b"", orig=0, now=0, pay_off=None):
-        """A READ response or atomic ACK, its payload put in the receive buffer."""
+    def read_resp(self, qpn, psn, opcode, pkt, payload=b"", orig=0, now=0, pay_off=None, fail_at=None):
+        """A READ response or atomic ACK, its payload put in the receive buffer. With fail_at the
+        host fails the write that starts at that physical address."""
+        if fail_at is not None:
+            self.fail_addrs.add(fail_at)
         pay_off = (24 + 3 * pkt) % 64 if pay_off is None else pay_off
         word = self.next_word
         self.next_word = (word + 1 + (pay_off + len(payload)) // 64 + 1) % 256
@@ -189,7 +195,8 @@ class RqcEnv:
                                     aeth=dict(syndrome=ack(), msn=7), atomic_orig=orig))
         atomic = opcode == OP_ATOMIC_ACK
         last = opcode in (OP_READ_LAST, OP_READ_ONLY, OP_ATOMIC_ACK)
-        self.expect(qpn, self.model[qpn].read_response(psn, atomic, last, payload, orig, now))
+        self.expect(qpn, self.model[qpn].read_response(psn, atomic, last, payload, orig, now,
+                                                       write_fails=fail_at is not None))
 
     def complete(self, qpn, sq_idx, opcode, signaled, length, status=0):
         self.cpl_in.append(CPL.pack(qpn=qpn, sq_idx=sq_idx, opcode=opcode, signaled=signaled,
@@ -254,6 +261,12 @@ class RqcEnv:
             self.drive("mtt_rqc_rsp_i", self.mtt_busy[1])
         self.drive("rqc_dma_wr_req_ready_i", int(self.rng.random() < 0.7))
         self.drive("rqc_dma_wr_beat_ready_i", int(self.rng.random() < 0.8))
+        answer = self.wr_answers and self.wr_answers[0][0] <= self.cycle
+        self.drive("dma_rqc_wr_done_i", int(bool(answer)))
+        if answer:
+            _, cookie, error = self.wr_answers.popleft()
+            self.drive("dma_rqc_wr_done_cookie_i", cookie)
+            self.drive("dma_rqc_wr_done_error_i", error)
 
     def sample(self):
         g = self.get
@@ -329,6 +342,12 @@ class RqcEnv:
         self.check(b["last"], f"missing last beat {w}")
         self.wr_open.popleft()
         raw = b"".join(d.to_bytes(64, "little") for d in w["beats"])
+        failed = w["addr"] in self.fail_addrs
+        # The B response comes back 20 to 60 cycles later, in order
+        after = self.wr_answers[-1][0] + 1 if self.wr_answers else 0
+        self.wr_answers.append((max(after, self.cycle + self.rng.randrange(20, 60)), w["cookie"], int(failed)))
+        if failed:
+            return
         for i in range(w["len"]):
             self.host[w["addr"] + i] = raw[w["src_off"] + i]
             self.write_done_cycle[w["addr"] + i] = self.cycle
@@ -420,7 +439,8 @@ async def start(dut, **kw):
     for name in ("rxp_rqc_desc_valid_i", "sch_rqc_cpl_valid_i", "ctx_rqc_rsp_valid_i",
                  "ctx_rqc_lane1_rsp_valid_i", "sch_rqc_rec_valid_i", "rqc_ctx_req_ready_i",
                  "rqc_ctx_lane1_req_ready_i", "rqc_sch_retire_ready_i", "rqc_cqe_req_ready_i",
-                 "rqc_dbc_err_ready_i", "sch_rqc_sent_valid_i", "txb_rqc_err_valid_i",
+                 "rqc_dbc_err_ready_i", "sch_rqc_sent_valid_i", "dma_rqc_wr_done_i",
+                 "dma_rqc_wr_done_error_i", "dma_rqc_wr_done_cookie_i", "txb_rqc_err_valid_i",
                  "rqc_dma_wr_req_ready_i", "rqc_dma_wr_beat_ready_i", "rqc_mtt_req_ready_i",
                  "mtt_rqc_rsp_valid_i", "rqc_rxp_rd_ready_i"):
         getattr(dut, name).value = 0
@@ -442,7 +462,8 @@ async def start(dut, **kw):
 def busy(env):
     return (env.descs or env.cpl_in or env.rec_out or any(p.held is not None or p.busy_until
                                                           for p in env.ports)
-            or int(env.dut.rqc_cqe_req_valid_o.value) or int(env.dut.rqc_dbc_err_valid_o.value))
+            or env.wr_answers or int(env.dut.rqc_cqe_req_valid_o.value)
+            or int(env.dut.rqc_dbc_err_valid_o.value))
 
 
 async def wait_idle(env, limit=5000):
@@ -539,6 +560,34 @@ async def read_responses(dut):
         assert env.cqe_cycle[(qpn, idx)] > done, (qpn, idx)
     got = {bit: env.counts[("got", bit)] for bit in (CNT_ACK_DROPS, CNT_REWINDS)}
     assert got[CNT_REWINDS] >= 3 and got[CNT_ACK_DROPS] >= 2, got
+
+
+@cocotb.test()
+async def failed_writes(dut):
+    """Host writes that fail: the first response of a 2-packet READ and an atomic's original value.
+    Each WQE completes with a local protection error once its last response is placed, after the
+    answers of its writes, and its QP goes to ERR. A READ of another QP placed between them
+    completes with status 0."""
+    env = await start(dut, lock_latency=5)
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    env.add_qp(RefQp(80, 9, una=0x200, nxt=0x203, mtu=1, keys=keys, wqes=[
+        Wqe(0, READ, 0, 400, 0x201, laddr=0x11000, lkey=K1),
+        Wqe(1, SEND, 1, 8, 0x202)]))
+    env.add_qp(RefQp(81, 10, una=0x20, nxt=0x21, mtu=1, keys=keys, wqes=[
+        Wqe(6, READ, 1, 200, 0x20, laddr=0x12000, lkey=K1)]))
+    env.add_qp(RefQp(82, 11, una=0x70, nxt=0x71, mtu=1, keys=keys, wqes=[
+        Wqe(3, FETCH_ADD, 0, 8, 0x70, laddr=0x13008, lkey=K1)]))
+    env.read_resp(80, 0x200, OP_READ_FIRST, pkt=1, payload=payload(256, 8), fail_at=0x8000_1000)
+    env.read_resp(81, 0x20, OP_READ_ONLY, pkt=2, payload=payload(200, 9))
+    env.read_resp(80, 0x201, OP_READ_LAST, pkt=3, payload=payload(144, 10))
+    env.read_resp(82, 0x70, OP_ATOMIC_ACK, pkt=4, orig=0x99, fail_at=0x8000_3008)
+    await wait_idle(env, limit=20000)
+    env.compare()
+    assert env.out[80]["err"] == [ERR_LOCAL_PROT] and env.out[82]["err"] == [ERR_LOCAL_PROT]
+    assert not env.out[81]["err"]
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[80]["cqe"]] == [(0, ST_LOC_PROT)]
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[82]["cqe"]] == [(3, ST_LOC_PROT)]
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[81]["cqe"]] == [(6, 0)]
 
 
 @cocotb.test()
