@@ -1,14 +1,13 @@
 // Decision and retirement stage of requester completion.
 // It serves the lanes one event at a time: in the grant cycle it asks the
-// scheduler for the QP's next PSN, registers the answer, then decides the outcome (range
-// check, retry counts, rewind, RNR wait, timer) and hands the lane its new
-// requester bank, then it sends the retire request and turns the records into
-// CQEs. Lock and write-back stay in the lanes, so they overlap this stage.
-// Where the walk stopped at an unanswered READ or atomic, the stop stage
-// takes the event as an implicit NAK and sends a second request that rewinds
-// to it. A READ response or atomic ACK first retires the WQEs before it and
-// peeks at its WQE, is then checked and placed, and its last response
-// retires the WQE with a third request.
+// scheduler for the QP's next PSN and registers the answer, then the decision
+// hands the lane its new requester bank, and we send the retire request and
+// turn the records into CQEs. Lock and write-back stay in the lanes, so they
+// overlap this stage. Where the walk stopped at an unanswered READ or atomic,
+// the stop stage may send a second request that rewinds to it. A READ
+// response or atomic ACK first retires the WQEs before it and peeks at its
+// WQE, is then placed, and its last response retires the WQE with a third
+// request once its writes are answered.
 module cps_rqc_exec
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -103,13 +102,6 @@ module cps_rqc_exec
     ExecDone    = 4'd14
   } exec_state_e;
 
-  // Which walk the records belong to
-  typedef enum logic [1:0] {
-    WalkFirst  = 2'd0,
-    WalkRewind = 2'd1,
-    WalkAnswer = 2'd2
-  } walk_phase_e;
-
   exec_state_e                state_q;
   logic        [   Lanes-1:0] grant_q;
   logic        [   Lanes-1:0] pick;
@@ -163,71 +155,10 @@ module cps_rqc_exec
   // ---------------------------------------------------------------------------
   // Decision
   // ---------------------------------------------------------------------------
-  function automatic cqe_op_e cqe_opcode(wqe_op_e op);
-    cqe_op_e result;
-    case (op)
-      WqeWrite, WqeWriteImm: result = CqeOpWrite;
-      WqeRead:               result = CqeOpRead;
-      WqeCmpSwap:            result = CqeOpCmpSwap;
-      WqeFetchAdd:           result = CqeOpFetchAdd;
-      WqeLocalInv:           result = CqeOpLocalInv;
-      default:               result = CqeOpSend;
-    endcase
-    return result;
-  endfunction
-
-  function automatic qp_err_e local_cause(cqe_status_e status);
-    qp_err_e result;
-    case (status)
-      StLocLenErr:  result = ErrLocalLen;
-      StLocProtErr: result = ErrLocalProt;
-      default:      result = ErrLocalOp;
-    endcase
-    return result;
-  endfunction
-
-  // Tick a lies after tick b, across the wrap
-  function automatic logic tick_after(logic [TickW-1:0] a, logic [TickW-1:0] b);
-    logic [TickW-1:0] distance;
-    distance = a - b;
-    return ~distance[TickW-1] & (distance != '0);
-  endfunction
-
-  logic [  PsnW-1:0] next_psn;
-  logic [  PsnW-1:0] span;
-  logic [  PsnW-1:0] ack_offset;
-  logic [  PsnW-1:0] nak_offset;
-  logic              state_ok;
-  logic              ack_in;
-  logic              nak_in;
-  logic              rnr_armed;
-  logic [       3:0] timeout_log2;
-  logic [ TickW-1:0] timeout_span;
-  logic [ TickW-1:0] restart_expiry;
-  logic [ TickW-1:0] exact_expiry;
-  logic [ TickW-1:0] timer_expiry;
-  logic [ TickW-1:0] wake_tick;
-  logic [EpochW-1:0] next_epoch;
-
-  assign next_psn = bank.active ? sch_next_psn_q : bank.una_psn;
-  assign span = next_psn - bank.una_psn;
-  assign ack_offset = ev.psn - bank.una_psn + 1'b1;
-  assign nak_offset = ev.psn - bank.una_psn;
-  assign ack_in = (ack_offset <= span);
-  assign nak_in = (nak_offset < span);
-  assign state_ok = (common.svc == SvcRc) & ((common.state == QpsRts) | (common.state == QpsSqd));
-  assign rnr_armed = bank.rnr_wait & tick_after(bank.expiry_tick, tick_i);
-
-  assign timeout_log2 = timeout_code(bank.timeout);
-  assign timeout_span = TickW'(1) << timeout_log2;
-  assign restart_expiry = tick_i + timeout_span + 1'b1;
-  // A bucket set by a send sits at most 31 ticks ahead
-  assign exact_expiry   = (timeout_span > TickW'(TimerBuckets - 2)) ?
-      ev.tick + timeout_span - TickW'(TimerBuckets - 2) : ev.tick;
-  assign timer_expiry = ev.exact ? exact_expiry : bank.expiry_tick;
-  assign wake_tick = tick_i + ev.delay;
-  assign next_epoch = common.epoch + 1'b1;
-
+  logic            [       PsnW-1:0] next_psn;
+  logic            [            3:0] timeout_log2;
+  logic            [      TickW-1:0] restart_expiry;
+  logic            [     EpochW-1:0] next_epoch;
   qpc_req_t                          dec_bank;
   logic                              dec_write;
   logic                              dec_common;
@@ -243,348 +174,88 @@ module cps_rqc_exec
   logic                              dec_settle;
   logic            [      TickW-1:0] dec_wheel_expiry;
 
-  always_comb begin
-    logic       progress;
-    logic [2:0] retry_left;
-    logic [2:0] rnr_left;
-    logic       rnr_unlimited;
-    logic       taken;
-    logic       seq_error;
-
-    dec_bank = bank;
-    dec_write = 1'b0;
-    dec_common = 1'b0;
-    dec_retire = 1'b0;
-    dec_cpl = 1'b0;
-    dec_fail = 1'b0;
-    dec_fail_status = StSuccess;
-    dec_err = 1'b0;
-    dec_cause = ErrRemoteNak;
-    dec_counts = '0;
-    dec_wheel_op = WheelNone;
-    dec_wheel_expiry = timer_expiry;
-    dec_settle = 1'b0;
-
-    dec_retire_req = '0;
-    dec_retire_req.act_idx = bank.act_idx;
-    dec_retire_req.qpn = ev.qpn;
-    dec_retire_req.psn = ev.psn;
-    dec_retire_req.code = ev.code;
-    dec_retire_req.epoch = next_epoch;
-    dec_retire_req.resume_psn = bank.una_psn;
-
-    progress = (ev.kind == EvAck) ? (ack_offset != '0) : ((ev.kind != EvHost) & (nak_offset != '0));
-    retry_left = progress ? bank.retry_init : bank.retry_left;
-    rnr_left = progress ? bank.rnr_retry_init : bank.rnr_retry_left;
-    rnr_unlimited = (bank.rnr_retry_init == 3'd7);
-    seq_error = (ev.kind == EvNak) & (ev.code == NakPsnSeqError);
-    taken         = state_ok & ((ev.kind == EvAck) ? ack_in : nak_in) &
-        ~(seq_error & rnr_armed & (nak_offset == '0));
-
-    case (ev.kind)
-      EvAck, EvNak, EvRnr, EvHost: begin
-        if (!taken && ev.kind == EvHost) begin
-          // Not an outstanding packet of an RC QP in RTS or SQD: the QP still
-          // goes to ERR, without a CQE
-          dec_err   = (common.state != QpsReset) & (common.state != QpsErr);
-          dec_cause = ErrLocalOp;
-        end else if (!taken) begin
-          dec_counts[CntAckDrops] = 1'b1;
-        end else begin
-          dec_write = 1'b1;
-          dec_bank.una_psn = (ev.kind == EvAck) ? ev.psn + 1'b1 : ev.psn;
-          // The peer has acknowledged nothing new, so a failed payload read
-          // completes the oldest unacknowledged WQE in error and the flush on
-          // entering ERR takes the rest, in SQ order
-          if (ev.kind == EvHost) begin
-            dec_bank.una_psn   = bank.una_psn;
-            dec_retire_req.psn = bank.una_psn;
-          end
-          dec_bank.retry_left = retry_left;
-          dec_bank.rnr_retry_left = rnr_left;
-          if (progress) begin
-            dec_bank.rnr_wait = 1'b0;
-          end
-          dec_retire = progress;
-          dec_retire_req.kind = AckKindAck;
-
-          if (ev.kind != EvAck) begin
-            dec_retire = 1'b1;
-            dec_retire_req.kind = AckKindNak;
-          end
-
-          // An ACK or remote error NAK that walks can still turn out to repeat an
-          // implicit NAK, which must leave the timer running, so we settle its timer
-          // when the walk stops. Rewinds and failed reads stop it here.
-          dec_settle = (ev.kind == EvAck) ? progress : ((ev.kind == EvNak) & ~seq_error);
-          if (!dec_settle && (ev.kind != EvAck || next_psn == dec_bank.una_psn)) begin
-            dec_bank.timer_armed = 1'b0;
-            dec_wheel_op = WheelStop;
-          end
-
-          if (seq_error) begin
-            if (retry_left == '0) begin
-              dec_fail        = 1'b1;
-              dec_fail_status = StRetryExcErr;
-              dec_cause       = ErrRetryExc;
-            end else begin
-              dec_bank.retry_left = retry_left - 1'b1;
-              dec_retire_req.rewind = 1'b1;
-              dec_counts[CntRewinds] = 1'b1;
-            end
-          end else if (ev.kind == EvNak || ev.kind == EvHost) begin
-            dec_fail        = 1'b1;
-            dec_fail_status = ev.status;
-            dec_cause       = (ev.kind == EvHost) ? ErrLocalOp : ErrRemoteNak;
-          end else if (ev.kind == EvRnr) begin
-            if (!rnr_unlimited && rnr_left == '0) begin
-              dec_fail        = 1'b1;
-              dec_fail_status = StRnrRetryExcErr;
-              dec_cause       = ErrRnrRetryExc;
-            end else begin
-              dec_bank.rnr_retry_left = rnr_unlimited ? rnr_left : rnr_left - 1'b1;
-              dec_bank.rnr_wait = 1'b1;
-              dec_bank.expiry_tick = wake_tick;
-              dec_retire_req.kind = AckKindRnr;
-              dec_retire_req.rewind = 1'b1;
-              dec_retire_req.park = 1'b1;
-              dec_retire_req.wake_tick = wake_tick;
-              dec_counts[CntRnrWaits] = 1'b1;
-            end
-          end
-        end
-      end
-
-      // The WQEs before the response are retired and its own is peeked at.
-      // The rest is decided once the walk has stopped.
-      EvResp: begin
-        if (!(state_ok && nak_in)) begin
-          dec_counts[CntAckDrops] = 1'b1;
-        end else begin
-          dec_retire          = 1'b1;
-          dec_retire_req.kind = AckKindAck;
-          dec_retire_req.psn  = ev.psn - 1'b1;
-          dec_retire_req.peek = 1'b1;
-        end
-      end
-
-      EvTimer: begin
-        if (state_ok && bank.active && bank.act_idx == ev.act_idx && timeout_log2 != '0 &&
-            span != '0 && !rnr_armed && !check_withdrawn_i && (ev.exact || bank.timer_armed)) begin
-          dec_write = 1'b1;
-          // A finished RNR wait gives up expiry_tick to the timer
-          dec_bank.rnr_wait = 1'b0;
-          if (tick_after(timer_expiry, horizon_i)) begin
-            dec_bank.timer_armed = 1'b1;
-            dec_bank.expiry_tick = timer_expiry;
-            dec_wheel_op = WheelRehome;
-          end else begin
-            dec_bank.timer_armed = 1'b0;
-            dec_wheel_op = WheelStop;
-            dec_retire = 1'b1;
-            dec_retire_req.psn = bank.una_psn;
-            if (bank.retry_left == '0) begin
-              dec_fail = 1'b1;
-              dec_fail_status = StRetryExcErr;
-              dec_cause = ErrRetryExc;
-              dec_retire_req.kind = AckKindNak;
-            end else begin
-              dec_bank.retry_left = bank.retry_left - 1'b1;
-              dec_retire_req.kind = AckKindTimeout;
-              dec_retire_req.rewind = 1'b1;
-              dec_counts[CntTimeouts] = 1'b1;
-              dec_counts[CntRewinds] = 1'b1;
-            end
-          end
-        end
-      end
-
-      EvCpl: begin
-        // The flush of a QP that left for SQE or ERR has completed its WQEs
-        if (common.state != QpsReset && common.state != QpsErr && common.state != QpsSqe) begin
-          dec_write = 1'b1;
-          dec_cpl = 1'b1;
-          dec_bank.sq_ci = ev.sq_idx + 1'b1;
-          dec_err = (ev.status != StSuccess);
-          dec_cause = local_cause(ev.status);
-        end
-      end
-
-      default: begin
-        dec_write = 1'b0;
-      end
-    endcase
-
-    // An exhausted count completes the WQE at the PSN through an error retire
-    if (dec_fail) begin
-      dec_err = 1'b1;
-      dec_retire_req.exhausted = (dec_fail_status == StRetryExcErr) |
-          (dec_fail_status == StRnrRetryExcErr);
-      dec_retire_req.kind = AckKindNak;
-      if (ev.kind != EvNak || seq_error) begin
-        dec_retire_req.code = NakRemoteOperational;
-      end
-    end
-
-    if (dec_retire_req.rewind) begin
-      dec_common = 1'b1;
-    end
-
-    // A QP without an active entry has no timer to touch
-    if (ev.kind != EvTimer && !bank.active) begin
-      dec_wheel_op = WheelNone;
-    end
-  end
+  cps_rqc_decide u_decide (
+      .ev_i              (ev),
+      .common_i          (common),
+      .bank_i            (bank),
+      .sch_next_psn_i    (sch_next_psn_q),
+      .tick_i            (tick_i),
+      .horizon_i         (horizon_i),
+      .check_withdrawn_i (check_withdrawn_i),
+      .next_psn_o        (next_psn),
+      .timeout_log2_o    (timeout_log2),
+      .restart_expiry_o  (restart_expiry),
+      .next_epoch_o      (next_epoch),
+      .dec_req_bank_o    (dec_bank),
+      .dec_write_o       (dec_write),
+      .dec_common_o      (dec_common),
+      .dec_retire_o      (dec_retire),
+      .dec_cpl_o         (dec_cpl),
+      .dec_fail_o        (dec_fail),
+      .dec_fail_status_o (dec_fail_status),
+      .dec_err_o         (dec_err),
+      .dec_cause_o       (dec_cause),
+      .dec_counts_o      (dec_counts),
+      .dec_retire_req_o  (dec_retire_req),
+      .dec_wheel_op_o    (dec_wheel_op),
+      .dec_settle_o      (dec_settle),
+      .dec_wheel_expiry_o(dec_wheel_expiry)
+  );
 
   // ---------------------------------------------------------------------------
-  // Stop: implicit NAK, response checks and placement
+  // Stop
   // ---------------------------------------------------------------------------
   // Registered at the decision, for the stop cycle
-  walk_phase_e                 phase_q;
-  logic             [PsnW-1:0] una_before_q;
-  logic                        first_rewound_q;
-  logic                        exhausted_q;
-  logic                        rnr_wait_before_q;
-  logic             [     2:0] retry_before_q;
-  logic             [     2:0] rnr_retry_before_q;
-  logic                        settle_q;
-  logic             [PsnW-1:0] live_next_psn;
+  walk_phase_e                        phase_q;
+  logic             [       PsnW-1:0] una_before_q;
+  logic                               first_rewound_q;
+  logic                               exhausted_q;
+  logic                               rnr_wait_before_q;
+  logic             [            2:0] retry_before_q;
+  logic             [            2:0] rnr_retry_before_q;
+  logic                               settle_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The stop note's fields are used by kind
-  sch_retire_stop_t            stop;
+  sch_retire_stop_t                   stop;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [PsnW-1:0] resume_psn;
-  logic                        gap;
-  logic                        repeat_gap;
-  logic                        resp_op_ok;
-  logic                        resp_pos_ok;
+  logic             [       PsnW-1:0] resume_psn;
+  qpc_req_t                           stop_bank;
+  logic                               stop_common;
+  logic                               stop_err_clear;
+  logic             [NumCounters-1:0] stop_counts;
+  stop_next_e                         stop_next;
+  wheel_op_e                          stop_wheel_op;
+  logic             [      TickW-1:0] stop_wheel_expiry;
 
   assign stop = sch_rqc_stop_i;
 
-  // The index has pointed at this QP since the grant, so the scheduler's answer is current
-  assign live_next_psn = bank.active ? sch_rqc_next_psn_i : bank.una_psn;
-
-  // The oldest response PSN the READ or atomic still owes
-  assign resume_psn = stop.resume_psn;
-
-  // The walker has judged whether the event lies beyond the READ or atomic.
-  // A timeout or an exhausted retry count is never an implicit NAK, and
-  // neither is a failed payload read, whose error must stand.
-  assign gap = stop.gap & (ev.kind != EvTimer) & (ev.kind != EvHost) & ~exhausted_q;
-  // One implicit NAK per gap: nothing has moved since the last one
-  assign repeat_gap = bank.implicit_nak & (resume_psn == una_before_q);
-
-  assign resp_op_ok = ev.resp_atomic ? ((stop.opcode == WqeCmpSwap) | (stop.opcode == WqeFetchAdd)) :
-      (stop.opcode == WqeRead);
-  assign resp_pos_ok = ev.resp_last == (stop.last_psn == ev.psn);
-
-  typedef enum logic [2:0] {
-    StopFinish = 3'd0,
-    StopRewind = 3'd1,
-    StopPlace  = 3'd2
-  } stop_next_e;
-
-  qpc_req_t                     stop_bank;
-  logic                         stop_common;
-  logic                         stop_err_clear;
-  logic       [NumCounters-1:0] stop_counts;
-  stop_next_e                   stop_next;
-  wheel_op_e                    stop_wheel_op;
-  logic       [      TickW-1:0] stop_wheel_expiry;
-  logic       [       PsnW-1:0] response_una;
-  logic       [       PsnW-1:0] response_span;
-
-  assign response_una  = ev.psn + 1'b1;
-  assign response_span = next_psn - response_una;
-
-  always_comb begin
-    stop_bank         = bank;
-    stop_common       = 1'b0;
-    stop_err_clear    = 1'b0;
-    stop_counts       = '0;
-    stop_next         = StopFinish;
-    stop_wheel_op     = WheelNone;
-    stop_wheel_expiry = restart_expiry;
-
-    if (phase_q == WalkFirst && first_rewound_q) begin
-      // The walker has already moved a rewind back to the READ or atomic
-      if (stop.implicit) begin
-        stop_bank.una_psn      = stop.rewind_psn;
-        stop_bank.implicit_nak = 1'b1;
-      end
-    end else if (phase_q == WalkFirst && gap) begin
-      // Progress is only what the WQEs before the READ or atomic give
-      if (resume_psn != una_before_q) begin
-        stop_bank.retry_left     = bank.retry_init;
-        stop_bank.rnr_retry_left = bank.rnr_retry_init;
-        stop_bank.rnr_wait       = 1'b0;
-      end else begin
-        stop_bank.retry_left     = retry_before_q;
-        stop_bank.rnr_retry_left = rnr_retry_before_q;
-        stop_bank.rnr_wait       = rnr_wait_before_q;
-      end
-      if (repeat_gap) begin
-        stop_bank.una_psn = una_before_q;
-        stop_err_clear    = 1'b1;
-        stop_counts[CntAckDrops] = 1'b1;
-      end else begin
-        stop_bank.una_psn       = resume_psn;
-        stop_bank.implicit_nak  = 1'b1;
-        stop_bank.timer_armed   = 1'b0;
-        stop_wheel_op           = WheelStop;
-        stop_common             = 1'b1;
-        stop_err_clear          = 1'b1;
-        stop_counts[CntRewinds] = 1'b1;
-        stop_next               = StopRewind;
-      end
-    end else if (phase_q == WalkFirst && ev.kind == EvResp) begin
-      if (!stop.rdat || !resp_op_ok || !resp_pos_ok) begin
-        stop_counts[CntAckDrops] = 1'b1;
-      end else begin
-        // In order: the response makes progress like an ACK at its PSN
-        stop_bank.una_psn = response_una;
-        stop_bank.implicit_nak = 1'b0;
-        stop_bank.retry_left = bank.retry_init;
-        stop_bank.rnr_retry_left = bank.rnr_retry_init;
-        stop_bank.rnr_wait = 1'b0;
-        if (response_span == '0) begin
-          stop_bank.timer_armed = 1'b0;
-          stop_wheel_op = WheelStop;
-        end else begin
-          stop_bank.timer_armed = (timeout_log2 != '0);
-          stop_bank.expiry_tick = restart_expiry;
-          stop_wheel_op = WheelRestart;
-        end
-        stop_next = StopPlace;
-      end
-    end else if (phase_q == WalkFirst) begin
-      if (bank.una_psn != una_before_q) begin
-        stop_bank.implicit_nak = 1'b0;
-      end
-
-      // Timer of an ACK or NAK that was not an implicit NAK after all
-      if (settle_q) begin
-        if (ev.kind == EvNak || live_next_psn == bank.una_psn) begin
-          stop_bank.timer_armed = 1'b0;
-          stop_wheel_op = WheelStop;
-        end else begin
-          stop_bank.timer_armed = (timeout_log2 != '0);
-          stop_bank.expiry_tick = restart_expiry;
-          stop_wheel_op = WheelRestart;
-        end
-      end
-    end
-
-    if (!bank.active) begin
-      stop_wheel_op = WheelNone;
-    end
-
-    // The last record retires a WQE in the same cycle
-    if (!sch_rqc_rec_i.empty) begin
-      stop_bank.sq_ci = sch_rqc_rec_i.sq_idx + 1'b1;
-    end
-  end
+  cps_rqc_stop u_stop (
+      .ev_i               (ev),
+      .stop_i             (stop),
+      .rec_i              (sch_rqc_rec_i),
+      .bank_i             (bank),
+      .phase_i            (phase_q),
+      .una_before_i       (una_before_q),
+      .first_rewound_i    (first_rewound_q),
+      .exhausted_i        (exhausted_q),
+      .rnr_wait_before_i  (rnr_wait_before_q),
+      .retry_before_i     (retry_before_q),
+      .rnr_retry_before_i (rnr_retry_before_q),
+      .settle_i           (settle_q),
+      .next_psn_i         (next_psn),
+      .sch_next_psn_i     (sch_rqc_next_psn_i),
+      .timeout_log2_i     (timeout_log2),
+      .restart_expiry_i   (restart_expiry),
+      .resume_psn_o       (resume_psn),
+      .stop_req_bank_o    (stop_bank),
+      .stop_common_o      (stop_common),
+      .stop_err_clear_o   (stop_err_clear),
+      .stop_counts_o      (stop_counts),
+      .stop_next_o        (stop_next),
+      .stop_wheel_op_o    (stop_wheel_op),
+      .stop_wheel_expiry_o(stop_wheel_expiry)
+  );
 
   // ---------------------------------------------------------------------------
   // Sequencing
@@ -982,6 +653,19 @@ module cps_rqc_exec
   // ---------------------------------------------------------------------------
   // Completions
   // ---------------------------------------------------------------------------
+  function automatic cqe_op_e cqe_opcode(wqe_op_e op);
+    cqe_op_e result;
+    case (op)
+      WqeWrite, WqeWriteImm: result = CqeOpWrite;
+      WqeRead:               result = CqeOpRead;
+      WqeCmpSwap:            result = CqeOpCmpSwap;
+      WqeFetchAdd:           result = CqeOpFetchAdd;
+      WqeLocalInv:           result = CqeOpLocalInv;
+      default:               result = CqeOpSend;
+    endcase
+    return result;
+  endfunction
+
   always_comb begin
     cqe_next     = '0;
     cqe_next.cqn = common.send_cqn;

@@ -65,6 +65,20 @@ package cps_rqc_pkg;
     logic [TickW-1:0] expiry;
   } wheel_cmd_t;
 
+  // Which walk the records belong to
+  typedef enum logic [1:0] {
+    WalkFirst  = 2'd0,
+    WalkRewind = 2'd1,
+    WalkAnswer = 2'd2
+  } walk_phase_e;
+
+  // What follows the first walk
+  typedef enum logic [2:0] {
+    StopFinish = 3'd0,
+    StopRewind = 3'd1,
+    StopPlace  = 3'd2
+  } stop_next_e;
+
   // What a lane does once the decision and retirement are over
   typedef struct packed {
     logic placed;

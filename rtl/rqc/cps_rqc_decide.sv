@@ -1,0 +1,293 @@
+// Outcome of one requester completion event: the range check, retry counts,
+// rewinds, RNR waits, timer checks and scheduler completions, worked out
+// from the locked QP's banks and the scheduler's next PSN. It is
+// combinational, and the decision stage registers what it keeps.
+module cps_rqc_decide
+  import cps_pkg::*;
+  import cps_rqc_pkg::*;
+(
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only a few common fields and the event fields of its kind are used
+    input rqc_ev_t     ev_i,
+    input qpc_common_t common_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input qpc_req_t    bank_i,
+
+    input logic [ PsnW-1:0] sch_next_psn_i,
+    input logic [TickW-1:0] tick_i,
+    input logic [TickW-1:0] horizon_i,
+    input logic             check_withdrawn_i,
+
+    // Values the stop stage shares
+    output logic [  PsnW-1:0] next_psn_o,
+    output logic [       3:0] timeout_log2_o,
+    output logic [ TickW-1:0] restart_expiry_o,
+    output logic [EpochW-1:0] next_epoch_o,
+
+    output qpc_req_t                          dec_req_bank_o,
+    output logic                              dec_write_o,
+    output logic                              dec_common_o,
+    output logic                              dec_retire_o,
+    output logic                              dec_cpl_o,
+    output logic                              dec_fail_o,
+    output cqe_status_e                       dec_fail_status_o,
+    output logic                              dec_err_o,
+    output qp_err_e                           dec_cause_o,
+    output logic            [NumCounters-1:0] dec_counts_o,
+    output sch_retire_req_t                   dec_retire_req_o,
+    output wheel_op_e                         dec_wheel_op_o,
+    output logic                              dec_settle_o,
+    output logic            [      TickW-1:0] dec_wheel_expiry_o
+);
+
+  function automatic qp_err_e local_cause(cqe_status_e status);
+    qp_err_e result;
+    case (status)
+      StLocLenErr:  result = ErrLocalLen;
+      StLocProtErr: result = ErrLocalProt;
+      default:      result = ErrLocalOp;
+    endcase
+    return result;
+  endfunction
+
+  // Tick a lies after tick b, across the wrap
+  function automatic logic tick_after(logic [TickW-1:0] a, logic [TickW-1:0] b);
+    logic [TickW-1:0] distance;
+    distance = a - b;
+    return ~distance[TickW-1] & (distance != '0);
+  endfunction
+
+  logic [  PsnW-1:0] next_psn;
+  logic [  PsnW-1:0] span;
+  logic [  PsnW-1:0] ack_offset;
+  logic [  PsnW-1:0] nak_offset;
+  logic              state_ok;
+  logic              ack_in;
+  logic              nak_in;
+  logic              rnr_armed;
+  logic [       3:0] timeout_log2;
+  logic [ TickW-1:0] timeout_span;
+  logic [ TickW-1:0] restart_expiry;
+  logic [ TickW-1:0] exact_expiry;
+  logic [ TickW-1:0] timer_expiry;
+  logic [ TickW-1:0] wake_tick;
+  logic [EpochW-1:0] next_epoch;
+
+  assign next_psn = bank_i.active ? sch_next_psn_i : bank_i.una_psn;
+  assign span = next_psn - bank_i.una_psn;
+  assign ack_offset = ev_i.psn - bank_i.una_psn + 1'b1;
+  assign nak_offset = ev_i.psn - bank_i.una_psn;
+  assign ack_in = (ack_offset <= span);
+  assign nak_in = (nak_offset < span);
+  assign state_ok = (common_i.svc == SvcRc) & ((common_i.state == QpsRts) | (common_i.state == QpsSqd));
+  assign rnr_armed = bank_i.rnr_wait & tick_after(bank_i.expiry_tick, tick_i);
+
+  assign timeout_log2 = timeout_code(bank_i.timeout);
+  assign timeout_span = TickW'(1) << timeout_log2;
+  assign restart_expiry = tick_i + timeout_span + 1'b1;
+  // A bucket set by a send sits at most 31 ticks ahead
+  assign exact_expiry   = (timeout_span > TickW'(TimerBuckets - 2)) ?
+      ev_i.tick + timeout_span - TickW'(TimerBuckets - 2) : ev_i.tick;
+  assign timer_expiry = ev_i.exact ? exact_expiry : bank_i.expiry_tick;
+  assign wake_tick = tick_i + ev_i.delay;
+  assign next_epoch = common_i.epoch + 1'b1;
+
+  always_comb begin
+    logic       progress;
+    logic [2:0] retry_left;
+    logic [2:0] rnr_left;
+    logic       rnr_unlimited;
+    logic       taken;
+    logic       seq_error;
+
+    dec_req_bank_o = bank_i;
+    dec_write_o = 1'b0;
+    dec_common_o = 1'b0;
+    dec_retire_o = 1'b0;
+    dec_cpl_o = 1'b0;
+    dec_fail_o = 1'b0;
+    dec_fail_status_o = StSuccess;
+    dec_err_o = 1'b0;
+    dec_cause_o = ErrRemoteNak;
+    dec_counts_o = '0;
+    dec_wheel_op_o = WheelNone;
+    dec_wheel_expiry_o = timer_expiry;
+    dec_settle_o = 1'b0;
+
+    dec_retire_req_o = '0;
+    dec_retire_req_o.act_idx = bank_i.act_idx;
+    dec_retire_req_o.qpn = ev_i.qpn;
+    dec_retire_req_o.psn = ev_i.psn;
+    dec_retire_req_o.code = ev_i.code;
+    dec_retire_req_o.epoch = next_epoch;
+    dec_retire_req_o.resume_psn = bank_i.una_psn;
+
+    progress = (ev_i.kind == EvAck) ? (ack_offset != '0) : ((ev_i.kind != EvHost) & (nak_offset != '0));
+    retry_left = progress ? bank_i.retry_init : bank_i.retry_left;
+    rnr_left = progress ? bank_i.rnr_retry_init : bank_i.rnr_retry_left;
+    rnr_unlimited = (bank_i.rnr_retry_init == 3'd7);
+    seq_error = (ev_i.kind == EvNak) & (ev_i.code == NakPsnSeqError);
+    taken         = state_ok & ((ev_i.kind == EvAck) ? ack_in : nak_in) &
+        ~(seq_error & rnr_armed & (nak_offset == '0));
+
+    case (ev_i.kind)
+      EvAck, EvNak, EvRnr, EvHost: begin
+        if (!taken && ev_i.kind == EvHost) begin
+          // Not an outstanding packet of an RC QP in RTS or SQD: the QP still
+          // goes to ERR, without a CQE
+          dec_err_o   = (common_i.state != QpsReset) & (common_i.state != QpsErr);
+          dec_cause_o = ErrLocalOp;
+        end else if (!taken) begin
+          dec_counts_o[CntAckDrops] = 1'b1;
+        end else begin
+          dec_write_o = 1'b1;
+          dec_req_bank_o.una_psn = (ev_i.kind == EvAck) ? ev_i.psn + 1'b1 : ev_i.psn;
+          // The peer has acknowledged nothing new, so a failed payload read
+          // completes the oldest unacknowledged WQE in error and the flush on
+          // entering ERR takes the rest, in SQ order
+          if (ev_i.kind == EvHost) begin
+            dec_req_bank_o.una_psn = bank_i.una_psn;
+            dec_retire_req_o.psn   = bank_i.una_psn;
+          end
+          dec_req_bank_o.retry_left = retry_left;
+          dec_req_bank_o.rnr_retry_left = rnr_left;
+          if (progress) begin
+            dec_req_bank_o.rnr_wait = 1'b0;
+          end
+          dec_retire_o = progress;
+          dec_retire_req_o.kind = AckKindAck;
+
+          if (ev_i.kind != EvAck) begin
+            dec_retire_o = 1'b1;
+            dec_retire_req_o.kind = AckKindNak;
+          end
+
+          // An ACK or remote error NAK that walks can still turn out to repeat an
+          // implicit NAK, which must leave the timer running, so we settle its timer
+          // when the walk stops. Rewinds and failed reads stop it here.
+          dec_settle_o = (ev_i.kind == EvAck) ? progress : ((ev_i.kind == EvNak) & ~seq_error);
+          if (!dec_settle_o && (ev_i.kind != EvAck || next_psn == dec_req_bank_o.una_psn)) begin
+            dec_req_bank_o.timer_armed = 1'b0;
+            dec_wheel_op_o = WheelStop;
+          end
+
+          if (seq_error) begin
+            if (retry_left == '0) begin
+              dec_fail_o        = 1'b1;
+              dec_fail_status_o = StRetryExcErr;
+              dec_cause_o       = ErrRetryExc;
+            end else begin
+              dec_req_bank_o.retry_left = retry_left - 1'b1;
+              dec_retire_req_o.rewind   = 1'b1;
+              dec_counts_o[CntRewinds]  = 1'b1;
+            end
+          end else if (ev_i.kind == EvNak || ev_i.kind == EvHost) begin
+            dec_fail_o        = 1'b1;
+            dec_fail_status_o = ev_i.status;
+            dec_cause_o       = (ev_i.kind == EvHost) ? ErrLocalOp : ErrRemoteNak;
+          end else if (ev_i.kind == EvRnr) begin
+            if (!rnr_unlimited && rnr_left == '0) begin
+              dec_fail_o        = 1'b1;
+              dec_fail_status_o = StRnrRetryExcErr;
+              dec_cause_o       = ErrRnrRetryExc;
+            end else begin
+              dec_req_bank_o.rnr_retry_left = rnr_unlimited ? rnr_left : rnr_left - 1'b1;
+              dec_req_bank_o.rnr_wait = 1'b1;
+              dec_req_bank_o.expiry_tick = wake_tick;
+              dec_retire_req_o.kind = AckKindRnr;
+              dec_retire_req_o.rewind = 1'b1;
+              dec_retire_req_o.park = 1'b1;
+              dec_retire_req_o.wake_tick = wake_tick;
+              dec_counts_o[CntRnrWaits] = 1'b1;
+            end
+          end
+        end
+      end
+
+      // The WQEs before the response are retired and its own is peeked at.
+      // The rest is decided once the walk has stopped.
+      EvResp: begin
+        if (!(state_ok && nak_in)) begin
+          dec_counts_o[CntAckDrops] = 1'b1;
+        end else begin
+          dec_retire_o          = 1'b1;
+          dec_retire_req_o.kind = AckKindAck;
+          dec_retire_req_o.psn  = ev_i.psn - 1'b1;
+          dec_retire_req_o.peek = 1'b1;
+        end
+      end
+
+      EvTimer: begin
+        if (state_ok && bank_i.active && bank_i.act_idx == ev_i.act_idx && timeout_log2 != '0 &&
+            span != '0 && !rnr_armed && !check_withdrawn_i && (ev_i.exact || bank_i.timer_armed)) begin
+          dec_write_o = 1'b1;
+          // A finished RNR wait gives up expiry_tick to the timer
+          dec_req_bank_o.rnr_wait = 1'b0;
+          if (tick_after(timer_expiry, horizon_i)) begin
+            dec_req_bank_o.timer_armed = 1'b1;
+            dec_req_bank_o.expiry_tick = timer_expiry;
+            dec_wheel_op_o = WheelRehome;
+          end else begin
+            dec_req_bank_o.timer_armed = 1'b0;
+            dec_wheel_op_o = WheelStop;
+            dec_retire_o = 1'b1;
+            dec_retire_req_o.psn = bank_i.una_psn;
+            if (bank_i.retry_left == '0) begin
+              dec_fail_o = 1'b1;
+              dec_fail_status_o = StRetryExcErr;
+              dec_cause_o = ErrRetryExc;
+              dec_retire_req_o.kind = AckKindNak;
+            end else begin
+              dec_req_bank_o.retry_left = bank_i.retry_left - 1'b1;
+              dec_retire_req_o.kind = AckKindTimeout;
+              dec_retire_req_o.rewind = 1'b1;
+              dec_counts_o[CntTimeouts] = 1'b1;
+              dec_counts_o[CntRewinds] = 1'b1;
+            end
+          end
+        end
+      end
+
+      EvCpl: begin
+        // The flush of a QP that left for SQE or ERR has completed its WQEs
+        if (common_i.state != QpsReset && common_i.state != QpsErr && common_i.state != QpsSqe) begin
+          dec_write_o = 1'b1;
+          dec_cpl_o = 1'b1;
+          dec_req_bank_o.sq_ci = ev_i.sq_idx + 1'b1;
+          dec_err_o = (ev_i.status != StSuccess);
+          dec_cause_o = local_cause(ev_i.status);
+        end
+      end
+
+      default: begin
+        dec_write_o = 1'b0;
+      end
+    endcase
+
+    // An exhausted count completes the WQE at the PSN through an error retire
+    if (dec_fail_o) begin
+      dec_err_o = 1'b1;
+      dec_retire_req_o.exhausted = (dec_fail_status_o == StRetryExcErr) |
+          (dec_fail_status_o == StRnrRetryExcErr);
+      dec_retire_req_o.kind = AckKindNak;
+      if (ev_i.kind != EvNak || seq_error) begin
+        dec_retire_req_o.code = NakRemoteOperational;
+      end
+    end
+
+    if (dec_retire_req_o.rewind) begin
+      dec_common_o = 1'b1;
+    end
+
+    // A QP without an active entry has no timer to touch
+    if (ev_i.kind != EvTimer && !bank_i.active) begin
+      dec_wheel_op_o = WheelNone;
+    end
+  end
+
+  assign next_psn_o       = next_psn;
+  assign timeout_log2_o   = timeout_log2;
+  assign restart_expiry_o = restart_expiry;
+  assign next_epoch_o     = next_epoch;
+
+endmodule
