@@ -114,8 +114,9 @@ Some fields of the context port must be zero when they carry nothing, so that no
 value crosses between units. A peek carries its kind and number alone, with ``line``, ``wr_banks``
 and ``wdata`` zero. A CQ or SRQ line is one 256-bit bank, and the data that a write or create
 carries for one, or a reply returns, is zero above it. A reply that found no line (``BadNum``, ``NoPin``, or the reply to an
-address-handle flush) names line 0. Lock and unlock requests may still carry stale values in the
-fields they do not use.
+address-handle flush) names line 0. Requester completion's lanes send zero in the fields that their
+lock and unlock requests do not use, and the other units' locks and unlocks may still carry stale
+values there.
 
 Residency
 ---------
@@ -723,7 +724,7 @@ The scheduler does the bookkeeping of its WQE store and hands the retired WQEs b
 order, one record per WQE. The rules that decide what each ACK, NAK, RNR NAK and timeout does are
 in the interface specification. Here we describe how ``cps_rqc`` carries them out.
 
-The unit is a pipeline of five parts:
+The unit is a pipeline of five parts, and the shared stage is cut into three modules:
 
 .. list-table::
    :header-rows: 1
@@ -742,13 +743,22 @@ The unit is a pipeline of five parts:
        context back with the unlock and asks to post.
    * - Decision and retirement
      - ``cps_rqc_exec``
-     - Shared by the lanes. Reads the QP's next PSN from the scheduler and registers it, decides
-       the outcome in one cycle, sends the retire request and turns the records into CQEs. Takes
-       implicit NAKs and checks, translates and places READ responses and atomic ACKs.
+     - Shared by the lanes. Reads the QP's next PSN from the scheduler and registers it, sends the
+       retire requests and turns the records into CQEs. Translates and places READ responses and
+       atomic ACKs, and waits for their write answers before the last retirement.
+   * - Decision
+     - ``cps_rqc_decide``
+     - Works out the outcome of the event in one cycle from the locked banks (range check, retry
+       counts, rewind, RNR wait, timer check, scheduler completion).
+   * - Stop
+     - ``cps_rqc_stop``
+     - Works out what the first walk's stop means: an implicit NAK, taken once per gap, or a READ
+       response or atomic ACK that goes on to placement, and the timer of an ACK or NAK.
    * - Post
      - ``cps_rqc``
      - Posts the error request to the command unit after the unlock, frees the receive buffer slot
-       and pulses the counters, one lane per cycle.
+       and pulses the counters, one lane per cycle. Counts the open host writes and keeps the
+       failed ones.
    * - Timer wheel
      - ``cps_rqc_wheel``
      - Tick divider, 32 buckets over the active entries, and the due set that feeds the intake.
@@ -811,17 +821,35 @@ so a long timeout costs no lock at all until 31 ticks pass without a send.
 
 A bucket is scanned ``RECOVERY_LEAD`` cycles before its tick begins. Its bits move to a due set, and
 the lowest due entry goes to the intake as a timer check. A send note, restart or stop of the entry
-clears its due bit. The tick divider counts ``TIMER_TICK`` cycles and drives ``rqc_sch_tick`` for the
-scheduler's RNR wake compare.
+clears its due bit. The tick divider counts ``TIMER_TICK`` cycles and drives ``rqc_sch_tick`` for
+the scheduler's RNR wake compare.
+
+Once a check has left for the intake it can no longer be pulled back, so each entry also has a
+withdrawn bit, cleared when its check leaves and set by any later send note or command for the
+entry. The decision ignores a check whose bit is set, because the wheel already holds the newer
+expiry. For example, a check leaves at tick 40 for a QP whose timeout has passed, and the scheduler
+hands over a new request of that QP two cycles later. The send note puts the entry 2^t + 1 ticks
+ahead and sets the bit, so the check that reaches the decision a few cycles later does nothing.
+
+An ACK that makes progress decides its timer only when its walk has stopped. If it lies beyond an
+unanswered READ, it can turn out to be an implicit NAK already taken for the same gap, and then it
+must be dropped with the timer left running. Had the decision stopped or restarted the timer from
+the ACK's own PSN, as it does for an ACK that covers everything sent, the QP would wait forever once
+the READ's last response and its re-request were both lost. A remote error NAK waits for the stop
+in the same way. Once the stop shows no implicit NAK, an ACK stops the timer if the scheduler's
+current next PSN equals the new ``una_psn`` and restarts it otherwise, and a NAK stops it.
 
 RNR delays are a constant table of the 32 IBA timer values converted to ticks of 4.096 us at
 elaboration, so no division is done in hardware and the delay scales with the tick like the ACK
 timeout.
 
-Synthesized alone at the slow corner (``make synth-rqc``), the unit has 34,725 cells and 8,141
-flops and meets the 3.0 ns clock with 2 ps to spare, on the intake's path from the descriptor's
-valid to its ready. The wheel's buckets are 2,048 of those flops and its QPN table 1,024, at the
-default of 64 active entries. The placement module brings 2,269, most of them its four-beat FIFO.
+Synthesized alone at the slow corner (``make synth-rqc``), the unit has 38,389 cells and 8,839
+flops and misses the 3.0 ns clock by 44 ps, from the stop note's input through the subtraction of
+the READ's first PSN to a response's byte offset (``offset_q``). That input is taken as arriving
+1,200 ps into the cycle, and in the engine it comes straight from a flop of the scheduler's walker.
+In the whole-engine run (``make synth``) the unit has 186.6 ps to spare, on a retire request flop.
+The wheel's buckets are 2,048 of the flops and its QPN table 1,024, at the default of 64 active
+entries. The placement module brings 2,269, most of them its four-beat FIFO.
 
 READ responses, atomic ACKs and implicit NAKs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -862,9 +890,20 @@ those writes' B responses like any CQE. The atomic's 8 bytes come from the recei
 from the receive buffer, so the decision stage writes them itself on the same DMA port, one request
 and one beat, once the placement is idle, so the two writers never meet on the port.
 
+A write of a READ response or atomic result can fail at the host, and the interface specification
+then fails the WQE. We count the host writes that requester completion has open, and the last
+response or the atomic waits in the decision stage until the count has been zero for three cycles
+before it asks for its retirement. The three cycles cover the path by which a failure reaches us.
+The placement module already keeps the QPN of each of its writes by the low cookie bits and queues a
+failed one as an error request, so we take those requests as failure records instead of passing
+them to the command unit. The atomic's own write carries the top cookie bit, which sets a flag of its
+own. If the record names the QP being retired, or the flag is set, the retirement becomes an error
+one with status 4, and the lane posts the QP's move to ERR with cause 8.
+
 The decision stage is shared by both lanes. A middle response holds it for the translation and the
 hand-over, about 15 cycles on a translation hit, but the last response of a 4 KB READ waits about
-70 more for its payload to drain. ACKs of other QPs wait behind it meanwhile.
+70 more for its payload to drain and then one host write latency for the answers. ACKs of other
+QPs wait behind it meanwhile.
 
 Completions and events
 ----------------------
@@ -1174,8 +1213,8 @@ the kind and number of a failed QP or CQ fill or write-back, which become ``QP_F
 ``CQ_ERROR``. A failed placement write names its QP through a 32-entry table indexed by the low
 cookie bits, which the DMA's 32-entry plain ring keeps unique, and the responder posts the QP's
 error. Each of these keeps one failure waiting at a time, so none of them can hold its unit.
-Requester completion reuses the placement stage for READ responses but does not watch its write
-answers yet, so a failed READ response or atomic result write is only counted.
+Requester completion takes the failures of its own placement writes from the same module and
+fails the WQE whose data they carried, as described above.
 
 Latencies and rates as built
 ----------------------------

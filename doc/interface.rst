@@ -92,7 +92,8 @@ error) instead.
      - The QP goes to ERR with ``QP_FATAL`` cause 10. The CQE of the message is not changed, and
        it may already be written with status 0.
    * - READ response or atomic result write at the requester
-     - Counted only, and the WQE completes with status 0. This is a known gap.
+     - The WQE completes with status 4, local protection error, once its last response is placed,
+       and the QP goes to ERR with ``QP_FATAL`` cause 8 (see READ responses and atomic ACKs).
    * - Key entry read
      - The entry is taken as free, so the lookup fails as a key in the invalid state (the outcome
        is that of any key check that fails).
@@ -1406,6 +1407,8 @@ events:
 
 It stops when an ACK leaves nothing outstanding, on a rewind (it restarts with the first
 retransmission), on an RNR wait (it restarts when sending resumes), and when the QP goes to ERR.
+An ACK or NAK that is dropped, an implicit NAK taken again for the same gap included, leaves the
+timer as it was.
 
 The timer is checked ``RECOVERY_LEAD`` cycles before its expiry tick begins, or at the start of the
 tick before it if ``RECOVERY_LEAD`` is not less than ``TIMER_TICK``. A lead of 0 acts as 1. The lead covers the host read
@@ -1415,7 +1418,9 @@ tick of the programmed timeout. A check finds a timeout when the QP is still RC 
 still has requests outstanding, and is not in an RNR wait. A timeout spends one transport retry as
 above. Unless that exhausts the count, it advances the epoch, rewinds to ``una_psn``, and counts
 one in ``TIMEOUTS`` and one in ``REWINDS``. If a restart moved the expiry, the check finds no
-timeout and nothing is counted.
+timeout and nothing is counted. This holds for a restart or a stop that comes after the check has
+started, until the check is decided, so a packet handed to the builder in that time is never
+followed by an early timeout.
 
 Scheduler completions
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1488,7 +1493,12 @@ write of the WQE's data has its B response, so software that sees the CQE sees t
 never retires a READ or atomic, whatever its PSN.
 
 A response that fails a local check completes its WQE with an error CQE, written even if the WQE is
-not signaled, and the QP goes to ERR:
+not signaled, and the QP goes to ERR. So does a WQE one of whose data writes the host answers with
+an error (``SLVERR`` or ``DECERR``). The reference text gives no completion statuses, so we take
+status 4 from the ibverbs numbering, where local protection error is the requester's status for a
+local buffer it cannot use and local access error (8) is reported by the responder. The write
+failure is judged when the last response or the atomic ACK has been placed and every write of the
+WQE has its answer, so the CQE comes after all of them.
 
 .. list-table::
    :header-rows: 1
@@ -1506,6 +1516,10 @@ not signaled, and the QP goes to ERR:
      - 4
      - 8
      - none of this packet
+   * - The host fails a write of any response of the WQE, or the atomic's write
+     - 4
+     - 8
+     - what the host kept
 
 Earlier responses of the READ stay where they were written. A NAK at a READ's or atomic's own PSN
 completes it with the status of the NAK codes table, as for any other WQE.

@@ -14,10 +14,6 @@ Features not built yet
 
    * - Feature
      - Effect today
-   * - Failed writes at the requester
-     - Requester completion places READ responses through the responder's placement stage and
-       writes atomic results, but does not watch the write answers. A failed write there is counted
-       in ``HOST_ERRORS`` only, and the WQE completes with status 0.
    * - Deferred read ring
      - Not built. New READs that find the read-response window full wait in their resource ring
        slots and are read back, with the QPs kept in an on-chip queue of the 8-entry QP header
@@ -60,13 +56,12 @@ failing CI.
        READ, against the rule that responses of one QP leave in PSN order. The requester has taken
        the First response, so the ACK lies beyond a new gap and is a second implicit NAK, which asks
        for the READ's last packet again. ``REWINDS`` is 2 against 1.
-   * - ``lost_read_retry``
-     - A READ's Last response is lost, the WRITE's ACK behind it is taken as an implicit NAK, and
-       the request that asks for the last packet again is lost too. The ACKs that follow are the
-       same gap and are dropped, as specified, but the transport timer never fires afterwards, so
-       nothing is sent again and the QP's three WQEs never complete. The random test
-       ``lossy_random_rd`` passes on its CI seed but hangs on seeds 3 and 6 (``CPS_SEED``). Seed 3
-       shows this pattern, and seed 6 was not traced.
+   * - ``lossy_random_rd`` on seed 6 (``CPS_SEED``, outside the CI selection)
+     - Engine B's responder stops freeing its receive-buffer slots at about 45 µs, with READs,
+       fetch-and-adds, SENDs and WRITEs of QPs 201 and 203 taken and never finished. The 16 KB
+       buffer is full by 108 µs and the receive stream stops, so B's requester completion gets no
+       more responses and QP 203 runs out of retries. Seeds 1 and 3 pass. The responder side has
+       not been traced further.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
        messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a
@@ -111,7 +106,8 @@ Targets
        with the translation pipeline's page-size select still on one flop, gave -8.1 ps there, and
        an earlier run of the same translation RTL gave +137.9 ps, as the rest of the netlist moved.
        Synthesized alone, under 1,200 ps spent outside every border port, the scheduler missed by
-       150 ps before this version's merges (``make synth-units`` was not run again).
+       150 ps before this version's merges (``make synth-units`` was not run again), and requester
+       completion misses by 44 ps from its stop-note input (``make synth-rqc``).
      - ``make synth``
    * - SRAM at the default parameters
      - 640 Kbit
@@ -198,10 +194,6 @@ Weaknesses found by review, by tests and by reading the design
    * - Flush CQE that overflows its CQ
      - It raises ``CQ_ERROR`` but posts no error for its QP, so a UC or UD QP whose SQE flush
        overflows stays in SQE.
-   * - Timer check in flight
-     - A timer check that has left the wheel is not withdrawn by a send note that arrives before
-       its lane decides, so a packet sent in those few cycles does not restart the timer and the
-       timeout may come up to the lane's latency early.
    * - ACKs behind a rewind
      - After a rewind the outstanding range ends at the retransmission's send point, not at the
        highest PSN sent, so an ACK for a packet sent before the rewind is dropped until the
@@ -317,17 +309,16 @@ Weaknesses found by review, by tests and by reading the design
        scheduler entry, which allocation overwrites before anything reads them. No equivalence
        proof is used.
    * - Modules past the split size
-     - Five modules hold more than about 600 lines of logic: requester completion's decision stage
-       (``cps_rqc_exec``, 965 lines), the doorbell unit's command sequencer (``cps_dbc_seq``), the
-       scheduler's active table (``cps_sch_table``), the responder's lock stage (``cps_rsp_ctl``)
-       and the read responder's top (``cps_rdr``, mostly ports and instances).
-   * - Four-state simulation of two unit testbenches
-     - On the assertion simulator the requester-completion testbench reads ``rqc_sch_psn_idx_o``
-       every cycle, and it is undefined until the lanes have held a request, because it is taken
-       from their unreset request registers. The doorbell unit's testbench fails two of its ten
-       tests there (``doorbells`` and ``counters_sum_pulses``), whose cause has not been looked
-       into. ``make test-sva`` fails on both. They pass on Verilator. The scheduler's testbench
-       passes on both simulators.
+     - Four modules hold more than about 600 lines of logic: the doorbell unit's command sequencer
+       (``cps_dbc_seq``), the scheduler's active table (``cps_sch_table``), the responder's lock
+       stage (``cps_rsp_ctl``) and the read responder's top (``cps_rdr``, mostly ports and
+       instances).
+   * - Four-state simulation of the doorbell unit's testbench
+     - On the assertion simulator the doorbell unit's testbench fails two of its ten tests
+       (``doorbells`` and ``counters_sum_pulses``), whose cause has not been looked into, so
+       ``make test-sva`` fails. They pass on Verilator. The requester-completion and scheduler
+       testbenches pass on both simulators (the requester-completion one was run alone, not
+       through ``make test-sva``).
    * - Unused fields of context lock and unlock requests
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
@@ -347,8 +338,16 @@ Weaknesses found by review, by tests and by reading the design
        leaves in the same cycle as the response arrives counts as after it.
    * - The last READ response holds the decision stage
      - Requester completion's shared decision stage waits for the last response of a READ to
-       reach the DMA before it retires the READ, about 70 cycles for 4 KB, and an atomic ACK waits
-       for any placement still running. ACKs of other QPs wait behind them.
+       reach the DMA, about 70 cycles for 4 KB, and then for the answers of every host write the
+       unit has open, about one host write latency, before it retires the READ. An atomic ACK
+       waits for any placement still running and for its own write's answer. ACKs of other QPs
+       wait behind them. Waiting only for the WQE's own writes would need the count kept per QP.
+   * - One failed response write at a time
+     - Requester completion keeps one failed placement write (its QPN) at a time, and the
+       placement module holds three more. A further failure that arrives while all four wait is
+       counted in ``HOST_ERRORS`` only, and its WQE completes with status 0. A record whose WQE never reaches its last response (it failed a check or was
+       flushed) stays until an event of that QP finds it in RESET or ERR, so a re-created QP
+       could meet an old record if no such event came.
    * - Local buffers of READ responses and invalidation
      - Requester completion does not report its translations to the invalidation drain, as the
        responder's placement does, so an invalidation of a local key can be reported while a READ

@@ -52,7 +52,8 @@ Built and tested at the top level in this version:
   queue order for outstanding and posted WQEs, SQD with its drained event, and an epoch that
   survives re-creation of a QP.
 - A reaction to every host response other than `OKAY`: failed read data is never used, the WQE
-  involved completes in error and its QP leaves RTS, or an event is raised.
+  involved completes in error and its QP leaves RTS, or an event is raised. A failed write of a
+  READ response or atomic result completes its WQE with a local protection error.
 
 - The responder side of RDMA READ and atomics (`cps_rdr`): responder resources counted per QP,
   READ responses cut to the MTU, duplicate READs restarted from their own PSN, atomics under an
@@ -60,9 +61,8 @@ Built and tested at the top level in this version:
   later SENDs and WRITEs of a QP held behind its open atomic.
 
 Not built yet: the deferred read ring in host memory (READs that find the read-response window
-full wait in their resource ring slots instead, with their QPs queued on chip), and a reaction to a
-failed write of a READ response or atomic result at the requester. The full list, with every
-failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
+full wait in their resource ring slots instead, with their QPs queued on chip). The full list, with
+every failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
 
