@@ -734,6 +734,8 @@ async def read_write_errors(env, build):
     from model.events import EV_QP_FATAL
 
     await env.setup()
+    # the ACK of a SEND behind a failed WQE finds its QP in RTS or in ERR, as the write answers fall
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
     queues, _ = await _events_setup(env, "A")
     mtu = 1024
     target = atomic_region(env.b, 8)
@@ -742,6 +744,7 @@ async def read_write_errors(env, build):
     qk, _ = await env.connect(SVC_RC, 304, 305, mtu=MTU_CODES[mtu])
     read = post_read(env, "A", qr, 3 * mtu)
     add = post_atomic(env, "A", qx, W_FETCH_ADD, target, 0, swap_add=5)
+    # one placement write per physical piece, and each failed write counts once
     failing = read.sink.pieces(mtu, mtu) + add.sink.pieces(0, 8)
     fail_host(env, "A", writes=[(address, address + n) for address, n in failing])
     read.expect_status = add.expect_status = ST_LOC_PROT
@@ -757,7 +760,7 @@ async def read_write_errors(env, build):
     _events_match(env, queues["A"], [(EV_QP_FATAL, 300, 8), (EV_QP_FATAL, 302, 8)], "failed response writes",
                   ordered=False)
     if env.mode == "rtl":
-        await env.expect_counter("A", "CntHostErrors", 2)
+        await env.expect_counter("A", "CntHostErrors", len(failing))
     await finish(env)
 
 
