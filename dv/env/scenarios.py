@@ -1460,10 +1460,9 @@ async def rnr_srq_back_to_back(env, build, sends=6):
 
 
 async def rnr_waits_free_the_store(env, build, waiting=16, per_qp=12, messages=16):
-    """Sixteen QPs in unlimited RNR retry, each with a full send queue, must not keep a
-    seventeenth QP from sending and completing its messages. The seventeenth sends the same
-    messages alone first, and with the sixteen waiting it may take at most twice as long plus
-    20 us."""
+    """QPs in unlimited RNR retry, each with a full send queue, must not keep one more QP from
+    sending and completing its messages. The free QP sends the same messages alone first, and
+    with the others waiting it may take at most twice as long plus 20 us."""
     env.extra_counters = RECOVERY_COUNTERS
     await env.setup()
     stuck = []
@@ -1498,7 +1497,7 @@ async def rnr_waits_free_the_store(env, build, waiting=16, per_qp=12, messages=1
     bound = 2 * alone + 20_000.0
     env.result = dict(free_qp_alone_us=alone / 1000, free_qp_beside_waits_us=beside / 1000)
     if beside > bound:
-        env.problems.add(f"the free QP took {beside / 1000:.0f} us for {messages} messages while sixteen QPs waited "
+        env.problems.add(f"the free QP took {beside / 1000:.0f} us for {messages} messages while {waiting} QPs waited "
                          f"on RNR NAKs, {alone / 1000:.0f} us alone (bound {bound / 1000:.0f} us)")
     for qa in stuck:
         peer = env.b.qps[qa.peer]
@@ -1508,6 +1507,12 @@ async def rnr_waits_free_the_store(env, build, waiting=16, per_qp=12, messages=1
     await env.drain(timeout_ns=600_000.0)
     await expect_counters(env, "A", CntTimeouts=0)
     await env.finish()
+
+
+async def rnr_wake_list_full(env, build):
+    """Seventeen QPs wait on RNR NAKs, one more than the wake list holds, so one of them waits in
+    place with its active entry and store entries. An eighteenth QP must still get through."""
+    await rnr_waits_free_the_store(env, build, waiting=17)
 
 
 async def rnr_ignores_seq_nak(env, build):
@@ -1678,6 +1683,7 @@ SCENARIOS.update({
     "rnr_exhaustion": (rnr_exhaustion, {}),
     "rnr_srq_back_to_back": (rnr_srq_back_to_back, {}),
     "rnr_waits_free_the_store": (rnr_waits_free_the_store, {}),
+    "rnr_wake_list_full": (rnr_wake_list_full, {}),
     "rnr_ignores_seq_nak": (rnr_ignores_seq_nak, {}),
     "ack_range": (ack_range, {}),
     "nak_held_in_queue": (nak_held_in_queue, dict(backpressure=0.0, jitter_ns=0.0)),

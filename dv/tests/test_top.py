@@ -36,7 +36,8 @@ KNOWN = {
                              "bound",
 }
 RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_short_tick", "lost_nak", "retry_exhaustion", "rnr_exhaustion",
-            "rnr_srq_back_to_back", "rnr_waits_free_the_store", "rnr_ignores_seq_nak", "ack_range",
+            "rnr_srq_back_to_back", "rnr_waits_free_the_store", "rnr_wake_list_full",
+            "rnr_ignores_seq_nak", "ack_range",
             "nak_held_in_queue"]
 RECOVERY_FULL = ["lossy_random_long"]
 QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traffic", "sqe_uc_ud", "qp_recreate",
