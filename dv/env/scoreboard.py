@@ -155,7 +155,7 @@ class WireChecker:
         if p.op != pk.ACKNOWLEDGE:
             self.problems.add(f"{self.name} sent response opcode {p.opcode:#x}")
             return
-        owed = [last for _, last, _ in getattr(qp, "rd_owed", []) if pk.psn_diff(p.psn, last) >= 0]
+        owed = [o.last for o in getattr(qp, "rd_owed", []) if o.holds and pk.psn_diff(p.psn, o.last) >= 0]
         if owed:
             self.problems.add(f"{self.name} QP {qp.qpn} sent an ACK or NAK at psn {p.psn} before the response "
                               f"ending at psn {owed[0]}")
@@ -189,7 +189,7 @@ class WireChecker:
         executed (a duplicate restarts at its own PSN, so either answer may come), and an atomic ACK
         must carry the original value of the atomic's one execution."""
         owed = getattr(qp, "rd_owed", [])
-        ended = [o for o in owed if o[1] == p.psn]
+        ended = [o for o in owed if o.last == p.psn]
         if p.op == pk.ATOMIC_ACK:
             done = self.shadow.replay.get(qp.qpn, {}).get(p.psn)
             if done is None:
@@ -213,7 +213,11 @@ class WireChecker:
         if found is None:
             self.problems.add(f"{self.name} QP {qp.qpn} sent READ response opcode {p.opcode:#x} psn {p.psn} "
                               f"({len(p.payload)} B, AETH {p.aeth}) that no READ the model executed explains")
-        elif p.op in (pk.READ_RESP_LAST, pk.READ_RESP_ONLY):
+            return
+        for o in owed:
+            if o.read and 0 <= pk.psn_diff(p.psn, o.first) <= pk.psn_diff(o.last, o.first):
+                o.holds = True
+        if p.op in (pk.READ_RESP_LAST, pk.READ_RESP_ONLY):
             for o in ended:
                 owed.remove(o)
 

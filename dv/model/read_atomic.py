@@ -1,5 +1,7 @@
 """RDMA READ and 64-bit atomics, requester and responder sides of the endpoint model."""
 
+from dataclasses import dataclass
+
 from . import packet as pk
 
 W_READ, W_CMP_SWAP, W_FETCH_ADD = 5, 6, 7
@@ -19,6 +21,16 @@ MASK64 = (1 << 64) - 1
 
 def packets_of(length, mtu):
     return max(1, -(-length // mtu))
+
+
+@dataclass
+class OwedResponse:
+    """A READ or atomic response that the QP's later ACKs and NAKs wait for while holds is set."""
+
+    first: int
+    last: int
+    read: bool
+    holds: bool = True
 
 
 class ServedRead:
@@ -251,7 +263,13 @@ class ReadAtomic:
             served = ServedRead(p.psn, va, rkey, length, data, self.mtu_of(qp), qp.s["msn"])
             # a response still queued from this PSN on may be dropped, because the requester asks for
             # everything behind the duplicate again
-            qp.rd_owed = [o for o in getattr(qp, "rd_owed", []) if not (o[2] and pk.psn_diff(o[0], p.psn) >= 0)]
+            owed = getattr(qp, "rd_owed", [])
+            cut = [o for o in owed if o.read and pk.psn_diff(o.first, p.psn) >= 0]
+            qp.rd_owed = [o for o in owed if o not in cut]
+            # An ACK queued before the duplicate arrived may still leave ahead of its responses, so
+            # the duplicate holds later ACKs back only from its first response packet on, unless it
+            # took over a response that held them already.
+            self.rd_owe(qp, p.psn, pk.psn_add(p.psn, served.count - 1), True, holds=any(o.holds for o in cut))
             self.rd_send_read(qp, served)
             return
         done = self.replay.get(qp.qpn, {}).get(p.psn)
@@ -259,10 +277,10 @@ class ReadAtomic:
             self.rd_send_atomic_ack(qp, p.psn, *done)
 
     @staticmethod
-    def rd_owe(qp, first, last, read):
+    def rd_owe(qp, first, last, read, holds=True):
         """A response that every later ACK or NAK of the QP must follow on the link, kept as its
         first and last PSN. The wire checker takes an entry off when the last packet leaves."""
-        qp.rd_owed = getattr(qp, "rd_owed", [])[-63:] + [(first, last, read)]
+        qp.rd_owed = getattr(qp, "rd_owed", [])[-63:] + [OwedResponse(first, last, read, holds)]
 
     def rd_send_read(self, qp, served):
         qp.served_reads = getattr(qp, "served_reads", [])[-63:] + [served]
