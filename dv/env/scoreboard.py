@@ -2,7 +2,7 @@
 
 from model import packet as pk
 from model.endpoint import CQE_OPCODE, CQE_RECV, CQE_RECV_WRITE_IMM, CQE_SEND, CQE_WRITE, SVC_RC, SVC_UD
-from model.endpoint import W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
+from model.endpoint import MAX_TIMEOUT_CODE, W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
 from model.read_atomic import ACK_SYNDROME, READ_RESPONSE_OPS, packets_of
 
 CQE_FIELDS = ("opcode", "status", "imm_valid", "inv_valid", "is_recv", "solicited", "grh", "qpn", "wqe_idx",
@@ -21,6 +21,8 @@ PACKET_FIELDS = ("opcode", "psn", "dest_qp", "pkey", "dlid", "slid", "sl", "vl",
 # its shadow took it
 REWIND_AGE_NS = 100_000.0
 ACK_FLIGHT_NS = 20_000.0
+# How long a request may wait in the builder between the timer's restart and its first beat
+TIMER_START_SLACK_NS = 10_000.0
 
 
 class Problems(list):
@@ -130,16 +132,37 @@ class WireChecker:
             if naks:
                 qp.nak_rewinds.remove(naks[0])
             elif p.psn in recent:
+                self.check_timeout_wait(qp, p.psn, left_ns)
                 self.shadow.timeout(qp.qpn)
             else:
                 self.problems.add(f"{self.name} QP {qp.qpn} went back to psn {p.psn} from {qp.engine_next} with no NAK "
                                   f"or timeout to explain it (una {qp.r['una_psn']})")
         span = packets_of(p.reth[2], 1 << (qp.c["mtu"] + 7)) if p.op == pk.READ_REQUEST else 1
         qp.engine_next = pk.psn_add(p.psn, span)
+        qp.engine_last_request_ns = left_ns
         wait = self.shadow.engine_sent(qp, p.psn, left_ns)
         if wait is not None and wait[0] < wait[1]:
             self.problems.add(f"{self.name} QP {qp.qpn} resent psn {p.psn} {wait[0]:.0f} ns after an RNR NAK, "
                               f"before its delay of at least {wait[1]:.0f} ns")
+
+    def check_timeout_wait(self, qp, psn, left_ns):
+        """A step back that only a transport timeout explains must come no sooner than the QP's
+        ACK timeout after the last request the engine sent. The timer restarted when that request
+        was handed to the builder, which may be some time before it left, hence the slack."""
+        code = min(qp.r["timeout"], MAX_TIMEOUT_CODE)
+        if not code:
+            self.problems.add(f"{self.name} QP {qp.qpn} went back to psn {psn} with its transport timer off and no "
+                              f"NAK to explain it")
+            return
+        last = qp.engine_last_request_ns
+        if last is None or left_ns is None:
+            return
+        tick = self.shadow.tick_ns()
+        least = ((1 << code) - 1) * tick - TIMER_START_SLACK_NS
+        if left_ns - last < least:
+            self.problems.add(f"{self.name} QP {qp.qpn} went back to psn {psn} {left_ns - last:.0f} ns after its last "
+                              f"request, too soon for a timeout of code {code} (at least {least:.0f} ns) and with no "
+                              f"NAK to explain it")
 
     def check_ack(self, p):
         if p.dest_qp in self.loose_acks:

@@ -110,6 +110,7 @@ class Qp:
     nak_rewinds: list = field(default_factory=list)
     una_history: list = field(default_factory=list)
     engine_next: int = None
+    engine_last_request_ns: float = None
     rnr_since: float = 0.0
     rnr_ticks: int = 0
     rnr_timer: object = None
