@@ -573,7 +573,10 @@ async def rd_fence_and_depth(env, build, depth=2):
             timeline.append((env.arrival_ns(e), "answer", p.psn))
     open_requests = set()
     deepest = 0
-    for t, kind, psn in sorted(timeline, key=lambda x: (x[0], x[1] != "answer")):
+    # An engine cannot act on an answer in the cycle it arrives, so a request in that cycle counts
+    # as sent before it. The model acts at once.
+    answer_last = env.mode == "rtl"
+    for t, kind, psn in sorted(timeline, key=lambda x: (x[0], (x[1] == "answer") == answer_last)):
         if kind == "request":
             open_requests.add(psn)
             deepest = max(deepest, len(open_requests))
