@@ -178,7 +178,15 @@ class WireChecker:
         if p.op != pk.ACKNOWLEDGE:
             self.problems.add(f"{self.name} sent response opcode {p.opcode:#x}")
             return
-        owed = [o.last for o in getattr(qp, "rd_owed", []) if o.holds and pk.psn_diff(p.psn, o.last) >= 0]
+        qp.acks_seen[p.psn] = qp.acks_seen.get(p.psn, 0) + 1
+        owed = []
+        for o in getattr(qp, "rd_owed", []):
+            if pk.psn_diff(p.psn, o.last) < 0:
+                continue
+            if not o.holds and o.after is not None and p.psn == o.after:
+                o.spare -= 1
+            if o.holds or (o.after is not None and (pk.psn_diff(p.psn, o.after) > 0 or o.spare < 0)):
+                owed.append(o.last)
         if owed:
             self.problems.add(f"{self.name} QP {qp.qpn} sent an ACK or NAK at psn {p.psn} before the response "
                               f"ending at psn {owed[0]}")

@@ -111,6 +111,8 @@ class Qp:
     una_history: list = field(default_factory=list)
     engine_next: int = None
     engine_last_request_ns: float = None
+    acks_made: dict = field(default_factory=dict)
+    acks_seen: dict = field(default_factory=dict)
     rnr_since: float = 0.0
     rnr_ticks: int = 0
     rnr_timer: object = None
@@ -571,6 +573,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
     def transmit(self, p, qp=None):
         self.count("CntTxPackets")
         self.sent.append(p)
+        if p.op == pk.ACKNOWLEDGE and qp is not None:
+            qp.acks_made[p.psn] = qp.acks_made.get(p.psn, 0) + 1
         if p.op not in pk.RESPONSE_OPS:
             self.sent_index[(p.dest_qp, p.psn, p.deth[1] if p.deth else None)] = p
         if self.tx_cb is not None:

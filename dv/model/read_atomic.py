@@ -25,12 +25,18 @@ def packets_of(length, mtu):
 
 @dataclass
 class OwedResponse:
-    """A READ or atomic response that the QP's later ACKs and NAKs wait for while holds is set."""
+    """A READ or atomic response that the QP's later ACKs and NAKs wait for while holds is set.
+
+    A duplicate READ's entry holds only from its first response packet on. Before that it holds
+    the ACKs and NAKs beyond after, the expected PSN less one when it arrived, and those at after
+    once more of them have left than were made before it arrived (spare)."""
 
     first: int
     last: int
     read: bool
     holds: bool = True
+    after: int = None
+    spare: int = 0
 
 
 class ServedRead:
@@ -263,13 +269,13 @@ class ReadAtomic:
             served = ServedRead(p.psn, va, rkey, length, data, self.mtu_of(qp), qp.s["msn"])
             # a response still queued from this PSN on may be dropped, because the requester asks for
             # everything behind the duplicate again
-            owed = getattr(qp, "rd_owed", [])
-            cut = [o for o in owed if o.read and pk.psn_diff(o.first, p.psn) >= 0]
-            qp.rd_owed = [o for o in owed if o not in cut]
-            # An ACK queued before the duplicate arrived may still leave ahead of its responses, so
-            # the duplicate holds later ACKs back only from its first response packet on, unless it
-            # took over a response that held them already.
-            self.rd_owe(qp, p.psn, pk.psn_add(p.psn, served.count - 1), True, holds=any(o.holds for o in cut))
+            qp.rd_owed = [o for o in getattr(qp, "rd_owed", []) if not (o.read and pk.psn_diff(o.first, p.psn) >= 0)]
+            # ACKs queued before the duplicate arrived may still leave ahead of its responses. Those
+            # carry at most the expected PSN less one, and no more of them leave than were made.
+            after = pk.psn_add(qp.s["epsn"], -1)
+            spare = max(0, qp.acks_made.get(after, 0) - qp.acks_seen.get(after, 0))
+            qp.rd_owed = qp.rd_owed[-63:] + [OwedResponse(p.psn, pk.psn_add(p.psn, served.count - 1), True, False,
+                                                          after, spare)]
             self.rd_send_read(qp, served)
             return
         done = self.replay.get(qp.qpn, {}).get(p.psn)
@@ -277,10 +283,10 @@ class ReadAtomic:
             self.rd_send_atomic_ack(qp, p.psn, *done)
 
     @staticmethod
-    def rd_owe(qp, first, last, read, holds=True):
+    def rd_owe(qp, first, last, read):
         """A response that every later ACK or NAK of the QP must follow on the link, kept as its
         first and last PSN. The wire checker takes an entry off when the last packet leaves."""
-        qp.rd_owed = getattr(qp, "rd_owed", [])[-63:] + [OwedResponse(first, last, read, holds)]
+        qp.rd_owed = getattr(qp, "rd_owed", [])[-63:] + [OwedResponse(first, last, read)]
 
     def rd_send_read(self, qp, served):
         qp.served_reads = getattr(qp, "served_reads", [])[-63:] + [served]
