@@ -1900,3 +1900,8 @@ SCENARIOS.update(READ_SCENARIOS)
 from env.scen_qp import SCENARIOS_QP  # noqa: E402
 
 SCENARIOS.update(SCENARIOS_QP)
+
+
+from env.scen_atomics import SCENARIOS_ATOMICS  # noqa: E402
+
+SCENARIOS.update(SCENARIOS_ATOMICS)

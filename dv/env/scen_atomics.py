@@ -1,0 +1,113 @@
+"""Atomics and short READs at every MTU, and atomics with known results on a lossy link."""
+
+from env.scen_read import atomic_region, expect_values, finish, post_atomic, post_read, returned, set_word, word
+from model.endpoint import SVC_RC
+from model.read_atomic import MASK64, W_CMP_SWAP, W_FETCH_ADD
+
+MTU_CODES = {256: 1, 512: 2, 1024: 3, 2048: 4, 4096: 5}
+
+
+def _apply(op, value, swap_add, compare):
+    """The word after an atomic, computed by the test."""
+    if op == W_FETCH_ADD:
+        return (value + swap_add) & MASK64
+    return swap_add if value == compare else value
+
+
+async def atomics_every_mtu(env, build):
+    """At every MTU and both ways, READs of 0 and 1 B, a compare-and-swap that hits, one that
+    misses, a fetch-and-add that carries past 2^32 and a READ of two MTUs behind them. The
+    returned values and the targets are checked against values the test computes."""
+    await env.setup()
+    rng = env.rng
+    expected = []
+    qpn = 40
+    for mtu, code in MTU_CODES.items():
+        qa, qb = await env.connect(SVC_RC, qpn, qpn + 1, mtu=code)
+        qpn += 2
+        for src, qp, peer in (("A", qa, env.b), ("B", qb, env.a)):
+            target = atomic_region(peer, 16)
+            first, second = rng.getrandbits(64), (1 << 32) - 3
+            set_word(target, 0, first)
+            set_word(target, 8, second)
+            post_read(env, src, qp, 0)
+            post_read(env, src, qp, 1)
+            swap = rng.getrandbits(64)
+            hit = post_atomic(env, src, qp, W_CMP_SWAP, target, 0, swap_add=swap, compare=first)
+            miss = post_atomic(env, src, qp, W_CMP_SWAP, target, 8, swap_add=swap, compare=second ^ 1)
+            add = post_atomic(env, src, qp, W_FETCH_ADD, target, 8, swap_add=7)
+            post_read(env, src, qp, 2 * mtu + 3)
+            label = f"{src} at MTU {mtu}"
+            expected += [(f"{label}: compare-and-swap that hits returned", lambda r=hit: returned(r), first),
+                         (f"{label}: compare-and-swap that misses returned", lambda r=miss: returned(r), second),
+                         (f"{label}: fetch-and-add returned", lambda r=add: returned(r), second),
+                         (f"{label}: word 0", lambda t=target: word(t, 0), swap),
+                         (f"{label}: word 1", lambda t=target: word(t, 8), second + 7)]
+        await env.ring("A", qa, rq=False)
+        await env.ring("B", qb, rq=False)
+    await env.drain()
+    for label, read_back, value in expected:
+        expect_values(env, label, read_back(), value)
+    await finish(env)
+
+
+async def lossy_random_atomics(env, build, qps=2, messages=20, drop=0.02, corrupt=0.015, duplicate=0.02):
+    """Compare-and-swap and fetch-and-add mixed with READs, SENDs and WRITEs both ways through a
+    link that drops, corrupts and duplicates. Each QP works on a word of its own, so the test
+    knows every returned value and the final word from the QP's send-queue order."""
+    await env.setup()
+    for d in env.dirs.values():
+        d.faults.drop, d.faults.corrupt, d.faults.duplicate = drop, corrupt, duplicate
+    rng = env.rng
+    targets = {"A": atomic_region(env.b, 8 * qps), "B": atomic_region(env.a, 8 * qps)}
+    pairs = []
+    for i in range(qps):
+        mtu = (256, 512, 1024, 2048, 4096)[(i + 2 * env.cfg.seed) % 5]
+        psn = rng.choice((None, (1 << 24) - 3))
+        pair = await env.connect(SVC_RC, 300 + 2 * i, 301 + 2 * i, mtu=MTU_CODES[mtu], sq_log=7, rq_log=7,
+                                 timeout=3, retry=7, rnr_retry=7, psn_a=psn, psn_b=psn)
+        pairs.append((mtu, pair))
+    values = {}
+    for src in targets:
+        for i in range(qps):
+            values[(src, i)] = rng.getrandbits(64)
+            set_word(targets[src], 8 * i, values[(src, i)])
+    atomics = []
+    for _ in range(messages):
+        for i, (mtu, (qa, qb)) in enumerate(pairs):
+            for src, qp in (("A", qa), ("B", qb)):
+                kind = rng.random()
+                if kind < 0.35:
+                    value = values[(src, i)]
+                    if kind < 0.12:
+                        op, swap_add, compare = W_CMP_SWAP, rng.getrandbits(64), value
+                    elif kind < 0.2:
+                        op, swap_add, compare = W_CMP_SWAP, rng.getrandbits(64), value ^ (1 << rng.randrange(64))
+                    else:
+                        op, swap_add, compare = W_FETCH_ADD, rng.getrandbits(rng.choice((8, 40, 64))), 0
+                    rec = post_atomic(env, src, qp, op, targets[src], 8 * i, swap_add=swap_add, compare=compare)
+                    atomics.append((src, i, rec, value))
+                    values[(src, i)] = _apply(op, value, swap_add, compare)
+                elif kind < 0.5:
+                    post_read(env, src, qp, rng.choice((0, 1, mtu, rng.randrange(1, 4 * mtu))))
+                else:
+                    length = rng.choice((0, 4, 64, rng.randrange(1, 3 * mtu + 2)))
+                    env.post_message(src, qp, rng.choice((0, 1, 3, 4)), length, signaled=rng.random() < 0.8,
+                                     inline=length <= 64 and rng.random() < 0.5)
+    for mtu, (qa, qb) in pairs:
+        await env.ring("A", qa)
+        await env.ring("B", qb)
+    await env.drain(timeout_ns=2_000_000.0)
+    for src, i, rec, value in atomics:
+        expect_values(env, f"{src} QP pair {i} atomic idx {rec.idx} returned", returned(rec), value)
+    for (src, i), value in values.items():
+        expect_values(env, f"{src} word {i}", word(targets[src], 8 * i), value)
+    if not any(env.dirs[d].stats["dropped"] for d in env.dirs):
+        env.problems.add("the link dropped nothing; change the seed or the rates")
+    await finish(env)
+
+
+SCENARIOS_ATOMICS = {
+    "atomics_every_mtu": (atomics_every_mtu, {}),
+    "lossy_random_atomics": (lossy_random_atomics, {}),
+}
