@@ -337,14 +337,11 @@ Weaknesses found by review, by tests and by reading the design
        outstanding although a responder can grant 16 resources. ``reads_outstanding`` therefore
        posts sixteen READs per QP with an initiator depth of 15.
    * - Duplicate READs and the order of responses
-     - The wire checker holds every ACK and NAK of a QP behind the responses of its pending new
-       READs and atomics, but not behind the responses of a duplicate READ, which the specification
-       lets a later duplicate cut short. An ACK that passes a duplicate's responses is caught only
-       by its effect, an extra implicit NAK at the requester.
-   * - Checks of READ and atomic timing
-     - The fence and initiator-depth checks of ``rd_fence_and_depth`` compare when a request left
-       the engine with when the last beat of a response entered the other engine. A request that
-       leaves in the same cycle as the response arrives counts as after it.
+     - An ACK queued before a duplicate READ arrived may still leave ahead of its responses, so the
+       wire checker holds an ACK or NAK behind them only when it shows that it was made after the
+       duplicate: its PSN lies beyond the expected PSN less one at the duplicate's arrival, more
+       ACKs at that PSN leave than the model had made by then, or the duplicate's first response
+       packet has already left. A late ACK that the responder coalesced into an earlier one passes.
    * - The last READ response holds the decision stage
      - Requester completion's shared decision stage waits for the last response of a READ to
        reach the DMA before it retires the READ, about 70 cycles for 4 KB, and an atomic ACK waits
@@ -364,8 +361,11 @@ Weaknesses found by review, by tests and by reading the design
        none outstanding when it leaves, and the count starts again from zero.
    * - Timeouts seen by the shadow model
      - A shadow model keeps no time, so the testbench tells it of a transport timeout when the
-       engine resends ``una_psn`` with no NAK to explain it. A timeout that the engine takes while
-       an ACK is on its way in would be reported as an unexplained rewind.
+       engine resends ``una_psn``, or an ``una_psn`` that an ACK moved on in the last 20 µs, with
+       no NAK to explain it. Only the earliest time of such a timeout is checked, with 10 µs of
+       slack for the wait between the builder and the link, so a timeout that comes late passes.
+       The shadow then spends a retry at its own ``una_psn``, which can differ from the engine's
+       count when the ACK lands just after the timeout.
    * - Where recovery latency is measured
      - From the NAK's last beat on the receive stream to the retransmission's first beat taken by
        the link model, which holds two frames and paces at 100 Gb/s. The lost ACK is measured on an

@@ -16,22 +16,28 @@ the drop and NAK counters equal the model's, and that the host port stays within
 touches only memory that software allocated. The link and host channels carry random back-pressure,
 and a cycle watchdog ends every test.
 
-In the recovery tests the shadow model also follows the requester's rewinds. A request sent
-behind the engine's own send point must be explained by a sequence-error or RNR NAK that the model
-took at that PSN, or else it is a transport timeout at ``una_psn``, which the model is then told
-of because a shadow keeps no time. Any other step back is an error. The first request after an RNR
-NAK must come no sooner than the NAK's delay less one tick. ``ACK_DROPS``, ``TIMEOUTS``,
-``REWINDS`` and ``RNR_WAITS`` are compared with the model's in the directed tests. The random
-tests leave them out, because they depend on where the engine's send point stood when each
-response came, which a shadow cannot see. Stray ACKs and NAKs are put on the link by the test
+In the recovery tests the shadow model also follows the requester's rewinds. A request sent behind
+the engine's own send point must be explained by a sequence-error or RNR NAK that the model took at
+that PSN, or else it is a transport timeout at ``una_psn``, which the model is then told of because
+a shadow keeps no time. Such a timeout must leave at least the QP's ACK timeout less one tick and
+10 µs after the last request the engine sent, because the timer restarts when a request is handed
+to the builder, and with the timer off it is an error. Any other step back is an error. The first
+request after an RNR NAK must come no sooner than the NAK's delay less one tick. ``ACK_DROPS``,
+``TIMEOUTS``, ``REWINDS`` and ``RNR_WAITS`` are compared with the model's in the directed tests.
+The random tests leave them out, because they depend on where the engine's send point stood when
+each response came, which a shadow cannot see. Stray ACKs and NAKs are put on the link by the test
 where the responder never sends them.
 
-READ responses and atomic ACKs are checked against the responder's shadow model. Each READ
-response packet must be the packet at its PSN of a READ that the model executed, either the
-original or a duplicate that restarted inside it, and each atomic ACK must carry the original
-value of the atomic's one execution. In every test an ACK or NAK whose PSN reaches the last PSN of
-a pending READ or atomic response must leave after that response. A duplicate READ releases the
-responses queued from its PSN on, because the requester asks for them again.
+READ responses and atomic ACKs are checked against the responder's shadow model. Each READ response
+packet must be the packet at its PSN of a READ that the model executed, either the original or a
+duplicate that restarted inside it, and each atomic ACK must carry the original value of the
+atomic's one execution. In every test an ACK or NAK whose PSN reaches the last PSN of a pending
+READ or atomic response must leave after that response. A duplicate READ releases the responses
+queued from its PSN on, because the requester asks for them again. Its own response holds back
+every ACK and NAK of the QP that was made after the duplicate arrived. An ACK made before it may
+still leave first, so such an ACK is told apart by its PSN, beyond the expected PSN less one at the
+duplicate's arrival, or by number, once more ACKs at that PSN have left than the model had made, or
+by leaving after the duplicate's first response packet.
 
 The hardest units also have testbenches of their own under ``dv/unit``, each against a Python
 reference written from the rules of its unit. The bound checkers run with every simulation.
@@ -149,6 +155,11 @@ Top-level tests
      - default (CI)
      - Sixteen QPs with full send queues wait on RNR NAKs with unlimited retry while a seventeenth
        completes 16 messages in at most twice its time alone plus 20 µs (design review R3)
+   * - ``rnr_wake_list_full``
+     - default (CI)
+     - The same with seventeen waiting QPs, one more than the wake list holds, so one of them
+       waits in place with its active entry and store entries. An eighteenth QP must still finish
+       within the same bound
    * - ``rnr_ignores_seq_nak``
      - default (CI)
      - A sequence-error NAK at ``una_psn`` put on the link during an RNR wait is ignored and counted
@@ -260,6 +271,11 @@ Top-level tests
    * - ``read_mtu_sweep``
      - default (CI)
      - READs around one and several MTUs at every MTU, with a fetch-and-add on each QP
+   * - ``atomics_every_mtu``
+     - default (CI)
+     - At every MTU and both ways, READs of 0 and 1 B, a compare-and-swap that hits and one that
+       misses, a fetch-and-add that carries past 2^32 and a READ of two MTUs behind them. Returned
+       values and targets against values the test computes
    * - ``read_large``
      - default
      - READs of 3 MiB at a 4 KB MTU and 1 MiB at a 256 B MTU with a fast host
@@ -334,6 +350,11 @@ Top-level tests
      - default (CI)
      - ``lossy_random`` with READs, fenced READs and fetch-and-adds mixed in, on their own QPs.
        Every counter ends at the sum of its additions
+   * - ``lossy_random_atomics``
+     - default (CI)
+     - Compare-and-swap that hits and misses and fetch-and-add mixed with READs, SENDs and WRITEs
+       both ways through the lossy link. Each QP has its own target word, so every returned value
+       and every final word is known from the send-queue order
    * - ``err_under_traffic``
      - default (CI)
      - QP states: both QPs of an RC pair are moved to ERR by command while SENDs and WRITEs run both
