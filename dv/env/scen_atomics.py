@@ -1,6 +1,7 @@
 """Atomics and short READs at every MTU, and atomics with known results on a lossy link."""
 
 from env.scen_read import atomic_region, expect_values, finish, post_atomic, post_read, returned, set_word, word
+from model import packet as pk
 from model.endpoint import SVC_RC
 from model.read_atomic import MASK64, W_CMP_SWAP, W_FETCH_ADD
 
@@ -97,7 +98,7 @@ async def lossy_random_atomics(env, build, qps=2, messages=20, drop=0.02, corrup
     for mtu, (qa, qb) in pairs:
         await env.ring("A", qa)
         await env.ring("B", qb)
-    await env.drain(timeout_ns=2_000_000.0)
+    await env.drain(timeout_ns=800_000.0)
     for src, i, rec, value in atomics:
         expect_values(env, f"{src} QP pair {i} atomic idx {rec.idx} returned", returned(rec), value)
     for (src, i), value in values.items():
@@ -107,7 +108,38 @@ async def lossy_random_atomics(env, build, qps=2, messages=20, drop=0.02, corrup
     await finish(env)
 
 
+async def duplicate_read_behind_atomics(env, build):
+    """Two QPs queue atomics at once while the responder's host reads take 2 us. Behind the
+    fetch-and-add of one of them come a WRITE, a SEND and a 1 B READ whose request the link
+    duplicates, so the copy arrives while the atomic waits. Every request is answered, the
+    duplicate READ again, and the atomics return values the test computes."""
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 302, 303, mtu=MTU_CODES[1024])
+    qc, _ = await env.connect(SVC_RC, 300, 301, mtu=MTU_CODES[1024])
+    target = atomic_region(env.b, 16)
+    set_word(target, 0, 5)
+    set_word(target, 8, 9)
+    swaps = [post_atomic(env, "A", qc, W_CMP_SWAP, target, 8, swap_add=9 + k + 1, compare=9 + k) for k in range(4)]
+    add = post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=3)
+    env.post_message("A", qa, 3, 4)
+    env.post_message("A", qa, 0, 4)
+    post_read(env, "A", qa, 1)
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 303 and p.op == pk.READ_REQUEST, "duplicate", 1])
+    await env.ring("A", qc, rq=False)
+    await env.ring("A", qa)
+    last = post_atomic(env, "A", qc, W_CMP_SWAP, target, 8, swap_add=77, compare=13)
+    await env.ring("A", qc, rq=False)
+    await env.drain(timeout_ns=200_000.0)
+    expect_values(env, "values returned to the compare-and-swaps", [returned(r) for r in swaps + [last]],
+                  [9, 10, 11, 12, 13])
+    expect_values(env, "fetch-and-add returned", returned(add), 5)
+    expect_values(env, "counter", word(target, 0), 8)
+    expect_values(env, "swapped word", word(target, 8), 77)
+    await finish(env)
+
+
 SCENARIOS_ATOMICS = {
     "atomics_every_mtu": (atomics_every_mtu, {}),
     "lossy_random_atomics": (lossy_random_atomics, {}),
+    "duplicate_read_behind_atomics": (duplicate_read_behind_atomics, dict(host_latency_ns=2000.0)),
 }

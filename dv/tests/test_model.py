@@ -40,6 +40,7 @@ SHADOWED = ["lossy_random", "lossy_random_long", "nak_in_wrapped_message", "lost
             "read_atomic_basic", "read_psn_wrap", "read_duplicate_mid_response", "atomic_duplicate",
             "atomics_seventeen_qps", "rd_errors", "owed_ack_after_duplicate", "rnr_flag_before_read",
             "one_retry_per_lost_read_response", "lossy_random_rd", "atomics_every_mtu", "lossy_random_atomics",
+            "duplicate_read_behind_atomics",
             "err_under_traffic", "err_on_srq", "err_mid_message", "fatal_then_flush", "flush_full_cq",
             "sqd_under_traffic", "sqe_uc_ud", "qp_recreate", "local_invalidate", "srq_limit", "host_error_outcomes",
             "uc_ud_send_completions"]

@@ -54,12 +54,13 @@ KNOWN.update({
     "one_retry_per_lost_read_response": "the responder sends the ACK of a duplicate WRITE between the responses "
                                         "of the duplicate READ ahead of it, so the requester takes a second "
                                         "implicit NAK",
+    "lossy_random_atomics": "one engine's responder stops answering on both QPs part way through the run",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
                "rd_service_matrix", "reads_outstanding_short", "rd_fence_and_depth", "owed_ack_after_duplicate",
                "rnr_flag_before_read", "one_retry_per_lost_read_response", "lost_read_retry", "duplicate_atomic_pending",
-               "lossy_random_rd", "atomics_every_mtu", "lossy_random_atomics"]
+               "lossy_random_rd", "atomics_every_mtu", "lossy_random_atomics", "duplicate_read_behind_atomics"]
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
