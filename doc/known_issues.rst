@@ -67,6 +67,14 @@ failing CI.
        nothing is sent again and the QP's three WQEs never complete. The random test
        ``lossy_random_rd`` passes on its CI seed but hangs on seeds 3 and 6 (``CPS_SEED``). Seed 3
        shows this pattern, and seed 6 was not traced.
+   * - ``lossy_random_atomics``
+     - On its CI seed, engine A's responder answers nothing on either QP after 101.4 µs. Just
+       before, a fetch-and-add of QP 302 waited behind earlier atomics of both QPs, and the 1 B
+       READ request behind it arrived twice because the link duplicated it. The compare-and-swap
+       sent to QP 300 at 99.2 µs and every request of QP 302 from the fetch-and-add on stay
+       unanswered, although the peer resends them on each timeout.
+       ``duplicate_read_behind_atomics`` posts that pattern on its own and passes, so the trigger
+       is not known yet.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
        messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a

@@ -355,6 +355,11 @@ Top-level tests
      - Compare-and-swap that hits and misses and fetch-and-add mixed with READs, SENDs and WRITEs
        both ways through the lossy link. Each QP has its own target word, so every returned value
        and every final word is known from the send-queue order
+   * - ``duplicate_read_behind_atomics``
+     - default (CI)
+     - Two QPs queue atomics while host reads take 2 µs, and a 1 B READ request behind a waiting
+       fetch-and-add is duplicated by the link. Every request is answered and the atomics return
+       the values the test computes
    * - ``err_under_traffic``
      - default (CI)
      - QP states: both QPs of an RC pair are moved to ERR by command while SENDs and WRITEs run both
