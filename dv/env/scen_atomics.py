@@ -1,4 +1,4 @@
-"""Atomics and short READs at every MTU, and atomics with known results on a lossy link."""
+"""Atomic tests whose returned values and targets the test works out from send-queue order."""
 
 from env.scen_read import atomic_region, expect_values, finish, post_atomic, post_read, returned, set_word, word
 from model import packet as pk
