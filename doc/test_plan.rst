@@ -279,6 +279,9 @@ Top-level tests
    * - ``read_large``
      - default
      - READs of 3 MiB at a 4 KB MTU and 1 MiB at a 256 B MTU with a fast host
+   * - ``read_large_every_mtu``
+     - default
+     - READs of 2 MiB and a few bytes at MTUs of 512, 1,024 and 2,048 B at once, with a fast host
    * - ``read_psn_wrap``
      - default (CI)
      - A READ response whose PSNs cross 2^24, then a fetch-and-add, a WRITE and a READ after it

@@ -1,4 +1,4 @@
-"""Atomic tests whose returned values and targets the test works out from send-queue order."""
+"""READs of every MTU, and atomics whose returned values the test works out from send-queue order."""
 
 from env.scen_read import atomic_region, expect_values, finish, post_atomic, post_read, returned, set_word, word
 from model import packet as pk
@@ -49,6 +49,20 @@ async def atomics_every_mtu(env, build):
     await env.drain()
     for label, read_back, value in expected:
         expect_values(env, label, read_back(), value)
+    await finish(env)
+
+
+async def read_large_every_mtu(env, build):
+    """READs of 2 MiB and a few bytes at the MTUs that read_large leaves out, all at once (run with
+    a fast host)."""
+    await env.setup()
+    qpn = 60
+    for k, mtu in enumerate((512, 1024, 2048)):
+        qa, _ = await env.connect(SVC_RC, qpn, qpn + 1, mtu=MTU_CODES[mtu])
+        qpn += 2
+        post_read(env, "A", qa, (2 << 20) + 2 * k + 1)
+        await env.ring("A", qa, rq=False)
+    await env.drain(timeout_ns=4_000_000.0)
     await finish(env)
 
 
@@ -142,4 +156,5 @@ SCENARIOS_ATOMICS = {
     "atomics_every_mtu": (atomics_every_mtu, {}),
     "lossy_random_atomics": (lossy_random_atomics, {}),
     "duplicate_read_behind_atomics": (duplicate_read_behind_atomics, dict(host_latency_ns=2000.0)),
+    "read_large_every_mtu": (read_large_every_mtu, dict(host_latency_ns=100.0)),
 }

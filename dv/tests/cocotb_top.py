@@ -25,7 +25,7 @@ WATCHDOG_CYCLES = {"large_messages": 3_000_000, "busy_qps": 3_000_000, "lossy_rc
                    "perf_message_rate_dma": 6_000_000, "perf_message_rate_shared": 6_000_000,
                    "lossy_random": 2_000_000, "lossy_random_long": 6_000_000, "perf_recovery": 3_000_000,
                    "read_large": 3_000_000, "reads_outstanding": 3_000_000, "lossy_random_rd": 2_000_000,
-                   "lossy_random_atomics": 2_000_000}
+                   "lossy_random_atomics": 2_000_000, "read_large_every_mtu": 3_000_000}
 
 
 async def watchdog(dut, cycles, name, env=None):

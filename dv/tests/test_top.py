@@ -73,11 +73,12 @@ CI = {
 }
 # Long runs, outside the default selection (see conftest.py)
 FULL = {
-    "default": ["large_messages", "busy_qps", "lossy_rc", "read_large", "reads_outstanding"] + RECOVERY_FULL,
+    "default": ["large_messages", "busy_qps", "lossy_rc", "read_large", "read_large_every_mtu",
+                "reads_outstanding"] + RECOVERY_FULL,
     "min": ["shared_cq_srq"],
     "max": ["mtu_sweep"],
 }
-MB = {"large_messages", "read_large"}
+MB = {"large_messages", "read_large", "read_large_every_mtu"}
 PERF = ["perf_write_throughput", "perf_message_rate_inline", "perf_message_rate_dma", "perf_message_rate_shared",
         "perf_recovery"]
 # Targets from the requirements; the non-inline and shared figures are reported, with no target of their own
