@@ -1491,8 +1491,9 @@ async def rnr_waits_free_the_store(env, build, waiting=16, per_qp=12, messages=1
     recs = {qa.qpn: [env.post_message("A", qa, SEND, 256, post_recv=False) for _ in range(per_qp)] for qa in stuck}
     for qa in stuck:
         await env.a.ring_sq(qa)
-    await wait_until(env, lambda: all(any(is_rnr_nak(e.packet) for e in responses_to(env, qa)) for qa in stuck),
-                     100_000.0)
+    if not await wait_until(env, lambda: all(any(is_rnr_nak(e.packet) for e in responses_to(env, qa))
+                                             for qa in stuck), 100_000.0):
+        env.problems.add("not every waiting QP drew an RNR NAK before the free QP started")
     beside = await free_run()
     bound = 2 * alone + 20_000.0
     env.result = dict(free_qp_alone_us=alone / 1000, free_qp_beside_waits_us=beside / 1000)
