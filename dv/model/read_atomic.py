@@ -1,5 +1,7 @@
 """RDMA READ and 64-bit atomics, requester and responder sides of the endpoint model."""
 
+from dataclasses import dataclass
+
 from . import packet as pk
 
 W_READ, W_CMP_SWAP, W_FETCH_ADD = 5, 6, 7
@@ -19,6 +21,22 @@ MASK64 = (1 << 64) - 1
 
 def packets_of(length, mtu):
     return max(1, -(-length // mtu))
+
+
+@dataclass
+class OwedResponse:
+    """A READ or atomic response that the QP's later ACKs and NAKs wait for while holds is set.
+
+    A duplicate READ's entry holds only from its first response packet on. Before that it holds
+    the ACKs and NAKs beyond after, the expected PSN less one when it arrived, and those at after
+    once more of them have left than were made before it arrived (spare)."""
+
+    first: int
+    last: int
+    read: bool
+    holds: bool = True
+    after: int = None
+    spare: int = 0
 
 
 class ServedRead:
@@ -256,7 +274,13 @@ class ReadAtomic:
             served = ServedRead(p.psn, va, rkey, length, data, self.mtu_of(qp), qp.s["msn"])
             # a response still queued from this PSN on may be dropped, because the requester asks for
             # everything behind the duplicate again
-            qp.rd_owed = [o for o in getattr(qp, "rd_owed", []) if not (o[2] and pk.psn_diff(o[0], p.psn) >= 0)]
+            qp.rd_owed = [o for o in getattr(qp, "rd_owed", []) if not (o.read and pk.psn_diff(o.first, p.psn) >= 0)]
+            # ACKs queued before the duplicate arrived may still leave ahead of its responses. Those
+            # carry at most the expected PSN less one, and no more of them leave than were made.
+            after = pk.psn_add(qp.s["epsn"], -1)
+            spare = max(0, qp.acks_made.get(after, 0) - qp.acks_seen.get(after, 0))
+            qp.rd_owed = qp.rd_owed[-63:] + [OwedResponse(p.psn, pk.psn_add(p.psn, served.count - 1), True, False,
+                                                          after, spare)]
             self.rd_send_read(qp, served)
             return
         done = self.replay.get(qp.qpn, {}).get(p.psn)
@@ -267,7 +291,7 @@ class ReadAtomic:
     def rd_owe(qp, first, last, read):
         """A response that every later ACK or NAK of the QP must follow on the link, kept as its
         first and last PSN. The wire checker takes an entry off when the last packet leaves."""
-        qp.rd_owed = getattr(qp, "rd_owed", [])[-63:] + [(first, last, read)]
+        qp.rd_owed = getattr(qp, "rd_owed", [])[-63:] + [OwedResponse(first, last, read)]
 
     def rd_send_read(self, qp, served):
         qp.served_reads = getattr(qp, "served_reads", [])[-63:] + [served]

@@ -36,7 +36,8 @@ KNOWN = {
                              "bound",
 }
 RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_short_tick", "lost_nak", "retry_exhaustion", "rnr_exhaustion",
-            "rnr_srq_back_to_back", "rnr_waits_free_the_store", "rnr_ignores_seq_nak", "ack_range",
+            "rnr_srq_back_to_back", "rnr_waits_free_the_store", "rnr_wake_list_full",
+            "rnr_ignores_seq_nak", "ack_range",
             "nak_held_in_queue"]
 RECOVERY_FULL = ["lossy_random_long"]
 QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traffic", "sqe_uc_ud", "qp_recreate",
@@ -52,12 +53,14 @@ KNOWN.update({
     "one_retry_per_lost_read_response": "the responder sends the ACK of a duplicate WRITE between the responses "
                                         "of the duplicate READ ahead of it, so the requester takes a second "
                                         "implicit NAK",
+    "lossy_random_atomics": "one engine's responder stops answering on both QPs part way through the run",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
                "rd_service_matrix", "reads_outstanding_short", "rd_fence_and_depth", "owed_ack_after_duplicate",
                "rnr_flag_before_read", "one_retry_per_lost_read_response", "lost_read_retry", "duplicate_atomic_pending",
-               "lossy_random_rd", "read_write_errors"]
+               "lossy_random_rd", "read_write_errors", "atomics_every_mtu", "lossy_random_atomics",
+               "duplicate_read_behind_atomics"]
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
@@ -70,11 +73,12 @@ CI = {
 }
 # Long runs, outside the default selection (see conftest.py)
 FULL = {
-    "default": ["large_messages", "busy_qps", "lossy_rc", "read_large", "reads_outstanding"] + RECOVERY_FULL,
+    "default": ["large_messages", "busy_qps", "lossy_rc", "read_large", "read_large_every_mtu",
+                "reads_outstanding"] + RECOVERY_FULL,
     "min": ["shared_cq_srq"],
     "max": ["mtu_sweep"],
 }
-MB = {"large_messages", "read_large"}
+MB = {"large_messages", "read_large", "read_large_every_mtu"}
 PERF = ["perf_write_throughput", "perf_message_rate_inline", "perf_message_rate_dma", "perf_message_rate_shared",
         "perf_recovery"]
 # Targets from the requirements; the non-inline and shared figures are reported, with no target of their own
