@@ -321,13 +321,11 @@ Weaknesses found by review, by tests and by reading the design
        (``cps_rqc_exec``, 965 lines), the doorbell unit's command sequencer (``cps_dbc_seq``), the
        scheduler's active table (``cps_sch_table``), the responder's lock stage (``cps_rsp_ctl``)
        and the read responder's top (``cps_rdr``, mostly ports and instances).
-   * - Four-state simulation of two unit testbenches
+   * - Four-state simulation of the requester-completion testbench
      - On the assertion simulator the requester-completion testbench reads ``rqc_sch_psn_idx_o``
        every cycle, and it is undefined until the lanes have held a request, because it is taken
-       from their unreset request registers. The doorbell unit's testbench fails two of its ten
-       tests there (``doorbells`` and ``counters_sum_pulses``), whose cause has not been looked
-       into. ``make test-sva`` fails on both. They pass on Verilator. The scheduler's testbench
-       passes on both simulators.
+       from their unreset request registers. ``make test-sva`` fails on it. It passes on Verilator.
+       The scheduler's and the doorbell unit's testbenches pass on both simulators.
    * - Unused fields of context lock and unlock requests
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that

@@ -366,7 +366,7 @@ class Env:
             flush_ready = self.rng.random() < 0.5
             dut.cqe_dbc_flush_ready_i.value = int(flush_ready)
             pulses = self.cnt_pulses.pop(0) if self.cnt_pulses else {}
-            for unit in ("rxp", "txb", "rsp", "rqc", "cqe", "sch"):
+            for unit in ("rxp", "txb", "rsp", "rqc", "cqe", "sch", "dma"):
                 getattr(dut, f"{unit}_cnt_inc_i").value = pulses.get(unit, 0)
             await ReadOnly()
             clear = int(dut.u_cnt.clear_valid_i.value)
@@ -394,7 +394,7 @@ def tie_inputs(dut):
                  "sch_dbc_defer_i", "sch_dbc_room_i", "dbc_mtt_inv_req_ready_i",
                  "mtt_dbc_inv_rsp_valid_i", "mtt_dbc_inv_rsp_i",
                  "rxp_cnt_inc_i", "txb_cnt_inc_i", "rsp_cnt_inc_i", "rqc_cnt_inc_i",
-                 "cqe_cnt_inc_i", "sch_cnt_inc_i", "cqe_dbc_flush_ready_i"):
+                 "cqe_cnt_inc_i", "sch_cnt_inc_i", "dma_cnt_inc_i", "cqe_dbc_flush_ready_i"):
         getattr(dut, name).value = 0
     for port in ("sch", "rsp", "rqc", "cqe"):
         getattr(dut, f"{port}_dbc_err_valid_i").value = 0
@@ -1044,7 +1044,7 @@ async def doorbells(dut):
 @cocotb.test()
 async def counters_sum_pulses(dut):
     env, axil = await start(dut, 7)
-    units = ("rxp", "txb", "rsp", "rqc", "cqe", "sch")
+    units = ("rxp", "txb", "rsp", "rqc", "cqe", "sch", "dma")
     expect = [0] * P.NumCounters
     for _ in range(200):
         pulses = {u: env.rng.getrandbits(P.NumCounters) for u in units}
@@ -1054,7 +1054,7 @@ async def counters_sum_pulses(dut):
                 expect[c] += pulses[u] >> c & 1
     # every source on the same counter in one cycle
     env.cnt_pulses.append({u: 1 << P.CntDropPkey for u in units})
-    expect[P.CntDropPkey] += 6
+    expect[P.CntDropPkey] += len(units)
     await ClockCycles(dut.clk, 220)
     for c in range(P.NumCounters):
         got, resp = await rd32(axil, REG["RegCounterBase"] + 4 * c)
