@@ -317,10 +317,10 @@ Weaknesses found by review, by tests and by reading the design
        scheduler entry, which allocation overwrites before anything reads them. No equivalence
        proof is used.
    * - Modules past the split size
-     - Five modules hold more than about 600 lines of logic: requester completion's decision stage
-       (``cps_rqc_exec``, 965 lines), the doorbell unit's command sequencer (``cps_dbc_seq``), the
-       scheduler's active table (``cps_sch_table``), the responder's lock stage (``cps_rsp_ctl``)
-       and the read responder's top (``cps_rdr``, mostly ports and instances).
+     - Four modules hold more than about 600 lines of logic: requester completion's decision stage
+       (``cps_rqc_exec``, 965 lines), the scheduler's active table (``cps_sch_table``), the
+       responder's lock stage (``cps_rsp_ctl``) and the read responder's top (``cps_rdr``, mostly
+       ports and instances).
    * - Four-state simulation of the requester-completion testbench
      - On the assertion simulator the requester-completion testbench reads ``rqc_sch_psn_idx_o``
        every cycle, and it is undefined until the lanes have held a request, because it is taken

@@ -235,4 +235,36 @@ package cps_dbc_pkg;
     return qpc;
   endfunction
 
+  // Sequencer job of a mailbox opcode and of a doorbell
+  function automatic job_e command_job(logic [7:0] opcode);
+    job_e job;
+    case (opcode)
+      CmdNop: job = JobNop;
+      CmdCreateQp: job = JobCreateQp;
+      CmdModifyQp: job = JobModifyQp;
+      CmdDestroyQp: job = JobDestroyQp;
+      CmdCreateCq: job = JobCreateCq;
+      CmdDestroyCq: job = JobDestroyCq;
+      CmdCreateSrq: job = JobCreateSrq;
+      CmdDestroySrq: job = JobDestroySrq;
+      CmdCreateAh, CmdDestroyAh: job = JobFlushAh;
+      CmdDeregMr: job = JobDeregMr;
+      default: job = JobBadOpcode;
+    endcase
+    return job;
+  endfunction
+
+  function automatic job_e doorbell_job(db_kind_e kind);
+    job_e job;
+    case (kind)
+      DbSq: job = JobDbSq;
+      DbRq: job = JobDbRq;
+      DbSrq: job = JobDbSrq;
+      DbCq: job = JobDbCq;
+      DbSrqArm: job = JobDbSrqArm;
+      default: job = JobDbArm;
+    endcase
+    return job;
+  endfunction
+
 endpackage

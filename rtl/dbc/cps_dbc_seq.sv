@@ -81,14 +81,6 @@ module cps_dbc_seq
   localparam logic [CtxBanks-1:0] BankCommon = 3'b001;
   localparam logic [CtxBanks-1:0] BankAll = 3'b111;
 
-  // Job classes in arbitration order
-  localparam int unsigned ClassErr = 0;
-  localparam int unsigned ClassCmd = 1;
-  localparam int unsigned ClassAppend = 2;
-  localparam int unsigned ClassPop = 3;
-  localparam int unsigned ClassDb = 4;
-  localparam int unsigned Classes = 5;
-
   typedef enum logic [3:0] {
     StIdle,
     StStart,
@@ -103,49 +95,15 @@ module cps_dbc_seq
     StDone
   } state_e;
 
-  function automatic job_e command_job(logic [7:0] opcode);
-    job_e job;
-    case (opcode)
-      CmdNop: job = JobNop;
-      CmdCreateQp: job = JobCreateQp;
-      CmdModifyQp: job = JobModifyQp;
-      CmdDestroyQp: job = JobDestroyQp;
-      CmdCreateCq: job = JobCreateCq;
-      CmdDestroyCq: job = JobDestroyCq;
-      CmdCreateSrq: job = JobCreateSrq;
-      CmdDestroySrq: job = JobDestroySrq;
-      CmdCreateAh, CmdDestroyAh: job = JobFlushAh;
-      CmdDeregMr: job = JobDeregMr;
-      default: job = JobBadOpcode;
-    endcase
-    return job;
-  endfunction
-
-  function automatic job_e doorbell_job(db_kind_e kind);
-    job_e job;
-    case (kind)
-      DbSq: job = JobDbSq;
-      DbRq: job = JobDbRq;
-      DbSrq: job = JobDbSrq;
-      DbCq: job = JobDbCq;
-      DbSrqArm: job = JobDbSrqArm;
-      default: job = JobDbArm;
-    endcase
-    return job;
-  endfunction
-
   // Job
   state_e                     state_q;
   state_e                     state_d;
   job_e                       job_q;
-  job_e                       job_d;
   logic        [    QpnW-1:0] num_q;
-  logic        [    QpnW-1:0] num_d;
   logic        [RingIdxW-1:0] index_q;
-  logic        [RingIdxW-1:0] index_d;
   logic                       send_side_q;
-  logic                       send_side_d;
-  logic                       job_en;
+  qp_err_e                    cause_q;
+  logic                       take;
   cmd_status_e                status_q;
   cmd_status_e                status_d;
 
@@ -158,83 +116,76 @@ module cps_dbc_seq
   assign line_qp = qpc_t'(line_q);
 
   // Context request
-  logic                            ctx_valid_q;
-  ctx_op_e                         ctx_op_q;
-  ctx_kind_e                       ctx_kind_q;
-  logic      [           QpnW-1:0] ctx_num_q;
-  logic      [     CtxLineIdW-1:0] ctx_line_q;
-  logic      [       CtxBanks-1:0] ctx_banks_q;
-  logic                            ctx_issue;
-  ctx_op_e                         ctx_op_d;
-  ctx_kind_e                       ctx_kind_d;
-  logic      [           QpnW-1:0] ctx_num_d;
-  logic      [       CtxBanks-1:0] ctx_banks_d;
-  logic                            ctx_line_en;
-  logic                            rsp_bad_q;
-  logic                            rd_failed_q;
-  logic                            rd_failed_d;
-  logic                            rsp_bad_d;
+  ctx_op_e                  ctx_op_q;
+  ctx_kind_e                ctx_kind_q;
+  logic      [    QpnW-1:0] ctx_num_q;
+  logic      [CtxBanks-1:0] ctx_banks_q;
+  logic                     ctx_issue;
+  ctx_op_e                  ctx_op_d;
+  ctx_kind_e                ctx_kind_d;
+  logic      [    QpnW-1:0] ctx_num_d;
+  logic      [CtxBanks-1:0] ctx_banks_d;
+  logic                     ctx_line_en;
+  logic                     rsp_bad_q;
+  logic                     rd_failed_q;
+  logic                     rd_failed_d;
+  logic                     rsp_bad_d;
 
   // ModifyQp
-  qp_state_e                       cur_state_q;
-  qp_state_e                       cur_state_d;
-  qp_state_e                       new_state_q;
-  qp_state_e                       new_state_d;
-  mod_sel_t                        sel_q;
-  mod_sel_t                        sel_d;
+  qp_state_e                cur_state_q;
+  qp_state_e                cur_state_d;
+  qp_state_e                new_state_q;
+  qp_state_e                new_state_d;
+  mod_sel_t                 sel_q;
+  mod_sel_t                 sel_d;
 
   // Follow-up actions after a release
-  logic                            epoch_pend_q;
-  logic                            epoch_pend_d;
-  logic                            note_pend_q;
-  logic                            note_pend_d;
-  sq_note_t                        note_q;
-  sq_note_t                        note_d;
-  logic                            flush_after_q;
-  logic                            flush_after_d;
+  logic                     epoch_pend_q;
+  logic                     epoch_pend_d;
+  logic                     note_pend_q;
+  logic                     note_pend_d;
+  sq_note_t                 note_q;
+  sq_note_t                 note_d;
+  logic                     flush_after_q;
+  logic                     flush_after_d;
 
   // Flush note to the completion unit
-  qp_err_e                         cause_q;
-  logic      [         EpochW-1:0] old_epoch_q;
-  logic                            flush_pend_q;
-  logic                            flush_pend_d;
-  qp_flush_t                       flush_note_q;
-  qp_flush_t                       flush_note_d;
-  logic                            flush_valid_q;
+  logic      [  EpochW-1:0] old_epoch_q;
+  logic                     flush_pend_q;
+  logic                     flush_pend_d;
+  qp_flush_t                flush_note_d;
+  logic                     flush_valid_q;
 
-  // Arbitration of job classes
-  logic      [        Classes-1:0] class_req;
-  logic      [        Classes-1:0] class_gnt;
-  logic      [$clog2(Classes)-1:0] class_idx;
-  logic                            take;
-
-  // A job that can end in a flush note waits while the last one is still with
-  // the completion unit
-  assign class_req[ClassErr] = err_valid_i && !flush_valid_q;
-  assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i && !flush_valid_q;
-  assign class_req[ClassAppend] = defer_valid_i && !ring_full_i;
-  assign class_req[ClassPop] = ring_pending_i && sch_dbc_room_i && note_push_ready_i;
-  assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i) &&
-      (!flush_valid_q || (db_entry_i.kind != DbSq && db_entry_i.kind != DbRq));
-
-  // Jobs that can end in a note start only with a free note slot, so the
-  // sequencer never waits on the scheduler and keeps taking its ring appends.
-  cps_rr_arb #(
-      .N(Classes)
-  ) u_class_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_i    ((state_q == StIdle) ? class_req : '0),
-      .gnt_o    (class_gnt),
-      .gnt_idx_o(class_idx),
-      .advance_i(take)
+  cps_dbc_take u_take (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .idle_i           (state_q == StIdle),
+      .err_valid_i      (err_valid_i),
+      .err_ready_o      (err_ready_o),
+      .err_req_i        (err_req_i),
+      .err_send_side_i  (err_send_side_i),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_opcode_i     (cmd_opcode_i),
+      .cmd_num_i        (cmd_object_i[QpnW-1:0]),
+      .defer_valid_i    (defer_valid_i),
+      .defer_ready_o    (defer_ready_o),
+      .defer_req_i      (defer_req_i),
+      .ring_full_i      (ring_full_i),
+      .ring_pending_i   (ring_pending_i),
+      .sch_dbc_room_i   (sch_dbc_room_i),
+      .db_valid_i       (db_valid_i),
+      .db_ready_o       (db_ready_o),
+      .db_entry_i       (db_entry_i),
+      .note_push_ready_i(note_push_ready_i),
+      .flush_busy_i     (flush_valid_q),
+      .take_o           (take),
+      .job_o            (job_q),
+      .num_o            (num_q),
+      .index_o          (index_q),
+      .send_side_o      (send_side_q),
+      .cause_o          (cause_q)
   );
-
-  assign take          = |class_gnt;
-  assign err_ready_o   = class_gnt[ClassErr];
-  assign cmd_ready_o   = class_gnt[ClassCmd];
-  assign defer_ready_o = class_gnt[ClassAppend];
-  assign db_ready_o    = class_gnt[ClassDb];
 
   // Edit of a locked line
   logic      [CtxLineW-1:0] edit_line;
@@ -267,17 +218,33 @@ module cps_dbc_seq
       .flush_note_data_o(edit_flush_note_data)
   );
 
-  // Checks and host data used by several states
-  logic                       num_out_of_range;
-  logic                       object_out_of_range;
-  logic                       object_wide;
-  logic                       cmd_beat;
-  logic                       is_doorbell;
-  qpc_common_t                block_common;
-  qpc_t                       create_block;
-  qpc_t                       created_qp;
-  srqc_t                      created_srq;
-  logic        [CtxBankW-1:0] object_block;
+  // Parameter blocks
+  logic      [CtxLineW-1:0] load_line;
+  mod_sel_t                 load_sel;
+  qp_state_e                load_new_state;
+  logic                     load_params_ok;
+
+  cps_dbc_load u_load (
+      .job_i        (job_q),
+      .first_beat_i (!dma_rd_rsp_i.beat[0]),
+      .data_i       (dma_rd_rsp_i.data),
+      .line_i       (line_q),
+      .sel_i        (sel_q),
+      .cur_state_i  (cur_state_q),
+      .old_epoch_i  (old_epoch_q),
+      .object_high_i(cmd_param_low_i[5]),
+      .line_o       (load_line),
+      .sel_o        (load_sel),
+      .new_state_o  (load_new_state),
+      .params_ok_o  (load_params_ok)
+  );
+
+  // Checks used by several states
+  logic num_out_of_range;
+  logic object_out_of_range;
+  logic object_wide;
+  logic cmd_beat;
+  logic is_doorbell;
 
   assign num_out_of_range = {1'b0, num_q} >= qp_limit_i;
   assign object_out_of_range = cmd_object_i >= 32'(qp_limit_i);
@@ -285,27 +252,12 @@ module cps_dbc_seq
   assign cmd_beat = dma_rd_rsp_valid_i && (dma_rd_rsp_i.client == DmaClientCmd);
   assign is_doorbell = (job_q == JobDbSq) || (job_q == JobDbRq) || (job_q == JobDbSrq) ||
       (job_q == JobDbCq) || (job_q == JobDbArm) || (job_q == JobDbSrqArm);
-  assign block_common = qpc_common_t'(dma_rd_rsp_i.data[DataW-1:CtxBankW]);
-  assign create_block = qpc_t'({dma_rd_rsp_i.data, line_q[CtxBankW-1:0]});
-  assign created_qp = create_qp_context(create_block, old_epoch_q);
-  assign object_block = cmd_param_low_i[5] ? dma_rd_rsp_i.data[DataW-1:CtxBankW] :
-      dma_rd_rsp_i.data[CtxBankW-1:0];
-
-  always_comb begin
-    created_srq = srqc_t'(object_block);
-    created_srq.valid = 1'b1;
-  end
 
   // Next state
   always_comb begin
     qpc_t qp_next;
 
     state_d = state_q;
-    job_d = job_q;
-    num_d = num_q;
-    index_d = index_q;
-    send_side_d = send_side_q;
-    job_en = 1'b0;
     status_d = status_q;
     rd_failed_d = rd_failed_q;
     line_d = line_q;
@@ -325,7 +277,7 @@ module cps_dbc_seq
     note_d = note_q;
     flush_after_d = flush_after_q;
     flush_pend_d = flush_pend_q;
-    flush_note_d = flush_note_q;
+    flush_note_d = dbc_cqe_flush_o;
     rd_issue_o = 1'b0;
     rd_ring_o = 1'b0;
     rd_param_len_o = QpParamBytes;
@@ -339,37 +291,12 @@ module cps_dbc_seq
     case (state_q)
       StIdle: begin
         if (take) begin
-          job_en = 1'b1;
           state_d = StStart;
           status_d = CmdStOk;
-          send_side_d = 1'b0;
           epoch_pend_d = 1'b0;
           note_pend_d = 1'b0;
           flush_after_d = 1'b0;
           flush_pend_d = 1'b0;
-          index_d = '0;
-          num_d = '0;
-          case (32'(class_idx))
-            ClassErr: begin
-              job_d = JobErr;
-              num_d = err_req_i.qpn;
-              send_side_d = err_send_side_i;
-            end
-            ClassCmd: begin
-              job_d = command_job(cmd_opcode_i);
-              num_d = cmd_object_i[QpnW-1:0];
-            end
-            ClassAppend: begin
-              job_d = JobAppend;
-              num_d = defer_req_i.qpn;
-            end
-            ClassPop: job_d = JobPop;
-            default: begin
-              job_d   = doorbell_job(db_entry_i.kind);
-              num_d   = db_entry_i.num;
-              index_d = db_entry_i.index;
-            end
-          endcase
         end
       end
 
@@ -533,16 +460,12 @@ module cps_dbc_seq
             end
             JobCreateQp: begin
               line_en = 1'b1;
-              if (!dma_rd_rsp_i.beat[0]) begin
-                line_d[CtxBankW-1:0] = dma_rd_rsp_i.data[DataW-1:CtxBankW];
-              end else begin
-                line_d = created_qp;
-              end
+              line_d  = load_line;
               // A refused block releases the old context unchanged
               if (dma_rd_rsp_i.last) begin
                 ctx_issue = 1'b1;
                 state_d   = StCtx;
-                if (!qp_params_ok(created_qp.common)) begin
+                if (!load_params_ok) begin
                   status_d = CmdStBadParam;
                   ctx_op_d = CtxOpUnlock;
                   ctx_banks_d = '0;
@@ -554,27 +477,17 @@ module cps_dbc_seq
             end
             JobModifyQp: begin
               line_en = 1'b1;
+              line_d  = load_line;
               if (!dma_rd_rsp_i.beat[0]) begin
-                sel_d = dma_rd_rsp_i.data[ModGroups-1:0];
-                new_state_d = dma_rd_rsp_i.data[ModState] ? block_common.state : cur_state_q;
-                qp_next.common =
-                    merge_common(line_qp.common, block_common, dma_rd_rsp_i.data[ModGroups-1:0]);
-              end else begin
-                qp_next.req =
-                    merge_req(line_qp.req, qpc_req_t'(dma_rd_rsp_i.data[CtxBankW-1:0]), sel_q);
-                qp_next.resp = merge_resp(line_qp.resp,
-                                          qpc_resp_t'(dma_rd_rsp_i.data[DataW-1:CtxBankW]), sel_q);
+                sel_d = load_sel;
+                new_state_d = load_new_state;
               end
-              line_d = qp_next;
               if (dma_rd_rsp_i.last) state_d = StModify;
             end
             default: begin
               // CreateCq and CreateSrq
               line_en = 1'b1;
-              line_d = {
-                {(CtxLineW - CtxBankW) {1'b0}},
-                (job_q == JobCreateSrq) ? CtxBankW'(created_srq) : object_block
-              };
+              line_d  = load_line;
               if (dma_rd_rsp_i.last) begin
                 ctx_issue = 1'b1;
                 ctx_op_d = CtxOpCreate;
@@ -716,50 +629,11 @@ module cps_dbc_seq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_q <= JobNop;
-      num_q <= '0;
-      index_q <= '0;
-      send_side_q <= 1'b0;
-      cause_q <= ErrNone;
-    end else if (job_en) begin
-      job_q <= job_d;
-      num_q <= num_d;
-      index_q <= index_d;
-      send_side_q <= send_side_d;
-      cause_q <= err_req_i.cause;
-    end
-  end
-
-  // Flush note: handed over once the line is written back, so the flush CQEs
-  // follow every completion that was posted under the QP's lock before it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_valid_q <= 1'b0;
-    end else if (state_q == StReleased && flush_pend_q) begin
-      flush_valid_q <= 1'b1;
-    end else if (cqe_dbc_flush_ready_i) begin
-      flush_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_note_q <= '0;
-    end else if (state_q == StLocked || state_q == StModify) begin
-      flush_note_q <= flush_note_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       old_epoch_q <= '0;
     end else if (state_q == StLocked) begin
       old_epoch_q <= line_qp.common.epoch;
     end
   end
-
-  assign dbc_cqe_flush_valid_o = flush_valid_q;
-  assign dbc_cqe_flush_o = flush_note_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -769,46 +643,32 @@ module cps_dbc_seq
     end
   end
 
-  // Context request
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_valid_q <= 1'b0;
-    end else if (ctx_issue || dbc_ctx_req_ready_i) begin
-      ctx_valid_q <= ctx_issue;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_op_q <= CtxOpLock;
-      ctx_kind_q <= CtxKindQp;
-      ctx_num_q <= '0;
-      ctx_banks_q <= '0;
-    end else if (ctx_issue) begin
-      ctx_op_q <= ctx_op_d;
-      ctx_kind_q <= ctx_kind_d;
-      ctx_num_q <= ctx_num_d;
-      ctx_banks_q <= ctx_banks_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_line_q <= '0;
-    end else if (ctx_line_en) begin
-      ctx_line_q <= ctx_dbc_rsp_i.line;
-    end
-  end
-
-  assign dbc_ctx_req_valid_o = ctx_valid_q;
-  always_comb begin
-    dbc_ctx_req_o.op       = ctx_op_q;
-    dbc_ctx_req_o.kind     = ctx_kind_q;
-    dbc_ctx_req_o.num      = ctx_num_q;
-    dbc_ctx_req_o.line     = ctx_line_q;
-    dbc_ctx_req_o.wr_banks = ctx_banks_q;
-    dbc_ctx_req_o.wdata    = line_q;
-  end
+  cps_dbc_port u_port (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .issue_i              (ctx_issue),
+      .op_i                 (ctx_op_d),
+      .kind_i               (ctx_kind_d),
+      .num_i                (ctx_num_d),
+      .banks_i              (ctx_banks_d),
+      .wdata_i              (line_q),
+      .line_en_i            (ctx_line_en),
+      .op_o                 (ctx_op_q),
+      .kind_o               (ctx_kind_q),
+      .num_o                (ctx_num_q),
+      .banks_o              (ctx_banks_q),
+      .dbc_ctx_req_valid_o  (dbc_ctx_req_valid_o),
+      .dbc_ctx_req_ready_i  (dbc_ctx_req_ready_i),
+      .dbc_ctx_req_o        (dbc_ctx_req_o),
+      .ctx_dbc_rsp_i        (ctx_dbc_rsp_i),
+      .flush_load_i         (state_q == StLocked || state_q == StModify),
+      .flush_note_i         (flush_note_d),
+      .flush_hand_i         (state_q == StReleased && flush_pend_q),
+      .flush_busy_o         (flush_valid_q),
+      .dbc_cqe_flush_valid_o(dbc_cqe_flush_valid_o),
+      .cqe_dbc_flush_ready_i(cqe_dbc_flush_ready_i),
+      .dbc_cqe_flush_o      (dbc_cqe_flush_o)
+  );
 
   // Notes and status
   assign wr_qpn_o = ctx_num_q;

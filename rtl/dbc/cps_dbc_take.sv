@@ -1,0 +1,133 @@
+// Job intake of the command sequencer: round robin over error requests, commands,
+// ring appends, ring pops and doorbells, and the job registers
+module cps_dbc_take
+  import cps_pkg::*;
+  import cps_dbc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic idle_i,
+
+    input  logic        err_valid_i,
+    output logic        err_ready_o,
+    input  qp_err_req_t err_req_i,
+    input  logic        err_send_side_i,
+
+    input  logic            cmd_valid_i,
+    output logic            cmd_ready_o,
+    input  logic [     7:0] cmd_opcode_i,
+    input  logic [QpnW-1:0] cmd_num_i,
+
+    input  logic       defer_valid_i,
+    output logic       defer_ready_o,
+    input  defer_req_t defer_req_i,
+    input  logic       ring_full_i,
+    input  logic       ring_pending_i,
+    input  logic       sch_dbc_room_i,
+
+    input  logic      db_valid_i,
+    output logic      db_ready_o,
+    input  db_entry_t db_entry_i,
+
+    input logic note_push_ready_i,
+    input logic flush_busy_i,
+
+    output logic                   take_o,
+    output job_e                   job_o,
+    output logic    [    QpnW-1:0] num_o,
+    output logic    [RingIdxW-1:0] index_o,
+    output logic                   send_side_o,
+    output qp_err_e                cause_o
+);
+
+  // Job classes in arbitration order
+  localparam int unsigned ClassErr = 0;
+  localparam int unsigned ClassCmd = 1;
+  localparam int unsigned ClassAppend = 2;
+  localparam int unsigned ClassPop = 3;
+  localparam int unsigned ClassDb = 4;
+  localparam int unsigned Classes = 5;
+
+  logic [        Classes-1:0] class_req;
+  logic [        Classes-1:0] class_gnt;
+  logic [$clog2(Classes)-1:0] class_idx;
+
+  // A job that can end in a flush note waits while the last one is still with
+  // the completion unit
+  assign class_req[ClassErr] = err_valid_i && !flush_busy_i;
+  assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i && !flush_busy_i;
+  assign class_req[ClassAppend] = defer_valid_i && !ring_full_i;
+  assign class_req[ClassPop] = ring_pending_i && sch_dbc_room_i && note_push_ready_i;
+  assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i) &&
+      (!flush_busy_i || (db_entry_i.kind != DbSq && db_entry_i.kind != DbRq));
+
+  // Jobs that can end in a note start only with a free note slot, so the
+  // sequencer never waits on the scheduler and keeps taking its ring appends.
+  cps_rr_arb #(
+      .N(Classes)
+  ) u_class_arb (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_i    (idle_i ? class_req : '0),
+      .gnt_o    (class_gnt),
+      .gnt_idx_o(class_idx),
+      .advance_i(take_o)
+  );
+
+  assign take_o        = |class_gnt;
+  assign err_ready_o   = class_gnt[ClassErr];
+  assign cmd_ready_o   = class_gnt[ClassCmd];
+  assign defer_ready_o = class_gnt[ClassAppend];
+  assign db_ready_o    = class_gnt[ClassDb];
+
+  // Job registers
+  job_e                job_d;
+  logic [    QpnW-1:0] num_d;
+  logic [RingIdxW-1:0] index_d;
+  logic                send_side_d;
+
+  always_comb begin
+    job_d = JobPop;
+    num_d = '0;
+    index_d = '0;
+    send_side_d = 1'b0;
+    case (32'(class_idx))
+      ClassErr: begin
+        job_d = JobErr;
+        num_d = err_req_i.qpn;
+        send_side_d = err_send_side_i;
+      end
+      ClassCmd: begin
+        job_d = command_job(cmd_opcode_i);
+        num_d = cmd_num_i;
+      end
+      ClassAppend: begin
+        job_d = JobAppend;
+        num_d = defer_req_i.qpn;
+      end
+      ClassPop: ;
+      default: begin
+        job_d   = doorbell_job(db_entry_i.kind);
+        num_d   = db_entry_i.num;
+        index_d = db_entry_i.index;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_o <= JobNop;
+      num_o <= '0;
+      index_o <= '0;
+      send_side_o <= 1'b0;
+      cause_o <= ErrNone;
+    end else if (take_o) begin
+      job_o <= job_d;
+      num_o <= num_d;
+      index_o <= index_d;
+      send_side_o <= send_side_d;
+      cause_o <= err_req_i.cause;
+    end
+  end
+
+endmodule
