@@ -571,13 +571,32 @@ retries gets the CQE of WQE 10 with status 12, then ``QP_FATAL`` with cause 2, t
 for send WQEs 11 and 12 and receive WQEs 4 and 5. A later SQ doorbell with index 15 adds flush-error
 CQEs for send WQEs 13 and 14.
 
+The command unit hands the completion unit one flush at a time. A QP that needs a flush while the
+one before is still waiting to be taken owes it. Its state and epoch change at once, but ``sq_ci``
+and ``rq_ci`` keep their values, ``flush_owed`` is set with the QP-fatal cause in ``flush_cause``,
+and the QP is appended to the deferred send ring. When its entry pops, the flush is handed over for
+the ranges from the consumer indices to the producer indices at that time, in the order given
+above, and the indices move. Until then:
+
+- a doorbell of the QP moves only its producer index, and the owed flush covers the new WQEs;
+- an error that moves the QP from SQE to ERR makes the owed flush cover both queues, with the
+  ``QP_FATAL`` event of that error first;
+- ``MODIFY_QP`` to RESET drops the owed flush, and no CQE is written for it;
+- ``MODIFY_QP`` from SQE to RTS is refused with status ``BAD_STATE``, and software retries it once
+  the flush-error CQEs of the SQE have started to arrive.
+
+An owed flush can therefore be written after the flushes of QPs that entered ERR after it. The
+order within one QP is kept.
+
 Deferred send ring
 ------------------
 
 The ring holds ``MAX_QPS`` entries of 4 B (QPN in bits 15:0). The engine appends a QP that has
 work but cannot become active, and pops the head when the scheduler has room. The context flag
 ``in_defer_ring`` keeps a QP in the ring at most once. An entry whose QP has the flag clear when
-popped (a QP destroyed and created again while queued) is discarded.
+popped (a QP destroyed and created again while queued) is discarded. The ring also carries owed
+flushes (see `Flush`_). A pop hands over the flush that its QP owes, so it waits while a flush is
+waiting to be taken by the completion unit.
 
 Host-memory layouts
 -------------------
@@ -663,6 +682,8 @@ Bits       Field            Meaning
 241:237    resp_depth       responder depth, the QP's negotiated number of responder
                             resources; 0, or a value above
                             ``RESP_RESOURCES``, means ``RESP_RESOURCES``
+245:242    flush_cause      QP-fatal cause of an owed flush, 0 for none (engine)
+246        flush_owed       the QP owes a flush, see `Flush`_ (engine)
 =========  ===============  ==========================================================
 
 Requester bank:

@@ -179,18 +179,14 @@ Weaknesses found by review, by tests and by reading the design
        epoch also advances on every rewind, so an entry left for 256 epoch changes could hit again.
        SRQ entries are keyed by SRQN alone, so a destroyed and re-created SRQ can hit an entry of
        the old one.
-   * - Flush behind a request that waits for the error queue
-     - Flush CQE requests share the completion unit's intake queue with the other requests. A
-       request at its head that overflows a CQ waits for room in the error queue to the command
-       unit, and the command unit stops taking errors while its flush note waits for the
-       completion unit's note queue. With two errors already queued, a third new CQ overflow and
-       three flush notes pending at once, the two units wait on each other. No test has met it.
-   * - Doorbells behind long flushes
-     - The command unit takes no error request, command, SQ doorbell or RQ doorbell while its flush
-       note waits for room in the completion unit's two-note queue. A flush writes one CQE a cycle,
-       so when three QPs with long queues enter ERR together, doorbells wait up to the length of
-       the flushes ahead (a full 64K-entry queue takes about 200 µs). SQ drained events are taken
-       between notes and wait the same way.
+   * - SQ drained events behind long flushes
+     - The completion unit takes SQ drained events between flush notes, so a drained event waits
+       for the flushes ahead of it, at one CQE a cycle (a full 64K-entry queue takes about 200 µs).
+   * - Owed flushes wait for scheduler room
+     - An owed flush is handed over when its QP's entry pops from the deferred send ring, and pops
+       wait until the scheduler has room for a QP, because the entries ahead of it may be QPs that
+       wait to send. While every active entry is held by QPs with long sends, the flush-error CQEs
+       of the owing QP wait too. Its ``MODIFY_QP`` from SQE to RTS is refused until then.
    * - SQD with an RNR wait
      - A QP parked for an RNR wait when it enters SQD is not admitted at its wake tick, because the
        scheduler admits only QPs in RTS. It stays parked, with its NAKed message unsent, and raises
@@ -266,7 +262,8 @@ Weaknesses found by review, by tests and by reading the design
        region whose page table always fails holds its lookup, and with it its QP, for good.
    * - Deferred ring entries whose read fails
      - The entry is dropped, and its QP keeps ``in_defer_ring`` set, so its doorbells do not
-       append it again and it waits until software resets it.
+       append it again and it waits until software resets it. A flush that the QP owed is never
+       handed over, so its flush-error CQEs are not written.
    * - Failed invalidation writes
      - When the key entry write of an invalidation fails, the invalidation is reported as failed,
        but the key's slot is emptied as after any invalidation, so the next lookup reads the host

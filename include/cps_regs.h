@@ -353,6 +353,8 @@ CPS_STATIC_ASSERT(sizeof(struct cps_defer_entry) == 4, "deferred ring entry is 4
 #define CPS_QPC_RESP_RES_USED 228, 5
 #define CPS_QPC_RESP_RES_TAIL 233, 4
 #define CPS_QPC_RESP_DEPTH    237, 5
+#define CPS_QPC_FLUSH_CAUSE   242, 4
+#define CPS_QPC_FLUSH_OWED    246, 1
 
 /* QP context, requester bank */
 #define CPS_QPC_SQ_BASE        256, 57

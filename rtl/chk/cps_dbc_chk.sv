@@ -57,7 +57,9 @@ module cps_dbc_chk
     input qp_flush_t dbc_cqe_flush_o,
 
     input logic [RingCntW-1:0] ring_count,
-    input logic                cmd_busy
+    input logic                cmd_busy,
+    input logic                flush_hand,
+    input logic                flush_busy
 );
 
   default clocking cb @(posedge clk);
@@ -81,6 +83,11 @@ module cps_dbc_chk
                    $stable(
       dbc_cqe_flush_o
   ));
+
+  // A flush note is handed over only into an empty register. A job that finds it taken owes
+  // its flush instead, so no note is ever overwritten.
+  flush_note_not_overwritten :
+  assert property (flush_hand |-> !flush_busy);
 
   ctx_req_held :
   assert property (dbc_ctx_req_valid_o && !dbc_ctx_req_ready_i |=> dbc_ctx_req_valid_o && $stable(
@@ -305,5 +312,7 @@ bind cps_dbc cps_dbc_chk #(
     .cqe_dbc_flush_ready_i  (cqe_dbc_flush_ready_i),
     .dbc_cqe_flush_o        (dbc_cqe_flush_o),
     .ring_count             (ring_count),
-    .cmd_busy               (u_regs.cmd_busy)
+    .cmd_busy               (u_regs.cmd_busy),
+    .flush_hand             (u_seq.u_port.flush_hand_i),
+    .flush_busy             (u_seq.u_port.flush_busy_o)
 );

@@ -1,6 +1,8 @@
 // Context edit of a locked line: the change a doorbell, error request, ring pop or
 // destroy makes, how the sequencer releases the line afterwards, and the flush
-// that the completion unit is to run for it.
+// that the completion unit is to run for it. While the flush note register is
+// taken, a flush is owed instead: the context keeps its consumer indices and is
+// marked, and the QP goes to the deferred ring, whose pop hands the note over.
 module cps_dbc_edit
   import cps_pkg::*;
   import cps_dbc_pkg::*;
@@ -11,6 +13,8 @@ module cps_dbc_edit
     input logic      [    QpnW-1:0] num_i,
     input logic      [RingIdxW-1:0] index_i,
     input logic                     send_side_i,
+    input qp_err_e                  cause_i,
+    input logic                     note_busy_i,
 
     output logic      [CtxLineW-1:0] line_o,
     output logic                     write_o,
@@ -21,7 +25,8 @@ module cps_dbc_edit
     output logic                     epoch_o,
     output logic                     flush_o,
     output logic                     flush_note_o,
-    output qp_flush_t                flush_note_data_o
+    output qp_flush_t                flush_note_data_o,
+    output logic                     append_o
 );
 
   localparam logic [CtxBanks-1:0] BankCommon = 3'b001;
@@ -31,14 +36,18 @@ module cps_dbc_edit
   qpc_t      line_qp;
   cqc_t      line_cq;
   srqc_t     line_srq;
+  qp_state_e pop_state;
   qp_state_e err_state;
+  logic      owed;
 
-  assign line_qp   = qpc_t'(line_i);
-  assign line_cq   = cqc_t'(line_i[CtxBankW-1:0]);
-  assign line_srq  = srqc_t'(line_i[CtxBankW-1:0]);
+  assign line_qp = qpc_t'(line_i);
+  assign line_cq = cqc_t'(line_i[CtxBankW-1:0]);
+  assign line_srq = srqc_t'(line_i[CtxBankW-1:0]);
 
   // UC and UD send-side errors stop only the send queue
   assign err_state = (send_side_i && (line_qp.common.svc != SvcRc)) ? QpsSqe : QpsErr;
+  assign pop_state = line_qp.common.state;
+  assign owed = line_qp.common.flush_owed;
 
   always_comb begin
     qpc_t  qp_next;
@@ -57,6 +66,7 @@ module cps_dbc_edit
     flush_o = 1'b0;
     flush_note_o = 1'b0;
     flush_note_data_o = flush_note(line_qp, num_i, 1'b0);
+    append_o = 1'b0;
 
     case (job_i)
       // WQEs posted to a queue that is being flushed are flushed at once
@@ -68,10 +78,17 @@ module cps_dbc_edit
           qp_next.req.sq_pi = index_i;
           write_o = 1'b1;
           note_o = (line_qp.common.state == QpsRts);
-          if ((line_qp.common.state == QpsErr) || (line_qp.common.state == QpsSqe)) begin
-            flush_note_o = 1'b1;
-            flush_note_data_o = flush_note(qp_next, num_i, 1'b0);
-            qp_next = flush_indices(qp_next, 1'b0);
+          if (((line_qp.common.state == QpsErr) || (line_qp.common.state == QpsSqe)) && !owed) begin
+            if (note_busy_i) begin
+              qp_next.common.flush_owed = 1'b1;
+              qp_next.common.flush_cause = ErrNone;
+              append_o = !line_qp.common.in_defer_ring;
+              banks_o = BankCommonReq;
+            end else begin
+              flush_note_o = 1'b1;
+              flush_note_data_o = flush_note(qp_next, num_i, 1'b0);
+              qp_next = flush_indices(qp_next, 1'b0);
+            end
           end
         end
       end
@@ -81,13 +98,19 @@ module cps_dbc_edit
         end else if (index_ahead(index_i, line_qp.common.rq_pi)) begin
           qp_next.common.rq_pi = index_i;
           write_o = 1'b1;
-          if ((line_qp.common.state == QpsErr) && !line_qp.common.use_srq) begin
-            flush_note_o = 1'b1;
-            flush_note_data_o = flush_note(qp_next, num_i, 1'b1);
-            flush_note_data_o.sq_from = '0;
-            flush_note_data_o.sq_to = '0;
-            flush_note_data_o.last_wqe = 1'b0;
-            qp_next.common.rq_ci = index_i;
+          if ((line_qp.common.state == QpsErr) && !line_qp.common.use_srq && !owed) begin
+            if (note_busy_i) begin
+              qp_next.common.flush_owed = 1'b1;
+              qp_next.common.flush_cause = ErrNone;
+              append_o = !line_qp.common.in_defer_ring;
+            end else begin
+              flush_note_o = 1'b1;
+              flush_note_data_o = flush_note(qp_next, num_i, 1'b1);
+              flush_note_data_o.sq_from = '0;
+              flush_note_data_o.sq_to = '0;
+              flush_note_data_o.last_wqe = 1'b0;
+              qp_next.common.rq_ci = index_i;
+            end
           end
         end
       end
@@ -125,15 +148,25 @@ module cps_dbc_edit
       JobErr: begin
         if ((line_qp.common.state != QpsReset) && (line_qp.common.state != QpsErr) &&
             (line_qp.common.state != err_state)) begin
-          qp_next = flush_indices(line_qp, err_state == QpsErr);
+          // An owed flush of an SQE is widened to both queues at its pop
+          if (owed) begin
+            if (err_state == QpsErr) qp_next.common.flush_cause = cause_i;
+          end else if (note_busy_i) begin
+            qp_next.common.flush_owed = 1'b1;
+            qp_next.common.flush_cause = (err_state == QpsErr) ? cause_i : ErrNone;
+            append_o = !line_qp.common.in_defer_ring;
+          end else begin
+            qp_next = flush_indices(line_qp, err_state == QpsErr);
+            flush_note_o = 1'b1;
+            flush_note_data_o = flush_note(line_qp, num_i, err_state == QpsErr);
+            flush_note_data_o.fatal = (err_state == QpsErr);
+            flush_note_data_o.cause = (err_state == QpsErr) ? cause_i : ErrNone;
+          end
           qp_next.common.state = err_state;
           qp_next.common.epoch = line_qp.common.epoch + 1'b1;
           banks_o = BankCommonReq;
           write_o = 1'b1;
           epoch_o = 1'b1;
-          flush_note_o = 1'b1;
-          flush_note_data_o = flush_note(line_qp, num_i, err_state == QpsErr);
-          flush_note_data_o.fatal = (err_state == QpsErr);
         end
       end
       JobPop: begin
@@ -143,11 +176,30 @@ module cps_dbc_edit
           note_o = (line_qp.common.state == QpsRts);
           note_data_o = '{qpn: num_i, sq_pi: line_qp.req.sq_pi, from_ring: 1'b1, drain: 1'b0};
         end
+
+        // Owed flush, dropped if the QP was reset since
+        if (owed) begin
+          qp_next.common.flush_owed = 1'b0;
+          qp_next.common.flush_cause = ErrNone;
+          write_o = 1'b1;
+          banks_o = BankCommonReq;
+          if ((pop_state == QpsErr) || (pop_state == QpsSqe)) begin
+            qp_next = flush_indices(qp_next, pop_state == QpsErr);
+            flush_note_o = 1'b1;
+            flush_note_data_o = flush_note(line_qp, num_i, pop_state == QpsErr);
+            flush_note_data_o.fatal = (pop_state == QpsErr) &&
+                (line_qp.common.flush_cause != ErrNone);
+            flush_note_data_o.cause =
+                flush_note_data_o.fatal ? qp_err_e'(line_qp.common.flush_cause) : ErrNone;
+          end
+        end
       end
       JobDestroyQp: begin
         flush_o = 1'b1;
         if (line_qp.common.state != QpsReset) begin
           qp_next.common.state = QpsReset;
+          qp_next.common.flush_owed = 1'b0;
+          qp_next.common.flush_cause = ErrNone;
           qp_next.common.epoch = line_qp.common.epoch + 1'b1;
           write_o = 1'b1;
           epoch_o = 1'b1;

@@ -219,6 +219,8 @@ package cps_dbc_pkg;
     qpc.common.state = QpsReset;
     qpc.common.epoch = old_epoch + 1'b1;
     qpc.common.in_defer_ring = 1'b0;
+    qpc.common.flush_owed = 1'b0;
+    qpc.common.flush_cause = ErrNone;
     qpc.common.resp_res_used = '0;
     qpc.req.una_psn = block.req.next_psn;
     qpc.req.active = 1'b0;

@@ -139,6 +139,10 @@ module cps_dbc_seq
   mod_sel_t                 sel_q;
   mod_sel_t                 sel_d;
 
+  // Banks written back after a ring append
+  logic      [CtxBanks-1:0] write_banks_q;
+  logic      [CtxBanks-1:0] write_banks_d;
+
   // Follow-up actions after a release
   logic                     epoch_pend_q;
   logic                     epoch_pend_d;
@@ -198,6 +202,7 @@ module cps_dbc_seq
   logic                     edit_flush;
   logic                     edit_flush_note;
   qp_flush_t                edit_flush_note_data;
+  logic                     edit_append;
 
   cps_dbc_edit u_edit (
       .job_i            (job_q),
@@ -206,6 +211,8 @@ module cps_dbc_seq
       .num_i            (ctx_num_q),
       .index_i          (index_q),
       .send_side_i      (send_side_q),
+      .cause_i          (cause_q),
+      .note_busy_i      (flush_valid_q),
       .line_o           (edit_line),
       .write_o          (edit_write),
       .banks_o          (edit_banks),
@@ -215,7 +222,8 @@ module cps_dbc_seq
       .epoch_o          (edit_epoch),
       .flush_o          (edit_flush),
       .flush_note_o     (edit_flush_note),
-      .flush_note_data_o(edit_flush_note_data)
+      .flush_note_data_o(edit_flush_note_data),
+      .append_o         (edit_append)
   );
 
   // Parameter blocks
@@ -278,6 +286,7 @@ module cps_dbc_seq
     flush_after_d = flush_after_q;
     flush_pend_d = flush_pend_q;
     flush_note_d = dbc_cqe_flush_o;
+    write_banks_d = write_banks_q;
     rd_issue_o = 1'b0;
     rd_ring_o = 1'b0;
     rd_param_len_o = QpParamBytes;
@@ -412,6 +421,7 @@ module cps_dbc_seq
           state_d = StDone;
         end else if ((job_q == JobAppend) && !line_qp.common.in_defer_ring) begin
           wr_issue_o = 1'b1;
+          write_banks_d = BankCommon;
           state_d = StWrite;
         end else if ((job_q == JobModifyQp) || (job_q == JobCreateQp)) begin
           cur_state_d = line_qp.common.state;
@@ -428,11 +438,15 @@ module cps_dbc_seq
           epoch_pend_d = edit_epoch;
           flush_after_d = edit_flush;
           flush_pend_d = edit_flush_note;
-          if (edit_flush_note) begin
-            flush_note_d = edit_flush_note_data;
-            flush_note_d.cause = edit_flush_note_data.fatal ? cause_q : ErrNone;
+          if (edit_flush_note) flush_note_d = edit_flush_note_data;
+          if (edit_append) begin
+            ctx_issue = 1'b0;
+            wr_issue_o = 1'b1;
+            write_banks_d = edit_banks | BankCommon;
+            state_d = StWrite;
+          end else begin
+            state_d = StCtx;
           end
-          state_d = StCtx;
         end
       end
 
@@ -518,6 +532,10 @@ module cps_dbc_seq
           status_d = CmdStHostError;
         end else if (!qp_transition_ok(cur_state_q, new_state_q)) begin
           status_d = CmdStBadState;
+        end else if (line_qp.common.flush_owed && (new_state_q != QpsErr) &&
+                     (new_state_q != QpsReset)) begin
+          // The owed flush must be handed over before the send queue restarts
+          status_d = CmdStBadState;
         end else if (!qp_params_ok(line_qp.common)) begin
           status_d = CmdStBadParam;
         end else begin
@@ -537,10 +555,26 @@ module cps_dbc_seq
               from_ring: 1'b0,
               drain: (new_state_q == QpsSqd)
           };
-          if ((new_state_q == QpsErr) && (cur_state_q != QpsErr) && (cur_state_q != QpsReset)) begin
-            flush_pend_d = 1'b1;
-            flush_note_d = flush_note(line_qp, num_q, 1'b1);
-            qp_next = flush_indices(qp_next, 1'b1);
+          if (new_state_q == QpsReset) begin
+            qp_next.common.flush_owed  = 1'b0;
+            qp_next.common.flush_cause = ErrNone;
+          end
+          if ((new_state_q == QpsErr) && (cur_state_q != QpsErr) && (cur_state_q != QpsReset) &&
+              !line_qp.common.flush_owed) begin
+            if (flush_valid_q) begin
+              qp_next.common.flush_owed  = 1'b1;
+              qp_next.common.flush_cause = ErrNone;
+              if (!line_qp.common.in_defer_ring) begin
+                ctx_issue = 1'b0;
+                wr_issue_o = 1'b1;
+                write_banks_d = BankAll;
+                state_d = StWrite;
+              end
+            end else begin
+              flush_pend_d = 1'b1;
+              flush_note_d = flush_note(line_qp, num_q, 1'b1);
+              qp_next = flush_indices(qp_next, 1'b1);
+            end
           end
           line_d = qp_next;
           line_en = 1'b1;
@@ -557,7 +591,7 @@ module cps_dbc_seq
           line_en = 1'b1;
           ctx_issue = 1'b1;
           ctx_op_d = CtxOpWriteUnlock;
-          ctx_banks_d = BankCommon;
+          ctx_banks_d = write_banks_q;
           state_d = StCtx;
         end
       end
@@ -611,6 +645,7 @@ module cps_dbc_seq
       new_state_q <= QpsReset;
       sel_q <= '0;
       note_q <= '0;
+      write_banks_q <= '0;
     end else begin
       state_q <= state_d;
       status_q <= status_d;
@@ -624,6 +659,7 @@ module cps_dbc_seq
       new_state_q <= new_state_d;
       sel_q <= sel_d;
       note_q <= note_d;
+      write_banks_q <= write_banks_d;
     end
   end
 

@@ -52,17 +52,18 @@ module cps_dbc_take
   logic [        Classes-1:0] class_gnt;
   logic [$clog2(Classes)-1:0] class_idx;
 
-  // A job that can end in a flush note waits while the last one is still with
-  // the completion unit
-  assign class_req[ClassErr] = err_valid_i && !flush_busy_i;
-  assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i && !flush_busy_i;
+  // Jobs that can end in a scheduler note start only with a free note slot, so the
+  // sequencer never waits on the scheduler and keeps taking its ring appends. A
+  // pop can end in an owed flush, so it also waits for the flush note register.
+  // Errors are never held back, because the completion unit may be waiting for
+  // its error queue to drain before it can take the flush note ahead of them.
+  assign class_req[ClassErr] = err_valid_i;
+  assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i;
   assign class_req[ClassAppend] = defer_valid_i && !ring_full_i;
-  assign class_req[ClassPop] = ring_pending_i && sch_dbc_room_i && note_push_ready_i;
-  assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i) &&
-      (!flush_busy_i || (db_entry_i.kind != DbSq && db_entry_i.kind != DbRq));
+  assign class_req[ClassPop] = ring_pending_i && sch_dbc_room_i && note_push_ready_i &&
+      !flush_busy_i;
+  assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i);
 
-  // Jobs that can end in a note start only with a free note slot, so the
-  // sequencer never waits on the scheduler and keeps taking its ring appends.
   cps_rr_arb #(
       .N(Classes)
   ) u_class_arb (

@@ -120,6 +120,8 @@ def random_qpc(rng, state, svc=RC):
     word = fset(QPC, word, "common__svc", svc)
     word = fset(QPC, word, "common__mtu", rng.randint(1, 5))
     word = fset(QPC, word, "common__in_defer_ring", 0)
+    word = fset(QPC, word, "common__flush_owed", 0)
+    word = fset(QPC, word, "common__flush_cause", 0)
     return word
 
 
@@ -178,6 +180,7 @@ class Env:
         # error requests, one queue per port
         self.err_queues = {name: [] for name in ("sch", "rsp", "rqc", "cqe")}
         self.flush_notes = []
+        self.flush_ready_rate = 0.5
         self.cnt_pulses = []
         self.cnt_log = []
 
@@ -363,7 +366,7 @@ class Env:
                 if valid:
                     getattr(dut, f"{name}_dbc_err_i").value = queue[0]
                 driven[name] = valid
-            flush_ready = self.rng.random() < 0.5
+            flush_ready = self.rng.random() < self.flush_ready_rate
             dut.cqe_dbc_flush_ready_i.value = int(flush_ready)
             pulses = self.cnt_pulses.pop(0) if self.cnt_pulses else {}
             for unit in ("rxp", "txb", "rsp", "rqc", "cqe", "sch", "dma"):
@@ -461,6 +464,7 @@ async def settle(env, cycles=60):
         busy = (int(dut.dbc_ctx_req_valid_o.value) or int(dut.dbc_sch_note_valid_o.value)
                 or int(dut.u_seq.busy_o.value) or int(dut.u_db_fifo.pop_valid_o.value)
                 or int(dut.dbc_cqe_flush_valid_o.value)
+                or (int(dut.dbc_sch_defer_pending_o.value) and env.room)
                 or env.defer_queue or any(env.err_queues.values()))
         quiet = 0 if busy else quiet + 1
 
@@ -1259,6 +1263,100 @@ async def flush_on_post(dut):
         assert await command(env, axil, P.CmdModifyQp, qpn, PARAM_BASE) == P.CmdStOk
     await settle(env, 20)
     assert env.flush_notes == expect
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def flush_owed_while_note_waits(dut):
+    """While a flush note waits for the completion unit, errors, doorbells and commands are
+    still taken. A QP that needs a flush in that time owes it: it keeps its consumer indices,
+    is marked and goes to the deferred ring, and its pop hands the note over."""
+    env, axil = await start(dut, 12, cycles=60000)
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    env.note_ready_rate = 1.0
+    ranges = {30: (2, 5, 1, 3), 31: (10, 12, 4, 6), 32: (0, 0, 0, 0), 33: (7, 9, 0, 2),
+              34: (3, 4, 5, 8), 35: (1, 3, 0, 0)}
+    svcs = {33: UC, 35: UD}
+    for qpn, (sq_ci, sq_pi, rq_ci, rq_pi) in ranges.items():
+        ctx = random_qpc(env.rng, RTS, svcs.get(qpn, RC))
+        for path, value in (("req__sq_ci", sq_ci), ("req__sq_pi", sq_pi), ("common__rq_ci", rq_ci),
+                            ("common__rq_pi", rq_pi), ("common__use_srq", 0)):
+            ctx = fset(QPC, ctx, path, value)
+        env.ctx[(KIND_QP, qpn)] = ctx
+    before = dict(env.ctx)
+
+    async def until(condition, limit, text):
+        for _ in range(limit):
+            await RisingEdge(dut.clk)
+            if condition():
+                return
+        raise AssertionError(text)
+
+    # QP 30's note waits
+    env.flush_ready_rate = 0.0
+    env.err_queues["rsp"].append(ERR.pack(qpn=30, cause=P.ErrRemoteNak))
+    await until(lambda: int(dut.dbc_cqe_flush_valid_o.value), 200, "no flush note for QP 30")
+
+    def state(qpn):
+        return fget(QPC, env.ctx[(KIND_QP, qpn)], "common__state")
+
+    # An overflow error, an SQE error and a receive error on the SQE QP are applied meanwhile
+    env.err_queues["cqe"].append(ERR.pack(qpn=31, cause=P.ErrCqOverflow))
+    env.err_queues["sch"].append(ERR.pack(qpn=33, cause=P.ErrLocalOp))
+    await until(lambda: state(31) == ERROR and state(33) == SQE, 400,
+                "errors held behind the flush note")
+    env.err_queues["rsp"].append(ERR.pack(qpn=33, cause=P.ErrRespInvalid))
+    await until(lambda: state(33) == ERROR, 400, "error held behind the flush note")
+
+    # A doorbell of a live QP, a doorbell of a QP that owes its flush, and commands
+    await wr32(axil, REG["RegSqDoorbell"], 3 << 16 | 32)
+    await wr32(axil, REG["RegSqDoorbell"], 14 << 16 | 31)
+    put_block(env, PARAM_BASE, modify_block(1, {"common": ERROR}), 128)
+    assert await command(env, axil, P.CmdModifyQp, 34, PARAM_BASE) == P.CmdStOk
+    env.err_queues["sch"].append(ERR.pack(qpn=35, cause=P.ErrLocalLen))
+    await until(lambda: state(35) == SQE, 400, "error held behind the flush note")
+    put_block(env, PARAM_BASE, modify_block(1, {"common": RTS}), 128)
+    assert await command(env, axil, P.CmdModifyQp, 35, PARAM_BASE) == P.CmdStBadState
+    assert await command(env, axil, P.CmdNop) == P.CmdStOk
+    await until(lambda: env.notes, 400, "SQ doorbell held behind the flush note")
+    assert env.notes == [{"qpn": 32, "sq_pi": 3, "from_ring": 0, "drain": 0}]
+    assert int(dut.dbc_cqe_flush_valid_o.value) and not env.flush_notes
+
+    # Owed flushes: state changed, indices kept, one ring entry each, in order
+    expect_state = {31: ERROR, 33: ERROR, 34: ERROR, 35: SQE}
+    expect_cause = {31: P.ErrCqOverflow, 33: P.ErrRespInvalid, 34: 0, 35: 0}
+    owed = {}
+    for qpn, state in expect_state.items():
+        ctx = env.ctx[(KIND_QP, qpn)]
+        sq_ci, sq_pi, rq_ci, rq_pi = ranges[qpn]
+        assert fget(QPC, ctx, "common__state") == state, f"QP {qpn}"
+        assert fget(QPC, ctx, "common__flush_owed") == 1, f"QP {qpn}"
+        assert fget(QPC, ctx, "common__flush_cause") == expect_cause[qpn], f"QP {qpn}"
+        assert fget(QPC, ctx, "common__in_defer_ring") == 1, f"QP {qpn}"
+        assert fget(QPC, ctx, "req__sq_ci") == sq_ci and fget(QPC, ctx, "common__rq_ci") == rq_ci
+        owed[qpn] = ctx
+    assert fget(QPC, env.ctx[(KIND_QP, 31)], "req__sq_pi") == 14
+    ring = [int.from_bytes(env.mem_read(RING_BASE + 4 * i, 4), "little") for i in range(len(env.wr_log))]
+    assert ring == [31, 33, 34, 35], ring
+
+    # The waiting note goes, then each pop hands over its QP's note
+    env.flush_ready_rate = 1.0
+    env.room = 1
+    await settle(env)
+    env.room = 0
+    expect = [flush_note(before[(KIND_QP, 30)], 30, True, cause=P.ErrRemoteNak)]
+    expect += [flush_note(owed[qpn], qpn, expect_state[qpn] == ERROR, cause=expect_cause[qpn])
+               for qpn in (31, 33, 34, 35)]
+    assert env.flush_notes == expect
+    for qpn, state in expect_state.items():
+        ctx = env.ctx[(KIND_QP, qpn)]
+        clean = fset(QPC, fset(QPC, owed[qpn], "common__flush_owed", 0), "common__flush_cause", 0)
+        assert ctx == fset(QPC, flushed(clean, state == ERROR), "common__in_defer_ring", 0), f"QP {qpn}"
+    assert len(env.notes) == 1, "a popped QP in ERR or SQE told the scheduler of work"
+
+    # With its flush handed over, the SQE QP may return to RTS
+    assert await command(env, axil, P.CmdModifyQp, 35, PARAM_BASE) == P.CmdStOk
     check_no_errors(env)
 
 
