@@ -1111,12 +1111,27 @@ first PSN of that WQE, which the go-back-N state keeps for every list head. The 
 the context, so after SQE to RTS the QP's next WQE takes the PSN that the failed one would have
 used, and the peer sees no gap.
 
-The two units never wait on each other in a loop. The command unit takes a job that can end in a
-flush note only while its note register is empty, and the completion unit takes notes into its own
-queue. A flush CQE that overflows its CQ posts no error to the command unit, and flush requests
-never wait for the error queue, because that queue is drained by the command unit, which may be
-waiting for the note register. Other requests still need room in the error queue, and one of them
-at the head of the intake can hold the flush behind it (see ``known_issues.rst``).
+The two units never wait on each other in a loop, because the command unit always takes errors.
+The completion unit serves a request that overflows its CQ only while its two-entry error queue
+has room, flush CQEs included, so it can stop until the command unit drains that queue. The command
+unit in turn hands one flush note at a time to the completion unit. If a job needs a flush while
+the last note is still waiting in the note register, we do not wait for it. The flush is owed
+instead: the job changes the state and the epoch as usual, but leaves ``sq_ci`` and ``rq_ci`` where
+they are, sets ``flush_owed`` in the context (with ``flush_cause``, the QP-fatal cause), and appends
+the QP to the deferred send ring if ``in_defer_ring`` is clear. The pop of that entry waits for an
+empty note register, builds the note from the context as it is then, moves the indices and clears
+the mark. So errors, commands and doorbells keep flowing while a long flush runs.
+
+For example, when five RC QPs with 20,000 WQEs posted each exhaust their retries together, the
+first two notes go into the completion unit's two-note queue, the third waits in the note register,
+and the last two QPs owe their flushes. Doorbells of other QPs go on meanwhile. The two owed QPs
+leave the ring behind any QPs already deferred there, each once the note register is empty again.
+
+A QP with an owed flush takes doorbells into ``sq_pi`` and ``rq_pi`` only, since the pop flushes up
+to the producer indices it then finds. An error that moves it from SQE to ERR widens the owed flush
+to both queues and records its cause. ``MODIFY_QP`` to RESET drops the owed flush, and
+``MODIFY_QP`` from SQE to RTS is refused with ``BAD_STATE`` until the pop has handed the flush
+over, because the send queue must not restart on WQEs that are still to be flushed.
 
 SQD
 ~~~

@@ -562,9 +562,10 @@ new producer index. Their flush-error CQEs follow those of earlier flushes of th
 for a QP in ERR are dropped and counted in ``DROP_QP_STATE``, and its ACKs in ``ACK_DROPS``.
 
 A flush-error CQE follows the rules of any other CQE. On a CQ in error it is discarded and counted
-in ``CQ_DISCARDS``. If it finds its CQ full, the CQ enters its error state and raises
-``CQ_ERROR``, but no error is posted for the QP, which is already leaving RTS. So a UC or UD QP
-whose SQE flush overflows its CQ stays in SQE.
+in ``CQ_DISCARDS``. If it finds its CQ full, the CQ enters its error state, raises ``CQ_ERROR``
+and moves its QP to ERR with cause 6. A QP already in ERR is left as it is. A UC or UD QP whose SQE
+flush overflows its CQ goes from SQE to ERR, raises ``QP_FATAL`` and then flushes its receive queue
+and any send WQEs posted since the SQE.
 
 For example, a QP with ``sq_ci`` 10, ``sq_pi`` 13, ``rq_ci`` 4 and ``rq_pi`` 6 that exhausts its
 retries gets the CQE of WQE 10 with status 12, then ``QP_FATAL`` with cause 2, then flush-error CQEs

@@ -191,9 +191,6 @@ Weaknesses found by review, by tests and by reading the design
      - A QP parked for an RNR wait when it enters SQD is not admitted at its wake tick, because the
        scheduler admits only QPs in RTS. It stays parked, with its NAKed message unsent, and raises
        no ``SQ_DRAINED`` until it returns to RTS.
-   * - Flush CQE that overflows its CQ
-     - It raises ``CQ_ERROR`` but posts no error for its QP, so a UC or UD QP whose SQE flush
-       overflows stays in SQE.
    * - Timer check in flight
      - A timer check that has left the wheel is not withdrawn by a send note that arrives before
        its lane decides, so a packet sent in those few cycles does not restart the timer and the

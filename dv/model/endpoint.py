@@ -784,9 +784,12 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             cq["in_error"] = 1
             self.count("CntCqDiscards")
             self.raise_event(EV_CQ_ERROR, cqn)
-            # a flush CQE posts no error, because its QP is already leaving RTS
-            if qp is not None and qp.state != ERR and fields.get("status") != ST_FLUSH:
-                self.qp_fatal(qp, CAUSE_CQ_OVERFLOW)
+            # a flush CQE of a QP in SQE moves it to ERR once the flush in progress is done
+            if qp is not None and qp.state != ERR:
+                if fields.get("status") == ST_FLUSH:
+                    qp.overflow_in_flush = True
+                else:
+                    self.qp_fatal(qp, CAUSE_CQ_OVERFLOW)
             return
         pi = cq["pi"]
         if self.cqe_write_fails((cq["base"] << 5) + 32 * (pi & (size - 1))):

@@ -1,6 +1,6 @@
 """QP state changes: the flush on entering ERR, SQD drain, and SQE on UC and UD QPs."""
 
-from .events import EV_LAST_WQE_REACHED, EV_SQ_DRAINED
+from .events import CAUSE_CQ_OVERFLOW, EV_LAST_WQE_REACHED, EV_SQ_DRAINED
 
 RESET, INIT, RTR, RTS, SQD, SQE, ERR = range(7)
 ST_FLUSH = 5
@@ -23,6 +23,7 @@ class QpStates:
             self.flush_receive(qp)
         elif state == SQE and old != SQE:
             self.flush_send(qp)
+            self.fatal_after_flush(qp)
         if state == SQD and old != SQD:
             qp.drain_reported = False
             self.check_drained(qp)
@@ -53,6 +54,12 @@ class QpStates:
             idx = (idx + 1) & 0xFFFF
         qp.send_idx = idx
         qp.r["sq_ci"] = idx
+
+    def fatal_after_flush(self, qp):
+        """A flush CQE that overflowed its CQ moves the QP from SQE to ERR."""
+        if getattr(qp, "overflow_in_flush", False):
+            qp.overflow_in_flush = False
+            self.qp_fatal(qp, CAUSE_CQ_OVERFLOW)
 
     def flushed_wqe(self, qp, idx, wqe):
         from .endpoint import SentWqe
@@ -90,6 +97,7 @@ class QpStates:
     def sq_posted_in_error(self, qp):
         if qp.state in (ERR, SQE):
             self.flush_posted_sends(qp)
+            self.fatal_after_flush(qp)
             return True
         return False
 

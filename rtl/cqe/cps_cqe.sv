@@ -86,11 +86,6 @@ module cps_cqe
   localparam int unsigned ClientRqc = 1;
   localparam int unsigned ClientFlush = 2;
 
-  // Intake entry: the request and whether it is a flush CQE
-  typedef struct packed {
-    logic     flush;
-    cqe_req_t req;
-  } intake_t;
   localparam int unsigned SizeW = RingIdxW + 1;
 
   typedef enum logic [2:0] {
@@ -109,14 +104,12 @@ module cps_cqe
   logic        [Clients-1:0] in_valid;
   logic        [Clients-1:0] in_pick;
   logic        [        1:0] in_pick_idx;
-  intake_t                   in_entry;
+  cqe_req_t                  in_entry;
   logic                      queue_push;
   logic                      queue_push_ready;
   logic                      queue_valid;
   logic                      queue_pop;
-  intake_t                   queue_entry;
   cqe_req_t                  queue_head;
-  logic                      head_flush;
 
   // Flush stream
   logic                      flush_req_valid;
@@ -152,16 +145,15 @@ module cps_cqe
   assign flush_req_ready = in_pick[ClientFlush] && queue_push_ready;
 
   always_comb begin
-    in_entry.flush = (32'(in_pick_idx) == ClientFlush);
     case (32'(in_pick_idx))
-      ClientRsp: in_entry.req = rsp_cqe_req_i;
-      ClientRqc: in_entry.req = rqc_cqe_req_i;
-      default:   in_entry.req = flush_req;
+      ClientRsp: in_entry = rsp_cqe_req_i;
+      ClientRqc: in_entry = rqc_cqe_req_i;
+      default:   in_entry = flush_req;
     endcase
   end
 
   cps_fifo #(
-      .Width($bits(intake_t)),
+      .Width($bits(cqe_req_t)),
       .Depth(2)
   ) u_queue (
       .clk         (clk),
@@ -171,12 +163,10 @@ module cps_cqe
       .push_data_i (in_entry),
       .pop_valid_o (queue_valid),
       .pop_ready_i (queue_pop),
-      .pop_data_o  (queue_entry),
+      .pop_data_o  (queue_head),
       .count_o     (queue_count)
   );
 
-  assign queue_head = queue_entry.req;
-  assign head_flush = queue_entry.flush;
 
   cps_cqe_flush u_flush (
       .clk            (clk),
@@ -247,11 +237,11 @@ module cps_cqe
   // A request is served only while both output queues have room, so the CQ
   // lock never waits on the command unit taking an error. While the writer's
   // event slots are full, which can last a host write latency, the lock is let
-  // go. A flush CQE posts no error when it overflows, because its QP is leaving
-  // RTS already, so it never waits for the error queue. The command unit waits
-  // on the flush stream, and an error queue wait here would close the loop.
+  // go. A flush CQE that overflows posts an error too, which moves a QP in SQE
+  // to ERR. The command unit takes errors even while its flush note waits for
+  // us, so waiting here for the error queue cannot close a loop.
   // An event of the flush stream takes the write queue before a request.
-  assign err_room = err_push_ready || head_flush;
+  assign err_room = err_push_ready;
   assign serve_more = queue_valid && queue_head.cqn == cqn_q && batch_q < BatchW'(BatchLimit) &&
       err_room && !events_full;
   assign serve = (state_q == CsServe) && serve_more && item_ready && !flush_event_valid &&
@@ -260,7 +250,7 @@ module cps_cqe
   assign cq_error = !cqc_q.in_error && overflow;
   assign queue_pop = serve || (state_q == CsLockWait && ctx_cqe_rsp_valid_i &&
                                ctx_cqe_rsp_i.status != CtxRspOk);
-  assign err_push = serve && cq_error && !head_flush;
+  assign err_push = serve && cq_error;
 
   // Solicited CQEs are receive completions with SE set, and every error
   always_comb begin

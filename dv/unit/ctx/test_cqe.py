@@ -65,6 +65,7 @@ class CqReference:
         self.writes = []  # (addr, cqe fields)
         self.errors = []
         self.discards = 0
+        self.flush_overflows = 0  # errors posted by flush-error CQEs
         self.events = []  # (type, number, cause), in the order raised
         self.event_needs = []  # CQEs that must be in memory before each event's entry
         self.solicited_skips = 0  # CQEs that a solicited arm let pass
@@ -83,8 +84,9 @@ class CqReference:
             c["in_error"] = 1
             c["disc_count"] = (c["disc_count"] + 1) & 0xffff
             self.discards += 1
-            if not flush:
-                self.errors.append(dict(qpn=req["qpn"], cause=ERR_CQ_OVERFLOW))
+            # A flush CQE posts the error too, which moves a QP in SQE to ERR
+            self.errors.append(dict(qpn=req["qpn"], cause=ERR_CQ_OVERFLOW))
+            self.flush_overflows += int(flush)
             self.events.append((EV_CQ_ERROR, n, 0))
             self.event_needs.append(len(self.writes))
         else:
@@ -674,8 +676,8 @@ async def events(dut):
 async def flush_stream(dut):
     """Flush notes: a QP-fatal event, flush-error CQEs for the send range and then the receive
     range, in index order across the wrap, then a last-WQE-reached event behind them. Flush CQEs
-    meet completions of the two clients, overflow a CQ without an error request, and are discarded
-    and counted on a CQ in error."""
+    meet completions of the two clients, overflow a CQ with an error request for their QP, and are
+    discarded and counted on a CQ in error."""
     rng = random.Random(41)
     await start(dut)
     bench = Bench(dut, rng, eq_log_size=6)
@@ -749,6 +751,7 @@ async def flush_stream(dut):
     dut._log.info(f"{notes_seen} notes, {len(bench.writes)} CQEs, {len(flushed)} flush CQEs, "
                   f"{bench.discards} discards, {len(bench.entries)} entries")
     assert len(flushed) > 50 and bench.ref.cq[3]["in_error"] and bench.discards > 5
+    assert bench.ref.flush_overflows > 0, "no flush CQE overflowed its CQ"
     kinds = {e["event_type"] for _, e in bench.entries}
     assert {EV_QP_FATAL, EV_LAST_WQE, EV_CQ_ERROR, EV_SQ_DRAINED} <= kinds
 
