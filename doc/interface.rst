@@ -290,6 +290,12 @@ to a read-only register is ignored and answered ``OKAY``. A read of a doorbell r
      - RO
      - 0
      - Bits 7:0, status of the last command.
+   * - 0x514
+     - ``CMD_RESULT``
+     - RO
+     - 0
+     - Result of the last successful ``QUERY_QP``: the QP state in bits 2:0 and ``flush_owed`` in
+       bit 3.
    * - 0x800 + 4i
      - ``COUNTER[i]``
      - RO, write clears
@@ -387,6 +393,10 @@ A failed command changes nothing.
    * - 0x0A
      - ``DEREG_MR``
      - Object is the key. Invalidates the region as described in `Memory invalidation`_.
+   * - 0x0B
+     - ``QUERY_QP``
+     - Object is the QPN. Locks the QP and writes its state and ``flush_owed`` to ``CMD_RESULT``.
+       It changes nothing, and a QPN at or above the limit ends with status 0x11.
 
 .. list-table:: Command status
    :header-rows: 1
@@ -1770,7 +1780,8 @@ queue is full is dropped: no entry and no MSI is written for it, and ``EVENT_DRO
 incremented. Nothing else changes. The engine goes on raising events and writes them as soon as
 ``EQ_CI`` shows room, so the queue holds the events before the gap and after it. A dropped
 ``COMPLETION`` event has still disarmed its CQ, so software that sees ``EVENT_DROPS`` grow re-arms
-and polls each of its CQs. A dropped ``QP_FATAL`` leaves its QP in ERR all the same.
+and polls each of its CQs. A dropped ``QP_FATAL`` leaves its QP in ERR all the same, and software
+finds such QPs by reading their state with ``QUERY_QP``.
 
 MSI writes
 ~~~~~~~~~~

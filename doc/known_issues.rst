@@ -371,9 +371,6 @@ Weaknesses found by review, by tests and by reading the design
    * - One event queue
      - The CQ context's ``eqn`` is ignored, and every event goes to the one queue and MSI that the
        registers give.
-   * - Events after a dropped QP-fatal event
-     - A QP-fatal event dropped on a full event queue is not raised again. Software learns of it
-       only from ``EVENT_DROPS``, and no command reads a QP's state back.
    * - Local error behind outstanding RC WQEs
      - When an RC WQE fails its local checks while earlier WQEs of the QP wait for their ACK, the
        specification moves ``sq_ci`` past the failed WQE and then flushes from ``sq_ci``, which

@@ -55,6 +55,7 @@ extern "C" {
 #define CPS_REG_CMD_PARAM_LO        0x0508u
 #define CPS_REG_CMD_PARAM_HI        0x050cu
 #define CPS_REG_CMD_STATUS          0x0510u
+#define CPS_REG_CMD_RESULT          0x0514u
 #define CPS_REG_COUNTER(i)          (0x0800u + 4u * (i))
 
 #define CPS_ENGINE_ID               0x43500100u
@@ -125,7 +126,8 @@ enum cps_cmd_opcode {
     CPS_CMD_DESTROY_SRQ = 0x07,
     CPS_CMD_CREATE_AH   = 0x08,
     CPS_CMD_DESTROY_AH  = 0x09,
-    CPS_CMD_DEREG_MR    = 0x0a
+    CPS_CMD_DEREG_MR    = 0x0a,
+    CPS_CMD_QUERY_QP    = 0x0b
 };
 
 enum cps_cmd_status {

@@ -175,6 +175,7 @@ module cps_dbc
   logic        [         63:0] cmd_param;
   logic                        cmd_done;
   cmd_status_e                 cmd_status;
+  logic        [          3:0] cmd_result;
   logic                        db_pop_valid;
   logic                        seq_busy;
   logic                        ring_writes_pending;
@@ -207,6 +208,7 @@ module cps_dbc
       .cmd_param_o          (cmd_param),
       .cmd_done_i           (cmd_done),
       .cmd_status_i         (cmd_status),
+      .cmd_result_i         (cmd_result),
       .db_pending_i         (db_pop_valid),
       .defer_pending_i      (dbc_sch_defer_pending_o),
       .seq_busy_i           (seq_busy),
@@ -388,6 +390,7 @@ module cps_dbc
       .cmd_param_low_i        (cmd_param[6:0]),
       .cmd_done_o             (cmd_done),
       .cmd_status_o           (cmd_status),
+      .cmd_result_o           (cmd_result),
       .dbc_ctx_req_valid_o    (dbc_ctx_req_valid_o),
       .dbc_ctx_req_ready_i    (dbc_ctx_req_ready_i),
       .dbc_ctx_req_o          (dbc_ctx_req_o),

@@ -40,7 +40,8 @@ package cps_dbc_pkg;
     JobCreateSrq,
     JobDestroySrq,
     JobFlushAh,
-    JobDeregMr
+    JobDeregMr,
+    JobQueryQp
   } job_e;
 
   // ModifyQp mask bits, counted from bit 0 of the parameter block's mask field
@@ -251,6 +252,7 @@ package cps_dbc_pkg;
       CmdDestroySrq: job = JobDestroySrq;
       CmdCreateAh, CmdDestroyAh: job = JobFlushAh;
       CmdDeregMr: job = JobDeregMr;
+      CmdQueryQp: job = JobQueryQp;
       default: job = JobBadOpcode;
     endcase
     return job;

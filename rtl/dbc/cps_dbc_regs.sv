@@ -43,6 +43,7 @@ module cps_dbc_regs
     output logic        [63:0] cmd_param_o,
     input  logic               cmd_done_i,
     input  cmd_status_e        cmd_status_i,
+    input  logic        [ 3:0] cmd_result_i,
 
     // Status sources
     input logic db_pending_i,
@@ -103,6 +104,7 @@ module cps_dbc_regs
       word_of(RegCmdParamLo): hit = 1'b1;
       word_of(RegCmdParamHi): hit = 1'b1;
       word_of(RegCmdStatus): hit = 1'b1;
+      word_of(RegCmdResult): hit = 1'b1;
       default: hit = 1'b0;
     endcase
     return hit;
@@ -508,6 +510,7 @@ module cps_dbc_regs
         word_of(RegCmdParamLo): rd_value = cmd_param_q[31:0];
         word_of(RegCmdParamHi): rd_value = cmd_param_q[63:32];
         word_of(RegCmdStatus): rd_value = 32'(cmd_status_q);
+        word_of(RegCmdResult): rd_value = 32'(cmd_result_i);
         default: rd_unmapped = 1'b1;
       endcase
     end

@@ -39,6 +39,7 @@ module cps_dbc_seq
     input  logic        [ 6:0] cmd_param_low_i,
     output logic               cmd_done_o,
     output cmd_status_e        cmd_status_o,
+    output logic        [ 3:0] cmd_result_o,
 
     // Context port 0
     output logic     dbc_ctx_req_valid_o,
@@ -338,11 +339,12 @@ module cps_dbc_seq
             rd_ring_o  = 1'b1;
             state_d    = StRead;
           end
-          JobCreateQp, JobModifyQp, JobDestroyQp: begin
+          JobCreateQp, JobModifyQp, JobDestroyQp, JobQueryQp: begin
             if (object_out_of_range) begin
               status_d = CmdStBadObject;
               state_d  = StDone;
-            end else if ((job_q != JobDestroyQp) && (cmd_param_low_i != '0)) begin
+            end else if ((job_q == JobCreateQp || job_q == JobModifyQp) &&
+                         (cmd_param_low_i != '0)) begin
               status_d = CmdStBadParam;
               state_d  = StDone;
             end else begin
@@ -713,6 +715,19 @@ module cps_dbc_seq
   assign dbc_epoch_note_valid_o = (state_q == StReleased) && epoch_pend_q;
   assign dbc_epoch_note_o = '{qpn: ctx_num_q, epoch: line_qp.common.epoch};
   assign cmd_status_o = status_q;
+
+  // QUERY_QP result: the state and the owed-flush mark of the locked line
+  logic [3:0] result_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_q <= '0;
+    end else if (state_q == StLocked && job_q == JobQueryQp && !rsp_bad_q) begin
+      result_q <= {line_qp.common.flush_owed, line_qp.common.state};
+    end
+  end
+
+  assign cmd_result_o = result_q;
   assign busy_o = (state_q != StIdle);
 
   // Response fields this client does not use

@@ -616,6 +616,7 @@ package cps_pkg;
   localparam logic [LiteAddrW-1:0] RegCmdParamLo = 16'h0508;
   localparam logic [LiteAddrW-1:0] RegCmdParamHi = 16'h050c;
   localparam logic [LiteAddrW-1:0] RegCmdStatus = 16'h0510;
+  localparam logic [LiteAddrW-1:0] RegCmdResult = 16'h0514;
   localparam logic [LiteAddrW-1:0] RegCounterBase = 16'h0800;
 
   localparam logic [31:0] EngineId = 32'h4350_0100;
@@ -631,7 +632,8 @@ package cps_pkg;
     CmdDestroySrq = 8'h07,
     CmdCreateAh   = 8'h08,
     CmdDestroyAh  = 8'h09,
-    CmdDeregMr    = 8'h0a
+    CmdDeregMr    = 8'h0a,
+    CmdQueryQp    = 8'h0b
   } cmd_opcode_e;
 
   typedef enum logic [7:0] {

@@ -516,7 +516,7 @@ async def register_reset_values_and_access(dut):
         "RegId": P.EngineId, "RegCtrl": 0, "RegStatus": 0, "RegPortLid": 0, "RegQpLimit": MAX_QPS,
         "RegTimerTick": 1365, "RegRecoveryLead": 400, "RegCmdOpcode": 0, "RegCmdObject": 0,
         "RegCmdParamLo": 0, "RegCmdParamHi": 0, "RegCmdStatus": P.CmdStIdle,
-        "RegEqCtrl": 0, "RegEqCi": 0, "RegMsiAddrLo": 0, "RegMsiAddrHi": 0, "RegMsiData": 0,
+        "RegCmdResult": 0, "RegEqCtrl": 0, "RegEqCi": 0, "RegMsiAddrLo": 0, "RegMsiAddrHi": 0, "RegMsiData": 0,
     }
     for base in BASES:
         expect[f"Reg{base}Lo"] = 0
@@ -605,7 +605,7 @@ async def register_reset_values_and_access(dut):
     assert cfg["msi_data"] == written["RegMsiData"]
 
     # read-only registers ignore writes
-    for name in ("RegId", "RegStatus", "RegCmdStatus"):
+    for name in ("RegId", "RegStatus", "RegCmdStatus", "RegCmdResult"):
         before, _ = await rd32(axil, REG[name])
         assert await wr32(axil, REG[name], 0x5A5A_5A5A) == OKAY
         after, _ = await rd32(axil, REG[name])
@@ -617,13 +617,14 @@ async def register_reset_values_and_access(dut):
 async def unmapped_addresses_slverr(dut):
     env, axil = await start(dut, 2)
     unmapped = [0x000C, 0x0020, 0x003C, 0x009C, 0x00A0, 0x00FC, 0x0240, 0x02FC,
-                0x0300, 0x0418, 0x04FC, 0x0514, 0x0600, 0x07FC, 0x0800 + 4 * P.NumCounters,
+                0x0300, 0x0418, 0x04FC, 0x0518, 0x0600, 0x07FC, 0x0800 + 4 * P.NumCounters,
                 0x08FC, 0x0900, 0x4000, 0xFFFC]
     for addr in unmapped:
         _, resp = await rd32(axil, addr)
         assert resp == SLVERR, f"read of {addr:#06x} answered {resp}"
         assert await wr32(axil, addr, 0xFFFF_FFFF) == SLVERR, f"write of {addr:#06x}"
     mapped = [REG["RegCtrl"], REG["RegSqDoorbell"] + 0, REG["RegCqArm"], REG["RegCmdStatus"],
+              REG["RegCmdResult"],
               REG["RegCounterBase"] + 4 * (P.NumCounters - 1), REG["RegPkeyBase"] + 60,
               REG["RegGidBase"] + 0xFC, REG["RegEqBaseHi"], REG["RegEqCtrl"], REG["RegEqCi"],
               REG["RegMsiAddrLo"], REG["RegMsiAddrHi"], REG["RegMsiData"]]
@@ -1337,6 +1338,17 @@ async def flush_owed_while_note_waits(dut):
         assert fget(QPC, ctx, "req__sq_ci") == sq_ci and fget(QPC, ctx, "common__rq_ci") == rq_ci
         owed[qpn] = ctx
     assert fget(QPC, env.ctx[(KIND_QP, 31)], "req__sq_pi") == 14
+
+    # QUERY_QP reads the state and the mark back, and changes nothing
+    for qpn, state in ((30, ERROR), (35, SQE), (32, RTS)):
+        ctx = env.ctx[(KIND_QP, qpn)]
+        assert await command(env, axil, P.CmdQueryQp, qpn) == P.CmdStOk
+        result, _ = await rd32(axil, REG["RegCmdResult"])
+        assert result == state | int(qpn == 35) << 3, f"QP {qpn}: result {result:#x}"
+        assert env.ctx[(KIND_QP, qpn)] == ctx
+    assert await command(env, axil, P.CmdQueryQp, MAX_QPS) == P.CmdStBadObject
+    result, _ = await rd32(axil, REG["RegCmdResult"])
+    assert result == RTS, "a refused QUERY_QP changed the result"
     ring = [int.from_bytes(env.mem_read(RING_BASE + 4 * i, 4), "little") for i in range(len(env.wr_log))]
     assert ring == [31, 33, 34, 35], ring
 
