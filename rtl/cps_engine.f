@@ -16,6 +16,7 @@ dbc/cps_dbc_edit.sv
 dbc/cps_dbc_load.sv
 dbc/cps_dbc_port.sv
 dbc/cps_dbc_take.sv
+dbc/cps_dbc_start.sv
 dbc/cps_dbc_seq.sv
 dbc/cps_dbc_host.sv
 dbc/cps_dbc.sv

@@ -228,36 +228,77 @@ module cps_dbc_seq
   );
 
   // Parameter blocks
-  logic      [CtxLineW-1:0] load_line;
-  mod_sel_t                 load_sel;
-  qp_state_e                load_new_state;
-  logic                     load_params_ok;
+  logic        [CtxLineW-1:0] load_line;
+  mod_sel_t                   load_sel;
+  qp_state_e                  load_new_state;
+  logic                       load_params_ok;
+  cmd_status_e                modify_status;
+  logic        [CtxLineW-1:0] modify_line;
+  logic                       modify_epoch;
+  logic                       modify_note;
+  sq_note_t                   modify_note_data;
+  logic                       modify_flush;
+  qp_flush_t                  modify_flush_data;
+  logic                       modify_append;
 
   cps_dbc_load u_load (
-      .job_i        (job_q),
-      .first_beat_i (!dma_rd_rsp_i.beat[0]),
-      .data_i       (dma_rd_rsp_i.data),
-      .line_i       (line_q),
-      .sel_i        (sel_q),
-      .cur_state_i  (cur_state_q),
-      .old_epoch_i  (old_epoch_q),
-      .object_high_i(cmd_param_low_i[5]),
-      .line_o       (load_line),
-      .sel_o        (load_sel),
-      .new_state_o  (load_new_state),
-      .params_ok_o  (load_params_ok)
+      .job_i              (job_q),
+      .first_beat_i       (!dma_rd_rsp_i.beat[0]),
+      .data_i             (dma_rd_rsp_i.data),
+      .line_i             (line_q),
+      .sel_i              (sel_q),
+      .cur_state_i        (cur_state_q),
+      .old_epoch_i        (old_epoch_q),
+      .object_high_i      (cmd_param_low_i[5]),
+      .read_failed_i      (rd_failed_q),
+      .next_state_i       (new_state_q),
+      .num_i              (num_q),
+      .note_busy_i        (flush_valid_q),
+      .line_o             (load_line),
+      .sel_o              (load_sel),
+      .new_state_o        (load_new_state),
+      .params_ok_o        (load_params_ok),
+      .modify_status_o    (modify_status),
+      .modify_line_o      (modify_line),
+      .modify_epoch_o     (modify_epoch),
+      .modify_note_o      (modify_note),
+      .modify_note_data_o (modify_note_data),
+      .modify_flush_o     (modify_flush),
+      .modify_flush_data_o(modify_flush_data),
+      .modify_append_o    (modify_append)
   );
 
-  // Checks used by several states
-  logic num_out_of_range;
-  logic object_out_of_range;
-  logic object_wide;
+  // First step of a job
+  logic        start_ctx;
+  ctx_op_e     start_op;
+  ctx_kind_e   start_kind;
+  logic        start_read;
+  logic        start_ring;
+  logic        start_object_len;
+  logic        start_inv;
+  logic        start_drop;
+  cmd_status_e start_status;
+
+  cps_dbc_start u_start (
+      .job_i          (job_q),
+      .num_i          (num_q),
+      .qp_limit_i     (qp_limit_i),
+      .cmd_object_i   (cmd_object_i),
+      .cmd_param_low_i(cmd_param_low_i),
+      .ctx_o          (start_ctx),
+      .ctx_op_o       (start_op),
+      .ctx_kind_o     (start_kind),
+      .read_o         (start_read),
+      .ring_o         (start_ring),
+      .object_len_o   (start_object_len),
+      .inv_o          (start_inv),
+      .drop_o         (start_drop),
+      .status_o       (start_status)
+  );
+
   logic cmd_beat;
   logic is_doorbell;
 
-  assign num_out_of_range = {1'b0, num_q} >= qp_limit_i;
-  assign object_out_of_range = cmd_object_i >= 32'(qp_limit_i);
-  assign object_wide = (cmd_object_i[31:QpnW] != '0);
   assign cmd_beat = dma_rd_rsp_valid_i && (dma_rd_rsp_i.client == DmaClientCmd);
   assign is_doorbell = (job_q == JobDbSq) || (job_q == JobDbRq) || (job_q == JobDbSrq) ||
       (job_q == JobDbCq) || (job_q == JobDbArm) || (job_q == JobDbSrqArm);
@@ -314,83 +355,24 @@ module cps_dbc_seq
       StStart: begin
         ctx_num_d = num_q;
         ctx_banks_d = '0;
-        ctx_op_d = CtxOpLock;
-        ctx_kind_d = CtxKindQp;
-        state_d = StCtx;
-        case (job_q)
-          JobDbSq, JobDbRq: begin
-            if (num_out_of_range) begin
-              db_drop_o = 1'b1;
-              state_d   = StDone;
-            end else begin
-              ctx_issue = 1'b1;
-            end
-          end
-          JobDbSrq, JobDbCq, JobDbArm, JobDbSrqArm: begin
-            ctx_issue  = 1'b1;
-            ctx_kind_d = (job_q == JobDbSrq || job_q == JobDbSrqArm) ? CtxKindSrq : CtxKindCq;
-          end
-          JobErr, JobAppend: begin
-            ctx_issue = !num_out_of_range;
-            if (num_out_of_range) state_d = StDone;
-          end
-          JobPop: begin
-            rd_issue_o = 1'b1;
-            rd_ring_o  = 1'b1;
-            state_d    = StRead;
-          end
-          JobCreateQp, JobModifyQp, JobDestroyQp, JobQueryQp: begin
-            if (object_out_of_range) begin
-              status_d = CmdStBadObject;
-              state_d  = StDone;
-            end else if ((job_q == JobCreateQp || job_q == JobModifyQp) &&
-                         (cmd_param_low_i != '0)) begin
-              status_d = CmdStBadParam;
-              state_d  = StDone;
-            end else begin
-              ctx_issue = 1'b1;
-            end
-          end
-          JobCreateCq, JobCreateSrq: begin
-            rd_param_len_o = ObjParamBytes;
-            if (object_wide) begin
-              status_d = CmdStBadObject;
-              state_d  = StDone;
-            end else if (cmd_param_low_i[4:0] != '0) begin
-              status_d = CmdStBadParam;
-              state_d  = StDone;
-            end else begin
-              rd_issue_o = 1'b1;
-              state_d = StRead;
-            end
-          end
-          JobDestroyCq, JobDestroySrq, JobFlushAh: begin
-            if (object_wide) begin
-              status_d = CmdStBadObject;
-              state_d  = StDone;
-            end else begin
-              ctx_issue = 1'b1;
-              if (job_q == JobDestroyCq) begin
-                ctx_op_d   = CtxOpFlush;
-                ctx_kind_d = CtxKindCq;
-              end else if (job_q == JobDestroySrq) begin
-                ctx_kind_d = CtxKindSrq;
-              end else begin
-                ctx_op_d   = CtxOpFlush;
-                ctx_kind_d = CtxKindAh;
-              end
-            end
-          end
-          JobDeregMr: begin
-            inv_issue_o = 1'b1;
-            state_d = StInv;
-          end
-          JobNop: state_d = StDone;
-          default: begin
-            status_d = CmdStBadOpcode;
-            state_d  = StDone;
-          end
-        endcase
+        ctx_op_d = start_op;
+        ctx_kind_d = start_kind;
+        ctx_issue = start_ctx;
+        rd_issue_o = start_read;
+        rd_ring_o = start_ring;
+        rd_param_len_o = start_object_len ? ObjParamBytes : QpParamBytes;
+        inv_issue_o = start_inv;
+        db_drop_o = start_drop;
+        status_d = start_status;
+        if (start_ctx) begin
+          state_d = StCtx;
+        end else if (start_read) begin
+          state_d = StRead;
+        end else if (start_inv) begin
+          state_d = StInv;
+        end else begin
+          state_d = StDone;
+        end
       end
 
       // One context request and its response
@@ -530,58 +512,23 @@ module cps_dbc_seq
         ctx_op_d = CtxOpUnlock;
         ctx_banks_d = '0;
         state_d = StCtx;
-        if (rd_failed_q) begin
-          status_d = CmdStHostError;
-        end else if (!qp_transition_ok(cur_state_q, new_state_q)) begin
-          status_d = CmdStBadState;
-        end else if (line_qp.common.flush_owed && (new_state_q != QpsErr) &&
-                     (new_state_q != QpsReset)) begin
-          // The owed flush must be handed over before the send queue restarts
-          status_d = CmdStBadState;
-        end else if (!qp_params_ok(line_qp.common)) begin
-          status_d = CmdStBadParam;
-        end else begin
-          qp_next.common.state = new_state_q;
-          if (epoch_bump(cur_state_q, new_state_q)) begin
-            qp_next.common.epoch = line_qp.common.epoch + 1'b1;
-            epoch_pend_d = 1'b1;
-          end
-          // Entering SQD from RTS always tells the scheduler, which raises the
-          // drained event once the send queue has stopped
-          note_pend_d = ((new_state_q == QpsRts) && (cur_state_q != QpsRts) &&
-                         (line_qp.req.sq_pi != line_qp.req.sq_ci)) ||
-              ((new_state_q == QpsSqd) && (cur_state_q == QpsRts));
-          note_d = '{
-              qpn: num_q,
-              sq_pi: line_qp.req.sq_pi,
-              from_ring: 1'b0,
-              drain: (new_state_q == QpsSqd)
-          };
-          if (new_state_q == QpsReset) begin
-            qp_next.common.flush_owed  = 1'b0;
-            qp_next.common.flush_cause = ErrNone;
-          end
-          if ((new_state_q == QpsErr) && (cur_state_q != QpsErr) && (cur_state_q != QpsReset) &&
-              !line_qp.common.flush_owed) begin
-            if (flush_valid_q) begin
-              qp_next.common.flush_owed  = 1'b1;
-              qp_next.common.flush_cause = ErrNone;
-              if (!line_qp.common.in_defer_ring) begin
-                ctx_issue = 1'b0;
-                wr_issue_o = 1'b1;
-                write_banks_d = BankAll;
-                state_d = StWrite;
-              end
-            end else begin
-              flush_pend_d = 1'b1;
-              flush_note_d = flush_note(line_qp, num_q, 1'b1);
-              qp_next = flush_indices(qp_next, 1'b1);
-            end
-          end
-          line_d = qp_next;
+        status_d = modify_status;
+        if (modify_status == CmdStOk) begin
+          line_d = modify_line;
           line_en = 1'b1;
           ctx_op_d = CtxOpWriteUnlock;
           ctx_banks_d = BankAll;
+          epoch_pend_d = modify_epoch;
+          note_pend_d = modify_note;
+          note_d = modify_note_data;
+          flush_pend_d = modify_flush;
+          if (modify_flush) flush_note_d = modify_flush_data;
+          if (modify_append) begin
+            ctx_issue = 1'b0;
+            wr_issue_o = 1'b1;
+            write_banks_d = BankAll;
+            state_d = StWrite;
+          end
         end
       end
 
