@@ -1057,6 +1057,38 @@ These rules keep two engines wired back to back free of deadlock.
 3. Reads never stall RREADY, and receive-side reads never compete with payload for landing space.
 4. Doorbell intake never waits on residency, and residency has a quantum, so every QP with work is
    eventually served.
+5. The command unit takes error requests at all times, so a unit that waits for room in its error
+   queue always gets it.
+
+Command sequencer
+-----------------
+
+The doorbell unit runs every doorbell, error request, deferred-ring append and pop, and command
+as one job at a time on context port 0, which takes one request at a time. A job locks its line,
+edits it, releases it and may then queue a scheduler note, pulse an epoch note or hand a flush note
+to the completion unit. ``cps_dbc_seq`` holds the job state machine, and its pieces sit around it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Job
+   * - ``cps_dbc_take``
+     - round robin over the five job classes, and the job registers
+   * - ``cps_dbc_start``
+     - range checks and the first request of a job
+   * - ``cps_dbc_edit``
+     - the edit of a locked line by a doorbell, error, pop or destroy
+   * - ``cps_dbc_load``
+     - parameter block beats of the create commands and ``MODIFY_QP``, and the outcome of
+       ``MODIFY_QP``
+   * - ``cps_dbc_port``
+     - the context request register and the flush note register
+
+A job that can end in a scheduler note starts only when the note FIFO has room, so the sequencer
+never waits on the scheduler. It never waits on the completion unit either, because a job that
+finds the flush note register taken owes its flush (see `Flush`_).
 
 Errors and state changes
 ------------------------
