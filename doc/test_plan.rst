@@ -373,6 +373,12 @@ Top-level tests
        and move their QPs to SQE. Later WQEs, and those posted in SQE, complete with flush errors,
        the receive queues keep taking the peer's SENDs, SQE to SQE is refused, SQE to RTS resumes,
        and no event is raised
+   * - ``sqe_flush_overflow``
+     - default (CI)
+     - QP states: a UC QP in SQE flushes six SENDs posted in SQE into a four-entry send CQ. The
+       CQ holds the error CQE and three flush CQEs, raises ``CQ_ERROR`` and discards the other
+       three. The error of the flush CQE that overflowed moves the QP on to ERR with ``QP_FATAL``
+       cause 6 and the flush of its two receive WQEs
    * - ``qp_recreate``
      - default (CI)
      - QP states: both QPs of a pair are destroyed while a WRITE and SENDs are in flight and

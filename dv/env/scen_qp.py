@@ -1,8 +1,8 @@
 """Top-level tests of QP states and flushes, events, UD receive, local invalidation and failed host
 accesses."""
 
-from env.scenarios import (SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, MTU_CODES, _events_match, _events_setup,
-                           _watch, _writes_into)
+from env.scenarios import (SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, MTU_CODES, _cq_ranges, _events_match,
+                           _events_setup, _watch, _writes_into)
 from env.env import LID_B
 from env.events import check_event_writes
 from model import packet as pk
@@ -555,6 +555,52 @@ async def sqe_uc_ud(env, build):
     await env.finish()
 
 
+async def sqe_flush_overflow(env, build):
+    """A UC QP fails a SEND with a bad L_Key and enters SQE. Six SENDs posted in SQE are flushed by
+    their doorbell into a send CQ of four entries that software has not polled, so the fourth
+    flush CQE overflows it. The CQ raises CQ_ERROR, the flush CQE's error moves the QP on to ERR
+    with QP_FATAL cause 6, its two posted receive WQEs are flushed on their own CQ, and the
+    overflowing send CQE and the two behind it are discarded."""
+    from model.events import EV_QP_FATAL
+
+    await env.setup()
+    queues, monitors = await _events_setup(env, "A")
+    scq = await env.a.create_cq(82, 2)
+    spare = await env.a.create_cq(84, 4)
+    qu, _ = await env.connect(SVC_UC, 258, 259, mtu=MTU_CODES[1024], cqn_a=82, rcqn_a=83, cqn_b=85)
+    rcq = env.a.cqs[83]
+    for _ in range(2):
+        env.a.post_recv(qu, env.a.reg_mr(512), 0, 512)
+    await env.a.ring_rq(qu)
+    bad_mr = env.a.reg_mr(600)
+    bad_mr.key ^= 0x01
+    env.a.post_send(qu, SEND, env.payload(600), mr=bad_mr)
+    await env.a.ring_sq(qu)
+    await env.sim.sleep(10_000.0)
+    for k in range(6):
+        env.a.post_send(qu, SEND, env.payload(100 + k), mr=env.a.reg_mr(100 + k))
+    await env.a.ring_sq(qu)
+    await env.sim.sleep(10_000.0)
+    await env.drain(timeout_ns=DRAIN_NS)
+
+    sends = [(c["wqe_idx"], c["status"], c["is_recv"]) for c in scq.polled]
+    if sends != [(0, ST_LOC_PROT, 0)] + [(k, ST_FLUSH, 0) for k in range(1, 4)]:
+        env.problems.add(f"send CQ holds {sends}, expected WQE 0 with status 4 and flush errors for 1 to 3")
+    recvs = [(c["wqe_idx"], c["status"], c["is_recv"]) for c in rcq.polled]
+    if recvs != [(0, ST_FLUSH, 1), (1, ST_FLUSH, 1)]:
+        env.problems.add(f"receive CQ holds {recvs}, expected flush errors for receive WQEs 0 and 1")
+    await env.expect_counter("A", "CntCqDiscards", 3)
+    await env.a.modify_qp(qu, RTS, expect=P.CmdStBadState)
+    _events_match(env, queues["A"], [(EV_CQ_ERROR, 82, 0), (EV_QP_FATAL, 258, 6)], "SQE flush overflow")
+    if "A" in monitors:
+        check_event_writes(env, monitors["A"], queues["A"], _cq_ranges(env.a))
+    # the two CQs hold CQEs of WQEs posted outside the test's intent, so the final checks skip them
+    for cqn in (82, 83):
+        env.a.cqs.pop(cqn)
+    env.a.qps[258].cq = env.a.qps[258].rcq = spare
+    await env.finish()
+
+
 # ----------------------------------------------------------- re-creation
 async def qp_recreate(env, build):
     """Each side destroys its QP while a WRITE and SENDs of it are still in flight and creates it
@@ -941,6 +987,7 @@ SCENARIOS_QP = {
     "fatal_then_flush": (fatal_then_flush, {}),
     "sqd_under_traffic": (sqd_under_traffic, {}),
     "sqe_uc_ud": (sqe_uc_ud, {}),
+    "sqe_flush_overflow": (sqe_flush_overflow, {}),
     "qp_recreate": (qp_recreate, dict(backpressure=0.0)),
     "uc_ud_send_completions": (uc_ud_send_completions, dict(jitter_ns=300.0)),
     "local_invalidate": (local_invalidate, {}),
