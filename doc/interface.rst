@@ -597,7 +597,9 @@ above, and the indices move. Until then:
   the flush-error CQEs of the SQE have started to arrive.
 
 An owed flush can therefore be written after the flushes of QPs that entered ERR after it. The
-order within one QP is kept.
+order within one QP is kept. A QP that is not queued finds the ring full only when the ring holds
+entries of destroyed QPs (see `Deferred send ring`_). Its job then waits until the flush before it
+has been taken and hands its own flush over directly.
 
 Deferred send ring
 ------------------

@@ -182,6 +182,12 @@ Weaknesses found by review, by tests and by reading the design
    * - SQ drained events behind long flushes
      - The completion unit takes SQ drained events between flush notes, so a drained event waits
        for the flushes ahead of it, at one CQE a cycle (a full 64K-entry queue takes about 200 µs).
+   * - Owed flush with a full deferred ring
+     - When the deferred ring is full of entries, some left by destroyed QPs, a job that has to owe
+       a flush waits with the QP's lock held until the flush note register is free. Meanwhile the
+       command unit takes no error request, so the wait cycle with the completion unit's error
+       queue that owed flushes remove can return in this corner. ``owed_flush_with_full_ring``
+       covers the wait itself.
    * - Owed flushes wait for scheduler room
      - An owed flush is handed over when its QP's entry pops from the deferred send ring, and pops
        wait until the scheduler has room for a QP, because the entries ahead of it may be QPs that

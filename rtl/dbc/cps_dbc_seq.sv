@@ -411,6 +411,10 @@ module cps_dbc_seq
           cur_state_d = line_qp.common.state;
           rd_issue_o = 1'b1;
           state_d = StRead;
+        end else if (edit_append && ring_full_i) begin
+          // A full ring holds stale entries of re-created QPs, so an owed flush has no place
+          // in it. We keep the line until the note register is free and the flush can go.
+          state_d = StLocked;
         end else begin
           ctx_issue = 1'b1;
           ctx_op_d = edit_write ? CtxOpWriteUnlock : CtxOpUnlock;
@@ -508,26 +512,30 @@ module cps_dbc_seq
 
       // ModifyQp checks; a refused command releases the line unchanged
       StModify: begin
-        ctx_issue = 1'b1;
-        ctx_op_d = CtxOpUnlock;
-        ctx_banks_d = '0;
-        state_d = StCtx;
-        status_d = modify_status;
-        if (modify_status == CmdStOk) begin
-          line_d = modify_line;
-          line_en = 1'b1;
-          ctx_op_d = CtxOpWriteUnlock;
-          ctx_banks_d = BankAll;
-          epoch_pend_d = modify_epoch;
-          note_pend_d = modify_note;
-          note_d = modify_note_data;
-          flush_pend_d = modify_flush;
-          if (modify_flush) flush_note_d = modify_flush_data;
-          if (modify_append) begin
-            ctx_issue = 1'b0;
-            wr_issue_o = 1'b1;
-            write_banks_d = BankAll;
-            state_d = StWrite;
+        if ((modify_status == CmdStOk) && modify_append && ring_full_i) begin
+          state_d = StModify;
+        end else begin
+          ctx_issue = 1'b1;
+          ctx_op_d = CtxOpUnlock;
+          ctx_banks_d = '0;
+          state_d = StCtx;
+          status_d = modify_status;
+          if (modify_status == CmdStOk) begin
+            line_d = modify_line;
+            line_en = 1'b1;
+            ctx_op_d = CtxOpWriteUnlock;
+            ctx_banks_d = BankAll;
+            epoch_pend_d = modify_epoch;
+            note_pend_d = modify_note;
+            note_d = modify_note_data;
+            flush_pend_d = modify_flush;
+            if (modify_flush) flush_note_d = modify_flush_data;
+            if (modify_append) begin
+              ctx_issue = 1'b0;
+              wr_issue_o = 1'b1;
+              write_banks_d = BankAll;
+              state_d = StWrite;
+            end
           end
         end
       end

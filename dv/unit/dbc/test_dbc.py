@@ -1372,6 +1372,43 @@ async def flush_owed_while_note_waits(dut):
     check_no_errors(env)
 
 
+@cocotb.test()
+async def owed_flush_with_full_ring(dut):
+    """A full deferred ring holds a stale entry, here made by clearing a queued QP's flag as a
+    re-created QP has it. An error of that QP while a flush note waits has no place in the ring,
+    so the job keeps its line until the note has gone and then hands its flush over at once."""
+    env, axil = await start(dut, 13, cycles=60000)
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    for qpn in range(MAX_QPS):
+        env.ctx[(KIND_QP, qpn)] = fset(QPC, random_qpc(env.rng, RTS), "common__use_srq", 0)
+    env.defer_queue += list(range(MAX_QPS))
+    await settle(env)
+    assert len(env.wr_log) == MAX_QPS
+    env.ctx[(KIND_QP, 5)] = fset(QPC, env.ctx[(KIND_QP, 5)], "common__in_defer_ring", 0)
+    before = {qpn: env.ctx[(KIND_QP, qpn)] for qpn in (5, 6)}
+
+    env.flush_ready_rate = 0.0
+    env.err_queues["rsp"].append(ERR.pack(qpn=6, cause=P.ErrRemoteNak))
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if int(dut.dbc_cqe_flush_valid_o.value):
+            break
+    env.err_queues["rqc"].append(ERR.pack(qpn=5, cause=P.ErrRetryExc))
+    await ClockCycles(dut.clk, 300)
+    assert env.ctx[(KIND_QP, 5)] == before[5], "QP 5 changed while the ring was full"
+    assert len(env.wr_log) == MAX_QPS and int(dut.u_seq.busy_o.value)
+
+    env.flush_ready_rate = 1.0
+    await settle(env)
+    assert env.flush_notes == [flush_note(before[6], 6, True, cause=P.ErrRemoteNak),
+                               flush_note(before[5], 5, True, cause=P.ErrRetryExc)]
+    ctx = env.ctx[(KIND_QP, 5)]
+    assert fget(QPC, ctx, "common__state") == ERROR and fget(QPC, ctx, "common__flush_owed") == 0
+    assert len(env.wr_log) == MAX_QPS
+    check_no_errors(env)
+
+
 def test_dbc():
     from dv.common.runner import read_filelist, run
 
