@@ -1096,6 +1096,38 @@ These rules keep two engines wired back to back free of deadlock.
 3. Reads never stall RREADY, and receive-side reads never compete with payload for landing space.
 4. Doorbell intake never waits on residency, and residency has a quantum, so every QP with work is
    eventually served.
+5. The command unit takes error requests at all times, so a unit that waits for room in its error
+   queue always gets it.
+
+Command sequencer
+-----------------
+
+The doorbell unit runs every doorbell, error request, deferred-ring append and pop, and command
+as one job at a time on context port 0, which takes one request at a time. A job locks its line,
+edits it, releases it and may then queue a scheduler note, pulse an epoch note or hand a flush note
+to the completion unit. ``cps_dbc_seq`` holds the job state machine, and its pieces sit around it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Job
+   * - ``cps_dbc_take``
+     - round robin over the five job classes, and the job registers
+   * - ``cps_dbc_start``
+     - range checks and the first request of a job
+   * - ``cps_dbc_edit``
+     - the edit of a locked line by a doorbell, error, pop or destroy
+   * - ``cps_dbc_load``
+     - parameter block beats of the create commands and ``MODIFY_QP``, and the outcome of
+       ``MODIFY_QP``
+   * - ``cps_dbc_port``
+     - the context request register and the flush note register
+
+A job that can end in a scheduler note starts only when the note FIFO has room, so the sequencer
+never waits on the scheduler. It never waits on the completion unit either, because a job that
+finds the flush note register taken owes its flush (see `Flush`_).
 
 Errors and state changes
 ------------------------
@@ -1150,12 +1182,27 @@ first PSN of that WQE, which the go-back-N state keeps for every list head. The 
 the context, so after SQE to RTS the QP's next WQE takes the PSN that the failed one would have
 used, and the peer sees no gap.
 
-The two units never wait on each other in a loop. The command unit takes a job that can end in a
-flush note only while its note register is empty, and the completion unit takes notes into its own
-queue. A flush CQE that overflows its CQ posts no error to the command unit, and flush requests
-never wait for the error queue, because that queue is drained by the command unit, which may be
-waiting for the note register. Other requests still need room in the error queue, and one of them
-at the head of the intake can hold the flush behind it (see ``known_issues.rst``).
+The two units never wait on each other in a loop, because the command unit always takes errors.
+The completion unit serves a request that overflows its CQ only while its two-entry error queue
+has room, flush CQEs included, so it can stop until the command unit drains that queue. The command
+unit in turn hands one flush note at a time to the completion unit. If a job needs a flush while
+the last note is still waiting in the note register, we do not wait for it. The flush is owed
+instead: the job changes the state and the epoch as usual, but leaves ``sq_ci`` and ``rq_ci`` where
+they are, sets ``flush_owed`` in the context (with ``flush_cause``, the QP-fatal cause), and appends
+the QP to the deferred send ring if ``in_defer_ring`` is clear. The pop of that entry waits for an
+empty note register, builds the note from the context as it is then, moves the indices and clears
+the mark. So errors, commands and doorbells keep flowing while a long flush runs.
+
+For example, when five RC QPs with 20,000 WQEs posted each exhaust their retries together, the
+first two notes go into the completion unit's two-note queue, the third waits in the note register,
+and the last two QPs owe their flushes. Doorbells of other QPs go on meanwhile. The two owed QPs
+leave the ring behind any QPs already deferred there, each once the note register is empty again.
+
+A QP with an owed flush takes doorbells into ``sq_pi`` and ``rq_pi`` only, since the pop flushes up
+to the producer indices it then finds. An error that moves it from SQE to ERR widens the owed flush
+to both queues and records its cause. ``MODIFY_QP`` to RESET drops the owed flush, and
+``MODIFY_QP`` from SQE to RTS is refused with ``BAD_STATE`` until the pop has handed the flush
+over, because the send queue must not restart on WQEs that are still to be flushed.
 
 SQD
 ~~~

@@ -291,6 +291,12 @@ to a read-only register is ignored and answered ``OKAY``. A read of a doorbell r
      - RO
      - 0
      - Bits 7:0, status of the last command.
+   * - 0x514
+     - ``CMD_RESULT``
+     - RO
+     - 0
+     - Result of the last successful ``QUERY_QP``: the QP state in bits 2:0 and ``flush_owed`` in
+       bit 3.
    * - 0x800 + 4i
      - ``COUNTER[i]``
      - RO, write clears
@@ -388,6 +394,10 @@ A failed command changes nothing.
    * - 0x0A
      - ``DEREG_MR``
      - Object is the key. Invalidates the region as described in `Memory invalidation`_.
+   * - 0x0B
+     - ``QUERY_QP``
+     - Object is the QPN. Locks the QP and writes its state and ``flush_owed`` to ``CMD_RESULT``.
+       It changes nothing, and a QPN at or above the limit ends with status 0x11.
 
 .. list-table:: Command status
    :header-rows: 1
@@ -563,14 +573,34 @@ new producer index. Their flush-error CQEs follow those of earlier flushes of th
 for a QP in ERR are dropped and counted in ``DROP_QP_STATE``, and its ACKs in ``ACK_DROPS``.
 
 A flush-error CQE follows the rules of any other CQE. On a CQ in error it is discarded and counted
-in ``CQ_DISCARDS``. If it finds its CQ full, the CQ enters its error state and raises
-``CQ_ERROR``, but no error is posted for the QP, which is already leaving RTS. So a UC or UD QP
-whose SQE flush overflows its CQ stays in SQE.
+in ``CQ_DISCARDS``. If it finds its CQ full, the CQ enters its error state, raises ``CQ_ERROR``
+and moves its QP to ERR with cause 6. A QP already in ERR is left as it is. A UC or UD QP whose SQE
+flush overflows its CQ goes from SQE to ERR, raises ``QP_FATAL`` and then flushes its receive queue
+and any send WQEs posted since the SQE.
 
 For example, a QP with ``sq_ci`` 10, ``sq_pi`` 13, ``rq_ci`` 4 and ``rq_pi`` 6 that exhausts its
 retries gets the CQE of WQE 10 with status 12, then ``QP_FATAL`` with cause 2, then flush-error CQEs
 for send WQEs 11 and 12 and receive WQEs 4 and 5. A later SQ doorbell with index 15 adds flush-error
 CQEs for send WQEs 13 and 14.
+
+The command unit hands the completion unit one flush at a time. A QP that needs a flush while the
+one before is still waiting to be taken owes it. Its state and epoch change at once, but ``sq_ci``
+and ``rq_ci`` keep their values, ``flush_owed`` is set with the QP-fatal cause in ``flush_cause``,
+and the QP is appended to the deferred send ring. When its entry pops, the flush is handed over for
+the ranges from the consumer indices to the producer indices at that time, in the order given
+above, and the indices move. Until then:
+
+- a doorbell of the QP moves only its producer index, and the owed flush covers the new WQEs;
+- an error that moves the QP from SQE to ERR makes the owed flush cover both queues, with the
+  ``QP_FATAL`` event of that error first;
+- ``MODIFY_QP`` to RESET drops the owed flush, and no CQE is written for it;
+- ``MODIFY_QP`` from SQE to RTS is refused with status ``BAD_STATE``, and software retries it once
+  the flush-error CQEs of the SQE have started to arrive.
+
+An owed flush can therefore be written after the flushes of QPs that entered ERR after it. The
+order within one QP is kept. A QP that is not queued finds the ring full only when the ring holds
+entries of destroyed QPs (see `Deferred send ring`_). Its job then waits until the flush before it
+has been taken and hands its own flush over directly.
 
 Deferred send ring
 ------------------
@@ -578,7 +608,9 @@ Deferred send ring
 The ring holds ``MAX_QPS`` entries of 4 B (QPN in bits 15:0). The engine appends a QP that has
 work but cannot become active, and pops the head when the scheduler has room. The context flag
 ``in_defer_ring`` keeps a QP in the ring at most once. An entry whose QP has the flag clear when
-popped (a QP destroyed and created again while queued) is discarded.
+popped (a QP destroyed and created again while queued) is discarded. The ring also carries owed
+flushes (see `Flush`_). A pop hands over the flush that its QP owes, so it waits while a flush is
+waiting to be taken by the completion unit.
 
 Host-memory layouts
 -------------------
@@ -664,6 +696,8 @@ Bits       Field            Meaning
 241:237    resp_depth       responder depth, the QP's negotiated number of responder
                             resources; 0, or a value above
                             ``RESP_RESOURCES``, means ``RESP_RESOURCES``
+245:242    flush_cause      QP-fatal cause of an owed flush, 0 for none (engine)
+246        flush_owed       the QP owes a flush, see `Flush`_ (engine)
 =========  ===============  ==========================================================
 
 Requester bank:
@@ -1762,7 +1796,8 @@ queue is full is dropped: no entry and no MSI is written for it, and ``EVENT_DRO
 incremented. Nothing else changes. The engine goes on raising events and writes them as soon as
 ``EQ_CI`` shows room, so the queue holds the events before the gap and after it. A dropped
 ``COMPLETION`` event has still disarmed its CQ, so software that sees ``EVENT_DROPS`` grow re-arms
-and polls each of its CQs. A dropped ``QP_FATAL`` leaves its QP in ERR all the same.
+and polls each of its CQs. A dropped ``QP_FATAL`` leaves its QP in ERR all the same, and software
+finds such QPs by reading their state with ``QUERY_QP``.
 
 MSI writes
 ~~~~~~~~~~

@@ -193,25 +193,24 @@ Weaknesses found by review, by tests and by reading the design
        epoch also advances on every rewind, so an entry left for 256 epoch changes could hit again.
        SRQ entries are keyed by SRQN alone, so a destroyed and re-created SRQ can hit an entry of
        the old one.
-   * - Flush behind a request that waits for the error queue
-     - Flush CQE requests share the completion unit's intake queue with the other requests. A
-       request at its head that overflows a CQ waits for room in the error queue to the command
-       unit, and the command unit stops taking errors while its flush note waits for the
-       completion unit's note queue. With two errors already queued, a third new CQ overflow and
-       three flush notes pending at once, the two units wait on each other. No test has met it.
-   * - Doorbells behind long flushes
-     - The command unit takes no error request, command, SQ doorbell or RQ doorbell while its flush
-       note waits for room in the completion unit's two-note queue. A flush writes one CQE a cycle,
-       so when three QPs with long queues enter ERR together, doorbells wait up to the length of
-       the flushes ahead (a full 64K-entry queue takes about 200 µs). SQ drained events are taken
-       between notes and wait the same way.
+   * - SQ drained events behind long flushes
+     - The completion unit takes SQ drained events between flush notes, so a drained event waits
+       for the flushes ahead of it, at one CQE a cycle (a full 64K-entry queue takes about 200 µs).
+   * - Owed flush with a full deferred ring
+     - When the deferred ring is full of entries, some left by destroyed QPs, a job that has to owe
+       a flush waits with the QP's lock held until the flush note register is free. Meanwhile the
+       command unit takes no error request, so the wait cycle with the completion unit's error
+       queue that owed flushes remove can return in this corner. ``owed_flush_with_full_ring``
+       covers the wait itself.
+   * - Owed flushes wait for scheduler room
+     - An owed flush is handed over when its QP's entry pops from the deferred send ring, and pops
+       wait until the scheduler has room for a QP, because the entries ahead of it may be QPs that
+       wait to send. While every active entry is held by QPs with long sends, the flush-error CQEs
+       of the owing QP wait too. Its ``MODIFY_QP`` from SQE to RTS is refused until then.
    * - SQD with an RNR wait
      - A QP parked for an RNR wait when it enters SQD is not admitted at its wake tick, because the
        scheduler admits only QPs in RTS. It stays parked, with its NAKed message unsent, and raises
        no ``SQ_DRAINED`` until it returns to RTS.
-   * - Flush CQE that overflows its CQ
-     - It raises ``CQ_ERROR`` but posts no error for its QP, so a UC or UD QP whose SQE flush
-       overflows stays in SQE.
    * - ACKs behind a rewind
      - After a rewind the outstanding range ends at the retransmission's send point, not at the
        highest PSN sent, so an ACK for a packet sent before the rewind is dropped until the
@@ -276,7 +275,8 @@ Weaknesses found by review, by tests and by reading the design
        region whose page table always fails holds its lookup, and with it its QP, for good.
    * - Deferred ring entries whose read fails
      - The entry is dropped, and its QP keeps ``in_defer_ring`` set, so its doorbells do not
-       append it again and it waits until software resets it.
+       append it again and it waits until software resets it. A flush that the QP owed is never
+       handed over, so its flush-error CQEs are not written.
    * - Failed invalidation writes
      - When the key entry write of an invalidation fails, the invalidation is reported as failed,
        but the key's slot is emptied as after any invalidation, so the next lookup reads the host
@@ -327,16 +327,9 @@ Weaknesses found by review, by tests and by reading the design
        scheduler entry, which allocation overwrites before anything reads them. No equivalence
        proof is used.
    * - Modules past the split size
-     - Four modules hold more than about 600 lines of logic: the doorbell unit's command sequencer
-       (``cps_dbc_seq``), the scheduler's active table (``cps_sch_table``), the responder's lock
-       stage (``cps_rsp_ctl``) and the read responder's top (``cps_rdr``, mostly ports and
-       instances).
-   * - Four-state simulation of the doorbell unit's testbench
-     - On the assertion simulator the doorbell unit's testbench fails two of its ten tests
-       (``doorbells`` and ``counters_sum_pulses``), whose cause has not been looked into, so
-       ``make test-sva`` fails. They pass on Verilator. The requester-completion and scheduler
-       testbenches pass on both simulators (the requester-completion one was run alone, not
-       through ``make test-sva``).
+     - Three modules hold more than about 600 lines of logic: the scheduler's active table
+       (``cps_sch_table``), the responder's lock stage (``cps_rsp_ctl``) and the read responder's
+       top (``cps_rdr``, mostly ports and instances).
    * - Unused fields of context lock and unlock requests
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
@@ -407,9 +400,6 @@ Weaknesses found by review, by tests and by reading the design
    * - One event queue
      - The CQ context's ``eqn`` is ignored, and every event goes to the one queue and MSI that the
        registers give.
-   * - Events after a dropped QP-fatal event
-     - A QP-fatal event dropped on a full event queue is not raised again. Software learns of it
-       only from ``EVENT_DROPS``, and no command reads a QP's state back.
    * - Local error behind outstanding RC WQEs
      - When an RC WQE fails its local checks while earlier WQEs of the QP wait for their ACK, the
        specification moves ``sq_ci`` past the failed WQE and then flushes from ``sq_ci``, which

@@ -55,6 +55,7 @@ extern "C" {
 #define CPS_REG_CMD_PARAM_LO        0x0508u
 #define CPS_REG_CMD_PARAM_HI        0x050cu
 #define CPS_REG_CMD_STATUS          0x0510u
+#define CPS_REG_CMD_RESULT          0x0514u
 #define CPS_REG_COUNTER(i)          (0x0800u + 4u * (i))
 
 #define CPS_ENGINE_ID               0x43500100u
@@ -125,7 +126,8 @@ enum cps_cmd_opcode {
     CPS_CMD_DESTROY_SRQ = 0x07,
     CPS_CMD_CREATE_AH   = 0x08,
     CPS_CMD_DESTROY_AH  = 0x09,
-    CPS_CMD_DEREG_MR    = 0x0a
+    CPS_CMD_DEREG_MR    = 0x0a,
+    CPS_CMD_QUERY_QP    = 0x0b
 };
 
 enum cps_cmd_status {
@@ -353,6 +355,8 @@ CPS_STATIC_ASSERT(sizeof(struct cps_defer_entry) == 4, "deferred ring entry is 4
 #define CPS_QPC_RESP_RES_USED 228, 5
 #define CPS_QPC_RESP_RES_TAIL 233, 4
 #define CPS_QPC_RESP_DEPTH    237, 5
+#define CPS_QPC_FLUSH_CAUSE   242, 4
+#define CPS_QPC_FLUSH_OWED    246, 1
 
 /* QP context, requester bank */
 #define CPS_QPC_SQ_BASE        256, 57

@@ -40,7 +40,8 @@ package cps_dbc_pkg;
     JobCreateSrq,
     JobDestroySrq,
     JobFlushAh,
-    JobDeregMr
+    JobDeregMr,
+    JobQueryQp
   } job_e;
 
   // ModifyQp mask bits, counted from bit 0 of the parameter block's mask field
@@ -219,6 +220,8 @@ package cps_dbc_pkg;
     qpc.common.state = QpsReset;
     qpc.common.epoch = old_epoch + 1'b1;
     qpc.common.in_defer_ring = 1'b0;
+    qpc.common.flush_owed = 1'b0;
+    qpc.common.flush_cause = ErrNone;
     qpc.common.resp_res_used = '0;
     qpc.req.una_psn = block.req.next_psn;
     qpc.req.active = 1'b0;
@@ -233,6 +236,39 @@ package cps_dbc_pkg;
     qpc.resp.nak_suppress = 1'b0;
     qpc.resp.owed_ack = 1'b0;
     return qpc;
+  endfunction
+
+  // Sequencer job of a mailbox opcode and of a doorbell
+  function automatic job_e command_job(logic [7:0] opcode);
+    job_e job;
+    case (opcode)
+      CmdNop: job = JobNop;
+      CmdCreateQp: job = JobCreateQp;
+      CmdModifyQp: job = JobModifyQp;
+      CmdDestroyQp: job = JobDestroyQp;
+      CmdCreateCq: job = JobCreateCq;
+      CmdDestroyCq: job = JobDestroyCq;
+      CmdCreateSrq: job = JobCreateSrq;
+      CmdDestroySrq: job = JobDestroySrq;
+      CmdCreateAh, CmdDestroyAh: job = JobFlushAh;
+      CmdDeregMr: job = JobDeregMr;
+      CmdQueryQp: job = JobQueryQp;
+      default: job = JobBadOpcode;
+    endcase
+    return job;
+  endfunction
+
+  function automatic job_e doorbell_job(db_kind_e kind);
+    job_e job;
+    case (kind)
+      DbSq: job = JobDbSq;
+      DbRq: job = JobDbRq;
+      DbSrq: job = JobDbSrq;
+      DbCq: job = JobDbCq;
+      DbSrqArm: job = JobDbSrqArm;
+      default: job = JobDbArm;
+    endcase
+    return job;
   endfunction
 
 endpackage

@@ -39,6 +39,7 @@ module cps_dbc_seq
     input  logic        [ 6:0] cmd_param_low_i,
     output logic               cmd_done_o,
     output cmd_status_e        cmd_status_o,
+    output logic        [ 3:0] cmd_result_o,
 
     // Context port 0
     output logic     dbc_ctx_req_valid_o,
@@ -81,14 +82,6 @@ module cps_dbc_seq
   localparam logic [CtxBanks-1:0] BankCommon = 3'b001;
   localparam logic [CtxBanks-1:0] BankAll = 3'b111;
 
-  // Job classes in arbitration order
-  localparam int unsigned ClassErr = 0;
-  localparam int unsigned ClassCmd = 1;
-  localparam int unsigned ClassAppend = 2;
-  localparam int unsigned ClassPop = 3;
-  localparam int unsigned ClassDb = 4;
-  localparam int unsigned Classes = 5;
-
   typedef enum logic [3:0] {
     StIdle,
     StStart,
@@ -103,49 +96,15 @@ module cps_dbc_seq
     StDone
   } state_e;
 
-  function automatic job_e command_job(logic [7:0] opcode);
-    job_e job;
-    case (opcode)
-      CmdNop: job = JobNop;
-      CmdCreateQp: job = JobCreateQp;
-      CmdModifyQp: job = JobModifyQp;
-      CmdDestroyQp: job = JobDestroyQp;
-      CmdCreateCq: job = JobCreateCq;
-      CmdDestroyCq: job = JobDestroyCq;
-      CmdCreateSrq: job = JobCreateSrq;
-      CmdDestroySrq: job = JobDestroySrq;
-      CmdCreateAh, CmdDestroyAh: job = JobFlushAh;
-      CmdDeregMr: job = JobDeregMr;
-      default: job = JobBadOpcode;
-    endcase
-    return job;
-  endfunction
-
-  function automatic job_e doorbell_job(db_kind_e kind);
-    job_e job;
-    case (kind)
-      DbSq: job = JobDbSq;
-      DbRq: job = JobDbRq;
-      DbSrq: job = JobDbSrq;
-      DbCq: job = JobDbCq;
-      DbSrqArm: job = JobDbSrqArm;
-      default: job = JobDbArm;
-    endcase
-    return job;
-  endfunction
-
   // Job
   state_e                     state_q;
   state_e                     state_d;
   job_e                       job_q;
-  job_e                       job_d;
   logic        [    QpnW-1:0] num_q;
-  logic        [    QpnW-1:0] num_d;
   logic        [RingIdxW-1:0] index_q;
-  logic        [RingIdxW-1:0] index_d;
   logic                       send_side_q;
-  logic                       send_side_d;
-  logic                       job_en;
+  qp_err_e                    cause_q;
+  logic                       take;
   cmd_status_e                status_q;
   cmd_status_e                status_d;
 
@@ -158,83 +117,80 @@ module cps_dbc_seq
   assign line_qp = qpc_t'(line_q);
 
   // Context request
-  logic                            ctx_valid_q;
-  ctx_op_e                         ctx_op_q;
-  ctx_kind_e                       ctx_kind_q;
-  logic      [           QpnW-1:0] ctx_num_q;
-  logic      [     CtxLineIdW-1:0] ctx_line_q;
-  logic      [       CtxBanks-1:0] ctx_banks_q;
-  logic                            ctx_issue;
-  ctx_op_e                         ctx_op_d;
-  ctx_kind_e                       ctx_kind_d;
-  logic      [           QpnW-1:0] ctx_num_d;
-  logic      [       CtxBanks-1:0] ctx_banks_d;
-  logic                            ctx_line_en;
-  logic                            rsp_bad_q;
-  logic                            rd_failed_q;
-  logic                            rd_failed_d;
-  logic                            rsp_bad_d;
+  ctx_op_e                  ctx_op_q;
+  ctx_kind_e                ctx_kind_q;
+  logic      [    QpnW-1:0] ctx_num_q;
+  logic      [CtxBanks-1:0] ctx_banks_q;
+  logic                     ctx_issue;
+  ctx_op_e                  ctx_op_d;
+  ctx_kind_e                ctx_kind_d;
+  logic      [    QpnW-1:0] ctx_num_d;
+  logic      [CtxBanks-1:0] ctx_banks_d;
+  logic                     ctx_line_en;
+  logic                     rsp_bad_q;
+  logic                     rd_failed_q;
+  logic                     rd_failed_d;
+  logic                     rsp_bad_d;
 
   // ModifyQp
-  qp_state_e                       cur_state_q;
-  qp_state_e                       cur_state_d;
-  qp_state_e                       new_state_q;
-  qp_state_e                       new_state_d;
-  mod_sel_t                        sel_q;
-  mod_sel_t                        sel_d;
+  qp_state_e                cur_state_q;
+  qp_state_e                cur_state_d;
+  qp_state_e                new_state_q;
+  qp_state_e                new_state_d;
+  mod_sel_t                 sel_q;
+  mod_sel_t                 sel_d;
+
+  // Banks written back after a ring append
+  logic      [CtxBanks-1:0] write_banks_q;
+  logic      [CtxBanks-1:0] write_banks_d;
 
   // Follow-up actions after a release
-  logic                            epoch_pend_q;
-  logic                            epoch_pend_d;
-  logic                            note_pend_q;
-  logic                            note_pend_d;
-  sq_note_t                        note_q;
-  sq_note_t                        note_d;
-  logic                            flush_after_q;
-  logic                            flush_after_d;
+  logic                     epoch_pend_q;
+  logic                     epoch_pend_d;
+  logic                     note_pend_q;
+  logic                     note_pend_d;
+  sq_note_t                 note_q;
+  sq_note_t                 note_d;
+  logic                     flush_after_q;
+  logic                     flush_after_d;
 
   // Flush note to the completion unit
-  qp_err_e                         cause_q;
-  logic      [         EpochW-1:0] old_epoch_q;
-  logic                            flush_pend_q;
-  logic                            flush_pend_d;
-  qp_flush_t                       flush_note_q;
-  qp_flush_t                       flush_note_d;
-  logic                            flush_valid_q;
+  logic      [  EpochW-1:0] old_epoch_q;
+  logic                     flush_pend_q;
+  logic                     flush_pend_d;
+  qp_flush_t                flush_note_d;
+  logic                     flush_valid_q;
 
-  // Arbitration of job classes
-  logic      [        Classes-1:0] class_req;
-  logic      [        Classes-1:0] class_gnt;
-  logic      [$clog2(Classes)-1:0] class_idx;
-  logic                            take;
-
-  // A job that can end in a flush note waits while the last one is still with
-  // the completion unit
-  assign class_req[ClassErr] = err_valid_i && !flush_valid_q;
-  assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i && !flush_valid_q;
-  assign class_req[ClassAppend] = defer_valid_i && !ring_full_i;
-  assign class_req[ClassPop] = ring_pending_i && sch_dbc_room_i && note_push_ready_i;
-  assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i) &&
-      (!flush_valid_q || (db_entry_i.kind != DbSq && db_entry_i.kind != DbRq));
-
-  // Jobs that can end in a note start only with a free note slot, so the
-  // sequencer never waits on the scheduler and keeps taking its ring appends.
-  cps_rr_arb #(
-      .N(Classes)
-  ) u_class_arb (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_i    ((state_q == StIdle) ? class_req : '0),
-      .gnt_o    (class_gnt),
-      .gnt_idx_o(class_idx),
-      .advance_i(take)
+  cps_dbc_take u_take (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .idle_i           (state_q == StIdle),
+      .err_valid_i      (err_valid_i),
+      .err_ready_o      (err_ready_o),
+      .err_req_i        (err_req_i),
+      .err_send_side_i  (err_send_side_i),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_ready_o      (cmd_ready_o),
+      .cmd_opcode_i     (cmd_opcode_i),
+      .cmd_num_i        (cmd_object_i[QpnW-1:0]),
+      .defer_valid_i    (defer_valid_i),
+      .defer_ready_o    (defer_ready_o),
+      .defer_req_i      (defer_req_i),
+      .ring_full_i      (ring_full_i),
+      .ring_pending_i   (ring_pending_i),
+      .sch_dbc_room_i   (sch_dbc_room_i),
+      .db_valid_i       (db_valid_i),
+      .db_ready_o       (db_ready_o),
+      .db_entry_i       (db_entry_i),
+      .note_push_ready_i(note_push_ready_i),
+      .flush_busy_i     (flush_valid_q),
+      .take_o           (take),
+      .job_o            (job_q),
+      .num_o            (num_q),
+      .index_o          (index_q),
+      .send_side_o      (send_side_q),
+      .cause_o          (cause_q)
   );
-
-  assign take          = |class_gnt;
-  assign err_ready_o   = class_gnt[ClassErr];
-  assign cmd_ready_o   = class_gnt[ClassCmd];
-  assign defer_ready_o = class_gnt[ClassAppend];
-  assign db_ready_o    = class_gnt[ClassDb];
 
   // Edit of a locked line
   logic      [CtxLineW-1:0] edit_line;
@@ -247,6 +203,7 @@ module cps_dbc_seq
   logic                     edit_flush;
   logic                     edit_flush_note;
   qp_flush_t                edit_flush_note_data;
+  logic                     edit_append;
 
   cps_dbc_edit u_edit (
       .job_i            (job_q),
@@ -255,6 +212,8 @@ module cps_dbc_seq
       .num_i            (ctx_num_q),
       .index_i          (index_q),
       .send_side_i      (send_side_q),
+      .cause_i          (cause_q),
+      .note_busy_i      (flush_valid_q),
       .line_o           (edit_line),
       .write_o          (edit_write),
       .banks_o          (edit_banks),
@@ -264,48 +223,91 @@ module cps_dbc_seq
       .epoch_o          (edit_epoch),
       .flush_o          (edit_flush),
       .flush_note_o     (edit_flush_note),
-      .flush_note_data_o(edit_flush_note_data)
+      .flush_note_data_o(edit_flush_note_data),
+      .append_o         (edit_append)
   );
 
-  // Checks and host data used by several states
-  logic                       num_out_of_range;
-  logic                       object_out_of_range;
-  logic                       object_wide;
-  logic                       cmd_beat;
-  logic                       is_doorbell;
-  qpc_common_t                block_common;
-  qpc_t                       create_block;
-  qpc_t                       created_qp;
-  srqc_t                      created_srq;
-  logic        [CtxBankW-1:0] object_block;
+  // Parameter blocks
+  logic        [CtxLineW-1:0] load_line;
+  mod_sel_t                   load_sel;
+  qp_state_e                  load_new_state;
+  logic                       load_params_ok;
+  cmd_status_e                modify_status;
+  logic        [CtxLineW-1:0] modify_line;
+  logic                       modify_epoch;
+  logic                       modify_note;
+  sq_note_t                   modify_note_data;
+  logic                       modify_flush;
+  qp_flush_t                  modify_flush_data;
+  logic                       modify_append;
 
-  assign num_out_of_range = {1'b0, num_q} >= qp_limit_i;
-  assign object_out_of_range = cmd_object_i >= 32'(qp_limit_i);
-  assign object_wide = (cmd_object_i[31:QpnW] != '0);
+  cps_dbc_load u_load (
+      .job_i              (job_q),
+      .first_beat_i       (!dma_rd_rsp_i.beat[0]),
+      .data_i             (dma_rd_rsp_i.data),
+      .line_i             (line_q),
+      .sel_i              (sel_q),
+      .cur_state_i        (cur_state_q),
+      .old_epoch_i        (old_epoch_q),
+      .object_high_i      (cmd_param_low_i[5]),
+      .read_failed_i      (rd_failed_q),
+      .next_state_i       (new_state_q),
+      .num_i              (num_q),
+      .note_busy_i        (flush_valid_q),
+      .line_o             (load_line),
+      .sel_o              (load_sel),
+      .new_state_o        (load_new_state),
+      .params_ok_o        (load_params_ok),
+      .modify_status_o    (modify_status),
+      .modify_line_o      (modify_line),
+      .modify_epoch_o     (modify_epoch),
+      .modify_note_o      (modify_note),
+      .modify_note_data_o (modify_note_data),
+      .modify_flush_o     (modify_flush),
+      .modify_flush_data_o(modify_flush_data),
+      .modify_append_o    (modify_append)
+  );
+
+  // First step of a job
+  logic        start_ctx;
+  ctx_op_e     start_op;
+  ctx_kind_e   start_kind;
+  logic        start_read;
+  logic        start_ring;
+  logic        start_object_len;
+  logic        start_inv;
+  logic        start_drop;
+  cmd_status_e start_status;
+
+  cps_dbc_start u_start (
+      .job_i          (job_q),
+      .num_i          (num_q),
+      .qp_limit_i     (qp_limit_i),
+      .cmd_object_i   (cmd_object_i),
+      .cmd_param_low_i(cmd_param_low_i),
+      .ctx_o          (start_ctx),
+      .ctx_op_o       (start_op),
+      .ctx_kind_o     (start_kind),
+      .read_o         (start_read),
+      .ring_o         (start_ring),
+      .object_len_o   (start_object_len),
+      .inv_o          (start_inv),
+      .drop_o         (start_drop),
+      .status_o       (start_status)
+  );
+
+  logic cmd_beat;
+  logic is_doorbell;
+
   assign cmd_beat = dma_rd_rsp_valid_i && (dma_rd_rsp_i.client == DmaClientCmd);
   assign is_doorbell = (job_q == JobDbSq) || (job_q == JobDbRq) || (job_q == JobDbSrq) ||
       (job_q == JobDbCq) || (job_q == JobDbArm) || (job_q == JobDbSrqArm);
-  assign block_common = qpc_common_t'(dma_rd_rsp_i.data[DataW-1:CtxBankW]);
-  assign create_block = qpc_t'({dma_rd_rsp_i.data, line_q[CtxBankW-1:0]});
-  assign created_qp = create_qp_context(create_block, old_epoch_q);
-  assign object_block = cmd_param_low_i[5] ? dma_rd_rsp_i.data[DataW-1:CtxBankW] :
-      dma_rd_rsp_i.data[CtxBankW-1:0];
-
-  always_comb begin
-    created_srq = srqc_t'(object_block);
-    created_srq.valid = 1'b1;
-  end
 
   // Next state
   always_comb begin
     qpc_t qp_next;
 
     state_d = state_q;
-    job_d = job_q;
-    num_d = num_q;
-    index_d = index_q;
-    send_side_d = send_side_q;
-    job_en = 1'b0;
     status_d = status_q;
     rd_failed_d = rd_failed_q;
     line_d = line_q;
@@ -325,7 +327,8 @@ module cps_dbc_seq
     note_d = note_q;
     flush_after_d = flush_after_q;
     flush_pend_d = flush_pend_q;
-    flush_note_d = flush_note_q;
+    flush_note_d = dbc_cqe_flush_o;
+    write_banks_d = write_banks_q;
     rd_issue_o = 1'b0;
     rd_ring_o = 1'b0;
     rd_param_len_o = QpParamBytes;
@@ -339,37 +342,12 @@ module cps_dbc_seq
     case (state_q)
       StIdle: begin
         if (take) begin
-          job_en = 1'b1;
           state_d = StStart;
           status_d = CmdStOk;
-          send_side_d = 1'b0;
           epoch_pend_d = 1'b0;
           note_pend_d = 1'b0;
           flush_after_d = 1'b0;
           flush_pend_d = 1'b0;
-          index_d = '0;
-          num_d = '0;
-          case (32'(class_idx))
-            ClassErr: begin
-              job_d = JobErr;
-              num_d = err_req_i.qpn;
-              send_side_d = err_send_side_i;
-            end
-            ClassCmd: begin
-              job_d = command_job(cmd_opcode_i);
-              num_d = cmd_object_i[QpnW-1:0];
-            end
-            ClassAppend: begin
-              job_d = JobAppend;
-              num_d = defer_req_i.qpn;
-            end
-            ClassPop: job_d = JobPop;
-            default: begin
-              job_d   = doorbell_job(db_entry_i.kind);
-              num_d   = db_entry_i.num;
-              index_d = db_entry_i.index;
-            end
-          endcase
         end
       end
 
@@ -377,82 +355,24 @@ module cps_dbc_seq
       StStart: begin
         ctx_num_d = num_q;
         ctx_banks_d = '0;
-        ctx_op_d = CtxOpLock;
-        ctx_kind_d = CtxKindQp;
-        state_d = StCtx;
-        case (job_q)
-          JobDbSq, JobDbRq: begin
-            if (num_out_of_range) begin
-              db_drop_o = 1'b1;
-              state_d   = StDone;
-            end else begin
-              ctx_issue = 1'b1;
-            end
-          end
-          JobDbSrq, JobDbCq, JobDbArm, JobDbSrqArm: begin
-            ctx_issue  = 1'b1;
-            ctx_kind_d = (job_q == JobDbSrq || job_q == JobDbSrqArm) ? CtxKindSrq : CtxKindCq;
-          end
-          JobErr, JobAppend: begin
-            ctx_issue = !num_out_of_range;
-            if (num_out_of_range) state_d = StDone;
-          end
-          JobPop: begin
-            rd_issue_o = 1'b1;
-            rd_ring_o  = 1'b1;
-            state_d    = StRead;
-          end
-          JobCreateQp, JobModifyQp, JobDestroyQp: begin
-            if (object_out_of_range) begin
-              status_d = CmdStBadObject;
-              state_d  = StDone;
-            end else if ((job_q != JobDestroyQp) && (cmd_param_low_i != '0)) begin
-              status_d = CmdStBadParam;
-              state_d  = StDone;
-            end else begin
-              ctx_issue = 1'b1;
-            end
-          end
-          JobCreateCq, JobCreateSrq: begin
-            rd_param_len_o = ObjParamBytes;
-            if (object_wide) begin
-              status_d = CmdStBadObject;
-              state_d  = StDone;
-            end else if (cmd_param_low_i[4:0] != '0) begin
-              status_d = CmdStBadParam;
-              state_d  = StDone;
-            end else begin
-              rd_issue_o = 1'b1;
-              state_d = StRead;
-            end
-          end
-          JobDestroyCq, JobDestroySrq, JobFlushAh: begin
-            if (object_wide) begin
-              status_d = CmdStBadObject;
-              state_d  = StDone;
-            end else begin
-              ctx_issue = 1'b1;
-              if (job_q == JobDestroyCq) begin
-                ctx_op_d   = CtxOpFlush;
-                ctx_kind_d = CtxKindCq;
-              end else if (job_q == JobDestroySrq) begin
-                ctx_kind_d = CtxKindSrq;
-              end else begin
-                ctx_op_d   = CtxOpFlush;
-                ctx_kind_d = CtxKindAh;
-              end
-            end
-          end
-          JobDeregMr: begin
-            inv_issue_o = 1'b1;
-            state_d = StInv;
-          end
-          JobNop: state_d = StDone;
-          default: begin
-            status_d = CmdStBadOpcode;
-            state_d  = StDone;
-          end
-        endcase
+        ctx_op_d = start_op;
+        ctx_kind_d = start_kind;
+        ctx_issue = start_ctx;
+        rd_issue_o = start_read;
+        rd_ring_o = start_ring;
+        rd_param_len_o = start_object_len ? ObjParamBytes : QpParamBytes;
+        inv_issue_o = start_inv;
+        db_drop_o = start_drop;
+        status_d = start_status;
+        if (start_ctx) begin
+          state_d = StCtx;
+        end else if (start_read) begin
+          state_d = StRead;
+        end else if (start_inv) begin
+          state_d = StInv;
+        end else begin
+          state_d = StDone;
+        end
       end
 
       // One context request and its response
@@ -485,11 +405,16 @@ module cps_dbc_seq
           state_d = StDone;
         end else if ((job_q == JobAppend) && !line_qp.common.in_defer_ring) begin
           wr_issue_o = 1'b1;
+          write_banks_d = BankCommon;
           state_d = StWrite;
         end else if ((job_q == JobModifyQp) || (job_q == JobCreateQp)) begin
           cur_state_d = line_qp.common.state;
           rd_issue_o = 1'b1;
           state_d = StRead;
+        end else if (edit_append && ring_full_i) begin
+          // A full ring holds stale entries of re-created QPs, so an owed flush has no place
+          // in it. We keep the line until the note register is free and the flush can go.
+          state_d = StLocked;
         end else begin
           ctx_issue = 1'b1;
           ctx_op_d = edit_write ? CtxOpWriteUnlock : CtxOpUnlock;
@@ -501,11 +426,15 @@ module cps_dbc_seq
           epoch_pend_d = edit_epoch;
           flush_after_d = edit_flush;
           flush_pend_d = edit_flush_note;
-          if (edit_flush_note) begin
-            flush_note_d = edit_flush_note_data;
-            flush_note_d.cause = edit_flush_note_data.fatal ? cause_q : ErrNone;
+          if (edit_flush_note) flush_note_d = edit_flush_note_data;
+          if (edit_append) begin
+            ctx_issue = 1'b0;
+            wr_issue_o = 1'b1;
+            write_banks_d = edit_banks | BankCommon;
+            state_d = StWrite;
+          end else begin
+            state_d = StCtx;
           end
-          state_d = StCtx;
         end
       end
 
@@ -533,16 +462,12 @@ module cps_dbc_seq
             end
             JobCreateQp: begin
               line_en = 1'b1;
-              if (!dma_rd_rsp_i.beat[0]) begin
-                line_d[CtxBankW-1:0] = dma_rd_rsp_i.data[DataW-1:CtxBankW];
-              end else begin
-                line_d = created_qp;
-              end
+              line_d  = load_line;
               // A refused block releases the old context unchanged
               if (dma_rd_rsp_i.last) begin
                 ctx_issue = 1'b1;
                 state_d   = StCtx;
-                if (!qp_params_ok(created_qp.common)) begin
+                if (!load_params_ok) begin
                   status_d = CmdStBadParam;
                   ctx_op_d = CtxOpUnlock;
                   ctx_banks_d = '0;
@@ -554,27 +479,17 @@ module cps_dbc_seq
             end
             JobModifyQp: begin
               line_en = 1'b1;
+              line_d  = load_line;
               if (!dma_rd_rsp_i.beat[0]) begin
-                sel_d = dma_rd_rsp_i.data[ModGroups-1:0];
-                new_state_d = dma_rd_rsp_i.data[ModState] ? block_common.state : cur_state_q;
-                qp_next.common =
-                    merge_common(line_qp.common, block_common, dma_rd_rsp_i.data[ModGroups-1:0]);
-              end else begin
-                qp_next.req =
-                    merge_req(line_qp.req, qpc_req_t'(dma_rd_rsp_i.data[CtxBankW-1:0]), sel_q);
-                qp_next.resp = merge_resp(line_qp.resp,
-                                          qpc_resp_t'(dma_rd_rsp_i.data[DataW-1:CtxBankW]), sel_q);
+                sel_d = load_sel;
+                new_state_d = load_new_state;
               end
-              line_d = qp_next;
               if (dma_rd_rsp_i.last) state_d = StModify;
             end
             default: begin
               // CreateCq and CreateSrq
               line_en = 1'b1;
-              line_d = {
-                {(CtxLineW - CtxBankW) {1'b0}},
-                (job_q == JobCreateSrq) ? CtxBankW'(created_srq) : object_block
-              };
+              line_d  = load_line;
               if (dma_rd_rsp_i.last) begin
                 ctx_issue = 1'b1;
                 ctx_op_d = CtxOpCreate;
@@ -597,42 +512,31 @@ module cps_dbc_seq
 
       // ModifyQp checks; a refused command releases the line unchanged
       StModify: begin
-        ctx_issue = 1'b1;
-        ctx_op_d = CtxOpUnlock;
-        ctx_banks_d = '0;
-        state_d = StCtx;
-        if (rd_failed_q) begin
-          status_d = CmdStHostError;
-        end else if (!qp_transition_ok(cur_state_q, new_state_q)) begin
-          status_d = CmdStBadState;
-        end else if (!qp_params_ok(line_qp.common)) begin
-          status_d = CmdStBadParam;
+        if ((modify_status == CmdStOk) && modify_append && ring_full_i) begin
+          state_d = StModify;
         end else begin
-          qp_next.common.state = new_state_q;
-          if (epoch_bump(cur_state_q, new_state_q)) begin
-            qp_next.common.epoch = line_qp.common.epoch + 1'b1;
-            epoch_pend_d = 1'b1;
+          ctx_issue = 1'b1;
+          ctx_op_d = CtxOpUnlock;
+          ctx_banks_d = '0;
+          state_d = StCtx;
+          status_d = modify_status;
+          if (modify_status == CmdStOk) begin
+            line_d = modify_line;
+            line_en = 1'b1;
+            ctx_op_d = CtxOpWriteUnlock;
+            ctx_banks_d = BankAll;
+            epoch_pend_d = modify_epoch;
+            note_pend_d = modify_note;
+            note_d = modify_note_data;
+            flush_pend_d = modify_flush;
+            if (modify_flush) flush_note_d = modify_flush_data;
+            if (modify_append) begin
+              ctx_issue = 1'b0;
+              wr_issue_o = 1'b1;
+              write_banks_d = BankAll;
+              state_d = StWrite;
+            end
           end
-          // Entering SQD from RTS always tells the scheduler, which raises the
-          // drained event once the send queue has stopped
-          note_pend_d = ((new_state_q == QpsRts) && (cur_state_q != QpsRts) &&
-                         (line_qp.req.sq_pi != line_qp.req.sq_ci)) ||
-              ((new_state_q == QpsSqd) && (cur_state_q == QpsRts));
-          note_d = '{
-              qpn: num_q,
-              sq_pi: line_qp.req.sq_pi,
-              from_ring: 1'b0,
-              drain: (new_state_q == QpsSqd)
-          };
-          if ((new_state_q == QpsErr) && (cur_state_q != QpsErr) && (cur_state_q != QpsReset)) begin
-            flush_pend_d = 1'b1;
-            flush_note_d = flush_note(line_qp, num_q, 1'b1);
-            qp_next = flush_indices(qp_next, 1'b1);
-          end
-          line_d = qp_next;
-          line_en = 1'b1;
-          ctx_op_d = CtxOpWriteUnlock;
-          ctx_banks_d = BankAll;
         end
       end
 
@@ -644,7 +548,7 @@ module cps_dbc_seq
           line_en = 1'b1;
           ctx_issue = 1'b1;
           ctx_op_d = CtxOpWriteUnlock;
-          ctx_banks_d = BankCommon;
+          ctx_banks_d = write_banks_q;
           state_d = StCtx;
         end
       end
@@ -698,6 +602,7 @@ module cps_dbc_seq
       new_state_q <= QpsReset;
       sel_q <= '0;
       note_q <= '0;
+      write_banks_q <= '0;
     end else begin
       state_q <= state_d;
       status_q <= status_d;
@@ -711,42 +616,7 @@ module cps_dbc_seq
       new_state_q <= new_state_d;
       sel_q <= sel_d;
       note_q <= note_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_q <= JobNop;
-      num_q <= '0;
-      index_q <= '0;
-      send_side_q <= 1'b0;
-      cause_q <= ErrNone;
-    end else if (job_en) begin
-      job_q <= job_d;
-      num_q <= num_d;
-      index_q <= index_d;
-      send_side_q <= send_side_d;
-      cause_q <= err_req_i.cause;
-    end
-  end
-
-  // Flush note: handed over once the line is written back, so the flush CQEs
-  // follow every completion that was posted under the QP's lock before it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_valid_q <= 1'b0;
-    end else if (state_q == StReleased && flush_pend_q) begin
-      flush_valid_q <= 1'b1;
-    end else if (cqe_dbc_flush_ready_i) begin
-      flush_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_note_q <= '0;
-    end else if (state_q == StLocked || state_q == StModify) begin
-      flush_note_q <= flush_note_d;
+      write_banks_q <= write_banks_d;
     end
   end
 
@@ -758,9 +628,6 @@ module cps_dbc_seq
     end
   end
 
-  assign dbc_cqe_flush_valid_o = flush_valid_q;
-  assign dbc_cqe_flush_o = flush_note_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_q <= '0;
@@ -769,46 +636,32 @@ module cps_dbc_seq
     end
   end
 
-  // Context request
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_valid_q <= 1'b0;
-    end else if (ctx_issue || dbc_ctx_req_ready_i) begin
-      ctx_valid_q <= ctx_issue;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_op_q <= CtxOpLock;
-      ctx_kind_q <= CtxKindQp;
-      ctx_num_q <= '0;
-      ctx_banks_q <= '0;
-    end else if (ctx_issue) begin
-      ctx_op_q <= ctx_op_d;
-      ctx_kind_q <= ctx_kind_d;
-      ctx_num_q <= ctx_num_d;
-      ctx_banks_q <= ctx_banks_d;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_line_q <= '0;
-    end else if (ctx_line_en) begin
-      ctx_line_q <= ctx_dbc_rsp_i.line;
-    end
-  end
-
-  assign dbc_ctx_req_valid_o = ctx_valid_q;
-  always_comb begin
-    dbc_ctx_req_o.op       = ctx_op_q;
-    dbc_ctx_req_o.kind     = ctx_kind_q;
-    dbc_ctx_req_o.num      = ctx_num_q;
-    dbc_ctx_req_o.line     = ctx_line_q;
-    dbc_ctx_req_o.wr_banks = ctx_banks_q;
-    dbc_ctx_req_o.wdata    = line_q;
-  end
+  cps_dbc_port u_port (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .issue_i              (ctx_issue),
+      .op_i                 (ctx_op_d),
+      .kind_i               (ctx_kind_d),
+      .num_i                (ctx_num_d),
+      .banks_i              (ctx_banks_d),
+      .wdata_i              (line_q),
+      .line_en_i            (ctx_line_en),
+      .op_o                 (ctx_op_q),
+      .kind_o               (ctx_kind_q),
+      .num_o                (ctx_num_q),
+      .banks_o              (ctx_banks_q),
+      .dbc_ctx_req_valid_o  (dbc_ctx_req_valid_o),
+      .dbc_ctx_req_ready_i  (dbc_ctx_req_ready_i),
+      .dbc_ctx_req_o        (dbc_ctx_req_o),
+      .ctx_dbc_rsp_i        (ctx_dbc_rsp_i),
+      .flush_load_i         (state_q == StLocked || state_q == StModify),
+      .flush_note_i         (flush_note_d),
+      .flush_hand_i         (state_q == StReleased && flush_pend_q),
+      .flush_busy_o         (flush_valid_q),
+      .dbc_cqe_flush_valid_o(dbc_cqe_flush_valid_o),
+      .cqe_dbc_flush_ready_i(cqe_dbc_flush_ready_i),
+      .dbc_cqe_flush_o      (dbc_cqe_flush_o)
+  );
 
   // Notes and status
   assign wr_qpn_o = ctx_num_q;
@@ -817,6 +670,19 @@ module cps_dbc_seq
   assign dbc_epoch_note_valid_o = (state_q == StReleased) && epoch_pend_q;
   assign dbc_epoch_note_o = '{qpn: ctx_num_q, epoch: line_qp.common.epoch};
   assign cmd_status_o = status_q;
+
+  // QUERY_QP result: the state and the owed-flush mark of the locked line
+  logic [3:0] result_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_q <= '0;
+    end else if (state_q == StLocked && job_q == JobQueryQp && !rsp_bad_q) begin
+      result_q <= {line_qp.common.flush_owed, line_qp.common.state};
+    end
+  end
+
+  assign cmd_result_o = result_q;
   assign busy_o = (state_q != StIdle);
 
   // Response fields this client does not use

@@ -120,6 +120,8 @@ def random_qpc(rng, state, svc=RC):
     word = fset(QPC, word, "common__svc", svc)
     word = fset(QPC, word, "common__mtu", rng.randint(1, 5))
     word = fset(QPC, word, "common__in_defer_ring", 0)
+    word = fset(QPC, word, "common__flush_owed", 0)
+    word = fset(QPC, word, "common__flush_cause", 0)
     return word
 
 
@@ -178,6 +180,7 @@ class Env:
         # error requests, one queue per port
         self.err_queues = {name: [] for name in ("sch", "rsp", "rqc", "cqe")}
         self.flush_notes = []
+        self.flush_ready_rate = 0.5
         self.cnt_pulses = []
         self.cnt_log = []
 
@@ -363,10 +366,10 @@ class Env:
                 if valid:
                     getattr(dut, f"{name}_dbc_err_i").value = queue[0]
                 driven[name] = valid
-            flush_ready = self.rng.random() < 0.5
+            flush_ready = self.rng.random() < self.flush_ready_rate
             dut.cqe_dbc_flush_ready_i.value = int(flush_ready)
             pulses = self.cnt_pulses.pop(0) if self.cnt_pulses else {}
-            for unit in ("rxp", "txb", "rsp", "rqc", "cqe", "sch"):
+            for unit in ("rxp", "txb", "rsp", "rqc", "cqe", "sch", "dma"):
                 getattr(dut, f"{unit}_cnt_inc_i").value = pulses.get(unit, 0)
             await ReadOnly()
             clear = int(dut.u_cnt.clear_valid_i.value)
@@ -394,7 +397,7 @@ def tie_inputs(dut):
                  "sch_dbc_defer_i", "sch_dbc_room_i", "dbc_mtt_inv_req_ready_i",
                  "mtt_dbc_inv_rsp_valid_i", "mtt_dbc_inv_rsp_i",
                  "rxp_cnt_inc_i", "txb_cnt_inc_i", "rsp_cnt_inc_i", "rqc_cnt_inc_i",
-                 "cqe_cnt_inc_i", "sch_cnt_inc_i", "cqe_dbc_flush_ready_i"):
+                 "cqe_cnt_inc_i", "sch_cnt_inc_i", "dma_cnt_inc_i", "cqe_dbc_flush_ready_i"):
         getattr(dut, name).value = 0
     for port in ("sch", "rsp", "rqc", "cqe"):
         getattr(dut, f"{port}_dbc_err_valid_i").value = 0
@@ -461,6 +464,7 @@ async def settle(env, cycles=60):
         busy = (int(dut.dbc_ctx_req_valid_o.value) or int(dut.dbc_sch_note_valid_o.value)
                 or int(dut.u_seq.busy_o.value) or int(dut.u_db_fifo.pop_valid_o.value)
                 or int(dut.dbc_cqe_flush_valid_o.value)
+                or (int(dut.dbc_sch_defer_pending_o.value) and env.room)
                 or env.defer_queue or any(env.err_queues.values()))
         quiet = 0 if busy else quiet + 1
 
@@ -512,7 +516,7 @@ async def register_reset_values_and_access(dut):
         "RegId": P.EngineId, "RegCtrl": 0, "RegStatus": 0, "RegPortLid": 0, "RegQpLimit": MAX_QPS,
         "RegTimerTick": 1365, "RegRecoveryLead": 400, "RegCmdOpcode": 0, "RegCmdObject": 0,
         "RegCmdParamLo": 0, "RegCmdParamHi": 0, "RegCmdStatus": P.CmdStIdle,
-        "RegEqCtrl": 0, "RegEqCi": 0, "RegMsiAddrLo": 0, "RegMsiAddrHi": 0, "RegMsiData": 0,
+        "RegCmdResult": 0, "RegEqCtrl": 0, "RegEqCi": 0, "RegMsiAddrLo": 0, "RegMsiAddrHi": 0, "RegMsiData": 0,
     }
     for base in BASES:
         expect[f"Reg{base}Lo"] = 0
@@ -601,7 +605,7 @@ async def register_reset_values_and_access(dut):
     assert cfg["msi_data"] == written["RegMsiData"]
 
     # read-only registers ignore writes
-    for name in ("RegId", "RegStatus", "RegCmdStatus"):
+    for name in ("RegId", "RegStatus", "RegCmdStatus", "RegCmdResult"):
         before, _ = await rd32(axil, REG[name])
         assert await wr32(axil, REG[name], 0x5A5A_5A5A) == OKAY
         after, _ = await rd32(axil, REG[name])
@@ -613,13 +617,14 @@ async def register_reset_values_and_access(dut):
 async def unmapped_addresses_slverr(dut):
     env, axil = await start(dut, 2)
     unmapped = [0x000C, 0x0020, 0x003C, 0x009C, 0x00A0, 0x00FC, 0x0240, 0x02FC,
-                0x0300, 0x0418, 0x04FC, 0x0514, 0x0600, 0x07FC, 0x0800 + 4 * P.NumCounters,
+                0x0300, 0x0418, 0x04FC, 0x0518, 0x0600, 0x07FC, 0x0800 + 4 * P.NumCounters,
                 0x08FC, 0x0900, 0x4000, 0xFFFC]
     for addr in unmapped:
         _, resp = await rd32(axil, addr)
         assert resp == SLVERR, f"read of {addr:#06x} answered {resp}"
         assert await wr32(axil, addr, 0xFFFF_FFFF) == SLVERR, f"write of {addr:#06x}"
     mapped = [REG["RegCtrl"], REG["RegSqDoorbell"] + 0, REG["RegCqArm"], REG["RegCmdStatus"],
+              REG["RegCmdResult"],
               REG["RegCounterBase"] + 4 * (P.NumCounters - 1), REG["RegPkeyBase"] + 60,
               REG["RegGidBase"] + 0xFC, REG["RegEqBaseHi"], REG["RegEqCtrl"], REG["RegEqCi"],
               REG["RegMsiAddrLo"], REG["RegMsiAddrHi"], REG["RegMsiData"]]
@@ -1044,7 +1049,7 @@ async def doorbells(dut):
 @cocotb.test()
 async def counters_sum_pulses(dut):
     env, axil = await start(dut, 7)
-    units = ("rxp", "txb", "rsp", "rqc", "cqe", "sch")
+    units = ("rxp", "txb", "rsp", "rqc", "cqe", "sch", "dma")
     expect = [0] * P.NumCounters
     for _ in range(200):
         pulses = {u: env.rng.getrandbits(P.NumCounters) for u in units}
@@ -1054,7 +1059,7 @@ async def counters_sum_pulses(dut):
                 expect[c] += pulses[u] >> c & 1
     # every source on the same counter in one cycle
     env.cnt_pulses.append({u: 1 << P.CntDropPkey for u in units})
-    expect[P.CntDropPkey] += 6
+    expect[P.CntDropPkey] += len(units)
     await ClockCycles(dut.clk, 220)
     for c in range(P.NumCounters):
         got, resp = await rd32(axil, REG["RegCounterBase"] + 4 * c)
@@ -1259,6 +1264,148 @@ async def flush_on_post(dut):
         assert await command(env, axil, P.CmdModifyQp, qpn, PARAM_BASE) == P.CmdStOk
     await settle(env, 20)
     assert env.flush_notes == expect
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def flush_owed_while_note_waits(dut):
+    """While a flush note waits for the completion unit, errors, doorbells and commands are
+    still taken. A QP that needs a flush in that time owes it: it keeps its consumer indices,
+    is marked and goes to the deferred ring, and its pop hands the note over."""
+    env, axil = await start(dut, 12, cycles=60000)
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    env.note_ready_rate = 1.0
+    ranges = {30: (2, 5, 1, 3), 31: (10, 12, 4, 6), 32: (0, 0, 0, 0), 33: (7, 9, 0, 2),
+              34: (3, 4, 5, 8), 35: (1, 3, 0, 0)}
+    svcs = {33: UC, 35: UD}
+    for qpn, (sq_ci, sq_pi, rq_ci, rq_pi) in ranges.items():
+        ctx = random_qpc(env.rng, RTS, svcs.get(qpn, RC))
+        for path, value in (("req__sq_ci", sq_ci), ("req__sq_pi", sq_pi), ("common__rq_ci", rq_ci),
+                            ("common__rq_pi", rq_pi), ("common__use_srq", 0)):
+            ctx = fset(QPC, ctx, path, value)
+        env.ctx[(KIND_QP, qpn)] = ctx
+    before = dict(env.ctx)
+
+    async def until(condition, limit, text):
+        for _ in range(limit):
+            await RisingEdge(dut.clk)
+            if condition():
+                return
+        raise AssertionError(text)
+
+    # QP 30's note waits
+    env.flush_ready_rate = 0.0
+    env.err_queues["rsp"].append(ERR.pack(qpn=30, cause=P.ErrRemoteNak))
+    await until(lambda: int(dut.dbc_cqe_flush_valid_o.value), 200, "no flush note for QP 30")
+
+    def state(qpn):
+        return fget(QPC, env.ctx[(KIND_QP, qpn)], "common__state")
+
+    # An overflow error, an SQE error and a receive error on the SQE QP are applied meanwhile
+    env.err_queues["cqe"].append(ERR.pack(qpn=31, cause=P.ErrCqOverflow))
+    env.err_queues["sch"].append(ERR.pack(qpn=33, cause=P.ErrLocalOp))
+    await until(lambda: state(31) == ERROR and state(33) == SQE, 400,
+                "errors held behind the flush note")
+    env.err_queues["rsp"].append(ERR.pack(qpn=33, cause=P.ErrRespInvalid))
+    await until(lambda: state(33) == ERROR, 400, "error held behind the flush note")
+
+    # A doorbell of a live QP, a doorbell of a QP that owes its flush, and commands
+    await wr32(axil, REG["RegSqDoorbell"], 3 << 16 | 32)
+    await wr32(axil, REG["RegSqDoorbell"], 14 << 16 | 31)
+    put_block(env, PARAM_BASE, modify_block(1, {"common": ERROR}), 128)
+    assert await command(env, axil, P.CmdModifyQp, 34, PARAM_BASE) == P.CmdStOk
+    env.err_queues["sch"].append(ERR.pack(qpn=35, cause=P.ErrLocalLen))
+    await until(lambda: state(35) == SQE, 400, "error held behind the flush note")
+    put_block(env, PARAM_BASE, modify_block(1, {"common": RTS}), 128)
+    assert await command(env, axil, P.CmdModifyQp, 35, PARAM_BASE) == P.CmdStBadState
+    assert await command(env, axil, P.CmdNop) == P.CmdStOk
+    await until(lambda: env.notes, 400, "SQ doorbell held behind the flush note")
+    assert env.notes == [{"qpn": 32, "sq_pi": 3, "from_ring": 0, "drain": 0}]
+    assert int(dut.dbc_cqe_flush_valid_o.value) and not env.flush_notes
+
+    # Owed flushes: state changed, indices kept, one ring entry each, in order
+    expect_state = {31: ERROR, 33: ERROR, 34: ERROR, 35: SQE}
+    expect_cause = {31: P.ErrCqOverflow, 33: P.ErrRespInvalid, 34: 0, 35: 0}
+    owed = {}
+    for qpn, state in expect_state.items():
+        ctx = env.ctx[(KIND_QP, qpn)]
+        sq_ci, sq_pi, rq_ci, rq_pi = ranges[qpn]
+        assert fget(QPC, ctx, "common__state") == state, f"QP {qpn}"
+        assert fget(QPC, ctx, "common__flush_owed") == 1, f"QP {qpn}"
+        assert fget(QPC, ctx, "common__flush_cause") == expect_cause[qpn], f"QP {qpn}"
+        assert fget(QPC, ctx, "common__in_defer_ring") == 1, f"QP {qpn}"
+        assert fget(QPC, ctx, "req__sq_ci") == sq_ci and fget(QPC, ctx, "common__rq_ci") == rq_ci
+        owed[qpn] = ctx
+    assert fget(QPC, env.ctx[(KIND_QP, 31)], "req__sq_pi") == 14
+
+    # QUERY_QP reads the state and the mark back, and changes nothing
+    for qpn, state in ((30, ERROR), (35, SQE), (32, RTS)):
+        ctx = env.ctx[(KIND_QP, qpn)]
+        assert await command(env, axil, P.CmdQueryQp, qpn) == P.CmdStOk
+        result, _ = await rd32(axil, REG["RegCmdResult"])
+        assert result == state | int(qpn == 35) << 3, f"QP {qpn}: result {result:#x}"
+        assert env.ctx[(KIND_QP, qpn)] == ctx
+    assert await command(env, axil, P.CmdQueryQp, MAX_QPS) == P.CmdStBadObject
+    result, _ = await rd32(axil, REG["RegCmdResult"])
+    assert result == RTS, "a refused QUERY_QP changed the result"
+    ring = [int.from_bytes(env.mem_read(RING_BASE + 4 * i, 4), "little") for i in range(len(env.wr_log))]
+    assert ring == [31, 33, 34, 35], ring
+
+    # The waiting note goes, then each pop hands over its QP's note
+    env.flush_ready_rate = 1.0
+    env.room = 1
+    await settle(env)
+    env.room = 0
+    expect = [flush_note(before[(KIND_QP, 30)], 30, True, cause=P.ErrRemoteNak)]
+    expect += [flush_note(owed[qpn], qpn, expect_state[qpn] == ERROR, cause=expect_cause[qpn])
+               for qpn in (31, 33, 34, 35)]
+    assert env.flush_notes == expect
+    for qpn, state in expect_state.items():
+        ctx = env.ctx[(KIND_QP, qpn)]
+        clean = fset(QPC, fset(QPC, owed[qpn], "common__flush_owed", 0), "common__flush_cause", 0)
+        assert ctx == fset(QPC, flushed(clean, state == ERROR), "common__in_defer_ring", 0), f"QP {qpn}"
+    assert len(env.notes) == 1, "a popped QP in ERR or SQE told the scheduler of work"
+
+    # With its flush handed over, the SQE QP may return to RTS
+    assert await command(env, axil, P.CmdModifyQp, 35, PARAM_BASE) == P.CmdStOk
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def owed_flush_with_full_ring(dut):
+    """A full deferred ring holds a stale entry, here made by clearing a queued QP's flag as a
+    re-created QP has it. An error of that QP while a flush note waits has no place in the ring,
+    so the job keeps its line until the note has gone and then hands its flush over at once."""
+    env, axil = await start(dut, 13, cycles=60000)
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    for qpn in range(MAX_QPS):
+        env.ctx[(KIND_QP, qpn)] = fset(QPC, random_qpc(env.rng, RTS), "common__use_srq", 0)
+    env.defer_queue += list(range(MAX_QPS))
+    await settle(env)
+    assert len(env.wr_log) == MAX_QPS
+    env.ctx[(KIND_QP, 5)] = fset(QPC, env.ctx[(KIND_QP, 5)], "common__in_defer_ring", 0)
+    before = {qpn: env.ctx[(KIND_QP, qpn)] for qpn in (5, 6)}
+
+    env.flush_ready_rate = 0.0
+    env.err_queues["rsp"].append(ERR.pack(qpn=6, cause=P.ErrRemoteNak))
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if int(dut.dbc_cqe_flush_valid_o.value):
+            break
+    env.err_queues["rqc"].append(ERR.pack(qpn=5, cause=P.ErrRetryExc))
+    await ClockCycles(dut.clk, 300)
+    assert env.ctx[(KIND_QP, 5)] == before[5], "QP 5 changed while the ring was full"
+    assert len(env.wr_log) == MAX_QPS and int(dut.u_seq.busy_o.value)
+
+    env.flush_ready_rate = 1.0
+    await settle(env)
+    assert env.flush_notes == [flush_note(before[6], 6, True, cause=P.ErrRemoteNak),
+                               flush_note(before[5], 5, True, cause=P.ErrRetryExc)]
+    ctx = env.ctx[(KIND_QP, 5)]
+    assert fget(QPC, ctx, "common__state") == ERROR and fget(QPC, ctx, "common__flush_owed") == 0
+    assert len(env.wr_log) == MAX_QPS
     check_no_errors(env)
 
 
