@@ -41,13 +41,14 @@ module cps_mtt_chk
     input logic                       fence_ready,
     input logic                       fence_done,
 
-    // Translations the responder holds
-    input logic [3:0] held,
-    input logic [3:0] owed,
-    input logic [3:0] held_next,
-    input logic       rsp_used,
-    input logic [1:0] rsp_drop,
-    input logic [3:0] drop_room,
+    // Translations kept by the responder, the atomic unit and requester
+    // completion, in that order
+    input logic [2:0][3:0] held,
+    input logic [2:0][3:0] owed,
+    input logic [2:0][3:0] held_next,
+    input logic [2:0][3:0] held_limit,
+    input logic [2:0][1:0] given_back,
+    input logic [2:0][3:0] give_room,
 
     // Lookups started while an invalidation looks for its slot
     input logic               hold,
@@ -173,15 +174,18 @@ module cps_mtt_chk
   fence_held :
   assert property (fence_valid && !fence_ready |=> fence_valid);
 
-  // The responder never gives back more translations than it took
-  rsp_use_covered :
-  assert property (32'(rsp_used) + 32'(rsp_drop) <= 32'(drop_room));
+  // No holder gives back more translations than it took, or keeps more than
+  // its stages hold
+  for (genvar holder = 0; holder < 3; holder++) begin : g_holder
+    use_covered :
+    assert property (4'(given_back[holder]) <= give_room[holder]);
 
-  held_bounded :
-  assert property (held_next <= 4'd6);
+    held_bounded :
+    assert property (held_next[holder] <= held_limit[holder]);
 
-  owed_within_held :
-  assert property (owed <= held);
+    owed_within_held :
+    assert property (owed[holder] <= held[holder]);
+  end
 
   // A lookup of the key under invalidation never starts before the key is locked
   no_start_of_held_key :
@@ -223,9 +227,17 @@ bind cps_mtt cps_mtt_chk u_mtt_chk (
     .held(u_inv.held_q),
     .owed(u_inv.owed_q),
     .held_next(u_inv.held_next),
-    .rsp_used(rsp_mtt_used_i),
-    .rsp_drop(rsp_mtt_drop_i),
-    .drop_room(u_inv.held_q + 4'(port_take[1] && rsp_take_countable)),
+    .held_limit({4'd2, 4'd9, 4'd6}),
+    .given_back({
+      2'(rqc_mtt_used_i),
+      2'(rdr_mtt_used_i) + 2'(rdr_mtt_drop_i),
+      2'(rsp_mtt_used_i) + rsp_mtt_drop_i
+    }),
+    .give_room({
+      u_inv.held_q[2] + 4'(u_inv.keep[2]),
+      u_inv.held_q[1] + 4'(u_inv.keep[1]),
+      u_inv.held_q[0] + 4'(u_inv.keep[0])
+    }),
     .hold(inv_hold),
     .lookup_start(u_pipe.take_port),
     .lookup_start_idx     (u_pipe.port_req_q[u_pipe.port_pick].key[cps_pkg::KeyW-1:cps_pkg::KeyW-cps_pkg::KeyIdxW])

@@ -63,9 +63,14 @@ module cps_mtt
     output logic         mtt_sch_inv_rsp_valid_o,
     output mtt_inv_rsp_t mtt_sch_inv_rsp_o,
 
-    // Responder's translations reaching the DMA, and those it drops
+    // Translations kept after their answer, reaching the DMA or dropped
     input logic       rsp_mtt_used_i,
     input logic [1:0] rsp_mtt_drop_i,
+    input logic       rdr_mtt_keep_i,
+    input logic       rdr_mtt_used_i,
+    input logic       rdr_mtt_drop_i,
+    input logic       rqc_mtt_keep_i,
+    input logic       rqc_mtt_used_i,
 
     // DMA
     output logic                          mtt_dma_rd_req_valid_o,
@@ -402,6 +407,11 @@ module cps_mtt
       .rsp_take_countable_i    (rsp_take_countable),
       .rsp_mtt_used_i          (rsp_mtt_used_i),
       .rsp_mtt_drop_i          (rsp_mtt_drop_i),
+      .rdr_mtt_keep_i          (rdr_mtt_keep_i),
+      .rdr_mtt_used_i          (rdr_mtt_used_i),
+      .rdr_mtt_drop_i          (rdr_mtt_drop_i),
+      .rqc_mtt_keep_i          (rqc_mtt_keep_i),
+      .rqc_mtt_used_i          (rqc_mtt_used_i),
       .mtt_dma_wr_req_valid_o  (mtt_dma_wr_req_valid_o),
       .mtt_dma_wr_req_ready_i  (mtt_dma_wr_req_ready_i),
       .mtt_dma_wr_req_o        (mtt_dma_wr_req_o),

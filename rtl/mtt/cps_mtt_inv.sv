@@ -61,13 +61,19 @@ module cps_mtt_inv
     output logic [KeyIdxW-1:0] poison_idx_o,
     output logic               flush_o,
 
-    // Translations handed out: the lookup ports, and the responder's own use
+    // Translations handed out: the lookup ports, and those that the
+    // responder, the atomic unit and requester completion keep for later
     output logic [KeyIdxW-1:0] accept_idx_o,
     input  logic [  Ports-1:0] port_active_i,
     input  logic [  Ports-1:0] port_take_i,
     input  logic               rsp_take_countable_i,
     input  logic               rsp_mtt_used_i,
     input  logic [        1:0] rsp_mtt_drop_i,
+    input  logic               rdr_mtt_keep_i,
+    input  logic               rdr_mtt_used_i,
+    input  logic               rdr_mtt_drop_i,
+    input  logic               rqc_mtt_keep_i,
+    input  logic               rqc_mtt_used_i,
 
     // Host entry write
     output logic                          mtt_dma_wr_req_valid_o,
@@ -106,31 +112,40 @@ module cps_mtt_inv
   localparam int unsigned PatchOffset = 3;
   localparam int unsigned PatchBytes = 4;
 
-  // The responder holds at most one translation in its lock stage, four in
-  // its job queue and one in placement
+  // Holders of translations that reach the DMA after their answer. The
+  // responder holds at most one in its lock stage, four in its job queue and
+  // one in placement, the atomic unit one per lock entry and one in hand, and
+  // requester completion one in its decision stage and one in placement.
+  // Index 0 is the responder, 1 the atomic unit and 2 requester completion.
+  localparam int unsigned Holders = 3;
   localparam int unsigned HeldW = 4;
 
-  inv_state_e                  state_q;
-  logic                        alive_q;
-  mtt_inv_req_t                req_q;
-  inv_src_e                    from_q;
-  inv_src_e                    turn_q;
-  logic         [KeySlotW-1:0] slot_q;
-  logic                        req_sent_q;
-  logic                        beat_sent_q;
-  logic         [        31:0] patch_q;
-  logic                        ok_q;
-  logic                        accept;
-  logic                        rights_ok;
-  logic                        entry_ok;
-  logic                        can_alloc;
+  inv_state_e                             state_q;
+  logic                                   alive_q;
+  mtt_inv_req_t                           req_q;
+  inv_src_e                               from_q;
+  inv_src_e                               turn_q;
+  logic         [KeySlotW-1:0]            slot_q;
+  logic                                   req_sent_q;
+  logic                                   beat_sent_q;
+  logic         [        31:0]            patch_q;
+  logic                                   ok_q;
+  logic                                   accept;
+  logic                                   rights_ok;
+  logic                                   entry_ok;
+  logic                                   can_alloc;
 
-  logic         [   Ports-1:0] track_q;
-  logic         [   HeldW-1:0] held_q;
-  logic         [   HeldW-1:0] owed_q;
-  logic         [   HeldW-1:0] held_next;
-  logic         [   HeldW-1:0] owed_next;
-  logic                        drained;
+  logic         [   Ports-1:0]            track_q;
+  logic         [ Holders-1:0]            keep;
+  logic         [ Holders-1:0]            keep_tracked;
+  logic         [ Holders-1:0]            used;
+  logic         [ Holders-1:0]            drop_oldest;
+  logic         [ Holders-1:0][      1:0] drop_newest;
+  logic         [ Holders-1:0][HeldW-1:0] held_q;
+  logic         [ Holders-1:0][HeldW-1:0] owed_q;
+  logic         [ Holders-1:0][HeldW-1:0] held_next;
+  logic         [ Holders-1:0][HeldW-1:0] owed_next;
+  logic                                   drained;
 
   // ---------------------------------------------------------------------------
   // Requests. The turn passes among the three on every idle cycle, so no
@@ -219,20 +234,28 @@ module cps_mtt_inv
   // Translations handed out before the lock
   // ---------------------------------------------------------------------------
   // At acceptance we note every port with a lookup of the key in the unit,
-  // and owe the translations that the responder holds. A noted lookup is
-  // settled when its answer is taken: the scheduler's answer goes to the DMA
-  // in that cycle, the responder's joins those owed if it has segments. The
-  // responder uses its translations in order and drops only its newest, so
-  // those owed are the oldest it holds and never more than it holds.
+  // and owe every translation that a holder keeps. A noted lookup is settled
+  // when its answer is taken. An answer that goes to the DMA in that cycle
+  // (the scheduler's, and the read responder's READ payload) needs nothing
+  // more, and one that a holder keeps joins those owed. Each holder uses its
+  // translations in order, so those owed are its oldest and never more than
+  // it holds. The responder drops only its newest, and the atomic unit drops
+  // a translation whose read failed, which is its oldest.
+  assign keep = {rqc_mtt_keep_i, rdr_mtt_keep_i, port_take_i[PortRsp] && rsp_take_countable_i};
+  assign keep_tracked = keep & {track_q[PortRqc], track_q[PortRdr], track_q[PortRsp]};
+  assign used = {rqc_mtt_used_i, rdr_mtt_used_i, rsp_mtt_used_i};
+  assign drop_oldest = {1'b0, rdr_mtt_drop_i, 1'b0};
+  assign drop_newest = {2'b0, 2'b0, rsp_mtt_drop_i};
+
   always_comb begin
-    held_next = held_q + HeldW'(port_take_i[PortRsp] && rsp_take_countable_i) -
-        HeldW'(rsp_mtt_used_i) - HeldW'(rsp_mtt_drop_i);
-    owed_next = owed_q + HeldW'(track_q[PortRsp] && port_take_i[PortRsp] && rsp_take_countable_i) -
-        HeldW'(rsp_mtt_used_i && owed_q != '0);
-    if (accept) begin
-      owed_next = held_next;
-    end else if (owed_next > held_next) begin
-      owed_next = held_next;
+    for (int unsigned holder = 0; holder < Holders; holder++) begin
+      held_next[holder] = held_q[holder] + HeldW'(keep[holder]) - HeldW'(used[holder]) -
+          HeldW'(drop_oldest[holder]) - HeldW'(drop_newest[holder]);
+      owed_next[holder] = owed_q[holder] + HeldW'(keep_tracked[holder]) -
+          HeldW'((used[holder] || drop_oldest[holder]) && owed_q[holder] != '0);
+      if (accept || owed_next[holder] > held_next[holder]) begin
+        owed_next[holder] = held_next[holder];
+      end
     end
   end
 

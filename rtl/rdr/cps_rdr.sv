@@ -37,6 +37,10 @@ module cps_rdr
     input  logic     mtt_rdr_rsp_valid_i,
     output logic     mtt_rdr_rsp_ready_o,
     input  mtt_rsp_t mtt_rdr_rsp_i,
+    // Atomic translations kept, written and given up, for the invalidation drain
+    output logic     rdr_mtt_keep_o,
+    output logic     rdr_mtt_used_o,
+    output logic     rdr_mtt_drop_o,
 
     // Payload reads
     output logic                          rdr_dma_pay_req_valid_o,
@@ -374,8 +378,15 @@ module cps_rdr
       .done_orig_o(atomic_done_orig),
       .done_code_o(atomic_done_code),
       .lock_valid_o(lock_valid),
-      .lock_addr_o(lock_addr)
+      .lock_addr_o(lock_addr),
+      .xl_drop_o(rdr_mtt_drop_o)
   );
+
+  // A READ's translation goes to the DMA as its answer is taken, an atomic's
+  // only with its write
+  assign rdr_mtt_keep_o = atomic_mtt_rsp_valid && atomic_mtt_rsp_ready &&
+      mtt_rdr_rsp_i.status == KeyOk;
+  assign rdr_mtt_used_o = atomic_wr_req_valid && atomic_wr_req_ready;
 
   // Resource ring
   logic ring_rd_valid;

@@ -60,7 +60,10 @@ module cps_rdr_atomic
 
     // Lock table, for READs that cover a held word
     output logic [AtomicLockEntries-1:0] lock_valid_o,
-    output logic [ HostAddrW-1:WordOffW] lock_addr_o [AtomicLockEntries]
+    output logic [ HostAddrW-1:WordOffW] lock_addr_o [AtomicLockEntries],
+
+    // A translation given up because its read failed
+    output logic xl_drop_o
 );
 
 
@@ -348,5 +351,6 @@ module cps_rdr_atomic
 
   assign lock_valid_o = lock_valid_q;
   assign lock_addr_o  = lock_addr_q;
+  assign xl_drop_o    = wr_skip_pop;
 
 endmodule

@@ -83,6 +83,8 @@ module cps_rqc
     input  logic         mtt_rqc_rsp_valid_i,
     output logic         mtt_rqc_rsp_ready_o,
     input  mtt_rsp_t     mtt_rqc_rsp_i,
+    output logic         rqc_mtt_keep_o,
+    output logic         rqc_mtt_used_o,
     output logic         rqc_dma_wr_req_valid_o,
     input  logic         rqc_dma_wr_req_ready_i,
     output dma_wr_req_t  rqc_dma_wr_req_o,
@@ -269,6 +271,7 @@ module cps_rqc
       .mtt_rsp_valid_i       (mtt_rqc_rsp_valid_i),
       .mtt_rsp_ready_o       (mtt_rqc_rsp_ready_o),
       .mtt_rsp_i             (mtt_rqc_rsp_i),
+      .mtt_keep_o            (rqc_mtt_keep_o),
       .place_valid_o         (place_valid),
       .place_ready_i         (place_ready),
       .place_job_o           (place_job),
@@ -291,6 +294,7 @@ module cps_rqc
   dma_wr_req_t                  place_wr_req;
   logic                         place_wr_beat_valid;
   dma_wr_beat_t                 place_wr_beat;
+  logic                         place_mtt_used;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Jobs carry no CQE, error or invalidation. The write answers are not
@@ -324,13 +328,16 @@ module cps_rqc
       .err_o                   (),
       .job_done_o              (),
       .cqe_count_o             (),
-      .rsp_mtt_used_o          (),
+      .rsp_mtt_used_o          (place_mtt_used),
       .inv_asked_i             (1'b0),
       .mtt_rsp_inv_rsp_valid_i (1'b0),
       .mtt_rsp_inv_rsp_i       ('0),
       .inv_free_o              ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Placement and the atomic write never offer a request together
+  assign rqc_mtt_used_o          = place_mtt_used | (atomic_req_valid & rqc_dma_wr_req_ready_i);
 
   assign rqc_dma_wr_req_valid_o  = place_wr_req_valid | atomic_req_valid;
   assign rqc_dma_wr_req_o        = atomic_req_valid ? atomic_req : place_wr_req;

@@ -65,6 +65,7 @@ module cps_rqc_exec
     input  logic         mtt_rsp_valid_i,
     output logic         mtt_rsp_ready_o,
     input  mtt_rsp_t     mtt_rsp_i,
+    output logic         mtt_keep_o,
     output logic         place_valid_o,
     input  logic         place_ready_i,
     output place_job_t   place_job_o,
@@ -898,6 +899,9 @@ module cps_rqc_exec
     mtt_req_o.pd = common.pd;
     mtt_req_o.need.local_write = 1'b1;
   end
+
+  // An answer that passes its checks is kept until its write reaches the DMA
+  assign mtt_keep_o = (state_q == ExecMttWait) & mtt_rsp_valid_i & ~local_fail;
 
   always_comb begin
     place_valid_o         = (state_q == ExecPlace);

@@ -345,6 +345,11 @@ module cps_engine
   logic mtt_rsp_inv_rsp_valid;
   logic rsp_mtt_used;
   logic [1:0] rsp_mtt_drop;
+  logic rdr_mtt_keep;
+  logic rdr_mtt_used;
+  logic rdr_mtt_drop;
+  logic rqc_mtt_keep;
+  logic rqc_mtt_used;
   logic rsp_mtt_req_ready;
   logic rsp_mtt_req_valid;
   logic [RxPktIdxW-1:0] rsp_rxp_free_pkt;
@@ -796,6 +801,8 @@ module cps_engine
       .mtt_rqc_rsp_valid_i(mtt_rqc_rsp_valid),
       .mtt_rqc_rsp_ready_o(mtt_rqc_rsp_ready),
       .mtt_rqc_rsp_i(mtt_rqc_rsp),
+      .rqc_mtt_keep_o(rqc_mtt_keep),
+      .rqc_mtt_used_o(rqc_mtt_used),
       .rqc_dma_wr_req_valid_o(rqc_dma_wr_req_valid),
       .rqc_dma_wr_req_ready_i(rqc_dma_wr_req_ready),
       .rqc_dma_wr_req_o(rqc_dma_wr_req),
@@ -989,6 +996,9 @@ module cps_engine
       .mtt_rdr_rsp_valid_i(mtt_rdr_rsp_valid),
       .mtt_rdr_rsp_ready_o(mtt_rdr_rsp_ready),
       .mtt_rdr_rsp_i(mtt_rdr_rsp),
+      .rdr_mtt_keep_o(rdr_mtt_keep),
+      .rdr_mtt_used_o(rdr_mtt_used),
+      .rdr_mtt_drop_o(rdr_mtt_drop),
       .rdr_dma_pay_req_valid_o(rdr_dma_pay_req_valid),
       .rdr_dma_pay_req_ready_i(rdr_dma_pay_req_ready),
       .rdr_dma_pay_req_o(rdr_dma_pay_req),
@@ -1060,6 +1070,11 @@ module cps_engine
       .mtt_sch_inv_rsp_o(mtt_sch_inv_rsp),
       .rsp_mtt_used_i(rsp_mtt_used),
       .rsp_mtt_drop_i(rsp_mtt_drop),
+      .rdr_mtt_keep_i(rdr_mtt_keep),
+      .rdr_mtt_used_i(rdr_mtt_used),
+      .rdr_mtt_drop_i(rdr_mtt_drop),
+      .rqc_mtt_keep_i(rqc_mtt_keep),
+      .rqc_mtt_used_i(rqc_mtt_used),
       .mtt_dma_rd_req_valid_o(mtt_dma_rd_req_valid),
       .mtt_dma_rd_req_ready_i(mtt_dma_rd_req_ready),
       .mtt_dma_rd_req_o(mtt_dma_rd_req),

@@ -540,6 +540,11 @@ module tb_dma
       .rsp_mtt_used_i(rsp_mtt_rsp_valid && rsp_mtt_rsp_ready && rsp_mtt_rsp.status == KeyOk &&
                       rsp_mtt_rsp.seg0_len != '0),
       .rsp_mtt_drop_i(2'b0),
+      .rdr_mtt_keep_i(1'b0),
+      .rdr_mtt_used_i(1'b0),
+      .rdr_mtt_drop_i(1'b0),
+      .rqc_mtt_keep_i(1'b0),
+      .rqc_mtt_used_i(1'b0),
       .mtt_dma_fence_valid_o(mtt_fence_valid),
       .mtt_dma_fence_ready_i(fence_ready),
       .dma_mtt_fence_done_i(fence_done)
