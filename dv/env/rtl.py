@@ -48,6 +48,9 @@ class HostMemory:
         self.write_errors = []
         self.watched = []
         self.watch_log = []
+        # engine reads of watched ranges, as (time the beat was handed to the R channel, addr, length)
+        self.watched_reads = []
+        self.read_log = []
 
     def _ranges(self):
         from env.driver import DATA_BASE, RING_BASE, TABLE_BASE
@@ -86,6 +89,10 @@ class HostMemory:
     def note_write(self, addr, data):
         if self._hits(self.watched, addr, len(data)):
             self.watch_log.append((get_sim_time("ns"), addr, len(data), bytes(data)))
+
+    def note_read(self, addr, length):
+        if self._hits(self.watched_reads, addr, length):
+            self.read_log.append((get_sim_time("ns"), addr, length))
 
     def engine_read(self, addr, length):
         if not self.touches(addr, length):
@@ -196,6 +203,7 @@ class DelayedAxiRead:
                     r.rresp = AxiResp.SLVERR
                 r.rlast = beat == length - 1
                 await self.r.send(r)
+                self.memory.note_read(addr + 64 * beat, 64)
                 self.beats += 1
 
 

@@ -3,7 +3,8 @@
 import dataclasses
 
 from env.env import LID_A, LID_B
-from env.scenarios import (RECOVERY_COUNTERS, expect_counters, requests_of, resends, wait_until)
+from env.scenarios import (RECOVERY_COUNTERS, _await_cqe, _key_invalidated, _watch, _writes_into, expect_counters,
+                           requests_of, resends, wait_until)
 from model import packet as pk
 from model.endpoint import SVC_RC, SVC_UC, SVC_UD
 from model.read_atomic import MASK64, W_CMP_SWAP, W_FETCH_ADD, W_READ
@@ -768,6 +769,121 @@ async def lossy_random_rd(env, build, qps=2, messages=20, drop=0.02, corrupt=0.0
     await finish(env)
 
 
+
+# --------------------------------------------------------------------------- invalidation under READ
+async def _dereg_after(env, driver, mr, progress, label):
+    """Deregister mr once progress() holds (on the engines) or after 3 us (on the models), and
+    return the time at which software saw the command's status."""
+    start = env.sim.now()
+    if env.mode != "rtl":
+        await env.sim.sleep(3000.0)
+    while env.mode == "rtl" and not progress():
+        if env.sim.now() - start > 100_000.0:
+            env.problems.add(f"{label}: no progress within 100 us")
+            break
+        await env.sim.cycles(8)
+    await driver.dereg_mr(mr)
+    return env.sim.now()
+
+
+def _late(log, pieces, after_ns):
+    return [(t, a) for t, a, n, *_ in log if t > after_ns and any(a < lo + m and lo < a + n for lo, m in pieces)]
+
+
+async def read_dereg_rkey(env, build, length=64 << 10):
+    """DEREG_MR of the R_Key of a 64 KB READ while the responder answers it. The command's status
+    is seen only after the last host read through the key has returned its last beat, the
+    responder ends the READ with a remote access error NAK, and a READ that names the key later
+    fails with status 10. A read beat is logged when the memory model hands it to the R channel,
+    and the status when the polling read returns it, so the check can miss a late beat by a few
+    cycles either way. The requester takes a NAK inside its READ's PSN range as an implicit NAK
+    and asks again, which the responder in ERR drops, so the cut READ itself is not judged here.
+    The models answer a READ at once, so they never see it cut and are not compared."""
+    await env.setup()
+    mtu = 4096
+    qa, _ = await env.connect(SVC_RC, 62, 63, mtu=MTU_CODES[mtu], cqn_a=22)
+    source = env.b.reg_mr(length)
+    pieces = source.pieces(0, length)
+    rec = post_read(env, "A", qa, length, source=source)
+    rec.may_be_lost = True
+    _watch(env, "A", rec.sink)
+    host = env.sides["B"].host if env.mode == "rtl" else None
+    if host is not None:
+        host.watched_reads.extend((a, a + n) for a, n in pieces)
+        env.wire["BA"].loose_acks.add(qa.qpn)
+    await env.a.ring_sq(qa)
+    reported = await _dereg_after(env, env.b, source, lambda: len(host.read_log) >= mtu // 64, "READ source")
+    if env.mode == "rtl":
+        await wait_until(env, lambda: any(p.aeth and p.aeth[0] == (pk.AETH_NAK << 5 | pk.NAK_REMOTE_ACCESS)
+                                          for p in (e.packet for e in responses(env, qa))), 20_000.0)
+        cut = [e.packet.psn for e in responses(env, qa)
+               if e.packet.aeth and e.packet.aeth[0] == (pk.AETH_NAK << 5 | pk.NAK_REMOTE_ACCESS)]
+        if not cut:
+            env.problems.add("the responder sent no remote access error NAK for the READ it was answering")
+    forget_qp(env, "A", qa.qpn, 22)
+
+    # a later READ through the key, on a new QP because the first one is in ERR at the responder
+    qn, _ = await env.connect(SVC_RC, 64, 65, mtu=MTU_CODES[mtu], cqn_a=23)
+    stale = post_read(env, "A", qn, 2 * mtu, source=source)
+    stale.expect_status, stale.may_be_lost = ST_REM_ACCESS, True
+    await env.a.ring_sq(qn)
+    await env.drain()
+    _key_invalidated(env, env.b, source, "READ source")
+    if host is not None:
+        if len(host.read_log) >= length // 64:
+            env.problems.add("every beat of the READ source was read, so the deregistration did not race it")
+        late = _late(host.read_log, pieces, reported)
+        if late:
+            env.problems.add(f"{len(late)} read beats of the source after the deregistration was reported, the "
+                             f"first at {late[0][0]:.0f} ns (reported at {reported:.0f} ns)")
+    await finish(env, check_model=False)
+
+
+def forget_qp(env, side, qpn, cqn):
+    driver = env.sides[side].driver
+    driver.qps.pop(qpn, None)
+    driver.cqs.pop(cqn, None)
+    env.intent.messages.pop((side, qpn), None)
+
+
+async def read_dereg_lkey(env, build, length=64 << 10):
+    """DEREG_MR of the L_Key of a 64 KB READ's local buffer while its responses are placed. The
+    command's status is seen only after the last write through the key, the READ completes with
+    a local protection error, and a READ that names the key later fails the same way."""
+    await env.setup()
+    mtu = 4096
+    qa, _ = await env.connect(SVC_RC, 66, 67, mtu=MTU_CODES[mtu], cqn_a=24)
+    rec = post_read(env, "A", qa, length)
+    rec.expect_status, rec.may_be_lost = ST_LOC_PROT, True
+    sink = rec.sink
+    pieces = _watch(env, "A", sink)
+    await env.a.ring_sq(qa)
+    reported = await _dereg_after(env, env.a, sink, lambda: len(_writes_into(env, "A", pieces)) >= 8,
+                                  "READ local buffer")
+    cqe = await _await_cqe(env, env.a, env.a.cqs[24], qa.qpn)
+    if cqe is not None and cqe["status"] != ST_LOC_PROT:
+        env.problems.add(f"the READ whose local buffer was deregistered completed with status {cqe['status']}")
+
+    # a later READ into the old buffer, on a new QP
+    qn, _ = await env.connect(SVC_RC, 68, 69, mtu=MTU_CODES[mtu], cqn_a=25)
+    stale = post_read(env, "A", qn, 2 * mtu)
+    stale.expect_status, stale.may_be_lost = ST_LOC_PROT, True
+    _rewrite_wqe(env.a, qn, stale, lkey=sink.key, laddr=sink.va)
+    await env.a.ring_sq(qn)
+    await env.drain()
+    _key_invalidated(env, env.a, sink, "READ local buffer")
+    if env.mode == "rtl":
+        if sink.read(0, length) == rec.expect:
+            env.problems.add("every byte of the READ landed, so the deregistration did not race it")
+        late = _late(env.sides["A"].host.watch_log, pieces, reported)
+        if late:
+            env.problems.add(f"{len(late)} writes into the local buffer after the deregistration was reported, "
+                             f"the first at {late[0][0]:.0f} ns (reported at {reported:.0f} ns)")
+    # the model takes the deregistration at another packet, so only the sum of these two agrees
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    await finish(env)
+
+
 SCENARIOS = {
     "read_atomic_basic": (read_atomic_basic, {}),
     "read_mtu_sweep": (read_mtu_sweep, {}),
@@ -779,6 +895,8 @@ SCENARIOS = {
     "atomics_seventeen_qps": (atomics_seventeen_qps, {}),
     "read_then_bad_write": (read_then_bad_write, {}),
     "rd_errors": (rd_errors, {}),
+    "read_dereg_rkey": (read_dereg_rkey, {}),
+    "read_dereg_lkey": (read_dereg_lkey, {}),
     "rd_service_matrix": (rd_service_matrix, {}),
     "reads_outstanding": (reads_outstanding, {}),
     "reads_outstanding_short": (reads_outstanding_short, {}),
