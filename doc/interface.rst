@@ -548,8 +548,18 @@ posted, gets a flush-error CQE. The completion unit writes, in this order:
 1. the ``QP_FATAL`` event, if an error moved the QP (not for ``MODIFY_QP``);
 2. one CQE per send WQE from the old ``sq_ci`` to ``sq_pi`` - 1, in ring order, on ``send_cqn``;
 3. one CQE per receive WQE from the old ``rq_ci`` to ``rq_pi`` - 1, in ring order, on
-   ``recv_cqn`` (none for a QP on an SRQ, whose WQEs stay with the SRQ);
+   ``recv_cqn`` (none for a QP on an SRQ, whose WQEs stay with the SRQ), preceded by the CQE of
+   the receive WQE that a SEND still in progress has claimed, described below;
 4. for a QP on an SRQ, the ``LAST_WQE_REACHED`` event.
+
+A SEND First claims its receive WQE, and ``rq_ci`` (or the SRQ's ``ci``) moves past it, but its
+CQE waits for the SEND Last. If the QP enters ERR while an RC or UC SEND is in progress
+(``place_kind`` 1 in the responder bank), that WQE is outstanding too, and it gets a flush-error CQE
+ahead of the posted ones. Its index is the one the responder keeps in the low 16 bits of ``qkey``.
+On an RQ it is the WQE just before the old ``rq_ci``, so step 3 starts one WQE earlier. On an SRQ
+it is the SRQ WQE that the SEND took, and it is the only receive CQE of the flush. For example, an
+RC QP with ``rq_ci`` 1 and ``rq_pi`` 3 whose SEND First took WQE 0, and whose last packet never
+came, gets flush-error CQEs for receive WQEs 0, 1 and 2 when it enters ERR.
 
 A UC or UD QP that enters SQE flushes its send queue the same way (step 2 only), and its receive
 queue keeps working. A QP that leaves RESET for ERR has nothing posted and flushes nothing.

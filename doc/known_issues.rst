@@ -48,12 +48,6 @@ failing CI.
        and in this test every new WRITE misses both the key and the page-table caches, so the
        retransmission's lookup waits up to two host reads for it. The same two reads per new
        WRITE limit an idle QP to one 900 B packet every 2.15 µs, as before this version.
-   * - ``err_mid_message``
-     - A 1,024 B RC SEND at an MTU of 256 B loses its last packet, so the receive WQE 0 it took
-       stays open, with WQEs 1 and 2 posted behind it. The receiving QP is moved to ERR. The
-       requirements flush every outstanding WQE, so flush errors for WQEs 0, 1 and 2 are expected.
-       Only 1 and 2 are written, because the flush covers the WQEs that ``rq_ci`` skips and WQE 0
-       was taken before. The specification says nothing of such a WQE.
    * - ``one_retry_per_lost_read_response``
      - After the requester's implicit NAK sends the READ and the WRITE behind it again, the responder
        sends the ACK of the duplicate WRITE between the First and Last responses of the duplicate

@@ -45,8 +45,6 @@ QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traf
              "fatal_then_flush"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
-    "err_mid_message": "the receive WQE taken by a SEND whose last packet never came gets no CQE when its QP "
-                       "enters ERR",
     "lost_read_retry": "after a lost READ re-request the transport timer never fires, so the QP hangs",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",

@@ -195,6 +195,16 @@ package cps_dbc_pkg;
       note.rq_to   = qpc.common.rq_pi;
     end
     note.last_wqe = both_queues && qpc.common.use_srq;
+    // A SEND whose last packet has not come holds the receive WQE it claimed,
+    // which is flushed ahead of the posted ones. Once in ERR the flag is
+    // stale, so a doorbell then flushes only what it posts.
+    if (both_queues && qpc.common.state != QpsErr && qpc.common.svc != SvcUd &&
+        qpc.resp.place_kind == PlaceSend) begin
+      note.rq_from = qpc.resp.qkey[RingIdxW-1:0];
+      if (qpc.common.use_srq) begin
+        note.rq_to = qpc.resp.qkey[RingIdxW-1:0] + 1'b1;
+      end
+    end
     return note;
   endfunction
 
