@@ -933,6 +933,49 @@ async def ud_grh(env, build):
     await env.finish()
 
 
+
+async def srq_recreate(env, build):
+    """An SRQ is destroyed while the second WQE of a pair read from it sits in the receive WQE
+    cache, and is created again under its number with a new ring. The new ring first holds one
+    WQE, so no pair read brings its WQE 1, and the second SEND finds WQE 1 only in the cache. Both
+    SENDs land in the new ring's buffers and nothing lands in the old ones."""
+    await env.setup()
+    srq = await env.b.create_srq(6, 6, pd=1)
+    qa, qb = await env.connect(SVC_RC, 240, 241, mtu=MTU_CODES[1024], cqn_a=86, cqn_b=87, srq_b=srq)
+    old = [env.b.reg_mr(2048) for _ in range(3)]
+    for mr in old:
+        env.b.post_recv(qb, mr, 0, 2048)
+    env.post_message("A", qa, SEND, 500, post_recv=False)
+    await env.ring("A", qa)
+    await env.drain(timeout_ns=DRAIN_NS)
+
+    await env.a.command(P.CmdDestroyQp, 240)
+    await env.b.command(P.CmdDestroyQp, 241)
+    forget(env, "A", (240,), (86,))
+    forget(env, "B", (241,), (87,))
+    await env.b.command(P.CmdDestroySrq, 6)
+    pieces = [p for mr in old[1:] for p in _watch(env, "B", mr)]
+    gone = env.sim.now()
+    srq = await env.b.create_srq(6, 6, pd=1)
+    qa, qb = await env.connect(SVC_RC, 242, 243, mtu=MTU_CODES[1024], cqn_a=88, cqn_b=89, srq_b=srq)
+    env.b.post_recv(qb, env.b.reg_mr(2048), 0, 2048)
+    env.post_message("A", qa, SEND, 700, post_recv=False)
+    await env.ring("A", qa)
+    await env.drain(timeout_ns=DRAIN_NS)
+    for _ in range(2):
+        env.b.post_recv(qb, env.b.reg_mr(2048), 0, 2048)
+    env.post_message("A", qa, SEND, 900, post_recv=False)
+    await env.ring("A", qa)
+    await env.drain(timeout_ns=DRAIN_NS)
+    got = [(c["wqe_idx"], c["status"]) for c in cqes_of(qb.rcq, qb.qpn, True)]
+    if got != [(0, ST_OK), (1, ST_OK)]:
+        env.problems.add(f"receive CQEs of the new SRQ {got}, expected WQEs 0 and 1 with status 0")
+    late = [(t, a) for t, a, _ in _writes_into(env, "B", pieces) if t > gone]
+    if late:
+        env.problems.add(f"{len(late)} writes landed in buffers of the destroyed SRQ, the first at {late[0][0]:.0f} ns")
+    await env.finish()
+
+
 SCENARIOS_QP = {
     "err_under_traffic": (err_under_traffic, {}),
     "err_on_srq": (err_on_srq, {}),
@@ -942,6 +985,7 @@ SCENARIOS_QP = {
     "sqd_under_traffic": (sqd_under_traffic, {}),
     "sqe_uc_ud": (sqe_uc_ud, {}),
     "qp_recreate": (qp_recreate, dict(backpressure=0.0)),
+    "srq_recreate": (srq_recreate, {}),
     "uc_ud_send_completions": (uc_ud_send_completions, dict(jitter_ns=300.0)),
     "local_invalidate": (local_invalidate, {}),
     "srq_limit": (srq_limit, {}),

@@ -40,6 +40,7 @@ RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_shor
             "nak_held_in_queue"]
 RECOVERY_FULL = ["lossy_random_long"]
 QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traffic", "sqe_uc_ud", "qp_recreate",
+             "srq_recreate",
              "uc_ud_send_completions", "local_invalidate", "srq_limit",
              "host_error_outcomes", "ud_grh", "err_mid_message",
              "fatal_then_flush"]

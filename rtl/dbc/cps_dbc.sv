@@ -81,6 +81,10 @@ module cps_dbc
     output logic        dbc_epoch_note_valid_o,
     output epoch_note_t dbc_epoch_note_o,
 
+    // Destroyed SRQs, for the receive WQE cache
+    output logic             dbc_rsp_srq_gone_valid_o,
+    output logic [SrqnW-1:0] dbc_rsp_srq_gone_o,
+
     // Key invalidation
     output logic         dbc_mtt_inv_req_valid_o,
     input  logic         dbc_mtt_inv_req_ready_i,
@@ -411,6 +415,8 @@ module cps_dbc
       .note_push_o            (note_push),
       .dbc_epoch_note_valid_o (dbc_epoch_note_valid_o),
       .dbc_epoch_note_o       (dbc_epoch_note_o),
+      .srq_gone_valid_o       (dbc_rsp_srq_gone_valid_o),
+      .srq_gone_o             (dbc_rsp_srq_gone_o),
       .dbc_cqe_flush_valid_o  (dbc_cqe_flush_valid_o),
       .cqe_dbc_flush_ready_i  (cqe_dbc_flush_ready_i),
       .dbc_cqe_flush_o        (dbc_cqe_flush_o),

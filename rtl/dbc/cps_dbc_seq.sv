@@ -72,6 +72,10 @@ module cps_dbc_seq
     input  logic        cqe_dbc_flush_ready_i,
     output qp_flush_t   dbc_cqe_flush_o,
 
+    // A destroyed SRQ
+    output logic             srq_gone_valid_o,
+    output logic [SrqnW-1:0] srq_gone_o,
+
     output logic db_drop_o,
     output logic busy_o
 );
@@ -816,6 +820,8 @@ module cps_dbc_seq
   assign note_push_o = note_q;
   assign dbc_epoch_note_valid_o = (state_q == StReleased) && epoch_pend_q;
   assign dbc_epoch_note_o = '{qpn: ctx_num_q, epoch: line_qp.common.epoch};
+  assign srq_gone_valid_o = (state_q == StReleased) && flush_after_q && (job_q == JobDestroySrq);
+  assign srq_gone_o = SrqnW'(ctx_num_q);
   assign cmd_status_o = status_q;
   assign busy_o = (state_q != StIdle);
 

@@ -105,7 +105,19 @@ module cps_rsp
     input  logic                              rsp_dbc_err_ready_i,
     output qp_err_req_t                       rsp_dbc_err_o,
     // Counters
-    output logic            [NumCounters-1:0] rsp_cnt_inc_o
+    output logic            [NumCounters-1:0] rsp_cnt_inc_o,
+    // QPs given a new epoch, and SRQs destroyed. Any new epoch clears the
+    // QP's cache entries, so the epoch itself is not needed.
+    input  logic                              dbc_epoch_note_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  epoch_note_t                       dbc_epoch_note_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              rqc_epoch_note_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  epoch_note_t                       rqc_epoch_note_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              dbc_rsp_srq_gone_valid_i,
+    input  logic            [      SrqnW-1:0] dbc_rsp_srq_gone_i
 );
 
   localparam int unsigned JobDepth = 4;
@@ -170,6 +182,25 @@ module cps_rsp
   logic                                ack_pop_ready;
   logic       [  $bits(ack_job_t)-1:0] ack_pop_bits;
 
+  // Receive WQE cache entries of a QP die with its epoch, and those of an
+  // SRQ with the SRQ. The command unit sends an epoch note or an SRQ destroy
+  // in a cycle, never both, so it needs one clear port and requester
+  // completion the other.
+  logic       [                   1:0] rwqe_clear_valid;
+  rq_id_t     [                   1:0] rwqe_clear_ring;
+
+  always_comb begin
+    rwqe_clear_valid = {rqc_epoch_note_valid_i, dbc_epoch_note_valid_i || dbc_rsp_srq_gone_valid_i};
+    rwqe_clear_ring = '0;
+    rwqe_clear_ring[1].num = rqc_epoch_note_i.qpn;
+    if (dbc_rsp_srq_gone_valid_i) begin
+      rwqe_clear_ring[0].srq = 1'b1;
+      rwqe_clear_ring[0].num = QpnW'(dbc_rsp_srq_gone_i);
+    end else begin
+      rwqe_clear_ring[0].num = dbc_epoch_note_i.qpn;
+    end
+  end
+
   cps_rsp_prefetch #(
       .InFlight(InFlight)
   ) u_prefetch (
@@ -191,6 +222,8 @@ module cps_rsp
       .peek_num_o            (peek_num),
       .peek_rsp_valid_i      (peek_rsp_valid),
       .peek_rsp_i            (ctx_rsp_rsp_i),
+      .clear_valid_i         (rwqe_clear_valid),
+      .clear_ring_i          (rwqe_clear_ring),
       .srq_note_valid_i      (srq_note_valid),
       .srq_note_num_i        (srq_note_num),
       .srq_note_ctx_i        (srq_note_ctx),

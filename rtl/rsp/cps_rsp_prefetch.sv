@@ -41,6 +41,9 @@ module cps_rsp_prefetch
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_rsp_t                peek_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Queues destroyed or given a new epoch
+    input  logic        [      1:0] clear_valid_i,
+    input  rq_id_t      [      1:0] clear_ring_i,
     // SRQ state after each claim by the lock stage
     input  logic                    srq_note_valid_i,
     input  logic        [SrqnW-1:0] srq_note_num_i,
@@ -149,6 +152,11 @@ module cps_rsp_prefetch
   logic        [ InFlight-1:0]           second_match_pred;
   logic                                  probe_hit;
   logic                                  peek_fetch_taken;
+
+  // Queue clears
+  logic                                  clear_any;
+  logic                                  shadow_cleared;
+  logic                                  pair_block_q;
 
   // SRQ shadow
   logic                                  shadow_valid_q;
@@ -342,7 +350,7 @@ module cps_rsp_prefetch
   cps_rsp_rwqe_cache u_cache (
       .clk           (clk),
       .rst_n         (rst_n),
-      .insert_valid_i(rsp_second_here),
+      .insert_valid_i(rsp_second_here && !clear_any),
       .insert_key_i  (slot_second_key_q[rsp_slot]),
       .insert_data_i (rwqe_t'(rsp_second_bits)),
       .probe_key_i   ({pred_queue_q, pred_index_q}),
@@ -350,13 +358,31 @@ module cps_rsp_prefetch
       .take_valid_i  (wqe_take),
       .take_key_i    (wqe_key_q),
       .take_hit_o    (wqe_take_hit),
-      .take_data_o   (wqe_cache_data)
+      .take_data_o   (wqe_cache_data),
+      .clear_valid_i (clear_valid_i),
+      .clear_ring_i  (clear_ring_i)
   );
+
+  // A pair read that was predicted or queued before a clear may carry an old
+  // epoch, or the ring of a destroyed SRQ, so its second WQE is not cached.
+  // We do not compare queues here: clears are rare, and such a read still
+  // lands its first WQE, whose key the lock stage checks.
+  assign clear_any = |clear_valid_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_block_q <= 1'b0;
+    end else if (clear_any && peek_state_q != PkIdle) begin
+      pair_block_q <= 1'b1;
+    end else if (peek_state_q == PkIdle) begin
+      pair_block_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     peek_fetch      = '0;
     peek_fetch.addr = pred_addr_q;
-    peek_fetch.pair = pred_pair_q;
+    peek_fetch.pair = pred_pair_q && !pair_block_q;
     peek_fetch.slot = scan_q;
     peek_fetch.key  = {pred_queue_q, pred_index_q};
   end
@@ -446,11 +472,23 @@ module cps_rsp_prefetch
   // ---------------------------------------------------------------------------
   // SRQ shadow, the last SRQ state the lock stage wrote
   // ---------------------------------------------------------------------------
+  always_comb begin
+    shadow_cleared = 1'b0;
+    for (int unsigned port = 0; port < 2; port++) begin
+      if (clear_valid_i[port] && clear_ring_i[port].srq &&
+          clear_ring_i[port].num == QpnW'(shadow_num_q)) begin
+        shadow_cleared = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_valid_q <= 1'b0;
       shadow_num_q   <= '0;
       shadow_ctx_q   <= '0;
+    end else if (shadow_cleared) begin
+      shadow_valid_q <= 1'b0;
     end else if (srq_note_valid_i) begin
       shadow_valid_q <= 1'b1;
       shadow_num_q   <= srq_note_num_i;
@@ -582,11 +620,13 @@ module cps_rsp_prefetch
         if ((demand_taken || peek_fetch_taken) && fetch_next.slot == SlotW'(i)) begin
           slot_busy_q[i]   <= 1'b1;
           slot_landed_q[i] <= 1'b0;
-          slot_pair_q[i]   <= fetch_next.pair;
+          slot_pair_q[i]   <= fetch_next.pair && !clear_any;
           slot_half_q[i]   <= fetch_next.addr[$clog2(RecvWqeStride)];
         end else if (rsp_ours && dma_rd_rsp_i.last && rsp_slot == SlotW'(i)) begin
           slot_busy_q[i]   <= 1'b0;
           slot_landed_q[i] <= 1'b1;
+        end else if (clear_any && slot_busy_q[i]) begin
+          slot_pair_q[i] <= 1'b0;
         end
       end
     end

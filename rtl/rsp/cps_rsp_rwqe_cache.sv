@@ -2,27 +2,32 @@
 // Tags sit in flops and are compared in parallel, the WQEs in a small RAM.
 // Entries are replaced in insertion order. Taking an entry reads it and
 // drops every entry with that key, so a WQE read twice leaves no stale copy.
+// A clear drops every entry of one queue, whatever its epoch or index.
 module cps_rsp_rwqe_cache
   import cps_pkg::*;
   import cps_rsp_pkg::*;
 #(
-    parameter  int unsigned Entries = RecvWqeCacheEntries,
-    localparam int unsigned EntryW  = $clog2(Entries)
+    parameter  int unsigned Entries    = RecvWqeCacheEntries,
+    parameter  int unsigned ClearPorts = 2,
+    localparam int unsigned EntryW     = $clog2(Entries)
 ) (
-    input  logic      clk,
-    input  logic      rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Fill
-    input  logic      insert_valid_i,
-    input  rwqe_key_t insert_key_i,
-    input  rwqe_t     insert_data_i,
+    input  logic                       insert_valid_i,
+    input  rwqe_key_t                  insert_key_i,
+    input  rwqe_t                      insert_data_i,
     // Presence check, no side effect
-    input  rwqe_key_t probe_key_i,
-    output logic      probe_hit_o,
+    input  rwqe_key_t                  probe_key_i,
+    output logic                       probe_hit_o,
     // Take: data follows one cycle after a hit
-    input  logic      take_valid_i,
-    input  rwqe_key_t take_key_i,
-    output logic      take_hit_o,
-    output rwqe_t     take_data_o
+    input  logic                       take_valid_i,
+    input  rwqe_key_t                  take_key_i,
+    output logic                       take_hit_o,
+    output rwqe_t                      take_data_o,
+    // Queues destroyed or given a new epoch; the epoch field is ignored
+    input  logic      [ClearPorts-1:0] clear_valid_i,
+    input  rq_id_t    [ClearPorts-1:0] clear_ring_i
 );
 
   logic      [Entries-1:0] entry_valid_q;
@@ -31,6 +36,7 @@ module cps_rsp_rwqe_cache
 
   logic      [Entries-1:0] probe_match;
   logic      [Entries-1:0] take_match;
+  logic      [Entries-1:0] clear_match;
   logic      [ EntryW-1:0] take_index;
 
   // Tag compare
@@ -38,6 +44,13 @@ module cps_rsp_rwqe_cache
     for (int unsigned i = 0; i < Entries; i++) begin
       probe_match[i] = entry_valid_q[i] && (entry_key_q[i] == probe_key_i);
       take_match[i]  = entry_valid_q[i] && (entry_key_q[i] == take_key_i);
+      clear_match[i] = 1'b0;
+      for (int unsigned port = 0; port < ClearPorts; port++) begin
+        if (clear_valid_i[port] && entry_key_q[i].ring.srq == clear_ring_i[port].srq &&
+            entry_key_q[i].ring.num == clear_ring_i[port].num) begin
+          clear_match[i] = 1'b1;
+        end
+      end
     end
   end
 
@@ -62,7 +75,7 @@ module cps_rsp_rwqe_cache
       for (int unsigned i = 0; i < Entries; i++) begin
         if (insert_valid_i && insert_ptr_q == EntryW'(i)) begin
           entry_valid_q[i] <= 1'b1;
-        end else if (take_valid_i && take_match[i]) begin
+        end else if ((take_valid_i && take_match[i]) || clear_match[i]) begin
           entry_valid_q[i] <= 1'b0;
         end
       end

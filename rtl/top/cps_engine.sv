@@ -208,6 +208,8 @@ module cps_engine
   logic dbc_dma_wr_req_valid;
   epoch_note_t dbc_epoch_note;
   logic dbc_epoch_note_valid;
+  logic dbc_rsp_srq_gone_valid;
+  logic [SrqnW-1:0] dbc_rsp_srq_gone;
   logic [GidEntries-1:0][GidW-1:0] dbc_gid_table;
   mtt_inv_req_t dbc_mtt_inv_req;
   logic dbc_mtt_inv_req_ready;
@@ -566,6 +568,8 @@ module cps_engine
       .dbc_sch_defer_pending_o(dbc_sch_defer_pending),
       .dbc_epoch_note_valid_o(dbc_epoch_note_valid),
       .dbc_epoch_note_o(dbc_epoch_note),
+      .dbc_rsp_srq_gone_valid_o(dbc_rsp_srq_gone_valid),
+      .dbc_rsp_srq_gone_o(dbc_rsp_srq_gone),
       .dbc_mtt_inv_req_valid_o(dbc_mtt_inv_req_valid),
       .dbc_mtt_inv_req_ready_i(dbc_mtt_inv_req_ready),
       .dbc_mtt_inv_req_o(dbc_mtt_inv_req),
@@ -972,7 +976,13 @@ module cps_engine
       .rsp_dbc_err_valid_o(rsp_dbc_err_valid),
       .rsp_dbc_err_ready_i(rsp_dbc_err_ready),
       .rsp_dbc_err_o(rsp_dbc_err),
-      .rsp_cnt_inc_o(rsp_cnt_inc)
+      .rsp_cnt_inc_o(rsp_cnt_inc),
+      .dbc_epoch_note_valid_i(dbc_epoch_note_valid),
+      .dbc_epoch_note_i(dbc_epoch_note),
+      .rqc_epoch_note_valid_i(rqc_epoch_note_valid),
+      .rqc_epoch_note_i(rqc_epoch_note),
+      .dbc_rsp_srq_gone_valid_i(dbc_rsp_srq_gone_valid),
+      .dbc_rsp_srq_gone_i(dbc_rsp_srq_gone)
   );
 
   cps_rdr #(

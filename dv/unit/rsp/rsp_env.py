@@ -626,9 +626,11 @@ class Bench:
                      "rsp_mtt_req_ready_i", "mtt_rsp_rsp_valid_i", "rsp_cqe_req_ready_i",
                      "rsp_dbc_err_ready_i", "rsp_cqe_srq_ready_i", "rsp_mtt_inv_req_ready_i",
                      "mtt_rsp_inv_rsp_valid_i", "rsp_rdr_req_ready_i", "rdr_rsp_retire_valid_i",
-                     "rdr_rsp_atomic_done_valid_i"):
+                     "rdr_rsp_atomic_done_valid_i", "dbc_epoch_note_valid_i", "rqc_epoch_note_valid_i",
+                     "dbc_rsp_srq_gone_valid_i"):
             getattr(dut, name).value = 0
         for name in ("rxp_rsp_desc_i", "rxp_rsp_rd_data_i", "ctx_rsp_rsp_i", "ctx_rsp_srq_rsp_i", "ctx_rsp_ah_rsp_i",
                      "dma_rd_rsp_i", "dma_rsp_wr_done_cookie_i", "mtt_rsp_rsp_i", "mtt_rsp_inv_rsp_i",
-                     "rdr_rsp_retire_i", "rdr_rsp_atomic_done_qpn_i"):
+                     "rdr_rsp_retire_i", "rdr_rsp_atomic_done_qpn_i", "dbc_epoch_note_i", "rqc_epoch_note_i",
+                     "dbc_rsp_srq_gone_i"):
             getattr(dut, name).value = 0

@@ -666,6 +666,46 @@ async def read_atomic_requests(dut):
 
 
 @cocotb.test()
+async def cache_clears(dut):
+    """A destroyed SRQ and a QP given a new epoch leave nothing in the receive WQE cache. Each ring
+    first holds three WQEs, so a SEND's pair read caches WQE 1. The ring is then replaced by a new
+    one under the same number (the QP keeps its old epoch value, as after 256 epoch changes), and
+    the clear is signalled. The new ring holds one WQE when the first SEND comes, so no pair read
+    brings its WQE 1, and the second SEND must read WQE 1 from the new ring, not the cache."""
+    w = World(dut, stress=False)
+    await start(dut, w)
+    w.add_srq(7, log_size=4)
+    on_srq = w.add_qp(70, P.SvcRc, 2, 100, srqn=7)
+    w.add_qp(71, P.SvcRc, 2, 200, epoch=33)
+    w.post_recv(None, 3, length=256, srqn=7)
+    w.post_recv(71, 3, length=256)
+    w.push_all(on_srq.send(64) + w.senders[71].send(64))
+    await w.idle(dut)
+    w.compare("before the clears")
+
+    async def pulse(valid, data, value):
+        await FallingEdge(dut.clk)
+        data.value = value
+        valid.value = 1
+        await FallingEdge(dut.clk)
+        valid.value = 0
+
+    w.add_srq(7, log_size=4)
+    await pulse(dut.dbc_rsp_srq_gone_valid_i, dut.dbc_rsp_srq_gone_i, 7)
+    by_rq = w.add_qp(71, P.SvcRc, 2, 300, epoch=33)
+    await pulse(dut.rqc_epoch_note_valid_i, dut.rqc_epoch_note_i, (71 << 8) | 34)
+    w.post_recv(None, 1, length=256, srqn=7)
+    w.post_recv(71, 1, length=256)
+    w.push_all(on_srq.send(64) + by_rq.send(64))
+    await w.idle(dut)
+    w.post_recv(None, 2, length=256, srqn=7)
+    w.post_recv(71, 2, length=256)
+    w.push_all(on_srq.send(64) + by_rq.send(64))
+    await w.idle(dut)
+    w.compare("after the clears")
+
+
+@cocotb.test()
 async def srq_limit(dut):
     """An SRQ armed with a limit raises one event when a SEND leaves fewer WQEs posted than the
     limit, and is disarmed in its context. Arming again above the posted count raises it at the
