@@ -94,13 +94,6 @@ module cps_rsp_ctl
     CtFinish
   } ctl_state_e;
 
-  typedef enum logic [1:0] {
-    MtIdle,
-    MtReq,
-    MtWait,
-    MtHave
-  } mtt_state_e;
-
   ctl_state_e state_q;
   rsp_desc_t desc;
 
@@ -134,10 +127,10 @@ module cps_rsp_ctl
   logic [NumCounters-1:0] cnt_q;
 
   // Key check requests
-  mtt_state_e mtt_state_q;
+  logic mtt_idle;
+  logic mtt_have;
   mtt_req_t mtt_req_q;
   mtt_rsp_t mtt_rsp_q;
-  logic mtt_discard_q;
   logic early_q;
   logic mtt_issue;
   mtt_req_t mtt_issue_req;
@@ -296,92 +289,43 @@ module cps_rsp_ctl
       (atomic_room_i || !head_atomic);
   assign begin_any = start || start_retire;
   assign retire_pop_o = start_retire;
-  assign early_start = start && head_send_start && head_wqe_valid_i && (place_len != '0) &&
-      (mtt_state_q == MtIdle);
+  assign early_start = start && head_send_start && head_wqe_valid_i && (place_len != '0) && mtt_idle;
 
-  assign mtt_issue = early_start || ((state_q == CtMtt) && (mtt_state_q == MtIdle) &&
+  assign mtt_issue = early_start || ((state_q == CtMtt) && mtt_idle &&
       !(early_q && mtt_req_q == mtt_need));
   assign mtt_issue_req = early_start ? early_req : mtt_need;
   // The early check fits when the WQE came from the head and the PD agrees
   assign early_fits = early_q && wqe_at_head && wqe_fits && pay_nonzero &&
       (head_pd_i == qpc_q.common.pd);
-  assign mtt_take = (mtt_state_q == MtHave) &&
-      ((state_q == CtMttWait) || (state_q == CtWqe && early_fits));
-  assign mtt_drop = (state_q == CtMtt) && (mtt_state_q != MtIdle) && !(early_q && mtt_req_q == mtt_need);
+  assign mtt_take = mtt_have && ((state_q == CtMttWait) || (state_q == CtWqe && early_fits));
+  assign mtt_drop = (state_q == CtMtt) && !mtt_idle && !(early_q && mtt_req_q == mtt_need);
 
-  // Translations that will never reach the DMA, so the translation unit
-  // stops waiting for them: answers of dropped checks, and a packet's own
-  // answer when the packet places nothing
-  logic drop_arriving;
-  logic drop_held;
-  logic drop_unplaced;
-  logic arriving_segments;
-  logic held_segments;
+  // A packet that places nothing gives back its own answer
   logic taken_segments;
 
-  assign arriving_segments = (mtt_rsp_rsp_i.status == KeyOk) && (mtt_rsp_rsp_i.seg0_len != '0);
-  assign held_segments = (mtt_rsp_q.status == KeyOk) && (mtt_rsp_q.seg0_len != '0);
   assign taken_segments = (mtt_q.status == KeyOk) && (mtt_q.seg0_len != '0);
 
-  assign drop_arriving = (mtt_state_q == MtWait) && mtt_rsp_rsp_valid_i &&
-      (mtt_discard_q || mtt_drop) && arriving_segments;
-  assign drop_held = (mtt_state_q == MtHave) && !mtt_take && (mtt_discard_q || mtt_drop) &&
-      held_segments;
-  assign drop_unplaced = hand_off && taken_segments && (place_job_q.seg0_len == '0);
-  assign rsp_mtt_drop_o = 2'(drop_arriving || drop_held) + 2'(drop_unplaced);
-
-  assign rsp_mtt_req_valid_o = (mtt_state_q == MtReq);
-  assign rsp_mtt_req_o = mtt_req_q;
-  assign mtt_rsp_rsp_ready_o = (mtt_state_q == MtWait);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mtt_state_q   <= MtIdle;
-      mtt_req_q     <= '0;
-      mtt_rsp_q     <= '0;
-      mtt_discard_q <= 1'b0;
-    end else begin
-      unique case (mtt_state_q)
-        MtIdle: begin
-          if (mtt_issue) begin
-            mtt_req_q   <= mtt_issue_req;
-            mtt_state_q <= MtReq;
-          end
-        end
-        MtReq: begin
-          if (rsp_mtt_req_ready_i) begin
-            mtt_state_q <= MtWait;
-          end
-        end
-        MtWait: begin
-          if (mtt_rsp_rsp_valid_i) begin
-            mtt_rsp_q <= mtt_rsp_rsp_i;
-            if (mtt_discard_q || mtt_drop) begin
-              mtt_state_q   <= MtIdle;
-              mtt_discard_q <= 1'b0;
-            end else begin
-              mtt_state_q <= MtHave;
-            end
-          end
-        end
-        MtHave: begin
-          if (mtt_take || mtt_discard_q || mtt_drop) begin
-            mtt_state_q   <= MtIdle;
-            mtt_discard_q <= 1'b0;
-          end
-        end
-        default: mtt_state_q <= MtIdle;
-      endcase
-
-      // An early check the packet did not use is dropped when it returns
-      if (hand_off && early_q && mtt_state_q != MtIdle && !mtt_take) begin
-        mtt_discard_q <= 1'b1;
-      end
-      if (mtt_drop && (mtt_state_q == MtReq)) begin
-        mtt_discard_q <= 1'b1;
-      end
-    end
-  end
+  cps_rsp_keychk u_keychk (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .issue_i            (mtt_issue),
+      .issue_req_i        (mtt_issue_req),
+      .take_i             (mtt_take),
+      .drop_i             (mtt_drop),
+      .release_i          (hand_off && early_q),
+      .unplaced_i         (hand_off && taken_segments && (place_job_q.seg0_len == '0)),
+      .idle_o             (mtt_idle),
+      .have_o             (mtt_have),
+      .req_o              (mtt_req_q),
+      .rsp_o              (mtt_rsp_q),
+      .rsp_mtt_req_valid_o(rsp_mtt_req_valid_o),
+      .rsp_mtt_req_ready_i(rsp_mtt_req_ready_i),
+      .rsp_mtt_req_o      (rsp_mtt_req_o),
+      .mtt_rsp_rsp_valid_i(mtt_rsp_rsp_valid_i),
+      .mtt_rsp_rsp_ready_o(mtt_rsp_rsp_ready_o),
+      .mtt_rsp_rsp_i      (mtt_rsp_rsp_i),
+      .rsp_mtt_drop_o     (rsp_mtt_drop_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Context port requests
@@ -653,7 +597,7 @@ module cps_rsp_ctl
         end
 
         CtMtt: begin
-          if (mtt_issue || (early_q && mtt_req_q == mtt_need && mtt_state_q != MtIdle)) begin
+          if (mtt_issue || (early_q && mtt_req_q == mtt_need && !mtt_idle)) begin
             state_q <= CtMttWait;
           end
         end

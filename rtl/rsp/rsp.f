@@ -3,6 +3,7 @@ rsp/cps_rsp_pkg.sv
 rsp/cps_rsp_rwqe_cache.sv
 rsp/cps_rsp_prefetch.sv
 rsp/cps_rsp_decide.sv
+rsp/cps_rsp_keychk.sv
 rsp/cps_rsp_ctl.sv
 rsp/cps_rsp_place.sv
 rsp/cps_rsp_ack.sv
