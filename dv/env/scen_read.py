@@ -884,6 +884,64 @@ async def read_dereg_lkey(env, build, length=64 << 10):
     await finish(env)
 
 
+async def atomic_dereg(env, build, qps=8, per_qp=12):
+    """DEREG_MR of a region while fetch-and-adds on it from eight QPs wait for the address lock or
+    for their write. No write into the region comes after the command's status. Each QP has one
+    atomic outstanding at a time, so its atomics complete with success up to some WQE, the next
+    one with a remote access error and the rest with flush errors, and each word ends as the sum
+    of the additions that completed with success. The models are not compared, because they take
+    the deregistration at another atomic."""
+    await env.setup()
+    target = atomic_region(env.b, 8 * qps)
+    pieces = _watch(env, "B", target)
+    cqn = 26
+    pairs = []
+    for i in range(qps):
+        qa, _ = await env.connect(SVC_RC, 130 + i, 150 + i, mtu=MTU_CODES[1024], cqn_a=cqn, max_rd_atomic=1)
+        recs = [post_atomic(env, "A", qa, W_FETCH_ADD, target, 8 * i, swap_add=1 << k) for k in range(per_qp)]
+        for rec in recs:
+            rec.may_be_lost = True
+        if env.mode == "rtl":
+            env.wire["BA"].loose_acks.add(qa.qpn)
+        pairs.append((qa, recs))
+    for qa, _ in pairs:
+        await env.a.ring_sq(qa)
+    reported = await _dereg_after(env, env.b, target, lambda: len(_writes_into(env, "B", pieces)) >= qps,
+                                  "atomic target")
+    cq = env.a.cqs[cqn]
+    qpns = {qa.qpn for qa, _ in pairs}
+    start = env.sim.now()
+    while len([c for c in cq.polled if c["qpn"] in qpns]) < qps * per_qp:
+        if env.sim.now() - start > 300_000.0:
+            env.problems.add("not every atomic completed within 300 us")
+            break
+        await env.a.poll_cq(cq, 256, timeout_ns=0.0)
+        await env.sim.cycles(64)
+    succeeded = []
+    for i, (qa, recs) in enumerate(pairs):
+        got = {c["wqe_idx"]: c["status"] for c in cq.polled if c["qpn"] == qa.qpn}
+        statuses = [got.get(rec.idx) for rec in recs]
+        done = 0
+        while done < per_qp and statuses[done] == 0:
+            done += 1
+        expected = [0] * done + [ST_REM_ACCESS] * (done < per_qp) + [5] * max(per_qp - done - 1, 0)
+        if statuses != expected:
+            env.problems.add(f"QP {qa.qpn} atomic statuses {statuses}, expected {expected}")
+        expect_values(env, f"word {i}", word(target, 8 * i), (1 << done) - 1)
+        succeeded.append(done)
+    if not 0 < sum(succeeded) < qps * per_qp:
+        env.problems.add(f"the deregistration did not fall inside the atomic stream ({succeeded} succeeded)")
+    if env.mode == "rtl":
+        late = _late(env.sides["B"].host.watch_log, pieces, reported)
+        if late:
+            env.problems.add(f"{len(late)} atomic writes into the region after the deregistration was reported, "
+                             f"the first at {late[0][0]:.0f} ns (reported at {reported:.0f} ns)")
+    for qa, _ in pairs:
+        forget_qp(env, "A", qa.qpn, cqn)
+    await env.drain()
+    await finish(env, check_model=False)
+
+
 SCENARIOS = {
     "read_atomic_basic": (read_atomic_basic, {}),
     "read_mtu_sweep": (read_mtu_sweep, {}),
@@ -897,6 +955,7 @@ SCENARIOS = {
     "rd_errors": (rd_errors, {}),
     "read_dereg_rkey": (read_dereg_rkey, {}),
     "read_dereg_lkey": (read_dereg_lkey, {}),
+    "atomic_dereg": (atomic_dereg, {}),
     "rd_service_matrix": (rd_service_matrix, {}),
     "reads_outstanding": (reads_outstanding, {}),
     "reads_outstanding_short": (reads_outstanding_short, {}),
