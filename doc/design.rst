@@ -360,7 +360,9 @@ sets the same flag. Receive WQEs are read two at a time, and the second one wait
 
 WRITE packets check the R_Key, rights and bounds through the translation unit on every packet, and
 SEND packets translate the receive buffer the same way. Payload goes from the receive buffer straight
-to host memory. Duplicates are acknowledged again and never placed.
+to host memory. Duplicates are acknowledged again and never placed. The lock stage is
+``cps_rsp_ctl``. Its decision logic sits in ``cps_rsp_decide`` and its key check requests, with the
+count of checks it gives up, in ``cps_rsp_keychk``.
 
 A UD packet with a GRH places the GRH too. The prefetch stage marks such a descriptor
 (``grh_place``), and the lock stage checks and translates 40 bytes more than the payload. Placement
@@ -958,6 +960,25 @@ oldest first and drops take the newest, so the owed count decreases by one for e
 clamped to the count in hand after drops. A responder lookup of the key still in the unit at
 acceptance is added to those owed if its answer carries segments.
 
+Two more units keep translations after taking the answer, and the engine counts them the same way,
+with its own held and owed counts for each. The read responder's READ payload request goes to the
+DMA in the cycle its answer is taken, so like the scheduler's it needs nothing more. Its atomics
+are different: an atomic's translation is kept (``rdr_mtt_keep``) until its result write is
+accepted by the DMA (``rdr_mtt_used``), after its old value has been read, or until its read fails
+and no write follows (``rdr_mtt_drop``). The atomic unit holds up to nine (one in hand and one per
+lock entry), and uses and drops them in arrival order. Requester completion keeps the translation of
+a READ response or an atomic ACK (``rqc_mtt_keep``) from its decision stage until the last write
+request of the placement, or the atomic's result write, is accepted by the DMA (``rqc_mtt_used``).
+It holds at most two, one in the decision stage and one in placement, and never drops one, because
+an answer that fails its local checks is not kept.
+
+For example, a ``DEREG_MR`` of a local buffer is accepted while requester completion places the
+fourth 4 KB response of a 64 KB READ into it, and the fifth response waits in the decision stage
+with its answer taken. The engine owes two translations of requester completion. Once both
+placements have their last write request accepted, the DMA fence waits for their B responses, and
+only then does the command end. The sixth response looks the key up after acceptance, finds it
+invalid and completes the READ with a local protection error.
+
 For example, a SEND with Invalidate is accepted with two WRITE packets of other QPs in the
 responder's job queue. The responder asks for the invalidation under the QP lock and waits until the
 engine takes the request before it unlocks. The engine owes three translations (the two WRITEs and
@@ -1145,9 +1166,16 @@ Re-creation
 
 ``CREATE_QP`` locks the QP's current context instead of writing a new line blind. After
 ``DESTROY_QP`` the line is gone from the cache, so the lock fetches the entry that the destroy wrote
-back, and the new context takes its epoch plus one. A transmit job or a receive WQE cache entry
-(keyed by QPN and epoch) left from the old QP therefore never matches the new one. The cost is one
-host read per create.
+back, and the new context takes its epoch plus one. A transmit job left from the old QP therefore
+never matches the new one. The cost is one host read per create.
+
+The receive WQE cache does not rely on the epoch alone, because the 8-bit epoch also moves on every
+rewind and could come back to an old value. Every epoch note, from the command unit or from requester
+completion, clears the cache entries of its QP, and ``DESTROY_SRQ`` clears those of the SRQ, whose
+entries carry no epoch (``dbc_rsp_srq_gone``). A pair read that was queued or predicted before a
+clear may still bring an old WQE, so in the cycle of any clear every pair read in flight loses its
+second half, which is then not cached. The first WQE of such a read is only used when its key
+matches the lock stage's request. The SRQ shadow of the prefetch is dropped with its SRQ too.
 
 The old QP's scheduler entry may still be leaving when the new QP is created, because the exit
 waits for its queued packets to drain. ``DESTROY_QP`` dropped the pinned line, so the exit's lock

@@ -148,7 +148,9 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - serious
      - An invalidation is reported only after every access translated before it has finished
        (B received for writes, last R beat for reads).
-     - ``dv/unit/mtt`` (invalidation drain) and top-level ``dereg_stream`` and ``send_inv_race``.
+     - ``dv/unit/mtt`` (invalidation drain) and top-level ``dereg_stream``, ``send_inv_race``,
+       ``read_dereg_rkey`` (a READ's R_Key), ``read_dereg_lkey`` (a READ response's L_Key) and
+       ``atomic_dereg`` (atomics waiting on the address lock).
    * - R3
      - Sixteen QPs in unlimited RNR retry hold all 160 WQE store entries, and no other QP can fetch
        a WQE.

@@ -159,20 +159,8 @@ Weaknesses found by review, by tests and by reading the design
      - The wait for an open atomic is at the head of the responder's placement queue, so it holds
        the placement of every QP behind it for the atomic's host read and write. The table of QPs
        with atomics open has eight entries, and a ninth QP's atomic waits before its lock.
-   * - Invalidation and READ or atomic in flight
-     - The translation unit waits for the lookups of the read responder and of requester completion
-       that are in the unit when an invalidation is accepted, but not for their payload reads,
-       atomic writes or placements that follow the answer, as it does for the responder's
-       placements. An access translated just before an invalidation can still reach host memory
-       after the invalidation is reported.
    * - Dropped duplicate atomics
      - ``rdr_rsp_dup_drop`` and ``rdr_rsp_dup_miss`` are not counted in any counter.
-   * - Receive WQE cache after re-creation
-     - ``CREATE_QP`` carries the epoch on, so QP entries of the receive WQE cache (keyed by QPN and
-       epoch) do not hit for a new QP, but nothing clears them on ``DESTROY_QP``, and the 8-bit
-       epoch also advances on every rewind, so an entry left for 256 epoch changes could hit again.
-       SRQ entries are keyed by SRQN alone, so a destroyed and re-created SRQ can hit an entry of
-       the old one.
    * - Flush behind a request that waits for the error queue
      - Flush CQE requests share the completion unit's intake queue with the other requests. A
        request at its head that overflows a CQ waits for room in the error queue to the command
@@ -298,9 +286,28 @@ Weaknesses found by review, by tests and by reading the design
        on the transmit path, against the first progress rule. With two engines back to back, both
        in that state with full links, this could deadlock. No test has met it.
    * - Invalidation drain reaches other keys
-     - An invalidation waits for the responder to place or drop every translation it holds at
-       acceptance, whatever their keys, because the responder does not report which key each one
-       belongs to. Heavy receive traffic therefore lengthens every invalidation.
+     - An invalidation waits for the responder, the atomic unit and requester completion to use or
+       drop every translation they hold at acceptance, whatever their keys, because they do not
+       report which key each one belongs to. Heavy receive traffic, atomics waiting on the address
+       lock and READ responses being placed therefore lengthen every invalidation.
+   * - Receive WQEs of a destroyed SRQ in the intake
+     - ``DESTROY_SRQ`` clears the SRQ's receive WQE cache entries and takes the second WQE of every
+       pair read in flight out of the cache, but a first WQE already landed for a packet in the
+       intake keeps its key (SRQ number and index). If a packet of a QP still on that SRQ is in the
+       intake across ``DESTROY_SRQ`` and ``CREATE_SRQ``, it can take the old WQE. The verbs rules
+       forbid destroying an SRQ with QPs on it, and no test does so.
+   * - A READ cut at the responder
+     - When a later packet of a READ's response fails its key check, because the region was
+       invalidated while the READ was answered, the responder sends a remote access error NAK at
+       that packet's PSN and moves its QP to ERR. The requester takes a NAK inside the READ's PSN
+       range as an implicit NAK and asks again, and the responder in ERR drops the request, so the
+       READ can only complete once the requester's retries run out. In ``read_dereg_rkey`` it had
+       not completed 300 µs after the NAK, so that test leaves the cut READ unjudged. The
+       specification's responder rule and its implicit NAK rule disagree here.
+   * - Pair reads across a clear
+     - In the cycle of any epoch note or ``DESTROY_SRQ``, every receive WQE pair read in flight
+       loses its second half, whatever its queue, so a busy responder reads some WQEs twice after
+       each rewind of any QP.
    * - Mutant row 17 is waived
      - ``dv/mutants/mutants.csv`` has 36 rows. Rows 5, 10, 25, 39, 41 and 42 left the table because
        this version rewrote or moved their lines, and rows 44 to 47 were drawn for the read
@@ -311,10 +318,10 @@ Weaknesses found by review, by tests and by reading the design
        scheduler entry, which allocation overwrites before anything reads them. No equivalence
        proof is used.
    * - Modules past the split size
-     - Five modules hold more than about 600 lines of logic: requester completion's decision stage
+     - Four modules hold more than about 600 lines of logic: requester completion's decision stage
        (``cps_rqc_exec``, 965 lines), the doorbell unit's command sequencer (``cps_dbc_seq``), the
-       scheduler's active table (``cps_sch_table``), the responder's lock stage (``cps_rsp_ctl``)
-       and the read responder's top (``cps_rdr``, mostly ports and instances).
+       scheduler's active table (``cps_sch_table``) and the read responder's top (``cps_rdr``,
+       mostly ports and instances).
    * - Four-state simulation of two unit testbenches
      - On the assertion simulator the requester-completion testbench reads ``rqc_sch_psn_idx_o``
        every cycle, and it is undefined until the lanes have held a request, because it is taken
@@ -343,10 +350,6 @@ Weaknesses found by review, by tests and by reading the design
      - Requester completion's shared decision stage waits for the last response of a READ to
        reach the DMA before it retires the READ, about 70 cycles for 4 KB, and an atomic ACK waits
        for any placement still running. ACKs of other QPs wait behind them.
-   * - Local buffers of READ responses and invalidation
-     - Requester completion does not report its translations to the invalidation drain, as the
-       responder's placement does, so an invalidation of a local key can be reported while a READ
-       response is still being written through it.
    * - Loose checks of READ responses
      - The payload length of a First or Middle READ response is not checked against the MTU, and
        a Last or Only response shorter than the rest of the READ completes it. A READ response or

@@ -296,6 +296,22 @@ Top-level tests
      - Completion statuses, one QP each: a READ with a bad R_Key (10), a misaligned atomic (9), a
        READ into a buffer whose L_Key fails (4) and an atomic with a local length other than 8 B
        (1)
+   * - ``read_dereg_rkey``
+     - default (CI)
+     - ``DEREG_MR`` of the R_Key of a 64 KB READ while it is answered (design review R2). No read
+       beat of the source comes after the command's status, the READ completes with status 10, and
+       a later READ with the key also fails with 10
+   * - ``read_dereg_lkey``
+     - default (CI)
+     - ``DEREG_MR`` of the L_Key of a 64 KB READ's local buffer while its responses are placed
+       (design review R2). No write into the buffer comes after the command's status, the READ
+       completes with status 4, and a later READ into the buffer also fails with 4
+   * - ``atomic_dereg``
+     - default (CI)
+     - ``DEREG_MR`` of a region while fetch-and-adds from eight QPs, one outstanding per QP, wait
+       on the address lock or for their write (design review R2). No atomic write lands after the
+       command's status, each QP's atomics succeed up to some WQE, the next fails with status 10
+       and the rest are flushed, and each word holds the sum of the successful additions
    * - ``rd_service_matrix``
      - default (CI)
      - A READ WQE on UC completes with status 2. READ and atomic requests put on the link to UC and
@@ -378,6 +394,11 @@ Top-level tests
      - QP states: both QPs of a pair are destroyed while a WRITE and SENDs are in flight and
        created again at once with new rings and PSNs. No packet of the old QP leaves after its
        ``DESTROY_QP``, none of its data lands after the peer's, and the new QPs run clean
+   * - ``srq_recreate``
+     - default (CI)
+     - QP states: an SRQ whose WQE 1 sits in the receive WQE cache is destroyed and created again
+       under its number. WQE 1 of the new ring is found only through the cache, and both SENDs land
+       in the new ring's buffers, none in the old ones
    * - ``uc_ud_send_completions``
      - default (CI)
      - CQE: the write address of every UC and UD send CQE is issued after the last beat of every
