@@ -1,6 +1,7 @@
 // Checker for cps_rsp: handshakes, one context request at a time, packet frees and write beats
 module cps_rsp_chk
   import cps_pkg::*;
+  import cps_rsp_pkg::*;
 (
     input logic                            clk,
     input logic                            rst_n,
@@ -56,7 +57,13 @@ module cps_rsp_chk
     input logic                            retire_keep,
     input logic                            retire_room,
     input logic                            atomic_new,
-    input logic                            atomic_room
+    input logic                            atomic_room,
+
+    // Receive WQE cache clears and tags
+    input logic      [                    1:0] rwqe_clear_valid,
+    input rq_id_t    [                    1:0] rwqe_clear_ring,
+    input logic      [RecvWqeCacheEntries-1:0] cache_valid,
+    input rwqe_key_t [RecvWqeCacheEntries-1:0] cache_key
 );
 
   default clocking cb @(posedge clk);
@@ -275,6 +282,16 @@ module cps_rsp_chk
                                       (NumCounters'(1) << CntSeqNaks) |
                                       (NumCounters'(1) << CntRnrNaks))) == '0);
 
+  // A clear leaves no entry of its queue, whatever the epoch
+  for (genvar port = 0; port < 2; port++) begin : g_clear
+    for (genvar entry = 0; entry < RecvWqeCacheEntries; entry++) begin : g_entry
+      cleared_entry_gone :
+      assert property (rwqe_clear_valid[port] && cache_valid[entry] &&
+                       cache_key[entry].ring.srq == rwqe_clear_ring[port].srq &&
+                       cache_key[entry].ring.num == rwqe_clear_ring[port].num |=> !cache_valid[entry]);
+    end
+  end
+
   // Progress: a held context request is answered
   ctx_answered :
   assert property (ctx_pending_q |-> ##[0:2000] ctx_rsp_rsp_valid_i);
@@ -289,4 +306,8 @@ module cps_rsp_chk
 
 endmodule
 
-bind cps_rsp cps_rsp_chk u_rsp_chk (.*);
+bind cps_rsp cps_rsp_chk u_rsp_chk (
+    .*,
+    .cache_valid(u_prefetch.u_cache.entry_valid_q),
+    .cache_key  (u_prefetch.u_cache.entry_key_q)
+);
