@@ -496,6 +496,12 @@ def flush_note(ctx, qpn, both, cause=0, sq=None, rq=None):
         rq_from, rq_to = rq
     elif both and not srq:
         rq_from, rq_to = fget(QPC, ctx, "common__rq_ci"), fget(QPC, ctx, "common__rq_pi")
+    # a SEND in progress has claimed the WQE whose index the responder keeps in qkey
+    if (rq is None and both and fget(QPC, ctx, "common__state") != ERROR and fget(QPC, ctx, "common__svc") != 2
+            and fget(QPC, ctx, "resp__place_kind") == 1):
+        rq_from = fget(QPC, ctx, "resp__qkey") & 0xFFFF
+        if srq:
+            rq_to = (rq_from + 1) & 0xFFFF
     return {"qpn": qpn, "fatal": int(cause != 0), "cause": cause, "sq_from": sq_from,
             "sq_to": sq_to, "send_cqn": fget(QPC, ctx, "common__send_cqn"), "rq_from": rq_from,
             "rq_to": rq_to, "recv_cqn": fget(QPC, ctx, "common__recv_cqn"),
