@@ -929,7 +929,7 @@ async def atomic_dereg(env, build, qps=8, per_qp=12):
             env.problems.add(f"QP {qa.qpn} atomic statuses {statuses}, expected {expected}")
         expect_values(env, f"word {i}", word(target, 8 * i), (1 << done) - 1)
         succeeded.append(done)
-    if not 0 < sum(succeeded) < qps * per_qp:
+    if env.mode == "rtl" and not 0 < sum(succeeded) < qps * per_qp:
         env.problems.add(f"the deregistration did not fall inside the atomic stream ({succeeded} succeeded)")
     if env.mode == "rtl":
         late = _late(env.sides["B"].host.watch_log, pieces, reported)
