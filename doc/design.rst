@@ -960,6 +960,15 @@ oldest first and drops take the newest, so the owed count decreases by one for e
 clamped to the count in hand after drops. A responder lookup of the key still in the unit at
 acceptance is added to those owed if its answer carries segments.
 
+For example, a SEND with Invalidate is accepted with two WRITE packets of other QPs in the
+responder's job queue. The responder asks for the invalidation under the QP lock and waits until the
+engine takes the request before it unlocks. The engine owes three translations (the two WRITEs and
+the SEND's own receive buffer). Placement issues them in order, the DMA fence follows, and only then
+does placement, which waits for the answer after the SEND's writes, post the receive CQE. The next
+packet of the QP is checked after the unlock and sees the key locked or invalid. Translations made
+after acceptance are not owed, so jobs queued behind the SEND never hold up its own invalidation.
+One invalidation from the responder is outstanding at a time.
+
 Two more units keep translations after taking the answer, and the engine counts them the same way,
 with its own held and owed counts for each. The read responder's READ payload request goes to the
 DMA in the cycle its answer is taken, so like the scheduler's it needs nothing more. Its atomics
@@ -972,21 +981,12 @@ request of the placement, or the atomic's result write, is accepted by the DMA (
 It holds at most two, one in the decision stage and one in placement, and never drops one, because
 an answer that fails its local checks is not kept.
 
-For example, a ``DEREG_MR`` of a local buffer is accepted while requester completion places the
+Similarly, a ``DEREG_MR`` of a local buffer can be accepted while requester completion places the
 fourth 4 KB response of a 64 KB READ into it, and the fifth response waits in the decision stage
 with its answer taken. The engine owes two translations of requester completion. Once both
 placements have their last write request accepted, the DMA fence waits for their B responses, and
 only then does the command end. The sixth response looks the key up after acceptance, finds it
 invalid and completes the READ with a local protection error.
-
-For example, a SEND with Invalidate is accepted with two WRITE packets of other QPs in the
-responder's job queue. The responder asks for the invalidation under the QP lock and waits until the
-engine takes the request before it unlocks. The engine owes three translations (the two WRITEs and
-the SEND's own receive buffer). Placement issues them in order, the DMA fence follows, and only then
-does placement, which waits for the answer after the SEND's writes, post the receive CQE. The next
-packet of the QP is checked after the unlock and sees the key locked or invalid. Translations made
-after acceptance are not owed, so jobs queued behind the SEND never hold up its own invalidation.
-One invalidation from the responder is outstanding at a time.
 
 DMA and ordering
 ----------------
