@@ -885,20 +885,20 @@ async def read_dereg_lkey(env, build, length=64 << 10):
 
 
 async def atomic_dereg(env, build, qps=8, per_qp=12):
-    """DEREG_MR of a region while fetch-and-adds on it from eight QPs wait for the address lock or
-    for their write. No write into the region comes after the command's status. Each QP has one
-    atomic outstanding at a time, so its atomics complete with success up to some WQE, the next
-    one with a remote access error and the rest with flush errors, and each word ends as the sum
-    of the additions that completed with success. The models are not compared, because they take
-    the deregistration at another atomic."""
+    """DEREG_MR of a region while fetch-and-adds on one of its words from eight QPs wait for the
+    address lock or for their write. No write into the region comes after the command's status.
+    Each QP has one atomic outstanding at a time, so its atomics complete with success up to some
+    WQE, the next one with a remote access error and the rest with flush errors, and the word ends
+    as the count of additions that completed with success. The models are not compared, because
+    they take the deregistration at another atomic."""
     await env.setup()
-    target = atomic_region(env.b, 8 * qps)
+    target = atomic_region(env.b, 64)
     pieces = _watch(env, "B", target)
     cqn = 26
     pairs = []
     for i in range(qps):
         qa, _ = await env.connect(SVC_RC, 130 + i, 150 + i, mtu=MTU_CODES[1024], cqn_a=cqn, max_rd_atomic=1)
-        recs = [post_atomic(env, "A", qa, W_FETCH_ADD, target, 8 * i, swap_add=1 << k) for k in range(per_qp)]
+        recs = [post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=1) for _ in range(per_qp)]
         for rec in recs:
             rec.may_be_lost = True
         if env.mode == "rtl":
@@ -918,7 +918,7 @@ async def atomic_dereg(env, build, qps=8, per_qp=12):
         await env.a.poll_cq(cq, 256, timeout_ns=0.0)
         await env.sim.cycles(64)
     succeeded = []
-    for i, (qa, recs) in enumerate(pairs):
+    for qa, recs in pairs:
         got = {c["wqe_idx"]: c["status"] for c in cq.polled if c["qpn"] == qa.qpn}
         statuses = [got.get(rec.idx) for rec in recs]
         done = 0
@@ -927,8 +927,8 @@ async def atomic_dereg(env, build, qps=8, per_qp=12):
         expected = [0] * done + [ST_REM_ACCESS] * (done < per_qp) + [5] * max(per_qp - done - 1, 0)
         if statuses != expected:
             env.problems.add(f"QP {qa.qpn} atomic statuses {statuses}, expected {expected}")
-        expect_values(env, f"word {i}", word(target, 8 * i), (1 << done) - 1)
         succeeded.append(done)
+    expect_values(env, "the word the atomics added to", word(target), sum(succeeded))
     if env.mode == "rtl" and not 0 < sum(succeeded) < qps * per_qp:
         env.problems.add(f"the deregistration did not fall inside the atomic stream ({succeeded} succeeded)")
     if env.mode == "rtl":
