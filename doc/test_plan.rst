@@ -308,10 +308,11 @@ Top-level tests
        completes with status 4, and a later READ into the buffer also fails with 4
    * - ``atomic_dereg``
      - default (CI)
-     - ``DEREG_MR`` of a region while fetch-and-adds from eight QPs, one outstanding per QP, wait
-       on the address lock or for their write (design review R2). No atomic write lands after the
-       command's status, each QP's atomics succeed up to some WQE, the next fails with status 10
-       and the rest are flushed, and each word holds the sum of the successful additions
+     - ``DEREG_MR`` of a region while fetch-and-adds on one word from eight QPs, one outstanding
+       per QP, wait on the address lock or for their write (design review R2). No atomic write
+       lands after the command's status, each QP's atomics succeed up to some WQE, the next fails
+       with status 10 and the rest are flushed, and the word holds the count of successful
+       additions
    * - ``rd_service_matrix``
      - default (CI)
      - A READ WQE on UC completes with status 2. READ and atomic requests put on the link to UC and
