@@ -137,11 +137,12 @@ module cps_rsp_prefetch
   logic        [ RingIdxW-1:0]           pred_index_q;
   logic                                  pred_pair_q;
   logic        [HostAddrW-1:0]           pred_addr_q;
-  // Only the receive queue fields, the epoch and the PD of a peek are used
+  // Only the state, the receive queue fields, the epoch and the PD of a peek are used
   /* verilator lint_off UNUSEDSIGNAL */
   qpc_common_t                           peek_common;
   /* verilator lint_on UNUSEDSIGNAL */
   rq_id_t                                peek_queue;
+  logic                                  peek_receiving;
   logic        [ InFlight-1:0]           older_match;
   logic        [   CountW-1:0]           older_count;
   logic        [ RingIdxW-1:0]           pred_index;
@@ -301,9 +302,12 @@ module cps_rsp_prefetch
   // ---------------------------------------------------------------------------
   // Peek and predict
   // ---------------------------------------------------------------------------
-  assign peek_common  = qpc_common_t'(peek_rsp_i.rdata[CtxBankW-1:0]);
+  assign peek_common = qpc_common_t'(peek_rsp_i.rdata[CtxBankW-1:0]);
   assign peek_valid_o = (peek_state_q == PkPeek);
-  assign peek_num_o   = slot_qpn_q[scan_q];
+  assign peek_num_o = slot_qpn_q[scan_q];
+
+  assign peek_receiving = (peek_common.state == QpsRtr) || (peek_common.state == QpsRts) ||
+      (peek_common.state == QpsSqd) || (peek_common.state == QpsSqe);
 
   always_comb begin
     peek_queue = '0;
@@ -423,12 +427,14 @@ module cps_rsp_prefetch
             end else begin
               peek_state_q <= PkPredict;
             end
+            // A QP that no longer receives, such as one just destroyed, gets no read
             if (peek_common.use_srq) begin
-              pred_loc_ok_q <= shadow_valid_q && (shadow_num_q == peek_common.srqn);
-              pred_loc_q    <= {shadow_ctx_q.base, shadow_ctx_q.log_size, shadow_ctx_q.pi};
-              pred_ci_q     <= shadow_ctx_q.ci;
+              pred_loc_ok_q <= peek_receiving && shadow_valid_q &&
+                  (shadow_num_q == peek_common.srqn);
+              pred_loc_q <= {shadow_ctx_q.base, shadow_ctx_q.log_size, shadow_ctx_q.pi};
+              pred_ci_q <= shadow_ctx_q.ci;
             end else begin
-              pred_loc_ok_q <= 1'b1;
+              pred_loc_ok_q <= peek_receiving;
               pred_loc_q    <= {peek_common.rq_base, peek_common.rq_log_size, peek_common.rq_pi};
               pred_ci_q     <= peek_common.rq_ci;
             end
