@@ -1175,7 +1175,10 @@ completion, clears the cache entries of its QP, and ``DESTROY_SRQ`` clears those
 entries carry no epoch (``dbc_rsp_srq_gone``). A pair read that was queued or predicted before a
 clear may still bring an old WQE, so in the cycle of any clear every pair read in flight loses its
 second half, which is then not cached. The first WQE of such a read is only used when its key
-matches the lock stage's request. The SRQ shadow of the prefetch is dropped with its SRQ too.
+matches the lock stage's request. The SRQ shadow of the prefetch is dropped with its SRQ too, and
+the prefetch reads nothing ahead for a QP whose context shows it no longer receives (any state but
+RTR, RTS, SQD and SQE), so a packet left in the intake of a destroyed QP caches nothing under the
+epoch that ``CREATE_QP`` will move on from without a note.
 
 The old QP's scheduler entry may still be leaving when the new QP is created, because the exit
 waits for its queued packets to drain. ``DESTROY_QP`` dropped the pinned line, so the exit's lock

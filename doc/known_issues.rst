@@ -305,12 +305,6 @@ Weaknesses found by review, by tests and by reading the design
        ``read_dereg_rkey`` it had not completed 300 µs after the deregistration, so that test now
        leaves the cut READ unjudged. The specification's responder rule and its implicit NAK rule
        disagree here.
-   * - Receive WQE reads of a destroyed QP
-     - A packet that is already in the responder's intake when its QP is destroyed can still have
-       its receive WQEs read after the clear, under the epoch that ``DESTROY_QP`` gave, and the
-       second WQE is cached. ``CREATE_QP`` moves the epoch again without a note, so that entry
-       stays until it is replaced, and it could only hit if the QP's epoch came back to that
-       value, 255 changes later, while the entry is still among the 32.
    * - Pair reads across a clear
      - In the cycle of any epoch note or ``DESTROY_SRQ``, every receive WQE pair read in flight
        loses its second half, whatever its queue, so a busy responder reads some WQEs twice after
