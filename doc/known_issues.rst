@@ -44,12 +44,6 @@ failing CI.
        and in this test every new WRITE misses both the key and the page-table caches, so the
        retransmission's lookup waits up to two host reads for it. The same two reads per new
        WRITE limit an idle QP to one 900 B packet every 2.15 µs, as before this version.
-   * - ``err_mid_message``
-     - A 1,024 B RC SEND at an MTU of 256 B loses its last packet, so the receive WQE 0 it took
-       stays open, with WQEs 1 and 2 posted behind it. The receiving QP is moved to ERR. The
-       requirements flush every outstanding WQE, so flush errors for WQEs 0, 1 and 2 are expected.
-       Only 1 and 2 are written, because the flush covers the WQEs that ``rq_ci`` skips and WQE 0
-       was taken before. The specification says nothing of such a WQE.
    * - ``one_retry_per_lost_read_response``
      - After the requester's implicit NAK sends the READ and the WRITE behind it again, the responder
        sends the ACK of the duplicate WRITE between the First and Last responses of the duplicate
@@ -179,20 +173,8 @@ Weaknesses found by review, by tests and by reading the design
      - The wait for an open atomic is at the head of the responder's placement queue, so it holds
        the placement of every QP behind it for the atomic's host read and write. The table of QPs
        with atomics open has eight entries, and a ninth QP's atomic waits before its lock.
-   * - Invalidation and READ or atomic in flight
-     - The translation unit waits for the lookups of the read responder and of requester completion
-       that are in the unit when an invalidation is accepted, but not for their payload reads,
-       atomic writes or placements that follow the answer, as it does for the responder's
-       placements. An access translated just before an invalidation can still reach host memory
-       after the invalidation is reported.
    * - Dropped duplicate atomics
      - ``rdr_rsp_dup_drop`` and ``rdr_rsp_dup_miss`` are not counted in any counter.
-   * - Receive WQE cache after re-creation
-     - ``CREATE_QP`` carries the epoch on, so QP entries of the receive WQE cache (keyed by QPN and
-       epoch) do not hit for a new QP, but nothing clears them on ``DESTROY_QP``, and the 8-bit
-       epoch also advances on every rewind, so an entry left for 256 epoch changes could hit again.
-       SRQ entries are keyed by SRQN alone, so a destroyed and re-created SRQ can hit an entry of
-       the old one.
    * - SQ drained events behind long flushes
      - The completion unit takes SQ drained events between flush notes, so a drained event waits
        for the flushes ahead of it, at one CQE a cycle (a full 64K-entry queue takes about 200 µs).
@@ -314,9 +296,29 @@ Weaknesses found by review, by tests and by reading the design
        on the transmit path, against the first progress rule. With two engines back to back, both
        in that state with full links, this could deadlock. No test has met it.
    * - Invalidation drain reaches other keys
-     - An invalidation waits for the responder to place or drop every translation it holds at
-       acceptance, whatever their keys, because the responder does not report which key each one
-       belongs to. Heavy receive traffic therefore lengthens every invalidation.
+     - An invalidation waits for the responder, the atomic unit and requester completion to use or
+       drop every translation they hold at acceptance, whatever their keys, because they do not
+       report which key each one belongs to. Heavy receive traffic, atomics waiting on the address
+       lock and READ responses being placed therefore lengthen every invalidation.
+   * - Receive WQEs of a destroyed SRQ in the intake
+     - ``DESTROY_SRQ`` clears the SRQ's receive WQE cache entries and takes the second WQE of every
+       pair read in flight out of the cache, but a first WQE already landed for a packet in the
+       intake keeps its key (SRQ number and index). If a packet of a QP still on that SRQ is in the
+       intake across ``DESTROY_SRQ`` and ``CREATE_SRQ``, it can take the old WQE. The verbs rules
+       forbid destroying an SRQ with QPs on it, and no test does so.
+   * - A READ cut at the responder
+     - When a later packet of a READ's response fails its key check, because the region was
+       invalidated while the READ was answered, the responder sends a remote access error NAK at
+       that packet's PSN and moves its QP to ERR. The requester takes a NAK inside the READ's PSN
+       range as an implicit NAK and asks again, and the responder in ERR drops the request, so the
+       READ can only complete once the requester's retries run out. In a first version of
+       ``read_dereg_rkey`` it had not completed 300 µs after the deregistration, so that test now
+       leaves the cut READ unjudged. The specification's responder rule and its implicit NAK rule
+       disagree here.
+   * - Pair reads across a clear
+     - In the cycle of any epoch note or ``DESTROY_SRQ``, every receive WQE pair read in flight
+       loses its second half, whatever its queue, so a busy responder reads some WQEs twice after
+       each rewind of any QP.
    * - Mutant row 17 is waived
      - ``dv/mutants/mutants.csv`` has 36 rows. Rows 5, 10, 25, 39, 41 and 42 left the table because
        this version rewrote or moved their lines, and rows 44 to 47 were drawn for the read
@@ -327,9 +329,8 @@ Weaknesses found by review, by tests and by reading the design
        scheduler entry, which allocation overwrites before anything reads them. No equivalence
        proof is used.
    * - Modules past the split size
-     - Three modules hold more than about 600 lines of logic: the scheduler's active table
-       (``cps_sch_table``), the responder's lock stage (``cps_rsp_ctl``) and the read responder's
-       top (``cps_rdr``, mostly ports and instances).
+     - Two modules hold more than about 600 lines of logic: the scheduler's active table
+       (``cps_sch_table``) and the read responder's top (``cps_rdr``, mostly ports and instances).
    * - Unused fields of context lock and unlock requests
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
@@ -346,20 +347,8 @@ Weaknesses found by review, by tests and by reading the design
        packet has already left. A late ACK that the responder coalesced into an earlier one passes.
    * - The last READ response holds the decision stage
      - Requester completion's shared decision stage waits for the last response of a READ to
-       reach the DMA, about 70 cycles for 4 KB, and then for the answers of every host write the
-       unit has open, about one host write latency, before it retires the READ. An atomic ACK
-       waits for any placement still running and for its own write's answer. ACKs of other QPs
-       wait behind them. Waiting only for the WQE's own writes would need the count kept per QP.
-   * - One failed response write at a time
-     - Requester completion keeps one failed placement write (its QPN) at a time, and the
-       placement module holds three more. A further failure that arrives while all four wait is
-       counted in ``HOST_ERRORS`` only, and its WQE completes with status 0. A record whose WQE never reaches its last response (it failed a check or was
-       flushed) stays until an event of that QP finds it in RESET or ERR, so a re-created QP
-       could meet an old record if no such event came.
-   * - Local buffers of READ responses and invalidation
-     - Requester completion does not report its translations to the invalidation drain, as the
-       responder's placement does, so an invalidation of a local key can be reported while a READ
-       response is still being written through it.
+     - Two modules hold more than about 600 lines of logic: the scheduler's active table
+       (``cps_sch_table``) and the read responder's top (``cps_rdr``, mostly ports and instances).
    * - Loose checks of READ responses
      - The payload length of a First or Middle READ response is not checked against the MTU, and
        a Last or Only response shorter than the rest of the READ completes it. A READ response or

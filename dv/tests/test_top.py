@@ -41,14 +41,12 @@ RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_shor
             "nak_held_in_queue"]
 RECOVERY_FULL = ["lossy_random_long"]
 QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traffic", "sqe_uc_ud",
-             "sqe_flush_overflow", "qp_recreate",
+             "sqe_flush_overflow", "qp_recreate", "srq_recreate",
              "uc_ud_send_completions", "local_invalidate", "srq_limit",
              "host_error_outcomes", "ud_grh", "err_mid_message",
              "fatal_then_flush"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 KNOWN.update({
-    "err_mid_message": "the receive WQE taken by a SEND whose last packet never came gets no CQE when its QP "
-                       "enters ERR",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
     "one_retry_per_lost_read_response": "the responder sends the ACK of a duplicate WRITE between the responses "
@@ -58,6 +56,7 @@ KNOWN.update({
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
+               "read_dereg_rkey", "read_dereg_lkey", "atomic_dereg",
                "rd_service_matrix", "reads_outstanding_short", "rd_fence_and_depth", "owed_ack_after_duplicate",
                "rnr_flag_before_read", "one_retry_per_lost_read_response", "lost_read_retry", "duplicate_atomic_pending",
                "lossy_random_rd", "read_write_errors", "atomics_every_mtu", "lossy_random_atomics",

@@ -41,6 +41,9 @@ module cps_rsp_prefetch
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_rsp_t                peek_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Queues destroyed or given a new epoch
+    input  logic        [      1:0] clear_valid_i,
+    input  rq_id_t      [      1:0] clear_ring_i,
     // SRQ state after each claim by the lock stage
     input  logic                    srq_note_valid_i,
     input  logic        [SrqnW-1:0] srq_note_num_i,
@@ -134,11 +137,12 @@ module cps_rsp_prefetch
   logic        [ RingIdxW-1:0]           pred_index_q;
   logic                                  pred_pair_q;
   logic        [HostAddrW-1:0]           pred_addr_q;
-  // Only the receive queue fields, the epoch and the PD of a peek are used
+  // Only the state, the receive queue fields, the epoch and the PD of a peek are used
   /* verilator lint_off UNUSEDSIGNAL */
   qpc_common_t                           peek_common;
   /* verilator lint_on UNUSEDSIGNAL */
   rq_id_t                                peek_queue;
+  logic                                  peek_receiving;
   logic        [ InFlight-1:0]           older_match;
   logic        [   CountW-1:0]           older_count;
   logic        [ RingIdxW-1:0]           pred_index;
@@ -149,6 +153,11 @@ module cps_rsp_prefetch
   logic        [ InFlight-1:0]           second_match_pred;
   logic                                  probe_hit;
   logic                                  peek_fetch_taken;
+
+  // Queue clears
+  logic                                  clear_any;
+  logic                                  shadow_cleared;
+  logic                                  pair_block_q;
 
   // SRQ shadow
   logic                                  shadow_valid_q;
@@ -293,9 +302,12 @@ module cps_rsp_prefetch
   // ---------------------------------------------------------------------------
   // Peek and predict
   // ---------------------------------------------------------------------------
-  assign peek_common  = qpc_common_t'(peek_rsp_i.rdata[CtxBankW-1:0]);
+  assign peek_common = qpc_common_t'(peek_rsp_i.rdata[CtxBankW-1:0]);
   assign peek_valid_o = (peek_state_q == PkPeek);
-  assign peek_num_o   = slot_qpn_q[scan_q];
+  assign peek_num_o = slot_qpn_q[scan_q];
+
+  assign peek_receiving = (peek_common.state == QpsRtr) || (peek_common.state == QpsRts) ||
+      (peek_common.state == QpsSqd) || (peek_common.state == QpsSqe);
 
   always_comb begin
     peek_queue = '0;
@@ -342,7 +354,7 @@ module cps_rsp_prefetch
   cps_rsp_rwqe_cache u_cache (
       .clk           (clk),
       .rst_n         (rst_n),
-      .insert_valid_i(rsp_second_here),
+      .insert_valid_i(rsp_second_here && !clear_any),
       .insert_key_i  (slot_second_key_q[rsp_slot]),
       .insert_data_i (rwqe_t'(rsp_second_bits)),
       .probe_key_i   ({pred_queue_q, pred_index_q}),
@@ -350,13 +362,31 @@ module cps_rsp_prefetch
       .take_valid_i  (wqe_take),
       .take_key_i    (wqe_key_q),
       .take_hit_o    (wqe_take_hit),
-      .take_data_o   (wqe_cache_data)
+      .take_data_o   (wqe_cache_data),
+      .clear_valid_i (clear_valid_i),
+      .clear_ring_i  (clear_ring_i)
   );
+
+  // A pair read that was predicted or queued before a clear may carry an old
+  // epoch, or the ring of a destroyed SRQ, so its second WQE is not cached.
+  // We do not compare queues here: clears are rare, and such a read still
+  // lands its first WQE, whose key the lock stage checks.
+  assign clear_any = |clear_valid_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_block_q <= 1'b0;
+    end else if (clear_any && peek_state_q != PkIdle) begin
+      pair_block_q <= 1'b1;
+    end else if (peek_state_q == PkIdle) begin
+      pair_block_q <= 1'b0;
+    end
+  end
 
   always_comb begin
     peek_fetch      = '0;
     peek_fetch.addr = pred_addr_q;
-    peek_fetch.pair = pred_pair_q;
+    peek_fetch.pair = pred_pair_q && !pair_block_q;
     peek_fetch.slot = scan_q;
     peek_fetch.key  = {pred_queue_q, pred_index_q};
   end
@@ -397,12 +427,14 @@ module cps_rsp_prefetch
             end else begin
               peek_state_q <= PkPredict;
             end
+            // A QP that no longer receives, such as one just destroyed, gets no read
             if (peek_common.use_srq) begin
-              pred_loc_ok_q <= shadow_valid_q && (shadow_num_q == peek_common.srqn);
-              pred_loc_q    <= {shadow_ctx_q.base, shadow_ctx_q.log_size, shadow_ctx_q.pi};
-              pred_ci_q     <= shadow_ctx_q.ci;
+              pred_loc_ok_q <= peek_receiving && shadow_valid_q &&
+                  (shadow_num_q == peek_common.srqn);
+              pred_loc_q <= {shadow_ctx_q.base, shadow_ctx_q.log_size, shadow_ctx_q.pi};
+              pred_ci_q <= shadow_ctx_q.ci;
             end else begin
-              pred_loc_ok_q <= 1'b1;
+              pred_loc_ok_q <= peek_receiving;
               pred_loc_q    <= {peek_common.rq_base, peek_common.rq_log_size, peek_common.rq_pi};
               pred_ci_q     <= peek_common.rq_ci;
             end
@@ -446,11 +478,23 @@ module cps_rsp_prefetch
   // ---------------------------------------------------------------------------
   // SRQ shadow, the last SRQ state the lock stage wrote
   // ---------------------------------------------------------------------------
+  always_comb begin
+    shadow_cleared = 1'b0;
+    for (int unsigned port = 0; port < 2; port++) begin
+      if (clear_valid_i[port] && clear_ring_i[port].srq &&
+          clear_ring_i[port].num == QpnW'(shadow_num_q)) begin
+        shadow_cleared = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_valid_q <= 1'b0;
       shadow_num_q   <= '0;
       shadow_ctx_q   <= '0;
+    end else if (shadow_cleared) begin
+      shadow_valid_q <= 1'b0;
     end else if (srq_note_valid_i) begin
       shadow_valid_q <= 1'b1;
       shadow_num_q   <= srq_note_num_i;
@@ -582,11 +626,13 @@ module cps_rsp_prefetch
         if ((demand_taken || peek_fetch_taken) && fetch_next.slot == SlotW'(i)) begin
           slot_busy_q[i]   <= 1'b1;
           slot_landed_q[i] <= 1'b0;
-          slot_pair_q[i]   <= fetch_next.pair;
+          slot_pair_q[i]   <= fetch_next.pair && !clear_any;
           slot_half_q[i]   <= fetch_next.addr[$clog2(RecvWqeStride)];
         end else if (rsp_ours && dma_rd_rsp_i.last && rsp_slot == SlotW'(i)) begin
           slot_busy_q[i]   <= 1'b0;
           slot_landed_q[i] <= 1'b1;
+        end else if (clear_any && slot_busy_q[i]) begin
+          slot_pair_q[i] <= 1'b0;
         end
       end
     end

@@ -208,6 +208,8 @@ module cps_engine
   logic dbc_dma_wr_req_valid;
   epoch_note_t dbc_epoch_note;
   logic dbc_epoch_note_valid;
+  logic dbc_rsp_srq_gone_valid;
+  logic [SrqnW-1:0] dbc_rsp_srq_gone;
   logic [GidEntries-1:0][GidW-1:0] dbc_gid_table;
   mtt_inv_req_t dbc_mtt_inv_req;
   logic dbc_mtt_inv_req_ready;
@@ -345,6 +347,11 @@ module cps_engine
   logic mtt_rsp_inv_rsp_valid;
   logic rsp_mtt_used;
   logic [1:0] rsp_mtt_drop;
+  logic rdr_mtt_keep;
+  logic rdr_mtt_used;
+  logic rdr_mtt_drop;
+  logic rqc_mtt_keep;
+  logic rqc_mtt_used;
   logic rsp_mtt_req_ready;
   logic rsp_mtt_req_valid;
   logic [RxPktIdxW-1:0] rsp_rxp_free_pkt;
@@ -558,6 +565,8 @@ module cps_engine
       .dbc_sch_defer_pending_o(dbc_sch_defer_pending),
       .dbc_epoch_note_valid_o(dbc_epoch_note_valid),
       .dbc_epoch_note_o(dbc_epoch_note),
+      .dbc_rsp_srq_gone_valid_o(dbc_rsp_srq_gone_valid),
+      .dbc_rsp_srq_gone_o(dbc_rsp_srq_gone),
       .dbc_mtt_inv_req_valid_o(dbc_mtt_inv_req_valid),
       .dbc_mtt_inv_req_ready_i(dbc_mtt_inv_req_ready),
       .dbc_mtt_inv_req_o(dbc_mtt_inv_req),
@@ -793,6 +802,8 @@ module cps_engine
       .mtt_rqc_rsp_valid_i(mtt_rqc_rsp_valid),
       .mtt_rqc_rsp_ready_o(mtt_rqc_rsp_ready),
       .mtt_rqc_rsp_i(mtt_rqc_rsp),
+      .rqc_mtt_keep_o(rqc_mtt_keep),
+      .rqc_mtt_used_o(rqc_mtt_used),
       .rqc_dma_wr_req_valid_o(rqc_dma_wr_req_valid),
       .rqc_dma_wr_req_ready_i(rqc_dma_wr_req_ready),
       .rqc_dma_wr_req_o(rqc_dma_wr_req),
@@ -965,7 +976,13 @@ module cps_engine
       .rsp_dbc_err_valid_o(rsp_dbc_err_valid),
       .rsp_dbc_err_ready_i(rsp_dbc_err_ready),
       .rsp_dbc_err_o(rsp_dbc_err),
-      .rsp_cnt_inc_o(rsp_cnt_inc)
+      .rsp_cnt_inc_o(rsp_cnt_inc),
+      .dbc_epoch_note_valid_i(dbc_epoch_note_valid),
+      .dbc_epoch_note_i(dbc_epoch_note),
+      .rqc_epoch_note_valid_i(rqc_epoch_note_valid),
+      .rqc_epoch_note_i(rqc_epoch_note),
+      .dbc_rsp_srq_gone_valid_i(dbc_rsp_srq_gone_valid),
+      .dbc_rsp_srq_gone_i(dbc_rsp_srq_gone)
   );
 
   cps_rdr #(
@@ -989,6 +1006,9 @@ module cps_engine
       .mtt_rdr_rsp_valid_i(mtt_rdr_rsp_valid),
       .mtt_rdr_rsp_ready_o(mtt_rdr_rsp_ready),
       .mtt_rdr_rsp_i(mtt_rdr_rsp),
+      .rdr_mtt_keep_o(rdr_mtt_keep),
+      .rdr_mtt_used_o(rdr_mtt_used),
+      .rdr_mtt_drop_o(rdr_mtt_drop),
       .rdr_dma_pay_req_valid_o(rdr_dma_pay_req_valid),
       .rdr_dma_pay_req_ready_i(rdr_dma_pay_req_ready),
       .rdr_dma_pay_req_o(rdr_dma_pay_req),
@@ -1060,6 +1080,11 @@ module cps_engine
       .mtt_sch_inv_rsp_o(mtt_sch_inv_rsp),
       .rsp_mtt_used_i(rsp_mtt_used),
       .rsp_mtt_drop_i(rsp_mtt_drop),
+      .rdr_mtt_keep_i(rdr_mtt_keep),
+      .rdr_mtt_used_i(rdr_mtt_used),
+      .rdr_mtt_drop_i(rdr_mtt_drop),
+      .rqc_mtt_keep_i(rqc_mtt_keep),
+      .rqc_mtt_used_i(rqc_mtt_used),
       .mtt_dma_rd_req_valid_o(mtt_dma_rd_req_valid),
       .mtt_dma_rd_req_ready_i(mtt_dma_rd_req_ready),
       .mtt_dma_rd_req_o(mtt_dma_rd_req),
