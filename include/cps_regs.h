@@ -273,7 +273,8 @@ enum cps_counter {
     CPS_CNT_RNR_WAITS       = 24,
     CPS_CNT_HOST_ERRORS     = 25,
     CPS_CNT_EVENT_DROPS     = 26,
-    CPS_NUM_COUNTERS        = 27
+    CPS_CNT_DUP_DROPS       = 27,
+    CPS_NUM_COUNTERS        = 28
 };
 
 /*

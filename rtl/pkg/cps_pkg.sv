@@ -679,9 +679,10 @@ package cps_pkg;
     CntRewinds         = 5'd23,
     CntRnrWaits        = 5'd24,
     CntHostErrors      = 5'd25,
-    CntEventDrops      = 5'd26
+    CntEventDrops      = 5'd26,
+    CntDupDrops        = 5'd27
   } counter_e;
-  localparam int unsigned NumCounters = 27;
+  localparam int unsigned NumCounters = 28;
   localparam int unsigned CounterW = 32;
 
   // ---------------------------------------------------------------------------

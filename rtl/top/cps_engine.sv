@@ -471,11 +471,15 @@ module cps_engine
   logic [DmaCookieW-1:0] dma_rdr_wr_done_cookie;
   logic rdr_rsp_atomic_done_valid;
   logic [QpnW-1:0] rdr_rsp_atomic_done_qpn;
-  // The dropped duplicates are not counted
-  /* verilator lint_off UNUSEDSIGNAL */
   logic rdr_rsp_dup_drop;
   logic rdr_rsp_dup_miss;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumCounters-1:0] rsp_rdr_cnt_inc;
+
+  // Duplicate atomics that the read responder leaves unanswered
+  always_comb begin
+    rsp_rdr_cnt_inc = rsp_cnt_inc;
+    rsp_rdr_cnt_inc[CntDupDrops] = rdr_rsp_dup_drop || rdr_rsp_dup_miss;
+  end
 
   // Requester completion's translations and host writes for READ responses
   // and atomic results
@@ -528,7 +532,7 @@ module cps_engine
       .dbc_gid_table_o(dbc_gid_table),
       .rxp_cnt_inc_i(rxp_cnt_inc),
       .txb_cnt_inc_i(txb_cnt_inc),
-      .rsp_cnt_inc_i(rsp_cnt_inc),
+      .rsp_cnt_inc_i(rsp_rdr_cnt_inc),
       .rqc_cnt_inc_i(rqc_cnt_inc),
       .cqe_cnt_inc_i(cqe_cnt_inc),
       .sch_cnt_inc_i(sch_cnt_inc),
