@@ -5,51 +5,57 @@ module cps_rdr_chk
 #(
     parameter int unsigned RESP_RESOURCES = 16
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 rsp_rdr_req_valid_i,
-    input logic                                 rsp_rdr_req_ready_o,
+    input logic clk,
+    input logic rst_n,
+    input logic rsp_rdr_req_valid_i,
+    input logic rsp_rdr_req_ready_o,
     // Only the opcode and slot are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input rsp_rdr_req_t                         rsp_rdr_req_i,
+    input rsp_rdr_req_t rsp_rdr_req_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                 rdr_mtt_req_valid_o,
-    input logic                                 rdr_mtt_req_ready_i,
-    input mtt_req_t                             rdr_mtt_req_o,
-    input logic                                 mtt_rdr_rsp_valid_i,
-    input logic                                 mtt_rdr_rsp_ready_o,
-    input logic                                 rdr_dma_pay_req_valid_o,
-    input logic                                 rdr_dma_pay_req_ready_i,
-    input dma_pay_req_t                         rdr_dma_pay_req_o,
-    input logic                                 rdr_dma_rd_req_valid_o,
-    input logic                                 rdr_dma_rd_req_ready_i,
-    input dma_rd_req_t                          rdr_dma_rd_req_o,
-    input logic                                 rdr_dma_wr_req_valid_o,
-    input logic                                 rdr_dma_wr_req_ready_i,
-    input dma_wr_req_t                          rdr_dma_wr_req_o,
-    input logic                                 rdr_dma_wr_beat_valid_o,
-    input logic                                 rdr_dma_wr_beat_ready_i,
-    input dma_wr_beat_t                         rdr_dma_wr_beat_o,
-    input logic                                 rdr_txb_rd_valid_o,
-    input logic                                 rdr_txb_rd_ready_i,
-    input tx_job_t                              rdr_txb_rd_job_o,
-    input logic                                 rdr_rsp_retire_valid_o,
-    input logic         [        WinCountW-1:0] win_count,
-    input logic         [    ReplayEntries-1:0] replay_valid,
-    input logic         [    ReplayEntries-1:0] replay_done,
-    input logic         [    ReplayEntries-1:0] replay_sent,
-    input logic                                 replay_alloc,
-    input logic         [       ReplayIdxW-1:0] replay_alloc_idx,
-    input logic         [AtomicLockEntries-1:0] lock_valid,
-    input logic         [        HostAddrW-1:3] lock_addr              [AtomicLockEntries],
-    input logic                                 lock_take,
-    input logic                                 rd_return,
-    input logic         [         LockIdxW-1:0] rd_return_idx,
-    input logic                                 win_push,
-    input logic                                 win_push_ready,
-    input logic                                 defer_push,
-    input logic                                 sort_push,
-    input logic                                 defer
+    input logic rdr_mtt_req_valid_o,
+    input logic rdr_mtt_req_ready_i,
+    input mtt_req_t rdr_mtt_req_o,
+    input logic mtt_rdr_rsp_valid_i,
+    input logic mtt_rdr_rsp_ready_o,
+    input logic rdr_dma_pay_req_valid_o,
+    input logic rdr_dma_pay_req_ready_i,
+    input dma_pay_req_t rdr_dma_pay_req_o,
+    input logic rdr_dma_rd_req_valid_o,
+    input logic rdr_dma_rd_req_ready_i,
+    input dma_rd_req_t rdr_dma_rd_req_o,
+    input logic rdr_dma_wr_req_valid_o,
+    input logic rdr_dma_wr_req_ready_i,
+    input dma_wr_req_t rdr_dma_wr_req_o,
+    input logic rdr_dma_wr_beat_valid_o,
+    input logic rdr_dma_wr_beat_ready_i,
+    input dma_wr_beat_t rdr_dma_wr_beat_o,
+    input logic rdr_txb_rd_valid_o,
+    input logic rdr_txb_rd_ready_i,
+    input tx_job_t rdr_txb_rd_job_o,
+    input logic rdr_rsp_retire_valid_o,
+    input logic [WinCountW-1:0] win_count,
+    input logic [ReplayEntries-1:0] replay_valid,
+    input logic [ReplayEntries-1:0] replay_done,
+    input logic [ReplayEntries-1:0] replay_sent,
+    input logic replay_alloc,
+    input logic [ReplayIdxW-1:0] replay_alloc_idx,
+    input logic [AtomicLockEntries-1:0] lock_valid,
+    input logic [HostAddrW-1:3] lock_addr[AtomicLockEntries],
+    input logic lock_take,
+    input logic rd_return,
+    input logic [LockIdxW-1:0] rd_return_idx,
+    input logic win_push,
+    input logic win_push_ready,
+    input logic defer_push,
+    input logic sort_push,
+    input logic sort_fold,
+    input logic defer,
+    input logic [HdrEntries-1:0][HdrRefW-1:0] hdr_ref,
+    input logic hdr_take,
+    input logic [HdrIdxW-1:0] hdr_take_idx,
+    input logic hdr_release,
+    input logic [HdrIdxW-1:0] hdr_release_idx
 );
 
   default clocking cb @(posedge clk);
@@ -121,6 +127,14 @@ module cps_rdr_chk
   assert property (win_push |-> win_push_ready);
   window_push_single :
   assert property (!(defer_push && sort_push));
+  window_fold_single :
+  assert property (sort_fold |-> !defer_push && !sort_push);
+
+  // Every released header entry was taken, and no count wraps
+  hdr_release_taken :
+  assert property (hdr_release |-> hdr_ref[hdr_release_idx] != '0);
+  hdr_take_fits :
+  assert property (hdr_take |-> hdr_ref[hdr_take_idx] != '1);
 
   // A replay entry is reused only when done and answered
   replay_reuse :
@@ -153,6 +167,8 @@ module cps_rdr_chk
   cover property (defer);
   cover_defer_push :
   cover property (defer_push);
+  cover_fold :
+  cover property (sort_fold);
 
   logic unused_ok;
   assign unused_ok = mtt_rdr_rsp_valid_i ^ mtt_rdr_rsp_ready_o ^ rsp_rdr_req_ready_o;
@@ -177,6 +193,12 @@ bind cps_rdr cps_rdr_chk #(
     .win_push(u_win.push_valid_i),
     .win_push_ready(u_win.push_ready_o),
     .defer_push(refill_valid),
-    .sort_push(sort_done && need_win),
-    .defer(sort_done && need_defer)
+    .sort_push(sort_push),
+    .sort_fold(sort_fold),
+    .defer(defer_valid),
+    .hdr_ref(u_hdr.ref_q),
+    .hdr_take(hdr_take),
+    .hdr_take_idx(hdr_idx),
+    .hdr_release(note_valid),
+    .hdr_release_idx(note_hdr_idx)
 );

@@ -2,9 +2,11 @@
 // or whose QP already has a deferred READ, is not written to the window. Its
 // slot in the QP's resource ring holds everything the window needs, so we
 // only count it against the QP's header table entry and queue that entry.
-// An ACK or NAK owed behind a deferred READ is kept in the entry, at its place
-// among the READs. The refill reads deferred slots back, a QP at a time and
-// oldest first, with window room reserved for every read it has issued.
+// An ACK, NAK or atomic answer owed behind a deferred READ, or one that finds
+// the window full, is kept in the entry at its place among the READs, and a
+// later one of the QP replaces a plain ACK kept there. The refill reads deferred
+// slots back, a QP at a time and oldest first, with window room reserved for
+// every read it has issued.
 module cps_rdr_defer
   import cps_pkg::*;
   import cps_rdr_pkg::*;
@@ -22,13 +24,16 @@ module cps_rdr_defer
     input  logic                    defer_valid_i,
     input  logic [RespSlotIdxW-1:0] defer_slot_i,
 
-    // Owed ACKs and NAKs of QPs with deferred READs
-    output logic [HdrEntries-1:0] ack_free_o,
-    input  logic                  ack_valid_i,
-    input  logic [      PsnW-1:0] ack_psn_i,
-    input  logic [      MsnW-1:0] ack_msn_i,
-    input  logic [           7:0] ack_syndrome_i,
-    input  logic                  ack_duplicate_i,
+    // Owed ACKs, NAKs and atomic answers
+    output logic      [HdrEntries-1:0] ack_free_o,
+    output logic      [HdrEntries-1:0] ack_fold_o,
+    input  logic                       ack_valid_i,
+    input  win_kind_e                  ack_kind_i,
+    input  logic      [      PsnW-1:0] ack_psn_i,
+    input  logic      [      MsnW-1:0] ack_msn_i,
+    input  logic      [           7:0] ack_syndrome_i,
+    input  logic      [ReplayIdxW-1:0] ack_replay_i,
+    input  logic                       ack_duplicate_i,
 
     // Slot writes of the resource ring, accepted and posted to the write port
     input logic slot_accept_i,
@@ -87,9 +92,11 @@ module cps_rdr_defer
   logic [WriteSeqW-1:0] wr_seq_q[HdrEntries];
 
   typedef struct packed {
+    win_kind_e kind;
     logic [PsnW-1:0] psn;
     logic [MsnW-1:0] msn;
     logic [7:0] syndrome;
+    logic [ReplayIdxW-1:0] replay_idx;
     logic duplicate;
   } owed_ack_t;
 
@@ -102,6 +109,7 @@ module cps_rdr_defer
   logic issue;
   logic ack_issue;
   logic [HdrIdxW-1:0] cur_hdr_q;
+  logic cur_valid_q;
   logic land_valid_q;
   logic land_ack_q;
   owed_ack_t land_ack_fields_q;
@@ -111,9 +119,18 @@ module cps_rdr_defer
   resp_slot_t land_slot_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A second ACK of a QP waits at intake until the first is in the window
+  // A plain owed ACK is replaced by the QP's next ACK, NAK or atomic answer,
+  // even past READs deferred after it, because their responses acknowledge
+  // everything before them. A NAK or atomic answer is never replaced, so the
+  // next one waits at intake until it is in the window. An owed answer on its
+  // way to the window is left alone.
+  logic ack_step;
+
   for (genvar h = 0; h < HdrEntries; h++) begin : g_deferred
     assign deferred_o[h] = owed_q[h] != '0;
+    assign ack_fold_o[h] = ack_valid_q[h] && ack_q[h].kind == WinNak &&
+        ack_q[h].syndrome[7:5] == AethAck &&
+        !(cur_valid_q && cur_hdr_q == HdrIdxW'(h) && ack_step);
   end
   assign ack_free_o = ~ack_valid_q;
 
@@ -157,7 +174,7 @@ module cps_rdr_defer
         if (add != read) begin
           unread_q[h] <= add ? unread_q[h] + 1'b1 : unread_q[h] - 1'b1;
         end
-        if ((add || store) != land) begin
+        if ((add || (store && !ack_valid_q[h])) != land) begin
           owed_q[h] <= land ? owed_q[h] - 1'b1 : owed_q[h] + 1'b1;
         end
         if (store) begin
@@ -184,10 +201,12 @@ module cps_rdr_defer
   always_ff @(posedge clk) begin
     for (int unsigned h = 0; h < HdrEntries; h++) begin
       if (ack_valid_i && sort_hdr_idx_i == HdrIdxW'(h)) begin
-        ack_q[h].psn       <= ack_psn_i;
-        ack_q[h].msn       <= ack_msn_i;
-        ack_q[h].syndrome  <= ack_syndrome_i;
-        ack_q[h].duplicate <= ack_duplicate_i;
+        ack_q[h].kind       <= ack_kind_i;
+        ack_q[h].psn        <= ack_psn_i;
+        ack_q[h].msn        <= ack_msn_i;
+        ack_q[h].syndrome   <= ack_syndrome_i;
+        ack_q[h].replay_idx <= ack_replay_i;
+        ack_q[h].duplicate  <= ack_duplicate_i;
       end
       if (defer_valid_i && sort_hdr_idx_i == HdrIdxW'(h)) begin
         wr_seq_q[h] <= accept_seq_q;
@@ -208,7 +227,6 @@ module cps_rdr_defer
   logic queue_valid;
   logic queue_pop;
   logic [HdrIdxW-1:0] queue_head;
-  logic cur_valid_q;
   logic cur_add;
   logic cur_leave;
 
@@ -261,8 +279,6 @@ module cps_rdr_defer
   assign reserved = ReserveW'(win_count_i) + ReserveW'(pend_count) + ReserveW'(rd_valid_q) +
       ReserveW'(land_valid_q);
   // The owed ACK goes once every READ ahead of it is in the window
-  logic ack_step;
-
   assign ack_step = ack_valid_q[cur_hdr_q] && ack_after_q[cur_hdr_q] == '0;
   assign issue = cur_valid_q && !ack_step && unread_q[cur_hdr_q] != '0 && !wr_wait_q[cur_hdr_q] &&
       !rd_valid_q && reserved < ReserveW'(ReadWindowEntries) &&
@@ -372,10 +388,11 @@ module cps_rdr_defer
   always_comb begin
     land_tag = '0;
     land_tag.syndrome = land_ack_fields_q.syndrome;
+    land_tag.replay_idx = land_ack_fields_q.replay_idx;
     push_entry_o = '0;
     push_entry_o.hdr = land_rd_q.hdr;
     if (land_ack_q) begin
-      push_entry_o.kind = WinNak;
+      push_entry_o.kind = land_ack_fields_q.kind;
       push_entry_o.duplicate = land_ack_fields_q.duplicate;
       push_entry_o.psn = land_ack_fields_q.psn;
       push_entry_o.msn = land_ack_fields_q.msn;
@@ -390,7 +407,7 @@ module cps_rdr_defer
     end
   end
 
-  // The end PSN of an ACK entry is never looked at
+  // The end PSN of an owed answer is never looked at
 
   assign push_valid_o   = land_valid_q;
   assign push_qpn_o     = land_rd_q.qpn;

@@ -1,9 +1,10 @@
-// QP header table of the read-response window.
-// Window entries of one QP and epoch share one entry here, which holds the
-// path and BTH fields of their responses, so the window RAM keeps only the
-// fields of each request. An entry counts the window entries and deferred
-// READs that name it and is free again when the count drops to zero. While every entry is taken
-// by other QPs, a new QP's request waits at intake.
+// QP header table of the read-response window. Window entries of one QP and
+// epoch share one entry here, which holds the path and BTH fields of their
+// responses, so the window RAM keeps only the fields of each request. An entry
+// counts the requests that name it until the builder has taken their last
+// response, so a match also tells the responder that an ACK of the QP must
+// queue behind them. While every entry is taken by other QPs, a new QP's
+// request waits at intake.
 module cps_rdr_hdr
   import cps_pkg::*;
   import cps_rdr_pkg::*;
@@ -18,9 +19,14 @@ module cps_rdr_hdr
     output logic    [HdrEntries-1:0] find_match_o,
     input  logic                     take_i,
 
-    // A window entry has left
+    // A request's last response has been taken by the builder
     input logic               release_i,
     input logic [HdrIdxW-1:0] release_idx_i,
+
+    // Does a QP have responses here
+    input  logic [  QpnW-1:0] query_qpn_i,
+    input  logic [EpochW-1:0] query_epoch_i,
+    output logic              query_hit_o,
 
     // Header of the segmenter's entry
     input  logic    [HdrIdxW-1:0] rd_idx_i,
@@ -56,6 +62,15 @@ module cps_rdr_hdr
       if (!used[e]) begin
         free_any = 1'b1;
         free_idx = HdrIdxW'(e);
+      end
+    end
+  end
+
+  always_comb begin
+    query_hit_o = 1'b0;
+    for (int unsigned e = 0; e < HdrEntries; e++) begin
+      if (used[e] && hdr_q[e].qpn == query_qpn_i && hdr_q[e].epoch == query_epoch_i) begin
+        query_hit_o = 1'b1;
       end
     end
   end

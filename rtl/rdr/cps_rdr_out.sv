@@ -35,9 +35,10 @@ module cps_rdr_out
     output tx_job_t rdr_txb_rd_job_o,
 
     // Finished requests
-    input  logic            txb_rdr_rd_pop_i,
-    output logic            rdr_rsp_retire_valid_o,
-    output rdr_rsp_retire_t rdr_rsp_retire_o
+    input  logic                          txb_rdr_rd_pop_i,
+    output logic                          rdr_rsp_retire_valid_o,
+    output rdr_rsp_retire_t               rdr_rsp_retire_o,
+    output logic            [HdrIdxW-1:0] release_hdr_o
 );
 
   localparam int unsigned PktQueueDepth = 8;
@@ -181,10 +182,12 @@ module cps_rdr_out
   // Retire note with the entry's outcome. It waits until the builder has
   // taken the entry's last job from its queue, because a job still queued
   // there can be overtaken by an ACK that the responder sends once the note
-  // has given the resource back. Jobs leave that queue in order, so a count
-  // of jobs handed over and of jobs taken is enough.
+  // has given the resource back, or once the QP's header entry is released
+  // with it. Jobs leave that queue in order, so a count of jobs handed over
+  // and of jobs taken is enough.
   typedef struct packed {
     rdr_rsp_retire_t note;
+    logic [HdrIdxW-1:0] hdr;
     logic [JobSeqW-1:0] after;
   } note_wait_t;
 
@@ -201,6 +204,7 @@ module cps_rdr_out
     note_push.note.qpn = head.job.qpn;
     note_push.note.psn = head.entry_psn;
     note_push.note.duplicate = head.duplicate;
+    note_push.hdr = head.hdr;
     note_push.note.error = error_q || fail_now || head.job.aeth.syndrome[7:5] == AethNak;
     if (fail_now) begin
       note_push.note.nak_code = NakRemoteAccess;
@@ -249,5 +253,6 @@ module cps_rdr_out
   assign note_release = note_valid && (note_ahead == '0 || note_ahead[JobSeqW-1]);
   assign rdr_rsp_retire_valid_o = note_release;
   assign rdr_rsp_retire_o = note_head.note;
+  assign release_hdr_o = note_head.hdr;
 
 endmodule

@@ -10,7 +10,10 @@ package cps_rdr_pkg;
   // QP headers shared by the window entries of one QP
   localparam int unsigned HdrEntries = 8;
   localparam int unsigned HdrIdxW = $clog2(HdrEntries);
-  localparam int unsigned HdrRefW = $clog2(ReadWindowEntries + 1);
+  // An entry is held from intake until the builder has taken the last response
+  // of every request that names it: up to 32 window entries, 16 deferred READs,
+  // 8 packets and 8 notes past the window, and an owed ACK
+  localparam int unsigned HdrRefW = 7;
 
   typedef enum logic [1:0] {
     WinRead   = 2'd0,
@@ -64,6 +67,7 @@ package cps_rdr_pkg;
     logic entry_end;
     logic duplicate;
     logic [PsnW-1:0] entry_psn;
+    logic [HdrIdxW-1:0] hdr;
   } seg_pkt_t;
 
   // PSNs a READ response spans beyond its first, a shift so that lengths up to

@@ -3,7 +3,8 @@
 // packets, one per cycle, each cut to the QP's MTU. A duplicate READ cuts
 // the same QP's older READs at its PSN as it is written in: an older READ
 // that starts at or after that PSN is killed and one that spans it ends just
-// before it.
+// before it. A plain ACK that is still the newest entry of its QP and not yet
+// loaded by the segmenter is overwritten by the QP's next plain ACK.
 module cps_rdr_win
   import cps_pkg::*;
   import cps_rdr_pkg::*;
@@ -18,10 +19,15 @@ module cps_rdr_win
     input  logic       [QpnW-1:0] push_qpn_i,
     input  logic       [PsnW-1:0] push_end_psn_i,
 
-    // QP header of the segmenter's entry, and the entry leaving
+    // ACK folded into the QP's newest entry
+    input  logic       [HdrIdxW-1:0] fold_hdr_i,
+    output logic                     fold_ready_o,
+    input  logic                     fold_valid_i,
+    input  win_entry_t               fold_entry_i,
+
+    // QP header of the segmenter's entry
     output logic    [HdrIdxW-1:0] hdr_idx_o,
     input  qp_hdr_t               hdr_i,
-    output logic                  release_o,
 
     // Replay cache state of the head atomic
     output logic [ReplayIdxW-1:0] replay_rd_idx_o,
@@ -142,8 +148,46 @@ module cps_rdr_win
     end
   end
 
-  // Entry store
+  // Newest entry of each QP header, while it is a plain ACK that the segmenter
+  // has not loaded. Loading is a read of the head, so an ACK at the head is
+  // never folded in the cycle it is read.
   logic ram_rd_en;
+  logic [HdrEntries-1:0] fold_ok_q;
+  logic [WinIdxW-1:0] fold_idx_q[HdrEntries];
+  logic push_plain_ack;
+  // Only the syndrome tells a plain ACK
+  /* verilator lint_off UNUSEDSIGNAL */
+  win_tag_t push_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign push_tag = win_tag_t'(push_entry_i.rkey);
+  assign push_plain_ack = push_entry_i.kind == WinNak && push_tag.syndrome[7:5] == AethAck;
+  assign fold_ready_o = fold_ok_q[fold_hdr_i] && !(ram_rd_en && head_q == fold_idx_q[fold_hdr_i]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_ok_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < HdrEntries; h++) begin
+        if (push_fire && push_entry_i.hdr == HdrIdxW'(h)) begin
+          fold_ok_q[h] <= push_plain_ack;
+        end else if (ram_rd_en && head_q == fold_idx_q[h]) begin
+          fold_ok_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Indices are only read while their flag is set
+  always_ff @(posedge clk) begin
+    for (int unsigned h = 0; h < HdrEntries; h++) begin
+      if (push_fire && push_entry_i.hdr == HdrIdxW'(h)) begin
+        fold_idx_q[h] <= tail_q;
+      end
+    end
+  end
+
+  // Entry store
   win_entry_t ram_rd_data;
 
   cps_ram_1r1w #(
@@ -151,9 +195,9 @@ module cps_rdr_win
       .Width($bits(win_entry_t))
   ) u_ram (
       .clk      (clk),
-      .wr_en_i  (push_fire),
-      .wr_addr_i(tail_q),
-      .wr_data_i(push_entry_i),
+      .wr_en_i  (push_fire || fold_valid_i),
+      .wr_addr_i(fold_valid_i ? fold_idx_q[fold_entry_i.hdr] : tail_q),
+      .wr_data_i(fold_valid_i ? fold_entry_i : push_entry_i),
       .rd_en_i  (ram_rd_en),
       .rd_addr_i(head_q),
       .rd_data_o(ram_rd_data)
@@ -293,6 +337,7 @@ module cps_rdr_win
     pkt_o.entry_end = seg_entry_q.kind != WinRead || read_silent || fits || at_cut;
     pkt_o.duplicate = seg_entry_q.duplicate;
     pkt_o.entry_psn = seg_entry_q.psn;
+    pkt_o.hdr = seg_entry_q.hdr;
   end
 
   assign pkt_valid_o = seg_state_q == SegActive && !atomic_wait;
@@ -300,7 +345,6 @@ module cps_rdr_win
   assign head_done = pkt_fire && pkt_o.entry_end;
   assign replay_sent_valid_o = pkt_fire && seg_entry_q.kind == WinAtomic;
   assign replay_sent_idx_o = tag.replay_idx;
-  assign release_o = head_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -2,7 +2,9 @@
 // or NAK to the transmit ACK queue, which has no ready and coalesces. READ
 // and atomic requests, and the ACKs that must follow their responses, go to
 // the read responder instead, once every placement job handed off before
-// them has issued its writes.
+// them has issued its writes. An ACK also goes there when the read responder
+// still holds responses of its QP, which a duplicate READ can have without
+// holding a resource.
 module cps_rsp_ack
   import cps_pkg::*;
   import cps_rsp_pkg::*;
@@ -25,6 +27,9 @@ module cps_rsp_ack
     output logic                         rsp_txb_ack_valid_o,
     output tx_job_t                      rsp_txb_ack_job_o,
     // Read responder
+    output logic         [     QpnW-1:0] rsp_rdr_busy_qpn_o,
+    output logic         [   EpochW-1:0] rsp_rdr_busy_epoch_o,
+    input  logic                         rdr_rsp_busy_i,
     output logic                         rsp_rdr_req_valid_o,
     input  logic                         rsp_rdr_req_ready_i,
     output rsp_rdr_req_t                 rsp_rdr_req_o
@@ -40,6 +45,8 @@ module cps_rsp_ack
   ack_state_e                 state_q;
   logic       [PlaceSeqW-1:0] place_ahead;
   logic                       rdr_clear;
+  logic                       busy_q;
+  logic                       to_rdr;
   ack_job_t                   job_q;
   // The handle's reserved bits and static rate are not part of a job
   /* verilator lint_off UNUSEDSIGNAL */
@@ -57,6 +64,7 @@ module cps_rsp_ack
       job_q    <= '0;
       ah_q     <= '0;
       ah_bad_q <= 1'b0;
+      busy_q   <= 1'b0;
     end else begin
       unique case (state_q)
         AkIdle: begin
@@ -74,11 +82,12 @@ module cps_rsp_ack
           if (ctx_rsp_ah_rsp_valid_i) begin
             ah_q     <= ctx_rsp_ah_rsp_i.ah;
             ah_bad_q <= ctx_rsp_ah_rsp_i.bad;
+            busy_q   <= rdr_rsp_busy_i;
             state_q  <= AkPost;
           end
         end
         AkPost: begin
-          if (!job_q.to_rdr || ah_bad_q || (rdr_clear && rsp_rdr_req_ready_i)) begin
+          if (!to_rdr || ah_bad_q || (rdr_clear && rsp_rdr_req_ready_i)) begin
             state_q <= AkIdle;
           end
         end
@@ -87,15 +96,21 @@ module cps_rsp_ack
     end
   end
 
+  // Only this stage hands requests to the read responder, so the QP cannot
+  // become busy there between the query and the post
+  assign rsp_rdr_busy_qpn_o = job_q.qpn;
+  assign rsp_rdr_busy_epoch_o = job_q.epoch;
+  assign to_rdr = job_q.to_rdr || busy_q;
+
   // A bad address handle leaves no path, so the ACK is dropped
-  assign rsp_txb_ack_valid_o = (state_q == AkPost) && !ah_bad_q && !job_q.to_rdr;
+  assign rsp_txb_ack_valid_o = (state_q == AkPost) && !ah_bad_q && !to_rdr;
 
   // Placement jobs before the request: the mark is at most a few jobs ahead
   // of the issued count, and the count is never a half range past it
 
   assign place_ahead = job_q.place_mark - place_issued_i;
   assign rdr_clear = place_ahead == '0 || place_ahead[PlaceSeqW-1];
-  assign rsp_rdr_req_valid_o = (state_q == AkPost) && !ah_bad_q && job_q.to_rdr && rdr_clear;
+  assign rsp_rdr_req_valid_o = (state_q == AkPost) && !ah_bad_q && to_rdr && rdr_clear;
 
   always_comb begin
     rsp_rdr_req_o = '0;

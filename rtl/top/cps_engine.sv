@@ -473,6 +473,9 @@ module cps_engine
   logic [QpnW-1:0] rdr_rsp_atomic_done_qpn;
   logic rdr_rsp_dup_drop;
   logic rdr_rsp_dup_miss;
+  logic [QpnW-1:0] rsp_rdr_busy_qpn;
+  logic [EpochW-1:0] rsp_rdr_busy_epoch;
+  logic rdr_rsp_busy;
   logic [NumCounters-1:0] rsp_rdr_cnt_inc;
 
   // Duplicate atomics that the read responder leaves unanswered
@@ -953,6 +956,9 @@ module cps_engine
       .rsp_rdr_req_valid_o(rsp_rdr_req_valid),
       .rsp_rdr_req_ready_i(rsp_rdr_req_ready),
       .rsp_rdr_req_o(rsp_rdr_req),
+      .rsp_rdr_busy_qpn_o(rsp_rdr_busy_qpn),
+      .rsp_rdr_busy_epoch_o(rsp_rdr_busy_epoch),
+      .rdr_rsp_busy_i(rdr_rsp_busy),
       .rdr_rsp_retire_valid_i(rdr_rsp_retire_valid),
       .rdr_rsp_retire_i(rdr_rsp_retire),
       .rdr_rsp_atomic_done_valid_i(rdr_rsp_atomic_done_valid),
@@ -981,6 +987,9 @@ module cps_engine
       .rsp_rdr_req_valid_i(rsp_rdr_req_valid),
       .rsp_rdr_req_ready_o(rsp_rdr_req_ready),
       .rsp_rdr_req_i(rsp_rdr_req),
+      .rsp_rdr_busy_qpn_i(rsp_rdr_busy_qpn),
+      .rsp_rdr_busy_epoch_i(rsp_rdr_busy_epoch),
+      .rdr_rsp_busy_o(rdr_rsp_busy),
       .rdr_rsp_retire_valid_o(rdr_rsp_retire_valid),
       .rdr_rsp_retire_o(rdr_rsp_retire),
       .rdr_rsp_atomic_done_valid_o(rdr_rsp_atomic_done_valid),
