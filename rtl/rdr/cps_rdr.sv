@@ -366,6 +366,7 @@ module cps_rdr
       .ack_msn_i         (sort_req.msn),
       .ack_syndrome_i    (ack_tag.syndrome),
       .ack_replay_i      (ack_tag.replay_idx),
+      .ack_slot_i        (sort_req.resource_slot),
       .ack_duplicate_i   (sort_req.duplicate),
       .defer_valid_i     (defer_valid),
       .defer_slot_i      (sort_req.resource_slot),

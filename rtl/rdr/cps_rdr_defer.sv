@@ -25,15 +25,16 @@ module cps_rdr_defer
     input  logic [RespSlotIdxW-1:0] defer_slot_i,
 
     // Owed ACKs, NAKs and atomic answers
-    output logic      [HdrEntries-1:0] ack_free_o,
-    output logic      [HdrEntries-1:0] ack_fold_o,
-    input  logic                       ack_valid_i,
-    input  win_kind_e                  ack_kind_i,
-    input  logic      [      PsnW-1:0] ack_psn_i,
-    input  logic      [      MsnW-1:0] ack_msn_i,
-    input  logic      [           7:0] ack_syndrome_i,
-    input  logic      [ReplayIdxW-1:0] ack_replay_i,
-    input  logic                       ack_duplicate_i,
+    output logic      [  HdrEntries-1:0] ack_free_o,
+    output logic      [  HdrEntries-1:0] ack_fold_o,
+    input  logic                         ack_valid_i,
+    input  win_kind_e                    ack_kind_i,
+    input  logic      [        PsnW-1:0] ack_psn_i,
+    input  logic      [        MsnW-1:0] ack_msn_i,
+    input  logic      [             7:0] ack_syndrome_i,
+    input  logic      [  ReplayIdxW-1:0] ack_replay_i,
+    input  logic      [RespSlotIdxW-1:0] ack_slot_i,
+    input  logic                         ack_duplicate_i,
 
     // Slot writes of the resource ring, accepted and posted to the write port
     input logic slot_accept_i,
@@ -97,6 +98,7 @@ module cps_rdr_defer
     logic [MsnW-1:0] msn;
     logic [7:0] syndrome;
     logic [ReplayIdxW-1:0] replay_idx;
+    logic [RespSlotIdxW-1:0] slot;
     logic duplicate;
   } owed_ack_t;
 
@@ -112,9 +114,10 @@ module cps_rdr_defer
   logic cur_valid_q;
   logic land_valid_q;
   logic land_ack_q;
-  owed_ack_t land_ack_fields_q;
-  // The slot's state bits and the half it came from are not needed once landed
+  // The slot's state bits, the half it came from and an owed atomic's slot
+  // are not needed once landed
   /* verilator lint_off UNUSEDSIGNAL */
+  owed_ack_t land_ack_fields_q;
   refill_rd_t land_rd_q;
   resp_slot_t land_slot_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -206,6 +209,7 @@ module cps_rdr_defer
         ack_q[h].msn        <= ack_msn_i;
         ack_q[h].syndrome   <= ack_syndrome_i;
         ack_q[h].replay_idx <= ack_replay_i;
+        ack_q[h].slot       <= ack_slot_i;
         ack_q[h].duplicate  <= ack_duplicate_i;
       end
       if (defer_valid_i && sort_hdr_idx_i == HdrIdxW'(h)) begin
@@ -215,6 +219,13 @@ module cps_rdr_defer
         end
       end
       if (issue && cur_hdr_q == HdrIdxW'(h)) begin
+        next_slot_q[h] <= next_slot_q[h] == LastSlot ? '0 : next_slot_q[h] + 1'b1;
+      end
+      // An owed atomic's slot lies between the deferred READs before and after
+      // it, so the refill steps over it as the answer goes
+      if (ack_issue && cur_hdr_q == HdrIdxW'(h) && ack_q[h].kind == WinAtomic &&
+          next_slot_q[h] == ack_q[h].slot &&
+          !(defer_valid_i && sort_hdr_idx_i == HdrIdxW'(h) && unread_q[h] == '0)) begin
         next_slot_q[h] <= next_slot_q[h] == LastSlot ? '0 : next_slot_q[h] + 1'b1;
       end
     end
