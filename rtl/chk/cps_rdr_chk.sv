@@ -55,7 +55,12 @@ module cps_rdr_chk
     input logic hdr_take,
     input logic [HdrIdxW-1:0] hdr_take_idx,
     input logic hdr_release,
-    input logic [HdrIdxW-1:0] hdr_release_idx
+    input logic [HdrIdxW-1:0] hdr_release_idx,
+    input logic refill_beat,
+    // Only the kind and state of a landed slot are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input resp_slot_t refill_slot
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   default clocking cb @(posedge clk);
@@ -136,6 +141,10 @@ module cps_rdr_chk
   hdr_take_fits :
   assert property (hdr_take |-> hdr_ref[hdr_take_idx] != '1);
 
+  // The refill reads back only pending READ slots
+  refill_reads_read :
+  assert property (refill_beat |-> !refill_slot.atomic && refill_slot.state == RespSlotPending);
+
   // A replay entry is reused only when done and answered
   replay_reuse :
   assert property (replay_alloc |->
@@ -200,5 +209,7 @@ bind cps_rdr cps_rdr_chk #(
     .hdr_take(hdr_take),
     .hdr_take_idx(hdr_idx),
     .hdr_release(note_valid),
-    .hdr_release_idx(note_hdr_idx)
+    .hdr_release_idx(note_hdr_idx),
+    .refill_beat(u_defer.beat),
+    .refill_slot(u_defer.beat_slot)
 );
