@@ -181,7 +181,7 @@ class Tb:
                      "mtt_rdr_rsp_i", "rdr_dma_pay_req_ready_i", "dma_rdr_pay_ticket_i", "rdr_dma_rd_req_ready_i",
                      "dma_rd_rsp_valid_i", "dma_rd_rsp_i", "rdr_dma_wr_req_ready_i", "rdr_dma_wr_beat_ready_i",
                      "dma_rdr_wr_done_i", "dma_rdr_wr_done_error_i", "dma_rdr_wr_done_cookie_i",
-                     "rdr_txb_rd_ready_i", "txb_rdr_rd_pop_i"):
+                     "rdr_txb_rd_ready_i", "txb_rdr_rd_pop_i", "rsp_rdr_busy_qpn_i", "rsp_rdr_busy_epoch_i"):
             getattr(dut, name).value = 0
         dut.cfg_resp_ring_base_i.value = RING_BASE
 
@@ -452,6 +452,7 @@ class Scoreboard:
         self.requests = {}
         self.qps = {}
         self.shadow = {}
+        self.folded = 0
         self.atomics = AtomicMemory(self.word, self._write_word)
 
     def _write_word(self, addr, value):
@@ -528,19 +529,33 @@ class Scoreboard:
             orig = self.atomics.execute(opcode, self.tb.host.phys(rkey, va), swap_add, compare)
             packets = [(req["psn"], ATOMIC_ACK, orig, ACK_SYNDROME)]
         req["packets"] = packets
+        if packets:
+            self.replace_owed(qp)
         self._add(qp, req, packets, span=1, duplicate=duplicate_of, retire=bool(packets))
         return req
 
-    def ack(self, qp):
-        """An ACK owed behind the QP's pending responses, for a WRITE at the QP's next PSN."""
-        req = self.base(qp) | {"opcode": ACKNOWLEDGE, "duplicate": 1, "syndrome": ACK_SYNDROME}
-        packets = [(req["psn"], ACKNOWLEDGE, b"", ACK_SYNDROME)]
+    def ack(self, qp, syndrome=ACK_SYNDROME):
+        """An ACK or NAK owed behind the QP's pending responses, for a WRITE at the QP's next PSN."""
+        req = self.base(qp) | {"opcode": ACKNOWLEDGE, "duplicate": 1, "syndrome": syndrome}
+        packets = [(req["psn"], ACKNOWLEDGE, b"", syndrome)]
         req["packets"] = packets
+        self.replace_owed(qp)
         self.requests[qp["qpn"]].append({"req": req, "packets": packets, "later_dups": [], "retire": True,
                                          "new": False})
         qp["psn"] = (qp["psn"] + 1) % PSN_MOD
         qp["msn"] = (qp["msn"] + 1) % (1 << 24)
         return req
+
+    def replace_owed(self, qp):
+        """A plain ACK still owed may be replaced by the QP's next ACK, NAK or atomic answer,
+        because the responses between them acknowledge everything before them. A NAK or an atomic
+        answer is never replaced."""
+        for earlier in reversed(self.requests[qp["qpn"]]):
+            if earlier["req"]["opcode"] != READ_REQUEST:
+                first = earlier["packets"][0] if earlier["packets"] else None
+                if first is not None and first[1] == ACKNOWLEDGE and first[3] & 0xE0 == ACK_SYNDROME & 0xE0:
+                    earlier["optional"] = True
+                break
 
     def _add(self, qp, req, packets, span, duplicate, retire=True):
         entry = {"req": req, "packets": packets, "later_dups": [], "retire": retire, "new": duplicate is None}
@@ -568,21 +583,28 @@ class Scoreboard:
             qp = self.qps[qpn]
             seen = jobs.pop(qpn, [])
             at = 0
+            sent = []
             for entry in entries:
                 req = entry["req"]
-                owed = must_send(entry["packets"], entry["later_dups"])
+                owed = 0 if entry.get("optional") else must_send(entry["packets"], entry["later_dups"])
+                went = False
                 for index, expected in enumerate(entry["packets"]):
                     if at < len(seen) and self.matches(seen[at], expected, req, qp):
                         at += 1
                         checked += 1
+                        went = True
                         continue
                     assert index >= owed, (f"QP {qpn} request at PSN {req['psn']:#x}: packet {index} "
                                            f"{self.describe(expected)} missing, got "
                                            f"{self.describe_job(seen[at]) if at < len(seen) else 'nothing'}")
                     break
+                if went or not entry.get("optional"):
+                    sent.append(entry)
+                else:
+                    self.folded += 1
             assert at == len(seen), f"QP {qpn}: unexpected {self.describe_job(seen[at])}"
             notes = retires.pop(qpn, [])
-            owed_notes = [e["req"] for e in entries if e["retire"]]
+            owed_notes = [e["req"] for e in sent if e["retire"]]
             assert len(notes) == len(owed_notes), f"QP {qpn}: {len(notes)} retire notes for {len(owed_notes)}"
             for note, req in zip(notes, owed_notes):
                 assert note["psn"] == req["psn"] and note["duplicate"] == req.get("duplicate", 0)
@@ -1009,6 +1031,112 @@ async def test_window_full(dut):
     if count > WINDOW:
         assert tb.slot_reads > 0
     sb.check()
+    for addr, value in sb.shadow.items():
+        assert tb.host.word(addr) == value
+
+
+@cocotb.test()
+async def test_busy_query(dut):
+    """The responder asks whether a QP has responses still to leave. A duplicate READ holds no
+    resource, but its QP is busy from the cycle after intake takes it until the builder has taken
+    its last response, and another QP is not."""
+    tb = Tb(dut, seed=12, busy=0.2)
+    await tb.start()
+    tb.watchdog(20000)
+    sb = Scoreboard(tb)
+    qp = sb.qp(33, mtu=1)
+    other = sb.qp(34, mtu=1)
+    rkey, base = qp_region(tb, sb, qp)
+    # A READ answered before this test began, which the requester asks for again
+    orig = {"psn": qp["psn"], "msn": qp["msn"]}
+    dut.rsp_rdr_busy_qpn_i.value = qp["qpn"]
+    dut.rsp_rdr_busy_epoch_i.value = qp["epoch"]
+    await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    assert sig(dut.rdr_rsp_busy_o) == 0, "a QP with nothing sent is busy"
+    tb.stall_builder = True
+    await RisingEdge(dut.clk)
+    await tb.send(sb.read(qp, rkey, base, 3 * 256, duplicate_of=orig, psn=orig["psn"]), gap=False)
+    for _ in range(80):
+        await FallingEdge(dut.clk)
+        assert sig(dut.rdr_rsp_busy_o) == 1, "the QP of a waiting duplicate READ is not busy"
+    dut.rsp_rdr_busy_qpn_i.value = other["qpn"]
+    dut.rsp_rdr_busy_epoch_i.value = other["epoch"]
+    await FallingEdge(dut.clk)
+    assert sig(dut.rdr_rsp_busy_o) == 0, "another QP is busy"
+    dut.rsp_rdr_busy_qpn_i.value = qp["qpn"]
+    dut.rsp_rdr_busy_epoch_i.value = (qp["epoch"] + 1) % 256
+    await FallingEdge(dut.clk)
+    assert sig(dut.rdr_rsp_busy_o) == 0, "the QP's next epoch is busy"
+    dut.rsp_rdr_busy_epoch_i.value = qp["epoch"]
+    tb.stall_builder = False
+    while True:
+        await FallingEdge(dut.clk)
+        if not sig(dut.rdr_rsp_busy_o):
+            break
+    assert tb.popped == len(tb.jobs) == 3, f"busy ended with {tb.popped} of {len(tb.jobs)} jobs taken"
+    await tb.settle()
+    assert sig(dut.rdr_rsp_busy_o) == 0
+    sb.check()
+
+
+@cocotb.test(skip=RESOURCES < 2)
+async def test_ack_fold(dut):
+    """ACKs owed behind a READ whose responses wait. A plain ACK that is still the newest entry of its
+    QP is replaced by the QP's next plain ACK, and a NAK is never replaced."""
+    tb = Tb(dut, seed=13, busy=0.2)
+    await tb.start()
+    tb.watchdog(40000)
+    sb = Scoreboard(tb)
+    qp = sb.qp(40, mtu=2)
+    rkey, base = qp_region(tb, sb, qp)
+    tb.stall_builder = True
+    # Long enough that the segmenter is still on it when every ACK has come
+    await tb.send(sb.read(qp, rkey, base, 30 * 512), gap=False)
+    for syndrome in (ACK_SYNDROME, ACK_SYNDROME, ACK_SYNDROME, NAK, ACK_SYNDROME, ACK_SYNDROME):
+        await tb.send(sb.ack(qp, syndrome), gap=False)
+    await tb.send(sb.read(qp, rkey, base + PAGE, 700), gap=False)
+    await tb.send(sb.ack(qp), gap=False)
+    for _ in range(50):
+        await RisingEdge(dut.clk)
+    tb.stall_builder = False
+    await tb.settle()
+    sb.check()
+    assert sb.folded == 3, f"{sb.folded} ACKs folded, expected 3"
+
+
+@cocotb.test(skip=RESOURCES < 11)
+async def test_ack_window_full(dut):
+    """An ACK of a QP without deferred READs that finds the window full is owed in its QP's header
+    entry instead of holding intake. The QP's next plain ACK replaces it there, and an atomic then
+    replaces that, executes and is answered once the window drains."""
+    tb = Tb(dut, seed=14, busy=0.2)
+    await tb.start()
+    tb.watchdog(120000)
+    sb = Scoreboard(tb)
+    qps = [sb.qp(80 + index, mtu=tb.rng.randint(1, 3)) for index in range(5)]
+    keys = [qp_region(tb, sb, qp) for qp in qps]
+    tb.stall_builder = True
+    await tb.send(sb.read(qps[4], keys[4][0], keys[4][1], 900), gap=False)
+    # The segmenter empties a few entries into the stalled output, so send more than the window
+    for step in range(WINDOW + 12):
+        index = step % 4
+        rkey, base = keys[index]
+        await tb.send(sb.read(qps[index], rkey, base + tb.rng.randrange(PAGE), tb.rng.randrange(2 * PAGE)),
+                      gap=False)
+    start = tb.cycle
+    await tb.send(sb.ack(qps[4]), gap=False)
+    await tb.send(sb.ack(qps[4]), gap=False)
+    va = ((keys[4][1] + 7) & ~7) + 12 * PAGE
+    await tb.send(sb.atomic(qps[4], keys[4][0], va, FETCH_ADD, 9), gap=False)
+    assert tb.cycle - start < 60, f"two ACKs and an atomic took {tb.cycle - start} cycles with the window full"
+    assert not tb.jobs, "the builder took a job while stalled"
+    for _ in range(50):
+        await RisingEdge(dut.clk)
+    tb.stall_builder = False
+    await tb.settle()
+    sb.check()
+    assert sb.folded == 2, f"{sb.folded} ACKs replaced, expected 2"
     for addr, value in sb.shadow.items():
         assert tb.host.word(addr) == value
 

@@ -626,7 +626,7 @@ class Bench:
                      "rsp_mtt_req_ready_i", "mtt_rsp_rsp_valid_i", "rsp_cqe_req_ready_i",
                      "rsp_dbc_err_ready_i", "rsp_cqe_srq_ready_i", "rsp_mtt_inv_req_ready_i",
                      "mtt_rsp_inv_rsp_valid_i", "rsp_rdr_req_ready_i", "rdr_rsp_retire_valid_i",
-                     "rdr_rsp_atomic_done_valid_i"):
+                     "rdr_rsp_atomic_done_valid_i", "rdr_rsp_busy_i"):
             getattr(dut, name).value = 0
         for name in ("rxp_rsp_desc_i", "rxp_rsp_rd_data_i", "ctx_rsp_rsp_i", "ctx_rsp_srq_rsp_i", "ctx_rsp_ah_rsp_i",
                      "dma_rd_rsp_i", "dma_rsp_wr_done_cookie_i", "mtt_rsp_rsp_i", "mtt_rsp_inv_rsp_i",
