@@ -295,7 +295,8 @@ async def atomic_duplicate(env, build):
     expect_values(env, "compare-and-swap returned", returned(swap), 0)
     expect_values(env, "counter", word(target, 8), 42)
     expect_values(env, "swapped word", word(target, 0), 0xFEED)
-    await expect_counters(env, "B", CntDupRequests=2)
+    # every copy that draws no answer is counted as dropped
+    await expect_counters(env, "B", CntDupRequests=2, CntDupDrops=3 - len(answers))
     await finish(env)
 
 
@@ -723,6 +724,218 @@ async def duplicate_atomic_pending(env, build):
     await atomic_duplicate(env, build)
 
 
+# --------------------------------------------------------------------------- intake never waits
+HOLD_NS = 60_000.0
+PROBE_SENDS = 8
+PROBE_LIMIT_NS = 15_000.0
+
+
+async def _arrived(env, qp, count, limit_ns=60_000.0):
+    """Wait until count requests of qp have reached the responder."""
+    if not await wait_until(env, lambda: sum(1 for e in requests_of(env, qp) if e.action != "drop") >= count,
+                            limit_ns, 100.0):
+        env.problems.add(f"only {len(requests_of(env, qp))} of {count} requests of QP {qp.qpn} left")
+        return False
+    await env.sim.sleep(500.0)
+    return True
+
+
+async def _hold_responses(env):
+    """Hold B's transmit link, so no response leaves and the read-response window stays as it is.
+    Returns when the hold started, or None on the models, which have no link to hold."""
+    hold = getattr(env, "hold_link", None)
+    if hold is None:
+        return None
+    env.sim.start(hold("BA", HOLD_NS))
+    return env.sim.now()
+
+
+async def _fill_window(env, first_qpn, qps=5, per_qp=8, mtu=1024):
+    """READs of eight packets on five QPs, more than the window holds once B's link is held. A
+    requester keeps at most eight WQEs of a QP sent and not yet retired."""
+    pairs = []
+    for i in range(qps):
+        qa, _ = await env.connect(SVC_RC, first_qpn + i, first_qpn + 100 + i, mtu=MTU_CODES[mtu], max_rd_atomic=15,
+                                  timeout=14)
+        pairs.append(qa)
+    return pairs, [[post_read(env, "A", qa, 8 * mtu) for _ in range(per_qp)] for qa in pairs]
+
+
+async def _ring_all(env, pairs, count):
+    for qa in pairs:
+        await env.a.ring_sq(qa)
+    for qa in pairs:
+        await _arrived(env, qa, count)
+
+
+async def _probe_stream(env, probe, started):
+    """SENDs on another QP while the responder holds the case's request. Each one's ACK job queues
+    behind that request, so if intake waits, the responder's lock stage stops after a few and the
+    rest are not received until B's link is released. All must be received within the limit."""
+    recs = [env.post_message("A", probe, SEND, 64, inline=True, dst_mr=probe.sink, dst_offset=64 * k,
+                             recv_size=64) for k in range(PROBE_SENDS)]
+    await env.ring("A", probe)
+    if started is None:
+        return recs
+    now = env.sim.now()
+    if now - started > HOLD_NS - PROBE_LIMIT_NS - 5000.0:
+        env.problems.add(f"the case took {(now - started) / 1000:.1f} us to set up, too long for the link hold")
+        return recs
+    peer = env.b.qps[probe.peer]
+    got = await env.b.poll_cq(peer.rcq, PROBE_SENDS, timeout_ns=PROBE_LIMIT_NS)
+    received = sum(1 for c in got if c["qpn"] == peer.qpn and c["is_recv"])
+    if received < PROBE_SENDS:
+        arrived = sum(1 for e in requests_of(env, probe) if e.action != "drop")
+        env.problems.add(f"{received} of {PROBE_SENDS} SENDs of QP {probe.qpn} received within "
+                         f"{PROBE_LIMIT_NS / 1000:.0f} us ({arrived} arrived) while the responder held a "
+                         "READ-side request")
+    late = [e for e in env.events if e.direction == "BA" and e.packet is not None and e.action != "inject"
+            and e.packet.op in pk.RESPONSE_OPS and e.packet.op != pk.ACKNOWLEDGE and e.left_ns < now]
+    if late:
+        env.problems.add(f"{len(late)} READ responses left B before the probe, so the window was not held full")
+    return recs
+
+
+async def _followers(env, qpn, reads=3):
+    """A QP whose READs follow the case's request to the read responder. Its request port takes
+    three before it refuses, so with these the responder's ACK stage waits on the port if the
+    case's request is not taken, and its lock stage then stops too."""
+    qz, _ = await env.connect(SVC_RC, qpn, qpn + 1, mtu=MTU_CODES[1024], max_rd_atomic=reads)
+    for _ in range(reads):
+        post_read(env, "A", qz, 4096)
+    return qz
+
+
+async def _probe_qp(env, qpn):
+    """The probe's QP, with its contexts and the key of its receive buffers already cached."""
+    probe, _ = await env.connect(SVC_RC, qpn, qpn + 1, mtu=MTU_CODES[1024])
+    probe.sink = env.b.reg_mr(64 * (PROBE_SENDS + 1))
+    env.post_message("A", probe, SEND, 64, inline=True, dst_mr=probe.sink, dst_offset=64 * PROBE_SENDS,
+                     recv_size=64)
+    await env.ring("A", probe)
+    await env.drain()
+    return probe
+
+
+async def rd_intake_ninth_qp(env, build):
+    """Eight QPs hold the eight QP header entries of the read responder with a 32 KB READ each,
+    whose responses wait behind B's held link. READs of a ninth QP must not hold the receive
+    stream: SENDs of another QP are all received while the link is still held."""
+    await env.setup()
+    probe = await _probe_qp(env, 250)
+    pairs = []
+    for i in range(8):
+        qa, _ = await env.connect(SVC_RC, 200 + i, 220 + i, mtu=MTU_CODES[1024])
+        pairs.append(qa)
+        post_read(env, "A", qa, 32 << 10)
+    ninth = await _followers(env, 208, reads=4)
+    started = await _hold_responses(env)
+    await _ring_all(env, pairs, 1)
+    await _ring_all(env, [ninth], 4)
+    await _probe_stream(env, probe, started)
+    await env.drain(timeout_ns=1_000_000.0)
+    await finish(env)
+
+
+async def _full_window_case(env, kind):
+    """QP Y has a READ in the window, then five QPs fill the window while B's link is held, and
+    then Y sends the case's request: a WRITE whose ACK is owed behind Y's READ, an atomic, or a
+    duplicate of Y's READ. READs of QP Z follow it."""
+    await env.setup()
+    probe = await _probe_qp(env, 252)
+    target = atomic_region(env.b, 8)
+    qy, _ = await env.connect(SVC_RC, 240, 241, mtu=MTU_CODES[1024], max_rd_atomic=4)
+    post_read(env, "A", qy, 8 * 1024)
+    pairs, _ = await _fill_window(env, 230)
+    qz = await _followers(env, 244)
+    started = await _hold_responses(env)
+    await _ring_all(env, [qy], 1)
+    await _ring_all(env, pairs, 8)
+    if kind == "ack":
+        env.post_message("A", qy, WRITE, 64)
+        await _ring_all(env, [qy], 2)
+    elif kind == "atomic":
+        add = post_atomic(env, "A", qy, W_FETCH_ADD, target, 0, swap_add=7)
+        await _ring_all(env, [qy], 2)
+    else:
+        first = request_packet(env, qy, qy.start_psn)
+        if first is None:
+            env.problems.add("the READ of QP Y never left")
+        else:
+            env.inject("AB", first.copy(raw=None))
+            await env.sim.sleep(500.0)
+    await _ring_all(env, [qz], 3)
+    await _probe_stream(env, probe, started)
+    await env.drain(timeout_ns=1_000_000.0)
+    if kind == "atomic":
+        expect_values(env, "fetch-and-add returned", returned(add), 0)
+        expect_values(env, "counter", word(target), 7)
+    await finish(env)
+
+
+async def rd_intake_full_ack(env, build):
+    """An ACK owed behind a QP's READ that finds the read-response window full does not hold the
+    receive stream."""
+    await _full_window_case(env, "ack")
+
+
+async def rd_intake_full_atomic(env, build):
+    """An atomic that finds the read-response window full does not hold the receive stream."""
+    await _full_window_case(env, "atomic")
+
+
+async def rd_intake_full_dup_read(env, build):
+    """A duplicate READ that finds the read-response window full does not hold the receive stream."""
+    await _full_window_case(env, "dup_read")
+
+
+async def rd_intake_deferred_atomic(env, build, reads=7, length=64 << 10):
+    """Five QPs fill the window while B's link is held, and QP C then posts 64 KB READs, which are
+    all deferred, and an atomic behind them, followed by READs of QP Z. The atomic must not hold
+    the receive stream of other QPs. C has seven READs, because the requester keeps at most eight WQEs of a QP sent and not yet
+    retired, and the atomic takes the eighth."""
+    await env.setup()
+    probe = await _probe_qp(env, 254)
+    target = atomic_region(env.b, 8)
+    pairs, _ = await _fill_window(env, 260)
+    qc, _ = await env.connect(SVC_RC, 266, 267, mtu=MTU_CODES[4096], max_rd_atomic=15, timeout=14)
+    for _ in range(reads):
+        post_read(env, "A", qc, length)
+    add = post_atomic(env, "A", qc, W_FETCH_ADD, target, 0, swap_add=5)
+    qz = await _followers(env, 268)
+    started = await _hold_responses(env)
+    await _ring_all(env, pairs, 8)
+    await _ring_all(env, [qc], reads + 1)
+    await _ring_all(env, [qz], 3)
+    await _probe_stream(env, probe, started)
+    await env.drain(timeout_ns=2_000_000.0)
+    expect_values(env, "fetch-and-add returned", returned(add), 0)
+    expect_values(env, "counter", word(target), 5)
+    await finish(env)
+
+
+async def rd_intake_second_ack(env, build):
+    """QP Y's READs are deferred behind a full window, with a WRITE after the first and another
+    after the second, so two ACKs are owed behind its deferred READs, and READs of QP Z follow. The
+    second ACK must not hold the receive stream, and every READ and WRITE completes."""
+    await env.setup()
+    probe = await _probe_qp(env, 256)
+    pairs, _ = await _fill_window(env, 270)
+    qy, _ = await env.connect(SVC_RC, 276, 277, mtu=MTU_CODES[1024], max_rd_atomic=4)
+    post_read(env, "A", qy, 4096)
+    env.post_message("A", qy, WRITE, 64)
+    post_read(env, "A", qy, 4096)
+    env.post_message("A", qy, WRITE, 64)
+    qz = await _followers(env, 278)
+    started = await _hold_responses(env)
+    await _ring_all(env, pairs, 8)
+    await _ring_all(env, [qy], 4)
+    await _ring_all(env, [qz], 3)
+    await _probe_stream(env, probe, started)
+    await env.drain(timeout_ns=1_000_000.0)
+    await finish(env)
+
+
 # --------------------------------------------------------------------------- lossy
 async def lossy_random_rd(env, build, qps=2, messages=20, drop=0.02, corrupt=0.015, duplicate=0.02):
     """The lossy random test with READs and atomics mixed in: SENDs, WRITEs, READs, compare-and-swap
@@ -790,4 +1003,10 @@ SCENARIOS = {
     "lost_read_retry": (lost_read_retry, {}),
     "duplicate_atomic_pending": (duplicate_atomic_pending, dict(host_latency_ns=2000.0)),
     "lossy_random_rd": (lossy_random_rd, {}),
+    "rd_intake_ninth_qp": (rd_intake_ninth_qp, {}),
+    "rd_intake_full_ack": (rd_intake_full_ack, {}),
+    "rd_intake_full_atomic": (rd_intake_full_atomic, {}),
+    "rd_intake_full_dup_read": (rd_intake_full_dup_read, {}),
+    "rd_intake_deferred_atomic": (rd_intake_deferred_atomic, {}),
+    "rd_intake_second_ack": (rd_intake_second_ack, {}),
 }

@@ -50,15 +50,17 @@ KNOWN.update({
     "lost_read_retry": "after a lost READ re-request the transport timer never fires, so the QP hangs",
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
-    "one_retry_per_lost_read_response": "the responder sends the ACK of a duplicate WRITE between the responses "
-                                        "of the duplicate READ ahead of it, so the requester takes a second "
-                                        "implicit NAK",
+    "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
+                          "header entries, and the receive stream waits behind it",
+    "rd_intake_full_dup_read": "a duplicate READ that finds the read-response window full waits at intake, and "
+                               "the receive stream waits behind it",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
                "rd_service_matrix", "reads_outstanding_short", "rd_fence_and_depth", "owed_ack_after_duplicate",
                "rnr_flag_before_read", "one_retry_per_lost_read_response", "lost_read_retry", "duplicate_atomic_pending",
-               "lossy_random_rd"]
+               "lossy_random_rd", "rd_intake_ninth_qp", "rd_intake_full_ack", "rd_intake_full_atomic",
+               "rd_intake_full_dup_read", "rd_intake_deferred_atomic", "rd_intake_second_ack"]
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
