@@ -400,8 +400,17 @@ entries of ``cps_rdr`` with opcode Acknowledge and the AETH syndrome. The window
 the QP's earlier responses, and they go to the builder's read-response queue, so the ACK queue's
 priority cannot move them ahead. An error found while responses are pending does not post its
 QP-to-ERR request at once. Its NAK travels through the window, and the error is posted when the NAK's
-retire note comes back, so the QP's earlier responses still leave before its epoch changes. The
-cost is that these ACKs are not coalesced and each takes a window entry.
+retire note comes back, so the QP's earlier responses still leave before its epoch changes.
+
+A duplicate READ holds no resource, so ``resp_res_used`` can be zero while its responses wait. The
+ACK stage therefore also asks ``cps_rdr`` whether it holds responses of the job's QP and epoch
+(``rsp_rdr_busy_qpn``, ``rsp_rdr_busy_epoch`` and ``rdr_rsp_busy``), in the cycle the path lookup
+returns, and if so hands the ACK or NAK over like the ones above. Only the ACK stage hands requests
+to ``cps_rdr``, so a QP that is not busy at the lookup cannot become busy before the post. An error
+NAK sent this way has already posted its error from the lock stage, and its retire note posts it
+again, which the command unit ignores for a QP in ERR. ``cps_rdr`` folds a plain ACK into the QP's
+newest owed plain ACK where it can (below), so a stream of WRITEs behind a long READ costs one
+window entry rather than one per ACK.
 
 Retire notes (``rdr_rsp_retire``) wait in a 32-entry queue and go through the lock stage ahead of
 packets. A note of a new request gives its resource back, and a note with a NAK code from 1 to 3
@@ -425,7 +434,14 @@ PD, MTU, MSN and the QP's epoch). A new request also names the slot of the QP's 
 ring that it takes (``resource_slot``, below ``RESP_RESOURCES``). ACKs and NAKs that must follow a
 pending response come the same way with opcode Acknowledge. ``cps_rdr`` never drops a request for
 lack of room. A new READ that finds the window full waits in its resource ring slot and is read
-back later, so a full window does not hold the request port.
+back later, and an ACK that finds it full is kept in its QP's header entry, so neither holds the
+request port.
+
+The unit is split into the sort stage (``cps_rdr_sort``), the QP header table (``cps_rdr_hdr``),
+the window and segmenter (``cps_rdr_win``), deferral (``cps_rdr_defer``), the resource ring
+(``cps_rdr_ring``), atomic execution (``cps_rdr_atomic``), the replay cache (``cps_rdr_replay``),
+the output stage (``cps_rdr_out``) and the arbiter of its host read and key check ports
+(``cps_rdr_arb``). ``cps_rdr`` only connects them.
 
 Responses carry the QP's epoch, and the builder's read-response and ACK queues hear only the
 command unit's epoch notes. A requester rewind bumps the same epoch, but it leaves the responder's
@@ -446,6 +462,10 @@ Every port but the notes is a valid/ready handshake with the types of ``cps_pkg`
    * - ``rsp_rdr_req``
      - ``rsp_rdr_req_t``
      - Requests from the responder
+   * - ``rsp_rdr_busy_qpn``, ``rsp_rdr_busy_epoch``, ``rdr_rsp_busy``
+     - QPN, epoch, 1 bit
+     - Query without a handshake: the unit holds a request or response of that QP and epoch that
+       the builder has not taken yet
    * - ``rdr_mtt_req``, ``mtt_rdr_rsp``
      - ``mtt_req_t``, ``mtt_rsp_t``
      - Key checks of READ packets and atomics, answered in request order
@@ -506,8 +526,13 @@ so the responses of one QP leave in PSN order and every job carries the epoch it
 with. An entry is 182 bits (5.8 Kbit for the window): the request's kind, PSN, MSN, VA, R_Key and
 length, with an atomic's replay index or an ACK's syndrome in place of the R_Key. The fields that
 are the same for all requests of a QP (path, P_Key index, remote QPN, PD, MTU, epoch, 267 bits) sit
-once in an 8-entry header table beside the window, keyed by QPN and epoch and counted by the window
-entries that use it. A request of a ninth QP waits at intake until an entry frees. The segmenter reads the head entry and makes one response packet per cycle. Every packet but
+once in an 8-entry header table beside the window, keyed by QPN and epoch. An entry counts every
+request that names it, from the sort stage until the retire note of its last response is released,
+that is until the builder has taken that response. The same match answers the busy query, together
+with the up to three requests still in the skid register and the sort stage. A request of a ninth
+QP waits at intake until an entry frees.
+
+The segmenter reads the head entry and makes one response packet per cycle. Every packet but
 the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only, with an AETH on
 First, Last and Only that carries the request's MSN and an ACK with the invalid credit count
 (syndrome ``0x1F``). PSNs wrap at 2^24 inside a response. A zero-length READ gets one Only packet
@@ -589,19 +614,35 @@ A slot is read only after its own write has been taken by the write port, becaus
 read behind the writes it already holds and no others. Each header entry keeps the sequence number
 of its last slot write for this, and the ring reports every pending-slot write it posts.
 
-An ACK or NAK owed behind a deferred READ is kept in the QP's header entry (one per QP) together with
-the number of deferred READs still to be read ahead of it. The refill sends it to the window once
-those READs are there and no slot read is in flight, so it lands right behind them, and READs
-deferred after it follow it. A second ACK of the QP waits at intake until the first is in the
-window. A duplicate READ or an atomic of a QP with deferred READs also waits at intake until the
-last of them is in the window. This keeps the QP's responses in PSN order and every owed ACK behind
-the responses it follows.
+An ACK, NAK or new atomic's answer owed behind a deferred READ is kept in the QP's header entry
+(one per QP) together with the number of deferred READs still to be read ahead of it. One of a QP
+without deferred READs that finds the window full is kept the same way, with no READ ahead of it.
+A new atomic is executed at once either way, and only its answer waits. The refill sends the owed
+answer to the window once those READs are there and no slot read is in flight, so it lands right
+behind them, and READs deferred after it follow it. An owed atomic's ring slot lies between the
+slots of the deferred READs before and after it, so the refill steps over that slot as the answer
+goes. A duplicate READ or duplicate atomic of a QP with deferred READs waits at intake until the
+last of them is in the window. This keeps the QP's responses in PSN order and every owed answer
+behind the responses it follows.
 
 For example, four QPs post 16 READs each while the builder is stalled, with a WRITE that asks for
 an ACK before the last READ of each. The first 32 READs fill the window, and the remaining READs and
 the four ACKs are taken at once and deferred. As the builder frees window entries, the refill reads
 back the deferred READs of the first QP that deferred, then sends its ACK and its last READ, and goes
 on to the next QP.
+
+Owed ACKs are folded. A plain ACK (syndrome ``0x1F``) kept in the header entry is replaced by the
+QP's next ACK, NAK or new atomic, which takes over its count of READs ahead as the number of
+deferred READs not yet read, so it still lands behind every READ deferred before it. Dropping the
+older ACK is safe even with READs deferred between the two, because every READ response and atomic
+ACK acknowledges all requests before it. In the window, a plain ACK is written over the QP's newest
+entry when that entry is a plain ACK that the segmenter has not loaded. A NAK or atomic answer is
+never replaced, so the next answer of a QP that has one owed waits at intake until it is in the
+window.
+
+For example, a QP has a 1 MB READ being segmented and three WRITEs with AckReq arrive behind it.
+The first ACK takes a window entry, and the next two are written over it, so one ACK with the last
+PSN and MSN follows the READ's last response.
 
 The plan keeps deferred QPs in the deferred read ring in host memory, marked by a context flag. While
 the header table bounds the QPs with deferred READs to eight, the on-chip queue of header entries
@@ -629,7 +670,7 @@ Notes to the responder
      - An atomic's write is acknowledged. The responder releases that QP's later SENDs and
        WRITEs once none of its atomics is open.
    * - ``rdr_rsp_dup_drop``, ``rdr_rsp_dup_miss``
-     - One pulse per dropped duplicate atomic.
+     - One pulse per dropped duplicate atomic. The top level counts both in ``DUP_DROPS``.
 
 Atomic reads and ring reads use the direct-landing client ``DmaClientRdr``, atomics with the lock
 entry as cookie and ring reads with bit 11 set. All writes go through one plain write port, which
@@ -638,11 +679,11 @@ is held by one write until both its request and its beat are taken.
 Not built yet
 ~~~~~~~~~~~~~
 
-- Only new READs and owed ACKs of QPs with a header table entry are deferred. A request of a ninth
-  QP while all eight header entries are taken, an ACK, atomic or duplicate READ that finds the
-  window full, a duplicate READ or atomic of a QP with deferred READs, and a second owed ACK of such
-  a QP still hold the request port, and with it the responder's ACK stage and then its lock stage,
-  against the first progress rule.
+- Only new READs and the answers above are deferred. A request of a ninth QP while all eight
+  header entries are taken, a duplicate READ or duplicate atomic that finds the window full or its
+  QP with deferred READs, and an answer behind an owed NAK or atomic answer of its QP still hold
+  the request port, and with it the responder's ACK stage and then its lock stage, against the
+  first progress rule. The deferred read ring in host memory is not used.
 - The refill serves one QP at a time, so a QP that keeps deferring READs delays the QPs queued
   behind it.
 - Two writes to one slot (a done write, then the next request's pending write) rely on the DMA
@@ -660,8 +701,8 @@ with its own random backpressure. Its reference (``rdr_ref.py``) gives the packe
 owed. A READ cut by a later duplicate is owed only its packets before the duplicate's PSN and may
 send more. Every test also checks the last request in each ring slot against the layout above. The
 bound checker ``cps_rdr_chk`` runs in every test. The tests run at ``RESP_RESOURCES`` 16 and 1, and
-at 1 the duplicate READ test is skipped because it needs two READs of one QP outstanding. The
-reference expects only each QP's own order, so a deferred READ may leave after later READs of other
+at 1 the tests that need several READs of one QP outstanding are skipped. A plain ACK is owed
+unless the QP's next ACK, NAK or atomic answer follows it, because that one may replace it. The reference expects only each QP's own order, so a deferred READ may leave after later READs of other
 QPs. The host model asserts that no slot is read back while its write is still waiting for its
 data beat.
 
@@ -706,6 +747,16 @@ data beat.
        while the builder is stalled. At 16 resources every request and ACK is taken before the
        builder takes a job, and no slot is read back while the window is full. Then atomics and
        READs of five QPs follow the deferred READs.
+   * - ``busy_query``
+     - A duplicate READ's QP is busy from intake until the builder has taken its last response,
+       while another QP and the same QPN with another epoch are not.
+   * - ``ack_fold``
+     - Behind a long READ with the builder stalled, plain ACKs fold into the QP's newest plain
+       ACK, a NAK is not replaced, and an ACK behind a later READ takes its own entry (three folds).
+   * - ``ack_window_full``
+     - With the window full, two ACKs and an atomic of a QP without deferred READs are taken within
+       60 cycles. The second ACK replaces the first and the atomic the second, and the atomic
+       executes once. Skipped below 11 resources.
    * - ``deferred_random``
      - 300 READs, owed ACKs, duplicate READs that restart inside a response, and atomics of eight
        QPs while the builder stalls in bursts of 100 to 600 cycles, so the window fills and drains many

@@ -24,10 +24,13 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - Responses of one QP leave in PSN order. An ACK of a QP with a READ or atomic response
        pending is sent after that response. As built it travels through the read-response window
        behind the response instead of waiting in the responder bank. The requester takes an ACK
-       beyond an unanswered READ as an implicit NAK.
+       beyond an unanswered READ as an implicit NAK. A duplicate READ holds no resource, so the
+       responder also asks the read responder whether the QP has responses still to leave.
      - Responder unit test ``read_atomic_requests`` (the ACK goes to the read responder while a
-       READ holds a resource). Top-level ``atomic_then_write`` (READ then WRITE with AckReq, atomic
-       then SEND), and requester unit test ``read_responses`` for the implicit NAK.
+       READ holds a resource), read responder unit test ``busy_query``. Top-level
+       ``atomic_then_write`` (READ then WRITE with AckReq, atomic then SEND),
+       ``one_retry_per_lost_read_response`` (ACK behind a duplicate READ), and requester unit test
+       ``read_responses`` for the implicit NAK.
    * - 2
      - Three QPs with 16 outstanding 64 KB READs each fill a 32-entry queue, and READ 33 is
        dropped again and again until the QP times out.
@@ -35,11 +38,15 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - READ and atomic requests are never dropped. Each QP's requests go to its responder resource
        ring in host memory, and the 32-entry window is refilled from the deferred read ring.
      - Partly built: a new READ that finds the window full waits in its resource ring slot and is
-       read back as entries free (``cps_rdr_defer``), with the deferred QPs queued on chip, and an
-       ACK owed behind it waits with it. Atomics and duplicate READs of such a QP, and any QP past
-       the 8-entry header table, still hold the receive path (``known_issues.rst``). Unit tests ``window_full`` and ``deferred_random``, and
-       top-level ``reads_outstanding`` (long run, 3 QPs x 16 outstanding 64 KB READs, no timeout,
-       no rewind, drop and duplicate counters zero) and ``reads_outstanding_short`` (4 KB).
+       read back as entries free (``cps_rdr_defer``), with the deferred QPs queued on chip. An ACK,
+       NAK or new atomic's answer owed behind it, or finding the window full, is kept with it.
+       Duplicate READs and duplicate atomics of such a QP, a second NAK or atomic owed behind the
+       same READs, and any QP past the 8-entry header table still hold the receive path
+       (``known_issues.rst``). Unit tests ``window_full``, ``ack_window_full`` and
+       ``deferred_random``, top-level ``reads_outstanding`` (long run, 3 QPs x 16 outstanding
+       64 KB READs, no timeout, no rewind, drop and duplicate counters zero),
+       ``reads_outstanding_short`` (4 KB) and the six ``rd_intake_*`` tests of the cases that may
+       hold the receive path.
    * - 3
      - Two QPs whose numbers share a set hold both pinnable ways with endless work, and a third QP
        of that set waits in the deferred ring forever. With 8 active entries a ninth busy QP starves

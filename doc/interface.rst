@@ -294,7 +294,7 @@ to a read-only register is ignored and answered ``OKAY``. A read of a doorbell r
      - ``COUNTER[i]``
      - RO, write clears
      - 0
-     - Counters 0 to 26, saturating at 2^32 - 1. A pulse in the cycle of a clear is kept.
+     - Counters 0 to 27, saturating at 2^32 - 1. A pulse in the cycle of a clear is kept.
 
 Doorbells
 ---------
@@ -1048,6 +1048,10 @@ opcode against the service type (10), the P_Key (7) and, on UD, the Q_Key (8).
    * - 26
      - ``EVENT_DROPS``
      - event entries lost to a full event queue
+   * - 27
+     - ``DUP_DROPS``
+     - duplicate atomics left unanswered, because the original is still executing or no record of
+       it is left
 
 The receive stream drops ``tready`` only between packets, when the receive buffer has fewer than 66
 free words, 64 packets are held, or 8 packets wait for dispatch. Beats past the 66th of a packet
@@ -1109,7 +1113,7 @@ dropped as opcode errors (counter 10). They follow the PSN rules above, with the
   that are not yet cut into packets stop just before the duplicate's PSN.
 - A duplicate atomic is never executed again. It is answered with the original value and the MSN
   of the first execution, or dropped while that execution is still in progress, because the
-  original's ACK answers it.
+  original's ACK answers it. A dropped duplicate is counted in ``DUP_DROPS``.
 - An atomic whose virtual address is not a multiple of 8 draws an invalid request NAK.
 
 Responses leave in this form:
@@ -1126,10 +1130,13 @@ Responses leave in this form:
   a remote operational error NAK (code 3).
 
 Responses of one QP, ACKs and NAKs included, leave in PSN order. While a READ or atomic of the QP
-still holds a resource, its ACKs and NAKs are queued behind its responses instead of in the ACK
-queue, so they are not coalesced. An error that moves the QP to ERR is posted only after its NAK
-has started on the link, so the responses before it are still sent. A requester rewind does not
-drop queued ACKs or responses; a move to ERR or RESET does.
+still holds a resource, or any response of the QP (a duplicate READ's included) has not yet been
+handed to the link, its ACKs and NAKs are queued behind those responses instead of in the ACK
+queue. There a plain ACK still queued may be replaced by the QP's next ACK, NAK or atomic
+answer, even with READ responses between them, because those responses acknowledge every request
+before them. A NAK, RNR NAK or atomic answer is never replaced. An error that moves the QP to ERR while a resource is held is posted
+only after its NAK has started on the link, so the responses before it are still sent. A requester
+rewind does not drop queued ACKs or responses; a move to ERR or RESET does.
 
 While an atomic of a QP has not had its write acknowledged, the placement writes and completions
 of that QP's later SENDs and WRITEs wait, so they land after the atomic's write. A READ's payload
@@ -1877,7 +1884,8 @@ A READ and an atomic on one word
     before the atomic's read or after its write.
 
 An ACK and a READ response of one QP
-    The ACK of a request after the READ leaves after the READ's last response packet.
+    The ACK of a request after the READ leaves after the READ's last response packet, also when
+    the READ is a duplicate.
 
 Not built yet
 -------------

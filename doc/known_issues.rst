@@ -21,13 +21,17 @@ Features not built yet
    * - Deferred read ring
      - Not built. New READs that find the read-response window full wait in their resource ring
        slots and are read back, with the QPs kept in an on-chip queue of the 8-entry QP header
-       table instead of the host ring. An ACK owed behind them waits with them. Intake still
-       waits on the window, and with it the responder's ACK stage and then its lock stage, in
-       four cases: a request of a ninth QP while all eight header entries are taken, an ACK,
-       atomic or duplicate READ that finds the window full, a duplicate READ or an atomic of a QP
-       with deferred READs, and a second owed ACK of such a QP. For example, an atomic behind 16
-       deferred 64 KB READs of its QP holds the receive stream until the last of them is back in
-       the window, against the first progress rule. Nothing is dropped.
+       table instead of the host ring. ACKs, NAKs and new atomics' answers that find the window
+       full or are owed behind deferred READs are kept in the header entry, one per QP, and
+       replace a plain ACK kept there. Intake still waits on the window in these cases, and once
+       three more requests for the read responder have come behind the waiting one, so do the
+       responder's ACK stage and then its lock stage: a request of a ninth QP
+       while all eight header entries are taken (an entry is held until the builder has taken its
+       QP's last response), a duplicate READ or duplicate atomic that finds the window full or
+       its QP with deferred READs, and a second NAK or atomic owed behind the same deferred READs.
+       For example, a duplicate READ behind 16 deferred 64 KB READs of its QP holds the receive
+       stream until the last of them is back in the window, against the first progress rule.
+       Nothing is dropped. The directed tests of these cases are listed below.
 
 Failing tests
 -------------
@@ -54,12 +58,15 @@ failing CI.
        requirements flush every outstanding WQE, so flush errors for WQEs 0, 1 and 2 are expected.
        Only 1 and 2 are written, because the flush covers the WQEs that ``rq_ci`` skips and WQE 0
        was taken before. The specification says nothing of such a WQE.
-   * - ``one_retry_per_lost_read_response``
-     - After the requester's implicit NAK sends the READ and the WRITE behind it again, the responder
-       sends the ACK of the duplicate WRITE between the First and Last responses of the duplicate
-       READ, against the rule that responses of one QP leave in PSN order. The requester has taken
-       the First response, so the ACK lies beyond a new gap and is a second implicit NAK, which asks
-       for the READ's last packet again. ``REWINDS`` is 2 against 1.
+   * - ``rd_intake_ninth_qp``
+     - Eight QPs hold the read responder's eight QP header entries with READs whose responses
+       wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill
+       the request port behind it, and the responder's ACK stage and lock stage stop, so only 4 of
+       8 SENDs of another QP are received within 15 µs. The deferred read ring is not built (see
+       above).
+   * - ``rd_intake_full_dup_read``
+     - A duplicate READ that finds the read-response window full waits at intake with the same
+       effect, 4 of 8 SENDs received. A duplicate READ holds no resource slot to wait in.
    * - ``lost_read_retry``
      - A READ's Last response is lost, the WRITE's ACK behind it is taken as an implicit NAK, and
        the request that asks for the last packet again is lost too. The ACKs that follow are the
@@ -154,13 +161,13 @@ Weaknesses found by review, by tests and by reading the design
    * - Weakness
      - Detail
    * - ACKs behind pending READ and atomic responses
-     - While a QP holds a responder resource, each of its ACKs and NAKs takes a read-response window
-       entry and is not coalesced, so a stream of WRITEs with AckReq behind a long READ fills the
-       window faster.
-   * - ACK behind a duplicate READ
-     - A duplicate READ holds no resource, so an ACK of a later request of the QP goes to the ACK
-       queue and can leave before the duplicate's responses. The requester then takes it as an
-       implicit NAK and asks again.
+     - A plain ACK behind a QP's pending responses is folded only into the QP's newest window
+       entry, while that is a plain ACK the segmenter has not loaded, or into its owed ACK. ACKs
+       separated by an atomic or a READ in the window, and every NAK, each take an entry.
+   * - Error NAK behind a duplicate READ
+     - An error NAK queued behind a duplicate READ's responses has already posted its error, so the
+       QP can move to ERR, and drop the queued responses and the NAK, before they are sent. Its
+       retire note posts the error a second time, which the command unit ignores.
    * - SENDs and WRITEs behind an atomic
      - The wait for an open atomic is at the head of the responder's placement queue, so it holds
        the placement of every QP behind it for the atomic's host read and write. The table of QPs
@@ -171,8 +178,6 @@ Weaknesses found by review, by tests and by reading the design
        atomic writes or placements that follow the answer, as it does for the responder's
        placements. An access translated just before an invalidation can still reach host memory
        after the invalidation is reported.
-   * - Dropped duplicate atomics
-     - ``rdr_rsp_dup_drop`` and ``rdr_rsp_dup_miss`` are not counted in any counter.
    * - Receive WQE cache after re-creation
      - ``CREATE_QP`` carries the epoch on, so QP entries of the receive WQE cache (keyed by QPN and
        epoch) do not hit for a new QP, but nothing clears them on ``DESTROY_QP``, and the 8-bit
@@ -317,10 +322,10 @@ Weaknesses found by review, by tests and by reading the design
        scheduler entry, which allocation overwrites before anything reads them. No equivalence
        proof is used.
    * - Modules past the split size
-     - Five modules hold more than about 600 lines of logic: requester completion's decision stage
+     - Four modules hold more than about 600 lines of logic: requester completion's decision stage
        (``cps_rqc_exec``, 965 lines), the doorbell unit's command sequencer (``cps_dbc_seq``), the
-       scheduler's active table (``cps_sch_table``), the responder's lock stage (``cps_rsp_ctl``)
-       and the read responder's top (``cps_rdr``, mostly ports and instances).
+       scheduler's active table (``cps_sch_table``) and the responder's lock stage
+       (``cps_rsp_ctl``).
    * - Four-state simulation of two unit testbenches
      - On the assertion simulator the requester-completion testbench reads ``rqc_sch_psn_idx_o``
        every cycle, and it is undefined until the lanes have held a request, because it is taken

@@ -274,9 +274,9 @@ Top-level tests
    * - ``atomic_duplicate``, ``duplicate_atomic_pending``
      - default (CI)
      - A fetch-and-add that the link duplicates while the original waits for its host read (2 µs
-       in the second), and the same request again after it completed. One execution, and all three
-       atomic ACKs carry the original value (go-back-N model rule ``RULE_REPLAY_PENDING_DROP``,
-       design review 9)
+       in the second), and the same request again after it completed. One execution, every atomic
+       ACK carries the original value, and each copy without one is counted in ``DUP_DROPS``
+       (go-back-N model rule ``RULE_REPLAY_PENDING_DROP``, design review 9)
    * - ``atomic_then_write``
      - default (CI)
      - On one QP a READ then a WRITE, a fetch-and-add then a WRITE to its address and a SEND, and a
@@ -334,6 +334,17 @@ Top-level tests
      - default (CI)
      - ``lossy_random`` with READs, fenced READs and fetch-and-adds mixed in, on their own QPs.
        Every counter ends at the sum of its additions
+   * - ``rd_intake_ninth_qp``, ``rd_intake_full_ack``, ``rd_intake_full_atomic``,
+       ``rd_intake_full_dup_read``, ``rd_intake_deferred_atomic``, ``rd_intake_second_ack``
+     - default (CI)
+     - The first progress rule at the read responder's intake. B's link is held for 60 µs, so READ
+       responses wait, and the case's request reaches B: a READ of a ninth QP while eight QPs have
+       32 KB READs pending, an ACK, an atomic or a duplicate READ of a QP while five QPs fill the
+       window, an atomic behind seven deferred 64 KB READs of its QP, or a second ACK owed behind
+       deferred READs. Three READs of another QP follow it, enough to fill the request port of the
+       read responder if the case's request is not taken. Eight inline SENDs of a third QP must
+       then all be received within 15 µs, before the link is released, and no READ response may
+       have left B by then. Everything completes afterwards
    * - ``err_under_traffic``
      - default (CI)
      - QP states: both QPs of an RC pair are moved to ERR by command while SENDs and WRITEs run both
