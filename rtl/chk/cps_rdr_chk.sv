@@ -50,6 +50,8 @@ module cps_rdr_chk
     input logic defer_push,
     input logic sort_push,
     input logic sort_fold,
+    input logic sort_cut,
+    input logic push_read_dup,
     input logic defer,
     input logic [HdrEntries-1:0][HdrRefW-1:0] hdr_ref,
     input logic hdr_take,
@@ -132,6 +134,8 @@ module cps_rdr_chk
   assert property (win_push |-> win_push_ready);
   window_push_single :
   assert property (!(defer_push && sort_push));
+  window_cut_is_push :
+  assert property (sort_cut == (sort_push && push_read_dup));
   window_fold_single :
   assert property (sort_fold |-> !defer_push && !sort_push);
 
@@ -204,6 +208,8 @@ bind cps_rdr cps_rdr_chk #(
     .defer_push(refill_valid),
     .sort_push(sort_push),
     .sort_fold(sort_fold),
+    .sort_cut(sort_cut),
+    .push_read_dup(u_win.push_entry_i.kind == WinRead && u_win.push_entry_i.duplicate),
     .defer(defer_valid),
     .hdr_ref(u_hdr.ref_q),
     .hdr_take(hdr_take),

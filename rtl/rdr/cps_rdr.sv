@@ -116,10 +116,11 @@ module cps_rdr
   win_tag_t ack_tag;
   /* verilator lint_on UNUSEDSIGNAL */
   logic win_room;
-  logic win_fold_ready;
+  logic [HdrEntries-1:0] win_fold_ready;
   logic refill_valid;
   logic sort_push;
   logic sort_fold;
+  logic sort_cut;
   win_entry_t entry;
   logic [PsnW-1:0] entry_end_psn;
   logic sort_busy;
@@ -174,6 +175,7 @@ module cps_rdr
       .refill_valid_i     (refill_valid),
       .win_push_valid_o   (sort_push),
       .win_fold_valid_o   (sort_fold),
+      .win_cut_valid_o    (sort_cut),
       .win_entry_o        (entry),
       .win_end_psn_o      (entry_end_psn),
       .dup_drop_o         (rdr_rsp_dup_drop_o),
@@ -438,9 +440,9 @@ module cps_rdr
       .push_valid_i       (win_push_valid),
       .push_ready_o       (),
       .push_entry_i       (win_push_entry),
+      .push_cut_i         (sort_cut),
       .push_qpn_i         (win_push_qpn),
       .push_end_psn_i     (win_push_end_psn),
-      .fold_hdr_i         (hdr_idx),
       .fold_ready_o       (win_fold_ready),
       .fold_valid_i       (sort_fold),
       .fold_entry_i       (entry),

@@ -68,13 +68,14 @@ module cps_rdr_sort
     output win_tag_t                  ack_tag_o,
 
     // Window
-    input  logic                  win_room_i,
-    input  logic                  win_fold_ready_i,
-    input  logic                  refill_valid_i,
-    output logic                  win_push_valid_o,
-    output logic                  win_fold_valid_o,
-    output win_entry_t            win_entry_o,
-    output logic       [PsnW-1:0] win_end_psn_o,
+    input  logic                        win_room_i,
+    input  logic       [HdrEntries-1:0] win_fold_ready_i,
+    input  logic                        refill_valid_i,
+    output logic                        win_push_valid_o,
+    output logic                        win_fold_valid_o,
+    output logic                        win_cut_valid_o,
+    output win_entry_t                  win_entry_o,
+    output logic       [      PsnW-1:0] win_end_psn_o,
 
     // Duplicate atomics left unanswered
     output logic dup_drop_o,
@@ -180,8 +181,17 @@ module cps_rdr_sort
   assign is_atomic = sort_q.opcode == OpCompareSwap || sort_q.opcode == OpFetchAdd;
   assign plain_ack = sort_q.syndrome[7:5] == AethAck;
   assign misaligned = sort_q.atomic_eth.va[2:0] != '0;
+  // Per-entry flags are taken through the match vector rather than the found
+  // index, to keep the encoder off the ready path. A free entry owes nothing.
+  logic ack_fold_any;
+  logic ack_free_any;
+  logic win_fold_any;
+
   assign hdr_hit = |hdr_match_i;
   assign hdr_deferred = |(hdr_match_i & deferred_i);
+  assign ack_fold_any = |(hdr_match_i & ack_fold_i);
+  assign ack_free_any = !hdr_hit || |(hdr_match_i & ack_free_i);
+  assign win_fold_any = |(hdr_match_i & win_fold_ready_i);
 
   assign sort_o = sort_q;
   assign sort_atomic_o = is_atomic;
@@ -258,8 +268,8 @@ module cps_rdr_sort
       tag.syndrome = sort_q.syndrome;
       if (hdr_deferred) begin
         need_ack_defer = 1'b1;
-        ack_defer_fold = plain_ack && ack_fold_i[hdr_idx_i];
-      end else if (plain_ack && hdr_hit && win_fold_ready_i && !refill_valid_i) begin
+        ack_defer_fold = plain_ack && ack_fold_any;
+      end else if (plain_ack && win_fold_any && !refill_valid_i) begin
         need_fold = 1'b1;
       end else if (win_room_i) begin
         need_win = 1'b1;
@@ -287,7 +297,7 @@ module cps_rdr_sort
       end
       if (hdr_deferred || !win_room_i) begin
         need_ack_defer = 1'b1;
-        ack_defer_fold = ack_fold_i[hdr_idx_i];
+        ack_defer_fold = ack_fold_any;
       end else begin
         need_win = 1'b1;
       end
@@ -322,7 +332,7 @@ module cps_rdr_sort
   // be read back, and an owed answer needs its QP's slot for one
   assign sort_ready = (!need_win || (win_room_i && hdr_ready_i && !hdr_deferred)) &&
       (!need_defer || hdr_ready_i) &&
-      (!need_ack_defer || ack_defer_fold || (hdr_ready_i && ack_free_i[hdr_idx_i])) &&
+      (!need_ack_defer || ack_defer_fold || (hdr_ready_i && ack_free_any)) &&
       (!need_exec || (alloc_ready_i && op_ready_i)) && (!need_slot || slot_ready_i) &&
       (!need_lookup || ring_valid_i);
   assign sort_done = sort_valid_q && sort_ready;
@@ -330,6 +340,8 @@ module cps_rdr_sort
   assign win_end_psn_o = sort_q.psn + sort_span_q;
   assign win_push_valid_o = sort_done && need_win;
   assign win_fold_valid_o = sort_done && need_fold;
+  assign win_cut_valid_o = sort_valid_q && is_read && sort_q.duplicate && win_room_i && hdr_ready_i &&
+      !hdr_deferred;
   assign defer_valid_o = sort_done && need_defer;
   assign ack_defer_valid_o = sort_done && need_ack_defer;
   assign hdr_take_o = sort_done && (need_win || need_defer || (need_ack_defer && !ack_defer_fold));

@@ -16,14 +16,14 @@ module cps_rdr_win
     input  logic                  push_valid_i,
     output logic                  push_ready_o,
     input  win_entry_t            push_entry_i,
+    input  logic                  push_cut_i,
     input  logic       [QpnW-1:0] push_qpn_i,
     input  logic       [PsnW-1:0] push_end_psn_i,
 
     // ACK folded into the QP's newest entry
-    input  logic       [HdrIdxW-1:0] fold_hdr_i,
-    output logic                     fold_ready_o,
-    input  logic                     fold_valid_i,
-    input  win_entry_t               fold_entry_i,
+    output logic       [HdrEntries-1:0] fold_ready_o,
+    input  logic                        fold_valid_i,
+    input  win_entry_t                  fold_entry_i,
 
     // QP header of the segmenter's entry
     output logic    [HdrIdxW-1:0] hdr_idx_o,
@@ -85,7 +85,9 @@ module cps_rdr_win
   logic [ReadWindowEntries-1:0] cut_trim;
   logic cut_valid;
 
-  assign cut_valid = push_fire && push_entry_i.kind == WinRead && push_entry_i.duplicate;
+  // The sort stage flags a duplicate READ it pushes with a shallower term than
+  // its push valid, to keep the cut off the sort stage's ready path
+  assign cut_valid = push_cut_i;
 
   /* verilator lint_off PINCONNECTEMPTY */
   for (genvar e = 0; e < ReadWindowEntries; e++) begin : g_cut
@@ -162,7 +164,9 @@ module cps_rdr_win
 
   assign push_tag = win_tag_t'(push_entry_i.rkey);
   assign push_plain_ack = push_entry_i.kind == WinNak && push_tag.syndrome[7:5] == AethAck;
-  assign fold_ready_o = fold_ok_q[fold_hdr_i] && !(ram_rd_en && head_q == fold_idx_q[fold_hdr_i]);
+  for (genvar h = 0; h < HdrEntries; h++) begin : g_fold
+    assign fold_ready_o[h] = fold_ok_q[h] && !(ram_rd_en && head_q == fold_idx_q[h]);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
