@@ -491,7 +491,10 @@ Every port but the notes is a valid/ready handshake with the types of ``cps_pkg`
 Intake
 ~~~~~~
 
-A request passes a skid register and one sort stage, which decides what it needs:
+A request passes a skid register and one sort stage (``cps_rdr_sort``), which decides what it
+needs. The per-QP flags it needs (deferred READs, owed answer, foldable window entry) are taken
+from the header table's match vector rather than its encoded index, and the window is told of a
+duplicate READ's cut by a term of its own, which keeps both off the stage's ready path.
 
 .. list-table::
    :header-rows: 1
@@ -504,10 +507,14 @@ A request passes a skid register and one sort stage, which decides what it needs
        instead of taking a window entry when the window is full or its QP has a deferred READ
        (below). A duplicate also cuts the same QP's older READs.
    * - Atomic with a VA not 8-byte aligned
-     - Window entry that answers with an invalid request NAK (code 1).
+     - Window entry that answers with an invalid request NAK (code 1), or an owed answer (below).
    * - New atomic
      - Window entry, a pending replay cache entry, a pending ring slot and a place in the execution
-       queue, all in one cycle.
+       queue, all in one cycle. When the window is full or the QP has deferred READs, the window
+       entry is owed in the QP's header entry instead (below).
+   * - ACK or NAK
+     - Window entry, or written over the QP's newest window entry if both are plain ACKs, or owed
+       in the QP's header entry when the window is full or the QP has deferred READs (below).
    * - Duplicate atomic, replay entry done
      - Window entry that answers with the stored original value, or the stored NAK. The atomic is
        not executed again.

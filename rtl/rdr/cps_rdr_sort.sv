@@ -181,6 +181,7 @@ module cps_rdr_sort
   assign is_atomic = sort_q.opcode == OpCompareSwap || sort_q.opcode == OpFetchAdd;
   assign plain_ack = sort_q.syndrome[7:5] == AethAck;
   assign misaligned = sort_q.atomic_eth.va[2:0] != '0;
+
   // Per-entry flags are taken through the match vector rather than the found
   // index, to keep the encoder off the ready path. A free entry owes nothing.
   logic ack_fold_any;
