@@ -1134,9 +1134,10 @@ still holds a resource, or any response of the QP (a duplicate READ's included) 
 handed to the link, its ACKs and NAKs are queued behind those responses instead of in the ACK
 queue. There a plain ACK still queued may be replaced by the QP's next ACK, NAK or atomic
 answer, even with READ responses between them, because those responses acknowledge every request
-before them. A NAK, RNR NAK or atomic answer is never replaced. An error that moves the QP to ERR while a resource is held is posted
-only after its NAK has started on the link, so the responses before it are still sent. A requester
-rewind does not drop queued ACKs or responses; a move to ERR or RESET does.
+before them. A NAK, RNR NAK or atomic answer is never replaced. An error that moves the QP to ERR
+while a resource is held is posted only after its NAK has started on the link, so the responses
+before it are still sent. A requester rewind does not drop queued ACKs or responses; a move to ERR
+or RESET does.
 
 While an atomic of a QP has not had its write acknowledged, the placement writes and completions
 of that QP's later SENDs and WRITEs wait, so they land after the atomic's write. A READ's payload

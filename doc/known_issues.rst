@@ -25,13 +25,13 @@ Features not built yet
        full or are owed behind deferred READs are kept in the header entry, one per QP, and
        replace a plain ACK kept there. Intake still waits on the window in these cases, and once
        three more requests for the read responder have come behind the waiting one, so do the
-       responder's ACK stage and then its lock stage: a request of a ninth QP
-       while all eight header entries are taken (an entry is held until the builder has taken its
-       QP's last response), a duplicate READ or duplicate atomic that finds the window full or
-       its QP with deferred READs, and a second NAK or atomic owed behind the same deferred READs.
-       For example, a duplicate READ behind 16 deferred 64 KB READs of its QP holds the receive
-       stream until the last of them is back in the window, against the first progress rule.
-       Nothing is dropped. The directed tests of these cases are listed below.
+       responder's ACK stage and then its lock stage: a request of a ninth QP while all eight
+       header entries are taken (an entry is held until the builder has taken its QP's last
+       response), a duplicate READ or duplicate atomic that finds the window full or its QP with
+       deferred READs, and a second NAK or atomic owed behind the same deferred READs. For
+       example, a duplicate READ behind deferred 64 KB READs of its QP holds the receive stream
+       until the last of them is back in the window, against the first progress rule. Nothing is
+       dropped. The directed tests of these cases are listed below.
 
 Failing tests
 -------------
@@ -162,8 +162,8 @@ Weaknesses found by review, by tests and by reading the design
      - Detail
    * - ACKs behind pending READ and atomic responses
      - A plain ACK behind a QP's pending responses is folded only into the QP's newest window
-       entry, while that is a plain ACK the segmenter has not loaded, or into its owed ACK. ACKs
-       separated by an atomic or a READ in the window, and every NAK, each take an entry.
+       entry, while that is a plain ACK the segmenter has not loaded, or into its owed plain ACK.
+       ACKs separated by an atomic or a READ in the window, and every NAK, each take an entry.
    * - Error NAK behind a duplicate READ
      - An error NAK queued behind a duplicate READ's responses has already posted its error, so the
        QP can move to ERR, and drop the queued responses and the NAK, before they are sent. Its
