@@ -56,8 +56,9 @@ Built and tested at the top level in this version:
 
 - The responder side of RDMA READ and atomics (`cps_rdr`): responder resources counted per QP,
   READ responses cut to the MTU, duplicate READs restarted from their own PSN, atomics under an
-  8-entry address lock with a replay cache for duplicates, ACKs kept behind pending responses, and
-  later SENDs and WRITEs of a QP held behind its open atomic.
+  8-entry address lock with a replay cache for duplicates, ACKs kept behind pending responses
+  (a duplicate READ's included) and folded there, and later SENDs and WRITEs of a QP held behind
+  its open atomic.
 
 Not built yet: the deferred read ring in host memory (READs that find the read-response window
 full wait in their resource ring slots instead, with their QPs queued on chip), and a reaction to a
