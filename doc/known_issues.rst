@@ -307,20 +307,18 @@ Weaknesses found by review, by tests and by reading the design
      - An invalidation waits for the responder to place or drop every translation it holds at
        acceptance, whatever their keys, because the responder does not report which key each one
        belongs to. Heavy receive traffic therefore lengthens every invalidation.
-   * - Mutant row 17 is waived
-     - ``dv/mutants/mutants.csv`` has 36 rows. Rows 5, 10, 25, 39, 41 and 42 left the table because
-       this version rewrote or moved their lines, and rows 44 to 47 were drawn for the read
-       responder's deferral, the flush stream and the atomic hold. Before the deferral was merged,
-       ``make mutants`` killed 32 of the 34 rows then in the table, with rows 17 and 42 surviving
-       under their waivers. Rows 44 to 47 were killed on their own after it.
-       Row 17 survives under its waiver: the fault only sets the halt flag and epoch of a free
-       scheduler entry, which allocation overwrites before anything reads them. No equivalence
-       proof is used.
+   * - Mutant rows not run together
+     - ``dv/mutants/mutants.csv`` has 36 rows. Rows 5, 10, 16, 17, 25, 39, 41 and 42 left the table
+       because this version rewrote or moved their lines, and rows 44 to 49 were drawn for the read
+       responder's deferral, the flush stream, the atomic hold and the split of the scheduler's
+       active table. Before the deferral was merged, ``make mutants`` killed 32 of the 34 rows then
+       in the table, with rows 17 and 42 surviving under their waivers. Rows 44 to 49 were run on
+       their own after it. No row of the present table is waived, and no equivalence proof is used.
    * - Modules past the split size
-     - Five modules hold more than about 600 lines of logic: requester completion's decision stage
+     - Four modules hold more than about 600 lines of logic: requester completion's decision stage
        (``cps_rqc_exec``, 965 lines), the doorbell unit's command sequencer (``cps_dbc_seq``), the
-       scheduler's active table (``cps_sch_table``), the responder's lock stage (``cps_rsp_ctl``)
-       and the read responder's top (``cps_rdr``, mostly ports and instances).
+       responder's lock stage (``cps_rsp_ctl``) and the read responder's top (``cps_rdr``, mostly
+       ports and instances).
    * - Four-state simulation of two unit testbenches
      - On the assertion simulator the requester-completion testbench reads ``rqc_sch_psn_idx_o``
        every cycle, and it is undefined until the lanes have held a request, because it is taken

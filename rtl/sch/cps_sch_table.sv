@@ -139,23 +139,11 @@ module cps_sch_table
     output logic [   PsnW-1:0] next_psn_o
 );
 
-  localparam int unsigned IdleTickW = 10;
   localparam int unsigned StoreCountW = $clog2(WqeStoreEntries + 1);
-  localparam logic [4:0] QuantumLimit = 5'(ResidencyQuantum);
-  localparam logic [WqeListW-1:0] SentLimit = WqeListW'(SentWqeLimit);
-  localparam logic [PsnW-1:0] WindowLimit = PsnW'(PsnWindow);
-
-  typedef enum logic [1:0] {
-    EntAdmit  = 2'd0,
-    EntActive = 2'd1,
-    EntExit   = 2'd2
-  } ent_state_e;
 
   // ---------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------
-  logic           [ActEntries-1:0]                valid_q;
-  ent_state_e     [ActEntries-1:0]                state_q;
   logic           [ActEntries-1:0][     QpnW-1:0] qpn_q;
   sch_qp_static_t [ActEntries-1:0]                fixed_q;
   logic           [ActEntries-1:0][   EpochW-1:0] epoch_q;
@@ -167,24 +155,24 @@ module cps_sch_table
   logic           [ActEntries-1:0][  MsgLenW-2:0] send_offset_q;
   logic           [ActEntries-1:0][     PsnW-1:0] next_psn_q;
   logic           [ActEntries-1:0][     PsnW-1:0] una_psn_q;
-  logic           [ActEntries-1:0]                busy_q;
-  logic           [ActEntries-1:0]                cool_q;
-  logic           [ActEntries-1:0]                hold_fence_q;
-  logic           [ActEntries-1:0]                hold_rd_q;
-  logic           [ActEntries-1:0]                halted_q;
-  logic           [ActEntries-1:0]                leaving_q;
-  logic           [ActEntries-1:0]                requeue_q;
-  logic           [ActEntries-1:0]                drain_q;
   logic           [ActEntries-1:0][ RingIdxW-1:0] drain_idx_q;
-  logic           [ActEntries-1:0]                idle_seen_q;
-  logic           [ActEntries-1:0]                err_wait_q;
-  logic           [ActEntries-1:0]                err_merge_q;
-  logic           [ActEntries-1:0][StoreIdxW-1:0] err_idx_q;
-  cqe_status_e    [ActEntries-1:0]                err_status_q;
-  logic           [ActEntries-1:0]                win_room_q;
 
-  logic           [ IdleTickW-1:0]                idle_count_q;
-  logic                                           idle_tick;
+  // Residency flags
+  logic           [ActEntries-1:0]                valid;
+  logic           [ActEntries-1:0]                admitted;
+  logic           [ActEntries-1:0]                exiting;
+  logic           [ActEntries-1:0]                requeue;
+  logic           [ActEntries-1:0]                drain;
+  logic           [ActEntries-1:0]                mid_wqe;
+  logic           [ActEntries-1:0]                busy;
+  logic           [ActEntries-1:0]                cool;
+  logic           [ActEntries-1:0]                err_wait;
+  logic           [ActEntries-1:0]                err_merge;
+  logic           [ActEntries-1:0][StoreIdxW-1:0] err_idx;
+  cqe_status_e    [ActEntries-1:0]                err_status;
+  logic           [ActEntries-1:0]                rewind_wait;
+  logic           [ActEntries-1:0]                park;
+  logic           [ActEntries-1:0]                rnr_wait;
 
   // ---------------------------------------------------------------------------
   // Event decode
@@ -310,9 +298,9 @@ module cps_sch_table
 
   always_comb begin
     for (int e = 0; e < ActEntries; e++) begin
-      dbc_epoch_hit[e] = dbc_epoch_note_valid_i & valid_q[e] & (qpn_q[e] == dbc_epoch_note_i.qpn);
-      rqc_epoch_hit[e] = rqc_epoch_note_valid_i & valid_q[e] & (qpn_q[e] == rqc_epoch_note_i.qpn);
-      note_hit_vec[e]  = valid_q[e] & (qpn_q[e] == note_qpn_i);
+      dbc_epoch_hit[e] = dbc_epoch_note_valid_i & valid[e] & (qpn_q[e] == dbc_epoch_note_i.qpn);
+      rqc_epoch_hit[e] = rqc_epoch_note_valid_i & valid[e] & (qpn_q[e] == rqc_epoch_note_i.qpn);
+      note_hit_vec[e]  = valid[e] & (qpn_q[e] == note_qpn_i);
     end
   end
 
@@ -323,7 +311,7 @@ module cps_sch_table
     for (int e = ActEntries - 1; e >= 0; e--) begin
       if (note_hit_vec[e]) begin
         note_hit_idx_o  = EntIdxW'(e);
-        note_hit_exit_o = (state_q[e] == EntExit);
+        note_hit_exit_o = exiting[e];
       end
     end
   end
@@ -337,18 +325,6 @@ module cps_sch_table
       epoch_moved_q <= '0;
     end else begin
       epoch_moved_q <= dbc_epoch_hit | rqc_epoch_hit;
-    end
-  end
-
-  // Free entries
-  always_comb begin
-    free_any_o = 1'b0;
-    free_idx_o = '0;
-    for (int e = ActEntries - 1; e >= 0; e--) begin
-      if (!valid_q[e]) begin
-        free_any_o = 1'b1;
-        free_idx_o = EntIdxW'(e);
-      end
     end
   end
 
@@ -376,103 +352,86 @@ module cps_sch_table
     end
   end
 
-  // Idle tick
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle_count_q <= '0;
-    end else begin
-      idle_count_q <= idle_count_q + 1'b1;
-    end
-  end
-
-  assign idle_tick = (idle_count_q == '1);
-
-  // ---------------------------------------------------------------------------
-  // Per-entry conditions
-  // ---------------------------------------------------------------------------
-  logic [ActEntries-1:0] active_ok;
-  logic [ActEntries-1:0] mid_wqe;
-  logic [ActEntries-1:0] quiet;
-  logic [ActEntries-1:0] idle;
-  logic [ActEntries-1:0] quantum_spent;
-  logic [ActEntries-1:0] leave_halt;
-  logic [ActEntries-1:0] leave_quantum;
-  logic [ActEntries-1:0] leave_idle;
-  logic [ActEntries-1:0] leave_park;
-  logic [ActEntries-1:0] drain_allow;
-  logic [ActEntries-1:0] leave_drain;
-  logic [ActEntries-1:0] hold_release;
-  logic [ActEntries-1:0] rewind_wait;
-  logic [ActEntries-1:0] park;
-  logic [ActEntries-1:0] rnr_wait;
-  logic [ActEntries-1:0][PsnW-1:0] outstanding;
-
-  always_comb begin
-    for (int e = 0; e < ActEntries; e++) begin
-      active_ok[e] = valid_q[e] & (state_q[e] == EntActive) & ~halted_q[e] & ~leaving_q[e] &
-          ~err_wait_q[e] & ~park[e];
-      mid_wqe[e] = (send_offset_q[e] != '0);
-      quiet[e] = ~busy_q[e] & ~cool_q[e] & (jobs[e] == '0) & ~fetch_busy[e];
-      idle[e] = (list_len[e] == '0) & (sq_pi_q[e] == fetch_idx_q[e]) &
-          ~(note_upd_q & (note_upd_idx_q == EntIdxW'(e)));
-      quantum_spent[e] = (started_total[e] >= QuantumLimit);
-
-      // SQD: WQEs before the drain boundary may still be cut, retransmissions after a rewind
-      // among them, because the send index never passes the boundary
-      drain_allow[e] = ~drain_q[e] | (send_idx_q[e] != drain_idx_q[e]);
-
-      pick_ready_o[e] = active_ok[e] & ~busy_q[e] & ~cool_q[e] & (landed[e] != '0) &
-          ~hold_fence_q[e] & ~hold_rd_q[e] & ~rnr_wait[e] & ~rewind_wait[e] &
-          ((fixed_q[e].svc != SvcRc) | win_room_q[e]) &
-          ((started_unretired[e] < SentLimit) | mid_wqe[e]) &
-          (~quantum_spent[e] | ~defer_pending_i | mid_wqe[e]) & drain_allow[e];
-
-      fetch_want_o[e] = active_ok[e] & ~fetch_busy[e] & (unsent[e] == '0) &
-          ~drain_q[e] & (sq_pi_q[e] != fetch_idx_q[e]) & (~quantum_spent[e] | ~defer_pending_i) &
-          (free_count >= StoreCountW'(PrefetchWqes));
-
-      leave_halt[e] = valid_q[e] & (state_q[e] == EntActive) & halted_q[e] & ~leaving_q[e] &
-          quiet[e];
-      // An entry waiting out an RNR NAK in place stays until the wait is
-      // over, because its exit would clear the wait in the context.
-      leave_quantum[e] = active_ok[e] & quiet[e] & quantum_spent[e] & defer_pending_i &
-          (started_unretired[e] == '0) & ~mid_wqe[e] & ~rnr_wait[e] & ~rewind_wait[e] & ~drain_q[e];
-      // Drained once every WQE before the boundary is retired
-      leave_drain[e] = active_ok[e] & quiet[e] & drain_q[e] & ~drain_allow[e] &
-          (retire_idx_q[e] == send_idx_q[e]) & ~rnr_wait[e] & ~rewind_wait[e];
-      leave_idle[e] = active_ok[e] & quiet[e] & idle[e] & (defer_pending_i | idle_seen_q[e]) &
-          ~rewind_wait[e] & ~rnr_wait[e];
-      leave_park[e] = valid_q[e] & (state_q[e] == EntActive) & park[e] & ~halted_q[e] &
-          ~leaving_q[e] & quiet[e];
-
-      exit_want_o[e] = valid_q[e] & (state_q[e] == EntActive) & leaving_q[e] & (list_len[e] == '0);
-      drain_want_o[e] = valid_q[e] & (state_q[e] == EntActive) & leaving_q[e] & (list_len[e] != '0);
-      err_want_o[e] = valid_q[e] & (state_q[e] == EntActive) & err_wait_q[e] & ~halted_q[e] &
-          (list_len[e] != '0) & (head[e] == err_idx_q[e]) & (jobs[e] == '0) &
-          ~busy_q[e] & ~cool_q[e];
-
-      hold_release[e] = (hold_fence_q[e] & (rd_out[e] == '0)) |
-          (hold_rd_q[e] & ((rd_out[e] == '0) |
-                           (rd_out[e] < fixed_q[e].max_rd_atomic)));
-
-      outstanding[e] = next_psn_q[e] - una_psn_q[e];
-    end
-  end
-
+  cps_sch_residency #(
+      .ActEntries(ActEntries)
+  ) u_residency (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .defer_pending_i    (defer_pending_i),
+      .adm_alloc_valid_i  (adm_alloc_valid_i),
+      .adm_alloc_idx_i    (adm_alloc_idx_i),
+      .adm_load_valid_i   (adm_load_valid_i),
+      .adm_load_idx_i     (adm_load_idx_i),
+      .adm_exit_valid_i   (adm_exit_valid_i),
+      .adm_exit_idx_i     (adm_exit_idx_i),
+      .adm_free_valid_i   (adm_free_valid_i),
+      .adm_free_idx_i     (adm_free_idx_i),
+      .free_any_o         (free_any_o),
+      .free_idx_o         (free_idx_o),
+      .valid_o            (valid),
+      .admitted_o         (admitted),
+      .exiting_o          (exiting),
+      .requeue_o          (requeue),
+      .note_upd_valid_i   (note_upd_q),
+      .note_upd_idx_i     (note_upd_idx_q),
+      .note_upd_drain_i   (note_upd_drain_q),
+      .drain_o            (drain),
+      .dbc_epoch_hit_i    (dbc_epoch_hit),
+      .pick_valid_i       (pick_valid_i),
+      .pick_idx_i         (pick_idx_i),
+      .seg_upd_valid_i    (seg_upd_valid_i),
+      .seg_upd_i          (seg_upd_i),
+      .job_done_valid_i   (job_done_valid_i),
+      .job_done_i         (job_done_i),
+      .walk_idx_i         (walk_idx_i),
+      .walk_halt_valid_i  (walk_halt_valid_i),
+      .rewind_valid_i     (rewind_valid),
+      .fixed_i            (fixed_q),
+      .sq_pi_i            (sq_pi_q),
+      .fetch_idx_i        (fetch_idx_q),
+      .retire_idx_i       (retire_idx_q),
+      .send_idx_i         (send_idx_q),
+      .drain_idx_i        (drain_idx_q),
+      .send_offset_i      (send_offset_q),
+      .next_psn_i         (next_psn_q),
+      .una_psn_i          (una_psn_q),
+      .free_count_i       (free_count),
+      .list_len_i         (list_len),
+      .unsent_i           (unsent),
+      .landed_i           (landed),
+      .started_unretired_i(started_unretired),
+      .rd_out_i           (rd_out),
+      .started_total_i    (started_total),
+      .fetch_busy_i       (fetch_busy),
+      .jobs_i             (jobs),
+      .head_i             (head),
+      .send_ptr_i         (send_ptr),
+      .rewind_wait_i      (rewind_wait),
+      .park_i             (park),
+      .rnr_wait_i         (rnr_wait),
+      .mid_wqe_o          (mid_wqe),
+      .busy_o             (busy),
+      .cool_o             (cool),
+      .err_wait_o         (err_wait),
+      .err_merge_o        (err_merge),
+      .err_idx_o          (err_idx),
+      .err_status_o       (err_status),
+      .pick_ready_o       (pick_ready_o),
+      .fetch_want_o       (fetch_want_o),
+      .exit_want_o        (exit_want_o),
+      .drain_want_o       (drain_want_o),
+      .err_want_o         (err_want_o)
+  );
   // ---------------------------------------------------------------------------
   // Per-entry update
   // ---------------------------------------------------------------------------
   for (genvar e = 0; e < ActEntries; e++) begin : g_entry
     logic alloc_here;
     logic load_here;
-    logic exit_here;
-    logic free_here;
     logic note_here;
     logic pick_here;
     logic in_progress;
     logic seg_here;
-    logic done_here;
-    logic done_err_here;
     logic fissue_here;
     logic walk_here;
     logic head_free_here;
@@ -481,125 +440,15 @@ module cps_sch_table
 
     assign alloc_here = adm_alloc_valid_i & (adm_alloc_idx_i == EntIdxW'(e));
     assign load_here = adm_load_valid_i & (adm_load_idx_i == EntIdxW'(e));
-    assign exit_here = adm_exit_valid_i & (adm_exit_idx_i == EntIdxW'(e));
-    assign free_here = adm_free_valid_i & (adm_free_idx_i == EntIdxW'(e));
     assign note_here = note_upd_q & (note_upd_idx_q == EntIdxW'(e));
     assign pick_here = pick_valid_i & (pick_idx_i == EntIdxW'(e));
-    assign in_progress = mid_wqe[e] | busy_q[e] | pick_here;
+    assign in_progress = mid_wqe[e] | busy[e] | pick_here;
     assign seg_here = seg_upd_valid_i & (seg_idx == EntIdxW'(e));
-    assign done_here = job_done_valid_i & (done_idx == EntIdxW'(e));
-    assign done_err_here = done_here & job_done_i.error;
     assign fissue_here = fetch_issue_valid_i & (fetch_issue_idx_i == EntIdxW'(e));
     assign walk_here = (walk_idx_i == EntIdxW'(e));
     assign head_free_here = free_head_valid & (free_head_idx == EntIdxW'(e));
     assign consume_here = seg_consume & (seg_idx == EntIdxW'(e));
     assign rewind_here = rewind_valid & (rewind_idx == EntIdxW'(e));
-
-    // Residency and flags
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        valid_q[e]      <= 1'b0;
-        state_q[e]      <= EntAdmit;
-        halted_q[e]     <= 1'b0;
-        leaving_q[e]    <= 1'b0;
-        requeue_q[e]    <= 1'b0;
-        drain_q[e]      <= 1'b0;
-        idle_seen_q[e]  <= 1'b0;
-        busy_q[e]       <= 1'b0;
-        cool_q[e]       <= 1'b0;
-        hold_fence_q[e] <= 1'b0;
-        hold_rd_q[e]    <= 1'b0;
-        err_wait_q[e]   <= 1'b0;
-        err_merge_q[e]  <= 1'b0;
-        win_room_q[e]   <= 1'b0;
-      end else begin
-        win_room_q[e] <= (outstanding[e] < WindowLimit);
-        cool_q[e]     <= seg_here;
-
-        if (alloc_here) begin
-          valid_q[e]      <= 1'b1;
-          state_q[e]      <= EntAdmit;
-          halted_q[e]     <= 1'b0;
-          leaving_q[e]    <= 1'b0;
-          requeue_q[e]    <= 1'b0;
-          drain_q[e]      <= 1'b0;
-          idle_seen_q[e]  <= 1'b0;
-          hold_fence_q[e] <= 1'b0;
-          hold_rd_q[e]    <= 1'b0;
-          err_wait_q[e]   <= 1'b0;
-          err_merge_q[e]  <= 1'b0;
-        end else begin
-          if (load_here) begin
-            state_q[e] <= EntActive;
-          end
-          if (exit_here) begin
-            state_q[e] <= EntExit;
-          end
-          if (free_here) begin
-            valid_q[e] <= 1'b0;
-          end
-
-          if (dbc_epoch_hit[e] || (walk_here && walk_halt_valid_i)) begin
-            halted_q[e] <= 1'b1;
-          end
-
-          if (leave_halt[e] || leave_quantum[e] || leave_idle[e] || leave_park[e] ||
-              leave_drain[e]) begin
-            leaving_q[e] <= 1'b1;
-            requeue_q[e] <= leave_quantum[e] & ~leave_halt[e] & ~leave_park[e];
-          end
-
-          // Every note names the queue's state: a drain note sets the boundary, any
-          // other one lifts it
-          if (note_here) begin
-            drain_q[e] <= note_upd_drain_q;
-          end
-
-          if (idle_tick) begin
-            idle_seen_q[e] <= active_ok[e] & idle[e];
-          end else if (!(active_ok[e] && idle[e])) begin
-            idle_seen_q[e] <= 1'b0;
-          end
-
-          if (seg_here && seg_upd_i.action == SegHold) begin
-            hold_fence_q[e] <= ~seg_upd_i.rd_atomic;
-            hold_rd_q[e]    <= seg_upd_i.rd_atomic;
-          end else if (hold_release[e] || rewind_here) begin
-            hold_fence_q[e] <= 1'b0;
-            hold_rd_q[e]    <= 1'b0;
-          end
-
-          // The first error of a QP is kept, except that a failed lookup of
-          // an earlier packet replaces a check failure found at segmentation.
-          if (done_err_here && (!err_wait_q[e] || !err_merge_q[e])) begin
-            err_wait_q[e]  <= 1'b1;
-            err_merge_q[e] <= 1'b1;
-          end else if (seg_here && seg_upd_i.action == SegError && !err_wait_q[e]) begin
-            err_wait_q[e]  <= 1'b1;
-            err_merge_q[e] <= 1'b0;
-          end else if ((walk_here && walk_halt_valid_i) || rewind_here) begin
-            err_wait_q[e] <= 1'b0;
-          end
-        end
-
-        if (pick_here) begin
-          busy_q[e] <= 1'b1;
-        end else if (seg_here) begin
-          busy_q[e] <= 1'b0;
-        end
-      end
-    end
-
-    // Error record
-    always_ff @(posedge clk) begin
-      if (done_err_here && (!err_wait_q[e] || !err_merge_q[e])) begin
-        err_idx_q[e]    <= job_done_i.store_idx;
-        err_status_q[e] <= job_done_i.status;
-      end else if (seg_here && seg_upd_i.action == SegError && !err_wait_q[e]) begin
-        err_idx_q[e]    <= send_ptr[e];
-        err_status_q[e] <= seg_upd_i.status;
-      end
-    end
 
     // Context fields
     always_ff @(posedge clk) begin
@@ -738,16 +587,16 @@ module cps_sch_table
   end
 
   assign view_epoch_o = epoch_q[view_idx_i];
-  assign view_drop_o  = err_wait_q[view_idx_i] & err_merge_q[view_idx_i];
+  assign view_drop_o  = err_wait[view_idx_i] & err_merge[view_idx_i];
 
   always_comb begin
     exit_info_o.qpn         = qpn_q[exit_idx_i];
     exit_info_o.send_idx    = send_idx_q[exit_idx_i];
     exit_info_o.send_offset = send_offset_q[exit_idx_i];
     exit_info_o.next_psn    = next_psn_q[exit_idx_i];
-    exit_info_o.requeue     = requeue_q[exit_idx_i];
+    exit_info_o.requeue     = requeue[exit_idx_i];
     exit_info_o.park        = park[exit_idx_i];
-    exit_info_o.drained     = drain_q[exit_idx_i];
+    exit_info_o.drained     = drain[exit_idx_i];
     exit_info_o.epoch       = epoch_q[exit_idx_i];
     exit_info_o.wake_tick   = exit_wake_tick;
   end
@@ -763,21 +612,21 @@ module cps_sch_table
   logic [WqeListW-1:0] walk_sent;
 
   assign walk_sent = list_len[walk_idx_i] - unsent[walk_idx_i];
-  assign walk_valid_o = valid_q[walk_idx_i];
+  assign walk_valid_o = valid[walk_idx_i];
   assign walk_qpn_o = qpn_q[walk_idx_i];
-  assign walk_active_o = valid_q[walk_idx_i] & (state_q[walk_idx_i] != EntAdmit);
+  assign walk_active_o = admitted[walk_idx_i];
   assign walk_list_len_o = list_len[walk_idx_i];
   assign walk_head_o = walk_head;
   assign walk_retire_idx_o = retire_idx_q[walk_idx_i];
   assign walk_head_sent_o = (walk_sent != '0);
   assign walk_head_started_o = (walk_sent != '0) |
       ((list_len[walk_idx_i] != '0) & mid_wqe[walk_idx_i]);
-  assign walk_head_err_o = err_wait_q[walk_idx_i] & (err_idx_q[walk_idx_i] == walk_head);
+  assign walk_head_err_o = err_wait[walk_idx_i] & (err_idx[walk_idx_i] == walk_head);
   assign walk_next_sent_o = (walk_sent > WqeListW'(1));
-  assign walk_next_err_o = err_wait_q[walk_idx_i] & (err_idx_q[walk_idx_i] == walk_next);
-  assign walk_err_status_o = err_status_q[walk_idx_i];
+  assign walk_next_err_o = err_wait[walk_idx_i] & (err_idx[walk_idx_i] == walk_next);
+  assign walk_err_status_o = err_status[walk_idx_i];
   assign walk_mtu_o = fixed_q[walk_idx_i].mtu;
-  assign walk_quiet_o = ~busy_q[walk_idx_i] & ~cool_q[walk_idx_i];
+  assign walk_quiet_o = ~busy[walk_idx_i] & ~cool[walk_idx_i];
 
   // Live next PSN
   always_ff @(posedge clk) begin

@@ -3,6 +3,7 @@ sch/cps_sch_pkg.sv
 sch/cps_sch_store.sv
 sch/cps_sch_list.sv
 sch/cps_sch_recov.sv
+sch/cps_sch_residency.sv
 sch/cps_sch_table.sv
 sch/cps_sch_fetch.sv
 sch/cps_sch_seg.sv

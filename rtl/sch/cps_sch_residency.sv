@@ -1,0 +1,375 @@
+// Residency flags and readiness of the active entries.
+// Each entry moves from admission to active and on to its exit, and the
+// flags here decide when it may be picked, prefetch, or leave (idle, spent
+// quantum, drained for SQD, halted, or parked). Holds for fences and the
+// READ and atomic limit, and the first local error of the QP, are kept here
+// as well. The send state itself is the table's.
+module cps_sch_residency
+  import cps_pkg::*;
+  import cps_sch_pkg::*;
+#(
+    parameter  int unsigned ActEntries = 64,
+    localparam int unsigned EntIdxW    = (ActEntries > 1) ? $clog2(ActEntries) : 1,
+    localparam int unsigned StoreCountW = $clog2(WqeStoreEntries + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic defer_pending_i,
+
+    // Admission and exit
+    input  logic                  adm_alloc_valid_i,
+    input  logic [   EntIdxW-1:0] adm_alloc_idx_i,
+    input  logic                  adm_load_valid_i,
+    input  logic [   EntIdxW-1:0] adm_load_idx_i,
+    input  logic                  adm_exit_valid_i,
+    input  logic [   EntIdxW-1:0] adm_exit_idx_i,
+    input  logic                  adm_free_valid_i,
+    input  logic [   EntIdxW-1:0] adm_free_idx_i,
+    output logic                  free_any_o,
+    output logic [   EntIdxW-1:0] free_idx_o,
+    output logic [ActEntries-1:0] valid_o,
+    output logic [ActEntries-1:0] admitted_o,
+    output logic [ActEntries-1:0] exiting_o,
+    output logic [ActEntries-1:0] requeue_o,
+
+    // Doorbell notes, a cycle after the lookup
+    input  logic                  note_upd_valid_i,
+    input  logic [   EntIdxW-1:0] note_upd_idx_i,
+    input  logic                  note_upd_drain_i,
+    output logic [ActEntries-1:0] drain_o,
+
+    // Events
+    input logic          [ActEntries-1:0] dbc_epoch_hit_i,
+    input logic                           pick_valid_i,
+    input logic          [   EntIdxW-1:0] pick_idx_i,
+    input logic                           seg_upd_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The PSNs and offsets of an update are the table's
+    input sch_seg_upd_t                   seg_upd_i,
+    input logic                           job_done_valid_i,
+    input sch_job_done_t                  job_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [   EntIdxW-1:0] walk_idx_i,
+    input logic                           walk_halt_valid_i,
+    input logic                           rewind_valid_i,
+
+    // Send state of the table
+    input sch_qp_static_t [ActEntries-1:0]               fixed_i,
+    input logic           [ActEntries-1:0][RingIdxW-1:0] sq_pi_i,
+    input logic           [ActEntries-1:0][RingIdxW-1:0] fetch_idx_i,
+    input logic           [ActEntries-1:0][RingIdxW-1:0] retire_idx_i,
+    input logic           [ActEntries-1:0][RingIdxW-1:0] send_idx_i,
+    input logic           [ActEntries-1:0][RingIdxW-1:0] drain_idx_i,
+    input logic           [ActEntries-1:0][ MsgLenW-2:0] send_offset_i,
+    input logic           [ActEntries-1:0][    PsnW-1:0] next_psn_i,
+    input logic           [ActEntries-1:0][    PsnW-1:0] una_psn_i,
+
+    // WQE lists and go-back-N state
+    input logic [StoreCountW-1:0]                free_count_i,
+    input logic [ ActEntries-1:0][ WqeListW-1:0] list_len_i,
+    input logic [ ActEntries-1:0][ WqeListW-1:0] unsent_i,
+    input logic [ ActEntries-1:0][ WqeListW-1:0] landed_i,
+    input logic [ ActEntries-1:0][ WqeListW-1:0] started_unretired_i,
+    input logic [ ActEntries-1:0][ WqeListW-1:0] rd_out_i,
+    input logic [ ActEntries-1:0][          4:0] started_total_i,
+    input logic [ ActEntries-1:0]                fetch_busy_i,
+    input logic [ ActEntries-1:0][          3:0] jobs_i,
+    input logic [ ActEntries-1:0][StoreIdxW-1:0] head_i,
+    input logic [ ActEntries-1:0][StoreIdxW-1:0] send_ptr_i,
+    input logic [ ActEntries-1:0]                rewind_wait_i,
+    input logic [ ActEntries-1:0]                park_i,
+    input logic [ ActEntries-1:0]                rnr_wait_i,
+
+    // Entry conditions
+    output logic        [ActEntries-1:0]                mid_wqe_o,
+    output logic        [ActEntries-1:0]                busy_o,
+    output logic        [ActEntries-1:0]                cool_o,
+    output logic        [ActEntries-1:0]                err_wait_o,
+    output logic        [ActEntries-1:0]                err_merge_o,
+    output logic        [ActEntries-1:0][StoreIdxW-1:0] err_idx_o,
+    output cqe_status_e [ActEntries-1:0]                err_status_o,
+    output logic        [ActEntries-1:0]                pick_ready_o,
+    output logic        [ActEntries-1:0]                fetch_want_o,
+    output logic        [ActEntries-1:0]                exit_want_o,
+    output logic        [ActEntries-1:0]                drain_want_o,
+    output logic        [ActEntries-1:0]                err_want_o
+);
+
+  localparam int unsigned IdleTickW = 10;
+  localparam logic [4:0] QuantumLimit = 5'(ResidencyQuantum);
+  localparam logic [WqeListW-1:0] SentLimit = WqeListW'(SentWqeLimit);
+  localparam logic [PsnW-1:0] WindowLimit = PsnW'(PsnWindow);
+
+  typedef enum logic [1:0] {
+    EntAdmit  = 2'd0,
+    EntActive = 2'd1,
+    EntExit   = 2'd2
+  } ent_state_e;
+
+  logic       [ActEntries-1:0] valid_q;
+  ent_state_e [ActEntries-1:0] state_q;
+  logic       [ActEntries-1:0] busy_q;
+  logic       [ActEntries-1:0] cool_q;
+  logic       [ActEntries-1:0] hold_fence_q;
+  logic       [ActEntries-1:0] hold_rd_q;
+  logic       [ActEntries-1:0] halted_q;
+  logic       [ActEntries-1:0] leaving_q;
+  logic       [ActEntries-1:0] requeue_q;
+  logic       [ActEntries-1:0] drain_q;
+  logic       [ActEntries-1:0] idle_seen_q;
+  logic       [ActEntries-1:0] err_wait_q;
+  logic       [ActEntries-1:0] err_merge_q;
+  logic       [ActEntries-1:0] win_room_q;
+  logic       [ IdleTickW-1:0] idle_count_q;
+  logic                        idle_tick;
+
+  logic       [   EntIdxW-1:0] seg_idx;
+  logic       [   EntIdxW-1:0] done_idx;
+
+  assign seg_idx  = seg_upd_i.idx[EntIdxW-1:0];
+  assign done_idx = job_done_i.idx[EntIdxW-1:0];
+
+  // Free entries
+  always_comb begin
+    free_any_o = 1'b0;
+    free_idx_o = '0;
+    for (int e = ActEntries - 1; e >= 0; e--) begin
+      if (!valid_q[e]) begin
+        free_any_o = 1'b1;
+        free_idx_o = EntIdxW'(e);
+      end
+    end
+  end
+
+  // Idle tick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_count_q <= '0;
+    end else begin
+      idle_count_q <= idle_count_q + 1'b1;
+    end
+  end
+
+  assign idle_tick = (idle_count_q == '1);
+
+  // ---------------------------------------------------------------------------
+  // Per-entry conditions
+  // ---------------------------------------------------------------------------
+  logic [ActEntries-1:0] active_ok;
+  logic [ActEntries-1:0] mid_wqe;
+  logic [ActEntries-1:0] quiet;
+  logic [ActEntries-1:0] idle;
+  logic [ActEntries-1:0] quantum_spent;
+  logic [ActEntries-1:0] leave_halt;
+  logic [ActEntries-1:0] leave_quantum;
+  logic [ActEntries-1:0] leave_idle;
+  logic [ActEntries-1:0] leave_park;
+  logic [ActEntries-1:0] drain_allow;
+  logic [ActEntries-1:0] leave_drain;
+  logic [ActEntries-1:0] hold_release;
+  logic [ActEntries-1:0][PsnW-1:0] outstanding;
+
+  always_comb begin
+    for (int e = 0; e < ActEntries; e++) begin
+      active_ok[e] = valid_q[e] & (state_q[e] == EntActive) & ~halted_q[e] & ~leaving_q[e] &
+          ~err_wait_q[e] & ~park_i[e];
+      mid_wqe[e] = (send_offset_i[e] != '0);
+      quiet[e] = ~busy_q[e] & ~cool_q[e] & (jobs_i[e] == '0) & ~fetch_busy_i[e];
+      idle[e] = (list_len_i[e] == '0) & (sq_pi_i[e] == fetch_idx_i[e]) &
+          ~(note_upd_valid_i & (note_upd_idx_i == EntIdxW'(e)));
+      quantum_spent[e] = (started_total_i[e] >= QuantumLimit);
+
+      // SQD: WQEs before the drain boundary may still be cut, retransmissions after a rewind
+      // among them, because the send index never passes the boundary
+      drain_allow[e] = ~drain_q[e] | (send_idx_i[e] != drain_idx_i[e]);
+
+      pick_ready_o[e] = active_ok[e] & ~busy_q[e] & ~cool_q[e] & (landed_i[e] != '0) &
+          ~hold_fence_q[e] & ~hold_rd_q[e] & ~rnr_wait_i[e] & ~rewind_wait_i[e] &
+          ((fixed_i[e].svc != SvcRc) | win_room_q[e]) &
+          ((started_unretired_i[e] < SentLimit) | mid_wqe[e]) &
+          (~quantum_spent[e] | ~defer_pending_i | mid_wqe[e]) & drain_allow[e];
+
+      fetch_want_o[e] = active_ok[e] & ~fetch_busy_i[e] & (unsent_i[e] == '0) &
+          ~drain_q[e] & (sq_pi_i[e] != fetch_idx_i[e]) & (~quantum_spent[e] | ~defer_pending_i) &
+          (free_count_i >= StoreCountW'(PrefetchWqes));
+
+      leave_halt[e] = valid_q[e] & (state_q[e] == EntActive) & halted_q[e] & ~leaving_q[e] &
+          quiet[e];
+      // An entry waiting out an RNR NAK in place stays until the wait is
+      // over, because its exit would clear the wait in the context.
+      leave_quantum[e] = active_ok[e] & quiet[e] & quantum_spent[e] & defer_pending_i &
+          (started_unretired_i[e] == '0) & ~mid_wqe[e] & ~rnr_wait_i[e] & ~rewind_wait_i[e] &
+          ~drain_q[e];
+      // Drained once every WQE before the boundary is retired
+      leave_drain[e] = active_ok[e] & quiet[e] & drain_q[e] & ~drain_allow[e] &
+          (retire_idx_i[e] == send_idx_i[e]) & ~rnr_wait_i[e] & ~rewind_wait_i[e];
+      leave_idle[e] = active_ok[e] & quiet[e] & idle[e] & (defer_pending_i | idle_seen_q[e]) &
+          ~rewind_wait_i[e] & ~rnr_wait_i[e];
+      leave_park[e] = valid_q[e] & (state_q[e] == EntActive) & park_i[e] & ~halted_q[e] &
+          ~leaving_q[e] & quiet[e];
+
+      exit_want_o[e] = valid_q[e] & (state_q[e] == EntActive) & leaving_q[e] &
+          (list_len_i[e] == '0);
+      drain_want_o[e] = valid_q[e] & (state_q[e] == EntActive) & leaving_q[e] &
+          (list_len_i[e] != '0);
+      err_want_o[e] = valid_q[e] & (state_q[e] == EntActive) & err_wait_q[e] & ~halted_q[e] &
+          (list_len_i[e] != '0) & (head_i[e] == err_idx_o[e]) & (jobs_i[e] == '0) &
+          ~busy_q[e] & ~cool_q[e];
+
+      hold_release[e] = (hold_fence_q[e] & (rd_out_i[e] == '0)) |
+          (hold_rd_q[e] & ((rd_out_i[e] == '0) | (rd_out_i[e] < fixed_i[e].max_rd_atomic)));
+
+      outstanding[e] = next_psn_i[e] - una_psn_i[e];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-entry update
+  // ---------------------------------------------------------------------------
+  for (genvar e = 0; e < ActEntries; e++) begin : g_entry
+    logic alloc_here;
+    logic load_here;
+    logic exit_here;
+    logic free_here;
+    logic note_here;
+    logic pick_here;
+    logic seg_here;
+    logic done_err_here;
+    logic walk_halt_here;
+    logic rewind_here;
+
+    assign alloc_here = adm_alloc_valid_i & (adm_alloc_idx_i == EntIdxW'(e));
+    assign load_here = adm_load_valid_i & (adm_load_idx_i == EntIdxW'(e));
+    assign exit_here = adm_exit_valid_i & (adm_exit_idx_i == EntIdxW'(e));
+    assign free_here = adm_free_valid_i & (adm_free_idx_i == EntIdxW'(e));
+    assign note_here = note_upd_valid_i & (note_upd_idx_i == EntIdxW'(e));
+    assign pick_here = pick_valid_i & (pick_idx_i == EntIdxW'(e));
+    assign seg_here = seg_upd_valid_i & (seg_idx == EntIdxW'(e));
+    assign done_err_here = job_done_valid_i & (done_idx == EntIdxW'(e)) & job_done_i.error;
+    assign walk_halt_here = walk_halt_valid_i & (walk_idx_i == EntIdxW'(e));
+    assign rewind_here = rewind_valid_i & (walk_idx_i == EntIdxW'(e));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q[e]      <= 1'b0;
+        state_q[e]      <= EntAdmit;
+        halted_q[e]     <= 1'b0;
+        leaving_q[e]    <= 1'b0;
+        requeue_q[e]    <= 1'b0;
+        drain_q[e]      <= 1'b0;
+        idle_seen_q[e]  <= 1'b0;
+        busy_q[e]       <= 1'b0;
+        cool_q[e]       <= 1'b0;
+        hold_fence_q[e] <= 1'b0;
+        hold_rd_q[e]    <= 1'b0;
+        err_wait_q[e]   <= 1'b0;
+        err_merge_q[e]  <= 1'b0;
+        win_room_q[e]   <= 1'b0;
+      end else begin
+        win_room_q[e] <= (outstanding[e] < WindowLimit);
+        cool_q[e]     <= seg_here;
+
+        if (alloc_here) begin
+          valid_q[e]      <= 1'b1;
+          state_q[e]      <= EntAdmit;
+          halted_q[e]     <= 1'b0;
+          leaving_q[e]    <= 1'b0;
+          requeue_q[e]    <= 1'b0;
+          drain_q[e]      <= 1'b0;
+          idle_seen_q[e]  <= 1'b0;
+          hold_fence_q[e] <= 1'b0;
+          hold_rd_q[e]    <= 1'b0;
+          err_wait_q[e]   <= 1'b0;
+          err_merge_q[e]  <= 1'b0;
+        end else begin
+          if (load_here) begin
+            state_q[e] <= EntActive;
+          end
+          if (exit_here) begin
+            state_q[e] <= EntExit;
+          end
+          if (free_here) begin
+            valid_q[e] <= 1'b0;
+          end
+
+          if (dbc_epoch_hit_i[e] || walk_halt_here) begin
+            halted_q[e] <= 1'b1;
+          end
+
+          if (leave_halt[e] || leave_quantum[e] || leave_idle[e] || leave_park[e] ||
+              leave_drain[e]) begin
+            leaving_q[e] <= 1'b1;
+            requeue_q[e] <= leave_quantum[e] & ~leave_halt[e] & ~leave_park[e];
+          end
+
+          // Every note names the queue's state: a drain note sets the boundary, any
+          // other one lifts it
+          if (note_here) begin
+            drain_q[e] <= note_upd_drain_i;
+          end
+
+          if (idle_tick) begin
+            idle_seen_q[e] <= active_ok[e] & idle[e];
+          end else if (!(active_ok[e] && idle[e])) begin
+            idle_seen_q[e] <= 1'b0;
+          end
+
+          if (seg_here && seg_upd_i.action == SegHold) begin
+            hold_fence_q[e] <= ~seg_upd_i.rd_atomic;
+            hold_rd_q[e]    <= seg_upd_i.rd_atomic;
+          end else if (hold_release[e] || rewind_here) begin
+            hold_fence_q[e] <= 1'b0;
+            hold_rd_q[e]    <= 1'b0;
+          end
+
+          // The first error of a QP is kept, except that a failed lookup of
+          // an earlier packet replaces a check failure found at segmentation.
+          if (done_err_here && (!err_wait_q[e] || !err_merge_q[e])) begin
+            err_wait_q[e]  <= 1'b1;
+            err_merge_q[e] <= 1'b1;
+          end else if (seg_here && seg_upd_i.action == SegError && !err_wait_q[e]) begin
+            err_wait_q[e]  <= 1'b1;
+            err_merge_q[e] <= 1'b0;
+          end else if (walk_halt_here || rewind_here) begin
+            err_wait_q[e] <= 1'b0;
+          end
+        end
+
+        if (pick_here) begin
+          busy_q[e] <= 1'b1;
+        end else if (seg_here) begin
+          busy_q[e] <= 1'b0;
+        end
+      end
+    end
+
+    // Error record
+    always_ff @(posedge clk) begin
+      if (done_err_here && (!err_wait_q[e] || !err_merge_q[e])) begin
+        err_idx_o[e]    <= job_done_i.store_idx;
+        err_status_o[e] <= job_done_i.status;
+      end else if (seg_here && seg_upd_i.action == SegError && !err_wait_q[e]) begin
+        err_idx_o[e]    <= send_ptr_i[e];
+        err_status_o[e] <= seg_upd_i.status;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ActEntries; e++) begin
+      admitted_o[e] = valid_q[e] & (state_q[e] != EntAdmit);
+      exiting_o[e]  = state_q[e] == EntExit;
+    end
+  end
+
+  assign valid_o     = valid_q;
+  assign requeue_o   = requeue_q;
+  assign drain_o     = drain_q;
+  assign mid_wqe_o   = mid_wqe;
+  assign busy_o      = busy_q;
+  assign cool_o      = cool_q;
+  assign err_wait_o  = err_wait_q;
+  assign err_merge_o = err_merge_q;
+
+endmodule
