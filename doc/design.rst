@@ -1140,6 +1140,16 @@ backpressure. The completion unit queues up to four drained events and writes ea
 CQEs that were in its intake queue when the event came up, which covers the CQE of the last WQE
 retired, because requester completion posts it under the QP's lock, before the exit gets the lock.
 
+A QP that is parked for an RNR wait when the drain note comes has no entry, so the check finds no
+event to raise. Admission takes such a QP back at its wake tick even though it is in SQD, so that it
+finishes what it had started. The exit of a park writes ``park_started`` into the context, the
+number of WQEs from the resume point that had been started before the rewind, and admission loads
+the entry with its drain flag set and the boundary at ``sq_ci`` plus that count. The entry sends
+those WQEs again, leaves once they are retired, and its exit raises the event. The count is taken
+at the rewind from the send index the entry had reached, and it goes down as WQEs at the head are
+retired, so a second rewind in the middle of a retransmission keeps the count of the first.
+
+
 Re-creation
 ~~~~~~~~~~~
 

@@ -525,6 +525,12 @@ the first WQE not started. Going back to RTS before the event cancels it.
 For example, a QP that has sent packets 1 to 3 of a 5-packet WRITE (WQE 7) when it enters SQD sends
 packets 4 and 5, starts no WQE 8, and raises ``SQ_DRAINED`` after the CQE of WQE 7.
 
+A QP that waits out an RNR NAK when it enters SQD still sends at its wake tick. It sends again from
+the PSN it went back to, finishes every message that it had started before the wait, and raises
+``SQ_DRAINED`` once they are acknowledged. For example, a QP whose SEND in WQE 3 draws an RNR NAK
+after WQEs 3 and 4 were sent, and which enters SQD during the wait, sends WQEs 3 and 4 again at its
+wake tick, starts no WQE 5, and raises ``SQ_DRAINED`` after the CQE of WQE 4.
+
 Epoch
 ~~~~~
 
@@ -692,6 +698,7 @@ Bits       Field            Meaning
 242:227    expiry_tick      (engine)
 243        implicit_nak     an implicit NAK was taken and ``una_psn`` has not moved since
                             (engine)
+248:245    park_started     WQEs from ``send_idx`` that a parked QP had started (engine)
 =========  ===============  ==========================================================
 
 Responder bank:

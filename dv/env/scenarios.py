@@ -1894,3 +1894,7 @@ SCENARIOS.update(READ_SCENARIOS)
 from env.scen_qp import SCENARIOS_QP  # noqa: E402
 
 SCENARIOS.update(SCENARIOS_QP)
+
+from env.scen_park import SCENARIOS_PARK  # noqa: E402
+
+SCENARIOS.update(SCENARIOS_PARK)

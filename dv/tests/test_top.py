@@ -44,6 +44,7 @@ QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traf
              "host_error_outcomes", "ud_grh", "err_mid_message",
              "fatal_then_flush"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
+PARK = ["sqd_rnr_wait"]
 KNOWN.update({
     "err_mid_message": "the receive WQE taken by a SEND whose last packet never came gets no CQE when its QP "
                        "enters ERR",
@@ -65,7 +66,7 @@ CI = {
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
-                + READ_ATOMIC,
+                + READ_ATOMIC + PARK,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }

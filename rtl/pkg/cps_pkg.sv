@@ -347,8 +347,12 @@ package cps_pkg;
   } qpc_common_t;
 
   // QP context, requester bank (bytes 32-63)
+  // park_started counts the WQEs from send_idx that a parked QP had started,
+  // and timer_park marks a park that took the transport timeout early.
   typedef struct packed {
-    logic [11:0] rsvd;
+    logic [6:0] rsvd;
+    logic [3:0] park_started;
+    logic timer_park;
     logic implicit_nak;
     logic [TickW-1:0] expiry_tick;
     logic timer_armed;

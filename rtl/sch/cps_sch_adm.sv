@@ -285,6 +285,7 @@ module cps_sch_adm
   /* verilator lint_on UNUSEDSIGNAL */
   logic rsp_ok;
   logic rsp_rts;
+  logic rsp_sqd;
   logic [TickW-1:0] rsp_wait_left;
   logic rsp_waiting;
   logic rsp_admit;
@@ -292,11 +293,14 @@ module cps_sch_adm
   assign rsp_qpc = qpc_t'(ctx_sch_rsp_i.rdata);
   assign rsp_ok = (ctx_sch_rsp_i.status == CtxRspOk);
   assign rsp_rts = (rsp_qpc.common.state == QpsRts);
+  assign rsp_sqd = (rsp_qpc.common.state == QpsSqd);
 
-  // A parked QP stays out until its wake tick, whichever note brings it
+  // A parked QP stays out until its wake tick, whichever note brings it. One
+  // that entered SQD meanwhile comes back to finish the messages it had
+  // started, and then drains.
   assign rsp_wait_left = tick_i - rsp_qpc.req.expiry_tick;
   assign rsp_waiting = rsp_qpc.req.rnr_wait & rsp_wait_left[TickW-1];
-  assign rsp_admit = rsp_rts & ~rsp_waiting;
+  assign rsp_admit = (rsp_rts | (rsp_sqd & rsp_qpc.req.rnr_wait)) & ~rsp_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -398,10 +402,12 @@ module cps_sch_adm
     end
 
     if (state_q == SeqAdmLockWait && ctx_sch_rsp_valid_i) begin
-      req_bank_q          <= rsp_qpc.req;
-      req_bank_q.active   <= 1'b1;
-      req_bank_q.act_idx  <= 9'(idx_q);
-      req_bank_q.rnr_wait <= 1'b0;
+      req_bank_q              <= rsp_qpc.req;
+      req_bank_q.active       <= 1'b1;
+      req_bank_q.act_idx      <= 9'(idx_q);
+      req_bank_q.rnr_wait     <= 1'b0;
+      req_bank_q.timer_park   <= 1'b0;
+      req_bank_q.park_started <= '0;
     end else if (state_q == SeqExLockWait && ctx_sch_rsp_valid_i) begin
       req_bank_q        <= rsp_qpc.req;
       req_bank_q.active <= 1'b0;
@@ -411,7 +417,8 @@ module cps_sch_adm
         req_bank_q.send_offset <= exit_q.send_offset;
         req_bank_q.rnr_wait    <= exit_q.park;
         if (exit_q.park) begin
-          req_bank_q.expiry_tick <= exit_q.wake_tick;
+          req_bank_q.expiry_tick  <= exit_q.wake_tick;
+          req_bank_q.park_started <= exit_q.started;
         end
       end
       requeue_q <= same_qp & exit_q.requeue & (rsp_qpc.req.sq_pi != exit_q.send_idx);
@@ -479,6 +486,8 @@ module cps_sch_adm
     end
     adm_load_o.first_psn = rsp_qpc.req.next_psn -
         PsnW'(adm_load_o.send_offset >> mtu_shift(rsp_qpc.common.mtu));
+    adm_load_o.drain = rsp_sqd;
+    adm_load_o.drain_idx = rsp_qpc.req.sq_ci + RingIdxW'(rsp_qpc.req.park_started);
   end
 
   // A QP destroyed and created again while its entry was leaving has a new epoch

@@ -30,6 +30,8 @@ package cps_sch_pkg;
     logic [PsnW-1:0]     una_psn;
     logic [MsgLenW-2:0]  send_offset;
     logic [PsnW-1:0]     first_psn;
+    logic                drain;
+    logic [RingIdxW-1:0] drain_idx;
   } sch_adm_load_t;
 
   // Send state written back when an entry leaves
@@ -40,6 +42,7 @@ package cps_sch_pkg;
     logic [PsnW-1:0]     next_psn;
     logic                requeue;
     logic                park;
+    logic [3:0]          started;
     logic                drained;
     logic [EpochW-1:0]   epoch;
     logic [TickW-1:0]    wake_tick;

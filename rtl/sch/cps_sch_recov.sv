@@ -25,6 +25,7 @@ module cps_sch_recov
     input logic               head_free_valid_i,
     input logic [EntIdxW-1:0] head_free_idx_i,
     input logic [   PsnW-1:0] head_free_last_psn_i,
+    input logic               retire_valid_i,
 
     // Epoch notes, rewinds and cut packets
     input logic        [ActEntries-1:0] epoch_hit_i,
@@ -35,6 +36,7 @@ module cps_sch_recov
     input sch_rewind_t                  rewind_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [      PsnW-1:0] rewind_next_psn_i,
+    input logic        [           3:0] rewind_started_i,
     input logic                         seg_valid_i,
     input logic        [   EntIdxW-1:0] seg_idx_i,
     input logic                         seg_retx_i,
@@ -51,13 +53,15 @@ module cps_sch_recov
     input  logic [EntIdxW-1:0] walk_idx_i,
     output logic [   PsnW-1:0] walk_head_first_o,
     input  logic [EntIdxW-1:0] exit_idx_i,
-    output logic [  TickW-1:0] exit_wake_tick_o
+    output logic [  TickW-1:0] exit_wake_tick_o,
+    output logic [        3:0] exit_started_o
 );
 
   logic [ActEntries-1:0][ PsnW-1:0] head_first_q;
   logic [ActEntries-1:0]            retx_active_q;
   logic [ActEntries-1:0][ PsnW-1:0] retx_end_q;
   logic [ActEntries-1:0][TickW-1:0] wake_tick_q;
+  logic [ActEntries-1:0][      3:0] started_q;
   logic [     TickW-1:0]            tick_q;
 
   // Loads and head frees reach the entries a cycle late, which keeps the
@@ -112,6 +116,20 @@ module cps_sch_recov
     assign alloc_here  = alloc_valid_i & (alloc_idx_i == EntIdxW'(e));
     assign rewind_here = rewind_valid_i & (rewind_idx_i == EntIdxW'(e));
     assign seg_here    = seg_valid_i & (seg_idx_i == EntIdxW'(e));
+
+    // WQEs from the head that were started before the first rewind of a
+    // retransmission, for the drain of a parked QP that enters SQD
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        started_q[e] <= '0;
+      end else if (alloc_here) begin
+        started_q[e] <= '0;
+      end else if (rewind_here && !retx_active_q[e]) begin
+        started_q[e] <= rewind_started_i;
+      end else if (retire_valid_i && head_free_idx_i == EntIdxW'(e) && started_q[e] != '0) begin
+        started_q[e] <= started_q[e] - 1'b1;
+      end
+    end
 
     // A newer epoch note wins over a rewind landing in the same cycle
     always_ff @(posedge clk or negedge rst_n) begin
@@ -168,6 +186,7 @@ module cps_sch_recov
   assign info_retx_active_o = retx_active_q[info_idx_i];
   assign info_retx_end_o = retx_end_q[info_idx_i];
   assign exit_wake_tick_o = wake_tick_q[exit_idx_i];
+  assign exit_started_o = started_q[exit_idx_i];
 
   // Walker's view, with a pending load or head free first
   always_comb begin

@@ -22,6 +22,7 @@ module cps_sch_residency
     input  logic [   EntIdxW-1:0] adm_alloc_idx_i,
     input  logic                  adm_load_valid_i,
     input  logic [   EntIdxW-1:0] adm_load_idx_i,
+    input  logic                  adm_load_drain_i,
     input  logic                  adm_exit_valid_i,
     input  logic [   EntIdxW-1:0] adm_exit_idx_i,
     input  logic                  adm_free_valid_i,
@@ -166,6 +167,8 @@ module cps_sch_residency
   logic [ActEntries-1:0] leave_idle;
   logic [ActEntries-1:0] leave_park;
   logic [ActEntries-1:0] drain_allow;
+  logic [ActEntries-1:0] drain_fetch;
+  logic [ActEntries-1:0][RingIdxW-1:0] drain_distance;
   logic [ActEntries-1:0] leave_drain;
   logic [ActEntries-1:0] hold_release;
   logic [ActEntries-1:0][PsnW-1:0] outstanding;
@@ -183,6 +186,9 @@ module cps_sch_residency
       // SQD: WQEs before the drain boundary may still be cut, retransmissions after a rewind
       // among them, because the send index never passes the boundary
       drain_allow[e] = ~drain_q[e] | (send_idx_i[e] != drain_idx_i[e]);
+      // A QP readmitted in SQD fetches again the WQEs it had started
+      drain_distance[e] = drain_idx_i[e] - fetch_idx_i[e];
+      drain_fetch[e] = (drain_distance[e] != '0) & ~drain_distance[e][RingIdxW-1];
 
       pick_ready_o[e] = active_ok[e] & ~busy_q[e] & ~cool_q[e] & (landed_i[e] != '0) &
           ~hold_fence_q[e] & ~hold_rd_q[e] & ~rnr_wait_i[e] & ~rewind_wait_i[e] &
@@ -191,7 +197,7 @@ module cps_sch_residency
           (~quantum_spent[e] | ~defer_pending_i | mid_wqe[e]) & drain_allow[e];
 
       fetch_want_o[e] = active_ok[e] & ~fetch_busy_i[e] & (unsent_i[e] == '0) &
-          ~drain_q[e] & (sq_pi_i[e] != fetch_idx_i[e]) & (~quantum_spent[e] | ~defer_pending_i) &
+          (~drain_q[e] | drain_fetch[e]) & (sq_pi_i[e] != fetch_idx_i[e]) & (~quantum_spent[e] | ~defer_pending_i) &
           (free_count_i >= StoreCountW'(PrefetchWqes));
 
       leave_halt[e] = valid_q[e] & (state_q[e] == EntActive) & halted_q[e] & ~leaving_q[e] &
@@ -285,6 +291,7 @@ module cps_sch_residency
         end else begin
           if (load_here) begin
             state_q[e] <= EntActive;
+            drain_q[e] <= adm_load_drain_i;
           end
           if (exit_here) begin
             state_q[e] <= EntExit;

@@ -362,6 +362,7 @@ module cps_sch_table
       .adm_alloc_idx_i    (adm_alloc_idx_i),
       .adm_load_valid_i   (adm_load_valid_i),
       .adm_load_idx_i     (adm_load_idx_i),
+      .adm_load_drain_i   (adm_load_i.drain),
       .adm_exit_valid_i   (adm_exit_valid_i),
       .adm_exit_idx_i     (adm_exit_idx_i),
       .adm_free_valid_i   (adm_free_valid_i),
@@ -474,6 +475,8 @@ module cps_sch_table
     always_ff @(posedge clk) begin
       if (note_here) begin
         drain_idx_q[e] <= send_idx_q[e] + RingIdxW'(in_progress);
+      end else if (load_here) begin
+        drain_idx_q[e] <= adm_load_i.drain_idx;
       end
 
       if (note_here) begin
@@ -535,6 +538,11 @@ module cps_sch_table
 
   // Go-back-N state
   logic [TickW-1:0] exit_wake_tick;
+  logic [      3:0] exit_started;
+  logic [      3:0] rewind_started;
+
+  assign rewind_started = 4'(send_idx_q[rewind_idx] - retire_idx_q[rewind_idx]) +
+      4'(mid_wqe[rewind_idx]);
 
   cps_sch_recov #(
       .ActEntries(ActEntries)
@@ -550,11 +558,13 @@ module cps_sch_table
       .head_free_valid_i   (free_head_valid),
       .head_free_idx_i     (free_head_idx),
       .head_free_last_psn_i(free_last_psn),
+      .retire_valid_i      (free_head_valid & (free_retired | free_err | done_free)),
       .epoch_hit_i         (rqc_epoch_hit),
       .rewind_valid_i      (rewind_valid),
       .rewind_idx_i        (rewind_idx),
       .rewind_i            (rewind_i),
       .rewind_next_psn_i   (next_psn_q[rewind_idx]),
+      .rewind_started_i    (rewind_started),
       .seg_valid_i         (seg_packet),
       .seg_idx_i           (seg_idx),
       .seg_retx_i          (seg_upd_i.retx),
@@ -567,7 +577,8 @@ module cps_sch_table
       .walk_idx_i          (walk_idx_i),
       .walk_head_first_o   (walk_head_first_o),
       .exit_idx_i          (exit_idx_i),
-      .exit_wake_tick_o    (exit_wake_tick)
+      .exit_wake_tick_o    (exit_wake_tick),
+      .exit_started_o      (exit_started)
   );
 
   // ---------------------------------------------------------------------------
@@ -596,6 +607,7 @@ module cps_sch_table
     exit_info_o.next_psn    = next_psn_q[exit_idx_i];
     exit_info_o.requeue     = requeue[exit_idx_i];
     exit_info_o.park        = park[exit_idx_i];
+    exit_info_o.started     = exit_started;
     exit_info_o.drained     = drain[exit_idx_i];
     exit_info_o.epoch       = epoch_q[exit_idx_i];
     exit_info_o.wake_tick   = exit_wake_tick;
