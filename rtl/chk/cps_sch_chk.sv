@@ -56,6 +56,10 @@ module cps_sch_chk
     input logic                             sch_mtt_inv_req_valid_o,
     input logic                             sch_mtt_inv_req_ready_i,
     input mtt_inv_req_t                     sch_mtt_inv_req_o,
+    input logic                             sch_rqc_park_valid_o,
+    input logic            [   ActIdxW-1:0] sch_rqc_park_idx_o,
+    input logic            [ActEntries-1:0] entry_valid,
+    input logic            [ActEntries-1:0] entry_park,
 
     // Internal
     input logic seg_rd_en,
@@ -240,6 +244,12 @@ module cps_sch_chk
   park_has_room :
   assert property (rewind_valid && rewind.park |-> wake_room);
 
+  // A request to park on the transport timer names an entry in the table
+  // that is not parked already
+  park_request_entry :
+  assert property (sch_rqc_park_valid_o |-> sch_rqc_park_idx_o < ActIdxW'(ActEntries) &&
+      entry_valid[EntIdxW'(sch_rqc_park_idx_o)] && !entry_park[EntIdxW'(sch_rqc_park_idx_o)]);
+
   // An entry lists at most its sent WQEs and one prefetch, also after a
   // rewind, and a rewind leaves every listed WQE unsent
   logic list_over;
@@ -394,6 +404,10 @@ bind cps_sch cps_sch_chk #(
     .sch_mtt_inv_req_valid_o(sch_mtt_inv_req_valid_o),
     .sch_mtt_inv_req_ready_i(sch_mtt_inv_req_ready_i),
     .sch_mtt_inv_req_o      (sch_mtt_inv_req_o),
+    .sch_rqc_park_valid_o   (sch_rqc_park_valid_o),
+    .sch_rqc_park_idx_o     (sch_rqc_park_idx_o),
+    .entry_valid            (u_table.valid),
+    .entry_park             (u_table.park),
     .cpl_out                (cpl_out_q),
     .cpl_issue              (cpl_issue),
     .cpl_stale              (cpl_stale),

@@ -52,6 +52,8 @@ module cps_rqc_exec
     input  logic             [   PsnW-1:0] sch_rqc_next_psn_i,
     output logic                           rqc_epoch_note_valid_o,
     output epoch_note_t                    rqc_epoch_note_o,
+    output logic                           rqc_sch_wake_valid_o,
+    output logic             [   QpnW-1:0] rqc_sch_wake_qpn_o,
 
     // Completions
     output logic     rqc_cqe_req_valid_o,
@@ -193,6 +195,9 @@ module cps_rqc_exec
   logic [ TickW-1:0] timer_expiry;
   logic [ TickW-1:0] wake_tick;
   logic [EpochW-1:0] next_epoch;
+  logic [ TickW-1:0] park_expiry;
+  logic              park_ok;
+  logic              park_answered;
 
   assign next_psn = bank.active ? sch_next_psn_q : bank.una_psn;
   assign span = next_psn - bank.una_psn;
@@ -213,6 +218,23 @@ module cps_rqc_exec
   assign wake_tick = tick_i + ev.delay;
   assign next_epoch = common.epoch + 1'b1;
 
+  // A park takes the timeout early and holds the retransmission until the
+  // expiry. The later of the bucket's and the context's expiry is used, because
+  // a restart by an ACK after the check left the wheel moves only the context.
+  logic park_late;
+  logic park_room_context;
+  logic park_room_wheel;
+
+  assign park_late = bank.timer_armed & tick_after(bank.expiry_tick, timer_expiry);
+  assign park_expiry = park_late ? bank.expiry_tick : timer_expiry;
+  assign park_room_context = tick_after(bank.expiry_tick, horizon_i + 1'b1);
+  assign park_room_wheel = tick_after(timer_expiry, horizon_i + 1'b1);
+  assign park_ok = (bank.retry_left != '0) & (park_late ? park_room_context : park_room_wheel);
+
+  // An ACK or NAK at or after una_psn for a QP parked on its timer shows that
+  // the peer is alive, so the QP is woken at once and sends again from una_psn
+  assign park_answered = ~bank.active & bank.timer_park & ~nak_offset[PsnW-1];
+
   qpc_req_t                          dec_bank;
   logic                              dec_write;
   logic                              dec_common;
@@ -226,6 +248,7 @@ module cps_rqc_exec
   sch_retire_req_t                   dec_retire_req;
   wheel_op_e                         dec_wheel_op;
   logic            [      TickW-1:0] dec_wheel_expiry;
+  logic                              dec_wake;
 
   always_comb begin
     logic       progress;
@@ -247,6 +270,7 @@ module cps_rqc_exec
     dec_counts = '0;
     dec_wheel_op = WheelNone;
     dec_wheel_expiry = timer_expiry;
+    dec_wake = 1'b0;
 
     dec_retire_req = '0;
     dec_retire_req.act_idx = bank.act_idx;
@@ -266,7 +290,15 @@ module cps_rqc_exec
 
     case (ev.kind)
       EvAck, EvNak, EvRnr, EvHost: begin
-        if (!taken && ev.kind == EvHost) begin
+        if (state_ok && park_answered && ev.kind != EvHost) begin
+          dec_write = 1'b1;
+          dec_wake = 1'b1;
+          dec_bank.timer_park = 1'b0;
+          dec_bank.expiry_tick = tick_i;
+          dec_bank.retry_left = retry_left;
+          dec_bank.rnr_retry_left = rnr_left;
+          dec_counts[CntAckDrops] = 1'b1;
+        end else if (!taken && ev.kind == EvHost) begin
           // Not an outstanding packet of an RC QP in RTS or SQD: the QP still
           // goes to ERR, without a CQE
           dec_err   = (common.state != QpsReset) & (common.state != QpsErr);
@@ -355,14 +387,34 @@ module cps_rqc_exec
       EvTimer: begin
         if (state_ok && bank.active && bank.act_idx == ev.act_idx && timeout_log2 != '0 &&
             span != '0 && !rnr_armed && (ev.exact || bank.timer_armed)) begin
-          dec_write = 1'b1;
-          // A finished RNR wait gives up expiry_tick to the timer
-          dec_bank.rnr_wait = 1'b0;
-          if (tick_after(timer_expiry, horizon_i)) begin
+          if (ev.park) begin
+            if (park_ok) begin
+              dec_write = 1'b1;
+              dec_bank.retry_left = bank.retry_left - 1'b1;
+              dec_bank.rnr_wait = 1'b1;
+              dec_bank.timer_park = 1'b1;
+              dec_bank.timer_armed = 1'b0;
+              dec_bank.expiry_tick = park_expiry;
+              dec_wheel_op = WheelStop;
+              dec_retire = 1'b1;
+              dec_retire_req.psn = bank.una_psn;
+              dec_retire_req.kind = AckKindRnr;
+              dec_retire_req.rewind = 1'b1;
+              dec_retire_req.park = 1'b1;
+              dec_retire_req.wake_tick = park_expiry;
+              dec_counts[CntTimeouts] = 1'b1;
+              dec_counts[CntRewinds] = 1'b1;
+            end
+          end else if (tick_after(timer_expiry, horizon_i)) begin
+            dec_write = 1'b1;
+            // A finished RNR wait gives up expiry_tick to the timer
+            dec_bank.rnr_wait = 1'b0;
             dec_bank.timer_armed = 1'b1;
             dec_bank.expiry_tick = timer_expiry;
             dec_wheel_op = WheelRehome;
           end else begin
+            dec_write = 1'b1;
+            dec_bank.rnr_wait = 1'b0;
             dec_bank.timer_armed = 1'b0;
             dec_wheel_op = WheelStop;
             dec_retire = 1'b1;
@@ -816,6 +868,20 @@ module cps_rqc_exec
 
   assign rqc_epoch_note_valid_o = note_valid_q;
   assign rqc_epoch_note_o       = note_q;
+
+  // Wake of a QP parked on its timer whose peer answered
+  logic wake_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_valid_q <= 1'b0;
+    end else begin
+      wake_valid_q <= (state_q == ExecDecide) & dec_wake;
+    end
+  end
+
+  assign rqc_sch_wake_valid_o = wake_valid_q;
+  assign rqc_sch_wake_qpn_o   = note_q.qpn;
 
   // Timer-wheel command
   logic       wheel_valid_q;

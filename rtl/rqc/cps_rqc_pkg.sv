@@ -23,7 +23,9 @@ package cps_rqc_pkg;
   } rqc_ev_e;
 
   // One event for a lane: a response, a scheduler completion, a timer check
-  // or a request packet whose payload read failed. A READ response or atomic
+  // or a request packet whose payload read failed. A timer check with park
+  // set comes early, from a scheduler entry that asks to park, and tick is
+  // then the tick of the entry's bucket. A READ response or atomic
   // ACK also carries its payload's place in the receive buffer, or the
   // atomic's original value.
   typedef struct packed {
@@ -43,6 +45,7 @@ package cps_rqc_pkg;
     logic [TickW-1:0] delay;
     logic [ActIdxW-1:0] act_idx;
     logic exact;
+    logic park;
     logic [TickW-1:0] tick;
     logic [RingIdxW-1:0] sq_idx;
     wqe_op_e opcode;

@@ -28,6 +28,13 @@ module cps_rqc_wheel
     input logic           cmd_valid_i,
     input wheel_cmd_t     cmd_i,
 
+    // Early checks for entries that ask to park
+    input logic               sch_rqc_park_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The index field is sized for the largest table
+    input logic [ActIdxW-1:0] sch_rqc_park_idx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Ticks
     output logic [TickW-1:0] tick_o,
     output logic [TickW-1:0] horizon_o,
@@ -159,6 +166,54 @@ module cps_rqc_wheel
   logic                                    check_take;
   logic [     EntIdxW-1:0]                 check_idx;
 
+  // Park requests. An entry that waits in a bucket gets an early check,
+  // which carries the bucket's tick, and its bucket bit stays until the
+  // decision stops the timer.
+  logic [  ActEntries-1:0]                 park_q;
+  logic [  ActEntries-1:0][   BucketW-1:0] park_bucket_q;
+  logic [     EntIdxW-1:0]                 park_idx;
+  logic                                    park_found;
+  logic [     BucketW-1:0]                 park_bucket;
+  logic                                    park_set;
+  logic [     BucketW-1:0]                 check_distance;
+
+  assign park_idx = EntIdxW'(sch_rqc_park_idx_i);
+
+  always_comb begin
+    park_found  = 1'b0;
+    park_bucket = '0;
+    for (int b = TimerBuckets - 1; b >= 0; b--) begin
+      if (bucket_q[b][park_idx]) begin
+        park_found  = 1'b1;
+        park_bucket = BucketW'(b);
+      end
+    end
+  end
+
+  assign park_set = sch_rqc_park_valid_i & park_found & ~col_clear[park_idx] &
+      ~(scan & (park_bucket == scan_bucket));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ActEntries; e++) begin
+        if (park_set && park_idx == EntIdxW'(e)) begin
+          park_q[e] <= 1'b1;
+        end else if (col_clear[e] || (check_take && check_idx == EntIdxW'(e)) ||
+                     (scan && bucket_q[scan_bucket][e])) begin
+          park_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_set) begin
+      park_bucket_q[park_idx] <= park_bucket;
+    end
+  end
+
   // A placement into the bucket being scanned goes straight to the due set
   always_comb begin
     set_due = '0;
@@ -192,7 +247,7 @@ module cps_rqc_wheel
       exact_q <= '0;
     end else begin
       for (int unsigned e = 0; e < ActEntries; e++) begin
-        if (set_due[e]) begin
+        if (set_due[e] || (park_set && park_idx == EntIdxW'(e))) begin
           due_q[e] <= 1'b1;
         end else if (col_clear[e] || (check_take && check_idx == EntIdxW'(e))) begin
           due_q[e] <= 1'b0;
@@ -227,6 +282,8 @@ module cps_rqc_wheel
     end
   end
 
+  assign check_distance = park_bucket_q[check_idx] - BucketW'(horizon_q);
+
   assign check_valid_o = |due_q;
   assign check_take    = check_valid_o & check_ready_i;
 
@@ -236,7 +293,11 @@ module cps_rqc_wheel
     check_o.qpn     = qpn_q[check_idx];
     check_o.act_idx = ActIdxW'(check_idx);
     check_o.exact   = exact_q[check_idx];
+    check_o.park    = park_q[check_idx];
     check_o.tick    = horizon_q;
+    if (park_q[check_idx]) begin
+      check_o.tick = horizon_q + TickW'(check_distance);
+    end
   end
 
 endmodule

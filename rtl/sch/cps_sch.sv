@@ -97,6 +97,10 @@ module cps_sch
     output logic             [   PsnW-1:0] sch_rqc_next_psn_o,
     input  logic                           rqc_epoch_note_valid_i,
     input  epoch_note_t                    rqc_epoch_note_i,
+    output logic                           sch_rqc_park_valid_o,
+    output logic             [ActIdxW-1:0] sch_rqc_park_idx_o,
+    input  logic                           rqc_sch_wake_valid_i,
+    input  logic             [   QpnW-1:0] rqc_sch_wake_qpn_i,
     output logic                           sch_rqc_sent_valid_o,
     output sch_sent_note_t                 sch_rqc_sent_o,
     input  logic             [  TickW-1:0] rqc_sch_tick_i,
@@ -324,6 +328,7 @@ module cps_sch
       .clk                   (clk),
       .rst_n                 (rst_n),
       .defer_pending_i       (dbc_sch_defer_pending_i),
+      .wake_room_i           (wake_room),
       .tick_i                (rqc_sch_tick_i),
       .adm_alloc_valid_i     (adm_alloc_valid),
       .adm_alloc_idx_i       (adm_alloc_idx),
@@ -423,7 +428,9 @@ module cps_sch
       .tk_free_valid_o       (tk_table_valid),
       .tk_free_ticket_o      (tk_table_ticket),
       .psn_idx_i             (rqc_sch_psn_idx_i),
-      .next_psn_o            (sch_rqc_next_psn_o)
+      .next_psn_o            (sch_rqc_next_psn_o),
+      .park_valid_o          (sch_rqc_park_valid_o),
+      .park_idx_o            (sch_rqc_park_idx_o)
   );
 
   cps_sch_fetch #(
@@ -729,17 +736,19 @@ module cps_sch
   cps_sch_wake #(
       .Entries(WakeEntries)
   ) u_wake (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tick_i      (rqc_sch_tick_i),
-      .room_o      (wake_room),
-      .reserve_i   (rewind_valid & rewind.park),
-      .push_valid_i(wake_push),
-      .push_qpn_i  (wake_push_qpn),
-      .push_tick_i (wake_push_tick),
-      .wake_valid_o(wake_valid),
-      .wake_ready_i(wake_ready),
-      .wake_qpn_o  (wake_qpn)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tick_i       (rqc_sch_tick_i),
+      .room_o       (wake_room),
+      .reserve_i    (rewind_valid & rewind.park),
+      .push_valid_i (wake_push),
+      .push_qpn_i   (wake_push_qpn),
+      .push_tick_i  (wake_push_tick),
+      .early_valid_i(rqc_sch_wake_valid_i),
+      .early_qpn_i  (rqc_sch_wake_qpn_i),
+      .wake_valid_o (wake_valid),
+      .wake_ready_i (wake_ready),
+      .wake_qpn_o   (wake_qpn)
   );
 
 endmodule

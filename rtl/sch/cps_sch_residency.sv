@@ -16,6 +16,7 @@ module cps_sch_residency
     input logic rst_n,
 
     input logic defer_pending_i,
+    input logic wake_room_i,
 
     // Admission and exit
     input  logic                  adm_alloc_valid_i,
@@ -94,7 +95,11 @@ module cps_sch_residency
     output logic        [ActEntries-1:0]                fetch_want_o,
     output logic        [ActEntries-1:0]                exit_want_o,
     output logic        [ActEntries-1:0]                drain_want_o,
-    output logic        [ActEntries-1:0]                err_want_o
+    output logic        [ActEntries-1:0]                err_want_o,
+
+    // Park request to the timer wheel
+    output logic               park_valid_o,
+    output logic [EntIdxW-1:0] park_idx_o
 );
 
   localparam int unsigned IdleTickW = 10;
@@ -108,25 +113,27 @@ module cps_sch_residency
     EntExit   = 2'd2
   } ent_state_e;
 
-  logic       [ActEntries-1:0] valid_q;
-  ent_state_e [ActEntries-1:0] state_q;
-  logic       [ActEntries-1:0] busy_q;
-  logic       [ActEntries-1:0] cool_q;
-  logic       [ActEntries-1:0] hold_fence_q;
-  logic       [ActEntries-1:0] hold_rd_q;
-  logic       [ActEntries-1:0] halted_q;
-  logic       [ActEntries-1:0] leaving_q;
-  logic       [ActEntries-1:0] requeue_q;
-  logic       [ActEntries-1:0] drain_q;
-  logic       [ActEntries-1:0] idle_seen_q;
-  logic       [ActEntries-1:0] err_wait_q;
-  logic       [ActEntries-1:0] err_merge_q;
-  logic       [ActEntries-1:0] win_room_q;
-  logic       [ IdleTickW-1:0] idle_count_q;
-  logic                        idle_tick;
+  logic       [ActEntries-1:0]      valid_q;
+  ent_state_e [ActEntries-1:0]      state_q;
+  logic       [ActEntries-1:0]      busy_q;
+  logic       [ActEntries-1:0]      cool_q;
+  logic       [ActEntries-1:0]      hold_fence_q;
+  logic       [ActEntries-1:0]      hold_rd_q;
+  logic       [ActEntries-1:0]      halted_q;
+  logic       [ActEntries-1:0]      leaving_q;
+  logic       [ActEntries-1:0]      requeue_q;
+  logic       [ActEntries-1:0]      drain_q;
+  logic       [ActEntries-1:0]      idle_seen_q;
+  logic       [ActEntries-1:0]      err_wait_q;
+  logic       [ActEntries-1:0]      err_merge_q;
+  logic       [ActEntries-1:0]      win_room_q;
+  logic       [ActEntries-1:0]      park_asked_q;
+  logic       [ActEntries-1:0][1:0] wait_age_q;
+  logic       [ IdleTickW-1:0]      idle_count_q;
+  logic                             idle_tick;
 
-  logic       [   EntIdxW-1:0] seg_idx;
-  logic       [   EntIdxW-1:0] done_idx;
+  logic       [   EntIdxW-1:0]      seg_idx;
+  logic       [   EntIdxW-1:0]      done_idx;
 
   assign seg_idx  = seg_upd_i.idx[EntIdxW-1:0];
   assign done_idx = job_done_i.idx[EntIdxW-1:0];
@@ -171,6 +178,9 @@ module cps_sch_residency
   logic [ActEntries-1:0][RingIdxW-1:0] drain_distance;
   logic [ActEntries-1:0] leave_drain;
   logic [ActEntries-1:0] hold_release;
+  logic [ActEntries-1:0] waiting;
+  logic [ActEntries-1:0] waiting_q;
+  logic [ActEntries-1:0] park_want;
   logic [ActEntries-1:0][PsnW-1:0] outstanding;
 
   always_comb begin
@@ -227,6 +237,45 @@ module cps_sch_residency
           (hold_rd_q[e] & ((rd_out_i[e] == '0) | (rd_out_i[e] < fixed_i[e].max_rd_atomic)));
 
       outstanding[e] = next_psn_i[e] - una_psn_i[e];
+
+      // An RC entry that can send nothing more and waits on acknowledgments
+      // only, with no READ or atomic outstanding
+      waiting[e] = active_ok[e] & quiet[e] & (fixed_i[e].svc == SvcRc) & (outstanding[e] != '0) &
+          (rd_out_i[e] == '0) & ~pick_ready_o[e] & ~fetch_want_o[e] & ~rnr_wait_i[e] &
+          ~rewind_wait_i[e] & ~drain_q[e];
+      park_want[e] = waiting_q[e] & active_ok[e] & (wait_age_q[e] == '1) & ~park_asked_q[e] &
+          defer_pending_i & wake_room_i;
+    end
+  end
+
+  // Park requests, one at a time. An entry that has waited for two to three
+  // idle ticks while another QP waits for an entry asks once per wait, and
+  // requester completion decides.
+  logic               park_any;
+  logic [EntIdxW-1:0] park_pick;
+
+  always_comb begin
+    park_any  = 1'b0;
+    park_pick = '0;
+    for (int e = ActEntries - 1; e >= 0; e--) begin
+      if (park_want[e]) begin
+        park_any  = 1'b1;
+        park_pick = EntIdxW'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid_o <= 1'b0;
+    end else begin
+      park_valid_o <= park_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_any) begin
+      park_idx_o <= park_pick;
     end
   end
 
@@ -272,7 +321,25 @@ module cps_sch_residency
         err_wait_q[e]   <= 1'b0;
         err_merge_q[e]  <= 1'b0;
         win_room_q[e]   <= 1'b0;
+        wait_age_q[e]   <= '0;
+        park_asked_q[e] <= 1'b0;
+        waiting_q[e]    <= 1'b0;
       end else begin
+        // The wait is registered once, which keeps the entry's pick and
+        // prefetch conditions off the path into the request
+        waiting_q[e] <= waiting[e];
+        if (!waiting_q[e]) begin
+          wait_age_q[e]   <= '0;
+          park_asked_q[e] <= 1'b0;
+        end else begin
+          if (idle_tick && wait_age_q[e] != '1) begin
+            wait_age_q[e] <= wait_age_q[e] + 1'b1;
+          end
+          if (park_any && park_pick == EntIdxW'(e)) begin
+            park_asked_q[e] <= 1'b1;
+          end
+        end
+
         win_room_q[e] <= (outstanding[e] < WindowLimit);
         cool_q[e]     <= seg_here;
 

@@ -16,6 +16,7 @@ module cps_sch_table
     input logic rst_n,
 
     input logic             defer_pending_i,
+    input logic             wake_room_i,
     input logic [TickW-1:0] tick_i,
 
     // Admission and exit
@@ -136,7 +137,11 @@ module cps_sch_table
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ActIdxW-1:0] psn_idx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [   PsnW-1:0] next_psn_o
+    output logic [   PsnW-1:0] next_psn_o,
+
+    // Park requests to the timer wheel
+    output logic               park_valid_o,
+    output logic [ActIdxW-1:0] park_idx_o
 );
 
   localparam int unsigned StoreCountW = $clog2(WqeStoreEntries + 1);
@@ -173,6 +178,7 @@ module cps_sch_table
   logic           [ActEntries-1:0]                rewind_wait;
   logic           [ActEntries-1:0]                park;
   logic           [ActEntries-1:0]                rnr_wait;
+  logic           [   EntIdxW-1:0]                park_idx;
 
   // ---------------------------------------------------------------------------
   // Event decode
@@ -358,6 +364,7 @@ module cps_sch_table
       .clk                (clk),
       .rst_n              (rst_n),
       .defer_pending_i    (defer_pending_i),
+      .wake_room_i        (wake_room_i),
       .adm_alloc_valid_i  (adm_alloc_valid_i),
       .adm_alloc_idx_i    (adm_alloc_idx_i),
       .adm_load_valid_i   (adm_load_valid_i),
@@ -421,8 +428,12 @@ module cps_sch_table
       .fetch_want_o       (fetch_want_o),
       .exit_want_o        (exit_want_o),
       .drain_want_o       (drain_want_o),
-      .err_want_o         (err_want_o)
+      .err_want_o         (err_want_o),
+      .park_valid_o       (park_valid_o),
+      .park_idx_o         (park_idx)
   );
+
+  assign park_idx_o = ActIdxW'(park_idx);
   // ---------------------------------------------------------------------------
   // Per-entry update
   // ---------------------------------------------------------------------------

@@ -1,9 +1,11 @@
 // Wake list of the send scheduler.
-// A QP parked for an RNR wait has left the active table, and its resume point
-// and wake tick are in its context. The list keeps its QPN and wake tick
-// until the timer-wheel tick reaches it, then hands the QPN to admission as a
-// wake note. A slot is reserved when the rewind decides to park, so the push
-// at the end of the exit always finds room.
+// A QP parked for an RNR wait or on its transport timer has left the active
+// table, and its resume point and wake tick are in its context. The list
+// keeps its QPN and wake tick until the timer-wheel tick reaches it, then
+// hands the QPN to admission as a wake note. A slot is reserved when the
+// rewind decides to park, so the push at the end of the exit always finds
+// room. An early wake from requester completion goes out ahead of the slots,
+// and the slot of that QP still fires at its tick.
 module cps_sch_wake
   import cps_pkg::*;
 #(
@@ -25,6 +27,10 @@ module cps_sch_wake
     input logic [ QpnW-1:0] push_qpn_i,
     input logic [TickW-1:0] push_tick_i,
 
+    // Early wake of a QP whose peer answered during its park
+    input logic            early_valid_i,
+    input logic [QpnW-1:0] early_qpn_i,
+
     // Wake note to admission
     output logic            wake_valid_o,
     input  logic            wake_ready_i,
@@ -43,6 +49,8 @@ module cps_sch_wake
   logic                          due_any;
   logic [  SlotW-1:0]            due_slot;
   logic                          wake_fire;
+  logic                          early_q;
+  logic [   QpnW-1:0]            early_qpn_q;
 
   always_comb begin
     free_any  = 1'b0;
@@ -62,9 +70,26 @@ module cps_sch_wake
   end
 
   assign room_o       = (32'(count_q) < Entries);
-  assign wake_valid_o = due_any;
-  assign wake_qpn_o   = qpn_q[due_slot];
-  assign wake_fire    = due_any & wake_ready_i;
+  assign wake_valid_o = early_q | due_any;
+  assign wake_qpn_o   = early_q ? early_qpn_q : qpn_q[due_slot];
+  assign wake_fire    = ~early_q & due_any & wake_ready_i;
+
+  // A second early wake while one waits is dropped, and that QP wakes at its tick
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_q <= 1'b0;
+    end else if (early_valid_i && (!early_q || wake_ready_i)) begin
+      early_q <= 1'b1;
+    end else if (wake_ready_i) begin
+      early_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (early_valid_i && (!early_q || wake_ready_i)) begin
+      early_qpn_q <= early_qpn_i;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

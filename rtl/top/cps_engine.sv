@@ -298,6 +298,10 @@ module cps_engine
   logic rqc_dbc_err_valid;
   epoch_note_t rqc_epoch_note;
   logic rqc_epoch_note_valid;
+  logic sch_rqc_park_valid;
+  logic [ActIdxW-1:0] sch_rqc_park_idx;
+  logic rqc_sch_wake_valid;
+  logic [QpnW-1:0] rqc_sch_wake_qpn;
   logic [RxPktIdxW-1:0] rqc_rxp_free_pkt;
   logic rqc_rxp_free_valid;
   rxbuf_rd_req_t rqc_rxp_rd;
@@ -731,6 +735,10 @@ module cps_engine
       .sch_rqc_next_psn_o(sch_rqc_next_psn),
       .rqc_epoch_note_valid_i(rqc_epoch_note_valid),
       .rqc_epoch_note_i(rqc_epoch_note),
+      .sch_rqc_park_valid_o(sch_rqc_park_valid),
+      .sch_rqc_park_idx_o(sch_rqc_park_idx),
+      .rqc_sch_wake_valid_i(rqc_sch_wake_valid),
+      .rqc_sch_wake_qpn_i(rqc_sch_wake_qpn),
       .sch_rqc_sent_valid_o(sch_rqc_sent_valid),
       .sch_rqc_sent_o(sch_rqc_sent),
       .rqc_sch_tick_i(rqc_sch_tick),
@@ -778,6 +786,10 @@ module cps_engine
       .sch_rqc_next_psn_i(sch_rqc_next_psn),
       .rqc_epoch_note_valid_o(rqc_epoch_note_valid),
       .rqc_epoch_note_o(rqc_epoch_note),
+      .sch_rqc_park_valid_i(sch_rqc_park_valid),
+      .sch_rqc_park_idx_i(sch_rqc_park_idx),
+      .rqc_sch_wake_valid_o(rqc_sch_wake_valid),
+      .rqc_sch_wake_qpn_o(rqc_sch_wake_qpn),
       .sch_rqc_sent_valid_i(sch_rqc_sent_valid),
       .sch_rqc_sent_i(sch_rqc_sent),
       .rqc_sch_tick_o(rqc_sch_tick),
