@@ -45,6 +45,7 @@ QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traf
              "fatal_then_flush"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 PARK = ["sqd_rnr_wait"]
+PARK_MIN = ["timeouts_park", "late_ack_after_park"]
 KNOWN.update({
     "err_mid_message": "the receive WQE taken by a SEND whose last packet never came gets no CQE when its QP "
                        "enters ERR",
@@ -67,7 +68,7 @@ CI = {
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
                 + READ_ATOMIC + PARK,
-    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN,
+    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN + PARK_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)

@@ -235,6 +235,8 @@ class Env:
         self.rewind_start = None
         self.recovery = []          # cycles from a rewind's retire request to its payload read
         self.drained_events = []    # QPNs of SQ drained events
+        self.park_reqs = []         # (cycle, entry) of requests to park on the transport timer
+        self.early_wakes = deque()  # QPNs that requester completion wakes early
         self.drained_ready = 1.0
 
     # ------------------------------------------------------------------ helpers
@@ -422,6 +424,9 @@ class Env:
         if answer:
             self.inv_due = None
         self.drive("rqc_sch_psn_idx_i", self.psn_idx)
+        self.drive("rqc_sch_wake_valid_i", int(bool(self.early_wakes)))
+        if self.early_wakes:
+            self.drive("rqc_sch_wake_qpn_i", self.early_wakes.popleft())
         # completion unit
         self.drive("sch_cqe_drained_ready_i", int(self.rng.random() < self.drained_ready))
 
@@ -432,6 +437,8 @@ class Env:
             self.notes.popleft()
         if g("sch_dbc_defer_valid_o"):
             self.deferred.append(g("sch_dbc_defer_o"))
+        if g("sch_rqc_park_valid_o"):
+            self.park_reqs.append((cyc, g("sch_rqc_park_idx_o")))
         if g("sch_ctx_req_valid_o"):
             word = self.get_free("sch_ctx_req_o", CTX_REQ, ("op", "kind", "num"))
             req = CTX_REQ.unpack(word)
@@ -514,7 +521,7 @@ class Env:
             self.check(r["line"] == qp.qpn % 1024, "write-back line")
             new = REQ.unpack((r["wdata"] >> 256) & ((1 << 256) - 1))
             moved = ("active", "act_idx", "next_psn", "send_idx", "send_offset", "rnr_wait",
-                     "expiry_tick")
+                     "expiry_tick", "park_started", "timer_park")
             for key, value in qp.req.items():
                 if key not in moved + ("sq_ci", "una_psn"):
                     self.check(new[key] == value, f"QP {qp.qpn} req.{key} changed by write-back")

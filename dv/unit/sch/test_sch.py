@@ -24,7 +24,7 @@ INPUTS = [
     "sch_dma_pay_req_ready_i", "sch_dma_free_ready_i", "sch_txb_req_ready_i",
     "sch_txb_retx_ready_i", "rqc_sch_retire_valid_i", "sch_rqc_rec_ready_i",
     "sch_rqc_cpl_ready_i", "rqc_sch_tick_i", "sch_cqe_drained_ready_i", "txb_sch_cpl_valid_i",
-    "txb_sch_cpl_drop_i", "mtt_sch_inv_rsp_valid_i",
+    "txb_sch_cpl_drop_i", "mtt_sch_inv_rsp_valid_i", "rqc_sch_wake_valid_i",
 ]
 OUTPUT_VALIDS = [
     "sch_dbc_defer_valid_o", "sch_ctx_req_valid_o", "sch_ctx_ah_req_valid_o",
@@ -32,6 +32,7 @@ OUTPUT_VALIDS = [
     "sch_dma_free_valid_o", "sch_txb_req_valid_o", "sch_txb_retx_valid_o", "sch_rqc_rec_valid_o",
     "sch_rqc_cpl_valid_o", "dbc_sch_note_ready_o", "rqc_sch_retire_ready_o",
     "sch_rqc_sent_valid_o", "sch_cqe_drained_valid_o", "txb_sch_cpl_ready_o", "sch_mtt_inv_req_valid_o",
+    "sch_rqc_park_valid_o",
 ]
 
 
@@ -722,6 +723,71 @@ async def sqd_drain(dut):
     assert not any(q.pinned for q in (idle, waiting, back))
     assert all(q.req["active"] == 0 for q in (idle, waiting, back))
     check_tickets(env)
+
+
+@cocotb.test()
+async def timer_park(dut):
+    """A QP that waits only on ACKs asks once to park while another QP waits for an entry, two
+    to three idle periods after its wait began, and not at all while none waits. Parked with a
+    far wake tick, it is brought back by an early wake and sends again from the rewound PSN.
+    Parked again and moved to SQD, it comes back at its wake tick, sends only the two WQEs it had
+    started, and raises one drained event once they are retired."""
+    env = await start(dut, seed=71)
+    env.tick = 0x200
+    qp = env.add_qp(Qp(90, RC, mtu=1, psn=0x300))
+    qp.no_ack = True
+    per_wqe = -(-600 // mtu_bytes(1))
+    for _ in range(2):
+        env.post(qp, WRITE, 600)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) == 2 * per_wqe, limit=4000)
+    env.defer_pending = 1
+    waited_from = env.cycle
+    await settle(env, 0, until=lambda: env.park_reqs, limit=5000)
+    delay = env.park_reqs[0][0] - waited_from
+    assert 2 * 1024 - 50 <= delay <= 3 * 1024 + 50, f"park request {delay} cycles into the wait"
+    assert env.park_reqs[0][1] == qp.req["act_idx"], f"park request {env.park_reqs}"
+    await settle(env, 4000)
+    assert len(env.park_reqs) == 1, "asked to park twice in one wait"
+
+    # Requester completion parks it until tick 0x400, then wakes it early
+    await go_back(env, qp, 0x300, kind=RNR_KIND, park=1, wake_tick=0x400)
+    await settle(env, 0, until=lambda: qp.req["active"] == 0 and not qp.pinned, limit=3000)
+    assert qp.req["rnr_wait"] == 1 and qp.req["park_started"] == 2
+    env.defer_pending = 0
+    qp.req["expiry_tick"] = env.tick
+    env.early_wakes.append(qp.qpn)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=5000)
+    assert qp.req["active"] == 1 and qp.req["rnr_wait"] == 0 and qp.req["park_started"] == 0
+    await settle(env, 4000)
+    assert len(env.park_reqs) == 1, "asked to park with no other QP waiting for an entry"
+
+    # Parked again, then SQD with a third WQE posted behind the two started ones
+    await go_back(env, qp, 0x300, kind=RNR_KIND, park=1, wake_tick=0x210)
+    await settle(env, 0, until=lambda: qp.req["active"] == 0 and not qp.pinned, limit=3000)
+    third = env.post(qp, WRITE, 600)
+    later = [p for p in qp.exp_pkts if p["uid"] == third["uid"]]
+    qp.exp_pkts = type(qp.exp_pkts)(p for p in qp.exp_pkts if p["uid"] != third["uid"])
+    qp.common["state"] = QPS_SQD
+    env.ring_doorbell(qp, drain=1)
+    await settle(env, 300, until=lambda: not env.notes, limit=2000)
+    assert not env.drained_events, "drained while parked with started WQEs"
+    sent = len(qp.seen)
+    env.tick = 0x210
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=5000)
+    await settle(env, 500)
+    assert len(qp.seen) == sent + 2 * per_wqe, "sent past the drain boundary"
+    assert not env.drained_events, "drained before the started WQEs were retired"
+    env.retire_req(qp, (0x300 + 2 * per_wqe - 1) & PSN_MASK, ACK_KIND)
+    await settle(env, 0, until=lambda: env.drained_events, limit=4000)
+    assert env.drained_events == [qp.qpn] and qp.req["active"] == 0
+
+    # Back to RTS: the third WQE goes out
+    qp.common["state"] = QPS_RTS
+    qp.exp_pkts.extend(later)
+    env.ring_doorbell(qp)
+    await finish(env, [qp])
+    assert env.drained_events == [qp.qpn]
 
 
 @cocotb.test()
