@@ -333,10 +333,46 @@ before its wake tick, because its exit would clear the wait in the context. A
 QP resumed after a park sends its packets on the request queue, because the end of the
 retransmission is not kept in the context.
 
-A QP waiting on a transport timeout is not parked. It keeps its active entry, its pinned line and
-its store entries (its unretired WQEs and up to two prefetched ones) while requester completion's
-timer wheel runs over active entries. Parking it would need the wheel to follow a QP out of the
-table, and that is not built.
+Parks on the transport timer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A QP whose peer has stopped answering would otherwise keep its entry, its pinned line and up to ten
+store entries until its timeout, so eight such QPs fill the active table of the smallest build for
+as long as 67 ms. Such a QP leaves through the RNR park path, with its timeout taken early and its
+retransmission held until the expiry. The wheel cannot follow a QP out of the table, and the wake
+list can, so the expiry moves there.
+
+1. The residency module marks an entry as waiting when it is an RC entry in the active state,
+   quiet, with packets outstanding, nothing it may pick or prefetch, no READ or atomic outstanding,
+   and no RNR wait, rewind or drain. A two-bit age counts idle ticks (every 1,024 cycles) while the
+   entry waits, and any break in the wait clears it.
+2. An entry whose age has saturated asks once per wait to park, while the deferred ring is not
+   empty and the wake list has room. The request is registered and goes to the timer wheel by
+   entry index (``sch_rqc_park_valid``).
+3. The wheel looks up the entry's bucket. If the entry sits in one, it gets an early timer check
+   with ``park`` set and the bucket's tick, and its bucket bit stays. The entry is dropped from
+   the request otherwise, for example when its timer has just been stopped.
+4. The decision stage takes the check like any other. It parks the QP when the expiry (the later of
+   the bucket's and the context's, since a restart by an ACK moves only the context) lies at least
+   two ticks past the horizon and ``retry_left`` is not 0. It spends the retry, counts the timeout,
+   stops the timer, sets ``rnr_wait`` and ``timer_park`` with the expiry in ``expiry_tick``, and
+   sends an RNR-kind retire request at ``una_psn`` with ``rewind`` and ``park``. Otherwise it does
+   nothing and the bucket fires at the expiry as usual.
+5. From there the RNR park path does the rest: the rewind to ``una_psn``, the exit with the resume
+   point and the push into the wake list at the expiry tick.
+
+A late answer ends the park early. When a lane finds the QP out of the table with ``timer_park``
+set and an ACK or NAK at or after ``una_psn``, it clears ``timer_park``, sets ``expiry_tick`` to the
+current tick and sends the QPN to the wake list (``rqc_sch_wake``). The wake list offers it to
+admission ahead of its slots, and admission now finds the wait over. The slot of that QP still fires
+at the expiry and its wake note is dropped, since the QP is active again or its wait has ended. The
+resent packets are duplicates at the responder, whose ACK then retires the WQEs through the normal
+path, so we never need the store of a QP that is not resident.
+
+Parking costs a lock, the rewind, the exit, and later an admission, a WQE fetch and a payload read,
+so a QP parks only once another QP waits for an entry and only after it has waited two to three
+idle periods (6 to 9 us), far longer than the round trip of a live peer. A QP that is parked when
+it enters SQD comes back at its wake tick to finish its started messages (see `SQD`_).
 
 Receive path
 ------------
@@ -1148,7 +1184,6 @@ the entry with its drain flag set and the boundary at ``sq_ci`` plus that count.
 those WQEs again, leaves once they are retired, and its exit raises the event. The count is taken
 at the rewind from the send index the entry had reached, and it goes down as WQEs at the head are
 retired, so a second rewind in the middle of a retransmission keeps the count of the first.
-
 
 Re-creation
 ~~~~~~~~~~~

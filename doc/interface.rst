@@ -525,11 +525,12 @@ the first WQE not started. Going back to RTS before the event cancels it.
 For example, a QP that has sent packets 1 to 3 of a 5-packet WRITE (WQE 7) when it enters SQD sends
 packets 4 and 5, starts no WQE 8, and raises ``SQ_DRAINED`` after the CQE of WQE 7.
 
-A QP that waits out an RNR NAK when it enters SQD still sends at its wake tick. It sends again from
-the PSN it went back to, finishes every message that it had started before the wait, and raises
-``SQ_DRAINED`` once they are acknowledged. For example, a QP whose SEND in WQE 3 draws an RNR NAK
-after WQEs 3 and 4 were sent, and which enters SQD during the wait, sends WQEs 3 and 4 again at its
-wake tick, starts no WQE 5, and raises ``SQ_DRAINED`` after the CQE of WQE 4.
+A QP that waits out an RNR NAK or a parked transport timeout when it enters SQD still sends at its
+wake tick. It sends again from the PSN it went back to, finishes every message that it had started
+before the wait, and raises ``SQ_DRAINED`` once they are acknowledged. For example, a QP whose SEND
+in WQE 3 draws an RNR NAK after WQEs 3 and 4 were sent, and which enters SQD during the wait, sends
+WQEs 3 and 4 again at its wake tick, starts no WQE 5, and raises ``SQ_DRAINED`` after the CQE of
+WQE 4.
 
 Epoch
 ~~~~~
@@ -698,6 +699,7 @@ Bits       Field            Meaning
 242:227    expiry_tick      (engine)
 243        implicit_nak     an implicit NAK was taken and ``una_psn`` has not moved since
                             (engine)
+244        timer_park       parked with its transport timeout taken early (engine)
 248:245    park_started     WQEs from ``send_idx`` that a parked QP had started (engine)
 =========  ===============  ==========================================================
 
@@ -1424,6 +1426,38 @@ above. Unless that exhausts the count, it advances the epoch, rewinds to ``una_p
 one in ``TIMEOUTS`` and one in ``REWINDS``. If a restart moved the expiry, the check finds no
 timeout and nothing is counted.
 
+Parks on the transport timer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A QP that only waits for acknowledgments can give up its scheduler entry, its WQE store entries
+and its pinned context line, so that QPs whose peer has stopped answering never keep the other QPs
+from sending. The engine parks an RC QP in RTS when all of these hold:
+
+- it has requests outstanding and can send nothing more for now (nothing is left to send, or its
+  PSN window, its limit of sent WQEs or its residency quantum holds it);
+- it has no READ or atomic outstanding and no RNR wait;
+- it has waited this way for two full idle periods of 1,024 cycles, the deferred send ring is not
+  empty, and a wake list slot is free;
+- its transport timer runs, the expiry tick lies at least two ticks after the tick of the next
+  timer check, and ``retry_left`` is not 0.
+
+A park takes the timeout early. It spends one from ``retry_left``, counts one in ``TIMEOUTS`` and
+one in ``REWINDS``, advances the epoch and rewinds to ``una_psn`` as a timeout does. It then sets
+``rnr_wait`` and ``timer_park``, and ``expiry_tick`` keeps the expiry of the timer. The QP sends
+nothing until the tick counter reaches that tick. It is then admitted again, fetches its WQEs and
+sends from ``una_psn``, so its retransmission leaves about two host reads after the start of the
+expiry tick, later than after a timeout taken in place, whose check comes ``RECOVERY_LEAD`` cycles
+before the tick. A QP that does not meet the rules keeps its entry and times out in place.
+
+While a QP is parked, ``next_psn`` equals ``una_psn``, as for an RNR wait. An ACK, NAK or RNR NAK
+whose PSN is at or after ``una_psn`` ends the park at once, because it shows that the peer is
+alive. It is counted in ``ACK_DROPS``. An ACK reloads the retry counts, and so does a NAK whose PSN
+is after ``una_psn``. The QP is admitted again and sends from ``una_psn``. The responder answers that
+retransmission as duplicates, and its ACK retires the WQEs. For example, a QP that parks with two
+WRITEs of two packets each outstanding (PSNs 100 to 103), and then receives the peer's late ACK at
+PSN 103, sends PSNs 100 to 103 again, and both WRITEs complete with the ACK of the resent packets.
+Any other response to a parked QP is dropped.
+
 Scheduler completions
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1556,9 +1590,9 @@ Fields and counters
 ~~~~~~~~~~~~~~~~~~~
 
 Requester completion writes these context fields, always under the QP's lock: ``una_psn``,
-``sq_ci``, ``retry_left``, ``rnr_retry_left``, ``rnr_wait``, ``timer_armed``, ``expiry_tick`` and
-``implicit_nak`` in the requester bank, and ``epoch`` in the common bank. While an RNR wait is armed,
-``expiry_tick`` holds its wake tick.
+``sq_ci``, ``retry_left``, ``rnr_retry_left``, ``rnr_wait``, ``timer_armed``, ``expiry_tick``,
+``implicit_nak`` and ``timer_park`` in the requester bank, and ``epoch`` in the common bank. While
+an RNR wait or a park is armed, ``expiry_tick`` holds its wake tick.
 
 .. list-table::
    :header-rows: 1
@@ -1570,11 +1604,12 @@ Requester completion writes these context fields, always under the QP's lock: ``
    * - 21
      - ``ACK_DROPS``
      - ACK, NAK, READ response or atomic ACK dropped by the range check, the QP state or the
-       response checks, sequence-error NAK ignored at an armed RNR wait, and implicit NAK not taken
-       again for the same gap
+       response checks, sequence-error NAK ignored at an armed RNR wait, implicit NAK not taken
+       again for the same gap, and ACK or NAK that ends a park on the transport timer
    * - 22
      - ``TIMEOUTS``
-     - timeout that rewinds (not one that exhausts the retry count)
+     - timeout that rewinds (not one that exhausts the retry count), and park on the
+       transport timer
    * - 23
      - ``REWINDS``
      - rewind for a sequence-error NAK, a timeout or an implicit NAK
@@ -1859,6 +1894,13 @@ A response and a QP's move to ERR
 
 A doorbell or command and a reset
     An access accepted before reset asserts is lost with the rest of the state.
+
+A response and a park of one QP
+    They are handled in the order they reach requester completion. A response taken before the
+    park acts on the resident QP, and one taken after it ends the park as described in `Parks on
+    the transport timer`_. A response that comes while the QP is leaving its entry, after the park
+    was decided, is checked against the rewound range and dropped, and the QP then waits for its
+    wake tick.
 
 An SQ doorbell and an RNR wait on one QP
     The new ``sq_pi`` is written to the context at once. The QP sends nothing before its wake tick,

@@ -191,10 +191,12 @@ Weaknesses found by review, by tests and by reading the design
        so when three QPs with long queues enter ERR together, doorbells wait up to the length of
        the flushes ahead (a full 64K-entry queue takes about 200 µs). SQ drained events are taken
        between notes and wait the same way.
-   * - SQD with an RNR wait
-     - A QP parked for an RNR wait when it enters SQD is not admitted at its wake tick, because the
-       scheduler admits only QPs in RTS. It stays parked, with its NAKed message unsent, and raises
-       no ``SQ_DRAINED`` until it returns to RTS.
+   * - SQD boundary after a rewind in place
+     - A drain note that reaches an active entry during a retransmission sets the boundary from the
+       send index the retransmission has reached, so WQEs sent before the rewind and beyond that
+       index are left for after the return to RTS, and ``SQ_DRAINED`` comes before they are
+       acknowledged. A parked QP keeps the count of its started WQEs and is not affected. Found by
+       reading the design, no test has met it.
    * - Flush CQE that overflows its CQ
      - It raises ``CQ_ERROR`` but posts no error for its QP, so a UC or UD QP whose SQE flush
        overflows stays in SQE.
@@ -218,13 +220,19 @@ Weaknesses found by review, by tests and by reading the design
    * - Recovery lead
      - ``RECOVERY_LEAD`` is applied within the tick before the expiry only, so a lead of one tick
        or more checks the timer at the start of that tick.
-   * - Retransmissions after an RNR park
+   * - Retransmissions after a park
      - The PSN a QP had reached before its rewind is not kept in the context, so after a park the
        resent packets go to the request queue with ``retx`` clear. They are sent in PSN order
        either way.
-   * - QPs waiting on a transport timeout
-     - Such a QP keeps its active entry, pinned line and WQE store entries for the whole wait,
-       because the timer wheel runs over active entries. Only RNR waits are parked.
+   * - Parks on the transport timer
+     - A park takes the timeout early, so it counts in ``TIMEOUTS`` even when the peer's ACK then
+       comes before the expiry, although that ACK reloads the retry count. The ACK wakes the QP at
+       once, but the WQEs are retired only by the ACK of the resent packets, a round trip later,
+       and the packets it covered are sent twice. A response that comes while the parked QP is
+       still leaving its entry is dropped, and the QP then waits for its expiry. The wake list
+       holds one early wake, so a second one that comes before admission takes the first is
+       dropped and that QP waits for its expiry too. A QP with a READ or atomic outstanding, or
+       one draining for SQD, waits in place.
    * - Scheduler flop arrays
      - The active table, its WQE lists and go-back-N state and the store bookkeeping are 36.7 Kbit
        of flop arrays at the default build, nearly the whole budget for the engine's flop arrays.
@@ -233,7 +241,8 @@ Weaknesses found by review, by tests and by reading the design
        only the segmenter, the fetch and the walker read would take two 64 x 64 register files
        (8 Kbit of macros), more than the SRAM budget has left once the read response window
        joins, so they stay in flops. The SQD drain boundary adds 17 bits per entry (1.1 Kbit at the
-       default build).
+       default build). Parks on the transport timer add 536 bits to the scheduler and 384 to the
+       timer wheel at the default build, counted from the RTL, not from a synthesis report.
    * - Early start assumes a steady host
      - A ticket's early bit promises a stream without a gap only if the host returns the rest of
        the payload at one beat every two cycles or faster. A slower host stalls the stream inside

@@ -149,6 +149,17 @@ Top-level tests
      - default (CI)
      - Sixteen QPs with full send queues wait on RNR NAKs with unlimited retry while a seventeenth
        completes 16 messages in at most twice its time alone plus 20 µs (design review R3)
+   * - ``timeouts_park``
+     - min (CI)
+     - Ten QPs whose peer drops every request fill the eight active entries and wait on 4.2 ms
+       timeouts. They park while others wait for an entry, and a QP with a live peer completes 12
+       messages in at most twice its time alone plus 30 µs. One early timeout per park, none
+       expired
+   * - ``late_ack_after_park``
+     - min (CI)
+     - A QP whose ACK is held back parks on its timer beside QPs with a dead peer. The late ACK
+       wakes it, it resends from ``una_psn``, and both WRITEs complete with status 0 within 100 µs,
+       the resent packets counted as duplicates at the peer
    * - ``rnr_ignores_seq_nak``
      - default (CI)
      - A sequence-error NAK at ``una_psn`` put on the link during an RNR wait is ignored and counted
@@ -246,6 +257,11 @@ Top-level tests
      - State changes: SQD in the middle of a WRITE stream stops at a message boundary, raises
        ``SQ_DRAINED`` once, sends nothing more, accepts an attribute change, and finishes the queue
        after the return to RTS
+   * - ``sqd_rnr_wait``
+     - default (CI)
+     - State changes: a QP parked for an RNR wait enters SQD, sends both started SENDs at its wake
+       tick, starts no WQE posted in SQD, raises ``SQ_DRAINED`` once after their CQEs, and sends
+       the rest after the return to RTS
    * - ``sqe_flush``
      - default (CI)
      - State changes: a local protection error moves a UC QP to SQE, the WQEs behind it and one

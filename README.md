@@ -39,9 +39,9 @@ Built and tested at the top level in this version:
   CQE wait only for the data writes it must follow, priority for retransmission reads, and a count
   of every host response other than OKAY.
 - Requester completion as a pipeline of two locking lanes, and requester recovery: go-back-N
-  rewinds to the WQE and byte offset of a sequence-error NAK or a timeout, RNR waits that give up
-  the QP's scheduler entry, retry and RNR retry counts, and a 32-bucket timer wheel over the active
-  QPs.
+  rewinds to the WQE and byte offset of a sequence-error NAK or a timeout, RNR waits and long
+  transport timer waits that give up the QP's scheduler entry, retry and RNR retry counts, and a
+  32-bucket timer wheel over the active QPs.
 - RDMA READ and atomics at the requester: requests under the QP's initiator depth and fence, READ
   responses placed at their offset with the L_Key checked on every packet, the atomic's original
   value written back, and implicit NAKs that rewind to an unanswered READ or atomic once per gap.
