@@ -344,8 +344,8 @@ list can, so the expiry moves there.
 
 1. The residency module marks an entry as waiting when it is an RC entry in the active state,
    quiet, with packets outstanding, nothing it may pick or prefetch, no READ or atomic outstanding,
-   and no RNR wait, rewind or drain. A two-bit age counts idle ticks (every 1,024 cycles) while the
-   entry waits, and any break in the wait clears it.
+   and no RNR wait, rewind or drain. A four-bit age counts idle ticks (every 1,024 cycles) while
+   the entry waits, up to 9, and any break in the wait clears it.
 2. An entry whose age has saturated asks once per wait to park, while the deferred ring is not
    empty and the wake list has room. The request is registered and goes to the timer wheel by
    entry index (``sch_rqc_park_valid``).
@@ -370,8 +370,10 @@ resent packets are duplicates at the responder, whose ACK then retires the WQEs 
 path, so we never need the store of a QP that is not resident.
 
 Parking costs a lock, the rewind, the exit, and later an admission, a WQE fetch and a payload read,
-so a QP parks only once another QP waits for an entry and only after it has waited two to three
-idle periods (6 to 9 us), far longer than the round trip of a live peer. A QP that is parked when
+so a QP parks only once another QP waits for an entry and only after it has waited eight to nine
+idle periods (25 to 28 us). In the minimum build's ``busy_qps`` test, where twelve busy QPs share
+eight entries, ACKs came up to 10 us after their request, and with a wait of two periods QPs whose
+ACK was merely late were parked and sent their last packets twice. A QP that is parked when
 it enters SQD comes back at its wake tick to finish its started messages (see `SQD`_).
 
 Receive path

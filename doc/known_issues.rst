@@ -232,7 +232,10 @@ Weaknesses found by review, by tests and by reading the design
        still leaving its entry is dropped, and the QP then waits for its expiry. The wake list
        holds one early wake, so a second one that comes before admission takes the first is
        dropped and that QP waits for its expiry too. A QP with a READ or atomic outstanding, or
-       one draining for SQD, waits in place.
+       one draining for SQD, waits in place. The shadow model knows nothing of parks, so a QP
+       parked while its ACK was on the way shows there as an unexplained rewind. With a wait of two
+       idle periods before a park, the minimum build's ``busy_qps`` failed this way, and the wait
+       is now eight periods.
    * - Scheduler flop arrays
      - The active table, its WQE lists and go-back-N state and the store bookkeeping are 36.7 Kbit
        of flop arrays at the default build, nearly the whole budget for the engine's flop arrays.
@@ -241,7 +244,7 @@ Weaknesses found by review, by tests and by reading the design
        only the segmenter, the fetch and the walker read would take two 64 x 64 register files
        (8 Kbit of macros), more than the SRAM budget has left once the read response window
        joins, so they stay in flops. The SQD drain boundary adds 17 bits per entry (1.1 Kbit at the
-       default build). Parks on the transport timer add 536 bits to the scheduler and 384 to the
+       default build). Parks on the transport timer add 664 bits to the scheduler and 384 to the
        timer wheel at the default build, counted from the RTL, not from a synthesis report.
    * - Early start assumes a steady host
      - A ticket's early bit promises a stream without a gap only if the host returns the rest of

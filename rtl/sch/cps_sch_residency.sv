@@ -103,6 +103,9 @@ module cps_sch_residency
 );
 
   localparam int unsigned IdleTickW = 10;
+  // A wait of eight whole idle periods (25 us) before a park. ACKs under load were seen
+  // to take up to 10 us, and a park of a QP whose ACK is only slow costs a resend.
+  localparam logic [3:0] ParkAge = 4'd9;
   localparam logic [4:0] QuantumLimit = 5'(ResidencyQuantum);
   localparam logic [WqeListW-1:0] SentLimit = WqeListW'(SentWqeLimit);
   localparam logic [PsnW-1:0] WindowLimit = PsnW'(PsnWindow);
@@ -128,7 +131,7 @@ module cps_sch_residency
   logic       [ActEntries-1:0]      err_merge_q;
   logic       [ActEntries-1:0]      win_room_q;
   logic       [ActEntries-1:0]      park_asked_q;
-  logic       [ActEntries-1:0][1:0] wait_age_q;
+  logic       [ActEntries-1:0][3:0] wait_age_q;
   logic       [ IdleTickW-1:0]      idle_count_q;
   logic                             idle_tick;
 
@@ -243,14 +246,14 @@ module cps_sch_residency
       waiting[e] = active_ok[e] & quiet[e] & (fixed_i[e].svc == SvcRc) & (outstanding[e] != '0) &
           (rd_out_i[e] == '0) & ~pick_ready_o[e] & ~fetch_want_o[e] & ~rnr_wait_i[e] &
           ~rewind_wait_i[e] & ~drain_q[e];
-      park_want[e] = waiting_q[e] & active_ok[e] & (wait_age_q[e] == '1) & ~park_asked_q[e] &
+      park_want[e] = waiting_q[e] & active_ok[e] & (wait_age_q[e] == ParkAge) & ~park_asked_q[e] &
           defer_pending_i & wake_room_i;
     end
   end
 
-  // Park requests, one at a time. An entry that has waited for two to three
-  // idle ticks while another QP waits for an entry asks once per wait, and
-  // requester completion decides.
+  // Park requests, one at a time. An entry that has waited long enough while
+  // another QP waits for an entry asks once per wait, and requester
+  // completion decides.
   logic               park_any;
   logic [EntIdxW-1:0] park_pick;
 
@@ -332,7 +335,7 @@ module cps_sch_residency
           wait_age_q[e]   <= '0;
           park_asked_q[e] <= 1'b0;
         end else begin
-          if (idle_tick && wait_age_q[e] != '1) begin
+          if (idle_tick && wait_age_q[e] != ParkAge) begin
             wait_age_q[e] <= wait_age_q[e] + 1'b1;
           end
           if (park_any && park_pick == EntIdxW'(e)) begin

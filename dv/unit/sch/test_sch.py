@@ -727,8 +727,8 @@ async def sqd_drain(dut):
 
 @cocotb.test()
 async def timer_park(dut):
-    """A QP that waits only on ACKs asks once to park while another QP waits for an entry, two
-    to three idle periods after its wait began, and not at all while none waits. Parked with a
+    """A QP that waits only on ACKs asks once to park while another QP waits for an entry, eight
+    to nine idle periods after its wait began, and not at all while none waits. Parked with a
     far wake tick, it is brought back by an early wake and sends again from the rewound PSN.
     Parked again and moved to SQD, it comes back at its wake tick, sends only the two WQEs it had
     started, and raises one drained event once they are retired."""
@@ -743,9 +743,9 @@ async def timer_park(dut):
     await settle(env, 0, until=lambda: len(qp.seen) == 2 * per_wqe, limit=4000)
     env.defer_pending = 1
     waited_from = env.cycle
-    await settle(env, 0, until=lambda: env.park_reqs, limit=5000)
+    await settle(env, 0, until=lambda: env.park_reqs, limit=12000)
     delay = env.park_reqs[0][0] - waited_from
-    assert 2 * 1024 - 50 <= delay <= 3 * 1024 + 50, f"park request {delay} cycles into the wait"
+    assert 8 * 1024 - 50 <= delay <= 9 * 1024 + 50, f"park request {delay} cycles into the wait"
     assert env.park_reqs[0][1] == qp.req["act_idx"], f"park request {env.park_reqs}"
     await settle(env, 4000)
     assert len(env.park_reqs) == 1, "asked to park twice in one wait"
