@@ -1164,8 +1164,11 @@ scheduler a doorbell note with ``drain`` set. If the QP has an active entry, the
 entry's drain flag and a drain boundary: the send index, plus one if a message is in progress or a
 packet of the WQE at the send index is being picked in that cycle. The entry may then cut packets
 only while its send index differs from the boundary. The send index only moves forward to the
-boundary, or back to the oldest unretired WQE on a rewind, so retransmissions still go out. Prefetch
-stops. Once the send index is at the boundary and the retire index has caught up with it, every WQE
+boundary, or back to the oldest unretired WQE on a rewind, so retransmissions still go out. A note
+that comes during a retransmission sets the boundary where the send index stood before the rewind
+instead, from the count of started WQEs that the go-back-N state keeps, because the WQEs up to
+there were started before the drain. For example, a QP that had sent WQEs 4 to 7 and went back to
+WQE 4 is at WQE 5 when the note comes, and its boundary is 8, not 6. Prefetch stops. Once the send index is at the boundary and the retire index has caught up with it, every WQE
 started before the drain is retired, and the entry leaves the table like an idle one. Its exit locks
 the QP anyway to write back the send state, and if the QP is still in SQD it hands an SQ drained
 event to the completion unit. Any later note without ``drain`` (a doorbell in RTS, or the return to

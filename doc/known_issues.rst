@@ -191,12 +191,6 @@ Weaknesses found by review, by tests and by reading the design
        so when three QPs with long queues enter ERR together, doorbells wait up to the length of
        the flushes ahead (a full 64K-entry queue takes about 200 µs). SQ drained events are taken
        between notes and wait the same way.
-   * - SQD boundary after a rewind in place
-     - A drain note that reaches an active entry during a retransmission sets the boundary from the
-       send index the retransmission has reached, so WQEs sent before the rewind and beyond that
-       index are left for after the return to RTS, and ``SQ_DRAINED`` comes before they are
-       acknowledged. A parked QP keeps the count of its started WQEs and is not affected. Found by
-       reading the design, no test has met it.
    * - Flush CQE that overflows its CQ
      - It raises ``CQ_ERROR`` but posts no error for its QP, so a UC or UD QP whose SQE flush
        overflows stays in SQE.

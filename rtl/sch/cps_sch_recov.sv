@@ -54,7 +54,11 @@ module cps_sch_recov
     output logic [   PsnW-1:0] walk_head_first_o,
     input  logic [EntIdxW-1:0] exit_idx_i,
     output logic [  TickW-1:0] exit_wake_tick_o,
-    output logic [        3:0] exit_started_o
+    output logic [        3:0] exit_started_o,
+
+    // Retransmissions in progress, for the SQD boundary
+    output logic [ActEntries-1:0]      retx_active_o,
+    output logic [ActEntries-1:0][3:0] started_o
 );
 
   logic [ActEntries-1:0][ PsnW-1:0] head_first_q;
@@ -187,6 +191,8 @@ module cps_sch_recov
   assign info_retx_end_o = retx_end_q[info_idx_i];
   assign exit_wake_tick_o = wake_tick_q[exit_idx_i];
   assign exit_started_o = started_q[exit_idx_i];
+  assign retx_active_o = retx_active_q;
+  assign started_o = started_q;
 
   // Walker's view, with a pending load or head free first
   always_comb begin

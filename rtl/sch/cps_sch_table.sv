@@ -179,6 +179,8 @@ module cps_sch_table
   logic           [ActEntries-1:0]                park;
   logic           [ActEntries-1:0]                rnr_wait;
   logic           [   EntIdxW-1:0]                park_idx;
+  logic           [ActEntries-1:0]                retx_active;
+  logic           [ActEntries-1:0][          3:0] retx_started;
 
   // ---------------------------------------------------------------------------
   // Event decode
@@ -462,6 +464,19 @@ module cps_sch_table
     assign consume_here = seg_consume & (seg_idx == EntIdxW'(e));
     assign rewind_here = rewind_valid & (rewind_idx == EntIdxW'(e));
 
+    // During a retransmission the boundary is the send index reached before
+    // the rewind, so that every WQE started then is finished
+    logic [RingIdxW-1:0] drain_next;
+    logic [RingIdxW-1:0] drain_started;
+    logic [RingIdxW-1:0] drain_base;
+    logic [RingIdxW-1:0] drain_gap;
+
+    assign drain_next = send_idx_q[e] + RingIdxW'(in_progress);
+    assign drain_started = retire_idx_q[e] + RingIdxW'(retx_started[e]);
+    assign drain_gap = drain_started - drain_next;
+    assign drain_base = (retx_active[e] && drain_gap != '0 && !drain_gap[RingIdxW-1]) ?
+        drain_started : drain_next;
+
     // Context fields
     always_ff @(posedge clk) begin
       if (alloc_here) begin
@@ -485,7 +500,7 @@ module cps_sch_table
     // Ring indices
     always_ff @(posedge clk) begin
       if (note_here) begin
-        drain_idx_q[e] <= send_idx_q[e] + RingIdxW'(in_progress);
+        drain_idx_q[e] <= drain_base;
       end else if (load_here) begin
         drain_idx_q[e] <= adm_load_i.drain_idx;
       end
@@ -589,7 +604,9 @@ module cps_sch_table
       .walk_head_first_o   (walk_head_first_o),
       .exit_idx_i          (exit_idx_i),
       .exit_wake_tick_o    (exit_wake_tick),
-      .exit_started_o      (exit_started)
+      .exit_started_o      (exit_started),
+      .retx_active_o       (retx_active),
+      .started_o           (retx_started)
   );
 
   // ---------------------------------------------------------------------------

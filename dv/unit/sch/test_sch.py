@@ -791,6 +791,40 @@ async def timer_park(dut):
 
 
 @cocotb.test()
+async def sqd_during_retransmission(dut):
+    """A drain note that comes while a go-back-N retransmission is part way: every WQE sent
+    before the rewind is sent again and retired before the drained event, and the WQEs never
+    started wait for the return to RTS."""
+    env = await start(dut, seed=73)
+    qp = env.add_qp(Qp(92, RC, mtu=1, psn=0x600))
+    qp.no_ack = True
+    per_wqe = -(-700 // mtu_bytes(1))
+    for _ in range(4):
+        env.post(qp, WRITE, 700)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) == 4 * per_wqe, limit=4000)
+    rest = {env.post(qp, WRITE, 700)["uid"] for _ in range(2)}
+    await go_back(env, qp, 0x600)
+    later = [p for p in qp.exp_pkts if p["uid"] in rest]
+    qp.exp_pkts = type(qp.exp_pkts)(p for p in qp.exp_pkts if p["uid"] not in rest)
+    await settle(env, 0, until=lambda: qp.retx_seen >= 2, limit=3000)
+    qp.common["state"] = QPS_SQD
+    env.ring_doorbell(qp, drain=1)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=6000)
+    await settle(env, 500)
+    assert not env.drained_events, "drained before the resent WQEs were retired"
+    assert len(qp.seen) == 8 * per_wqe, f"{len(qp.seen)} packets, expected the four WRITEs twice"
+    env.retire_req(qp, (0x600 + 4 * per_wqe - 1) & PSN_MASK, ACK_KIND)
+    await settle(env, 0, until=lambda: env.drained_events, limit=4000)
+    assert env.drained_events == [qp.qpn]
+
+    qp.common["state"] = QPS_RTS
+    qp.exp_pkts.extend(later)
+    env.ring_doorbell(qp)
+    await finish(env, [qp])
+
+
+@cocotb.test()
 async def recreate_while_leaving(dut):
     """DESTROY_QP and CREATE_QP while the QP's entry is still leaving: the exit finds an epoch
     that no note brought and clears only the active flag, so the old send state is not written
