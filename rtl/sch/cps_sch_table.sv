@@ -436,6 +436,20 @@ module cps_sch_table
   );
 
   assign park_idx_o = ActIdxW'(park_idx);
+
+  // SQD boundary of a note that comes during a retransmission: the send index
+  // reached before the rewind, so that every WQE started then is finished
+  logic [ActEntries-1:0] in_progress_vec;
+  logic [  RingIdxW-1:0] note_started_idx;
+  logic [  RingIdxW-1:0] note_next_idx;
+  logic [  RingIdxW-1:0] note_gap;
+  logic                  note_retx_later;
+
+  assign note_started_idx = retire_idx_q[note_upd_idx_q] + RingIdxW'(retx_started[note_upd_idx_q]);
+  assign note_next_idx = send_idx_q[note_upd_idx_q] + RingIdxW'(in_progress_vec[note_upd_idx_q]);
+  assign note_gap = note_started_idx - note_next_idx;
+  assign note_retx_later = retx_active[note_upd_idx_q] & (note_gap != '0) & ~note_gap[RingIdxW-1];
+
   // ---------------------------------------------------------------------------
   // Per-entry update
   // ---------------------------------------------------------------------------
@@ -445,6 +459,7 @@ module cps_sch_table
     logic note_here;
     logic pick_here;
     logic in_progress;
+    logic [RingIdxW-1:0] drain_next;
     logic seg_here;
     logic fissue_here;
     logic walk_here;
@@ -457,6 +472,8 @@ module cps_sch_table
     assign note_here = note_upd_q & (note_upd_idx_q == EntIdxW'(e));
     assign pick_here = pick_valid_i & (pick_idx_i == EntIdxW'(e));
     assign in_progress = mid_wqe[e] | busy[e] | pick_here;
+    assign in_progress_vec[e] = in_progress;
+    assign drain_next = send_idx_q[e] + RingIdxW'(in_progress);
     assign seg_here = seg_upd_valid_i & (seg_idx == EntIdxW'(e));
     assign fissue_here = fetch_issue_valid_i & (fetch_issue_idx_i == EntIdxW'(e));
     assign walk_here = (walk_idx_i == EntIdxW'(e));
@@ -464,18 +481,6 @@ module cps_sch_table
     assign consume_here = seg_consume & (seg_idx == EntIdxW'(e));
     assign rewind_here = rewind_valid & (rewind_idx == EntIdxW'(e));
 
-    // During a retransmission the boundary is the send index reached before
-    // the rewind, so that every WQE started then is finished
-    logic [RingIdxW-1:0] drain_next;
-    logic [RingIdxW-1:0] drain_started;
-    logic [RingIdxW-1:0] drain_base;
-    logic [RingIdxW-1:0] drain_gap;
-
-    assign drain_next = send_idx_q[e] + RingIdxW'(in_progress);
-    assign drain_started = retire_idx_q[e] + RingIdxW'(retx_started[e]);
-    assign drain_gap = drain_started - drain_next;
-    assign drain_base = (retx_active[e] && drain_gap != '0 && !drain_gap[RingIdxW-1]) ?
-        drain_started : drain_next;
 
     // Context fields
     always_ff @(posedge clk) begin
@@ -500,7 +505,7 @@ module cps_sch_table
     // Ring indices
     always_ff @(posedge clk) begin
       if (note_here) begin
-        drain_idx_q[e] <= drain_base;
+        drain_idx_q[e] <= note_retx_later ? note_started_idx : drain_next;
       end else if (load_here) begin
         drain_idx_q[e] <= adm_load_i.drain_idx;
       end
