@@ -168,7 +168,8 @@ module cps_rqc_wheel
 
   // Park requests. An entry that waits in a bucket gets an early check,
   // which carries the bucket's tick, and its bucket bit stays until the
-  // decision stops the timer.
+  // decision stops the timer. The request is registered first, which keeps
+  // the bucket lookup off the scheduler's path.
   logic [  ActEntries-1:0]                 park_q;
   logic [  ActEntries-1:0][   BucketW-1:0] park_bucket_q;
   logic [     EntIdxW-1:0]                 park_idx;
@@ -177,7 +178,24 @@ module cps_rqc_wheel
   logic                                    park_set;
   logic [     BucketW-1:0]                 check_distance;
 
-  assign park_idx = EntIdxW'(sch_rqc_park_idx_i);
+  logic                                    park_valid_q;
+  logic [     EntIdxW-1:0]                 park_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid_q <= 1'b0;
+    end else begin
+      park_valid_q <= sch_rqc_park_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sch_rqc_park_valid_i) begin
+      park_idx_q <= EntIdxW'(sch_rqc_park_idx_i);
+    end
+  end
+
+  assign park_idx = park_idx_q;
 
   always_comb begin
     park_found  = 1'b0;
@@ -190,7 +208,7 @@ module cps_rqc_wheel
     end
   end
 
-  assign park_set = sch_rqc_park_valid_i & park_found & ~col_clear[park_idx] &
+  assign park_set = park_valid_q & park_found & ~col_clear[park_idx] &
       ~(scan & (park_bucket == scan_bucket));
 
   always_ff @(posedge clk or negedge rst_n) begin
