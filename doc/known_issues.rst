@@ -111,7 +111,11 @@ Targets
        with the translation pipeline's page-size select still on one flop, gave -8.1 ps there, and
        an earlier run of the same translation RTL gave +137.9 ps, as the rest of the netlist moved.
        Synthesized alone, under 1,200 ps spent outside every border port, the scheduler missed by
-       150 ps before this version's merges (``make synth-units`` was not run again).
+       150 ps before this version's merges. With the parks on the transport timer, ``make
+       synth-sch`` gives -385 ps from ``dbc_sch_defer_pending_i`` to the SQD boundary registers
+       (-372 ps on the same path before them), and ``make synth-rqc`` gives -38 ps on the
+       decision stage's offset register, whose logic they do not change (+92 ps before them). The
+       whole engine was not synthesized again.
      - ``make synth``
    * - SRAM at the default parameters
      - 640 Kbit
