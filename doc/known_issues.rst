@@ -125,8 +125,11 @@ Targets
        with the translation pipeline's page-size select still on one flop, gave -8.1 ps there, and
        an earlier run of the same translation RTL gave +137.9 ps, as the rest of the netlist moved.
        Synthesized alone, under 1,200 ps spent outside every border port, the scheduler missed by
-       150 ps before this version's merges (``make synth-units`` was not run again), and requester
-       completion misses by 44 ps from its stop-note input (``make synth-rqc``).
+       150 ps before this version's merges. With the parks on the transport timer, ``make
+       synth-sch`` gives -385 ps from ``dbc_sch_defer_pending_i`` to the SQD boundary registers
+       (-372 ps on the same path before them), and ``make synth-rqc`` gives -38 ps on the
+       decision stage's offset register, whose logic they do not change (+92 ps before them). The
+       whole engine was not synthesized again.
      - ``make synth``
    * - SRAM at the default parameters
      - 640 Kbit
@@ -194,10 +197,6 @@ Weaknesses found by review, by tests and by reading the design
        wait until the scheduler has room for a QP, because the entries ahead of it may be QPs that
        wait to send. While every active entry is held by QPs with long sends, the flush-error CQEs
        of the owing QP wait too. Its ``MODIFY_QP`` from SQE to RTS is refused until then.
-   * - SQD with an RNR wait
-     - A QP parked for an RNR wait when it enters SQD is not admitted at its wake tick, because the
-       scheduler admits only QPs in RTS. It stays parked, with its NAKed message unsent, and raises
-       no ``SQ_DRAINED`` until it returns to RTS.
    * - ACKs behind a rewind
      - After a rewind the outstanding range ends at the retransmission's send point, not at the
        highest PSN sent, so an ACK for a packet sent before the rewind is dropped until the
@@ -214,13 +213,22 @@ Weaknesses found by review, by tests and by reading the design
    * - Recovery lead
      - ``RECOVERY_LEAD`` is applied within the tick before the expiry only, so a lead of one tick
        or more checks the timer at the start of that tick.
-   * - Retransmissions after an RNR park
+   * - Retransmissions after a park
      - The PSN a QP had reached before its rewind is not kept in the context, so after a park the
        resent packets go to the request queue with ``retx`` clear. They are sent in PSN order
        either way.
-   * - QPs waiting on a transport timeout
-     - Such a QP keeps its active entry, pinned line and WQE store entries for the whole wait,
-       because the timer wheel runs over active entries. Only RNR waits are parked.
+   * - Parks on the transport timer
+     - A park takes the timeout early, so it counts in ``TIMEOUTS`` even when the peer's ACK then
+       comes before the expiry, although that ACK reloads the retry count. The ACK wakes the QP at
+       once, but the WQEs are retired only by the ACK of the resent packets, a round trip later,
+       and the packets it covered are sent twice. A response that comes while the parked QP is
+       still leaving its entry is dropped, and the QP then waits for its expiry. The wake list
+       holds one early wake, so a second one that comes before admission takes the first is
+       dropped and that QP waits for its expiry too. A QP with a READ or atomic outstanding, or
+       one draining for SQD, waits in place. The shadow model knows nothing of parks, so a QP
+       parked while its ACK was on the way shows there as an unexplained rewind. With a wait of two
+       idle periods before a park, the minimum build's ``busy_qps`` failed this way, and the wait
+       is now eight periods.
    * - Scheduler flop arrays
      - The active table, its WQE lists and go-back-N state and the store bookkeeping are 36.7 Kbit
        of flop arrays at the default build, nearly the whole budget for the engine's flop arrays.
@@ -229,7 +237,8 @@ Weaknesses found by review, by tests and by reading the design
        only the segmenter, the fetch and the walker read would take two 64 x 64 register files
        (8 Kbit of macros), more than the SRAM budget has left once the read response window
        joins, so they stay in flops. The SQD drain boundary adds 17 bits per entry (1.1 Kbit at the
-       default build).
+       default build). Parks on the transport timer add 664 bits to the scheduler and 384 to the
+       timer wheel at the default build, counted from the RTL, not from a synthesis report.
    * - Early start assumes a steady host
      - A ticket's early bit promises a stream without a gap only if the host returns the rest of
        the payload at one beat every two cycles or faster. A slower host stalls the stream inside
@@ -324,18 +333,13 @@ Weaknesses found by review, by tests and by reading the design
      - In the cycle of any epoch note or ``DESTROY_SRQ``, every receive WQE pair read in flight
        loses its second half, whatever its queue, so a busy responder reads some WQEs twice after
        each rewind of any QP.
-   * - Mutant row 17 is waived
-     - ``dv/mutants/mutants.csv`` has 36 rows. Rows 5, 10, 25, 39, 41 and 42 left the table because
-       this version rewrote or moved their lines, and rows 44 to 47 were drawn for the read
-       responder's deferral, the flush stream and the atomic hold. Before the deferral was merged,
-       ``make mutants`` killed 32 of the 34 rows then in the table, with rows 17 and 42 surviving
-       under their waivers. Rows 44 to 47 were killed on their own after it.
-       Row 17 survives under its waiver: the fault only sets the halt flag and epoch of a free
-       scheduler entry, which allocation overwrites before anything reads them. No equivalence
-       proof is used.
-   * - Modules past the split size
-     - One module holds more than about 600 lines of logic: the scheduler's active table
-       (``cps_sch_table``).
+   * - Mutant rows not run together
+     - ``dv/mutants/mutants.csv`` has 36 rows. Rows 5, 10, 16, 17, 25, 39, 41 and 42 left the table
+       because this version rewrote or moved their lines, and rows 44 to 49 were drawn for the read
+       responder's deferral, the flush stream, the atomic hold and the split of the scheduler's
+       active table. Before the deferral was merged, ``make mutants`` killed 32 of the 34 rows then
+       in the table, with rows 17 and 42 surviving under their waivers. Rows 44 to 49 were run on
+       their own after it. No row of the present table is waived, and no equivalence proof is used.
    * - Unused fields of context lock and unlock requests
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that

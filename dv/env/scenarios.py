@@ -1906,3 +1906,6 @@ SCENARIOS.update(SCENARIOS_QP)
 from env.scen_atomics import SCENARIOS_ATOMICS  # noqa: E402
 
 SCENARIOS.update(SCENARIOS_ATOMICS)
+from env.scen_park import SCENARIOS_PARK  # noqa: E402
+
+SCENARIOS.update(SCENARIOS_PARK)

@@ -46,6 +46,8 @@ QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traf
              "host_error_outcomes", "ud_grh", "err_mid_message",
              "fatal_then_flush"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
+PARK = ["sqd_rnr_wait"]
+PARK_MIN = ["timeouts_park", "late_ack_after_park"]
 KNOWN.update({
     "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
                          "host read",
@@ -70,8 +72,8 @@ CI = {
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
-                + READ_ATOMIC,
-    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN,
+                + READ_ATOMIC + PARK,
+    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN + PARK_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)

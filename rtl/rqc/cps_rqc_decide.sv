@@ -37,7 +37,8 @@ module cps_rqc_decide
     output sch_retire_req_t                   dec_retire_req_o,
     output wheel_op_e                         dec_wheel_op_o,
     output logic                              dec_settle_o,
-    output logic            [      TickW-1:0] dec_wheel_expiry_o
+    output logic            [      TickW-1:0] dec_wheel_expiry_o,
+    output logic                              dec_wake_o
 );
 
   function automatic qp_err_e local_cause(cqe_status_e status);
@@ -92,6 +93,26 @@ module cps_rqc_decide
   assign wake_tick = tick_i + ev_i.delay;
   assign next_epoch = common_i.epoch + 1'b1;
 
+  // A park takes the timeout early and holds the retransmission until the
+  // expiry. The later of the bucket's and the context's expiry is used, because
+  // a restart by an ACK after the check left the wheel moves only the context.
+  logic [TickW-1:0] park_expiry;
+  logic             park_ok;
+  logic             park_answered;
+  logic             park_late;
+  logic             park_room_context;
+  logic             park_room_wheel;
+
+  assign park_late = bank_i.timer_armed & tick_after(bank_i.expiry_tick, timer_expiry);
+  assign park_expiry = park_late ? bank_i.expiry_tick : timer_expiry;
+  assign park_room_context = tick_after(bank_i.expiry_tick, horizon_i + 1'b1);
+  assign park_room_wheel = tick_after(timer_expiry, horizon_i + 1'b1);
+  assign park_ok = (bank_i.retry_left != '0) & (park_late ? park_room_context : park_room_wheel);
+
+  // An ACK or NAK at or after una_psn for a QP parked on its timer shows that
+  // the peer is alive, so the QP is woken at once and sends again from una_psn
+  assign park_answered = ~bank_i.active & bank_i.timer_park & ~nak_offset[PsnW-1];
+
   always_comb begin
     logic       progress;
     logic [2:0] retry_left;
@@ -113,6 +134,7 @@ module cps_rqc_decide
     dec_wheel_op_o = WheelNone;
     dec_wheel_expiry_o = timer_expiry;
     dec_settle_o = 1'b0;
+    dec_wake_o = 1'b0;
 
     dec_retire_req_o = '0;
     dec_retire_req_o.act_idx = bank_i.act_idx;
@@ -132,7 +154,15 @@ module cps_rqc_decide
 
     case (ev_i.kind)
       EvAck, EvNak, EvRnr, EvHost: begin
-        if (!taken && ev_i.kind == EvHost) begin
+        if (state_ok && park_answered && ev_i.kind != EvHost) begin
+          dec_write_o = 1'b1;
+          dec_wake_o = 1'b1;
+          dec_req_bank_o.timer_park = 1'b0;
+          dec_req_bank_o.expiry_tick = tick_i;
+          dec_req_bank_o.retry_left = retry_left;
+          dec_req_bank_o.rnr_retry_left = rnr_left;
+          dec_counts_o[CntAckDrops] = 1'b1;
+        end else if (!taken && ev_i.kind == EvHost) begin
           // Not an outstanding packet of an RC QP in RTS or SQD: the QP still
           // goes to ERR, without a CQE
           dec_err_o   = (common_i.state != QpsReset) & (common_i.state != QpsErr);
@@ -220,14 +250,34 @@ module cps_rqc_decide
       EvTimer: begin
         if (state_ok && bank_i.active && bank_i.act_idx == ev_i.act_idx && timeout_log2 != '0 &&
             span != '0 && !rnr_armed && !check_withdrawn_i && (ev_i.exact || bank_i.timer_armed)) begin
-          dec_write_o = 1'b1;
-          // A finished RNR wait gives up expiry_tick to the timer
-          dec_req_bank_o.rnr_wait = 1'b0;
-          if (tick_after(timer_expiry, horizon_i)) begin
+          if (ev_i.park) begin
+            if (park_ok) begin
+              dec_write_o = 1'b1;
+              dec_req_bank_o.retry_left = bank_i.retry_left - 1'b1;
+              dec_req_bank_o.rnr_wait = 1'b1;
+              dec_req_bank_o.timer_park = 1'b1;
+              dec_req_bank_o.timer_armed = 1'b0;
+              dec_req_bank_o.expiry_tick = park_expiry;
+              dec_wheel_op_o = WheelStop;
+              dec_retire_o = 1'b1;
+              dec_retire_req_o.psn = bank_i.una_psn;
+              dec_retire_req_o.kind = AckKindRnr;
+              dec_retire_req_o.rewind = 1'b1;
+              dec_retire_req_o.park = 1'b1;
+              dec_retire_req_o.wake_tick = park_expiry;
+              dec_counts_o[CntTimeouts] = 1'b1;
+              dec_counts_o[CntRewinds] = 1'b1;
+            end
+          end else if (tick_after(timer_expiry, horizon_i)) begin
+            dec_write_o = 1'b1;
+            // A finished RNR wait gives up expiry_tick to the timer
+            dec_req_bank_o.rnr_wait = 1'b0;
             dec_req_bank_o.timer_armed = 1'b1;
             dec_req_bank_o.expiry_tick = timer_expiry;
             dec_wheel_op_o = WheelRehome;
           end else begin
+            dec_write_o = 1'b1;
+            dec_req_bank_o.rnr_wait = 1'b0;
             dec_req_bank_o.timer_armed = 1'b0;
             dec_wheel_op_o = WheelStop;
             dec_retire_o = 1'b1;

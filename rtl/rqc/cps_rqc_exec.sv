@@ -52,6 +52,8 @@ module cps_rqc_exec
     input  logic             [   PsnW-1:0] sch_rqc_next_psn_i,
     output logic                           rqc_epoch_note_valid_o,
     output epoch_note_t                    rqc_epoch_note_o,
+    output logic                           rqc_sch_wake_valid_o,
+    output logic             [   QpnW-1:0] rqc_sch_wake_qpn_o,
 
     // Completions
     output logic     rqc_cqe_req_valid_o,
@@ -174,6 +176,7 @@ module cps_rqc_exec
   wheel_op_e                         dec_wheel_op;
   logic                              dec_settle;
   logic            [      TickW-1:0] dec_wheel_expiry;
+  logic                              dec_wake;
 
   cps_rqc_decide u_decide (
       .ev_i              (ev),
@@ -200,7 +203,8 @@ module cps_rqc_exec
       .dec_retire_req_o  (dec_retire_req),
       .dec_wheel_op_o    (dec_wheel_op),
       .dec_settle_o      (dec_settle),
-      .dec_wheel_expiry_o(dec_wheel_expiry)
+      .dec_wheel_expiry_o(dec_wheel_expiry),
+      .dec_wake_o        (dec_wake)
   );
 
   // ---------------------------------------------------------------------------
@@ -543,6 +547,20 @@ module cps_rqc_exec
 
   assign rqc_epoch_note_valid_o = note_valid_q;
   assign rqc_epoch_note_o       = note_q;
+
+  // Wake of a QP parked on its timer whose peer answered
+  logic wake_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_valid_q <= 1'b0;
+    end else begin
+      wake_valid_q <= (state_q == ExecDecide) & dec_wake;
+    end
+  end
+
+  assign rqc_sch_wake_valid_o = wake_valid_q;
+  assign rqc_sch_wake_qpn_o   = note_q.qpn;
 
   // Timer-wheel command
   logic       wheel_valid_q;
