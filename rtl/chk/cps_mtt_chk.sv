@@ -13,6 +13,7 @@ module cps_mtt_chk
     input logic     [Ports-1:0]              rsp_valid,
     input logic     [Ports-1:0]              rsp_ready,
     input mtt_rsp_t [Ports-1:0]              rsp,
+    input logic     [Ports-1:0]              cancel,
 
     // Key cache
     input logic                       lookup_use,
@@ -70,24 +71,55 @@ module cps_mtt_chk
   /* verilator lint_on SYNCASYNCNET */
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
-    logic [PktLenW-1:0] held_len_q;
+    localparam int unsigned Depth = port_lookups(port);
+    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
-    always_ff @(posedge clk) begin
-      if (req_valid[port] && req_ready[port]) begin
-        held_len_q <= req_len[port];
+    // Lengths of the lookups in the unit, oldest first
+    logic [Depth-1:0][PktLenW-1:0] held_len_q;
+    logic [ PtrW-1:0]              head_q;
+    logic [ PtrW-1:0]              tail_q;
+    logic [   PtrW:0]              count_q;
+    logic                          push;
+    logic                          pop;
+
+    assign push = req_valid[port] && req_ready[port];
+    assign pop  = (rsp_valid[port] && rsp_ready[port]) || (cancel[port] && count_q != '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q  <= '0;
+        tail_q  <= '0;
+        count_q <= '0;
+      end else begin
+        head_q  <= (head_q + PtrW'(pop)) & PtrW'(Depth - 1);
+        tail_q  <= (tail_q + PtrW'(push)) & PtrW'(Depth - 1);
+        count_q <= count_q + (PtrW + 1)'(push) - (PtrW + 1)'(pop);
       end
     end
 
-    // One lookup in the unit per port keeps answers in order
+    always_ff @(posedge clk) begin
+      if (push) begin
+        held_len_q[tail_q] <= req_len[port];
+      end
+    end
+
+    // Answers leave in request order, from the lookups the port holds
+    lookups_bounded :
+    assert property (32'(count_q) <= Depth);
+
+    no_answer_without_lookup :
+    assert property (rsp_valid[port] |-> count_q != '0);
+
     rsp_held :
     assert property (rsp_valid[port] && !rsp_ready[port] |=> rsp_valid[port] && $stable(rsp[port]));
 
-    no_request_while_answering :
-    assert property (rsp_valid[port] |-> !req_ready[port]);
+    // A port never cancels an answer it is offered
+    no_cancel_of_answer :
+    assert property (cancel[port] |-> !rsp_valid[port]);
 
     ok_segments_cover_length :
     assert property (rsp_valid[port] && rsp[port].status == KeyOk |->
-                     rsp[port].seg0_len + rsp[port].seg1_len == held_len_q);
+                     rsp[port].seg0_len + rsp[port].seg1_len == held_len_q[head_q]);
 
     // A second segment starts a page and the first one ends there
     second_segment_on_page :
@@ -194,10 +226,17 @@ bind cps_mtt cps_mtt_chk u_mtt_chk (
     .rst_n(rst_n),
     .req_valid(req_valid),
     .req_ready(req_ready),
-    .req_len({rqc_mtt_req_i.len, rdr_mtt_req_i.len, rsp_mtt_req_i.len, sch_mtt_req_i.len}),
+    .req_len({
+      sch_mtt_retx_req_i.len,
+      rqc_mtt_req_i.len,
+      rdr_mtt_req_i.len,
+      rsp_mtt_req_i.len,
+      sch_mtt_req_i.len
+    }),
     .rsp_valid(rsp_valid),
     .rsp_ready(rsp_ready),
     .rsp(rsp),
+    .cancel(cancel),
     .lookup_use(key_use_valid),
     .lookup_slot_locked(u_keys.locked_q[key_use_slot]),
     .lookup_hits(u_keys.lookup_hits),
@@ -228,5 +267,5 @@ bind cps_mtt cps_mtt_chk u_mtt_chk (
     .drop_room(u_inv.held_q + 4'(port_take[1] && rsp_take_countable)),
     .hold(inv_hold),
     .lookup_start(u_pipe.take_port),
-    .lookup_start_idx     (u_pipe.port_req_q[u_pipe.port_pick].key[cps_pkg::KeyW-1:cps_pkg::KeyW-cps_pkg::KeyIdxW])
+    .lookup_start_idx     (u_pipe.port_pick_req[u_pipe.port_pick].key[cps_pkg::KeyW-1:cps_pkg::KeyW-cps_pkg::KeyIdxW])
 );

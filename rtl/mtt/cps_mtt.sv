@@ -1,7 +1,8 @@
 // Memory translation and protection unit.
-// Four lookup ports (sch for local keys, rsp for remote and receive keys,
-// rdr for READ and atomic keys, rqc for the local keys of READ responses and
-// atomic results) share one pipeline over a 32-entry key cache and a translation cache of
+// Five lookup ports (two for the scheduler's packets and retransmissions, rsp
+// for remote and receive keys, rdr for READ and atomic keys, rqc for the local
+// keys of READ responses and atomic results) share one pipeline over a
+// 32-entry key cache and a translation cache of
 // page-table lines. Key entries and page-table lines are read through the
 // DMA as whole 64 B lines. Invalidations from dbc and rsp patch the host key
 // entry through the DMA write port and are answered once the accesses
@@ -27,6 +28,14 @@ module cps_mtt
     output logic     mtt_sch_rsp_valid_o,
     input  logic     mtt_sch_rsp_ready_i,
     output mtt_rsp_t mtt_sch_rsp_o,
+    input  logic     sch_mtt_cancel_i,
+    input  logic     sch_mtt_retx_req_valid_i,
+    output logic     sch_mtt_retx_req_ready_o,
+    input  mtt_req_t sch_mtt_retx_req_i,
+    output logic     mtt_sch_retx_rsp_valid_o,
+    input  logic     mtt_sch_retx_rsp_ready_i,
+    output mtt_rsp_t mtt_sch_retx_rsp_o,
+    input  logic     sch_mtt_retx_cancel_i,
     input  logic     rsp_mtt_req_valid_i,
     output logic     rsp_mtt_req_ready_o,
     input  mtt_req_t rsp_mtt_req_i,
@@ -117,23 +126,36 @@ module cps_mtt
   logic     [Ports-1:0] rsp_valid;
   logic     [Ports-1:0] rsp_ready;
   mtt_rsp_t [Ports-1:0] rsp;
+  logic     [Ports-1:0] cancel;
 
   assign req_valid = {
-    rqc_mtt_req_valid_i, rdr_mtt_req_valid_i, rsp_mtt_req_valid_i, sch_mtt_req_valid_i
+    sch_mtt_retx_req_valid_i,
+    rqc_mtt_req_valid_i,
+    rdr_mtt_req_valid_i,
+    rsp_mtt_req_valid_i,
+    sch_mtt_req_valid_i
   };
-  assign req = {rqc_mtt_req_i, rdr_mtt_req_i, rsp_mtt_req_i, sch_mtt_req_i};
+  assign req = {sch_mtt_retx_req_i, rqc_mtt_req_i, rdr_mtt_req_i, rsp_mtt_req_i, sch_mtt_req_i};
   assign rsp_ready = {
-    mtt_rqc_rsp_ready_i, mtt_rdr_rsp_ready_i, mtt_rsp_rsp_ready_i, mtt_sch_rsp_ready_i
+    mtt_sch_retx_rsp_ready_i,
+    mtt_rqc_rsp_ready_i,
+    mtt_rdr_rsp_ready_i,
+    mtt_rsp_rsp_ready_i,
+    mtt_sch_rsp_ready_i
   };
+  assign cancel = {sch_mtt_retx_cancel_i, 3'b000, sch_mtt_cancel_i};
   assign sch_mtt_req_ready_o = req_ready[PortSch];
+  assign sch_mtt_retx_req_ready_o = req_ready[PortRetx];
   assign rsp_mtt_req_ready_o = req_ready[PortRsp];
   assign rdr_mtt_req_ready_o = req_ready[PortRdr];
   assign rqc_mtt_req_ready_o = req_ready[PortRqc];
   assign mtt_sch_rsp_valid_o = rsp_valid[PortSch];
+  assign mtt_sch_retx_rsp_valid_o = rsp_valid[PortRetx];
   assign mtt_rsp_rsp_valid_o = rsp_valid[PortRsp];
   assign mtt_rdr_rsp_valid_o = rsp_valid[PortRdr];
   assign mtt_rqc_rsp_valid_o = rsp_valid[PortRqc];
   assign mtt_sch_rsp_o = rsp[PortSch];
+  assign mtt_sch_retx_rsp_o = rsp[PortRetx];
   assign mtt_rsp_rsp_o = rsp[PortRsp];
   assign mtt_rdr_rsp_o = rsp[PortRdr];
   assign mtt_rqc_rsp_o = rsp[PortRqc];
@@ -298,6 +320,7 @@ module cps_mtt
       .rsp_valid_o           (rsp_valid),
       .rsp_ready_i           (rsp_ready),
       .rsp_o                 (rsp),
+      .cancel_i              (cancel),
       .key_lookup_idx_o      (key_lookup_idx),
       .key_lookup_match_i    (key_lookup_match),
       .key_lookup_busy_i     (key_lookup_busy),
@@ -348,6 +371,7 @@ module cps_mtt
       .hold_idx_i            (inv_idx),
       .active_idx_i          (accept_idx),
       .port_active_o         (port_active),
+      .port_take_o           (port_take),
       .fill_valid_i          (fill_data_valid),
       .fill_ready_o          (fill_data_ready),
       .fill_cookie_i         (fill_data_head.cookie),
@@ -416,13 +440,12 @@ module cps_mtt
       .dma_mtt_fence_done_i    (dma_mtt_fence_done_i)
   );
 
-  // Answers taken; a translation with segments will reach the DMA
-  assign port_take = rsp_valid & rsp_ready;
+  // A responder translation with segments will reach the DMA
   assign rsp_take_countable = (mtt_rsp_rsp_o.status == KeyOk) && (mtt_rsp_rsp_o.seg0_len != '0);
 
   // Fill requests: key entries and page-table lines queue apart
   assign key_fill_push.slot = pipe_key_fill_valid ? pipe_key_fill_slot : inv_key_fill_slot;
-  assign key_fill_push.idx = pipe_key_fill_valid ? pipe_key_fill_idx : inv_idx;
+  assign key_fill_push.idx  = pipe_key_fill_valid ? pipe_key_fill_idx : inv_idx;
 
   /* verilator lint_off PINCONNECTEMPTY */
   cps_fifo #(

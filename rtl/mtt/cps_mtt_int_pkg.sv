@@ -17,12 +17,24 @@ package cps_mtt_int_pkg;
   localparam int unsigned PtFills = 4;
   localparam int unsigned PtFillW = $clog2(PtFills);
   // Lookup ports: scheduler, responder, read responder, requester completion
-  localparam int unsigned Ports = 4;
+  // and the scheduler's retransmission lane
+  localparam int unsigned Ports = 5;
   localparam int unsigned PortW = $clog2(Ports);
   localparam int unsigned PortSch = 0;
   localparam int unsigned PortRsp = 1;
   localparam int unsigned PortRdr = 2;
   localparam int unsigned PortRqc = 3;
+  localparam int unsigned PortRetx = 4;
+
+  // Lookups a port may have in the unit, a power of two. The scheduler's
+  // packet port keeps one per issue queue entry, so a hit can pass a miss.
+  localparam int unsigned SchLookups = 4;
+  localparam int unsigned MaxLookups = SchLookups;
+  localparam int unsigned LookupW = $clog2(MaxLookups);
+
+  function automatic int unsigned port_lookups(int unsigned port);
+    return (port == PortSch) ? SchLookups : 1;
+  endfunction
 
   // Fill cookies: the top bit tells a page-table line from a key entry
   localparam int unsigned CookieKindBit = DmaCookieW - 1;

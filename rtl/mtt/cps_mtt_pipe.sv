@@ -1,13 +1,14 @@
 // Lookup pipeline of the translation unit.
-// Each port has at most one lookup in the unit, so answers leave in request
-// order. A lookup enters at stage 0 and matches the key cache in stage 1,
-// checks the entry and does the page arithmetic in stages 2 and 3, matches
-// the translation cache tags at the end of stage 3 and registers its answer
-// in stage 4 with the frames read.
+// Each port keeps its lookups in a small ring and answers them from the head,
+// in request order, while any of them may run. A lookup enters at stage 0,
+// matches the key cache in stage 1, checks the entry and does the page
+// arithmetic in stages 2 and 3, matches the translation cache tags at the end
+// of stage 3 and registers its answer in stage 4 with the frames read.
 // A miss starts a fill and parks the lookup until some fill of that kind
-// installs; it then runs again from stage 0. Fills install through the same
-// stages (key entries in stage 1, page-table lines in stage 3), and a lookup
-// that touches the second half of a line queues a prefetch of the next one.
+// installs, so a later lookup of the same port can hit meanwhile. Fills
+// install through the same stages (key entries in stage 1, page-table lines in
+// stage 3), and a lookup that touches the second half of a line queues a
+// prefetch of the next one. A port can cancel its oldest lookup.
 module cps_mtt_pipe
   import cps_pkg::*;
   import cps_mtt_int_pkg::*;
@@ -26,6 +27,7 @@ module cps_mtt_pipe
     output logic     [Ports-1:0] rsp_valid_o,
     input  logic     [Ports-1:0] rsp_ready_i,
     output mtt_rsp_t [Ports-1:0] rsp_o,
+    input  logic     [Ports-1:0] cancel_i,
 
     // Key cache
     output logic        [ KeyIdxW-1:0] key_lookup_idx_o,
@@ -82,9 +84,11 @@ module cps_mtt_pipe
     // Lookups of a key under invalidation wait until it is locked
     input  logic               hold_i,
     input  logic [KeyIdxW-1:0] hold_idx_i,
-    // Ports with a lookup of a given key index in the unit
+    // Ports with a lookup of a given key index in the unit, and the take of
+    // the last lookup the invalidation must wait for
     input  logic [KeyIdxW-1:0] active_idx_i,
     output logic [  Ports-1:0] port_active_o,
+    output logic [  Ports-1:0] port_take_o,
 
     // Fill data returned by the DMA
     input  logic                  fill_valid_i,
@@ -118,11 +122,12 @@ module cps_mtt_pipe
 
   // Ports
   logic                                          alive_q;
-  port_state_e   [     Ports-1:0]                port_state_q;
-  mtt_req_t      [     Ports-1:0]                port_req_q;
-  logic          [     Ports-1:0]                port_phase2_q;
-  logic          [     Ports-1:0][HostAddrW-1:0] port_seg0_addr_q;
-  mtt_rsp_t      [     Ports-1:0]                port_rsp_q;
+  logic                                          hold_q;
+  logic                                          hold_start;
+  mtt_req_t      [     Ports-1:0]                port_pick_req;
+  logic          [     Ports-1:0]                port_pick_phase2;
+  logic          [     Ports-1:0][  LookupW-1:0] port_pick_lookup;
+  logic          [     Ports-1:0][HostAddrW-1:0] port_s4_seg0_addr;
 
   // Stage 0
   logic          [     Ports-1:0]                port_wants;
@@ -137,6 +142,7 @@ module cps_mtt_pipe
   // Stage 1
   op_e                                           s1_op_q;
   logic          [     PortW-1:0]                s1_port_q;
+  logic          [   LookupW-1:0]                s1_lookup_q;
   mtt_req_t                                      s1_req_q;
   logic                                          s1_phase2_q;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -155,6 +161,7 @@ module cps_mtt_pipe
   // Stage 2
   op_e                                           s2_op_q;
   logic          [     PortW-1:0]                s2_port_q;
+  logic          [   LookupW-1:0]                s2_lookup_q;
   /* verilator lint_off UNUSEDSIGNAL */
   // Rights are checked from need alone, so the remote flag is not used
   mtt_req_t                                      s2_req_q;
@@ -175,6 +182,7 @@ module cps_mtt_pipe
   // Stage 3
   op_e                                           s3_op_q;
   logic          [     PortW-1:0]                s3_port_q;
+  logic          [   LookupW-1:0]                s3_lookup_q;
   logic          [   KeyIdxW-1:0]                s3_key_idx_q;
   logic          [   PktLenW-1:0]                s3_len_q;
   logic                                          s3_phase2_q;
@@ -208,6 +216,7 @@ module cps_mtt_pipe
   // Stage 4
   op_e                                           s4_op_q;
   logic          [     PortW-1:0]                s4_port_q;
+  logic          [   LookupW-1:0]                s4_lookup_q;
   logic          [   PktLenW-1:0]                s4_len_q;
   logic                                          s4_phase2_q;
   logic                                          s4_zero_q;
@@ -247,30 +256,40 @@ module cps_mtt_pipe
   // -------------------------------------------------------------------------
   assign fill_is_pt = fill_cookie_i[CookieKindBit];
 
-  always_comb begin
-    for (int unsigned port = 0; port < Ports; port++) begin
-      port_wants[port] = (port_state_q[port] == PortReady) &&
-          !(hold_i && port_req_q[port].key[KeyW-1:KeyW-KeyIdxW] == hold_idx_i);
-    end
-  end
-
   assign take_install = fill_valid_i;
   assign take_port = !take_install && (port_wants != '0);
   assign take_prefetch = !take_install && !take_port && prefetch_valid_q;
   assign fill_ready_o = take_install;
 
-  /* verilator lint_off PINCONNECTEMPTY */
+  logic     [  Ports-1:0] port_grant;
+  logic     [LookupW-1:0] pick_lookup;
+  mtt_req_t               pick_req;
+  logic                   pick_phase2;
+
   cps_rr_arb #(
       .N(Ports)
   ) u_port_arb (
       .clk      (clk),
       .rst_n    (rst_n),
       .req_i    (port_wants),
-      .gnt_o    (),
+      .gnt_o    (port_grant),
       .gnt_idx_o(port_pick),
       .advance_i(take_port)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  // One-hot select, as the port count is not a power of two
+  always_comb begin
+    pick_lookup = '0;
+    pick_req    = '0;
+    pick_phase2 = 1'b0;
+    for (int unsigned port = 0; port < Ports; port++) begin
+      if (port_grant[port]) begin
+        pick_lookup = pick_lookup | port_pick_lookup[port];
+        pick_req    = pick_req | port_pick_req[port];
+        pick_phase2 = pick_phase2 | port_pick_phase2[port];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,8 +313,9 @@ module cps_mtt_pipe
     end
     if (take_port) begin
       s1_port_q   <= port_pick;
-      s1_req_q    <= port_req_q[port_pick];
-      s1_phase2_q <= port_phase2_q[port_pick];
+      s1_lookup_q <= pick_lookup;
+      s1_req_q    <= pick_req;
+      s1_phase2_q <= pick_phase2;
     end
     if (take_prefetch) begin
       s1_prefetch_q <= prefetch_q;
@@ -344,6 +364,7 @@ module cps_mtt_pipe
 
   always_ff @(posedge clk) begin
     s2_port_q     <= s1_port_q;
+    s2_lookup_q   <= s1_lookup_q;
     s2_req_q      <= s1_req_q;
     s2_phase2_q   <= s1_phase2_q;
     s2_zero_q     <= s1_zero;
@@ -420,6 +441,7 @@ module cps_mtt_pipe
 
   always_ff @(posedge clk) begin
     s3_port_q               <= s2_port_q;
+    s3_lookup_q             <= s2_lookup_q;
     s3_key_idx_q            <= s2_req_q.key[KeyW-1:KeyW-KeyIdxW];
     s3_len_q                <= s2_req_q.len;
     s3_phase2_q             <= s2_phase2_q;
@@ -498,6 +520,7 @@ module cps_mtt_pipe
 
   always_ff @(posedge clk) begin
     s4_port_q           <= s3_port_q;
+    s4_lookup_q         <= s3_lookup_q;
     s4_len_q            <= s3_len_q;
     s4_phase2_q         <= s3_phase2_q;
     s4_zero_q           <= s3_zero_q;
@@ -551,7 +574,11 @@ module cps_mtt_pipe
     s4_rsp.status = s4_status_q;
     if (s4_needs_frame) begin
       if (s4_phase2_q) begin
-        s4_rsp.seg0_addr = port_seg0_addr_q[s4_port_q];
+        for (int unsigned port = 0; port < Ports; port++) begin
+          if (s4_port_q == PortW'(port)) begin
+            s4_rsp.seg0_addr = port_s4_seg0_addr[port];
+          end
+        end
         s4_rsp.seg1_addr = s4_frame0_addr;
       end else begin
         s4_rsp.seg0_addr = s4_frame0_addr | HostAddrW'(s4_page_off_q);
@@ -595,82 +622,243 @@ module cps_mtt_pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alive_q <= 1'b0;
+      hold_q  <= 1'b0;
     end else begin
       alive_q <= 1'b1;
+      hold_q  <= hold_i;
     end
   end
 
+  // The invalidation engine holds lookups of its key from the cycle after it
+  // accepts a request, so the first cycle of the hold marks the acceptance
+  assign hold_start = hold_i && !hold_q;
+
   for (genvar port = 0; port < Ports; port++) begin : g_port
-    logic at_s1;
-    logic at_s4;
+    localparam int unsigned Depth = port_lookups(port);
+    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
+    localparam logic [PtrW-1:0] PtrMask = PtrW'(Depth - 1);
 
-    assign at_s1 = (s1_op_q == OpLookup) && (s1_port_q == PortW'(port));
-    assign at_s4 = (s4_op_q == OpLookup) && (s4_port_q == PortW'(port));
+    port_state_e [Depth-1:0]                state_q;
+    logic        [Depth-1:0]                killed_q;
+    mtt_req_t    [Depth-1:0]                req_q;
+    logic        [Depth-1:0]                phase2_q;
+    logic        [Depth-1:0][HostAddrW-1:0] seg0_addr_q;
+    mtt_rsp_t    [Depth-1:0]                rsp_q;
+    logic        [ PtrW-1:0]                head_q;
+    logic        [ PtrW-1:0]                tail_q;
+    logic        [   PtrW:0]                count_q;
+    logic        [Depth-1:0]                ready;
+    logic        [Depth-1:0]                live;
+    logic        [Depth-1:0]                active;
+    logic        [ PtrW-1:0]                pick;
+    logic                                   found;
+    logic                                   push;
+    logic                                   retire;
+    logic                                   cancel;
+    logic        [ PtrW-1:0]                head_next;
+    logic        [ PtrW-1:0]                tail_next;
+    logic        [ PtrW-1:0]                probe;
 
-    assign req_ready_o[port] = alive_q && (port_state_q[port] == PortIdle);
-    assign port_active_o[port] = (port_state_q[port] != PortIdle) &&
-        (port_req_q[port].key[KeyW-1:KeyW-KeyIdxW] == active_idx_i);
-    assign rsp_valid_o[port] = (port_state_q[port] == PortAnswer);
-    assign rsp_o[port] = port_rsp_q[port];
+    assign head_next = (head_q + 1'b1) & PtrMask;
+    assign tail_next = (tail_q + 1'b1) & PtrMask;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_state_q[port] <= PortIdle;
-      end else begin
-        case (port_state_q[port])
-          PortIdle: begin
-            if (req_valid_i[port] && alive_q) begin
-              port_state_q[port] <= PortReady;
-            end
-          end
-          PortReady: begin
-            if (take_port && port_pick == PortW'(port)) begin
-              port_state_q[port] <= PortBusy;
-            end
-          end
-          PortBusy: begin
-            if (at_s1 && s1_retry) begin
-              port_state_q[port] <= PortReady;
-            end else if (at_s1 && s1_park) begin
-              port_state_q[port] <= key_event_i ? PortReady : PortWaitKey;
-            end else if (at_s4 && (s4_retry || s4_second_pass)) begin
-              port_state_q[port] <= PortReady;
-            end else if (at_s4 && s4_park) begin
-              port_state_q[port] <= xlate_event_i ? PortReady : PortWaitPt;
-            end else if (at_s4 && s4_answer) begin
-              port_state_q[port] <= PortAnswer;
-            end
-          end
-          PortWaitKey: begin
-            if (key_event_i) begin
-              port_state_q[port] <= PortReady;
-            end
-          end
-          PortWaitPt: begin
-            if (xlate_event_i) begin
-              port_state_q[port] <= PortReady;
-            end
-          end
-          PortAnswer: begin
-            if (rsp_ready_i[port]) begin
-              port_state_q[port] <= PortIdle;
-            end
-          end
-          default: port_state_q[port] <= PortIdle;
-        endcase
+    // Reads at the ring positions. A one-entry port reads its entry directly.
+    port_state_e                 head_state;
+    port_state_e                 tail_state;
+    mtt_rsp_t                    head_rsp;
+    mtt_req_t                    pick_req_at;
+    logic                        pick_phase2_at;
+    logic        [HostAddrW-1:0] s4_seg0_addr_at;
+
+    if (Depth == 1) begin : g_one_read
+      assign head_state      = state_q[0];
+      assign tail_state      = state_q[0];
+      assign head_rsp        = rsp_q[0];
+      assign pick_req_at     = req_q[0];
+      assign pick_phase2_at  = phase2_q[0];
+      assign s4_seg0_addr_at = seg0_addr_q[0];
+    end else begin : g_ring_read
+      assign head_state      = state_q[head_q];
+      assign tail_state      = state_q[tail_q];
+      assign head_rsp        = rsp_q[head_q];
+      assign pick_req_at     = req_q[pick];
+      assign pick_phase2_at  = phase2_q[pick];
+      assign s4_seg0_addr_at = seg0_addr_q[PtrW'(s4_lookup_q)];
+    end
+
+    assign req_ready_o[port] = alive_q && (32'(count_q) < Depth) && (tail_state == PortIdle);
+    assign push = req_valid_i[port] && req_ready_o[port];
+    assign cancel = cancel_i[port] && (count_q != '0);
+    assign retire = cancel || (rsp_valid_o[port] && rsp_ready_i[port]);
+
+    assign rsp_valid_o[port] = (count_q != '0) && (head_state == PortAnswer);
+    assign rsp_o[port] = head_rsp;
+
+    for (genvar lookup = 0; lookup < Depth; lookup++) begin : g_lookup
+      assign ready[lookup] = (state_q[lookup] == PortReady) &&
+          !(hold_i && req_q[lookup].key[KeyW-1:KeyW-KeyIdxW] == hold_idx_i);
+      assign live[lookup] = (state_q[lookup] != PortIdle) && !killed_q[lookup];
+      assign active[lookup] = live[lookup] &&
+          (req_q[lookup].key[KeyW-1:KeyW-KeyIdxW] == active_idx_i);
+    end
+
+    // Oldest waiting lookup first
+    always_comb begin
+      pick  = head_q;
+      found = 1'b0;
+      for (int unsigned offset = 0; offset < Depth; offset++) begin
+        probe = (head_q + PtrW'(offset)) & PtrMask;
+        if (!found && ready[probe]) begin
+          pick  = probe;
+          found = 1'b1;
+        end
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (req_valid_i[port] && req_ready_o[port]) begin
-        port_req_q[port]    <= req_i[port];
-        port_phase2_q[port] <= 1'b0;
-      end else if (at_s4 && s4_second_pass) begin
-        port_phase2_q[port]    <= 1'b1;
-        port_seg0_addr_q[port] <= s4_frame0_addr | HostAddrW'(s4_page_off_q);
+    assign port_wants[port] = found;
+    assign port_pick_lookup[port] = LookupW'(pick);
+    assign port_pick_req[port] = pick_req_at;
+    assign port_pick_phase2[port] = pick_phase2_at;
+    assign port_s4_seg0_addr[port] = s4_seg0_addr_at;
+    assign port_active_o[port] = (active != '0);
+
+    // What the invalidation engine waits for
+    if (Depth == 1) begin : g_single
+      assign port_take_o[port] = retire;
+    end else begin : g_ring
+      // At acceptance the take is reported only once no lookup of the key
+      // is left behind the head. From the next cycle on, the engine waits for
+      // every lookup that was in the ring then, which covers those of its key.
+      logic             armed_q;
+      logic [   PtrW:0] left_q;
+      logic             armed;
+      logic [   PtrW:0] left;
+      logic [Depth-1:0] head_bit;
+
+      assign head_bit = Depth'(1) << head_q;
+      assign armed = hold_start ? (count_q != '0) : armed_q;
+      assign left = hold_start ? count_q : left_q;
+      assign port_take_o[port] = armed ? (retire && left == (PtrW + 1)'(1)) :
+          (retire && (active & ~head_bit) == '0);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          armed_q <= 1'b0;
+          left_q  <= '0;
+        end else begin
+          armed_q <= armed && !(retire && left == (PtrW + 1)'(1));
+          left_q  <= left - (PtrW + 1)'(armed && retire);
+        end
       end
-      if (at_s4 && s4_answer) begin
-        port_rsp_q[port] <= s4_rsp;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_q  <= '0;
+        tail_q  <= '0;
+        count_q <= '0;
+      end else begin
+        if (push) begin
+          tail_q <= tail_next;
+        end
+        if (retire) begin
+          head_q <= head_next;
+        end
+        count_q <= count_q + (PtrW + 1)'(push) - (PtrW + 1)'(retire);
+      end
+    end
+
+    for (genvar lookup = 0; lookup < Depth; lookup++) begin : g_state
+      logic at_s1;
+      logic at_s4;
+      logic picked;
+      logic leave_s1;
+      logic leave_s4;
+      logic drop;
+
+      assign at_s1 = (s1_op_q == OpLookup) && (s1_port_q == PortW'(port)) &&
+          (PtrW'(s1_lookup_q) == PtrW'(lookup));
+      assign at_s4 = (s4_op_q == OpLookup) && (s4_port_q == PortW'(port)) &&
+          (PtrW'(s4_lookup_q) == PtrW'(lookup));
+      assign picked = take_port && (port_pick == PortW'(port)) && (pick == PtrW'(lookup));
+      assign leave_s1 = at_s1 && (s1_retry || s1_park);
+      assign leave_s4 = at_s4 && (s4_retry || s4_second_pass || s4_park || s4_answer);
+      assign drop = cancel && (head_q == PtrW'(lookup));
+
+      // A cancelled lookup that is in the pipeline keeps its entry until it
+      // leaves the pipeline, so the entry is not reused under it
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_q[lookup]  <= PortIdle;
+          killed_q[lookup] <= 1'b0;
+        end else begin
+          case (state_q[lookup])
+            PortIdle: begin
+              if (push && tail_q == PtrW'(lookup)) begin
+                state_q[lookup] <= PortReady;
+              end
+            end
+            PortReady: begin
+              if (picked) begin
+                state_q[lookup]  <= PortBusy;
+                killed_q[lookup] <= drop;
+              end else if (drop) begin
+                state_q[lookup] <= PortIdle;
+              end
+            end
+            PortBusy: begin
+              if ((killed_q[lookup] || drop) && (leave_s1 || leave_s4)) begin
+                state_q[lookup]  <= PortIdle;
+                killed_q[lookup] <= 1'b0;
+              end else if (drop) begin
+                killed_q[lookup] <= 1'b1;
+              end else if (at_s1 && s1_retry) begin
+                state_q[lookup] <= PortReady;
+              end else if (at_s1 && s1_park) begin
+                state_q[lookup] <= key_event_i ? PortReady : PortWaitKey;
+              end else if (at_s4 && (s4_retry || s4_second_pass)) begin
+                state_q[lookup] <= PortReady;
+              end else if (at_s4 && s4_park) begin
+                state_q[lookup] <= xlate_event_i ? PortReady : PortWaitPt;
+              end else if (at_s4 && s4_answer) begin
+                state_q[lookup] <= PortAnswer;
+              end
+            end
+            PortWaitKey: begin
+              if (drop) begin
+                state_q[lookup] <= PortIdle;
+              end else if (key_event_i) begin
+                state_q[lookup] <= PortReady;
+              end
+            end
+            PortWaitPt: begin
+              if (drop) begin
+                state_q[lookup] <= PortIdle;
+              end else if (xlate_event_i) begin
+                state_q[lookup] <= PortReady;
+              end
+            end
+            PortAnswer: begin
+              if (retire && head_q == PtrW'(lookup)) begin
+                state_q[lookup] <= PortIdle;
+              end
+            end
+            default: state_q[lookup] <= PortIdle;
+          endcase
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (push && tail_q == PtrW'(lookup)) begin
+          req_q[lookup]    <= req_i[port];
+          phase2_q[lookup] <= 1'b0;
+        end else if (at_s4 && s4_second_pass) begin
+          phase2_q[lookup]    <= 1'b1;
+          seg0_addr_q[lookup] <= s4_frame0_addr | HostAddrW'(s4_page_off_q);
+        end
+        if (at_s4 && s4_answer) begin
+          rsp_q[lookup] <= s4_rsp;
+        end
       end
     end
   end

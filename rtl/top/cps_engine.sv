@@ -1025,6 +1025,17 @@ module cps_engine
       .mtt_sch_rsp_valid_o(mtt_sch_rsp_valid),
       .mtt_sch_rsp_ready_i(mtt_sch_rsp_ready),
       .mtt_sch_rsp_o(mtt_sch_rsp),
+      // The scheduler cancels nothing and has no retransmission lane yet
+      .sch_mtt_cancel_i(1'b0),
+      .sch_mtt_retx_req_valid_i(1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .sch_mtt_retx_req_ready_o(),
+      .sch_mtt_retx_req_i('0),
+      .mtt_sch_retx_rsp_valid_o(),
+      .mtt_sch_retx_rsp_ready_i(1'b1),
+      .mtt_sch_retx_rsp_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .sch_mtt_retx_cancel_i(1'b0),
       .rsp_mtt_req_valid_i(rsp_mtt_req_valid),
       .rsp_mtt_req_ready_o(rsp_mtt_req_ready),
       .rsp_mtt_req_i(rsp_mtt_req),

@@ -54,7 +54,7 @@ class Env:
         self.inv_busy = set()
         self.reported = {}
         self.port_lock = {"sch": False, "rsp": False}
-        for name in ("key_base", "sch_req_valid", "rsp_req_valid", "sch_rsp_ready", "rsp_rsp_ready",
+        for name in ("key_base", "sch_req_valid", "rsp_req_valid", "sch_rsp_ready", "rsp_rsp_ready", "sch_cancel",
                      "rsp_used", "rsp_drop", "dbc_inv_valid", "rsp_inv_valid", "rd_ready", "fill_valid",
                      "fill_cookie", "fill_data", "wr_ready", "wb_ready", "wr_done", "fence_ready",
                      "fence_done"):
@@ -418,6 +418,78 @@ async def test_cache_and_prefetch(dut):
             for page in range((lines_small - span) * 8, lines_small * 8):
                 await env.lookup("sch", small.key, small.base_va + page * PAGE + 8, 64, small.pd, 0)
             assert len(env.read_log) == count, "lines that should have stayed cached were read again"
+
+
+async def offer(env, region, offset, length=64):
+    """Puts one lookup into the scheduler's port without waiting for its answer."""
+    dut = env.dut
+    fields = {"key": region.key, "va": region.base_va + offset, "len": length, "pd": region.pd, "need": 0,
+              "remote": 0}
+    for name, value in fields.items():
+        getattr(dut, f"sch_req_{name}").value = value
+    dut.sch_req_valid.value = 1
+    while True:
+        await RisingEdge(dut.clk)
+        if sig(dut.sch_req_ready):
+            break
+    dut.sch_req_valid.value = 0
+    return env.ref.lookup(region.key, region.base_va + offset, length, region.pd, 0)
+
+
+async def take_answers(env, count):
+    """Takes answers as soon as they are offered, with the cycle each was taken."""
+    dut = env.dut
+    answers = []
+    dut.sch_rsp_ready.value = 1
+    while len(answers) < count:
+        await RisingEdge(dut.clk)
+        if sig(dut.sch_rsp_valid):
+            answers.append((env.cycle, tuple(sig(getattr(dut, f"sch_rsp_{f}"))
+                                             for f in ("status", "seg0_addr", "seg0_len", "seg1_addr", "seg1_len"))))
+    dut.sch_rsp_ready.value = 0
+    return answers
+
+
+@cocotb.test()
+async def test_lookups_in_flight(dut):
+    """The scheduler's port holds several lookups. Hits behind a miss run while it waits and
+    are answered in request order right behind it, and a cancelled miss holds nothing up."""
+    env = Env(dut, seed=17, rd_latency=(150, 150), busy=0.0)
+    await env.start()
+    env.watchdog(50000)
+    warm = Region(env, 50, 0x11, 3, LOCAL_WRITE, 0, 0x10000000, 8 * PAGE)
+    cold = Region(env, 51, 0x12, 3, LOCAL_WRITE, 0, 0x20000000, 8 * PAGE)
+    late = Region(env, 52, 0x13, 3, LOCAL_WRITE, 0, 0x30000000, 8 * PAGE)
+    await env.lookup("sch", warm.key, warm.base_va, 64, warm.pd, 0)
+
+    # A miss on a key and its page table, then three hits
+    start = env.cycle
+    expected = [await offer(env, cold, 0x100)]
+    for offset in (0x200, 0x300, PAGE + 0x40):
+        expected.append(await offer(env, warm, offset))
+    answers = await take_answers(env, 4)
+    assert [a for _, a in answers] == expected, f"answers {answers}, expected {expected}"
+    cycles = [c for c, _ in answers]
+    assert cycles[0] - start >= 300, f"the cold lookup took {cycles[0] - start} cycles, so it did not miss"
+    assert cycles[3] - cycles[0] == 3, f"the hits were taken at {cycles}, not one a cycle behind the miss"
+
+    # A miss whose key read stays in host memory is cancelled, and the hit behind it goes at once
+    key_line = KEY_BASE + late.index * 64
+    env.hold_read = lambda addr: addr == key_line
+    await offer(env, late, 0x80)
+    hit = await offer(env, warm, 0x400)
+    await env.idle(40)
+    assert not sig(dut.sch_rsp_valid), "an answer left ahead of the older lookup"
+    dut.sch_cancel.value = 1
+    await RisingEdge(dut.clk)
+    dut.sch_cancel.value = 0
+    cancelled = env.cycle
+    answers = await take_answers(env, 1)
+    assert answers[0][1] == hit, f"answer {answers[0][1]}, expected {hit}"
+    assert answers[0][0] - cancelled <= 2, f"the hit was answered {answers[0][0] - cancelled} cycles after the cancel"
+    env.hold_read = None
+    got = await env.lookup("sch", late.key, late.base_va + 0x80, 64, late.pd, 0)
+    assert got[0] == KEY_OK
 
 
 # -------------------------------------------------------------------------------------------
