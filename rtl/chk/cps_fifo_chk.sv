@@ -48,7 +48,7 @@ module cps_fifo_chk #(
 
   // Count
   count_in_range :
-  assert property (count_o <= CountW'(Depth));
+  assert property (32'(count_o) <= Depth);
 
   count_tracks_fires :
   assert property (##1 count_o == $past(

@@ -31,6 +31,7 @@ module cps_sch_chk
     input dma_rd_req_t                      sch_dma_rd_req_o,
     input logic                             sch_dma_pay_req_valid_o,
     input logic                             sch_dma_pay_req_ready_i,
+    input logic                             dma_sch_pay_taken_i,
     input dma_pay_req_t                     sch_dma_pay_req_o,
     input logic                             sch_dma_free_valid_o,
     input logic                             sch_dma_free_ready_i,
@@ -135,8 +136,9 @@ module cps_sch_chk
       sch_dma_rd_req_valid_o && $stable(
       sch_dma_rd_req_o
   ));
+  // A payload request may give way to a retransmission until the DMA takes it
   pay_held :
-  assert property (sch_dma_pay_req_valid_o && !sch_dma_pay_req_ready_i |=>
+  assert property (sch_dma_pay_req_valid_o && !sch_dma_pay_req_ready_i && dma_sch_pay_taken_i |=>
       sch_dma_pay_req_valid_o && $stable(
       sch_dma_pay_req_o
   ));
@@ -321,7 +323,7 @@ module cps_sch_chk
 endmodule
 
 bind cps_sch cps_sch_chk #(
-    .AhOutstanding(AhOutstanding),
+    .AhOutstanding(1),
     .ActEntries   (ActEntries)
 ) u_sch_chk (
     .clk                    (clk),
@@ -347,6 +349,7 @@ bind cps_sch cps_sch_chk #(
     .sch_dma_rd_req_o       (sch_dma_rd_req_o),
     .sch_dma_pay_req_valid_o(sch_dma_pay_req_valid_o),
     .sch_dma_pay_req_ready_i(sch_dma_pay_req_ready_i),
+    .dma_sch_pay_taken_i    (dma_sch_pay_taken_i),
     .sch_dma_pay_req_o      (sch_dma_pay_req_o),
     .sch_dma_free_valid_o   (sch_dma_free_valid_o),
     .sch_dma_free_ready_i   (sch_dma_free_ready_i),

@@ -40,6 +40,7 @@ module cps_dma
     // Payload reads and the landing buffer
     input  logic                           sch_dma_pay_req_valid_i,
     output logic                           sch_dma_pay_req_ready_o,
+    output logic                           dma_sch_pay_taken_o,
     input  dma_pay_req_t                   sch_dma_pay_req_i,
     output logic          [PayTicketW-1:0] dma_sch_pay_ticket_o,
     input  logic                           rdr_dma_pay_req_valid_i,
@@ -184,6 +185,10 @@ module cps_dma
   logic         [ PayPorts-1:0]                 pay_req_valid;
   logic         [ PayPorts-1:0]                 pay_req_ready;
   dma_pay_req_t [ PayPorts-1:0]                 pay_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the scheduler offers a request in place of another
+  logic         [ PayPorts-1:0]                 pay_req_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [          1:0]                 order_valid;
   logic         [          1:0]                 order_ready;
 
@@ -211,6 +216,7 @@ module cps_dma
   assign pay_req_valid = {order_valid[1], sch_dma_pay_req_valid_i};
   assign pay_req = {rdr_dma_pay_req_i, sch_dma_pay_req_i};
   assign sch_dma_pay_req_ready_o = pay_req_ready[0];
+  assign dma_sch_pay_taken_o = pay_req_taken[0];
   assign order_ready = {pay_req_ready[1], rd_req_ready[RdRdr]};
 
 
@@ -389,6 +395,7 @@ module cps_dma
       .rd_req_i            (rd_req),
       .pay_req_valid_i     (pay_req_valid),
       .pay_req_ready_o     (pay_req_ready),
+      .pay_req_taken_o     (pay_req_taken),
       .pay_req_i           (pay_req),
       .slot_free_i         (slot_free),
       .ticket_free_i       (ticket_free),

@@ -30,6 +30,7 @@ module cps_dma_rd_front
     // Payload ports, the scheduler's first
     input  logic         [PayPorts-1:0] pay_req_valid_i,
     output logic         [PayPorts-1:0] pay_req_ready_o,
+    output logic         [PayPorts-1:0] pay_req_taken_o,
     input  dma_pay_req_t [PayPorts-1:0] pay_req_i,
 
     // Credits from the landing buffer
@@ -224,6 +225,11 @@ module cps_dma_rd_front
     end
 
     assign pay_req_ready_o[port] = ready_q;
+
+    // The request is in the check stage or answered, so its client must keep
+    // it. Before that the client may offer another one in its place.
+    assign pay_req_taken_o[port] = ready_q ||
+        (check_valid_q && check_client_q == RdClientW'(Client));
   end
 
   // Retransmissions not yet landed

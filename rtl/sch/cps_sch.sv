@@ -9,12 +9,12 @@ module cps_sch
   import cps_pkg::*;
   import cps_sch_pkg::*;
 #(
-    parameter  int unsigned CTX_ENTRIES   = 256,
-    parameter  int unsigned IssueDepth    = 4,
-    parameter  int unsigned AhOutstanding = 1,
-    parameter  int unsigned WakeEntries   = 16,
-    localparam int unsigned ActEntries    = CTX_ENTRIES / 4,
-    localparam int unsigned EntIdxW       = (ActEntries > 1) ? $clog2(ActEntries) : 1
+    parameter  int unsigned CTX_ENTRIES = 256,
+    parameter  int unsigned IssueDepth  = 4,
+    parameter  int unsigned RetxDepth   = 1,
+    parameter  int unsigned WakeEntries = 16,
+    localparam int unsigned ActEntries  = CTX_ENTRIES / 4,
+    localparam int unsigned EntIdxW     = (ActEntries > 1) ? $clog2(ActEntries) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,6 +50,14 @@ module cps_sch
     input  logic         mtt_sch_rsp_valid_i,
     output logic         mtt_sch_rsp_ready_o,
     input  mtt_rsp_t     mtt_sch_rsp_i,
+    output logic         sch_mtt_cancel_o,
+    output logic         sch_mtt_retx_req_valid_o,
+    input  logic         sch_mtt_retx_req_ready_i,
+    output mtt_req_t     sch_mtt_retx_req_o,
+    input  logic         mtt_sch_retx_rsp_valid_i,
+    output logic         mtt_sch_retx_rsp_ready_o,
+    input  mtt_rsp_t     mtt_sch_retx_rsp_i,
+    output logic         sch_mtt_retx_cancel_o,
     output logic         sch_mtt_inv_req_valid_o,
     input  logic         sch_mtt_inv_req_ready_i,
     output mtt_inv_req_t sch_mtt_inv_req_o,
@@ -65,6 +73,7 @@ module cps_sch
     output logic                          sch_dma_pay_req_valid_o,
     input  logic                          sch_dma_pay_req_ready_i,
     output dma_pay_req_t                  sch_dma_pay_req_o,
+    input  logic                          dma_sch_pay_taken_i,
     input  logic         [PayTicketW-1:0] dma_sch_pay_ticket_i,
     output logic                          sch_dma_free_valid_o,
     input  logic                          sch_dma_free_ready_i,
@@ -108,6 +117,7 @@ module cps_sch
 );
 
   localparam int unsigned SpaceW = $clog2(IssueDepth + 1);
+  localparam int unsigned RetxSpaceW = $clog2(RetxDepth + 1);
   // UC and UD completions the builder may hold: its queues, pipeline and report queue
   localparam int unsigned CplOutW = 5;
 
@@ -156,6 +166,8 @@ module cps_sch
   logic           [      AhnW-1:0] issue_push_ahn;
   mtt_req_t                        issue_push_mtt;
   logic           [    SpaceW-1:0] issue_space;
+  logic           [RetxSpaceW-1:0] retx_space;
+  logic                            issue_push_retx;
 
   // Issue
   logic           [   EntIdxW-1:0] view_idx;
@@ -478,13 +490,17 @@ module cps_sch
 
   cps_sch_seg #(
       .ActEntries(ActEntries),
-      .IssueDepth(IssueDepth)
+      .IssueDepth(IssueDepth),
+      .RetxDepth (RetxDepth)
   ) u_seg (
       .clk               (clk),
       .rst_n             (rst_n),
       .pick_ready_i      (pick_ready),
       .walk_claim_i      (walk_claim),
       .issue_space_i     (issue_space),
+      .retx_space_i      (retx_space),
+      .retx_mark_valid_i (rewind_valid & ~rewind.park),
+      .retx_mark_idx_i   (walk_idx),
       .pick_valid_o      (pick_valid),
       .pick_idx_o        (pick_idx),
       .info_idx_o        (info_idx),
@@ -495,6 +511,7 @@ module cps_sch
       .seg_upd_valid_o   (seg_upd_valid),
       .seg_upd_o         (seg_upd),
       .issue_push_valid_o(issue_push_valid),
+      .issue_push_retx_o (issue_push_retx),
       .issue_push_o      (issue_push),
       .issue_push_ahn_o  (issue_push_ahn),
       .issue_push_mtt_o  (issue_push_mtt),
@@ -503,65 +520,76 @@ module cps_sch
   );
 
   cps_sch_issue #(
-      .ActEntries   (ActEntries),
-      .IssueDepth   (IssueDepth),
-      .AhOutstanding(AhOutstanding)
+      .ActEntries(ActEntries),
+      .IssueDepth(IssueDepth),
+      .RetxDepth (RetxDepth)
   ) u_issue (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .push_valid_i           (issue_push_valid),
-      .push_i                 (issue_push),
-      .push_ahn_i             (issue_push_ahn),
-      .push_mtt_i             (issue_push_mtt),
-      .space_o                (issue_space),
-      .sch_ctx_ah_req_valid_o (sch_ctx_ah_req_valid_o),
-      .sch_ctx_ah_req_ready_i (sch_ctx_ah_req_ready_i),
-      .sch_ctx_ah_req_o       (sch_ctx_ah_req_o),
-      .ctx_sch_ah_rsp_valid_i (ctx_sch_ah_rsp_valid_i),
-      .ctx_sch_ah_rsp_i       (ctx_sch_ah_rsp_i),
-      .sch_mtt_req_valid_o    (sch_mtt_req_valid_o),
-      .sch_mtt_req_ready_i    (sch_mtt_req_ready_i),
-      .sch_mtt_req_o          (sch_mtt_req_o),
-      .mtt_sch_rsp_valid_i    (mtt_sch_rsp_valid_i),
-      .mtt_sch_rsp_ready_o    (mtt_sch_rsp_ready_o),
-      .mtt_sch_rsp_i          (mtt_sch_rsp_i),
-      .sch_dma_pay_req_valid_o(sch_dma_pay_req_valid_o),
-      .sch_dma_pay_req_ready_i(sch_dma_pay_req_ready_i),
-      .sch_dma_pay_req_o      (sch_dma_pay_req_o),
-      .dma_sch_pay_ticket_i   (dma_sch_pay_ticket_i),
-      .sch_txb_req_valid_o    (sch_txb_req_valid_o),
-      .sch_txb_req_ready_i    (sch_txb_req_ready_i),
-      .sch_txb_req_o          (sch_txb_req_o),
-      .sch_txb_retx_valid_o   (sch_txb_retx_valid_o),
-      .sch_txb_retx_ready_i   (sch_txb_retx_ready_i),
-      .sch_txb_retx_o         (sch_txb_retx_o),
-      .sch_rqc_sent_valid_o   (sch_rqc_sent_valid_o),
-      .sch_rqc_sent_o         (sch_rqc_sent_o),
-      .cpl_hold_i             (cpl_hold),
-      .cpl_issue_o            (cpl_issue),
-      .cpl_stale_o            (cpl_stale),
-      .sch_mtt_inv_req_valid_o(sch_mtt_inv_req_valid_o),
-      .sch_mtt_inv_req_ready_i(sch_mtt_inv_req_ready_i),
-      .sch_mtt_inv_req_o      (sch_mtt_inv_req_o),
-      .mtt_sch_inv_rsp_valid_i(mtt_sch_inv_rsp_valid_i),
-      .mtt_sch_inv_rsp_i      (mtt_sch_inv_rsp_i),
-      .li_cpl_valid_o         (li_cpl_valid),
-      .li_cpl_ready_i         (li_cpl_ready),
-      .li_cpl_o               (li_cpl),
-      .dbc_epoch_note_valid_i (dbc_epoch_note_valid_i),
-      .dbc_epoch_note_i       (dbc_epoch_note_i),
-      .rqc_epoch_note_valid_i (rqc_epoch_note_valid_i),
-      .rqc_epoch_note_i       (rqc_epoch_note_i),
-      .view_idx_o             (view_idx),
-      .view_epoch_i           (view_epoch),
-      .view_drop_i            (view_drop),
-      .job_done_valid_o       (job_done_valid),
-      .job_done_ready_i       (job_done_ready),
-      .job_done_o             (job_done),
-      .tk_free_valid_o        (tk_issue_valid),
-      .tk_free_ticket_o       (tk_issue_ticket),
-      .tk_stale_valid_o       (tk_stale_valid),
-      .tk_stale_ticket_o      (tk_stale_ticket)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .push_valid_i            (issue_push_valid),
+      .push_retx_i             (issue_push_retx),
+      .push_i                  (issue_push),
+      .push_ahn_i              (issue_push_ahn),
+      .push_mtt_i              (issue_push_mtt),
+      .space_o                 (issue_space),
+      .retx_space_o            (retx_space),
+      .sch_ctx_ah_req_valid_o  (sch_ctx_ah_req_valid_o),
+      .sch_ctx_ah_req_ready_i  (sch_ctx_ah_req_ready_i),
+      .sch_ctx_ah_req_o        (sch_ctx_ah_req_o),
+      .ctx_sch_ah_rsp_valid_i  (ctx_sch_ah_rsp_valid_i),
+      .ctx_sch_ah_rsp_i        (ctx_sch_ah_rsp_i),
+      .sch_mtt_req_valid_o     (sch_mtt_req_valid_o),
+      .sch_mtt_req_ready_i     (sch_mtt_req_ready_i),
+      .sch_mtt_req_o           (sch_mtt_req_o),
+      .mtt_sch_rsp_valid_i     (mtt_sch_rsp_valid_i),
+      .mtt_sch_rsp_ready_o     (mtt_sch_rsp_ready_o),
+      .mtt_sch_rsp_i           (mtt_sch_rsp_i),
+      .sch_mtt_cancel_o        (sch_mtt_cancel_o),
+      .sch_mtt_retx_req_valid_o(sch_mtt_retx_req_valid_o),
+      .sch_mtt_retx_req_ready_i(sch_mtt_retx_req_ready_i),
+      .sch_mtt_retx_req_o      (sch_mtt_retx_req_o),
+      .mtt_sch_retx_rsp_valid_i(mtt_sch_retx_rsp_valid_i),
+      .mtt_sch_retx_rsp_ready_o(mtt_sch_retx_rsp_ready_o),
+      .mtt_sch_retx_rsp_i      (mtt_sch_retx_rsp_i),
+      .sch_mtt_retx_cancel_o   (sch_mtt_retx_cancel_o),
+      .sch_dma_pay_req_valid_o (sch_dma_pay_req_valid_o),
+      .sch_dma_pay_req_ready_i (sch_dma_pay_req_ready_i),
+      .sch_dma_pay_req_o       (sch_dma_pay_req_o),
+      .dma_sch_pay_taken_i     (dma_sch_pay_taken_i),
+      .dma_sch_pay_ticket_i    (dma_sch_pay_ticket_i),
+      .sch_txb_req_valid_o     (sch_txb_req_valid_o),
+      .sch_txb_req_ready_i     (sch_txb_req_ready_i),
+      .sch_txb_req_o           (sch_txb_req_o),
+      .sch_txb_retx_valid_o    (sch_txb_retx_valid_o),
+      .sch_txb_retx_ready_i    (sch_txb_retx_ready_i),
+      .sch_txb_retx_o          (sch_txb_retx_o),
+      .sch_rqc_sent_valid_o    (sch_rqc_sent_valid_o),
+      .sch_rqc_sent_o          (sch_rqc_sent_o),
+      .cpl_hold_i              (cpl_hold),
+      .cpl_issue_o             (cpl_issue),
+      .cpl_stale_o             (cpl_stale),
+      .sch_mtt_inv_req_valid_o (sch_mtt_inv_req_valid_o),
+      .sch_mtt_inv_req_ready_i (sch_mtt_inv_req_ready_i),
+      .sch_mtt_inv_req_o       (sch_mtt_inv_req_o),
+      .mtt_sch_inv_rsp_valid_i (mtt_sch_inv_rsp_valid_i),
+      .mtt_sch_inv_rsp_i       (mtt_sch_inv_rsp_i),
+      .li_cpl_valid_o          (li_cpl_valid),
+      .li_cpl_ready_i          (li_cpl_ready),
+      .li_cpl_o                (li_cpl),
+      .dbc_epoch_note_valid_i  (dbc_epoch_note_valid_i),
+      .dbc_epoch_note_i        (dbc_epoch_note_i),
+      .rqc_epoch_note_valid_i  (rqc_epoch_note_valid_i),
+      .rqc_epoch_note_i        (rqc_epoch_note_i),
+      .view_idx_o              (view_idx),
+      .view_epoch_i            (view_epoch),
+      .view_drop_i             (view_drop),
+      .job_done_valid_o        (job_done_valid),
+      .job_done_ready_i        (job_done_ready),
+      .job_done_o              (job_done),
+      .tk_free_valid_o         (tk_issue_valid),
+      .tk_free_ticket_o        (tk_issue_ticket),
+      .tk_stale_valid_o        (tk_stale_valid),
+      .tk_stale_ticket_o       (tk_stale_ticket)
   );
 
   cps_sch_walk #(

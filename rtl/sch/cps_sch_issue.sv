@@ -1,31 +1,37 @@
 // Issue stage of the send scheduler.
-// Packet headers wait in order while their address-handle and translation
-// lookups run ahead from two request queues. When the head packet has both
-// answers it asks the DMA for its payload, takes the ticket and leaves as a
-// complete transmit job, on the builder's retransmission queue when it is
-// one. A failed lookup sends nothing and is reported to the table, which
-// completes the WQE in SQ order. Jobs of an old epoch are dropped here, both
-// in the queue and in the output buffer. A local invalidate waits at the head
-// for its invalidation and leaves as a completion instead of a job.
+// Packets wait in two lanes, one for the first packets of a rewound QP and one
+// for the rest, while their address-handle and translation lookups run ahead.
+// The retransmission lane goes first, so a rewind does not wait behind other
+// QPs' packets whose payload reads wait for landing room. When the chosen
+// head packet has both answers it asks the DMA for its payload, takes the
+// ticket and leaves as a complete transmit job, on the builder's
+// retransmission queue when it is one. A failed lookup sends nothing and is
+// reported to the table, which completes the WQE in SQ order. Jobs of an old
+// epoch are dropped here, both in the lanes and in the output buffer. A local
+// invalidate waits at the head of the packet lane for its invalidation and
+// leaves as a completion instead of a job.
 module cps_sch_issue
   import cps_pkg::*;
   import cps_sch_pkg::*;
 #(
-    parameter  int unsigned ActEntries    = 64,
-    parameter  int unsigned IssueDepth    = 4,
-    parameter  int unsigned AhOutstanding = 1,
-    localparam int unsigned EntIdxW       = (ActEntries > 1) ? $clog2(ActEntries) : 1,
-    localparam int unsigned SpaceW        = $clog2(IssueDepth + 1)
+    parameter  int unsigned ActEntries = 64,
+    parameter  int unsigned IssueDepth = 4,
+    parameter  int unsigned RetxDepth  = 1,
+    localparam int unsigned EntIdxW    = (ActEntries > 1) ? $clog2(ActEntries) : 1,
+    localparam int unsigned SpaceW     = $clog2(IssueDepth + 1),
+    localparam int unsigned RetxSpaceW = $clog2(RetxDepth + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // From the segmenter
-    input  logic                    push_valid_i,
-    input  sch_issue_t              push_i,
-    input  logic       [  AhnW-1:0] push_ahn_i,
-    input  mtt_req_t                push_mtt_i,
-    output logic       [SpaceW-1:0] space_o,
+    input  logic                        push_valid_i,
+    input  logic                        push_retx_i,
+    input  sch_issue_t                  push_i,
+    input  logic       [      AhnW-1:0] push_ahn_i,
+    input  mtt_req_t                    push_mtt_i,
+    output logic       [    SpaceW-1:0] space_o,
+    output logic       [RetxSpaceW-1:0] retx_space_o,
 
     // Address handles
     output logic    sch_ctx_ah_req_valid_o,
@@ -34,18 +40,26 @@ module cps_sch_issue
     input  logic    ctx_sch_ah_rsp_valid_i,
     input  ah_rsp_t ctx_sch_ah_rsp_i,
 
-    // Translation
-    output logic     sch_mtt_req_valid_o,
-    input  logic     sch_mtt_req_ready_i,
-    output mtt_req_t sch_mtt_req_o,
-    input  logic     mtt_sch_rsp_valid_i,
-    output logic     mtt_sch_rsp_ready_o,
-    input  mtt_rsp_t mtt_sch_rsp_i,
-
+    // Translation, a port for each lane
+    output logic                          sch_mtt_req_valid_o,
+    input  logic                          sch_mtt_req_ready_i,
+    output mtt_req_t                      sch_mtt_req_o,
+    input  logic                          mtt_sch_rsp_valid_i,
+    output logic                          mtt_sch_rsp_ready_o,
+    input  mtt_rsp_t                      mtt_sch_rsp_i,
+    output logic                          sch_mtt_cancel_o,
+    output logic                          sch_mtt_retx_req_valid_o,
+    input  logic                          sch_mtt_retx_req_ready_i,
+    output mtt_req_t                      sch_mtt_retx_req_o,
+    input  logic                          mtt_sch_retx_rsp_valid_i,
+    output logic                          mtt_sch_retx_rsp_ready_o,
+    input  mtt_rsp_t                      mtt_sch_retx_rsp_i,
+    output logic                          sch_mtt_retx_cancel_o,
     // Payload
     output logic                          sch_dma_pay_req_valid_o,
     input  logic                          sch_dma_pay_req_ready_i,
     output dma_pay_req_t                  sch_dma_pay_req_o,
+    input  logic                          dma_sch_pay_taken_i,
     input  logic         [PayTicketW-1:0] dma_sch_pay_ticket_i,
 
     // Jobs, sent notes and completions
@@ -93,190 +107,197 @@ module cps_sch_issue
     output logic          [PayTicketW-1:0] tk_stale_ticket_o
 );
 
-  localparam int unsigned AhCountW = $clog2(IssueDepth + 1);
-  localparam int unsigned MttCountW = $clog2(IssueDepth + 1);
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  logic                  pkt_ah_valid;
+  logic                  retx_ah_valid;
+  logic       [AhnW-1:0] pkt_ah_ahn;
+  logic       [AhnW-1:0] retx_ah_ahn;
+  logic                  ah_fire;
+  logic                  ah_pick_retx;
+  logic                  ah_inflight_q;
+  logic                  ah_retx_q;
+  logic                  pkt_valid;
+  logic                  retx_valid;
+  sch_issue_t            pkt_head;
+  sch_issue_t            retx_head;
+  logic                  pkt_ah_ok;
+  logic                  retx_ah_ok;
+  ah_rsp_t               pkt_ah;
+  ah_rsp_t               retx_ah;
+  logic                  pkt_mtt_ok;
+  logic                  retx_mtt_ok;
+  logic                  pkt_mtt_idle;
+  logic                  sel_retx;
+  logic                  drop;
+  logic                  fire;
+  logic                  li_queued;
 
-  // ---------------------------------------------------------------------------
-  // Queues
-  // ---------------------------------------------------------------------------
+  cps_sch_lane #(
+      .Depth(IssueDepth)
+  ) u_pkt_lane (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push_valid_i   (push_valid_i & ~push_retx_i),
+      .push_i         (push_i),
+      .push_ahn_i     (push_ahn_i),
+      .push_mtt_i     (push_mtt_i),
+      .space_o        (space_o),
+      .ah_req_valid_o (pkt_ah_valid),
+      .ah_req_ahn_o   (pkt_ah_ahn),
+      .ah_req_fire_i  (ah_fire & ~ah_pick_retx),
+      .ah_inflight_i  (ah_inflight_q & ~ah_retx_q),
+      .ah_rsp_push_i  (ctx_sch_ah_rsp_valid_i & ~ah_retx_q),
+      .ah_rsp_i       (ctx_sch_ah_rsp_i),
+      .mtt_req_valid_o(sch_mtt_req_valid_o),
+      .mtt_req_ready_i(sch_mtt_req_ready_i),
+      .mtt_req_o      (sch_mtt_req_o),
+      .mtt_rsp_valid_i(mtt_sch_rsp_valid_i),
+      .mtt_rsp_ready_o(mtt_sch_rsp_ready_o),
+      .mtt_cancel_o   (sch_mtt_cancel_o),
+      .mtt_hold_i     (li_queued),
+      .head_valid_o   (pkt_valid),
+      .head_o         (pkt_head),
+      .head_ah_valid_o(pkt_ah_ok),
+      .head_ah_o      (pkt_ah),
+      .head_mtt_ok_o  (pkt_mtt_ok),
+      .mtt_idle_o     (pkt_mtt_idle),
+      .head_drop_i    (drop & ~sel_retx),
+      .pop_i          (fire & ~sel_retx)
+  );
+
   /* verilator lint_off PINCONNECTEMPTY */
-  // The segmenter pushes only against the item queue's free space, and the
-  // lookup queues never hold more than the item queue, so no push is refused.
-  logic                    item_valid;
-  logic                    item_pop;
-  sch_issue_t              item;
-  logic       [SpaceW-1:0] item_count;
-
-  cps_fifo #(
-      .Width($bits(sch_issue_t)),
-      .Depth(IssueDepth)
-  ) u_item_fifo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(push_valid_i),
-      .push_ready_o(),
-      .push_data_i (push_i),
-      .pop_valid_o (item_valid),
-      .pop_ready_i (item_pop),
-      .pop_data_o  (item),
-      .count_o     (item_count)
+  // The segmenter never queues a local invalidate here
+  cps_sch_lane #(
+      .Depth(RetxDepth)
+  ) u_retx_lane (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push_valid_i   (push_valid_i & push_retx_i),
+      .push_i         (push_i),
+      .push_ahn_i     (push_ahn_i),
+      .push_mtt_i     (push_mtt_i),
+      .space_o        (retx_space_o),
+      .ah_req_valid_o (retx_ah_valid),
+      .ah_req_ahn_o   (retx_ah_ahn),
+      .ah_req_fire_i  (ah_fire & ah_pick_retx),
+      .ah_inflight_i  (ah_inflight_q & ah_retx_q),
+      .ah_rsp_push_i  (ctx_sch_ah_rsp_valid_i & ah_retx_q),
+      .ah_rsp_i       (ctx_sch_ah_rsp_i),
+      .mtt_req_valid_o(sch_mtt_retx_req_valid_o),
+      .mtt_req_ready_i(sch_mtt_retx_req_ready_i),
+      .mtt_req_o      (sch_mtt_retx_req_o),
+      .mtt_rsp_valid_i(mtt_sch_retx_rsp_valid_i),
+      .mtt_rsp_ready_o(mtt_sch_retx_rsp_ready_o),
+      .mtt_cancel_o   (sch_mtt_retx_cancel_o),
+      .mtt_hold_i     (1'b0),
+      .head_valid_o   (retx_valid),
+      .head_o         (retx_head),
+      .head_ah_valid_o(retx_ah_ok),
+      .head_ah_o      (retx_ah),
+      .head_mtt_ok_o  (retx_mtt_ok),
+      .mtt_idle_o     (),
+      .head_drop_i    (drop & sel_retx),
+      .pop_i          (fire & sel_retx)
   );
-
-  assign space_o = SpaceW'(IssueDepth) - item_count;
-
-  logic            ah_req_valid;
-  logic [AhnW-1:0] ah_req_ahn;
-  logic            ah_req_fire;
-
-  cps_fifo #(
-      .Width(AhnW),
-      .Depth(IssueDepth)
-  ) u_ah_req_fifo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(push_valid_i & push_i.need_ah),
-      .push_ready_o(),
-      .push_data_i (push_ahn_i),
-      .pop_valid_o (ah_req_valid),
-      .pop_ready_i (ah_req_fire),
-      .pop_data_o  (ah_req_ahn),
-      .count_o     ()
-  );
-
-  logic mtt_req_valid;
-  logic mtt_req_pop;
-
-  cps_fifo #(
-      .Width($bits(mtt_req_t)),
-      .Depth(IssueDepth)
-  ) u_mtt_req_fifo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(push_valid_i & push_i.need_mtt),
-      .push_ready_o(),
-      .push_data_i (push_mtt_i),
-      .pop_valid_o (mtt_req_valid),
-      .pop_ready_i (mtt_req_pop),
-      .pop_data_o  (sch_mtt_req_o),
-      .count_o     ()
-  );
-
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // A request is offered only when no answer is owed, which costs nothing
-  // because the unit holds one lookup per port. A dropped packet whose
-  // request has not been offered yet then takes it out of the queue unsent.
-  // Otherwise, after a rewind, every packet of the old epoch ahead of the
-  // retransmission would wait for a translation, and a miss costs two host
-  // reads.
-  logic                 mtt_skip;
-  logic                 li_queued;
-  logic                 li_ready;
-  logic                 mtt_req_fire;
-  logic                 mtt_rsp_fire;
-  logic                 mtt_offered_q;
-  logic [MttCountW-1:0] mtt_out_q;
-
-  assign sch_mtt_req_valid_o = mtt_req_valid &
-      (mtt_offered_q | ((mtt_out_q == '0) & ~mtt_skip & ~li_queued));
-  assign mtt_req_fire = sch_mtt_req_valid_o & sch_mtt_req_ready_i;
-  assign mtt_rsp_fire = mtt_sch_rsp_valid_i & mtt_sch_rsp_ready_o;
-  assign mtt_req_pop = mtt_req_fire | (item_pop & mtt_skip);
+  // One address-handle lookup at a time, the retransmission lane's first,
+  // and its answer goes back to the lane that asked
+  assign ah_pick_retx = retx_ah_valid;
+  assign sch_ctx_ah_req_valid_o = ~ah_inflight_q & (retx_ah_valid | pkt_ah_valid);
+  assign sch_ctx_ah_req_o.ahn = ah_pick_retx ? retx_ah_ahn : pkt_ah_ahn;
+  assign ah_fire = sch_ctx_ah_req_valid_o & sch_ctx_ah_req_ready_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mtt_out_q     <= '0;
-      mtt_offered_q <= 1'b0;
+      ah_inflight_q <= 1'b0;
+      ah_retx_q     <= 1'b0;
     end else begin
-      mtt_out_q     <= mtt_out_q + MttCountW'(mtt_req_fire) - MttCountW'(mtt_rsp_fire);
-      mtt_offered_q <= sch_mtt_req_valid_o & ~sch_mtt_req_ready_i;
+      if (ah_fire) begin
+        ah_inflight_q <= 1'b1;
+        ah_retx_q     <= ah_pick_retx;
+      end else if (ctx_sch_ah_rsp_valid_i) begin
+        ah_inflight_q <= 1'b0;
+      end
     end
   end
-
-  // Address-handle requests stay within the response queue's room
-  logic    [AhCountW-1:0] ah_inflight_q;
-  logic    [AhCountW-1:0] ah_rsp_count;
-  logic                   ah_rsp_valid;
-  logic                   ah_rsp_pop;
-  ah_rsp_t                ah_rsp;
-
-  assign sch_ctx_ah_req_valid_o = ah_req_valid & (32'(ah_inflight_q) < AhOutstanding) &
-      (32'(ah_inflight_q) + 32'(ah_rsp_count) < IssueDepth);
-  assign sch_ctx_ah_req_o.ahn = ah_req_ahn;
-  assign ah_req_fire = sch_ctx_ah_req_valid_o & sch_ctx_ah_req_ready_i;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ah_inflight_q <= '0;
-    end else begin
-      ah_inflight_q <= ah_inflight_q + AhCountW'(ah_req_fire) - AhCountW'(ctx_sch_ah_rsp_valid_i);
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */
-  // Requests are only made with room for their answers
-  cps_fifo #(
-      .Width($bits(ah_rsp_t)),
-      .Depth(IssueDepth)
-  ) u_ah_rsp_fifo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(ctx_sch_ah_rsp_valid_i),
-      .push_ready_o(),
-      .push_data_i (ctx_sch_ah_rsp_i),
-      .pop_valid_o (ah_rsp_valid),
-      .pop_ready_i (ah_rsp_pop),
-      .pop_data_o  (ah_rsp),
-      .count_o     (ah_rsp_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Merge
   // ---------------------------------------------------------------------------
-  logic    ah_ok;
-  logic    mtt_ok;
-  logic    stale;
-  logic    drop;
-  logic    bad_ah;
-  logic    bad_mtt;
-  logic    failed;
-  logic    send;
-  logic    need_dma;
-  logic    ready_all;
-  logic    fire;
-  logic    out_ready;
-  tx_job_t job;
+  // The retransmission lane's head goes first. A payload request that the
+  // DMA has begun to take stays offered, but one still waiting for landing
+  // room gives way to a retransmission, whose read may use the reserve. The
+  // lane choice is a flop, so the table view is read from a registered index:
+  // the packet lane drops its offer for the cycle of the swap, and the
+  // retransmission lane's head is offered in the next.
+  logic       sel_retx_q;
+  logic       swap;
+  logic       item_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A local invalidate is read from the packet lane's head
+  sch_issue_t item;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ah_rsp_t    ah_rsp;
+  mtt_rsp_t   mtt_rsp;
+  logic       ah_ok;
+  logic       mtt_ok;
+  logic       stale;
+  logic       bad_ah;
+  logic       bad_mtt;
+  logic       failed;
+  logic       send;
+  logic       need_dma;
+  logic       ready_all;
+  logic       out_ready;
+  logic       retx_out_ready;
+  logic       li_ready;
+  tx_job_t    job;
+
+  assign sel_retx = sel_retx_q;
+  assign swap = ~sel_retx_q & retx_valid & ~dma_sch_pay_taken_i;
+  assign item_valid = sel_retx ? retx_valid : pkt_valid;
+  assign item = sel_retx ? retx_head : pkt_head;
+  assign ah_rsp = sel_retx ? retx_ah : pkt_ah;
+  assign mtt_rsp = sel_retx ? mtt_sch_retx_rsp_i : mtt_sch_rsp_i;
+  assign ah_ok = ~item.need_ah | (sel_retx ? retx_ah_ok : pkt_ah_ok);
+  assign mtt_ok = sel_retx ? retx_mtt_ok : pkt_mtt_ok;
 
   assign view_idx_o = EntIdxW'(item.act_idx);
-  assign ah_ok = ~item.need_ah | ah_rsp_valid;
-  assign mtt_skip = item_valid & item.need_mtt & drop & (mtt_out_q == '0) & ~mtt_offered_q;
-  assign mtt_ok = ~item.need_mtt | mtt_sch_rsp_valid_i | mtt_skip;
   assign stale = (view_epoch_i != item.hdr.epoch) | item.stale;
-  assign drop = stale | view_drop_i;
+  assign drop = item_valid & (stale | view_drop_i);
   assign bad_ah = item.need_ah & ah_rsp.bad;
-  assign bad_mtt = item.need_mtt & (mtt_sch_rsp_i.status != KeyOk);
+  assign bad_mtt = item.need_mtt & (mtt_rsp.status != KeyOk);
   assign failed = ~drop & (bad_ah | bad_mtt);
   assign send = ~drop & ~failed;
   assign need_dma = send & (item.need_mtt | item.reread);
 
   assign ready_all = item_valid & ah_ok & mtt_ok & job_done_ready_i & li_ready &
-      (~send | item.li | out_ready) & ~(item.cpl_valid & cpl_hold_i) &
+      (~send | item.li | (item.hdr.retx ? retx_out_ready : out_ready)) &
+      ~(item.cpl_valid & cpl_hold_i) &
       ~(item.li & send & ~li_cpl_ready_i);
   assign fire = ready_all & (~need_dma | sch_dma_pay_req_ready_i);
 
-  assign item_pop = fire;
-  assign ah_rsp_pop = fire & item.need_ah;
-  assign mtt_sch_rsp_ready_o = fire & item.need_mtt & ~mtt_skip;
+  assign sch_dma_pay_req_valid_o = ready_all & need_dma & ~swap;
 
-  assign sch_dma_pay_req_valid_o = ready_all & need_dma;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_retx_q <= 1'b0;
+    end else if (sel_retx_q) begin
+      sel_retx_q <= retx_valid;
+    end else begin
+      sel_retx_q <= swap;
+    end
+  end
 
   always_comb begin
     sch_dma_pay_req_o           = '0;
-    sch_dma_pay_req_o.seg0_addr = mtt_sch_rsp_i.seg0_addr;
-    sch_dma_pay_req_o.seg0_len  = mtt_sch_rsp_i.seg0_len;
-    sch_dma_pay_req_o.seg1_addr = mtt_sch_rsp_i.seg1_addr;
-    sch_dma_pay_req_o.seg1_len  = mtt_sch_rsp_i.seg1_len;
+    sch_dma_pay_req_o.seg0_addr = mtt_rsp.seg0_addr;
+    sch_dma_pay_req_o.seg0_len  = mtt_rsp.seg0_len;
+    sch_dma_pay_req_o.seg1_addr = mtt_rsp.seg1_addr;
+    sch_dma_pay_req_o.seg1_len  = mtt_rsp.seg1_len;
     if (item.reread) begin
       sch_dma_pay_req_o.seg0_addr = {item.reread_addr, 6'd0};
       sch_dma_pay_req_o.seg0_len  = item.hdr.pay_len;
@@ -312,17 +333,18 @@ module cps_sch_issue
     job.imm_ieth      = item.hdr.imm_ieth;
     job.pay_src       = item.hdr.pay_src;
     job.pay_ticket    = (item.need_mtt | item.reread) ? dma_sch_pay_ticket_i : item.hdr.pay_ticket;
-    job.pay_offset    = item.need_mtt ? mtt_sch_rsp_i.seg0_addr[BeatOffW-1:0] : '0;
+    job.pay_offset    = item.need_mtt ? mtt_rsp.seg0_addr[BeatOffW-1:0] : '0;
     job.pay_len       = item.hdr.pay_len;
     job.cpl_valid     = item.cpl_valid;
     job.cpl           = item.cpl;
   end
 
   // ---------------------------------------------------------------------------
-  // Local invalidate. The segmenter queues one only into an empty issue queue,
+  // Local invalidate. The segmenter queues one only into an empty packet lane,
   // so every lookup offered after it belongs to a later packet, and those are
   // held back until it leaves: the invalidation waits for a lookup of its key
-  // that is in the unit, whose answer would be taken only behind it.
+  // that is in the unit, whose answer would be taken only behind it. The
+  // retransmission lane keeps moving meanwhile.
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
     LiIdle = 2'd0,
@@ -336,9 +358,13 @@ module cps_sch_issue
   logic      [SpaceW-1:0] li_count_q;
   logic                   li_start;
 
+  logic                   li_push;
+  logic                   li_pop;
+
+  assign li_push = push_valid_i & ~push_retx_i & push_i.li;
+  assign li_pop = fire & ~sel_retx & item.li;
   assign li_queued = (li_count_q != '0);
-  assign li_start = (li_state_q == LiIdle) & item_valid & item.li & ~drop & (mtt_out_q == '0) &
-      ~mtt_offered_q;
+  assign li_start = (li_state_q == LiIdle) & ~sel_retx & item_valid & item.li & ~drop & pkt_mtt_idle;
   assign li_ready = ~item.li | (li_state_q == LiDone) | ((li_state_q == LiIdle) & drop);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -347,7 +373,7 @@ module cps_sch_issue
       li_ok_q    <= 1'b0;
       li_count_q <= '0;
     end else begin
-      li_count_q <= li_count_q + SpaceW'(push_valid_i & push_i.li) - SpaceW'(item_pop & item.li);
+      li_count_q <= li_count_q + SpaceW'(li_push) - SpaceW'(li_pop);
       unique case (li_state_q)
         LiIdle: begin
           if (li_start) begin
@@ -366,7 +392,7 @@ module cps_sch_issue
           end
         end
         default: begin
-          if (fire) begin
+          if (fire & ~sel_retx) begin
             li_state_q <= LiIdle;
           end
         end
@@ -375,27 +401,29 @@ module cps_sch_issue
   end
 
   assign sch_mtt_inv_req_valid_o = (li_state_q == LiReq);
-  assign sch_mtt_inv_req_o.key = item.hdr.imm_ieth;
-  assign sch_mtt_inv_req_o.pd = item.li_pd;
+  assign sch_mtt_inv_req_o.key = pkt_head.hdr.imm_ieth;
+  assign sch_mtt_inv_req_o.pd = pkt_head.li_pd;
   assign sch_mtt_inv_req_o.check_pd = 1'b1;
 
   // The completion leaves as the item does, or not at all if the QP's epoch
   // moved meanwhile, and then the WQE is left to the flush
   always_comb begin
-    li_cpl_valid_o = item_valid & item.li & (li_state_q == LiDone) & send;
+    li_cpl_valid_o = ~sel_retx & item_valid & item.li & (li_state_q == LiDone) & send;
     li_cpl_o = item.cpl;
     li_cpl_o.status = li_ok_q ? StSuccess : StLocProtErr;
   end
 
-  // One output buffer feeds both builder queues, so the jobs of a QP stay
-  // in PSN order and at most one sent note leaves per cycle. A job may wait
-  // here after its epoch has moved on, when the issue queue no longer sees
-  // it, so a job that the epoch notes hit before it is offered is dropped
-  // here with its payload ticket freed. A job already offered stays offered,
-  // and the builder marks it from the same notes.
+  // Packet jobs wait in a two-entry output buffer for the builder's request
+  // queue, and retransmissions in a register of their own for its
+  // retransmission queue, so a retransmission's payload read never waits for
+  // request queue room. One of the two is offered at a time, so one sent note
+  // leaves per cycle: the buffer's head once it has been offered, else a
+  // waiting retransmission. A job may wait here after its epoch has moved on,
+  // when the lanes no longer see it, so a job that the epoch notes hit before
+  // it is offered is dropped here with its payload ticket freed. A job once
+  // offered stays offered, and the builder marks it from the same notes.
   sch_job_side_t side;
   sch_job_side_t head_side_q;
-  logic          head_retx_q;
   logic          out_take;
   tx_job_t       head_job_q;
 
@@ -419,33 +447,41 @@ module cps_sch_issue
   logic          head_stale_q;
   logic          spare_valid_q;
   logic          spare_stale_q;
-  logic          spare_retx_q;
   sch_job_side_t spare_side_q;
   tx_job_t       spare_job_q;
   logic          in_hit;
   logic          spare_hit;
+  logic          head_hit;
+  logic          head_offered_q;
 
   assign out_ready = buf_ready_q;
-  assign in_fire   = fire & send & buf_ready_q & ~item.li;
+  assign in_fire   = fire & send & buf_ready_q & ~item.li & ~item.hdr.retx;
   assign out_load  = ~head_valid_q | out_take;
 
   assign in_hit    = note_hits(note_valid, note, job.qpn, job.epoch);
   assign spare_hit = note_hits(note_valid, note, spare_job_q.qpn, spare_job_q.epoch);
+  assign head_hit  = note_hits(note_valid, note, head_job_q.qpn, head_job_q.epoch);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid_q  <= 1'b0;
-      head_stale_q  <= 1'b0;
+      head_valid_q <= 1'b0;
+      head_stale_q <= 1'b0;
+      head_offered_q <= 1'b0;
       spare_valid_q <= 1'b0;
       spare_stale_q <= 1'b0;
-      buf_ready_q   <= 1'b0;
+      buf_ready_q <= 1'b0;
     end else begin
       buf_ready_q <= out_load | ~(spare_valid_q | in_fire);
       if (out_load) begin
-        head_valid_q  <= spare_valid_q | in_fire;
-        head_stale_q  <= spare_valid_q ? (spare_stale_q | spare_hit) : in_hit;
-        spare_valid_q <= 1'b0;
+        head_valid_q   <= spare_valid_q | in_fire;
+        head_stale_q   <= spare_valid_q ? (spare_stale_q | spare_hit) : in_hit;
+        head_offered_q <= 1'b0;
+        spare_valid_q  <= 1'b0;
       end else begin
+        // A head held back behind a retransmission is marked here, as it is
+        // not offered to the builder yet
+        head_stale_q   <= head_stale_q | (head_hit & ~sch_txb_req_valid_o);
+        head_offered_q <= head_offered_q | sch_txb_req_valid_o;
         if (in_fire) begin
           spare_valid_q <= 1'b1;
         end
@@ -456,44 +492,91 @@ module cps_sch_issue
 
   always_ff @(posedge clk) begin
     if (out_load && spare_valid_q) begin
-      head_retx_q <= spare_retx_q;
       head_side_q <= spare_side_q;
       head_job_q  <= spare_job_q;
     end else if (out_load && in_fire) begin
-      head_retx_q <= item.hdr.retx;
       head_side_q <= side;
       head_job_q  <= job;
     end
     if (!out_load && in_fire) begin
-      spare_retx_q <= item.hdr.retx;
       spare_side_q <= side;
       spare_job_q  <= job;
     end
   end
 
-  assign sch_txb_req_valid_o = head_valid_q & ~head_stale_q & ~head_retx_q;
-  assign sch_txb_retx_valid_o = head_valid_q & ~head_stale_q & head_retx_q;
+  // Retransmission register
+  logic          retx_in_fire;
+  logic          retx_out_valid_q;
+  logic          retx_out_stale_q;
+  sch_job_side_t retx_out_side_q;
+  tx_job_t       retx_out_job_q;
+  logic          retx_out_hit;
+  logic          retx_out_take;
+  logic          head_drop;
+  logic          retx_out_drop;
+
+  assign retx_out_ready = ~retx_out_valid_q;
+  assign retx_in_fire = fire & send & ~item.li & item.hdr.retx;
+  assign retx_out_hit = note_hits(note_valid, note, retx_out_job_q.qpn, retx_out_job_q.epoch);
+
+  // One stale job is dropped per cycle, the head's first
+  assign head_drop = head_valid_q & head_stale_q;
+  assign retx_out_drop = retx_out_valid_q & retx_out_stale_q & ~head_drop;
+  assign retx_out_take = retx_out_drop | (sch_txb_retx_valid_o & sch_txb_retx_ready_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retx_out_valid_q <= 1'b0;
+      retx_out_stale_q <= 1'b0;
+    end else if (retx_in_fire) begin
+      retx_out_valid_q <= 1'b1;
+      retx_out_stale_q <= in_hit;
+    end else if (retx_out_take) begin
+      retx_out_valid_q <= 1'b0;
+    end else if (!sch_txb_retx_valid_o) begin
+      retx_out_stale_q <= retx_out_stale_q | retx_out_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retx_in_fire) begin
+      retx_out_side_q <= side;
+      retx_out_job_q  <= job;
+    end
+  end
+
+  assign sch_txb_req_valid_o = head_valid_q & ~head_stale_q & (head_offered_q | ~retx_out_valid_q);
+  assign sch_txb_retx_valid_o = retx_out_valid_q & ~retx_out_stale_q & ~sch_txb_req_valid_o;
   assign sch_txb_req_o = head_job_q;
-  assign sch_txb_retx_o = head_job_q;
-  assign out_take = head_stale_q | (head_retx_q ? sch_txb_retx_ready_i : sch_txb_req_ready_i);
+  assign sch_txb_retx_o = retx_out_job_q;
+  assign out_take = head_stale_q | (sch_txb_req_valid_o & sch_txb_req_ready_i);
 
   // Sent note in the cycle the builder takes the job
   always_comb begin
-    sch_rqc_sent_valid_o   = head_valid_q & ~head_stale_q & out_take & head_side_q.note;
-    sch_rqc_sent_o         = '0;
-    sch_rqc_sent_o.act_idx = head_side_q.act_idx;
-    sch_rqc_sent_o.qpn     = head_job_q.qpn;
-    sch_rqc_sent_o.timeout = head_side_q.timeout;
-    sch_rqc_sent_o.retx    = head_retx_q;
+    sch_rqc_sent_o = '0;
+    if (sch_txb_retx_valid_o) begin
+      sch_rqc_sent_valid_o   = sch_txb_retx_valid_o & sch_txb_retx_ready_i & retx_out_side_q.note;
+      sch_rqc_sent_o.act_idx = retx_out_side_q.act_idx;
+      sch_rqc_sent_o.qpn     = retx_out_job_q.qpn;
+      sch_rqc_sent_o.timeout = retx_out_side_q.timeout;
+      sch_rqc_sent_o.retx    = 1'b1;
+    end else begin
+      sch_rqc_sent_valid_o   = sch_txb_req_valid_o & sch_txb_req_ready_i & head_side_q.note;
+      sch_rqc_sent_o.act_idx = head_side_q.act_idx;
+      sch_rqc_sent_o.qpn     = head_job_q.qpn;
+      sch_rqc_sent_o.timeout = head_side_q.timeout;
+    end
   end
 
   assign cpl_issue_o = fire & send & item.cpl_valid;
-  assign cpl_stale_o = head_valid_q & head_stale_q & head_job_q.cpl_valid;
+  assign cpl_stale_o = (head_drop & head_job_q.cpl_valid) |
+      (retx_out_drop & retx_out_job_q.cpl_valid);
 
   // A stale job gives its payload back
-  assign tk_stale_valid_o  = head_valid_q & head_stale_q & (head_job_q.pay_src == PaySrcLanding) &
-      (head_job_q.pay_len != '0);
-  assign tk_stale_ticket_o = head_job_q.pay_ticket;
+  assign tk_stale_valid_o = head_drop ?
+      ((head_job_q.pay_src == PaySrcLanding) & (head_job_q.pay_len != '0)) :
+      (retx_out_drop & (retx_out_job_q.pay_src == PaySrcLanding) & (retx_out_job_q.pay_len != '0));
+  assign tk_stale_ticket_o = head_drop ? head_job_q.pay_ticket : retx_out_job_q.pay_ticket;
 
   // Table report
   always_comb begin

@@ -5,17 +5,21 @@
 // the issue queue and the new send state for the table. The entry stays busy
 // until its update is written, so a QP has one packet in here at a time.
 // Packets below the PSN a QP had reached before its last rewind are marked
-// as retransmissions. A local invalidate takes no PSN and goes to the issue
-// queue as an item of its own, once every earlier WQE is acknowledged and the
-// queue is empty.
+// as retransmissions. A rewound QP is picked ahead of the others while the
+// issue stage's retransmission lane has room, and its packets go to that lane
+// until one is not a retransmission. A local invalidate takes no PSN and goes
+// to the packet lane as an item of its own, once every earlier WQE is
+// acknowledged and the lane is empty.
 module cps_sch_seg
   import cps_pkg::*;
   import cps_sch_pkg::*;
 #(
     parameter  int unsigned ActEntries = 64,
     parameter  int unsigned IssueDepth = 4,
+    parameter  int unsigned RetxDepth  = 1,
     localparam int unsigned EntIdxW    = (ActEntries > 1) ? $clog2(ActEntries) : 1,
-    localparam int unsigned SpaceW     = $clog2(IssueDepth + 1)
+    localparam int unsigned SpaceW     = $clog2(IssueDepth + 1),
+    localparam int unsigned RetxSpaceW = $clog2(RetxDepth + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,6 +28,9 @@ module cps_sch_seg
     input  logic [ActEntries-1:0] pick_ready_i,
     input  logic                  walk_claim_i,
     input  logic [    SpaceW-1:0] issue_space_i,
+    input  logic [RetxSpaceW-1:0] retx_space_i,
+    input  logic                  retx_mark_valid_i,
+    input  logic [   EntIdxW-1:0] retx_mark_idx_i,
     output logic                  pick_valid_o,
     output logic [   EntIdxW-1:0] pick_idx_o,
 
@@ -38,6 +45,7 @@ module cps_sch_seg
     output logic                          seg_upd_valid_o,
     output sch_seg_upd_t                  seg_upd_o,
     output logic                          issue_push_valid_o,
+    output logic                          issue_push_retx_o,
     output sch_issue_t                    issue_push_o,
     output logic         [      AhnW-1:0] issue_push_ahn_o,
     output mtt_req_t                      issue_push_mtt_o,
@@ -51,18 +59,33 @@ module cps_sch_seg
   // ---------------------------------------------------------------------------
   // P0: pick
   // ---------------------------------------------------------------------------
-  logic               p1_valid_q;
-  logic [EntIdxW-1:0] p1_idx_q;
-  logic               p2_valid_q;
-  logic [EntIdxW-1:0] p2_idx_q;
-  logic               p3_valid_q;
-  logic [EntIdxW-1:0] p3_idx_q;
-  logic [        2:0] in_flight;
-  logic               pick_allow;
-  logic [EntIdxW-1:0] arb_idx;
+  logic                  p1_valid_q;
+  logic [   EntIdxW-1:0] p1_idx_q;
+  logic                  p2_valid_q;
+  logic [   EntIdxW-1:0] p2_idx_q;
+  logic                  p3_valid_q;
+  logic [   EntIdxW-1:0] p3_idx_q;
+  logic                  p1_retx_lane_q;
+  logic                  p2_retx_lane_q;
+  logic                  p3_retx_lane_q;
+  logic [           2:0] pkt_in_flight;
+  logic [           2:0] retx_in_flight;
+  logic                  pkt_allow;
+  logic                  retx_allow;
+  logic [ActEntries-1:0] retx_pending_q;
+  logic [ActEntries-1:0] retx_ready;
+  logic                  retx_pick;
+  logic [   EntIdxW-1:0] arb_idx;
 
-  assign in_flight  = 3'(p1_valid_q) + 3'(p2_valid_q) + 3'(p3_valid_q);
-  assign pick_allow = ~walk_claim_i & (32'(issue_space_i) > 32'(in_flight));
+  assign retx_in_flight = 3'(p1_valid_q && p1_retx_lane_q) + 3'(p2_valid_q && p2_retx_lane_q) +
+      3'(p3_valid_q && p3_retx_lane_q);
+  assign pkt_in_flight = 3'(p1_valid_q) + 3'(p2_valid_q) + 3'(p3_valid_q) - retx_in_flight;
+  assign pkt_allow = ~walk_claim_i & (32'(issue_space_i) > 32'(pkt_in_flight));
+  assign retx_allow = ~walk_claim_i & (32'(retx_space_i) > 32'(retx_in_flight));
+
+  // Rewound QPs first, while the retransmission lane has room
+  assign retx_ready = pick_ready_i & retx_pending_q;
+  assign retx_pick = retx_allow & (|retx_ready);
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The index alone names the winner
@@ -71,25 +94,31 @@ module cps_sch_seg
   ) u_pick_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req_i    (pick_ready_i),
+      .req_i    (retx_pick ? retx_ready : pick_ready_i),
       .gnt_o    (),
       .gnt_idx_o(arb_idx),
       .advance_i(pick_valid_o)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign pick_valid_o = pick_allow & (|pick_ready_i);
+  assign pick_valid_o = retx_pick | (pkt_allow & (|pick_ready_i));
   assign pick_idx_o   = arb_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
+      p1_valid_q     <= 1'b0;
+      p2_valid_q     <= 1'b0;
+      p3_valid_q     <= 1'b0;
+      p1_retx_lane_q <= 1'b0;
+      p2_retx_lane_q <= 1'b0;
+      p3_retx_lane_q <= 1'b0;
     end else begin
-      p1_valid_q <= pick_valid_o;
-      p2_valid_q <= p1_valid_q;
-      p3_valid_q <= p2_valid_q;
+      p1_valid_q     <= pick_valid_o;
+      p2_valid_q     <= p1_valid_q;
+      p3_valid_q     <= p2_valid_q;
+      p1_retx_lane_q <= retx_pick;
+      p2_retx_lane_q <= p1_retx_lane_q;
+      p3_retx_lane_q <= p2_retx_lane_q;
     end
   end
 
@@ -280,7 +309,8 @@ module cps_sch_seg
   always_comb begin
     if (p3_status_q != StSuccess) begin
       p3_action = SegError;
-    end else if (p3_hold_q || (p3_is_li_q && issue_space_i != SpaceW'(IssueDepth))) begin
+    end else if (p3_hold_q ||
+                 (p3_is_li_q && (p3_retx_lane_q || issue_space_i != SpaceW'(IssueDepth)))) begin
       p3_action = SegHold;
     end else begin
       p3_action = SegPacket;
@@ -389,6 +419,29 @@ module cps_sch_seg
     seg_upd_o.status = p3_status_q;
   end
 
+  // Rewound QPs. A QP stays marked through its retransmissions, and a pick
+  // for the packet lane, a local invalidate or an error ends the mark. A
+  // rewind wins over a clear in the same cycle.
+  logic p3_retx_done;
+
+  assign p3_retx_done = p3_valid_q & p3_retx_lane_q & ~p3_hold_q &
+      ~((p3_action == SegPacket) & p3_retx_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retx_pending_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ActEntries; entry++) begin
+        if (retx_mark_valid_i && retx_mark_idx_i == EntIdxW'(entry)) begin
+          retx_pending_q[entry] <= 1'b1;
+        end else if ((pick_valid_o && !retx_pick && arb_idx == EntIdxW'(entry)) ||
+                     (p3_retx_done && p3_idx_q == EntIdxW'(entry))) begin
+          retx_pending_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Inline ticket of an empty inline WQE goes back at once
   assign tk_free_valid_o  = p3_valid_q & (p3_action == SegPacket) & p3_info_q.ticket_held &
       ~(p3_inline & p3_has_pay);
@@ -397,6 +450,7 @@ module cps_sch_seg
   // Issue queue entry
   always_comb begin
     issue_push_valid_o = p3_valid_q & (p3_action == SegPacket);
+    issue_push_retx_o = p3_retx_lane_q;
     issue_push_o = '0;
     issue_push_o.act_idx = ActIdxW'(p3_idx_q);
     issue_push_o.store_idx = p3_info_q.send_ptr;

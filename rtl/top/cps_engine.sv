@@ -393,6 +393,7 @@ module cps_engine
   dma_pay_req_t sch_dma_pay_req;
   logic sch_dma_pay_req_ready;
   logic sch_dma_pay_req_valid;
+  logic dma_sch_pay_taken;
   dma_rd_req_t sch_dma_rd_req;
   logic sch_dma_rd_req_ready;
   logic sch_dma_rd_req_valid;
@@ -404,6 +405,14 @@ module cps_engine
   logic mtt_sch_inv_rsp_valid;
   logic sch_mtt_req_ready;
   logic sch_mtt_req_valid;
+  logic sch_mtt_cancel;
+  mtt_req_t sch_mtt_retx_req;
+  logic sch_mtt_retx_req_valid;
+  logic sch_mtt_retx_req_ready;
+  mtt_rsp_t mtt_sch_retx_rsp;
+  logic mtt_sch_retx_rsp_valid;
+  logic mtt_sch_retx_rsp_ready;
+  logic sch_mtt_retx_cancel;
   sch_cpl_req_t sch_rqc_cpl;
   logic sch_rqc_cpl_ready;
   logic sch_rqc_cpl_valid;
@@ -690,6 +699,14 @@ module cps_engine
       .mtt_sch_rsp_valid_i(mtt_sch_rsp_valid),
       .mtt_sch_rsp_ready_o(mtt_sch_rsp_ready),
       .mtt_sch_rsp_i(mtt_sch_rsp),
+      .sch_mtt_cancel_o(sch_mtt_cancel),
+      .sch_mtt_retx_req_valid_o(sch_mtt_retx_req_valid),
+      .sch_mtt_retx_req_ready_i(sch_mtt_retx_req_ready),
+      .sch_mtt_retx_req_o(sch_mtt_retx_req),
+      .mtt_sch_retx_rsp_valid_i(mtt_sch_retx_rsp_valid),
+      .mtt_sch_retx_rsp_ready_o(mtt_sch_retx_rsp_ready),
+      .mtt_sch_retx_rsp_i(mtt_sch_retx_rsp),
+      .sch_mtt_retx_cancel_o(sch_mtt_retx_cancel),
       .sch_mtt_inv_req_valid_o(sch_mtt_inv_req_valid),
       .sch_mtt_inv_req_ready_i(sch_mtt_inv_req_ready),
       .sch_mtt_inv_req_o(sch_mtt_inv_req),
@@ -703,6 +720,7 @@ module cps_engine
       .sch_dma_pay_req_valid_o(sch_dma_pay_req_valid),
       .sch_dma_pay_req_ready_i(sch_dma_pay_req_ready),
       .sch_dma_pay_req_o(sch_dma_pay_req),
+      .dma_sch_pay_taken_i(dma_sch_pay_taken),
       .dma_sch_pay_ticket_i(dma_sch_pay_ticket),
       .sch_dma_free_valid_o(sch_dma_free_valid),
       .sch_dma_free_ready_i(sch_dma_free_ready),
@@ -1025,17 +1043,14 @@ module cps_engine
       .mtt_sch_rsp_valid_o(mtt_sch_rsp_valid),
       .mtt_sch_rsp_ready_i(mtt_sch_rsp_ready),
       .mtt_sch_rsp_o(mtt_sch_rsp),
-      // The scheduler cancels nothing and has no retransmission lane yet
-      .sch_mtt_cancel_i(1'b0),
-      .sch_mtt_retx_req_valid_i(1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .sch_mtt_retx_req_ready_o(),
-      .sch_mtt_retx_req_i('0),
-      .mtt_sch_retx_rsp_valid_o(),
-      .mtt_sch_retx_rsp_ready_i(1'b1),
-      .mtt_sch_retx_rsp_o(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .sch_mtt_retx_cancel_i(1'b0),
+      .sch_mtt_cancel_i(sch_mtt_cancel),
+      .sch_mtt_retx_req_valid_i(sch_mtt_retx_req_valid),
+      .sch_mtt_retx_req_ready_o(sch_mtt_retx_req_ready),
+      .sch_mtt_retx_req_i(sch_mtt_retx_req),
+      .mtt_sch_retx_rsp_valid_o(mtt_sch_retx_rsp_valid),
+      .mtt_sch_retx_rsp_ready_i(mtt_sch_retx_rsp_ready),
+      .mtt_sch_retx_rsp_o(mtt_sch_retx_rsp),
+      .sch_mtt_retx_cancel_i(sch_mtt_retx_cancel),
       .rsp_mtt_req_valid_i(rsp_mtt_req_valid),
       .rsp_mtt_req_ready_o(rsp_mtt_req_ready),
       .rsp_mtt_req_i(rsp_mtt_req),
@@ -1115,6 +1130,7 @@ module cps_engine
       .dma_rd_rsp_o(dma_rd_rsp),
       .sch_dma_pay_req_valid_i(sch_dma_pay_req_valid),
       .sch_dma_pay_req_ready_o(sch_dma_pay_req_ready),
+      .dma_sch_pay_taken_o(dma_sch_pay_taken),
       .sch_dma_pay_req_i(sch_dma_pay_req),
       .dma_sch_pay_ticket_o(dma_sch_pay_ticket),
       .rdr_dma_pay_req_valid_i(rdr_dma_pay_req_valid),

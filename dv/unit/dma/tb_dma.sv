@@ -364,6 +364,7 @@ module tb_dma
       .dma_rd_rsp_o(rd_rsp),
       .sch_dma_pay_req_valid_i(pay_valid),
       .sch_dma_pay_req_ready_o(pay_ready),
+      .dma_sch_pay_taken_o(),
       .sch_dma_pay_req_i(pay_req),
       .dma_sch_pay_ticket_o(pay_ticket),
       .rdr_dma_pay_req_valid_i(1'b0),

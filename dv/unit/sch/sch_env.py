@@ -203,8 +203,13 @@ class Env:
         self.ctx_rsps = deque()        # (due, rsp int)
         self.ctx_log = []
         self.ah_rsps = deque()
-        self.mtt_rsps = deque()        # (due, rsp int)
+        # Per translation port (packets, retransmissions): (due, rsp int), in request order
+        self.mtt_rsps = {"": deque(), "retx_": deque()}
         self.mtt_log = []
+        self.mtt_cancels = 0
+        self.pay_only_retx = False
+        self.pay_offered = False
+        self.pay_offer_retx = False
         self.wqe_reads = deque()       # (due, [beats])
         self.wqe_beats = deque()
         self.tickets_free = list(range(PAY_TICKETS))
@@ -371,11 +376,12 @@ class Env:
         else:
             self.drive("ctx_sch_ah_rsp_valid_i", 0)
         # translation
-        self.drive("sch_mtt_req_ready_i", 1)
-        mtt_valid = bool(self.mtt_rsps) and self.mtt_rsps[0][0] <= cyc
-        self.drive("mtt_sch_rsp_valid_i", int(mtt_valid))
-        if mtt_valid:
-            self.drive("mtt_sch_rsp_i", self.mtt_rsps[0][1])
+        for port, rsps in self.mtt_rsps.items():
+            self.drive(f"sch_mtt_{port}req_ready_i", 1)
+            mtt_valid = bool(rsps) and rsps[0][0] <= cyc
+            self.drive(f"mtt_sch_{port}rsp_valid_i", int(mtt_valid))
+            if mtt_valid:
+                self.drive(f"mtt_sch_{port}rsp_i", rsps[0][1])
         # DMA
         self.drive("sch_dma_rd_req_ready_i", 1)
         while self.wqe_reads and self.wqe_reads[0][0] <= cyc:
@@ -393,8 +399,14 @@ class Env:
                 ticket_valid=1, ticket=ticket, data=beat["data"]))
         else:
             self.drive("dma_rd_rsp_valid_i", 0)
-        pay_ok = bool(self.tickets_free) and self.rng.random() < self.pay_ready
+        # As in the DMA, a request is taken, and then answered, only after it has been offered for
+        # a cycle, and until it is taken the scheduler may offer another in its place
+        pay_ok = bool(self.tickets_free) and self.pay_offered and self.rng.random() < self.pay_ready
+        if self.pay_only_retx:
+            # Landing room for retransmissions only, which may use the reserve
+            pay_ok = bool(self.tickets_free) and self.pay_offer_retx
         self.drive("sch_dma_pay_req_ready_i", int(pay_ok))
+        self.drive("dma_sch_pay_taken_i", int(pay_ok))
         self.drive("dma_sch_pay_ticket_i", self.tickets_free[0] if self.tickets_free else 0)
         self.drive("sch_dma_free_ready_i", int(self.rng.random() < 0.8))
         # builder
@@ -443,12 +455,21 @@ class Env:
             ah = self.ahs.get(ahn)
             word = AH_RSP.pack(bad=0, ah=ah) if ah else AH_RSP.pack(bad=1)
             self.ah_rsps.append((cyc + self.ah_lat, word))
-        if self.cache.get("mtt_sch_rsp_valid_i") and g("mtt_sch_rsp_ready_o"):
-            self.mtt_rsps.popleft()
-        if g("sch_mtt_req_valid_o"):
-            self.mtt_request(MTT_REQ.unpack(g("sch_mtt_req_o")))
+        for port, rsps in self.mtt_rsps.items():
+            answered = self.cache.get(f"mtt_sch_{port}rsp_valid_i")
+            if answered and g(f"mtt_sch_{port}rsp_ready_o"):
+                rsps.popleft()
+            if g(f"sch_mtt_{port}cancel_o"):
+                self.check(bool(rsps) and not answered, f"cancel on {port or 'packet '}port without a lookup")
+                if rsps:
+                    rsps.popleft()
+                self.mtt_cancels += 1
+            if g(f"sch_mtt_{port}req_valid_o"):
+                self.mtt_request(MTT_REQ.unpack(g(f"sch_mtt_{port}req_o")), rsps)
         if g("sch_dma_rd_req_valid_o"):
             self.wqe_request(RD_REQ.unpack(g("sch_dma_rd_req_o")))
+        self.pay_offered = bool(g("sch_dma_pay_req_valid_o"))
+        self.pay_offer_retx = self.pay_offered and bool(PAY_REQ.unpack(g("sch_dma_pay_req_o"))["retx"])
         if self.cache.get("sch_dma_pay_req_ready_i") and g("sch_dma_pay_req_valid_o"):
             ticket = self.tickets_free.pop(0)
             req = PAY_REQ.unpack(g("sch_dma_pay_req_o"))
@@ -527,7 +548,7 @@ class Env:
         self.ctx_rsps.append((self.cycle + self.ctx_lat, CTX_RSP.pack(**rsp)))
 
     # ------------------------------------------------------------ translation
-    def mtt_request(self, r):
+    def mtt_request(self, r, rsps):
         owner = self.qps.get(r["key"] >> 8)
         status = KEY_OK
         if owner is None or (r["key"] & 0xFF) != 0x5A:
@@ -542,7 +563,7 @@ class Env:
         word = MTT_RSP.pack(status=status, seg0_addr=s0a, seg0_len=s0l, seg1_addr=s1a,
                             seg1_len=s1l)
         self.mtt_log.append(r)
-        self.mtt_rsps.append((self.cycle + self.mtt_lat, word))
+        rsps.append((self.cycle + self.mtt_lat, word))
 
     # -------------------------------------------------------------------- DMA
     def wqe_request(self, r):

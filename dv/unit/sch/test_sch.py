@@ -24,7 +24,8 @@ INPUTS = [
     "sch_dma_pay_req_ready_i", "sch_dma_free_ready_i", "sch_txb_req_ready_i",
     "sch_txb_retx_ready_i", "rqc_sch_retire_valid_i", "sch_rqc_rec_ready_i",
     "sch_rqc_cpl_ready_i", "rqc_sch_tick_i", "sch_cqe_drained_ready_i", "txb_sch_cpl_valid_i",
-    "txb_sch_cpl_drop_i", "mtt_sch_inv_rsp_valid_i",
+    "txb_sch_cpl_drop_i", "mtt_sch_inv_rsp_valid_i", "sch_mtt_retx_req_ready_i", "mtt_sch_retx_rsp_valid_i",
+    "dma_sch_pay_taken_i",
 ]
 OUTPUT_VALIDS = [
     "sch_dbc_defer_valid_o", "sch_ctx_req_valid_o", "sch_ctx_ah_req_valid_o",
@@ -32,6 +33,7 @@ OUTPUT_VALIDS = [
     "sch_dma_free_valid_o", "sch_txb_req_valid_o", "sch_txb_retx_valid_o", "sch_rqc_rec_valid_o",
     "sch_rqc_cpl_valid_o", "dbc_sch_note_ready_o", "rqc_sch_retire_ready_o",
     "sch_rqc_sent_valid_o", "sch_cqe_drained_valid_o", "txb_sch_cpl_ready_o", "sch_mtt_inv_req_valid_o",
+    "sch_mtt_retx_req_valid_o", "sch_mtt_cancel_o", "sch_mtt_retx_cancel_o",
 ]
 
 
@@ -603,6 +605,29 @@ async def rewind_with_queued_jobs(dut):
     stale_before = target.stale
     await settle(env, 400)
     assert target.stale - stale_before <= 2, f"{target.stale} old-epoch jobs left the scheduler"
+    await finish(env, qps, limit=40000)
+
+
+@cocotb.test()
+async def retransmission_passes_stalled_reads(dut):
+    """Other QPs' payload reads wait for landing room when the NAK arrives. The retransmission
+    takes its own lane past them, and the DMA port from the read it finds waiting there."""
+    env = await start(dut, seed=41, txb_ready=0.5)
+    qps = [env.add_qp(Qp(140 + i, RC, mtu=3, psn=0x200 * i)) for i in range(4)]
+    for qp in qps:
+        for _ in range(3):
+            env.post(qp, WRITE, 3000)
+        env.ring_doorbell(qp)
+    target = qps[2]
+    target.no_ack = True
+    await settle(env, 0, until=lambda: len(target.seen) >= 2, limit=6000)
+    env.pay_only_retx = True
+    await settle(env, 200)
+    await go_back(env, target, target.seen[0][0])
+    await settle(env, 0, until=lambda: env.recovery, limit=400)
+    env.pay_only_retx = False
+    dut._log.info("rewind to payload read with the other reads held: %s cycles", env.recovery)
+    assert env.recovery[0] <= 20, env.recovery
     await finish(env, qps, limit=40000)
 
 
