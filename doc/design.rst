@@ -156,12 +156,14 @@ one, so a hold is released by the retirement that brings the count down.
 
 A local invalidate WQE takes no PSN. The segmenter holds it until every earlier WQE of its QP is
 retired (``started_unretired`` is 0), which is stricter than a fence, and queues it only into an
-empty issue queue, so it is the oldest item there. At the head of the queue it sends its request to
-the translation unit's invalidation engine and waits for the answer, and then leaves as a completion
-with status 0 or 4 and its store entry freed. While it is queued the issue stage offers no
+empty packet lane of the issue stage, so it is the oldest item there. At the head of the lane it
+sends its request to the translation unit's invalidation engine and waits for the answer, and then
+leaves as a completion
+with status 0 or 4 and its store entry freed. While it is queued the packet lane offers no
 translation for the packets behind it. The invalidation waits for any lookup of its key that is in
 the translation unit to be taken, and such a lookup could only be taken behind the local invalidate,
-so without this hold the two would wait on each other.
+so without this hold the two would wait on each other. The retransmission lane has its own
+translation port and keeps moving meanwhile.
 
 For a packet with payload the scheduler asks the translation unit for the physical segments and
 the DMA for the payload, which lands in the 24 KB landing buffer under a ticket. The job then goes to
@@ -272,16 +274,36 @@ if that lies inside the READ, and its first PSN otherwise.
 Every packet cut below the end of the retransmission is a retransmission. Its job goes to the
 builder's retransmission queue and its payload read carries ``retx``. The WQE itself stays in the
 store, so a retransmission costs one host read, of its payload. An inline WQE whose payload was
-already sent reads the 64 B inline half of its ring slot again, which is also one read. Jobs of the
-old epoch that are still in the scheduler's issue queue are dropped there without a payload read.
-The issue stage offers a translation request only when no answer is owed, and a dropped job whose
-request has not been offered yet takes it out of the queue unsent. So after a rewind the
-retransmission waits for at most one translation of the old epoch, the one already in the unit.
-The two-entry output buffer behind it holds jobs whose payload read has been issued, and these may
-wait there for builder queue space long after the note. The output buffer marks its own jobs from
-the same notes, and a job marked before it is offered to the builder is dropped there, its payload
-ticket going back to the DMA. A job already offered must stay offered until the builder takes it,
-so the builder's queue keeps the note that hit its waiting input and marks the job as it is pushed.
+already sent reads the 64 B inline half of its ring slot again, which is also one read.
+
+The retransmission gets its own way through the scheduler, so that it does not queue behind other
+QPs' packets whose payload reads wait for landing room. The walker marks the entry it rewinds, and
+while the issue stage's retransmission lane (one packet) has room the pick takes marked entries
+first. A marked entry's packets go to that lane until one of them is not a retransmission, and a
+pick of the entry for the packet lane clears the mark. The issue stage serves the retransmission
+lane's head first, with its own translation port, and address-handle lookups for it go ahead of
+the packet lane's. Its payload read may also take the scheduler's DMA port from a packet whose read
+is still waiting for landing room. The DMA reports when it has begun to take a request (the request
+is in its check stage or answered, ``dma_sch_pay_taken``), and until then the scheduler may offer
+another one in its place. A retransmission's read may use the landing reserve, so it is taken at
+once. A packet of the packet lane never passes a retransmission of its QP, because the packet lane
+moves only while the retransmission lane is empty.
+
+Jobs of the old epoch that are still in the scheduler's issue lanes are dropped there without a
+payload read. A dropped job whose translation request has not been offered yet takes it out of the
+queue unsent, and one whose lookup is in the translation unit cancels it, so a rewind never waits
+for a translation of the old epoch.
+
+Jobs whose payload read has been issued wait for the builder in a two-entry output buffer (request
+jobs) or in a one-job retransmission register, so a retransmission never waits for room in the
+builder's request queue before its read is issued. One of the two is offered at a time, so at most
+one sent note leaves per cycle. A head that is already offered stays offered until the builder
+takes it, and the retransmission waits for that. A head that has not been offered yet waits behind
+the retransmission. Jobs may wait in both places long after an epoch note. Each marks its own jobs
+from the same notes while they are not offered, and such a job is dropped there, its payload ticket
+going back to the DMA (the head's first, when both are dropped in one cycle). A job already offered
+stays offered, so the builder's queue keeps the note that hit its waiting input and marks the job as
+it is pushed.
 
 The scheduler's share of the recovery path, from the retire request to the retransmission's payload
 read, is counted below. With no WQE to retire and a 5-cycle translation hit it is 14 cycles.
@@ -296,9 +318,9 @@ read, is counted below. With no WQE to retire and a 5-cycle translation hit it i
      - 2, plus 3 per WQE retired
    * - Offset of the rewound PSN, then the rewind written into the entry
      - 2
-   * - Round-robin pick and the segmenter's three stages
+   * - Pick of the marked entry and the segmenter's three stages
      - 4
-   * - Issue queue and translation request
+   * - Retransmission lane and translation request
      - 1
    * - Translation of the payload address
      - 5 on a hit
@@ -907,15 +929,22 @@ a translation cache of ``XLATE_ENTRIES`` page-table entries (512 at the default)
 filled a 64 B line at a time with a prefetch of the next line. A lookup checks the key byte, state,
 PD, rights and bounds, and returns at most two physical segments split at a page boundary.
 
-The scheduler, the responder, the read and atomic responder and requester completion each have one
-lookup port, and each port has at most one lookup in the unit, so answers come back in request
-order. The ports are picked round robin. A lookup goes through a five-stage pipeline: port
-pick, key-cache match, entry checks and page arithmetic (two stages), then the answer. A lookup
-whose key or page-table line is missing starts a fill through the DMA and waits until a fill of
-that kind installs, then runs again from the start. A lookup that reaches the upper half of a
-page-table line queues a prefetch of the next line of the region, so a message streamed through a
-region does not wait on the page table. When several checks fail, the status reports the first of
-state, key byte, PD, rights and bounds. A lookup of length zero passes without a check.
+The scheduler has two lookup ports, one for each lane of its issue stage, and the responder, the
+read and atomic responder and requester completion have one each. Each port keeps its lookups in a
+small ring and answers them in request order: four at once on the scheduler's packet port, one on
+the others. The ports are picked round robin, and within a port the oldest lookup that is ready to
+run goes first, so a hit can run while an older lookup of the same port waits for a fill. Its answer
+is kept until the older one has been taken. A port can cancel its oldest lookup, which the
+scheduler does for a packet that a rewind made stale. A cancelled lookup that is in the pipeline
+keeps its place in the ring until it leaves the pipeline, so the place is not reused under it.
+
+A lookup goes through a five-stage pipeline: port pick, key-cache match, entry checks and page
+arithmetic (two stages), then the answer. A lookup whose key or page-table line is missing starts a
+fill through the DMA and waits until a fill of that kind installs, then runs again from the start. A
+lookup that reaches the upper half of a page-table line queues a prefetch of the next line of the
+region, so a message streamed through a region does not wait on the page table. When several checks
+fail, the status reports the first of state, key byte, PD, rights and bounds. A lookup of length
+zero passes without a check.
 
 Translation cache
 ~~~~~~~~~~~~~~~~~
@@ -948,8 +977,12 @@ reads the entry from host memory and fails on its state.
 The engine then waits for every translation handed out before the lock to reach the DMA, and puts a
 DMA fence behind them. The fence's done pulse releases the answer. A translation is handed out when
 its answer is taken by the port. At the scheduler that is the cycle in which the payload request is
-accepted by the DMA (or the job is dropped), so the engine only notes, at acceptance, whether the
-scheduler's port has a lookup of the key in the unit, and waits until that answer has been taken. The
+accepted by the DMA (or the job is dropped and its lookup cancelled), so the engine only notes, at
+acceptance, whether each scheduler port has a lookup of the key in the unit, and waits until that
+answer has been taken. The packet port holds up to four lookups, so the unit tells the engine of a
+take only when none of the key is left behind it in the acceptance cycle, and from the next cycle
+only when the last lookup that was in the port then has been taken. The wait can therefore cover a
+few lookups of other keys, which are answered without the invalidation. The
 responder keeps translations for a while: in its lock stage, in its four-entry job queue and in
 placement. It reports each one when placement's last write request for the packet is accepted by
 the DMA (``rsp_mtt_used``), or when it drops one it will not place (``rsp_mtt_drop``). The engine

@@ -68,8 +68,11 @@ not built yet, the row says so, and the rule stands in the design for when it is
        record is in a four-record buffer, so up to four retired WQEs never make it wait for their
        CQEs, and the builder starts nothing but ACKs while a retransmission is queued. Scheduler unit tests
        ``rewind_mid_message`` (12 cycles from retire request to payload read) and
-       ``rewind_with_queued_jobs``, the packet-path unit test for the hold. Top-level
-       ``perf_recovery`` (``make perf``) measures the recovery latency under the 8-QP WRITE load.
+       ``rewind_with_queued_jobs``, the packet-path unit test for the hold. The retransmission has
+       its own lane, translation port and output register in the scheduler, and takes the DMA port
+       from a packet read that waits for landing room (``retransmission_passes_stalled_reads``).
+       Top-level ``perf_recovery`` (``make perf``) measures the recovery latency under the 8-QP
+       WRITE load.
    * - 6
      - At 25 Mpps over 64 QPs, about 96 prefetched and 30 to 55 sent WQEs exceed a 128-entry store.
      - serious

@@ -42,12 +42,15 @@ failing CI.
    * - Test
      - Reason
    * - ``nak_held_in_queue``
-     - The first retransmission leaves about 850 cycles after the sequence-error NAK reaches the
-       receive port on an otherwise idle engine, against 64 cycles plus one host read. The
-       scheduler's one translation port holds a lookup of a packet that the rewind made stale,
-       and in this test every new WRITE misses both the key and the page-table caches, so the
-       retransmission's lookup waits up to two host reads for it. The same two reads per new
-       WRITE limit an idle QP to one 900 B packet every 2.15 µs, as before this version.
+     - The first retransmission leaves 459 cycles after the sequence-error NAK reaches the receive
+       port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). A
+       stale lookup no longer holds it, which cost up to two host reads (850 cycles before). In one
+       run with the host model's AR and R times printed (not kept in the repository), the
+       retransmission's payload read left 98 cycles after the NAK, its first beat came back 333
+       cycles later, and the packet's first beat reached the link 27 cycles after that. The path
+       from the NAK to the read sets the figure. It is 34 cycles over its 64, and it includes the
+       retirement of the three WQEs before the lost one. Which stage takes the extra cycles was
+       not traced.
    * - ``err_mid_message``
      - A 1,024 B RC SEND at an MTU of 256 B loses its last packet, so the receive WQE 0 it took
        stays open, with WQEs 1 and 2 posted behind it. The receiving QP is moved to ERR. The
@@ -68,16 +71,18 @@ failing CI.
        ``lossy_random_rd`` passes on its CI seed but hangs on seeds 3 and 6 (``CPS_SEED``). Seed 3
        shows this pattern, and seed 6 was not traced.
    * - ``busy_qps`` at the default build (outside the CI selection)
-     - With 96 busy QPs on 64 active entries every QP progresses evenly, but only 6 to 8 of 20
-       messages per QP had completed at the stated bound of 254 µs (about 2.6 million messages a
-       second). The minimum build's version, in CI, passes. Every message of the test registers its
-       own memory region, so every translation misses the key and translation caches and takes two
-       host reads, about 196 cycles at the test's 200 ns host latency. The translation unit holds one
-       lookup per port, and cycle counters bound into the units for one run (not kept in the
-       repository) show the sender's issue stage waiting on a translation for 99% of the run and
-       the receiver's lock stage waiting on one (an R_Key or receive-buffer key check) for 92%.
-       Meeting the bound needs several lookups in flight per port, and key checks that the
-       responder starts from its intake, ahead of the lock stage, as it does its receive WQE reads.
+     - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
+       of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its
+       completions. The minimum build's version, in CI, passes. Every message of the test registers
+       its own memory region, so every translation misses the key and translation caches and takes
+       two host reads, about 196 cycles at the test's 200 ns host latency. The scheduler's
+       translation port now keeps four lookups in flight. The responder's port still holds one, and
+       in an earlier run cycle counters bound into the units (not kept in the repository) showed
+       the receiver's lock stage waiting on a key check (an R_Key or receive-buffer key) for 92%
+       of the run. The receiver is therefore the likely limit now, which was not measured again.
+       Meeting the bound needs key checks that
+       the responder starts from its intake, ahead of the lock stage, as it does its receive WQE
+       reads, with several lookups in flight on its port.
 
 Targets
 -------
@@ -104,14 +109,19 @@ Targets
        the prefetch ran further ahead, and the receive WQE cache evicted predicted entries before
        their packets were taken. It was not kept. This target has had two attempts and stays open.
      - ``make perf`` (``perf_message_rate_inline``)
-   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
+   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
-     - +32.8 ps on the whole engine, in the context cache's bank read (``rd_row_q``). The worst path
-       of each unit in the same run is listed in the README. The margin is thin: the run before,
-       with the translation pipeline's page-size select still on one flop, gave -8.1 ps there, and
-       an earlier run of the same translation RTL gave +137.9 ps, as the rest of the netlist moved.
-       Synthesized alone, under 1,200 ps spent outside every border port, the scheduler missed by
-       150 ps before this version's merges (``make synth-units`` was not run again).
+     - +32.8 ps on the whole engine before the scheduler's retransmission lane, in the context
+       cache's bank read (``rd_row_q``), with the worst path of each unit listed in the README.
+       With the lane and the translation unit's lookup rings the whole engine gave -12.8 ps, on a
+       path from the DMA's write park through the responder's used pulse into the invalidation
+       engine's owed count (``owed_q``), none of which the change touched. In that run the
+       scheduler had +64.5 ps and translation -12.8 ps (that path). The margin is thin and moves
+       with the netlist: earlier runs of unchanged translation RTL gave -8.1 and +137.9 ps.
+       Synthesized alone, under 1,200 ps spent outside every border port, translation has
+       +216.3 ps and the scheduler -238.9 ps, on paths from ``dbc_sch_defer_pending_i`` into the
+       active table's drain indices. The retransmission pick on that input misses by 8.3 ps
+       there.
      - ``make synth``
    * - SRAM at the default parameters
      - 640 Kbit
@@ -124,24 +134,28 @@ Targets
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 131.0 Kbit: the scheduler 37.8, the DMA 18.4, the read and atomic responder 16.5, the
-       builder 14.0, the responder 11.9, translation 11.5 and the context cache 8.4. Queuing compact
+     - 133.3 Kbit: the scheduler 38.8, the DMA 18.4, the read and atomic responder 16.5, the
+       builder 14.0, translation 12.8, the responder 11.9 and the context cache 8.4. The lookup
+       rings of translation and the scheduler's retransmission lane added 2.3 Kbit. Queuing compact
        jobs took the builder from 22,838 to 18,147 flops (``make synth-txb``), and the completion
        fields added to every job later put part of that back.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
-     - 1,005 cycles from the NAK's last beat at the receive port to the retransmission's first
-       beat. Requester completion's share is 12 cycles, and the scheduler's, from the retire
-       request to the payload read, 12 cycles with a 3-cycle translation plus 3 per WQE the NAK
-       retires. Under the load the retransmission waits about 200 cycles for its pick and about
-       330 cycles in the issue queue, which is shared by all QPs and kept in order, behind
-       packets of other QPs whose payload reads wait for the DMA. Its payload then lands in one
-       host read.
+     - 430 cycles from the NAK's last beat at the receive port to the retransmission's first
+       beat (1,005 before the scheduler's retransmission lane). In one run with the host model's
+       AR and R times printed (not kept in the repository), the payload read left 44 cycles after
+       the NAK, within the 64, and its first beat came back 333 cycles later. The packet's first
+       beat reached the link 52 cycles after that, and this return path sets the figure. A 4 KB
+       payload arrives at one beat per cycle and leaves at 0.59, so the builder's early start waits
+       for about 27 beats, and the builder and the link model add the rest. Meeting 397 would need
+       the path from the NAK to the read under about 12 cycles. This was one of two attempts at the
+       target.
      - ``make perf`` (``perf_recovery``), ``make test`` (``nak_latency``, ``rewind_mid_message``)
    * - Recovery latency after a lost ACK (met)
      - one timer tick (4.095 µs) past the programmed timeout
-     - 1.34 µs past a 65.5 µs timeout
+     - 2.54 µs past a 65.5 µs timeout. The figure moves within the tick with the phase of the
+       timer wheel (1.34 µs in an earlier version)
      - ``make perf`` (``perf_recovery``)
 
 Weaknesses found by review, by tests and by reading the design
@@ -276,10 +290,27 @@ Weaknesses found by review, by tests and by reading the design
      - Each unit keeps one failure that waits for its event or ERR request (the builder two, the
        completion unit's SRQ queue two). A further failure in that time is counted in
        ``HOST_ERRORS`` only.
-   * - Local invalidates hold the scheduler's issue stage
-     - A local invalidate waits at the head of the scheduler's issue queue, which is shared by all
+   * - Local invalidates hold the scheduler's packet lane
+     - A local invalidate waits at the head of the scheduler's packet lane, which is shared by all
        QPs, for its whole invalidation, a few microseconds with a key miss and the DMA fence, and
-       it is only queued into an empty issue queue. Other QPs send nothing meanwhile.
+       it is only queued into an empty lane. Other QPs send only retransmissions meanwhile.
+   * - One retransmission at a time in its own lane
+     - The scheduler's retransmission lane and its output register hold one packet each, and only
+       a QP marked by a rewind is picked for the lane. When the lane is full, another rewound QP
+       can be picked for the packet lane, which ends its mark, and the rest of its retransmission
+       then queues behind other QPs' packets as before.
+   * - Rewind mark of a freed entry
+     - The mark is cleared by a pick, not when an entry leaves the table. An entry that leaves with
+       its mark set gives the first packet of the next QP to take it the retransmission lane once.
+   * - Room check in the cycle of a swap
+     - The DMA checks landing room one cycle ahead, against the request offered the cycle before.
+       When the scheduler offers a retransmission in place of a waiting packet read, the first
+       check uses the room of the read it replaced. That room includes the one-MTU reserve, so the
+       retransmission fits whenever the replaced read would have.
+   * - Invalidations wait for the scheduler's whole packet port
+     - From the cycle after it accepts a request, the invalidation engine waits until every lookup
+       that was in the scheduler's packet port then has been taken, up to four, whatever their
+       keys. Those of other keys are answered without the invalidation, so this costs time only.
    * - Error completions behind UC and UD sends
      - A local error completion waits until every UC or UD completion already handed to the
        builder is back, and no further UC or UD last packet is handed over meanwhile, so such

@@ -48,7 +48,7 @@ KNOWN.update({
     "err_mid_message": "the receive WQE taken by a SEND whose last packet never came gets no CQE when its QP "
                        "enters ERR",
     "lost_read_retry": "after a lost READ re-request the transport timer never fires, so the QP hangs",
-    "nak_held_in_queue": "the first retransmission leaves about 850 cycles after the NAK, against 64 plus one "
+    "nak_held_in_queue": "the first retransmission leaves about 460 cycles after the NAK, against 64 plus one "
                          "host read",
     "one_retry_per_lost_read_response": "the responder sends the ACK of a duplicate WRITE between the responses "
                                         "of the duplicate READ ahead of it, so the requester takes a second "

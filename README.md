@@ -32,16 +32,17 @@ Built and tested at the top level in this version:
   with every drop counted by reason.
 - Responder PSN checks with one sequence-error NAK per gap, RNR NAKs on an empty RQ or SRQ,
   duplicate detection, SEND and WRITE placement with key checks on every packet, coalesced ACKs.
-- Key checks and page translation for 4 KB and 2 MB pages through a translation cache, and
-  invalidation by deregistration, SEND with Invalidate or a local invalidate WQE, reported once
-  the accesses translated before it have finished.
+- Key checks and page translation for 4 KB and 2 MB pages through a translation cache, with four
+  lookups in flight on the scheduler's port so that hits pass misses, and invalidation by
+  deregistration, SEND with Invalidate or a local invalidate WQE, reported once the accesses
+  translated before it have finished.
 - A DMA engine with 32 read tags, a 24 KB landing buffer, a CQE-after-data write fence that lets a
   CQE wait only for the data writes it must follow, priority for retransmission reads, and a count
   of every host response other than OKAY.
-- Requester completion as a pipeline of two locking lanes, and requester recovery: go-back-N
-  rewinds to the WQE and byte offset of a sequence-error NAK or a timeout, RNR waits that give up
-  the QP's scheduler entry, retry and RNR retry counts, and a 32-bucket timer wheel over the active
-  QPs.
+- Requester completion as a pipeline of two locking lanes, and requester recovery: go-back-N rewinds
+  to the WQE and byte offset of a sequence-error NAK or a timeout, a path of its own through the
+  scheduler for the retransmission, RNR waits that give up the QP's scheduler entry, retry and RNR
+  retry counts, and a 32-bucket timer wheel over the active QPs.
 - RDMA READ and atomics at the requester: requests under the QP's initiator depth and fence, READ
   responses placed at their offset with the L_Key checked on every packet, the atomic's original
   value written back, and implicit NAKs that rewind to an unanswered READ or atomic once per gap.
@@ -99,11 +100,11 @@ tools behind the synthesis and simulation steps are listed in [tools/README.rst]
 | 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 16.40 Mpps | `make perf` |
 | The same with payload read from host memory | none | 5.84 Mpps | `make perf` |
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
-| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 1,005 cycles | `make perf` |
-| First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 1.34 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | +32.8 ps (context cache bank read) | `make synth` |
+| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 430 cycles | `make perf` |
+| First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.54 µs | `make perf` |
+| Worst setup slack, whole engine, slow corner | 0 ps | -12.8 ps (invalidation engine's owed count) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 643.6 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 131.0 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 133.3 Kbit | `make synth` |
 
 Every figure that misses its target is listed in the known issues.
 
@@ -111,9 +112,9 @@ Worst setup slack of each unit at the slow corner, in the same whole-engine run 
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +229.1 ps | Responder (`cps_rsp`) | +114.5 ps |
-| Context cache (`cps_ctx`) | +32.8 ps | Read and atomic responder (`cps_rdr`) | +163.0 ps |
-| Send scheduler (`cps_sch`) | +171.6 ps | Translation (`cps_mtt`) | +115.2 ps |
-| Requester completion (`cps_rqc`) | +260.5 ps | DMA (`cps_dma`) | +56.6 ps |
-| Packet builder (`cps_txb`) | +648.0 ps | Completions and events (`cps_cqe`) | +373.6 ps |
-| Receive parser (`cps_rxp`) | +477.1 ps | | |
+| Doorbell and command (`cps_dbc`) | +312.0 ps | Responder (`cps_rsp`) | +232.5 ps |
+| Context cache (`cps_ctx`) | +149.7 ps | Read and atomic responder (`cps_rdr`) | +159.6 ps |
+| Send scheduler (`cps_sch`) | +64.5 ps | Translation (`cps_mtt`) | -12.8 ps |
+| Requester completion (`cps_rqc`) | +151.0 ps | DMA (`cps_dma`) | +213.8 ps |
+| Packet builder (`cps_txb`) | +556.4 ps | Completions and events (`cps_cqe`) | +232.7 ps |
+| Receive parser (`cps_rxp`) | +424.7 ps | | |
