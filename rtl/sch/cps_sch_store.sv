@@ -70,14 +70,36 @@ module cps_sch_store
   logic [ StoreCountW-1:0]                 free_count_q;
   logic                                    alloc_fire;
 
-  // Lowest free entry
+  // Lowest free entry, found in groups of 16 and then across the groups. A
+  // single loop over all 160 entries synthesizes to a chain that misses the
+  // clock on the way to the entry enables.
+  localparam int unsigned GroupSize = 16;
+  localparam int unsigned Groups = (StoreEntries + GroupSize - 1) / GroupSize;
+  localparam int unsigned GroupOffW = $clog2(GroupSize);
+
+  logic [Groups-1:0]                group_any;
+  logic [Groups-1:0][GroupOffW-1:0] group_offset;
+
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    always_comb begin
+      group_any[g]    = 1'b0;
+      group_offset[g] = '0;
+      for (int i = GroupSize - 1; i >= 0; i--) begin
+        if (g * GroupSize + i < StoreEntries && free_q[g*GroupSize+i]) begin
+          group_any[g]    = 1'b1;
+          group_offset[g] = GroupOffW'(i);
+        end
+      end
+    end
+  end
+
   always_comb begin
     alloc_any_o = 1'b0;
     alloc_idx_o = '0;
-    for (int i = StoreEntries - 1; i >= 0; i--) begin
-      if (free_q[i]) begin
+    for (int g = Groups - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
         alloc_any_o = 1'b1;
-        alloc_idx_o = StoreIdxW'(i);
+        alloc_idx_o = StoreIdxW'(g * GroupSize) + StoreIdxW'(group_offset[g]);
       end
     end
   end
