@@ -381,6 +381,8 @@ CPS_STATIC_ASSERT(sizeof(struct cps_defer_entry) == 4, "deferred ring entry is 4
 #define CPS_QPC_TIMER_ARMED    482, 1
 #define CPS_QPC_EXPIRY_TICK    483, 16
 #define CPS_QPC_IMPLICIT_NAK   499, 1
+#define CPS_QPC_TIMER_PARK     500, 1
+#define CPS_QPC_PARK_STARTED   501, 4
 
 /* QP context, responder bank */
 #define CPS_QPC_EPSN          512, 24
