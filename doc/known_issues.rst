@@ -113,29 +113,26 @@ Targets
        the prefetch ran further ahead, and the receive WQE cache evicted predicted entries before
        their packets were taken. It was not kept. This target has had two attempts and stays open.
      - ``make perf`` (``perf_message_rate_inline``)
-   * - Line and branch coverage of ``rtl/``, and the checkers' cover points
+   * - Every cover point of the checkers hit (lines and branches met)
      - 90% of lines and of branches, every cover point hit
-     - 94.2% of lines and 89.8% of branches, from part of the suite only: the unit tests of the
-       packet path, the read responder at 16 resources, the context cache, the scheduler,
-       requester completion, the responder and the DMA, and the top-level ``basic_ops``,
-       ``psn_wrap`` and ``read_duplicate_mid_response`` at the default build. The whole suite has
-       not been run with coverage. The cover point ``rtl/chk/cps_rsp_place_chk.sv:29`` (GRH
-       placement) is never hit, because the responder's unit test sends no UD SEND with a GRH,
-       and the top-level builds, where ``ud_grh`` sends them, bind no checkers.
+     - ``make coverage`` fails below 90% of lines and 90% of branches. The line and branch target
+       is met, with 98.9% and 96.2% of ``rtl/`` on a ``make test`` run of this version's merged
+       tree, in which six entries failed before the fixes that followed.
+       The cover point ``rtl/chk/cps_rsp_place_chk.sv:29`` (GRH placement) is never hit, because
+       the responder's unit test sends no UD SEND with a GRH, and the top-level builds, where
+       ``ud_grh`` sends them, bind no checkers.
      - ``make coverage``
-   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
+   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
-     - +32.8 ps on the whole engine before the scheduler's retransmission lane, in the context
-       cache's bank read (``rd_row_q``), with the worst path of each unit listed in the README.
-       With the lane and the translation unit's lookup rings the whole engine gave -12.8 ps, on a
-       path from the DMA's write park through the responder's used pulse into the invalidation
-       engine's owed count (``owed_q``), none of which the change touched. In that run the
-       scheduler had +64.5 ps and translation -12.8 ps (that path). The margin is thin and moves
-       with the netlist: earlier runs of unchanged translation RTL gave -8.1 and +137.9 ps.
-       Synthesized alone, under 1,200 ps spent outside every border port, translation has
-       +216.3 ps and the scheduler -238.9 ps, on paths from ``dbc_sch_defer_pending_i`` into the
-       active table's drain indices. The retransmission pick on that input misses by 8.3 ps
-       there.
+     - +9.4 ps on the whole engine, in the responder's receive WQE prefetch (``pred_pair_q``), with
+       the worst path of each unit listed in the README. The first run of the merged tree gave
+       -53.7 ps in the WQE store's search for its lowest free entry, which synthesis had built as
+       one chain over all 160 entries. The search now runs in groups of 16. The margin is thin
+       and moves with the netlist: earlier runs of unchanged RTL differed by up to 150 ps.
+       Synthesized alone, under 1,200 ps spent outside every border port, the scheduler misses
+       by about 240 ps on paths from ``dbc_sch_defer_pending_i`` into the active table's drain
+       indices (``make synth-sch``), and requester completion by about 40 ps on its decision
+       stage's offset register (``make synth-rqc``). Inside the engine both inputs come from flops.
      - ``make synth``
    * - SRAM at the default parameters
      - 640 Kbit
@@ -148,7 +145,7 @@ Targets
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 133.3 Kbit: the scheduler 38.8, the DMA 18.4, the read and atomic responder 16.5, the
+     - 134.2 Kbit: the scheduler 38.6, the DMA 18.4, the read and atomic responder 16.8, the
        builder 14.0, translation 12.8, the responder 11.9 and the context cache 8.4. The lookup
        rings of translation and the scheduler's retransmission lane added 2.3 Kbit. Queuing compact
        jobs took the builder from 22,838 to 18,147 flops (``make synth-txb``), and the completion
