@@ -183,6 +183,12 @@ module cps_rqc_chk
   assert property (rqc_sch_retire_valid_o && rqc_sch_retire_o.kind == AckKindNak &&
       rqc_sch_retire_o.code == NakPsnSeqError |-> rqc_sch_retire_o.rewind);
 
+  // A request that may fail an unanswered READ or atomic only fails
+  exhausted_fails :
+  assert property (rqc_sch_retire_valid_o && rqc_sch_retire_o.exhausted |->
+      rqc_sch_retire_o.kind == AckKindNak && !rqc_sch_retire_o.rewind &&
+      !rqc_sch_retire_o.peek && !rqc_sch_retire_o.answer);
+
   // The epoch note comes with the first cycle of its rewind
   note_with_rewind :
   assert property (rqc_epoch_note_valid_o |-> rqc_sch_retire_valid_o &&

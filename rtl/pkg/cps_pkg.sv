@@ -1073,8 +1073,9 @@ package cps_pkg;
   // holds the QP until wake_tick, and park lets the scheduler give up its
   // active entry for the wait. A READ response or atomic ACK asks with peek
   // for the WQE at the head once the WQEs before it are retired, and with
-  // answer it retires that READ or atomic. An exhausted retry count fails the
-  // WQE at the head even where a READ or atomic there is unanswered.
+  // answer it retires that READ or atomic. An exhausted retry count, or an
+  // error NAK inside a READ's responses, fails the WQE at the head even where
+  // a READ or atomic there is unanswered.
   typedef struct packed {
     logic [8:0] act_idx;
     logic [QpnW-1:0] qpn;

@@ -4,10 +4,11 @@
 // hands the lane its new requester bank, and we send the retire request and
 // turn the records into CQEs. Lock and write-back stay in the lanes, so they
 // overlap this stage. Where the walk stopped at an unanswered READ or atomic,
-// the stop stage may send a second request that rewinds to it. A READ
-// response or atomic ACK first retires the WQEs before it and peeks at its
-// WQE, is then placed, and its last response retires the WQE with a third
-// request once its writes are answered.
+// the stop stage may send a second request that rewinds to it, or one that
+// fails it after an error NAK inside its responses. A READ response or atomic
+// ACK first retires the WQEs before it and peeks at its WQE, is then placed,
+// and its last response retires the WQE with a third request once its writes
+// are answered.
 module cps_rqc_exec
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -477,6 +478,12 @@ module cps_rqc_exec
       retire_q.epoch      <= next_epoch;
       retire_q.resume_psn <= resume_psn;
       phase_q             <= WalkRewind;
+    end
+    // An error NAK inside a READ fails it with a second walk. The exhausted
+    // flag is what lets the walker fail an unanswered READ at the head.
+    if (stop_take && phase_q == WalkFirst && stop_next == StopFail) begin
+      retire_q.exhausted <= 1'b1;
+      phase_q            <= WalkFail;
     end
     if (stop_take && phase_q == WalkFirst) begin
       result_q.write_req    <= 1'b1;

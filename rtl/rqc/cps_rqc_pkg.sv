@@ -69,14 +69,16 @@ package cps_rqc_pkg;
   typedef enum logic [1:0] {
     WalkFirst  = 2'd0,
     WalkRewind = 2'd1,
-    WalkAnswer = 2'd2
+    WalkAnswer = 2'd2,
+    WalkFail   = 2'd3
   } walk_phase_e;
 
   // What follows the first walk
   typedef enum logic [2:0] {
     StopFinish = 3'd0,
     StopRewind = 3'd1,
-    StopPlace  = 3'd2
+    StopPlace  = 3'd2,
+    StopFail   = 3'd3
   } stop_next_e;
 
   // What a lane does once the decision and retirement are over

@@ -1,7 +1,8 @@
 // Stop stage of requester completion: what the event means once the
 // scheduler's walk has stopped at a WQE. An event beyond an unanswered READ or
-// atomic is an implicit NAK, taken once per gap, and a READ response or atomic
-// ACK that answers its WQE in order goes on to placement. It is combinational.
+// atomic is an implicit NAK, taken once per gap, except an error NAK inside a
+// READ's own responses, which fails that READ. A READ response or atomic ACK
+// that answers its WQE in order goes on to placement. It is combinational.
 module cps_rqc_stop
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -43,6 +44,8 @@ module cps_rqc_stop
   logic [PsnW-1:0] live_next_psn;
   logic            gap;
   logic            repeat_gap;
+  logic            last_before_psn;
+  logic            cut_read;
   logic            resp_op_ok;
   logic            resp_pos_ok;
 
@@ -58,6 +61,25 @@ module cps_rqc_stop
   assign gap = stop_i.gap & (ev_i.kind != EvTimer) & (ev_i.kind != EvHost) & ~exhausted_i;
   // One implicit NAK per gap: nothing has moved since the last one
   assign repeat_gap = bank_i.implicit_nak & (resume_psn_o == una_before_i);
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Only the order of the two PSNs is needed
+  cps_psn_cmp #(
+      .PSN_W(PsnW)
+  ) u_last_cmp (
+      .psn_a_i     (stop_i.last_psn),
+      .psn_b_i     (ev_i.psn),
+      .diff_o      (),
+      .equal_o     (),
+      .a_before_b_o(last_before_psn),
+      .a_after_b_o ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // A responder that fails a READ part way sends its error NAK in place of
+  // the response it could not send. So an error NAK after the READ's first
+  // PSN and up to its last fails the READ instead of asking for it again.
+  assign cut_read = gap & (ev_i.kind == EvNak) & (ev_i.code != NakPsnSeqError) & ~last_before_psn;
 
   assign resp_op_ok = ev_i.resp_atomic ? ((stop_i.opcode == WqeCmpSwap) | (stop_i.opcode == WqeFetchAdd)) :
       (stop_i.opcode == WqeRead);
@@ -84,6 +106,13 @@ module cps_rqc_stop
         stop_req_bank_o.una_psn      = stop_i.rewind_psn;
         stop_req_bank_o.implicit_nak = 1'b1;
       end
+    end else if (phase_i == WalkFirst && cut_read) begin
+      if (bank_i.una_psn != una_before_i) begin
+        stop_req_bank_o.implicit_nak = 1'b0;
+      end
+      stop_req_bank_o.timer_armed = 1'b0;
+      stop_wheel_op_o             = WheelStop;
+      stop_next_o                 = StopFail;
     end else if (phase_i == WalkFirst && gap) begin
       // Progress is only what the WQEs before the READ or atomic give
       if (resume_psn_o != una_before_i) begin

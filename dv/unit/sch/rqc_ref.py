@@ -161,6 +161,16 @@ class RefQp:
         resume = self._gap(una, lambda first: before(first, psn))
         exhausted = (seq and r["retry_left"] == 0) or \
             (kind == RNR and r["rnr_retry_init"] != 7 and r["rnr_retry_left"] == 0)
+        # An error NAK from after a READ's first PSN to its last replaces one of its responses
+        cut = kind == NAK and not seq and resume is not None and self.wqes[0].opcode == READ and \
+            not before(self.wqes[0].last_psn, psn)
+        if cut:
+            out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code)
+            out.retires.append(dict(kind=KIND_NAK, psn=psn, rewind=0, code=code, exhausted=1))
+            if r["una_psn"] != una:
+                r["implicit_nak"] = 0
+            self._fail(out, NAK_STATUS.get(code, ST_REM_OP), ERR_REMOTE_NAK)
+            return out
         if resume is not None and (seq or kind == RNR) and not exhausted:
             # The rewind goes back to the READ or atomic instead of psn
             r["implicit_nak"] = 1

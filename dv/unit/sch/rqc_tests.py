@@ -17,6 +17,7 @@ from rqc_ref import (  # noqa: E402
     ACK, CNT_ACK_DROPS, CNT_REWINDS, CNT_RNR_WAITS, CNT_TIMEOUTS, ERR, ERR_LOCAL_LEN,
     ERR_LOCAL_PROT, ERR_RETRY_EXC, KIND_ACK, KIND_NAK, KIND_TIMEOUT, NAK, RDAT, RNR, RNR_TICKS,
     RTS, ST_LOC_LEN, ST_LOC_PROT, ST_RETRY_EXC, UC, RefQp, Wqe, before, timeout_ticks,
+    ERR_REMOTE_NAK, ST_REM_ACCESS, ST_REM_INV, ST_REM_OP,
 )
 from sch_env import (  # noqa: E402
     CMP_SWAP, COMMON, CPL, CTX_REQ, CTX_RSP, FETCH_ADD, P, QPC, READ, REC, REQ, RETIRE, SEND, WRITE,
@@ -358,7 +359,7 @@ class RqcEnv:
         self.check(any(p.held == qpn for p in self.ports), f"retire for QP {qpn} without its lock")
         got = dict(kind=r["kind"], psn=r["psn"], rewind=r["rewind"], epoch=r["epoch"], park=r["park"],
                    wake_tick=r["wake_tick"], code=r["code"], act_idx=r["act_idx"], cycle=self.cycle,
-                   peek=r["peek"], answer=r["answer"])
+                   peek=r["peek"], answer=r["answer"], exhausted=r["exhausted"])
         self.out[qpn]["retire"].append(got)
         wqes = self.sch_wqes[qpn]
         # An ACK, or a NAK other than a sequence error, neither rewinds nor parks the QP
@@ -560,6 +561,44 @@ async def read_responses(dut):
         assert env.cqe_cycle[(qpn, idx)] > done, (qpn, idx)
     got = {bit: env.counts[("got", bit)] for bit in (CNT_ACK_DROPS, CNT_REWINDS)}
     assert got[CNT_REWINDS] >= 3 and got[CNT_ACK_DROPS] >= 2, got
+
+
+@cocotb.test()
+async def nak_inside_read(dut):
+    """Error NAKs after a READ's first PSN and up to its last: after a placed First response and a
+    lost Middle, after an implicit NAK for the same READ, and at the READ's last PSN with none of
+    its responses in. Each fails the READ with the NAK's status and no rewind. A sequence-error
+    NAK inside a READ still rewinds to it."""
+    env = await start(dut, lock_latency=7, rec_latency=3)
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    env.add_qp(RefQp(90, 12, una=0x500, nxt=0x506, mtu=1, keys=keys, wqes=[
+        Wqe(0, SEND, 1, 8, 0x500),
+        Wqe(1, READ, 1, 1000, 0x504, laddr=0x10000, lkey=K1),
+        Wqe(2, SEND, 1, 8, 0x505)]))
+    env.respond(90, 0x500, ack(), pkt=1)
+    env.read_resp(90, 0x501, OP_READ_FIRST, pkt=2, payload=payload(256, 11))
+    env.respond(90, 0x503, NAK << 5 | 2, pkt=3)                       # 0x502 lost
+    env.add_qp(RefQp(91, 13, una=0x600, nxt=0x603, mtu=1, keys=keys, wqes=[
+        Wqe(5, READ, 0, 700, 0x602, laddr=0x11000, lkey=K1)]))
+    env.read_resp(91, 0x600, OP_READ_FIRST, pkt=4, payload=payload(256, 12))
+    env.read_resp(91, 0x602, OP_READ_LAST, pkt=5, payload=payload(188, 13))  # implicit NAK
+    env.respond(91, 0x601, NAK << 5 | 1, pkt=6)
+    env.add_qp(RefQp(92, 14, una=0x700, nxt=0x702, mtu=1, keys=keys, wqes=[
+        Wqe(7, READ, 1, 300, 0x701, laddr=0x12000, lkey=K1)]))
+    env.respond(92, 0x701, NAK << 5 | 3, pkt=7)
+    env.add_qp(RefQp(93, 15, una=0x800, nxt=0x803, mtu=1, retry=3, keys=keys, wqes=[
+        Wqe(8, READ, 1, 600, 0x802, laddr=0x13000, lkey=K1)]))
+    env.respond(93, 0x801, NAK << 5, pkt=8)
+    await wait_idle(env, limit=20000)
+    env.compare()
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[90]["cqe"]] == [(0, 0), (1, ST_REM_ACCESS)]
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[91]["cqe"]] == [(5, ST_REM_INV)]
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[92]["cqe"]] == [(7, ST_REM_OP)]
+    assert env.out[90]["err"] == env.out[91]["err"] == env.out[92]["err"] == [ERR_REMOTE_NAK]
+    assert not env.out[93]["err"] and not env.out[93]["cqe"]
+    for qpn in (90, 91, 92):
+        assert not any(r["rewind"] for r in env.out[qpn]["retire"][-2:]), env.out[qpn]["retire"]
+    assert env.counts[("got", CNT_REWINDS)] == 2, env.counts[("got", CNT_REWINDS)]
 
 
 @cocotb.test()
