@@ -619,9 +619,10 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         if kind == pk.AETH_NAK and syndrome == pk.AETH_NAK << 5 and qp.rnr_wait and psn == qp.r["una_psn"]:
             self.count("CntAckDrops")
             return
-        # a response beyond an unanswered READ or atomic is an implicit NAK for it
+        # a response beyond an unanswered READ or atomic is an implicit NAK for it, but an error NAK
+        # inside a READ's own responses stands in for the response the responder could not send
         unanswered = self.rd_beyond(qp, psn, kind)
-        if unanswered is not None:
+        if unanswered is not None and not self.rd_cut(unanswered, psn, kind, syndrome):
             self.rd_implicit_nak(qp, unanswered, kind, syndrome)
             return
         if kind == pk.AETH_ACK:

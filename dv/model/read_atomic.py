@@ -133,6 +133,13 @@ class ReadAtomic:
         ahead = pk.psn_diff(psn, w.first_psn)
         return w if ahead > 0 or (ahead == 0 and kind == pk.AETH_ACK) else None
 
+    @staticmethod
+    def rd_cut(w, psn, kind, syndrome):
+        """True for an error NAK after the first PSN of READ w and at or before its last, which
+        fails the READ instead of being an implicit NAK."""
+        return (kind == pk.AETH_NAK and syndrome & 0x1F != pk.NAK_PSN_SEQ and w.wqe["opcode"] == W_READ
+                and pk.psn_diff(psn, w.first_psn) > 0 and pk.psn_diff(psn, w.last_psn) <= 0)
+
     def rd_implicit_nak(self, qp, w, kind=None, syndrome=0):
         """Retire what comes before w, then rewind to its resume PSN, which is una_psn by then.
         A sequence-error or RNR NAK rewinds there and spends its own count. Any other event
