@@ -754,8 +754,9 @@ The unit is a pipeline of five parts, and the shared stage is cut into three mod
        counts, rewind, RNR wait, timer check, scheduler completion).
    * - Stop
      - ``cps_rqc_stop``
-     - Works out what the first walk's stop means: an implicit NAK, taken once per gap, or a READ
-       response or atomic ACK that goes on to placement, and the timer of an ACK or NAK.
+     - Works out what the first walk's stop means: an implicit NAK, taken once per gap, an error
+       NAK that fails the READ it lies inside, or a READ response or atomic ACK that goes on to
+       placement, and the timer of an ACK or NAK.
    * - Post
      - ``cps_rqc``
      - Posts the error request to the command unit after the unlock, frees the receive buffer slot
@@ -877,6 +878,15 @@ the requester bank, sends the epoch note and a second retire request with ``rewi
 READ's resume PSN. A sequence-error or RNR NAK already carries ``rewind``, so the walker itself
 moves the rewind back to the resume PSN (``resume_psn`` in the request is the old ``una_psn``) and
 reports it in the note, and the epoch note has gone out before the retire request as usual.
+
+An error NAK whose PSN lies after the READ's first PSN and at or before its last one is not an
+implicit NAK, because the responder has sent it in place of one of the READ's responses. The walker
+takes every NAK after an unanswered READ's first PSN as a gap, so the first walk of such a NAK
+retires what comes before the READ and leaves the READ in place. The stop stage compares the NAK's
+PSN with the READ's last PSN from the note and sends a second retire request, the same NAK with
+``exhausted`` set, which is the flag that lets the walker fail an unanswered READ at the head. Its
+record carries the READ's error CQE, and the lane then posts the move to ERR. We reuse
+``exhausted`` instead of adding a field to the retire request, so the scheduler is unchanged.
 
 A response that passes its checks goes through four more steps of the decision stage: the offset
 and the length check, the L_Key translation on requester completion's own translation port, the

@@ -1566,7 +1566,34 @@ WQE has its answer, so the CQE comes after all of them.
      - what the host kept
 
 Earlier responses of the READ stay where they were written. A NAK at a READ's or atomic's own PSN
-completes it with the status of the NAK codes table, as for any other WQE.
+completes it with the status of the NAK codes table, as for any other WQE, and so does an error NAK
+at a later PSN of the READ (below).
+
+Error NAK inside a READ
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A responder that fails a READ after it has started answering it (the region was deregistered, for
+example) sends the error NAK in place of the response packet it could not send, with that packet's
+PSN, and sends nothing more of the READ. A remote access error NAK ends the READ with an error
+completion and is never retried. Our own responder does the same ("READ and atomic requests" above).
+The transport reference text, "InfiniBand transport layer: QP, segmentation, transport services and
+partitions", section 6, does not cover errors in the middle of a READ response. The rule is taken
+from *InfiniBand Network Architecture*, chapter 17, section "Nak Errors".
+
+So an error NAK (syndrome 0x61 to 0x7F) at ``p`` is not an implicit NAK when the oldest unanswered
+WQE is a READ with first PSN ``f`` and last PSN ``l`` and ``p`` lies after ``f`` and at or before
+``l``. It is handled as a NAK at the READ's own PSN would be. The WQEs before the READ retire with
+their CQEs, ``una_psn`` becomes ``p``, the READ completes with the status of the NAK codes table,
+the transport timer stops and the QP goes to ERR with cause 1. Nothing is rewound and no retry count
+is spent. This holds whether or not some of the READ's responses were lost before the NAK, and
+whether or not an implicit NAK was already taken for the READ. An atomic takes one PSN, so no NAK
+can lie inside it. A sequence-error or RNR NAK inside a READ, which no responder sends, is still an
+implicit NAK.
+
+For example, a READ of 64 KB with a 4 KB MTU takes PSNs 0x200 to 0x20F. Its responses at 0x200 to
+0x204 are written, and the responder then fails the key check for the packet at 0x205 and sends a
+remote access error NAK at 0x205. The READ completes with status 10, the QP goes to ERR, and the
+data of the first five responses stays in the local buffer.
 
 Implicit NAK
 ~~~~~~~~~~~~
@@ -1576,7 +1603,8 @@ still owed by an earlier READ or atomic were lost. These events are implicit NAK
 unanswered READ or atomic, with first PSN ``f`` and resume PSN ``r`` as above:
 
 - an ACK at ``p`` where ``f`` is at or before ``p``;
-- a NAK or RNR NAK at ``p`` where ``f`` is before ``p``;
+- a NAK or RNR NAK at ``p`` where ``f`` is before ``p``, except an error NAK inside a READ, as
+  described above;
 - a READ response or atomic ACK at ``p`` where ``r`` is before ``p``.
 
 The event first retires the WQEs before the READ or atomic, with their CQEs, as it would
@@ -1585,7 +1613,7 @@ NAK: the epoch advances, the transport timer stops and one is counted in ``REWIN
 NAK does not spend ``retry_left``, because only a later response can cause one. Its progress goes
 only as far as ``r``: the retry counts reload and an RNR wait ends if ``r`` is after the old
 ``una_psn``, and otherwise they keep the values they had before the event. A remote error NAK that
-is an implicit NAK is otherwise ignored, so its WQE is sent again and the QP does not go to ERR. A
+is an implicit NAK (one after the READ's last PSN, or after an atomic) is otherwise ignored, so its WQE is sent again and the QP does not go to ERR. A
 sequence-error or RNR NAK rewinds to ``r`` instead of ``p``, and its retry counts are handled as for
 a NAK at ``p``, reload and spend included. An RNR wait still applies. A NAK that exhausts a retry count is never an implicit NAK.
 It completes the READ or atomic with status 12 or 13. A timeout is never an implicit NAK either. It
