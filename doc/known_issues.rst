@@ -306,15 +306,6 @@ Weaknesses found by review, by tests and by reading the design
        intake keeps its key (SRQ number and index). If a packet of a QP still on that SRQ is in the
        intake across ``DESTROY_SRQ`` and ``CREATE_SRQ``, it can take the old WQE. The verbs rules
        forbid destroying an SRQ with QPs on it, and no test does so.
-   * - A READ cut at the responder
-     - When a later packet of a READ's response fails its key check, because the region was
-       invalidated while the READ was answered, the responder sends a remote access error NAK at
-       that packet's PSN and moves its QP to ERR. The requester takes a NAK inside the READ's PSN
-       range as an implicit NAK and asks again, and the responder in ERR drops the request, so the
-       READ can only complete once the requester's retries run out. In a first version of
-       ``read_dereg_rkey`` it had not completed 300 µs after the deregistration, so that test now
-       leaves the cut READ unjudged. The specification's responder rule and its implicit NAK rule
-       disagree here.
    * - Pair reads across a clear
      - In the cycle of any epoch note or ``DESTROY_SRQ``, every receive WQE pair read in flight
        loses its second half, whatever its queue, so a busy responder reads some WQEs twice after

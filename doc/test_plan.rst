@@ -318,8 +318,16 @@ Top-level tests
    * - ``read_dereg_rkey``
      - default (CI)
      - ``DEREG_MR`` of the R_Key of a 64 KB READ while it is answered (design review R2). No read
-       beat of the source comes after the command's status, the READ completes with status 10, and
-       a later READ with the key also fails with 10
+       beat of the source comes after the command's status. The responder's remote access error
+       NAK lies inside the READ's PSNs, and the READ's CQE, with status 10, is polled within 5 µs
+       of that NAK leaving the responder, with no READ request for it after the NAK. A later READ
+       with the key also fails with 10
+   * - ``nak_inside_read``
+     - default (CI)
+     - A 4 KB READ at a 1 KB MTU whose third response is lost and whose fourth is replaced by a
+       remote access error NAK at its PSN. The READ completes with status 10 within 5 µs of the
+       NAK, its first two responses stay in the local buffer, and there is no rewind and no new
+       READ request
    * - ``read_dereg_lkey``
      - default (CI)
      - ``DEREG_MR`` of the L_Key of a 64 KB READ's local buffer while its responses are placed

@@ -4,7 +4,7 @@ import dataclasses
 
 from env.env import LID_A, LID_B
 from env.scenarios import (RECOVERY_COUNTERS, _await_cqe, _key_invalidated, _watch, _writes_into, expect_counters,
-                           requests_of, resends, wait_until)
+                           rc_ack, requests_of, resends, wait_until)
 from model import packet as pk
 from model.endpoint import SVC_RC, SVC_UC, SVC_UD
 from model.read_atomic import MASK64, W_CMP_SWAP, W_FETCH_ADD, W_READ
@@ -840,9 +840,10 @@ async def read_dereg_rkey(env, build, length=64 << 10):
     responder ends the READ with a remote access error NAK, and a READ that names the key later
     fails with status 10. A read beat is logged when the memory model hands it to the R channel,
     and the status when the polling read returns it, so the check can miss a late beat by a few
-    cycles either way. The requester takes a NAK inside its READ's PSN range as an implicit NAK
-    and asks again, which the responder in ERR drops, so the cut READ itself is not judged here.
-    The models answer a READ at once, so they never see it cut and are not compared."""
+    cycles either way. The NAK lies inside the READ's PSN range, so the requester fails the READ
+    with status 10 and asks for none of it again, and the CQE must be polled within
+    CUT_READ_BOUND_NS of the NAK leaving the responder. The models answer a READ at once, so they
+    never see it cut and are not compared."""
     await env.setup()
     mtu = 4096
     qa, _ = await env.connect(SVC_RC, 62, 63, mtu=MTU_CODES[mtu], cqn_a=22)
@@ -860,10 +861,12 @@ async def read_dereg_rkey(env, build, length=64 << 10):
     if env.mode == "rtl":
         await wait_until(env, lambda: any(p.aeth and p.aeth[0] == (pk.AETH_NAK << 5 | pk.NAK_REMOTE_ACCESS)
                                           for p in (e.packet for e in responses(env, qa))), 20_000.0)
-        cut = [e.packet.psn for e in responses(env, qa)
+        cut = [e for e in responses(env, qa)
                if e.packet.aeth and e.packet.aeth[0] == (pk.AETH_NAK << 5 | pk.NAK_REMOTE_ACCESS)]
         if not cut:
             env.problems.add("the responder sent no remote access error NAK for the READ it was answering")
+        else:
+            await _judge_cut_read(env, qa, rec, cut[0], 22, mtu)
     forget_qp(env, "A", qa.qpn, 22)
 
     # a later READ through the key, on a new QP because the first one is in ERR at the responder
@@ -881,6 +884,69 @@ async def read_dereg_rkey(env, build, length=64 << 10):
             env.problems.add(f"{len(late)} read beats of the source after the deregistration was reported, the "
                              f"first at {late[0][0]:.0f} ns (reported at {reported:.0f} ns)")
     await finish(env, check_model=False)
+
+
+# From the cut READ's NAK leaving the responder to its CQE polled: the NAK's flight, the requester's
+# two retire walks, one CQE write and the 64-cycle poll, with room for a CQ context miss
+CUT_READ_BOUND_NS = 5_000.0
+
+
+async def _judge_cut_read(env, qa, rec, nak, cqn, mtu):
+    """The READ that the NAK cut completes with a remote access error within the bound, and the
+    requester sends no READ request for it after the NAK."""
+    asked = [e.packet for e in requests_of(env, qa) if e.packet.op == pk.READ_REQUEST]
+    first = asked[0].psn if asked else 0
+    last = pk.psn_add(first, max(1, -(-rec.length // mtu)) - 1)
+    if not asked or not (pk.psn_diff(nak.packet.psn, first) > 0 and pk.psn_diff(nak.packet.psn, last) <= 0):
+        env.problems.add(f"the NAK at PSN {nak.packet.psn:#x} is not inside the READ's PSNs {first:#x} to {last:#x}")
+    cqe = await _await_cqe(env, env.a, env.a.cqs[cqn], qa.qpn, timeout_ns=CUT_READ_BOUND_NS)
+    if cqe is not None:
+        if cqe["status"] != ST_REM_ACCESS or cqe["wqe_idx"] != rec.idx:
+            env.problems.add(f"the cut READ completed as WQE {cqe['wqe_idx']} with status {cqe['status']}, "
+                             f"expected WQE {rec.idx} with status {ST_REM_ACCESS}")
+        late = env.sim.now() - nak.left_ns
+        if late > CUT_READ_BOUND_NS:
+            env.problems.add(f"the cut READ's CQE was polled {late:.0f} ns after its NAK left, over "
+                             f"{CUT_READ_BOUND_NS:.0f} ns")
+    again = [e for e in requests_of(env, qa) if e.packet.op == pk.READ_REQUEST and e.left_ns > nak.left_ns]
+    if again:
+        env.problems.add(f"the requester asked for the cut READ again, from PSN {again[0].packet.psn:#x}")
+
+
+async def nak_inside_read(env, build, mtu=1024):
+    """A 4 KB READ whose third response is lost and whose fourth is replaced on the link by a
+    remote access error NAK at its PSN, as a responder sends when it fails a READ part way. The
+    READ completes with status 10 within CUT_READ_BOUND_NS of the NAK, the first two responses
+    stay in the local buffer, and the requester neither rewinds nor asks for the READ again."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 70, 71, mtu=MTU_CODES[mtu], cqn_a=27, timeout=10)
+    first = qa.start_psn
+    cut = pk.psn_add(first, 3)
+    rec = post_read(env, "A", qa, 4 * mtu)
+    rec.expect_status = ST_REM_ACCESS
+    env.dirs["BA"].rules.append([lambda i, p: p.dest_qp == qa.qpn and p.op in pk.RESPONSE_OPS
+                                 and pk.psn_diff(p.psn, pk.psn_add(first, 2)) >= 0, "drop", 2])
+    await env.a.ring_sq(qa)
+    if not await wait_until(env, lambda: any(e.packet.psn == cut for e in responses(env, qa)), 50_000.0, 100.0):
+        env.problems.add("the responder never reached the READ's last response")
+    # a response is logged when it is queued for the link, so let the first two arrive
+    await env.sim.sleep(2000.0)
+    injected = env.sim.now()
+    env.inject("BA", rc_ack(env, qa, cut, pk.AETH_NAK << 5 | pk.NAK_REMOTE_ACCESS))
+    cqe = await _await_cqe(env, env.a, env.a.cqs[27], qa.qpn, timeout_ns=CUT_READ_BOUND_NS)
+    if cqe is not None and cqe["status"] != ST_REM_ACCESS:
+        env.problems.add(f"the READ cut by the NAK completed with status {cqe['status']}")
+    if cqe is not None and env.sim.now() - injected > CUT_READ_BOUND_NS:
+        env.problems.add(f"the cut READ's CQE was polled {env.sim.now() - injected:.0f} ns after the NAK")
+    again = [e for e in requests_of(env, qa) if e.packet.op == pk.READ_REQUEST and e.left_ns > injected]
+    if again:
+        env.problems.add(f"the requester asked for the cut READ again, from PSN {again[0].packet.psn:#x}")
+    await env.drain(timeout_ns=50_000.0)
+    if rec.sink.read(0, 2 * mtu) != rec.expect[:2 * mtu]:
+        env.problems.add("the READ's first two responses are not in its local buffer")
+    await expect_counters(env, "A", CntRewinds=0, CntTimeouts=0)
+    await finish(env)
 
 
 def forget_qp(env, side, qpn, cqn):
@@ -998,6 +1064,7 @@ SCENARIOS = {
     "read_then_bad_write": (read_then_bad_write, {}),
     "rd_errors": (rd_errors, {}),
     "read_dereg_rkey": (read_dereg_rkey, {}),
+    "nak_inside_read": (nak_inside_read, {}),
     "read_dereg_lkey": (read_dereg_lkey, {}),
     "atomic_dereg": (atomic_dereg, {}),
     "rd_service_matrix": (rd_service_matrix, {}),

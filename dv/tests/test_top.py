@@ -56,7 +56,7 @@ KNOWN.update({
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
-               "read_dereg_rkey", "read_dereg_lkey", "atomic_dereg",
+               "read_dereg_rkey", "nak_inside_read", "read_dereg_lkey", "atomic_dereg",
                "rd_service_matrix", "reads_outstanding_short", "rd_fence_and_depth", "owed_ack_after_duplicate",
                "rnr_flag_before_read", "one_retry_per_lost_read_response", "lost_read_retry", "duplicate_atomic_pending",
                "lossy_random_rd", "read_write_errors", "atomics_every_mtu", "lossy_random_atomics",
