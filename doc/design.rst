@@ -846,11 +846,15 @@ RNR delays are a constant table of the 32 IBA timer values converted to ticks of
 elaboration, so no division is done in hardware and the delay scales with the tick like the ACK
 timeout.
 
-Synthesized alone at the slow corner (``make synth-rqc``), the unit has 38,389 cells and 8,839
-flops and misses the 3.0 ns clock by 44 ps, from the stop note's input through the subtraction of
-the READ's first PSN to a response's byte offset (``offset_q``). That input is taken as arriving
-1,200 ps into the cycle, and in the engine it comes straight from a flop of the scheduler's walker.
-In the whole-engine run (``make synth``) the unit has 186.6 ps to spare, on a retire request flop.
+Synthesized alone at the slow corner (``make synth-rqc``), the unit has 38,465 cells and 8,839
+flops and meets the 3.0 ns clock with 76.7 ps to spare, on a path from the stop note's input through
+the compare with the READ's last PSN to a lane's copy of the requester bank. That input is taken as
+arriving 1,200 ps into the cycle, and in the engine it comes straight from a flop of the scheduler's
+walker. The same compare once also chose the contents of the retire request register (``retire_q``)
+and missed by 32 ps there, so the request that fails the READ is now built from the event at the
+port instead.
+In the whole-engine run (``make synth``) the unit has 261.7 ps to spare, on a timer wheel bucket
+flop.
 The wheel's buckets are 2,048 of the flops and its QPN table 1,024, at the default of 64 active
 entries. The placement module brings 2,269, most of them its four-beat FIFO.
 

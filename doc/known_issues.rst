@@ -119,7 +119,7 @@ Targets
        an earlier run of the same translation RTL gave +137.9 ps, as the rest of the netlist moved.
        Synthesized alone, under 1,200 ps spent outside every border port, the scheduler missed by
        150 ps before this version's merges (``make synth-units`` was not run again), and requester
-       completion misses by 44 ps from its stop-note input (``make synth-rqc``).
+       completion meets the clock with 76.7 ps to spare (``make synth-rqc``).
      - ``make synth``
    * - SRAM at the default parameters
      - 640 Kbit

@@ -227,6 +227,7 @@ module cps_rqc_exec
   logic                               stop_err_clear;
   logic             [NumCounters-1:0] stop_counts;
   stop_next_e                         stop_next;
+  logic                               stop_rewind_load;
   wheel_op_e                          stop_wheel_op;
   logic             [      TickW-1:0] stop_wheel_expiry;
 
@@ -255,6 +256,7 @@ module cps_rqc_exec
       .stop_err_clear_o   (stop_err_clear),
       .stop_counts_o      (stop_counts),
       .stop_next_o        (stop_next),
+      .stop_rewind_load_o (stop_rewind_load),
       .stop_wheel_op_o    (stop_wheel_op),
       .stop_wheel_expiry_o(stop_wheel_expiry)
   );
@@ -467,7 +469,7 @@ module cps_rqc_exec
     end
 
     // An implicit NAK rewinds to the READ or atomic with a second walk
-    if (stop_take && phase_q == WalkFirst && stop_next == StopRewind) begin
+    if (stop_take && phase_q == WalkFirst && stop_rewind_load) begin
       retire_q            <= '0;
       retire_q.act_idx    <= bank.act_idx;
       retire_q.qpn        <= ev.qpn;
@@ -479,11 +481,8 @@ module cps_rqc_exec
       retire_q.resume_psn <= resume_psn;
       phase_q             <= WalkRewind;
     end
-    // An error NAK inside a READ fails it with a second walk. The exhausted
-    // flag is what lets the walker fail an unanswered READ at the head.
     if (stop_take && phase_q == WalkFirst && stop_next == StopFail) begin
-      retire_q.exhausted <= 1'b1;
-      phase_q            <= WalkFail;
+      phase_q <= WalkFail;
     end
     if (stop_take && phase_q == WalkFirst) begin
       result_q.write_req    <= 1'b1;
@@ -616,8 +615,24 @@ module cps_rqc_exec
   end
 
   // Retire request
+  // An error NAK inside a READ fails it with a second walk, whose request is
+  // built here from the event. That keeps the READ's PSN compare off the
+  // enables of retire_q, which missed the clock at the slow corner. The
+  // exhausted flag is what lets the walker fail an unanswered READ.
+  sch_retire_req_t fail_req;
+
+  always_comb begin
+    fail_req           = '0;
+    fail_req.act_idx   = bank.act_idx;
+    fail_req.qpn       = ev.qpn;
+    fail_req.psn       = ev.psn;
+    fail_req.kind      = AckKindNak;
+    fail_req.code      = ev.code;
+    fail_req.exhausted = 1'b1;
+  end
+
   assign rqc_sch_retire_valid_o = (state_q == ExecRetire);
-  assign rqc_sch_retire_o       = retire_q;
+  assign rqc_sch_retire_o       = (phase_q == WalkFail) ? fail_req : retire_q;
 
   // ---------------------------------------------------------------------------
   // Translation, placement and the atomic's original value

@@ -37,6 +37,7 @@ module cps_rqc_stop
     output logic                         stop_err_clear_o,
     output logic       [NumCounters-1:0] stop_counts_o,
     output stop_next_e                   stop_next_o,
+    output logic                         stop_rewind_load_o,
     output wheel_op_e                    stop_wheel_op_o,
     output logic       [      TickW-1:0] stop_wheel_expiry_o
 );
@@ -80,6 +81,10 @@ module cps_rqc_stop
   // the response it could not send. So an error NAK after the READ's first
   // PSN and up to its last fails the READ instead of asking for it again.
   assign cut_read = gap & (ev_i.kind == EvNak) & (ev_i.code != NakPsnSeqError) & ~last_before_psn;
+
+  // The rewind request may be loaded without the READ compare, because a
+  // failing READ sends its own request instead
+  assign stop_rewind_load_o = gap & ~first_rewound_i & ~repeat_gap;
 
   assign resp_op_ok = ev_i.resp_atomic ? ((stop_i.opcode == WqeCmpSwap) | (stop_i.opcode == WqeFetchAdd)) :
       (stop_i.opcode == WqeRead);
