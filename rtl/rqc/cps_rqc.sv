@@ -379,7 +379,7 @@ module cps_rqc
   end
 
   // Placement and the atomic write never offer a request together
-  assign rqc_mtt_used_o = place_mtt_used | (atomic_req_valid & rqc_dma_wr_req_ready_i);
+  assign rqc_mtt_used_o          = place_mtt_used | (atomic_req_valid & rqc_dma_wr_req_ready_i);
 
   assign rqc_dma_wr_req_valid_o  = place_wr_req_valid | atomic_req_valid;
   assign rqc_dma_wr_beat_valid_o = place_wr_beat_valid | atomic_beat_valid;
