@@ -872,8 +872,9 @@ The unit is a pipeline of five parts, and the shared stage is cut into three mod
        counts, rewind, RNR wait, timer check, scheduler completion).
    * - Stop
      - ``cps_rqc_stop``
-     - Works out what the first walk's stop means: an implicit NAK, taken once per gap, or a READ
-       response or atomic ACK that goes on to placement, and the timer of an ACK or NAK.
+     - Works out what the first walk's stop means: an implicit NAK, taken once per gap, an error
+       NAK that fails the READ it lies inside, or a READ response or atomic ACK that goes on to
+       placement, and the timer of an ACK or NAK.
    * - Post
      - ``cps_rqc``
      - Posts the error request to the command unit after the unlock, frees the receive buffer slot
@@ -963,11 +964,15 @@ RNR delays are a constant table of the 32 IBA timer values converted to ticks of
 elaboration, so no division is done in hardware and the delay scales with the tick like the ACK
 timeout.
 
-Synthesized alone at the slow corner (``make synth-rqc``), the unit has 38,389 cells and 8,839
-flops and misses the 3.0 ns clock by 44 ps, from the stop note's input through the subtraction of
-the READ's first PSN to a response's byte offset (``offset_q``). That input is taken as arriving
-1,200 ps into the cycle, and in the engine it comes straight from a flop of the scheduler's walker.
-In the whole-engine run (``make synth``) the unit has 186.6 ps to spare, on a retire request flop.
+Synthesized alone at the slow corner (``make synth-rqc``), the unit has 38,465 cells and 8,839
+flops and meets the 3.0 ns clock with 76.7 ps to spare, on a path from the stop note's input through
+the compare with the READ's last PSN to a lane's copy of the requester bank. That input is taken as
+arriving 1,200 ps into the cycle, and in the engine it comes straight from a flop of the scheduler's
+walker. The same compare once also chose the contents of the retire request register (``retire_q``)
+and missed by 32 ps there, so the request that fails the READ is now built from the event at the
+port instead.
+In the whole-engine run (``make synth``) the unit has 261.7 ps to spare, on a timer wheel bucket
+flop.
 The wheel's buckets are 2,048 of the flops and its QPN table 1,024, at the default of 64 active
 entries. The placement module brings 2,269, most of them its four-beat FIFO.
 
@@ -995,6 +1000,15 @@ the requester bank, sends the epoch note and a second retire request with ``rewi
 READ's resume PSN. A sequence-error or RNR NAK already carries ``rewind``, so the walker itself
 moves the rewind back to the resume PSN (``resume_psn`` in the request is the old ``una_psn``) and
 reports it in the note, and the epoch note has gone out before the retire request as usual.
+
+An error NAK whose PSN lies after the READ's first PSN and at or before its last one is not an
+implicit NAK, because the responder has sent it in place of one of the READ's responses. The walker
+takes every NAK after an unanswered READ's first PSN as a gap, so the first walk of such a NAK
+retires what comes before the READ and leaves the READ in place. The stop stage compares the NAK's
+PSN with the READ's last PSN from the note and sends a second retire request, the same NAK with
+``exhausted`` set, which is the flag that lets the walker fail an unanswered READ at the head. Its
+record carries the READ's error CQE, and the lane then posts the move to ERR. We reuse
+``exhausted`` instead of adding a field to the retire request, so the scheduler is unchanged.
 
 A response that passes its checks goes through four more steps of the decision stage: the offset
 and the length check, the L_Key translation on requester completion's own translation port, the

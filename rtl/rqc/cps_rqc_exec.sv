@@ -4,10 +4,11 @@
 // hands the lane its new requester bank, and we send the retire request and
 // turn the records into CQEs. Lock and write-back stay in the lanes, so they
 // overlap this stage. Where the walk stopped at an unanswered READ or atomic,
-// the stop stage may send a second request that rewinds to it. A READ
-// response or atomic ACK first retires the WQEs before it and peeks at its
-// WQE, is then placed, and its last response retires the WQE with a third
-// request once its writes are answered.
+// the stop stage may send a second request that rewinds to it, or one that
+// fails it after an error NAK inside its responses. A READ response or atomic
+// ACK first retires the WQEs before it and peeks at its WQE, is then placed,
+// and its last response retires the WQE with a third request once its writes
+// are answered.
 module cps_rqc_exec
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -230,6 +231,7 @@ module cps_rqc_exec
   logic                               stop_err_clear;
   logic             [NumCounters-1:0] stop_counts;
   stop_next_e                         stop_next;
+  logic                               stop_rewind_load;
   wheel_op_e                          stop_wheel_op;
   logic             [      TickW-1:0] stop_wheel_expiry;
 
@@ -258,6 +260,7 @@ module cps_rqc_exec
       .stop_err_clear_o   (stop_err_clear),
       .stop_counts_o      (stop_counts),
       .stop_next_o        (stop_next),
+      .stop_rewind_load_o (stop_rewind_load),
       .stop_wheel_op_o    (stop_wheel_op),
       .stop_wheel_expiry_o(stop_wheel_expiry)
   );
@@ -470,7 +473,7 @@ module cps_rqc_exec
     end
 
     // An implicit NAK rewinds to the READ or atomic with a second walk
-    if (stop_take && phase_q == WalkFirst && stop_next == StopRewind) begin
+    if (stop_take && phase_q == WalkFirst && stop_rewind_load) begin
       retire_q            <= '0;
       retire_q.act_idx    <= bank.act_idx;
       retire_q.qpn        <= ev.qpn;
@@ -481,6 +484,9 @@ module cps_rqc_exec
       retire_q.epoch      <= next_epoch;
       retire_q.resume_psn <= resume_psn;
       phase_q             <= WalkRewind;
+    end
+    if (stop_take && phase_q == WalkFirst && stop_next == StopFail) begin
+      phase_q <= WalkFail;
     end
     if (stop_take && phase_q == WalkFirst) begin
       result_q.write_req    <= 1'b1;
@@ -627,8 +633,24 @@ module cps_rqc_exec
   end
 
   // Retire request
+  // An error NAK inside a READ fails it with a second walk, whose request is
+  // built here from the event. That keeps the READ's PSN compare off the
+  // enables of retire_q, which missed the clock at the slow corner. The
+  // exhausted flag is what lets the walker fail an unanswered READ.
+  sch_retire_req_t fail_req;
+
+  always_comb begin
+    fail_req           = '0;
+    fail_req.act_idx   = bank.act_idx;
+    fail_req.qpn       = ev.qpn;
+    fail_req.psn       = ev.psn;
+    fail_req.kind      = AckKindNak;
+    fail_req.code      = ev.code;
+    fail_req.exhausted = 1'b1;
+  end
+
   assign rqc_sch_retire_valid_o = (state_q == ExecRetire);
-  assign rqc_sch_retire_o       = retire_q;
+  assign rqc_sch_retire_o       = (phase_q == WalkFail) ? fail_req : retire_q;
 
   // ---------------------------------------------------------------------------
   // Translation, placement and the atomic's original value
