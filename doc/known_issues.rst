@@ -349,13 +349,6 @@ Weaknesses found by review, by tests and by reading the design
      - In the cycle of any epoch note or ``DESTROY_SRQ``, every receive WQE pair read in flight
        loses its second half, whatever its queue, so a busy responder reads some WQEs twice after
        each rewind of any QP.
-   * - Mutant rows not run together
-     - ``dv/mutants/mutants.csv`` has 36 rows. Rows 5, 10, 16, 17, 25, 39, 41 and 42 left the table
-       because this version rewrote or moved their lines, and rows 44 to 49 were drawn for the read
-       responder's deferral, the flush stream, the atomic hold and the split of the scheduler's
-       active table. Before the deferral was merged, ``make mutants`` killed 32 of the 34 rows then
-       in the table, with rows 17 and 42 surviving under their waivers. Rows 44 to 49 were run on
-       their own after it. No row of the present table is waived, and no equivalence proof is used.
    * - Unused fields of context lock and unlock requests
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
