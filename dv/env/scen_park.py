@@ -94,7 +94,7 @@ async def timeouts_park(env, build, dead=10, messages=12):
     env.extra_counters = RECOVERY_COUNTERS
     await env.setup()
     active = build.get("CTX_ENTRIES", 256) // 4
-    if dead <= active:
+    if env.mode == "rtl" and dead <= active:
         env.problems.add(f"{dead} waiting QPs do not fill {active} active entries")
     live, _ = await env.connect(SVC_RC, 40, 50, mtu=MTU_CODES[1024], sq_log=5, cqn_a=1, cqn_b=1)
     stuck = await _dead_qps(env, dead, 10, 20, live.ahn)
@@ -124,10 +124,13 @@ async def timeouts_park(env, build, dead=10, messages=12):
         env.problems.add(f"the live QP took {beside / 1000:.0f} us for {messages} messages beside {dead} QPs with a "
                          f"dead peer, {alone / 1000:.0f} us alone (bound {bound / 1000:.0f} us)")
     # Entry holders park until every QP with work has been admitted, once each, and no timeout has
-    # expired. Those admitted after the deferred ring emptied wait in place.
+    # expired. Those admitted after the deferred ring emptied wait in place. The endpoint model
+    # has no active entries, so it never parks.
     timeouts = await env.a.counter("CntTimeouts")
-    if not dead + 1 - active <= timeouts <= dead:
-        env.problems.add(f"{timeouts} early timeouts, expected one per parked QP, {dead + 1 - active} to {dead}")
+    least = dead + 1 - active if env.mode == "rtl" else 0
+    most = dead if env.mode == "rtl" else 0
+    if not least <= timeouts <= most:
+        env.problems.add(f"{timeouts} early timeouts, expected one per parked QP, {least} to {most}")
     await expect_counters(env, "A", CntRewinds=timeouts)
     await _flush_dead(env, stuck)
     await env.drain(timeout_ns=300_000.0)
@@ -166,7 +169,7 @@ async def late_ack_after_park(env, build, dead=9):
     if not await wait_until(env, all_sent, 200_000.0):
         env.problems.add("QPs with a dead peer were never admitted, so no entry holder parked")
     timeouts = await env.a.counter("CntTimeouts")
-    if not needed <= timeouts <= dead + 1:
+    if env.mode == "rtl" and not needed <= timeouts <= dead + 1:
         env.problems.add(f"{timeouts} parks, expected {needed} to {dead + 1}")
 
     # The ACK that the peer sent for the last WRITE, which the link held back
@@ -185,10 +188,14 @@ async def late_ack_after_park(env, build, dead=9):
     await _flush_dead(env, stuck)
     await env.drain(timeout_ns=300_000.0)
     # The ACK of the first resent packet covers both WRITEs, so the rest of the resend may follow
-    # the CQEs. Every resent packet is one the peer already had.
+    # the CQEs. Every resent packet is one the peer already had. The endpoint model never parks,
+    # so its QP retires both WRITEs on the late ACK and sends nothing again.
     again = [e for e in requests_from(env, "AB", qa.peer) if e.left_ns > answered_at]
     first = [e.left_ns for e in again if e.packet.psn == qa.start_psn]
-    if not first or first[0] > answered_at + took:
+    if env.mode != "rtl":
+        if again:
+            env.problems.add(f"the endpoint model resent PSNs {[hex(e.packet.psn) for e in again]} after the ACK")
+    elif not first or first[0] > answered_at + took:
         env.problems.add("the QP did not send from una_psn again between the late ACK and its CQEs, so it was "
                          "not parked")
     if any(pk.psn_diff(e.packet.psn, qa.start_psn) not in range(4) for e in again):
