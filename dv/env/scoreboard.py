@@ -2,7 +2,7 @@
 
 from model import packet as pk
 from model.endpoint import CQE_OPCODE, CQE_RECV, CQE_RECV_WRITE_IMM, CQE_SEND, CQE_WRITE, SVC_RC, SVC_UD
-from model.endpoint import MAX_TIMEOUT_CODE, W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
+from model.endpoint import CLOCK_NS, MAX_TIMEOUT_CODE, W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
 from model.read_atomic import ACK_SYNDROME, READ_RESPONSE_OPS, packets_of
 
 CQE_FIELDS = ("opcode", "status", "imm_valid", "inv_valid", "is_recv", "solicited", "grh", "qpn", "wqe_idx",
@@ -23,6 +23,8 @@ REWIND_AGE_NS = 100_000.0
 ACK_FLIGHT_NS = 20_000.0
 # How long a request may wait in the builder between the timer's restart and its first beat
 TIMER_START_SLACK_NS = 10_000.0
+# A QP parks on its transport timer after eight full idle periods of 1,024 cycles at the least
+PARK_IDLE_NS = 8 * 1024 * CLOCK_NS
 
 
 class Problems(list):
@@ -127,10 +129,15 @@ class WireChecker:
         if qp.engine_next is not None and pk.psn_diff(p.psn, qp.engine_next) < 0:
             # The shadow takes each response before its engine does, so the engine may still be
             # rewinding to an una_psn that a later ACK has moved on.
-            recent = {u for u, t in qp.una_history if now - t < ACK_FLIGHT_NS} | {qp.r["una_psn"]}
+            recent = {u for u, t, _ in qp.una_history if now - t < ACK_FLIGHT_NS} | {qp.r["una_psn"]}
             naks = [entry for entry in qp.nak_rewinds if entry[0] == p.psn]
             if naks:
                 qp.nak_rewinds.remove(naks[0])
+            elif qp.rnr_wait and p.psn == qp.r["una_psn"]:
+                # the end of an RNR wait, whose delay engine_sent checks below
+                pass
+            elif self.woken_from_park(qp, p.psn, left_ns):
+                pass
             elif p.psn in recent:
                 self.check_timeout_wait(qp, p.psn, left_ns)
                 self.shadow.timeout(qp.qpn)
@@ -144,6 +151,37 @@ class WireChecker:
         if wait is not None and wait[0] < wait[1]:
             self.problems.add(f"{self.name} QP {qp.qpn} resent psn {p.psn} {wait[0]:.0f} ns after an RNR NAK, "
                               f"before its delay of at least {wait[1]:.0f} ns")
+
+    def woken_from_park(self, qp, psn, left_ns):
+        """A QP parked on its transport timer is woken by an ACK or NAK at or after its una_psn and
+        then sends from that una_psn once it is admitted again, which may take a while when every
+        active entry is busy. The shadow took the waking response, so the resend goes back to an
+        una_psn that the response moved on, and the QP sent nothing in between. It is explained
+        only when the QP could have parked: its timer ran with retries left, it had no READ or
+        atomic outstanding, and it had sent nothing for eight idle periods before the response
+        reached it."""
+        last = qp.engine_last_request_ns
+        if last is None or left_ns is None or not min(qp.r["timeout"], MAX_TIMEOUT_CODE):
+            return False
+        idle_from = last - TIMER_START_SLACK_NS
+        wakes = [(t, retry_left) for u, t, retry_left in qp.una_history
+                 if u == psn and t + ACK_FLIGHT_NS >= idle_from + PARK_IDLE_NS]
+        if not wakes or left_ns < idle_from + PARK_IDLE_NS:
+            return False
+        woken_at, retry_left = wakes[-1]
+        if not retry_left:
+            return False
+        if any(self.shadow.is_rd(w) and pk.psn_diff(w.first_psn, qp.engine_next) < 0 for w in qp.outstanding):
+            return False
+
+        # The engine dropped the waking response and those that followed it until the resend, a
+        # NAK among them, so their rewinds are not looked for
+        absorbed = [entry for entry in qp.nak_rewinds if entry[1] >= woken_at]
+        for entry in absorbed:
+            qp.nak_rewinds.remove(entry)
+        dropped = sum(1 for _, t, _ in qp.una_history if t >= woken_at)
+        self.shadow.park_wake(qp.qpn, bool(absorbed), dropped)
+        return True
 
     def check_timeout_wait(self, qp, psn, left_ns):
         """A step back that only a transport timeout explains must come no sooner than the QP's

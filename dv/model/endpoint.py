@@ -694,6 +694,28 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             self.count("CntTimeouts")
         self._retry(qp, una)
 
+    def park_wake(self, qpn, naked, dropped):
+        """A shadowed engine had parked this QP on its transport timer, and a response at or after
+        its una_psn, which the shadow took, woke it. The park counted a timeout and a rewind and
+        spent a retry. The engine dropped the waking response, whose progress reloaded the count,
+        and every response the shadow took after it until the resend, which makes dropped in all.
+        A NAK among them has already rewound the shadow, so no second rewind is counted."""
+        qp = self.qps[qpn]
+        self.count("CntTimeouts")
+        self.count("CntAckDrops", dropped)
+        if qp.rnr_wait:
+            # an RNR NAK that wakes a parked QP starts no RNR wait
+            self._end_rnr_wait(qp)
+            self.count("CntRnrWaits", -1)
+            qp.rnr_left = qp.r["rnr_retry_init"]
+        if not naked:
+            self.count("CntRewinds")
+            if qp.r["una_psn"] != qp.sent_end:
+                self._cancel_timer(qp)
+                self._set_send_point(qp, qp.r["una_psn"])
+                self._pump(qp)
+        qp.retry_left = qp.r["retry_init"]
+
     def engine_sent(self, qp, psn, left_ns):
         """A shadowed engine sent the request at psn of this QP. If it resends una_psn, a wait that
         the engine kept has ended. Returns the time waited since the RNR NAK and the least wait its
@@ -729,7 +751,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         new_una = pk.psn_add(limit, 1)
         if pk.psn_diff(new_una, qp.r["una_psn"]) <= 0:
             return False
-        qp.una_history = qp.una_history[-7:] + [(qp.r["una_psn"], self._now())]
+        qp.una_history = qp.una_history[-7:] + [(qp.r["una_psn"], self._now(), qp.retry_left)]
         qp.r["una_psn"] = new_una
         qp.implicit_nak = False
         qp.retry_left = qp.r["retry_init"]
