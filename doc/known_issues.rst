@@ -51,6 +51,17 @@ failing CI.
        from the NAK to the read sets the figure. It is 34 cycles over its 64, and it includes the
        retirement of the three WQEs before the lost one. Which stage takes the extra cycles was
        not traced.
+   * - ``busy_qps`` on the min build
+     - On the CI seed, QP 17 sends its first 16 WQEs, one packet each up to PSN 16211150, by 95 µs
+       and is then held by its residency quantum. Its later resend starts at PSN 16211148, so it
+       parked after taking the ACK of PSN 16211147 (110 µs) and before taking those of PSNs
+       16211148 to 16211150 (115 to 124 µs), which woke it. It resends PSNs 16211148 to 16211150 at
+       149 µs and then sends its last four WQEs up to PSN 16211154. The peer answers with ACKs at
+       PSN 16211150 for the duplicates and up to PSN 16211154 for the rest by 180 µs. These lie
+       from ``una_psn`` to ``next_psn - 1`` and must retire the seven WQEs, but only 13 of the 20
+       CQEs arrive. A run with the drain stretched to 3.2 ms (not kept) saw no more CQEs and
+       nothing more sent. The other QPs woken the same way in this run complete. The requester has
+       not been traced.
    * - ``lossy_random_rd`` on seed 6 (``CPS_SEED``, outside the CI selection)
      - Engine B's responder stops freeing its receive-buffer slots at about 45 µs, with READs,
        fetch-and-adds, SENDs and WRITEs of QPs 201 and 203 taken and never finished. The 16 KB
