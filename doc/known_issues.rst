@@ -62,6 +62,11 @@ failing CI.
        CQEs arrive. A run with the drain stretched to 3.2 ms (not kept) saw no more CQEs and
        nothing more sent. The other QPs woken the same way in this run complete. The requester has
        not been traced.
+   * - DMA unit testbench on the assertion simulator (``make test-sva``, outside CI)
+     - ``test_mtt`` and ``test_key_churn`` of ``dv/unit/dma`` fail there, because the answer of
+       their first invalidation reads as unknown. They pass on Verilator, and the other unit
+       testbenches pass on both simulators. The same two fail on the previous version's tree, so
+       this version did not cause it. The unknown value has not been traced.
    * - ``lossy_random_rd`` on seed 6 (``CPS_SEED``, outside the CI selection)
      - Engine B's responder stops freeing its receive-buffer slots at about 45 µs, with READs,
        fetch-and-adds, SENDs and WRITEs of QPs 201 and 203 taken and never finished. The 16 KB
