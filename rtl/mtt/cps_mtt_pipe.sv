@@ -99,15 +99,6 @@ module cps_mtt_pipe
 );
 
   typedef enum logic [2:0] {
-    PortIdle    = 3'd0,
-    PortReady   = 3'd1,
-    PortBusy    = 3'd2,
-    PortWaitKey = 3'd3,
-    PortWaitPt  = 3'd4,
-    PortAnswer  = 3'd5
-  } port_state_e;
-
-  typedef enum logic [2:0] {
     OpNone       = 3'd0,
     OpLookup     = 3'd1,
     OpInstallKey = 3'd2,
@@ -240,6 +231,7 @@ module cps_mtt_pipe
   mtt_rsp_t                                      s4_rsp;
   logic          [ HostAddrW-1:0]                s4_frame0_addr;
   logic          [ HostAddrW-1:0]                s4_frame1_addr;
+  logic          [ HostAddrW-1:0]                s4_seg0_addr;
   logic          [   PteSelW-1:0]                s4_top_sel;
 
   function automatic logic [HostAddrW-1:0] frame_addr(logic [FrameW-1:0] frame, logic page_2m);
@@ -568,6 +560,7 @@ module cps_mtt_pipe
   // Frames of the first page and, within the line, of the next one
   assign s4_frame0_addr = frame_addr(xlate_cmp_frames_i[s4_sel_q], s4_page_2m_q);
   assign s4_frame1_addr = frame_addr(xlate_cmp_frames_i[s4_sel_q+1'b1], s4_page_2m_q);
+  assign s4_seg0_addr = s4_frame0_addr | HostAddrW'(s4_page_off_q);
 
   always_comb begin
     s4_rsp        = '0;
@@ -581,7 +574,7 @@ module cps_mtt_pipe
         end
         s4_rsp.seg1_addr = s4_frame0_addr;
       end else begin
-        s4_rsp.seg0_addr = s4_frame0_addr | HostAddrW'(s4_page_off_q);
+        s4_rsp.seg0_addr = s4_seg0_addr;
         s4_rsp.seg1_addr = s4_cross_q ? s4_frame1_addr : '0;
       end
       s4_rsp.seg0_len = s4_seg0_len_q;
@@ -634,233 +627,54 @@ module cps_mtt_pipe
   assign hold_start = hold_i && !hold_q;
 
   for (genvar port = 0; port < Ports; port++) begin : g_port
-    localparam int unsigned Depth = port_lookups(port);
-    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
-    localparam logic [PtrW-1:0] PtrMask = PtrW'(Depth - 1);
+    logic picked;
+    logic at_s1;
+    logic at_s4;
 
-    port_state_e [Depth-1:0]                state_q;
-    logic        [Depth-1:0]                killed_q;
-    mtt_req_t    [Depth-1:0]                req_q;
-    logic        [Depth-1:0]                phase2_q;
-    logic        [Depth-1:0][HostAddrW-1:0] seg0_addr_q;
-    mtt_rsp_t    [Depth-1:0]                rsp_q;
-    logic        [ PtrW-1:0]                head_q;
-    logic        [ PtrW-1:0]                tail_q;
-    logic        [   PtrW:0]                count_q;
-    logic        [Depth-1:0]                ready;
-    logic        [Depth-1:0]                live;
-    logic        [Depth-1:0]                active;
-    logic        [ PtrW-1:0]                pick;
-    logic                                   found;
-    logic                                   push;
-    logic                                   retire;
-    logic                                   cancel;
-    logic        [ PtrW-1:0]                head_next;
-    logic        [ PtrW-1:0]                tail_next;
-    logic        [ PtrW-1:0]                probe;
+    assign picked = take_port && (port_pick == PortW'(port));
+    assign at_s1  = (s1_op_q == OpLookup) && (s1_port_q == PortW'(port));
+    assign at_s4  = (s4_op_q == OpLookup) && (s4_port_q == PortW'(port));
 
-    assign head_next = (head_q + 1'b1) & PtrMask;
-    assign tail_next = (tail_q + 1'b1) & PtrMask;
-
-    // Reads at the ring positions. A one-entry port reads its entry directly.
-    port_state_e                 head_state;
-    port_state_e                 tail_state;
-    mtt_rsp_t                    head_rsp;
-    mtt_req_t                    pick_req_at;
-    logic                        pick_phase2_at;
-    logic        [HostAddrW-1:0] s4_seg0_addr_at;
-
-    if (Depth == 1) begin : g_one_read
-      assign head_state      = state_q[0];
-      assign tail_state      = state_q[0];
-      assign head_rsp        = rsp_q[0];
-      assign pick_req_at     = req_q[0];
-      assign pick_phase2_at  = phase2_q[0];
-      assign s4_seg0_addr_at = seg0_addr_q[0];
-    end else begin : g_ring_read
-      assign head_state      = state_q[head_q];
-      assign tail_state      = state_q[tail_q];
-      assign head_rsp        = rsp_q[head_q];
-      assign pick_req_at     = req_q[pick];
-      assign pick_phase2_at  = phase2_q[pick];
-      assign s4_seg0_addr_at = seg0_addr_q[PtrW'(s4_lookup_q)];
-    end
-
-    assign req_ready_o[port] = alive_q && (32'(count_q) < Depth) && (tail_state == PortIdle);
-    assign push = req_valid_i[port] && req_ready_o[port];
-    assign cancel = cancel_i[port] && (count_q != '0);
-    assign retire = cancel || (rsp_valid_o[port] && rsp_ready_i[port]);
-
-    assign rsp_valid_o[port] = (count_q != '0) && (head_state == PortAnswer);
-    assign rsp_o[port] = head_rsp;
-
-    for (genvar lookup = 0; lookup < Depth; lookup++) begin : g_lookup
-      assign ready[lookup] = (state_q[lookup] == PortReady) &&
-          !(hold_i && req_q[lookup].key[KeyW-1:KeyW-KeyIdxW] == hold_idx_i);
-      assign live[lookup] = (state_q[lookup] != PortIdle) && !killed_q[lookup];
-      assign active[lookup] = live[lookup] &&
-          (req_q[lookup].key[KeyW-1:KeyW-KeyIdxW] == active_idx_i);
-    end
-
-    // Oldest waiting lookup first
-    always_comb begin
-      pick  = head_q;
-      found = 1'b0;
-      for (int unsigned offset = 0; offset < Depth; offset++) begin
-        probe = (head_q + PtrW'(offset)) & PtrMask;
-        if (!found && ready[probe]) begin
-          pick  = probe;
-          found = 1'b1;
-        end
-      end
-    end
-
-    assign port_wants[port] = found;
-    assign port_pick_lookup[port] = LookupW'(pick);
-    assign port_pick_req[port] = pick_req_at;
-    assign port_pick_phase2[port] = pick_phase2_at;
-    assign port_s4_seg0_addr[port] = s4_seg0_addr_at;
-    assign port_active_o[port] = (active != '0);
-
-    // What the invalidation engine waits for
-    if (Depth == 1) begin : g_single
-      assign port_take_o[port] = retire;
-    end else begin : g_ring
-      // At acceptance the take is reported only once no lookup of the key
-      // is left behind the head. From the next cycle on, the engine waits for
-      // every lookup that was in the ring then, which covers those of its key.
-      logic             armed_q;
-      logic [   PtrW:0] left_q;
-      logic             armed;
-      logic [   PtrW:0] left;
-      logic [Depth-1:0] head_bit;
-
-      assign head_bit = Depth'(1) << head_q;
-      assign armed = hold_start ? (count_q != '0) : armed_q;
-      assign left = hold_start ? count_q : left_q;
-      assign port_take_o[port] = armed ? (retire && left == (PtrW + 1)'(1)) :
-          (retire && (active & ~head_bit) == '0);
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          armed_q <= 1'b0;
-          left_q  <= '0;
-        end else begin
-          armed_q <= armed && !(retire && left == (PtrW + 1)'(1));
-          left_q  <= left - (PtrW + 1)'(armed && retire);
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        head_q  <= '0;
-        tail_q  <= '0;
-        count_q <= '0;
-      end else begin
-        if (push) begin
-          tail_q <= tail_next;
-        end
-        if (retire) begin
-          head_q <= head_next;
-        end
-        count_q <= count_q + (PtrW + 1)'(push) - (PtrW + 1)'(retire);
-      end
-    end
-
-    for (genvar lookup = 0; lookup < Depth; lookup++) begin : g_state
-      logic at_s1;
-      logic at_s4;
-      logic picked;
-      logic leave_s1;
-      logic leave_s4;
-      logic drop;
-
-      assign at_s1 = (s1_op_q == OpLookup) && (s1_port_q == PortW'(port)) &&
-          (PtrW'(s1_lookup_q) == PtrW'(lookup));
-      assign at_s4 = (s4_op_q == OpLookup) && (s4_port_q == PortW'(port)) &&
-          (PtrW'(s4_lookup_q) == PtrW'(lookup));
-      assign picked = take_port && (port_pick == PortW'(port)) && (pick == PtrW'(lookup));
-      assign leave_s1 = at_s1 && (s1_retry || s1_park);
-      assign leave_s4 = at_s4 && (s4_retry || s4_second_pass || s4_park || s4_answer);
-      assign drop = cancel && (head_q == PtrW'(lookup));
-
-      // A cancelled lookup that is in the pipeline keeps its entry until it
-      // leaves the pipeline, so the entry is not reused under it
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          state_q[lookup]  <= PortIdle;
-          killed_q[lookup] <= 1'b0;
-        end else begin
-          case (state_q[lookup])
-            PortIdle: begin
-              if (push && tail_q == PtrW'(lookup)) begin
-                state_q[lookup] <= PortReady;
-              end
-            end
-            PortReady: begin
-              if (picked) begin
-                state_q[lookup]  <= PortBusy;
-                killed_q[lookup] <= drop;
-              end else if (drop) begin
-                state_q[lookup] <= PortIdle;
-              end
-            end
-            PortBusy: begin
-              if ((killed_q[lookup] || drop) && (leave_s1 || leave_s4)) begin
-                state_q[lookup]  <= PortIdle;
-                killed_q[lookup] <= 1'b0;
-              end else if (drop) begin
-                killed_q[lookup] <= 1'b1;
-              end else if (at_s1 && s1_retry) begin
-                state_q[lookup] <= PortReady;
-              end else if (at_s1 && s1_park) begin
-                state_q[lookup] <= key_event_i ? PortReady : PortWaitKey;
-              end else if (at_s4 && (s4_retry || s4_second_pass)) begin
-                state_q[lookup] <= PortReady;
-              end else if (at_s4 && s4_park) begin
-                state_q[lookup] <= xlate_event_i ? PortReady : PortWaitPt;
-              end else if (at_s4 && s4_answer) begin
-                state_q[lookup] <= PortAnswer;
-              end
-            end
-            PortWaitKey: begin
-              if (drop) begin
-                state_q[lookup] <= PortIdle;
-              end else if (key_event_i) begin
-                state_q[lookup] <= PortReady;
-              end
-            end
-            PortWaitPt: begin
-              if (drop) begin
-                state_q[lookup] <= PortIdle;
-              end else if (xlate_event_i) begin
-                state_q[lookup] <= PortReady;
-              end
-            end
-            PortAnswer: begin
-              if (retire && head_q == PtrW'(lookup)) begin
-                state_q[lookup] <= PortIdle;
-              end
-            end
-            default: state_q[lookup] <= PortIdle;
-          endcase
-        end
-      end
-
-      always_ff @(posedge clk) begin
-        if (push && tail_q == PtrW'(lookup)) begin
-          req_q[lookup]    <= req_i[port];
-          phase2_q[lookup] <= 1'b0;
-        end else if (at_s4 && s4_second_pass) begin
-          phase2_q[lookup]    <= 1'b1;
-          seg0_addr_q[lookup] <= s4_frame0_addr | HostAddrW'(s4_page_off_q);
-        end
-        if (at_s4 && s4_answer) begin
-          rsp_q[lookup] <= s4_rsp;
-        end
-      end
-    end
+    cps_mtt_port #(
+        .PORT(port)
+    ) u_port (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .alive_i         (alive_q),
+        .req_valid_i     (req_valid_i[port]),
+        .req_ready_o     (req_ready_o[port]),
+        .req_i           (req_i[port]),
+        .rsp_valid_o     (rsp_valid_o[port]),
+        .rsp_ready_i     (rsp_ready_i[port]),
+        .rsp_o           (rsp_o[port]),
+        .cancel_i        (cancel_i[port]),
+        .pick_valid_o    (port_wants[port]),
+        .pick_lookup_o   (port_pick_lookup[port]),
+        .pick_req_o      (port_pick_req[port]),
+        .pick_phase2_o   (port_pick_phase2[port]),
+        .pick_take_i     (picked),
+        .s1_valid_i      (at_s1),
+        .s1_lookup_i     (s1_lookup_q),
+        .s1_retry_i      (s1_retry),
+        .s1_park_i       (s1_park),
+        .key_event_i     (key_event_i),
+        .s4_valid_i      (at_s4),
+        .s4_lookup_i     (s4_lookup_q),
+        .s4_retry_i      (s4_retry),
+        .s4_second_pass_i(s4_second_pass),
+        .s4_park_i       (s4_park),
+        .s4_answer_i     (s4_answer),
+        .s4_rsp_i        (s4_rsp),
+        .s4_seg0_addr_i  (s4_seg0_addr),
+        .s4_saved_seg0_o (port_s4_seg0_addr[port]),
+        .xlate_event_i   (xlate_event_i),
+        .hold_i          (hold_i),
+        .hold_start_i    (hold_start),
+        .hold_idx_i      (hold_idx_i),
+        .active_idx_i    (active_idx_i),
+        .active_o        (port_active_o[port]),
+        .take_o          (port_take_o[port])
+    );
   end
 
 endmodule
