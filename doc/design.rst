@@ -1088,6 +1088,8 @@ run goes first, so a hit can run while an older lookup of the same port waits fo
 is kept until the older one has been taken. A port can cancel its oldest lookup, which the
 scheduler does for a packet that a rewind made stale. A cancelled lookup that is in the pipeline
 keeps its place in the ring until it leaves the pipeline, so the place is not reused under it.
+Each ring is an instance of ``cps_mtt_port`` in the lookup pipeline (``cps_mtt_pipe``). It also
+tells the invalidation engine whether the port holds a lookup of the key being invalidated.
 
 A lookup goes through a five-stage pipeline: port pick, key-cache match, entry checks and page
 arithmetic (two stages), then the answer. A lookup whose key or page-table line is missing starts a
