@@ -1,9 +1,9 @@
 // Lookup pipeline of the translation unit.
-// Each port keeps its lookups in a small ring and answers them from the head,
-// in request order, while any of them may run. A lookup enters at stage 0,
-// matches the key cache in stage 1, checks the entry and does the page
-// arithmetic in stages 2 and 3, matches the translation cache tags at the end
-// of stage 3 and registers its answer in stage 4 with the frames read.
+// Each port keeps its lookups in a small ring (cps_mtt_port) and answers them
+// from the head in request order, while any of them may run. A lookup enters
+// at stage 0, matches the key cache in stage 1, checks the entry and does the
+// page arithmetic in stages 2 and 3, matches the translation cache tags at the
+// end of stage 3 and registers its answer in stage 4 with the frames read.
 // A miss starts a fill and parks the lookup until some fill of that kind
 // installs, so a later lookup of the same port can hit meanwhile. Fills
 // install through the same stages (key entries in stage 1, page-table lines in
