@@ -93,10 +93,10 @@ module cps_txb_sel
   logic req_hit;
 
   assign resp_note_valid = {1'b0, note_valid_i[0]};
-  assign ack_hit  = note_hits(resp_note_valid, note_i, ack_job_i.qpn, ack_job_i.epoch);
+  assign ack_hit = note_hits(resp_note_valid, note_i, ack_job_i.qpn, ack_job_i.epoch);
   assign retx_hit = note_hits(note_valid_i, note_i, retx_job_i.qpn, retx_job_i.epoch);
-  assign rd_hit   = note_hits(resp_note_valid, note_i, rd_job_i.qpn, rd_job_i.epoch);
-  assign req_hit  = note_hits(note_valid_i, note_i, req_job_i.qpn, req_job_i.epoch);
+  assign rd_hit = note_hits(resp_note_valid, note_i, rd_job_i.qpn, rd_job_i.epoch);
+  assign req_hit = note_hits(note_valid_i, note_i, req_job_i.qpn, req_job_i.epoch);
 
   always_comb begin
     if (ack_valid_i) begin
