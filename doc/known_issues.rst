@@ -71,8 +71,8 @@ failing CI.
      - Engine B's responder stops freeing its receive-buffer slots at about 45 µs, with READs,
        fetch-and-adds, SENDs and WRITEs of QPs 201 and 203 taken and never finished. The 16 KB
        buffer is full by 108 µs and the receive stream stops, so B's requester completion gets no
-       more responses and QP 203 runs out of retries. Seeds 1 and 3 pass. The responder side has
-       not been traced further.
+       more responses and QP 203 runs out of retries. Seeds 2, 3, 4, 5 and 12 pass on this
+       version's merged tree. The responder side has not been traced further.
    * - ``lossy_random_atomics``
      - On its CI seed, engine A's responder answers nothing on either QP after 101.4 µs. Just
        before, a fetch-and-add of QP 302 waited behind earlier atomics of both QPs, and the 1 B
