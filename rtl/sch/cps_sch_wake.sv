@@ -4,8 +4,8 @@
 // keeps its QPN and wake tick until the timer-wheel tick reaches it, then
 // hands the QPN to admission as a wake note. A slot is reserved when the
 // rewind decides to park, so the push at the end of the exit always finds
-// room. An early wake from requester completion goes out ahead of the slots,
-// and the slot of that QP still fires at its tick.
+// room. An early wake from requester completion goes out ahead of the slots
+// and frees the slot of that QP.
 module cps_sch_wake
   import cps_pkg::*;
 #(
@@ -49,8 +49,11 @@ module cps_sch_wake
   logic                          due_any;
   logic [  SlotW-1:0]            due_slot;
   logic                          wake_fire;
+  logic                          early_take;
   logic                          early_q;
   logic [   QpnW-1:0]            early_qpn_q;
+  logic                          cancel_any;
+  logic [  SlotW-1:0]            cancel_slot;
 
   always_comb begin
     free_any  = 1'b0;
@@ -73,12 +76,26 @@ module cps_sch_wake
   assign wake_valid_o = early_q | due_any;
   assign wake_qpn_o   = early_q ? early_qpn_q : qpn_q[due_slot];
   assign wake_fire    = ~early_q & due_any & wake_ready_i;
+  assign early_take   = early_valid_i & (~early_q | wake_ready_i);
 
-  // A second early wake while one waits is dropped, and that QP wakes at its tick
+  // Slot freed by an early wake
+  always_comb begin
+    cancel_any  = 1'b0;
+    cancel_slot = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (valid_q[i] && qpn_q[i] == early_qpn_i && !(wake_fire && due_slot == SlotW'(i))) begin
+        cancel_any  = 1'b1;
+        cancel_slot = SlotW'(i);
+      end
+    end
+  end
+
+  // A second early wake while one waits is dropped, and that QP keeps its
+  // slot and wakes at its tick
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_q <= 1'b0;
-    end else if (early_valid_i && (!early_q || wake_ready_i)) begin
+    end else if (early_take) begin
       early_q <= 1'b1;
     end else if (wake_ready_i) begin
       early_q <= 1'b0;
@@ -86,7 +103,7 @@ module cps_sch_wake
   end
 
   always_ff @(posedge clk) begin
-    if (early_valid_i && (!early_q || wake_ready_i)) begin
+    if (early_take) begin
       early_qpn_q <= early_qpn_i;
     end
   end
@@ -95,7 +112,8 @@ module cps_sch_wake
     if (!rst_n) begin
       count_q <= '0;
     end else begin
-      count_q <= count_q + CountW'(reserve_i) - CountW'(wake_fire);
+      count_q <= count_q + CountW'(reserve_i) - CountW'(wake_fire) -
+          CountW'(early_take & cancel_any);
     end
   end
 
@@ -105,10 +123,11 @@ module cps_sch_wake
     logic [TickW-1:0] distance;
 
     assign push_here = push_valid_i & free_any & (free_slot == SlotW'(i));
-    assign pop_here  = wake_fire & (due_slot == SlotW'(i));
+    assign pop_here  = (wake_fire & (due_slot == SlotW'(i))) |
+        (early_take & cancel_any & (cancel_slot == SlotW'(i)));
 
     // Due once the tick is at or past the wake tick, across the wrap
-    assign distance  = tick_i - tick_q[i];
+    assign distance = tick_i - tick_q[i];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
