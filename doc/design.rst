@@ -387,9 +387,10 @@ list can, so the expiry moves there.
 A late answer ends the park early. When a lane finds the QP out of the table with ``timer_park``
 set and an ACK or NAK at or after ``una_psn``, it clears ``timer_park``, sets ``expiry_tick`` to the
 current tick and sends the QPN to the wake list (``rqc_sch_wake``). The wake list offers it to
-admission ahead of its slots, and admission now finds the wait over. The slot of that QP still fires
-at the expiry and its wake note is dropped, since the QP is active again or its wait has ended. The
-resent packets are duplicates at the responder, whose ACK then retires the WQEs through the normal
+admission ahead of its slots, and admission now finds the wait over. The early wake also frees the
+QP's slot. Left to fire at the expiry, such a slot would hold its place for the whole timeout (up
+to 67 ms), the list would fill, and a QP whose park then found no slot would wait in place until
+its expiry. The resent packets are duplicates at the responder, whose ACK then retires the WQEs through the normal
 path, so we never need the store of a QP that is not resident.
 
 Parking costs a lock, the rewind, the exit, and later an admission, a WQE fetch and a payload read,
