@@ -701,6 +701,40 @@ async def rnr_wake_list(dut):
 
 
 @cocotb.test()
+async def early_wake_frees_slot(dut):
+    """Sixteen QPs park with a far wake tick and are each woken early and readmitted. Their slots
+    must be free again, so a seventeenth QP that parks leaves the table instead of waiting in
+    place."""
+    env = await start(dut, seed=47, wqe_lat=30)
+    env.tick = 0x100
+    waiting = [env.add_qp(Qp(140 + i, RC, mtu=1, psn=0x100 * i)) for i in range(17)]
+    for qp in waiting:
+        qp.no_ack = True
+        for k in range(4):
+            env.post(qp, SEND, 500 + k)
+        env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: all(not q.exp_pkts for q in waiting), limit=20000)
+    for qp in waiting[:16]:
+        await go_back(env, qp, qp.seen[1][0], kind=RNR_KIND, park=1, wake_tick=0x400, parked=True)
+    await settle(env, 0, until=lambda: all(q.req["active"] == 0 and not q.pinned
+                                           for q in waiting[:16]), limit=20000)
+
+    # Early wakes, one at a time, as requester completion sends them
+    for qp in waiting[:16]:
+        qp.req["expiry_tick"] = env.tick
+        env.early_wakes.append(qp.qpn)
+        await settle(env, 0, until=lambda: qp.req["active"] == 1, limit=3000)
+    await settle(env, 0, until=lambda: all(not q.exp_pkts for q in waiting), limit=20000)
+
+    last = waiting[-1]
+    await go_back(env, last, last.seen[1][0], kind=RNR_KIND, park=1, wake_tick=0x120, parked=True)
+    await settle(env, 0, until=lambda: last.req["active"] == 0 and not last.pinned, limit=3000)
+    assert last.req["rnr_wait"] == 1 and last.req["expiry_tick"] == 0x120
+    env.tick = 0x120
+    await finish(env, waiting, limit=60000)
+
+
+@cocotb.test()
 async def sqd_drain(dut):
     """SQD: a drain note stops the send queue at the next message boundary, the QP leaves once
     every WQE it started is retired, and the exit raises one SQ drained event. A note back in RTS
