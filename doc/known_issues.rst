@@ -62,6 +62,16 @@ failing CI.
        CQEs arrive. A run with the drain stretched to 3.2 ms (not kept) saw no more CQEs and
        nothing more sent. The other QPs woken the same way in this run complete. The requester has
        not been traced.
+   * - ``busy_qps`` on the min build
+     - Every CQE arrives, but the wire checker reports a resend it cannot explain. On the CI seed,
+       QP 1 is woken from a park by the ACKs of PSNs 15148832 to 15148835 (148 to 150 µs) and
+       resends from PSN 15148832 at 163 µs. The peer's ACKs of that resend take about 25 µs under
+       this load, which is as long as the wait before a park, so the QP parks again just before
+       they come. The first of them wakes it, retiring nothing, and it resends from PSN 15148832
+       once more at 191 µs. The checker explains a resend only by the answer that moved the
+       shadow's ``una_psn`` from the resent PSN, and here that answer came 43 µs before.
+       The same pattern could repeat for as long as the ACKs stay that slow, because each wake
+       reloads the retry count.
    * - ``lossy_random_rd`` on seed 6 (``CPS_SEED``, outside the CI selection)
      - Engine B's responder stops freeing its receive-buffer slots at about 45 µs, with READs,
        fetch-and-adds, SENDs and WRITEs of QPs 201 and 203 taken and never finished. The 16 KB
