@@ -487,6 +487,8 @@ module cps_sch_adm
     adm_load_o.first_psn = rsp_qpc.req.next_psn -
         PsnW'(adm_load_o.send_offset >> mtu_shift(rsp_qpc.common.mtu));
     adm_load_o.drain = rsp_sqd;
+    // Back from an RNR wait or a park that an answer ended early
+    adm_load_o.woken = rsp_qpc.req.rnr_wait & ~rsp_qpc.req.timer_park;
     adm_load_o.drain_idx = rsp_qpc.req.sq_ci + RingIdxW'(rsp_qpc.req.park_started);
   end
 

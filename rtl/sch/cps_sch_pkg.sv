@@ -32,6 +32,7 @@ package cps_sch_pkg;
     logic [PsnW-1:0]     first_psn;
     logic                drain;
     logic [RingIdxW-1:0] drain_idx;
+    logic                woken;
   } sch_adm_load_t;
 
   // Send state written back when an entry leaves

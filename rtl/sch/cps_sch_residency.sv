@@ -24,6 +24,7 @@ module cps_sch_residency
     input  logic                  adm_load_valid_i,
     input  logic [   EntIdxW-1:0] adm_load_idx_i,
     input  logic                  adm_load_drain_i,
+    input  logic                  adm_load_woken_i,
     input  logic                  adm_exit_valid_i,
     input  logic [   EntIdxW-1:0] adm_exit_idx_i,
     input  logic                  adm_free_valid_i,
@@ -55,6 +56,8 @@ module cps_sch_residency
     input logic          [   EntIdxW-1:0] walk_idx_i,
     input logic                           walk_halt_valid_i,
     input logic                           rewind_valid_i,
+    input logic                           retired_valid_i,
+    input logic          [   EntIdxW-1:0] retired_idx_i,
 
     // Send state of the table
     input sch_qp_static_t [ActEntries-1:0]               fixed_i,
@@ -131,6 +134,7 @@ module cps_sch_residency
   logic       [ActEntries-1:0]      err_merge_q;
   logic       [ActEntries-1:0]      win_room_q;
   logic       [ActEntries-1:0]      park_asked_q;
+  logic       [ActEntries-1:0]      woken_q;
   logic       [ActEntries-1:0][3:0] wait_age_q;
   logic       [ IdleTickW-1:0]      idle_count_q;
   logic                             idle_tick;
@@ -246,8 +250,10 @@ module cps_sch_residency
       waiting[e] = active_ok[e] & quiet[e] & (fixed_i[e].svc == SvcRc) & (outstanding[e] != '0) &
           (rd_out_i[e] == '0) & ~pick_ready_o[e] & ~fetch_want_o[e] & ~rnr_wait_i[e] &
           ~rewind_wait_i[e] & ~drain_q[e];
+      // A QP woken early waits for the answer to its resend before it parks again, because
+      // an answer that comes after that park only wakes it to resend the same packets.
       park_want[e] = waiting_q[e] & active_ok[e] & (wait_age_q[e] == ParkAge) & ~park_asked_q[e] &
-          defer_pending_i & wake_room_i;
+          ~woken_q[e] & defer_pending_i & wake_room_i;
     end
   end
 
@@ -296,6 +302,7 @@ module cps_sch_residency
     logic done_err_here;
     logic walk_halt_here;
     logic rewind_here;
+    logic retire_here;
 
     assign alloc_here = adm_alloc_valid_i & (adm_alloc_idx_i == EntIdxW'(e));
     assign load_here = adm_load_valid_i & (adm_load_idx_i == EntIdxW'(e));
@@ -307,6 +314,7 @@ module cps_sch_residency
     assign done_err_here = job_done_valid_i & (done_idx == EntIdxW'(e)) & job_done_i.error;
     assign walk_halt_here = walk_halt_valid_i & (walk_idx_i == EntIdxW'(e));
     assign rewind_here = rewind_valid_i & (walk_idx_i == EntIdxW'(e));
+    assign retire_here = retired_valid_i & (retired_idx_i == EntIdxW'(e));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -327,6 +335,7 @@ module cps_sch_residency
         wait_age_q[e]   <= '0;
         park_asked_q[e] <= 1'b0;
         waiting_q[e]    <= 1'b0;
+        woken_q[e]      <= 1'b0;
       end else begin
         // The wait is registered once, which keeps the entry's pick and
         // prefetch conditions off the path into the request
@@ -362,6 +371,9 @@ module cps_sch_residency
           if (load_here) begin
             state_q[e] <= EntActive;
             drain_q[e] <= adm_load_drain_i;
+            woken_q[e] <= adm_load_woken_i;
+          end else if (retire_here) begin
+            woken_q[e] <= 1'b0;
           end
           if (exit_here) begin
             state_q[e] <= EntExit;
