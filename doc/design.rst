@@ -371,7 +371,10 @@ list can, so the expiry moves there.
    the entry waits, up to 9, and any break in the wait clears it.
 2. An entry whose age has saturated asks once per wait to park, while the deferred ring is not
    empty and the wake list has room. The request is registered and goes to the timer wheel by
-   entry index (``sch_rqc_park_valid``).
+   entry index (``sch_rqc_park_valid``). An entry admitted from an RNR wait or from a park that
+   an answer ended early does not ask until one of its WQEs retires. Under load the answer to its
+   resend can take as long as the wait before a park (we saw 25 us in ``busy_qps``), and a second
+   park would drop that answer and only wake the QP to resend the same packets again.
 3. The wheel looks up the entry's bucket. If the entry sits in one, it gets an early timer check
    with ``park`` set and the bucket's tick, and its bucket bit stays. The entry is dropped from
    the request otherwise, for example when its timer has just been stopped.

@@ -1493,6 +1493,8 @@ from sending. The engine parks an RC QP in RTS when all of these hold:
 - it has requests outstanding and can send nothing more for now (nothing is left to send, or its
   PSN window, its limit of sent WQEs or its residency quantum holds it);
 - it has no READ or atomic outstanding and no RNR wait;
+- if it came back from an RNR wait, or from a park that a response ended early, a WQE has retired
+  since;
 - it has waited this way for eight full idle periods of 1,024 cycles, the deferred send ring is
   not empty, and a wake list slot is free;
 - its transport timer runs, the expiry tick lies at least two ticks after the tick of the next
