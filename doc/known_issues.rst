@@ -51,27 +51,6 @@ failing CI.
        from the NAK to the read sets the figure. It is 34 cycles over its 64, and it includes the
        retirement of the three WQEs before the lost one. Which stage takes the extra cycles was
        not traced.
-   * - ``busy_qps`` on the min build
-     - On the CI seed, QP 17 sends its first 16 WQEs, one packet each up to PSN 16211150, by 95 µs
-       and is then held by its residency quantum. Its later resend starts at PSN 16211148, so it
-       parked after taking the ACK of PSN 16211147 (110 µs) and before taking those of PSNs
-       16211148 to 16211150 (115 to 124 µs), which woke it. It resends PSNs 16211148 to 16211150 at
-       149 µs and then sends its last four WQEs up to PSN 16211154. The peer answers with ACKs at
-       PSN 16211150 for the duplicates and up to PSN 16211154 for the rest by 180 µs. These lie
-       from ``una_psn`` to ``next_psn - 1`` and must retire the seven WQEs, but only 13 of the 20
-       CQEs arrive. A run with the drain stretched to 3.2 ms (not kept) saw no more CQEs and
-       nothing more sent. The other QPs woken the same way in this run complete. The requester has
-       not been traced.
-   * - ``busy_qps`` on the min build
-     - Every CQE arrives, but the wire checker reports a resend it cannot explain. On the CI seed,
-       QP 1 is woken from a park by the ACKs of PSNs 15148832 to 15148835 (148 to 150 µs) and
-       resends from PSN 15148832 at 163 µs. The peer's ACKs of that resend take about 25 µs under
-       this load, which is as long as the wait before a park, so the QP parks again just before
-       they come. The first of them wakes it, retiring nothing, and it resends from PSN 15148832
-       once more at 191 µs. The checker explains a resend only by the answer that moved the
-       shadow's ``una_psn`` from the resent PSN, and here that answer came 43 µs before.
-       The same pattern could repeat for as long as the ACKs stay that slow, because each wake
-       reloads the retry count.
    * - ``lossy_random_rd`` on seed 6 (``CPS_SEED``, outside the CI selection)
      - Engine B's responder stops freeing its receive-buffer slots at about 45 µs, with READs,
        fetch-and-adds, SENDs and WRITEs of QPs 201 and 203 taken and never finished. The 16 KB
@@ -253,11 +232,15 @@ Weaknesses found by review, by tests and by reading the design
        and the packets it covered are sent twice. A response that comes while the parked QP is
        still leaving its entry is dropped, and the QP then waits for its expiry. The wake list
        holds one early wake, so a second one that comes before admission takes the first is
-       dropped and that QP waits for its expiry too. A QP with a READ or atomic outstanding, or
-       one draining for SQD, waits in place. The shadow model knows nothing of parks, so a QP
-       parked while its ACK was on the way shows there as an unexplained rewind. With a wait of two
-       idle periods before a park, the minimum build's ``busy_qps`` failed this way, and the wait
-       is now eight periods.
+       dropped and that QP waits for its expiry too. A park that finds the wake list full at the
+       rewind waits in place, and the answers that come during that wait lie outside the rewound
+       range and are dropped, so the QP sends again only at its expiry. A QP with a READ or atomic
+       outstanding, or one draining for SQD, waits in place. A QP woken early does not park again
+       before one of its WQEs retires, so if its peer stops answering after the wake it keeps its
+       entry until it times out in place. The shadow model knows nothing of
+       parks, so a QP parked while its ACK was on the way shows there as an unexplained rewind.
+       With a wait of two idle periods before a park, the minimum build's ``busy_qps`` failed
+       this way, and the wait is now eight periods.
    * - Scheduler flop arrays
      - The active table, its WQE lists and go-back-N state and the store bookkeeping are 36.7 Kbit
        of flop arrays at the default build, nearly the whole budget for the engine's flop arrays.

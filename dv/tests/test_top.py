@@ -34,9 +34,6 @@ BUILDS = {
 KNOWN = {
     ("default", "busy_qps"): "with more busy QPs than active entries the QPs progress far slower than the stated "
                              "bound",
-    ("min", "busy_qps"): "a woken QP whose ACKs take about as long as the wait before a park parks again, is woken "
-                         "by the answer to its resend and resends from the same una_psn, which the wire checker "
-                         "cannot explain",
 }
 RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_short_tick", "lost_nak", "retry_exhaustion", "rnr_exhaustion",
             "rnr_srq_back_to_back", "rnr_waits_free_the_store", "rnr_wake_list_full",
