@@ -851,6 +851,37 @@ async def timer_park(dut):
 
 
 @cocotb.test()
+async def woken_qp_parks_after_retire(dut):
+    """A QP woken early from a park resends and waits on ACKs again, while another QP waits for an
+    entry. It must not ask to park before one of its WQEs retires, and may ask once one has."""
+    env = await start(dut, seed=79)
+    env.tick = 0x200
+    qp = env.add_qp(Qp(94, RC, mtu=1, psn=0x500))
+    qp.no_ack = True
+    per_wqe = -(-600 // mtu_bytes(1))
+    for _ in range(2):
+        env.post(qp, WRITE, 600)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) == 2 * per_wqe, limit=4000)
+    await go_back(env, qp, 0x500, kind=RNR_KIND, park=1, wake_tick=0x400, parked=True)
+    await settle(env, 0, until=lambda: qp.req["active"] == 0 and not qp.pinned, limit=3000)
+    qp.req["expiry_tick"] = env.tick
+    env.early_wakes.append(qp.qpn)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=5000)
+
+    env.defer_pending = 1
+    await settle(env, 10 * 1024)
+    assert not env.park_reqs, f"asked to park before a WQE retired: {env.park_reqs}"
+
+    # The first WRITE retires, and the wait for the second may end in a park
+    env.retire_req(qp, (0x500 + per_wqe - 1) & PSN_MASK, ACK_KIND)
+    await settle(env, 0, until=lambda: env.park_reqs, limit=12000)
+    assert env.park_reqs[0][1] == qp.req["act_idx"], f"park request {env.park_reqs}"
+    env.defer_pending = 0
+    await finish(env, [qp])
+
+
+@cocotb.test()
 async def sqd_during_retransmission(dut):
     """A drain note that comes while a go-back-N retransmission is part way: every WQE sent
     before the rewind is sent again and retired before the drained event, and the WQEs never
