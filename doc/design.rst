@@ -371,7 +371,10 @@ list can, so the expiry moves there.
    the entry waits, up to 9, and any break in the wait clears it.
 2. An entry whose age has saturated asks once per wait to park, while the deferred ring is not
    empty and the wake list has room. The request is registered and goes to the timer wheel by
-   entry index (``sch_rqc_park_valid``).
+   entry index (``sch_rqc_park_valid``). An entry admitted from an RNR wait or from a park that
+   an answer ended early does not ask until one of its WQEs retires. Under load the answer to its
+   resend can take as long as the wait before a park (we saw 25 us in ``busy_qps``), and a second
+   park would drop that answer and only wake the QP to resend the same packets again.
 3. The wheel looks up the entry's bucket. If the entry sits in one, it gets an early timer check
    with ``park`` set and the bucket's tick, and its bucket bit stays. The entry is dropped from
    the request otherwise, for example when its timer has just been stopped.
@@ -387,9 +390,10 @@ list can, so the expiry moves there.
 A late answer ends the park early. When a lane finds the QP out of the table with ``timer_park``
 set and an ACK or NAK at or after ``una_psn``, it clears ``timer_park``, sets ``expiry_tick`` to the
 current tick and sends the QPN to the wake list (``rqc_sch_wake``). The wake list offers it to
-admission ahead of its slots, and admission now finds the wait over. The slot of that QP still fires
-at the expiry and its wake note is dropped, since the QP is active again or its wait has ended. The
-resent packets are duplicates at the responder, whose ACK then retires the WQEs through the normal
+admission ahead of its slots, and admission now finds the wait over. The early wake also frees the
+QP's slot. Left to fire at the expiry, such a slot would hold its place for the whole timeout (up
+to 67 ms), the list would fill, and a QP whose park then found no slot would wait in place until
+its expiry. The resent packets are duplicates at the responder, whose ACK then retires the WQEs through the normal
 path, so we never need the store of a QP that is not resident.
 
 Parking costs a lock, the rewind, the exit, and later an admission, a WQE fetch and a payload read,

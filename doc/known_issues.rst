@@ -51,17 +51,6 @@ failing CI.
        from the NAK to the read sets the figure. It is 34 cycles over its 64, and it includes the
        retirement of the three WQEs before the lost one. Which stage takes the extra cycles was
        not traced.
-   * - ``busy_qps`` on the min build
-     - On the CI seed, QP 17 sends its first 16 WQEs, one packet each up to PSN 16211150, by 95 µs
-       and is then held by its residency quantum. Its later resend starts at PSN 16211148, so it
-       parked after taking the ACK of PSN 16211147 (110 µs) and before taking those of PSNs
-       16211148 to 16211150 (115 to 124 µs), which woke it. It resends PSNs 16211148 to 16211150 at
-       149 µs and then sends its last four WQEs up to PSN 16211154. The peer answers with ACKs at
-       PSN 16211150 for the duplicates and up to PSN 16211154 for the rest by 180 µs. These lie
-       from ``una_psn`` to ``next_psn - 1`` and must retire the seven WQEs, but only 13 of the 20
-       CQEs arrive. A run with the drain stretched to 3.2 ms (not kept) saw no more CQEs and
-       nothing more sent. The other QPs woken the same way in this run complete. The requester has
-       not been traced.
    * - DMA unit testbench on the assertion simulator (``make test-sva``, outside CI)
      - ``test_mtt`` and ``test_key_churn`` of ``dv/unit/dma`` fail there, because the answer of
        their first invalidation reads as unknown. They pass on Verilator, and the other unit
@@ -248,11 +237,15 @@ Weaknesses found by review, by tests and by reading the design
        and the packets it covered are sent twice. A response that comes while the parked QP is
        still leaving its entry is dropped, and the QP then waits for its expiry. The wake list
        holds one early wake, so a second one that comes before admission takes the first is
-       dropped and that QP waits for its expiry too. A QP with a READ or atomic outstanding, or
-       one draining for SQD, waits in place. The shadow model knows nothing of parks, so a QP
-       parked while its ACK was on the way shows there as an unexplained rewind. With a wait of two
-       idle periods before a park, the minimum build's ``busy_qps`` failed this way, and the wait
-       is now eight periods.
+       dropped and that QP waits for its expiry too. A park that finds the wake list full at the
+       rewind waits in place, and the answers that come during that wait lie outside the rewound
+       range and are dropped, so the QP sends again only at its expiry. A QP with a READ or atomic
+       outstanding, or one draining for SQD, waits in place. A QP woken early does not park again
+       before one of its WQEs retires, so if its peer stops answering after the wake it keeps its
+       entry until it times out in place. The shadow model knows nothing of
+       parks, so a QP parked while its ACK was on the way shows there as an unexplained rewind.
+       With a wait of two idle periods before a park, the minimum build's ``busy_qps`` failed
+       this way, and the wait is now eight periods.
    * - Scheduler flop arrays
      - The active table, its WQE lists and go-back-N state and the store bookkeeping are 36.7 Kbit
        of flop arrays at the default build, nearly the whole budget for the engine's flop arrays.
