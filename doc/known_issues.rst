@@ -121,8 +121,8 @@ Targets
    * - Every cover point of the checkers hit (lines and branches met)
      - 90% of lines and of branches, every cover point hit
      - ``make coverage`` fails below 90% of lines and 90% of branches. The line and branch target
-       is met, with 98.9% and 96.2% of ``rtl/`` on a ``make test`` run of this version's merged
-       tree, in which six entries failed before the fixes that followed.
+       is met, with 98.9% and 96.6% of ``rtl/`` from the ``make test`` run of ``.ci/run`` on this
+       version's final tree.
        The cover point ``rtl/chk/cps_rsp_place_chk.sv:29`` (GRH placement) is never hit, because
        the responder's unit test sends no UD SEND with a GRH, and the top-level builds, where
        ``ud_grh`` sends them, bind no checkers.

@@ -109,7 +109,7 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | SRAM at default parameters | 640 Kbit | 643.6 Kbit | `make synth` |
 | Flop arrays at default parameters | 40 Kbit | 134.2 Kbit | `make synth` |
 | Lines of `rtl/` run by `make test` | 90% | 98.9% | `make coverage` |
-| Branches of `rtl/` taken by `make test` | 90% | 96.2% | `make coverage` |
+| Branches of `rtl/` taken by `make test` | 90% | 96.6% | `make coverage` |
 
 Every figure that misses its target is listed in the known issues.
 
