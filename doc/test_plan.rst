@@ -573,6 +573,8 @@ each way on the default build, side by side on a shared and loaded machine, and 
 used 21% more CPU time in all (2% to 41% from pair to pair). The coverage build of ``cps_tb_top``
 itself took about 10 minutes against 8. A ``make test`` with coverage should therefore take about a
 quarter longer than one without.
+In ``.ci/run`` on this version's final tree, ``make test`` with coverage ran its 251 entries in 11
+minutes on eight workers, and the whole run took 22 minutes.
 
 The figures cover ``rtl/`` without the checkers in ``rtl/chk``, as Verilator classes its coverage
 points. A line counts as run when a point on it was hit. A branch is one arm of an ``if``, the
