@@ -92,6 +92,7 @@ failing CI.
        Meeting the bound needs key checks that
        the responder starts from its intake, ahead of the lock stage, as it does its receive WQE
        reads, with several lookups in flight on its port.
+       Lookups in flight on the other ports were this bound's second attempt, and it stays open.
 
 Targets
 -------
@@ -155,7 +156,8 @@ Targets
        builder 14.0, translation 12.8, the responder 11.9 and the context cache 8.4. The lookup
        rings of translation and the scheduler's retransmission lane added 2.3 Kbit. Queuing compact
        jobs took the builder from 22,838 to 18,147 flops (``make synth-txb``), and the completion
-       fields added to every job later put part of that back.
+       fields added to every job later put part of that back. This target has had two attempts and
+       stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
@@ -166,8 +168,8 @@ Targets
        beat reached the link 52 cycles after that, and this return path sets the figure. A 4 KB
        payload arrives at one beat per cycle and leaves at 0.59, so the builder's early start waits
        for about 27 beats, and the builder and the link model add the rest. Meeting 397 would need
-       the path from the NAK to the read under about 12 cycles. This was one of two attempts at the
-       target.
+       the path from the NAK to the read under about 12 cycles. The first version gave 1,005 cycles
+       and the retransmission lane 430. After these two attempts the target stays open.
      - ``make perf`` (``perf_recovery``), ``make test`` (``nak_latency``, ``rewind_mid_message``)
    * - Recovery latency after a lost ACK (met)
      - one timer tick (4.095 µs) past the programmed timeout
