@@ -89,10 +89,9 @@ failing CI.
        in an earlier run cycle counters bound into the units (not kept in the repository) showed
        the receiver's lock stage waiting on a key check (an R_Key or receive-buffer key) for 92%
        of the run. The receiver is therefore the likely limit now, which was not measured again.
-       Meeting the bound needs key checks that
-       the responder starts from its intake, ahead of the lock stage, as it does its receive WQE
-       reads, with several lookups in flight on its port.
-       Lookups in flight on the other ports were this bound's second attempt, and it stays open.
+       Meeting the bound needs key checks that the responder starts from its intake, ahead of the
+       lock stage, as it does its receive WQE reads, with several lookups in flight on its port.
+       The scheduler's lookups in flight were this bound's second attempt, and it stays open.
 
 Targets
 -------
