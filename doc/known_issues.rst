@@ -375,6 +375,9 @@ Weaknesses found by review, by tests and by reading the design
        packet has already left. A late ACK that the responder coalesced into an earlier one passes.
    * - The last READ response holds the decision stage
      - Requester completion's shared decision stage waits for the last response of a READ to
+       reach the DMA before it retires the READ, about 70 cycles for 4 KB, and an atomic ACK waits
+       for any placement still running. ACKs of other QPs wait behind them.
+   * - Modules past the split size
      - Two modules hold more than about 600 lines of logic: the scheduler's active table
        (``cps_sch_table``) and the read responder's top (``cps_rdr``, mostly ports and instances).
    * - Loose checks of READ responses
