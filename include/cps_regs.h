@@ -42,6 +42,10 @@ extern "C" {
 #define CPS_REG_MSI_ADDR_LO         0x0090u
 #define CPS_REG_MSI_ADDR_HI         0x0094u
 #define CPS_REG_MSI_DATA            0x0098u
+/* Event queue n has the seven registers above at n * CPS_REG_EQ_STRIDE further on */
+#define CPS_REG_EQ_STRIDE           0x0020u
+#define CPS_NUM_EQS                 4u
+#define CPS_REG_EQ(reg, n)          ((reg) + CPS_REG_EQ_STRIDE * (n))
 #define CPS_REG_GID(i, w)           (0x0100u + 16u * (i) + 4u * (w)) /* w = 0 is bits 127:96 */
 #define CPS_REG_PKEY(i)             (0x0200u + 4u * (i))
 #define CPS_REG_SQ_DOORBELL         0x0400u
@@ -406,6 +410,7 @@ CPS_STATIC_ASSERT(sizeof(struct cps_defer_entry) == 4, "deferred ring entry is 4
 #define CPS_CQC_DISC_COUNT 96, 16
 #define CPS_CQC_IN_ERROR   112, 1
 #define CPS_CQC_ARM        113, 2
+/* Bits 1:0 of eqn select the event queue */
 #define CPS_CQC_EQN        115, 8
 
 /* SRQ context */

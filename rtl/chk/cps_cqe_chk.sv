@@ -33,6 +33,10 @@ module cps_cqe_chk
     input logic drained_valid,
     input logic drained_ready,
 
+    // Event queue of the entry or MSI being written
+    input logic [EqnW-1:0] entry_eqn,
+    input logic [EqnW-1:0] msi_eqn,
+
     input logic     flush_req_valid,
     input logic     flush_req_ready,
     input cqe_req_t flush_req
@@ -131,12 +135,12 @@ module cps_cqe_chk
                    (is_entry && wr_req.addr[3:0] == '0) || (is_msi && wr_req.addr[1:0] == '0));
 
   // Writes still without their B response, the CQE tags in flight, and
-  // whether an entry was written since the last MSI
+  // whether each queue had an entry written since its last MSI
   localparam int unsigned TagW = 5;
 
   logic [          6:0] outstanding_q;
   logic [(1<<TagW)-1:0] tag_busy_q;
-  logic                 entry_since_msi_q;
+  logic [   NumEqs-1:0] entry_since_msi_q;
   logic                 done_tagged;
 
   assign done_tagged = wr_done && !wr_done_cookie[TagW];
@@ -164,12 +168,12 @@ module cps_cqe_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_since_msi_q <= 1'b0;
+      entry_since_msi_q <= '0;
     end else if (wr_req_valid && wr_req_ready) begin
       if (is_entry) begin
-        entry_since_msi_q <= 1'b1;
+        entry_since_msi_q[entry_eqn] <= 1'b1;
       end else if (is_msi) begin
-        entry_since_msi_q <= 1'b0;
+        entry_since_msi_q[msi_eqn] <= 1'b0;
       end
     end
   end
@@ -188,7 +192,7 @@ module cps_cqe_chk
   assert property (wr_done |-> outstanding_q != '0);
 
   msi_after_entry :
-  assert property (wr_req_valid && is_msi |-> entry_since_msi_q);
+  assert property (wr_req_valid && is_msi |-> entry_since_msi_q[msi_eqn]);
 
   write_stable :
   assert property (wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(wr_req));
@@ -227,32 +231,34 @@ module cps_cqe_chk
 endmodule
 
 bind cps_cqe cps_cqe_chk u_cqe_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .in_valid       ({flush_req_valid, rqc_cqe_req_valid_i, rsp_cqe_req_valid_i}),
-    .in_ready       ({flush_req_ready, rqc_cqe_req_ready_o, rsp_cqe_req_ready_o}),
-    .ctx_req_valid  (cqe_ctx_req_valid_o),
-    .ctx_req_ready  (cqe_ctx_req_ready_i),
-    .ctx_req        (cqe_ctx_req_o),
-    .ctx_rsp_valid  (ctx_cqe_rsp_valid_i),
-    .ctx_rsp_status (ctx_cqe_rsp_i.status),
-    .wr_req_valid   (cqe_dma_wr_req_valid_o),
-    .wr_req_ready   (cqe_dma_wr_req_ready_i),
-    .wr_req         (cqe_dma_wr_req_o),
-    .wr_beat_valid  (cqe_dma_wr_beat_valid_o),
-    .wr_beat_ready  (cqe_dma_wr_beat_ready_i),
-    .wr_beat        (cqe_dma_wr_beat_o),
-    .wr_done        (dma_cqe_wr_done_i),
-    .wr_done_cookie (dma_cqe_wr_done_cookie_i),
-    .err_valid      (cqe_dbc_err_valid_o),
-    .err_ready      (cqe_dbc_err_ready_i),
-    .err            (cqe_dbc_err_o),
-    .flush_valid    (dbc_cqe_flush_valid_i),
-    .flush_ready    (cqe_dbc_flush_ready_o),
-    .flush          (dbc_cqe_flush_i),
-    .drained_valid  (sch_cqe_drained_valid_i),
-    .drained_ready  (sch_cqe_drained_ready_o),
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid({flush_req_valid || flush_event_valid, rqc_cqe_req_valid_i, rsp_cqe_req_valid_i}),
+    .in_ready({flush_req_ready || flush_event_ready, rqc_cqe_req_ready_o, rsp_cqe_req_ready_o}),
+    .ctx_req_valid(cqe_ctx_req_valid_o),
+    .ctx_req_ready(cqe_ctx_req_ready_i),
+    .ctx_req(cqe_ctx_req_o),
+    .ctx_rsp_valid(ctx_cqe_rsp_valid_i),
+    .ctx_rsp_status(ctx_cqe_rsp_i.status),
+    .wr_req_valid(cqe_dma_wr_req_valid_o),
+    .wr_req_ready(cqe_dma_wr_req_ready_i),
+    .wr_req(cqe_dma_wr_req_o),
+    .wr_beat_valid(cqe_dma_wr_beat_valid_o),
+    .wr_beat_ready(cqe_dma_wr_beat_ready_i),
+    .wr_beat(cqe_dma_wr_beat_o),
+    .wr_done(dma_cqe_wr_done_i),
+    .wr_done_cookie(dma_cqe_wr_done_cookie_i),
+    .err_valid(cqe_dbc_err_valid_o),
+    .err_ready(cqe_dbc_err_ready_i),
+    .err(cqe_dbc_err_o),
+    .flush_valid(dbc_cqe_flush_valid_i),
+    .flush_ready(cqe_dbc_flush_ready_o),
+    .flush(dbc_cqe_flush_i),
+    .drained_valid(sch_cqe_drained_valid_i),
+    .drained_ready(sch_cqe_drained_ready_o),
+    .entry_eqn(u_wr.eq_sel),
+    .msi_eqn(u_wr.msi_queue_q),
     .flush_req_valid(flush_req_valid),
     .flush_req_ready(flush_req_ready),
-    .flush_req      (flush_req)
+    .flush_req(flush_req)
 );

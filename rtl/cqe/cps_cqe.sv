@@ -5,10 +5,11 @@
 // in a cycle: discard if the CQ is in error, mark it in error on overflow and
 // raise a CQ error event, or queue the CQE write and advance pi, with a
 // completion event when the CQ's arm asks for one. Flush notes from the command
-// unit are expanded by cps_cqe_flush into flush-error CQE requests, which join
-// the intake as a third client, and into QP events. Those events, failed
-// context accesses and SRQ limit notes join the write queue that cps_cqe_wr
-// turns into CQE writes, event entries and MSIs.
+// unit are expanded by cps_cqe_flush into flush-error CQE requests and QP
+// events, which join the intake as a third client, so a QP event is served
+// under the lock of the QP's send CQ and takes that CQ's eqn. Failed context
+// accesses and SRQ limit notes go straight to event queue 0. cps_cqe_wr turns
+// the items into CQE writes, event entries and MSIs.
 module cps_cqe
   import cps_pkg::*;
   import cps_cqe_pkg::*;
@@ -70,6 +71,7 @@ module cps_cqe
     input  logic            sch_cqe_drained_valid_i,
     output logic            sch_cqe_drained_ready_o,
     input  logic [QpnW-1:0] sch_cqe_drained_qpn_i,
+    input  logic [CqnW-1:0] sch_cqe_drained_cqn_i,
 
     // SRQs that fell below their limit
     input  logic             rsp_cqe_srq_valid_i,
@@ -95,7 +97,8 @@ module cps_cqe
     CsLockWait   = 3'd3,
     CsServe      = 3'd4,
     CsUnlockReq  = 3'd5,
-    CsUnlockWait = 3'd6
+    CsUnlockWait = 3'd6,
+    CsOrphan     = 3'd7
   } cqe_state_e;
 
   // ---------------------------------------------------------------------------
@@ -104,11 +107,13 @@ module cps_cqe
   logic        [Clients-1:0] in_valid;
   logic        [Clients-1:0] in_pick;
   logic        [        1:0] in_pick_idx;
-  cqe_req_t                  in_entry;
+  cqe_entry_t                in_entry;
+  cqe_entry_t                flush_entry;
   logic                      queue_push;
   logic                      queue_push_ready;
   logic                      queue_valid;
   logic                      queue_pop;
+  cqe_entry_t                queue_entry;
   cqe_req_t                  queue_head;
 
   // Flush stream
@@ -120,13 +125,16 @@ module cps_cqe
   event_type_e               flush_event_type;
   qp_err_e                   flush_event_cause;
   logic        [   QpnW-1:0] flush_event_qpn;
+  logic        [   CqnW-1:0] flush_event_cqn;
   logic        [        1:0] queue_count;
   // The error queue is judged by its ready flag
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [        1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign in_valid = {flush_req_valid, rqc_cqe_req_valid_i, rsp_cqe_req_valid_i};
+  assign in_valid = {
+    flush_req_valid || flush_event_valid, rqc_cqe_req_valid_i, rsp_cqe_req_valid_i
+  };
 
   cps_rr_arb #(
       .N(Clients)
@@ -142,18 +150,44 @@ module cps_cqe
   assign queue_push = |in_valid && queue_push_ready;
   assign rsp_cqe_req_ready_o = in_pick[ClientRsp] && queue_push_ready;
   assign rqc_cqe_req_ready_o = in_pick[ClientRqc] && queue_push_ready;
-  assign flush_req_ready = in_pick[ClientFlush] && queue_push_ready;
+  assign flush_req_ready = in_pick[ClientFlush] && queue_push_ready && !flush_event_valid;
+  assign flush_event_ready = in_pick[ClientFlush] && queue_push_ready && flush_event_valid;
+
+  // The flush stream offers a request or an event, never both
+  always_comb begin
+    flush_entry = '{is_event: 1'b0, event_type: EvCompletion, cause: ErrNone, req: flush_req};
+    if (flush_event_valid) begin
+      flush_entry            = '0;
+      flush_entry.is_event   = 1'b1;
+      flush_entry.event_type = flush_event_type;
+      flush_entry.cause      = flush_event_cause;
+      flush_entry.req.qpn    = flush_event_qpn;
+      flush_entry.req.cqn    = flush_event_cqn;
+    end
+  end
 
   always_comb begin
     case (32'(in_pick_idx))
-      ClientRsp: in_entry = rsp_cqe_req_i;
-      ClientRqc: in_entry = rqc_cqe_req_i;
-      default:   in_entry = flush_req;
+      ClientRsp:
+      in_entry = '{
+          is_event: 1'b0,
+          event_type: EvCompletion,
+          cause: ErrNone,
+          req: rsp_cqe_req_i
+      };
+      ClientRqc:
+      in_entry = '{
+          is_event: 1'b0,
+          event_type: EvCompletion,
+          cause: ErrNone,
+          req: rqc_cqe_req_i
+      };
+      default: in_entry = flush_entry;
     endcase
   end
 
   cps_fifo #(
-      .Width($bits(cqe_req_t)),
+      .Width($bits(cqe_entry_t)),
       .Depth(2)
   ) u_queue (
       .clk         (clk),
@@ -163,10 +197,11 @@ module cps_cqe
       .push_data_i (in_entry),
       .pop_valid_o (queue_valid),
       .pop_ready_i (queue_pop),
-      .pop_data_o  (queue_head),
+      .pop_data_o  (queue_entry),
       .count_o     (queue_count)
   );
 
+  assign queue_head = queue_entry.req;
 
   cps_cqe_flush u_flush (
       .clk            (clk),
@@ -180,6 +215,7 @@ module cps_cqe
       .drained_valid_i(sch_cqe_drained_valid_i),
       .drained_ready_o(sch_cqe_drained_ready_o),
       .drained_qpn_i  (sch_cqe_drained_qpn_i),
+      .drained_cqn_i  (sch_cqe_drained_cqn_i),
       .queue_next_i   (queue_count + 2'(queue_push) - 2'(queue_pop)),
       .queue_pop_i    (queue_pop),
       .rsp_handed_i   (rsp_cqe_handed_i),
@@ -190,7 +226,8 @@ module cps_cqe
       .event_ready_i  (flush_event_ready),
       .event_type_o   (flush_event_type),
       .event_cause_o  (flush_event_cause),
-      .event_qpn_o    (flush_event_qpn)
+      .event_qpn_o    (flush_event_qpn),
+      .event_cqn_o    (flush_event_cqn)
   );
 
   // ---------------------------------------------------------------------------
@@ -207,7 +244,6 @@ module cps_cqe
   logic                        item_ready;
   logic                        item_push;
   logic                        events_full;
-  logic                        event_push;
   logic                        err_room;
   logic                        srq_push;
   logic                        ctx_push;
@@ -226,6 +262,9 @@ module cps_cqe
   logic                        arm_hit;
   cqe_item_t                   item;
   logic                        event_drop;
+  logic                        lock_failed;
+  logic                        orphan_push;
+  logic                        direct_valid;
 
   assign used = cqc_q.pi - cqc_q.ci;
   assign size = SizeW'(1) << cqc_q.log_size;
@@ -240,16 +279,18 @@ module cps_cqe
   // go. A flush CQE that overflows posts an error too, which moves a QP in SQE
   // to ERR. The command unit takes errors even while its flush note waits for
   // us, so waiting here for the error queue cannot close a loop.
-  // An event of the flush stream takes the write queue before a request.
+  // A failed context access or an SRQ note takes the write queue before the CQ stage.
   assign err_room = err_push_ready;
+  assign direct_valid = rsp_cqe_srq_valid_i || ctx_cqe_err_valid_i;
   assign serve_more = queue_valid && queue_head.cqn == cqn_q && batch_q < BatchW'(BatchLimit) &&
       err_room && !events_full;
-  assign serve = (state_q == CsServe) && serve_more && item_ready && !flush_event_valid &&
-      !rsp_cqe_srq_valid_i && !ctx_cqe_err_valid_i;
-  assign discard = cqc_q.in_error || overflow;
-  assign cq_error = !cqc_q.in_error && overflow;
-  assign queue_pop = serve || (state_q == CsLockWait && ctx_cqe_rsp_valid_i &&
-                               ctx_cqe_rsp_i.status != CtxRspOk);
+  assign serve = (state_q == CsServe) && serve_more && item_ready && !direct_valid;
+  assign discard = !queue_entry.is_event && (cqc_q.in_error || overflow);
+  assign cq_error = !queue_entry.is_event && !cqc_q.in_error && overflow;
+  assign lock_failed = state_q == CsLockWait && ctx_cqe_rsp_valid_i &&
+      ctx_cqe_rsp_i.status != CtxRspOk;
+  assign orphan_push = (state_q == CsOrphan) && item_ready && !direct_valid;
+  assign queue_pop = serve || orphan_push || (lock_failed && !queue_entry.is_event);
   assign err_push = serve && cq_error;
 
   // Solicited CQEs are receive completions with SE set, and every error
@@ -267,7 +308,7 @@ module cps_cqe
     if (discard) begin
       cqc_next.in_error   = 1'b1;
       cqc_next.disc_count = cqc_q.disc_count + 1'b1;
-    end else begin
+    end else if (!queue_entry.is_event) begin
       cqc_next.pi = cqc_q.pi + 1'b1;
       if (arm_hit) begin
         cqc_next.arm = CqArmNone;
@@ -275,21 +316,17 @@ module cps_cqe
     end
   end
 
+  // A QP event whose CQ cannot be locked goes to event queue 0
   always_comb begin
     item             = '0;
     item.cqe_valid   = !discard;
     item.event_valid = (!discard && arm_hit) || cq_error;
     item.event_type  = cq_error ? EvCqError : EvCompletion;
     item.number      = cqn_q;
+    item.eqn         = cqc_q.eqn[EqnW-1:0];
     item.cqe_addr    = cqe_addr;
     item.cqe         = cqe;
-    if (event_push) begin
-      item             = '0;
-      item.event_valid = 1'b1;
-      item.event_type  = flush_event_type;
-      item.cause       = flush_event_cause;
-      item.number      = flush_event_qpn;
-    end else if (ctx_push) begin
+    if (ctx_push) begin
       item             = '0;
       item.event_valid = 1'b1;
       item.event_type  = (ctx_cqe_err_i.kind == CtxKindCq) ? EvCqError : EvQpFatal;
@@ -300,16 +337,21 @@ module cps_cqe
       item.event_valid = 1'b1;
       item.event_type  = EvSrqLimit;
       item.number      = QpnW'(rsp_cqe_srq_i);
+    end else if (queue_entry.is_event) begin
+      item             = '0;
+      item.event_valid = 1'b1;
+      item.event_type  = queue_entry.event_type;
+      item.cause       = queue_entry.cause;
+      item.number      = queue_head.qpn;
+      item.eqn         = (state_q == CsOrphan) ? '0 : cqc_q.eqn[EqnW-1:0];
     end
   end
 
-  assign event_push = flush_event_valid && item_ready;
-  assign flush_event_ready = event_push;
-  assign ctx_push = ctx_cqe_err_valid_i && item_ready && !flush_event_valid;
+  assign ctx_push = ctx_cqe_err_valid_i && item_ready;
   assign ctx_cqe_err_ready_o = ctx_push;
-  assign srq_push = rsp_cqe_srq_valid_i && item_ready && !flush_event_valid && !ctx_cqe_err_valid_i;
+  assign srq_push = rsp_cqe_srq_valid_i && item_ready && !ctx_cqe_err_valid_i;
   assign rsp_cqe_srq_ready_o = srq_push;
-  assign item_push = event_push || ctx_push || srq_push || (serve && (!discard || cq_error));
+  assign item_push = ctx_push || srq_push || orphan_push || (serve && (!discard || cq_error));
 
   always_comb begin
     cqe            = '0;
@@ -348,8 +390,15 @@ module cps_cqe
           end
         end
         CsLockWait: begin
-          if (ctx_cqe_rsp_valid_i) begin
-            state_q <= (ctx_cqe_rsp_i.status == CtxRspOk) ? CsServe : CsIdle;
+          if (ctx_cqe_rsp_valid_i && ctx_cqe_rsp_i.status == CtxRspOk) begin
+            state_q <= CsServe;
+          end else if (ctx_cqe_rsp_valid_i) begin
+            state_q <= queue_entry.is_event ? CsOrphan : CsIdle;
+          end
+        end
+        CsOrphan: begin
+          if (orphan_push) begin
+            state_q <= CsIdle;
           end
         end
         CsServe: begin
@@ -417,8 +466,7 @@ module cps_cqe
 
   always_comb begin
     cqe_cnt_inc_o = '0;
-    cqe_cnt_inc_o[CntCqDiscards] = (serve && discard) ||
-        (state_q == CsLockWait && ctx_cqe_rsp_valid_i && ctx_cqe_rsp_i.status != CtxRspOk);
+    cqe_cnt_inc_o[CntCqDiscards] = (serve && discard) || (lock_failed && !queue_entry.is_event);
     cqe_cnt_inc_o[CntEventDrops] = event_drop;
   end
 
@@ -448,15 +496,23 @@ module cps_cqe
   // ---------------------------------------------------------------------------
   // Host writes
   // ---------------------------------------------------------------------------
+  logic [NumEqs-1:0][HostAddrW-1:4] eq_base;
+  logic [NumEqs-1:0][HostAddrW-1:2] msi_addr;
+
+  for (genvar q = 0; q < NumEqs; q++) begin : g_eq
+    assign eq_base[q]  = dbc_cfg_i.eq_base[q][HostAddrW-1:4];
+    assign msi_addr[q] = dbc_cfg_i.msi_addr[q][HostAddrW-1:2];
+  end
+
   cps_cqe_wr u_wr (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .eq_base_i               (dbc_cfg_i.eq_base[HostAddrW-1:4]),
+      .eq_base_i               (eq_base),
       .eq_log_size_i           (dbc_cfg_i.eq_log_size),
       .eq_ci_i                 (dbc_cfg_i.eq_ci),
       .eq_enable_i             (dbc_cfg_i.eq_enable),
       .msi_enable_i            (dbc_cfg_i.msi_enable),
-      .msi_addr_i              (dbc_cfg_i.msi_addr[HostAddrW-1:2]),
+      .msi_addr_i              (msi_addr),
       .msi_data_i              (dbc_cfg_i.msi_data),
       .item_valid_i            (item_push),
       .item_ready_o            (item_ready),

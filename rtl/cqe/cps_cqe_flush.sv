@@ -19,6 +19,7 @@ module cps_cqe_flush
     input  logic            drained_valid_i,
     output logic            drained_ready_o,
     input  logic [QpnW-1:0] drained_qpn_i,
+    input  logic [CqnW-1:0] drained_cqn_i,
 
     // CQE requests into the intake, and the intake queue's occupancy
     output logic           req_valid_o,
@@ -33,12 +34,13 @@ module cps_cqe_flush
     input logic [        1:0] rsp_queued_i,
     input logic               rsp_take_i,
 
-    // Events into the write queue
+    // QP events, which join the intake behind the requests ahead of them
     output logic                   event_valid_o,
     input  logic                   event_ready_i,
     output event_type_e            event_type_o,
     output qp_err_e                event_cause_o,
-    output logic        [QpnW-1:0] event_qpn_o
+    output logic        [QpnW-1:0] event_qpn_o,
+    output logic        [CqnW-1:0] event_cqn_o
 );
 
   localparam int unsigned NoteDepth = 2;
@@ -61,6 +63,7 @@ module cps_cqe_flush
   logic                 drained_valid;
   logic                 drained_pop;
   logic      [QpnW-1:0] drained_qpn;
+  logic      [CqnW-1:0] drained_cqn;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Both queues are judged by their flags
@@ -80,17 +83,17 @@ module cps_cqe_flush
   );
 
   cps_fifo #(
-      .Width(QpnW),
+      .Width(QpnW + CqnW),
       .Depth(DrainedDepth)
   ) u_drained_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid_i(drained_valid_i),
       .push_ready_o(drained_ready_o),
-      .push_data_i (drained_qpn_i),
+      .push_data_i ({drained_cqn_i, drained_qpn_i}),
       .pop_valid_o (drained_valid),
       .pop_ready_i (drained_pop),
-      .pop_data_o  (drained_qpn),
+      .pop_data_o  ({drained_cqn, drained_qpn}),
       .count_o     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -253,5 +256,6 @@ module cps_cqe_flush
 
   assign event_cause_o = (state_q == FlFatal) ? note.cause : ErrNone;
   assign event_qpn_o   = (state_q == FlDrained) ? drained_qpn : note.qpn;
+  assign event_cqn_o   = (state_q == FlDrained) ? drained_cqn : note.send_cqn;
 
 endmodule

@@ -1,7 +1,16 @@
-// Completion unit: the write item passed from the CQ stage to the host writes
+// Completion unit: intake entries and the write items of the CQ stage
 package cps_cqe_pkg;
 
   import cps_pkg::*;
+
+  // A completion request, or an event of a QP that goes to its CQ's event queue.
+  // An event keeps its QPN in req.qpn and the CQ in req.cqn.
+  typedef struct packed {
+    logic is_event;
+    event_type_e event_type;
+    qp_err_e cause;
+    cqe_req_t req;
+  } cqe_entry_t;
 
   // A CQE write, an event, or a CQE with the event it raised
   typedef struct packed {
@@ -10,6 +19,7 @@ package cps_cqe_pkg;
     event_type_e event_type;
     qp_err_e cause;
     logic [QpnW-1:0] number;
+    logic [EqnW-1:0] eqn;
     logic [HostAddrW-1:0] cqe_addr;
     cqe_t cqe;
   } cqe_item_t;

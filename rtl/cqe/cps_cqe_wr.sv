@@ -2,10 +2,11 @@
 // Items leave the queue in order. A CQE goes out as a fenced write, so it stays
 // behind its data, and carries a tag in its cookie that stays busy until its B
 // response. An event moves to one of two event slots with a mask of the tags
-// busy at that moment, and its entry is written, as a plain write at the event
+// busy at that moment, and its entry is written, as a plain write at its event
 // queue's producer index, once those CQEs have landed, while later CQEs go on.
-// When no further event is waiting, one fenced MSI write follows, and the DMA
-// holds it back until the entries before it are written.
+// Every queue owes its own MSI after an entry. When no further event is waiting,
+// the owed MSIs go out one at a time as fenced writes, so the DMA holds each back
+// until the entries before it are written.
 module cps_cqe_wr
   import cps_pkg::*;
   import cps_cqe_pkg::*;
@@ -14,13 +15,13 @@ module cps_cqe_wr
     input logic rst_n,
 
     // Event queue and MSI settings
-    input logic [ HostAddrW-1:4] eq_base_i,
-    input logic [EqLogSizeW-1:0] eq_log_size_i,
-    input logic [  RingIdxW-1:0] eq_ci_i,
-    input logic                  eq_enable_i,
-    input logic                  msi_enable_i,
-    input logic [ HostAddrW-1:2] msi_addr_i,
-    input logic [          31:0] msi_data_i,
+    input logic [NumEqs-1:0][ HostAddrW-1:4] eq_base_i,
+    input logic [NumEqs-1:0][EqLogSizeW-1:0] eq_log_size_i,
+    input logic [NumEqs-1:0][  RingIdxW-1:0] eq_ci_i,
+    input logic [NumEqs-1:0]                 eq_enable_i,
+    input logic [NumEqs-1:0]                 msi_enable_i,
+    input logic [NumEqs-1:0][ HostAddrW-1:2] msi_addr_i,
+    input logic [NumEqs-1:0][          31:0] msi_data_i,
 
     // Items from the CQ stage
     input  logic      item_valid_i,
@@ -63,6 +64,7 @@ module cps_cqe_wr
     event_type_e event_type;
     qp_err_e cause;
     logic [QpnW-1:0] number;
+    logic [EqnW-1:0] eqn;
   } event_note_t;
 
   // Item queue
@@ -95,7 +97,10 @@ module cps_cqe_wr
   logic                          write_done;
   logic                          req_taken;
   logic                          cqe_write_done;
-  logic                          msi_owed_q;
+  logic         [    NumEqs-1:0] msi_owed_q;
+  logic         [    NumEqs-1:0] msi_clear;
+  logic         [      EqnW-1:0] msi_pick;
+  logic         [      EqnW-1:0] msi_queue_q;
   logic                          msi_due;
   logic                          event_ready;
   logic                          event_pop;
@@ -135,12 +140,14 @@ module cps_cqe_wr
     end
   end
 
-  // CQN of each tag's CQE, so a failed write can name its CQ
+  // CQN and event queue of each tag's CQE, so a failed write can name its CQ
   logic [Tags-1:0][CqnW-1:0] tag_cqn_q;
+  logic [Tags-1:0][EqnW-1:0] tag_eqn_q;
 
   always_ff @(posedge clk) begin
     if (state_q == WsCqe && req_taken) begin
       tag_cqn_q[tag_next_q] <= CqnW'(head.number);
+      tag_eqn_q[tag_next_q] <= head.eqn;
     end
   end
 
@@ -148,16 +155,19 @@ module cps_cqe_wr
   // second failure in that time is only counted by the DMA.
   logic            fail_valid_q;
   logic [CqnW-1:0] fail_cqn_q;
+  logic [EqnW-1:0] fail_eqn_q;
   logic            fail_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_valid_q <= 1'b0;
       fail_cqn_q   <= '0;
+      fail_eqn_q   <= '0;
     end else if (!fail_valid_q && dma_cqe_wr_done_i && dma_cqe_wr_done_error_i &&
                  !done_cookie[TagW]) begin
       fail_valid_q <= 1'b1;
       fail_cqn_q   <= tag_cqn_q[done_cookie[TagW-1:0]];
+      fail_eqn_q   <= tag_eqn_q[done_cookie[TagW-1:0]];
     end else if (fail_push) begin
       fail_valid_q <= 1'b0;
     end
@@ -182,11 +192,21 @@ module cps_cqe_wr
   event_note_t                            head_event;
   event_note_t                            fail_event;
 
-  assign fail_event = '{event_type: EvCqError, cause: ErrHostBus, number: QpnW'(fail_cqn_q)};
+  assign fail_event = '{
+          event_type: EvCqError,
+          cause: ErrHostBus,
+          number: QpnW'(fail_cqn_q),
+          eqn: fail_eqn_q
+      };
 
   assign event_room = !slot_valid_q[EventSlots-1];
   assign event_ready = slot_valid_q[0] && (slot_wait_q[0] == '0);
-  assign head_event = '{event_type: head.event_type, cause: head.cause, number: head.number};
+  assign head_event = '{
+          event_type: head.event_type,
+          cause: head.cause,
+          number: head.number,
+          eqn: head.eqn
+      };
   assign fail_push = fail_valid_q && !event_push && event_room;
 
   // An item leaves once its CQE is written and its event has a slot
@@ -248,50 +268,66 @@ module cps_cqe_wr
     end
   end
 
-  // Event queue position, registered ahead of use: pi moves only when an entry
-  // is written, and the slot's address follows two cycles later, still before
-  // the next entry is decided
-  logic [ RingIdxW-1:0] eq_pi_q;
-  logic [ RingIdxW-1:0] eq_used;
-  logic [  EqSizeW-1:0] eq_size;
-  logic [ RingIdxW-1:0] eq_slot_q;
-  logic                 eq_full_q;
-  logic                 eq_owner_q;
-  logic [HostAddrW-1:4] eq_addr_q;
+  // Event queue position, registered ahead of use: the queue is that of the
+  // oldest slot, pi moves only when an entry is written, and the slot's address
+  // follows two cycles later, still before the next entry is decided
+  logic [   NumEqs-1:0][RingIdxW-1:0] eq_pi_q;
+  logic [     EqnW-1:0]               eq_sel;
+  logic [ RingIdxW-1:0]               eq_used;
+  logic [  EqSizeW-1:0]               eq_size;
+  logic [ RingIdxW-1:0]               eq_slot_q;
+  logic [     EqnW-1:0]               eq_slot_sel_q;
+  logic                               eq_full_q;
+  logic                               eq_owner_q;
+  logic [HostAddrW-1:4]               eq_addr_q;
 
-  assign eq_used = eq_pi_q - eq_ci_i;
-  assign eq_size = EqSizeW'(1) << eq_log_size_i;
+  assign eq_sel  = slot_event_q[0].eqn;
+  assign eq_used = eq_pi_q[eq_sel] - eq_ci_i[eq_sel];
+  assign eq_size = EqSizeW'(1) << eq_log_size_i[eq_sel];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eq_full_q  <= 1'b0;
-      eq_owner_q <= 1'b0;
-      eq_slot_q  <= '0;
-      eq_addr_q  <= '0;
+      eq_full_q     <= 1'b0;
+      eq_owner_q    <= 1'b0;
+      eq_slot_q     <= '0;
+      eq_slot_sel_q <= '0;
+      eq_addr_q     <= '0;
     end else begin
-      eq_full_q  <= {1'b0, eq_used} == eq_size;
-      eq_owner_q <= !eq_pi_q[eq_log_size_i];
-      eq_slot_q  <= eq_pi_q & RingIdxW'(eq_size - 1'b1);
-      eq_addr_q  <= eq_base_i + (HostAddrW - 4)'(eq_slot_q);
+      eq_full_q     <= {1'b0, eq_used} == eq_size;
+      eq_owner_q    <= !eq_pi_q[eq_sel][eq_log_size_i[eq_sel]];
+      eq_slot_q     <= eq_pi_q[eq_sel] & RingIdxW'(eq_size - 1'b1);
+      eq_slot_sel_q <= eq_sel;
+      eq_addr_q     <= eq_base_i[eq_slot_sel_q] + (HostAddrW - 4)'(eq_slot_q);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_pi_q <= '0;
-    end else if (!eq_enable_i) begin
-      eq_pi_q <= '0;
-    end else if (state_q == WsEntry && write_done) begin
-      eq_pi_q <= eq_pi_q + 1'b1;
+  for (genvar q = 0; q < NumEqs; q++) begin : g_eq_pi
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eq_pi_q[q] <= '0;
+      end else if (!eq_enable_i[q]) begin
+        eq_pi_q[q] <= '0;
+      end else if (state_q == WsEntry && write_done && eq_sel == EqnW'(q)) begin
+        eq_pi_q[q] <= eq_pi_q[q] + 1'b1;
+      end
     end
   end
 
   // Ready events go first, then an owed MSI, then CQEs. An MSI waits while
   // another event is queued, so back-to-back events share one.
-  assign msi_due = msi_owed_q && !slot_valid_q[0] && !(head_valid && head.event_valid);
+  assign msi_due = (msi_owed_q != '0) && !slot_valid_q[0] && !(head_valid && head.event_valid);
   assign cqe_due = head_valid && head.cqe_valid && !cqe_done_q && !tag_busy_q[tag_next_q];
-  assign event_pop = (state_q == WsDecide && !(eq_enable_i && !eq_full_q)) ||
+  assign event_pop = (state_q == WsDecide && !(eq_enable_i[eq_sel] && !eq_full_q)) ||
       (state_q == WsEntry && write_done);
+
+  always_comb begin
+    msi_pick = '0;
+    for (int q = NumEqs - 1; q >= 0; q--) begin
+      if (msi_owed_q[q]) begin
+        msi_pick = EqnW'(q);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,12 +338,12 @@ module cps_cqe_wr
           if (event_ready) begin
             state_q <= WsDecide;
           end else if (msi_due) begin
-            state_q <= msi_enable_i ? WsMsi : WsIdle;
+            state_q <= msi_enable_i[msi_pick] ? WsMsi : WsIdle;
           end else if (cqe_due) begin
             state_q <= WsCqe;
           end
         end
-        WsDecide: state_q <= (eq_enable_i && !eq_full_q) ? WsEntry : WsIdle;
+        WsDecide: state_q <= (eq_enable_i[eq_sel] && !eq_full_q) ? WsEntry : WsIdle;
         WsCqe, WsEntry, WsMsi: begin
           if (write_done) begin
             state_q <= WsIdle;
@@ -318,14 +354,25 @@ module cps_cqe_wr
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      msi_owed_q <= 1'b0;
-    end else if (state_q == WsEntry && write_done) begin
-      msi_owed_q <= 1'b1;
-    end else if ((state_q == WsMsi && write_done) || (state_q == WsIdle && !event_ready &&
-                                                      msi_due && !msi_enable_i)) begin
-      msi_owed_q <= 1'b0;
+  // Owed MSIs
+  always_comb begin
+    msi_clear = '0;
+    if (state_q == WsMsi && write_done) begin
+      msi_clear[msi_queue_q] = 1'b1;
+    end else if (state_q == WsIdle && !event_ready && msi_due && !msi_enable_i[msi_pick]) begin
+      msi_clear[msi_pick] = 1'b1;
+    end
+  end
+
+  for (genvar q = 0; q < NumEqs; q++) begin : g_msi_owed
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        msi_owed_q[q] <= 1'b0;
+      end else if (state_q == WsEntry && write_done && eq_sel == EqnW'(q)) begin
+        msi_owed_q[q] <= 1'b1;
+      end else if (msi_clear[q]) begin
+        msi_owed_q[q] <= 1'b0;
+      end
     end
   end
 
@@ -336,11 +383,13 @@ module cps_cqe_wr
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      msi_addr_q <= '0;
-      msi_data_q <= '0;
+      msi_addr_q  <= '0;
+      msi_data_q  <= '0;
+      msi_queue_q <= '0;
     end else if (state_q == WsIdle && !event_ready && msi_due) begin
-      msi_addr_q <= msi_addr_i;
-      msi_data_q <= msi_data_i;
+      msi_addr_q  <= msi_addr_i[msi_pick];
+      msi_data_q  <= msi_data_i[msi_pick];
+      msi_queue_q <= msi_pick;
     end
   end
 
@@ -354,7 +403,7 @@ module cps_cqe_wr
     end
   end
 
-  assign event_drop_o = (state_q == WsDecide) && eq_enable_i && eq_full_q;
+  assign event_drop_o = (state_q == WsDecide) && eq_enable_i[eq_sel] && eq_full_q;
 
   // Request and beat of the write in progress
   event_t              entry;

@@ -8,7 +8,7 @@ module cps_dbc_regs
 #(
     parameter  int unsigned MAX_QPS    = 65536,
     localparam int unsigned CntIndexW  = $clog2(NumCounters),
-    localparam int unsigned TableBases = 9
+    localparam int unsigned TableBases = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,6 +65,17 @@ module cps_dbc_regs
   localparam int unsigned EqEnableBit = 8;
   localparam int unsigned MsiEnableBit = 9;
 
+  // Event queue window: a group of words per queue, the last word of each unmapped
+  localparam int unsigned EqWordW = $clog2(RegEqStride) - 2;
+  localparam int unsigned EqWindowLow = $clog2(RegEqStride) + EqnW;
+  localparam logic [EqWordW-1:0] EqWordBaseLo = EqWordW'((RegEqBaseLo - RegEqBaseLo) >> 2);
+  localparam logic [EqWordW-1:0] EqWordBaseHi = EqWordW'((RegEqBaseHi - RegEqBaseLo) >> 2);
+  localparam logic [EqWordW-1:0] EqWordCtrl = EqWordW'((RegEqCtrl - RegEqBaseLo) >> 2);
+  localparam logic [EqWordW-1:0] EqWordCi = EqWordW'((RegEqCi - RegEqBaseLo) >> 2);
+  localparam logic [EqWordW-1:0] EqWordMsiAddrLo = EqWordW'((RegMsiAddrLo - RegEqBaseLo) >> 2);
+  localparam logic [EqWordW-1:0] EqWordMsiAddrHi = EqWordW'((RegMsiAddrHi - RegEqBaseLo) >> 2);
+  localparam logic [EqWordW-1:0] EqWordMsiData = EqWordW'((RegMsiData - RegEqBaseLo) >> 2);
+
   typedef logic [WordW-1:0] word_addr_t;
 
   // Byte lanes within a word play no part in decoding
@@ -94,11 +105,6 @@ module cps_dbc_regs
       word_of(RegQpLimit): hit = 1'b1;
       word_of(RegTimerTick): hit = 1'b1;
       word_of(RegRecoveryLead): hit = 1'b1;
-      word_of(RegEqCtrl): hit = 1'b1;
-      word_of(RegEqCi): hit = 1'b1;
-      word_of(RegMsiAddrLo): hit = 1'b1;
-      word_of(RegMsiAddrHi): hit = 1'b1;
-      word_of(RegMsiData): hit = 1'b1;
       word_of(RegCmdOpcode): hit = 1'b1;
       word_of(RegCmdObject): hit = 1'b1;
       word_of(RegCmdParamLo): hit = 1'b1;
@@ -110,29 +116,37 @@ module cps_dbc_regs
     return hit;
   endfunction
 
-  // Register state
-  logic                                         enable_q;
-  logic        [       LidW-1:0]                lid_q;
-  logic        [            2:0]                lmc_q;
-  logic        [         QpnW:0]                qp_limit_q;
-  logic        [      TickW-1:0]                timer_tick_q;
-  logic        [      TickW-1:0]                recovery_lead_q;
-  logic        [ TableBases-1:0][HostAddrW-1:0] base_q;
-  logic        [ GidEntries-1:0][     GidW-1:0] gid_q;
-  logic        [PkeyEntries-1:0][    PkeyW-1:0] pkey_q;
-  logic        [ EqLogSizeW-1:0]                eq_log_size_q;
-  logic                                         eq_enable_q;
-  logic                                         msi_enable_q;
-  logic        [   RingIdxW-1:0]                eq_ci_q;
-  logic        [  HostAddrW-1:0]                msi_addr_q;
-  logic        [           31:0]                msi_data_q;
-  logic        [            7:0]                cmd_opcode_q;
-  logic        [           31:0]                cmd_object_q;
-  logic        [           63:0]                cmd_param_q;
-  cmd_status_e                                  cmd_status_q;
-  logic                                         cmd_pending_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic eq_register(logic [LiteAddrW-1:0] byte_addr);
+    return (byte_addr[LiteAddrW-1:EqWindowLow] == RegEqBaseLo[LiteAddrW-1:EqWindowLow]) &&
+        (32'(byte_addr[EqWindowLow-1-:EqnW]) < NumEqs) && (byte_addr[EqWindowLow-EqnW-1:2] != '1);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                         cmd_busy;
+  // Register state
+  logic                                          enable_q;
+  logic        [       LidW-1:0]                 lid_q;
+  logic        [            2:0]                 lmc_q;
+  logic        [         QpnW:0]                 qp_limit_q;
+  logic        [      TickW-1:0]                 timer_tick_q;
+  logic        [      TickW-1:0]                 recovery_lead_q;
+  logic        [ TableBases-1:0][ HostAddrW-1:0] base_q;
+  logic        [ GidEntries-1:0][      GidW-1:0] gid_q;
+  logic        [PkeyEntries-1:0][     PkeyW-1:0] pkey_q;
+  logic        [     NumEqs-1:0][ HostAddrW-1:0] eq_base_q;
+  logic        [     NumEqs-1:0][EqLogSizeW-1:0] eq_log_size_q;
+  logic        [     NumEqs-1:0]                 eq_enable_q;
+  logic        [     NumEqs-1:0]                 msi_enable_q;
+  logic        [     NumEqs-1:0][  RingIdxW-1:0] eq_ci_q;
+  logic        [     NumEqs-1:0][ HostAddrW-1:0] msi_addr_q;
+  logic        [     NumEqs-1:0][          31:0] msi_data_q;
+  logic        [            7:0]                 cmd_opcode_q;
+  logic        [           31:0]                 cmd_object_q;
+  logic        [           63:0]                 cmd_param_q;
+  cmd_status_e                                   cmd_status_q;
+  logic                                          cmd_pending_q;
+
+  logic                                          cmd_busy;
   assign cmd_busy = (cmd_status_q == CmdStBusy);
 
   // Write decode
@@ -144,12 +158,14 @@ module cps_dbc_regs
   logic       wr_gid;
   logic       wr_pkey;
   logic       wr_base;
+  logic       wr_eq;
   db_kind_e   wr_db_kind;
 
   assign wr_word = word_of(wr_addr_i);
   assign wr_gid = (wr_addr_i[LiteAddrW-1:8] == RegGidBase[LiteAddrW-1:8]);
   assign wr_pkey = (wr_addr_i[LiteAddrW-1:6] == RegPkeyBase[LiteAddrW-1:6]);
-  assign wr_base = (wr_word >= word_of(RegQpcBaseLo)) && (wr_word <= word_of(RegEqBaseHi));
+  assign wr_base = (wr_word >= word_of(RegQpcBaseLo)) && (wr_word <= word_of(RegDeferReadBaseHi));
+  assign wr_eq = eq_register(wr_addr_i);
   assign wr_counter  = (wr_addr_i[LiteAddrW-1:8] == RegCounterBase[LiteAddrW-1:8]) &&
       (32'(wr_addr_i[7:2]) < NumCounters);
 
@@ -169,7 +185,7 @@ module cps_dbc_regs
 
   assign wr_mapped = plain_register(
       wr_word
-  ) || wr_doorbell || wr_counter || wr_gid || wr_pkey || wr_base;
+  ) || wr_doorbell || wr_counter || wr_gid || wr_pkey || wr_base || wr_eq;
 
   assign wr_ready_o = !wr_doorbell || db_push_ready_i;
   assign wr_error_o = !wr_mapped;
@@ -255,76 +271,95 @@ module cps_dbc_regs
     end
   end
 
-  // Event queue and MSI
-  logic wr_eq_ctrl;
-  logic wr_eq_ci;
-  logic wr_msi_addr_lo;
-  logic wr_msi_addr_hi;
-  logic wr_msi_data;
+  // Event queues and their MSIs
+  logic [   EqnW-1:0]       wr_eq_queue;
+  logic [EqWordW-1:0]       wr_eq_word;
   // Bits above a field's width are not implemented
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [31:0] eq_ctrl_word;
-  logic [31:0] eq_ctrl_value;
-  logic [31:0] eq_ci_value;
+  logic [ NumEqs-1:0][31:0] eq_ctrl_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wr_eq_ctrl = wr_take && (wr_word == word_of(RegEqCtrl));
-  assign wr_eq_ci = wr_take && (wr_word == word_of(RegEqCi));
-  assign wr_msi_addr_lo = wr_take && (wr_word == word_of(RegMsiAddrLo));
-  assign wr_msi_addr_hi = wr_take && (wr_word == word_of(RegMsiAddrHi));
-  assign wr_msi_data = wr_take && (wr_word == word_of(RegMsiData));
+  assign wr_eq_queue = wr_addr_i[EqWindowLow-1-:EqnW];
+  assign wr_eq_word  = wr_addr_i[EqWindowLow-EqnW-1:2];
 
-  always_comb begin
-    eq_ctrl_word = '0;
-    eq_ctrl_word[EqLogSizeW-1:0] = eq_log_size_q;
-    eq_ctrl_word[EqEnableBit] = eq_enable_q;
-    eq_ctrl_word[MsiEnableBit] = msi_enable_q;
-  end
+  for (genvar q = 0; q < NumEqs; q++) begin : g_eq
+    logic wr_queue;
+    // Bits above a field's width are not implemented
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [31:0] ctrl_value;
+    logic [31:0] ci_value;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  assign eq_ctrl_value = apply_strobes(eq_ctrl_word, wr_data_i, wr_strb_i);
-  assign eq_ci_value   = apply_strobes(32'(eq_ci_q), wr_data_i, wr_strb_i);
+    assign wr_queue = wr_take && wr_eq && (wr_eq_queue == EqnW'(q));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_log_size_q <= '0;
-      eq_enable_q   <= 1'b0;
-      msi_enable_q  <= 1'b0;
-    end else if (wr_eq_ctrl) begin
-      eq_log_size_q <= eq_ctrl_value[EqLogSizeW-1:0];
-      eq_enable_q   <= eq_ctrl_value[EqEnableBit];
-      msi_enable_q  <= eq_ctrl_value[MsiEnableBit];
+    always_comb begin
+      eq_ctrl_word[q] = '0;
+      eq_ctrl_word[q][EqLogSizeW-1:0] = eq_log_size_q[q];
+      eq_ctrl_word[q][EqEnableBit] = eq_enable_q[q];
+      eq_ctrl_word[q][MsiEnableBit] = msi_enable_q[q];
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_ci_q <= '0;
-    end else if (wr_eq_ci) begin
-      eq_ci_q <= eq_ci_value[RingIdxW-1:0];
+    assign ctrl_value = apply_strobes(eq_ctrl_word[q], wr_data_i, wr_strb_i);
+    assign ci_value   = apply_strobes(32'(eq_ci_q[q]), wr_data_i, wr_strb_i);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eq_base_q[q][31:0] <= '0;
+      end else if (wr_queue && wr_eq_word == EqWordBaseLo) begin
+        eq_base_q[q][31:0] <= apply_strobes(eq_base_q[q][31:0], wr_data_i, wr_strb_i);
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      msi_addr_q[31:0] <= '0;
-    end else if (wr_msi_addr_lo) begin
-      msi_addr_q[31:0] <= apply_strobes(msi_addr_q[31:0], wr_data_i, wr_strb_i);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eq_base_q[q][63:32] <= '0;
+      end else if (wr_queue && wr_eq_word == EqWordBaseHi) begin
+        eq_base_q[q][63:32] <= apply_strobes(eq_base_q[q][63:32], wr_data_i, wr_strb_i);
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      msi_addr_q[63:32] <= '0;
-    end else if (wr_msi_addr_hi) begin
-      msi_addr_q[63:32] <= apply_strobes(msi_addr_q[63:32], wr_data_i, wr_strb_i);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eq_log_size_q[q] <= '0;
+        eq_enable_q[q]   <= 1'b0;
+        msi_enable_q[q]  <= 1'b0;
+      end else if (wr_queue && wr_eq_word == EqWordCtrl) begin
+        eq_log_size_q[q] <= ctrl_value[EqLogSizeW-1:0];
+        eq_enable_q[q]   <= ctrl_value[EqEnableBit];
+        msi_enable_q[q]  <= ctrl_value[MsiEnableBit];
+      end
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      msi_data_q <= '0;
-    end else if (wr_msi_data) begin
-      msi_data_q <= apply_strobes(msi_data_q, wr_data_i, wr_strb_i);
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eq_ci_q[q] <= '0;
+      end else if (wr_queue && wr_eq_word == EqWordCi) begin
+        eq_ci_q[q] <= ci_value[RingIdxW-1:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        msi_addr_q[q][31:0] <= '0;
+      end else if (wr_queue && wr_eq_word == EqWordMsiAddrLo) begin
+        msi_addr_q[q][31:0] <= apply_strobes(msi_addr_q[q][31:0], wr_data_i, wr_strb_i);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        msi_addr_q[q][63:32] <= '0;
+      end else if (wr_queue && wr_eq_word == EqWordMsiAddrHi) begin
+        msi_addr_q[q][63:32] <= apply_strobes(msi_addr_q[q][63:32], wr_data_i, wr_strb_i);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        msi_data_q[q] <= '0;
+      end else if (wr_queue && wr_eq_word == EqWordMsiData) begin
+        msi_data_q[q] <= apply_strobes(msi_data_q[q], wr_data_i, wr_strb_i);
+      end
     end
   end
 
@@ -464,12 +499,14 @@ module cps_dbc_regs
     27'd0, ring_writes_pending_i, seq_busy_i, defer_pending_i, db_pending_i, cmd_busy
   };
 
-  word_addr_t        rd_word;
-  logic       [31:0] rd_value;
-  logic              rd_unmapped;
-  logic              rd_counter;
+  word_addr_t            rd_word;
+  logic       [EqnW-1:0] rd_eq_queue;
+  logic       [    31:0] rd_value;
+  logic                  rd_unmapped;
+  logic                  rd_counter;
 
   assign rd_word = word_of(rd_addr_i);
+  assign rd_eq_queue = rd_addr_i[EqWindowLow-1-:EqnW];
   assign rd_counter = (rd_addr_i[LiteAddrW-1:8] == RegCounterBase[LiteAddrW-1:8]) &&
       (32'(rd_addr_i[7:2]) < NumCounters);
   assign cnt_rd_index_o = rd_addr_i[CntIndexW+1:2];
@@ -483,7 +520,21 @@ module cps_dbc_regs
       rd_value = gid_q[rd_addr_i[7:4]][GidW-1-32*rd_addr_i[3:2]-:32];
     end else if (rd_addr_i[LiteAddrW-1:6] == RegPkeyBase[LiteAddrW-1:6]) begin
       rd_value = 32'(pkey_q[rd_addr_i[5:2]]);
-    end else if ((rd_word >= word_of(RegQpcBaseLo)) && (rd_word <= word_of(RegEqBaseHi))) begin
+    end else if (eq_register(rd_addr_i)) begin
+      case (rd_addr_i[EqWindowLow-EqnW-1:2])
+        EqWordBaseLo: rd_value = eq_base_q[rd_eq_queue][31:0];
+        EqWordBaseHi: rd_value = eq_base_q[rd_eq_queue][63:32];
+        EqWordCtrl: rd_value = eq_ctrl_word[rd_eq_queue];
+        EqWordCi: rd_value = 32'(eq_ci_q[rd_eq_queue]);
+        EqWordMsiAddrLo: rd_value = msi_addr_q[rd_eq_queue][31:0];
+        EqWordMsiAddrHi: rd_value = msi_addr_q[rd_eq_queue][63:32];
+        default: rd_value = msi_data_q[rd_eq_queue];
+      endcase
+    end else if ((rd_word >= word_of(
+            RegQpcBaseLo
+        )) && (rd_word <= word_of(
+            RegDeferReadBaseHi
+        ))) begin
       for (int t = 0; t < TableBases; t++) begin
         if (rd_word == word_of(RegQpcBaseLo) + WordW'(2 * t) + WordW'(rd_word[0])) begin
           rd_value = base_q[t][32*rd_word[0]+:32];
@@ -500,11 +551,6 @@ module cps_dbc_regs
         word_of(RegQpLimit): rd_value = 32'(qp_limit_q);
         word_of(RegTimerTick): rd_value = 32'(timer_tick_q);
         word_of(RegRecoveryLead): rd_value = 32'(recovery_lead_q);
-        word_of(RegEqCtrl): rd_value = eq_ctrl_word;
-        word_of(RegEqCi): rd_value = 32'(eq_ci_q);
-        word_of(RegMsiAddrLo): rd_value = msi_addr_q[31:0];
-        word_of(RegMsiAddrHi): rd_value = msi_addr_q[63:32];
-        word_of(RegMsiData): rd_value = msi_data_q;
         word_of(RegCmdOpcode): rd_value = 32'(cmd_opcode_q);
         word_of(RegCmdObject): rd_value = cmd_object_q;
         word_of(RegCmdParamLo): rd_value = cmd_param_q[31:0];
@@ -535,7 +581,7 @@ module cps_dbc_regs
     dbc_cfg_o.defer_send_base = base_q[6];
     dbc_cfg_o.defer_read_base = base_q[7];
     dbc_cfg_o.enable          = enable_q;
-    dbc_cfg_o.eq_base         = base_q[8];
+    dbc_cfg_o.eq_base         = eq_base_q;
     dbc_cfg_o.eq_log_size     = eq_log_size_q;
     dbc_cfg_o.eq_ci           = eq_ci_q;
     dbc_cfg_o.eq_enable       = eq_enable_q;

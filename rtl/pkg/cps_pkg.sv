@@ -550,6 +550,12 @@ package cps_pkg;
 
   localparam int unsigned EqLogSizeW = 4;
 
+  // Event queues, selected by bits EqnW-1:0 of a CQ context's eqn. Their
+  // registers repeat every RegEqStride bytes from RegEqBaseLo, and the window
+  // below the GID table holds four.
+  localparam int unsigned NumEqs = 4;
+  localparam int unsigned EqnW = $clog2(NumEqs);
+
   // Deferred ring entry (4 B)
   typedef struct packed {
     logic [15:0] rsvd;
@@ -607,6 +613,7 @@ package cps_pkg;
   localparam logic [LiteAddrW-1:0] RegMsiAddrLo = 16'h0090;
   localparam logic [LiteAddrW-1:0] RegMsiAddrHi = 16'h0094;
   localparam logic [LiteAddrW-1:0] RegMsiData = 16'h0098;
+  localparam logic [LiteAddrW-1:0] RegEqStride = 16'h0020;
   localparam logic [LiteAddrW-1:0] RegGidBase = 16'h0100;
   localparam logic [LiteAddrW-1:0] RegPkeyBase = 16'h0200;
   localparam logic [LiteAddrW-1:0] RegSqDoorbell = 16'h0400;
@@ -697,13 +704,13 @@ package cps_pkg;
   // Configuration shared with the units (held in the doorbell unit)
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [HostAddrW-1:0] eq_base;
-    logic [EqLogSizeW-1:0] eq_log_size;
-    logic [RingIdxW-1:0] eq_ci;
-    logic eq_enable;
-    logic msi_enable;
-    logic [HostAddrW-1:0] msi_addr;
-    logic [31:0] msi_data;
+    logic [NumEqs-1:0][HostAddrW-1:0] eq_base;
+    logic [NumEqs-1:0][EqLogSizeW-1:0] eq_log_size;
+    logic [NumEqs-1:0][RingIdxW-1:0] eq_ci;
+    logic [NumEqs-1:0] eq_enable;
+    logic [NumEqs-1:0] msi_enable;
+    logic [NumEqs-1:0][HostAddrW-1:0] msi_addr;
+    logic [NumEqs-1:0][31:0] msi_data;
     logic [LidW-1:0] lid;
     logic [2:0] lmc;
     logic [QpnW:0] qp_limit;

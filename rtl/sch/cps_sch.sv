@@ -117,7 +117,8 @@ module cps_sch
     // Completion unit
     output logic            sch_cqe_drained_valid_o,
     input  logic            sch_cqe_drained_ready_i,
-    output logic [QpnW-1:0] sch_cqe_drained_qpn_o
+    output logic [QpnW-1:0] sch_cqe_drained_qpn_o,
+    output logic [CqnW-1:0] sch_cqe_drained_cqn_o
 );
 
   localparam int unsigned SpaceW = $clog2(IssueDepth + 1);
@@ -331,7 +332,8 @@ module cps_sch
       .exit_info_i            (exit_info),
       .sch_cqe_drained_valid_o(sch_cqe_drained_valid_o),
       .sch_cqe_drained_ready_i(sch_cqe_drained_ready_i),
-      .sch_cqe_drained_qpn_o  (sch_cqe_drained_qpn_o)
+      .sch_cqe_drained_qpn_o  (sch_cqe_drained_qpn_o),
+      .sch_cqe_drained_cqn_o  (sch_cqe_drained_cqn_o)
   );
 
   cps_sch_table #(

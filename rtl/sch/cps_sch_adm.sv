@@ -75,7 +75,8 @@ module cps_sch_adm
     // SQ drained events
     output logic            sch_cqe_drained_valid_o,
     input  logic            sch_cqe_drained_ready_i,
-    output logic [QpnW-1:0] sch_cqe_drained_qpn_o
+    output logic [QpnW-1:0] sch_cqe_drained_qpn_o,
+    output logic [CqnW-1:0] sch_cqe_drained_cqn_o
 );
 
   localparam logic [CtxBanks-1:0] ReqBank = 3'b010;
@@ -203,6 +204,7 @@ module cps_sch_adm
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            requeue_q;
   logic                            drained_q;
+  logic           [      CqnW-1:0] drained_cqn_q;
   logic                            same_qp;
 
   logic                            seq_idle;
@@ -515,6 +517,16 @@ module cps_sch_adm
   assign sch_cqe_drained_valid_o = drained_q & ctx_sch_rsp_valid_i &
       ((state_q == SeqChkUnlockWait) | (state_q == SeqExUnpinWait));
   assign sch_cqe_drained_qpn_o = qpn_q;
+  assign sch_cqe_drained_cqn_o = drained_cqn_q;
+
+  // The event goes to the event queue of the QP's send CQ
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drained_cqn_q <= '0;
+    end else if (ctx_sch_rsp_valid_i && (state_q == SeqChkLockWait || state_q == SeqExLockWait)) begin
+      drained_cqn_q <= rsp_qpc.common.send_cqn;
+    end
+  end
 
   // The parked QP joins the wake list once its context is written
   assign wake_push_o = (state_q == SeqExUnpinWait) & ctx_sch_rsp_valid_i & exit_q.park;

@@ -156,6 +156,7 @@ module cps_engine
   logic [1:0] rsp_cqe_queued;
   logic sch_cqe_drained_ready;
   logic [QpnW-1:0] sch_cqe_drained_qpn;
+  logic [CqnW-1:0] sch_cqe_drained_cqn;
   dma_wr_beat_t cqe_dma_wr_beat;
   logic cqe_dma_wr_beat_ready;
   logic cqe_dma_wr_beat_valid;
@@ -775,7 +776,8 @@ module cps_engine
       .rqc_sch_tick_i(rqc_sch_tick),
       .sch_cqe_drained_valid_o(sch_cqe_drained_valid),
       .sch_cqe_drained_ready_i(sch_cqe_drained_ready),
-      .sch_cqe_drained_qpn_o(sch_cqe_drained_qpn)
+      .sch_cqe_drained_qpn_o(sch_cqe_drained_qpn),
+      .sch_cqe_drained_cqn_o(sch_cqe_drained_cqn)
   );
 
   cps_rqc #(
@@ -1339,6 +1341,7 @@ module cps_engine
       .sch_cqe_drained_valid_i(sch_cqe_drained_valid),
       .sch_cqe_drained_ready_o(sch_cqe_drained_ready),
       .sch_cqe_drained_qpn_i(sch_cqe_drained_qpn),
+      .sch_cqe_drained_cqn_i(sch_cqe_drained_cqn),
       .rsp_cqe_srq_valid_i(rsp_cqe_srq_valid),
       .rsp_cqe_srq_ready_o(rsp_cqe_srq_ready),
       .rsp_cqe_srq_i(rsp_cqe_srq),

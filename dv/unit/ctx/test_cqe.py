@@ -1,4 +1,4 @@
-"""Completion unit test: CQEs, overflow and discards, CQ arming, the event queue and MSIs."""
+"""Completion unit test: CQEs, overflow and discards, CQ arming, the event queues and MSIs."""
 
 import random
 import sys
@@ -48,6 +48,10 @@ ARM_NONE, ARM_ANY, ARM_SOLICITED = 0, 1, 2
 EQ_BASE = 0x7_0000_1230  # bits 3:0 are ignored
 MSI_ADDR = 0xfee0_0047  # bits 1:0 are ignored
 MSI_DATA = 0x4d53_4921
+NUM_EQS = P.NumEqs
+EQ_BASES = [EQ_BASE + 0x10_0000 * q for q in range(NUM_EQS)]
+MSI_ADDRS = [MSI_ADDR + 0x100 * q for q in range(NUM_EQS)]
+MSI_DATAS = [MSI_DATA + q for q in range(NUM_EQS)]
 
 CFG = P.struct("cfg_t")
 
@@ -108,14 +112,16 @@ class CqReference:
 
 
 class EqReference:
-    """The event queue as software sees it: producer index, owner bit, full and dropped."""
+    """One event queue as software sees it: producer index, owner bit, full and dropped. The
+    queues of a bench share one list of entries, in the order they are written."""
 
-    def __init__(self, log_size):
+    def __init__(self, log_size, base=EQ_BASE, entries=None):
         self.log_size = log_size
+        self.base = base
         self.pi = 0
         self.ci = 0
         self.enabled = True
-        self.entries = []  # (addr, fields, CQEs that must precede it)
+        self.entries = [] if entries is None else entries  # (addr, fields, CQEs before it)
         self.drops = 0
 
     def deliver(self, event, need=0):
@@ -126,7 +132,7 @@ class EqReference:
             self.drops += 1
             return
         kind, number, cause = event
-        addr = (EQ_BASE & ~0xf) + 16 * (self.pi % size)
+        addr = (self.base & ~0xf) + 16 * (self.pi % size)
         owner = 1 - ((self.pi >> self.log_size) & 1)
         self.entries.append((addr, dict(event_type=kind, number=number, cause=cause, owner=owner),
                              need))
@@ -140,7 +146,9 @@ class Bench:
         self.now = 0
         self.errors = []
         self.ref = CqReference(rng)
-        self.eq = EqReference(eq_log_size)
+        self.eq_entries = []
+        self.eqs = [EqReference(eq_log_size, EQ_BASES[q], self.eq_entries) for q in range(NUM_EQS)]
+        self.eq = self.eqs[0]
         self.msi_enable = msi_enable
         self.ctx = {n: dict(v) for n, v in self.ref.cq.items()}  # the context cache's copy
         self.clients = {"rsp": [], "rqc": []}
@@ -154,7 +162,7 @@ class Bench:
         self.rsp_progress = (0, 0, 0)  # placement's handed and done counts, CQEs it queued
         self.flush_taken = []  # (cycle, is_recv) of each flush CQE request taken
         self.rsp_taken = []  # cycles at which the responder's requests were taken
-        self.drained_queue = []  # QPNs the scheduler reports drained
+        self.drained_queue = []  # QPNs the scheduler reports drained, or (QPN, send CQN)
         self.drained_presenting = None
         self.drained_taken = []  # (qpn, CQEs that must precede its entry)
         self.ctx_req_ready = 0
@@ -172,7 +180,8 @@ class Bench:
         self.cqe_done_at = {}  # CQE index to the cycle of its B response
         self.msis = 0
         self.msi_after_entry = []  # entries written before each MSI
-        self.entries_since_msi = 0
+        self.since_msi = [0] * NUM_EQS  # entries of each queue since its last MSI
+        self.msi_queues = []  # the queue of each MSI
         self.err_ready = 0
         self.err_reqs = []
         self.b_hold_until = 0  # the host answers no write before this cycle
@@ -183,15 +192,31 @@ class Bench:
         self.event_drops = 0
         self.drive_cfg()
 
+    @property
+    def entries_since_msi(self):
+        return sum(self.since_msi)
+
     def fail(self, msg):
         self.errors.append(f"cycle {self.now}: {msg}")
 
     def drive_cfg(self):
-        """Register values from the next cycle on."""
-        self.cfg = CFG.pack(eq_base=EQ_BASE, eq_log_size=self.eq.log_size,
-                                            eq_ci=self.eq.ci, eq_enable=int(self.eq.enabled),
-                                            msi_enable=self.msi_enable, msi_addr=MSI_ADDR,
-                                            msi_data=MSI_DATA)
+        """Register values from the next cycle on; MSI_EN is the same for every queue."""
+
+        def join(values, width):
+            return sum(v << (width * q) for q, v in enumerate(values))
+
+        self.cfg = CFG.pack(eq_base=join(EQ_BASES, 64),
+                            eq_log_size=join([e.log_size for e in self.eqs], P.EqLogSizeW),
+                            eq_ci=join([e.ci for e in self.eqs], 16),
+                            eq_enable=join([int(e.enabled) for e in self.eqs], 1),
+                            msi_enable=join([self.msi_enable] * NUM_EQS, 1),
+                            msi_addr=join(MSI_ADDRS, 64), msi_data=join(MSI_DATAS, 32))
+
+    def entry_queue(self, addr):
+        for q, e in enumerate(self.eqs):
+            if (e.base & ~0xf) <= addr < (e.base & ~0xf) + (16 << e.log_size):
+                return q
+        return None
 
     def drive(self):
         dut = self.dut
@@ -220,7 +245,10 @@ class Bench:
             self.drained_presenting = self.drained_queue.pop(0)
         dut.sch_cqe_drained_valid_i.value = int(self.drained_presenting is not None)
         if self.drained_presenting is not None:
-            dut.sch_cqe_drained_qpn_i.value = self.drained_presenting
+            qpn, cqn = self.drained_presenting if isinstance(self.drained_presenting, tuple) \
+                else (self.drained_presenting, 0)
+            dut.sch_cqe_drained_qpn_i.value = qpn
+            dut.sch_cqe_drained_cqn_i.value = cqn
         handed, done, queued = self.rsp_progress
         dut.rsp_cqe_handed_i.value = handed
         dut.rsp_cqe_done_i.value = done
@@ -351,16 +379,23 @@ class Bench:
         elif kind == "entry":
             self.entries.append((req["addr"], unpack(EVENT, data)))
             self.entry_times.append(self.now)
-            self.entries_since_msi += 1
+            q = self.entry_queue(req["addr"])
+            if q is None:
+                self.fail(f"event entry at {req['addr']:#x}, in no event queue")
+            else:
+                self.since_msi[q] += 1
         else:
-            if req["addr"] != MSI_ADDR & ~3 or data != MSI_DATA:
+            q = next((q for q in range(NUM_EQS) if req["addr"] == MSI_ADDRS[q] & ~3), None)
+            if q is None or data != MSI_DATAS[q]:
                 self.fail(f"MSI to {req['addr']:#x} with {data:#x}")
+                return
             if not self.msi_enable:
                 self.fail("MSI while MSI_EN is clear")
-            if self.entries_since_msi == 0:
-                self.fail("MSI with no entry written since the last one")
+            if self.since_msi[q] == 0:
+                self.fail(f"MSI of queue {q} with no entry of it written since its last one")
             self.msi_after_entry.append(len(self.entries))
-            self.entries_since_msi = 0
+            self.msi_queues.append(q)
+            self.since_msi[q] = 0
             self.msis += 1
         self.host_writes.append(dict(kind=kind, seq=seq, fence=req["fence"], done=False, index=index,
                                      cookie=req["cookie"], due=self.now + self.rng.randrange(3, 60)))
@@ -467,10 +502,10 @@ class Bench:
             f"{self.discards} discards counted, {self.ref.discards} expected"
 
     def check_entries(self):
-        assert len(self.entries) == len(self.eq.entries), \
-            f"{len(self.entries)} event entries written, {len(self.eq.entries)} expected"
+        assert len(self.entries) == len(self.eq_entries), \
+            f"{len(self.entries)} event entries written, {len(self.eq_entries)} expected"
         for k, ((addr, entry), (exp_addr, exp, need)) in enumerate(zip(self.entries,
-                                                                        self.eq.entries)):
+                                                                        self.eq_entries)):
             assert addr == exp_addr, f"entry {k} at {addr:#x}, expected {exp_addr:#x}"
             for field, value in exp.items():
                 assert entry[field] == value, \
@@ -482,8 +517,8 @@ class Bench:
             late = [i for i in range(need) if self.cqe_done_at.get(i, self.now) >= self.entry_times[k]]
             assert not late, f"entry {k} written before the B response of CQE {late[0]}"
         self.entries_checked = len(self.entries)
-        assert self.event_drops == self.eq.drops, \
-            f"{self.event_drops} event drops counted, {self.eq.drops} expected"
+        drops = sum(e.drops for e in self.eqs)
+        assert self.event_drops == drops, f"{self.event_drops} event drops counted, {drops} expected"
 
 
 async def start(dut):
@@ -509,6 +544,7 @@ async def start(dut):
     dut.dbc_cqe_flush_i.value = 0
     dut.sch_cqe_drained_valid_i.value = 0
     dut.sch_cqe_drained_qpn_i.value = 0
+    dut.sch_cqe_drained_cqn_i.value = 0
     dut.rsp_cqe_handed_i.value = 0
     dut.rsp_cqe_done_i.value = 0
     dut.rsp_cqe_queued_i.value = 0
@@ -682,7 +718,7 @@ async def flush_stream(dut):
     await start(dut)
     bench = Bench(dut, rng, eq_log_size=6)
     notes_seen = 0
-    for rnd in range(30):
+    for rnd in range(36):
         bench.eq.ci = bench.eq.pi
         bench.drive_cfg()
         first_event = len(bench.ref.events)
@@ -860,6 +896,91 @@ async def msi_per_event(dut):
         bench.consume_cqes(everything=True)
         assert len(bench.ref.events) - first == 2
         assert bench.msis - msis == 1, f"trial {trial}: {bench.msis - msis} MSIs for two events"
+
+
+@cocotb.test()
+async def event_queues(dut):
+    """Completion and CQ error events go to the event queue of their CQ's eqn, and QP events to
+    that of the QP's send CQ, or queue 0 when the CQ cannot be locked. SRQ limit and context
+    failures go to queue 0. Each queue keeps its own pi, owner bit, EQ_EN, overflow and MSI."""
+    rng = random.Random(61)
+    await start(dut)
+    bench = Bench(dut, rng)
+    queue_of = {0: 2, 1: 1, 2: 3, 3: 0}
+    for n, q in queue_of.items():
+        # Only the low bits of eqn select the queue
+        bench.ctx[n]["eqn"] = bench.ref.cq[n]["eqn"] = q | NUM_EQS * rng.randrange(64)
+    for q, size in enumerate([2, 3, 2, 4]):
+        bench.eqs[q].log_size = size
+    kinds = []
+    for rnd in range(48):
+        held = 2 if 12 <= rnd < 24 else None  # software stops reading queue 2, which overflows
+        for q, e in enumerate(bench.eqs):
+            e.enabled = not (q == 1 and rnd in (30, 31))
+            if not e.enabled:
+                e.pi = e.ci = 0
+            elif q != held:
+                e.ci = e.pi
+        bench.drive_cfg()
+        kind = rng.choice(["cqe", "cqe", "qp", "drained", "side"])
+        kinds.append(kind)
+        first_event = len(bench.ref.events)
+        raised = []  # (event, need, queue) in the order the unit must raise them
+        if kind == "cqe":
+            for n in range(CQ_COUNT):
+                bench.arm(n, rng.choice([ARM_ANY, ARM_ANY, ARM_SOLICITED]))
+            for _ in range(rng.randrange(4, 16)):
+                bench.clients[rng.choice(["rsp", "rqc"])].append(bench.random_request())
+            await bench.settle(watchdog=bench.now + 50000)
+            for event, need in zip(bench.ref.events[first_event:], bench.ref.event_needs[first_event:]):
+                raised.append((event, need, queue_of[event[1]]))
+        elif kind == "qp":
+            notes = [dict(qpn=rng.getrandbits(16), fatal=1, cause=rng.randrange(1, 10), sq_from=0,
+                          sq_to=0, send_cqn=rng.choice([0, 1, 2, 3, BAD_CQN]), rq_from=0, rq_to=0,
+                          recv_cqn=rng.randrange(CQ_COUNT), last_wqe=rng.getrandbits(1))
+                     for _ in range(rng.randrange(1, 4))]
+            first_last = len(bench.last_wqe_needs)
+            bench.fatal_queue.extend(notes)
+            await bench.settle(watchdog=bench.now + 50000)
+            needs = iter(bench.fatal_needs[-len(notes):])
+            last_needs = iter(bench.last_wqe_needs[first_last:])
+            for note in notes:
+                q = queue_of.get(note["send_cqn"], 0)
+                raised.append(((EV_QP_FATAL, note["qpn"], note["cause"]), next(needs), q))
+                if note["last_wqe"]:
+                    raised.append(((EV_LAST_WQE, note["qpn"], 0), next(last_needs), q))
+        elif kind == "drained":
+            first_drained = len(bench.drained_taken)
+            bench.drained_queue += [(rng.getrandbits(16), rng.randrange(CQ_COUNT))
+                                    for _ in range(rng.randrange(1, 4))]
+            await bench.settle(watchdog=bench.now + 50000)
+            for (qpn, cqn), need in bench.drained_taken[first_drained:]:
+                raised.append(((EV_SQ_DRAINED, qpn, 0), need, queue_of[cqn]))
+        else:
+            srqn, qpn, cqn = rng.getrandbits(16), rng.getrandbits(16), rng.randrange(CQ_COUNT)
+            bench.side_notes += [("rsp_cqe_srq", srqn), ("ctx_cqe_err", 0 << 16 | qpn),
+                                 ("ctx_cqe_err", 1 << 16 | cqn)]
+            await bench.settle(watchdog=bench.now + 50000)
+            raised += [((EV_SRQ_LIMIT, srqn, 0), 0, 0), ((EV_QP_FATAL, qpn, CAUSE_HOST_BUS), 0, 0),
+                       ((EV_CQ_ERROR, cqn, CAUSE_HOST_BUS), 0, 0)]
+        for event, need, q in raised:
+            bench.eqs[q].deliver(event, need)
+        bench.check_entries()
+        assert bench.entries_since_msi == 0, f"round {rnd}: entries {bench.since_msi} with no MSI"
+        bench.consume_cqes(everything=True)
+
+    bench.check_completions()
+    per_queue = [0] * NUM_EQS
+    for addr, entry in bench.entries:
+        per_queue[bench.entry_queue(addr)] += 1
+    owners = {e["owner"] for addr, e in bench.entries if bench.entry_queue(addr) == 0}
+    dut._log.info(f"entries per queue {per_queue}, drops {[e.drops for e in bench.eqs]}, "
+                  f"{bench.msis} MSIs, rounds {sorted(set(kinds))}")
+    assert all(per_queue), "an event queue got no entry"
+    assert owners == {0, 1}, "event queue 0 never wrapped"
+    assert bench.eqs[2].drops > 0 and sum(e.drops for e in bench.eqs) == bench.eqs[2].drops
+    for q in range(NUM_EQS):
+        assert 0 < bench.msi_queues.count(q) <= per_queue[q], f"queue {q}: MSIs and entries"
 
 
 @cocotb.test()
