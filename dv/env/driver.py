@@ -211,10 +211,10 @@ class Driver:
             raise CommandError(f"{self.name}: command {opcode:#x} on {obj} ended {status:#x}, expected {expect:#x}")
         return status
 
-    async def create_cq(self, cqn, log_size):
+    async def create_cq(self, cqn, log_size, eqn=0):
         base = self.rings.take(32 << log_size, 4096)
         self.mem.write(base, bytes(32 << log_size))
-        ctx = S_CQC.pack(base=base >> 5, log_size=log_size)
+        ctx = S_CQC.pack(base=base >> 5, log_size=log_size, eqn=eqn)
         self.mem.write(self.param, S_CQC.to_bytes(ctx))
         await self.command(P.CmdCreateCq, cqn, self.param)
         cq = Cq(cqn, base, log_size)

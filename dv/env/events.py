@@ -2,17 +2,20 @@
 
 from collections import deque
 
-from model.events import (EQ_EN, EV_COMPLETION, EV_CQ_ERROR, EVENT_BYTES, MSI_EN, REG_EQ_CI, REG_EQ_CTRL,
-                          REG_MSI_ADDR_HI, REG_MSI_ADDR_LO, REG_MSI_DATA, Event)
+from model.events import (EQ_EN, EV_COMPLETION, EV_CQ_ERROR, EVENT_BYTES, MSI_EN, REG_EQ_BASE_HI, REG_EQ_BASE_LO,
+                          REG_EQ_CI, REG_EQ_CTRL, REG_EQ_STRIDE, REG_MSI_ADDR_HI, REG_MSI_ADDR_LO, REG_MSI_DATA,
+                          Event)
 from model.pkgdefs import PKG_DEFS as P
 
 
 class EventQueue:
-    """Software's side of one engine's event queue."""
+    """Software's side of one of an engine's event queues. Queue 0 uses the ring that the driver
+    set up with the table bases, and the others take a ring of their own."""
 
-    def __init__(self, env, side, log_size, msi=True):
+    def __init__(self, env, side, log_size, msi=True, eqn=0):
         self.env = env
         self.side = side
+        self.eqn = eqn
         self.driver = env.sides[side].driver
         self.log_size = log_size
         self.msi = msi
@@ -20,27 +23,39 @@ class EventQueue:
         self.seen = []
         self.model_cursor = 0
         self.msi_addr = self.driver.tables.take(64, 64) + 8
-        self.msi_data = 0xC0DE0000 | (0xA if side == "A" else 0xB)
+        self.msi_data = 0xC0DE0000 | (0xA if side == "A" else 0xB) << 4 | eqn
+        self.base = self.driver.eq_base if eqn == 0 else self.driver.tables.take(16 * 1024, 4096)
 
     @property
     def model(self):
         return self.env.sides[self.side].model
 
+    def reg(self, addr):
+        """The address of a queue 0 register for this queue."""
+        return addr + REG_EQ_STRIDE * self.eqn
+
+    def model_events(self):
+        return [e for e in self.model.events if e.eqn == self.eqn]
+
     async def start(self, log_size=None):
         dev = self.driver.dev
         self.log_size = self.log_size if log_size is None else log_size
-        self.driver.mem.write(self.driver.eq_base, bytes(EVENT_BYTES << self.log_size))
+        self.driver.mem.write(self.base, bytes(EVENT_BYTES << self.log_size))
         self.ci = 0
-        await dev.reg_write(REG_MSI_ADDR_LO, self.msi_addr & 0xFFFFFFFF)
-        await dev.reg_write(REG_MSI_ADDR_HI, self.msi_addr >> 32)
-        await dev.reg_write(REG_MSI_DATA, self.msi_data)
-        await dev.reg_write(REG_EQ_CI, 0)
+        if self.eqn:
+            await dev.reg_write(self.reg(REG_EQ_BASE_LO), self.base & 0xFFFFFFFF)
+            await dev.reg_write(self.reg(REG_EQ_BASE_HI), self.base >> 32)
+        await dev.reg_write(self.reg(REG_MSI_ADDR_LO), self.msi_addr & 0xFFFFFFFF)
+        await dev.reg_write(self.reg(REG_MSI_ADDR_HI), self.msi_addr >> 32)
+        await dev.reg_write(self.reg(REG_MSI_DATA), self.msi_data)
+        await dev.reg_write(self.reg(REG_EQ_CI), 0)
         await self.control(False, self.msi)
         await self.control(True, self.msi)
 
     async def control(self, enable, msi):
         self.msi = msi
-        await self.driver.dev.reg_write(REG_EQ_CTRL, self.log_size | (EQ_EN if enable else 0) | (MSI_EN if msi else 0))
+        await self.driver.dev.reg_write(self.reg(REG_EQ_CTRL),
+                                        self.log_size | (EQ_EN if enable else 0) | (MSI_EN if msi else 0))
 
     async def arm(self, cqn, kind):
         await self.driver.dev.reg_write(P.RegCqArm, cqn | kind << 16)
@@ -50,7 +65,7 @@ class EventQueue:
         out = []
         while True:
             slot = self.ci & ((1 << self.log_size) - 1)
-            event = Event.decode(self.driver.mem.read(self.driver.eq_base + EVENT_BYTES * slot, EVENT_BYTES))
+            event = Event.decode(self.driver.mem.read(self.base + EVENT_BYTES * slot, EVENT_BYTES))
             expected = 0 if (self.ci >> self.log_size) & 1 else 1
             if event.owner != expected:
                 return out
@@ -59,7 +74,7 @@ class EventQueue:
             self.ci = (self.ci + 1) & 0xFFFF
 
     async def consume(self):
-        await self.driver.dev.reg_write(REG_EQ_CI, self.ci)
+        await self.driver.dev.reg_write(self.reg(REG_EQ_CI), self.ci)
 
 
 def event_keys(events):
@@ -112,14 +127,14 @@ def check_event_writes(env, monitor, queue, cq_rings, since=0.0, msi_expected=Tr
     before that one, a CQ_ERROR entry after the B of every CQE of its CQ, an MSI after the B of
     every entry it follows, and MSIs follow the coalescing rule. cq_rings maps CQN to its ring."""
     problems = env.problems
-    base = queue.driver.eq_base
+    base = queue.base
     eq_range = [(base, base + (EVENT_BYTES << queue.log_size))]
     line = queue.msi_addr & ~0x3F
     entries = monitor.within(eq_range, since, until)
     msis = monitor.within([(line, line + 64)], since, until)
     cqes = monitor.within(list(cq_rings.values()), 0.0, until)
     raised = {}
-    for event in queue.model.events:
+    for event in queue.model_events():
         raised.setdefault((event.event_type, event.number), []).append(event)
     seen = {}
     log = env.sides[queue.side].host.watch_log if env.mode == "rtl" else []

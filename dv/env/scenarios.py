@@ -1909,3 +1909,7 @@ SCENARIOS.update(SCENARIOS_ATOMICS)
 from env.scen_park import SCENARIOS_PARK  # noqa: E402
 
 SCENARIOS.update(SCENARIOS_PARK)
+
+from env.scen_events import SCENARIOS_EVENTS  # noqa: E402
+
+SCENARIOS.update(SCENARIOS_EVENTS)

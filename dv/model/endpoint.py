@@ -214,7 +214,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             self.regs[addr] = self.qp_limit
         elif addr in (P.RegTimerTick, P.RegRecoveryLead):
             self.regs[addr] = value & 0xFFFF
-        elif P.RegQpcBaseLo <= addr <= P.RegEqBaseHi:
+        elif P.RegQpcBaseLo <= addr <= P.RegDeferReadBaseHi:
             slot, high = divmod((addr - P.RegQpcBaseLo) // 4, 2)
             if high:
                 self.bases[slot] = (self.bases[slot] & 0xFFFFFFFF) | (value << 32)

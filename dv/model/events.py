@@ -1,13 +1,17 @@
-"""Completion events: CQ arming, the event queue with its overflow rule, and MSI writes."""
+"""Completion events: CQ arming, the event queues with their overflow rule, and MSI writes."""
 
 from dataclasses import dataclass
 
-# Event queue registers and fields
+# Event queue registers of queue 0 and fields; queue n is REG_EQ_STRIDE * n further on
+REG_EQ_BASE_LO = 0x080
+REG_EQ_BASE_HI = 0x084
 REG_EQ_CTRL = 0x088
 REG_EQ_CI = 0x08C
 REG_MSI_ADDR_LO = 0x090
 REG_MSI_ADDR_HI = 0x094
 REG_MSI_DATA = 0x098
+REG_EQ_STRIDE = 0x20
+NUM_EQS = 4
 REG_SRQ_ARM = 0x414
 EQ_EN = 1 << 8
 MSI_EN = 1 << 9
@@ -36,6 +40,7 @@ class Event:
     owner: int = 1
     cqe_addr: int = None  # the CQE that raised a COMPLETION, which its entry must not pass
     time_ns: float = None  # when the model raised it
+    eqn: int = 0  # the queue it was written to
 
     def encode(self):
         word = self.event_type | (self.number & 0xFFFFFF) << 8 | (self.cause & 0xF) << 32 | self.owner << 127
@@ -47,41 +52,72 @@ class Event:
         return cls(word & 0xFF, (word >> 8) & 0xFFFFFF, (word >> 32) & 0xF, word >> 127)
 
 
-class EventUnit:
-    def reset_events(self):
-        self.eq_ctrl = 0
-        self.eq_ci = 0
-        self.eq_pi = 0
+def eq_register(addr):
+    """(queue, register of queue 0) for an event queue register, else None."""
+    queue, offset = divmod(addr - REG_EQ_BASE_LO, REG_EQ_STRIDE)
+    if 0 <= queue < NUM_EQS and offset < REG_MSI_DATA - REG_EQ_BASE_LO + 4:
+        return queue, REG_EQ_BASE_LO + offset
+    return None
+
+
+class EventQueueState:
+    def __init__(self):
+        self.base = 0
+        self.ctrl = 0
+        self.ci = 0
+        self.pi = 0
         self.msi_addr = 0
         self.msi_data = 0
-        self.events = []  # entries written, in order
+
+    @property
+    def log_size(self):
+        return self.ctrl & 0xF
+
+
+class EventUnit:
+    def reset_events(self):
+        self.eqs = [EventQueueState() for _ in range(NUM_EQS)]
+        self.events = []  # entries written, in order, over every queue
         self.events_dropped = []
 
-    @property
-    def eq_log_size(self):
-        return self.eq_ctrl & 0xF
-
-    @property
-    def eq_base(self):
-        return self.bases[8] & ~0xF
-
     def event_reg_write(self, addr, value):
-        if addr == REG_EQ_CTRL:
-            self.eq_ctrl = value & (0xF | EQ_EN | MSI_EN)
-            if not self.eq_ctrl & EQ_EN:
-                self.eq_pi = 0
-        elif addr == REG_EQ_CI:
-            self.eq_ci = value & 0xFFFF
-        elif addr == REG_MSI_ADDR_LO:
-            self.msi_addr = (self.msi_addr & ~0xFFFFFFFF) | (value & ~3)
-        elif addr == REG_MSI_ADDR_HI:
-            self.msi_addr = (self.msi_addr & 0xFFFFFFFF) | (value << 32)
-        elif addr == REG_MSI_DATA:
-            self.msi_data = value
-        else:
+        hit = eq_register(addr)
+        if hit is None:
             return False
+        eq = self.eqs[hit[0]]
+        reg = hit[1]
+        if reg == REG_EQ_BASE_LO:
+            eq.base = (eq.base & ~0xFFFFFFFF) | value
+        elif reg == REG_EQ_BASE_HI:
+            eq.base = (eq.base & 0xFFFFFFFF) | (value << 32)
+        elif reg == REG_EQ_CTRL:
+            eq.ctrl = value & (0xF | EQ_EN | MSI_EN)
+            if not eq.ctrl & EQ_EN:
+                eq.pi = 0
+        elif reg == REG_EQ_CI:
+            eq.ci = value & 0xFFFF
+        elif reg == REG_MSI_ADDR_LO:
+            eq.msi_addr = (eq.msi_addr & ~0xFFFFFFFF) | (value & ~3)
+        elif reg == REG_MSI_ADDR_HI:
+            eq.msi_addr = (eq.msi_addr & 0xFFFFFFFF) | (value << 32)
+        else:
+            eq.msi_data = value
         self.regs[addr] = value
         return True
+
+    def event_queue_of(self, event_type, number):
+        """A CQ's eqn picks the queue of its events, and a QP event goes to the queue of the QP's
+        send CQ. SRQ_LIMIT goes to queue 0, as does the event of a QP or CQ that the model does
+        not hold."""
+        if event_type == EV_SRQ_LIMIT:
+            return 0
+        if event_type in (EV_COMPLETION, EV_CQ_ERROR):
+            cqn = number
+        else:
+            qp = self.qps.get(number)
+            cqn = qp.c["send_cqn"] if qp is not None else None
+        cq = self.cqs.get(cqn)
+        return cq["eqn"] % NUM_EQS if cq is not None else 0
 
     def cq_arm(self, cq, arm):
         # an arm never weakens one already set, and type 3 is ignored
@@ -97,21 +133,24 @@ class EventUnit:
             slot = (cq["pi"] - 1) & ((1 << cq["log_size"]) - 1)
             self.raise_event(EV_COMPLETION, cqn, cqe_addr=(cq["base"] << 5) + 32 * slot)
 
-    def raise_event(self, event_type, number, cause=0, cqe_addr=None):
-        if not self.eq_ctrl & EQ_EN:
+    def raise_event(self, event_type, number, cause=0, cqe_addr=None, eqn=None):
+        if eqn is None:
+            eqn = self.event_queue_of(event_type, number)
+        eq = self.eqs[eqn]
+        if not eq.ctrl & EQ_EN:
             return
-        size = 1 << self.eq_log_size
-        if (self.eq_pi - self.eq_ci) & 0xFFFF == size:
+        size = 1 << eq.log_size
+        if (eq.pi - eq.ci) & 0xFFFF == size:
             self.count("CntEventDrops")
-            self.events_dropped.append(Event(event_type, number, cause))
+            self.events_dropped.append(Event(event_type, number, cause, eqn=eqn))
             return
-        owner = 0 if (self.eq_pi >> self.eq_log_size) & 1 else 1
-        event = Event(event_type, number, cause, owner, cqe_addr, self._now())
-        self.mem.write(self.eq_base + EVENT_BYTES * (self.eq_pi & (size - 1)), event.encode())
-        self.eq_pi = (self.eq_pi + 1) & 0xFFFF
+        owner = 0 if (eq.pi >> eq.log_size) & 1 else 1
+        event = Event(event_type, number, cause, owner, cqe_addr, self._now(), eqn)
+        self.mem.write((eq.base & ~0xF) + EVENT_BYTES * (eq.pi & (size - 1)), event.encode())
+        eq.pi = (eq.pi + 1) & 0xFFFF
         self.events.append(event)
-        if self.eq_ctrl & MSI_EN:
-            self.mem.write(self.msi_addr, self.msi_data.to_bytes(4, "little"))
+        if eq.ctrl & MSI_EN:
+            self.mem.write(eq.msi_addr, eq.msi_data.to_bytes(4, "little"))
 
     def srq_taken(self, srqn, srq):
         """An armed SRQ left with fewer WQEs than its limit raises SRQ_LIMIT once and disarms."""
