@@ -1052,23 +1052,36 @@ every queued completion for that CQ under the one lock, up to eight, one a cycle
 writes a CQE and advances pi, or is discarded because the CQ is in error or just overflowed. The
 same cycle checks the CQ's ``arm``. If the CQE is the one the arm waits for, the arm is cleared in
 the copy that goes back with the unlock and a completion event rides along with the CQE. An overflow
-carries a CQ error event instead, and posts the QP error to the command unit. QP-fatal notes from
-the command unit enter the same write queue, ahead of a completion when both want it, so every event
-is written in the order it was raised.
+carries a CQ error event instead, and posts the QP error to the command unit. Both events take the
+CQ's ``eqn`` (its low two bits) as their event queue.
+
+The QP events of the flush stream (QP fatal, last WQE reached and SQ drained) join the intake as
+entries of their own, named by the QP's send CQ. The CQ stage serves them under that CQ's lock like
+a completion, except that they leave pi, ``arm`` and the error state alone, and they only pick up
+the CQ's ``eqn``. We chose this over a table of QP to event queue because the lock path is already
+there and these events are rare. If the CQ cannot be locked (a number the context cache refuses),
+the event goes to queue 0 rather than being lost. The scheduler passes the send CQN with each SQ
+drained event, read from the QP context it has just locked. Failed context accesses and SRQ limit
+notes have no CQ to ask, so they go straight to the write queue for queue 0, and take it ahead of
+the CQ stage when both want it.
 
 ``cps_cqe_wr`` turns the queue into host writes. A CQE is a fenced 32 B write, so the DMA keeps it
 behind the data it reports. Its cookie carries one of 32 tags, busy from the request until the DMA's
 done pulse returns the cookie, and a CQE waits if its tag is still busy. An event leaves the item
 queue for one of two event slots, with a mask of the tags busy at that moment. That mask is exactly
 the CQEs written before the event, so when it clears, the CQE that raised the event and every
-earlier one are in memory. Later CQEs go on meanwhile. The entry is then a plain 16 B write at the
-event queue's producer index, or it is dropped and counted when the queue is full. Once no event is
-waiting, one fenced 4 B MSI write follows, and the DMA holds it until the entries before it have
-their B responses. Events raised while an earlier entry is still waiting therefore share one MSI.
+earlier one are in memory. Later CQEs go on meanwhile. The entry is then a plain 16 B write at its
+event queue's producer index, or it is dropped and counted when that queue is full. The four
+queues share this one write path, and their state is only a 16-bit producer index and an owed-MSI
+flag each. Once no event is waiting, one fenced 4 B MSI write follows for each queue that owes one,
+lowest queue first, and the DMA holds each until the entries before it have their B responses.
+Events raised while an earlier entry is still waiting therefore share one MSI per queue.
 
-The writer takes a ready event first, then an owed MSI, then the next CQE. The event queue's
-address and full flag are registered from the producer index, which is safe because a new entry is
-decided no sooner than two cycles after the last one advanced it. When both event slots are taken
+The writer takes a ready event first, then an owed MSI, then the next CQE. The address and full
+flag of the oldest event's queue are registered from that queue's producer index, which is safe
+because a new entry is decided no sooner than two cycles after the oldest slot changed or the last
+entry advanced the index. A failed CQE write remembers the event queue of its tag, so its CQ error
+event goes to the CQ's own queue. When both event slots are taken
 and the next item carries a third event, the item queue stops until the oldest event's CQEs land,
 and the CQ stage releases its lock while that lasts.
 

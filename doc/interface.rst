@@ -202,34 +202,38 @@ to a read-only register is ignored and answered ``OKAY``. A read of a doorbell r
      - RW
      - 400
      - Bits 15:0, how many cycles before its expiry tick the transport timer is checked.
-   * - 0x040 to 0x084
+   * - 0x040 to 0x07C
      - table bases
      - RW
      - 0
      - Low and high words, in this order: QP context, CQ context, SRQ context, address handle,
-       memory key, responder resource ring, deferred send ring, deferred read ring, event queue.
-       Bits 3:0 of the event queue base are ignored.
-   * - 0x088
+       memory key, responder resource ring, deferred send ring, deferred read ring.
+   * - 0x080 + 0x20n, 0x084 + 0x20n
+     - ``EQ_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - Base address of event queue ``n`` (0 to 3). Bits 3:0 are ignored.
+   * - 0x088 + 0x20n
      - ``EQ_CTRL``
      - RW
      - 0
-     - Bits 3:0 ``LOG_SIZE``, the event queue holds 2^``LOG_SIZE`` entries. Bit 8 ``EQ_EN``
-       enables event entries. Bit 9 ``MSI_EN`` enables MSI writes.
-   * - 0x08C
+     - Bits 3:0 ``LOG_SIZE``, event queue ``n`` holds 2^``LOG_SIZE`` entries. Bit 8 ``EQ_EN``
+       enables its event entries. Bit 9 ``MSI_EN`` enables its MSI writes.
+   * - 0x08C + 0x20n
      - ``EQ_CI``
      - RW
      - 0
-     - Bits 15:0, event queue consumer index, written by software.
-   * - 0x090, 0x094
+     - Bits 15:0, consumer index of event queue ``n``, written by software.
+   * - 0x090 + 0x20n, 0x094 + 0x20n
      - ``MSI_ADDR_LO``, ``_HI``
      - RW
      - 0
-     - Host address of the MSI write. Bits 1:0 are ignored.
-   * - 0x098
+     - Host address of the MSI write of event queue ``n``. Bits 1:0 are ignored.
+   * - 0x098 + 0x20n
      - ``MSI_DATA``
      - RW
      - 0
-     - The 32-bit value of the MSI write.
+     - The 32-bit value of the MSI write of event queue ``n``.
    * - 0x100 + 16i + 4w
      - ``GID[i]``
      - RW
@@ -780,7 +784,7 @@ Bits       CQ field         Meaning
 111:96     disc_count       completions discarded while in error (engine)
 112        in_error         the CQ overflowed (engine)
 114:113    arm              arm state
-122:115    eqn              ignored: the engine has one event queue
+122:115    eqn              event queue of the CQ's events (bits 116:115, see Events)
 =========  ===============  ==========================================================
 
 =========  ===============  ==========================================================
@@ -1807,9 +1811,39 @@ with an older generation can hit page-table lines cached before the invalidation
 Events
 ------
 
-Events reach software through one event queue in host memory, and an MSI write tells software
-that new entries are there. Software sets ``EQ_BASE``, ``EQ_CTRL.LOG_SIZE`` and ``EQ_CI``, and the
-MSI registers, before it sets ``EQ_EN``.
+Events reach software through four event queues in host memory, and an MSI write of the queue
+tells software that new entries are there. Each queue has its own registers (``EQ_BASE``,
+``EQ_CTRL``, ``EQ_CI``, ``MSI_ADDR`` and ``MSI_DATA`` of queue ``n`` at 0x20 ``n`` past those of
+queue 0), its own producer index and owner pass, and its own MSI. Software sets ``EQ_BASE``,
+``EQ_CTRL.LOG_SIZE`` and ``EQ_CI``, and the MSI registers, before it sets ``EQ_EN``. A queue that
+software does not use stays disabled.
+
+Choosing the queue
+~~~~~~~~~~~~~~~~~~
+
+Bits 1:0 of a CQ context's ``eqn`` name the event queue of that CQ, and the engine ignores bits 7:2,
+so software writes 0 to 3 there. Every event goes to exactly one queue:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event
+     - Queue
+   * - ``COMPLETION``, ``CQ_ERROR``
+     - The queue of the CQ.
+   * - ``QP_FATAL``, ``SQ_DRAINED``, ``LAST_WQE_REACHED``
+     - The queue of the QP's send CQ (``send_cqn``), whichever queue its receive CQ uses.
+   * - ``SRQ_LIMIT``
+     - Queue 0, because an SRQ has no CQ of its own.
+   * - ``QP_FATAL`` and ``CQ_ERROR`` of a failed context read or write-back
+     - Queue 0, because the context that names the CQ could not be read.
+   * - A QP event whose send CQ does not exist (context lookup refused)
+     - Queue 0.
+
+For example, a QP with send CQ 61 (``eqn`` 2) and receive CQ 60 (``eqn`` 1) gets its send
+completion events on queue 2, its receive completion events on queue 1, and its ``QP_FATAL`` and
+``SQ_DRAINED`` on queue 2. Software that wants one queue for everything gives every CQ ``eqn`` 0.
 
 Arming
 ~~~~~~
@@ -1860,10 +1894,12 @@ The engine raises every event type today.
 Writing the event queue
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Events are written in the order the engine raises them, each with one 16 B write at EQ base + 16
-(pi mod 2^``LOG_SIZE``), where pi is the engine's producer index. Pi starts at 0 and advances by one
-for every entry written. Software reads the entry at its consumer index until the owner bit shows
-the pass it expects, and writes the index of the next entry it will read to ``EQ_CI``.
+Events are written in the order the engine raises them, each with one 16 B write at ``EQ_BASE`` +
+16 (pi mod 2^``LOG_SIZE``) of its queue, where pi is that queue's producer index. Pi starts at 0 and
+advances by one for every entry written to the queue. Software reads the entry at its consumer index
+until the owner bit shows the pass it expects, and writes the index of the next entry it will read
+to ``EQ_CI``. The order holds across queues too: two events of different queues are written in the
+order they were raised.
 
 An event entry is written only after the B response of every CQE that the engine wrote before the
 event was raised. CQEs are issued in the order they are produced, so on the AXI channels this
@@ -1874,16 +1910,16 @@ means:
 - a ``CQ_ERROR`` entry is issued after the B response of every CQE written to that CQ;
 - CQEs issued after the one that raised an event may land before or after its entry.
 
-While ``EQ_EN`` is 0 no entry or MSI is written, events are discarded without being counted, and pi
-is held at 0. A ``COMPLETION`` event disarms its CQ all the same. Software that clears ``EQ_EN`` to move or resize the queue writes ``EQ_CI`` = 0 before
+While a queue's ``EQ_EN`` is 0 no entry or MSI is written to it, its events are discarded without
+being counted, and its pi is held at 0. A ``COMPLETION`` event disarms its CQ all the same. Software that clears ``EQ_EN`` to move or resize the queue writes ``EQ_CI`` = 0 before
 it sets ``EQ_EN`` again. ``EQ_BASE`` and ``LOG_SIZE`` are changed only while ``EQ_EN`` is 0.
 
 Event queue overflow
 ~~~~~~~~~~~~~~~~~~~~
 
-The queue is full when pi - ``EQ_CI`` (mod 2^16) equals 2^``LOG_SIZE``. An event raised while the
-queue is full is dropped: no entry and no MSI is written for it, and ``EVENT_DROPS`` (counter 26) is
-incremented. Nothing else changes. The engine goes on raising events and writes them as soon as
+A queue is full when its pi - ``EQ_CI`` (mod 2^16) equals 2^``LOG_SIZE``. An event raised for a
+full queue is dropped: no entry and no MSI is written for it, and ``EVENT_DROPS`` (counter 26) is
+incremented. Nothing else changes, and the other queues go on taking their events. The engine goes on raising events and writes them as soon as
 ``EQ_CI`` shows room, so the queue holds the events before the gap and after it. A dropped
 ``COMPLETION`` event has still disarmed its CQ, so software that sees ``EVENT_DROPS`` grow re-arms
 and polls each of its CQs. A dropped ``QP_FATAL`` leaves its QP in ERR all the same, and software
@@ -1892,11 +1928,12 @@ finds such QPs by reading their state with ``QUERY_QP``.
 MSI writes
 ~~~~~~~~~~
 
-An MSI is one 4 B write of ``MSI_DATA`` to ``MSI_ADDR`` (one beat, with ``wstrb`` set for those
-4 bytes), sent while ``MSI_EN`` is 1. MSIs are coalesced over back-to-back events. After writing an
-entry the engine sends an MSI, unless another event has already been raised and its entry is not
-written yet, and in that case the MSI follows the last entry of the run. So, while ``MSI_EN`` stays
-1:
+An MSI is one 4 B write of the queue's ``MSI_DATA`` to its ``MSI_ADDR`` (one beat, with ``wstrb``
+set for those 4 bytes), sent while the queue's ``MSI_EN`` is 1. Each queue owes its own MSI after an
+entry is written to it. MSIs are coalesced over back-to-back events. After writing an entry the
+engine sends the MSIs owed, unless another event has already been raised and its entry is not
+written yet, and in that case they follow the last entry of the run, lowest queue first. So, for
+each queue, while its ``MSI_EN`` stays 1:
 
 - every entry written is followed by an MSI, and an MSI is never issued without an entry before it
   that no earlier MSI covered;
@@ -1906,14 +1943,14 @@ written yet, and in that case the MSI follows the last entry of the run. So, whi
   so software that takes the interrupt finds those entries in memory;
 - a dropped event sends no MSI of its own.
 
-An MSI uses the register values at the time it is issued. Clearing ``MSI_EN`` cancels an MSI that
+An MSI uses the register values at the time it is issued. Clearing a queue's ``MSI_EN`` cancels an MSI that
 is owed but not yet issued.
 
 Reset
 ~~~~~
 
-A reset clears every event register, sets pi to 0 and discards events not yet written, and any
-MSI owed. The ``arm`` of a CQ lives in its context and is lost with it.
+A reset clears every event register, sets the pi of every queue to 0 and discards events not yet
+written, and any MSI owed. The ``arm`` of a CQ lives in its context and is lost with it.
 
 Requests that meet
 ------------------

@@ -414,9 +414,6 @@ Weaknesses found by review, by tests and by reading the design
      - Each event entry waits for the B responses of the CQEs written before it, and only two
        events wait at a time. A third event, with the CQEs behind it, waits in turn, so a burst of
        events separated by CQEs runs at about two events per host write latency.
-   * - One event queue
-     - The CQ context's ``eqn`` is ignored, and every event goes to the one queue and MSI that the
-       registers give.
    * - Local error behind outstanding RC WQEs
      - When an RC WQE fails its local checks while earlier WQEs of the QP wait for their ACK, the
        specification moves ``sq_ci`` past the failed WQE and then flushes from ``sq_ci``, which

@@ -46,9 +46,9 @@ Built and tested at the top level in this version:
 - RDMA READ and atomics at the requester: requests under the QP's initiator depth and fence, READ
   responses placed at their offset with the L_Key checked on every packet, the atomic's original
   value written back, and implicit NAKs that rewind to an unanswered READ or atomic once per gap.
-- CQ arming for the next or the next solicited completion, an event queue in host memory with
-  completion, CQ error, QP-fatal, SQ drained, SRQ limit and last-WQE-reached events, and MSI
-  writes.
+- CQ arming for the next or the next solicited completion, four event queues in host memory,
+  chosen by each CQ's `eqn`, with completion, CQ error, QP-fatal, SQ drained, SRQ limit and
+  last-WQE-reached events, and an MSI write per queue.
 - The flush of a QP that enters ERR (both queues) or SQE (send queue), with flush-error CQEs in
   queue order for outstanding and posted WQEs, SQD with its drained event, and an epoch that
   survives re-creation of a QP.
