@@ -68,7 +68,7 @@ module cps_dbc_regs
   // Event queue window: a group of words per queue, the last word of each unmapped
   localparam int unsigned EqWordW = $clog2(RegEqStride) - 2;
   localparam int unsigned EqWindowLow = $clog2(RegEqStride) + EqnW;
-  localparam logic [EqWordW-1:0] EqWordBaseLo = EqWordW'((RegEqBaseLo - RegEqBaseLo) >> 2);
+  localparam logic [EqWordW-1:0] EqWordBaseLo = EqWordW'(0);
   localparam logic [EqWordW-1:0] EqWordBaseHi = EqWordW'((RegEqBaseHi - RegEqBaseLo) >> 2);
   localparam logic [EqWordW-1:0] EqWordCtrl = EqWordW'((RegEqCtrl - RegEqBaseLo) >> 2);
   localparam logic [EqWordW-1:0] EqWordCi = EqWordW'((RegEqCi - RegEqBaseLo) >> 2);
@@ -116,6 +116,7 @@ module cps_dbc_regs
     return hit;
   endfunction
 
+  // Event queue registers; byte lanes play no part here either
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic eq_register(logic [LiteAddrW-1:0] byte_addr);
     return (byte_addr[LiteAddrW-1:EqWindowLow] == RegEqBaseLo[LiteAddrW-1:EqWindowLow]) &&
