@@ -1837,8 +1837,8 @@ so software writes 0 to 3 there. Every event goes to exactly one queue:
    * - ``SRQ_LIMIT``
      - Queue 0, because an SRQ has no CQ of its own.
    * - ``QP_FATAL`` and ``CQ_ERROR`` of a failed context read or write-back
-     - Queue 0, because the context that names the CQ could not be read.
-   * - A QP event whose send CQ does not exist (context lookup refused)
+     - Queue 0, because the context that leads to the queue could not be read.
+   * - A QP event whose send CQ the context cache refuses to lock (a CQN out of range, for example)
      - Queue 0.
 
 For example, a QP with send CQ 61 (``eqn`` 2) and receive CQ 60 (``eqn`` 1) gets its send
