@@ -1081,14 +1081,14 @@ The writer takes a ready event first, then an owed MSI, then the next CQE. The a
 flag of the oldest event's queue are registered from that queue's producer index, which is safe
 because a new entry is decided no sooner than two cycles after the oldest slot changed or the last
 entry advanced the index. A failed CQE write remembers the event queue of its tag, so its CQ error
-event goes to the CQ's own queue.
+event goes to the CQ's own queue. When both event slots are taken and the next item carries a
+third event, the item queue stops until the oldest event's CQEs land, and the CQ stage releases
+its lock while that lasts.
 
 Synthesized alone at the slow corner, the completion unit grew with the four queues from 10,055 to
 11,203 cells and from 2,408 to 2,617 flops, with 95.9 ps of slack (``make synth-cqe``). Their
 registers in the command unit added 546 flops (``make synth-dbc``, 6,703 flops, 205.5 ps of
-slack). The whole engine was not synthesized again. When both event slots are taken
-and the next item carries a third event, the item queue stops until the oldest event's CQEs land,
-and the CQ stage releases its lock while that lasts.
+slack).
 
 The command unit sends a QP-fatal note when an error job has moved a QP to ERR and written its
 context back. It holds one note at a time and takes no further error job until the completion unit
