@@ -124,6 +124,8 @@ class Qp:
     msn_after: dict = field(default_factory=dict)
     held_recv: tuple = None
     drain_reported: bool = False
+    local_error: tuple = None
+    rewind_psn: int = None
 
 
 class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
@@ -433,7 +435,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
                     self._resume(qp)
                     continue
                 if (qp.state == SQD or qp.send_idx == qp.r["sq_pi"] or self._store_full(qp)
-                        or self.rd_gate(qp)):
+                        or self.rd_gate(qp) or qp.local_error is not None):
                     break
                 if not self._start_wqe(qp):
                     break
@@ -483,6 +485,10 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         else:
             status, data = self._payload(qp, wqe)
         qp.send_idx = (idx + 1) & 0xFFFF
+        if status != ST_SUCCESS and svc == SVC_RC and qp.outstanding:
+            # the earlier WQEs complete as their ACKs come, and this one after them
+            qp.local_error = (w, status)
+            return False
         if status != ST_SUCCESS:
             w.done = True
             self._send_cqe(qp, w, status, force=True)
@@ -604,18 +610,20 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         # An ACK may repeat the last acknowledged PSN; a NAK names an unacknowledged one
         low = -1 if kind == pk.AETH_ACK else 0
         ahead = pk.psn_diff(psn, qp.r["una_psn"])
-        # The range ends at the send point, which a rewind moves back. A shadow cannot see its
-        # engine's send point, so it takes a response up to the highest PSN sent, and tests that
-        # lose packets at random do not compare the counts that depend on it.
+        # The range ends at the highest PSN sent, also while a rewind resends, so an ACK of a
+        # packet sent before the rewind still retires its WQEs.
         # A QP parked for an RNR wait has nothing outstanding for the range check. The model takes
         # every waiting QP as parked, as the engine does while its wake list has room.
-        top = qp.r["next_psn"] if self.timers else qp.sent_end
-        sent = 0 if qp.rnr_wait else pk.psn_diff(top, qp.r["una_psn"])
+        sent = 0 if qp.rnr_wait else pk.psn_diff(qp.sent_end, qp.r["una_psn"])
         if (qp.c["svc"] != SVC_RC or qp.state not in (RTS, SQD) or kind not in (pk.AETH_ACK, pk.AETH_RNR, pk.AETH_NAK)
                 or not low <= ahead < sent):
             self.count("CntAckDrops")
             return
         if kind == pk.AETH_NAK and syndrome == pk.AETH_NAK << 5 and qp.rnr_wait and psn == qp.r["una_psn"]:
+            self.count("CntAckDrops")
+            return
+        # a sequence NAK repeated for the rewind in progress is no new loss
+        if syndrome == pk.AETH_NAK << 5 and psn == qp.rewind_psn == qp.r["una_psn"]:
             self.count("CntAckDrops")
             return
         # a response beyond an unanswered READ or atomic is an implicit NAK for it, but an error NAK
@@ -672,6 +680,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         self.count("CntRewinds")
         self._cancel_timer(qp)
         self._set_send_point(qp, psn)
+        qp.rewind_psn = psn
         self._pump(qp)
         return True
 
@@ -748,11 +757,15 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             if qp.cursor is not None and qp.cursor["w"] is w:
                 qp.cursor = None
             self._send_cqe(qp, w, ST_SUCCESS)
+        if qp.local_error is not None and not qp.outstanding:
+            self.complete_local_error(qp)
+            return True
         new_una = pk.psn_add(limit, 1)
         if pk.psn_diff(new_una, qp.r["una_psn"]) <= 0:
             return False
         qp.una_history = qp.una_history[-7:] + [(qp.r["una_psn"], self._now(), qp.retry_left)]
         qp.r["una_psn"] = new_una
+        qp.rewind_psn = None
         qp.implicit_nak = False
         qp.retry_left = qp.r["retry_init"]
         qp.rnr_left = qp.r["rnr_retry_init"]
@@ -763,6 +776,14 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             qp.cursor = None
         self._restart_timer(qp)
         return True
+
+    def complete_local_error(self, qp):
+        """The WQE that failed its local checks behind outstanding ones completes once they have."""
+        w, status = qp.local_error
+        qp.local_error = None
+        w.done = True
+        self._send_cqe(qp, w, status, force=True)
+        self.qp_fatal(qp, STATUS_CAUSE[status])
 
     def _end_rnr_wait(self, qp):
         qp.rnr_wait = False

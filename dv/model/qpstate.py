@@ -44,6 +44,11 @@ class QpStates:
                 self._send_cqe(qp, w, ST_FLUSH, force=True)
         qp.outstanding.clear()
         qp.cursor = None
+        if qp.local_error is not None:
+            w, status = qp.local_error
+            qp.local_error = None
+            w.done = True
+            self._send_cqe(qp, w, status, force=True)
         self.flush_posted_sends(qp)
 
     def flush_posted_sends(self, qp):
