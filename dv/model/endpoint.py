@@ -91,6 +91,8 @@ class SentWqe:
     done: bool = False
     # a READ response or atomic result write of this WQE failed at the host
     write_failed: bool = False
+    # a UC or UD packet before the last one failed its payload read
+    read_failed: bool = False
 
 
 @dataclass
@@ -569,7 +571,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         if svc == SVC_RC:
             self._restart_timer(qp)
         self.transmit(p, qp)
-        if failed:
+        if failed or (last and w.read_failed):
             self.request_payload_failed(qp, w, last)
         elif last and svc != SVC_RC:
             w.done = True
@@ -1060,7 +1062,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
                     qp.rx_msg = None
                     self.receive_buffer_failed(qp, idx)
                     return pk.NAK_REMOTE_OP
-                self.vwrite(entry, rwqe["laddr"] + msg["offset"], data)
+                if self.place_response(entry, rwqe["laddr"] + msg["offset"], data):
+                    msg["write_failed"] = True
         else:
             if msg["offset"] + len(data) > msg["length"]:
                 qp.rx_msg = None
@@ -1068,8 +1071,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             if not self.write_packet_allowed(msg):
                 qp.rx_msg = None
                 return pk.NAK_REMOTE_ACCESS
-            if data:
-                self.vwrite(msg["entry"], msg["va"] + msg["offset"], data)
+            if data and self.place_response(msg["entry"], msg["va"] + msg["offset"], data):
+                msg["write_failed"] = True
         msg["offset"] += len(data)
         if last:
             qp.rx_msg = None
@@ -1090,7 +1093,11 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
                            solicited=p.se)
                 if p.imm is not None:
                     cqe.update(imm_valid=1, imm_inv=p.imm)
-                if p.ieth is not None:
+                if msg.get("write_failed"):
+                    cqe.update(status=ST_LOC_PROT)
+                elif p.ieth is not None:
                     cqe.update(self.send_invalidate(qp, p.ieth))
                 self._post_cqe(qp.c["recv_cqn"], qp, cqe)
+            if msg.get("write_failed"):
+                self.qp_fatal(qp, CAUSE_HOST_BUS)
         return None

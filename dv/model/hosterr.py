@@ -45,15 +45,18 @@ class HostErrors:
         return True
 
     def request_payload_failed(self, qp, w, last):
-        """RC: the oldest unacknowledged WQE fails and the QP goes to ERR. UC and UD: a failed last
-        packet fails its WQE and a failed earlier one only moves the QP to SQE, whose flush then
-        completes the WQE."""
+        """RC: the oldest unacknowledged WQE fails and the QP goes to ERR. UC and UD: the message
+        goes out to its last packet, then its WQE completes with status 2 and the QP goes to SQE,
+        whichever of its packets failed. An engine may stop the message at the failed packet, and
+        the peer drops the rest either way."""
         if qp.c["svc"] == 0:
             self._fail_head(qp, ST_LOC_QP_OP)
             return
-        if last:
-            w.done = True
-            qp.outstanding.remove(w)
-            qp.r["sq_ci"] = qp.send_idx
-            self._send_cqe(qp, w, ST_LOC_QP_OP, force=True)
+        w.read_failed = True
+        if not last:
+            return
+        w.done = True
+        qp.outstanding.remove(w)
+        qp.r["sq_ci"] = qp.send_idx
+        self._send_cqe(qp, w, ST_LOC_QP_OP, force=True)
         self.set_state(qp, self.SQE_STATE)
