@@ -14,7 +14,7 @@ READ_RESPONSE_OPS = (pk.READ_RESP_FIRST, pk.READ_RESP_MIDDLE, pk.READ_RESP_LAST,
 RIGHT_LOCAL_WRITE, RIGHT_REMOTE_READ, RIGHT_REMOTE_ATOMIC = 1, 4, 8
 ATOMIC_BYTES = 8
 MAX_MESSAGE = 1 << 31
-ST_LOC_LEN, ST_LOC_PROT = 1, 4
+ST_LOC_LEN, ST_LOC_PROT, ST_BAD_RESP = 1, 4, 7
 ACK_SYNDROME = (pk.AETH_ACK << 5) | pk.CREDIT_INVALID
 MASK64 = (1 << 64) - 1
 
@@ -201,8 +201,8 @@ class ReadAtomic:
         offset = pk.psn_diff(p.psn, head.first_psn) * self.mtu_of(qp)
         if opcode == W_READ:
             data = p.payload
-            if offset + len(data) > head.length:
-                self._fail_head(qp, ST_LOC_LEN)
+            if len(data) != (head.length - offset if ends else self.mtu_of(qp)):
+                self._fail_head(qp, ST_BAD_RESP)
                 return
         else:
             data = (p.atomic_ack & MASK64).to_bytes(ATOMIC_BYTES, "little")
