@@ -31,7 +31,9 @@ class Faults:
     corrupt: float = 0.0
     duplicate: float = 0.0
     link_bad: float = 0.0
-    rules: list = field(default_factory=list)  # (predicate(index, Packet), action, count)
+    # (predicate(index, Packet), action, count); an action may also be a function that takes the
+    # packet's bytes and returns the bytes to deliver in their place
+    rules: list = field(default_factory=list)
 
 
 @dataclass
@@ -50,8 +52,9 @@ class Direction:
         self.faults = faults
         self.rng = random.Random(f"{name}-{faults.seed}")
         self.index = 0
-        self.stats = dict(sent=0, dropped=0, corrupted=0, duplicated=0, link_bad=0)
+        self.stats = dict(sent=0, dropped=0, corrupted=0, duplicated=0, link_bad=0, mutated=0)
         self.rules = [list(rule) for rule in faults.rules]
+        self.mutation = None
 
     def decide(self, data: bytes):
         """Action for the next packet: pass, drop, corrupt, duplicate or link_bad."""
@@ -68,6 +71,11 @@ class Direction:
                 rule[2] = left - 1
                 action = rule_action
                 break
+        if callable(action):
+            # delivered through the corrupt path, which takes the mutation in its place
+            self.mutation = action
+            self.stats["mutated"] += 1
+            return "corrupt"
         if action == "pass":
             roll = self.rng.random()
             f = self.faults
@@ -85,8 +93,10 @@ class Direction:
             self.stats[key] += 1
         return action
 
-    @staticmethod
-    def corrupt(data: bytes) -> bytes:
+    def corrupt(self, data: bytes) -> bytes:
+        if self.mutation is not None:
+            change, self.mutation = self.mutation, None
+            return change(data)
         out = bytearray(data)
         out[-1] ^= 0x5A
         return bytes(out)
