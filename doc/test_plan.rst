@@ -504,6 +504,55 @@ Top-level tests
        need. The GRH as received fills the first 40 bytes, the payload follows, the CQE's ``grh``
        bit and length follow, a buffer one byte short gives a local length error, and nothing is
        written past the datagram
+   * - ``defect_local_err_behind_acks``
+     - default (CI)
+     - Three RC QPs with two SENDs and two WRITEs sent and their ACKs held back, then a WQE that
+       fails its local checks (an L_Key of no region, a buffer past its region, a region of another
+       PD), then two more WQEs. Nothing from the failed WQE on is sent, and the CQEs come in SQ
+       order: status 0 for the earlier WQEs, 4 for the failed one (written unsignaled too), 5 for
+       the later ones, with ``QP_FATAL`` cause 8
+   * - ``defect_read_resp_length``
+     - default (CI)
+     - A READ Middle response one beat short and a READ Last response of 4 B, changed on the link
+       with a good ICRC. Each unsignaled READ completes with status 7, its QP is in ERR (a later
+       SEND is flushed), and no byte of the changed packet reaches the buffer
+   * - ``defect_sixteen_reads``
+     - default (CI)
+     - ``max_rd_atomic`` 16 against 16 responder resources. Of seventeen READs posted while the
+       responder's link is held, exactly sixteen leave before the first response arrives, and all
+       complete with no timeout, rewind or duplicate
+   * - ``defect_timeout_codes``
+     - default (CI)
+     - ``TIMER_TICK`` of one cycle. A timeout code of 16 resends a WRITE whose ACK was lost 2^16
+       ticks after it, and an RNR NAK with code 31 delays the resend by 120,000 ticks, each within
+       one tick plus the host read of the payload
+   * - ``defect_repeated_nak``
+     - default (CI)
+     - A sequence-error NAK duplicated by the link on a QP with one retry gives one rewind, no
+       status 12, and each PSN from the lost one resent once. ACKs held back across a timeout and
+       its rewind retire their WQEs when they come, and no request at or before an ACK's PSN leaves
+       later than 2 µs after that ACK arrived
+   * - ``defect_send_inv_links_full``
+     - default (CI)
+     - Both engines stream 64 KB WRITEs on three QPs each way, each WRITE followed on its QP by a
+       SEND with Invalidate of a region of the receiver, so each engine receives them while its
+       transmit path is full. All complete within 400 µs, every receive CQE has status 0 and
+       ``inv_valid`` with its R_Key, and every named key ends invalid
+   * - ``defect_host_errors_burst``
+     - default (CI)
+     - Six QPs meet failed host accesses within a few cycles: RC SEND and WRITE payload reads
+       (status 2, cause 7), the middle packet of a UC SEND (status 2, QP in SQE), a receive CQE
+       write (``CQ_ERROR`` cause 10), and placement writes of a SEND (receive status 4) and a WRITE
+       (cause 10). ``HOST_ERRORS`` is exactly 3 at each engine
+   * - ``defect_placement_write_error``
+     - default (CI)
+     - A failed placement write in the middle of a three-packet SEND and of a WRITE with immediate.
+       Each receive CQE has status 4, the QPs go to ERR with ``QP_FATAL`` cause 10, the receive
+       behind the SEND is flushed, and the host keeps no byte of the failed writes
+   * - ``defect_park_two_acks``
+     - min (CI)
+     - A QP parked on its timer beside QPs with a dead peer gets two ACKs back to back, the second
+       before it is admitted again. Both WRITEs complete with status 0 within 100 µs
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

@@ -15,6 +15,7 @@ from env import link as ln  # noqa: E402
 from env.rtl import rtl_pair, reset_both, start_clock  # noqa: E402
 from env.runner_support import build_dir  # noqa: E402
 from env.scenarios import PERF, SCENARIOS, config_for  # noqa: E402
+from env.scen_defects import SCENARIOS_DEFECTS  # noqa: E402
 from model import packet as pk  # noqa: E402
 from model.endpoint import SVC_RC  # noqa: E402
 
@@ -75,6 +76,8 @@ def _make(name):
 
     return scenario_test
 
+
+SCENARIOS.update(SCENARIOS_DEFECTS)
 
 for _name in list(SCENARIOS) + list(PERF):
     globals()[f"test_{_name}"] = _make(_name)

@@ -46,8 +46,11 @@ QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traf
              "host_error_outcomes", "ud_grh", "err_mid_message",
              "fatal_then_flush"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
+DEFECTS = ["defect_local_err_behind_acks", "defect_read_resp_length", "defect_sixteen_reads", "defect_timeout_codes",
+           "defect_repeated_nak", "defect_send_inv_links_full", "defect_host_errors_burst",
+           "defect_placement_write_error"]
 PARK = ["sqd_rnr_wait"]
-PARK_MIN = ["timeouts_park", "late_ack_after_park"]
+PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
     "nak_held_in_queue": "the first retransmission leaves about 460 cycles after the NAK, against 64 plus one "
                          "host read",
@@ -72,7 +75,7 @@ CI = {
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
-                + READ_ATOMIC + PARK,
+                + READ_ATOMIC + PARK + DEFECTS,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN + PARK_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
