@@ -178,13 +178,17 @@ class ReadAtomic:
         limit = pk.psn_add(p.psn, -1)
         if oldest is not None and pk.psn_diff(oldest.first_psn, p.psn) < 0:
             limit = pk.psn_add(oldest.first_psn, -1)
-        self._retire(qp, limit)
-        head = qp.outstanding[0] if qp.outstanding else None
+        # the checks look at the WQE that heads the queue once the response has retired what
+        # comes before it, and a response they drop retires nothing
+        head = next((w for w in qp.outstanding if pk.psn_diff(w.last_psn, limit) > 0
+                     or pk.psn_diff(w.last_psn, qp.sent_end) >= 0), None)
         if head is None or not self.is_rd(head):
             self.count("CntAckDrops")
             self._pump(qp)
             return
         una = qp.r["una_psn"]
+        if pk.psn_diff(pk.psn_add(limit, 1), una) > 0:
+            una = pk.psn_add(limit, 1)
         resume = una if pk.psn_diff(una, head.first_psn) > 0 else head.first_psn
         if pk.psn_diff(resume, p.psn) < 0:
             self.rd_implicit_nak(qp, head)
@@ -196,6 +200,7 @@ class ReadAtomic:
             self.count("CntAckDrops")
             self._pump(qp)
             return
+        self._retire(qp, limit)
         self._retire(qp, pk.psn_add(p.psn, -1) if ends else p.psn)
         wqe = head.wqe
         offset = pk.psn_diff(p.psn, head.first_psn) * self.mtu_of(qp)
