@@ -645,7 +645,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         if kind == pk.AETH_RNR:
             self._rnr_nak(qp, psn, code)
         elif code == pk.NAK_PSN_SEQ:
-            self._retry(qp, psn)
+            if self._retry(qp, psn):
+                qp.rewind_psn = psn
         else:
             self._fail_head(qp, {pk.NAK_INVALID_REQ: ST_REM_INV_REQ, pk.NAK_REMOTE_ACCESS: ST_REM_ACCESS,
                                  4: ST_REM_INV_REQ}.get(code, ST_REM_OP))
@@ -682,7 +683,6 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         self.count("CntRewinds")
         self._cancel_timer(qp)
         self._set_send_point(qp, psn)
-        qp.rewind_psn = psn
         self._pump(qp)
         return True
 
