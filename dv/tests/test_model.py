@@ -87,6 +87,6 @@ def test_rnr_delays_follow_the_specification():
     from model.endpoint import rnr_ticks
 
     # ticks of 4.096 us from the interface specification's RNR NAK timer table
-    table = {0: 32767, 1: 3, 2: 5, 3: 8, 4: 10, 5: 15, 8: 40, 9: 59, 11: 118, 13: 235, 15: 469, 16: 625,
-             17: 938, 19: 1875, 24: 10000, 27: 30000, 28: 32767, 31: 32767}
+    table = {0: 160000, 1: 3, 2: 5, 3: 8, 4: 10, 5: 15, 8: 40, 9: 59, 11: 118, 13: 235, 15: 469, 16: 625,
+             17: 938, 19: 1875, 24: 10000, 27: 30000, 28: 40000, 31: 120000}
     assert {code: rnr_ticks(code) for code in table} == table
