@@ -146,7 +146,9 @@ class WireChecker:
                                   f"or timeout to explain it (una {qp.r['una_psn']})")
         span = packets_of(p.reth[2], 1 << (qp.c["mtu"] + 7)) if p.op == pk.READ_REQUEST else 1
         qp.engine_next = pk.psn_add(p.psn, span)
-        qp.engine_last_request_ns = left_ns
+        # a model engine's timer restarts when it makes the packet, which may be well before the
+        # packet's turn on a busy link
+        qp.engine_last_request_ns = left_ns if left_ns is None else min(left_ns, now)
         wait = self.shadow.engine_sent(qp, p.psn, left_ns)
         if wait is not None and wait[0] < wait[1]:
             self.problems.add(f"{self.name} QP {qp.qpn} resent psn {p.psn} {wait[0]:.0f} ns after an RNR NAK, "
