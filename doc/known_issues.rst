@@ -417,12 +417,19 @@ Weaknesses found by review, by tests and by reading the design
    * - One event queue
      - The CQ context's ``eqn`` is ignored, and every event goes to the one queue and MSI that the
        registers give.
-   * - Local error behind outstanding RC WQEs
-     - When an RC WQE fails its local checks while earlier WQEs of the QP wait for their ACK, the
-       specification moves ``sq_ci`` past the failed WQE and then flushes from ``sq_ci``, which
-       leaves the earlier WQEs without a CQE. The endpoint model writes the error CQE first and
-       flushes the earlier ones after it, out of SQ order. No test posts this case, so neither
-       behaviour is checked.
+   * - Host errors not posted
+     - ``defect_host_errors_burst`` fails payload reads, CQE writes and placement writes. A failed
+       deferred-send-ring entry read and a page-table read that keeps failing are not posted by any
+       top-level test.
+   * - Parked QPs
+     - ``defect_park_two_acks`` posts a second ACK before the parked QP is admitted again. An ACK
+       that comes while the QP leaves its active entry, and a QP that parked with the wake list
+       full, are not reached, because the testbench cannot time a response to the cycle of the park
+       or see the wake list.
+   * - Dropped READ responses
+     - The endpoint model retires nothing on a READ response or atomic ACK that the response checks
+       drop. No directed test puts such a response on the link behind unacknowledged SENDs or WRITEs,
+       so only the random tests compare it with the engine.
    * - PSNs after SQE
      - The specification does not say whether a failed or flushed UC or UD WQE uses up PSNs, so
        ``sqe_uc_ud`` and ``host_error_outcomes`` match the UC and UD packets sent after SQE to the
