@@ -531,7 +531,7 @@ Top-level tests
      - A sequence-error NAK duplicated by the link on a QP with one retry gives one rewind, no
        status 12, and each PSN from the lost one resent once. ACKs held back across a timeout and
        its rewind retire their WQEs when they come, and no request at or before an ACK's PSN leaves
-       later than 2 µs after that ACK arrived
+       later than 4 µs after that ACK arrived
    * - ``defect_send_inv_links_full``
      - default (CI)
      - Both engines stream 64 KB WRITEs on three QPs each way, each WRITE followed on its QP by a

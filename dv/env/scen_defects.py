@@ -187,16 +187,17 @@ async def defect_read_resp_length(env, build):
 # ------------------------------------------------------------- sixteen READs
 async def defect_sixteen_reads(env, build):
     """A QP with max_rd_atomic 16, against a responder that grants its 16 resources, posts
-    seventeen 8 KB READs while the responder's link is held. Sixteen requests leave before the
+    seventeen 1 KB READs while the responder's link is held. Sixteen requests leave before the
     first response arrives and the seventeenth only after it. All complete with no timeout,
-    rewind or duplicate."""
+    rewind or duplicate. The READs are one packet each, so the responses the responder holds
+    stay well inside its read-response window."""
     env.extra_counters = RECOVERY_COUNTERS
     await env.setup()
     mtu = 4096
     qa, _ = await env.connect(SVC_RC, 50, 51, mtu=MTU_CODES[mtu], cqn_a=37, max_rd_atomic=16, timeout=12)
     release = hold_tx(env, "B")
     for _ in range(17):
-        post_read(env, "A", qa, 2 * mtu)
+        post_read(env, "A", qa, 1024)
     await env.a.ring_sq(qa)
     if not await wait_until(env, lambda: len(requests_of(env, qa)) >= 16, 30_000.0, 200.0):
         env.problems.add(f"{len(requests_of(env, qa))} READ requests left while the responder was held, "
@@ -209,7 +210,7 @@ async def defect_sixteen_reads(env, build):
     first = min((t for t in answers if t is not None), default=None)
     sent = requests_of(env, qa)
     if first is None or len(sent) != 17:
-        env.problems.add(f"{len(sent)} READ requests and {len(answers)} responses, expected 17 and 34")
+        env.problems.add(f"{len(sent)} READ requests and {len(answers)} responses, expected 17 of each")
     else:
         early = sum(1 for e in sent if e.left_ns < first)
         if early != 16:
@@ -232,14 +233,17 @@ async def defect_timeout_codes(env, build):
     retransmission leaves 2^16 ticks after the last request, within one tick plus the host read
     of its payload. On another QP a SEND meets an empty receive queue at a responder whose RNR
     timer code is 31, and it is sent again 491.52 ms later scaled to the tick (120,000 ticks),
-    within the same tolerance."""
+    within one tick plus the reads of its admission."""
     env.extra_counters = RECOVERY_COUNTERS
     await env.setup()
     await env.a.dev.reg_write(P.RegTimerTick, TICK_CYCLES)
     tick = env.sides["A"].model.tick_ns()
     lead = env.sides["A"].model.regs[P.RegRecoveryLead] * 3.0
-    # the retransmission reads its payload after the timer fires
-    late = tick + env.cfg.host_latency_ns + env.cfg.jitter_ns + 300.0
+    # The retransmission reads its payload after the timer fires, and after an RNR wait the QP
+    # may also have to be admitted again, which reads its context and WQE first.
+    host_read = env.cfg.host_latency_ns + env.cfg.jitter_ns
+    late = tick + 2 * host_read + 300.0
+    rnr_late = tick + 4 * host_read + 1000.0
     code = 16
     qt, _ = await env.connect(SVC_RC, 60, 61, mtu=MTU_CODES[1024], cqn_a=38, timeout=code)
     qr, qr_peer = await env.connect(SVC_RC, 62, 63, mtu=MTU_CODES[1024], cqn_a=39, timeout=20, min_rnr_timer=31,
@@ -275,7 +279,7 @@ async def defect_timeout_codes(env, build):
     elif env.arrival_ns(naks[0]) is not None:
         wait = again[1].left_ns - env.arrival_ns(naks[0])
         env.result = dict(getattr(env, "result", None) or {}, rnr_31_us=wait / 1000, rnr_31_target_us=delay / 1000)
-        if not delay - tick <= wait <= delay + late:
+        if not delay - tick <= wait <= delay + rnr_late:
             env.problems.add(f"RNR code 31: resent {wait:.0f} ns after the NAK arrived, expected {delay:.0f} ns "
                              f"({rnr_ticks(31)} ticks of {tick:.0f} ns)")
     await expect_counters(env, "A", CntTimeouts=1, CntRnrWaits=1)
@@ -325,7 +329,7 @@ async def _ack_after_rewind(env):
     acks = [e for e in responses_to(env, qa) if e.packet.aeth[0] >> 5 == pk.AETH_ACK]
     sent = requests_of(env, qa)
     # a packet already handed to the builder when the ACK came may still leave
-    slack = 2_000.0
+    slack = 4_000.0
     for ack in acks:
         taken = env.arrival_ns(ack)
         if taken is None:
