@@ -1,5 +1,4 @@
-"""Top-level tests of local errors behind outstanding WQEs, READ response lengths, deep READ queues,
-long timer codes, repeated NAKs, SEND with Invalidate on full links and failed host accesses."""
+"""Top-level tests of error completions, READ depth and lengths, timer codes and host errors."""
 
 import random
 
@@ -420,7 +419,7 @@ async def defect_host_errors_burst(env, build):
                                        rcqn_b=qpn // 2)
     reads, writes = [], []
 
-    # requester side
+    # failed payload reads
     for qpn, op, length, bad in ((100, SEND, 512, (0, 512)), (102, WRITE, 512, (0, 512)),
                                  (104, SEND, 3 * mtu, (mtu, mtu))):
         qa = pairs[qpn][0]
