@@ -534,7 +534,7 @@ Top-level tests
        later than 4 µs after that ACK arrived
    * - ``defect_send_inv_links_full``
      - default (CI)
-     - Both engines stream 64 KB WRITEs on three QPs each way, each WRITE followed on its QP by a
+     - Both engines stream 64 KB WRITEs on four QPs each way, each WRITE followed on its QP by a
        SEND with Invalidate of a region of the receiver, so each engine receives them while its
        transmit path is full. All complete within 400 µs, every receive CQE has status 0 and
        ``inv_valid`` with its R_Key, and every named key ends invalid

@@ -180,6 +180,8 @@ async def defect_read_resp_length(env, build):
         expect_error(env, probe, ST_FLUSH, qpn=qa.qpn)
         await env.a.ring_sq(qa)
     await env.drain(timeout_ns=DRAIN_NS)
+    # a response right behind the changed one may still find its QP in RTS
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
     await finish_reads(env)
 
 
@@ -357,8 +359,8 @@ async def defect_repeated_nak(env, build):
 
 
 # ----------------------------------------------------- SEND with Invalidate, links full
-async def defect_send_inv_links_full(env, build, qps=3, rounds=3, length=64 << 10):
-    """Both engines stream large WRITEs at each other on three QPs each, and behind each WRITE a
+async def defect_send_inv_links_full(env, build, qps=4, rounds=4, length=64 << 10):
+    """Both engines stream large WRITEs at each other on four QPs each, and behind each WRITE a
     QP sends a SEND with Invalidate naming a region of the receiver, so every engine receives them
     while its own transmit path is full. Everything completes within the bound, each receive CQE
     has status 0, inv_valid set and its R_Key, and each named key ends invalid. The responder may
@@ -525,6 +527,8 @@ async def defect_placement_write_error(env, build):
     await expect_counters(env, "B", CntHostErrors=2)
     forget(env, "A", (120, 122), (60, 62))
     forget(env, "B", (121, 123), (61, 63))
+    # the SEND's last packet finds its QP in ERR if the engine moved it there at the failed write
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
     await env.finish()
 
 
@@ -587,7 +591,7 @@ SCENARIOS_DEFECTS = {
     "defect_sixteen_reads": (defect_sixteen_reads, dict(backpressure=0.0)),
     "defect_timeout_codes": (defect_timeout_codes, dict(backpressure=0.0, jitter_ns=0.0)),
     "defect_repeated_nak": (defect_repeated_nak, dict(backpressure=0.0)),
-    "defect_send_inv_links_full": (defect_send_inv_links_full, dict(backpressure=0.0)),
+    "defect_send_inv_links_full": (defect_send_inv_links_full, {}),
     "defect_host_errors_burst": (defect_host_errors_burst, {}),
     "defect_placement_write_error": (defect_placement_write_error, {}),
     "defect_park_two_acks": (defect_park_two_acks, {}),
