@@ -418,9 +418,9 @@ Weaknesses found by review, by tests and by reading the design
      - The CQ context's ``eqn`` is ignored, and every event goes to the one queue and MSI that the
        registers give.
    * - Host errors not posted
-     - ``defect_host_errors_burst`` fails payload reads, CQE writes and placement writes. A failed
-       deferred-send-ring entry read and a page-table read that keeps failing are not posted by any
-       top-level test.
+     - No top-level test fails a deferred-send-ring entry read. ``defect_page_table_read_error``
+       takes either an error CQE or a ``QP_FATAL`` event as the outcome of a page-table read that
+       keeps failing, because the interface does not yet say which.
    * - Parked QPs
      - ``defect_park_two_acks`` posts a second ACK before the parked QP is admitted again. An ACK
        that comes while the QP leaves its active entry, and a QP that parked with the wake list

@@ -549,6 +549,11 @@ Top-level tests
      - A failed placement write in the middle of a three-packet SEND and of a WRITE with immediate.
        Each receive CQE has status 4, the QPs go to ERR with ``QP_FATAL`` cause 10, the receive
        behind the SEND is flushed, and the host keeps no byte of the failed writes
+   * - ``defect_page_table_read_error``
+     - default (CI)
+     - Every page-table read of a SEND's source region fails. Within 200 µs the SEND gets an error
+       CQE (status other than 0) or its QP a ``QP_FATAL`` event, and a second QP completes eight
+       messages meanwhile
    * - ``defect_park_two_acks``
      - min (CI)
      - A QP parked on its timer beside QPs with a dead peer gets two ACKs back to back, the second

@@ -532,6 +532,51 @@ async def defect_placement_write_error(env, build):
     await env.finish()
 
 
+async def defect_page_table_read_error(env, build):
+    """Every read of the page table of a SEND's source region fails. The SEND's QP ends in an
+    outcome software sees, an error CQE or a QP_FATAL event, within 200 us, and a second QP keeps
+    sending its messages meanwhile. The model has no page-table reads, so the failing QP is left
+    out of the common checks and judged here."""
+    from env.events import event_keys
+    from model.endpoint import S_KEY
+
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    mtu = 1024
+    qa, _ = await env.connect(SVC_RC, 130, 131, mtu=MTU_CODES[mtu], cqn_a=64, cqn_b=65)
+    healthy, _ = await env.connect(SVC_RC, 132, 133, mtu=MTU_CODES[mtu], cqn_a=66, cqn_b=67)
+    source = env.a.reg_mr(2 * mtu)
+    entry = S_KEY.unpack(S_KEY.from_bytes(env.a.mem.read(env.a.key_base + 64 * (source.key >> 8), 64)))
+    table = entry["pt_addr"] & ~63
+    fail_host(env, "A", reads=[(table, table + 128)])
+    env.wire["AB"].loose_qps.add(131)
+    env.wire["AB"].spoiled_qps.add(131)
+    rec = env.post_message("A", qa, SEND, 2 * mtu, src_mr=source)
+    await env.ring("A", qa)
+    for k in range(8):
+        env.post_message("A", healthy, (SEND, WRITE)[k % 2], 1500 + 100 * k)
+    await env.ring("A", healthy)
+    start = env.sim.now()
+
+    outcome = None
+    while env.sim.now() - start < 200_000.0 and outcome is None:
+        await env.a.poll_cq(qa.cq, 1, timeout_ns=0.0)
+        got = cqes_of(qa.cq, 130, False)
+        events = [e for e in event_keys(queues["A"].poll()) if e[1] == 130]
+        if got or events:
+            outcome = (got, events)
+        await env.sim.sleep(1_000.0)
+    if outcome is None:
+        env.problems.add("a SEND whose page-table reads fail had no CQE and no event after 200 us")
+    elif outcome[0] and outcome[0][0]["status"] == ST_OK:
+        env.problems.add(f"a SEND whose page-table reads fail completed with status 0 (WQE {rec.idx})")
+    forget(env, "A", (130,), (64,))
+    forget(env, "B", (131,), (65,))
+    await env.drain(timeout_ns=DRAIN_NS)
+    env.counter_groups.append(("CntRxPackets", "CntDropIcrc"))
+    await env.finish()
+
+
 # ------------------------------------------------------------- parked QPs
 async def defect_park_two_acks(env, build, dead=9):
     """A QP's two WRITEs reach the peer, whose ACKs are lost, while QPs with a dead peer keep every
@@ -594,5 +639,6 @@ SCENARIOS_DEFECTS = {
     "defect_send_inv_links_full": (defect_send_inv_links_full, {}),
     "defect_host_errors_burst": (defect_host_errors_burst, {}),
     "defect_placement_write_error": (defect_placement_write_error, {}),
+    "defect_page_table_read_error": (defect_page_table_read_error, {}),
     "defect_park_two_acks": (defect_park_two_acks, {}),
 }
