@@ -510,7 +510,8 @@ Top-level tests
        fails its local checks (an L_Key of no region, a buffer past its region, a region of another
        PD), then two more WQEs. Nothing from the failed WQE on is sent, and the CQEs come in SQ
        order: status 0 for the earlier WQEs, 4 for the failed one (written unsignaled too), 5 for
-       the later ones, with ``QP_FATAL`` cause 8
+       the later ones, with ``QP_FATAL`` cause 8. Behind a peer that never answers, the oldest WQE
+       ends with status 12 and only the retry-exceeded ``QP_FATAL`` is raised
    * - ``defect_read_resp_length``
      - default (CI)
      - A READ Middle response one beat short and a READ Last response of 4 B, changed on the link

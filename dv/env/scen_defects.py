@@ -13,7 +13,7 @@ from model.events import EV_CQ_ERROR, EV_QP_FATAL
 from model.pkgdefs import PKG_DEFS as P
 
 ST_OK, ST_LOC_QP_OP, ST_LOC_PROT, ST_FLUSH, ST_BAD_RESP = 0, 2, 4, 5, 7
-CAUSE_LOCAL_OP, CAUSE_LOCAL_PROT, CAUSE_HOST_BUS = 7, 8, 10
+CAUSE_RETRY, CAUSE_LOCAL_OP, CAUSE_LOCAL_PROT, CAUSE_HOST_BUS = 2, 7, 8, 10
 
 
 # ------------------------------------------------------------------ helpers
@@ -142,7 +142,36 @@ async def defect_local_err_behind_acks(env, build):
                              f"(hold from {held_at:.0f} ns)")
     _events_match(env, queues["A"], [(EV_QP_FATAL, 20, CAUSE_LOCAL_PROT), (EV_QP_FATAL, 22, CAUSE_LOCAL_PROT),
                                      (EV_QP_FATAL, 24, CAUSE_LOCAL_PROT)], "local errors behind ACKs", ordered=False)
+    await _local_err_behind_dead_peer(env, queues["A"])
     await env.finish()
+
+
+async def _local_err_behind_dead_peer(env, queue, retry=1, code=3):
+    """The same behind WQEs whose peer never answers. The oldest ends with status 12 once the
+    retries are spent, the other outstanding one is flushed, then the failed WQE completes with
+    status 4 and the WQE behind it is flushed. Only the retry-exceeded QP_FATAL is raised."""
+    from env.scenarios import ack_timeout_ns, tick_ns
+
+    qa, _ = await env.connect(SVC_RC, 26, 27, mtu=MTU_CODES[1024], cqn_a=34, cqn_b=33, retry=retry, timeout=code)
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 27, "drop", 1 << 30])
+    for op, length, signaled, status in ((WRITE, 2000, True, 12), (WRITE, 500, False, ST_FLUSH)):
+        expect_error(env, env.post_message("A", qa, op, length, signaled=signaled), status, qpn=26)
+    source = env.a.reg_mr(800)
+    bad = env.post_message("A", qa, SEND, 800, src_mr=source, post_recv=False)
+    _rewrite_wqe(env.a, qa, bad, lkey=(3901 << 8) | 0x5A)
+    expect_error(env, bad, ST_LOC_PROT, qpn=26)
+    expect_error(env, env.post_message("A", qa, SEND, 300, post_recv=False), ST_FLUSH, qpn=26)
+    await env.a.ring_sq(qa)
+    limit = (retry + 3) * 2 * ack_timeout_ns(env, code)
+    await wait_until(env, lambda: sum(e.packet.psn == qa.start_psn for e in requests_of(env, qa)) > retry, limit)
+    await env.sim.sleep(ack_timeout_ns(env, code) + 2 * tick_ns(env))
+    # the timeout that spends the count sends nothing, so the shadow hears of it here
+    env.sides["A"].model.timeout(qa.qpn)
+    await env.drain(timeout_ns=limit)
+    got, want = statuses(qa.cq, 26), expected_statuses(env, "A", 26)
+    if got != want:
+        env.problems.add(f"QP 26 behind a dead peer: send CQEs (index, status) {got}, expected {want}")
+    _events_match(env, queue, [(EV_QP_FATAL, 26, CAUSE_RETRY)], "local error behind a dead peer")
 
 
 # ---------------------------------------------------------- READ response length
