@@ -60,8 +60,7 @@ RNR_US = [655360, 10, 20, 30, 40, 60, 80, 120, 160, 240, 320, 480, 640, 960, 128
 TIMER_TICK_RESET = 1365
 RECOVERY_LEAD_RESET = 400
 CLOCK_NS = 3.0
-MAX_TIMEOUT_CODE = 14
-RNR_TICK_LIMIT = 32767
+MAX_TIMEOUT_CODE = 31
 
 LEGAL = {(RESET, INIT), (INIT, INIT), (INIT, RTR), (RTR, RTS), (RTS, RTS), (RTS, SQD),
          (SQD, RTS), (SQD, SQD), (SQE, RTS)}
@@ -77,8 +76,8 @@ def timeout_ns(code):
 
 
 def rnr_ticks(code):
-    """RNR NAK delay in ticks of 4.096 us, rounded up and cut at the tick counter's half range."""
-    return min(RNR_TICK_LIMIT, -(-RNR_US[code] * 1000 // 4096))
+    """RNR NAK delay in ticks of 4.096 us, rounded up."""
+    return -(-RNR_US[code] * 1000 // 4096)
 
 
 @dataclass
@@ -92,6 +91,8 @@ class SentWqe:
     done: bool = False
     # a READ response or atomic result write of this WQE failed at the host
     write_failed: bool = False
+    # a UC or UD packet before the last one failed its payload read
+    read_failed: bool = False
 
 
 @dataclass
@@ -125,6 +126,8 @@ class Qp:
     msn_after: dict = field(default_factory=dict)
     held_recv: tuple = None
     drain_reported: bool = False
+    local_error: tuple = None
+    rewind_psn: int = None
 
 
 class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
@@ -434,7 +437,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
                     self._resume(qp)
                     continue
                 if (qp.state == SQD or qp.send_idx == qp.r["sq_pi"] or self._store_full(qp)
-                        or self.rd_gate(qp)):
+                        or self.rd_gate(qp) or qp.local_error is not None):
                     break
                 if not self._start_wqe(qp):
                     break
@@ -484,6 +487,10 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         else:
             status, data = self._payload(qp, wqe)
         qp.send_idx = (idx + 1) & 0xFFFF
+        if status != ST_SUCCESS and svc == SVC_RC and qp.outstanding:
+            # the earlier WQEs complete as their ACKs come, and this one after them
+            qp.local_error = (w, status)
+            return False
         if status != ST_SUCCESS:
             w.done = True
             self._send_cqe(qp, w, status, force=True)
@@ -564,7 +571,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         if svc == SVC_RC:
             self._restart_timer(qp)
         self.transmit(p, qp)
-        if failed:
+        if failed or (last and w.read_failed):
             self.request_payload_failed(qp, w, last)
         elif last and svc != SVC_RC:
             w.done = True
@@ -605,18 +612,20 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         # An ACK may repeat the last acknowledged PSN; a NAK names an unacknowledged one
         low = -1 if kind == pk.AETH_ACK else 0
         ahead = pk.psn_diff(psn, qp.r["una_psn"])
-        # The range ends at the send point, which a rewind moves back. A shadow cannot see its
-        # engine's send point, so it takes a response up to the highest PSN sent, and tests that
-        # lose packets at random do not compare the counts that depend on it.
+        # The range ends at the highest PSN sent, also while a rewind resends, so an ACK of a
+        # packet sent before the rewind still retires its WQEs.
         # A QP parked for an RNR wait has nothing outstanding for the range check. The model takes
         # every waiting QP as parked, as the engine does while its wake list has room.
-        top = qp.r["next_psn"] if self.timers else qp.sent_end
-        sent = 0 if qp.rnr_wait else pk.psn_diff(top, qp.r["una_psn"])
+        sent = 0 if qp.rnr_wait else pk.psn_diff(qp.sent_end, qp.r["una_psn"])
         if (qp.c["svc"] != SVC_RC or qp.state not in (RTS, SQD) or kind not in (pk.AETH_ACK, pk.AETH_RNR, pk.AETH_NAK)
                 or not low <= ahead < sent):
             self.count("CntAckDrops")
             return
         if kind == pk.AETH_NAK and syndrome == pk.AETH_NAK << 5 and qp.rnr_wait and psn == qp.r["una_psn"]:
+            self.count("CntAckDrops")
+            return
+        # a sequence NAK repeated for the rewind in progress is no new loss
+        if syndrome == pk.AETH_NAK << 5 and psn == qp.rewind_psn == qp.r["una_psn"]:
             self.count("CntAckDrops")
             return
         # a response beyond an unanswered READ or atomic is an implicit NAK for it, but an error NAK
@@ -636,7 +645,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         if kind == pk.AETH_RNR:
             self._rnr_nak(qp, psn, code)
         elif code == pk.NAK_PSN_SEQ:
-            self._retry(qp, psn)
+            if self._retry(qp, psn):
+                qp.rewind_psn = psn
         else:
             self._fail_head(qp, {pk.NAK_INVALID_REQ: ST_REM_INV_REQ, pk.NAK_REMOTE_ACCESS: ST_REM_ACCESS,
                                  4: ST_REM_INV_REQ}.get(code, ST_REM_OP))
@@ -749,11 +759,15 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             if qp.cursor is not None and qp.cursor["w"] is w:
                 qp.cursor = None
             self._send_cqe(qp, w, ST_SUCCESS)
+        if qp.local_error is not None and not qp.outstanding:
+            self.complete_local_error(qp)
+            return True
         new_una = pk.psn_add(limit, 1)
         if pk.psn_diff(new_una, qp.r["una_psn"]) <= 0:
             return False
         qp.una_history = qp.una_history[-7:] + [(qp.r["una_psn"], self._now(), qp.retry_left)]
         qp.r["una_psn"] = new_una
+        qp.rewind_psn = None
         qp.implicit_nak = False
         qp.retry_left = qp.r["retry_init"]
         qp.rnr_left = qp.r["rnr_retry_init"]
@@ -764,6 +778,14 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             qp.cursor = None
         self._restart_timer(qp)
         return True
+
+    def complete_local_error(self, qp):
+        """The WQE that failed its local checks behind outstanding ones completes once they have."""
+        w, status = qp.local_error
+        qp.local_error = None
+        w.done = True
+        self._send_cqe(qp, w, status, force=True)
+        self.qp_fatal(qp, STATUS_CAUSE[status])
 
     def _end_rnr_wait(self, qp):
         qp.rnr_wait = False
@@ -1040,7 +1062,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
                     qp.rx_msg = None
                     self.receive_buffer_failed(qp, idx)
                     return pk.NAK_REMOTE_OP
-                self.vwrite(entry, rwqe["laddr"] + msg["offset"], data)
+                if self.place_response(entry, rwqe["laddr"] + msg["offset"], data):
+                    msg["write_failed"] = True
         else:
             if msg["offset"] + len(data) > msg["length"]:
                 qp.rx_msg = None
@@ -1048,8 +1071,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             if not self.write_packet_allowed(msg):
                 qp.rx_msg = None
                 return pk.NAK_REMOTE_ACCESS
-            if data:
-                self.vwrite(msg["entry"], msg["va"] + msg["offset"], data)
+            if data and self.place_response(msg["entry"], msg["va"] + msg["offset"], data):
+                msg["write_failed"] = True
         msg["offset"] += len(data)
         if last:
             qp.rx_msg = None
@@ -1070,7 +1093,11 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
                            solicited=p.se)
                 if p.imm is not None:
                     cqe.update(imm_valid=1, imm_inv=p.imm)
-                if p.ieth is not None:
+                if msg.get("write_failed"):
+                    cqe.update(status=ST_LOC_PROT)
+                elif p.ieth is not None:
                     cqe.update(self.send_invalidate(qp, p.ieth))
                 self._post_cqe(qp.c["recv_cqn"], qp, cqe)
+            if msg.get("write_failed"):
+                self.qp_fatal(qp, CAUSE_HOST_BUS)
         return None

@@ -14,7 +14,7 @@ READ_RESPONSE_OPS = (pk.READ_RESP_FIRST, pk.READ_RESP_MIDDLE, pk.READ_RESP_LAST,
 RIGHT_LOCAL_WRITE, RIGHT_REMOTE_READ, RIGHT_REMOTE_ATOMIC = 1, 4, 8
 ATOMIC_BYTES = 8
 MAX_MESSAGE = 1 << 31
-ST_LOC_LEN, ST_LOC_PROT = 1, 4
+ST_LOC_LEN, ST_LOC_PROT, ST_BAD_RESP = 1, 4, 7
 ACK_SYNDROME = (pk.AETH_ACK << 5) | pk.CREDIT_INVALID
 MASK64 = (1 << 64) - 1
 
@@ -178,13 +178,17 @@ class ReadAtomic:
         limit = pk.psn_add(p.psn, -1)
         if oldest is not None and pk.psn_diff(oldest.first_psn, p.psn) < 0:
             limit = pk.psn_add(oldest.first_psn, -1)
-        self._retire(qp, limit)
-        head = qp.outstanding[0] if qp.outstanding else None
+        # the checks look at the WQE that heads the queue once the response has retired what
+        # comes before it, and a response they drop retires nothing
+        head = next((w for w in qp.outstanding if pk.psn_diff(w.last_psn, limit) > 0
+                     or pk.psn_diff(w.last_psn, qp.sent_end) >= 0), None)
         if head is None or not self.is_rd(head):
             self.count("CntAckDrops")
             self._pump(qp)
             return
         una = qp.r["una_psn"]
+        if pk.psn_diff(pk.psn_add(limit, 1), una) > 0:
+            una = pk.psn_add(limit, 1)
         resume = una if pk.psn_diff(una, head.first_psn) > 0 else head.first_psn
         if pk.psn_diff(resume, p.psn) < 0:
             self.rd_implicit_nak(qp, head)
@@ -196,13 +200,14 @@ class ReadAtomic:
             self.count("CntAckDrops")
             self._pump(qp)
             return
+        self._retire(qp, limit)
         self._retire(qp, pk.psn_add(p.psn, -1) if ends else p.psn)
         wqe = head.wqe
         offset = pk.psn_diff(p.psn, head.first_psn) * self.mtu_of(qp)
         if opcode == W_READ:
             data = p.payload
-            if offset + len(data) > head.length:
-                self._fail_head(qp, ST_LOC_LEN)
+            if len(data) != (head.length - offset if ends else self.mtu_of(qp)):
+                self._fail_head(qp, ST_BAD_RESP)
                 return
         else:
             data = (p.atomic_ack & MASK64).to_bytes(ATOMIC_BYTES, "little")
