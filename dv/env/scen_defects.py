@@ -148,8 +148,8 @@ async def defect_local_err_behind_acks(env, build):
 
 async def _local_err_behind_dead_peer(env, queue, retry=1, code=3):
     """The same behind WQEs whose peer never answers. The oldest ends with status 12 once the
-    retries are spent, the other outstanding one is flushed, then the failed WQE completes with
-    status 4 and the WQE behind it is flushed. Only the retry-exceeded QP_FATAL is raised."""
+    retries are spent, and the QP's ERR flushes the other outstanding one, the failed WQE and the
+    WQE behind it. Only the retry-exceeded QP_FATAL is raised."""
     from env.scenarios import ack_timeout_ns, tick_ns
 
     qa, _ = await env.connect(SVC_RC, 26, 27, mtu=MTU_CODES[1024], cqn_a=34, cqn_b=33, retry=retry, timeout=code)
@@ -159,7 +159,7 @@ async def _local_err_behind_dead_peer(env, queue, retry=1, code=3):
     source = env.a.reg_mr(800)
     bad = env.post_message("A", qa, SEND, 800, src_mr=source, post_recv=False)
     _rewrite_wqe(env.a, qa, bad, lkey=(3901 << 8) | 0x5A)
-    expect_error(env, bad, ST_LOC_PROT, qpn=26)
+    expect_error(env, bad, ST_FLUSH, qpn=26)
     expect_error(env, env.post_message("A", qa, SEND, 300, post_recv=False), ST_FLUSH, qpn=26)
     await env.a.ring_sq(qa)
     limit = (retry + 3) * 2 * ack_timeout_ns(env, code)

@@ -37,7 +37,7 @@ class QpStates:
     # flush
     def flush_send(self, qp):
         """Every outstanding WQE, then every posted one, completes with a flush error in SQ order.
-        A WQE that fails its own checks has completed before this, with its own status."""
+        A WQE that failed its own checks behind them is flushed too, in its place."""
         for w in qp.outstanding:
             if not w.done:
                 w.done = True
@@ -45,10 +45,10 @@ class QpStates:
         qp.outstanding.clear()
         qp.cursor = None
         if qp.local_error is not None:
-            w, status = qp.local_error
+            w, _ = qp.local_error
             qp.local_error = None
             w.done = True
-            self._send_cqe(qp, w, status, force=True)
+            self._send_cqe(qp, w, ST_FLUSH, force=True)
         self.flush_posted_sends(qp)
 
     def flush_posted_sends(self, qp):
