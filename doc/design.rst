@@ -99,8 +99,12 @@ different sets. Beside them sits a 32-entry read-only cache of address handles. 
 sets, so that QPs numbered 64 apart do not always collide.
 
 Every context access is a lock, a read, an optional write and an unlock, all by one unit. A lock
-holder may wait for host memory, but never for the link, a transmit queue or a third lock. Locks are
-always taken QP first, then CQ or SRQ. Because of these two rules no cycle of waits can form. The
+holder may wait for host memory, but never for the link, a transmit queue or a third lock. Nor may
+it wait for another unit that can itself need that lock, directly or through a unit it waits on.
+Locks are always taken QP first, then CQ or SRQ. Because of these rules no cycle of waits can form.
+For example, the completion unit can stop taking CQEs while its error queue to the command unit is
+full, and the command unit can be waiting for a QP lock. So requester completion must never wait
+for the completion unit while it holds a QP lock (see `Send CQEs after the unlock`_). The
 lock itself is ``cps_ctx_lock``, which grants each line to one client at a time, round robin among
 the clients that want the same line. A client holds one line at most, so the responder, which locks an
 SRQ line while it holds the QP line, has a second client for SRQ lines, and requester completion has
@@ -904,6 +908,24 @@ Events of one QP never occupy both lanes, because the intake holds an event whil
 works on its QP. So a QP's events are decided in arrival order, and its CQEs leave in send-queue
 order. Events of different QPs may finish in either order.
 
+Send CQEs after the unlock
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision stage turns records into CQEs while the lane holds the QP's lock, but it never waits
+for the completion unit there. Each CQE goes into a 16-entry queue (``RqcCqeSlots``) that feeds the
+completion unit on its own, after the unlock. The queue cannot fill under a lock either, because
+the intake hands an event to a lane only while the queue has room for the most CQEs one event can
+give (``SentWqeLimit``, 8) beside what the other lane has reserved. A lane reserves 8 slots when it
+takes an event, gives one back with each CQE it queues and drops the rest at the end of its
+decision. So when the completion unit stops, the lanes finish their events and unlock, and the
+next event waits at the intake with no lock held. Two events' worth of slots keep both lanes busy
+at the full ACK rate. The unit test ``cqe_port_held`` holds the CQE port and checks that every
+lock is released within 60 cycles and that a third event of eight CQEs is not started.
+
+Send CQEs stay in SQ order within a QP, because the queue keeps the order of the decisions. The completion unit keeps flush-error CQEs and the ``QP_FATAL`` and ``SQ_DRAINED``
+events behind the send CQEs that requester completion held when the note or event came up (see
+`Flush`_).
+
 Recovery latency
 ~~~~~~~~~~~~~~~~
 
@@ -1328,8 +1350,10 @@ has been served, which puts its entry behind the CQEs it reports. For example, a
 posted on a 16-entry CQ that overflows writes what fits, raises one ``CQ_ERROR`` and discards and
 counts the rest.
 
-Send completions need no care, because requester completion posts them under the QP's lock before
-the command unit can take it. Receive completions are posted by the responder's placement stage
+Send completions are queued in requester completion under the QP's lock, before the command unit
+can take it, but they reach the completion unit only after the unlock. The stream therefore counts
+the send CQEs that requester completion holds when a note comes up (``rqc_cqe_queued``) and sends
+no flush-error CQE and no QP-fatal event until that many have been taken into the intake. Receive completions are posted by the responder's placement stage
 after the QP's lock is released, so the receive range waits. The responder counts the jobs it hands
 to placement and the jobs placement finishes (4-bit counts, ``rsp_cqe_handed`` and
 ``rsp_cqe_done``), and shows how many receive CQEs placement holds in its output queue. The stream
@@ -1397,7 +1421,9 @@ event is raised if the QP is still in SQD, not active and not parked for an RNR 
 exit start only while the completion unit has room for an event, so the event port needs no
 backpressure. The completion unit queues up to four drained events and writes each one behind the
 CQEs that were in its intake queue when the event came up, which covers the CQE of the last WQE
-retired, because requester completion posts it under the QP's lock, before the exit gets the lock.
+retired. Requester completion queues that CQE under the QP's lock, before the exit gets the lock,
+and the completion unit waits until the send CQEs held in requester completion when the event came
+up are in its intake queue before it starts counting that queue.
 
 A QP that is parked for an RNR wait when the drain note comes has no entry, so the check finds no
 event to raise. Admission takes such a QP back at its wake tick even though it is in SQD, so that it

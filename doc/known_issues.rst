@@ -216,11 +216,6 @@ Weaknesses found by review, by tests and by reading the design
        highest PSN sent, so an ACK for a packet sent before the rewind is dropped until the
        retransmission reaches it. Recovery is slower than it could be on a lossy link, and a NAK
        repeated by the link rewinds and spends a retry again.
-   * - CQEs posted under the QP lock
-     - Requester completion posts a WQE's CQE while its lane holds the QP's lock. If the completion
-       unit stops taking CQEs because its error queue to the command unit is full, and the command
-       unit waits for that QP's lock to apply an earlier error, the three wait on each other. It
-       needs CQ overflows on two other CQs pending at once, and has not been seen in a test.
    * - Timeout codes and RNR delays
      - Timeout codes above 14 act as 14 (67 ms at the default tick), and RNR delays above 32,767
        ticks (codes 0 and 28 to 31) are cut to 32,767 ticks, because ticks are 16 bits wide.

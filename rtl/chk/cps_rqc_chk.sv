@@ -55,7 +55,9 @@ module cps_rqc_chk
     input logic                                  place_free_valid,
     input logic                                  post_free_valid,
     input logic                                  dma_rqc_wr_done_i,
-    input logic            [      5:0]           writes_open
+    input logic            [      5:0]           writes_open,
+    input logic                                  cqe_push_valid,
+    input logic            [Lanes-1:0][     3:0] cqe_reserve
 );
 
   outputs_low_in_reset :
@@ -229,6 +231,17 @@ module cps_rqc_chk
     assert property (wheel_due[entry] |-> column == '0);
   end
 
+  // A lane reserves room for every CQE of its event before it locks, so a
+  // CQE never comes from a lane whose reservation is used up
+  logic [Lanes-1:0] reserve_left;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_reserve
+    assign reserve_left[lane] = (cqe_reserve[lane] != '0);
+  end
+
+  cqe_within_reserve :
+  assert property (cqe_push_valid |-> |(exec_grant & reserve_left));
+
 endmodule
 
 bind cps_rqc cps_rqc_chk #(
@@ -279,5 +292,7 @@ bind cps_rqc cps_rqc_chk #(
     .place_free_valid       (place_free_valid),
     .post_free_valid        (free_valid_q),
     .dma_rqc_wr_done_i      (dma_rqc_wr_done_i),
-    .writes_open            (writes_open_q)
+    .writes_open            (writes_open_q),
+    .cqe_push_valid         (cqe_push_valid),
+    .cqe_reserve            (reserve_q)
 );

@@ -31,6 +31,7 @@ module cps_cqe
     input  logic                   rqc_cqe_req_valid_i,
     output logic                   rqc_cqe_req_ready_o,
     input  cqe_req_t               rqc_cqe_req_i,
+    input  logic  [RqcCqeCountW-1:0] rqc_cqe_queued_i,
 
     // CQ context, context-cache port 4
     output logic     cqe_ctx_req_valid_o,
@@ -186,6 +187,8 @@ module cps_cqe
       .rsp_done_i     (rsp_cqe_done_i),
       .rsp_queued_i   (rsp_cqe_queued_i),
       .rsp_take_i     (rsp_cqe_req_valid_i && rsp_cqe_req_ready_o),
+      .rqc_queued_i   (rqc_cqe_queued_i),
+      .rqc_take_i     (rqc_cqe_req_valid_i && rqc_cqe_req_ready_o),
       .event_valid_o  (flush_event_valid),
       .event_ready_i  (flush_event_ready),
       .event_type_o   (flush_event_type),

@@ -33,6 +33,10 @@ module cps_cqe_flush
     input logic [        1:0] rsp_queued_i,
     input logic               rsp_take_i,
 
+    // Send CQEs still queued in requester completion, and its CQEs taken
+    input logic [RqcCqeCountW-1:0] rqc_queued_i,
+    input logic                    rqc_take_i,
+
     // Events into the write queue
     output logic                   event_valid_o,
     input  logic                   event_ready_i,
@@ -217,12 +221,33 @@ module cps_cqe_flush
     end
   end
 
+  // Requester completion posts send CQEs after the QP's unlock, so those it
+  // held when a note or drained event came up must reach the intake queue
+  // first. An event fence starts counting the queue only once they are in.
+  logic [RqcCqeCountW-1:0] rqc_ahead_q;
+  logic                    rqc_clear;
+
+  logic                    send_go;
+
+  assign rqc_clear = (rqc_ahead_q == '0);
+  assign send_go   = send_more & rqc_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rqc_ahead_q <= '0;
+    end else if (state_q == FlIdle) begin
+      rqc_ahead_q <= rqc_queued_i - RqcCqeCountW'(rqc_take_i);
+    end else if (rqc_take_i && !rqc_clear) begin
+      rqc_ahead_q <= rqc_ahead_q - 1'b1;
+    end
+  end
+
   // Requests in the intake queue ahead of a fenced event, counted down as the CQ
   // stage serves them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_q <= '0;
-    end else if (fence_start) begin
+    end else if (fence_start || (fenced && !rqc_clear)) begin
       ahead_q <= queue_next_i;
     end else if (queue_pop_i && ahead_q != '0) begin
       ahead_q <= ahead_q - 1'b1;
@@ -231,7 +256,7 @@ module cps_cqe_flush
 
   // Flush-error CQEs carry the QP, the queue and the WQE index
   always_comb begin
-    req_valid_o   = ((state_q == FlSend) && send_more) || ((state_q == FlRecv) && recv_more);
+    req_valid_o   = ((state_q == FlSend) && send_go) || ((state_q == FlRecv) && recv_more);
     req_o         = '0;
     req_o.qpn     = note.qpn;
     req_o.wqe_idx = index_q;
@@ -241,7 +266,8 @@ module cps_cqe_flush
     req_o.opcode  = (state_q == FlRecv) ? CqeOpRecv : CqeOpSend;
   end
 
-  assign event_valid_o = (state_q == FlFatal) || (fenced && (ahead_q == '0));
+  assign event_valid_o = ((state_q == FlFatal) && rqc_clear) ||
+      (fenced && (ahead_q == '0) && rqc_clear);
 
   always_comb begin
     case (state_q)

@@ -1160,6 +1160,11 @@ package cps_pkg;
   // 2^RspSeqW, well above the jobs that can be between the two
   localparam int unsigned RspSeqW = 4;
 
+  // Send CQEs that requester completion holds after the unlock: the most one
+  // event can retire, for each of its two lanes
+  localparam int unsigned RqcCqeSlots = 2 * SentWqeLimit;
+  localparam int unsigned RqcCqeCountW = $clog2(RqcCqeSlots + 1);
+
   // A QP state change for the completion unit: an optional QP-fatal event,
   // flush-error CQEs for the index ranges [from, to) of each queue, then an
   // optional last-WQE-reached event

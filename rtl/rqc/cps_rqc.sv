@@ -3,7 +3,7 @@
 // and each goes to one of two lanes, which lock the QP on their own context
 // client. A shared stage decides the outcome and retires WQEs through the
 // scheduler, and the lane writes the context back and posts the error, counts
-// and buffer free. READ response payload goes to host memory through the
+// and buffer free. Send CQEs leave from a queue after the unlock. READ response payload goes to host memory through the
 // responder's placement module. The timer wheel turns the tick that the
 // scheduler sees.
 module cps_rqc
@@ -73,12 +73,13 @@ module cps_rqc
     input  txb_host_err_t txb_rqc_err_i,
 
     // Completions and errors
-    output logic        rqc_cqe_req_valid_o,
-    input  logic        rqc_cqe_req_ready_i,
-    output cqe_req_t    rqc_cqe_req_o,
-    output logic        rqc_dbc_err_valid_o,
-    input  logic        rqc_dbc_err_ready_i,
-    output qp_err_req_t rqc_dbc_err_o,
+    output logic                           rqc_cqe_req_valid_o,
+    input  logic                           rqc_cqe_req_ready_i,
+    output cqe_req_t                       rqc_cqe_req_o,
+    output logic        [RqcCqeCountW-1:0] rqc_cqe_queued_o,
+    output logic                           rqc_dbc_err_valid_o,
+    input  logic                           rqc_dbc_err_ready_i,
+    output qp_err_req_t                    rqc_dbc_err_o,
 
     // Translation of the local buffer, and its host writes
     output logic                          rqc_mtt_req_valid_o,
@@ -147,9 +148,11 @@ module cps_rqc
   // Intake
   // ---------------------------------------------------------------------------
   logic    [Lanes-1:0]           lane_idle;
+  logic    [Lanes-1:0]           lane_open;
   logic    [Lanes-1:0][QpnW-1:0] lane_qpn;
   logic    [Lanes-1:0]           lane_take;
   rqc_ev_t                       intake_ev;
+  logic                          cqe_room;
 
   cps_rqc_intake u_intake (
       .clk                 (clk),
@@ -166,7 +169,7 @@ module cps_rqc
       .txb_rqc_err_valid_i (txb_rqc_err_valid_i),
       .txb_rqc_err_ready_o (txb_rqc_err_ready_o),
       .txb_rqc_err_i       (txb_rqc_err_i),
-      .lane_idle_i         (lane_idle),
+      .lane_idle_i         (lane_idle & {Lanes{cqe_room}}),
       .lane_qpn_i          (lane_qpn),
       .lane_take_o         (lane_take),
       .ev_o                (intake_ev)
@@ -207,6 +210,12 @@ module cps_rqc
   logic                        wr_settled;
   logic                        wr_failed;
   logic         [    QpnW-1:0] wr_failed_qpn;
+  logic                        cqe_push_valid;
+  logic                        cqe_push_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A send CQE fills only the fields the queue keeps
+  cqe_req_t                    cqe_push;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        wr_failed_clear;
   logic                        wr_atomic_clear;
   logic                        atomic_fail_q;
@@ -226,6 +235,7 @@ module cps_rqc
         .take_i         (lane_take[lane]),
         .ev_i           (intake_ev),
         .idle_o         (lane_idle[lane]),
+        .open_o         (lane_open[lane]),
         .qpn_o          (lane_qpn[lane]),
         .ctx_req_valid_o(lane_ctx_req_valid[lane]),
         .ctx_req_ready_i(lane_ctx_req_ready[lane]),
@@ -286,9 +296,9 @@ module cps_rqc
       .rqc_epoch_note_o      (rqc_epoch_note_o),
       .rqc_sch_wake_valid_o  (rqc_sch_wake_valid_o),
       .rqc_sch_wake_qpn_o    (rqc_sch_wake_qpn_o),
-      .rqc_cqe_req_valid_o   (rqc_cqe_req_valid_o),
-      .rqc_cqe_req_ready_i   (rqc_cqe_req_ready_i),
-      .rqc_cqe_req_o         (rqc_cqe_req_o),
+      .cqe_push_valid_o      (cqe_push_valid),
+      .cqe_push_ready_i      (cqe_push_ready),
+      .cqe_push_o            (cqe_push),
       .mtt_req_valid_o       (rqc_mtt_req_valid_o),
       .mtt_req_ready_i       (rqc_mtt_req_ready_i),
       .mtt_req_o             (rqc_mtt_req_o),
@@ -312,6 +322,87 @@ module cps_rqc
       .wr_failed_clear_o     (wr_failed_clear),
       .wr_atomic_clear_o     (wr_atomic_clear)
   );
+
+  // ---------------------------------------------------------------------------
+  // Send CQEs
+  // ---------------------------------------------------------------------------
+  // CQEs wait here and go to the completion unit after the unlock, because a
+  // lane that waited for that unit with its lock held could close a loop
+  // through the command unit. An event goes to a lane only while the queue has
+  // room for every CQE it can retire, beside what the other lane has reserved,
+  // so the decision stage never waits for the queue either.
+  localparam int unsigned EventCqes = SentWqeLimit;
+  localparam int unsigned ReserveW = $clog2(EventCqes + 1);
+
+  typedef struct packed {
+    logic [CqnW-1:0]     cqn;
+    logic [QpnW-1:0]     qpn;
+    logic [RingIdxW-1:0] wqe_idx;
+    logic [2:0]          opcode;
+    logic [3:0]          status;
+    logic [MsgLenW-1:0]  byte_len;
+  } send_cqe_t;
+
+  logic      [       Lanes-1:0][ReserveW-1:0] reserve_q;
+  logic                                       cqe_pushed;
+  send_cqe_t                                  cqe_in;
+  send_cqe_t                                  cqe_out;
+  logic      [RqcCqeCountW-1:0]               cqe_count;
+
+  assign cqe_pushed = cqe_push_valid & cqe_push_ready;
+  assign cqe_room   = (32'(cqe_count) + 32'(reserve_q[0]) + 32'(reserve_q[1]) + EventCqes) <=
+      RqcCqeSlots;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_reserve
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reserve_q[lane] <= '0;
+      end else if (lane_take[lane]) begin
+        reserve_q[lane] <= ReserveW'(EventCqes);
+      end else if (!lane_open[lane]) begin
+        reserve_q[lane] <= '0;
+      end else if (cqe_pushed && lane_exec_grant[lane] && reserve_q[lane] != '0) begin
+        reserve_q[lane] <= reserve_q[lane] - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    cqe_in          = '0;
+    cqe_in.cqn      = cqe_push.cqn;
+    cqe_in.qpn      = cqe_push.qpn;
+    cqe_in.wqe_idx  = cqe_push.wqe_idx;
+    cqe_in.opcode   = cqe_push.opcode[2:0];
+    cqe_in.status   = cqe_push.status[3:0];
+    cqe_in.byte_len = cqe_push.byte_len;
+  end
+
+  cps_fifo #(
+      .Width($bits(send_cqe_t)),
+      .Depth(RqcCqeSlots)
+  ) u_cqe_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(cqe_push_valid),
+      .push_ready_o(cqe_push_ready),
+      .push_data_i (cqe_in),
+      .pop_valid_o (rqc_cqe_req_valid_o),
+      .pop_ready_i (rqc_cqe_req_ready_i),
+      .pop_data_o  (cqe_out),
+      .count_o     (cqe_count)
+  );
+
+  always_comb begin
+    rqc_cqe_req_o          = '0;
+    rqc_cqe_req_o.cqn      = cqe_out.cqn;
+    rqc_cqe_req_o.qpn      = cqe_out.qpn;
+    rqc_cqe_req_o.wqe_idx  = cqe_out.wqe_idx;
+    rqc_cqe_req_o.opcode   = cqe_op_e'(8'(cqe_out.opcode));
+    rqc_cqe_req_o.status   = cqe_status_e'(8'(cqe_out.status));
+    rqc_cqe_req_o.byte_len = cqe_out.byte_len;
+  end
+
+  assign rqc_cqe_queued_o = cqe_count;
 
   // ---------------------------------------------------------------------------
   // READ response placement

@@ -56,10 +56,10 @@ module cps_rqc_exec
     output logic                           rqc_sch_wake_valid_o,
     output logic             [   QpnW-1:0] rqc_sch_wake_qpn_o,
 
-    // Completions
-    output logic     rqc_cqe_req_valid_o,
-    input  logic     rqc_cqe_req_ready_i,
-    output cqe_req_t rqc_cqe_req_o,
+    // Completions, into the queue that posts them after the unlock
+    output logic     cqe_push_valid_o,
+    input  logic     cqe_push_ready_i,
+    output cqe_req_t cqe_push_o,
 
     // Response placement
     output logic         mtt_req_valid_o,
@@ -268,8 +268,6 @@ module cps_rqc_exec
   // ---------------------------------------------------------------------------
   // Sequencing
   // ---------------------------------------------------------------------------
-  logic                          cqe_valid_q;
-  cqe_req_t                      cqe_q;
   logic                          cqe_free;
   logic                          rec_take;
   logic                          rec_post;
@@ -299,7 +297,7 @@ module cps_rqc_exec
   logic                          local_fail;
   cqe_status_e                   local_status;
 
-  assign cqe_free = ~cqe_valid_q | rqc_cqe_req_ready_i;
+  assign cqe_free = cqe_push_ready_i;
   assign decide_done = (state_q == ExecDecide) & ~dec_retire & (~dec_cpl | cqe_free);
 
   assign rec_take = (state_q == ExecRecords) & sch_rqc_rec_valid_i & cqe_free;
@@ -727,23 +725,7 @@ module cps_rqc_exec
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cqe_valid_q <= 1'b0;
-    end else if (rec_post || cpl_post) begin
-      cqe_valid_q <= 1'b1;
-    end else if (rqc_cqe_req_ready_i) begin
-      cqe_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rec_post || cpl_post) begin
-      cqe_q <= cqe_next;
-    end
-  end
-
-  assign rqc_cqe_req_valid_o = cqe_valid_q;
-  assign rqc_cqe_req_o       = cqe_q;
+  assign cqe_push_valid_o = rec_post | cpl_post;
+  assign cqe_push_o       = cqe_next;
 
 endmodule

@@ -14,6 +14,7 @@ module cps_rqc_lane
     input  logic               take_i,
     input  rqc_ev_t            ev_i,
     output logic               idle_o,
+    output logic               open_o,
     output logic    [QpnW-1:0] qpn_o,
 
     // Context client
@@ -180,6 +181,8 @@ module cps_rqc_lane
   end
 
   assign idle_o     = (state_q == LaneIdle);
+  // Between the lock and the end of the decision, when CQEs can still come
+  assign open_o     = (state_q == LaneLock) | (state_q == LaneLockWait) | (state_q == LaneExec);
   assign qpn_o      = ev_q.qpn;
   assign exec_req_o = (state_q == LaneExec);
   assign ev_o       = ev_q;

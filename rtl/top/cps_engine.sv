@@ -289,6 +289,7 @@ module cps_engine
   cqe_req_t rqc_cqe_req;
   logic rqc_cqe_req_ready;
   logic rqc_cqe_req_valid;
+  logic [RqcCqeCountW-1:0] rqc_cqe_queued;
   ctx_req_t rqc_ctx_req;
   logic rqc_ctx_req_ready;
   logic rqc_ctx_req_valid;
@@ -830,6 +831,7 @@ module cps_engine
       .rqc_cqe_req_valid_o(rqc_cqe_req_valid),
       .rqc_cqe_req_ready_i(rqc_cqe_req_ready),
       .rqc_cqe_req_o(rqc_cqe_req),
+      .rqc_cqe_queued_o(rqc_cqe_queued),
       .rqc_dbc_err_valid_o(rqc_dbc_err_valid),
       .rqc_dbc_err_ready_i(rqc_dbc_err_ready),
       .rqc_dbc_err_o(rqc_dbc_err),
@@ -1313,6 +1315,7 @@ module cps_engine
       .rqc_cqe_req_valid_i(rqc_cqe_req_valid),
       .rqc_cqe_req_ready_o(rqc_cqe_req_ready),
       .rqc_cqe_req_i(rqc_cqe_req),
+      .rqc_cqe_queued_i(rqc_cqe_queued),
       .cqe_ctx_req_valid_o(cqe_ctx_req_valid),
       .cqe_ctx_req_ready_i(cqe_ctx_req_ready),
       .cqe_ctx_req_o(cqe_ctx_req),

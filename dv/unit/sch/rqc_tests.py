@@ -52,6 +52,7 @@ class CtxPort:
         self.busy_until = None
         self.offered = 0
         self.held = None
+        self.held_since = None
         self.rsp = None
 
     def drive(self, cycle):
@@ -92,12 +93,14 @@ class CtxPort:
             else:
                 env.check(all(p.held != r["num"] for p in env.ports), f"QP {r['num']} locked twice")
                 self.held = r["num"]
+                self.held_since = cycle
                 rsp["rdata"] = QPC.pack(common=qp["common"], req=qp["req"])
                 latency = self.lock_latency
         else:
             env.check(self.held == r["num"] and r["line"] == r["num"] % 200,
                       f"port {self.index} releases QP {r['num']} it does not hold")
             self.held = None
+            env.holds.append(cycle - self.held_since)
             if r["op"] == OP_WRITE_UNLOCK:
                 env.check(r["wr_banks"] & 0b110 == 0b010, f"write banks {r['wr_banks']:b}")
                 qp["req"] = REQ.unpack((r["wdata"] >> 256) & ((1 << 256) - 1))
@@ -122,6 +125,7 @@ class RqcEnv:
         self.sch_wqes = {}      # QPN -> the scheduler's WQE list
         self.live = {}          # act_idx -> QPN
         self.ports = [CtxPort(self, i, lock_latency) for i in range(2)]
+        self.holds = []         # cycles from each lock to its release
         self.descs = deque()
         self.cpl_in = deque()
         self.notes = deque()
@@ -712,6 +716,35 @@ async def scheduler_completions(dut):
     env.compare()
     assert env.out[20]["err"] == [ERR_LOCAL_LEN]
     assert env.freed == [30]
+
+
+@cocotb.test()
+async def cqe_port_held(dut):
+    """With the completion unit taking no CQEs, every lane still releases its QP lock within a
+    bound, events whose CQEs might not fit wait before their lock, and once the port is free the
+    CQEs of each QP leave in SQ order."""
+    env = await start(dut, ready=(1.0, 0.0, 1.0))
+    per_qp, qps = 8, 6
+    for q in range(qps):
+        env.add_qp(RefQp(400 + q, q, una=0x2000, nxt=0x2000 + per_qp,
+                         wqes=[(i, SEND, 1, 64 + i, 0x2000 + i) for i in range(per_qp)]))
+    # One ACK per QP retires all eight WQEs, then a second ACK that retires nothing
+    for q in range(qps):
+        env.respond(400 + q, 0x2000 + per_qp - 1, ack(), pkt=q)
+        env.respond(400 + q, 0x2000 + per_qp - 1, ack(), pkt=10 + q)
+    await run_until(env, 3000)
+    assert not env.errors, "\n".join(env.errors[:10])
+    held = [p.held for p in env.ports if p.held is not None]
+    assert not held, f"QPs {held} still locked with the CQE port held"
+    assert env.holds and max(env.holds) <= 60, f"lock held {max(env.holds)} cycles"
+    walked = sum(1 for o in env.out.values() for r in o["retire"])
+    assert not any(o["cqe"] for o in env.out.values())
+    # Sixteen CQE slots hold two events of eight, and no third such event locks its QP
+    assert walked == 2, f"{walked} walks with the CQE port held"
+    env.cqe_ready = 1.0
+    await wait_idle(env, limit=20000)
+    env.compare()
+    assert max(env.holds) <= 60, f"lock held {max(env.holds)} cycles"
 
 
 def note(act_idx, qpn, timeout, retx=0):
