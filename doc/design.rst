@@ -1037,7 +1037,8 @@ record carries the READ's error CQE, and the lane then posts the move to ERR. We
 ``exhausted`` instead of adding a field to the retire request, so the scheduler is unchanged.
 
 A response that passes its checks goes through four more steps of the decision stage: the offset
-and the length check, the L_Key translation on requester completion's own translation port, the
+and the length check (one MTU for a First or Middle response, the exact end of the READ for a Last
+or Only one, either failing the READ with status 7 before anything is written), the L_Key translation on requester completion's own translation port, the
 write, and for a Last, Only or atomic ACK a third retire request that answers the WQE and returns
 its record for the CQE. The payload is written by ``cps_rsp_place``, the responder's placement
 module, instantiated unchanged inside ``cps_rqc``. Its jobs carry the packet's place in the receive

@@ -1574,13 +1574,27 @@ which stays. What follows depends on that oldest unretired WQE, with first PSN `
   WQE, and a Last, Only or atomic ACK must come at ``l`` and a First or Middle before it. If not,
   the response is dropped and counted in ``ACK_DROPS``.
 
+A response dropped by these checks changes neither ``una_psn`` nor any WQE when the READ or atomic
+it names is the oldest unretired WQE. When earlier WQEs are still unacknowledged, the engine can
+only see the WQE that the response names after it has retired them, so a dropped response still
+retires those WQEs with their CQEs and leaves ``una_psn`` where it was. This case needs a peer that
+answers a READ with the wrong opcode or position, and it is listed as a known issue.
+
 A response that passes these checks makes progress as an ACK at ``p`` would: ``una_psn`` becomes
 ``p + 1``, the retry counts reload, an RNR wait ends and the transport timer restarts or stops. Its
 payload is then written to host memory at byte offset ``(p - f) x MTU`` of the WQE's local buffer,
 that is at VA ``laddr + (p - f) x MTU``, translated with ``lkey`` and the QP's PD. The key must
 grant local write and cover the payload, as ``Memory key entry`` describes. An atomic ACK writes its
-8-byte original value, least significant byte first, at ``laddr``. The payload length of a First or
-Middle response is not checked against the MTU, and the AETH of a response is not checked.
+8-byte original value, least significant byte first, at ``laddr``. The AETH of a response is not
+checked.
+
+A First or Middle READ response must carry exactly one MTU of payload, and a Last or Only response
+must end the READ exactly, so that ``(p - f) x MTU`` plus its payload length equals the WQE's
+``length``. A response that breaks this rule, short or long, completes the READ with status 7 (bad
+response) as the table below gives, and none of its payload is written. For example, a READ of
+600 B with a 256 B MTU takes three PSNs. A Middle response of 320 B, or a Last response of 80 B or
+96 B, fails it, while the First and Middle responses already written stay in the buffer. A
+zero-length READ is answered by an Only response with no payload.
 
 A Last or Only response, or an atomic ACK, then retires its WQE. Its CQE carries status 0, the
 opcode 2, 3 or 4, and the WQE's ``length`` as the byte count, and is written only after every
@@ -1588,7 +1602,8 @@ write of the WQE's data has its B response, so software that sees the CQE sees t
 never retires a READ or atomic, whatever its PSN.
 
 A response that fails a local check completes its WQE with an error CQE, written even if the WQE is
-not signaled, and the QP goes to ERR. So does a WQE one of whose data writes the host answers with
+not signaled, and the QP goes to ERR. The WQEs before it are retired with their CQEs first, as for
+any response that is taken. So does a WQE one of whose data writes the host answers with
 an error (``SLVERR`` or ``DECERR``). The reference text gives no completion statuses, so we take
 status 4 from the ibverbs numbering, where local protection error is the requester's status for a
 local buffer it cannot use and local access error (8) is reported by the responder. The write
@@ -1603,8 +1618,9 @@ WQE has its answer, so the CQE comes after all of them.
      - CQE status
      - ERR cause
      - Data written
-   * - ``(p - f) x MTU`` plus the payload length is more than the WQE's ``length``
-     - 1
+   * - A First or Middle response is not one MTU, or a Last or Only response does not end the
+       READ exactly
+     - 7
      - 9
      - none of this packet
    * - The L_Key check fails, or the atomic's 8 bytes cross a 4 KB page

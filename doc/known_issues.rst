@@ -372,11 +372,13 @@ Weaknesses found by review, by tests and by reading the design
      - Requester completion's shared decision stage waits for the last response of a READ to
      - Two modules hold more than about 600 lines of logic: the scheduler's active table
        (``cps_sch_table``) and the read responder's top (``cps_rdr``, mostly ports and instances).
-   * - Loose checks of READ responses
-     - The payload length of a First or Middle READ response is not checked against the MTU, and
-       a Last or Only response shorter than the rest of the READ completes it. A READ response or
-       atomic ACK dropped by the response checks leaves the WQEs before it retired but ``una_psn``
-       where it was, so the next ACK moves it.
+   * - Dropped READ responses behind unacknowledged WQEs
+     - A READ response or atomic ACK that the response checks drop (wrong opcode or position, or
+       no READ or atomic at its PSN) still retires the unacknowledged WQEs before it, with their
+       CQEs, and leaves ``una_psn`` where it was until the next ACK moves it. The scheduler's walk
+       shows the WQE a response names only after it has retired the WQEs ahead of it. Keeping them
+       needs a walk that looks ahead without retiring. With the READ or atomic at the head, a
+       dropped response changes nothing (``read_response_lengths``).
    * - READs and atomics outstanding across a park
      - The scheduler counts outstanding READs and atomics in its active entry, not in the context
        (``rd_atomic_out`` is never written). A QP parked for an RNR wait rewinds first, so it has

@@ -12,7 +12,7 @@ from model.read_atomic import MASK64, W_CMP_SWAP, W_FETCH_ADD, W_READ
 SEND, WRITE = 0, 3
 MTU_CODES = {256: 1, 512: 2, 1024: 3, 2048: 4, 4096: 5}
 FILL = 0xA5
-ST_LOC_LEN, ST_LOC_QP_OP, ST_LOC_PROT = 1, 2, 4
+ST_LOC_LEN, ST_LOC_QP_OP, ST_LOC_PROT, ST_BAD_RESP = 1, 2, 4, 7
 ST_FLUSH, ST_REM_INV_REQ, ST_REM_ACCESS = 5, 9, 10
 
 
@@ -421,7 +421,7 @@ def _rewrite_wqe(driver, qp, rec, **changes):
 async def rd_errors(env, build):
     """One error per QP, each with its completion status: a READ with a bad R_Key (remote access,
     10), a misaligned atomic (remote invalid request, 9), a READ into a buffer whose L_Key fails
-    (local protection, 4), a READ answered with more data than its buffer holds (local length, 1,
+    (local protection, 4), a READ answered with more data than it asked for (bad response, 7,
     the response put on the link by the test) and an atomic whose 8-byte result would cross a 4 KB
     page of the local buffer (local protection, 4, after the responder executed it)."""
     await env.setup()
@@ -443,7 +443,7 @@ async def rd_errors(env, build):
     cross.qpn = cases[4].qpn
     env.intent.posted(env.a, cases[4], cross)
     recs.append(cross)
-    for rec, status in zip(recs, (ST_REM_ACCESS, ST_REM_INV_REQ, ST_LOC_PROT, ST_LOC_LEN, ST_LOC_PROT)):
+    for rec, status in zip(recs, (ST_REM_ACCESS, ST_REM_INV_REQ, ST_LOC_PROT, ST_BAD_RESP, ST_LOC_PROT)):
         rec.expect_status = status
     for qa in cases[:3] + cases[4:]:
         await env.a.ring_sq(qa)

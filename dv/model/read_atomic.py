@@ -3,6 +3,7 @@
 from dataclasses import dataclass
 
 from . import packet as pk
+from .events import CAUSE_LOCAL_LEN
 
 W_READ, W_CMP_SWAP, W_FETCH_ADD = 5, 6, 7
 RD_WQE_OPS = (W_READ, W_CMP_SWAP, W_FETCH_ADD)
@@ -14,7 +15,7 @@ READ_RESPONSE_OPS = (pk.READ_RESP_FIRST, pk.READ_RESP_MIDDLE, pk.READ_RESP_LAST,
 RIGHT_LOCAL_WRITE, RIGHT_REMOTE_READ, RIGHT_REMOTE_ATOMIC = 1, 4, 8
 ATOMIC_BYTES = 8
 MAX_MESSAGE = 1 << 31
-ST_LOC_LEN, ST_LOC_PROT = 1, 4
+ST_LOC_PROT, ST_BAD_RESP = 4, 7
 ACK_SYNDROME = (pk.AETH_ACK << 5) | pk.CREDIT_INVALID
 MASK64 = (1 << 64) - 1
 
@@ -201,8 +202,13 @@ class ReadAtomic:
         offset = pk.psn_diff(p.psn, head.first_psn) * self.mtu_of(qp)
         if opcode == W_READ:
             data = p.payload
-            if offset + len(data) > head.length:
-                self._fail_head(qp, ST_LOC_LEN)
+            # a First or Middle response carries one MTU, a Last or Only one ends the READ exactly
+            if (offset + len(data) != head.length) if ends else (len(data) != self.mtu_of(qp)):
+                qp.outstanding.remove(head)
+                head.done = True
+                qp.r["sq_ci"] = (head.idx + 1) & 0xFFFF
+                self._send_cqe(qp, head, ST_BAD_RESP, force=True)
+                self.qp_fatal(qp, CAUSE_LOCAL_LEN)
                 return
         else:
             data = (p.atomic_ack & MASK64).to_bytes(ATOMIC_BYTES, "little")

@@ -314,9 +314,15 @@ module cps_rqc_exec
       cqe_free;
   assign cpl_post = cpl_done & ((ev.status != StSuccess) | ev.signaled | common.sig_all);
 
-  // A response that fails its local checks completes its WQE with the error
-  // Response longer than its WQE
-  assign len_bad = ~ev.resp_atomic & ((33'(offset_q) + 33'(ev.pay_len)) > 33'(length_q));
+  // A response that fails its local checks completes its WQE with the error.
+  // A First or Middle response carries one MTU, and a Last or Only response
+  // ends the READ exactly.
+  logic end_bad;
+  logic mtu_bad;
+
+  assign end_bad = (33'(offset_q) + 33'(ev.pay_len)) != 33'(length_q);
+  assign mtu_bad = (ev.pay_len != mtu_bytes(common.mtu));
+  assign len_bad = ~ev.resp_atomic & (ev.resp_last ? end_bad : mtu_bad);
 
   // A write of this WQE that the host failed
   logic settle_done;
@@ -335,7 +341,7 @@ module cps_rqc_exec
       ((state_q == ExecMttWait) & mtt_rsp_valid_i &
        ((mtt_rsp_i.status != KeyOk) | (ev.resp_atomic & (mtt_rsp_i.seg1_len != '0)))) |
       (settle_done & write_failed & ~fail_q);
-  assign local_status = (state_q == ExecAddr) ? StLocLenErr : StLocProtErr;
+  assign local_status = (state_q == ExecAddr) ? StBadRespErr : StLocProtErr;
 
   logic place_more;
   assign place_more = ev.resp_atomic | (ev.pay_len != '0);
@@ -528,7 +534,7 @@ module cps_rqc_exec
       fail_q           <= 1'b1;
       fail_status_q    <= local_status;
       result_q.err     <= 1'b1;
-      result_q.cause   <= (local_status == StLocLenErr) ? ErrLocalLen : ErrLocalProt;
+      result_q.cause   <= (local_status == StBadRespErr) ? ErrLocalLen : ErrLocalProt;
     end
   end
 

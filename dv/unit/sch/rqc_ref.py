@@ -10,7 +10,7 @@ RC, UC, UD = 0, 1, 2
 RESET, RTS, SQD, ERR = 0, 3, 4, 6
 ACK, RNR, NAK = 0b000, 0b001, 0b011
 KIND_ACK, KIND_NAK, KIND_RNR, KIND_TIMEOUT = 0, 1, 2, 3
-ST_SUCCESS, ST_LOC_LEN, ST_LOC_PROT = 0, 1, 4
+ST_SUCCESS, ST_LOC_LEN, ST_LOC_PROT, ST_BAD_RESP = 0, 1, 4, 7
 ST_REM_INV, ST_REM_ACCESS, ST_REM_OP, ST_RETRY_EXC, ST_RNR_EXC = 9, 10, 11, 12, 13
 ERR_REMOTE_NAK, ERR_RETRY_EXC, ERR_RNR_EXC, ERR_LOCAL_OP, ERR_LOCAL_PROT, ERR_LOCAL_LEN = 1, 2, 3, 7, 8, 9
 CNT_ACK_DROPS, CNT_TIMEOUTS, CNT_REWINDS, CNT_RNR_WAITS = 21, 22, 23, 24
@@ -275,8 +275,9 @@ class RefQp:
         mtu = 128 << self.common["mtu"]
         offset = ((psn - w.first_psn) & M) * mtu
         size = 8 if atomic else len(payload)
-        if not atomic and offset + size > w.length:
-            return self._local_fail(out, w, ST_LOC_LEN, ERR_LOCAL_LEN)
+        # A First or Middle response carries one MTU, a Last or Only one ends the READ exactly
+        if not atomic and (offset + size != w.length if last else size != mtu):
+            return self._local_fail(out, w, ST_BAD_RESP, ERR_LOCAL_LEN)
         va = w.laddr + offset
         if size:
             key = self.keys.get(w.lkey)

@@ -16,7 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from rqc_ref import (  # noqa: E402
     ACK, CNT_ACK_DROPS, CNT_REWINDS, CNT_RNR_WAITS, CNT_TIMEOUTS, ERR, ERR_LOCAL_LEN,
     ERR_LOCAL_PROT, ERR_RETRY_EXC, KIND_ACK, KIND_NAK, KIND_TIMEOUT, NAK, RDAT, RNR, RNR_TICKS,
-    RTS, ST_LOC_LEN, ST_LOC_PROT, ST_RETRY_EXC, UC, RefQp, Wqe, before, timeout_ticks,
+    RTS, ST_BAD_RESP, ST_LOC_LEN, ST_LOC_PROT, ST_RETRY_EXC, UC, RefQp, Wqe, before, timeout_ticks,
     ERR_REMOTE_NAK, ST_REM_ACCESS, ST_REM_INV, ST_REM_OP,
 )
 from sch_env import (  # noqa: E402
@@ -565,6 +565,65 @@ async def read_responses(dut):
         assert env.cqe_cycle[(qpn, idx)] > done, (qpn, idx)
     got = {bit: env.counts[("got", bit)] for bit in (CNT_ACK_DROPS, CNT_REWINDS)}
     assert got[CNT_REWINDS] >= 3 and got[CNT_ACK_DROPS] >= 2, got
+
+
+@cocotb.test()
+async def read_response_lengths(dut):
+    """First and Middle READ responses that are not one MTU, and Last and Only responses that do
+    not end the READ exactly, complete the READ with status 7 and write nothing of the packet. A
+    response at the wrong position is dropped and changes nothing."""
+    env = await start(dut, lock_latency=9, rec_latency=4)
+    keys = {K1: (0x40000, 0x40000, 0x9000_0000)}
+
+    def read_qp(qpn, act_idx, una, length, base, before_send=False):
+        wqes = []
+        first = una
+        if before_send:
+            wqes.append(Wqe(0, SEND, 1, 16, una))
+            first = (una + 1) & M
+        packets = max(1, (length + 255) // 256)
+        wqes.append(Wqe(len(wqes), READ, 0, length, (first + packets - 1) & M, laddr=base, lkey=K1))
+        return env.add_qp(RefQp(qpn, act_idx, una=una, nxt=(first + packets) & M, mtu=1, keys=keys,
+                                wqes=wqes))
+
+    read_qp(75, 10, 0x200, 600, 0x40000, before_send=True)
+    env.read_resp(75, 0x201, OP_READ_FIRST, pkt=1, payload=payload(200, 1))      # short First
+    read_qp(76, 11, 0x300, 600, 0x41000)
+    env.read_resp(76, 0x300, OP_READ_FIRST, pkt=2, payload=payload(256, 2))
+    env.read_resp(76, 0x301, OP_READ_MIDDLE, pkt=3, payload=payload(320, 3))     # long Middle
+    read_qp(77, 12, 0x400, 600, 0x42000)
+    env.read_resp(77, 0x400, OP_READ_FIRST, pkt=4, payload=payload(256, 4))
+    env.read_resp(77, 0x401, OP_READ_MIDDLE, pkt=5, payload=payload(256, 5))
+    env.read_resp(77, 0x402, OP_READ_LAST, pkt=6, payload=payload(80, 6))        # short Last
+    read_qp(78, 13, 0x500, 600, 0x43000)
+    env.read_resp(78, 0x500, OP_READ_FIRST, pkt=7, payload=payload(256, 7))
+    env.read_resp(78, 0x501, OP_READ_MIDDLE, pkt=8, payload=payload(256, 8))
+    env.read_resp(78, 0x502, OP_READ_LAST, pkt=9, payload=payload(96, 9))        # long Last
+    read_qp(79, 14, 0x600, 100, 0x44000)
+    env.read_resp(79, 0x600, OP_READ_ONLY, pkt=10, payload=payload(99, 10))     # short Only
+    read_qp(80, 15, 0x700, 512, 0x45000)
+    env.read_resp(80, 0x700, OP_READ_FIRST, pkt=11, payload=payload(256, 11))
+    env.read_resp(80, 0x701, OP_READ_LAST, pkt=12, payload=payload(256, 12))    # exact
+    read_qp(81, 16, 0x800, 600, 0x46000)
+    env.read_resp(81, 0x800, OP_READ_LAST, pkt=13, payload=payload(88, 13))     # wrong position
+    await wait_idle(env, limit=20000)
+    env.compare()
+
+    statuses = {qpn: [(c["wqe_idx"], c["status"]) for c in env.out[qpn]["cqe"]]
+                for qpn in range(75, 82)}
+    assert statuses[75] == [(0, 0), (1, ST_BAD_RESP)], statuses
+    for qpn in (76, 77, 78, 79):
+        assert statuses[qpn] == [(0, ST_BAD_RESP)], statuses
+        assert env.out[qpn]["err"] == [ERR_LOCAL_LEN]
+    assert not env.out[80]["err"] and not statuses[81] and not env.out[81]["err"]
+    assert env.model[81].req["una_psn"] == 0x800 and env.ctx[81]["req"]["una_psn"] == 0x800
+    # Nothing of a failing packet reaches the host, and the packets before it stay written
+    for base, lo, hi in ((0x9000_0000, 0, 0x1000), (0x9000_1100, 0, 0x100),
+                         (0x9000_2200, 0, 0x100), (0x9000_3200, 0, 0x100),
+                         (0x9000_4000, 0, 0x100)):
+        assert not any(base + i in env.host for i in range(lo, hi)), hex(base)
+    assert all(0x9000_1000 + i in env.host for i in range(256))
+    assert sorted(env.freed) == list(range(1, 14)), env.freed
 
 
 @cocotb.test()
