@@ -1377,6 +1377,14 @@ first PSN of that WQE, which the go-back-N state keeps for every list head. The 
 the context, so after SQE to RTS the QP's next WQE takes the PSN that the failed one would have
 used, and the peer sees no gap.
 
+On RC the same hold keeps a failed WQE behind the WQEs before it that still wait for their ACK.
+The entry keeps the failure (the index of the failed WQE and its status) and cuts no more packets,
+and the walker completes the failed WQE only once it is the head of the entry's list, that is once
+ACKs have retired every earlier WQE. A rewind in the meantime clears the failure, and the
+retransmission finds it again. If an earlier WQE fails instead (retries exceeded or a remote error
+NAK), its walk halts the entry, so the failed WQE is left to the flush. The scheduler unit test
+``local_error_behind_acks`` covers the wait.
+
 The two units never wait on each other in a loop, because the command unit always takes errors.
 The completion unit serves a request that overflows its CQ only while its two-entry error queue
 has room, flush CQEs included, so it can stop until the command unit drains that queue. The command

@@ -1536,6 +1536,24 @@ The CQEs of one QP stay in SQ order. A WQE that fails its local checks behind UC
 on their way to the link completes after them: while such a completion waits, the scheduler hands
 the builder no further UC or UD last packets until every one already handed over has completed.
 
+On RC the failed WQE likewise waits for the WQEs before it. When it fails while earlier WQEs of
+the QP are sent but not yet acknowledged, the QP sends nothing from the failed WQE on, and the
+earlier WQEs complete as their ACKs arrive, with status 0 CQEs for the signaled ones. Once the last
+of them has retired, the failed WQE completes with its status (1, 2 or 4), its CQE written even if
+it is not signaled, and the QP goes to ERR, so every later WQE gets a flush-error CQE (status 5).
+Timeouts and NAKs in the meantime act as usual. A rewind sends the earlier WQEs again and stops at
+the failed WQE once more. If the earlier WQEs end in an error of their own instead (transport or
+RNR retries exceeded, or a remote error NAK), that WQE completes with its status and the QP goes to
+ERR from there, and the failed WQE is flushed with status 5 like the WQEs behind it. Either way
+every signaled WQE gets exactly one CQE, in SQ order. With no earlier WQE outstanding the failed
+WQE completes at once.
+
+For example, a QP posts a SEND of 600 B (signaled), a WRITE of 300 B (unsignaled), a WRITE whose
+L_Key does not exist (unsignaled) and a SEND (signaled), with a 256 B MTU. The first five packets
+leave and nothing of the last two WQEs does. When the ACK of the fifth packet arrives, the QP
+writes the CQE of WQE 0 with status 0, then the CQE of WQE 2 with status 4, goes to ERR with
+cause 8, and writes the CQE of WQE 3 with status 5.
+
 READ and atomic requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -414,12 +414,6 @@ Weaknesses found by review, by tests and by reading the design
    * - One event queue
      - The CQ context's ``eqn`` is ignored, and every event goes to the one queue and MSI that the
        registers give.
-   * - Local error behind outstanding RC WQEs
-     - When an RC WQE fails its local checks while earlier WQEs of the QP wait for their ACK, the
-       specification moves ``sq_ci`` past the failed WQE and then flushes from ``sq_ci``, which
-       leaves the earlier WQEs without a CQE. The endpoint model writes the error CQE first and
-       flushes the earlier ones after it, out of SQ order. No test posts this case, so neither
-       behaviour is checked.
    * - PSNs after SQE
      - The specification does not say whether a failed or flushed UC or UD WQE uses up PSNs, so
        ``sqe_uc_ud`` and ``host_error_outcomes`` match the UC and UD packets sent after SQE to the

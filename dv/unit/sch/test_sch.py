@@ -240,6 +240,39 @@ async def local_errors(dut):
 
 
 @cocotb.test()
+async def local_error_behind_acks(dut):
+    """An RC WQE whose translation fails while the WQEs before it wait for their ACK sends nothing
+    from itself on, and completes with its error only once an ACK has retired them."""
+    env = await start(dut, seed=11)
+    qp = env.add_qp(Qp(70, RC, mtu=1))
+    qp.no_ack = True
+    env.post(qp, SEND, 600)
+    env.post(qp, WRITE, 300, signaled=0)
+    qp.bad_key = True
+    w_bad = env.post(qp, WRITE, 10, signaled=0)
+    qp.bad_key = False
+    env.post(qp, SEND, 20)
+    qp.exp_pkts = type(qp.exp_pkts)(p for p in qp.exp_pkts if p["uid"] < w_bad["uid"])
+    qp.exp_cpls.append((2, WRITE, 0, 10, ST_LOC_PROT))
+    w_bad["error"] = ST_LOC_PROT
+    qp.posted[3]["error"] = ST_LOC_PROT
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=6000)
+
+    # The failed WRITE waits for the ACK of the two WQEs before it
+    await settle(env, 3000)
+    assert not [c for c in env.cpls if c["qpn"] == qp.qpn], "completed ahead of earlier WQEs"
+    assert qp.req["active"] == 1
+    env.retire_req(qp, qp.posted[1]["last_psn"], ACK_KIND)
+    await settle(env, 0, until=lambda: not qp.exp_cpls, limit=3000)
+    assert qp.retire_ptr == 2 and env.rec_log[-1] == (qp.qpn, qp.posted[1]["last_psn"], 2)
+    await settle(env, 10, until=lambda: idle_exit_done(env, [qp]), limit=3000)
+    assert len(qp.seen) == 5, f"{len(qp.seen)} packets, expected the five of WQEs 0 and 1"
+    await settle(env, 50)
+    check_tickets(env)
+
+
+@cocotb.test()
 async def residency(dut):
     """Quantum with a waiting deferred ring, a set with no pinnable way, and ring order."""
     env = await start(dut, seed=11)
