@@ -103,13 +103,13 @@ holder may wait for host memory, but never for the link, a transmit queue or a t
 it wait for another unit that can itself need that lock, directly or through a unit it waits on.
 Locks are always taken QP first, then CQ or SRQ. Because of these rules no cycle of waits can form.
 For example, the completion unit can stop taking CQEs while its error queue to the command unit is
-full, and the command unit can be waiting for a QP lock. So requester completion must never wait
-for the completion unit while it holds a QP lock (see `Send CQEs after the unlock`_). The
-lock itself is ``cps_ctx_lock``, which grants each line to one client at a time, round robin among
-the clients that want the same line. A client holds one line at most, so the responder, which locks an
-SRQ line while it holds the QP line, has a second client for SRQ lines, and requester completion has
-two clients so that two QPs can be in its pipeline at once. Its mutual exclusion, release and bounded grant are proved
-formally (``make formal``).
+full, and the command unit can be waiting for a QP lock. So requester completion must never wait for
+the completion unit while it holds a QP lock (see `Send CQEs after the unlock`_). The lock itself is
+``cps_ctx_lock``, which grants each line to one client at a time, round robin among the clients that
+want the same line. A client holds one line at most, so the responder, which locks an SRQ line while
+it holds the QP line, has a second client for SRQ lines, and requester completion has two clients so
+that two QPs can be in its pipeline at once. Its mutual exclusion, release and bounded grant are
+proved formally (``make formal``).
 
 A miss allocates an unlocked and unpinned way, writes the victim back if it is dirty, and fetches
 the context. The cache keeps several fills in flight, so one miss does not stop hits to other lines.
@@ -922,9 +922,9 @@ next event waits at the intake with no lock held. Two events' worth of slots kee
 at the full ACK rate. The unit test ``cqe_port_held`` holds the CQE port and checks that every
 lock is released within 60 cycles and that a third event of eight CQEs is not started.
 
-Send CQEs stay in SQ order within a QP, because the queue keeps the order of the decisions. The completion unit keeps flush-error CQEs and the ``QP_FATAL`` and ``SQ_DRAINED``
-events behind the send CQEs that requester completion held when the note or event came up (see
-`Flush`_).
+Send CQEs stay in SQ order within a QP, because the queue keeps the order of the decisions. The
+completion unit keeps flush-error CQEs and the ``QP_FATAL`` and ``SQ_DRAINED`` events behind the
+send CQEs that requester completion held when the note or event came up (see `Flush`_).
 
 Recovery latency
 ~~~~~~~~~~~~~~~~
@@ -1036,20 +1036,21 @@ PSN with the READ's last PSN from the note and sends a second retire request, th
 record carries the READ's error CQE, and the lane then posts the move to ERR. We reuse
 ``exhausted`` instead of adding a field to the retire request, so the scheduler is unchanged.
 
-A response that passes its checks goes through four more steps of the decision stage: the offset
-and the length check (one MTU for a First or Middle response, the exact end of the READ for a Last
-or Only one, either failing the READ with status 7 before anything is written), the L_Key translation on requester completion's own translation port, the
-write, and for a Last, Only or atomic ACK a third retire request that answers the WQE and returns
-its record for the CQE. The payload is written by ``cps_rsp_place``, the responder's placement
-module, instantiated unchanged inside ``cps_rqc``. Its jobs carry the packet's place in the receive
-buffer and the translated segments, with no CQE, error or invalidation, and it frees the receive
-buffer slot itself. A First or Middle response is done once the job is handed over, and the
-placement streams its payload while the decision stage serves other events. The last response,
-and one that fails a check, waits until the placement is idle, that is until every beat of the
-WQE has reached the DMA, before it asks for the retirement. The CQE write then waits in the DMA for
-those writes' B responses like any CQE. The atomic's 8 bytes come from the receive descriptor, not
-from the receive buffer, so the decision stage writes them itself on the same DMA port, one request
-and one beat, once the placement is idle, so the two writers never meet on the port.
+A response that passes its checks goes through four more steps of the decision stage: the offset and
+the length check (one MTU for a First or Middle response, the exact end of the READ for a Last or
+Only one, either failing the READ with status 7 before anything is written), the L_Key translation
+on requester completion's own translation port, the write, and for a Last, Only or atomic ACK a
+third retire request that answers the WQE and returns its record for the CQE. The payload is written
+by ``cps_rsp_place``, the responder's placement module, instantiated unchanged inside ``cps_rqc``.
+Its jobs carry the packet's place in the receive buffer and the translated segments, with no CQE,
+error or invalidation, and it frees the receive buffer slot itself. A First or Middle response is
+done once the job is handed over, and the placement streams its payload while the decision stage
+serves other events. The last response, and one that fails a check, waits until the placement is
+idle, that is until every beat of the WQE has reached the DMA, before it asks for the retirement.
+The CQE write then waits in the DMA for those writes' B responses like any CQE. The atomic's 8 bytes
+come from the receive descriptor, not from the receive buffer, so the decision stage writes them
+itself on the same DMA port, one request and one beat, once the placement is idle, so the two
+writers never meet on the port.
 
 A write of a READ response or atomic result can fail at the host, and the interface specification
 then fails the WQE. We count the host writes that requester completion has open, and the last
@@ -1351,16 +1352,17 @@ has been served, which puts its entry behind the CQEs it reports. For example, a
 posted on a 16-entry CQ that overflows writes what fits, raises one ``CQ_ERROR`` and discards and
 counts the rest.
 
-Send completions are queued in requester completion under the QP's lock, before the command unit
-can take it, but they reach the completion unit only after the unlock. The stream therefore counts
-the send CQEs that requester completion holds when a note comes up (``rqc_cqe_queued``) and sends
-no flush-error CQE and no QP-fatal event until that many have been taken into the intake. Receive completions are posted by the responder's placement stage
-after the QP's lock is released, so the receive range waits. The responder counts the jobs it hands
-to placement and the jobs placement finishes (4-bit counts, ``rsp_cqe_handed`` and
-``rsp_cqe_done``), and shows how many receive CQEs placement holds in its output queue. The stream
-marks the handed count when it takes the note, waits until the finished count reaches it, and then
-waits for the CQEs that placement had queued to be taken into the intake. Every receive completion
-of a packet checked before the move to ERR then sits ahead of the flush-error CQEs in the intake.
+Send completions are queued in requester completion under the QP's lock, before the command unit can
+take it, but they reach the completion unit only after the unlock. The stream therefore counts the
+send CQEs that requester completion holds when a note comes up (``rqc_cqe_queued``) and sends no
+flush-error CQE and no QP-fatal event until that many have been taken into the intake. Receive
+completions are posted by the responder's placement stage after the QP's lock is released, so the
+receive range waits. The responder counts the jobs it hands to placement and the jobs placement
+finishes (4-bit counts, ``rsp_cqe_handed`` and ``rsp_cqe_done``), and shows how many receive CQEs
+placement holds in its output queue. The stream marks the handed count when it takes the note, waits
+until the finished count reaches it, and then waits for the CQEs that placement had queued to be
+taken into the intake. Every receive completion of a packet checked before the move to ERR then sits
+ahead of the flush-error CQEs in the intake.
 
 Everything else already happens on the epoch change. The scheduler entry of the QP halts on the
 epoch note, empties its WQE list without records, writes back its send state and unpins its line,
