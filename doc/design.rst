@@ -919,8 +919,12 @@ give (``SentWqeLimit``, 8) beside what the other lane has reserved. A lane reser
 takes an event, gives one back with each CQE it queues and drops the rest at the end of its
 decision. So when the completion unit stops, the lanes finish their events and unlock, and the
 next event waits at the intake with no lock held. Two events' worth of slots keep both lanes busy
-at the full ACK rate. The unit test ``cqe_port_held`` holds the CQE port and checks that every
-lock is released within 60 cycles and that a third event of eight CQEs is not started.
+at the full ACK rate. The room flag is registered from the next count and reservations, so the
+dispatch and the lock it offers still start from flops. The unit test ``cqe_port_held`` holds the
+CQE port and checks that every lock is released within 60 cycles and that a third event of eight
+CQEs is not started, and ``ack_rate`` and ``mixed_rate`` still measure 9.5 and 12.7 cycles per ACK.
+The queue keeps 87 bits of each CQE, 1.4 Kbit of flops in all, counted from the RTL (synthesis was
+not run again).
 
 Send CQEs stay in SQ order within a QP, because the queue keeps the order of the decisions. The
 completion unit keeps flush-error CQEs and the ``QP_FATAL`` and ``SQ_DRAINED`` events behind the

@@ -344,28 +344,46 @@ module cps_rqc
   } send_cqe_t;
 
   logic      [       Lanes-1:0][ReserveW-1:0] reserve_q;
+  logic      [       Lanes-1:0][ReserveW-1:0] reserve_d;
   logic                                       cqe_pushed;
+  logic                                       cqe_popped;
   send_cqe_t                                  cqe_in;
   send_cqe_t                                  cqe_out;
   logic      [RqcCqeCountW-1:0]               cqe_count;
+  logic      [RqcCqeCountW-1:0]               cqe_count_d;
+  logic                                       cqe_room_q;
 
-  assign cqe_pushed = cqe_push_valid & cqe_push_ready;
-  assign cqe_room   = (32'(cqe_count) + 32'(reserve_q[0]) + 32'(reserve_q[1]) + EventCqes) <=
-      RqcCqeSlots;
+  assign cqe_pushed  = cqe_push_valid & cqe_push_ready;
+  assign cqe_popped  = rqc_cqe_req_valid_o & rqc_cqe_req_ready_i;
+  assign cqe_count_d = cqe_count + RqcCqeCountW'(cqe_pushed) - RqcCqeCountW'(cqe_popped);
 
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_reserve
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        reserve_q[lane] <= '0;
-      end else if (lane_take[lane]) begin
-        reserve_q[lane] <= ReserveW'(EventCqes);
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      reserve_d[lane] = reserve_q[lane];
+      if (lane_take[lane]) begin
+        reserve_d[lane] = ReserveW'(EventCqes);
       end else if (!lane_open[lane]) begin
-        reserve_q[lane] <= '0;
+        reserve_d[lane] = '0;
       end else if (cqe_pushed && lane_exec_grant[lane] && reserve_q[lane] != '0) begin
-        reserve_q[lane] <= reserve_q[lane] - 1'b1;
+        reserve_d[lane] = reserve_q[lane] - 1'b1;
       end
     end
   end
+
+  // The room flag is judged from the next count and reservations, so that the
+  // intake's dispatch and the lock it offers start from a flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_q  <= '0;
+      cqe_room_q <= 1'b1;
+    end else begin
+      reserve_q <= reserve_d;
+      cqe_room_q <= (32'(cqe_count_d) + 32'(reserve_d[0]) + 32'(reserve_d[1]) + EventCqes) <=
+          RqcCqeSlots;
+    end
+  end
+
+  assign cqe_room = cqe_room_q;
 
   always_comb begin
     cqe_in          = '0;
