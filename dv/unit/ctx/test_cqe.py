@@ -204,6 +204,9 @@ class Bench:
             getattr(dut, f"{name}_cqe_req_valid_i").value = int(req is not None)
             if req is not None:
                 getattr(dut, f"{name}_cqe_req_i").value = pack(CQE_REQ, req)
+        # Requester completion's queue holds its waiting CQEs, 16 at most
+        dut.rqc_cqe_queued_i.value = min(16, int(self.presenting["rqc"] is not None) +
+                                         len(self.clients["rqc"]))
         if self.side_presenting is None and self.side_notes:
             self.side_presenting = self.side_notes.pop(0)
         dut.ctx_cqe_err_valid_i.value = 0
@@ -512,6 +515,7 @@ async def start(dut):
     dut.rsp_cqe_handed_i.value = 0
     dut.rsp_cqe_done_i.value = 0
     dut.rsp_cqe_queued_i.value = 0
+    dut.rqc_cqe_queued_i.value = 0
     dut.dbc_cfg_i.value = 0
     for _ in range(4):
         await FallingEdge(dut.clk)
