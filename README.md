@@ -44,8 +44,9 @@ Built and tested at the top level in this version:
   scheduler for the retransmission, RNR waits and long transport timer waits that give up the QP's
   scheduler entry, retry and RNR retry counts, and a 32-bucket timer wheel over the active QPs.
 - RDMA READ and atomics at the requester: requests under the QP's initiator depth and fence, READ
-  responses placed at their offset with the L_Key checked on every packet, the atomic's original
-  value written back, and implicit NAKs that rewind to an unanswered READ or atomic once per gap.
+  responses placed at their offset with the L_Key and the length checked on every packet, the
+  atomic's original value written back, and implicit NAKs that rewind to an unanswered READ or
+  atomic once per gap.
 - CQ arming for the next or the next solicited completion, an event queue in host memory with
   completion, CQ error, QP-fatal, SQ drained, SRQ limit and last-WQE-reached events, and MSI
   writes.
