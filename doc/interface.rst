@@ -1594,9 +1594,10 @@ which stays. What follows depends on that oldest unretired WQE, with first PSN `
 
 A response dropped by these checks changes neither ``una_psn`` nor any WQE when the READ or atomic
 it names is the oldest unretired WQE. When earlier WQEs are still unacknowledged, the engine can
-only see the WQE that the response names after it has retired them, so a dropped response still
-retires those WQEs with their CQEs and leaves ``una_psn`` where it was. This case needs a peer that
-answers a READ with the wrong opcode or position, and it is listed as a known issue.
+only see the WQE that the response names after it has retired them. A dropped response then still
+retires those WQEs with their CQEs, and ``una_psn`` moves past them as an ACK of the last one would
+(the retry counts reload and the transport timer restarts or stops). This case needs a peer that
+answers with the wrong opcode or position, and it is listed as a known issue.
 
 A response that passes these checks makes progress as an ACK at ``p`` would: ``una_psn`` becomes
 ``p + 1``, the retry counts reload, an RNR wait ends and the transport timer restarts or stops. Its

@@ -375,10 +375,10 @@ Weaknesses found by review, by tests and by reading the design
    * - Dropped READ responses behind unacknowledged WQEs
      - A READ response or atomic ACK that the response checks drop (wrong opcode or position, or
        no READ or atomic at its PSN) still retires the unacknowledged WQEs before it, with their
-       CQEs, and leaves ``una_psn`` where it was until the next ACK moves it. The scheduler's walk
-       shows the WQE a response names only after it has retired the WQEs ahead of it. Keeping them
-       needs a walk that looks ahead without retiring. With the READ or atomic at the head, a
-       dropped response changes nothing (``read_response_lengths``).
+       CQEs, and moves ``una_psn`` past them, where the outcome asks that nothing change. The
+       scheduler's walk shows the WQE a response names only after it has retired the WQEs ahead of
+       it. Keeping them needs a walk that looks ahead without retiring. With the READ or atomic at
+       the head, a dropped response changes nothing (``read_response_lengths`` covers both cases).
    * - READs and atomics outstanding across a park
      - The scheduler counts outstanding READs and atomics in its active entry, not in the context
        (``rd_atomic_out`` is never written). A QP parked for an RNR wait rewinds first, so it has

@@ -220,6 +220,7 @@ module cps_rqc_exec
   logic             [            2:0] retry_before_q;
   logic             [            2:0] rnr_retry_before_q;
   logic                               settle_q;
+  logic                               retired_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The stop note's fields are used by kind
@@ -250,6 +251,7 @@ module cps_rqc_exec
       .retry_before_i     (retry_before_q),
       .rnr_retry_before_i (rnr_retry_before_q),
       .settle_i           (settle_q),
+      .retired_i          (retired_q | ~sch_rqc_rec_i.empty),
       .next_psn_i         (next_psn),
       .sch_next_psn_i     (sch_rqc_next_psn_i),
       .timeout_log2_i     (timeout_log2),
@@ -535,6 +537,17 @@ module cps_rqc_exec
       fail_status_q    <= local_status;
       result_q.err     <= 1'b1;
       result_q.cause   <= (local_status == StBadRespErr) ? ErrLocalLen : ErrLocalProt;
+    end
+  end
+
+  // The first walk has retired a WQE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= 1'b0;
+    end else if (state_q == ExecDecide) begin
+      retired_q <= 1'b0;
+    end else if (rec_take && phase_q == WalkFirst && !sch_rqc_rec_i.empty) begin
+      retired_q <= 1'b1;
     end
   end
 

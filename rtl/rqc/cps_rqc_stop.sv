@@ -25,6 +25,7 @@ module cps_rqc_stop
     input logic        [     2:0] retry_before_i,
     input logic        [     2:0] rnr_retry_before_i,
     input logic                   settle_i,
+    input logic                   retired_i,
 
     input logic [ PsnW-1:0] next_psn_i,
     input logic [ PsnW-1:0] sch_next_psn_i,
@@ -146,6 +147,24 @@ module cps_rqc_stop
     end else if (phase_i == WalkFirst && ev_i.kind == EvResp) begin
       if (!stop_i.rdat || !resp_op_ok || !resp_pos_ok) begin
         stop_counts_o[CntAckDrops] = 1'b1;
+        // The walk retires the WQEs ahead of the response before we see the WQE
+        // it names. una_psn follows them, as for an ACK of the last one, so that
+        // a later rewind never goes back into a retired WQE.
+        if (retired_i) begin
+          stop_req_bank_o.una_psn = stop_i.first_psn;
+          stop_req_bank_o.implicit_nak = 1'b0;
+          stop_req_bank_o.retry_left = bank_i.retry_init;
+          stop_req_bank_o.rnr_retry_left = bank_i.rnr_retry_init;
+          stop_req_bank_o.rnr_wait = 1'b0;
+          if (live_next_psn == stop_i.first_psn) begin
+            stop_req_bank_o.timer_armed = 1'b0;
+            stop_wheel_op_o = WheelStop;
+          end else begin
+            stop_req_bank_o.timer_armed = (timeout_log2_i != '0);
+            stop_req_bank_o.expiry_tick = restart_expiry_i;
+            stop_wheel_op_o = WheelRestart;
+          end
+        end
       end else begin
         // In order: the response makes progress like an ACK at its PSN
         stop_req_bank_o.una_psn = response_una;

@@ -89,12 +89,15 @@ class RefQp:
                     opcode=WQE_CQE_OP[w.opcode], status=status, byte_len=w.length)
 
     def _retire(self, out, covered, answer=False):
+        """Retire the WQEs at the head that covered() accepts, and return the last one."""
+        last = None
         while self.wqes and covered(self.wqes[0].last_psn) and \
                 (answer or self.wqes[0].opcode not in RDAT):
-            w = self.wqes.popleft()
+            w = last = self.wqes.popleft()
             self.req["sq_ci"] = (w.idx + 1) & 0xFFFF
             if w.signaled or self.common["sig_all"]:
                 out.cqes.append(self._cqe(w, ST_SUCCESS))
+        return last
 
     def _fail(self, out, status, cause):
         if self.wqes:
@@ -252,10 +255,9 @@ class RefQp:
             out.counts[CNT_ACK_DROPS] = 1
             return out
         out.retires.append(dict(kind=KIND_ACK, psn=(psn - 1) & M, rewind=0, peek=1))
-        self._retire(out, lambda last_psn: not before(psn, last_psn) and last_psn != psn)
+        retired = self._retire(out, lambda last_psn: not before(psn, last_psn) and last_psn != psn)
         if not self.wqes or self.wqes[0].opcode not in RDAT:
-            out.counts[CNT_ACK_DROPS] = 1
-            return out
+            return self._dropped(out, retired, nxt, now)
         w = self.wqes[0]
         resume = una if not before(una, w.first_psn) else w.first_psn
         if before(resume, psn):
@@ -263,8 +265,7 @@ class RefQp:
             return out
         op_ok = (w.opcode in (CMP_SWAP, FETCH_ADD)) if atomic else w.opcode == READ
         if not op_ok or bool(last) != (w.last_psn == psn):
-            out.counts[CNT_ACK_DROPS] = 1
-            return out
+            return self._dropped(out, retired, nxt, now)
         r["una_psn"], r["implicit_nak"] = (psn + 1) & M, 0
         r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = r["retry_init"], r["rnr_retry_init"], 0
         if nxt == r["una_psn"]:
@@ -294,6 +295,21 @@ class RefQp:
         if last:
             out.retires.append(dict(kind=KIND_ACK, psn=psn, rewind=0, answer=1))
             self._retire(out, lambda last_psn: last_psn == psn, answer=True)
+        return out
+
+    def _dropped(self, out, retired, nxt, now):
+        """A response that the checks drop. WQEs that its walk has already retired move una_psn
+        past them, as an ACK of the last one would."""
+        out.counts[CNT_ACK_DROPS] = 1
+        if retired is not None:
+            r = self.req
+            r["una_psn"], r["implicit_nak"] = (retired.last_psn + 1) & M, 0
+            r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = r["retry_init"], r["rnr_retry_init"], 0
+            if nxt == r["una_psn"]:
+                r["timer_armed"] = 0
+            else:
+                r["timer_armed"] = int(r["timeout"] != 0)
+                r["expiry_tick"] = (now + timeout_ticks(r["timeout"]) + 1) & TICK_MASK
         return out
 
     def _local_fail(self, out, w, status, cause):

@@ -571,7 +571,8 @@ async def read_responses(dut):
 async def read_response_lengths(dut):
     """First and Middle READ responses that are not one MTU, and Last and Only responses that do
     not end the READ exactly, complete the READ with status 7 and write nothing of the packet. A
-    response at the wrong position is dropped and changes nothing."""
+    response at the wrong position is dropped and changes nothing, and one behind an unacknowledged
+    SEND moves una_psn past the SEND that its walk retired."""
     env = await start(dut, lock_latency=9, rec_latency=4)
     keys = {K1: (0x40000, 0x40000, 0x9000_0000)}
 
@@ -606,24 +607,34 @@ async def read_response_lengths(dut):
     env.read_resp(80, 0x701, OP_READ_LAST, pkt=12, payload=payload(256, 12))    # exact
     read_qp(81, 16, 0x800, 600, 0x46000)
     env.read_resp(81, 0x800, OP_READ_LAST, pkt=13, payload=payload(88, 13))     # wrong position
+    read_qp(82, 17, 0x900, 600, 0x47000, before_send=True)
+    env.read_resp(82, 0x901, OP_READ_LAST, pkt=14, payload=payload(88, 14))     # behind the SEND
+    await wait_idle(env, limit=20000)
+    assert env.ctx[82]["req"]["una_psn"] == 0x901 and env.ctx[82]["req"]["sq_ci"] == 1
+    env.read_resp(82, 0x901, OP_READ_FIRST, pkt=15, payload=payload(256, 15))
+    env.read_resp(82, 0x902, OP_READ_MIDDLE, pkt=16, payload=payload(256, 16))
+    env.read_resp(82, 0x903, OP_READ_LAST, pkt=17, payload=payload(88, 17))
     await wait_idle(env, limit=20000)
     env.compare()
 
     statuses = {qpn: [(c["wqe_idx"], c["status"]) for c in env.out[qpn]["cqe"]]
-                for qpn in range(75, 82)}
+                for qpn in range(75, 83)}
     assert statuses[75] == [(0, 0), (1, ST_BAD_RESP)], statuses
     for qpn in (76, 77, 78, 79):
         assert statuses[qpn] == [(0, ST_BAD_RESP)], statuses
         assert env.out[qpn]["err"] == [ERR_LOCAL_LEN]
     assert not env.out[80]["err"] and not statuses[81] and not env.out[81]["err"]
     assert env.model[81].req["una_psn"] == 0x800 and env.ctx[81]["req"]["una_psn"] == 0x800
+    assert statuses[82] == [(0, 0)] and not env.out[82]["err"]
+    assert env.ctx[82]["req"]["una_psn"] == 0x904 and env.ctx[82]["req"]["sq_ci"] == 2
+    assert all(0x9000_7000 + i in env.host for i in range(600))
     # Nothing of a failing packet reaches the host, and the packets before it stay written
     for base, lo, hi in ((0x9000_0000, 0, 0x1000), (0x9000_1100, 0, 0x100),
                          (0x9000_2200, 0, 0x100), (0x9000_3200, 0, 0x100),
                          (0x9000_4000, 0, 0x100)):
         assert not any(base + i in env.host for i in range(lo, hi)), hex(base)
     assert all(0x9000_1000 + i in env.host for i in range(256))
-    assert sorted(env.freed) == list(range(1, 14)), env.freed
+    assert sorted(env.freed) == list(range(1, 18)), env.freed
 
 
 @cocotb.test()
