@@ -373,9 +373,9 @@ Weaknesses found by review, by tests and by reading the design
      - Two modules hold more than about 600 lines of logic: the scheduler's active table
        (``cps_sch_table``) and the read responder's top (``cps_rdr``, mostly ports and instances).
    * - Dropped READ responses behind unacknowledged WQEs
-     - A READ response or atomic ACK that the response checks drop (wrong opcode or position, or
-       no READ or atomic at its PSN) still retires the unacknowledged WQEs before it, with their
-       CQEs, and moves ``una_psn`` past them, where the outcome asks that nothing change. The
+     - A READ response or atomic ACK that the response checks drop (wrong opcode or position, or no
+       READ or atomic at its PSN) still retires the unacknowledged WQEs before it, with their CQEs,
+       and moves ``una_psn`` past them, although a dropped response should change nothing. The
        scheduler's walk shows the WQE a response names only after it has retired the WQEs ahead of
        it. Keeping them needs a walk that looks ahead without retiring. With the READ or atomic at
        the head, a dropped response changes nothing (``read_response_lengths`` covers both cases).
