@@ -226,7 +226,6 @@ module cps_cqe_flush
   // first. An event fence starts counting the queue only once they are in.
   logic [RqcCqeCountW-1:0] rqc_ahead_q;
   logic                    rqc_clear;
-
   logic                    send_go;
 
   assign rqc_clear = (rqc_ahead_q == '0);

@@ -3,9 +3,9 @@
 // and each goes to one of two lanes, which lock the QP on their own context
 // client. A shared stage decides the outcome and retires WQEs through the
 // scheduler, and the lane writes the context back and posts the error, counts
-// and buffer free. Send CQEs leave from a queue after the unlock. READ response payload goes to host memory through the
-// responder's placement module. The timer wheel turns the tick that the
-// scheduler sees.
+// and buffer free. Send CQEs leave from a queue after the unlock. READ
+// response payload goes to host memory through the responder's placement
+// module. The timer wheel turns the tick that the scheduler sees.
 module cps_rqc
   import cps_pkg::*;
   import cps_rqc_pkg::*;
