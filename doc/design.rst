@@ -99,13 +99,17 @@ different sets. Beside them sits a 32-entry read-only cache of address handles. 
 sets, so that QPs numbered 64 apart do not always collide.
 
 Every context access is a lock, a read, an optional write and an unlock, all by one unit. A lock
-holder may wait for host memory, but never for the link, a transmit queue or a third lock. Locks are
-always taken QP first, then CQ or SRQ. Because of these two rules no cycle of waits can form. The
-lock itself is ``cps_ctx_lock``, which grants each line to one client at a time, round robin among
-the clients that want the same line. A client holds one line at most, so the responder, which locks an
-SRQ line while it holds the QP line, has a second client for SRQ lines, and requester completion has
-two clients so that two QPs can be in its pipeline at once. Its mutual exclusion, release and bounded grant are proved
-formally (``make formal``).
+holder may wait for host memory, but never for the link, a transmit queue or a third lock. Nor may
+it wait for another unit that can itself need that lock, directly or through a unit it waits on.
+Locks are always taken QP first, then CQ or SRQ. Because of these rules no cycle of waits can form.
+For example, the completion unit can stop taking CQEs while its error queue to the command unit is
+full, and the command unit can be waiting for a QP lock. So requester completion must never wait for
+the completion unit while it holds a QP lock (see `Send CQEs after the unlock`_). The lock itself is
+``cps_ctx_lock``, which grants each line to one client at a time, round robin among the clients that
+want the same line. A client holds one line at most, so the responder, which locks an SRQ line while
+it holds the QP line, has a second client for SRQ lines, and requester completion has two clients so
+that two QPs can be in its pipeline at once. Its mutual exclusion, release and bounded grant are
+proved formally (``make formal``).
 
 A miss allocates an unlocked and unpinned way, writes the victim back if it is dirty, and fetches
 the context. The cache keeps several fills in flight, so one miss does not stop hits to other lines.
@@ -904,6 +908,28 @@ Events of one QP never occupy both lanes, because the intake holds an event whil
 works on its QP. So a QP's events are decided in arrival order, and its CQEs leave in send-queue
 order. Events of different QPs may finish in either order.
 
+Send CQEs after the unlock
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decision stage turns records into CQEs while the lane holds the QP's lock, but it never waits
+for the completion unit there. Each CQE goes into a 16-entry queue (``RqcCqeSlots``) that feeds the
+completion unit on its own, after the unlock. The queue cannot fill under a lock either, because
+the intake hands an event to a lane only while the queue has room for the most CQEs one event can
+give (``SentWqeLimit``, 8) beside what the other lane has reserved. A lane reserves 8 slots when it
+takes an event, gives one back with each CQE it queues and drops the rest at the end of its
+decision. So when the completion unit stops, the lanes finish their events and unlock, and the
+next event waits at the intake with no lock held. Two events' worth of slots keep both lanes busy
+at the full ACK rate. The room flag is registered from the next count and reservations, so the
+dispatch and the lock it offers still start from flops. The unit test ``cqe_port_held`` holds the
+CQE port and checks that every lock is released within 60 cycles and that a third event of eight
+CQEs is not started, and ``ack_rate`` and ``mixed_rate`` still measure 9.5 and 12.7 cycles per ACK.
+The queue keeps 87 bits of each CQE, 1.4 Kbit of flops in all, counted from the RTL (synthesis was
+not run again).
+
+Send CQEs stay in SQ order within a QP, because the queue keeps the order of the decisions. The
+completion unit keeps flush-error CQEs and the ``QP_FATAL`` and ``SQ_DRAINED`` events behind the
+send CQEs that requester completion held when the note or event came up (see `Flush`_).
+
 Recovery latency
 ~~~~~~~~~~~~~~~~
 
@@ -1014,19 +1040,21 @@ PSN with the READ's last PSN from the note and sends a second retire request, th
 record carries the READ's error CQE, and the lane then posts the move to ERR. We reuse
 ``exhausted`` instead of adding a field to the retire request, so the scheduler is unchanged.
 
-A response that passes its checks goes through four more steps of the decision stage: the offset
-and the length check, the L_Key translation on requester completion's own translation port, the
-write, and for a Last, Only or atomic ACK a third retire request that answers the WQE and returns
-its record for the CQE. The payload is written by ``cps_rsp_place``, the responder's placement
-module, instantiated unchanged inside ``cps_rqc``. Its jobs carry the packet's place in the receive
-buffer and the translated segments, with no CQE, error or invalidation, and it frees the receive
-buffer slot itself. A First or Middle response is done once the job is handed over, and the
-placement streams its payload while the decision stage serves other events. The last response,
-and one that fails a check, waits until the placement is idle, that is until every beat of the
-WQE has reached the DMA, before it asks for the retirement. The CQE write then waits in the DMA for
-those writes' B responses like any CQE. The atomic's 8 bytes come from the receive descriptor, not
-from the receive buffer, so the decision stage writes them itself on the same DMA port, one request
-and one beat, once the placement is idle, so the two writers never meet on the port.
+A response that passes its checks goes through four more steps of the decision stage: the offset and
+the length check (one MTU for a First or Middle response, the exact end of the READ for a Last or
+Only one, either failing the READ with status 7 before anything is written), the L_Key translation
+on requester completion's own translation port, the write, and for a Last, Only or atomic ACK a
+third retire request that answers the WQE and returns its record for the CQE. The payload is written
+by ``cps_rsp_place``, the responder's placement module, instantiated unchanged inside ``cps_rqc``.
+Its jobs carry the packet's place in the receive buffer and the translated segments, with no CQE,
+error or invalidation, and it frees the receive buffer slot itself. A First or Middle response is
+done once the job is handed over, and the placement streams its payload while the decision stage
+serves other events. The last response, and one that fails a check, waits until the placement is
+idle, that is until every beat of the WQE has reached the DMA, before it asks for the retirement.
+The CQE write then waits in the DMA for those writes' B responses like any CQE. The atomic's 8 bytes
+come from the receive descriptor, not from the receive buffer, so the decision stage writes them
+itself on the same DMA port, one request and one beat, once the placement is idle, so the two
+writers never meet on the port.
 
 A write of a READ response or atomic result can fail at the host, and the interface specification
 then fails the WQE. We count the host writes that requester completion has open, and the last
@@ -1346,14 +1374,17 @@ has been served, which puts its entry behind the CQEs it reports. For example, a
 posted on a 16-entry CQ that overflows writes what fits, raises one ``CQ_ERROR`` and discards and
 counts the rest.
 
-Send completions need no care, because requester completion posts them under the QP's lock before
-the command unit can take it. Receive completions are posted by the responder's placement stage
-after the QP's lock is released, so the receive range waits. The responder counts the jobs it hands
-to placement and the jobs placement finishes (4-bit counts, ``rsp_cqe_handed`` and
-``rsp_cqe_done``), and shows how many receive CQEs placement holds in its output queue. The stream
-marks the handed count when it takes the note, waits until the finished count reaches it, and then
-waits for the CQEs that placement had queued to be taken into the intake. Every receive completion
-of a packet checked before the move to ERR then sits ahead of the flush-error CQEs in the intake.
+Send completions are queued in requester completion under the QP's lock, before the command unit can
+take it, but they reach the completion unit only after the unlock. The stream therefore counts the
+send CQEs that requester completion holds when a note comes up (``rqc_cqe_queued``) and sends no
+flush-error CQE and no QP-fatal event until that many have been taken into the intake. Receive
+completions are posted by the responder's placement stage after the QP's lock is released, so the
+receive range waits. The responder counts the jobs it hands to placement and the jobs placement
+finishes (4-bit counts, ``rsp_cqe_handed`` and ``rsp_cqe_done``), and shows how many receive CQEs
+placement holds in its output queue. The stream marks the handed count when it takes the note, waits
+until the finished count reaches it, and then waits for the CQEs that placement had queued to be
+taken into the intake. Every receive completion of a packet checked before the move to ERR then sits
+ahead of the flush-error CQEs in the intake.
 
 Everything else already happens on the epoch change. The scheduler entry of the QP halts on the
 epoch note, empties its WQE list without records, writes back its send state and unpins its line,
@@ -1369,6 +1400,14 @@ behind it. When the retire walker completes the failed WQE, the entry's next PSN
 first PSN of that WQE, which the go-back-N state keeps for every list head. The exit writes it to
 the context, so after SQE to RTS the QP's next WQE takes the PSN that the failed one would have
 used, and the peer sees no gap.
+
+On RC the same hold keeps a failed WQE behind the WQEs before it that still wait for their ACK.
+The entry keeps the failure (the index of the failed WQE and its status) and cuts no more packets,
+and the walker completes the failed WQE only once it is the head of the entry's list, that is once
+ACKs have retired every earlier WQE. A rewind in the meantime clears the failure, and the
+retransmission finds it again. If an earlier WQE fails instead (retries exceeded or a remote error
+NAK), its walk halts the entry, so the failed WQE is left to the flush. The scheduler unit test
+``local_error_behind_acks`` covers the wait.
 
 The two units never wait on each other in a loop, because the command unit always takes errors.
 The completion unit serves a request that overflows its CQ only while its two-entry error queue
@@ -1415,7 +1454,9 @@ event is raised if the QP is still in SQD, not active and not parked for an RNR 
 exit start only while the completion unit has room for an event, so the event port needs no
 backpressure. The completion unit queues up to four drained events and writes each one behind the
 CQEs that were in its intake queue when the event came up, which covers the CQE of the last WQE
-retired, because requester completion posts it under the QP's lock, before the exit gets the lock.
+retired. Requester completion queues that CQE under the QP's lock, before the exit gets the lock,
+and the completion unit waits until the send CQEs held in requester completion when the event came
+up are in its intake queue before it starts counting that queue.
 
 A QP that is parked for an RNR wait when the drain note comes has no entry, so the check finds no
 event to raise. Admission takes such a QP back at its wake tick even though it is in SQD, so that it

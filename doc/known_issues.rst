@@ -218,11 +218,6 @@ Weaknesses found by review, by tests and by reading the design
        highest PSN sent, so an ACK for a packet sent before the rewind is dropped until the
        retransmission reaches it. Recovery is slower than it could be on a lossy link, and a NAK
        repeated by the link rewinds and spends a retry again.
-   * - CQEs posted under the QP lock
-     - Requester completion posts a WQE's CQE while its lane holds the QP's lock. If the completion
-       unit stops taking CQEs because its error queue to the command unit is full, and the command
-       unit waits for that QP's lock to apply an earlier error, the three wait on each other. It
-       needs CQ overflows on two other CQs pending at once, and has not been seen in a test.
    * - Timeout codes and RNR delays
      - Timeout codes above 14 act as 14 (67 ms at the default tick), and RNR delays above 32,767
        ticks (codes 0 and 28 to 31) are cut to 32,767 ticks, because ticks are 16 bits wide.
@@ -382,11 +377,13 @@ Weaknesses found by review, by tests and by reading the design
    * - Modules past the split size
      - Two modules hold more than about 600 lines of logic: the scheduler's active table
        (``cps_sch_table``) and the read responder's top (``cps_rdr``, mostly ports and instances).
-   * - Loose checks of READ responses
-     - The payload length of a First or Middle READ response is not checked against the MTU, and
-       a Last or Only response shorter than the rest of the READ completes it. A READ response or
-       atomic ACK dropped by the response checks leaves the WQEs before it retired but ``una_psn``
-       where it was, so the next ACK moves it.
+   * - Dropped READ responses behind unacknowledged WQEs
+     - A READ response or atomic ACK that the response checks drop (wrong opcode or position, or no
+       READ or atomic at its PSN) still retires the unacknowledged WQEs before it, with their CQEs,
+       and moves ``una_psn`` past them, although a dropped response should change nothing. The
+       scheduler's walk shows the WQE a response names only after it has retired the WQEs ahead of
+       it. Keeping them needs a walk that looks ahead without retiring. With the READ or atomic at
+       the head, a dropped response changes nothing (``read_response_lengths`` covers both cases).
    * - READs and atomics outstanding across a park
      - The scheduler counts outstanding READs and atomics in its active entry, not in the context
        (``rd_atomic_out`` is never written). A QP parked for an RNR wait rewinds first, so it has

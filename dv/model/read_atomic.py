@@ -3,6 +3,7 @@
 from dataclasses import dataclass
 
 from . import packet as pk
+from .events import CAUSE_LOCAL_LEN
 
 W_READ, W_CMP_SWAP, W_FETCH_ADD = 5, 6, 7
 RD_WQE_OPS = (W_READ, W_CMP_SWAP, W_FETCH_ADD)

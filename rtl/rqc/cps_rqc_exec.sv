@@ -56,10 +56,10 @@ module cps_rqc_exec
     output logic                           rqc_sch_wake_valid_o,
     output logic             [   QpnW-1:0] rqc_sch_wake_qpn_o,
 
-    // Completions
-    output logic     rqc_cqe_req_valid_o,
-    input  logic     rqc_cqe_req_ready_i,
-    output cqe_req_t rqc_cqe_req_o,
+    // Completions, into the queue that posts them after the unlock
+    output logic     cqe_push_valid_o,
+    input  logic     cqe_push_ready_i,
+    output cqe_req_t cqe_push_o,
 
     // Response placement
     output logic         mtt_req_valid_o,
@@ -220,6 +220,7 @@ module cps_rqc_exec
   logic             [            2:0] retry_before_q;
   logic             [            2:0] rnr_retry_before_q;
   logic                               settle_q;
+  logic                               retired_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The stop note's fields are used by kind
@@ -250,6 +251,7 @@ module cps_rqc_exec
       .retry_before_i     (retry_before_q),
       .rnr_retry_before_i (rnr_retry_before_q),
       .settle_i           (settle_q),
+      .retired_i          (retired_q | ~sch_rqc_rec_i.empty),
       .next_psn_i         (next_psn),
       .sch_next_psn_i     (sch_rqc_next_psn_i),
       .timeout_log2_i     (timeout_log2),
@@ -268,8 +270,6 @@ module cps_rqc_exec
   // ---------------------------------------------------------------------------
   // Sequencing
   // ---------------------------------------------------------------------------
-  logic                          cqe_valid_q;
-  cqe_req_t                      cqe_q;
   logic                          cqe_free;
   logic                          rec_take;
   logic                          rec_post;
@@ -299,7 +299,7 @@ module cps_rqc_exec
   logic                          local_fail;
   cqe_status_e                   local_status;
 
-  assign cqe_free = ~cqe_valid_q | rqc_cqe_req_ready_i;
+  assign cqe_free = cqe_push_ready_i;
   assign decide_done = (state_q == ExecDecide) & ~dec_retire & (~dec_cpl | cqe_free);
 
   assign rec_take = (state_q == ExecRecords) & sch_rqc_rec_valid_i & cqe_free;
@@ -316,9 +316,15 @@ module cps_rqc_exec
       cqe_free;
   assign cpl_post = cpl_done & ((ev.status != StSuccess) | ev.signaled | common.sig_all);
 
-  // A response that fails its local checks completes its WQE with the error
-  // Response longer than its WQE
-  assign len_bad = ~ev.resp_atomic & ((33'(offset_q) + 33'(ev.pay_len)) > 33'(length_q));
+  // A response that fails its local checks completes its WQE with the error.
+  // A First or Middle response carries one MTU, and a Last or Only response
+  // ends the READ exactly.
+  logic end_bad;
+  logic mtu_bad;
+
+  assign end_bad = (33'(offset_q) + 33'(ev.pay_len)) != 33'(length_q);
+  assign mtu_bad = (ev.pay_len != mtu_bytes(common.mtu));
+  assign len_bad = ~ev.resp_atomic & (ev.resp_last ? end_bad : mtu_bad);
 
   // A write of this WQE that the host failed
   logic settle_done;
@@ -337,7 +343,7 @@ module cps_rqc_exec
       ((state_q == ExecMttWait) & mtt_rsp_valid_i &
        ((mtt_rsp_i.status != KeyOk) | (ev.resp_atomic & (mtt_rsp_i.seg1_len != '0)))) |
       (settle_done & write_failed & ~fail_q);
-  assign local_status = (state_q == ExecAddr) ? StLocLenErr : StLocProtErr;
+  assign local_status = (state_q == ExecAddr) ? StBadRespErr : StLocProtErr;
 
   logic place_more;
   assign place_more = ev.resp_atomic | (ev.pay_len != '0);
@@ -530,7 +536,18 @@ module cps_rqc_exec
       fail_q           <= 1'b1;
       fail_status_q    <= local_status;
       result_q.err     <= 1'b1;
-      result_q.cause   <= (local_status == StLocLenErr) ? ErrLocalLen : ErrLocalProt;
+      result_q.cause   <= (local_status == StBadRespErr) ? ErrLocalLen : ErrLocalProt;
+    end
+  end
+
+  // The first walk has retired a WQE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q <= 1'b0;
+    end else if (state_q == ExecDecide) begin
+      retired_q <= 1'b0;
+    end else if (rec_take && phase_q == WalkFirst && !sch_rqc_rec_i.empty) begin
+      retired_q <= 1'b1;
     end
   end
 
@@ -727,23 +744,7 @@ module cps_rqc_exec
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cqe_valid_q <= 1'b0;
-    end else if (rec_post || cpl_post) begin
-      cqe_valid_q <= 1'b1;
-    end else if (rqc_cqe_req_ready_i) begin
-      cqe_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rec_post || cpl_post) begin
-      cqe_q <= cqe_next;
-    end
-  end
-
-  assign rqc_cqe_req_valid_o = cqe_valid_q;
-  assign rqc_cqe_req_o       = cqe_q;
+  assign cqe_push_valid_o = rec_post | cpl_post;
+  assign cqe_push_o       = cqe_next;
 
 endmodule

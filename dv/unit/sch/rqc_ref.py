@@ -10,7 +10,7 @@ RC, UC, UD = 0, 1, 2
 RESET, RTS, SQD, ERR = 0, 3, 4, 6
 ACK, RNR, NAK = 0b000, 0b001, 0b011
 KIND_ACK, KIND_NAK, KIND_RNR, KIND_TIMEOUT = 0, 1, 2, 3
-ST_SUCCESS, ST_LOC_LEN, ST_LOC_PROT = 0, 1, 4
+ST_SUCCESS, ST_LOC_LEN, ST_LOC_PROT, ST_BAD_RESP = 0, 1, 4, 7
 ST_REM_INV, ST_REM_ACCESS, ST_REM_OP, ST_RETRY_EXC, ST_RNR_EXC = 9, 10, 11, 12, 13
 ERR_REMOTE_NAK, ERR_RETRY_EXC, ERR_RNR_EXC, ERR_LOCAL_OP, ERR_LOCAL_PROT, ERR_LOCAL_LEN = 1, 2, 3, 7, 8, 9
 CNT_ACK_DROPS, CNT_TIMEOUTS, CNT_REWINDS, CNT_RNR_WAITS = 21, 22, 23, 24
@@ -89,12 +89,15 @@ class RefQp:
                     opcode=WQE_CQE_OP[w.opcode], status=status, byte_len=w.length)
 
     def _retire(self, out, covered, answer=False):
+        """Retire the WQEs at the head that covered() accepts, and return the last one."""
+        last = None
         while self.wqes and covered(self.wqes[0].last_psn) and \
                 (answer or self.wqes[0].opcode not in RDAT):
-            w = self.wqes.popleft()
+            w = last = self.wqes.popleft()
             self.req["sq_ci"] = (w.idx + 1) & 0xFFFF
             if w.signaled or self.common["sig_all"]:
                 out.cqes.append(self._cqe(w, ST_SUCCESS))
+        return last
 
     def _fail(self, out, status, cause):
         if self.wqes:
@@ -252,10 +255,9 @@ class RefQp:
             out.counts[CNT_ACK_DROPS] = 1
             return out
         out.retires.append(dict(kind=KIND_ACK, psn=(psn - 1) & M, rewind=0, peek=1))
-        self._retire(out, lambda last_psn: not before(psn, last_psn) and last_psn != psn)
+        retired = self._retire(out, lambda last_psn: not before(psn, last_psn) and last_psn != psn)
         if not self.wqes or self.wqes[0].opcode not in RDAT:
-            out.counts[CNT_ACK_DROPS] = 1
-            return out
+            return self._dropped(out, retired, nxt, now)
         w = self.wqes[0]
         resume = una if not before(una, w.first_psn) else w.first_psn
         if before(resume, psn):
@@ -263,8 +265,7 @@ class RefQp:
             return out
         op_ok = (w.opcode in (CMP_SWAP, FETCH_ADD)) if atomic else w.opcode == READ
         if not op_ok or bool(last) != (w.last_psn == psn):
-            out.counts[CNT_ACK_DROPS] = 1
-            return out
+            return self._dropped(out, retired, nxt, now)
         r["una_psn"], r["implicit_nak"] = (psn + 1) & M, 0
         r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = r["retry_init"], r["rnr_retry_init"], 0
         if nxt == r["una_psn"]:
@@ -275,8 +276,9 @@ class RefQp:
         mtu = 128 << self.common["mtu"]
         offset = ((psn - w.first_psn) & M) * mtu
         size = 8 if atomic else len(payload)
-        if not atomic and offset + size > w.length:
-            return self._local_fail(out, w, ST_LOC_LEN, ERR_LOCAL_LEN)
+        # A First or Middle response carries one MTU, a Last or Only one ends the READ exactly
+        if not atomic and (offset + size != w.length if last else size != mtu):
+            return self._local_fail(out, w, ST_BAD_RESP, ERR_LOCAL_LEN)
         va = w.laddr + offset
         if size:
             key = self.keys.get(w.lkey)
@@ -293,6 +295,21 @@ class RefQp:
         if last:
             out.retires.append(dict(kind=KIND_ACK, psn=psn, rewind=0, answer=1))
             self._retire(out, lambda last_psn: last_psn == psn, answer=True)
+        return out
+
+    def _dropped(self, out, retired, nxt, now):
+        """A response that the checks drop. WQEs that its walk has already retired move una_psn
+        past them, as an ACK of the last one would."""
+        out.counts[CNT_ACK_DROPS] = 1
+        if retired is not None:
+            r = self.req
+            r["una_psn"], r["implicit_nak"] = (retired.last_psn + 1) & M, 0
+            r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = r["retry_init"], r["rnr_retry_init"], 0
+            if nxt == r["una_psn"]:
+                r["timer_armed"] = 0
+            else:
+                r["timer_armed"] = int(r["timeout"] != 0)
+                r["expiry_tick"] = (now + timeout_ticks(r["timeout"]) + 1) & TICK_MASK
         return out
 
     def _local_fail(self, out, w, status, cause):
