@@ -45,7 +45,7 @@ module cps_dbc
     input logic [NumCounters-1:0] rqc_cnt_inc_i,
     input logic [NumCounters-1:0] cqe_cnt_inc_i,
     input logic [NumCounters-1:0] sch_cnt_inc_i,
-    input logic [NumCounters-1:0] dma_cnt_inc_i,
+    input logic [1:0][NumCounters-1:0] dma_cnt_inc_i,
 
     // Context port 0
     output logic     dbc_ctx_req_valid_o,
@@ -117,7 +117,7 @@ module cps_dbc
   localparam int unsigned ErrPorts = 4;
   localparam int unsigned ErrSch = 0;
   localparam int unsigned ErrRqc = 2;
-  localparam int unsigned CntSources = 8;
+  localparam int unsigned CntSources = 9;
   localparam int unsigned CntIndexW = $clog2(NumCounters);
 
   // Register access
@@ -235,7 +235,8 @@ module cps_dbc
     cnt_inc[4] = cqe_cnt_inc_i;
     cnt_inc[5] = sch_cnt_inc_i;
     cnt_inc[6][CntDoorbellDrops] = db_drop;
-    cnt_inc[7] = dma_cnt_inc_i;
+    cnt_inc[7] = dma_cnt_inc_i[0];
+    cnt_inc[8] = dma_cnt_inc_i[1];
   end
 
   cps_dbc_cnt #(

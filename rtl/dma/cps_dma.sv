@@ -124,8 +124,8 @@ module cps_dma
     output logic                          dma_rqc_wr_done_error_o,
     output logic         [DmaCookieW-1:0] dma_rqc_wr_done_cookie_o,
 
-    // Host error count
-    output logic [NumCounters-1:0] dma_dbc_cnt_inc_o,
+    // Host error counts, reads in row 0 and writes in row 1
+    output logic [1:0][NumCounters-1:0] dma_dbc_cnt_inc_o,
 
     // Invalidation fence
     input  logic mtt_dma_fence_valid_i,
@@ -619,26 +619,12 @@ module cps_dma
       .m_axi_wlast_o   (m_axi_wlast_o)
   );
 
-  // Host errors, at most one read and one write a cycle. The counter takes
-  // one a cycle, so a second one waits in a small backlog.
-  logic [1:0] error_backlog_q;
-  logic       error_count;
-
-  assign error_count = rd_error || wr_error || (error_backlog_q != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      error_backlog_q <= '0;
-    end else if (rd_error && wr_error) begin
-      error_backlog_q <= (error_backlog_q == '1) ? error_backlog_q : error_backlog_q + 1'b1;
-    end else if (!rd_error && !wr_error && error_backlog_q != '0) begin
-      error_backlog_q <= error_backlog_q - 1'b1;
-    end
-  end
-
+  // Host errors, at most one read and one write a cycle. Each has a row of
+  // its own, so the counters add both in the same cycle.
   always_comb begin
     dma_dbc_cnt_inc_o = '0;
-    dma_dbc_cnt_inc_o[CntHostErrors] = error_count;
+    dma_dbc_cnt_inc_o[0][CntHostErrors] = rd_error;
+    dma_dbc_cnt_inc_o[1][CntHostErrors] = wr_error;
   end
 
   cps_dma_fence u_fence (

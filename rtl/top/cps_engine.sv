@@ -237,7 +237,7 @@ module cps_engine
   logic [PayTickets-1:0] dma_txb_landed;
   logic [PayTickets-1:0] dma_txb_early;
   dma_pay_beat_t dma_txb_pay_beat;
-  logic [NumCounters-1:0] dma_cnt_inc;
+  logic [1:0][NumCounters-1:0] dma_cnt_inc;
 
   logic dma_ctx_wr_done_error;
   logic dma_rsp_wr_done_error;

@@ -155,7 +155,7 @@ module tb_dma
     input logic inv_check_pd,
     output logic inv_rsp_valid,
     output logic inv_rsp_ok,
-    output logic host_error_count,
+    output logic [1:0] host_error_count,
     input logic fence_valid,
     output logic fence_ready,
     output logic fence_done,
@@ -233,7 +233,7 @@ module tb_dma
   // The translation unit does not take the error flag yet
   logic mtt_wr_done_error;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NumCounters-1:0] cnt_inc;
+  logic [1:0][NumCounters-1:0] cnt_inc;
   logic [DmaCookieW-1:0] mtt_wr_done_cookie;
 
   // Requests
@@ -292,7 +292,7 @@ module tb_dma
   assign rsp_ticket = rd_rsp.ticket;
   assign rsp_data = rd_rsp.data;
   assign rsp_error = rd_rsp.error;
-  assign host_error_count = cnt_inc[CntHostErrors];
+  assign host_error_count = 2'(cnt_inc[0][CntHostErrors]) + 2'(cnt_inc[1][CntHostErrors]);
 
   // Payload
   assign pay_req.seg0_addr = pay_seg0_addr;

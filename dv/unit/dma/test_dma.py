@@ -1385,6 +1385,60 @@ async def test_host_errors(dut):
     assert counted == failed
 
 
+@cocotb.test()
+async def test_host_errors_together(dut):
+    """Reads and writes that fail in the same cycles are all counted, with both counter rows
+    pulsing together at least once."""
+    env = Env(dut, seed=103, latency=(60, 60), busy=0.0)
+    await env.start()
+    env.watchdog(40000)
+    region = (0x380000, 0x3A0000)
+    env.mem.error_lines = set(range(region[0] // LINE, region[1] // LINE))
+    counted = 0
+    both = 0
+
+    async def count():
+        nonlocal counted, both
+        while True:
+            await RisingEdge(dut.clk)
+            value = sig(dut.host_error_count)
+            counted += value
+            both += value == 2
+
+    cocotb.start_soon(count())
+    reads = 48
+    writes = 48
+
+    async def reader():
+        for cookie in range(reads):
+            await env.handshake("ctx_rd", {"addr": region[0] + cookie * 0x200, "len": 64,
+                                           "cookie": cookie, "land_odd": 0})
+
+    async def write_all():
+        checks = {}
+        for cookie in range(writes):
+            await write_request(env, "rsp", cookie, region[0] + 0x10000 + cookie * 0x200, 64, 0, 0, checks)
+
+    done = 0
+
+    async def done_count():
+        nonlocal done
+        while True:
+            await RisingEdge(dut.clk)
+            done += sig(dut.rsp_wr_done)
+
+    cocotb.start_soon(done_count())
+    read_task = cocotb.start_soon(reader())
+    await write_all()
+    await read_task
+    while done < writes:
+        await RisingEdge(dut.clk)
+    await env.idle(400)
+    dut._log.info("%d failures counted, %d cycles with two", counted, both)
+    assert both > 0, "no read and write failed in the same cycle"
+    assert counted == reads + writes
+
+
 # ---------------------------------------------------------------------------
 # Translation
 # ---------------------------------------------------------------------------
