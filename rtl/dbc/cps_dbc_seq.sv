@@ -97,6 +97,7 @@ module cps_dbc_seq
     StReleased,
     StNote,
     StInv,
+    StRetry,
     StDone
   } state_e;
 
@@ -157,6 +158,8 @@ module cps_dbc_seq
   sq_note_t                 note_d;
   logic                     flush_after_q;
   logic                     flush_after_d;
+  logic                     retry_q;
+  logic                     retry_d;
 
   // Flush note to the completion unit
   logic      [  EpochW-1:0] old_epoch_q;
@@ -330,6 +333,7 @@ module cps_dbc_seq
     note_pend_d = note_pend_q;
     note_d = note_q;
     flush_after_d = flush_after_q;
+    retry_d = retry_q;
     flush_pend_d = flush_pend_q;
     flush_note_d = dbc_cqe_flush_o;
     write_banks_d = write_banks_q;
@@ -352,6 +356,7 @@ module cps_dbc_seq
           note_pend_d = 1'b0;
           flush_after_d = 1'b0;
           flush_pend_d = 1'b0;
+          retry_d = 1'b0;
         end
       end
 
@@ -417,8 +422,13 @@ module cps_dbc_seq
           state_d = StRead;
         end else if (edit_append && ring_full_i) begin
           // A full ring holds stale entries of re-created QPs, so an owed flush has no place
-          // in it. We keep the line until the note register is free and the flush can go.
-          state_d = StLocked;
+          // in it. We release the line unchanged and run the job again once the note
+          // register is free, so that nobody waits on this QP's lock meanwhile.
+          ctx_issue = 1'b1;
+          ctx_op_d = CtxOpUnlock;
+          ctx_banks_d = '0;
+          retry_d = 1'b1;
+          state_d = StCtx;
         end else begin
           ctx_issue = 1'b1;
           ctx_op_d = edit_write ? CtxOpWriteUnlock : CtxOpUnlock;
@@ -517,7 +527,11 @@ module cps_dbc_seq
       // ModifyQp checks; a refused command releases the line unchanged
       StModify: begin
         if ((modify_status == CmdStOk) && modify_append && ring_full_i) begin
-          state_d = StModify;
+          ctx_issue = 1'b1;
+          ctx_op_d = CtxOpUnlock;
+          ctx_banks_d = '0;
+          retry_d = 1'b1;
+          state_d = StCtx;
         end else begin
           ctx_issue = 1'b1;
           ctx_op_d = CtxOpUnlock;
@@ -559,7 +573,9 @@ module cps_dbc_seq
 
       StReleased: begin
         epoch_pend_d = 1'b0;
-        if (flush_after_q) begin
+        if (retry_q) begin
+          state_d = StRetry;
+        end else if (flush_after_q) begin
           flush_after_d = 1'b0;
           ctx_issue = 1'b1;
           ctx_op_d = CtxOpFlush;
@@ -574,6 +590,14 @@ module cps_dbc_seq
         if (note_push_ready_i) begin
           note_pend_d = 1'b0;
           state_d = StDone;
+        end
+      end
+
+      // Unlocked wait of a job that found the ring full, then the job from its start
+      StRetry: begin
+        if (!flush_valid_q || !ring_full_i) begin
+          retry_d = 1'b0;
+          state_d = StStart;
         end
       end
 
@@ -601,6 +625,7 @@ module cps_dbc_seq
       epoch_pend_q <= 1'b0;
       note_pend_q <= 1'b0;
       flush_after_q <= 1'b0;
+      retry_q <= 1'b0;
       flush_pend_q <= 1'b0;
       cur_state_q <= QpsReset;
       new_state_q <= QpsReset;
@@ -615,6 +640,7 @@ module cps_dbc_seq
       epoch_pend_q <= epoch_pend_d;
       note_pend_q <= note_pend_d;
       flush_after_q <= flush_after_d;
+      retry_q <= retry_d;
       flush_pend_q <= flush_pend_d;
       cur_state_q <= cur_state_d;
       new_state_q <= new_state_d;

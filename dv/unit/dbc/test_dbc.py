@@ -1382,7 +1382,8 @@ async def flush_owed_while_note_waits(dut):
 async def owed_flush_with_full_ring(dut):
     """A full deferred ring holds a stale entry, here made by clearing a queued QP's flag as a
     re-created QP has it. An error of that QP while a flush note waits has no place in the ring,
-    so the job keeps its line until the note has gone and then hands its flush over at once."""
+    so the job releases its line unchanged, waits without it until the note has gone, and then
+    runs again and hands its flush over at once."""
     env, axil = await start(dut, 13, cycles=60000)
     await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
     await wr32(axil, REG["RegDeferSendBaseHi"], 0)
@@ -1400,10 +1401,14 @@ async def owed_flush_with_full_ring(dut):
         await RisingEdge(dut.clk)
         if int(dut.dbc_cqe_flush_valid_o.value):
             break
+    mark = len(env.ctx_log)
     env.err_queues["rqc"].append(ERR.pack(qpn=5, cause=P.ErrRetryExc))
     await ClockCycles(dut.clk, 300)
     assert env.ctx[(KIND_QP, 5)] == before[5], "QP 5 changed while the ring was full"
     assert len(env.wr_log) == MAX_QPS and int(dut.u_seq.busy_o.value)
+    assert env.ctx_held is None, f"line {env.ctx_held} held through the wait"
+    locks = [entry for entry in env.ctx_log[mark:] if entry[0] == OP_LOCK and entry[2] == 5]
+    assert len(locks) == 1, "QP 5 locked again before the note had gone"
 
     env.flush_ready_rate = 1.0
     await settle(env)
