@@ -98,7 +98,8 @@ enum cps_event_type {
     CPS_EV_QP_FATAL         = 0x02,
     CPS_EV_SQ_DRAINED       = 0x03,
     CPS_EV_SRQ_LIMIT        = 0x04,
-    CPS_EV_LAST_WQE_REACHED = 0x05
+    CPS_EV_LAST_WQE_REACHED = 0x05,
+    CPS_EV_DEFER_RING_ERROR = 0x06
 };
 
 enum cps_fatal_cause {

@@ -245,7 +245,7 @@ module cps_cqe_flush
 
   always_comb begin
     case (state_q)
-      FlFatal: event_type_o = EvQpFatal;
+      FlFatal: event_type_o = note.ring_error ? EvDeferRingError : EvQpFatal;
       FlLast:  event_type_o = EvLastWqeReached;
       default: event_type_o = EvSqDrained;
     endcase

@@ -363,6 +363,7 @@ module cps_dbc
   logic                           rd_ring;
   logic [          DmaRdLenW-1:0] rd_param_len;
   logic [               QpnW-1:0] ring_qpn;
+  logic [               QpnW-1:0] ring_index;
   logic                           ring_pop;
   logic                           wr_issue;
   logic [               QpnW-1:0] wr_qpn;
@@ -407,6 +408,7 @@ module cps_dbc
       .dma_rd_rsp_valid_i     (dma_rd_rsp_valid_i),
       .dma_rd_rsp_i           (dma_rd_rsp_i),
       .ring_qpn_i             (ring_qpn),
+      .ring_index_i           (ring_index),
       .ring_pop_o             (ring_pop),
       .wr_issue_o             (wr_issue),
       .wr_qpn_o               (wr_qpn),
@@ -439,6 +441,7 @@ module cps_dbc
       .rd_param_addr_i        (cmd_param),
       .rd_param_len_i         (rd_param_len),
       .ring_qpn_o             (ring_qpn),
+      .ring_index_o           (ring_index),
       .ring_pop_i             (ring_pop),
       .wr_issue_i             (wr_issue),
       .wr_qpn_i               (wr_qpn),

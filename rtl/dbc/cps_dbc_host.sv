@@ -17,6 +17,7 @@ module cps_dbc_host
     input  logic [HostAddrW-1:0] rd_param_addr_i,
     input  logic [DmaRdLenW-1:0] rd_param_len_i,
     output logic [     QpnW-1:0] ring_qpn_o,
+    output logic [     QpnW-1:0] ring_index_o,
     input  logic                 ring_pop_i,
     input  logic                 wr_issue_i,
     input  logic [     QpnW-1:0] wr_qpn_i,
@@ -144,6 +145,7 @@ module cps_dbc_host
   // The entry sits at its own word of the returned line
   assign entry_word = rd_addr_q[BeatOffW-1:2];
   assign ring_qpn_o = dma_rd_rsp_i.data[32*entry_word+:QpnW];
+  assign ring_index_o = QpnW'(head_q);
 
   // Ring write: the request, then its single beat
   logic                 wr_req_valid_q;

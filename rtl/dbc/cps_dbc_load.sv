@@ -130,9 +130,12 @@ module cps_dbc_load
       qp_next.common.epoch = line_qp.common.epoch + 1'b1;
       modify_epoch_o = 1'b1;
     end
+    // A reset also clears the ring flag, so a QP whose ring entry was lost can
+    // be queued again. An entry it still has is then stale and is discarded.
     if (next_state_i == QpsReset) begin
-      qp_next.common.flush_owed  = 1'b0;
-      qp_next.common.flush_cause = ErrNone;
+      qp_next.common.flush_owed    = 1'b0;
+      qp_next.common.flush_cause   = ErrNone;
+      qp_next.common.in_defer_ring = 1'b0;
     end
     if ((next_state_i == QpsErr) && (cur_state_i != QpsErr) && (cur_state_i != QpsReset) &&
         !line_qp.common.flush_owed) begin

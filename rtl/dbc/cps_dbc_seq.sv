@@ -55,6 +55,7 @@ module cps_dbc_seq
     input  logic                         dma_rd_rsp_valid_i,
     input  dma_rd_rsp_t                  dma_rd_rsp_i,
     input  logic         [     QpnW-1:0] ring_qpn_i,
+    input  logic         [     QpnW-1:0] ring_index_i,
     output logic                         ring_pop_o,
     output logic                         wr_issue_o,
     output logic         [     QpnW-1:0] wr_qpn_o,
@@ -453,8 +454,8 @@ module cps_dbc_seq
       end
 
       // Parameter block or ring entry from host memory. A failed read is
-      // marked on its last beat, and nothing of it is used: a ring entry is
-      // dropped and a command ends with a host error.
+      // marked on its last beat, and nothing of it is used. A command ends
+      // with a host error, and a lost ring entry is reported by its index.
       StRead: begin
         if (cmd_beat) begin
           rd_failed_d = dma_rd_rsp_i.error;
@@ -517,7 +518,15 @@ module cps_dbc_seq
           if (dma_rd_rsp_i.last && dma_rd_rsp_i.error && job_q != JobModifyQp) begin
             ctx_issue = 1'b0;
             state_d   = StDone;
-            if (job_q != JobPop) begin
+            if (job_q == JobPop) begin
+              flush_note_d = '0;
+              flush_note_d.qpn = ring_index_i;
+              flush_note_d.fatal = 1'b1;
+              flush_note_d.cause = ErrHostBus;
+              flush_note_d.ring_error = 1'b1;
+              flush_pend_d = 1'b1;
+              state_d = StReleased;
+            end else begin
               status_d = CmdStHostError;
             end
           end
@@ -684,7 +693,7 @@ module cps_dbc_seq
       .dbc_ctx_req_ready_i  (dbc_ctx_req_ready_i),
       .dbc_ctx_req_o        (dbc_ctx_req_o),
       .ctx_dbc_rsp_i        (ctx_dbc_rsp_i),
-      .flush_load_i         (state_q == StLocked || state_q == StModify),
+      .flush_load_i         (state_q == StLocked || state_q == StModify || state_q == StRead),
       .flush_note_i         (flush_note_d),
       .flush_hand_i         (state_q == StReleased && flush_pend_q),
       .flush_busy_o         (flush_valid_q),

@@ -536,7 +536,8 @@ package cps_pkg;
     EvQpFatal        = 8'h02,
     EvSqDrained      = 8'h03,
     EvSrqLimit       = 8'h04,
-    EvLastWqeReached = 8'h05
+    EvLastWqeReached = 8'h05,
+    EvDeferRingError = 8'h06
   } event_type_e;
 
   typedef struct packed {
@@ -1174,6 +1175,8 @@ package cps_pkg;
     logic [RingIdxW-1:0] rq_to;
     logic [CqnW-1:0] recv_cqn;
     logic last_wqe;
+    // No QP: a deferred ring entry was lost, and qpn holds its ring index
+    logic ring_error;
   } qp_flush_t;
 
   // A request packet whose payload read failed went out with a bad ICRC

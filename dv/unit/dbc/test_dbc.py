@@ -166,6 +166,7 @@ class Env:
         # host memory
         self.mem = {}
         self.rd_log = []
+        self.rd_fail_once = set()
         self.wr_log = []
         self.foreign_beats = True
         # scheduler
@@ -300,10 +301,13 @@ class Env:
                 first = req["addr"] // 64
                 last = (req["addr"] + req["len"] - 1) // 64
                 at = self.cycle + self.rng.randint(3, 10)
+                failed = req["addr"] in self.rd_fail_once
+                self.rd_fail_once.discard(req["addr"])
                 for i, line_index in enumerate(range(first, last + 1)):
                     beats.append((at + i * self.rng.randint(1, 3), RD_RSP.pack(
                         client=P.DmaClientCmd, cookie=req["cookie"], beat=i,
-                        last=int(line_index == last), data=self.line(line_index * 64))))
+                        last=int(line_index == last), error=int(failed),
+                        data=0 if failed else self.line(line_index * 64))))
             if beat_ready and wr_req is not None and dut.dbc_dma_wr_beat_valid_o.value:
                 beat = WR_BEAT.unpack(int(dut.dbc_dma_wr_beat_o.value))
                 data = beat["data"].to_bytes(64, "little")
@@ -509,7 +513,7 @@ def flush_note(ctx, qpn, both, cause=0, sq=None, rq=None):
     return {"qpn": qpn, "fatal": int(cause != 0), "cause": cause, "sq_from": sq_from,
             "sq_to": sq_to, "send_cqn": fget(QPC, ctx, "common__send_cqn"), "rq_from": rq_from,
             "rq_to": rq_to, "recv_cqn": fget(QPC, ctx, "common__recv_cqn"),
-            "last_wqe": int(both and bool(srq))}
+            "last_wqe": int(both and bool(srq)), "ring_error": 0}
 
 
 # ---------------------------------------------------------------------------
@@ -1057,15 +1061,18 @@ async def counters_sum_pulses(dut):
     env, axil = await start(dut, 7)
     units = ("rxp", "txb", "rsp", "rqc", "cqe", "sch", "dma")
     expect = [0] * P.NumCounters
+    # the DMA drives two rows, its reads and its writes
     for _ in range(200):
-        pulses = {u: env.rng.getrandbits(P.NumCounters) for u in units}
+        pulses = {u: env.rng.getrandbits(P.NumCounters * (2 if u == "dma" else 1)) for u in units}
         env.cnt_pulses.append(pulses)
         for u in units:
             for c in range(P.NumCounters):
-                expect[c] += pulses[u] >> c & 1
+                expect[c] += (pulses[u] >> c & 1) + (pulses[u] >> (c + P.NumCounters) & 1)
     # every source on the same counter in one cycle
-    env.cnt_pulses.append({u: 1 << P.CntDropPkey for u in units})
-    expect[P.CntDropPkey] += len(units)
+    pkey = {u: 1 << P.CntDropPkey for u in units}
+    pkey["dma"] |= 1 << (P.CntDropPkey + P.NumCounters)
+    env.cnt_pulses.append(pkey)
+    expect[P.CntDropPkey] += len(units) + 1
     await ClockCycles(dut.clk, 220)
     for c in range(P.NumCounters):
         got, resp = await rd32(axil, REG["RegCounterBase"] + 4 * c)
@@ -1158,6 +1165,50 @@ async def deferred_ring(dut):
     ring_notes = env.notes[3:]
     assert [n["qpn"] for n in ring_notes] == list(range(1, MAX_QPS)) + [0]
     assert all(n["from_ring"] for n in ring_notes)
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def ring_entry_read_fails(dut):
+    """A ring entry whose read fails is popped and reported to the completion unit as a ring
+    error naming its index, with no QP and no CQE. Its QP keeps its flag until a reset clears it,
+    and the other entries pop as usual."""
+    env, axil = await start(dut, 14, cycles=80000)
+    env.note_ready_rate = 1.0
+    env.flush_ready_rate = 1.0
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    qpns = [12, 7, 25, 30]
+    for qpn in qpns:
+        env.ctx[(KIND_QP, qpn)] = fset(QPC, random_qpc(env.rng, RTS), "req__sq_pi", 0x40 + qpn)
+    env.defer_queue += qpns
+    await settle(env)
+    assert len(env.wr_log) == 4
+    env.rd_fail_once.add(RING_BASE + 4 * 1)
+    env.room = 1
+    await settle(env)
+    env.room = 0
+    assert int(dut.dbc_sch_defer_pending_o.value) == 0
+    assert env.flush_notes == [{"qpn": 1, "fatal": 1, "cause": P.ErrHostBus, "sq_from": 0, "sq_to": 0,
+                                "send_cqn": 0, "rq_from": 0, "rq_to": 0, "recv_cqn": 0,
+                                "last_wqe": 0, "ring_error": 1}]
+    assert env.notes == [{"qpn": q, "sq_pi": 0x40 + q, "from_ring": 1, "drain": 0} for q in (12, 25, 30)]
+    assert fget(QPC, env.ctx[(KIND_QP, 7)], "common__in_defer_ring") == 1
+    for qpn in (12, 25, 30):
+        assert fget(QPC, env.ctx[(KIND_QP, qpn)], "common__in_defer_ring") == 0
+
+    # A reset clears the flag, and back in RTS the QP is queued and pops once
+    put_block(env, PARAM_BASE, modify_block(1, {"common": RESET}), 128)
+    assert await command(env, axil, P.CmdModifyQp, 7, PARAM_BASE) == P.CmdStOk
+    assert fget(QPC, env.ctx[(KIND_QP, 7)], "common__in_defer_ring") == 0
+    env.ctx[(KIND_QP, 7)] = fset(QPC, env.ctx[(KIND_QP, 7)], "common__state", RTS)
+    env.defer_queue.append(7)
+    await settle(env)
+    assert len(env.wr_log) == 5
+    env.room = 1
+    await settle(env)
+    assert [n["qpn"] for n in env.notes[3:]] == [7]
+    assert len(env.flush_notes) == 1
     check_no_errors(env)
 
 
