@@ -211,6 +211,7 @@ module cps_mtt
   logic                         xlate_cmp_hit;
   xlate_frames_t                xlate_cmp_frames;
   logic                         xlate_cmp_pending;
+  logic                         xlate_cmp_failed;
   logic                         xlate_alloc_valid;
   logic          [    SetW-1:0] xlate_alloc_set;
   xlate_tag_t                   xlate_alloc_tag;
@@ -299,6 +300,7 @@ module cps_mtt
       .cmp_hit_o       (xlate_cmp_hit),
       .cmp_frames_o    (xlate_cmp_frames),
       .cmp_pending_o   (xlate_cmp_pending),
+      .cmp_failed_o    (xlate_cmp_failed),
       .alloc_valid_i   (xlate_alloc_valid),
       .alloc_set_i     (xlate_alloc_set),
       .alloc_tag_i     (xlate_alloc_tag),
@@ -353,6 +355,7 @@ module cps_mtt
       .xlate_cmp_hit_i       (xlate_cmp_hit),
       .xlate_cmp_frames_i    (xlate_cmp_frames),
       .xlate_cmp_pending_i   (xlate_cmp_pending),
+      .xlate_cmp_failed_i    (xlate_cmp_failed),
       .xlate_alloc_valid_o   (xlate_alloc_valid),
       .xlate_alloc_set_o     (xlate_alloc_set),
       .xlate_alloc_tag_o     (xlate_alloc_tag),

@@ -59,6 +59,7 @@ module cps_mtt_pipe
     input  logic                        xlate_cmp_hit_i,
     input  xlate_frames_t               xlate_cmp_frames_i,
     input  logic                        xlate_cmp_pending_i,
+    input  logic                        xlate_cmp_failed_i,
     output logic                        xlate_alloc_valid_o,
     output logic          [   SetW-1:0] xlate_alloc_set_o,
     output xlate_tag_t                  xlate_alloc_tag_o,
@@ -537,11 +538,14 @@ module cps_mtt_pipe
   logic s4_lookup;
   logic s4_needs_frame;
   logic s4_miss_path;
+  logic s4_bad_frame;
 
+  // A line whose page-table read failed answers with a host error
   assign s4_lookup = (s4_op_q == OpLookup);
   assign s4_needs_frame = s4_lookup && !s4_zero_q && (s4_status_q == KeyOk);
-  assign s4_second_pass = s4_needs_frame && s4_hit && s4_cross_q && !s4_phase2_q &&
-      (s4_sel_q == PteSelW'(PtesPerLine - 1));
+  assign s4_bad_frame = s4_needs_frame && s4_hit && xlate_cmp_failed_i;
+  assign s4_second_pass = s4_needs_frame && s4_hit && !xlate_cmp_failed_i && s4_cross_q &&
+      !s4_phase2_q && (s4_sel_q == PteSelW'(PtesPerLine - 1));
   assign s4_answer = s4_lookup && (!s4_needs_frame || (s4_hit && !s4_second_pass));
   assign s4_miss_path = (s4_needs_frame || s4_op_q == OpPrefetch) && !s4_hit &&
       !xlate_cmp_pending_i;
@@ -564,8 +568,8 @@ module cps_mtt_pipe
 
   always_comb begin
     s4_rsp        = '0;
-    s4_rsp.status = s4_status_q;
-    if (s4_needs_frame) begin
+    s4_rsp.status = s4_bad_frame ? KeyErrHost : s4_status_q;
+    if (s4_needs_frame && !s4_bad_frame) begin
       if (s4_phase2_q) begin
         for (int unsigned port = 0; port < Ports; port++) begin
           if (s4_port_q == PortW'(port)) begin
@@ -585,7 +589,8 @@ module cps_mtt_pipe
   // Prefetch the next line when the access reaches the upper half
   assign s4_top_sel = s4_sel_q + PteSelW'(s4_cross_q && !s4_phase2_q &&
                                           s4_sel_q != PteSelW'(PtesPerLine - 1));
-  assign s4_prefetch = s4_needs_frame && s4_hit && s4_top_sel[PteSelW-1] && s4_next_in_region_q;
+  assign s4_prefetch = s4_needs_frame && s4_hit && !xlate_cmp_failed_i && s4_top_sel[PteSelW-1] &&
+      s4_next_in_region_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -25,6 +25,7 @@ module cps_mtt_xlate
     output logic          cmp_hit_o,
     output xlate_frames_t cmp_frames_o,
     output logic          cmp_pending_o,
+    output logic          cmp_failed_o,
 
     // Allocation of a pending fill
     input  logic                     alloc_valid_i,
@@ -60,6 +61,7 @@ module cps_mtt_xlate
   xlate_tag_t [   Sets-1:0][Ways-1:0] tag_q;
   logic       [   Sets-1:0][Ways-1:0] valid_q;
   logic       [   Sets-1:0][Ways-1:0] pending_q;
+  logic       [   Sets-1:0][Ways-1:0] failed_q;
   logic       [   Sets-1:0][WayW-1:0] victim_ptr_q;
   fill_t      [PtFills-1:0]           fill_q;
   logic       [PtFills-1:0]           fill_valid_q;
@@ -68,6 +70,8 @@ module cps_mtt_xlate
   logic                               rd_hit;
   logic       [   WayW-1:0]           rd_way;
   logic                               hit_q;
+  logic                               failed_hit_q;
+  logic                               rd_failed;
   logic       [PtFills-1:0]           fill_match;
   logic                               fill_free_any;
   logic       [PtFillW-1:0]           fill_free;
@@ -95,15 +99,20 @@ module cps_mtt_xlate
 
   assign rd_hit = (rd_way_hit != '0);
 
+  assign rd_failed = rd_en_i && rd_hit && failed_q[rd_set_i][rd_way];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_q <= 1'b0;
+      hit_q        <= 1'b0;
+      failed_hit_q <= 1'b0;
     end else begin
-      hit_q <= rd_en_i && rd_hit;
+      hit_q        <= rd_en_i && rd_hit;
+      failed_hit_q <= rd_failed;
     end
   end
 
-  assign cmp_hit_o = hit_q;
+  assign cmp_hit_o    = hit_q;
+  assign cmp_failed_o = failed_hit_q;
 
   // Frames of every way, one word per way. Installs and reads share the
   // port; the pipeline never has both in one cycle.
@@ -160,7 +169,9 @@ module cps_mtt_xlate
   assign alloc_fill_o  = fill_free;
   assign alloc         = alloc_valid_i && alloc_ready_o;
 
-  // Way flags
+  // Way flags. A failed page-table line is installed marked, so that the
+  // lookups that waited for it fail. The first hit drops it again, and a later
+  // lookup reads the line anew instead of failing on an old error.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q      <= '0;
@@ -170,6 +181,9 @@ module cps_mtt_xlate
       if (flush_i) begin
         valid_q <= '0;
       end
+      if (rd_failed) begin
+        valid_q[rd_set_i][rd_way] <= 1'b0;
+      end
       if (alloc) begin
         valid_q[alloc_set_i][victim_way]   <= 1'b0;
         pending_q[alloc_set_i][victim_way] <= 1'b1;
@@ -177,7 +191,7 @@ module cps_mtt_xlate
       end
       if (install_valid_i) begin
         pending_q[install_set][install_way] <= 1'b0;
-        if (!install_poisoned && !install_failed_i && !flush_i) begin
+        if (!install_poisoned && !flush_i) begin
           valid_q[install_set][install_way] <= 1'b1;
         end
       end
@@ -188,6 +202,14 @@ module cps_mtt_xlate
   always_ff @(posedge clk) begin
     if (alloc) begin
       tag_q[alloc_set_i][victim_way] <= alloc_tag_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_q <= '0;
+    end else if (install_valid_i) begin
+      failed_q[install_set][install_way] <= install_failed_i;
     end
   end
 

@@ -307,7 +307,8 @@ package cps_pkg;
     KeyErrPd      = 3'd3,
     KeyErrRights  = 3'd4,
     KeyErrBounds  = 3'd5,
-    KeyErrKeyByte = 3'd6
+    KeyErrKeyByte = 3'd6,
+    KeyErrHost    = 3'd7
   } key_status_e;
 
   // ---------------------------------------------------------------------------

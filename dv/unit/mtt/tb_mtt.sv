@@ -65,6 +65,7 @@ module tb_mtt
     input  logic                  fill_valid,
     input  logic [DmaCookieW-1:0] fill_cookie,
     input  logic [     DataW-1:0] fill_data,
+    input  logic                  fill_error,
     output logic                  wr_valid,
     input  logic                  wr_ready,
     output logic [ HostAddrW-1:0] wr_addr,
@@ -125,6 +126,7 @@ module tb_mtt
     fill.cookie = fill_cookie;
     fill.last   = 1'b1;
     fill.data   = fill_data;
+    fill.error  = fill_error;
   end
 
   cps_mtt #(

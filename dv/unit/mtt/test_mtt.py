@@ -19,6 +19,7 @@ import random  # noqa: E402
 KEY_BASE = 0xC00000
 PT_BASE = 0x4000000
 PAGE = 4096
+KEY_ERR_HOST = 7
 KEY_SLOTS = 32
 RSP_HELD_MAX = 6
 SEED_OFFSET = int(os.environ.get("CPS_SEED", "0"))
@@ -46,6 +47,7 @@ class Env:
         self.reads = []
         self.read_log = []
         self.hold_read = None
+        self.fail_lines = set()
         self.writes = []
         self.accesses = []
         self.held = []
@@ -56,7 +58,7 @@ class Env:
         self.port_lock = {"sch": False, "rsp": False}
         for name in ("key_base", "sch_req_valid", "rsp_req_valid", "sch_rsp_ready", "rsp_rsp_ready", "sch_cancel",
                      "rsp_used", "rsp_drop", "dbc_inv_valid", "rsp_inv_valid", "rd_ready", "fill_valid",
-                     "fill_cookie", "fill_data", "wr_ready", "wb_ready", "wr_done", "fence_ready",
+                     "fill_cookie", "fill_data", "fill_error", "wr_ready", "wb_ready", "wr_done", "fence_ready",
                      "fence_done"):
             getattr(dut, name).value = 0
         dut.key_base.value = KEY_BASE
@@ -112,9 +114,11 @@ class Env:
             read = self.rng.choice(ready)
             self.reads.remove(read)
             # Data is taken when the read is served, as a host memory does
+            failed = read["addr"] in self.fail_lines
             dut.fill_valid.value = 1
             dut.fill_cookie.value = read["cookie"]
-            dut.fill_data.value = int.from_bytes(self.mem.read(read["addr"], LINE), "little")
+            dut.fill_error.value = int(failed)
+            dut.fill_data.value = 0 if failed else int.from_bytes(self.mem.read(read["addr"], LINE), "little")
 
     async def _writes(self):
         dut = self.dut
@@ -181,7 +185,7 @@ class Env:
 
     # Lookups ---------------------------------------------------------------------------------
 
-    async def lookup(self, port, key, va, length, pd, need, take_delay=(0, 3)):
+    async def lookup(self, port, key, va, length, pd, need, take_delay=(0, 3), host_error=False):
         dut = self.dut
         while self.port_lock[port]:
             await RisingEdge(dut.clk)
@@ -222,6 +226,9 @@ class Env:
             else:
                 self.held.append(key)
         self.port_lock[port] = False
+        if host_error:
+            assert got == (KEY_ERR_HOST, 0, 0, 0, 0), f"{port} lookup key {key:#x} va {va:#x}: {got}"
+            return got
         if racing and got[0] == KEY_ERR_STATE:
             return got
         if got in allowed:
@@ -363,6 +370,44 @@ async def test_lookups(dut):
         if status != 1:
             assert statuses.get(status, 0) > 0, f"no lookup ended with status {status}"
     assert statuses.get("two segments", 0) > 20
+
+
+@cocotb.test()
+async def test_page_table_failures(dut):
+    """A page-table line whose read fails ends every lookup that waited for it with a host error,
+    on both ports, and holds no lookup. Lookups of other lines go on meanwhile, and the line is
+    read anew by the next lookup once the host answers again."""
+    env = Env(dut, seed=17)
+    await env.start()
+    env.watchdog(60000)
+    bad = random_region(env, 40, pages=16)
+    good = random_region(env, 41, pages=16)
+    env.fail_lines = {bad.pt_addr}
+    first_pages = min(8, bad.length // PAGE)
+
+    async def bad_lookups(port, count):
+        for _ in range(count):
+            offset = env.rng.randrange(0, first_pages * PAGE - 64 - bad.base_va % PAGE)
+            await env.lookup(port, bad.key, bad.va(offset=offset), 64, bad.pd, 0, host_error=True)
+
+    async def good_lookups(port, count):
+        for _ in range(count):
+            got = await env.lookup(port, good.key, good.va(), env.rng.choice([64, 1000]), good.pd, 0)
+            assert got[0] == KEY_OK
+
+    tasks = [cocotb.start_soon(bad_lookups("sch", 6)), cocotb.start_soon(bad_lookups("rsp", 6)),
+             cocotb.start_soon(good_lookups("sch", 10))]
+    for task in tasks:
+        await task
+    reads = sum(addr == bad.pt_addr for _, addr in env.read_log)
+    assert reads >= 2, "a failed line was never read again"
+
+    # The host answers again: the same line translates
+    env.fail_lines.clear()
+    before = len(env.read_log)
+    got = await env.lookup("sch", bad.key, bad.va(offset=0), 64, bad.pd, 0)
+    assert got[0] == KEY_OK
+    assert any(addr == bad.pt_addr for _, addr in env.read_log[before:])
 
 
 @cocotb.test()
