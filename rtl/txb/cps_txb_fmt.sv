@@ -14,6 +14,9 @@ module cps_txb_fmt
     output logic    pkt_ready_o,
     input  tx_pkt_t pkt_i,
 
+    input logic        [1:0] note_valid_i,
+    input epoch_note_t [1:0] note_i,
+
     input  logic          pay_valid_i,
     output logic          pay_ready_o,
     // The last flag is only checked, against the beat count
@@ -170,16 +173,85 @@ module cps_txb_fmt
   assign pay_error = pay_error_q | (pay_ready_o & pay_i.error);
   assign beat_o.poison = pay_error;
 
+  // Failed UC messages. A UC packet other than the last whose read failed
+  // marks its QP and epoch here, and the message's last packet then completes
+  // it with the error. Reporting the packet to requester completion instead
+  // would move the QP to SQE and drop the last packet, so the WQE would only
+  // be flushed. An epoch note of the QP ends its mark, and with every entry
+  // taken a failure goes to requester completion as on RC.
+  localparam int unsigned UcFailW = $clog2(UcFailEntries);
+
+  logic [UcFailEntries-1:0]             uc_fail_valid_q;
+  logic [UcFailEntries-1:0][  QpnW-1:0] uc_fail_qpn_q;
+  logic [UcFailEntries-1:0][EpochW-1:0] uc_fail_epoch_q;
+  logic [UcFailEntries-1:0]             uc_fail_match;
+  logic [UcFailEntries-1:0]             uc_fail_noted;
+  logic                                 uc_fail_free_any;
+  logic [      UcFailW-1:0]             uc_fail_free;
+  logic                                 uc_fail_seen;
+  logic                                 uc_fail_mark;
+  logic                                 message_failed;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < UcFailEntries; entry++) begin
+      uc_fail_match[entry] = uc_fail_valid_q[entry] && uc_fail_qpn_q[entry] == pkt.note.qpn &&
+          uc_fail_epoch_q[entry] == pkt.epoch;
+      uc_fail_noted[entry] = 1'b0;
+      for (int unsigned port = 0; port < 2; port++) begin
+        uc_fail_noted[entry] = uc_fail_noted[entry] | (note_valid_i[port] &&
+            note_i[port].qpn == uc_fail_qpn_q[entry] && note_i[port].epoch != uc_fail_epoch_q[entry]);
+      end
+    end
+  end
+
+  always_comb begin
+    uc_fail_free_any = 1'b0;
+    uc_fail_free     = '0;
+    for (int entry = UcFailEntries - 1; entry >= 0; entry--) begin
+      if (!uc_fail_valid_q[entry]) begin
+        uc_fail_free_any = 1'b1;
+        uc_fail_free     = UcFailW'(entry);
+      end
+    end
+  end
+
+  assign message_failed = (uc_fail_match != '0);
+  assign uc_fail_seen = emit & last_beat & pkt.request & pkt.uc & ~pkt.cpl_valid & pay_error;
+  assign uc_fail_mark = uc_fail_seen & (message_failed | uc_fail_free_any);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      uc_fail_valid_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < UcFailEntries; entry++) begin
+        if (uc_fail_mark && !message_failed && uc_fail_free == UcFailW'(entry)) begin
+          uc_fail_valid_q[entry] <= 1'b1;
+        end else if (uc_fail_noted[entry] || (done && pkt.cpl_valid && uc_fail_match[entry])) begin
+          uc_fail_valid_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned entry = 0; entry < UcFailEntries; entry++) begin
+      if (uc_fail_mark && !message_failed && uc_fail_free == UcFailW'(entry)) begin
+        uc_fail_qpn_q[entry]   <= pkt.note.qpn;
+        uc_fail_epoch_q[entry] <= pkt.epoch;
+      end
+    end
+  end
+
   // Reports, room for them taken at the first beat. A failed UC or UD send
   // completes with a local QP operation error, and any other failed request
   // goes to requester completion by its PSN.
   always_comb begin
     cpl_valid_o = emit & last_beat & pkt.cpl_valid;
     cpl_o       = pkt.cpl;
-    if (pay_error) begin
+    if (pay_error || message_failed) begin
       cpl_o.status = StLocQpOpErr;
     end
-    host_err_valid_o = emit & last_beat & ~pkt.cpl_valid & pkt.request & pay_error;
+    host_err_valid_o = emit & last_beat & ~pkt.cpl_valid & pkt.request & pay_error & ~uc_fail_mark;
     host_err_o       = pkt.note;
   end
 

@@ -8,6 +8,7 @@ package cps_txb_pkg;
   localparam int unsigned ReadRespDepth = 2;
   localparam int unsigned ReqDepth = 4;
   localparam int unsigned ReportDepth = 2;
+  localparam int unsigned UcFailEntries = 4;
 
 
 
@@ -82,6 +83,8 @@ package cps_txb_pkg;
     sch_cpl_req_t          cpl;
     logic                  request;
     txb_host_err_t         note;
+    logic                  uc;
+    logic [EpochW-1:0]     epoch;
   } tx_pkt_t;
 
   // A beat on its way to the link

@@ -895,6 +895,59 @@ async def payload_errors(dut):
 
 
 @cocotb.test()
+async def uc_message_errors(dut):
+    """A UC packet other than the last whose read failed is not reported by itself, and the last
+    packet of its message completes with status 2. The mark ends there or at an epoch note of the
+    QP. With four QPs marked, a fifth failure is reported by its PSN, as an RC one is."""
+    cocotb.start_soon(watchdog(dut, 80000))
+    bench = Bench(dut, seed=59)
+    await bench.start()
+    rng = bench.rng
+    psn = [6000]
+
+    async def send(qpn, epoch, opcode, cpl, error):
+        made = random_job(rng, psn[0], opcode=opcode, pay_len=256, grh=False)
+        psn[0] += 1
+        made.qpn = qpn
+        made.epoch = epoch
+        made.dest_qp = 400 + qpn % 64
+        made.landing = True
+        made.cpl_valid = cpl
+        made.pay_error = error
+        moved = await send_one(bench, made)
+        if error:
+            assert moved == ["DropIcrc"], f"QP {qpn} opcode {opcode:#x}: counters {moved}"
+        return made.psn
+
+    # First fails, Middle and Last are clean, then the next message is clean
+    await send(77, 9, 0x20, False, True)
+    await send(77, 9, 0x21, False, False)
+    await send(77, 9, 0x22, True, False)
+    await send(77, 9, 0x24, True, False)
+    assert bench.cpl_reports == [2, 0] and bench.err_reports == []
+
+    # An epoch note ends the mark
+    await send(78, 3, 0x20, False, True)
+    bench.notes.append(("dbc", 78, 4))
+    await ClockCycles(dut.clk, 10)
+    await send(78, 4, 0x24, True, False)
+    assert bench.cpl_reports == [2, 0, 0] and bench.err_reports == []
+
+    # An RC request is reported by its PSN
+    rc_psn = await send(79, 1, 0x00, False, True)
+    assert bench.err_reports == [rc_psn]
+
+    # Four marks at once, and a fifth failure goes to requester completion
+    for qpn in range(80, 84):
+        await send(qpn, 2, 0x20, False, True)
+    fifth = await send(84, 2, 0x20, False, True)
+    assert bench.err_reports == [rc_psn, fifth]
+    for qpn in range(80, 84):
+        await send(qpn, 2, 0x22, True, False)
+    assert bench.cpl_reports == [2, 0, 0, 2, 2, 2, 2]
+
+
+@cocotb.test()
 async def reset_in_traffic(dut):
     """A reset in the middle of traffic empties both units; jobs pushed from
     the first cycle after it are sent and received intact."""
