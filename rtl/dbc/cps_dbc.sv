@@ -67,6 +67,7 @@ module cps_dbc
     input  logic                          dbc_dma_wr_beat_ready_i,
     output dma_wr_beat_t                  dbc_dma_wr_beat_o,
     input  logic                          dma_dbc_wr_done_i,
+    input  logic                          dma_dbc_wr_done_error_i,
     input  logic         [DmaCookieW-1:0] dma_dbc_wr_done_cookie_i,
 
     // Scheduler
@@ -364,6 +365,10 @@ module cps_dbc
   logic [          DmaRdLenW-1:0] rd_param_len;
   logic [               QpnW-1:0] ring_qpn;
   logic [               QpnW-1:0] ring_index;
+  logic                           ring_lost_valid;
+  logic [               QpnW-1:0] ring_lost_index;
+  logic                           ring_lost_pop;
+  logic                           ring_room;
   logic                           ring_pop;
   logic                           wr_issue;
   logic [               QpnW-1:0] wr_qpn;
@@ -409,6 +414,10 @@ module cps_dbc
       .dma_rd_rsp_i           (dma_rd_rsp_i),
       .ring_qpn_i             (ring_qpn),
       .ring_index_i           (ring_index),
+      .ring_lost_valid_i      (ring_lost_valid),
+      .ring_lost_index_i      (ring_lost_index),
+      .ring_lost_pop_o        (ring_lost_pop),
+      .ring_room_i            (ring_room),
       .ring_pop_o             (ring_pop),
       .wr_issue_o             (wr_issue),
       .wr_qpn_o               (wr_qpn),
@@ -463,6 +472,11 @@ module cps_dbc
       .dbc_dma_wr_beat_ready_i(dbc_dma_wr_beat_ready_i),
       .dbc_dma_wr_beat_o      (dbc_dma_wr_beat_o),
       .dma_dbc_wr_done_i      (dma_dbc_wr_done_i),
+      .dma_dbc_wr_done_error_i(dma_dbc_wr_done_error_i),
+      .lost_valid_o           (ring_lost_valid),
+      .lost_index_o           (ring_lost_index),
+      .lost_pop_i             (ring_lost_pop),
+      .ring_room_o            (ring_room),
       .dbc_mtt_inv_req_valid_o(dbc_mtt_inv_req_valid_o),
       .dbc_mtt_inv_req_ready_i(dbc_mtt_inv_req_ready_i),
       .dbc_mtt_inv_req_o      (dbc_mtt_inv_req_o)

@@ -32,20 +32,25 @@ module cps_dbc_host
     output logic                ring_writes_pending_o,
 
     // DMA and translation ports
-    output logic         dbc_dma_rd_req_valid_o,
-    input  logic         dbc_dma_rd_req_ready_i,
-    output dma_rd_req_t  dbc_dma_rd_req_o,
-    input  dma_rd_rsp_t  dma_rd_rsp_i,
-    output logic         dbc_dma_wr_req_valid_o,
-    input  logic         dbc_dma_wr_req_ready_i,
-    output dma_wr_req_t  dbc_dma_wr_req_o,
-    output logic         dbc_dma_wr_beat_valid_o,
-    input  logic         dbc_dma_wr_beat_ready_i,
-    output dma_wr_beat_t dbc_dma_wr_beat_o,
-    input  logic         dma_dbc_wr_done_i,
-    output logic         dbc_mtt_inv_req_valid_o,
-    input  logic         dbc_mtt_inv_req_ready_i,
-    output mtt_inv_req_t dbc_mtt_inv_req_o
+    output logic                    dbc_dma_rd_req_valid_o,
+    input  logic                    dbc_dma_rd_req_ready_i,
+    output dma_rd_req_t             dbc_dma_rd_req_o,
+    input  dma_rd_rsp_t             dma_rd_rsp_i,
+    output logic                    dbc_dma_wr_req_valid_o,
+    input  logic                    dbc_dma_wr_req_ready_i,
+    output dma_wr_req_t             dbc_dma_wr_req_o,
+    output logic                    dbc_dma_wr_beat_valid_o,
+    input  logic                    dbc_dma_wr_beat_ready_i,
+    output dma_wr_beat_t            dbc_dma_wr_beat_o,
+    input  logic                    dma_dbc_wr_done_i,
+    input  logic                    dma_dbc_wr_done_error_i,
+    output logic                    lost_valid_o,
+    output logic         [QpnW-1:0] lost_index_o,
+    input  logic                    lost_pop_i,
+    output logic                    ring_room_o,
+    output logic                    dbc_mtt_inv_req_valid_o,
+    input  logic                    dbc_mtt_inv_req_ready_i,
+    output mtt_inv_req_t            dbc_mtt_inv_req_o
 );
 
   localparam int unsigned RingPtrW = (MAX_QPS > 1) ? $clog2(MAX_QPS) : 1;
@@ -102,6 +107,43 @@ module cps_dbc_host
     end
   end
 
+  // Ring writes that failed, by index. Their B responses come in write order.
+  // Jobs that may append start only while the writes in flight and the
+  // failures waiting here fit the queue, so no failure finds it full.
+  localparam int unsigned LostDepth = 4;
+
+  logic [RingPtrW-1:0] done_ptr_q;
+  logic [RingPtrW-1:0] lost_ptr;
+  logic [         2:0] lost_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_ptr_q <= '0;
+    end else if (dma_dbc_wr_done_i) begin
+      done_ptr_q <= ring_next(done_ptr_q);
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_fifo #(
+      .Width(RingPtrW),
+      .Depth(LostDepth)
+  ) u_lost_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(dma_dbc_wr_done_i && dma_dbc_wr_done_error_i),
+      .push_ready_o(),
+      .push_data_i (done_ptr_q),
+      .pop_valid_o (lost_valid_o),
+      .pop_ready_i (lost_pop_i),
+      .pop_data_o  (lost_ptr),
+      .count_o     (lost_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign lost_index_o            = QpnW'(lost_ptr);
+  assign ring_room_o             = (wr_pend_q + RingCntW'(lost_count)) < RingCntW'(LostDepth);
+
   assign ring_count_o            = count_q;
   assign ring_full_o             = (count_q == RingEntries);
   assign dbc_sch_defer_pending_o = (count_q != '0);
@@ -143,8 +185,8 @@ module cps_dbc_host
   end
 
   // The entry sits at its own word of the returned line
-  assign entry_word = rd_addr_q[BeatOffW-1:2];
-  assign ring_qpn_o = dma_rd_rsp_i.data[32*entry_word+:QpnW];
+  assign entry_word   = rd_addr_q[BeatOffW-1:2];
+  assign ring_qpn_o   = dma_rd_rsp_i.data[32*entry_word+:QpnW];
   assign ring_index_o = QpnW'(head_q);
 
   // Ring write: the request, then its single beat

@@ -30,6 +30,7 @@ package cps_dbc_pkg;
     JobErr,
     JobAppend,
     JobPop,
+    JobRingLost,
     JobNop,
     JobBadOpcode,
     JobCreateQp,

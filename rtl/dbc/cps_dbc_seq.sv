@@ -56,6 +56,10 @@ module cps_dbc_seq
     input  dma_rd_rsp_t                  dma_rd_rsp_i,
     input  logic         [     QpnW-1:0] ring_qpn_i,
     input  logic         [     QpnW-1:0] ring_index_i,
+    input  logic                         ring_lost_valid_i,
+    input  logic         [     QpnW-1:0] ring_lost_index_i,
+    output logic                         ring_lost_pop_o,
+    input  logic                         ring_room_i,
     output logic                         ring_pop_o,
     output logic                         wr_issue_o,
     output logic         [     QpnW-1:0] wr_qpn_o,
@@ -192,6 +196,10 @@ module cps_dbc_seq
       .db_entry_i       (db_entry_i),
       .note_push_ready_i(note_push_ready_i),
       .flush_busy_i     (flush_valid_q),
+      .lost_valid_i     (ring_lost_valid_i),
+      .lost_index_i     (ring_lost_index_i),
+      .lost_pop_o       (ring_lost_pop_o),
+      .ring_room_i      (ring_room_i),
       .take_o           (take),
       .job_o            (job_q),
       .num_o            (num_q),
@@ -307,6 +315,17 @@ module cps_dbc_seq
   logic cmd_beat;
   logic is_doorbell;
 
+  // A lost ring entry has no QP, so its note names the ring index instead
+  function automatic qp_flush_t ring_error_note(logic [QpnW-1:0] index);
+    qp_flush_t note;
+    note = '0;
+    note.qpn = index;
+    note.fatal = 1'b1;
+    note.cause = ErrHostBus;
+    note.ring_error = 1'b1;
+    return note;
+  endfunction
+
   assign cmd_beat = dma_rd_rsp_valid_i && (dma_rd_rsp_i.client == DmaClientCmd);
   assign is_doorbell = (job_q == JobDbSq) || (job_q == JobDbRq) || (job_q == JobDbSrq) ||
       (job_q == JobDbCq) || (job_q == JobDbArm) || (job_q == JobDbSrqArm);
@@ -374,7 +393,11 @@ module cps_dbc_seq
         inv_issue_o = start_inv;
         db_drop_o = start_drop;
         status_d = start_status;
-        if (start_ctx) begin
+        if (job_q == JobRingLost) begin
+          flush_note_d = ring_error_note(num_q);
+          flush_pend_d = 1'b1;
+          state_d = StReleased;
+        end else if (start_ctx) begin
           state_d = StCtx;
         end else if (start_read) begin
           state_d = StRead;
@@ -519,11 +542,7 @@ module cps_dbc_seq
             ctx_issue = 1'b0;
             state_d   = StDone;
             if (job_q == JobPop) begin
-              flush_note_d = '0;
-              flush_note_d.qpn = ring_index_i;
-              flush_note_d.fatal = 1'b1;
-              flush_note_d.cause = ErrHostBus;
-              flush_note_d.ring_error = 1'b1;
+              flush_note_d = ring_error_note(ring_index_i);
               flush_pend_d = 1'b1;
               state_d = StReleased;
             end else begin
@@ -675,6 +694,11 @@ module cps_dbc_seq
     end
   end
 
+  logic flush_load;
+
+  assign flush_load = (state_q == StStart) || (state_q == StLocked) || (state_q == StModify) ||
+      (state_q == StRead);
+
   cps_dbc_port u_port (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -693,7 +717,7 @@ module cps_dbc_seq
       .dbc_ctx_req_ready_i  (dbc_ctx_req_ready_i),
       .dbc_ctx_req_o        (dbc_ctx_req_o),
       .ctx_dbc_rsp_i        (ctx_dbc_rsp_i),
-      .flush_load_i         (state_q == StLocked || state_q == StModify || state_q == StRead),
+      .flush_load_i         (flush_load),
       .flush_note_i         (flush_note_d),
       .flush_hand_i         (state_q == StReleased && flush_pend_q),
       .flush_busy_o         (flush_valid_q),

@@ -91,7 +91,7 @@ module cps_dbc_start
         end
       end
       JobDeregMr: inv_o = 1'b1;
-      JobNop: ;
+      JobNop, JobRingLost: ;
       default: status_o = CmdStBadOpcode;
     endcase
   end

@@ -32,6 +32,11 @@ module cps_dbc_take
     input logic note_push_ready_i,
     input logic flush_busy_i,
 
+    input  logic            lost_valid_i,
+    input  logic [QpnW-1:0] lost_index_i,
+    output logic            lost_pop_o,
+    input  logic            ring_room_i,
+
     output logic                   take_o,
     output job_e                   job_o,
     output logic    [    QpnW-1:0] num_o,
@@ -46,7 +51,8 @@ module cps_dbc_take
   localparam int unsigned ClassAppend = 2;
   localparam int unsigned ClassPop = 3;
   localparam int unsigned ClassDb = 4;
-  localparam int unsigned Classes = 5;
+  localparam int unsigned ClassLost = 5;
+  localparam int unsigned Classes = 6;
 
   logic [        Classes-1:0] class_req;
   logic [        Classes-1:0] class_gnt;
@@ -55,14 +61,18 @@ module cps_dbc_take
   // Jobs that can end in a scheduler note start only with a free note slot, so the
   // sequencer never waits on the scheduler and keeps taking its ring appends. A
   // pop can end in an owed flush, so it also waits for the flush note register.
-  // Errors are never held back, because the completion unit may be waiting for
-  // its error queue to drain before it can take the flush note ahead of them.
-  assign class_req[ClassErr] = err_valid_i;
-  assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i;
-  assign class_req[ClassAppend] = defer_valid_i && !ring_full_i;
+  // Errors are never held back for the flush note register, because the
+  // completion unit may be waiting for its error queue to drain before it can
+  // take the flush note ahead of them. Jobs that may append wait for ring room,
+  // which only the host's answers to ring writes free.
+  assign class_req[ClassErr] = err_valid_i && ring_room_i;
+  assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i && ring_room_i;
+  assign class_req[ClassAppend] = defer_valid_i && !ring_full_i && ring_room_i;
   assign class_req[ClassPop] = ring_pending_i && sch_dbc_room_i && note_push_ready_i &&
       !flush_busy_i;
-  assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i);
+  assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i) &&
+      (ring_room_i || (db_entry_i.kind != DbSq && db_entry_i.kind != DbRq));
+  assign class_req[ClassLost] = lost_valid_i && !flush_busy_i;
 
   cps_rr_arb #(
       .N(Classes)
@@ -80,6 +90,7 @@ module cps_dbc_take
   assign cmd_ready_o   = class_gnt[ClassCmd];
   assign defer_ready_o = class_gnt[ClassAppend];
   assign db_ready_o    = class_gnt[ClassDb];
+  assign lost_pop_o    = class_gnt[ClassLost];
 
   // Job registers
   job_e                job_d;
@@ -107,6 +118,10 @@ module cps_dbc_take
         num_d = defer_req_i.qpn;
       end
       ClassPop: ;
+      ClassLost: begin
+        job_d = JobRingLost;
+        num_d = lost_index_i;
+      end
       default: begin
         job_d   = doorbell_job(db_entry_i.kind);
         num_d   = db_entry_i.num;

@@ -246,10 +246,7 @@ module cps_engine
   ctx_host_err_t ctx_cqe_err;
   logic ctx_cqe_err_ready;
   logic ctx_cqe_err_valid;
-  // A failed ring append of the command unit is only counted
-  /* verilator lint_off UNUSEDSIGNAL */
   logic dma_dbc_wr_done_error;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Invalidation fence
   logic mtt_dma_fence_valid;
@@ -574,6 +571,7 @@ module cps_engine
       .dbc_dma_wr_beat_ready_i(dbc_dma_wr_beat_ready),
       .dbc_dma_wr_beat_o(dbc_dma_wr_beat),
       .dma_dbc_wr_done_i(dma_dbc_wr_done),
+      .dma_dbc_wr_done_error_i(dma_dbc_wr_done_error),
       .dma_dbc_wr_done_cookie_i(dma_dbc_wr_done_cookie),
       .dbc_sch_note_valid_o(dbc_sch_note_valid),
       .dbc_sch_note_ready_i(dbc_sch_note_ready),

@@ -216,8 +216,8 @@ module cps_txb_fmt
   end
 
   assign message_failed = (uc_fail_match != '0);
-  assign uc_fail_seen = emit & last_beat & pkt.request & pkt.uc & ~pkt.cpl_valid & pay_error;
-  assign uc_fail_mark = uc_fail_seen & (message_failed | uc_fail_free_any);
+  assign uc_fail_seen   = emit & last_beat & pkt.request & pkt.uc & ~pkt.cpl_valid & pay_error;
+  assign uc_fail_mark   = uc_fail_seen & (message_failed | uc_fail_free_any);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

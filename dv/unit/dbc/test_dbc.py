@@ -167,6 +167,7 @@ class Env:
         self.mem = {}
         self.rd_log = []
         self.rd_fail_once = set()
+        self.wr_fail_addrs = set()
         self.wr_log = []
         self.foreign_beats = True
         # scheduler
@@ -278,6 +279,7 @@ class Env:
             self.cycle += 1
             dut.dma_rd_rsp_valid_i.value = 0
             dut.dma_dbc_wr_done_i.value = 0
+            dut.dma_dbc_wr_done_error_i.value = 0
             if beats and beats[0][0] <= self.cycle:
                 dut.dma_rd_rsp_valid_i.value = 1
                 dut.dma_rd_rsp_i.value = beats.pop(0)[1]
@@ -285,9 +287,10 @@ class Env:
                 dut.dma_rd_rsp_valid_i.value = 1
                 dut.dma_rd_rsp_i.value = RD_RSP.pack(client=P.DmaClientWqe, beat=0, last=1,
                                                      data=self.rng.getrandbits(512))
-            if done_at and done_at[0] <= self.cycle:
-                done_at.pop(0)
+            if done_at and done_at[0][0] <= self.cycle:
+                _, failed = done_at.pop(0)
                 dut.dma_dbc_wr_done_i.value = 1
+                dut.dma_dbc_wr_done_error_i.value = int(failed)
             rd_ready = self.rng.random() < 0.7
             wr_ready = self.rng.random() < 0.7
             beat_ready = self.rng.random() < 0.7
@@ -316,7 +319,9 @@ class Env:
                 self.wr_log.append((wr_req, beat))
                 if not beat["last"]:
                     self.note_error("ring write beat without last")
-                done_at.append(self.cycle + self.rng.randint(2, 8))
+                # B responses of one ID come back in order
+                due = max([self.cycle + self.rng.randint(2, 8)] + [at for at, _ in done_at[-1:]])
+                done_at.append((due, wr_req["addr"] in self.wr_fail_addrs))
                 wr_req = None
             elif wr_ready and wr_req is None and dut.dbc_dma_wr_req_valid_o.value:
                 wr_req = WR_REQ.unpack(int(dut.dbc_dma_wr_req_o.value))
@@ -396,7 +401,7 @@ def tie_inputs(dut):
                  "s_axil_wstrb_i", "s_axil_araddr_i", "s_axil_arprot_i",
                  "dbc_ctx_req_ready_i", "ctx_dbc_rsp_valid_i", "ctx_dbc_rsp_i",
                  "dbc_dma_rd_req_ready_i", "dma_rd_rsp_valid_i", "dma_rd_rsp_i",
-                 "dbc_dma_wr_req_ready_i", "dbc_dma_wr_beat_ready_i", "dma_dbc_wr_done_i",
+                 "dbc_dma_wr_req_ready_i", "dbc_dma_wr_beat_ready_i", "dma_dbc_wr_done_i", "dma_dbc_wr_done_error_i",
                  "dma_dbc_wr_done_cookie_i", "dbc_sch_note_ready_i", "sch_dbc_defer_valid_i",
                  "sch_dbc_defer_i", "sch_dbc_room_i", "dbc_mtt_inv_req_ready_i",
                  "mtt_dbc_inv_rsp_valid_i", "mtt_dbc_inv_rsp_i",
@@ -1209,6 +1214,36 @@ async def ring_entry_read_fails(dut):
     await settle(env)
     assert [n["qpn"] for n in env.notes[3:]] == [7]
     assert len(env.flush_notes) == 1
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def ring_entry_write_fails(dut):
+    """Ring appends whose writes fail are each reported to the completion unit as a ring error
+    naming the entry's index, one note each, even when they fail back to back. No more appends
+    are in flight than the failure queue can hold."""
+    env, axil = await start(dut, 15, cycles=80000)
+    env.note_ready_rate = 1.0
+    env.flush_ready_rate = 0.3
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    qpns = list(range(2, 14))
+    for qpn in qpns:
+        env.ctx[(KIND_QP, qpn)] = random_qpc(env.rng, RTS)
+    failed = [1, 2, 3, 4, 5, 9]
+    env.wr_fail_addrs = {RING_BASE + 4 * index for index in failed}
+    env.defer_queue += qpns
+    most = 0
+    for _ in range(3000):
+        await RisingEdge(dut.clk)
+        most = max(most, int(dut.u_host.wr_pend_q.value) + int(dut.u_host.lost_count.value))
+        if len(env.wr_log) == len(qpns) and len(env.flush_notes) == len(failed):
+            break
+    await settle(env)
+    assert len(env.wr_log) == len(qpns)
+    assert most <= 4, f"{most} ring writes and failures outstanding"
+    assert [(n["qpn"], n["ring_error"], n["fatal"], n["cause"]) for n in env.flush_notes] == \
+        [(index, 1, 1, P.ErrHostBus) for index in failed]
     check_no_errors(env)
 
 
