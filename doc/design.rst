@@ -1242,8 +1242,9 @@ beats with ``error`` from the failing beat on, so the last beat always tells. A 
 carries the flag on every beat streamed after the failing beat has landed, which is every beat when
 the ticket is streamed after it has landed. A write's done pulse comes with an error flag. Each
 failed request is counted once in ``HOST_ERRORS`` through the command unit's counters. A read and a
-write can fail in one cycle, so the DMA keeps a backlog of up to three counts. What each client
-does with the flag is described under Host errors below.
+write can fail in one cycle, so the DMA drives two rows of counter pulses, one for reads and one
+for writes, and the counters add both. What each client does with the flag is described under
+Host errors below.
 
 An invalidation must not be reported while an access translated before it can still touch the
 region. For this the DMA takes a fence from the translation unit (``mtt_dma_fence_valid_i`` and
@@ -1441,17 +1442,37 @@ rule is that failed read data is replaced, where it lands, by something that can
 good. The scheduler stores a failed send WQE with an opcode that no service carries, so the
 segmenter completes it with status 2 as it would any bad opcode. The responder keeps a ``failed``
 flag with each receive WQE, which the decision stage turns into a local QP operation error. The
-translation unit installs a failed key entry as zeros, which is a free entry, and does not make a
-failed page-table line valid. The context cache writes a failed bank as zeros and a failed CQ
-context as a CQ in error, and the address-handle cache keeps a failed flag with the handle and
-answers bad. The command unit ends a command whose parameter block failed with status 0x14.
+translation unit installs a failed key entry as zeros, which is a free entry. A failed page-table
+line is installed with a ``failed`` flag, and a lookup that hits it answers ``KeyErrHost``, which
+every client treats as a failed key check. The first such hit also drops the line, so the lookups
+that waited for it all fail and the next one reads the line again. The context cache writes a
+failed bank as zeros and a failed CQ context as a CQ in error, and the address-handle cache keeps
+a failed flag with the handle and answers bad. The command unit ends a command whose parameter
+block failed with status 0x14.
+
+The packet builder reports a failed RC request to requester completion by its PSN. A UC packet
+other than the last is not reported that way, because the QP would go to SQE and the message's
+last packet would then be dropped as stale. Instead the builder keeps the QP and epoch in a
+four-entry table, and the last packet's completion carries status 2. An epoch note of the QP
+clears its entry. For example, a 3-packet UC SEND whose First packet fails goes out as First (bad
+ICRC), Middle and Last, and its CQE has status 2. With all four entries taken, a further failure
+goes to requester completion as on RC.
+
+The command unit reports a lost deferred ring entry through its flush note register, as a note
+with ``ring_error`` set, no ranges and the ring index in place of the QPN. The completion unit
+turns it into a ``DEFER_RING_ERROR`` event. A failed entry read is popped and reported at once.
+B responses of ring writes come back in write order, so the unit counts them to know each one's
+index and keeps the failed indices in a four-entry queue, whose entries become jobs of their own.
+Jobs that may append start only while the ring writes in flight and the queued failures number
+fewer than four, so the queue is never full when a failure comes.
 
 Failures that no CQE reports become events with cause 10. The completion unit keeps the CQN of each
 CQE write's tag, so a failed CQE write raises ``CQ_ERROR`` for its CQ, and the context cache sends
 the kind and number of a failed QP or CQ fill or write-back, which become ``QP_FATAL`` or
 ``CQ_ERROR``. A failed placement write names its QP through a 32-entry table indexed by the low
 cookie bits, which the DMA's 32-entry plain ring keeps unique, and the responder posts the QP's
-error. Each of these keeps one failure waiting at a time, so none of them can hold its unit.
+error. Each of these keeps one failure waiting at a time, so none of them can hold its unit, and a
+further failure in that time is only counted (see the known issues).
 Requester completion takes the failures of its own placement writes from the same module and
 fails the WQE whose data they carried, as described above.
 

@@ -60,13 +60,13 @@ the data it reports. Context, ring and key-table writes do not hold it back, bec
 not read those while the engine owns them.
 
 A read or write response other than ``OKAY`` is never ignored. It is counted in ``HOST_ERRORS``,
-once per request however many bursts failed, and the unit that asked for the access acts on it as
-the table below gives. Data of a failed read is never used. Where a WQE reports the failure it
-completes with status 2, local QP operation error, which is the completion status the IBA gives
-for an internal error found while a work request is processed, and the QP goes to ERR with
-``QP_FATAL`` cause 7 (to SQE, with no event, for a send-side error of a UC or UD QP, as for any
-other send error). A failure that no CQE can report raises an event with cause 10 (host bus
-error) instead.
+once per request however many bursts failed, and a read and a write that fail in the same cycle
+both count. The unit that asked for the access acts on it as the table below gives. Data of a
+failed read is never used. Where a WQE reports the failure it completes with status 2, local QP
+operation error, which is the completion status the IBA gives for an internal error found while a
+work request is processed, and the QP goes to ERR with ``QP_FATAL`` cause 7 (to SQE, with no event,
+for a send-side error of a UC or UD QP, as for any other send error). A failure that no CQE can
+report raises an event with cause 10 (host bus error) instead.
 
 .. list-table:: Reaction to a failed host access
    :header-rows: 1
@@ -80,9 +80,10 @@ error) instead.
    * - Payload read of a request packet
      - The packet leaves with its ICRC inverted, so the peer drops it (``DROP_ICRC``). On RC the
        oldest unacknowledged WQE completes with status 2, because the peer has acknowledged none of
-       the packets from there on, and the QP goes to ERR (cause 7). A UC or UD send whose last
-       packet failed completes with status 2 and the QP goes to SQE. A UC packet other than the
-       last moves the QP to SQE without a CQE.
+       the packets from there on, and the QP goes to ERR (cause 7). A UC or UD send any of whose
+       packets failed completes with status 2 when its last packet has been built, and the QP
+       goes to SQE. The packets between the failed one and the last are still sent, and the peer
+       drops them as a UC message with a PSN gap.
    * - Payload read of a READ response
      - The response leaves with its ICRC inverted. The requester recovers by its own timeout.
    * - Receive WQE read
@@ -98,7 +99,10 @@ error) instead.
      - The entry is taken as free, so the lookup fails as a key in the invalid state (the outcome
        is that of any key check that fails).
    * - Page-table read
-     - The line is not installed, and the lookup reads it again.
+     - Every lookup that waited for the line fails as a failed key check does, with the access
+       error of its kind: a local buffer completes its WQE with status 4 (local protection error)
+       and the QP goes to ERR, and a remote request gets a remote access error NAK. The next
+       lookup of the line reads it again, so a line that keeps failing holds no lookup.
    * - Key entry write of an invalidation
      - The invalidation fails: ``DEREG_MR`` ends with status 0x11 and a SEND with Invalidate
        completes as a failed invalidation.
@@ -120,12 +124,17 @@ error) instead.
    * - Command parameter block read
      - The command ends with status 0x14 and changes nothing.
    * - Deferred ring entry read
-     - The entry is dropped.
-   * - Event entry, MSI or deferred ring write
+     - The entry is dropped and ``DEFER_RING_ERROR`` is raised with the entry's ring index and
+       cause 10. It is not read again. See `Deferred send ring`_ for the QP it held.
+   * - Deferred ring write
+     - ``DEFER_RING_ERROR`` is raised with the entry's ring index and cause 10. The entry pops
+       later with whatever the host holds there.
+   * - Event entry or MSI write
      - Counted only.
 
-Each unit keeps one failure at a time that waits for its event or ERR request, and a second one
-that fails in that time is counted only.
+The doorbell unit, translation and the packet builder report every failure. A failure that comes
+while an earlier one still waits for its event or ERR request waits behind it (see Known issues
+for the units that still keep one).
 
 Each link stream carries one whole packet per ``tlast``, from the first LRH byte through the ICRC,
 with no VCRC. Byte 0 of a packet is ``tdata[7:0]`` of its first beat. ``tkeep`` is all ones on
@@ -616,8 +625,9 @@ above, and the indices move. Until then:
 
 An owed flush can therefore be written after the flushes of QPs that entered ERR after it. The
 order within one QP is kept. A QP that is not queued finds the ring full only when the ring holds
-entries of destroyed QPs (see `Deferred send ring`_). Its job then waits until the flush before it
-has been taken and hands its own flush over directly.
+entries of destroyed QPs (see `Deferred send ring`_). Its job then releases the QP's context
+unchanged, waits until the flush before it has been taken, and runs again, so it hands its own
+flush over directly.
 
 Deferred send ring
 ------------------
@@ -628,6 +638,13 @@ work but cannot become active, and pops the head when the scheduler has room. Th
 popped (a QP destroyed and created again while queued) is discarded. The ring also carries owed
 flushes (see `Flush`_). A pop hands over the flush that its QP owes, so it waits while a flush is
 waiting to be taken by the completion unit.
+
+When the host fails the read or the write of an entry, the engine raises ``DEFER_RING_ERROR``
+with the entry's index (an index, not a QPN, in the event's number field). Its QP keeps
+``in_defer_ring`` set with no entry behind it, so it is not queued again and a flush it owed is not
+handed over. Software finds the QPN at that index of the ring if it can read it, and recovers the
+QP with ``MODIFY_QP`` to RESET, which clears ``in_defer_ring`` and drops the owed flush. At most
+four ring writes are in flight, so that every failed write can be reported.
 
 Host-memory layouts
 -------------------
@@ -903,8 +920,9 @@ through the event queue, 0 on the second, and so on.
 Bits       Field            Meaning
 =========  ===============  ==========================================================
 7:0        event_type       see the table below
-31:8       number           the CQN, QPN or SRQN that the event names
-35:32      cause            for ``QP_FATAL`` and ``CQ_ERROR``, the error that raised it, else 0
+31:8       number           the CQN, QPN, SRQN or ring index that the event names
+35:32      cause            for ``QP_FATAL``, ``CQ_ERROR`` and ``DEFER_RING_ERROR``, the error
+                           that raised it, else 0
 127        owner            owner bit
 =========  ===============  ==========================================================
 
@@ -940,6 +958,10 @@ Bits       Field            Meaning
      - ``LAST_WQE_REACHED``
      - QPN
      - A QP on an SRQ has entered ERR, after the flush-error CQEs of its send queue.
+   * - 0x06
+     - ``DEFER_RING_ERROR``
+     - ring index
+     - The host answered the read or the write of a deferred send ring entry with an error.
 
 The ``QP_FATAL`` causes are: 1 remote error NAK, 2 transport retries exceeded, 3 RNR retries
 exceeded, 4 responder access error, 5 responder invalid request, 6 CQ overflow, 7 local operation
@@ -1841,6 +1863,8 @@ The engine raises every event type today.
   UD QP to SQE, and a ``MODIFY_QP`` to ERR raise no event. The flush-error CQEs of the QP follow
   the entry. A failed QP context read or write-back raises ``QP_FATAL`` with cause 10 without
   moving the QP.
+- ``DEFER_RING_ERROR`` is raised, with cause 10, when the host fails the read or the write of a
+  deferred send ring entry (see `Deferred send ring`_). It names no QP or CQ.
 - ``LAST_WQE_REACHED`` is raised when a QP on an SRQ enters ERR, by an error or by ``MODIFY_QP``,
   once its flush-error CQEs are written. The responder takes no SRQ WQE for the QP after that.
 - ``SQ_DRAINED`` is raised as `SQD`_ describes. Its entry, like that of ``LAST_WQE_REACHED``, is

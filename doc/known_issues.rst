@@ -200,11 +200,12 @@ Weaknesses found by review, by tests and by reading the design
    * - SQ drained events behind long flushes
      - The completion unit takes SQ drained events between flush notes, so a drained event waits
        for the flushes ahead of it, at one CQE a cycle (a full 64K-entry queue takes about 200 µs).
-   * - Owed flush with a full deferred ring
+   * - Retry of an owed flush with a full deferred ring
      - When the deferred ring is full of entries, some left by destroyed QPs, a job that has to owe
-       a flush waits with the QP's lock held until the flush note register is free. Meanwhile the
-       command unit takes no error request, so the wait cycle with the completion unit's error
-       queue that owed flushes remove can return in this corner. ``owed_flush_with_full_ring``
+       a flush releases the QP's context unchanged and runs again once the flush note register is
+       free. The QP is not locked meanwhile, but the command unit runs one job at a time and takes
+       no error request during the wait, so the wait cycle with the completion unit's error queue
+       that owed flushes remove can still return in this corner. ``owed_flush_with_full_ring``
        covers the wait itself.
    * - Owed flushes wait for scheduler room
      - An owed flush is handed over when its QP's entry pops from the deferred send ring, and pops
@@ -264,17 +265,15 @@ Weaknesses found by review, by tests and by reading the design
    * - Fenced writes are one half line
      - A CQE, event entry or MSI write must fit in one aligned 32 B half line, which all of them do
        today. The park keeps one half line per write, and a checker assertion guards the rule.
-   * - Host error count backlog
-     - A read and a write that fail in the same cycle need two counts, and the counter takes one a
-       cycle. The DMA keeps a backlog of up to three, and counts beyond it are lost.
    * - Host errors reported against the oldest WQE
      - A failed payload read of an RC request completes the oldest unacknowledged WQE with status 2,
        which need not be the WQE whose read failed, because the peer has acknowledged nothing from
        there on. The flush on entering ERR then covers the others.
-   * - Host errors on a UC message
-     - A failed packet other than the last moves the QP to SQE without a CQE. If the last packet is
-       sent before the state changes, the WQE completes with status 0 although the peer dropped the
-       message.
+   * - Host errors on more than four UC messages at once
+     - The builder marks at most four UC messages whose packet before the last failed. A fifth
+       failure while all four are marked is reported to requester completion, which moves the QP to
+       SQE without a CQE, and if the last packet is sent before the state changes the WQE
+       completes with status 0. ``uc_message_errors`` in ``dv/unit/pkt`` covers the fallback.
    * - Placement write errors leave the CQE as it is
      - A failed placement write moves its QP to ERR with a ``QP_FATAL`` event, but the receive CQE
        of the message is already queued behind the write and keeps status 0. The QP is named by a
@@ -284,22 +283,23 @@ Weaknesses found by review, by tests and by reading the design
      - A QP context is read in two beats written straight into the banks. If only the second beat
        fails, the common and requester banks are good and the responder bank is zeros, so the QP
        keeps its state. ``QP_FATAL`` with cause 10 tells software.
-   * - Page-table reads that keep failing
-     - A failed page-table line is not installed, and the lookup waiting on it reads it again. A
-       region whose page table always fails holds its lookup, and with it its QP, for good.
-   * - Deferred ring entries whose read fails
-     - The entry is dropped, and its QP keeps ``in_defer_ring`` set, so its doorbells do not
-       append it again and it waits until software resets it. A flush that the QP owed is never
-       handed over, so its flush-error CQEs are not written.
+   * - Deferred ring entries that are lost
+     - A ring entry whose read or write fails raises ``DEFER_RING_ERROR`` with its index, but its
+       QP keeps ``in_defer_ring`` set and is not queued again until software resets it, and a flush
+       it owed is dropped with the reset. A failed write also leaves the host's garbage in the
+       entry, which pops as whatever QPN it holds. A popped QP with its flag clear is discarded,
+       and one with its flag set is made active early.
    * - Failed invalidation writes
      - When the key entry write of an invalidation fails, the invalidation is reported as failed,
        but the key's slot is emptied as after any invalidation, so the next lookup reads the host
        entry, which is still valid, and the region stays usable until software deregisters it
        again.
-   * - One host failure waiting per unit
-     - Each unit keeps one failure that waits for its event or ERR request (the builder two, the
-       completion unit's SRQ queue two). A further failure in that time is counted in
-       ``HOST_ERRORS`` only.
+   * - One host failure waiting in the context cache, the completion unit and the responder
+     - The context cache keeps one failed fill and one failed write-back, the completion unit one
+       failed CQE write, and the responder one failed placement write, each waiting for its event
+       or ERR request. A further failure in that time is counted in ``HOST_ERRORS`` only, and so is
+       every failed event entry or MSI write. The DMA, translation, the doorbell unit and the
+       packet builder report every failure.
    * - Local invalidates hold the scheduler's packet lane
      - A local invalidate waits at the head of the scheduler's packet lane, which is shared by all
        QPs, for its whole invalidation, a few microseconds with a key miss and the DMA fence, and
