@@ -314,6 +314,9 @@ module cps_dbc_seq
 
   logic cmd_beat;
   logic is_doorbell;
+  logic ring_blocked;
+
+  assign ring_blocked = ring_full_i || !ring_room_i;
 
   // A lost ring entry has no QP, so its note names the ring index instead
   function automatic qp_flush_t ring_error_note(logic [QpnW-1:0] index);
@@ -444,10 +447,11 @@ module cps_dbc_seq
           cur_state_d = line_qp.common.state;
           rd_issue_o = 1'b1;
           state_d = StRead;
-        end else if (edit_append && ring_full_i) begin
+        end else if (edit_append && ring_blocked) begin
           // A full ring holds stale entries of re-created QPs, so an owed flush has no place
-          // in it. We release the line unchanged and run the job again once the note
-          // register is free, so that nobody waits on this QP's lock meanwhile.
+          // in it, and four ring writes in flight leave no room to report a failed one. We
+          // release the line unchanged and run the job again once the note register is
+          // free or the ring has room, so that nobody waits on this QP's lock meanwhile.
           ctx_issue = 1'b1;
           ctx_op_d = CtxOpUnlock;
           ctx_banks_d = '0;
@@ -554,7 +558,7 @@ module cps_dbc_seq
 
       // ModifyQp checks; a refused command releases the line unchanged
       StModify: begin
-        if ((modify_status == CmdStOk) && modify_append && ring_full_i) begin
+        if ((modify_status == CmdStOk) && modify_append && ring_blocked) begin
           ctx_issue = 1'b1;
           ctx_op_d = CtxOpUnlock;
           ctx_banks_d = '0;
@@ -623,7 +627,7 @@ module cps_dbc_seq
 
       // Unlocked wait of a job that found the ring full, then the job from its start
       StRetry: begin
-        if (!flush_valid_q || !ring_full_i) begin
+        if (!flush_valid_q || !ring_blocked) begin
           retry_d = 1'b0;
           state_d = StStart;
         end

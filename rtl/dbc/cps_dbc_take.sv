@@ -61,17 +61,16 @@ module cps_dbc_take
   // Jobs that can end in a scheduler note start only with a free note slot, so the
   // sequencer never waits on the scheduler and keeps taking its ring appends. A
   // pop can end in an owed flush, so it also waits for the flush note register.
-  // Errors are never held back for the flush note register, because the
-  // completion unit may be waiting for its error queue to drain before it can
-  // take the flush note ahead of them. Jobs that may append wait for ring room,
-  // which only the host's answers to ring writes free.
-  assign class_req[ClassErr] = err_valid_i && ring_room_i;
-  assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i && ring_room_i;
+  // Errors are never held back, because the completion unit may be waiting for
+  // its error queue to drain before it can take the flush note ahead of them.
+  // An append waits for ring room, which the host's answers to ring writes
+  // free, and other jobs that find no room wait in the sequencer instead.
+  assign class_req[ClassErr] = err_valid_i;
+  assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i;
   assign class_req[ClassAppend] = defer_valid_i && !ring_full_i && ring_room_i;
   assign class_req[ClassPop] = ring_pending_i && sch_dbc_room_i && note_push_ready_i &&
       !flush_busy_i;
-  assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i) &&
-      (ring_room_i || (db_entry_i.kind != DbSq && db_entry_i.kind != DbRq));
+  assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i);
   assign class_req[ClassLost] = lost_valid_i && !flush_busy_i;
 
   cps_rr_arb #(

@@ -168,6 +168,7 @@ class Env:
         self.rd_log = []
         self.rd_fail_once = set()
         self.wr_fail_addrs = set()
+        self.wr_done_delay = (2, 8)
         self.wr_log = []
         self.foreign_beats = True
         # scheduler
@@ -320,7 +321,7 @@ class Env:
                 if not beat["last"]:
                     self.note_error("ring write beat without last")
                 # B responses of one ID come back in order
-                due = max([self.cycle + self.rng.randint(2, 8)] + [at for at, _ in done_at[-1:]])
+                due = max([self.cycle + self.rng.randint(*self.wr_done_delay)] + [at for at, _ in done_at[-1:]])
                 done_at.append((due, wr_req["addr"] in self.wr_fail_addrs))
                 wr_req = None
             elif wr_ready and wr_req is None and dut.dbc_dma_wr_req_valid_o.value:
@@ -1244,6 +1245,52 @@ async def ring_entry_write_fails(dut):
     assert most <= 4, f"{most} ring writes and failures outstanding"
     assert [(n["qpn"], n["ring_error"], n["fatal"], n["cause"]) for n in env.flush_notes] == \
         [(index, 1, 1, P.ErrHostBus) for index in failed]
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def owed_flush_waits_for_ring_room(dut):
+    """With four ring writes waiting for their responses, an error that has to owe its flush
+    releases its QP's line and runs again once a response has come, then appends its QP."""
+    env, axil = await start(dut, 16, cycles=60000)
+    env.note_ready_rate = 1.0
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    for qpn in range(20, 26):
+        env.ctx[(KIND_QP, qpn)] = fset(QPC, random_qpc(env.rng, RTS), "common__use_srq", 0)
+    before = env.ctx[(KIND_QP, 25)]
+
+    # A flush note waits, and four appends wait for their write responses
+    env.flush_ready_rate = 0.0
+    env.err_queues["rsp"].append(ERR.pack(qpn=20, cause=P.ErrRemoteNak))
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if int(dut.dbc_cqe_flush_valid_o.value):
+            break
+    env.wr_done_delay = (400, 400)
+    env.defer_queue += [21, 22, 23, 24]
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if len(env.wr_log) == 4:
+            break
+    await ClockCycles(dut.clk, 2)
+    assert len(env.wr_log) == 4 and not int(dut.u_host.ring_room_o.value)
+    mark = len(env.ctx_log)
+    env.err_queues["rqc"].append(ERR.pack(qpn=25, cause=P.ErrRetryExc))
+    await ClockCycles(dut.clk, 100)
+    assert env.ctx[(KIND_QP, 25)] == before, "QP 25 changed without ring room"
+    assert env.ctx_held is None, f"line {env.ctx_held} held through the wait"
+    assert len(env.wr_log) == 4
+
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        if len(env.wr_log) == 5 and not int(dut.u_seq.busy_o.value):
+            break
+    ctx = env.ctx[(KIND_QP, 25)]
+    assert fget(QPC, ctx, "common__state") == ERROR and fget(QPC, ctx, "common__flush_owed") == 1
+    assert fget(QPC, ctx, "common__in_defer_ring") == 1
+    assert int.from_bytes(env.mem_read(RING_BASE + 4 * 4, 4), "little") == 25
+    assert len([e for e in env.ctx_log[mark:] if e[0] == OP_LOCK and e[2] == 25]) == 2
     check_no_errors(env)
 
 
