@@ -1463,8 +1463,10 @@ with ``ring_error`` set, no ranges and the ring index in place of the QPN. The c
 turns it into a ``DEFER_RING_ERROR`` event. A failed entry read is popped and reported at once.
 B responses of ring writes come back in write order, so the unit counts them to know each one's
 index and keeps the failed indices in a four-entry queue, whose entries become jobs of their own.
-Jobs that may append start only while the ring writes in flight and the queued failures number
-fewer than four, so the queue is never full when a failure comes.
+A job appends only while the ring writes in flight and the queued failures number fewer than
+four, so the queue is never full when a failure comes. A ring append job waits for this at its
+start. Any other job that would append (an owed flush) finds out under its lock, and then releases
+the line unchanged and runs again later, as it does when the ring is full.
 
 Failures that no CQE reports become events with cause 10. The completion unit keeps the CQN of each
 CQE write's tag, so a failed CQE write raises ``CQ_ERROR`` for its CQ, and the context cache sends
