@@ -72,6 +72,7 @@ module cps_mtt_xlate
   logic                               hit_q;
   logic                               failed_hit_q;
   logic                               rd_failed;
+  logic       [   Ways-1:0]           rd_failed_way;
   logic       [PtFills-1:0]           fill_match;
   logic                               fill_free_any;
   logic       [PtFillW-1:0]           fill_free;
@@ -99,7 +100,10 @@ module cps_mtt_xlate
 
   assign rd_hit = (rd_way_hit != '0);
 
-  assign rd_failed = rd_en_i && rd_hit && failed_q[rd_set_i][rd_way];
+  // Failed ways are found beside the hit, not through the way index, to keep
+  // the compare path short
+  assign rd_failed_way = rd_en_i ? (rd_way_hit & failed_q[rd_set_i]) : '0;
+  assign rd_failed = (rd_failed_way != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -181,8 +185,10 @@ module cps_mtt_xlate
       if (flush_i) begin
         valid_q <= '0;
       end
-      if (rd_failed) begin
-        valid_q[rd_set_i][rd_way] <= 1'b0;
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (rd_failed_way[way]) begin
+          valid_q[rd_set_i][way] <= 1'b0;
+        end
       end
       if (alloc) begin
         valid_q[alloc_set_i][victim_way]   <= 1'b0;
