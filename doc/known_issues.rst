@@ -206,7 +206,8 @@ Weaknesses found by review, by tests and by reading the design
        free. The QP is not locked meanwhile, but the command unit runs one job at a time and takes
        no error request during the wait, so the wait cycle with the completion unit's error queue
        that owed flushes remove can still return in this corner. ``owed_flush_with_full_ring``
-       covers the wait itself.
+       covers the wait itself. A job that finds four ring writes in flight waits the same way, but
+       only for their write responses.
    * - Owed flushes wait for scheduler room
      - An owed flush is handed over when its QP's entry pops from the deferred send ring, and pops
        wait until the scheduler has room for a QP, because the entries ahead of it may be QPs that
