@@ -45,7 +45,7 @@ module cps_dbc
     input logic [NumCounters-1:0] rqc_cnt_inc_i,
     input logic [NumCounters-1:0] cqe_cnt_inc_i,
     input logic [NumCounters-1:0] sch_cnt_inc_i,
-    input logic [NumCounters-1:0] dma_cnt_inc_i,
+    input logic [1:0][NumCounters-1:0] dma_cnt_inc_i,
 
     // Context port 0
     output logic     dbc_ctx_req_valid_o,
@@ -67,6 +67,7 @@ module cps_dbc
     input  logic                          dbc_dma_wr_beat_ready_i,
     output dma_wr_beat_t                  dbc_dma_wr_beat_o,
     input  logic                          dma_dbc_wr_done_i,
+    input  logic                          dma_dbc_wr_done_error_i,
     input  logic         [DmaCookieW-1:0] dma_dbc_wr_done_cookie_i,
 
     // Scheduler
@@ -117,7 +118,7 @@ module cps_dbc
   localparam int unsigned ErrPorts = 4;
   localparam int unsigned ErrSch = 0;
   localparam int unsigned ErrRqc = 2;
-  localparam int unsigned CntSources = 8;
+  localparam int unsigned CntSources = 9;
   localparam int unsigned CntIndexW = $clog2(NumCounters);
 
   // Register access
@@ -235,7 +236,8 @@ module cps_dbc
     cnt_inc[4] = cqe_cnt_inc_i;
     cnt_inc[5] = sch_cnt_inc_i;
     cnt_inc[6][CntDoorbellDrops] = db_drop;
-    cnt_inc[7] = dma_cnt_inc_i;
+    cnt_inc[7] = dma_cnt_inc_i[0];
+    cnt_inc[8] = dma_cnt_inc_i[1];
   end
 
   cps_dbc_cnt #(
@@ -362,6 +364,11 @@ module cps_dbc
   logic                           rd_ring;
   logic [          DmaRdLenW-1:0] rd_param_len;
   logic [               QpnW-1:0] ring_qpn;
+  logic [               QpnW-1:0] ring_index;
+  logic                           ring_lost_valid;
+  logic [               QpnW-1:0] ring_lost_index;
+  logic                           ring_lost_pop;
+  logic                           ring_room;
   logic                           ring_pop;
   logic                           wr_issue;
   logic [               QpnW-1:0] wr_qpn;
@@ -406,6 +413,11 @@ module cps_dbc
       .dma_rd_rsp_valid_i     (dma_rd_rsp_valid_i),
       .dma_rd_rsp_i           (dma_rd_rsp_i),
       .ring_qpn_i             (ring_qpn),
+      .ring_index_i           (ring_index),
+      .ring_lost_valid_i      (ring_lost_valid),
+      .ring_lost_index_i      (ring_lost_index),
+      .ring_lost_pop_o        (ring_lost_pop),
+      .ring_room_i            (ring_room),
       .ring_pop_o             (ring_pop),
       .wr_issue_o             (wr_issue),
       .wr_qpn_o               (wr_qpn),
@@ -438,6 +450,7 @@ module cps_dbc
       .rd_param_addr_i        (cmd_param),
       .rd_param_len_i         (rd_param_len),
       .ring_qpn_o             (ring_qpn),
+      .ring_index_o           (ring_index),
       .ring_pop_i             (ring_pop),
       .wr_issue_i             (wr_issue),
       .wr_qpn_i               (wr_qpn),
@@ -459,6 +472,11 @@ module cps_dbc
       .dbc_dma_wr_beat_ready_i(dbc_dma_wr_beat_ready_i),
       .dbc_dma_wr_beat_o      (dbc_dma_wr_beat_o),
       .dma_dbc_wr_done_i      (dma_dbc_wr_done_i),
+      .dma_dbc_wr_done_error_i(dma_dbc_wr_done_error_i),
+      .lost_valid_o           (ring_lost_valid),
+      .lost_index_o           (ring_lost_index),
+      .lost_pop_i             (ring_lost_pop),
+      .ring_room_o            (ring_room),
       .dbc_mtt_inv_req_valid_o(dbc_mtt_inv_req_valid_o),
       .dbc_mtt_inv_req_ready_i(dbc_mtt_inv_req_ready_i),
       .dbc_mtt_inv_req_o      (dbc_mtt_inv_req_o)

@@ -55,6 +55,11 @@ module cps_dbc_seq
     input  logic                         dma_rd_rsp_valid_i,
     input  dma_rd_rsp_t                  dma_rd_rsp_i,
     input  logic         [     QpnW-1:0] ring_qpn_i,
+    input  logic         [     QpnW-1:0] ring_index_i,
+    input  logic                         ring_lost_valid_i,
+    input  logic         [     QpnW-1:0] ring_lost_index_i,
+    output logic                         ring_lost_pop_o,
+    input  logic                         ring_room_i,
     output logic                         ring_pop_o,
     output logic                         wr_issue_o,
     output logic         [     QpnW-1:0] wr_qpn_o,
@@ -97,6 +102,7 @@ module cps_dbc_seq
     StReleased,
     StNote,
     StInv,
+    StRetry,
     StDone
   } state_e;
 
@@ -157,6 +163,8 @@ module cps_dbc_seq
   sq_note_t                 note_d;
   logic                     flush_after_q;
   logic                     flush_after_d;
+  logic                     retry_q;
+  logic                     retry_d;
 
   // Flush note to the completion unit
   logic      [  EpochW-1:0] old_epoch_q;
@@ -188,6 +196,10 @@ module cps_dbc_seq
       .db_entry_i       (db_entry_i),
       .note_push_ready_i(note_push_ready_i),
       .flush_busy_i     (flush_valid_q),
+      .lost_valid_i     (ring_lost_valid_i),
+      .lost_index_i     (ring_lost_index_i),
+      .lost_pop_o       (ring_lost_pop_o),
+      .ring_room_i      (ring_room_i),
       .take_o           (take),
       .job_o            (job_q),
       .num_o            (num_q),
@@ -302,6 +314,20 @@ module cps_dbc_seq
 
   logic cmd_beat;
   logic is_doorbell;
+  logic ring_blocked;
+
+  assign ring_blocked = ring_full_i || !ring_room_i;
+
+  // A lost ring entry has no QP, so its note names the ring index instead
+  function automatic qp_flush_t ring_error_note(logic [QpnW-1:0] index);
+    qp_flush_t note;
+    note = '0;
+    note.qpn = index;
+    note.fatal = 1'b1;
+    note.cause = ErrHostBus;
+    note.ring_error = 1'b1;
+    return note;
+  endfunction
 
   assign cmd_beat = dma_rd_rsp_valid_i && (dma_rd_rsp_i.client == DmaClientCmd);
   assign is_doorbell = (job_q == JobDbSq) || (job_q == JobDbRq) || (job_q == JobDbSrq) ||
@@ -330,6 +356,7 @@ module cps_dbc_seq
     note_pend_d = note_pend_q;
     note_d = note_q;
     flush_after_d = flush_after_q;
+    retry_d = retry_q;
     flush_pend_d = flush_pend_q;
     flush_note_d = dbc_cqe_flush_o;
     write_banks_d = write_banks_q;
@@ -352,6 +379,7 @@ module cps_dbc_seq
           note_pend_d = 1'b0;
           flush_after_d = 1'b0;
           flush_pend_d = 1'b0;
+          retry_d = 1'b0;
         end
       end
 
@@ -368,7 +396,11 @@ module cps_dbc_seq
         inv_issue_o = start_inv;
         db_drop_o = start_drop;
         status_d = start_status;
-        if (start_ctx) begin
+        if (job_q == JobRingLost) begin
+          flush_note_d = ring_error_note(num_q);
+          flush_pend_d = 1'b1;
+          state_d = StReleased;
+        end else if (start_ctx) begin
           state_d = StCtx;
         end else if (start_read) begin
           state_d = StRead;
@@ -415,10 +447,16 @@ module cps_dbc_seq
           cur_state_d = line_qp.common.state;
           rd_issue_o = 1'b1;
           state_d = StRead;
-        end else if (edit_append && ring_full_i) begin
+        end else if (edit_append && ring_blocked) begin
           // A full ring holds stale entries of re-created QPs, so an owed flush has no place
-          // in it. We keep the line until the note register is free and the flush can go.
-          state_d = StLocked;
+          // in it, and four ring writes in flight leave no room to report a failed one. We
+          // release the line unchanged and run the job again once the note register is
+          // free or the ring has room, so that nobody waits on this QP's lock meanwhile.
+          ctx_issue = 1'b1;
+          ctx_op_d = CtxOpUnlock;
+          ctx_banks_d = '0;
+          retry_d = 1'b1;
+          state_d = StCtx;
         end else begin
           ctx_issue = 1'b1;
           ctx_op_d = edit_write ? CtxOpWriteUnlock : CtxOpUnlock;
@@ -443,8 +481,8 @@ module cps_dbc_seq
       end
 
       // Parameter block or ring entry from host memory. A failed read is
-      // marked on its last beat, and nothing of it is used: a ring entry is
-      // dropped and a command ends with a host error.
+      // marked on its last beat, and nothing of it is used. A command ends
+      // with a host error, and a lost ring entry is reported by its index.
       StRead: begin
         if (cmd_beat) begin
           rd_failed_d = dma_rd_rsp_i.error;
@@ -507,7 +545,11 @@ module cps_dbc_seq
           if (dma_rd_rsp_i.last && dma_rd_rsp_i.error && job_q != JobModifyQp) begin
             ctx_issue = 1'b0;
             state_d   = StDone;
-            if (job_q != JobPop) begin
+            if (job_q == JobPop) begin
+              flush_note_d = ring_error_note(ring_index_i);
+              flush_pend_d = 1'b1;
+              state_d = StReleased;
+            end else begin
               status_d = CmdStHostError;
             end
           end
@@ -516,8 +558,12 @@ module cps_dbc_seq
 
       // ModifyQp checks; a refused command releases the line unchanged
       StModify: begin
-        if ((modify_status == CmdStOk) && modify_append && ring_full_i) begin
-          state_d = StModify;
+        if ((modify_status == CmdStOk) && modify_append && ring_blocked) begin
+          ctx_issue = 1'b1;
+          ctx_op_d = CtxOpUnlock;
+          ctx_banks_d = '0;
+          retry_d = 1'b1;
+          state_d = StCtx;
         end else begin
           ctx_issue = 1'b1;
           ctx_op_d = CtxOpUnlock;
@@ -559,7 +605,9 @@ module cps_dbc_seq
 
       StReleased: begin
         epoch_pend_d = 1'b0;
-        if (flush_after_q) begin
+        if (retry_q) begin
+          state_d = StRetry;
+        end else if (flush_after_q) begin
           flush_after_d = 1'b0;
           ctx_issue = 1'b1;
           ctx_op_d = CtxOpFlush;
@@ -574,6 +622,14 @@ module cps_dbc_seq
         if (note_push_ready_i) begin
           note_pend_d = 1'b0;
           state_d = StDone;
+        end
+      end
+
+      // Unlocked wait of a job that found the ring full, then the job from its start
+      StRetry: begin
+        if (!flush_valid_q || !ring_blocked) begin
+          retry_d = 1'b0;
+          state_d = StStart;
         end
       end
 
@@ -601,6 +657,7 @@ module cps_dbc_seq
       epoch_pend_q <= 1'b0;
       note_pend_q <= 1'b0;
       flush_after_q <= 1'b0;
+      retry_q <= 1'b0;
       flush_pend_q <= 1'b0;
       cur_state_q <= QpsReset;
       new_state_q <= QpsReset;
@@ -615,6 +672,7 @@ module cps_dbc_seq
       epoch_pend_q <= epoch_pend_d;
       note_pend_q <= note_pend_d;
       flush_after_q <= flush_after_d;
+      retry_q <= retry_d;
       flush_pend_q <= flush_pend_d;
       cur_state_q <= cur_state_d;
       new_state_q <= new_state_d;
@@ -640,6 +698,11 @@ module cps_dbc_seq
     end
   end
 
+  logic flush_load;
+
+  assign flush_load = (state_q == StStart) || (state_q == StLocked) || (state_q == StModify) ||
+      (state_q == StRead);
+
   cps_dbc_port u_port (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -658,7 +721,7 @@ module cps_dbc_seq
       .dbc_ctx_req_ready_i  (dbc_ctx_req_ready_i),
       .dbc_ctx_req_o        (dbc_ctx_req_o),
       .ctx_dbc_rsp_i        (ctx_dbc_rsp_i),
-      .flush_load_i         (state_q == StLocked || state_q == StModify),
+      .flush_load_i         (flush_load),
       .flush_note_i         (flush_note_d),
       .flush_hand_i         (state_q == StReleased && flush_pend_q),
       .flush_busy_o         (flush_valid_q),

@@ -238,7 +238,7 @@ module cps_engine
   logic [PayTickets-1:0] dma_txb_landed;
   logic [PayTickets-1:0] dma_txb_early;
   dma_pay_beat_t dma_txb_pay_beat;
-  logic [NumCounters-1:0] dma_cnt_inc;
+  logic [1:0][NumCounters-1:0] dma_cnt_inc;
 
   logic dma_ctx_wr_done_error;
   logic dma_rsp_wr_done_error;
@@ -247,10 +247,7 @@ module cps_engine
   ctx_host_err_t ctx_cqe_err;
   logic ctx_cqe_err_ready;
   logic ctx_cqe_err_valid;
-  // A failed ring append of the command unit is only counted
-  /* verilator lint_off UNUSEDSIGNAL */
   logic dma_dbc_wr_done_error;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Invalidation fence
   logic mtt_dma_fence_valid;
@@ -576,6 +573,7 @@ module cps_engine
       .dbc_dma_wr_beat_ready_i(dbc_dma_wr_beat_ready),
       .dbc_dma_wr_beat_o(dbc_dma_wr_beat),
       .dma_dbc_wr_done_i(dma_dbc_wr_done),
+      .dma_dbc_wr_done_error_i(dma_dbc_wr_done_error),
       .dma_dbc_wr_done_cookie_i(dma_dbc_wr_done_cookie),
       .dbc_sch_note_valid_o(dbc_sch_note_valid),
       .dbc_sch_note_ready_i(dbc_sch_note_ready),

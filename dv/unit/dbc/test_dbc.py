@@ -166,6 +166,9 @@ class Env:
         # host memory
         self.mem = {}
         self.rd_log = []
+        self.rd_fail_once = set()
+        self.wr_fail_addrs = set()
+        self.wr_done_delay = (2, 8)
         self.wr_log = []
         self.foreign_beats = True
         # scheduler
@@ -277,6 +280,7 @@ class Env:
             self.cycle += 1
             dut.dma_rd_rsp_valid_i.value = 0
             dut.dma_dbc_wr_done_i.value = 0
+            dut.dma_dbc_wr_done_error_i.value = 0
             if beats and beats[0][0] <= self.cycle:
                 dut.dma_rd_rsp_valid_i.value = 1
                 dut.dma_rd_rsp_i.value = beats.pop(0)[1]
@@ -284,9 +288,10 @@ class Env:
                 dut.dma_rd_rsp_valid_i.value = 1
                 dut.dma_rd_rsp_i.value = RD_RSP.pack(client=P.DmaClientWqe, beat=0, last=1,
                                                      data=self.rng.getrandbits(512))
-            if done_at and done_at[0] <= self.cycle:
-                done_at.pop(0)
+            if done_at and done_at[0][0] <= self.cycle:
+                _, failed = done_at.pop(0)
                 dut.dma_dbc_wr_done_i.value = 1
+                dut.dma_dbc_wr_done_error_i.value = int(failed)
             rd_ready = self.rng.random() < 0.7
             wr_ready = self.rng.random() < 0.7
             beat_ready = self.rng.random() < 0.7
@@ -300,10 +305,13 @@ class Env:
                 first = req["addr"] // 64
                 last = (req["addr"] + req["len"] - 1) // 64
                 at = self.cycle + self.rng.randint(3, 10)
+                failed = req["addr"] in self.rd_fail_once
+                self.rd_fail_once.discard(req["addr"])
                 for i, line_index in enumerate(range(first, last + 1)):
                     beats.append((at + i * self.rng.randint(1, 3), RD_RSP.pack(
                         client=P.DmaClientCmd, cookie=req["cookie"], beat=i,
-                        last=int(line_index == last), data=self.line(line_index * 64))))
+                        last=int(line_index == last), error=int(failed),
+                        data=0 if failed else self.line(line_index * 64))))
             if beat_ready and wr_req is not None and dut.dbc_dma_wr_beat_valid_o.value:
                 beat = WR_BEAT.unpack(int(dut.dbc_dma_wr_beat_o.value))
                 data = beat["data"].to_bytes(64, "little")
@@ -312,7 +320,9 @@ class Env:
                 self.wr_log.append((wr_req, beat))
                 if not beat["last"]:
                     self.note_error("ring write beat without last")
-                done_at.append(self.cycle + self.rng.randint(2, 8))
+                # B responses of one ID come back in order
+                due = max([self.cycle + self.rng.randint(*self.wr_done_delay)] + [at for at, _ in done_at[-1:]])
+                done_at.append((due, wr_req["addr"] in self.wr_fail_addrs))
                 wr_req = None
             elif wr_ready and wr_req is None and dut.dbc_dma_wr_req_valid_o.value:
                 wr_req = WR_REQ.unpack(int(dut.dbc_dma_wr_req_o.value))
@@ -392,7 +402,7 @@ def tie_inputs(dut):
                  "s_axil_wstrb_i", "s_axil_araddr_i", "s_axil_arprot_i",
                  "dbc_ctx_req_ready_i", "ctx_dbc_rsp_valid_i", "ctx_dbc_rsp_i",
                  "dbc_dma_rd_req_ready_i", "dma_rd_rsp_valid_i", "dma_rd_rsp_i",
-                 "dbc_dma_wr_req_ready_i", "dbc_dma_wr_beat_ready_i", "dma_dbc_wr_done_i",
+                 "dbc_dma_wr_req_ready_i", "dbc_dma_wr_beat_ready_i", "dma_dbc_wr_done_i", "dma_dbc_wr_done_error_i",
                  "dma_dbc_wr_done_cookie_i", "dbc_sch_note_ready_i", "sch_dbc_defer_valid_i",
                  "sch_dbc_defer_i", "sch_dbc_room_i", "dbc_mtt_inv_req_ready_i",
                  "mtt_dbc_inv_rsp_valid_i", "mtt_dbc_inv_rsp_i",
@@ -509,7 +519,7 @@ def flush_note(ctx, qpn, both, cause=0, sq=None, rq=None):
     return {"qpn": qpn, "fatal": int(cause != 0), "cause": cause, "sq_from": sq_from,
             "sq_to": sq_to, "send_cqn": fget(QPC, ctx, "common__send_cqn"), "rq_from": rq_from,
             "rq_to": rq_to, "recv_cqn": fget(QPC, ctx, "common__recv_cqn"),
-            "last_wqe": int(both and bool(srq))}
+            "last_wqe": int(both and bool(srq)), "ring_error": 0}
 
 
 # ---------------------------------------------------------------------------
@@ -1057,15 +1067,18 @@ async def counters_sum_pulses(dut):
     env, axil = await start(dut, 7)
     units = ("rxp", "txb", "rsp", "rqc", "cqe", "sch", "dma")
     expect = [0] * P.NumCounters
+    # the DMA drives two rows, its reads and its writes
     for _ in range(200):
-        pulses = {u: env.rng.getrandbits(P.NumCounters) for u in units}
+        pulses = {u: env.rng.getrandbits(P.NumCounters * (2 if u == "dma" else 1)) for u in units}
         env.cnt_pulses.append(pulses)
         for u in units:
             for c in range(P.NumCounters):
-                expect[c] += pulses[u] >> c & 1
+                expect[c] += (pulses[u] >> c & 1) + (pulses[u] >> (c + P.NumCounters) & 1)
     # every source on the same counter in one cycle
-    env.cnt_pulses.append({u: 1 << P.CntDropPkey for u in units})
-    expect[P.CntDropPkey] += len(units)
+    pkey = {u: 1 << P.CntDropPkey for u in units}
+    pkey["dma"] |= 1 << (P.CntDropPkey + P.NumCounters)
+    env.cnt_pulses.append(pkey)
+    expect[P.CntDropPkey] += len(units) + 1
     await ClockCycles(dut.clk, 220)
     for c in range(P.NumCounters):
         got, resp = await rd32(axil, REG["RegCounterBase"] + 4 * c)
@@ -1158,6 +1171,126 @@ async def deferred_ring(dut):
     ring_notes = env.notes[3:]
     assert [n["qpn"] for n in ring_notes] == list(range(1, MAX_QPS)) + [0]
     assert all(n["from_ring"] for n in ring_notes)
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def ring_entry_read_fails(dut):
+    """A ring entry whose read fails is popped and reported to the completion unit as a ring
+    error naming its index, with no QP and no CQE. Its QP keeps its flag until a reset clears it,
+    and the other entries pop as usual."""
+    env, axil = await start(dut, 14, cycles=80000)
+    env.note_ready_rate = 1.0
+    env.flush_ready_rate = 1.0
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    qpns = [12, 7, 25, 30]
+    for qpn in qpns:
+        env.ctx[(KIND_QP, qpn)] = fset(QPC, random_qpc(env.rng, RTS), "req__sq_pi", 0x40 + qpn)
+    env.defer_queue += qpns
+    await settle(env)
+    assert len(env.wr_log) == 4
+    env.rd_fail_once.add(RING_BASE + 4 * 1)
+    env.room = 1
+    await settle(env)
+    env.room = 0
+    assert int(dut.dbc_sch_defer_pending_o.value) == 0
+    assert env.flush_notes == [{"qpn": 1, "fatal": 1, "cause": P.ErrHostBus, "sq_from": 0, "sq_to": 0,
+                                "send_cqn": 0, "rq_from": 0, "rq_to": 0, "recv_cqn": 0,
+                                "last_wqe": 0, "ring_error": 1}]
+    assert env.notes == [{"qpn": q, "sq_pi": 0x40 + q, "from_ring": 1, "drain": 0} for q in (12, 25, 30)]
+    assert fget(QPC, env.ctx[(KIND_QP, 7)], "common__in_defer_ring") == 1
+    for qpn in (12, 25, 30):
+        assert fget(QPC, env.ctx[(KIND_QP, qpn)], "common__in_defer_ring") == 0
+
+    # A reset clears the flag, and back in RTS the QP is queued and pops once
+    put_block(env, PARAM_BASE, modify_block(1, {"common": RESET}), 128)
+    assert await command(env, axil, P.CmdModifyQp, 7, PARAM_BASE) == P.CmdStOk
+    assert fget(QPC, env.ctx[(KIND_QP, 7)], "common__in_defer_ring") == 0
+    env.ctx[(KIND_QP, 7)] = fset(QPC, env.ctx[(KIND_QP, 7)], "common__state", RTS)
+    env.defer_queue.append(7)
+    await settle(env)
+    assert len(env.wr_log) == 5
+    env.room = 1
+    await settle(env)
+    assert [n["qpn"] for n in env.notes[3:]] == [7]
+    assert len(env.flush_notes) == 1
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def ring_entry_write_fails(dut):
+    """Ring appends whose writes fail are each reported to the completion unit as a ring error
+    naming the entry's index, one note each, even when they fail back to back. No more appends
+    are in flight than the failure queue can hold."""
+    env, axil = await start(dut, 15, cycles=80000)
+    env.note_ready_rate = 1.0
+    env.flush_ready_rate = 0.3
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    qpns = list(range(2, 14))
+    for qpn in qpns:
+        env.ctx[(KIND_QP, qpn)] = random_qpc(env.rng, RTS)
+    failed = [1, 2, 3, 4, 5, 9]
+    env.wr_fail_addrs = {RING_BASE + 4 * index for index in failed}
+    env.defer_queue += qpns
+    most = 0
+    for _ in range(3000):
+        await RisingEdge(dut.clk)
+        most = max(most, int(dut.u_host.wr_pend_q.value) + int(dut.u_host.lost_count.value))
+        if len(env.wr_log) == len(qpns) and len(env.flush_notes) == len(failed):
+            break
+    await settle(env)
+    assert len(env.wr_log) == len(qpns)
+    assert most <= 4, f"{most} ring writes and failures outstanding"
+    assert [(n["qpn"], n["ring_error"], n["fatal"], n["cause"]) for n in env.flush_notes] == \
+        [(index, 1, 1, P.ErrHostBus) for index in failed]
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def owed_flush_waits_for_ring_room(dut):
+    """With four ring writes waiting for their responses, an error that has to owe its flush
+    releases its QP's line and runs again once a response has come, then appends its QP."""
+    env, axil = await start(dut, 16, cycles=60000)
+    env.note_ready_rate = 1.0
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    for qpn in range(20, 26):
+        env.ctx[(KIND_QP, qpn)] = fset(QPC, random_qpc(env.rng, RTS), "common__use_srq", 0)
+    before = env.ctx[(KIND_QP, 25)]
+
+    # A flush note waits, and four appends wait for their write responses
+    env.flush_ready_rate = 0.0
+    env.err_queues["rsp"].append(ERR.pack(qpn=20, cause=P.ErrRemoteNak))
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if int(dut.dbc_cqe_flush_valid_o.value):
+            break
+    env.wr_done_delay = (400, 400)
+    env.defer_queue += [21, 22, 23, 24]
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if len(env.wr_log) == 4:
+            break
+    await ClockCycles(dut.clk, 2)
+    assert len(env.wr_log) == 4 and not int(dut.u_host.ring_room_o.value)
+    mark = len(env.ctx_log)
+    env.err_queues["rqc"].append(ERR.pack(qpn=25, cause=P.ErrRetryExc))
+    await ClockCycles(dut.clk, 100)
+    assert env.ctx[(KIND_QP, 25)] == before, "QP 25 changed without ring room"
+    assert env.ctx_held is None, f"line {env.ctx_held} held through the wait"
+    assert len(env.wr_log) == 4
+
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        if len(env.wr_log) == 5 and not int(dut.u_seq.busy_o.value):
+            break
+    ctx = env.ctx[(KIND_QP, 25)]
+    assert fget(QPC, ctx, "common__state") == ERROR and fget(QPC, ctx, "common__flush_owed") == 1
+    assert fget(QPC, ctx, "common__in_defer_ring") == 1
+    assert int.from_bytes(env.mem_read(RING_BASE + 4 * 4, 4), "little") == 25
+    assert len([e for e in env.ctx_log[mark:] if e[0] == OP_LOCK and e[2] == 25]) == 2
     check_no_errors(env)
 
 
@@ -1382,7 +1515,8 @@ async def flush_owed_while_note_waits(dut):
 async def owed_flush_with_full_ring(dut):
     """A full deferred ring holds a stale entry, here made by clearing a queued QP's flag as a
     re-created QP has it. An error of that QP while a flush note waits has no place in the ring,
-    so the job keeps its line until the note has gone and then hands its flush over at once."""
+    so the job releases its line unchanged, waits without it until the note has gone, and then
+    runs again and hands its flush over at once."""
     env, axil = await start(dut, 13, cycles=60000)
     await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
     await wr32(axil, REG["RegDeferSendBaseHi"], 0)
@@ -1400,10 +1534,14 @@ async def owed_flush_with_full_ring(dut):
         await RisingEdge(dut.clk)
         if int(dut.dbc_cqe_flush_valid_o.value):
             break
+    mark = len(env.ctx_log)
     env.err_queues["rqc"].append(ERR.pack(qpn=5, cause=P.ErrRetryExc))
     await ClockCycles(dut.clk, 300)
     assert env.ctx[(KIND_QP, 5)] == before[5], "QP 5 changed while the ring was full"
     assert len(env.wr_log) == MAX_QPS and int(dut.u_seq.busy_o.value)
+    assert env.ctx_held is None, f"line {env.ctx_held} held through the wait"
+    locks = [entry for entry in env.ctx_log[mark:] if entry[0] == OP_LOCK and entry[2] == 5]
+    assert len(locks) == 1, "QP 5 locked again before the note had gone"
 
     env.flush_ready_rate = 1.0
     await settle(env)
