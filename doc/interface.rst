@@ -1893,6 +1893,8 @@ so software writes 0 to 3 there. Every event goes to exactly one queue:
      - The queue of the QP's send CQ (``send_cqn``), whichever queue its receive CQ uses.
    * - ``SRQ_LIMIT``
      - Queue 0, because an SRQ has no CQ of its own.
+   * - ``DEFER_RING_ERROR``
+     - Queue 0, because a ring entry names no CQ.
    * - ``QP_FATAL`` and ``CQ_ERROR`` of a failed context read or write-back
      - Queue 0, because the context that leads to the queue could not be read.
    * - A QP event whose send CQ the context cache refuses to lock (a CQN out of range, for example)

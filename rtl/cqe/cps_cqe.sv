@@ -23,16 +23,16 @@ module cps_cqe
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Completion requests
-    input  logic                   rsp_cqe_req_valid_i,
-    output logic                   rsp_cqe_req_ready_o,
-    input  cqe_req_t               rsp_cqe_req_i,
-    input  logic     [RspSeqW-1:0] rsp_cqe_handed_i,
-    input  logic     [RspSeqW-1:0] rsp_cqe_done_i,
-    input  logic     [        1:0] rsp_cqe_queued_i,
-    input  logic                   rqc_cqe_req_valid_i,
-    output logic                   rqc_cqe_req_ready_o,
-    input  cqe_req_t               rqc_cqe_req_i,
-    input  logic  [RqcCqeCountW-1:0] rqc_cqe_queued_i,
+    input  logic                        rsp_cqe_req_valid_i,
+    output logic                        rsp_cqe_req_ready_o,
+    input  cqe_req_t                    rsp_cqe_req_i,
+    input  logic     [     RspSeqW-1:0] rsp_cqe_handed_i,
+    input  logic     [     RspSeqW-1:0] rsp_cqe_done_i,
+    input  logic     [             1:0] rsp_cqe_queued_i,
+    input  logic                        rqc_cqe_req_valid_i,
+    output logic                        rqc_cqe_req_ready_o,
+    input  cqe_req_t                    rqc_cqe_req_i,
+    input  logic     [RqcCqeCountW-1:0] rqc_cqe_queued_i,
 
     // CQ context, context-cache port 4
     output logic     cqe_ctx_req_valid_o,
@@ -319,7 +319,7 @@ module cps_cqe
     end
   end
 
-  // A QP event whose CQ cannot be locked goes to event queue 0
+  // A QP event whose CQ cannot be locked, and a ring error, go to event queue 0
   always_comb begin
     item             = '0;
     item.cqe_valid   = !discard;
@@ -341,12 +341,13 @@ module cps_cqe
       item.event_type  = EvSrqLimit;
       item.number      = QpnW'(rsp_cqe_srq_i);
     end else if (queue_entry.is_event) begin
-      item             = '0;
+      item = '0;
       item.event_valid = 1'b1;
-      item.event_type  = queue_entry.event_type;
-      item.cause       = queue_entry.cause;
-      item.number      = queue_head.qpn;
-      item.eqn         = (state_q == CsOrphan) ? '0 : cqc_q.eqn[EqnW-1:0];
+      item.event_type = queue_entry.event_type;
+      item.cause = queue_entry.cause;
+      item.number = queue_head.qpn;
+      item.eqn         = ((state_q == CsOrphan) || (queue_entry.event_type == EvDeferRingError)) ?
+          '0 : cqc_q.eqn[EqnW-1:0];
     end
   end
 
