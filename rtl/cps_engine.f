@@ -59,6 +59,7 @@ rsp/cps_rsp_ctl.sv
 rsp/cps_rsp_place.sv
 rsp/cps_rsp_ack.sv
 rsp/cps_rsp_hold.sv
+rsp/cps_rsp_inv.sv
 rsp/cps_rsp.sv
 rdr/cps_rdr_pkg.sv
 rdr/cps_rdr_replay.sv

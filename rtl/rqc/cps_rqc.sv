@@ -367,10 +367,9 @@ module cps_rqc
       .job_done_o              (),
       .cqe_count_o             (),
       .rsp_mtt_used_o          (place_mtt_used),
-      .inv_asked_i             (1'b0),
       .mtt_rsp_inv_rsp_valid_i (1'b0),
       .mtt_rsp_inv_rsp_i       ('0),
-      .inv_free_o              ()
+      .inv_taken_o             ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

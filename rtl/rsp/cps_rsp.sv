@@ -125,8 +125,17 @@ module cps_rsp
 
   localparam int unsigned JobDepth = 4;
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
+  localparam int unsigned InvSlots = 2;
+  localparam int unsigned CqeDepth = 3;
 
-  logic inv_free;
+  logic inv_room;
+  logic cqe_room;
+  logic inv_push_valid;
+  mtt_inv_req_t inv_push;
+  logic [QpnW-1:0] inv_check_qpn;
+  logic [KeyW-1:0] inv_check_key;
+  logic inv_check_hit;
+  logic inv_taken;
 
   // The queue counts are left to the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -302,55 +311,80 @@ module cps_rsp
   cps_rsp_ctl #(
       .RESP_RESOURCES(RESP_RESOURCES)
   ) u_ctl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .retire_valid_i     (retire_valid),
+      .retire_i           (retire_note_t'(retire_bits)),
+      .retire_pop_o       (retire_pop),
+      .atomic_room_i      (atomic_room),
+      .atomic_open_i      (atomic_lock_open),
+      .atomic_new_o       (atomic_new),
+      .head_valid_i       (head_valid),
+      .head_desc_i        (head_desc),
+      .head_wqe_valid_i   (head_wqe_valid),
+      .head_wqe_key_i     (head_wqe_key),
+      .head_wqe_i         (head_wqe),
+      .head_pd_i          (head_pd),
+      .head_pop_o         (head_pop),
+      .head_srq_done_o    (head_srq_done),
+      .ctl_ctx_req_valid_o(ctl_req_valid),
+      .ctl_ctx_req_ready_i(ctl_req_ready),
+      .ctl_ctx_req_o      (ctl_req),
+      .ctl_ctx_rsp_valid_i(ctl_rsp_valid),
+      .ctl_ctx_rsp_i      (ctl_rsp),
+      .ctl_idle_o         (ctl_idle),
+      .srq_note_valid_o   (srq_note_valid),
+      .srq_note_num_o     (srq_note_num),
+      .srq_note_ctx_o     (srq_note_ctx),
+      .srq_limit_valid_o  (srq_limit_valid),
+      .wqe_req_valid_o    (wqe_req_valid),
+      .wqe_req_key_o      (wqe_req_key),
+      .wqe_req_loc_o      (wqe_req_loc),
+      .wqe_rsp_valid_i    (wqe_rsp_valid),
+      .wqe_rsp_data_i     (wqe_rsp_data),
+      .rsp_mtt_req_valid_o(rsp_mtt_req_valid_o),
+      .rsp_mtt_req_ready_i(rsp_mtt_req_ready_i),
+      .rsp_mtt_req_o      (rsp_mtt_req_o),
+      .mtt_rsp_rsp_valid_i(mtt_rsp_rsp_valid_i),
+      .mtt_rsp_rsp_ready_o(mtt_rsp_rsp_ready_o),
+      .mtt_rsp_rsp_i      (mtt_rsp_rsp_i),
+      .rsp_mtt_drop_o     (rsp_mtt_drop_o),
+      .inv_room_i         (inv_room),
+      .cqe_room_i         (cqe_room),
+      .inv_push_valid_o   (inv_push_valid),
+      .inv_push_o         (inv_push),
+      .inv_check_qpn_o    (inv_check_qpn),
+      .inv_check_key_o    (inv_check_key),
+      .inv_check_hit_i    (inv_check_hit),
+      .place_room_i       (place_push_ready),
+      .place_job_valid_o  (place_push_valid),
+      .place_job_o        (place_push),
+      .ack_room_i         (ack_push_ready),
+      .ack_job_valid_o    (ack_push_valid),
+      .ack_job_o          (ack_ctl_job),
+      .cnt_inc_o          (ctl_cnt_inc)
+  );
+
+  // Invalidations waiting for the translation unit
+  cps_rsp_inv #(
+      .Slots   (InvSlots),
+      .CqeDepth(CqeDepth)
+  ) u_inv (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .retire_valid_i         (retire_valid),
-      .retire_i               (retire_note_t'(retire_bits)),
-      .retire_pop_o           (retire_pop),
-      .atomic_room_i          (atomic_room),
-      .atomic_open_i          (atomic_lock_open),
-      .atomic_new_o           (atomic_new),
-      .head_valid_i           (head_valid),
-      .head_desc_i            (head_desc),
-      .head_wqe_valid_i       (head_wqe_valid),
-      .head_wqe_key_i         (head_wqe_key),
-      .head_wqe_i             (head_wqe),
-      .head_pd_i              (head_pd),
-      .head_pop_o             (head_pop),
-      .head_srq_done_o        (head_srq_done),
-      .ctl_ctx_req_valid_o    (ctl_req_valid),
-      .ctl_ctx_req_ready_i    (ctl_req_ready),
-      .ctl_ctx_req_o          (ctl_req),
-      .ctl_ctx_rsp_valid_i    (ctl_rsp_valid),
-      .ctl_ctx_rsp_i          (ctl_rsp),
-      .ctl_idle_o             (ctl_idle),
-      .srq_note_valid_o       (srq_note_valid),
-      .srq_note_num_o         (srq_note_num),
-      .srq_note_ctx_o         (srq_note_ctx),
-      .srq_limit_valid_o      (srq_limit_valid),
-      .wqe_req_valid_o        (wqe_req_valid),
-      .wqe_req_key_o          (wqe_req_key),
-      .wqe_req_loc_o          (wqe_req_loc),
-      .wqe_rsp_valid_i        (wqe_rsp_valid),
-      .wqe_rsp_data_i         (wqe_rsp_data),
-      .rsp_mtt_req_valid_o    (rsp_mtt_req_valid_o),
-      .rsp_mtt_req_ready_i    (rsp_mtt_req_ready_i),
-      .rsp_mtt_req_o          (rsp_mtt_req_o),
-      .mtt_rsp_rsp_valid_i    (mtt_rsp_rsp_valid_i),
-      .mtt_rsp_rsp_ready_o    (mtt_rsp_rsp_ready_o),
-      .mtt_rsp_rsp_i          (mtt_rsp_rsp_i),
-      .rsp_mtt_drop_o         (rsp_mtt_drop_o),
-      .inv_free_i             (inv_free),
+      .push_valid_i           (inv_push_valid),
+      .push_req_i             (inv_push),
+      .push_qpn_i             (head_desc.qpn),
+      .cqe_handed_i           (place_push_valid && place_push_ready && place_push.cqe_valid),
+      .inv_taken_i            (inv_taken),
+      .inv_room_o             (inv_room),
+      .cqe_room_o             (cqe_room),
+      .check_qpn_i            (inv_check_qpn),
+      .check_key_i            (inv_check_key),
+      .check_hit_o            (inv_check_hit),
       .rsp_mtt_inv_req_valid_o(rsp_mtt_inv_req_valid_o),
       .rsp_mtt_inv_req_ready_i(rsp_mtt_inv_req_ready_i),
-      .rsp_mtt_inv_req_o      (rsp_mtt_inv_req_o),
-      .place_room_i           (place_push_ready),
-      .place_job_valid_o      (place_push_valid),
-      .place_job_o            (place_push),
-      .ack_room_i             (ack_push_ready),
-      .ack_job_valid_o        (ack_push_valid),
-      .ack_job_o              (ack_ctl_job),
-      .cnt_inc_o              (ctl_cnt_inc)
+      .rsp_mtt_inv_req_o      (rsp_mtt_inv_req_o)
   );
 
   // SRQ limit events wait here for the completion unit. The lock stage never
@@ -534,7 +568,11 @@ module cps_rsp
     end
   end
 
-  cps_rsp_place u_place (
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_rsp_place #(
+      .CqeDepth(CqeDepth),
+      .InvSlots(InvSlots)
+  ) u_place (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .job_valid_i             (place_go),
@@ -564,11 +602,11 @@ module cps_rsp
       .job_done_o              (place_done),
       .cqe_count_o             (rsp_cqe_queued_o),
       .rsp_mtt_used_o          (rsp_mtt_used_o),
-      .inv_asked_i             (rsp_mtt_inv_req_valid_o && rsp_mtt_inv_req_ready_i),
       .mtt_rsp_inv_rsp_valid_i (mtt_rsp_inv_rsp_valid_i),
       .mtt_rsp_inv_rsp_i       (mtt_rsp_inv_rsp_i),
-      .inv_free_o              (inv_free)
+      .inv_taken_o             (inv_taken)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // ACKs

@@ -9,6 +9,8 @@
 // if the locked context confirms its inputs. Retire notes of the read
 // responder take the same path ahead of packets: they lock the QP to give
 // back its responder resource and post any error that waited for them.
+// A SEND with Invalidate queues its invalidation at the hand-off and never
+// waits for the translation unit.
 module cps_rsp_ctl
   import cps_pkg::*;
   import cps_rsp_pkg::*;
@@ -60,11 +62,14 @@ module cps_rsp_ctl
     output logic                           mtt_rsp_rsp_ready_o,
     input  mtt_rsp_t                       mtt_rsp_rsp_i,
     output logic         [            1:0] rsp_mtt_drop_o,
-    // Invalidation by a SEND with Invalidate
-    input  logic                           inv_free_i,
-    output logic                           rsp_mtt_inv_req_valid_o,
-    input  logic                           rsp_mtt_inv_req_ready_i,
-    output mtt_inv_req_t                   rsp_mtt_inv_req_o,
+    // Invalidations by SENDs with Invalidate
+    input  logic                           inv_room_i,
+    input  logic                           cqe_room_i,
+    output logic                           inv_push_valid_o,
+    output mtt_inv_req_t                   inv_push_o,
+    output logic         [       QpnW-1:0] inv_check_qpn_o,
+    output logic         [       KeyW-1:0] inv_check_key_o,
+    input  logic                           inv_check_hit_i,
     // Later stages
     input  logic                           place_room_i,
     output logic                           place_job_valid_o,
@@ -138,7 +143,7 @@ module cps_rsp_ctl
   logic mtt_drop;
   logic early_fits;
   logic hand_off;
-  logic inv_q;
+  logic key_blocked_q;
   logic pay_nonzero;
 
   assign desc = head_desc_i;
@@ -192,6 +197,9 @@ module cps_rsp_ctl
       .abandon_i      (abandon_q),
       .abandon_flush_i(abandon_flush_q),
       .rq_ci_i        (rq_ci_q),
+      .key_blocked_i  (key_blocked_q),
+      .inv_room_i     (inv_room_i),
+      .cqe_room_i     (cqe_room_i),
       .wqe_key_o      (wqe_key),
       .wqe_loc_o      (wqe_loc),
       .mtt_req_o      (mtt_need),
@@ -356,7 +364,7 @@ module cps_rsp_ctl
         ctl_ctx_req_o.wdata    = CtxLineW'(new_srqc_q);
       end
       CtQpWrite: begin
-        ctl_ctx_req_valid_o    = !inv_q;
+        ctl_ctx_req_valid_o    = 1'b1;
         ctl_ctx_req_o.op       = (wr_banks_q != '0) ? CtxOpWriteUnlock : CtxOpUnlock;
         ctl_ctx_req_o.kind     = CtxKindQp;
         ctl_ctx_req_o.num      = lock_qpn;
@@ -375,8 +383,7 @@ module cps_rsp_ctl
   // peek can see the context before this write, and the next head is loaded
   // while the unlock is answered.
   // ---------------------------------------------------------------------------
-  assign hand_off = (state_q == CtFinish) ||
-      ((state_q == CtQpWrite) && ctl_ctx_req_ready_i && !inv_q);
+  assign hand_off   = (state_q == CtFinish) || ((state_q == CtQpWrite) && ctl_ctx_req_ready_i);
   place_job_t drop_place;
 
   always_comb begin
@@ -410,25 +417,27 @@ module cps_rsp_ctl
   assign srq_limit_valid_o = (state_q == CtSrqWriteWait) && ctl_ctx_rsp_valid_i && srq_limit_q;
 
   // ---------------------------------------------------------------------------
-  // Invalidation named by the IETH. It is asked for under the QP lock and
-  // accepted before the unlock, so the QP's next packet is checked against it.
-  // One is outstanding at a time: placement frees the next once it has taken
-  // the answer.
+  // Invalidation named by the IETH. It is queued at the hand-off, and until the
+  // translation unit accepts it, a later packet of the QP whose key names the
+  // same region takes the key as invalid. The key checked is the one of the
+  // key check request, or the R_Key of a READ or atomic, both held in
+  // registers well before the decision.
   // ---------------------------------------------------------------------------
+  assign inv_push_valid_o = hand_off && !retire_q && place_job_q.inv_wait;
+  assign inv_push_o.key = desc.imm_ieth;
+  assign inv_push_o.pd = qpc_q.common.pd;
+  assign inv_push_o.check_pd = 1'b1;
+  assign inv_check_qpn_o = desc.qpn;
+  assign inv_check_key_o     = (head_atomic || desc.opcode[4:0] == OpReadRequest) ? desc.rkey :
+      mtt_req_q.key;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inv_q <= 1'b0;
-    end else if (state_q == CtDecide) begin
-      inv_q <= next_place.inv_wait && !retire_q;
-    end else if (rsp_mtt_inv_req_valid_o && rsp_mtt_inv_req_ready_i) begin
-      inv_q <= 1'b0;
+      key_blocked_q <= 1'b0;
+    end else begin
+      key_blocked_q <= inv_check_hit_i;
     end
   end
-
-  assign rsp_mtt_inv_req_valid_o    = inv_q && inv_free_i;
-  assign rsp_mtt_inv_req_o.key      = desc.imm_ieth;
-  assign rsp_mtt_inv_req_o.pd       = qpc_q.common.pd;
-  assign rsp_mtt_inv_req_o.check_pd = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Retire mode of the job in the lock stage
@@ -639,7 +648,7 @@ module cps_rsp_ctl
         end
 
         CtQpWrite: begin
-          if (ctl_ctx_req_ready_i && !inv_q) begin
+          if (ctl_ctx_req_ready_i) begin
             early_q <= 1'b0;
             state_q <= CtQpWriteWait;
           end

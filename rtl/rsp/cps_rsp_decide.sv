@@ -35,6 +35,11 @@ module cps_rsp_decide
     input  logic                         abandon_i,
     input  logic                         abandon_flush_i,
     input  logic       [   RingIdxW-1:0] rq_ci_i,
+    // Pending invalidations: the key is being invalidated for this QP, and
+    // whether another invalidation or receive CQE may be handed off
+    input  logic                         key_blocked_i,
+    input  logic                         inv_room_i,
+    input  logic                         cqe_room_i,
     // WQE and key check
     output rwqe_key_t                    wqe_key_o,
     output ring_loc_t                    wqe_loc_o,
@@ -346,22 +351,37 @@ module cps_rsp_decide
   end
 
   // Outcome of the later checks
+  outcome_e checked_outcome;
+  logic makes_cqe;
+  logic refuse;
+
   always_comb begin
-    final_outcome = outcome_i;
+    checked_outcome = outcome_i;
     if (!decided_i) begin
       if (needs_wqe_i && wqe_i.failed) begin
-        final_outcome = OutProtection;
+        checked_outcome = OutProtection;
       end else if (needs_wqe_i && !wqe_long) begin
-        final_outcome = OutLength;
-      end else if (place_len != '0 && !mtt_ok) begin
+        checked_outcome = OutLength;
+      end else if (place_len != '0 && (!mtt_ok || key_blocked_i)) begin
         if (is_send) begin
-          final_outcome = OutProtection;
+          checked_outcome = OutProtection;
         end else begin
-          final_outcome = is_rc ? OutAccess : OutDrop;
+          checked_outcome = is_rc ? OutAccess : OutDrop;
         end
       end
+    end else if (outcome_i == OutRead && key_blocked_i) begin
+      checked_outcome = OutAccess;
     end
   end
+
+  // While an invalidation waits, a packet that would add a receive CQE or
+  // another invalidation beyond the room is refused with no state change: an
+  // RNR NAK on RC, a silent drop on UC and UD
+  assign makes_cqe = ((checked_outcome == OutAccept) && ends && (is_send || has_imm)) ||
+      (checked_outcome == OutLength) || (checked_outcome == OutProtection) || abandon_flush_i;
+  assign refuse = state_ok && ((makes_cqe && !cqe_room_i) ||
+      ((checked_outcome == OutAccept) && has_inv && !inv_room_i));
+  assign final_outcome = !refuse ? checked_outcome : is_rc ? OutRnrNak : OutHold;
 
   assign claimed = claims_i &&
       (final_outcome == OutAccept || final_outcome == OutLength || final_outcome == OutProtection);
@@ -432,7 +452,7 @@ module cps_rsp_decide
         end
         default: ;
       endcase
-    end else if (is_uc && state_ok) begin
+    end else if (is_uc && state_ok && final_outcome != OutHold) begin
       next_qpc.resp.epsn = desc.psn + PsnOne;
       next_write_resp    = 1'b1;
       if (abandon_i || final_outcome != OutAccept) begin
@@ -466,7 +486,8 @@ module cps_rsp_decide
     end
 
     // Receive queue
-    if (abandon_i && !qpc_i.common.use_srq && qpc_i.resp.place_kind == PlaceSend) begin
+    if (abandon_i && !qpc_i.common.use_srq && qpc_i.resp.place_kind == PlaceSend &&
+        final_outcome != OutHold) begin
       next_qpc.common.rq_ci = rq_ci_i;
       next_write_common     = 1'b1;
     end
@@ -550,7 +571,7 @@ module cps_rsp_decide
     end
 
     // The claimed SRQ WQE of an abandoned UC message is not returned
-    if (abandon_flush_i) begin
+    if (abandon_flush_i && final_outcome != OutHold) begin
       next_place.cqe_valid     = 1'b1;
       next_place.cqe.status    = StWrFlushErr;
       next_place.cqe.opcode    = CqeOpRecv;

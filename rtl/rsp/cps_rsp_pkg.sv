@@ -75,7 +75,8 @@ package cps_rsp_pkg;
     OutLength,
     OutProtection,
     OutRead,
-    OutReadDup
+    OutReadDup,
+    OutHold
   } outcome_e;
 
   // Placement stage job, one per packet

@@ -3,13 +3,19 @@
 // DMA write with the receive buffer words streamed behind it: the payload in
 // each physical segment, preceded by the GRH of a UD packet, which goes into
 // the first 40 bytes of the buffer. The packet is freed once its last word is
-// read. The completion is posted only after the last beat
-// of the message went to the DMA, and the completion unit's CQE write is
-// fenced behind every earlier non-fenced write, so the CQE never passes its data.
+// read. The completion is queued only after the last beat of the message went
+// to the DMA, and the completion unit's CQE write is fenced behind every
+// earlier non-fenced write, so the CQE never passes its data. The CQE of a
+// SEND with Invalidate waits at the head of that queue for its answer, while
+// placement goes on with later jobs.
 module cps_rsp_place
   import cps_pkg::*;
   import cps_rsp_pkg::*;
-(
+#(
+    parameter  int unsigned CqeDepth  = 2,
+    parameter  int unsigned InvSlots  = 2,
+    localparam int unsigned CqeCountW = $clog2(CqeDepth + 1)
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     // Jobs
@@ -44,13 +50,12 @@ module cps_rsp_place
     input  logic                           err_ready_i,
     output qp_err_req_t                    err_o,
     output logic                           job_done_o,
-    output logic          [           1:0] cqe_count_o,
+    output logic          [ CqeCountW-1:0] cqe_count_o,
     // Translations handed to the DMA, and the invalidation answers
     output logic                           rsp_mtt_used_o,
-    input  logic                           inv_asked_i,
     input  logic                           mtt_rsp_inv_rsp_valid_i,
     input  mtt_inv_rsp_t                   mtt_rsp_inv_rsp_i,
-    output logic                           inv_free_o
+    output logic                           inv_taken_o
 );
 
   localparam int unsigned BeatFifoDepth = 4;
@@ -63,7 +68,6 @@ module cps_rsp_place
     PlReq,
     PlStream,
     PlDrain,
-    PlInv,
     PlPost
   } place_state_e;
 
@@ -88,9 +92,6 @@ module cps_rsp_place
   logic         [RxBufAddrW-1:0] rd_word_q;
   logic         [    OffW-1-6:0] rd_left_q;
   logic         [DmaCookieW-1:0] cookie_q;
-  logic                          inv_open_q;
-  logic                          inv_answered_q;
-  logic                          inv_ok_q;
 
   piece_t                        piece;
   logic         [    Pieces-1:0] piece_left;
@@ -115,11 +116,11 @@ module cps_rsp_place
   logic                          pipe_empty;
 
   logic                          fail_push;
+  logic                          inv_fail_push;
   qp_err_req_t                   err_push_data;
   logic                          cqe_push_ready;
   logic                          err_push_ready;
   logic                          post_done;
-  logic         [           1:0] cqe_count;
   // Occupancy of the error queue is not needed, ready says enough
   /* verilator lint_off UNUSEDSIGNAL */
   logic         [           1:0] err_count;
@@ -253,20 +254,69 @@ module cps_rsp_place
   // ---------------------------------------------------------------------------
   // Completion and error queues
   // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic     inv_wait;
+    cqe_req_t cqe;
+  } held_cqe_t;
+
+  logic                              head_valid;
+  held_cqe_t                         head;
+  logic      [$bits(held_cqe_t)-1:0] head_bits;
+  logic                              head_go;
+  logic                              answer_valid;
+  logic                              answer_ok;
+  logic                              head_inv_bad;
+
   cps_fifo #(
-      .Width($bits(cqe_req_t)),
-      .Depth(2)
+      .Width($bits(held_cqe_t)),
+      .Depth(CqeDepth)
   ) u_cqe (
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid_i(state_q == PlPost && job_q.cqe_valid && (err_push_ready || !job_q.err_valid)),
       .push_ready_o(cqe_push_ready),
-      .push_data_i (job_q.cqe),
-      .pop_valid_o (cqe_valid_o),
-      .pop_ready_i (cqe_ready_i),
-      .pop_data_o  (cqe_o),
-      .count_o     (cqe_count)
+      .push_data_i (held_cqe_t'{inv_wait: job_q.inv_wait, cqe: job_q.cqe}),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (head_go && cqe_ready_i),
+      .pop_data_o  (head_bits),
+      .count_o     (cqe_count_o)
   );
+
+  // Invalidation answers come in request order, which is the order of their
+  // CQEs here. One may come before its CQE is queued.
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_fifo #(
+      .Width(1),
+      .Depth(InvSlots)
+  ) u_answers (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(mtt_rsp_inv_rsp_valid_i),
+      .push_ready_o(),
+      .push_data_i (mtt_rsp_inv_rsp_i.ok),
+      .pop_valid_o (answer_valid),
+      .pop_ready_i (inv_taken_o),
+      .pop_data_o  (answer_ok),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // A failed invalidation turns its CQE into a remote invalid request and
+  // moves the QP to ERR, so it also needs the error queue to itself
+  assign head = held_cqe_t'(head_bits);
+  assign head_inv_bad = head.inv_wait && !answer_ok;
+  assign head_go = head_valid && (!head.inv_wait || answer_valid) &&
+      (!head_inv_bad || inv_fail_push);
+  assign cqe_valid_o = head_go;
+  assign inv_taken_o = head_go && cqe_ready_i && head.inv_wait;
+
+  always_comb begin
+    cqe_o = head.cqe;
+    if (head_inv_bad) begin
+      cqe_o.status    = StRemInvReqErr;
+      cqe_o.inv_valid = 1'b0;
+    end
+  end
 
   cps_fifo #(
       .Width($bits(qp_err_req_t)),
@@ -275,7 +325,7 @@ module cps_rsp_place
       .clk(clk),
       .rst_n(rst_n),
       .push_valid_i((state_q == PlPost && job_q.err_valid && (cqe_push_ready || !job_q.cqe_valid)) ||
-                    fail_push),
+                    fail_push || (inv_fail_push && cqe_ready_i)),
       .push_ready_o(err_push_ready),
       .push_data_i(err_push_data),
       .pop_valid_o(err_valid_o),
@@ -284,11 +334,10 @@ module cps_rsp_place
       .count_o(err_count)
   );
 
-  assign post_done   = (cqe_push_ready || !job_q.cqe_valid) && (err_push_ready || !job_q.err_valid);
+  assign post_done  = (cqe_push_ready || !job_q.cqe_valid) && (err_push_ready || !job_q.err_valid);
 
   // Every job ends here, its CQE in the queue
-  assign job_done_o  = (state_q == PlPost) && post_done;
-  assign cqe_count_o = cqe_count;
+  assign job_done_o = (state_q == PlPost) && post_done;
 
   // ---------------------------------------------------------------------------
   // Failed writes. The DMA's plain ring holds 32 writes, so the low cookie
@@ -310,12 +359,17 @@ module cps_rsp_place
   end
 
   assign fail_push = fail_valid_q && !(state_q == PlPost && job_q.err_valid);
+  assign inv_fail_push = head_valid && head_inv_bad && answer_valid && err_push_ready &&
+      !(state_q == PlPost && job_q.err_valid) && !fail_valid_q;
 
   always_comb begin
     err_push_data = job_q.err;
     if (fail_push) begin
       err_push_data.qpn   = fail_qpn_q;
       err_push_data.cause = ErrHostBus;
+    end else if (inv_fail_push) begin
+      err_push_data.qpn   = head.cqe.qpn;
+      err_push_data.cause = ErrRespInvalid;
     end
   end
 
@@ -330,33 +384,6 @@ module cps_rsp_place
       fail_valid_q <= 1'b0;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Invalidation of a SEND with Invalidate. The answer may come before the
-  // job gets here, so it is kept until used. It comes only once the writes of
-  // this job and of every job before it have finished.
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inv_open_q     <= 1'b0;
-      inv_answered_q <= 1'b0;
-      inv_ok_q       <= 1'b0;
-    end else begin
-      if (inv_asked_i) begin
-        inv_open_q <= 1'b1;
-      end else if (state_q == PlInv && inv_answered_q) begin
-        inv_open_q <= 1'b0;
-      end
-      if (mtt_rsp_inv_rsp_valid_i) begin
-        inv_answered_q <= 1'b1;
-        inv_ok_q       <= mtt_rsp_inv_rsp_i.ok;
-      end else if (state_q == PlInv) begin
-        inv_answered_q <= 1'b0;
-      end
-    end
-  end
-
-  assign inv_free_o = !inv_open_q;
 
   // The job's last piece request carries its translation to the DMA
   assign rsp_mtt_used_o = (state_q == PlReq) && rsp_dma_wr_req_ready_i && (piece_left == '0);
@@ -411,18 +438,7 @@ module cps_rsp_place
         end
         PlDrain: begin
           if (pipe_empty) begin
-            state_q <= job_q.inv_wait ? PlInv : PlPost;
-          end
-        end
-        PlInv: begin
-          if (inv_answered_q) begin
             state_q <= PlPost;
-            if (!inv_ok_q) begin
-              job_q.cqe.status    <= StRemInvReqErr;
-              job_q.cqe.inv_valid <= 1'b0;
-              job_q.err_valid     <= 1'b1;
-              job_q.err.cause     <= ErrRespInvalid;
-            end
           end
         end
         PlPost: begin

@@ -8,4 +8,5 @@ rsp/cps_rsp_ctl.sv
 rsp/cps_rsp_place.sv
 rsp/cps_rsp_ack.sv
 rsp/cps_rsp_hold.sv
+rsp/cps_rsp_inv.sv
 rsp/cps_rsp.sv

@@ -1,0 +1,148 @@
+// Responder: invalidations of SENDs with Invalidate that wait for the translation unit.
+// The lock stage queues a request here as it hands the SEND off and never waits for the
+// invalidation engine. Until the engine accepts a request, later packets of the same QP that
+// name its key index see the key as invalid. The counts below tell the lock stage whether it
+// may hand off another invalidation or receive CQE without placement ever waiting on one.
+module cps_rsp_inv
+  import cps_pkg::*;
+#(
+    parameter int unsigned Slots    = 2,
+    parameter int unsigned CqeDepth = 3
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    // Hand-offs of the lock stage
+    input  logic                    push_valid_i,
+    input  mtt_inv_req_t            push_req_i,
+    input  logic         [QpnW-1:0] push_qpn_i,
+    input  logic                    cqe_handed_i,
+    // Receive CQEs that waited for an answer and have left placement
+    input  logic                    inv_taken_i,
+    // Room for the lock stage
+    output logic                    inv_room_o,
+    output logic                    cqe_room_o,
+    // Key check of a later packet of the QP
+    input  logic         [QpnW-1:0] check_qpn_i,
+    // The key byte does not take part, because a region is named by its index
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [KeyW-1:0] check_key_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    check_hit_o,
+    // Translation unit
+    output logic                    rsp_mtt_inv_req_valid_o,
+    input  logic                    rsp_mtt_inv_req_ready_i,
+    output mtt_inv_req_t            rsp_mtt_inv_req_o
+);
+
+  localparam int unsigned SlotW = $clog2(Slots + 1);
+  localparam int unsigned CqeSeqW = 4;
+
+  typedef struct packed {
+    mtt_inv_req_t req;
+    logic [QpnW-1:0] qpn;
+  } inv_entry_t;
+
+  // Requests not yet accepted, oldest in entry 0
+  inv_entry_t [Slots-1:0] entry_q;
+  logic [Slots-1:0] entry_valid_q;
+  logic accept;
+
+  assign accept = rsp_mtt_inv_req_valid_o && rsp_mtt_inv_req_ready_i;
+  assign rsp_mtt_inv_req_valid_o = entry_valid_q[0];
+  assign rsp_mtt_inv_req_o = entry_q[0].req;
+
+  inv_entry_t [Slots-1:0] entry_d;
+  logic [Slots-1:0] entry_valid_d;
+
+  // Shift out the accepted one, then fill the first free entry
+  always_comb begin
+    entry_d = entry_q;
+    entry_valid_d = entry_valid_q;
+    if (accept) begin
+      entry_valid_d = entry_valid_q >> 1;
+      for (int i = 0; i < Slots - 1; i++) begin
+        entry_d[i] = entry_q[i+1];
+      end
+    end
+    if (push_valid_i) begin
+      for (int i = Slots - 1; i >= 0; i--) begin
+        if (!entry_valid_d[i] && (i == 0 || entry_valid_d[i-1])) begin
+          entry_d[i] = '{req: push_req_i, qpn: push_qpn_i};
+        end
+      end
+      entry_valid_d = (entry_valid_d << 1) | Slots'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+    end else begin
+      entry_valid_q <= entry_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept || push_valid_i) begin
+      entry_q <= entry_d;
+    end
+  end
+
+  // Key check against the requests not yet accepted
+  always_comb begin
+    check_hit_o = 1'b0;
+    for (int i = 0; i < Slots; i++) begin
+      if (entry_valid_q[i] && entry_q[i].qpn == check_qpn_i &&
+          entry_q[i].req.key[KeyW-1:8] == check_key_i[KeyW-1:8]) begin
+        check_hit_o = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Room. An invalidation is held from its hand-off until its CQE leaves
+  // placement. The CQE queue is in order, so once the oldest held CQE
+  // reaches its head, everything behind it must fit there: the lock stage
+  // hands off a CQE behind it only while fewer than CqeDepth are.
+  // ---------------------------------------------------------------------------
+  logic [SlotW-1:0] held_q;
+  logic [CqeSeqW-1:0] handed_q;
+  logic [CqeSeqW-1:0] oldest_seq;
+  logic [CqeSeqW-1:0] behind;
+  logic seq_pop_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q   <= '0;
+      handed_q <= '0;
+    end else begin
+      held_q <= held_q + SlotW'(push_valid_i) - SlotW'(inv_taken_i);
+      if (cqe_handed_i) begin
+        handed_q <= handed_q + 1'b1;
+      end
+    end
+  end
+
+  // Sequence number of each held invalidation's CQE
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_fifo #(
+      .Width(CqeSeqW),
+      .Depth(Slots)
+  ) u_seq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(push_valid_i),
+      .push_ready_o(),
+      .push_data_i (handed_q),
+      .pop_valid_o (seq_pop_valid),
+      .pop_ready_i (inv_taken_i),
+      .pop_data_o  (oldest_seq),
+      .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign behind = handed_q - oldest_seq;
+  assign cqe_room_o = !seq_pop_valid || (behind < CqeSeqW'(CqeDepth));
+  assign inv_room_o = (held_q < SlotW'(Slots)) && cqe_room_o;
+
+endmodule
