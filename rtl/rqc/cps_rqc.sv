@@ -333,6 +333,7 @@ module cps_rqc
   qp_err_req_t                  place_fail;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         place_done;
+  logic                         place_fail_pending;
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Jobs carry no CQE, error or invalidation, only their QPN. A failed write
@@ -366,6 +367,7 @@ module cps_rqc
       .err_o                   (place_fail),
       .job_done_o              (),
       .cqe_count_o             (),
+      .fail_pending_o          (place_fail_pending),
       .rsp_mtt_used_o          (place_mtt_used),
       .mtt_rsp_inv_rsp_valid_i (1'b0),
       .mtt_rsp_inv_rsp_i       ('0),
@@ -397,14 +399,13 @@ module cps_rqc
   // Write answers
   // ---------------------------------------------------------------------------
   // The decision stage retires a READ or atomic only once every write it has
-  // handed to the DMA is answered. A failure reaches us from the placement's
-  // error queue a few cycles after its answer, so the count must stay at zero
-  // for QuietCycles before the writes count as settled.
+  // handed to the DMA is answered. A failed placement write passes through
+  // the placement's error queue before it reaches fail_valid_q, so the writes
+  // are settled only once placement has no failure on the way. A failure that
+  // leaves the queue is loaded into fail_valid_q in the same cycle.
   localparam int unsigned WritesOpenW = 6;
-  localparam logic [1:0] QuietCycles = 2'd3;
 
   logic [WritesOpenW-1:0] writes_open_q;
-  logic [            1:0] quiet_q;
   logic                   wr_issue;
   logic                   fail_valid_q;
   logic [       QpnW-1:0] fail_qpn_q;
@@ -414,14 +415,8 @@ module cps_rqc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writes_open_q <= '0;
-      quiet_q       <= '0;
     end else begin
       writes_open_q <= writes_open_q + WritesOpenW'(wr_issue) - WritesOpenW'(dma_rqc_wr_done_i);
-      if (dma_rqc_wr_done_i) begin
-        quiet_q <= QuietCycles;
-      end else if (quiet_q != '0) begin
-        quiet_q <= quiet_q - 1'b1;
-      end
     end
   end
 
@@ -449,7 +444,7 @@ module cps_rqc
     end
   end
 
-  assign wr_settled    = (writes_open_q == '0) & (quiet_q == '0) & ~wr_issue;
+  assign wr_settled    = (writes_open_q == '0) & ~place_fail_pending & ~wr_issue;
   assign wr_failed     = fail_valid_q;
   assign wr_failed_qpn = fail_qpn_q;
 

@@ -601,6 +601,7 @@ module cps_rsp
       .err_o                   (rsp_dbc_err_o),
       .job_done_o              (place_done),
       .cqe_count_o             (rsp_cqe_queued_o),
+      .fail_pending_o          (),
       .rsp_mtt_used_o          (rsp_mtt_used_o),
       .mtt_rsp_inv_rsp_valid_i (mtt_rsp_inv_rsp_valid_i),
       .mtt_rsp_inv_rsp_i       (mtt_rsp_inv_rsp_i),

@@ -51,6 +51,8 @@ module cps_rsp_place
     output qp_err_req_t                    err_o,
     output logic                           job_done_o,
     output logic          [ CqeCountW-1:0] cqe_count_o,
+    // A failed write not yet in the error queue, or an error still queued
+    output logic                           fail_pending_o,
     // Translations handed to the DMA, and the invalidation answers
     output logic                           rsp_mtt_used_o,
     input  logic                           mtt_rsp_inv_rsp_valid_i,
@@ -372,6 +374,8 @@ module cps_rsp_place
       err_push_data.cause = ErrRespInvalid;
     end
   end
+
+  assign fail_pending_o = fail_valid_q || err_valid_o;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
