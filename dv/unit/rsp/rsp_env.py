@@ -139,6 +139,8 @@ class Bench:
         self.inv_due = None
         self.inv_ok = False
         self.inv_requests = []
+        # The translation unit takes no invalidation while this is set
+        self.inv_hold = False
         self.mtt_held = 0
 
         # DMA
@@ -207,7 +209,8 @@ class Bench:
     def idle(self):
         return (not self.pending and not self.outstanding and self.desc_cur is None
                 and self.ctx_lock_qp is None and self.wr_cur is None and not self.wr_reqs
-                and self.inv_due is None
+                and self.inv_due is None and not bits(self.dut.rsp_mtt_inv_req_valid_o.value)
+                and not bits(self.dut.rsp_cqe_req_valid_o.value)
                 and self.cycle - self.last_activity > 30)
 
     # ------------------------------------------------------------------
@@ -457,7 +460,7 @@ class Bench:
             dut.mtt_rsp_inv_rsp_i.value = int(self.inv_ok)
             self.inv_due = None
             self.last_activity = self.cycle
-        ready = int(self.inv_due is None and self.rdy())
+        ready = int(self.inv_due is None and not self.inv_hold and self.rdy())
         dut.rsp_mtt_inv_req_ready_i.value = ready
         if bits(dut.rsp_mtt_inv_req_valid_o.value) and ready:
             req = MTT_INV_REQ.unpack(bits(dut.rsp_mtt_inv_req_o.value))
@@ -465,7 +468,7 @@ class Bench:
                 self.fail(f"invalidation of {req['key']:#x} without the PD check")
             self.inv_requests.append((req["key"], req["pd"]))
             self.inv_ok = self.keys.may_invalidate(req["key"], req["pd"])
-            self.inv_due = self.cycle + self.lat(self.knobs.mtt_latency) + 20
+            self.inv_due = self.lat(self.knobs.mtt_latency) + 20
 
     def count_translations(self):
         """Every translation with segments is handed to the DMA or dropped, once."""

@@ -16,7 +16,7 @@ sys.path.insert(0, str(HERE))
 
 from memory import SparseMem  # noqa: E402
 from pkgdefs import PKG_DEFS as P  # noqa: E402
-from rsp_env import AH, QPC, SRQC, Bench, Keys, Knobs  # noqa: E402
+from rsp_env import AH, QPC, SRQC, Bench, Keys, Knobs, bits  # noqa: E402
 from rsp_ref import PLACE_IDLE, QpState, Reference, SrqState  # noqa: E402
 
 SEED = 11
@@ -219,7 +219,12 @@ class World:
         start = self.bench.cycle
         while not self.bench.idle():
             await FallingEdge(dut.clk)
-            assert self.bench.cycle - start < limit, "responder did not drain"
+            b = self.bench
+            assert b.cycle - start < limit, \
+                f"responder did not drain: pending {len(b.pending)} outstanding {len(b.outstanding)} " \
+                f"desc {b.desc_cur is not None} lock {b.ctx_lock_qp} wr {b.wr_cur is not None} {len(b.wr_reqs)} " \
+                f"inv_due {b.inv_due} inv_req {bits(dut.rsp_mtt_inv_req_valid_o.value)} " \
+                f"cqe {bits(dut.rsp_cqe_req_valid_o.value)}"
             assert not self.bench.errors, self.bench.errors[:5]
 
     def compare(self, tag):
@@ -733,6 +738,85 @@ async def srq_limit(dut):
     await w.idle(dut)
     assert w.bench.srq_events == [6, 6], f"events {w.bench.srq_events} after arming above the count"
     w.compare("srq limit")
+
+
+@cocotb.test()
+async def invalidation_rnr(dut):
+    """With the translation unit taking no invalidation, SENDs with Invalidate and other traffic
+    still go through the lock stage. The responder holds two invalidations and three receive CQEs
+    from the oldest of them on. A SEND beyond either gets an RNR NAK and takes no receive WQE, and
+    its retry is accepted once the answers are in. A WRITE of the invalidating QP that names the
+    key still waiting takes it as invalid, and a WRITE of another QP does not."""
+    w = World(dut, stress=False)
+    await start(dut, w)
+    b = w.bench
+    region = w.keys.regions[INV_KEY]
+
+    async def cycles(n):
+        for _ in range(n):
+            await FallingEdge(dut.clk)
+            assert not b.errors, b.errors[:5]
+
+    def push_refused(pkt):
+        # An RNR NAK at the packet's own PSN, with the QP's context otherwise untouched
+        qp = w.ref.qps[pkt["qpn"]]
+        b.queue_packet(pkt)
+        w.expect["acks"].append(dict(qpn=qp.qpn, syndrome=(P.AethRnrNak << 5) | qp.min_rnr_timer,
+                                     psn=pkt["psn"], msn=qp.msn, epoch=qp.epoch,
+                                     dest_qp=qp.remote_qpn, pkey_index=qp.pkey_index))
+        qp.rnr_suppress, qp.nak_suppress = 1, 0
+        w.counters["rnr"] = w.counters.get("rnr", 0) + 1
+
+    inv_qp = w.add_qp(73, P.SvcRc, 2, 40)
+    other = w.add_qp(74, P.SvcRc, 2, 90)
+    w.post_recv(73, 2, length=256)
+
+    # The invalidation waits. The WRITE behind it on its QP fails on the key, the other QP's lands.
+    b.inv_hold = True
+    w.push_all(inv_qp.send(100, inv=INV_KEY))
+    region["rw"] = False
+    w.push_all(inv_qp.write(0x5000_0000, INV_KEY, 300))
+    region["rw"] = True
+    w.push_all(other.write(0x5000_1000, INV_KEY, 700))
+    await cycles(1500)
+    assert len(b.acks) == 3 and len(b.writes) == len(w.expect["writes"]), \
+        f"{len(b.acks)} ACKs and {len(b.writes)} writes while the invalidation waits"
+    assert b.cqes == [] and b.inv_requests == [], "the SEND with Invalidate completed before its answer"
+    b.inv_hold = False
+    await w.idle(dut)
+    w.compare("key of a waiting invalidation")
+
+    # Two invalidations wait, a third is refused. Three receive CQEs fit from the oldest on, so
+    # a SEND of another QP is taken and the next refused.
+    a = w.add_qp(75, P.SvcRc, 2, 1000)
+    c = w.add_qp(76, P.SvcRc, 2, 3000)
+    w.post_recv(75, 4, length=256)
+    w.post_recv(76, 4, length=1024)
+    b.inv_hold = True
+    w.push_all(a.send(64, inv=INV_KEY) + a.send(200, inv=INV_KEY))
+    third = a.send(64, inv=INV_KEY)
+    push_refused(third[0])
+    w.push_all(c.send(300))
+    fourth = c.send(64)
+    push_refused(fourth[0])
+    w.push_all(other.write(0x5000_2000, INV_KEY, 64))
+    await cycles(2000)
+    assert len(b.acks) == len(w.expect["acks"]), \
+        f"{len(b.acks)} ACKs while two invalidations wait: {[(x['qpn'], x['psn'], x['aeth']['syndrome']) for x in b.acks]} {w.expect['acks']}"
+    assert len(b.writes) == len(w.expect["writes"]), f"{len(b.writes)} writes while two invalidations wait"
+    assert len(b.cqes) == 1, f"{len(b.cqes)} CQEs while two invalidations wait"
+    assert QPC.unpack(b.qpc[75])["common"]["rq_ci"] == 2 and QPC.unpack(b.qpc[76])["common"]["rq_ci"] == 1, \
+        "a refused SEND took a receive WQE"
+    b.inv_hold = False
+    await w.idle(dut)
+    w.compare("refused")
+
+    # The requester's retries after the RNR waits
+    w.push_all([dict(third[0]), dict(fourth[0])])
+    await w.idle(dut)
+    w.compare("retries")
+    assert w.counters["rnr"] == 2 and len(b.inv_requests) == 4
+
 
 
 def test_rsp():
