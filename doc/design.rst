@@ -450,6 +450,35 @@ queued NAK or RNR NAK is never replaced. If the queue is full the ACK is dropped
 receive processing must never wait on the transmit path. The peer's timeout or a later ACK covers the
 loss.
 
+SEND with Invalidate
+~~~~~~~~~~~~~~~~~~~~
+
+A SEND with Invalidate must not make receive processing wait on the transmit path. The
+invalidation engine runs one request at a time, and its DMA fence can wait for payload reads that
+need landing space, which only the builder frees. So the lock stage never waits for the engine. At
+the hand-off it queues the request in ``cps_rsp_inv``, which holds up to two invalidations, and
+moves on. Placement writes the SEND's payload and puts its CQE in its output queue (three
+entries) like any other, marked to wait for its answer. The answers come back in request order,
+which is also the order of the marked CQEs, so the CQE at the head of the queue takes the oldest
+answer. A failed invalidation turns that CQE into status 9 and posts the QP's error there.
+
+Receive CQEs leave the queue in order, because the receive flush counts on it and CQEs of one QP
+must not pass each other. A CQE that waits for its answer therefore holds every CQE behind it.
+Placement must never wait for room behind such a CQE, or a translation that the engine owes could
+never reach the DMA. So ``cps_rsp_inv`` counts the CQE jobs handed off since the oldest waiting
+invalidation, and while one waits the lock stage hands off another CQE job only if fewer than
+three are there, and another invalidation only if fewer than two wait. A packet that finds no room
+is refused with no change to the context. On RC that is an RNR NAK at its PSN, and the requester
+sends it again after its RNR wait. UC and UD packets are dropped.
+
+The translation unit only sees an invalidation once it accepts the request. Until then a later
+packet of the same QP whose key (the translated key of a SEND or WRITE, or the R_Key of a READ or
+atomic) has the same key index is treated as if its key check had failed on the invalidated key,
+because the interface promises that such a request always fails. For example, a SEND with
+Invalidate of key 0x4401 followed by a WRITE with R_Key 0x4401 on the same QP draws a remote access
+error NAK for the WRITE even while the engine is still busy with a deregistration. The same WRITE
+on another QP is placed if its key check comes first, as the interface allows.
+
 READ and atomic requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1148,14 +1177,13 @@ oldest first and drops take the newest, so the owed count decreases by one for e
 clamped to the count in hand after drops. A responder lookup of the key still in the unit at
 acceptance is added to those owed if its answer carries segments.
 
-For example, a SEND with Invalidate is accepted with two WRITE packets of other QPs in the
-responder's job queue. The responder asks for the invalidation under the QP lock and waits until the
-engine takes the request before it unlocks. The engine owes three translations (the two WRITEs and
-the SEND's own receive buffer). Placement issues them in order, the DMA fence follows, and only then
-does placement, which waits for the answer after the SEND's writes, post the receive CQE. The next
-packet of the QP is checked after the unlock and sees the key locked or invalid. Translations made
-after acceptance are not owed, so jobs queued behind the SEND never hold up its own invalidation.
-One invalidation from the responder is outstanding at a time.
+For example, a SEND with Invalidate is accepted while the engine is busy with a deregistration.
+The responder queues the invalidation and unlocks the QP at once, and two WRITE packets of other QPs
+are checked and handed to placement behind the SEND. When the engine takes the request it owes
+every responder translation still in hand, which may include those two WRITEs. Placement issues
+them in order and goes on, the DMA fence follows, and the receive CQE leaves once the answer is in.
+Because placement never waits for the answer, a translation owed to the engine always reaches the
+DMA.
 
 Two more units keep translations after taking the answer, and the engine counts them the same way,
 with its own held and owed counts for each. The read responder's READ payload request goes to the

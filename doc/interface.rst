@@ -1791,6 +1791,16 @@ after it accepted the invalidation always see it.
      - The entry is not written. The send CQE has opcode 5 and status 4 (local protection error),
        and the QP goes to ERR with cause 8, or to SQE on UC.
 
+Receive processing never waits for a SEND with Invalidate. The responder holds up to two
+invalidations that are not yet reported, and up to three receive CQEs, of any QP, from the oldest
+of them on (its own included). A SEND with Invalidate that finds two held, or any packet that
+would add a receive CQE while one is held and three are there, is refused without any change to
+the QP. On RC it draws an RNR NAK with the QP's ``min_rnr_timer`` at its own PSN, consumes no
+receive WQE, and is accepted when the requester sends it again. On UC and UD it is dropped. For
+example, with two invalidations waiting behind a busy deregistration, a third SEND with Invalidate
+of the QP gets an RNR NAK, while WRITEs without immediate of every QP are placed and acknowledged
+as usual.
+
 A local invalidate WQE is carried on RC and UC QPs, and on UD it fails its local checks with
 status 2. It takes no PSN and sends no packet. On RC it starts once every earlier WQE of the QP has
 been acknowledged, and it holds the QP's later WQEs until its invalidation is reported, so its CQE
@@ -1973,9 +1983,11 @@ An invalidation and traffic on the same key
     receive CQE of the invalidation.
 
 A SEND with Invalidate and the next request of its QP
-    The responder hands the invalidation to the translation unit before it checks the next packet
-    of the QP, so a WRITE that follows the SEND with Invalidate in PSN order and uses the same R_Key
-    always fails.
+    From the SEND on, the responder takes the key as invalid for every later request of the QP
+    that names a key of the same region (bits 31:8), until the translation unit has the
+    invalidation. A WRITE, READ or atomic that follows the SEND with Invalidate in PSN order and
+    uses the same R_Key therefore always fails with a remote access error NAK, and a SEND whose
+    receive buffer uses that key completes with status 4.
 
 Two invalidations of one key
     They are handled one at a time in the order the translation unit accepts them. The second finds

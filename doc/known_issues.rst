@@ -337,13 +337,6 @@ Weaknesses found by review, by tests and by reading the design
        8 Kbit receive WQE cache line of the budget.
    * - Receive drop counter for a full buffer
      - ``DROP_BUF_FULL`` is never counted, because the receive stream is back-pressured instead.
-   * - SEND with Invalidate waits for the invalidation engine
-     - The responder holds the QP lock, and with it all receive processing, until the translation
-       unit accepts the invalidation. If another invalidation is running, that can take its whole
-       drain and DMA fence, a few microseconds. The fence waits for payload reads that wait for
-       landing space, which the transmit path frees, so in a corner case receive processing waits
-       on the transmit path, against the first progress rule. With two engines back to back, both
-       in that state with full links, this could deadlock. No test has met it.
    * - Invalidation drain reaches other keys
      - An invalidation waits for the responder, the atomic unit and requester completion to use or
        drop every translation they hold at acceptance, whatever their keys, because they do not
