@@ -1057,8 +1057,9 @@ opcode against the service type (10), the P_Key (7) and, on UD, the Q_Key (8).
      - ``DROP_DEST_QP``
      - DestQP at or above ``QP_LIMIT``, or refused by the context cache
    * - 12
-     - ``DROP_BUF_FULL``
-     - never counted; the receive stream is back-pressured instead
+     - (reserved)
+     - reads 0. A full receive buffer holds the link's receive stream back, so no packet is
+       dropped for it and there is nothing to count
    * - 13
      - ``DROP_UNSUPPORTED``
      - never counted; READ and atomic requests on RC go to the responder

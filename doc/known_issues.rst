@@ -335,8 +335,6 @@ Weaknesses found by review, by tests and by reading the design
    * - Responder descriptor RAM
      - The responder's 32-entry intake holds 291-bit descriptors, 17.4 Kbit of RAM against the
        8 Kbit receive WQE cache line of the budget.
-   * - Receive drop counter for a full buffer
-     - ``DROP_BUF_FULL`` is never counted, because the receive stream is back-pressured instead.
    * - Invalidation drain reaches other keys
      - An invalidation waits for the responder, the atomic unit and requester completion to use or
        drop every translation they hold at acceptance, whatever their keys, because they do not

@@ -260,7 +260,7 @@ enum cps_counter {
     CPS_CNT_DROP_QP_STATE   = 9,
     CPS_CNT_DROP_OPCODE     = 10,
     CPS_CNT_DROP_DEST_QP    = 11,
-    CPS_CNT_DROP_BUF_FULL   = 12,
+    /* 12 is reserved and reads 0 */
     CPS_CNT_DROP_UNSUPPORTED = 13,
     CPS_CNT_ACK_QUEUE_FULL  = 14,
     CPS_CNT_DUP_REQUESTS    = 15,

@@ -673,7 +673,6 @@ package cps_pkg;
     CntDropQpState     = 5'd9,
     CntDropOpcode      = 5'd10,
     CntDropDestQp      = 5'd11,
-    CntDropBufFull     = 5'd12,
     CntDropUnsupported = 5'd13,
     CntAckQueueFull    = 5'd14,
     CntDupRequests     = 5'd15,

@@ -15,7 +15,7 @@ from ib_ref import Job
 CNT = {
     "RxPackets": 0, "TxPackets": 1, "DropIcrc": 2, "DropLinkBad": 3, "DropHeader": 4,
     "DropDlid": 5, "DropDgid": 6, "DropPkey": 7, "DropQkey": 8, "DropQpState": 9,
-    "DropOpcode": 10, "DropDestQp": 11, "DropBufFull": 12, "DropUnsupported": 13,
+    "DropOpcode": 10, "DropDestQp": 11, "DropUnsupported": 13,
     "AckQueueFull": 14, "StaleJobs": 19,
 }
 NUM_COUNTERS = 21
