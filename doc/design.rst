@@ -1059,8 +1059,10 @@ and one beat, once the placement is idle, so the two writers never meet on the p
 
 A write of a READ response or atomic result can fail at the host, and the interface specification
 then fails the WQE. We count the host writes that requester completion has open, and the last
-response or the atomic waits in the decision stage until the count has been zero for three cycles
-before it asks for its retirement. The three cycles cover the path by which a failure reaches us.
+response or the atomic waits in the decision stage until the count is zero and the placement
+module reports no failure pending (``fail_pending_o``: a failed write it holds or an error request
+still in its queue) before it asks for its retirement. A failure leaves that queue in the cycle it
+is loaded as a failure record, so the two never miss each other.
 The placement module already keeps the QPN of each of its writes by the low cookie bits and queues a
 failed one as an error request, so we take those requests as failure records instead of passing
 them to the command unit. The atomic's own write carries the top cookie bit, which sets a flag of its
