@@ -401,8 +401,9 @@ module cps_rqc
   // The decision stage retires a READ or atomic only once every write it has
   // handed to the DMA is answered. A failed placement write passes through
   // the placement's error queue before it reaches fail_valid_q, so the writes
-  // are settled only once placement has no failure on the way. A failure that
-  // leaves the queue is loaded into fail_valid_q in the same cycle.
+  // are settled only once placement has no failure on the way, or once a
+  // failure is already held: a second one of the same job waits behind it and
+  // changes nothing.
   localparam int unsigned WritesOpenW = 6;
 
   logic [WritesOpenW-1:0] writes_open_q;
@@ -444,7 +445,7 @@ module cps_rqc
     end
   end
 
-  assign wr_settled    = (writes_open_q == '0) & ~place_fail_pending & ~wr_issue;
+  assign wr_settled    = (writes_open_q == '0) & (~place_fail_pending | fail_valid_q) & ~wr_issue;
   assign wr_failed     = fail_valid_q;
   assign wr_failed_qpn = fail_qpn_q;
 
