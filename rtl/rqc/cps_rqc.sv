@@ -359,6 +359,8 @@ module cps_rqc
       .dma_rsp_wr_done_i       (place_done),
       .dma_rsp_wr_done_error_i (dma_rqc_wr_done_error_i),
       .dma_rsp_wr_done_cookie_i(dma_rqc_wr_done_cookie_i),
+      .note_valid_i            (1'b0),
+      .note_qpn_i              ('0),
       .cqe_valid_o             (),
       .cqe_ready_i             (1'b1),
       .cqe_o                   (),

@@ -593,6 +593,8 @@ module cps_rsp
       .dma_rsp_wr_done_i       (dma_rsp_wr_done_i),
       .dma_rsp_wr_done_error_i (dma_rsp_wr_done_error_i),
       .dma_rsp_wr_done_cookie_i(dma_rsp_wr_done_cookie_i),
+      .note_valid_i            (dbc_epoch_note_valid_i),
+      .note_qpn_i              (dbc_epoch_note_i.qpn),
       .cqe_valid_o             (rsp_cqe_req_valid_o),
       .cqe_ready_i             (rsp_cqe_req_ready_i),
       .cqe_o                   (rsp_cqe_req_o),

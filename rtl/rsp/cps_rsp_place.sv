@@ -42,6 +42,9 @@ module cps_rsp_place
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic          [DmaCookieW-1:0] dma_rsp_wr_done_cookie_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // QPs whose epoch the command unit moved
+    input  logic                           note_valid_i,
+    input  logic          [      QpnW-1:0] note_qpn_i,
     // Completions and errors
     output logic                           cqe_valid_o,
     input  logic                           cqe_ready_i,
@@ -74,6 +77,8 @@ module cps_rsp_place
   } place_state_e;
 
   localparam int unsigned Pieces = 4;
+  localparam int unsigned WrTags = 32;
+  localparam int unsigned WrTagW = $clog2(WrTags);
   localparam int unsigned PieceIdxW = $clog2(Pieces);
 
   typedef struct packed {
@@ -83,49 +88,62 @@ module cps_rsp_place
     logic [BeatOffW-1:0]   src_off;
   } piece_t;
 
-  place_state_e                  state_q;
+  place_state_e                            state_q;
   // The atomic hold is settled before a job gets here, and the segments of
   // the job in hand live on as its pieces
   /* verilator lint_off UNUSEDSIGNAL */
-  place_job_t                    job_q;
+  place_job_t                              job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  piece_t       [    Pieces-1:0] piece_q;
-  logic         [ PieceIdxW-1:0] piece_idx_q;
-  logic         [RxBufAddrW-1:0] rd_word_q;
-  logic         [    OffW-1-6:0] rd_left_q;
-  logic         [DmaCookieW-1:0] cookie_q;
+  piece_t       [    Pieces-1:0]           piece_q;
+  logic         [ PieceIdxW-1:0]           piece_idx_q;
+  logic         [RxBufAddrW-1:0]           rd_word_q;
+  logic         [    OffW-1-6:0]           rd_left_q;
+  logic         [DmaCookieW-1:0]           cookie_q;
 
-  piece_t                        piece;
-  logic         [    Pieces-1:0] piece_left;
-  logic         [ PieceIdxW-1:0] piece_next;
+  // Write tags
+  logic         [    WrTagW-1:0]           issue_tag;
+  logic         [    WrTags-1:0]           head_marks;
+  logic         [    WrTags-1:0][QpnW-1:0] wr_qpn_q;
+  logic         [    WrTags-1:0]           wr_gone_q;
+  logic         [    WrTags-1:0]           fail_post_q;
+  logic         [    WrTags-1:0]           fail_mark_q;
+  logic         [    WrTagW-1:0]           done_tag;
+  logic                                    issue;
+  logic                                    done_failed;
+  logic         [    WrTagW-1:0]           post_tag;
+  logic                                    fail_valid;
+
+  piece_t                                  piece;
+  logic         [    Pieces-1:0]           piece_left;
+  logic         [ PieceIdxW-1:0]           piece_next;
   // Only the beat count, the upper bits of the span, is kept
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [      OffW-1:0] seg_span;
+  logic         [      OffW-1:0]           seg_span;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                          rd_fire;
-  logic         [           1:0] rd_pipe_q;
-  logic         [           1:0] rd_last_pipe_q;
-  logic         [BeatCountW-1:0] beat_count;
-  logic                          beat_credit;
+  logic                                    rd_fire;
+  logic         [           1:0]           rd_pipe_q;
+  logic         [           1:0]           rd_last_pipe_q;
+  logic         [BeatCountW-1:0]           beat_count;
+  logic                                    beat_credit;
   // Reads are credited against the beat FIFO, so a push always finds room
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                          beat_push_ready;
+  logic                                    beat_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          beat_pop_valid;
-  dma_wr_beat_t                  beat_push;
-  logic         [     BeatW-1:0] beat_pop_bits;
-  logic                          pipe_empty;
+  logic                                    beat_pop_valid;
+  dma_wr_beat_t                            beat_push;
+  logic         [     BeatW-1:0]           beat_pop_bits;
+  logic                                    pipe_empty;
 
-  logic                          fail_push;
-  logic                          inv_fail_push;
-  qp_err_req_t                   err_push_data;
-  logic                          cqe_push_ready;
-  logic                          err_push_ready;
-  logic                          post_done;
+  logic                                    fail_push;
+  logic                                    inv_fail_push;
+  qp_err_req_t                             err_push_data;
+  logic                                    cqe_push_ready;
+  logic                                    err_push_ready;
+  logic                                    post_done;
   // Occupancy of the error queue is not needed, ready says enough
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [           1:0] err_count;
+  logic         [           1:0]           err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -134,8 +152,8 @@ module cps_rsp_place
   // the first. The GRH takes the first 40 bytes of the translated range, which
   // may end in either segment.
   // ---------------------------------------------------------------------------
-  piece_t       [    Pieces-1:0] new_pieces;
-  logic         [ PieceIdxW-1:0] new_first;
+  piece_t       [    Pieces-1:0]           new_pieces;
+  logic         [ PieceIdxW-1:0]           new_first;
 
   always_comb begin
     logic [   PktLenW-1:0] grh0_len;
@@ -211,7 +229,7 @@ module cps_rsp_place
     rsp_dma_wr_req_o.fence   = 1'b0;
     rsp_dma_wr_req_o.cookie  = cookie_q;
   end
-  assign rsp_dma_wr_req_valid_o = (state_q == PlReq);
+  assign rsp_dma_wr_req_valid_o = (state_q == PlReq) && !fail_post_q[issue_tag];
 
   // ---------------------------------------------------------------------------
   // Receive buffer reads, credited against the beat FIFO
@@ -257,14 +275,16 @@ module cps_rsp_place
   // Completion and error queues
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic     inv_wait;
-    cqe_req_t cqe;
+    logic              inv_wait;
+    logic [WrTagW-1:0] end_tag;
+    cqe_req_t          cqe;
   } held_cqe_t;
 
   logic                              head_valid;
   held_cqe_t                         head;
   logic      [$bits(held_cqe_t)-1:0] head_bits;
   logic                              head_go;
+  logic                              cqe_pop;
   logic                              answer_valid;
   logic                              answer_ok;
   logic                              head_inv_bad;
@@ -277,9 +297,9 @@ module cps_rsp_place
       .rst_n       (rst_n),
       .push_valid_i(state_q == PlPost && job_q.cqe_valid && (err_push_ready || !job_q.err_valid)),
       .push_ready_o(cqe_push_ready),
-      .push_data_i (held_cqe_t'{inv_wait: job_q.inv_wait, cqe: job_q.cqe}),
+      .push_data_i (held_cqe_t'{inv_wait: job_q.inv_wait, end_tag: issue_tag, cqe: job_q.cqe}),
       .pop_valid_o (head_valid),
-      .pop_ready_i (head_go && cqe_ready_i),
+      .pop_ready_i (cqe_pop),
       .pop_data_o  (head_bits),
       .count_o     (cqe_count_o)
   );
@@ -310,12 +330,36 @@ module cps_rsp_place
   assign head_go = head_valid && (!head.inv_wait || answer_valid) &&
       (!head_inv_bad || inv_fail_push);
   assign cqe_valid_o = head_go;
-  assign inv_taken_o = head_go && cqe_ready_i && head.inv_wait;
+  assign cqe_pop = head_go && cqe_ready_i;
+
+  // The request must not change while it is offered, so a failure seen
+  // after the first offer no longer reaches it
+  logic offered_q;
+  logic offered_failed_q;
+  logic head_failed;
+
+  assign head_failed = offered_q ? offered_failed_q : (head_marks != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q        <= 1'b0;
+      offered_failed_q <= 1'b0;
+    end else begin
+      offered_q        <= head_go && !cqe_ready_i;
+      offered_failed_q <= head_failed;
+    end
+  end
+  assign inv_taken_o = cqe_pop && head.inv_wait;
 
   always_comb begin
     cqe_o = head.cqe;
     if (head_inv_bad) begin
       cqe_o.status    = StRemInvReqErr;
+      cqe_o.inv_valid = 1'b0;
+    end
+    // A failed write of the message outranks a failed invalidation
+    if (head_failed && head.cqe.status == StSuccess) begin
+      cqe_o.status    = StLocProtErr;
       cqe_o.inv_valid = 1'b0;
     end
   end
@@ -336,38 +380,97 @@ module cps_rsp_place
       .count_o(err_count)
   );
 
-  assign post_done  = (cqe_push_ready || !job_q.cqe_valid) && (err_push_ready || !job_q.err_valid);
+  assign post_done = (cqe_push_ready || !job_q.cqe_valid) && (err_push_ready || !job_q.err_valid);
 
   // Every job ends here, its CQE in the queue
   assign job_done_o = (state_q == PlPost) && post_done;
 
   // ---------------------------------------------------------------------------
   // Failed writes. The DMA's plain ring holds 32 writes, so the low cookie
-  // bits name the piece, and its QP goes to ERR. The message's CQE is not
-  // changed. One failure waits at a time, and a second one in that time is
-  // only counted by the DMA.
+  // bits name the piece, and we keep the QP of each. Every failure waits in
+  // its tag until its QP's error request is queued. A failure also marks its
+  // tag, so that a CQE of the QP that is still here when the failure is seen
+  // leaves with status 4, unless the tag was written after the CQE's job.
+  //
+  // The command unit moves a QP's epoch on every error and reset, so once an
+  // epoch note names a tag's QP, the QP that wrote it has already left its
+  // state or may be gone, and a failure of that tag moves no QP. Otherwise a
+  // QP destroyed and created again within a write latency could be moved.
   // ---------------------------------------------------------------------------
-  localparam int unsigned WrTags = 32;
-  localparam int unsigned WrTagW = $clog2(WrTags);
 
-  logic [WrTags-1:0][QpnW-1:0] wr_qpn_q;
-  logic                        fail_valid_q;
-  logic [  QpnW-1:0]           fail_qpn_q;
+  // A tag whose failure is not posted yet still names its QP
+  assign issue_tag = cookie_q[WrTagW-1:0];
+  assign issue = rsp_dma_wr_req_valid_o && rsp_dma_wr_req_ready_i;
+  assign done_tag = dma_rsp_wr_done_cookie_i[WrTagW-1:0];
+  assign done_failed = dma_rsp_wr_done_i && dma_rsp_wr_done_error_i && !wr_gone_q[done_tag] &&
+      !(note_valid_i && note_qpn_i == wr_qpn_q[done_tag]);
 
   always_ff @(posedge clk) begin
-    if (state_q == PlReq && rsp_dma_wr_req_ready_i) begin
-      wr_qpn_q[cookie_q[WrTagW-1:0]] <= job_q.err.qpn;
+    if (issue) begin
+      wr_qpn_q[issue_tag] <= job_q.err.qpn;
     end
   end
 
-  assign fail_push = fail_valid_q && !(state_q == PlPost && job_q.err_valid);
+  always_comb begin
+    post_tag = '0;
+    for (int t = WrTags - 1; t >= 0; t--) begin
+      if (fail_post_q[t]) begin
+        post_tag = WrTagW'(t);
+      end
+    end
+  end
+
+  assign fail_valid = (fail_post_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_gone_q   <= '0;
+      fail_post_q <= '0;
+      fail_mark_q <= '0;
+    end else begin
+      for (int t = 0; t < WrTags; t++) begin
+        if (issue && issue_tag == WrTagW'(t)) begin
+          wr_gone_q[t]   <= 1'b0;
+          fail_mark_q[t] <= 1'b0;
+        end else begin
+          if (note_valid_i && note_qpn_i == wr_qpn_q[t]) begin
+            wr_gone_q[t] <= 1'b1;
+          end
+          if (done_failed && done_tag == WrTagW'(t)) begin
+            fail_mark_q[t] <= 1'b1;
+          end else if (cqe_pop && head_failed && head_marks[t]) begin
+            fail_mark_q[t] <= 1'b0;
+          end
+        end
+        if (done_failed && done_tag == WrTagW'(t)) begin
+          fail_post_q[t] <= 1'b1;
+        end else if (fail_push && err_push_ready && post_tag == WrTagW'(t)) begin
+          fail_post_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Failures of the head CQE's QP in tags written up to the end of its job
+  always_comb begin
+    logic [WrTagW-1:0] since_end;
+    logic [WrTagW-1:0] written_after;
+    written_after = issue_tag - head.end_tag;
+    for (int t = 0; t < WrTags; t++) begin
+      since_end = WrTagW'(t) - head.end_tag;
+      head_marks[t] = fail_mark_q[t] && (wr_qpn_q[t] == head.cqe.qpn) &&
+          !(since_end < written_after);
+    end
+  end
+
+  assign fail_push = fail_valid && !(state_q == PlPost && job_q.err_valid);
   assign inv_fail_push = head_valid && head_inv_bad && answer_valid && err_push_ready &&
-      !(state_q == PlPost && job_q.err_valid) && !fail_valid_q;
+      !(state_q == PlPost && job_q.err_valid) && !fail_valid;
 
   always_comb begin
     err_push_data = job_q.err;
     if (fail_push) begin
-      err_push_data.qpn   = fail_qpn_q;
+      err_push_data.qpn   = wr_qpn_q[post_tag];
       err_push_data.cause = ErrHostBus;
     end else if (inv_fail_push) begin
       err_push_data.qpn   = head.cqe.qpn;
@@ -375,22 +478,10 @@ module cps_rsp_place
     end
   end
 
-  assign fail_pending_o = fail_valid_q || err_valid_o;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fail_valid_q <= 1'b0;
-      fail_qpn_q   <= '0;
-    end else if (!fail_valid_q && dma_rsp_wr_done_i && dma_rsp_wr_done_error_i) begin
-      fail_valid_q <= 1'b1;
-      fail_qpn_q   <= wr_qpn_q[dma_rsp_wr_done_cookie_i[WrTagW-1:0]];
-    end else if (fail_push && err_push_ready) begin
-      fail_valid_q <= 1'b0;
-    end
-  end
+  assign fail_pending_o = fail_valid || err_valid_o;
 
   // The job's last piece request carries its translation to the DMA
-  assign rsp_mtt_used_o = (state_q == PlReq) && rsp_dma_wr_req_ready_i && (piece_left == '0);
+  assign rsp_mtt_used_o = issue && (piece_left == '0);
 
   // ---------------------------------------------------------------------------
   // Sequencer
@@ -419,7 +510,7 @@ module cps_rsp_place
           end
         end
         PlReq: begin
-          if (rsp_dma_wr_req_ready_i) begin
+          if (issue) begin
             rd_word_q <= piece.word;
             rd_left_q <= seg_span[OffW-1:BeatOffW];
             cookie_q  <= cookie_q + 1'b1;
