@@ -152,6 +152,10 @@ class Bench:
         self.wr_done = []
         self.writes = []
         self.noise_beat = 0
+        # While set, the host answers every placement write with an error
+        self.fail_writes = False
+        # While set, the completion unit takes no CQE
+        self.cqe_hold = False
 
         # Read responder: requests taken, and notes to send back one a cycle
         self.rdr_reqs = []
@@ -554,15 +558,17 @@ class Bench:
                 body = bytes(cur["data"][cur["src_off"]:cur["src_off"] + cur["len"]])
                 self.mem.write(cur["addr"], body)
                 self.writes.append((cur["addr"], body))
-                self.wr_done.append((self.lat(self.knobs.wr_done_latency), cur["cookie"]))
+                self.wr_done.append((self.lat(self.knobs.wr_done_latency), cur["cookie"], self.fail_writes))
                 self.wr_cur = None
         due = [d for d in self.wr_done if self.cycle >= d[0]]
         if due:
             self.wr_done.remove(due[0])
             dut.dma_rsp_wr_done_i.value = 1
             dut.dma_rsp_wr_done_cookie_i.value = due[0][1]
+            dut.dma_rsp_wr_done_error_i.value = int(due[0][2])
         else:
             dut.dma_rsp_wr_done_i.value = 0
+            dut.dma_rsp_wr_done_error_i.value = 0
 
     # ------------------------------------------------------------------
     # Sinks
@@ -587,7 +593,7 @@ class Bench:
             dut.rdr_rsp_atomic_done_valid_i.value = 1
             dut.rdr_rsp_atomic_done_qpn_i.value = self.atomic_dones.popleft()
             self.last_activity = self.cycle
-        ready = self.rdy()
+        ready = int(self.rdy() and not self.cqe_hold)
         dut.rsp_cqe_req_ready_i.value = ready
         if bits(dut.rsp_cqe_req_valid_o.value) and ready:
             cqe = CQE_REQ.unpack(bits(dut.rsp_cqe_req_o.value))

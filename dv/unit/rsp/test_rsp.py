@@ -819,6 +819,75 @@ async def invalidation_rnr(dut):
 
 
 
+@cocotb.test()
+async def placement_write_errors(dut):
+    """A failed placement write moves its QP to ERR with a host bus error, and a receive CQE of the
+    message still in the responder when the failure is seen leaves with status 4. A WRITE without
+    immediate only moves the QP. A failure of a QP that the command unit has moved since the write
+    (an epoch note) moves nothing."""
+    w = World(dut, stress=False)
+    await start(dut, w)
+    b = w.bench
+
+    async def cycles(n):
+        for _ in range(n):
+            await FallingEdge(dut.clk)
+            assert not b.errors, b.errors[:5]
+
+    send_qp = w.add_qp(80, P.SvcRc, 3, 10)
+    write_qp = w.add_qp(81, P.SvcRc, 3, 20)
+    moved_qp = w.add_qp(82, P.SvcRc, 3, 30)
+    w.post_recv(80, 2, length=4096)
+
+    # The second SEND's CQE waits in the responder, behind the first, while its write fails. The
+    # first one is already offered and keeps its status.
+    b.cqe_hold = True
+    w.push_all(send_qp.send(64))
+    while len(b.writes) < len(w.expect["writes"]) or b.wr_done:
+        await cycles(1)
+    b.fail_writes = True
+    before = len(w.expect["writes"])
+    w.push_all(send_qp.send(700))
+    failed = len(w.expect["writes"]) - before
+    await cycles(400)
+    b.fail_writes = False
+    assert b.cqes == [], "a CQE left while the completion unit took none"
+    w.expect["cqes"][-1].update(status=P.StLocProtErr, inv_valid=0)
+    # Each failed write, one per physical segment, posts the error
+    w.expect["errs"] += [dict(qpn=80, cause=P.ErrHostBus)] * failed
+    b.cqe_hold = False
+    await w.idle(dut)
+    w.compare("failed SEND")
+
+    # A WRITE without immediate has no CQE, only the error
+    b.fail_writes = True
+    before = len(w.expect["writes"])
+    w.push_all(write_qp.write(w.write_target(300), WR_KEY, 300))
+    failed = len(w.expect["writes"]) - before
+    await cycles(400)
+    b.fail_writes = False
+    w.expect["errs"] += [dict(qpn=81, cause=P.ErrHostBus)] * failed
+    await w.idle(dut)
+    w.compare("failed WRITE")
+
+    # The QP's epoch moves between the write and its failure
+    b.knobs.wr_done_latency = (300, 300)
+    b.fail_writes = True
+    w.push_all(moved_qp.write(w.write_target(200), WR_KEY, 200))
+    written = len(w.expect["writes"])
+    while len(b.writes) < written:
+        await cycles(1)
+    b.fail_writes = False
+    await FallingEdge(dut.clk)
+    dut.dbc_epoch_note_i.value = (82 << 8) | 1
+    dut.dbc_epoch_note_valid_i.value = 1
+    await FallingEdge(dut.clk)
+    dut.dbc_epoch_note_valid_i.value = 0
+    await cycles(400)
+    await w.idle(dut)
+    w.compare("QP moved before the failure")
+
+
 def test_rsp():
     from runner import RTL, read_filelist, run
 
