@@ -1479,9 +1479,19 @@ answers bad. The command unit ends a command whose parameter block failed with s
 Failures that no CQE reports become events with cause 10. The completion unit keeps the CQN of each
 CQE write's tag, so a failed CQE write raises ``CQ_ERROR`` for its CQ, and the context cache sends
 the kind and number of a failed QP or CQ fill or write-back, which become ``QP_FATAL`` or
-``CQ_ERROR``. A failed placement write names its QP through a 32-entry table indexed by the low
-cookie bits, which the DMA's 32-entry plain ring keeps unique, and the responder posts the QP's
-error. Each of these keeps one failure waiting at a time, so none of them can hold its unit.
+``CQ_ERROR``. Each of these keeps one failure waiting at a time, so none of them can hold its
+unit.
+
+A failed placement write names its QP through a 32-entry table indexed by the low cookie bits,
+which the DMA's 32-entry plain ring keeps unique. Each tag also has a bit for a failure still to be
+posted, so no failure is lost, and placement does not reuse a tag whose failure is still waiting
+for the error queue. A second bit marks the failure for the CQE queue: when a receive CQE of the
+same QP reaches the head of the queue and the tag was written before the CQE's job ended, the CQE
+leaves with status 4. The CQE records the next tag at its push for that test. A CQE that is already
+offered to the completion unit keeps its status, because the request must not change while it
+waits. An epoch note of the command unit for the tag's QP sets a third bit, which stops the
+failure from moving the QP. That covers a QP that was destroyed and created again within a write
+latency, since every way to RESET moves the epoch.
 Requester completion takes the failures of its own placement writes from the same module and
 fails the WQE whose data they carried, as described above.
 

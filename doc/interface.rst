@@ -89,8 +89,13 @@ error) instead.
      - The SEND that needs the WQE completes it with status 2, nothing is placed, the peer gets a
        remote operational error NAK (code 3) on RC, and the QP goes to ERR (cause 7).
    * - Placement write
-     - The QP goes to ERR with ``QP_FATAL`` cause 10. The CQE of the message is not changed, and
-       it may already be written with status 0.
+     - Every failed write moves its QP to ERR with ``QP_FATAL`` cause 10. A receive CQE of that QP
+       that is still queued in the responder when the failure comes back, and whose packet's
+       writes were issued no earlier than the failed one, is written with status 4 (local
+       protection error) and ``inv_valid`` = 0 in place of status 0. A WRITE without immediate has
+       no CQE, so only the QP moves. A failure of a QP whose epoch the command unit has moved since
+       the write (an error, a reset or a destroy) moves nothing, so a QP created again with the same
+       number is never the one moved.
    * - READ response or atomic result write at the requester
      - The WQE completes with status 4, local protection error, once its last response is placed,
        and the QP goes to ERR with ``QP_FATAL`` cause 8 (see READ responses and atomic ACKs).

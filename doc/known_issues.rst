@@ -275,11 +275,16 @@ Weaknesses found by review, by tests and by reading the design
      - A failed packet other than the last moves the QP to SQE without a CQE. If the last packet is
        sent before the state changes, the WQE completes with status 0 although the peer dropped the
        message.
-   * - Placement write errors leave the CQE as it is
-     - A failed placement write moves its QP to ERR with a ``QP_FATAL`` event, but the receive CQE
-       of the message is already queued behind the write and keeps status 0. The QP is named by a
-       table indexed by the low cookie bits, so a QP destroyed and created again within one host
-       write latency could be the one moved.
+   * - Placement write errors and CQEs already handed on
+     - A receive CQE leaves the responder once its last write request is taken by the DMA, and the
+       host answers about one write latency later. A failed write therefore gives its message's CQE
+       status 4 only if the CQE is still queued then (behind an invalidation, or while the
+       completion unit holds the queue back, or when an earlier packet of a longer message failed).
+       Otherwise the CQE is written with status 0 before the QP's move to ERR and its
+       ``QP_FATAL`` event. Holding every receive CQE for its B responses would cap receive
+       completions at three per write latency with the three-entry queue. A QP that reached SQE
+       after the write is not moved to ERR by its failure, because the epoch note does not say
+       which state the QP went to.
    * - Half a QP context read
      - A QP context is read in two beats written straight into the banks. If only the second beat
        fails, the common and requester banks are good and the responder bank is zeros, so the QP
