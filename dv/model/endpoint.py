@@ -1040,7 +1040,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
                     qp.rx_msg = None
                     self.receive_buffer_failed(qp, idx)
                     return pk.NAK_REMOTE_OP
-                self.vwrite(entry, rwqe["laddr"] + msg["offset"], data)
+                if self.place_request(entry, rwqe["laddr"] + msg["offset"], data):
+                    msg["failed"] = True
         else:
             if msg["offset"] + len(data) > msg["length"]:
                 qp.rx_msg = None
@@ -1048,8 +1049,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             if not self.write_packet_allowed(msg):
                 qp.rx_msg = None
                 return pk.NAK_REMOTE_ACCESS
-            if data:
-                self.vwrite(msg["entry"], msg["va"] + msg["offset"], data)
+            if data and self.place_request(msg["entry"], msg["va"] + msg["offset"], data):
+                msg["failed"] = True
         msg["offset"] += len(data)
         if last:
             qp.rx_msg = None
@@ -1072,5 +1073,11 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
                     cqe.update(imm_valid=1, imm_inv=p.imm)
                 if p.ieth is not None:
                     cqe.update(self.send_invalidate(qp, p.ieth))
+                # A failed placement write gives the message a local protection error
+                if msg.get("failed") and cqe["status"] == ST_SUCCESS:
+                    cqe.update(status=ST_LOC_PROT, inv_valid=0)
                 self._post_cqe(qp.c["recv_cqn"], qp, cqe)
+            # The packet is acknowledged before the QP moves
+            if msg.get("failed"):
+                qp.fatal_after_request = CAUSE_HOST_BUS
         return None

@@ -32,6 +32,11 @@ class HostErrors:
             pos += n
         return failed
 
+    def place_request(self, entry, va, data):
+        """A SEND or WRITE payload placed at the responder. The host keeps no byte of a failed
+        piece. True if a piece failed."""
+        return self.place_response(entry, va, data)
+
     def spoil_request(self, qp, wqe, offset, p):
         """A packet whose payload read failed leaves with its ICRC inverted. True if it did."""
         if not p.payload or (wqe["inline_data"] and wqe["length"] <= 64) or not self.read_errors:
