@@ -1637,6 +1637,13 @@ a deeper request queue, at 611 flip-flops a job.
      -
      - 625 of 640
 
+The responder's intake has no line in this plan. Its descriptors are 356 bits and its landed
+receive WQEs 129 bits, 32 of each in 1R1W RAMs. The RAM wrapper maps a 32-word RAM onto the
+32 x 46 register file, because one of those costs less than a 64 x 64 tile, so the descriptors
+take 8 macros (11.5 Kbit) and the landed WQEs 3 (4.3 Kbit). These figures are counted from the RTL
+and the wrapper, not from a synthesis run. The descriptor must come down to 230 bits (5 macros) to
+bring the engine under 640 Kbit, which has not been done (see the known issues).
+
 Parameters
 ----------
 

@@ -338,8 +338,14 @@ Weaknesses found by review, by tests and by reading the design
        entries keep the whole path of each ACK. The scheduler's two-job output buffer still holds
        ``tx_job_t``.
    * - Responder descriptor RAM
-     - The responder's 32-entry intake holds 291-bit descriptors, 17.4 Kbit of RAM against the
-       8 Kbit receive WQE cache line of the budget.
+     - The responder's 32-entry intake holds 356-bit descriptors in 8 macros of 32 x 46 (11.5 Kbit)
+       and its landed WQEs in 3 more (4.3 Kbit), counted from the RTL. Three macros fewer (230
+       bits a descriptor) would bring the engine to about 639.3 Kbit. The largest field set is an
+       atomic's (VA, R_Key and two 64-bit operands), so the plan is to keep the operands of a few
+       atomics in flops beside the intake and hold the intake back when they are all in use, to
+       overlay the RETH, DETH, ImmDt and CQE fields by opcode, and to keep only a length-match flag
+       for a WRITE Only. With the receive CQE's ``slid``, ``sl`` and ``pkey_index`` written only
+       for UD, as the CQE layout gives, that comes to 230 bits. It was not built in this version.
    * - Invalidation drain reaches other keys
      - An invalidation waits for the responder, the atomic unit and requester completion to use or
        drop every translation they hold at acceptance, whatever their keys, because they do not
