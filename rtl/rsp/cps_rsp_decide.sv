@@ -526,7 +526,7 @@ module cps_rsp_decide
     next_place.cqe.src_qp = is_ud ? desc.src_qp : qpc_i.common.remote_qpn;
     next_place.cqe.slid = desc.slid;
     next_place.cqe.sl = desc.sl;
-    next_place.cqe.pkey_index = desc.pkey_index;
+    next_place.cqe.pkey_index = qpc_i.common.pkey_index;
     next_place.err.qpn = desc.qpn;
 
     unique case (final_outcome)

@@ -15,7 +15,6 @@ package cps_rsp_pkg;
     logic [QpnW-1:0] qpn;
     logic [LidW-1:0] slid;
     logic [3:0] sl;
-    logic [PkeyIdxW-1:0] pkey_index;
     ib_opcode_t opcode;
     logic se;
     logic ack_req;
@@ -29,6 +28,27 @@ package cps_rsp_pkg;
     // A UD packet with a GRH, whose GRH is placed ahead of the payload
     logic grh_place;
   } rsp_desc_t;
+
+  // The descriptor as stored in the intake RAM. The extension fields are laid
+  // over each other by opcode (see cps_rsp_prefetch), the P_Key index is the
+  // QP's own, and an atomic keeps its two operands in a slot beside the RAM.
+  localparam int unsigned DescExtW = 149;
+  localparam int unsigned AtomicSlots = 4;
+  localparam int unsigned AtomicSlotW = $clog2(AtomicSlots);
+
+  typedef struct packed {
+    logic [RxPktIdxW-1:0] pkt;
+    logic [RxBufAddrW-1:0] word;
+    logic [BeatOffW-1:0] pay_off;
+    logic [PktLenW-1:0] pay_len;
+    logic [QpnW-1:0] qpn;
+    logic [4:0] op;
+    logic se;
+    logic ack_req;
+    logic [PsnW-1:0] psn;
+    logic grh_place;
+    logic [DescExtW-1:0] ext;
+  } rsp_desc_ram_t;
 
   // Receive WQE fields that placement uses (the low half of recv_wqe_t), and
   // whether its read failed

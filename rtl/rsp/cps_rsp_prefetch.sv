@@ -67,7 +67,7 @@ module cps_rsp_prefetch
 
   localparam int unsigned CountW = $clog2(InFlight + 1);
   localparam logic [CountW-1:0] FullCount = CountW'(InFlight);
-  localparam int unsigned DescW = $bits(rsp_desc_t);
+  localparam int unsigned DescW = $bits(rsp_desc_ram_t);
   localparam logic [DmaRdLenW-1:0] PairBytes = DmaRdLenW'(2 * RecvWqeStride);
   localparam logic [DmaRdLenW-1:0] OneBytes = DmaRdLenW'(RecvWqeStride);
 
@@ -98,135 +98,181 @@ module cps_rsp_prefetch
   // ---------------------------------------------------------------------------
   // Slot table
   // ---------------------------------------------------------------------------
-  logic        [ InFlight-1:0]           slot_valid_q;
-  logic        [ InFlight-1:0]           slot_claims_q;
-  logic        [ InFlight-1:0]           slot_needs_wqe_q;
-  logic        [ InFlight-1:0]           slot_done_q;
-  logic        [ InFlight-1:0]           slot_known_q;
-  logic        [ InFlight-1:0]           slot_visible_q;
-  logic        [ InFlight-1:0][QpnW-1:0] slot_qpn_q;
-  logic        [ InFlight-1:0][ PdW-1:0] slot_pd_q;
-  rq_id_t      [ InFlight-1:0]           slot_queue_q;
-  logic        [ InFlight-1:0]           slot_busy_q;
-  logic        [ InFlight-1:0]           slot_landed_q;
-  logic        [ InFlight-1:0]           slot_pair_q;
-  logic        [ InFlight-1:0]           slot_half_q;
-  rwqe_key_t   [ InFlight-1:0]           slot_key_q;
-  rwqe_key_t   [ InFlight-1:0]           slot_second_key_q;
+  logic          [   InFlight-1:0]                slot_valid_q;
+  logic          [   InFlight-1:0]                slot_claims_q;
+  logic          [   InFlight-1:0]                slot_needs_wqe_q;
+  logic          [   InFlight-1:0]                slot_done_q;
+  logic          [   InFlight-1:0]                slot_known_q;
+  logic          [   InFlight-1:0]                slot_visible_q;
+  logic          [   InFlight-1:0][     QpnW-1:0] slot_qpn_q;
+  logic          [   InFlight-1:0][      PdW-1:0] slot_pd_q;
+  rq_id_t        [   InFlight-1:0]                slot_queue_q;
+  logic          [   InFlight-1:0]                slot_busy_q;
+  logic          [   InFlight-1:0]                slot_landed_q;
+  logic          [   InFlight-1:0]                slot_pair_q;
+  logic          [   InFlight-1:0]                slot_half_q;
+  rwqe_key_t     [   InFlight-1:0]                slot_key_q;
+  rwqe_key_t     [   InFlight-1:0]                slot_second_key_q;
 
-  logic        [    SlotW-1:0]           head_q;
-  logic        [    SlotW-1:0]           tail_q;
-  logic        [    SlotW-1:0]           scan_q;
-  logic        [   CountW-1:0]           count_q;
-  logic                                  head_loaded_q;
-  logic                                  alive_q;
+  logic          [      SlotW-1:0]                head_q;
+  logic          [      SlotW-1:0]                tail_q;
+  logic          [      SlotW-1:0]                scan_q;
+  logic          [     CountW-1:0]                count_q;
+  logic                                           head_loaded_q;
+  logic                                           alive_q;
 
-  logic                                  push_fire;
-  logic        [    SlotW-1:0]           head_read_slot;
-  logic                                  head_ready;
-  logic                                  head_read;
-  rsp_desc_t                             push_desc;
-  logic        [    DescW-1:0]           head_desc_bits;
+  logic                                           push_fire;
+  logic          [      SlotW-1:0]                head_read_slot;
+  logic                                           head_ready;
+  logic                                           head_read;
+  rsp_desc_t                                      push_desc;
+  rsp_desc_ram_t                                  push_stored;
+  logic          [      DescW-1:0]                head_desc_bits;
 
   // Peek and prediction
-  peek_state_e                           peek_state_q;
-  rq_id_t                                pred_queue_q;
-  logic                                  pred_loc_ok_q;
-  ring_loc_t                             pred_loc_q;
-  logic        [ RingIdxW-1:0]           pred_ci_q;
-  logic        [ RingIdxW-1:0]           pred_index_q;
-  logic                                  pred_pair_q;
-  logic        [HostAddrW-1:0]           pred_addr_q;
+  peek_state_e                                    peek_state_q;
+  rq_id_t                                         pred_queue_q;
+  logic                                           pred_loc_ok_q;
+  ring_loc_t                                      pred_loc_q;
+  logic          [   RingIdxW-1:0]                pred_ci_q;
+  logic          [   RingIdxW-1:0]                pred_index_q;
+  logic                                           pred_pair_q;
+  logic          [  HostAddrW-1:0]                pred_addr_q;
   // Only the state, the receive queue fields, the epoch and the PD of a peek are used
   /* verilator lint_off UNUSEDSIGNAL */
-  qpc_common_t                           peek_common;
+  qpc_common_t                                    peek_common;
   /* verilator lint_on UNUSEDSIGNAL */
-  rq_id_t                                peek_queue;
-  logic                                  peek_receiving;
-  logic        [ InFlight-1:0]           older_match;
-  logic        [   CountW-1:0]           older_count;
-  logic        [ RingIdxW-1:0]           pred_index;
-  logic        [ RingIdxW-1:0]           pred_room;
-  logic        [ RingIdxW-1:0]           ring_mask;
-  logic                                  pred_sane;
-  logic                                  pred_want;
-  logic        [ InFlight-1:0]           second_match_pred;
-  logic                                  probe_hit;
-  logic                                  peek_fetch_taken;
+  rq_id_t                                         peek_queue;
+  logic                                           peek_receiving;
+  logic          [   InFlight-1:0]                older_match;
+  logic          [     CountW-1:0]                older_count;
+  logic          [   RingIdxW-1:0]                pred_index;
+  logic          [   RingIdxW-1:0]                pred_room;
+  logic          [   RingIdxW-1:0]                ring_mask;
+  logic                                           pred_sane;
+  logic                                           pred_want;
+  logic          [   InFlight-1:0]                second_match_pred;
+  logic                                           probe_hit;
+  logic                                           peek_fetch_taken;
 
   // Queue clears
-  logic                                  clear_any;
-  logic                                  shadow_cleared;
-  logic                                  pair_block_q;
+  logic                                           clear_any;
+  logic                                           shadow_cleared;
+  logic                                           pair_block_q;
 
   // SRQ shadow
-  logic                                  shadow_valid_q;
-  logic        [    SrqnW-1:0]           shadow_num_q;
+  logic                                           shadow_valid_q;
+  logic          [      SrqnW-1:0]                shadow_num_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  srqc_t                                 shadow_ctx_q;
+  srqc_t                                          shadow_ctx_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read request register
-  logic                                  fetch_valid_q;
+  logic                                           fetch_valid_q;
   // The key of a read is recorded in its slot when the read is queued
   /* verilator lint_off UNUSEDSIGNAL */
-  fetch_t                                fetch_q;
+  fetch_t                                         fetch_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  fetch_load;
-  logic                                  fetch_from_demand;
-  fetch_t                                fetch_next;
-  fetch_t                                peek_fetch;
-  fetch_t                                demand_fetch;
+  logic                                           fetch_load;
+  logic                                           fetch_from_demand;
+  fetch_t                                         fetch_next;
+  fetch_t                                         peek_fetch;
+  fetch_t                                         demand_fetch;
 
   // Read responses
-  logic                                  rsp_ours;
-  logic        [    SlotW-1:0]           rsp_slot;
-  logic                                  rsp_half;
-  logic                                  rsp_first_here;
-  logic                                  rsp_second_here;
-  logic        [    RwqeW-1:0]           rsp_first_bits;
-  logic        [    RwqeW-1:0]           rsp_second_bits;
-  rwqe_t                                 landing_data;
+  logic                                           rsp_ours;
+  logic          [      SlotW-1:0]                rsp_slot;
+  logic                                           rsp_half;
+  logic                                           rsp_first_here;
+  logic                                           rsp_second_here;
+  logic          [      RwqeW-1:0]                rsp_first_bits;
+  logic          [      RwqeW-1:0]                rsp_second_bits;
+  rwqe_t                                          landing_data;
 
   // WQE service
-  wqe_state_e                            wqe_state_q;
-  rwqe_key_t                             wqe_key_q;
-  ring_loc_t                             wqe_loc_q;
-  logic                                  wqe_from_cache_q;
-  logic                                  wqe_own_hit;
-  logic                                  wqe_take;
-  logic                                  wqe_take_hit;
-  rwqe_t                                 wqe_cache_data;
-  logic        [ InFlight-1:0]           second_match_wqe;
-  logic                                  demand_taken;
-  logic        [ RingIdxW-1:0]           demand_mask;
+  wqe_state_e                                     wqe_state_q;
+  rwqe_key_t                                      wqe_key_q;
+  ring_loc_t                                      wqe_loc_q;
+  logic                                           wqe_from_cache_q;
+  logic                                           wqe_own_hit;
+  logic                                           wqe_take;
+  logic                                           wqe_take_hit;
+  rwqe_t                                          wqe_cache_data;
+  logic          [   InFlight-1:0]                second_match_wqe;
+  logic                                           demand_taken;
+  logic          [   RingIdxW-1:0]                demand_mask;
 
   // ---------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------
-  assign desc_ready_o = alive_q && (count_q != FullCount);
+  // ---------------------------------------------------------------------------
+  // Atomic operands, kept beside the RAM. The intake stops while every slot is
+  // taken, whatever the next opcode, so ready depends on our state alone.
+  // ---------------------------------------------------------------------------
+  logic          [AtomicSlots-1:0][2*AtomicW-1:0] operand_q;
+  logic          [AtomicSlots-1:0]                operand_busy_q;
+  logic          [AtomicSlotW-1:0]                operand_free;
+  logic                                           push_atomic;
+  logic                                           head_atomic;
+  rsp_desc_ram_t                                  head_stored;
+
+  assign push_atomic = desc_i.bth.opcode[4:0] == OpCompareSwap ||
+      desc_i.bth.opcode[4:0] == OpFetchAdd;
+  assign head_stored = rsp_desc_ram_t'(head_desc_bits);
+  assign head_atomic = head_stored.op == OpCompareSwap || head_stored.op == OpFetchAdd;
+
+  always_comb begin
+    operand_free = '0;
+    for (int i = AtomicSlots - 1; i >= 0; i--) begin
+      if (!operand_busy_q[i]) begin
+        operand_free = AtomicSlotW'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operand_busy_q <= '0;
+    end else begin
+      for (int i = 0; i < AtomicSlots; i++) begin
+        if (push_fire && push_atomic && operand_free == AtomicSlotW'(i)) begin
+          operand_busy_q[i] <= 1'b1;
+        end else if (head_pop_i && head_atomic &&
+                     head_stored.ext[96+:AtomicSlotW] == AtomicSlotW'(i)) begin
+          operand_busy_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_fire && push_atomic) begin
+      operand_q[operand_free] <= {desc_i.atomic_eth.swap_add, desc_i.atomic_eth.compare};
+    end
+  end
+
+  assign desc_ready_o = alive_q && (count_q != FullCount) && !(&operand_busy_q);
   assign push_fire    = desc_valid_i && desc_ready_o;
 
   always_comb begin
-    push_desc            = '0;
-    push_desc.pkt        = desc_i.pkt;
-    push_desc.word       = desc_i.word;
-    push_desc.pay_off    = desc_i.pay_off;
-    push_desc.pay_len    = desc_i.pay_len;
-    push_desc.qpn        = desc_i.qpn;
-    push_desc.slid       = desc_i.slid;
-    push_desc.sl         = desc_i.sl;
-    push_desc.pkey_index = desc_i.pkey_index;
-    push_desc.opcode     = desc_i.bth.opcode;
-    push_desc.se         = desc_i.bth.se;
-    push_desc.ack_req    = desc_i.bth.ack_req;
-    push_desc.psn        = desc_i.bth.psn;
-    push_desc.va         = desc_i.reth.va;
-    push_desc.rkey       = desc_i.reth.rkey;
-    push_desc.dma_len    = desc_i.reth.dma_len;
-    push_desc.src_qp     = desc_i.deth.src_qp;
-    push_desc.imm_ieth   = desc_i.imm_ieth;
-    push_desc.grh_place  = desc_i.grh && (opcode_transport(desc_i.bth.opcode) == TransUd);
+    push_desc           = '0;
+    push_desc.pkt       = desc_i.pkt;
+    push_desc.word      = desc_i.word;
+    push_desc.pay_off   = desc_i.pay_off;
+    push_desc.pay_len   = desc_i.pay_len;
+    push_desc.qpn       = desc_i.qpn;
+    push_desc.slid      = desc_i.slid;
+    push_desc.sl        = desc_i.sl;
+    push_desc.opcode    = desc_i.bth.opcode;
+    push_desc.se        = desc_i.bth.se;
+    push_desc.ack_req   = desc_i.bth.ack_req;
+    push_desc.psn       = desc_i.bth.psn;
+    push_desc.va        = desc_i.reth.va;
+    push_desc.rkey      = desc_i.reth.rkey;
+    push_desc.dma_len   = desc_i.reth.dma_len;
+    push_desc.src_qp    = desc_i.deth.src_qp;
+    push_desc.imm_ieth  = desc_i.imm_ieth;
+    push_desc.grh_place = desc_i.grh && (opcode_transport(desc_i.bth.opcode) == TransUd);
     if (desc_i.bth.opcode[4:0] == OpCompareSwap || desc_i.bth.opcode[4:0] == OpFetchAdd) begin
       push_desc.va       = desc_i.atomic_eth.va;
       push_desc.rkey     = desc_i.atomic_eth.rkey;
@@ -235,6 +281,87 @@ module cps_rsp_prefetch
       push_desc.compare  = desc_i.atomic_eth.compare;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Stored descriptor. The extension holds, by opcode:
+  //   WRITE First, READ      va, rkey, dma_len
+  //   WRITE Only (Imm)       va, rkey, whether dma_len equals the payload, imm, slid, sl
+  //   atomics                va, rkey, operand slot
+  //   the rest               imm_ieth, slid, sl, src_qp
+  // A WRITE Only needs dma_len only for its length check, and a READ or
+  // atomic no CQE fields.
+  // ---------------------------------------------------------------------------
+  function automatic logic op_reth(logic [4:0] op);
+    return op == OpWriteFirst || op == OpReadRequest;
+  endfunction
+
+  function automatic logic op_write_only(logic [4:0] op);
+    return op == OpWriteOnly || op == OpWriteOnlyImm;
+  endfunction
+
+  function automatic logic op_atomic(logic [4:0] op);
+    return op == OpCompareSwap || op == OpFetchAdd;
+  endfunction
+
+  // The compare value goes to its operand slot, not through here
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rsp_desc_ram_t desc_pack(rsp_desc_t d, logic [AtomicSlotW-1:0] slot);
+    rsp_desc_ram_t s;
+    logic [4:0] op;
+    op          = d.opcode[4:0];
+    s           = '0;
+    s.pkt       = d.pkt;
+    s.word      = d.word;
+    s.pay_off   = d.pay_off;
+    s.pay_len   = d.pay_len;
+    s.qpn       = d.qpn;
+    s.op        = op;
+    s.se        = d.se;
+    s.ack_req   = d.ack_req;
+    s.psn       = d.psn;
+    s.grh_place = d.grh_place;
+    if (op_reth(op)) begin
+      s.ext[127:0] = {d.dma_len, d.rkey, d.va};
+    end else if (op_write_only(op)) begin
+      s.ext = {d.sl, d.slid, d.imm_ieth, d.dma_len == 32'(d.pay_len), d.rkey, d.va};
+    end else if (op_atomic(op)) begin
+      s.ext[96+AtomicSlotW-1:0] = {slot, d.rkey, d.va};
+    end else begin
+      s.ext[75:0] = {d.src_qp, d.sl, d.slid, d.imm_ieth};
+    end
+    return s;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic rsp_desc_t desc_unpack(rsp_desc_ram_t s, logic [2*AtomicW-1:0] operands);
+    rsp_desc_t d;
+    d           = '0;
+    d.pkt       = s.pkt;
+    d.word      = s.word;
+    d.pay_off   = s.pay_off;
+    d.pay_len   = s.pay_len;
+    d.qpn       = s.qpn;
+    d.opcode    = {3'b000, s.op};
+    d.se        = s.se;
+    d.ack_req   = s.ack_req;
+    d.psn       = s.psn;
+    d.grh_place = s.grh_place;
+    if (op_reth(s.op)) begin
+      {d.dma_len, d.rkey, d.va} = s.ext[127:0];
+    end else if (op_write_only(s.op)) begin
+      {d.sl, d.slid, d.imm_ieth} = s.ext[148:97];
+      {d.rkey, d.va} = s.ext[95:0];
+      d.dma_len = s.ext[96] ? 32'(s.pay_len) : '1;
+    end else if (op_atomic(s.op)) begin
+      {d.rkey, d.va} = s.ext[95:0];
+      {d.dma_len, d.imm_ieth, d.compare} = operands;
+    end else begin
+      {d.src_qp, d.sl, d.slid, d.imm_ieth} = s.ext[75:0];
+    end
+    return d;
+  endfunction
+
+  assign push_stored = desc_pack(push_desc, operand_free);
 
   function automatic logic op_needs_wqe(logic [4:0] op);
     return op == OpSendFirst || op == OpSendOnly || op == OpSendOnlyImm || op == OpSendOnlyInv;
@@ -251,7 +378,7 @@ module cps_rsp_prefetch
       .clk      (clk),
       .wr_en_i  (push_fire),
       .wr_addr_i(tail_q),
-      .wr_data_i(push_desc),
+      .wr_data_i(push_stored),
       .rd_en_i  (head_read),
       .rd_addr_i(head_read_slot),
       .rd_data_o(head_desc_bits)
@@ -266,7 +393,7 @@ module cps_rsp_prefetch
       !slot_busy_q[head_read_slot];
   assign head_read = head_ready && (!head_loaded_q || head_pop_i);
   assign head_valid_o = head_loaded_q;
-  assign head_desc_o = rsp_desc_t'(head_desc_bits);
+  assign head_desc_o = desc_unpack(head_stored, operand_q[head_stored.ext[96+:AtomicSlotW]]);
   assign head_wqe_valid_o = slot_landed_q[head_q] && !slot_busy_q[head_q];
   assign head_wqe_key_o = slot_key_q[head_q];
   assign head_wqe_o = landing_data;
