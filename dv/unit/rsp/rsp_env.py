@@ -154,8 +154,9 @@ class Bench:
         self.noise_beat = 0
         # While set, the host answers every placement write with an error
         self.fail_writes = False
-        # While set, the completion unit takes no CQE
+        # While set, the completion unit takes no CQE, or the read responder no request
         self.cqe_hold = False
+        self.rdr_hold = False
 
         # Read responder: requests taken, and notes to send back one a cycle
         self.rdr_reqs = []
@@ -578,7 +579,7 @@ class Bench:
         if bits(dut.rsp_txb_ack_valid_o.value):
             self.acks.append(TX_JOB.unpack(bits(dut.rsp_txb_ack_job_o.value)))
             self.last_activity = self.cycle
-        ready = self.rdy()
+        ready = int(self.rdy() and not self.rdr_hold)
         dut.rsp_rdr_req_ready_i.value = ready
         if bits(dut.rsp_rdr_req_valid_o.value) and ready:
             self.rdr_reqs.append(RDR_REQ.unpack(bits(dut.rsp_rdr_req_o.value)))

@@ -888,6 +888,46 @@ async def placement_write_errors(dut):
     w.compare("QP moved before the failure")
 
 
+@cocotb.test()
+async def atomic_operand_slots(dut):
+    """The intake keeps the operands of four atomics beside its RAM. With the read responder taking
+    no request, twelve fetch-and-adds of one QP fill the later stages and four slots, the intake
+    then takes no descriptor, and once the read responder takes requests again every atomic
+    reaches it in order with its own VA and operands."""
+    w = World(dut, stress=False)
+    b = w.bench
+    await start(dut, w)
+    qpn, psn = 45, 500
+    s = w.add_qp(qpn, P.SvcRc, 2, psn)
+    count = 12
+    b.rdr_hold = True
+    for k in range(count):
+        s.psn = psn + k
+        op = P.OpCompareSwap if k % 3 == 0 else P.OpFetchAdd
+        b.queue_packet(s._packet(op, b"", atomic_eth=dict(
+            va=0x7100_0000 + 8 * k, rkey=0x1234_5678, swap_add=0x1111_0000_0000_0000 + k,
+            compare=0x2222_0000_0000_0000 + 3 * k)))
+    for _ in range(1500):
+        await FallingEdge(dut.clk)
+    assert not b.errors, b.errors[:5]
+    assert b.rdr_reqs == [], "a request went to the held read responder"
+    assert b.desc_cur is not None and not bits(dut.rxp_rsp_desc_ready_o.value), \
+        f"the intake took {b.accepted} atomics with every operand slot in use"
+    assert b.accepted < count
+    b.rdr_hold = False
+    for _ in range(3000):
+        await FallingEdge(dut.clk)
+        if len(b.rdr_reqs) == count:
+            break
+    assert len(b.rdr_reqs) == count, f"{len(b.rdr_reqs)} of {count} atomics reached the read responder"
+    for k, req in enumerate(b.rdr_reqs):
+        want = dict(psn=psn + k, va=0x7100_0000 + 8 * k, swap_add=0x1111_0000_0000_0000 + k,
+                    compare=0x2222_0000_0000_0000 + 3 * k)
+        seen = dict(psn=req["psn"], va=req["atomic_eth"]["va"], swap_add=req["atomic_eth"]["swap_add"],
+                    compare=req["atomic_eth"]["compare"])
+        assert seen == want, f"atomic {k}: {seen} expected {want}"
+
+
 def test_rsp():
     from runner import RTL, read_filelist, run
 
