@@ -429,6 +429,17 @@ to host memory. Duplicates are acknowledged again and never placed. The lock sta
 ``cps_rsp_ctl``. Its decision logic sits in ``cps_rsp_decide`` and its key check requests, with the
 count of checks it gives up, in ``cps_rsp_keychk``.
 
+The intake stores each descriptor in 230 bits. Only one extension header comes with a request, so
+the RETH, the ImmDt or IETH, the DETH source QP and the fields of the receive CQE share bits, laid
+out by opcode. A WRITE Only keeps a flag that its DMA length equals its payload instead of the
+length, since that is all the decision uses it for, and the P_Key index of a CQE is taken from the
+QP context, which is where the parser found it. An atomic's VA and R_Key are stored like a RETH,
+but its two 64-bit operands go to one of four operand slots in flops beside the RAM. While all four
+are taken the intake accepts no descriptor at all, so its ready depends on its own state alone.
+That waits only on the lock stage, which takes the atomics in turn. For example, when the read
+responder takes no request, twelve atomics of one QP fill the ACK stage, its queue and the four
+slots, and the packets behind them wait on the link until the read responder takes requests again.
+
 A UD packet with a GRH places the GRH too. The prefetch stage marks such a descriptor
 (``grh_place``), and the lock stage checks and translates 40 bytes more than the payload. Placement
 cuts the job into up to four pieces, one DMA write each: the GRH part in the first physical segment,
@@ -1637,12 +1648,12 @@ a deeper request queue, at 611 flip-flops a job.
      -
      - 625 of 640
 
-The responder's intake has no line in this plan. Its descriptors are 356 bits and its landed
-receive WQEs 129 bits, 32 of each in 1R1W RAMs. The RAM wrapper maps a 32-word RAM onto the
-32 x 46 register file, because one of those costs less than a 64 x 64 tile, so the descriptors
-take 8 macros (11.5 Kbit) and the landed WQEs 3 (4.3 Kbit). These figures are counted from the RTL
-and the wrapper, not from a synthesis run. The descriptor must come down to 230 bits (5 macros) to
-bring the engine under 640 Kbit, which has not been done (see the known issues).
+The responder's intake has no line in this plan. It keeps 32 descriptors of 230 bits and 32
+landed receive WQEs of 129 bits in 1R1W RAMs. The RAM wrapper maps a 32-word RAM onto the 32 x 46
+register file, because one of those costs less than a 64 x 64 tile, so the descriptors take 5
+macros (7.2 Kbit) and the landed WQEs 3 (4.3 Kbit). Before the descriptor was packed it was 356 bits
+in 8 macros, and the engine had 643.6 Kbit of macros in ``make synth``. Three macros fewer give
+639.3 Kbit, counted from the RTL and the wrapper.
 
 Parameters
 ----------

@@ -142,7 +142,9 @@ Targets
      - ``make synth``
    * - SRAM at the default parameters
      - 640 Kbit
-     - 643.6 Kbit of macros with every unit in, 3.6 Kbit over. The best figure, 627.8 Kbit, was
+     - 643.6 Kbit of macros with every unit in, 3.6 Kbit over, in the last synthesis run. The
+       responder's descriptors have since been packed from 8 macros into 5, which counted from the
+       RTL gives 639.3 Kbit, not confirmed by synthesis yet. The best figure, 627.8 Kbit, was
        measured before the read response window (5.8 Kbit), the responder's wider descriptors
        (atomic compare value and GRH placement, 11.5 Kbit of macros) and its receive WQE landing
        RAM (4.3 Kbit) joined. The translation cache maps 26 Kbit onto 32 Kbit of macros, and the
@@ -337,15 +339,6 @@ Weaknesses found by review, by tests and by reading the design
        of them are the 12-beat link FIFO that covers the ICRC latency, and the eight ACK queue
        entries keep the whole path of each ACK. The scheduler's two-job output buffer still holds
        ``tx_job_t``.
-   * - Responder descriptor RAM
-     - The responder's 32-entry intake holds 356-bit descriptors in 8 macros of 32 x 46 (11.5 Kbit)
-       and its landed WQEs in 3 more (4.3 Kbit), counted from the RTL. Three macros fewer (230
-       bits a descriptor) would bring the engine to about 639.3 Kbit. The largest field set is an
-       atomic's (VA, R_Key and two 64-bit operands), so the plan is to keep the operands of a few
-       atomics in flops beside the intake and hold the intake back when they are all in use, to
-       overlay the RETH, DETH, ImmDt and CQE fields by opcode, and to keep only a length-match flag
-       for a WRITE Only. With the receive CQE's ``slid``, ``sl`` and ``pkey_index`` written only
-       for UD, as the CQE layout gives, that comes to 230 bits. It was not built in this version.
    * - Invalidation drain reaches other keys
      - An invalidation waits for the responder, the atomic unit and requester completion to use or
        drop every translation they hold at acceptance, whatever their keys, because they do not
