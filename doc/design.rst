@@ -1652,8 +1652,8 @@ The responder's intake has no line in this plan. It keeps 32 descriptors of 230 
 landed receive WQEs of 129 bits in 1R1W RAMs. The RAM wrapper maps a 32-word RAM onto the 32 x 46
 register file, because one of those costs less than a 64 x 64 tile, so the descriptors take 5
 macros (7.2 Kbit) and the landed WQEs 3 (4.3 Kbit). Before the descriptor was packed it was 356 bits
-in 8 macros, and the engine had 643.6 Kbit of macros in ``make synth``. Three macros fewer give
-639.3 Kbit, counted from the RTL and the wrapper.
+in 8 macros. ``make synth`` now reports 639.2 Kbit of macros for the whole engine, against 643.6
+Kbit before.
 
 Parameters
 ----------

@@ -140,26 +140,15 @@ Targets
        completion alone met the clock by 76.7 ps before the parks joined it (``make synth-rqc``,
        not run again since).
      - ``make synth``
-   * - SRAM at the default parameters
-     - 640 Kbit
-     - 643.6 Kbit of macros with every unit in, 3.6 Kbit over, in the last synthesis run. The
-       responder's descriptors have since been packed from 8 macros into 5, which counted from the
-       RTL gives 639.3 Kbit, not confirmed by synthesis yet. The best figure, 627.8 Kbit, was
-       measured before the read response window (5.8 Kbit), the responder's wider descriptors
-       (atomic compare value and GRH placement, 11.5 Kbit of macros) and its receive WQE landing
-       RAM (4.3 Kbit) joined. The translation cache maps 26 Kbit onto 32 Kbit of macros, and the
-       DMA write park (11.5 Kbit) has no line in the budget. This target has had two attempts and
-       stays open.
-     - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 134.2 Kbit: the scheduler 38.6, the DMA 18.4, the read and atomic responder 16.8, the
-       builder 14.0, translation 12.8, the responder 11.9 and the context cache 8.4. The lookup
+     - 135.0 Kbit: the scheduler 38.6, the DMA 18.4, the read and atomic responder 16.8, the
+       builder 14.0, translation 12.8, the responder 12.7 and the context cache 8.4. The lookup
        rings of translation and the scheduler's retransmission lane added 2.3 Kbit. Queuing compact
        jobs took the builder from 22,838 to 18,147 flops (``make synth-txb``), and the completion
        fields added to every job later put part of that back. The responder's atomic operand slots
-       (512 bits), its third CQE queue entry and its queue of invalidations add about 0.8 Kbit,
-       counted from the RTL. This target has had two attempts and stays open.
+       (512 bits), its third CQE queue entry and its queue of invalidations added 0.8 Kbit. This
+       target has had two attempts and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
