@@ -129,8 +129,9 @@ Targets
      - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
-     - +7.9 ps on the whole engine, in the scheduler's SQD drain index (``drain_idx_q``), with the
-       worst path of each unit listed in the README. The first run of the merged tree gave
+     - +9.3 ps on the whole engine, in the context cache's fill request (``ctx_dma_rd_req_o``),
+       with the worst path of each unit listed in the README. The run before gave +7.9 ps in the
+       scheduler's SQD drain index (``drain_idx_q``). The first run of the merged tree gave
        -53.7 ps in the WQE store's search for its lowest free entry, which synthesis had built as
        one chain over all 160 entries. The search now runs in groups of 16. The margin is thin
        and moves with the netlist: earlier runs of unchanged RTL differed by up to 150 ps.

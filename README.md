@@ -105,7 +105,7 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 430 cycles | `make perf` |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.54 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | +7.9 ps (scheduler's SQD drain index) | `make synth` |
+| Worst setup slack, whole engine, slow corner | 0 ps | +9.3 ps (context cache's fill request) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
 | Flop arrays at default parameters | 40 Kbit | 135.0 Kbit | `make synth` |
 | Lines of `rtl/` run by `make test` | 90% | 98.9% | `make coverage` |
@@ -117,9 +117,9 @@ Worst setup slack of each unit at the slow corner, in the same whole-engine run 
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +398.1 ps | Responder (`cps_rsp`) | +12.0 ps |
-| Context cache (`cps_ctx`) | +39.3 ps | Read and atomic responder (`cps_rdr`) | +118.5 ps |
-| Send scheduler (`cps_sch`) | +7.9 ps | Translation (`cps_mtt`) | +207.4 ps |
-| Requester completion (`cps_rqc`) | +195.5 ps | DMA (`cps_dma`) | +151.0 ps |
-| Packet builder (`cps_txb`) | +636.6 ps | Completions and events (`cps_cqe`) | +181.9 ps |
-| Receive parser (`cps_rxp`) | +247.4 ps | | |
+| Doorbell and command (`cps_dbc`) | +273.9 ps | Responder (`cps_rsp`) | +12.0 ps |
+| Context cache (`cps_ctx`) | +9.3 ps | Read and atomic responder (`cps_rdr`) | +191.2 ps |
+| Send scheduler (`cps_sch`) | +108.6 ps | Translation (`cps_mtt`) | +36.7 ps |
+| Requester completion (`cps_rqc`) | +229.6 ps | DMA (`cps_dma`) | +30.9 ps |
+| Packet builder (`cps_txb`) | +644.8 ps | Completions and events (`cps_cqe`) | +227.2 ps |
+| Receive parser (`cps_rxp`) | +507.7 ps | | |
