@@ -433,6 +433,17 @@ to host memory. Duplicates are acknowledged again and never placed. The lock sta
 ``cps_rsp_ctl``. Its decision logic sits in ``cps_rsp_decide`` and its key check requests, with the
 count of checks it gives up, in ``cps_rsp_keychk``.
 
+The intake stores each descriptor in 230 bits. Only one extension header comes with a request, so
+the RETH, the ImmDt or IETH, the DETH source QP and the fields of the receive CQE share bits, laid
+out by opcode. A WRITE Only keeps a flag that its DMA length equals its payload instead of the
+length, since that is all the decision uses it for, and the P_Key index of a CQE is taken from the
+QP context, which is where the parser found it. An atomic's VA and R_Key are stored like a RETH,
+but its two 64-bit operands go to one of four operand slots in flops beside the RAM. While all four
+are taken the intake accepts no descriptor at all, so its ready depends on its own state alone.
+That waits only on the lock stage, which takes the atomics in turn. For example, when the read
+responder takes no request, twelve atomics of one QP fill the ACK stage, its queue and the four
+slots, and the packets behind them wait on the link until the read responder takes requests again.
+
 A UD packet with a GRH places the GRH too. The prefetch stage marks such a descriptor
 (``grh_place``), and the lock stage checks and translates 40 bytes more than the payload. Placement
 cuts the job into up to four pieces, one DMA write each: the GRH part in the first physical segment,
@@ -453,6 +464,35 @@ ACKs are coalesced in the builder's ACK queue: a newer ACK for a QP replaces a q
 queued NAK or RNR NAK is never replaced. If the queue is full the ACK is dropped and counted, because
 receive processing must never wait on the transmit path. The peer's timeout or a later ACK covers the
 loss.
+
+SEND with Invalidate
+~~~~~~~~~~~~~~~~~~~~
+
+A SEND with Invalidate must not make receive processing wait on the transmit path. The
+invalidation engine runs one request at a time, and its DMA fence can wait for payload reads that
+need landing space, which only the builder frees. So the lock stage never waits for the engine. At
+the hand-off it queues the request in ``cps_rsp_inv``, which holds up to two invalidations, and
+moves on. Placement writes the SEND's payload and puts its CQE in its output queue (three
+entries) like any other, marked to wait for its answer. The answers come back in request order,
+which is also the order of the marked CQEs, so the CQE at the head of the queue takes the oldest
+answer. A failed invalidation turns that CQE into status 9 and posts the QP's error there.
+
+Receive CQEs leave the queue in order, because the receive flush counts on it and CQEs of one QP
+must not pass each other. A CQE that waits for its answer therefore holds every CQE behind it.
+Placement must never wait for room behind such a CQE, or a translation that the engine owes could
+never reach the DMA. So ``cps_rsp_inv`` counts the CQE jobs handed off since the oldest waiting
+invalidation, and while one waits the lock stage hands off another CQE job only if fewer than
+three are there, and another invalidation only if fewer than two wait. A packet that finds no room
+is refused with no change to the context. On RC that is an RNR NAK at its PSN, and the requester
+sends it again after its RNR wait. UC and UD packets are dropped.
+
+The translation unit only sees an invalidation once it accepts the request. Until then a later
+packet of the same QP whose key (the translated key of a SEND or WRITE, or the R_Key of a READ or
+atomic) has the same key index is treated as if its key check had failed on the invalidated key,
+because the interface promises that such a request always fails. For example, a SEND with
+Invalidate of key 0x4401 followed by a WRITE with R_Key 0x4401 on the same QP draws a remote access
+error NAK for the WRITE even while the engine is still busy with a deregistration. The same WRITE
+on another QP is placed if its key check comes first, as the interface allows.
 
 READ and atomic requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1058,8 +1098,10 @@ writers never meet on the port.
 
 A write of a READ response or atomic result can fail at the host, and the interface specification
 then fails the WQE. We count the host writes that requester completion has open, and the last
-response or the atomic waits in the decision stage until the count has been zero for three cycles
-before it asks for its retirement. The three cycles cover the path by which a failure reaches us.
+response or the atomic waits in the decision stage until the count is zero and the placement
+module reports no failure pending (``fail_pending_o``: a failed write it holds or an error request
+still in its queue) before it asks for its retirement. A failure leaves that queue in the cycle it
+is loaded as a failure record, so the two never miss each other.
 The placement module already keeps the QPN of each of its writes by the low cookie bits and queues a
 failed one as an error request, so we take those requests as failure records instead of passing
 them to the command unit. The atomic's own write carries the top cookie bit, which sets a flag of its
@@ -1194,14 +1236,13 @@ oldest first and drops take the newest, so the owed count decreases by one for e
 clamped to the count in hand after drops. A responder lookup of the key still in the unit at
 acceptance is added to those owed if its answer carries segments.
 
-For example, a SEND with Invalidate is accepted with two WRITE packets of other QPs in the
-responder's job queue. The responder asks for the invalidation under the QP lock and waits until the
-engine takes the request before it unlocks. The engine owes three translations (the two WRITEs and
-the SEND's own receive buffer). Placement issues them in order, the DMA fence follows, and only then
-does placement, which waits for the answer after the SEND's writes, post the receive CQE. The next
-packet of the QP is checked after the unlock and sees the key locked or invalid. Translations made
-after acceptance are not owed, so jobs queued behind the SEND never hold up its own invalidation.
-One invalidation from the responder is outstanding at a time.
+For example, a SEND with Invalidate is accepted while the engine is busy with a deregistration.
+The responder queues the invalidation and unlocks the QP at once, and two WRITE packets of other QPs
+are checked and handed to placement behind the SEND. When the engine takes the request it owes
+every responder translation still in hand, which may include those two WRITEs. Placement issues
+them in order and goes on, the DMA fence follows, and the receive CQE leaves once the answer is in.
+Because placement never waits for the answer, a translation owed to the engine always reaches the
+DMA.
 
 Two more units keep translations after taking the answer, and the engine counts them the same way,
 with its own held and owed counts for each. The read responder's READ payload request goes to the
@@ -1530,10 +1571,19 @@ the line unchanged and runs again later, as it does when the ring is full.
 Failures that no CQE reports become events with cause 10. The completion unit keeps the CQN of each
 CQE write's tag, so a failed CQE write raises ``CQ_ERROR`` for its CQ, and the context cache sends
 the kind and number of a failed QP or CQ fill or write-back, which become ``QP_FATAL`` or
-``CQ_ERROR``. A failed placement write names its QP through a 32-entry table indexed by the low
-cookie bits, which the DMA's 32-entry plain ring keeps unique, and the responder posts the QP's
-error. Each of these keeps one failure waiting at a time, so none of them can hold its unit, and a
-further failure in that time is only counted (see the known issues).
+``CQ_ERROR``. Each of these keeps one failure waiting at a time, so none of them can hold its
+unit.
+
+A failed placement write names its QP through a 32-entry table indexed by the low cookie bits,
+which the DMA's 32-entry plain ring keeps unique. Each tag also has a bit for a failure still to be
+posted, so no failure is lost, and placement does not reuse a tag whose failure is still waiting
+for the error queue. A second bit marks the failure for the CQE queue: when a receive CQE of the
+same QP reaches the head of the queue and the tag was written before the CQE's job ended, the CQE
+leaves with status 4. The CQE records the next tag at its push for that test. A CQE that is already
+offered to the completion unit keeps its status, because the request must not change while it
+waits. An epoch note of the command unit for the tag's QP sets a third bit, which stops the
+failure from moving the QP. That covers a QP that was destroyed and created again within a write
+latency, since every way to RESET moves the epoch.
 Requester completion takes the failures of its own placement writes from the same module and
 fails the WQE whose data they carried, as described above.
 
@@ -1678,6 +1728,13 @@ a deeper request queue, at 611 flip-flops a job.
    * - Total
      -
      - 625 of 640
+
+The responder's intake has no line in this plan. It keeps 32 descriptors of 230 bits and 32
+landed receive WQEs of 129 bits in 1R1W RAMs. The RAM wrapper maps a 32-word RAM onto the 32 x 46
+register file, because one of those costs less than a 64 x 64 tile, so the descriptors take 5
+macros (7.2 Kbit) and the landed WQEs 3 (4.3 Kbit). Before the descriptor was packed it was 356 bits
+in 8 macros. ``make synth`` now reports 639.2 Kbit of macros for the whole engine, against 643.6
+Kbit before.
 
 Parameters
 ----------

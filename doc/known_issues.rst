@@ -129,8 +129,9 @@ Targets
      - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
-     - +7.9 ps on the whole engine, in the scheduler's SQD drain index (``drain_idx_q``), with the
-       worst path of each unit listed in the README. The first run of the merged tree gave
+     - +9.3 ps on the whole engine, in the context cache's fill request (``ctx_dma_rd_req_o``),
+       with the worst path of each unit listed in the README. The run before gave +7.9 ps in the
+       scheduler's SQD drain index (``drain_idx_q``). The first run of the merged tree gave
        -53.7 ps in the WQE store's search for its lowest free entry, which synthesis had built as
        one chain over all 160 entries. The search now runs in groups of 16. The margin is thin
        and moves with the netlist: earlier runs of unchanged RTL differed by up to 150 ps.
@@ -140,25 +141,17 @@ Targets
        completion alone met the clock by 76.7 ps before the parks joined it (``make synth-rqc``,
        not run again since).
      - ``make synth``
-   * - SRAM at the default parameters
-     - 640 Kbit
-     - 643.6 Kbit of macros with every unit in, 3.6 Kbit over. The best figure, 627.8 Kbit, was
-       measured before the read response window (5.8 Kbit), the responder's wider descriptors
-       (atomic compare value and GRH placement, 11.5 Kbit of macros) and its receive WQE landing
-       RAM (4.3 Kbit) joined. The translation cache maps 26 Kbit onto 32 Kbit of macros, and the
-       DMA write park (11.5 Kbit) has no line in the budget. This target has had two attempts and
-       stays open.
-     - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 134.2 Kbit: the scheduler 38.6, the DMA 18.4, the read and atomic responder 16.8, the
-       builder 14.0, translation 12.8, the responder 11.9 and the context cache 8.4. The lookup
+     - 135.0 Kbit: the scheduler 38.6, the DMA 18.4, the read and atomic responder 16.8, the
+       builder 14.0, translation 12.8, the responder 12.7 and the context cache 8.4. The lookup
        rings of translation and the scheduler's retransmission lane added 2.3 Kbit. Queuing compact
        jobs took the builder from 22,838 to 18,147 flops (``make synth-txb``), and the completion
-       fields added to every job later put part of that back. The four event queues added 755 flops
-       that this figure leaves out (546 in the command unit's registers and 209 in the completion
-       unit, from ``make synth-dbc`` and ``make synth-cqe``). This target has had two attempts and
-       stays open.
+       fields added to every job later put part of that back. The responder's atomic operand slots
+       (512 bits), its third CQE queue entry and its queue of invalidations added 0.8 Kbit. The four
+       event queues added 755 flops that this figure leaves out (546 in the command unit's registers
+       and 209 in the completion unit, from ``make synth-dbc`` and ``make synth-cqe``). This target
+       has had two attempts and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
@@ -272,11 +265,16 @@ Weaknesses found by review, by tests and by reading the design
        failure while all four are marked is reported to requester completion, which moves the QP to
        SQE without a CQE, and if the last packet is sent before the state changes the WQE
        completes with status 0. ``uc_message_errors`` in ``dv/unit/pkt`` covers the fallback.
-   * - Placement write errors leave the CQE as it is
-     - A failed placement write moves its QP to ERR with a ``QP_FATAL`` event, but the receive CQE
-       of the message is already queued behind the write and keeps status 0. The QP is named by a
-       table indexed by the low cookie bits, so a QP destroyed and created again within one host
-       write latency could be the one moved.
+   * - Placement write errors and CQEs already handed on
+     - A receive CQE leaves the responder once its last write request is taken by the DMA, and the
+       host answers about one write latency later. A failed write therefore gives its message's CQE
+       status 4 only if the CQE is still queued then (behind an invalidation, or while the
+       completion unit holds the queue back, or when an earlier packet of a longer message failed).
+       Otherwise the CQE is written with status 0 before the QP's move to ERR and its
+       ``QP_FATAL`` event. Holding every receive CQE for its B responses would cap receive
+       completions at three per write latency with the three-entry queue. A QP that reached SQE
+       after the write is not moved to ERR by its failure, because the epoch note does not say
+       which state the QP went to.
    * - Half a QP context read
      - A QP context is read in two beats written straight into the banks. If only the second beat
        fails, the common and requester banks are good and the responder bank is zeros, so the QP
@@ -330,18 +328,6 @@ Weaknesses found by review, by tests and by reading the design
        of them are the 12-beat link FIFO that covers the ICRC latency, and the eight ACK queue
        entries keep the whole path of each ACK. The scheduler's two-job output buffer still holds
        ``tx_job_t``.
-   * - Responder descriptor RAM
-     - The responder's 32-entry intake holds 291-bit descriptors, 17.4 Kbit of RAM against the
-       8 Kbit receive WQE cache line of the budget.
-   * - Receive drop counter for a full buffer
-     - ``DROP_BUF_FULL`` is never counted, because the receive stream is back-pressured instead.
-   * - SEND with Invalidate waits for the invalidation engine
-     - The responder holds the QP lock, and with it all receive processing, until the translation
-       unit accepts the invalidation. If another invalidation is running, that can take its whole
-       drain and DMA fence, a few microseconds. The fence waits for payload reads that wait for
-       landing space, which the transmit path frees, so in a corner case receive processing waits
-       on the transmit path, against the first progress rule. With two engines back to back, both
-       in that state with full links, this could deadlock. No test has met it.
    * - Invalidation drain reaches other keys
      - An invalidation waits for the responder, the atomic unit and requester completion to use or
        drop every translation they hold at acceptance, whatever their keys, because they do not

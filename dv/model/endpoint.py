@@ -1062,8 +1062,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
                     qp.rx_msg = None
                     self.receive_buffer_failed(qp, idx)
                     return pk.NAK_REMOTE_OP
-                if self.place_response(entry, rwqe["laddr"] + msg["offset"], data):
-                    msg["write_failed"] = True
+                if self.place_request(entry, rwqe["laddr"] + msg["offset"], data):
+                    msg["failed"] = True
         else:
             if msg["offset"] + len(data) > msg["length"]:
                 qp.rx_msg = None
@@ -1071,8 +1071,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             if not self.write_packet_allowed(msg):
                 qp.rx_msg = None
                 return pk.NAK_REMOTE_ACCESS
-            if data and self.place_response(msg["entry"], msg["va"] + msg["offset"], data):
-                msg["write_failed"] = True
+            if data and self.place_request(msg["entry"], msg["va"] + msg["offset"], data):
+                msg["failed"] = True
         msg["offset"] += len(data)
         if last:
             qp.rx_msg = None
@@ -1093,11 +1093,13 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
                            solicited=p.se)
                 if p.imm is not None:
                     cqe.update(imm_valid=1, imm_inv=p.imm)
-                if msg.get("write_failed"):
-                    cqe.update(status=ST_LOC_PROT)
-                elif p.ieth is not None:
+                if p.ieth is not None:
                     cqe.update(self.send_invalidate(qp, p.ieth))
+                # A failed placement write gives the message a local protection error
+                if msg.get("failed") and cqe["status"] == ST_SUCCESS:
+                    cqe.update(status=ST_LOC_PROT, inv_valid=0)
                 self._post_cqe(qp.c["recv_cqn"], qp, cqe)
-            if msg.get("write_failed"):
-                self.qp_fatal(qp, CAUSE_HOST_BUS)
+            # The packet is acknowledged before the QP moves
+            if msg.get("failed"):
+                qp.fatal_after_request = CAUSE_HOST_BUS
         return None

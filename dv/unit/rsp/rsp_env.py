@@ -139,6 +139,8 @@ class Bench:
         self.inv_due = None
         self.inv_ok = False
         self.inv_requests = []
+        # The translation unit takes no invalidation while this is set
+        self.inv_hold = False
         self.mtt_held = 0
 
         # DMA
@@ -150,6 +152,11 @@ class Bench:
         self.wr_done = []
         self.writes = []
         self.noise_beat = 0
+        # While set, the host answers every placement write with an error
+        self.fail_writes = False
+        # While set, the completion unit takes no CQE, or the read responder no request
+        self.cqe_hold = False
+        self.rdr_hold = False
 
         # Read responder: requests taken, and notes to send back one a cycle
         self.rdr_reqs = []
@@ -207,7 +214,8 @@ class Bench:
     def idle(self):
         return (not self.pending and not self.outstanding and self.desc_cur is None
                 and self.ctx_lock_qp is None and self.wr_cur is None and not self.wr_reqs
-                and self.inv_due is None
+                and self.inv_due is None and not bits(self.dut.rsp_mtt_inv_req_valid_o.value)
+                and not bits(self.dut.rsp_cqe_req_valid_o.value)
                 and self.cycle - self.last_activity > 30)
 
     # ------------------------------------------------------------------
@@ -457,7 +465,7 @@ class Bench:
             dut.mtt_rsp_inv_rsp_i.value = int(self.inv_ok)
             self.inv_due = None
             self.last_activity = self.cycle
-        ready = int(self.inv_due is None and self.rdy())
+        ready = int(self.inv_due is None and not self.inv_hold and self.rdy())
         dut.rsp_mtt_inv_req_ready_i.value = ready
         if bits(dut.rsp_mtt_inv_req_valid_o.value) and ready:
             req = MTT_INV_REQ.unpack(bits(dut.rsp_mtt_inv_req_o.value))
@@ -465,7 +473,7 @@ class Bench:
                 self.fail(f"invalidation of {req['key']:#x} without the PD check")
             self.inv_requests.append((req["key"], req["pd"]))
             self.inv_ok = self.keys.may_invalidate(req["key"], req["pd"])
-            self.inv_due = self.cycle + self.lat(self.knobs.mtt_latency) + 20
+            self.inv_due = self.lat(self.knobs.mtt_latency) + 20
 
     def count_translations(self):
         """Every translation with segments is handed to the DMA or dropped, once."""
@@ -551,15 +559,17 @@ class Bench:
                 body = bytes(cur["data"][cur["src_off"]:cur["src_off"] + cur["len"]])
                 self.mem.write(cur["addr"], body)
                 self.writes.append((cur["addr"], body))
-                self.wr_done.append((self.lat(self.knobs.wr_done_latency), cur["cookie"]))
+                self.wr_done.append((self.lat(self.knobs.wr_done_latency), cur["cookie"], self.fail_writes))
                 self.wr_cur = None
         due = [d for d in self.wr_done if self.cycle >= d[0]]
         if due:
             self.wr_done.remove(due[0])
             dut.dma_rsp_wr_done_i.value = 1
             dut.dma_rsp_wr_done_cookie_i.value = due[0][1]
+            dut.dma_rsp_wr_done_error_i.value = int(due[0][2])
         else:
             dut.dma_rsp_wr_done_i.value = 0
+            dut.dma_rsp_wr_done_error_i.value = 0
 
     # ------------------------------------------------------------------
     # Sinks
@@ -569,7 +579,7 @@ class Bench:
         if bits(dut.rsp_txb_ack_valid_o.value):
             self.acks.append(TX_JOB.unpack(bits(dut.rsp_txb_ack_job_o.value)))
             self.last_activity = self.cycle
-        ready = self.rdy()
+        ready = int(self.rdy() and not self.rdr_hold)
         dut.rsp_rdr_req_ready_i.value = ready
         if bits(dut.rsp_rdr_req_valid_o.value) and ready:
             self.rdr_reqs.append(RDR_REQ.unpack(bits(dut.rsp_rdr_req_o.value)))
@@ -584,7 +594,7 @@ class Bench:
             dut.rdr_rsp_atomic_done_valid_i.value = 1
             dut.rdr_rsp_atomic_done_qpn_i.value = self.atomic_dones.popleft()
             self.last_activity = self.cycle
-        ready = self.rdy()
+        ready = int(self.rdy() and not self.cqe_hold)
         dut.rsp_cqe_req_ready_i.value = ready
         if bits(dut.rsp_cqe_req_valid_o.value) and ready:
             cqe = CQE_REQ.unpack(bits(dut.rsp_cqe_req_o.value))
