@@ -26,7 +26,8 @@ CQE = [("owner", 1), ("rsvd0", 7), ("rsvd1", 72), ("rsvd2", 4), ("pkey_index", 4
        ("inv_valid", 1), ("imm_valid", 1), ("status", 8), ("opcode", 8)]
 QP_ERR = [("qpn", 16), ("cause", 4)]
 QP_FLUSH = [("qpn", 16), ("fatal", 1), ("cause", 4), ("sq_from", 16), ("sq_to", 16),
-            ("send_cqn", 16), ("rq_from", 16), ("rq_to", 16), ("recv_cqn", 16), ("last_wqe", 1)]
+            ("send_cqn", 16), ("rq_from", 16), ("rq_to", 16), ("recv_cqn", 16), ("last_wqe", 1),
+            ("ring_error", 1)]
 
 DMA_CLIENT_CTX = 0
 
