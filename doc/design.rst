@@ -487,9 +487,19 @@ window entry that the lock stage handed off, and notes are served first.
 
 A table of eight QPs with atomics open (``cps_rsp_hold``) counts each new aligned atomic from its
 hand-off until ``rdr_rsp_atomic_done`` names its QP. A SEND or WRITE classified while its QP is in
-the table is marked, and its placement job waits at the head of the placement queue until the QP's
-count is back to zero. The wait holds placement of every QP behind it, but only for host memory
-latency. A head atomic whose QP has no entry and finds the table full waits before its lock.
+the table is marked with the QP's table entry and a target, the entry's count of finished atomics
+plus the atomics open at that moment. Its placement job waits at the head of the placement queue
+until the entry's finished count reaches the target, or the entry no longer belongs to the QP. The
+wait holds placement of every QP behind it, but only for host memory latency. A head atomic whose QP
+has no entry and finds the table full waits before its lock.
+
+The SEND or WRITE must not wait for the QP's atomics that come after it. Such an atomic is counted
+when the lock stage hands it off, but the ACK stage passes it to ``cps_rdr`` only once the SEND's
+placement writes are issued, so waiting for the whole count would deadlock. For example, a
+fetch-and-add, a SEND and a compare-and-swap of one QP: the SEND waits for the fetch-and-add alone,
+and the compare-and-swap leaves the ACK stage once the SEND is placed. The finished count keeps
+running when an entry is freed and taken again, so a target set before the entry was freed is
+already met.
 
 Read and atomic responder
 -------------------------

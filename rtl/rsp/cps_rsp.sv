@@ -282,21 +282,27 @@ module cps_rsp
   // Atomics open per QP
   logic atomic_room;
   logic atomic_lock_open;
+  logic [HoldIdxW-1:0] atomic_lock_idx;
+  logic [HoldCountW-1:0] atomic_lock_target;
   logic atomic_new;
   logic atomic_place_open;
 
   cps_rsp_hold u_hold (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .open_valid_i(atomic_new),
-      .open_qpn_i  (ack_ctl_job.qpn),
-      .open_room_o (atomic_room),
-      .done_valid_i(rdr_rsp_atomic_done_valid_i),
-      .done_qpn_i  (rdr_rsp_atomic_done_qpn_i),
-      .lock_qpn_i  (head_desc.qpn),
-      .lock_open_o (atomic_lock_open),
-      .place_qpn_i (place_head.cqe.qpn),
-      .place_open_o(atomic_place_open)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .open_valid_i  (atomic_new),
+      .open_qpn_i    (ack_ctl_job.qpn),
+      .open_room_o   (atomic_room),
+      .done_valid_i  (rdr_rsp_atomic_done_valid_i),
+      .done_qpn_i    (rdr_rsp_atomic_done_qpn_i),
+      .lock_qpn_i    (head_desc.qpn),
+      .lock_open_o   (atomic_lock_open),
+      .lock_idx_o    (atomic_lock_idx),
+      .lock_target_o (atomic_lock_target),
+      .place_qpn_i   (place_head.cqe.qpn),
+      .place_idx_i   (place_head.atomic_idx),
+      .place_target_i(place_head.atomic_target),
+      .place_open_o  (atomic_place_open)
   );
 
   cps_rsp_ctl #(
@@ -309,6 +315,8 @@ module cps_rsp
       .retire_pop_o           (retire_pop),
       .atomic_room_i          (atomic_room),
       .atomic_open_i          (atomic_lock_open),
+      .atomic_idx_i           (atomic_lock_idx),
+      .atomic_target_i        (atomic_lock_target),
       .atomic_new_o           (atomic_new),
       .head_valid_i           (head_valid),
       .head_desc_i            (head_desc),

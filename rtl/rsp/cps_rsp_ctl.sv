@@ -33,6 +33,8 @@ module cps_rsp_ctl
     // Atomics open per QP
     input  logic                           atomic_room_i,
     input  logic                           atomic_open_i,
+    input  logic         [   HoldIdxW-1:0] atomic_idx_i,
+    input  logic         [ HoldCountW-1:0] atomic_target_i,
     output logic                           atomic_new_o,
     // Context port
     output logic                           ctl_ctx_req_valid_o,
@@ -619,6 +621,8 @@ module cps_rsp_ctl
           // SENDs and WRITEs behind an open atomic of the QP wait for its write
           place_job_q.atomic_wait <= !retire_q && atomic_open_i && !head_atomic &&
               (desc.opcode[4:0] != OpReadRequest);
+          place_job_q.atomic_idx <= atomic_idx_i;
+          place_job_q.atomic_target <= atomic_target_i;
           ack_job_q <= next_ack_job;
           ack_valid_q <= next_ack && !retire_q;
           cnt_q <= retire_q ? '0 : next_cnt;

@@ -1,12 +1,13 @@
 // Atomics open per QP. A new atomic handed to the read responder is counted
 // against its QP until the read responder reports its write acknowledged.
 // The lock stage looks a packet's QP up here, and placement holds a SEND or
-// WRITE of a QP with an atomic open until the count is back to zero.
+// WRITE of a QP with an atomic open until the atomics counted before it are
+// done. Atomics counted after it are not waited for, because they reach the
+// read responder only once its writes are issued.
 module cps_rsp_hold
   import cps_pkg::*;
-#(
-    parameter int unsigned Entries = 8
-) (
+  import cps_rsp_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
@@ -19,17 +20,24 @@ module cps_rsp_hold
     input logic            done_valid_i,
     input logic [QpnW-1:0] done_qpn_i,
 
-    // Lookups
-    input  logic [QpnW-1:0] lock_qpn_i,
-    output logic            lock_open_o,
-    input  logic [QpnW-1:0] place_qpn_i,
-    output logic            place_open_o
+    // Lookups. The lock stage's QP gets its entry and the done count that
+    // ends its wait, and placement's head asks with both.
+    input  logic [      QpnW-1:0] lock_qpn_i,
+    output logic                  lock_open_o,
+    output logic [  HoldIdxW-1:0] lock_idx_o,
+    output logic [HoldCountW-1:0] lock_target_o,
+    input  logic [      QpnW-1:0] place_qpn_i,
+    input  logic [  HoldIdxW-1:0] place_idx_i,
+    input  logic [HoldCountW-1:0] place_target_i,
+    output logic                  place_open_o
 );
 
-  localparam int unsigned CountW = RespSlotIdxW + 1;
-  localparam int unsigned IdxW = $clog2(Entries);
+  localparam int unsigned Entries = HoldEntries;
+  localparam int unsigned CountW = HoldCountW;
+  localparam int unsigned IdxW = HoldIdxW;
 
   logic [Entries-1:0][CountW-1:0] count_q;
+  logic [Entries-1:0][CountW-1:0] done_q;
   logic [Entries-1:0][  QpnW-1:0] qpn_q;
   logic [Entries-1:0]             live;
   logic [Entries-1:0]             open_hit;
@@ -43,14 +51,16 @@ module cps_rsp_hold
     free_any = 1'b0;
     free_idx = '0;
     lock_open_o = 1'b0;
-    place_open_o = 1'b0;
+    lock_idx_o = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
       live[e] = count_q[e] != '0;
       open_hit[e] = live[e] && qpn_q[e] == open_qpn_i;
       done_hit[e] = live[e] && qpn_q[e] == done_qpn_i;
       open_any = open_any || open_hit[e];
-      lock_open_o = lock_open_o || (live[e] && qpn_q[e] == lock_qpn_i);
-      place_open_o = place_open_o || (live[e] && qpn_q[e] == place_qpn_i);
+      if (live[e] && qpn_q[e] == lock_qpn_i) begin
+        lock_open_o = 1'b1;
+        lock_idx_o  = IdxW'(e);
+      end
       if (!live[e]) begin
         free_any = 1'b1;
         free_idx = IdxW'(e);
@@ -60,10 +70,17 @@ module cps_rsp_hold
 
   assign open_room_o = open_any || free_any;
 
+  // The done count runs on across reuse of an entry, so a target taken before
+  // the entry was freed is already met if the same QP takes it again
+  assign lock_target_o = done_q[lock_idx_o] + count_q[lock_idx_o];
+  assign place_open_o = live[place_idx_i] && qpn_q[place_idx_i] == place_qpn_i &&
+      done_q[place_idx_i] != place_target_i;
+
   // An open and a done of one entry in a cycle cancel
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
+      done_q  <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         logic up;
@@ -74,6 +91,9 @@ module cps_rsp_hold
           count_q[e] <= count_q[e] + 1'b1;
         end else if (down && !up) begin
           count_q[e] <= count_q[e] - 1'b1;
+        end
+        if (down) begin
+          done_q[e] <= done_q[e] + 1'b1;
         end
       end
     end

@@ -78,10 +78,17 @@ package cps_rsp_pkg;
     OutReadDup
   } outcome_e;
 
+  // QPs with atomics open, and the done count a SEND or WRITE waits for
+  localparam int unsigned HoldEntries = 8;
+  localparam int unsigned HoldIdxW = $clog2(HoldEntries);
+  localparam int unsigned HoldCountW = RespSlotIdxW + 1;
+
   // Placement stage job, one per packet
   typedef struct packed {
     logic no_pkt;
     logic atomic_wait;
+    logic [HoldIdxW-1:0] atomic_idx;
+    logic [HoldCountW-1:0] atomic_target;
     logic [RxPktIdxW-1:0] pkt;
     logic [RxBufAddrW-1:0] word;
     logic [BeatOffW-1:0] pay_off;
