@@ -51,6 +51,7 @@ module cps_rdr_chk
     input logic sort_push,
     input logic sort_fold,
     input logic sort_cut,
+    input logic win_cut,
     input logic push_read_dup,
     input logic defer,
     input logic [HdrEntries-1:0][HdrRefW-1:0] hdr_ref,
@@ -136,6 +137,8 @@ module cps_rdr_chk
   assert property (!(defer_push && sort_push));
   window_cut_is_push :
   assert property (sort_cut == (sort_push && push_read_dup));
+  window_cut_on_refill :
+  assert property (defer_push |-> win_cut == push_read_dup);
   window_fold_single :
   assert property (sort_fold |-> !defer_push && !sort_push);
 
@@ -209,6 +212,7 @@ bind cps_rdr cps_rdr_chk #(
     .sort_push(sort_push),
     .sort_fold(sort_fold),
     .sort_cut(sort_cut),
+    .win_cut(u_win.push_cut_i),
     .push_read_dup(u_win.push_entry_i.kind == WinRead && u_win.push_entry_i.duplicate),
     .defer(defer_valid),
     .hdr_ref(u_hdr.ref_q),

@@ -5,8 +5,10 @@
 // READ that finds the window full waits in its ring slot and is read back
 // later. The window's segmenter cuts each READ into MTU-sized response
 // packets, whose key checks and payload reads are issued in order, so the
-// responses of every QP leave in PSN order. The responder asks whether a QP
-// has responses here, and if so queues its ACKs behind them.
+// responses of every QP leave in PSN order. A duplicate READ that finds the
+// window full is kept with its QP's header entry until there is room. The
+// responder asks whether a QP has responses here, and if so queues its ACKs
+// behind them.
 module cps_rdr
   import cps_pkg::*;
   import cps_rdr_pkg::*;
@@ -381,6 +383,9 @@ module cps_rdr
       .ack_replay_i      (ack_tag.replay_idx),
       .ack_slot_i        (sort_req.resource_slot),
       .ack_duplicate_i   (sort_req.duplicate),
+      .ack_va_i          (entry.va_orig),
+      .ack_rkey_i        (entry.rkey),
+      .ack_len_i         (entry.len),
       .defer_valid_i     (defer_valid),
       .defer_slot_i      (sort_req.resource_slot),
       .slot_accept_i     (slot_valid),
@@ -429,8 +434,10 @@ module cps_rdr
   // Window intake. Read-back READs have room reserved and go first, and the
   // sort stage sees no room while one is offered. An atomic's ACK waits for
   // its done slot to be written, so a slot is final before the responder can
-  // hand it out again.
+  // hand it out again. An owed duplicate READ cuts its QP's older READs as it
+  // lands, like one from the sort stage.
   logic win_push_valid;
+  logic win_push_cut;
   win_entry_t win_push_entry;
   logic [QpnW-1:0] win_push_qpn;
   logic [PsnW-1:0] win_push_end_psn;
@@ -443,6 +450,7 @@ module cps_rdr
   assign win_push_entry = refill_valid ? refill_entry : entry;
   assign win_push_qpn = refill_valid ? refill_qpn : sort_req.qpn;
   assign win_push_end_psn = refill_valid ? refill_end_psn : entry_end_psn;
+  assign win_push_cut = refill_valid ? refill_entry.kind == WinRead && refill_entry.duplicate : sort_cut;
 
   /* verilator lint_off PINCONNECTEMPTY */
   cps_rdr_win u_win (
@@ -451,7 +459,7 @@ module cps_rdr
       .push_valid_i       (win_push_valid),
       .push_ready_o       (),
       .push_entry_i       (win_push_entry),
-      .push_cut_i         (sort_cut),
+      .push_cut_i         (win_push_cut),
       .push_qpn_i         (win_push_qpn),
       .push_end_psn_i     (win_push_end_psn),
       .fold_ready_o       (win_fold_ready),

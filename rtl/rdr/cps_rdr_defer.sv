@@ -2,9 +2,9 @@
 // or whose QP already has a deferred READ, is not written to the window. Its
 // slot in the QP's resource ring holds everything the window needs, so we
 // only count it against the QP's header table entry and queue that entry.
-// An ACK, NAK or atomic answer owed behind a deferred READ, or one that finds
-// the window full, is kept in the entry at its place among the READs, and a
-// later one of the QP replaces a plain ACK kept there. The refill reads deferred
+// An ACK, NAK, atomic answer or duplicate READ owed behind a deferred READ,
+// or one that finds the window full, is kept in the entry at its place among
+// the READs, and a later answer of the QP replaces a plain ACK kept there. The refill reads deferred
 // slots back, a QP at a time and oldest first, with window room reserved for
 // every read it has issued.
 module cps_rdr_defer
@@ -35,6 +35,9 @@ module cps_rdr_defer
     input  logic      [  ReplayIdxW-1:0] ack_replay_i,
     input  logic      [RespSlotIdxW-1:0] ack_slot_i,
     input  logic                         ack_duplicate_i,
+    input  logic      [            63:0] ack_va_i,
+    input  logic      [        KeyW-1:0] ack_rkey_i,
+    input  logic      [     MsgLenW-1:0] ack_len_i,
 
     // Slot writes of the resource ring, accepted and posted to the write port
     input logic slot_accept_i,
@@ -100,6 +103,9 @@ module cps_rdr_defer
     logic [ReplayIdxW-1:0] replay_idx;
     logic [RespSlotIdxW-1:0] slot;
     logic duplicate;
+    logic [63:0] va;
+    logic [KeyW-1:0] rkey;
+    logic [MsgLenW-1:0] len;
   } owed_ack_t;
 
   // Per header entry: an owed ACK, and how many deferred READs still go out
@@ -211,6 +217,9 @@ module cps_rdr_defer
         ack_q[h].replay_idx <= ack_replay_i;
         ack_q[h].slot       <= ack_slot_i;
         ack_q[h].duplicate  <= ack_duplicate_i;
+        ack_q[h].va         <= ack_va_i;
+        ack_q[h].rkey       <= ack_rkey_i;
+        ack_q[h].len        <= ack_len_i;
       end
       if (defer_valid_i && sort_hdr_idx_i == HdrIdxW'(h)) begin
         wr_seq_q[h] <= accept_seq_q;
@@ -387,6 +396,7 @@ module cps_rdr_defer
       land_ack_fields_q <= ack_q[cur_hdr_q];
       land_rd_q.hdr     <= cur_hdr_q;
       land_rd_q.qpn     <= issue_hdr_i.qpn;
+      land_rd_q.mtu     <= issue_hdr_i.mtu;
     end else if (beat) begin
       land_ack_q  <= 1'b0;
       land_rd_q   <= pend_head;
@@ -408,6 +418,11 @@ module cps_rdr_defer
       push_entry_o.psn = land_ack_fields_q.psn;
       push_entry_o.msn = land_ack_fields_q.msn;
       push_entry_o.rkey = KeyW'(land_tag);
+      if (land_ack_fields_q.kind == WinRead) begin
+        push_entry_o.va_orig = land_ack_fields_q.va;
+        push_entry_o.rkey = land_ack_fields_q.rkey;
+        push_entry_o.len = land_ack_fields_q.len;
+      end
     end else begin
       push_entry_o.kind = WinRead;
       push_entry_o.psn = land_slot_q.psn;
@@ -418,10 +433,8 @@ module cps_rdr_defer
     end
   end
 
-  // The end PSN of an owed answer is never looked at
-
   assign push_valid_o   = land_valid_q;
   assign push_qpn_o     = land_rd_q.qpn;
-  assign push_end_psn_o = land_slot_q.psn + read_span(land_slot_q.len, land_rd_q.mtu);
+  assign push_end_psn_o = push_entry_o.psn + read_span(push_entry_o.len, land_rd_q.mtu);
 
 endmodule

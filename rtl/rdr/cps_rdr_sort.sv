@@ -278,9 +278,11 @@ module cps_rdr_sort
         need_ack_defer = 1'b1;
       end
     end else if (is_read) begin
-      // A new READ behind a deferred one of its QP is deferred too
+      // A new READ behind a deferred one of its QP is deferred too. A
+      // duplicate has no slot to wait in, so it is owed like an answer.
       need_defer = !sort_q.duplicate && (hdr_deferred || !win_room_i);
-      need_win = !need_defer;
+      need_ack_defer = sort_q.duplicate && (hdr_deferred || !win_room_i);
+      need_win = !need_defer && !need_ack_defer;
       need_slot = !sort_q.duplicate;
       win_entry_o.kind = WinRead;
       win_entry_o.va_orig = sort_q.reth.va;
@@ -329,8 +331,8 @@ module cps_rdr_sort
 
   assign ack_tag_o = tag;
 
-  // A duplicate READ or atomic of a QP with deferred READs waits for them to
-  // be read back, and an owed answer needs its QP's slot for one
+  // A duplicate atomic of a QP with deferred READs waits for them to be read
+  // back, and an owed answer needs its QP's slot for one
   assign sort_ready = (!need_win || (win_room_i && hdr_ready_i && !hdr_deferred)) &&
       (!need_defer || hdr_ready_i) &&
       (!need_ack_defer || ack_defer_fold || (hdr_ready_i && ack_free_any)) &&

@@ -1141,6 +1141,43 @@ async def test_ack_window_full(dut):
         assert tb.host.word(addr) == value
 
 
+@cocotb.test(skip=RESOURCES < 11)
+async def test_duplicate_read_window_full(dut):
+    """A duplicate READ that finds the window full is owed in its QP's header entry instead of
+    holding intake. It goes to the window once there is room, cuts the QP's older READ at its PSN,
+    and the QP's next READ follows it."""
+    tb = Tb(dut, seed=15, busy=0.2)
+    await tb.start()
+    tb.watchdog(150000)
+    sb = Scoreboard(tb)
+    qps = [sb.qp(70 + index, mtu=tb.rng.randint(1, 3)) for index in range(4)]
+    keys = [qp_region(tb, sb, qp) for qp in qps]
+    qy = sb.qp(75, mtu=1, psn=PSN_MOD - 9)
+    ykey, ybase = qp_region(tb, sb, qy)
+    tb.stall_builder = True
+    first = sb.read(qy, ykey, ybase, 40 * 256)
+    await tb.send(first, gap=False)
+    for step in range(WINDOW + 12):
+        index = step % 4
+        rkey, base = keys[index]
+        await tb.send(sb.read(qps[index], rkey, base + tb.rng.randrange(PAGE), tb.rng.randrange(2 * PAGE)),
+                      gap=False)
+    start = tb.cycle
+    offset = 20 * 256
+    await tb.send(sb.read(qy, ykey, ybase + offset, 40 * 256 - offset, duplicate_of=first,
+                          psn=(first["psn"] + 20) % PSN_MOD), gap=False)
+    await tb.send(sb.read(qy, ykey, ybase + 0x8000, 3 * 256), gap=False)
+    assert tb.cycle - start < 40, f"a duplicate READ and a READ took {tb.cycle - start} cycles with the window full"
+    assert not tb.jobs, "the builder took a job while stalled"
+    for _ in range(50):
+        await RisingEdge(dut.clk)
+    tb.stall_builder = False
+    await tb.settle()
+    sb.check()
+    restarted = [job for job in tb.jobs if job["qpn"] == 75 and job["psn"] == (first["psn"] + 20) % PSN_MOD]
+    assert restarted and restarted[-1]["opcode"] == 0x0D, "the duplicate did not restart with a First"
+
+
 @cocotb.test(skip=RESOURCES < 2)
 async def test_deferred_random(dut):
     """READs, duplicate READs and atomics of eight QPs while the builder stalls in bursts, so that the
