@@ -410,6 +410,11 @@ Top-level tests
      - Two QPs queue atomics while host reads take 2 µs, and a 1 B READ request behind a waiting
        fetch-and-add is duplicated by the link. Every request is answered and the atomics return
        the values the test computes
+   * - ``send_between_atomics``
+     - default (CI)
+     - A fetch-and-add, a SEND, a WRITE and a compare-and-swap of one QP while host reads take
+       2 µs, so the SEND and WRITE wait for the first atomic while the second is already counted.
+       Everything completes, and the compare-and-swap returns the fetch-and-add's result
    * - ``rd_intake_ninth_qp``, ``rd_intake_full_ack``, ``rd_intake_full_atomic``,
        ``rd_intake_full_dup_read``, ``rd_intake_deferred_atomic``, ``rd_intake_second_ack``
      - default (CI)

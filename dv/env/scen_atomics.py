@@ -152,9 +152,40 @@ async def duplicate_read_behind_atomics(env, build):
     await finish(env)
 
 
+async def send_between_atomics(env, build):
+    """Fetch-and-adds of two QPs on one word run one after another while the responder's host reads
+    take 2 us. Behind its two fetch-and-adds one QP sends an inline SEND and a compare-and-swap on
+    another word, so the SEND is classified with atomics of its QP open and the compare-and-swap is
+    counted before the SEND is placed. The SEND waits only for the atomics before it, and every
+    request completes."""
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 304, 305, mtu=MTU_CODES[1024])
+    qc, _ = await env.connect(SVC_RC, 306, 307, mtu=MTU_CODES[1024])
+    target = atomic_region(env.b, 16)
+    set_word(target, 0, 5)
+    set_word(target, 8, 9)
+    adds = [(post_atomic(env, "A", qc, W_FETCH_ADD, target, 0, swap_add=1 << k), 1 << k) for k in range(4)]
+    adds += [(post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=1 << k), 1 << k) for k in range(4, 6)]
+    env.post_message("A", qa, 0, 16, inline=True)
+    swap = post_atomic(env, "A", qa, W_CMP_SWAP, target, 8, swap_add=77, compare=9)
+    await env.ring("A", qc, rq=False)
+    await env.ring("A", qa)
+    await env.drain(timeout_ns=200_000.0)
+    # The two QPs' adds interleave in any order, but each one returns the counter as the one
+    # before it in that order left it
+    chain = sorted((returned(rec), add) for rec, add in adds)
+    expect_values(env, "fetch-and-adds returned", [value for value, _ in chain],
+                  [5 + sum(add for _, add in chain[:k]) for k in range(len(chain))])
+    expect_values(env, "counter", word(target, 0), 5 + 63)
+    expect_values(env, "compare-and-swap returned", returned(swap), 9)
+    expect_values(env, "swapped word", word(target, 8), 77)
+    await finish(env)
+
+
 SCENARIOS_ATOMICS = {
     "atomics_every_mtu": (atomics_every_mtu, {}),
     "lossy_random_atomics": (lossy_random_atomics, {}),
     "duplicate_read_behind_atomics": (duplicate_read_behind_atomics, dict(host_latency_ns=2000.0)),
+    "send_between_atomics": (send_between_atomics, dict(host_latency_ns=2000.0)),
     "read_large_every_mtu": (read_large_every_mtu, dict(host_latency_ns=100.0)),
 }
