@@ -511,8 +511,8 @@ PD, MTU, MSN and the QP's epoch). A new request also names the slot of the QP's 
 ring that it takes (``resource_slot``, below ``RESP_RESOURCES``). ACKs and NAKs that must follow a
 pending response come the same way with opcode Acknowledge. ``cps_rdr`` never drops a request for
 lack of room. A new READ that finds the window full waits in its resource ring slot and is read
-back later, and an ACK that finds it full is kept in its QP's header entry, so neither holds the
-request port.
+back later, and an ACK or a duplicate READ that finds it full is kept in its QP's header entry, so
+none of them holds the request port.
 
 The unit is split into the sort stage (``cps_rdr_sort``), the QP header table (``cps_rdr_hdr``),
 the window and segmenter (``cps_rdr_win``), deferral (``cps_rdr_defer``), the resource ring
@@ -582,7 +582,8 @@ duplicate READ's cut by a term of its own, which keeps both off the stage's read
    * - READ, new or duplicate
      - Window entry, and for a new READ a pending slot in the resource ring. A new READ is deferred
        instead of taking a window entry when the window is full or its QP has a deferred READ
-       (below). A duplicate also cuts the same QP's older READs.
+       (below), and a duplicate is owed in the QP's header entry in those cases. A duplicate also
+       cuts the same QP's older READs when it enters the window.
    * - Atomic with a VA not 8-byte aligned
      - Window entry that answers with an invalid request NAK (code 1), or an owed answer (below).
    * - New atomic
@@ -705,9 +706,17 @@ A new atomic is executed at once either way, and only its answer waits. The refi
 answer to the window once those READs are there and no slot read is in flight, so it lands right
 behind them, and READs deferred after it follow it. An owed atomic's ring slot lies between the
 slots of the deferred READs before and after it, so the refill steps over that slot as the answer
-goes. A duplicate READ or duplicate atomic of a QP with deferred READs waits at intake until the
-last of them is in the window. This keeps the QP's responses in PSN order and every owed answer
-behind the responses it follows.
+goes. A duplicate atomic of a QP with deferred READs waits at intake until the last of them is in
+the window. This keeps the QP's responses in PSN order and every owed answer behind the responses
+it follows.
+
+A duplicate READ has no ring slot, so it is owed the same way, with its VA, R_Key and length kept
+in the header entry (128 bits more per entry). When it goes to the window it cuts the QP's older
+READs at its PSN, as one from the sort stage does. Every READ of the QP deferred before it is in the
+window by then, so the cut sees all of them. For example, a QP's 40-packet READ is at the window
+head when the link stalls and other QPs fill the window. The requester times out and resends from
+packet 20. The duplicate is owed and intake goes on. Once entries free, it enters the window, the
+old READ stops after the packets already cut, and the duplicate sends from packet 20.
 
 For example, four QPs post 16 READs each while the builder is stalled, with a WRITE that asks for
 an ACK before the last READ of each. The first 32 READs fill the window, and the remaining READs and
@@ -720,9 +729,9 @@ QP's next ACK, NAK or new atomic, which takes over its count of READs ahead as t
 deferred READs not yet read, so it still lands behind every READ deferred before it. Dropping the
 older ACK is safe even with READs deferred between the two, because every READ response and atomic
 ACK acknowledges all requests before it. In the window, a plain ACK is written over the QP's newest
-entry when that entry is a plain ACK that the segmenter has not loaded. A NAK or atomic answer is
-never replaced, so the next answer of a QP that has one owed waits at intake until it is in the
-window.
+entry when that entry is a plain ACK that the segmenter has not loaded. A NAK, atomic answer or
+duplicate READ is never replaced, so the next answer or duplicate READ of a QP that has one owed
+waits at intake until it is in the window.
 
 For example, a QP has a 1 MB READ being segmented and three WRITEs with AckReq arrive behind it.
 The first ACK takes a window entry, and the next two are written over it, so one ACK with the last
@@ -763,11 +772,11 @@ is held by one write until both its request and its beat are taken.
 Not built yet
 ~~~~~~~~~~~~~
 
-- Only new READs and the answers above are deferred. A request of a ninth QP while all eight
-  header entries are taken, a duplicate READ or duplicate atomic that finds the window full or its
-  QP with deferred READs, and an answer behind an owed NAK or atomic answer of its QP still hold
-  the request port, and with it the responder's ACK stage and then its lock stage, against the
-  first progress rule. The deferred read ring in host memory is not used.
+- Only new READs, duplicate READs and the answers above are deferred. A request of a ninth QP while
+  all eight header entries are taken, a duplicate atomic that finds the window full or its QP with
+  deferred READs, and an answer or duplicate READ behind an owed NAK, atomic answer or duplicate
+  READ of its QP still hold the request port, and with it the responder's ACK stage and then its
+  lock stage, against the first progress rule. The deferred read ring in host memory is not used.
 - The refill serves one QP at a time, so a QP that keeps deferring READs delays the QPs queued
   behind it.
 - Two writes to one slot (a done write, then the next request's pending write) rely on the DMA
@@ -808,6 +817,10 @@ data beat.
    * - ``duplicate_read_mid_response``
      - A duplicate at packet 20 of a 40-packet READ across the wrap cuts it short and kills the
        next READ of the QP. Both are sent again.
+   * - ``duplicate_read_window_full``
+     - With the builder stalled and the window full, a duplicate at packet 20 of a 40-packet READ
+       and a new READ of its QP are taken within 40 cycles. Once the builder runs, the duplicate
+       cuts the old READ and the new READ follows it.
    * - ``atomics``
      - Compare-and-swap and fetch-and-add on four QPs, a misaligned atomic and one with a bad key.
        Returned values and final memory against sequential execution.
