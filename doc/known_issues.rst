@@ -17,17 +17,21 @@ Features not built yet
    * - Deferred read ring
      - Not built. New READs that find the read-response window full wait in their resource ring
        slots and are read back, with the QPs kept in an on-chip queue of the 8-entry QP header
-       table instead of the host ring. ACKs, NAKs and new atomics' answers that find the window
-       full or are owed behind deferred READs are kept in the header entry, one per QP, and
-       replace a plain ACK kept there. Intake still waits on the window in these cases, and once
+       table instead of the host ring. ACKs, NAKs, new atomics' answers and duplicate READs that
+       find the window full or are owed behind deferred READs are kept in the header entry, one
+       per QP, and replace a plain ACK kept there. Intake still waits in these cases, and once
        three more requests for the read responder have come behind the waiting one, so do the
        responder's ACK stage and then its lock stage: a request of a ninth QP while all eight
        header entries are taken (an entry is held until the builder has taken its QP's last
-       response), a duplicate READ or duplicate atomic that finds the window full or its QP with
-       deferred READs, and a second NAK or atomic owed behind the same deferred READs. For
-       example, a duplicate READ behind deferred 64 KB READs of its QP holds the receive stream
+       response), a duplicate atomic that finds the window full or its QP with deferred READs,
+       and a second NAK, atomic or duplicate READ owed behind the same deferred READs. For
+       example, a duplicate atomic behind deferred 64 KB READs of its QP holds the receive stream
        until the last of them is back in the window, against the first progress rule. Nothing is
-       dropped. The directed tests of these cases are listed below.
+       dropped. Removing these waits for good needs a place for whole requests outside the chip:
+       while one request cannot be sorted, it and every later one would be written in arrival
+       order to a ring in host memory (about 86 B each with the QP's path) and read back from
+       it, so intake only ever waits for host memory. This was not built. The directed tests of
+       these cases are listed below.
 
 Failing tests
 -------------
