@@ -66,14 +66,6 @@ failing CI.
        buffer is full by 108 µs and the receive stream stops, so B's requester completion gets no
        more responses and QP 203 runs out of retries. Seeds 2, 3, 4, 5 and 12 pass on this
        version's merged tree. The responder side has not been traced further.
-   * - ``lossy_random_atomics``
-     - On its CI seed, engine A's responder answers nothing on either QP after 101.4 µs. Just
-       before, a fetch-and-add of QP 302 waited behind earlier atomics of both QPs, and the 1 B
-       READ request behind it arrived twice because the link duplicated it. The compare-and-swap
-       sent to QP 300 at 99.2 µs and every request of QP 302 from the fetch-and-add on stay
-       unanswered, although the peer resends them on each timeout.
-       ``duplicate_read_behind_atomics`` posts that pattern on its own and passes, so the trigger
-       is not known yet.
    * - ``rd_intake_ninth_qp``
      - Eight QPs hold the read responder's eight QP header entries with READs whose responses
        wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill
