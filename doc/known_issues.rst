@@ -72,9 +72,6 @@ failing CI.
        the request port behind it, and the responder's ACK stage and lock stage stop, so only 4 of
        8 SENDs of another QP are received within 15 µs. The deferred read ring is not built (see
        above).
-   * - ``rd_intake_full_dup_read``
-     - A duplicate READ that finds the read-response window full waits at intake with the same
-       effect, 4 of 8 SENDs received. A duplicate READ holds no resource slot to wait in.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its

@@ -53,8 +53,6 @@ KNOWN.update({
                          "host read",
     "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
                           "header entries, and the receive stream waits behind it",
-    "rd_intake_full_dup_read": "a duplicate READ that finds the read-response window full waits at intake, and "
-                               "the receive stream waits behind it",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
