@@ -3,8 +3,9 @@
 // packets, one per cycle, each cut to the QP's MTU. A duplicate READ cuts
 // the same QP's older READs at its PSN as it is written in: an older READ
 // that starts at or after that PSN is killed and one that spans it ends just
-// before it. A plain ACK that is still the newest entry of its QP and not yet
-// loaded by the segmenter is overwritten by the QP's next plain ACK.
+// before it. A READ with an answer of its QP behind it is not cut. A plain
+// ACK that is still the newest entry of its QP and not yet loaded by the
+// segmenter is overwritten by the QP's next plain ACK.
 module cps_rdr_win
   import cps_pkg::*;
   import cps_rdr_pkg::*;
@@ -129,6 +130,10 @@ module cps_rdr_win
           ent_read_q[e]   <= push_entry_i.kind == WinRead;
           ent_killed_q[e] <= 1'b0;
         end else if (head_done && head_q == WinIdxW'(e)) begin
+          ent_read_q[e] <= 1'b0;
+        end else if (push_fire && push_entry_i.kind != WinRead && ent_qpn_q[e] == push_qpn_i) begin
+          // An answer of the QP behind a READ was owed after that READ's whole
+          // response, so a later duplicate must not cut the READ short
           ent_read_q[e] <= 1'b0;
         end else if (cut_kill[e]) begin
           ent_killed_q[e] <= 1'b1;
