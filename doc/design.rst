@@ -650,6 +650,13 @@ PSN 105 arrives. The old response ends with PSN 104, and the duplicate sends PSN
 three Middles and Last. Packets already past the segmenter (up to the 8-entry queue and the job skid
 register) still go out. The requester ignores them as duplicates of its own restart.
 
+A READ entry that has an ACK, NAK or atomic answer of its QP behind it in the window is not cut. That
+answer was owed after the READ's whole response, and a cut would send it after a partial one. For
+example, a READ at PSN 27 of two packets is being segmented with an ACK at PSN 29 behind it, and a
+duplicate READ at PSN 26 arrives. The READ at 27 still sends both packets, the ACK follows, and the
+duplicate's response comes last. The window marks such a READ when it takes the answer, by clearing
+the entry's READ flag, so no extra state is needed.
+
 Atomics
 ~~~~~~~
 

@@ -1164,9 +1164,10 @@ dropped as opcode errors (counter 10). They follow the PSN rules above, with the
   given back once the request's last response has started on the link.
 - A duplicate READ is executed again from its own RETH and PSN, even when that PSN lies inside an
   earlier response, and its responses carry the current MSN. Responses of the same QP's older READs
-  that are not yet cut into packets stop just before the duplicate's PSN. A duplicate READ that
-  arrives while the read-response window is full takes effect when it enters the window, so the
-  older responses it stops are those not yet cut into packets at that time.
+  that are not yet cut into packets stop just before the duplicate's PSN. Such a response is sent
+  whole instead when an ACK, NAK or atomic answer of the QP was queued behind it. A duplicate READ
+  that arrives while the read-response window is full takes effect when it enters the window, so
+  the older responses it stops are those not yet cut into packets at that time.
 - A duplicate atomic is never executed again. It is answered with the original value and the MSN
   of the first execution, or dropped while that execution is still in progress, because the
   original's ACK answers it. A dropped duplicate is counted in ``DUP_DROPS``.
