@@ -824,6 +824,9 @@ data beat.
    * - ``duplicate_read_mid_response``
      - A duplicate at packet 20 of a 40-packet READ across the wrap cuts it short and kills the
        next READ of the QP. Both are sent again.
+   * - ``duplicate_read_behind_ack``
+     - A duplicate READ arrives while an older 20-packet READ of its QP is being segmented with an
+       ACK behind it. The older READ is not cut, and its last packet leaves before the ACK.
    * - ``duplicate_read_window_full``
      - With the builder stalled and the window full, a duplicate at packet 20 of a 40-packet READ
        and a new READ of its QP are taken within 40 cycles. Once the builder runs, the duplicate

@@ -13,8 +13,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from runner import RTL, read_filelist, run  # noqa: E402
 from rdr_ref import (ACK_SYNDROME, ATOMIC_ACK, ACKNOWLEDGE, COMPARE_SWAP, FETCH_ADD, NAK,  # noqa: E402
-                     NAK_INVALID_REQUEST, NAK_REMOTE_ACCESS, NAK_REMOTE_OPERATIONAL, PSN_MOD, READ_REQUEST, AtomicMemory,
-                     must_send, read_packets)
+                     NAK_INVALID_REQUEST, NAK_REMOTE_ACCESS, NAK_REMOTE_OPERATIONAL, PSN_MOD, READ_REQUEST, RESP_LAST,
+                     AtomicMemory, must_send, read_packets)
 
 SEED_OFFSET = int(os.environ.get("CPS_SEED", "0"))
 
@@ -1139,6 +1139,38 @@ async def test_ack_window_full(dut):
     assert sb.folded == 2, f"{sb.folded} ACKs replaced, expected 2"
     for addr, value in sb.shadow.items():
         assert tb.host.word(addr) == value
+
+
+@cocotb.test(skip=RESOURCES < 2)
+async def test_duplicate_read_behind_ack(dut):
+    """A duplicate READ does not cut an older READ of its QP that has an ACK behind it in the window,
+    so the ACK still follows that READ's whole response."""
+    tb = Tb(dut, seed=16, busy=0.2)
+    await tb.start()
+    tb.watchdog(40000)
+    sb = Scoreboard(tb)
+    qp = sb.qp(77, mtu=1, psn=PSN_MOD - 3)
+    rkey, base = qp_region(tb, sb, qp)
+    tb.stall_builder = True
+    first = sb.read(qp, rkey, base, 100)
+    await tb.send(first, gap=False)
+    second = sb.read(qp, rkey, base + 0x4000, 20 * 256)
+    await tb.send(second, gap=False)
+    ack = sb.ack(qp)
+    await tb.send(ack, gap=False)
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    await tb.send(sb.read(qp, rkey, base, 100, duplicate_of=first, psn=first["psn"]), gap=False)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    tb.stall_builder = False
+    await tb.settle()
+    sb.check()
+    mine = [(job["psn"], job["opcode"]) for job in tb.jobs if job["qpn"] == 77]
+    last = ((second["psn"] + 19) % PSN_MOD, RESP_LAST)
+    answer = (ack["psn"], ACKNOWLEDGE)
+    assert last in mine and answer in mine, f"jobs of the QP: {mine}"
+    assert mine.index(last) < mine.index(answer), "the ACK left before the READ's last response"
 
 
 @cocotb.test(skip=RESOURCES < 11)
