@@ -60,12 +60,6 @@ failing CI.
        their first invalidation reads as unknown. They pass on Verilator, and the other unit
        testbenches pass on both simulators. The same two fail on the previous version's tree, so
        this version did not cause it. The unknown value has not been traced.
-   * - ``lossy_random_rd`` on seed 6 (``CPS_SEED``, outside the CI selection)
-     - Engine B's responder stops freeing its receive-buffer slots at about 45 µs, with READs,
-       fetch-and-adds, SENDs and WRITEs of QPs 201 and 203 taken and never finished. The 16 KB
-       buffer is full by 108 µs and the receive stream stops, so B's requester completion gets no
-       more responses and QP 203 runs out of retries. Seeds 2, 3, 4, 5 and 12 pass on this
-       version's merged tree. The responder side has not been traced further.
    * - ``rd_intake_ninth_qp``
      - Eight QPs hold the read responder's eight QP header entries with READs whose responses
        wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill
