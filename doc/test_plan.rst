@@ -394,8 +394,8 @@ Top-level tests
      - default (CI)
      - ``lossy_random`` with READs, fenced READs and fetch-and-adds mixed in, on their own QPs.
        Every counter ends at the sum of its additions. Seeds 2 to 12 (``CPS_SEED``) were run by
-       hand and pass. Seeds 9, 11 and 12 ran on this tree, the others before its last two
-       changes to the read responder's window
+       hand and pass. Seeds 9, 11 and 12 ran on this tree. Seeds 4 to 8 and 10 ran before the
+       change to the duplicate READ cut, and seeds 2 and 3 before the owed duplicate READ as well
    * - ``read_write_errors``
      - default (CI)
      - The host fails the write of a READ's second response on one QP and of a fetch-and-add's
