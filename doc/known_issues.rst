@@ -17,17 +17,21 @@ Features not built yet
    * - Deferred read ring
      - Not built. New READs that find the read-response window full wait in their resource ring
        slots and are read back, with the QPs kept in an on-chip queue of the 8-entry QP header
-       table instead of the host ring. ACKs, NAKs and new atomics' answers that find the window
-       full or are owed behind deferred READs are kept in the header entry, one per QP, and
-       replace a plain ACK kept there. Intake still waits on the window in these cases, and once
+       table instead of the host ring. ACKs, NAKs, new atomics' answers and duplicate READs that
+       find the window full or are owed behind deferred READs are kept in the header entry, one
+       per QP, and replace a plain ACK kept there. Intake still waits in these cases, and once
        three more requests for the read responder have come behind the waiting one, so do the
        responder's ACK stage and then its lock stage: a request of a ninth QP while all eight
        header entries are taken (an entry is held until the builder has taken its QP's last
-       response), a duplicate READ or duplicate atomic that finds the window full or its QP with
-       deferred READs, and a second NAK or atomic owed behind the same deferred READs. For
-       example, a duplicate READ behind deferred 64 KB READs of its QP holds the receive stream
+       response), a duplicate atomic that finds the window full or its QP with deferred READs,
+       and a second NAK, atomic or duplicate READ owed behind the same deferred READs. For
+       example, a duplicate atomic behind deferred 64 KB READs of its QP holds the receive stream
        until the last of them is back in the window, against the first progress rule. Nothing is
-       dropped. The directed tests of these cases are listed below.
+       dropped. Removing these waits for good needs a place for whole requests outside the chip:
+       while one request cannot be sorted, it and every later one would be written in arrival
+       order to a ring in host memory (about 86 B each with the QP's path) and read back from
+       it, so intake only ever waits for host memory. This was not built. The directed tests of
+       these cases are listed below.
 
 Failing tests
 -------------
@@ -56,29 +60,12 @@ failing CI.
        their first invalidation reads as unknown. They pass on Verilator, and the other unit
        testbenches pass on both simulators. The same two fail on the previous version's tree, so
        this version did not cause it. The unknown value has not been traced.
-   * - ``lossy_random_rd`` on seed 6 (``CPS_SEED``, outside the CI selection)
-     - Engine B's responder stops freeing its receive-buffer slots at about 45 µs, with READs,
-       fetch-and-adds, SENDs and WRITEs of QPs 201 and 203 taken and never finished. The 16 KB
-       buffer is full by 108 µs and the receive stream stops, so B's requester completion gets no
-       more responses and QP 203 runs out of retries. Seeds 2, 3, 4, 5 and 12 pass on this
-       version's merged tree. The responder side has not been traced further.
-   * - ``lossy_random_atomics``
-     - On its CI seed, engine A's responder answers nothing on either QP after 101.4 µs. Just
-       before, a fetch-and-add of QP 302 waited behind earlier atomics of both QPs, and the 1 B
-       READ request behind it arrived twice because the link duplicated it. The compare-and-swap
-       sent to QP 300 at 99.2 µs and every request of QP 302 from the fetch-and-add on stay
-       unanswered, although the peer resends them on each timeout.
-       ``duplicate_read_behind_atomics`` posts that pattern on its own and passes, so the trigger
-       is not known yet.
    * - ``rd_intake_ninth_qp``
      - Eight QPs hold the read responder's eight QP header entries with READs whose responses
        wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill
        the request port behind it, and the responder's ACK stage and lock stage stop, so only 4 of
        8 SENDs of another QP are received within 15 µs. The deferred read ring is not built (see
        above).
-   * - ``rd_intake_full_dup_read``
-     - A duplicate READ that finds the read-response window full waits at intake with the same
-       effect, 4 of 8 SENDs received. A duplicate READ holds no resource slot to wait in.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its

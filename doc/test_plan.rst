@@ -393,7 +393,9 @@ Top-level tests
    * - ``lossy_random_rd``
      - default (CI)
      - ``lossy_random`` with READs, fenced READs and fetch-and-adds mixed in, on their own QPs.
-       Every counter ends at the sum of its additions
+       Every counter ends at the sum of its additions. Seeds 2 to 12 (``CPS_SEED``) were run by
+       hand and pass. Seeds 9, 11 and 12 ran on this tree. Seeds 4 to 8 and 10 ran before the
+       change to the duplicate READ cut, and seeds 2 and 3 before the owed duplicate READ as well
    * - ``read_write_errors``
      - default (CI)
      - The host fails the write of a READ's second response on one QP and of a fetch-and-add's
@@ -410,6 +412,11 @@ Top-level tests
      - Two QPs queue atomics while host reads take 2 µs, and a 1 B READ request behind a waiting
        fetch-and-add is duplicated by the link. Every request is answered and the atomics return
        the values the test computes
+   * - ``send_between_atomics``
+     - default (CI)
+     - A fetch-and-add, a SEND, a WRITE and a compare-and-swap of one QP while host reads take
+       2 µs, so the SEND and WRITE wait for the first atomic while the second is already counted.
+       Everything completes, and the compare-and-swap returns the fetch-and-add's result
    * - ``rd_intake_ninth_qp``, ``rd_intake_full_ack``, ``rd_intake_full_atomic``,
        ``rd_intake_full_dup_read``, ``rd_intake_deferred_atomic``, ``rd_intake_second_ack``
      - default (CI)

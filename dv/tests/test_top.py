@@ -54,11 +54,8 @@ PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
     "nak_held_in_queue": "the first retransmission leaves about 460 cycles after the NAK, against 64 plus one "
                          "host read",
-    "lossy_random_atomics": "one engine's responder stops answering on both QPs part way through the run",
     "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
                           "header entries, and the receive stream waits behind it",
-    "rd_intake_full_dup_read": "a duplicate READ that finds the read-response window full waits at intake, and "
-                               "the receive stream waits behind it",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
@@ -66,7 +63,7 @@ READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_dup
                "rd_service_matrix", "reads_outstanding_short", "rd_fence_and_depth", "owed_ack_after_duplicate",
                "rnr_flag_before_read", "one_retry_per_lost_read_response", "lost_read_retry", "duplicate_atomic_pending",
                "lossy_random_rd", "read_write_errors", "atomics_every_mtu", "lossy_random_atomics",
-               "duplicate_read_behind_atomics", "rd_intake_ninth_qp",
+               "duplicate_read_behind_atomics", "send_between_atomics", "rd_intake_ninth_qp",
                "rd_intake_full_ack", "rd_intake_full_atomic", "rd_intake_full_dup_read", "rd_intake_deferred_atomic",
                "rd_intake_second_ack"]
 CI = {

@@ -13,8 +13,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from runner import RTL, read_filelist, run  # noqa: E402
 from rdr_ref import (ACK_SYNDROME, ATOMIC_ACK, ACKNOWLEDGE, COMPARE_SWAP, FETCH_ADD, NAK,  # noqa: E402
-                     NAK_INVALID_REQUEST, NAK_REMOTE_ACCESS, NAK_REMOTE_OPERATIONAL, PSN_MOD, READ_REQUEST, AtomicMemory,
-                     must_send, read_packets)
+                     NAK_INVALID_REQUEST, NAK_REMOTE_ACCESS, NAK_REMOTE_OPERATIONAL, PSN_MOD, READ_REQUEST, RESP_LAST,
+                     AtomicMemory, must_send, read_packets)
 
 SEED_OFFSET = int(os.environ.get("CPS_SEED", "0"))
 
@@ -1139,6 +1139,75 @@ async def test_ack_window_full(dut):
     assert sb.folded == 2, f"{sb.folded} ACKs replaced, expected 2"
     for addr, value in sb.shadow.items():
         assert tb.host.word(addr) == value
+
+
+@cocotb.test(skip=RESOURCES < 2)
+async def test_duplicate_read_behind_ack(dut):
+    """A duplicate READ does not cut an older READ of its QP that has an ACK behind it in the window,
+    so the ACK still follows that READ's whole response."""
+    tb = Tb(dut, seed=16, busy=0.2)
+    await tb.start()
+    tb.watchdog(40000)
+    sb = Scoreboard(tb)
+    qp = sb.qp(77, mtu=1, psn=PSN_MOD - 3)
+    rkey, base = qp_region(tb, sb, qp)
+    tb.stall_builder = True
+    first = sb.read(qp, rkey, base, 100)
+    await tb.send(first, gap=False)
+    second = sb.read(qp, rkey, base + 0x4000, 20 * 256)
+    await tb.send(second, gap=False)
+    ack = sb.ack(qp)
+    await tb.send(ack, gap=False)
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    await tb.send(sb.read(qp, rkey, base, 100, duplicate_of=first, psn=first["psn"]), gap=False)
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    tb.stall_builder = False
+    await tb.settle()
+    sb.check()
+    mine = [(job["psn"], job["opcode"]) for job in tb.jobs if job["qpn"] == 77]
+    last = ((second["psn"] + 19) % PSN_MOD, RESP_LAST)
+    answer = (ack["psn"], ACKNOWLEDGE)
+    assert last in mine and answer in mine, f"jobs of the QP: {mine}"
+    assert mine.index(last) < mine.index(answer), "the ACK left before the READ's last response"
+
+
+@cocotb.test(skip=RESOURCES < 11)
+async def test_duplicate_read_window_full(dut):
+    """A duplicate READ that finds the window full is owed in its QP's header entry instead of
+    holding intake. It goes to the window once there is room, cuts the QP's older READ at its PSN,
+    and the QP's next READ follows it."""
+    tb = Tb(dut, seed=15, busy=0.2)
+    await tb.start()
+    tb.watchdog(150000)
+    sb = Scoreboard(tb)
+    qps = [sb.qp(70 + index, mtu=tb.rng.randint(1, 3)) for index in range(4)]
+    keys = [qp_region(tb, sb, qp) for qp in qps]
+    qy = sb.qp(75, mtu=1, psn=PSN_MOD - 9)
+    ykey, ybase = qp_region(tb, sb, qy)
+    tb.stall_builder = True
+    first = sb.read(qy, ykey, ybase, 40 * 256)
+    await tb.send(first, gap=False)
+    for step in range(WINDOW + 12):
+        index = step % 4
+        rkey, base = keys[index]
+        await tb.send(sb.read(qps[index], rkey, base + tb.rng.randrange(PAGE), tb.rng.randrange(2 * PAGE)),
+                      gap=False)
+    start = tb.cycle
+    offset = 20 * 256
+    await tb.send(sb.read(qy, ykey, ybase + offset, 40 * 256 - offset, duplicate_of=first,
+                          psn=(first["psn"] + 20) % PSN_MOD), gap=False)
+    await tb.send(sb.read(qy, ykey, ybase + 0x8000, 3 * 256), gap=False)
+    assert tb.cycle - start < 40, f"a duplicate READ and a READ took {tb.cycle - start} cycles with the window full"
+    assert not tb.jobs, "the builder took a job while stalled"
+    for _ in range(50):
+        await RisingEdge(dut.clk)
+    tb.stall_builder = False
+    await tb.settle()
+    sb.check()
+    restarted = [job for job in tb.jobs if job["qpn"] == 75 and job["psn"] == (first["psn"] + 20) % PSN_MOD]
+    assert restarted and restarted[-1]["opcode"] == 0x0D, "the duplicate did not restart with a First"
 
 
 @cocotb.test(skip=RESOURCES < 2)
