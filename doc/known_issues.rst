@@ -51,11 +51,6 @@ failing CI.
        from the NAK to the read sets the figure. It is 34 cycles over its 64, and it includes the
        retirement of the three WQEs before the lost one. Which stage takes the extra cycles was
        not traced.
-   * - DMA unit testbench on the assertion simulator (``make test-sva``, outside CI)
-     - ``test_mtt`` and ``test_key_churn`` of ``dv/unit/dma`` fail there, because the answer of
-       their first invalidation reads as unknown. They pass on Verilator, and the other unit
-       testbenches pass on both simulators. The same two fail on the previous version's tree, so
-       this version did not cause it. The unknown value has not been traced.
    * - ``lossy_random_rd`` on seed 6 (``CPS_SEED``, outside the CI selection)
      - Engine B's responder stops freeing its receive-buffer slots at about 45 µs, with READs,
        fetch-and-adds, SENDs and WRITEs of QPs 201 and 203 taken and never finished. The 16 KB

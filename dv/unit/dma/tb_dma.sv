@@ -539,6 +539,7 @@ module tb_dma
       .mtt_dma_wr_beat_ready_i(mtt_wb_ready),
       .mtt_dma_wr_beat_o(mtt_wb),
       .dma_mtt_wr_done_i(mtt_wr_done),
+      .dma_mtt_wr_done_error_i(mtt_wr_done_error),
       .dma_mtt_wr_done_cookie_i(mtt_wr_done_cookie),
       .rsp_mtt_inv_req_valid_i(1'b0),
       .rsp_mtt_inv_req_ready_o(),
