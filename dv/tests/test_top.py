@@ -107,7 +107,8 @@ SIMULATOR = os.environ.get("CPS_SIM", "verilator")
 
 def _sources():
     control = [DV / "tb" / "cps_tb_top.vlt"] if SIMULATOR == "verilator" else []
-    return runner.read_filelist("cps_engine.f") + control + [DV / "tb" / "cps_tb_top.sv"]
+    checkers = runner.read_filelist(runner.CHECKERS)
+    return runner.read_filelist("cps_engine.f") + checkers + control + [DV / "tb" / "cps_tb_top.sv"]
 
 
 def _build_dir(build):
