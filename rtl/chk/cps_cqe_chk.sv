@@ -224,6 +224,20 @@ module cps_cqe_chk
   flush_req_status :
   assert property (flush_req_valid |-> flush_req.status == StWrFlushErr);
 
+  // Coverage of the main events
+  for (genvar client = 0; client < 3; client++) begin : g_cover
+    cover_intake :
+    cover property (in_valid[client] && in_ready[client]);
+  end
+  cover_intake_contention :
+  cover property ($countones(in_valid) > 1);
+  cover_flush_cqe :
+  cover property (flush_req_valid && flush_req_ready);
+  cover_qp_error :
+  cover property (err_valid && err_ready);
+  cover_sq_drained :
+  cover property (drained_valid && drained_ready);
+
 endmodule
 
 bind cps_cqe cps_cqe_chk u_cqe_chk (

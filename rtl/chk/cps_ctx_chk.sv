@@ -191,6 +191,20 @@ module cps_ctx_chk
   beat_stable :
   assert property (wr_beat_valid && !wr_beat_ready |=> wr_beat_valid && $stable(wr_beat));
 
+  // Coverage of the main events
+  cover_fill :
+  cover property (fill_done);
+  cover_allocate :
+  cover property (alloc_valid);
+  cover_write_back :
+  cover property (wr_req_valid && wr_req_ready);
+  cover_two_locks_held :
+  cover property ($countones(holding) > 1);
+  cover_line_pinned :
+  cover property (line_pinned != '0);
+  cover_ports_contend :
+  cover property ($countones(req_valid) > 1);
+
 endmodule
 
 bind cps_ctx cps_ctx_chk #(

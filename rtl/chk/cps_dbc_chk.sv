@@ -269,6 +269,26 @@ module cps_dbc_chk
   epoch_note_qpn_in_range :
   assert property (dbc_epoch_note_valid_o |-> 32'(dbc_epoch_note_o.qpn) < MAX_QPS);
 
+  // Coverage of the main events
+  cover_create :
+  cover property (ctx_take && dbc_ctx_req_o.op == CtxOpCreate);
+  cover_ctx_flush :
+  cover property (ctx_take && dbc_ctx_req_o.op == CtxOpFlush);
+  cover_key_invalidate :
+  cover property (dbc_mtt_inv_req_valid_o && dbc_mtt_inv_req_ready_i);
+  cover_flush_note :
+  cover property (dbc_cqe_flush_valid_o && cqe_dbc_flush_ready_i);
+  cover_flush_note_waits :
+  cover property (dbc_cqe_flush_valid_o && !cqe_dbc_flush_ready_i);
+  cover_epoch_note :
+  cover property (dbc_epoch_note_valid_o);
+  cover_ring_push :
+  cover property (dbc_dma_wr_req_valid_o && dbc_dma_wr_req_ready_i);
+  cover_ring_pop_read :
+  cover property (rd_take && dbc_dma_rd_req_o.len == DmaRdLenW'(DeferStride));
+  cover_ring_two_deep :
+  cover property (ring_count > RingCntW'(1));
+
 endmodule
 
 bind cps_dbc cps_dbc_chk #(

@@ -223,6 +223,24 @@ module cps_mtt_chk
   no_start_of_held_key :
   assert property (hold && lookup_start |-> lookup_start_idx != inv_idx);
 
+  // Coverage of the main events
+  for (genvar port = 0; port < Ports; port++) begin : g_cover
+    cover_two_segments :
+    cover property (rsp_valid[port] && rsp_ready[port] && rsp[port].seg1_len != '0);
+    cover_key_error :
+    cover property (rsp_valid[port] && rsp_ready[port] && rsp[port].status != KeyOk);
+  end
+  cover_key_fill :
+  cover property (key_fill_push);
+  cover_page_table_fill :
+  cover property (pt_fill_push);
+  cover_invalidate_done :
+  cover property (inv_rsp_valid && inv_rsp_ok);
+  cover_invalidate_refused :
+  cover property (inv_rsp_valid && !inv_rsp_ok);
+  cover_fence_wait :
+  cover property (fence_valid && !fence_ready);
+
 endmodule
 
 bind cps_mtt cps_mtt_chk u_mtt_chk (

@@ -229,6 +229,23 @@ module cps_rqc_chk
     assert property (wheel_due[entry] |-> column == '0);
   end
 
+  // Coverage of the main events
+  cover_rewind :
+  cover property (rqc_sch_retire_valid_o && rqc_sch_retire_ready_i && rqc_sch_retire_o.rewind);
+  cover_rnr_park :
+  cover property (rqc_sch_retire_valid_o && rqc_sch_retire_ready_i && rqc_sch_retire_o.park);
+  cover_timeout :
+  cover property (rqc_sch_retire_valid_o && rqc_sch_retire_ready_i &&
+      rqc_sch_retire_o.kind == AckKindTimeout);
+  cover_qp_error :
+  cover property (rqc_dbc_err_valid_o && rqc_dbc_err_ready_i);
+  cover_read_placement :
+  cover property (place_wr_req_valid && rqc_dma_wr_req_valid_o && rqc_dma_wr_req_ready_i);
+  cover_atomic_write_back :
+  cover property (atomic_req_valid && rqc_dma_wr_req_valid_o && rqc_dma_wr_req_ready_i);
+  cover_both_lanes_busy :
+  cover property (lane_idle == '0);
+
 endmodule
 
 bind cps_rqc cps_rqc_chk #(

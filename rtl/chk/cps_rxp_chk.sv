@@ -112,6 +112,16 @@ module cps_rxp_chk
   verdict_queue_room :
   assert property (verdict_push |-> verdict_room);
 
+  // Coverage of the main events
+  cover_grh_to_responder :
+  cover property (rxp_rsp_desc_valid_o && rxp_rsp_desc_ready_i && rxp_rsp_desc_o.grh);
+  cover_response_to_requester :
+  cover property (rxp_rqc_desc_valid_o && rxp_rqc_desc_ready_i);
+  cover_link_error :
+  cover property (s_axis_rx_tvalid_i && s_axis_rx_tready_o && s_axis_rx_tlast_i && s_axis_rx_tuser_i);
+  cover_held_between_packets :
+  cover property (!in_packet && s_axis_rx_tvalid_i && !s_axis_rx_tready_o);
+
 endmodule
 
 bind cps_rxp cps_rxp_chk u_rxp_chk (

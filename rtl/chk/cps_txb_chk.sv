@@ -120,6 +120,18 @@ module cps_txb_chk
   payload_last_matches :
   assert property (pay_fire |-> pay_last == pay_expect_last);
 
+  // Coverage of the main events
+  cover_retx_job :
+  cover property (sch_txb_retx_valid_i && sch_txb_retx_ready_o);
+  cover_read_response_job :
+  cover property (rdr_txb_rd_valid_i && rdr_txb_rd_ready_o);
+  cover_grh_request :
+  cover property (sch_txb_req_valid_i && sch_txb_req_ready_o && sch_txb_req_job_i.grh);
+  cover_payload_discard :
+  cover property (txb_dma_pay_rd_valid_o && txb_dma_pay_rd_ready_i && txb_dma_pay_rd_o.discard);
+  cover_link_stall_in_packet :
+  cover property (out_in_packet && m_axis_tx_tvalid_o && !m_axis_tx_tready_i);
+
 endmodule
 
 bind cps_txb cps_txb_chk u_txb_chk (
