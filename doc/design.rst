@@ -637,7 +637,8 @@ the window, every older READ entry of the same QP is compared against its PSN ``
 For example, a READ at PSN 100 of ten 256 B packets is on its fourth packet when a duplicate READ at
 PSN 105 arrives. The old response ends with PSN 104, and the duplicate sends PSN 105 to 109 as First,
 three Middles and Last. Packets already past the segmenter (up to the 8-entry queue and the job skid
-register) still go out. The requester ignores them as duplicates of its own restart.
+register) still go out, and so does the packet whose key check is on offer at the translation port,
+because an offer is never withdrawn. The requester ignores them as duplicates of its own restart.
 
 Atomics
 ~~~~~~~

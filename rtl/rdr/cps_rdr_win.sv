@@ -234,6 +234,7 @@ module cps_rdr_win
   logic past_cut;
   logic read_silent;
   logic atomic_wait;
+  logic lookup_offered_q;
   logic pkt_send;
   logic pkt_fire;
   logic [4:0] read_op;
@@ -264,7 +265,10 @@ module cps_rdr_win
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign read_silent = seg_entry_q.kind == WinRead && (ent_killed_q[head_q] || past_cut);
+  // A packet whose key check is on offer goes out even if a duplicate READ kills or cuts its
+  // entry meanwhile, so the offer to the translation port is never withdrawn.
+  assign read_silent = seg_entry_q.kind == WinRead && !lookup_offered_q &&
+      (ent_killed_q[head_q] || past_cut);
   assign atomic_wait = seg_entry_q.kind == WinAtomic && !replay_rd_done_i;
   assign pkt_send = !read_silent;
   assign replay_rd_idx_o = tag.replay_idx;
@@ -369,6 +373,14 @@ module cps_rdr_win
           end
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_offered_q <= 1'b0;
+    end else begin
+      lookup_offered_q <= pkt_valid_o && pkt_o.lookup && pkt_ready_i && !pkt_lookup_ready_i;
     end
   end
 
