@@ -381,11 +381,6 @@ Weaknesses found by review, by tests and by reading the design
      - The scheduler counts outstanding READs and atomics in its active entry, not in the context
        (``rd_atomic_out`` is never written). A QP parked for an RNR wait rewinds first, so it has
        none outstanding when it leaves, and the count starts again from zero.
-   * - Cover points only in the unit tests
-     - The top-level Verilator builds bind no checkers, so the checkers' cover properties are counted
-       in the unit tests alone. The checkers of the doorbell unit, the context cache, the packet
-       builder and parser, requester completion, translation and the completion unit have no cover
-       property, so those units have no cover point at all.
    * - Proof sizes against the engine
      - The context lock is proved for 4 clients and 4 lines with holds of at most 2 cycles, and its
        grant bound of 10 cycles holds only there. The checker bound into the engine allows 8,192

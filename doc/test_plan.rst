@@ -508,6 +508,43 @@ Top-level tests
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.
 
+Bound checkers
+--------------
+
+Every Verilator build reads ``rtl/cps_chk.f`` after the design, the top-level builds in all three
+parameter sets as well as the unit builds, so each checker of ``rtl/chk`` is bound into every
+instance of its module. A failed assertion stops the simulation with an error, and the test fails
+with it.
+
+The checkers cost the top-level tests about a tenth of their time. We ran five default tests with
+and without them, each pair side by side on the shared and loaded machine, and timed each run from
+start to end:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Test
+     - Without checkers
+     - With checkers
+   * - ``basic_ops``
+     - 72.9 s
+     - 77.5 s
+   * - ``psn_wrap``
+     - 17.5 s
+     - 20.4 s
+   * - ``mtu_sweep``
+     - 68.4 s
+     - 75.4 s
+   * - ``rnr_recovery``
+     - 25.6 s
+     - 31.8 s
+   * - ``read_atomic_basic``
+     - 54.9 s
+     - 55.4 s
+
+The default build with the checkers took 8.6 minutes against 6.4 without them, built side by side.
+
 Formal proofs
 -------------
 
@@ -590,11 +627,55 @@ table of ``known_issues.rst`` gives the miss for ``make coverage`` as ``N% of li
 branches``, and a figure under those fails. A results file without a data file beside it fails too.
 
 The cover points are the ``cover property`` statements of the checkers. Verilator counts them with
-``--coverage-user``, and ``make coverage`` lists each with its hit count. A cover point that was
-never hit fails, unless the ``make coverage`` row of the known issues names it. Only the unit tests bind checkers in their Verilator builds, so the cover points
-are counted there and not in the top-level runs. The corner cases of the requirements (a PSN wrap
-inside a message, a duplicate READ mid-response, a duplicate atomic, RNR on an empty SRQ and
-SEND with Invalidate against a WRITE in flight) are top-level tests above, not cover points.
+``--coverage-user``, and ``make coverage`` lists each with its hit count, summed over the unit and
+top-level runs and over every instance. A cover point that was never hit fails, unless the
+``make coverage`` row of the known issues names it. Each checker covers the main events of its
+unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Cover points
+   * - ``cps_dbc_chk``
+     - QP create and flush on the context port, a key invalidation, a flush note taken and one
+       kept waiting, an epoch note, a push to and a read from the deferred send ring, and two or
+       more QPs in that ring
+   * - ``cps_ctx_chk``
+     - A line fill, an allocation, a write-back, two locks held at once, a pinned line, and two
+       ports asking in the same cycle
+   * - ``cps_txb_chk``
+     - A retransmission job, a READ response job, a request with a GRH, a payload read that is
+       discarded, and the link holding a packet mid-way
+   * - ``cps_rxp_chk``
+     - A packet with a GRH to the responder, a response to requester completion, a packet with
+       ``tuser`` set, and the receive stream held between packets
+   * - ``cps_rqc_chk``
+     - A rewind, an RNR park, a timeout, a QP error request, a READ response placement, an atomic
+       result written back, and both lanes busy
+   * - ``cps_mtt_chk``
+     - An answer of two segments and a key error on each port, a key fill, a page-table fill, an
+       invalidation done and one refused, and a fence that waits
+   * - ``cps_cqe_chk``
+     - Intake from each of the three clients, two clients at once, a flush CQE, an error request
+       and an SQ drained event
+   * - ``cps_rsp_chk``, ``cps_rsp_place_chk``
+     - An RNR NAK, a sequence-error NAK, a placement write at an offset, and a GRH placed ahead
+       of a UD payload
+   * - ``cps_rdr_chk``
+     - The atomic lock and the read-response window full, a payload read of two segments, a
+       retirement, a deferred READ and its push, and an ACK folded into a window entry
+   * - ``cps_sch_chk``
+     - A payload read of two segments and one for a retransmission, an empty retirement record,
+       an error completion, a store written and read in one cycle, a rewind inside a WQE, an RNR
+       hold, a park and a local invalidate completion
+   * - ``cps_dma_rd_front_chk``
+     - The payload request port ready again within four cycles
+
+The corner cases of the requirements (a PSN wrap inside a message, a duplicate READ mid-response,
+a duplicate atomic, RNR on an empty SRQ and SEND with Invalidate against a WRITE in flight) are
+top-level tests above, not cover points.
 
 Mutants
 -------
