@@ -511,10 +511,10 @@ expected failures.
 Bound checkers
 --------------
 
-Every Verilator build reads ``rtl/cps_chk.f`` after the design, the top-level builds in all three
-parameter sets as well as the unit builds, so each checker of ``rtl/chk`` is bound into every
-instance of its module. A failed assertion stops the simulation with an error, and the test fails
-with it.
+The top-level builds read ``rtl/cps_chk.f`` after the design in all three parameter sets, and each
+unit build reads the checkers of its own unit, so a checker is bound into every instance of its
+module that a test simulates. A failed assertion stops the simulation with an error, and the test
+fails with it.
 
 The checkers cost the top-level tests about a tenth of their time. We ran five default tests with
 and without them, each pair side by side on the shared and loaded machine, and timed each run from
