@@ -10,6 +10,7 @@ module cps_rqc_chk
 
     input logic [TimerBuckets-1:0][ActEntries-1:0] wheel_bucket,
     input logic [  ActEntries-1:0]                 wheel_due,
+    input logic [  ActEntries-1:0]                 wheel_park,
 
     input logic                                  rxp_rqc_desc_ready_o,
     input logic                                  rqc_rxp_free_valid_o,
@@ -215,7 +216,7 @@ module cps_rqc_chk
   no_stray_take :
   assert property (sch_rqc_rec_ready_o |-> walking_q);
 
-  // Each active entry sits in one bucket at most, and never in a bucket while it is due
+  // Each active entry sits in one bucket at most
   for (genvar entry = 0; entry < ActEntries; entry++) begin : g_entry
     logic [TimerBuckets-1:0] column;
 
@@ -225,8 +226,9 @@ module cps_rqc_chk
 
     one_bucket :
     assert property ($onehot0(column));
+    // A park check leaves the entry's bucket bit in place until its bucket comes up
     due_not_placed :
-    assert property (wheel_due[entry] |-> column == '0);
+    assert property (wheel_due[entry] && !wheel_park[entry] |-> column == '0);
   end
 
   // Coverage of the main events
@@ -255,6 +257,7 @@ bind cps_rqc cps_rqc_chk #(
     .rst_n                  (rst_n),
     .wheel_bucket           (u_wheel.bucket_q),
     .wheel_due              (u_wheel.due_q),
+    .wheel_park             (u_wheel.park_q),
     .rxp_rqc_desc_ready_o   (rxp_rqc_desc_ready_o),
     .rqc_rxp_free_valid_o   (rqc_rxp_free_valid_o),
     .ctx_req_valid          (lane_ctx_req_valid),
