@@ -10,6 +10,7 @@ module cps_rqc_chk
 
     input logic [TimerBuckets-1:0][ActEntries-1:0] wheel_bucket,
     input logic [  ActEntries-1:0]                 wheel_due,
+    input logic [  ActEntries-1:0]                 wheel_park,
 
     input logic                                  rxp_rqc_desc_ready_o,
     input logic                                  rqc_rxp_free_valid_o,
@@ -217,7 +218,7 @@ module cps_rqc_chk
   no_stray_take :
   assert property (sch_rqc_rec_ready_o |-> walking_q);
 
-  // Each active entry sits in one bucket at most, and never in a bucket while it is due
+  // Each active entry sits in one bucket at most
   for (genvar entry = 0; entry < ActEntries; entry++) begin : g_entry
     logic [TimerBuckets-1:0] column;
 
@@ -227,8 +228,9 @@ module cps_rqc_chk
 
     one_bucket :
     assert property ($onehot0(column));
+    // A park check leaves the entry's bucket bit in place until its bucket comes up
     due_not_placed :
-    assert property (wheel_due[entry] |-> column == '0);
+    assert property (wheel_due[entry] && !wheel_park[entry] |-> column == '0);
   end
 
   // A lane reserves room for every CQE of its event before it locks, so a
@@ -242,6 +244,23 @@ module cps_rqc_chk
   cqe_within_reserve :
   assert property (cqe_push_valid |-> |(exec_grant & reserve_left));
 
+  // Coverage of the main events
+  cover_rewind :
+  cover property (rqc_sch_retire_valid_o && rqc_sch_retire_ready_i && rqc_sch_retire_o.rewind);
+  cover_rnr_park :
+  cover property (rqc_sch_retire_valid_o && rqc_sch_retire_ready_i && rqc_sch_retire_o.park);
+  cover_timeout :
+  cover property (rqc_sch_retire_valid_o && rqc_sch_retire_ready_i &&
+      rqc_sch_retire_o.kind == AckKindTimeout);
+  cover_qp_error :
+  cover property (rqc_dbc_err_valid_o && rqc_dbc_err_ready_i);
+  cover_read_placement :
+  cover property (place_wr_req_valid && rqc_dma_wr_req_valid_o && rqc_dma_wr_req_ready_i);
+  cover_atomic_write_back :
+  cover property (atomic_req_valid && rqc_dma_wr_req_valid_o && rqc_dma_wr_req_ready_i);
+  cover_both_lanes_busy :
+  cover property (lane_idle == '0);
+
 endmodule
 
 bind cps_rqc cps_rqc_chk #(
@@ -251,6 +270,7 @@ bind cps_rqc cps_rqc_chk #(
     .rst_n                  (rst_n),
     .wheel_bucket           (u_wheel.bucket_q),
     .wheel_due              (u_wheel.due_q),
+    .wheel_park             (u_wheel.park_q),
     .rxp_rqc_desc_ready_o   (rxp_rqc_desc_ready_o),
     .rqc_rxp_free_valid_o   (rqc_rxp_free_valid_o),
     .ctx_req_valid          (lane_ctx_req_valid),
