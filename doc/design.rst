@@ -180,13 +180,30 @@ whole payload has landed, and then streams at one beat per cycle, so there is ne
 packet. The payload is realigned from its host address to its place after the headers, and the ICRC
 is computed on the way out and appended.
 
+The link stage keeps the beats in a FIFO while the ICRC engine runs beside it. A packet of 9 beats
+or more (``StartLag``) is let onto the link once 9 of its beats are built, and a shorter one once
+its ICRC is known. The ICRC comes 7 cycles after the last beat is built (6 in the engine and one in
+its result FIFO), so 7 beats of lead bring it in time even on a link that takes every beat at once.
+The other 2 beats absorb idle payload cycles inside an early-started packet (``PauseBeats``). The
+FIFO is 12 beats deep.
+
 A retransmission is the exception to the landing rule. It starts on the DMA's early flag for its
-ticket (``dma_txb_early``), which the DMA raises once the rest of the payload will arrive ahead of
-the link's 0.59 beats per cycle. The scheduler offers a retransmission job to the builder in the
-cycle after it issues the payload read, and from that cycle until the retransmission starts no read
-response or request packet starts. Until the DMA
-provides the early flags, the engine drives ``dma_txb_early`` from the landed flags, and a
-retransmission waits for its whole payload like any other packet.
+ticket (``dma_txb_early``), which the DMA raises when the first beat of the payload's last burst has
+landed. For a payload in one burst that is its first beat. From then on the rest of the burst lands
+at one beat per cycle, and the packet is built at that rate behind it. With the link stage's 9-beat
+lead, the host may leave 2 idle R cycles in all inside the burst before the link runs dry, counted
+for a link that takes every beat at once. At the link's 0.59 beats per cycle the allowance grows by
+about 0.7 cycles for every beat already sent (derived, not measured). The host rule in
+``interface.rst`` asks for no more than the 2 cycles. A host that pauses longer still gets correct
+data out, because the walk never reads a beat that has not landed, but the packet then has a gap on
+the link.
+
+Read responses and requests keep the landing rule. An early-started packet holds the landing
+buffer's only walk until its last beat lands, so a fully landed packet behind it waits, and a host
+pause would reach every packet instead of only the retransmissions, which are the only ones with a
+latency target. The scheduler offers a retransmission job to the builder in the cycle after it
+issues the payload read, and from that cycle until the retransmission starts no read response or
+request packet starts.
 
 A UC or UD send completes in the builder. Its last packet's job carries the completion, and the
 beat engine passes it on when it emits the packet's last beat, so the payload has been read in full
@@ -1200,13 +1217,13 @@ shown with the ready is the one reserved for the request. A payload request ther
 cycle more than a direct-landing read, which the retransmission's 64-cycle budget absorbs.
 
 Each ticket has a landed bit and an early bit for the builder (``dma_txb_landed_o`` and
-``dma_txb_early_o``). The early bit is set when a beat of the ticket's last burst has landed and at
-least as many beats have landed as are still to come, and it stays set, like the landed bit, until
-the builder takes the ticket. For a 4 KB payload in one burst that is after the 32nd beat. If the
-host goes on returning the beats at one every two cycles or faster, the rest lands ahead of a
-stream of one beat per cycle, so the packet has no gap. The landing buffer never reads a beat, or
-the link to the next slot, before it has landed, so a slower host stalls the stream rather than
-corrupting it. The builder uses the early bit only for retransmissions.
+``dma_txb_early_o``). The early bit is set when the first beat of the ticket's last burst has
+landed, and it stays set, like the landed bit, until the builder takes the ticket. The bursts of one
+request share its read ID, so every earlier burst has landed in full by then. For a 4 KB payload in
+one burst that is the first beat, and for one split at a 4 KB boundary the first beat of the second
+piece. The landing buffer never reads a beat, or the link to the next slot, before it has landed,
+so a slower host stalls the stream rather than corrupting it. The builder uses the early bit only
+for retransmissions.
 
 Writes go through one realigning path, one request at a time. Plain writes (placement, context
 write-backs, ring appends and key-table writes) take an entry of a 32-entry ring when accepted and

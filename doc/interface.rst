@@ -52,6 +52,13 @@ crossing a 4 KB boundary. Writes of a partial line use ``wstrb``. Read IDs are t
 responses with different IDs may come back in any order. ``rready`` and ``bready`` are high
 whenever the engine is out of reset, so the host never sees read data held back.
 
+A retransmitted packet goes onto the link before all its payload is back. It starts once the first
+beat of the last read burst of its payload has been returned, so the host must return the rest of
+that burst with at most 2 idle R cycles in all and no beat of another ID between them. A host that
+pauses longer gets the same packet with correct data and ICRC, but with ``tvalid`` low for a few
+cycles inside it. Other packets start only once their whole payload is back, so they are never
+affected by the host's pace.
+
 Write IDs 0 to 15 carry placement, context, ring and key-table writes, and IDs 16 to 31 carry CQEs,
 event entries and MSI writes. Several writes may be outstanding on one ID, and their B responses
 must come back in AW order, as AXI4 requires. A CQE, event entry or MSI write is issued only after
@@ -130,7 +137,8 @@ that fails in that time is counted only.
 Each link stream carries one whole packet per ``tlast``, from the first LRH byte through the ICRC,
 with no VCRC. Byte 0 of a packet is ``tdata[7:0]`` of its first beat. ``tkeep`` is all ones on
 every beat but the last, where it is contiguous from byte 0. On transmit, once a packet's first beat
-is valid its beats follow on consecutive cycles unless ``tready`` is low. On receive, ``tuser`` on
+is valid its beats follow on consecutive cycles unless ``tready`` is low, provided the host keeps
+the burst rule for retransmitted payload given above. On receive, ``tuser`` on
 the last beat marks a packet the link layer found bad, and the engine drops it. The receive stream
 is back-pressured only when the 16 KB receive buffer is full.
 

@@ -258,9 +258,12 @@ Weaknesses found by review, by tests and by reading the design
        default build). Parks on the transport timer add 664 bits to the scheduler and 384 to the
        timer wheel at the default build, counted from the RTL, not from a synthesis report.
    * - Early start assumes a steady host
-     - A ticket's early bit promises a stream without a gap only if the host returns the rest of
-       the payload at one beat every two cycles or faster. A slower host stalls the stream inside
-       the packet. The data stays correct.
+     - A retransmission starts at the first beat of its payload's last burst, and the link stage's
+       lead absorbs only 2 idle R cycles in all inside that burst. A host that pauses longer, or
+       returns another ID's beats inside the burst, leaves a gap inside the packet on the link. The
+       data and ICRC stay correct. The packet unit test (``payload_pauses``) pauses the payload
+       for 2 cycles in all and sees no gap. With 3 cycles the checker's ICRC assertion fired, in a
+       run by hand that is not kept. The top-level host model never pauses inside a burst.
    * - Fenced writes are one half line
      - A CQE, event entry or MSI write must fit in one aligned 32 B half line, which all of them do
        today. The park keeps one half line per write, and a checker assertion guards the rule.

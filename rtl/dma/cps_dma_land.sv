@@ -322,8 +322,7 @@ module cps_dma_land
 
   assign dma_txb_landed_o = landed_q;
 
-  // Early start, set by the response path and cleared like landed. Every beat
-  // past the threshold sets it again, which the walk's end undoes.
+  // Early start, set by the response path and cleared like landed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_q <= '0;

@@ -148,13 +148,9 @@ module cps_dma_rd_route
   assign ticket_odd_valid_o = beat_valid_q && entry.land_odd && beat_is_odd;
   assign ticket_odd_ticket_o = entry.ticket;
 
-  // Early start: a beat of the last burst lands, and at least as many beats
-  // have landed as are still to come
-  logic [BeatCntW:0] landed_twice;
-
-  assign landed_twice = {entry.beat_next, 1'b0} + (BeatCntW + 1)'(2);
-  assign ticket_early_valid_o = beat_valid_q && entry.payload &&
-      (entry.beat_next >= entry.tail_from) && (landed_twice > (BeatCntW + 1)'(entry.beat_end));
+  // Early start at the first beat of the last burst. Earlier bursts of the
+  // request share its ID, so they have landed in full by then.
+  assign ticket_early_valid_o = beat_valid_q && entry.payload && (entry.beat_next == entry.tail_from);
   assign ticket_early_ticket_o = entry.ticket;
 
   assign retx_landed_o = beat_valid_q && entry.retx && request_end;
