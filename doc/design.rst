@@ -185,7 +185,8 @@ or more (``StartLag``) is let onto the link once 9 of its beats are built, and a
 its ICRC is known. The ICRC comes 7 cycles after the last beat is built (6 in the engine and one in
 its result FIFO), so 7 beats of lead bring it in time even on a link that takes every beat at once.
 The other 2 beats absorb idle payload cycles inside an early-started packet (``PauseBeats``). The
-FIFO is 12 beats deep.
+FIFO holds that lead and one beat more (10 beats), because its push ready does not see a pop in
+the same cycle, and with 9 slots the lead would drop to 8 beats once the link starts taking them.
 
 A retransmission is the exception to the landing rule. It starts on the DMA's early flag for its
 ticket (``dma_txb_early``), which the DMA raises when the first beat of the payload's last burst has
@@ -249,21 +250,23 @@ in that cycle and a two-beat packet leaves every two cycles. The builder's regis
    * - Part
      - Flip-flops
    * - Request queue (4 jobs)
-     - 2,132
+     - 2,456
    * - Retransmission queue (2 jobs)
-     - 1,066
+     - 1,230
    * - Read-response queue (2 jobs)
-     - 810
+     - 973
    * - Header stage job register
-     - 509
+     - 603
    * - ACK queue (8 entries)
-     - 2,512
+     - 2,546
    * - Built header and lengths
-     - 721
-   * - Link beat FIFO (12 beats)
-     - 6,312
+     - 847
+   * - Link beat FIFO (10 beats)
+     - 5,272
+   * - Link ICRC FIFO (10 entries)
+     - 332
    * - Whole builder
-     - 18,147
+     - 18,126
 
 Go-back-N in the scheduler
 --------------------------

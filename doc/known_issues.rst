@@ -155,8 +155,10 @@ Targets
        builder 14.0, translation 12.8, the responder 11.9 and the context cache 8.4. The lookup
        rings of translation and the scheduler's retransmission lane added 2.3 Kbit. Queuing compact
        jobs took the builder from 22,838 to 18,147 flops (``make synth-txb``), and the completion
-       fields added to every job later put part of that back. This target has had two attempts and
-       stays open.
+       fields added to every job later put part of that back. Sizing the link FIFO to the start lead
+       (10 beats instead of 12) then took it from 19,242 to 18,126 flops (``make synth-txb``). The
+       whole-engine figures above come from before that change. This target has had two attempts
+       and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
