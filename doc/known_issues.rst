@@ -265,7 +265,11 @@ Weaknesses found by review, by tests and by reading the design
        returns another ID's beats inside the burst, leaves a gap inside the packet on the link. The
        data and ICRC stay correct. The packet unit test (``payload_pauses``) pauses the payload
        for 2 cycles in all and sees no gap. With 3 cycles the checker's ICRC assertion fired, in a
-       run by hand that is not kept. The top-level host model never pauses inside a burst.
+       run by hand that is not kept. The top-level host model holds R back on about one cycle in
+       ten by default, so it does not keep this rule, and the top-level tests do not look for gaps
+       inside a transmitted packet. How often a retransmission had a gap there was not measured.
+       A lead in the landing buffer (a later early bit) would widen the allowance at one cycle of
+       recovery latency per beat, without flops.
    * - Fenced writes are one half line
      - A CQE, event entry or MSI write must fit in one aligned 32 B half line, which all of them do
        today. The park keeps one half line per write, and a checker assertion guards the rule.
