@@ -42,10 +42,11 @@ failing CI.
    * - Test
      - Reason
    * - ``nak_held_in_queue``
-     - The first retransmission leaves 459 cycles after the sequence-error NAK reaches the receive
-       port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). A
-       stale lookup no longer holds it, which cost up to two host reads (850 cycles before). In one
-       run with the host model's AR and R times printed (not kept in the repository), the
+     - The first retransmission leaves 451 cycles after the sequence-error NAK reaches the receive
+       port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). It was
+       459 before the retransmission started at its first landed beat. A stale lookup no longer
+       holds it, which cost up to two host reads (850 cycles before). In one run before the early
+       start, with the host model's AR and R times printed (not kept in the repository), the
        retransmission's payload read left 98 cycles after the NAK, its first beat came back 333
        cycles later, and the packet's first beat reached the link 27 cycles after that. The path
        from the NAK to the read sets the figure. It is 34 cycles over its 64, and it includes the
@@ -162,16 +163,18 @@ Targets
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
-     - 430 cycles from the NAK's last beat at the receive port to the retransmission's first
-       beat (1,005 before the scheduler's retransmission lane). In one run with the host model's
+     - 427 cycles from the NAK's last beat at the receive port to the retransmission's first
+       beat (430 before the retransmission started at its first landed beat, 1,005 before the
+       scheduler's retransmission lane). In one run before the early start, with the host model's
        AR and R times printed (not kept in the repository), the payload read left 44 cycles after
        the NAK, within the 64, and its first beat came back 333 cycles later. The packet's first
-       beat reached the link 52 cycles after that, and this return path sets the figure. A 4 KB
-       payload arrives at one beat per cycle and leaves at 0.59, so the builder's early start waits
-       for about 27 beats, and the builder and the link model add the rest. Meeting 397 would need
-       the path from the NAK to the read under about 12 cycles. The first version gave 1,005 cycles
-       and the retransmission lane 430. After these two attempts the target stays open.
-     - ``make perf`` (``perf_recovery``), ``make test`` (``nak_latency``, ``rewind_mid_message``)
+       beat reached the link 52 cycles after that. Starting at the first landed beat instead of
+       about the 32nd saved only 3 cycles, so the builder's wait for the early bit was not what
+       held the packet back. Where the remaining return path goes (the builder, the link stage or
+       the link model, which holds two frames of the load) was not traced. Meeting 397 would need
+       the path from the NAK to the read under about 15 cycles. After three attempts (1,005, 430
+       and 427 cycles) the target stays open.
+     - ``make perf`` (``perf_recovery``)
    * - Recovery latency after a lost ACK (met)
      - one timer tick (4.095 µs) past the programmed timeout
      - 2.54 µs past a 65.5 µs timeout. The figure moves within the tick with the phase of the
