@@ -189,15 +189,20 @@ FIFO holds that lead and one beat more (10 beats), because its push ready does n
 the same cycle, and with 9 slots the lead would drop to 8 beats once the link starts taking them.
 
 A retransmission is the exception to the landing rule. It starts on the DMA's early flag for its
-ticket (``dma_txb_early``), which the DMA raises when the first beat of the payload's last burst has
-landed. For a payload in one burst that is its first beat. From then on the rest of the burst lands
-at one beat per cycle, and the packet is built at that rate behind it. With the link stage's 9-beat
-lead, the host may leave 2 idle R cycles in all inside the burst before the link runs dry, counted
-for a link that takes every beat at once. At the link's 0.59 beats per cycle the allowance grows by
-about 0.7 cycles for every beat already sent (derived, not measured). The host rule in
-``interface.rst`` asks for no more than the 2 cycles. A host that pauses longer still gets correct
-data out, because the walk never reads a beat that has not landed, but the packet then has a gap on
-the link.
+ticket (``dma_txb_early``), which the DMA raises once a quarter as many payload beats have landed
+as are still to come. For a 4 KB payload that is the 13th beat, with 51 to come. From then on the
+rest lands at one beat per cycle, and the packet is built at that rate behind it. The beats landed
+ahead of the walk and the link stage's 2 spare beats of lead absorb idle R cycles, so the host may
+leave about one idle cycle for every four beats still to come (12 for a 4 KB payload) before the
+link runs dry, counted for a link that takes every beat at once. This figure is derived, not
+measured. A host that pauses longer still gets correct data out, because the walk never reads a
+beat that has not landed, but the packet then has a gap on the link.
+
+We first started a retransmission at the first beat of its payload's last burst. That gave 427
+cycles in ``perf_recovery`` against 430, because a 4 KB packet at an offset inside a page is read
+as two bursts and the last one starts about halfway. It also left two packets of ``lossy_random``
+with a gap, because the test's host model holds R back on about one cycle in ten. The quarter
+rule counts across the split and keeps a lead that such a host does not use up.
 
 Read responses and requests keep the landing rule. An early-started packet holds the landing
 buffer's only walk until its last beat lands, so a fully landed packet behind it waits, and a host
@@ -1220,13 +1225,12 @@ shown with the ready is the one reserved for the request. A payload request ther
 cycle more than a direct-landing read, which the retransmission's 64-cycle budget absorbs.
 
 Each ticket has a landed bit and an early bit for the builder (``dma_txb_landed_o`` and
-``dma_txb_early_o``). The early bit is set when the first beat of the ticket's last burst has
-landed, and it stays set, like the landed bit, until the builder takes the ticket. The bursts of one
-request share its read ID, so every earlier burst has landed in full by then. For a 4 KB payload in
-one burst that is the first beat, and for one split at a 4 KB boundary the first beat of the second
-piece. The landing buffer never reads a beat, or the link to the next slot, before it has landed,
-so a slower host stalls the stream rather than corrupting it. The builder uses the early bit only
-for retransmissions.
+``dma_txb_early_o``). The early bit is set when a beat lands and at least a quarter as many beats of
+the request have landed as are still to come, and it stays set, like the landed bit, until the
+builder takes the ticket. The bursts of one request share its read ID and come back in order, so
+the count runs across a 4 KB split. The landing buffer never reads a beat, or the link to the next
+slot, before it has landed, so a slower host stalls the stream rather than corrupting it. The
+builder uses the early bit only for retransmissions.
 
 Writes go through one realigning path, one request at a time. Plain writes (placement, context
 write-backs, ring appends and key-table writes) take an entry of a 32-entry ring when accepted and

@@ -52,12 +52,13 @@ crossing a 4 KB boundary. Writes of a partial line use ``wstrb``. Read IDs are t
 responses with different IDs may come back in any order. ``rready`` and ``bready`` are high
 whenever the engine is out of reset, so the host never sees read data held back.
 
-A retransmitted packet goes onto the link before all its payload is back. It starts once the first
-beat of the last read burst of its payload has been returned, so the host must return the rest of
-that burst with at most 2 idle R cycles in all and no beat of another ID between them. A host that
-pauses longer gets the same packet with correct data and ICRC, but with ``tvalid`` low for a few
-cycles inside it. Other packets start only once their whole payload is back, so they are never
-affected by the host's pace.
+A retransmitted packet goes onto the link before all its payload is back. It starts once a quarter
+as many beats of its payload read have been returned as are still to come (the 13th beat of a 4 KB
+payload). The host must return the rest of that read with about one idle R cycle for every four
+beats still to come at most (12 for a 4 KB payload), the read's bursts in order and with no beat of
+another ID inside a burst. A host that pauses longer gets the same packet with correct data and
+ICRC, but with ``tvalid`` low for a few cycles inside it. Other packets start only once their whole
+payload is back, so they are never affected by the host's pace.
 
 Write IDs 0 to 15 carry placement, context, ring and key-table writes, and IDs 16 to 31 carry CQEs,
 event entries and MSI writes. Several writes may be outstanding on one ID, and their B responses

@@ -263,16 +263,14 @@ Weaknesses found by review, by tests and by reading the design
        default build). Parks on the transport timer add 664 bits to the scheduler and 384 to the
        timer wheel at the default build, counted from the RTL, not from a synthesis report.
    * - Early start assumes a steady host
-     - A retransmission starts at the first beat of its payload's last burst, and the link stage's
-       lead absorbs only 2 idle R cycles in all inside that burst. A host that pauses longer, or
-       returns another ID's beats inside the burst, leaves a gap inside the packet on the link. The
-       data and ICRC stay correct. The packet unit test (``payload_pauses``) pauses the payload
-       for 2 cycles in all and sees no gap. With 3 cycles the checker's ICRC assertion fired, in a
-       run by hand that is not kept. The top-level host model holds R back on about one cycle in
-       ten by default, so it does not keep this rule, and the top-level tests do not look for gaps
-       inside a transmitted packet. How often a retransmission had a gap there was not measured.
-       A lead in the landing buffer (a later early bit) would widen the allowance at one cycle of
-       recovery latency per beat, without flops.
+     - A retransmission starts once a quarter as many payload beats have landed as are still to
+       come, and the lead then absorbs about one idle R cycle for every four beats still to come.
+       A host that pauses longer, or returns another ID's beats inside a burst, leaves a gap inside
+       the packet on the link. The data and ICRC stay correct. The allowance is derived, not
+       measured. The packet unit test (``payload_pauses``) checks only the link stage's 2 spare
+       beats: 2 idle payload cycles leave no gap, and with 3 the checker's ICRC assertion fired in
+       a run by hand that is not kept. The top-level testbench logs every transmitted packet with a
+       gap and does not fail on it.
    * - Fenced writes are one half line
      - A CQE, event entry or MSI write must fit in one aligned 32 B half line, which all of them do
        today. The park keeps one half line per write, and a checker assertion guards the rule.

@@ -322,7 +322,8 @@ module cps_dma_land
 
   assign dma_txb_landed_o = landed_q;
 
-  // Early start, set by the response path and cleared like landed
+  // Early start, set by the response path and cleared like landed. Every beat
+  // past the threshold sets it again, which the walk's end undoes.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_q <= '0;

@@ -148,9 +148,14 @@ module cps_dma_rd_route
   assign ticket_odd_valid_o = beat_valid_q && entry.land_odd && beat_is_odd;
   assign ticket_odd_ticket_o = entry.ticket;
 
-  // Early start at the first beat of the last burst. Earlier bursts of the
-  // request share its ID, so they have landed in full by then.
-  assign ticket_early_valid_o = beat_valid_q && entry.payload && (entry.beat_next == entry.tail_from);
+  // Early start once a quarter as many beats have landed as are still to
+  // come. The bursts of one request share its ID and come back in order, so
+  // the count runs across the 4 KB split.
+  logic [BeatCntW+1:0] beats_to_come;
+
+  assign beats_to_come = (BeatCntW + 2)'(entry.beat_end - entry.beat_next);
+  assign ticket_early_valid_o = beat_valid_q && entry.payload &&
+      ({entry.beat_next + 1'b1, 2'b00} >= beats_to_come);
   assign ticket_early_ticket_o = entry.ticket;
 
   assign retx_landed_o = beat_valid_q && entry.retx && request_end;
