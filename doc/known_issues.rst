@@ -42,9 +42,9 @@ failing CI.
    * - Test
      - Reason
    * - ``nak_held_in_queue``
-     - The first retransmission leaves 451 cycles after the sequence-error NAK reaches the receive
+     - The first retransmission leaves 453 cycles after the sequence-error NAK reaches the receive
        port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). It was
-       459 before the retransmission started at its first landed beat. A stale lookup no longer
+       459 with the early start at half the payload. A stale lookup no longer
        holds it, which cost up to two host reads (850 cycles before). In one run before the early
        start, with the host model's AR and R times printed (not kept in the repository), the
        retransmission's payload read left 98 cycles after the NAK, its first beat came back 333
@@ -163,17 +163,18 @@ Targets
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
-     - 427 cycles from the NAK's last beat at the receive port to the retransmission's first
-       beat (430 before the retransmission started at its first landed beat, 1,005 before the
-       scheduler's retransmission lane). In one run before the early start, with the host model's
-       AR and R times printed (not kept in the repository), the payload read left 44 cycles after
-       the NAK, within the 64, and its first beat came back 333 cycles later. The packet's first
-       beat reached the link 52 cycles after that. Starting at the first landed beat instead of
-       about the 32nd saved only 3 cycles, so the builder's wait for the early bit was not what
-       held the packet back. Where the remaining return path goes (the builder, the link stage or
-       the link model, which holds two frames of the load) was not traced. Meeting 397 would need
-       the path from the NAK to the read under about 15 cycles. After three attempts (1,005, 430
-       and 427 cycles) the target stays open.
+     - 409 cycles from the NAK's last beat at the receive port to the retransmission's first
+       beat (430 with the early start at half the payload, 1,005 before the scheduler's
+       retransmission lane). In one run with the host model's AR and R times and the link's first
+       beats printed (not kept in the repository), with the early start at the first beat of the
+       last burst (427 cycles), the payload read left 44 cycles after the NAK, within the 64. The
+       4 KB payload was read as two bursts of 30 and 34 lines, the first beat came back 335 cycles
+       later, and the packet's first beat reached the link 18 cycles after the first beat of the
+       second burst. Starting a quarter of the way in saves the rest of the first burst and leaves
+       about 30 cycles from the first returned beat to the link, of which 13 wait for the early
+       bit and 9 for the link stage's lead. Meeting 397 needs both shorter or a path from the NAK
+       to the read under 32 cycles. After three attempts (1,005, 430 and 409 cycles) the target
+       stays open.
      - ``make perf`` (``perf_recovery``)
    * - Recovery latency after a lost ACK (met)
      - one timer tick (4.095 µs) past the programmed timeout

@@ -49,7 +49,7 @@ RECOVERY_MIN = ["gaps_on_two_qps"]
 PARK = ["sqd_rnr_wait"]
 PARK_MIN = ["timeouts_park", "late_ack_after_park"]
 KNOWN.update({
-    "nak_held_in_queue": "the first retransmission leaves about 450 cycles after the NAK, against 64 plus one "
+    "nak_held_in_queue": "the first retransmission leaves about 455 cycles after the NAK, against 64 plus one "
                          "host read",
     "lossy_random_atomics": "one engine's responder stops answering on both QPs part way through the run",
     "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
