@@ -180,19 +180,19 @@ whole payload has landed, and then streams at one beat per cycle, so there is ne
 packet. The payload is realigned from its host address to its place after the headers, and the ICRC
 is computed on the way out and appended.
 
-The link stage keeps the beats in a FIFO while the ICRC engine runs beside it. A packet of 9 beats
-or more (``StartLag``) is let onto the link once 9 of its beats are built, and a shorter one once
-its ICRC is known. The ICRC comes 7 cycles after the last beat is built (6 in the engine and one in
-its result FIFO), so 7 beats of lead bring it in time even on a link that takes every beat at once.
-The other 2 beats absorb idle payload cycles inside an early-started packet (``PauseBeats``). The
-FIFO holds that lead and one beat more (10 beats), because its push ready does not see a pop in
-the same cycle, and with 9 slots the lead would drop to 8 beats once the link starts taking them.
+The link stage keeps the beats in a FIFO while the ICRC engine runs beside it. A packet of 10
+beats or more (``StartLag``) is let onto the link once 10 of its beats are built, and a shorter one
+once its ICRC is known. The ICRC comes 7 cycles after the last beat is built (6 in the engine and
+one in its result FIFO), so 7 beats of lead bring it in time even on a link that takes every beat
+at once. The other 3 beats absorb idle payload cycles inside a packet (``PauseBeats``). The FIFO
+holds that lead and one beat more (11 beats), because its push ready does not see a pop in the
+same cycle, and with 10 slots the lead would drop to 9 beats once the link starts taking them.
 
 A retransmission is the exception to the landing rule. It starts on the DMA's early flag for its
 ticket (``dma_txb_early``), which the DMA raises once a quarter as many payload beats have landed
 as are still to come. For a 4 KB payload that is the 13th beat, with 51 to come. From then on the
 rest lands at one beat per cycle, and the packet is built at that rate behind it. The beats landed
-ahead of the walk and the link stage's 2 spare beats of lead absorb idle R cycles, so the host may
+ahead of the walk and the link stage's 3 spare beats of lead absorb idle R cycles, so the host may
 leave about one idle cycle for every four beats still to come (12 for a 4 KB payload) before the
 link runs dry, counted for a link that takes every beat at once. This figure is derived, not
 measured. A host that pauses longer still gets correct data out, because the walk never reads a
@@ -202,7 +202,8 @@ We first started a retransmission at the first beat of its payload's last burst.
 cycles in ``perf_recovery`` against 430, because a 4 KB packet at an offset inside a page is read
 as two bursts and the last one starts about halfway. It also left two packets of ``lossy_random``
 with a gap, because the test's host model holds R back on about one cycle in ten. The quarter
-rule counts across the split and keeps a lead that such a host does not use up.
+rule counts across the split and keeps a lead that such a host does not use up. With it and 2 spare
+beats in the link stage one packet of ``lossy_random`` still had a gap, and with 3 none did.
 
 Read responses and requests keep the landing rule. An early-started packet holds the landing
 buffer's only walk until its last beat lands, so a fully landed packet behind it waits, and a host
@@ -266,12 +267,12 @@ in that cycle and a two-beat packet leaves every two cycles. The builder's regis
      - 2,546
    * - Built header and lengths
      - 847
-   * - Link beat FIFO (10 beats)
-     - 5,272
-   * - Link ICRC FIFO (10 entries)
-     - 332
+   * - Link beat FIFO (11 beats)
+     - 5798
+   * - Link ICRC FIFO (11 entries)
+     - 364
    * - Whole builder
-     - 18,126
+     - 18684
 
 Go-back-N in the scheduler
 --------------------------

@@ -157,7 +157,7 @@ Targets
        rings of translation and the scheduler's retransmission lane added 2.3 Kbit. Queuing compact
        jobs took the builder from 22,838 to 18,147 flops (``make synth-txb``), and the completion
        fields added to every job later put part of that back. Sizing the link FIFO to the start lead
-       (10 beats instead of 12) then took it from 19,242 to 18,126 flops (``make synth-txb``). The
+       (11 beats instead of 12) then took it from 19,242 to 18684 flops (``make synth-txb``). The
        whole-engine figures above come from before that change. This target has had two attempts
        and stays open.
      - ``make synth``
@@ -268,8 +268,8 @@ Weaknesses found by review, by tests and by reading the design
        come, and the lead then absorbs about one idle R cycle for every four beats still to come.
        A host that pauses longer, or returns another ID's beats inside a burst, leaves a gap inside
        the packet on the link. The data and ICRC stay correct. The allowance is derived, not
-       measured. The packet unit test (``payload_pauses``) checks only the link stage's 2 spare
-       beats: 2 idle payload cycles leave no gap, and with 3 the checker's ICRC assertion fired in
+       measured. The packet unit test (``payload_pauses``) checks only the link stage's 3 spare
+       beats: 3 idle payload cycles leave no gap, and with 4 the checker's ICRC assertion fired in
        a run by hand that is not kept. The top-level testbench logs every transmitted packet with a
        gap and does not fail on it.
    * - Fenced writes are one half line

@@ -17,7 +17,7 @@ package cps_txb_pkg;
   // the rest absorb idle payload cycles of an early-started packet. The link
   // FIFO holds that lead plus one slot, because its push ready does not see
   // a pop in the same cycle and the lead would shrink by a beat.
-  localparam int unsigned PauseBeats = 2;
+  localparam int unsigned PauseBeats = 3;
   localparam int unsigned StartLag = Crc512Latency + 1 + PauseBeats;
   localparam int unsigned LinkFifoDepth = StartLag + 1;
 

@@ -881,7 +881,7 @@ async def note_at_pick(dut):
 
 @cocotb.test()
 async def payload_pauses(dut):
-    """Payload beats that pause for two cycles in all inside a packet, as the host may inside an
+    """Payload beats that pause for three cycles in all inside a packet, as the host may inside an
     early-started retransmission, leave no gap on a link that takes every beat. The pauses fall at
     random beats, or both just before the last beat, where the ICRC leaves the least room."""
     cocotb.start_soon(watchdog(dut, 40000))
@@ -889,7 +889,7 @@ async def payload_pauses(dut):
     await bench.start()
     bench.pay_rd_ready_p = 1.0
     rng = bench.rng
-    pause_beats = 2
+    pause_beats = 3
 
     def spread(count):
         pauses = [0] * count
