@@ -42,7 +42,7 @@ failing CI.
    * - Test
      - Reason
    * - ``nak_held_in_queue``
-     - The first retransmission leaves 453 cycles after the sequence-error NAK reaches the receive
+     - The first retransmission leaves 454 cycles after the sequence-error NAK reaches the receive
        port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). It was
        459 with the early start at half the payload. A stale lookup no longer
        holds it, which cost up to two host reads (850 cycles before). In one run before the early
@@ -163,7 +163,7 @@ Targets
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
-     - 409 cycles from the NAK's last beat at the receive port to the retransmission's first
+     - 410 cycles from the NAK's last beat at the receive port to the retransmission's first
        beat (430 with the early start at half the payload, 1,005 before the scheduler's
        retransmission lane). In one run with the host model's AR and R times and the link's first
        beats printed (not kept in the repository), with the early start at the first beat of the
@@ -171,9 +171,9 @@ Targets
        4 KB payload was read as two bursts of 30 and 34 lines, the first beat came back 335 cycles
        later, and the packet's first beat reached the link 18 cycles after the first beat of the
        second burst. Starting a quarter of the way in saves the rest of the first burst and leaves
-       about 30 cycles from the first returned beat to the link, of which 13 wait for the early
-       bit and 9 for the link stage's lead. Meeting 397 needs both shorter or a path from the NAK
-       to the read under 32 cycles. After three attempts (1,005, 430 and 409 cycles) the target
+       about 31 cycles from the first returned beat to the link, of which 13 wait for the early
+       bit and 10 for the link stage's lead. Meeting 397 needs both shorter or a path from the NAK
+       to the read under 31 cycles. After three attempts (1,005, 430 and 410 cycles) the target
        stays open.
      - ``make perf`` (``perf_recovery``)
    * - Recovery latency after a lost ACK (met)
