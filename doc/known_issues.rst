@@ -271,7 +271,8 @@ Weaknesses found by review, by tests and by reading the design
        measured. The packet unit test (``payload_pauses``) checks only the link stage's 3 spare
        beats: 3 idle payload cycles leave no gap, and with 4 the checker's ICRC assertion fired in
        a run by hand that is not kept. The top-level testbench logs every transmitted packet with a
-       gap and does not fail on it.
+       gap and does not fail on it. In ``lossy_random``, whose host model holds R back on about one
+       cycle in ten, it logged none.
    * - Fenced writes are one half line
      - A CQE, event entry or MSI write must fit in one aligned 32 B half line, which all of them do
        today. The park keeps one half line per write, and a checker assertion guards the rule.
