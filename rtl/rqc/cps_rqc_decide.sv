@@ -110,8 +110,9 @@ module cps_rqc_decide
   assign park_ok = (bank_i.retry_left != '0) & (park_late ? park_room_context : park_room_wheel);
 
   // An ACK or NAK at or after una_psn for a QP parked on its timer shows that
-  // the peer is alive, so the QP is woken at once and sends again from una_psn
-  assign park_answered = ~bank_i.active & bank_i.timer_park & ~nak_offset[PsnW-1];
+  // the peer is alive, so the QP is woken at once and sends again from una_psn.
+  // That holds while its entry is still leaving or waits in place too.
+  assign park_answered = bank_i.timer_park & ~nak_offset[PsnW-1];
 
   always_comb begin
     logic       progress;
@@ -154,7 +155,7 @@ module cps_rqc_decide
 
     case (ev_i.kind)
       EvAck, EvNak, EvRnr, EvHost: begin
-        if (state_ok && park_answered && ev_i.kind != EvHost) begin
+        if (state_ok && park_answered && !bank_i.active && ev_i.kind != EvHost) begin
           dec_write_o = 1'b1;
           dec_wake_o = 1'b1;
           dec_req_bank_o.timer_park = 1'b0;
@@ -313,6 +314,22 @@ module cps_rqc_decide
         dec_write_o = 1'b0;
       end
     endcase
+
+    // A park still in the table ends with its exit or hold, which read the
+    // context and the wake. An answer that the range takes is applied as well.
+    if (state_ok && park_answered && bank_i.active &&
+        (ev_i.kind == EvAck || ev_i.kind == EvNak || ev_i.kind == EvRnr)) begin
+      dec_write_o = 1'b1;
+      dec_wake_o = 1'b1;
+      dec_req_bank_o.timer_park = 1'b0;
+      if (!taken) begin
+        dec_req_bank_o.retry_left = retry_left;
+        dec_req_bank_o.rnr_retry_left = rnr_left;
+      end
+      if (!(taken && ev_i.kind == EvRnr)) begin
+        dec_req_bank_o.expiry_tick = tick_i;
+      end
+    end
 
     // An exhausted count completes the WQE at the PSN through an error retire
     if (dec_fail_o) begin

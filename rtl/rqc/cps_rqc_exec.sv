@@ -55,6 +55,8 @@ module cps_rqc_exec
     output epoch_note_t                    rqc_epoch_note_o,
     output logic                           rqc_sch_wake_valid_o,
     output logic             [   QpnW-1:0] rqc_sch_wake_qpn_o,
+    output logic                           rqc_sch_wake_held_o,
+    output logic             [ActIdxW-1:0] rqc_sch_wake_idx_o,
 
     // Completions
     output logic     rqc_cqe_req_valid_o,
@@ -554,8 +556,11 @@ module cps_rqc_exec
   assign rqc_epoch_note_valid_o = note_valid_q;
   assign rqc_epoch_note_o       = note_q;
 
-  // Wake of a QP parked on its timer whose peer answered
-  logic wake_valid_q;
+  // Wake of a QP parked on its timer whose peer answered. One still in the
+  // table is named by its entry, which the lane's lock keeps its own.
+  logic               wake_valid_q;
+  logic               wake_held_q;
+  logic [ActIdxW-1:0] wake_idx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -565,8 +570,17 @@ module cps_rqc_exec
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (state_q == ExecDecide) begin
+      wake_held_q <= bank.active;
+      wake_idx_q  <= bank.act_idx;
+    end
+  end
+
   assign rqc_sch_wake_valid_o = wake_valid_q;
   assign rqc_sch_wake_qpn_o   = note_q.qpn;
+  assign rqc_sch_wake_held_o  = wake_held_q;
+  assign rqc_sch_wake_idx_o   = wake_idx_q;
 
   // Timer-wheel command
   logic       wheel_valid_q;

@@ -416,8 +416,9 @@ module cps_sch_adm
         req_bank_q.send_idx    <= exit_q.send_idx;
         req_bank_q.send_offset <= exit_q.send_offset;
         req_bank_q.rnr_wait    <= exit_q.park;
+        // The wake tick is the context's own, which an answer that came during
+        // the exit has already moved to its tick
         if (exit_q.park) begin
-          req_bank_q.expiry_tick  <= exit_q.wake_tick;
           req_bank_q.park_started <= exit_q.started;
         end
       end
@@ -516,10 +517,12 @@ module cps_sch_adm
       ((state_q == SeqChkUnlockWait) | (state_q == SeqExUnpinWait));
   assign sch_cqe_drained_qpn_o = qpn_q;
 
-  // The parked QP joins the wake list once its context is written
-  assign wake_push_o = (state_q == SeqExUnpinWait) & ctx_sch_rsp_valid_i & exit_q.park;
+  // The parked QP joins the wake list while the exit holds its lock, so a lane
+  // that sees it parked always finds its slot. A wake note that fires before
+  // the entry is free waits at the head of the note queue.
+  assign wake_push_o = (state_q == SeqExLockWait) & ctx_sch_rsp_valid_i & exit_q.park;
   assign wake_push_qpn_o = qpn_q;
-  assign wake_push_tick_o = exit_q.wake_tick;
+  assign wake_push_tick_o = (rsp_ok & same_qp) ? rsp_qpc.req.expiry_tick : exit_q.wake_tick;
 
   assign adm_alloc_valid_o = start_admit;
   assign adm_alloc_idx_o = free_idx_i;

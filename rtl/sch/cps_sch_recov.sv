@@ -36,6 +36,8 @@ module cps_sch_recov
     input sch_rewind_t                  rewind_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [      PsnW-1:0] rewind_next_psn_i,
+    input logic                         wake_valid_i,
+    input logic        [   EntIdxW-1:0] wake_idx_i,
     input logic        [           3:0] rewind_started_i,
     input logic                         seg_valid_i,
     input logic        [   EntIdxW-1:0] seg_idx_i,
@@ -66,6 +68,7 @@ module cps_sch_recov
   logic [ActEntries-1:0][ PsnW-1:0] retx_end_q;
   logic [ActEntries-1:0][TickW-1:0] wake_tick_q;
   logic [ActEntries-1:0][      3:0] started_q;
+  logic [ActEntries-1:0]            woken_q;
   logic [     TickW-1:0]            tick_q;
 
   // Loads and head frees reach the entries a cycle late, which keeps the
@@ -116,10 +119,12 @@ module cps_sch_recov
     logic alloc_here;
     logic rewind_here;
     logic seg_here;
+    logic wake_here;
 
     assign alloc_here  = alloc_valid_i & (alloc_idx_i == EntIdxW'(e));
     assign rewind_here = rewind_valid_i & (rewind_idx_i == EntIdxW'(e));
     assign seg_here    = seg_valid_i & (seg_idx_i == EntIdxW'(e));
+    assign wake_here   = wake_valid_i & (wake_idx_i == EntIdxW'(e));
 
     // WQEs from the head that were started before the first rewind of a
     // retransmission, for the drain of a parked QP that enters SQD
@@ -142,11 +147,13 @@ module cps_sch_recov
         park_o[e]        <= 1'b0;
         rnr_wait_o[e]    <= 1'b0;
         retx_active_q[e] <= 1'b0;
+        woken_q[e]       <= 1'b0;
       end else if (alloc_here) begin
         rewind_wait_o[e] <= 1'b0;
         park_o[e]        <= 1'b0;
         rnr_wait_o[e]    <= 1'b0;
         retx_active_q[e] <= 1'b0;
+        woken_q[e]       <= 1'b0;
       end else begin
         if (epoch_hit_i[e]) begin
           rewind_wait_o[e] <= 1'b1;
@@ -154,11 +161,19 @@ module cps_sch_recov
           rewind_wait_o[e] <= 1'b0;
         end
 
+        // The peer of a QP held in place by a timer park has answered. The
+        // wake can come before the park's rewind lands, so it is kept until then.
         if (rewind_here) begin
           park_o[e]     <= rewind_i.park;
-          rnr_wait_o[e] <= rewind_i.hold;
-        end else if (rnr_wait_o[e] && tick_q == wake_tick_q[e]) begin
+          rnr_wait_o[e] <= rewind_i.hold & ~woken_q[e] & ~wake_here;
+        end else if (wake_here || (rnr_wait_o[e] && tick_q == wake_tick_q[e])) begin
           rnr_wait_o[e] <= 1'b0;
+        end
+
+        if (rewind_here) begin
+          woken_q[e] <= 1'b0;
+        end else if (wake_here && rewind_wait_o[e]) begin
+          woken_q[e] <= 1'b1;
         end
 
         // The first packet cut at or past the old PSN ends the retransmission

@@ -128,6 +128,12 @@ module cps_sch_table
     input  logic                         rewind_valid_i,
     input  sch_rewind_t                  rewind_i,
 
+    // Early wake of an entry held in place by a timer park
+    input logic               wake_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [ActIdxW-1:0] wake_idx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Inline tickets released by the table
     output logic                  tk_free_valid_o,
     output logic [PayTicketW-1:0] tk_free_ticket_o,
@@ -598,6 +604,8 @@ module cps_sch_table
       .rewind_idx_i        (rewind_idx),
       .rewind_i            (rewind_i),
       .rewind_next_psn_i   (next_psn_q[rewind_idx]),
+      .wake_valid_i        (wake_valid_i),
+      .wake_idx_i          (wake_idx_i[EntIdxW-1:0]),
       .rewind_started_i    (rewind_started),
       .seg_valid_i         (seg_packet),
       .seg_idx_i           (seg_idx),

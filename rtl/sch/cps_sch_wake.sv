@@ -4,8 +4,8 @@
 // keeps its QPN and wake tick until the timer-wheel tick reaches it, then
 // hands the QPN to admission as a wake note. A slot is reserved when the
 // rewind decides to park, so the push at the end of the exit always finds
-// room. An early wake from requester completion goes out ahead of the slots
-// and frees the slot of that QP.
+// room. An early wake from requester completion marks the QP's slot due at
+// once, so any number of early wakes can wait together.
 module cps_sch_wake
   import cps_pkg::*;
 #(
@@ -49,11 +49,7 @@ module cps_sch_wake
   logic                          due_any;
   logic [  SlotW-1:0]            due_slot;
   logic                          wake_fire;
-  logic                          early_take;
-  logic                          early_q;
-  logic [   QpnW-1:0]            early_qpn_q;
-  logic                          cancel_any;
-  logic [  SlotW-1:0]            cancel_slot;
+  logic [Entries-1:0]            early_q;
 
   always_comb begin
     free_any  = 1'b0;
@@ -73,47 +69,17 @@ module cps_sch_wake
   end
 
   assign room_o       = (32'(count_q) < Entries);
-  assign wake_valid_o = early_q | due_any;
-  assign wake_qpn_o   = early_q ? early_qpn_q : qpn_q[due_slot];
-  assign wake_fire    = ~early_q & due_any & wake_ready_i;
-  assign early_take   = early_valid_i & (~early_q | wake_ready_i);
+  assign wake_valid_o = due_any;
+  assign wake_qpn_o   = qpn_q[due_slot];
+  assign wake_fire    = due_any & wake_ready_i;
 
-  // Slot freed by an early wake
-  always_comb begin
-    cancel_any  = 1'b0;
-    cancel_slot = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (valid_q[i] && qpn_q[i] == early_qpn_i && !(wake_fire && due_slot == SlotW'(i))) begin
-        cancel_any  = 1'b1;
-        cancel_slot = SlotW'(i);
-      end
-    end
-  end
-
-  // A second early wake while one waits is dropped, and that QP keeps its
-  // slot and wakes at its tick
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      early_q <= 1'b0;
-    end else if (early_take) begin
-      early_q <= 1'b1;
-    end else if (wake_ready_i) begin
-      early_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (early_take) begin
-      early_qpn_q <= early_qpn_i;
-    end
-  end
-
+  // The exit pushes its slot before it lets go of the context lock, so an
+  // early wake that finds no slot has a wake note on its way already
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else begin
-      count_q <= count_q + CountW'(reserve_i) - CountW'(wake_fire) -
-          CountW'(early_take & cancel_any);
+      count_q <= count_q + CountW'(reserve_i) - CountW'(wake_fire);
     end
   end
 
@@ -123,8 +89,7 @@ module cps_sch_wake
     logic [TickW-1:0] distance;
 
     assign push_here = push_valid_i & free_any & (free_slot == SlotW'(i));
-    assign pop_here  = (wake_fire & (due_slot == SlotW'(i))) |
-        (early_take & cancel_any & (cancel_slot == SlotW'(i)));
+    assign pop_here  = wake_fire & (due_slot == SlotW'(i));
 
     // Due once the tick is at or past the wake tick, across the wrap
     assign distance = tick_i - tick_q[i];
@@ -133,13 +98,19 @@ module cps_sch_wake
       if (!rst_n) begin
         valid_q[i] <= 1'b0;
         due_q[i]   <= 1'b0;
+        early_q[i] <= 1'b0;
       end else begin
         if (push_here) begin
           valid_q[i] <= 1'b1;
         end else if (pop_here) begin
           valid_q[i] <= 1'b0;
         end
-        due_q[i] <= valid_q[i] & ~push_here & ~distance[TickW-1];
+        if (push_here || pop_here) begin
+          early_q[i] <= 1'b0;
+        end else if (early_valid_i && valid_q[i] && qpn_q[i] == early_qpn_i) begin
+          early_q[i] <= 1'b1;
+        end
+        due_q[i] <= valid_q[i] & ~push_here & (~distance[TickW-1] | early_q[i]);
       end
     end
 

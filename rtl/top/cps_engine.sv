@@ -304,6 +304,8 @@ module cps_engine
   logic [ActIdxW-1:0] sch_rqc_park_idx;
   logic rqc_sch_wake_valid;
   logic [QpnW-1:0] rqc_sch_wake_qpn;
+  logic rqc_sch_wake_held;
+  logic [ActIdxW-1:0] rqc_sch_wake_idx;
   logic [RxPktIdxW-1:0] rqc_rxp_free_pkt;
   logic rqc_rxp_free_valid;
   rxbuf_rd_req_t rqc_rxp_rd;
@@ -770,6 +772,8 @@ module cps_engine
       .sch_rqc_park_idx_o(sch_rqc_park_idx),
       .rqc_sch_wake_valid_i(rqc_sch_wake_valid),
       .rqc_sch_wake_qpn_i(rqc_sch_wake_qpn),
+      .rqc_sch_wake_held_i(rqc_sch_wake_held),
+      .rqc_sch_wake_idx_i(rqc_sch_wake_idx),
       .sch_rqc_sent_valid_o(sch_rqc_sent_valid),
       .sch_rqc_sent_o(sch_rqc_sent),
       .rqc_sch_tick_i(rqc_sch_tick),
@@ -821,6 +825,8 @@ module cps_engine
       .sch_rqc_park_idx_i(sch_rqc_park_idx),
       .rqc_sch_wake_valid_o(rqc_sch_wake_valid),
       .rqc_sch_wake_qpn_o(rqc_sch_wake_qpn),
+      .rqc_sch_wake_held_o(rqc_sch_wake_held),
+      .rqc_sch_wake_idx_o(rqc_sch_wake_idx),
       .sch_rqc_sent_valid_i(sch_rqc_sent_valid),
       .sch_rqc_sent_i(sch_rqc_sent),
       .rqc_sch_tick_o(rqc_sch_tick),

@@ -436,9 +436,14 @@ class Env:
         if answer:
             self.inv_due = None
         self.drive("rqc_sch_psn_idx_i", self.psn_idx)
+        # An early wake is a QPN, or (QPN, entry) for a QP still in the table
         self.drive("rqc_sch_wake_valid_i", int(bool(self.early_wakes)))
         if self.early_wakes:
-            self.drive("rqc_sch_wake_qpn_i", self.early_wakes.popleft())
+            wake = self.early_wakes.popleft()
+            qpn, idx = (wake, None) if isinstance(wake, int) else wake
+            self.drive("rqc_sch_wake_qpn_i", qpn)
+            self.drive("rqc_sch_wake_held_i", int(idx is not None))
+            self.drive("rqc_sch_wake_idx_i", idx or 0)
         # completion unit
         self.drive("sch_cqe_drained_ready_i", int(self.rng.random() < self.drained_ready))
 

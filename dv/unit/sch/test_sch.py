@@ -361,6 +361,9 @@ async def go_back(env, qp, psn, kind=NAK_KIND, park=0, wake_tick=0, parked=None)
     if qp.retx_end is not None and psn_before(reached, qp.retx_end):
         reached = qp.retx_end
     assert all(psn_before(p, reached) for p, _, _ in qp.seen), "live PSN behind the jobs"
+    # Requester completion writes the wait into the context under the lock before it asks
+    if kind == RNR_KIND:
+        qp.req["rnr_wait"], qp.req["expiry_tick"] = 1, wake_tick
     env.retire_req(qp, psn, kind, rewind=1, park=park, wake_tick=wake_tick)
     env.rewind_model(qp, psn, reached, retx=not (park if parked is None else parked))
     qp.retx_end = reached
@@ -551,6 +554,7 @@ async def read_parked_and_resumed(dut):
     env.psn_idx = qp.req["act_idx"]
     await settle(env, 12)
     reached = int(env.dut.sch_rqc_next_psn_o.value)
+    qp.req["rnr_wait"], qp.req["expiry_tick"] = 1, 0x104
     env.retire_req(qp, 0x703, RNR_KIND, rewind=1, park=1, wake_tick=0x104, resume_psn=0x701)
     env.rewind_model(qp, 0x701, reached, retx=False)
     qp.retx_end = reached
@@ -731,6 +735,96 @@ async def early_wake_frees_slot(dut):
     await settle(env, 0, until=lambda: last.req["active"] == 0 and not last.pinned, limit=3000)
     assert last.req["rnr_wait"] == 1 and last.req["expiry_tick"] == 0x120
     env.tick = 0x120
+    await finish(env, waiting, limit=60000)
+
+
+@cocotb.test()
+async def answer_while_leaving(dut):
+    """The peer answers a QP parked on its timer while its entry is still leaving. Requester
+    completion moves the wake tick in the context to the current tick and sends the wake with
+    the entry, which the wake list cannot match yet. The exit must take the wake tick from the
+    context, so the QP comes back at once and sends again from the rewound PSN."""
+    env = await start(dut, seed=83)
+    env.tick = 0x200
+    qp = env.add_qp(Qp(96, RC, mtu=1, psn=0x700))
+    qp.no_ack = True
+    per_wqe = -(-600 // mtu_bytes(1))
+    for _ in range(2):
+        env.post(qp, WRITE, 600)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) == 2 * per_wqe, limit=4000)
+    await go_back(env, qp, 0x700, kind=RNR_KIND, park=1, wake_tick=0x400)
+    assert qp.req["active"] == 1, "left before the answer"
+    qp.req["timer_park"], qp.req["expiry_tick"] = 0, env.tick
+    env.early_wakes.append((qp.qpn, qp.req["act_idx"]))
+    await settle(env, 0, until=lambda: qp.req["active"] == 0, limit=3000)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=5000)
+    assert env.tick == 0x200 and qp.req["active"] == 1
+    await finish(env, [qp])
+
+
+@cocotb.test()
+async def early_wakes_together(dut):
+    """Four QPs parked with a far wake tick are woken early in four cycles in a row while
+    doorbells of four other QPs compete for the note queue. Every one must come back before its
+    wake tick."""
+    env = await start(dut, seed=89, wqe_lat=30)
+    env.tick = 0x100
+    parked = [env.add_qp(Qp(150 + i, RC, mtu=1, psn=0x100 * i)) for i in range(4)]
+    for qp in parked:
+        qp.no_ack = True
+        for k in range(3):
+            env.post(qp, SEND, 500 + k)
+        env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: all(not q.exp_pkts for q in parked), limit=20000)
+    for qp in parked:
+        await go_back(env, qp, qp.seen[1][0], kind=RNR_KIND, park=1, wake_tick=0x400, parked=True)
+    await settle(env, 0, until=lambda: all(q.req["active"] == 0 and not q.pinned
+                                           for q in parked), limit=20000)
+
+    others = [env.add_qp(Qp(160 + i, RC, mtu=1, psn=0x800 + 0x100 * i)) for i in range(4)]
+    for qp in others:
+        env.post(qp, WRITE, 300)
+    for qp in parked:
+        qp.req["expiry_tick"] = env.tick
+        qp.req["timer_park"] = 0
+    for qp, other in zip(parked, others):
+        env.early_wakes.append(qp.qpn)
+        env.ring_doorbell(other)
+    await settle(env, 0, until=lambda: all(q.req["active"] == 1 for q in parked), limit=5000)
+    await settle(env, 0, until=lambda: all(not q.exp_pkts for q in parked + others), limit=20000)
+    assert env.tick == 0x100
+    await finish(env, parked + others, limit=60000)
+
+
+@cocotb.test()
+async def answer_while_held(dut):
+    """Sixteen QPs fill the wake list and a seventeenth timer park waits in place. When its peer
+    answers, requester completion wakes it by its entry, and it sends again from the rewound PSN
+    without waiting for its wake tick."""
+    env = await start(dut, seed=97, wqe_lat=30)
+    env.tick = 0x100
+    waiting = [env.add_qp(Qp(180 + i, RC, mtu=1, psn=0x100 * i)) for i in range(17)]
+    for qp in waiting:
+        qp.no_ack = True
+        for k in range(3):
+            env.post(qp, SEND, 500 + k)
+        env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: all(not q.exp_pkts for q in waiting), limit=20000)
+    for qp in waiting:
+        await go_back(env, qp, qp.seen[1][0], kind=RNR_KIND, park=1, wake_tick=0x400,
+                      parked=qp is not waiting[-1])
+    await settle(env, 0, until=lambda: all(q.req["active"] == 0 and not q.pinned
+                                           for q in waiting[:16]), limit=20000)
+    held = waiting[-1]
+    await settle(env, 300)
+    assert held.req["active"] == 1 and held.exp_pkts, "the held QP did not wait"
+    seen = len(held.seen)
+    held.req["timer_park"], held.req["expiry_tick"] = 0, env.tick
+    env.early_wakes.append((held.qpn, held.req["act_idx"]))
+    await settle(env, 0, until=lambda: not held.exp_pkts, limit=5000)
+    assert len(held.seen) > seen and env.tick == 0x100
+    env.tick = 0x400
     await finish(env, waiting, limit=60000)
 
 
