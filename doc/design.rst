@@ -344,10 +344,13 @@ completion asks for it with ``park``, the scheduler parks the QP instead:
 
 1. A slot of the 16-entry wake list is reserved at the rewind.
 2. The entry leaves the table as soon as no packet of it is in flight. Its store entries are freed,
-   and the exit writes ``next_psn``, ``send_idx`` and ``send_offset`` (the resume point),
-   ``rnr_wait`` and the wake tick in ``expiry_tick`` into the requester bank, then unpins the line.
-3. The QPN and wake tick go into the wake list. When the tick reaches the wake tick, the wake list
-   hands the QPN to admission, which readmits it like a doorbell and resumes it at the saved point.
+   and the exit writes ``next_psn``, ``send_idx`` and ``send_offset`` (the resume point) and
+   ``rnr_wait`` into the requester bank, then unpins the line. Requester completion has already
+   written the wake tick into ``expiry_tick`` under its lock.
+3. The QPN and the wake tick read from the context go into the wake list while the exit holds the
+   lock. When the tick reaches the wake tick, the wake list hands the QPN to admission, which
+   readmits it like a doorbell and resumes it at the saved point. A wake note that reaches
+   admission before the exit has freed the entry waits at the head of the note queue.
 
 Admission checks ``rnr_wait`` and ``expiry_tick`` in the context, so a doorbell that arrives during
 the wait does not bring the QP back early. The doorbell's new producer index is in the context and
@@ -387,14 +390,27 @@ list can, so the expiry moves there.
 5. From there the RNR park path does the rest: the rewind to ``una_psn``, the exit with the resume
    point and the push into the wake list at the expiry tick.
 
-A late answer ends the park early. When a lane finds the QP out of the table with ``timer_park``
-set and an ACK or NAK at or after ``una_psn``, it clears ``timer_park``, sets ``expiry_tick`` to the
-current tick and sends the QPN to the wake list (``rqc_sch_wake``). The wake list offers it to
-admission ahead of its slots, and admission now finds the wait over. The early wake also frees the
-QP's slot. Left to fire at the expiry, such a slot would hold its place for the whole timeout (up
-to 67 ms), the list would fill, and a QP whose park then found no slot would wait in place until
-its expiry. The resent packets are duplicates at the responder, whose ACK then retires the WQEs through the normal
-path, so we never need the store of a QP that is not resident.
+A late answer ends the park early. When a lane finds ``timer_park`` set and an ACK or NAK at or
+after ``una_psn``, it clears ``timer_park``, sets ``expiry_tick`` to the current tick and sends the
+QPN to the scheduler (``rqc_sch_wake``), with the entry index when the context still shows the QP
+active. The lane holds the QP's lock while it does this, so the entry cannot change hands. Where
+the wake lands depends on how far the park has gone:
+
+- The QP is out of the table. Its wake list slot is marked due at once, and the wake note goes to
+  admission, which now finds the wait over. Each slot has its own mark, so any number of early
+  wakes can wait together, and the slot is freed when its note goes out.
+- The entry is still leaving. Nothing has to happen in the scheduler, because the exit takes the
+  wake tick from the context it locks, not from the rewind, and pushes the slot while it holds that
+  lock. An answer decided before the exit's lock therefore gives a slot that is due at once, and one
+  decided after it finds the slot already in the list.
+- The park found the wake list full and waits in place. The wake clears the entry's hold. If the
+  park's rewind has not landed yet, the entry keeps the wake until it does, so the rewind then
+  starts no hold.
+
+If the park's rewind has not reached the scheduler yet, the answer can still lie inside the range
+sent, and it is then also applied like any ACK or NAK. The resent packets are duplicates at the
+responder, whose ACK then retires the WQEs through the normal path, so we never need the store of a
+QP that is not resident.
 
 Parking costs a lock, the rewind, the exit, and later an admission, a WQE fetch and a payload read,
 so a QP parks only once another QP waits for an entry and only after it has waited eight to nine

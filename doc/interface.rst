@@ -1517,6 +1517,13 @@ WRITEs of two packets each outstanding (PSNs 100 to 103), and then receives the 
 PSN 103, sends PSNs 100 to 103 again, and both WRITEs complete with the ACK of the resent packets.
 Any other response to a parked QP is dropped.
 
+The same holds from the moment the park is decided, not only once the QP has left the scheduler.
+An ACK or NAK that arrives while the QP is still leaving its entry, a second one before the QP is
+admitted again, and one that arrives while a park that found the wake list full waits in place
+each wake the QP, and none leaves it to wait for its expiry. One that arrives before the
+scheduler has rewound the QP and that lies inside the range sent is applied as it would be to an
+active QP, and it wakes the QP as well.
+
 Scheduler completions
 ~~~~~~~~~~~~~~~~~~~~~
 

@@ -235,12 +235,7 @@ Weaknesses found by review, by tests and by reading the design
      - A park takes the timeout early, so it counts in ``TIMEOUTS`` even when the peer's ACK then
        comes before the expiry, although that ACK reloads the retry count. The ACK wakes the QP at
        once, but the WQEs are retired only by the ACK of the resent packets, a round trip later,
-       and the packets it covered are sent twice. A response that comes while the parked QP is
-       still leaving its entry is dropped, and the QP then waits for its expiry. The wake list
-       holds one early wake, so a second one that comes before admission takes the first is
-       dropped and that QP waits for its expiry too. A park that finds the wake list full at the
-       rewind waits in place, and the answers that come during that wait lie outside the rewound
-       range and are dropped, so the QP sends again only at its expiry. A QP with a READ or atomic
+       and the packets it covered are sent twice. A QP with a READ or atomic
        outstanding, or one draining for SQD, waits in place. A QP woken early does not park again
        before one of its WQEs retires, so if its peer stops answering after the wake it keeps its
        entry until it times out in place. The shadow model knows nothing of
