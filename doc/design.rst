@@ -272,6 +272,19 @@ is a sent READ or atomic that starts before ``p``, its responses were lost, so t
 to its resume point instead: the request's ``resume_psn`` (requester completion's old ``una_psn``)
 if that lies inside the READ, and its first PSN otherwise.
 
+A second rewind during a retransmission keeps the first one's end. Requester completion checks
+ACKs and sequence-error and RNR NAKs against that end, which the next-PSN lookup returns beside the
+live send point (``sch_rqc_retx_end``, valid while ``sch_rqc_retx`` is set). An ACK past the send
+point would retire WQEs that the rewind made unsent again, and a retirement never moves the send
+point, so requester completion sends it as a rewind to the PSN after the ACK instead. The walker
+counts a WQE as sent for a rewind request when its first PSN lies before the request's PSN, since
+only a WQE sent once can start there. Before it frees such a WQE it waits until no packet of the
+entry is in the segmenter, and the free also takes the WQE off the unsent and landed counts. The
+rewind that follows sets the send pointer, ``next_psn`` and the offset from the new head as usual.
+The same path serves a NAK that lies past the send point. A sequence-error NAK at ``una_psn`` while
+``sch_rqc_retx`` is set (from the epoch note until the retransmission ends) repeats the loss being
+resent, and is dropped.
+
 Every packet cut below the end of the retransmission is a retransmission. Its job goes to the
 builder's retransmission queue and its payload read carries ``retx``. The WQE itself stays in the
 store, so a retransmission costs one host read, of its payload. An inline WQE whose payload was

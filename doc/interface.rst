@@ -1318,11 +1318,23 @@ memory (an inline WQE is read again with its payload). A rewind counts one in ``
 rewind completes no WQE, so the WQE that holds ``p`` gets its CQE only when a later ACK covers its
 last PSN.
 
-After a rewind to ``p``, ``next_psn`` is ``p`` again and moves on as the retransmission is sent.
-An ACK or NAK for a packet that was sent before the rewind, at or beyond the point the
-retransmission has reached, is therefore out of range and dropped. A later ACK covers it once the
-retransmission gets there. A sequence-error NAK that the link repeats after its rewind is taken
-again if its PSN is still in range, and rewinds again.
+After a rewind to ``p``, ``next_psn`` is ``p`` again and moves on as the retransmission is sent,
+but the range that ACKs, sequence-error NAKs and RNR NAKs are checked against still ends at the
+highest PSN sent before the rewind. An ACK for a packet sent before the rewind retires the WQEs it
+covers and moves ``una_psn`` as usual, also when the retransmission has not reached it yet. The
+retransmission then goes on from the PSN after the ACK, which costs no retry and counts no rewind
+(the epoch advances, as for any move of the send point). For example, with WRITEs at PSNs 0x600
+to 0x60B sent and a rewind to 0x600, an ACK at 0x607 that arrives while the retransmission is at
+0x602 completes the WQEs up to 0x607 and the QP sends 0x608 to 0x60B again. A NAK at a PSN up to
+the highest sent rewinds there in the same way. Error NAKs, READ responses and atomic ACKs are
+still checked against ``next_psn``, and so is every response while the QP is parked or waits out
+an RNR NAK.
+
+A sequence-error NAK whose PSN equals ``una_psn`` is not taken as a new loss while a rewind is in
+progress, that is from the rewind until the retransmission has passed the highest PSN sent before
+it. It is dropped and counted in ``ACK_DROPS``, spends no retry and does not rewind again. A NAK
+that the link duplicates is the usual case. Once the retransmission has passed that point, the
+same NAK is taken again.
 
 A sequence-error NAK is ignored, and counted in ``ACK_DROPS``, when its PSN equals ``una_psn``
 while an RNR wait is armed (``rnr_wait`` set and the wake tick not reached). Without this rule, a

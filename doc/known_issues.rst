@@ -211,11 +211,6 @@ Weaknesses found by review, by tests and by reading the design
        wait until the scheduler has room for a QP, because the entries ahead of it may be QPs that
        wait to send. While every active entry is held by QPs with long sends, the flush-error CQEs
        of the owing QP wait too. Its ``MODIFY_QP`` from SQE to RTS is refused until then.
-   * - ACKs behind a rewind
-     - After a rewind the outstanding range ends at the retransmission's send point, not at the
-       highest PSN sent, so an ACK for a packet sent before the rewind is dropped until the
-       retransmission reaches it. Recovery is slower than it could be on a lossy link, and a NAK
-       repeated by the link rewinds and spends a retry again.
    * - CQEs posted under the QP lock
      - Requester completion posts a WQE's CQE while its lane holds the QP's lock. If the completion
        unit stops taking CQEs because its error queue to the command unit is full, and the command

@@ -31,9 +31,9 @@ model takes 167 s, and ``make model`` stops any model at 300 s.
      - Time
      - Verdict
    * - ``rc_gobackn.m``
-     - 929,550
-     - 3,474,500
-     - 28 s
+     - 916,025
+     - 3,428,547
+     - 154 s, on a machine shared with other builds
      - no error, every cover hit, liveness proved
    * - ``rsp_pipeline.m``
      - 604,989
@@ -123,7 +123,8 @@ Covers make sure each case happens at least once: RNR wait armed, an out-of-sequ
 off by the flag that an RNR NAK set, both kinds of implicit NAK, retry exhaustion, an ACK owed
 behind a response, ACK coalescing, a duplicate READ cutting an earlier response short, a READ
 restarted inside its response, a duplicate atomic while the original is pending and one answered
-from the replay cache, and an ACK that moves the send point past a rewind.
+from the replay cache, an ACK that moves the send point past a rewind, and a sequence-error NAK
+repeated while its retransmission is under way.
 
 Left out
 ~~~~~~~~
@@ -163,6 +164,10 @@ specification.
 #. An ACK that covers WQEs behind the send point after a rewind moves the send point past them,
    and an ACK that covers the PSN of an armed RNR wait cancels the wait.
 #. The retry and RNR retry counters are reset whenever a WQE retires.
+#. A sequence-error NAK at the oldest unacknowledged PSN that arrives while the retransmission of
+   an earlier rewind has not yet reached the highest PSN sent is ignored. That retransmission
+   already resends the PSN, so the NAK is a copy, for example one the link duplicated, and charges
+   no retry.
 #. A READ restart asks for the remaining packets from the first missing PSN. A duplicate READ
    whose earlier response is still queued cuts that response short at the duplicate's PSN, or
    drops it when the duplicate starts at or before its next packet.
@@ -208,6 +213,11 @@ Each row is what the model finds with the named switch cleared.
        queued as a second execution and the atomic runs twice.
      - The replay entry is made pending when the atomic is accepted, and a duplicate that hits a
        pending entry is dropped.
+   * - ``RULE_REPEATED_NAK_IN_REWIND``
+     - None found. A duplicated NAK that rewinds a second time charges a retry, and the model's
+       fault credit allows one retry per duplicate, so the model passes with the switch cleared.
+     - Kept because the engine follows it (decision 11). It saves the retry and the second
+       rewind.
    * - ``RULE_IMPLICIT_NAK_ONCE``
      - The early timeout resends SEND 6, and the responder owes ACK 0 for the duplicate behind
        the READ response. The READ response at PSN 7 is lost, the response at 0 is taken as an

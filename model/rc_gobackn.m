@@ -23,6 +23,7 @@ const
   RULE_NAK_NOT_OVERWRITTEN: 1;
   RULE_REPLAY_PENDING_DROP: 1;
   RULE_IMPLICIT_NAK_ONCE: 1;
+  RULE_REPEATED_NAK_IN_REWIND: 1;
 
 type
   psn_t: 0..PSN_MOD-1;
@@ -392,6 +393,9 @@ begin
         end;
       elsif RULE_IGNORE_SEQ_NAK_AT_RNR = 1 & req_rnr_wait & req_rnr_psn = p then
         -- the RNR wait already holds this PSN
+      elsif RULE_REPEATED_NAK_IN_REWIND = 1 & kind = NAK_SEQ & req_send < req_high then
+        -- the retransmission in progress resends this PSN already
+        cover "sequence-error NAK repeated during its retransmission" true;
       else
         retry_from_retire();
       end;

@@ -14,6 +14,8 @@ module cps_rqc_decide
     input qpc_req_t    bank_i,
 
     input logic [ PsnW-1:0] sch_next_psn_i,
+    input logic [ PsnW-1:0] sch_sent_psn_i,
+    input logic             sch_retx_i,
     input logic [TickW-1:0] tick_i,
     input logic [TickW-1:0] horizon_i,
     input logic             check_withdrawn_i,
@@ -60,11 +62,15 @@ module cps_rqc_decide
 
   logic [  PsnW-1:0] next_psn;
   logic [  PsnW-1:0] span;
+  logic [  PsnW-1:0] live_next;
+  logic [  PsnW-1:0] live_span;
   logic [  PsnW-1:0] ack_offset;
   logic [  PsnW-1:0] nak_offset;
   logic              state_ok;
   logic              ack_in;
   logic              nak_in;
+  logic              nak_in_live;
+  logic              ack_ahead;
   logic              rnr_armed;
   logic [       3:0] timeout_log2;
   logic [ TickW-1:0] timeout_span;
@@ -74,12 +80,21 @@ module cps_rqc_decide
   logic [ TickW-1:0] wake_tick;
   logic [EpochW-1:0] next_epoch;
 
-  assign next_psn = bank_i.active ? sch_next_psn_i : bank_i.una_psn;
+  // ACKs, sequence-error NAKs and RNR NAKs are checked against everything
+  // sent, which after a rewind reaches past the retransmission's send point.
+  // Other responses, and every response while a park is under way, keep to
+  // what has been sent since the rewind.
+  assign live_next = bank_i.active ? sch_next_psn_i : bank_i.una_psn;
+  assign live_span = live_next - bank_i.una_psn;
+  assign next_psn = (bank_i.active && !bank_i.rnr_wait && !bank_i.timer_park) ? sch_sent_psn_i :
+      live_next;
   assign span = next_psn - bank_i.una_psn;
   assign ack_offset = ev_i.psn - bank_i.una_psn + 1'b1;
   assign nak_offset = ev_i.psn - bank_i.una_psn;
   assign ack_in = (ack_offset <= span);
   assign nak_in = (nak_offset < span);
+  assign nak_in_live = (nak_offset < live_span);
+  assign ack_ahead = (ack_offset > live_span);
   assign state_ok = (common_i.svc == SvcRc) & ((common_i.state == QpsRts) | (common_i.state == QpsSqd));
   assign rnr_armed = bank_i.rnr_wait & tick_after(bank_i.expiry_tick, tick_i);
 
@@ -150,8 +165,11 @@ module cps_rqc_decide
     rnr_left = progress ? bank_i.rnr_retry_init : bank_i.rnr_retry_left;
     rnr_unlimited = (bank_i.rnr_retry_init == 3'd7);
     seq_error = (ev_i.kind == EvNak) & (ev_i.code == NakPsnSeqError);
-    taken         = state_ok & ((ev_i.kind == EvAck) ? ack_in : nak_in) &
-        ~(seq_error & rnr_armed & (nak_offset == '0));
+    // A sequence-error NAK at the PSN of a rewind still in progress repeats
+    // the loss that started it, for example a NAK the link duplicated
+    taken = state_ok & ((ev_i.kind == EvAck) ? ack_in : ((seq_error | (ev_i.kind == EvRnr)) ? nak_in :
+        nak_in_live)) & ~(seq_error & rnr_armed & (nak_offset == '0)) &
+        ~(seq_error & bank_i.active & sch_retx_i & (nak_offset == '0));
 
     case (ev_i.kind)
       EvAck, EvNak, EvRnr, EvHost: begin
@@ -191,6 +209,16 @@ module cps_rqc_decide
           if (ev_i.kind != EvAck) begin
             dec_retire_o = 1'b1;
             dec_retire_req_o.kind = AckKindNak;
+          end
+
+          // An ACK past the retransmission's send point retires through a
+          // rewind to the PSN after it, which also moves the send point there.
+          // The NAK form of the request covers the same WQEs.
+          if (ev_i.kind == EvAck && ack_ahead) begin
+            dec_retire_req_o.kind   = AckKindNak;
+            dec_retire_req_o.code   = NakPsnSeqError;
+            dec_retire_req_o.psn    = ev_i.psn + 1'b1;
+            dec_retire_req_o.rewind = 1'b1;
           end
 
           // An ACK or remote error NAK that walks can still turn out to repeat an
@@ -238,7 +266,7 @@ module cps_rqc_decide
       // The WQEs before the response are retired and its own is peeked at.
       // The rest is decided once the walk has stopped.
       EvResp: begin
-        if (!(state_ok && nak_in)) begin
+        if (!(state_ok && nak_in_live)) begin
           dec_counts_o[CntAckDrops] = 1'b1;
         end else begin
           dec_retire_o          = 1'b1;
@@ -250,7 +278,7 @@ module cps_rqc_decide
 
       EvTimer: begin
         if (state_ok && bank_i.active && bank_i.act_idx == ev_i.act_idx && timeout_log2 != '0 &&
-            span != '0 && !rnr_armed && !check_withdrawn_i && (ev_i.exact || bank_i.timer_armed)) begin
+            live_span != '0 && !rnr_armed && !check_withdrawn_i && (ev_i.exact || bank_i.timer_armed)) begin
           if (ev_i.park) begin
             if (park_ok) begin
               dec_write_o = 1'b1;

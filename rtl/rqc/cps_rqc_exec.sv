@@ -51,6 +51,8 @@ module cps_rqc_exec
     input  sch_retire_stop_t               sch_rqc_stop_i,
     output logic             [ActIdxW-1:0] rqc_sch_psn_idx_o,
     input  logic             [   PsnW-1:0] sch_rqc_next_psn_i,
+    input  logic                           sch_rqc_retx_i,
+    input  logic             [   PsnW-1:0] sch_rqc_retx_end_i,
     output logic                           rqc_epoch_note_valid_o,
     output epoch_note_t                    rqc_epoch_note_o,
     output logic                           rqc_sch_wake_valid_o,
@@ -149,12 +151,21 @@ module cps_rqc_exec
     end
   end
 
-  // The answer is registered, so that the decision starts from a flop
+  // The answer is registered, so that the decision starts from a flop. During
+  // a retransmission the range sent ends at the PSN reached before the rewind.
   logic [PsnW-1:0] sch_next_psn_q;
+  logic [PsnW-1:0] sch_sent_psn_q;
+  logic            sch_retx_q;
+  logic [PsnW-1:0] retx_ahead;
+
+  assign retx_ahead = sch_rqc_retx_end_i - sch_rqc_next_psn_i;
 
   always_ff @(posedge clk) begin
     if (state_q == ExecPsn) begin
       sch_next_psn_q <= sch_rqc_next_psn_i;
+      sch_sent_psn_q <= (sch_rqc_retx_i && !retx_ahead[PsnW-1]) ? sch_rqc_retx_end_i :
+          sch_rqc_next_psn_i;
+      sch_retx_q     <= sch_rqc_retx_i;
     end
   end
 
@@ -186,6 +197,8 @@ module cps_rqc_exec
       .common_i          (common),
       .bank_i            (bank),
       .sch_next_psn_i    (sch_next_psn_q),
+      .sch_sent_psn_i    (sch_sent_psn_q),
+      .sch_retx_i        (sch_retx_q),
       .tick_i            (tick_i),
       .horizon_i         (horizon_i),
       .check_withdrawn_i (check_withdrawn_i),

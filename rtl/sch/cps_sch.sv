@@ -104,6 +104,8 @@ module cps_sch
     output sch_cpl_req_t                   sch_rqc_cpl_o,
     input  logic             [ActIdxW-1:0] rqc_sch_psn_idx_i,
     output logic             [   PsnW-1:0] sch_rqc_next_psn_o,
+    output logic                           sch_rqc_retx_o,
+    output logic             [   PsnW-1:0] sch_rqc_retx_end_o,
     input  logic                           rqc_epoch_note_valid_i,
     input  epoch_note_t                    rqc_epoch_note_i,
     output logic                           sch_rqc_park_valid_o,
@@ -249,6 +251,7 @@ module cps_sch
   logic                            walk_free_ready;
   logic                            walk_free_retired;
   logic                            walk_free_err;
+  logic                            walk_free_unsent;
   logic                            walk_claim;
   logic                            walk_rd_en;
   logic           [ StoreIdxW-1:0] walk_rd_addr;
@@ -434,6 +437,7 @@ module cps_sch
       .walk_free_ready_o     (walk_free_ready),
       .walk_free_retired_i   (walk_free_retired),
       .walk_free_err_i       (walk_free_err),
+      .walk_free_unsent_i    (walk_free_unsent),
       .walk_head_first_o     (walk_head_first),
       .walk_mtu_o            (walk_mtu),
       .walk_quiet_o          (walk_quiet),
@@ -445,6 +449,8 @@ module cps_sch
       .tk_free_ticket_o      (tk_table_ticket),
       .psn_idx_i             (rqc_sch_psn_idx_i),
       .next_psn_o            (sch_rqc_next_psn_o),
+      .retx_o                (sch_rqc_retx_o),
+      .retx_end_o            (sch_rqc_retx_end_o),
       .park_valid_o          (sch_rqc_park_valid_o),
       .park_idx_o            (sch_rqc_park_idx_o)
   );
@@ -651,6 +657,7 @@ module cps_sch
       .walk_free_ready_i     (walk_free_ready),
       .walk_free_retired_o   (walk_free_retired),
       .walk_free_err_o       (walk_free_err),
+      .walk_free_unsent_o    (walk_free_unsent),
       .walk_claim_o          (walk_claim),
       .store_rd_en_o         (walk_rd_en),
       .store_rd_addr_o       (walk_rd_addr),

@@ -60,6 +60,7 @@ module cps_sch_list
     output logic                  tk_free_valid_o,
     output logic [PayTicketW-1:0] tk_free_ticket_o,
     input  logic                  retire_valid_i,
+    input  logic                  free_unsent_i,
     input  logic                  rewind_valid_i,
     input  logic                  rewind_resumed_i,
 
@@ -127,6 +128,8 @@ module cps_sch_list
     logic                rewind_here;
     logic                start_counted;
     logic                start_rd;
+    logic                unsent_free;
+    logic                started_retire;
     logic [WqeListW-1:0] len_after_free;
     logic [WqeListW-1:0] unsent_base;
     logic [WqeListW-1:0] landed_base;
@@ -147,12 +150,17 @@ module cps_sch_list
     // A READ or atomic is one request packet, counted again when it is resumed
     assign start_rd = seg_here & seg_rd_atomic_i;
     assign len_after_free = list_len_o[e] - WqeListW'(free_here);
+    // A WQE sent before a rewind and retired before its resend has landed
+    // and counts as unsent. Only a head resumed part way counts as started.
+    assign unsent_free = free_here & free_unsent_i;
+    assign started_retire = retire_here & (~unsent_free | (started_unretired_o[e] != '0));
 
     // A rewind makes every listed WQE unsent again, and the sent ones have
     // landed already.
-    assign unsent_base = rewind_here ? list_len_o[e] : unsent_o[e] - WqeListW'(consume_here);
+    assign unsent_base = rewind_here ? list_len_o[e] :
+        unsent_o[e] - WqeListW'(consume_here) - WqeListW'(unsent_free);
     assign landed_base = rewind_here ? landed_o[e] + (list_len_o[e] - unsent_o[e]) :
-        landed_o[e] - WqeListW'(consume_here);
+        landed_o[e] - WqeListW'(consume_here) - WqeListW'(unsent_free);
 
     // Counters
     always_ff @(posedge clk or negedge rst_n) begin
@@ -192,7 +200,7 @@ module cps_sch_list
           rd_out_o[e]            <= '0;
         end else begin
           started_unretired_o[e] <= started_unretired_o[e] +
-              WqeListW'(start_counted) - WqeListW'(retire_here);
+              WqeListW'(start_counted) - WqeListW'(started_retire);
           rd_out_o[e] <= rd_out_o[e] + WqeListW'(start_rd) -
               WqeListW'(retire_here & walk_head_rdat_o);
         end
@@ -225,6 +233,8 @@ module cps_sch_list
         send_ptr_o[e] <= head_o[e];
       end else if (consume_here) begin
         send_ptr_o[e] <= seg_next;
+      end else if (unsent_free && send_ptr_o[e] == head_o[e]) begin
+        send_ptr_o[e] <= free_next;
       end
 
       if (fappend_here && fetch_alloc_first_i) begin

@@ -54,6 +54,9 @@ module cps_sch_recov
     output logic [   PsnW-1:0] info_retx_end_o,
     input  logic [EntIdxW-1:0] walk_idx_i,
     output logic [   PsnW-1:0] walk_head_first_o,
+    input  logic [EntIdxW-1:0] psn_idx_i,
+    output logic               psn_retx_o,
+    output logic [   PsnW-1:0] psn_retx_end_o,
     input  logic [EntIdxW-1:0] exit_idx_i,
     output logic [  TickW-1:0] exit_wake_tick_o,
     output logic [        3:0] exit_started_o,
@@ -205,6 +208,10 @@ module cps_sch_recov
   assign info_retx_active_o = retx_active_q[info_idx_i];
   assign info_retx_end_o = retx_end_q[info_idx_i];
   assign exit_wake_tick_o = wake_tick_q[exit_idx_i];
+
+  // A rewind is in progress from its epoch note until the retransmission ends
+  assign psn_retx_o = rewind_wait_o[psn_idx_i] | retx_active_q[psn_idx_i];
+  assign psn_retx_end_o = retx_end_q[psn_idx_i];
   assign exit_started_o = started_q[exit_idx_i];
   assign retx_active_o = retx_active_q;
   assign started_o = started_q;

@@ -122,6 +122,7 @@ module cps_sch_table
     output logic                         walk_free_ready_o,
     input  logic                         walk_free_retired_i,
     input  logic                         walk_free_err_i,
+    input  logic                         walk_free_unsent_i,
     output logic        [      PsnW-1:0] walk_head_first_o,
     output mtu_code_t                    walk_mtu_o,
     output logic                         walk_quiet_o,
@@ -144,6 +145,8 @@ module cps_sch_table
     input  logic [ActIdxW-1:0] psn_idx_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [   PsnW-1:0] next_psn_o,
+    output logic               retx_o,
+    output logic [   PsnW-1:0] retx_end_o,
 
     // Park requests to the timer wheel
     output logic               park_valid_o,
@@ -280,6 +283,7 @@ module cps_sch_table
       .tk_free_valid_o     (tk_free_valid_o),
       .tk_free_ticket_o    (tk_free_ticket_o),
       .retire_valid_i      (walk_free_valid_i & free_retired),
+      .free_unsent_i       (~done_free & walk_free_unsent_i),
       .rewind_valid_i      (rewind_valid),
       .rewind_resumed_i    (rewind_i.send_offset != '0),
       .list_len_o          (list_len),
@@ -584,6 +588,9 @@ module cps_sch_table
   assign rewind_started = 4'(send_idx_q[rewind_idx] - retire_idx_q[rewind_idx]) +
       4'(mid_wqe[rewind_idx]);
 
+  logic            psn_retx;
+  logic [PsnW-1:0] psn_retx_end;
+
   cps_sch_recov #(
       .ActEntries(ActEntries)
   ) u_recov (
@@ -604,6 +611,9 @@ module cps_sch_table
       .rewind_idx_i        (rewind_idx),
       .rewind_i            (rewind_i),
       .rewind_next_psn_i   (next_psn_q[rewind_idx]),
+      .psn_idx_i           (psn_idx_i[EntIdxW-1:0]),
+      .psn_retx_o          (psn_retx),
+      .psn_retx_end_o      (psn_retx_end),
       .wake_valid_i        (wake_valid_i),
       .wake_idx_i          (wake_idx_i[EntIdxW-1:0]),
       .rewind_started_i    (rewind_started),
@@ -684,9 +694,11 @@ module cps_sch_table
   assign walk_mtu_o = fixed_q[walk_idx_i].mtu;
   assign walk_quiet_o = ~busy[walk_idx_i] & ~cool[walk_idx_i];
 
-  // Live next PSN
+  // Live next PSN, and the end of a retransmission in progress
   always_ff @(posedge clk) begin
     next_psn_o <= next_psn_q[psn_idx_i[EntIdxW-1:0]];
+    retx_o     <= psn_retx;
+    retx_end_o <= psn_retx_end;
   end
 
 endmodule

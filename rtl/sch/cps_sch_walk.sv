@@ -67,6 +67,7 @@ module cps_sch_walk
     input  logic                         walk_free_ready_i,
     output logic                         walk_free_retired_o,
     output logic                         walk_free_err_o,
+    output logic                         walk_free_unsent_o,
 
     // WQE store read
     output logic                 walk_claim_o,
@@ -256,6 +257,9 @@ module cps_sch_walk
   /* verilator lint_on PINCONNECTEMPTY */
 
   logic                             hit;
+  logic                             head_sent_ok;
+  logic                             next_sent_ok;
+  logic                             unsent_q;
   logic                             head_open;
   logic                             head_gap;
   logic             [     PsnW-1:0] rewind_psn;
@@ -290,10 +294,15 @@ module cps_sch_walk
   // A NAK acknowledges only the PSNs before its own, and a timeout none. A
   // READ or atomic is retired only by a request that answers it.
   assign head_open = (walk_list_len_i != '0) & walk_head_sent_i & walk_head_rdat_i;
-  assign head_done = req_retire_q & (walk_list_len_i != '0) & walk_head_sent_i &
+  // A rewind may also retire WQEs that an earlier rewind made unsent again.
+  // Every WQE that starts before the PSN of a NAK the range took was sent
+  // once, and only such a WQE can end before that PSN.
+  assign head_sent_ok = walk_head_sent_i | (req_rewind_q & first_before);
+  assign next_sent_ok = next_sent_q | (req_rewind_q & cand_before);
+  assign head_done = req_retire_q & (walk_list_len_i != '0) & head_sent_ok &
       (~walk_head_rdat_i | req_q.answer) & ~walk_head_err_i &
       (head_before | (head_equal & ~req_nak_q));
-  assign next_done = next_live_q & next_sent_q & ~next_rdat_q & ~next_err_q &
+  assign next_done = next_live_q & next_sent_ok & ~next_rdat_q & ~next_err_q &
       (next_before | (next_equal & ~req_nak_q));
 
   // A READ or atomic left unanswered ahead of the PSN is not failed by the
@@ -380,10 +389,11 @@ module cps_sch_walk
             state_q <= WalkDrain;
           end
         end
+        // An unsent WQE is freed only once no packet of the entry is being cut
         WalkScan: begin
           if (!hit) begin
             state_q <= WalkEmpty;
-          end else if (rec_room) begin
+          end else if (rec_room && (walk_head_sent_i || !head_done || walk_quiet_i)) begin
             state_q <= (head_done || (req_fail_q && head_fail)) ? WalkRead : WalkEmpty;
           end
         end
@@ -451,7 +461,11 @@ module cps_sch_walk
       end
     end
 
-    if (state_q == WalkScan && hit && rec_room) begin
+    if (state_q == WalkScan) begin
+      unsent_q <= ~walk_head_sent_i;
+    end
+
+    if (state_q == WalkScan && hit && rec_room && (walk_head_sent_i || !head_done || walk_quiet_i)) begin
       if (head_done) begin
         step_q <= StepRetire;
         last_q <= ~req_fail_q;
@@ -513,10 +527,12 @@ module cps_sch_walk
     walk_free_valid_o   = 1'b0;
     walk_free_retired_o = 1'b0;
     walk_free_err_o     = 1'b0;
+    walk_free_unsent_o  = 1'b0;
     if (emitting && step_q != StepPeek) begin
       walk_free_valid_o   = (step_q != StepError) | cpl_ready_i;
       walk_free_retired_o = (step_q == StepRetire);
       walk_free_err_o     = (step_q != StepRetire);
+      walk_free_unsent_o  = (step_q == StepRetire) & unsent_q;
     end else if (state_q == WalkDrain) begin
       walk_free_valid_o = (walk_list_len_i != '0);
     end

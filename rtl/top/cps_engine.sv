@@ -430,6 +430,8 @@ module cps_engine
   logic sch_rqc_cpl_ready;
   logic sch_rqc_cpl_valid;
   logic [PsnW-1:0] sch_rqc_next_psn;
+  logic sch_rqc_retx;
+  logic [PsnW-1:0] sch_rqc_retx_end;
   sch_retire_rec_t sch_rqc_rec;
   sch_retire_stop_t sch_rqc_stop;
   logic sch_rqc_rec_ready;
@@ -766,6 +768,8 @@ module cps_engine
       .sch_rqc_cpl_o(sch_rqc_cpl),
       .rqc_sch_psn_idx_i(rqc_sch_psn_idx),
       .sch_rqc_next_psn_o(sch_rqc_next_psn),
+      .sch_rqc_retx_o(sch_rqc_retx),
+      .sch_rqc_retx_end_o(sch_rqc_retx_end),
       .rqc_epoch_note_valid_i(rqc_epoch_note_valid),
       .rqc_epoch_note_i(rqc_epoch_note),
       .sch_rqc_park_valid_o(sch_rqc_park_valid),
@@ -819,6 +823,8 @@ module cps_engine
       .sch_rqc_cpl_i(sch_rqc_cpl),
       .rqc_sch_psn_idx_o(rqc_sch_psn_idx),
       .sch_rqc_next_psn_i(sch_rqc_next_psn),
+      .sch_rqc_retx_i(sch_rqc_retx),
+      .sch_rqc_retx_end_i(sch_rqc_retx_end),
       .rqc_epoch_note_valid_o(rqc_epoch_note_valid),
       .rqc_epoch_note_o(rqc_epoch_note),
       .sch_rqc_park_valid_i(sch_rqc_park_valid),

@@ -76,6 +76,9 @@ class RefQp:
                         timeout=timeout, rnr_wait=0, timer_armed=0, expiry_tick=0,
                         implicit_nak=0)
         self.live_next = nxt
+        # A retransmission in progress, and the PSN the QP had reached before its rewind
+        self.retx = 0
+        self.retx_end = nxt
         self.wqes = deque(w if isinstance(w, Wqe) else Wqe(*w) for w in wqes)
         first = una
         for w in self.wqes:
@@ -121,18 +124,27 @@ class RefQp:
         self.before_counts = (r["retry_left"], r["rnr_retry_left"], r["rnr_wait"])
         nxt = self.live_next if r["active"] else una
         span = (nxt - una) & M
+        # ACKs, sequence-error and RNR NAKs may reach everything sent before a rewind
+        sent = nxt
+        if r["active"] and self.retx and ((self.retx_end - nxt) & M) < (1 << 23):
+            sent = self.retx_end
+        if r["active"] and not r["rnr_wait"] and not r.get("timer_park", 0):
+            wide = (sent - una) & M
+        else:
+            wide = span
         if kind not in (ACK, RNR, NAK):
             out.counts[CNT_ACK_DROPS] = 1
             return out
+        seq = kind == NAK and code == 0
         if kind == ACK:
             offset = (psn - una + 1) & M
-            taken = offset <= span
+            taken = offset <= wide
         else:
             offset = (psn - una) & M
-            taken = offset < span
-        seq = kind == NAK and code == 0
+            taken = offset < (wide if seq or kind == RNR else span)
         rnr_armed = r["rnr_wait"] and tick_after(r["expiry_tick"], now)
-        if not self._state_ok() or not taken or (seq and rnr_armed and offset == 0):
+        repeat = seq and r["active"] and self.retx and offset == 0
+        if not self._state_ok() or not taken or (seq and rnr_armed and offset == 0) or repeat:
             out.counts[CNT_ACK_DROPS] = 1
             return out
         progress = offset != 0
@@ -140,7 +152,11 @@ class RefQp:
             r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = r["retry_init"], r["rnr_retry_init"], 0
         if kind == ACK:
             r["una_psn"] = (psn + 1) & M
-            if progress:
+            if progress and offset > span:
+                # past the retransmission's send point: a rewind to the PSN after the ACK
+                self._rewind(out, KIND_NAK, (psn + 1) & M, code=0)
+                self._retire(out, lambda last: ((psn - last) & M) < (1 << 23))
+            elif progress:
                 out.retire = dict(kind=KIND_ACK, psn=psn, rewind=0)
                 self._retire(out, lambda last: ((psn - last) & M) < (1 << 23))
             if nxt == r["una_psn"]:

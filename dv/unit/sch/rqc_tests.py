@@ -129,6 +129,8 @@ class RqcEnv:
         self.rec_latency = rec_latency
         self.retire_ready, self.cqe_ready, self.err_ready = ready
         self.next_psn = 0
+        self.retx = 0
+        self.retx_end = 0
         self.tick_cfg = (tick, lead)
         self.out = defaultdict(lambda: defaultdict(list))   # QPN -> kind -> list
         self.counts = defaultdict(int)
@@ -249,6 +251,8 @@ class RqcEnv:
         if rec:
             self.drive("sch_rqc_rec_i", self.rec_out[0][1])
         self.drive("sch_rqc_next_psn_i", self.next_psn)
+        self.drive("sch_rqc_retx_i", self.retx)
+        self.drive("sch_rqc_retx_end_i", self.retx_end)
         self.drive("rqc_cqe_req_ready_i", int(self.rng.random() < self.cqe_ready))
         self.drive("rqc_dbc_err_ready_i", int(self.rng.random() < self.err_ready))
         self.drive("rqc_rxp_rd_ready_i", 1)
@@ -279,6 +283,8 @@ class RqcEnv:
         # The scheduler answers the PSN index a cycle later
         owner = self.live.get(g("rqc_sch_psn_idx_o"))
         self.next_psn = self.model[owner].live_next if owner is not None else 0
+        self.retx = self.model[owner].retx if owner is not None else 0
+        self.retx_end = self.model[owner].retx_end if owner is not None else 0
         err_valid = g("rqc_dbc_err_valid_o")
         if err_valid and not self.err_seen:
             # The command unit takes the QP's lock for the error, so it must be free when offered
@@ -692,6 +698,30 @@ async def rewinds_and_rnr(dut):
     assert q[32].common["epoch"] == 5 and env.out[32]["err"] == [3]
     walks = [r["wake_tick"] for r in env.out[31]["retire"] if r["park"]]
     assert walks == [RNR_TICKS[1], RNR_TICKS[14], RNR_TICKS[0]], walks
+
+
+@cocotb.test()
+async def acks_after_rewind(dut):
+    """A QP part way through a retransmission that had reached PSN 0x20 before its rewind: an ACK
+    behind the send point retires as usual, a sequence-error NAK repeated at una_psn is dropped,
+    and an ACK past the send point retires its WQEs through a rewind to the PSN after it. A QP
+    with no retransmission in progress takes the same NAK as a new loss."""
+    env = await start(dut)
+    q = env.add_qp(RefQp(40, 12, una=0x10, nxt=0x14, retry=3,
+                         wqes=[(0, SEND, 1, 64, 0x12), (1, WRITE, 1, 900, 0x18), (2, SEND, 1, 9, 0x1F)]))
+    q.retx, q.retx_end = 1, 0x20
+    env.add_qp(RefQp(41, 13, una=0x30, nxt=0x34, retry=3,
+                     wqes=[(5, SEND, 1, 64, 0x31), (6, SEND, 1, 64, 0x33)]))
+    env.respond(40, 0x12, ack(), pkt=1)            # behind the send point
+    env.respond(40, 0x13, NAK << 5, pkt=2)         # repeats the loss being resent
+    env.respond(40, 0x18, ack(), pkt=3)            # past the send point
+    env.respond(41, 0x30, NAK << 5, pkt=4)         # no retransmission: a new loss
+    env.respond(41, 0x34, ack(), pkt=5)            # beyond everything sent
+    await wait_idle(env)
+    env.compare()
+    assert q.req["una_psn"] == 0x19 and q.req["retry_left"] == 3
+    assert [r["psn"] for r in env.out[40]["retire"]] == [0x12, 0x19], env.out[40]["retire"]
+    assert env.model[41].req["retry_left"] == 2
 
 
 @cocotb.test()

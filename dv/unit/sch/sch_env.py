@@ -813,7 +813,9 @@ class Env:
                 break
             done = psn_le(w["last_psn"], psn) if kind == ACK_KIND else \
                 psn_before(w["last_psn"], psn)
-            if not w.get("sent") or not done:
+            # A rewind also retires WQEs sent before an earlier rewind and not sent again yet
+            once = rewind and w.get("was_sent") and psn_before(w["first_psn"], psn)
+            if not (w.get("sent") or once) or not done:
                 break
             expect.append(w)
             i += 1
@@ -842,6 +844,7 @@ class Env:
                 kept = [dict(seg[0], psn=psn, reth=(w["raddr"] + skip, w["rkey"],
                                                       w["length"] - skip))]
             if kept:
+                w["was_sent"] = w.get("was_sent") or w.get("sent")
                 w["sent"] = False
             for p in kept:
                 p["retx"] = retx and psn_before(p["psn"], boundary)

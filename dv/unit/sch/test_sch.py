@@ -1010,6 +1010,31 @@ async def sqd_during_retransmission(dut):
 
 
 @cocotb.test()
+async def rewind_past_send_point(dut):
+    """A retransmission is two packets in when requester completion rewinds again to a PSN past
+    its send point, as it does for an ACK there. The WQEs before that PSN, sent before the first
+    rewind but not yet again, retire, and the retransmission goes on from the new PSN up to the
+    end of the first one."""
+    env = await start(dut, seed=101)
+    qp = env.add_qp(Qp(95, RC, mtu=1, psn=0x600))
+    qp.no_ack = True
+    per_wqe = -(-700 // mtu_bytes(1))
+    for _ in range(4):
+        env.post(qp, WRITE, 700)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) == 4 * per_wqe, limit=4000)
+    first_end = await go_back(env, qp, 0x600)
+    await settle(env, 0, until=lambda: qp.retx_seen >= 2, limit=3000)
+    retired = qp.retire_ptr
+    second_end = await go_back(env, qp, (0x600 + 2 * per_wqe + 2) & PSN_MASK)
+    assert second_end == first_end
+    assert qp.retire_ptr == retired + 2, "the WQEs before the PSN did not retire"
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=5000)
+    assert len(qp.seen) == 4 * per_wqe + qp.retx_seen
+    await finish(env, [qp])
+
+
+@cocotb.test()
 async def recreate_while_leaving(dut):
     """DESTROY_QP and CREATE_QP while the QP's entry is still leaving: the exit finds an epoch
     that no note brought and clears only the active flag, so the old send state is not written
