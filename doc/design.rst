@@ -139,8 +139,10 @@ Send path
 ---------
 
 The scheduler serves ready active QPs round robin, one packet per turn. A QP is ready when it has a
-WQE to send, fewer than 256 packets are outstanding, fewer than eight WQEs are sent and unretired, and
-no fence, READ and atomic limit or RNR wait holds it.
+WQE to send, fewer than 256 packets are outstanding, fewer than eight WQEs besides its outstanding
+READs and atomics are sent and unretired, and no fence, READ and atomic limit or RNR wait holds it.
+The READs and atomics are bounded by the initiator depth (up to 16) instead, so a QP lists at most
+26 WQEs and the list counters are five bits wide.
 
 The WQE store holds 160 WQEs of 64 B from prefetch until an ACK retires them. Each active QP
 prefetches up to two WQEs with one 256 B read. That read brings both 128 B ring slots, and the DMA

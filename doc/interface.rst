@@ -732,20 +732,19 @@ Bits       Field            Meaning
 188:158    send_offset      byte offset within it (engine)
 189        active           the QP holds a scheduler entry (engine)
 198:190    act_idx          that entry (engine)
-203:199    rd_atomic_out    unused; the scheduler counts outstanding READs and atomics
-207:204    max_rd_atomic    initiator depth
-210:208    retry_init       transport retry count
-213:211    rnr_retry_init   RNR retry count, 7 is unlimited
-216:214    retry_left       (engine)
-219:217    rnr_retry_left   (engine)
-224:220    timeout          IBA local ACK timeout code
-225        rnr_wait         parked for an RNR wait until ``expiry_tick`` (engine)
-226        timer_armed      (engine)
-242:227    expiry_tick      (engine)
-243        implicit_nak     an implicit NAK was taken and ``una_psn`` has not moved since
+203:199    max_rd_atomic    initiator depth, 0 to 16 (0 acts as 1, above 16 as 16)
+206:204    retry_init       transport retry count
+209:207    rnr_retry_init   RNR retry count, 7 is unlimited
+212:210    retry_left       (engine)
+215:213    rnr_retry_left   (engine)
+220:216    timeout          IBA local ACK timeout code
+221        rnr_wait         parked for an RNR wait until ``expiry_tick`` (engine)
+222        timer_armed      (engine)
+238:223    expiry_tick      (engine)
+239        implicit_nak     an implicit NAK was taken and ``una_psn`` has not moved since
                             (engine)
-244        timer_park       parked with its transport timeout taken early (engine)
-248:245    park_started     WQEs from ``send_idx`` that a parked QP had started (engine)
+240        timer_park       parked with its transport timeout taken early (engine)
+244:241    park_started     WQEs from ``send_idx`` that a parked QP had started (engine)
 =========  ===============  ==========================================================
 
 Responder bank:
@@ -1568,7 +1567,9 @@ error.
 
 A READ or atomic is outstanding from its request until its WQE is retired. A new READ or atomic is
 not sent while the QP already has ``max_rd_atomic`` of them outstanding (a ``max_rd_atomic`` of 0
-acts as 1). A WQE with ``fence`` set is not started while any earlier READ or atomic of its QP is
+acts as 1, and one above 16 as 16). READs and atomics do not count toward the eight sent and
+unacknowledged WQEs a QP may have, so a QP can have 16 of them outstanding against a responder
+that grants 16 resources, besides up to eight SENDs and WRITEs. A WQE with ``fence`` set is not started while any earlier READ or atomic of its QP is
 outstanding. Other WQEs, earlier SENDs and WRITEs that are not yet acknowledged included, never
 hold up a fenced WQE. Both holds keep the QP's later WQEs waiting too, because WQEs are sent in
 send-queue order.

@@ -353,10 +353,6 @@ Weaknesses found by review, by tests and by reading the design
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
        ``design.rst`` lists are zero and checked.
-   * - Initiator depth of 16
-     - ``max_rd_atomic`` is four bits wide, so a QP can have at most 15 READs and atomics
-       outstanding although a responder can grant 16 resources. ``reads_outstanding`` therefore
-       posts sixteen READs per QP with an initiator depth of 15.
    * - Duplicate READs and the order of responses
      - An ACK queued before a duplicate READ arrived may still leave ahead of its responses, so the
        wire checker holds an ACK or NAK behind them only when it shows that it was made after the
@@ -373,9 +369,9 @@ Weaknesses found by review, by tests and by reading the design
        atomic ACK dropped by the response checks leaves the WQEs before it retired but ``una_psn``
        where it was, so the next ACK moves it.
    * - READs and atomics outstanding across a park
-     - The scheduler counts outstanding READs and atomics in its active entry, not in the context
-       (``rd_atomic_out`` is never written). A QP parked for an RNR wait rewinds first, so it has
-       none outstanding when it leaves, and the count starts again from zero.
+     - The scheduler counts outstanding READs and atomics in its active entry, not in the context.
+       A QP parked for an RNR wait rewinds first, so it has none outstanding when it leaves, and
+       the count starts again from zero.
    * - Cover points only in the unit tests
      - The top-level Verilator builds bind no checkers, so the checkers' cover properties are counted
        in the unit tests alone. The checkers of the doorbell unit, the context cache, the packet

@@ -370,19 +370,18 @@ CPS_STATIC_ASSERT(sizeof(struct cps_defer_entry) == 4, "deferred ring entry is 4
 #define CPS_QPC_SEND_OFFSET    414, 31
 #define CPS_QPC_ACTIVE         445, 1
 #define CPS_QPC_ACT_IDX        446, 9
-#define CPS_QPC_RD_ATOMIC_OUT  455, 5
-#define CPS_QPC_MAX_RD_ATOMIC  460, 4
-#define CPS_QPC_RETRY_INIT     464, 3
-#define CPS_QPC_RNR_RETRY_INIT 467, 3
-#define CPS_QPC_RETRY_LEFT     470, 3
-#define CPS_QPC_RNR_RETRY_LEFT 473, 3
-#define CPS_QPC_TIMEOUT        476, 5
-#define CPS_QPC_RNR_WAIT       481, 1
-#define CPS_QPC_TIMER_ARMED    482, 1
-#define CPS_QPC_EXPIRY_TICK    483, 16
-#define CPS_QPC_IMPLICIT_NAK   499, 1
-#define CPS_QPC_TIMER_PARK     500, 1
-#define CPS_QPC_PARK_STARTED   501, 4
+#define CPS_QPC_MAX_RD_ATOMIC  455, 5
+#define CPS_QPC_RETRY_INIT     460, 3
+#define CPS_QPC_RNR_RETRY_INIT 463, 3
+#define CPS_QPC_RETRY_LEFT     466, 3
+#define CPS_QPC_RNR_RETRY_LEFT 469, 3
+#define CPS_QPC_TIMEOUT        472, 5
+#define CPS_QPC_RNR_WAIT       477, 1
+#define CPS_QPC_TIMER_ARMED    478, 1
+#define CPS_QPC_EXPIRY_TICK    479, 16
+#define CPS_QPC_IMPLICIT_NAK   495, 1
+#define CPS_QPC_TIMER_PARK     496, 1
+#define CPS_QPC_PARK_STARTED   497, 4
 
 /* QP context, responder bank */
 #define CPS_QPC_EPSN          512, 24

@@ -493,7 +493,7 @@ async def reads_outstanding(env, build, qps=3, per_qp=16, length=64 << 10):
     await env.setup()
     pairs = []
     for i in range(qps):
-        qa, _ = await env.connect(SVC_RC, 120 + i, 130 + i, mtu=MTU_CODES[4096], max_rd_atomic=min(per_qp, 15),
+        qa, _ = await env.connect(SVC_RC, 120 + i, 130 + i, mtu=MTU_CODES[4096], max_rd_atomic=per_qp,
                                   timeout=12)
         pairs.append(qa)
     for qa in pairs:

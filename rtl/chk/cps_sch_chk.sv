@@ -252,14 +252,14 @@ module cps_sch_chk
   assert property (sch_rqc_park_valid_o |-> sch_rqc_park_idx_o < ActIdxW'(ActEntries) &&
       entry_valid[EntIdxW'(sch_rqc_park_idx_o)] && !entry_park[EntIdxW'(sch_rqc_park_idx_o)]);
 
-  // An entry lists at most its sent WQEs and one prefetch, also after a
-  // rewind, and a rewind leaves every listed WQE unsent
+  // An entry lists at most its sent WQEs, its READs and atomics and one
+  // prefetch, also after a rewind, and a rewind leaves every listed WQE unsent
   logic list_over;
 
   always_comb begin
     list_over = 1'b0;
     for (int e = 0; e < ActEntries; e++) begin
-      if (32'(list_len[e]) > SentWqeLimit + PrefetchWqes) begin
+      if (32'(list_len[e]) > SentWqeLimit + MaxRdAtomic + PrefetchWqes) begin
         list_over = 1'b1;
       end
     end

@@ -236,7 +236,6 @@ package cps_dbc_pkg;
     qpc.req.una_psn = block.req.next_psn;
     qpc.req.active = 1'b0;
     qpc.req.act_idx = '0;
-    qpc.req.rd_atomic_out = '0;
     qpc.req.retry_left = block.req.retry_init;
     qpc.req.rnr_retry_left = block.req.rnr_retry_init;
     qpc.req.rnr_wait = 1'b0;

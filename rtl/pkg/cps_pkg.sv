@@ -45,6 +45,7 @@ package cps_pkg;
   localparam int unsigned PsnWindow = 256;
   localparam int unsigned AckReqInterval = 64;
   localparam int unsigned SentWqeLimit = 8;
+  localparam int unsigned MaxRdAtomic = 16;
   localparam int unsigned PrefetchWqes = 2;
   localparam int unsigned WqeStoreEntries = 160;
   localparam int unsigned WqeStoreIdxW = $clog2(WqeStoreEntries);
@@ -352,7 +353,7 @@ package cps_pkg;
   // park_started counts the WQEs from send_idx that a parked QP had started,
   // and timer_park marks a park that took the transport timeout early.
   typedef struct packed {
-    logic [6:0] rsvd;
+    logic [10:0] rsvd;
     logic [3:0] park_started;
     logic timer_park;
     logic implicit_nak;
@@ -364,8 +365,7 @@ package cps_pkg;
     logic [2:0] retry_left;
     logic [2:0] rnr_retry_init;
     logic [2:0] retry_init;
-    logic [3:0] max_rd_atomic;
-    logic [4:0] rd_atomic_out;
+    logic [4:0] max_rd_atomic;
     logic [8:0] act_idx;
     logic active;
     logic [MsgLenW-2:0] send_offset;

@@ -471,7 +471,8 @@ module cps_sch_adm
     adm_load_o.fixed.remote_qpn    = rsp_qpc.common.remote_qpn;
     adm_load_o.fixed.ahn           = rsp_qpc.common.ahn;
     adm_load_o.fixed.pd            = rsp_qpc.common.pd;
-    adm_load_o.fixed.max_rd_atomic = rsp_qpc.req.max_rd_atomic;
+    adm_load_o.fixed.max_rd_atomic = (rsp_qpc.req.max_rd_atomic > 5'(MaxRdAtomic)) ?
+        5'(MaxRdAtomic) : rsp_qpc.req.max_rd_atomic;
     adm_load_o.fixed.sq_base       = rsp_qpc.req.sq_base;
     adm_load_o.fixed.sq_log_size   = rsp_qpc.req.sq_log_size;
     adm_load_o.epoch               = rsp_qpc.common.epoch;

@@ -3,7 +3,7 @@ package cps_sch_pkg;
   import cps_pkg::*;
 
   localparam int unsigned StoreIdxW = WqeStoreIdxW;
-  localparam int unsigned WqeListW = 4;
+  localparam int unsigned WqeListW = 5;
 
   // Context fields an active entry keeps for its whole residency; the QPN
   // is kept beside them for the lookups
@@ -14,7 +14,7 @@ package cps_sch_pkg;
     logic [WireQpnW-1:0]  remote_qpn;
     logic [AhnW-1:0]      ahn;
     logic [PdW-1:0]       pd;
-    logic [3:0]           max_rd_atomic;
+    logic [4:0]           max_rd_atomic;
     logic [HostAddrW-1:7] sq_base;
     logic [4:0]           sq_log_size;
     logic [4:0]           timeout;

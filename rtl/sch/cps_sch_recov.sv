@@ -38,7 +38,7 @@ module cps_sch_recov
     input logic        [      PsnW-1:0] rewind_next_psn_i,
     input logic                         wake_valid_i,
     input logic        [   EntIdxW-1:0] wake_idx_i,
-    input logic        [           3:0] rewind_started_i,
+    input logic        [  WqeListW-1:0] rewind_started_i,
     input logic                         seg_valid_i,
     input logic        [   EntIdxW-1:0] seg_idx_i,
     input logic                         seg_retx_i,
@@ -63,14 +63,14 @@ module cps_sch_recov
 
     // Retransmissions in progress, for the SQD boundary
     output logic [ActEntries-1:0]      retx_active_o,
-    output logic [ActEntries-1:0][3:0] started_o
+    output logic [ActEntries-1:0][WqeListW-1:0] started_o
 );
 
   logic [ActEntries-1:0][ PsnW-1:0] head_first_q;
   logic [ActEntries-1:0]            retx_active_q;
   logic [ActEntries-1:0][ PsnW-1:0] retx_end_q;
   logic [ActEntries-1:0][TickW-1:0] wake_tick_q;
-  logic [ActEntries-1:0][      3:0] started_q;
+  logic [ActEntries-1:0][WqeListW-1:0] started_q;
   logic [ActEntries-1:0]            woken_q;
   logic [     TickW-1:0]            tick_q;
 
@@ -212,7 +212,8 @@ module cps_sch_recov
   // A rewind is in progress from its epoch note until the retransmission ends
   assign psn_retx_o = rewind_wait_o[psn_idx_i] | retx_active_q[psn_idx_i];
   assign psn_retx_end_o = retx_end_q[psn_idx_i];
-  assign exit_started_o = started_q[exit_idx_i];
+  // The context keeps four bits, which a park without READs outstanding never exceeds
+  assign exit_started_o = (started_q[exit_idx_i] > WqeListW'(15)) ? 4'd15 : started_q[exit_idx_i][3:0];
   assign retx_active_o = retx_active_q;
   assign started_o = started_q;
 

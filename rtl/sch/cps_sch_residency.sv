@@ -110,6 +110,7 @@ module cps_sch_residency
   // to take up to 10 us, and a park of a QP whose ACK is only slow costs a resend.
   localparam logic [3:0] ParkAge = 4'd9;
   localparam logic [4:0] QuantumLimit = 5'(ResidencyQuantum);
+  // READs and atomics outstanding are bounded by the initiator depth, not by this limit
   localparam logic [WqeListW-1:0] SentLimit = WqeListW'(SentWqeLimit);
   localparam logic [PsnW-1:0] WindowLimit = PsnW'(PsnWindow);
 
@@ -210,7 +211,7 @@ module cps_sch_residency
       pick_ready_o[e] = active_ok[e] & ~busy_q[e] & ~cool_q[e] & (landed_i[e] != '0) &
           ~hold_fence_q[e] & ~hold_rd_q[e] & ~rnr_wait_i[e] & ~rewind_wait_i[e] &
           ((fixed_i[e].svc != SvcRc) | win_room_q[e]) &
-          ((started_unretired_i[e] < SentLimit) | mid_wqe[e]) &
+          (({1'b0, started_unretired_i[e]} < {1'b0, SentLimit} + {1'b0, rd_out_i[e]}) | mid_wqe[e]) &
           (~quantum_spent[e] | ~defer_pending_i | mid_wqe[e]) & drain_allow[e];
 
       fetch_want_o[e] = active_ok[e] & ~fetch_busy_i[e] & (unsent_i[e] == '0) &

@@ -189,7 +189,7 @@ module cps_sch_table
   logic           [ActEntries-1:0]                rnr_wait;
   logic           [   EntIdxW-1:0]                park_idx;
   logic           [ActEntries-1:0]                retx_active;
-  logic           [ActEntries-1:0][          3:0] retx_started;
+  logic           [ActEntries-1:0][  WqeListW-1:0] retx_started;
 
   // ---------------------------------------------------------------------------
   // Event decode
@@ -583,10 +583,10 @@ module cps_sch_table
   // Go-back-N state
   logic [TickW-1:0] exit_wake_tick;
   logic [      3:0] exit_started;
-  logic [      3:0] rewind_started;
+  logic [WqeListW-1:0] rewind_started;
 
-  assign rewind_started = 4'(send_idx_q[rewind_idx] - retire_idx_q[rewind_idx]) +
-      4'(mid_wqe[rewind_idx]);
+  assign rewind_started = WqeListW'(send_idx_q[rewind_idx] - retire_idx_q[rewind_idx]) +
+      WqeListW'(mid_wqe[rewind_idx]);
 
   logic            psn_retx;
   logic [PsnW-1:0] psn_retx_end;

@@ -826,7 +826,7 @@ async def object_commands(dut):
     expect = block
     for path, value in (("common__state", RESET), ("common__epoch", 0), ("common__in_defer_ring", 0),
                         ("common__resp_res_used", 0), ("req__active", 0), ("req__act_idx", 0),
-                        ("req__rd_atomic_out", 0), ("req__rnr_wait", 0), ("req__timer_armed", 0),
+                        ("req__rnr_wait", 0), ("req__timer_armed", 0),
                         ("resp__place_kind", 0), ("resp__rnr_suppress", 0), ("resp__nak_suppress", 0),
                         ("resp__owed_ack", 0)):
         expect = fset(QPC, expect, path, value)
