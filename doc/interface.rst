@@ -1221,7 +1221,8 @@ All PSN arithmetic is modulo 2^24. An ACK with PSN ``p`` is taken when ``p`` lie
 ``next_psn - 1``. Every other ACK or NAK is dropped and counted in ``ACK_DROPS``, and so is any ACK
 or NAK for a QP that is not RC or not in RTS or SQD. A dropped ACK or NAK changes nothing. For
 example, with ``una_psn`` 0xFFFFFE and ``next_psn`` 0x000003, ACKs at 0xFFFFFD to 0x000002 are
-taken and an ACK at 0x000003 or 0xFFFFFC is dropped.
+taken and an ACK at 0x000003 or 0xFFFFFC is dropped. During a retransmission the range of ACKs,
+sequence-error NAKs and RNR NAKs ends at the highest PSN sent instead (see `Go-back-N rewind`_).
 
 The MSN and the credit count of the AETH are not checked. The responder of this engine always
 advertises an invalid credit count, and the requester never waits for credits.
