@@ -975,6 +975,15 @@ expiry, or 31 ticks ahead again, now marked not exact. Later checks read the exp
 so a stale bucket bit is checked and ignored. A QP that keeps sending keeps moving its bit ahead,
 so a long timeout costs no lock at all until 31 ticks pass without a send.
 
+Ticks are 33 bits wide, so the longest timeout (code 31, 2^31 ticks) and the longest RNR delay
+(160,000 ticks) stay inside half the counter's range. The wheel itself stores no tick per entry,
+so only the tick counter, the events and the scheduler's wake ticks grew. The context has room for
+27 bits of ``expiry_tick``. Timeouts up to code 24 and every RNR wake keep the low 26 bits of
+their tick, which the decision compares against the low bits of the current tick. Codes 25 to 31
+keep tick bits 32:7 rounded up, a step of 128 ticks that is negligible next to 2^25 ticks. A
+compare in this form is a 26-bit subtraction, so it costs less than the full tick, and only the
+park and the rehome rebuild a full tick from it.
+
 A bucket is scanned ``RECOVERY_LEAD`` cycles before its tick begins. Its bits move to a due set, and
 the lowest due entry goes to the intake as a timer check. A send note, restart or stop of the entry
 clears its due bit. The tick divider counts ``TIMER_TICK`` cycles and drives ``rqc_sch_tick`` for

@@ -740,11 +740,14 @@ Bits       Field            Meaning
 220:216    timeout          IBA local ACK timeout code
 221        rnr_wait         parked for an RNR wait until ``expiry_tick`` (engine)
 222        timer_armed      (engine)
-238:223    expiry_tick      (engine)
-239        implicit_nak     an implicit NAK was taken and ``una_psn`` has not moved since
+249:223    expiry_tick      expiry or wake tick (engine). With bit 26 clear, bits 25:0 are tick
+                            bits 25:0 of a tick less than 2^25 ticks from now. With bit 26
+                            set, bits 25:0 are tick bits 32:7, rounded up, which the
+                            engine uses for timeout codes 25 to 31
+250        implicit_nak     an implicit NAK was taken and ``una_psn`` has not moved since
                             (engine)
-240        timer_park       parked with its transport timeout taken early (engine)
-244:241    park_started     WQEs from ``send_idx`` that a parked QP had started (engine)
+251        timer_park       parked with its transport timeout taken early (engine)
+255:252    park_started     WQEs from ``send_idx`` that a parked QP had started (engine)
 =========  ===============  ==========================================================
 
 Responder bank:
@@ -1348,8 +1351,7 @@ An RNR NAK that does not exhaust its count sets ``rnr_wait``, stops the transpor
 in ``RNR_WAITS`` and rewinds to ``p`` as above, except that nothing is sent for the QP until the
 timer tick reaches the wake tick, which is the tick of the NAK plus the delay from the table below.
 The delay is the IBA RNR NAK timer value of the AETH's five-bit code, converted to ticks of
-4.096 us and rounded up, so it scales with ``TIMER_TICK`` like the ACK timeout. Values beyond the
-tick counter's half range are cut to 32,767 ticks. While a QP waits it may give up its scheduler
+4.096 us and rounded up, so it scales with ``TIMER_TICK`` like the ACK timeout. While a QP waits it may give up its scheduler
 entry, so sixteen or more QPs waiting at once never keep another QP from sending. A QP that has
 given up its entry has nothing outstanding for the range check (``next_psn`` counts as
 ``una_psn``), so until it is readmitted at its wake tick only an ACK at ``una_psn - 1`` is taken and
@@ -1367,7 +1369,7 @@ every other ACK or NAK is dropped.
      - Ticks
    * - 0
      - 655.36
-     - 32,767
+     - 160,000
      - 16
      - 2.56
      - 625
@@ -1442,36 +1444,37 @@ every other ACK or NAK is dropped.
      - 157
      - 28
      - 163.84
-     - 32,767
+     - 40,000
    * - 13
      - 0.96
      - 235
      - 29
      - 245.76
-     - 32,767
+     - 60,000
    * - 14
      - 1.28
      - 313
      - 30
      - 327.68
-     - 32,767
+     - 80,000
    * - 15
      - 1.92
      - 469
      - 31
      - 491.52
-     - 32,767
+     - 120,000
 
 Transport timer
 ~~~~~~~~~~~~~~~
 
 Time is counted in ticks. The tick counter starts at 0 when reset ends and advances by one every
 ``TIMER_TICK`` cycles (a value of 0 counts as 1). At the reset value of 1,365 cycles a tick is
-4.095 us at 333 MHz, the 4.096 us unit of the IBA local ACK timeout. Tick values are 16 bits and
-compared across their wrap, so an expiry or wake tick must lie less than 32,768 ticks ahead.
+4.095 us at 333 MHz, the 4.096 us unit of the IBA local ACK timeout. The tick counter is 33 bits
+wide and compared across its wrap, so every expiry and wake tick lies well inside half its range.
 
 The QP's ``timeout`` code ``t`` gives an ACK timeout of 2^t ticks. Code 0 means no timer, and codes
-above 14 are taken as 14 (67 ms at the default tick). A restart at tick ``N`` sets the expiry tick
+1 to 31 are all taken in full, so code 31 is 2^31 ticks (about 2.4 hours at the default tick). A
+restart at tick ``N`` sets the expiry tick
 to ``N + 2^t + 1``, so the timeout never ends early. The timer of a QP restarts on each of these
 events:
 

@@ -138,7 +138,8 @@ Targets
        by about 240 ps on paths from ``dbc_sch_defer_pending_i`` into the active table's drain
        indices (``make synth-sch``), whose input comes from a flop inside the engine. Requester
        completion alone met the clock by 76.7 ps before the parks joined it (``make synth-rqc``,
-       not run again since).
+       not run again since). The 33-bit ticks, the range kept during a retransmission and the
+       five-bit WQE list counters were added after these runs and have not been synthesized.
      - ``make synth``
    * - SRAM at the default parameters
      - 640 Kbit
@@ -216,9 +217,15 @@ Weaknesses found by review, by tests and by reading the design
        unit stops taking CQEs because its error queue to the command unit is full, and the command
        unit waits for that QP's lock to apply an earlier error, the three wait on each other. It
        needs CQ overflows on two other CQs pending at once, and has not been seen in a test.
-   * - Timeout codes and RNR delays
-     - Timeout codes above 14 act as 14 (67 ms at the default tick), and RNR delays above 32,767
-       ticks (codes 0 and 28 to 31) are cut to 32,767 ticks, because ticks are 16 bits wide.
+   * - ACKs past a retransmission's send point
+     - Such an ACK retires its WQEs through a rewind to the PSN after it, which advances the
+       epoch. Jobs of the QP already queued for the builder are dropped and their payload is read
+       again, as after any rewind.
+   * - Started WQEs of a parked QP
+     - ``park_started`` is four bits wide. Now that READs and atomics do not count toward the
+       eight sent WQEs, a QP parked for an RNR wait can have started more than 15 WQEs, and the
+       count is then kept as 15. If the QP enters SQD while parked, it drains after the first 15
+       of them. No test parks a QP with that many READs outstanding.
    * - Recovery lead
      - ``RECOVERY_LEAD`` is applied within the tick before the expiry only, so a lead of one tick
        or more checks the timer at the start of that tick.
@@ -246,7 +253,9 @@ Weaknesses found by review, by tests and by reading the design
        (8 Kbit of macros), more than the SRAM budget has left once the read response window
        joins, so they stay in flops. The SQD drain boundary adds 17 bits per entry (1.1 Kbit at the
        default build). Parks on the transport timer add 664 bits to the scheduler and 384 to the
-       timer wheel at the default build, counted from the RTL, not from a synthesis report.
+       timer wheel at the default build. The 33-bit wake ticks of the entries and the wake list
+       add 1,360 bits, and the five-bit WQE list counters 320, all counted from the RTL, not from
+       a synthesis report.
    * - Early start assumes a steady host
      - A ticket's early bit promises a stream without a gap only if the host returns the rest of
        the payload at one beat every two cycles or faster. A slower host stalls the stream inside

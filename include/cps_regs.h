@@ -378,10 +378,10 @@ CPS_STATIC_ASSERT(sizeof(struct cps_defer_entry) == 4, "deferred ring entry is 4
 #define CPS_QPC_TIMEOUT        472, 5
 #define CPS_QPC_RNR_WAIT       477, 1
 #define CPS_QPC_TIMER_ARMED    478, 1
-#define CPS_QPC_EXPIRY_TICK    479, 16
-#define CPS_QPC_IMPLICIT_NAK   495, 1
-#define CPS_QPC_TIMER_PARK     496, 1
-#define CPS_QPC_PARK_STARTED   497, 4
+#define CPS_QPC_EXPIRY_TICK    479, 27
+#define CPS_QPC_IMPLICIT_NAK   506, 1
+#define CPS_QPC_TIMER_PARK     507, 1
+#define CPS_QPC_PARK_STARTED   508, 4
 
 /* QP context, responder bank */
 #define CPS_QPC_EPSN          512, 24

@@ -60,8 +60,7 @@ RNR_US = [655360, 10, 20, 30, 40, 60, 80, 120, 160, 240, 320, 480, 640, 960, 128
 TIMER_TICK_RESET = 1365
 RECOVERY_LEAD_RESET = 400
 CLOCK_NS = 3.0
-MAX_TIMEOUT_CODE = 14
-RNR_TICK_LIMIT = 32767
+MAX_TIMEOUT_CODE = 31
 
 LEGAL = {(RESET, INIT), (INIT, INIT), (INIT, RTR), (RTR, RTS), (RTS, RTS), (RTS, SQD),
          (SQD, RTS), (SQD, SQD), (SQE, RTS)}
@@ -77,8 +76,8 @@ def timeout_ns(code):
 
 
 def rnr_ticks(code):
-    """RNR NAK delay in ticks of 4.096 us, rounded up and cut at the tick counter's half range."""
-    return min(RNR_TICK_LIMIT, -(-RNR_US[code] * 1000 // 4096))
+    """RNR NAK delay in ticks of 4.096 us, rounded up."""
+    return -(-RNR_US[code] * 1000 // 4096)
 
 
 @dataclass

@@ -35,6 +35,9 @@ package cps_pkg;
   localparam int unsigned ImmW = 32;
   localparam int unsigned AtomicW = 64;
   localparam int unsigned TickW = 16;
+  // Timer ticks. A timeout of 2^31 ticks must stay within half the counter's range.
+  localparam int unsigned TimeW = 33;
+  localparam int unsigned ExpiryW = 27;
 
   localparam int unsigned CtxBankW = 256;
   localparam int unsigned CtxBanks = 3;
@@ -353,11 +356,10 @@ package cps_pkg;
   // park_started counts the WQEs from send_idx that a parked QP had started,
   // and timer_park marks a park that took the transport timeout early.
   typedef struct packed {
-    logic [10:0] rsvd;
     logic [3:0] park_started;
     logic timer_park;
     logic implicit_nak;
-    logic [TickW-1:0] expiry_tick;
+    logic [ExpiryW-1:0] expiry_tick;
     logic timer_armed;
     logic rnr_wait;
     logic [4:0] timeout;
@@ -377,6 +379,44 @@ package cps_pkg;
     logic [4:0] sq_log_size;
     logic [HostAddrW-1:7] sq_base;
   } qpc_req_t;
+
+  // An expiry in the requester bank. With bit 26 clear it holds tick bits 25:0
+  // of an expiry less than 2^25 ticks from now. With bit 26 set it holds tick
+  // bits 32:7, rounded up, which timeouts of 2^25 ticks and more use.
+  localparam int unsigned ExpiryValueW = ExpiryW - 1;
+  localparam int unsigned ExpiryShift = TimeW - ExpiryValueW;
+
+  function automatic logic [ExpiryW-1:0] expiry_pack(logic [TimeW-1:0] expiry, logic coarse);
+    logic [TimeW-1:0] rounded;
+    rounded = expiry + TimeW'((1 << ExpiryShift) - 1);
+    return coarse ? {1'b1, rounded[TimeW-1:ExpiryShift]} : {1'b0, expiry[ExpiryValueW-1:0]};
+  endfunction
+
+  function automatic logic [TimeW-1:0] expiry_unpack(logic [ExpiryW-1:0] expiry,
+                                                     logic [TimeW-1:0] now);
+    logic [ExpiryValueW-1:0] value;
+    logic [ExpiryValueW-1:0] now_low;
+    logic [ExpiryValueW-1:0] ahead;
+    logic [ExpiryShift-1:0] high;
+    value   = expiry[ExpiryValueW-1:0];
+    now_low = now[ExpiryValueW-1:0];
+    ahead   = value - now_low;
+    high    = now[TimeW-1:ExpiryValueW];
+    if (!ahead[ExpiryValueW-1] && value < now_low) begin
+      high = high + 1'b1;
+    end else if (ahead[ExpiryValueW-1] && value > now_low) begin
+      high = high - 1'b1;
+    end
+    return expiry[ExpiryW-1] ? {value, {ExpiryShift{1'b0}}} : {high, value};
+  endfunction
+
+  // The expiry lies after tick t, across the wrap
+  function automatic logic expiry_after(logic [ExpiryW-1:0] expiry, logic [TimeW-1:0] t);
+    logic [ExpiryValueW-1:0] distance;
+    distance = expiry[ExpiryValueW-1:0] -
+        (expiry[ExpiryW-1] ? t[TimeW-1:ExpiryShift] : t[ExpiryValueW-1:0]);
+    return ~distance[ExpiryValueW-1] & (distance != '0);
+  endfunction
 
   // QP context, responder bank (bytes 64-95)
   typedef struct packed {
@@ -1090,7 +1130,7 @@ package cps_pkg;
     logic rewind;
     logic [EpochW-1:0] epoch;
     logic park;
-    logic [TickW-1:0] wake_tick;
+    logic [TimeW-1:0] wake_tick;
     logic peek;
     logic answer;
     logic exhausted;

@@ -69,7 +69,7 @@ module cps_rqc
     output logic             [ActIdxW-1:0] rqc_sch_wake_idx_o,
     input  logic                           sch_rqc_sent_valid_i,
     input  sch_sent_note_t                 sch_rqc_sent_i,
-    output logic             [  TickW-1:0] rqc_sch_tick_o,
+    output logic             [  TimeW-1:0] rqc_sch_tick_o,
 
     // Packet builder
     input  logic          txb_rqc_err_valid_i,
@@ -111,8 +111,8 @@ module cps_rqc
   // ---------------------------------------------------------------------------
   // Timer wheel
   // ---------------------------------------------------------------------------
-  logic       [     TickW-1:0] tick;
-  logic       [     TickW-1:0] horizon;
+  logic       [     TimeW-1:0] tick;
+  logic       [     TimeW-1:0] horizon;
   logic                        wheel_cmd_valid;
   wheel_cmd_t                  wheel_cmd;
   logic                        check_valid;

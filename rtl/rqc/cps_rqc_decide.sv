@@ -16,14 +16,14 @@ module cps_rqc_decide
     input logic [ PsnW-1:0] sch_next_psn_i,
     input logic [ PsnW-1:0] sch_sent_psn_i,
     input logic             sch_retx_i,
-    input logic [TickW-1:0] tick_i,
-    input logic [TickW-1:0] horizon_i,
+    input logic [TimeW-1:0] tick_i,
+    input logic [TimeW-1:0] horizon_i,
     input logic             check_withdrawn_i,
 
     // Values the stop stage shares
     output logic [  PsnW-1:0] next_psn_o,
-    output logic [       3:0] timeout_log2_o,
-    output logic [ TickW-1:0] restart_expiry_o,
+    output logic [       4:0] timeout_log2_o,
+    output logic [ TimeW-1:0] restart_expiry_o,
     output logic [EpochW-1:0] next_epoch_o,
 
     output qpc_req_t                          dec_req_bank_o,
@@ -39,7 +39,7 @@ module cps_rqc_decide
     output sch_retire_req_t                   dec_retire_req_o,
     output wheel_op_e                         dec_wheel_op_o,
     output logic                              dec_settle_o,
-    output logic            [      TickW-1:0] dec_wheel_expiry_o,
+    output logic            [      TimeW-1:0] dec_wheel_expiry_o,
     output logic                              dec_wake_o
 );
 
@@ -54,10 +54,10 @@ module cps_rqc_decide
   endfunction
 
   // Tick a lies after tick b, across the wrap
-  function automatic logic tick_after(logic [TickW-1:0] a, logic [TickW-1:0] b);
-    logic [TickW-1:0] distance;
+  function automatic logic tick_after(logic [TimeW-1:0] a, logic [TimeW-1:0] b);
+    logic [TimeW-1:0] distance;
     distance = a - b;
-    return ~distance[TickW-1] & (distance != '0);
+    return ~distance[TimeW-1] & (distance != '0);
   endfunction
 
   logic [  PsnW-1:0] next_psn;
@@ -72,12 +72,15 @@ module cps_rqc_decide
   logic              nak_in_live;
   logic              ack_ahead;
   logic              rnr_armed;
-  logic [       3:0] timeout_log2;
-  logic [ TickW-1:0] timeout_span;
-  logic [ TickW-1:0] restart_expiry;
-  logic [ TickW-1:0] exact_expiry;
-  logic [ TickW-1:0] timer_expiry;
-  logic [ TickW-1:0] wake_tick;
+  logic [       4:0] timeout_log2;
+  logic              coarse;
+  logic [ TimeW-1:0] timeout_span;
+  logic [ TimeW-1:0] restart_expiry;
+  logic [ TimeW-1:0] exact_expiry;
+  logic [ TimeW-1:0] bank_expiry;
+  logic [ TimeW-1:0] timer_expiry;
+  logic              timer_after_horizon;
+  logic [ TimeW-1:0] wake_tick;
   logic [EpochW-1:0] next_epoch;
 
   // ACKs, sequence-error NAKs and RNR NAKs are checked against everything
@@ -96,32 +99,40 @@ module cps_rqc_decide
   assign nak_in_live = (nak_offset < live_span);
   assign ack_ahead = (ack_offset > live_span);
   assign state_ok = (common_i.svc == SvcRc) & ((common_i.state == QpsRts) | (common_i.state == QpsSqd));
-  assign rnr_armed = bank_i.rnr_wait & tick_after(bank_i.expiry_tick, tick_i);
+  assign rnr_armed = bank_i.rnr_wait & expiry_after(bank_i.expiry_tick, tick_i);
 
-  assign timeout_log2 = timeout_code(bank_i.timeout);
-  assign timeout_span = TickW'(1) << timeout_log2;
+  assign timeout_log2 = bank_i.timeout;
+  assign coarse = expiry_coarse(timeout_log2);
+  assign timeout_span = TimeW'(1) << timeout_log2;
   assign restart_expiry = tick_i + timeout_span + 1'b1;
   // A bucket set by a send sits at most 31 ticks ahead
-  assign exact_expiry   = (timeout_span > TickW'(TimerBuckets - 2)) ?
-      ev_i.tick + timeout_span - TickW'(TimerBuckets - 2) : ev_i.tick;
-  assign timer_expiry = ev_i.exact ? exact_expiry : bank_i.expiry_tick;
+  assign exact_expiry   = (timeout_span > TimeW'(TimerBuckets - 2)) ?
+      ev_i.tick + timeout_span - TimeW'(TimerBuckets - 2) : ev_i.tick;
+  assign bank_expiry = expiry_unpack(bank_i.expiry_tick, tick_i);
+  assign timer_expiry = ev_i.exact ? exact_expiry : bank_expiry;
+  // The context's own expiry is compared in its packed form, off the unpack path
+  assign timer_after_horizon = ev_i.exact ? tick_after(exact_expiry, horizon_i) :
+      expiry_after(bank_i.expiry_tick, horizon_i);
   assign wake_tick = tick_i + ev_i.delay;
   assign next_epoch = common_i.epoch + 1'b1;
 
   // A park takes the timeout early and holds the retransmission until the
   // expiry. The later of the bucket's and the context's expiry is used, because
   // a restart by an ACK after the check left the wheel moves only the context.
-  logic [TickW-1:0] park_expiry;
-  logic             park_ok;
+  logic [  TimeW-1:0] park_expiry;
+  logic [ExpiryW-1:0] park_expiry_packed;
+  logic               park_ok;
   logic             park_answered;
   logic             park_late;
   logic             park_room_context;
   logic             park_room_wheel;
 
-  assign park_late = bank_i.timer_armed & tick_after(bank_i.expiry_tick, timer_expiry);
-  assign park_expiry = park_late ? bank_i.expiry_tick : timer_expiry;
-  assign park_room_context = tick_after(bank_i.expiry_tick, horizon_i + 1'b1);
-  assign park_room_wheel = tick_after(timer_expiry, horizon_i + 1'b1);
+  assign park_late = bank_i.timer_armed & ev_i.exact & expiry_after(bank_i.expiry_tick, exact_expiry);
+  assign park_expiry = park_late ? bank_expiry : timer_expiry;
+  assign park_expiry_packed = (park_late | ~ev_i.exact) ? bank_i.expiry_tick :
+      expiry_pack(exact_expiry, coarse);
+  assign park_room_context = expiry_after(bank_i.expiry_tick, horizon_i + 1'b1);
+  assign park_room_wheel = ev_i.exact ? tick_after(exact_expiry, horizon_i + 1'b1) : park_room_context;
   assign park_ok = (bank_i.retry_left != '0) & (park_late ? park_room_context : park_room_wheel);
 
   // An ACK or NAK at or after una_psn for a QP parked on its timer shows that
@@ -177,7 +188,7 @@ module cps_rqc_decide
           dec_write_o = 1'b1;
           dec_wake_o = 1'b1;
           dec_req_bank_o.timer_park = 1'b0;
-          dec_req_bank_o.expiry_tick = tick_i;
+          dec_req_bank_o.expiry_tick = expiry_pack(tick_i, 1'b0);
           dec_req_bank_o.retry_left = retry_left;
           dec_req_bank_o.rnr_retry_left = rnr_left;
           dec_counts_o[CntAckDrops] = 1'b1;
@@ -252,7 +263,7 @@ module cps_rqc_decide
             end else begin
               dec_req_bank_o.rnr_retry_left = rnr_unlimited ? rnr_left : rnr_left - 1'b1;
               dec_req_bank_o.rnr_wait = 1'b1;
-              dec_req_bank_o.expiry_tick = wake_tick;
+              dec_req_bank_o.expiry_tick = expiry_pack(wake_tick, 1'b0);
               dec_retire_req_o.kind = AckKindRnr;
               dec_retire_req_o.rewind = 1'b1;
               dec_retire_req_o.park = 1'b1;
@@ -286,7 +297,7 @@ module cps_rqc_decide
               dec_req_bank_o.rnr_wait = 1'b1;
               dec_req_bank_o.timer_park = 1'b1;
               dec_req_bank_o.timer_armed = 1'b0;
-              dec_req_bank_o.expiry_tick = park_expiry;
+              dec_req_bank_o.expiry_tick = park_expiry_packed;
               dec_wheel_op_o = WheelStop;
               dec_retire_o = 1'b1;
               dec_retire_req_o.psn = bank_i.una_psn;
@@ -297,12 +308,13 @@ module cps_rqc_decide
               dec_counts_o[CntTimeouts] = 1'b1;
               dec_counts_o[CntRewinds] = 1'b1;
             end
-          end else if (tick_after(timer_expiry, horizon_i)) begin
+          end else if (timer_after_horizon) begin
             dec_write_o = 1'b1;
             // A finished RNR wait gives up expiry_tick to the timer
             dec_req_bank_o.rnr_wait = 1'b0;
             dec_req_bank_o.timer_armed = 1'b1;
-            dec_req_bank_o.expiry_tick = timer_expiry;
+            dec_req_bank_o.expiry_tick = ev_i.exact ? expiry_pack(exact_expiry, coarse) :
+                bank_i.expiry_tick;
             dec_wheel_op_o = WheelRehome;
           end else begin
             dec_write_o = 1'b1;
@@ -355,7 +367,7 @@ module cps_rqc_decide
         dec_req_bank_o.rnr_retry_left = rnr_left;
       end
       if (!(taken && ev_i.kind == EvRnr)) begin
-        dec_req_bank_o.expiry_tick = tick_i;
+        dec_req_bank_o.expiry_tick = expiry_pack(tick_i, 1'b0);
       end
     end
 

@@ -32,8 +32,8 @@ module cps_rqc_exec
     output lane_done_t                 result_o,
 
     // Ticks
-    input  logic       [TickW-1:0] tick_i,
-    input  logic       [TickW-1:0] horizon_i,
+    input  logic       [TimeW-1:0] tick_i,
+    input  logic       [TimeW-1:0] horizon_i,
     input  logic                   check_withdrawn_i,
     output logic                   wheel_cmd_valid_o,
     output wheel_cmd_t             wheel_cmd_o,
@@ -173,8 +173,8 @@ module cps_rqc_exec
   // Decision
   // ---------------------------------------------------------------------------
   logic            [       PsnW-1:0] next_psn;
-  logic            [            3:0] timeout_log2;
-  logic            [      TickW-1:0] restart_expiry;
+  logic            [            4:0] timeout_log2;
+  logic            [      TimeW-1:0] restart_expiry;
   logic            [     EpochW-1:0] next_epoch;
   qpc_req_t                          dec_bank;
   logic                              dec_write;
@@ -189,7 +189,7 @@ module cps_rqc_exec
   sch_retire_req_t                   dec_retire_req;
   wheel_op_e                         dec_wheel_op;
   logic                              dec_settle;
-  logic            [      TickW-1:0] dec_wheel_expiry;
+  logic            [      TimeW-1:0] dec_wheel_expiry;
   logic                              dec_wake;
 
   cps_rqc_decide u_decide (
@@ -248,7 +248,7 @@ module cps_rqc_exec
   stop_next_e                         stop_next;
   logic                               stop_rewind_load;
   wheel_op_e                          stop_wheel_op;
-  logic             [      TickW-1:0] stop_wheel_expiry;
+  logic             [      TimeW-1:0] stop_wheel_expiry;
 
   assign stop = sch_rqc_stop_i;
 

@@ -76,17 +76,17 @@ module cps_rqc_intake
   endfunction
 
   // The same values in ticks of 4.096 us, rounded up
-  function automatic logic [31:0][TickW-1:0] rnr_tick_table();
-    logic [31:0][TickW-1:0] table_ticks;
+  function automatic logic [31:0][TimeW-1:0] rnr_tick_table();
+    logic [31:0][TimeW-1:0] table_ticks;
     int unsigned ticks;
     for (int unsigned code = 0; code < 32; code++) begin
       ticks = (rnr_timer_10us(code) * 625 + 255) / 256;
-      table_ticks[code] = (ticks > 32'(MaxWaitTicks)) ? MaxWaitTicks : TickW'(ticks);
+      table_ticks[code] = TimeW'(ticks);
     end
     return table_ticks;
   endfunction
 
-  localparam logic [31:0][TickW-1:0] RnrTicks = rnr_tick_table();
+  localparam logic [31:0][TimeW-1:0] RnrTicks = rnr_tick_table();
 
   // ---------------------------------------------------------------------------
   // Response decode

@@ -6,9 +6,8 @@ package cps_rqc_pkg;
   localparam int unsigned Lanes = 2;
   localparam int unsigned LaneIdxW = 1;
 
-  // Longest timeout code and wait, in ticks, that the wrapped tick compare can hold
-  localparam int unsigned MaxTimeoutCode = 14;
-  localparam logic [TickW-1:0] MaxWaitTicks = TickW'((1 << (TickW - 1)) - 1);
+  // Timeouts from this code on keep their expiry in the context's coarse form
+  localparam int unsigned CoarseTimeoutCode = 25;
 
   typedef enum logic [3:0] {
     EvAck   = 4'd0,
@@ -42,11 +41,11 @@ package cps_rqc_pkg;
     logic [PsnW-1:0] psn;
     logic [4:0] code;
     cqe_status_e status;
-    logic [TickW-1:0] delay;
+    logic [TimeW-1:0] delay;
     logic [ActIdxW-1:0] act_idx;
     logic exact;
     logic park;
-    logic [TickW-1:0] tick;
+    logic [TimeW-1:0] tick;
     logic [RingIdxW-1:0] sq_idx;
     wqe_op_e opcode;
     logic signaled;
@@ -65,7 +64,7 @@ package cps_rqc_pkg;
     wheel_op_e op;
     logic [ActIdxW-1:0] act_idx;
     logic [4:0] timeout;
-    logic [TickW-1:0] expiry;
+    logic [TimeW-1:0] expiry;
   } wheel_cmd_t;
 
   // Which walk the records belong to
@@ -94,9 +93,8 @@ package cps_rqc_pkg;
     logic [NumCounters-1:0] counts;
   } lane_done_t;
 
-  // Timeout code taken as at most MaxTimeoutCode
-  function automatic logic [3:0] timeout_code(logic [4:0] code);
-    return (code > 5'(MaxTimeoutCode)) ? 4'(MaxTimeoutCode) : code[3:0];
+  function automatic logic expiry_coarse(logic [4:0] code);
+    return code >= 5'(CoarseTimeoutCode);
   endfunction
 
 endpackage

@@ -28,8 +28,8 @@ module cps_rqc_stop
 
     input logic [ PsnW-1:0] next_psn_i,
     input logic [ PsnW-1:0] sch_next_psn_i,
-    input logic [      3:0] timeout_log2_i,
-    input logic [TickW-1:0] restart_expiry_i,
+    input logic [      4:0] timeout_log2_i,
+    input logic [TimeW-1:0] restart_expiry_i,
 
     output logic       [       PsnW-1:0] resume_psn_o,
     output qpc_req_t                     stop_req_bank_o,
@@ -39,7 +39,7 @@ module cps_rqc_stop
     output stop_next_e                   stop_next_o,
     output logic                         stop_rewind_load_o,
     output wheel_op_e                    stop_wheel_op_o,
-    output logic       [      TickW-1:0] stop_wheel_expiry_o
+    output logic       [      TimeW-1:0] stop_wheel_expiry_o
 );
 
   logic [PsnW-1:0] live_next_psn;
@@ -158,7 +158,7 @@ module cps_rqc_stop
           stop_wheel_op_o = WheelStop;
         end else begin
           stop_req_bank_o.timer_armed = (timeout_log2_i != '0);
-          stop_req_bank_o.expiry_tick = restart_expiry_i;
+          stop_req_bank_o.expiry_tick = expiry_pack(restart_expiry_i, expiry_coarse(timeout_log2_i));
           stop_wheel_op_o = WheelRestart;
         end
         stop_next_o = StopPlace;
@@ -175,7 +175,7 @@ module cps_rqc_stop
           stop_wheel_op_o = WheelStop;
         end else begin
           stop_req_bank_o.timer_armed = (timeout_log2_i != '0);
-          stop_req_bank_o.expiry_tick = restart_expiry_i;
+          stop_req_bank_o.expiry_tick = expiry_pack(restart_expiry_i, expiry_coarse(timeout_log2_i));
           stop_wheel_op_o = WheelRestart;
         end
       end

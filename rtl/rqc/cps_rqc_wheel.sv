@@ -36,8 +36,8 @@ module cps_rqc_wheel
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Ticks
-    output logic [TickW-1:0] tick_o,
-    output logic [TickW-1:0] horizon_o,
+    output logic [TimeW-1:0] tick_o,
+    output logic [TimeW-1:0] horizon_o,
 
     // Timer checks, and those overtaken by a send note or a command
     output logic                     check_valid_o,
@@ -47,12 +47,12 @@ module cps_rqc_wheel
 );
 
   localparam int unsigned BucketW = $clog2(TimerBuckets);
-  localparam logic [TickW-1:0] FarTicks = TickW'(TimerBuckets - 1);
+  localparam logic [TimeW-1:0] FarTicks = TimeW'(TimerBuckets - 1);
 
   // Distance from now to the bucket of a restart
-  function automatic logic [TickW-1:0] restart_distance(logic [4:0] code);
-    logic [TickW-1:0] ticks;
-    ticks = (TickW'(1) << timeout_code(code)) + 1'b1;
+  function automatic logic [TimeW-1:0] restart_distance(logic [4:0] code);
+    logic [TimeW-1:0] ticks;
+    ticks = (TimeW'(1) << code) + 1'b1;
     return (ticks > FarTicks) ? FarTicks : ticks;
   endfunction
 
@@ -60,8 +60,8 @@ module cps_rqc_wheel
   // Tick divider
   // ---------------------------------------------------------------------------
   logic [  TickW-1:0] phase_q;
-  logic [  TickW-1:0] tick_q;
-  logic [  TickW-1:0] horizon_q;
+  logic [  TimeW-1:0] tick_q;
+  logic [  TimeW-1:0] horizon_q;
   logic [  TickW-1:0] tick_len;
   logic [  TickW-1:0] scan_phase;
   logic               tick_end;
@@ -113,7 +113,7 @@ module cps_rqc_wheel
   logic                  cmd_due;
   logic [   BucketW-1:0] note_bucket;
   logic [   BucketW-1:0] cmd_bucket;
-  logic [     TickW-1:0] rehome_distance;
+  logic [     TimeW-1:0] rehome_distance;
   logic [ActEntries-1:0] col_clear;
 
   assign note_idx = EntIdxW'(sch_rqc_sent_i.act_idx);
@@ -132,7 +132,7 @@ module cps_rqc_wheel
       case (cmd_i.op)
         WheelRestart: cmd_set = (cmd_i.timeout != '0);
         WheelRehome: begin
-          if (rehome_distance == '0 || rehome_distance[TickW-1]) begin
+          if (rehome_distance == '0 || rehome_distance[TimeW-1]) begin
             cmd_due = 1'b1;
           end else begin
             cmd_set    = 1'b1;
@@ -335,7 +335,7 @@ module cps_rqc_wheel
     check_o.park    = park_q[check_idx];
     check_o.tick    = horizon_q;
     if (park_q[check_idx]) begin
-      check_o.tick = horizon_q + TickW'(check_distance);
+      check_o.tick = horizon_q + TimeW'(check_distance);
     end
   end
 

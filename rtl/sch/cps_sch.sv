@@ -116,7 +116,7 @@ module cps_sch
     input  logic             [ActIdxW-1:0] rqc_sch_wake_idx_i,
     output logic                           sch_rqc_sent_valid_o,
     output sch_sent_note_t                 sch_rqc_sent_o,
-    input  logic             [  TickW-1:0] rqc_sch_tick_i,
+    input  logic             [  TimeW-1:0] rqc_sch_tick_i,
 
     // Completion unit
     output logic            sch_cqe_drained_valid_o,
@@ -279,7 +279,7 @@ module cps_sch
   logic           [      QpnW-1:0] wake_qpn;
   logic                            wake_push;
   logic           [      QpnW-1:0] wake_push_qpn;
-  logic           [     TickW-1:0] wake_push_tick;
+  logic           [     TimeW-1:0] wake_push_tick;
 
   // WQE store
   logic                            store_rd_en;

@@ -37,8 +37,8 @@ module cps_sch_adm
     input  logic [ QpnW-1:0] wake_qpn_i,
     output logic             wake_push_o,
     output logic [ QpnW-1:0] wake_push_qpn_o,
-    output logic [TickW-1:0] wake_push_tick_o,
-    input  logic [TickW-1:0] tick_i,
+    output logic [TimeW-1:0] wake_push_tick_o,
+    input  logic [TimeW-1:0] tick_i,
 
     // Context port
     output logic     sch_ctx_req_valid_o,
@@ -286,7 +286,6 @@ module cps_sch_adm
   logic rsp_ok;
   logic rsp_rts;
   logic rsp_sqd;
-  logic [TickW-1:0] rsp_wait_left;
   logic rsp_waiting;
   logic rsp_admit;
 
@@ -298,8 +297,7 @@ module cps_sch_adm
   // A parked QP stays out until its wake tick, whichever note brings it. One
   // that entered SQD meanwhile comes back to finish the messages it had
   // started, and then drains.
-  assign rsp_wait_left = tick_i - rsp_qpc.req.expiry_tick;
-  assign rsp_waiting = rsp_qpc.req.rnr_wait & rsp_wait_left[TickW-1];
+  assign rsp_waiting = rsp_qpc.req.rnr_wait & expiry_after(rsp_qpc.req.expiry_tick, tick_i);
   assign rsp_admit = (rsp_rts | (rsp_sqd & rsp_qpc.req.rnr_wait)) & ~rsp_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -523,7 +521,8 @@ module cps_sch_adm
   // the entry is free waits at the head of the note queue.
   assign wake_push_o = (state_q == SeqExLockWait) & ctx_sch_rsp_valid_i & exit_q.park;
   assign wake_push_qpn_o = qpn_q;
-  assign wake_push_tick_o = (rsp_ok & same_qp) ? rsp_qpc.req.expiry_tick : exit_q.wake_tick;
+  assign wake_push_tick_o = (rsp_ok & same_qp) ? expiry_unpack(rsp_qpc.req.expiry_tick, tick_i) :
+      exit_q.wake_tick;
 
   assign adm_alloc_valid_o = start_admit;
   assign adm_alloc_idx_o = free_idx_i;

@@ -46,7 +46,7 @@ package cps_sch_pkg;
     logic [3:0]          started;
     logic                drained;
     logic [EpochW-1:0]   epoch;
-    logic [TickW-1:0]    wake_tick;
+    logic [TimeW-1:0]    wake_tick;
   } sch_exit_info_t;
 
   // Snapshot of an entry for the segmenter
@@ -95,7 +95,7 @@ package cps_sch_pkg;
     logic [PsnW-1:0]    psn;
     logic               hold;
     logic               park;
-    logic [TickW-1:0]   wake_tick;
+    logic [TimeW-1:0]   wake_tick;
   } sch_rewind_t;
 
   // Job header as queued ahead of the path and translation lookups

@@ -14,7 +14,7 @@ module cps_sch_recov
     input logic clk,
     input logic rst_n,
 
-    input logic [TickW-1:0] tick_i,
+    input logic [TimeW-1:0] tick_i,
 
     // Entry life
     input logic               alloc_valid_i,
@@ -58,7 +58,7 @@ module cps_sch_recov
     output logic               psn_retx_o,
     output logic [   PsnW-1:0] psn_retx_end_o,
     input  logic [EntIdxW-1:0] exit_idx_i,
-    output logic [  TickW-1:0] exit_wake_tick_o,
+    output logic [  TimeW-1:0] exit_wake_tick_o,
     output logic [        3:0] exit_started_o,
 
     // Retransmissions in progress, for the SQD boundary
@@ -69,10 +69,10 @@ module cps_sch_recov
   logic [ActEntries-1:0][ PsnW-1:0] head_first_q;
   logic [ActEntries-1:0]            retx_active_q;
   logic [ActEntries-1:0][ PsnW-1:0] retx_end_q;
-  logic [ActEntries-1:0][TickW-1:0] wake_tick_q;
+  logic [ActEntries-1:0][TimeW-1:0] wake_tick_q;
   logic [ActEntries-1:0][WqeListW-1:0] started_q;
   logic [ActEntries-1:0]            woken_q;
-  logic [     TickW-1:0]            tick_q;
+  logic [     TimeW-1:0]            tick_q;
 
   // Loads and head frees reach the entries a cycle late, which keeps the
   // admission arithmetic, the store lookup and the increment off the

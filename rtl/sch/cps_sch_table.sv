@@ -17,7 +17,7 @@ module cps_sch_table
 
     input logic             defer_pending_i,
     input logic             wake_room_i,
-    input logic [TickW-1:0] tick_i,
+    input logic [TimeW-1:0] tick_i,
 
     // Admission and exit
     input  logic                            adm_alloc_valid_i,
@@ -581,7 +581,7 @@ module cps_sch_table
   end
 
   // Go-back-N state
-  logic [TickW-1:0] exit_wake_tick;
+  logic [TimeW-1:0] exit_wake_tick;
   logic [      3:0] exit_started;
   logic [WqeListW-1:0] rewind_started;
 

@@ -16,7 +16,7 @@ module cps_sch_wake
     input logic clk,
     input logic rst_n,
 
-    input logic [TickW-1:0] tick_i,
+    input logic [TimeW-1:0] tick_i,
 
     // Reservation at the rewind
     output logic room_o,
@@ -25,7 +25,7 @@ module cps_sch_wake
     // Parked QP after its exit
     input logic             push_valid_i,
     input logic [ QpnW-1:0] push_qpn_i,
-    input logic [TickW-1:0] push_tick_i,
+    input logic [TimeW-1:0] push_tick_i,
 
     // Early wake of a QP whose peer answered during its park
     input logic            early_valid_i,
@@ -40,7 +40,7 @@ module cps_sch_wake
   logic [Entries-1:0]            valid_q;
   logic [Entries-1:0]            due_q;
   logic [Entries-1:0][ QpnW-1:0] qpn_q;
-  logic [Entries-1:0][TickW-1:0] tick_q;
+  logic [Entries-1:0][TimeW-1:0] tick_q;
   logic [ CountW-1:0]            count_q;
 
   // Free slot for the push and due slot for the wake
@@ -86,7 +86,7 @@ module cps_sch_wake
   for (genvar i = 0; i < Entries; i++) begin : g_slot
     logic             push_here;
     logic             pop_here;
-    logic [TickW-1:0] distance;
+    logic [TimeW-1:0] distance;
 
     assign push_here = push_valid_i & free_any & (free_slot == SlotW'(i));
     assign pop_here  = wake_fire & (due_slot == SlotW'(i));
@@ -110,7 +110,7 @@ module cps_sch_wake
         end else if (early_valid_i && valid_q[i] && qpn_q[i] == early_qpn_i) begin
           early_q[i] <= 1'b1;
         end
-        due_q[i] <= valid_q[i] & ~push_here & (~distance[TickW-1] | early_q[i]);
+        due_q[i] <= valid_q[i] & ~push_here & (~distance[TimeW-1] | early_q[i]);
       end
     end
 

@@ -44,7 +44,7 @@ module cps_sch_walk
     input  logic        [      PsnW-1:0] walk_head_first_i,
     input  mtu_code_t                    walk_mtu_i,
     input  logic                         walk_quiet_i,
-    input  logic        [     TickW-1:0] tick_i,
+    input  logic        [     TimeW-1:0] tick_i,
     input  logic                         wake_room_i,
     output logic                         rewind_valid_o,
     output sch_rewind_t                  rewind_o,
@@ -640,12 +640,12 @@ module cps_sch_walk
   // An RNR wait that has already expired is not held at all. The wake list
   // takes the QP only while it has room, and otherwise the entry waits in
   // place.
-  logic [TickW-1:0] wake_distance;
+  logic [TimeW-1:0] wake_distance;
   logic             wake_later;
   logic             rnr_wait;
 
   assign wake_distance  = req_q.wake_tick - tick_i;
-  assign wake_later     = (wake_distance != '0) & ~wake_distance[TickW-1];
+  assign wake_later     = (wake_distance != '0) & ~wake_distance[TimeW-1];
   assign rnr_wait       = (req_q.kind == AckKindRnr) & wake_later;
 
   assign rewind_valid_o = (state_q == WalkRewind) & walk_quiet_i;

@@ -317,7 +317,7 @@ module cps_engine
   logic rqc_sch_retire_valid;
   logic sch_rqc_sent_valid;
   sch_sent_note_t sch_rqc_sent;
-  logic [TickW-1:0] rqc_sch_tick;
+  logic [TimeW-1:0] rqc_sch_tick;
 
   // Responder channels
   logic [NumCounters-1:0] rsp_cnt_inc;

@@ -5,7 +5,7 @@ from collections import deque
 from dataclasses import dataclass, field
 
 M = (1 << 24) - 1
-TICK_MASK = 0xFFFF
+TICK_MASK = (1 << 33) - 1
 RC, UC, UD = 0, 1, 2
 RESET, RTS, SQD, ERR = 0, 3, 4, 6
 ACK, RNR, NAK = 0b000, 0b001, 0b011
@@ -20,7 +20,7 @@ NAK_STATUS = {1: ST_REM_INV, 2: ST_REM_ACCESS, 3: ST_REM_OP, 4: ST_REM_INV}
 # IBA RNR NAK timer values in units of 10 us, and the same in ticks of 4.096 us rounded up
 RNR_10US = [65536, 1, 2, 3, 4, 6, 8, 12, 16, 24, 32, 48, 64, 96, 128, 192, 256, 384, 512, 768,
             1024, 1536, 2048, 3072, 4096, 6144, 8192, 12288, 16384, 24576, 32768, 49152]
-RNR_TICKS = [min(-(-v * 10000 // 4096), 32767) for v in RNR_10US]
+RNR_TICKS = [-(-v * 10000 // 4096) for v in RNR_10US]
 WQE_CQE_OP = {0: 0, 1: 0, 2: 0, 3: 1, 4: 1, 5: 2, 6: 3, 7: 4, 8: 5}
 
 
@@ -30,7 +30,21 @@ def tick_after(a, b):
 
 
 def timeout_ticks(code):
-    return 1 << min(code, 14)
+    return 1 << code
+
+
+def expiry_pack(tick, coarse):
+    """expiry_tick of the requester bank: tick bits 25:0, or bit 26 and tick bits 32:7 rounded up."""
+    if coarse:
+        return 1 << 26 | (((tick + 127) >> 7) & ((1 << 26) - 1))
+    return tick & ((1 << 26) - 1)
+
+
+def expiry_after(expiry, t):
+    """The packed expiry lies after tick t."""
+    value = expiry & ((1 << 26) - 1)
+    d = (value - ((t >> 7) if expiry >> 26 else t)) & ((1 << 26) - 1)
+    return d != 0 and d < (1 << 25)
 
 
 def before(a, b):
@@ -142,7 +156,7 @@ class RefQp:
         else:
             offset = (psn - una) & M
             taken = offset < (wide if seq or kind == RNR else span)
-        rnr_armed = r["rnr_wait"] and tick_after(r["expiry_tick"], now)
+        rnr_armed = r["rnr_wait"] and expiry_after(r["expiry_tick"], now)
         repeat = seq and r["active"] and self.retx and offset == 0
         if not self._state_ok() or not taken or (seq and rnr_armed and offset == 0) or repeat:
             out.counts[CNT_ACK_DROPS] = 1
@@ -163,7 +177,7 @@ class RefQp:
                 r["timer_armed"] = 0
             elif progress:
                 r["timer_armed"] = int(r["timeout"] != 0)
-                r["expiry_tick"] = (now + timeout_ticks(r["timeout"]) + 1) & TICK_MASK
+                r["expiry_tick"] = expiry_pack(now + timeout_ticks(r["timeout"]) + 1, r["timeout"] >= 25)
             if progress:
                 resume = self._gap(una, lambda first: not before(psn, first))
                 if resume is not None:
@@ -216,7 +230,7 @@ class RefQp:
                 if not unlimited:
                     r["rnr_retry_left"] -= 1
                 wake = (now + RNR_TICKS[code]) & TICK_MASK
-                r["rnr_wait"], r["expiry_tick"] = 1, wake
+                r["rnr_wait"], r["expiry_tick"] = 1, expiry_pack(wake, False)
                 self._rewind(out, KIND_RNR, psn, park=1, wake_tick=wake)
                 out.counts[CNT_RNR_WAITS] = 1
         if resume is not None and out.retire and out.retire.get("rewind"):
@@ -287,7 +301,7 @@ class RefQp:
             r["timer_armed"] = 0
         else:
             r["timer_armed"] = int(r["timeout"] != 0)
-            r["expiry_tick"] = (now + timeout_ticks(r["timeout"]) + 1) & TICK_MASK
+            r["expiry_tick"] = expiry_pack(now + timeout_ticks(r["timeout"]) + 1, r["timeout"] >= 25)
         mtu = 128 << self.common["mtu"]
         offset = ((psn - w.first_psn) & M) * mtu
         size = 8 if atomic else len(payload)

@@ -16,7 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from rqc_ref import (  # noqa: E402
     ACK, CNT_ACK_DROPS, CNT_REWINDS, CNT_RNR_WAITS, CNT_TIMEOUTS, ERR, ERR_LOCAL_LEN,
     ERR_LOCAL_PROT, ERR_RETRY_EXC, KIND_ACK, KIND_NAK, KIND_TIMEOUT, NAK, RDAT, RNR, RNR_TICKS,
-    RTS, ST_LOC_LEN, ST_LOC_PROT, ST_RETRY_EXC, UC, RefQp, Wqe, before, timeout_ticks,
+    RTS, ST_LOC_LEN, ST_LOC_PROT, ST_RETRY_EXC, UC, RefQp, Wqe, before, expiry_pack, timeout_ticks,
     ERR_REMOTE_NAK, ST_REM_ACCESS, ST_REM_INV, ST_REM_OP,
 )
 from sch_env import (  # noqa: E402
@@ -811,6 +811,52 @@ async def timeouts(dut):
     assert env.out[41]["err"] == [ERR_RETRY_EXC]
     assert env.out[41]["cqe"][-1]["status"] == ST_RETRY_EXC
     assert env.counts[("got", CNT_TIMEOUTS)] == 2
+
+
+@cocotb.test()
+async def long_timeouts(dut):
+    """Timeout code 15 fires after its full 2^15 ticks, not at 2^14. A QP with code 30 keeps its
+    expiry 2^30 + 1 ticks after its send, in the context's coarse form, and does not time out
+    within the run."""
+    tick, lead = 2, 1
+    env = await start(dut, tick=tick, lead=lead)
+    bound = 40
+    a = env.add_qp(RefQp(50, 5, una=0x300, nxt=0x301, timeout=15, retry=2,
+                         wqes=[(0, SEND, 1, 1, 0x300)]))
+    b = env.add_qp(RefQp(51, 6, una=0x400, nxt=0x401, timeout=30, retry=2,
+                         wqes=[(0, SEND, 1, 1, 0x400)]))
+    start_cycle = 20
+    env.notes.append((start_cycle, note(5, 50, 15)))
+    env.notes.append((start_cycle + 1, note(6, 51, 30)))
+    env.expect(50, a.timeout())
+    n = (start_cycle - 1) // tick
+    expected = (n + timeout_ticks(15) + 1) * tick - lead
+    await run_until(env, (n + timeout_ticks(14) + 2) * tick)
+    assert not [r for r in env.out[50]["retire"] if r["kind"] == KIND_TIMEOUT], "cut to code 14"
+    await run_until(env, expected + bound + 2)
+    got = [r["cycle"] for r in env.out[50]["retire"] if r["kind"] == KIND_TIMEOUT]
+    assert len(got) == 1 and expected <= got[0] <= expected + bound, (got, expected)
+    assert not env.out[51]["retire"], "code 30 timed out"
+    n = start_cycle // tick
+    assert env.ctx[51]["req"]["timer_armed"] == 1
+    assert env.ctx[51]["req"]["expiry_tick"] == expiry_pack(n + timeout_ticks(30) + 1, True), \
+        hex(env.ctx[51]["req"]["expiry_tick"])
+
+
+
+@cocotb.test()
+async def rnr_long_delays(dut):
+    """RNR NAKs with codes 0, 28 and 31 wait their full table delays, 160,000, 40,000 and 120,000
+    ticks, beyond the 32,767 ticks that a 16-bit tick could hold."""
+    env = await start(dut)
+    env.add_qp(RefQp(52, 7, una=0x500, nxt=0x508, rnr_retry=7,
+                     wqes=[(0, SEND, 1, 10, 0x501), (1, SEND, 1, 10, 0x507)]))
+    for i, code in enumerate((0, 28, 31)):
+        env.respond(52, 0x500, RNR << 5 | code, pkt=60 + i)
+    await wait_idle(env)
+    env.compare()
+    waits = [r["wake_tick"] for r in env.out[52]["retire"] if r["park"]]
+    assert waits == [160_000, 40_000, 120_000], waits
 
 
 @cocotb.test()

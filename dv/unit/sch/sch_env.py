@@ -363,7 +363,7 @@ class Env:
             self.drive("rqc_epoch_note_i", self.rqc_notes.popleft())
         else:
             self.drive("rqc_epoch_note_valid_i", 0)
-        self.drive("rqc_sch_tick_i", self.tick & 0xFFFF)
+        self.drive("rqc_sch_tick_i", self.tick & ((1 << 33) - 1))
         # context
         self.drive("sch_ctx_req_ready_i", 1)
         if self.ctx_rsps and self.ctx_rsps[0][0] <= cyc:
@@ -799,7 +799,7 @@ class Env:
         stops the walk unless the request answers it."""
         word = RETIRE.pack(act_idx=qp.req["act_idx"], qpn=qp.qpn, psn=psn, kind=kind, code=code,
                            rewind=rewind, epoch=qp.common["epoch"], park=park,
-                           wake_tick=wake_tick & 0xFFFF, peek=peek, answer=answer,
+                           wake_tick=wake_tick & ((1 << 33) - 1), peek=peek, answer=answer,
                            resume_psn=psn if resume_psn is None else resume_psn)
         expect = []
         i = qp.retire_ptr

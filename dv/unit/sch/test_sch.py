@@ -642,7 +642,7 @@ async def rnr_hold_and_park(dut):
     """An RNR NAK held in place, and one parked out of the active table and woken by the
     tick; a doorbell during the park does not bring the QP back early."""
     env = await start(dut, seed=41)
-    env.tick = 0xFFF0
+    env.tick = (1 << 33) - 0x10
     held = env.add_qp(Qp(130, RC, mtu=1, psn=0x500))
     parked = env.add_qp(Qp(131, RC, mtu=1, psn=0x900))
     for qp in (held, parked):
