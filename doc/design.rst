@@ -379,7 +379,7 @@ Parks on the transport timer
 
 A QP whose peer has stopped answering would otherwise keep its entry, its pinned line and up to ten
 store entries until its timeout, so eight such QPs fill the active table of the smallest build for
-as long as 67 ms. Such a QP leaves through the RNR park path, with its timeout taken early and its
+as long as their timeout, which code 31 makes about 2.4 hours. Such a QP leaves through the RNR park path, with its timeout taken early and its
 retransmission held until the expiry. The wheel cannot follow a QP out of the table, and the wake
 list can, so the expiry moves there.
 
