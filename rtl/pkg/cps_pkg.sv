@@ -397,7 +397,7 @@ package cps_pkg;
     logic [ExpiryValueW-1:0] value;
     logic [ExpiryValueW-1:0] now_low;
     logic [ExpiryValueW-1:0] ahead;
-    logic [ExpiryShift-1:0] high;
+    logic [ ExpiryShift-1:0] high;
     value   = expiry[ExpiryValueW-1:0];
     now_low = now[ExpiryValueW-1:0];
     ahead   = value - now_low;

@@ -111,8 +111,11 @@ module cps_rqc_decide
   assign bank_expiry = expiry_unpack(bank_i.expiry_tick, tick_i);
   assign timer_expiry = ev_i.exact ? exact_expiry : bank_expiry;
   // The context's own expiry is compared in its packed form, off the unpack path
-  assign timer_after_horizon = ev_i.exact ? tick_after(exact_expiry, horizon_i) :
-      expiry_after(bank_i.expiry_tick, horizon_i);
+  assign timer_after_horizon = ev_i.exact ? tick_after(
+      exact_expiry, horizon_i
+  ) : expiry_after(
+      bank_i.expiry_tick, horizon_i
+  );
   assign wake_tick = tick_i + ev_i.delay;
   assign next_epoch = common_i.epoch + 1'b1;
 
@@ -122,17 +125,22 @@ module cps_rqc_decide
   logic [  TimeW-1:0] park_expiry;
   logic [ExpiryW-1:0] park_expiry_packed;
   logic               park_ok;
-  logic             park_answered;
-  logic             park_late;
-  logic             park_room_context;
-  logic             park_room_wheel;
+  logic               park_answered;
+  logic               park_late;
+  logic               park_room_context;
+  logic               park_room_wheel;
 
-  assign park_late = bank_i.timer_armed & ev_i.exact & expiry_after(bank_i.expiry_tick, exact_expiry);
+  assign park_late = bank_i.timer_armed & ev_i.exact & expiry_after(
+      bank_i.expiry_tick, exact_expiry
+  );
   assign park_expiry = park_late ? bank_expiry : timer_expiry;
-  assign park_expiry_packed = (park_late | ~ev_i.exact) ? bank_i.expiry_tick :
-      expiry_pack(exact_expiry, coarse);
+  assign park_expiry_packed = (park_late | ~ev_i.exact) ? bank_i.expiry_tick : expiry_pack(
+      exact_expiry, coarse
+  );
   assign park_room_context = expiry_after(bank_i.expiry_tick, horizon_i + 1'b1);
-  assign park_room_wheel = ev_i.exact ? tick_after(exact_expiry, horizon_i + 1'b1) : park_room_context;
+  assign park_room_wheel = ev_i.exact ? tick_after(
+      exact_expiry, horizon_i + 1'b1
+  ) : park_room_context;
   assign park_ok = (bank_i.retry_left != '0) & (park_late ? park_room_context : park_room_wheel);
 
   // An ACK or NAK at or after una_psn for a QP parked on its timer shows that

@@ -165,7 +165,7 @@ module cps_rqc_exec
       sch_next_psn_q <= sch_rqc_next_psn_i;
       sch_sent_psn_q <= (sch_rqc_retx_i && !retx_ahead[PsnW-1]) ? sch_rqc_retx_end_i :
           sch_rqc_next_psn_i;
-      sch_retx_q     <= sch_rqc_retx_i;
+      sch_retx_q <= sch_rqc_retx_i;
     end
   end
 

@@ -462,23 +462,23 @@ module cps_sch_adm
 
   // Table updates
   always_comb begin
-    adm_load_o                     = '0;
-    adm_load_o.fixed.svc           = rsp_qpc.common.svc;
-    adm_load_o.fixed.mtu           = rsp_qpc.common.mtu;
-    adm_load_o.fixed.pkey_index    = rsp_qpc.common.pkey_index;
-    adm_load_o.fixed.remote_qpn    = rsp_qpc.common.remote_qpn;
-    adm_load_o.fixed.ahn           = rsp_qpc.common.ahn;
-    adm_load_o.fixed.pd            = rsp_qpc.common.pd;
+    adm_load_o = '0;
+    adm_load_o.fixed.svc = rsp_qpc.common.svc;
+    adm_load_o.fixed.mtu = rsp_qpc.common.mtu;
+    adm_load_o.fixed.pkey_index = rsp_qpc.common.pkey_index;
+    adm_load_o.fixed.remote_qpn = rsp_qpc.common.remote_qpn;
+    adm_load_o.fixed.ahn = rsp_qpc.common.ahn;
+    adm_load_o.fixed.pd = rsp_qpc.common.pd;
     adm_load_o.fixed.max_rd_atomic = (rsp_qpc.req.max_rd_atomic > 5'(MaxRdAtomic)) ?
         5'(MaxRdAtomic) : rsp_qpc.req.max_rd_atomic;
-    adm_load_o.fixed.sq_base       = rsp_qpc.req.sq_base;
-    adm_load_o.fixed.sq_log_size   = rsp_qpc.req.sq_log_size;
-    adm_load_o.epoch               = rsp_qpc.common.epoch;
-    adm_load_o.sq_pi               = rsp_qpc.req.sq_pi;
-    adm_load_o.sq_ci               = rsp_qpc.req.sq_ci;
-    adm_load_o.fixed.timeout       = rsp_qpc.req.timeout;
-    adm_load_o.next_psn            = rsp_qpc.req.next_psn;
-    adm_load_o.una_psn             = rsp_qpc.req.una_psn;
+    adm_load_o.fixed.sq_base = rsp_qpc.req.sq_base;
+    adm_load_o.fixed.sq_log_size = rsp_qpc.req.sq_log_size;
+    adm_load_o.epoch = rsp_qpc.common.epoch;
+    adm_load_o.sq_pi = rsp_qpc.req.sq_pi;
+    adm_load_o.sq_ci = rsp_qpc.req.sq_ci;
+    adm_load_o.fixed.timeout = rsp_qpc.req.timeout;
+    adm_load_o.next_psn = rsp_qpc.req.next_psn;
+    adm_load_o.una_psn = rsp_qpc.req.una_psn;
 
     // A woken QP resumes inside its head WQE
     if (rsp_qpc.req.rnr_wait) begin
@@ -521,8 +521,9 @@ module cps_sch_adm
   // the entry is free waits at the head of the note queue.
   assign wake_push_o = (state_q == SeqExLockWait) & ctx_sch_rsp_valid_i & exit_q.park;
   assign wake_push_qpn_o = qpn_q;
-  assign wake_push_tick_o = (rsp_ok & same_qp) ? expiry_unpack(rsp_qpc.req.expiry_tick, tick_i) :
-      exit_q.wake_tick;
+  assign wake_push_tick_o = (rsp_ok & same_qp) ? expiry_unpack(
+      rsp_qpc.req.expiry_tick, tick_i
+  ) : exit_q.wake_tick;
 
   assign adm_alloc_valid_o = start_admit;
   assign adm_alloc_idx_o = free_idx_i;

@@ -62,29 +62,29 @@ module cps_sch_recov
     output logic [        3:0] exit_started_o,
 
     // Retransmissions in progress, for the SQD boundary
-    output logic [ActEntries-1:0]      retx_active_o,
+    output logic [ActEntries-1:0]               retx_active_o,
     output logic [ActEntries-1:0][WqeListW-1:0] started_o
 );
 
-  logic [ActEntries-1:0][ PsnW-1:0] head_first_q;
-  logic [ActEntries-1:0]            retx_active_q;
-  logic [ActEntries-1:0][ PsnW-1:0] retx_end_q;
-  logic [ActEntries-1:0][TimeW-1:0] wake_tick_q;
+  logic [ActEntries-1:0][    PsnW-1:0] head_first_q;
+  logic [ActEntries-1:0]               retx_active_q;
+  logic [ActEntries-1:0][    PsnW-1:0] retx_end_q;
+  logic [ActEntries-1:0][   TimeW-1:0] wake_tick_q;
   logic [ActEntries-1:0][WqeListW-1:0] started_q;
-  logic [ActEntries-1:0]            woken_q;
-  logic [     TimeW-1:0]            tick_q;
+  logic [ActEntries-1:0]               woken_q;
+  logic [     TimeW-1:0]               tick_q;
 
   // Loads and head frees reach the entries a cycle late, which keeps the
   // admission arithmetic, the store lookup and the increment off the
   // per-entry enables. Both keep their order, and the walker's view takes a
   // pending value.
-  logic                             load_q;
-  logic [   EntIdxW-1:0]            load_idx_q;
-  logic [      PsnW-1:0]            load_first_q;
-  logic                             head_free_q;
-  logic [   EntIdxW-1:0]            head_free_idx_q;
-  logic [      PsnW-1:0]            head_free_last_q;
-  logic [      PsnW-1:0]            head_free_first;
+  logic                                load_q;
+  logic [   EntIdxW-1:0]               load_idx_q;
+  logic [      PsnW-1:0]               load_first_q;
+  logic                                head_free_q;
+  logic [   EntIdxW-1:0]               head_free_idx_q;
+  logic [      PsnW-1:0]               head_free_last_q;
+  logic [      PsnW-1:0]               head_free_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,8 +212,9 @@ module cps_sch_recov
   // A rewind is in progress from its epoch note until the retransmission ends
   assign psn_retx_o = rewind_wait_o[psn_idx_i] | retx_active_q[psn_idx_i];
   assign psn_retx_end_o = retx_end_q[psn_idx_i];
-  // The context keeps four bits, which a park without READs outstanding never exceeds
-  assign exit_started_o = (started_q[exit_idx_i] > WqeListW'(15)) ? 4'd15 : started_q[exit_idx_i][3:0];
+  // The context keeps four bits, so a longer count saturates
+  assign exit_started_o = (started_q[exit_idx_i] > WqeListW'(15)) ? 4'd15 :
+      started_q[exit_idx_i][3:0];
   assign retx_active_o = retx_active_q;
   assign started_o = started_q;
 

@@ -189,7 +189,7 @@ module cps_sch_table
   logic           [ActEntries-1:0]                rnr_wait;
   logic           [   EntIdxW-1:0]                park_idx;
   logic           [ActEntries-1:0]                retx_active;
-  logic           [ActEntries-1:0][  WqeListW-1:0] retx_started;
+  logic           [ActEntries-1:0][ WqeListW-1:0] retx_started;
 
   // ---------------------------------------------------------------------------
   // Event decode
@@ -581,8 +581,8 @@ module cps_sch_table
   end
 
   // Go-back-N state
-  logic [TimeW-1:0] exit_wake_tick;
-  logic [      3:0] exit_started;
+  logic [   TimeW-1:0] exit_wake_tick;
+  logic [         3:0] exit_started;
   logic [WqeListW-1:0] rewind_started;
 
   assign rewind_started = WqeListW'(send_idx_q[rewind_idx] - retire_idx_q[rewind_idx]) +

@@ -92,7 +92,7 @@ module cps_sch_wake
     assign pop_here  = wake_fire & (due_slot == SlotW'(i));
 
     // Due once the tick is at or past the wake tick, across the wrap
-    assign distance = tick_i - tick_q[i];
+    assign distance  = tick_i - tick_q[i];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
