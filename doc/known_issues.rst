@@ -70,6 +70,13 @@ failing CI.
        unanswered, although the peer resends them on each timeout.
        ``duplicate_read_behind_atomics`` posts that pattern on its own and passes, so the trigger
        is not known yet.
+   * - ``lossy_random_rd`` on its CI seed
+     - The wire check reports that engine A's responder sent an ACK at PSN 24 ahead of the owed
+       response of the READ that ends at PSN 24. The test passes on the previous version's tree, so
+       the request stream that the requester sends now, with the range sent before a rewind kept
+       and repeated NAKs dropped, leads to it. Whether the responder sent the ACK out of order or
+       the check's rule for ACKs behind a duplicate READ is too tight (see "Duplicate READs and the
+       order of responses" below) has not been traced.
    * - ``rd_intake_ninth_qp``
      - Eight QPs hold the read responder's eight QP header entries with READs whose responses
        wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill

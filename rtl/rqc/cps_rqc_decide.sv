@@ -232,8 +232,11 @@ module cps_rqc_decide
 
           // An ACK past the retransmission's send point retires through a
           // rewind to the PSN after it, which also moves the send point there.
-          // The NAK form of the request covers the same WQEs.
-          if (ev_i.kind == EvAck && ack_ahead) begin
+          // The NAK form of the request covers the same WQEs. While an implicit
+          // NAK holds una_psn at an unanswered READ or atomic, the walker would
+          // turn that rewind into a second one for the same gap, so the ACK
+          // goes the usual way and the stop stage drops it.
+          if (ev_i.kind == EvAck && ack_ahead && !bank_i.implicit_nak) begin
             dec_retire_req_o.kind   = AckKindNak;
             dec_retire_req_o.code   = NakPsnSeqError;
             dec_retire_req_o.psn    = ev_i.psn + 1'b1;
