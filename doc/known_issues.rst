@@ -70,16 +70,16 @@ failing CI.
        unanswered, although the peer resends them on each timeout.
        ``duplicate_read_behind_atomics`` posts that pattern on its own and passes, so the trigger
        is not known yet.
-   * - ``lossy_random_rd`` on its CI seed and on seed 2
+   * - ``lossy_random_rd`` on its CI seed
      - The test passes on the previous version's tree and fails since the requester keeps the range
-       sent before a rewind and drops repeated NAKs. On both seeds the shadow model reports that
-       engine B's QP 203 goes back to its ``una_psn`` (PSN 0xFFFFFE or 2) a few microseconds or
-       less after its last request, with no NAK or timeout to explain it. A first run also reported
-       that engine A's responder sent an ACK at PSN 24 ahead of the owed response of the READ that
-       ends there. One cause was found and fixed (an ACK past the send point rewound a second time
-       to a READ already rewound to), and the shadow now judges a repeated NAK by its engine's
-       send point on the wire. The remaining rewinds have not been traced, so it is not known yet
-       whether the engine or the shadow is wrong. Seed 3 passes.
+       sent before a rewind and drops repeated NAKs. The wire check reports that engine A's
+       responder sent an ACK at PSN 24 ahead of the owed response of the READ that ends at PSN 24,
+       so the new request stream leads to it. One requester cause was found and fixed on the way
+       (an ACK past the send point rewound a second time to a READ already rewound to). Whether
+       the responder sent the ACK out of order or the check's rule for ACKs behind a duplicate READ
+       is too tight (see "Duplicate READs and the order of responses" below) has not been traced.
+       Seed 3 passes. Seed 2 failed before that fix with rewinds of engine B's QP 203 that the
+       shadow model could not explain, and was not run again after it.
    * - ``rd_intake_ninth_qp``
      - Eight QPs hold the read responder's eight QP header entries with READs whose responses
        wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill

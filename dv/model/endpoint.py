@@ -620,11 +620,9 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         if kind == pk.AETH_NAK and syndrome == pk.AETH_NAK << 5 and qp.rnr_wait and psn == qp.r["una_psn"]:
             self.count("CntAckDrops")
             return
-        # The same NAK again while its retransmission is under way is not a new loss. A shadow
-        # judges that from the send point its engine has reached on the wire.
-        point = qp.r["next_psn"] if self.timers or qp.engine_next is None else qp.engine_next
+        # The same NAK again while its retransmission is under way is not a new loss
         if (kind == pk.AETH_NAK and syndrome == pk.AETH_NAK << 5 and psn == qp.r["una_psn"]
-                and pk.psn_diff(qp.sent_end, point) > 0):
+                and pk.psn_diff(qp.sent_end, qp.r["next_psn"]) > 0):
             self.count("CntAckDrops")
             return
         # a response beyond an unanswered READ or atomic is an implicit NAK for it, but an error NAK

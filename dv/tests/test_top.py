@@ -52,8 +52,8 @@ KNOWN.update({
     "nak_held_in_queue": "the first retransmission leaves about 460 cycles after the NAK, against 64 plus one "
                          "host read",
     "lossy_random_atomics": "one engine's responder stops answering on both QPs part way through the run",
-    "lossy_random_rd": "since the requester keeps the range sent before a rewind, the shadow model finds rewinds "
-                       "of B's requester that no NAK or timeout explains",
+    "lossy_random_rd": "since the requester keeps the range sent before a rewind, the wire check finds an ACK at a "
+                       "READ's last PSN sent ahead of that READ's owed response",
     "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
                           "header entries, and the receive stream waits behind it",
     "rd_intake_full_dup_read": "a duplicate READ that finds the read-response window full waits at intake, and "
