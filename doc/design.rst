@@ -143,8 +143,10 @@ Send path
 ---------
 
 The scheduler serves ready active QPs round robin, one packet per turn. A QP is ready when it has a
-WQE to send, fewer than 256 packets are outstanding, fewer than eight WQEs are sent and unretired, and
-no fence, READ and atomic limit or RNR wait holds it.
+WQE to send, fewer than 256 packets are outstanding, fewer than eight WQEs besides its outstanding
+READs and atomics are sent and unretired, and no fence, READ and atomic limit or RNR wait holds it.
+The READs and atomics are bounded by the initiator depth (up to 16) instead, so a QP lists at most
+26 WQEs and the list counters are five bits wide.
 
 The WQE store holds 160 WQEs of 64 B from prefetch until an ACK retires them. Each active QP
 prefetches up to two WQEs with one 256 B read. That read brings both 128 B ring slots, and the DMA
@@ -302,6 +304,19 @@ is a sent READ or atomic that starts before ``p``, its responses were lost, so t
 to its resume point instead: the request's ``resume_psn`` (requester completion's old ``una_psn``)
 if that lies inside the READ, and its first PSN otherwise.
 
+A second rewind during a retransmission keeps the first one's end. Requester completion checks
+ACKs and sequence-error and RNR NAKs against that end, which the next-PSN lookup returns beside the
+live send point (``sch_rqc_retx_end``, valid while ``sch_rqc_retx`` is set). An ACK past the send
+point would retire WQEs that the rewind made unsent again, and a retirement never moves the send
+point, so requester completion sends it as a rewind to the PSN after the ACK instead. The walker
+counts a WQE as sent for a rewind request when its first PSN lies before the request's PSN, since
+only a WQE sent once can start there. Before it frees such a WQE it waits until no packet of the
+entry is in the segmenter, and the free also takes the WQE off the unsent and landed counts. The
+rewind that follows sets the send pointer, ``next_psn`` and the offset from the new head as usual.
+The same path serves a NAK that lies past the send point. A sequence-error NAK at ``una_psn`` while
+``sch_rqc_retx`` is set (from the epoch note until the retransmission ends) repeats the loss being
+resent, and is dropped.
+
 Every packet cut below the end of the retransmission is a retransmission. Its job goes to the
 builder's retransmission queue and its payload read carries ``retx``. The WQE itself stays in the
 store, so a retransmission costs one host read, of its payload. An inline WQE whose payload was
@@ -374,10 +389,13 @@ completion asks for it with ``park``, the scheduler parks the QP instead:
 
 1. A slot of the 16-entry wake list is reserved at the rewind.
 2. The entry leaves the table as soon as no packet of it is in flight. Its store entries are freed,
-   and the exit writes ``next_psn``, ``send_idx`` and ``send_offset`` (the resume point),
-   ``rnr_wait`` and the wake tick in ``expiry_tick`` into the requester bank, then unpins the line.
-3. The QPN and wake tick go into the wake list. When the tick reaches the wake tick, the wake list
-   hands the QPN to admission, which readmits it like a doorbell and resumes it at the saved point.
+   and the exit writes ``next_psn``, ``send_idx`` and ``send_offset`` (the resume point) and
+   ``rnr_wait`` into the requester bank, then unpins the line. Requester completion has already
+   written the wake tick into ``expiry_tick`` under its lock.
+3. The QPN and the wake tick read from the context go into the wake list while the exit holds the
+   lock. When the tick reaches the wake tick, the wake list hands the QPN to admission, which
+   readmits it like a doorbell and resumes it at the saved point. A wake note that reaches
+   admission before the exit has freed the entry waits at the head of the note queue.
 
 Admission checks ``rnr_wait`` and ``expiry_tick`` in the context, so a doorbell that arrives during
 the wait does not bring the QP back early. The doorbell's new producer index is in the context and
@@ -391,7 +409,7 @@ Parks on the transport timer
 
 A QP whose peer has stopped answering would otherwise keep its entry, its pinned line and up to ten
 store entries until its timeout, so eight such QPs fill the active table of the smallest build for
-as long as 67 ms. Such a QP leaves through the RNR park path, with its timeout taken early and its
+as long as their timeout, which code 31 makes about 2.4 hours. Such a QP leaves through the RNR park path, with its timeout taken early and its
 retransmission held until the expiry. The wheel cannot follow a QP out of the table, and the wake
 list can, so the expiry moves there.
 
@@ -417,14 +435,27 @@ list can, so the expiry moves there.
 5. From there the RNR park path does the rest: the rewind to ``una_psn``, the exit with the resume
    point and the push into the wake list at the expiry tick.
 
-A late answer ends the park early. When a lane finds the QP out of the table with ``timer_park``
-set and an ACK or NAK at or after ``una_psn``, it clears ``timer_park``, sets ``expiry_tick`` to the
-current tick and sends the QPN to the wake list (``rqc_sch_wake``). The wake list offers it to
-admission ahead of its slots, and admission now finds the wait over. The early wake also frees the
-QP's slot. Left to fire at the expiry, such a slot would hold its place for the whole timeout (up
-to 67 ms), the list would fill, and a QP whose park then found no slot would wait in place until
-its expiry. The resent packets are duplicates at the responder, whose ACK then retires the WQEs through the normal
-path, so we never need the store of a QP that is not resident.
+A late answer ends the park early. When a lane finds ``timer_park`` set and an ACK or NAK at or
+after ``una_psn``, it clears ``timer_park``, sets ``expiry_tick`` to the current tick and sends the
+QPN to the scheduler (``rqc_sch_wake``), with the entry index when the context still shows the QP
+active. The lane holds the QP's lock while it does this, so the entry cannot change hands. Where
+the wake lands depends on how far the park has gone:
+
+- The QP is out of the table. Its wake list slot is marked due at once, and the wake note goes to
+  admission, which now finds the wait over. Each slot has its own mark, so any number of early
+  wakes can wait together, and the slot is freed when its note goes out.
+- The entry is still leaving. Nothing has to happen in the scheduler, because the exit takes the
+  wake tick from the context it locks, not from the rewind, and pushes the slot while it holds that
+  lock. An answer decided before the exit's lock therefore gives a slot that is due at once, and one
+  decided after it finds the slot already in the list.
+- The park found the wake list full and waits in place. The wake clears the entry's hold. If the
+  park's rewind has not landed yet, the entry keeps the wake until it does, so the rewind then
+  starts no hold.
+
+If the park's rewind has not reached the scheduler yet, the answer can still lie inside the range
+sent, and it is then also applied like any ACK or NAK. The resent packets are duplicates at the
+responder, whose ACK then retires the WQEs through the normal path, so we never need the store of a
+QP that is not resident.
 
 Parking costs a lock, the rewind, the exit, and later an admission, a WQE fetch and a payload read,
 so a QP parks only once another QP waits for an entry and only after it has waited eight to nine
@@ -1069,6 +1100,15 @@ reached, writes it into the context's ``expiry_tick`` and moves the entry to the
 expiry, or 31 ticks ahead again, now marked not exact. Later checks read the expiry from the context,
 so a stale bucket bit is checked and ignored. A QP that keeps sending keeps moving its bit ahead,
 so a long timeout costs no lock at all until 31 ticks pass without a send.
+
+Ticks are 33 bits wide, so the longest timeout (code 31, 2^31 ticks) and the longest RNR delay
+(160,000 ticks) stay inside half the counter's range. The wheel itself stores no tick per entry,
+so only the tick counter, the events and the scheduler's wake ticks grew. The context has room for
+27 bits of ``expiry_tick``. Timeouts up to code 24 and every RNR wake keep the low 26 bits of
+their tick, which the decision compares against the low bits of the current tick. Codes 25 to 31
+keep tick bits 32:7 rounded up, a step of 128 ticks that is negligible next to 2^25 ticks. A
+compare in this form is a 26-bit subtraction, so it costs less than the full tick, and only the
+park and the rehome rebuild a full tick from it.
 
 A bucket is scanned ``RECOVERY_LEAD`` cycles before its tick begins. Its bits move to a due set, and
 the lowest due entry goes to the intake as a timer check. A send note, restart or stop of the entry

@@ -767,20 +767,22 @@ Bits       Field            Meaning
 188:158    send_offset      byte offset within it (engine)
 189        active           the QP holds a scheduler entry (engine)
 198:190    act_idx          that entry (engine)
-203:199    rd_atomic_out    unused; the scheduler counts outstanding READs and atomics
-207:204    max_rd_atomic    initiator depth
-210:208    retry_init       transport retry count
-213:211    rnr_retry_init   RNR retry count, 7 is unlimited
-216:214    retry_left       (engine)
-219:217    rnr_retry_left   (engine)
-224:220    timeout          IBA local ACK timeout code
-225        rnr_wait         parked for an RNR wait until ``expiry_tick`` (engine)
-226        timer_armed      (engine)
-242:227    expiry_tick      (engine)
-243        implicit_nak     an implicit NAK was taken and ``una_psn`` has not moved since
+203:199    max_rd_atomic    initiator depth, 0 to 16 (0 acts as 1, above 16 as 16)
+206:204    retry_init       transport retry count
+209:207    rnr_retry_init   RNR retry count, 7 is unlimited
+212:210    retry_left       (engine)
+215:213    rnr_retry_left   (engine)
+220:216    timeout          IBA local ACK timeout code
+221        rnr_wait         parked for an RNR wait until ``expiry_tick`` (engine)
+222        timer_armed      (engine)
+249:223    expiry_tick      expiry or wake tick (engine). With bit 26 clear, bits 25:0 are tick
+                            bits 25:0 of a tick less than 2^25 ticks from now. With bit 26
+                            set, bits 25:0 are tick bits 32:7, rounded up, which the
+                            engine uses for timeout codes 25 to 31
+250        implicit_nak     an implicit NAK was taken and ``una_psn`` has not moved since
                             (engine)
-244        timer_park       parked with its transport timeout taken early (engine)
-248:245    park_started     WQEs from ``send_idx`` that a parked QP had started (engine)
+251        timer_park       parked with its transport timeout taken early (engine)
+255:252    park_started     WQEs from ``send_idx`` that a parked QP had started (engine)
 =========  ===============  ==========================================================
 
 Responder bank:
@@ -1266,7 +1268,8 @@ All PSN arithmetic is modulo 2^24. An ACK with PSN ``p`` is taken when ``p`` lie
 ``next_psn - 1``. Every other ACK or NAK is dropped and counted in ``ACK_DROPS``, and so is any ACK
 or NAK for a QP that is not RC or not in RTS or SQD. A dropped ACK or NAK changes nothing. For
 example, with ``una_psn`` 0xFFFFFE and ``next_psn`` 0x000003, ACKs at 0xFFFFFD to 0x000002 are
-taken and an ACK at 0x000003 or 0xFFFFFC is dropped.
+taken and an ACK at 0x000003 or 0xFFFFFC is dropped. During a retransmission the range of ACKs,
+sequence-error NAKs and RNR NAKs ends at the highest PSN sent instead (see `Go-back-N rewind`_).
 
 The MSN and the credit count of the AETH are not checked. The responder of this engine always
 advertises an invalid credit count, and the requester never waits for credits.
@@ -1362,11 +1365,23 @@ memory (an inline WQE is read again with its payload). A rewind counts one in ``
 rewind completes no WQE, so the WQE that holds ``p`` gets its CQE only when a later ACK covers its
 last PSN.
 
-After a rewind to ``p``, ``next_psn`` is ``p`` again and moves on as the retransmission is sent.
-An ACK or NAK for a packet that was sent before the rewind, at or beyond the point the
-retransmission has reached, is therefore out of range and dropped. A later ACK covers it once the
-retransmission gets there. A sequence-error NAK that the link repeats after its rewind is taken
-again if its PSN is still in range, and rewinds again.
+After a rewind to ``p``, ``next_psn`` is ``p`` again and moves on as the retransmission is sent,
+but the range that ACKs, sequence-error NAKs and RNR NAKs are checked against still ends at the
+highest PSN sent before the rewind. An ACK for a packet sent before the rewind retires the WQEs it
+covers and moves ``una_psn`` as usual, also when the retransmission has not reached it yet. The
+retransmission then goes on from the PSN after the ACK, which costs no retry and counts no rewind
+(the epoch advances, as for any move of the send point). For example, with WRITEs at PSNs 0x600
+to 0x60B sent and a rewind to 0x600, an ACK at 0x607 that arrives while the retransmission is at
+0x602 completes the WQEs up to 0x607 and the QP sends 0x608 to 0x60B again. A NAK at a PSN up to
+the highest sent rewinds there in the same way. Error NAKs, READ responses and atomic ACKs are
+still checked against ``next_psn``, and so is every response while the QP is parked or waits out
+an RNR NAK.
+
+A sequence-error NAK whose PSN equals ``una_psn`` is not taken as a new loss while a rewind is in
+progress, that is from the rewind until the retransmission has passed the highest PSN sent before
+it. It is dropped and counted in ``ACK_DROPS``, spends no retry and does not rewind again. A NAK
+that the link duplicates is the usual case. Once the retransmission has passed that point, the
+same NAK is taken again.
 
 A sequence-error NAK is ignored, and counted in ``ACK_DROPS``, when its PSN equals ``una_psn``
 while an RNR wait is armed (``rnr_wait`` set and the wake tick not reached). Without this rule, a
@@ -1380,8 +1395,7 @@ An RNR NAK that does not exhaust its count sets ``rnr_wait``, stops the transpor
 in ``RNR_WAITS`` and rewinds to ``p`` as above, except that nothing is sent for the QP until the
 timer tick reaches the wake tick, which is the tick of the NAK plus the delay from the table below.
 The delay is the IBA RNR NAK timer value of the AETH's five-bit code, converted to ticks of
-4.096 us and rounded up, so it scales with ``TIMER_TICK`` like the ACK timeout. Values beyond the
-tick counter's half range are cut to 32,767 ticks. While a QP waits it may give up its scheduler
+4.096 us and rounded up, so it scales with ``TIMER_TICK`` like the ACK timeout. While a QP waits it may give up its scheduler
 entry, so sixteen or more QPs waiting at once never keep another QP from sending. A QP that has
 given up its entry has nothing outstanding for the range check (``next_psn`` counts as
 ``una_psn``), so until it is readmitted at its wake tick only an ACK at ``una_psn - 1`` is taken and
@@ -1399,7 +1413,7 @@ every other ACK or NAK is dropped.
      - Ticks
    * - 0
      - 655.36
-     - 32,767
+     - 160,000
      - 16
      - 2.56
      - 625
@@ -1474,36 +1488,37 @@ every other ACK or NAK is dropped.
      - 157
      - 28
      - 163.84
-     - 32,767
+     - 40,000
    * - 13
      - 0.96
      - 235
      - 29
      - 245.76
-     - 32,767
+     - 60,000
    * - 14
      - 1.28
      - 313
      - 30
      - 327.68
-     - 32,767
+     - 80,000
    * - 15
      - 1.92
      - 469
      - 31
      - 491.52
-     - 32,767
+     - 120,000
 
 Transport timer
 ~~~~~~~~~~~~~~~
 
 Time is counted in ticks. The tick counter starts at 0 when reset ends and advances by one every
 ``TIMER_TICK`` cycles (a value of 0 counts as 1). At the reset value of 1,365 cycles a tick is
-4.095 us at 333 MHz, the 4.096 us unit of the IBA local ACK timeout. Tick values are 16 bits and
-compared across their wrap, so an expiry or wake tick must lie less than 32,768 ticks ahead.
+4.095 us at 333 MHz, the 4.096 us unit of the IBA local ACK timeout. The tick counter is 33 bits
+wide and compared across its wrap, so every expiry and wake tick lies well inside half its range.
 
 The QP's ``timeout`` code ``t`` gives an ACK timeout of 2^t ticks. Code 0 means no timer, and codes
-above 14 are taken as 14 (67 ms at the default tick). A restart at tick ``N`` sets the expiry tick
+1 to 31 are all taken in full, so code 31 is 2^31 ticks (about 2.4 hours at the default tick). A
+restart at tick ``N`` sets the expiry tick
 to ``N + 2^t + 1``, so the timeout never ends early. The timer of a QP restarts on each of these
 events:
 
@@ -1561,6 +1576,13 @@ WRITEs of two packets each outstanding (PSNs 100 to 103), and then receives the 
 PSN 103, sends PSNs 100 to 103 again, and both WRITEs complete with the ACK of the resent packets.
 Any other response to a parked QP is dropped.
 
+The same holds from the moment the park is decided, not only once the QP has left the scheduler.
+An ACK or NAK that arrives while the QP is still leaving its entry, a second one before the QP is
+admitted again, and one that arrives while a park that found the wake list full waits in place
+each wake the QP, and none leaves it to wait for its expiry. One that arrives before the
+scheduler has rewound the QP and that lies inside the range sent is applied as it would be to an
+active QP, and it wakes the QP as well.
+
 Scheduler completions
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1611,7 +1633,9 @@ error.
 
 A READ or atomic is outstanding from its request until its WQE is retired. A new READ or atomic is
 not sent while the QP already has ``max_rd_atomic`` of them outstanding (a ``max_rd_atomic`` of 0
-acts as 1). A WQE with ``fence`` set is not started while any earlier READ or atomic of its QP is
+acts as 1, and one above 16 as 16). READs and atomics do not count toward the eight sent and
+unacknowledged WQEs a QP may have, so a QP can have 16 of them outstanding against a responder
+that grants 16 resources, besides up to eight SENDs and WRITEs. A WQE with ``fence`` set is not started while any earlier READ or atomic of its QP is
 outstanding. Other WQEs, earlier SENDs and WRITEs that are not yet acknowledged included, never
 hold up a fenced WQE. Both holds keep the QP's later WQEs waiting too, because WQEs are sent in
 send-queue order.

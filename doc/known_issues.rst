@@ -120,7 +120,8 @@ Targets
        by about 240 ps on paths from ``dbc_sch_defer_pending_i`` into the active table's drain
        indices (``make synth-sch``), whose input comes from a flop inside the engine. Requester
        completion alone met the clock by 76.7 ps before the parks joined it (``make synth-rqc``,
-       not run again since).
+       not run again since). The 33-bit ticks, the range kept during a retransmission and the
+       five-bit WQE list counters were added after these runs and have not been synthesized.
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
@@ -227,12 +228,7 @@ Weaknesses found by review, by tests and by reading the design
      - A park takes the timeout early, so it counts in ``TIMEOUTS`` even when the peer's ACK then
        comes before the expiry, although that ACK reloads the retry count. The ACK wakes the QP at
        once, but the WQEs are retired only by the ACK of the resent packets, a round trip later,
-       and the packets it covered are sent twice. A response that comes while the parked QP is
-       still leaving its entry is dropped, and the QP then waits for its expiry. The wake list
-       holds one early wake, so a second one that comes before admission takes the first is
-       dropped and that QP waits for its expiry too. A park that finds the wake list full at the
-       rewind waits in place, and the answers that come during that wait lie outside the rewound
-       range and are dropped, so the QP sends again only at its expiry. A QP with a READ or atomic
+       and the packets it covered are sent twice. A QP with a READ or atomic
        outstanding, or one draining for SQD, waits in place. A QP woken early does not park again
        before one of its WQEs retires, so if its peer stops answering after the wake it keeps its
        entry until it times out in place. The shadow model knows nothing of
@@ -248,7 +244,9 @@ Weaknesses found by review, by tests and by reading the design
        (8 Kbit of macros), more than the SRAM budget has left once the read response window
        joins, so they stay in flops. The SQD drain boundary adds 17 bits per entry (1.1 Kbit at the
        default build). Parks on the transport timer add 664 bits to the scheduler and 384 to the
-       timer wheel at the default build, counted from the RTL, not from a synthesis report.
+       timer wheel at the default build. The 33-bit wake ticks of the entries and the wake list
+       add 1,360 bits, and the five-bit WQE list counters 320, all counted from the RTL, not from
+       a synthesis report.
    * - Early start assumes a steady host
      - A retransmission starts once a quarter as many payload beats have landed as are still to
        come, and the lead then absorbs about one idle R cycle for every four beats still to come.
@@ -353,10 +351,6 @@ Weaknesses found by review, by tests and by reading the design
      - The doorbell unit's locks carry the line and data of its previous request, and unlocks
        from the doorbell unit and the responder carry write data. Only the fields that
        ``design.rst`` lists are zero and checked.
-   * - Initiator depth of 16
-     - ``max_rd_atomic`` is four bits wide, so a QP can have at most 15 READs and atomics
-       outstanding although a responder can grant 16 resources. ``reads_outstanding`` therefore
-       posts sixteen READs per QP with an initiator depth of 15.
    * - Duplicate READs and the order of responses
      - An ACK queued before a duplicate READ arrived may still leave ahead of its responses, so the
        wire checker holds an ACK or NAK behind them only when it shows that it was made after the

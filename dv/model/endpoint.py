@@ -127,7 +127,6 @@ class Qp:
     held_recv: tuple = None
     drain_reported: bool = False
     local_error: tuple = None
-    rewind_psn: int = None
 
 
 class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
@@ -612,11 +611,15 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         # An ACK may repeat the last acknowledged PSN; a NAK names an unacknowledged one
         low = -1 if kind == pk.AETH_ACK else 0
         ahead = pk.psn_diff(psn, qp.r["una_psn"])
-        # The range ends at the highest PSN sent, also while a rewind resends, so an ACK of a
-        # packet sent before the rewind still retires its WQEs.
-        # A QP parked for an RNR wait has nothing outstanding for the range check. The model takes
-        # every waiting QP as parked, as the engine does while its wake list has room.
-        sent = 0 if qp.rnr_wait else pk.psn_diff(qp.sent_end, qp.r["una_psn"])
+        # An ACK, sequence-error NAK or RNR NAK may reach the highest PSN sent, also while a
+        # rewind has moved the send point back. Other NAKs keep to the send point, which a shadow
+        # cannot see, so tests that lose packets at random do not compare the counts that depend
+        # on it. A QP parked for an RNR wait has nothing outstanding for the range check. The
+        # model takes every waiting QP as parked, as the engine does while its wake list has room.
+        code = syndrome & 0x1F
+        wide = kind in (pk.AETH_ACK, pk.AETH_RNR) or code == pk.NAK_PSN_SEQ
+        top = qp.r["next_psn"] if self.timers and not wide else qp.sent_end
+        sent = 0 if qp.rnr_wait else pk.psn_diff(top, qp.r["una_psn"])
         if (qp.c["svc"] != SVC_RC or qp.state not in (RTS, SQD) or kind not in (pk.AETH_ACK, pk.AETH_RNR, pk.AETH_NAK)
                 or not low <= ahead < sent):
             self.count("CntAckDrops")
@@ -624,8 +627,9 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         if kind == pk.AETH_NAK and syndrome == pk.AETH_NAK << 5 and qp.rnr_wait and psn == qp.r["una_psn"]:
             self.count("CntAckDrops")
             return
-        # a sequence NAK repeated for the rewind in progress is no new loss
-        if syndrome == pk.AETH_NAK << 5 and psn == qp.rewind_psn == qp.r["una_psn"]:
+        # The same NAK again while its retransmission is under way is not a new loss
+        if (kind == pk.AETH_NAK and syndrome == pk.AETH_NAK << 5 and psn == qp.r["una_psn"]
+                and pk.psn_diff(qp.sent_end, qp.r["next_psn"]) > 0):
             self.count("CntAckDrops")
             return
         # a response beyond an unanswered READ or atomic is an implicit NAK for it, but an error NAK
@@ -645,8 +649,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         if kind == pk.AETH_RNR:
             self._rnr_nak(qp, psn, code)
         elif code == pk.NAK_PSN_SEQ:
-            if self._retry(qp, psn):
-                qp.rewind_psn = psn
+            self._retry(qp, psn)
         else:
             self._fail_head(qp, {pk.NAK_INVALID_REQ: ST_REM_INV_REQ, pk.NAK_REMOTE_ACCESS: ST_REM_ACCESS,
                                  4: ST_REM_INV_REQ}.get(code, ST_REM_OP))
@@ -767,7 +770,6 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             return False
         qp.una_history = qp.una_history[-7:] + [(qp.r["una_psn"], self._now(), qp.retry_left)]
         qp.r["una_psn"] = new_una
-        qp.rewind_psn = None
         qp.implicit_nak = False
         qp.retry_left = qp.r["retry_init"]
         qp.rnr_left = qp.r["rnr_retry_init"]

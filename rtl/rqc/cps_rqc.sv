@@ -57,15 +57,19 @@ module cps_rqc
     input  sch_cpl_req_t                   sch_rqc_cpl_i,
     output logic             [ActIdxW-1:0] rqc_sch_psn_idx_o,
     input  logic             [   PsnW-1:0] sch_rqc_next_psn_i,
+    input  logic                           sch_rqc_retx_i,
+    input  logic             [   PsnW-1:0] sch_rqc_retx_end_i,
     output logic                           rqc_epoch_note_valid_o,
     output epoch_note_t                    rqc_epoch_note_o,
     input  logic                           sch_rqc_park_valid_i,
     input  logic             [ActIdxW-1:0] sch_rqc_park_idx_i,
     output logic                           rqc_sch_wake_valid_o,
     output logic             [   QpnW-1:0] rqc_sch_wake_qpn_o,
+    output logic                           rqc_sch_wake_held_o,
+    output logic             [ActIdxW-1:0] rqc_sch_wake_idx_o,
     input  logic                           sch_rqc_sent_valid_i,
     input  sch_sent_note_t                 sch_rqc_sent_i,
-    output logic             [  TickW-1:0] rqc_sch_tick_o,
+    output logic             [  TimeW-1:0] rqc_sch_tick_o,
 
     // Packet builder
     input  logic          txb_rqc_err_valid_i,
@@ -108,8 +112,8 @@ module cps_rqc
   // ---------------------------------------------------------------------------
   // Timer wheel
   // ---------------------------------------------------------------------------
-  logic       [     TickW-1:0] tick;
-  logic       [     TickW-1:0] horizon;
+  logic       [     TimeW-1:0] tick;
+  logic       [     TimeW-1:0] horizon;
   logic                        wheel_cmd_valid;
   wheel_cmd_t                  wheel_cmd;
   logic                        check_valid;
@@ -292,10 +296,14 @@ module cps_rqc
       .sch_rqc_stop_i        (sch_rqc_stop_i),
       .rqc_sch_psn_idx_o     (rqc_sch_psn_idx_o),
       .sch_rqc_next_psn_i    (sch_rqc_next_psn_i),
+      .sch_rqc_retx_i        (sch_rqc_retx_i),
+      .sch_rqc_retx_end_i    (sch_rqc_retx_end_i),
       .rqc_epoch_note_valid_o(rqc_epoch_note_valid_o),
       .rqc_epoch_note_o      (rqc_epoch_note_o),
       .rqc_sch_wake_valid_o  (rqc_sch_wake_valid_o),
       .rqc_sch_wake_qpn_o    (rqc_sch_wake_qpn_o),
+      .rqc_sch_wake_held_o   (rqc_sch_wake_held_o),
+      .rqc_sch_wake_idx_o    (rqc_sch_wake_idx_o),
       .cqe_push_valid_o      (cqe_push_valid),
       .cqe_push_ready_i      (cqe_push_ready),
       .cqe_push_o            (cqe_push),

@@ -14,14 +14,16 @@ module cps_rqc_decide
     input qpc_req_t    bank_i,
 
     input logic [ PsnW-1:0] sch_next_psn_i,
-    input logic [TickW-1:0] tick_i,
-    input logic [TickW-1:0] horizon_i,
+    input logic [ PsnW-1:0] sch_sent_psn_i,
+    input logic             sch_retx_i,
+    input logic [TimeW-1:0] tick_i,
+    input logic [TimeW-1:0] horizon_i,
     input logic             check_withdrawn_i,
 
     // Values the stop stage shares
     output logic [  PsnW-1:0] next_psn_o,
-    output logic [       3:0] timeout_log2_o,
-    output logic [ TickW-1:0] restart_expiry_o,
+    output logic [       4:0] timeout_log2_o,
+    output logic [ TimeW-1:0] restart_expiry_o,
     output logic [EpochW-1:0] next_epoch_o,
 
     output qpc_req_t                          dec_req_bank_o,
@@ -37,7 +39,7 @@ module cps_rqc_decide
     output sch_retire_req_t                   dec_retire_req_o,
     output wheel_op_e                         dec_wheel_op_o,
     output logic                              dec_settle_o,
-    output logic            [      TickW-1:0] dec_wheel_expiry_o,
+    output logic            [      TimeW-1:0] dec_wheel_expiry_o,
     output logic                              dec_wake_o
 );
 
@@ -52,66 +54,99 @@ module cps_rqc_decide
   endfunction
 
   // Tick a lies after tick b, across the wrap
-  function automatic logic tick_after(logic [TickW-1:0] a, logic [TickW-1:0] b);
-    logic [TickW-1:0] distance;
+  function automatic logic tick_after(logic [TimeW-1:0] a, logic [TimeW-1:0] b);
+    logic [TimeW-1:0] distance;
     distance = a - b;
-    return ~distance[TickW-1] & (distance != '0);
+    return ~distance[TimeW-1] & (distance != '0);
   endfunction
 
   logic [  PsnW-1:0] next_psn;
   logic [  PsnW-1:0] span;
+  logic [  PsnW-1:0] live_next;
+  logic [  PsnW-1:0] live_span;
   logic [  PsnW-1:0] ack_offset;
   logic [  PsnW-1:0] nak_offset;
   logic              state_ok;
   logic              ack_in;
   logic              nak_in;
+  logic              nak_in_live;
+  logic              ack_ahead;
   logic              rnr_armed;
-  logic [       3:0] timeout_log2;
-  logic [ TickW-1:0] timeout_span;
-  logic [ TickW-1:0] restart_expiry;
-  logic [ TickW-1:0] exact_expiry;
-  logic [ TickW-1:0] timer_expiry;
-  logic [ TickW-1:0] wake_tick;
+  logic [       4:0] timeout_log2;
+  logic              coarse;
+  logic [ TimeW-1:0] timeout_span;
+  logic [ TimeW-1:0] restart_expiry;
+  logic [ TimeW-1:0] exact_expiry;
+  logic [ TimeW-1:0] bank_expiry;
+  logic [ TimeW-1:0] timer_expiry;
+  logic              timer_after_horizon;
+  logic [ TimeW-1:0] wake_tick;
   logic [EpochW-1:0] next_epoch;
 
-  assign next_psn = bank_i.active ? sch_next_psn_i : bank_i.una_psn;
+  // ACKs, sequence-error NAKs and RNR NAKs are checked against everything
+  // sent, which after a rewind reaches past the retransmission's send point.
+  // Other responses, and every response while a park is under way, keep to
+  // what has been sent since the rewind.
+  assign live_next = bank_i.active ? sch_next_psn_i : bank_i.una_psn;
+  assign live_span = live_next - bank_i.una_psn;
+  assign next_psn = (bank_i.active && !bank_i.rnr_wait && !bank_i.timer_park) ? sch_sent_psn_i :
+      live_next;
   assign span = next_psn - bank_i.una_psn;
   assign ack_offset = ev_i.psn - bank_i.una_psn + 1'b1;
   assign nak_offset = ev_i.psn - bank_i.una_psn;
   assign ack_in = (ack_offset <= span);
   assign nak_in = (nak_offset < span);
+  assign nak_in_live = (nak_offset < live_span);
+  assign ack_ahead = (ack_offset > live_span);
   assign state_ok = (common_i.svc == SvcRc) & ((common_i.state == QpsRts) | (common_i.state == QpsSqd));
-  assign rnr_armed = bank_i.rnr_wait & tick_after(bank_i.expiry_tick, tick_i);
+  assign rnr_armed = bank_i.rnr_wait & expiry_after(bank_i.expiry_tick, tick_i);
 
-  assign timeout_log2 = timeout_code(bank_i.timeout);
-  assign timeout_span = TickW'(1) << timeout_log2;
+  assign timeout_log2 = bank_i.timeout;
+  assign coarse = expiry_coarse(timeout_log2);
+  assign timeout_span = TimeW'(1) << timeout_log2;
   assign restart_expiry = tick_i + timeout_span + 1'b1;
   // A bucket set by a send sits at most 31 ticks ahead
-  assign exact_expiry   = (timeout_span > TickW'(TimerBuckets - 2)) ?
-      ev_i.tick + timeout_span - TickW'(TimerBuckets - 2) : ev_i.tick;
-  assign timer_expiry = ev_i.exact ? exact_expiry : bank_i.expiry_tick;
+  assign exact_expiry   = (timeout_span > TimeW'(TimerBuckets - 2)) ?
+      ev_i.tick + timeout_span - TimeW'(TimerBuckets - 2) : ev_i.tick;
+  assign bank_expiry = expiry_unpack(bank_i.expiry_tick, tick_i);
+  assign timer_expiry = ev_i.exact ? exact_expiry : bank_expiry;
+  // The context's own expiry is compared in its packed form, off the unpack path
+  assign timer_after_horizon = ev_i.exact ? tick_after(
+      exact_expiry, horizon_i
+  ) : expiry_after(
+      bank_i.expiry_tick, horizon_i
+  );
   assign wake_tick = tick_i + ev_i.delay;
   assign next_epoch = common_i.epoch + 1'b1;
 
   // A park takes the timeout early and holds the retransmission until the
   // expiry. The later of the bucket's and the context's expiry is used, because
   // a restart by an ACK after the check left the wheel moves only the context.
-  logic [TickW-1:0] park_expiry;
-  logic             park_ok;
-  logic             park_answered;
-  logic             park_late;
-  logic             park_room_context;
-  logic             park_room_wheel;
+  logic [  TimeW-1:0] park_expiry;
+  logic [ExpiryW-1:0] park_expiry_packed;
+  logic               park_ok;
+  logic               park_answered;
+  logic               park_late;
+  logic               park_room_context;
+  logic               park_room_wheel;
 
-  assign park_late = bank_i.timer_armed & tick_after(bank_i.expiry_tick, timer_expiry);
-  assign park_expiry = park_late ? bank_i.expiry_tick : timer_expiry;
-  assign park_room_context = tick_after(bank_i.expiry_tick, horizon_i + 1'b1);
-  assign park_room_wheel = tick_after(timer_expiry, horizon_i + 1'b1);
+  assign park_late = bank_i.timer_armed & ev_i.exact & expiry_after(
+      bank_i.expiry_tick, exact_expiry
+  );
+  assign park_expiry = park_late ? bank_expiry : timer_expiry;
+  assign park_expiry_packed = (park_late | ~ev_i.exact) ? bank_i.expiry_tick : expiry_pack(
+      exact_expiry, coarse
+  );
+  assign park_room_context = expiry_after(bank_i.expiry_tick, horizon_i + 1'b1);
+  assign park_room_wheel = ev_i.exact ? tick_after(
+      exact_expiry, horizon_i + 1'b1
+  ) : park_room_context;
   assign park_ok = (bank_i.retry_left != '0) & (park_late ? park_room_context : park_room_wheel);
 
   // An ACK or NAK at or after una_psn for a QP parked on its timer shows that
-  // the peer is alive, so the QP is woken at once and sends again from una_psn
-  assign park_answered = ~bank_i.active & bank_i.timer_park & ~nak_offset[PsnW-1];
+  // the peer is alive, so the QP is woken at once and sends again from una_psn.
+  // That holds while its entry is still leaving or waits in place too.
+  assign park_answered = bank_i.timer_park & ~nak_offset[PsnW-1];
 
   always_comb begin
     logic       progress;
@@ -149,16 +184,19 @@ module cps_rqc_decide
     rnr_left = progress ? bank_i.rnr_retry_init : bank_i.rnr_retry_left;
     rnr_unlimited = (bank_i.rnr_retry_init == 3'd7);
     seq_error = (ev_i.kind == EvNak) & (ev_i.code == NakPsnSeqError);
-    taken         = state_ok & ((ev_i.kind == EvAck) ? ack_in : nak_in) &
-        ~(seq_error & rnr_armed & (nak_offset == '0));
+    // A sequence-error NAK at the PSN of a rewind still in progress repeats
+    // the loss that started it, for example a NAK the link duplicated
+    taken = state_ok & ((ev_i.kind == EvAck) ? ack_in : ((seq_error | (ev_i.kind == EvRnr)) ? nak_in :
+        nak_in_live)) & ~(seq_error & rnr_armed & (nak_offset == '0)) &
+        ~(seq_error & bank_i.active & sch_retx_i & (nak_offset == '0));
 
     case (ev_i.kind)
       EvAck, EvNak, EvRnr, EvHost: begin
-        if (state_ok && park_answered && ev_i.kind != EvHost) begin
+        if (state_ok && park_answered && !bank_i.active && ev_i.kind != EvHost) begin
           dec_write_o = 1'b1;
           dec_wake_o = 1'b1;
           dec_req_bank_o.timer_park = 1'b0;
-          dec_req_bank_o.expiry_tick = tick_i;
+          dec_req_bank_o.expiry_tick = expiry_pack(tick_i, 1'b0);
           dec_req_bank_o.retry_left = retry_left;
           dec_req_bank_o.rnr_retry_left = rnr_left;
           dec_counts_o[CntAckDrops] = 1'b1;
@@ -192,6 +230,19 @@ module cps_rqc_decide
             dec_retire_req_o.kind = AckKindNak;
           end
 
+          // An ACK past the retransmission's send point retires through a
+          // rewind to the PSN after it, which also moves the send point there.
+          // The NAK form of the request covers the same WQEs. While an implicit
+          // NAK holds una_psn at an unanswered READ or atomic, the walker would
+          // turn that rewind into a second one for the same gap, so the ACK
+          // goes the usual way and the stop stage drops it.
+          if (ev_i.kind == EvAck && ack_ahead && !bank_i.implicit_nak) begin
+            dec_retire_req_o.kind   = AckKindNak;
+            dec_retire_req_o.code   = NakPsnSeqError;
+            dec_retire_req_o.psn    = ev_i.psn + 1'b1;
+            dec_retire_req_o.rewind = 1'b1;
+          end
+
           // An ACK or remote error NAK that walks can still turn out to repeat an
           // implicit NAK, which must leave the timer running, so we settle its timer
           // when the walk stops. Rewinds and failed reads stop it here.
@@ -223,7 +274,7 @@ module cps_rqc_decide
             end else begin
               dec_req_bank_o.rnr_retry_left = rnr_unlimited ? rnr_left : rnr_left - 1'b1;
               dec_req_bank_o.rnr_wait = 1'b1;
-              dec_req_bank_o.expiry_tick = wake_tick;
+              dec_req_bank_o.expiry_tick = expiry_pack(wake_tick, 1'b0);
               dec_retire_req_o.kind = AckKindRnr;
               dec_retire_req_o.rewind = 1'b1;
               dec_retire_req_o.park = 1'b1;
@@ -237,7 +288,7 @@ module cps_rqc_decide
       // The WQEs before the response are retired and its own is peeked at.
       // The rest is decided once the walk has stopped.
       EvResp: begin
-        if (!(state_ok && nak_in)) begin
+        if (!(state_ok && nak_in_live)) begin
           dec_counts_o[CntAckDrops] = 1'b1;
         end else begin
           dec_retire_o          = 1'b1;
@@ -249,7 +300,7 @@ module cps_rqc_decide
 
       EvTimer: begin
         if (state_ok && bank_i.active && bank_i.act_idx == ev_i.act_idx && timeout_log2 != '0 &&
-            span != '0 && !rnr_armed && !check_withdrawn_i && (ev_i.exact || bank_i.timer_armed)) begin
+            live_span != '0 && !rnr_armed && !check_withdrawn_i && (ev_i.exact || bank_i.timer_armed)) begin
           if (ev_i.park) begin
             if (park_ok) begin
               dec_write_o = 1'b1;
@@ -257,7 +308,7 @@ module cps_rqc_decide
               dec_req_bank_o.rnr_wait = 1'b1;
               dec_req_bank_o.timer_park = 1'b1;
               dec_req_bank_o.timer_armed = 1'b0;
-              dec_req_bank_o.expiry_tick = park_expiry;
+              dec_req_bank_o.expiry_tick = park_expiry_packed;
               dec_wheel_op_o = WheelStop;
               dec_retire_o = 1'b1;
               dec_retire_req_o.psn = bank_i.una_psn;
@@ -268,12 +319,13 @@ module cps_rqc_decide
               dec_counts_o[CntTimeouts] = 1'b1;
               dec_counts_o[CntRewinds] = 1'b1;
             end
-          end else if (tick_after(timer_expiry, horizon_i)) begin
+          end else if (timer_after_horizon) begin
             dec_write_o = 1'b1;
             // A finished RNR wait gives up expiry_tick to the timer
             dec_req_bank_o.rnr_wait = 1'b0;
             dec_req_bank_o.timer_armed = 1'b1;
-            dec_req_bank_o.expiry_tick = timer_expiry;
+            dec_req_bank_o.expiry_tick = ev_i.exact ? expiry_pack(exact_expiry, coarse) :
+                bank_i.expiry_tick;
             dec_wheel_op_o = WheelRehome;
           end else begin
             dec_write_o = 1'b1;
@@ -313,6 +365,22 @@ module cps_rqc_decide
         dec_write_o = 1'b0;
       end
     endcase
+
+    // A park still in the table ends with its exit or hold, which read the
+    // context and the wake. An answer that the range takes is applied as well.
+    if (state_ok && park_answered && bank_i.active &&
+        (ev_i.kind == EvAck || ev_i.kind == EvNak || ev_i.kind == EvRnr)) begin
+      dec_write_o = 1'b1;
+      dec_wake_o = 1'b1;
+      dec_req_bank_o.timer_park = 1'b0;
+      if (!taken) begin
+        dec_req_bank_o.retry_left = retry_left;
+        dec_req_bank_o.rnr_retry_left = rnr_left;
+      end
+      if (!(taken && ev_i.kind == EvRnr)) begin
+        dec_req_bank_o.expiry_tick = expiry_pack(tick_i, 1'b0);
+      end
+    end
 
     // An exhausted count completes the WQE at the PSN through an error retire
     if (dec_fail_o) begin

@@ -32,8 +32,8 @@ module cps_rqc_exec
     output lane_done_t                 result_o,
 
     // Ticks
-    input  logic       [TickW-1:0] tick_i,
-    input  logic       [TickW-1:0] horizon_i,
+    input  logic       [TimeW-1:0] tick_i,
+    input  logic       [TimeW-1:0] horizon_i,
     input  logic                   check_withdrawn_i,
     output logic                   wheel_cmd_valid_o,
     output wheel_cmd_t             wheel_cmd_o,
@@ -51,10 +51,14 @@ module cps_rqc_exec
     input  sch_retire_stop_t               sch_rqc_stop_i,
     output logic             [ActIdxW-1:0] rqc_sch_psn_idx_o,
     input  logic             [   PsnW-1:0] sch_rqc_next_psn_i,
+    input  logic                           sch_rqc_retx_i,
+    input  logic             [   PsnW-1:0] sch_rqc_retx_end_i,
     output logic                           rqc_epoch_note_valid_o,
     output epoch_note_t                    rqc_epoch_note_o,
     output logic                           rqc_sch_wake_valid_o,
     output logic             [   QpnW-1:0] rqc_sch_wake_qpn_o,
+    output logic                           rqc_sch_wake_held_o,
+    output logic             [ActIdxW-1:0] rqc_sch_wake_idx_o,
 
     // Completions, into the queue that posts them after the unlock
     output logic     cqe_push_valid_o,
@@ -147,12 +151,21 @@ module cps_rqc_exec
     end
   end
 
-  // The answer is registered, so that the decision starts from a flop
+  // The answer is registered, so that the decision starts from a flop. During
+  // a retransmission the range sent ends at the PSN reached before the rewind.
   logic [PsnW-1:0] sch_next_psn_q;
+  logic [PsnW-1:0] sch_sent_psn_q;
+  logic            sch_retx_q;
+  logic [PsnW-1:0] retx_ahead;
+
+  assign retx_ahead = sch_rqc_retx_end_i - sch_rqc_next_psn_i;
 
   always_ff @(posedge clk) begin
     if (state_q == ExecPsn) begin
       sch_next_psn_q <= sch_rqc_next_psn_i;
+      sch_sent_psn_q <= (sch_rqc_retx_i && !retx_ahead[PsnW-1]) ? sch_rqc_retx_end_i :
+          sch_rqc_next_psn_i;
+      sch_retx_q <= sch_rqc_retx_i;
     end
   end
 
@@ -160,8 +173,8 @@ module cps_rqc_exec
   // Decision
   // ---------------------------------------------------------------------------
   logic            [       PsnW-1:0] next_psn;
-  logic            [            3:0] timeout_log2;
-  logic            [      TickW-1:0] restart_expiry;
+  logic            [            4:0] timeout_log2;
+  logic            [      TimeW-1:0] restart_expiry;
   logic            [     EpochW-1:0] next_epoch;
   qpc_req_t                          dec_bank;
   logic                              dec_write;
@@ -176,7 +189,7 @@ module cps_rqc_exec
   sch_retire_req_t                   dec_retire_req;
   wheel_op_e                         dec_wheel_op;
   logic                              dec_settle;
-  logic            [      TickW-1:0] dec_wheel_expiry;
+  logic            [      TimeW-1:0] dec_wheel_expiry;
   logic                              dec_wake;
 
   cps_rqc_decide u_decide (
@@ -184,6 +197,8 @@ module cps_rqc_exec
       .common_i          (common),
       .bank_i            (bank),
       .sch_next_psn_i    (sch_next_psn_q),
+      .sch_sent_psn_i    (sch_sent_psn_q),
+      .sch_retx_i        (sch_retx_q),
       .tick_i            (tick_i),
       .horizon_i         (horizon_i),
       .check_withdrawn_i (check_withdrawn_i),
@@ -234,7 +249,7 @@ module cps_rqc_exec
   stop_next_e                         stop_next;
   logic                               stop_rewind_load;
   wheel_op_e                          stop_wheel_op;
-  logic             [      TickW-1:0] stop_wheel_expiry;
+  logic             [      TimeW-1:0] stop_wheel_expiry;
 
   assign stop = sch_rqc_stop_i;
 
@@ -571,8 +586,11 @@ module cps_rqc_exec
   assign rqc_epoch_note_valid_o = note_valid_q;
   assign rqc_epoch_note_o       = note_q;
 
-  // Wake of a QP parked on its timer whose peer answered
-  logic wake_valid_q;
+  // Wake of a QP parked on its timer whose peer answered. One still in the
+  // table is named by its entry, which the lane's lock keeps its own.
+  logic               wake_valid_q;
+  logic               wake_held_q;
+  logic [ActIdxW-1:0] wake_idx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -582,8 +600,17 @@ module cps_rqc_exec
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (state_q == ExecDecide) begin
+      wake_held_q <= bank.active;
+      wake_idx_q  <= bank.act_idx;
+    end
+  end
+
   assign rqc_sch_wake_valid_o = wake_valid_q;
   assign rqc_sch_wake_qpn_o   = note_q.qpn;
+  assign rqc_sch_wake_held_o  = wake_held_q;
+  assign rqc_sch_wake_idx_o   = wake_idx_q;
 
   // Timer-wheel command
   logic       wheel_valid_q;

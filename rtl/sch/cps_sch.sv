@@ -104,15 +104,19 @@ module cps_sch
     output sch_cpl_req_t                   sch_rqc_cpl_o,
     input  logic             [ActIdxW-1:0] rqc_sch_psn_idx_i,
     output logic             [   PsnW-1:0] sch_rqc_next_psn_o,
+    output logic                           sch_rqc_retx_o,
+    output logic             [   PsnW-1:0] sch_rqc_retx_end_o,
     input  logic                           rqc_epoch_note_valid_i,
     input  epoch_note_t                    rqc_epoch_note_i,
     output logic                           sch_rqc_park_valid_o,
     output logic             [ActIdxW-1:0] sch_rqc_park_idx_o,
     input  logic                           rqc_sch_wake_valid_i,
     input  logic             [   QpnW-1:0] rqc_sch_wake_qpn_i,
+    input  logic                           rqc_sch_wake_held_i,
+    input  logic             [ActIdxW-1:0] rqc_sch_wake_idx_i,
     output logic                           sch_rqc_sent_valid_o,
     output sch_sent_note_t                 sch_rqc_sent_o,
-    input  logic             [  TickW-1:0] rqc_sch_tick_i,
+    input  logic             [  TimeW-1:0] rqc_sch_tick_i,
 
     // Completion unit
     output logic            sch_cqe_drained_valid_o,
@@ -248,6 +252,7 @@ module cps_sch
   logic                            walk_free_ready;
   logic                            walk_free_retired;
   logic                            walk_free_err;
+  logic                            walk_free_unsent;
   logic                            walk_claim;
   logic                            walk_rd_en;
   logic           [ StoreIdxW-1:0] walk_rd_addr;
@@ -275,7 +280,7 @@ module cps_sch
   logic           [      QpnW-1:0] wake_qpn;
   logic                            wake_push;
   logic           [      QpnW-1:0] wake_push_qpn;
-  logic           [     TickW-1:0] wake_push_tick;
+  logic           [     TimeW-1:0] wake_push_tick;
 
   // WQE store
   logic                            store_rd_en;
@@ -434,15 +439,20 @@ module cps_sch
       .walk_free_ready_o     (walk_free_ready),
       .walk_free_retired_i   (walk_free_retired),
       .walk_free_err_i       (walk_free_err),
+      .walk_free_unsent_i    (walk_free_unsent),
       .walk_head_first_o     (walk_head_first),
       .walk_mtu_o            (walk_mtu),
       .walk_quiet_o          (walk_quiet),
       .rewind_valid_i        (rewind_valid),
       .rewind_i              (rewind),
+      .wake_valid_i          (rqc_sch_wake_valid_i & rqc_sch_wake_held_i),
+      .wake_idx_i            (rqc_sch_wake_idx_i),
       .tk_free_valid_o       (tk_table_valid),
       .tk_free_ticket_o      (tk_table_ticket),
       .psn_idx_i             (rqc_sch_psn_idx_i),
       .next_psn_o            (sch_rqc_next_psn_o),
+      .retx_o                (sch_rqc_retx_o),
+      .retx_end_o            (sch_rqc_retx_end_o),
       .park_valid_o          (sch_rqc_park_valid_o),
       .park_idx_o            (sch_rqc_park_idx_o)
   );
@@ -649,6 +659,7 @@ module cps_sch
       .walk_free_ready_i     (walk_free_ready),
       .walk_free_retired_o   (walk_free_retired),
       .walk_free_err_o       (walk_free_err),
+      .walk_free_unsent_o    (walk_free_unsent),
       .walk_claim_o          (walk_claim),
       .store_rd_en_o         (walk_rd_en),
       .store_rd_addr_o       (walk_rd_addr),

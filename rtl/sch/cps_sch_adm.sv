@@ -37,8 +37,8 @@ module cps_sch_adm
     input  logic [ QpnW-1:0] wake_qpn_i,
     output logic             wake_push_o,
     output logic [ QpnW-1:0] wake_push_qpn_o,
-    output logic [TickW-1:0] wake_push_tick_o,
-    input  logic [TickW-1:0] tick_i,
+    output logic [TimeW-1:0] wake_push_tick_o,
+    input  logic [TimeW-1:0] tick_i,
 
     // Context port
     output logic     sch_ctx_req_valid_o,
@@ -288,7 +288,6 @@ module cps_sch_adm
   logic rsp_ok;
   logic rsp_rts;
   logic rsp_sqd;
-  logic [TickW-1:0] rsp_wait_left;
   logic rsp_waiting;
   logic rsp_admit;
 
@@ -300,8 +299,7 @@ module cps_sch_adm
   // A parked QP stays out until its wake tick, whichever note brings it. One
   // that entered SQD meanwhile comes back to finish the messages it had
   // started, and then drains.
-  assign rsp_wait_left = tick_i - rsp_qpc.req.expiry_tick;
-  assign rsp_waiting = rsp_qpc.req.rnr_wait & rsp_wait_left[TickW-1];
+  assign rsp_waiting = rsp_qpc.req.rnr_wait & expiry_after(rsp_qpc.req.expiry_tick, tick_i);
   assign rsp_admit = (rsp_rts | (rsp_sqd & rsp_qpc.req.rnr_wait)) & ~rsp_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -418,8 +416,9 @@ module cps_sch_adm
         req_bank_q.send_idx    <= exit_q.send_idx;
         req_bank_q.send_offset <= exit_q.send_offset;
         req_bank_q.rnr_wait    <= exit_q.park;
+        // The wake tick is the context's own, which an answer that came during
+        // the exit has already moved to its tick
         if (exit_q.park) begin
-          req_bank_q.expiry_tick  <= exit_q.wake_tick;
           req_bank_q.park_started <= exit_q.started;
         end
       end
@@ -465,22 +464,23 @@ module cps_sch_adm
 
   // Table updates
   always_comb begin
-    adm_load_o                     = '0;
-    adm_load_o.fixed.svc           = rsp_qpc.common.svc;
-    adm_load_o.fixed.mtu           = rsp_qpc.common.mtu;
-    adm_load_o.fixed.pkey_index    = rsp_qpc.common.pkey_index;
-    adm_load_o.fixed.remote_qpn    = rsp_qpc.common.remote_qpn;
-    adm_load_o.fixed.ahn           = rsp_qpc.common.ahn;
-    adm_load_o.fixed.pd            = rsp_qpc.common.pd;
-    adm_load_o.fixed.max_rd_atomic = rsp_qpc.req.max_rd_atomic;
-    adm_load_o.fixed.sq_base       = rsp_qpc.req.sq_base;
-    adm_load_o.fixed.sq_log_size   = rsp_qpc.req.sq_log_size;
-    adm_load_o.epoch               = rsp_qpc.common.epoch;
-    adm_load_o.sq_pi               = rsp_qpc.req.sq_pi;
-    adm_load_o.sq_ci               = rsp_qpc.req.sq_ci;
-    adm_load_o.fixed.timeout       = rsp_qpc.req.timeout;
-    adm_load_o.next_psn            = rsp_qpc.req.next_psn;
-    adm_load_o.una_psn             = rsp_qpc.req.una_psn;
+    adm_load_o = '0;
+    adm_load_o.fixed.svc = rsp_qpc.common.svc;
+    adm_load_o.fixed.mtu = rsp_qpc.common.mtu;
+    adm_load_o.fixed.pkey_index = rsp_qpc.common.pkey_index;
+    adm_load_o.fixed.remote_qpn = rsp_qpc.common.remote_qpn;
+    adm_load_o.fixed.ahn = rsp_qpc.common.ahn;
+    adm_load_o.fixed.pd = rsp_qpc.common.pd;
+    adm_load_o.fixed.max_rd_atomic = (rsp_qpc.req.max_rd_atomic > 5'(MaxRdAtomic)) ?
+        5'(MaxRdAtomic) : rsp_qpc.req.max_rd_atomic;
+    adm_load_o.fixed.sq_base = rsp_qpc.req.sq_base;
+    adm_load_o.fixed.sq_log_size = rsp_qpc.req.sq_log_size;
+    adm_load_o.epoch = rsp_qpc.common.epoch;
+    adm_load_o.sq_pi = rsp_qpc.req.sq_pi;
+    adm_load_o.sq_ci = rsp_qpc.req.sq_ci;
+    adm_load_o.fixed.timeout = rsp_qpc.req.timeout;
+    adm_load_o.next_psn = rsp_qpc.req.next_psn;
+    adm_load_o.una_psn = rsp_qpc.req.una_psn;
 
     // A woken QP resumes inside its head WQE
     if (rsp_qpc.req.rnr_wait) begin
@@ -528,10 +528,14 @@ module cps_sch_adm
     end
   end
 
-  // The parked QP joins the wake list once its context is written
-  assign wake_push_o = (state_q == SeqExUnpinWait) & ctx_sch_rsp_valid_i & exit_q.park;
+  // The parked QP joins the wake list while the exit holds its lock, so a lane
+  // that sees it parked always finds its slot. A wake note that fires before
+  // the entry is free waits at the head of the note queue.
+  assign wake_push_o = (state_q == SeqExLockWait) & ctx_sch_rsp_valid_i & exit_q.park;
   assign wake_push_qpn_o = qpn_q;
-  assign wake_push_tick_o = exit_q.wake_tick;
+  assign wake_push_tick_o = (rsp_ok & same_qp) ? expiry_unpack(
+      rsp_qpc.req.expiry_tick, tick_i
+  ) : exit_q.wake_tick;
 
   assign adm_alloc_valid_o = start_admit;
   assign adm_alloc_idx_o = free_idx_i;

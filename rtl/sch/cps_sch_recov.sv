@@ -14,7 +14,7 @@ module cps_sch_recov
     input logic clk,
     input logic rst_n,
 
-    input logic [TickW-1:0] tick_i,
+    input logic [TimeW-1:0] tick_i,
 
     // Entry life
     input logic               alloc_valid_i,
@@ -36,7 +36,9 @@ module cps_sch_recov
     input sch_rewind_t                  rewind_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [      PsnW-1:0] rewind_next_psn_i,
-    input logic        [           3:0] rewind_started_i,
+    input logic                         wake_valid_i,
+    input logic        [   EntIdxW-1:0] wake_idx_i,
+    input logic        [  WqeListW-1:0] rewind_started_i,
     input logic                         seg_valid_i,
     input logic        [   EntIdxW-1:0] seg_idx_i,
     input logic                         seg_retx_i,
@@ -52,33 +54,37 @@ module cps_sch_recov
     output logic [   PsnW-1:0] info_retx_end_o,
     input  logic [EntIdxW-1:0] walk_idx_i,
     output logic [   PsnW-1:0] walk_head_first_o,
+    input  logic [EntIdxW-1:0] psn_idx_i,
+    output logic               psn_retx_o,
+    output logic [   PsnW-1:0] psn_retx_end_o,
     input  logic [EntIdxW-1:0] exit_idx_i,
-    output logic [  TickW-1:0] exit_wake_tick_o,
+    output logic [  TimeW-1:0] exit_wake_tick_o,
     output logic [        3:0] exit_started_o,
 
     // Retransmissions in progress, for the SQD boundary
-    output logic [ActEntries-1:0]      retx_active_o,
-    output logic [ActEntries-1:0][3:0] started_o
+    output logic [ActEntries-1:0]               retx_active_o,
+    output logic [ActEntries-1:0][WqeListW-1:0] started_o
 );
 
-  logic [ActEntries-1:0][ PsnW-1:0] head_first_q;
-  logic [ActEntries-1:0]            retx_active_q;
-  logic [ActEntries-1:0][ PsnW-1:0] retx_end_q;
-  logic [ActEntries-1:0][TickW-1:0] wake_tick_q;
-  logic [ActEntries-1:0][      3:0] started_q;
-  logic [     TickW-1:0]            tick_q;
+  logic [ActEntries-1:0][    PsnW-1:0] head_first_q;
+  logic [ActEntries-1:0]               retx_active_q;
+  logic [ActEntries-1:0][    PsnW-1:0] retx_end_q;
+  logic [ActEntries-1:0][   TimeW-1:0] wake_tick_q;
+  logic [ActEntries-1:0][WqeListW-1:0] started_q;
+  logic [ActEntries-1:0]               woken_q;
+  logic [     TimeW-1:0]               tick_q;
 
   // Loads and head frees reach the entries a cycle late, which keeps the
   // admission arithmetic, the store lookup and the increment off the
   // per-entry enables. Both keep their order, and the walker's view takes a
   // pending value.
-  logic                             load_q;
-  logic [   EntIdxW-1:0]            load_idx_q;
-  logic [      PsnW-1:0]            load_first_q;
-  logic                             head_free_q;
-  logic [   EntIdxW-1:0]            head_free_idx_q;
-  logic [      PsnW-1:0]            head_free_last_q;
-  logic [      PsnW-1:0]            head_free_first;
+  logic                                load_q;
+  logic [   EntIdxW-1:0]               load_idx_q;
+  logic [      PsnW-1:0]               load_first_q;
+  logic                                head_free_q;
+  logic [   EntIdxW-1:0]               head_free_idx_q;
+  logic [      PsnW-1:0]               head_free_last_q;
+  logic [      PsnW-1:0]               head_free_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,10 +122,12 @@ module cps_sch_recov
     logic alloc_here;
     logic rewind_here;
     logic seg_here;
+    logic wake_here;
 
     assign alloc_here  = alloc_valid_i & (alloc_idx_i == EntIdxW'(e));
     assign rewind_here = rewind_valid_i & (rewind_idx_i == EntIdxW'(e));
     assign seg_here    = seg_valid_i & (seg_idx_i == EntIdxW'(e));
+    assign wake_here   = wake_valid_i & (wake_idx_i == EntIdxW'(e));
 
     // WQEs from the head that were started before the first rewind of a
     // retransmission, for the drain of a parked QP that enters SQD
@@ -142,11 +150,13 @@ module cps_sch_recov
         park_o[e]        <= 1'b0;
         rnr_wait_o[e]    <= 1'b0;
         retx_active_q[e] <= 1'b0;
+        woken_q[e]       <= 1'b0;
       end else if (alloc_here) begin
         rewind_wait_o[e] <= 1'b0;
         park_o[e]        <= 1'b0;
         rnr_wait_o[e]    <= 1'b0;
         retx_active_q[e] <= 1'b0;
+        woken_q[e]       <= 1'b0;
       end else begin
         if (epoch_hit_i[e]) begin
           rewind_wait_o[e] <= 1'b1;
@@ -154,11 +164,19 @@ module cps_sch_recov
           rewind_wait_o[e] <= 1'b0;
         end
 
+        // The peer of a QP held in place by a timer park has answered. The
+        // wake can come before the park's rewind lands, so it is kept until then.
         if (rewind_here) begin
           park_o[e]     <= rewind_i.park;
-          rnr_wait_o[e] <= rewind_i.hold;
-        end else if (rnr_wait_o[e] && tick_q == wake_tick_q[e]) begin
+          rnr_wait_o[e] <= rewind_i.hold & ~woken_q[e] & ~wake_here;
+        end else if (wake_here || (rnr_wait_o[e] && tick_q == wake_tick_q[e])) begin
           rnr_wait_o[e] <= 1'b0;
+        end
+
+        if (rewind_here) begin
+          woken_q[e] <= 1'b0;
+        end else if (wake_here && rewind_wait_o[e]) begin
+          woken_q[e] <= 1'b1;
         end
 
         // The first packet cut at or past the old PSN ends the retransmission
@@ -190,7 +208,13 @@ module cps_sch_recov
   assign info_retx_active_o = retx_active_q[info_idx_i];
   assign info_retx_end_o = retx_end_q[info_idx_i];
   assign exit_wake_tick_o = wake_tick_q[exit_idx_i];
-  assign exit_started_o = started_q[exit_idx_i];
+
+  // A rewind is in progress from its epoch note until the retransmission ends
+  assign psn_retx_o = rewind_wait_o[psn_idx_i] | retx_active_q[psn_idx_i];
+  assign psn_retx_end_o = retx_end_q[psn_idx_i];
+  // The context keeps four bits, so a longer count saturates
+  assign exit_started_o = (started_q[exit_idx_i] > WqeListW'(15)) ? 4'd15 :
+      started_q[exit_idx_i][3:0];
   assign retx_active_o = retx_active_q;
   assign started_o = started_q;
 

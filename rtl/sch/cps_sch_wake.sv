@@ -4,8 +4,8 @@
 // keeps its QPN and wake tick until the timer-wheel tick reaches it, then
 // hands the QPN to admission as a wake note. A slot is reserved when the
 // rewind decides to park, so the push at the end of the exit always finds
-// room. An early wake from requester completion goes out ahead of the slots
-// and frees the slot of that QP.
+// room. An early wake from requester completion marks the QP's slot due at
+// once, so any number of early wakes can wait together.
 module cps_sch_wake
   import cps_pkg::*;
 #(
@@ -16,7 +16,7 @@ module cps_sch_wake
     input logic clk,
     input logic rst_n,
 
-    input logic [TickW-1:0] tick_i,
+    input logic [TimeW-1:0] tick_i,
 
     // Reservation at the rewind
     output logic room_o,
@@ -25,7 +25,7 @@ module cps_sch_wake
     // Parked QP after its exit
     input logic             push_valid_i,
     input logic [ QpnW-1:0] push_qpn_i,
-    input logic [TickW-1:0] push_tick_i,
+    input logic [TimeW-1:0] push_tick_i,
 
     // Early wake of a QP whose peer answered during its park
     input logic            early_valid_i,
@@ -40,7 +40,7 @@ module cps_sch_wake
   logic [Entries-1:0]            valid_q;
   logic [Entries-1:0]            due_q;
   logic [Entries-1:0][ QpnW-1:0] qpn_q;
-  logic [Entries-1:0][TickW-1:0] tick_q;
+  logic [Entries-1:0][TimeW-1:0] tick_q;
   logic [ CountW-1:0]            count_q;
 
   // Free slot for the push and due slot for the wake
@@ -49,11 +49,7 @@ module cps_sch_wake
   logic                          due_any;
   logic [  SlotW-1:0]            due_slot;
   logic                          wake_fire;
-  logic                          early_take;
-  logic                          early_q;
-  logic [   QpnW-1:0]            early_qpn_q;
-  logic                          cancel_any;
-  logic [  SlotW-1:0]            cancel_slot;
+  logic [Entries-1:0]            early_q;
 
   always_comb begin
     free_any  = 1'b0;
@@ -73,73 +69,48 @@ module cps_sch_wake
   end
 
   assign room_o       = (32'(count_q) < Entries);
-  assign wake_valid_o = early_q | due_any;
-  assign wake_qpn_o   = early_q ? early_qpn_q : qpn_q[due_slot];
-  assign wake_fire    = ~early_q & due_any & wake_ready_i;
-  assign early_take   = early_valid_i & (~early_q | wake_ready_i);
+  assign wake_valid_o = due_any;
+  assign wake_qpn_o   = qpn_q[due_slot];
+  assign wake_fire    = due_any & wake_ready_i;
 
-  // Slot freed by an early wake
-  always_comb begin
-    cancel_any  = 1'b0;
-    cancel_slot = '0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      if (valid_q[i] && qpn_q[i] == early_qpn_i && !(wake_fire && due_slot == SlotW'(i))) begin
-        cancel_any  = 1'b1;
-        cancel_slot = SlotW'(i);
-      end
-    end
-  end
-
-  // A second early wake while one waits is dropped, and that QP keeps its
-  // slot and wakes at its tick
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      early_q <= 1'b0;
-    end else if (early_take) begin
-      early_q <= 1'b1;
-    end else if (wake_ready_i) begin
-      early_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (early_take) begin
-      early_qpn_q <= early_qpn_i;
-    end
-  end
-
+  // The exit pushes its slot before it lets go of the context lock, so an
+  // early wake that finds no slot has a wake note on its way already
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else begin
-      count_q <= count_q + CountW'(reserve_i) - CountW'(wake_fire) -
-          CountW'(early_take & cancel_any);
+      count_q <= count_q + CountW'(reserve_i) - CountW'(wake_fire);
     end
   end
 
   for (genvar i = 0; i < Entries; i++) begin : g_slot
     logic             push_here;
     logic             pop_here;
-    logic [TickW-1:0] distance;
+    logic [TimeW-1:0] distance;
 
     assign push_here = push_valid_i & free_any & (free_slot == SlotW'(i));
-    assign pop_here  = (wake_fire & (due_slot == SlotW'(i))) |
-        (early_take & cancel_any & (cancel_slot == SlotW'(i)));
+    assign pop_here  = wake_fire & (due_slot == SlotW'(i));
 
     // Due once the tick is at or past the wake tick, across the wrap
-    assign distance = tick_i - tick_q[i];
+    assign distance  = tick_i - tick_q[i];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         valid_q[i] <= 1'b0;
         due_q[i]   <= 1'b0;
+        early_q[i] <= 1'b0;
       end else begin
         if (push_here) begin
           valid_q[i] <= 1'b1;
         end else if (pop_here) begin
           valid_q[i] <= 1'b0;
         end
-        due_q[i] <= valid_q[i] & ~push_here & ~distance[TickW-1];
+        if (push_here || pop_here) begin
+          early_q[i] <= 1'b0;
+        end else if (early_valid_i && valid_q[i] && qpn_q[i] == early_qpn_i) begin
+          early_q[i] <= 1'b1;
+        end
+        due_q[i] <= valid_q[i] & ~push_here & (~distance[TimeW-1] | early_q[i]);
       end
     end
 

@@ -303,6 +303,8 @@ module cps_engine
   logic [ActIdxW-1:0] sch_rqc_park_idx;
   logic rqc_sch_wake_valid;
   logic [QpnW-1:0] rqc_sch_wake_qpn;
+  logic rqc_sch_wake_held;
+  logic [ActIdxW-1:0] rqc_sch_wake_idx;
   logic [RxPktIdxW-1:0] rqc_rxp_free_pkt;
   logic rqc_rxp_free_valid;
   rxbuf_rd_req_t rqc_rxp_rd;
@@ -314,7 +316,7 @@ module cps_engine
   logic rqc_sch_retire_valid;
   logic sch_rqc_sent_valid;
   sch_sent_note_t sch_rqc_sent;
-  logic [TickW-1:0] rqc_sch_tick;
+  logic [TimeW-1:0] rqc_sch_tick;
 
   // Responder channels
   logic [NumCounters-1:0] rsp_cnt_inc;
@@ -427,6 +429,8 @@ module cps_engine
   logic sch_rqc_cpl_ready;
   logic sch_rqc_cpl_valid;
   logic [PsnW-1:0] sch_rqc_next_psn;
+  logic sch_rqc_retx;
+  logic [PsnW-1:0] sch_rqc_retx_end;
   sch_retire_rec_t sch_rqc_rec;
   sch_retire_stop_t sch_rqc_stop;
   logic sch_rqc_rec_ready;
@@ -764,12 +768,16 @@ module cps_engine
       .sch_rqc_cpl_o(sch_rqc_cpl),
       .rqc_sch_psn_idx_i(rqc_sch_psn_idx),
       .sch_rqc_next_psn_o(sch_rqc_next_psn),
+      .sch_rqc_retx_o(sch_rqc_retx),
+      .sch_rqc_retx_end_o(sch_rqc_retx_end),
       .rqc_epoch_note_valid_i(rqc_epoch_note_valid),
       .rqc_epoch_note_i(rqc_epoch_note),
       .sch_rqc_park_valid_o(sch_rqc_park_valid),
       .sch_rqc_park_idx_o(sch_rqc_park_idx),
       .rqc_sch_wake_valid_i(rqc_sch_wake_valid),
       .rqc_sch_wake_qpn_i(rqc_sch_wake_qpn),
+      .rqc_sch_wake_held_i(rqc_sch_wake_held),
+      .rqc_sch_wake_idx_i(rqc_sch_wake_idx),
       .sch_rqc_sent_valid_o(sch_rqc_sent_valid),
       .sch_rqc_sent_o(sch_rqc_sent),
       .rqc_sch_tick_i(rqc_sch_tick),
@@ -816,12 +824,16 @@ module cps_engine
       .sch_rqc_cpl_i(sch_rqc_cpl),
       .rqc_sch_psn_idx_o(rqc_sch_psn_idx),
       .sch_rqc_next_psn_i(sch_rqc_next_psn),
+      .sch_rqc_retx_i(sch_rqc_retx),
+      .sch_rqc_retx_end_i(sch_rqc_retx_end),
       .rqc_epoch_note_valid_o(rqc_epoch_note_valid),
       .rqc_epoch_note_o(rqc_epoch_note),
       .sch_rqc_park_valid_i(sch_rqc_park_valid),
       .sch_rqc_park_idx_i(sch_rqc_park_idx),
       .rqc_sch_wake_valid_o(rqc_sch_wake_valid),
       .rqc_sch_wake_qpn_o(rqc_sch_wake_qpn),
+      .rqc_sch_wake_held_o(rqc_sch_wake_held),
+      .rqc_sch_wake_idx_o(rqc_sch_wake_idx),
       .sch_rqc_sent_valid_i(sch_rqc_sent_valid),
       .sch_rqc_sent_i(sch_rqc_sent),
       .rqc_sch_tick_o(rqc_sch_tick),

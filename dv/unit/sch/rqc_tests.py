@@ -16,7 +16,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from rqc_ref import (  # noqa: E402
     ACK, CNT_ACK_DROPS, CNT_REWINDS, CNT_RNR_WAITS, CNT_TIMEOUTS, ERR, ERR_LOCAL_LEN,
     ERR_LOCAL_PROT, ERR_RETRY_EXC, KIND_ACK, KIND_NAK, KIND_TIMEOUT, NAK, RDAT, RNR, RNR_TICKS,
-    RTS, ST_BAD_RESP, ST_LOC_LEN, ST_LOC_PROT, ST_RETRY_EXC, UC, RefQp, Wqe, before, timeout_ticks,
+    RTS, ST_BAD_RESP, ST_LOC_LEN, ST_LOC_PROT, ST_RETRY_EXC, UC, RefQp, Wqe, before, expiry_pack,
+    timeout_ticks,
     ERR_REMOTE_NAK, ST_REM_ACCESS, ST_REM_INV, ST_REM_OP,
 )
 from sch_env import (  # noqa: E402
@@ -133,6 +134,8 @@ class RqcEnv:
         self.rec_latency = rec_latency
         self.retire_ready, self.cqe_ready, self.err_ready = ready
         self.next_psn = 0
+        self.retx = 0
+        self.retx_end = 0
         self.tick_cfg = (tick, lead)
         self.out = defaultdict(lambda: defaultdict(list))   # QPN -> kind -> list
         self.counts = defaultdict(int)
@@ -253,6 +256,8 @@ class RqcEnv:
         if rec:
             self.drive("sch_rqc_rec_i", self.rec_out[0][1])
         self.drive("sch_rqc_next_psn_i", self.next_psn)
+        self.drive("sch_rqc_retx_i", self.retx)
+        self.drive("sch_rqc_retx_end_i", self.retx_end)
         self.drive("rqc_cqe_req_ready_i", int(self.rng.random() < self.cqe_ready))
         self.drive("rqc_dbc_err_ready_i", int(self.rng.random() < self.err_ready))
         self.drive("rqc_rxp_rd_ready_i", 1)
@@ -283,6 +288,8 @@ class RqcEnv:
         # The scheduler answers the PSN index a cycle later
         owner = self.live.get(g("rqc_sch_psn_idx_o"))
         self.next_psn = self.model[owner].live_next if owner is not None else 0
+        self.retx = self.model[owner].retx if owner is not None else 0
+        self.retx_end = self.model[owner].retx_end if owner is not None else 0
         err_valid = g("rqc_dbc_err_valid_o")
         if err_valid and not self.err_seen:
             # The command unit takes the QP's lock for the error, so it must be free when offered
@@ -769,6 +776,30 @@ async def rewinds_and_rnr(dut):
 
 
 @cocotb.test()
+async def acks_after_rewind(dut):
+    """A QP part way through a retransmission that had reached PSN 0x20 before its rewind: an ACK
+    behind the send point retires as usual, a sequence-error NAK repeated at una_psn is dropped,
+    and an ACK past the send point retires its WQEs through a rewind to the PSN after it. A QP
+    with no retransmission in progress takes the same NAK as a new loss."""
+    env = await start(dut)
+    q = env.add_qp(RefQp(40, 12, una=0x10, nxt=0x14, retry=3,
+                         wqes=[(0, SEND, 1, 64, 0x12), (1, WRITE, 1, 900, 0x18), (2, SEND, 1, 9, 0x1F)]))
+    q.retx, q.retx_end = 1, 0x20
+    env.add_qp(RefQp(41, 13, una=0x30, nxt=0x34, retry=3,
+                     wqes=[(5, SEND, 1, 64, 0x31), (6, SEND, 1, 64, 0x33)]))
+    env.respond(40, 0x12, ack(), pkt=1)            # behind the send point
+    env.respond(40, 0x13, NAK << 5, pkt=2)         # repeats the loss being resent
+    env.respond(40, 0x18, ack(), pkt=3)            # past the send point
+    env.respond(41, 0x30, NAK << 5, pkt=4)         # no retransmission: a new loss
+    env.respond(41, 0x34, ack(), pkt=5)            # beyond everything sent
+    await wait_idle(env)
+    env.compare()
+    assert q.req["una_psn"] == 0x19 and q.req["retry_left"] == 3
+    assert [r["psn"] for r in env.out[40]["retire"]] == [0x12, 0x19], env.out[40]["retire"]
+    assert env.model[41].req["retry_left"] == 2
+
+
+@cocotb.test()
 async def scheduler_completions(dut):
     """UC and UD completions and local errors, with a response in between."""
     env = await start(dut)
@@ -884,6 +915,52 @@ async def timeouts(dut):
     assert env.out[41]["err"] == [ERR_RETRY_EXC]
     assert env.out[41]["cqe"][-1]["status"] == ST_RETRY_EXC
     assert env.counts[("got", CNT_TIMEOUTS)] == 2
+
+
+@cocotb.test()
+async def long_timeouts(dut):
+    """Timeout code 15 fires after its full 2^15 ticks, not at 2^14. A QP with code 30 keeps its
+    expiry 2^30 + 1 ticks after its send, in the context's coarse form, and does not time out
+    within the run."""
+    tick, lead = 2, 1
+    env = await start(dut, tick=tick, lead=lead)
+    bound = 40
+    a = env.add_qp(RefQp(50, 5, una=0x300, nxt=0x301, timeout=15, retry=2,
+                         wqes=[(0, SEND, 1, 1, 0x300)]))
+    b = env.add_qp(RefQp(51, 6, una=0x400, nxt=0x401, timeout=30, retry=2,
+                         wqes=[(0, SEND, 1, 1, 0x400)]))
+    start_cycle = 20
+    env.notes.append((start_cycle, note(5, 50, 15)))
+    env.notes.append((start_cycle + 1, note(6, 51, 30)))
+    env.expect(50, a.timeout())
+    n = (start_cycle - 1) // tick
+    expected = (n + timeout_ticks(15) + 1) * tick - lead
+    await run_until(env, (n + timeout_ticks(14) + 2) * tick)
+    assert not [r for r in env.out[50]["retire"] if r["kind"] == KIND_TIMEOUT], "cut to code 14"
+    await run_until(env, expected + bound + 2)
+    got = [r["cycle"] for r in env.out[50]["retire"] if r["kind"] == KIND_TIMEOUT]
+    assert len(got) == 1 and expected <= got[0] <= expected + bound, (got, expected)
+    assert not env.out[51]["retire"], "code 30 timed out"
+    n = start_cycle // tick
+    assert env.ctx[51]["req"]["timer_armed"] == 1
+    assert env.ctx[51]["req"]["expiry_tick"] == expiry_pack(n + timeout_ticks(30) + 1, True), \
+        hex(env.ctx[51]["req"]["expiry_tick"])
+
+
+
+@cocotb.test()
+async def rnr_long_delays(dut):
+    """RNR NAKs with codes 0, 28 and 31 wait their full table delays, 160,000, 40,000 and 120,000
+    ticks, beyond the 32,767 ticks that a 16-bit tick could hold."""
+    env = await start(dut)
+    env.add_qp(RefQp(52, 7, una=0x500, nxt=0x508, rnr_retry=7,
+                     wqes=[(0, SEND, 1, 10, 0x501), (1, SEND, 1, 10, 0x507)]))
+    for i, code in enumerate((0, 28, 31)):
+        env.respond(52, 0x500, RNR << 5 | code, pkt=60 + i)
+    await wait_idle(env)
+    env.compare()
+    waits = [r["wake_tick"] for r in env.out[52]["retire"] if r["park"]]
+    assert waits == [160_000, 40_000, 120_000], waits
 
 
 @cocotb.test()

@@ -363,7 +363,7 @@ class Env:
             self.drive("rqc_epoch_note_i", self.rqc_notes.popleft())
         else:
             self.drive("rqc_epoch_note_valid_i", 0)
-        self.drive("rqc_sch_tick_i", self.tick & 0xFFFF)
+        self.drive("rqc_sch_tick_i", self.tick & ((1 << 33) - 1))
         # context
         self.drive("sch_ctx_req_ready_i", 1)
         if self.ctx_rsps and self.ctx_rsps[0][0] <= cyc:
@@ -436,9 +436,14 @@ class Env:
         if answer:
             self.inv_due = None
         self.drive("rqc_sch_psn_idx_i", self.psn_idx)
+        # An early wake is a QPN, or (QPN, entry) for a QP still in the table
         self.drive("rqc_sch_wake_valid_i", int(bool(self.early_wakes)))
         if self.early_wakes:
-            self.drive("rqc_sch_wake_qpn_i", self.early_wakes.popleft())
+            wake = self.early_wakes.popleft()
+            qpn, idx = (wake, None) if isinstance(wake, int) else wake
+            self.drive("rqc_sch_wake_qpn_i", qpn)
+            self.drive("rqc_sch_wake_held_i", int(idx is not None))
+            self.drive("rqc_sch_wake_idx_i", idx or 0)
         # completion unit
         self.drive("sch_cqe_drained_ready_i", int(self.rng.random() < self.drained_ready))
 
@@ -794,7 +799,7 @@ class Env:
         stops the walk unless the request answers it."""
         word = RETIRE.pack(act_idx=qp.req["act_idx"], qpn=qp.qpn, psn=psn, kind=kind, code=code,
                            rewind=rewind, epoch=qp.common["epoch"], park=park,
-                           wake_tick=wake_tick & 0xFFFF, peek=peek, answer=answer,
+                           wake_tick=wake_tick & ((1 << 33) - 1), peek=peek, answer=answer,
                            resume_psn=psn if resume_psn is None else resume_psn)
         expect = []
         i = qp.retire_ptr
@@ -808,7 +813,9 @@ class Env:
                 break
             done = psn_le(w["last_psn"], psn) if kind == ACK_KIND else \
                 psn_before(w["last_psn"], psn)
-            if not w.get("sent") or not done:
+            # A rewind also retires WQEs sent before an earlier rewind and not sent again yet
+            once = rewind and w.get("was_sent") and psn_before(w["first_psn"], psn)
+            if not (w.get("sent") or once) or not done:
                 break
             expect.append(w)
             i += 1
@@ -837,6 +844,7 @@ class Env:
                 kept = [dict(seg[0], psn=psn, reth=(w["raddr"] + skip, w["rkey"],
                                                       w["length"] - skip))]
             if kept:
+                w["was_sent"] = w.get("was_sent") or w.get("sent")
                 w["sent"] = False
             for p in kept:
                 p["retx"] = retx and psn_before(p["psn"], boundary)
