@@ -161,7 +161,8 @@ module cps_rqc_stop
             stop_wheel_op_o = WheelStop;
           end else begin
             stop_req_bank_o.timer_armed = (timeout_log2_i != '0);
-            stop_req_bank_o.expiry_tick = restart_expiry_i;
+            stop_req_bank_o.expiry_tick =
+                expiry_pack(restart_expiry_i, expiry_coarse(timeout_log2_i));
             stop_wheel_op_o = WheelRestart;
           end
         end
