@@ -199,3 +199,92 @@ not built yet, the row says so, and the rule stands in the design for when it is
      - The builder starts a retransmission on the DMA's early flag. The DMA's flag is not merged
        here, so the engine drives it from the landed flag for now. Top-level ``perf_recovery``
        (``make perf``).
+
+Review of the lock, error, invalidation and event changes
+---------------------------------------------------------
+
+The changes that post send CQEs after the QP unlock, hand SEND with Invalidate to a queue, give
+failed placement writes a CQE status, add four event queues, report host errors of the deferred
+ring, page tables and UC messages, owe a duplicate READ in its QP's header entry and start a
+retransmission early were reviewed from the requirements and the changed design and interface
+documents alone, after they were built. None of the rows below is fixed in this version. Each is
+listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A 64 B SEND Only's placement write fails. Its receive CQE left the responder within cycles,
+       and the DMA releases it unchanged when the write's error answer comes, so software reads
+       status 0 for data the host refused. The QP goes to ERR after it.
+     - serious
+     - Not fixed. The DMA holds every fenced CQE until the B responses of its writes, so it could
+       set status 4 there when one of those writes failed for the CQE's QP.
+     - ``defect_placement_write_error`` and ``defect_host_errors_burst`` expect status 4 (known
+       issues).
+   * - C2
+     - QP A's SEND with Invalidate waits behind a deregistration whose DMA fence waits on payload
+       reads. Two receive CQEs of other QPs queue behind A's CQE, and every later SEND of any QP is
+       refused with an RNR NAK (UC and UD packets dropped) until A's invalidation ends. A peer with
+       a short RNR timer and one RNR retry moves its QP to ERR.
+     - serious
+     - Not fixed. Hold only the CQEs of the QP whose invalidation waits, in side slots, and refuse
+       only that QP's packets.
+     - Responder unit test ``invalidation_rnr`` covers the refusal itself.
+   * - C3
+     - A requester times out and resends from inside a READ: the duplicate READ finds the window
+       full and is owed in its QP's header entry, and the duplicate SEND with AckReq behind it
+       needs an ACK after the owed READ, which waits at intake. The request port, ACK stage and lock
+       stage stop, so receive waits on transmit, and two engines in that state would deadlock.
+     - serious
+     - Not fixed. A plain ACK that finds an owed NAK, atomic answer or duplicate READ of its QP can
+       be dropped and counted, as the first progress rule allows, because the resent request draws
+       a new one.
+     - None yet. ``rd_intake_ninth_qp`` (known issue) shows the same class of hold.
+   * - C4
+     - A QP_FATAL event waits for its send CQ's lock in the completion unit's intake while a later
+       SRQ_LIMIT or context-error event goes straight to event queue 0, so the later event is
+       written first.
+     - minor
+     - Not fixed. Send the events that have no CQ through the intake without a lock, or give the
+       order per queue only.
+     - None.
+   * - C5
+     - More than 32 placement writes of one QP pass while its receive CQE waits behind an
+       invalidation, so the 5-bit write tag wraps and a later failed write can look earlier than
+       the CQE, which then gets status 4.
+     - minor
+     - Not fixed. A write sequence number one lap wider than the tag.
+     - None.
+   * - C6
+     - Two lookups wait for one page-table line whose read fails. The first fails and drops the
+       line, and the second can read it again and pass. A failed WQE held behind unacknowledged ones
+       can also be translated again after a timeout rewind and pass.
+     - minor
+     - Not fixed. Keep the failed line until the lookups that waited for it have run again.
+     - ``test_page_table_failures`` (translation unit) covers one waiting lookup.
+   * - C7
+     - A READ with an ACK of its QP behind it is not cut by a duplicate READ, so its remaining
+       responses arrive after the requester restarted and cause a second implicit NAK and rewind.
+     - minor
+     - Not fixed. It costs a rewind, and the data stays correct.
+     - ``lossy_random_rd`` on seeds 2 to 12.
+   * - C8
+     - A retransmission's payload read is split into two bursts, and an in-order host returns
+       another client's read between them, so the link stream can pause inside the packet.
+     - minor
+     - Not fixed. Issue the bursts of a retransmission read back to back.
+     - The top level logs a packet with a gap inside it. ``payload_pauses`` (packet unit test)
+       covers three idle cycles.
+   * - C9
+     - Five UC messages fail their payload read before their last packet while the builder's
+       four-entry table is full, and the fifth WQE is flushed or an earlier WQE is blamed.
+     - minor
+     - Not fixed. Stall the builder's UC jobs while the table is full.
+     - ``uc_message_errors`` (packet unit test) covers the fallback.

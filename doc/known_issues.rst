@@ -405,8 +405,9 @@ Weaknesses found by review, by tests and by reading the design
    * - Parked QPs
      - ``defect_park_two_acks`` posts a second ACK before the parked QP is admitted again. An ACK
        that comes while the QP leaves its active entry, and a QP that parked with the wake list
-       full, are not reached, because the testbench cannot time a response to the cycle of the park
-       or see the wake list.
+       full, are not reached at the top level, because the testbench cannot time a response to the
+       cycle of the park or see the wake list. The scheduler's unit tests ``answer_while_leaving``
+       and ``answer_while_held`` post them.
    * - Dropped READ responses
      - The endpoint model retires nothing on a READ response or atomic ACK that the response checks
        drop. No directed test puts such a response on the link behind unacknowledged SENDs or WRITEs,
@@ -415,3 +416,28 @@ Weaknesses found by review, by tests and by reading the design
      - The specification does not say whether a failed or flushed UC or UD WQE uses up PSNs, so
        ``sqe_uc_ud`` and ``host_error_outcomes`` match the UC and UD packets sent after SQE to the
        model's by their contents.
+   * - One waiting invalidation refuses every QP's SENDs
+     - While a SEND with Invalidate's CQE waits for its invalidation, the responder's three-entry
+       CQE queue fills with other QPs' CQEs, and then every SEND of any QP gets an RNR NAK (UC and
+       UD packets are dropped) until the invalidation ends. Review row C2.
+   * - ACKs behind an owed duplicate READ
+     - A duplicate READ owed in its QP's header entry makes a later ACK of that QP wait at intake,
+       and with it the request port, the ACK stage and the lock stage, which is the usual shape of
+       a go-back-N resend from inside a READ. Review row C3.
+   * - Order of events without a CQ
+     - ``SRQ_LIMIT`` and context-error events go straight to event queue 0, while QP events wait
+       for their send CQ's lock, so a later event can be written first. Review row C4.
+   * - Write tags that wrap behind a waiting CQE
+     - A receive CQE that waits behind an invalidation for more than 32 placement writes of its QP
+       compares 5-bit tags that have wrapped, so a later failed write can give it status 4. Review
+       row C5.
+   * - Failed page-table lines read again
+     - Only the first lookup that waited for a failed page-table line is sure to fail. The line is
+       then dropped, so a second waiting lookup, or a failed WQE translated again after a rewind,
+       can read it again and pass. Review row C6.
+   * - Uncut READs behind answers
+     - A duplicate READ does not cut a READ with an answer of its QP behind it, so the old
+       responses reach the requester after its restart and cost a second rewind. Review row C7.
+   * - Early start and other reads between bursts
+     - A host that returns another client's read between the two bursts of a retransmission's
+       payload makes the link stream pause inside the packet. Review row C8.
