@@ -54,9 +54,15 @@ Built and tested at the top level in this version:
   queue order for outstanding and posted WQEs, SQD with its drained event, and an epoch that
   survives re-creation of a QP.
 - A reaction to every host response other than `OKAY`: failed read data is never used, the WQE
-  involved completes in error and its QP leaves RTS, or an event is raised. A failed write of a
-  READ response or atomic result completes its WQE with a local protection error.
-
+  involved completes in error and its QP leaves RTS, or an event is raised, with every failure
+  counted. A failed write of a READ response or atomic result completes its WQE with a local
+  protection error, a failed page-table read fails the lookups that waited for it, and a lost
+  deferred ring entry raises an event that names its index.
+- Send CQEs posted after the QP unlock, and SEND with Invalidate handed to a queue of its own, so
+  no unit waits on another while it holds a QP lock. A WQE that fails its local checks behind
+  unacknowledged RC WQEs completes after them, in SQ order.
+- Every timeout code and RNR delay given its full time, sixteen READs and atomics outstanding per
+  QP, ACKs for packets sent before a rewind applied, and a repeated sequence-error NAK taken once.
 - The responder side of RDMA READ and atomics (`cps_rdr`): responder resources counted per QP,
   READ responses cut to the MTU, duplicate READs restarted from their own PSN, atomics under an
   8-entry address lock with a replay cache for duplicates, ACKs kept behind pending responses
