@@ -110,32 +110,24 @@ Targets
      - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
-     - +9.3 ps on the whole engine, in the context cache's fill request (``ctx_dma_rd_req_o``),
-       with the worst path of each unit listed in the README. The run before gave +7.9 ps in the
-       scheduler's SQD drain index (``drain_idx_q``). The first run of the merged tree gave
-       -53.7 ps in the WQE store's search for its lowest free entry, which synthesis had built as
-       one chain over all 160 entries. The search now runs in groups of 16. The margin is thin
-       and moves with the netlist: earlier runs of unchanged RTL differed by up to 150 ps.
-       Synthesized alone, under 1,200 ps spent outside every border port, the scheduler misses
-       by about 240 ps on paths from ``dbc_sch_defer_pending_i`` into the active table's drain
-       indices (``make synth-sch``), whose input comes from a flop inside the engine. Requester
-       completion alone met the clock by 76.7 ps before the parks joined it (``make synth-rqc``,
-       not run again since). The 33-bit ticks, the range kept during a retransmission and the
-       five-bit WQE list counters were added after these runs and have not been synthesized.
+     - +90.7 ps on the whole engine, in the responder's receive WQE prediction (``pred_pair_q``),
+       with the worst path of each unit listed in the README. The two runs before gave +9.3 ps in
+       the context cache's fill request and +7.9 ps in the scheduler's SQD drain index. The margin
+       moves with the netlist: earlier runs of unchanged RTL differed by up to 150 ps. Synthesized
+       alone, under 1,200 ps spent outside every border port, the scheduler missed by about 240 ps
+       on paths from ``dbc_sch_defer_pending_i`` into the active table's drain indices
+       (``make synth-sch``, not run again on this version).
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 135.0 Kbit: the scheduler 38.6, the DMA 18.4, the read and atomic responder 16.8, the
-       builder 14.0, translation 12.8, the responder 12.7 and the context cache 8.4. The lookup
-       rings of translation and the scheduler's retransmission lane added 2.3 Kbit. Queuing compact
-       jobs took the builder from 22,838 to 18,147 flops (``make synth-txb``), and the completion
-       fields added to every job later put part of that back. The responder's atomic operand slots
-       (512 bits), its third CQE queue entry and its queue of invalidations added 0.8 Kbit. The four
-       event queues added 755 flops that this figure leaves out (546 in the command unit's registers
-       and 209 in the completion unit, from ``make synth-dbc`` and ``make synth-cqe``). Sizing the
-       builder's link FIFO to its start lead (11 beats instead of 12) took the builder from 19,242 to
-       18,684 flops (``make synth-txb``), also left out of the figure. This target has had two
-       attempts and stays open.
+     - 139.2 Kbit: the scheduler 40.1, the DMA 18.1, the read and atomic responder 17.8, the
+       builder 13.5, translation 12.9, the responder 12.8, the context cache 8.4, requester
+       completion 7.4, the command unit 4.9, the parser 4.5 and the completion unit 2.0. Since the
+       134.2 Kbit of the version before, the 33-bit timer ticks and wake ticks, the queue of send
+       CQEs after the unlock, the responder's atomic operand slots and invalidation queue and the
+       owed duplicate READs added to it, and sizing the builder's link FIFO to its start lead
+       (11 beats instead of 12) took some back. Queuing compact jobs took the builder from 22,838 to
+       18,147 flops earlier (``make synth-txb``). This target has had two attempts and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)

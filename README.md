@@ -112,9 +112,9 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 410 cycles | `make perf` |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.54 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | +9.3 ps (context cache's fill request) | `make synth` |
+| Worst setup slack, whole engine, slow corner | 0 ps | +90.7 ps (responder's receive WQE prediction) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 135.0 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 139.2 Kbit | `make synth` |
 | Lines of `rtl/` run by `make test` | 90% | 98.9% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 96.6% | `make coverage` |
 
@@ -124,9 +124,9 @@ Worst setup slack of each unit at the slow corner, in the same whole-engine run 
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +273.9 ps | Responder (`cps_rsp`) | +12.0 ps |
-| Context cache (`cps_ctx`) | +9.3 ps | Read and atomic responder (`cps_rdr`) | +191.2 ps |
-| Send scheduler (`cps_sch`) | +108.6 ps | Translation (`cps_mtt`) | +36.7 ps |
-| Requester completion (`cps_rqc`) | +229.6 ps | DMA (`cps_dma`) | +30.9 ps |
-| Packet builder (`cps_txb`) | +644.8 ps | Completions and events (`cps_cqe`) | +227.2 ps |
-| Receive parser (`cps_rxp`) | +507.7 ps | | |
+| Doorbell and command (`cps_dbc`) | +248.9 ps | Responder (`cps_rsp`) | +90.7 ps |
+| Context cache (`cps_ctx`) | +108.3 ps | Read and atomic responder (`cps_rdr`) | +247.4 ps |
+| Send scheduler (`cps_sch`) | +121.1 ps | Translation (`cps_mtt`) | +161.4 ps |
+| Requester completion (`cps_rqc`) | +120.2 ps | DMA (`cps_dma`) | +184.3 ps |
+| Packet builder (`cps_txb`) | +710.3 ps | Completions and events (`cps_cqe`) | +136.4 ps |
+| Receive parser (`cps_rxp`) | +610.8 ps | | |
