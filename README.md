@@ -115,6 +115,7 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | Worst setup slack, whole engine, slow corner | 0 ps | +90.7 ps (responder's receive WQE prediction) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
 | Flop arrays at default parameters | 40 Kbit | 139.2 Kbit | `make synth` |
+| SRAM and flop arrays together | none | 778.4 Kbit | `make synth` |
 | Lines of `rtl/` run by `make test` | 90% | 98.9% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 96.6% | `make coverage` |
 
