@@ -290,6 +290,7 @@ module cps_rsp
 
   // Atomics open per QP
   logic atomic_room;
+  logic atomic_lock_room;
   logic atomic_lock_open;
   logic [HoldIdxW-1:0] atomic_lock_idx;
   logic [HoldCountW-1:0] atomic_lock_target;
@@ -306,6 +307,7 @@ module cps_rsp
       .done_qpn_i    (rdr_rsp_atomic_done_qpn_i),
       .lock_qpn_i    (head_desc.qpn),
       .lock_open_o   (atomic_lock_open),
+      .lock_room_o   (atomic_lock_room),
       .lock_idx_o    (atomic_lock_idx),
       .lock_target_o (atomic_lock_target),
       .place_qpn_i   (place_head.cqe.qpn),
@@ -322,7 +324,7 @@ module cps_rsp
       .retire_valid_i     (retire_valid),
       .retire_i           (retire_note_t'(retire_bits)),
       .retire_pop_o       (retire_pop),
-      .atomic_room_i      (atomic_room),
+      .atomic_room_i      (atomic_lock_room),
       .atomic_open_i      (atomic_lock_open),
       .atomic_idx_i       (atomic_lock_idx),
       .atomic_target_i    (atomic_lock_target),

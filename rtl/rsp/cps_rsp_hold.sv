@@ -24,6 +24,7 @@ module cps_rsp_hold
     // ends its wait, and placement's head asks with both.
     input  logic [      QpnW-1:0] lock_qpn_i,
     output logic                  lock_open_o,
+    output logic                  lock_room_o,
     output logic [  HoldIdxW-1:0] lock_idx_o,
     output logic [HoldCountW-1:0] lock_target_o,
     input  logic [      QpnW-1:0] place_qpn_i,
@@ -69,6 +70,10 @@ module cps_rsp_hold
   end
 
   assign open_room_o = open_any || free_any;
+
+  // Room for the lock stage's QP. No other atomic is counted between its
+  // start and its hand-off, so the room it sees at the start is still there.
+  assign lock_room_o = lock_open_o || free_any;
 
   // The done count runs on across reuse of an entry, so a target taken before
   // the entry was freed is already met if the same QP takes it again
