@@ -315,8 +315,17 @@ class RtlSide(Side):
 
 
 async def start_clock(dut):
+    """Assert both resets before the first clock edge, then start the clock.
+
+    A power-on reset holds every flop from time 0. The simulator applies an asynchronous reset only
+    on its falling edge, so each reset goes high for a moment first, or a reset that starts low from
+    a random initial state would never reach the flops."""
     from cocotb.clock import Clock
 
+    for value in (1, 0):
+        dut.a_rst_n.value = value
+        dut.b_rst_n.value = value
+        await Timer(1, unit="ns")
     cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
 
 
