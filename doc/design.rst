@@ -186,37 +186,13 @@ whole payload has landed, and then streams at one beat per cycle, so there is ne
 packet. The payload is realigned from its host address to its place after the headers, and the ICRC
 is computed on the way out and appended.
 
-The link stage keeps the beats in a FIFO while the ICRC engine runs beside it. A packet of 10
-beats or more (``StartLag``) is let onto the link once 10 of its beats are built, and a shorter one
-once its ICRC is known. The ICRC comes 7 cycles after the last beat is built (6 in the engine and
-one in its result FIFO), so 7 beats of lead bring it in time even on a link that takes every beat
-at once. The other 3 beats absorb idle payload cycles inside a packet (``PauseBeats``). The FIFO
-holds that lead and one beat more (11 beats), because its push ready does not see a pop in the
-same cycle, and with 10 slots the lead would drop to 9 beats once the link starts taking them.
-
 A retransmission is the exception to the landing rule. It starts on the DMA's early flag for its
-ticket (``dma_txb_early``), which the DMA raises once a quarter as many payload beats have landed
-as are still to come. For a 4 KB payload that is the 13th beat, with 51 to come. From then on the
-rest lands at one beat per cycle, and the packet is built at that rate behind it. The beats landed
-ahead of the walk and the link stage's 3 spare beats of lead absorb idle R cycles, so the host may
-leave about one idle cycle for every four beats still to come (12 for a 4 KB payload) before the
-link runs dry, counted for a link that takes every beat at once. This figure is derived, not
-measured. A host that pauses longer still gets correct data out, because the walk never reads a
-beat that has not landed, but the packet then has a gap on the link.
-
-We first started a retransmission at the first beat of its payload's last burst. That gave 427
-cycles in ``perf_recovery`` against 430, because a 4 KB packet at an offset inside a page is read
-as two bursts and the last one starts about halfway. It also left two packets of ``lossy_random``
-with a gap, because the test's host model holds R back on about one cycle in ten. The quarter
-rule counts across the split and keeps a lead that such a host does not use up. With it and 2 spare
-beats in the link stage one packet of ``lossy_random`` still had a gap, and with 3 none did.
-
-Read responses and requests keep the landing rule. An early-started packet holds the landing
-buffer's only walk until its last beat lands, so a fully landed packet behind it waits, and a host
-pause would reach every packet instead of only the retransmissions, which are the only ones with a
-latency target. The scheduler offers a retransmission job to the builder in the cycle after it
-issues the payload read, and from that cycle until the retransmission starts no read response or
-request packet starts.
+ticket (``dma_txb_early``), which the DMA raises once the rest of the payload will arrive ahead of
+the link's 0.59 beats per cycle. The scheduler offers a retransmission job to the builder in the
+cycle after it issues the payload read, and from that cycle until the retransmission starts no read
+response or request packet starts. Until the DMA
+provides the early flags, the engine drives ``dma_txb_early`` from the landed flags, and a
+retransmission waits for its whole payload like any other packet.
 
 A UC or UD send completes in the builder. Its last packet's job carries the completion, and the
 beat engine passes it on when it emits the packet's last beat, so the payload has been read in full
@@ -262,23 +238,21 @@ in that cycle and a two-beat packet leaves every two cycles. The builder's regis
    * - Part
      - Flip-flops
    * - Request queue (4 jobs)
-     - 2,456
+     - 2,132
    * - Retransmission queue (2 jobs)
-     - 1,230
+     - 1,066
    * - Read-response queue (2 jobs)
-     - 973
+     - 810
    * - Header stage job register
-     - 603
+     - 509
    * - ACK queue (8 entries)
-     - 2,546
+     - 2,512
    * - Built header and lengths
-     - 847
-   * - Link beat FIFO (11 beats)
-     - 5798
-   * - Link ICRC FIFO (11 entries)
-     - 364
+     - 721
+   * - Link beat FIFO (12 beats)
+     - 6,312
    * - Whole builder
-     - 18684
+     - 18,147
 
 Go-back-N in the scheduler
 --------------------------
@@ -1387,12 +1361,13 @@ shown with the ready is the one reserved for the request. A payload request ther
 cycle more than a direct-landing read, which the retransmission's 64-cycle budget absorbs.
 
 Each ticket has a landed bit and an early bit for the builder (``dma_txb_landed_o`` and
-``dma_txb_early_o``). The early bit is set when a beat lands and at least a quarter as many beats of
-the request have landed as are still to come, and it stays set, like the landed bit, until the
-builder takes the ticket. The bursts of one request share its read ID and come back in order, so
-the count runs across a 4 KB split. The landing buffer never reads a beat, or the link to the next
-slot, before it has landed, so a slower host stalls the stream rather than corrupting it. The
-builder uses the early bit only for retransmissions.
+``dma_txb_early_o``). The early bit is set when a beat of the ticket's last burst has landed and at
+least as many beats have landed as are still to come, and it stays set, like the landed bit, until
+the builder takes the ticket. For a 4 KB payload in one burst that is after the 32nd beat. If the
+host goes on returning the beats at one every two cycles or faster, the rest lands ahead of a
+stream of one beat per cycle, so the packet has no gap. The landing buffer never reads a beat, or
+the link to the next slot, before it has landed, so a slower host stalls the stream rather than
+corrupting it. The builder uses the early bit only for retransmissions.
 
 Writes go through one realigning path, one request at a time. Plain writes (placement, context
 write-backs, ring appends and key-table writes) take an entry of a 32-entry ring when accepted and

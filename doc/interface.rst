@@ -52,14 +52,6 @@ crossing a 4 KB boundary. Writes of a partial line use ``wstrb``. Read IDs are t
 responses with different IDs may come back in any order. ``rready`` and ``bready`` are high
 whenever the engine is out of reset, so the host never sees read data held back.
 
-A retransmitted packet goes onto the link before all its payload is back. It starts once a quarter
-as many beats of its payload read have been returned as are still to come (the 13th beat of a 4 KB
-payload). The host must return the rest of that read with about one idle R cycle for every four
-beats still to come at most (12 for a 4 KB payload), the read's bursts in order and with no beat of
-another ID inside a burst. A host that pauses longer gets the same packet with correct data and
-ICRC, but with ``tvalid`` low for a few cycles inside it. Other packets start only once their whole
-payload is back, so they are never affected by the host's pace.
-
 Write IDs 0 to 15 carry placement, context, ring and key-table writes, and IDs 16 to 31 carry CQEs,
 event entries and MSI writes. Several writes may be outstanding on one ID, and their B responses
 must come back in AW order, as AXI4 requires. A CQE, event entry or MSI write is issued only after
@@ -152,8 +144,7 @@ for the units that still keep one).
 Each link stream carries one whole packet per ``tlast``, from the first LRH byte through the ICRC,
 with no VCRC. Byte 0 of a packet is ``tdata[7:0]`` of its first beat. ``tkeep`` is all ones on
 every beat but the last, where it is contiguous from byte 0. On transmit, once a packet's first beat
-is valid its beats follow on consecutive cycles unless ``tready`` is low, provided the host keeps
-the burst rule for retransmitted payload given above. On receive, ``tuser`` on
+is valid its beats follow on consecutive cycles unless ``tready`` is low. On receive, ``tuser`` on
 the last beat marks a packet the link layer found bad, and the engine drops it. The receive stream
 is back-pressured only when the 16 KB receive buffer is full.
 

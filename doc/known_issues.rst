@@ -46,11 +46,10 @@ failing CI.
    * - Test
      - Reason
    * - ``nak_held_in_queue``
-     - The first retransmission leaves 454 cycles after the sequence-error NAK reaches the receive
-       port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). It was
-       459 with the early start at half the payload. A stale lookup no longer
-       holds it, which cost up to two host reads (850 cycles before). In one run before the early
-       start, with the host model's AR and R times printed (not kept in the repository), the
+     - The first retransmission leaves 459 cycles after the sequence-error NAK reaches the receive
+       port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). A
+       stale lookup no longer holds it, which cost up to two host reads (850 cycles before). In one
+       run with the host model's AR and R times printed (not kept in the repository), the
        retransmission's payload read left 98 cycles after the NAK, its first beat came back 333
        cycles later, and the packet's first beat reached the link 27 cycles after that. The path
        from the NAK to the read sets the figure. It is 34 cycles over its 64, and it includes the
@@ -125,25 +124,21 @@ Targets
        completion 7.4, the command unit 4.9, the parser 4.5 and the completion unit 2.0. Since the
        134.2 Kbit of the version before, the 33-bit timer ticks and wake ticks, the queue of send
        CQEs after the unlock, the responder's atomic operand slots and invalidation queue and the
-       owed duplicate READs added to it, and sizing the builder's link FIFO to its start lead
-       (11 beats instead of 12) took some back. Queuing compact jobs took the builder from 22,838 to
+       owed duplicate READs added to it. Queuing compact jobs took the builder from 22,838 to
        18,147 flops earlier (``make synth-txb``). This target has had two attempts and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
-     - 410 cycles from the NAK's last beat at the receive port to the retransmission's first
-       beat (430 with the early start at half the payload, 1,005 before the scheduler's
-       retransmission lane). In one run with the host model's AR and R times and the link's first
-       beats printed (not kept in the repository), with the early start at the first beat of the
-       last burst (427 cycles), the payload read left 44 cycles after the NAK, within the 64. The
-       4 KB payload was read as two bursts of 30 and 34 lines, the first beat came back 335 cycles
-       later, and the packet's first beat reached the link 18 cycles after the first beat of the
-       second burst. Starting a quarter of the way in saves the rest of the first burst and leaves
-       about 31 cycles from the first returned beat to the link, of which 13 wait for the early
-       bit and 10 for the link stage's lead. Meeting 397 needs both shorter or a path from the NAK
-       to the read under 31 cycles. After three attempts (1,005, 430 and 410 cycles) the target
-       stays open.
-     - ``make perf`` (``perf_recovery``)
+     - 430 cycles from the NAK's last beat at the receive port to the retransmission's first
+       beat (1,005 before the scheduler's retransmission lane). In one run with the host model's
+       AR and R times printed (not kept in the repository), the payload read left 44 cycles after
+       the NAK, within the 64, and its first beat came back 333 cycles later. The packet's first
+       beat reached the link 52 cycles after that, and this return path sets the figure. A 4 KB
+       payload arrives at one beat per cycle and leaves at 0.59, so the builder's early start waits
+       for about 27 beats, and the builder and the link model add the rest. Meeting 397 would need
+       the path from the NAK to the read under about 12 cycles. The first version gave 1,005 cycles
+       and the retransmission lane 430. After these two attempts the target stays open.
+     - ``make perf`` (``perf_recovery``), ``make test`` (``nak_latency``, ``rewind_mid_message``)
    * - Recovery latency after a lost ACK (met)
      - one timer tick (4.095 µs) past the programmed timeout
      - 2.54 µs past a 65.5 µs timeout. The figure moves within the tick with the phase of the
@@ -240,15 +235,9 @@ Weaknesses found by review, by tests and by reading the design
        add 1,360 bits, and the five-bit WQE list counters 320, all counted from the RTL, not from
        a synthesis report.
    * - Early start assumes a steady host
-     - A retransmission starts once a quarter as many payload beats have landed as are still to
-       come, and the lead then absorbs about one idle R cycle for every four beats still to come.
-       A host that pauses longer, or returns another ID's beats inside a burst, leaves a gap inside
-       the packet on the link. The data and ICRC stay correct. The allowance is derived, not
-       measured. The packet unit test (``payload_pauses``) checks only the link stage's 3 spare
-       beats: 3 idle payload cycles leave no gap, and with 4 the checker's ICRC assertion fired in
-       a run by hand that is not kept. The top-level testbench logs every transmitted packet with a
-       gap and does not fail on it. In ``lossy_random``, whose host model holds R back on about one
-       cycle in ten, it logged none.
+     - A ticket's early bit promises a stream without a gap only if the host returns the rest of
+       the payload at one beat every two cycles or faster. A slower host stalls the stream inside
+       the packet. The data stays correct.
    * - Fenced writes are one half line
      - A CQE, event entry or MSI write must fit in one aligned 32 B half line, which all of them do
        today. The park keeps one half line per write, and a checker assertion guards the rule.

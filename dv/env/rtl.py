@@ -266,29 +266,6 @@ class RtlSide(Side):
             channel.log.setLevel(logging.WARNING)
         super().__init__(prefix.upper(), lid, None, None, self.host)
         self.renew(env)
-        self.tx_gaps = 0
-        cocotb.start_soon(self._watch_tx_gaps())
-
-    async def _watch_tx_gaps(self):
-        """Counts transmitted packets with tvalid low between their first and last beat. They are
-        logged, not failed, because the host model's R pauses may break the early-start rule."""
-        dut, prefix = self.dut, self.prefix
-        valid, ready, last = (getattr(dut, f"{prefix}_m_axis_tx_{name}") for name in ("tvalid", "tready", "tlast"))
-        in_packet = False
-        gapped = False
-        while True:
-            await FallingEdge(dut.clk)
-            if not int(self.rst.value):
-                in_packet = gapped = False
-                continue
-            if in_packet and not int(valid.value) and not gapped:
-                gapped = True
-                self.tx_gaps += 1
-                logging.getLogger("cocotb").warning("%s: gap inside a transmitted packet at %.0f ns (%d so far)",
-                                                    self.name, get_sim_time("ns"), self.tx_gaps)
-            if int(valid.value) and int(ready.value):
-                in_packet = not int(last.value)
-                gapped = gapped and in_packet
 
     def renew(self, env, previous=None):
         """New software and shadow model on the same buses, as after a reset of this engine.

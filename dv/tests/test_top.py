@@ -52,7 +52,7 @@ DEFECTS = ["defect_local_err_behind_acks", "defect_read_resp_length", "defect_si
 PARK = ["sqd_rnr_wait"]
 PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
-    "nak_held_in_queue": "the first retransmission leaves about 455 cycles after the NAK, against 64 plus one "
+    "nak_held_in_queue": "the first retransmission leaves about 460 cycles after the NAK, against 64 plus one "
                          "host read",
     "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
                           "header entries, and the receive stream waits behind it",

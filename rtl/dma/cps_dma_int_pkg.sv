@@ -90,6 +90,7 @@ package cps_dma_int_pkg;
     logic                  land_odd;
     logic                  payload;
     logic                  retx;
+    logic [BeatCntW-1:0]   tail_from;
     logic                  error;
     logic [PayTicketW-1:0] ticket;
     logic [LandSlotW-1:0]  slot;

@@ -142,9 +142,26 @@ module cps_dma_rd_issue
     end
   end
 
+  // First beat of the last burst: the last 4 KB piece of the last segment
+  // (offsets are in lines within a 4 KB page)
+  logic [BeatCntW-1:0] tail_prefix;
+  logic [         5:0] tail_offset;
+  logic [BeatCntW-1:0] tail_lines;
+  logic [  BeatCntW:0] tail_end;
+  logic [  BeatCntW:0] tail_page;
+  logic [BeatCntW-1:0] tail_from;
+
+  assign tail_prefix = (job_q.seg1_lines != '0) ? job_q.seg0_lines : '0;
+  assign tail_offset = (job_q.seg1_lines != '0) ? job_q.seg1_line[5:0] : job_q.seg0_line[5:0];
+  assign tail_lines = (job_q.seg1_lines != '0) ? job_q.seg1_lines : job_q.seg0_lines;
+  assign tail_end = (BeatCntW + 1)'(tail_offset) + (BeatCntW + 1)'(tail_lines) - 1'b1;
+  assign tail_page = tail_end & ~(BeatCntW + 1)'(63);
+  assign tail_from = tail_prefix +
+      ((tail_page == '0) ? '0 : BeatCntW'(tail_page - (BeatCntW + 1)'(tail_offset)));
+
   // Tag entry at the first burst
   assign alloc_valid_o = issue && first_burst_q;
-  assign alloc_tag_o   = tag_pick;
+  assign alloc_tag_o = tag_pick;
 
   always_comb begin
     alloc_entry_o           = '0;
@@ -155,6 +172,7 @@ module cps_dma_rd_issue
     alloc_entry_o.land_odd  = job_q.land_odd;
     alloc_entry_o.payload   = job_q.payload;
     alloc_entry_o.retx      = job_q.retx;
+    alloc_entry_o.tail_from = tail_from;
     alloc_entry_o.ticket    = job_q.ticket;
   end
 

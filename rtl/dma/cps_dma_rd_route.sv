@@ -148,14 +148,13 @@ module cps_dma_rd_route
   assign ticket_odd_valid_o = beat_valid_q && entry.land_odd && beat_is_odd;
   assign ticket_odd_ticket_o = entry.ticket;
 
-  // Early start once a quarter as many beats have landed as are still to
-  // come. The bursts of one request share its ID and come back in order, so
-  // the count runs across the 4 KB split.
-  logic [BeatCntW+1:0] beats_to_come;
+  // Early start: a beat of the last burst lands, and at least as many beats
+  // have landed as are still to come
+  logic [BeatCntW:0] landed_twice;
 
-  assign beats_to_come = (BeatCntW + 2)'(entry.beat_end - entry.beat_next);
+  assign landed_twice = {entry.beat_next, 1'b0} + (BeatCntW + 1)'(2);
   assign ticket_early_valid_o = beat_valid_q && entry.payload &&
-      ({entry.beat_next + 1'b1, 2'b00} >= beats_to_come);
+      (entry.beat_next >= entry.tail_from) && (landed_twice > (BeatCntW + 1)'(entry.beat_end));
   assign ticket_early_ticket_o = entry.ticket;
 
   assign retx_landed_o = beat_valid_q && entry.retx && request_end;

@@ -12,15 +12,12 @@ package cps_txb_pkg;
 
 
 
-  // A packet starts on the link once StartLag of its beats are built, or
-  // once its ICRC is known if it is shorter. Crc512Latency + 1 beats bring
-  // the ICRC in time for the last beat on a link that takes every beat, and
-  // the rest absorb idle payload cycles of an early-started packet. The link
-  // FIFO holds that lead plus one slot, because its push ready does not see
-  // a pop in the same cycle and the lead would shrink by a beat.
-  localparam int unsigned PauseBeats = 3;
-  localparam int unsigned StartLag = Crc512Latency + 1 + PauseBeats;
-  localparam int unsigned LinkFifoDepth = StartLag + 1;
+  // A packet starts on the link once this many of its beats are built, or
+  // once its ICRC is known if it is shorter, so the ICRC is always ready
+  // before the beat that carries it. The margin over Crc512Latency + 1
+  // absorbs a few idle payload cycles.
+  localparam int unsigned StartLag = Crc512Latency + 4;
+  localparam int unsigned LinkFifoDepth = 12;
 
   localparam int unsigned HdrMaxBytes = 88;
   localparam int unsigned HdrW = 8 * HdrMaxBytes;

@@ -1,8 +1,8 @@
 // Job arbitration: ACK first, then retransmission, then read response and
 // request round robin. A job with payload waits for its landed bit, and
 // while a retransmission is queued no read response or request may start.
-// A retransmission starts on its early bit instead, which the DMA sets when
-// the first beat of the payload's last burst has landed. The pick goes
+// A retransmission starts on its early bit instead, which the DMA sets once
+// the rest of its payload will arrive ahead of the link. The pick goes
 // straight into the header stage's job register.
 module cps_txb_sel
   import cps_pkg::*;

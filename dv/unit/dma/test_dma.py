@@ -1255,9 +1255,9 @@ async def test_retransmission_priority(dut):
 
 @cocotb.test()
 async def test_early_start(dut):
-    """The early bit rises once a quarter as many beats have landed as are still to come, counted
-    across the 4 KB split. The ticket then streams without a gap on a host that returns the beats
-    back to back, and with correct data on a slow host."""
+    """The early bit rises once a beat of the last burst has landed and at least as many beats have
+    landed as are still to come; the ticket then streams without a gap on a host that returns the
+    beats back to back, and with correct data on a slow host."""
     env = Env(dut, seed=91, latency=(200, 200), busy=0.0)
     await env.start()
     env.watchdog(40000)
@@ -1280,7 +1280,8 @@ async def test_early_start(dut):
         # Beats of this request by cycle, from the AXI side
         indexes = list(range(ars_before, ars_before + len(bursts)))
         arrivals = sorted(cycle for index in indexes for cycle in tracker.beats[index])
-        needed = max(1, -(-lines // 5))
+        last_burst_first = lines - bursts[-1][1]
+        needed = max(last_burst_first + 1, (lines + 1) // 2)
         arrived = sum(cycle < early_cycle for cycle in arrivals)
         assert arrived >= needed, f"early after {arrived} beats, {needed} needed"
         assert early_cycle - arrivals[needed - 1] <= 4, "early bit late"
@@ -1296,7 +1297,7 @@ async def test_early_start(dut):
 
     page = region[0] // PAGE
     await one(page * PAGE, 64, True)
-    # Bursts of 60 and 4 lines: early inside the first
+    # Bursts of 60 and 4 lines: half has landed long before the last burst starts
     await one((page + 2) * PAGE - 60 * LINE, 64, True)
     await one((page + 4) * PAGE + 5 * LINE, 20, True)
     # A slow host: the stream may stall but never reads a beat that has not landed

@@ -62,8 +62,6 @@ class Bench:
         self.pay_stream = deque()
         self.pay_delay = 0
         self.pay_rd_ready_p = 0.8
-        # Idle cycles before each beat of a payload, given its beat count
-        self.pause_plan = None
         # context
         self.qps = {}
         self.ctx_pending = deque()
@@ -202,11 +200,8 @@ class Bench:
         dut.pay_rd_ready.value = int(rng.random() < self.pay_rd_ready_p)
         if self.pay_delay > 0:
             self.pay_delay -= 1
-        if self.pay_stream and self.pay_delay == 0 and self.pay_stream[0][3] > 0:
-            self.pay_stream[0][3] -= 1
-            dut.pay_beat_valid.value = 0
-        elif self.pay_stream and self.pay_delay == 0:
-            data, last, error, _ = self.pay_stream[0]
+        if self.pay_stream and self.pay_delay == 0:
+            data, last, error = self.pay_stream[0]
             dut.pay_beat_valid.value = 1
             dut.pay_beat_data.value = data
             dut.pay_beat_last.value = int(last)
@@ -267,12 +262,9 @@ class Bench:
                 lines = job.host_lines
                 if not self.pay_stream:
                     self.pay_delay = 3
-                starts = range(0, len(lines), 64)
-                pauses = self.pause_plan(len(starts)) if self.pause_plan else [0] * len(starts)
-                for start, pause in zip(starts, pauses):
-                    self.pay_stream.append([int.from_bytes(lines[start:start + 64], "little"),
-                                            start + 64 >= len(lines), getattr(job, "pay_error", False),
-                                            pause])
+                for start in range(0, len(lines), 64):
+                    self.pay_stream.append((int.from_bytes(lines[start:start + 64], "little"),
+                                            start + 64 >= len(lines), getattr(job, "pay_error", False)))
         if self.pay_stream and self.pay_delay == 0 and int(dut.pay_beat_valid.value) \
                 and int(dut.pay_beat_ready.value):
             self.pay_stream.popleft()
@@ -877,40 +869,6 @@ async def note_at_pick(dut):
     check_link(bench)
     assert len(bench.link_packets) == outcomes.count(False)
     assert bench.txb_cnt[CNT["StaleJobs"]] == outcomes.count(True)
-
-
-@cocotb.test()
-async def payload_pauses(dut):
-    """Payload beats that pause for three cycles in all inside a packet, as the host may inside an
-    early-started retransmission, leave no gap on a link that takes every beat. The pauses fall at
-    random beats, or both just before the last beat, where the ICRC leaves the least room."""
-    cocotb.start_soon(watchdog(dut, 40000))
-    bench = Bench(dut, seed=59)
-    await bench.start()
-    bench.pay_rd_ready_p = 1.0
-    rng = bench.rng
-    pause_beats = 3
-
-    def spread(count):
-        pauses = [0] * count
-        for _ in range(pause_beats):
-            pauses[rng.randrange(1, count) if count > 1 else 0] += 1
-        return pauses
-
-    def at_end(count):
-        return [0] * (count - 1) + [pause_beats]
-
-    for k in range(16):
-        bench.pause_plan = spread if k % 2 else at_end
-        made = random_job(rng, 5000 + k, opcode=0x04, pay_len=rng.choice([500, 1500, 4096]),
-                          grh=rng.random() < 0.5)
-        made.dest_qp = 400 + k
-        made.queue = "retx"
-        made.landing = True
-        moved = await send_one(bench, made)
-        assert moved == ["RxPackets"], f"packet {k}: counters {moved}"
-    assert bench.gap_errors == 0, "gap inside a link packet"
-    check_link(bench)
 
 
 @cocotb.test()

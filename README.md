@@ -110,7 +110,7 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 16.40 Mpps | `make perf` |
 | The same with payload read from host memory | none | 5.84 Mpps | `make perf` |
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
-| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 410 cycles | `make perf` |
+| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 430 cycles | `make perf` |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.54 µs | `make perf` |
 | Worst setup slack, whole engine, slow corner | 0 ps | +90.7 ps (responder's receive WQE prediction) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
