@@ -55,6 +55,17 @@ failing CI.
        from the NAK to the read sets the figure. It is 34 cycles over its 64, and it includes the
        retirement of the three WQEs before the lost one. Which stage takes the extra cycles was
        not traced.
+   * - ``random_initial_state``
+     - With the checkers bound, the FIFO checker of the read responder's output queue fires at the
+       first clock edge. From a random initial state the reset synchronizer's output can start low,
+       and the simulator applies an asynchronous reset only on a falling edge, so the internal reset
+       never reaches the flops and the engine runs from its random state. The test passed before
+       only because nothing checked that state. A reset sequence that releases and asserts again
+       would reach the flops, but the checkers would judge the random state in between.
+   * - ``defect_placement_write_error`` and ``defect_host_errors_burst``
+     - A receive CQE that has left the responder before its failed placement write is answered is
+       written with status 0, and the QP goes to ERR after it. See "Placement write errors and CQEs
+       already handed on" below and review row C1.
    * - ``rd_intake_ninth_qp``
      - Eight QPs hold the read responder's eight QP header entries with READs whose responses
        wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill

@@ -119,7 +119,8 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | Lines of `rtl/` run by `make test` | 90% | 98.9% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 96.6% | `make coverage` |
 
-Every figure that misses its target is listed in the known issues.
+Every figure that misses its target is listed in the known issues. The `make perf` figures were
+measured on the version before this one and not again on this version.
 
 Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
