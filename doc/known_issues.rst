@@ -118,20 +118,21 @@ Targets
        version's final tree. The cover points are counted from the unit and the top-level runs,
        and no cover point is a known miss.
      - ``make coverage``
-   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
+   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
-     - +90.7 ps on the whole engine, in the responder's receive WQE prediction (``pred_pair_q``),
-       with the worst path of each unit listed in the README. The two runs before gave +9.3 ps in
-       the context cache's fill request and +7.9 ps in the scheduler's SQD drain index. The margin
-       moves with the netlist: earlier runs of unchanged RTL differed by up to 150 ps. Synthesized
-       alone, under 1,200 ps spent outside every border port, the scheduler missed by about 240 ps
-       on paths from ``dbc_sch_defer_pending_i`` into the active table's drain indices
-       (``make synth-sch``, not run again on this version).
+     - -45.4 ps on the whole engine (total -5.3 ns), in the scheduler's SQD drain index
+       (``drain_idx_q``), with the worst path of each unit listed in the README. A run of this
+       version's RTL with the builder's shorter link FIFO, taken back since, gave +90.7 ps, and the
+       version before gave +9.3 ps and +7.9 ps, the latter in the same drain index. The margin
+       moves with the netlist by up to 150 ps between runs of nearly the same RTL, so the drain
+       index path has to be cut in the RTL. Synthesized alone, under 1,200 ps spent outside every
+       border port, the scheduler missed by about 240 ps on paths from ``dbc_sch_defer_pending_i``
+       into the active table's drain indices (``make synth-sch``, not run again on this version).
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 139.2 Kbit: the scheduler 40.1, the DMA 18.1, the read and atomic responder 17.8, the
-       builder 13.5, translation 12.9, the responder 12.8, the context cache 8.4, requester
+     - 140.0 Kbit: the scheduler 40.1, the DMA 18.4, the read and atomic responder 17.8, the
+       builder 14.1, translation 12.9, the responder 12.8, the context cache 8.4, requester
        completion 7.4, the command unit 4.9, the parser 4.5 and the completion unit 2.0. Since the
        134.2 Kbit of the version before, the 33-bit timer ticks and wake ticks, the queue of send
        CQEs after the unlock, the responder's atomic operand slots and invalidation queue and the

@@ -112,10 +112,10 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 430 cycles | `make perf` |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.54 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | +90.7 ps (responder's receive WQE prediction) | `make synth` |
+| Worst setup slack, whole engine, slow corner | 0 ps | -45.4 ps (scheduler's SQD drain index) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 139.2 Kbit | `make synth` |
-| SRAM and flop arrays together | none | 778.4 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 140.0 Kbit | `make synth` |
+| SRAM and flop arrays together | none | 779.2 Kbit | `make synth` |
 | Lines of `rtl/` run by `make test` | 90% | 98.9% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 96.6% | `make coverage` |
 
@@ -126,9 +126,9 @@ Worst setup slack of each unit at the slow corner, in the same whole-engine run 
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +248.9 ps | Responder (`cps_rsp`) | +90.7 ps |
-| Context cache (`cps_ctx`) | +108.3 ps | Read and atomic responder (`cps_rdr`) | +247.4 ps |
-| Send scheduler (`cps_sch`) | +121.1 ps | Translation (`cps_mtt`) | +161.4 ps |
-| Requester completion (`cps_rqc`) | +120.2 ps | DMA (`cps_dma`) | +184.3 ps |
-| Packet builder (`cps_txb`) | +710.3 ps | Completions and events (`cps_cqe`) | +136.4 ps |
-| Receive parser (`cps_rxp`) | +610.8 ps | | |
+| Doorbell and command (`cps_dbc`) | +357.3 ps | Responder (`cps_rsp`) | +174.2 ps |
+| Context cache (`cps_ctx`) | +221.2 ps | Read and atomic responder (`cps_rdr`) | +223.4 ps |
+| Send scheduler (`cps_sch`) | -45.4 ps | Translation (`cps_mtt`) | +159.8 ps |
+| Requester completion (`cps_rqc`) | +195.1 ps | DMA (`cps_dma`) | +151.0 ps |
+| Packet builder (`cps_txb`) | +798.5 ps | Completions and events (`cps_cqe`) | +257.8 ps |
+| Receive parser (`cps_rxp`) | +396.0 ps | | |
