@@ -66,6 +66,18 @@ failing CI.
      - A receive CQE that has left the responder before its failed placement write is answered is
        written with status 0, and the QP goes to ERR after it. See "Placement write errors and CQEs
        already handed on" below and review row C1.
+   * - ``send_inv_race``
+     - It passed on the version before, and fails on this version's merged tree with the checkers
+       bound: ``pay_req_ready_while_held`` of the DMA's read front fires at 104.6 µs, because the
+       DMA's registered payload ready for the scheduler's packet lane comes in a cycle in which
+       the lane has withdrawn its request. The lane drops a request when its job turns stale or a
+       hold comes up, and the new requester rewinds (an ACK past the send point) change the epoch
+       more often. Whether the DMA then reserves landing space for a read nobody takes was not
+       traced. The same test passed on the tree before the builder's early start was taken back.
+   * - ``defect_repeated_nak``
+     - The repeated NAK itself is taken once, but when the test holds ACKs back across a
+       transport timeout, the engine counts three rewinds and two timeouts where the model counts
+       two and one. Not traced.
    * - ``rd_intake_ninth_qp``
      - Eight QPs hold the read responder's eight QP header entries with READs whose responses
        wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill
