@@ -68,7 +68,7 @@ failing CI.
        already handed on" below and review row C1.
    * - ``send_inv_race``
      - It passed on the version before, and fails on this version's merged tree with the checkers
-       bound: ``pay_req_ready_while_held`` of the DMA's read front fires at 104.6 µs, because the
+       bound: ``pay_ready_while_held`` of the DMA's read front fires at 104.6 µs, because the
        DMA's registered payload ready for the scheduler's packet lane comes in a cycle in which
        the lane has withdrawn its request. The lane drops a request when its job turns stale or a
        hold comes up, and the new requester rewinds (an ACK past the send point) change the epoch
