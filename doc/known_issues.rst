@@ -68,12 +68,16 @@ failing CI.
        already handed on" below and review row C1.
    * - ``send_inv_race``
      - It passed on the version before, and fails on this version's merged tree with the checkers
-       bound: ``pay_ready_while_held`` of the DMA's read front fires at 104.6 µs, because the
-       DMA's registered payload ready for the scheduler's packet lane comes in a cycle in which
-       the lane has withdrawn its request. The lane drops a request when its job turns stale or a
-       hold comes up, and the new requester rewinds (an ACK past the send point) change the epoch
-       more often. Whether the DMA then reserves landing space for a read nobody takes was not
-       traced. The same test passed on the tree before the builder's early start was taken back.
+       bound: ``pay_ready_while_held`` of the DMA's read front fires at 104.6 µs. The DMA reserves
+       landing space for a payload request when it accepts it, a cycle before its registered ready,
+       and from then on the request's client must keep it (``dma_sch_pay_taken``). The
+       scheduler's issue stage keeps it only against a swap of lanes. When its item turns stale
+       or a hold comes up in that window, it withdraws the request, so a read is issued for a
+       request that the scheduler then drops or offers again. This can leak landing space or
+       misplace payload, and is a correctness fault, not a checker fault. The new requester rewinds
+       (an ACK past the send point) make stale items more frequent. The fix is an issue stage that
+       keeps a taken request offered and, if its item turns stale, hands the job on as stale so the
+       builder gives its payload back. Not built this version.
    * - ``defect_repeated_nak``
      - The repeated NAK itself is taken once, but when the test holds ACKs back across a
        transport timeout, the engine counts three rewinds and two timeouts where the model counts
