@@ -55,13 +55,6 @@ failing CI.
        from the NAK to the read sets the figure. It is 34 cycles over its 64, and it includes the
        retirement of the three WQEs before the lost one. Which stage takes the extra cycles was
        not traced.
-   * - ``random_initial_state``
-     - With the checkers bound, the FIFO checker of the read responder's output queue fires at the
-       first clock edge. From a random initial state the reset synchronizer's output can start low,
-       and the simulator applies an asynchronous reset only on a falling edge, so the internal reset
-       never reaches the flops and the engine runs from its random state. The test passed before
-       only because nothing checked that state. A reset sequence that releases and asserts again
-       would reach the flops, but the checkers would judge the random state in between.
    * - ``defect_placement_write_error`` and ``defect_host_errors_burst``
      - A receive CQE that has left the responder before its failed placement write is answered is
        written with status 0, and the QP goes to ERR after it. See "Placement write errors and CQEs
@@ -182,20 +175,6 @@ Weaknesses found by review, by tests and by reading the design
 
    * - Weakness
      - Detail
-   * - Top-level tests with the checkers bound, run in part
-     - Only part of the CI selection has run with the checkers bound, on the coverage builds. These
-       passed: ``ports_in_reset``, ``basic_ops``, ``ud_basic``, ``ud_paths``, ``ud_grh``,
-       ``uc_drops``, ``drop_checks``, ``duplicates``, ``pkey_members``, ``acks_at_queue_head``,
-       ``rnr_recovery``, ``rnr_recovery_srq``, ``cq_overflow``, ``send_inv_race``,
-       ``local_invalidate``, ``host_error_outcomes`` and ``read_duplicate_mid_response`` on the
-       default build, ``ports_in_reset``, ``basic_ops``, ``drop_checks``, ``rd_one_resource`` and
-       ``gaps_on_two_qps`` on the minimum build, and ``ports_in_reset`` on the maximum build.
-       ``late_ack_after_park`` on the minimum build failed the timer wheel assertion
-       ``due_not_placed``, which was wrong for a park check and has been corrected. The unit test
-       of requester completion passes with the corrected checker, but the top-level test has not
-       run again. The rest of the CI selection has not run with the checkers yet, and the cover
-       point of a transport timeout (``cover_timeout`` in ``cps_rqc_chk``) was not hit in the runs
-       above.
    * - ACKs behind pending READ and atomic responses
      - A plain ACK behind a QP's pending responses is folded only into the QP's newest window
        entry, while that is a plain ACK the segmenter has not loaded, or into its owed plain ACK.

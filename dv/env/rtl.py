@@ -296,9 +296,13 @@ async def start_clock(dut):
 
     A power-on reset holds every flop from time 0. The simulator applies an asynchronous reset only
     on its falling edge, so each reset goes high for a moment first, or a reset that starts low from
-    a random initial state would never reach the flops."""
+    a random initial state would never reach the flops. The same holds for each engine's internal
+    reset behind its synchronizer, whose output is set high before the first reset."""
     from cocotb.clock import Clock
 
+    for engine in (dut.u_engine_a, dut.u_engine_b):
+        engine.u_rst_sync.rst_sync_q.value = 1
+    await Timer(1, unit="ns")
     for value in (1, 0):
         dut.a_rst_n.value = value
         dut.b_rst_n.value = value

@@ -56,8 +56,6 @@ KNOWN.update({
                      "the lane no longer offers its request, which a bound checker reports",
     "defect_repeated_nak": "the engine counts one rewind and one timeout more than the model when ACKs are held "
                            "across a timeout",
-    "random_initial_state": "from a random initial state the reset synchronizer's output can start low, the "
-                            "simulator then never applies the internal reset, and a bound checker fires",
     "defect_placement_write_error": "a receive CQE that has left the responder before its failed write is "
                                     "answered keeps status 0",
     "defect_host_errors_burst": "a receive CQE that has left the responder before its failed write is answered "
