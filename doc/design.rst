@@ -1837,6 +1837,21 @@ Parameters
      - 64 to 2,048
      - translation cache sets
 
+Pipelined context port and lock stage (not built yet)
+----------------------------------------------------
+
+The next change rebuilds the two paths that set the small-message rate above. A context port will
+keep up to five requests in flight and answer them in request order, with a lock that hits
+answered in six cycles and a new request taken every cycle. Locks of one port are granted in
+request order, a miss does not hold the hits behind it on other lines, and writes and unlocks are
+posted into a release register that keeps the line locked until the cycle after its bank write.
+The responder's lock stage locks and reads the next packet's QP while the current packet is
+decided, takes the context from the stage ahead when both packets belong to one QP, and starts the
+key checks from the intake, four lookups in flight on its translation port. On paper a 64 B SEND
+Only then takes 6 cycles in the lock stage (3 for the same QP), and the receive CQE write fence, at
+10.2 cycles, becomes the slowest stage against the 13 cycles of the target. The design, with its
+order rules, hazards, cycle tables, flop count and planned tests, is in ``pipeline_change.rst``.
+
 Rules for parts not built yet
 -----------------------------
 
