@@ -1848,9 +1848,10 @@ posted into a release register that keeps the line locked until the cycle after 
 The responder's lock stage locks and reads the next packet's QP while the current packet is
 decided, takes the context from the stage ahead when both packets belong to one QP, and starts the
 key checks from the intake, four lookups in flight on its translation port. On paper a 64 B SEND
-Only then takes 6 cycles in the lock stage (3 for the same QP), and the receive CQE write fence, at
-10.2 cycles, becomes the slowest stage against the 13 cycles of the target. The design, with its
-order rules, hazards, cycle tables, flop count and planned tests, is in ``pipeline_change.rst``.
+Only then takes 6 cycles in the lock stage (3 for the same QP), and the intake, which holds each
+packet for about one host read, becomes the slowest stage at about 11 cycles against the 13 of the
+target. The design, with its order rules, hazards, cycle tables, flop count and planned tests, is
+in ``pipeline_change.rst``, and its review is in ``design_review.rst``.
 
 Rules for parts not built yet
 -----------------------------

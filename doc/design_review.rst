@@ -288,3 +288,103 @@ listed in the known issues.
      - minor
      - Not fixed. Stall the builder's UC jobs while the table is full.
      - ``uc_message_errors`` (packet unit test) covers the fallback.
+
+Review of the pipelined context port and lock stage
+---------------------------------------------------
+
+The design of the pipelined context port and responder lock stage (``pipeline_change.rst``) was
+reviewed from the requirements and that design alone, before any of its RTL was written. The cases
+worked were two QPs meeting on one line, a lock held across a miss, a write-back racing a lookup and
+a reset in mid-operation. Every fix below is in the design. None of the tests named is written yet,
+and each will fail until the RTL is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The intake's peek of the head packet's QP is answered ``CtxRspMiss``, but the lock stage has
+       already locked for that packet, and its re-peek comes behind the lock in the port's answer
+       order. The next packet's lock is then answered ahead of the re-peek and waits for room that
+       the head, still without its WQE, never gives. With A, B and A on one set and two ways
+       pinned, B's missed peek waits behind the lock of the third packet, which waits for B's
+       release.
+     - serious
+     - The lock stage issues a packet's lock only once its slot is done (peek answered, WQE
+       landed), the rule the head follows today, so a decision never waits for an answer of its
+       port but its own lock. A peek on the responder's port protects no line and is answered
+       ``CtxRspMiss`` when its line is taken. The pipeline model gets the intake's peeks, re-peeks
+       and ``rsp_room_i``, with the switch ``RULE_LOCK_AFTER_PEEK``.
+     - ``dv/unit/rsp`` ``peek_miss_at_head`` (both cases), and the model's liveness property with
+       the switch cleared (``make model``).
+   * - P2
+     - A WRITE Only with R_Key 0x4401 follows a SEND with Invalidate of 0x4401 on the same QP. Its
+       early check passes before the SEND is decided, and once the engine has taken the
+       invalidation the decision's check against queued invalidations no longer matches, so the
+       WRITE is placed although the interface says it always fails.
+     - serious
+     - The intake issues no check behind a SEND with Invalidate until the SEND has been handed off,
+       as it does behind a Middle or Last packet. A later check is then held and failed by the
+       translation unit or failed at the decision, as today.
+     - ``dv/unit/rsp`` ``early_check_behind_send_inv``, and top-level ``send_inv_race`` for the
+       requirements' case.
+   * - P3
+     - With the invalidation engine busy with a deregistration and two SENDs with Invalidate
+       waiting, a third waits before its lock for invalidation room. The engine takes the first key
+       and owes the answer of a later WRITE's early check, which waits behind the third SEND.
+       Nothing moves. The CQE-job room gives the same hang, through the scheduler's local
+       invalidate and the transmit path.
+     - serious
+     - Invalidation and CQE-job room are not reserved before the lock. The decision checks them and
+       refuses a packet that finds none under its lock, as today (RNR NAK on RC, drop on UC and
+       UD). Placement, ACK and atomic table room are still reserved before the lock.
+     - ``dv/unit/rsp`` ``send_inv_room_refusal``.
+   * - P4
+     - A streams WRITE Middles at a 256 B MTU, so every decision finds a next packet of A and
+       bypasses, and A stays locked for the whole stream. A doorbell of D, in A's set with the other
+       two ways pinned, finds no victim and is retried for as long as the stream lasts, holding the
+       command unit. The proof's rule that a hold ends within ``HoldMax`` cycles does not hold.
+     - serious
+     - A line is also wanted while a lookup in its set has been retried for lack of a victim in the
+       last 16 cycles. The decision then unlocks it, and the lock stage asks for it again only 16
+       cycles later, after the retried lookup has been picked again. The proof's client rule
+       becomes a hold that ends within ``HoldMax`` cycles after the line is wanted.
+     - Top-level ``bypass_yields_to_miss``, ``dv/unit/rsp`` ``bypass_yields_to_lock``, and the
+       responder's checker (16-cycle hold-off).
+   * - P5
+     - A UD SEND Only with a GRH and 100 B of payload has its early check made for 100 B, but
+       placement writes 140 B from the WQE's address, 20 B past the end of the region.
+     - serious
+     - The intake adds 40 bytes to the checked length for ``grh_place``, as the lock stage does
+       today.
+     - ``dv/unit/rsp`` ``ud_grh_early_check``.
+   * - P6
+     - The cycle tables leave out bank conflicts. The posted write of A and the next lock's read
+       meet on the same one-port RAMs in cycle 4, which makes a packet take 7 cycles, and the
+       check issue and the head read meet on the intake's 1R1W RAMs. The budget also leaves out
+       the intake, whose 32 slots each hold a packet for about one host read, about 11 cycles a
+       packet over 64 QPs.
+     - minor
+     - Port reads claim the banks before a new posted write, and a posted write that lost a cycle
+       wins the next, so the six cycles hold and the write follows a cycle later. The head read goes
+       before a check's read. The tables and the budget are corrected, and the intake is the slowest
+       stage at about 11 cycles, 15% inside the 13-cycle target.
+     - ``dv/unit/rsp`` ``throughput``, ``dv/unit/ctx`` ``posted_write_races``, and top-level
+       ``perf_message_rate_inline`` (``make perf``).
+   * - P7
+     - The proof gives every client two holder slots, but the responder's QP client needs three.
+       The model's two-request rewind client and the crossed-locks test aim at a case that no
+       client of this design can make, while the model leaves out the intake's peeks that share the
+       responder's port. The responder uses at most three of its port's five entries.
+     - minor
+     - The proof gives one client three slots and the others one. The model drops the two-request
+       rewind and the in-order grant switch and models the responder's port with the lock stage and
+       the intake. ``crossed_locks`` is aimed at the responder against a requester completion lane.
+       The port keeps five entries, the depth at which it takes a request every cycle, and the
+       design says that three would do for the responder alone.
+     - ``make formal``, ``make model``, ``dv/unit/ctx`` ``crossed_locks``.

@@ -102,12 +102,15 @@ compares, so we expect the cache to keep most of its slack (221 ps at the last s
 
 A read is granted only while the client can take the answer two cycles later. Each port has a
 ``rsp_room_i`` input for this, driven from client flops. Every client but the responder ties it
-high. The responder raises it when the head request is a peek, and otherwise when its decide stage
-will be free in time (below).
+high. The responder raises it when the head request is a peek whose answer the intake can take,
+and when it is a lock and the decide stage will be free in time (below).
 
-Bank claims go in this order: fill beats, posted writes, victim write-back reads, the install, then
-the port reads round robin. A fill beat or a posted write on the same RAM delays a read by a cycle,
-so the six cycles hold when the banks are free.
+Bank claims go in this order: fill beats, a posted write that has already lost a cycle, victim
+write-back reads, the install, the port reads round robin, and last a new posted write. A posted
+write therefore waits at most one cycle for anything but fill beats, and its line stays locked
+meanwhile. A fill
+beat or an older posted write on the same RAM delays a read by a cycle, so the six cycles hold when
+no fill is landing.
 
 What a request in flight keeps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -132,29 +135,33 @@ What a request in flight keeps
      - 3
      - Waiting for the lookup, for the grant, for the fill or the read, or to be answered
 
-An entry is 35 bits at the default. The responder's QP port has five entries. Every other port
-keeps one, because its client issues one request at a time and is not changed here. It still
-uses the answer registers and the release timing below. The flop count is at the end.
+An entry is 35 bits at the default. The responder's QP port has five entries, the depth at which
+a port takes a request in every cycle on hits. The responder as designed below has at most three
+requests in it (one lock and two intake peeks), so three entries would do for now and save 70
+flops, but the port would then take only three requests in five cycles. Every other port keeps one
+entry, because its client issues one request at a time and is not changed here. It still uses the
+answer registers and the release timing below. The flop count is at the end.
 
 Misses and the hits behind them
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A miss allocates its way and fill entry in the ``tags`` cycle, and its lock is granted on the
-filling line at once. A younger request of the same port looks up meanwhile and, by rule 2, is
-granted too. Its answer follows the miss's answer in the next cycle, because answers keep request
-order, so it needs no second trip through the pipeline. Other ports are not held at all. For
-example, the responder's port locks A, which misses, and B, which hits:
+filling line at once. A younger request of the same port looks up meanwhile, and a younger lock is
+granted too (rule 2). Its answer follows the miss's answer in the next cycle, because answers keep
+request order, so it needs no second trip through the pipeline. Other ports are not held at all.
+For example, the responder's lock stage locks A, which misses, and the intake then peeks B, which
+hits:
 
 .. code-block:: text
 
    cycle          0        1        2        3        4       ..  F        F+1      F+2      F+3      F+4
    rsp Lock A     accept   pick     tags     grant    (fill)      valid    read     data     answer
-   rsp Lock B              accept   pick     tags     grant       -        -        read     data     answer
+   rsp Peek B              accept   pick     tags     -           -        -        read     data     answer
 
-Cycle F is the one in which A's last fill beat is written, about one host read after cycle 2. B
-holds its lock across A's fill, which is a wait on host memory and allowed by the lock rules. A lock
-of C by requester completion, accepted in cycle 2, is answered in cycle 8 as if the miss were not
-there.
+Cycle F is the one in which A's last fill beat is written, about one host read after cycle 2. A
+younger lock in B's place would hold B across A's fill, which is a wait on host memory and allowed
+by the lock rules. A lock of C by requester completion, accepted in cycle 2, is answered in cycle 8
+as if the miss were not there.
 
 A lookup that finds no victim or no free fill entry is retried from ``pick``. Younger requests of
 its port may look up meanwhile, but none is granted until the retried one has finished.
@@ -163,13 +170,14 @@ Victims and pinning
 ~~~~~~~~~~~~~~~~~~~
 
 A way can be a victim only if it is not filling, pinned or locked and is not the line of a port's
-oldest unanswered request (one reference a port). Younger requests that have a line but neither a
-lock nor a read do not protect it. Instead, every allocation and every drop by a flush is compared
-with the line of each such request, and a request whose line is taken goes back to its lookup. The
-lock never grants a line that is allocated in the same cycle. This way a younger request cannot
-hold back the victim that an older request of its port needs. On the five-entry port only a lock
-can be retried or sent back, because a peek that finds no valid line is answered ``CtxRspMiss``,
-and rule 2 then keeps every younger lock ungranted until it has its line again.
+oldest lock still waiting for its grant, or on a port of depth one of its peek waiting for its read
+(one reference a port). Younger requests that have a line but neither a lock nor a read do not
+protect it, and neither does a peek on the responder's port. Instead, every allocation and every
+drop by a flush is compared with the line of each such request, and a request whose line is taken
+goes back to its lookup. The lock never grants a line that is allocated in the same cycle. This way a younger request cannot
+hold back the victim that an older request of its port needs. On the five-entry port a peek that is
+sent back is answered ``CtxRspMiss``, so only a lock can be retried there, and rule 2 then keeps
+every younger lock ungranted until it has its line again.
 
 Pin and unpin act in the ``tags`` stage, one lookup a cycle, so the rule of at most two pinned ways
 a set holds as today. Only the scheduler pins, on a port of depth one.
@@ -181,9 +189,11 @@ Line lock
 responder's QP client (the line being written back, the line being decided and the next packet's
 line) and one for every other client. A client still asks for one line at a time, its oldest
 ungranted lock, so the grant logic and its round robin are unchanged. A release names its line, and
-a request waits while its client has no free slot. The lock also tells the responder whether
-another client is asking for the line in its decide stage (``line_wanted``), which decides the
-bypass below.
+a request waits while its client has no free slot. The cache also tells the responder whether the
+line in its decide stage is wanted (``line_wanted``), which decides the bypass below. A line is
+wanted while another client asks for it, and while a lookup in its set has been retried for lack
+of a victim in the last 16 cycles. For the second case the tag stage keeps the set of the last such
+retry and a 16-cycle count.
 
 A grant looks at the holders as they stood at the start of the cycle, so a line released in cycle
 t can be granted in cycle t + 1 at the earliest.
@@ -224,8 +234,12 @@ Responder lock stage
 The lock stage keeps one context register (``qpc_q``) for the packet in its decide stage and one
 lock in flight on its port for the next packet. The next packet's lock is issued in the cycle the
 current packet's context arrives, from the QPN flops of the intake slot behind the head, so no
-descriptor is read for it. A waiting retire note of the read responder takes this place ahead of
-the next packet, as today.
+descriptor is read for it. It is issued only once that slot is done, that is once its peek has been
+answered and its WQE has landed, which is the rule the head follows today. A packet's decision then
+never waits for an answer of the responder's port other than its own lock's, so a lock never stands
+in front of a peek that the packet ahead of it needs. A slot whose peek was answered
+``CtxRspMiss`` is not done, and its lock waits for the scan's next peek. A waiting retire note of
+the read responder takes the lock's place ahead of the next packet, as today.
 
 The decide stage runs the same steps as today on the head packet: classify, the SRQ lock if the QP
 uses one, the receive WQE, the key check answer and the decision. The decision writes the new
@@ -238,9 +252,12 @@ registers only.
 The next packet's bank read waits for ``rsp_room_i``. The responder raises it once the current
 packet has its WQE and its key answer, because its decision then comes in the next cycle, and keeps
 it up until the next context has arrived. The answer, two cycles after the read, then lands in
-``qpc_q`` after the decision. Room in the placement, ACK and invalidation queues, and in the table of open
-atomics, is reserved when a packet's lock is issued or it takes the bypass, counting the packet in
-the decide stage, so no packet waits for room while it holds a lock.
+``qpc_q`` after the decision. Room in the placement and ACK queues and in the table of open atomics
+is reserved when a packet's lock is issued or it takes the bypass, counting the packet in the
+decide stage, so no packet waits for that room while it holds a lock. Room for an invalidation and
+for a CQE job behind a waiting invalidation is not reserved. The decision checks it, and a packet
+that finds none is refused under its lock as today (an RNR NAK on RC, a drop on UC and UD), because
+that room is freed only by invalidation answers, which may wait for checks of later packets.
 
 A 64 B SEND Only of a QP other than the one ahead takes six cycles:
 
@@ -252,8 +269,10 @@ A 64 B SEND Only of a QP other than the one ahead takes six cycles:
                                                 pop
    Lock B         accept    pick      tags      grant     read     data     answer
    packet 1 (B)                                                             loaded    classify  WQE, key  decide
-   release reg                                            write A  slot A
-                                                                   freed
+   release reg                                            -        write A  slot A
+                                                                            freed
+
+The posted write of A loses cycle 4 to Lock B's read on the same RAMs and is made in cycle 5.
 
 A Middle or Last packet waits in the decide stage for its own key check (below), about six cycles
 more.
@@ -263,11 +282,15 @@ Same QP back to back
 
 When the next packet's QP is the one in the decide stage, no lock is issued. The decision posts a
 ``CtxOpWrite`` that keeps the lock, and the new context goes into ``qpc_q`` in the same cycle as the
-next packet's context (a bypass). The lock for the packet after it is issued in that cycle. If
-``line_wanted`` shows another client asking for the line, the decision posts ``CtxOpWriteUnlock``
-instead, and the next packet locks the line again, so a long run of one QP cannot keep the line
-from requester completion or the command unit. That lock waits for the posted release (rule 4) and
-then for the other client, which the round robin puts first. For packets of A, A and B:
+next packet's context (a bypass). The lock for the packet after it is issued in that cycle. If the
+line is wanted, the decision posts ``CtxOpWriteUnlock`` instead, and the next packet locks the line
+again, so a long run of one QP cannot keep the line from another client or from a miss in its set.
+When another client asks for the line, that lock waits for the posted release (rule 4) and then
+for the other client, which the round robin puts first. When a miss in the set wants a victim, the
+lock stage asks for the line again only 16 cycles after the release. By then the retried lookup
+has been picked again (the pick reaches every port within eight cycles) and has taken a free way,
+and the next packet of the QP misses and fills like any other. A hold of the responder therefore
+ends within one decision of the line being wanted. For packets of A, A and B:
 
 .. code-block:: text
 
@@ -279,12 +302,12 @@ then for the other client, which the round robin puts first. For packets of A, A
                                                                     room      WriteUnlock A,
                                                                               pop
    Lock B                                       accept    pick      tags      grant     read     data     answer
-   release reg                                            write A                       write A  slot A
-                                                                                                 freed
+   release reg                                            write A                       -        write A  slot A
+                                                                                                          freed
 
 Every packet still writes its banks, so a peek between two packets of a run sees the first one's
 claim. A packet of A behind one of B (A, B, A) locks A again as usual. A's release is then done
-(cycle 5 of the six-cycle table) well before the new lock's grant (cycle 9), so it costs nothing.
+(cycle 6 of the six-cycle table) well before the new lock's grant (cycle 9), so it costs nothing.
 
 Two QPs on one line
 ~~~~~~~~~~~~~~~~~~~
@@ -313,9 +336,9 @@ Intake peeks
 The intake keeps two peeks in flight on the responder's port and works through their answers in
 order, so its scan covers a packet in about four cycles. It peeks every First and Only packet, not
 only those that take a receive WQE, because the early key check needs the QP's PD. A peek answered
-``CtxRspMiss`` leaves its slot unknown, the answer of the younger peek is discarded, and the scan
+``CtxRspMiss`` leaves its slot not done, the answer of the younger peek is discarded, and the scan
 peeks the slot again 64 cycles later. The scan therefore never holds the lock stage's answers while
-a line is filled.
+a line is filled, and the lock stage never locks for a slot whose peek is still to come (above).
 
 The WQE prediction adds to the context's consumer index the claims of older packets that the
 context does not show yet. With posted writes a packet is popped before its write reaches the
@@ -332,10 +355,20 @@ Key checks from the intake
 The responder's port of the translation unit keeps four lookups in flight, as the scheduler's
 packet port does, so hits pass misses there and their answers are kept in request order. The intake
 issues the checks in packet order, ahead of the lock stage. A SEND First or Only is checked once its
-predicted WQE has landed, with the WQE's L_Key and address and the packet's length, and a WRITE
-First or Only with its RETH. Both use the PD from the peek. A Middle or Last packet needs the
-placement state in the context, so the lock stage issues its check, and the intake issues no check
-behind it until then. The lock stage takes the answers in packet order.
+predicted WQE has landed, with the WQE's L_Key and address and the packet's length, plus 40 bytes
+for a UD GRH (``grh_place``) as the lock stage does today. A WRITE First or Only is checked with its
+RETH. Both use the PD from the peek. The intake stops issuing at two kinds of packet. A Middle or
+Last packet needs the placement state in the context, so the lock stage issues its check, and the
+intake issues no check behind it until then. A SEND with Invalidate must fail the later packets of
+its QP that use its key, and a check issued before the SEND is handed off could pass and could not
+be failed at the decision once the translation unit has taken the invalidation, so the intake
+issues no check behind a SEND with Invalidate until it has been handed off. From then on a later
+check is either held and failed by the translation unit or failed by the decision's check against
+queued invalidations, as today. The lock stage takes the answers in packet order.
+
+A check reads the packet's descriptor, and for a SEND its landed WQE, from the intake's 1R1W RAMs,
+whose read ports also serve the head. The head's read in the decision cycle goes first, and a
+check's read takes another cycle. The intake has five or more cycles a packet for it.
 
 Under the lock, the decide stage checks the inputs as it does today. The WQE that the packet claims
 must be the predicted one, and the context's PD the peeked one. If either differs, the packet's
@@ -372,6 +405,9 @@ hit.
    * - Stage
      - Cycles a packet
      - From
+   * - Intake, 32 slots each held about 350 cycles (peek, a 1 µs WQE read, check, lock stage)
+     - about 11
+     - slots over time held
    * - Lock stage, QP other than the one ahead
      - 6
      - six-cycle table
@@ -403,9 +439,13 @@ hit.
      - 10.2
      - ``dv/unit/dma`` (fence pipeline, 32.8 million a second)
 
-The slowest stage is the CQE write fence at 10.2 cycles, so the 13 cycles are met with about 20% to
-spare once this is built. A QP that uses an SRQ adds the SRQ lock and its write-back to the decide
-stage, about nine cycles, and that case has no target.
+Every packet of this load waits for a WQE read of its own. A pair read brings the QP's next WQE
+too, but over 64 QPs that WQE is needed 64 packets later, and the 32-entry receive WQE cache has
+evicted it by then. The intake then holds each packet for about one host read, so its 32 slots
+carry a packet about every 11 cycles. That is the slowest stage, ahead of the CQE write fence at
+10.2 cycles, and the 13 cycles are met with about 15% to spare once this is built. A QP that uses
+an SRQ adds the SRQ lock and its write-back to the decide stage, about nine cycles, and that case
+has no target.
 
 Flops
 -----
@@ -428,10 +468,13 @@ Flops
        stop pointers (10), check tracker (31), less the request and answer registers of
        ``cps_rsp_keychk`` (290)
      - 228 fewer
+   * - Starved set and its count in the tag stage (12), the lock stage's 16-cycle hold-off and its
+       line (13)
+     - 25
    * - Translation unit: 3 more lookup ring entries on the responder's port
      - about 1,110
    * - Total
-     - about 1,180 more
+     - about 1,200 more
 
 The four lookups on the translation port are most of the cost. Two would hold the 6-cycle rate on
 hits for a third of it, but would overlap only two key misses.
@@ -445,25 +488,37 @@ held ones, one holder per line, grants only of free lines and grants within its 
 checker ``cps_ctx_chk`` adds these assertions: answers of a port in request order, a grant only to
 a port's oldest ungranted lock and only once every older request has finished its lookup, no grant
 of a line allocated in the same cycle, no bank read of a line while a posted write to it waits, a
-posted line locked until the cycle after its write, and no victim that is locked, filling, pinned or
-the line of a port's oldest unanswered request.
+posted write that waits at most one cycle for reads, a posted line locked until the cycle after its
+write, and no victim that is locked, filling, pinned or a port's protected line. The responder's
+checker adds that a lock is issued only for a done slot, that no check is issued behind a Middle,
+a Last or a SEND with Invalidate that has not been handed off, and that a line released for a
+starved set is not locked again by the lock stage within 16 cycles.
 
-The proof in ``make formal`` moves to two holder slots a client, with 4 clients and 4 lines, and
-keeps its properties. A client holds up to two lines and asks only with a slot free, and every hold
-still ends within ``HoldMax`` cycles, so the grant bound stays 4 x (2 + 1) - 2. If the unbounded
-proof runs too long at that size, it drops to 3 clients and the documents will say so.
+The proof in ``make formal`` gives one client three holder slots and the other three clients one
+each, with 4 lines, and keeps its properties. The client rule on holds becomes the one the bypass
+keeps: a hold ends within ``HoldMax`` cycles after another client has asked for the line (a hold of
+a client that releases within ``HoldMax`` of its grant keeps it too). A waiting client is still
+passed at most once by every other client, so the grant bound stays 4 x (2 + 1) - 2. If the
+unbounded proof runs too long at that size, it drops to 3 clients and the documents will say so.
+The starved-set half of ``line_wanted`` is outside the lock module, and the responder's checker and
+the test ``bypass_yields_to_miss`` cover it.
 
-The pipeline model of ``make model`` gets the new lock stage. The responder keeps a second request
-locked while another is in classify or write, takes the bank from the write stage for a request of
-the same QP, and writes back through a release register that frees the lock in the cycle after the
-write. The rewind client gets two requests in flight, answered in order. Three new switches each
-replay a counterexample. Without ``RULE_BYPASS`` a same-QP request reads the bank before the
-release register has written it, and the expected PSN update is lost. Without
-``RULE_HOLD_UNTIL_WRITTEN`` a request of A behind one of B locks A before A's write, with the same
-loss. Without ``RULE_GRANT_IN_ORDER`` the responder holding B behind A and the rewind holding A
-behind B never drain, and the liveness property fails. If the model runs past five minutes at two
-QPs, the rewind client goes back to one request, and the deadlock case is left to the unit test
-``crossed_locks``.
+The pipeline model of ``make model`` gets the responder's port with both of its users: the lock
+stage with one lock in flight, and the intake with two peeks, ``CtxRspMiss`` answers and re-peeks.
+It also gets ``rsp_room_i``, the decide stage's wait for the packet's WQE and key check, the bypass
+from the write stage for a request of the same QP, and a release register that frees the lock in
+the cycle after its write, which may lose a cycle to a read. The rewind client stays at one request,
+as requester completion's lanes are. Three new switches each replay a counterexample. Without
+``RULE_LOCK_AFTER_PEEK`` the lock of a packet whose peek missed is answered ahead of its re-peek,
+the decide stage waits for that peek behind the next lock, and the liveness property fails. Without
+``RULE_BYPASS`` a same-QP request reads the bank before the release register has written it, and
+the expected PSN update is lost. Without ``RULE_HOLD_UNTIL_WRITTEN`` a request of A behind one of B
+locks A before A's write, with the same loss. If the model runs past five minutes at two QPs, the
+intake keeps one peek in flight, and the documents will say so.
+
+Rule 2 cannot be broken by the clients as designed here, because only the responder's port has
+more than one request and its lock stage has one lock in flight. It stays, for the next client that
+keeps several locks in flight, and the port checker asserts it.
 
 Tests
 -----
@@ -480,27 +535,51 @@ None of these is written yet. Each will fail until the RTL is built.
      - Five locks and peeks accepted in five cycles on the responder's port, the first answered 6
        cycles after acceptance and the rest one a cycle, in request order
    * - ``dv/unit/ctx`` ``hit_behind_miss``
-     - A hit behind a miss of the same port is answered in the cycle after it, and another port's
-       hit is answered in 6 cycles meanwhile
+     - On the responder's port a peek that hits behind a lock that misses is answered in the cycle
+       after the lock, and another port's hit is answered in 6 cycles meanwhile
    * - ``dv/unit/ctx`` ``crossed_locks``
-     - Two ports with two locks in flight each ask for A, B and B, A in the same cycle, and both
-       finish
+     - The responder's port locks B, then A while a requester completion lane holds A, and the
+       lane's next lock asks for B. Both finish
    * - ``dv/unit/ctx`` ``posted_write_races``
      - A peek and a lock of a line offered with its posted write, and a miss in its set, read and
-       write back the new data
+       write back the new data. A posted write that loses a cycle to a read wins the next
    * - ``dv/unit/ctx`` ``victim_behind_younger``
      - An older miss takes a line that a younger request of its port had looked up, and the
        younger one looks up again
    * - ``dv/unit/ctx`` ``reset_mid_pipeline``
      - Reset with a posted write, a granted lock on a filling line and a retried lookup in flight.
        Nothing is locked after it, and a request in the first cycle is taken in the second
+   * - ``dv/unit/rsp`` ``peek_miss_at_head``
+     - A SEND of an uncached QP ahead of one of a cached QP, and packets of A, B and A on one set
+       with the other two ways pinned. Every packet is placed, and no lock is issued for a slot
+       that is not done
    * - ``dv/unit/rsp`` ``same_qp_back_to_back``, ``two_qps_one_line``
      - The bypass and retried victim tables, against the responder's reference
+   * - ``dv/unit/rsp`` ``bypass_yields_to_lock``
+     - While a QP streams, the bench asks for its line, and the next decision unlocks it and the
+       lock stage locks it again after the other client
    * - ``dv/unit/rsp`` ``early_key_mismatch``
      - A packet whose predicted WQE is wrong drops its check and those behind it, and is placed
        with the right one
+   * - ``dv/unit/rsp`` ``ud_grh_early_check``
+     - A UD SEND with a GRH whose region ends 20 B short of the GRH and payload fails its check and
+       writes nothing
+   * - ``dv/unit/rsp`` ``early_check_behind_send_inv``
+     - A WRITE Only with the key of the SEND with Invalidate ahead of it on the same QP draws a
+       remote access NAK while the invalidation engine is idle
+   * - ``dv/unit/rsp`` ``send_inv_room_refusal``
+     - With the invalidation engine held, two SENDs with Invalidate waiting and checks of later
+       packets in the translation port, a third SEND with Invalidate gets an RNR NAK and the packets
+       behind it go on
    * - ``dv/unit/rsp`` ``throughput``
      - The existing test with the bench's cache answering as the new port does, 64 B SENDs at 13
        cycles or fewer
+   * - Top-level ``bypass_yields_to_miss``
+     - A 1 MiB WRITE at a 256 B MTU streams into QP A while a doorbell of a QP in A's set, whose
+       other two ways are pinned, is posted on the receiving engine. The doorbell's first packet
+       leaves within 10 µs and the WRITE completes
+   * - Top-level ``send_inv_race``
+     - The requirements' case of a SEND with Invalidate aimed at a key that an in-flight WRITE uses
+       (an existing test, a known issue today for another reason)
    * - Top-level ``perf_message_rate_inline``
      - The 25 Mpps target (``make perf``)
