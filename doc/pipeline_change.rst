@@ -174,10 +174,10 @@ oldest lock still waiting for its grant, or on a port of depth one of its peek w
 (one reference a port). Younger requests that have a line but neither a lock nor a read do not
 protect it, and neither does a peek on the responder's port. Instead, every allocation and every
 drop by a flush is compared with the line of each such request, and a request whose line is taken
-goes back to its lookup. The lock never grants a line that is allocated in the same cycle. This way a younger request cannot
-hold back the victim that an older request of its port needs. On the five-entry port a peek that is
-sent back is answered ``CtxRspMiss``, so only a lock can be retried there, and rule 2 then keeps
-every younger lock ungranted until it has its line again.
+goes back to its lookup. The lock never grants a line that is allocated in the same cycle. This
+way a younger request cannot hold back the victim that an older request of its port needs. On the
+five-entry port a peek that is sent back is answered ``CtxRspMiss``, so only a lock can be retried
+there, and rule 2 then keeps every younger lock ungranted until it has its line again.
 
 Pin and unpin act in the ``tags`` stage, one lookup a cycle, so the rule of at most two pinned ways
 a set holds as today. Only the scheduler pins, on a port of depth one.
