@@ -15,6 +15,8 @@ NUM_EQS = 4
 REG_SRQ_ARM = 0x414
 EQ_EN = 1 << 8
 MSI_EN = 1 << 9
+EQ_ERR = 1 << 10
+MSI_ERR = 1 << 11
 EVENT_BYTES = 16
 
 EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL = 0x00, 0x01, 0x02
@@ -68,6 +70,7 @@ class EventQueueState:
         self.pi = 0
         self.msi_addr = 0
         self.msi_data = 0
+        self.errors = 0
 
     @property
     def log_size(self):
@@ -94,6 +97,7 @@ class EventUnit:
             eq.ctrl = value & (0xF | EQ_EN | MSI_EN)
             if not eq.ctrl & EQ_EN:
                 eq.pi = 0
+                eq.errors = 0
         elif reg == REG_EQ_CI:
             eq.ci = value & 0xFFFF
         elif reg == REG_MSI_ADDR_LO:
@@ -104,6 +108,17 @@ class EventUnit:
             eq.msi_data = value
         self.regs[addr] = value
         return True
+
+    def event_reg_read(self, addr):
+        """EQ_CTRL with its sticky error bits, or None for any other register."""
+        hit = eq_register(addr)
+        if hit is None or hit[1] != REG_EQ_CTRL:
+            return None
+        eq = self.eqs[hit[0]]
+        return eq.ctrl | eq.errors
+
+    def _event_write_fails(self, addr, length):
+        return any(addr < hi and lo < addr + length for lo, hi in getattr(self, "write_errors", ()))
 
     def event_queue_of(self, event_type, number):
         """A CQ's eqn picks the queue of its events, and a QP event goes to the queue of the QP's
@@ -140,17 +155,27 @@ class EventUnit:
         if not eq.ctrl & EQ_EN:
             return
         size = 1 << eq.log_size
-        if (eq.pi - eq.ci) & 0xFFFF == size:
+        # a queue whose entry write failed drops its events until EQ_EN is cleared and set again
+        if (eq.pi - eq.ci) & 0xFFFF == size or eq.errors & EQ_ERR:
             self.count("CntEventDrops")
             self.events_dropped.append(Event(event_type, number, cause, eqn=eqn))
             return
         owner = 0 if (eq.pi >> eq.log_size) & 1 else 1
         event = Event(event_type, number, cause, owner, cqe_addr, self._now(), eqn)
-        self.mem.write((eq.base & ~0xF) + EVENT_BYTES * (eq.pi & (size - 1)), event.encode())
+        slot = (eq.base & ~0xF) + EVENT_BYTES * (eq.pi & (size - 1))
+        if self._event_write_fails(slot, EVENT_BYTES):
+            eq.errors |= EQ_ERR
+            self.count("CntHostErrors")
+            return
+        self.mem.write(slot, event.encode())
         eq.pi = (eq.pi + 1) & 0xFFFF
         self.events.append(event)
         if eq.ctrl & MSI_EN:
-            self.mem.write(eq.msi_addr, eq.msi_data.to_bytes(4, "little"))
+            if self._event_write_fails(eq.msi_addr, 4):
+                eq.errors |= MSI_ERR
+                self.count("CntHostErrors")
+            else:
+                self.mem.write(eq.msi_addr, eq.msi_data.to_bytes(4, "little"))
 
     def srq_taken(self, srqn, srq):
         """An armed SRQ left with fewer WQEs than its limit raises SRQ_LIMIT once and disarms."""
