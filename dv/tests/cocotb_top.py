@@ -16,6 +16,7 @@ from env.rtl import rtl_pair, reset_both, start_clock  # noqa: E402
 from env.runner_support import build_dir  # noqa: E402
 from env.scenarios import PERF, SCENARIOS, config_for  # noqa: E402
 from env.scen_defects import SCENARIOS_DEFECTS  # noqa: E402
+from env.scen_load import SCENARIOS_LOAD  # noqa: E402
 from model import packet as pk  # noqa: E402
 from model.endpoint import SVC_RC  # noqa: E402
 
@@ -26,7 +27,8 @@ WATCHDOG_CYCLES = {"large_messages": 3_000_000, "busy_qps": 3_000_000, "lossy_rc
                    "perf_message_rate_dma": 6_000_000, "perf_message_rate_shared": 6_000_000,
                    "lossy_random": 2_000_000, "lossy_random_long": 6_000_000, "perf_recovery": 3_000_000,
                    "read_large": 3_000_000, "reads_outstanding": 3_000_000, "lossy_random_rd": 2_000_000,
-                   "lossy_random_atomics": 2_000_000, "read_large_every_mtu": 3_000_000}
+                   "lossy_random_atomics": 2_000_000, "read_large_every_mtu": 3_000_000,
+                   "long_read_16m_beside_others": 3_000_000}
 
 
 async def watchdog(dut, cycles, name, env=None):
@@ -78,6 +80,7 @@ def _make(name):
 
 
 SCENARIOS.update(SCENARIOS_DEFECTS)
+SCENARIOS.update(SCENARIOS_LOAD)
 
 for _name in list(SCENARIOS) + list(PERF):
     globals()[f"test_{_name}"] = _make(_name)

@@ -76,20 +76,22 @@ READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_dup
                "duplicate_read_behind_atomics", "send_between_atomics", "rd_intake_ninth_qp",
                "rd_intake_full_ack", "rd_intake_full_atomic", "rd_intake_full_dup_read", "rd_intake_deferred_atomic",
                "rd_intake_second_ack"]
+LOAD = ["long_read_beside_others", "atomics_beside_sends", "local_invalidate_under_traffic", "ctx_set_collision",
+        "ack_behind_dup_read", "send_inv_other_qps", "eq_write_error", "rd_dup_atomic_behind_deferred"]
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "cq_events_eqn", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
-                + READ_ATOMIC + PARK + DEFECTS,
+                + READ_ATOMIC + PARK + DEFECTS + LOAD,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN + PARK_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)
 FULL = {
     "default": ["large_messages", "busy_qps", "lossy_rc", "read_large", "read_large_every_mtu",
-                "reads_outstanding"] + RECOVERY_FULL,
+                "reads_outstanding", "long_read_16m_beside_others"] + RECOVERY_FULL,
     "min": ["shared_cq_srq"],
     "max": ["mtu_sweep"],
 }
