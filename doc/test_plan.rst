@@ -566,6 +566,66 @@ Top-level tests
      - min (CI)
      - A QP parked on its timer beside QPs with a dead peer gets two ACKs back to back, the second
        before it is admitted again. Both WRITEs complete with status 0 within 100 µs
+   * - ``long_read_beside_others``, ``long_read_16m_beside_others``
+     - default (CI), default (full)
+     - A 1 MiB READ (16 MiB in the full run) at a 4 KB MTU streams while three other QPs run 64 B
+       READs, 64 B SENDs and fetch-and-adds in rounds over the first half of its time on the link,
+       from regions cached beforehand. Each of their WQEs has its CQE written within 7.3 µs of its
+       request leaving A: five host reads of 1.06 µs (QP and CQ contexts at both ends and the
+       payload, receive WQE or atomic read) and six 4 KB packets of the landing buffer ahead of it
+       on the link. The fetch-and-adds return the running sum, and every READ has its data
+   * - ``atomics_beside_sends``
+     - default (CI)
+     - Thirty-two fetch-and-adds on one word of one QP, while eight other QPs send four SENDs each
+       from and into cached regions. The host model cannot slow one address, so the atomics are
+       slow by their number, and the last atomic ACK must leave after the last SEND. Each receive
+       CQE is written within 5.1 µs of its SEND's arrival at B (three host reads and 32 SENDs at
+       the lock stage's 20 cycles), each send CQE within 7.2 µs of its request leaving A, and the
+       atomics return the running sum
+   * - ``local_invalidate_under_traffic``
+     - default (CI)
+     - A 16 KB SEND from region K, a local invalidate of K and another SEND on one QP, while four
+       other QPs stream twelve 32 KB WRITEs each from cached regions. From the ACK of the first
+       SEND to the local invalidate's CQE, no gap between two packets of the other QPs is longer
+       than 1.23 µs (one host read and two 1 KB packets). The CQE has opcode 5 and status 0, and
+       the key entry ends invalid
+   * - ``ctx_set_collision``
+     - default (CI)
+     - Three QPs on each engine whose QPNs fold to one set of the context cache (the 16 QPN bits
+       XOR-folded into 6-bit slices at 256 entries), with sixteen SENDs and WRITEs of 100 B to
+       5,350 B both ways on each at once. Everything is delivered once and in order, and every
+       completion and counter matches the model
+   * - ``ack_behind_dup_read``
+     - default (CI)
+     - A 2 KB READ and a SEND on one QP, with the READ's two responses dropped once, so the
+       SEND's ACK is an implicit NAK and the READ and SEND are sent again. B's link is held from
+       the resent READ, and eight inline SENDs of another QP must all be received within 15 µs
+       while it is held. After the resent READ, the ACK that covers the SEND leaves after the
+       READ's last response packet
+   * - ``send_inv_other_qps``
+     - default (CI)
+     - A 256 KB WRITE into region K of B, and once four of its packets have left, a SEND with
+       Invalidate of K on another QP and four inline SENDs on each of four more QPs into cached
+       regions. None of those get an RNR NAK, ``RNR_NAKS`` stays 0, and each receive CQE is
+       written within 4.1 µs of its SEND's arrival (three host reads and 16 SENDs at the lock
+       stage). The WRITE's landed packets are a prefix and none lands after the invalidation's
+       CQE, it completes with status 0 or 10 to match, and K ends invalid
+   * - ``eq_write_error``
+     - default (CI)
+     - Two event queues on B fed by COMPLETION events. A failed entry write of queue 0 sets
+       ``EQ_ERR`` and no other bit changes, the queue's next two events are dropped and counted in
+       ``EVENT_DROPS`` while queue 1 takes its own, and clearing ``EQ_EN`` clears ``EQ_ERR`` and
+       restarts the queue at entry 0. A failed MSI write of queue 1 sets ``MSI_ERR``, its entries
+       go on, the next MSI is issued and lands with the new ``MSI_DATA``, and ``MSI_ERR`` stays
+       until ``EQ_EN`` is cleared. ``HOST_ERRORS`` counts 2, and each register and counter is
+       compared with the model's
+   * - ``rd_dup_atomic_behind_deferred``
+     - default (CI)
+     - Five QPs fill the read-response window while B's link is held, a QP then posts seven 64 KB
+       READs and a fetch-and-add, and a copy of the atomic's request is put on the link once the
+       original has arrived. Three READs of another QP follow. Eight inline SENDs of a third QP
+       must all be received within 15 µs while the link is held, the atomic runs once and returns
+       0, and every READ completes with its data
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

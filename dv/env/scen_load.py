@@ -1,17 +1,19 @@
 """Top-level tests of one QP's long or slow work beside the traffic of other QPs."""
 
+import dataclasses
+
 from env import link as ln
 from env.events import EventQueue, WriteMonitor, event_keys
-from env.scenarios import SEND, SEND_INV, WRITE, MTU_CODES, _check_cut, _key_invalidated, _watch, _writes_into, \
-    requests_of, wait_until
+from env.scenarios import (SEND, SEND_INV, WRITE, MTU_CODES, _check_cut, _key_invalidated, _watch, requests_of,
+                           wait_until)
 from env.scen_qp import fail_host
-from env.scen_read import (_arrived, _fill_window, _followers, _hold_responses, _probe_qp, _probe_stream, _ring_all,
-                           atomic_region, expect_values, finish, post_atomic, post_read, request_packet, responses,
-                           returned, word)
+from env.scen_read import (FILL, PROBE_LIMIT_NS, PROBE_SENDS, _arrived, _fill_window, _followers, _hold_responses,
+                           _probe_qp, _probe_stream, _ring_all, atomic_region, expect_values, finish, post_atomic,
+                           post_read, request_packet, responses, returned, word)
 from model import packet as pk
 from model.endpoint import SVC_RC
 from model.events import ARM_ANY, EQ_ERR, EV_COMPLETION, MSI_ERR, REG_EQ_CTRL, REG_MSI_DATA
-from model.read_atomic import W_FETCH_ADD
+from model.read_atomic import W_FETCH_ADD, W_READ
 
 # Figures of the specification that the bounds below are built from: the host model's read latency
 # with its jitter, a 4 KB packet on the 100 Gb/s link, and the responder's lock stage at about 20
@@ -23,6 +25,76 @@ LANDING_PACKETS = 6
 
 def host_read_ns(env):
     return env.cfg.host_latency_ns + env.cfg.jitter_ns
+
+
+# --------------------------------------------------------------------------- regions
+def view(mr, offset, length):
+    """Bytes offset to offset + length of a registered region, as a region of their own under the
+    same key, so that many WQEs share one key that the caches already hold."""
+    va = mr.va + offset
+    first = ((va >> mr.page_shift) - (mr.va >> mr.page_shift))
+    return dataclasses.replace(mr, va=va, length=length, pages=mr.pages[first:])
+
+
+class Shared:
+    """One source region at the sender and one receive region at the receiver for a QP's SENDs and
+    READs, each used at its own offset, so a key check after the first hits the caches."""
+
+    def __init__(self, env, src, qp, slots, size):
+        sender, receiver = env.pair_of(src)
+        self.env, self.src, self.qp, self.size = env, src, qp, size
+        self.local = sender.reg_mr(slots * size)
+        self.remote = receiver.reg_mr(slots * size)
+        self.next = 0
+
+    def _slot(self):
+        slot, self.next = self.next, self.next + 1
+        return slot * self.size
+
+    def send(self, length, **kw):
+        at = self._slot()
+        return self.env.post_message(self.src, self.qp, SEND, length, src_mr=self.local, src_offset=at,
+                                     dst_mr=self.remote, dst_offset=at, recv_size=length, **kw)
+
+    def write(self, length):
+        at = self._slot()
+        return self.env.post_message(self.src, self.qp, WRITE, length, src_mr=self.local, src_offset=at,
+                                     dst_mr=self.remote, dst_offset=at)
+
+    def read(self, length):
+        at = self._slot()
+        sender, _ = self.env.pair_of(self.src)
+        data = self.env.payload(length)
+        self.remote.write(at, data)
+        sink = view(self.local, at, length)
+        rec = sender.post_send(self.qp, W_READ, bytes([FILL]) * length, mr=sink, raddr=self.remote.va + at,
+                               rkey=self.remote.key)
+        rec.expect, rec.sink, rec.qpn = data, sink, self.qp.qpn
+        self.env.intent.posted(sender, self.qp, rec)
+        return rec
+
+    def atomic(self, target, add):
+        at = self._slot()
+        sender, _ = self.env.pair_of(self.src)
+        sink = view(self.local, at, 8)
+        rec = sender.post_send(self.qp, W_FETCH_ADD, bytes([FILL]) * 8, mr=sink, raddr=target.va, rkey=target.key,
+                               swap_add=add)
+        rec.sink = sink
+        rec.qpn = self.qp.qpn
+        self.env.intent.posted(sender, self.qp, rec)
+        return rec
+
+
+async def warm(env, shares, target=None):
+    """One SEND on each share, and a fetch-and-add of 0 on target by the first, so the keys and
+    contexts of the case are cached before it starts."""
+    for share in shares:
+        share.send(64)
+    if target is not None:
+        shares[0].atomic(target, 0)
+    for share in shares:
+        await env.ring(share.src, share.qp)
+    await env.drain()
 
 
 # --------------------------------------------------------------------------- timing
@@ -76,7 +148,7 @@ def check_send_latency(env, label, qp, recs, bound_ns, psns=None):
     return worst
 
 
-def check_recv_latency(env, label, qp, bound_ns):
+def check_recv_latency(env, label, qp, bound_ns, skip=0):
     """Each receive CQE at B of a QP's one-packet SENDs is written within bound_ns of the SEND's last
     beat entering B. Returns the worst."""
     worst = 0.0
@@ -91,7 +163,8 @@ def check_recv_latency(env, label, qp, bound_ns):
         seen.add(e.packet.psn)
         if e.packet.op in (pk.SEND_ONLY, pk.SEND_ONLY_IMM, pk.SEND_LAST, pk.SEND_LAST_IMM):
             arrivals.append(env.arrival_ns(e))
-    positions = recv_cqe_positions(peer.rcq, peer.qpn)
+    positions = recv_cqe_positions(peer.rcq, peer.qpn)[skip:]
+    arrivals = arrivals[skip:]
     if len(positions) != len(arrivals):
         env.problems.add(f"{label} QP {peer.qpn}: {len(positions)} receive CQEs for {len(arrivals)} SENDs")
     for k, (position, arrival) in enumerate(zip(positions, arrivals)):
@@ -121,18 +194,21 @@ OTHERS_BOUND_HOST_READS = 5
 
 async def long_read_beside_others(env, build, length=1 << 20, rounds=4):
     """A long READ on one QP while three other QPs run 64 B READs, 64 B SENDs (each asks for an
-    ACK) and fetch-and-adds in rounds as its responses stream. Each of their WQEs completes within
-    five host reads (QP and CQ contexts at both ends and its payload, receive WQE or atomic read)
-    and the link time of the 24 KB landing buffer ahead of it, six 4 KB packets, of its request
-    leaving A. A long READ must never hold another QP's responses."""
+    ACK) and fetch-and-adds in rounds as its responses stream. Their regions are registered and
+    cached beforehand. Each of their WQEs completes within five host reads (QP and CQ contexts at
+    both ends and its payload, receive WQE or atomic read) and the link time of the 24 KB landing
+    buffer ahead of it, six 4 KB packets, of its request leaving A. A long READ must never hold
+    another QP's responses."""
     await env.setup()
     bound_ns = OTHERS_BOUND_HOST_READS * host_read_ns(env) + LANDING_PACKETS * PACKET_4K_NS
     ql, _ = await env.connect(SVC_RC, 300, 301, mtu=MTU_CODES[4096], timeout=18)
     qr, _ = await env.connect(SVC_RC, 302, 303, mtu=MTU_CODES[1024], max_rd_atomic=8)
     qs, _ = await env.connect(SVC_RC, 304, 305, mtu=MTU_CODES[1024])
     qt, _ = await env.connect(SVC_RC, 306, 307, mtu=MTU_CODES[1024], max_rd_atomic=8)
-    watch_ring(env, "A", env.a.cqs[0])
+    shares = [Shared(env, "A", qp, 2 * rounds + 2, 64) for qp in (qt, qr, qs)]
     target = atomic_region(env.b, 8)
+    await warm(env, shares, target)
+    watch_ring(env, "A", env.a.cqs[0])
     long = post_read(env, "A", ql, length)
     await env.a.ring_sq(ql)
     if not await wait_until(env, lambda: len(responses(env, ql)) >= 4, 50_000.0, 100.0):
@@ -141,12 +217,13 @@ async def long_read_beside_others(env, build, length=1 << 20, rounds=4):
     # the rounds are spread over the first half of the long READ's time on the link
     gap_ns = ln.serialize_ns(length) / (2 * rounds)
     reads, sends, adds = [], [], []
+    share_t, share_r, share_s = shares
     for r in range(rounds):
         for k in range(2):
-            reads.append(post_read(env, "A", qr, 64))
-            sends.append(env.post_message("A", qs, SEND, 64))
+            reads.append(share_r.read(64))
+            sends.append(share_s.send(64))
             add = 1 + 2 * r + k
-            adds.append((post_atomic(env, "A", qt, W_FETCH_ADD, target, 0, swap_add=add), add))
+            adds.append((share_t.atomic(target, add), add))
         await env.a.ring_sq(qr)
         await env.ring("A", qs)
         await env.a.ring_sq(qt)
@@ -159,6 +236,9 @@ async def long_read_beside_others(env, build, length=1 << 20, rounds=4):
     for label, qp, recs in (("READ", qr, reads), ("SEND", qs, sends), ("atomic", qt, [a for a, _ in adds])):
         env.result[f"worst_{label.lower()}_us"] = check_send_latency(env, label, qp, recs, bound_ns) / 1000
     env.result["bound_us"] = bound_ns / 1000
+    done = cqe_written_ns(env, "A", ql.cq, send_cqe_position(ql.cq, ql.qpn, long.idx))
+    if done is not None:
+        env.result["long_read_us"] = (done - started) / 1000
     check_fetch_adds(env, "QP 306", adds, target)
     await finish(env)
 
@@ -170,11 +250,12 @@ async def long_read_16m_beside_others(env, build):
 # --------------------------------------------------------------------------- atomics
 async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
     """Thirty-two fetch-and-adds on one word of one QP, which B runs one after another under its
-    address lock at one host read and one write each, while eight other QPs send four SENDs each.
-    The host model cannot delay one address alone, so the atomics are made slow by their number.
-    Each SEND's receive CQE is written within three host reads (QP context, receive WQE and CQ
-    context) and the lock stage time of all 32 SENDs of its arrival at B, and its send CQE
-    within that and two more host reads of its request leaving A. Neither waits for the atomics."""
+    address lock at one host read and one write each, while eight other QPs send four SENDs each
+    from and into regions registered and cached beforehand. The host model cannot delay one
+    address alone, so the atomics are made slow by their number. Each SEND's receive CQE is
+    written within three host reads (QP context, receive WQE and CQ context) and the lock stage
+    time of all 32 SENDs of its arrival at B, and its send CQE within that and two more host reads
+    of its request leaving A. Neither waits for the atomics."""
     await env.setup()
     recv_bound_ns = 3 * host_read_ns(env) + qps * per_qp * LOCK_STAGE_NS
     send_bound_ns = recv_bound_ns + 2 * host_read_ns(env)
@@ -183,17 +264,20 @@ async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
     for i in range(qps):
         qa, _ = await env.connect(SVC_RC, 322 + 2 * i, 323 + 2 * i, mtu=MTU_CODES[1024], cqn_a=2, cqn_b=2)
         senders.append(qa)
+    share_t = Shared(env, "A", qt, atomics + 2, 64)
+    shares = {qa.qpn: Shared(env, "A", qa, per_qp + 1, 1024) for qa in senders}
+    target = atomic_region(env.b, 8)
+    await warm(env, [share_t] + list(shares.values()), target)
     watch_ring(env, "A", env.a.cqs[2])
     watch_ring(env, "B", env.b.cqs[2])
-    target = atomic_region(env.b, 8)
     adds = []
     for k in range(atomics):
-        adds.append((post_atomic(env, "A", qt, W_FETCH_ADD, target, 0, swap_add=k + 1), k + 1))
+        adds.append((share_t.atomic(target, k + 1), k + 1))
     await env.a.ring_sq(qt)
-    await _arrived(env, qt, 4)
+    await _arrived(env, qt, 5)
     sends = {}
     for qa in senders:
-        sends[qa.qpn] = [env.post_message("A", qa, SEND, 100 + 200 * k) for k in range(per_qp)]
+        sends[qa.qpn] = [shares[qa.qpn].send(100 + 200 * k) for k in range(per_qp)]
     for qa in senders:
         await env.ring("A", qa)
     await env.drain(timeout_ns=1_000_000.0)
@@ -204,7 +288,7 @@ async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
                          "the SENDs did not meet them")
     worst_recv = worst_send = 0.0
     for qa in senders:
-        worst_recv = max(worst_recv, check_recv_latency(env, "SEND", qa, recv_bound_ns))
+        worst_recv = max(worst_recv, check_recv_latency(env, "SEND", qa, recv_bound_ns, skip=1))
         worst_send = max(worst_send, check_send_latency(env, "SEND", qa, sends[qa.qpn], send_bound_ns))
     env.result = dict(worst_recv_cqe_us=worst_recv / 1000, worst_send_cqe_us=worst_send / 1000,
                       recv_bound_us=recv_bound_ns / 1000)
@@ -213,28 +297,35 @@ async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
 
 
 # --------------------------------------------------------------------------- local invalidate
-async def local_invalidate_under_traffic(env, build, others=4, per_qp=48):
+async def local_invalidate_under_traffic(env, build, others=4, per_qp=12, length=32 << 10):
     """A 16 KB SEND from region K, a local invalidate of K and a SEND from another region on QP L,
-    while four other QPs each send 48 messages of 1 KB. The invalidation starts once the first
-    SEND is acknowledged and ends with its CQE. In that time the other QPs' packets keep leaving
-    A: no gap between two of them is longer than one host read and two 1 KB packet times, which
-    is what a scheduler that waits for nothing needs to have the next payload read in flight."""
+    while four other QPs each stream twelve 32 KB WRITEs of 1 KB packets, which need no answer
+    from B between packets. The invalidation starts once the first SEND is acknowledged and ends
+    with its CQE. In that time the other QPs' packets keep leaving A: no gap between two of them
+    is longer than one host read and two 1 KB packet times, which is what a requester that waits
+    for nothing needs to have the next payload read in flight. The invalidation waits only for
+    the accesses translated before it, so its CQE comes within five host reads of that ACK (the
+    key entry read, the key-table write, the last read translated before it, the CQ context and
+    one for the scheduler to reach the WQE)."""
     await env.setup()
     mtu = 1024
     bound_ns = host_read_ns(env) + 2 * ln.serialize_ns(mtu + 28)
+    invalidate_bound_ns = 5 * host_read_ns(env)
     ql, _ = await env.connect(SVC_RC, 340, 341, mtu=MTU_CODES[mtu], cqn_a=3)
     rest = []
     for i in range(others):
         qa, _ = await env.connect(SVC_RC, 342 + 2 * i, 343 + 2 * i, mtu=MTU_CODES[mtu], cqn_a=4)
         rest.append(qa)
+    shares = [Shared(env, "A", qa, per_qp + 1, length) for qa in rest]
+    await warm(env, shares)
     watch_ring(env, "A", env.a.cqs[3])
     region = env.a.reg_mr(16 * mtu)
-    first = env.post_message("A", ql, SEND, 16 * mtu, src_mr=region)
+    env.post_message("A", ql, SEND, 16 * mtu, src_mr=region)
     inv = env.post_local_invalidate("A", ql, region.key)
     env.post_message("A", ql, SEND, 512)
-    for qa in rest:
+    for share in shares:
         for k in range(per_qp):
-            env.post_message("A", qa, (SEND, WRITE)[k % 2], mtu)
+            share.write(length)
     for qa in rest:
         await env.ring("A", qa)
     await env.ring("A", ql)
@@ -254,18 +345,24 @@ async def local_invalidate_under_traffic(env, build, others=4, per_qp=48):
             env.problems.add(f"local invalidate window from {start} to {end} ns")
         else:
             left = sorted(e.left_ns for qa in rest for e in requests_of(env, qa))
-            if not left or left[-1] < end:
-                env.problems.add("the other QPs' traffic ended before the invalidation did, so the case was not met")
-            inside = [t for t in left if start <= t <= end]
+            if not left or left[-1] < start + bound_ns:
+                env.problems.add("the other QPs' traffic ended before the invalidation started, so the case was not "
+                                 "met")
+            # judged up to the invalidation's end or the other QPs' last packet, whichever is first
+            stop = min(end, left[-1]) if left else end
+            inside = [t for t in left if start <= t <= stop]
             before = [t for t in left if t < start]
-            edges = ([before[-1]] if before else []) + inside + [next((t for t in left if t > end), end)]
-            gap = max((b - a for a, b in zip(edges, edges[1:])), default=end - start)
+            edges = ([before[-1]] if before else []) + inside + [next((t for t in left if t > stop), stop)]
+            gap = max((b - a for a, b in zip(edges, edges[1:])), default=stop - start)
             env.result = dict(invalidate_window_us=(end - start) / 1000, worst_gap_us=gap / 1000,
-                              gap_bound_us=bound_ns / 1000)
+                              gap_bound_us=bound_ns / 1000, traffic_after_invalidate_us=(left[-1] - end) / 1000)
             if gap > bound_ns:
                 env.problems.add(f"other QPs' packets paused {gap / 1000:.2f} us during the local invalidate "
                                  f"({start:.0f} to {end:.0f} ns), bound {bound_ns / 1000:.2f} us")
-    del first
+            if end - start > invalidate_bound_ns:
+                env.problems.add(f"the local invalidate's CQE came {(end - start) / 1000:.2f} us after the ACK it "
+                                 f"waited for, bound {invalidate_bound_ns / 1000:.2f} us, and "
+                                 f"{(left[-1] - end) / 1000:.2f} us before the other QPs' last packet")
     await env.finish()
 
 
@@ -312,6 +409,29 @@ async def ctx_set_collision(env, build, qps=3, messages=16):
 
 
 # --------------------------------------------------------------------------- duplicate READ
+async def _probe_while_held(env, probe, started, qa, since_ns):
+    """Eight inline SENDs of the probe QP, all received within the probe limit while B's link is
+    still held, and no READ response of qa leaving B after since_ns in that time."""
+    recs = [env.post_message("A", probe, SEND, 64, inline=True, dst_mr=probe.sink, dst_offset=64 * k,
+                             recv_size=64) for k in range(PROBE_SENDS)]
+    await env.ring("A", probe)
+    if started is None:
+        return recs
+    peer = env.b.qps[probe.peer]
+    got = await env.b.poll_cq(peer.rcq, PROBE_SENDS, timeout_ns=PROBE_LIMIT_NS)
+    received = sum(1 for c in got if c["qpn"] == peer.qpn and c["is_recv"])
+    if received < PROBE_SENDS:
+        arrived = sum(1 for e in requests_of(env, probe) if e.action != "drop")
+        env.problems.add(f"{received} of {PROBE_SENDS} SENDs of QP {probe.qpn} received within "
+                         f"{PROBE_LIMIT_NS / 1000:.0f} us ({arrived} arrived) while the duplicate READ's response "
+                         "waited behind B's held link")
+    early = [e for e in responses(env, qa) if e.left_ns >= since_ns and e.packet.op != pk.ACKNOWLEDGE
+             and e.left_ns < env.sim.now()]
+    if early:
+        env.problems.add(f"{len(early)} responses of the duplicate READ left while B's link was held")
+    return recs
+
+
 async def ack_behind_dup_read(env, build):
     """An RC QP posts a 2 KB READ and a SEND behind it. The link drops the READ's responses once,
     so the SEND's ACK is an implicit NAK and the requester sends the READ and the SEND again: a
@@ -327,7 +447,7 @@ async def ack_behind_dup_read(env, build):
     send_psn = pk.psn_add(read_psn, 2)
     env.dirs["BA"].rules.append([lambda i, p: p.dest_qp == 360 and p.op in pk.RESPONSE_OPS
                                  and p.op != pk.ACKNOWLEDGE, "drop", 2])
-    read = post_read(env, "A", qa, 2 * mtu)
+    post_read(env, "A", qa, 2 * mtu)
     env.post_message("A", qa, SEND, 64)
     await env.ring("A", qa)
     again = lambda: [e for e in requests_of(env, qa) if e.packet.op == pk.READ_REQUEST]  # noqa: E731
@@ -337,7 +457,7 @@ async def ack_behind_dup_read(env, build):
         return
     started = await _hold_responses(env)
     resent = again()[1]
-    await _probe_stream(env, probe, started)
+    await _probe_while_held(env, probe, started, qa, resent.left_ns)
     await env.drain(timeout_ns=500_000.0)
     after = [(e.packet.op, e.packet.psn) for e in responses(env, qa) if e.left_ns >= resent.left_ns]
     last = pk.psn_add(read_psn, 1)
@@ -346,7 +466,6 @@ async def ack_behind_dup_read(env, build):
     if end is None or not acks or acks[0] < end:
         env.problems.add(f"responses after the resent READ {[(hex(op), hex(psn)) for op, psn in after]}: the SEND's "
                          "ACK must follow the READ's last response")
-    del read
     await finish(env)
 
 
@@ -367,6 +486,8 @@ async def send_inv_other_qps(env, build, others=4, per_qp=4):
     for i in range(others):
         qa, _ = await env.connect(SVC_RC, 374 + 2 * i, 375 + 2 * i, mtu=MTU_CODES[mtu], cqn_b=8)
         rest.append(qa)
+    shares = [Shared(env, "A", qa, per_qp + 1, 64) for qa in rest]
+    await warm(env, shares)
     for cqn in (7, 8):
         watch_ring(env, "B", env.b.cqs[cqn])
     length = 64 * mtu
@@ -375,10 +496,10 @@ async def send_inv_other_qps(env, build, others=4, per_qp=4):
     data = env.payload(length)
     write = env.post_message("A", qw, WRITE, length, dst_mr=region, data=data)
     write.may_be_lost = True
-    inv = env.post_message("A", qi, SEND_INV, 64, imm=region.key)
-    for qa in rest:
+    env.post_message("A", qi, SEND_INV, 64, imm=region.key)
+    for share in shares:
         for _ in range(per_qp):
-            env.post_message("A", qa, SEND, 64, inline=True)
+            share.send(64, inline=True)
     await env.ring("A", qw)
     await _arrived(env, qw, 4)
     await env.ring("A", qi)
@@ -402,14 +523,13 @@ async def send_inv_other_qps(env, build, others=4, per_qp=4):
     await env.expect_counter("B", "CntRnrNaks", 0)
     worst = 0.0
     for qa in rest:
-        worst = max(worst, check_recv_latency(env, "SEND", qa, bound_ns))
+        worst = max(worst, check_recv_latency(env, "SEND", qa, bound_ns, skip=1))
     if env.mode == "rtl":
         sent = first_request(env, qi, qi.start_psn)
         arrival = env.arrival_ns(sent) if sent is not None else None
         env.result = dict(worst_recv_cqe_us=worst / 1000, recv_bound_us=bound_ns / 1000)
         if arrival is not None and reported is not None:
             env.result["invalidation_us"] = (reported - arrival) / 1000
-    del inv
     await env.finish(counters=False)
 
 
