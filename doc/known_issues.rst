@@ -88,6 +88,36 @@ failing CI.
        the request port behind it, and the responder's ACK stage and lock stage stop, so only 4 of
        8 SENDs of another QP are received within 15 µs. The deferred read ring is not built (see
        above).
+   * - ``long_read_beside_others`` (and ``long_read_16m_beside_others`` in the full run)
+     - While a 1 MiB READ's responses stream, the 64 B READs and fetch-and-adds of another two QPs
+       are answered only after its last response: their CQEs come up to 83 µs after their requests
+       left, against the 7.3 µs bound, and the long READ itself takes 84 µs. The SENDs of a third
+       QP are acknowledged within 3.2 µs meanwhile. The read responder serves one READ at a time
+       to its end, so a long READ holds every other QP's READ and atomic answers.
+   * - ``send_inv_other_qps``
+     - A SEND with Invalidate waits 4.4 µs for its invalidation behind a 256 KB WRITE of another
+       QP, and the inline SENDs of four other QPs that arrive in that time are held with it: two
+       of them get RNR NAKs (``RNR_NAKS`` = 2) and their receive CQEs come up to 17 µs after
+       arrival, against 4.1 µs. The responder keeps only three receive CQEs from the oldest
+       waiting invalidation on, of any QP, as ``interface.rst`` states under Memory invalidation.
+   * - ``eq_write_error``
+     - The event unit has no ``EQ_ERR`` or ``MSI_ERR`` bit. After a failed entry write of queue 0,
+       ``EQ_CTRL`` reads 0x304 and ``EVENT_DROPS`` stays 0 where the next 2 events should be
+       dropped. Software, which waits at the failed entry, sees none of the later ones. After a failed MSI write ``EQ_CTRL`` reads 0x304
+       where bit 11 should be set. ``HOST_ERRORS`` counts both failures as it should.
+   * - ``ack_behind_dup_read``
+     - With a duplicate READ's response held behind B's link and the duplicate SEND's ACK owed
+       behind it, only 7 of 8 inline SENDs of another QP are received within 15 µs. The ACK
+       leaves after the READ's last response as it should. The owed ACK waits at the read
+       responder's intake, and the responder's stages stop behind it.
+   * - ``local_invalidate_under_traffic``
+     - The other QPs' packets keep leaving during the local invalidate (the longest gap is 0.65 µs
+       against 1.23 µs), but the local invalidate's CQE comes only 82 µs after the ACK it waits
+       for, against 5.3 µs, and 0.05 µs after the last packet of the other QPs' 512 KB of WRITEs
+       left. With 1.5 MB of WRITEs it came 272 µs after the ACK, again just after their end. So
+       either the invalidation waits for accesses translated after it, where ``interface.rst``
+       says it waits for those translated before it, or the QP is not served while the other QPs
+       stream. Which one was not traced.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its

@@ -585,10 +585,12 @@ Top-level tests
    * - ``local_invalidate_under_traffic``
      - default (CI)
      - A 16 KB SEND from region K, a local invalidate of K and another SEND on one QP, while four
-       other QPs stream twelve 32 KB WRITEs each from cached regions. From the ACK of the first
+       other QPs stream four 32 KB WRITEs each from cached regions. From the ACK of the first
        SEND to the local invalidate's CQE, no gap between two packets of the other QPs is longer
        than 1.23 µs (one host read and two 1 KB packets). The CQE has opcode 5 and status 0, and
-       the key entry ends invalid
+       the key entry ends invalid. The CQE must come within 5.3 µs of that ACK (five host reads:
+       the key entry, the key-table write, the last read translated before it, the CQ context and
+       one for the scheduler to reach the WQE)
    * - ``ctx_set_collision``
      - default (CI)
      - Three QPs on each engine whose QPNs fold to one set of the context cache (the 16 QPN bits
@@ -622,10 +624,10 @@ Top-level tests
    * - ``rd_dup_atomic_behind_deferred``
      - default (CI)
      - Five QPs fill the read-response window while B's link is held, a QP then posts seven 64 KB
-       READs and a fetch-and-add, and a copy of the atomic's request is put on the link once the
-       original has arrived. Three READs of another QP follow. Eight inline SENDs of a third QP
-       must all be received within 15 µs while the link is held, the atomic runs once and returns
-       0, and every READ completes with its data
+       READs and a fetch-and-add, and copies of the atomic's request are put on the link once the
+       original has arrived and 5 µs later. Three READs of another QP follow. Eight inline SENDs
+       of a third QP must all be received within 15 µs while the link is held, the atomic runs
+       once and returns 0, and every READ completes with its data
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

@@ -297,9 +297,9 @@ async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
 
 
 # --------------------------------------------------------------------------- local invalidate
-async def local_invalidate_under_traffic(env, build, others=4, per_qp=12, length=32 << 10):
+async def local_invalidate_under_traffic(env, build, others=4, per_qp=4, length=32 << 10):
     """A 16 KB SEND from region K, a local invalidate of K and a SEND from another region on QP L,
-    while four other QPs each stream twelve 32 KB WRITEs of 1 KB packets, which need no answer
+    while four other QPs each stream four 32 KB WRITEs of 1 KB packets, which need no answer
     from B between packets. The invalidation starts once the first SEND is acknowledged and ends
     with its CQE. In that time the other QPs' packets keep leaving A: no gap between two of them
     is longer than one host read and two 1 KB packet times, which is what a requester that waits
@@ -355,14 +355,14 @@ async def local_invalidate_under_traffic(env, build, others=4, per_qp=12, length
             edges = ([before[-1]] if before else []) + inside + [next((t for t in left if t > stop), stop)]
             gap = max((b - a for a, b in zip(edges, edges[1:])), default=stop - start)
             env.result = dict(invalidate_window_us=(end - start) / 1000, worst_gap_us=gap / 1000,
-                              gap_bound_us=bound_ns / 1000, traffic_after_invalidate_us=(left[-1] - end) / 1000)
+                              gap_bound_us=bound_ns / 1000, after_last_packet_us=(end - left[-1]) / 1000)
             if gap > bound_ns:
                 env.problems.add(f"other QPs' packets paused {gap / 1000:.2f} us during the local invalidate "
                                  f"({start:.0f} to {end:.0f} ns), bound {bound_ns / 1000:.2f} us")
             if end - start > invalidate_bound_ns:
                 env.problems.add(f"the local invalidate's CQE came {(end - start) / 1000:.2f} us after the ACK it "
                                  f"waited for, bound {invalidate_bound_ns / 1000:.2f} us, and "
-                                 f"{(left[-1] - end) / 1000:.2f} us before the other QPs' last packet")
+                                 f"{(end - left[-1]) / 1000:.2f} us after the other QPs' last packet left")
     await env.finish()
 
 
@@ -655,9 +655,9 @@ async def eq_write_error(env, build):
 # --------------------------------------------------------------------------- deferred READs
 async def rd_dup_atomic_behind_deferred(env, build, reads=7, length=64 << 10):
     """Five QPs fill the read-response window while B's link is held, QP C then posts seven 64 KB
-    READs, which are all deferred, and a fetch-and-add behind them, and the link model puts a
-    copy of the atomic's request on the link once the original has arrived, so B sees a duplicate
-    atomic behind deferred READs. READs of QP Z follow. SENDs of another QP are all received while
+    READs, which are all deferred, and a fetch-and-add behind them, and the test puts a copy of
+    the atomic's request on the link once the original has arrived and another 5 us later, so B
+    sees duplicate atomics behind deferred READs. READs of QP Z follow. SENDs of another QP are all received while
     the link is held, the atomic runs once, and every READ completes with its data."""
     await env.setup()
     probe = await _probe_qp(env, 390)
@@ -675,6 +675,10 @@ async def rd_dup_atomic_behind_deferred(env, build, reads=7, length=64 << 10):
     if original is None or original.op not in (pk.FETCH_ADD, pk.CMP_SWAP):
         env.problems.add(f"the atomic of QP C never left ({original and hex(original.opcode)})")
     else:
+        # one copy while the original may still wait for its host read, and one after it has had
+        # time to run, so that the second finds its answer in the replay cache
+        env.inject("AB", original.copy(raw=None))
+        await env.sim.sleep(5000.0)
         env.inject("AB", original.copy(raw=None))
         await env.sim.sleep(500.0)
     await _ring_all(env, [qz], 3)

@@ -66,6 +66,14 @@ KNOWN.update({
                          "host read",
     "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
                           "header entries, and the receive stream waits behind it",
+    "long_read_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
+                               "response",
+    "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
+                                   "response",
+    "send_inv_other_qps": "SENDs of other QPs are held behind a waiting SEND with Invalidate and draw RNR NAKs",
+    "eq_write_error": "the event unit has no EQ_ERR or MSI_ERR bit and keeps writing a queue after a failed entry",
+    "ack_behind_dup_read": "an ACK owed behind a duplicate READ's held response stops the responder's intake",
+    "local_invalidate_under_traffic": "the local invalidate completes only once the other QPs' traffic has ended",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
