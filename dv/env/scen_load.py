@@ -32,13 +32,13 @@ def view(mr, offset, length):
     """Bytes offset to offset + length of a registered region, as a region of their own under the
     same key, so that many WQEs share one key that the caches already hold."""
     va = mr.va + offset
-    first = ((va >> mr.page_shift) - (mr.va >> mr.page_shift))
+    first = (va >> mr.page_shift) - (mr.va >> mr.page_shift)
     return dataclasses.replace(mr, va=va, length=length, pages=mr.pages[first:])
 
 
 class Shared:
-    """One source region at the sender and one receive region at the receiver for a QP's SENDs and
-    READs, each used at its own offset, so a key check after the first hits the caches."""
+    """One region at the sender and one at the receiver for a QP's SENDs, WRITEs, READs and atomic
+    results, each WQE at its own offset, so every key check after the first hits the caches."""
 
     def __init__(self, env, src, qp, slots, size):
         sender, receiver = env.pair_of(src)
@@ -126,15 +126,14 @@ def first_request(env, qp, psn):
     return next((e for e in requests_of(env, qp) if e.packet.psn == psn), None)
 
 
-def check_send_latency(env, label, qp, recs, bound_ns, psns=None):
+def check_send_latency(env, label, qp, recs, bound_ns):
     """Each WQE's send CQE is written within bound_ns of its request's first beat leaving A.
     Every WQE here is one packet, so WQE k of the QP has PSN start + k. Returns the worst."""
     worst = 0.0
     if env.mode != "rtl":
         return worst
     for rec in recs:
-        psn = pk.psn_add(qp.start_psn, rec.idx) if psns is None else psns[rec.idx]
-        sent = first_request(env, qp, psn)
+        sent = first_request(env, qp, pk.psn_add(qp.start_psn, rec.idx))
         done = cqe_written_ns(env, "A", qp.cq, send_cqe_position(qp.cq, qp.qpn, rec.idx))
         if sent is None or done is None:
             env.problems.add(f"{label} QP {qp.qpn} WQE {rec.idx}: request sent at {sent and sent.left_ns}, CQE "
