@@ -653,38 +653,49 @@ async def eq_write_error(env, build):
 
 # --------------------------------------------------------------------------- deferred READs
 async def rd_dup_atomic_behind_deferred(env, build, reads=7, length=64 << 10):
-    """Five QPs fill the read-response window while B's link is held, QP C then posts seven 64 KB
-    READs, which are all deferred, and a fetch-and-add behind them, and the test puts a copy of
-    the atomic's request on the link once the original has arrived and another 5 us later, so B
-    sees duplicate atomics behind deferred READs. READs of QP Z follow. SENDs of another QP are all received while
-    the link is held, the atomic runs once, and every READ completes with its data."""
+    """Five QPs fill the read-response window while B's link is held. QP C then posts seven 64 KB
+    READs, which are all deferred, and a fetch-and-add behind them, and QP D a fetch-and-add and
+    three 64 KB READs behind it. The test puts copies of C's atomic request on the link once the
+    original has arrived and 5 us later, and a copy of D's atomic after its READs, so B sees
+    duplicate atomics of QPs with deferred READs, some pending and some answered. READs of QP Z
+    follow. SENDs of another QP are all received while the link is held, each atomic runs once,
+    and every READ completes with its data."""
     await env.setup()
     probe = await _probe_qp(env, 390)
-    target = atomic_region(env.b, 8)
+    target_c, target_d = atomic_region(env.b, 8), atomic_region(env.b, 8)
     pairs, _ = await _fill_window(env, 392)
     qc, _ = await env.connect(SVC_RC, 398, 399, mtu=MTU_CODES[4096], max_rd_atomic=15, timeout=14)
     for _ in range(reads):
         post_read(env, "A", qc, length)
-    add = post_atomic(env, "A", qc, W_FETCH_ADD, target, 0, swap_add=9)
+    add_c = post_atomic(env, "A", qc, W_FETCH_ADD, target_c, 0, swap_add=9)
+    qd, _ = await env.connect(SVC_RC, 386, 387, mtu=MTU_CODES[4096], max_rd_atomic=15, timeout=14)
+    add_d = post_atomic(env, "A", qd, W_FETCH_ADD, target_d, 0, swap_add=6)
+    for _ in range(3):
+        post_read(env, "A", qd, length)
     qz = await _followers(env, 388)
     started = await _hold_responses(env)
     await _ring_all(env, pairs, 8)
     await _ring_all(env, [qc], reads + 1)
-    original = request_packet(env, qc, pk.psn_add(qc.start_psn, 16 * reads))
-    if original is None or original.op not in (pk.FETCH_ADD, pk.CMP_SWAP):
-        env.problems.add(f"the atomic of QP C never left ({original and hex(original.opcode)})")
+    await _ring_all(env, [qd], 4)
+    atomic_c = request_packet(env, qc, pk.psn_add(qc.start_psn, 16 * reads))
+    atomic_d = request_packet(env, qd, qd.start_psn)
+    if any(p is None or p.op != pk.FETCH_ADD for p in (atomic_c, atomic_d)):
+        env.problems.add(f"the atomics of QPs C and D never left ({atomic_c}, {atomic_d})")
     else:
-        # one copy while the original may still wait for its host read, and one after it has had
-        # time to run, so that the second finds its answer in the replay cache
-        env.inject("AB", original.copy(raw=None))
+        # the first copy may find C's atomic still waiting for its host read, and the later ones
+        # find their atomics answered, so they are served from the replay cache
+        env.inject("AB", atomic_c.copy(raw=None))
         await env.sim.sleep(5000.0)
-        env.inject("AB", original.copy(raw=None))
+        env.inject("AB", atomic_c.copy(raw=None))
+        env.inject("AB", atomic_d.copy(raw=None))
         await env.sim.sleep(500.0)
     await _ring_all(env, [qz], 3)
     await _probe_stream(env, probe, started)
     await env.drain(timeout_ns=2_000_000.0)
-    expect_values(env, "fetch-and-add returned", returned(add), 0)
-    expect_values(env, "counter", word(target), 9)
+    for label, add, target, value in (("C", add_c, target_c, 9), ("D", add_d, target_d, 6)):
+        expect_values(env, f"QP {label} fetch-and-add returned", returned(add), 0)
+        expect_values(env, f"QP {label} counter", word(target), value)
+    env.result = dict(dup_drops=await env.b.counter("CntDupDrops"), dup_requests=await env.b.counter("CntDupRequests"))
     await finish(env)
 
 
