@@ -71,7 +71,8 @@ KNOWN.update({
     "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
                                    "response",
     "send_inv_other_qps": "SENDs of other QPs are held behind a waiting SEND with Invalidate and draw RNR NAKs",
-    "eq_write_error": "the event unit has no EQ_ERR or MSI_ERR bit and keeps writing a queue after a failed entry",
+    "eq_write_error": "the event unit has no EQ_ERR or MSI_ERR bit and drops no event of a queue whose entry write "
+                      "failed",
     "ack_behind_dup_read": "an ACK owed behind a duplicate READ's held response stops the responder's intake",
     "local_invalidate_under_traffic": "the local invalidate completes only once the other QPs' traffic has ended",
 })
