@@ -623,12 +623,13 @@ Top-level tests
        compared with the model's
    * - ``rd_dup_atomic_behind_deferred``
      - default (CI)
-     - Five QPs fill the read-response window while B's link is held. QP C then posts seven 64 KB
-       READs and a fetch-and-add, and QP D a fetch-and-add and three 64 KB READs. Copies of C's
-       atomic request are put on the link once the original has arrived and 5 µs later, and a
-       copy of D's with the second. Three READs of another QP follow. Eight inline SENDs of a
-       third QP must all be received within 15 µs while the link is held, each atomic runs once
-       and returns 0, and every READ completes with its data
+     - QP D runs a fetch-and-add to its end. Five QPs then fill the read-response window while
+       B's link is held, QP C posts seven 64 KB READs and a fetch-and-add, and D three 64 KB READs,
+       all deferred. A copy of each atomic request is put on the link, C's while its atomic is
+       pending and D's long after it was answered, so D's is answered again from the replay
+       cache. Three READs of another QP follow. Eight inline SENDs of a third QP must all be
+       received within 15 µs while the link is held, each atomic runs once and returns 0, D's
+       atomic is answered exactly twice, and every READ completes with its data
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

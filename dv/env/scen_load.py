@@ -653,23 +653,25 @@ async def eq_write_error(env, build):
 
 # --------------------------------------------------------------------------- deferred READs
 async def rd_dup_atomic_behind_deferred(env, build, reads=7, length=64 << 10):
-    """Five QPs fill the read-response window while B's link is held. QP C then posts seven 64 KB
-    READs, which are all deferred, and a fetch-and-add behind them, and QP D a fetch-and-add and
-    three 64 KB READs behind it. The test puts copies of C's atomic request on the link once the
-    original has arrived and 5 us later, and a copy of D's atomic after its READs, so B sees
-    duplicate atomics of QPs with deferred READs, some pending and some answered. READs of QP Z
-    follow. SENDs of another QP are all received while the link is held, each atomic runs once,
-    and every READ completes with its data."""
+    """QP D runs a fetch-and-add to its end. Then five QPs fill the read-response window while B's
+    link is held, QP C posts seven 64 KB READs, which are all deferred, and a fetch-and-add behind
+    them, and D posts three 64 KB READs, deferred too. The test puts a copy of each QP's atomic
+    request on the link, C's while its atomic is still pending and D's long after its atomic was
+    answered, so B meets duplicate atomics of QPs with deferred READs, and D's must be answered
+    from the replay cache. READs of QP Z follow. SENDs of another QP are all received while the
+    link is held, each atomic runs once, and every READ completes with its data."""
     await env.setup()
     probe = await _probe_qp(env, 390)
     target_c, target_d = atomic_region(env.b, 8), atomic_region(env.b, 8)
+    qd, _ = await env.connect(SVC_RC, 386, 387, mtu=MTU_CODES[4096], max_rd_atomic=15, timeout=14)
+    add_d = post_atomic(env, "A", qd, W_FETCH_ADD, target_d, 0, swap_add=6)
+    await env.a.ring_sq(qd)
+    await env.drain()
     pairs, _ = await _fill_window(env, 392)
     qc, _ = await env.connect(SVC_RC, 398, 399, mtu=MTU_CODES[4096], max_rd_atomic=15, timeout=14)
     for _ in range(reads):
         post_read(env, "A", qc, length)
     add_c = post_atomic(env, "A", qc, W_FETCH_ADD, target_c, 0, swap_add=9)
-    qd, _ = await env.connect(SVC_RC, 386, 387, mtu=MTU_CODES[4096], max_rd_atomic=15, timeout=14)
-    add_d = post_atomic(env, "A", qd, W_FETCH_ADD, target_d, 0, swap_add=6)
     for _ in range(3):
         post_read(env, "A", qd, length)
     qz = await _followers(env, 388)
@@ -682,10 +684,6 @@ async def rd_dup_atomic_behind_deferred(env, build, reads=7, length=64 << 10):
     if any(p is None or p.op != pk.FETCH_ADD for p in (atomic_c, atomic_d)):
         env.problems.add(f"the atomics of QPs C and D never left ({atomic_c}, {atomic_d})")
     else:
-        # the first copy may find C's atomic still waiting for its host read, and the later ones
-        # find their atomics answered, so they are served from the replay cache
-        env.inject("AB", atomic_c.copy(raw=None))
-        await env.sim.sleep(5000.0)
         env.inject("AB", atomic_c.copy(raw=None))
         env.inject("AB", atomic_d.copy(raw=None))
         await env.sim.sleep(500.0)
@@ -695,6 +693,10 @@ async def rd_dup_atomic_behind_deferred(env, build, reads=7, length=64 << 10):
     for label, add, target, value in (("C", add_c, target_c, 9), ("D", add_d, target_d, 6)):
         expect_values(env, f"QP {label} fetch-and-add returned", returned(add), 0)
         expect_values(env, f"QP {label} counter", word(target), value)
+    replies = [e for e in responses(env, qd) if e.packet.op == pk.ATOMIC_ACK]
+    if env.mode == "rtl" and len(replies) != 2:
+        env.problems.add(f"QP D's atomic was answered {len(replies)} times, expected twice (the duplicate from "
+                         "the replay cache)")
     env.result = dict(dup_drops=await env.b.counter("CntDupDrops"), dup_requests=await env.b.counter("CntDupRequests"))
     await finish(env)
 
