@@ -7,8 +7,8 @@ from env.events import EventQueue, WriteMonitor, event_keys
 from env.scenarios import (SEND, SEND_INV, WRITE, MTU_CODES, _check_cut, _key_invalidated, _watch, requests_of,
                            wait_until)
 from env.scen_qp import fail_host
-from env.scen_read import (FILL, PROBE_LIMIT_NS, PROBE_SENDS, _arrived, _fill_window, _followers, _hold_responses,
-                           _probe_qp, _probe_stream, _ring_all, atomic_region, expect_values, finish, post_atomic,
+from env.scen_read import (FILL, HOLD_NS, PROBE_LIMIT_NS, PROBE_SENDS, _arrived, _fill_window, _followers,
+                           _hold_responses, _probe_qp, _ring_all, atomic_region, expect_values, finish, post_atomic,
                            post_read, request_packet, responses, returned, word)
 from model import packet as pk
 from model.endpoint import SVC_RC
@@ -408,13 +408,16 @@ async def ctx_set_collision(env, build, qps=3, messages=16):
 
 
 # --------------------------------------------------------------------------- duplicate READ
-async def _probe_while_held(env, probe, started, qa, since_ns):
+async def _probe_while_held(env, probe, started, label):
     """Eight inline SENDs of the probe QP, all received within the probe limit while B's link is
-    still held, and no READ response of qa leaving B after since_ns in that time."""
+    still held, and no READ response or atomic answer leaving B from the hold's start until then."""
     recs = [env.post_message("A", probe, SEND, 64, inline=True, dst_mr=probe.sink, dst_offset=64 * k,
                              recv_size=64) for k in range(PROBE_SENDS)]
     await env.ring("A", probe)
     if started is None:
+        return recs
+    if env.sim.now() - started > HOLD_NS - PROBE_LIMIT_NS - 5000.0:
+        env.problems.add(f"the case took {(env.sim.now() - started) / 1000:.1f} us to set up, too long for the hold")
         return recs
     peer = env.b.qps[probe.peer]
     got = await env.b.poll_cq(peer.rcq, PROBE_SENDS, timeout_ns=PROBE_LIMIT_NS)
@@ -422,12 +425,12 @@ async def _probe_while_held(env, probe, started, qa, since_ns):
     if received < PROBE_SENDS:
         arrived = sum(1 for e in requests_of(env, probe) if e.action != "drop")
         env.problems.add(f"{received} of {PROBE_SENDS} SENDs of QP {probe.qpn} received within "
-                         f"{PROBE_LIMIT_NS / 1000:.0f} us ({arrived} arrived) while the duplicate READ's response "
-                         "waited behind B's held link")
-    early = [e for e in responses(env, qa) if e.left_ns >= since_ns and e.packet.op != pk.ACKNOWLEDGE
-             and e.left_ns < env.sim.now()]
+                         f"{PROBE_LIMIT_NS / 1000:.0f} us ({arrived} arrived) while {label}")
+    early = [e for e in env.events if e.direction == "BA" and e.packet is not None and e.action != "inject"
+             and e.packet.op in pk.RESPONSE_OPS and e.packet.op != pk.ACKNOWLEDGE
+             and started <= e.left_ns < env.sim.now()]
     if early:
-        env.problems.add(f"{len(early)} responses of the duplicate READ left while B's link was held")
+        env.problems.add(f"{len(early)} READ responses or atomic answers left B while its link was held")
     return recs
 
 
@@ -456,7 +459,7 @@ async def ack_behind_dup_read(env, build):
         return
     started = await _hold_responses(env)
     resent = again()[1]
-    await _probe_while_held(env, probe, started, qa, resent.left_ns)
+    await _probe_while_held(env, probe, started, "the duplicate READ's response waited behind B's held link")
     await env.drain(timeout_ns=500_000.0)
     after = [(e.packet.op, e.packet.psn) for e in responses(env, qa) if e.left_ns >= resent.left_ns]
     last = pk.psn_add(read_psn, 1)
@@ -688,7 +691,7 @@ async def rd_dup_atomic_behind_deferred(env, build, reads=7, length=64 << 10):
         env.inject("AB", atomic_d.copy(raw=None))
         await env.sim.sleep(500.0)
     await _ring_all(env, [qz], 3)
-    await _probe_stream(env, probe, started)
+    await _probe_while_held(env, probe, started, "duplicate atomics met deferred READs")
     await env.drain(timeout_ns=2_000_000.0)
     for label, add, target, value in (("C", add_c, target_c, 9), ("D", add_d, target_d, 6)):
         expect_values(env, f"QP {label} fetch-and-add returned", returned(add), 0)
