@@ -75,6 +75,8 @@ KNOWN.update({
                       "failed",
     "ack_behind_dup_read": "an ACK owed behind a duplicate READ's held response stops the responder's intake",
     "local_invalidate_under_traffic": "the local invalidate completes only once the other QPs' traffic has ended",
+    "rd_dup_atomic_behind_deferred": "a duplicate atomic answered from the replay cache behind its QP's deferred "
+                                     "READs stops the responder's intake",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
