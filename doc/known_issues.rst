@@ -92,8 +92,8 @@ failing CI.
      - While a 1 MiB READ's responses stream, the 64 B READs and fetch-and-adds of another two QPs
        are answered only after its last response: their CQEs come up to 83 µs after their requests
        left, against the 7.3 µs bound, and the long READ itself takes 84 µs. The SENDs of a third
-       QP are acknowledged within 3.2 µs meanwhile. The read responder serves one READ at a time
-       to its end, so a long READ holds every other QP's READ and atomic answers.
+       QP are acknowledged within 3.2 µs meanwhile. With 16 MiB the others wait up to 1,352 µs,
+       the whole of the long READ.
    * - ``send_inv_other_qps``
      - A SEND with Invalidate waits 4.4 µs for its invalidation behind a 256 KB WRITE of another
        QP, and the inline SENDs of four other QPs that arrive in that time are held with it: two
@@ -103,13 +103,14 @@ failing CI.
    * - ``eq_write_error``
      - The event unit has no ``EQ_ERR`` or ``MSI_ERR`` bit. After a failed entry write of queue 0,
        ``EQ_CTRL`` reads 0x304 and ``EVENT_DROPS`` stays 0 where the next 2 events should be
-       dropped. Software, which waits at the failed entry, sees none of the later ones. After a failed MSI write ``EQ_CTRL`` reads 0x304
-       where bit 11 should be set. ``HOST_ERRORS`` counts both failures as it should.
+       dropped. Software, which waits at the failed entry, sees none of the later ones. After a
+       failed MSI write ``EQ_CTRL`` reads 0x304 where bit 11 should be set. ``HOST_ERRORS`` counts
+       both failures as it should.
    * - ``ack_behind_dup_read``
      - With a duplicate READ's response held behind B's link and the duplicate SEND's ACK owed
        behind it, only 7 of 8 inline SENDs of another QP are received within 15 µs. The ACK
-       leaves after the READ's last response as it should. The owed ACK waits at the read
-       responder's intake, and the responder's stages stop behind it.
+       leaves after the READ's last response as it should. This fits the intake wait for an ACK
+       owed behind a QP's responses that the deferred read ring row above describes.
    * - ``local_invalidate_under_traffic``
      - The other QPs' packets keep leaving during the local invalidate (the longest gap is 0.65 µs
        against 1.23 µs), but the local invalidate's CQE comes only 82 µs after the ACK it waits
@@ -123,8 +124,9 @@ failing CI.
        full window gets a copy of that atomic, which must be answered again from the replay cache.
        Only 4 of 8 inline SENDs of another QP are then received within 15 µs while B's link is
        held. A copy of another QP's atomic that is still pending behind its deferred READs is
-       dropped (``DUP_DROPS`` = 1) and holds nothing. This is the duplicate atomic case of the
-       deferred read ring above.
+       dropped (``DUP_DROPS`` = 1). An earlier version of the test that sent only copies of
+       pending atomics passed, so the answered duplicate is the one that holds the intake. This
+       is the duplicate atomic case of the deferred read ring row above.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its
