@@ -235,6 +235,15 @@ Weaknesses found by review, by tests and by reading the design
        run again. The rest of the CI selection has not run with the checkers yet, and the cover
        point of a transport timeout (``cover_timeout`` in ``cps_rqc_chk``) was not hit in the runs
        above.
+   * - SENDs into receive regions that no cache holds
+     - Thirty-two SENDs of 100 B to 700 B on eight QPs, each into a receive region registered for
+       it alone, had their receive CQEs written up to 52 µs after arrival, about 1.6 µs a SEND, and
+       with the regions cached beforehand at most 1.6 µs after arrival. This fits the responder's
+       one key lookup at a time that the ``busy_qps`` row describes. The load tests therefore use
+       cached regions, so that their bounds judge the case and not the key misses.
+   * - Sets of the context cache in ``ctx_set_collision``
+     - The test picks its QPNs by the set rule of ``design.rst`` (the QPN XOR-folded into 6-bit
+       slices at 256 entries) and cannot see that the engine put the lines in one set.
    * - ACKs behind pending READ and atomic responses
      - A plain ACK behind a QP's pending responses is folded only into the QP's newest window
        entry, while that is a plain ACK the segmenter has not loaded, or into its owed plain ACK.
