@@ -64,6 +64,17 @@ KNOWN.update({
                          "host read",
     "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
                           "header entries, and the receive stream waits behind it",
+    "long_read_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
+                               "response",
+    "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
+                                   "response",
+    "send_inv_other_qps": "SENDs of other QPs are held behind a waiting SEND with Invalidate and draw RNR NAKs",
+    "eq_write_error": "the event unit has no EQ_ERR or MSI_ERR bit and drops no event of a queue whose entry write "
+                      "failed",
+    "ack_behind_dup_read": "an ACK owed behind a duplicate READ's held response stops the responder's intake",
+    "local_invalidate_under_traffic": "the local invalidate completes only once the other QPs' traffic has ended",
+    "rd_dup_atomic_behind_deferred": "a duplicate atomic answered from the replay cache behind its QP's deferred "
+                                     "READs stops the responder's intake",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
@@ -74,20 +85,22 @@ READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_dup
                "duplicate_read_behind_atomics", "send_between_atomics", "rd_intake_ninth_qp",
                "rd_intake_full_ack", "rd_intake_full_atomic", "rd_intake_full_dup_read", "rd_intake_deferred_atomic",
                "rd_intake_second_ack"]
+LOAD = ["long_read_beside_others", "atomics_beside_sends", "local_invalidate_under_traffic", "ctx_set_collision",
+        "ack_behind_dup_read", "send_inv_other_qps", "eq_write_error", "rd_dup_atomic_behind_deferred"]
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "cq_events_eqn", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
-                + READ_ATOMIC + PARK + DEFECTS,
+                + READ_ATOMIC + PARK + DEFECTS + LOAD,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN + PARK_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)
 FULL = {
     "default": ["large_messages", "busy_qps", "lossy_rc", "read_large", "read_large_every_mtu",
-                "reads_outstanding"] + RECOVERY_FULL,
+                "reads_outstanding", "long_read_16m_beside_others"] + RECOVERY_FULL,
     "min": ["shared_cq_srq"],
     "max": ["mtu_sweep"],
 }
