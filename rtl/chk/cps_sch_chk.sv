@@ -101,7 +101,8 @@ module cps_sch_chk
     input logic                 walk_cpl_valid,
     input logic                 walk_cpl_ready,
     input logic                 li_cpl_valid,
-    input logic                 li_cpl_ready
+    input logic                 li_cpl_ready,
+    input logic                 pay_stale_free
 );
 
   // Quiet in reset
@@ -140,10 +141,14 @@ module cps_sch_chk
       sch_dma_rd_req_valid_o && $stable(
       sch_dma_rd_req_o
   ));
-  // A payload request may give way to a retransmission until the DMA takes it
+  // A payload request may give way to a retransmission until the DMA takes it,
+  // and from then on stays offered unchanged until its ready, whatever
+  // becomes of its item
+  pay_kept_while_taken :
+  assert property (dma_sch_pay_taken_i |-> sch_dma_pay_req_valid_o);
   pay_held :
-  assert property (sch_dma_pay_req_valid_o && !sch_dma_pay_req_ready_i && dma_sch_pay_taken_i |=>
-      sch_dma_pay_req_valid_o && $stable(
+  assert property (dma_sch_pay_taken_i && !sch_dma_pay_req_ready_i ##1 dma_sch_pay_taken_i |->
+      $stable(
       sch_dma_pay_req_o
   ));
   free_held :
@@ -327,6 +332,8 @@ module cps_sch_chk
   cover property (li_cpl_valid && li_cpl_ready);
   cover_rnr_hold :
   cover property (rewind_valid && rewind.hold);
+  cover_pay_stale_after_take :
+  cover property (pay_stale_free);
   cover_retx_payload :
   cover property (sch_dma_pay_req_valid_o && sch_dma_pay_req_ready_i && sch_dma_pay_req_o.retx);
 
@@ -419,5 +426,6 @@ bind cps_sch cps_sch_chk #(
     .walk_cpl_valid         (walk_cpl_valid),
     .walk_cpl_ready         (walk_cpl_ready),
     .li_cpl_valid           (li_cpl_valid),
-    .li_cpl_ready           (li_cpl_ready)
+    .li_cpl_ready           (li_cpl_ready),
+    .pay_stale_free         (u_issue.tk_free_valid_o & u_issue.pay_owed)
 );

@@ -256,8 +256,22 @@ module cps_sch_issue
   logic       li_ready;
   tx_job_t    job;
 
+  // Payload request taken by the DMA. From its capture to its ready the DMA
+  // holds landing room for it, so it stays offered even if its item turns
+  // stale meanwhile. A ticket that comes while a hold blocks the item is
+  // kept here until the item can leave.
+  logic                  pay_got_q;
+  logic [PayTicketW-1:0] pay_ticket_q;
+  logic                  pay_owed;
+  logic                  pay_in;
+  logic [PayTicketW-1:0] pay_ticket;
+
+  assign pay_owed = dma_sch_pay_taken_i | pay_got_q;
+  assign pay_in = sch_dma_pay_req_ready_i | pay_got_q;
+  assign pay_ticket = pay_got_q ? pay_ticket_q : dma_sch_pay_ticket_i;
+
   assign sel_retx = sel_retx_q;
-  assign swap = ~sel_retx_q & retx_valid & ~dma_sch_pay_taken_i;
+  assign swap = ~sel_retx_q & retx_valid & ~pay_owed;
   assign item_valid = sel_retx ? retx_valid : pkt_valid;
   assign item = sel_retx ? retx_head : pkt_head;
   assign ah_rsp = sel_retx ? retx_ah : pkt_ah;
@@ -278,9 +292,25 @@ module cps_sch_issue
       (~send | item.li | (item.hdr.retx ? retx_out_ready : out_ready)) &
       ~(item.cpl_valid & cpl_hold_i) &
       ~(item.li & send & ~li_cpl_ready_i);
-  assign fire = ready_all & (~need_dma | sch_dma_pay_req_ready_i);
+  assign fire = ready_all & (~(need_dma | pay_owed) | pay_in);
 
-  assign sch_dma_pay_req_valid_o = ready_all & need_dma & ~swap;
+  assign sch_dma_pay_req_valid_o = dma_sch_pay_taken_i | (ready_all & need_dma & ~swap & ~pay_got_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pay_got_q <= 1'b0;
+    end else if (fire) begin
+      pay_got_q <= 1'b0;
+    end else if (sch_dma_pay_req_ready_i) begin
+      pay_got_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sch_dma_pay_req_ready_i) begin
+      pay_ticket_q <= dma_sch_pay_ticket_i;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,7 +362,7 @@ module cps_sch_issue
     job.atomic_eth    = item.hdr.atomic_eth;
     job.imm_ieth      = item.hdr.imm_ieth;
     job.pay_src       = item.hdr.pay_src;
-    job.pay_ticket    = (item.need_mtt | item.reread) ? dma_sch_pay_ticket_i : item.hdr.pay_ticket;
+    job.pay_ticket    = (item.need_mtt | item.reread) ? pay_ticket : item.hdr.pay_ticket;
     job.pay_offset    = item.need_mtt ? mtt_rsp.seg0_addr[BeatOffW-1:0] : '0;
     job.pay_len       = item.hdr.pay_len;
     job.cpl_valid     = item.cpl_valid;
@@ -589,9 +619,10 @@ module cps_sch_issue
     job_done_o.status    = bad_mtt ? StLocProtErr : StLocQpOpErr;
   end
 
-  // An inline payload that will not be sent goes back to the DMA
-  assign tk_free_valid_o  = fire & ~send & (item.hdr.pay_src == PaySrcLanding) & ~item.need_mtt &
-      ~item.reread;
-  assign tk_free_ticket_o = item.hdr.pay_ticket;
+  // A payload that will not be sent goes back to the DMA: an inline one, or
+  // the read of an item that turned stale after the DMA took its request
+  assign tk_free_valid_o = fire & ~send & (pay_owed | ((item.hdr.pay_src == PaySrcLanding) &
+      ~item.need_mtt & ~item.reread));
+  assign tk_free_ticket_o = pay_owed ? pay_ticket : item.hdr.pay_ticket;
 
 endmodule

@@ -177,7 +177,7 @@ class Qp:
 
 class Env:
     def __init__(self, dut, seed=1, ah_lat=2, ctx_lat=3, mtt_lat=3, wqe_lat=40, txb_ready=1.0,
-                 pay_ready=1.0, retx_ready=1.0):
+                 pay_ready=1.0, retx_ready=1.0, pay_lead=0, pay_reject=0.0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
@@ -208,6 +208,14 @@ class Env:
         self.mtt_log = []
         self.mtt_cancels = 0
         self.pay_only_retx = False
+        # Cycles between the DMA's capture of a payload request and its ready, a capture that
+        # ends without a ready, and a hook called at each capture
+        self.pay_lead, self.pay_reject = pay_lead, pay_reject
+        self.pay_check = None
+        self.pay_refuse = False
+        self.on_pay_take = None
+        self.pay_takes = 0
+        self.pay_given = []         # (cycle, ticket) of each payload request answered
         self.pay_offered = False
         self.pay_offer_retx = False
         self.wqe_reads = deque()       # (due, [beats])
@@ -218,6 +226,7 @@ class Env:
         self.inline_uid = {}
         self.jobs = []
         self.freed = []
+        self.freed_at = []
         self.retire_q = deque()
         self.retire_busy = None
         self.records = []
@@ -402,13 +411,35 @@ class Env:
         else:
             self.drive("dma_rd_rsp_valid_i", 0)
         # As in the DMA, a request is taken, and then answered, only after it has been offered for
-        # a cycle, and until it is taken the scheduler may offer another in its place
-        pay_ok = bool(self.tickets_free) and self.pay_offered and self.rng.random() < self.pay_ready
-        if self.pay_only_retx:
-            # Landing room for retransmissions only, which may use the reserve
-            pay_ok = bool(self.tickets_free) and self.pay_offer_retx
+        # a cycle, and until it is taken the scheduler may offer another in its place. With a
+        # lead, the capture comes first and the ready pay_lead cycles later. A ready is never
+        # followed by another in the next cycle, because the request offered in the cycle of a
+        # ready belongs to the next item and has not been captured.
+        if self.pay_check is None:
+            fresh = self.pay_offered and not self.cache.get("sch_dma_pay_req_ready_i")
+            pay_ok = bool(self.tickets_free) and fresh and self.rng.random() < self.pay_ready
+            if self.pay_only_retx:
+                # Landing room for retransmissions only, which may use the reserve
+                pay_ok = bool(self.tickets_free) and fresh and self.pay_offer_retx
+            pay_taken = pay_ok
+            if pay_ok and self.pay_lead:
+                self.pay_check = self.pay_lead
+                self.pay_refuse = self.rng.random() < self.pay_reject
+                self.pay_takes += 1
+                pay_ok = False
+                if self.on_pay_take is not None:
+                    self.on_pay_take(self.pay_refuse)
+        else:
+            self.pay_check -= 1
+            pay_taken = True
+            pay_ok = self.pay_check == 0
+            if pay_ok:
+                self.pay_check = None
+                if self.pay_refuse:
+                    # Refused at the check, so the scheduler may withdraw it from here on
+                    pay_ok = pay_taken = False
         self.drive("sch_dma_pay_req_ready_i", int(pay_ok))
-        self.drive("dma_sch_pay_taken_i", int(pay_ok))
+        self.drive("dma_sch_pay_taken_i", int(pay_taken))
         self.drive("dma_sch_pay_ticket_i", self.tickets_free[0] if self.tickets_free else 0)
         self.drive("sch_dma_free_ready_i", int(self.rng.random() < 0.8))
         # builder
@@ -481,18 +512,22 @@ class Env:
         if g("sch_dma_rd_req_valid_o"):
             self.wqe_request(RD_REQ.unpack(g("sch_dma_rd_req_o")))
         self.pay_offered = bool(g("sch_dma_pay_req_valid_o"))
+        self.check(self.pay_offered or not self.cache.get("dma_sch_pay_taken_i"),
+                   "payload request withdrawn after the DMA took it")
         self.pay_offer_retx = self.pay_offered and bool(PAY_REQ.unpack(g("sch_dma_pay_req_o"))["retx"])
         if self.cache.get("sch_dma_pay_req_ready_i") and g("sch_dma_pay_req_valid_o"):
             ticket = self.tickets_free.pop(0)
             req = PAY_REQ.unpack(g("sch_dma_pay_req_o"))
             self.ticket_owner[ticket] = ("pay", req)
             self.pay_log[ticket] = req
+            self.pay_given.append((cyc, ticket))
             if req["retx"] and self.rewind_start is not None:
                 self.recovery.append(cyc - self.rewind_start)
                 self.rewind_start = None
         if self.cache.get("sch_dma_free_ready_i") and g("sch_dma_free_valid_o"):
             ticket = g("sch_dma_free_ticket_o")
             self.freed.append(ticket)
+            self.freed_at.append((cyc, ticket))
             self.release_ticket(ticket, "free port")
         self.taken = []
         if self.cache.get("sch_txb_req_ready_i") and g("sch_txb_req_valid_o"):

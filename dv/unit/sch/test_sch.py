@@ -1111,6 +1111,57 @@ async def recreate_while_leaving(dut):
     check_tickets(env)
 
 
+@cocotb.test()
+async def payload_taken_then_stale(dut):
+    """The DMA takes a payload request three cycles before its ready, and the QP's epoch moves in
+    between. The request stays offered until its ready, and the ticket it gets comes back on the
+    free port instead of in a job. Some captures end without a ready, after which the scheduler may
+    withdraw the request. Another QP then runs to the end on a whole ticket pool."""
+    env = await start(dut, seed=43, pay_lead=3, pay_reject=0.2)
+    qp = env.add_qp(Qp(92, RC, mtu=1, psn=0x600))
+    for _ in range(8):
+        env.post(qp, WRITE, 1000)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) >= 3, limit=4000)
+    moved = {}
+
+    def move_epoch(refused):
+        if moved or refused:
+            return
+        moved["cycle"] = env.cycle
+        env.auto_ack = False
+        qp.ignore_jobs = True
+        epoch = qp.common["epoch"]
+        qp.old_epochs.add(epoch)
+        qp.common["epoch"] = (epoch + 1) & 0xFF
+        env.epoch_notes.append(EPOCH.pack(qpn=qp.qpn, epoch=qp.common["epoch"]))
+
+    env.on_pay_take = move_epoch
+    await settle(env, 0, until=lambda: bool(moved), limit=2000)
+    env.on_pay_take = None
+    await settle(env, 0, until=lambda: env.pay_check is None, limit=20)
+    answered = [(c, t) for c, t in env.pay_given if c > moved["cycle"]]
+    assert answered, "the request taken across the epoch note was not answered"
+    cycle, ticket = answered[0]
+    assert cycle == moved["cycle"] + 3, f"answer at cycle {cycle}, taken at {moved['cycle']}"
+    await settle(env, 0, until=lambda: any(c >= cycle and t == ticket for c, t in env.freed_at),
+                 limit=500)
+    assert not any(c >= cycle and j["pay_ticket"] == ticket and j["pay_src"] == 1
+                   for c, j in env.jobs), f"ticket {ticket} of a stale item reached a job"
+    await settle(env, 50, until=lambda: not qp.pinned, limit=6000)
+
+    other = env.add_qp(Qp(93, RC, mtu=2, psn=0x900))
+    for length in (3000, 100, 1500):
+        env.post(other, WRITE, length)
+        env.post(other, SEND, length // 2)
+    env.auto_ack = True
+    env.ring_doorbell(other)
+    await settle(env, 10, until=lambda: drained(env, [other]), limit=8000)
+    await settle(env, 10, until=lambda: idle_exit_done(env, [other]), limit=6000)
+    assert env.pay_takes > 5, f"only {env.pay_takes} captures"
+    check_tickets(env)
+
+
 def test_sch():
     sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
     from runner import RTL, read_filelist, run
