@@ -102,7 +102,10 @@ module cps_sch_chk
     input logic                 walk_cpl_ready,
     input logic                 li_cpl_valid,
     input logic                 li_cpl_ready,
-    input logic                 pay_stale_free
+    input logic                 pay_stale_free,
+    input logic                 note_upd,
+    input logic [  EntIdxW-1:0] note_upd_idx,
+    input logic [  EntIdxW-1:0] pick_idx
 );
 
   // Quiet in reset
@@ -246,6 +249,9 @@ module cps_sch_chk
   // always has its wake slot
   rewind_no_pick :
   assert property (rewind_valid |-> !pick_valid);
+  // The SQD boundary of a doorbell note has no term for a pick in its cycle
+  no_pick_at_note :
+  assert property (pick_valid && note_upd |-> pick_idx != note_upd_idx);
   rewind_hold_or_park :
   assert property (rewind_valid |-> !(rewind.hold && rewind.park));
   park_has_room :
@@ -427,5 +433,8 @@ bind cps_sch cps_sch_chk #(
     .walk_cpl_ready         (walk_cpl_ready),
     .li_cpl_valid           (li_cpl_valid),
     .li_cpl_ready           (li_cpl_ready),
-    .pay_stale_free         (u_issue.tk_free_valid_o & u_issue.pay_owed)
+    .pay_stale_free         (u_issue.tk_free_valid_o & u_issue.pay_owed),
+    .note_upd               (u_table.note_upd_q),
+    .note_upd_idx           (u_table.note_upd_idx_q),
+    .pick_idx               (pick_idx)
 );

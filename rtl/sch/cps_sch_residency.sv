@@ -190,6 +190,21 @@ module cps_sch_residency
   logic [ActEntries-1:0] waiting_q;
   logic [ActEntries-1:0] park_want;
   logic [ActEntries-1:0][PsnW-1:0] outstanding;
+  logic [ActEntries-1:0] note_here;
+
+  // The deferred ring's pending flag reaches every entry's pick, prefetch and
+  // leave conditions, so it is registered. A cycle late it moves one pick,
+  // prefetch, park request or exit by a cycle, which is harmless because the
+  // flag only decides when an entry that has spent its quantum gives way.
+  logic defer_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      defer_pending_q <= 1'b0;
+    end else begin
+      defer_pending_q <= defer_pending_i;
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < ActEntries; e++) begin
@@ -197,8 +212,8 @@ module cps_sch_residency
           ~err_wait_q[e] & ~park_i[e];
       mid_wqe[e] = (send_offset_i[e] != '0);
       quiet[e] = ~busy_q[e] & ~cool_q[e] & (jobs_i[e] == '0) & ~fetch_busy_i[e];
-      idle[e] = (list_len_i[e] == '0) & (sq_pi_i[e] == fetch_idx_i[e]) &
-          ~(note_upd_valid_i & (note_upd_idx_i == EntIdxW'(e)));
+      note_here[e] = note_upd_valid_i & (note_upd_idx_i == EntIdxW'(e));
+      idle[e] = (list_len_i[e] == '0) & (sq_pi_i[e] == fetch_idx_i[e]) & ~note_here[e];
       quantum_spent[e] = (started_total_i[e] >= QuantumLimit);
 
       // SQD: WQEs before the drain boundary may still be cut, retransmissions after a rewind
@@ -208,27 +223,29 @@ module cps_sch_residency
       drain_distance[e] = drain_idx_i[e] - fetch_idx_i[e];
       drain_fetch[e] = (drain_distance[e] != '0) & ~drain_distance[e][RingIdxW-1];
 
+      // Never in the cycle of the entry's doorbell note, whose SQD boundary
+      // then counts only the WQEs started before it
       pick_ready_o[e] = active_ok[e] & ~busy_q[e] & ~cool_q[e] & (landed_i[e] != '0) &
           ~hold_fence_q[e] & ~hold_rd_q[e] & ~rnr_wait_i[e] & ~rewind_wait_i[e] &
           ((fixed_i[e].svc != SvcRc) | win_room_q[e]) &
           (({1'b0, started_unretired_i[e]} < {1'b0, SentLimit} + {1'b0, rd_out_i[e]}) | mid_wqe[e]) &
-          (~quantum_spent[e] | ~defer_pending_i | mid_wqe[e]) & drain_allow[e];
+          (~quantum_spent[e] | ~defer_pending_q | mid_wqe[e]) & drain_allow[e] & ~note_here[e];
 
       fetch_want_o[e] = active_ok[e] & ~fetch_busy_i[e] & (unsent_i[e] == '0) &
-          (~drain_q[e] | drain_fetch[e]) & (sq_pi_i[e] != fetch_idx_i[e]) & (~quantum_spent[e] | ~defer_pending_i) &
+          (~drain_q[e] | drain_fetch[e]) & (sq_pi_i[e] != fetch_idx_i[e]) & (~quantum_spent[e] | ~defer_pending_q) &
           (free_count_i >= StoreCountW'(PrefetchWqes));
 
       leave_halt[e] = valid_q[e] & (state_q[e] == EntActive) & halted_q[e] & ~leaving_q[e] &
           quiet[e];
       // An entry waiting out an RNR NAK in place stays until the wait is
       // over, because its exit would clear the wait in the context.
-      leave_quantum[e] = active_ok[e] & quiet[e] & quantum_spent[e] & defer_pending_i &
+      leave_quantum[e] = active_ok[e] & quiet[e] & quantum_spent[e] & defer_pending_q &
           (started_unretired_i[e] == '0) & ~mid_wqe[e] & ~rnr_wait_i[e] & ~rewind_wait_i[e] &
           ~drain_q[e];
       // Drained once every WQE before the boundary is retired
       leave_drain[e] = active_ok[e] & quiet[e] & drain_q[e] & ~drain_allow[e] &
           (retire_idx_i[e] == send_idx_i[e]) & ~rnr_wait_i[e] & ~rewind_wait_i[e];
-      leave_idle[e] = active_ok[e] & quiet[e] & idle[e] & (defer_pending_i | idle_seen_q[e]) &
+      leave_idle[e] = active_ok[e] & quiet[e] & idle[e] & (defer_pending_q | idle_seen_q[e]) &
           ~rewind_wait_i[e] & ~rnr_wait_i[e];
       leave_park[e] = valid_q[e] & (state_q[e] == EntActive) & park_i[e] & ~halted_q[e] &
           ~leaving_q[e] & quiet[e];
@@ -254,7 +271,7 @@ module cps_sch_residency
       // A QP woken early waits for the answer to its resend before it parks again, because
       // an answer that comes after that park only wakes it to resend the same packets.
       park_want[e] = waiting_q[e] & active_ok[e] & (wait_age_q[e] == ParkAge) & ~park_asked_q[e] &
-          ~woken_q[e] & defer_pending_i & wake_room_i;
+          ~woken_q[e] & defer_pending_q & wake_room_i;
     end
   end
 
@@ -297,7 +314,6 @@ module cps_sch_residency
     logic load_here;
     logic exit_here;
     logic free_here;
-    logic note_here;
     logic pick_here;
     logic seg_here;
     logic done_err_here;
@@ -309,7 +325,6 @@ module cps_sch_residency
     assign load_here = adm_load_valid_i & (adm_load_idx_i == EntIdxW'(e));
     assign exit_here = adm_exit_valid_i & (adm_exit_idx_i == EntIdxW'(e));
     assign free_here = adm_free_valid_i & (adm_free_idx_i == EntIdxW'(e));
-    assign note_here = note_upd_valid_i & (note_upd_idx_i == EntIdxW'(e));
     assign pick_here = pick_valid_i & (pick_idx_i == EntIdxW'(e));
     assign seg_here = seg_upd_valid_i & (seg_idx == EntIdxW'(e));
     assign done_err_here = job_done_valid_i & (done_idx == EntIdxW'(e)) & job_done_i.error;
@@ -395,7 +410,7 @@ module cps_sch_residency
 
           // Every note names the queue's state: a drain note sets the boundary, any
           // other one lifts it
-          if (note_here) begin
+          if (note_here[e]) begin
             drain_q[e] <= note_upd_drain_i;
           end
 

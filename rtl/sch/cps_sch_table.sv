@@ -470,7 +470,6 @@ module cps_sch_table
     logic alloc_here;
     logic load_here;
     logic note_here;
-    logic pick_here;
     logic in_progress;
     logic [RingIdxW-1:0] drain_next;
     logic seg_here;
@@ -483,8 +482,9 @@ module cps_sch_table
     assign alloc_here = adm_alloc_valid_i & (adm_alloc_idx_i == EntIdxW'(e));
     assign load_here = adm_load_valid_i & (adm_load_idx_i == EntIdxW'(e));
     assign note_here = note_upd_q & (note_upd_idx_q == EntIdxW'(e));
-    assign pick_here = pick_valid_i & (pick_idx_i == EntIdxW'(e));
-    assign in_progress = mid_wqe[e] | busy[e] | pick_here;
+    // An entry is not picked in the cycle of its note, so the boundary needs
+    // no pick term, and the pick arbiter stays off the path into drain_idx_q
+    assign in_progress = mid_wqe[e] | busy[e];
     assign in_progress_vec[e] = in_progress;
     assign drain_next = send_idx_q[e] + RingIdxW'(in_progress);
     assign seg_here = seg_upd_valid_i & (seg_idx == EntIdxW'(e));
