@@ -569,6 +569,11 @@ job, a receive WQE cache entry or a context line stamped by a destroyed QP never
 created in its place, unless 256 epoch changes happen while the stale item is still queued. The
 destroyed QP's send state is never written into the new QP's context.
 
+A packet whose epoch moves while its payload is being read is not sent. Once the DMA has taken a
+payload read from the scheduler, the read is issued and its landing buffer space is used by exactly
+that packet or given back after the read has landed, so a stale packet never leaks landing space or
+hands its payload to another packet.
+
 Flush
 ~~~~~
 

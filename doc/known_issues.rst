@@ -66,18 +66,6 @@ failing CI.
      - A receive CQE that has left the responder before its failed placement write is answered is
        written with status 0, and the QP goes to ERR after it. See "Placement write errors and CQEs
        already handed on" below and review row C1.
-   * - ``send_inv_race``
-     - It passed on the version before, and fails on this version's merged tree with the checkers
-       bound: ``pay_ready_while_held`` of the DMA's read front fires at 104.6 µs. The DMA reserves
-       landing space for a payload request when it accepts it, a cycle before its registered ready,
-       and from then on the request's client must keep it (``dma_sch_pay_taken``). The
-       scheduler's issue stage keeps it only against a swap of lanes. When its item turns stale
-       or a hold comes up in that window, it withdraws the request, so a read is issued for a
-       request that the scheduler then drops or offers again. This can leak landing space or
-       misplace payload, and is a correctness fault, not a checker fault. The new requester rewinds
-       (an ACK past the send point) make stale items more frequent. The fix is an issue stage that
-       keeps a taken request offered and, if its item turns stale, hands the job on as stale so the
-       builder gives its payload back. Not built this version.
    * - ``defect_repeated_nak``
      - The repeated NAK itself is taken once, but when the test holds ACKs back across a
        transport timeout, the engine counts three rewinds and two timeouts where the model counts

@@ -52,8 +52,6 @@ DEFECTS = ["defect_local_err_behind_acks", "defect_read_resp_length", "defect_si
 PARK = ["sqd_rnr_wait"]
 PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
-    "send_inv_race": "the DMA's registered payload ready reaches the scheduler's packet lane in a cycle in which "
-                     "the lane no longer offers its request, which a bound checker reports",
     "defect_repeated_nak": "the engine counts one rewind and one timeout more than the model when ACKs are held "
                            "across a timeout",
     "random_initial_state": "from a random initial state the reset synchronizer's output can start low, the "
