@@ -162,15 +162,24 @@ the WQE list (``rd_out``), which rises when one is sent and falls when requester
 one, so a hold is released by the retirement that brings the count down.
 
 A local invalidate WQE takes no PSN. The segmenter holds it until every earlier WQE of its QP is
-retired (``started_unretired`` is 0), which is stricter than a fence, and queues it only into an
-empty packet lane of the issue stage, so it is the oldest item there. At the head of the lane it
-sends its request to the translation unit's invalidation engine and waits for the answer, and then
-leaves as a completion
-with status 0 or 4 and its store entry freed. While it is queued the packet lane offers no
-translation for the packets behind it. The invalidation waits for any lookup of its key that is in
-the translation unit to be taken, and such a lookup could only be taken behind the local invalidate,
-so without this hold the two would wait on each other. The retransmission lane has its own
-translation port and keeps moving meanwhile.
+retired (``started_unretired`` is 0), which is stricter than a fence, and while another local
+invalidate is in hand. The issue stage handles one local invalidate at a time, from the cut to its
+report, and the pick skips its QP meanwhile, so the WQEs behind it wait while every other QP keeps
+sending. The local invalidate goes through the packet lane behind the packets cut before it. At the
+head of the lane it offers its request to the translation unit's invalidation engine and leaves the
+lane once the engine takes it. The packets behind it then move on as usual, which matters because
+the invalidation waits for the lookups that were in the scheduler's packet port when it was taken.
+The answer comes back to a register of the issue stage, which passes the completion (status 0 or 4)
+on to requester completion once every UC or UD completion handed to the builder has come back, and
+holds further UC and UD last packets while it waits, as for an error completion. In the next cycle
+it reports the WQE to the table, which frees its store entry and lets the QP be picked again. If
+the QP's epoch moves before the completion has left, the completion is dropped and the WQE is left
+to the flush.
+
+For example, an RC QP posts a SEND, a local invalidate of a key that misses in the key cache, and a
+WRITE. The local invalidate is cut once the SEND is acknowledged and leaves the packet lane as soon
+as the invalidation engine takes it. Other QPs' packets leave during the invalidation's few
+microseconds, and the WRITE is cut only after the local invalidate's CQE has been handed on.
 
 For a packet with payload the scheduler asks the translation unit for the physical segments and
 the DMA for the payload, which lands in the 24 KB landing buffer under a ticket. The job then goes to

@@ -1906,7 +1906,9 @@ been acknowledged, and it holds the QP's later WQEs until its invalidation is re
 sits in SQ order and the accesses of the WQEs before it have finished by then. For example, an RC
 QP that posts a 3,000 B SEND from region K, a local invalidate of K and a SEND from K gets a
 status 0 CQE for the first SEND, then the local invalidate's, and the second SEND completes with
-status 4 because K is invalid by the time it is translated.
+status 4 because K is invalid by the time it is translated. Other QPs keep sending while a local
+invalidate waits. The engine handles one local invalidate at a time, so a local invalidate of a
+second QP starts after the first one's CQE.
 
 The engine itself never writes the entry back to valid. Software registers the region again, after
 the invalidation was reported, by writing a valid entry that keeps the generation the engine wrote

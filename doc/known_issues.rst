@@ -297,10 +297,13 @@ Weaknesses found by review, by tests and by reading the design
        or ERR request. A further failure in that time is counted in ``HOST_ERRORS`` only, and so is
        every failed event entry or MSI write. The DMA, translation, the doorbell unit and the
        packet builder report every failure.
-   * - Local invalidates hold the scheduler's packet lane
-     - A local invalidate waits at the head of the scheduler's packet lane, which is shared by all
-       QPs, for its whole invalidation, a few microseconds with a key miss and the DMA fence, and
-       it is only queued into an empty lane. Other QPs send only retransmissions meanwhile.
+   * - One local invalidate at a time
+     - The scheduler handles one local invalidate at a time, from its cut to its completion, so a
+       local invalidate of a second QP waits for the first one's invalidation, a few microseconds
+       with a key miss and the DMA fence. Only the QPs with a local invalidate wait, and the segmenter
+       picks such a QP again and again while it waits, which costs other QPs some picks. Its
+       completion also holds UC and UD last packets of every QP while it waits for the completions
+       already handed to the builder, as an error completion does.
    * - One retransmission at a time in its own lane
      - The scheduler's retransmission lane and its output register hold one packet each, and only
        a QP marked by a rewind is picked for the lane. When the lane is full, another rewound QP

@@ -105,7 +105,10 @@ module cps_sch_chk
     input logic                 pay_stale_free,
     input logic                 note_upd,
     input logic [  EntIdxW-1:0] note_upd_idx,
-    input logic [  EntIdxW-1:0] pick_idx
+    input logic [  EntIdxW-1:0] pick_idx,
+    input logic                 li_hold,
+    input logic [  EntIdxW-1:0] li_hold_idx,
+    input logic                 li_waiting
 );
 
   // Quiet in reset
@@ -336,6 +339,12 @@ module cps_sch_chk
   assert property (li_cpl_valid && li_cpl_ready |-> cpl_out == '0);
   cover_local_invalidate :
   cover property (li_cpl_valid && li_cpl_ready);
+
+  // The WQEs behind a local invalidate wait for it, and other QPs send meanwhile
+  no_pick_behind_li :
+  assert property (pick_valid && li_hold |-> pick_idx != li_hold_idx);
+  cover_job_during_li :
+  cover property (li_waiting && sch_txb_req_valid_o && sch_txb_req_ready_i);
   cover_rnr_hold :
   cover property (rewind_valid && rewind.hold);
   cover_pay_stale_after_take :
@@ -436,5 +445,8 @@ bind cps_sch cps_sch_chk #(
     .pay_stale_free         (u_issue.tk_free_valid_o & u_issue.pay_owed),
     .note_upd               (u_table.note_upd_q),
     .note_upd_idx           (u_table.note_upd_idx_q),
-    .pick_idx               (pick_idx)
+    .pick_idx               (pick_idx),
+    .li_hold                (li_hold_valid),
+    .li_hold_idx            (li_hold_idx),
+    .li_waiting             (u_issue.li_state_q == 3'd2)
 );

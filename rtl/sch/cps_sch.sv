@@ -262,6 +262,8 @@ module cps_sch
   logic                            li_cpl_valid;
   logic                            li_cpl_ready;
   sch_cpl_req_t                    li_cpl;
+  logic                            li_hold_valid;
+  logic           [   EntIdxW-1:0] li_hold_idx;
   logic                            cpl_hold;
   logic           [           4:0] cpl_out_q;
   logic                            cpl_none_out;
@@ -518,6 +520,8 @@ module cps_sch
       .walk_claim_i      (walk_claim),
       .issue_space_i     (issue_space),
       .retx_space_i      (retx_space),
+      .li_hold_valid_i   (li_hold_valid),
+      .li_hold_idx_i     (li_hold_idx),
       .retx_mark_valid_i (rewind_valid & ~rewind.park),
       .retx_mark_idx_i   (walk_idx),
       .pick_valid_o      (pick_valid),
@@ -595,6 +599,8 @@ module cps_sch
       .li_cpl_valid_o          (li_cpl_valid),
       .li_cpl_ready_i          (li_cpl_ready),
       .li_cpl_o                (li_cpl),
+      .li_hold_valid_o         (li_hold_valid),
+      .li_hold_idx_o           (li_hold_idx),
       .dbc_epoch_note_valid_i  (dbc_epoch_note_valid_i),
       .dbc_epoch_note_i        (dbc_epoch_note_i),
       .rqc_epoch_note_valid_i  (rqc_epoch_note_valid_i),

@@ -8,8 +8,8 @@
 // retransmission queue when it is one. A failed lookup sends nothing and is
 // reported to the table, which completes the WQE in SQ order. Jobs of an old
 // epoch are dropped here, both in the lanes and in the output buffer. A local
-// invalidate waits at the head of the packet lane for its invalidation and
-// leaves as a completion instead of a job.
+// invalidate leaves the packet lane once translation has taken its request,
+// and waits for the answer in a register of its own while its QP is held.
 module cps_sch_issue
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -79,14 +79,16 @@ module cps_sch_issue
     output logic cpl_stale_o,
 
     // Local invalidation and its completion
-    output logic         sch_mtt_inv_req_valid_o,
-    input  logic         sch_mtt_inv_req_ready_i,
-    output mtt_inv_req_t sch_mtt_inv_req_o,
-    input  logic         mtt_sch_inv_rsp_valid_i,
-    input  mtt_inv_rsp_t mtt_sch_inv_rsp_i,
-    output logic         li_cpl_valid_o,
-    input  logic         li_cpl_ready_i,
-    output sch_cpl_req_t li_cpl_o,
+    output logic                       sch_mtt_inv_req_valid_o,
+    input  logic                       sch_mtt_inv_req_ready_i,
+    output mtt_inv_req_t               sch_mtt_inv_req_o,
+    input  logic                       mtt_sch_inv_rsp_valid_i,
+    input  mtt_inv_rsp_t               mtt_sch_inv_rsp_i,
+    output logic                       li_cpl_valid_o,
+    input  logic                       li_cpl_ready_i,
+    output sch_cpl_req_t               li_cpl_o,
+    output logic                       li_hold_valid_o,
+    output logic         [EntIdxW-1:0] li_hold_idx_o,
 
     // Epoch notes
     input logic        dbc_epoch_note_valid_i,
@@ -128,11 +130,10 @@ module cps_sch_issue
   ah_rsp_t               retx_ah;
   logic                  pkt_mtt_ok;
   logic                  retx_mtt_ok;
-  logic                  pkt_mtt_idle;
   logic                  sel_retx;
   logic                  drop;
   logic                  fire;
-  logic                  li_queued;
+  logic                  li_accept;
 
   cps_sch_lane #(
       .Depth(IssueDepth)
@@ -156,19 +157,15 @@ module cps_sch_issue
       .mtt_rsp_valid_i(mtt_sch_rsp_valid_i),
       .mtt_rsp_ready_o(mtt_sch_rsp_ready_o),
       .mtt_cancel_o   (sch_mtt_cancel_o),
-      .mtt_hold_i     (li_queued),
       .head_valid_o   (pkt_valid),
       .head_o         (pkt_head),
       .head_ah_valid_o(pkt_ah_ok),
       .head_ah_o      (pkt_ah),
       .head_mtt_ok_o  (pkt_mtt_ok),
-      .mtt_idle_o     (pkt_mtt_idle),
       .head_drop_i    (drop & ~sel_retx),
-      .pop_i          (fire & ~sel_retx)
+      .pop_i          ((fire & ~sel_retx) | li_accept)
   );
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The segmenter never queues a local invalidate here
   cps_sch_lane #(
       .Depth(RetxDepth)
   ) u_retx_lane (
@@ -191,17 +188,14 @@ module cps_sch_issue
       .mtt_rsp_valid_i(mtt_sch_retx_rsp_valid_i),
       .mtt_rsp_ready_o(mtt_sch_retx_rsp_ready_o),
       .mtt_cancel_o   (sch_mtt_retx_cancel_o),
-      .mtt_hold_i     (1'b0),
       .head_valid_o   (retx_valid),
       .head_o         (retx_head),
       .head_ah_valid_o(retx_ah_ok),
       .head_ah_o      (retx_ah),
       .head_mtt_ok_o  (retx_mtt_ok),
-      .mtt_idle_o     (),
       .head_drop_i    (drop & sel_retx),
       .pop_i          (fire & sel_retx)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // One address-handle lookup at a time, the retransmission lane's first,
   // and its answer goes back to the lane that asked
@@ -233,38 +227,40 @@ module cps_sch_issue
   // lane choice is a flop, so the table view is read from a registered index:
   // the packet lane drops its offer for the cycle of the swap, and the
   // retransmission lane's head is offered in the next.
-  logic       sel_retx_q;
-  logic       swap;
-  logic       item_valid;
+  logic                        sel_retx_q;
+  logic                        swap;
+  logic                        item_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   // A local invalidate is read from the packet lane's head
-  sch_issue_t item;
+  sch_issue_t                  item;
   /* verilator lint_on UNUSEDSIGNAL */
-  ah_rsp_t    ah_rsp;
-  mtt_rsp_t   mtt_rsp;
-  logic       ah_ok;
-  logic       mtt_ok;
-  logic       stale;
-  logic       bad_ah;
-  logic       bad_mtt;
-  logic       failed;
-  logic       send;
-  logic       need_dma;
-  logic       ready_all;
-  logic       out_ready;
-  logic       retx_out_ready;
-  logic       li_ready;
-  tx_job_t    job;
+  ah_rsp_t                     ah_rsp;
+  mtt_rsp_t                    mtt_rsp;
+  logic                        ah_ok;
+  logic                        mtt_ok;
+  logic                        stale;
+  logic                        bad_ah;
+  logic                        bad_mtt;
+  logic                        failed;
+  logic                        send;
+  logic                        need_dma;
+  logic                        ready_all;
+  logic                        out_ready;
+  logic                        retx_out_ready;
+  logic                        li_ready;
+  logic                        li_report;
+  logic                        li_cpl_wait;
+  tx_job_t                     job;
 
   // Payload request taken by the DMA. From its capture to its ready the DMA
   // holds landing room for it, so it stays offered even if its item turns
   // stale meanwhile. A ticket that comes while a hold blocks the item is
   // kept here until the item can leave.
-  logic                  pay_got_q;
-  logic [PayTicketW-1:0] pay_ticket_q;
-  logic                  pay_owed;
-  logic                  pay_in;
-  logic [PayTicketW-1:0] pay_ticket;
+  logic                        pay_got_q;
+  logic       [PayTicketW-1:0] pay_ticket_q;
+  logic                        pay_owed;
+  logic                        pay_in;
+  logic       [PayTicketW-1:0] pay_ticket;
 
   assign pay_owed = dma_sch_pay_taken_i | pay_got_q;
   assign pay_in = sch_dma_pay_req_ready_i | pay_got_q;
@@ -288,13 +284,15 @@ module cps_sch_issue
   assign send = ~drop & ~failed;
   assign need_dma = send & (item.need_mtt | item.reread);
 
-  assign ready_all = item_valid & ah_ok & mtt_ok & job_done_ready_i & li_ready &
+  // The job report port is the local invalidate's in its report cycle, and
+  // UC and UD completions are held while its completion waits for them
+  assign ready_all = item_valid & ah_ok & mtt_ok & job_done_ready_i & li_ready & ~li_report &
       (~send | item.li | (item.hdr.retx ? retx_out_ready : out_ready)) &
-      ~(item.cpl_valid & cpl_hold_i) &
-      ~(item.li & send & ~li_cpl_ready_i);
+      ~(item.cpl_valid & (cpl_hold_i | li_cpl_wait));
   assign fire = ready_all & (~(need_dma | pay_owed) | pay_in);
 
-  assign sch_dma_pay_req_valid_o = dma_sch_pay_taken_i | (ready_all & need_dma & ~swap & ~pay_got_q);
+  assign sch_dma_pay_req_valid_o = dma_sch_pay_taken_i |
+      (ready_all & need_dma & ~swap & ~pay_got_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,40 +368,78 @@ module cps_sch_issue
   end
 
   // ---------------------------------------------------------------------------
-  // Local invalidate. The segmenter queues one only into an empty packet lane,
-  // so every lookup offered after it belongs to a later packet, and those are
-  // held back until it leaves: the invalidation waits for a lookup of its key
-  // that is in the unit, whose answer would be taken only behind it. The
-  // retransmission lane keeps moving meanwhile.
+  // Local invalidate. One is in hand at a time, from the segmenter's cut to
+  // its report, and its QP is not picked meanwhile, so the WQEs behind it
+  // wait. At the packet lane's head it offers its request to translation and
+  // leaves the lane when the request is taken, so the lookups behind it are
+  // taken as usual while the invalidation waits for them. The answer, the
+  // completion and the table report are handled here while both lanes move.
   // ---------------------------------------------------------------------------
-  typedef enum logic [1:0] {
-    LiIdle = 2'd0,
-    LiReq  = 2'd1,
-    LiWait = 2'd2,
-    LiDone = 2'd3
+  logic        [1:0] note_valid;
+  epoch_note_t [1:0] note;
+
+  assign note_valid = {rqc_epoch_note_valid_i, dbc_epoch_note_valid_i};
+  assign note = {rqc_epoch_note_i, dbc_epoch_note_i};
+
+  typedef enum logic [2:0] {
+    LiIdle   = 3'd0,
+    LiReq    = 3'd1,
+    LiWait   = 3'd2,
+    LiDone   = 3'd3,
+    LiReport = 3'd4
   } li_state_e;
 
-  li_state_e              li_state_q;
-  logic                   li_ok_q;
-  logic      [SpaceW-1:0] li_count_q;
-  logic                   li_start;
-
-  logic                   li_push;
-  logic                   li_pop;
+  li_state_e                    li_state_q;
+  logic                         li_hold_q;
+  logic         [  EntIdxW-1:0] li_idx_q;
+  logic                         li_ok_q;
+  logic                         li_stale_q;
+  logic         [   EpochW-1:0] li_epoch_q;
+  logic         [StoreIdxW-1:0] li_store_idx_q;
+  sch_cpl_req_t                 li_cpl_q;
+  logic                         li_push;
+  logic                         li_start;
+  logic                         li_drop;
+  logic                         li_cpl_fire;
+  logic                         li_hit;
+  logic         [     QpnW-1:0] li_qpn;
+  logic         [   EpochW-1:0] li_epoch;
 
   assign li_push = push_valid_i & ~push_retx_i & push_i.li;
-  assign li_pop = fire & ~sel_retx & item.li;
-  assign li_queued = (li_count_q != '0);
-  assign li_start = (li_state_q == LiIdle) & ~sel_retx & item_valid & item.li & ~drop & pkt_mtt_idle;
-  assign li_ready = ~item.li | (li_state_q == LiDone) | ((li_state_q == LiIdle) & drop);
+  assign li_start = (li_state_q == LiIdle) & ~sel_retx & item_valid & item.li & ~drop;
+  assign li_drop = fire & ~sel_retx & item.li;
+  assign li_accept = (li_state_q == LiReq) & sch_mtt_inv_req_ready_i;
+  assign li_ready = ~item.li | ((li_state_q == LiIdle) & drop);
+  assign li_report = (li_state_q == LiReport);
+  assign li_cpl_wait = (li_state_q == LiDone);
+  assign li_cpl_fire = li_cpl_valid_o & li_cpl_ready_i;
+
+  // The head's own fields until they are captured, so a note in the cycle of
+  // the start is not missed
+  assign li_qpn = (li_state_q == LiIdle) ? pkt_head.hdr.qpn : li_cpl_q.qpn;
+  assign li_epoch = (li_state_q == LiIdle) ? pkt_head.hdr.epoch : li_epoch_q;
+  assign li_hit = note_hits(note_valid, note, li_qpn, li_epoch);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       li_state_q <= LiIdle;
+      li_hold_q  <= 1'b0;
       li_ok_q    <= 1'b0;
-      li_count_q <= '0;
+      li_stale_q <= 1'b0;
     end else begin
-      li_count_q <= li_count_q + SpaceW'(li_push) - SpaceW'(li_pop);
+      if (li_push) begin
+        li_hold_q <= 1'b1;
+      end else if (li_drop || li_report) begin
+        li_hold_q <= 1'b0;
+      end
+
+      // A note that moves the QP's epoch before the completion leaves drops it
+      if (li_start) begin
+        li_stale_q <= li_hit;
+      end else if (!li_report && !li_cpl_fire) begin
+        li_stale_q <= li_stale_q | li_hit;
+      end
+
       unique case (li_state_q)
         LiIdle: begin
           if (li_start) begin
@@ -421,25 +457,41 @@ module cps_sch_issue
             li_state_q <= LiDone;
           end
         end
-        default: begin
-          if (fire & ~sel_retx) begin
-            li_state_q <= LiIdle;
+        LiDone: begin
+          if (li_stale_q || li_cpl_ready_i) begin
+            li_state_q <= LiReport;
           end
+        end
+        default: begin
+          li_state_q <= LiIdle;
         end
       endcase
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (li_push) begin
+      li_idx_q <= EntIdxW'(push_i.act_idx);
+    end
+    if (li_start) begin
+      li_epoch_q     <= pkt_head.hdr.epoch;
+      li_store_idx_q <= pkt_head.store_idx;
+      li_cpl_q       <= pkt_head.cpl;
+    end
+  end
+
+  assign li_hold_valid_o = li_hold_q;
+  assign li_hold_idx_o = li_idx_q;
 
   assign sch_mtt_inv_req_valid_o = (li_state_q == LiReq);
   assign sch_mtt_inv_req_o.key = pkt_head.hdr.imm_ieth;
   assign sch_mtt_inv_req_o.pd = pkt_head.li_pd;
   assign sch_mtt_inv_req_o.check_pd = 1'b1;
 
-  // The completion leaves as the item does, or not at all if the QP's epoch
-  // moved meanwhile, and then the WQE is left to the flush
+  // A completion dropped by a note leaves the WQE to the flush
   always_comb begin
-    li_cpl_valid_o = ~sel_retx & item_valid & item.li & (li_state_q == LiDone) & send;
-    li_cpl_o = item.cpl;
+    li_cpl_valid_o = li_cpl_wait & ~li_stale_q;
+    li_cpl_o = li_cpl_q;
     li_cpl_o.status = li_ok_q ? StSuccess : StLocProtErr;
   end
 
@@ -463,12 +515,6 @@ module cps_sch_issue
     side.act_idx = item.act_idx;
     side.timeout = item.timeout;
   end
-
-  logic        [1:0] note_valid;
-  epoch_note_t [1:0] note;
-
-  assign note_valid = {rqc_epoch_note_valid_i, dbc_epoch_note_valid_i};
-  assign note = {rqc_epoch_note_i, dbc_epoch_note_i};
 
   logic          in_fire;
   logic          out_load;
@@ -608,15 +654,21 @@ module cps_sch_issue
       (retx_out_drop & (retx_out_job_q.pay_src == PaySrcLanding) & (retx_out_job_q.pay_len != '0));
   assign tk_stale_ticket_o = head_drop ? head_job_q.pay_ticket : retx_out_job_q.pay_ticket;
 
-  // Table report
+  // Table report, a local invalidate's once its completion has left
   always_comb begin
-    job_done_valid_o     = fire;
+    job_done_valid_o     = fire | li_report;
     job_done_o           = '0;
     job_done_o.idx       = item.act_idx;
     job_done_o.free_head = send & item.free_head;
     job_done_o.error     = failed;
     job_done_o.store_idx = item.store_idx;
     job_done_o.status    = bad_mtt ? StLocProtErr : StLocQpOpErr;
+    if (li_report) begin
+      job_done_o.idx       = ActIdxW'(li_idx_q);
+      job_done_o.free_head = ~li_stale_q;
+      job_done_o.error     = 1'b0;
+      job_done_o.store_idx = li_store_idx_q;
+    end
   end
 
   // A payload that will not be sent goes back to the DMA: an inline one, or

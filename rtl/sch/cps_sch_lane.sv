@@ -38,7 +38,6 @@ module cps_sch_lane
     input  logic     mtt_rsp_valid_i,
     output logic     mtt_rsp_ready_o,
     output logic     mtt_cancel_o,
-    input  logic     mtt_hold_i,
 
     // Head
     output logic       head_valid_o,
@@ -46,7 +45,6 @@ module cps_sch_lane
     output logic       head_ah_valid_o,
     output ah_rsp_t    head_ah_o,
     output logic       head_mtt_ok_o,
-    output logic       mtt_idle_o,
     input  logic       head_drop_i,
     input  logic       pop_i
 );
@@ -146,7 +144,7 @@ module cps_sch_lane
   assign in_unit = (out_q != '0);
   assign skip = item_valid & head_o.need_mtt & head_drop_i & ~in_unit & ~offered_q;
 
-  assign mtt_req_valid_o = mtt_queued & (offered_q | (~skip & ~mtt_hold_i));
+  assign mtt_req_valid_o = mtt_queued & (offered_q | ~skip);
   assign req_fire = mtt_req_valid_o & mtt_req_ready_i;
   assign mtt_pop = req_fire | (pop_i & skip);
 
@@ -154,7 +152,6 @@ module cps_sch_lane
   assign mtt_rsp_ready_o = pop_i & head_o.need_mtt & ~skip & mtt_rsp_valid_i;
   assign mtt_cancel_o = pop_i & head_o.need_mtt & ~skip & ~mtt_rsp_valid_i;
   assign rsp_fire = mtt_rsp_ready_o | mtt_cancel_o;
-  assign mtt_idle_o = ~in_unit & ~offered_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -9,7 +9,8 @@
 // issue stage's retransmission lane has room, and its packets go to that lane
 // until one is not a retransmission. A local invalidate takes no PSN and goes
 // to the packet lane as an item of its own, once every earlier WQE is
-// acknowledged and the lane is empty.
+// acknowledged and no other local invalidate is in hand. Its QP is not
+// picked again until the issue stage has reported it.
 module cps_sch_seg
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -29,6 +30,8 @@ module cps_sch_seg
     input  logic                  walk_claim_i,
     input  logic [    SpaceW-1:0] issue_space_i,
     input  logic [RetxSpaceW-1:0] retx_space_i,
+    input  logic                  li_hold_valid_i,
+    input  logic [   EntIdxW-1:0] li_hold_idx_i,
     input  logic                  retx_mark_valid_i,
     input  logic [   EntIdxW-1:0] retx_mark_idx_i,
     output logic                  pick_valid_o,
@@ -83,8 +86,13 @@ module cps_sch_seg
   assign pkt_allow = ~walk_claim_i & (32'(issue_space_i) > 32'(pkt_in_flight));
   assign retx_allow = ~walk_claim_i & (32'(retx_space_i) > 32'(retx_in_flight));
 
+  // The QP of a local invalidate in hand waits for it
+  logic [ActEntries-1:0] ready;
+
+  assign ready = pick_ready_i & ~(ActEntries'(li_hold_valid_i) << li_hold_idx_i);
+
   // Rewound QPs first, while the retransmission lane has room
-  assign retx_ready = pick_ready_i & retx_pending_q;
+  assign retx_ready = ready & retx_pending_q;
   assign retx_pick = retx_allow & (|retx_ready);
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -94,14 +102,14 @@ module cps_sch_seg
   ) u_pick_arb (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req_i    (retx_pick ? retx_ready : pick_ready_i),
+      .req_i    (retx_pick ? retx_ready : ready),
       .gnt_o    (),
       .gnt_idx_o(arb_idx),
       .advance_i(pick_valid_o)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign pick_valid_o = retx_pick | (pkt_allow & (|pick_ready_i));
+  assign pick_valid_o = retx_pick | (pkt_allow & (|ready));
   assign pick_idx_o   = arb_idx;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -309,8 +317,7 @@ module cps_sch_seg
   always_comb begin
     if (p3_status_q != StSuccess) begin
       p3_action = SegError;
-    end else if (p3_hold_q ||
-                 (p3_is_li_q && (p3_retx_lane_q || issue_space_i != SpaceW'(IssueDepth)))) begin
+    end else if (p3_hold_q || (p3_is_li_q && (p3_retx_lane_q || li_hold_valid_i))) begin
       p3_action = SegHold;
     end else begin
       p3_action = SegPacket;

@@ -177,7 +177,7 @@ class Qp:
 
 class Env:
     def __init__(self, dut, seed=1, ah_lat=2, ctx_lat=3, mtt_lat=3, wqe_lat=40, txb_ready=1.0,
-                 pay_ready=1.0, retx_ready=1.0, pay_lead=0, pay_reject=0.0):
+                 pay_ready=1.0, retx_ready=1.0, pay_lead=0, pay_reject=0.0, inv_lat=(5, 40)):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
@@ -243,7 +243,10 @@ class Env:
         self.txb_cpls = deque()
         self.txb_cpl_drops = 0
         self.inv_due = None
+        self.inv_lat = inv_lat
         self.inv_reqs = []
+        self.inv_answers = []       # cycles of the invalidation answers
+        self.cpl_at = []            # (cycle, completion) as requester completion takes them
         self.taken = []             # jobs the builder took this cycle, for the sent notes
         self.notes_seen = 0
         self.rewind_start = None
@@ -466,6 +469,7 @@ class Env:
         self.drive("mtt_sch_inv_rsp_i", 1)
         if answer:
             self.inv_due = None
+            self.inv_answers.append(cyc)
         self.drive("rqc_sch_psn_idx_i", self.psn_idx)
         # An early wake is a QPN, or (QPN, entry) for a QP still in the table
         self.drive("rqc_sch_wake_valid_i", int(bool(self.early_wakes)))
@@ -555,7 +559,7 @@ class Env:
         if self.cache.get("sch_mtt_inv_req_ready_i") and g("sch_mtt_inv_req_valid_o"):
             self.inv_reqs.append((self.cycle, INV_REQ.unpack(g("sch_mtt_inv_req_o")),
                                   len(self.rec_log), len(self.jobs)))
-            self.inv_due = self.cycle + self.rng.randrange(5, 40)
+            self.inv_due = self.cycle + self.rng.randrange(*self.inv_lat)
         if self.auto_ack:
             self.ack_policy()
 
@@ -798,6 +802,7 @@ class Env:
 
     def completion(self, c):
         self.cpls.append(c)
+        self.cpl_at.append((self.cycle, c))
         qp = self.qps.get(c["qpn"])
         if qp is None or not qp.exp_cpls:
             self.fail(f"unexpected completion {c}")

@@ -174,6 +174,43 @@ async def local_invalidate(dut):
 
 
 @cocotb.test()
+async def local_invalidate_in_own_qp(dut):
+    """A local invalidate whose invalidation takes 600 cycles waits in its own QP: RC and UC
+    packets of other QPs are sent meanwhile, the WQE behind it on its QP is sent only after its
+    completion, and a second QP's local invalidate waits for the first to finish."""
+    env = await start(dut, seed=47, inv_lat=(600, 601))
+    rc = env.add_qp(Qp(52, RC, mtu=1, psn=0x100))
+    env.post(rc, SEND, 300)
+    li = env.post(rc, LOCAL_INV, 0, imm=0x0BAD_C0A5)
+    env.post(rc, WRITE, 300)
+    env.ring_doorbell(rc)
+    await settle(env, 0, until=lambda: bool(env.inv_reqs), limit=4000)
+    others = [env.add_qp(Qp(53, RC, mtu=1, psn=0x400)), env.add_qp(Qp(54, UC, mtu=1, psn=0x700))]
+    for qp in others:
+        for length in (1000, 20, 700, 1500):
+            env.post(qp, WRITE if qp.svc == RC else SEND, length)
+        env.ring_doorbell(qp)
+    late = env.add_qp(Qp(55, UC, mtu=1, psn=0x900))
+    env.post(late, LOCAL_INV, 0, imm=0x0000_77C3)
+    env.post(late, SEND, 40)
+    env.ring_doorbell(late)
+    await settle(env, 50, until=lambda: drained(env, [rc, late] + others), limit=20000)
+    assert len(env.inv_reqs) == 2 and len(env.inv_answers) == 2, \
+        f"{len(env.inv_reqs)} invalidation requests, {len(env.inv_answers)} answers"
+    asked, req = env.inv_reqs[0][0], env.inv_reqs[0][1]
+    answered = env.inv_answers[0]
+    assert req["key"] == li["imm_inv"], f"first invalidation for key {req['key']:#x}"
+    assert env.inv_reqs[1][0] > answered, "the second local invalidate did not wait for the first"
+    during = [j for c, j in env.jobs if asked < c < answered and j["qpn"] in (53, 54)]
+    assert len(during) >= 10, f"only {len(during)} packets of other QPs sent during the invalidation"
+    li_cpl = [c for c, x in env.cpl_at if x["qpn"] == rc.qpn and x["opcode"] == LOCAL_INV]
+    assert li_cpl and li_cpl[0] > answered, "the local invalidate completed before its answer"
+    behind = [c for c, j in env.jobs if j["qpn"] == rc.qpn and j["psn"] >= 0x102]
+    assert behind and min(behind) > li_cpl[0], "the WRITE behind the local invalidate left first"
+    check_tickets(env)
+
+
+@cocotb.test()
 async def read_and_atomics(dut):
     """READ requests with RETH and atomics with AtomicETH; they wait for their responses."""
     env = await start(dut, seed=5)
