@@ -43,8 +43,7 @@ module cps_sch_chk
     input logic                             sch_txb_retx_ready_i,
     input tx_job_t                          sch_txb_retx_o,
     input logic                             sch_rqc_sent_valid_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The checks read the QPN and the queue of a note
+    /* verilator lint_off UNUSEDSIGNAL */  // The checks read the QPN and the queue of a note
     input sch_sent_note_t                   sch_rqc_sent_o,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                             rqc_sch_retire_ready_o,
@@ -69,8 +68,7 @@ module cps_sch_chk
     input logic walk_claim,
     input logic pick_valid,
     input logic rewind_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the kind of a rewind is checked
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the kind of a rewind is checked
     input sch_rewind_t rewind,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic wake_push,

@@ -198,8 +198,7 @@ module cps_sch_adm
   logic           [      QpnW-1:0] qpn_q;
   logic           [CtxLineIdW-1:0] line_q;
   qpc_req_t                        req_bank_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The QPN is kept in qpn_q
+  /* verilator lint_off UNUSEDSIGNAL */  // The QPN is kept in qpn_q
   sch_exit_info_t                  exit_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            requeue_q;
@@ -281,8 +280,7 @@ module cps_sch_adm
   // ---------------------------------------------------------------------------
   // Context sequencer
   // ---------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The responder bank is not ours
+  /* verilator lint_off UNUSEDSIGNAL */  // The responder bank is not ours
   qpc_t rsp_qpc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic rsp_ok;

@@ -38,8 +38,7 @@ module cps_sch_fetch
     input  logic        sch_dma_rd_req_ready_i,
     output dma_rd_req_t sch_dma_rd_req_o,
     input  logic        dma_rd_rsp_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Beats are told apart by index, so the last flag is not needed
+    /* verilator lint_off UNUSEDSIGNAL */  // Beats are told apart by index, not by last
     input  dma_rd_rsp_t dma_rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -194,8 +193,7 @@ module cps_sch_fetch
   logic      [PayTicketW-1:0] rsp_ticket_q;
   logic      [     DataW-1:0] rsp_data_q;
   logic                       rsp_take;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the fields that decide the inline ticket are read here
+  /* verilator lint_off UNUSEDSIGNAL */  // Only the inline ticket fields are read here
   send_wqe_t                  rsp_wqe;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       inline_use;

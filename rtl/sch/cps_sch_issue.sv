@@ -230,8 +230,7 @@ module cps_sch_issue
   logic                        sel_retx_q;
   logic                        swap;
   logic                        item_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // A local invalidate is read from the packet lane's head
+  /* verilator lint_off UNUSEDSIGNAL */  // A local invalidate is read from the packet lane's head
   sch_issue_t                  item;
   /* verilator lint_on UNUSEDSIGNAL */
   ah_rsp_t                     ah_rsp;

@@ -31,8 +31,7 @@ module cps_sch_recov
     input logic        [ActEntries-1:0] epoch_hit_i,
     input logic                         rewind_valid_i,
     input logic        [   EntIdxW-1:0] rewind_idx_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The send position of a rewind is the table's
+    /* verilator lint_off UNUSEDSIGNAL */  // The send position of a rewind is the table's
     input sch_rewind_t                  rewind_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic        [      PsnW-1:0] rewind_next_psn_i,

@@ -47,8 +47,7 @@ module cps_sch_residency
     input logic                           pick_valid_i,
     input logic          [   EntIdxW-1:0] pick_idx_i,
     input logic                           seg_upd_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The PSNs and offsets of an update are the table's
+    /* verilator lint_off UNUSEDSIGNAL */  // The PSNs and offsets of an update are the table's
     input sch_seg_upd_t                   seg_upd_i,
     input logic                           job_done_valid_i,
     input sch_job_done_t                  job_done_i,

@@ -152,8 +152,7 @@ module cps_sch_seg
   // ---------------------------------------------------------------------------
   // P2: position in the message and checks
   // ---------------------------------------------------------------------------
-  /* verilator lint_off UNUSEDSIGNAL */
-  // P2 reads the fields it checks
+  /* verilator lint_off UNUSEDSIGNAL */  // P2 reads the fields it checks
   send_wqe_t                  p2_wqe;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       p2_is_send;
@@ -248,7 +247,7 @@ module cps_sch_seg
 
   // P2 to P3 registers. P3 keeps the whole snapshot and WQE, of which it
   // reads only the fields that go into the header.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // P3 reads the header fields only
   sch_pick_info_t                 p3_info_q;
   send_wqe_t                      p3_wqe_q;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -131,7 +131,7 @@ module cps_sch_table
 
     // Early wake of an entry held in place by a timer park
     input logic               wake_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Upper index bits unused in a smaller table
     input logic [ActIdxW-1:0] wake_idx_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -141,7 +141,7 @@ module cps_sch_table
 
     // Live PSN for requester completion; the index field is sized for the
     // largest table
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Upper index bits unused in a smaller table
     input  logic [ActIdxW-1:0] psn_idx_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [   PsnW-1:0] next_psn_o,

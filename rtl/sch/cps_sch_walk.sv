@@ -101,8 +101,7 @@ module cps_sch_walk
 
   walk_state_e                   state_q;
   walk_step_e                    step_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The NAK code goes to requester completion, not here
+  /* verilator lint_off UNUSEDSIGNAL */  // The NAK code goes to requester completion, not here
   sch_retire_req_t               req_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          req_nak_q;
@@ -114,8 +113,7 @@ module cps_sch_walk
   logic            [EntIdxW-1:0] idx_q;
   logic                          last_q;
   logic                          alive_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // A record carries three fields of the WQE
+  /* verilator lint_off UNUSEDSIGNAL */  // A record carries three fields of the WQE
   send_wqe_t                     wqe;
   /* verilator lint_on UNUSEDSIGNAL */
   wqe_op_e                       hold_opcode_q;
