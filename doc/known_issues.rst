@@ -124,14 +124,17 @@ Targets
      - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
-     - -45.4 ps on the whole engine (total -5.3 ns), in the scheduler's SQD drain index
-       (``drain_idx_q``), with the worst path of each unit listed in the README. A run of this
-       version's RTL with the builder's shorter link FIFO, taken back since, gave +90.7 ps, and the
-       version before gave +9.3 ps and +7.9 ps, the latter in the same drain index. The margin
-       moves with the netlist by up to 150 ps between runs of nearly the same RTL, so the drain
-       index path has to be cut in the RTL. Synthesized alone, under 1,200 ps spent outside every
-       border port, the scheduler missed by about 240 ps on paths from ``dbc_sch_defer_pending_i``
-       into the active table's drain indices (``make synth-sch``, not run again on this version).
+     - -60.3 ps on the whole engine (total -3.0 ns). Every one of the 82 failing endpoints starts in
+       the DMA's read front check stage (``check_job_q``), whose hazard check and accept reach the
+       DMA's landing ticket flags (-58.3 ps) and, through the WQE read's ready, the scheduler's
+       prefetch index (``fetch_idx_q``, -60.3 ps). The scheduler's SQD drain index
+       (``drain_idx_q``), the worst path of the version before at -45.4 ps, is no longer among the
+       200 worst endpoints, since the pick arbiter and the deferred ring's flag no longer reach it.
+       The margin moves with the netlist by up to 150 ps between runs of nearly the same RTL.
+       Synthesized alone, under 1,200 ps spent outside every border port, the scheduler misses by
+       204.5 ps (total -1.7 ns, against 238.4 ps and -179.5 ns before) on paths from the context
+       response (``ctx_sch_rsp_i``) into the first PSN that an admission loads (``load_first_q``),
+       and its drain indices have more than +70 ps (``make synth-sch``).
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
