@@ -310,20 +310,21 @@ QPs' packets whose payload reads wait for landing room. The walker marks the ent
 while the issue stage's retransmission lane (one packet) has room the pick takes marked entries
 first. A marked entry's packets go to that lane until one of them is not a retransmission, and a
 pick of the entry for the packet lane clears the mark. The issue stage serves the retransmission
-lane's head first, with its own translation port, and address-handle lookups for it go ahead of
-the packet lane's. Its payload read may also take the scheduler's DMA port from a packet whose read
-is still waiting for landing room. The DMA reports when it has begun to take a request (the request
-is in its check stage or answered, ``dma_sch_pay_taken``), and until then the scheduler may offer
+lane's head first, with its own translation port, and address-handle lookups for it go ahead of the
+packet lane's. Its payload read may also take the scheduler's DMA port from a packet whose read is
+still waiting for landing room. The DMA reports when it has begun to take a request (the request is
+in its check stage or answered, ``dma_sch_pay_taken``), and until then the scheduler may offer
 another one in its place. From then on the DMA holds landing room for the request, so the request
 stays offered until its ready whatever becomes of its packet. A packet that turned stale meanwhile
 (its epoch moved, or an earlier packet of its QP failed a lookup) is dropped at the ready, and its
 ticket goes back on the scheduler's free port, which the DMA serves once the read has landed. If a
-hold keeps the packet back when the ready comes (a UC or UD last packet while an error completion
-waits for the completions handed to the builder), the issue stage keeps the ticket and the packet
-leaves once the hold ends.
-The packet lane does not give way to a retransmission while it owes such a request. A
-retransmission's read may use the landing reserve, so it is taken at once. A packet of the packet lane never passes a retransmission of its QP, because the packet lane
-moves only while the retransmission lane is empty.
+hold keeps the packet back when the ready comes (a UC or UD last packet while an error completion or
+a local invalidate's completion waits for the completions handed to the builder, or any packet in
+the cycle of a local invalidate's report to the table), the issue stage keeps the ticket and the
+packet leaves once the hold ends. The packet lane does not give way to a retransmission while it
+owes such a request. A retransmission's read may use the landing reserve, so it is taken at once. A
+packet of the packet lane never passes a retransmission of its QP, because the packet lane moves
+only while the retransmission lane is empty.
 
 Jobs of the old epoch that are still in the scheduler's issue lanes are dropped there without a
 payload read. A dropped job whose translation request has not been offered yet takes it out of the

@@ -303,10 +303,10 @@ Weaknesses found by review, by tests and by reading the design
    * - One local invalidate at a time
      - The scheduler handles one local invalidate at a time, from its cut to its completion, so a
        local invalidate of a second QP waits for the first one's invalidation, a few microseconds
-       with a key miss and the DMA fence. Only the QPs with a local invalidate wait, and the segmenter
-       picks such a QP again and again while it waits, which costs other QPs some picks. Its
-       completion also holds UC and UD last packets of every QP while it waits for the completions
-       already handed to the builder, as an error completion does.
+       with a key miss and the DMA fence. Only the QPs with a local invalidate wait, and the
+       segmenter picks such a QP again and again while it waits, which costs other QPs some picks.
+       Its completion also holds UC and UD last packets of every QP while it waits for the
+       completions already handed to the builder, as an error completion does.
    * - One retransmission at a time in its own lane
      - The scheduler's retransmission lane and its output register hold one packet each, and only
        a QP marked by a rewind is picked for the lane. When the lane is full, another rewound QP
