@@ -101,6 +101,7 @@ module cps_sch_chk
     input logic                 li_cpl_valid,
     input logic                 li_cpl_ready,
     input logic                 pay_stale_free,
+    input logic                 pay_kept,
     input logic                 note_upd,
     input logic [  EntIdxW-1:0] note_upd_idx,
     input logic [  EntIdxW-1:0] pick_idx,
@@ -347,6 +348,8 @@ module cps_sch_chk
   cover property (rewind_valid && rewind.hold);
   cover_pay_stale_after_take :
   cover property (pay_stale_free);
+  cover_pay_kept_through_hold :
+  cover property (pay_kept);
   cover_retx_payload :
   cover property (sch_dma_pay_req_valid_o && sch_dma_pay_req_ready_i && sch_dma_pay_req_o.retx);
 
@@ -441,6 +444,7 @@ bind cps_sch cps_sch_chk #(
     .li_cpl_valid           (li_cpl_valid),
     .li_cpl_ready           (li_cpl_ready),
     .pay_stale_free         (u_issue.tk_free_valid_o & u_issue.pay_owed),
+    .pay_kept               (u_issue.pay_got_q),
     .note_upd               (u_table.note_upd_q),
     .note_upd_idx           (u_table.note_upd_idx_q),
     .pick_idx               (pick_idx),

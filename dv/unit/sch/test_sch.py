@@ -186,9 +186,11 @@ async def local_invalidate_in_own_qp(dut):
     env.ring_doorbell(rc)
     await settle(env, 0, until=lambda: bool(env.inv_reqs), limit=4000)
     others = [env.add_qp(Qp(53, RC, mtu=1, psn=0x400)), env.add_qp(Qp(54, UC, mtu=1, psn=0x700))]
+    for length in (1000, 20, 700, 1500):
+        env.post(others[0], WRITE, length)
+    for length in range(100, 1700, 100):
+        env.post(others[1], SEND, length % 300)
     for qp in others:
-        for length in (1000, 20, 700, 1500):
-            env.post(qp, WRITE if qp.svc == RC else SEND, length)
         env.ring_doorbell(qp)
     late = env.add_qp(Qp(55, UC, mtu=1, psn=0x900))
     env.post(late, LOCAL_INV, 0, imm=0x0000_77C3)
@@ -207,6 +209,43 @@ async def local_invalidate_in_own_qp(dut):
     assert li_cpl and li_cpl[0] > answered, "the local invalidate completed before its answer"
     behind = [c for c, j in env.jobs if j["qpn"] == rc.qpn and j["psn"] >= 0x102]
     assert behind and min(behind) > li_cpl[0], "the WRITE behind the local invalidate left first"
+    check_tickets(env)
+
+
+@cocotb.test()
+async def payload_kept_through_hold(dut):
+    """The DMA answers payload requests four cycles after taking them, and the invalidations of a
+    QP's local invalidates are answered so that a local invalidate reports to the table in about
+    the cycle of such an answer, when no packet may leave. The packet keeps its ticket and leaves
+    in a later cycle with it."""
+    env = await start(dut, seed=53, pay_lead=4, inv_lat=(2000, 2001))
+    kept = {"cycles": 0}
+
+    async def watch_kept_tickets():
+        while True:
+            await RisingEdge(dut.clk)
+            kept["cycles"] += int(dut.u_issue.pay_got_q.value)
+
+    cocotb.start_soon(watch_kept_tickets())
+    lis = env.add_qp(Qp(56, RC, mtu=1, psn=0x100))
+    for _ in range(6):
+        env.post(lis, LOCAL_INV, 0, imm=0x0000_11A5)
+    busy = env.add_qp(Qp(57, RC, mtu=1, psn=0x300))
+    for _ in range(24):
+        env.post(busy, WRITE, 1000)
+    offsets = [2, 1, 3, 0, 2, 1]
+
+    def answer_near_ready(refused):
+        # The report follows the answer by two cycles when the completion is taken at once
+        if env.inv_due is not None and env.inv_due > env.cycle + 8 and not refused and offsets:
+            env.inv_due = env.cycle + env.pay_lead - offsets.pop(0)
+
+    env.on_pay_take = answer_near_ready
+    env.ring_doorbell(busy)
+    env.ring_doorbell(lis)
+    await settle(env, 50, until=lambda: drained(env, [busy]) and not lis.exp_cpls, limit=40000)
+    assert len(env.inv_answers) == 6, f"{len(env.inv_answers)} invalidations answered"
+    assert kept["cycles"] > 0, "no answer came while a hold kept its packet back"
     check_tickets(env)
 
 
