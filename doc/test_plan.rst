@@ -731,7 +731,9 @@ unit:
    * - ``cps_sch_chk``
      - A payload read of two segments and one for a retransmission, an empty retirement record,
        an error completion, a store written and read in one cycle, a rewind inside a WQE, an RNR
-       hold, a park and a local invalidate completion
+       hold, a park, a local invalidate completion, a packet job taken while a local invalidate
+       waits for its answer, a taken payload read freed because its packet turned stale, and a
+       payload ticket kept through a hold
    * - ``cps_dma_rd_front_chk``
      - The payload request port ready again within four cycles
 
