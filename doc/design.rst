@@ -162,15 +162,24 @@ the WQE list (``rd_out``), which rises when one is sent and falls when requester
 one, so a hold is released by the retirement that brings the count down.
 
 A local invalidate WQE takes no PSN. The segmenter holds it until every earlier WQE of its QP is
-retired (``started_unretired`` is 0), which is stricter than a fence, and queues it only into an
-empty packet lane of the issue stage, so it is the oldest item there. At the head of the lane it
-sends its request to the translation unit's invalidation engine and waits for the answer, and then
-leaves as a completion
-with status 0 or 4 and its store entry freed. While it is queued the packet lane offers no
-translation for the packets behind it. The invalidation waits for any lookup of its key that is in
-the translation unit to be taken, and such a lookup could only be taken behind the local invalidate,
-so without this hold the two would wait on each other. The retransmission lane has its own
-translation port and keeps moving meanwhile.
+retired (``started_unretired`` is 0), which is stricter than a fence, and while another local
+invalidate is in hand. The issue stage handles one local invalidate at a time, from the cut to its
+report, and the pick skips its QP meanwhile, so the WQEs behind it wait while every other QP keeps
+sending. The local invalidate goes through the packet lane behind the packets cut before it. At the
+head of the lane it offers its request to the translation unit's invalidation engine and leaves the
+lane once the engine takes it. The packets behind it then move on as usual, which matters because
+the invalidation waits for the lookups that were in the scheduler's packet port when it was taken.
+The answer comes back to a register of the issue stage, which passes the completion (status 0 or 4)
+on to requester completion once every UC or UD completion handed to the builder has come back, and
+holds further UC and UD last packets while it waits, as for an error completion. In the next cycle
+it reports the WQE to the table, which frees its store entry and lets the QP be picked again. If
+the QP's epoch moves before the completion has left, the completion is dropped and the WQE is left
+to the flush.
+
+For example, an RC QP posts a SEND, a local invalidate of a key that misses in the key cache, and a
+WRITE. The local invalidate is cut once the SEND is acknowledged and leaves the packet lane as soon
+as the invalidation engine takes it. Other QPs' packets leave during the invalidation's few
+microseconds, and the WRITE is cut only after the local invalidate's CQE has been handed on.
 
 For a packet with payload the scheduler asks the translation unit for the physical segments and
 the DMA for the payload, which lands in the 24 KB landing buffer under a ticket. The job then goes to
@@ -301,13 +310,21 @@ QPs' packets whose payload reads wait for landing room. The walker marks the ent
 while the issue stage's retransmission lane (one packet) has room the pick takes marked entries
 first. A marked entry's packets go to that lane until one of them is not a retransmission, and a
 pick of the entry for the packet lane clears the mark. The issue stage serves the retransmission
-lane's head first, with its own translation port, and address-handle lookups for it go ahead of
-the packet lane's. Its payload read may also take the scheduler's DMA port from a packet whose read
-is still waiting for landing room. The DMA reports when it has begun to take a request (the request
-is in its check stage or answered, ``dma_sch_pay_taken``), and until then the scheduler may offer
-another one in its place. A retransmission's read may use the landing reserve, so it is taken at
-once. A packet of the packet lane never passes a retransmission of its QP, because the packet lane
-moves only while the retransmission lane is empty.
+lane's head first, with its own translation port, and address-handle lookups for it go ahead of the
+packet lane's. Its payload read may also take the scheduler's DMA port from a packet whose read is
+still waiting for landing room. The DMA reports when it has begun to take a request (the request is
+in its check stage or answered, ``dma_sch_pay_taken``), and until then the scheduler may offer
+another one in its place. From then on the DMA holds landing room for the request, so the request
+stays offered until its ready whatever becomes of its packet. A packet that turned stale meanwhile
+(its epoch moved, or an earlier packet of its QP failed a lookup) is dropped at the ready, and its
+ticket goes back on the scheduler's free port, which the DMA serves once the read has landed. If a
+hold keeps the packet back when the ready comes (a UC or UD last packet while an error completion or
+a local invalidate's completion waits for the completions handed to the builder, or any packet in
+the cycle of a local invalidate's report to the table), the issue stage keeps the ticket and the
+packet leaves once the hold ends. The packet lane does not give way to a retransmission while it
+owes such a request. A retransmission's read may use the landing reserve, so it is taken at once. A
+packet of the packet lane never passes a retransmission of its QP, because the packet lane moves
+only while the retransmission lane is empty.
 
 Jobs of the old epoch that are still in the scheduler's issue lanes are dropped there without a
 payload read. A dropped job whose translation request has not been offered yet takes it out of the

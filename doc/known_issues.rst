@@ -59,18 +59,6 @@ failing CI.
      - A receive CQE that has left the responder before its failed placement write is answered is
        written with status 0, and the QP goes to ERR after it. See "Placement write errors and CQEs
        already handed on" below and review row C1.
-   * - ``send_inv_race``
-     - It passed on the version before, and fails on this version's merged tree with the checkers
-       bound: ``pay_ready_while_held`` of the DMA's read front fires at 104.6 µs. The DMA reserves
-       landing space for a payload request when it accepts it, a cycle before its registered ready,
-       and from then on the request's client must keep it (``dma_sch_pay_taken``). The
-       scheduler's issue stage keeps it only against a swap of lanes. When its item turns stale
-       or a hold comes up in that window, it withdraws the request, so a read is issued for a
-       request that the scheduler then drops or offers again. This can leak landing space or
-       misplace payload, and is a correctness fault, not a checker fault. The new requester rewinds
-       (an ACK past the send point) make stale items more frequent. The fix is an issue stage that
-       keeps a taken request offered and, if its item turns stale, hands the job on as stale so the
-       builder gives its payload back. Not built this version.
    * - ``defect_repeated_nak``
      - The repeated NAK itself is taken once, but when the test holds ACKs back across a
        transport timeout, the engine counts three rewinds and two timeouts where the model counts
@@ -168,14 +156,17 @@ Targets
      - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
-     - -45.4 ps on the whole engine (total -5.3 ns), in the scheduler's SQD drain index
-       (``drain_idx_q``), with the worst path of each unit listed in the README. A run of this
-       version's RTL with the builder's shorter link FIFO, taken back since, gave +90.7 ps, and the
-       version before gave +9.3 ps and +7.9 ps, the latter in the same drain index. The margin
-       moves with the netlist by up to 150 ps between runs of nearly the same RTL, so the drain
-       index path has to be cut in the RTL. Synthesized alone, under 1,200 ps spent outside every
-       border port, the scheduler missed by about 240 ps on paths from ``dbc_sch_defer_pending_i``
-       into the active table's drain indices (``make synth-sch``, not run again on this version).
+     - -60.3 ps on the whole engine (total -3.0 ns). Every one of the 82 failing endpoints starts in
+       the DMA's read front check stage (``check_job_q``), whose hazard check and accept reach the
+       DMA's landing ticket flags (-58.3 ps) and, through the WQE read's ready, the scheduler's
+       prefetch index (``fetch_idx_q``, -60.3 ps). The scheduler's SQD drain index
+       (``drain_idx_q``), the worst path of the version before at -45.4 ps, is no longer among the
+       200 worst endpoints, since the pick arbiter and the deferred ring's flag no longer reach it.
+       The margin moves with the netlist by up to 150 ps between runs of nearly the same RTL.
+       Synthesized alone, under 1,200 ps spent outside every border port, the scheduler misses by
+       204.5 ps (total -1.7 ns, against 238.4 ps and -179.5 ns before) on paths from the context
+       response (``ctx_sch_rsp_i``) into the first PSN that an admission loads (``load_first_q``),
+       and its drain indices have more than +70 ps (``make synth-sch``).
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
@@ -336,10 +327,13 @@ Weaknesses found by review, by tests and by reading the design
        or ERR request. A further failure in that time is counted in ``HOST_ERRORS`` only, and so is
        every failed event entry or MSI write. The DMA, translation, the doorbell unit and the
        packet builder report every failure.
-   * - Local invalidates hold the scheduler's packet lane
-     - A local invalidate waits at the head of the scheduler's packet lane, which is shared by all
-       QPs, for its whole invalidation, a few microseconds with a key miss and the DMA fence, and
-       it is only queued into an empty lane. Other QPs send only retransmissions meanwhile.
+   * - One local invalidate at a time
+     - The scheduler handles one local invalidate at a time, from its cut to its completion, so a
+       local invalidate of a second QP waits for the first one's invalidation, a few microseconds
+       with a key miss and the DMA fence. Only the QPs with a local invalidate wait, and the
+       segmenter picks such a QP again and again while it waits, which costs other QPs some picks.
+       Its completion also holds UC and UD last packets of every QP while it waits for the
+       completions already handed to the builder, as an error completion does.
    * - One retransmission at a time in its own lane
      - The scheduler's retransmission lane and its output register hold one packet each, and only
        a QP marked by a rewind is picked for the lane. When the lane is full, another rewound QP

@@ -43,8 +43,7 @@ module cps_sch_chk
     input logic                             sch_txb_retx_ready_i,
     input tx_job_t                          sch_txb_retx_o,
     input logic                             sch_rqc_sent_valid_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The checks read the QPN and the queue of a note
+    /* verilator lint_off UNUSEDSIGNAL */  // The checks read the QPN and the queue of a note
     input sch_sent_note_t                   sch_rqc_sent_o,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                             rqc_sch_retire_ready_o,
@@ -69,8 +68,7 @@ module cps_sch_chk
     input logic walk_claim,
     input logic pick_valid,
     input logic rewind_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the kind of a rewind is checked
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the kind of a rewind is checked
     input sch_rewind_t rewind,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic wake_push,
@@ -101,7 +99,15 @@ module cps_sch_chk
     input logic                 walk_cpl_valid,
     input logic                 walk_cpl_ready,
     input logic                 li_cpl_valid,
-    input logic                 li_cpl_ready
+    input logic                 li_cpl_ready,
+    input logic                 pay_stale_free,
+    input logic                 pay_kept,
+    input logic                 note_upd,
+    input logic [  EntIdxW-1:0] note_upd_idx,
+    input logic [  EntIdxW-1:0] pick_idx,
+    input logic                 li_hold,
+    input logic [  EntIdxW-1:0] li_hold_idx,
+    input logic                 li_waiting
 );
 
   // Quiet in reset
@@ -140,10 +146,14 @@ module cps_sch_chk
       sch_dma_rd_req_valid_o && $stable(
       sch_dma_rd_req_o
   ));
-  // A payload request may give way to a retransmission until the DMA takes it
+  // A payload request may give way to a retransmission until the DMA takes it,
+  // and from then on stays offered unchanged until its ready, whatever
+  // becomes of its item
+  pay_kept_while_taken :
+  assert property (dma_sch_pay_taken_i |-> sch_dma_pay_req_valid_o);
   pay_held :
-  assert property (sch_dma_pay_req_valid_o && !sch_dma_pay_req_ready_i && dma_sch_pay_taken_i |=>
-      sch_dma_pay_req_valid_o && $stable(
+  assert property (dma_sch_pay_taken_i && !sch_dma_pay_req_ready_i ##1 dma_sch_pay_taken_i |->
+      $stable(
       sch_dma_pay_req_o
   ));
   free_held :
@@ -241,6 +251,9 @@ module cps_sch_chk
   // always has its wake slot
   rewind_no_pick :
   assert property (rewind_valid |-> !pick_valid);
+  // The SQD boundary of a doorbell note has no term for a pick in its cycle
+  no_pick_at_note :
+  assert property (pick_valid && note_upd |-> pick_idx != note_upd_idx);
   rewind_hold_or_park :
   assert property (rewind_valid |-> !(rewind.hold && rewind.park));
   park_has_room :
@@ -325,8 +338,18 @@ module cps_sch_chk
   assert property (li_cpl_valid && li_cpl_ready |-> cpl_out == '0);
   cover_local_invalidate :
   cover property (li_cpl_valid && li_cpl_ready);
+
+  // The WQEs behind a local invalidate wait for it, and other QPs send meanwhile
+  no_pick_behind_li :
+  assert property (pick_valid && li_hold |-> pick_idx != li_hold_idx);
+  cover_job_during_li :
+  cover property (li_waiting && sch_txb_req_valid_o && sch_txb_req_ready_i);
   cover_rnr_hold :
   cover property (rewind_valid && rewind.hold);
+  cover_pay_stale_after_take :
+  cover property (pay_stale_free);
+  cover_pay_kept_through_hold :
+  cover property (pay_kept);
   cover_retx_payload :
   cover property (sch_dma_pay_req_valid_o && sch_dma_pay_req_ready_i && sch_dma_pay_req_o.retx);
 
@@ -419,5 +442,13 @@ bind cps_sch cps_sch_chk #(
     .walk_cpl_valid         (walk_cpl_valid),
     .walk_cpl_ready         (walk_cpl_ready),
     .li_cpl_valid           (li_cpl_valid),
-    .li_cpl_ready           (li_cpl_ready)
+    .li_cpl_ready           (li_cpl_ready),
+    .pay_stale_free         (u_issue.tk_free_valid_o & u_issue.pay_owed),
+    .pay_kept               (u_issue.pay_got_q),
+    .note_upd               (u_table.note_upd_q),
+    .note_upd_idx           (u_table.note_upd_idx_q),
+    .pick_idx               (pick_idx),
+    .li_hold                (li_hold_valid),
+    .li_hold_idx            (li_hold_idx),
+    .li_waiting             (u_issue.li_state_q == 3'd2)
 );

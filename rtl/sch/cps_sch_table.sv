@@ -131,7 +131,7 @@ module cps_sch_table
 
     // Early wake of an entry held in place by a timer park
     input logic               wake_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Upper index bits unused in a smaller table
     input logic [ActIdxW-1:0] wake_idx_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -141,7 +141,7 @@ module cps_sch_table
 
     // Live PSN for requester completion; the index field is sized for the
     // largest table
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Upper index bits unused in a smaller table
     input  logic [ActIdxW-1:0] psn_idx_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [   PsnW-1:0] next_psn_o,
@@ -470,7 +470,6 @@ module cps_sch_table
     logic alloc_here;
     logic load_here;
     logic note_here;
-    logic pick_here;
     logic in_progress;
     logic [RingIdxW-1:0] drain_next;
     logic seg_here;
@@ -483,8 +482,9 @@ module cps_sch_table
     assign alloc_here = adm_alloc_valid_i & (adm_alloc_idx_i == EntIdxW'(e));
     assign load_here = adm_load_valid_i & (adm_load_idx_i == EntIdxW'(e));
     assign note_here = note_upd_q & (note_upd_idx_q == EntIdxW'(e));
-    assign pick_here = pick_valid_i & (pick_idx_i == EntIdxW'(e));
-    assign in_progress = mid_wqe[e] | busy[e] | pick_here;
+    // An entry is not picked in the cycle of its note, so the boundary needs
+    // no pick term, and the pick arbiter stays off the path into drain_idx_q
+    assign in_progress = mid_wqe[e] | busy[e];
     assign in_progress_vec[e] = in_progress;
     assign drain_next = send_idx_q[e] + RingIdxW'(in_progress);
     assign seg_here = seg_upd_valid_i & (seg_idx == EntIdxW'(e));

@@ -174,6 +174,82 @@ async def local_invalidate(dut):
 
 
 @cocotb.test()
+async def local_invalidate_in_own_qp(dut):
+    """A local invalidate whose invalidation takes 600 cycles waits in its own QP: RC and UC
+    packets of other QPs are sent meanwhile, the WQE behind it on its QP is sent only after its
+    completion, and a second QP's local invalidate waits for the first to finish."""
+    env = await start(dut, seed=47, inv_lat=(600, 601))
+    rc = env.add_qp(Qp(52, RC, mtu=1, psn=0x100))
+    env.post(rc, SEND, 300)
+    li = env.post(rc, LOCAL_INV, 0, imm=0x0BAD_C0A5)
+    env.post(rc, WRITE, 300)
+    env.ring_doorbell(rc)
+    await settle(env, 0, until=lambda: bool(env.inv_reqs), limit=4000)
+    others = [env.add_qp(Qp(53, RC, mtu=1, psn=0x400)), env.add_qp(Qp(54, UC, mtu=1, psn=0x700))]
+    for length in (1000, 20, 700, 1500):
+        env.post(others[0], WRITE, length)
+    for length in range(100, 1700, 100):
+        env.post(others[1], SEND, length % 300)
+    for qp in others:
+        env.ring_doorbell(qp)
+    late = env.add_qp(Qp(55, UC, mtu=1, psn=0x900))
+    env.post(late, LOCAL_INV, 0, imm=0x0000_77C3)
+    env.post(late, SEND, 40)
+    env.ring_doorbell(late)
+    await settle(env, 50, until=lambda: drained(env, [rc, late] + others), limit=20000)
+    assert len(env.inv_reqs) == 2 and len(env.inv_answers) == 2, \
+        f"{len(env.inv_reqs)} invalidation requests, {len(env.inv_answers)} answers"
+    asked, req = env.inv_reqs[0][0], env.inv_reqs[0][1]
+    answered = env.inv_answers[0]
+    assert req["key"] == li["imm_inv"], f"first invalidation for key {req['key']:#x}"
+    assert env.inv_reqs[1][0] > answered, "the second local invalidate did not wait for the first"
+    during = [j for c, j in env.jobs if asked < c < answered and j["qpn"] in (53, 54)]
+    assert len(during) >= 10, f"only {len(during)} packets of other QPs sent during the invalidation"
+    li_cpl = [c for c, x in env.cpl_at if x["qpn"] == rc.qpn and x["opcode"] == LOCAL_INV]
+    assert li_cpl and li_cpl[0] > answered, "the local invalidate completed before its answer"
+    behind = [c for c, j in env.jobs if j["qpn"] == rc.qpn and j["psn"] >= 0x102]
+    assert behind and min(behind) > li_cpl[0], "the WRITE behind the local invalidate left first"
+    check_tickets(env)
+
+
+@cocotb.test()
+async def payload_kept_through_hold(dut):
+    """The DMA answers payload requests four cycles after taking them, and the invalidations of a
+    QP's local invalidates are answered so that a local invalidate reports to the table in about
+    the cycle of such an answer, when no packet may leave. The packet keeps its ticket and leaves
+    in a later cycle with it."""
+    env = await start(dut, seed=53, pay_lead=4, inv_lat=(2000, 2001))
+    kept = {"cycles": 0}
+
+    async def watch_kept_tickets():
+        while True:
+            await RisingEdge(dut.clk)
+            kept["cycles"] += int(dut.u_issue.pay_got_q.value)
+
+    cocotb.start_soon(watch_kept_tickets())
+    lis = env.add_qp(Qp(56, RC, mtu=1, psn=0x100))
+    for _ in range(6):
+        env.post(lis, LOCAL_INV, 0, imm=0x0000_11A5)
+    busy = env.add_qp(Qp(57, RC, mtu=1, psn=0x300))
+    for _ in range(24):
+        env.post(busy, WRITE, 1000)
+    offsets = [2, 1, 3, 0, 2, 1]
+
+    def answer_near_ready(refused):
+        # The report follows the answer by two cycles when the completion is taken at once
+        if env.inv_due is not None and env.inv_due > env.cycle + 8 and not refused and offsets:
+            env.inv_due = env.cycle + env.pay_lead - offsets.pop(0)
+
+    env.on_pay_take = answer_near_ready
+    env.ring_doorbell(busy)
+    env.ring_doorbell(lis)
+    await settle(env, 50, until=lambda: drained(env, [busy]) and not lis.exp_cpls, limit=40000)
+    assert len(env.inv_answers) == 6, f"{len(env.inv_answers)} invalidations answered"
+    assert kept["cycles"] > 0, "no answer came while a hold kept its packet back"
+    check_tickets(env)
+
+
+@cocotb.test()
 async def read_and_atomics(dut):
     """READ requests with RETH and atomics with AtomicETH; they wait for their responses."""
     env = await start(dut, seed=5)
@@ -1108,6 +1184,57 @@ async def recreate_while_leaving(dut):
     assert other.req["active"] == 0 and other.req["next_psn"] != 0x500, \
         f"the exit did not write the send state back: {other.req}"
     await settle(env, 50)
+    check_tickets(env)
+
+
+@cocotb.test()
+async def payload_taken_then_stale(dut):
+    """The DMA takes a payload request three cycles before its ready, and the QP's epoch moves in
+    between. The request stays offered until its ready, and the ticket it gets comes back on the
+    free port instead of in a job. Some captures end without a ready, after which the scheduler may
+    withdraw the request. Another QP then runs to the end on a whole ticket pool."""
+    env = await start(dut, seed=43, pay_lead=3, pay_reject=0.2)
+    qp = env.add_qp(Qp(92, RC, mtu=1, psn=0x600))
+    for _ in range(8):
+        env.post(qp, WRITE, 1000)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) >= 3, limit=4000)
+    moved = {}
+
+    def move_epoch(refused):
+        if moved or refused:
+            return
+        moved["cycle"] = env.cycle
+        env.auto_ack = False
+        qp.ignore_jobs = True
+        epoch = qp.common["epoch"]
+        qp.old_epochs.add(epoch)
+        qp.common["epoch"] = (epoch + 1) & 0xFF
+        env.epoch_notes.append(EPOCH.pack(qpn=qp.qpn, epoch=qp.common["epoch"]))
+
+    env.on_pay_take = move_epoch
+    await settle(env, 0, until=lambda: bool(moved), limit=2000)
+    env.on_pay_take = None
+    await settle(env, 0, until=lambda: env.pay_check is None, limit=20)
+    answered = [(c, t) for c, t in env.pay_given if c > moved["cycle"]]
+    assert answered, "the request taken across the epoch note was not answered"
+    cycle, ticket = answered[0]
+    assert cycle == moved["cycle"] + 3, f"answer at cycle {cycle}, taken at {moved['cycle']}"
+    await settle(env, 0, until=lambda: any(c >= cycle and t == ticket for c, t in env.freed_at),
+                 limit=500)
+    assert not any(c >= cycle and j["pay_ticket"] == ticket and j["pay_src"] == 1
+                   for c, j in env.jobs), f"ticket {ticket} of a stale item reached a job"
+    await settle(env, 50, until=lambda: not qp.pinned, limit=6000)
+
+    other = env.add_qp(Qp(93, RC, mtu=2, psn=0x900))
+    for length in (3000, 100, 1500):
+        env.post(other, WRITE, length)
+        env.post(other, SEND, length // 2)
+    env.auto_ack = True
+    env.ring_doorbell(other)
+    await settle(env, 10, until=lambda: drained(env, [other]), limit=8000)
+    await settle(env, 10, until=lambda: idle_exit_done(env, [other]), limit=6000)
+    assert env.pay_takes > 5, f"only {env.pay_takes} captures"
     check_tickets(env)
 
 
