@@ -28,7 +28,7 @@ module cps_cqe
     input  cqe_req_t                    rsp_cqe_req_i,
     input  logic     [     RspSeqW-1:0] rsp_cqe_handed_i,
     input  logic     [     RspSeqW-1:0] rsp_cqe_done_i,
-    input  logic     [             1:0] rsp_cqe_queued_i,
+    input  logic     [             2:0] rsp_cqe_queued_i,
     input  logic                        rqc_cqe_req_valid_i,
     output logic                        rqc_cqe_req_ready_o,
     input  cqe_req_t                    rqc_cqe_req_i,
@@ -361,6 +361,7 @@ module cps_cqe
     cqe            = '0;
     cqe.owner      = owner;
     cqe.pkey_index = queue_head.pkey_index;
+    cqe.place_tag  = queue_head.place_tag;
     cqe.sl         = queue_head.sl;
     cqe.slid       = queue_head.slid;
     cqe.src_qp     = queue_head.src_qp;

@@ -31,7 +31,7 @@ module cps_cqe_flush
     // Responder placement progress, and its CQEs taken by the intake
     input logic [RspSeqW-1:0] rsp_handed_i,
     input logic [RspSeqW-1:0] rsp_done_i,
-    input logic [        1:0] rsp_queued_i,
+    input logic [        2:0] rsp_queued_i,
     input logic               rsp_take_i,
 
     // Send CQEs still queued in requester completion, and its CQEs taken
@@ -117,7 +117,7 @@ module cps_cqe_flush
   logic         [ RspSeqW-1:0] rsp_behind;
   logic                        rsp_caught_up;
   logic                        rsp_seen_q;
-  logic         [         1:0] rsp_ahead_q;
+  logic         [         2:0] rsp_ahead_q;
   logic                        recv_start;
 
   assign req_take      = req_valid_o && req_ready_i;
@@ -218,7 +218,7 @@ module cps_cqe_flush
       rsp_seen_q <= 1'b0;
     end else if (!rsp_seen_q) begin
       rsp_seen_q  <= rsp_caught_up;
-      rsp_ahead_q <= rsp_queued_i - 2'(rsp_take_i);
+      rsp_ahead_q <= rsp_queued_i - 3'(rsp_take_i);
     end else if (rsp_take_i && rsp_ahead_q != '0) begin
       rsp_ahead_q <= rsp_ahead_q - 1'b1;
     end

@@ -127,6 +127,9 @@ module cps_dma
     // Host error counts, reads in row 0 and writes in row 1
     output logic [1:0][NumCounters-1:0] dma_dbc_cnt_inc_o,
 
+    // Responder's failed receive CQE numbers
+    input logic [CqeNums-1:0] rsp_dma_cqe_failed_i,
+
     // Invalidation fence
     input  logic mtt_dma_fence_valid_i,
     output logic mtt_dma_fence_ready_o,
@@ -603,6 +606,7 @@ module cps_dma
       .fenced_client_o (fenced_client),
       .fenced_cookie_o (fenced_cookie),
       .fenced_waiting_o(fenced_waiting),
+      .cqe_failed_i    (rsp_dma_cqe_failed_i),
       .m_axi_awvalid_o (m_axi_awvalid_o),
       .m_axi_awready_i (m_axi_awready_i),
       .m_axi_awid_o    (m_axi_awid_o),

@@ -7,7 +7,9 @@
 // data beat. Bursts of plain writes go to AXI in the order they were made.
 // A fenced write is one half line; it is parked in a RAM with the plain
 // ring's tail at its acceptance, released in order once the data head has
-// passed that point, and sent ahead of the plain bursts made later.
+// passed that point, and sent ahead of the plain bursts made later. A receive
+// CQE released from the park takes status 4 if the responder marked its number
+// failed, which it does within a cycle of the B response of such a write.
 module cps_dma_wr
   import cps_pkg::*;
   import cps_dma_int_pkg::*;
@@ -44,6 +46,9 @@ module cps_dma_wr
     output logic [ WrClientW-1:0] fenced_client_o,
     output logic [DmaCookieW-1:0] fenced_cookie_o,
     output logic [  ParkIdxW+1:0] fenced_waiting_o,
+
+    // Responder's failed CQE numbers
+    input logic [CqeNums-1:0] cqe_failed_i,
 
     // AXI write address and data
     output logic                 m_axi_awvalid_o,
@@ -150,6 +155,13 @@ module cps_dma_wr
   logic         [    WrSeqW-1:0] mark_q;
   logic                          upper_q;
   logic         [ WrClientW-1:0] grant_index_q;
+
+  // Receive CQE check
+  cqe_t                          head_cqe;
+  logic                          head_is_cqe;
+  logic                          head_checked_q;
+  logic                          head_failed_q;
+  cqe_t                          out_cqe;
 
   // AW choice and W order
   logic                          aw_pick_valid;
@@ -486,16 +498,43 @@ module cps_dma_wr
 
   assign fenced_waiting_o = fenced_waiting_q;
 
+  // The head's CQE number is looked up once it is released, a cycle before it
+  // may go, so that a B response taken just before the release has been seen
+  assign head_cqe = cqe_t'(park_head.data);
+  assign head_is_cqe = (park_head.client == WrClientW'(WrCqe)) && (park_head.strb == '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_checked_q <= 1'b0;
+      head_failed_q  <= 1'b0;
+    end else begin
+      head_checked_q <= park_head_valid_q && (park_release_q != park_pop_q) && !park_pop;
+      head_failed_q  <= head_is_cqe && head_cqe.place_tag.valid &&
+          cqe_failed_i[head_cqe.place_tag.num];
+    end
+  end
+
+  always_comb begin
+    out_cqe = head_cqe;
+    if (head_is_cqe) begin
+      out_cqe.place_tag = '0;
+      if (head_failed_q) begin
+        out_cqe.status    = StLocProtErr;
+        out_cqe.inv_valid = 1'b0;
+      end
+    end
+  end
+
   // The released head takes a fenced ring entry at its AW
-  assign fenced_go = park_head_valid_q && !park_head_sent_q && (park_release_q != park_pop_q) &&
-      fenced_ready_i;
+  assign fenced_go = park_head_valid_q && head_checked_q && !park_head_sent_q &&
+      (park_release_q != park_pop_q) && fenced_ready_i;
 
   assign fenced_aw.fenced = 1'b1;
   assign fenced_aw.entry = fenced_entry_i;
   assign fenced_aw.line = park_head.line;
   assign fenced_aw.len = '0;
   assign fenced_aw.last_burst = 1'b1;
-  assign fenced_w.data = park_head.upper ? {park_head.data, HalfW'(0)} : {HalfW'(0), park_head.data};
+  assign fenced_w.data = park_head.upper ? {out_cqe, HalfW'(0)} : {HalfW'(0), out_cqe};
   assign fenced_w.strb = park_head.upper ? {park_head.strb, HalfBytes'(0)} :
       {HalfBytes'(0), park_head.strb};
   assign fenced_w.last = 1'b1;

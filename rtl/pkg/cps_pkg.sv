@@ -525,11 +525,24 @@ package cps_pkg;
     logic [63:0] laddr;
   } recv_wqe_t;
 
+  // Receive CQE number of the responder, which the DMA looks up when the CQE
+  // write leaves its park, so that a placement write failed after the CQE was
+  // handed on still gives it status 4. The tag rides in reserved CQE bits and
+  // is zeroed before the write.
+  localparam int unsigned CqeNumW = 7;
+  localparam int unsigned CqeNums = 1 << CqeNumW;
+
+  typedef struct packed {
+    logic valid;
+    logic [CqeNumW-1:0] num;
+  } place_tag_t;
+
   // CQE (32 B). The owner bit flips on every pass of the ring.
   typedef struct packed {
     logic owner;
     logic [6:0] rsvd0;
-    logic [71:0] rsvd1;
+    logic [63:0] rsvd1;
+    place_tag_t place_tag;
     logic [3:0] rsvd2;
     logic [PkeyIdxW-1:0] pkey_index;
     logic [3:0] sl;
@@ -1085,6 +1098,7 @@ package cps_pkg;
     logic [LidW-1:0] slid;
     logic [3:0] sl;
     logic [PkeyIdxW-1:0] pkey_index;
+    place_tag_t place_tag;
   } cqe_req_t;
 
   typedef struct packed {

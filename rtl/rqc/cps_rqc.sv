@@ -455,7 +455,9 @@ module cps_rqc
   /* verilator lint_off PINCONNECTEMPTY */
   // Jobs carry no CQE, error or invalidation, only their QPN. A failed write
   // comes back from the error queue with that QPN.
-  cps_rsp_place u_place (
+  cps_rsp_place #(
+      .Receive(1'b0)
+  ) u_place (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .job_valid_i             (place_valid),
@@ -486,6 +488,9 @@ module cps_rqc
       .err_o                   (place_fail),
       .job_done_o              (),
       .cqe_count_o             (),
+      .side_taken_o            (),
+      .ordered_i               (1'b0),
+      .rsp_cqe_failed_o        (),
       .fail_pending_o          (place_fail_pending),
       .rsp_mtt_used_o          (place_mtt_used),
       .mtt_rsp_inv_rsp_valid_i (1'b0),

@@ -98,7 +98,9 @@ module cps_rsp
     // Placement progress, for the completion unit's receive flush
     output logic            [    RspSeqW-1:0] rsp_cqe_handed_o,
     output logic            [    RspSeqW-1:0] rsp_cqe_done_o,
-    output logic            [            1:0] rsp_cqe_queued_o,
+    output logic            [            2:0] rsp_cqe_queued_o,
+    // Failed placement of every receive CQE number, read by the DMA
+    output logic            [    CqeNums-1:0] rsp_dma_cqe_failed_o,
     // SRQ limit events
     output logic                              rsp_cqe_srq_valid_o,
     input  logic                              rsp_cqe_srq_ready_i,
@@ -126,10 +128,13 @@ module cps_rsp
   localparam int unsigned JobDepth = 4;
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam int unsigned InvSlots = 2;
-  localparam int unsigned CqeDepth = 3;
+  localparam int unsigned CqeDepth = 2;
 
   logic inv_room;
   logic cqe_room;
+  logic side_hit;
+  logic side_taken;
+  logic ordered;
   logic inv_push_valid;
   mtt_inv_req_t inv_push;
   logic [QpnW-1:0] inv_check_qpn;
@@ -361,6 +366,7 @@ module cps_rsp
       .rsp_mtt_drop_o     (rsp_mtt_drop_o),
       .inv_room_i         (inv_room),
       .cqe_room_i         (cqe_room),
+      .side_hit_i         (side_hit),
       .inv_push_valid_o   (inv_push_valid),
       .inv_push_o         (inv_push),
       .inv_check_qpn_o    (inv_check_qpn),
@@ -377,18 +383,23 @@ module cps_rsp
 
   // Invalidations waiting for the translation unit
   cps_rsp_inv #(
-      .Slots   (InvSlots),
-      .CqeDepth(CqeDepth)
+      .Slots(InvSlots)
   ) u_inv (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .push_valid_i           (inv_push_valid),
       .push_req_i             (inv_push),
       .push_qpn_i             (head_desc.qpn),
-      .cqe_handed_i           (place_push_valid && place_push_ready && place_push.cqe_valid),
+      .side_push_i            (place_push_valid && place_push_ready && place_push.cqe_valid &&
+                               (place_push.inv_wait || place_push.cqe_side)),
+      .side_push_qpn_i        (place_push.cqe.qpn),
+      .side_taken_i           (side_taken),
       .inv_taken_i            (inv_taken),
+      .note_valid_i           (dbc_epoch_note_valid_i),
+      .ordered_o              (ordered),
       .inv_room_o             (inv_room),
       .cqe_room_o             (cqe_room),
+      .side_hit_o             (side_hit),
       .check_qpn_i            (inv_check_qpn),
       .check_key_i            (inv_check_key),
       .check_hit_o            (inv_check_hit),
@@ -613,6 +624,9 @@ module cps_rsp
       .err_o                   (rsp_dbc_err_o),
       .job_done_o              (place_done),
       .cqe_count_o             (rsp_cqe_queued_o),
+      .side_taken_o            (side_taken),
+      .ordered_i               (ordered),
+      .rsp_cqe_failed_o        (rsp_dma_cqe_failed_o),
       .fail_pending_o          (),
       .rsp_mtt_used_o          (rsp_mtt_used_o),
       .mtt_rsp_inv_rsp_valid_i (mtt_rsp_inv_rsp_valid_i),

@@ -67,6 +67,7 @@ module cps_rsp_ctl
     // Invalidations by SENDs with Invalidate
     input  logic                           inv_room_i,
     input  logic                           cqe_room_i,
+    input  logic                           side_hit_i,
     output logic                           inv_push_valid_o,
     output mtt_inv_req_t                   inv_push_o,
     output logic         [       QpnW-1:0] inv_check_qpn_o,
@@ -202,6 +203,7 @@ module cps_rsp_ctl
       .key_blocked_i  (key_blocked_q),
       .inv_room_i     (inv_room_i),
       .cqe_room_i     (cqe_room_i),
+      .side_hit_i     (side_hit_i),
       .wqe_key_o      (wqe_key),
       .wqe_loc_o      (wqe_loc),
       .mtt_req_o      (mtt_need),

@@ -35,11 +35,13 @@ module cps_rsp_decide
     input  logic                         abandon_i,
     input  logic                         abandon_flush_i,
     input  logic       [   RingIdxW-1:0] rq_ci_i,
-    // Pending invalidations: the key is being invalidated for this QP, and
-    // whether another invalidation or receive CQE may be handed off
+    // Pending invalidations: the key is being invalidated for this QP, whether
+    // another invalidation or a CQE set aside may be handed off, and whether
+    // this QP's CQEs are set aside behind one
     input  logic                         key_blocked_i,
     input  logic                         inv_room_i,
     input  logic                         cqe_room_i,
+    input  logic                         side_hit_i,
     // WQE and key check
     output rwqe_key_t                    wqe_key_o,
     output ring_loc_t                    wqe_loc_o,
@@ -374,12 +376,12 @@ module cps_rsp_decide
     end
   end
 
-  // While an invalidation waits, a packet that would add a receive CQE or
-  // another invalidation beyond the room is refused with no state change: an
-  // RNR NAK on RC, a silent drop on UC and UD
+  // A packet that would add an invalidation or a CQE set aside beyond the room
+  // is refused with no state change: an RNR NAK on RC, a silent drop on UC and
+  // UD. CQEs of other QPs never wait for an invalidation.
   assign makes_cqe = ((checked_outcome == OutAccept) && ends && (is_send || has_imm)) ||
       (checked_outcome == OutLength) || (checked_outcome == OutProtection) || abandon_flush_i;
-  assign refuse = state_ok && ((makes_cqe && !cqe_room_i) ||
+  assign refuse = state_ok && ((makes_cqe && (side_hit_i || has_inv) && !cqe_room_i) ||
       ((checked_outcome == OutAccept) && has_inv && !inv_room_i));
   assign final_outcome = !refuse ? checked_outcome : is_rc ? OutRnrNak : OutHold;
 
@@ -528,11 +530,13 @@ module cps_rsp_decide
     next_place.cqe.sl = desc.sl;
     next_place.cqe.pkey_index = qpc_i.common.pkey_index;
     next_place.err.qpn = desc.qpn;
+    next_place.cqe_side = side_hit_i;
 
     unique case (final_outcome)
       OutAccept: begin
         next_place.cqe_valid = ends && (is_send || has_imm);
         next_place.inv_wait  = has_inv;
+        next_place.msg_end   = ends;
       end
       OutLength: begin
         next_place.cqe_valid    = 1'b1;

@@ -1,13 +1,12 @@
 // Responder: invalidations of SENDs with Invalidate that wait for the translation unit.
 // The lock stage queues a request here as it hands the SEND off and never waits for the
 // invalidation engine. Until the engine accepts a request, later packets of the same QP that
-// name its key index see the key as invalid. The counts below tell the lock stage whether it
-// may hand off another invalidation or receive CQE without placement ever waiting on one.
+// name its key index see the key as invalid. The room below tells the lock stage whether it
+// may hand off another invalidation or a CQE that placement sets aside.
 module cps_rsp_inv
   import cps_pkg::*;
 #(
-    parameter int unsigned Slots    = 2,
-    parameter int unsigned CqeDepth = 3
+    parameter int unsigned Slots = 2
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
@@ -15,12 +14,19 @@ module cps_rsp_inv
     input  logic                    push_valid_i,
     input  mtt_inv_req_t            push_req_i,
     input  logic         [QpnW-1:0] push_qpn_i,
-    input  logic                    cqe_handed_i,
+    // CQEs set aside in placement: hand-offs and those that have left
+    input  logic                    side_push_i,
+    input  logic         [QpnW-1:0] side_push_qpn_i,
+    input  logic                    side_taken_i,
     // Receive CQEs that waited for an answer and have left placement
     input  logic                    inv_taken_i,
-    // Room for the lock stage
+    // QPs whose epoch the command unit moved
+    input  logic                    note_valid_i,
+    output logic                    ordered_o,
+    // Room for the lock stage, and whether its QP has CQEs set aside
     output logic                    inv_room_o,
     output logic                    cqe_room_o,
+    output logic                    side_hit_o,
     // Key check of a later packet of the QP
     input  logic         [QpnW-1:0] check_qpn_i,
     // The key byte does not take part, because a region is named by its index
@@ -35,7 +41,6 @@ module cps_rsp_inv
 );
 
   localparam int unsigned SlotW = $clog2(Slots + 1);
-  localparam int unsigned CqeSeqW = 4;
 
   typedef struct packed {
     mtt_inv_req_t req;
@@ -101,48 +106,84 @@ module cps_rsp_inv
 
   // ---------------------------------------------------------------------------
   // Room. An invalidation is held from its hand-off until its CQE leaves
-  // placement. The CQE queue is in order, so once the oldest held CQE
-  // reaches its head, everything behind it must fit there: the lock stage
-  // hands off a CQE behind it only while fewer than CqeDepth are.
+  // placement. Its CQE and every later CQE of its QP are set aside in
+  // placement until then, and the list below holds the QP of each from its
+  // hand-off, in order, so it also tells the lock stage which CQEs to set
+  // aside.
   // ---------------------------------------------------------------------------
   logic [SlotW-1:0] held_q;
-  logic [CqeSeqW-1:0] handed_q;
-  logic [CqeSeqW-1:0] oldest_seq;
-  logic [CqeSeqW-1:0] behind;
-  logic seq_pop_valid;
+  logic [Slots-1:0][QpnW-1:0] side_qpn_q;
+  logic [Slots-1:0] side_valid_q;
+  logic [Slots-1:0][QpnW-1:0] side_qpn_d;
+  logic [Slots-1:0] side_valid_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q   <= '0;
-      handed_q <= '0;
+      held_q <= '0;
     end else begin
       held_q <= held_q + SlotW'(push_valid_i) - SlotW'(inv_taken_i);
-      if (cqe_handed_i) begin
-        handed_q <= handed_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    side_qpn_d   = side_qpn_q;
+    side_valid_d = side_valid_q;
+    if (side_taken_i) begin
+      side_valid_d = side_valid_q >> 1;
+      for (int i = 0; i < Slots - 1; i++) begin
+        side_qpn_d[i] = side_qpn_q[i+1];
+      end
+    end
+    if (side_push_i) begin
+      for (int i = Slots - 1; i >= 0; i--) begin
+        if (!side_valid_d[i] && (i == 0 || side_valid_d[i-1])) begin
+          side_qpn_d[i] = side_push_qpn_i;
+        end
+      end
+      side_valid_d = (side_valid_d << 1) | Slots'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_valid_q <= '0;
+    end else begin
+      side_valid_q <= side_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (side_push_i || side_taken_i) begin
+      side_qpn_q <= side_qpn_d;
+    end
+  end
+
+  always_comb begin
+    side_hit_o = 1'b0;
+    for (int i = 0; i < Slots; i++) begin
+      if (side_valid_q[i] && side_qpn_q[i] == check_qpn_i) begin
+        side_hit_o = 1'b1;
       end
     end
   end
 
-  // Sequence number of each held invalidation's CQE
-  /* verilator lint_off PINCONNECTEMPTY */
-  cps_fifo #(
-      .Width(CqeSeqW),
-      .Depth(Slots)
-  ) u_seq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(push_valid_i),
-      .push_ready_o(),
-      .push_data_i (handed_q),
-      .pop_valid_o (seq_pop_valid),
-      .pop_ready_i (inv_taken_i),
-      .pop_data_o  (oldest_seq),
-      .count_o     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign cqe_room_o = !side_valid_q[Slots-1];
+  assign inv_room_o = (held_q < SlotW'(Slots));
 
-  assign behind = handed_q - oldest_seq;
-  assign cqe_room_o = !seq_pop_valid || (behind < CqeSeqW'(CqeDepth));
-  assign inv_room_o = (held_q < SlotW'(Slots)) && cqe_room_o;
+  // Strict order while a QP with CQEs set aside has had its epoch moved, so
+  // that a flush of its receive queue comes after them
+  logic ordered_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ordered_q <= 1'b0;
+    end else if (note_valid_i && side_valid_q != '0) begin
+      ordered_q <= 1'b1;
+    end else if (side_valid_q == '0) begin
+      ordered_q <= 1'b0;
+    end
+  end
+
+  assign ordered_o = ordered_q;
 
 endmodule

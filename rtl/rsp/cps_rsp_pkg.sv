@@ -118,12 +118,24 @@ package cps_rsp_pkg;
     logic [HostAddrW-1:0] seg1_addr;
     logic [PktLenW-1:0] seg1_len;
     logic grh;
+    logic msg_end;
     logic cqe_valid;
     logic inv_wait;
+    logic cqe_side;
     cqe_req_t cqe;
     logic err_valid;
     qp_err_req_t err;
   } place_job_t;
+
+  // Placement write tags, as many as the DMA's plain ring holds writes
+  localparam int unsigned WrTagW = 5;
+
+  // Receive CQE waiting in placement, with the number that links its writes
+  typedef struct packed {
+    logic inv_wait;
+    logic [CqeNumW-1:0] num;
+    cqe_req_t cqe;
+  } held_cqe_t;
 
   // Placement jobs are numbered so that a READ or atomic can wait for the
   // placement writes handed off before it

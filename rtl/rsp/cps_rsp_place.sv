@@ -6,15 +6,16 @@
 // read. The completion is queued only after the last beat of the message went
 // to the DMA, and the completion unit's CQE write is fenced behind every
 // earlier non-fenced write, so the CQE never passes its data. The CQE of a
-// SEND with Invalidate waits at the head of that queue for its answer, while
-// placement goes on with later jobs.
+// SEND with Invalidate waits aside for its answer (cps_rsp_cqeq), while
+// placement and the CQEs of other QPs go on.
 module cps_rsp_place
   import cps_pkg::*;
   import cps_rsp_pkg::*;
 #(
+    parameter  bit          Receive   = 1'b1,
     parameter  int unsigned CqeDepth  = 2,
     parameter  int unsigned InvSlots  = 2,
-    localparam int unsigned CqeCountW = $clog2(CqeDepth + 1)
+    localparam int unsigned CqeCountW = $clog2(CqeDepth + InvSlots + 1)
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -54,6 +55,9 @@ module cps_rsp_place
     output qp_err_req_t                    err_o,
     output logic                           job_done_o,
     output logic          [ CqeCountW-1:0] cqe_count_o,
+    output logic                           side_taken_o,
+    input  logic                           ordered_i,
+    output logic          [   CqeNums-1:0] rsp_cqe_failed_o,
     // A failed write not yet in the error queue, or an error still queued
     output logic                           fail_pending_o,
     // Translations handed to the DMA, and the invalidation answers
@@ -77,8 +81,6 @@ module cps_rsp_place
   } place_state_e;
 
   localparam int unsigned Pieces = 4;
-  localparam int unsigned WrTags = 32;
-  localparam int unsigned WrTagW = $clog2(WrTags);
   localparam int unsigned PieceIdxW = $clog2(Pieces);
 
   typedef struct packed {
@@ -88,62 +90,62 @@ module cps_rsp_place
     logic [BeatOffW-1:0]   src_off;
   } piece_t;
 
-  place_state_e                            state_q;
+  place_state_e                  state_q;
   // The atomic hold is settled before a job gets here, and the segments of
   // the job in hand live on as its pieces
   /* verilator lint_off UNUSEDSIGNAL */
-  place_job_t                              job_q;
+  place_job_t                    job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  piece_t       [    Pieces-1:0]           piece_q;
-  logic         [ PieceIdxW-1:0]           piece_idx_q;
-  logic         [RxBufAddrW-1:0]           rd_word_q;
-  logic         [    OffW-1-6:0]           rd_left_q;
-  logic         [DmaCookieW-1:0]           cookie_q;
+  piece_t       [    Pieces-1:0] piece_q;
+  logic         [ PieceIdxW-1:0] piece_idx_q;
+  logic         [RxBufAddrW-1:0] rd_word_q;
+  logic         [    OffW-1-6:0] rd_left_q;
+  logic         [DmaCookieW-1:0] cookie_q;
 
-  // Write tags
-  logic         [    WrTagW-1:0]           issue_tag;
-  logic         [    WrTags-1:0]           head_marks;
-  logic         [    WrTags-1:0][QpnW-1:0] wr_qpn_q;
-  logic         [    WrTags-1:0]           wr_gone_q;
-  logic         [    WrTags-1:0]           fail_post_q;
-  logic         [    WrTags-1:0]           fail_mark_q;
-  logic         [    WrTagW-1:0]           done_tag;
-  logic                                    issue;
-  logic                                    done_failed;
-  logic         [    WrTagW-1:0]           post_tag;
-  logic                                    fail_valid;
+  // Write tags and CQEs
+  logic         [    WrTagW-1:0] issue_tag;
+  logic                          issue;
+  logic                          issue_block;
+  logic                          post_cqe;
+  logic                          post_err;
+  logic                          inv_err;
+  logic         [      QpnW-1:0] inv_err_qpn;
+  logic                          inv_err_room;
+  logic         [   CqeNumW-1:0] push_num;
+  logic         [   CqeNums-1:0] cqe_failed;
+  logic                          fail_valid;
+  logic         [      QpnW-1:0] fail_qpn;
 
-  piece_t                                  piece;
-  logic         [    Pieces-1:0]           piece_left;
-  logic         [ PieceIdxW-1:0]           piece_next;
+  piece_t                        piece;
+  logic         [    Pieces-1:0] piece_left;
+  logic         [ PieceIdxW-1:0] piece_next;
   // Only the beat count, the upper bits of the span, is kept
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [      OffW-1:0]           seg_span;
+  logic         [      OffW-1:0] seg_span;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                    rd_fire;
-  logic         [           1:0]           rd_pipe_q;
-  logic         [           1:0]           rd_last_pipe_q;
-  logic         [BeatCountW-1:0]           beat_count;
-  logic                                    beat_credit;
+  logic                          rd_fire;
+  logic         [           1:0] rd_pipe_q;
+  logic         [           1:0] rd_last_pipe_q;
+  logic         [BeatCountW-1:0] beat_count;
+  logic                          beat_credit;
   // Reads are credited against the beat FIFO, so a push always finds room
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                    beat_push_ready;
+  logic                          beat_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                    beat_pop_valid;
-  dma_wr_beat_t                            beat_push;
-  logic         [     BeatW-1:0]           beat_pop_bits;
-  logic                                    pipe_empty;
+  logic                          beat_pop_valid;
+  dma_wr_beat_t                  beat_push;
+  logic         [     BeatW-1:0] beat_pop_bits;
+  logic                          pipe_empty;
 
-  logic                                    fail_push;
-  logic                                    inv_fail_push;
-  qp_err_req_t                             err_push_data;
-  logic                                    cqe_push_ready;
-  logic                                    err_push_ready;
-  logic                                    post_done;
+  logic                          fail_push;
+  qp_err_req_t                   err_push_data;
+  logic                          cqe_push_ready;
+  logic                          err_push_ready;
+  logic                          post_done;
   // Occupancy of the error queue is not needed, ready says enough
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [           1:0]           err_count;
+  logic         [           1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -152,8 +154,8 @@ module cps_rsp_place
   // the first. The GRH takes the first 40 bytes of the translated range, which
   // may end in either segment.
   // ---------------------------------------------------------------------------
-  piece_t       [    Pieces-1:0]           new_pieces;
-  logic         [ PieceIdxW-1:0]           new_first;
+  piece_t       [    Pieces-1:0] new_pieces;
+  logic         [ PieceIdxW-1:0] new_first;
 
   always_comb begin
     logic [   PktLenW-1:0] grh0_len;
@@ -229,7 +231,7 @@ module cps_rsp_place
     rsp_dma_wr_req_o.fence   = 1'b0;
     rsp_dma_wr_req_o.cookie  = cookie_q;
   end
-  assign rsp_dma_wr_req_valid_o = (state_q == PlReq) && !fail_post_q[issue_tag];
+  assign rsp_dma_wr_req_valid_o = (state_q == PlReq) && !issue_block;
 
   // ---------------------------------------------------------------------------
   // Receive buffer reads, credited against the beat FIFO
@@ -274,211 +276,104 @@ module cps_rsp_place
   // ---------------------------------------------------------------------------
   // Completion and error queues
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic              inv_wait;
-    logic [WrTagW-1:0] end_tag;
-    cqe_req_t          cqe;
-  } held_cqe_t;
+  assign post_cqe = (state_q == PlPost) && job_q.cqe_valid && (err_push_ready || !job_q.err_valid);
+  assign post_err = (state_q == PlPost) && job_q.err_valid && (cqe_push_ready || !job_q.cqe_valid);
 
-  logic                              head_valid;
-  held_cqe_t                         head;
-  logic      [$bits(held_cqe_t)-1:0] head_bits;
-  logic                              head_go;
-  logic                              cqe_pop;
-  logic                              answer_valid;
-  logic                              answer_ok;
-  logic                              head_inv_bad;
-
-  cps_fifo #(
-      .Width($bits(held_cqe_t)),
-      .Depth(CqeDepth)
-  ) u_cqe (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(state_q == PlPost && job_q.cqe_valid && (err_push_ready || !job_q.err_valid)),
-      .push_ready_o(cqe_push_ready),
-      .push_data_i (held_cqe_t'{inv_wait: job_q.inv_wait, end_tag: issue_tag, cqe: job_q.cqe}),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (cqe_pop),
-      .pop_data_o  (head_bits),
-      .count_o     (cqe_count_o)
+  cps_rsp_cqeq #(
+      .CqeDepth (CqeDepth),
+      .SideDepth(InvSlots)
+  ) u_cqeq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push_valid_i   (post_cqe),
+      .push_ready_o   (cqe_push_ready),
+      .push_side_i    (job_q.inv_wait || job_q.cqe_side),
+      .push_inv_wait_i(job_q.inv_wait),
+      .push_cqe_i     (job_q.cqe),
+      .push_num_o     (push_num),
+      .inv_rsp_valid_i(mtt_rsp_inv_rsp_valid_i),
+      .inv_rsp_ok_i   (mtt_rsp_inv_rsp_i.ok),
+      .inv_taken_o    (inv_taken_o),
+      .inv_err_o      (inv_err),
+      .inv_err_qpn_o  (inv_err_qpn),
+      .inv_err_room_i (inv_err_room),
+      .ordered_i      (ordered_i),
+      .cqe_failed_i   (cqe_failed),
+      .cqe_valid_o    (cqe_valid_o),
+      .cqe_ready_i    (cqe_ready_i),
+      .cqe_o          (cqe_o),
+      .side_taken_o   (side_taken_o),
+      .count_o        (cqe_count_o)
   );
 
-  // Invalidation answers come in request order, which is the order of their
-  // CQEs here. One may come before its CQE is queued.
-  /* verilator lint_off PINCONNECTEMPTY */
-  cps_fifo #(
-      .Width(1),
-      .Depth(InvSlots)
-  ) u_answers (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(mtt_rsp_inv_rsp_valid_i),
-      .push_ready_o(),
-      .push_data_i (mtt_rsp_inv_rsp_i.ok),
-      .pop_valid_o (answer_valid),
-      .pop_ready_i (inv_taken_o),
-      .pop_data_o  (answer_ok),
-      .count_o     ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // A failed invalidation turns its CQE into a remote invalid request and
-  // moves the QP to ERR, so it also needs the error queue to itself
-  assign head = held_cqe_t'(head_bits);
-  assign head_inv_bad = head.inv_wait && !answer_ok;
-  assign head_go = head_valid && (!head.inv_wait || answer_valid) &&
-      (!head_inv_bad || inv_fail_push);
-  assign cqe_valid_o = head_go;
-  assign cqe_pop = head_go && cqe_ready_i;
-
-  // The request must not change while it is offered, so a failure seen
-  // after the first offer no longer reaches it
-  logic offered_q;
-  logic offered_failed_q;
-  logic head_failed;
-
-  assign head_failed = offered_q ? offered_failed_q : (head_marks != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offered_q        <= 1'b0;
-      offered_failed_q <= 1'b0;
-    end else begin
-      offered_q        <= head_go && !cqe_ready_i;
-      offered_failed_q <= head_failed;
-    end
-  end
-  assign inv_taken_o = cqe_pop && head.inv_wait;
-
-  always_comb begin
-    cqe_o = head.cqe;
-    if (head_inv_bad) begin
-      cqe_o.status    = StRemInvReqErr;
-      cqe_o.inv_valid = 1'b0;
-    end
-    // A failed write of the message outranks a failed invalidation
-    if (head_failed && head.cqe.status == StSuccess) begin
-      cqe_o.status    = StLocProtErr;
-      cqe_o.inv_valid = 1'b0;
-    end
-  end
+  // Failures of placement writes come first, then those of invalidations
+  assign fail_push = fail_valid && !(state_q == PlPost && job_q.err_valid);
+  assign inv_err_room = err_push_ready && !(state_q == PlPost && job_q.err_valid) && !fail_valid;
 
   cps_fifo #(
       .Width($bits(qp_err_req_t)),
       .Depth(2)
   ) u_err (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid_i((state_q == PlPost && job_q.err_valid && (cqe_push_ready || !job_q.cqe_valid)) ||
-                    fail_push || (inv_fail_push && cqe_ready_i)),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(post_err || fail_push || (inv_err && cqe_ready_i)),
       .push_ready_o(err_push_ready),
-      .push_data_i(err_push_data),
-      .pop_valid_o(err_valid_o),
-      .pop_ready_i(err_ready_i),
-      .pop_data_o(err_o),
-      .count_o(err_count)
+      .push_data_i (err_push_data),
+      .pop_valid_o (err_valid_o),
+      .pop_ready_i (err_ready_i),
+      .pop_data_o  (err_o),
+      .count_o     (err_count)
   );
 
-  assign post_done = (cqe_push_ready || !job_q.cqe_valid) && (err_push_ready || !job_q.err_valid);
+  assign post_done  = (cqe_push_ready || !job_q.cqe_valid) && (err_push_ready || !job_q.err_valid);
 
   // Every job ends here, its CQE in the queue
   assign job_done_o = (state_q == PlPost) && post_done;
 
-  // ---------------------------------------------------------------------------
-  // Failed writes. The DMA's plain ring holds 32 writes, so the low cookie
-  // bits name the piece, and we keep the QP of each. Every failure waits in
-  // its tag until its QP's error request is queued. A failure also marks its
-  // tag, so that a CQE of the QP that is still here when the failure is seen
-  // leaves with status 4, unless the tag was written after the CQE's job.
-  //
-  // The command unit moves a QP's epoch on every error and reset, so once an
-  // epoch note names a tag's QP, the QP that wrote it has already left its
-  // state or may be gone, and a failure of that tag moves no QP. Otherwise a
-  // QP destroyed and created again within a write latency could be moved.
-  // ---------------------------------------------------------------------------
-
-  // A tag whose failure is not posted yet still names its QP
-  assign issue_tag = cookie_q[WrTagW-1:0];
-  assign issue = rsp_dma_wr_req_valid_o && rsp_dma_wr_req_ready_i;
-  assign done_tag = dma_rsp_wr_done_cookie_i[WrTagW-1:0];
-  assign done_failed = dma_rsp_wr_done_i && dma_rsp_wr_done_error_i && !wr_gone_q[done_tag] &&
-      !(note_valid_i && note_qpn_i == wr_qpn_q[done_tag]);
-
-  always_ff @(posedge clk) begin
-    if (issue) begin
-      wr_qpn_q[issue_tag] <= job_q.err.qpn;
-    end
-  end
-
-  always_comb begin
-    post_tag = '0;
-    for (int t = WrTags - 1; t >= 0; t--) begin
-      if (fail_post_q[t]) begin
-        post_tag = WrTagW'(t);
-      end
-    end
-  end
-
-  assign fail_valid = (fail_post_q != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_gone_q   <= '0;
-      fail_post_q <= '0;
-      fail_mark_q <= '0;
-    end else begin
-      for (int t = 0; t < WrTags; t++) begin
-        if (issue && issue_tag == WrTagW'(t)) begin
-          wr_gone_q[t]   <= 1'b0;
-          fail_mark_q[t] <= 1'b0;
-        end else begin
-          if (note_valid_i && note_qpn_i == wr_qpn_q[t]) begin
-            wr_gone_q[t] <= 1'b1;
-          end
-          if (done_failed && done_tag == WrTagW'(t)) begin
-            fail_mark_q[t] <= 1'b1;
-          end else if (cqe_pop && head_failed && head_marks[t]) begin
-            fail_mark_q[t] <= 1'b0;
-          end
-        end
-        if (done_failed && done_tag == WrTagW'(t)) begin
-          fail_post_q[t] <= 1'b1;
-        end else if (fail_push && err_push_ready && post_tag == WrTagW'(t)) begin
-          fail_post_q[t] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // Failures of the head CQE's QP in tags written up to the end of its job
-  always_comb begin
-    logic [WrTagW-1:0] since_end;
-    logic [WrTagW-1:0] written_after;
-    written_after = issue_tag - head.end_tag;
-    for (int t = 0; t < WrTags; t++) begin
-      since_end = WrTagW'(t) - head.end_tag;
-      head_marks[t] = fail_mark_q[t] && (wr_qpn_q[t] == head.cqe.qpn) &&
-          !(since_end < written_after);
-    end
-  end
-
-  assign fail_push = fail_valid && !(state_q == PlPost && job_q.err_valid);
-  assign inv_fail_push = head_valid && head_inv_bad && answer_valid && err_push_ready &&
-      !(state_q == PlPost && job_q.err_valid) && !fail_valid;
-
   always_comb begin
     err_push_data = job_q.err;
     if (fail_push) begin
-      err_push_data.qpn   = wr_qpn_q[post_tag];
+      err_push_data.qpn   = fail_qpn;
       err_push_data.cause = ErrHostBus;
-    end else if (inv_fail_push) begin
-      err_push_data.qpn   = head.cqe.qpn;
+    end else if (inv_err) begin
+      err_push_data.qpn   = inv_err_qpn;
       err_push_data.cause = ErrRespInvalid;
     end
   end
 
   assign fail_pending_o = fail_valid || err_valid_o;
+
+  // ---------------------------------------------------------------------------
+  // Failed writes. The low cookie bits name the write.
+  // ---------------------------------------------------------------------------
+  assign issue_tag = cookie_q[WrTagW-1:0];
+  assign issue = rsp_dma_wr_req_valid_o && rsp_dma_wr_req_ready_i;
+
+  cps_rsp_wrfail #(
+      .Link(Receive)
+  ) u_wrfail (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .issue_i      (issue),
+      .issue_tag_i  (issue_tag),
+      .issue_qpn_i  (job_q.err.qpn),
+      .issue_block_o(issue_block),
+      .done_i       (dma_rsp_wr_done_i),
+      .done_error_i (dma_rsp_wr_done_error_i),
+      .done_tag_i   (dma_rsp_wr_done_cookie_i[WrTagW-1:0]),
+      .note_valid_i (note_valid_i),
+      .note_qpn_i   (note_qpn_i),
+      .link_valid_i (job_done_o && (job_q.msg_end || job_q.cqe_valid || job_q.err_valid)),
+      .link_cqe_i   (job_q.cqe_valid),
+      .link_qpn_i   (job_q.err.qpn),
+      .link_num_i   (push_num),
+      .cqe_failed_o (cqe_failed),
+      .post_valid_o (fail_valid),
+      .post_ready_i (fail_push && err_push_ready),
+      .post_qpn_o   (fail_qpn)
+  );
+
+  assign rsp_cqe_failed_o = cqe_failed;
 
   // The job's last piece request carries its translation to the DMA
   assign rsp_mtt_used_o = issue && (piece_left == '0);

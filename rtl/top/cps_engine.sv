@@ -153,7 +153,8 @@ module cps_engine
   logic sch_cqe_drained_valid;
   logic [RspSeqW-1:0] rsp_cqe_handed;
   logic [RspSeqW-1:0] rsp_cqe_done;
-  logic [1:0] rsp_cqe_queued;
+  logic [2:0] rsp_cqe_queued;
+  logic [CqeNums-1:0] rsp_dma_cqe_failed;
   logic sch_cqe_drained_ready;
   logic [QpnW-1:0] sch_cqe_drained_qpn;
   logic [CqnW-1:0] sch_cqe_drained_cqn;
@@ -1024,6 +1025,7 @@ module cps_engine
       .rsp_cqe_handed_o(rsp_cqe_handed),
       .rsp_cqe_done_o(rsp_cqe_done),
       .rsp_cqe_queued_o(rsp_cqe_queued),
+      .rsp_dma_cqe_failed_o(rsp_dma_cqe_failed),
       .rsp_cqe_srq_valid_o(rsp_cqe_srq_valid),
       .rsp_cqe_srq_ready_i(rsp_cqe_srq_ready),
       .rsp_cqe_srq_o(rsp_cqe_srq),
@@ -1276,6 +1278,7 @@ module cps_engine
       .dma_rqc_wr_done_error_o(dma_rqc_wr_done_error),
       .dma_rqc_wr_done_cookie_o(dma_rqc_wr_done_cookie),
       .dma_dbc_cnt_inc_o(dma_cnt_inc),
+      .rsp_dma_cqe_failed_i(rsp_dma_cqe_failed),
       .mtt_dma_fence_valid_i(mtt_dma_fence_valid),
       .mtt_dma_fence_ready_o(mtt_dma_fence_ready),
       .dma_mtt_fence_done_o(dma_mtt_fence_done),

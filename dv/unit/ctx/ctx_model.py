@@ -17,10 +17,11 @@ AH_REQ = [("ahn", 16)]
 AH_RSP = [("bad", 1), ("ah", 256)]
 CQE_REQ = [("cqn", 16), ("qpn", 16), ("wqe_idx", 16), ("opcode", 8), ("status", 8),
            ("byte_len", 32), ("imm_inv", 32), ("imm_valid", 1), ("inv_valid", 1), ("is_recv", 1),
-           ("solicited", 1), ("grh", 1), ("src_qp", 24), ("slid", 16), ("sl", 4), ("pkey_index", 4)]
+           ("solicited", 1), ("grh", 1), ("src_qp", 24), ("slid", 16), ("sl", 4), ("pkey_index", 4),
+           ("place_tag", 8)]
 CQC = [("rsvd", 133), ("eqn", 8), ("arm", 2), ("in_error", 1), ("disc_count", 16), ("ci", 16),
        ("pi", 16), ("log_size", 5), ("base", 59)]
-CQE = [("owner", 1), ("rsvd0", 7), ("rsvd1", 72), ("rsvd2", 4), ("pkey_index", 4), ("sl", 4),
+CQE = [("owner", 1), ("rsvd0", 7), ("rsvd1", 64), ("place_tag", 8), ("rsvd2", 4), ("pkey_index", 4), ("sl", 4),
        ("rsvd3", 4), ("slid", 16), ("src_qp", 24), ("imm_inv", 32), ("byte_len", 32),
        ("wqe_idx", 16), ("qpn", 16), ("rsvd4", 3), ("grh", 1), ("solicited", 1), ("is_recv", 1),
        ("inv_valid", 1), ("imm_valid", 1), ("status", 8), ("opcode", 8)]

@@ -284,6 +284,8 @@ class Env:
     def __init__(self, dut, seed, latency=(50, 200), busy=0.2):
         self.dut = dut
         self.rng = random.Random(seed + SEED_OFFSET)
+        self.cqe_failed = 0
+        dut.cqe_failed.value = 0
         self.cycle = 0
         self._zero_inputs()
         self.mem = HostMemory.attach(self, latency=latency, busy=busy)
@@ -767,6 +769,21 @@ async def writer(env, port, count, regions, checks, fence_share=0.0):
         await env.idle(rng.randint(0, 8))
 
 
+# A whole 32 B write of the completion unit is a CQE: the DMA zeroes its placement tag (bits 176 to
+# 183) and, when the tag is valid and the responder marks its number failed, writes status 4
+# (bits 15:8) with inv_valid (bit 17) clear.
+CQE_TAG_BIT = 176
+
+
+def cqe_as_written(data, failed):
+    value = int.from_bytes(data, "little")
+    tag = (value >> CQE_TAG_BIT) & 0xFF
+    value &= ~(0xFF << CQE_TAG_BIT)
+    if tag & 0x80 and (failed >> (tag & 0x7F)) & 1:
+        value = (value & ~(0xFF << 8) & ~(1 << 17)) | (4 << 8)
+    return value.to_bytes(32, "little")
+
+
 async def write_request(env, port, cookie, addr, length, src_off, fence, checks, beat_pause=0.0):
     """One write with random data inside a guard band; done_watcher checks memory when it completes."""
     rng = env.rng
@@ -779,6 +796,8 @@ async def write_request(env, port, cookie, addr, length, src_off, fence, checks,
     stream += rng.randbytes(beats * LINE - len(stream))
     req = {"port": port, "cookie": cookie, "addr": addr, "len": length, "data": data, "guard": guard,
            "fence": fence}
+    if port == "cqe" and length == 32 and addr % 32 == 0:
+        req["written"] = cqe_as_written(data, env.cqe_failed)
     checks[(port, cookie)] = req
     await env.handshake(f"{port}_wr", {"addr": addr, "len": length, "src_off": src_off, "fence": fence,
                                         "cookie": cookie})
@@ -801,9 +820,54 @@ async def done_watcher(env, checks, completed):
                 req = checks.pop(key)
                 assert req["b"] == req["expected_bursts"], f"done before every B of {key}"
                 got = env.mem.read(req["addr"] - 64, req["len"] + 128)
-                expected = req["guard"][:64] + req["data"] + req["guard"][64 + req["len"]:]
+                expected = req["guard"][:64] + req.get("written", req["data"]) + req["guard"][64 + req["len"]:]
                 assert got == expected, f"memory after write {key} ({req['addr']:#x}, {req['len']} bytes)"
                 completed.append(key)
+
+
+@cocotb.test()
+async def test_failed_cqe_status(dut):
+    """Receive CQEs whose number the responder marks failed leave the park with status 4 and
+    inv_valid clear, behind a slow placement write. CQEs with an unmarked number or without a valid
+    tag keep their status, every CQE is written with its tag bits zero, and an MSI-sized write is
+    written as it came."""
+    env = Env(dut, seed=33)
+    await env.start()
+    env.watchdog(40000)
+    regions = WriteRegions(0x300000, 0x400000)
+    checks = {}
+    completed = []
+    cocotb.start_soon(done_watcher(env, checks, completed))
+    env.cqe_failed = (1 << 5) | (1 << 64) | (1 << 127)
+    dut.cqe_failed.value = env.cqe_failed
+    env.mem.latency = (600, 600)
+    await write_request(env, "rsp", 700, regions.take(300, env.rng), 300, 3, 0, checks)
+    env.mem.latency = (50, 200)
+    patched = 0
+    for n, tag in enumerate([0x85, 0x86, 0x05, 0xC0, 0xFF, 0x00, 0x85]):
+        addr = regions.take(64, env.rng) // 64 * 64 + 32 * (n % 2)
+        value = int.from_bytes(env.rng.randbytes(32), "little") & ~(0xFF << CQE_TAG_BIT)
+        req = await tagged_cqe(env, 710 + n, addr, (value | (tag << CQE_TAG_BIT)).to_bytes(32, "little"),
+                               checks)
+        patched += req["written"][1] == 4
+    await write_request(env, "cqe", 740, regions.take(64, env.rng) // 64 * 64 + 4, 4, 0, 1, checks)
+    while checks:
+        await RisingEdge(dut.clk)
+    assert patched == 4, f"{patched} CQEs written with status 4"
+
+
+async def tagged_cqe(env, cookie, addr, data, checks):
+    """A fenced 32 B CQE write with the given bytes."""
+    dut = env.dut
+    guard = env.rng.randbytes(32 + 128)
+    env.mem.write(addr - 64, guard)
+    req = {"port": "cqe", "cookie": cookie, "addr": addr, "len": 32, "data": data, "guard": guard,
+           "fence": 1, "written": cqe_as_written(data, env.cqe_failed)}
+    checks[("cqe", cookie)] = req
+    await env.handshake("cqe_wr", {"addr": addr, "len": 32, "src_off": 0, "fence": 1, "cookie": cookie})
+    env.monitor.add_write(req)
+    await env.handshake("cqe_wb", {"data": int.from_bytes(data + bytes(32), "little"), "last": 1})
+    return req
 
 
 @cocotb.test()

@@ -246,10 +246,16 @@ class World:
             assert got["pay_src"] == P.PaySrcNone and got["ack_req"] == 0
         assert len(b.cqes) == len(exp["cqes"]), \
             f"{tag}: {len(b.cqes)} CQE requests, expected {len(exp['cqes'])}"
-        for i, (got, want) in enumerate(zip(b.cqes, exp["cqes"])):
-            for name, value in want.items():
-                if value is not None:
-                    assert got[name] == value, f"{tag}: CQE {i} {name}={got[name]:#x} expected {value:#x}"
+        # CQEs keep their order within a QP, and QPs may pass one another
+        for qpn in {c["qpn"] for c in exp["cqes"]}:
+            gots = [c for c in b.cqes if c["qpn"] == qpn]
+            wants = [c for c in exp["cqes"] if c["qpn"] == qpn]
+            assert len(gots) == len(wants), f"{tag}: QP {qpn} {len(gots)} CQEs, expected {len(wants)}"
+            for i, (got, want) in enumerate(zip(gots, wants)):
+                for name, value in want.items():
+                    if value is not None:
+                        assert got[name] == value, \
+                            f"{tag}: QP {qpn} CQE {i} {name}={got[name]:#x} expected {value:#x}"
         errs = [dict(qpn=e["qpn"], cause=e["cause"]) for e in b.errs]
         assert errs == exp["errs"], f"{tag}: error requests {errs} expected {exp['errs']}"
         names = {"dup": P.CntDupRequests, "seq": P.CntSeqNaks, "rnr": P.CntRnrNaks}
@@ -786,37 +792,134 @@ async def invalidation_rnr(dut):
     await w.idle(dut)
     w.compare("key of a waiting invalidation")
 
-    # Two invalidations wait, a third is refused. Three receive CQEs fit from the oldest on, so
-    # a SEND of another QP is taken and the next refused.
+    # Two invalidations of one QP wait and take both places aside. A plain SEND of that QP, whose
+    # CQE would wait behind them, is refused, and so is an invalidation of another QP. SENDs of a
+    # third QP are placed and completed meanwhile.
     a = w.add_qp(75, P.SvcRc, 2, 1000)
     c = w.add_qp(76, P.SvcRc, 2, 3000)
+    d = w.add_qp(77, P.SvcRc, 2, 5000)
     w.post_recv(75, 4, length=256)
     w.post_recv(76, 4, length=1024)
+    w.post_recv(77, 2, length=256)
     b.inv_hold = True
+    done_before = len(b.cqes)
     w.push_all(a.send(64, inv=INV_KEY) + a.send(200, inv=INV_KEY))
-    third = a.send(64, inv=INV_KEY)
+    behind = a.send(64)
+    push_refused(behind[0])
+    third = d.send(64, inv=INV_KEY)
     push_refused(third[0])
-    w.push_all(c.send(300))
-    fourth = c.send(64)
-    push_refused(fourth[0])
+    w.push_all(c.send(300) + c.send(64))
     w.push_all(other.write(0x5000_2000, INV_KEY, 64))
     await cycles(2000)
     assert len(b.acks) == len(w.expect["acks"]), \
         f"{len(b.acks)} ACKs while two invalidations wait: {[(x['qpn'], x['psn'], x['aeth']['syndrome']) for x in b.acks]} {w.expect['acks']}"
     assert len(b.writes) == len(w.expect["writes"]), f"{len(b.writes)} writes while two invalidations wait"
-    assert len(b.cqes) == 1, f"{len(b.cqes)} CQEs while two invalidations wait"
-    assert QPC.unpack(b.qpc[75])["common"]["rq_ci"] == 2 and QPC.unpack(b.qpc[76])["common"]["rq_ci"] == 1, \
-        "a refused SEND took a receive WQE"
+    taken = [x["qpn"] for x in b.cqes[done_before:]]
+    assert taken == [76, 76], f"CQEs {taken} while two invalidations wait"
+    rq = [QPC.unpack(b.qpc[n])["common"]["rq_ci"] for n in (75, 76, 77)]
+    assert rq == [2, 2, 0], f"receive WQEs taken {rq}: a refused SEND took one"
     b.inv_hold = False
     await w.idle(dut)
     w.compare("refused")
 
     # The requester's retries after the RNR waits
-    w.push_all([dict(third[0]), dict(fourth[0])])
+    w.push_all([dict(behind[0]), dict(third[0])])
     await w.idle(dut)
     w.compare("retries")
     assert w.counters["rnr"] == 2 and len(b.inv_requests) == 4
 
+
+@cocotb.test()
+async def invalidation_keeps_qp_order(dut):
+    """While a SEND with Invalidate waits for its answer, the CQEs of other QPs are written without
+    waiting for it, and a later SEND of the same QP completes behind it, in order."""
+    w = World(dut, stress=False)
+    await start(dut, w)
+    b = w.bench
+
+    async def cycles(n):
+        for _ in range(n):
+            await FallingEdge(dut.clk)
+            assert not b.errors, b.errors[:5]
+
+    inv_qp = w.add_qp(90, P.SvcRc, 2, 40)
+    busy = w.add_qp(91, P.SvcRc, 2, 400)
+    w.post_recv(90, 2, length=256)
+    w.post_recv(91, 6, length=512)
+    b.inv_hold = True
+    w.push_all(inv_qp.send(100, inv=INV_KEY) + inv_qp.send(40))
+    w.push_all(busy.send(64) + busy.send(300) + busy.send(16) + busy.send(512) + busy.send(8))
+    await cycles(2000)
+    assert len(b.acks) == len(w.expect["acks"]), f"{len(b.acks)} ACKs while the invalidation waits"
+    assert [x["qpn"] for x in b.cqes] == [91] * 5, \
+        f"CQEs {[x['qpn'] for x in b.cqes]} while the invalidation waits"
+    b.inv_hold = False
+    await w.idle(dut)
+    assert [x["qpn"] for x in b.cqes] == [91] * 5 + [90] * 2
+    w.compare("other QPs pass a waiting invalidation")
+
+
+@cocotb.test()
+async def late_write_failures(dut):
+    """A receive CQE that leaves before its failed write is answered still carries its number, and
+    the responder marks that number failed when the answer comes, so the DMA can give the CQE
+    status 4. A CQE whose writes were all answered OK, and one of the same QP behind a failed
+    WRITE without immediate, which is another message, stay unmarked."""
+    w = World(dut, stress=False)
+    await start(dut, w)
+    b = w.bench
+
+    async def cycles(n):
+        for _ in range(n):
+            await FallingEdge(dut.clk)
+            assert not b.errors, b.errors[:5]
+
+    def marked(cqe):
+        return (int(dut.rsp_dma_cqe_failed_o.value) >> cqe["place_tag"]["num"]) & 1
+
+    send_qp = w.add_qp(84, P.SvcRc, 3, 10)
+    good_qp = w.add_qp(85, P.SvcRc, 3, 20)
+    write_qp = w.add_qp(86, P.SvcRc, 3, 30)
+    w.post_recv(84, 2, length=4096)
+    w.post_recv(85, 2, length=4096)
+    w.post_recv(86, 2, length=4096)
+    b.knobs.wr_done_latency = (400, 400)
+
+    # The failing SEND's CQE is handed on long before the error answer
+    b.fail_writes = True
+    before = len(w.expect["writes"])
+    w.push_all(send_qp.send(700))
+    failed = len(w.expect["writes"]) - before
+    while len(b.cqes) < 1:
+        await cycles(1)
+    b.fail_writes = False
+    w.push_all(good_qp.send(300))
+    while len(b.writes) < len(w.expect["writes"]):
+        await cycles(1)
+    # A failed WRITE, then a SEND of the same QP before the failure comes back
+    b.fail_writes = True
+    before = len(w.expect["writes"])
+    w.push_all(write_qp.write(w.write_target(300), WR_KEY, 300))
+    failed_write = len(w.expect["writes"]) - before
+    while len(b.writes) < len(w.expect["writes"]):
+        await cycles(1)
+    b.fail_writes = False
+    w.push_all(write_qp.send(64))
+    while len(b.cqes) < 3:
+        await cycles(1)
+    assert b.wr_done, "every write was answered before the CQEs left"
+    sent = list(b.cqes)
+    assert all(c["status"] == P.StSuccess and c["place_tag"]["valid"] == 1 for c in sent), \
+        "a CQE handed on before its answers lost its number"
+    assert len({c["place_tag"]["num"] for c in sent}) == 3, "two CQEs share a number"
+    while b.wr_done:
+        await cycles(1)
+    await w.idle(dut)
+    assert [marked(c) for c in sent] == [1, 0, 0], \
+        f"failed marks {[marked(c) for c in sent]} for QPs {[c['qpn'] for c in sent]}"
+    w.expect["errs"] += [dict(qpn=84, cause=P.ErrHostBus)] * failed
+    w.expect["errs"] += [dict(qpn=86, cause=P.ErrHostBus)] * failed_write
+    w.compare("late failures")
 
 
 @cocotb.test()
