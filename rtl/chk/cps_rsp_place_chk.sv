@@ -8,7 +8,12 @@ module cps_rsp_place_chk
     input logic               grh,
     input logic [PktLenW-1:0] seg_total,
     input logic [PktLenW-1:0] piece_total,
-    input logic [PktLenW-1:0] grh_total
+    input logic [PktLenW-1:0] grh_total,
+    input logic               side_pop,
+    input logic               main_pop,
+    input logic               side_older,
+    input logic               main_valid,
+    input logic               ordered
 );
 
   default clocking cb @(posedge clk);
@@ -28,6 +33,15 @@ module cps_rsp_place_chk
   assert property (load && !grh |-> grh_total == '0);
   cover property (load && grh && grh_total != '0);
 
+  // A CQE set aside never passes an older CQE of the main queue, and in strict
+  // order the main queue never passes an older one set aside
+  side_cqe_is_older :
+  assert property (side_pop |-> side_older);
+  strict_order_kept :
+  assert property (ordered && main_pop |-> !side_older);
+  cover property (side_pop);
+  cover property (main_pop && side_older);
+
 endmodule
 
 bind cps_rsp_place cps_rsp_place_chk u_rsp_place_chk (
@@ -37,5 +51,10 @@ bind cps_rsp_place cps_rsp_place_chk u_rsp_place_chk (
     .grh        (job_i.grh),
     .seg_total  (job_i.seg0_len + job_i.seg1_len),
     .piece_total(new_pieces[0].len + new_pieces[1].len + new_pieces[2].len + new_pieces[3].len),
-    .grh_total  (new_pieces[0].len + new_pieces[1].len)
+    .grh_total  (new_pieces[0].len + new_pieces[1].len),
+    .side_pop   (u_cqeq.side_pop),
+    .main_pop   (u_cqeq.main_pop),
+    .side_older (u_cqeq.side_older),
+    .main_valid (u_cqeq.main_valid),
+    .ordered    (ordered_i)
 );
