@@ -503,19 +503,33 @@ A SEND with Invalidate must not make receive processing wait on the transmit pat
 invalidation engine runs one request at a time, and its DMA fence can wait for payload reads that
 need landing space, which only the builder frees. So the lock stage never waits for the engine. At
 the hand-off it queues the request in ``cps_rsp_inv``, which holds up to two invalidations, and
-moves on. Placement writes the SEND's payload and puts its CQE in its output queue (three
-entries) like any other, marked to wait for its answer. The answers come back in request order,
-which is also the order of the marked CQEs, so the CQE at the head of the queue takes the oldest
-answer. A failed invalidation turns that CQE into status 9 and posts the QP's error there.
+moves on. Placement writes the SEND's payload like any other, but its CQE does not go into the main
+CQE queue (two entries), where it would hold every CQE behind it. ``cps_rsp_cqeq`` sets it aside in
+a side queue of two entries, marked to wait for its answer. The answers come back in request order,
+which is also the order of the marked CQEs, so the oldest one takes the oldest answer. A failed
+invalidation turns that CQE into status 9 and posts the QP's error there.
 
-Receive CQEs leave the queue in order, because the receive flush counts on it and CQEs of one QP
-must not pass each other. A CQE that waits for its answer therefore holds every CQE behind it.
-Placement must never wait for room behind such a CQE, or a translation that the engine owes could
-never reach the DMA. So ``cps_rsp_inv`` counts the CQE jobs handed off since the oldest waiting
-invalidation, and while one waits the lock stage hands off another CQE job only if fewer than
-three are there, and another invalidation only if fewer than two wait. A packet that finds no room
-is refused with no change to the context. On RC that is an RNR NAK at its PSN, and the requester
-sends it again after its RNR wait. UC and UD packets are dropped.
+CQEs of one QP must not pass each other, so every later CQE of the waiting QP goes into the side
+queue too, behind it. ``cps_rsp_inv`` keeps the QPN of every CQE bound for the side queue, from the
+lock stage's hand-off until the CQE leaves, and the lock stage looks its packet's QPN up there: a hit
+marks the job's CQE for the side queue (``cqe_side``). A QP's CQE can still be in the main queue
+when its SEND with Invalidate is set aside, so each CQE gets a 7-bit number at its push, and a side
+CQE leaves only once it is older than the main queue's head. The main queue never waits for the
+side queue. For example, QP A's SEND with Invalidate waits behind a deregistration, A's next SEND
+is set aside behind it, and QP B's SENDs are completed in the meantime, their CQEs passing A's.
+
+Placement must never wait for room in the side queue, or a translation that the engine owes could
+never reach the DMA. So the lock stage hands off a SEND with Invalidate only while fewer than two
+invalidations wait and the side queue has room, and a CQE of a QP found in the list only while the
+side queue has room. A packet that finds no room is refused with no change to the context. On RC
+that is an RNR NAK at its PSN, and the requester sends it again after its RNR wait. UC and UD
+packets are dropped. Packets of other QPs are never refused for this.
+
+The completion unit's receive flush counts the CQEs queued in the responder (main and side) and
+then waits for that many to leave, which is right only if they leave in push order. That matters
+when the flushed QP has a CQE set aside, so an epoch note that comes while the list is not empty
+switches the queues to strict age order until it empties: the older head goes first, even if it
+waits for an answer.
 
 The translation unit only sees an invalidation once it accepts the request. Until then a later
 packet of the same QP whose key (the translated key of a SEND or WRITE, or the R_Key of a READ or
@@ -1386,6 +1400,11 @@ round trip and a park and a fenced entry for one each, so both rings and the par
 messages per microsecond. The plain ring's tail never passes the data head, which is also what
 keeps the sequence numbers between them unambiguous.
 
+A CQE write (a whole 32 B write of the completion unit) is patched as it leaves the park. Its
+``place_tag`` bits are zeroed, and when the tag is valid and the responder's failed bit of its
+number is set, it is written with status 4 and ``inv_valid`` clear. The bit is looked up in the
+cycle after the release and registered, so a released write waits one cycle more before its AW.
+
 The read and atomic responder's reads (its payload port and its direct-landing port) first pass an
 order gate. When a request shows up, the gate notes the plain ring's tail, and it passes the request
 on once the data head has reached that mark, that is once every placement write accepted before it
@@ -1649,15 +1668,34 @@ the kind and number of a failed QP or CQ fill or write-back, which become ``QP_F
 unit.
 
 A failed placement write names its QP through a 32-entry table indexed by the low cookie bits,
-which the DMA's 32-entry plain ring keeps unique. Each tag also has a bit for a failure still to be
-posted, so no failure is lost, and placement does not reuse a tag whose failure is still waiting
-for the error queue. A second bit marks the failure for the CQE queue: when a receive CQE of the
-same QP reaches the head of the queue and the tag was written before the CQE's job ended, the CQE
-leaves with status 4. The CQE records the next tag at its push for that test. A CQE that is already
-offered to the completion unit keeps its status, because the request must not change while it
-waits. An epoch note of the command unit for the tag's QP sets a third bit, which stops the
-failure from moving the QP. That covers a QP that was destroyed and created again within a write
-latency, since every way to RESET moves the epoch.
+which the DMA's 32-entry plain ring keeps unique (``cps_rsp_wrfail``). Each tag also has a bit for
+a failure still to be posted, so every failure posts its own error request, and placement does not
+reuse a tag whose failure is still waiting for the error queue. An epoch note of the command unit
+for the tag's QP sets a third bit, which stops the failure from moving the QP. That covers a QP that
+was destroyed and created again within a write latency, since every way to RESET moves the epoch.
+
+A receive CQE leaves the responder as soon as the last write of its message is taken, about one
+write latency before the answers come, so a failure has to reach it after it has gone. Every tag
+is open from its write until the job that ends its message is posted. That job links the open tags
+of its QP to the CQE's number, or closes them when the message has no CQE (a WRITE without
+immediate), so a failure is only ever charged to its own message. A failure of a linked tag sets
+the failed bit of the CQE's number in a 128-bit vector, and a failure of an open tag is kept until
+the link copies it there. The CQE gets status 4 at once if its bit is set when it leaves. Otherwise
+it leaves with its number in ``place_tag``, which the completion unit copies into reserved bits of
+the CQE, and the DMA looks the bit up again when the CQE write leaves its park, after every B
+response of its writes (see the DMA below). The responder sets the bit in the cycle after the
+failed B response is reported. The data head passes the CQE's mark in that same cycle, the park
+releases the CQE a cycle later and looks the bit up in the cycle after that, so the answer is
+always in. A failed open tag blocks its reuse until its message ends,
+so the failure cannot be lost. The first epoch note of its QP lifts the block but keeps the
+failure, because a job of the old epoch can still be on its way to the post, and a second note
+closes the tag.
+
+Numbers are given at push and must not wrap while the DMA may still look one up. The completion
+unit and the park hold fewer than 60 CQEs between them, so a push waits while a CQE still in the
+responder is 64 numbers behind the next one, which only a set-aside CQE can be. In that case a CQE
+of another QP waits too, so an invalidation that is slower than 64 CQEs of other QPs makes
+placement wait for it.
 Requester completion takes the failures of its own placement writes from the same module and
 fails the WQE whose data they carried, as described above.
 

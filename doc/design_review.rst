@@ -207,8 +207,8 @@ The changes that post send CQEs after the QP unlock, hand SEND with Invalidate t
 failed placement writes a CQE status, add four event queues, report host errors of the deferred
 ring, page tables and UC messages, owe a duplicate READ in its QP's header entry and start a
 retransmission early were reviewed from the requirements and the changed design and interface
-documents alone, after they were built. None of the rows below is fixed in this version. Each is
-listed in the known issues.
+documents alone, after they were built. Rows C2 and C5 are fixed in this version and C1 in part.
+The others are listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -224,19 +224,24 @@ listed in the known issues.
        and the DMA releases it unchanged when the write's error answer comes, so software reads
        status 0 for data the host refused. The QP goes to ERR after it.
      - serious
-     - Not fixed. The DMA holds every fenced CQE until the B responses of its writes, so it could
-       set status 4 there when one of those writes failed for the CQE's QP.
-     - ``defect_placement_write_error`` and ``defect_host_errors_burst`` expect status 4 (known
-       issues).
+     - Fixed in part. Placement writes are linked to their message's CQE number, the responder
+       marks a number failed at a failed B response, and the DMA sets status 4 as the CQE leaves
+       its park. Not fixed: a SEND whose QP reaches ERR before its last packet is still completed
+       by the flush with status 5 (known issue).
+     - Responder unit test ``late_write_failures``, DMA unit test ``test_failed_cqe_status``,
+       ``defect_host_errors_burst`` (passes) and ``defect_placement_write_error`` (its WRITE with
+       immediate passes, its SEND is the known issue).
    * - C2
      - QP A's SEND with Invalidate waits behind a deregistration whose DMA fence waits on payload
        reads. Two receive CQEs of other QPs queue behind A's CQE, and every later SEND of any QP is
        refused with an RNR NAK (UC and UD packets dropped) until A's invalidation ends. A peer with
        a short RNR timer and one RNR retry moves its QP to ERR.
      - serious
-     - Not fixed. Hold only the CQEs of the QP whose invalidation waits, in side slots, and refuse
-       only that QP's packets.
-     - Responder unit test ``invalidation_rnr`` covers the refusal itself.
+     - Fixed. The waiting CQE and later CQEs of its QP are set aside in a two-entry side queue, and
+       only a SEND with Invalidate or a packet of a QP with a CQE set aside is refused when the
+       room is full.
+     - Responder unit tests ``invalidation_keeps_qp_order`` (other QPs' CQEs pass, the QP's own
+       keep their order) and ``invalidation_rnr`` (the refusals).
    * - C3
      - A requester times out and resends from inside a READ: the duplicate READ finds the window
        full and is owed in its QP's header entry, and the duplicate SEND with AckReq behind it
@@ -260,8 +265,10 @@ listed in the known issues.
        invalidation, so the 5-bit write tag wraps and a later failed write can look earlier than
        the CQE, which then gets status 4.
      - minor
-     - Not fixed. A write sequence number one lap wider than the tag.
-     - None.
+     - Fixed. A failure is charged to the CQE number its write was linked to when its message
+       ended, not found by comparing tags.
+     - Responder unit test ``late_write_failures`` shows that a failed WRITE does not mark the
+       next CQE of its QP. No test passes 32 writes behind a waiting CQE.
    * - C6
      - Two lookups wait for one page-table line whose read fails. The first fails and drops the
        line, and the second can read it again and pass. A failed WQE held behind unacknowledged ones

@@ -90,13 +90,15 @@ report raises an event with cause 10 (host bus error) instead.
      - The SEND that needs the WQE completes it with status 2, nothing is placed, the peer gets a
        remote operational error NAK (code 3) on RC, and the QP goes to ERR (cause 7).
    * - Placement write
-     - Every failed write moves its QP to ERR with ``QP_FATAL`` cause 10. A receive CQE of that QP
-       that is still queued in the responder when the failure comes back, and whose packet's
-       writes were issued no earlier than the failed one, is written with status 4 (local
-       protection error) and ``inv_valid`` = 0 in place of status 0. A WRITE without immediate has
-       no CQE, so only the QP moves. A failure of a QP whose epoch the command unit has moved since
-       the write (an error, a reset or a destroy) moves nothing, so a QP created again with the same
-       number is never the one moved.
+     - Every failed write moves its QP to ERR with ``QP_FATAL`` cause 10, each failure on its own.
+       The receive CQE of the message that the write belonged to is written with status 4 (local
+       protection error) and ``inv_valid`` = 0 in place of status 0, however late the error comes,
+       because the CQE write waits for the B responses of the placement writes before it. It is
+       never written with status 0, and the failure of another message, of the same QP or not,
+       never gives a CQE status 4. A WRITE without immediate has no CQE, so only the QP moves. A
+       failure of a QP whose epoch the command unit has moved since the write (an error, a reset or
+       a destroy) moves nothing, so a QP created again with the same number is never the one
+       moved.
    * - READ response or atomic result write at the requester
      - The WQE completes with status 4, local protection error, once its last response is placed,
        and the QP goes to ERR with ``QP_FATAL`` cause 8 (see READ responses and atomic ACKs).
@@ -1885,15 +1887,19 @@ after it accepted the invalidation always see it.
      - The entry is not written. The send CQE has opcode 5 and status 4 (local protection error),
        and the QP goes to ERR with cause 8, or to SQE on UC.
 
-Receive processing never waits for a SEND with Invalidate. The responder holds up to two
-invalidations that are not yet reported, and up to three receive CQEs, of any QP, from the oldest
-of them on (its own included). A SEND with Invalidate that finds two held, or any packet that
-would add a receive CQE while one is held and three are there, is refused without any change to
-the QP. On RC it draws an RNR NAK with the QP's ``min_rnr_timer`` at its own PSN, consumes no
-receive WQE, and is accepted when the requester sends it again. On UC and UD it is dropped. For
-example, with two invalidations waiting behind a busy deregistration, a third SEND with Invalidate
-of the QP gets an RNR NAK, while WRITEs without immediate of every QP are placed and acknowledged
-as usual.
+Receive processing never waits for a SEND with Invalidate, and neither do other QPs. While a QP's
+SEND with Invalidate waits for its invalidation, SENDs and WRITEs with immediate of other QPs are
+received, placed and completed as usual, their CQEs written without waiting for it. Receive CQEs of
+the waiting QP are written after it, in order. The responder holds up to two invalidations that are
+not yet reported, and sets aside up to two receive CQEs: those of the waiting SENDs with
+Invalidate and those of their QPs behind them. A SEND with Invalidate that finds two invalidations
+held or both places taken, and a packet of a QP with a CQE set aside that would add a receive CQE
+while both places are taken, is refused without any change to the QP. On RC it draws an RNR NAK
+with the QP's ``min_rnr_timer`` at its own PSN, consumes no receive WQE, and is accepted when the
+requester sends it again. On UC and UD it is dropped. For example, with two SENDs with Invalidate
+of QP A waiting behind a busy deregistration, a further SEND of A, and a SEND with Invalidate of
+any QP, gets an RNR NAK, while SENDs of QP B are placed and their CQEs written, and WRITEs without
+immediate of every QP are placed and acknowledged as usual.
 
 A local invalidate WQE is carried on RC and UC QPs, and on UD it fails its local checks with
 status 2. It takes no PSN and sends no packet. On RC it starts once every earlier WQE of the QP has

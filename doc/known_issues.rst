@@ -62,10 +62,11 @@ failing CI.
        never reaches the flops and the engine runs from its random state. The test passed before
        only because nothing checked that state. A reset sequence that releases and asserts again
        would reach the flops, but the checkers would judge the random state in between.
-   * - ``defect_placement_write_error`` and ``defect_host_errors_burst``
-     - A receive CQE that has left the responder before its failed placement write is answered is
-       written with status 0, and the QP goes to ERR after it. See "Placement write errors and CQEs
-       already handed on" below and review row C1.
+   * - ``defect_placement_write_error``
+     - The WRITE with immediate whose only placement write fails now gets status 4. The three-packet
+       SEND whose middle packet's write fails reaches ERR before its last packet, so its WQE is
+       completed by the flush with status 5 where 4 is expected. See "Placement failures in a
+       message that is cut by ERR" below.
    * - ``send_inv_race``
      - It passed on the version before, and fails on this version's merged tree with the checkers
        bound: ``pay_ready_while_held`` of the DMA's read front fires at 104.6 µs. The DMA reserves
@@ -303,12 +304,13 @@ Weaknesses found by review, by tests and by reading the design
        but the key's slot is emptied as after any invalidation, so the next lookup reads the host
        entry, which is still valid, and the region stays usable until software deregisters it
        again.
-   * - One host failure waiting in the context cache, the completion unit and the responder
-     - The context cache keeps one failed fill and one failed write-back, the completion unit one
-       failed CQE write, and the responder one failed placement write, each waiting for its event
-       or ERR request. A further failure in that time is counted in ``HOST_ERRORS`` only, and so is
-       every failed event entry or MSI write. The DMA, translation, the doorbell unit and the
-       packet builder report every failure.
+   * - One host failure waiting in the context cache and the completion unit
+     - The context cache keeps one failed fill and one failed write-back, and the completion unit
+       one failed CQE write, each waiting for its event. A further failure in that time is counted
+       in ``HOST_ERRORS`` only, and so is every failed event entry or MSI write. The DMA,
+       translation, the doorbell unit, the packet builder and the responder report every failure
+       (the responder keeps each failed placement write in its tag until its ERR request is
+       queued).
    * - Local invalidates hold the scheduler's packet lane
      - A local invalidate waits at the head of the scheduler's packet lane, which is shared by all
        QPs, for its whole invalidation, a few microseconds with a key miss and the DMA fence, and
@@ -425,10 +427,6 @@ Weaknesses found by review, by tests and by reading the design
      - The specification does not say whether a failed or flushed UC or UD WQE uses up PSNs, so
        ``sqe_uc_ud`` and ``host_error_outcomes`` match the UC and UD packets sent after SQE to the
        model's by their contents.
-   * - One waiting invalidation refuses every QP's SENDs
-     - While a SEND with Invalidate's CQE waits for its invalidation, the responder's three-entry
-       CQE queue fills with other QPs' CQEs, and then every SEND of any QP gets an RNR NAK (UC and
-       UD packets are dropped) until the invalidation ends. Review row C2.
    * - ACKs behind an owed duplicate READ
      - A duplicate READ owed in its QP's header entry makes a later ACK of that QP wait at intake,
        and with it the request port, the ACK stage and the lock stage, which is the usual shape of
@@ -436,10 +434,6 @@ Weaknesses found by review, by tests and by reading the design
    * - Order of events without a CQ
      - ``SRQ_LIMIT`` and context-error events go straight to event queue 0, while QP events wait
        for their send CQ's lock, so a later event can be written first. Review row C4.
-   * - Write tags that wrap behind a waiting CQE
-     - A receive CQE that waits behind an invalidation for more than 32 placement writes of its QP
-       compares 5-bit tags that have wrapped, so a later failed write can give it status 4. Review
-       row C5.
    * - Failed page-table lines read again
      - Only the first lookup that waited for a failed page-table line is sure to fail. The line is
        then dropped, so a second waiting lookup, or a failed WQE translated again after a rewind,
@@ -450,3 +444,16 @@ Weaknesses found by review, by tests and by reading the design
    * - Early start and other reads between bursts
      - A host that returns another client's read between the two bursts of a retransmission's
        payload makes the link stream pause inside the packet. Review row C8.
+   * - Receive CQEs set aside behind a slow invalidation
+     - A CQE set aside behind a SEND with Invalidate keeps its CQE number, and numbers must not
+       wrap before the DMA has looked them up, so once 64 later CQEs of other QPs have been pushed
+       while it waits, placement of every CQE waits for the invalidation. An epoch note that comes
+       while CQEs are set aside also puts the two CQE queues in strict age order until the side
+       queue is empty, so the receive flush can count on them, and other QPs' CQEs then wait for the
+       invalidation too. Neither case has a directed test.
+   * - Placement failures in a message that is cut by ERR
+     - When a SEND's placement write fails before its last packet arrives, the QP can reach ERR
+       first. The last packet is then dropped, and the flush completes the WQE in progress with
+       status 5, although a write of its message failed. The responder knows such a failure (its
+       write tag is still open when the error is posted), but the error request, the command unit's
+       flush note and the completion unit's flush carry no place for it.

@@ -58,10 +58,8 @@ KNOWN.update({
                            "across a timeout",
     "random_initial_state": "from a random initial state the reset synchronizer's output can start low, the "
                             "simulator then never applies the internal reset, and a bound checker fires",
-    "defect_placement_write_error": "a receive CQE that has left the responder before its failed write is "
-                                    "answered keeps status 0",
-    "defect_host_errors_burst": "a receive CQE that has left the responder before its failed write is answered "
-                                "keeps status 0",
+    "defect_placement_write_error": "a SEND whose middle packet's placement write fails reaches ERR before its "
+                                    "last packet, and the flush completes its WQE with status 5, not 4",
     "nak_held_in_queue": "the first retransmission leaves about 460 cycles after the NAK, against 64 plus one "
                          "host read",
     "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
