@@ -12,7 +12,6 @@ module cps_rsp_place_chk
     input logic               side_pop,
     input logic               main_pop,
     input logic               side_older,
-    input logic               main_valid,
     input logic               ordered
 );
 
@@ -55,6 +54,5 @@ bind cps_rsp_place cps_rsp_place_chk u_rsp_place_chk (
     .side_pop   (u_cqeq.side_pop),
     .main_pop   (u_cqeq.main_pop),
     .side_older (u_cqeq.side_older),
-    .main_valid (u_cqeq.main_valid),
     .ordered    (ordered_i)
 );
