@@ -44,8 +44,7 @@ module cps_dma_chk
     input logic                  beat_valid,
     input logic       [TagW-1:0] beat_tag,
     input logic                  beat_last,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the beat counters of the entry are checked
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the beat counters of the entry are checked
     input tag_entry_t            beat_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 

@@ -7,8 +7,7 @@ module cps_rsp_chk
     input logic                            rst_n,
     input logic                            rxp_rsp_desc_valid_i,
     input logic                            rxp_rsp_desc_ready_o,
-    // Only the packet index of a descriptor and a few job fields are checked
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // packet index and a few fields only
     input rx_desc_t                        rxp_rsp_desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                            rsp_rxp_rd_valid_o,
@@ -40,7 +39,7 @@ module cps_rsp_chk
     input logic                            mtt_rsp_rsp_valid_i,
     input logic                            mtt_rsp_rsp_ready_o,
     input logic                            rsp_txb_ack_valid_o,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // only a few job fields are checked
     input tx_job_t                         rsp_txb_ack_job_o,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                            rsp_cqe_req_valid_o,

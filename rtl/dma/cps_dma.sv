@@ -188,8 +188,7 @@ module cps_dma
   logic         [ PayPorts-1:0]                 pay_req_valid;
   logic         [ PayPorts-1:0]                 pay_req_ready;
   dma_pay_req_t [ PayPorts-1:0]                 pay_req;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the scheduler offers a request in place of another
+  /* verilator lint_off UNUSEDSIGNAL */  // Only the scheduler offers a request in place of another
   logic         [ PayPorts-1:0]                 pay_req_taken;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [          1:0]                 order_valid;

@@ -80,8 +80,7 @@ module cps_dma_land
   logic [  SlotCntW-1:0]                slot_fresh_q;
   logic                                 slot_fresh_left;
   logic                                 slot_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Pool and queue flags below are only read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */  // flags read by the bound checker
   logic                                 slot_recycled_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [ LandSlotW-1:0]                slot_recycled;
@@ -93,7 +92,7 @@ module cps_dma_land
   logic [TicketCntW-1:0]                ticket_fresh_q;
   logic                                 ticket_fresh_left;
   logic                                 ticket_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   logic                                 ticket_recycled_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PayTicketW-1:0]                ticket_recycled;
@@ -142,7 +141,7 @@ module cps_dma_land
   logic                                 out_last_q;
   logic                                 out_error_q;
   logic [   OutCntW-1:0]                out_used_q;
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // output credits keep room
   logic                                 out_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                 out_pop;

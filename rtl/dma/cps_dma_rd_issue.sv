@@ -49,8 +49,7 @@ module cps_dma_rd_issue
 
   // Job state
   logic                   busy_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Segment 0's line is copied into line_q when the job is loaded
+  /* verilator lint_off UNUSEDSIGNAL */  // segment 0's line copied at load
   rd_job_t                job_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic    [   LineW-1:0] line_q;

@@ -68,9 +68,9 @@ module cps_dma_rd_route
   logic                       request_error;
   logic        [    TagW-1:0] beat_tag_q;
   logic        [   DataW-1:0] beat_data_q;
-  /* verilator lint_off UNUSEDSIGNAL */
   // Bursts end on RLAST, but requests end on the tag's beat count; the
   // bound checker compares the two
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   logic                       beat_last_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       alive_q;

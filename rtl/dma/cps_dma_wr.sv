@@ -99,8 +99,7 @@ module cps_dma_wr
 
   // Data step
   logic                          in_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Beats are counted from the request; the bound checker looks at last
+  /* verilator lint_off UNUSEDSIGNAL */  // last is for the bound checker
   dma_wr_beat_t                  in_beat;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [     DataW-1:0] in_rot;

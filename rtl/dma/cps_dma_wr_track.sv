@@ -106,8 +106,7 @@ module cps_dma_wr_track
   logic                       b_error_q;
   logic    [    WrEntryW-1:0] b_plain_entry;
   logic    [    WrEntryW-1:0] b_fenced_entry;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the client, cookie, burst and error fields matter at a B response
+  /* verilator lint_off UNUSEDSIGNAL */  // client, cookie, bursts and error only
   plain_t                     b_plain;
   /* verilator lint_on UNUSEDSIGNAL */
   fenced_t                    b_fenced;

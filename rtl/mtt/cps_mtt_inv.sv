@@ -84,8 +84,7 @@ module cps_mtt_inv
     output dma_wr_beat_t                  mtt_dma_wr_beat_o,
     input  logic                          dma_mtt_wr_done_i,
     input  logic                          dma_mtt_wr_done_error_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // One write is outstanding at a time, so the cookie needs no check
+    /* verilator lint_off UNUSEDSIGNAL */  // one write at a time, no cookie check
     input  logic         [DmaCookieW-1:0] dma_mtt_wr_done_cookie_i,
     /* verilator lint_on UNUSEDSIGNAL */
 

@@ -87,8 +87,7 @@ module cps_rsp
     input  logic                              rdr_rsp_retire_valid_i,
     input  logic                              rdr_rsp_atomic_done_valid_i,
     input  logic            [       QpnW-1:0] rdr_rsp_atomic_done_qpn_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Notes of a QP come in PSN order, so the PSN is not needed
+    /* verilator lint_off UNUSEDSIGNAL */  // PSN not needed, notes come in order
     input  rdr_rsp_retire_t                   rdr_rsp_retire_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Completions
@@ -114,11 +113,11 @@ module cps_rsp
     // QPs given a new epoch, and SRQs destroyed. Any new epoch clears the
     // QP's cache entries, so the epoch itself is not needed.
     input  logic                              dbc_epoch_note_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // QPN only
     input  epoch_note_t                       dbc_epoch_note_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              rqc_epoch_note_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // QPN only
     input  epoch_note_t                       rqc_epoch_note_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              dbc_rsp_srq_gone_valid_i,
@@ -142,8 +141,7 @@ module cps_rsp
   logic inv_check_hit;
   logic inv_taken;
 
-  // The queue counts are left to the checker
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // The queue counts are left to the checker
   logic unused_count;
   logic [JobCountW-1:0] place_count;
   logic [JobCountW-1:0] ack_count;

@@ -48,8 +48,7 @@ module cps_rsp_ack
   logic                       busy_q;
   logic                       to_rdr;
   ack_job_t                   job_q;
-  // The handle's reserved bits and static rate are not part of a job
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved bits and static rate unused
   ah_t                        ah_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                       ah_bad_q;

@@ -102,7 +102,7 @@ module cps_rsp_decide
   // The duplicate test is "not equal and not after", which also takes the
   // PSN exactly half the space behind, so the signed distance and the strict
   // before flag are left unused.
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // see above
   logic signed [PsnW-1:0] psn_diff;
   logic psn_before;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -157,8 +157,7 @@ module cps_rsp_decide
   logic [4:0] res_depth;
   logic res_full;
   logic read_len_ok;
-  // Only the bits above the smallest MTU count PSNs
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // Only the bits above the smallest MTU count PSNs
   logic [31:0] read_len_less_one;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PsnW-1:0] read_span;

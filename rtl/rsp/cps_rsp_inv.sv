@@ -29,8 +29,7 @@ module cps_rsp_inv
     output logic                    side_hit_o,
     // Key check of a later packet of the QP
     input  logic         [QpnW-1:0] check_qpn_i,
-    // The key byte does not take part, because a region is named by its index
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // key byte unused, index names the region
     input  logic         [KeyW-1:0] check_key_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                    check_hit_o,

@@ -39,8 +39,7 @@ module cps_rsp_place
     output dma_wr_beat_t                   rsp_dma_wr_beat_o,
     input  logic                           dma_rsp_wr_done_i,
     input  logic                           dma_rsp_wr_done_error_i,
-    // The low cookie bits name the write
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // The low cookie bits name the write
     input  logic          [DmaCookieW-1:0] dma_rsp_wr_done_cookie_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // QPs whose epoch the command unit moved
@@ -91,9 +90,7 @@ module cps_rsp_place
   } piece_t;
 
   place_state_e                  state_q;
-  // The atomic hold is settled before a job gets here, and the segments of
-  // the job in hand live on as its pieces
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // atomic hold and segments used before
   place_job_t                    job_q;
   /* verilator lint_on UNUSEDSIGNAL */
   piece_t       [    Pieces-1:0] piece_q;
@@ -119,8 +116,7 @@ module cps_rsp_place
   piece_t                        piece;
   logic         [    Pieces-1:0] piece_left;
   logic         [ PieceIdxW-1:0] piece_next;
-  // Only the beat count, the upper bits of the span, is kept
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // Only the beat count, the upper bits of the span, is kept
   logic         [      OffW-1:0] seg_span;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -129,8 +125,7 @@ module cps_rsp_place
   logic         [           1:0] rd_last_pipe_q;
   logic         [BeatCountW-1:0] beat_count;
   logic                          beat_credit;
-  // Reads are credited against the beat FIFO, so a push always finds room
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // credited reads always find room
   logic                          beat_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          beat_pop_valid;
@@ -143,8 +138,7 @@ module cps_rsp_place
   logic                          cqe_push_ready;
   logic                          err_push_ready;
   logic                          post_done;
-  // Occupancy of the error queue is not needed, ready says enough
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // ready says enough
   logic         [           1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -19,8 +19,7 @@ module cps_rsp_prefetch
     // Descriptors from the parser
     input  logic                    desc_valid_i,
     output logic                    desc_ready_o,
-    // Only the fields of SEND and WRITE requests are kept
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the fields of SEND and WRITE requests are kept
     input  rx_desc_t                desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Oldest packet, to the lock stage
@@ -37,8 +36,7 @@ module cps_rsp_prefetch
     input  logic                    peek_ready_i,
     output logic        [ QpnW-1:0] peek_num_o,
     input  logic                    peek_rsp_valid_i,
-    // A peek holds no line, so its line number is not needed
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // A peek holds no line, so its line number is not needed
     input  ctx_rsp_t                peek_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Queues destroyed or given a new epoch
@@ -59,8 +57,7 @@ module cps_rsp_prefetch
     input  logic                    rsp_dma_rd_req_ready_i,
     output dma_rd_req_t             rsp_dma_rd_req_o,
     input  logic                    dma_rd_rsp_valid_i,
-    // Payload tickets belong to the scheduler's reads
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Payload tickets belong to the scheduler's reads
     input  dma_rd_rsp_t             dma_rd_rsp_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -138,8 +135,7 @@ module cps_rsp_prefetch
   logic          [   RingIdxW-1:0]                pred_index_q;
   logic                                           pred_pair_q;
   logic          [  HostAddrW-1:0]                pred_addr_q;
-  // Only the state, the receive queue fields, the epoch and the PD of a peek are used
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // state, RQ fields, epoch and PD only
   qpc_common_t                                    peek_common;
   /* verilator lint_on UNUSEDSIGNAL */
   rq_id_t                                         peek_queue;
@@ -163,14 +159,13 @@ module cps_rsp_prefetch
   // SRQ shadow
   logic                                           shadow_valid_q;
   logic          [      SrqnW-1:0]                shadow_num_q;
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // only the ring fields of the shadow
   srqc_t                                          shadow_ctx_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read request register
   logic                                           fetch_valid_q;
-  // The key of a read is recorded in its slot when the read is queued
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // key recorded in its slot at queueing
   fetch_t                                         fetch_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                           fetch_load;
@@ -303,8 +298,7 @@ module cps_rsp_prefetch
     return op == OpCompareSwap || op == OpFetchAdd;
   endfunction
 
-  // The compare value goes to its operand slot, not through here
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // compare value goes to its slot
   function automatic rsp_desc_ram_t desc_pack(rsp_desc_t d, logic [AtomicSlotW-1:0] slot);
     rsp_desc_ram_t s;
     logic [4:0] op;

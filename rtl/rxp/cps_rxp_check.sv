@@ -19,8 +19,7 @@ module cps_rxp_check
     input  logic     rxp_ctx_req_ready_i,
     output ctx_req_t rxp_ctx_req_o,
     input  logic     ctx_rxp_rsp_valid_i,
-    // A peek names no line
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // A peek names no line
     input  ctx_rsp_t ctx_rxp_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -40,8 +39,7 @@ module cps_rxp_check
   logic                                 head_valid;
   logic                                 head_pop;
   rxp_hdr_t                             head;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Always high while the inflight limit holds; the checker asserts it
+  /* verilator lint_off UNUSEDSIGNAL */  // high by the inflight limit, checked
   logic                                 hdr_room;
   logic     [$clog2(InflightMax+1)-1:0] hdr_count;
   logic     [                      1:0] out_count;
@@ -71,8 +69,7 @@ module cps_rxp_check
   logic            [   QkeyW-1:0] rsp_qkey_q;
   logic                           skip_peek;
   logic                           out_ready;
-  // Only the fields the checks need
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // Only the fields the checks need
   qpc_common_t                    rsp_common;
   qpc_resp_t                      rsp_resp;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -133,8 +133,7 @@ module cps_rxp_icrc
   assign received_icrc = beat_bytes[BeatOffW] ? beat_data_i[DataW-1-:IcrcBits] :
       tail_window[8*beat_bytes[BeatOffW-1:0]+:IcrcBits];
 
-  // Queue levels, watched by the checker only; the inflight limit keeps room
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // levels for the checker only
   logic expect_room;
   logic [$clog2(ExpectDepth+1)-1:0] expect_count;
   logic verdict_room;

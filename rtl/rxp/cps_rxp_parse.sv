@@ -8,8 +8,7 @@ module cps_rxp_parse
     input logic clk,
     input logic rst_n,
 
-    // Only the LID, LMC and QP limit are used
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the LID, LMC and QP limit are used
     input cfg_t                            dbc_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [GidEntries-1:0][GidW-1:0] dbc_gid_table_i,
@@ -74,8 +73,7 @@ module cps_rxp_parse
 
   // Stage 1: place the headers
   logic      [RawHdrW-1:0] wire_order;
-  // Variant and reserved fields are ignored on receive
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // Variant and reserved fields are ignored on receive
   lrh_t                    lrh;
   grh_t                    grh;
   /* verilator lint_on UNUSEDSIGNAL */
