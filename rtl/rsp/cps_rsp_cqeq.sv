@@ -222,8 +222,9 @@ module cps_rsp_cqeq
   end
 
   // A failed invalidation turns its CQE into a remote invalid request and
-  // moves the QP to ERR, so it needs the error queue in the same cycle
-  assign cqe_valid_o = take_valid && (!take_inv_bad || inv_err_room_i);
+  // moves the QP to ERR, so it needs the error queue in the same cycle. Once
+  // offered, placement keeps that room for it.
+  assign cqe_valid_o = take_valid && (!take_inv_bad || inv_err_room_i || offered_q);
   assign main_pop = cqe_valid_o && cqe_ready_i && !take_side;
   assign side_pop = cqe_valid_o && cqe_ready_i && take_side;
   assign side_taken_o = side_pop;

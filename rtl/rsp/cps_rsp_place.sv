@@ -108,6 +108,7 @@ module cps_rsp_place
   logic                          inv_err;
   logic         [      QpnW-1:0] inv_err_qpn;
   logic                          inv_err_room;
+  logic                          err_free;
   logic         [   CqeNumW-1:0] push_num;
   logic         [   CqeNums-1:0] cqe_failed;
   logic                          fail_valid;
@@ -270,8 +271,12 @@ module cps_rsp_place
   // ---------------------------------------------------------------------------
   // Completion and error queues
   // ---------------------------------------------------------------------------
-  assign post_cqe = (state_q == PlPost) && job_q.cqe_valid && (err_push_ready || !job_q.err_valid);
-  assign post_err = (state_q == PlPost) && job_q.err_valid && (cqe_push_ready || !job_q.cqe_valid);
+  // A CQE of a failed invalidation that is offered keeps the error queue to
+  // itself, so that its request stays valid until it is taken
+  assign err_free = err_push_ready && !inv_err;
+  assign post_cqe = (state_q == PlPost) && job_q.cqe_valid && (err_free || !job_q.err_valid);
+  assign post_err = (state_q == PlPost) && job_q.err_valid && (cqe_push_ready || !job_q.cqe_valid) &&
+      err_free;
 
   cps_rsp_cqeq #(
       .CqeDepth (CqeDepth),
@@ -300,8 +305,9 @@ module cps_rsp_place
       .count_o        (cqe_count_o)
   );
 
-  // Failures of placement writes come first, then those of invalidations
-  assign fail_push = fail_valid && !(state_q == PlPost && job_q.err_valid);
+  // Failures of placement writes go ahead of a failed invalidation not yet
+  // offered
+  assign fail_push = fail_valid && !(state_q == PlPost && job_q.err_valid) && !inv_err;
   assign inv_err_room = err_push_ready && !(state_q == PlPost && job_q.err_valid) && !fail_valid;
 
   cps_fifo #(
@@ -319,7 +325,7 @@ module cps_rsp_place
       .count_o     (err_count)
   );
 
-  assign post_done  = (cqe_push_ready || !job_q.cqe_valid) && (err_push_ready || !job_q.err_valid);
+  assign post_done  = (cqe_push_ready || !job_q.cqe_valid) && (err_free || !job_q.err_valid);
 
   // Every job ends here, its CQE in the queue
   assign job_done_o = (state_q == PlPost) && post_done;
