@@ -923,6 +923,50 @@ async def late_write_failures(dut):
 
 
 @cocotb.test()
+async def write_failure_burst(dut):
+    """Placement writes of six QPs fail within a few cycles of one another. Every failure posts
+    its own error request for its own QP, none is only counted, and every receive CQE leaves with
+    status 4 or with its number marked failed."""
+    w = World(dut, stress=False)
+    await start(dut, w)
+    b = w.bench
+
+    async def cycles(n):
+        for _ in range(n):
+            await FallingEdge(dut.clk)
+            assert not b.errors, b.errors[:5]
+
+    qpns = list(range(100, 106))
+    qps = [w.add_qp(q, P.SvcRc, 3, 10 * (q - 99)) for q in qpns]
+    for q in qpns:
+        w.post_recv(q, 1, length=1024)
+    b.knobs.wr_done_latency = (200, 204)
+    b.fail_writes = True
+    before = len(w.expect["writes"])
+    for qp in qps:
+        w.push_all(qp.send(100))
+    failed = [a for a, _ in w.expect["writes"][before:]]
+    while len(b.writes) < len(w.expect["writes"]) or b.wr_done:
+        await cycles(1)
+    b.fail_writes = False
+    await cycles(100)
+    await w.idle(dut)
+    assert len(failed) == len(qpns), "a SEND took more than one placement write"
+    want = sorted(qpns)
+    got = sorted(e["qpn"] for e in b.errs)
+    assert got == want, f"error requests for QPs {got}, expected one per failed write {want}"
+    assert all(e["cause"] == P.ErrHostBus for e in b.errs)
+    failed_bits = int(dut.rsp_dma_cqe_failed_o.value)
+    for c in b.cqes:
+        assert c["status"] == P.StLocProtErr or (failed_bits >> c["place_tag"]["num"]) & 1, \
+            f"QP {c['qpn']}: CQE with status {c['status']} and an unmarked number"
+    for cqe in w.expect["cqes"][-len(qpns):]:
+        cqe.update(status=None, inv_valid=None)
+    w.expect["errs"] += [dict(qpn=e["qpn"], cause=e["cause"]) for e in b.errs]
+    w.compare("failure burst")
+
+
+@cocotb.test()
 async def placement_write_errors(dut):
     """A failed placement write moves its QP to ERR with a host bus error, and a receive CQE of the
     message still in the responder when the failure is seen leaves with status 4. A WRITE without
