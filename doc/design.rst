@@ -1173,8 +1173,8 @@ the length check (one MTU for a First or Middle response, the exact end of the R
 Only one, either failing the READ with status 7 before anything is written), the L_Key translation
 on requester completion's own translation port, the write, and for a Last, Only or atomic ACK a
 third retire request that answers the WQE and returns its record for the CQE. The payload is written
-by ``cps_rsp_place``, the responder's placement module, instantiated unchanged inside ``cps_rqc``.
-Its jobs carry the packet's place in the receive buffer and the translated segments, with no CQE,
+by ``cps_rsp_place``, the responder's placement module, instantiated inside ``cps_rqc`` with
+``Receive`` = 0, so a failed write never blocks its tag waiting for a CQE link. Its jobs carry the packet's place in the receive buffer and the translated segments, with no CQE,
 error or invalidation, and it frees the receive buffer slot itself. A First or Middle response is
 done once the job is handed over, and the placement streams its payload while the decision stage
 serves other events. The last response, and one that fails a check, waits until the placement is
