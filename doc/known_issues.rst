@@ -154,7 +154,9 @@ Targets
        134.2 Kbit of the version before, the 33-bit timer ticks and wake ticks, the queue of send
        CQEs after the unlock, the responder's atomic operand slots and invalidation queue and the
        owed duplicate READs added to it. Queuing compact jobs took the builder from 22,838 to
-       18,147 flops earlier (``make synth-txb``). This target has had two attempts and stays open.
+       18,147 flops earlier (``make synth-txb``). The receive CQE numbers and the side queue for
+       SENDs with Invalidate add about 0.66 Kbit to the responder by count of their flops (not
+       synthesized). This target has had two attempts and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
