@@ -514,8 +514,9 @@ queue too, behind it. ``cps_rsp_inv`` keeps the QPN of every CQE bound for the s
 lock stage's hand-off until the CQE leaves, and the lock stage looks its packet's QPN up there: a hit
 marks the job's CQE for the side queue (``cqe_side``). A QP's CQE can still be in the main queue
 when its SEND with Invalidate is set aside, so each CQE gets a 7-bit number at its push, and a side
-CQE leaves only once it is older than the main queue's head. The main queue never waits for the
-side queue. For example, QP A's SEND with Invalidate waits behind a deregistration, A's next SEND
+CQE leaves only once it is older than the main queue's head. The main queue does not wait for the
+side queue, except in the strict order below and at the number window (see the failed placement
+writes). For example, QP A's SEND with Invalidate waits behind a deregistration, A's next SEND
 is set aside behind it, and QP B's SENDs are completed in the meantime, their CQEs passing A's.
 
 Placement must never wait for room in the side queue, or a translation that the engine owes could
@@ -525,11 +526,12 @@ side queue has room. A packet that finds no room is refused with no change to th
 that is an RNR NAK at its PSN, and the requester sends it again after its RNR wait. UC and UD
 packets are dropped. Packets of other QPs are never refused for this.
 
-The completion unit's receive flush counts the CQEs queued in the responder (main and side) and
-then waits for that many to leave, which is right only if they leave in push order. That matters
-when the flushed QP has a CQE set aside, so an epoch note that comes while the list is not empty
-switches the queues to strict age order until it empties: the older head goes first, even if it
-waits for an answer.
+The completion unit's receive flush counts the CQEs queued in the responder (main and side, so
+the count has three bits) and then waits for that many to leave, which is right only if they leave
+in push order. That matters when the flushed QP has a CQE set aside, so an epoch note that comes
+while the list is not empty switches the queues to strict age order until it empties: the older
+head goes first, even if it waits for an answer. The command unit sends the epoch note in the state
+in which it hands the flush over, so the order is in force before the flush counts.
 
 The translation unit only sees an invalidation once it accepts the request. Until then a later
 packet of the same QP whose key (the translated key of a SEND or WRITE, or the R_Key of a READ or
