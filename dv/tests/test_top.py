@@ -54,10 +54,8 @@ PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
     "defect_repeated_nak": "the engine counts one rewind and one timeout more than the model when ACKs are held "
                            "across a timeout",
-    "defect_placement_write_error": "a receive CQE that has left the responder before its failed write is "
-                                    "answered keeps status 0",
-    "defect_host_errors_burst": "a receive CQE that has left the responder before its failed write is answered "
-                                "keeps status 0",
+    "defect_placement_write_error": "a SEND whose middle packet's placement write fails reaches ERR before its "
+                                    "last packet, and the flush completes its WQE with status 5, not 4",
     "nak_held_in_queue": "the first retransmission leaves about 460 cycles after the NAK, against 64 plus one "
                          "host read",
     "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
