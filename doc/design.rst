@@ -586,10 +586,12 @@ PD, MTU, MSN and the QP's epoch). A new request also names the slot of the QP's 
 ring that it takes (``resource_slot``, below ``RESP_RESOURCES``). ACKs and NAKs that must follow a
 pending response come the same way with opcode Acknowledge. ``cps_rdr`` never drops a request for
 lack of room. A new READ that finds the window full waits in its resource ring slot and is read
-back later, and an ACK or a duplicate READ that finds it full is kept in its QP's header entry, so
-none of them holds the request port.
+back later, and an ACK or a duplicate READ that finds it full is kept in its QP's header entry.
+Anything else that cannot be sorted at once waits in the sort stage while the requests behind it go
+to a ring in host memory, so none of them holds the request port.
 
-The unit is split into the sort stage (``cps_rdr_sort``), the QP header table (``cps_rdr_hdr``),
+The unit is split into the intake and deferred request ring (``cps_rdr_spill``), the sort stage
+(``cps_rdr_sort``), the QP header table (``cps_rdr_hdr``),
 the window and segmenter (``cps_rdr_win``), deferral (``cps_rdr_defer``), the resource ring
 (``cps_rdr_ring``), atomic execution (``cps_rdr_atomic``), the replay cache (``cps_rdr_replay``),
 the output stage (``cps_rdr_out``) and the arbiter of its host read and key check ports
@@ -676,7 +678,7 @@ duplicate READ's cut by a term of its own, which keeps both off the stage's read
    * - Duplicate atomic, no replay entry
      - The QP's whole ring is read. A done slot with its PSN answers it like a done replay entry, a
        pending slot drops it, and with no such slot it is dropped and reported on
-       ``rdr_rsp_dup_miss``. Intake waits for the ring read.
+       ``rdr_rsp_dup_miss``. The sort stage waits for the ring read.
 
 Window and segmentation
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -689,8 +691,8 @@ are the same for all requests of a QP (path, P_Key index, remote QPN, PD, MTU, e
 once in an 8-entry header table beside the window, keyed by QPN and epoch. An entry counts every
 request that names it, from the sort stage until the retire note of its last response is released,
 that is until the builder has taken that response. The same match answers the busy query, together
-with the up to three requests still in the skid register and the sort stage. A request of a ninth
-QP waits at intake until an entry frees.
+with the requests still ahead of the sort stage (below). A request of a ninth QP waits in the sort
+stage until an entry frees, and the requests behind it go to the deferred request ring.
 
 The segmenter reads the head entry and makes one response packet per cycle. Every packet but
 the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only, with an AETH on
@@ -789,8 +791,8 @@ A new atomic is executed at once either way, and only its answer waits. The refi
 answer to the window once those READs are there and no slot read is in flight, so it lands right
 behind them, and READs deferred after it follow it. An owed atomic's ring slot lies between the
 slots of the deferred READs before and after it, so the refill steps over that slot as the answer
-goes. A duplicate atomic of a QP with deferred READs waits at intake until the last of them is in
-the window. This keeps the QP's responses in PSN order and every owed answer behind the responses
+goes. A duplicate atomic of a QP with deferred READs waits in the sort stage until the last of
+them is in the window. This keeps the QP's responses in PSN order and every owed answer behind the responses
 it follows.
 
 A duplicate READ has no ring slot, so it is owed the same way, with its VA, R_Key and length kept
@@ -813,17 +815,90 @@ deferred READs not yet read, so it still lands behind every READ deferred before
 older ACK is safe even with READs deferred between the two, because every READ response and atomic
 ACK acknowledges all requests before it. In the window, a plain ACK is written over the QP's newest
 entry when that entry is a plain ACK that the segmenter has not loaded. A NAK, atomic answer or
-duplicate READ is never replaced, so the next answer or duplicate READ of a QP that has one owed
-waits at intake until it is in the window.
+duplicate READ is never replaced, so the next NAK, atomic answer or duplicate READ of a QP that
+has one owed waits in the sort stage until it is in the window. A plain ACK is kept as a second
+owed answer instead (below).
 
 For example, a QP has a 1 MB READ being segmented and three WRITEs with AckReq arrive behind it.
 The first ACK takes a window entry, and the next two are written over it, so one ACK with the last
 PSN and MSN follows the READ's last response.
 
-The plan keeps deferred QPs in the deferred read ring in host memory, marked by a context flag. While
-the header table bounds the QPs with deferred READs to eight, the on-chip queue of header entries
-does the same job without a host write and read per QP, so that ring and its base register are not
-used yet.
+A plain ACK that comes while the QP's owed answer is a NAK, an atomic answer or a duplicate READ is
+kept as a second owed answer of the header entry, with its own count of deferred READs ahead of it.
+A later plain ACK of the QP replaces it (the later PSN and MSN win). When the first answer goes to
+the window, the second takes its place with its count, so it still lands behind every READ that
+came before it. This costs 57 flops per entry (PSN, MSN, count and a valid bit).
+
+Deferred request ring
+~~~~~~~~~~~~~~~~~~~~~
+
+The header table, the owed answers and the window are bounded, so some requests cannot be sorted
+on chip at once: a request of a ninth QP while all eight header entries are taken, a duplicate
+atomic that finds the window full or its QP with deferred READs, a second NAK, atomic answer or
+duplicate READ owed behind the same deferred READs, and a new atomic that finds the replay cache
+full. Such a request waits in the sort stage, which is inside ``cps_rdr``. The intake in front of
+the sort stage (``cps_rdr_spill``) does not wait for it. Once the sort stage has refused for 8
+cycles, the intake writes every request it takes, in arrival order, to the deferred request ring in
+host memory, and the sort stage is fed from the ring until the ring is empty again. Only then do
+requests go straight to the sort stage again. The intake therefore waits only for the write port
+and for a full ring, whose size software sets.
+
+What lives where:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Place
+     - Contents
+   * - Host memory, deferred request ring
+     - Whole requests as the responder handed them over, 128 B each, in arrival order. Sized by
+       ``DEFER_READ_LOG_SIZE``.
+   * - Host memory, resource rings
+     - Every new READ's and atomic's slot, as before. Deferred READs are read back from them.
+   * - On chip, intake
+     - The skid register, the write and read pointers of the ring, an 8-entry landing RAM for ring
+       reads in flight, and 32 counts of ring requests by the low five QPN bits for the busy
+       query.
+   * - On chip, sort and later
+     - The header table, the deferral counts and owed answers, the window, replay cache and
+       atomic lock, unchanged.
+
+Each stage waits only for the one after it or for host memory. The ring writer waits for the write
+port, which it shares with slot and atomic writes. A ring entry is read only after both its beats
+have been taken by the write port, because the DMA orders a read behind the writes it already holds.
+Reads are issued while the landing RAM has a free entry, up to eight in flight, and landed entries
+go to the sort stage in ring order. The sort stage waits for the header table, the owed answers,
+the window and the replay cache, all of which the builder and host memory free. None of them waits
+for the intake, so the wait in the sort stage always ends.
+
+Order is kept because the sort stage sees every request in arrival order, as it did before the
+ring: a request goes to the ring exactly while an earlier one is in the ring or still waiting to
+be sorted, and the ring is read in order. The busy query also answers for requests in the ring.
+Its count is kept per QPN bucket, so a QP that shares a bucket with one in the ring is reported busy
+too. Its ACKs then go through the window, behind the ring's requests, which costs latency but never
+order.
+
+For example, eight QPs each have a 32 KB READ whose responses wait behind a held link, so they hold
+all eight header entries. A ninth QP sends four READs. The first waits in the sort stage for a
+header entry, the next two fill the sort stage's skid register, and after 8 cycles the intake
+writes the fourth to the ring. A tenth QP's SENDs never reach the read responder, and the
+responder's ACK stage and lock stage go on, so all its SENDs are received and acknowledged while
+the link is held. When the link is released and the first QP's responses have been taken, its
+header entry frees, the ninth QP's READs are sorted, and the one in the ring is read back and
+follows them.
+
+For example, a QP has seven 64 KB READs deferred behind a full window and then sends a duplicate
+of an atomic whose answer is owed. The duplicate waits in the sort stage until the last of the
+deferred READs is in the window, because its answer must follow them. Requests of other QPs behind
+it go to the ring, and the responder's intake, ACK stage and lock stage go on. Once the READs are
+back in the window, the duplicate is answered from the replay cache, and the ring's requests are
+sorted in their order. If a second duplicate of the same atomic arrives meanwhile, it is in the
+ring behind the first and is answered the same way.
+
+The architecture's deferred read ring holds 4 B QPNs and leaves the requests in their resource ring
+slots. ACKs, NAKs and duplicates have no slot, and a ninth QP's header has no place on chip, so we
+write whole requests instead. The host memory this needs is given in the interface specification.
 
 Notes to the responder
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -855,11 +930,10 @@ is held by one write until both its request and its beat are taken.
 Not built yet
 ~~~~~~~~~~~~~
 
-- Only new READs, duplicate READs and the answers above are deferred. A request of a ninth QP while
-  all eight header entries are taken, a duplicate atomic that finds the window full or its QP with
-  deferred READs, and an answer or duplicate READ behind an owed NAK, atomic answer or duplicate
-  READ of its QP still hold the request port, and with it the responder's ACK stage and then its
-  lock stage, against the first progress rule. The deferred read ring in host memory is not used.
+- A request that waits in the sort stage holds every later request of every QP behind it, in
+  the ring. The ring is read at up to eight entries per host round trip, so a long wait can leave
+  the ring to drain slower than requests arrive for a while.
+- A full deferred request ring makes the intake wait. Software sizes it.
 - The refill serves one QP at a time, so a QP that keeps deferring READs delays the QPs queued
   behind it.
 - Two writes to one slot (a done write, then the next request's pending write) rely on the DMA
