@@ -19,6 +19,8 @@ extern "C" {
 #define CPS_REG_QP_LIMIT            0x0014u
 #define CPS_REG_TIMER_TICK          0x0018u
 #define CPS_REG_RECOVERY_LEAD       0x001cu
+/* Deferred request ring: 2^n entries of CPS_DEFER_READ_ENTRY_BYTES */
+#define CPS_REG_DEFER_READ_LOG_SIZE 0x0020u
 #define CPS_REG_QPC_BASE_LO         0x0040u
 #define CPS_REG_QPC_BASE_HI         0x0044u
 #define CPS_REG_CQC_BASE_LO         0x0048u
@@ -33,6 +35,7 @@ extern "C" {
 #define CPS_REG_RESP_RING_BASE_HI   0x006cu
 #define CPS_REG_DEFER_SEND_BASE_LO  0x0070u
 #define CPS_REG_DEFER_SEND_BASE_HI  0x0074u
+#define CPS_DEFER_READ_ENTRY_BYTES  128u
 #define CPS_REG_DEFER_READ_BASE_LO  0x0078u
 #define CPS_REG_DEFER_READ_BASE_HI  0x007cu
 #define CPS_REG_EQ_BASE_LO          0x0080u

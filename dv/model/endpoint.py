@@ -216,6 +216,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             self.regs[addr] = self.qp_limit
         elif addr in (P.RegTimerTick, P.RegRecoveryLead):
             self.regs[addr] = value & 0xFFFF
+        elif addr == P.RegDeferReadLogSize:
+            self.regs[addr] = min(value, P.DeferReadLogMax)
         elif P.RegQpcBaseLo <= addr <= P.RegDeferReadBaseHi:
             slot, high = divmod((addr - P.RegQpcBaseLo) // 4, 2)
             if high:

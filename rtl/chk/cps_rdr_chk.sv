@@ -113,9 +113,22 @@ module cps_rdr_chk
                    rdr_txb_rd_job_o.opcode[4:0] inside {OpReadRespFirst, OpReadRespMiddle,
                    OpReadRespLast, OpReadRespOnly, OpAcknowledge, OpAtomicAck});
   atomic_len :
-  assert property (rdr_dma_rd_req_valid_o && !rdr_dma_rd_req_o.cookie[DmaCookieW-1] |->
+  assert property (rdr_dma_rd_req_valid_o && !rdr_dma_rd_req_o.cookie[DmaCookieW-1] &&
+                   !rdr_dma_rd_req_o.cookie[DmaCookieW-2] |->
                    rdr_dma_rd_req_o.len == DmaRdLenW'(8) &&
                    rdr_dma_rd_req_o.addr[2:0] == '0);
+
+  // Deferred request ring entries are two beats, read and written whole
+  spill_rd_len :
+  assert property (rdr_dma_rd_req_valid_o && !rdr_dma_rd_req_o.cookie[DmaCookieW-1] &&
+                   rdr_dma_rd_req_o.cookie[DmaCookieW-2] |->
+                   rdr_dma_rd_req_o.len == DmaRdLenW'(2 * BeatBytes) &&
+                   rdr_dma_rd_req_o.addr[6:0] == '0);
+  spill_wr_len :
+  assert property (rdr_dma_wr_req_valid_o && !rdr_dma_wr_req_o.cookie[DmaCookieW-1] &&
+                   rdr_dma_wr_req_o.cookie[DmaCookieW-2] |->
+                   rdr_dma_wr_req_o.len == DmaRdLenW'(2 * BeatBytes) &&
+                   rdr_dma_wr_req_o.addr[6:0] == '0);
 
   // Requests are READs, atomics, and ACKs owed behind a response, which come as duplicates
   req_opcode :

@@ -105,6 +105,7 @@ module cps_dbc_regs
       word_of(RegQpLimit): hit = 1'b1;
       word_of(RegTimerTick): hit = 1'b1;
       word_of(RegRecoveryLead): hit = 1'b1;
+      word_of(RegDeferReadLogSize): hit = 1'b1;
       word_of(RegCmdOpcode): hit = 1'b1;
       word_of(RegCmdObject): hit = 1'b1;
       word_of(RegCmdParamLo): hit = 1'b1;
@@ -210,13 +211,16 @@ module cps_dbc_regs
   logic wr_qp_limit;
   logic wr_timer_tick;
   logic wr_recovery_lead;
+  logic wr_defer_read_log;
   logic [31:0] qp_limit_value;
   // Bits above a field's width are not implemented
   /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0] port_lid_value;
   logic [31:0] timer_tick_value;
   logic [31:0] recovery_lead_value;
+  logic [31:0] defer_read_log_value;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [DeferReadLogW-1:0] defer_read_log_q;
   logic [QpnW:0] qp_limit_d;
 
   assign wr_ctrl = wr_take && (wr_word == word_of(RegCtrl));
@@ -224,9 +228,11 @@ module cps_dbc_regs
   assign wr_qp_limit = wr_take && (wr_word == word_of(RegQpLimit));
   assign wr_timer_tick = wr_take && (wr_word == word_of(RegTimerTick));
   assign wr_recovery_lead = wr_take && (wr_word == word_of(RegRecoveryLead));
+  assign wr_defer_read_log = wr_take && (wr_word == word_of(RegDeferReadLogSize));
   assign port_lid_value = apply_strobes({13'd0, lmc_q, lid_q}, wr_data_i, wr_strb_i);
   assign timer_tick_value = apply_strobes(32'(timer_tick_q), wr_data_i, wr_strb_i);
   assign recovery_lead_value = apply_strobes(32'(recovery_lead_q), wr_data_i, wr_strb_i);
+  assign defer_read_log_value = apply_strobes(32'(defer_read_log_q), wr_data_i, wr_strb_i);
   assign qp_limit_value = apply_strobes(32'(qp_limit_q), wr_data_i, wr_strb_i);
   assign qp_limit_d = (qp_limit_value > 32'(QpLimitMax)) ? QpLimitMax : qp_limit_value[QpnW:0];
 
@@ -269,6 +275,16 @@ module cps_dbc_regs
       recovery_lead_q <= RecoveryLeadReset;
     end else if (wr_recovery_lead) begin
       recovery_lead_q <= recovery_lead_value[TickW-1:0];
+    end
+  end
+
+  // Deferred request ring size of the read responder, held at 2^16 entries at most
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      defer_read_log_q <= '0;
+    end else if (wr_defer_read_log) begin
+      defer_read_log_q <= (defer_read_log_value > 32'(DeferReadLogMax)) ?
+          DeferReadLogW'(DeferReadLogMax) : defer_read_log_value[DeferReadLogW-1:0];
     end
   end
 
@@ -552,6 +568,7 @@ module cps_dbc_regs
         word_of(RegQpLimit): rd_value = 32'(qp_limit_q);
         word_of(RegTimerTick): rd_value = 32'(timer_tick_q);
         word_of(RegRecoveryLead): rd_value = 32'(recovery_lead_q);
+        word_of(RegDeferReadLogSize): rd_value = 32'(defer_read_log_q);
         word_of(RegCmdOpcode): rd_value = 32'(cmd_opcode_q);
         word_of(RegCmdObject): rd_value = cmd_object_q;
         word_of(RegCmdParamLo): rd_value = cmd_param_q[31:0];
@@ -581,6 +598,7 @@ module cps_dbc_regs
     dbc_cfg_o.resp_ring_base  = base_q[5];
     dbc_cfg_o.defer_send_base = base_q[6];
     dbc_cfg_o.defer_read_base = base_q[7];
+    dbc_cfg_o.defer_read_log_size = defer_read_log_q;
     dbc_cfg_o.enable          = enable_q;
     dbc_cfg_o.eq_base         = eq_base_q;
     dbc_cfg_o.eq_log_size     = eq_log_size_q;

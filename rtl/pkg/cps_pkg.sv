@@ -625,6 +625,10 @@ package cps_pkg;
   // ---------------------------------------------------------------------------
   // AXI4-Lite register map (byte offsets)
   // ---------------------------------------------------------------------------
+  // Deferred request ring of the read responder: 2^n entries, n up to 16
+  localparam int unsigned DeferReadLogW = 5;
+  localparam int unsigned DeferReadLogMax = 16;
+
   localparam logic [LiteAddrW-1:0] RegId = 16'h0000;
   localparam logic [LiteAddrW-1:0] RegCtrl = 16'h0004;
   localparam logic [LiteAddrW-1:0] RegStatus = 16'h0008;
@@ -632,6 +636,7 @@ package cps_pkg;
   localparam logic [LiteAddrW-1:0] RegQpLimit = 16'h0014;
   localparam logic [LiteAddrW-1:0] RegTimerTick = 16'h0018;
   localparam logic [LiteAddrW-1:0] RegRecoveryLead = 16'h001c;
+  localparam logic [LiteAddrW-1:0] RegDeferReadLogSize = 16'h0020;
   localparam logic [LiteAddrW-1:0] RegQpcBaseLo = 16'h0040;
   localparam logic [LiteAddrW-1:0] RegQpcBaseHi = 16'h0044;
   localparam logic [LiteAddrW-1:0] RegCqcBaseLo = 16'h0048;
@@ -765,6 +770,7 @@ package cps_pkg;
     logic [HostAddrW-1:0] resp_ring_base;
     logic [HostAddrW-1:0] defer_send_base;
     logic [HostAddrW-1:0] defer_read_base;
+    logic [DeferReadLogW-1:0] defer_read_log_size;
     logic enable;
   } cfg_t;
 

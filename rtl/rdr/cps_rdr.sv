@@ -18,7 +18,9 @@ module cps_rdr
     input logic clk,
     input logic rst_n,
 
-    input logic [HostAddrW-1:0] cfg_resp_ring_base_i,
+    input logic [    HostAddrW-1:0] cfg_resp_ring_base_i,
+    input logic [    HostAddrW-1:0] cfg_defer_read_base_i,
+    input logic [DeferReadLogW-1:0] cfg_defer_read_log_size_i,
 
     // Requests from the responder
     input  logic         rsp_rdr_req_valid_i,
@@ -115,7 +117,9 @@ module cps_rdr
   logic [HdrEntries-1:0] hdr_deferred_vec;
   logic [HdrEntries-1:0] ack_free_vec;
   logic [HdrEntries-1:0] ack_fold_vec;
+  logic [HdrEntries-1:0] second_used_vec;
   logic defer_valid;
+  logic second_defer_valid;
   logic ack_defer_valid;
   // The tag's spare bits stay zero
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,61 +135,85 @@ module cps_rdr
   logic [PsnW-1:0] entry_end_psn;
   logic sort_busy;
   logic hdr_busy;
+  logic spill_wr_req_valid;
+  logic spill_wr_req_ready;
+  dma_wr_req_t spill_wr_req;
+  logic spill_wr_beat_valid;
+  logic spill_wr_beat_ready;
+  dma_wr_beat_t spill_wr_beat;
+  logic spill_rd_valid;
+  logic spill_rd_ready;
+  dma_rd_req_t spill_rd_req;
 
   cps_rdr_sort u_sort (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .req_valid_i        (rsp_rdr_req_valid_i),
-      .req_ready_o        (rsp_rdr_req_ready_o),
-      .req_i              (rsp_rdr_req_i),
-      .query_qpn_i        (rsp_rdr_busy_qpn_i),
-      .query_epoch_i      (rsp_rdr_busy_epoch_i),
-      .query_hit_o        (sort_busy),
-      .sort_o             (sort_req),
-      .sort_atomic_o      (sort_atomic),
-      .sort_hdr_o         (hdr),
-      .lookup_hit_i       (lookup_hit),
-      .lookup_done_i      (lookup_done),
-      .lookup_orig_i      (lookup_orig),
-      .lookup_code_i      (lookup_code),
-      .lookup_msn_i       (lookup_msn),
-      .alloc_ready_i      (alloc_ready),
-      .alloc_idx_i        (alloc_idx),
-      .alloc_valid_o      (alloc_valid),
-      .op_ready_i         (op_ready),
-      .op_valid_o         (op_valid),
-      .op_o               (op),
-      .slot_ready_i       (slot_ready),
-      .slot_valid_o       (slot_valid),
-      .slot_o             (slot),
-      .ring_lookup_valid_o(ring_lookup_valid),
-      .ring_valid_i       (ring_valid),
-      .ring_found_i       (ring_found),
-      .ring_done_i        (ring_done),
-      .ring_orig_i        (ring_orig),
-      .ring_code_i        (ring_code),
-      .ring_msn_i         (ring_msn),
-      .ring_take_o        (ring_take),
-      .hdr_ready_i        (hdr_ready),
-      .hdr_idx_i          (hdr_idx),
-      .hdr_match_i        (hdr_match),
-      .hdr_take_o         (hdr_take),
-      .deferred_i         (hdr_deferred_vec),
-      .ack_free_i         (ack_free_vec),
-      .ack_fold_i         (ack_fold_vec),
-      .defer_valid_o      (defer_valid),
-      .ack_defer_valid_o  (ack_defer_valid),
-      .ack_tag_o          (ack_tag),
-      .win_room_i         (win_room),
-      .win_fold_ready_i   (win_fold_ready),
-      .refill_valid_i     (refill_valid),
-      .win_push_valid_o   (sort_push),
-      .win_fold_valid_o   (sort_fold),
-      .win_cut_valid_o    (sort_cut),
-      .win_entry_o        (entry),
-      .win_end_psn_o      (entry_end_psn),
-      .dup_drop_o         (rdr_rsp_dup_drop_o),
-      .dup_miss_o         (rdr_rsp_dup_miss_o)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ring_base_i          (cfg_defer_read_base_i),
+      .ring_log_size_i      (cfg_defer_read_log_size_i),
+      .req_valid_i          (rsp_rdr_req_valid_i),
+      .req_ready_o          (rsp_rdr_req_ready_o),
+      .req_i                (rsp_rdr_req_i),
+      .query_qpn_i          (rsp_rdr_busy_qpn_i),
+      .query_epoch_i        (rsp_rdr_busy_epoch_i),
+      .query_hit_o          (sort_busy),
+      .sort_o               (sort_req),
+      .sort_atomic_o        (sort_atomic),
+      .sort_hdr_o           (hdr),
+      .lookup_hit_i         (lookup_hit),
+      .lookup_done_i        (lookup_done),
+      .lookup_orig_i        (lookup_orig),
+      .lookup_code_i        (lookup_code),
+      .lookup_msn_i         (lookup_msn),
+      .alloc_ready_i        (alloc_ready),
+      .alloc_idx_i          (alloc_idx),
+      .alloc_valid_o        (alloc_valid),
+      .op_ready_i           (op_ready),
+      .op_valid_o           (op_valid),
+      .op_o                 (op),
+      .slot_ready_i         (slot_ready),
+      .slot_valid_o         (slot_valid),
+      .slot_o               (slot),
+      .ring_lookup_valid_o  (ring_lookup_valid),
+      .ring_valid_i         (ring_valid),
+      .ring_found_i         (ring_found),
+      .ring_done_i          (ring_done),
+      .ring_orig_i          (ring_orig),
+      .ring_code_i          (ring_code),
+      .ring_msn_i           (ring_msn),
+      .ring_take_o          (ring_take),
+      .hdr_ready_i          (hdr_ready),
+      .hdr_idx_i            (hdr_idx),
+      .hdr_match_i          (hdr_match),
+      .hdr_take_o           (hdr_take),
+      .deferred_i           (hdr_deferred_vec),
+      .ack_free_i           (ack_free_vec),
+      .ack_fold_i           (ack_fold_vec),
+      .second_used_i        (second_used_vec),
+      .defer_valid_o        (defer_valid),
+      .ack_defer_valid_o    (ack_defer_valid),
+      .second_defer_valid_o (second_defer_valid),
+      .ack_tag_o            (ack_tag),
+      .win_room_i           (win_room),
+      .win_fold_ready_i     (win_fold_ready),
+      .refill_valid_i       (refill_valid),
+      .win_push_valid_o     (sort_push),
+      .win_fold_valid_o     (sort_fold),
+      .win_cut_valid_o      (sort_cut),
+      .win_entry_o          (entry),
+      .win_end_psn_o        (entry_end_psn),
+      .dup_drop_o           (rdr_rsp_dup_drop_o),
+      .dup_miss_o           (rdr_rsp_dup_miss_o),
+      .spill_wr_req_valid_o (spill_wr_req_valid),
+      .spill_wr_req_ready_i (spill_wr_req_ready),
+      .spill_wr_req_o       (spill_wr_req),
+      .spill_wr_beat_valid_o(spill_wr_beat_valid),
+      .spill_wr_beat_ready_i(spill_wr_beat_ready),
+      .spill_wr_beat_o      (spill_wr_beat),
+      .spill_rd_req_valid_o (spill_rd_valid),
+      .spill_rd_req_ready_i (spill_rd_ready),
+      .spill_rd_req_o       (spill_rd_req),
+      .dma_rd_rsp_valid_i   (dma_rd_rsp_valid_i),
+      .dma_rd_rsp_i         (dma_rd_rsp_i)
   );
 
   assign rdr_rsp_busy_o = sort_busy || hdr_busy;
@@ -254,8 +282,10 @@ module cps_rdr
   logic [AtomicLockEntries-1:0] lock_valid;
   logic [HostAddrW-1:3] lock_addr[AtomicLockEntries];
 
-  // Write responses with the ring's cookie bit belong to slot writes
-  assign atomic_wr_done = dma_rdr_wr_done_i && !dma_rdr_wr_done_cookie_i[DmaCookieW-1];
+  // Write responses with bit 11 belong to slot writes, and with bit 10 alone
+  // to the deferred request ring
+  assign atomic_wr_done = dma_rdr_wr_done_i && !dma_rdr_wr_done_cookie_i[DmaCookieW-1] &&
+      !dma_rdr_wr_done_cookie_i[DmaCookieW-2];
 
   cps_rdr_atomic u_atomic (
       .clk                     (clk),
@@ -339,6 +369,12 @@ module cps_rdr
       .atomic_wr_beat_valid_i  (atomic_wr_beat_valid),
       .atomic_wr_beat_ready_o  (atomic_wr_beat_ready),
       .atomic_wr_beat_i        (atomic_wr_beat),
+      .spill_wr_req_valid_i    (spill_wr_req_valid),
+      .spill_wr_req_ready_o    (spill_wr_req_ready),
+      .spill_wr_req_i          (spill_wr_req),
+      .spill_wr_beat_valid_i   (spill_wr_beat_valid),
+      .spill_wr_beat_ready_o   (spill_wr_beat_ready),
+      .spill_wr_beat_i         (spill_wr_beat),
       .rdr_dma_rd_req_valid_o  (ring_rd_valid),
       .rdr_dma_rd_req_ready_i  (ring_rd_ready),
       .rdr_dma_rd_req_o        (ring_rd_req),
@@ -375,7 +411,9 @@ module cps_rdr
       .deferred_o        (hdr_deferred_vec),
       .ack_free_o        (ack_free_vec),
       .ack_fold_o        (ack_fold_vec),
+      .second_used_o     (second_used_vec),
       .ack_valid_i       (ack_defer_valid),
+      .second_valid_i    (second_defer_valid),
       .ack_kind_i        (entry.kind),
       .ack_psn_i         (sort_req.psn),
       .ack_msn_i         (sort_req.msn),
@@ -508,6 +546,9 @@ module cps_rdr
       .refill_rd_valid_i     (refill_rd_valid),
       .refill_rd_ready_o     (refill_rd_ready),
       .refill_rd_req_i       (refill_rd_req),
+      .spill_rd_valid_i      (spill_rd_valid),
+      .spill_rd_ready_o      (spill_rd_ready),
+      .spill_rd_req_i        (spill_rd_req),
       .rdr_dma_rd_req_valid_o(rdr_dma_rd_req_valid_o),
       .rdr_dma_rd_req_ready_i(rdr_dma_rd_req_ready_i),
       .rdr_dma_rd_req_o      (rdr_dma_rd_req_o),

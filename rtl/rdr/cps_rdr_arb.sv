@@ -16,6 +16,9 @@ module cps_rdr_arb
     input  logic        refill_rd_valid_i,
     output logic        refill_rd_ready_o,
     input  dma_rd_req_t refill_rd_req_i,
+    input  logic        spill_rd_valid_i,
+    output logic        spill_rd_ready_o,
+    input  dma_rd_req_t spill_rd_req_i,
     output logic        rdr_dma_rd_req_valid_o,
     input  logic        rdr_dma_rd_req_ready_i,
     output dma_rd_req_t rdr_dma_rd_req_o,
@@ -42,13 +45,14 @@ module cps_rdr_arb
 
   localparam int unsigned MttInFlight = 8;
 
-  // Host reads: atomics, then ring lookups, then slot reads. An offer that
-  // was not taken keeps the port.
-  typedef enum logic [1:0] {
-    RdNone   = 2'd0,
-    RdAtomic = 2'd1,
-    RdLookup = 2'd2,
-    RdRefill = 2'd3
+  // Host reads: atomics, then ring lookups, then slot reads, then deferred
+  // request ring reads. An offer that was not taken keeps the port.
+  typedef enum logic [2:0] {
+    RdNone   = 3'd0,
+    RdAtomic = 3'd1,
+    RdLookup = 3'd2,
+    RdRefill = 3'd3,
+    RdSpill  = 3'd4
   } rd_source_e;
 
   rd_source_e rd_hold_q;
@@ -63,6 +67,8 @@ module cps_rdr_arb
       rd_pick = RdLookup;
     end else if (refill_rd_valid_i) begin
       rd_pick = RdRefill;
+    end else if (spill_rd_valid_i) begin
+      rd_pick = RdSpill;
     end else begin
       rd_pick = RdNone;
     end
@@ -72,6 +78,7 @@ module cps_rdr_arb
     unique case (rd_pick)
       RdAtomic: rdr_dma_rd_req_o = atomic_rd_req_i;
       RdLookup: rdr_dma_rd_req_o = lookup_rd_req_i;
+      RdSpill:  rdr_dma_rd_req_o = spill_rd_req_i;
       default:  rdr_dma_rd_req_o = refill_rd_req_i;
     endcase
   end
@@ -80,6 +87,7 @@ module cps_rdr_arb
   assign atomic_rd_ready_o = rdr_dma_rd_req_ready_i && rd_pick == RdAtomic;
   assign lookup_rd_ready_o = rdr_dma_rd_req_ready_i && rd_pick == RdLookup;
   assign refill_rd_ready_o = rdr_dma_rd_req_ready_i && rd_pick == RdRefill;
+  assign spill_rd_ready_o = rdr_dma_rd_req_ready_i && rd_pick == RdSpill;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

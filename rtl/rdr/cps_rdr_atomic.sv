@@ -210,7 +210,8 @@ module cps_rdr_atomic
       rd_valid_q <= 1'b0;
     end else begin
       rd_valid_q <= dma_rd_rsp_valid_i && dma_rd_rsp_i.client == DmaClientRdr &&
-          !dma_rd_rsp_i.cookie[DmaCookieW-1] && dma_rd_rsp_i.last;
+          !dma_rd_rsp_i.cookie[DmaCookieW-1] && !dma_rd_rsp_i.cookie[DmaCookieW-2] &&
+          dma_rd_rsp_i.last;
     end
   end
 

@@ -4,9 +4,10 @@
 // only count it against the QP's header table entry and queue that entry.
 // An ACK, NAK, atomic answer or duplicate READ owed behind a deferred READ,
 // or one that finds the window full, is kept in the entry at its place among
-// the READs, and a later answer of the QP replaces a plain ACK kept there. The refill reads deferred
-// slots back, a QP at a time and oldest first, with window room reserved for
-// every read it has issued.
+// the READs, and a later answer of the QP replaces a plain ACK kept there. A
+// plain ACK behind any other owed answer is kept as a second one. The refill
+// reads deferred slots back, a QP at a time and oldest first, with window
+// room reserved for every read it has issued.
 module cps_rdr_defer
   import cps_pkg::*;
   import cps_rdr_pkg::*;
@@ -27,7 +28,9 @@ module cps_rdr_defer
     // Owed ACKs, NAKs and atomic answers
     output logic      [  HdrEntries-1:0] ack_free_o,
     output logic      [  HdrEntries-1:0] ack_fold_o,
+    output logic      [  HdrEntries-1:0] second_used_o,
     input  logic                         ack_valid_i,
+    input  logic                         second_valid_i,
     input  win_kind_e                    ack_kind_i,
     input  logic      [        PsnW-1:0] ack_psn_i,
     input  logic      [        MsnW-1:0] ack_msn_i,
@@ -114,6 +117,18 @@ module cps_rdr_defer
   logic [HdrEntries-1:0][DeferCountW-1:0] ack_after_q;
   owed_ack_t ack_q[HdrEntries];
 
+  // Per header entry: a plain ACK owed behind the first owed answer, with its
+  // own count of deferred READs ahead of it
+  typedef struct packed {
+    logic [PsnW-1:0] psn;
+    logic [MsnW-1:0] msn;
+    logic [7:0] syndrome;
+  } second_ack_t;
+
+  logic [HdrEntries-1:0] second_valid_q;
+  logic [HdrEntries-1:0][DeferCountW-1:0] second_after_q;
+  second_ack_t second_q[HdrEntries];
+
   logic issue;
   logic ack_issue;
   logic [HdrIdxW-1:0] cur_hdr_q;
@@ -142,6 +157,7 @@ module cps_rdr_defer
         !(cur_valid_q && cur_hdr_q == HdrIdxW'(h) && ack_step);
   end
   assign ack_free_o = ~ack_valid_q;
+  assign second_used_o = second_valid_q;
 
   // Slot write order. A slot is read only once its write is posted, because
   // the DMA orders a read behind writes it has already taken, and no others.
@@ -165,36 +181,61 @@ module cps_rdr_defer
   // Per-entry counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unread_q    <= '0;
-      owed_q      <= '0;
-      wr_wait_q   <= '0;
-      ack_valid_q <= '0;
-      ack_after_q <= '0;
+      unread_q       <= '0;
+      owed_q         <= '0;
+      wr_wait_q      <= '0;
+      ack_valid_q    <= '0;
+      ack_after_q    <= '0;
+      second_valid_q <= '0;
+      second_after_q <= '0;
     end else begin
       for (int unsigned h = 0; h < HdrEntries; h++) begin
         logic add;
         logic store;
+        logic store_second;
         logic read;
         logic land;
-        add   = defer_valid_i && sort_hdr_idx_i == HdrIdxW'(h);
+        logic sent;
+        logic [DeferCountW-1:0] after_now;
+        add = defer_valid_i && sort_hdr_idx_i == HdrIdxW'(h);
         store = ack_valid_i && sort_hdr_idx_i == HdrIdxW'(h);
-        read  = issue && cur_hdr_q == HdrIdxW'(h);
-        land  = land_valid_q && land_rd_q.hdr == HdrIdxW'(h);
+        store_second = second_valid_i && sort_hdr_idx_i == HdrIdxW'(h);
+        read = issue && cur_hdr_q == HdrIdxW'(h);
+        land = land_valid_q && land_rd_q.hdr == HdrIdxW'(h);
+        sent = ack_issue && cur_hdr_q == HdrIdxW'(h);
+        after_now = read ? unread_q[h] - 1'b1 : unread_q[h];
         if (add != read) begin
           unread_q[h] <= add ? unread_q[h] + 1'b1 : unread_q[h] - 1'b1;
         end
-        if ((add || (store && !ack_valid_q[h])) != land) begin
+        if ((add || (store && !ack_valid_q[h]) || (store_second && !second_valid_q[h])) != land) begin
           owed_q[h] <= land ? owed_q[h] - 1'b1 : owed_q[h] + 1'b1;
         end
+
+        // The second ACK moves up when the first answer goes, or comes straight
+        // to the first place if it arrives in that cycle
         if (store) begin
           ack_valid_q[h] <= 1'b1;
-        end else if (ack_issue && cur_hdr_q == HdrIdxW'(h)) begin
-          ack_valid_q[h] <= 1'b0;
+        end else if (sent) begin
+          ack_valid_q[h] <= second_valid_q[h] || store_second;
         end
         if (store) begin
-          ack_after_q[h] <= read ? unread_q[h] - 1'b1 : unread_q[h];
+          ack_after_q[h] <= after_now;
+        end else if (sent && store_second) begin
+          ack_after_q[h] <= after_now;
+        end else if (sent) begin
+          ack_after_q[h] <= second_after_q[h];
         end else if (read && ack_after_q[h] != '0) begin
           ack_after_q[h] <= ack_after_q[h] - 1'b1;
+        end
+        if (sent) begin
+          second_valid_q[h] <= 1'b0;
+        end else if (store_second) begin
+          second_valid_q[h] <= 1'b1;
+        end
+        if (store_second) begin
+          second_after_q[h] <= after_now;
+        end else if (read && second_after_q[h] != '0) begin
+          second_after_q[h] <= second_after_q[h] - 1'b1;
         end
         if (add) begin
           wr_wait_q[h] <= 1'b1;
@@ -209,6 +250,21 @@ module cps_rdr_defer
   // them first
   always_ff @(posedge clk) begin
     for (int unsigned h = 0; h < HdrEntries; h++) begin
+      if (second_valid_i && sort_hdr_idx_i == HdrIdxW'(h)) begin
+        second_q[h].psn      <= ack_psn_i;
+        second_q[h].msn      <= ack_msn_i;
+        second_q[h].syndrome <= ack_syndrome_i;
+      end
+      if (ack_issue && cur_hdr_q == HdrIdxW'(h)) begin
+        ack_q[h].kind <= WinNak;
+        ack_q[h].psn       <= second_valid_i && sort_hdr_idx_i == HdrIdxW'(h) ?
+            ack_psn_i : second_q[h].psn;
+        ack_q[h].msn       <= second_valid_i && sort_hdr_idx_i == HdrIdxW'(h) ?
+            ack_msn_i : second_q[h].msn;
+        ack_q[h].syndrome  <= second_valid_i && sort_hdr_idx_i == HdrIdxW'(h) ?
+            ack_syndrome_i : second_q[h].syndrome;
+        ack_q[h].duplicate <= 1'b1;
+      end
       if (ack_valid_i && sort_hdr_idx_i == HdrIdxW'(h)) begin
         ack_q[h].kind       <= ack_kind_i;
         ack_q[h].psn        <= ack_psn_i;
@@ -271,9 +327,10 @@ module cps_rdr_defer
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign queue_pop = !cur_valid_q;
-  assign cur_add = (defer_valid_i || ack_valid_i) && sort_hdr_idx_i == cur_hdr_q;
+  assign cur_add = (defer_valid_i || ack_valid_i || second_valid_i) && sort_hdr_idx_i == cur_hdr_q;
   assign cur_leave = (issue && unread_q[cur_hdr_q] == DeferCountW'(1) && !ack_valid_q[cur_hdr_q] &&
-                      !cur_add) || (ack_issue && unread_q[cur_hdr_q] == '0 && !cur_add);
+                      !cur_add) || (ack_issue && unread_q[cur_hdr_q] == '0 && !cur_add &&
+                                    !second_valid_q[cur_hdr_q]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -54,6 +54,14 @@ module cps_rdr_ring
     output logic         atomic_wr_beat_ready_o,
     input  dma_wr_beat_t atomic_wr_beat_i,
 
+    // Deferred request ring writes, two beats each
+    input  logic         spill_wr_req_valid_i,
+    output logic         spill_wr_req_ready_o,
+    input  dma_wr_req_t  spill_wr_req_i,
+    input  logic         spill_wr_beat_valid_i,
+    output logic         spill_wr_beat_ready_o,
+    input  dma_wr_beat_t spill_wr_beat_i,
+
     // Ring reads
     output logic        rdr_dma_rd_req_valid_o,
     input  logic        rdr_dma_rd_req_ready_i,
@@ -268,11 +276,12 @@ module cps_rdr_ring
   assign written_o = written_q;
   assign posted_o  = rw_finish && !rw_q.cookie[DmaCookieW-2];
 
-  // Write port, held by one source until both its parts are taken
+  // Write port, held by one source until its request and last beat are taken
   typedef enum logic [1:0] {
     OwnNone   = 2'd0,
     OwnAtomic = 2'd1,
-    OwnRing   = 2'd2
+    OwnRing   = 2'd2,
+    OwnSpill  = 2'd3
   } owner_e;
 
   owner_e owner_q;
@@ -290,6 +299,8 @@ module cps_rdr_ring
         owner = OwnAtomic;
       end else if (rw_valid_q) begin
         owner = OwnRing;
+      end else if (spill_wr_req_valid_i || spill_wr_beat_valid_i) begin
+        owner = OwnSpill;
       end
     end
   end
@@ -301,6 +312,8 @@ module cps_rdr_ring
     rdr_dma_wr_beat_o = atomic_wr_beat_i;
     atomic_wr_req_ready_o = 1'b0;
     atomic_wr_beat_ready_o = 1'b0;
+    spill_wr_req_ready_o = 1'b0;
+    spill_wr_beat_ready_o = 1'b0;
     rw_req_ready = 1'b0;
     rw_beat_ready = 1'b0;
     if (owner == OwnAtomic) begin
@@ -320,11 +333,19 @@ module cps_rdr_ring
       rdr_dma_wr_beat_o.last = 1'b1;
       rw_req_ready = rdr_dma_wr_req_ready_i;
       rw_beat_ready = rdr_dma_wr_beat_ready_i;
+    end else if (owner == OwnSpill) begin
+      rdr_dma_wr_req_valid_o  = spill_wr_req_valid_i;
+      rdr_dma_wr_beat_valid_o = spill_wr_beat_valid_i;
+      rdr_dma_wr_req_o        = spill_wr_req_i;
+      rdr_dma_wr_beat_o       = spill_wr_beat_i;
+      spill_wr_req_ready_o    = rdr_dma_wr_req_ready_i;
+      spill_wr_beat_ready_o   = rdr_dma_wr_beat_ready_i;
     end
   end
 
   assign port_req_fire = rdr_dma_wr_req_valid_o && rdr_dma_wr_req_ready_i;
-  assign port_beat_fire = rdr_dma_wr_beat_valid_o && rdr_dma_wr_beat_ready_i;
+  assign port_beat_fire = rdr_dma_wr_beat_valid_o && rdr_dma_wr_beat_ready_i &&
+      rdr_dma_wr_beat_o.last;
   assign port_finish = owner != OwnNone && (port_req_done_q || port_req_fire) &&
       (port_beat_done_q || port_beat_fire);
 

@@ -3,12 +3,17 @@
 // and atomics also to their ring slot, new atomics to execution and the replay
 // cache, and READs and owed ACKs of a QP with deferred READs to the deferral.
 // A plain ACK that can be folded into the QP's newest owed ACK takes no entry.
+// While a request waits here, the ones behind it go through the deferred
+// request ring in host memory.
 module cps_rdr_sort
   import cps_pkg::*;
   import cps_rdr_pkg::*;
 (
     input logic clk,
     input logic rst_n,
+
+    input logic [    HostAddrW-1:0] ring_base_i,
+    input logic [DeferReadLogW-1:0] ring_log_size_i,
 
     // Requests from the responder
     input  logic         req_valid_i,
@@ -63,8 +68,10 @@ module cps_rdr_sort
     input  logic     [HdrEntries-1:0] deferred_i,
     input  logic     [HdrEntries-1:0] ack_free_i,
     input  logic     [HdrEntries-1:0] ack_fold_i,
+    input  logic     [HdrEntries-1:0] second_used_i,
     output logic                      defer_valid_o,
     output logic                      ack_defer_valid_o,
+    output logic                      second_defer_valid_o,
     output win_tag_t                  ack_tag_o,
 
     // Window
@@ -79,13 +86,30 @@ module cps_rdr_sort
 
     // Duplicate atomics left unanswered
     output logic dup_drop_o,
-    output logic dup_miss_o
+    output logic dup_miss_o,
+
+    // Deferred request ring
+    output logic         spill_wr_req_valid_o,
+    input  logic         spill_wr_req_ready_i,
+    output dma_wr_req_t  spill_wr_req_o,
+    output logic         spill_wr_beat_valid_o,
+    input  logic         spill_wr_beat_ready_i,
+    output dma_wr_beat_t spill_wr_beat_o,
+    output logic         spill_rd_req_valid_o,
+    input  logic         spill_rd_req_ready_i,
+    output dma_rd_req_t  spill_rd_req_o,
+    input  logic         dma_rd_rsp_valid_i,
+    input  dma_rd_rsp_t  dma_rd_rsp_i
 );
 
   // Intake register
+  logic skid_valid;
+  logic skid_ready;
+  rsp_rdr_req_t skid_req;
   logic in_valid;
   logic in_ready;
   rsp_rdr_req_t in_req;
+  logic spill_hit;
 
   cps_skid #(
       .Width($bits(rsp_rdr_req_t))
@@ -95,9 +119,35 @@ module cps_rdr_sort
       .in_valid_i (req_valid_i),
       .in_ready_o (req_ready_o),
       .in_data_i  (req_i),
-      .out_valid_o(in_valid),
-      .out_ready_i(in_ready),
-      .out_data_o (in_req)
+      .out_valid_o(skid_valid),
+      .out_ready_i(skid_ready),
+      .out_data_o (skid_req)
+  );
+
+  cps_rdr_spill u_spill (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ring_base_i       (ring_base_i),
+      .ring_log_size_i   (ring_log_size_i),
+      .in_valid_i        (skid_valid),
+      .in_ready_o        (skid_ready),
+      .in_req_i          (skid_req),
+      .out_valid_o       (in_valid),
+      .out_ready_i       (in_ready),
+      .out_req_o         (in_req),
+      .query_qpn_i       (query_qpn_i),
+      .query_hit_o       (spill_hit),
+      .wr_req_valid_o    (spill_wr_req_valid_o),
+      .wr_req_ready_i    (spill_wr_req_ready_i),
+      .wr_req_o          (spill_wr_req_o),
+      .wr_beat_valid_o   (spill_wr_beat_valid_o),
+      .wr_beat_ready_i   (spill_wr_beat_ready_i),
+      .wr_beat_o         (spill_wr_beat_o),
+      .rd_req_valid_o    (spill_rd_req_valid_o),
+      .rd_req_ready_i    (spill_rd_req_ready_i),
+      .rd_req_o          (spill_rd_req_o),
+      .dma_rd_rsp_valid_i(dma_rd_rsp_valid_i),
+      .dma_rd_rsp_i      (dma_rd_rsp_i)
   );
 
   // Sort register
@@ -124,9 +174,9 @@ module cps_rdr_sort
     end
   end
 
-  // QPs of the requests inside, newest first. They are the last ones taken
-  // in, so a count and the last three QPs are enough to answer a query.
-  localparam int unsigned Inside = 3;
+  // QPs of the requests in the intake register, newest first, then the one
+  // in the sort register and those in the ring
+  localparam int unsigned Inside = 2;
 
   typedef struct packed {
     logic [QpnW-1:0]   qpn;
@@ -136,13 +186,15 @@ module cps_rdr_sort
   logic [1:0] inside_count_q;
   inside_t inside_q[Inside];
   logic req_fire;
+  logic skid_fire;
 
-  assign req_fire = req_valid_i && req_ready_o;
+  assign req_fire  = req_valid_i && req_ready_o;
+  assign skid_fire = skid_valid && skid_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inside_count_q <= '0;
-    end else if (req_fire != sort_done) begin
+    end else if (req_fire != skid_fire) begin
       inside_count_q <= req_fire ? inside_count_q + 1'b1 : inside_count_q - 1'b1;
     end
   end
@@ -158,7 +210,8 @@ module cps_rdr_sort
   end
 
   always_comb begin
-    query_hit_o = 1'b0;
+    query_hit_o = spill_hit || (sort_valid_q && sort_q.qpn == query_qpn_i &&
+                                sort_q.epoch == query_epoch_i);
     for (int unsigned k = 0; k < Inside; k++) begin
       if (2'(k) < inside_count_q && inside_q[k].qpn == query_qpn_i &&
           inside_q[k].epoch == query_epoch_i) begin
@@ -186,12 +239,14 @@ module cps_rdr_sort
   // index, to keep the encoder off the ready path. A free entry owes nothing.
   logic ack_fold_any;
   logic ack_free_any;
+  logic second_used_any;
   logic win_fold_any;
 
   assign hdr_hit = |hdr_match_i;
   assign hdr_deferred = |(hdr_match_i & deferred_i);
   assign ack_fold_any = |(hdr_match_i & ack_fold_i);
   assign ack_free_any = !hdr_hit || |(hdr_match_i & ack_free_i);
+  assign second_used_any = |(hdr_match_i & second_used_i);
   assign win_fold_any = |(hdr_match_i & win_fold_ready_i);
 
   assign sort_o = sort_q;
@@ -236,6 +291,7 @@ module cps_rdr_sort
   logic need_defer;
   logic need_ack_defer;
   logic ack_defer_fold;
+  logic ack_second;
   logic need_exec;
   logic need_slot;
   logic need_lookup;
@@ -249,6 +305,7 @@ module cps_rdr_sort
     need_defer = 1'b0;
     need_ack_defer = 1'b0;
     ack_defer_fold = 1'b0;
+    ack_second = 1'b0;
     need_exec = 1'b0;
     need_slot = 1'b0;
     need_lookup = 1'b0;
@@ -267,9 +324,12 @@ module cps_rdr_sort
       // owed as if deferred when the window is full.
       win_entry_o.kind = WinNak;
       tag.syndrome = sort_q.syndrome;
+      // A plain ACK behind an owed NAK, atomic answer or duplicate READ is
+      // kept as the second owed answer.
       if (hdr_deferred) begin
         need_ack_defer = 1'b1;
         ack_defer_fold = plain_ack && ack_fold_any;
+        ack_second = plain_ack && !ack_fold_any && !ack_free_any;
       end else if (plain_ack && win_fold_any && !refill_valid_i) begin
         need_fold = 1'b1;
       end else if (win_room_i) begin
@@ -335,7 +395,7 @@ module cps_rdr_sort
   // back, and an owed answer needs its QP's slot for one
   assign sort_ready = (!need_win || (win_room_i && hdr_ready_i && !hdr_deferred)) &&
       (!need_defer || hdr_ready_i) &&
-      (!need_ack_defer || ack_defer_fold || (hdr_ready_i && ack_free_any)) &&
+      (!need_ack_defer || ack_defer_fold || ack_second || (hdr_ready_i && ack_free_any)) &&
       (!need_exec || (alloc_ready_i && op_ready_i)) && (!need_slot || slot_ready_i) &&
       (!need_lookup || ring_valid_i);
   assign sort_done = sort_valid_q && sort_ready;
@@ -346,8 +406,11 @@ module cps_rdr_sort
   assign win_cut_valid_o = sort_valid_q && is_read && sort_q.duplicate && win_room_i && hdr_ready_i &&
       !hdr_deferred;
   assign defer_valid_o = sort_done && need_defer;
-  assign ack_defer_valid_o = sort_done && need_ack_defer;
-  assign hdr_take_o = sort_done && (need_win || need_defer || (need_ack_defer && !ack_defer_fold));
+  assign ack_defer_valid_o = sort_done && need_ack_defer && !ack_second;
+  assign second_defer_valid_o = sort_done && ack_second;
+  assign hdr_take_o = sort_done && (need_win || need_defer ||
+                                    (need_ack_defer && !ack_defer_fold && !ack_second) ||
+                                    (ack_second && !second_used_any));
   assign alloc_valid_o = sort_done && need_exec;
   assign op_valid_o = sort_done && need_exec;
   assign slot_valid_o = sort_done && need_slot;

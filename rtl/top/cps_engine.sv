@@ -1045,6 +1045,8 @@ module cps_engine
       .clk(clk),
       .rst_n(rst_sync_n),
       .cfg_resp_ring_base_i(dbc_cfg.resp_ring_base),
+      .cfg_defer_read_base_i(dbc_cfg.defer_read_base),
+      .cfg_defer_read_log_size_i(dbc_cfg.defer_read_log_size),
       .rsp_rdr_req_valid_i(rsp_rdr_req_valid),
       .rsp_rdr_req_ready_o(rsp_rdr_req_ready),
       .rsp_rdr_req_i(rsp_rdr_req),
