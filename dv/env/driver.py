@@ -171,7 +171,8 @@ class Driver:
         self.key_base = self.tables.take(64 * self.key_slots, 4096)
         self.resp_ring_base = self.tables.take(32 * 16 * nqps, 4096)
         self.defer_send_base = self.tables.take(4 * self.max_qps, 4096)
-        self.defer_read_base = self.tables.take(4 * self.max_qps, 4096)
+        # Deferred request ring of the read responder: 2^10 entries of 128 B
+        self.defer_read_base = self.tables.take(128 << 10, 4096)
         self.eq_base = self.tables.take(16 * 1024, 4096)
         self.param = self.tables.take(4096, 4096)
         bases = [self.qpc_base, self.cqc_base, self.srqc_base, self.ah_base, self.key_base,
@@ -179,6 +180,7 @@ class Driver:
         for i, base in enumerate(bases):
             await self.dev.reg_write(P.RegQpcBaseLo + 8 * i, base & 0xFFFFFFFF)
             await self.dev.reg_write(P.RegQpcBaseLo + 8 * i + 4, base >> 32)
+        await self.dev.reg_write(P.RegDeferReadLogSize, 10)
         await self.dev.reg_write(P.RegPortLid, self.lid | (lmc << 16))
         self.lmc = lmc
         if qp_limit is not None:
