@@ -641,12 +641,15 @@ Every port but the notes is a valid/ready handshake with the types of ``cps_pkg`
    * - ``cfg_resp_ring_base``
      - 64 bits
      - Base of the resource rings
+   * - ``cfg_defer_read_base``, ``cfg_defer_read_log_size``
+     - 64 bits, 5 bits
+     - Base and size of the deferred request ring
 
 Intake
 ~~~~~~
 
-A request passes a skid register and one sort stage (``cps_rdr_sort``), which decides what it
-needs. The per-QP flags it needs (deferred READs, owed answer, foldable window entry) are taken
+A request passes a skid register, the deferred request ring's switch (``cps_rdr_spill``, below)
+and one sort stage (``cps_rdr_sort``), which decides what it needs. The per-QP flags it needs (deferred READs, owed answer, foldable window entry) are taken
 from the header table's match vector rather than its encoded index, and the window is told of a
 duplicate READ's cut by a term of its own, which keeps both off the stage's ready path.
 
@@ -827,7 +830,7 @@ A plain ACK that comes while the QP's owed answer is a NAK, an atomic answer or 
 kept as a second owed answer of the header entry, with its own count of deferred READs ahead of it.
 A later plain ACK of the QP replaces it (the later PSN and MSN win). When the first answer goes to
 the window, the second takes its place with its count, so it still lands behind every READ that
-came before it. This costs 57 flops per entry (PSN, MSN, count and a valid bit).
+came before it. This costs 62 flops per entry (PSN, MSN, syndrome, count and a valid bit).
 
 Deferred request ring
 ~~~~~~~~~~~~~~~~~~~~~
@@ -858,7 +861,7 @@ What lives where:
      - Every new READ's and atomic's slot, as before. Deferred READs are read back from them.
    * - On chip, intake
      - The skid register, the write and read pointers of the ring, an 8-entry landing RAM for ring
-       reads in flight, and 32 counts of ring requests by the low five QPN bits for the busy
+       reads in flight, and 16 counts of ring requests by the low four QPN bits for the busy
        query.
    * - On chip, sort and later
      - The header table, the deferral counts and owed answers, the window, replay cache and
@@ -953,8 +956,8 @@ send more. Every test also checks the last request in each ring slot against the
 bound checker ``cps_rdr_chk`` runs in every test. The tests run at ``RESP_RESOURCES`` 16 and 1, and
 at 1 the tests that need several READs of one QP outstanding are skipped. A plain ACK is owed
 unless the QP's next ACK, NAK or atomic answer follows it, because that one may replace it. The reference expects only each QP's own order, so a deferred READ may leave after later READs of other
-QPs. The host model asserts that no slot is read back while its write is still waiting for its
-data beat.
+QPs. The host model asserts that no slot or ring entry is read back while its write is still waiting
+for its data beats, and a host that holds its reads still answers ring reads.
 
 .. list-table::
    :header-rows: 1
@@ -1019,6 +1022,25 @@ data beat.
        QPs while the builder stalls in bursts of 100 to 600 cycles, so the window fills and drains many
        times. At least one slot is read back. Skipped at ``RESP_RESOURCES`` 1, where eight QPs
        cannot fill the window.
+   * - ``ninth_qp``
+     - With eight QPs holding the header entries behind the stalled builder, four READs of a ninth
+       QP and READs of six more QPs are taken within 300 cycles, some through the ring. Every
+       ring entry written is read back once.
+   * - ``ring_small``
+     - The same with a ring of two entries, which fills (intake waits) and wraps.
+   * - ``duplicate_atomic_waits``
+     - A duplicate of a done atomic that finds the window full, and one of a QP with deferred
+       READs, and the requests behind them, are taken within 300 cycles. Both are answered from
+       the replay cache after their QP's earlier responses and executed once. Skipped below 11
+       resources.
+   * - ``second_owed``
+     - Behind deferred READs of a QP, a NAK, a second NAK, an atomic and a duplicate READ, and
+       READs of six more QPs, are taken within 300 cycles and answered in PSN order. Skipped below
+       11 resources.
+   * - ``ack_behind_owed_duplicate``
+     - Three plain ACKs behind a duplicate READ owed with the window full are taken within 40
+       cycles without the ring, two are merged, and the last follows the duplicate's last
+       response. Skipped below 11 resources.
    * - ``reset_mid_traffic``
      - Reset during a 2^31-byte READ and an atomic. Nothing moves in reset, and a READ and an atomic
        offered in the first cycle after it are answered.

@@ -6,9 +6,10 @@
 // later. The window's segmenter cuts each READ into MTU-sized response
 // packets, whose key checks and payload reads are issued in order, so the
 // responses of every QP leave in PSN order. A duplicate READ that finds the
-// window full is kept with its QP's header entry until there is room. The
-// responder asks whether a QP has responses here, and if so queues its ACKs
-// behind them.
+// window full is kept with its QP's header entry until there is room, and a
+// request that cannot be sorted at all waits while later ones go through a
+// ring in host memory. The responder asks whether a QP has responses here,
+// and if so queues its ACKs behind them.
 module cps_rdr
   import cps_pkg::*;
   import cps_rdr_pkg::*;
