@@ -31,6 +31,11 @@ SLOT_BYTES = 32
 # Resource rings sit in the last 16 pages of the host memory
 RING_BASE = (PHYS_PAGES - 16) * PAGE
 RESOURCES = int(os.environ.get("CPS_RESP_RESOURCES", "16"))
+# The deferred request ring sits past the physical pages and the resource rings of QPNs up to 255,
+# 128 B an entry
+SPILL_BASE = (PHYS_PAGES + 64) * PAGE
+SPILL_ENTRY = 128
+SPILL_LOG = 6
 SLOT_PENDING, SLOT_DONE = 1, 2
 
 
@@ -96,7 +101,8 @@ class Host:
 
     def __init__(self, rng):
         self.rng = rng
-        self.mem = bytearray(rng.randbytes(PHYS_PAGES * PAGE))
+        self.mem = bytearray(rng.randbytes(PHYS_PAGES * PAGE)) + bytearray(SPILL_BASE - PHYS_PAGES * PAGE
+                                                                             + (SPILL_ENTRY << 16))
         self.regions = {}
         self.next_page = 0
 
@@ -153,8 +159,11 @@ class Host:
 class Tb:
     """Models of every port around cps_rdr, each with its own random backpressure."""
 
-    def __init__(self, dut, seed, busy=0.3):
+    def __init__(self, dut, seed, busy=0.3, spill_log=SPILL_LOG):
         self.dut = dut
+        self.spill_log = spill_log
+        self.spill_writes = 0
+        self.spill_reads = 0
         self.rng = random.Random(seed + SEED_OFFSET)
         self.busy = busy
         self.host = Host(self.rng)
@@ -184,6 +193,8 @@ class Tb:
                      "rdr_txb_rd_ready_i", "txb_rdr_rd_pop_i", "rsp_rdr_busy_qpn_i", "rsp_rdr_busy_epoch_i"):
             getattr(dut, name).value = 0
         dut.cfg_resp_ring_base_i.value = RING_BASE
+        dut.cfg_defer_read_base_i.value = SPILL_BASE
+        dut.cfg_defer_read_log_size_i.value = spill_log
 
     def reset_models(self):
         self.mtt_pending = []
@@ -298,7 +309,17 @@ class Tb:
             dut.dma_rd_rsp_valid_i.value = 0
             if not live:
                 continue
-            if req is not None and req["cookie"] & 0xC00 == 0xC00:
+            if req is not None and req["cookie"] & 0xC00 == 0x400:
+                # A deferred request ring entry, two beats, once both its beats are taken
+                assert req["len"] == SPILL_ENTRY and (req["addr"] - SPILL_BASE) % SPILL_ENTRY == 0
+                assert req["addr"] < SPILL_BASE + (SPILL_ENTRY << self.spill_log)
+                assert not any(r["addr"] == req["addr"] for r in self.wr_reqs), \
+                    f"ring entry {req['addr']:#x} read before its write was taken"
+                self.spill_reads += 1
+                due = self.cycle + self.rng.randint(4, 60)
+                for beat in range(2):
+                    self.rd_pending.append((due, req | {"line": req["addr"] + 64 * beat, "last": beat == 1}))
+            elif req is not None and req["cookie"] & 0xC00 == 0xC00:
                 # A deferred READ's slot read back, once its write is done
                 assert req["len"] == SLOT_BYTES and (req["addr"] - RING_BASE) % SLOT_BYTES == 0
                 assert not any(r["addr"] == req["addr"] for r in self.wr_reqs), \
@@ -321,8 +342,14 @@ class Tb:
                 self.locked[req["cookie"]] = req["addr"]
                 self.rd_pending.append((self.cycle + self.rng.randint(4, 30),
                                         req | {"line": req["addr"] & ~63, "last": True}))
-            if self.rd_pending and self.rd_pending[0][0] <= self.cycle and not self.hold_reads:
-                _, req = self.rd_pending.pop(0)
+            # A held host still answers reads of the deferred request ring, which only wait for
+            # its own writes
+            pick = 0 if self.rd_pending and not self.hold_reads else None
+            if self.hold_reads:
+                pick = next((i for i, (_, r) in enumerate(self.rd_pending) if r["cookie"] & 0xC00 == 0x400),
+                            None)
+            if pick is not None and self.rd_pending[pick][0] <= self.cycle:
+                _, req = self.rd_pending.pop(pick)
                 line = req["line"]
                 data = int.from_bytes(self.host.mem[line:line + 64], "little")
                 error = int(req["addr"] in self.read_errors)
@@ -347,18 +374,27 @@ class Tb:
             if req is not None:
                 self.wr_reqs.append(req)
             if beat is not None:
-                assert beat["last"] == 1
                 self.wr_beats.append(beat)
             while self.wr_reqs and self.wr_beats:
-                req = self.wr_reqs.pop(0)
-                beat = self.wr_beats.pop(0)
-                data = beat["data"].to_bytes(64, "little")[req["src_off"]:req["src_off"] + req["len"]]
+                req = self.wr_reqs[0]
+                count = (req["src_off"] + req["len"] + 63) // 64
+                if len(self.wr_beats) < count:
+                    break
+                self.wr_reqs.pop(0)
+                beats = [self.wr_beats.pop(0) for _ in range(count)]
+                assert [b["last"] for b in beats] == [0] * (count - 1) + [1]
+                data = b"".join(b["data"].to_bytes(64, "little") for b in beats)
+                data = data[req["src_off"]:req["src_off"] + req["len"]]
                 self.host.mem[req["addr"]:req["addr"] + req["len"]] = data
+                self.spill_writes += int(req["cookie"] & 0xC00 == 0x400)
                 self.wr_pending.append((self.cycle + self.rng.randint(3, 20), req))
             if self.wr_pending and self.wr_pending[0][0] <= self.cycle:
                 _, req = self.wr_pending.pop(0)
                 if req["cookie"] & 0x800:
                     assert req["len"] == SLOT_BYTES and req["addr"] >= RING_BASE
+                elif req["cookie"] & 0x400:
+                    assert req["len"] == SPILL_ENTRY and SPILL_BASE <= req["addr"] < \
+                        SPILL_BASE + (SPILL_ENTRY << self.spill_log)
                 else:
                     assert self.locked.pop(req["cookie"]) == req["addr"]
                 dut.dma_rdr_wr_done_cookie_i.value = req["cookie"]
@@ -850,7 +886,8 @@ async def test_address_lock(dut):
     for step in range(LOCK_ENTRIES + 1):
         qp = qps[step]
         await tb.send(sb.atomic(qp, rkey, counter + 64 + 8 * step, FETCH_ADD, 7), gap=False)
-    for _ in range(60):
+    # Atomics behind a full execution queue may come through the deferred request ring
+    for _ in range(400):
         await RisingEdge(dut.clk)
     assert len(tb.locked) == LOCK_ENTRIES
     tb.hold_reads = False
@@ -1261,6 +1298,197 @@ async def test_deferred_random(dut):
     sb.check()
     for addr, value in sb.shadow.items():
         assert tb.host.word(addr) == value
+
+
+async def _fill_headers(tb, sb, first_qpn):
+    """Eight QPs, each with a READ that waits behind the stalled builder, so that they hold all eight
+    header entries."""
+    tb.stall_builder = True
+    for index in range(8):
+        qp = sb.qp(first_qpn + index, mtu=1)
+        rkey, base = qp_region(tb, sb, qp)
+        await tb.send(sb.read(qp, rkey, base, 6 * 256), gap=False)
+
+
+async def _fill_window(tb, sb, first_qpn, qps=4):
+    """READs of a few QPs that fill the window while the builder is stalled."""
+    tb.stall_builder = True
+    fill = [sb.qp(first_qpn + index, mtu=1) for index in range(qps)]
+    keys = [qp_region(tb, sb, qp) for qp in fill]
+    for step in range(WINDOW + 12):
+        index = step % qps
+        rkey, base = keys[index]
+        await tb.send(sb.read(fill[index], rkey, base + tb.rng.randrange(PAGE), 256 + tb.rng.randrange(PAGE)),
+                      gap=False)
+
+
+async def _followers(tb, sb, first_qpn, count=6):
+    """One READ each of a few more QPs, which come behind the case's request."""
+    for index in range(count):
+        qp = sb.qp(first_qpn + index, mtu=1)
+        rkey, base = qp_region(tb, sb, qp, size=PAGE)
+        await tb.send(sb.read(qp, rkey, base, 300), gap=False)
+
+
+async def _ninth_qp(dut, seed, spill_log, bound):
+    tb = Tb(dut, seed=seed, busy=0.2, spill_log=spill_log)
+    await tb.start()
+    tb.watchdog(150000)
+    sb = Scoreboard(tb)
+    await _fill_headers(tb, sb, 130)
+    start = tb.cycle
+
+    # A full ring makes intake wait, so with a small one the builder must run again meanwhile
+    async def release():
+        for _ in range(2000):
+            await RisingEdge(dut.clk)
+        tb.stall_builder = False
+    if bound is None:
+        cocotb.start_soon(release())
+    ninth = sb.qp(140, mtu=2)
+    rkey, base = qp_region(tb, sb, ninth)
+    for step in range(min(4, RESOURCES)):
+        await tb.send(sb.read(ninth, rkey, base + step * 1024, 1000), gap=False)
+    await _followers(tb, sb, 150)
+    took = tb.cycle - start
+    if bound is not None:
+        assert not tb.jobs, "the builder took a job while stalled"
+        assert took < bound, f"requests behind a ninth QP's READ took {took} cycles"
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+    assert tb.spill_writes > 0, "nothing went to the deferred request ring"
+    tb.stall_builder = False
+    await tb.settle(400)
+    sb.check()
+    assert tb.spill_reads == tb.spill_writes
+    return tb
+
+
+@cocotb.test()
+async def test_ninth_qp(dut):
+    """With all eight header entries held behind the stalled builder, a ninth QP's READs and READs of
+    six more QPs are all taken within 300 cycles. The ones behind the first go through the deferred
+    request ring, and every response comes once the builder runs."""
+    await _ninth_qp(dut, seed=21, spill_log=SPILL_LOG, bound=300)
+
+
+@cocotb.test()
+async def test_ring_small(dut):
+    """The same with a ring of two entries, which fills and wraps many times. Intake waits while it
+    is full, and every response still comes in order."""
+    tb = await _ninth_qp(dut, seed=22, spill_log=1, bound=None)
+    assert tb.spill_writes > 2, "the ring did not wrap"
+
+
+@cocotb.test(skip=RESOURCES < 11)
+async def test_duplicate_atomic_waits(dut):
+    """A duplicate of a done atomic that finds the window full, and one of a QP whose READs are deferred,
+    do not hold intake. Both are answered from the replay cache behind their QP's earlier responses."""
+    tb = Tb(dut, seed=23, busy=0.2)
+    await tb.start()
+    tb.watchdog(200000)
+    sb = Scoreboard(tb)
+    qd = sb.qp(160, mtu=1)
+    dkey, dbase = qp_region(tb, sb, qd, size=4 * PAGE)
+    qc = sb.qp(165, mtu=1)
+    ckey, cbase = qp_region(tb, sb, qc, size=16 * PAGE)
+    done = sb.atomic(qd, dkey, (dbase + 7) & ~7, FETCH_ADD, 3)
+    await tb.send(done)
+    earlier = sb.atomic(qc, ckey, ((cbase + 7) & ~7) + 12 * PAGE, FETCH_ADD, 5)
+    await tb.send(earlier)
+    await tb.settle()
+    answered = len(tb.jobs)
+    await _fill_window(tb, sb, 170)
+    for step in range(2):
+        await tb.send(sb.read(qc, ckey, cbase + step * 8 * 256, 8 * 256), gap=False)
+    for _ in range(50):
+        await RisingEdge(dut.clk)
+    start = tb.cycle
+    await tb.send(sb.atomic(qd, dkey, (dbase + 7) & ~7, FETCH_ADD, 3, duplicate_of=done, outcome="done"),
+                  gap=False)
+    await tb.send(sb.atomic(qc, ckey, ((cbase + 7) & ~7) + 12 * PAGE, FETCH_ADD, 5, duplicate_of=earlier,
+                            outcome="done"), gap=False)
+    await tb.send(sb.read(qc, ckey, cbase + 2 * 8 * 256, 600), gap=False)
+    await _followers(tb, sb, 180)
+    took = tb.cycle - start
+    assert took < 300, f"two duplicate atomics and the requests behind them took {took} cycles"
+    assert len(tb.jobs) == answered, "the builder took a job while stalled"
+    assert tb.spill_writes > 0, "nothing went to the deferred request ring"
+    before = len(tb.atomic_done)
+    tb.stall_builder = False
+    await tb.settle(400)
+    sb.check()
+    assert len(tb.atomic_done) == before, "a duplicate atomic was executed again"
+    for addr, value in sb.shadow.items():
+        assert tb.host.word(addr) == value
+
+
+@cocotb.test(skip=RESOURCES < 11)
+async def test_second_owed(dut):
+    """Behind deferred READs of a QP, a NAK is owed, and a second NAK, an atomic and a duplicate READ
+    come after it. None of them holds intake, and they leave in PSN order once the builder runs."""
+    tb = Tb(dut, seed=24, busy=0.2)
+    await tb.start()
+    tb.watchdog(200000)
+    sb = Scoreboard(tb)
+    qy = sb.qp(190, mtu=1)
+    ykey, ybase = qp_region(tb, sb, qy, size=16 * PAGE)
+    first = sb.read(qy, ykey, ybase, 10 * 256)
+    await tb.send(first, gap=False)
+    await _fill_window(tb, sb, 200)
+    start = tb.cycle
+    await tb.send(sb.read(qy, ykey, ybase + 4 * PAGE, 3 * 256), gap=False)
+    await tb.send(sb.ack(qy, NAK), gap=False)
+    await tb.send(sb.ack(qy, NAK), gap=False)
+    await tb.send(sb.atomic(qy, ykey, ((ybase + 7) & ~7) + 12 * PAGE, FETCH_ADD, 11), gap=False)
+    await tb.send(sb.read(qy, ykey, ybase + 5 * 256, 5 * 256, duplicate_of=first,
+                          psn=(first["psn"] + 5) % PSN_MOD), gap=False)
+    await _followers(tb, sb, 210)
+    took = tb.cycle - start
+    assert took < 300, f"the requests owed behind a NAK took {took} cycles"
+    assert not tb.jobs, "the builder took a job while stalled"
+    assert tb.spill_writes > 0, "nothing went to the deferred request ring"
+    tb.stall_builder = False
+    await tb.settle(400)
+    sb.check()
+    for addr, value in sb.shadow.items():
+        assert tb.host.word(addr) == value
+
+
+@cocotb.test(skip=RESOURCES < 11)
+async def test_ack_behind_owed_duplicate(dut):
+    """Plain ACKs behind a duplicate READ owed with the window full are merged into one second owed
+    answer at once, without the deferred request ring, and the last of them follows the duplicate's
+    responses."""
+    tb = Tb(dut, seed=25, busy=0.2)
+    await tb.start()
+    tb.watchdog(200000)
+    sb = Scoreboard(tb)
+    qy = sb.qp(220, mtu=1)
+    ykey, ybase = qp_region(tb, sb, qy)
+    first = sb.read(qy, ykey, ybase, 12 * 256)
+    tb.stall_builder = True
+    await tb.send(first, gap=False)
+    await _fill_window(tb, sb, 230)
+    start = tb.cycle
+    dup = sb.read(qy, ykey, ybase + 4 * 256, 8 * 256, duplicate_of=first, psn=(first["psn"] + 4) % PSN_MOD)
+    await tb.send(dup, gap=False)
+    acks = [sb.ack(qy) for _ in range(3)]
+    for ack in acks:
+        await tb.send(ack, gap=False)
+    took = tb.cycle - start
+    assert took < 40, f"a duplicate READ and three ACKs took {took} cycles with the window full"
+    for _ in range(100):
+        await RisingEdge(dut.clk)
+    assert tb.spill_writes == 0, "an ACK went to the deferred request ring"
+    tb.stall_builder = False
+    await tb.settle(400)
+    sb.check()
+    assert sb.folded == 2, f"{sb.folded} ACKs merged, expected 2"
+    mine = [(job["psn"], job["opcode"]) for job in tb.jobs if job["qpn"] == 220]
+    last = ((dup["psn"] + 7) % PSN_MOD, RESP_LAST)
+    assert (acks[-1]["psn"], ACKNOWLEDGE) in mine and last in mine, f"jobs of the QP: {mine}"
+    assert mine.index(last) < mine.index((acks[-1]["psn"], ACKNOWLEDGE)), "the ACK passed the duplicate"
 
 
 @cocotb.test()
