@@ -216,12 +216,19 @@ to a read-only register is ignored and answered ``OKAY``. A read of a doorbell r
      - RW
      - 400
      - Bits 15:0, how many cycles before its expiry tick the transport timer is checked.
+   * - 0x020
+     - ``DEFER_READ_LOG_SIZE``
+     - RW
+     - 0
+     - Bits 4:0. The deferred request ring holds 2^n entries of 128 B. A value above 16 is stored
+       as 16.
    * - 0x040 to 0x07C
      - table bases
      - RW
      - 0
      - Low and high words, in this order: QP context, CQ context, SRQ context, address handle,
-       memory key, responder resource ring, deferred send ring, deferred read ring.
+       memory key, responder resource ring, deferred send ring, deferred request ring. The last
+       is 128 B aligned.
    * - 0x080 + 0x20n, 0x084 + 0x20n
      - ``EQ_BASE_LO``, ``_HI``
      - RW
@@ -655,6 +662,28 @@ handed over. Software finds the QPN at that index of the ring if it can read it,
 QP with ``MODIFY_QP`` to RESET, which clears ``in_defer_ring`` and drops the owed flush. At most
 four ring writes are in flight, so that every failed write can be reported.
 
+Deferred request ring
+---------------------
+
+The read responder sorts READ and atomic requests, and the ACKs and NAKs owed behind their
+responses, in arrival order. When one of them cannot be sorted at once for lack of room on chip
+(for example a READ of a ninth QP with responses waiting while eight other QPs hold responses, or
+a duplicate atomic behind deferred READs of its QP), it waits inside the read responder, and every
+request after it is written to the deferred request ring and read back in order. The responder's
+intake, its ACK stage and its lock stage therefore wait only for host memory. Nothing is dropped,
+and the responses, ACKs and NAKs of one QP leave in PSN order.
+
+Software allocates the ring before it enables the engine: 128 B times 2^``DEFER_READ_LOG_SIZE``
+at the deferred request ring base, 128 B aligned. The engine alone writes and reads the entries,
+whose layout is its own. The testbench uses 2^10 entries (128 KB). When the ring is full, intake
+waits until an entry has been read back. A failed host read of an entry is not detected yet (see
+``known_issues.rst``). The ring is empty whenever
+the engine is idle, so its size may be changed while the engine is disabled and idle.
+
+A plain ACK owed behind a QP's pending responses, or behind an owed duplicate READ, NAK or atomic
+answer, is merged with the plain ACK already owed there, so the one sent carries the later PSN and
+MSN. It leaves after those responses and never waits at intake.
+
 Host-memory layouts
 -------------------
 
@@ -699,6 +728,9 @@ low bits, as the field names say (``rq_base`` holds address bits 63:5).
    * - Deferred send ring
      - 4 B (QPN in bits 15:0)
      - base + 4 (i mod ``MAX_QPS``)
+   * - Deferred request ring
+     - 128 B, engine's own
+     - base + 128 (i mod 2^``DEFER_READ_LOG_SIZE``)
    * - Event queue
      - 16 B
      - EQ base + 16 (i mod 2^``LOG_SIZE``)
@@ -2169,9 +2201,3 @@ An ACK and a READ response of one QP
     The ACK of a request after the READ leaves after the READ's last response packet, also when
     the READ is a duplicate.
 
-Not built yet
--------------
-
-The deferred read ring in host memory is not built. READs that find the read-response window full
-are read back from their resource ring slots instead, and the deferred read ring base is not used.
-``known_issues.rst`` lists the effect.
