@@ -216,7 +216,7 @@ to a read-only register is ignored and answered ``OKAY``. A read of a doorbell r
      - RW
      - 400
      - Bits 15:0, how many cycles before its expiry tick the transport timer is checked.
-   * - 0x020
+   * - 0x024
      - ``DEFER_READ_LOG_SIZE``
      - RW
      - 0

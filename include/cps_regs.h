@@ -20,7 +20,7 @@ extern "C" {
 #define CPS_REG_TIMER_TICK          0x0018u
 #define CPS_REG_RECOVERY_LEAD       0x001cu
 /* Deferred request ring: 2^n entries of CPS_DEFER_READ_ENTRY_BYTES */
-#define CPS_REG_DEFER_READ_LOG_SIZE 0x0020u
+#define CPS_REG_DEFER_READ_LOG_SIZE 0x0024u
 #define CPS_REG_QPC_BASE_LO         0x0040u
 #define CPS_REG_QPC_BASE_HI         0x0044u
 #define CPS_REG_CQC_BASE_LO         0x0048u

@@ -636,7 +636,7 @@ package cps_pkg;
   localparam logic [LiteAddrW-1:0] RegQpLimit = 16'h0014;
   localparam logic [LiteAddrW-1:0] RegTimerTick = 16'h0018;
   localparam logic [LiteAddrW-1:0] RegRecoveryLead = 16'h001c;
-  localparam logic [LiteAddrW-1:0] RegDeferReadLogSize = 16'h0020;
+  localparam logic [LiteAddrW-1:0] RegDeferReadLogSize = 16'h0024;
   localparam logic [LiteAddrW-1:0] RegQpcBaseLo = 16'h0040;
   localparam logic [LiteAddrW-1:0] RegQpcBaseHi = 16'h0044;
   localparam logic [LiteAddrW-1:0] RegCqcBaseLo = 16'h0048;
