@@ -899,6 +899,10 @@ back in the window, the duplicate is answered from the replay cache, and the rin
 sorted in their order. If a second duplicate of the same atomic arrives meanwhile, it is in the
 ring behind the first and is answered the same way.
 
+The ring's intake costs about 650 flops (pointers, the two host addresses, the upper part of the
+landed entry and the bucket counts) and a 16 x 512-bit RAM, and the second owed ACKs 496 flops, so
+the unit's flop arrays grow from 17.8 to about 18.9 Kbit.
+
 The architecture's deferred read ring holds 4 B QPNs and leaves the requests in their resource ring
 slots. ACKs, NAKs and duplicates have no slot, and a ninth QP's header has no place on chip, so we
 write whole requests instead. The host memory this needs is given in the interface specification.

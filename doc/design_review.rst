@@ -243,10 +243,14 @@ listed in the known issues.
        needs an ACK after the owed READ, which waits at intake. The request port, ACK stage and lock
        stage stop, so receive waits on transmit, and two engines in that state would deadlock.
      - serious
-     - Not fixed. A plain ACK that finds an owed NAK, atomic answer or duplicate READ of its QP can
-       be dropped and counted, as the first progress rule allows, because the resent request draws
-       a new one.
-     - None yet. ``rd_intake_ninth_qp`` (known issue) shows the same class of hold.
+     - Fixed. A plain ACK that finds an owed NAK, atomic answer or duplicate READ of its QP is kept
+       as a second owed answer of the QP's header entry, merged with the QP's later plain ACKs, and
+       sent after the first one. Other requests that cannot be sorted at once wait inside the read
+       responder while later ones go through the deferred request ring, so intake never waits for
+       room on chip.
+     - Read responder unit tests ``ack_behind_owed_duplicate`` (three ACKs behind an owed
+       duplicate READ taken in 40 cycles, two merged, none through the ring), ``second_owed``,
+       ``duplicate_atomic_waits`` and ``ninth_qp``. Top level ``rd_intake_ninth_qp``.
    * - C4
      - A QP_FATAL event waits for its send CQ's lock in the completion unit's intake while a later
        SRQ_LIMIT or context-error event goes straight to event queue 0, so the later event is
@@ -273,8 +277,12 @@ listed in the known issues.
      - A READ with an ACK of its QP behind it is not cut by a duplicate READ, so its remaining
        responses arrive after the requester restarted and cause a second implicit NAK and rewind.
      - minor
-     - Not fixed. It costs a rewind, and the data stays correct.
-     - ``lossy_random_rd`` on seeds 2 to 12.
+     - Not fixed. It costs a rewind, and the data stays correct. A fix would kill the QP's answers
+       at or after the duplicate's PSN together with the cut, because the requester sends those
+       requests again, but killed atomic answers and error NAKs must still free their replay entry
+       and post their error.
+     - ``lossy_random_rd`` on seeds 2 to 12. Unit test ``duplicate_read_behind_ack`` checks the
+       current behaviour.
    * - C8
      - A retransmission's payload read is split into two bursts, and an in-order host returns
        another client's read between them, so the link stream can pause inside the packet.

@@ -14,24 +14,12 @@ Features not built yet
 
    * - Feature
      - Effect today
-   * - Deferred read ring
-     - Not built. New READs that find the read-response window full wait in their resource ring
-       slots and are read back, with the QPs kept in an on-chip queue of the 8-entry QP header
-       table instead of the host ring. ACKs, NAKs, new atomics' answers and duplicate READs that
-       find the window full or are owed behind deferred READs are kept in the header entry, one
-       per QP, and replace a plain ACK kept there. Intake still waits in these cases, and once
-       three more requests for the read responder have come behind the waiting one, so do the
-       responder's ACK stage and then its lock stage: a request of a ninth QP while all eight
-       header entries are taken (an entry is held until the builder has taken its QP's last
-       response), a duplicate atomic that finds the window full or its QP with deferred READs,
-       and a second NAK, atomic or duplicate READ owed behind the same deferred READs. For
-       example, a duplicate atomic behind deferred 64 KB READs of its QP holds the receive stream
-       until the last of them is back in the window, against the first progress rule. Nothing is
-       dropped. Removing these waits for good needs a place for whole requests outside the chip:
-       while one request cannot be sorted, it and every later one would be written in arrival
-       order to a ring in host memory (about 86 B each with the QP's path) and read back from
-       it, so intake only ever waits for host memory. This was not built. The directed tests of
-       these cases are listed below.
+   * - Deferred request ring entries
+     - The architecture's deferred read ring holds 4 B QPNs and leaves the requests in their
+       resource ring slots. The read responder writes whole requests (128 B) to its ring instead,
+       because ACKs, NAKs and duplicates have no slot and a ninth QP's header has no place on chip.
+       The ring's base register is the deferred read ring's, and its size is set in
+       ``DEFER_READ_LOG_SIZE``.
 
 Failing tests
 -------------
@@ -82,12 +70,6 @@ failing CI.
      - The repeated NAK itself is taken once, but when the test holds ACKs back across a
        transport timeout, the engine counts three rewinds and two timeouts where the model counts
        two and one. Not traced.
-   * - ``rd_intake_ninth_qp``
-     - Eight QPs hold the read responder's eight QP header entries with READs whose responses
-       wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill
-       the request port behind it, and the responder's ACK stage and lock stage stop, so only 4 of
-       8 SENDs of another QP are received within 15 µs. The deferred read ring is not built (see
-       above).
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its
@@ -182,6 +164,23 @@ Weaknesses found by review, by tests and by reading the design
 
    * - Weakness
      - Detail
+   * - Requests behind one that waits in the read responder
+     - A request that cannot be sorted (for example a READ of a ninth QP while eight QPs hold the
+       header entries) waits in the sort stage, and every later request of every QP goes through
+       the deferred request ring behind it. The ring is read at up to eight entries per host round
+       trip and handed on at one entry every three cycles, so after a long wait it drains slower
+       than a busy requester sends. The ring is used after 8 cycles of any wait of the sort stage,
+       host waits such as a full atomic queue included, which was not measured for throughput.
+   * - Deferred request ring full
+     - When the ring is full, intake waits, and with it the responder's ACK stage and lock stage.
+       Software sizes the ring, and no bound on the entries needed is given.
+   * - Failed reads of deferred request ring entries
+     - A host read of a ring entry that fails is used as it was read, and a failed write is not
+       seen, so the request can be lost or garbled. Neither is reported as a host error yet.
+   * - Busy query by QPN bucket
+     - The read responder answers the responder's busy query for requests in the ring by the low
+       four QPN bits, without the epoch. A QP that shares a bucket with one in the ring is reported
+       busy, so its ACKs go through the window behind the ring's requests, later but in order.
    * - Top-level tests with the checkers bound, run in part
      - Only part of the CI selection has run with the checkers bound, on the coverage builds. These
        passed: ``ports_in_reset``, ``basic_ops``, ``ud_basic``, ``ud_paths``, ``ud_grh``,
