@@ -76,8 +76,21 @@ module cps_rdr_win
     end
   end
 
+  logic push_plain_ack;
+  // Only the syndrome tells a plain ACK
+  /* verilator lint_off UNUSEDSIGNAL */
+  win_tag_t push_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign push_tag = win_tag_t'(push_entry_i.rkey);
+  assign push_plain_ack = push_entry_i.kind == WinNak && push_tag.syndrome[7:5] == AethAck;
+
+  logic [HdrEntries-1:0] fold_ok_q;
+  logic [WinIdxW-1:0] fold_idx_q[HdrEntries];
+
   // Per-entry range for the duplicate cut
   logic [ReadWindowEntries-1:0] ent_read_q;
+  logic [ReadWindowEntries-1:0] ent_ack_q;
   logic [ReadWindowEntries-1:0] ent_killed_q;
   logic [QpnW-1:0] ent_qpn_q[ReadWindowEntries];
   logic [PsnW-1:0] ent_first_q[ReadWindowEntries];
@@ -113,8 +126,11 @@ module cps_rdr_win
         .a_after_b_o ()
     );
 
-    // Entries that left the window keep ent_read_q clear
-    assign cut_kill[e] = cut_valid && ent_read_q[e] && ent_qpn_q[e] == push_qpn_i && !first_before;
+    // Entries that left the window keep ent_read_q and ent_ack_q clear. A plain
+    // ACK at or after the duplicate's PSN is killed with the READs, because the
+    // requester sends its request again.
+    assign cut_kill[e] = cut_valid && (ent_read_q[e] || ent_ack_q[e]) && ent_qpn_q[e] == push_qpn_i &&
+        !first_before;
     assign cut_trim[e] = cut_valid && ent_read_q[e] && ent_qpn_q[e] == push_qpn_i && first_before &&
         !end_before;
   end
@@ -123,18 +139,24 @@ module cps_rdr_win
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ent_read_q   <= '0;
+      ent_ack_q    <= '0;
       ent_killed_q <= '0;
     end else begin
       for (int unsigned e = 0; e < ReadWindowEntries; e++) begin
         if (push_fire && tail_q == WinIdxW'(e)) begin
           ent_read_q[e]   <= push_entry_i.kind == WinRead;
+          ent_ack_q[e]    <= push_plain_ack;
           ent_killed_q[e] <= 1'b0;
         end else if (head_done && head_q == WinIdxW'(e)) begin
           ent_read_q[e] <= 1'b0;
-        end else if (push_fire && push_entry_i.kind != WinRead && ent_qpn_q[e] == push_qpn_i) begin
-          // An answer of the QP behind a READ was owed after that READ's whole
-          // response, so a later duplicate must not cut the READ short
+          ent_ack_q[e]  <= 1'b0;
+        end else if (push_fire && push_entry_i.kind != WinRead && !push_plain_ack &&
+                     ent_qpn_q[e] == push_qpn_i) begin
+          // A NAK or atomic answer of the QP behind a READ was owed after that
+          // READ's whole response, so a later duplicate must not cut the READ
+          // short. A plain ACK behind it is killed with the cut instead.
           ent_read_q[e] <= 1'b0;
+          ent_ack_q[e]  <= 1'b0;
         end else if (cut_kill[e]) begin
           ent_killed_q[e] <= 1'b1;
         end
@@ -142,7 +164,7 @@ module cps_rdr_win
     end
   end
 
-  // Ranges are only read while ent_read_q is set, so they need no reset
+  // Ranges are only read while ent_read_q or ent_ack_q is set, so they need no reset
   always_ff @(posedge clk) begin
     for (int unsigned e = 0; e < ReadWindowEntries; e++) begin
       if (push_fire && tail_q == WinIdxW'(e)) begin
@@ -151,6 +173,8 @@ module cps_rdr_win
         ent_end_q[e]   <= push_end_psn_i;
       end else if (cut_trim[e]) begin
         ent_end_q[e] <= push_entry_i.psn - 1'b1;
+      end else if (fold_valid_i && fold_idx_q[fold_entry_i.hdr] == WinIdxW'(e)) begin
+        ent_first_q[e] <= fold_entry_i.psn;
       end
     end
   end
@@ -159,16 +183,6 @@ module cps_rdr_win
   // has not loaded. Loading is a read of the head, so an ACK at the head is
   // never folded in the cycle it is read.
   logic ram_rd_en;
-  logic [HdrEntries-1:0] fold_ok_q;
-  logic [WinIdxW-1:0] fold_idx_q[HdrEntries];
-  logic push_plain_ack;
-  // Only the syndrome tells a plain ACK
-  /* verilator lint_off UNUSEDSIGNAL */
-  win_tag_t push_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign push_tag = win_tag_t'(push_entry_i.rkey);
-  assign push_plain_ack = push_entry_i.kind == WinNak && push_tag.syndrome[7:5] == AethAck;
   for (genvar h = 0; h < HdrEntries; h++) begin : g_fold
     assign fold_ready_o[h] = fold_ok_q[h] && !(ram_rd_en && head_q == fold_idx_q[h]);
   end
@@ -272,8 +286,9 @@ module cps_rdr_win
 
   // A packet whose key check is on offer goes out even if a duplicate READ kills or cuts its
   // entry meanwhile, so the offer to the translation port is never withdrawn.
-  assign read_silent = seg_entry_q.kind == WinRead && !lookup_offered_q &&
-      (ent_killed_q[head_q] || past_cut);
+  assign read_silent = (seg_entry_q.kind == WinRead && !lookup_offered_q &&
+                        (ent_killed_q[head_q] || past_cut)) ||
+      (seg_entry_q.kind == WinNak && ent_killed_q[head_q]);
   assign atomic_wait = seg_entry_q.kind == WinAtomic && !replay_rd_done_i;
   assign pkt_send = !read_silent;
   assign replay_rd_idx_o = tag.replay_idx;

@@ -599,6 +599,12 @@ class Scoreboard:
             for earlier in self.requests[qp["qpn"]]:
                 if earlier["req"]["opcode"] == READ_REQUEST:
                     earlier["later_dups"].append(req["psn"])
+                elif (earlier["req"]["opcode"] == ACKNOWLEDGE and earlier["packets"][0][3] & 0xE0 == 0
+                      and (earlier["req"]["psn"] - req["psn"]) % PSN_MOD < PSN_MOD // 2):
+                    # A plain ACK at or after the duplicate's PSN may be killed with the cut,
+                    # and then its retire note still comes
+                    earlier["optional"] = True
+                    earlier["killable"] = True
         self.requests[qp["qpn"]].append(entry)
         req["packets"] = packets
         if duplicate is None:
@@ -636,11 +642,24 @@ class Scoreboard:
                     break
                 if went or not entry.get("optional"):
                     sent.append(entry)
+                elif entry.get("killable"):
+                    sent.append(entry | {"note_optional": True})
                 else:
                     self.folded += 1
             assert at == len(seen), f"QP {qpn}: unexpected {self.describe_job(seen[at])}"
             notes = retires.pop(qpn, [])
-            owed_notes = [e["req"] for e in sent if e["retire"]]
+            owed_notes = []
+            taken = 0
+            for e in sent:
+                if not e["retire"]:
+                    continue
+                if e.get("note_optional"):
+                    if taken < len(notes) and notes[taken]["psn"] == e["req"]["psn"] and notes[taken]["duplicate"]:
+                        owed_notes.append(e["req"])
+                        taken += 1
+                    continue
+                owed_notes.append(e["req"])
+                taken += 1
             assert len(notes) == len(owed_notes), f"QP {qpn}: {len(notes)} retire notes for {len(owed_notes)}"
             for note, req in zip(notes, owed_notes):
                 assert note["psn"] == req["psn"] and note["duplicate"] == req.get("duplicate", 0)
@@ -1180,8 +1199,9 @@ async def test_ack_window_full(dut):
 
 @cocotb.test(skip=RESOURCES < 2)
 async def test_duplicate_read_behind_ack(dut):
-    """A duplicate READ does not cut an older READ of its QP that has an ACK behind it in the window,
-    so the ACK still follows that READ's whole response."""
+    """A duplicate READ cuts an older READ of its QP even with a plain ACK behind it in the window,
+    and kills the ACK, whose request the requester sends again. A NAK behind a READ still keeps the
+    READ whole."""
     tb = Tb(dut, seed=16, busy=0.2)
     await tb.start()
     tb.watchdog(40000)
@@ -1202,12 +1222,31 @@ async def test_duplicate_read_behind_ack(dut):
         await RisingEdge(dut.clk)
     tb.stall_builder = False
     await tb.settle()
-    sb.check()
     mine = [(job["psn"], job["opcode"]) for job in tb.jobs if job["qpn"] == 77]
-    last = ((second["psn"] + 19) % PSN_MOD, RESP_LAST)
-    answer = (ack["psn"], ACKNOWLEDGE)
-    assert last in mine and answer in mine, f"jobs of the QP: {mine}"
-    assert mine.index(last) < mine.index(answer), "the ACK left before the READ's last response"
+    assert (ack["psn"], ACKNOWLEDGE) not in mine, f"the ACK behind the cut READ was sent: {mine}"
+    second_psns = {(second["psn"] + index) % PSN_MOD for index in range(20)}
+    assert sum(psn in second_psns for psn, _ in mine) < 20, "the READ with an ACK behind it was not cut"
+
+    # A NAK behind a READ keeps it whole
+    other = sb.qp(78, mtu=1)
+    okey, obase = qp_region(tb, sb, other)
+    tb.stall_builder = True
+    older = sb.read(other, okey, obase, 20 * 256)
+    await tb.send(older, gap=False)
+    nak = sb.ack(other, NAK)
+    await tb.send(nak, gap=False)
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    await tb.send(sb.read(other, okey, obase + 5 * 256, 15 * 256, duplicate_of=older,
+                          psn=(older["psn"] + 5) % PSN_MOD), gap=False)
+    tb.stall_builder = False
+    await tb.settle()
+    sb.check()
+    theirs = [(job["psn"], job["opcode"]) for job in tb.jobs if job["qpn"] == 78]
+    last = ((older["psn"] + 19) % PSN_MOD, RESP_LAST)
+    answer = (nak["psn"], ACKNOWLEDGE)
+    assert last in theirs and answer in theirs, f"jobs of the QP: {theirs}"
+    assert theirs.index(last) < theirs.index(answer), "the NAK left before the READ's last response"
 
 
 @cocotb.test(skip=RESOURCES < 11)
