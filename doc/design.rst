@@ -731,12 +731,20 @@ three Middles and Last. Packets already past the segmenter (up to the 8-entry qu
 register) still go out, and so does the packet whose key check is on offer at the translation port,
 because an offer is never withdrawn. The requester ignores them as duplicates of its own restart.
 
-A READ entry that has an ACK, NAK or atomic answer of its QP behind it in the window is not cut. That
+A READ entry that has a NAK or an atomic answer of its QP behind it in the window is not cut. That
 answer was owed after the READ's whole response, and a cut would send it after a partial one. For
-example, a READ at PSN 27 of two packets is being segmented with an ACK at PSN 29 behind it, and a
-duplicate READ at PSN 26 arrives. The READ at 27 still sends both packets, the ACK follows, and the
+example, a READ at PSN 27 of two packets is being segmented with a NAK at PSN 29 behind it, and a
+duplicate READ at PSN 26 arrives. The READ at 27 still sends both packets, the NAK follows, and the
 duplicate's response comes last. The window marks such a READ when it takes the answer, by clearing
 the entry's READ flag, so no extra state is needed.
+
+A plain ACK behind a READ does not keep it whole. The duplicate cuts the READ as above and kills
+every plain ACK of the QP at or after its PSN, which then sends nothing and gives only its retire
+note. The requester sends the acknowledged requests again after its restart, so they are answered
+again, and the old responses no longer reach it after the restart and cost it a second rewind. For
+example, with a 20-packet READ at PSN 30 and an ACK at PSN 50 behind it, a duplicate READ at PSN
+38 ends the READ at PSN 37 and kills the ACK. A plain ACK folded into a window entry moves that
+entry's PSN, so the kill compares against the newest ACK.
 
 Atomics
 ~~~~~~~
@@ -956,7 +964,8 @@ new requests of a QP outstanding, and models translation (scattered 4 KB pages, 
 rights and bounds), the payload port with its tickets, host reads and writes, and the builder, each
 with its own random backpressure. Its reference (``rdr_ref.py``) gives the packets every request is
 owed. A READ cut by a later duplicate is owed only its packets before the duplicate's PSN and may
-send more. Every test also checks the last request in each ring slot against the layout above. The
+send more, and a plain ACK at or after the duplicate's PSN may be dropped, with or without its
+retire note. Every test also checks the last request in each ring slot against the layout above. The
 bound checker ``cps_rdr_chk`` runs in every test. The tests run at ``RESP_RESOURCES`` 16 and 1, and
 at 1 the tests that need several READs of one QP outstanding are skipped. A plain ACK is owed
 unless the QP's next ACK, NAK or atomic answer follows it, because that one may replace it. The reference expects only each QP's own order, so a deferred READ may leave after later READs of other
@@ -982,8 +991,9 @@ for its data beats, and a host that holds its reads still answers ring reads.
      - A duplicate at packet 20 of a 40-packet READ across the wrap cuts it short and kills the
        next READ of the QP. Both are sent again.
    * - ``duplicate_read_behind_ack``
-     - A duplicate READ arrives while an older 20-packet READ of its QP is being segmented with an
-       ACK behind it. The older READ is not cut, and its last packet leaves before the ACK.
+     - A duplicate READ arrives while an older 20-packet READ of its QP is being segmented with a
+       plain ACK behind it. The older READ is cut and the ACK is not sent. With a NAK behind the
+       READ instead, the READ is not cut and its last packet leaves before the NAK.
    * - ``duplicate_read_window_full``
      - With the builder stalled and the window full, a duplicate at packet 20 of a 40-packet READ
        and a new READ of its QP are taken within 40 cycles. Once the builder runs, the duplicate

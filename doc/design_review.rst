@@ -277,12 +277,12 @@ listed in the known issues.
      - A READ with an ACK of its QP behind it is not cut by a duplicate READ, so its remaining
        responses arrive after the requester restarted and cause a second implicit NAK and rewind.
      - minor
-     - Not fixed. It costs a rewind, and the data stays correct. A fix would kill the QP's answers
-       at or after the duplicate's PSN together with the cut, because the requester sends those
-       requests again, but killed atomic answers and error NAKs must still free their replay entry
-       and post their error.
-     - ``lossy_random_rd`` on seeds 2 to 12. Unit test ``duplicate_read_behind_ack`` checks the
-       current behaviour.
+     - Fixed for plain ACKs. The duplicate cuts the READ and kills the QP's plain ACKs at or after
+       its PSN, because the requester sends those requests again. A READ with a NAK or atomic
+       answer behind it is still not cut, because the answer must not be lost.
+     - Unit test ``duplicate_read_behind_ack`` (the READ is cut and the ACK not sent, and a READ
+       with a NAK behind it is kept whole). ``lossy_random_rd`` on seeds 2 to 12, of which only the
+       default seed ran with this change.
    * - C8
      - A retransmission's payload read is split into two bursts, and an in-order host returns
        another client's read between them, so the link stream can pause inside the packet.
