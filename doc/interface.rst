@@ -2199,5 +2199,8 @@ A READ and an atomic on one word
 
 An ACK and a READ response of one QP
     The ACK of a request after the READ leaves after the READ's last response packet, also when
-    the READ is a duplicate.
+    the READ is a duplicate. If a duplicate READ at or before the ACK's PSN arrives while both
+    still wait, the older READ's response ends before the duplicate's PSN and a plain ACK is not
+    sent, because the requester sends those requests again. A NAK or atomic answer is always sent,
+    after the older READ's whole response.
 
