@@ -3,7 +3,8 @@
 // packets, one per cycle, each cut to the QP's MTU. A duplicate READ cuts
 // the same QP's older READs at its PSN as it is written in: an older READ
 // that starts at or after that PSN is killed and one that spans it ends just
-// before it. A READ with an answer of its QP behind it is not cut. A plain
+// before it. Plain ACKs of the QP at or after that PSN are killed too, and a
+// READ with a NAK or atomic answer of its QP behind it is not cut. A plain
 // ACK that is still the newest entry of its QP and not yet loaded by the
 // segmenter is overwritten by the QP's next plain ACK.
 module cps_rdr_win
