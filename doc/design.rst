@@ -619,10 +619,12 @@ PD, MTU, MSN and the QP's epoch). A new request also names the slot of the QP's 
 ring that it takes (``resource_slot``, below ``RESP_RESOURCES``). ACKs and NAKs that must follow a
 pending response come the same way with opcode Acknowledge. ``cps_rdr`` never drops a request for
 lack of room. A new READ that finds the window full waits in its resource ring slot and is read
-back later, and an ACK or a duplicate READ that finds it full is kept in its QP's header entry, so
-none of them holds the request port.
+back later, and an ACK or a duplicate READ that finds it full is kept in its QP's header entry.
+Anything else that cannot be sorted at once waits in the sort stage while the requests behind it go
+to a ring in host memory, so none of them holds the request port.
 
-The unit is split into the sort stage (``cps_rdr_sort``), the QP header table (``cps_rdr_hdr``),
+The unit is split into the intake and deferred request ring (``cps_rdr_spill``), the sort stage
+(``cps_rdr_sort``), the QP header table (``cps_rdr_hdr``),
 the window and segmenter (``cps_rdr_win``), deferral (``cps_rdr_defer``), the resource ring
 (``cps_rdr_ring``), atomic execution (``cps_rdr_atomic``), the replay cache (``cps_rdr_replay``),
 the output stage (``cps_rdr_out``) and the arbiter of its host read and key check ports
@@ -672,12 +674,15 @@ Every port but the notes is a valid/ready handshake with the types of ``cps_pkg`
    * - ``cfg_resp_ring_base``
      - 64 bits
      - Base of the resource rings
+   * - ``cfg_defer_read_base``, ``cfg_defer_read_log_size``
+     - 64 bits, 5 bits
+     - Base and size of the deferred request ring
 
 Intake
 ~~~~~~
 
-A request passes a skid register and one sort stage (``cps_rdr_sort``), which decides what it
-needs. The per-QP flags it needs (deferred READs, owed answer, foldable window entry) are taken
+A request passes a skid register, the deferred request ring's switch (``cps_rdr_spill``, below)
+and one sort stage (``cps_rdr_sort``), which decides what it needs. The per-QP flags it needs (deferred READs, owed answer, foldable window entry) are taken
 from the header table's match vector rather than its encoded index, and the window is told of a
 duplicate READ's cut by a term of its own, which keeps both off the stage's ready path.
 
@@ -709,7 +714,7 @@ duplicate READ's cut by a term of its own, which keeps both off the stage's read
    * - Duplicate atomic, no replay entry
      - The QP's whole ring is read. A done slot with its PSN answers it like a done replay entry, a
        pending slot drops it, and with no such slot it is dropped and reported on
-       ``rdr_rsp_dup_miss``. Intake waits for the ring read.
+       ``rdr_rsp_dup_miss``. The sort stage waits for the ring read.
 
 Window and segmentation
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -722,8 +727,8 @@ are the same for all requests of a QP (path, P_Key index, remote QPN, PD, MTU, e
 once in an 8-entry header table beside the window, keyed by QPN and epoch. An entry counts every
 request that names it, from the sort stage until the retire note of its last response is released,
 that is until the builder has taken that response. The same match answers the busy query, together
-with the up to three requests still in the skid register and the sort stage. A request of a ninth
-QP waits at intake until an entry frees.
+with the requests still ahead of the sort stage (below). A request of a ninth QP waits in the sort
+stage until an entry frees, and the requests behind it go to the deferred request ring.
 
 The segmenter reads the head entry and makes one response packet per cycle. Every packet but
 the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only, with an AETH on
@@ -759,12 +764,20 @@ three Middles and Last. Packets already past the segmenter (up to the 8-entry qu
 register) still go out, and so does the packet whose key check is on offer at the translation port,
 because an offer is never withdrawn. The requester ignores them as duplicates of its own restart.
 
-A READ entry that has an ACK, NAK or atomic answer of its QP behind it in the window is not cut. That
+A READ entry that has a NAK or an atomic answer of its QP behind it in the window is not cut. That
 answer was owed after the READ's whole response, and a cut would send it after a partial one. For
-example, a READ at PSN 27 of two packets is being segmented with an ACK at PSN 29 behind it, and a
-duplicate READ at PSN 26 arrives. The READ at 27 still sends both packets, the ACK follows, and the
+example, a READ at PSN 27 of two packets is being segmented with a NAK at PSN 29 behind it, and a
+duplicate READ at PSN 26 arrives. The READ at 27 still sends both packets, the NAK follows, and the
 duplicate's response comes last. The window marks such a READ when it takes the answer, by clearing
 the entry's READ flag, so no extra state is needed.
+
+A plain ACK behind a READ does not keep it whole. The duplicate cuts the READ as above and kills
+every plain ACK of the QP at or after its PSN, which then sends nothing and gives only its retire
+note. The requester sends the acknowledged requests again after its restart, so they are answered
+again, and the old responses no longer reach it after the restart and cost it a second rewind. For
+example, with a 20-packet READ at PSN 30 and an ACK at PSN 50 behind it, a duplicate READ at PSN
+38 ends the READ at PSN 37 and kills the ACK. A plain ACK folded into a window entry moves that
+entry's PSN, so the kill compares against the newest ACK.
 
 Atomics
 ~~~~~~~
@@ -822,8 +835,8 @@ A new atomic is executed at once either way, and only its answer waits. The refi
 answer to the window once those READs are there and no slot read is in flight, so it lands right
 behind them, and READs deferred after it follow it. An owed atomic's ring slot lies between the
 slots of the deferred READs before and after it, so the refill steps over that slot as the answer
-goes. A duplicate atomic of a QP with deferred READs waits at intake until the last of them is in
-the window. This keeps the QP's responses in PSN order and every owed answer behind the responses
+goes. A duplicate atomic of a QP with deferred READs waits in the sort stage until the last of
+them is in the window. This keeps the QP's responses in PSN order and every owed answer behind the responses
 it follows.
 
 A duplicate READ has no ring slot, so it is owed the same way, with its VA, R_Key and length kept
@@ -846,17 +859,94 @@ deferred READs not yet read, so it still lands behind every READ deferred before
 older ACK is safe even with READs deferred between the two, because every READ response and atomic
 ACK acknowledges all requests before it. In the window, a plain ACK is written over the QP's newest
 entry when that entry is a plain ACK that the segmenter has not loaded. A NAK, atomic answer or
-duplicate READ is never replaced, so the next answer or duplicate READ of a QP that has one owed
-waits at intake until it is in the window.
+duplicate READ is never replaced, so the next NAK, atomic answer or duplicate READ of a QP that
+has one owed waits in the sort stage until it is in the window. A plain ACK is kept as a second
+owed answer instead (below).
 
 For example, a QP has a 1 MB READ being segmented and three WRITEs with AckReq arrive behind it.
 The first ACK takes a window entry, and the next two are written over it, so one ACK with the last
 PSN and MSN follows the READ's last response.
 
-The plan keeps deferred QPs in the deferred read ring in host memory, marked by a context flag. While
-the header table bounds the QPs with deferred READs to eight, the on-chip queue of header entries
-does the same job without a host write and read per QP, so that ring and its base register are not
-used yet.
+A plain ACK that comes while the QP's owed answer is a NAK, an atomic answer or a duplicate READ is
+kept as a second owed answer of the header entry, with its own count of deferred READs ahead of it.
+A later plain ACK of the QP replaces it (the later PSN and MSN win). When the first answer goes to
+the window, the second takes its place with its count, so it still lands behind every READ that
+came before it. This costs 62 flops per entry (PSN, MSN, syndrome, count and a valid bit).
+
+Deferred request ring
+~~~~~~~~~~~~~~~~~~~~~
+
+The header table, the owed answers and the window are bounded, so some requests cannot be sorted
+on chip at once: a request of a ninth QP while all eight header entries are taken, a duplicate
+atomic that finds the window full or its QP with deferred READs, a second NAK, atomic answer or
+duplicate READ owed behind the same deferred READs, and a new atomic that finds the replay cache
+full. Such a request waits in the sort stage, which is inside ``cps_rdr``. The intake in front of
+the sort stage (``cps_rdr_spill``) does not wait for it. Once the sort stage has refused for 8
+cycles, the intake writes every request it takes, in arrival order, to the deferred request ring in
+host memory, and the sort stage is fed from the ring until the ring is empty again. Only then do
+requests go straight to the sort stage again. The intake therefore waits only for the write port
+and for a full ring, whose size software sets.
+
+What lives where:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Place
+     - Contents
+   * - Host memory, deferred request ring
+     - Whole requests as the responder handed them over, 128 B each, in arrival order. Sized by
+       ``DEFER_READ_LOG_SIZE``.
+   * - Host memory, resource rings
+     - Every new READ's and atomic's slot, as before. Deferred READs are read back from them.
+   * - On chip, intake
+     - The skid register, the write and read pointers of the ring, an 8-entry landing RAM for ring
+       reads in flight, and 16 counts of ring requests by the low four QPN bits for the busy
+       query.
+   * - On chip, sort and later
+     - The header table, the deferral counts and owed answers, the window, replay cache and
+       atomic lock, unchanged.
+
+Each stage waits only for the one after it or for host memory. The ring writer waits for the write
+port, which it shares with slot and atomic writes. A ring entry is read only after both its beats
+have been taken by the write port, because the DMA orders a read behind the writes it already holds.
+Reads are issued while the landing RAM has a free entry, up to eight in flight, and landed entries
+go to the sort stage in ring order. The sort stage waits for the header table, the owed answers,
+the window and the replay cache, all of which the builder and host memory free. None of them waits
+for the intake, so the wait in the sort stage always ends.
+
+Order is kept because the sort stage sees every request in arrival order, as it did before the
+ring: a request goes to the ring exactly while an earlier one is in the ring or still waiting to
+be sorted, and the ring is read in order. The busy query also answers for requests in the ring.
+Its count is kept per QPN bucket, so a QP that shares a bucket with one in the ring is reported busy
+too. Its ACKs then go through the window, behind the ring's requests, which costs latency but never
+order.
+
+For example, eight QPs each have a 32 KB READ whose responses wait behind a held link, so they hold
+all eight header entries. A ninth QP sends four READs. The first waits in the sort stage for a
+header entry, the next two fill the sort stage's skid register, and after 8 cycles the intake
+writes the fourth to the ring. A tenth QP's SENDs never reach the read responder, and the
+responder's ACK stage and lock stage go on, so all its SENDs are received and acknowledged while
+the link is held. When the link is released and the first QP's responses have been taken, its
+header entry frees, the ninth QP's READs are sorted, and the one in the ring is read back and
+follows them.
+
+For example, a QP has seven 64 KB READs deferred behind a full window and then sends a duplicate
+of an atomic whose answer is owed. The duplicate waits in the sort stage until the last of the
+deferred READs is in the window, because its answer must follow them. Requests of other QPs behind
+it go to the ring, and the responder's intake, ACK stage and lock stage go on. Once the READs are
+back in the window, the duplicate is answered from the replay cache, and the ring's requests are
+sorted in their order. If a second duplicate of the same atomic arrives meanwhile, it is in the
+ring behind the first and is answered the same way.
+
+The ring's intake costs about 650 flops (pointers, the two host addresses, the upper part of the
+landed entry and the bucket counts) and a 16 x 512-bit RAM, and the second owed ACKs 496 flops, so
+the unit's flop arrays grow from 17.8 to about 18.9 Kbit.
+
+The architecture's deferred read ring holds 4 B QPNs and leaves the requests in their resource ring
+slots. ACKs, NAKs and duplicates have no slot, and a ninth QP's header has no place on chip, so we
+write whole requests instead. The host memory this needs is given in the interface specification.
 
 Notes to the responder
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -888,11 +978,10 @@ is held by one write until both its request and its beat are taken.
 Not built yet
 ~~~~~~~~~~~~~
 
-- Only new READs, duplicate READs and the answers above are deferred. A request of a ninth QP while
-  all eight header entries are taken, a duplicate atomic that finds the window full or its QP with
-  deferred READs, and an answer or duplicate READ behind an owed NAK, atomic answer or duplicate
-  READ of its QP still hold the request port, and with it the responder's ACK stage and then its
-  lock stage, against the first progress rule. The deferred read ring in host memory is not used.
+- A request that waits in the sort stage holds every later request of every QP behind it, in
+  the ring. The ring is read at up to eight entries per host round trip, so a long wait can leave
+  the ring to drain slower than requests arrive for a while.
+- A full deferred request ring makes the intake wait. Software sizes it.
 - The refill serves one QP at a time, so a QP that keeps deferring READs delays the QPs queued
   behind it.
 - Two writes to one slot (a done write, then the next request's pending write) rely on the DMA
@@ -908,12 +997,13 @@ new requests of a QP outstanding, and models translation (scattered 4 KB pages, 
 rights and bounds), the payload port with its tickets, host reads and writes, and the builder, each
 with its own random backpressure. Its reference (``rdr_ref.py``) gives the packets every request is
 owed. A READ cut by a later duplicate is owed only its packets before the duplicate's PSN and may
-send more. Every test also checks the last request in each ring slot against the layout above. The
+send more, and a plain ACK at or after the duplicate's PSN may be dropped, with or without its
+retire note. Every test also checks the last request in each ring slot against the layout above. The
 bound checker ``cps_rdr_chk`` runs in every test. The tests run at ``RESP_RESOURCES`` 16 and 1, and
 at 1 the tests that need several READs of one QP outstanding are skipped. A plain ACK is owed
 unless the QP's next ACK, NAK or atomic answer follows it, because that one may replace it. The reference expects only each QP's own order, so a deferred READ may leave after later READs of other
-QPs. The host model asserts that no slot is read back while its write is still waiting for its
-data beat.
+QPs. The host model asserts that no slot or ring entry is read back while its write is still waiting
+for its data beats, and a host that holds its reads still answers ring reads.
 
 .. list-table::
    :header-rows: 1
@@ -934,8 +1024,9 @@ data beat.
      - A duplicate at packet 20 of a 40-packet READ across the wrap cuts it short and kills the
        next READ of the QP. Both are sent again.
    * - ``duplicate_read_behind_ack``
-     - A duplicate READ arrives while an older 20-packet READ of its QP is being segmented with an
-       ACK behind it. The older READ is not cut, and its last packet leaves before the ACK.
+     - A duplicate READ arrives while an older 20-packet READ of its QP is being segmented with a
+       plain ACK behind it. The older READ is cut and the ACK is not sent. With a NAK behind the
+       READ instead, the READ is not cut and its last packet leaves before the NAK.
    * - ``duplicate_read_window_full``
      - With the builder stalled and the window full, a duplicate at packet 20 of a 40-packet READ
        and a new READ of its QP are taken within 40 cycles. Once the builder runs, the duplicate
@@ -978,6 +1069,25 @@ data beat.
        QPs while the builder stalls in bursts of 100 to 600 cycles, so the window fills and drains many
        times. At least one slot is read back. Skipped at ``RESP_RESOURCES`` 1, where eight QPs
        cannot fill the window.
+   * - ``ninth_qp``
+     - With eight QPs holding the header entries behind the stalled builder, four READs of a ninth
+       QP and READs of six more QPs are taken within 300 cycles, some through the ring. Every
+       ring entry written is read back once.
+   * - ``ring_small``
+     - The same with a ring of two entries, which fills (intake waits) and wraps.
+   * - ``duplicate_atomic_waits``
+     - A duplicate of a done atomic that finds the window full, and one of a QP with deferred
+       READs, and the requests behind them, are taken within 300 cycles. Both are answered from
+       the replay cache after their QP's earlier responses and executed once. Skipped below 11
+       resources.
+   * - ``second_owed``
+     - Behind deferred READs of a QP, a NAK, a second NAK, an atomic and a duplicate READ, and
+       READs of six more QPs, are taken within 300 cycles and answered in PSN order. Skipped below
+       11 resources.
+   * - ``ack_behind_owed_duplicate``
+     - Three plain ACKs behind a duplicate READ owed with the window full are taken within 40
+       cycles without the ring, two are merged, and the last follows the duplicate's last
+       response. Skipped below 11 resources.
    * - ``reset_mid_traffic``
      - Reset during a 2^31-byte READ and an atomic. Nothing moves in reset, and a READ and an atomic
        offered in the first cycle after it are answered.

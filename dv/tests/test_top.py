@@ -58,8 +58,6 @@ KNOWN.update({
                                     "last packet, and the flush completes its WQE with status 5, not 4",
     "nak_held_in_queue": "the first retransmission leaves about 460 cycles after the NAK, against 64 plus one "
                          "host read",
-    "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
-                          "header entries, and the receive stream waits behind it",
     "long_read_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
                                "response",
     "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
