@@ -75,14 +75,6 @@ failing CI.
        behind it, only 7 of 8 inline SENDs of another QP are received within 15 µs. The ACK
        leaves after the READ's last response as it should. This fits the intake wait for an ACK
        owed behind a QP's responses that the deferred read ring row above describes.
-   * - ``local_invalidate_under_traffic``
-     - The other QPs' packets keep leaving during the local invalidate (the longest gap is 0.65 µs
-       against 1.23 µs), but the local invalidate's CQE comes only 82 µs after the ACK it waits
-       for, against 5.3 µs, and 0.05 µs after the last packet of the other QPs' 512 KB of WRITEs
-       left. With 1.5 MB of WRITEs it came 272 µs after the ACK, again just after their end. So
-       either the invalidation waits for accesses translated after it, where ``interface.rst``
-       says it waits for those translated before it, or the QP is not served while the other QPs
-       stream. Which one was not traced.
    * - ``rd_dup_atomic_behind_deferred``
      - A QP whose fetch-and-add was answered before its three 64 KB READs were deferred behind a
        full window gets a copy of that atomic, which must be answered again from the replay cache.

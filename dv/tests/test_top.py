@@ -66,7 +66,6 @@ KNOWN.update({
     "eq_write_error": "the event unit has no EQ_ERR or MSI_ERR bit and drops no event of a queue whose entry write "
                       "failed",
     "ack_behind_dup_read": "an ACK owed behind a duplicate READ's held response stops the responder's intake",
-    "local_invalidate_under_traffic": "the local invalidate completes only once the other QPs' traffic has ended",
     "rd_dup_atomic_behind_deferred": "a duplicate atomic answered from the replay cache behind its QP's deferred "
                                      "READs stops the responder's intake",
 })
