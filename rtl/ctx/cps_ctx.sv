@@ -360,6 +360,8 @@ module cps_ctx
   logic                                           ah_beat_error;
   logic                                           wb_error_valid;
   ctx_host_err_t                                  wb_error;
+  logic                                           fill_error_take;
+  logic                                           wb_error_take;
 
   cps_ctx_fill #(
       .LineW(LineW)
@@ -396,6 +398,7 @@ module cps_ctx
       .ah_beat_error_o       (ah_beat_error),
       .fill_error_valid_o    (fill_error_valid),
       .fill_error_o          (fill_error),
+      .fill_error_take_i     (fill_error_take),
       .ctx_dma_rd_req_valid_o(ctx_dma_rd_req_valid_o),
       .ctx_dma_rd_req_ready_i(ctx_dma_rd_req_ready_i),
       .ctx_dma_rd_req_o      (ctx_dma_rd_req_o),
@@ -403,46 +406,18 @@ module cps_ctx
       .dma_rd_rsp_i          (dma_rd_rsp_i)
   );
 
-  // Failed fills and write-backs wait here for the completion unit, one of
-  // each kind. A failure that finds its register full is only counted by the
-  // DMA.
-  logic          fill_err_q;
-  ctx_host_err_t fill_err_note_q;
-  logic          wb_err_q;
-  ctx_host_err_t wb_err_note_q;
-  logic          err_take;
-
-  assign ctx_cqe_err_valid_o = fill_err_q | wb_err_q;
-  assign ctx_cqe_err_o = fill_err_q ? fill_err_note_q : wb_err_note_q;
-  assign err_take = ctx_cqe_err_valid_o & ctx_cqe_err_ready_i;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_err_q      <= 1'b0;
-      fill_err_note_q <= '0;
-      wb_err_q        <= 1'b0;
-      wb_err_note_q   <= '0;
-    end else begin
-      if (fill_error_valid && (!fill_err_q || err_take)) begin
-        fill_err_q      <= 1'b1;
-        fill_err_note_q <= fill_error;
-      end else if (err_take && fill_err_q) begin
-        fill_err_q <= 1'b0;
-      end
-      if (wb_error_valid && (!wb_err_q || (err_take && !fill_err_q))) begin
-        wb_err_q      <= 1'b1;
-        wb_err_note_q <= wb_error;
-      end else if (err_take && !fill_err_q) begin
-        wb_err_q <= 1'b0;
-      end
-    end
-  end
+  // Failed fills and write-backs wait in their miss entries and trackers for
+  // the completion unit, fills first
+  assign ctx_cqe_err_valid_o = fill_error_valid || wb_error_valid;
+  assign ctx_cqe_err_o = fill_error_valid ? fill_error : wb_error;
+  assign fill_error_take = fill_error_valid && ctx_cqe_err_ready_i;
+  assign wb_error_take = !fill_error_valid && wb_error_valid && ctx_cqe_err_ready_i;
 
   // Victims, then the flush of the command port's line
-  assign wb_alloc_req  = {wb_req[PortDbc], victim_req};
+  assign wb_alloc_req = {wb_req[PortDbc], victim_req};
   assign wb_alloc_line = {ref_line[PortDbc], victim_line};
   assign wb_alloc_kind = {lkp_kind[PortDbc], victim_kind};
-  assign wb_alloc_num  = {lkp_num[PortDbc], victim_num};
+  assign wb_alloc_num = {lkp_num[PortDbc], victim_num};
 
   always_comb begin
     port_wb_gnt = '0;
@@ -484,6 +459,7 @@ module cps_ctx
       .flush_done_o            (flush_done),
       .wb_error_valid_o        (wb_error_valid),
       .wb_error_o              (wb_error),
+      .wb_error_take_i         (wb_error_take),
       .query_kind_i            (lkp_kind[PortDbc]),
       .query_num_i             (lkp_num[PortDbc]),
       .query_pending_o         (wb_query_pending)

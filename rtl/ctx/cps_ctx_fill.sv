@@ -52,9 +52,10 @@ module cps_ctx_fill
     output logic [    DataW-1:0] ah_beat_data_o,
     output logic                 ah_beat_error_o,
 
-    // A QP or CQ fill whose read failed
+    // QP and CQ fills whose read failed
     output logic          fill_error_valid_o,
     output ctx_host_err_t fill_error_o,
+    input  logic          fill_error_take_i,
 
     // DMA
     output logic        ctx_dma_rd_req_valid_o,
@@ -119,6 +120,7 @@ module cps_ctx_fill
   logic [     LineW-1:0] beat_line_q;
   logic [     DataW-1:0] beat_data_q;
   logic                  beat_error_q;
+  logic [ MshrCount-1:0] failed_q;
   logic                  beat_ah;
   logic [  MshrIdxW-1:0] beat_mshr;
   logic                  beat_cq;
@@ -222,7 +224,7 @@ module cps_ctx_fill
       end
     end
 
-    assign mshr_free_o[i]   = (state_q[i] == MsFree);
+    assign mshr_free_o[i]   = (state_q[i] == MsFree) && !failed_q[i];
     assign victim_req_o[i]  = (state_q[i] == MsVictim);
     assign victim_line_o[i] = line_q[i];
     assign victim_kind_o[i] = victim_kind_q[i];
@@ -326,9 +328,34 @@ module cps_ctx_fill
     failed_cqc.in_error = 1'b1;
   end
 
-  assign fill_error_valid_o = fill_beat_done && beat_error_q &&
-      (kind_q[beat_mshr] == CtxKindQp || kind_q[beat_mshr] == CtxKindCq);
-  assign fill_error_o = '{kind: kind_q[beat_mshr], num: num_q[beat_mshr]};
+  // A failed QP or CQ fill keeps its miss entry, with the kind and number, out
+  // of use until the completion unit has taken the failure
+  logic [MshrIdxW-1:0] failed_pick;
+
+  always_comb begin
+    failed_pick = '0;
+    for (int i = MshrCount - 1; i >= 0; i--) begin
+      if (failed_q[i]) begin
+        failed_pick = MshrIdxW'(i);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < MshrCount; i++) begin : g_failed
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        failed_q[i] <= 1'b0;
+      end else if (fill_beat_done && beat_error_q && beat_mshr == MshrIdxW'(i) &&
+                   (kind_q[i] == CtxKindQp || kind_q[i] == CtxKindCq)) begin
+        failed_q[i] <= 1'b1;
+      end else if (fill_error_take_i && failed_pick == MshrIdxW'(i)) begin
+        failed_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  assign fill_error_valid_o = failed_q != '0;
+  assign fill_error_o = '{kind: kind_q[failed_pick], num: num_q[failed_pick]};
 
   assign beat_ah = beat_cookie_q[CookieAhBit];
   assign beat_mshr = beat_cookie_q[MshrIdxW-1:0];

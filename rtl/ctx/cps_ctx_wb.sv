@@ -47,6 +47,7 @@ module cps_ctx_wb
     output logic          flush_done_o,
     output logic          wb_error_valid_o,
     output ctx_host_err_t wb_error_o,
+    input  logic          wb_error_take_i,
 
     // Is a write-back of this context under way?
     input  ctx_kind_e            query_kind_i,
@@ -90,6 +91,7 @@ module cps_ctx_wb
   logic      [TrackerIdxW-1:0]                              tracker_idx_q;
   logic                                                     tracker_ok_q;
   logic      [ WbTrackers-1:0]                              tracker_free;
+  logic      [ WbTrackers-1:0]                              tracker_failed_q;
   logic      [TrackerIdxW-1:0]                              free_idx;
   logic                                                     free_found;
   logic                                                     req_sent;
@@ -277,7 +279,7 @@ module cps_ctx_wb
   assign done_idx = dma_ctx_wr_done_cookie_i[TrackerIdxW-1:0];
 
   always_comb begin
-    tracker_free = ~tracker_valid_q;
+    tracker_free = ~tracker_valid_q & ~tracker_failed_q;
     if (req_sent) begin
       tracker_free[tracker_idx_q] = 1'b0;
     end
@@ -320,10 +322,36 @@ module cps_ctx_wb
 
   assign flush_done_o = dma_ctx_wr_done_i && dma_ctx_wr_done_cookie_i[CookieFlushBit];
 
-  // A QP or CQ write-back that failed
-  assign wb_error_valid_o = dma_ctx_wr_done_i && dma_ctx_wr_done_error_i &&
-      (tracker_kind_q[done_idx] == CtxKindQp || tracker_kind_q[done_idx] == CtxKindCq);
-  assign wb_error_o = '{kind: tracker_kind_q[done_idx], num: tracker_num_q[done_idx]};
+  // A QP or CQ write-back that failed keeps its tracker, with the kind and
+  // number, out of use until the completion unit has taken the failure. The
+  // tracker no longer counts as a write-back under way.
+  logic [TrackerIdxW-1:0] failed_pick;
+
+  always_comb begin
+    failed_pick = '0;
+    for (int i = WbTrackers - 1; i >= 0; i--) begin
+      if (tracker_failed_q[i]) begin
+        failed_pick = TrackerIdxW'(i);
+      end
+    end
+  end
+
+  for (genvar tracker = 0; tracker < WbTrackers; tracker++) begin : g_failed
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tracker_failed_q[tracker] <= 1'b0;
+      end else if (dma_ctx_wr_done_i && dma_ctx_wr_done_error_i &&
+                   done_idx == TrackerIdxW'(tracker) &&
+                   (tracker_kind_q[tracker] == CtxKindQp || tracker_kind_q[tracker] == CtxKindCq)) begin
+        tracker_failed_q[tracker] <= 1'b1;
+      end else if (wb_error_take_i && failed_pick == TrackerIdxW'(tracker)) begin
+        tracker_failed_q[tracker] <= 1'b0;
+      end
+    end
+  end
+
+  assign wb_error_valid_o = tracker_failed_q != '0;
+  assign wb_error_o = '{kind: tracker_kind_q[failed_pick], num: tracker_num_q[failed_pick]};
 
   always_comb begin
     query_pending_o = 1'b0;

@@ -108,6 +108,9 @@ class DmaModel:
         self.writes = 0
         self.max_outstanding_reads = 0
         self.write_log = []
+        # The host answers reads and writes of these addresses with an error
+        self.fail_read = lambda addr: False
+        self.fail_write = lambda addr: False
 
     def busy(self):
         return bool(self.reads_pending or self.stream or self.writes_pending or self.outstanding)
@@ -135,9 +138,10 @@ class DmaModel:
                 r = min(ready, key=lambda x: x["ready"])
                 self.reads_pending.remove(r)
                 n = len(r["snap"])
+                error = int(self.fail_read(r["req"]["addr"]))
                 for i, data in enumerate(r["snap"]):
                     self.stream.append(dict(client=self.rd_client, cookie=r["req"]["cookie"],
-                                            beat=i, last=int(i == n - 1),
+                                            beat=i, last=int(i == n - 1), error=error,
                                             data=int.from_bytes(data, "little")))
         if self.stream and rng.random() < 0.85:
             beat = self.stream.pop(0)
@@ -164,8 +168,10 @@ class DmaModel:
             self.outstanding.remove(o)
             getattr(dut, f"dma_{p}_wr_done_i").value = 1
             getattr(dut, f"dma_{p}_wr_done_cookie_i").value = o[3]
+            getattr(dut, f"dma_{p}_wr_done_error_i").value = int(self.fail_write(o[0]))
         else:
             getattr(dut, f"dma_{p}_wr_done_i").value = 0
+            getattr(dut, f"dma_{p}_wr_done_error_i").value = 0
 
     def sample(self, dut, now):
         """Transfers that the coming rising edge completes."""

@@ -16,6 +16,7 @@ from ctx_model import (  # noqa: E402
     AH_REQ,
     AH_RSP,
     CFG,
+    CQC,
     CTX_REQ,
     CTX_RSP,
     DmaModel,
@@ -148,6 +149,9 @@ class Bench:
         self.ah_nums = list(range(40))
         self.ah_history = {}
         self.ah_pending = [None, None]
+        self.failing = set()  # contexts whose fill the host fails
+        self.err_ready = 1
+        self.err_notes = []  # (kind, num) taken by the completion unit
 
     # -------------------------------------------------------------------------
     def fail(self, msg):
@@ -290,6 +294,9 @@ class Bench:
                 self.fail(f"{port.name} got line {line} held by {PORTS[self.line_holders[line]]}")
             expect = self.ref.get(ctx)
             got = rsp["rdata"]
+            if ctx in self.failing:
+                # A failed fill is taken as zeros, and a CQ as in error
+                expect = pack(CQC, dict(in_error=1)) if ctx[0] == KIND_CQ else 0
             if got != expect:
                 self.fail(f"{port.name} lock {ctx} data mismatch: got {got:#x} expected {expect:#x}")
             if kind_is_qp(ctx) and not line < CTX_ENTRIES * 3 // 4:
@@ -357,6 +364,9 @@ class Bench:
             if port.req is None and port.waiting is None and self.now >= port.hold_until:
                 if port.script:
                     port.req = port.script.pop(0)
+                    # A scripted unlock names the line its lock was given
+                    if port.req["op"] in (OP_WRITE_UNLOCK, OP_UNLOCK) and port.held is not None:
+                        port.req = dict(port.req, line=port.held[1])
                 elif port.held is not None or self.random_phase:
                     port.req = self.new_request(port)
             valid_sig = getattr(dut, f"{port.name}_ctx_req_valid_i")
@@ -444,7 +454,11 @@ class Bench:
         self.drive_ports()
         self.drive_ah()
         self.dma.drive(self.dut, self.now)
+        self.dut.ctx_cqe_err_ready_i.value = self.err_ready
         await ReadOnly()
+        if self.err_ready and int(self.dut.ctx_cqe_err_valid_o.value):
+            note = int(self.dut.ctx_cqe_err_o.value)
+            self.err_notes.append((note >> 16, note & 0xffff))
         self.sample_ports()
         self.sample_ah()
         self.dma.sample(self.dut, self.now)
@@ -596,6 +610,72 @@ async def hit_latency(dut):
     assert lat["lock hit"] == LOCK_HIT_CYCLES and lat["peek hit"] == PEEK_HIT_CYCLES
     assert lat["lock hit beside a miss"] <= LOCK_HIT_CYCLES + 2
     assert lat["lock miss"] > lat["lock hit"]
+
+
+@cocotb.test()
+async def host_failures(dut):
+    """Fills and write-backs that the host fails close together, while the completion unit
+    holds its ready low: every failed QP or CQ context is reported once, a failed SRQ fill not at
+    all, and a failure waiting to be taken only delays the reuse of its miss entry or tracker."""
+    rng = random.Random(SEED + 3)
+    cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+    await reset(dut)
+    bench = Bench(dut, rng)
+    bench.random_phase = False
+    bench.err_ready = 0
+
+    def unlock(ctx):
+        return dict(op=OP_UNLOCK, kind=ctx[0], num=ctx[1], line=0, wr_banks=0, wdata=0)
+
+    def lock(ctx):
+        return dict(op=OP_LOCK, kind=ctx[0], num=ctx[1], line=0, wr_banks=0, wdata=0)
+
+    async def run_until_idle(limit, release_at):
+        start = bench.now
+        while not bench.idle() or bench.dma.busy():
+            bench.err_ready = int(bench.now - start >= release_at and rng.random() < 0.4)
+            await bench.step()
+            assert bench.now - start < limit, "watchdog: failures held the cache\n" + bench.report()
+            assert not bench.errors, "\n".join(bench.errors[:10])
+        for _ in range(50):
+            bench.err_ready = int(rng.random() < 0.4)
+            await bench.step()
+
+    # Fills: more failing QPs and CQs than miss entries, from every locking port at once, and
+    # one SRQ, which has no event
+    qps = [(KIND_QP, n) for n in (1, 2, 3, 5, 8, 13, 21, 34)]
+    cqs = [(KIND_CQ, n) for n in (2, 3, 5, 7)]
+    srq = (KIND_SRQ, 4)
+    bench.failing = set(qps) | set(cqs) | {srq}
+    addrs = {ctx_addr(*c) for c in bench.failing}
+    bench.dma.fail_read = lambda addr: addr in addrs
+    plan = {"dbc": qps[0:2] + [srq], "sch": qps[2:4], "rsp": qps[4:6], "rqc": qps[6:8], "cqe": cqs}
+    for name, ctxs in plan.items():
+        port = next(p for p in bench.ports if p.name == name)
+        for c in ctxs:
+            port.script += [lock(c), unlock(c)]
+    await run_until_idle(20000, release_at=600)
+    want = sorted(qps + cqs)
+    assert sorted(bench.err_notes) == want, f"fill failures {sorted(bench.err_notes)}, want {want}"
+
+    # Write-backs: dirty lines of QPs and CQs flushed one after another, more than there are
+    # trackers, with every write failing
+    bench.failing = set()
+    bench.dma.fail_read = lambda addr: False
+    bench.err_notes = []
+    dirty = [(KIND_QP, n) for n in range(100, 110)] + [(KIND_CQ, n) for n in (9, 11)]
+    lines = {ctx_addr(*c) & ~63 for c in dirty}
+    bench.dma.fail_write = lambda line: line in lines
+    dbc = bench.ports[0]
+    for c in dirty:
+        banks = 7 if c[0] == KIND_QP else 1
+        dbc.script += [lock(c), dict(op=OP_WRITE_UNLOCK, kind=c[0], num=c[1], line=0,
+                                     wr_banks=banks, wdata=rng.getrandbits(768 if banks == 7 else 256))]
+    for c in dirty:
+        dbc.script.append(dict(op=OP_FLUSH, kind=c[0], num=c[1], line=0, wr_banks=0, wdata=0))
+    await run_until_idle(30000, release_at=1500)
+    assert sorted(bench.err_notes) == sorted(dirty), \
+        f"write-back failures {sorted(bench.err_notes)}, want {sorted(dirty)}"
 
 
 def test_ctx():
