@@ -5,8 +5,8 @@ module cps_cqe_chk
     input logic clk,
     input logic rst_n,
 
-    input logic [2:0] in_valid,
-    input logic [2:0] in_ready,
+    input logic [3:0] in_valid,
+    input logic [3:0] in_ready,
 
     input logic            ctx_req_valid,
     input logic            ctx_req_ready,
@@ -39,7 +39,13 @@ module cps_cqe_chk
 
     input logic     flush_req_valid,
     input logic     flush_req_ready,
-    input cqe_req_t flush_req
+    input cqe_req_t flush_req,
+
+    // Failed CQE tags, and the sticky queue flags
+    input logic [      31:0] tag_failed,
+    input logic [NumEqs-1:0] eq_enable,
+    input logic [NumEqs-1:0] eq_err,
+    input logic [NumEqs-1:0] msi_err
 );
 
   default clocking cb @(posedge clk);
@@ -178,12 +184,19 @@ module cps_cqe_chk
     end
   end
 
-  // A CQE's cookie is a tag that no other CQE in flight holds; entries and
-  // MSIs carry the untagged cookie
+  // A CQE's cookie is a tag that no other CQE in flight holds and whose failure
+  // is not still waiting for its event. Entries and MSIs carry the untagged bit
+  // and their queue, with the MSI bit above it.
   write_cookie :
   assert property (wr_req_valid |-> is_cqe ? (wr_req.cookie[DmaCookieW-1:TagW] == '0 &&
-                                               !tag_busy_q[wr_req.cookie[TagW-1:0]]) :
-                   wr_req.cookie == DmaCookieW'(1 << TagW));
+                                               !tag_busy_q[wr_req.cookie[TagW-1:0]] &&
+                                               !tag_failed[wr_req.cookie[TagW-1:0]]) :
+                   wr_req.cookie == (DmaCookieW'(1 << TagW) |
+                                     DmaCookieW'({is_msi, is_msi ? msi_eqn : entry_eqn})));
+
+  // A queue disabled in the cycle before keeps no failure flag
+  err_flags_cleared :
+  assert property (((eq_err | msi_err) & ~$past(eq_enable)) == '0);
 
   tagged_done_has_write :
   assert property (done_tagged |-> tag_busy_q[wr_done_cookie[TagW-1:0]]);
@@ -229,7 +242,7 @@ module cps_cqe_chk
   assert property (flush_req_valid |-> flush_req.status == StWrFlushErr);
 
   // Coverage of the main events
-  for (genvar client = 0; client < 3; client++) begin : g_cover
+  for (genvar client = 0; client < 4; client++) begin : g_cover
     cover_intake :
     cover property (in_valid[client] && in_ready[client]);
   end
@@ -241,14 +254,25 @@ module cps_cqe_chk
   cover property (err_valid && err_ready);
   cover_sq_drained :
   cover property (drained_valid && drained_ready);
+  cover_two_failed_cqes :
+  cover property ($countones(tag_failed) > 1);
+  cover_eq_err :
+  cover property (eq_err != '0);
+  cover_msi_err :
+  cover property (msi_err != '0);
 
 endmodule
 
 bind cps_cqe cps_cqe_chk u_cqe_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid({flush_req_valid || flush_event_valid, rqc_cqe_req_valid_i, rsp_cqe_req_valid_i}),
-    .in_ready({flush_req_ready || flush_event_ready, rqc_cqe_req_ready_o, rsp_cqe_req_ready_o}),
+    .in_valid(in_valid),
+    .in_ready({
+      ctx_cqe_err_ready_o || rsp_cqe_srq_ready_o,
+      flush_req_ready || flush_event_ready,
+      rqc_cqe_req_ready_o,
+      rsp_cqe_req_ready_o
+    }),
     .ctx_req_valid(cqe_ctx_req_valid_o),
     .ctx_req_ready(cqe_ctx_req_ready_i),
     .ctx_req(cqe_ctx_req_o),
@@ -274,5 +298,9 @@ bind cps_cqe cps_cqe_chk u_cqe_chk (
     .msi_eqn(u_wr.msi_queue_q),
     .flush_req_valid(flush_req_valid),
     .flush_req_ready(flush_req_ready),
-    .flush_req(flush_req)
+    .flush_req(flush_req),
+    .tag_failed(u_wr.tag_failed_q),
+    .eq_enable(dbc_cfg_i.eq_enable),
+    .eq_err(cqe_dbc_eq_err_o),
+    .msi_err(cqe_dbc_msi_err_o)
 );

@@ -8,8 +8,9 @@
 // unit are expanded by cps_cqe_flush into flush-error CQE requests and QP
 // events, which join the intake as a third client, so a QP event is served
 // under the lock of the QP's send CQ and takes that CQ's eqn. Failed context
-// accesses and SRQ limit notes go straight to event queue 0. cps_cqe_wr turns
-// the items into CQE writes, event entries and MSIs.
+// accesses and SRQ limit notes are a fourth client, and pass the CQ stage
+// without a lock on their way to event queue 0, so every event keeps its place.
+// cps_cqe_wr turns the items into CQE writes, event entries and MSIs.
 module cps_cqe
   import cps_pkg::*;
   import cps_cqe_pkg::*;
@@ -79,15 +80,20 @@ module cps_cqe
     output logic             rsp_cqe_srq_ready_o,
     input  logic [SrqnW-1:0] rsp_cqe_srq_i,
 
+    // Failed event entry and MSI writes, for EQ_CTRL
+    output logic [NumEqs-1:0] cqe_dbc_eq_err_o,
+    output logic [NumEqs-1:0] cqe_dbc_msi_err_o,
+
     output logic [NumCounters-1:0] cqe_cnt_inc_o
 );
 
   localparam int unsigned BatchLimit = 8;
   localparam int unsigned BatchW = $clog2(BatchLimit + 1);
-  localparam int unsigned Clients = 3;
+  localparam int unsigned Clients = 4;
   localparam int unsigned ClientRsp = 0;
   localparam int unsigned ClientRqc = 1;
   localparam int unsigned ClientFlush = 2;
+  localparam int unsigned ClientSide = 3;
 
   localparam int unsigned SizeW = RingIdxW + 1;
 
@@ -110,6 +116,7 @@ module cps_cqe
   logic        [        1:0] in_pick_idx;
   cqe_entry_t                in_entry;
   cqe_entry_t                flush_entry;
+  cqe_entry_t                side_entry;
   logic                      queue_push;
   logic                      queue_push_ready;
   logic                      queue_valid;
@@ -134,7 +141,10 @@ module cps_cqe
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_valid = {
-    flush_req_valid || flush_event_valid, rqc_cqe_req_valid_i, rsp_cqe_req_valid_i
+    ctx_cqe_err_valid_i || rsp_cqe_srq_valid_i,
+    flush_req_valid || flush_event_valid,
+    rqc_cqe_req_valid_i,
+    rsp_cqe_req_valid_i
   };
 
   cps_rr_arb #(
@@ -153,17 +163,41 @@ module cps_cqe
   assign rqc_cqe_req_ready_o = in_pick[ClientRqc] && queue_push_ready;
   assign flush_req_ready = in_pick[ClientFlush] && queue_push_ready && !flush_event_valid;
   assign flush_event_ready = in_pick[ClientFlush] && queue_push_ready && flush_event_valid;
+  assign ctx_cqe_err_ready_o = in_pick[ClientSide] && queue_push_ready;
+  assign rsp_cqe_srq_ready_o = in_pick[ClientSide] && queue_push_ready && !ctx_cqe_err_valid_i;
 
   // The flush stream offers a request or an event, never both
   always_comb begin
-    flush_entry = '{is_event: 1'b0, event_type: EvCompletion, cause: ErrNone, req: flush_req};
+    flush_entry = '{
+        is_event: 1'b0,
+        no_cq: 1'b0,
+        event_type: EvCompletion,
+        cause: ErrNone,
+        req: flush_req
+    };
     if (flush_event_valid) begin
       flush_entry            = '0;
       flush_entry.is_event   = 1'b1;
+      flush_entry.no_cq      = flush_event_type == EvDeferRingError;
       flush_entry.event_type = flush_event_type;
       flush_entry.cause      = flush_event_cause;
       flush_entry.req.qpn    = flush_event_qpn;
       flush_entry.req.cqn    = flush_event_cqn;
+    end
+  end
+
+  // A failed context goes ahead of an SRQ note
+  always_comb begin
+    side_entry          = '0;
+    side_entry.is_event = 1'b1;
+    side_entry.no_cq    = 1'b1;
+    if (ctx_cqe_err_valid_i) begin
+      side_entry.event_type = (ctx_cqe_err_i.kind == CtxKindCq) ? EvCqError : EvQpFatal;
+      side_entry.cause      = ErrHostBus;
+      side_entry.req.qpn    = ctx_cqe_err_i.num;
+    end else begin
+      side_entry.event_type = EvSrqLimit;
+      side_entry.req.qpn    = QpnW'(rsp_cqe_srq_i);
     end
   end
 
@@ -172,6 +206,7 @@ module cps_cqe
       ClientRsp:
       in_entry = '{
           is_event: 1'b0,
+          no_cq: 1'b0,
           event_type: EvCompletion,
           cause: ErrNone,
           req: rsp_cqe_req_i
@@ -179,11 +214,13 @@ module cps_cqe
       ClientRqc:
       in_entry = '{
           is_event: 1'b0,
+          no_cq: 1'b0,
           event_type: EvCompletion,
           cause: ErrNone,
           req: rqc_cqe_req_i
       };
-      default: in_entry = flush_entry;
+      ClientFlush: in_entry = flush_entry;
+      default: in_entry = side_entry;
     endcase
   end
 
@@ -248,8 +285,6 @@ module cps_cqe
   logic                        item_push;
   logic                        events_full;
   logic                        err_room;
-  logic                        srq_push;
-  logic                        ctx_push;
   logic                        serve;
   logic                        serve_more;
   logic                        overflow;
@@ -267,7 +302,6 @@ module cps_cqe
   logic                        event_drop;
   logic                        lock_failed;
   logic                        orphan_push;
-  logic                        direct_valid;
 
   assign used = cqc_q.pi - cqc_q.ci;
   assign size = SizeW'(1) << cqc_q.log_size;
@@ -282,17 +316,15 @@ module cps_cqe
   // go. A flush CQE that overflows posts an error too, which moves a QP in SQE
   // to ERR. The command unit takes errors even while its flush note waits for
   // us, so waiting here for the error queue cannot close a loop.
-  // A failed context access or an SRQ note takes the write queue before the CQ stage.
   assign err_room = err_push_ready;
-  assign direct_valid = rsp_cqe_srq_valid_i || ctx_cqe_err_valid_i;
-  assign serve_more = queue_valid && queue_head.cqn == cqn_q && batch_q < BatchW'(BatchLimit) &&
-      err_room && !events_full;
-  assign serve = (state_q == CsServe) && serve_more && item_ready && !direct_valid;
+  assign serve_more = queue_valid && !queue_entry.no_cq && queue_head.cqn == cqn_q &&
+      batch_q < BatchW'(BatchLimit) && err_room && !events_full;
+  assign serve = (state_q == CsServe) && serve_more && item_ready;
   assign discard = !queue_entry.is_event && (cqc_q.in_error || overflow);
   assign cq_error = !queue_entry.is_event && !cqc_q.in_error && overflow;
   assign lock_failed = state_q == CsLockWait && ctx_cqe_rsp_valid_i &&
       ctx_cqe_rsp_i.status != CtxRspOk;
-  assign orphan_push = (state_q == CsOrphan) && item_ready && !direct_valid;
+  assign orphan_push = (state_q == CsOrphan) && item_ready;
   assign queue_pop = serve || orphan_push || (lock_failed && !queue_entry.is_event);
   assign err_push = serve && cq_error;
 
@@ -319,7 +351,8 @@ module cps_cqe
     end
   end
 
-  // A QP event whose CQ cannot be locked, and a ring error, go to event queue 0
+  // A QP event whose CQ cannot be locked, and an event without a CQ, go to event
+  // queue 0
   always_comb begin
     item             = '0;
     item.cqe_valid   = !discard;
@@ -329,33 +362,17 @@ module cps_cqe
     item.eqn         = cqc_q.eqn[EqnW-1:0];
     item.cqe_addr    = cqe_addr;
     item.cqe         = cqe;
-    if (ctx_push) begin
+    if (queue_entry.is_event) begin
       item             = '0;
       item.event_valid = 1'b1;
-      item.event_type  = (ctx_cqe_err_i.kind == CtxKindCq) ? EvCqError : EvQpFatal;
-      item.cause       = ErrHostBus;
-      item.number      = ctx_cqe_err_i.num;
-    end else if (srq_push) begin
-      item             = '0;
-      item.event_valid = 1'b1;
-      item.event_type  = EvSrqLimit;
-      item.number      = QpnW'(rsp_cqe_srq_i);
-    end else if (queue_entry.is_event) begin
-      item = '0;
-      item.event_valid = 1'b1;
-      item.event_type = queue_entry.event_type;
-      item.cause = queue_entry.cause;
-      item.number = queue_head.qpn;
-      item.eqn         = ((state_q == CsOrphan) || (queue_entry.event_type == EvDeferRingError)) ?
-          '0 : cqc_q.eqn[EqnW-1:0];
+      item.event_type  = queue_entry.event_type;
+      item.cause       = queue_entry.cause;
+      item.number      = queue_head.qpn;
+      item.eqn         = (state_q == CsOrphan) ? '0 : cqc_q.eqn[EqnW-1:0];
     end
   end
 
-  assign ctx_push = ctx_cqe_err_valid_i && item_ready;
-  assign ctx_cqe_err_ready_o = ctx_push;
-  assign srq_push = rsp_cqe_srq_valid_i && item_ready && !ctx_cqe_err_valid_i;
-  assign rsp_cqe_srq_ready_o = srq_push;
-  assign item_push = ctx_push || srq_push || orphan_push || (serve && (!discard || cq_error));
+  assign item_push = orphan_push || (serve && (!discard || cq_error));
 
   always_comb begin
     cqe            = '0;
@@ -384,7 +401,9 @@ module cps_cqe
       case (state_q)
         CsStart: state_q <= CsIdle;
         CsIdle: begin
-          if (queue_valid && err_room && !events_full) begin
+          if (queue_valid && queue_entry.no_cq) begin
+            state_q <= CsOrphan;
+          end else if (queue_valid && err_room && !events_full) begin
             state_q <= CsLockReq;
           end
         end
@@ -531,6 +550,8 @@ module cps_cqe
       .dma_cqe_wr_done_i       (dma_cqe_wr_done_i),
       .dma_cqe_wr_done_error_i (dma_cqe_wr_done_error_i),
       .dma_cqe_wr_done_cookie_i(dma_cqe_wr_done_cookie_i),
+      .eq_err_o                (cqe_dbc_eq_err_o),
+      .msi_err_o               (cqe_dbc_msi_err_o),
       .event_drop_o            (event_drop)
   );
 

@@ -4,9 +4,11 @@ package cps_cqe_pkg;
   import cps_pkg::*;
 
   // A completion request, or an event of a QP that goes to its CQ's event queue.
-  // An event keeps its QPN in req.qpn and the CQ in req.cqn.
+  // An event keeps its QPN in req.qpn and the CQ in req.cqn. An event without a
+  // CQ (an SRQ, a context or a ring entry) goes to event queue 0 unlocked.
   typedef struct packed {
     logic is_event;
+    logic no_cq;
     event_type_e event_type;
     qp_err_e cause;
     cqe_req_t req;

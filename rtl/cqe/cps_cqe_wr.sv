@@ -6,7 +6,8 @@
 // queue's producer index, once those CQEs have landed, while later CQEs go on.
 // Every queue owes its own MSI after an entry. When no further event is waiting,
 // the owed MSIs go out one at a time as fenced writes, so the DMA holds each back
-// until the entries before it are written.
+// until the entries before it are written. A failed entry write stops its queue
+// until software enables it again, and a failed MSI is only flagged.
 module cps_cqe_wr
   import cps_pkg::*;
   import cps_cqe_pkg::*;
@@ -40,6 +41,10 @@ module cps_cqe_wr
     input  logic                          dma_cqe_wr_done_error_i,
     input  logic         [DmaCookieW-1:0] dma_cqe_wr_done_cookie_i,
 
+    // Failed entry and MSI writes, per queue, until EQ_EN is cleared
+    output logic [NumEqs-1:0] eq_err_o,
+    output logic [NumEqs-1:0] msi_err_o,
+
     output logic event_drop_o
 );
 
@@ -49,8 +54,10 @@ module cps_cqe_wr
   localparam int unsigned EventSlots = 2;
   localparam int unsigned EqSizeW = RingIdxW + 1;
   localparam int unsigned MsiStride = 4;
-  // Cookie of an entry or MSI write; a CQE's cookie is its tag
+  // A CQE's cookie is its tag. An entry or MSI write sets the untagged bit and
+  // names its queue, with the MSI bit above the queue number.
   localparam logic [DmaCookieW-1:0] UntaggedCookie = DmaCookieW'(Tags);
+  localparam int unsigned CookieMsiBit = EqnW;
 
   typedef enum logic [2:0] {
     WsIdle   = 3'd0,
@@ -105,6 +112,7 @@ module cps_cqe_wr
   logic                          event_ready;
   logic                          event_pop;
   logic                          cqe_due;
+  logic                          eq_open;
 
   // CQE tags
   logic         [      Tags-1:0] tag_busy_q;
@@ -151,27 +159,75 @@ module cps_cqe_wr
     end
   end
 
-  // A failed CQE write raises a CQ error event. One waits at a time, and a
-  // second failure in that time is only counted by the DMA.
-  logic            fail_valid_q;
-  logic [CqnW-1:0] fail_cqn_q;
-  logic [EqnW-1:0] fail_eqn_q;
+  // A failed CQE write raises a CQ error event. Its tag stays marked until the
+  // event has a slot, and a marked tag is not given to a new CQE, so every
+  // failure keeps its own CQN and queue.
+  logic [Tags-1:0] tag_failed_q;
+  logic [Tags-1:0] tag_failed_set;
+  logic [Tags-1:0] tag_failed_clear;
+  logic [TagW-1:0] fail_tag;
+  logic            fail_valid;
   logic            fail_push;
+
+  always_comb begin
+    tag_failed_set = '0;
+    if (dma_cqe_wr_done_i && dma_cqe_wr_done_error_i && !done_cookie[TagW]) begin
+      tag_failed_set[done_cookie[TagW-1:0]] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    fail_tag = '0;
+    for (int t = Tags - 1; t >= 0; t--) begin
+      if (tag_failed_q[t]) begin
+        fail_tag = TagW'(t);
+      end
+    end
+  end
+
+  assign fail_valid = tag_failed_q != '0;
+
+  always_comb begin
+    tag_failed_clear = '0;
+    if (fail_push) begin
+      tag_failed_clear[fail_tag] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fail_valid_q <= 1'b0;
-      fail_cqn_q   <= '0;
-      fail_eqn_q   <= '0;
-    end else if (!fail_valid_q && dma_cqe_wr_done_i && dma_cqe_wr_done_error_i &&
-                 !done_cookie[TagW]) begin
-      fail_valid_q <= 1'b1;
-      fail_cqn_q   <= tag_cqn_q[done_cookie[TagW-1:0]];
-      fail_eqn_q   <= tag_eqn_q[done_cookie[TagW-1:0]];
-    end else if (fail_push) begin
-      fail_valid_q <= 1'b0;
+      tag_failed_q <= '0;
+    end else if (tag_failed_set != '0 || fail_push) begin
+      tag_failed_q <= (tag_failed_q & ~tag_failed_clear) | tag_failed_set;
     end
   end
+
+  // Failed entry and MSI writes
+  logic [NumEqs-1:0] eq_err_q;
+  logic [NumEqs-1:0] msi_err_q;
+  logic [  EqnW-1:0] done_queue;
+  logic              untagged_error;
+
+  assign done_queue = done_cookie[EqnW-1:0];
+  assign untagged_error = dma_cqe_wr_done_i && dma_cqe_wr_done_error_i && done_cookie[TagW];
+
+  for (genvar q = 0; q < NumEqs; q++) begin : g_eq_err
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eq_err_q[q]  <= 1'b0;
+        msi_err_q[q] <= 1'b0;
+      end else if (!eq_enable_i[q]) begin
+        eq_err_q[q]  <= 1'b0;
+        msi_err_q[q] <= 1'b0;
+      end else if (untagged_error && done_queue == EqnW'(q)) begin
+        eq_err_q[q]  <= eq_err_q[q] || !done_cookie[CookieMsiBit];
+        msi_err_q[q] <= msi_err_q[q] || done_cookie[CookieMsiBit];
+      end
+    end
+  end
+
+  assign eq_err_o  = eq_err_q;
+  assign msi_err_o = msi_err_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,8 +251,8 @@ module cps_cqe_wr
   assign fail_event = '{
           event_type: EvCqError,
           cause: ErrHostBus,
-          number: QpnW'(fail_cqn_q),
-          eqn: fail_eqn_q
+          number: QpnW'(tag_cqn_q[fail_tag]),
+          eqn: tag_eqn_q[fail_tag]
       };
 
   assign event_room = !slot_valid_q[EventSlots-1];
@@ -207,10 +263,11 @@ module cps_cqe_wr
           number: head.number,
           eqn: head.eqn
       };
-  assign fail_push = fail_valid_q && !event_push && event_room;
+  // Failures go first, so a stream of events cannot hold them back
+  assign fail_push = fail_valid && event_room;
 
   // An item leaves once its CQE is written and its event has a slot
-  assign event_push = head_valid && head.event_valid && event_room &&
+  assign event_push = head_valid && head.event_valid && event_room && !fail_valid &&
       (!head.cqe_valid || cqe_done_q || cqe_write_done);
   assign head_pop = event_push || (cqe_write_done && !head.event_valid);
   assign events_full_o = head_valid && head.event_valid && !event_room;
@@ -316,9 +373,10 @@ module cps_cqe_wr
   // Ready events go first, then an owed MSI, then CQEs. An MSI waits while
   // another event is queued, so back-to-back events share one.
   assign msi_due = (msi_owed_q != '0) && !slot_valid_q[0] && !(head_valid && head.event_valid);
-  assign cqe_due = head_valid && head.cqe_valid && !cqe_done_q && !tag_busy_q[tag_next_q];
-  assign event_pop = (state_q == WsDecide && !(eq_enable_i[eq_sel] && !eq_full_q)) ||
-      (state_q == WsEntry && write_done);
+  assign cqe_due = head_valid && head.cqe_valid && !cqe_done_q && !tag_busy_q[tag_next_q] &&
+      !tag_failed_q[tag_next_q];
+  assign eq_open = eq_enable_i[eq_sel] && !eq_full_q && !eq_err_q[eq_sel];
+  assign event_pop = (state_q == WsDecide && !eq_open) || (state_q == WsEntry && write_done);
 
   always_comb begin
     msi_pick = '0;
@@ -343,7 +401,7 @@ module cps_cqe_wr
             state_q <= WsCqe;
           end
         end
-        WsDecide: state_q <= (eq_enable_i[eq_sel] && !eq_full_q) ? WsEntry : WsIdle;
+        WsDecide: state_q <= eq_open ? WsEntry : WsIdle;
         WsCqe, WsEntry, WsMsi: begin
           if (write_done) begin
             state_q <= WsIdle;
@@ -403,7 +461,8 @@ module cps_cqe_wr
     end
   end
 
-  assign event_drop_o = (state_q == WsDecide) && eq_enable_i[eq_sel] && eq_full_q;
+  assign event_drop_o = (state_q == WsDecide) && eq_enable_i[eq_sel] &&
+      (eq_full_q || eq_err_q[eq_sel]);
 
   // Request and beat of the write in progress
   event_t              entry;
@@ -432,12 +491,12 @@ module cps_cqe_wr
       out_req.addr   = {eq_addr_q, 4'b0};
       out_req.len    = DmaRdLenW'(EventStride);
       out_req.fence  = 1'b0;
-      out_req.cookie = UntaggedCookie;
+      out_req.cookie = UntaggedCookie | DmaCookieW'(eq_sel);
       out_data       = 256'(entry);
     end else if (state_q == WsMsi) begin
       out_req.addr   = {msi_addr_q, 2'b0};
       out_req.len    = DmaRdLenW'(MsiStride);
-      out_req.cookie = UntaggedCookie;
+      out_req.cookie = UntaggedCookie | DmaCookieW'({1'b1, msi_queue_q});
       out_data       = 256'(msi_data_q);
     end
   end

@@ -47,6 +47,10 @@ module cps_dbc
     input logic [NumCounters-1:0] sch_cnt_inc_i,
     input logic [1:0][NumCounters-1:0] dma_cnt_inc_i,
 
+    // Failed event entry and MSI writes, for EQ_CTRL
+    input logic [NumEqs-1:0] cqe_dbc_eq_err_i,
+    input logic [NumEqs-1:0] cqe_dbc_msi_err_i,
+
     // Context port 0
     output logic     dbc_ctx_req_valid_o,
     input  logic     dbc_ctx_req_ready_i,
@@ -218,6 +222,8 @@ module cps_dbc
       .defer_pending_i      (dbc_sch_defer_pending_o),
       .seq_busy_i           (seq_busy),
       .ring_writes_pending_i(ring_writes_pending),
+      .eq_err_i             (cqe_dbc_eq_err_i),
+      .msi_err_i            (cqe_dbc_msi_err_i),
       .dbc_cfg_o            (dbc_cfg_o),
       .dbc_pkey_table_o     (dbc_pkey_table_o),
       .dbc_gid_table_o      (dbc_gid_table_o)

@@ -51,6 +51,10 @@ module cps_dbc_regs
     input logic seq_busy_i,
     input logic ring_writes_pending_i,
 
+    // Failed event entry and MSI writes, per event queue
+    input logic [NumEqs-1:0] eq_err_i,
+    input logic [NumEqs-1:0] msi_err_i,
+
     // Configuration
     output cfg_t                              dbc_cfg_o,
     output logic [PkeyEntries-1:0][PkeyW-1:0] dbc_pkey_table_o,
@@ -64,6 +68,8 @@ module cps_dbc_regs
   localparam logic [PkeyW-1:0] DefaultPkey = 16'hffff;
   localparam int unsigned EqEnableBit = 8;
   localparam int unsigned MsiEnableBit = 9;
+  localparam int unsigned EqErrBit = 10;
+  localparam int unsigned MsiErrBit = 11;
 
   // Event queue window: a group of words per queue, the last word of each unmapped
   localparam int unsigned EqWordW = $clog2(RegEqStride) - 2;
@@ -298,6 +304,8 @@ module cps_dbc_regs
       eq_ctrl_word[q][EqLogSizeW-1:0] = eq_log_size_q[q];
       eq_ctrl_word[q][EqEnableBit] = eq_enable_q[q];
       eq_ctrl_word[q][MsiEnableBit] = msi_enable_q[q];
+      eq_ctrl_word[q][EqErrBit] = eq_err_i[q];
+      eq_ctrl_word[q][MsiErrBit] = msi_err_i[q];
     end
 
     assign ctrl_value = apply_strobes(eq_ctrl_word[q], wr_data_i, wr_strb_i);

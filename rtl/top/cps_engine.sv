@@ -141,6 +141,8 @@ module cps_engine
 
   // Completion unit channels
   logic [NumCounters-1:0] cqe_cnt_inc;
+  logic [NumEqs-1:0] cqe_dbc_eq_err;
+  logic [NumEqs-1:0] cqe_dbc_msi_err;
   ctx_req_t cqe_ctx_req;
   logic cqe_ctx_req_ready;
   logic cqe_ctx_req_valid;
@@ -558,6 +560,8 @@ module cps_engine
       .rsp_cnt_inc_i(rsp_rdr_cnt_inc),
       .rqc_cnt_inc_i(rqc_cnt_inc),
       .cqe_cnt_inc_i(cqe_cnt_inc),
+      .cqe_dbc_eq_err_i(cqe_dbc_eq_err),
+      .cqe_dbc_msi_err_i(cqe_dbc_msi_err),
       .sch_cnt_inc_i(sch_cnt_inc),
       .dma_cnt_inc_i(dma_cnt_inc),
       .dbc_ctx_req_valid_o(dbc_ctx_req_valid),
@@ -1358,6 +1362,8 @@ module cps_engine
       .rsp_cqe_srq_valid_i(rsp_cqe_srq_valid),
       .rsp_cqe_srq_ready_o(rsp_cqe_srq_ready),
       .rsp_cqe_srq_i(rsp_cqe_srq),
+      .cqe_dbc_eq_err_o(cqe_dbc_eq_err),
+      .cqe_dbc_msi_err_o(cqe_dbc_msi_err),
       .cqe_cnt_inc_o(cqe_cnt_inc)
   );
 

@@ -123,12 +123,13 @@ class EqReference:
         self.enabled = True
         self.entries = [] if entries is None else entries  # (addr, fields, CQEs before it)
         self.drops = 0
+        self.failed = False  # EQ_ERR: an entry write failed since EQ_EN was set
 
     def deliver(self, event, need=0):
         if not self.enabled:
             return
         size = 1 << self.log_size
-        if (self.pi - self.ci) % 65536 == size:
+        if self.failed or (self.pi - self.ci) % 65536 == size:
             self.drops += 1
             return
         kind, number, cause = event
@@ -186,6 +187,10 @@ class Bench:
         self.err_reqs = []
         self.b_hold_until = 0  # the host answers no write before this cycle
         self.failing_cqes = set()  # CQE write indexes answered with an error
+        self.failing_entries = set()  # event entry indexes answered with an error
+        self.failing_msis = set()  # MSI indexes answered with an error
+        self.lock_delay = (1, 12)  # cycles from a context request to its response
+        self.raised = []  # QP events and events without a CQ, as the intake takes them
         self.side_notes = []  # (port, value) for the context and SRQ note inputs
         self.side_presenting = None
         self.discards = 0
@@ -295,8 +300,10 @@ class Bench:
             plain_open = plain_open or not w["fence"]
         done = self.rng.choice(eligible) if eligible and self.rng.random() < 0.7 else None
         self.dut.dma_cqe_wr_done_i.value = int(done is not None)
+        failing = {"cqe": self.failing_cqes, "entry": self.failing_entries,
+                   "msi": self.failing_msis}
         self.dut.dma_cqe_wr_done_error_i.value = int(
-            done is not None and done["kind"] == "cqe" and done["index"] in self.failing_cqes)
+            done is not None and done["index"] in failing[done["kind"]])
         if done is not None:
             done["done"] = True
             self.dut.dma_cqe_wr_done_cookie_i.value = done["cookie"]
@@ -320,7 +327,10 @@ class Bench:
                 self.presenting[name] = None
         if self.side_presenting is not None and int(
                 getattr(dut, self.side_presenting[0] + "_ready_o").value):
+            self.raised.append(self.side_presenting)
             self.side_presenting = None
+        if int(dut.flush_event_valid.value) and int(dut.flush_event_ready.value):
+            self.raised.append(("qp", int(dut.flush_event_qpn.value)))
         if self.fatal_presenting is not None and int(dut.cqe_dbc_flush_ready_o.value):
             self.fatal_taken.append(self.fatal_presenting)
             self.fatal_needs.append(len(self.writes))
@@ -376,7 +386,7 @@ class Bench:
         if data >> (8 * req["len"]):
             self.fail(f"{kind} beat has data beyond its {req['len']} bytes")
         seq = self.now * 4 + len(self.host_writes)
-        index = len(self.writes)
+        index = {"cqe": len(self.writes), "entry": len(self.entries), "msi": self.msis}[kind]
         if kind == "cqe":
             self.writes.append((req["addr"], unpack(CQE, data & BANK_MASK)))
         elif kind == "entry":
@@ -405,7 +415,7 @@ class Bench:
 
     def ctx_request(self, req):
         self.ctx_outstanding = True
-        due = self.now + self.rng.randrange(1, 12)
+        due = self.now + self.rng.randrange(*self.lock_delay)
         if req["op"] == OP_LOCK:
             if self.locked is not None:
                 self.fail("lock while holding a CQ")
@@ -917,6 +927,7 @@ async def event_queues(dut):
     for q, size in enumerate([2, 3, 2, 4]):
         bench.eqs[q].log_size = size
     kinds = []
+    excess = 0
     for rnd in range(48):
         held = 2 if 12 <= rnd < 24 else None  # software stops reading queue 2, which overflows
         for q, e in enumerate(bench.eqs):
@@ -969,6 +980,10 @@ async def event_queues(dut):
                        ((EV_CQ_ERROR, cqn, CAUSE_HOST_BUS), 0, 0)]
         for event, need, q in raised:
             bench.eqs[q].deliver(event, need)
+        # A round can raise more events for a queue that software keeps reading than it holds
+        for q, e in enumerate(bench.eqs):
+            if q != held and e.enabled:
+                excess += max(0, sum(1 for *_, r in raised if r == q) - (1 << e.log_size))
         bench.check_entries()
         assert bench.entries_since_msi == 0, f"round {rnd}: entries {bench.since_msi} with no MSI"
         bench.consume_cqes(everything=True)
@@ -982,7 +997,7 @@ async def event_queues(dut):
                   f"{bench.msis} MSIs, rounds {sorted(set(kinds))}")
     assert all(per_queue), "an event queue got no entry"
     assert owners == {0, 1}, "event queue 0 never wrapped"
-    assert bench.eqs[2].drops > 0 and sum(e.drops for e in bench.eqs) == bench.eqs[2].drops
+    assert bench.eqs[2].drops > 0 and sum(e.drops for e in bench.eqs) == bench.eqs[2].drops + excess
     for q in range(NUM_EQS):
         assert 0 < bench.msi_queues.count(q) <= per_queue[q], f"queue {q}: MSIs and entries"
 
@@ -1014,6 +1029,134 @@ async def host_failures(dut):
                    (EV_CQ_ERROR, 2, CAUSE_HOST_BUS)])
     assert got == want, f"event entries {got}, expected {want}"
     assert all(e["owner"] == 1 for _, e in bench.entries)
+
+
+@cocotb.test()
+async def cqe_failures_close_together(dut):
+    """Many CQE writes fail with their B responses held back and then answered together: every
+    failure raises its own CQ_ERROR for its own CQ, and the CQEs after them are still written."""
+    rng = random.Random(43)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=6)
+    for n in range(3):
+        bench.ctx[n]["log_size"] = bench.ref.cq[n]["log_size"] = 6
+    for rnd in range(3):
+        first_write, first_entry = len(bench.ref.writes), len(bench.entries)
+        count = 40
+        bench.failing_cqes = {first_write + k for k in rng.sample(range(count), 14)}
+        bench.b_hold_until = bench.now + 300
+        for k in range(count):
+            bench.clients[rng.choice(["rsp", "rqc"])].append(bench.random_request(k % 3))
+        await bench.settle(watchdog=bench.now + 60000)
+        bench.check_completions()
+        bases = {(c["base"] << 5): n for n, c in bench.ref.cq.items()}
+
+        def cq_of(addr):
+            return next(n for base, n in bases.items()
+                        if base <= addr < base + 32 * (1 << bench.ref.cq[n]["log_size"]))
+
+        want = sorted((EV_CQ_ERROR, cq_of(bench.writes[i][0]), CAUSE_HOST_BUS)
+                      for i in bench.failing_cqes)
+        got = sorted((e["event_type"], e["number"], e["cause"]) for _, e in bench.entries[first_entry:])
+        assert got == want, f"round {rnd}: event entries {got}, expected {want}"
+        bench.eq.ci = bench.eq.pi = (bench.eq.pi + len(got)) & 0xffff
+        bench.drive_cfg()
+        bench.consume_cqes(everything=True)
+    assert not int(dut.cqe_dbc_eq_err_o.value) and not int(dut.cqe_dbc_msi_err_o.value)
+
+
+@cocotb.test()
+async def eq_and_msi_failures(dut):
+    """A failed event entry write sets EQ_ERR of its queue, which then drops and counts every
+    event until software clears EQ_EN and sets it again. A failed MSI write sets MSI_ERR and the
+    MSIs go on. Both flags read 0 once EQ_EN is cleared, and other queues are not touched."""
+    rng = random.Random(47)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=4)
+
+    async def one_event(srqn):
+        bench.side_notes.append(("rsp_cqe_srq", srqn))
+        await bench.settle(watchdog=bench.now + 20000)
+        bench.eq.deliver((EV_SRQ_LIMIT, srqn, 0))
+        bench.check_entries()
+
+    bench.failing_msis = {1}
+    bench.failing_entries = {2}
+    for k in range(3):
+        await one_event(k)
+    assert int(dut.cqe_dbc_msi_err_o.value) == 1, "MSI_ERR not set by the failed MSI"
+    assert int(dut.cqe_dbc_eq_err_o.value) == 1, "EQ_ERR not set by the failed entry"
+    bench.eq.failed = True
+    msis = bench.msis
+    for k in range(3, 7):
+        await one_event(k)
+    assert len(bench.entries) == 3 and bench.eq.drops == 4 and bench.msis == msis
+    assert int(dut.cqe_dbc_eq_err_o.value) == 1 and int(dut.cqe_dbc_msi_err_o.value) == 1
+
+    # Software clears EQ_EN, which clears both flags, and enables the queue again from pi 0
+    bench.eq.enabled = False
+    bench.drive_cfg()
+    for _ in range(4):
+        await bench.step()
+    assert not int(dut.cqe_dbc_eq_err_o.value) and not int(dut.cqe_dbc_msi_err_o.value)
+    bench.eq.enabled, bench.eq.failed = True, False
+    bench.eq.pi = bench.eq.ci = 0
+    bench.drive_cfg()
+    bench.failing_msis = {3, 4}
+    for k in range(7, 12):
+        await one_event(k)
+        bench.eq.ci = bench.eq.pi
+        bench.drive_cfg()
+    assert len(bench.entries) == 8 and bench.entries[3][0] == EQ_BASE & ~0xf
+    assert bench.msis == len(bench.entries), "MSIs stopped after a failed MSI"
+    assert int(dut.cqe_dbc_msi_err_o.value) == 1 and not int(dut.cqe_dbc_eq_err_o.value)
+    assert bench.event_drops == 4
+
+
+@cocotb.test()
+async def order_of_events_without_cq(dut):
+    """SRQ limit and context failure events keep their place among QP events whose send CQ
+    lock is slow: entries are written in the order the intake took the events."""
+    rng = random.Random(59)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=6)
+    bench.lock_delay = (60, 200)
+    for rnd in range(12):
+        first = len(bench.entries)
+        bench.raised = []
+        expect = {}
+        for k in range(rng.randrange(3, 7)):
+            if rng.random() < 0.5:
+                qpn = rng.getrandbits(16)
+                bench.fatal_queue.append(dict(qpn=qpn, cause=3, fatal=1, sq_from=0, sq_to=0,
+                                              send_cqn=0, rq_from=0, rq_to=0, recv_cqn=0,
+                                              last_wqe=0))
+                expect[("qp", qpn)] = (EV_QP_FATAL, qpn, 3)
+            else:
+                number = rng.getrandbits(16)
+                note = rng.choice([("rsp_cqe_srq", number), ("ctx_cqe_err", 0 << 16 | number),
+                                   ("ctx_cqe_err", 1 << 16 | number % CQ_COUNT)])
+                bench.side_notes.append(note)
+            # Raise the next one while this one may still wait for its lock
+            for _ in range(rng.randrange(0, 40)):
+                await bench.step()
+        await bench.settle(watchdog=bench.now + 50000)
+        order = []
+        for item in bench.raised:
+            if item[0] == "qp":
+                order.append(expect[item])
+            elif item[0] == "rsp_cqe_srq":
+                order.append((EV_SRQ_LIMIT, item[1], 0))
+            else:
+                kind, number = item[1] >> 16, item[1] & 0xffff
+                order.append((EV_CQ_ERROR if kind else EV_QP_FATAL, number, CAUSE_HOST_BUS))
+        got = [(e["event_type"], e["number"], e["cause"]) for _, e in bench.entries[first:]]
+        assert got == order, f"round {rnd}: entries {got}, raised {order}"
+        for event in order:
+            bench.eq.deliver(event)
+        bench.check_entries()
+        bench.eq.ci = bench.eq.pi
+        bench.drive_cfg()
 
 
 @cocotb.test()
