@@ -373,6 +373,7 @@ module cps_dbc
   logic [               QpnW-1:0] ring_index;
   logic                           ring_lost_valid;
   logic [               QpnW-1:0] ring_lost_index;
+  logic [               QpnW-1:0] ring_lost_qpn;
   logic                           ring_lost_pop;
   logic                           ring_room;
   logic                           ring_pop;
@@ -422,6 +423,7 @@ module cps_dbc
       .ring_index_i           (ring_index),
       .ring_lost_valid_i      (ring_lost_valid),
       .ring_lost_index_i      (ring_lost_index),
+      .ring_lost_qpn_i        (ring_lost_qpn),
       .ring_lost_pop_o        (ring_lost_pop),
       .ring_room_i            (ring_room),
       .ring_pop_o             (ring_pop),
@@ -481,6 +483,7 @@ module cps_dbc
       .dma_dbc_wr_done_error_i(dma_dbc_wr_done_error_i),
       .lost_valid_o           (ring_lost_valid),
       .lost_index_o           (ring_lost_index),
+      .lost_qpn_o             (ring_lost_qpn),
       .lost_pop_i             (ring_lost_pop),
       .ring_room_o            (ring_room),
       .dbc_mtt_inv_req_valid_o(dbc_mtt_inv_req_valid_o),

@@ -46,6 +46,7 @@ module cps_dbc_host
     input  logic                    dma_dbc_wr_done_error_i,
     output logic                    lost_valid_o,
     output logic         [QpnW-1:0] lost_index_o,
+    output logic         [QpnW-1:0] lost_qpn_o,
     input  logic                    lost_pop_i,
     output logic                    ring_room_o,
     output logic                    dbc_mtt_inv_req_valid_o,
@@ -112,9 +113,29 @@ module cps_dbc_host
   // failures waiting here fit the queue, so no failure finds it full.
   localparam int unsigned LostDepth = 4;
 
-  logic [RingPtrW-1:0] done_ptr_q;
-  logic [RingPtrW-1:0] lost_ptr;
-  logic [         2:0] lost_count;
+  localparam int unsigned SlotW = $clog2(LostDepth);
+
+  typedef struct packed {
+    logic [QpnW-1:0]     qpn;
+    logic [RingPtrW-1:0] index;
+  } lost_t;
+
+  logic  [RingPtrW-1:0]             done_ptr_q;
+  lost_t                            lost;
+  logic  [         2:0]             lost_count;
+  logic  [LostDepth-1:0][QpnW-1:0] write_qpn_q;
+
+  lost_t                            done_lost;
+
+  assign done_lost = '{qpn: write_qpn_q[done_ptr_q[SlotW-1:0]], index: done_ptr_q};
+
+  // QPN of each write in flight, by the low bits of its ring index, so a failed
+  // write can queue its QP again. At most LostDepth are in flight.
+  always_ff @(posedge clk) begin
+    if (ring_push_o) begin
+      write_qpn_q[tail_q[SlotW-1:0]] <= wr_qpn_i;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,22 +147,23 @@ module cps_dbc_host
 
   /* verilator lint_off PINCONNECTEMPTY */
   cps_fifo #(
-      .Width(RingPtrW),
+      .Width($bits(lost_t)),
       .Depth(LostDepth)
   ) u_lost_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid_i(dma_dbc_wr_done_i && dma_dbc_wr_done_error_i),
       .push_ready_o(),
-      .push_data_i (done_ptr_q),
+      .push_data_i (done_lost),
       .pop_valid_o (lost_valid_o),
       .pop_ready_i (lost_pop_i),
-      .pop_data_o  (lost_ptr),
+      .pop_data_o  (lost),
       .count_o     (lost_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign lost_index_o            = QpnW'(lost_ptr);
+  assign lost_index_o            = QpnW'(lost.index);
+  assign lost_qpn_o              = lost.qpn;
   assign ring_room_o             = (wr_pend_q + RingCntW'(lost_count)) < RingCntW'(LostDepth);
 
   assign ring_count_o            = count_q;

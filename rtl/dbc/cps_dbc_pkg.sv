@@ -42,7 +42,8 @@ package cps_dbc_pkg;
     JobDestroySrq,
     JobFlushAh,
     JobDeregMr,
-    JobQueryQp
+    JobQueryQp,
+    JobRequeueQp
   } job_e;
 
   // ModifyQp mask bits, counted from bit 0 of the parameter block's mask field
@@ -263,6 +264,7 @@ package cps_dbc_pkg;
       CmdCreateAh, CmdDestroyAh: job = JobFlushAh;
       CmdDeregMr: job = JobDeregMr;
       CmdQueryQp: job = JobQueryQp;
+      CmdRequeueQp: job = JobRequeueQp;
       default: job = JobBadOpcode;
     endcase
     return job;

@@ -58,6 +58,7 @@ module cps_dbc_seq
     input  logic         [     QpnW-1:0] ring_index_i,
     input  logic                         ring_lost_valid_i,
     input  logic         [     QpnW-1:0] ring_lost_index_i,
+    input  logic         [     QpnW-1:0] ring_lost_qpn_i,
     output logic                         ring_lost_pop_o,
     input  logic                         ring_room_i,
     output logic                         ring_pop_o,
@@ -198,6 +199,7 @@ module cps_dbc_seq
       .flush_busy_i     (flush_valid_q),
       .lost_valid_i     (ring_lost_valid_i),
       .lost_index_i     (ring_lost_index_i),
+      .lost_qpn_i       (ring_lost_qpn_i),
       .lost_pop_o       (ring_lost_pop_o),
       .ring_room_i      (ring_room_i),
       .take_o           (take),
@@ -397,9 +399,9 @@ module cps_dbc_seq
         db_drop_o = start_drop;
         status_d = start_status;
         if (job_q == JobRingLost) begin
-          flush_note_d = ring_error_note(num_q);
+          flush_note_d = ring_error_note(QpnW'(index_q));
           flush_pend_d = 1'b1;
-          state_d = StReleased;
+          state_d = start_ctx ? StCtx : StReleased;
         end else if (start_ctx) begin
           state_d = StCtx;
         end else if (start_read) begin
@@ -438,11 +440,26 @@ module cps_dbc_seq
         if (rsp_bad_q) begin
           db_drop_o = is_doorbell;
           if (job_q >= JobNop) status_d = CmdStBadObject;
-          state_d = StDone;
+          state_d = (job_q == JobRingLost) ? StReleased : StDone;
         end else if ((job_q == JobAppend) && !line_qp.common.in_defer_ring) begin
           wr_issue_o = 1'b1;
           write_banks_d = BankCommon;
           state_d = StWrite;
+        end else if ((job_q == JobRingLost) || (job_q == JobRequeueQp)) begin
+          // A QP whose ring entry was lost still has its flag set, so it is
+          // appended again, and the flush it owes stays in its context
+          ctx_issue = 1'b1;
+          ctx_op_d = CtxOpUnlock;
+          ctx_banks_d = '0;
+          state_d = StCtx;
+          if (line_qp.common.in_defer_ring && ring_blocked) begin
+            retry_d = 1'b1;
+          end else if (line_qp.common.in_defer_ring) begin
+            ctx_issue = 1'b0;
+            wr_issue_o = 1'b1;
+            write_banks_d = BankCommon;
+            state_d = StWrite;
+          end
         end else if ((job_q == JobModifyQp) || (job_q == JobCreateQp)) begin
           cur_state_d = line_qp.common.state;
           rd_issue_o = 1'b1;

@@ -49,12 +49,12 @@ module cps_dbc_start
         ctx_o = 1'b1;
         ctx_kind_o = (job_i == JobDbSrq || job_i == JobDbSrqArm) ? CtxKindSrq : CtxKindCq;
       end
-      JobErr, JobAppend: ctx_o = !num_out_of_range;
+      JobErr, JobAppend, JobRingLost: ctx_o = !num_out_of_range;
       JobPop: begin
         read_o = 1'b1;
         ring_o = 1'b1;
       end
-      JobCreateQp, JobModifyQp, JobDestroyQp, JobQueryQp: begin
+      JobCreateQp, JobModifyQp, JobDestroyQp, JobQueryQp, JobRequeueQp: begin
         if (object_out_of_range) begin
           status_o = CmdStBadObject;
         end else if ((job_i == JobCreateQp || job_i == JobModifyQp) && (cmd_param_low_i != '0))
@@ -91,7 +91,7 @@ module cps_dbc_start
         end
       end
       JobDeregMr: inv_o = 1'b1;
-      JobNop, JobRingLost: ;
+      JobNop: ;
       default: status_o = CmdStBadOpcode;
     endcase
   end

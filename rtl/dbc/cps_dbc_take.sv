@@ -34,6 +34,7 @@ module cps_dbc_take
 
     input  logic            lost_valid_i,
     input  logic [QpnW-1:0] lost_index_i,
+    input  logic [QpnW-1:0] lost_qpn_i,
     output logic            lost_pop_o,
     input  logic            ring_room_i,
 
@@ -71,7 +72,8 @@ module cps_dbc_take
   assign class_req[ClassPop] = ring_pending_i && sch_dbc_room_i && note_push_ready_i &&
       !flush_busy_i;
   assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i);
-  assign class_req[ClassLost] = lost_valid_i && !flush_busy_i;
+  // A lost ring write queues its QP again, so it waits for a ring with room
+  assign class_req[ClassLost] = lost_valid_i && !flush_busy_i && !ring_full_i;
 
   cps_rr_arb #(
       .N(Classes)
@@ -118,8 +120,9 @@ module cps_dbc_take
       end
       ClassPop: ;
       ClassLost: begin
-        job_d = JobRingLost;
-        num_d = lost_index_i;
+        job_d   = JobRingLost;
+        num_d   = lost_qpn_i;
+        index_d = RingIdxW'(lost_index_i);
       end
       default: begin
         job_d   = doorbell_job(db_entry_i.kind);

@@ -686,7 +686,8 @@ package cps_pkg;
     CmdCreateAh   = 8'h08,
     CmdDestroyAh  = 8'h09,
     CmdDeregMr    = 8'h0a,
-    CmdQueryQp    = 8'h0b
+    CmdQueryQp    = 8'h0b,
+    CmdRequeueQp  = 8'h0c
   } cmd_opcode_e;
 
   typedef enum logic [7:0] {

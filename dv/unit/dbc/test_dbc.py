@@ -1177,8 +1177,9 @@ async def deferred_ring(dut):
 @cocotb.test()
 async def ring_entry_read_fails(dut):
     """A ring entry whose read fails is popped and reported to the completion unit as a ring
-    error naming its index, with no QP and no CQE. Its QP keeps its flag until a reset clears it,
-    and the other entries pop as usual."""
+    error naming its index, with no QP and no CQE, and the other entries pop as usual. Its QP
+    keeps its flag, and REQUEUE_QP with the QPN that software reads at that index appends it
+    again. The flush of a QP that owed one is kept in its context and handed over at the pop."""
     env, axil = await start(dut, 14, cycles=80000)
     env.note_ready_rate = 1.0
     env.flush_ready_rate = 1.0
@@ -1203,26 +1204,53 @@ async def ring_entry_read_fails(dut):
     for qpn in (12, 25, 30):
         assert fget(QPC, env.ctx[(KIND_QP, qpn)], "common__in_defer_ring") == 0
 
-    # A reset clears the flag, and back in RTS the QP is queued and pops once
-    put_block(env, PARAM_BASE, modify_block(1, {"common": RESET}), 128)
-    assert await command(env, axil, P.CmdModifyQp, 7, PARAM_BASE) == P.CmdStOk
-    assert fget(QPC, env.ctx[(KIND_QP, 7)], "common__in_defer_ring") == 0
-    env.ctx[(KIND_QP, 7)] = fset(QPC, env.ctx[(KIND_QP, 7)], "common__state", RTS)
-    env.defer_queue.append(7)
+    # Software reads the QPN at the reported index and queues it again; a QP whose flag is clear
+    # is left alone
+    lost = int.from_bytes(env.mem_read(RING_BASE + 4 * env.flush_notes[0]["qpn"], 4), "little")
+    assert lost == 7
+    assert await command(env, axil, P.CmdRequeueQp, 12) == P.CmdStOk
+    assert await command(env, axil, P.CmdRequeueQp, lost) == P.CmdStOk
+    assert await command(env, axil, P.CmdRequeueQp, MAX_QPS) == P.CmdStBadObject
     await settle(env)
     assert len(env.wr_log) == 5
+    assert int.from_bytes(env.mem_read(RING_BASE + 4 * 4, 4), "little") == 7
+    assert fget(QPC, env.ctx[(KIND_QP, 7)], "common__in_defer_ring") == 1
     env.room = 1
     await settle(env)
     assert [n["qpn"] for n in env.notes[3:]] == [7]
     assert len(env.flush_notes) == 1
+
+    # A QP in ERR that owes its flush loses its entry in the same way, and the flush reaches
+    # the completion unit when the entry that REQUEUE_QP wrote pops
+    env.room = 0
+    ctx = fset(QPC, random_qpc(env.rng, ERROR), "common__use_srq", 0)
+    ctx = fset(QPC, ctx, "common__flush_owed", 1)
+    ctx = fset(QPC, ctx, "common__flush_cause", P.ErrRetryExc)
+    env.ctx[(KIND_QP, 40)] = ctx
+    env.defer_queue.append(40)
+    await settle(env)
+    env.ctx[(KIND_QP, 40)] = fset(QPC, fset(QPC, env.ctx[(KIND_QP, 40)], "common__state", ERROR),
+                                  "common__flush_owed", 1)
+    owed = env.ctx[(KIND_QP, 40)]
+    env.rd_fail_once.add(RING_BASE + 4 * 5)
+    env.room = 1
+    await settle(env)
+    assert [(n["qpn"], n["ring_error"]) for n in env.flush_notes[1:]] == [(5, 1)]
+    assert fget(QPC, env.ctx[(KIND_QP, 40)], "common__flush_owed") == 1
+    assert await command(env, axil, P.CmdRequeueQp, 40) == P.CmdStOk
+    await settle(env)
+    assert env.flush_notes[2:] == [flush_note(owed, 40, True, cause=P.ErrRetryExc)]
+    assert fget(QPC, env.ctx[(KIND_QP, 40)], "common__flush_owed") == 0
+    assert fget(QPC, env.ctx[(KIND_QP, 40)], "common__in_defer_ring") == 0
     check_no_errors(env)
 
 
 @cocotb.test()
 async def ring_entry_write_fails(dut):
     """Ring appends whose writes fail are each reported to the completion unit as a ring error
-    naming the entry's index, one note each, even when they fail back to back. No more appends
-    are in flight than the failure queue can hold."""
+    naming the entry's index, one note each, even when they fail back to back, and each QP is
+    appended again with its flag still set. No more appends are in flight than the failure queue
+    can hold."""
     env, axil = await start(dut, 15, cycles=80000)
     env.note_ready_rate = 1.0
     env.flush_ready_rate = 0.3
@@ -1238,13 +1266,26 @@ async def ring_entry_write_fails(dut):
     for _ in range(3000):
         await RisingEdge(dut.clk)
         most = max(most, int(dut.u_host.wr_pend_q.value) + int(dut.u_host.lost_count.value))
-        if len(env.wr_log) == len(qpns) and len(env.flush_notes) == len(failed):
+        if len(env.wr_log) == len(qpns) + len(failed) and len(env.flush_notes) == len(failed):
             break
     await settle(env)
-    assert len(env.wr_log) == len(qpns)
+    assert len(env.wr_log) == len(qpns) + len(failed)
     assert most <= 4, f"{most} ring writes and failures outstanding"
     assert [(n["qpn"], n["ring_error"], n["fatal"], n["cause"]) for n in env.flush_notes] == \
         [(index, 1, 1, P.ErrHostBus) for index in failed]
+    # Appends and the appends again interleave in the ring, so an entry written again can land
+    # on a failing index and be written once more. Every QP ends up in exactly one entry that
+    # the host kept.
+    written = [beat["data"] & 0xFFFF for _, beat in env.wr_log]
+    kept = [qpn for index, qpn in enumerate(written) if index not in failed]
+    assert sorted(kept) == sorted(qpns), f"ring writes {written}, failing indexes {failed}"
+    for qpn in qpns:
+        assert fget(QPC, env.ctx[(KIND_QP, qpn)], "common__in_defer_ring") == 1
+
+    # Every entry pops; the lost ones hold what the host left there, and each QP leaves once
+    env.room = 1
+    await settle(env)
+    assert sorted(n["qpn"] for n in env.notes) == sorted(qpns)
     check_no_errors(env)
 
 
