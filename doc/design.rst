@@ -1206,8 +1206,10 @@ the CQ's ``eqn``. We chose this over a table of QP to event queue because the lo
 there and these events are rare. If the CQ cannot be locked (a number the context cache refuses),
 the event goes to queue 0 rather than being lost. The scheduler passes the send CQN with each SQ
 drained event, read from the QP context it has just locked. Failed context accesses and SRQ limit
-notes have no CQ to ask, so they go straight to the write queue for queue 0, and take it ahead of
-the CQ stage when both want it.
+notes have no CQ to ask. They join the intake as a fourth client (a failed context ahead of an SRQ
+note), and when one reaches the head the CQ stage hands it to the write queue for queue 0 without
+taking a lock, as it does a ring error. An event without a CQ therefore waits behind a QP event
+raised before it, which may be waiting for its send CQ's lock, and never overtakes it.
 
 ``cps_cqe_wr`` turns the queue into host writes. A CQE is a fenced 32 B write, so the DMA keeps it
 behind the data it reports. Its cookie carries one of 32 tags, busy from the request until the DMA's
@@ -1642,11 +1644,39 @@ four, so the queue is never full when a failure comes. A ring append job waits f
 start. Any other job that would append (an owed flush) finds out under its lock, and then releases
 the line unchanged and runs again later, as it does when the ring is full.
 
-Failures that no CQE reports become events with cause 10. The completion unit keeps the CQN of each
-CQE write's tag, so a failed CQE write raises ``CQ_ERROR`` for its CQ, and the context cache sends
-the kind and number of a failed QP or CQ fill or write-back, which become ``QP_FATAL`` or
-``CQ_ERROR``. Each of these keeps one failure waiting at a time, so none of them can hold its
-unit.
+The QP of a lost entry still has ``in_defer_ring`` set, so no doorbell or error would queue it
+again. The host unit keeps the QPN of each of the four ring writes in flight, by the low bits of
+its ring index, and the failure queue keeps it with the index. The job of a failed write raises
+the event and then locks the QP, and if its flag is still set, appends it again and writes the
+flag back set. An owed flush stays in the context (``flush_owed`` and ``flush_cause``) and is handed
+over when the new entry pops, as usual. The job starts only while the ring is not full, and the
+four-write limit always has room for it, because its own failure has left the queue. A failed
+read names no QPN the engine could trust, so software reads it from the ring at the reported index
+and sends ``REQUEUE_QP``, which runs the same lock and append. A second entry of one QP does no
+harm, because the first pop clears the flag and the second is discarded.
+
+Failures that no CQE reports become events with cause 10. The completion unit keeps the CQN and
+event queue of each CQE write's tag, so a failed CQE write raises ``CQ_ERROR`` for its CQ. A failed
+tag is marked until its event has an event slot, and the writer gives no new CQE a marked tag, so
+any number of failures close together each keep their own CQ. Failures get the event slots ahead
+of the item queue's events, so a steady stream of events cannot hold them back. The marks cost 32
+flops and a priority pick. A CQE whose turn comes to a marked tag waits for that failure's event,
+which needs no CQE to land.
+
+The context cache keeps a failed QP or CQ fill in its miss entry and a failed write-back in its
+write tracker, with their kind and number, and offers them to the completion unit one at a time,
+fills first. Such an entry or tracker is not given to a new miss or write-back until the
+completion unit has taken the failure, so the cache needs no note storage of its own (one flop
+per entry), and a burst of failures slows new misses only once all four miss entries or all eight
+trackers wait. A failed tracker no longer counts as a write-back under way, so a fill of the same
+context does not wait for it. The completion unit takes these failures into its intake in order
+with its other events (see `Completions and events`_).
+
+The completion unit also watches the B responses of its event entry and MSI writes, whose cookies
+carry their queue and an MSI bit. A failed entry write sets that queue's ``EQ_ERR`` flag, and the
+writer then drops and counts every event of that queue, as for a full queue, until software clears
+``EQ_EN``. A failed MSI write sets ``MSI_ERR`` and changes nothing else. The flags are cleared
+while ``EQ_EN`` is 0 and read back through ``EQ_CTRL``.
 
 A failed placement write names its QP through a 32-entry table indexed by the low cookie bits,
 which the DMA's 32-entry plain ring keeps unique. Each tag also has a bit for a failure still to be

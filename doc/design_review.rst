@@ -207,7 +207,7 @@ The changes that post send CQEs after the QP unlock, hand SEND with Invalidate t
 failed placement writes a CQE status, add four event queues, report host errors of the deferred
 ring, page tables and UC messages, owe a duplicate READ in its QP's header entry and start a
 retransmission early were reviewed from the requirements and the changed design and interface
-documents alone, after they were built. None of the rows below is fixed in this version. Each is
+documents alone, after they were built. Row C4 is fixed in this version. Each of the others is
 listed in the known issues.
 
 .. list-table::
@@ -252,9 +252,10 @@ listed in the known issues.
        SRQ_LIMIT or context-error event goes straight to event queue 0, so the later event is
        written first.
      - minor
-     - Not fixed. Send the events that have no CQ through the intake without a lock, or give the
-       order per queue only.
-     - None.
+     - Fixed. The events that have no CQ join the completion unit's intake as a client of their
+       own and pass the CQ stage without a lock, so they stay behind the QP events raised before
+       them.
+     - ``order_of_events_without_cq`` (completion unit test), with CQ locks of 60 to 200 cycles.
    * - C5
      - More than 32 placement writes of one QP pass while its receive CQE waits behind an
        invalidation, so the 5-bit write tag wraps and a later failed write can look earlier than

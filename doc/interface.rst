@@ -130,16 +130,21 @@ report raises an event with cause 10 (host bus error) instead.
      - The command ends with status 0x14 and changes nothing.
    * - Deferred ring entry read
      - The entry is dropped and ``DEFER_RING_ERROR`` is raised with the entry's ring index and
-       cause 10. It is not read again. See `Deferred send ring`_ for the QP it held.
+       cause 10. It is not read again. Software queues its QP again with ``REQUEUE_QP`` (see
+       `Deferred send ring`_).
    * - Deferred ring write
-     - ``DEFER_RING_ERROR`` is raised with the entry's ring index and cause 10. The entry pops
-       later with whatever the host holds there.
-   * - Event entry or MSI write
-     - Counted only.
+     - ``DEFER_RING_ERROR`` is raised with the entry's ring index and cause 10, and the engine
+       appends the QP again. The entry pops later with whatever the host holds there.
+   * - Event entry write
+     - ``EQ_ERR`` of the queue is set, and the queue drops its events until ``EQ_EN`` is cleared
+       and set again (see `Failed event writes`_).
+   * - MSI write
+     - ``MSI_ERR`` of the queue is set. MSIs go on being written.
 
-The doorbell unit, translation and the packet builder report every failure. A failure that comes
-while an earlier one still waits for its event or ERR request waits behind it (see Known issues
-for the units that still keep one).
+The context cache, the completion unit, the doorbell unit, translation and the packet builder
+report every failure, however many come close together. A failure that comes while an earlier
+one still waits for its event or ERR request waits behind it (see Known issues for the responder,
+which still keeps one).
 
 Each link stream carries one whole packet per ``tlast``, from the first LRH byte through the ICRC,
 with no VCRC. Byte 0 of a packet is ``tdata[7:0]`` of its first beat. ``tkeep`` is all ones on
@@ -232,7 +237,9 @@ to a read-only register is ignored and answered ``OKAY``. A read of a doorbell r
      - RW
      - 0
      - Bits 3:0 ``LOG_SIZE``, event queue ``n`` holds 2^``LOG_SIZE`` entries. Bit 8 ``EQ_EN``
-       enables its event entries. Bit 9 ``MSI_EN`` enables its MSI writes.
+       enables its event entries. Bit 9 ``MSI_EN`` enables its MSI writes. Bit 10 ``EQ_ERR``
+       (read-only) is set when an entry write of the queue failed, and bit 11 ``MSI_ERR``
+       (read-only) when an MSI write failed. Both stay set until software writes ``EQ_EN`` = 0.
    * - 0x08C + 0x20n
      - ``EQ_CI``
      - RW
@@ -416,6 +423,11 @@ A failed command changes nothing.
      - ``QUERY_QP``
      - Object is the QPN. Locks the QP and writes its state and ``flush_owed`` to ``CMD_RESULT``.
        It changes nothing, and a QPN at or above the limit ends with status 0x11.
+   * - 0x0C
+     - ``REQUEUE_QP``
+     - Object is the QPN. Locks the QP, and if its ``in_defer_ring`` is set, appends it to the
+       deferred send ring again (see `Deferred send ring`_). A QP with the flag clear is left
+       as it is. A QPN at or above the limit ends with status 0x11.
 
 .. list-table:: Command status
    :header-rows: 1
@@ -649,11 +661,24 @@ flushes (see `Flush`_). A pop hands over the flush that its QP owes, so it waits
 waiting to be taken by the completion unit.
 
 When the host fails the read or the write of an entry, the engine raises ``DEFER_RING_ERROR``
-with the entry's index (an index, not a QPN, in the event's number field). Its QP keeps
-``in_defer_ring`` set with no entry behind it, so it is not queued again and a flush it owed is not
-handed over. Software finds the QPN at that index of the ring if it can read it, and recovers the
-QP with ``MODIFY_QP`` to RESET, which clears ``in_defer_ring`` and drops the owed flush. At most
-four ring writes are in flight, so that every failed write can be reported.
+with the entry's index (an index, not a QPN, in the event's number field). The QP it held keeps
+``in_defer_ring`` set, and a flush it owes stays in its context (``flush_owed``), so the QP has to
+be appended again to be scheduled and to have its flush handed over:
+
+- after a failed write the engine appends the QP again itself, because it knows the QPN it wrote;
+- after a failed read software reads the QPN at that index of the ring and issues ``REQUEUE_QP``
+  with it, which appends the QP again if its flag is still set.
+
+When the new entry pops, the QP is scheduled and its owed flush is handed over as for any other
+entry. A ``REQUEUE_QP`` of a QP that is not lost is harmless: a QP with the flag clear is left
+alone, and one that is still queued gets a second entry, which is discarded when it pops after the
+first. Software can therefore issue ``REQUEUE_QP`` after every ``DEFER_RING_ERROR``, even for an
+entry whose write failed and which holds whatever the host left there. That entry pops as the QPN
+it holds, and a QP with its flag set is then scheduled early, which is harmless too. For example,
+QP 12 in ERR that owes its flush is queued at index 5, and the read of index 5 fails: software gets
+``DEFER_RING_ERROR`` with number 5, reads 12 there and issues ``REQUEUE_QP`` 12, and the
+flush-error CQEs of QP 12 are written once its new entry pops. At most four ring writes are in
+flight, so that every failed write can be reported and appended again.
 
 Host-memory layouts
 -------------------
@@ -2003,7 +2028,9 @@ Events are written in the order the engine raises them, each with one 16 B write
 advances by one for every entry written to the queue. Software reads the entry at its consumer index
 until the owner bit shows the pass it expects, and writes the index of the next entry it will read
 to ``EQ_CI``. The order holds across queues too: two events of different queues are written in the
-order they were raised.
+order they were raised. It also holds between QP events and events without a CQ. For example, a
+``QP_FATAL`` whose send CQ's context has to be read from host memory is written before an
+``SRQ_LIMIT`` raised after it, which waits for it.
 
 An event entry is written only after the B response of every CQE that the engine wrote before the
 event was raised. CQEs are issued in the order they are produced, so on the AXI channels this
@@ -2017,6 +2044,20 @@ means:
 While a queue's ``EQ_EN`` is 0 no entry or MSI is written to it, its events are discarded without
 being counted, and its pi is held at 0. A ``COMPLETION`` event disarms its CQ all the same. Software that clears ``EQ_EN`` to move or resize the queue writes ``EQ_CI`` = 0 before
 it sets ``EQ_EN`` again. ``EQ_BASE`` and ``LOG_SIZE`` are changed only while ``EQ_EN`` is 0.
+
+Failed event writes
+~~~~~~~~~~~~~~~~~~~
+
+An event entry write that the host answers with an error sets ``EQ_ERR`` (bit 10 of the queue's
+``EQ_CTRL``). From then on the queue discards its events, each counted in ``EVENT_DROPS`` as for
+a full queue, and writes no entry or MSI for them, until software clears ``EQ_EN`` and sets it
+again. Writing ``EQ_EN`` = 0 clears ``EQ_EN`` and ``pi`` as usual, and ``EQ_ERR`` with them, so
+software writes ``EQ_CI`` = 0 before it enables the queue again. Entries written after the failed
+one and before its error answer came back stay in the queue. The other queues are not affected.
+
+An MSI write that fails sets ``MSI_ERR`` (bit 11) and changes nothing else, so MSIs go on being
+written and ``MSI_ERR`` stays set until ``EQ_EN`` is cleared. Both failures are counted in
+``HOST_ERRORS`` like any other.
 
 Event queue overflow
 ~~~~~~~~~~~~~~~~~~~~

@@ -292,23 +292,24 @@ Weaknesses found by review, by tests and by reading the design
      - A QP context is read in two beats written straight into the banks. If only the second beat
        fails, the common and requester banks are good and the responder bank is zeros, so the QP
        keeps its state. ``QP_FATAL`` with cause 10 tells software.
-   * - Deferred ring entries that are lost
-     - A ring entry whose read or write fails raises ``DEFER_RING_ERROR`` with its index, but its
-       QP keeps ``in_defer_ring`` set and is not queued again until software resets it, and a flush
-       it owed is dropped with the reset. A failed write also leaves the host's garbage in the
-       entry, which pops as whatever QPN it holds. A popped QP with its flag clear is discarded,
-       and one with its flag set is made active early.
    * - Failed invalidation writes
      - When the key entry write of an invalidation fails, the invalidation is reported as failed,
        but the key's slot is emptied as after any invalidation, so the next lookup reads the host
        entry, which is still valid, and the region stays usable until software deregisters it
        again.
-   * - One host failure waiting in the context cache, the completion unit and the responder
-     - The context cache keeps one failed fill and one failed write-back, the completion unit one
-       failed CQE write, and the responder one failed placement write, each waiting for its event
-       or ERR request. A further failure in that time is counted in ``HOST_ERRORS`` only, and so is
-       every failed event entry or MSI write. The DMA, translation, the doorbell unit and the
-       packet builder report every failure.
+   * - One host failure waiting in the responder
+     - The responder keeps one failed placement write waiting for its ERR request. A further
+       failure in that time is counted in ``HOST_ERRORS`` only. The DMA, translation, the context
+       cache, the completion unit, the doorbell unit and the packet builder report every failure.
+   * - Context failures behind a waiting CQ lock
+     - The context cache keeps a failed fill or write-back in its miss entry or tracker until the
+       completion unit takes it, and the completion unit takes it into its two-entry intake in
+       order with its other events. If that intake is full while its head waits for a CQ lock
+       that needs a miss entry or a tracker, and all four miss entries or all eight trackers hold
+       failures not yet taken, the two wait for each other. That takes four failed QP or CQ
+       fills (or eight failed write-backs) of other units arriving while the completion unit waits
+       for one CQ miss. No test reaches it, and ``host_failures`` in ``dv/unit/ctx`` holds the
+       completion unit's ready low with the cache otherwise idle.
    * - Local invalidates hold the scheduler's packet lane
      - A local invalidate waits at the head of the scheduler's packet lane, which is shared by all
        QPs, for its whole invalidation, a few microseconds with a key miss and the DMA fence, and
@@ -408,7 +409,10 @@ Weaknesses found by review, by tests and by reading the design
        events wait at a time. A third event, with the CQEs behind it, waits in turn, so a burst of
        events separated by CQEs runs at about two events per host write latency.
    * - Host errors not posted
-     - No top-level test fails a deferred-send-ring entry read. ``defect_page_table_read_error``
+     - No top-level test fails a deferred-send-ring entry read or write, an event entry write or
+       an MSI write. The unit tests of the doorbell unit (``ring_entry_read_fails``,
+       ``ring_entry_write_fails``) and of the completion unit (``eq_and_msi_failures``) cover
+       them. ``defect_page_table_read_error``
        takes either an error CQE or a ``QP_FATAL`` event as the outcome of a page-table read that
        keeps failing, because the interface does not yet say which.
    * - Parked QPs
@@ -433,9 +437,6 @@ Weaknesses found by review, by tests and by reading the design
      - A duplicate READ owed in its QP's header entry makes a later ACK of that QP wait at intake,
        and with it the request port, the ACK stage and the lock stage, which is the usual shape of
        a go-back-N resend from inside a READ. Review row C3.
-   * - Order of events without a CQ
-     - ``SRQ_LIMIT`` and context-error events go straight to event queue 0, while QP events wait
-       for their send CQ's lock, so a later event can be written first. Review row C4.
    * - Write tags that wrap behind a waiting CQE
      - A receive CQE that waits behind an invalidation for more than 32 placement writes of its QP
        compares 5-bit tags that have wrapped, so a later failed write can give it status 4. Review

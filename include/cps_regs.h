@@ -94,6 +94,8 @@ extern "C" {
     ((uint32_t)((log_size) & 0xfu) | (uint32_t)((eq_en) & 1u) << 8 | (uint32_t)((msi_en) & 1u) << 9)
 #define CPS_EQ_CTRL_EQ_EN           (1u << 8)
 #define CPS_EQ_CTRL_MSI_EN          (1u << 9)
+#define CPS_EQ_CTRL_EQ_ERR          (1u << 10)
+#define CPS_EQ_CTRL_MSI_ERR         (1u << 11)
 
 /* Event types, and the causes that a QP_FATAL or CQ_ERROR event carries */
 enum cps_event_type {
@@ -132,7 +134,8 @@ enum cps_cmd_opcode {
     CPS_CMD_CREATE_AH   = 0x08,
     CPS_CMD_DESTROY_AH  = 0x09,
     CPS_CMD_DEREG_MR    = 0x0a,
-    CPS_CMD_QUERY_QP    = 0x0b
+    CPS_CMD_QUERY_QP    = 0x0b,
+    CPS_CMD_REQUEUE_QP  = 0x0c
 };
 
 enum cps_cmd_status {

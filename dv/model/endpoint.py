@@ -284,6 +284,9 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             return self.gids[index][word]
         if addr == P.RegQpLimit:
             return self.qp_limit
+        ctrl = self.event_reg_read(addr)
+        if ctrl is not None:
+            return ctrl
         return self.regs.get(addr, 0)
 
     # --------------------------------------------------------------- commands

@@ -15,6 +15,8 @@ NUM_EQS = 4
 REG_SRQ_ARM = 0x414
 EQ_EN = 1 << 8
 MSI_EN = 1 << 9
+EQ_ERR = 1 << 10  # read-only, an entry write failed; cleared with EQ_EN
+MSI_ERR = 1 << 11  # read-only, an MSI write failed; cleared with EQ_EN
 EVENT_BYTES = 16
 
 EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL = 0x00, 0x01, 0x02
@@ -68,6 +70,7 @@ class EventQueueState:
         self.pi = 0
         self.msi_addr = 0
         self.msi_data = 0
+        self.flags = 0  # EQ_ERR and MSI_ERR
 
     @property
     def log_size(self):
@@ -94,6 +97,7 @@ class EventUnit:
             eq.ctrl = value & (0xF | EQ_EN | MSI_EN)
             if not eq.ctrl & EQ_EN:
                 eq.pi = 0
+                eq.flags = 0
         elif reg == REG_EQ_CI:
             eq.ci = value & 0xFFFF
         elif reg == REG_MSI_ADDR_LO:
@@ -104,6 +108,14 @@ class EventUnit:
             eq.msi_data = value
         self.regs[addr] = value
         return True
+
+    def event_reg_read(self, addr):
+        """EQ_CTRL reads back its fields with the two failure flags; None for other registers."""
+        hit = eq_register(addr)
+        if hit is None or hit[1] != REG_EQ_CTRL:
+            return None
+        eq = self.eqs[hit[0]]
+        return eq.ctrl | eq.flags
 
     def event_queue_of(self, event_type, number):
         """A CQ's eqn picks the queue of its events, and a QP event goes to the queue of the QP's
@@ -140,17 +152,25 @@ class EventUnit:
         if not eq.ctrl & EQ_EN:
             return
         size = 1 << eq.log_size
-        if (eq.pi - eq.ci) & 0xFFFF == size:
+        # A queue whose entry write failed drops every event until EQ_EN is set again
+        if eq.flags & EQ_ERR or (eq.pi - eq.ci) & 0xFFFF == size:
             self.count("CntEventDrops")
             self.events_dropped.append(Event(event_type, number, cause, eqn=eqn))
             return
         owner = 0 if (eq.pi >> eq.log_size) & 1 else 1
         event = Event(event_type, number, cause, owner, cqe_addr, self._now(), eqn)
-        self.mem.write((eq.base & ~0xF) + EVENT_BYTES * (eq.pi & (size - 1)), event.encode())
+        addr = (eq.base & ~0xF) + EVENT_BYTES * (eq.pi & (size - 1))
         eq.pi = (eq.pi + 1) & 0xFFFF
-        self.events.append(event)
+        if self.host_write_fails(addr, EVENT_BYTES):
+            eq.flags |= EQ_ERR
+        else:
+            self.mem.write(addr, event.encode())
+            self.events.append(event)
         if eq.ctrl & MSI_EN:
-            self.mem.write(eq.msi_addr, eq.msi_data.to_bytes(4, "little"))
+            if self.host_write_fails(eq.msi_addr, 4):
+                eq.flags |= MSI_ERR
+            else:
+                self.mem.write(eq.msi_addr, eq.msi_data.to_bytes(4, "little"))
 
     def srq_taken(self, srqn, srq):
         """An armed SRQ left with fewer WQEs than its limit raises SRQ_LIMIT once and disarms."""

@@ -20,6 +20,9 @@ class HostErrors:
     def cqe_write_fails(self, addr):
         return _overlaps(self.write_errors, addr, 32)
 
+    def host_write_fails(self, addr, length):
+        return _overlaps(self.write_errors, addr, length)
+
     def place_response(self, entry, va, data):
         """A READ response or atomic result written at the requester. The host keeps no byte of a
         failed piece. True if a piece failed."""
