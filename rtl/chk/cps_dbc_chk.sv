@@ -12,8 +12,7 @@ module cps_dbc_chk
     input logic     dbc_ctx_req_ready_i,
     input ctx_req_t dbc_ctx_req_o,
     input logic     ctx_dbc_rsp_valid_i,
-    // Payload data is the testbench's to check
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // payload data is the testbench's to check
     input ctx_rsp_t ctx_dbc_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -21,7 +20,7 @@ module cps_dbc_chk
     input logic         dbc_dma_rd_req_ready_i,
     input dma_rd_req_t  dbc_dma_rd_req_o,
     input logic         dma_rd_rsp_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // only the client and last flag are checked
     input dma_rd_rsp_t  dma_rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         dbc_dma_wr_req_valid_o,
@@ -43,7 +42,7 @@ module cps_dbc_chk
     input logic        sch_dbc_defer_ready_o,
     input logic        dbc_sch_defer_pending_o,
     input logic        dbc_epoch_note_valid_o,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // only the QPN is checked
     input epoch_note_t dbc_epoch_note_o,
     /* verilator lint_on UNUSEDSIGNAL */
 

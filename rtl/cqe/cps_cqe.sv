@@ -18,8 +18,7 @@ module cps_cqe
     input logic clk,
     input logic rst_n,
 
-    // Only the event queue and MSI settings are used
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // only the event queue and MSI settings are used
     input cfg_t dbc_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -40,8 +39,7 @@ module cps_cqe
     input  logic     cqe_ctx_req_ready_i,
     output ctx_req_t cqe_ctx_req_o,
     input  logic     ctx_cqe_rsp_valid_i,
-    // Only the CQ context's bank comes back
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // only the CQ context's bank comes back
     input  ctx_rsp_t ctx_cqe_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -135,8 +133,7 @@ module cps_cqe
   logic        [   QpnW-1:0] flush_event_qpn;
   logic        [   CqnW-1:0] flush_event_cqn;
   logic        [        1:0] queue_count;
-  // The error queue is judged by its ready flag
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the error queue is judged by its ready flag
   logic        [        1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 

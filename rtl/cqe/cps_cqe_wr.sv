@@ -78,8 +78,7 @@ module cps_cqe_wr
   logic            head_valid;
   logic            head_pop;
   cqe_item_t       head;
-  // Queue depth is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // queue depth is not needed here
   logic      [1:0] item_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -119,8 +118,7 @@ module cps_cqe_wr
   logic         [      TagW-1:0] tag_next_q;
   logic         [      Tags-1:0] tag_set;
   logic         [      Tags-1:0] tag_clear;
-  // Only the tag bits and the untagged flag come back
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // only the tag bits and the untagged flag come back
   logic         [DmaCookieW-1:0] done_cookie;
   /* verilator lint_on UNUSEDSIGNAL */
 

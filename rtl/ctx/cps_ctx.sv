@@ -15,8 +15,7 @@ module cps_ctx
     input logic clk,
     input logic rst_n,
 
-    // Only the context and handle bases and the QP limit are used here
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // only the bases and the QP limit are used
     input cfg_t dbc_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -135,8 +134,7 @@ module cps_ctx
   logic            [   CtxPorts-1:0]              res_valid;
   ctx_lookup_res_t                                res;
 
-  // The peek port never locks, so its lock signals go nowhere
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the peek port never locks, so its lock signals go nowhere
   logic            [   CtxPorts-1:0]              acq_valid;
   logic            [   CtxPorts-1:0]              acq_grant;
   logic            [   CtxPorts-1:0]              rel_valid;

@@ -32,8 +32,7 @@ module cps_ctx_ah
     input  logic                 beat_valid_i,
     input  logic [          4:0] beat_entry_i,
     input  logic                 beat_error_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the handle's half of the beat is kept, without its reserved top bits
+    /* verilator lint_off UNUSEDSIGNAL */  // the handle's half of the beat, less its reserved bits
     input  logic [    DataW-1:0] beat_data_i
     /* verilator lint_on UNUSEDSIGNAL */
 );

@@ -134,8 +134,7 @@ module cps_ctx_bank
 
     logic                en;
     logic                we;
-    // The top line bits name the part, which the RAM address leaves out
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // the top line bits name the part, which the RAM address leaves out
     logic [   LineW-1:0] line;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [CtxBankW-1:0] wdata;

@@ -62,8 +62,7 @@ module cps_ctx_fill
     input  logic        ctx_dma_rd_req_ready_i,
     output dma_rd_req_t ctx_dma_rd_req_o,
     input  logic        dma_rd_rsp_valid_i,
-    // Shared response bus: we keep our own beats' cookie, index, last flag and data
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // we keep our beats' cookie, index, last flag and data
     input  dma_rd_rsp_t dma_rd_rsp_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -96,8 +95,7 @@ module cps_ctx_fill
 
   logic [   Readers-1:0] read_req;
   logic [   Readers-1:0] read_pick;
-  // The top index bit only names the address-handle reader, which read_pick shows already
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // top index bit names the handle reader, as read_pick does
   logic [ReaderIdxW-1:0] read_pick_idx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  read_load;

@@ -491,8 +491,7 @@ module cps_dbc
       .dbc_mtt_inv_req_o      (dbc_mtt_inv_req_o)
   );
 
-  // Occupancy counts and the write cookie carry nothing here
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // occupancy counts and the write cookie carry nothing here
   logic unused_counts;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_counts = ^{db_count, note_count, dma_dbc_wr_done_cookie_i};

@@ -45,8 +45,7 @@ module cps_dbc_axil
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
 
-  // Protection bits carry nothing for this slave
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // protection bits carry nothing for this slave
   logic [5:0] prot_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   assign prot_unused = {s_axil_awprot_i, s_axil_arprot_i};

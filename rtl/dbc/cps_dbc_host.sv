@@ -120,12 +120,12 @@ module cps_dbc_host
     logic [RingPtrW-1:0] index;
   } lost_t;
 
-  logic  [RingPtrW-1:0]             done_ptr_q;
-  lost_t                            lost;
-  logic  [         2:0]             lost_count;
+  logic  [ RingPtrW-1:0]           done_ptr_q;
+  lost_t                           lost;
+  logic  [          2:0]           lost_count;
   logic  [LostDepth-1:0][QpnW-1:0] write_qpn_q;
 
-  lost_t                            done_lost;
+  lost_t                           done_lost;
 
   assign done_lost = '{qpn: write_qpn_q[done_ptr_q[SlotW-1:0]], index: done_ptr_q};
 
@@ -274,8 +274,7 @@ module cps_dbc_host
     dbc_mtt_inv_req_o.check_pd = 1'b0;
   end
 
-  // Response fields the ring read does not use
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // response fields the ring read does not use
   logic unused_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_rsp = ^{dma_rd_rsp_i.client, dma_rd_rsp_i.cookie, dma_rd_rsp_i.beat,

@@ -104,8 +104,7 @@ package cps_dbc_pkg;
         ((new_state == QpsReset) || (new_state == QpsSqe) || (new_state == QpsErr));
   endfunction
 
-  // The checks and merges below look at some fields of a bank only
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the checks and merges below look at some fields of a bank only
   function automatic logic qp_params_ok(qpc_common_t common);
     return (common.svc inside {SvcRc, SvcUc, SvcUd}) && (common.mtu >= 3'd1) &&
         (common.mtu <= 3'd5);

@@ -114,8 +114,7 @@ module cps_dbc_port
   assign dbc_cqe_flush_valid_o = flush_valid_q;
   assign dbc_cqe_flush_o = flush_note_q;
 
-  // Response fields this block does not use
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // response fields this block does not use
   logic unused_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_rsp = ^{ctx_dbc_rsp_i.status, ctx_dbc_rsp_i.rdata};

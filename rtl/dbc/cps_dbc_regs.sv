@@ -84,8 +84,7 @@ module cps_dbc_regs
 
   typedef logic [WordW-1:0] word_addr_t;
 
-  // Byte lanes within a word play no part in decoding
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // byte lanes within a word play no part in decoding
   function automatic word_addr_t word_of(logic [LiteAddrW-1:0] byte_addr);
     return byte_addr[LiteAddrW-1:2];
   endfunction
@@ -122,8 +121,7 @@ module cps_dbc_regs
     return hit;
   endfunction
 
-  // Event queue registers; byte lanes play no part here either
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // byte lanes play no part in the event queue decode
   function automatic logic eq_register(logic [LiteAddrW-1:0] byte_addr);
     return (byte_addr[LiteAddrW-1:EqWindowLow] == RegEqBaseLo[LiteAddrW-1:EqWindowLow]) &&
         (32'(byte_addr[EqWindowLow-1-:EqnW]) < NumEqs) && (byte_addr[EqWindowLow-EqnW-1:2] != '1);
@@ -281,8 +279,7 @@ module cps_dbc_regs
   // Event queues and their MSIs
   logic [   EqnW-1:0]       wr_eq_queue;
   logic [EqWordW-1:0]       wr_eq_word;
-  // Bits above a field's width are not implemented
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // bits above a field's width are not implemented
   logic [ NumEqs-1:0][31:0] eq_ctrl_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -291,8 +288,7 @@ module cps_dbc_regs
 
   for (genvar q = 0; q < NumEqs; q++) begin : g_eq
     logic wr_queue;
-    // Bits above a field's width are not implemented
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // bits above a field's width are not implemented
     logic [31:0] ctrl_value;
     logic [31:0] ci_value;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -421,8 +417,8 @@ module cps_dbc_regs
   for (genvar i = 0; i < PkeyEntries; i++) begin : g_pkey
     localparam logic [PkeyW-1:0] ResetKey = (i == 0) ? DefaultPkey : '0;
     logic        wr_pkey_entry;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [31:0] pkey_value;  // P_Keys are 16 bits
+    /* verilator lint_off UNUSEDSIGNAL */  // P_Keys are 16 bits
+    logic [31:0] pkey_value;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign wr_pkey_entry = wr_take && wr_pkey && (wr_addr_i[5:2] == 4'(i));

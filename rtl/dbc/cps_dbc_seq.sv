@@ -771,8 +771,7 @@ module cps_dbc_seq
   assign cmd_result_o = result_q;
   assign busy_o = (state_q != StIdle);
 
-  // Response fields this client does not use
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // response fields this client does not use
   logic unused_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_rsp = ^{dma_rd_rsp_i.cookie, dma_rd_rsp_i.ticket_valid, dma_rd_rsp_i.ticket,
