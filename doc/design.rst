@@ -1488,7 +1488,11 @@ event into the write queue, then one CQE request per index into the intake, one 
 client beside the responder and requester completion, and last the last-WQE-reached event. The
 flush requests are batched under the CQ lock like any others, so a long flush runs at one CQE a
 cycle. The closing event waits until every request that was in the intake queue when it came up
-has been served, which puts its entry behind the CQEs it reports. For example, a QP with 40 WQEs
+has been served, which puts its entry behind the CQEs it reports. A drained event does not wait for
+the flush in progress. It is taken between notes, or between two requests of a range once no
+request is left offered, and the range goes on from the same index after the event has joined the
+intake. For example, an SQ drained event raised 60 CQEs into a 512-CQE flush is written about a
+host write latency later, not after the other 452 CQEs. For example, a QP with 40 WQEs
 posted on a 16-entry CQ that overflows writes what fits, raises one ``CQ_ERROR`` and discards and
 counts the rest.
 

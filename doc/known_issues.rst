@@ -208,9 +208,6 @@ Weaknesses found by review, by tests and by reading the design
      - The wait for an open atomic is at the head of the responder's placement queue, so it holds
        the placement of every QP behind it for the atomic's host read and write. The table of QPs
        with atomics open has eight entries, and a ninth QP's atomic waits before its lock.
-   * - SQ drained events behind long flushes
-     - The completion unit takes SQ drained events between flush notes, so a drained event waits
-       for the flushes ahead of it, at one CQE a cycle (a full 64K-entry queue takes about 200 µs).
    * - Retry of an owed flush with a full deferred ring
      - When the deferred ring is full of entries, some left by destroyed QPs, a job that has to owe
        a flush releases the QP's context unchanged and runs again once the flush note register is

@@ -2,8 +2,10 @@
 // Each flush note becomes a QP-fatal event, one flush-error CQE request a cycle
 // for the send range and then the receive range, and a last-WQE-reached event.
 // The receive range waits until the responder has posted the receive CQEs it
-// owed when the note came, and the closing event, like the SQ drained events
-// taken between notes, waits until the intake queue ahead of it has drained.
+// owed when the note came, and the closing event, like an SQ drained event,
+// waits until the intake queue ahead of it has drained. A drained event is
+// taken between notes, or between two requests of a range, so it never waits
+// for a long flush.
 module cps_cqe_flush
   import cps_pkg::*;
 (
@@ -102,34 +104,45 @@ module cps_cqe_flush
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  flush_state_e                state_q;
-  flush_state_e                state_d;
-  logic         [RingIdxW-1:0] index_q;
-  logic         [RingIdxW-1:0] index_d;
-  logic         [         1:0] ahead_q;
-  logic                        fence_start;
-  logic                        req_take;
-  logic                        event_take;
-  logic                        send_more;
-  logic                        recv_more;
-  logic                        fenced;
-  logic         [ RspSeqW-1:0] rsp_mark_q;
-  logic         [ RspSeqW-1:0] rsp_behind;
-  logic                        rsp_caught_up;
-  logic                        rsp_seen_q;
-  logic         [         1:0] rsp_ahead_q;
-  logic                        recv_start;
+  flush_state_e                    state_q;
+  flush_state_e                    state_d;
+  logic         [    RingIdxW-1:0] index_q;
+  logic         [    RingIdxW-1:0] index_d;
+  logic         [             1:0] ahead_q;
+  logic                            fence_start;
+  logic                            req_take;
+  logic                            event_take;
+  logic                            send_more;
+  logic                            recv_more;
+  logic                            fenced;
+  logic                            range_req;
+  logic         [RqcCqeCountW-1:0] rqc_ahead_q;
+  logic                            rqc_clear;
+  logic                            send_go;
+  logic                            drain_cut;
+  flush_state_e                    resume_q;
+  logic         [     RspSeqW-1:0] rsp_mark_q;
+  logic         [     RspSeqW-1:0] rsp_behind;
+  logic                            rsp_caught_up;
+  logic                            rsp_seen_q;
+  logic         [             1:0] rsp_ahead_q;
+  logic                            recv_start;
 
-  assign req_take      = req_valid_o && req_ready_i;
-  assign event_take    = event_valid_o && event_ready_i;
-  assign send_more     = (index_q != note.sq_to);
-  assign recv_more     = (index_q != note.rq_to);
-  assign fenced        = (state_q == FlLast) || (state_q == FlDrained);
+  assign req_take = req_valid_o && req_ready_i;
+  assign event_take = event_valid_o && event_ready_i;
+  assign send_more = (index_q != note.sq_to);
+  assign recv_more = (index_q != note.rq_to);
+  assign fenced = (state_q == FlLast) || (state_q == FlDrained);
+
+  // A drained event cuts into a range only where no request is left offered
+  assign range_req = ((state_q == FlSend) && send_go) || ((state_q == FlRecv) && recv_more);
+  assign drain_cut     = drained_valid && (((state_q == FlSend) && send_more) ||
+      ((state_q == FlRecv) && recv_more)) && (req_take || !range_req);
 
   // Placement has finished every job handed to it before the note was taken
-  assign rsp_behind    = rsp_mark_q - rsp_done_i;
+  assign rsp_behind = rsp_mark_q - rsp_done_i;
   assign rsp_caught_up = (rsp_behind == '0) || rsp_behind[RspSeqW-1];
-  assign recv_start    = rsp_seen_q && (rsp_ahead_q == '0);
+  assign recv_start = rsp_seen_q && (rsp_ahead_q == '0);
 
   // Next step of the note at the queue head, or of a drained event between notes
   always_comb begin
@@ -159,6 +172,10 @@ module cps_cqe_flush
         end else if (req_take) begin
           index_d = index_q + 1'b1;
         end
+        if (drain_cut) begin
+          state_d     = FlDrained;
+          fence_start = 1'b1;
+        end
       end
       FlRecv: begin
         if (!recv_more) begin
@@ -167,6 +184,10 @@ module cps_cqe_flush
           fence_start = note.last_wqe;
         end else if (req_take) begin
           index_d = index_q + 1'b1;
+        end
+        if (drain_cut) begin
+          state_d     = FlDrained;
+          fence_start = 1'b1;
         end
       end
       FlLast: begin
@@ -183,7 +204,7 @@ module cps_cqe_flush
       end
       default: begin
         if (event_take) begin
-          state_d     = FlIdle;
+          state_d     = resume_q;
           drained_pop = 1'b1;
         end
       end
@@ -197,6 +218,15 @@ module cps_cqe_flush
     end else begin
       state_q <= state_d;
       index_q <= index_d;
+    end
+  end
+
+  // Where the stream goes on after a drained event
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_q <= FlIdle;
+    end else if (state_q != FlDrained) begin
+      resume_q <= state_q;
     end
   end
 
@@ -227,9 +257,6 @@ module cps_cqe_flush
   // Requester completion posts send CQEs after the QP's unlock, so those it
   // held when a note or drained event came up must reach the intake queue
   // first. An event fence starts counting the queue only once they are in.
-  logic [RqcCqeCountW-1:0] rqc_ahead_q;
-  logic                    rqc_clear;
-  logic                    send_go;
 
   assign rqc_clear = (rqc_ahead_q == '0);
   assign send_go   = send_more & rqc_clear;
@@ -237,7 +264,7 @@ module cps_cqe_flush
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rqc_ahead_q <= '0;
-    end else if (state_q == FlIdle) begin
+    end else if (state_q == FlIdle || drain_cut) begin
       rqc_ahead_q <= rqc_queued_i - RqcCqeCountW'(rqc_take_i);
     end else if (rqc_take_i && !rqc_clear) begin
       rqc_ahead_q <= rqc_ahead_q - 1'b1;
@@ -258,7 +285,7 @@ module cps_cqe_flush
 
   // Flush-error CQEs carry the QP, the queue and the WQE index
   always_comb begin
-    req_valid_o   = ((state_q == FlSend) && send_go) || ((state_q == FlRecv) && recv_more);
+    req_valid_o   = range_req;
     req_o         = '0;
     req_o.qpn     = note.qpn;
     req_o.wqe_idx = index_q;

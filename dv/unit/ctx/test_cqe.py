@@ -1160,6 +1160,44 @@ async def order_of_events_without_cq(dut):
 
 
 @cocotb.test()
+async def drained_during_long_flush(dut):
+    """An SQ drained event raised while a long flush runs is written before the flush has
+    finished, after the CQEs the unit had taken when it came up, and the flush goes on from the
+    WQE it had reached."""
+    rng = random.Random(67)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=4)
+    for n in range(2):
+        bench.ctx[n]["log_size"] = bench.ref.cq[n]["log_size"] = 10
+    for trial in range(3):
+        first_taken, first_entry = len(bench.flush_taken), len(bench.entries)
+        qpn = 500 + trial
+        note = dict(qpn=qpn, fatal=1, cause=2, sq_from=0xFF00, sq_to=0x0100, send_cqn=0,
+                    rq_from=40, rq_to=300, recv_cqn=1, last_wqe=0)
+        bench.fatal_queue.append(note)
+        # Raise the drained event once the flush is under way, in the send or receive range
+        while len(bench.flush_taken) - first_taken < (60 if trial != 1 else 600):
+            await bench.step()
+        bench.drained_queue.append((700 + trial, rng.randrange(2)))
+        await bench.settle(watchdog=bench.now + 100000)
+        taken = [c for c, _ in bench.flush_taken[first_taken:]]
+        assert len(taken) == 0x200 + 260
+        written = bench.entries[first_entry:]
+        assert [(e["event_type"], e["number"]) for _, e in written] == \
+            [(EV_QP_FATAL, qpn), (EV_SQ_DRAINED, 700 + trial)]
+        drained_at = bench.entry_times[first_entry + 1]
+        assert drained_at < taken[-1] - 100, \
+            f"trial {trial}: drained entry at {drained_at}, the flush ended at {taken[-1]}"
+        bench.eq.deliver((EV_QP_FATAL, qpn, 2), bench.fatal_needs[-1])
+        bench.eq.deliver((EV_SQ_DRAINED, 700 + trial, 0), bench.drained_taken[-1][1])
+        bench.check_entries()
+        bench.eq.ci = bench.eq.pi
+        bench.drive_cfg()
+        bench.consume_cqes(everything=True)
+    bench.check_completions()
+
+
+@cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset while CQEs, events and MSIs are in flight: outputs drop in reset, and afterwards the
     unit starts over with pi at zero, taking a request in the first cycle."""
