@@ -118,7 +118,7 @@ module cps_cqe_wr
   logic         [      TagW-1:0] tag_next_q;
   logic         [      Tags-1:0] tag_set;
   logic         [      Tags-1:0] tag_clear;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the tag bits and the untagged flag come back
+  /* verilator lint_off UNUSEDSIGNAL */  // cookie bits above the untagged flag carry nothing
   logic         [DmaCookieW-1:0] done_cookie;
   /* verilator lint_on UNUSEDSIGNAL */
 
