@@ -1232,7 +1232,10 @@ third event, the item queue stops until the oldest event's CQEs land, and the CQ
 its lock while that lasts.
 
 Synthesized alone at the slow corner, the completion unit grew with the four queues from 10,055 to
-11,203 cells and from 2,408 to 2,617 flops, with 95.9 ps of slack (``make synth-cqe``). Their
+11,203 cells and from 2,408 to 2,617 flops, with 95.9 ps of slack (``make synth-cqe``). With a
+mark per failed tag, the failure flags of the queues and the fourth intake client it has 11,445
+cells and 2,650 flops, with 46.8 ps of slack on the path into the event queue address
+(``eq_addr_q``), which none of these changes touched. Their
 registers in the command unit added 546 flops (``make synth-dbc``, 6,703 flops, 205.5 ps of
 slack).
 

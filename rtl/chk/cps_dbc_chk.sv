@@ -58,7 +58,9 @@ module cps_dbc_chk
     input logic [RingCntW-1:0] ring_count,
     input logic                cmd_busy,
     input logic                flush_hand,
-    input logic                flush_busy
+    input logic                flush_busy,
+    input logic                lost_retry,
+    input logic                lost_requeue
 );
 
   default clocking cb @(posedge clk);
@@ -87,6 +89,14 @@ module cps_dbc_chk
   // its flush instead, so no note is ever overwritten.
   flush_note_not_overwritten :
   assert property (flush_hand |-> !flush_busy);
+
+  // The job of a lost ring write starts only with room in the ring, so it never releases its
+  // QP to run again, which would raise its event twice
+  lost_job_never_retries :
+  assert property (!lost_retry);
+
+  cover_lost_write_appended_again :
+  cover property (lost_requeue);
 
   ctx_req_held :
   assert property (dbc_ctx_req_valid_o && !dbc_ctx_req_ready_i |=> dbc_ctx_req_valid_o && $stable(
@@ -333,5 +343,7 @@ bind cps_dbc cps_dbc_chk #(
     .ring_count             (ring_count),
     .cmd_busy               (u_regs.cmd_busy),
     .flush_hand             (u_seq.u_port.flush_hand_i),
-    .flush_busy             (u_seq.u_port.flush_busy_o)
+    .flush_busy             (u_seq.u_port.flush_busy_o),
+    .lost_retry             (u_seq.retry_q && u_seq.job_q == cps_dbc_pkg::JobRingLost),
+    .lost_requeue           (u_seq.wr_issue_o && u_seq.job_q == cps_dbc_pkg::JobRingLost)
 );
