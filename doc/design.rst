@@ -1677,7 +1677,11 @@ completion unit has taken the failure, so the cache needs no note storage of its
 per entry), and a burst of failures slows new misses only once all four miss entries or all eight
 trackers wait. A failed tracker no longer counts as a write-back under way, so a fill of the same
 context does not wait for it. The completion unit takes these failures into its intake in order
-with its other events (see `Completions and events`_).
+with its other events (see `Completions and events`_). Synthesized alone at the slow corner
+(``make synth-ctx``), the context cache has 70,544 cells and 11,662 flops, against 71,419 and
+11,670 with the two note registers it had before. Both versions miss alone, by 43.0 ps in the
+address-handle cache's stale flags now and by 19.1 ps in a bank's read row before, on paths these
+changes do not touch.
 
 The completion unit also watches the B responses of its event entry and MSI writes, whose cookies
 carry their queue and an MSI bit. A failed entry write sets that queue's ``EQ_ERR`` flag, and the
