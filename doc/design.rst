@@ -1660,7 +1660,10 @@ over when the new entry pops, as usual. The job starts only while the ring is no
 four-write limit always has room for it, because its own failure has left the queue. A failed
 read names no QPN the engine could trust, so software reads it from the ring at the reported index
 and sends ``REQUEUE_QP``, which runs the same lock and append. A second entry of one QP does no
-harm, because the first pop clears the flag and the second is discarded.
+harm, because the first pop clears the flag and the second is discarded. The QPNs of the writes in
+flight and the wider failure queue add 128 flops. Synthesized alone at the slow corner, the command
+unit has 30,790 cells and 6,947 flops, with 58.4 ps of slack from the ring read's response into
+the entry count (``make synth-dbc``).
 
 Failures that no CQE reports become events with cause 10. The completion unit keeps the CQN and
 event queue of each CQE write's tag, so a failed CQE write raises ``CQ_ERROR`` for its CQ. A failed
