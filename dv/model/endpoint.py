@@ -340,6 +340,10 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             pass
         elif opcode == P.CmdDeregMr:
             ok = self.dereg_key(obj)
+        elif opcode == P.CmdRequeueQp:
+            # The model keeps no deferred ring, so no entry of it is ever lost
+            if obj >= self.qp_limit:
+                return P.CmdStBadObject
         else:
             ok = P.CmdStBadOpcode
         return ok
