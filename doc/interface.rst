@@ -675,7 +675,7 @@ alone, and one that is still queued gets a second entry, which is discarded when
 first. Software can therefore issue ``REQUEUE_QP`` after every ``DEFER_RING_ERROR``, even for an
 entry whose write failed and which holds whatever the host left there. That entry pops as the QPN
 it holds, and a QP with its flag set is then scheduled early, which is harmless too. For example,
-QP 12 in ERR that owes its flush is queued at index 5, and the read of index 5 fails: software gets
+QP 12 in ERR that owes its flush is queued at index 5, and the read of index 5 fails. Software gets
 ``DEFER_RING_ERROR`` with number 5, reads 12 there and issues ``REQUEUE_QP`` 12, and the
 flush-error CQEs of QP 12 are written once its new entry pops. At most four ring writes are in
 flight, so that every failed write can be reported and appended again.
