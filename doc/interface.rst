@@ -670,7 +670,7 @@ be appended again to be scheduled and to have its flush handed over:
   with it, which appends the QP again if its flag is still set.
 
 When the new entry pops, the QP is scheduled and its owed flush is handed over as for any other
-entry. A ``REQUEUE_QP`` of a QP that is not lost is harmless: a QP with the flag clear is left
+entry. A ``REQUEUE_QP`` of a QP that is not lost is harmless. A QP with the flag clear is left
 alone, and one that is still queued gets a second entry, which is discarded when it pops after the
 first. Software can therefore issue ``REQUEUE_QP`` after every ``DEFER_RING_ERROR``, even for an
 entry whose write failed and which holds whatever the host left there. That entry pops as the QPN
