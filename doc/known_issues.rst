@@ -198,7 +198,8 @@ Weaknesses found by review, by tests and by reading the design
        above. After the context cache, completion unit and command unit changes of this version,
        ``host_errors``, ``host_error_outcomes``, ``cq_events``, ``cq_events_eqn``, ``eq_overflow``,
        ``cq_overflow``, ``basic_ops``, ``srq_limit``, ``sqd_drain``, ``sqd_under_traffic``,
-       ``qp_flush`` and ``flush_full_cq`` passed on the default build with every checker bound.
+       ``qp_flush``, ``flush_full_cq``, ``err_on_srq``, ``sqe_flush``, ``fatal_then_flush`` and
+       ``err_under_traffic`` passed on the default build with every checker bound.
    * - ACKs behind pending READ and atomic responses
      - A plain ACK behind a QP's pending responses is folded only into the QP's newest window
        entry, while that is a plain ACK the segmenter has not loaded, or into its owed plain ACK.
