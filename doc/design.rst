@@ -1349,8 +1349,10 @@ the CQ's ``eqn``. We chose this over a table of QP to event queue because the lo
 there and these events are rare. If the CQ cannot be locked (a number the context cache refuses),
 the event goes to queue 0 rather than being lost. The scheduler passes the send CQN with each SQ
 drained event, read from the QP context it has just locked. Failed context accesses and SRQ limit
-notes have no CQ to ask, so they go straight to the write queue for queue 0, and take it ahead of
-the CQ stage when both want it.
+notes have no CQ to ask. They join the intake as a fourth client (a failed context ahead of an SRQ
+note), and when one reaches the head the CQ stage hands it to the write queue for queue 0 without
+taking a lock, as it does a ring error. An event without a CQ therefore waits behind a QP event
+raised before it, which may be waiting for its send CQ's lock, and never overtakes it.
 
 ``cps_cqe_wr`` turns the queue into host writes. A CQE is a fenced 32 B write, so the DMA keeps it
 behind the data it reports. Its cookie carries one of 32 tags, busy from the request until the DMA's
@@ -1373,7 +1375,10 @@ third event, the item queue stops until the oldest event's CQEs land, and the CQ
 its lock while that lasts.
 
 Synthesized alone at the slow corner, the completion unit grew with the four queues from 10,055 to
-11,203 cells and from 2,408 to 2,617 flops, with 95.9 ps of slack (``make synth-cqe``). Their
+11,203 cells and from 2,408 to 2,617 flops, with 95.9 ps of slack (``make synth-cqe``). With a
+mark per failed tag, the failure flags of the queues and the fourth intake client it has 11,445
+cells and 2,650 flops, with 46.8 ps of slack on the path into the event queue address
+(``eq_addr_q``), which none of these changes touched. Their
 registers in the command unit added 546 flops (``make synth-dbc``, 6,703 flops, 205.5 ps of
 slack).
 
@@ -1634,7 +1639,11 @@ event into the write queue, then one CQE request per index into the intake, one 
 client beside the responder and requester completion, and last the last-WQE-reached event. The
 flush requests are batched under the CQ lock like any others, so a long flush runs at one CQE a
 cycle. The closing event waits until every request that was in the intake queue when it came up
-has been served, which puts its entry behind the CQEs it reports. For example, a QP with 40 WQEs
+has been served, which puts its entry behind the CQEs it reports. A drained event does not wait for
+the flush in progress. It is taken between notes, or between two requests of a range once no
+request is left offered, and the range goes on from the same index after the event has joined the
+intake. For example, an SQ drained event raised 60 CQEs into a 512-CQE flush is written about a
+host write latency later, not after the other 452 CQEs. For example, a QP with 40 WQEs
 posted on a 16-entry CQ that overflows writes what fits, raises one ``CQ_ERROR`` and discards and
 counts the rest.
 
@@ -1790,11 +1799,46 @@ four, so the queue is never full when a failure comes. A ring append job waits f
 start. Any other job that would append (an owed flush) finds out under its lock, and then releases
 the line unchanged and runs again later, as it does when the ring is full.
 
-Failures that no CQE reports become events with cause 10. The completion unit keeps the CQN of each
-CQE write's tag, so a failed CQE write raises ``CQ_ERROR`` for its CQ, and the context cache sends
-the kind and number of a failed QP or CQ fill or write-back, which become ``QP_FATAL`` or
-``CQ_ERROR``. Each of these keeps one failure waiting at a time, so none of them can hold its
-unit.
+The QP of a lost entry still has ``in_defer_ring`` set, so no doorbell or error would queue it
+again. The host unit keeps the QPN of each of the four ring writes in flight, by the low bits of
+its ring index, and the failure queue keeps it with the index. The job of a failed write raises
+the event and then locks the QP, and if its flag is still set, appends it again and writes the
+flag back set. An owed flush stays in the context (``flush_owed`` and ``flush_cause``) and is handed
+over when the new entry pops, as usual. The job starts only while the ring is not full, and the
+four-write limit always has room for it, because its own failure has left the queue. A failed
+read names no QPN the engine could trust, so software reads it from the ring at the reported index
+and sends ``REQUEUE_QP``, which runs the same lock and append. A second entry of one QP does no
+harm, because the first pop clears the flag and the second is discarded. The QPNs of the writes in
+flight and the wider failure queue add 128 flops. Synthesized alone at the slow corner, the command
+unit has 30,790 cells and 6,947 flops, with 58.4 ps of slack from the ring read's response into
+the entry count (``make synth-dbc``).
+
+Failures that no CQE reports become events with cause 10. The completion unit keeps the CQN and
+event queue of each CQE write's tag, so a failed CQE write raises ``CQ_ERROR`` for its CQ. A failed
+tag is marked until its event has an event slot, and the writer gives no new CQE a marked tag, so
+any number of failures close together each keep their own CQ. Failures get the event slots ahead
+of the item queue's events, so a steady stream of events cannot hold them back. The marks cost 32
+flops and a priority pick. A CQE whose turn comes to a marked tag waits for that failure's event,
+which needs no CQE to land.
+
+The context cache keeps a failed QP or CQ fill in its miss entry and a failed write-back in its
+write tracker, with their kind and number, and offers them to the completion unit one at a time,
+fills first. Such an entry or tracker is not given to a new miss or write-back until the
+completion unit has taken the failure, so the cache needs no note storage of its own (one flop
+per entry), and a burst of failures slows new misses only once all four miss entries or all eight
+trackers wait. A failed tracker no longer counts as a write-back under way, so a fill of the same
+context does not wait for it. The completion unit takes these failures into its intake in order
+with its other events (see `Completions and events`_). Synthesized alone at the slow corner
+(``make synth-ctx``), the context cache has 70,544 cells and 11,662 flops, against 71,419 and
+11,670 with the two note registers it had before. Both versions miss alone, by 43.0 ps in the
+address-handle cache's stale flags now and by 19.1 ps in a bank's read row before, on paths these
+changes do not touch.
+
+The completion unit also watches the B responses of its event entry and MSI writes, whose cookies
+carry their queue and an MSI bit. A failed entry write sets that queue's ``EQ_ERR`` flag, and the
+writer then drops and counts every event of that queue, as for a full queue, until software clears
+``EQ_EN``. A failed MSI write sets ``MSI_ERR`` and changes nothing else. The flags are cleared
+while ``EQ_EN`` is 0 and read back through ``EQ_CTRL``.
 
 A failed placement write names its QP through a 32-entry table indexed by the low cookie bits,
 which the DMA's 32-entry plain ring keeps unique (``cps_rsp_wrfail``). Each tag also has a bit for

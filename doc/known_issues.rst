@@ -220,9 +220,6 @@ Weaknesses found by review, by tests and by reading the design
      - The wait for an open atomic is at the head of the responder's placement queue, so it holds
        the placement of every QP behind it for the atomic's host read and write. The table of QPs
        with atomics open has eight entries, and a ninth QP's atomic waits before its lock.
-   * - SQ drained events behind long flushes
-     - The completion unit takes SQ drained events between flush notes, so a drained event waits
-       for the flushes ahead of it, at one CQE a cycle (a full 64K-entry queue takes about 200 µs).
    * - Retry of an owed flush with a full deferred ring
      - When the deferred ring is full of entries, some left by destroyed QPs, a job that has to owe
        a flush releases the QP's context unchanged and runs again once the flush note register is
@@ -304,24 +301,20 @@ Weaknesses found by review, by tests and by reading the design
      - A QP context is read in two beats written straight into the banks. If only the second beat
        fails, the common and requester banks are good and the responder bank is zeros, so the QP
        keeps its state. ``QP_FATAL`` with cause 10 tells software.
-   * - Deferred ring entries that are lost
-     - A ring entry whose read or write fails raises ``DEFER_RING_ERROR`` with its index, but its
-       QP keeps ``in_defer_ring`` set and is not queued again until software resets it, and a flush
-       it owed is dropped with the reset. A failed write also leaves the host's garbage in the
-       entry, which pops as whatever QPN it holds. A popped QP with its flag clear is discarded,
-       and one with its flag set is made active early.
    * - Failed invalidation writes
      - When the key entry write of an invalidation fails, the invalidation is reported as failed,
        but the key's slot is emptied as after any invalidation, so the next lookup reads the host
        entry, which is still valid, and the region stays usable until software deregisters it
        again.
-   * - One host failure waiting in the context cache and the completion unit
-     - The context cache keeps one failed fill and one failed write-back, and the completion unit
-       one failed CQE write, each waiting for its event. A further failure in that time is counted
-       in ``HOST_ERRORS`` only, and so is every failed event entry or MSI write. The DMA,
-       translation, the doorbell unit, the packet builder and the responder report every failure
-       (the responder keeps each failed placement write in its tag until its ERR request is
-       queued).
+   * - Context failures behind a waiting CQ lock
+     - The context cache keeps a failed fill or write-back in its miss entry or tracker until the
+       completion unit takes it, and the completion unit takes it into its two-entry intake in
+       order with its other events. If that intake is full while its head waits for a CQ lock
+       that needs a miss entry or a tracker, and all four miss entries or all eight trackers hold
+       failures not yet taken, the two wait for each other. That takes four failed QP or CQ
+       fills (or eight failed write-backs) of other units arriving while the completion unit waits
+       for one CQ miss. No test reaches it, and ``host_failures`` in ``dv/unit/ctx`` holds the
+       completion unit's ready low with the cache otherwise idle.
    * - One local invalidate at a time
      - The scheduler handles one local invalidate at a time, from its cut to its completion, so a
        local invalidate of a second QP waits for the first one's invalidation, a few microseconds
@@ -424,7 +417,10 @@ Weaknesses found by review, by tests and by reading the design
        events wait at a time. A third event, with the CQEs behind it, waits in turn, so a burst of
        events separated by CQEs runs at about two events per host write latency.
    * - Host errors not posted
-     - No top-level test fails a deferred-send-ring entry read. ``defect_page_table_read_error``
+     - No top-level test fails a deferred-send-ring entry read or write, an event entry write or
+       an MSI write. The unit tests of the doorbell unit (``ring_entry_read_fails``,
+       ``ring_entry_write_fails``) and of the completion unit (``eq_and_msi_failures``) cover
+       them. ``defect_page_table_read_error``
        takes either an error CQE or a ``QP_FATAL`` event as the outcome of a page-table read that
        keeps failing, because the interface does not yet say which.
    * - Parked QPs
@@ -445,9 +441,6 @@ Weaknesses found by review, by tests and by reading the design
      - A duplicate READ owed in its QP's header entry makes a later ACK of that QP wait at intake,
        and with it the request port, the ACK stage and the lock stage, which is the usual shape of
        a go-back-N resend from inside a READ. Review row C3.
-   * - Order of events without a CQ
-     - ``SRQ_LIMIT`` and context-error events go straight to event queue 0, while QP events wait
-       for their send CQ's lock, so a later event can be written first. Review row C4.
    * - Failed page-table lines read again
      - Only the first lookup that waited for a failed page-table line is sure to fail. The line is
        then dropped, so a second waiting lookup, or a failed WQE translated again after a rewind,

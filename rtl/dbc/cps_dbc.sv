@@ -47,6 +47,10 @@ module cps_dbc
     input logic [NumCounters-1:0] sch_cnt_inc_i,
     input logic [1:0][NumCounters-1:0] dma_cnt_inc_i,
 
+    // Failed event entry and MSI writes, for EQ_CTRL
+    input logic [NumEqs-1:0] cqe_dbc_eq_err_i,
+    input logic [NumEqs-1:0] cqe_dbc_msi_err_i,
+
     // Context port 0
     output logic     dbc_ctx_req_valid_o,
     input  logic     dbc_ctx_req_ready_i,
@@ -218,6 +222,8 @@ module cps_dbc
       .defer_pending_i      (dbc_sch_defer_pending_o),
       .seq_busy_i           (seq_busy),
       .ring_writes_pending_i(ring_writes_pending),
+      .eq_err_i             (cqe_dbc_eq_err_i),
+      .msi_err_i            (cqe_dbc_msi_err_i),
       .dbc_cfg_o            (dbc_cfg_o),
       .dbc_pkey_table_o     (dbc_pkey_table_o),
       .dbc_gid_table_o      (dbc_gid_table_o)
@@ -367,6 +373,7 @@ module cps_dbc
   logic [               QpnW-1:0] ring_index;
   logic                           ring_lost_valid;
   logic [               QpnW-1:0] ring_lost_index;
+  logic [               QpnW-1:0] ring_lost_qpn;
   logic                           ring_lost_pop;
   logic                           ring_room;
   logic                           ring_pop;
@@ -416,6 +423,7 @@ module cps_dbc
       .ring_index_i           (ring_index),
       .ring_lost_valid_i      (ring_lost_valid),
       .ring_lost_index_i      (ring_lost_index),
+      .ring_lost_qpn_i        (ring_lost_qpn),
       .ring_lost_pop_o        (ring_lost_pop),
       .ring_room_i            (ring_room),
       .ring_pop_o             (ring_pop),
@@ -475,6 +483,7 @@ module cps_dbc
       .dma_dbc_wr_done_error_i(dma_dbc_wr_done_error_i),
       .lost_valid_o           (ring_lost_valid),
       .lost_index_o           (ring_lost_index),
+      .lost_qpn_o             (ring_lost_qpn),
       .lost_pop_i             (ring_lost_pop),
       .ring_room_o            (ring_room),
       .dbc_mtt_inv_req_valid_o(dbc_mtt_inv_req_valid_o),
@@ -482,8 +491,7 @@ module cps_dbc
       .dbc_mtt_inv_req_o      (dbc_mtt_inv_req_o)
   );
 
-  // Occupancy counts and the write cookie carry nothing here
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // occupancy counts and the write cookie carry nothing here
   logic unused_counts;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_counts = ^{db_count, note_count, dma_dbc_wr_done_cookie_i};

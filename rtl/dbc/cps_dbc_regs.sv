@@ -51,6 +51,10 @@ module cps_dbc_regs
     input logic seq_busy_i,
     input logic ring_writes_pending_i,
 
+    // Failed event entry and MSI writes, per event queue
+    input logic [NumEqs-1:0] eq_err_i,
+    input logic [NumEqs-1:0] msi_err_i,
+
     // Configuration
     output cfg_t                              dbc_cfg_o,
     output logic [PkeyEntries-1:0][PkeyW-1:0] dbc_pkey_table_o,
@@ -64,6 +68,8 @@ module cps_dbc_regs
   localparam logic [PkeyW-1:0] DefaultPkey = 16'hffff;
   localparam int unsigned EqEnableBit = 8;
   localparam int unsigned MsiEnableBit = 9;
+  localparam int unsigned EqErrBit = 10;
+  localparam int unsigned MsiErrBit = 11;
 
   // Event queue window: a group of words per queue, the last word of each unmapped
   localparam int unsigned EqWordW = $clog2(RegEqStride) - 2;
@@ -78,8 +84,7 @@ module cps_dbc_regs
 
   typedef logic [WordW-1:0] word_addr_t;
 
-  // Byte lanes within a word play no part in decoding
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // byte lanes within a word play no part in decoding
   function automatic word_addr_t word_of(logic [LiteAddrW-1:0] byte_addr);
     return byte_addr[LiteAddrW-1:2];
   endfunction
@@ -117,8 +122,7 @@ module cps_dbc_regs
     return hit;
   endfunction
 
-  // Event queue registers; byte lanes play no part here either
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // byte lanes play no part in the event queue decode
   function automatic logic eq_register(logic [LiteAddrW-1:0] byte_addr);
     return (byte_addr[LiteAddrW-1:EqWindowLow] == RegEqBaseLo[LiteAddrW-1:EqWindowLow]) &&
         (32'(byte_addr[EqWindowLow-1-:EqnW]) < NumEqs) && (byte_addr[EqWindowLow-EqnW-1:2] != '1);
@@ -291,8 +295,7 @@ module cps_dbc_regs
   // Event queues and their MSIs
   logic [   EqnW-1:0]       wr_eq_queue;
   logic [EqWordW-1:0]       wr_eq_word;
-  // Bits above a field's width are not implemented
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // bits above a field's width are not implemented
   logic [ NumEqs-1:0][31:0] eq_ctrl_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -301,8 +304,7 @@ module cps_dbc_regs
 
   for (genvar q = 0; q < NumEqs; q++) begin : g_eq
     logic wr_queue;
-    // Bits above a field's width are not implemented
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // bits above a field's width are not implemented
     logic [31:0] ctrl_value;
     logic [31:0] ci_value;
     /* verilator lint_on UNUSEDSIGNAL */
@@ -314,6 +316,8 @@ module cps_dbc_regs
       eq_ctrl_word[q][EqLogSizeW-1:0] = eq_log_size_q[q];
       eq_ctrl_word[q][EqEnableBit] = eq_enable_q[q];
       eq_ctrl_word[q][MsiEnableBit] = msi_enable_q[q];
+      eq_ctrl_word[q][EqErrBit] = eq_err_i[q];
+      eq_ctrl_word[q][MsiErrBit] = msi_err_i[q];
     end
 
     assign ctrl_value = apply_strobes(eq_ctrl_word[q], wr_data_i, wr_strb_i);
@@ -429,8 +433,8 @@ module cps_dbc_regs
   for (genvar i = 0; i < PkeyEntries; i++) begin : g_pkey
     localparam logic [PkeyW-1:0] ResetKey = (i == 0) ? DefaultPkey : '0;
     logic        wr_pkey_entry;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [31:0] pkey_value;  // P_Keys are 16 bits
+    /* verilator lint_off UNUSEDSIGNAL */  // P_Keys are 16 bits
+    logic [31:0] pkey_value;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign wr_pkey_entry = wr_take && wr_pkey && (wr_addr_i[5:2] == 4'(i));
