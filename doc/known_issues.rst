@@ -75,14 +75,6 @@ failing CI.
        behind it, only 7 of 8 inline SENDs of another QP are received within 15 µs. The ACK
        leaves after the READ's last response as it should. This fits the intake wait for an ACK
        owed behind a QP's responses that the deferred read ring row above describes.
-   * - ``rd_dup_atomic_behind_deferred``
-     - A QP whose fetch-and-add was answered before its three 64 KB READs were deferred behind a
-       full window gets a copy of that atomic, which must be answered again from the replay cache.
-       Only 4 of 8 inline SENDs of another QP are then received within 15 µs while B's link is
-       held. A copy of another QP's atomic that is still pending behind its deferred READs is
-       dropped (``DUP_DROPS`` = 1). An earlier version of the test that sent only copies of
-       pending atomics passed, so the answered duplicate is the one that holds the intake. This
-       is the duplicate atomic case of the deferred read ring row above.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its

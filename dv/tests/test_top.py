@@ -66,8 +66,6 @@ KNOWN.update({
     "eq_write_error": "the event unit has no EQ_ERR or MSI_ERR bit and drops no event of a queue whose entry write "
                       "failed",
     "ack_behind_dup_read": "an ACK owed behind a duplicate READ's held response stops the responder's intake",
-    "rd_dup_atomic_behind_deferred": "a duplicate atomic answered from the replay cache behind its QP's deferred "
-                                     "READs stops the responder's intake",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
