@@ -184,15 +184,34 @@ The builder takes jobs from four queues: ACK and NAK, retransmission, read respo
 ACKs go first, then retransmissions, then the other two round robin. A packet starts only when its
 whole payload has landed, and then streams at one beat per cycle, so there is never a gap inside a
 packet. The payload is realigned from its host address to its place after the headers, and the ICRC
-is computed on the way out and appended.
+is computed on the way out and appended. The scheduler offers a retransmission job to the builder
+in the cycle after it issues the payload read, and from that cycle until the retransmission starts
+no read response or request packet starts.
 
-A retransmission is the exception to the landing rule. It starts on the DMA's early flag for its
-ticket (``dma_txb_early``), which the DMA raises once the rest of the payload will arrive ahead of
-the link's 0.59 beats per cycle. The scheduler offers a retransmission job to the builder in the
-cycle after it issues the payload read, and from that cycle until the retransmission starts no read
-response or request packet starts. Until the DMA
-provides the early flags, the engine drives ``dma_txb_early`` from the landed flags, and a
-retransmission waits for its whole payload like any other packet.
+Only the final beat of a packet has to wait for the ICRC, which comes 6 cycles after the last beat
+enters the ICRC engine. The beat engine writes each beat into the link FIFO as it feeds the ICRC
+engine, and the link stage lets a packet onto the link once 7 of its beats are built (``StartLag``,
+one more than the ICRC latency), or once its ICRC is known if it is shorter. The rule that keeps the
+packet gap-free is that every beat up to the last is either in the FIFO or sure to arrive in time
+when the link starts it. We get this from the landing rule: once the payload has landed, the landing
+buffer streams it at one beat per cycle from its first beat on, and the header never fills more than
+the first two beats, so the only idle payload cycles come before the packet's second beat. From the
+seventh beat on the engine gives one beat per cycle unless the FIFO is full, so the FIFO never runs
+dry and the last beat finds its ICRC. The FIFO holds 8 beats, one more than the lag, so the engine
+does not wait in the cycle the link starts. A slow host only delays the landed flag, and with it the
+start of the whole packet.
+
+Within this rule the earliest safe start of a retransmission is the cycle its whole payload has
+landed, because a beat that has not landed may take any time to come. Before this design a
+retransmission started on the DMA's early flag, after about half of a 4 KB payload's 64 beats had
+landed, and a host that paused between bursts left a gap in the packet. It now waits for the landed
+flag like every other packet. At a host that returns one beat per cycle this costs a 4 KB
+retransmission about 30 cycles: 32 more beats must land, and the start lag is 3 beats shorter. The
+engine could win back most of that by building the packet into the FIFO on the early flag and
+holding only the link start until the landed flag, but the landed flag of a ticket that is being
+walked is set for only a few cycles before the walk ends, so the builder would have to watch it from
+the pick on. This is not built. The DMA still provides the early flags (``dma_txb_early``), and
+nothing reads them.
 
 A UC or UD send completes in the builder. Its last packet's job carries the completion, and the
 beat engine passes it on when it emits the packet's last beat, so the payload has been read in full
@@ -220,7 +239,7 @@ that a job is picked is checked against the queue heads as the job goes to the h
 that has reached the header stage is sent.
 
 The producers hand over the whole ``tx_job_t`` (854 bits), but the queues keep a compact job
-(``txb_job_t``, 533 bits). An opcode allows only one combination of extension headers (RETH with or
+(``txb_job_t``, 611 bits). An opcode allows only one combination of extension headers (RETH with or
 without ImmDt, DETH with or without ImmDt, ImmDt or IETH alone, AETH with or without the atomic
 original, or the AtomicETH), so they are laid out in wire order as the job is queued, in one 28-byte
 field, and the header stage takes their length from the opcode. The read-response queue keeps only
@@ -1367,7 +1386,8 @@ the builder takes the ticket. For a 4 KB payload in one burst that is after the 
 host goes on returning the beats at one every two cycles or faster, the rest lands ahead of a
 stream of one beat per cycle, so the packet has no gap. The landing buffer never reads a beat, or
 the link to the next slot, before it has landed, so a slower host stalls the stream rather than
-corrupting it. The builder uses the early bit only for retransmissions.
+corrupting it. The builder no longer reads the early bit, because a packet it started early could
+pause on the link behind a slow host (see Transmit).
 
 Writes go through one realigning path, one request at a time. Plain writes (placement, context
 write-backs, ring appends and key-table writes) take an entry of a 32-entry ring when accepted and

@@ -241,10 +241,6 @@ Weaknesses found by review, by tests and by reading the design
        timer wheel at the default build. The 33-bit wake ticks of the entries and the wake list
        add 1,360 bits, and the five-bit WQE list counters 320, all counted from the RTL, not from
        a synthesis report.
-   * - Early start assumes a steady host
-     - A ticket's early bit promises a stream without a gap only if the host returns the rest of
-       the payload at one beat every two cycles or faster. A slower host stalls the stream inside
-       the packet. The data stays correct.
    * - Fenced writes are one half line
      - A CQE, event entry or MSI write must fit in one aligned 32 B half line, which all of them do
        today. The park keeps one half line per write, and a checker assertion guards the rule.
@@ -426,6 +422,3 @@ Weaknesses found by review, by tests and by reading the design
    * - Uncut READs behind answers
      - A duplicate READ does not cut a READ with an answer of its QP behind it, so the old
        responses reach the requester after its restart and cost a second rewind. Review row C7.
-   * - Early start and other reads between bursts
-     - A host that returns another client's read between the two bursts of a retransmission's
-       payload makes the link stream pause inside the packet. Review row C8.

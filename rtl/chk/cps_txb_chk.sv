@@ -44,7 +44,11 @@ module cps_txb_chk
     input logic crc_last_fed,
     input logic pay_fire,
     input logic pay_last,
-    input logic pay_expect_last
+    input logic pay_expect_last,
+    input logic pick_valid,
+    input logic pick_ready,
+    input logic pick_payload,
+    input logic pick_landed
 );
 
   default clocking cb @(posedge clk);
@@ -110,6 +114,10 @@ module cps_txb_chk
   assert property (sch_txb_req_valid_i && sch_txb_req_job_i.pay_len != '0
       |-> sch_txb_req_job_i.pay_src == PaySrcLanding);
 
+  // A job with payload starts only once the payload has landed
+  payload_landed_at_pick :
+  assert property (pick_valid && pick_ready && pick_payload |-> pick_landed);
+
   // The read-response queue keeps the AETH and atomic original only
   rd_ext_fits :
   assert property (rdr_txb_rd_valid_i |-> 32'(ext_bytes(
@@ -166,5 +174,9 @@ bind cps_txb cps_txb_chk u_txb_chk (
     .crc_last_fed            (u_out.crc_valid_i && u_out.crc_last_i),
     .pay_fire                (u_fmt.pay_valid_i && u_fmt.pay_ready_o),
     .pay_last                (u_fmt.pay_i.last),
-    .pay_expect_last         (u_fmt.dma_taken_q == u_fmt.pkt.dma_beats - 1'b1)
+    .pay_expect_last         (u_fmt.dma_taken_q == u_fmt.pkt.dma_beats - 1'b1),
+    .pick_valid              (u_sel.job_valid_o),
+    .pick_ready              (u_sel.job_ready_i),
+    .pick_payload            (u_sel.job_o.payload),
+    .pick_landed             (dma_txb_landed_i[u_sel.job_o.pay_ticket])
 );

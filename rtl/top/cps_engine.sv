@@ -236,7 +236,6 @@ module cps_engine
   logic [DmaCookieW-1:0] dma_rsp_wr_done_cookie;
   logic [PayTicketW-1:0] dma_sch_pay_ticket;
   logic [PayTickets-1:0] dma_txb_landed;
-  logic [PayTickets-1:0] dma_txb_early;
   dma_pay_beat_t dma_txb_pay_beat;
   logic [1:0][NumCounters-1:0] dma_cnt_inc;
 
@@ -890,7 +889,6 @@ module cps_engine
       .dbc_pkey_table_i(dbc_pkey_table),
       .dbc_gid_table_i(dbc_gid_table),
       .dma_txb_landed_i(dma_txb_landed),
-      .dma_txb_early_i(dma_txb_early),
       .txb_dma_pay_rd_valid_o(txb_dma_pay_rd_valid),
       .txb_dma_pay_rd_ready_i(txb_dma_pay_rd_ready),
       .txb_dma_pay_rd_o(txb_dma_pay_rd),
@@ -1202,7 +1200,10 @@ module cps_engine
       .rdr_dma_pay_req_i(rdr_dma_pay_req),
       .dma_rdr_pay_ticket_o(dma_rdr_pay_ticket),
       .dma_txb_landed_o(dma_txb_landed),
-      .dma_txb_early_o(dma_txb_early),
+      // The builder starts every packet on its landed flag
+      /* verilator lint_off PINCONNECTEMPTY */
+      .dma_txb_early_o(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .txb_dma_pay_rd_valid_i(txb_dma_pay_rd_valid),
       .txb_dma_pay_rd_ready_o(txb_dma_pay_rd_ready),
       .txb_dma_pay_rd_i(txb_dma_pay_rd),

@@ -43,7 +43,6 @@ module cps_txb
 
     // Payload
     input  logic          [PayTickets-1:0] dma_txb_landed_i,
-    input  logic          [PayTickets-1:0] dma_txb_early_i,
     output logic                           txb_dma_pay_rd_valid_o,
     input  logic                           txb_dma_pay_rd_ready_i,
     output dma_pay_rd_t                    txb_dma_pay_rd_o,
@@ -206,7 +205,6 @@ module cps_txb
       .note_valid_i    (note_valid),
       .note_i          (note),
       .dma_txb_landed_i(dma_txb_landed_i),
-      .dma_txb_early_i (dma_txb_early_i),
       .job_valid_o     (job_valid),
       .job_ready_i     (job_ready),
       .job_o           (job),

@@ -13,11 +13,12 @@ package cps_txb_pkg;
 
 
   // A packet starts on the link once this many of its beats are built, or
-  // once its ICRC is known if it is shorter, so the ICRC is always ready
-  // before the beat that carries it. The margin over Crc512Latency + 1
-  // absorbs a few idle payload cycles.
-  localparam int unsigned StartLag = Crc512Latency + 4;
-  localparam int unsigned LinkFifoDepth = 12;
+  // once its ICRC is known if it is shorter. Its payload has landed by then,
+  // so the beats behind come at one per cycle and the lag covers the ICRC
+  // alone. The FIFO holds one beat more, so the engine never waits in the
+  // cycle the link starts.
+  localparam int unsigned StartLag = Crc512Latency + 1;
+  localparam int unsigned LinkFifoDepth = StartLag + 1;
 
   localparam int unsigned HdrMaxBytes = 88;
   localparam int unsigned HdrW = 8 * HdrMaxBytes;

@@ -1,9 +1,7 @@
 // Job arbitration: ACK first, then retransmission, then read response and
 // request round robin. A job with payload waits for its landed bit, and
 // while a retransmission is queued no read response or request may start.
-// A retransmission starts on its early bit instead, which the DMA sets once
-// the rest of its payload will arrive ahead of the link. The pick goes
-// straight into the header stage's job register.
+// The pick goes straight into the header stage's job register.
 module cps_txb_sel
   import cps_pkg::*;
   import cps_txb_pkg::*;
@@ -36,7 +34,6 @@ module cps_txb_sel
     input epoch_note_t [1:0] note_i,
 
     input logic [PayTickets-1:0] dma_txb_landed_i,
-    input logic [PayTickets-1:0] dma_txb_early_i,
 
     output logic     job_valid_o,
     input  logic     job_ready_i,
@@ -62,7 +59,7 @@ module cps_txb_sel
   logic retx_hold;
 
   assign retx_hold = retx_valid_i | retx_incoming_i;
-  assign retx_ok = retx_valid_i && can_start(retx_job_i, dma_txb_early_i);
+  assign retx_ok = retx_valid_i && can_start(retx_job_i, dma_txb_landed_i);
   assign rd_ok = rd_valid_i && !retx_hold && can_start(rd_job_i, dma_txb_landed_i);
   assign req_ok = req_valid_i && !retx_hold && can_start(req_job_i, dma_txb_landed_i);
 

@@ -252,7 +252,6 @@ module pkt_tb
       .dbc_pkey_table_i        (pkey_rows),
       .dbc_gid_table_i         (gid_rows),
       .dma_txb_landed_i        (landed),
-      .dma_txb_early_i         (landed),
       .txb_dma_pay_rd_valid_o  (pay_rd_valid),
       .txb_dma_pay_rd_ready_i  (pay_rd_ready),
       .txb_dma_pay_rd_o        (pay_rd),
