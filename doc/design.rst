@@ -247,31 +247,54 @@ the first 12 bytes of that field, which hold an AETH and an atomic original. The
 register of its own, and its pick is loaded straight into the header stage's job register, which
 takes one job every two cycles. The beat engine reads the built header in place from the header
 stage's packet register and releases it with the packet's last beat, so the next header is loaded
-in that cycle and a two-beat packet leaves every two cycles. The builder's registers, counted by
-``make synth-txb``, are listed below.
+in that cycle and a two-beat packet leaves every two cycles.
+
+Every job of the ACK queue is an RC Acknowledge with SE and AckReq clear, so an entry keeps only the
+QPN, epoch, path, P_Key index, destination QP, PSN and AETH (304 bits), and the opcode is put back
+as the entry leaves. The path (196 bits) is the larger part, and it stays in each entry. The
+builder reads no context, and the path comes with each ACK from the responder's address handle
+read. A shared table of paths indexed by a few bits would keep the queue exact only with a slot for
+every entry, because eight queued ACKs may belong to eight QPs, and a smaller table would drop ACKs
+that the queue takes today. Keeping the path by reference would need another read of the address
+handle as the ACK leaves, which the builder has no port for.
+
+The builder's registers, counted by ``make synth-txb`` before and after the link FIFO and the ACK
+queue entries were cut, are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 50 25 25
 
    * - Part
-     - Flip-flops
+     - Before
+     - After
    * - Request queue (4 jobs)
-     - 2,132
+     - 2,444
+     - 2,444
    * - Retransmission queue (2 jobs)
-     - 1,066
+     - 1,222
+     - 1,222
    * - Read-response queue (2 jobs)
-     - 810
+     - 966
+     - 966
    * - Header stage job register
-     - 509
+     - 611
+     - 611
    * - ACK queue (8 entries)
      - 2,512
+     - 2,432
    * - Built header and lengths
-     - 721
-   * - Link beat FIFO (12 beats)
+     - 849
+     - 849
+   * - Link beat FIFO (12 beats before, 8 after)
      - 6,312
+     - 4,208
+   * - ICRC results (one per FIFO beat)
+     - 384
+     - 256
    * - Whole builder
-     - 18,147
+     - 19,359
+     - 17,043
 
 Go-back-N in the scheduler
 --------------------------

@@ -310,12 +310,12 @@ Weaknesses found by review, by tests and by reading the design
        builder is back, and no further UC or UD last packet is handed over meanwhile, so such
        traffic on all QPs pauses for up to a few packet times.
    * - Transmit job queues in flops
-     - The builder queues compact jobs, 533 bits before the UC and UD send completions and 78 bits
-       more now that such a completion rides on its last packet's job. It had 18,147 flip-flops in
-       ``make synth-txb`` at 533 bits (22,838 with whole jobs) and was not measured again. A third
-       of them are the 12-beat link FIFO that covers the ICRC latency, and the eight ACK queue
-       entries keep the whole path of each ACK. The scheduler's two-job output buffer still holds
-       ``tx_job_t``.
+     - The builder queues compact jobs of 611 bits. In ``make synth-txb`` it has 17,043
+       flip-flops, against 19,359 before the link FIFO went from 12 beats to 8 and the ACK queue
+       entries lost their fixed opcode, SE and AckReq. The eight ACK queue entries still keep the
+       whole 196-bit path of each ACK, because the builder reads no context and a shared path table
+       would have to be as deep as the queue to drop no more ACKs than today. The scheduler's
+       two-job output buffer still holds ``tx_job_t``.
    * - Invalidation drain reaches other keys
      - An invalidation waits for the responder, the atomic unit and requester completion to use or
        drop every translation they hold at acceptance, whatever their keys, because they do not

@@ -13,6 +13,8 @@ module cps_txb_chk
 
     // Only the payload fields and the opcode are checked
     /* verilator lint_off UNUSEDSIGNAL */
+    input logic    rsp_txb_ack_valid_i,
+    input tx_job_t rsp_txb_ack_job_i,
     input logic    sch_txb_retx_valid_i,
     input tx_job_t sch_txb_retx_job_i,
     input logic    rdr_txb_rd_valid_i,
@@ -114,6 +116,12 @@ module cps_txb_chk
   assert property (sch_txb_req_valid_i && sch_txb_req_job_i.pay_len != '0
       |-> sch_txb_req_job_i.pay_src == PaySrcLanding);
 
+  // The ACK queue keeps neither the opcode nor SE and AckReq
+  ack_job_is_plain :
+  assert property (rsp_txb_ack_valid_i
+      |-> rsp_txb_ack_job_i.opcode == {TransRc, OpAcknowledge} && !rsp_txb_ack_job_i.se
+      && !rsp_txb_ack_job_i.ack_req);
+
   // A job with payload starts only once the payload has landed
   payload_landed_at_pick :
   assert property (pick_valid && pick_ready && pick_payload |-> pick_landed);
@@ -148,6 +156,8 @@ bind cps_txb cps_txb_chk u_txb_chk (
     .sch_txb_retx_ready_o    (sch_txb_retx_ready_o),
     .rdr_txb_rd_ready_o      (rdr_txb_rd_ready_o),
     .sch_txb_req_ready_o     (sch_txb_req_ready_o),
+    .rsp_txb_ack_valid_i     (rsp_txb_ack_valid_i),
+    .rsp_txb_ack_job_i       (rsp_txb_ack_job_i),
     .sch_txb_retx_valid_i    (sch_txb_retx_valid_i),
     .sch_txb_retx_job_i      (sch_txb_retx_job_i),
     .rdr_txb_rd_valid_i      (rdr_txb_rd_valid_i),

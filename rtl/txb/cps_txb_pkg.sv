@@ -53,16 +53,14 @@ package cps_txb_pkg;
     logic [ExtW-1:0]       ext;
   } txb_job_t;
 
-  // ACK queue entry: a job without extension fields other than the AETH
+  // ACK queue entry. Every job of the queue is an RC Acknowledge with SE and
+  // AckReq clear, so only the fields that vary are kept.
   typedef struct packed {
     logic [QpnW-1:0]     qpn;
     logic [EpochW-1:0]   epoch;
     tx_path_t            path;
-    ib_opcode_t          opcode;
-    logic                se;
     logic [PkeyIdxW-1:0] pkey_index;
     logic [WireQpnW-1:0] dest_qp;
-    logic                ack_req;
     logic [PsnW-1:0]     psn;
     aeth_t               aeth;
   } ack_entry_t;
@@ -205,11 +203,8 @@ package cps_txb_pkg;
     entry.qpn        = job.qpn;
     entry.epoch      = job.epoch;
     entry.path       = job_path(job);
-    entry.opcode     = job.opcode;
-    entry.se         = job.se;
     entry.pkey_index = job.pkey_index;
     entry.dest_qp    = job.dest_qp;
-    entry.ack_req    = job.ack_req;
     entry.psn        = job.psn;
     entry.aeth       = job.aeth;
     return entry;
@@ -221,11 +216,9 @@ package cps_txb_pkg;
     job.qpn                      = entry.qpn;
     job.epoch                    = entry.epoch;
     job.path                     = entry.path;
-    job.opcode                   = entry.opcode;
-    job.se                       = entry.se;
+    job.opcode                   = {TransRc, OpAcknowledge};
     job.pkey_index               = entry.pkey_index;
     job.dest_qp                  = entry.dest_qp;
-    job.ack_req                  = entry.ack_req;
     job.psn                      = entry.psn;
     job.ext[ExtW-1-:8*AethBytes] = entry.aeth;
     return job;

@@ -435,7 +435,10 @@ def random_job(rng, psn, opcode=None, pay_len=None, grh=None):
         job.pay_offset = rng.randrange(64)
         job.landing = bool(job.payload) or rng.random() < 0.3
     if opcode & 0x1F == 0x11 and ib_ref.transport(opcode) == 0:
+        # The responder sends ACKs with SE and AckReq clear
         job.queue = "ack"
+        job.se = 0
+        job.ack_req = 0
     elif ib_ref.is_response(opcode):
         job.queue = "rd"
     else:
