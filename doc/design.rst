@@ -1315,8 +1315,18 @@ frames. The set is the line number XOR the key index. Tags (key index, key gener
 number), valid and pending bits are flops. The tag compare runs at the end of the third pipeline
 stage, and the hit way addresses one frame RAM of ``XLATE_ENTRIES / 8`` words by 416 bits, which
 holds every way of every set. The RAM read of the hit way is the only RAM access of a lookup, and
-installs of fills use the same port, which the pipeline never offers to both in one cycle. At the
-default this is one 64-word RAM, two 64 x 256 macros (32 Kbit), and 5,184 bits of tag flops.
+installs of fills use the same port, which the pipeline never offers to both in one cycle.
+
+A stored tag leaves out the low ``log2(sets)`` bits of the line number. Within one set, every line
+of a key has the same low bits (the set XOR the key index's low bits), so the rest of the tag tells
+the lines apart, and the checker asserts that every read and allocation set follows from its tag. At
+the default this is one 64-word RAM, two 64 x 256 macros (32 Kbit), and 4,928 bits of tag flops (77
+a way, 5,184 when the whole tag was kept). The unit has 14,987 registers in ``make synth-mtt``, 256
+fewer than before. The larger remaining arrays are the registers of the five lookup ports (2,756),
+the key cache's fields and indices (1,248 and 768) and the fill data FIFO (942). The tag's 24-bit
+key index could become the key cache slot (5 bits), saving 1,216 bits at the default, but only if a
+slot's lines were dropped whenever the slot is given to another key, which the cache does not do
+today.
 
 Invalidation
 ~~~~~~~~~~~~

@@ -146,7 +146,11 @@ Targets
        134.2 Kbit of the version before, the 33-bit timer ticks and wake ticks, the queue of send
        CQEs after the unlock, the responder's atomic operand slots and invalidation queue and the
        owed duplicate READs added to it. Queuing compact jobs took the builder from 22,838 to
-       18,147 flops earlier (``make synth-txb``). This target has had two attempts and stays open.
+       18,147 flops earlier (``make synth-txb``). The shorter link FIFO and ACK queue entries then
+       took the builder's registers from 19,359 to 17,043, and the shorter translation tags took
+       translation's from 15,243 to 14,987 (``make synth-txb`` and ``make synth-mtt``). The
+       engine's figure was not measured again with ``make synth``. This target has had three
+       attempts and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)

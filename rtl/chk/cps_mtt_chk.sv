@@ -54,7 +54,11 @@ module cps_mtt_chk
     // Lookups started while an invalidation looks for its slot
     input logic               hold,
     input logic               lookup_start,
-    input logic [KeyIdxW-1:0] lookup_start_idx
+    input logic [KeyIdxW-1:0] lookup_start_idx,
+
+    // Translation cache sets against the line and key of their tags
+    input logic xlate_rd_set_ok,
+    input logic xlate_alloc_set_ok
 );
 
   default clocking @(posedge clk);
@@ -241,6 +245,14 @@ module cps_mtt_chk
   cover_fence_wait :
   cover property (fence_valid && !fence_ready);
 
+  // The cache keeps no line bits under the set, so every set must follow
+  // from the line and key of its tag
+  xlate_read_set_follows_tag :
+  assert property (xlate_rd_set_ok);
+
+  xlate_alloc_set_follows_tag :
+  assert property (xlate_alloc_set_ok);
+
 endmodule
 
 bind cps_mtt cps_mtt_chk u_mtt_chk (
@@ -297,5 +309,9 @@ bind cps_mtt cps_mtt_chk u_mtt_chk (
     }),
     .hold(inv_hold),
     .lookup_start(u_pipe.take_port),
-    .lookup_start_idx     (u_pipe.port_pick_req[u_pipe.port_pick].key[cps_pkg::KeyW-1:cps_pkg::KeyW-cps_pkg::KeyIdxW])
+    .lookup_start_idx     (u_pipe.port_pick_req[u_pipe.port_pick].key[cps_pkg::KeyW-1:cps_pkg::KeyW-cps_pkg::KeyIdxW]),
+    .xlate_rd_set_ok(!xlate_rd_en ||
+        xlate_rd_set == (SetW'(xlate_rd_tag.line) ^ SetW'(xlate_rd_tag.key_idx))),
+    .xlate_alloc_set_ok(!xlate_alloc_valid ||
+        xlate_alloc_set == (SetW'(xlate_alloc_tag.line) ^ SetW'(xlate_alloc_tag.key_idx)))
 );

@@ -1,9 +1,11 @@
 // Translation cache: page frames in lines of eight, four ways per set.
 // Tags, valid and pending flags are flops and are compared in the cycle of
 // the read, so the frame RAM holds all four ways of every set as one word per
-// way and reads only the way that hit. A miss allocates a way and a pending
-// fill; an invalidation of the key poisons its pending fills, whose data is
-// then dropped, and the new generation keeps old lines from ever hitting.
+// way and reads only the way that hit. A line's set is its low bits XOR its
+// key's, so a stored tag leaves those line bits out. A miss allocates a way
+// and a pending fill; an invalidation of the key poisons its pending fills,
+// whose data is then dropped, and the new generation keeps old lines from
+// ever hitting.
 module cps_mtt_xlate
   import cps_pkg::*;
   import cps_mtt_int_pkg::*;
@@ -18,7 +20,9 @@ module cps_mtt_xlate
     // Tag compare and frame read
     input logic                  rd_en_i,
     input logic       [SetW-1:0] rd_set_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // line bits under the set follow from the set
     input xlate_tag_t            rd_tag_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Result, the cycle after the read
     input  xlate_tag_t    cmp_tag_i,
@@ -50,6 +54,8 @@ module cps_mtt_xlate
 
   localparam int unsigned Entries = Sets * Ways;
   localparam int unsigned EntryW = SetW + WayW;
+  localparam int unsigned TagW = $bits(xlate_tag_t);
+  localparam int unsigned StoredTagW = TagW - SetW;
 
   typedef struct packed {
     xlate_tag_t      tag;
@@ -58,36 +64,36 @@ module cps_mtt_xlate
     logic            poisoned;
   } fill_t;
 
-  xlate_tag_t [   Sets-1:0][Ways-1:0] tag_q;
-  logic       [   Sets-1:0][Ways-1:0] valid_q;
-  logic       [   Sets-1:0][Ways-1:0] pending_q;
-  logic       [   Sets-1:0][Ways-1:0] failed_q;
-  logic       [   Sets-1:0][WayW-1:0] victim_ptr_q;
-  fill_t      [PtFills-1:0]           fill_q;
-  logic       [PtFills-1:0]           fill_valid_q;
+  logic  [   Sets-1:0][Ways-1:0][StoredTagW-1:0] tag_q;
+  logic  [   Sets-1:0][Ways-1:0]                 valid_q;
+  logic  [   Sets-1:0][Ways-1:0]                 pending_q;
+  logic  [   Sets-1:0][Ways-1:0]                 failed_q;
+  logic  [   Sets-1:0][WayW-1:0]                 victim_ptr_q;
+  fill_t [PtFills-1:0]                           fill_q;
+  logic  [PtFills-1:0]                           fill_valid_q;
 
-  logic       [   Ways-1:0]           rd_way_hit;
-  logic                               rd_hit;
-  logic       [   WayW-1:0]           rd_way;
-  logic                               hit_q;
-  logic                               failed_hit_q;
-  logic                               rd_failed;
-  logic       [   Ways-1:0]           rd_failed_way;
-  logic       [PtFills-1:0]           fill_match;
-  logic                               fill_free_any;
-  logic       [PtFillW-1:0]           fill_free;
-  logic                               victim_any;
-  logic       [   WayW-1:0]           victim_way;
-  logic                               alloc;
-  logic       [   SetW-1:0]           install_set;
-  logic       [   WayW-1:0]           install_way;
-  logic                               install_poisoned;
-  logic       [ EntryW-1:0]           ram_addr;
+  logic  [   Ways-1:0]                           rd_way_hit;
+  logic                                          rd_hit;
+  logic  [   WayW-1:0]                           rd_way;
+  logic                                          hit_q;
+  logic                                          failed_hit_q;
+  logic                                          rd_failed;
+  logic  [   Ways-1:0]                           rd_failed_way;
+  logic  [PtFills-1:0]                           fill_match;
+  logic                                          fill_free_any;
+  logic  [PtFillW-1:0]                           fill_free;
+  logic                                          victim_any;
+  logic  [   WayW-1:0]                           victim_way;
+  logic                                          alloc;
+  logic  [   SetW-1:0]                           install_set;
+  logic  [   WayW-1:0]                           install_way;
+  logic                                          install_poisoned;
+  logic  [ EntryW-1:0]                           ram_addr;
 
   // Tag compare, one hit at most since a line is allocated only on a miss
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      rd_way_hit[way] = valid_q[rd_set_i][way] && (tag_q[rd_set_i][way] == rd_tag_i);
+      rd_way_hit[way] = valid_q[rd_set_i][way] && (tag_q[rd_set_i][way] == rd_tag_i[TagW-1:SetW]);
     end
   end
 
@@ -207,7 +213,7 @@ module cps_mtt_xlate
   // Tags are written at allocation and read only while valid
   always_ff @(posedge clk) begin
     if (alloc) begin
-      tag_q[alloc_set_i][victim_way] <= alloc_tag_i;
+      tag_q[alloc_set_i][victim_way] <= alloc_tag_i[TagW-1:SetW];
     end
   end
 
