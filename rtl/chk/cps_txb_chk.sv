@@ -11,8 +11,7 @@ module cps_txb_chk
     input logic rdr_txb_rd_ready_o,
     input logic sch_txb_req_ready_o,
 
-    // Only the payload fields and the opcode are checked
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the payload fields and the opcode are checked
     input logic    rsp_txb_ack_valid_i,
     input tx_job_t rsp_txb_ack_job_i,
     input logic    sch_txb_retx_valid_i,

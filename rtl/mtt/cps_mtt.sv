@@ -16,8 +16,7 @@ module cps_mtt
     input logic clk,
     input logic rst_n,
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the key table base is needed here
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the key table base is needed here
     input cfg_t dbc_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -86,8 +85,7 @@ module cps_mtt
     input  logic                          mtt_dma_rd_req_ready_i,
     output dma_rd_req_t                   mtt_dma_rd_req_o,
     input  logic                          dma_rd_rsp_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Every fill is one aligned line, so beat and ticket fields are idle
+    /* verilator lint_off UNUSEDSIGNAL */  // fills are aligned lines, beat and ticket fields idle
     input  dma_rd_rsp_t                   dma_rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                          mtt_dma_wr_req_valid_o,

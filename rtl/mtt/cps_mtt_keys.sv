@@ -41,8 +41,7 @@ module cps_mtt_keys
     // Fill install
     input logic                      install_valid_i,
     input logic       [KeySlotW-1:0] install_slot_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Reserved fields of the host entry are not kept
+    /* verilator lint_off UNUSEDSIGNAL */  // Reserved fields of the host entry are not kept
     input key_entry_t                install_entry_i,
     /* verilator lint_on UNUSEDSIGNAL */
 

@@ -137,8 +137,7 @@ module cps_mtt_pipe
   logic          [   LookupW-1:0]                s1_lookup_q;
   mtt_req_t                                      s1_req_q;
   logic                                          s1_phase2_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The fill kind was decoded at stage 0; the low bits name the slot or fill
+  /* verilator lint_off UNUSEDSIGNAL */  // fill kind decoded at stage 0, low bits name the slot
   logic          [DmaCookieW-1:0]                s1_cookie_q;
   logic                                          s1_failed_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -154,8 +153,7 @@ module cps_mtt_pipe
   op_e                                           s2_op_q;
   logic          [     PortW-1:0]                s2_port_q;
   logic          [   LookupW-1:0]                s2_lookup_q;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Rights are checked from need alone, so the remote flag is not used
+  /* verilator lint_off UNUSEDSIGNAL */  // Rights are checked from need alone, so the remote flag is not used
   mtt_req_t                                      s2_req_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                          s2_phase2_q;

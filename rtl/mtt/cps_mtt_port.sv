@@ -33,8 +33,7 @@ module cps_mtt_port
 
     // Stage 1 and stage 4 outcomes of this port's lookups
     input logic               s1_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // A one-lookup port uses only the low bit of a lookup number
+    /* verilator lint_off UNUSEDSIGNAL */  // A one-lookup port uses only the low bit of a lookup number
     input logic [LookupW-1:0] s1_lookup_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic               s1_retry_i,
@@ -42,7 +41,7 @@ module cps_mtt_port
     input logic               key_event_i,
 
     input  logic                     s4_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // only the low PtrW bits are read
     input  logic     [  LookupW-1:0] s4_lookup_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     s4_retry_i,
@@ -56,8 +55,7 @@ module cps_mtt_port
 
     // Invalidation
     input  logic               hold_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // A one-lookup port reports its take without counting from the hold
+    /* verilator lint_off UNUSEDSIGNAL */  // A one-lookup port reports its take without counting from the hold
     input  logic               hold_start_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [KeyIdxW-1:0] hold_idx_i,

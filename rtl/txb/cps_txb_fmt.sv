@@ -19,8 +19,7 @@ module cps_txb_fmt
 
     input  logic          pay_valid_i,
     output logic          pay_ready_o,
-    // The last flag is only checked, against the beat count
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // last flag only checked against the beat count
     input  dma_pay_beat_t pay_i,
     /* verilator lint_on UNUSEDSIGNAL */
 

@@ -9,8 +9,7 @@ module cps_txb_hdr
     input logic clk,
     input logic rst_n,
 
-    // Only the LID and LMC are used
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the LID and LMC are used
     input cfg_t                              dbc_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [PkeyEntries-1:0][PkeyW-1:0] dbc_pkey_table_i,
@@ -35,8 +34,7 @@ module cps_txb_hdr
 
   // Job register
   logic     busy_q;
-  // The owner fields are used only before the job is taken
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // owner fields used only before the take
   txb_job_t job_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     stale_q;

@@ -32,8 +32,7 @@ module cps_txb_jobq
   localparam int unsigned JobW = $bits(txb_job_t);
   localparam int unsigned EntryW = JobW - ExtW + ExtKeepW;
 
-  // The producer leaves the bits past ExtKeepW at zero
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // The producer leaves the bits past ExtKeepW at zero
   function automatic logic [EntryW-1:0] to_entry(txb_job_t job);
     /* verilator lint_on UNUSEDSIGNAL */
     return {job[JobW-1:ExtW], job.ext[ExtW-1-:ExtKeepW]};
@@ -102,8 +101,7 @@ module cps_txb_jobq
   for (genvar slot = 0; slot < Depth; slot++) begin : g_slot
     logic write_here;
     logic note_here;
-    // Only the owner fields are read here
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the owner fields are read here
     txb_job_t slot_job;
     /* verilator lint_on UNUSEDSIGNAL */
 

@@ -39,8 +39,7 @@ module cps_txb_out
   logic                                   head_valid;
   logic                                   head_pop;
   tx_beat_t                               head;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Levels, watched by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */  // Levels, watched by the checker only
   logic     [$clog2(LinkFifoDepth+1)-1:0] beat_count;
   logic     [$clog2(LinkFifoDepth+1)-1:0] crc_count;
   logic                                   short_room;
@@ -139,8 +138,7 @@ module cps_txb_out
   logic                             out_free;
   logic                             may_send;
   logic                             load;
-  // The bottom three bytes hold ICRC bytes that belong to the beat before
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // bottom bytes belong to the beat before
   logic [DataW+8*(IcrcBytes-1)-1:0] icrc_spread;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [                DataW-1:0] load_data;

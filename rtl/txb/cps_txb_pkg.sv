@@ -96,8 +96,7 @@ package cps_txb_pkg;
     logic              poison;
   } tx_beat_t;
 
-  // Each of these reads only its own fields of the job
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // Each of these reads only its own fields of the job
   function automatic tx_path_t job_path(tx_job_t job);
     tx_path_t path;
     path.dlid          = job.dlid;
@@ -195,8 +194,7 @@ package cps_txb_pkg;
     return result;
   endfunction
 
-  // An ACK job carries no fields beyond these
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // An ACK job carries no fields beyond these
   function automatic ack_entry_t job_to_ack(tx_job_t job);
     /* verilator lint_on UNUSEDSIGNAL */
     ack_entry_t entry;

@@ -41,8 +41,7 @@ module cps_txb_sel
     output logic     job_stale_o
 );
 
-  // Reads only the payload fields of the job
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // Reads only the payload fields of the job
   function automatic logic can_start(txb_job_t job, logic [PayTickets-1:0] landed);
     /* verilator lint_on UNUSEDSIGNAL */
     return !job.payload || landed[job.pay_ticket];
