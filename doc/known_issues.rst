@@ -245,6 +245,14 @@ Weaknesses found by review, by tests and by reading the design
        timer wheel at the default build. The 33-bit wake ticks of the entries and the wake list
        add 1,360 bits, and the five-bit WQE list counters 320, all counted from the RTL, not from
        a synthesis report.
+   * - Retransmission waits for its whole payload
+     - A retransmission, like every packet, starts only once its whole payload has landed, so the
+       link sees no gap however slowly the host returns it. Building the packet into the link FIFO
+       on the DMA's early flag and holding only the link start until the landed flag would save
+       about 10 cycles (the pick, the payload read and the start lag), but the builder would have to
+       watch a landed flag that a walked ticket shows for only a few cycles, and the idle payload
+       cycles just after it would need their own margin. This is not built, and the DMA's early
+       flags are unused.
    * - Fenced writes are one half line
      - A CQE, event entry or MSI write must fit in one aligned 32 B half line, which all of them do
        today. The park keeps one half line per write, and a checker assertion guards the rule.
