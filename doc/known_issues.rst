@@ -154,15 +154,19 @@ Targets
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
-     - 430 cycles from the NAK's last beat at the receive port to the retransmission's first
-       beat (1,005 before the scheduler's retransmission lane). In one run with the host model's
-       AR and R times printed (not kept in the repository), the payload read left 44 cycles after
-       the NAK, within the 64, and its first beat came back 333 cycles later. The packet's first
-       beat reached the link 52 cycles after that, and this return path sets the figure. A 4 KB
-       payload arrives at one beat per cycle and leaves at 0.59, so the builder's early start waits
-       for about 27 beats, and the builder and the link model add the rest. Meeting 397 would need
-       the path from the NAK to the read under about 12 cycles. The first version gave 1,005 cycles
-       and the retransmission lane 430. After these two attempts the target stays open.
+     - 459 cycles from the NAK's last beat at the receive port to the retransmission's first beat
+       (``perf_recovery`` alone, this version). It was 430 while a retransmission started on the
+       DMA's early flag, and 1,005 before the scheduler's retransmission lane. In one run of that
+       earlier version with the host model's AR and R times printed (not kept in the repository),
+       the payload read left 44 cycles after the NAK, within the 64, its first beat came back 333
+       cycles later, and the packet's first beat reached the link 52 cycles after that. A
+       retransmission now waits for its whole payload to land, so that a slow host can never leave a
+       gap inside the packet, and this return path grew by about 30 cycles. Under that rule a 4 KB
+       retransmission cannot start before its 64th beat lands, at least 63 cycles after the first,
+       so the target cannot be met for a 4 KB packet at a 1 µs host read whatever the path from the
+       NAK to the read. Meeting it would need a start before the payload has landed, which a host
+       that pauses can turn into a gap. The early build described under "Retransmission waits for
+       its whole payload" would give back about 10 cycles. The target stays open.
      - ``make perf`` (``perf_recovery``), ``make test`` (``nak_latency``, ``rewind_mid_message``)
    * - Recovery latency after a lost ACK (met)
      - one timer tick (4.095 µs) past the programmed timeout
