@@ -206,12 +206,13 @@ landed, because a beat that has not landed may take any time to come. Before thi
 retransmission started on the DMA's early flag, after about half of a 4 KB payload's 64 beats had
 landed, and a host that paused between bursts left a gap in the packet. It now waits for the landed
 flag like every other packet. At a host that returns one beat per cycle this costs a 4 KB
-retransmission about 30 cycles: 32 more beats must land, and the start lag is 3 beats shorter. The
-engine could win back most of that by building the packet into the FIFO on the early flag and
-holding only the link start until the landed flag, but the landed flag of a ticket that is being
-walked is set for only a few cycles before the walk ends, so the builder would have to watch it from
-the pick on. This is not built. The DMA still provides the early flags (``dma_txb_early``), and
-nothing reads them.
+retransmission about 30 cycles: 32 more beats must land, and the start lag is 3 beats shorter. In
+``perf_recovery`` the first beat of the retransmission now leaves 459 cycles after the NAK, against
+430 before. The builder could win back about 10 of them (the pick, the payload read and the start
+lag) by building the packet into the FIFO on the early flag and holding only the link start until
+the landed flag, but the landed flag of a ticket that is being walked is set for only a few cycles
+before the walk ends, so the builder would have to watch it from the pick on. This is not built. The
+DMA still provides the early flags (``dma_txb_early``), and nothing reads them.
 
 A UC or UD send completes in the builder. Its last packet's job carries the completion, and the
 beat engine passes it on when it emits the packet's last beat, so the payload has been read in full
