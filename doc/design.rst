@@ -193,15 +193,35 @@ The builder takes jobs from four queues: ACK and NAK, retransmission, read respo
 ACKs go first, then retransmissions, then the other two round robin. A packet starts only when its
 whole payload has landed, and then streams at one beat per cycle, so there is never a gap inside a
 packet. The payload is realigned from its host address to its place after the headers, and the ICRC
-is computed on the way out and appended.
+is computed on the way out and appended. The scheduler offers a retransmission job to the builder
+in the cycle after it issues the payload read, and from that cycle until the retransmission starts
+no read response or request packet starts.
 
-A retransmission is the exception to the landing rule. It starts on the DMA's early flag for its
-ticket (``dma_txb_early``), which the DMA raises once the rest of the payload will arrive ahead of
-the link's 0.59 beats per cycle. The scheduler offers a retransmission job to the builder in the
-cycle after it issues the payload read, and from that cycle until the retransmission starts no read
-response or request packet starts. Until the DMA
-provides the early flags, the engine drives ``dma_txb_early`` from the landed flags, and a
-retransmission waits for its whole payload like any other packet.
+Only the final beat of a packet has to wait for the ICRC, which comes 6 cycles after the last beat
+enters the ICRC engine. The beat engine writes each beat into the link FIFO as it feeds the ICRC
+engine, and the link stage lets a packet onto the link once 7 of its beats are built (``StartLag``,
+one more than the ICRC latency), or once its ICRC is known if it is shorter. The rule that keeps the
+packet gap-free is that every beat up to the last is either in the FIFO or sure to arrive in time
+when the link starts it. We get this from the landing rule: once the payload has landed, the landing
+buffer streams it at one beat per cycle from its first beat on, and the header never fills more than
+the first two beats, so the only idle payload cycles come before the packet's second beat. From the
+seventh beat on the engine gives one beat per cycle unless the FIFO is full, so the FIFO never runs
+dry and the last beat finds its ICRC. The FIFO holds 8 beats, one more than the lag, so the engine
+does not wait in the cycle the link starts. A slow host only delays the landed flag, and with it the
+start of the whole packet.
+
+Within this rule the earliest safe start of a retransmission is the cycle its whole payload has
+landed, because a beat that has not landed may take any time to come. Before this design a
+retransmission started on the DMA's early flag, after about half of a 4 KB payload's 64 beats had
+landed, and a host that paused between bursts left a gap in the packet. It now waits for the landed
+flag like every other packet. At a host that returns one beat per cycle this costs a 4 KB
+retransmission about 30 cycles: 32 more beats must land, and the start lag is 3 beats shorter. In
+``perf_recovery`` the first beat of the retransmission now leaves 459 cycles after the NAK, against
+430 before. The builder could win back about 10 of them (the pick, the payload read and the start
+lag) by building the packet into the FIFO on the early flag and holding only the link start until
+the landed flag, but the landed flag of a ticket that is being walked is set for only a few cycles
+before the walk ends, so the builder would have to watch it from the pick on. This is not built. The
+DMA still provides the early flags (``dma_txb_early``), and nothing reads them.
 
 A UC or UD send completes in the builder. Its last packet's job carries the completion, and the
 beat engine passes it on when it emits the packet's last beat, so the payload has been read in full
@@ -229,7 +249,7 @@ that a job is picked is checked against the queue heads as the job goes to the h
 that has reached the header stage is sent.
 
 The producers hand over the whole ``tx_job_t`` (854 bits), but the queues keep a compact job
-(``txb_job_t``, 533 bits). An opcode allows only one combination of extension headers (RETH with or
+(``txb_job_t``, 611 bits). An opcode allows only one combination of extension headers (RETH with or
 without ImmDt, DETH with or without ImmDt, ImmDt or IETH alone, AETH with or without the atomic
 original, or the AtomicETH), so they are laid out in wire order as the job is queued, in one 28-byte
 field, and the header stage takes their length from the opcode. The read-response queue keeps only
@@ -237,31 +257,54 @@ the first 12 bytes of that field, which hold an AETH and an atomic original. The
 register of its own, and its pick is loaded straight into the header stage's job register, which
 takes one job every two cycles. The beat engine reads the built header in place from the header
 stage's packet register and releases it with the packet's last beat, so the next header is loaded
-in that cycle and a two-beat packet leaves every two cycles. The builder's registers, counted by
-``make synth-txb``, are listed below.
+in that cycle and a two-beat packet leaves every two cycles.
+
+Every job of the ACK queue is an RC Acknowledge with SE and AckReq clear, so an entry keeps only the
+QPN, epoch, path, P_Key index, destination QP, PSN and AETH (304 bits), and the opcode is put back
+as the entry leaves. The path (196 bits) is the larger part, and it stays in each entry. The
+builder reads no context, and the path comes with each ACK from the responder's address handle
+read. A shared table of paths indexed by a few bits would keep the queue exact only with a slot for
+every entry, because eight queued ACKs may belong to eight QPs, and a smaller table would drop ACKs
+that the queue takes today. Keeping the path by reference would need another read of the address
+handle as the ACK leaves, which the builder has no port for.
+
+The builder's registers, counted by ``make synth-txb`` before and after the link FIFO and the ACK
+queue entries were cut, are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 50 25 25
 
    * - Part
-     - Flip-flops
+     - Before
+     - After
    * - Request queue (4 jobs)
-     - 2,132
+     - 2,444
+     - 2,444
    * - Retransmission queue (2 jobs)
-     - 1,066
+     - 1,222
+     - 1,222
    * - Read-response queue (2 jobs)
-     - 810
+     - 966
+     - 966
    * - Header stage job register
-     - 509
+     - 611
+     - 611
    * - ACK queue (8 entries)
      - 2,512
+     - 2,432
    * - Built header and lengths
-     - 721
-   * - Link beat FIFO (12 beats)
+     - 849
+     - 849
+   * - Link beat FIFO (12 beats before, 8 after)
      - 6,312
+     - 4,208
+   * - ICRC results (one per FIFO beat)
+     - 384
+     - 256
    * - Whole builder
-     - 18,147
+     - 19,359
+     - 17,043
 
 Go-back-N in the scheduler
 --------------------------
@@ -1421,8 +1464,18 @@ frames. The set is the line number XOR the key index. Tags (key index, key gener
 number), valid and pending bits are flops. The tag compare runs at the end of the third pipeline
 stage, and the hit way addresses one frame RAM of ``XLATE_ENTRIES / 8`` words by 416 bits, which
 holds every way of every set. The RAM read of the hit way is the only RAM access of a lookup, and
-installs of fills use the same port, which the pipeline never offers to both in one cycle. At the
-default this is one 64-word RAM, two 64 x 256 macros (32 Kbit), and 5,184 bits of tag flops.
+installs of fills use the same port, which the pipeline never offers to both in one cycle.
+
+A stored tag leaves out the low ``log2(sets)`` bits of the line number. Within one set, every line
+of a key has the same low bits (the set XOR the key index's low bits), so the rest of the tag tells
+the lines apart, and the checker asserts that every read and allocation set follows from its tag. At
+the default this is one 64-word RAM, two 64 x 256 macros (32 Kbit), and 4,928 bits of tag flops (77
+a way, 5,184 when the whole tag was kept). The unit has 14,987 registers in ``make synth-mtt``, 256
+fewer than before. The larger remaining arrays are the registers of the five lookup ports (2,756),
+the key cache's fields and indices (1,248 and 768) and the fill data FIFO (942). The tag's 24-bit
+key index could become the key cache slot (5 bits), saving 1,216 bits at the default, but only if a
+slot's lines were dropped whenever the slot is given to another key, which the cache does not do
+today.
 
 Invalidation
 ~~~~~~~~~~~~
@@ -1515,7 +1568,8 @@ the builder takes the ticket. For a 4 KB payload in one burst that is after the 
 host goes on returning the beats at one every two cycles or faster, the rest lands ahead of a
 stream of one beat per cycle, so the packet has no gap. The landing buffer never reads a beat, or
 the link to the next slot, before it has landed, so a slower host stalls the stream rather than
-corrupting it. The builder uses the early bit only for retransmissions.
+corrupting it. The builder no longer reads the early bit, because a packet it started early could
+pause on the link behind a slow host (see Transmit).
 
 Writes go through one realigning path, one request at a time. Plain writes (placement, context
 write-backs, ring appends and key-table writes) take an entry of a 32-entry ring when accepted and

@@ -143,21 +143,28 @@ Targets
        134.2 Kbit of the version before, the 33-bit timer ticks and wake ticks, the queue of send
        CQEs after the unlock, the responder's atomic operand slots and invalidation queue and the
        owed duplicate READs added to it. Queuing compact jobs took the builder from 22,838 to
-       18,147 flops earlier (``make synth-txb``). The receive CQE numbers and the side queue for
-       SENDs with Invalidate add about 0.66 Kbit to the responder by count of their flops (not
-       synthesized). This target has had two attempts and stays open.
+       18,147 flops earlier (``make synth-txb``). The shorter link FIFO and ACK queue entries then
+       took the builder's registers from 19,359 to 17,043, and the shorter translation tags took
+       translation's from 15,243 to 14,987 (``make synth-txb`` and ``make synth-mtt``). The
+       engine's figure was not measured again with ``make synth``. The receive CQE numbers and the
+       side queue for SENDs with Invalidate add about 0.66 Kbit to the responder by count of their
+       flops (not synthesized). This target has had three attempts and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
-     - 430 cycles from the NAK's last beat at the receive port to the retransmission's first
-       beat (1,005 before the scheduler's retransmission lane). In one run with the host model's
-       AR and R times printed (not kept in the repository), the payload read left 44 cycles after
-       the NAK, within the 64, and its first beat came back 333 cycles later. The packet's first
-       beat reached the link 52 cycles after that, and this return path sets the figure. A 4 KB
-       payload arrives at one beat per cycle and leaves at 0.59, so the builder's early start waits
-       for about 27 beats, and the builder and the link model add the rest. Meeting 397 would need
-       the path from the NAK to the read under about 12 cycles. The first version gave 1,005 cycles
-       and the retransmission lane 430. After these two attempts the target stays open.
+     - 459 cycles from the NAK's last beat at the receive port to the retransmission's first beat
+       (``perf_recovery`` alone, this version). It was 430 while a retransmission started on the
+       DMA's early flag, and 1,005 before the scheduler's retransmission lane. In one run of that
+       earlier version with the host model's AR and R times printed (not kept in the repository),
+       the payload read left 44 cycles after the NAK, within the 64, its first beat came back 333
+       cycles later, and the packet's first beat reached the link 52 cycles after that. A
+       retransmission now waits for its whole payload to land, so that a slow host can never leave a
+       gap inside the packet, and this return path grew by about 30 cycles. Under that rule a 4 KB
+       retransmission cannot start before its 64th beat lands, at least 63 cycles after the first,
+       so the target cannot be met for a 4 KB packet at a 1 µs host read whatever the path from the
+       NAK to the read. Meeting it would need a start before the payload has landed, which a host
+       that pauses can turn into a gap. The early build described under "Retransmission waits for
+       its whole payload" would give back about 10 cycles. The target stays open.
      - ``make perf`` (``perf_recovery``), ``make test`` (``nak_latency``, ``rewind_mid_message``)
    * - Recovery latency after a lost ACK (met)
      - one timer tick (4.095 µs) past the programmed timeout
@@ -263,10 +270,14 @@ Weaknesses found by review, by tests and by reading the design
        timer wheel at the default build. The 33-bit wake ticks of the entries and the wake list
        add 1,360 bits, and the five-bit WQE list counters 320, all counted from the RTL, not from
        a synthesis report.
-   * - Early start assumes a steady host
-     - A ticket's early bit promises a stream without a gap only if the host returns the rest of
-       the payload at one beat every two cycles or faster. A slower host stalls the stream inside
-       the packet. The data stays correct.
+   * - Retransmission waits for its whole payload
+     - A retransmission, like every packet, starts only once its whole payload has landed, so the
+       link sees no gap however slowly the host returns it. Building the packet into the link FIFO
+       on the DMA's early flag and holding only the link start until the landed flag would save
+       about 10 cycles (the pick, the payload read and the start lag), but the builder would have to
+       watch a landed flag that a walked ticket shows for only a few cycles, and the idle payload
+       cycles just after it would need their own margin. This is not built, and the DMA's early
+       flags are unused.
    * - Fenced writes are one half line
      - A CQE, event entry or MSI write must fit in one aligned 32 B half line, which all of them do
        today. The park keeps one half line per write, and a checker assertion guards the rule.
@@ -336,12 +347,12 @@ Weaknesses found by review, by tests and by reading the design
        builder is back, and no further UC or UD last packet is handed over meanwhile, so such
        traffic on all QPs pauses for up to a few packet times.
    * - Transmit job queues in flops
-     - The builder queues compact jobs, 533 bits before the UC and UD send completions and 78 bits
-       more now that such a completion rides on its last packet's job. It had 18,147 flip-flops in
-       ``make synth-txb`` at 533 bits (22,838 with whole jobs) and was not measured again. A third
-       of them are the 12-beat link FIFO that covers the ICRC latency, and the eight ACK queue
-       entries keep the whole path of each ACK. The scheduler's two-job output buffer still holds
-       ``tx_job_t``.
+     - The builder queues compact jobs of 611 bits. In ``make synth-txb`` it has 17,043
+       flip-flops, against 19,359 before the link FIFO went from 12 beats to 8 and the ACK queue
+       entries lost their fixed opcode, SE and AckReq. The eight ACK queue entries still keep the
+       whole 196-bit path of each ACK, because the builder reads no context and a shared path table
+       would have to be as deep as the queue to drop no more ACKs than today. The scheduler's
+       two-job output buffer still holds ``tx_job_t``.
    * - Invalidation drain reaches other keys
      - An invalidation waits for the responder, the atomic unit and requester completion to use or
        drop every translation they hold at acceptance, whatever their keys, because they do not
@@ -440,9 +451,6 @@ Weaknesses found by review, by tests and by reading the design
    * - Uncut READs behind answers
      - A duplicate READ does not cut a READ with an answer of its QP behind it, so the old
        responses reach the requester after its restart and cost a second rewind. Review row C7.
-   * - Early start and other reads between bursts
-     - A host that returns another client's read between the two bursts of a retransmission's
-       payload makes the link stream pause inside the packet. Review row C8.
    * - Receive CQEs set aside behind a slow invalidation
      - A CQE set aside behind a SEND with Invalidate keeps its CQE number, and numbers must not
        wrap before the DMA has looked them up, so once 64 later CQEs of other QPs have been pushed

@@ -11,8 +11,9 @@ module cps_txb_chk
     input logic rdr_txb_rd_ready_o,
     input logic sch_txb_req_ready_o,
 
-    // Only the payload fields and the opcode are checked
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the payload fields and the opcode are checked
+    input logic    rsp_txb_ack_valid_i,
+    input tx_job_t rsp_txb_ack_job_i,
     input logic    sch_txb_retx_valid_i,
     input tx_job_t sch_txb_retx_job_i,
     input logic    rdr_txb_rd_valid_i,
@@ -44,7 +45,11 @@ module cps_txb_chk
     input logic crc_last_fed,
     input logic pay_fire,
     input logic pay_last,
-    input logic pay_expect_last
+    input logic pay_expect_last,
+    input logic pick_valid,
+    input logic pick_ready,
+    input logic pick_payload,
+    input logic pick_landed
 );
 
   default clocking cb @(posedge clk);
@@ -110,6 +115,16 @@ module cps_txb_chk
   assert property (sch_txb_req_valid_i && sch_txb_req_job_i.pay_len != '0
       |-> sch_txb_req_job_i.pay_src == PaySrcLanding);
 
+  // The ACK queue keeps neither the opcode nor SE and AckReq
+  ack_job_is_plain :
+  assert property (rsp_txb_ack_valid_i
+      |-> rsp_txb_ack_job_i.opcode == {TransRc, OpAcknowledge} && !rsp_txb_ack_job_i.se
+      && !rsp_txb_ack_job_i.ack_req);
+
+  // A job with payload starts only once the payload has landed
+  payload_landed_at_pick :
+  assert property (pick_valid && pick_ready && pick_payload |-> pick_landed);
+
   // The read-response queue keeps the AETH and atomic original only
   rd_ext_fits :
   assert property (rdr_txb_rd_valid_i |-> 32'(ext_bytes(
@@ -140,6 +155,8 @@ bind cps_txb cps_txb_chk u_txb_chk (
     .sch_txb_retx_ready_o    (sch_txb_retx_ready_o),
     .rdr_txb_rd_ready_o      (rdr_txb_rd_ready_o),
     .sch_txb_req_ready_o     (sch_txb_req_ready_o),
+    .rsp_txb_ack_valid_i     (rsp_txb_ack_valid_i),
+    .rsp_txb_ack_job_i       (rsp_txb_ack_job_i),
     .sch_txb_retx_valid_i    (sch_txb_retx_valid_i),
     .sch_txb_retx_job_i      (sch_txb_retx_job_i),
     .rdr_txb_rd_valid_i      (rdr_txb_rd_valid_i),
@@ -166,5 +183,9 @@ bind cps_txb cps_txb_chk u_txb_chk (
     .crc_last_fed            (u_out.crc_valid_i && u_out.crc_last_i),
     .pay_fire                (u_fmt.pay_valid_i && u_fmt.pay_ready_o),
     .pay_last                (u_fmt.pay_i.last),
-    .pay_expect_last         (u_fmt.dma_taken_q == u_fmt.pkt.dma_beats - 1'b1)
+    .pay_expect_last         (u_fmt.dma_taken_q == u_fmt.pkt.dma_beats - 1'b1),
+    .pick_valid              (u_sel.job_valid_o),
+    .pick_ready              (u_sel.job_ready_i),
+    .pick_payload            (u_sel.job_o.payload),
+    .pick_landed             (dma_txb_landed_i[u_sel.job_o.pay_ticket])
 );

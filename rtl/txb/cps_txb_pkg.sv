@@ -13,11 +13,12 @@ package cps_txb_pkg;
 
 
   // A packet starts on the link once this many of its beats are built, or
-  // once its ICRC is known if it is shorter, so the ICRC is always ready
-  // before the beat that carries it. The margin over Crc512Latency + 1
-  // absorbs a few idle payload cycles.
-  localparam int unsigned StartLag = Crc512Latency + 4;
-  localparam int unsigned LinkFifoDepth = 12;
+  // once its ICRC is known if it is shorter. Its payload has landed by then,
+  // so the beats behind come at one per cycle and the lag covers the ICRC
+  // alone. The FIFO holds one beat more, so the engine never waits in the
+  // cycle the link starts.
+  localparam int unsigned StartLag = Crc512Latency + 1;
+  localparam int unsigned LinkFifoDepth = StartLag + 1;
 
   localparam int unsigned HdrMaxBytes = 88;
   localparam int unsigned HdrW = 8 * HdrMaxBytes;
@@ -52,16 +53,14 @@ package cps_txb_pkg;
     logic [ExtW-1:0]       ext;
   } txb_job_t;
 
-  // ACK queue entry: a job without extension fields other than the AETH
+  // ACK queue entry. Every job of the queue is an RC Acknowledge with SE and
+  // AckReq clear, so only the fields that vary are kept.
   typedef struct packed {
     logic [QpnW-1:0]     qpn;
     logic [EpochW-1:0]   epoch;
     tx_path_t            path;
-    ib_opcode_t          opcode;
-    logic                se;
     logic [PkeyIdxW-1:0] pkey_index;
     logic [WireQpnW-1:0] dest_qp;
-    logic                ack_req;
     logic [PsnW-1:0]     psn;
     aeth_t               aeth;
   } ack_entry_t;
@@ -97,8 +96,7 @@ package cps_txb_pkg;
     logic              poison;
   } tx_beat_t;
 
-  // Each of these reads only its own fields of the job
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // Each of these reads only its own fields of the job
   function automatic tx_path_t job_path(tx_job_t job);
     tx_path_t path;
     path.dlid          = job.dlid;
@@ -196,19 +194,15 @@ package cps_txb_pkg;
     return result;
   endfunction
 
-  // An ACK job carries no fields beyond these
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // An ACK job carries no fields beyond these
   function automatic ack_entry_t job_to_ack(tx_job_t job);
     /* verilator lint_on UNUSEDSIGNAL */
     ack_entry_t entry;
     entry.qpn        = job.qpn;
     entry.epoch      = job.epoch;
     entry.path       = job_path(job);
-    entry.opcode     = job.opcode;
-    entry.se         = job.se;
     entry.pkey_index = job.pkey_index;
     entry.dest_qp    = job.dest_qp;
-    entry.ack_req    = job.ack_req;
     entry.psn        = job.psn;
     entry.aeth       = job.aeth;
     return entry;
@@ -220,11 +214,9 @@ package cps_txb_pkg;
     job.qpn                      = entry.qpn;
     job.epoch                    = entry.epoch;
     job.path                     = entry.path;
-    job.opcode                   = entry.opcode;
-    job.se                       = entry.se;
+    job.opcode                   = {TransRc, OpAcknowledge};
     job.pkey_index               = entry.pkey_index;
     job.dest_qp                  = entry.dest_qp;
-    job.ack_req                  = entry.ack_req;
     job.psn                      = entry.psn;
     job.ext[ExtW-1-:8*AethBytes] = entry.aeth;
     return job;
