@@ -207,8 +207,8 @@ The changes that post send CQEs after the QP unlock, hand SEND with Invalidate t
 failed placement writes a CQE status, add four event queues, report host errors of the deferred
 ring, page tables and UC messages, owe a duplicate READ in its QP's header entry and start a
 retransmission early were reviewed from the requirements and the changed design and interface
-documents alone, after they were built. Rows C2, C4 and C5 are fixed in this version and C1 in
-part. The others are listed in the known issues.
+documents alone, after they were built. Rows C2, C3, C4, C5 and C8 are fixed in this version,
+and C1 and C7 in part. The others are listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -295,9 +295,10 @@ part. The others are listed in the known issues.
      - A retransmission's payload read is split into two bursts, and an in-order host returns
        another client's read between them, so the link stream can pause inside the packet.
      - minor
-     - Not fixed. Issue the bursts of a retransmission read back to back.
-     - The top level logs a packet with a gap inside it. ``payload_pauses`` (packet unit test)
-       covers three idle cycles.
+     - Fixed. Every packet now starts only once its whole payload has landed, so no read of another
+       client can come between its beats.
+     - ``payload_landed_at_pick`` in the builder's checker, bound in every top-level test, and
+       ``payload_pauses`` (packet unit test).
    * - C9
      - Five UC messages fail their payload read before their last packet while the builder's
        four-entry table is full, and the fifth WQE is flushed or an earlier WQE is blamed.
