@@ -340,17 +340,19 @@ async def _nak_duplicated(env):
 
 
 async def _ack_after_rewind(env):
-    """Sixteen 4-packet WRITEs go out while the peer's link is held, the QP times out and rewinds,
-    and the hold ends after eight packets have been sent again. The held ACKs name PSNs that were
-    sent before the rewind and lie beyond the send point. Each retires its WQEs, and no request at
-    or before an ACK's PSN leaves once that ACK has been taken."""
+    """Sixteen 4-packet WRITEs are posted while the peer's link is held. The first eight go out,
+    which is as many sent and unacknowledged WQEs as a QP may have, the QP times out once and
+    rewinds, and the hold ends after eight packets have been sent again. The held ACKs name PSNs
+    that were sent before the rewind and lie beyond the send point. Each retires its WQEs, and no
+    request at or before an ACK's PSN leaves once that ACK has been taken."""
     mtu = 4096
+    messages, packets = 16, 4
     qa, _ = await env.connect(SVC_RC, 72, 73, mtu=MTU_CODES[mtu], cqn_a=41, timeout=3, retry=7)
     release = hold_tx(env, "B")
-    for _ in range(16):
-        env.post_message("A", qa, WRITE, 4 * mtu)
+    for _ in range(messages):
+        env.post_message("A", qa, WRITE, packets * mtu)
     await env.ring("A", qa)
-    first_pass = 64
+    first_pass = P.SentWqeLimit * packets
     if not await wait_until(env, lambda: len(requests_of(env, qa)) >= first_pass + 8, 200_000.0, 200.0):
         env.problems.add(f"QP 72 sent {len(requests_of(env, qa))} requests, no retransmission of eight after a "
                          "timeout")
@@ -369,8 +371,9 @@ async def _ack_after_rewind(env):
         if stale:
             env.problems.add(f"QP 72: psns {stale[:4]} sent after the ACK at {ack.packet.psn} had arrived")
             break
-    if len(sent) >= 2 * first_pass:
-        env.problems.add(f"QP 72 sent all {first_pass} packets again; the held ACKs retired nothing")
+    if len(sent) - messages * packets >= first_pass:
+        env.problems.add(f"QP 72 sent all {first_pass} packets of the first pass again; the held ACKs retired "
+                         "nothing")
 
 
 async def defect_repeated_nak(env, build):
