@@ -126,6 +126,7 @@ class WireChecker:
                               f"skipping packets not yet acknowledged (una {qp.r['una_psn']})")
         now = self.shadow.sim.now()
         qp.nak_rewinds = [(n, t) for n, t in qp.nak_rewinds if now - t < REWIND_AGE_NS]
+        qp.repeat_naks = [(n, t) for n, t in qp.repeat_naks if now - t < REWIND_AGE_NS]
         if qp.engine_next is not None and pk.psn_diff(p.psn, qp.engine_next) < 0:
             # The shadow takes each response before its engine does, so the engine may still be
             # rewinding to an una_psn that a later ACK has moved on.
@@ -133,6 +134,8 @@ class WireChecker:
             naks = [entry for entry in qp.nak_rewinds if entry[0] == p.psn]
             if naks:
                 qp.nak_rewinds.remove(naks[0])
+            elif self.shadow.retake_repeat_nak(qp, p.psn):
+                pass
             elif qp.rnr_wait and p.psn == qp.r["una_psn"]:
                 # the end of an RNR wait, whose delay engine_sent checks below
                 pass

@@ -113,6 +113,10 @@ class Qp:
     nak_rewinds: list = field(default_factory=list)
     una_history: list = field(default_factory=list)
     engine_next: int = None
+    retx_end: int = None
+    retx_from: int = None
+    retx_started: bool = False
+    repeat_naks: list = field(default_factory=list)
     engine_last_request_ns: float = None
     acks_made: dict = field(default_factory=dict)
     acks_seen: dict = field(default_factory=dict)
@@ -629,8 +633,10 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             return
         # The same NAK again while its retransmission is under way is not a new loss
         if (kind == pk.AETH_NAK and syndrome == pk.AETH_NAK << 5 and psn == qp.r["una_psn"]
-                and pk.psn_diff(qp.sent_end, qp.r["next_psn"]) > 0):
+                and self._retransmitting(qp)):
             self.count("CntAckDrops")
+            if not self.timers:
+                qp.repeat_naks.append((psn, self._now()))
             return
         # a response beyond an unanswered READ or atomic is an implicit NAK for it, but an error NAK
         # inside a READ's own responses stands in for the response the responder could not send
@@ -663,6 +669,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         self.count("CntRnrWaits")
         self._cancel_timer(qp)
         self._set_send_point(qp, psn)
+        # an RNR wait gives up the scheduler entry, and the end of the retransmission with it
+        qp.retx_end = None
         self._end_rnr_wait(qp)
         qp.rnr_wait = True
         qp.rnr_since = self.sim.now() if self.sim is not None else 0.0
@@ -685,9 +693,36 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         qp.retry_left -= 1
         self.count("CntRewinds")
         self._cancel_timer(qp)
+        self._start_retransmission(qp, psn)
         self._set_send_point(qp, psn)
         self._pump(qp)
         return True
+
+    def _start_retransmission(self, qp, psn):
+        """A shadow cannot see its engine's send point, so it keeps the end of the retransmission
+        until the engine, having gone back, has sent up to it (engine_sent) or an ACK has covered
+        it. A second rewind keeps the first one's end."""
+        if pk.psn_diff(psn, qp.sent_end) < 0:
+            if qp.retx_end is None:
+                qp.retx_end = qp.sent_end
+            qp.retx_from, qp.retx_started = psn, False
+
+    def retake_repeat_nak(self, qp, psn):
+        """A shadowed engine went back to psn after the shadow had dropped a sequence NAK there as
+        a repeat. The engine's retransmission had ended when it took the NAK, although its last
+        packets had not left yet, so the shadow takes the NAK after all."""
+        entry = next((e for e in qp.repeat_naks if e[0] == psn), None)
+        if entry is None or psn != qp.r["una_psn"]:
+            return False
+        qp.repeat_naks.remove(entry)
+        self.count("CntAckDrops", -1)
+        self._retry(qp, psn)
+        return True
+
+    def _retransmitting(self, qp):
+        if self.timers:
+            return pk.psn_diff(qp.sent_end, qp.r["next_psn"]) > 0
+        return qp.retx_end is not None
 
     def _set_send_point(self, qp, psn):
         """Go-back-N: segmentation restarts at psn, and packets queued under the old epoch are dropped."""
@@ -734,6 +769,11 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         """A shadowed engine sent the request at psn of this QP. If it resends una_psn, a wait that
         the engine kept has ended. Returns the time waited since the RNR NAK and the least wait its
         delay allows, or None."""
+        # requests of the first pass may still leave after the shadow took the NAK
+        if qp.retx_end is not None:
+            qp.retx_started |= pk.psn_diff(psn, qp.retx_from) <= 0
+            if qp.retx_started and pk.psn_diff(pk.psn_add(psn, 1), qp.retx_end) >= 0:
+                qp.retx_end = None
         if not qp.rnr_wait or self.timers or psn != qp.r["una_psn"]:
             return None
         waited = left_ns - qp.rnr_since
@@ -770,6 +810,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             return False
         qp.una_history = qp.una_history[-7:] + [(qp.r["una_psn"], self._now(), qp.retry_left)]
         qp.r["una_psn"] = new_una
+        if qp.retx_end is not None and pk.psn_diff(new_una, qp.retx_end) >= 0:
+            qp.retx_end = None
         qp.implicit_nak = False
         qp.retry_left = qp.r["retry_init"]
         qp.rnr_left = qp.r["rnr_retry_init"]

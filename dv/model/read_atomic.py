@@ -164,6 +164,7 @@ class ReadAtomic:
         qp.nak_rewinds.append((resume, self._now()))
         self.count("CntRewinds")
         self._cancel_timer(qp)
+        self._start_retransmission(qp, resume)
         self._set_send_point(qp, resume)
         self._pump(qp)
 
