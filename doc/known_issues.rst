@@ -79,9 +79,12 @@ failing CI.
        keeps a taken request offered and, if its item turns stale, hands the job on as stale so the
        builder gives its payload back. Not built this version.
    * - ``defect_repeated_nak``
-     - The repeated NAK itself is taken once, but when the test holds ACKs back across a
-       transport timeout, the engine counts three rewinds and two timeouts where the model counts
-       two and one. Not traced.
+     - With the checkers bound, ``pay_ready_while_held`` of the DMA's read front fires at 122.8 µs,
+       during the retransmission that the held ACKs cut short, which is the scheduler fault listed
+       under ``send_inv_race``. With assertions turned off at run time (``+verilator+noassert``)
+       the test passes, counters included. Its earlier count of one rewind and one timeout too
+       many came from the test, which released the held link only in a third pass, and from the
+       shadow model, which took the duplicated NAK as a new loss. Both are corrected.
    * - ``rd_intake_ninth_qp``
      - Eight QPs hold the read responder's eight QP header entries with READs whose responses
        wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill
