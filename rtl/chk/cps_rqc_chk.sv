@@ -26,8 +26,7 @@ module cps_rqc_chk
     input sch_retire_req_t                       rqc_sch_retire_o,
     input logic                                  sch_rqc_rec_valid_i,
     input logic                                  sch_rqc_rec_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the last flag ends a walk
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the last flag ends a walk
     input sch_retire_rec_t                       sch_rqc_rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                  sch_rqc_cpl_ready_o,

@@ -16,8 +16,7 @@ module cps_rqc
     input logic clk,
     input logic rst_n,
 
-    // Only the tick and the lead are used here
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the tick and the lead are used here
     input cfg_t dbc_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -153,6 +152,9 @@ module cps_rqc
   // ---------------------------------------------------------------------------
   logic    [Lanes-1:0]           lane_idle;
   logic    [Lanes-1:0]           lane_open;
+  logic    [Lanes-1:0]           lane_linger;
+  logic    [Lanes-1:0]           lane_chain;
+  logic    [Lanes-1:0]           lane_chain_avail;
   logic    [Lanes-1:0][QpnW-1:0] lane_qpn;
   logic    [Lanes-1:0]           lane_take;
   rqc_ev_t                       intake_ev;
@@ -173,8 +175,11 @@ module cps_rqc
       .txb_rqc_err_valid_i (txb_rqc_err_valid_i),
       .txb_rqc_err_ready_o (txb_rqc_err_ready_o),
       .txb_rqc_err_i       (txb_rqc_err_i),
-      .lane_idle_i         (lane_idle & {Lanes{cqe_room}}),
+      .room_i              (cqe_room),
+      .lane_idle_i         (lane_idle),
       .lane_qpn_i          (lane_qpn),
+      .lane_chain_i        (lane_chain),
+      .lane_chain_avail_o  (lane_chain_avail),
       .lane_take_o         (lane_take),
       .ev_o                (intake_ev)
   );
@@ -203,6 +208,12 @@ module cps_rqc
   logic         [RingIdxW-1:0] sq_ci;
   logic                        exec_done;
   lane_done_t                  exec_result;
+  logic                        exec_hold;
+  hold_note_t                  exec_note;
+  logic         [   Lanes-1:0] lane_hold;
+  hold_note_t   [   Lanes-1:0] lane_note;
+  logic                        settled;
+  logic                        atomic_idle;
 
   logic                        place_valid;
   logic                        place_ready;
@@ -216,8 +227,7 @@ module cps_rqc
   logic         [    QpnW-1:0] wr_failed_qpn;
   logic                        cqe_push_valid;
   logic                        cqe_push_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // A send CQE fills only the fields the queue keeps
+  /* verilator lint_off UNUSEDSIGNAL */  // A send CQE fills only the fields the queue keeps
   cqe_req_t                    cqe_push;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                        wr_failed_clear;
@@ -238,8 +248,10 @@ module cps_rqc
         .rst_n          (rst_n),
         .take_i         (lane_take[lane]),
         .ev_i           (intake_ev),
+        .chain_avail_i  (lane_chain_avail[lane]),
         .idle_o         (lane_idle[lane]),
         .open_o         (lane_open[lane]),
+        .linger_o       (lane_linger[lane]),
         .qpn_o          (lane_qpn[lane]),
         .ctx_req_valid_o(lane_ctx_req_valid[lane]),
         .ctx_req_ready_i(lane_ctx_req_ready[lane]),
@@ -258,6 +270,11 @@ module cps_rqc
         .sq_ci_i        (sq_ci),
         .exec_done_i    (exec_done),
         .exec_result_i  (exec_result),
+        .exec_hold_i    (exec_hold),
+        .exec_note_i    (exec_note),
+        .settled_i      (settled),
+        .hold_o         (lane_hold[lane]),
+        .note_o         (lane_note[lane]),
         .post_req_o     (lane_post_req[lane]),
         .post_grant_i   (lane_post_grant[lane]),
         .post_o         (lane_post[lane])
@@ -274,6 +291,9 @@ module cps_rqc
       .lane_ev_i             (lane_ev),
       .lane_common_i         (lane_common),
       .lane_req_bank_i       (lane_bank),
+      .lane_hold_i           (lane_hold),
+      .lane_note_i           (lane_note),
+      .lane_done_i           (lane_post),
       .lane_grant_o          (lane_exec_grant),
       .dec_upd_o             (dec_upd),
       .dec_req_bank_o        (dec_bank),
@@ -282,6 +302,8 @@ module cps_rqc
       .sq_ci_o               (sq_ci),
       .done_o                (exec_done),
       .result_o              (exec_result),
+      .hold_o                (exec_hold),
+      .note_o                (exec_note),
       .tick_i                (tick),
       .horizon_i             (horizon),
       .check_withdrawn_i     (exec_withdrawn),
@@ -323,7 +345,7 @@ module cps_rqc
       .atomic_beat_valid_o   (atomic_beat_valid),
       .atomic_beat_ready_i   (rqc_dma_wr_beat_ready_i),
       .atomic_beat_o         (atomic_beat),
-      .wr_settled_i          (wr_settled),
+      .atomic_idle_o         (atomic_idle),
       .wr_failed_i           (wr_failed),
       .wr_failed_qpn_i       (wr_failed_qpn),
       .wr_atomic_failed_i    (atomic_fail_q),
@@ -433,8 +455,8 @@ module cps_rqc
   // ---------------------------------------------------------------------------
   // READ response placement
   // ---------------------------------------------------------------------------
-  // The decision stage starts one job at a time and waits for it to finish,
-  // so the placement and the atomic write never hold the DMA port together.
+  // The atomic write waits for the placement to be idle, and no job starts
+  // while it waits, so the two never hold the DMA port together.
   logic                         place_free_valid;
   logic         [RxPktIdxW-1:0] place_free_pkt;
   logic                         place_wr_req_valid;
@@ -445,8 +467,7 @@ module cps_rqc
 
   logic                         place_fail_valid;
   logic                         place_fail_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Every failure it reports is a failed write, so only the QPN matters
+  /* verilator lint_off UNUSEDSIGNAL */  // every failure is a failed write, only its QPN matters
   qp_err_req_t                  place_fail;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         place_done;
@@ -517,8 +538,8 @@ module cps_rqc
   // ---------------------------------------------------------------------------
   // Write answers
   // ---------------------------------------------------------------------------
-  // The decision stage retires a READ or atomic only once every write it has
-  // handed to the DMA is answered. A failed placement write passes through
+  // A lane retires a READ or atomic only once every write handed to the DMA
+  // is answered. A failed placement write passes through
   // the placement's error queue before it reaches fail_valid_q, so the writes
   // are settled only once placement has no failure on the way, or once a
   // failure is already held: a second one of the same job waits behind it and
@@ -564,7 +585,22 @@ module cps_rqc
     end
   end
 
-  assign wr_settled    = (writes_open_q == '0) & (~place_fail_pending | fail_valid_q) & ~wr_issue;
+  assign wr_settled = (writes_open_q == '0) & (~place_fail_pending | fail_valid_q) & ~wr_issue;
+
+  // Registered for the waiting lane, so that the stage's grant and the
+  // scheduler's PSN index stay off the DMA's ready. No write can start while
+  // a lane waits, so the flag is still true a cycle later.
+  logic settled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q <= 1'b0;
+    end else begin
+      settled_q <= wr_settled & place_ready & atomic_idle;
+    end
+  end
+
+  assign settled       = settled_q;
   assign wr_failed     = fail_valid_q;
   assign wr_failed_qpn = fail_qpn_q;
 
@@ -598,9 +634,11 @@ module cps_rqc
     end
   end
 
+  // A lingering lane takes its QP's next event with its post
+  assign lane_chain = lane_linger & lane_post_grant;
+
   logic       post_fire;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the outcome, the QPN and the buffer slot matter here
+  /* verilator lint_off UNUSEDSIGNAL */ // Only the outcome, the QPN and the buffer slot matter here
   lane_done_t post_sel;
   rqc_ev_t    post_ev;
   /* verilator lint_on UNUSEDSIGNAL */

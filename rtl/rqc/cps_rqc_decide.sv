@@ -6,8 +6,7 @@ module cps_rqc_decide
   import cps_pkg::*;
   import cps_rqc_pkg::*;
 (
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only a few common fields and the event fields of its kind are used
+    /* verilator lint_off UNUSEDSIGNAL */  // a few common fields, event fields by kind
     input rqc_ev_t     ev_i,
     input qpc_common_t common_i,
     /* verilator lint_on UNUSEDSIGNAL */

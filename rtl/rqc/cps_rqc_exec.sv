@@ -8,7 +8,9 @@
 // fails it after an error NAK inside its responses. A READ response or atomic
 // ACK first retires the WQEs before it and peeks at its WQE, is then placed,
 // and its last response retires the WQE with a third request once its writes
-// are answered.
+// are answered. That wait is the lane's, so the stage serves the other lane
+// meanwhile, except for another READ response or atomic ACK, which would add
+// writes to the wait.
 module cps_rqc_exec
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -22,6 +24,9 @@ module cps_rqc_exec
     input  rqc_ev_t     [   Lanes-1:0] lane_ev_i,
     input  qpc_common_t [   Lanes-1:0] lane_common_i,
     input  qpc_req_t    [   Lanes-1:0] lane_req_bank_i,
+    input  logic        [   Lanes-1:0] lane_hold_i,
+    input  hold_note_t  [   Lanes-1:0] lane_note_i,
+    input  lane_done_t  [   Lanes-1:0] lane_done_i,
     output logic        [   Lanes-1:0] lane_grant_o,
     output logic                       dec_upd_o,
     output qpc_req_t                   dec_req_bank_o,
@@ -30,6 +35,8 @@ module cps_rqc_exec
     output logic        [RingIdxW-1:0] sq_ci_o,
     output logic                       done_o,
     output lane_done_t                 result_o,
+    output logic                       hold_o,
+    output hold_note_t                 note_o,
 
     // Ticks
     input  logic       [TimeW-1:0] tick_i,
@@ -44,8 +51,7 @@ module cps_rqc_exec
     output sch_retire_req_t                rqc_sch_retire_o,
     input  logic                           sch_rqc_rec_valid_i,
     output logic                           sch_rqc_rec_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The QPN of a record is the granted lane's
+    /* verilator lint_off UNUSEDSIGNAL */  // The QPN of a record is the granted lane's
     input  sch_retire_rec_t                sch_rqc_rec_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  sch_retire_stop_t               sch_rqc_stop_i,
@@ -82,9 +88,9 @@ module cps_rqc_exec
     output logic         atomic_beat_valid_o,
     input  logic         atomic_beat_ready_i,
     output dma_wr_beat_t atomic_beat_o,
+    output logic         atomic_idle_o,
 
     // Write answers
-    input  logic            wr_settled_i,
     input  logic            wr_failed_i,
     input  logic [QpnW-1:0] wr_failed_qpn_i,
     input  logic            wr_atomic_failed_i,
@@ -103,11 +109,9 @@ module cps_rqc_exec
     ExecMtt     = 4'd7,
     ExecMttWait = 4'd8,
     ExecPlace   = 4'd9,
-    ExecDrain   = 4'd10,
-    ExecAtomic  = 4'd11,
-    ExecBeat    = 4'd12,
-    ExecSettle  = 4'd13,
-    ExecDone    = 4'd14
+    ExecHold    = 4'd10,
+    ExecResume  = 4'd11,
+    ExecDone    = 4'd12
   } exec_state_e;
 
   exec_state_e                state_q;
@@ -116,12 +120,22 @@ module cps_rqc_exec
   logic        [LaneIdxW-1:0] pick_idx;
   logic        [LaneIdxW-1:0] cur_idx;
 
-  // Lowest requesting lane
+  // Lowest requesting lane. While one lane waits for its writes' answers, a
+  // READ response or atomic ACK of the other lane waits too.
+  logic        [   Lanes-1:0] eligible;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      eligible[lane] = lane_req_i[lane] &
+          ~((lane_ev_i[lane].kind == EvResp) & (|(lane_hold_i & ~(Lanes'(1) << lane))));
+    end
+  end
+
   always_comb begin
     pick     = '0;
     pick_idx = '0;
     for (int lane = Lanes - 1; lane >= 0; lane--) begin
-      if (lane_req_i[lane]) begin
+      if (eligible[lane]) begin
         pick       = '0;
         pick[lane] = 1'b1;
         pick_idx   = LaneIdxW'(lane);
@@ -131,23 +145,27 @@ module cps_rqc_exec
 
   assign cur_idx = (grant_q[Lanes-1]) ? LaneIdxW'(Lanes - 1) : '0;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only a few common fields and the event fields of the granted kind are used
+  /* verilator lint_off UNUSEDSIGNAL */  // a few common fields, event fields by kind
   rqc_ev_t     ev;
   qpc_common_t common;
   /* verilator lint_on UNUSEDSIGNAL */
   qpc_req_t    bank;
 
+  hold_note_t  note;
+  lane_done_t  held_result;
+
   assign ev = lane_ev_i[cur_idx];
   assign common = lane_common_i[cur_idx];
   assign bank = lane_req_bank_i[cur_idx];
+  assign note = lane_note_i[cur_idx];
+  assign held_result = lane_done_i[cur_idx];
 
   // The scheduler's next PSN comes a cycle after its index. A lane's bank is
   // only loaded once it asks, so an idle stage with no request drives zero.
   always_comb begin
     rqc_sch_psn_idx_o = bank.act_idx;
     if (state_q == ExecIdle) begin
-      rqc_sch_psn_idx_o = (|lane_req_i) ? lane_req_bank_i[pick_idx].act_idx : '0;
+      rqc_sch_psn_idx_o = (|eligible) ? lane_req_bank_i[pick_idx].act_idx : '0;
     end
   end
 
@@ -237,8 +255,7 @@ module cps_rqc_exec
   logic                               settle_q;
   logic                               retired_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The stop note's fields are used by kind
+  /* verilator lint_off UNUSEDSIGNAL */  // The stop note's fields are used by kind
   sch_retire_stop_t                   stop;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             [       PsnW-1:0] resume_psn;
@@ -307,8 +324,7 @@ module cps_rqc_exec
   logic            [       63:0] laddr_q;
   logic            [       63:0] va_q;
   logic                          len_bad;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The status is judged before the answer is kept
+  /* verilator lint_off UNUSEDSIGNAL */  // The status is judged before the answer is kept
   mtt_rsp_t                      mtt_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          local_fail;
@@ -341,11 +357,12 @@ module cps_rqc_exec
   assign mtu_bad = (ev.pay_len != mtu_bytes(common.mtu));
   assign len_bad = ~ev.resp_atomic & (ev.resp_last ? end_bad : mtu_bad);
 
-  // A write of this WQE that the host failed
+  // A write of this WQE that the host failed. The lane asks to resume only
+  // once every write is answered.
   logic settle_done;
   logic write_failed;
 
-  assign settle_done = (state_q == ExecSettle) & wr_settled_i;
+  assign settle_done = (state_q == ExecResume);
   assign write_failed = (wr_failed_i & (wr_failed_qpn_i == ev.qpn)) | wr_atomic_failed_i;
 
   // The record of a QP found in RESET or ERR is stale, because the flush has
@@ -356,8 +373,7 @@ module cps_rqc_exec
 
   assign local_fail = ((state_q == ExecAddr) & len_bad) |
       ((state_q == ExecMttWait) & mtt_rsp_valid_i &
-       ((mtt_rsp_i.status != KeyOk) | (ev.resp_atomic & (mtt_rsp_i.seg1_len != '0)))) |
-      (settle_done & write_failed & ~fail_q);
+       ((mtt_rsp_i.status != KeyOk) | (ev.resp_atomic & (mtt_rsp_i.seg1_len != '0))));
   assign local_status = (state_q == ExecAddr) ? StBadRespErr : StLocProtErr;
 
   logic place_more;
@@ -370,8 +386,8 @@ module cps_rqc_exec
     end else begin
       case (state_q)
         ExecIdle: begin
-          if (|lane_req_i) begin
-            state_q <= ExecPsn;
+          if (|eligible) begin
+            state_q <= lane_hold_i[pick_idx] ? ExecResume : ExecPsn;
             grant_q <= pick;
           end
         end
@@ -409,11 +425,11 @@ module cps_rqc_exec
         end
         ExecAddr: begin
           if (len_bad) begin
-            state_q <= ExecDrain;
+            state_q <= ExecHold;
           end else if (place_more) begin
             state_q <= ExecMtt;
           end else begin
-            state_q <= ev.resp_last ? ExecDrain : ExecDone;
+            state_q <= ev.resp_last ? ExecHold : ExecDone;
           end
         end
         ExecMtt: begin
@@ -423,41 +439,25 @@ module cps_rqc_exec
         end
         ExecMttWait: begin
           if (mtt_rsp_valid_i) begin
-            if (local_fail) begin
-              state_q <= ExecDrain;
-            end else begin
-              state_q <= ev.resp_atomic ? ExecAtomic : ExecPlace;
-            end
+            state_q <= (local_fail || ev.resp_atomic) ? ExecHold : ExecPlace;
           end
         end
         // A response that is not the last leaves its payload to the placement
-        // and frees the stage. The last one waits until the placement is idle,
-        // which is when every beat of the WQE has gone to the DMA, so the CQE
-        // write is fenced behind them.
+        // and frees the stage. The last one, an atomic and a failed one hand
+        // the lane a note and free the stage too. The lane waits until the
+        // placement is idle and every write is answered, so the CQE write is
+        // fenced behind them, and then resumes here to retire the WQE.
         ExecPlace: begin
           if (place_ready_i) begin
-            state_q <= ev.resp_last ? ExecDrain : ExecDone;
+            state_q <= ev.resp_last ? ExecHold : ExecDone;
           end
         end
-        ExecDrain: begin
-          if (place_ready_i) begin
-            state_q <= (ev.resp_last || fail_q) ? ExecSettle : ExecDone;
-          end
+        ExecHold: begin
+          state_q <= ExecIdle;
+          grant_q <= '0;
         end
-        ExecAtomic: begin
-          if (place_ready_i && atomic_req_ready_i) begin
-            state_q <= ExecBeat;
-          end
-        end
-        ExecBeat: begin
-          if (atomic_beat_ready_i) begin
-            state_q <= ExecSettle;
-          end
-        end
-        ExecSettle: begin
-          if (wr_settled_i) begin
-            state_q <= ExecRetire;
-          end
+        ExecResume: begin
+          state_q <= ExecRetire;
         end
         ExecDone: begin
           state_q <= ExecIdle;
@@ -531,29 +531,45 @@ module cps_rqc_exec
     if (state_q == ExecPlace && place_ready_i) begin
       result_q.placed <= 1'b1;
     end
-    if (state_q == ExecAddr) begin
+    if (local_fail) begin
+      fail_q         <= 1'b1;
+      fail_status_q  <= local_status;
+      result_q.err   <= 1'b1;
+      result_q.cause <= (local_status == StBadRespErr) ? ErrLocalLen : ErrLocalProt;
+    end
+
+    // The last retirement, from the lane's note. A failure found before the
+    // wait, or a failed write, fails the READ or atomic.
+    if (state_q == ExecResume) begin
+      phase_q          <= WalkAnswer;
       retire_q         <= '0;
       retire_q.act_idx <= bank.act_idx;
       retire_q.qpn     <= ev.qpn;
       retire_q.psn     <= ev.psn;
       retire_q.kind    <= AckKindAck;
       retire_q.answer  <= 1'b1;
-      phase_q          <= WalkAnswer;
-    end
-    if (local_fail) begin
-      retire_q         <= '0;
-      retire_q.act_idx <= bank.act_idx;
-      retire_q.qpn     <= ev.qpn;
-      retire_q.psn     <= stop.first_psn;
-      retire_q.kind    <= AckKindNak;
-      retire_q.code    <= NakRemoteOperational;
-      phase_q          <= WalkAnswer;
-      fail_q           <= 1'b1;
-      fail_status_q    <= local_status;
-      result_q.err     <= 1'b1;
-      result_q.cause   <= (local_status == StBadRespErr) ? ErrLocalLen : ErrLocalProt;
+      fail_q           <= note.fail;
+      fail_status_q    <= note.status;
+      result_q         <= held_result;
+      if (note.fail || write_failed) begin
+        retire_q.psn    <= note.first_psn;
+        retire_q.kind   <= AckKindNak;
+        retire_q.code   <= NakRemoteOperational;
+        retire_q.answer <= 1'b0;
+      end
+      if (!note.fail && write_failed) begin
+        fail_q         <= 1'b1;
+        fail_status_q  <= StLocProtErr;
+        result_q.err   <= 1'b1;
+        result_q.cause <= ErrLocalProt;
+      end
     end
   end
+
+  assign hold_o           = (state_q == ExecHold);
+  assign note_o.fail      = fail_q;
+  assign note_o.status    = fail_status_q;
+  assign note_o.first_psn = stop.first_psn;
 
   // The first walk has retired a WQE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -655,7 +671,8 @@ module cps_rqc_exec
       (dec_common ? next_epoch : common.epoch);
   assign sq_ci_upd_o = rec_take & ~sch_rqc_rec_i.empty;
   assign sq_ci_o = sch_rqc_rec_i.sq_idx + 1'b1;
-  assign done_o = decide_done | stop_done | cpl_done | (state_q == ExecDone);
+  assign done_o = decide_done | stop_done | cpl_done | (state_q == ExecDone) |
+      (state_q == ExecHold);
 
   always_comb begin
     result_o = result_q;
@@ -726,17 +743,46 @@ module cps_rqc_exec
     place_job_o.seg1_len  = mtt_q.seg1_len;
   end
 
+  // The atomic's write leaves from here while its lane waits. No other
+  // translation or placement starts before that lane retires, so the address
+  // stays in mtt_q and the value in the lane's event.
+  logic                atomic_pend_q;
+  logic                atomic_sent_q;
+  logic [LaneIdxW-1:0] atomic_lane_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      atomic_pend_q <= 1'b0;
+      atomic_sent_q <= 1'b0;
+      atomic_lane_q <= '0;
+    end else begin
+      if (state_q == ExecMttWait && mtt_rsp_valid_i && ev.resp_atomic && !local_fail) begin
+        atomic_pend_q <= 1'b1;
+        atomic_lane_q <= cur_idx;
+      end else if (atomic_beat_valid_o && atomic_beat_ready_i) begin
+        atomic_pend_q <= 1'b0;
+      end
+      if (atomic_req_valid_o && atomic_req_ready_i) begin
+        atomic_sent_q <= 1'b1;
+      end else if (atomic_beat_valid_o && atomic_beat_ready_i) begin
+        atomic_sent_q <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     // The atomic write waits for an earlier response's placement to end
-    atomic_req_valid_o  = (state_q == ExecAtomic) & place_ready_i;
+    atomic_req_valid_o  = atomic_pend_q & ~atomic_sent_q & place_ready_i;
     atomic_req_o        = '0;
     atomic_req_o.addr   = mtt_q.seg0_addr;
     atomic_req_o.len    = DmaRdLenW'(AtomicW / 8);
-    atomic_beat_valid_o = (state_q == ExecBeat);
+    atomic_beat_valid_o = atomic_sent_q;
     atomic_beat_o       = '0;
-    atomic_beat_o.data  = DataW'(ev.atomic_orig);
+    atomic_beat_o.data  = DataW'(lane_ev_i[atomic_lane_q].atomic_orig);
     atomic_beat_o.last  = 1'b1;
   end
+
+  assign atomic_idle_o = ~atomic_pend_q;
 
   // ---------------------------------------------------------------------------
   // Completions

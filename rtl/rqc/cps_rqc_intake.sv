@@ -3,7 +3,8 @@
 // checks from the wheel and failed payload reads from the builder are taken
 // round robin, decoded into one event and held in a one-entry stage. From
 // there an event goes to an idle lane, unless a lane is still busy with the
-// same QP, so the events of one QP stay in order.
+// same QP, so the events of one QP stay in order. Such an event goes to that
+// lane instead once it has finished its event and lingers with the lock.
 module cps_rqc_intake
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -14,8 +15,7 @@ module cps_rqc_intake
     // Sources
     input  logic          rxp_rqc_desc_valid_i,
     output logic          rxp_rqc_desc_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // A response needs its BTH, AETH, QPN, buffer place and atomic value only
+    /* verilator lint_off UNUSEDSIGNAL */  // BTH, AETH, QPN, buffer place and atomic value only
     input  rx_desc_t      rxp_rqc_desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          sch_rqc_cpl_valid_i,
@@ -29,8 +29,11 @@ module cps_rqc_intake
     input  txb_host_err_t txb_rqc_err_i,
 
     // Lanes
+    input  logic                          room_i,
     input  logic    [Lanes-1:0]           lane_idle_i,
     input  logic    [Lanes-1:0][QpnW-1:0] lane_qpn_i,
+    input  logic    [Lanes-1:0]           lane_chain_i,
+    output logic    [Lanes-1:0]           lane_chain_avail_o,
     output logic    [Lanes-1:0]           lane_take_o,
     output rqc_ev_t                       ev_o
 );
@@ -214,18 +217,25 @@ module cps_rqc_intake
   assign wheel_check_ready_o  = load & src_gnt[2];
   assign txb_rqc_err_ready_o  = load & src_gnt[3];
 
-  // Dispatch to the lowest idle lane unless the QP is in a lane already
+  // Dispatch to the lowest idle lane unless the QP is in a lane already. An
+  // event that the room for CQEs lets in may follow its QP's event in a lane.
   logic             hazard;
+  logic [Lanes-1:0] same_qp;
   logic [Lanes-1:0] lane_pick;
+  logic [Lanes-1:0] chain_take;
+  logic             ev_locks;
+
+  assign ev_locks = ~((ev_q.kind == EvSkip) | (ev_q.kind == EvBad));
 
   always_comb begin
-    hazard = 1'b0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (!lane_idle_i[lane] && lane_qpn_i[lane] == ev_q.qpn) begin
-        hazard = 1'b1;
-      end
+      same_qp[lane] = ~lane_idle_i[lane] & (lane_qpn_i[lane] == ev_q.qpn);
     end
   end
+
+  assign hazard = |same_qp;
+  assign lane_chain_avail_o = (ev_valid_q & ev_locks & room_i) ? same_qp : '0;
+  assign chain_take = lane_chain_avail_o & lane_chain_i;
 
   always_comb begin
     lane_pick = '0;
@@ -237,14 +247,18 @@ module cps_rqc_intake
     end
   end
 
-  assign lane_take_o = (ev_valid_q && !hazard) ? lane_pick : '0;
-  assign stage_free  = ~ev_valid_q | (|lane_take_o);
+  // A chained take frees the stage a cycle late, which keeps the receive
+  // parser's ready off the post arbitration
+  assign lane_take_o = (ev_valid_q && !hazard && room_i) ? lane_pick : chain_take;
+  assign stage_free  = ~ev_valid_q | ((|lane_take_o) & ~hazard);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ev_valid_q <= 1'b0;
     end else if (stage_free) begin
       ev_valid_q <= load;
+    end else if (|chain_take) begin
+      ev_valid_q <= 1'b0;
     end
   end
 

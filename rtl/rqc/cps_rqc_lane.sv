@@ -3,6 +3,10 @@
 // wait for the shared decision and retirement stage, the write-back with the
 // unlock, and the post of frees, counts and errors. Two lanes keep two QPs in
 // flight, so one QP's lock and write-back overlap another QP's retirement.
+// When the intake already holds the next event of the same QP, the lane posts
+// the finished event and takes the next one under the same lock. A READ or
+// atomic that must wait for its writes' answers waits here, with its lock,
+// and asks for the shared stage again to retire.
 module cps_rqc_lane
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -13,8 +17,10 @@ module cps_rqc_lane
     // Intake
     input  logic               take_i,
     input  rqc_ev_t            ev_i,
+    input  logic               chain_avail_i,
     output logic               idle_o,
     output logic               open_o,
+    output logic               linger_o,
     output logic    [QpnW-1:0] qpn_o,
 
     // Context client
@@ -37,6 +43,11 @@ module cps_rqc_lane
     input  logic        [RingIdxW-1:0] sq_ci_i,
     input  logic                       exec_done_i,
     input  lane_done_t                 exec_result_i,
+    input  logic                       exec_hold_i,
+    input  hold_note_t                 exec_note_i,
+    input  logic                       settled_i,
+    output logic                       hold_o,
+    output hold_note_t                 note_o,
 
     // Post
     output logic       post_req_o,
@@ -44,14 +55,16 @@ module cps_rqc_lane
     output lane_done_t post_o
 );
 
-  typedef enum logic [2:0] {
-    LaneIdle      = 3'd0,
-    LaneLock      = 3'd1,
-    LaneLockWait  = 3'd2,
-    LaneExec      = 3'd3,
-    LaneWrite     = 3'd4,
-    LaneWriteWait = 3'd5,
-    LanePost      = 3'd6
+  typedef enum logic [3:0] {
+    LaneIdle      = 4'd0,
+    LaneLock      = 4'd1,
+    LaneLockWait  = 4'd2,
+    LaneExec      = 4'd3,
+    LaneWrite     = 4'd4,
+    LaneWriteWait = 4'd5,
+    LanePost      = 4'd6,
+    LaneLinger    = 4'd7,
+    LaneSettle    = 4'd8
   } lane_state_e;
 
   lane_state_e                  state_q;
@@ -60,12 +73,17 @@ module cps_rqc_lane
   qpc_req_t                     req_q;
   logic        [CtxLineIdW-1:0] line_q;
   lane_done_t                   done_q;
+  hold_note_t                   note_q;
+  logic                         chain_write_q;
+  logic                         chain_common_q;
 
   logic                         ctx_fire;
   logic                         ev_locks;
+  logic                         exec_end;
+  logic                         chain_take;
+  logic                         write_req;
   logic                         ev_is_response;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The responder bank is not ours
+  /* verilator lint_off UNUSEDSIGNAL */  // The responder bank is not ours
   qpc_t                         rsp_qpc;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -73,6 +91,9 @@ module cps_rqc_lane
   assign rsp_qpc        = qpc_t'(ctx_rsp_i.rdata);
   assign ev_locks       = ~((ev_i.kind == EvSkip) | (ev_i.kind == EvBad));
   assign ev_is_response = (ev_q.kind == EvAck) | (ev_q.kind == EvNak) | (ev_q.kind == EvRnr);
+  assign exec_end       = exec_grant_i & exec_done_i;
+  assign chain_take     = (state_q == LaneLinger) & take_i;
+  assign write_req      = done_q.write_req | chain_write_q;
 
   // Sequencing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,8 +119,24 @@ module cps_rqc_lane
           end
         end
         LaneExec: begin
-          if (exec_grant_i && exec_done_i) begin
-            state_q <= LaneWrite;
+          if (exec_end && exec_hold_i) begin
+            state_q <= LaneSettle;
+          end else if (exec_end) begin
+            state_q <= exec_result_i.err ? LaneWrite : LaneLinger;
+          end
+        end
+        LaneSettle: begin
+          if (exec_end) begin
+            state_q <= exec_result_i.err ? LaneWrite : LaneLinger;
+          end
+        end
+        // An error is posted only after the unlock, so only an event without
+        // one lingers for the next event of its QP
+        LaneLinger: begin
+          if (take_i) begin
+            state_q <= LaneExec;
+          end else if (!chain_avail_i) begin
+            state_q <= ctx_fire ? LaneWriteWait : LaneWrite;
           end
         end
         LaneWrite: begin
@@ -126,8 +163,12 @@ module cps_rqc_lane
 
   // Event, context copy and outcome
   always_ff @(posedge clk) begin
-    if (state_q == LaneIdle && take_i) begin
+    if ((state_q == LaneIdle || state_q == LaneLinger) && take_i) begin
       ev_q <= ev_i;
+    end
+
+    if (state_q == LaneExec && exec_end && exec_hold_i) begin
+      note_q <= exec_note_i;
     end
 
     if (state_q == LaneLockWait && ctx_rsp_valid_i) begin
@@ -148,13 +189,27 @@ module cps_rqc_lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= '0;
-    end else if (state_q == LaneIdle && take_i) begin
+    end else if ((state_q == LaneIdle || state_q == LaneLinger) && take_i) begin
       done_q                     <= '0;
       done_q.counts[CntAckDrops] <= (ev_i.kind == EvBad);
     end else if (state_q == LaneLockWait && ctx_rsp_valid_i && ctx_rsp_i.status != CtxRspOk) begin
       done_q.counts[CntAckDrops] <= ev_is_response;
-    end else if (state_q == LaneExec && exec_grant_i && exec_done_i) begin
+    end else if ((state_q == LaneExec || state_q == LaneSettle) && exec_end) begin
       done_q <= exec_result_i;
+    end
+  end
+
+  // Banks written by the events already posted under this lock
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_write_q  <= 1'b0;
+      chain_common_q <= 1'b0;
+    end else if (state_q == LaneIdle && take_i) begin
+      chain_write_q  <= 1'b0;
+      chain_common_q <= 1'b0;
+    end else if (chain_take) begin
+      chain_write_q  <= write_req;
+      chain_common_q <= chain_common_q | done_q.write_common;
     end
   end
 
@@ -163,16 +218,16 @@ module cps_rqc_lane
   // carries zero in the fields it does not use.
   always_comb begin
     ctx_req_valid_o = (state_q == LaneLock) | (state_q == LaneWrite) |
-        ((state_q == LaneIdle) & take_i & ev_locks);
+        ((state_q == LaneLinger) & ~chain_avail_i) | ((state_q == LaneIdle) & take_i & ev_locks);
     ctx_req_o = '0;
     ctx_req_o.kind = CtxKindQp;
     ctx_req_o.num = (state_q == LaneIdle) ? ev_i.qpn : ev_q.qpn;
     if (state_q == LaneIdle || state_q == LaneLock) begin
       ctx_req_o.op = CtxOpLock;
-    end else if (done_q.write_req) begin
+    end else if (write_req) begin
       ctx_req_o.op       = CtxOpWriteUnlock;
       ctx_req_o.line     = line_q;
-      ctx_req_o.wr_banks = {1'b0, 1'b1, done_q.write_common};
+      ctx_req_o.wr_banks = {1'b0, 1'b1, done_q.write_common | chain_common_q};
       ctx_req_o.wdata    = {CtxBankW'(0), req_q, common_q};
     end else begin
       ctx_req_o.op   = CtxOpUnlock;
@@ -180,16 +235,22 @@ module cps_rqc_lane
     end
   end
 
-  assign idle_o     = (state_q == LaneIdle);
+  assign idle_o = (state_q == LaneIdle);
   // Between the lock and the end of the decision, when CQEs can still come
-  assign open_o     = (state_q == LaneLock) | (state_q == LaneLockWait) | (state_q == LaneExec);
-  assign qpn_o      = ev_q.qpn;
-  assign exec_req_o = (state_q == LaneExec);
-  assign ev_o       = ev_q;
-  assign common_o   = common_q;
+  assign open_o     = (state_q == LaneLock) | (state_q == LaneLockWait) | (state_q == LaneExec) |
+      (state_q == LaneSettle);
+  assign linger_o = (state_q == LaneLinger);
+  assign hold_o = (state_q == LaneSettle);
+  assign note_o = note_q;
+  assign qpn_o = ev_q.qpn;
+  assign exec_req_o = (state_q == LaneExec) | ((state_q == LaneSettle) & settled_i);
+  assign ev_o = ev_q;
+  assign common_o = common_q;
   assign req_bank_o = req_q;
-  // The post is asked for with the write-back's response, to save a cycle
-  assign post_req_o = (state_q == LanePost) | ((state_q == LaneWriteWait) & ctx_rsp_valid_i);
-  assign post_o     = done_q;
+  // The post is asked for with the write-back's response, to save a cycle. A
+  // lingering lane asks for it to hand over the event it has finished.
+  assign post_req_o = (state_q == LanePost) | ((state_q == LaneWriteWait) & ctx_rsp_valid_i) |
+      ((state_q == LaneLinger) & chain_avail_i);
+  assign post_o = done_q;
 
 endmodule

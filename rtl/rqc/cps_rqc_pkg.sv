@@ -93,6 +93,15 @@ package cps_rqc_pkg;
     logic [NumCounters-1:0] counts;
   } lane_done_t;
 
+  // What a lane keeps while its READ or atomic waits for its writes' answers
+  // outside the shared stage: a local failure found before the wait, and the
+  // first PSN that a failing retirement names
+  typedef struct packed {
+    logic fail;
+    cqe_status_e status;
+    logic [PsnW-1:0] first_psn;
+  } hold_note_t;
+
   function automatic logic expiry_coarse(logic [4:0] code);
     return code >= 5'(CoarseTimeoutCode);
   endfunction

@@ -7,9 +7,7 @@ module cps_rqc_stop
   import cps_pkg::*;
   import cps_rqc_pkg::*;
 (
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the event's kind, PSN and response flags, the stop note's fields by
-    // kind and the record's place are used
+    /* verilator lint_off UNUSEDSIGNAL */  // kind, PSN, flags, stop fields by kind, record place
     input rqc_ev_t          ev_i,
     input sch_retire_stop_t stop_i,
     input sch_retire_rec_t  rec_i,

@@ -21,8 +21,7 @@ module cps_rqc_wheel
 
     // Send notes and decision commands
     input logic           sch_rqc_sent_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // A retransmission restarts the timer like a first send
+    /* verilator lint_off UNUSEDSIGNAL */  // A retransmission restarts the timer like a first send
     input sch_sent_note_t sch_rqc_sent_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           cmd_valid_i,
@@ -30,8 +29,7 @@ module cps_rqc_wheel
 
     // Early checks for entries that ask to park
     input logic               sch_rqc_park_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The index field is sized for the largest table
+    /* verilator lint_off UNUSEDSIGNAL */  // The index field is sized for the largest table
     input logic [ActIdxW-1:0] sch_rqc_park_idx_i,
     /* verilator lint_on UNUSEDSIGNAL */
 

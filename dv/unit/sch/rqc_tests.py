@@ -115,7 +115,7 @@ class CtxPort:
 
 class RqcEnv:
     def __init__(self, dut, seed=1, tick=0xFFFF, lead=400, lock_latency=7, rec_latency=3,
-                 ready=(0.8, 0.6, 0.5)):
+                 ready=(0.8, 0.6, 0.5), wr_latency=(20, 60)):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
@@ -156,6 +156,8 @@ class RqcEnv:
         self.cqe_cycle = {}
         # DMA write answers, in request order, and the host addresses whose writes fail
         self.wr_answers = deque()
+        self.wr_latency = wr_latency
+        self.answer_cycles = []
         self.fail_addrs = set()
 
     def drive(self, name, value):
@@ -275,6 +277,7 @@ class RqcEnv:
         self.drive("dma_rqc_wr_done_i", int(bool(answer)))
         if answer:
             _, cookie, error = self.wr_answers.popleft()
+            self.answer_cycles.append(self.cycle)
             self.drive("dma_rqc_wr_done_cookie_i", cookie)
             self.drive("dma_rqc_wr_done_error_i", error)
 
@@ -355,9 +358,10 @@ class RqcEnv:
         self.wr_open.popleft()
         raw = b"".join(d.to_bytes(64, "little") for d in w["beats"])
         failed = w["addr"] in self.fail_addrs
-        # The B response comes back 20 to 60 cycles later, in order
+        # The B response comes back 20 to 60 cycles later unless told otherwise, in order
         after = self.wr_answers[-1][0] + 1 if self.wr_answers else 0
-        self.wr_answers.append((max(after, self.cycle + self.rng.randrange(20, 60)), w["cookie"], int(failed)))
+        self.wr_answers.append((max(after, self.cycle + self.rng.randrange(*self.wr_latency)), w["cookie"],
+                                int(failed)))
         if failed:
             return
         for i in range(w["len"]):
@@ -997,6 +1001,65 @@ async def nak_latency(dut):
     latency = rewind["cycle"] - env.ack_cycles[-1]
     dut._log.info("NAK taken to rewind offered: %d cycles", latency)
     assert rewind["rewind"] and latency <= 12, latency
+
+
+@cocotb.test()
+async def acks_pass_read_wait(dut):
+    """A READ's last response waits for its writes' answers, a host write latency of about 1 us,
+    outside the shared stage: ACKs of other QPs that come behind it are retired long before. An
+    atomic ACK of a third QP behind the ACKs waits for the READ's retirement, because its write
+    would join the writes the READ waits for, and then for its own answer."""
+    env = await start(dut, ready=(1.0, 1.0, 1.0), wr_latency=(320, 340))
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    env.add_qp(RefQp(80, 8, una=0x200, nxt=0x202, mtu=1, keys=keys, wqes=[
+        Wqe(0, READ, 1, 512, 0x201, laddr=0x10000, lkey=K1)]))
+    env.add_qp(RefQp(81, 9, una=0x300, nxt=0x301, keys=keys, wqes=[
+        Wqe(0, FETCH_ADD, 1, 8, 0x300, laddr=0x20010, lkey=K1)]))
+    for q in range(4):
+        env.add_qp(RefQp(90 + q, 10 + q, una=0x400, nxt=0x402,
+                         wqes=[(0, SEND, 1, 64, 0x400), (1, WRITE, 1, 64, 0x401)]))
+    env.read_resp(80, 0x200, OP_READ_FIRST, pkt=1, payload=payload(256, 4))
+    env.read_resp(80, 0x201, OP_READ_LAST, pkt=2, payload=payload(256, 5))
+    for i in range(2):
+        for q in range(4):
+            env.respond(90 + q, 0x400 + i, ack(), pkt=4 + 4 * i + q)
+    env.read_resp(81, 0x300, OP_ATOMIC_ACK, pkt=3, orig=0x1122_3344_5566_7788)
+    await wait_idle(env, limit=5000)
+    env.compare()
+    answers = {qpn: [r["cycle"] for r in env.out[qpn]["retire"] if r["answer"]] for qpn in (80, 81)}
+    assert all(len(a) == 1 for a in answers.values()), answers
+    acks = [r["cycle"] for q in range(4) for r in env.out[90 + q]["retire"]]
+    dut._log.info("last ACK retired at %d, READ at %d, atomic at %d, write answers at %s",
+                  max(acks), answers[80][0], answers[81][0], env.answer_cycles)
+    assert max(acks) < answers[80][0], "ACKs of other QPs waited behind the READ's write answers"
+    # Both writes of the READ are answered before its retirement, and the atomic's before its own
+    assert len(env.answer_cycles) == 3, env.answer_cycles
+    assert env.answer_cycles[1] < answers[80][0] < env.answer_cycles[2] < answers[81][0], \
+        (env.answer_cycles, answers)
+
+
+@cocotb.test()
+async def nak_behind_acks(dut):
+    """A sequence-error NAK right behind three ACKs of its QP, as a responder sends them after a
+    held link. The lane keeps the QP's lock from one event to the next, so the four events take
+    one lock, and the NAK's rewind is offered within the budget of design.rst from the cycle the
+    NAK is taken: the event of its QP ahead of it in the lane (an ACK of one WQE, 9 cycles), the
+    hand-over and its own grant, lookup and decision (5 cycles)."""
+    env = await start(dut, ready=(1.0, 1.0, 1.0))
+    env.add_qp(RefQp(66, 6, una=0x700, nxt=0x708,
+                     wqes=[(i, WRITE, 1, 900, 0x700 + i) for i in range(8)]))
+    await run_until(env, 20)
+    for i in range(3):
+        env.respond(66, 0x700 + i, ack(), pkt=10 + i)
+    env.respond(66, 0x703, NAK << 5, pkt=13)
+    await wait_idle(env)
+    env.compare()
+    rewind = [r for r in env.out[66]["retire"] if r["rewind"]]
+    assert len(rewind) == 1, env.out[66]["retire"]
+    latency = rewind[0]["cycle"] - env.ack_cycles[3]
+    dut._log.info("NAK taken to rewind offered: %d cycles, %d locks", latency, len(env.holds))
+    assert len(env.holds) == 1, f"{len(env.holds)} locks for four events of one QP"
+    assert latency <= 14, latency
 
 
 @cocotb.test()
