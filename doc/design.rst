@@ -973,12 +973,13 @@ The unit is a pipeline of five parts, and the shared stage is cut into three mod
    * - Lanes (two)
      - ``cps_rqc_lane``
      - Each locks its QP through its own context client, waits for the shared stage, writes the
-       context back with the unlock and asks to post.
+       context back with the unlock and asks to post. It keeps the lock for the next event of its
+       QP, and waits with it for the write answers of a READ or atomic before its last retirement.
    * - Decision and retirement
      - ``cps_rqc_exec``
      - Shared by the lanes. Reads the QP's next PSN from the scheduler and registers it, sends the
        retire requests and turns the records into CQEs. Translates and places READ responses and
-       atomic ACKs, and waits for their write answers before the last retirement.
+       atomic ACKs, and writes the atomic's original value.
    * - Decision
      - ``cps_rqc_decide``
      - Works out the outcome of the event in one cycle from the locked banks (range check, retry
@@ -1012,6 +1013,16 @@ more lanes. The second lane is the context cache's eighth port.
 Events of one QP never occupy both lanes, because the intake holds an event while a lane still
 works on its QP. So a QP's events are decided in arrival order, and its CQEs leave in send-queue
 order. Events of different QPs may finish in either order.
+
+A responder that was held back sends its ACKs and NAKs of one QP back to back, and each of them
+would cost a write-back, an unlock and a new lock (about 19 cycles in all) before the next could
+start. So when a lane finishes an event without an error to post, it lingers for one cycle with the
+lock held. If the intake then holds the next event of the same QP and the CQE queue has room for
+it, the lane posts the finished event's buffer free and counts and takes the next event in the
+same cycle, without a write-back. The banks written by the events of such a chain are written back
+once, with the unlock of the last one. An event with an error to post ends the chain, because the
+command unit locks the QP to act on the error. A chained event costs about 9 cycles, which the
+unit test ``nak_behind_acks`` checks with three ACKs and a NAK that take a single lock.
 
 Send CQEs after the unlock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1061,6 +1072,44 @@ If the other lane holds the decision stage, the NAK waits for it, which adds at 
 (about 7 cycles for one WQE). A context miss adds a host read, as it does everywhere. The scheduler's
 rewind and the payload read issue follow on its side.
 
+A NAK usually comes right behind ACKs of its own QP, because the responder sends what it queued
+while its link was held. The NAK then follows them in the lane that holds the QP's lock and needs no
+lock of its own. In ``nak_held_in_queue`` three ACKs and the NAK reach the unit 8 cycles apart, and
+probes printed from the simulation (not kept in the repository) gave these cycles from the NAK's
+offer on the receive parser's port to the rewind offered to the scheduler:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Stage
+     - Chained
+     - Before
+   * - Into the intake register, behind the event ahead of it
+     - 2
+     - 15
+   * - Wait for the lane to finish the QP's event ahead (an ACK of one WQE)
+     - 8
+     - 19
+   * - Hand-over to the lane, or QP lock on a context hit
+     - 1
+     - 7
+   * - Grant of the decision stage, the next-PSN lookup and its register
+     - 2
+     - 2
+   * - Decision, retire request and epoch note registered
+     - 1
+     - 1
+   * - Total
+     - 14
+     - 44
+
+The retransmission's payload read followed 18 cycles after the rewind in both runs, and the
+retransmission left 429 cycles after the NAK's last beat reached the receive port, against 459
+before. The wait for the event ahead is the part that varies, from 0 on a QP with nothing queued to
+one event's decision and records (about 9 cycles for an ACK that retires one WQE). The unit test
+``nak_behind_acks`` checks 14 cycles from the NAK's acceptance, with three ACKs ahead.
+
 Timer wheel
 ~~~~~~~~~~~
 
@@ -1108,11 +1157,14 @@ RNR delays are a constant table of the 32 IBA timer values converted to ticks of
 elaboration, so no division is done in hardware and the delay scales with the tick like the ACK
 timeout.
 
-Synthesized alone at the slow corner (``make synth-rqc``), the unit has 38,465 cells and 8,839
-flops and meets the 3.0 ns clock with 76.7 ps to spare, on a path from the stop note's input through
-the compare with the READ's last PSN to a lane's copy of the requester bank. That input is taken as
-arriving 1,200 ps into the cycle, and in the engine it comes straight from a flop of the scheduler's
-walker. The same compare once also chose the contents of the retire request register (``retire_q``)
+Synthesized alone at the slow corner (``make synth-rqc``), the unit has 49,029 cells and 10,808
+flops and misses the 3.0 ns clock by 46.4 ps (three endpoints), on a path from the stop note's input
+through the subtraction of the READ's first PSN into the placement offset (``offset_q``). That input
+is taken as arriving 1,200 ps into the cycle, and in the engine it comes straight from a flop of the
+scheduler's walker. The version before the lane's wait and chaining, run the same day, missed by
+116.6 ps (222 endpoints) on the CQE room flag from the stage's grant, so these figures move with the
+netlist as much as with the RTL. Registering the first PSN at the stop and subtracting in the
+placement's first cycle would take the offset off the input. The same compare once also chose the contents of the retire request register (``retire_q``)
 and missed by 32 ps there, so the request that fails the READ is now built from the event at the
 port instead.
 In the whole-engine run (``make synth``) the unit has 261.7 ps to spare, on a timer wheel bucket
@@ -1163,29 +1215,40 @@ by ``cps_rsp_place``, the responder's placement module, instantiated unchanged i
 Its jobs carry the packet's place in the receive buffer and the translated segments, with no CQE,
 error or invalidation, and it frees the receive buffer slot itself. A First or Middle response is
 done once the job is handed over, and the placement streams its payload while the decision stage
-serves other events. The last response, and one that fails a check, waits until the placement is
-idle, that is until every beat of the WQE has reached the DMA, before it asks for the retirement.
-The CQE write then waits in the DMA for those writes' B responses like any CQE. The atomic's 8 bytes
-come from the receive descriptor, not from the receive buffer, so the decision stage writes them
-itself on the same DMA port, one request and one beat, once the placement is idle, so the two
-writers never meet on the port.
+serves other events. The atomic's 8 bytes come from the receive descriptor, not from the receive
+buffer, so a small register beside the decision stage writes them on the same DMA port, one request
+and one beat, once the placement is idle. No placement job starts while that write waits, so the
+two writers never meet on the port.
+
+The last response, an atomic ACK and a response that fails a check must not retire their WQE
+before every write of the WQE has been answered, but the decision stage does not wait for that.
+It hands the lane a note instead (whether a check failed, with its status, and the WQE's first PSN
+for a failing retirement) and goes on with the other lane's events. The lane keeps its QP locked
+and waits until the placement is idle, the atomic register is empty, the count of open host writes
+is zero and the placement module reports no failure pending (``fail_pending_o``: a failed write it
+holds or an error request still in its queue). It then asks for the decision stage again, which
+sends the third retire request from the note and the lane's event, so the CQE write is fenced
+behind those writes in the DMA like any CQE. The wait condition covers every write in flight, not
+just the waiting lane's, so while a lane waits, the decision stage takes no READ response or atomic
+ACK from the other lane. ACKs, NAKs, timer checks and scheduler completions of other QPs pass.
+For example, with a 1 us host write latency the unit test ``acks_pass_read_wait`` retires eight
+ACKs of four other QPs while a READ's last response waits about 330 cycles for its answers. The
+note is 33 bits per lane. The atomic's address stays in the stage's translation register and its
+value in the lane's event, because no other translation starts during the wait, so the atomic
+register itself is three bits.
 
 A write of a READ response or atomic result can fail at the host, and the interface specification
-then fails the WQE. We count the host writes that requester completion has open, and the last
-response or the atomic waits in the decision stage until the count is zero and the placement
-module reports no failure pending (``fail_pending_o``: a failed write it holds or an error request
-still in its queue) before it asks for its retirement. A failure leaves that queue in the cycle it
-is loaded as a failure record, so the two never miss each other.
+then fails the WQE. A failure leaves the placement module's error queue in the cycle it is loaded
+as a failure record, so the wait and the record never miss each other.
 The placement module already keeps the QPN of each of its writes by the low cookie bits and queues a
 failed one as an error request, so we take those requests as failure records instead of passing
 them to the command unit. The atomic's own write carries the top cookie bit, which sets a flag of its
 own. If the record names the QP being retired, or the flag is set, the retirement becomes an error
 one with status 4, and the lane posts the QP's move to ERR with cause 8.
 
-The decision stage is shared by both lanes. A middle response holds it for the translation and the
-hand-over, about 15 cycles on a translation hit, but the last response of a 4 KB READ waits about
-70 more for its payload to drain and then one host write latency for the answers. ACKs of other
-QPs wait behind it meanwhile.
+The decision stage is shared by both lanes. A response holds it for the translation and the
+hand-over, about 15 cycles on a translation hit. The drain of a 4 KB READ's payload (about 70
+cycles) and the host write latency for the answers are spent in the lane.
 
 Completions and events
 ----------------------

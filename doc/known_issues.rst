@@ -46,15 +46,14 @@ failing CI.
    * - Test
      - Reason
    * - ``nak_held_in_queue``
-     - The first retransmission leaves 459 cycles after the sequence-error NAK reaches the receive
-       port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). A
-       stale lookup no longer holds it, which cost up to two host reads (850 cycles before). In one
-       run with the host model's AR and R times printed (not kept in the repository), the
-       retransmission's payload read left 98 cycles after the NAK, its first beat came back 333
-       cycles later, and the packet's first beat reached the link 27 cycles after that. The path
-       from the NAK to the read sets the figure. It is 34 cycles over its 64, and it includes the
-       retirement of the three WQEs before the lost one. Which stage takes the extra cycles was
-       not traced.
+     - The first retransmission leaves 429 cycles after the sequence-error NAK reaches the receive
+       port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). In one
+       run with probes printed in requester completion (not kept in the repository), it offered
+       the rewind 14 cycles after the receive parser offered it the NAK (44 before its lanes kept a
+       QP's lock for the next event), and the scheduler issued the payload read 18 cycles later.
+       With the 333 cycles of the host read and the builder's 27 cycles to the link measured in an
+       earlier run, that leaves about 37 cycles from the NAK's last beat to the parser's offer,
+       which was not traced. The parser's share and the return path now set the figure.
    * - ``random_initial_state``
      - With the checkers bound, the FIFO checker of the read responder's output queue fires at the
        first clock edge. From a random initial state the reset synchronizer's output can start low,
@@ -369,10 +368,14 @@ Weaknesses found by review, by tests and by reading the design
        duplicate: its PSN lies beyond the expected PSN less one at the duplicate's arrival, more
        ACKs at that PSN leave than the model had made by then, or the duplicate's first response
        packet has already left. A late ACK that the responder coalesced into an earlier one passes.
-   * - The last READ response holds the decision stage
-     - Requester completion's shared decision stage waits for the last response of a READ to
-       reach the DMA before it retires the READ, about 70 cycles for 4 KB, and an atomic ACK waits
-       for any placement still running. ACKs of other QPs wait behind them.
+   * - READ responses behind a READ that waits for its answers
+     - The last response of a READ and an atomic ACK wait for their writes' answers in their lane,
+       with the QP locked, and other QPs' ACKs pass. The wait covers every write in flight, so a
+       READ response or atomic ACK of another QP is not started meanwhile. It waits in the other
+       lane, and with both lanes taken every later event waits too, for up to one host write
+       latency (about 1 µs). An event of the waiting QP at the head of the intake holds the events
+       behind it the same way. Waiting for each lane's own writes only would need the write
+       answers matched to their jobs, and the failure record kept per QP.
    * - Modules past the split size
      - Two modules hold more than about 600 lines of logic: the scheduler's active table
        (``cps_sch_table``) and the read responder's top (``cps_rdr``, mostly ports and instances).

@@ -62,7 +62,7 @@ KNOWN.update({
                                     "answered keeps status 0",
     "defect_host_errors_burst": "a receive CQE that has left the responder before its failed write is answered "
                                 "keeps status 0",
-    "nak_held_in_queue": "the first retransmission leaves about 460 cycles after the NAK, against 64 plus one "
+    "nak_held_in_queue": "the first retransmission leaves about 430 cycles after the NAK, against 64 plus one "
                          "host read",
     "rd_intake_ninth_qp": "a READ of a ninth QP waits at the read responder's intake while eight QPs hold its "
                           "header entries, and the receive stream waits behind it",
