@@ -223,9 +223,10 @@ module cps_rqc_intake
   logic [Lanes-1:0] same_qp;
   logic [Lanes-1:0] lane_pick;
   logic [Lanes-1:0] chain_take;
-  logic             ev_locks;
+  logic             ev_chains;
 
-  assign ev_locks = ~((ev_q.kind == EvSkip) | (ev_q.kind == EvBad));
+  // READ responses and atomic ACKs may wait for the host, so they never follow
+  assign ev_chains = ~((ev_q.kind == EvSkip) | (ev_q.kind == EvBad) | (ev_q.kind == EvResp));
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
@@ -234,7 +235,7 @@ module cps_rqc_intake
   end
 
   assign hazard = |same_qp;
-  assign lane_chain_avail_o = (ev_valid_q & ev_locks & room_i) ? same_qp : '0;
+  assign lane_chain_avail_o = (ev_valid_q & ev_chains & room_i) ? same_qp : '0;
   assign chain_take = lane_chain_avail_o & lane_chain_i;
 
   always_comb begin

@@ -76,6 +76,8 @@ module cps_rqc_lane
   hold_note_t                   note_q;
   logic                         chain_write_q;
   logic                         chain_common_q;
+  logic        [           2:0] chain_count_q;
+  logic                         chain_ok;
 
   logic                         ctx_fire;
   logic                         ev_locks;
@@ -94,6 +96,9 @@ module cps_rqc_lane
   assign exec_end       = exec_grant_i & exec_done_i;
   assign chain_take     = (state_q == LaneLinger) & take_i;
   assign write_req      = done_q.write_req | chain_write_q;
+  // Other clients wait for the line meanwhile, so only short events chain,
+  // eight at most under one lock
+  assign chain_ok       = (ev_q.kind != EvResp) & (chain_count_q != 3'd7);
 
   // Sequencing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -122,12 +127,12 @@ module cps_rqc_lane
           if (exec_end && exec_hold_i) begin
             state_q <= LaneSettle;
           end else if (exec_end) begin
-            state_q <= exec_result_i.err ? LaneWrite : LaneLinger;
+            state_q <= (exec_result_i.err || !chain_ok) ? LaneWrite : LaneLinger;
           end
         end
         LaneSettle: begin
           if (exec_end) begin
-            state_q <= exec_result_i.err ? LaneWrite : LaneLinger;
+            state_q <= LaneWrite;
           end
         end
         // An error is posted only after the unlock, so only an event without
@@ -204,12 +209,15 @@ module cps_rqc_lane
     if (!rst_n) begin
       chain_write_q  <= 1'b0;
       chain_common_q <= 1'b0;
+      chain_count_q  <= '0;
     end else if (state_q == LaneIdle && take_i) begin
       chain_write_q  <= 1'b0;
       chain_common_q <= 1'b0;
+      chain_count_q  <= '0;
     end else if (chain_take) begin
       chain_write_q  <= write_req;
       chain_common_q <= chain_common_q | done_q.write_common;
+      chain_count_q  <= chain_count_q + 1'b1;
     end
   end
 

@@ -1063,6 +1063,30 @@ async def nak_behind_acks(dut):
 
 
 @cocotb.test()
+async def chains_end(dut):
+    """Other clients wait for a QP's line while a lane keeps its lock, so a chain ends after eight
+    events, and a READ response or atomic ACK, which can wait for host memory, is never chained:
+    ten back-to-back ACKs of one QP take two locks, and two atomic ACKs of another take two."""
+    env = await start(dut, ready=(1.0, 1.0, 1.0))
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    env.add_qp(RefQp(67, 7, una=0x800, nxt=0x80A,
+                     wqes=[(i, SEND, 1, 64, 0x800 + i) for i in range(10)]))
+    env.add_qp(RefQp(68, 8, una=0x900, nxt=0x902, keys=keys, wqes=[
+        Wqe(0, FETCH_ADD, 1, 8, 0x900, laddr=0x20020, lkey=K1),
+        Wqe(1, CMP_SWAP, 1, 8, 0x901, laddr=0x20028, lkey=K1)]))
+    await run_until(env, 20)
+    for i in range(10):
+        env.respond(67, 0x800 + i, ack(), pkt=i)
+    await wait_idle(env)
+    locks_acks = len(env.holds)
+    env.read_resp(68, 0x900, OP_ATOMIC_ACK, pkt=20, orig=0x55)
+    env.read_resp(68, 0x901, OP_ATOMIC_ACK, pkt=21, orig=0x66)
+    await wait_idle(env)
+    env.compare()
+    assert (locks_acks, len(env.holds) - locks_acks) == (2, 2), (locks_acks, env.holds)
+
+
+@cocotb.test()
 async def mixed_rate(dut):
     """The ACK rate holds while UC completions for other QPs come in at half the ACK rate."""
     env = await start(dut, ready=(1.0, 1.0, 1.0))
