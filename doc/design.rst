@@ -1021,8 +1021,13 @@ lock held. If the intake then holds the next event of the same QP and the CQE qu
 it, the lane posts the finished event's buffer free and counts and takes the next event in the
 same cycle, without a write-back. The banks written by the events of such a chain are written back
 once, with the unlock of the last one. An event with an error to post ends the chain, because the
-command unit locks the QP to act on the error. A chained event costs about 9 cycles, which the
-unit test ``nak_behind_acks`` checks with three ACKs and a NAK that take a single lock.
+command unit locks the QP to act on the error. Other clients wait for the line meanwhile, so a chain
+ends after eight events, and READ responses and atomic ACKs, which can wait for translation misses
+and write answers, neither chain nor are chained. Chained atomic ACKs once kept the lock long enough
+for the responder's context request on the same line to pass its 2,000-cycle progress assertion in
+``atomics_every_mtu``. A chained event costs about 9 cycles, which the unit test
+``nak_behind_acks`` checks with three ACKs and a NAK that take a single lock. ``chains_end`` checks
+that ten ACKs take two locks and two atomic ACKs of one QP take two.
 
 Send CQEs after the unlock
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
