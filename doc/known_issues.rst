@@ -76,14 +76,10 @@ failing CI.
        misplace payload, and is a correctness fault, not a checker fault. The new requester rewinds
        (an ACK past the send point) make stale items more frequent. The fix is an issue stage that
        keeps a taken request offered and, if its item turns stale, hands the job on as stale so the
-       builder gives its payload back. Not built this version.
-   * - ``defect_repeated_nak``
-     - With the checkers bound, ``pay_ready_while_held`` of the DMA's read front fires at 122.8 µs,
-       during the retransmission that the held ACKs cut short, which is the scheduler fault listed
-       under ``send_inv_race``. With assertions turned off at run time (``+verilator+noassert``)
-       the test passes, counters included. Its earlier count of one rewind and one timeout too
-       many came from the test, which released the held link only in a third pass, and from the
-       shadow model, which took the duplicated NAK as a new loss. Both are corrected.
+       builder gives its payload back. Not built this version. ``defect_repeated_nak``, whose held
+       ACKs cut a retransmission short, met the same assertion at 122.8 µs in a run before
+       requester completion's lanes kept a QP's lock for its next event, and passes on this
+       version, so the fault still only shows with the right timing.
    * - ``rd_intake_ninth_qp``
      - Eight QPs hold the read responder's eight QP header entries with READs whose responses
        wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill
