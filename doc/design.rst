@@ -1162,18 +1162,20 @@ RNR delays are a constant table of the 32 IBA timer values converted to ticks of
 elaboration, so no division is done in hardware and the delay scales with the tick like the ACK
 timeout.
 
-Synthesized alone at the slow corner (``make synth-rqc``), the unit has 49,029 cells and 10,808
-flops and misses the 3.0 ns clock by 46.4 ps (three endpoints), on a path from the stop note's input
-through the subtraction of the READ's first PSN into the placement offset (``offset_q``). That input
-is taken as arriving 1,200 ps into the cycle, and in the engine it comes straight from a flop of the
-scheduler's walker. The version before the lane's wait and chaining, run the same day, missed by
-116.6 ps (222 endpoints) on the CQE room flag from the stage's grant, so these figures move with the
-netlist as much as with the RTL. Registering the first PSN at the stop and subtracting in the
-placement's first cycle would take the offset off the input. The same compare once also chose the contents of the retire request register (``retire_q``)
-and missed by 32 ps there, so the request that fails the READ is now built from the event at the
+Synthesized alone at the slow corner (``make synth-rqc``), the unit has 49,287 cells and 10,814
+flops and misses the 3.0 ns clock by 100.9 ps at one endpoint, the CQE room flag (``cqe_room_q``),
+on a path from the decision stage's grant through the CQE push and the reservations into the sum
+of the count and the reservations. The version before the lane's wait and chaining, run the same
+day, missed by 116.6 ps on the same flag (222 endpoints), and an intermediate version missed by
+46.4 ps on the placement offset (``offset_q``) from the stop note's input, which is taken as
+arriving 1,200 ps into the cycle. These figures move with the netlist as much as with the RTL.
+Summing the count and reservations at their own widths (six bits), and registering the READ's first
+PSN at the stop, are the likely fixes. Neither was made in this version.
+The compare of the stop note with the READ's last PSN once also chose the contents of the retire
+request register (``retire_q``) and missed by 32 ps there, so the request that fails the READ is now built from the event at the
 port instead.
-In the whole-engine run (``make synth``) the unit has 261.7 ps to spare, on a timer wheel bucket
-flop.
+In the whole-engine run (``make synth``, not run again for this version) the unit had 261.7 ps to
+spare, on a timer wheel bucket flop.
 The wheel's buckets are 2,048 of the flops and its QPN table 1,024, at the default of 64 active
 entries. The placement module brings 2,269, most of them its four-beat FIFO.
 
