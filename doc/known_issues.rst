@@ -80,6 +80,12 @@ failing CI.
        ACKs cut a retransmission short, met the same assertion at 122.8 µs in a run before
        requester completion's lanes kept a QP's lock for its next event, and passes on this
        version, so the fault still only shows with the right timing.
+   * - ``lossy_random``
+     - With the checkers bound, ``pay_ready_while_held`` of the DMA's read front fires at 201.9 µs,
+       which is the scheduler fault listed under ``send_inv_race``. The test passed on the version
+       before, and requester completion's chained events moved the timing of its rewinds. With
+       assertions turned off at run time (``+verilator+noassert``) it passes, with every CQE, byte
+       and counter matching the model.
    * - ``rd_intake_ninth_qp``
      - Eight QPs hold the read responder's eight QP header entries with READs whose responses
        wait behind a held link. A READ of a ninth QP then waits at intake, three more READs fill

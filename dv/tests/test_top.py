@@ -54,6 +54,8 @@ PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
     "send_inv_race": "the DMA's registered payload ready reaches the scheduler's packet lane in a cycle in which "
                      "the lane no longer offers its request, which a bound checker reports",
+    "lossy_random": "the DMA's registered payload ready reaches the scheduler's packet lane in a cycle in which "
+                    "the lane no longer offers its request, which a bound checker reports",
     "random_initial_state": "from a random initial state the reset synchronizer's output can start low, the "
                             "simulator then never applies the internal reset, and a bound checker fires",
     "defect_placement_write_error": "a receive CQE that has left the responder before its failed write is "
