@@ -1113,7 +1113,8 @@ The retransmission's payload read followed 18 cycles after the rewind in both ru
 retransmission left 429 cycles after the NAK's last beat reached the receive port, against 459
 before. The wait for the event ahead is the part that varies, from 0 on a QP with nothing queued to
 one event's decision and records (about 9 cycles for an ACK that retires one WQE). The unit test
-``nak_behind_acks`` checks 14 cycles from the NAK's acceptance, with three ACKs ahead.
+``nak_behind_acks`` allows at most 14 cycles from the NAK's acceptance, with three ACKs ahead, and
+measures 11 (30 before).
 
 Timer wheel
 ~~~~~~~~~~~
