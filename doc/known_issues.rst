@@ -34,24 +34,19 @@ failing CI.
    * - Test
      - Reason
    * - ``nak_held_in_queue``
-     - The first retransmission leaves 459 cycles after the sequence-error NAK reaches the receive
-       port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). A
-       stale lookup no longer holds it, which cost up to two host reads (850 cycles before). In one
-       run with the host model's AR and R times printed (not kept in the repository), the
-       retransmission's payload read left 98 cycles after the NAK, its first beat came back 333
-       cycles later, and the packet's first beat reached the link 27 cycles after that. The path
-       from the NAK to the read sets the figure. It is 34 cycles over its 64, and it includes the
-       retirement of the three WQEs before the lost one. Which stage takes the extra cycles was
-       not traced.
+     - The first retransmission leaves 429 cycles after the sequence-error NAK reaches the receive
+       port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). In one
+       run with probes printed in requester completion (not kept in the repository), it offered
+       the rewind 14 cycles after the receive parser offered it the NAK (44 before its lanes kept a
+       QP's lock for the next event), and the scheduler issued the payload read 18 cycles later.
+       With the 333 cycles of the host read and the builder's 27 cycles to the link measured in an
+       earlier run, that leaves about 37 cycles from the NAK's last beat to the parser's offer,
+       which was not traced. The parser's share and the return path now set the figure.
    * - ``defect_placement_write_error``
      - The WRITE with immediate whose only placement write fails now gets status 4. The three-packet
        SEND whose middle packet's write fails reaches ERR before its last packet, so its WQE is
        completed by the flush with status 5 where 4 is expected. See "Placement failures in a
        message that is cut by ERR" below.
-   * - ``defect_repeated_nak``
-     - The repeated NAK itself is taken once, but when the test holds ACKs back across a
-       transport timeout, the engine counts three rewinds and two timeouts where the model counts
-       two and one. Not traced.
    * - ``long_read_beside_others`` (and ``long_read_16m_beside_others`` in the full run)
      - While a 1 MiB READ's responses stream, the 64 B READs and fetch-and-adds of another two QPs
        are answered only after its last response: their CQEs come up to 83 µs after their requests
@@ -64,12 +59,6 @@ failing CI.
        of them get RNR NAKs (``RNR_NAKS`` = 2) and their receive CQEs come up to 17 µs after
        arrival, against 4.1 µs. The responder keeps only three receive CQEs from the oldest
        waiting invalidation on, of any QP, as ``interface.rst`` states under Memory invalidation.
-   * - ``eq_write_error``
-     - The event unit has no ``EQ_ERR`` or ``MSI_ERR`` bit. After a failed entry write of queue 0,
-       ``EQ_CTRL`` reads 0x304 and ``EVENT_DROPS`` stays 0 where the next 2 events should be
-       dropped. Software, which waits at the failed entry, sees none of the later ones. After a
-       failed MSI write ``EQ_CTRL`` reads 0x304 where bit 11 should be set. ``HOST_ERRORS`` counts
-       both failures as it should.
    * - ``ack_behind_dup_read``
      - With a duplicate READ's response held behind B's link and the duplicate SEND's ACK owed
        behind it, only 7 of 8 inline SENDs of another QP are received within 15 µs. The ACK
@@ -378,10 +367,14 @@ Weaknesses found by review, by tests and by reading the design
        duplicate: its PSN lies beyond the expected PSN less one at the duplicate's arrival, more
        ACKs at that PSN leave than the model had made by then, or the duplicate's first response
        packet has already left. A late ACK that the responder coalesced into an earlier one passes.
-   * - The last READ response holds the decision stage
-     - Requester completion's shared decision stage waits for the last response of a READ to
-       reach the DMA before it retires the READ, about 70 cycles for 4 KB, and an atomic ACK waits
-       for any placement still running. ACKs of other QPs wait behind them.
+   * - READ responses behind a READ that waits for its answers
+     - The last response of a READ and an atomic ACK wait for their writes' answers in their lane,
+       with the QP locked, and other QPs' ACKs pass. The wait covers every write in flight, so a
+       READ response or atomic ACK of another QP is not started meanwhile. It waits in the other
+       lane, and with both lanes taken every later event waits too, for up to one host write
+       latency (about 1 µs). An event of the waiting QP at the head of the intake holds the events
+       behind it the same way. Waiting for each lane's own writes only would need the write
+       answers matched to their jobs, and the failure record kept per QP.
    * - Modules past the split size
      - Two modules hold more than about 600 lines of logic: the scheduler's active table
        (``cps_sch_table``) and the read responder's top (``cps_rdr``, mostly ports and instances).

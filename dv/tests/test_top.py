@@ -52,19 +52,15 @@ DEFECTS = ["defect_local_err_behind_acks", "defect_read_resp_length", "defect_si
 PARK = ["sqd_rnr_wait"]
 PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
-    "defect_repeated_nak": "the engine counts one rewind and one timeout more than the model when ACKs are held "
-                           "across a timeout",
     "defect_placement_write_error": "a SEND whose middle packet's placement write fails reaches ERR before its "
                                     "last packet, and the flush completes its WQE with status 5, not 4",
-    "nak_held_in_queue": "the first retransmission leaves about 460 cycles after the NAK, against 64 plus one "
+    "nak_held_in_queue": "the first retransmission leaves about 430 cycles after the NAK, against 64 plus one "
                          "host read",
     "long_read_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
                                "response",
     "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
                                    "response",
     "send_inv_other_qps": "SENDs of other QPs are held behind a waiting SEND with Invalidate and draw RNR NAKs",
-    "eq_write_error": "the event unit has no EQ_ERR or MSI_ERR bit and drops no event of a queue whose entry write "
-                      "failed",
     "ack_behind_dup_read": "an ACK owed behind a duplicate READ's held response stops the responder's intake",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
