@@ -563,8 +563,6 @@ module cps_rsp_prefetch
         end
         PkPredict: begin
           pred_index_q <= pred_index;
-          pred_pair_q  <= ((pred_loc_q.pi - pred_index) > RingIdxW'(1)) &&
-              ((pred_index & ring_mask) != ring_mask);
           if (pred_want) begin
             peek_state_q <= PkProbe;
           end else begin
@@ -572,12 +570,15 @@ module cps_rsp_prefetch
             scan_q       <= scan_q + 1'b1;
           end
         end
-        // The address waits for the registered index, because the count of
-        // older claims and the 64-bit add do not fit in one cycle together.
+        // The address and the pair flag wait for the registered index,
+        // because the count of older claims and the adds behind it do not
+        // fit in one cycle together.
         PkProbe: begin
           pred_addr_q <= {pred_loc_q.base, 5'b0} + (HostAddrW'(pred_index_q & ring_mask) << $clog2(
               RecvWqeStride
           ));
+          pred_pair_q <= ((pred_loc_q.pi - pred_index_q) > RingIdxW'(1)) &&
+              ((pred_index_q & ring_mask) != ring_mask);
           if (probe_hit || (|second_match_pred)) begin
             peek_state_q <= PkIdle;
             scan_q       <= scan_q + 1'b1;
