@@ -34,7 +34,7 @@ module cps_rdr_atomic
     input  logic        rdr_dma_rd_req_ready_i,
     output dma_rd_req_t rdr_dma_rd_req_o,
     input  logic        dma_rd_rsp_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Ticket fields are idle for a one-beat read
     input  dma_rd_rsp_t dma_rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 

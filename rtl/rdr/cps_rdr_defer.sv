@@ -52,7 +52,7 @@ module cps_rdr_defer
 
     // Header of the QP whose slots are read, of which the QPN and MTU are used
     output logic    [HdrIdxW-1:0] issue_hdr_idx_o,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // QPN and MTU only
     input  qp_hdr_t               issue_hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -61,7 +61,7 @@ module cps_rdr_defer
     input  logic        rd_req_ready_i,
     output dma_rd_req_t rd_req_o,
     input  logic        dma_rd_rsp_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // Ticket fields are idle for slot reads
     input  dma_rd_rsp_t dma_rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 

@@ -260,12 +260,8 @@ module cps_rdr_win
   logic [4:0] read_op;
   tx_job_t job;
 
-  // The tag's spare bits stay zero
-
-  /* verilator lint_off UNUSEDSIGNAL */
-
+  /* verilator lint_off UNUSEDSIGNAL */  // The tag's spare bits stay zero
   win_tag_t tag;
-
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign hdr_idx_o = seg_entry_q.hdr;
