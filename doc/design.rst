@@ -954,7 +954,7 @@ What lives where:
 Each stage waits only for the one after it or for host memory. The ring writer waits for the write
 port, which it shares with slot and atomic writes. A ring entry is read only after both its beats
 have been taken by the write port, because the DMA orders a read behind the writes it already holds.
-Reads are issued while the landing RAM has a free entry, up to eight in flight, and landed entries
+Reads are issued while the landing rows have a free entry, up to four in flight, and landed entries
 go to the sort stage in ring order. The sort stage waits for the header table, the owed answers,
 the window and the replay cache, all of which the builder and host memory free. None of them waits
 for the intake, so the wait in the sort stage always ends.
@@ -984,8 +984,10 @@ sorted in their order. If a second duplicate of the same atomic arrives meanwhil
 ring behind the first and is answered the same way.
 
 The ring's intake costs about 650 flops (pointers, the two host addresses, the upper part of the
-landed entry and the bucket counts) and a 16 x 512-bit RAM, and the second owed ACKs 496 flops, so
-the unit's flop arrays grow from 17.8 to about 18.9 Kbit.
+landed entry and the bucket counts) and 8 x 512 bits of landing rows in flops, and the second owed
+ACKs 496 flops, so the unit's flop arrays grow from 17.8 to about 22.9 Kbit. With eight entries in
+flight the landing rows took 17.2 Kbit of register-file macros (``make synth``), which put the
+engine's SRAM over its budget, so they were halved and moved into flops.
 
 The architecture's deferred read ring holds 4 B QPNs and leaves the requests in their resource ring
 slots. ACKs, NAKs and duplicates have no slot, and a ninth QP's header has no place on chip, so we
@@ -1022,7 +1024,7 @@ Not built yet
 ~~~~~~~~~~~~~
 
 - A request that waits in the sort stage holds every later request of every QP behind it, in
-  the ring. The ring is read at up to eight entries per host round trip, so a long wait can leave
+  the ring. The ring is read at up to four entries per host round trip, so a long wait can leave
   the ring to drain slower than requests arrive for a while.
 - A full deferred request ring makes the intake wait. Software sizes it.
 - The refill serves one QP at a time, so a QP that keeps deferring READs delays the QPs queued

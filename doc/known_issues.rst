@@ -182,7 +182,7 @@ Weaknesses found by review, by tests and by reading the design
    * - Requests behind one that waits in the read responder
      - A request that cannot be sorted (for example a READ of a ninth QP while eight QPs hold the
        header entries) waits in the sort stage, and every later request of every QP goes through
-       the deferred request ring behind it. The ring is read at up to eight entries per host round
+       the deferred request ring behind it. The ring is read at up to four entries per host round
        trip and handed on at one entry every three cycles, so after a long wait it drains slower
        than a busy requester sends. The ring is used after 8 cycles of any wait of the sort stage,
        host waits such as a full atomic queue included, which was not measured for throughput.

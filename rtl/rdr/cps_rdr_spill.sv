@@ -51,7 +51,9 @@ module cps_rdr_spill
   localparam int unsigned HighW = ReqW - DataW;
   localparam int unsigned EntryShift = $clog2(2 * BeatBytes);
   localparam int unsigned PtrW = DeferReadLogMax + 1;
-  localparam int unsigned LandEntries = 8;
+  // Four entries in flight keep the landing rows in 4 Kbit of flops. Eight
+  // took 17 Kbit of register-file macros, which the SRAM budget has no room for.
+  localparam int unsigned LandEntries = 4;
   localparam int unsigned LandIdxW = $clog2(LandEntries);
   localparam int unsigned StallCycles = 8;
   localparam int unsigned StallW = $clog2(StallCycles + 1);
