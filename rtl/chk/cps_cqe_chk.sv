@@ -224,7 +224,7 @@ module cps_cqe_chk
   assert property (err_valid && !err_ready |=> err_valid && $stable(err));
 
   error_is_overflow :
-  assert property (err_valid |-> err.cause == ErrCqOverflow);
+  assert property (err_valid |-> err.cause == ErrCqOverflow && !err.msg_open);
 
   // Flush notes from the command unit
   flush_note_stable :
@@ -238,8 +238,10 @@ module cps_cqe_chk
   drained_has_room :
   assert property (drained_valid |-> drained_ready);
 
+  // Status 4 only for the receive WQE of a message cut by a failed placement write
   flush_req_status :
-  assert property (flush_req_valid |-> flush_req.status == StWrFlushErr);
+  assert property (flush_req_valid |-> flush_req.status == StWrFlushErr ||
+                   (flush_req.status == StLocProtErr && flush_req.is_recv));
 
   // Coverage of the main events
   for (genvar client = 0; client < 4; client++) begin : g_cover
@@ -250,6 +252,8 @@ module cps_cqe_chk
   cover property ($countones(in_valid) > 1);
   cover_flush_cqe :
   cover property (flush_req_valid && flush_req_ready);
+  cover_flush_failed_recv :
+  cover property (flush_req_valid && flush_req_ready && flush_req.status == StLocProtErr);
   cover_qp_error :
   cover property (err_valid && err_ready);
   cover_sq_drained :

@@ -85,6 +85,11 @@ module cps_dbc_chk
       dbc_cqe_flush_o
   ));
 
+  // A failed receive WQE comes only with the QP-fatal event of a host bus error
+  flush_failed_recv_fatal :
+  assert property (dbc_cqe_flush_valid_o && dbc_cqe_flush_o.recv_failed |->
+                   dbc_cqe_flush_o.fatal && dbc_cqe_flush_o.cause == ErrHostBus);
+
   // A flush note is handed over only into an empty register. A job that finds it taken owes
   // its flush instead, so no note is ever overwritten.
   flush_note_not_overwritten :

@@ -146,6 +146,10 @@ module cps_rsp_chk
       rsp_dbc_err_o
   ));
 
+  // Only a failed placement write can leave its message open
+  err_open_is_host_bus :
+  assert property (rsp_dbc_err_valid_o && rsp_dbc_err_o.msg_open |-> rsp_dbc_err_o.cause == ErrHostBus);
+
   // One context request and one key lookup outstanding
   logic ctx_pending_q;
   logic ah_pending_q;

@@ -496,8 +496,9 @@ module cps_cqe
   // ---------------------------------------------------------------------------
   qp_err_req_t err_req;
 
-  assign err_req.qpn   = queue_head.qpn;
+  assign err_req.qpn = queue_head.qpn;
   assign err_req.cause = ErrCqOverflow;
+  assign err_req.msg_open = 1'b0;
 
   cps_fifo #(
       .Width($bits(qp_err_req_t)),

@@ -127,6 +127,7 @@ module cps_cqe_flush
   logic                            rsp_seen_q;
   logic         [             2:0] rsp_ahead_q;
   logic                            recv_start;
+  logic                            recv_failed;
 
   assign req_take = req_valid_o && req_ready_i;
   assign event_take = event_valid_o && event_ready_i;
@@ -283,13 +284,17 @@ module cps_cqe_flush
     end
   end
 
+  // The receive WQE of a message cut by a failed placement write is the first
+  // of its range
+  assign recv_failed = (state_q == FlRecv) && note.recv_failed && (index_q == note.rq_from);
+
   // Flush-error CQEs carry the QP, the queue and the WQE index
   always_comb begin
     req_valid_o   = range_req;
     req_o         = '0;
     req_o.qpn     = note.qpn;
     req_o.wqe_idx = index_q;
-    req_o.status  = StWrFlushErr;
+    req_o.status  = recv_failed ? StLocProtErr : StWrFlushErr;
     req_o.is_recv = (state_q == FlRecv);
     req_o.cqn     = (state_q == FlRecv) ? note.recv_cqn : note.send_cqn;
     req_o.opcode  = (state_q == FlRecv) ? CqeOpRecv : CqeOpSend;

@@ -14,6 +14,7 @@ module cps_dbc_edit
     input logic      [RingIdxW-1:0] index_i,
     input logic                     send_side_i,
     input qp_err_e                  cause_i,
+    input logic                     msg_open_i,
     input logic                     note_busy_i,
 
     output logic      [CtxLineW-1:0] line_o,
@@ -161,6 +162,8 @@ module cps_dbc_edit
             flush_note_data_o = flush_note(line_qp, num_i, err_state == QpsErr);
             flush_note_data_o.fatal = (err_state == QpsErr);
             flush_note_data_o.cause = (err_state == QpsErr) ? cause_i : ErrNone;
+            flush_note_data_o.recv_failed = msg_open_i && (err_state == QpsErr) &&
+                send_claim_held(line_qp);
           end
           qp_next.common.state = err_state;
           qp_next.common.epoch = line_qp.common.epoch + 1'b1;

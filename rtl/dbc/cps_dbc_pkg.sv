@@ -180,6 +180,14 @@ package cps_dbc_pkg;
     return bank;
   endfunction
 
+  // A SEND whose last packet has not come holds the receive WQE it claimed.
+  // Once in ERR the flag is stale, so a doorbell then flushes only what it
+  // posts.
+  function automatic logic send_claim_held(qpc_t qpc);
+    return qpc.common.state != QpsErr && qpc.common.svc != SvcUd &&
+        qpc.resp.place_kind == PlaceSend;
+  endfunction
+
   // Entering ERR flushes both queues (an SRQ is left alone and its QP gets the
   // last-WQE-reached event instead), entering SQE the send queue only. The
   // consumer indices jump to the producer indices, and the completion unit
@@ -198,10 +206,8 @@ package cps_dbc_pkg;
     end
     note.last_wqe = both_queues && qpc.common.use_srq;
     // A SEND whose last packet has not come holds the receive WQE it claimed,
-    // which is flushed ahead of the posted ones. Once in ERR the flag is
-    // stale, so a doorbell then flushes only what it posts.
-    if (both_queues && qpc.common.state != QpsErr && qpc.common.svc != SvcUd &&
-        qpc.resp.place_kind == PlaceSend) begin
+    // which is flushed ahead of the posted ones
+    if (both_queues && send_claim_held(qpc)) begin
       note.rq_from = qpc.resp.qkey[RingIdxW-1:0];
       if (qpc.common.use_srq) begin
         note.rq_to = qpc.resp.qkey[RingIdxW-1:0] + 1'b1;

@@ -115,6 +115,7 @@ module cps_dbc_seq
   logic        [RingIdxW-1:0] index_q;
   logic                       send_side_q;
   qp_err_e                    cause_q;
+  logic                       msg_open_q;
   logic                       take;
   cmd_status_e                status_q;
   cmd_status_e                status_d;
@@ -207,7 +208,8 @@ module cps_dbc_seq
       .num_o            (num_q),
       .index_o          (index_q),
       .send_side_o      (send_side_q),
-      .cause_o          (cause_q)
+      .cause_o          (cause_q),
+      .msg_open_o       (msg_open_q)
   );
 
   // Edit of a locked line
@@ -231,6 +233,7 @@ module cps_dbc_seq
       .index_i          (index_q),
       .send_side_i      (send_side_q),
       .cause_i          (cause_q),
+      .msg_open_i       (msg_open_q),
       .note_busy_i      (flush_valid_q),
       .line_o           (edit_line),
       .write_o          (edit_write),

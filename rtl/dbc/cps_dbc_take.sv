@@ -43,7 +43,8 @@ module cps_dbc_take
     output logic    [    QpnW-1:0] num_o,
     output logic    [RingIdxW-1:0] index_o,
     output logic                   send_side_o,
-    output qp_err_e                cause_o
+    output qp_err_e                cause_o,
+    output logic                   msg_open_o
 );
 
   // Job classes in arbitration order
@@ -139,12 +140,14 @@ module cps_dbc_take
       index_o <= '0;
       send_side_o <= 1'b0;
       cause_o <= ErrNone;
+      msg_open_o <= 1'b0;
     end else if (take_o) begin
       job_o <= job_d;
       num_o <= num_d;
       index_o <= index_d;
       send_side_o <= send_side_d;
       cause_o <= err_req_i.cause;
+      msg_open_o <= err_req_i.msg_open;
     end
   end
 

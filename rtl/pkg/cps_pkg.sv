@@ -1220,9 +1220,12 @@ package cps_pkg;
     ErrHostBus     = 4'd10
   } qp_err_e;
 
+  // msg_open marks a placement write failure whose message had not ended at
+  // the post, so the flush owes that message's receive WQE status 4
   typedef struct packed {
     logic [QpnW-1:0] qpn;
     qp_err_e cause;
+    logic msg_open;
   } qp_err_req_t;
 
   // Counters of responder jobs handed to placement and finished by it, modulo
@@ -1247,6 +1250,9 @@ package cps_pkg;
     logic [RingIdxW-1:0] rq_from;
     logic [RingIdxW-1:0] rq_to;
     logic [CqnW-1:0] recv_cqn;
+    // The first receive WQE of the range is that of a message whose placement
+    // failed, and it completes with status 4
+    logic recv_failed;
     logic last_wqe;
     // No QP: a deferred ring entry was lost, and qpn holds its ring index
     logic ring_error;

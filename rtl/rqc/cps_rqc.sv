@@ -672,8 +672,9 @@ module cps_rqc
 
   always_ff @(posedge clk) begin
     if (post_fire && post_sel.err) begin
-      err_q.qpn   <= post_ev.qpn;
-      err_q.cause <= post_sel.cause;
+      err_q.qpn      <= post_ev.qpn;
+      err_q.cause    <= post_sel.cause;
+      err_q.msg_open <= 1'b0;
     end
     if (post_fire && !free_wait) begin
       free_pkt_q <= post_ev.pkt;

@@ -113,6 +113,7 @@ module cps_rsp_place
   logic         [   CqeNums-1:0] cqe_failed;
   logic                          fail_valid;
   logic         [      QpnW-1:0] fail_qpn;
+  logic                          fail_open;
 
   piece_t                        piece;
   logic         [    Pieces-1:0] piece_left;
@@ -333,11 +334,13 @@ module cps_rsp_place
   always_comb begin
     err_push_data = job_q.err;
     if (fail_push) begin
-      err_push_data.qpn   = fail_qpn;
-      err_push_data.cause = ErrHostBus;
+      err_push_data.qpn      = fail_qpn;
+      err_push_data.cause    = ErrHostBus;
+      err_push_data.msg_open = fail_open;
     end else if (inv_err) begin
-      err_push_data.qpn   = inv_err_qpn;
-      err_push_data.cause = ErrRespInvalid;
+      err_push_data.qpn      = inv_err_qpn;
+      err_push_data.cause    = ErrRespInvalid;
+      err_push_data.msg_open = 1'b0;
     end
   end
 
@@ -370,7 +373,8 @@ module cps_rsp_place
       .cqe_failed_o (cqe_failed),
       .post_valid_o (fail_valid),
       .post_ready_i (fail_push && err_push_ready),
-      .post_qpn_o   (fail_qpn)
+      .post_qpn_o   (fail_qpn),
+      .post_open_o  (fail_open)
   );
 
   assign rsp_cqe_failed_o = cqe_failed;

@@ -36,7 +36,8 @@ module cps_rsp_wrfail
     // Error requests of failed writes
     output logic               post_valid_o,
     input  logic               post_ready_i,
-    output logic [   QpnW-1:0] post_qpn_o
+    output logic [   QpnW-1:0] post_qpn_o,
+    output logic               post_open_o
 );
 
   localparam int unsigned WrTags = 1 << WrTagW;
@@ -177,5 +178,9 @@ module cps_rsp_wrfail
 
   assign post_valid_o = (post_q != '0);
   assign post_qpn_o   = qpn_q[post_tag];
+
+  // A failure whose tag is still open at the post belongs to a message that has
+  // not ended, which the QP's ERR may cut before its CQE
+  assign post_open_o  = Link && open_failed_q[post_tag];
 
 endmodule

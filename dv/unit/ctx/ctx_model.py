@@ -25,9 +25,10 @@ CQE = [("owner", 1), ("rsvd0", 7), ("rsvd1", 64), ("place_tag", 8), ("rsvd2", 4)
        ("rsvd3", 4), ("slid", 16), ("src_qp", 24), ("imm_inv", 32), ("byte_len", 32),
        ("wqe_idx", 16), ("qpn", 16), ("rsvd4", 3), ("grh", 1), ("solicited", 1), ("is_recv", 1),
        ("inv_valid", 1), ("imm_valid", 1), ("status", 8), ("opcode", 8)]
-QP_ERR = [("qpn", 16), ("cause", 4)]
+QP_ERR = [("qpn", 16), ("cause", 4), ("msg_open", 1)]
 QP_FLUSH = [("qpn", 16), ("fatal", 1), ("cause", 4), ("sq_from", 16), ("sq_to", 16),
-            ("send_cqn", 16), ("rq_from", 16), ("rq_to", 16), ("recv_cqn", 16), ("last_wqe", 1),
+            ("send_cqn", 16), ("rq_from", 16), ("rq_to", 16), ("recv_cqn", 16), ("recv_failed", 1),
+            ("last_wqe", 1),
             ("ring_error", 1)]
 
 DMA_CLIENT_CTX = 0

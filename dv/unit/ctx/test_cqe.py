@@ -41,6 +41,7 @@ BANK_MASK = (1 << 256) - 1
 EVENT = [("owner", 1), ("rsvd0", 63), ("rsvd1", 28), ("cause", 4), ("number", 24),
          ("event_type", 8)]
 EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EV_SQ_DRAINED, EV_SRQ_LIMIT, EV_LAST_WQE = 0, 1, 2, 3, 4, 5
+ST_LOC_PROT = 4
 ST_FLUSH = 5
 OP_SEND, OP_RECV = 0, 0x80
 CAUSE_HOST_BUS = 10
@@ -572,15 +573,17 @@ async def start(dut):
 
 def flush_requests(note):
     """The flush CQE requests a note asks for, in order: the send queue range, then the receive
-    queue range, each index modulo 2^16. The last one carries the last-WQE-reached event."""
+    queue range, each index modulo 2^16. The first receive request of a note marked recv_failed
+    has status 4. The last one carries the last-WQE-reached event."""
     if "sq_from" not in note:
         return []
     reqs = []
     for is_recv, first, end, cqn in ((0, note["sq_from"], note["sq_to"], note["send_cqn"]),
                                     (1, note["rq_from"], note["rq_to"], note["recv_cqn"])):
         for k in range((end - first) % 65536):
+            failed = is_recv and k == 0 and note.get("recv_failed", 0)
             reqs.append(dict(qpn=note["qpn"], cqn=cqn, wqe_idx=(first + k) % 65536,
-                             status=ST_FLUSH, is_recv=is_recv,
+                             status=ST_LOC_PROT if failed else ST_FLUSH, is_recv=is_recv,
                              opcode=OP_RECV if is_recv else OP_SEND, byte_len=0, last=0))
     if reqs and note["last_wqe"]:
         reqs[-1]["last"] = 1
@@ -767,7 +770,8 @@ async def flush_stream(dut):
                               sq_to=(sq_from + rng.randrange(0, 7)) % 65536,
                               send_cqn=rng.randrange(CQ_COUNT), rq_from=rq_from,
                               rq_to=(rq_from + rng.choice([0, 0, 1, 5])) % 65536,
-                              recv_cqn=rng.randrange(CQ_COUNT), last_wqe=rng.getrandbits(1)))
+                              recv_cqn=rng.randrange(CQ_COUNT), recv_failed=rng.getrandbits(1),
+                              last_wqe=rng.getrandbits(1)))
         for note in notes:
             if not note["fatal"]:
                 note["cause"] = 0

@@ -500,8 +500,9 @@ def flushed(ctx, both):
     return ctx
 
 
-def flush_note(ctx, qpn, both, cause=0, sq=None, rq=None):
-    """The note the completion unit gets: the skipped index ranges, the CQs and the events."""
+def flush_note(ctx, qpn, both, cause=0, sq=None, rq=None, msg_open=0):
+    """The note the completion unit gets: the skipped index ranges, the CQs and the events. An
+    error whose message is still open marks the claimed receive WQE as failed."""
     srq = fget(QPC, ctx, "common__use_srq")
     sq_from, sq_to = sq if sq is not None else (fget(QPC, ctx, "req__sq_ci"),
                                                 fget(QPC, ctx, "req__sq_pi"))
@@ -511,15 +512,17 @@ def flush_note(ctx, qpn, both, cause=0, sq=None, rq=None):
     elif both and not srq:
         rq_from, rq_to = fget(QPC, ctx, "common__rq_ci"), fget(QPC, ctx, "common__rq_pi")
     # a SEND in progress has claimed the WQE whose index the responder keeps in qkey
-    if (rq is None and both and fget(QPC, ctx, "common__state") != ERROR and fget(QPC, ctx, "common__svc") != 2
-            and fget(QPC, ctx, "resp__place_kind") == 1):
+    claimed = (rq is None and both and fget(QPC, ctx, "common__state") != ERROR
+               and fget(QPC, ctx, "common__svc") != 2 and fget(QPC, ctx, "resp__place_kind") == 1)
+    if claimed:
         rq_from = fget(QPC, ctx, "resp__qkey") & 0xFFFF
         if srq:
             rq_to = (rq_from + 1) & 0xFFFF
     return {"qpn": qpn, "fatal": int(cause != 0), "cause": cause, "sq_from": sq_from,
             "sq_to": sq_to, "send_cqn": fget(QPC, ctx, "common__send_cqn"), "rq_from": rq_from,
             "rq_to": rq_to, "recv_cqn": fget(QPC, ctx, "common__recv_cqn"),
-            "last_wqe": int(both and bool(srq)), "ring_error": 0}
+            "recv_failed": int(bool(msg_open) and claimed), "last_wqe": int(both and bool(srq)),
+            "ring_error": 0}
 
 
 # ---------------------------------------------------------------------------
@@ -1198,7 +1201,7 @@ async def ring_entry_read_fails(dut):
     assert int(dut.dbc_sch_defer_pending_o.value) == 0
     assert env.flush_notes == [{"qpn": 1, "fatal": 1, "cause": P.ErrHostBus, "sq_from": 0, "sq_to": 0,
                                 "send_cqn": 0, "rq_from": 0, "rq_to": 0, "recv_cqn": 0,
-                                "last_wqe": 0, "ring_error": 1}]
+                                "recv_failed": 0, "last_wqe": 0, "ring_error": 1}]
     assert env.notes == [{"qpn": q, "sq_pi": 0x40 + q, "from_ring": 1, "drain": 0} for q in (12, 25, 30)]
     assert fget(QPC, env.ctx[(KIND_QP, 7)], "common__in_defer_ring") == 1
     for qpn in (12, 25, 30):
@@ -1392,6 +1395,26 @@ async def error_requests(dut):
     await settle(env)
     assert env.notes == [{"qpn": 11, "sq_pi": 5, "from_ring": 0, "drain": 0},
                          {"qpn": 13, "sq_pi": 9, "from_ring": 0, "drain": 0}]
+
+    # A placement failure of an open message marks the receive WQE that its SEND claimed, with
+    # or without an SRQ, and nothing where no SEND holds one
+    mark = len(env.flush_notes)
+    open_cases = [  # qpn, place_kind, use_srq, msg_open
+        (14, 1, 0, 1), (15, 1, 1, 1), (16, 0, 0, 1), (17, 1, 0, 0)]
+    before = {}
+    for qpn, kind, srq, _ in open_cases:
+        ctx = random_qpc(env.rng, RTS)
+        for path, value in (("resp__place_kind", kind), ("common__use_srq", srq)):
+            ctx = fset(QPC, ctx, path, value)
+        env.ctx[(KIND_QP, qpn)] = ctx
+        before[qpn] = ctx
+    for qpn, _, _, msg_open in open_cases:
+        env.err_queues["rsp"].append(ERR.pack(qpn=qpn, cause=P.ErrHostBus, msg_open=msg_open))
+        await settle(env)
+    expect = [flush_note(before[qpn], qpn, True, cause=P.ErrHostBus, msg_open=msg_open)
+              for qpn, _, _, msg_open in open_cases]
+    assert [n["recv_failed"] for n in expect] == [1, 1, 0, 0]
+    assert env.flush_notes[mark:] == expect
     check_no_errors(env)
 
 

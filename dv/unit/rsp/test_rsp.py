@@ -970,8 +970,9 @@ async def write_failure_burst(dut):
 async def placement_write_errors(dut):
     """A failed placement write moves its QP to ERR with a host bus error, and a receive CQE of the
     message still in the responder when the failure is seen leaves with status 4. A WRITE without
-    immediate only moves the QP. A failure of a QP that the command unit has moved since the write
-    (an epoch note) moves nothing."""
+    immediate only moves the QP. A failure that comes before the message's last packet is marked
+    open. A failure of a QP that the command unit has moved since the write (an epoch note) moves
+    nothing."""
     w = World(dut, stress=False)
     await start(dut, w)
     b = w.bench
@@ -1016,6 +1017,27 @@ async def placement_write_errors(dut):
     w.expect["errs"] += [dict(qpn=81, cause=P.ErrHostBus)] * failed
     await w.idle(dut)
     w.compare("failed WRITE")
+    assert not any(e["msg_open"] for e in b.errs), "a failure of an ended message marked open"
+
+    # The first packet's write of a two-packet SEND fails before its last packet comes, so the
+    # error says the message is open. The CQE that its last packet brings has status 4.
+    open_qp = w.add_qp(83, P.SvcRc, 3, 40)
+    w.post_recv(83, 1, length=4096)
+    first, last = open_qp.send(2048)
+    seen = len(b.errs)
+    b.fail_writes = True
+    w.push(first)
+    while len(b.errs) == seen:
+        await cycles(1)
+    await cycles(50)
+    b.fail_writes = False
+    assert all(e["qpn"] == 83 and e["msg_open"] for e in b.errs[seen:]), b.errs[seen:]
+    failed = len(b.errs) - seen
+    w.push(last)
+    w.expect["cqes"][-1].update(status=P.StLocProtErr, inv_valid=0)
+    w.expect["errs"] += [dict(qpn=83, cause=P.ErrHostBus)] * failed
+    await w.idle(dut)
+    w.compare("failed SEND cut before its last packet")
 
     # The QP's epoch moves between the write and its failure
     b.knobs.wr_done_latency = (300, 300)
