@@ -217,8 +217,7 @@ module cps_dbc_regs
   logic wr_recovery_lead;
   logic wr_defer_read_log;
   logic [31:0] qp_limit_value;
-  // Bits above a field's width are not implemented
-  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // bits above a field's width are not implemented
   logic [31:0] port_lid_value;
   logic [31:0] timer_tick_value;
   logic [31:0] recovery_lead_value;
