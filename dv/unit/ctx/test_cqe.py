@@ -90,7 +90,7 @@ class CqReference:
             c["disc_count"] = (c["disc_count"] + 1) & 0xffff
             self.discards += 1
             # A flush CQE posts the error too, which moves a QP in SQE to ERR
-            self.errors.append(dict(qpn=req["qpn"], cause=ERR_CQ_OVERFLOW))
+            self.errors.append(dict(qpn=req["qpn"], cause=ERR_CQ_OVERFLOW, msg_open=0))
             self.flush_overflows += int(flush)
             self.events.append((EV_CQ_ERROR, n, 0))
             self.event_needs.append(len(self.writes))
@@ -261,7 +261,8 @@ class Bench:
         handed, done, queued = self.rsp_progress
         dut.rsp_cqe_handed_i.value = handed
         dut.rsp_cqe_done_i.value = done
-        dut.rsp_cqe_queued_i.value = queued
+        # A CQE the responder offers is one of those it holds queued
+        dut.rsp_cqe_queued_i.value = max(queued, int(self.presenting["rsp"] is not None))
         dut.dbc_cqe_flush_valid_i.value = int(self.fatal_presenting is not None)
         if self.fatal_presenting is not None:
             note = self.fatal_presenting
@@ -728,7 +729,8 @@ async def events(dut):
 @cocotb.test()
 async def flush_stream(dut):
     """Flush notes: a QP-fatal event, flush-error CQEs for the send range and then the receive
-    range, in index order across the wrap, then a last-WQE-reached event behind them. Flush CQEs
+    range, in index order across the wrap, then a last-WQE-reached event behind them. A note
+    marked recv_failed gives the first receive CQE status 4. Flush CQEs
     meet completions of the two clients, overflow a CQ with an error request for their QP, and are
     discarded and counted on a CQ in error."""
     rng = random.Random(41)
@@ -801,10 +803,13 @@ async def flush_stream(dut):
         bench.consume_cqes(everything=rng.random() < 0.5)
 
     bench.check_completions()
-    flushed = [cqe for _, cqe in bench.writes if cqe["status"] == ST_FLUSH and cqe["byte_len"] == 0]
-    dut._log.info(f"{notes_seen} notes, {len(bench.writes)} CQEs, {len(flushed)} flush CQEs, "
-                  f"{bench.discards} discards, {len(bench.entries)} entries")
+    flushed = [cqe for _, cqe in bench.writes
+               if cqe["status"] in (ST_FLUSH, ST_LOC_PROT) and cqe["byte_len"] == 0]
+    failed = [cqe for cqe in flushed if cqe["status"] == ST_LOC_PROT]
+    dut._log.info(f"{notes_seen} notes, {len(bench.writes)} CQEs, {len(flushed)} flush CQEs "
+                  f"({len(failed)} failed receives), {bench.discards} discards, {len(bench.entries)} entries")
     assert len(flushed) > 50 and bench.ref.cq[3]["in_error"] and bench.discards > 5
+    assert failed and all(cqe["opcode"] == OP_RECV for cqe in failed)
     assert bench.ref.flush_overflows > 0, "no flush CQE overflowed its CQ"
     kinds = {e["event_type"] for _, e in bench.entries}
     assert {EV_QP_FATAL, EV_LAST_WQE, EV_CQ_ERROR, EV_SQ_DRAINED} <= kinds
