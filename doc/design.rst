@@ -1989,6 +1989,15 @@ so the failure cannot be lost. The first epoch note of its QP lifts the block bu
 failure, because a job of the old epoch can still be on its way to the post, and a second note
 closes the tag.
 
+The QP usually reaches ERR before the rest of a long message arrives, so for a SEND whose middle
+packet failed the last packet is dropped and no CQE ever links the tag. We catch that case at the
+post. A tag that is still open when its error request is queued sets ``msg_open`` in the request,
+and the command unit turns it into ``recv_failed`` in the flush note when the QP holds a claimed
+receive WQE (``place_kind`` is SEND on an RC or UC QP). The completion unit's flush then gives the
+first receive request of the range, which is that claimed WQE, status 4 in place of 5. This works
+with an SRQ too, since the claimed WQE is then the whole range. A WRITE with immediate takes its WQE
+only at its last packet, so a failure before that marks nothing.
+
 Numbers are given at push and must not wrap while the DMA may still look one up. The completion
 unit and the park hold fewer than 60 CQEs between them, so a push waits while a CQE still in the
 responder is 64 numbers behind the next one, which only a set-aside CQE can be. In that case a CQE

@@ -95,7 +95,11 @@ report raises an event with cause 10 (host bus error) instead.
        protection error) and ``inv_valid`` = 0 in place of status 0, however late the error comes,
        because the CQE write waits for the B responses of the placement writes before it. It is
        never written with status 0, and the failure of another message, of the same QP or not,
-       never gives a CQE status 4. A WRITE without immediate has no CQE, so only the QP moves. A
+       never gives a CQE status 4. If the QP reaches ERR before the message's last packet, the
+       last packet is dropped, and the flush completes the receive WQE that the SEND had taken
+       (from the RQ or the SRQ) with status 4 and ``byte_len`` 0, and the WQEs behind it with
+       status 5. A WRITE with immediate cut that way had taken no WQE, so every posted WQE gets
+       status 5. A WRITE without immediate has no CQE, so only the QP moves. A
        failure of a QP whose epoch the command unit has moved since the write (an error, a reset or
        a destroy) moves nothing, so a QP created again with the same number is never the one
        moved.

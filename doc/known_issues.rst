@@ -42,11 +42,6 @@ failing CI.
        With the 333 cycles of the host read and the builder's 27 cycles to the link measured in an
        earlier run, that leaves about 37 cycles from the NAK's last beat to the parser's offer,
        which was not traced. The parser's share and the return path now set the figure.
-   * - ``defect_placement_write_error``
-     - The WRITE with immediate whose only placement write fails now gets status 4. The three-packet
-       SEND whose middle packet's write fails reaches ERR before its last packet, so its WQE is
-       completed by the flush with status 5 where 4 is expected. See "Placement failures in a
-       message that is cut by ERR" below.
    * - ``long_read_beside_others`` (and ``long_read_16m_beside_others`` in the full run)
      - While a 1 MiB READ's responses stream, the 64 B READs and fetch-and-adds of another two QPs
        are answered only after its last response: their CQEs come up to 83 µs after their requests
@@ -452,8 +447,10 @@ Weaknesses found by review, by tests and by reading the design
        queue is empty, so the receive flush can count on them, and other QPs' CQEs then wait for the
        invalidation too. Neither case has a directed test.
    * - Placement failures in a message that is cut by ERR
-     - When a SEND's placement write fails before its last packet arrives, the QP can reach ERR
-       first. The last packet is then dropped, and the flush completes the WQE in progress with
-       status 5, although a write of its message failed. The responder knows such a failure (its
-       write tag is still open when the error is posted), but the error request, the command unit's
-       flush note and the completion unit's flush carry no place for it.
+     - The flush gives the claimed receive WQE status 4 only when the error request finds the flush
+       note register free. If another QP's note holds it, the QP owes its flush, the context keeps
+       no room for the mark, and the WQE gets status 5. The mark is also taken from the context
+       when the error is handled, so if the failed SEND's last packet has already passed the
+       context stage and the next SEND has claimed a WQE before placement ends the failed message,
+       the next SEND's WQE gets status 4 while the failed one gets its own status 4 CQE. Neither
+       case has a directed test.

@@ -52,8 +52,6 @@ DEFECTS = ["defect_local_err_behind_acks", "defect_read_resp_length", "defect_si
 PARK = ["sqd_rnr_wait"]
 PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
-    "defect_placement_write_error": "a SEND whose middle packet's placement write fails reaches ERR before its "
-                                    "last packet, and the flush completes its WQE with status 5, not 4",
     "nak_held_in_queue": "the first retransmission leaves about 430 cycles after the NAK, against 64 plus one "
                          "host read",
     "long_read_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
