@@ -1663,7 +1663,8 @@ def expected_fields():
             struct = P.struct(sname)
             for name in struct.order:
                 pos, width, _ = struct.fields[name]
-                if name.startswith("rsvd"):
+                # The CQE's place tag rides in reserved bits inside the engine and is written as zero
+                if name.startswith("rsvd") or name == "place_tag":
                     continue
                 if width > 64:
                     fields[f"CPS_{prefix}_{name.upper()}_LO"] = (base + pos, 64)
