@@ -12,7 +12,8 @@ DMA_WR_REQ = [("addr", 64), ("len", 13), ("src_off", 6), ("fence", 1), ("cookie"
 DMA_WR_BEAT = [("data", 512), ("last", 1)]
 CFG = [("lid", 16), ("lmc", 3), ("qp_limit", 17), ("timer_tick", 16), ("recovery_lead", 16),
        ("qpc_base", 64), ("cqc_base", 64), ("srqc_base", 64), ("ah_base", 64), ("key_base", 64),
-       ("resp_ring_base", 64), ("defer_send_base", 64), ("defer_read_base", 64), ("enable", 1)]
+       ("resp_ring_base", 64), ("defer_send_base", 64), ("defer_read_base", 64),
+       ("defer_read_log_size", 5), ("enable", 1)]
 AH_REQ = [("ahn", 16)]
 AH_RSP = [("bad", 1), ("ah", 256)]
 CQE_REQ = [("cqn", 16), ("qpn", 16), ("wqe_idx", 16), ("opcode", 8), ("status", 8),
