@@ -299,13 +299,21 @@ module cps_rdr_spill
     if (!rst_n) begin
       bucket_q <= '0;
     end else begin
+      // The write port's ready comes late, so both counts are formed ahead of it
+      // and it only selects
       for (int unsigned b = 0; b < Buckets; b++) begin
         logic add;
         logic remove;
+        logic [PtrW-1:0] up;
+        logic [PtrW-1:0] down;
         add = wr_finish && in_bucket == BucketW'(b);
         remove = out_fire && out_bucket == BucketW'(b);
-        if (add != remove) begin
-          bucket_q[b] <= add ? bucket_q[b] + 1'b1 : bucket_q[b] - 1'b1;
+        up = bucket_q[b] + 1'b1;
+        down = bucket_q[b] - 1'b1;
+        if (add && !remove) begin
+          bucket_q[b] <= up;
+        end else if (remove && !add) begin
+          bucket_q[b] <= down;
         end
       end
     end
