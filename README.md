@@ -70,10 +70,13 @@ Built and tested at the top level in this version:
   8-entry address lock with a replay cache for duplicates, ACKs kept behind pending responses
   (a duplicate READ's included) and folded there, and later SENDs and WRITEs of a QP held behind
   its open atomic.
+- Receive CQEs of a message whose placement write the host failed written with a local protection
+  error, also when the failure comes after the CQE has left the responder, and SENDs of other QPs
+  no longer refused while a SEND with Invalidate waits for its invalidation.
 
-Not built yet: the deferred read ring in host memory (READs that find the read-response window
-full wait in their resource ring slots instead, with their QPs queued on chip). The full list, with
-every failing test and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
+Requests that the read responder cannot sort at once wait in a deferred request ring in host
+memory, so its intake waits only for host memory. What is not built yet, with every failing test
+and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Using it
 
