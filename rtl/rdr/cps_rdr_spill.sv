@@ -287,38 +287,46 @@ module cps_rdr_spill
     end
   end
 
-  // Requests in the ring by the low QPN bits, for the busy query
+  // Requests in the ring by the low QPN bits, for the busy query. The write
+  // port's ready comes late, so a finished write is counted a cycle later,
+  // and the query covers it meanwhile. Its entry cannot be read back and
+  // handed on in that cycle.
   logic [Buckets-1:0][PtrW-1:0] bucket_q;
   logic [BucketW-1:0] in_bucket;
   logic [BucketW-1:0] out_bucket;
+  logic added_q;
+  logic [BucketW-1:0] added_bucket_q;
 
   assign in_bucket  = in_req_i.qpn[BucketW-1:0];
   assign out_bucket = out_req_o.qpn[BucketW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      added_q        <= 1'b0;
+      added_bucket_q <= '0;
+    end else begin
+      added_q        <= wr_finish;
+      added_bucket_q <= in_bucket;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       bucket_q <= '0;
     end else begin
-      // The write port's ready comes late, so both counts are formed ahead of it
-      // and it only selects
       for (int unsigned b = 0; b < Buckets; b++) begin
         logic add;
         logic remove;
-        logic [PtrW-1:0] up;
-        logic [PtrW-1:0] down;
-        add = wr_finish && in_bucket == BucketW'(b);
+        add = added_q && added_bucket_q == BucketW'(b);
         remove = out_fire && out_bucket == BucketW'(b);
-        up = bucket_q[b] + 1'b1;
-        down = bucket_q[b] - 1'b1;
-        if (add && !remove) begin
-          bucket_q[b] <= up;
-        end else if (remove && !add) begin
-          bucket_q[b] <= down;
+        if (add != remove) begin
+          bucket_q[b] <= add ? bucket_q[b] + 1'b1 : bucket_q[b] - 1'b1;
         end
       end
     end
   end
 
-  assign query_hit_o = bucket_q[query_qpn_i[BucketW-1:0]] != '0;
+  assign query_hit_o = bucket_q[query_qpn_i[BucketW-1:0]] != '0 ||
+      (added_q && added_bucket_q == query_qpn_i[BucketW-1:0]);
 
 endmodule
