@@ -59,11 +59,6 @@ failing CI.
        of them get RNR NAKs (``RNR_NAKS`` = 2) and their receive CQEs come up to 17 µs after
        arrival, against 4.1 µs. The responder keeps only three receive CQEs from the oldest
        waiting invalidation on, of any QP, as ``interface.rst`` states under Memory invalidation.
-   * - ``ack_behind_dup_read``
-     - With a duplicate READ's response held behind B's link and the duplicate SEND's ACK owed
-       behind it, only 7 of 8 inline SENDs of another QP are received within 15 µs. The ACK
-       leaves after the READ's last response as it should. This fits the intake wait for an ACK
-       owed behind a QP's responses that the deferred read ring row above describes.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its

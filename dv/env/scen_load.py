@@ -419,9 +419,16 @@ async def _probe_while_held(env, probe, started, label):
     if env.sim.now() - started > HOLD_NS - PROBE_LIMIT_NS - 5000.0:
         env.problems.add(f"the case took {(env.sim.now() - started) / 1000:.1f} us to set up, too long for the hold")
         return recs
+    # The probe's receive CQ can be shared with the case's QPs, so poll until the probe's own CQEs
+    # are all in or the limit is up
     peer = env.b.qps[probe.peer]
-    got = await env.b.poll_cq(peer.rcq, PROBE_SENDS, timeout_ns=PROBE_LIMIT_NS)
-    received = sum(1 for c in got if c["qpn"] == peer.qpn and c["is_recv"])
+    received, begin = 0, env.sim.now()
+    while received < PROBE_SENDS:
+        left = begin + PROBE_LIMIT_NS - env.sim.now()
+        got = await env.b.poll_cq(peer.rcq, PROBE_SENDS - received, timeout_ns=left) if left > 0 else []
+        if not got:
+            break
+        received += sum(1 for c in got if c["qpn"] == peer.qpn and c["is_recv"])
     if received < PROBE_SENDS:
         arrived = sum(1 for e in requests_of(env, probe) if e.action != "drop")
         env.problems.add(f"{received} of {PROBE_SENDS} SENDs of QP {probe.qpn} received within "

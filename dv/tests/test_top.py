@@ -61,7 +61,6 @@ KNOWN.update({
     "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
                                    "response",
     "send_inv_other_qps": "SENDs of other QPs are held behind a waiting SEND with Invalidate and draw RNR NAKs",
-    "ack_behind_dup_read": "an ACK owed behind a duplicate READ's held response stops the responder's intake",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
