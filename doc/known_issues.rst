@@ -53,12 +53,6 @@ failing CI.
        left, against the 7.3 µs bound, and the long READ itself takes 84 µs. The SENDs of a third
        QP are acknowledged within 3.2 µs meanwhile. With 16 MiB the others wait up to 1,352 µs,
        the whole of the long READ.
-   * - ``send_inv_other_qps``
-     - A SEND with Invalidate waits 4.4 µs for its invalidation behind a 256 KB WRITE of another
-       QP, and the inline SENDs of four other QPs that arrive in that time are held with it: two
-       of them get RNR NAKs (``RNR_NAKS`` = 2) and their receive CQEs come up to 17 µs after
-       arrival, against 4.1 µs. The responder keeps only three receive CQEs from the oldest
-       waiting invalidation on, of any QP, as ``interface.rst`` states under Memory invalidation.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its
@@ -171,6 +165,15 @@ Weaknesses found by review, by tests and by reading the design
        with the regions cached beforehand at most 1.6 µs after arrival. This fits the responder's
        one key lookup at a time that the ``busy_qps`` row describes. The load tests therefore use
        cached regions, so that their bounds judge the case and not the key misses.
+   * - Packets behind a packet with cache misses of its own
+     - The lock stage takes packets in order, and the ACK stage looks up one address handle at a
+       time. In ``send_inv_other_qps`` with QP I left cold, the SENDs of the four other QPs waited
+       about 3.3 µs behind the SEND with Invalidate's receive WQE, key and page-table reads, then
+       1.1 µs while the ACK stage missed QP I's address handle and its four-entry job queue filled,
+       and 1.1 µs for the key entry read of a WRITE packet into the invalidated region, whose cache
+       slot the invalidation empties. Their second receive CQEs came 5.1 to 5.4 µs after arrival.
+       The invalidation itself took 1.1 µs from the hand-off and held none of them. The test now
+       warms QP I like the other QPs, as the row above explains.
    * - Sets of the context cache in ``ctx_set_collision``
      - The test picks its QPNs by the set rule of ``design.rst`` (the QPN XOR-folded into 6-bit
        slices at 256 entries) and cannot see that the engine put the lines in one set.

@@ -485,7 +485,9 @@ async def send_inv_other_qps(env, build, others=4, per_qp=4):
     other QPs send four inline SENDs each right behind it. Their SENDs get no RNR NAK, and each
     receive CQE is written within three host reads and the lock stage time of the 16 SENDs of its
     arrival at B, without waiting for the invalidation. W's WRITE may be cut by the invalidation,
-    and then completes with a remote access error."""
+    and then completes with a remote access error. QP I is warmed like the others, so its SEND
+    with Invalidate holds nothing behind it with cache misses of its own (its context, address
+    handle and receive region) before it waits for the invalidation."""
     await env.setup()
     mtu = 4096
     bound_ns = 3 * host_read_ns(env) + others * per_qp * LOCK_STAGE_NS
@@ -496,7 +498,8 @@ async def send_inv_other_qps(env, build, others=4, per_qp=4):
         qa, _ = await env.connect(SVC_RC, 374 + 2 * i, 375 + 2 * i, mtu=MTU_CODES[mtu], cqn_b=8)
         rest.append(qa)
     shares = [Shared(env, "A", qa, per_qp + 1, 64) for qa in rest]
-    await warm(env, shares)
+    inv_share = Shared(env, "A", qi, 2, 64)
+    await warm(env, shares + [inv_share])
     for cqn in (7, 8):
         watch_ring(env, "B", env.b.cqs[cqn])
     length = 64 * mtu
@@ -505,7 +508,9 @@ async def send_inv_other_qps(env, build, others=4, per_qp=4):
     data = env.payload(length)
     write = env.post_message("A", qw, WRITE, length, dst_mr=region, data=data)
     write.may_be_lost = True
-    env.post_message("A", qi, SEND_INV, 64, imm=region.key)
+    at = inv_share._slot()
+    env.post_message("A", qi, SEND_INV, 64, imm=region.key, src_mr=inv_share.local, src_offset=at,
+                     dst_mr=inv_share.remote, dst_offset=at, recv_size=64)
     for share in shares:
         for _ in range(per_qp):
             share.send(64, inline=True)
@@ -516,7 +521,7 @@ async def send_inv_other_qps(env, build, others=4, per_qp=4):
         await env.ring("A", qa)
     await env.drain(timeout_ns=1_000_000.0)
     cqe = next((c for c in qw.cq.polled if c["qpn"] == qw.qpn and not c["is_recv"]), None)
-    reported = cqe_written_ns(env, "B", env.b.cqs[7], 0)
+    reported = cqe_written_ns(env, "B", env.b.cqs[7], 1)
     placed = _check_cut(env, "WRITE", region, data, mtu, "B", reported)
     if cqe is not None:
         if cqe["status"] not in (0, 10) or (cqe["status"] == 0) != (placed == length // mtu):
@@ -534,7 +539,7 @@ async def send_inv_other_qps(env, build, others=4, per_qp=4):
     for qa in rest:
         worst = max(worst, check_recv_latency(env, "SEND", qa, bound_ns, skip=1))
     if env.mode == "rtl":
-        sent = first_request(env, qi, qi.start_psn)
+        sent = first_request(env, qi, pk.psn_add(qi.start_psn, 1))
         arrival = env.arrival_ns(sent) if sent is not None else None
         env.result = dict(worst_recv_cqe_us=worst / 1000, recv_bound_us=bound_ns / 1000)
         if arrival is not None and reported is not None:

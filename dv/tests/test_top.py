@@ -60,7 +60,6 @@ KNOWN.update({
                                "response",
     "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
                                    "response",
-    "send_inv_other_qps": "SENDs of other QPs are held behind a waiting SEND with Invalidate and draw RNR NAKs",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
