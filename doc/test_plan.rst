@@ -608,7 +608,8 @@ Top-level tests
      - default (CI)
      - A 256 KB WRITE into region K of B, and once four of its packets have left, a SEND with
        Invalidate of K on another QP and four inline SENDs on each of four more QPs into cached
-       regions. None of those get an RNR NAK, ``RNR_NAKS`` stays 0, and each receive CQE is
+       regions. Every QP of the case, the SEND with Invalidate's included, has its context,
+       address handle and receive region cached by one SEND first. None of those get an RNR NAK, ``RNR_NAKS`` stays 0, and each receive CQE is
        written within 4.1 µs of its SEND's arrival (three host reads and 16 SENDs at the lock
        stage). The WRITE's landed packets are a prefix and none lands after the invalidation's
        CQE, it completes with status 0 or 10 to match, and K ends invalid
