@@ -272,16 +272,10 @@ Weaknesses found by review, by tests and by reading the design
        failure while all four are marked is reported to requester completion, which moves the QP to
        SQE without a CQE, and if the last packet is sent before the state changes the WQE
        completes with status 0. ``uc_message_errors`` in ``dv/unit/pkt`` covers the fallback.
-   * - Placement write errors and CQEs already handed on
-     - A receive CQE leaves the responder once its last write request is taken by the DMA, and the
-       host answers about one write latency later. A failed write therefore gives its message's CQE
-       status 4 only if the CQE is still queued then (behind an invalidation, or while the
-       completion unit holds the queue back, or when an earlier packet of a longer message failed).
-       Otherwise the CQE is written with status 0 before the QP's move to ERR and its
-       ``QP_FATAL`` event. Holding every receive CQE for its B responses would cap receive
-       completions at three per write latency with the three-entry queue. A QP that reached SQE
-       after the write is not moved to ERR by its failure, because the epoch note does not say
-       which state the QP went to.
+   * - Placement write errors after SQE
+     - A failed placement write does not move its QP to ERR when the command unit has moved the
+       QP's epoch since the write, because the epoch note does not say which state the QP went to.
+       A UC QP that reached SQE in that window therefore stays in SQE.
    * - Half a QP context read
      - A QP context is read in two beats written straight into the banks. If only the second beat
        fails, the common and requester banks are good and the responder bank is zeros, so the QP
@@ -406,12 +400,9 @@ Weaknesses found by review, by tests and by reading the design
        events wait at a time. A third event, with the CQEs behind it, waits in turn, so a burst of
        events separated by CQEs runs at about two events per host write latency.
    * - Host errors not posted
-     - No top-level test fails a deferred-send-ring entry read or write, an event entry write or
-       an MSI write. The unit tests of the doorbell unit (``ring_entry_read_fails``,
-       ``ring_entry_write_fails``) and of the completion unit (``eq_and_msi_failures``) cover
-       them. ``defect_page_table_read_error``
-       takes either an error CQE or a ``QP_FATAL`` event as the outcome of a page-table read that
-       keeps failing, because the interface does not yet say which.
+     - No top-level test fails a deferred-send-ring entry read or write. The unit tests of the
+       doorbell unit (``ring_entry_read_fails``, ``ring_entry_write_fails``) cover them. Event
+       entry and MSI write failures are posted at the top level by ``eq_write_error``.
    * - Parked QPs
      - ``defect_park_two_acks`` posts a second ACK before the parked QP is admitted again. An ACK
        that comes while the QP leaves its active entry, and a QP that parked with the wake list
