@@ -237,10 +237,10 @@ the builder's completions back.
 
 The beat engine also watches the ``error`` flag of the payload beats. A packet with a failed beat
 leaves with its ICRC inverted, so the peer drops it, and since the ICRC follows all the payload the
-flag is always known by then. A failed UC or UD send completes with status 2. Any other failed
-request packet is reported by QPN and PSN on ``txb_rqc_err`` to requester completion, which
-completes the oldest unacknowledged WQE of an RC QP with status 2 and posts the QP error. Read
-responses are only spoiled.
+flag is always known by then. A failed UC or UD send completes with status 2 at its first failed
+packet (see `Host errors`_). Any other failed request packet is reported by QPN and PSN on
+``txb_rqc_err`` to requester completion, which completes the oldest unacknowledged WQE of an RC QP
+with status 2 and posts the QP error. Read responses are only spoiled.
 
 When a QP's epoch changes (on ERR or a rewind), its queued jobs with the old epoch are dropped and
 their payload slots freed. The epoch note marks the jobs of the QP that are queued at that moment,
@@ -1791,7 +1791,7 @@ epoch note, empties its WQE list without records, writes back its send state and
 so its active entry, pinned line and store entries are free once its queued packets have drained.
 Jobs still queued for the builder carry the old epoch and are dropped there. Requester completion
 drops ACKs for a QP that is not in RTS or SQD and discards scheduler completions for a QP in RESET,
-SQE or ERR, so nothing completes a WQE twice. The receive parser drops packets for the QP as a QP
+SQE or ERR, or for a WQE that ``sq_ci`` has already passed, so nothing completes a WQE twice. The receive parser drops packets for the QP as a QP
 state error.
 
 A UC or UD QP goes to SQE when a WQE fails its local checks, usually at the translation of its first
@@ -1909,12 +1909,22 @@ a failed flag with the handle and answers bad. The command unit ends a command w
 block failed with status 0x14.
 
 The packet builder reports a failed RC request to requester completion by its PSN. A UC packet
-other than the last is not reported that way, because the QP would go to SQE and the message's
-last packet would then be dropped as stale. Instead the builder keeps the QP and epoch in a
-four-entry table, and the last packet's completion carries status 2. An epoch note of the QP
-clears its entry. For example, a 3-packet UC SEND whose First packet fails goes out as First (bad
-ICRC), Middle and Last, and its CQE has status 2. With all four entries taken, a further failure
-goes to requester completion as on RC.
+other than the last is not reported that way, because the QP would go to SQE and the message would
+get no CQE. Instead the failed packet completes its message. Every packet's job carries the
+completion fields of its WQE, and the beat engine posts them with status 2 and ``early`` set on
+the queue it uses for last packets. The error completion therefore stays in SQ order with the QP's
+other completions, however many QPs fail at once, and the builder keeps no state for it. The
+scheduler passes it on like any other completion, but does not count it as handed back because it
+never handed it out. Requester completion writes the CQE with status 2, moves ``sq_ci`` past the
+WQE and posts the move to SQE.
+
+The rest of the message goes out until the epoch note drops it, and the peer drops those packets as
+a UC message with a PSN gap. If the last packet leaves before the note, its own completion reaches
+requester completion with an index that ``sq_ci`` has passed and is discarded, and so is the
+completion of a second failed packet of the message. For example, a 3-packet UC SEND whose First
+packet fails goes out as First (bad ICRC) and gets its CQE with status 2 at once. Middle and Last
+also go out if they were queued before the QP moved, and the completion of the Last packet is
+discarded.
 
 The command unit reports a lost deferred ring entry through its flush note register, as a note
 with ``ring_error`` set, no ranges and the ring index in place of the QPN. The completion unit

@@ -303,8 +303,10 @@ and C1 and C7 in part. The others are listed in the known issues.
      - Five UC messages fail their payload read before their last packet while the builder's
        four-entry table is full, and the fifth WQE is flushed or an earlier WQE is blamed.
      - minor
-     - Not fixed. Stall the builder's UC jobs while the table is full.
-     - ``uc_message_errors`` (packet unit test) covers the fallback.
+     - Fixed. The table is gone. The failed packet completes its message with status 2 on the
+       builder's completion queue, in order with the QP's other completions, and requester
+       completion discards the message's own completion, whose WQE ``sq_ci`` has then passed.
+     - ``uc_message_errors`` (packet unit test), eight QPs failing at once.
 
 Review of the pipelined context port and lock stage
 ---------------------------------------------------

@@ -80,10 +80,11 @@ report raises an event with cause 10 (host bus error) instead.
    * - Payload read of a request packet
      - The packet leaves with its ICRC inverted, so the peer drops it (``DROP_ICRC``). On RC the
        oldest unacknowledged WQE completes with status 2, because the peer has acknowledged none of
-       the packets from there on, and the QP goes to ERR (cause 7). A UC or UD send any of whose
-       packets failed completes with status 2 when its last packet has been built, and the QP
-       goes to SQE. The packets between the failed one and the last are still sent, and the peer
-       drops them as a UC message with a PSN gap.
+       the packets from there on, and the QP goes to ERR (cause 7). A UC or UD send completes with
+       status 2 once its first failed packet has been built, and the QP goes to SQE. This holds
+       for any number of QPs whose messages fail at once. Packets of the message after the failed
+       one may still be sent until the QP has moved, and the peer drops them as a UC message with
+       a PSN gap. Their payload may be read after the CQE is written.
    * - Payload read of a READ response
      - The response leaves with its ICRC inverted. The requester recovers by its own timeout.
    * - Receive WQE read
@@ -1647,11 +1648,14 @@ Scheduler completions
 
 The scheduler completes a UC or UD WQE once the builder has made the last beat of its last packet,
 so the whole payload has been read from host memory before software can see the CQE and reuse the
-buffer. It also completes any WQE that fails its local checks (status 1, 2 or 4). Each such
+buffer. A UC WQE one of whose earlier packets failed its payload read completes with status 2 at
+that packet instead (see the reaction to a failed host access under `Ports and timing`_). The
+scheduler also completes any WQE that fails its local checks (status 1, 2 or 4). Each such
 completion moves ``sq_ci`` past the WQE and writes a CQE when the status is not 0 or the WQE is
 signaled or the QP has ``sig_all``. A status other than 0 then moves the QP to ERR with cause 9
 for status 1, 8 for status 4 and 7 otherwise, or a UC or UD QP to SQE. A completion for a QP in
-RESET, SQE or ERR is discarded without a CQE, because the flush has completed the WQE. A UC or UD
+RESET, SQE or ERR is discarded without a CQE, because the flush has completed the WQE, and so is a
+completion for a WQE that ``sq_ci`` has already passed, so that a WQE completes once. A UC or UD
 packet dropped because its QP's epoch moved completes nothing, and its WQE is left to the flush.
 When a WQE fails its local checks, ``next_psn`` goes back to the WQE's first PSN, so a UC or UD QP
 that returns from SQE to RTS sends its next WQE with that PSN. Packets of the failed WQE that had

@@ -267,11 +267,14 @@ Weaknesses found by review, by tests and by reading the design
      - A failed payload read of an RC request completes the oldest unacknowledged WQE with status 2,
        which need not be the WQE whose read failed, because the peer has acknowledged nothing from
        there on. The flush on entering ERR then covers the others.
-   * - Host errors on more than four UC messages at once
-     - The builder marks at most four UC messages whose packet before the last failed. A fifth
-       failure while all four are marked is reported to requester completion, which moves the QP to
-       SQE without a CQE, and if the last packet is sent before the state changes the WQE
-       completes with status 0. ``uc_message_errors`` in ``dv/unit/pkt`` covers the fallback.
+   * - Payload reads after a UC error completion
+     - A UC message whose packet before the last failed its payload read completes with status 2
+       at that packet, and its later packets that were already queued still read their payload
+       from the WQE's buffer after the CQE is written, until the move to SQE drops them. The data
+       goes only into packets that the peer drops, and nothing is written, but software that
+       reuses the buffer at once can see it read. ``uc_message_errors`` in ``dv/unit/pkt`` checks
+       the builder's completions, and no top-level test fails a UC payload read yet
+       (``host_error_outcomes`` fails an RC and a UD one).
    * - Placement write errors and CQEs already handed on
      - A receive CQE leaves the responder once its last write request is taken by the DMA, and the
        host answers about one write latency later. A failed write therefore gives its message's CQE

@@ -42,6 +42,13 @@ by leaving after the duplicate's first response packet.
 The hardest units also have testbenches of their own under ``dv/unit``, each against a Python
 reference written from the rules of its unit. The bound checkers run with every simulation.
 
+Some rules are checked only there. A failed payload read of a UC packet before the message's last
+one is covered by ``uc_message_errors`` in ``dv/unit/pkt``, where the messages of eight QPs fail
+one after another and each failed packet posts its message's completion with status 2, and by
+``scheduler_completions`` in the requester completion unit test, where that completion gives the
+only CQE of its WQE and the completions that follow it for the same WQE are discarded. No
+top-level test fails a UC payload read.
+
 Top-level tests
 ---------------
 

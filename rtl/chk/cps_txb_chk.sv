@@ -49,7 +49,14 @@ module cps_txb_chk
     input logic pick_valid,
     input logic pick_ready,
     input logic pick_payload,
-    input logic pick_landed
+    input logic pick_landed,
+    /* verilator lint_off UNUSEDSIGNAL */  // Only the status and the early flag are checked
+    input sch_cpl_req_t report_cpl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic report_cpl_valid,
+    input logic report_cpl_room,
+    input logic report_err_valid,
+    input logic report_err_room
 );
 
   default clocking cb @(posedge clk);
@@ -135,7 +142,20 @@ module cps_txb_chk
   payload_last_matches :
   assert property (pay_fire |-> pay_last == pay_expect_last);
 
+  // Reports find the room taken at the first beat, and an early completion
+  // is always an error
+  report_cpl_room_taken :
+  assert property (report_cpl_valid |-> report_cpl_room);
+
+  report_err_room_taken :
+  assert property (report_err_valid |-> report_err_room);
+
+  early_cpl_is_error :
+  assert property (report_cpl_valid && report_cpl.early |-> report_cpl.status == StLocQpOpErr);
+
   // Coverage of the main events
+  cover_uc_early_cpl :
+  cover property (report_cpl_valid && report_cpl.early);
   cover_retx_job :
   cover property (sch_txb_retx_valid_i && sch_txb_retx_ready_o);
   cover_read_response_job :
@@ -187,5 +207,10 @@ bind cps_txb cps_txb_chk u_txb_chk (
     .pick_valid              (u_sel.job_valid_o),
     .pick_ready              (u_sel.job_ready_i),
     .pick_payload            (u_sel.job_o.payload),
-    .pick_landed             (dma_txb_landed_i[u_sel.job_o.pay_ticket])
+    .pick_landed             (dma_txb_landed_i[u_sel.job_o.pay_ticket]),
+    .report_cpl              (cpl),
+    .report_cpl_valid        (cpl_valid),
+    .report_cpl_room         (cpl_room),
+    .report_err_valid        (host_err_valid),
+    .report_err_room         (host_err_room)
 );

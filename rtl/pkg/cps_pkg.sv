@@ -964,7 +964,9 @@ package cps_pkg;
   // Completion raised by the scheduler itself (UC and UD sends, local
   // errors); requester completion adds the CQN from the context. A UC or UD
   // send rides on the job of its last packet and the builder posts it once
-  // the packet is on the link.
+  // the packet is on the link. The builder also posts the error completion
+  // of a UC message at a failed packet before the last one, with early set,
+  // and the scheduler does not count that one as handed back.
   typedef struct packed {
     logic [QpnW-1:0] qpn;
     logic [RingIdxW-1:0] sq_idx;
@@ -972,6 +974,7 @@ package cps_pkg;
     logic signaled;
     logic [MsgLenW-1:0] byte_len;
     cqe_status_e status;
+    logic early;
   } sch_cpl_req_t;
 
   typedef struct packed {

@@ -59,28 +59,30 @@ module cps_rqc_decide
     return ~distance[TimeW-1] & (distance != '0);
   endfunction
 
-  logic [  PsnW-1:0] next_psn;
-  logic [  PsnW-1:0] span;
-  logic [  PsnW-1:0] live_next;
-  logic [  PsnW-1:0] live_span;
-  logic [  PsnW-1:0] ack_offset;
-  logic [  PsnW-1:0] nak_offset;
-  logic              state_ok;
-  logic              ack_in;
-  logic              nak_in;
-  logic              nak_in_live;
-  logic              ack_ahead;
-  logic              rnr_armed;
-  logic [       4:0] timeout_log2;
-  logic              coarse;
-  logic [ TimeW-1:0] timeout_span;
-  logic [ TimeW-1:0] restart_expiry;
-  logic [ TimeW-1:0] exact_expiry;
-  logic [ TimeW-1:0] bank_expiry;
-  logic [ TimeW-1:0] timer_expiry;
-  logic              timer_after_horizon;
-  logic [ TimeW-1:0] wake_tick;
-  logic [EpochW-1:0] next_epoch;
+  logic [    PsnW-1:0] next_psn;
+  logic [    PsnW-1:0] span;
+  logic [    PsnW-1:0] live_next;
+  logic [    PsnW-1:0] live_span;
+  logic [    PsnW-1:0] ack_offset;
+  logic [    PsnW-1:0] nak_offset;
+  logic                state_ok;
+  logic                ack_in;
+  logic                nak_in;
+  logic                nak_in_live;
+  logic                ack_ahead;
+  logic                rnr_armed;
+  logic [         4:0] timeout_log2;
+  logic                coarse;
+  logic [   TimeW-1:0] timeout_span;
+  logic [   TimeW-1:0] restart_expiry;
+  logic [   TimeW-1:0] exact_expiry;
+  logic [   TimeW-1:0] bank_expiry;
+  logic [   TimeW-1:0] timer_expiry;
+  logic                timer_after_horizon;
+  logic [   TimeW-1:0] wake_tick;
+  logic [  EpochW-1:0] next_epoch;
+  logic [RingIdxW-1:0] cpl_behind;
+  logic                cpl_done;
 
   // ACKs, sequence-error NAKs and RNR NAKs are checked against everything
   // sent, which after a rewind reaches past the retransmission's send point.
@@ -117,6 +119,11 @@ module cps_rqc_decide
   );
   assign wake_tick = tick_i + ev_i.delay;
   assign next_epoch = common_i.epoch + 1'b1;
+
+  // A UC message whose packet before the last failed has completed at that
+  // packet, so its own completion, or a second failure, finds sq_ci past it
+  assign cpl_behind = bank_i.sq_ci - ev_i.sq_idx;
+  assign cpl_done = (cpl_behind != '0) & ~cpl_behind[RingIdxW-1];
 
   // A park takes the timeout early and holds the retransmission until the
   // expiry. The later of the bucket's and the context's expiry is used, because
@@ -351,7 +358,8 @@ module cps_rqc_decide
 
       EvCpl: begin
         // The flush of a QP that left for SQE or ERR has completed its WQEs
-        if (common_i.state != QpsReset && common_i.state != QpsErr && common_i.state != QpsSqe) begin
+        if (common_i.state != QpsReset && common_i.state != QpsErr && common_i.state != QpsSqe &&
+            !cpl_done) begin
           dec_write_o = 1'b1;
           dec_cpl_o = 1'b1;
           dec_req_bank_o.sq_ci = ev_i.sq_idx + 1'b1;

@@ -20,7 +20,9 @@ module cps_rqc_intake
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          sch_rqc_cpl_valid_i,
     output logic          sch_rqc_cpl_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // early matters to the scheduler's count only
     input  sch_cpl_req_t  sch_rqc_cpl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic          wheel_check_valid_i,
     output logic          wheel_check_ready_o,
     input  rqc_ev_t       wheel_check_i,

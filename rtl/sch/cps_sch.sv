@@ -742,7 +742,8 @@ module cps_sch
   sch_cpl_req_t cpl_in;
   logic         cpl_back;
 
-  assign cpl_back = txb_sch_cpl_valid_i & txb_sch_cpl_ready_o;
+  // An early error completion of a UC message was never handed out
+  assign cpl_back = txb_sch_cpl_valid_i & txb_sch_cpl_ready_o & ~txb_sch_cpl_i.early;
 
   // The walker starts an error walk only when none is out, and no new one is
   // handed out while an error waits, so the walker never waits on the builder

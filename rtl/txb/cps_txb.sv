@@ -280,8 +280,6 @@ module cps_txb
       .pkt_valid_i     (pkt_valid),
       .pkt_ready_o     (pkt_ready),
       .pkt_i           (pkt),
-      .note_valid_i    (note_valid),
-      .note_i          (note),
       .pay_valid_i     (pay_valid),
       .pay_ready_o     (pay_ready),
       .pay_i           (pay),

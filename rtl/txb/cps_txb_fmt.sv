@@ -14,9 +14,6 @@ module cps_txb_fmt
     output logic    pkt_ready_o,
     input  tx_pkt_t pkt_i,
 
-    input logic        [1:0] note_valid_i,
-    input epoch_note_t [1:0] note_i,
-
     input  logic          pay_valid_i,
     output logic          pay_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // last flag only checked against the beat count
@@ -71,13 +68,14 @@ module cps_txb_fmt
   logic                     done;
   logic                     report_wait;
   logic                     pay_error;
+  logic                     uc_early;
 
   assign pkt = pkt_i;
   assign need_prefill = pkt.payload & pkt.dma_prefill & ~prefilled_q;
   assign need_dma = pkt.payload && (beat_q != '0 || !pkt.dma_late) && dma_taken_q < pkt.dma_beats;
   assign prefill = pkt_valid_i & need_prefill & pay_valid_i;
-  assign report_wait = (pkt.cpl_valid & ~cpl_room_i) |
-      (pkt.request & pkt.payload & ~pkt.cpl_valid & ~host_err_room_i);
+  assign report_wait = ((pkt.cpl_valid | uc_early) & ~cpl_room_i) |
+      (pkt.request & pkt.payload & ~pkt.cpl_valid & ~pkt.uc & ~host_err_room_i);
   assign emit = pkt_valid_i & ~need_prefill & beat_room_i & (~need_dma | pay_valid_i) &
       ~((beat_q == '0) & report_wait);
   assign last_beat = (beat_q == pkt.beats - 1'b1);
@@ -172,85 +170,22 @@ module cps_txb_fmt
   assign pay_error = pay_error_q | (pay_ready_o & pay_i.error);
   assign beat_o.poison = pay_error;
 
-  // Failed UC messages. A UC packet other than the last whose read failed
-  // marks its QP and epoch here, and the message's last packet then completes
-  // it with the error. Reporting the packet to requester completion instead
-  // would move the QP to SQE and drop the last packet, so the WQE would only
-  // be flushed. An epoch note of the QP ends its mark, and with every entry
-  // taken a failure goes to requester completion as on RC.
-  localparam int unsigned UcFailW = $clog2(UcFailEntries);
-
-  logic [UcFailEntries-1:0]             uc_fail_valid_q;
-  logic [UcFailEntries-1:0][  QpnW-1:0] uc_fail_qpn_q;
-  logic [UcFailEntries-1:0][EpochW-1:0] uc_fail_epoch_q;
-  logic [UcFailEntries-1:0]             uc_fail_match;
-  logic [UcFailEntries-1:0]             uc_fail_noted;
-  logic                                 uc_fail_free_any;
-  logic [      UcFailW-1:0]             uc_fail_free;
-  logic                                 uc_fail_seen;
-  logic                                 uc_fail_mark;
-  logic                                 message_failed;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < UcFailEntries; entry++) begin
-      uc_fail_match[entry] = uc_fail_valid_q[entry] && uc_fail_qpn_q[entry] == pkt.note.qpn &&
-          uc_fail_epoch_q[entry] == pkt.epoch;
-      uc_fail_noted[entry] = 1'b0;
-      for (int unsigned port = 0; port < 2; port++) begin
-        uc_fail_noted[entry] = uc_fail_noted[entry] | (note_valid_i[port] &&
-            note_i[port].qpn == uc_fail_qpn_q[entry] && note_i[port].epoch != uc_fail_epoch_q[entry]);
-      end
-    end
-  end
-
-  always_comb begin
-    uc_fail_free_any = 1'b0;
-    uc_fail_free     = '0;
-    for (int entry = UcFailEntries - 1; entry >= 0; entry--) begin
-      if (!uc_fail_valid_q[entry]) begin
-        uc_fail_free_any = 1'b1;
-        uc_fail_free     = UcFailW'(entry);
-      end
-    end
-  end
-
-  assign message_failed = (uc_fail_match != '0);
-  assign uc_fail_seen   = emit & last_beat & pkt.request & pkt.uc & ~pkt.cpl_valid & pay_error;
-  assign uc_fail_mark   = uc_fail_seen & (message_failed | uc_fail_free_any);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      uc_fail_valid_q <= '0;
-    end else begin
-      for (int unsigned entry = 0; entry < UcFailEntries; entry++) begin
-        if (uc_fail_mark && !message_failed && uc_fail_free == UcFailW'(entry)) begin
-          uc_fail_valid_q[entry] <= 1'b1;
-        end else if (uc_fail_noted[entry] || (done && pkt.cpl_valid && uc_fail_match[entry])) begin
-          uc_fail_valid_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned entry = 0; entry < UcFailEntries; entry++) begin
-      if (uc_fail_mark && !message_failed && uc_fail_free == UcFailW'(entry)) begin
-        uc_fail_qpn_q[entry]   <= pkt.note.qpn;
-        uc_fail_epoch_q[entry] <= pkt.epoch;
-      end
-    end
-  end
-
   // Reports, room for them taken at the first beat. A failed UC or UD send
   // completes with a local QP operation error, and any other failed request
-  // goes to requester completion by its PSN.
+  // goes to requester completion by its PSN. A failed UC packet before the
+  // last one completes its message at once (early set), on the completion
+  // path so that it stays in order with the QP's other completions, and
+  // requester completion discards the message's own completion later.
+  assign uc_early = pkt.request & pkt.uc & pkt.payload & ~pkt.cpl_valid;
+
   always_comb begin
-    cpl_valid_o = emit & last_beat & pkt.cpl_valid;
+    cpl_valid_o = emit & last_beat & (pkt.cpl_valid | (uc_early & pay_error));
     cpl_o       = pkt.cpl;
-    if (pay_error || message_failed) begin
+    cpl_o.early = ~pkt.cpl_valid;
+    if (pay_error) begin
       cpl_o.status = StLocQpOpErr;
     end
-    host_err_valid_o = emit & last_beat & ~pkt.cpl_valid & pkt.request & pay_error & ~uc_fail_mark;
+    host_err_valid_o = emit & last_beat & ~pkt.cpl_valid & pkt.request & ~pkt.uc & pay_error;
     host_err_o       = pkt.note;
   end
 

@@ -208,7 +208,6 @@ module cps_txb_hdr
       pkt_q.note.qpn       <= job_q.qpn;
       pkt_q.note.psn       <= job_q.psn;
       pkt_q.uc             <= (opcode_transport(job_q.opcode) == TransUc);
-      pkt_q.epoch          <= job_q.epoch;
     end
   end
 

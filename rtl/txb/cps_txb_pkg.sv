@@ -8,9 +8,6 @@ package cps_txb_pkg;
   localparam int unsigned ReadRespDepth = 2;
   localparam int unsigned ReqDepth = 4;
   localparam int unsigned ReportDepth = 2;
-  localparam int unsigned UcFailEntries = 4;
-
-
 
   // A packet starts on the link once this many of its beats are built, or
   // once its ICRC is known if it is shorter. Its payload has landed by then,
@@ -83,7 +80,6 @@ package cps_txb_pkg;
     logic                  request;
     txb_host_err_t         note;
     logic                  uc;
-    logic [EpochW-1:0]     epoch;
   } tx_pkt_t;
 
   // A beat on its way to the link

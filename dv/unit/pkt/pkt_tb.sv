@@ -57,11 +57,15 @@ module pkt_tb
     input logic [BeatOffW-1:0] job_pay_offset,
     input logic [PktLenW-1:0] job_pay_len,
     input logic job_cpl_valid,
+    input logic [RingIdxW-1:0] job_cpl_sq_idx,
     input logic pay_beat_error,
 
     // Builder reports
     output logic txb_cpl_valid,
     output logic [7:0] txb_cpl_status,
+    output logic [QpnW-1:0] txb_cpl_qpn,
+    output logic [RingIdxW-1:0] txb_cpl_sq_idx,
+    output logic txb_cpl_early,
     output logic txb_err_valid,
     output logic [PsnW-1:0] txb_err_psn,
 
@@ -208,6 +212,7 @@ module pkt_tb
     job.pay_len = job_pay_len;
     job.cpl_valid = job_cpl_valid;
     job.cpl.qpn = job_qpn;
+    job.cpl.sq_idx = job_cpl_sq_idx;
 
     dbc_note.qpn = dbc_note_qpn;
     dbc_note.epoch = dbc_note_epoch;
@@ -274,6 +279,9 @@ module pkt_tb
   );
 
   assign txb_cpl_status = txb_cpl.status;
+  assign txb_cpl_qpn    = txb_cpl.qpn;
+  assign txb_cpl_sq_idx = txb_cpl.sq_idx;
+  assign txb_cpl_early  = txb_cpl.early;
   assign txb_err_psn    = txb_err.psn;
 
   // Link: a stall holds both sides, but never withdraws a beat the parser

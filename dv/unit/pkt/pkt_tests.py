@@ -84,6 +84,7 @@ class Bench:
         self.arm_corrupt = False
         self.arm_bad = False
         self.cpl_reports = []
+        self.cpl_log = []
         self.err_reports = []
         self.notes = deque()
         self.note_at = {}
@@ -151,6 +152,7 @@ class Bench:
         dut.job_landing.value = int(job.landing)
         dut.job_pay_len.value = len(job.payload)
         dut.job_cpl_valid.value = int(getattr(job, "cpl_valid", False))
+        dut.job_cpl_sq_idx.value = getattr(job, "sq_idx", 0)
 
     def queue_job(self, job, land_delay=0):
         """Queue a job for pushing; its payload lands land_delay cycles after the push
@@ -308,6 +310,8 @@ class Bench:
         # reports
         if int(dut.txb_cpl_valid.value):
             self.cpl_reports.append(int(dut.txb_cpl_status.value))
+            self.cpl_log.append((int(dut.txb_cpl_qpn.value), int(dut.txb_cpl_sq_idx.value),
+                                 int(dut.txb_cpl_status.value), int(dut.txb_cpl_early.value)))
         if int(dut.txb_err_valid.value):
             self.err_reports.append(int(dut.txb_err_psn.value))
         # counters
@@ -899,55 +903,65 @@ async def payload_errors(dut):
 
 @cocotb.test()
 async def uc_message_errors(dut):
-    """A UC packet other than the last whose read failed is not reported by itself, and the last
-    packet of its message completes with status 2. The mark ends there or at an epoch note of the
-    QP. With four QPs marked, a fifth failure is reported by its PSN, as an RC one is."""
-    cocotb.start_soon(watchdog(dut, 80000))
+    """A UC packet other than the last whose read failed completes its message at once: the
+    completion names the QP and the WQE, has status 2 and early set, and nothing is reported by
+    PSN. The message's last packet still posts its own completion with early clear. Failures of
+    eight QPs' messages at once each complete this way, and so does each failed packet of one
+    message. An RC request is reported by its PSN, and a failed UD send completes with status 2
+    and early clear."""
+    cocotb.start_soon(watchdog(dut, 120000))
     bench = Bench(dut, seed=59)
     await bench.start()
     rng = bench.rng
     psn = [6000]
 
-    async def send(qpn, epoch, opcode, cpl, error):
+    async def send(qpn, sq_idx, opcode, cpl, error):
         made = random_job(rng, psn[0], opcode=opcode, pay_len=256, grh=False)
         psn[0] += 1
         made.qpn = qpn
-        made.epoch = epoch
+        made.sq_idx = sq_idx
         made.dest_qp = 400 + qpn % 64
         made.landing = True
         made.cpl_valid = cpl
         made.pay_error = error
         moved = await send_one(bench, made)
-        if error:
-            assert moved == ["DropIcrc"], f"QP {qpn} opcode {opcode:#x}: counters {moved}"
+        assert moved == (["DropIcrc"] if error else ["RxPackets"]), \
+            f"QP {qpn} opcode {opcode:#x}: counters {moved}"
         return made.psn
 
     # First fails, Middle and Last are clean, then the next message is clean
-    await send(77, 9, 0x20, False, True)
-    await send(77, 9, 0x21, False, False)
-    await send(77, 9, 0x22, True, False)
-    await send(77, 9, 0x24, True, False)
-    assert bench.cpl_reports == [2, 0] and bench.err_reports == []
+    await send(77, 5, 0x20, False, True)
+    assert bench.cpl_log == [(77, 5, 2, 1)], bench.cpl_log
+    await send(77, 5, 0x21, False, False)
+    await send(77, 5, 0x22, True, False)
+    await send(77, 6, 0x24, True, False)
+    assert bench.cpl_log[1:] == [(77, 5, 0, 0), (77, 6, 0, 0)], bench.cpl_log
+    assert bench.err_reports == []
 
-    # An epoch note ends the mark
-    await send(78, 3, 0x20, False, True)
-    bench.notes.append(("dbc", 78, 4))
-    await ClockCycles(dut.clk, 10)
-    await send(78, 4, 0x24, True, False)
-    assert bench.cpl_reports == [2, 0, 0] and bench.err_reports == []
+    # Two failed packets of one WRITE, and its failed last packet
+    bench.cpl_log.clear()
+    await send(78, 40, 0x26, False, True)
+    await send(78, 40, 0x27, False, True)
+    await send(78, 40, 0x28, True, True)
+    assert bench.cpl_log == [(78, 40, 2, 1), (78, 40, 2, 1), (78, 40, 2, 0)], bench.cpl_log
 
-    # An RC request is reported by its PSN
-    rc_psn = await send(79, 1, 0x00, False, True)
+    # An RC request is reported by its PSN, a UD send by its completion
+    bench.cpl_log.clear()
+    rc_psn = await send(79, 3, 0x00, False, True)
+    assert bench.err_reports == [rc_psn] and bench.cpl_log == []
+    await send(79, 9, 0x64, True, True)
+    assert bench.cpl_log == [(79, 9, 2, 0)], bench.cpl_log
+
+    # Messages of eight QPs fail at once, then their last packets go out
+    bench.cpl_log.clear()
+    qpns = list(range(80, 88))
+    for qpn in qpns:
+        await send(qpn, qpn * 3, 0x20, False, True)
+    for qpn in qpns:
+        await send(qpn, qpn * 3, 0x22, True, False)
+    assert bench.cpl_log == [(q, q * 3, 2, 1) for q in qpns] + [(q, q * 3, 0, 0) for q in qpns], \
+        bench.cpl_log
     assert bench.err_reports == [rc_psn]
-
-    # Four marks at once, and a fifth failure goes to requester completion
-    for qpn in range(80, 84):
-        await send(qpn, 2, 0x20, False, True)
-    fifth = await send(84, 2, 0x20, False, True)
-    assert bench.err_reports == [rc_psn, fifth]
-    for qpn in range(80, 84):
-        await send(qpn, 2, 0x22, True, False)
-    assert bench.cpl_reports == [2, 0, 0, 2, 2, 2, 2]
 
 
 @cocotb.test()

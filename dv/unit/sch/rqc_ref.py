@@ -10,7 +10,7 @@ RC, UC, UD = 0, 1, 2
 RESET, RTS, SQD, ERR = 0, 3, 4, 6
 ACK, RNR, NAK = 0b000, 0b001, 0b011
 KIND_ACK, KIND_NAK, KIND_RNR, KIND_TIMEOUT = 0, 1, 2, 3
-ST_SUCCESS, ST_LOC_LEN, ST_LOC_PROT, ST_BAD_RESP = 0, 1, 4, 7
+ST_SUCCESS, ST_LOC_LEN, ST_LOC_QP_OP, ST_LOC_PROT, ST_BAD_RESP = 0, 1, 2, 4, 7
 ST_REM_INV, ST_REM_ACCESS, ST_REM_OP, ST_RETRY_EXC, ST_RNR_EXC = 9, 10, 11, 12, 13
 ERR_REMOTE_NAK, ERR_RETRY_EXC, ERR_RNR_EXC, ERR_LOCAL_OP, ERR_LOCAL_PROT, ERR_LOCAL_LEN = 1, 2, 3, 7, 8, 9
 CNT_ACK_DROPS, CNT_TIMEOUTS, CNT_REWINDS, CNT_RNR_WAITS = 21, 22, 23, 24
@@ -371,6 +371,9 @@ class RefQp:
     def completion(self, sq_idx, opcode, signaled, length, status):
         out = Outcome()
         if self.common["state"] in (RESET, ERR):
+            return out
+        # a WQE that sq_ci has passed has completed already
+        if 0 < (self.req["sq_ci"] - sq_idx) & 0xFFFF <= 0x8000:
             return out
         self.req["sq_ci"] = (sq_idx + 1) & 0xFFFF
         if status != ST_SUCCESS or signaled or self.common["sig_all"]:

@@ -18,7 +18,7 @@ from rqc_ref import (  # noqa: E402
     ERR_LOCAL_PROT, ERR_RETRY_EXC, KIND_ACK, KIND_NAK, KIND_TIMEOUT, NAK, RDAT, RNR, RNR_TICKS,
     RTS, ST_BAD_RESP, ST_LOC_LEN, ST_LOC_PROT, ST_RETRY_EXC, UC, RefQp, Wqe, before, expiry_pack,
     timeout_ticks,
-    ERR_REMOTE_NAK, ST_REM_ACCESS, ST_REM_INV, ST_REM_OP,
+    ERR_REMOTE_NAK, ST_REM_ACCESS, ST_REM_INV, ST_REM_OP, ERR_LOCAL_OP, ST_LOC_QP_OP,
 )
 from sch_env import (  # noqa: E402
     CMP_SWAP, COMMON, CPL, CTX_REQ, CTX_RSP, FETCH_ADD, P, QPC, READ, REC, REQ, RETIRE, SEND, WRITE,
@@ -208,9 +208,9 @@ class RqcEnv:
         self.expect(qpn, self.model[qpn].read_response(psn, atomic, last, payload, orig, now,
                                                        write_fails=fail_at is not None))
 
-    def complete(self, qpn, sq_idx, opcode, signaled, length, status=0):
+    def complete(self, qpn, sq_idx, opcode, signaled, length, status=0, early=0):
         self.cpl_in.append(CPL.pack(qpn=qpn, sq_idx=sq_idx, opcode=opcode, signaled=signaled,
-                                    byte_len=length, status=status))
+                                    byte_len=length, status=status, early=early))
         self.expect(qpn, self.model[qpn].completion(sq_idx, opcode, signaled, length, status))
 
     def expect(self, qpn, outcome):
@@ -805,7 +805,10 @@ async def acks_after_rewind(dut):
 
 @cocotb.test()
 async def scheduler_completions(dut):
-    """UC and UD completions and local errors, with a response in between."""
+    """UC and UD completions and local errors, with a response in between. A UC message that
+    the builder completed in error at a packet before its last one gets that CQE alone: its own
+    completion and a second failure come with sq_ci past the WQE and are discarded, and the next
+    WQE completes as usual."""
     env = await start(dut)
     env.add_qp(RefQp(20, 1, una=0, nxt=0, svc=UC))
     env.add_qp(RefQp(21, 2, una=0, nxt=0, svc=UC, sig_all=1))
@@ -815,11 +818,18 @@ async def scheduler_completions(dut):
     env.complete(21, 0, SEND, 0, 1)
     env.complete(22, 0, SEND, 1, 1)
     env.complete(20, 6, READ, 0, 300, status=ST_LOC_LEN)
+    env.add_qp(RefQp(24, 5, una=0, nxt=0, svc=UC))
+    env.complete(24, 7, SEND, 0, 900, status=ST_LOC_QP_OP, early=1)
+    env.complete(24, 7, SEND, 0, 900, status=ST_LOC_QP_OP, early=1)
+    env.complete(24, 7, SEND, 0, 900)
+    env.complete(24, 8, WRITE, 1, 20)
     env.add_qp(RefQp(23, 4, una=0x100, nxt=0x101, wqes=[(0, SEND, 1, 3, 0x100)]))
     env.respond(23, 0x100, ack(), pkt=30)
     await wait_idle(env)
     env.compare()
     assert env.out[20]["err"] == [ERR_LOCAL_LEN]
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[24]["cqe"]] == [(7, ST_LOC_QP_OP), (8, 0)]
+    assert env.out[24]["err"] == [ERR_LOCAL_OP]
     assert env.freed == [30]
 
 

@@ -41,7 +41,7 @@ INV_REQ = P.struct("mtt_inv_req_t")
 CPL = Struct(
     "sch_cpl_req_t",
     [("qpn", 16, None), ("sq_idx", 16, None), ("opcode", 4, None), ("signaled", 1, None),
-     ("byte_len", 32, None), ("status", 8, None)],
+     ("byte_len", 32, None), ("status", 8, None), ("early", 1, None)],
 )
 
 # Encodings
