@@ -379,8 +379,13 @@ Weaknesses found by review, by tests and by reading the design
        READ or atomic at its PSN) still retires the unacknowledged WQEs before it, with their CQEs,
        and moves ``una_psn`` past them, although a dropped response should change nothing. The
        scheduler's walk shows the WQE a response names only after it has retired the WQEs ahead of
-       it. Keeping them needs a walk that looks ahead without retiring. With the READ or atomic at
-       the head, a dropped response changes nothing (``read_response_lengths`` covers both cases).
+       it. Requester completion cannot decide the drop before the walk from ``una_psn``,
+       ``next_psn`` and the response alone: with ``una_psn`` 9 and ``next_psn`` 14, a READ
+       Middle response at 12 is an implicit NAK (retiring a SEND at 9) when a READ holds 10 to 13,
+       and a drop when a 5-packet SEND holds 9 to 13. Keeping the WQEs needs the scheduler to find
+       the WQE at the response's PSN before it frees any, for example a walk that looks ahead
+       through the store's links without retiring. With the READ or atomic at the head, a dropped
+       response changes nothing (``read_response_lengths`` covers both cases).
    * - READs and atomics outstanding across a park
      - The scheduler counts outstanding READs and atomics in its active entry, not in the context
        (``rd_atomic_out`` is never written). A QP parked for an RNR wait rewinds first, so it has
