@@ -267,11 +267,14 @@ Weaknesses found by review, by tests and by reading the design
      - A failed payload read of an RC request completes the oldest unacknowledged WQE with status 2,
        which need not be the WQE whose read failed, because the peer has acknowledged nothing from
        there on. The flush on entering ERR then covers the others.
-   * - Host errors on more than four UC messages at once
-     - The builder marks at most four UC messages whose packet before the last failed. A fifth
-       failure while all four are marked is reported to requester completion, which moves the QP to
-       SQE without a CQE, and if the last packet is sent before the state changes the WQE
-       completes with status 0. ``uc_message_errors`` in ``dv/unit/pkt`` covers the fallback.
+   * - Payload reads after a UC error completion
+     - A UC message whose packet before the last failed its payload read completes with status 2
+       at that packet, and its later packets that were already queued still read their payload
+       from the WQE's buffer after the CQE is written, until the move to SQE drops them. The data
+       goes only into packets that the peer drops, and nothing is written, but software that
+       reuses the buffer at once can see it read. ``uc_message_errors`` in ``dv/unit/pkt`` checks
+       the builder's completions, and no top-level test fails a UC payload read yet
+       (``host_error_outcomes`` fails an RC and a UD one).
    * - Placement write errors after SQE
      - A failed placement write does not move its QP to ERR when the command unit has moved the
        QP's epoch since the write, because the epoch note does not say which state the QP went to.
@@ -370,8 +373,13 @@ Weaknesses found by review, by tests and by reading the design
        READ or atomic at its PSN) still retires the unacknowledged WQEs before it, with their CQEs,
        and moves ``una_psn`` past them, although a dropped response should change nothing. The
        scheduler's walk shows the WQE a response names only after it has retired the WQEs ahead of
-       it. Keeping them needs a walk that looks ahead without retiring. With the READ or atomic at
-       the head, a dropped response changes nothing (``read_response_lengths`` covers both cases).
+       it. Requester completion cannot decide the drop before the walk from ``una_psn``,
+       ``next_psn`` and the response alone: with ``una_psn`` 9 and ``next_psn`` 14, a READ
+       Middle response at 12 is an implicit NAK (retiring a SEND at 9) when a READ holds 10 to 13,
+       and a drop when a 5-packet SEND holds 9 to 13. Keeping the WQEs needs the scheduler to find
+       the WQE at the response's PSN before it frees any, for example a walk that looks ahead
+       through the store's links without retiring. With the READ or atomic at the head, a dropped
+       response changes nothing (``read_response_lengths`` covers both cases).
    * - READs and atomics outstanding across a park
      - The scheduler counts outstanding READs and atomics in its active entry, not in the context
        (``rd_atomic_out`` is never written). A QP parked for an RNR wait rewinds first, so it has
