@@ -134,21 +134,29 @@ report raises an event with cause 10 (host bus error) instead.
      - ``CQ_ERROR`` is raised for the CQ with cause 10. The CQ stays as it was.
    * - Command parameter block read
      - The command ends with status 0x14 and changes nothing.
-   * - Deferred ring entry read
+   * - Deferred send ring entry read
      - The entry is dropped and ``DEFER_RING_ERROR`` is raised with the entry's ring index and
        cause 10. It is not read again. Software queues its QP again with ``REQUEUE_QP`` (see
        `Deferred send ring`_).
-   * - Deferred ring write
+   * - Deferred send ring write
      - ``DEFER_RING_ERROR`` is raised with the entry's ring index and cause 10, and the engine
        appends the QP again. The entry pops later with whatever the host holds there.
+   * - Deferred request ring entry write
+     - The QP whose request the entry holds goes to ERR with ``QP_FATAL`` cause 10. The entry is
+       dropped unused when its turn comes, whatever the host holds there (see `Deferred request
+       ring`_).
+   * - Deferred request ring entry read
+     - The entry is dropped and ``DEFER_READ_RING_ERROR`` is raised with the entry's ring index and
+       cause 10. It is not read again. A dropped new atomic also moves its QP to ERR with
+       ``QP_FATAL`` cause 10 (see `Deferred request ring`_).
    * - Event entry write
      - ``EQ_ERR`` of the queue is set, and the queue drops its events until ``EQ_EN`` is cleared
        and set again (see `Failed event writes`_).
    * - MSI write
      - ``MSI_ERR`` of the queue is set. MSIs go on being written.
 
-The context cache, the completion unit, the doorbell unit, translation and the packet builder
-report every failure, however many come close together. A failure that comes while an earlier
+The context cache, the completion unit, the doorbell unit, translation, the read responder and
+the packet builder report every failure, however many come close together. A failure that comes while an earlier
 one still waits for its event or ERR request waits behind it (see Known issues for the responder,
 which still keeps one).
 
@@ -712,13 +720,72 @@ and the responses, ACKs and NAKs of one QP leave in PSN order.
 Software allocates the ring before it enables the engine: 128 B times 2^``DEFER_READ_LOG_SIZE``
 at the deferred request ring base, 128 B aligned. The engine alone writes and reads the entries,
 whose layout is its own. The testbench uses 2^10 entries (128 KB). When the ring is full, intake
-waits until an entry has been read back. A failed host read of an entry is not detected yet (see
-``known_issues.rst``). The ring is empty whenever
-the engine is idle, so its size may be changed while the engine is disabled and idle.
+waits until an entry has been read back. Intake also waits while eight new atomics are in the
+ring, and for the drop of an entry whose write failed once 31 later writes are in flight (see
+`Failed ring accesses`_). The ring is empty whenever the engine is idle, so its
+size may be changed while the engine is disabled and idle.
 
 A plain ACK owed behind a QP's pending responses, or behind an owed duplicate READ, NAK or atomic
 answer, is merged with the plain ACK already owed there, so the one sent carries the later PSN and
 MSN. It leaves after those responses and never waits at intake.
+
+Failed ring accesses
+~~~~~~~~~~~~~~~~~~~~
+
+Every failed write or read of a ring entry is counted in ``HOST_ERRORS`` and handled on its own,
+however many come close together. An entry is handed on only after the B response of its own
+write, so the engine always knows whether the host holds it.
+
+When the host answers the write of an entry with an error, the QP whose request the entry holds
+goes to ERR with ``QP_FATAL`` cause 10, as after a failed placement write. The error is posted when
+the B response arrives, and it changes nothing if the QP is already in ERR or RESET. When the
+entry's turn comes it is dropped without being used, whatever the host holds at that address (an
+older entry of the same QP and epoch included), so its request is never executed. Its read is
+still issued, and a failure of that read is counted but raises no event, because the QP's
+``QP_FATAL`` already reports the loss. The entries before and after it, of every QP, are handed on
+as usual.
+
+When the host answers the read of an entry with an error, the entry is dropped and
+``DEFER_READ_RING_ERROR`` is raised on event queue 0 with cause 10 and the entry's ring index
+(``i mod 2^DEFER_READ_LOG_SIZE``) in the number field. The entry is not read again, and the
+entries after it are handed on as usual. The engine does not know the QP of most dropped entries,
+so what follows depends on the request the entry held:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Dropped request
+     - Outcome
+   * - New READ
+     - Nothing is sent for it. The requester rewinds to the READ when an answer to a later READ or
+       atomic of the QP arrives (an implicit NAK), or else when its transport timer expires, and
+       sends the READ again. The responder takes that as a duplicate READ and answers it from its
+       own RETH. The READ's responder resource is not given back until the QP is created again, so
+       the QP keeps one resource fewer. A requester that later keeps the QP's whole depth of READs
+       and atomics outstanding then draws an invalid request NAK, and the QP goes to ERR.
+   * - Duplicate READ
+     - Nothing is sent for it. The requester sends it again after its timeout, and the repeat is
+       answered.
+   * - New atomic, aligned or not
+     - The QP goes to ERR with ``QP_FATAL`` cause 10, after the ``DEFER_READ_RING_ERROR`` entry.
+       The atomic is never executed. Its repeats from the requester find the QP in ERR and are
+       dropped (``DROP_QP_STATE``), so the requester's WQE ends in error once its retries are
+       spent. The engine keeps the QPN of every new atomic in the ring for this, so a dropped new
+       atomic never leaves its QP in RTS.
+   * - Duplicate atomic
+     - Nothing is sent for it. The requester sends it again after its timeout, and the repeat is
+       answered from the replay cache or the resource ring, or dropped while the original is still
+       executing, as usual.
+   * - ACK or NAK
+     - Nothing is sent for it. A later ACK of the QP acknowledges the same requests, or else the
+       requester's timeout makes it send the request again, which is answered again. An error NAK that was dropped therefore moves the QP to ERR only when the
+       repeat draws it again.
+
+For example, with a ring of 2^10 entries, the reads of entries 1,029 and 1,030 fail. Two
+``DEFER_READ_RING_ERROR`` entries are written to event queue 0, with numbers 5 and 6, and
+``HOST_ERRORS`` grows by two. If entry 5 held a new fetch-and-add of QP 40, a ``QP_FATAL`` of
+QP 40 with cause 10 follows the first of them.
 
 Host-memory layouts
 -------------------
@@ -1000,8 +1067,8 @@ Bits       Field            Meaning
 =========  ===============  ==========================================================
 7:0        event_type       see the table below
 31:8       number           the CQN, QPN, SRQN or ring index that the event names
-35:32      cause            for ``QP_FATAL``, ``CQ_ERROR`` and ``DEFER_RING_ERROR``, the error
-                           that raised it, else 0
+35:32      cause            for ``QP_FATAL``, ``CQ_ERROR``, ``DEFER_RING_ERROR`` and
+                           ``DEFER_READ_RING_ERROR``, the error that raised it, else 0
 127        owner            owner bit
 =========  ===============  ==========================================================
 
@@ -1041,6 +1108,10 @@ Bits       Field            Meaning
      - ``DEFER_RING_ERROR``
      - ring index
      - The host answered the read or the write of a deferred send ring entry with an error.
+   * - 0x07
+     - ``DEFER_READ_RING_ERROR``
+     - ring index
+     - The host answered the read of a deferred request ring entry with an error.
 
 The ``QP_FATAL`` causes are: 1 remote error NAK, 2 transport retries exceeded, 3 RNR retries
 exceeded, 4 responder access error, 5 responder invalid request, 6 CQ overflow, 7 local operation
@@ -2010,7 +2081,7 @@ so software writes 0 to 3 there. Every event goes to exactly one queue:
      - The queue of the QP's send CQ (``send_cqn``), whichever queue its receive CQ uses.
    * - ``SRQ_LIMIT``
      - Queue 0, because an SRQ has no CQ of its own.
-   * - ``DEFER_RING_ERROR``
+   * - ``DEFER_RING_ERROR``, ``DEFER_READ_RING_ERROR``
      - Queue 0, because a ring entry names no CQ.
    * - ``QP_FATAL`` and ``CQ_ERROR`` of a failed context read or write-back
      - Queue 0, because the context that leads to the queue could not be read.
@@ -2053,6 +2124,8 @@ The engine raises every event type today.
   moving the QP.
 - ``DEFER_RING_ERROR`` is raised, with cause 10, when the host fails the read or the write of a
   deferred send ring entry (see `Deferred send ring`_). It names no QP or CQ.
+- ``DEFER_READ_RING_ERROR`` is raised, with cause 10, when the host fails the read of a deferred
+  request ring entry (see `Deferred request ring`_). It names no QP or CQ.
 - ``LAST_WQE_REACHED`` is raised when a QP on an SRQ enters ERR, by an error or by ``MODIFY_QP``,
   once its flush-error CQEs are written. The responder takes no SRQ WQE for the QP after that.
 - ``SQ_DRAINED`` is raised as `SQD`_ describes. Its entry, like that of ``LAST_WQE_REACHED``, is
