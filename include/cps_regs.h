@@ -102,13 +102,14 @@ extern "C" {
 
 /* Event types, and the causes that a QP_FATAL or CQ_ERROR event carries */
 enum cps_event_type {
-    CPS_EV_COMPLETION       = 0x00,
-    CPS_EV_CQ_ERROR         = 0x01,
-    CPS_EV_QP_FATAL         = 0x02,
-    CPS_EV_SQ_DRAINED       = 0x03,
-    CPS_EV_SRQ_LIMIT        = 0x04,
-    CPS_EV_LAST_WQE_REACHED = 0x05,
-    CPS_EV_DEFER_RING_ERROR = 0x06
+    CPS_EV_COMPLETION            = 0x00,
+    CPS_EV_CQ_ERROR              = 0x01,
+    CPS_EV_QP_FATAL              = 0x02,
+    CPS_EV_SQ_DRAINED            = 0x03,
+    CPS_EV_SRQ_LIMIT             = 0x04,
+    CPS_EV_LAST_WQE_REACHED      = 0x05,
+    CPS_EV_DEFER_RING_ERROR      = 0x06,
+    CPS_EV_DEFER_READ_RING_ERROR = 0x07
 };
 
 enum cps_fatal_cause {

@@ -1,4 +1,5 @@
-// Checker for cps_rdr: handshakes, window bound, replay reuse and address lock
+// Checker for cps_rdr: handshakes, window bound, replay reuse, address lock and
+// the deferred request ring's failures
 module cps_rdr_chk
   import cps_pkg::*;
   import cps_rdr_pkg::*;
@@ -34,6 +35,12 @@ module cps_rdr_chk
     input logic rdr_txb_rd_ready_i,
     input tx_job_t rdr_txb_rd_job_o,
     input logic rdr_rsp_retire_valid_o,
+    input logic rdr_dbc_err_valid_o,
+    input logic rdr_dbc_err_ready_i,
+    input qp_err_req_t rdr_dbc_err_o,
+    input logic rdr_cqe_ring_err_valid_o,
+    input logic rdr_cqe_ring_err_ready_i,
+    input logic [DeferReadLogMax-1:0] rdr_cqe_ring_err_o,
     input logic [WinCountW-1:0] win_count,
     input logic [ReplayEntries-1:0] replay_valid,
     input logic [ReplayEntries-1:0] replay_done,
@@ -60,6 +67,11 @@ module cps_rdr_chk
     input logic hdr_release,
     input logic [HdrIdxW-1:0] hdr_release_idx,
     input logic refill_beat,
+    input logic [31:0] spill_pending,
+    input logic spill_done,
+    input logic [4:0] spill_done_tag,
+    input logic spill_drop,
+    input logic spill_drop_write,
     // Only the kind and state of a landed slot are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input resp_slot_t refill_slot
@@ -117,6 +129,24 @@ module cps_rdr_chk
                    !rdr_dma_rd_req_o.cookie[DmaCookieW-2] |->
                    rdr_dma_rd_req_o.len == DmaRdLenW'(8) &&
                    rdr_dma_rd_req_o.addr[2:0] == '0);
+
+  // Failures of the deferred request ring are offered until taken, every
+  // answer finds its write in flight, and a write failure raises no event
+  ring_err_stable :
+  assert property (rdr_dbc_err_valid_o && !rdr_dbc_err_ready_i |=> rdr_dbc_err_valid_o && $stable(
+      rdr_dbc_err_o
+  ));
+  ring_err_cause :
+  assert property (rdr_dbc_err_valid_o |-> rdr_dbc_err_o.cause == ErrHostBus && !rdr_dbc_err_o.msg_open);
+  ring_event_stable :
+  assert property (rdr_cqe_ring_err_valid_o && !rdr_cqe_ring_err_ready_i |=>
+                   rdr_cqe_ring_err_valid_o && $stable(
+      rdr_cqe_ring_err_o
+  ));
+  ring_done_pending :
+  assert property (spill_done |-> spill_pending[spill_done_tag]);
+  ring_write_drop_quiet :
+  assert property (spill_drop && spill_drop_write |-> !rdr_cqe_ring_err_valid_o);
 
   // Deferred request ring entries are two beats, read and written whole
   spill_rd_len :
@@ -198,6 +228,12 @@ module cps_rdr_chk
   cover property (defer_push);
   cover_fold :
   cover property (sort_fold);
+  cover_ring_write_drop :
+  cover property (spill_drop && spill_drop_write);
+  cover_ring_read_drop :
+  cover property (spill_drop && !spill_drop_write);
+  cover_ring_err :
+  cover property (rdr_dbc_err_valid_o && rdr_dbc_err_ready_i);
 
   logic unused_ok;
   assign unused_ok = mtt_rdr_rsp_valid_i ^ mtt_rdr_rsp_ready_o ^ rsp_rdr_req_ready_o;
@@ -234,5 +270,10 @@ bind cps_rdr cps_rdr_chk #(
     .hdr_release(note_valid),
     .hdr_release_idx(note_hdr_idx),
     .refill_beat(u_defer.beat),
+    .spill_pending(u_sort.u_spill.pending_q),
+    .spill_done(u_sort.u_spill.ring_done),
+    .spill_done_tag(u_sort.u_spill.done_tag),
+    .spill_drop(u_sort.u_spill.drop_fire),
+    .spill_drop_write(u_sort.u_spill.out_wr_failed),
     .refill_slot(u_defer.beat_slot)
 );

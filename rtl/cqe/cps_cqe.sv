@@ -8,8 +8,9 @@
 // unit are expanded by cps_cqe_flush into flush-error CQE requests and QP
 // events, which join the intake as a third client, so a QP event is served
 // under the lock of the QP's send CQ and takes that CQ's eqn. Failed context
-// accesses and SRQ limit notes are a fourth client, and pass the CQ stage
-// without a lock on their way to event queue 0, so every event keeps its place.
+// accesses, failed deferred request ring reads and SRQ limit notes are a
+// fourth client, and pass the CQ stage without a lock on their way to event
+// queue 0, so every event keeps its place.
 // cps_cqe_wr turns the items into CQE writes, event entries and MSIs.
 module cps_cqe
   import cps_pkg::*;
@@ -78,6 +79,11 @@ module cps_cqe
     output logic             rsp_cqe_srq_ready_o,
     input  logic [SrqnW-1:0] rsp_cqe_srq_i,
 
+    // Failed deferred request ring reads
+    input  logic                       rdr_cqe_ring_err_valid_i,
+    output logic                       rdr_cqe_ring_err_ready_o,
+    input  logic [DeferReadLogMax-1:0] rdr_cqe_ring_err_i,
+
     // Failed event entry and MSI writes, for EQ_CTRL
     output logic [NumEqs-1:0] cqe_dbc_eq_err_o,
     output logic [NumEqs-1:0] cqe_dbc_msi_err_o,
@@ -138,7 +144,7 @@ module cps_cqe
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_valid = {
-    ctx_cqe_err_valid_i || rsp_cqe_srq_valid_i,
+    ctx_cqe_err_valid_i || rdr_cqe_ring_err_valid_i || rsp_cqe_srq_valid_i,
     flush_req_valid || flush_event_valid,
     rqc_cqe_req_valid_i,
     rsp_cqe_req_valid_i
@@ -161,7 +167,9 @@ module cps_cqe
   assign flush_req_ready = in_pick[ClientFlush] && queue_push_ready && !flush_event_valid;
   assign flush_event_ready = in_pick[ClientFlush] && queue_push_ready && flush_event_valid;
   assign ctx_cqe_err_ready_o = in_pick[ClientSide] && queue_push_ready;
-  assign rsp_cqe_srq_ready_o = in_pick[ClientSide] && queue_push_ready && !ctx_cqe_err_valid_i;
+  assign rdr_cqe_ring_err_ready_o = in_pick[ClientSide] && queue_push_ready && !ctx_cqe_err_valid_i;
+  assign rsp_cqe_srq_ready_o = in_pick[ClientSide] && queue_push_ready && !ctx_cqe_err_valid_i &&
+      !rdr_cqe_ring_err_valid_i;
 
   // The flush stream offers a request or an event, never both
   always_comb begin
@@ -183,7 +191,8 @@ module cps_cqe
     end
   end
 
-  // A failed context goes ahead of an SRQ note
+  // A failed context goes ahead of a failed ring read, and both ahead of an
+  // SRQ note. The ring index takes the QPN's place.
   always_comb begin
     side_entry          = '0;
     side_entry.is_event = 1'b1;
@@ -192,6 +201,10 @@ module cps_cqe
       side_entry.event_type = (ctx_cqe_err_i.kind == CtxKindCq) ? EvCqError : EvQpFatal;
       side_entry.cause      = ErrHostBus;
       side_entry.req.qpn    = ctx_cqe_err_i.num;
+    end else if (rdr_cqe_ring_err_valid_i) begin
+      side_entry.event_type = EvDeferReadRingError;
+      side_entry.cause      = ErrHostBus;
+      side_entry.req.qpn    = QpnW'(rdr_cqe_ring_err_i);
     end else begin
       side_entry.event_type = EvSrqLimit;
       side_entry.req.qpn    = QpnW'(rsp_cqe_srq_i);

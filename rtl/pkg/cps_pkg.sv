@@ -585,13 +585,14 @@ package cps_pkg;
 
   // Event queue entry (16 B)
   typedef enum logic [7:0] {
-    EvCompletion     = 8'h00,
-    EvCqError        = 8'h01,
-    EvQpFatal        = 8'h02,
-    EvSqDrained      = 8'h03,
-    EvSrqLimit       = 8'h04,
-    EvLastWqeReached = 8'h05,
-    EvDeferRingError = 8'h06
+    EvCompletion         = 8'h00,
+    EvCqError            = 8'h01,
+    EvQpFatal            = 8'h02,
+    EvSqDrained          = 8'h03,
+    EvSrqLimit           = 8'h04,
+    EvLastWqeReached     = 8'h05,
+    EvDeferRingError     = 8'h06,
+    EvDeferReadRingError = 8'h07
   } event_type_e;
 
   typedef struct packed {

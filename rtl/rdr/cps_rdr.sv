@@ -41,6 +41,16 @@ module cps_rdr
     output logic                       rdr_rsp_dup_drop_o,
     output logic                       rdr_rsp_dup_miss_o,
 
+    // QPs of lost deferred request ring entries, to ERR
+    output logic        rdr_dbc_err_valid_o,
+    input  logic        rdr_dbc_err_ready_i,
+    output qp_err_req_t rdr_dbc_err_o,
+
+    // Ring indices of failed deferred request ring reads
+    output logic                       rdr_cqe_ring_err_valid_o,
+    input  logic                       rdr_cqe_ring_err_ready_i,
+    output logic [DeferReadLogMax-1:0] rdr_cqe_ring_err_o,
+
     // Key checks
     output logic     rdr_mtt_req_valid_o,
     input  logic     rdr_mtt_req_ready_i,
@@ -214,7 +224,16 @@ module cps_rdr
       .spill_rd_req_ready_i (spill_rd_ready),
       .spill_rd_req_o       (spill_rd_req),
       .dma_rd_rsp_valid_i   (dma_rd_rsp_valid_i),
-      .dma_rd_rsp_i         (dma_rd_rsp_i)
+      .dma_rd_rsp_i         (dma_rd_rsp_i),
+      .dma_wr_done_i        (dma_rdr_wr_done_i),
+      .dma_wr_done_error_i  (dma_rdr_wr_done_error_i),
+      .dma_wr_done_cookie_i (dma_rdr_wr_done_cookie_i),
+      .spill_err_valid_o    (rdr_dbc_err_valid_o),
+      .spill_err_ready_i    (rdr_dbc_err_ready_i),
+      .spill_err_o          (rdr_dbc_err_o),
+      .spill_event_valid_o  (rdr_cqe_ring_err_valid_o),
+      .spill_event_ready_i  (rdr_cqe_ring_err_ready_i),
+      .spill_event_index_o  (rdr_cqe_ring_err_o)
   );
 
   assign rdr_rsp_busy_o = sort_busy || hdr_busy;

@@ -89,17 +89,28 @@ module cps_rdr_sort
     output logic dup_miss_o,
 
     // Deferred request ring
-    output logic         spill_wr_req_valid_o,
-    input  logic         spill_wr_req_ready_i,
-    output dma_wr_req_t  spill_wr_req_o,
-    output logic         spill_wr_beat_valid_o,
-    input  logic         spill_wr_beat_ready_i,
-    output dma_wr_beat_t spill_wr_beat_o,
-    output logic         spill_rd_req_valid_o,
-    input  logic         spill_rd_req_ready_i,
-    output dma_rd_req_t  spill_rd_req_o,
-    input  logic         dma_rd_rsp_valid_i,
-    input  dma_rd_rsp_t  dma_rd_rsp_i
+    output logic                          spill_wr_req_valid_o,
+    input  logic                          spill_wr_req_ready_i,
+    output dma_wr_req_t                   spill_wr_req_o,
+    output logic                          spill_wr_beat_valid_o,
+    input  logic                          spill_wr_beat_ready_i,
+    output dma_wr_beat_t                  spill_wr_beat_o,
+    output logic                          spill_rd_req_valid_o,
+    input  logic                          spill_rd_req_ready_i,
+    output dma_rd_req_t                   spill_rd_req_o,
+    input  logic                          dma_rd_rsp_valid_i,
+    input  dma_rd_rsp_t                   dma_rd_rsp_i,
+    input  logic                          dma_wr_done_i,
+    input  logic                          dma_wr_done_error_i,
+    input  logic         [DmaCookieW-1:0] dma_wr_done_cookie_i,
+
+    // Lost ring entries
+    output logic                              spill_err_valid_o,
+    input  logic                              spill_err_ready_i,
+    output qp_err_req_t                       spill_err_o,
+    output logic                              spill_event_valid_o,
+    input  logic                              spill_event_ready_i,
+    output logic        [DeferReadLogMax-1:0] spill_event_index_o
 );
 
   // Intake register
@@ -143,11 +154,20 @@ module cps_rdr_sort
       .wr_beat_valid_o   (spill_wr_beat_valid_o),
       .wr_beat_ready_i   (spill_wr_beat_ready_i),
       .wr_beat_o         (spill_wr_beat_o),
+      .wr_done_i         (dma_wr_done_i),
+      .wr_done_error_i   (dma_wr_done_error_i),
+      .wr_done_cookie_i  (dma_wr_done_cookie_i),
       .rd_req_valid_o    (spill_rd_req_valid_o),
       .rd_req_ready_i    (spill_rd_req_ready_i),
       .rd_req_o          (spill_rd_req_o),
       .dma_rd_rsp_valid_i(dma_rd_rsp_valid_i),
-      .dma_rd_rsp_i      (dma_rd_rsp_i)
+      .dma_rd_rsp_i      (dma_rd_rsp_i),
+      .err_valid_o       (spill_err_valid_o),
+      .err_ready_i       (spill_err_ready_i),
+      .err_o             (spill_err_o),
+      .event_valid_o     (spill_event_valid_o),
+      .event_ready_i     (spill_event_ready_i),
+      .event_index_o     (spill_event_index_o)
   );
 
   // Sort register

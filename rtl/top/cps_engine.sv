@@ -394,12 +394,6 @@ module cps_engine
   defer_req_t sch_dbc_defer;
   logic sch_dbc_defer_ready;
   logic sch_dbc_defer_valid;
-  qp_err_req_t sch_dbc_err;
-  // The scheduler's error port is tied off, so nothing waits for its ready
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic sch_dbc_err_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic sch_dbc_err_valid;
   logic sch_dbc_room;
   logic sch_dma_free_ready;
   logic [PayTicketW-1:0] sch_dma_free_ticket;
@@ -458,8 +452,6 @@ module cps_engine
   logic txb_dma_pay_rd_valid;
 
   // The scheduler reports its errors and counts through requester completion
-  assign sch_dbc_err_valid = 1'b0;
-  assign sch_dbc_err = '0;
   assign sch_cnt_inc = '0;
 
   // Read and atomic responder channels
@@ -498,6 +490,12 @@ module cps_engine
   logic [QpnW-1:0] rdr_rsp_atomic_done_qpn;
   logic rdr_rsp_dup_drop;
   logic rdr_rsp_dup_miss;
+  qp_err_req_t rdr_dbc_err;
+  logic rdr_dbc_err_ready;
+  logic rdr_dbc_err_valid;
+  logic [DeferReadLogMax-1:0] rdr_cqe_ring_err;
+  logic rdr_cqe_ring_err_ready;
+  logic rdr_cqe_ring_err_valid;
   logic [QpnW-1:0] rsp_rdr_busy_qpn;
   logic [EpochW-1:0] rsp_rdr_busy_epoch;
   logic rdr_rsp_busy;
@@ -600,9 +598,11 @@ module cps_engine
       .dbc_mtt_inv_req_o(dbc_mtt_inv_req),
       .mtt_dbc_inv_rsp_valid_i(mtt_dbc_inv_rsp_valid),
       .mtt_dbc_inv_rsp_i(mtt_dbc_inv_rsp),
-      .sch_dbc_err_valid_i(sch_dbc_err_valid),
-      .sch_dbc_err_ready_o(sch_dbc_err_ready),
-      .sch_dbc_err_i(sch_dbc_err),
+      // The scheduler reports its errors through requester completion, so
+      // its error port carries the read responder's lost ring entries
+      .sch_dbc_err_valid_i(rdr_dbc_err_valid),
+      .sch_dbc_err_ready_o(rdr_dbc_err_ready),
+      .sch_dbc_err_i(rdr_dbc_err),
       .rsp_dbc_err_valid_i(rsp_dbc_err_valid),
       .rsp_dbc_err_ready_o(rsp_dbc_err_ready),
       .rsp_dbc_err_i(rsp_dbc_err),
@@ -1063,6 +1063,12 @@ module cps_engine
       .rdr_rsp_atomic_done_qpn_o(rdr_rsp_atomic_done_qpn),
       .rdr_rsp_dup_drop_o(rdr_rsp_dup_drop),
       .rdr_rsp_dup_miss_o(rdr_rsp_dup_miss),
+      .rdr_dbc_err_valid_o(rdr_dbc_err_valid),
+      .rdr_dbc_err_ready_i(rdr_dbc_err_ready),
+      .rdr_dbc_err_o(rdr_dbc_err),
+      .rdr_cqe_ring_err_valid_o(rdr_cqe_ring_err_valid),
+      .rdr_cqe_ring_err_ready_i(rdr_cqe_ring_err_ready),
+      .rdr_cqe_ring_err_o(rdr_cqe_ring_err),
       .rdr_mtt_req_valid_o(rdr_mtt_req_valid),
       .rdr_mtt_req_ready_i(rdr_mtt_req_ready),
       .rdr_mtt_req_o(rdr_mtt_req),
@@ -1368,6 +1374,9 @@ module cps_engine
       .rsp_cqe_srq_valid_i(rsp_cqe_srq_valid),
       .rsp_cqe_srq_ready_o(rsp_cqe_srq_ready),
       .rsp_cqe_srq_i(rsp_cqe_srq),
+      .rdr_cqe_ring_err_valid_i(rdr_cqe_ring_err_valid),
+      .rdr_cqe_ring_err_ready_o(rdr_cqe_ring_err_ready),
+      .rdr_cqe_ring_err_i(rdr_cqe_ring_err),
       .cqe_dbc_eq_err_o(cqe_dbc_eq_err),
       .cqe_dbc_msi_err_o(cqe_dbc_msi_err),
       .cqe_cnt_inc_o(cqe_cnt_inc)

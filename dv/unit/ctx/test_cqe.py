@@ -41,6 +41,7 @@ BANK_MASK = (1 << 256) - 1
 EVENT = [("owner", 1), ("rsvd0", 63), ("rsvd1", 28), ("cause", 4), ("number", 24),
          ("event_type", 8)]
 EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EV_SQ_DRAINED, EV_SRQ_LIMIT, EV_LAST_WQE = 0, 1, 2, 3, 4, 5
+EV_DEFER_READ_RING_ERROR = 7
 ST_LOC_PROT = 4
 ST_FLUSH = 5
 OP_SEND, OP_RECV = 0, 0x80
@@ -241,6 +242,7 @@ class Bench:
         if self.side_presenting is None and self.side_notes:
             self.side_presenting = self.side_notes.pop(0)
         dut.ctx_cqe_err_valid_i.value = 0
+        dut.rdr_cqe_ring_err_valid_i.value = 0
         dut.rsp_cqe_srq_valid_i.value = 0
         if self.side_presenting is not None:
             port, value = self.side_presenting
@@ -554,6 +556,8 @@ async def start(dut):
     dut.rsp_cqe_srq_i.value = 0
     dut.ctx_cqe_err_valid_i.value = 0
     dut.ctx_cqe_err_i.value = 0
+    dut.rdr_cqe_ring_err_valid_i.value = 0
+    dut.rdr_cqe_ring_err_i.value = 0
     dut.cqe_dbc_err_ready_i.value = 0
     dut.dbc_cqe_flush_valid_i.value = 0
     dut.dbc_cqe_flush_i.value = 0
@@ -1014,7 +1018,8 @@ async def event_queues(dut):
 @cocotb.test()
 async def host_failures(dut):
     """A CQE write answered with an error raises CQ_ERROR for its CQ with cause 10, and the CQ
-    goes on. A failed QP or CQ context raises QP_FATAL or CQ_ERROR with cause 10, and an SRQ that
+    goes on. A failed QP or CQ context raises QP_FATAL or CQ_ERROR with cause 10, a failed deferred
+    request ring read raises DEFER_READ_RING_ERROR with its ring index and cause 10, and an SRQ that
     fell below its limit raises SRQ_LIMIT."""
     rng = random.Random(31)
     await start(dut)
@@ -1023,7 +1028,7 @@ async def host_failures(dut):
     for k in range(8):
         bench.clients["rsp"].append(bench.random_request(k % 3))
     bench.side_notes += [("ctx_cqe_err", 0 << 16 | 77), ("rsp_cqe_srq", 12),
-                         ("ctx_cqe_err", 1 << 16 | 2)]
+                         ("ctx_cqe_err", 1 << 16 | 2), ("rdr_cqe_ring_err", 0xFFFF)]
     await bench.settle(watchdog=60000)
     bench.check_completions()
     bases = {(c["base"] << 5): n for n, c in bench.ref.cq.items()}
@@ -1035,7 +1040,7 @@ async def host_failures(dut):
     got = sorted((e["event_type"], e["number"], e["cause"]) for _, e in bench.entries)
     want = sorted([(EV_CQ_ERROR, n, CAUSE_HOST_BUS) for n in failed_cqs] +
                   [(EV_QP_FATAL, 77, CAUSE_HOST_BUS), (EV_SRQ_LIMIT, 12, 0),
-                   (EV_CQ_ERROR, 2, CAUSE_HOST_BUS)])
+                   (EV_CQ_ERROR, 2, CAUSE_HOST_BUS), (EV_DEFER_READ_RING_ERROR, 0xFFFF, CAUSE_HOST_BUS)])
     assert got == want, f"event entries {got}, expected {want}"
     assert all(e["owner"] == 1 for _, e in bench.entries)
 
@@ -1144,7 +1149,8 @@ async def order_of_events_without_cq(dut):
             else:
                 number = rng.getrandbits(16)
                 note = rng.choice([("rsp_cqe_srq", number), ("ctx_cqe_err", 0 << 16 | number),
-                                   ("ctx_cqe_err", 1 << 16 | number % CQ_COUNT)])
+                                   ("ctx_cqe_err", 1 << 16 | number % CQ_COUNT),
+                                   ("rdr_cqe_ring_err", number)])
                 bench.side_notes.append(note)
             # Raise the next one while this one may still wait for its lock
             for _ in range(rng.randrange(0, 40)):
@@ -1156,6 +1162,8 @@ async def order_of_events_without_cq(dut):
                 order.append(expect[item])
             elif item[0] == "rsp_cqe_srq":
                 order.append((EV_SRQ_LIMIT, item[1], 0))
+            elif item[0] == "rdr_cqe_ring_err":
+                order.append((EV_DEFER_READ_RING_ERROR, item[1], CAUSE_HOST_BUS))
             else:
                 kind, number = item[1] >> 16, item[1] & 0xffff
                 order.append((EV_CQ_ERROR if kind else EV_QP_FATAL, number, CAUSE_HOST_BUS))

@@ -90,10 +90,17 @@ WR_BEAT = Layout(("data", 512), ("last", 1))
 SLOT = Layout(("rsvd", 72), ("nak_code", 5), ("atomic", 1), ("state", 2), ("psn", 24), ("msn", 24),
               ("va_orig", 64), ("rkey", 32), ("len", 32))
 RETIRE = Layout(("qpn", 16), ("psn", 24), ("duplicate", 1), ("error", 1), ("nak_code", 5))
+ERR = Layout(("qpn", 16), ("cause", 4), ("msg_open", 1))
+HOST_BUS_ERROR = 10
 
 
 def sig(handle):
     return int(handle.value)
+
+
+def ring_request(image):
+    """The request that a deferred request ring entry holds, lower beat first."""
+    return REQ.unpack(int.from_bytes(image, "little") & ((1 << REQ.width) - 1))
 
 
 class Host:
@@ -170,6 +177,13 @@ class Tb:
         self.cycle = 0
         self.hold_reads = False
         self.read_errors = set()
+        # Deferred request ring entries to fail once, by the (QPN, PSN) of the request they hold
+        self.fail_ring_writes = set()
+        self.fail_ring_reads = set()
+        self.ring_images = {}
+        self.failed_read_indices = []
+        self.qp_errors = []
+        self.ring_events = []
         self.ring_reads = 0
         self.slot_reads = 0
         self.outstanding = {}
@@ -190,7 +204,8 @@ class Tb:
                      "mtt_rdr_rsp_i", "rdr_dma_pay_req_ready_i", "dma_rdr_pay_ticket_i", "rdr_dma_rd_req_ready_i",
                      "dma_rd_rsp_valid_i", "dma_rd_rsp_i", "rdr_dma_wr_req_ready_i", "rdr_dma_wr_beat_ready_i",
                      "dma_rdr_wr_done_i", "dma_rdr_wr_done_error_i", "dma_rdr_wr_done_cookie_i",
-                     "rdr_txb_rd_ready_i", "txb_rdr_rd_pop_i", "rsp_rdr_busy_qpn_i", "rsp_rdr_busy_epoch_i"):
+                     "rdr_txb_rd_ready_i", "txb_rdr_rd_pop_i", "rsp_rdr_busy_qpn_i", "rsp_rdr_busy_epoch_i",
+                     "rdr_dbc_err_ready_i", "rdr_cqe_ring_err_ready_i"):
             getattr(dut, name).value = 0
         dut.cfg_resp_ring_base_i.value = RING_BASE
         dut.cfg_defer_read_base_i.value = SPILL_BASE
@@ -234,7 +249,8 @@ class Tb:
         dut = self.dut
         while True:
             for name in ("rdr_mtt_req_ready_i", "rdr_dma_pay_req_ready_i", "rdr_dma_rd_req_ready_i",
-                         "rdr_dma_wr_req_ready_i", "rdr_dma_wr_beat_ready_i", "rdr_txb_rd_ready_i"):
+                         "rdr_dma_wr_req_ready_i", "rdr_dma_wr_beat_ready_i", "rdr_txb_rd_ready_i",
+                         "rdr_dbc_err_ready_i", "rdr_cqe_ring_err_ready_i"):
                 getattr(dut, name).value = self.ready()
             if self.stall_builder:
                 dut.rdr_txb_rd_ready_i.value = 0
@@ -316,9 +332,15 @@ class Tb:
                 assert not any(r["addr"] == req["addr"] for r in self.wr_reqs), \
                     f"ring entry {req['addr']:#x} read before its write was taken"
                 self.spill_reads += 1
+                held = ring_request(self.host.mem[req["addr"]:req["addr"] + SPILL_ENTRY])
+                fail = (held["qpn"], held["psn"]) in self.fail_ring_reads
+                if fail:
+                    self.fail_ring_reads.discard((held["qpn"], held["psn"]))
+                    self.failed_read_indices.append((req["addr"] - SPILL_BASE) // SPILL_ENTRY)
                 due = self.cycle + self.rng.randint(4, 60)
                 for beat in range(2):
-                    self.rd_pending.append((due, req | {"line": req["addr"] + 64 * beat, "last": beat == 1}))
+                    self.rd_pending.append((due, req | {"line": req["addr"] + 64 * beat, "last": beat == 1,
+                                                        "fail": fail}))
             elif req is not None and req["cookie"] & 0xC00 == 0xC00:
                 # A deferred READ's slot read back, once its write is done
                 assert req["len"] == SLOT_BYTES and (req["addr"] - RING_BASE) % SLOT_BYTES == 0
@@ -352,7 +374,7 @@ class Tb:
                 _, req = self.rd_pending.pop(pick)
                 line = req["line"]
                 data = int.from_bytes(self.host.mem[line:line + 64], "little")
-                error = int(req["addr"] in self.read_errors)
+                error = int(req["addr"] in self.read_errors or req.get("fail", False))
                 dut.dma_rd_rsp_i.value = RD_RSP.pack({"client": CLIENT_RDR, "cookie": req["cookie"],
                                                        "last": int(req["last"]), "data": data, "error": error})
                 dut.dma_rd_rsp_valid_i.value = 1
@@ -385,9 +407,19 @@ class Tb:
                 assert [b["last"] for b in beats] == [0] * (count - 1) + [1]
                 data = b"".join(b["data"].to_bytes(64, "little") for b in beats)
                 data = data[req["src_off"]:req["src_off"] + req["len"]]
+                error = False
+                if req["cookie"] & 0xC00 == 0x400:
+                    held = ring_request(data)
+                    error = (held["qpn"], held["psn"]) in self.fail_ring_writes
+                    if error:
+                        # The host keeps an older entry of the same QP and epoch there, if it has one
+                        self.fail_ring_writes.discard((held["qpn"], held["psn"]))
+                        data = self.ring_images.get(held["qpn"], self.host.mem[req["addr"]:req["addr"] + req["len"]])
+                    else:
+                        self.ring_images[held["qpn"]] = data
                 self.host.mem[req["addr"]:req["addr"] + req["len"]] = data
                 self.spill_writes += int(req["cookie"] & 0xC00 == 0x400)
-                self.wr_pending.append((self.cycle + self.rng.randint(3, 20), req))
+                self.wr_pending.append((self.cycle + self.rng.randint(3, 20), req | {"error": error}))
             if self.wr_pending and self.wr_pending[0][0] <= self.cycle:
                 _, req = self.wr_pending.pop(0)
                 if req["cookie"] & 0x800:
@@ -398,6 +430,7 @@ class Tb:
                 else:
                     assert self.locked.pop(req["cookie"]) == req["addr"]
                 dut.dma_rdr_wr_done_cookie_i.value = req["cookie"]
+                dut.dma_rdr_wr_done_error_i.value = int(req["error"])
                 dut.dma_rdr_wr_done_i.value = 1
 
     async def _builder(self):
@@ -442,6 +475,10 @@ class Tb:
                 self.retires.append(note)
                 if not note["duplicate"]:
                     self.outstanding[note["qpn"]] -= 1
+            if sig(dut.rdr_dbc_err_valid_o) and sig(dut.rdr_dbc_err_ready_i):
+                self.qp_errors.append(ERR.unpack(sig(dut.rdr_dbc_err_o)) | {"cycle": self.cycle})
+            if sig(dut.rdr_cqe_ring_err_valid_o) and sig(dut.rdr_cqe_ring_err_ready_i):
+                self.ring_events.append({"index": sig(dut.rdr_cqe_ring_err_o), "cycle": self.cycle})
             self.dup_drops += sig(dut.rdr_rsp_dup_drop_o)
             self.dup_misses += sig(dut.rdr_rsp_dup_miss_o)
             if sig(dut.rdr_rsp_atomic_done_valid_o):
@@ -544,7 +581,7 @@ class Scoreboard:
         return req
 
     def atomic(self, qp, rkey, va, opcode, swap_add, compare=0, duplicate_of=None, outcome=None,
-               host_error=False):
+               host_error=False, lost=False):
         req = self.base(qp) | {"opcode": opcode, "atomic_va": va, "atomic_rkey": rkey,
                                "atomic_swap_add": swap_add, "atomic_compare": compare}
         region = self.tb.host.regions.get(rkey)
@@ -554,6 +591,8 @@ class Scoreboard:
             req["duplicate"] = 1
             # outcome: "pending" (dropped), "done" (answered from the cache), "miss" (dropped)
             packets = [] if outcome in ("pending", "miss") else list(duplicate_of["packets"])
+        elif lost:
+            packets = []
         elif va % 8:
             packets = [(req["psn"], ACKNOWLEDGE, b"", NAK | NAK_INVALID_REQUEST)]
         elif (region is None or region["pd"] != qp["pd"] or not region["rights"] & REMOTE_ATOMIC
@@ -581,6 +620,16 @@ class Scoreboard:
         qp["psn"] = (qp["psn"] + 1) % PSN_MOD
         qp["msn"] = (qp["msn"] + 1) % (1 << 24)
         return req
+
+    def lose(self, req):
+        """A request whose deferred request ring entry is dropped: it is owed nothing, and its resource
+        ring slot keeps the request before it."""
+        for entry in self.requests[req["qpn"]]:
+            if entry["req"] is req:
+                entry.update(packets=[], retire=False, new=False)
+                self.tb.outstanding[req["qpn"]] -= int(not req.get("duplicate"))
+                return
+        raise AssertionError(f"QP {req['qpn']} has no request at PSN {req['psn']:#x}")
 
     def replace_owed(self, qp):
         """A plain ACK still owed may be replaced by the QP's next ACK, NAK or atomic answer,
@@ -1528,6 +1577,90 @@ async def test_ack_behind_owed_duplicate(dut):
     last = ((dup["psn"] + 7) % PSN_MOD, RESP_LAST)
     assert (acks[-1]["psn"], ACKNOWLEDGE) in mine and last in mine, f"jobs of the QP: {mine}"
     assert mine.index(last) < mine.index((acks[-1]["psn"], ACKNOWLEDGE)), "the ACK passed the duplicate"
+
+
+async def _lost_entries(dut, seed, kinds, fail):
+    """Eight QPs hold the header entries behind the stalled builder and a ninth QP's READ waits, so
+    the requests of the QPs behind it go through the deferred request ring. kinds gives each of those
+    QPs' requests in order ("read" or "atomic"), after three QPs with a READ each that may still find
+    room in the intake register, and fail names the (QP, request) pairs whose ring access fails."""
+    tb = Tb(dut, seed=seed, busy=0.2)
+    await tb.start()
+    tb.watchdog(200000)
+    sb = Scoreboard(tb)
+    await _fill_headers(tb, sb, 240)
+    ninth = sb.qp(250, mtu=2)
+    nkey, nbase = qp_region(tb, sb, ninth)
+    await tb.send(sb.read(ninth, nkey, nbase, 1000), gap=False)
+    await _followers(tb, sb, 251, count=3)
+    requests, lost, words = [], [], {}
+    for index, kind in enumerate(kinds):
+        qp = sb.qp(260 + index, mtu=1)
+        rkey, base = qp_region(tb, sb, qp, size=PAGE)
+        for step, what in enumerate(kind):
+            gone = (index, step) in fail
+            if what == "read":
+                req = sb.read(qp, rkey, base + 300 * step, 300)
+            else:
+                va = ((base + 7) & ~7) + 8 * step
+                req = sb.atomic(qp, rkey, va, FETCH_ADD, 3 + step, lost=gone)
+                addr = tb.host.phys(rkey, va)
+                words[addr] = tb.host.word(addr)
+            requests.append(req)
+            if gone:
+                lost.append(req)
+    return tb, sb, requests, lost, words
+
+
+async def _send_all(tb, sb, requests, lost):
+    for req in requests:
+        await tb.send(req, gap=False)
+        if any(req is gone for gone in lost):
+            sb.lose(req)
+    for _ in range(100):
+        await RisingEdge(tb.dut.clk)
+    assert tb.spill_writes > 0, "nothing went to the deferred request ring"
+    tb.stall_builder = False
+    await tb.settle(600)
+
+
+@cocotb.test(skip=RESOURCES < 2)
+async def test_ring_write_error(dut):
+    """Two ring entry writes in a row fail, each holding the second READ of its QP, and the host keeps
+    the QP's first entry (same QP and epoch) at those addresses. Both QPs get an error request with
+    cause 10, neither failed READ is answered, no older entry is executed again, and every other
+    request is answered."""
+    tb, sb, requests, lost, _ = await _lost_entries(dut, 31, [["read", "read"]] * 4, {(1, 1), (2, 1)})
+    tb.fail_ring_writes = {(req["qpn"], req["psn"]) for req in lost}
+    await _send_all(tb, sb, requests, lost)
+    assert not tb.fail_ring_writes, f"writes never failed: {tb.fail_ring_writes}"
+    sb.check()
+    got = sorted((e["qpn"], e["cause"], e["msg_open"]) for e in tb.qp_errors)
+    assert got == sorted((req["qpn"], HOST_BUS_ERROR, 0) for req in lost), f"error requests {tb.qp_errors}"
+    assert not tb.ring_events, f"events {tb.ring_events} for failed writes"
+    assert tb.spill_reads == tb.spill_writes
+
+
+@cocotb.test()
+async def test_ring_read_error(dut):
+    """The reads of two ring entries in a row fail: a new READ of one QP and a new fetch-and-add of
+    the next. Each raises its event with its ring index, in ring order, the atomic's QP then gets an
+    error request with cause 10, neither is answered nor executed, and the entries around them are."""
+    kinds = [["read"], ["read"], ["atomic"], ["atomic"], ["read"]]
+    tb, sb, requests, lost, words = await _lost_entries(dut, 32, kinds, {(1, 0), (2, 0)})
+    tb.fail_ring_reads = {(req["qpn"], req["psn"]) for req in lost}
+    await _send_all(tb, sb, requests, lost)
+    assert not tb.fail_ring_reads, f"reads never failed: {tb.fail_ring_reads}"
+    sb.check()
+    assert len(tb.failed_read_indices) == 2
+    assert [e["index"] for e in tb.ring_events] == tb.failed_read_indices, \
+        f"events {tb.ring_events}, failed reads at {tb.failed_read_indices}"
+    assert [(e["qpn"], e["cause"], e["msg_open"]) for e in tb.qp_errors] == [(lost[1]["qpn"], HOST_BUS_ERROR, 0)], \
+        f"error requests {tb.qp_errors}"
+    assert tb.qp_errors[0]["cycle"] > tb.ring_events[1]["cycle"], "the atomic's error came before its event"
+    for addr, value in words.items():
+        assert tb.host.word(addr) == sb.shadow.get(addr, value), f"atomic word {addr:#x}"
+    assert tb.spill_reads == tb.spill_writes
 
 
 @cocotb.test()
