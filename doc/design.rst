@@ -714,6 +714,12 @@ Every port but the notes is a valid/ready handshake with the types of ``cps_pkg`
    * - ``rdr_rsp_retire``, ``rdr_rsp_atomic_done``, ``rdr_rsp_dup_drop``, ``rdr_rsp_dup_miss``
      - pulses
      - Notes to the responder (below)
+   * - ``rdr_dbc_err``
+     - ``qp_err_req_t``
+     - QPs of lost deferred request ring entries, to ERR with cause 10 (the command unit's port 0)
+   * - ``rdr_cqe_ring_err``
+     - 16 bits
+     - Ring indices of failed ring entry reads, raised as ``DEFER_READ_RING_ERROR``
    * - ``cfg_resp_ring_base``
      - 64 bits
      - Base of the resource rings
@@ -945,8 +951,9 @@ What lives where:
      - Every new READ's and atomic's slot, as before. Deferred READs are read back from them.
    * - On chip, intake
      - The skid register, the write and read pointers of the ring, an 8-entry landing RAM for ring
-       reads in flight, and 16 counts of ring requests by the low four QPN bits for the busy
-       query.
+       reads in flight, 16 counts of ring requests by the low four QPN bits for the busy
+       query, and the state of the 32 ring writes in flight and of the new atomics in the ring
+       (below).
    * - On chip, sort and later
      - The header table, the deferral counts and owed answers, the window, replay cache and
        atomic lock, unchanged.
@@ -993,6 +1000,48 @@ The architecture's deferred read ring holds 4 B QPNs and leaves the requests in 
 slots. ACKs, NAKs and duplicates have no slot, and a ninth QP's header has no place on chip, so we
 write whole requests instead. The host memory this needs is given in the interface specification.
 
+Failed ring accesses
+~~~~~~~~~~~~~~~~~~~~
+
+The host can fail the write of an entry, and then still hold whatever was there before, an older
+entry of the same QP and epoch included, so nothing read back can tell a stale entry from a good one.
+We therefore keep the outcome of every write on chip and hand an entry on only after its own write
+is answered. Each ring write carries a tag in its cookie (bits 4:0, the low bits of its ring
+pointer), and each of the 32 tags has a pending bit, a failed bit and a post bit. The DMA holds 32
+plain writes, so the writer waits for a busy tag only when a failed entry still holds it. The head
+entry waits in the hand-out stage while its tag is pending, and it owns its tag while it is one of
+the last 32 entries written, because a tag is reused only after its write is answered and any
+failure dropped. A failed write sets its tag's post bit, and a post stage reads the QPN kept for the
+tag (a 32 x 16 bit RAM written with every write) and sends the QP to the command unit with cause 10,
+lowest tag first. When the entry comes up for hand-out it is dropped unread, which frees the tag.
+
+A failed read is seen in the landing rows, where the error bits of both beats are kept with the
+entry. The hand-out stage drops it, offers ``DEFER_READ_RING_ERROR`` with the ring index to the
+completion unit, and once that is taken, for a new atomic, offers the QP's error request. The order
+puts the event entry ahead of the QP's ``QP_FATAL``. The hand-out stage waits for both handshakes,
+so failures that come close together are reported one after the other, in ring order, and none is
+lost. An entry whose write failed raises no event, whatever its read returned.
+
+Only new atomics need their QP named after a failed read, because a lost atomic has no slot and its
+duplicate would otherwise be dropped for good while the QP stays in RTS. The writer keeps the ring
+pointer and QPN of every new atomic in the ring in an 8-entry FIFO, and a ninth new atomic waits at
+intake until the oldest has been handed on. A lost READ, ACK or duplicate comes again from the
+requester, as the interface specification explains. A lost new READ still holds its responder
+resource, which is listed in ``known_issues.rst``.
+
+A dropped entry's QPN is not known, so its bucket count for the busy query cannot be decremented.
+After a drop every QP is reported busy until the ring is empty, and then every count starts again
+from zero. That costs the latency of the ring for ACKs of other QPs for a while, and never order.
+
+This adds 96 flops of tag bits, the 512-bit QPN RAM (in flops at this size), 264 flops of atomic
+records, the 4 landing error bits and about 30 flops of control to the unit.
+
+For example, the ring writes of entries 40 and 41 fail. Their QPs are posted to the command unit
+from tags 8 and 9 as their B responses arrive. When entry 40 reaches the hand-out stage it is
+dropped without being used, tag 8 is free again, and entry 41 follows. If the read of entry 42
+then fails and it held a new compare-and-swap of QP 7, the completion unit takes the event with
+index 42 first and the command unit QP 7 after it, and entry 43 is handed on.
+
 Notes to the responder
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1027,6 +1076,7 @@ Not built yet
   the ring. The ring is read at up to four entries per host round trip, so a long wait can leave
   the ring to drain slower than requests arrive for a while.
 - A full deferred request ring makes the intake wait. Software sizes it.
+- A new READ lost to a failed ring read keeps its responder resource, because its QP is not known.
 - The refill serves one QP at a time, so a QP that keeps deferring READs delays the QPs queued
   behind it.
 - Two writes to one slot (a done write, then the next request's pending write) rely on the DMA
@@ -1120,6 +1170,16 @@ for its data beats, and a host that holds its reads still answers ring reads.
        ring entry written is read back once.
    * - ``ring_small``
      - The same with a ring of two entries, which fills (intake waits) and wraps.
+   * - ``ring_write_error``
+     - Behind a ninth QP's READ, the ring writes of two entries in a row fail, each holding the
+       second READ of its QP, and the host model puts the QP's first entry (same QP and epoch) at
+       those addresses. Each QP gets one error request with cause 10, neither READ is answered, no
+       older entry is answered again, and no event is raised. Skipped at ``RESP_RESOURCES`` 1.
+   * - ``ring_read_error``
+     - The ring reads of two entries in a row fail, a new READ and a new fetch-and-add. Two events
+       come with their ring indices in ring order, then one error request for the atomic's QP,
+       neither request is answered, the atomic's word is unchanged, and the entries around them
+       are answered.
    * - ``duplicate_atomic_waits``
      - A duplicate of a done atomic that finds the window full, and one of a QP with deferred
        READs, and the requests behind them, are taken within 300 cycles. Both are answered from
@@ -1464,9 +1524,10 @@ a completion, except that they leave pi, ``arm`` and the error state alone, and 
 the CQ's ``eqn``. We chose this over a table of QP to event queue because the lock path is already
 there and these events are rare. If the CQ cannot be locked (a number the context cache refuses),
 the event goes to queue 0 rather than being lost. The scheduler passes the send CQN with each SQ
-drained event, read from the QP context it has just locked. Failed context accesses and SRQ limit
-notes have no CQ to ask. They join the intake as a fourth client (a failed context ahead of an SRQ
-note), and when one reaches the head the CQ stage hands it to the write queue for queue 0 without
+drained event, read from the QP context it has just locked. Failed context accesses, failed reads
+of the read responder's deferred request ring and SRQ limit notes have no CQ to ask. They join the
+intake as a fourth client (a failed context first, then a ring read, then an SRQ note), and when one
+reaches the head the CQ stage hands it to the write queue for queue 0 without
 taking a lock, as it does a ring error. An event without a CQ therefore waits behind a QP event
 raised before it, which may be waiting for its send CQ's lock, and never overtakes it.
 
@@ -1745,7 +1806,9 @@ Errors and state changes
 ------------------------
 
 A unit that finds an error (a remote NAK, a responder access error, a CQ overflow) posts it to the
-command unit, which moves the QP to ERR under its lock and increments its epoch. UC and UD send errors
+command unit, which moves the QP to ERR under its lock and increments its epoch. The scheduler
+reports its errors through requester completion, so its error port carries the read responder's
+lost ring entries. UC and UD send errors
 move the QP to SQE instead. A CQ overflow marks the CQ in error, raises a CQ error event and moves the
 QP whose CQE did not fit to ERR, which raises a QP-fatal event behind it. Later completions aimed at a
 CQ in error are discarded and counted.

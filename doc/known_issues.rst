@@ -182,9 +182,23 @@ Weaknesses found by review, by tests and by reading the design
    * - Deferred request ring full
      - When the ring is full, intake waits, and with it the responder's ACK stage and lock stage.
        Software sizes the ring, and no bound on the entries needed is given.
-   * - Failed reads of deferred request ring entries
-     - A host read of a ring entry that fails is used as it was read, and a failed write is not
-       seen, so the request can be lost or garbled. Neither is reported as a host error yet.
+   * - READs lost from the deferred request ring
+     - A new READ whose ring entry read fails is dropped, and its responder resource is never given
+       back, because the read responder does not know its QP. The QP keeps one resource fewer until
+       it is created again, and its ACKs go through the read responder meanwhile. A requester that
+       later keeps the QP's whole depth of READs and atomics outstanding draws an invalid request
+       NAK (``QP_FATAL`` cause 5). A lost error NAK leaves the QP in RTS until the requester's
+       repeat draws it again.
+   * - Epoch of a lost ring entry's QP
+     - The error request of a failed ring write, or of a new atomic whose ring read failed, names
+       the QPN only. If the QP was destroyed and created again since the request was written to
+       the ring, the new QP is moved to ERR. For a failed write this is a window of about one host
+       write latency, and for a lost atomic it lasts until the ring's read side reaches the entry.
+   * - Intake waits after ring failures and for atomics
+     - The ring writer waits while eight new atomics are in the ring, and when it comes round to
+       the tag of a failed write whose entry has not yet been dropped (32 writes later). Every QP is
+       reported busy after a dropped entry until the ring is empty. None of this was measured for
+       throughput.
    * - Busy query by QPN bucket
      - The read responder answers the responder's busy query for requests in the ring by the low
        four QPN bits, without the epoch. A QP that shares a bucket with one in the ring is reported
@@ -406,10 +420,11 @@ Weaknesses found by review, by tests and by reading the design
        events wait at a time. A third event, with the CQEs behind it, waits in turn, so a burst of
        events separated by CQEs runs at about two events per host write latency.
    * - Host errors not posted
-     - No top-level test fails a deferred-send-ring entry read or write, an event entry write or
-       an MSI write. The unit tests of the doorbell unit (``ring_entry_read_fails``,
-       ``ring_entry_write_fails``) and of the completion unit (``eq_and_msi_failures``) cover
-       them. ``defect_page_table_read_error``
+     - No top-level test fails a deferred-send-ring entry read or write, a deferred request ring
+       entry write or read, an event entry write or an MSI write. The unit tests of the doorbell
+       unit (``ring_entry_read_fails``, ``ring_entry_write_fails``), of the read responder
+       (``ring_write_error``, ``ring_read_error``) and of the completion unit
+       (``eq_and_msi_failures``, ``host_failures``) cover them. ``defect_page_table_read_error``
        takes either an error CQE or a ``QP_FATAL`` event as the outcome of a page-table read that
        keeps failing, because the interface does not yet say which.
    * - Parked QPs
