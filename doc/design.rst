@@ -1008,10 +1008,10 @@ entry of the same QP and epoch included, so nothing read back can tell a stale e
 We therefore keep the outcome of every write on chip and hand an entry on only after its own write
 is answered. Each ring write carries a tag in its cookie (bits 4:0, the low bits of its ring
 pointer), and each of the 32 tags has a pending bit, a failed bit and a post bit. The DMA holds 32
-plain writes, so the writer waits for a busy tag only when a failed entry still holds it. The head
-entry waits in the hand-out stage while its tag is pending, and it owns its tag while it is one of
-the last 32 entries written, because a tag is reused only after its write is answered and any
-failure dropped. A failed write sets its tag's post bit, and a post stage reads the QPN kept for the
+plain writes of all clients, so a tag is nearly always free again when the writer comes round to
+it, unless a failed entry still holds it. The head entry waits in the hand-out stage while its tag
+is pending, and it owns its tag while it is one of the last 32 entries written, because a tag is
+reused only after its write is answered and any failure dropped. A failed write sets its tag's post bit, and a post stage reads the QPN kept for the
 tag (a 32 x 16 bit RAM written with every write) and sends the QP to the command unit with cause 10,
 lowest tag first. When the entry comes up for hand-out it is dropped unread, which frees the tag.
 

@@ -721,8 +721,8 @@ Software allocates the ring before it enables the engine: 128 B times 2^``DEFER_
 at the deferred request ring base, 128 B aligned. The engine alone writes and reads the entries,
 whose layout is its own. The testbench uses 2^10 entries (128 KB). When the ring is full, intake
 waits until an entry has been read back. Intake also waits while eight new atomics are in the
-ring, and for the drop of an entry whose write failed once 31 later writes are in flight (see
-`Failed ring accesses`_). The ring is empty whenever the engine is idle, so its
+ring, and when it reaches the 32nd entry after one whose write failed before that entry has been
+dropped (see `Failed ring accesses`_). The ring is empty whenever the engine is idle, so its
 size may be changed while the engine is disabled and idle.
 
 A plain ACK owed behind a QP's pending responses, or behind an owed duplicate READ, NAK or atomic

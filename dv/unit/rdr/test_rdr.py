@@ -1690,7 +1690,8 @@ async def test_reset_mid_traffic(dut):
         await RisingEdge(dut.clk)
         for name in ("rsp_rdr_req_ready_o", "rdr_txb_rd_valid_o", "rdr_mtt_req_valid_o", "mtt_rdr_rsp_ready_o",
                      "rdr_dma_pay_req_valid_o", "rdr_dma_rd_req_valid_o", "rdr_dma_wr_req_valid_o",
-                     "rdr_dma_wr_beat_valid_o", "rdr_rsp_retire_valid_o", "rdr_rsp_atomic_done_valid_o"):
+                     "rdr_dma_wr_beat_valid_o", "rdr_rsp_retire_valid_o", "rdr_rsp_atomic_done_valid_o",
+                     "rdr_dbc_err_valid_o", "rdr_cqe_ring_err_valid_o"):
             assert sig(getattr(dut, name)) == 0, f"{name} high in reset"
     # The models forget their work only once they have seen the reset
     tb.reset_models()
