@@ -58,8 +58,9 @@ Built and tested at the top level in this version:
   counted. A failed write of a READ response or atomic result completes its WQE with a local
   protection error, a failed page-table read fails the lookups that waited for it, a lost
   deferred ring entry raises an event that names its index and its QP is queued again
-  (`REQUEUE_QP` after a failed read), and a failed event entry or MSI write is flagged in its
-  queue's `EQ_CTRL`.
+  (`REQUEUE_QP` after a failed read), a deferred request ring entry whose write or read failed is
+  dropped unused, with its QP moved to ERR or a `DEFER_READ_RING_ERROR` event that names its
+  index, and a failed event entry or MSI write is flagged in its queue's `EQ_CTRL`.
 - Send CQEs posted after the QP unlock, and SEND with Invalidate handed to a queue of its own, so
   no unit waits on another while it holds a QP lock. A WQE that fails its local checks behind
   unacknowledged RC WQEs completes after them, in SQ order.
