@@ -121,7 +121,8 @@ Targets
        translation's from 15,243 to 14,987 (``make synth-txb`` and ``make synth-mtt``). The
        engine's figure was not measured again with ``make synth``. The receive CQE numbers and the
        side queue for SENDs with Invalidate add about 0.66 Kbit to the responder by count of their
-       flops (not synthesized). This target has had three attempts and stays open.
+       flops (not synthesized), and the read responder's tracking of failed deferred request ring
+       accesses adds about 0.9 Kbit the same way (not synthesized). This target has had three attempts and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
