@@ -565,10 +565,11 @@ async def defect_placement_write_error(env, build):
 
 
 async def defect_page_table_read_error(env, build):
-    """Every read of the page table of a SEND's source region fails. The SEND's QP ends in an
-    outcome software sees, an error CQE or a QP_FATAL event, within 200 us, and a second QP keeps
-    sending its messages meanwhile. The model has no page-table reads, so the failing QP is left
-    out of the common checks and judged here."""
+    """Every read of the page table of a SEND's source region fails. As the host error table of
+    the interface gives for a local buffer, the SEND completes with status 4 (local protection
+    error) within 200 us and its QP goes to ERR with QP_FATAL cause 8, while a second QP keeps
+    sending its messages. The model has no page-table reads, so the failing QP is left out of the
+    common checks and judged here."""
     from env.events import event_keys
     from model.endpoint import S_KEY
 
@@ -590,18 +591,19 @@ async def defect_page_table_read_error(env, build):
     await env.ring("A", healthy)
     start = env.sim.now()
 
-    outcome = None
-    while env.sim.now() - start < 200_000.0 and outcome is None:
+    got, events = [], []
+    while env.sim.now() - start < 200_000.0 and not (got and events):
         await env.a.poll_cq(qa.cq, 1, timeout_ns=0.0)
         got = cqes_of(qa.cq, 130, False)
-        events = [e for e in event_keys(queues["A"].poll()) if e[1] == 130]
-        if got or events:
-            outcome = (got, events)
+        events += [e for e in event_keys(queues["A"].poll()) if e[1] == 130]
         await env.sim.sleep(1_000.0)
-    if outcome is None:
-        env.problems.add("a SEND whose page-table reads fail had no CQE and no event after 200 us")
-    elif outcome[0] and outcome[0][0]["status"] == ST_OK:
-        env.problems.add(f"a SEND whose page-table reads fail completed with status 0 (WQE {rec.idx})")
+    if not got:
+        env.problems.add("a SEND whose page-table reads fail had no CQE after 200 us")
+    elif got[0]["status"] != ST_LOC_PROT or got[0]["wqe_idx"] != rec.idx:
+        env.problems.add(f"a SEND whose page-table reads fail completed with status {got[0]['status']} "
+                         f"for WQE {got[0]['wqe_idx']}, expected status {ST_LOC_PROT} for WQE {rec.idx}")
+    if not any(e[0] == EV_QP_FATAL and e[2] == 8 for e in events):
+        env.problems.add(f"a SEND whose page-table reads fail raised {events}, expected QP_FATAL cause 8")
     forget(env, "A", (130,), (64,))
     forget(env, "B", (131,), (65,))
     await env.drain(timeout_ns=DRAIN_NS)
