@@ -61,6 +61,43 @@ failing CI.
        Meeting the bound needs key checks that the responder starts from its intake, ahead of the
        lock stage, as it does its receive WQE reads, with several lookups in flight on its port.
        The scheduler's lookups in flight were this bound's second attempt, and it stays open.
+   * - ``defer_ring_host_errors``
+     - Three idle QPs at B flush 4,096 WQEs each on ``MODIFY_QP`` to ERR, and a fourth QP moved
+       to ERR behind them owes its flush and is written to index 0 of the deferred send ring,
+       whose write the host fails. ``HOST_ERRORS`` counts it, the engine reads index 0 back about
+       47 µs later and appends the QP again at index 1, and its flush-error CQEs follow, but no
+       ``DEFER_RING_ERROR`` entry is written to event queue 0 within 100 µs and ``EVENT_DROPS``
+       stays 0. In the second half of the test a new owed QP is written at index 2 and the ring is
+       never read again: ``STATUS`` bit 2 stays set, the QP keeps ``flush_owed`` with no CQE for
+       200 µs, and the failed read that the test waits for never happens, so the read outcome is
+       not reached.
+   * - ``placement_error_owed_flush``
+     - Three idle QPs at B move to ERR with 4,096 WQEs each, and four QPs then meet a failed
+       placement write on the first packet of a 24-packet SEND. The four QPs go to ERR with
+       ``flush_owed`` set and are written to ring indices 0 to 3, which is the case the test
+       wants, but after the first idle QP's 4,096 CQEs nothing more is written: the other two
+       idle QPs show ``flush_owed`` 0 and have written none of their CQEs, no ``QP_FATAL`` entry
+       is written, the ring is never read (``STATUS`` bit 2 stays set), and the four QPs get none
+       of their receive CQEs in 600 µs. The completion unit appears to stop on the second flush.
+       With one cut QP instead of four the same happens. Without the idle QPs the four cut QPs
+       get their receive CQEs as the interface gives them (status 4 and ``byte_len`` 0, then status
+       5) and their ``QP_FATAL`` entries, and none of their flushes is owed. Those two variants were
+       run once each and are not kept in the suite.
+   * - ``uc_read_errors_beyond_four``
+     - Six UC QPs each send a six-packet SEND whose first payload read fails, at once. The first
+       four send all six packets and complete with status 2. The fifth and sixth (QPs 708 and
+       710) send only their spoiled first packet, complete with status 5 and ``byte_len`` 0, and
+       their next SEND after SQE to RTS starts two and three PSNs later. The interface gives
+       status 2 and every packet up to the last for each of them. ``design.rst`` sends a failure
+       that finds the packet builder's four-entry table full to requester completion, which
+       moves the QP to SQE at once, so its last packet is dropped as stale.
+   * - ``rd_ring_host_errors``
+     - The test follows the outcomes of a failed deferred request ring write and read that are
+       being added to ``interface.rst``, and this version does not build them yet. After the host fails the write of the entry that
+       holds a ninth QP's second 32 KB READ, the QP stays in RTS, no ``QP_FATAL`` is written, and
+       the responder sends a READ Response Only of 0 B at a PSN of that QP that no READ explains.
+       After a failed read of an entry, no ``DEFER_READ_RING_ERROR`` is written. ``HOST_ERRORS``
+       counts both failures.
 
 Targets
 -------

@@ -631,6 +631,48 @@ Top-level tests
        cache. Three READs of another QP follow. Eight inline SENDs of a third QP must all be
        received within 15 µs while the link is held, each atomic runs once and returns 0, D's
        atomic is answered exactly twice, and every READ completes with its data
+   * - ``defer_ring_host_errors``
+     - default (CI)
+     - Three idle QPs at B flush 4,096 WQEs each on ``MODIFY_QP`` to ERR, so a fourth QP moved to
+       ERR right behind them owes its flush and goes to the deferred send ring (``QUERY_QP`` must
+       show ``flush_owed``). The host fails that entry's write: ``DEFER_RING_ERROR`` names the
+       index written, with cause 10, and the QP's five flush-error CQEs follow without software
+       help. Then the first read of a new owed QP's entry fails: the event names an entry of the
+       line read, the QP still owes its flush 20 µs later and writes no CQE, and once software
+       reads the QPN at that index and issues ``REQUEUE_QP`` its CQEs follow in ring order. Every
+       idle QP's 4,096 CQEs are read from its CQ ring, ``HOST_ERRORS`` is 2, and ``REQUEUE_QP``
+       at or above ``QP_LIMIT`` ends with 0x11
+   * - ``placement_error_owed_flush``
+     - default (CI)
+     - Three idle QPs at B flush 4,096 WQEs each, and right behind them four QPs of A send a
+       24-packet SEND whose first placement write at B fails. Each of B's QPs raises ``QP_FATAL``
+       cause 10, its claimed receive WQE completes with status 4 and ``byte_len`` 0 and the three
+       behind it with status 5 in RQ order, and at least one of their flushes must have gone
+       through the deferred send ring. ``HOST_ERRORS`` is 4
+   * - ``uc_read_errors_beyond_four``
+     - default (CI)
+     - Six UC QPs at A each send a six-packet SEND whose first packet's payload read fails, all at
+       once, more than the packet builder's four-entry table of open failed messages. Each WQE
+       completes with status 2 against the model, each QP is in SQE by ``QUERY_QP`` with no event,
+       ``HOST_ERRORS`` is 6, a WRITE posted in SQE is flushed, and after SQE to RTS a SEND on
+       each QP completes with status 0
+   * - ``msi_and_entry_errors``
+     - default (CI)
+     - Event queue 2 of B with COMPLETION events. Three MSI writes fail in a row: each entry is
+       written, one MSI is issued after each, ``MSI_ERR`` is set and stays set after the host
+       recovers, and the next MSI lands with the new ``MSI_DATA``. An entry write then fails:
+       ``EQ_ERR`` is set too, the next two events write no entry and no MSI and count in
+       ``EVENT_DROPS`` while queue 3 goes on. Clearing ``EQ_EN`` clears both bits, and the queue
+       starts again at entry 0. Registers and counters are compared with the model's
+   * - ``rd_ring_host_errors``
+     - default (CI)
+     - Eight QPs hold the read responder's header entries behind B's held link and a ninth QP's
+       later READs go to the deferred request ring. The host fails the first entry write: the
+       ninth QP goes to ERR with ``QP_FATAL`` cause 10 and the READ of that entry is never
+       answered. The case runs again with another ninth QP and the first read of the first entry
+       written fails: ``DEFER_READ_RING_ERROR`` (0x07) names that slot with cause 10 and no
+       ``QP_FATAL`` follows, the requester sends the dropped READ again, and every READ completes
+       with its data. ``HOST_ERRORS`` is 2
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

@@ -17,6 +17,7 @@ from env.runner_support import build_dir  # noqa: E402
 from env.scenarios import PERF, SCENARIOS, config_for  # noqa: E402
 from env.scen_defects import SCENARIOS_DEFECTS  # noqa: E402
 from env.scen_load import SCENARIOS_LOAD  # noqa: E402
+from env.scen_hosterr import SCENARIOS_HOSTERR  # noqa: E402
 from model import packet as pk  # noqa: E402
 from model.endpoint import SVC_RC  # noqa: E402
 
@@ -81,6 +82,7 @@ def _make(name):
 
 SCENARIOS.update(SCENARIOS_DEFECTS)
 SCENARIOS.update(SCENARIOS_LOAD)
+SCENARIOS.update(SCENARIOS_HOSTERR)
 
 for _name in list(SCENARIOS) + list(PERF):
     globals()[f"test_{_name}"] = _make(_name)

@@ -58,6 +58,14 @@ KNOWN.update({
                                "response",
     "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
                                    "response",
+    "defer_ring_host_errors": "a failed deferred send ring write raises no DEFER_RING_ERROR, and the ring is not "
+                              "popped again afterwards",
+    "placement_error_owed_flush": "placement failures whose flushes are owed behind long flushes stop the "
+                                  "completion unit after the first flush",
+    "uc_read_errors_beyond_four": "a fifth open UC payload read failure completes with status 5 after one packet, "
+                                  "not status 2 after the last",
+    "rd_ring_host_errors": "the outcomes of a failed deferred request ring write and read are not built in this "
+                           "version",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
@@ -70,13 +78,15 @@ READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_dup
                "rd_intake_second_ack"]
 LOAD = ["long_read_beside_others", "atomics_beside_sends", "local_invalidate_under_traffic", "ctx_set_collision",
         "ack_behind_dup_read", "send_inv_other_qps", "eq_write_error", "rd_dup_atomic_behind_deferred"]
+HOST_ERRORS = ["defer_ring_host_errors", "placement_error_owed_flush", "uc_read_errors_beyond_four",
+               "msi_and_entry_errors", "rd_ring_host_errors"]
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "cq_events_eqn", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
-                + READ_ATOMIC + PARK + DEFECTS + LOAD,
+                + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN + PARK_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
