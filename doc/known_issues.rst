@@ -90,7 +90,9 @@ failing CI.
        their next SEND after SQE to RTS starts two and three PSNs later. The interface gives
        status 2 and every packet up to the last for each of them. ``design.rst`` sends a failure
        that finds the packet builder's four-entry table full to requester completion, which
-       moves the QP to SQE at once, so its last packet is dropped as stale.
+       moves the QP to SQE at once, so its last packet is dropped as stale. The packet and tshark
+       mismatches in the same report follow from this, because the shadow model holds the Middle
+       packets of the failed SEND at the PSNs that the next SEND reuses.
    * - ``rd_ring_host_errors``
      - The test follows the outcomes of a failed deferred request ring write and read that are
        being added to ``interface.rst``, and this version does not build them yet. After the host fails the write of the entry that
