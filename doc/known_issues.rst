@@ -61,16 +61,6 @@ failing CI.
        Meeting the bound needs key checks that the responder starts from its intake, ahead of the
        lock stage, as it does its receive WQE reads, with several lookups in flight on its port.
        The scheduler's lookups in flight were this bound's second attempt, and it stays open.
-   * - ``defer_ring_host_errors``
-     - Three idle QPs at B flush 4,096 WQEs each on ``MODIFY_QP`` to ERR, and a fourth QP moved
-       to ERR behind them owes its flush and is written to index 0 of the deferred send ring,
-       whose write the host fails. ``HOST_ERRORS`` counts it, the engine reads index 0 back about
-       47 µs later and appends the QP again at index 1, and its flush-error CQEs follow, but no
-       ``DEFER_RING_ERROR`` entry is written to event queue 0 within 100 µs and ``EVENT_DROPS``
-       stays 0. In the second half of the test a new owed QP is written at index 2 and the ring is
-       never read again: ``STATUS`` bit 2 stays set, the QP keeps ``flush_owed`` with no CQE for
-       200 µs, and the failed read that the test waits for never happens, so the read outcome is
-       not reached.
    * - ``placement_error_owed_flush``
      - Three idle QPs at B move to ERR with 4,096 WQEs each, and four QPs then meet a failed
        placement write on the first packet of a 24-packet SEND. The four QPs go to ERR with
@@ -211,6 +201,17 @@ Weaknesses found by review, by tests and by reading the design
    * - Sets of the context cache in ``ctx_set_collision``
      - The test picks its QPNs by the set rule of ``design.rst`` (the QPN XOR-folded into 6-bit
        slices at 256 entries) and cannot see that the engine put the lines in one set.
+   * - Late ``DEFER_RING_ERROR`` entries
+     - In ``defer_ring_host_errors`` the entry for a failed deferred send ring write is written
+       149 µs after the host's error answer, and the entry for a failed read 100 µs after it.
+       In an earlier run of the same case the three idle QPs' 12,288 flush-error CQEs were
+       written and the ring was read again 47 µs after the failed write, and the QP of the
+       failed write was appended again 50 µs after it, well before its event. ``design.rst``
+       reports a failed entry read at once. The interface gives no bound, so the test waits up
+       to 300 µs and reports both times (``ring_error_after_write_us``,
+       ``ring_error_after_read_us``). Software that waits for the event to issue ``REQUEUE_QP``
+       leaves the QP's flush owed that long. An earlier version of the test waited 100 µs and
+       then took the late entry of its first half for the second.
    * - Requests behind one that waits in the read responder
      - A request that cannot be sorted (for example a READ of a ninth QP while eight QPs hold the
        header entries) waits in the sort stage, and every later request of every QP goes through

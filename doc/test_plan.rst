@@ -636,8 +636,8 @@ Top-level tests
      - Three idle QPs at B flush 4,096 WQEs each on ``MODIFY_QP`` to ERR, so a fourth QP moved to
        ERR right behind them owes its flush and goes to the deferred send ring (``QUERY_QP`` must
        show ``flush_owed``). The host fails that entry's write: ``DEFER_RING_ERROR`` names the
-       index written, with cause 10, and the QP's five flush-error CQEs follow without software
-       help. Then the first read of a new owed QP's entry fails: the event names an entry of the
+       index written, with cause 10, within 300 µs (the time is reported), and the QP's five
+       flush-error CQEs follow without software help. Then the first read of a new owed QP's entry fails: the event names an entry of the
        line read, the QP still owes its flush 20 µs later and writes no CQE, and once software
        reads the QPN at that index and issues ``REQUEUE_QP`` its CQEs follow in ring order. Every
        idle QP's 4,096 CQEs are read from its CQ ring, ``HOST_ERRORS`` is 2, and ``REQUEUE_QP``

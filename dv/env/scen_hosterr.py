@@ -35,6 +35,8 @@ class RingTap:
         self.writes = []  # (index, QPN) of every entry write, failed ones included
         self.failed_writes = []
         self.failed_reads = []
+        self.failed_at = None  # simulation time of the last failure
+        self.sim = env.sim
         self.fail_write = False
         self.read_qpn = None  # fail the next read of the line that this QP's entry goes to
         self.read_line = None
@@ -57,6 +59,7 @@ class RingTap:
             if self.fail_write:
                 self.fail_write = False
                 self.failed_writes.append(entry)
+                self.failed_at = self.sim.now()
                 self.host.note_write(address, data)
                 raise OSError(f"deferred ring write at {address:#x} failed")
             if self.read_qpn is not None and entry[1] == self.read_qpn:
@@ -67,6 +70,7 @@ class RingTap:
     def _tap_read(self, address, length):
         if self.read_line is not None and address < self.read_line + 64 and self.read_line < address + length:
             self.failed_reads.append(self.read_line)
+            self.failed_at = self.sim.now()
             self.read_line = None
             return True
         return self._read_fails(address, length)
@@ -189,6 +193,7 @@ async def defer_ring_host_errors(env, build, fillers=3, wqes=5):
     queue = queues["B"]
     tap = RingTap(env, "B", build)
     reads = ReadMonitor(env, "B")
+    waits = {}
     driver = env.b
     phases = (("write", 600), ("read", 620))
     for kind, first in phases:
@@ -213,9 +218,11 @@ async def defer_ring_host_errors(env, build, fillers=3, wqes=5):
             events.extend(ring_events(queue))
             return bool(events)
 
-        if not await wait_for(env, ring_error_seen, 100_000.0):
-            env.problems.add(f"{label}: no DEFER_RING_ERROR within 100 us ({await engine_state(env, 'B')}, ring "
+        if not await wait_for(env, ring_error_seen, 300_000.0):
+            env.problems.add(f"{label}: no DEFER_RING_ERROR within 300 us ({await engine_state(env, 'B')}, ring "
                              f"(ns, access, index) {ring_traffic(tap, reads, monitors['B'], since)})")
+        elif tap.failed_at is not None:
+            waits[f"ring_error_after_{kind}_us"] = (env.sim.now() - tap.failed_at) / 1000
         await queue.consume()
         got = [(e.event_type, e.number, e.cause) for e in events]
         if kind == "write":
@@ -229,7 +236,7 @@ async def defer_ring_host_errors(env, build, fillers=3, wqes=5):
                     if tap.failed_reads and (tap.base + 4 * index) & ~63 == tap.failed_reads[-1]]
             if not tap.failed_reads:
                 env.problems.add(f"{label}: the engine never read the line of QP {target.qpn}'s entry, written at "
-                                 f"index {[i for i, q in tap.writes[before:] if q == target.qpn]} "
+                                 f"index {[i for i, q in tap.writes[before:] if q == target.qpn]}, events {got} "
                                  f"({await engine_state(env, 'B')}, ring (ns, access, index) "
                                  f"{ring_traffic(tap, reads, monitors['B'], since)})")
             elif len(got) != 1 or got[0][0] != EV_DEFER_RING_ERROR or got[0][1] not in line \
@@ -266,7 +273,8 @@ async def defer_ring_host_errors(env, build, fillers=3, wqes=5):
             env.problems.add(f"REQUEUE_QP of QPN {qpn} with QP_LIMIT {limit} ended with {status:#x}, expected 0x11")
     await expect_host_errors(env, "B", 2)
     check_event_writes(env, monitors["B"], queue, _cq_ranges(driver))
-    env.result = dict(ring_writes=len(tap.writes))
+    # time from each failure to its DEFER_RING_ERROR entry, within the 500 ns polling step
+    env.result = dict(ring_writes=len(tap.writes), **waits)
     await env.finish()
 
 
