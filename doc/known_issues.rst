@@ -85,11 +85,11 @@ failing CI.
        packets of the failed SEND at the PSNs that the next SEND reuses.
    * - ``rd_ring_host_errors``
      - The test follows the outcomes of a failed deferred request ring write and read that are
-       being added to ``interface.rst``, and this version does not build them yet. After the host fails the write of the entry that
-       holds a ninth QP's second 32 KB READ, the QP stays in RTS, no ``QP_FATAL`` is written, and
-       the responder sends a READ Response Only of 0 B at a PSN of that QP that no READ explains.
-       After a failed read of an entry, no ``DEFER_READ_RING_ERROR`` is written. ``HOST_ERRORS``
-       counts both failures.
+       being added to ``interface.rst``, and this version does not build them yet. After the host
+       fails the write of the entry that holds a ninth QP's second 32 KB READ, the QP stays in
+       RTS, no ``QP_FATAL`` is written, and the responder sends a READ Response Only of 0 B at a
+       PSN of that QP that no READ explains. After a failed read of an entry, no
+       ``DEFER_READ_RING_ERROR`` is written. ``HOST_ERRORS`` counts both failures.
 
 Targets
 -------
@@ -207,7 +207,7 @@ Weaknesses found by review, by tests and by reading the design
        In an earlier run of the same case the three idle QPs' 12,288 flush-error CQEs were
        written and the ring was read again 47 µs after the failed write, and the QP of the
        failed write was appended again 50 µs after it, well before its event. ``design.rst``
-       reports a failed entry read at once. The interface gives no bound, so the test waits up
+       says a failed entry read is popped and reported at once. The interface gives no bound, so the test waits up
        to 300 µs and reports both times (``ring_error_after_write_us``,
        ``ring_error_after_read_us``). Software that waits for the event to issue ``REQUEUE_QP``
        leaves the QP's flush owed that long. An earlier version of the test waited 100 µs and
