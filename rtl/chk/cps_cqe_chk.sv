@@ -33,6 +33,11 @@ module cps_cqe_chk
     input logic drained_valid,
     input logic drained_ready,
 
+    // Failed contexts, and the CQ stage waiting for its lock
+    input logic ctx_err_valid,
+    input logic ctx_err_ready,
+    input logic lock_wait,
+
     // Event queue of the entry or MSI being written
     input logic [EqnW-1:0] entry_eqn,
     input logic [EqnW-1:0] msi_eqn,
@@ -258,6 +263,8 @@ module cps_cqe_chk
   cover property (err_valid && err_ready);
   cover_sq_drained :
   cover property (drained_valid && drained_ready);
+  cover_ctx_error_during_lock :
+  cover property (ctx_err_valid && ctx_err_ready && lock_wait);
   cover_two_failed_cqes :
   cover property ($countones(tag_failed) > 1);
   cover_eq_err :
@@ -272,7 +279,7 @@ bind cps_cqe cps_cqe_chk u_cqe_chk (
     .rst_n(rst_n),
     .in_valid(in_valid),
     .in_ready({
-      ctx_cqe_err_ready_o || rsp_cqe_srq_ready_o,
+      rsp_cqe_srq_ready_o,
       flush_req_ready || flush_event_ready,
       rqc_cqe_req_ready_o,
       rsp_cqe_req_ready_o
@@ -298,6 +305,9 @@ bind cps_cqe cps_cqe_chk u_cqe_chk (
     .flush(dbc_cqe_flush_i),
     .drained_valid(sch_cqe_drained_valid_i),
     .drained_ready(sch_cqe_drained_ready_o),
+    .ctx_err_valid(ctx_cqe_err_valid_i),
+    .ctx_err_ready(ctx_cqe_err_ready_o),
+    .lock_wait(state_q == CsLockWait),
     .entry_eqn(u_wr.eq_sel),
     .msi_eqn(u_wr.msi_queue_q),
     .flush_req_valid(flush_req_valid),

@@ -7,10 +7,10 @@
 // completion event when the CQ's arm asks for one. Flush notes from the command
 // unit are expanded by cps_cqe_flush into flush-error CQE requests and QP
 // events, which join the intake as a third client, so a QP event is served
-// under the lock of the QP's send CQ and takes that CQ's eqn. Failed context
-// accesses and SRQ limit notes are a fourth client, and pass the CQ stage
-// without a lock on their way to event queue 0, so every event keeps its place.
-// cps_cqe_wr turns the items into CQE writes, event entries and MSIs.
+// under the lock of the QP's send CQ and takes that CQ's eqn. SRQ limit notes
+// are a fourth client, and pass the CQ stage without a lock on their way to
+// event queue 0. cps_cqe_wr turns the items into CQE writes, event entries and
+// MSIs, and takes failed context accesses straight into its event slots.
 module cps_cqe
   import cps_pkg::*;
   import cps_cqe_pkg::*;
@@ -138,7 +138,7 @@ module cps_cqe
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_valid = {
-    ctx_cqe_err_valid_i || rsp_cqe_srq_valid_i,
+    rsp_cqe_srq_valid_i,
     flush_req_valid || flush_event_valid,
     rqc_cqe_req_valid_i,
     rsp_cqe_req_valid_i
@@ -160,8 +160,7 @@ module cps_cqe
   assign rqc_cqe_req_ready_o = in_pick[ClientRqc] && queue_push_ready;
   assign flush_req_ready = in_pick[ClientFlush] && queue_push_ready && !flush_event_valid;
   assign flush_event_ready = in_pick[ClientFlush] && queue_push_ready && flush_event_valid;
-  assign ctx_cqe_err_ready_o = in_pick[ClientSide] && queue_push_ready;
-  assign rsp_cqe_srq_ready_o = in_pick[ClientSide] && queue_push_ready && !ctx_cqe_err_valid_i;
+  assign rsp_cqe_srq_ready_o = in_pick[ClientSide] && queue_push_ready;
 
   // The flush stream offers a request or an event, never both
   always_comb begin
@@ -183,19 +182,12 @@ module cps_cqe
     end
   end
 
-  // A failed context goes ahead of an SRQ note
   always_comb begin
-    side_entry          = '0;
-    side_entry.is_event = 1'b1;
-    side_entry.no_cq    = 1'b1;
-    if (ctx_cqe_err_valid_i) begin
-      side_entry.event_type = (ctx_cqe_err_i.kind == CtxKindCq) ? EvCqError : EvQpFatal;
-      side_entry.cause      = ErrHostBus;
-      side_entry.req.qpn    = ctx_cqe_err_i.num;
-    end else begin
-      side_entry.event_type = EvSrqLimit;
-      side_entry.req.qpn    = QpnW'(rsp_cqe_srq_i);
-    end
+    side_entry            = '0;
+    side_entry.is_event   = 1'b1;
+    side_entry.no_cq      = 1'b1;
+    side_entry.event_type = EvSrqLimit;
+    side_entry.req.qpn    = QpnW'(rsp_cqe_srq_i);
   end
 
   always_comb begin
@@ -540,6 +532,9 @@ module cps_cqe
       .item_ready_o            (item_ready),
       .item_i                  (item),
       .events_full_o           (events_full),
+      .ctx_fail_valid_i        (ctx_cqe_err_valid_i),
+      .ctx_fail_ready_o        (ctx_cqe_err_ready_o),
+      .ctx_fail_i              (ctx_cqe_err_i),
       .cqe_dma_wr_req_valid_o  (cqe_dma_wr_req_valid_o),
       .cqe_dma_wr_req_ready_i  (cqe_dma_wr_req_ready_i),
       .cqe_dma_wr_req_o        (cqe_dma_wr_req_o),

@@ -6,8 +6,9 @@
 // queue's producer index, once those CQEs have landed, while later CQEs go on.
 // Every queue owes its own MSI after an entry. When no further event is waiting,
 // the owed MSIs go out one at a time as fenced writes, so the DMA holds each back
-// until the entries before it are written. A failed entry write stops its queue
-// until software enables it again, and a failed MSI is only flagged.
+// until the entries before it are written. Failed CQE writes and failed context
+// accesses take event slots ahead of the queue. A failed entry write stops its
+// queue until software enables it again, and a failed MSI is only flagged.
 module cps_cqe_wr
   import cps_pkg::*;
   import cps_cqe_pkg::*;
@@ -29,6 +30,11 @@ module cps_cqe_wr
     output logic      item_ready_o,
     input  cqe_item_t item_i,
     output logic      events_full_o,
+
+    // Failed context accesses, taken ahead of the item queue
+    input  logic          ctx_fail_valid_i,
+    output logic          ctx_fail_ready_o,
+    input  ctx_host_err_t ctx_fail_i,
 
     // DMA write port
     output logic                          cqe_dma_wr_req_valid_o,
@@ -245,6 +251,8 @@ module cps_cqe_wr
   logic                                   cqe_done_q;
   event_note_t                            head_event;
   event_note_t                            fail_event;
+  event_note_t                            ctx_event;
+  logic                                   ctx_push;
 
   assign fail_event = '{
           event_type: EvCqError,
@@ -261,12 +269,24 @@ module cps_cqe_wr
           number: head.number,
           eqn: head.eqn
       };
-  // Failures go first, so a stream of events cannot hold them back
+  assign ctx_event = '{
+          event_type: (ctx_fail_i.kind == CtxKindCq) ? EvCqError : EvQpFatal,
+          cause: ErrHostBus,
+          number: ctx_fail_i.num,
+          eqn: '0
+      };
+
+  // Failures go first, so a stream of events cannot hold them back. A failed
+  // context skips the item queue because the cache keeps its miss entry or
+  // tracker until we take it, and the CQ stage may be waiting for that very
+  // entry to lock a CQ.
   assign fail_push = fail_valid && event_room;
+  assign ctx_push = ctx_fail_valid_i && event_room && !fail_valid;
+  assign ctx_fail_ready_o = ctx_push;
 
   // An item leaves once its CQE is written and its event has a slot
   assign event_push = head_valid && head.event_valid && event_room && !fail_valid &&
-      (!head.cqe_valid || cqe_done_q || cqe_write_done);
+      !ctx_fail_valid_i && (!head.cqe_valid || cqe_done_q || cqe_write_done);
   assign head_pop = event_push || (cqe_write_done && !head.event_valid);
   assign events_full_o = head_valid && head.event_valid && !event_room;
 
@@ -302,10 +322,10 @@ module cps_cqe_wr
       slot_valid_d[EventSlots-1] = 1'b0;
     end
     for (int s = 0; s < EventSlots; s++) begin
-      if ((event_push || fail_push) && !slot_found && !slot_valid_d[s]) begin
+      if ((event_push || fail_push || ctx_push) && !slot_found && !slot_valid_d[s]) begin
         slot_found      = 1'b1;
         slot_valid_d[s] = 1'b1;
-        slot_event_d[s] = event_push ? head_event : fail_event;
+        slot_event_d[s] = event_push ? head_event : (fail_push ? fail_event : ctx_event);
         slot_wait_d[s]  = tag_busy_q & ~tag_clear;
       end
     end

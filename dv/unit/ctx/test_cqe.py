@@ -191,6 +191,7 @@ class Bench:
         self.failing_entries = set()  # event entry indexes answered with an error
         self.failing_msis = set()  # MSI indexes answered with an error
         self.lock_delay = (1, 12)  # cycles from a context request to its response
+        self.lock_held = None  # while this returns true, a lock is not answered
         self.raised = []  # QP events and events without a CQ, as the intake takes them
         self.side_notes = []  # (port, value) for the context and SRQ note inputs
         self.side_presenting = None
@@ -272,7 +273,8 @@ class Bench:
         # Context cache port
         self.ctx_req_ready = int(not self.ctx_outstanding and rng.random() < 0.7)
         dut.cqe_ctx_req_ready_i.value = self.ctx_req_ready
-        if self.ctx_pending is not None and self.ctx_pending[0] <= self.now:
+        held = self.lock_held is not None and self.lock_held()
+        if self.ctx_pending is not None and self.ctx_pending[0] <= self.now and not held:
             dut.ctx_cqe_rsp_valid_i.value = 1
             dut.ctx_cqe_rsp_i.value = pack(CTX_RSP, self.ctx_pending[1])
             self.ctx_pending = None
@@ -982,11 +984,12 @@ async def event_queues(dut):
                 raised.append(((EV_SQ_DRAINED, qpn, 0), need, queue_of[cqn]))
         else:
             srqn, qpn, cqn = rng.getrandbits(16), rng.getrandbits(16), rng.randrange(CQ_COUNT)
-            bench.side_notes += [("rsp_cqe_srq", srqn), ("ctx_cqe_err", 0 << 16 | qpn),
-                                 ("ctx_cqe_err", 1 << 16 | cqn)]
+            # Context failures skip the intake, so they are raised first to keep the order known
+            bench.side_notes += [("ctx_cqe_err", 0 << 16 | qpn), ("ctx_cqe_err", 1 << 16 | cqn),
+                                 ("rsp_cqe_srq", srqn)]
             await bench.settle(watchdog=bench.now + 50000)
-            raised += [((EV_SRQ_LIMIT, srqn, 0), 0, 0), ((EV_QP_FATAL, qpn, CAUSE_HOST_BUS), 0, 0),
-                       ((EV_CQ_ERROR, cqn, CAUSE_HOST_BUS), 0, 0)]
+            raised += [((EV_QP_FATAL, qpn, CAUSE_HOST_BUS), 0, 0),
+                       ((EV_CQ_ERROR, cqn, CAUSE_HOST_BUS), 0, 0), ((EV_SRQ_LIMIT, srqn, 0), 0, 0)]
         for event, need, q in raised:
             bench.eqs[q].deliver(event, need)
         # A round can raise more events for a queue that software keeps reading than it holds
@@ -1124,8 +1127,9 @@ async def eq_and_msi_failures(dut):
 
 @cocotb.test()
 async def order_of_events_without_cq(dut):
-    """SRQ limit and context failure events keep their place among QP events whose send CQ
-    lock is slow: entries are written in the order the intake took the events."""
+    """SRQ limit events keep their place among QP events whose send CQ lock is slow, and entries
+    are written in the order the intake took them. Context failures are taken at once and written
+    ahead of the QP events that still wait for their lock, each exactly once."""
     rng = random.Random(59)
     await start(dut)
     bench = Bench(dut, rng, eq_log_size=6)
@@ -1150,7 +1154,7 @@ async def order_of_events_without_cq(dut):
             for _ in range(rng.randrange(0, 40)):
                 await bench.step()
         await bench.settle(watchdog=bench.now + 50000)
-        order = []
+        order, failures = [], []
         for item in bench.raised:
             if item[0] == "qp":
                 order.append(expect[item])
@@ -1158,14 +1162,63 @@ async def order_of_events_without_cq(dut):
                 order.append((EV_SRQ_LIMIT, item[1], 0))
             else:
                 kind, number = item[1] >> 16, item[1] & 0xffff
-                order.append((EV_CQ_ERROR if kind else EV_QP_FATAL, number, CAUSE_HOST_BUS))
+                failures.append((EV_CQ_ERROR if kind else EV_QP_FATAL, number, CAUSE_HOST_BUS))
         got = [(e["event_type"], e["number"], e["cause"]) for _, e in bench.entries[first:]]
-        assert got == order, f"round {rnd}: entries {got}, raised {order}"
-        for event in order:
+        in_order = [e for e in got if not (e[2] == CAUSE_HOST_BUS and e in failures)]
+        assert in_order == order, f"round {rnd}: entries {in_order}, raised {order}"
+        assert sorted(e for e in got if e not in in_order) == sorted(failures), \
+            f"round {rnd}: entries {got}, context failures {failures}"
+        for event in got:
             bench.eq.deliver(event)
         bench.check_entries()
         bench.eq.ci = bench.eq.pi
         bench.drive_cfg()
+
+
+@cocotb.test()
+async def context_failures_behind_lock(dut):
+    """The context cache keeps a failed fill in its miss entry until we take it, and a CQ lock can
+    need one of those entries. Here the lock is answered only once four failures have been taken,
+    while the intake is full of completions for that CQ: every failure must be taken and written
+    while the lock waits, and the completions follow."""
+    rng = random.Random(71)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=5)
+    for rnd in range(4):
+        first_entry, first_event = len(bench.entries), len(bench.ref.events)
+        bench.raised = []
+        cqn = rnd % 3
+        bench.arm(cqn, ARM_NONE)
+        for _ in range(6):
+            bench.clients[rng.choice(["rsp", "rqc"])].append(bench.random_request(cqn))
+        taken = lambda: sum(1 for item in bench.raised if item[0] == "ctx_cqe_err")  # noqa: E731
+        bench.lock_held = lambda: taken() < 4
+        # Let the completions fill the intake and its head's lock be accepted
+        while not bench.ctx_outstanding:
+            await bench.step()
+        failures = [("ctx_cqe_err", rng.randrange(2) << 16 | rng.getrandbits(16)) for _ in range(4)]
+        bench.side_notes += failures
+        start_cycle = bench.now
+        while taken() < 4:
+            assert bench.ctx_outstanding, f"round {rnd}: the lock was answered while held"
+            await bench.step()
+            assert bench.now - start_cycle < 3000, \
+                f"round {rnd}: {taken()} of 4 context failures taken while the lock waits"
+        bench.lock_held = None
+        await bench.settle(watchdog=bench.now + 20000)
+        want = [(EV_CQ_ERROR if value >> 16 else EV_QP_FATAL, value & 0xffff, CAUSE_HOST_BUS)
+                for _, value in failures]
+        # A CQ that software has not read far enough overflows, behind the failures
+        want += bench.ref.events[first_event:]
+        got = [(e["event_type"], e["number"], e["cause"]) for _, e in bench.entries[first_entry:]]
+        assert got == want, f"round {rnd}: entries {got}, expected {want}"
+        for event, need in zip(want, [0] * 4 + bench.ref.event_needs[first_event:]):
+            bench.eq.deliver(event, need)
+        bench.check_entries()
+        bench.eq.ci = bench.eq.pi
+        bench.drive_cfg()
+        bench.consume_cqes(everything=True)
+    bench.check_completions()
 
 
 @cocotb.test()
