@@ -369,6 +369,8 @@ CPS_STATIC_ASSERT(sizeof(struct cps_defer_entry) == 4, "deferred ring entry is 4
 #define CPS_QPC_RESP_DEPTH    237, 5
 #define CPS_QPC_FLUSH_CAUSE   242, 4
 #define CPS_QPC_FLUSH_OWED    246, 1
+#define CPS_QPC_FLUSH_CLAIM   247, 1
+#define CPS_QPC_FLUSH_FAILED  248, 1
 
 /* QP context, requester bank */
 #define CPS_QPC_SQ_BASE        256, 57

@@ -83,6 +83,8 @@ module cps_dbc_edit
             if (note_busy_i) begin
               qp_next.common.flush_owed = 1'b1;
               qp_next.common.flush_cause = ErrNone;
+              qp_next.common.flush_claim = 1'b0;
+              qp_next.common.flush_failed = 1'b0;
               append_o = !line_qp.common.in_defer_ring;
               banks_o = BankCommonReq;
             end else begin
@@ -103,6 +105,8 @@ module cps_dbc_edit
             if (note_busy_i) begin
               qp_next.common.flush_owed = 1'b1;
               qp_next.common.flush_cause = ErrNone;
+              qp_next.common.flush_claim = 1'b0;
+              qp_next.common.flush_failed = 1'b0;
               append_o = !line_qp.common.in_defer_ring;
             end else begin
               flush_note_o = 1'b1;
@@ -149,12 +153,21 @@ module cps_dbc_edit
       JobErr: begin
         if ((line_qp.common.state != QpsReset) && (line_qp.common.state != QpsErr) &&
             (line_qp.common.state != err_state)) begin
-          // An owed flush of an SQE is widened to both queues at its pop
+          // An owed flush of an SQE is widened to both queues at its pop. The
+          // claimed receive WQE and its failure are kept for the pop, because
+          // the responder's claim in the context is stale once in ERR.
           if (owed) begin
-            if (err_state == QpsErr) qp_next.common.flush_cause = cause_i;
+            if (err_state == QpsErr) begin
+              qp_next.common.flush_cause  = cause_i;
+              qp_next.common.flush_claim  = send_claim_held(line_qp);
+              qp_next.common.flush_failed = msg_open_i && send_claim_held(line_qp);
+            end
           end else if (note_busy_i) begin
             qp_next.common.flush_owed = 1'b1;
             qp_next.common.flush_cause = (err_state == QpsErr) ? cause_i : ErrNone;
+            qp_next.common.flush_claim = (err_state == QpsErr) && send_claim_held(line_qp);
+            qp_next.common.flush_failed = msg_open_i && (err_state == QpsErr) &&
+                send_claim_held(line_qp);
             append_o = !line_qp.common.in_defer_ring;
           end else begin
             qp_next = flush_indices(line_qp, err_state == QpsErr);
@@ -184,6 +197,8 @@ module cps_dbc_edit
         if (owed) begin
           qp_next.common.flush_owed = 1'b0;
           qp_next.common.flush_cause = ErrNone;
+          qp_next.common.flush_claim = 1'b0;
+          qp_next.common.flush_failed = 1'b0;
           write_o = 1'b1;
           banks_o = BankCommonReq;
           if ((pop_state == QpsErr) || (pop_state == QpsSqe)) begin
@@ -194,6 +209,7 @@ module cps_dbc_edit
                 (line_qp.common.flush_cause != ErrNone);
             flush_note_data_o.cause =
                 flush_note_data_o.fatal ? qp_err_e'(line_qp.common.flush_cause) : ErrNone;
+            flush_note_data_o.recv_failed = flush_note_data_o.fatal && line_qp.common.flush_failed;
           end
         end
       end
@@ -203,6 +219,8 @@ module cps_dbc_edit
           qp_next.common.state = QpsReset;
           qp_next.common.flush_owed = 1'b0;
           qp_next.common.flush_cause = ErrNone;
+          qp_next.common.flush_claim = 1'b0;
+          qp_next.common.flush_failed = 1'b0;
           qp_next.common.epoch = line_qp.common.epoch + 1'b1;
           write_o = 1'b1;
           epoch_o = 1'b1;

@@ -135,6 +135,8 @@ module cps_dbc_load
     if (next_state_i == QpsReset) begin
       qp_next.common.flush_owed    = 1'b0;
       qp_next.common.flush_cause   = ErrNone;
+      qp_next.common.flush_claim   = 1'b0;
+      qp_next.common.flush_failed  = 1'b0;
       qp_next.common.in_defer_ring = 1'b0;
     end
     if ((next_state_i == QpsErr) && (cur_state_i != QpsErr) && (cur_state_i != QpsReset) &&
@@ -142,6 +144,7 @@ module cps_dbc_load
       if (note_busy_i) begin
         qp_next.common.flush_owed = 1'b1;
         qp_next.common.flush_cause = ErrNone;
+        qp_next.common.flush_claim = send_claim_held(line_qp);
         modify_append_o = !line_qp.common.in_defer_ring;
       end else begin
         modify_flush_o = 1'b1;

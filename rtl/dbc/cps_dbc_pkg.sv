@@ -182,10 +182,14 @@ package cps_dbc_pkg;
 
   // A SEND whose last packet has not come holds the receive WQE it claimed.
   // Once in ERR the flag is stale, so a doorbell then flushes only what it
-  // posts.
+  // posts. An owed flush keeps the claim as it was when the QP entered ERR.
   function automatic logic send_claim_held(qpc_t qpc);
     return qpc.common.state != QpsErr && qpc.common.svc != SvcUd &&
         qpc.resp.place_kind == PlaceSend;
+  endfunction
+
+  function automatic logic flush_claims(qpc_t qpc);
+    return qpc.common.flush_owed ? qpc.common.flush_claim : send_claim_held(qpc);
   endfunction
 
   // Entering ERR flushes both queues (an SRQ is left alone and its QP gets the
@@ -207,7 +211,7 @@ package cps_dbc_pkg;
     note.last_wqe = both_queues && qpc.common.use_srq;
     // A SEND whose last packet has not come holds the receive WQE it claimed,
     // which is flushed ahead of the posted ones
-    if (both_queues && send_claim_held(qpc)) begin
+    if (both_queues && flush_claims(qpc)) begin
       note.rq_from = qpc.resp.qkey[RingIdxW-1:0];
       if (qpc.common.use_srq) begin
         note.rq_to = qpc.resp.qkey[RingIdxW-1:0] + 1'b1;
@@ -239,6 +243,8 @@ package cps_dbc_pkg;
     qpc.common.in_defer_ring = 1'b0;
     qpc.common.flush_owed = 1'b0;
     qpc.common.flush_cause = ErrNone;
+    qpc.common.flush_claim = 1'b0;
+    qpc.common.flush_failed = 1'b0;
     qpc.common.resp_res_used = '0;
     qpc.req.una_psn = block.req.next_psn;
     qpc.req.active = 1'b0;

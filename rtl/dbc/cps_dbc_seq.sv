@@ -167,6 +167,9 @@ module cps_dbc_seq
   logic                     flush_after_d;
   logic                     retry_q;
   logic                     retry_d;
+  logic                     park;
+  job_e                     park_job;
+  logic                     park_valid;
 
   // Flush note to the completion unit
   logic      [  EpochW-1:0] old_epoch_q;
@@ -203,6 +206,9 @@ module cps_dbc_seq
       .lost_qpn_i       (ring_lost_qpn_i),
       .lost_pop_o       (ring_lost_pop_o),
       .ring_room_i      (ring_room_i),
+      .park_i           (park),
+      .park_job_i       (park_job),
+      .park_valid_o     (park_valid),
       .take_o           (take),
       .job_o            (job_q),
       .num_o            (num_q),
@@ -362,6 +368,8 @@ module cps_dbc_seq
     note_d = note_q;
     flush_after_d = flush_after_q;
     retry_d = retry_q;
+    park = 1'b0;
+    park_job = JobAppend;
     flush_pend_d = flush_pend_q;
     flush_note_d = dbc_cqe_flush_o;
     write_banks_d = write_banks_q;
@@ -467,11 +475,11 @@ module cps_dbc_seq
           cur_state_d = line_qp.common.state;
           rd_issue_o = 1'b1;
           state_d = StRead;
-        end else if (edit_append && ring_blocked) begin
+        end else if (edit_append && ring_blocked && park_valid) begin
           // A full ring holds stale entries of re-created QPs, so an owed flush has no place
-          // in it, and four ring writes in flight leave no room to report a failed one. We
-          // release the line unchanged and run the job again once the note register is
-          // free or the ring has room, so that nobody waits on this QP's lock meanwhile.
+          // in it, and four ring writes in flight leave no room to report a failed one. The
+          // first such QP has its append parked below. A second one releases the line
+          // unchanged and runs again once the note register is free or the ring has room.
           ctx_issue = 1'b1;
           ctx_op_d = CtxOpUnlock;
           ctx_banks_d = '0;
@@ -489,7 +497,11 @@ module cps_dbc_seq
           flush_after_d = edit_flush;
           flush_pend_d = edit_flush_note;
           if (edit_flush_note) flush_note_d = edit_flush_note_data;
-          if (edit_append) begin
+          if (edit_append && ring_blocked) begin
+            // The QP owes its flush at once, and only its append waits for the ring
+            park = 1'b1;
+            state_d = StCtx;
+          end else if (edit_append) begin
             ctx_issue = 1'b0;
             wr_issue_o = 1'b1;
             write_banks_d = edit_banks | BankCommon;
@@ -578,7 +590,7 @@ module cps_dbc_seq
 
       // ModifyQp checks; a refused command releases the line unchanged
       StModify: begin
-        if ((modify_status == CmdStOk) && modify_append && ring_blocked) begin
+        if ((modify_status == CmdStOk) && modify_append && ring_blocked && park_valid) begin
           ctx_issue = 1'b1;
           ctx_op_d = CtxOpUnlock;
           ctx_banks_d = '0;
@@ -600,7 +612,9 @@ module cps_dbc_seq
             note_d = modify_note_data;
             flush_pend_d = modify_flush;
             if (modify_flush) flush_note_d = modify_flush_data;
-            if (modify_append) begin
+            if (modify_append && ring_blocked) begin
+              park = 1'b1;
+            end else if (modify_append) begin
               ctx_issue = 1'b0;
               wr_issue_o = 1'b1;
               write_banks_d = BankAll;
@@ -623,9 +637,16 @@ module cps_dbc_seq
         end
       end
 
+      // A job that must run again is parked when the register is free, and the
+      // sequencer takes other jobs meanwhile. A second one waits here.
       StReleased: begin
         epoch_pend_d = 1'b0;
-        if (retry_q) begin
+        if (retry_q && !park_valid) begin
+          park = 1'b1;
+          park_job = job_q;
+          retry_d = 1'b0;
+          state_d = StIdle;
+        end else if (retry_q) begin
           state_d = StRetry;
         end else if (flush_after_q) begin
           flush_after_d = 1'b0;
@@ -772,7 +793,7 @@ module cps_dbc_seq
   end
 
   assign cmd_result_o = result_q;
-  assign busy_o = (state_q != StIdle);
+  assign busy_o = (state_q != StIdle) || park_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */  // response fields this client does not use
   logic unused_rsp;

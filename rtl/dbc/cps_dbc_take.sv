@@ -1,5 +1,6 @@
 // Job intake of the command sequencer: round robin over error requests, commands,
-// ring appends, ring pops and doorbells, and the job registers
+// ring appends, ring pops, doorbells, lost ring writes and a parked job, and the
+// job registers
 module cps_dbc_take
   import cps_pkg::*;
   import cps_dbc_pkg::*;
@@ -38,6 +39,11 @@ module cps_dbc_take
     output logic            lost_pop_o,
     input  logic            ring_room_i,
 
+    // A job that found the ring blocked, held here until it can run again
+    input  logic park_i,
+    input  job_e park_job_i,
+    output logic park_valid_o,
+
     output logic                   take_o,
     output job_e                   job_o,
     output logic    [    QpnW-1:0] num_o,
@@ -54,11 +60,20 @@ module cps_dbc_take
   localparam int unsigned ClassPop = 3;
   localparam int unsigned ClassDb = 4;
   localparam int unsigned ClassLost = 5;
-  localparam int unsigned Classes = 6;
+  localparam int unsigned ClassPark = 6;
+  localparam int unsigned Classes = 7;
 
-  logic [        Classes-1:0] class_req;
-  logic [        Classes-1:0] class_gnt;
-  logic [$clog2(Classes)-1:0] class_idx;
+  logic    [        Classes-1:0] class_req;
+  logic    [        Classes-1:0] class_gnt;
+  logic    [$clog2(Classes)-1:0] class_idx;
+
+  logic                          park_valid_q;
+  job_e                          park_job_q;
+  logic    [           QpnW-1:0] park_num_q;
+  logic    [       RingIdxW-1:0] park_index_q;
+  logic                          park_send_side_q;
+  qp_err_e                       park_cause_q;
+  logic                          park_msg_open_q;
 
   // Jobs that can end in a scheduler note start only with a free note slot, so the
   // sequencer never waits on the scheduler and keeps taking its ring appends. A
@@ -66,7 +81,8 @@ module cps_dbc_take
   // Errors are never held back, because the completion unit may be waiting for
   // its error queue to drain before it can take the flush note ahead of them.
   // An append waits for ring room, which the host's answers to ring writes
-  // free, and other jobs that find no room wait in the sequencer instead.
+  // free. Another job that finds no room is parked here, so the sequencer goes
+  // on taking errors while it waits.
   assign class_req[ClassErr] = err_valid_i;
   assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i;
   assign class_req[ClassAppend] = defer_valid_i && !ring_full_i && ring_room_i;
@@ -75,6 +91,8 @@ module cps_dbc_take
   assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i);
   // A lost ring write queues its QP again, so it waits for a ring with room
   assign class_req[ClassLost] = lost_valid_i && !flush_busy_i && !ring_full_i;
+  // A parked append, or a command that appends, runs once the ring has room
+  assign class_req[ClassPark] = park_valid_q && !ring_full_i && ring_room_i;
 
   cps_rr_arb #(
       .N(Classes)
@@ -94,17 +112,50 @@ module cps_dbc_take
   assign db_ready_o    = class_gnt[ClassDb];
   assign lost_pop_o    = class_gnt[ClassLost];
 
+  // Parked job
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_valid_q <= 1'b0;
+    end else if (park_i || class_gnt[ClassPark]) begin
+      park_valid_q <= park_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_job_q <= JobNop;
+      park_num_q <= '0;
+      park_index_q <= '0;
+      park_send_side_q <= 1'b0;
+      park_cause_q <= ErrNone;
+      park_msg_open_q <= 1'b0;
+    end else if (park_i) begin
+      park_job_q <= park_job_i;
+      park_num_q <= num_o;
+      park_index_q <= index_o;
+      park_send_side_q <= send_side_o;
+      park_cause_q <= cause_o;
+      park_msg_open_q <= msg_open_o;
+    end
+  end
+
+  assign park_valid_o = park_valid_q;
+
   // Job registers
-  job_e                job_d;
-  logic [    QpnW-1:0] num_d;
-  logic [RingIdxW-1:0] index_d;
-  logic                send_side_d;
+  job_e                   job_d;
+  logic    [    QpnW-1:0] num_d;
+  logic    [RingIdxW-1:0] index_d;
+  logic                   send_side_d;
+  qp_err_e                cause_d;
+  logic                   msg_open_d;
 
   always_comb begin
     job_d = JobPop;
     num_d = '0;
     index_d = '0;
     send_side_d = 1'b0;
+    cause_d = err_req_i.cause;
+    msg_open_d = err_req_i.msg_open;
     case (32'(class_idx))
       ClassErr: begin
         job_d = JobErr;
@@ -124,6 +175,14 @@ module cps_dbc_take
         job_d   = JobRingLost;
         num_d   = lost_qpn_i;
         index_d = RingIdxW'(lost_index_i);
+      end
+      ClassPark: begin
+        job_d = park_job_q;
+        num_d = park_num_q;
+        index_d = park_index_q;
+        send_side_d = park_send_side_q;
+        cause_d = park_cause_q;
+        msg_open_d = park_msg_open_q;
       end
       default: begin
         job_d   = doorbell_job(db_entry_i.kind);
@@ -146,8 +205,8 @@ module cps_dbc_take
       num_o <= num_d;
       index_o <= index_d;
       send_side_o <= send_side_d;
-      cause_o <= err_req_i.cause;
-      msg_open_o <= err_req_i.msg_open;
+      cause_o <= cause_d;
+      msg_open_o <= msg_open_d;
     end
   end
 

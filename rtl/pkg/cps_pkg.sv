@@ -326,7 +326,9 @@ package cps_pkg;
   // resp_res_tail is the resource ring slot that the next new READ or atomic
   // takes.
   typedef struct packed {
-    logic [8:0] rsvd;
+    logic [6:0] rsvd;
+    logic flush_failed;
+    logic flush_claim;
     logic flush_owed;
     logic [3:0] flush_cause;
     logic [4:0] resp_depth;

@@ -122,6 +122,8 @@ def random_qpc(rng, state, svc=RC):
     word = fset(QPC, word, "common__in_defer_ring", 0)
     word = fset(QPC, word, "common__flush_owed", 0)
     word = fset(QPC, word, "common__flush_cause", 0)
+    word = fset(QPC, word, "common__flush_claim", 0)
+    word = fset(QPC, word, "common__flush_failed", 0)
     return word
 
 
@@ -500,9 +502,10 @@ def flushed(ctx, both):
     return ctx
 
 
-def flush_note(ctx, qpn, both, cause=0, sq=None, rq=None, msg_open=0):
+def flush_note(ctx, qpn, both, cause=0, sq=None, rq=None, msg_open=0, entered=None):
     """The note the completion unit gets: the skipped index ranges, the CQs and the events. An
-    error whose message is still open marks the claimed receive WQE as failed."""
+    error whose message is still open marks the claimed receive WQE as failed. For an owed flush,
+    entered is the context as it was when the QP entered ERR, whose claim the flush keeps."""
     srq = fget(QPC, ctx, "common__use_srq")
     sq_from, sq_to = sq if sq is not None else (fget(QPC, ctx, "req__sq_ci"),
                                                 fget(QPC, ctx, "req__sq_pi"))
@@ -512,8 +515,9 @@ def flush_note(ctx, qpn, both, cause=0, sq=None, rq=None, msg_open=0):
     elif both and not srq:
         rq_from, rq_to = fget(QPC, ctx, "common__rq_ci"), fget(QPC, ctx, "common__rq_pi")
     # a SEND in progress has claimed the WQE whose index the responder keeps in qkey
-    claimed = (rq is None and both and fget(QPC, ctx, "common__state") != ERROR
-               and fget(QPC, ctx, "common__svc") != 2 and fget(QPC, ctx, "resp__place_kind") == 1)
+    held = ctx if entered is None else entered
+    claimed = (rq is None and both and fget(QPC, held, "common__state") != ERROR
+               and fget(QPC, held, "common__svc") != 2 and fget(QPC, held, "resp__place_kind") == 1)
     if claimed:
         rq_from = fget(QPC, ctx, "resp__qkey") & 0xFFFF
         if srq:
@@ -1295,7 +1299,8 @@ async def ring_entry_write_fails(dut):
 @cocotb.test()
 async def owed_flush_waits_for_ring_room(dut):
     """With four ring writes waiting for their responses, an error that has to owe its flush
-    releases its QP's line and runs again once a response has come, then appends its QP."""
+    moves its QP to ERR and owes the flush at once, and only the QP's append waits, parked
+    without a lock, until a response has come."""
     env, axil = await start(dut, 16, cycles=60000)
     env.note_ready_rate = 1.0
     await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
@@ -1322,9 +1327,13 @@ async def owed_flush_waits_for_ring_room(dut):
     mark = len(env.ctx_log)
     env.err_queues["rqc"].append(ERR.pack(qpn=25, cause=P.ErrRetryExc))
     await ClockCycles(dut.clk, 100)
-    assert env.ctx[(KIND_QP, 25)] == before, "QP 25 changed without ring room"
+    ctx = env.ctx[(KIND_QP, 25)]
+    assert fget(QPC, ctx, "common__state") == ERROR and fget(QPC, ctx, "common__flush_owed") == 1
+    assert fget(QPC, ctx, "common__flush_cause") == P.ErrRetryExc
+    assert fget(QPC, ctx, "common__in_defer_ring") == 0, "QP 25 queued without ring room"
+    assert fget(QPC, ctx, "req__sq_ci") == fget(QPC, before, "req__sq_ci")
     assert env.ctx_held is None, f"line {env.ctx_held} held through the wait"
-    assert len(env.wr_log) == 4
+    assert len(env.wr_log) == 4 and int(dut.u_seq.busy_o.value)
 
     for _ in range(2000):
         await RisingEdge(dut.clk)
@@ -1561,12 +1570,15 @@ async def flush_owed_while_note_waits(dut):
     await settle(env)
     env.room = 0
     expect = [flush_note(before[(KIND_QP, 30)], 30, True, cause=P.ErrRemoteNak)]
-    expect += [flush_note(owed[qpn], qpn, expect_state[qpn] == ERROR, cause=expect_cause[qpn])
-               for qpn in (31, 33, 34, 35)]
+    expect += [flush_note(owed[qpn], qpn, expect_state[qpn] == ERROR, cause=expect_cause[qpn],
+                          entered=before[(KIND_QP, qpn)]) for qpn in (31, 33, 34, 35)]
     assert env.flush_notes == expect
     for qpn, state in expect_state.items():
         ctx = env.ctx[(KIND_QP, qpn)]
-        clean = fset(QPC, fset(QPC, owed[qpn], "common__flush_owed", 0), "common__flush_cause", 0)
+        clean = owed[qpn]
+        for path in ("common__flush_owed", "common__flush_cause", "common__flush_claim",
+                     "common__flush_failed"):
+            clean = fset(QPC, clean, path, 0)
         assert ctx == fset(QPC, flushed(clean, state == ERROR), "common__in_defer_ring", 0), f"QP {qpn}"
     assert len(env.notes) == 1, "a popped QP in ERR or SQE told the scheduler of work"
 
@@ -1579,9 +1591,11 @@ async def flush_owed_while_note_waits(dut):
 async def owed_flush_with_full_ring(dut):
     """A full deferred ring holds a stale entry, here made by clearing a queued QP's flag as a
     re-created QP has it. An error of that QP while a flush note waits has no place in the ring,
-    so the job releases its line unchanged, waits without it until the note has gone, and then
-    runs again and hands its flush over at once."""
-    env, axil = await start(dut, 13, cycles=60000)
+    so the QP goes to ERR and owes its flush at once, and only its append is parked. Meanwhile
+    the sequencer takes further error requests and doorbells, which is what lets the completion
+    unit drain its error queue and take the waiting note. Once pops make room, the parked
+    append runs, and every owed flush is handed over when its QP's entry pops."""
+    env, axil = await start(dut, 13, cycles=80000)
     await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
     await wr32(axil, REG["RegDeferSendBaseHi"], 0)
     for qpn in range(MAX_QPS):
@@ -1590,7 +1604,7 @@ async def owed_flush_with_full_ring(dut):
     await settle(env)
     assert len(env.wr_log) == MAX_QPS
     env.ctx[(KIND_QP, 5)] = fset(QPC, env.ctx[(KIND_QP, 5)], "common__in_defer_ring", 0)
-    before = {qpn: env.ctx[(KIND_QP, qpn)] for qpn in (5, 6)}
+    before = {qpn: env.ctx[(KIND_QP, qpn)] for qpn in (5, 6, 7)}
 
     env.flush_ready_rate = 0.0
     env.err_queues["rsp"].append(ERR.pack(qpn=6, cause=P.ErrRemoteNak))
@@ -1600,20 +1614,93 @@ async def owed_flush_with_full_ring(dut):
             break
     mark = len(env.ctx_log)
     env.err_queues["rqc"].append(ERR.pack(qpn=5, cause=P.ErrRetryExc))
-    await ClockCycles(dut.clk, 300)
-    assert env.ctx[(KIND_QP, 5)] == before[5], "QP 5 changed while the ring was full"
+    await ClockCycles(dut.clk, 150)
+    ctx = env.ctx[(KIND_QP, 5)]
+    assert fget(QPC, ctx, "common__state") == ERROR and fget(QPC, ctx, "common__flush_owed") == 1
+    assert fget(QPC, ctx, "common__in_defer_ring") == 0, "QP 5 queued in a full ring"
+    assert fget(QPC, ctx, "req__sq_ci") == fget(QPC, before[5], "req__sq_ci")
     assert len(env.wr_log) == MAX_QPS and int(dut.u_seq.busy_o.value)
     assert env.ctx_held is None, f"line {env.ctx_held} held through the wait"
-    locks = [entry for entry in env.ctx_log[mark:] if entry[0] == OP_LOCK and entry[2] == 5]
-    assert len(locks) == 1, "QP 5 locked again before the note had gone"
+    assert [e for e in env.epoch_notes if e["qpn"] == 5], "no epoch note for QP 5"
+
+    # The completion unit's error and a doorbell are taken while the append waits
+    env.err_queues["cqe"].append(ERR.pack(qpn=7, cause=P.ErrCqOverflow))
+    await ClockCycles(dut.clk, 150)
+    assert not env.err_queues["cqe"], "an error request waited behind the parked append"
+    ctx = env.ctx[(KIND_QP, 7)]
+    assert fget(QPC, ctx, "common__state") == ERROR and fget(QPC, ctx, "common__flush_owed") == 1
+    assert len([e for e in env.ctx_log[mark:] if e[0] == OP_LOCK and e[2] == 5]) == 1
+
+    # The note goes, pops make room, and the parked append runs
+    env.flush_ready_rate = 1.0
+    env.room = 1
+    await settle(env)
+    env.room = 0
+    assert env.flush_notes == [flush_note(before[6], 6, True, cause=P.ErrRemoteNak),
+                               flush_note(before[5], 5, True, cause=P.ErrRetryExc),
+                               flush_note(before[7], 7, True, cause=P.ErrCqOverflow)]
+    for qpn in (5, 7):
+        ctx = env.ctx[(KIND_QP, qpn)]
+        assert fget(QPC, ctx, "common__state") == ERROR and fget(QPC, ctx, "common__flush_owed") == 0
+    assert len(env.wr_log) == MAX_QPS + 1
+    assert env.wr_log[-1][0]["addr"] == RING_BASE, "QP 5's append not at the first freed slot"
+    assert int.from_bytes(env.mem_read(RING_BASE, 4), "little") == 5
+    assert len([e for e in env.ctx_log[mark:] if e[0] == OP_LOCK and e[2] == 5]) >= 2
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def owed_flush_keeps_failed_claim(dut):
+    """A placement failure of an open SEND while another QP's flush note waits: the QP owes its
+    flush, and the pop still starts the receive range with the WQE the SEND had claimed and
+    marks it failed, with or without an SRQ. A QP whose error has no open message keeps the
+    claim without the mark, and one that holds no claim gets neither."""
+    env, axil = await start(dut, 17, cycles=60000)
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    cases = [  # qpn, place_kind, use_srq, msg_open
+        (40, 1, 0, 1), (41, 1, 1, 1), (42, 1, 0, 0), (43, 0, 0, 1)]
+    before = {}
+    for qpn, kind, srq, _ in cases:
+        ctx = random_qpc(env.rng, RTS)
+        # The SEND claimed the WQE just before rq_ci
+        claimed = (fget(QPC, ctx, "common__rq_ci") - 1) & 0xFFFF
+        for path, value in (("resp__place_kind", kind), ("common__use_srq", srq),
+                            ("resp__qkey", claimed)):
+            ctx = fset(QPC, ctx, path, value)
+        env.ctx[(KIND_QP, qpn)] = before[qpn] = ctx
+    env.ctx[(KIND_QP, 39)] = random_qpc(env.rng, RTS)
+
+    env.flush_ready_rate = 0.0
+    env.err_queues["rqc"].append(ERR.pack(qpn=39, cause=P.ErrRetryExc))
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        if int(dut.dbc_cqe_flush_valid_o.value):
+            break
+    for qpn, _, _, msg_open in cases:
+        env.err_queues["rsp"].append(ERR.pack(qpn=qpn, cause=P.ErrHostBus, msg_open=msg_open))
+    for _ in range(2000):
+        await RisingEdge(dut.clk)
+        if not env.err_queues["rsp"] and not int(dut.dbc_ctx_req_valid_o.value):
+            break
+    await ClockCycles(dut.clk, 50)
+    for qpn, _, _, _ in cases:
+        ctx = env.ctx[(KIND_QP, qpn)]
+        assert fget(QPC, ctx, "common__state") == ERROR and fget(QPC, ctx, "common__flush_owed") == 1
+    assert not env.flush_notes
 
     env.flush_ready_rate = 1.0
+    env.room = 1
     await settle(env)
-    assert env.flush_notes == [flush_note(before[6], 6, True, cause=P.ErrRemoteNak),
-                               flush_note(before[5], 5, True, cause=P.ErrRetryExc)]
-    ctx = env.ctx[(KIND_QP, 5)]
-    assert fget(QPC, ctx, "common__state") == ERROR and fget(QPC, ctx, "common__flush_owed") == 0
-    assert len(env.wr_log) == MAX_QPS
+    assert env.flush_notes and env.flush_notes[0]["qpn"] == 39
+    owed = [flush_note(before[qpn], qpn, True, cause=P.ErrHostBus, msg_open=msg_open)
+            for qpn, _, _, msg_open in cases]
+    assert [(n["recv_failed"], n["rq_from"] == fget(QPC, before[n["qpn"]], "resp__qkey") & 0xFFFF)
+            for n in owed] == [(1, True), (1, True), (0, True), (0, False)]
+    assert env.flush_notes[1:] == owed
+    for qpn, _, _, _ in cases:
+        ctx = env.ctx[(KIND_QP, qpn)]
+        assert fget(QPC, ctx, "common__flush_claim") == 0 and fget(QPC, ctx, "common__flush_failed") == 0
     check_no_errors(env)
 
 
