@@ -60,7 +60,11 @@ module cps_dbc_chk
     input logic                flush_hand,
     input logic                flush_busy,
     input logic                lost_retry,
-    input logic                lost_requeue
+    input logic                lost_requeue,
+
+    // Parked job register of the job intake
+    input logic park,
+    input logic park_valid
 );
 
   default clocking cb @(posedge clk);
@@ -102,6 +106,14 @@ module cps_dbc_chk
 
   cover_lost_write_appended_again :
   cover property (lost_requeue);
+
+  // A parked job is never overwritten, and error requests are taken while one waits
+  park_into_empty_register :
+  assert property (park |-> !park_valid);
+
+  cover_error_taken_while_parked :
+  cover property (park_valid && (sch_dbc_err_ready_o || rsp_dbc_err_ready_o || rqc_dbc_err_ready_o ||
+                                 cqe_dbc_err_ready_o));
 
   ctx_req_held :
   assert property (dbc_ctx_req_valid_o && !dbc_ctx_req_ready_i |=> dbc_ctx_req_valid_o && $stable(
@@ -350,5 +362,7 @@ bind cps_dbc cps_dbc_chk #(
     .flush_hand             (u_seq.u_port.flush_hand_i),
     .flush_busy             (u_seq.u_port.flush_busy_o),
     .lost_retry             (u_seq.retry_q && u_seq.job_q == cps_dbc_pkg::JobRingLost),
-    .lost_requeue           (u_seq.wr_issue_o && u_seq.job_q == cps_dbc_pkg::JobRingLost)
+    .lost_requeue           (u_seq.wr_issue_o && u_seq.job_q == cps_dbc_pkg::JobRingLost),
+    .park                   (u_seq.park),
+    .park_valid             (u_seq.park_valid)
 );
