@@ -1464,11 +1464,20 @@ a completion, except that they leave pi, ``arm`` and the error state alone, and 
 the CQ's ``eqn``. We chose this over a table of QP to event queue because the lock path is already
 there and these events are rare. If the CQ cannot be locked (a number the context cache refuses),
 the event goes to queue 0 rather than being lost. The scheduler passes the send CQN with each SQ
-drained event, read from the QP context it has just locked. Failed context accesses and SRQ limit
-notes have no CQ to ask. They join the intake as a fourth client (a failed context ahead of an SRQ
-note), and when one reaches the head the CQ stage hands it to the write queue for queue 0 without
-taking a lock, as it does a ring error. An event without a CQ therefore waits behind a QP event
-raised before it, which may be waiting for its send CQ's lock, and never overtakes it.
+drained event, read from the QP context it has just locked. SRQ limit notes have no CQ to ask.
+They join the intake as a fourth client, and when one reaches the head the CQ stage hands it to the
+write queue for queue 0 without taking a lock, as it does a ring error. An SRQ limit event
+therefore waits behind a QP event raised before it, which may be waiting for its send CQ's lock,
+and never overtakes it.
+
+Failed context accesses do not enter the intake. The context cache keeps each failure in the miss
+entry or write tracker it belongs to until we take it, and the CQ lock at the head of the intake
+may need exactly that entry, so a failure that waited in the intake could wait for itself. The
+writer takes them straight into its event slots for queue 0 instead, behind failed CQE writes and
+ahead of the item queue's events. A failure therefore waits only for a free event slot, which the
+DMA's answers to earlier writes free, and never for a CQ lock or the intake. The price is order. A
+``QP_FATAL`` or ``CQ_ERROR`` with cause 10 can be written ahead of a QP event raised before it that
+still waits for its send CQ's lock.
 
 ``cps_cqe_wr`` turns the queue into host writes. A CQE is a fenced 32 B write, so the DMA keeps it
 behind the data it reports. Its cookie carries one of 32 tags, busy from the request until the DMA's
@@ -1494,7 +1503,8 @@ Synthesized alone at the slow corner, the completion unit grew with the four que
 11,203 cells and from 2,408 to 2,617 flops, with 95.9 ps of slack (``make synth-cqe``). With a
 mark per failed tag, the failure flags of the queues and the fourth intake client it has 11,445
 cells and 2,650 flops, with 46.8 ps of slack on the path into the event queue address
-(``eq_addr_q``), which none of these changes touched. Their
+(``eq_addr_q``), which none of these changes touched. Moving failed context accesses from the
+intake to the writer's event slots came later and was not synthesized again. Their
 registers in the command unit added 546 flops (``make synth-dbc``, 6,703 flops, 205.5 ps of
 slack).
 
@@ -1709,7 +1719,10 @@ These rules keep two engines wired back to back free of deadlock.
 4. Doorbell intake never waits on residency, and residency has a quantum, so every QP with work is
    eventually served.
 5. The command unit takes error requests at all times, so a unit that waits for room in its error
-   queue always gets it.
+   queue always gets it. A job that has to wait for room in the deferred ring parks its append
+   and lets the sequencer go on, with the one exception listed in ``known_issues.rst``.
+6. Failed context accesses leave the context cache without waiting for a CQ lock, so a failure
+   held in a miss entry or write tracker never waits for the lock that needs that entry.
 
 Command sequencer
 -----------------
@@ -1820,6 +1833,29 @@ the QP to the deferred send ring if ``in_defer_ring`` is clear. The pop of that 
 empty note register, builds the note from the context as it is then, moves the indices and clears
 the mark. So errors, commands and doorbells keep flowing while a long flush runs.
 
+The responder's claim on a receive WQE (``place_kind`` and ``qkey``) no longer counts once the
+QP is in ERR, so a QP that owes its flush into ERR keeps two more bits for the pop.
+``flush_claim`` records that a SEND held a claimed WQE when the QP entered ERR, so the pop starts
+the receive range with it as a direct flush would. ``flush_failed`` records that the error came
+with ``msg_open``, so that WQE gets status 4. Both are cleared with ``flush_owed``.
+
+The ring can be full when a QP must owe its flush, because entries of destroyed and re-created
+QPs, second entries of ``REQUEUE_QP`` and entries left by failed ring writes take places that no
+live QP owns. Four ring writes in flight block an append the same way. Waiting for room inside the
+sequencer would bring the loop back, because pops are sequencer jobs that wait for the note
+register, the note waits for the completion unit, and the completion unit may wait for the
+sequencer to take its error. So the job does everything but the append (the state, the epoch and
+the owed flush are written at once), and parks the QP's append in a one-entry register of the job
+intake (``cps_dbc_take``). The sequencer goes back to taking jobs, pops included, and the parked
+append runs as a job of its own once the ring has room, taking its turn in the round robin. A
+``REQUEUE_QP`` that finds no room is parked whole and reports its status when it has run. Only a
+second QP that must owe a flush while the register is taken waits in the sequencer as before,
+releasing its line unchanged until the note register is free or the ring has room, which
+``known_issues.rst`` lists. The unit tests ``owed_flush_with_full_ring`` and
+``owed_flush_waits_for_ring_room`` cover the two kinds of wait, and
+``owed_flush_keeps_failed_claim`` covers the two bits. The park register holds a job's kind, QPN,
+index, cause and flags (about 45 flops), and the command unit was not synthesized again with it.
+
 For example, when five RC QPs with 20,000 WQEs posted each exhaust their retries together, the
 first two notes go into the completion unit's two-note queue, the third waits in the note register,
 and the last two QPs owe their flushes. Doorbells of other QPs go on meanwhile. The two owed QPs
@@ -1923,8 +1959,8 @@ B responses of ring writes come back in write order, so the unit counts them to 
 index and keeps the failed indices in a four-entry queue, whose entries become jobs of their own.
 A job appends only while the ring writes in flight and the queued failures number fewer than
 four, so the queue is never full when a failure comes. A ring append job waits for this at its
-start. Any other job that would append (an owed flush) finds out under its lock, and then releases
-the line unchanged and runs again later, as it does when the ring is full.
+start. Any other job that would append (an owed flush) finds out under its lock, and then parks
+its append as it does when the ring is full (see `Flush`_).
 
 The QP of a lost entry still has ``in_defer_ring`` set, so no doorbell or error would queue it
 again. The host unit keeps the QPN of each of the four ring writes in flight, by the low bits of
@@ -1954,8 +1990,8 @@ fills first. Such an entry or tracker is not given to a new miss or write-back u
 completion unit has taken the failure, so the cache needs no note storage of its own (one flop
 per entry), and a burst of failures slows new misses only once all four miss entries or all eight
 trackers wait. A failed tracker no longer counts as a write-back under way, so a fill of the same
-context does not wait for it. The completion unit takes these failures into its intake in order
-with its other events (see `Completions and events`_). Synthesized alone at the slow corner
+context does not wait for it. The completion unit takes these failures ahead of its intake, into
+the event slots of its writer (see `Completions and events`_). Synthesized alone at the slow corner
 (``make synth-ctx``), the context cache has 70,544 cells and 11,662 flops, against 71,419 and
 11,670 with the two note registers it had before. Both versions miss alone, by 43.0 ps in the
 address-handle cache's stale flags now and by 19.1 ps in a bank's read row before, on paths these

@@ -261,9 +261,11 @@ and C1 and C7 in part. The others are listed in the known issues.
        SRQ_LIMIT or context-error event goes straight to event queue 0, so the later event is
        written first.
      - minor
-     - Fixed. The events that have no CQ join the completion unit's intake as a client of their
-       own and pass the CQ stage without a lock, so they stay behind the QP events raised before
-       them.
+     - Fixed for ``SRQ_LIMIT``, which joins the completion unit's intake as a client of its own
+       and passes the CQ stage without a lock, so it stays behind the QP events raised before it.
+       Context-error events were later taken out of the intake again, because the context cache
+       holds each one in an entry that a waiting CQ lock can need. They may be written first, as
+       the interface states.
      - ``order_of_events_without_cq`` (completion unit test), with CQ locks of 60 to 200 cycles.
    * - C5
      - More than 32 placement writes of one QP pass while its receive CQE waits behind an

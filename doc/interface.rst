@@ -97,9 +97,10 @@ report raises an event with cause 10 (host bus error) instead.
        never written with status 0, and the failure of another message, of the same QP or not,
        never gives a CQE status 4. If the QP reaches ERR before the message's last packet, the
        last packet is dropped, and the flush completes the receive WQE that the SEND had taken
-       (from the RQ or the SRQ) with status 4 and ``byte_len`` 0, and the WQEs behind it with
-       status 5. A WRITE with immediate cut that way had taken no WQE, so every posted WQE gets
-       status 5. A WRITE without immediate has no CQE, so only the QP moves. A
+       (from the RQ or the SRQ) with status 4 and ``byte_len`` 0, also when the QP owes its flush.
+       On an RQ the WQEs behind it get status 5, and on an SRQ they stay with the SRQ. A WRITE
+       with immediate cut that way had taken no WQE, so every WQE posted to the RQ gets status
+       5. A WRITE without immediate has no CQE, so only the QP moves. A
        failure of a QP whose epoch the command unit has moved since the write (an error, a reset or
        a destroy) moves nothing, so a QP created again with the same number is never the one
        moved.
@@ -663,10 +664,16 @@ above, and the indices move. Until then:
   the flush-error CQEs of the SQE have started to arrive.
 
 An owed flush can therefore be written after the flushes of QPs that entered ERR after it. The
-order within one QP is kept. A QP that is not queued finds the ring full only when the ring holds
-entries of destroyed QPs (see `Deferred send ring`_). Its job then releases the QP's context
-unchanged, waits until the flush before it has been taken, and runs again, so it hands its own
-flush over directly.
+order within one QP is kept. An owed flush into ERR keeps the receive WQE that a SEND had claimed
+when the QP entered ERR, and its status (step 3 above, and the placement write in `Ports and
+timing`_), so it writes the same CQEs as a flush handed over at once.
+
+A QP that is not queued finds the ring full only when the ring holds entries of destroyed QPs,
+second entries of ``REQUEUE_QP`` or entries of failed writes (see `Deferred send ring`_). Its
+state, epoch and owed flush are written at once all the same, and the engine appends it once a pop
+has made room, so its flush is handed over when that entry pops. While one QP waits this way, a
+second one that finds the ring full waits until the flush before it has been taken and then hands
+its own flush over directly.
 
 Deferred send ring
 ------------------
@@ -809,6 +816,9 @@ Bits       Field            Meaning
                             ``RESP_RESOURCES``, means ``RESP_RESOURCES``
 245:242    flush_cause      QP-fatal cause of an owed flush, 0 for none (engine)
 246        flush_owed       the QP owes a flush, see `Flush`_ (engine)
+247        flush_claim      the owed flush starts with the receive WQE that a SEND had
+                            claimed when the QP entered ERR (engine)
+248        flush_failed     that WQE completes with status 4 (engine)
 =========  ===============  ==========================================================
 
 Requester bank:
@@ -2077,9 +2087,12 @@ Events are written in the order the engine raises them, each with one 16 B write
 advances by one for every entry written to the queue. Software reads the entry at its consumer index
 until the owner bit shows the pass it expects, and writes the index of the next entry it will read
 to ``EQ_CI``. The order holds across queues too: two events of different queues are written in the
-order they were raised. It also holds between QP events and events without a CQ. For example, a
+order they were raised. It also holds between QP events and ``SRQ_LIMIT``. For example, a
 ``QP_FATAL`` whose send CQ's context has to be read from host memory is written before an
-``SRQ_LIMIT`` raised after it, which waits for it.
+``SRQ_LIMIT`` raised after it, which waits for it. The one exception is an event with cause 10 for
+a failed context access (``QP_FATAL`` or ``CQ_ERROR`` in queue 0), which can be written ahead of
+QP events raised before it that still wait for their send CQ's context. Failed context accesses
+keep their order among themselves.
 
 An event entry is written only after the B response of every CQE that the engine wrote before the
 event was raised. CQEs are issued in the order they are produced, so on the AXI channels this

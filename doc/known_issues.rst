@@ -201,14 +201,16 @@ Weaknesses found by review, by tests and by reading the design
      - The wait for an open atomic is at the head of the responder's placement queue, so it holds
        the placement of every QP behind it for the atomic's host read and write. The table of QPs
        with atomics open has eight entries, and a ninth QP's atomic waits before its lock.
-   * - Retry of an owed flush with a full deferred ring
-     - When the deferred ring is full of entries, some left by destroyed QPs, a job that has to owe
-       a flush releases the QP's context unchanged and runs again once the flush note register is
-       free. The QP is not locked meanwhile, but the command unit runs one job at a time and takes
-       no error request during the wait, so the wait cycle with the completion unit's error queue
-       that owed flushes remove can still return in this corner. ``owed_flush_with_full_ring``
-       covers the wait itself. A job that finds four ring writes in flight waits the same way, but
-       only for their write responses.
+   * - Second owed flush into a full deferred ring
+     - A QP that must owe its flush while the deferred ring is full (of entries of destroyed QPs,
+       second entries or entries of failed writes) or has four writes in flight owes it at once
+       and parks its append in a one-entry register, and the command unit goes on taking jobs. A
+       second QP that finds the ring blocked while the register is taken still releases its
+       context unchanged and waits in the sequencer until the flush note register is free or the
+       ring has room. During that wait no error request is taken, so the wait cycle with the
+       completion unit's error queue can return when two QPs owe flushes into a blocked ring at
+       once while a note waits. No test reaches it. ``owed_flush_with_full_ring`` covers the
+       parked append, with an error request of the completion unit taken during the wait.
    * - Owed flushes wait for scheduler room
      - An owed flush is handed over when its QP's entry pops from the deferred send ring, and pops
        wait until the scheduler has room for a QP, because the entries ahead of it may be QPs that
@@ -291,15 +293,6 @@ Weaknesses found by review, by tests and by reading the design
        but the key's slot is emptied as after any invalidation, so the next lookup reads the host
        entry, which is still valid, and the region stays usable until software deregisters it
        again.
-   * - Context failures behind a waiting CQ lock
-     - The context cache keeps a failed fill or write-back in its miss entry or tracker until the
-       completion unit takes it, and the completion unit takes it into its two-entry intake in
-       order with its other events. If that intake is full while its head waits for a CQ lock
-       that needs a miss entry or a tracker, and all four miss entries or all eight trackers hold
-       failures not yet taken, the two wait for each other. That takes four failed QP or CQ
-       fills (or eight failed write-backs) of other units arriving while the completion unit waits
-       for one CQ miss. No test reaches it, and ``host_failures`` in ``dv/unit/ctx`` holds the
-       completion unit's ready low with the cache otherwise idle.
    * - One local invalidate at a time
      - The scheduler handles one local invalidate at a time, from its cut to its completion, so a
        local invalidate of a second QP waits for the first one's invalidation, a few microseconds
@@ -445,10 +438,12 @@ Weaknesses found by review, by tests and by reading the design
        queue is empty, so the receive flush can count on them, and other QPs' CQEs then wait for the
        invalidation too. Neither case has a directed test.
    * - Placement failures in a message that is cut by ERR
-     - The flush gives the claimed receive WQE status 4 only when the error request finds the flush
-       note register free. If another QP's note holds it, the QP owes its flush, the context keeps
-       no room for the mark, and the WQE gets status 5. The mark is also taken from the context
-       when the error is handled, so if the failed SEND's last packet has already passed the
-       context stage and the next SEND has claimed a WQE before placement ends the failed message,
-       the next SEND's WQE gets status 4 while the failed one gets its own status 4 CQE. Neither
-       case has a directed test.
+     - The command unit marks the receive WQE that the QP's context shows as claimed when the
+       failure's error request is handled, and the request only says that the failed message was
+       still open. If the failed SEND's last packet has already passed the responder's context
+       stage and the next SEND has claimed a WQE before placement ends the failed message, the
+       next SEND's WQE gets status 4 in the flush (the interface asks for 5) while the failed one
+       gets its own status 4 CQE. Telling the two apart needs the responder to name the failed
+       message's WQE, or to leave ``msg_open`` clear once the message's last packet has passed its
+       context stage, in the error request. The case has no directed test, because the
+       completion unit and command unit testbenches cannot order the responder's stages.

@@ -42,6 +42,17 @@ by leaving after the duplicate's first response packet.
 The hardest units also have testbenches of their own under ``dv/unit``, each against a Python
 reference written from the rules of its unit. The bound checkers run with every simulation.
 
+Waits between units that only line up in rare timing are tested at the unit level, where the
+testbench holds one side still. The completion unit test ``context_failures_behind_lock`` answers
+the CQ lock only after four context failures have been taken, with the intake full of
+completions for that CQ. The command unit tests ``owed_flush_with_full_ring`` and
+``owed_flush_waits_for_ring_room`` block the deferred ring while a flush note waits, and check
+that the QP owes its flush at once, that an error request of the completion unit is taken during
+the wait, and that the parked append runs once a pop or a write response makes room.
+``owed_flush_keeps_failed_claim`` checks that an owed flush still starts with the receive WQE a
+SEND had claimed and gives it status 4 when the error marked its message failed. The top-level
+tests cannot hold these waits, so they run the same paths only in their ordinary timing.
+
 Top-level tests
 ---------------
 
@@ -557,6 +568,12 @@ Top-level tests
      - A failed placement write in the middle of a three-packet SEND and of a WRITE with immediate.
        Each receive CQE has status 4, the QPs go to ERR with ``QP_FATAL`` cause 10, the receive
        behind the SEND is flushed, and the host keeps no byte of the failed writes
+   * - ``defect_owed_placement_write_error``
+     - default (CI)
+     - The same failed SEND while four QPs that software has just moved to ERR, with 4,000
+       posted receives each, hold the flush note register. A ``QUERY_QP`` of the SEND's QP as soon
+       as it is in ERR shows the owed flush. The claimed receive WQE still completes with status
+       4 and the one behind it with status 5, and the four long flushes match the model
    * - ``defect_page_table_read_error``
      - default (CI)
      - Every page-table read of a SEND's source region fails. Within 200 µs the SEND gets an error
