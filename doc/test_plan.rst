@@ -570,7 +570,7 @@ Top-level tests
        behind the SEND is flushed, and the host keeps no byte of the failed writes
    * - ``defect_owed_placement_write_error``
      - default (CI)
-     - The same failed SEND while four QPs that software has just moved to ERR, with 4,000
+     - The same failed SEND while four QPs that software has just moved to ERR, with 1,500
        posted receives each, hold the flush note register. A ``QUERY_QP`` of the SEND's QP as soon
        as it is in ERR shows the owed flush. The claimed receive WQE still completes with status
        4 and the one behind it with status 5, and the four long flushes match the model

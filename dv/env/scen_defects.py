@@ -8,7 +8,7 @@ from env.scenarios import (RECOVERY_COUNTERS, SEND, SEND_IMM, SEND_INV, WRITE, W
 from env.scen_qp import DRAIN_NS, cqes_of, fail_host, forget
 from env.scen_read import FILL, _rewrite_wqe, finish as finish_reads, post_read
 from model import packet as pk
-from model.endpoint import SVC_RC, SVC_UC, rnr_ticks
+from model.endpoint import ERR as ERR_STATE, SVC_RC, SVC_UC, rnr_ticks
 from model.events import EV_CQ_ERROR, EV_QP_FATAL
 from model.pkgdefs import PKG_DEFS as P
 
@@ -564,6 +564,73 @@ async def defect_placement_write_error(env, build):
     await env.finish()
 
 
+async def defect_owed_placement_write_error(env, build):
+    """The failed middle placement write of a three-packet SEND at B, as in
+    defect_placement_write_error, while B's flush note register holds the note of one of four
+    QPs that software has just moved to ERR with 1,500 posted receives each. The SEND's QP
+    therefore owes its flush. The receive WQE that the SEND had claimed still completes with
+    status 4 and the one behind it with status 5, and the three long flushes match the model. A
+    QUERY_QP of the SEND's QP as soon as it is in ERR must show the owed flush, or the test did
+    not reach its case."""
+    await env.setup()
+    queues, _ = await _events_setup(env, "B")
+    mtu = 1024
+    fill = 1500
+    qa, qb = await env.connect(SVC_RC, 124, 125, mtu=MTU_CODES[mtu], cqn_a=68, cqn_b=69)
+    fillers = []
+    for k in range(4):
+        _, fb = await env.connect(SVC_RC, 140 + 2 * k, 141 + 2 * k, mtu=MTU_CODES[mtu],
+                                  cqn_a=70 + 2 * k, cqn_b=71 + 2 * k, rq_log=12, cq_log=12)
+        spare = env.b.reg_mr(64)
+        for _ in range(fill):
+            env.b.post_recv(fb, spare, 0, 64)
+        await env.b.ring_rq(fb)
+        fillers.append(fb)
+    buffer, offset = aligned_source(env.b, 3 * mtu)
+    env.b.post_recv(qb, buffer, offset, 3 * mtu)
+    spare = env.b.reg_mr(256)
+    env.b.post_recv(qb, spare, 0, 256)
+    failed = phys(buffer, offset + mtu, mtu)
+    env.post_message("A", qa, SEND, 3 * mtu, post_recv=False)
+    env.memory_exempt.setdefault("B", []).extend(buffer.pieces(0, buffer.length))
+    env.wire["BA"].loose_acks.add(124)
+    fail_host(env, "B", writes=failed)
+    await env.b.ring_rq(qb)
+
+    # The completion unit queues two notes, the next waits in the register and the last is owed
+    for fb in fillers:
+        await env.b.modify_qp(fb, ERR_STATE)
+    await env.ring("A", qa, rq=False)
+    owed = None
+    start = env.sim.now()
+    while owed is None and env.sim.now() - start < 30_000.0:
+        await env.b.command(P.CmdQueryQp, 125)
+        result = await env.b.dev.reg_read(P.RegCmdResult)
+        if result & 7 == ERR_STATE:
+            owed = bool(result & 8)
+    if owed is None:
+        env.problems.add("the SEND's QP did not reach ERR within 30 us")
+    elif not owed:
+        env.problems.add("the SEND's QP did not owe its flush, so the note register was free")
+    # The owed flush is handed over after the long flushes ahead of it
+    await env.b.poll_cq(qb.rcq, 2, timeout_ns=400_000.0)
+
+    got = statuses(qb.rcq, 125, recv=True)
+    if got != [(0, ST_LOC_PROT), (1, ST_FLUSH)]:
+        env.problems.add(f"SEND with a failed placement and an owed flush: receive CQEs {got}, "
+                         "expected status 4, then a flush")
+    if env.mode == "rtl":
+        host = env.sides["B"].host
+        if any(host.read(lo, hi - lo) != bytes(hi - lo) for lo, hi in failed):
+            env.problems.add("the host kept bytes of a failed placement write")
+    _events_match(env, queues["B"], [(EV_QP_FATAL, 125, CAUSE_HOST_BUS)], "failed placement write")
+    await expect_counters(env, "B", CntHostErrors=1)
+    forget(env, "A", (124,), (68,))
+    forget(env, "B", (125,), (69,))
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    await env.finish()
+
+
 async def defect_page_table_read_error(env, build):
     """Every read of the page table of a SEND's source region fails. The SEND's QP ends in an
     outcome software sees, an error CQE or a QP_FATAL event, within 200 us, and a second QP keeps
@@ -671,6 +738,7 @@ SCENARIOS_DEFECTS = {
     "defect_send_inv_links_full": (defect_send_inv_links_full, {}),
     "defect_host_errors_burst": (defect_host_errors_burst, {}),
     "defect_placement_write_error": (defect_placement_write_error, {}),
+    "defect_owed_placement_write_error": (defect_owed_placement_write_error, {}),
     "defect_page_table_read_error": (defect_page_table_read_error, {}),
     "defect_park_two_acks": (defect_park_two_acks, {}),
 }
