@@ -3,8 +3,9 @@ module cps_ctx_chk
   import cps_pkg::*;
   import cps_ctx_pkg::*;
 #(
-    parameter  int unsigned CTX_ENTRIES = 256,
-    localparam int unsigned LineW       = $clog2(CTX_ENTRIES)
+    parameter  int unsigned                     CTX_ENTRIES = 256,
+    parameter  logic        [CtxPorts-1:0][2:0] PORT_DEPTH  = '1,
+    localparam int unsigned                     LineW       = $clog2(CTX_ENTRIES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,11 +17,27 @@ module cps_ctx_chk
     input logic     [CtxPorts-1:0] rsp_valid,
 
     // Locks and references
-    input logic [LockClients-1:0]            holding,
-    input logic [LockClients-1:0][LineW-1:0] held_line,
+    input logic [LockClients-1:0]            acq_grant,
+    input logic [LockClients-1:0][LineW-1:0] acq_line,
+    input logic [LockClients-1:0]            rel_valid,
+    input logic [LockClients-1:0][LineW-1:0] rel_line,
+    input logic [CTX_ENTRIES-1:0]            line_locked,
     input logic [   CtxPorts-1:0]            ref_valid,
     input logic [   CtxPorts-1:0][LineW-1:0] ref_line,
     input logic [   CtxPorts-1:0]            dirty_set,
+    input logic [   CtxPorts-1:0][LineW-1:0] dirty_line,
+
+    // Ordered reads and posted writes
+    input logic [CtxPorts-1:0][  LineW-1:0] head_line,
+    input logic [CtxPorts-1:0][CtxRams-1:0] read_gnt,
+    input logic [CtxPorts-1:0]              read_write,
+    input logic [CtxPorts-1:0][CtxRams-1:0] post_needs,
+    input logic [CtxPorts-1:0][CtxRams-1:0] post_gnt,
+    input logic [CtxPorts-1:0]              post_late,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the ports with a release register are compared
+    input logic [CtxPorts-1:0][  LineW-1:0] post_line,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ CtxRams-1:0]              fill_needs,
 
     // Line state
     input logic [CTX_ENTRIES-1:0] line_valid,
@@ -68,22 +85,21 @@ module cps_ctx_chk
   end
 
   // ---------------------------------------------------------------------------
-  // One outstanding request per port, one response each
+  // Requests in flight per port, one answer each
   // ---------------------------------------------------------------------------
-  logic [CtxPorts-1:0] outstanding_q;
-
   for (genvar port = 0; port < CtxPorts; port++) begin : g_port
-    logic taken;
+    logic       taken;
+    logic [3:0] outstanding_q;
 
     assign taken = req_valid[port] && req_ready[port];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        outstanding_q[port] <= 1'b0;
-      end else if (taken) begin
-        outstanding_q[port] <= 1'b1;
-      end else if (rsp_valid[port]) begin
-        outstanding_q[port] <= 1'b0;
+        outstanding_q <= '0;
+      end else if (taken && !rsp_valid[port]) begin
+        outstanding_q <= outstanding_q + 1'b1;
+      end else if (rsp_valid[port] && !taken) begin
+        outstanding_q <= outstanding_q - 1'b1;
       end
     end
 
@@ -93,25 +109,56 @@ module cps_ctx_chk
     request_stable :
     assert property (req_valid[port] && !req_ready[port] |=> $stable(req[port]));
 
-    single_outstanding :
-    assert property (taken |-> !outstanding_q[port]);
+    // The port's entries, then its two answer registers
+    within_depth :
+    assert property (taken |-> outstanding_q < 4'(PORT_DEPTH[port]) + 4'd2 || rsp_valid[port]);
 
     response_has_request :
-    assert property (rsp_valid[port] |-> outstanding_q[port]);
+    assert property (rsp_valid[port] |-> outstanding_q != '0);
+
+    // Create and flush need the port to themselves
+    if (PORT_DEPTH[port] > 3'd1) begin : g_deep
+      no_create_or_flush :
+      assert property (req_valid[port] |-> !(req[port].op inside {CtxOpCreate, CtxOpFlush}));
+    end
+
+    // A read never passes a posted write of its line that waits in a release register
+    for (genvar other = 0; other < CtxPorts; other++) begin : g_other
+      if (PORT_DEPTH[other] > 3'd1) begin : g_release
+        read_after_posted_write :
+        assert property (read_gnt[port] != '0 && !read_write[port] |->
+                         post_needs[other] == '0 || post_line[other] != head_line[port]);
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Locks
   // ---------------------------------------------------------------------------
-  for (genvar first = 0; first < LockClients; first++) begin : g_lock
-    holder_keeps_reference :
-    assert property (holding[first] |-> ref_valid[first] && ref_line[first] == held_line[first]);
+  for (genvar client = 0; client < LockClients; client++) begin : g_lock
+    release_of_locked_line :
+    assert property (rel_valid[client] |-> line_locked[rel_line[client]]);
 
-    for (genvar second = first + 1; second < LockClients; second++) begin : g_pair
-      one_holder_per_line :
-      assert property (!(holding[first] && holding[second] &&
-                         held_line[first] == held_line[second]));
+    no_grant_of_allocated_line :
+    assert property (acq_grant[client] && alloc_valid |-> acq_line[client] != alloc_line);
+  end
+
+  // A posted write that lost a cycle waits only for fill beats and older posted writes
+  for (genvar port = 0; port < CtxPorts; port++) begin : g_post
+    logic [CtxRams-1:0] others_late;
+
+    always_comb begin
+      others_late = '0;
+      for (int unsigned other = 0; other < CtxPorts; other++) begin
+        if (other != port && post_late[other]) begin
+          others_late |= post_needs[other];
+        end
+      end
     end
+
+    late_post_wins :
+    assert property (post_late[port] |->
+                     (post_needs[port] & ~post_gnt[port] & ~fill_needs & ~others_late) == '0);
   end
 
   // ---------------------------------------------------------------------------
@@ -122,10 +169,10 @@ module cps_ctx_chk
     assert property (!(line_valid[line] && line_filling[line]));
   end
 
-  // The dirty mark trails the bank write by a cycle, so the line must still be referenced
+  // The dirty mark trails the bank write by a cycle, so the line must still be locked
   for (genvar port = 0; port < CtxPorts; port++) begin : g_dirty
-    dirty_mark_referenced :
-    assert property (dirty_set[port] |-> ref_valid[port]);
+    dirty_mark_locked :
+    assert property (dirty_set[port] |-> line_locked[dirty_line[port]]);
   end
 
   for (genvar set = 0; set < QpSets; set++) begin : g_set
@@ -152,12 +199,7 @@ module cps_ctx_chk
         victim_referenced = 1'b1;
       end
     end
-    victim_locked = 1'b0;
-    for (int unsigned client = 0; client < LockClients; client++) begin
-      if (holding[client] && held_line[client] == victim) begin
-        victim_locked = 1'b1;
-      end
-    end
+    victim_locked = line_locked[victim];
   end
 
   victim_not_pinned :
@@ -199,7 +241,9 @@ module cps_ctx_chk
   cover_write_back :
   cover property (wr_req_valid && wr_req_ready);
   cover_two_locks_held :
-  cover property ($countones(holding) > 1);
+  cover property ($countones(line_locked) > 1);
+  cover_late_post :
+  cover property (|post_late);
   cover_line_pinned :
   cover property (line_pinned != '0);
   cover_ports_contend :
@@ -208,7 +252,8 @@ module cps_ctx_chk
 endmodule
 
 bind cps_ctx cps_ctx_chk #(
-    .CTX_ENTRIES(CTX_ENTRIES)
+    .CTX_ENTRIES(CTX_ENTRIES),
+    .PORT_DEPTH (PORT_DEPTH)
 ) u_ctx_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -225,11 +270,23 @@ bind cps_ctx cps_ctx_chk #(
       ctx_sch_rsp_valid_o,
       ctx_dbc_rsp_valid_o
     }),
-    .holding(u_lock.holding_q),
-    .held_line(u_lock.held_line_q),
+    .acq_grant(acq_grant[LockClients-1:0]),
+    .acq_line(acq_line[LockClients-1:0]),
+    .rel_valid(rel_valid[LockClients-1:0]),
+    .rel_line(rel_line[LockClients-1:0]),
+    .line_locked(line_locked),
     .ref_valid(ref_valid),
     .ref_line(ref_line),
     .dirty_set(dirty_set),
+    .dirty_line(dirty_line),
+    .head_line(head_line),
+    .read_gnt(port_ram_gnt),
+    .read_write(port_ram_write),
+    .post_needs(post_needs),
+    .post_gnt(post_gnt),
+    .post_late(post_late),
+    .post_line(post_line),
+    .fill_needs(fill_needs),
     .line_valid(line_valid),
     .line_filling(line_filling),
     .line_pinned(u_tags.pinned_q),

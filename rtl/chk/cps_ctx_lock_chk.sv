@@ -2,6 +2,8 @@
 module cps_ctx_lock_chk #(
     parameter  int unsigned Clients      = 5,
     parameter  int unsigned Lines        = 256,
+    parameter  int unsigned WideClient   = 0,
+    parameter  int unsigned WideSlots    = 1,
     // Longest wait for a grant that the testbench tolerates; holders wait on
     // host memory, so this is far above the formal bound for short holds.
     parameter  int unsigned GrantWaitMax = 8192,
@@ -14,27 +16,26 @@ module cps_ctx_lock_chk #(
     input logic [Clients-1:0][LineW-1:0] acq_line_i,
     input logic [Clients-1:0]            acq_grant_o,
     input logic [Clients-1:0]            rel_valid_i,
+    input logic [Clients-1:0][LineW-1:0] rel_line_i,
     input logic [  Lines-1:0]            line_locked_o
 );
 
-  // Holders seen at the ports
-  logic [Clients-1:0]            holder_valid_q;
-  logic [Clients-1:0][LineW-1:0] holder_line_q;
+  // Lines held by each client, seen at the ports
+  logic [Clients-1:0][Lines-1:0] held_q;
   logic [Clients-1:0][WaitW-1:0] wait_count_q;
   logic [  Lines-1:0]            held_lines;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      holder_valid_q <= '0;
-      holder_line_q  <= '0;
-      wait_count_q   <= '0;
+      held_q       <= '0;
+      wait_count_q <= '0;
     end else begin
       for (int c = 0; c < Clients; c++) begin
+        if (rel_valid_i[c]) begin
+          held_q[c][rel_line_i[c]] <= 1'b0;
+        end
         if (acq_grant_o[c]) begin
-          holder_valid_q[c] <= 1'b1;
-          holder_line_q[c]  <= acq_line_i[c];
-        end else if (rel_valid_i[c]) begin
-          holder_valid_q[c] <= 1'b0;
+          held_q[c][acq_line_i[c]] <= 1'b1;
         end
 
         if (acq_valid_i[c] && !acq_grant_o[c]) begin
@@ -51,9 +52,7 @@ module cps_ctx_lock_chk #(
   always_comb begin
     held_lines = '0;
     for (int c = 0; c < Clients; c++) begin
-      if (holder_valid_q[c]) begin
-        held_lines[holder_line_q[c]] = 1'b1;
-      end
+      held_lines |= held_q[c];
     end
   end
 
@@ -70,30 +69,32 @@ module cps_ctx_lock_chk #(
   assert property (line_locked_o == held_lines);
 
   for (genvar c = 0; c < Clients; c++) begin : g_client
+    localparam int unsigned ClientSlots = (c == WideClient) ? WideSlots : 1;
+
     // Client rules
     request_held_until_grant :
     assume property (acq_valid_i[c] && !acq_grant_o[c] |=> acq_valid_i[c] && $stable(
         acq_line_i[c]
     ));
 
-    no_request_while_holding :
-    assume property (!(acq_valid_i[c] && holder_valid_q[c]));
-
-    release_only_when_holding :
-    assume property (rel_valid_i[c] |-> holder_valid_q[c]);
+    release_only_held_line :
+    assume property (rel_valid_i[c] |-> held_q[c][rel_line_i[c]]);
 
     // Grants
     grant_needs_request :
     assert property (acq_grant_o[c] |-> acq_valid_i[c]);
 
+    grant_needs_free_slot :
+    assert property (acq_grant_o[c] |-> $countones(held_q[c]) < ClientSlots);
+
     grant_only_free_line :
     assert property (acq_grant_o[c] |-> !line_locked_o[acq_line_i[c]]);
 
     grant_locks_line :
-    assert property (acq_grant_o[c] |=> line_locked_o[holder_line_q[c]]);
+    assert property (acq_grant_o[c] |=> line_locked_o[$past(acq_line_i[c])]);
 
     release_frees_line :
-    assert property (rel_valid_i[c] |=> !line_locked_o[$past(holder_line_q[c])]);
+    assert property (rel_valid_i[c] |=> !line_locked_o[$past(rel_line_i[c])]);
 
     grant_within_bound :
     assert property (wait_count_q[c] != WaitW'(GrantWaitMax));
@@ -103,15 +104,17 @@ module cps_ctx_lock_chk #(
       assert property (!(acq_grant_o[c] && acq_grant_o[d] && acq_line_i[c] == acq_line_i[d]));
 
       one_holder_per_line :
-      assert property (!(holder_valid_q[c] && holder_valid_q[d] && holder_line_q[c] == holder_line_q[d]));
+      assert property ((held_q[c] & held_q[d]) == '0);
     end
   end
 
 endmodule
 
 bind cps_ctx_lock cps_ctx_lock_chk #(
-    .Clients(Clients),
-    .Lines  (Lines)
+    .Clients   (Clients),
+    .Lines     (Lines),
+    .WideClient(WideClient),
+    .WideSlots (WideSlots)
 ) u_ctx_lock_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -119,5 +122,6 @@ bind cps_ctx_lock cps_ctx_lock_chk #(
     .acq_line_i   (acq_line_i),
     .acq_grant_o  (acq_grant_o),
     .rel_valid_i  (rel_valid_i),
+    .rel_line_i   (rel_line_i),
     .line_locked_o(line_locked_o)
 );

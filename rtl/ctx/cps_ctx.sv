@@ -1,6 +1,7 @@
 // Context cache: QP, CQ and SRQ contexts and address handles, write-back.
-// Eight ports (seven that lock, plus the receive parser's peek) each walk one
-// request through the shared lookup, the line lock and the bank RAMs. Misses go
+// Eight ports (seven that lock, plus the receive parser's peek) pass their
+// requests through the shared lookup, the line lock and the bank RAMs, and
+// answer them in request order. Misses go
 // to four fill entries that run beside the hits, so a slow host read holds up
 // only the ports waiting on that line. QP lines keep their three banks in
 // separate RAMs, so clients touching different banks of the cache proceed in
@@ -10,7 +11,11 @@ module cps_ctx
   import cps_ctx_pkg::*;
 #(
     parameter int unsigned CTX_ENTRIES = 256,
-    parameter int unsigned MAX_QPS     = 65536
+    parameter int unsigned MAX_QPS = 65536,
+    // Requests in flight per port, in port order from the command unit's (bit 0) up
+    parameter logic [CtxPorts-1:0][2:0] PORT_DEPTH = {
+      3'd1, 3'd1, 3'd1, 3'd1, 3'd1, 3'd5, 3'd1, 3'd1
+    }
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,6 +44,7 @@ module cps_ctx
     input  ctx_req_t rsp_ctx_req_i,
     output logic     ctx_rsp_rsp_valid_o,
     output ctx_rsp_t ctx_rsp_rsp_o,
+    input  logic     rsp_ctx_rsp_room_i,
 
     // Requester completion
     input  logic     rqc_ctx_req_valid_i,
@@ -111,57 +117,68 @@ module cps_ctx
   // Address-handle invalidation rides on a flush with the unused kind code
   localparam logic [1:0] FlushKindAh = 2'd3;
 
-  logic                                           ah_flush;
-  logic                                           ah_flush_ready_q;
-  logic                                           ah_flush_rsp_q;
+  logic                                            ah_flush;
+  logic                                            ah_flush_ready_q;
+  logic                                            ah_flush_rsp_q;
 
   // ---------------------------------------------------------------------------
   // Port bundles
   // ---------------------------------------------------------------------------
-  logic            [   CtxPorts-1:0]              port_req_valid;
-  logic            [   CtxPorts-1:0]              port_req_ready;
-  ctx_req_t        [   CtxPorts-1:0]              port_req;
-  logic            [   CtxPorts-1:0]              port_rsp_valid;
-  ctx_rsp_status_e [   CtxPorts-1:0]              port_rsp_status;
-  logic            [   CtxPorts-1:0][  LineW-1:0] port_rsp_line;
-  ctx_rsp_t        [   CtxPorts-1:0]              port_rsp;
+  logic            [   CtxPorts-1:0]               port_req_valid;
+  logic            [   CtxPorts-1:0]               port_req_ready;
+  ctx_req_t        [   CtxPorts-1:0]               port_req;
+  logic            [   CtxPorts-1:0]               port_rsp_valid;
+  ctx_rsp_status_e [   CtxPorts-1:0]               port_rsp_status;
+  logic            [   CtxPorts-1:0][   LineW-1:0] port_rsp_line;
+  ctx_rsp_t        [   CtxPorts-1:0]               port_rsp;
 
-  logic            [   CtxPorts-1:0]              lkp_valid;
-  ctx_op_e         [   CtxPorts-1:0]              lkp_op;
-  ctx_kind_e       [   CtxPorts-1:0]              lkp_kind;
-  logic            [   CtxPorts-1:0][   QpnW-1:0] lkp_num;
-  logic            [   CtxPorts-1:0]              lkp_take;
-  logic            [   CtxPorts-1:0]              res_valid;
-  ctx_lookup_res_t                                res;
+  logic            [   CtxPorts-1:0]               lkp_valid;
+  ctx_op_e         [   CtxPorts-1:0]               lkp_op;
+  ctx_kind_e       [   CtxPorts-1:0]               lkp_kind;
+  logic            [   CtxPorts-1:0][    QpnW-1:0] lkp_num;
+  logic            [   CtxPorts-1:0]               lkp_take;
+  logic            [   CtxPorts-1:0]               res_valid;
+  ctx_lookup_res_t                                 res;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the peek port never locks, so its lock signals go nowhere
-  logic            [   CtxPorts-1:0]              acq_valid;
-  logic            [   CtxPorts-1:0]              acq_grant;
-  logic            [   CtxPorts-1:0]              rel_valid;
+  logic            [   CtxPorts-1:0]               acq_valid;
+  logic            [   CtxPorts-1:0]               acq_grant;
+  logic            [   CtxPorts-1:0]               rel_valid;
+  logic            [   CtxPorts-1:0][   LineW-1:0] acq_line;
+  logic            [   CtxPorts-1:0][   LineW-1:0] rel_line;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [   CtxPorts-1:0]              ref_valid;
-  logic            [   CtxPorts-1:0][  LineW-1:0] ref_line;
-  logic            [   CtxPorts-1:0]              dirty_set;
-  logic            [   CtxPorts-1:0]              drop;
-  logic            [   CtxPorts-1:0]              wb_req;
-  logic            [   CtxPorts-1:0]              port_ram_write;
-  logic            [   CtxPorts-1:0][CtxRams-1:0] port_ram_needs;
+  logic            [   CtxPorts-1:0]               ref_valid;
+  logic            [   CtxPorts-1:0][   LineW-1:0] ref_line;
+  logic            [   CtxPorts-1:0][   LineW-1:0] head_line;
+  logic            [   CtxPorts-1:0]               dirty_set;
+  logic            [   CtxPorts-1:0][   LineW-1:0] dirty_line;
+  logic            [   CtxPorts-1:0]               drop;
+  logic            [   CtxPorts-1:0]               wb_req;
+  logic            [   CtxPorts-1:0]               port_ram_write;
+  logic            [   CtxPorts-1:0][ CtxRams-1:0] port_ram_needs;
+  logic            [   CtxPorts-1:0]               read_block;
+  logic            [   CtxPorts-1:0][ CtxRams-1:0] post_needs;
+  logic            [   CtxPorts-1:0]               post_late;
+  logic            [   CtxPorts-1:0][   LineW-1:0] post_line;
+  logic            [   CtxPorts-1:0][CtxLineW-1:0] post_wdata;
+  logic            [   CtxPorts-1:0][ CtxRams-1:0] post_gnt;
+  logic            [   CtxPorts-1:0]               port_room;
 
-  logic            [CTX_ENTRIES-1:0]              line_valid;
-  logic            [CTX_ENTRIES-1:0]              line_filling;
-  logic            [CTX_ENTRIES-1:0]              line_dirty;
-  logic            [CTX_ENTRIES-1:0]              line_locked;
+  logic            [CTX_ENTRIES-1:0]               line_valid;
+  logic            [CTX_ENTRIES-1:0]               line_filling;
+  logic            [CTX_ENTRIES-1:0]               line_dirty;
+  logic            [CTX_ENTRIES-1:0]               line_locked;
 
-  logic                                           alloc_valid;
-  ctx_alloc_t                                     alloc;
-  logic            [  MshrCount-1:0]              mshr_free;
-  logic                                           fill_done;
-  logic            [      LineW-1:0]              fill_done_line;
-  logic                                           fill_done_dirty;
-  logic                                           flush_done;
-  logic                                           wb_idle;
-  logic                                           flush_pending;
-  logic                                           wb_query_pending;
+  logic                                            alloc_valid;
+  ctx_alloc_t                                      alloc;
+  logic            [  MshrCount-1:0]               mshr_free;
+  logic                                            fill_done;
+  logic            [      LineW-1:0]               fill_done_line;
+  logic                                            fill_done_dirty;
+  logic                                            flush_done;
+  logic                                            wb_idle;
+  logic                                            flush_pending;
+  logic                                            wb_query_pending;
 
   assign port_req_valid = {
     rxp_ctx_req_valid_i,
@@ -209,6 +226,25 @@ module cps_ctx
   logic [CtxPorts-1:0] port_wb_gnt;
   logic [CtxPorts-1:0][CtxRams-1:0] port_ram_gnt;
 
+  // Only the responder's QP client can run out of room for answers
+  always_comb begin
+    port_room = '1;
+    port_room[PortRsp] = rsp_ctx_rsp_room_i;
+  end
+
+  // A read waits while a posted write of its line sits in a release register
+  always_comb begin
+    read_block = '0;
+    for (int unsigned port = 0; port < CtxPorts; port++) begin
+      for (int unsigned other = 0; other < CtxPorts; other++) begin
+        if (PORT_DEPTH[other] > 3'd1 && post_needs[other] != '0 &&
+            post_line[other] == head_line[port]) begin
+          read_block[port] = 1'b1;
+        end
+      end
+    end
+  end
+
   for (genvar port = 0; port < CtxPorts; port++) begin : g_port
     logic port_valid;
     logic port_ready;
@@ -223,67 +259,86 @@ module cps_ctx
     end
 
     cps_ctx_port #(
-        .LineW(LineW)
+        .LineW  (LineW),
+        .Depth  (int'(PORT_DEPTH[port])),
+        .Partial(port == PeekPort)
     ) u_port (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .req_valid_i   (port_valid),
-        .req_ready_o   (port_ready),
-        .req_op_i      (port_req[port].op),
-        .req_kind_i    (port_req[port].kind),
-        .req_num_i     (port_req[port].num),
-        .req_banks_i   (port_req[port].wr_banks),
-        .rsp_valid_o   (port_rsp_valid[port]),
-        .rsp_status_o  (port_rsp_status[port]),
-        .rsp_line_o    (port_rsp_line[port]),
-        .lkp_valid_o   (lkp_valid[port]),
-        .lkp_op_o      (lkp_op[port]),
-        .lkp_kind_o    (lkp_kind[port]),
-        .lkp_num_o     (lkp_num[port]),
-        .lkp_take_i    (lkp_take[port]),
-        .res_valid_i   (res_valid[port]),
-        .res_i         (res),
-        .acq_valid_o   (acq_valid[port]),
-        .acq_grant_i   (acq_grant[port]),
-        .rel_valid_o   (rel_valid[port]),
-        .ref_valid_o   (ref_valid[port]),
-        .ref_line_o    (ref_line[port]),
-        .line_valid_i  (line_valid[ref_line[port]]),
-        .line_filling_i(line_filling[ref_line[port]]),
-        .line_dirty_i  (line_dirty[ref_line[port]]),
-        .ram_needs_o   (port_ram_needs[port]),
-        .ram_write_o   (port_ram_write[port]),
-        .ram_gnt_i     (port_ram_gnt[port]),
-        .dirty_set_o   (dirty_set[port]),
-        .drop_o        (drop[port]),
-        .wb_req_o      (wb_req[port]),
-        .wb_gnt_i      (port_wb_gnt[port]),
-        .flush_done_i  (flush_done && port == PortDbc),
-        .drain_done_i  (!flush_pending)
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .req_valid_i        (port_valid),
+        .req_ready_o        (port_ready),
+        .req_op_i           (port_req[port].op),
+        .req_kind_i         (port_req[port].kind),
+        .req_num_i          (port_req[port].num),
+        .req_line_i         (LineW'(port_req[port].line)),
+        .req_banks_i        (port_req[port].wr_banks),
+        .req_wdata_i        (port_req[port].wdata),
+        .rsp_room_i         (port_room[port]),
+        .rsp_valid_o        (port_rsp_valid[port]),
+        .rsp_status_o       (port_rsp_status[port]),
+        .rsp_line_o         (port_rsp_line[port]),
+        .lkp_valid_o        (lkp_valid[port]),
+        .lkp_op_o           (lkp_op[port]),
+        .lkp_kind_o         (lkp_kind[port]),
+        .lkp_num_o          (lkp_num[port]),
+        .lkp_take_i         (lkp_take[port]),
+        .res_valid_i        (res_valid[port]),
+        .res_i              (res),
+        .alloc_valid_i      (alloc_valid),
+        .alloc_line_i       (alloc.line[LineW-1:0]),
+        .drop_valid_i       (drop[PortDbc] && port != PortDbc),
+        .drop_line_i        (head_line[PortDbc]),
+        .acq_valid_o        (acq_valid[port]),
+        .acq_line_o         (acq_line[port]),
+        .acq_grant_i        (acq_grant[port]),
+        .rel_valid_o        (rel_valid[port]),
+        .rel_line_o         (rel_line[port]),
+        .ref_valid_o        (ref_valid[port]),
+        .ref_line_o         (ref_line[port]),
+        .ref_line_valid_i   (line_valid[ref_line[port]]),
+        .head_line_o        (head_line[port]),
+        .head_line_valid_i  (line_valid[head_line[port]]),
+        .head_line_filling_i(line_filling[head_line[port]]),
+        .head_line_dirty_i  (line_dirty[head_line[port]]),
+        .ram_needs_o        (port_ram_needs[port]),
+        .ram_write_o        (port_ram_write[port]),
+        .read_block_i       (read_block[port]),
+        .ram_gnt_i          (port_ram_gnt[port]),
+        .post_needs_o       (post_needs[port]),
+        .post_late_o        (post_late[port]),
+        .post_line_o        (post_line[port]),
+        .post_wdata_o       (post_wdata[port]),
+        .post_gnt_i         (post_gnt[port]),
+        .dirty_set_o        (dirty_set[port]),
+        .dirty_line_o       (dirty_line[port]),
+        .drop_o             (drop[port]),
+        .wb_req_o           (wb_req[port]),
+        .wb_gnt_i           (port_wb_gnt[port]),
+        .flush_done_i       (flush_done && port == PortDbc),
+        .drain_done_i       (!flush_pending)
     );
   end
 
   // ---------------------------------------------------------------------------
   // Line locks
   // ---------------------------------------------------------------------------
-  logic [LockClients-1:0][LineW-1:0] acq_line;
-
-  for (genvar client = 0; client < LockClients; client++) begin : g_acq_line
-    assign acq_line[client] = ref_line[client];
-  end
-
   assign acq_grant[PeekPort] = 1'b0;
 
+  // The responder's QP client holds the line being written back, the line being decided and the
+  // next packet's line
   cps_ctx_lock #(
-      .Clients(LockClients),
-      .Lines  (CTX_ENTRIES)
+      .Clients   (LockClients),
+      .Lines     (CTX_ENTRIES),
+      .WideClient(PortRsp),
+      .WideSlots (3)
   ) u_lock (
       .clk          (clk),
       .rst_n        (rst_n),
       .acq_valid_i  (acq_valid[LockClients-1:0]),
-      .acq_line_i   (acq_line),
+      .acq_line_i   (acq_line[LockClients-1:0]),
       .acq_grant_o  (acq_grant[LockClients-1:0]),
       .rel_valid_i  (rel_valid[LockClients-1:0]),
+      .rel_line_i   (rel_line[LockClients-1:0]),
       .line_locked_o(line_locked)
   );
 
@@ -311,7 +366,9 @@ module cps_ctx
       .alloc_valid_o    (alloc_valid),
       .alloc_o          (alloc),
       .dirty_set_i      (dirty_set),
+      .dirty_line_i     (dirty_line),
       .drop_i           (drop[PortDbc]),
+      .drop_line_i      (head_line[PortDbc]),
       .fill_done_i      (fill_done),
       .fill_done_line_i (fill_done_line),
       .fill_done_dirty_i(fill_done_dirty),
@@ -413,7 +470,7 @@ module cps_ctx
 
   // Victims, then the flush of the command port's line
   assign wb_alloc_req = {wb_req[PortDbc], victim_req};
-  assign wb_alloc_line = {ref_line[PortDbc], victim_line};
+  assign wb_alloc_line = {head_line[PortDbc], victim_line};
   assign wb_alloc_kind = {lkp_kind[PortDbc], victim_kind};
   assign wb_alloc_num = {lkp_num[PortDbc], victim_num};
 
@@ -521,8 +578,20 @@ module cps_ctx
       claim_needs[ClaimPort+port]   = port_ram_needs[port];
       claim_write[ClaimPort+port]   = port_ram_write[port];
       claim_partial[ClaimPort+port] = port_ram_write[port] || port == PeekPort;
-      claim_line[ClaimPort+port]    = ref_line[port];
+      claim_line[ClaimPort+port]    = head_line[port];
       claim_wdata[ClaimPort+port]   = by_ram(port_req[port].wdata);
+
+      claim_needs[ClaimPostLate+port]   = post_late[port] ? post_needs[port] : '0;
+      claim_write[ClaimPostLate+port]   = 1'b1;
+      claim_partial[ClaimPostLate+port] = 1'b1;
+      claim_line[ClaimPostLate+port]    = post_line[port];
+      claim_wdata[ClaimPostLate+port]   = by_ram(post_wdata[port]);
+
+      claim_needs[ClaimPostNew+port]   = post_late[port] ? '0 : post_needs[port];
+      claim_write[ClaimPostNew+port]   = 1'b1;
+      claim_partial[ClaimPostNew+port] = 1'b1;
+      claim_line[ClaimPostNew+port]    = post_line[port];
+      claim_wdata[ClaimPostNew+port]   = by_ram(post_wdata[port]);
     end
   end
 
@@ -550,6 +619,7 @@ module cps_ctx
 
   for (genvar port = 0; port < CtxPorts; port++) begin : g_port_claim
     assign port_ram_gnt[port] = claim_gnt[ClaimPort+port];
+    assign post_gnt[port] = claim_gnt[ClaimPostLate+port] | claim_gnt[ClaimPostNew+port];
   end
 
   // ---------------------------------------------------------------------------

@@ -1,6 +1,7 @@
 // Bank RAMs of the context cache and their per-cycle arbitration.
-// Each RAM serves one claimant a cycle. Fill beats always win, then the
-// write-back entries and the install, then the ports round robin. A claimant
+// Each RAM serves one claimant a cycle. Fill beats always win, then posted
+// writes that lost a cycle, the write-back entries and the install, then the
+// ports round robin, and new posted writes last. A claimant
 // marked partial takes whatever of its RAMs are free; the others take all of
 // their RAMs in one cycle or none, because their read data shares one capture
 // register per RAM.
@@ -92,6 +93,13 @@ module cps_ctx_bank
           gnt[ClaimPort+port] = turn_gnt[turn];
         end
       end
+    end
+    for (int unsigned claimant = ClaimPostNew; claimant < Claimants; claimant++) begin
+      free_needed = needs_i[claimant] & ~claimed;
+      if (partial_i[claimant] || free_needed == needs_i[claimant]) begin
+        gnt[claimant] = free_needed;
+      end
+      claimed |= gnt[claimant];
     end
   end
 

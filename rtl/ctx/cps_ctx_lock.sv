@@ -1,13 +1,15 @@
 // Per-line lock table for the context cache.
-// Each client holds at most one line, recorded in its own holder register, and
-// a line counts as locked while some holder register names it. Clients that
-// ask for the same free line are ordered least recently granted first, so a
-// waiting client is overtaken at most once by every other client and any
-// request is granted within Clients holds of its line.
+// Every client has one holder slot, and client WideClient has WideSlots of them. A line counts as
+// locked while some slot names it. A client asks for one line at a time and waits while it has no
+// free slot, and a release names its line. Clients that ask for the same free line are ordered
+// least recently granted first, so a waiting client is overtaken at most once by every other one.
 module cps_ctx_lock #(
-    parameter  int unsigned Clients = 5,
-    parameter  int unsigned Lines   = 256,
-    localparam int unsigned LineW   = $clog2(Lines)
+    parameter  int unsigned Clients    = 5,
+    parameter  int unsigned Lines      = 256,
+    parameter  int unsigned WideClient = 0,
+    parameter  int unsigned WideSlots  = 1,
+    localparam int unsigned LineW      = $clog2(Lines),
+    localparam int unsigned Slots      = Clients + WideSlots - 1
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -15,11 +17,16 @@ module cps_ctx_lock #(
     input  logic [Clients-1:0][LineW-1:0] acq_line_i,
     output logic [Clients-1:0]            acq_grant_o,
     input  logic [Clients-1:0]            rel_valid_i,
+    input  logic [Clients-1:0][LineW-1:0] rel_line_i,
     output logic [  Lines-1:0]            line_locked_o
 );
 
-  logic [Clients-1:0]            holding_q;
-  logic [Clients-1:0][LineW-1:0] held_line_q;
+  function automatic int unsigned slot_owner(int unsigned slot);
+    return (slot < Clients) ? slot : WideClient;
+  endfunction
+
+  logic [Slots-1:0]            holding_q;
+  logic [Slots-1:0][LineW-1:0] held_line_q;
 
   // One order bit per client pair i < j, set while client i goes first
   localparam int unsigned Pairs = Clients * (Clients - 1) / 2;
@@ -33,7 +40,8 @@ module cps_ctx_lock #(
   logic [ PairsW-1:0]              prio_d;
   logic [Clients-1:0][Clients-1:0] beats;
 
-  logic [Clients-1:0]              acq_active;
+  logic [Clients-1:0]              slot_free;
+  logic [  Slots-1:0]              slot_take;
   logic [Clients-1:0]              line_busy;
   logic [Clients-1:0]              eligible;
   logic [Clients-1:0]              grant;
@@ -52,20 +60,31 @@ module cps_ctx_lock #(
     end
   end
 
+  // Free slots, the first free one taken on a grant
+  always_comb begin
+    slot_free = '0;
+    slot_take = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (!holding_q[s] && !slot_free[slot_owner(s)]) begin
+        slot_free[slot_owner(s)] = 1'b1;
+        slot_take[s]             = 1'b1;
+      end
+    end
+  end
+
   // Lock state of each requested line
   always_comb begin
     line_busy = '0;
-    for (int c = 0; c < Clients; c++) begin
-      for (int h = 0; h < Clients; h++) begin
-        if (holding_q[h] && held_line_q[h] == acq_line_i[c]) begin
+    for (int unsigned c = 0; c < Clients; c++) begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (holding_q[s] && held_line_q[s] == acq_line_i[c]) begin
           line_busy[c] = 1'b1;
         end
       end
     end
   end
 
-  assign acq_active = acq_valid_i & ~holding_q;
-  assign eligible   = acq_active & ~line_busy;
+  assign eligible = acq_valid_i & slot_free & ~line_busy;
 
   // One winner per line
   always_comb begin
@@ -103,23 +122,31 @@ module cps_ctx_lock #(
     end
   end
 
-  // Holder registers
-  for (genvar c = 0; c < Clients; c++) begin : g_holder
+  // Holder slots
+  for (genvar s = 0; s < Slots; s++) begin : g_slot
+    localparam int unsigned Owner = (s < Clients) ? s : WideClient;
+
+    logic slot_grant;
+    logic slot_release;
+
+    assign slot_grant = grant[Owner] && slot_take[s];
+    assign slot_release = rel_valid_i[Owner] && holding_q[s] && held_line_q[s] == rel_line_i[Owner];
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        holding_q[c] <= 1'b0;
-      end else if (grant[c]) begin
-        holding_q[c] <= 1'b1;
-      end else if (rel_valid_i[c]) begin
-        holding_q[c] <= 1'b0;
+        holding_q[s] <= 1'b0;
+      end else if (slot_grant) begin
+        holding_q[s] <= 1'b1;
+      end else if (slot_release) begin
+        holding_q[s] <= 1'b0;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        held_line_q[c] <= '0;
-      end else if (grant[c]) begin
-        held_line_q[c] <= acq_line_i[c];
+        held_line_q[s] <= '0;
+      end else if (slot_grant) begin
+        held_line_q[s] <= acq_line_i[Owner];
       end
     end
   end
@@ -127,9 +154,9 @@ module cps_ctx_lock #(
   // Locked lines
   always_comb begin
     line_locked_o = '0;
-    for (int h = 0; h < Clients; h++) begin
-      if (holding_q[h]) begin
-        line_locked_o[held_line_q[h]] = 1'b1;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (holding_q[s]) begin
+        line_locked_o[held_line_q[s]] = 1'b1;
       end
     end
   end

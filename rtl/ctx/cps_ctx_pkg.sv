@@ -8,6 +8,7 @@ package cps_ctx_pkg;
   localparam int unsigned CtxPortIdxW = $clog2(CtxPorts);
   localparam int unsigned LockClients = 7;
   localparam int unsigned PortDbc = 0;
+  localparam int unsigned PortRsp = 2;
   localparam int unsigned PeekPort = 7;
 
   // RAMs: the three QP banks, then the CQ and SRQ part
@@ -25,12 +26,15 @@ package cps_ctx_pkg;
   localparam int unsigned WbEntries = 2;
   localparam int unsigned WbIdxW = $clog2(WbEntries);
 
-  // Bank claimants: the fill beat, the write-back entries, the install, then the ports
+  // Bank claimants in priority order: the fill beat, posted writes that lost a cycle, the
+  // write-back entries, the install, the ports' ordered accesses round robin, new posted writes
   localparam int unsigned ClaimFill = 0;
-  localparam int unsigned ClaimWb = 1;
+  localparam int unsigned ClaimPostLate = 1;
+  localparam int unsigned ClaimWb = ClaimPostLate + CtxPorts;
   localparam int unsigned ClaimInstall = ClaimWb + WbEntries;
   localparam int unsigned ClaimPort = ClaimInstall + 1;
-  localparam int unsigned Claimants = ClaimPort + CtxPorts;
+  localparam int unsigned ClaimPostNew = ClaimPort + CtxPorts;
+  localparam int unsigned Claimants = ClaimPostNew + CtxPorts;
 
   // DMA cookies
   localparam int unsigned CookieAhBit = 5;

@@ -40,11 +40,13 @@ module cps_ctx_tags
     output ctx_alloc_t                 alloc_o,
 
     // Line state changes
-    input logic [CtxPorts-1:0] dirty_set_i,
-    input logic                drop_i,
-    input logic                fill_done_i,
-    input logic [   LineW-1:0] fill_done_line_i,
-    input logic                fill_done_dirty_i,
+    input logic [CtxPorts-1:0]            dirty_set_i,
+    input logic [CtxPorts-1:0][LineW-1:0] dirty_line_i,
+    input logic                           drop_i,
+    input logic [   LineW-1:0]            drop_line_i,
+    input logic                           fill_done_i,
+    input logic [   LineW-1:0]            fill_done_line_i,
+    input logic                           fill_done_dirty_i,
 
     output logic [Entries-1:0] line_valid_o,
     output logic [Entries-1:0] line_filling_o,
@@ -390,13 +392,13 @@ module cps_ctx_tags
 
     assign alloc_here = alloc_valid_o && victim_line == LineW'(line);
     assign fill_here  = fill_done_i && fill_done_line_i == LineW'(line);
-    assign drop_here  = drop_i && ref_line_i[PortDbc] == LineW'(line);
+    assign drop_here  = drop_i && drop_line_i == LineW'(line);
     assign pin_here   = pin_update && hit_line == LineW'(line);
 
     always_comb begin
       dirty_here = 1'b0;
       for (int unsigned port = 0; port < CtxPorts; port++) begin
-        if (dirty_set_i[port] && ref_line_i[port] == LineW'(line)) begin
+        if (dirty_set_i[port] && dirty_line_i[port] == LineW'(line)) begin
           dirty_here = 1'b1;
         end
       end

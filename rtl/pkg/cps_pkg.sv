@@ -798,15 +798,16 @@ package cps_pkg;
     CtxKindAh  = 2'd3
   } ctx_kind_e;
 
-  typedef enum logic [2:0] {
-    CtxOpLock        = 3'd0,
-    CtxOpWriteUnlock = 3'd1,
-    CtxOpUnlock      = 3'd2,
-    CtxOpPeek        = 3'd3,
-    CtxOpPin         = 3'd4,
-    CtxOpUnpin       = 3'd5,
-    CtxOpCreate      = 3'd6,
-    CtxOpFlush       = 3'd7
+  typedef enum logic [3:0] {
+    CtxOpLock        = 4'd0,
+    CtxOpWriteUnlock = 4'd1,
+    CtxOpUnlock      = 4'd2,
+    CtxOpPeek        = 4'd3,
+    CtxOpPin         = 4'd4,
+    CtxOpUnpin       = 4'd5,
+    CtxOpCreate      = 4'd6,
+    CtxOpFlush       = 4'd7,
+    CtxOpWrite       = 4'd8
   } ctx_op_e;
 
   localparam int unsigned CtxLineIdW = 10;
@@ -823,7 +824,8 @@ package cps_pkg;
   typedef enum logic [1:0] {
     CtxRspOk     = 2'd0,
     CtxRspNoPin  = 2'd1,
-    CtxRspBadNum = 2'd2
+    CtxRspBadNum = 2'd2,
+    CtxRspMiss   = 2'd3
   } ctx_rsp_status_e;
 
   typedef struct packed {

@@ -639,6 +639,7 @@ module cps_engine
       .rsp_ctx_req_i(rsp_ctx_req),
       .ctx_rsp_rsp_valid_o(ctx_rsp_rsp_valid),
       .ctx_rsp_rsp_o(ctx_rsp_rsp),
+      .rsp_ctx_rsp_room_i(1'b1),
       .rqc_ctx_req_valid_i(rqc_ctx_req_valid),
       .rqc_ctx_req_ready_o(rqc_ctx_req_ready),
       .rqc_ctx_req_i(rqc_ctx_req),

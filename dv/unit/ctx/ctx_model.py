@@ -3,7 +3,7 @@
 import random
 
 # Packed struct layouts, first field most significant
-CTX_REQ = [("op", 3), ("kind", 2), ("num", 16), ("line", 10), ("wr_banks", 3), ("wdata", 768)]
+CTX_REQ = [("op", 4), ("kind", 2), ("num", 16), ("line", 10), ("wr_banks", 3), ("wdata", 768)]
 CTX_RSP = [("status", 2), ("line", 10), ("rdata", 768)]
 DMA_RD_REQ = [("addr", 64), ("len", 13), ("cookie", 12), ("land_odd", 1)]
 DMA_RD_RSP = [("client", 4), ("cookie", 12), ("beat", 6), ("last", 1), ("ticket_valid", 1),

@@ -37,9 +37,10 @@ SRQC_BASE = 0x3000_0000
 AH_BASE = 0x4000_0000
 QP_LIMIT = 4000
 
-OP_LOCK, OP_WRITE_UNLOCK, OP_UNLOCK, OP_PEEK, OP_PIN, OP_UNPIN, OP_CREATE, OP_FLUSH = range(8)
+OP_LOCK, OP_WRITE_UNLOCK, OP_UNLOCK, OP_PEEK, OP_PIN, OP_UNPIN, OP_CREATE, OP_FLUSH, OP_WRITE = \
+    range(9)
 KIND_QP, KIND_CQ, KIND_SRQ, KIND_AH = range(4)
-ST_OK, ST_NOPIN, ST_BADNUM = range(3)
+ST_OK, ST_NOPIN, ST_BADNUM, ST_MISS = range(4)
 
 PORTS = ["dbc", "sch", "rsp", "rqc", "cqe", "rxp"]
 BANK_MASK = (1 << 256) - 1
@@ -133,7 +134,7 @@ class Bench:
         self.pinned = set()
         self.set_count = CTX_ENTRIES // 4
         self.errors = []
-        self.stats = {"lock": 0, "peek": 0, "pin": 0, "nopin": 0, "create": 0, "flush": 0,
+        self.stats = {"lock": 0, "peek": 0, "peek_miss": 0, "pin": 0, "nopin": 0, "create": 0, "flush": 0,
                       "badnum": 0, "ah": 0, "ah_flush": 0}
         self.random_phase = True
         self.touched = set()
@@ -152,6 +153,7 @@ class Bench:
         self.failing = set()  # contexts whose fill the host fails
         self.err_ready = 1
         self.err_notes = []  # (kind, num) taken by the completion unit
+        self.drivers = []  # streams of the directed tests
 
     # -------------------------------------------------------------------------
     def fail(self, msg):
@@ -310,6 +312,10 @@ class Bench:
             self.touched.add(ctx)
         elif op == OP_PEEK:
             self.stats["peek"] += 1
+            # The responder's port answers a peek that finds no valid line at once
+            if port.name == "rsp" and rsp["status"] == ST_MISS:
+                self.stats["peek_miss"] += 1
+                return
             if rsp["status"] != ST_OK:
                 self.fail(f"peek {ctx} status {rsp['status']}")
                 return
@@ -452,6 +458,8 @@ class Bench:
         await FallingEdge(self.dut.clk)
         self.now += 1
         self.drive_ports()
+        for driver in self.drivers:
+            driver.drive()
         self.drive_ah()
         self.dma.drive(self.dut, self.now)
         self.dut.ctx_cqe_err_ready_i.value = self.err_ready
@@ -460,6 +468,8 @@ class Bench:
             note = int(self.dut.ctx_cqe_err_o.value)
             self.err_notes.append((note >> 16, note & 0xffff))
         self.sample_ports()
+        for driver in self.drivers:
+            driver.sample()
         self.sample_ah()
         self.dma.sample(self.dut, self.now)
         if self.dma.errors:
@@ -499,6 +509,7 @@ async def reset(dut):
     dut.dma_ctx_wr_done_cookie_i.value = 0
     dut.dma_ctx_wr_done_error_i.value = 0
     dut.ctx_cqe_err_ready_i.value = 1
+    dut.rsp_ctx_rsp_room_i.value = 1
     dut.dbc_cfg_i.value = pack(CFG, dict(qp_limit=QP_LIMIT, qpc_base=QPC_BASE, cqc_base=CQC_BASE,
                                          srqc_base=SRQC_BASE, ah_base=AH_BASE, enable=1))
     for _ in range(5):
@@ -678,6 +689,423 @@ async def host_failures(dut):
         f"write-back failures {sorted(bench.err_notes)}, want {sorted(dirty)}"
 
 
+# -----------------------------------------------------------------------------
+# Directed tests of the pipelined port
+# -----------------------------------------------------------------------------
+class Stream:
+    """One client port fed from a queue: requests back to back, answers matched in request order
+    and checked against the reference."""
+
+    def __init__(self, bench, name):
+        self.bench = bench
+        self.dut = bench.dut
+        self.name = name
+        self.queue = []
+        self.inflight = []
+        self.answers = []
+        self.room = 1
+        bench.drivers.append(self)
+
+    def offer(self, **fields):
+        req = dict(op=OP_LOCK, kind=KIND_QP, num=0, line=0, wr_banks=0, wdata=0)
+        req.update(fields)
+        self.queue.append(req)
+        return req
+
+    def unlock(self, answer, data=None, banks=7, op=None):
+        req = answer["req"]
+        if data is None:
+            return self.offer(op=op or OP_UNLOCK, kind=req["kind"], num=req["num"],
+                              line=answer["rsp"]["line"])
+        return self.offer(op=op or OP_WRITE_UNLOCK, kind=req["kind"], num=req["num"],
+                          line=answer["rsp"]["line"], wr_banks=banks, wdata=data)
+
+    def drive(self):
+        valid = getattr(self.dut, f"{self.name}_ctx_req_valid_i")
+        if self.queue:
+            valid.value = 1
+            getattr(self.dut, f"{self.name}_ctx_req_i").value = pack(CTX_REQ, {
+                k: v for k, v in self.queue[0].items() if k != "status"})
+        else:
+            valid.value = 0
+        if self.name == "rsp":
+            self.dut.rsp_ctx_rsp_room_i.value = self.room
+
+    def sample(self):
+        bench = self.bench
+        if int(getattr(self.dut, f"ctx_{self.name}_rsp_valid_o").value):
+            rsp = unpack(CTX_RSP, int(getattr(self.dut, f"ctx_{self.name}_rsp_o").value))
+            if not self.inflight:
+                bench.fail(f"{self.name} answer without a request")
+            else:
+                entry = self.inflight.pop(0)
+                entry.update(answered=bench.now, rsp=rsp)
+                self.answers.append(entry)
+                self.check(entry)
+        if self.queue and int(getattr(self.dut, f"{self.name}_ctx_req_ready_o").value):
+            req = self.queue.pop(0)
+            self.inflight.append(dict(req=req, accepted=bench.now))
+            if req["op"] in (OP_WRITE_UNLOCK, OP_WRITE) and req["wr_banks"]:
+                bench.ref.write((req["kind"], req["num"]), req["wr_banks"], req["wdata"], bench.now)
+
+    def check(self, entry):
+        bench = self.bench
+        req, rsp = entry["req"], entry["rsp"]
+        ctx = (req["kind"], req["num"])
+        want = req.get("status", ST_OK)
+        if rsp["status"] != want:
+            bench.fail(f"{self.name} op {req['op']} of {ctx}: status {rsp['status']}, want {want}")
+        elif want == ST_OK and req["op"] in (OP_LOCK, OP_PEEK):
+            expect = bench.ref.get(ctx)
+            if rsp["rdata"] != expect:
+                bench.fail(f"{self.name} op {req['op']} of {ctx}: data {rsp['rdata']:#x}, "
+                           f"want {expect:#x}")
+        elif want != ST_OK and rsp["line"]:
+            bench.fail(f"{self.name} op {req['op']} of {ctx}: status {want} names a line")
+
+    def idle(self):
+        return not self.queue and not self.inflight
+
+
+async def directed_bench(dut, seed):
+    cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+    await reset(dut)
+    bench = Bench(dut, random.Random(seed))
+    bench.random_phase = False
+    bench.ports = []
+    return bench
+
+
+async def run_until(bench, done, limit=4000, what="the port"):
+    start = bench.now
+    while not done():
+        await bench.step()
+        assert bench.now - start < limit, f"watchdog: {what} did not finish"
+        assert not bench.errors, "\n".join(bench.errors[:10])
+
+
+async def run_cycles(bench, cycles):
+    for _ in range(cycles):
+        await bench.step()
+        assert not bench.errors, "\n".join(bench.errors[:10])
+
+
+async def warm(bench, stream, nums):
+    """Bring QP contexts into the cache with a lock and an unlock each."""
+    for num in nums:
+        stream.offer(num=num)
+        await run_until(bench, stream.idle)
+        stream.unlock(stream.answers[-1])
+        await run_until(bench, stream.idle)
+
+
+def qps_in_set(target, count, start=0):
+    return [n for n in range(start, 4000) if qp_set(n, CTX_ENTRIES // 4) == target][:count]
+
+
+@cocotb.test()
+async def pipelined_hits(dut):
+    """Three locks and two peeks that hit, offered back to back on the responder's port: each is
+    accepted in the cycle it is offered and answered in order, the first six cycles after its
+    acceptance and the rest one a cycle. The unlocks that follow are posted."""
+    bench = await directed_bench(dut, SEED + 10)
+    rsp = Stream(bench, "rsp")
+    nums = [1, 2, 3, 4, 5]
+    await warm(bench, rsp, nums)
+    rsp.answers.clear()
+    for num in nums[:3]:
+        rsp.offer(num=num)
+    for num in nums[3:]:
+        rsp.offer(op=OP_PEEK, num=num)
+    await run_until(bench, rsp.idle)
+    accepted = [a["accepted"] for a in rsp.answers]
+    answered = [a["answered"] for a in rsp.answers]
+    assert [a["req"]["num"] for a in rsp.answers] == nums, "answers out of request order"
+    latency = answered[0] - accepted[0]
+    accept_cycles = accepted[-1] - accepted[0] + 1
+    answer_cycles = answered[-1] - answered[0] + 1
+    dut._log.info(f"responder port: {len(nums)} hits accepted in {accept_cycles} cycles, first "
+                  f"answered {latency} cycles after acceptance, {len(nums)} answers in "
+                  f"{answer_cycles} cycles")
+    assert accept_cycles == len(nums), f"hits accepted over {accept_cycles} cycles"
+    assert latency == LOCK_HIT_CYCLES, f"first lock answered after {latency} cycles"
+    assert answer_cycles == len(nums), f"answers spread over {answer_cycles} cycles"
+
+    # Posted unlocks, one with data, and a second round that reads the data back
+    locks = rsp.answers[:3]
+    data = bench.rng.getrandbits(768)
+    rsp.unlock(locks[0], data=data)
+    rsp.unlock(locks[1])
+    rsp.unlock(locks[2])
+    first = len(rsp.answers)
+    await run_until(bench, rsp.idle)
+    posted = rsp.answers[first:]
+    dut._log.info("posted unlocks accepted in cycles "
+                  f"{[a['accepted'] - posted[0]['accepted'] for a in posted]}")
+    rsp.offer(num=nums[0])
+    rsp.offer(op=OP_PEEK, num=nums[0])
+    await run_until(bench, rsp.idle)
+    rsp.unlock(rsp.answers[-2])
+    await run_until(bench, rsp.idle)
+
+
+@cocotb.test()
+async def hit_behind_miss(dut):
+    """On the responder's port a peek and a lock that hit, behind a lock that misses, are answered
+    in the cycles after the miss's answer, while the scheduler's port is served as if the miss
+    were not there. A peek of a line not in the cache is answered miss and starts the fill."""
+    bench = await directed_bench(dut, SEED + 11)
+    rsp = Stream(bench, "rsp")
+    sch = Stream(bench, "sch")
+    await warm(bench, sch, [2, 3, 4])
+    cold = 20
+    rsp.offer(num=cold)
+    rsp.offer(op=OP_PEEK, num=2)
+    rsp.offer(num=3)
+    await run_cycles(bench, 2)
+    sch.offer(num=4)
+    await run_until(bench, sch.idle)
+    sch_latency = sch.answers[-1]["answered"] - sch.answers[-1]["accepted"]
+    assert not rsp.answers, "the miss was answered before the other port's hit"
+    assert sch_latency <= LOCK_HIT_CYCLES + 2, f"other port's hit took {sch_latency} cycles"
+    await run_until(bench, rsp.idle)
+    answered = [a["answered"] for a in rsp.answers]
+    miss_latency = answered[0] - rsp.answers[0]["accepted"]
+    dut._log.info(f"miss answered after {miss_latency} cycles, the hits behind it in cycles "
+                  f"{answered[1] - answered[0]} and {answered[2] - answered[0]} after it; the "
+                  f"scheduler's hit meanwhile after {sch_latency} cycles")
+    assert answered[1] == answered[0] + 1 and answered[2] == answered[0] + 2, \
+        f"hits behind the miss answered at {answered}"
+    rsp.unlock(rsp.answers[0])
+    rsp.unlock(rsp.answers[2])
+    sch.unlock(sch.answers[-1])
+    await run_until(bench, lambda: rsp.idle() and sch.idle())
+
+    # A peek that finds no valid line is answered at once and fills the line
+    rsp.offer(op=OP_PEEK, num=21, status=ST_MISS)
+    await run_until(bench, rsp.idle)
+    await run_until(bench, lambda: not bench.dma.busy())
+    rsp.offer(op=OP_PEEK, num=21)
+    await run_until(bench, rsp.idle)
+    latency = rsp.answers[-1]["answered"] - rsp.answers[-1]["accepted"]
+    assert latency == PEEK_HIT_CYCLES, f"peek of the filled line took {latency} cycles"
+
+
+@cocotb.test()
+async def crossed_locks(dut):
+    """The responder's port locks B, then A while a requester completion lane holds A, and the
+    lane's next lock asks for B. Both finish, each lock granted once its holder lets go."""
+    bench = await directed_bench(dut, SEED + 12)
+    rsp = Stream(bench, "rsp")
+    rqc = Stream(bench, "rqc")
+    line_a, line_b = 1, 2
+    await warm(bench, rqc, [line_a, line_b])
+    rqc.offer(num=line_a)
+    await run_until(bench, rqc.idle)
+    held_a = rqc.answers[-1]
+    rsp.offer(num=line_b)
+    rsp.offer(num=line_a)
+    await run_cycles(bench, 30)
+    assert len(rsp.answers) == 1, f"{len(rsp.answers)} responder answers while the lane holds A"
+    rqc.unlock(held_a)
+    rqc.offer(num=line_b)
+    await run_until(bench, lambda: len(rsp.answers) == 2)
+    await run_cycles(bench, 20)
+    assert rqc.inflight and rqc.inflight[0]["req"]["op"] == OP_LOCK, \
+        "the lane got B while the responder holds it"
+    rsp.unlock(rsp.answers[0], data=bench.rng.getrandbits(768))
+    rsp.unlock(rsp.answers[1])
+    await run_until(bench, lambda: rsp.idle() and rqc.idle())
+    rqc.unlock(rqc.answers[-1])
+    await run_until(bench, rqc.idle)
+
+
+@cocotb.test()
+async def posted_write_races(dut):
+    """A write-unlock posted on the responder's port, with a peek from the parser and a lock from
+    the scheduler offered in the same cycle: both read the new data. A peek on the responder's
+    port right behind its own posted write sees it too. Misses in the set then evict the line, and
+    host memory holds the new data."""
+    bench = await directed_bench(dut, SEED + 13)
+    rsp = Stream(bench, "rsp")
+    sch = Stream(bench, "sch")
+    rxp = Stream(bench, "rxp")
+    rqc = Stream(bench, "rqc")
+    target = 1
+    await warm(bench, rsp, [target])
+    rsp.offer(num=target)
+    await run_until(bench, rsp.idle)
+    rsp.unlock(rsp.answers[-1], data=bench.rng.getrandbits(768))
+    rxp.offer(op=OP_PEEK, num=target)
+    sch.offer(num=target)
+    await run_until(bench, lambda: rsp.idle() and rxp.idle() and sch.idle())
+    assert rxp.answers[-1]["accepted"] == rsp.answers[-1]["accepted"], "offers not in one cycle"
+
+    # The scheduler writes twice under its lock, keeping it, and the responder peeks behind
+    sch.unlock(sch.answers[-1], data=bench.rng.getrandbits(768), banks=5, op=OP_WRITE)
+    await run_until(bench, sch.idle)
+    sch.unlock(sch.answers[-2], data=bench.rng.getrandbits(768), banks=2)
+    rsp.offer(num=target)
+    await run_until(bench, lambda: rsp.idle() and sch.idle())
+    rsp.unlock(rsp.answers[-1], data=bench.rng.getrandbits(768), banks=3)
+    rsp.offer(op=OP_PEEK, num=target)
+    await run_until(bench, rsp.idle)
+
+    # A scheduler read lands in the cycle of the posted write's first claim for one of these
+    # offsets, so the write loses that cycle and must win the next (late_post_wins)
+    other = 2
+    await warm(bench, sch, [other])
+    late_seen = 0
+    for delay in range(6):
+        rsp.offer(num=target)
+        await run_until(bench, rsp.idle)
+        sch.offer(num=other)
+        await run_cycles(bench, delay)
+        rsp.unlock(rsp.answers[-1], data=bench.rng.getrandbits(768))
+        for _ in range(8):
+            await run_cycles(bench, 1)
+            late_seen += int(dut.post_late.value) >> 2 & 1
+        await run_until(bench, lambda: rsp.idle() and sch.idle())
+        sch.unlock(sch.answers[-1])
+        await run_until(bench, sch.idle)
+    assert late_seen, "no posted write lost a cycle to a read"
+    rsp.offer(op=OP_PEEK, num=target)
+    await run_until(bench, rsp.idle)
+
+    # The flush writes the line back
+    dbc = Stream(bench, "dbc")
+    dbc.offer(op=OP_FLUSH, num=target)
+    await run_until(bench, lambda: dbc.idle() and not bench.dma.busy())
+    host = int.from_bytes(bench.mem.read(ctx_addr(KIND_QP, target), 96), "little")
+    assert host == bench.ref.get((KIND_QP, target)), "the write-back lost a posted write"
+
+
+@cocotb.test()
+async def no_victim(dut):
+    """A lock on the responder's port whose set has no victim (two ways pinned, the third locked)
+    is retried. The younger lock behind it looks up but takes no grant, so the scheduler can lock
+    that line meanwhile. Once the third way is released every answer comes, in order."""
+    bench = await directed_bench(dut, SEED + 14)
+    rsp = Stream(bench, "rsp")
+    sch = Stream(bench, "sch")
+    rqc = Stream(bench, "rqc")
+    pin_a, pin_b, held, wanted = qps_in_set(3, 4)
+    other = qps_in_set(5, 1)[0]
+    await warm(bench, sch, [other])
+    for num in (pin_a, pin_b):
+        sch.offer(op=OP_PIN, num=num)
+    rqc.offer(num=held)
+    await run_until(bench, lambda: sch.idle() and rqc.idle())
+    rsp.offer(num=wanted)
+    rsp.offer(num=other)
+    rsp.offer(op=OP_PEEK, num=other)
+    await run_cycles(bench, 40)
+    assert not rsp.answers, "answered although the set has no victim"
+    sch.offer(num=other)
+    await run_until(bench, sch.idle, limit=20, what="the scheduler's lock of the younger line")
+    sch.unlock(sch.answers[-1])
+    rqc.unlock(rqc.answers[-1])
+    await run_until(bench, lambda: rsp.idle() and sch.idle() and rqc.idle())
+    assert [a["req"]["num"] for a in rsp.answers] == [wanted, other, other]
+    rsp.unlock(rsp.answers[0])
+    rsp.unlock(rsp.answers[1])
+    for num in (pin_a, pin_b):
+        sch.offer(op=OP_UNPIN, num=num)
+    await run_until(bench, lambda: rsp.idle() and sch.idle())
+
+
+@cocotb.test()
+async def victim_behind_younger(dut):
+    """An older lock on the responder's port, retried for lack of a victim, takes the line that a
+    younger lock of its port had looked up. The younger lock looks up again, misses, and is
+    answered after the older one, once the client has posted the older line's release."""
+    bench = await directed_bench(dut, SEED + 17)
+    rsp = Stream(bench, "rsp")
+    sch = Stream(bench, "sch")
+    rqc = Stream(bench, "rqc")
+    pin_a, pin_b, younger, older = qps_in_set(6, 4)
+    for num in (pin_a, pin_b):
+        sch.offer(op=OP_PIN, num=num)
+    rqc.offer(num=younger)
+    await run_until(bench, lambda: sch.idle() and rqc.idle())
+    reads = bench.dma.reads
+    rsp.offer(num=older)
+    rsp.offer(num=younger)
+    await run_cycles(bench, 20)
+    assert not rsp.answers, "answered although the set has no victim"
+    rqc.unlock(rqc.answers[-1], data=bench.rng.getrandbits(768))
+    await run_until(bench, lambda: len(rsp.answers) == 1)
+    await run_cycles(bench, 20)
+    assert len(rsp.answers) == 1, "the younger lock was answered while its line was taken"
+    rsp.unlock(rsp.answers[0])
+    await run_until(bench, lambda: rsp.idle() and rqc.idle())
+    assert [a["req"]["num"] for a in rsp.answers[:2]] == [older, younger]
+    assert bench.dma.reads - reads == 2, "the younger lock did not fill its line again"
+    rsp.unlock(rsp.answers[1])
+    for num in (pin_a, pin_b):
+        sch.offer(op=OP_UNPIN, num=num)
+    await run_until(bench, lambda: rsp.idle() and sch.idle())
+
+
+@cocotb.test()
+async def reset_mid_pipeline(dut):
+    """Reset with a posted write in the release register, a lock granted on a filling line and a
+    retried lookup on the responder's port. Nothing is locked after it, a request offered in the
+    first cycle is taken in the second, and the line reads what host memory held before."""
+    bench = await directed_bench(dut, SEED + 15)
+    rsp = Stream(bench, "rsp")
+    sch = Stream(bench, "sch")
+    rqc = Stream(bench, "rqc")
+    target = 1
+    pin_a, pin_b, held, wanted = qps_in_set(3, 4)
+    await warm(bench, rsp, [target])
+    for num in (pin_a, pin_b):
+        sch.offer(op=OP_PIN, num=num)
+    rqc.offer(num=held)
+    rsp.offer(num=target)
+    await run_until(bench, lambda: rsp.idle() and sch.idle() and rqc.idle())
+    rsp.offer(num=40)
+    rsp.offer(num=wanted)
+    await run_cycles(bench, 10)
+    rsp.unlock(rsp.answers[-1], data=bench.rng.getrandbits(768))
+    while rsp.queue:
+        await run_cycles(bench, 1)
+    assert int(dut.u_lock.holding_q.value) != 0
+
+    # Reset in the cycle after the write was taken, before the release register writes it
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    dut.dma_rd_rsp_valid_i.value = 0
+    dut.ctx_dma_rd_req_ready_i.value = 0
+    dut.ctx_dma_wr_req_ready_i.value = 0
+    dut.ctx_dma_wr_beat_ready_i.value = 0
+    dut.dma_ctx_wr_done_i.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    assert int(dut.u_lock.holding_q.value) == 0, "a line is locked in reset"
+
+    # The first cycle after reset refuses the request, the second takes it
+    bench = Bench(dut, random.Random(SEED + 16))
+    bench.random_phase = False
+    bench.ports = []
+    for name in PORTS:
+        getattr(dut, f"{name}_ctx_req_valid_i").value = 0
+    rsp = Stream(bench, "rsp")
+    rsp.offer(num=target)
+    rsp.drive()
+    dut.rst_n.value = 1
+    await ReadOnly()
+    assert not int(dut.rsp_ctx_req_ready_o.value), "request taken in the first cycle after reset"
+    await FallingEdge(dut.clk)
+    await ReadOnly()
+    assert int(dut.rsp_ctx_req_ready_o.value), "request not taken in the second cycle"
+    rsp.sample()
+    await run_until(bench, rsp.idle)
+    assert int(dut.u_lock.holding_q.value) != 0
+    rsp.unlock(rsp.answers[-1])
+    await run_until(bench, rsp.idle)
+
+
 def test_ctx():
     os.environ.setdefault("CPS_CTX_ENTRIES", str(CTX_ENTRIES))
     from runner import RTL, read_filelist, run
@@ -685,7 +1113,7 @@ def test_ctx():
     run(
         toplevel="cps_ctx",
         sources=read_filelist("ctx/ctx.f") + [RTL / "chk" / name for name in (
-            "cps_ctx_chk.sv", "cps_ram_sp_chk.sv", "cps_ram_1r1w_chk.sv")],
+            "cps_ctx_chk.sv", "cps_ctx_lock_chk.sv", "cps_ram_sp_chk.sv", "cps_ram_1r1w_chk.sv")],
         test_module="test_ctx",
         test_dir=Path(__file__).resolve().parent,
         parameters={"CTX_ENTRIES": CTX_ENTRIES},
