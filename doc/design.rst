@@ -105,11 +105,13 @@ Locks are always taken QP first, then CQ or SRQ. Because of these rules no cycle
 For example, the completion unit can stop taking CQEs while its error queue to the command unit is
 full, and the command unit can be waiting for a QP lock. So requester completion must never wait for
 the completion unit while it holds a QP lock (see `Send CQEs after the unlock`_). The lock itself is
-``cps_ctx_lock``, which grants each line to one client at a time, round robin among the clients that
-want the same line. A client holds one line at most, so the responder, which locks an SRQ line while
-it holds the QP line, has a second client for SRQ lines, and requester completion has two clients so
-that two QPs can be in its pipeline at once. Its mutual exclusion, release and bounded grant are
-proved formally (``make formal``).
+``cps_ctx_lock``, which grants each line to one client at a time, least recently granted first among
+the clients that want the same line. Every client has one holder slot, and the responder's QP client
+has three, for a lock stage that holds one line being written back, one being decided and the next
+packet's. A client asks for one line at a time and waits while it has no free slot. The responder,
+which locks an SRQ line while it holds the QP line, has a second client for SRQ lines, and
+requester completion has two clients so that two QPs can be in its pipeline at once. The lock's
+mutual exclusion, release and bounded grant are proved formally (``make formal``).
 
 A miss allocates an unlocked and unpinned way, writes the victim back if it is dirty, and fetches
 the context. The cache keeps several fills in flight, so one miss does not stop hits to other lines.
@@ -117,10 +119,204 @@ the context. The cache keeps several fills in flight, so one miss does not stop 
 Some fields of the context port must be zero when they carry nothing, so that no stale or unknown
 value crosses between units. A peek carries its kind and number alone, with ``line``, ``wr_banks``
 and ``wdata`` zero. A CQ or SRQ line is one 256-bit bank, and the data that a write or create
-carries for one, or a reply returns, is zero above it. A reply that found no line (``BadNum``, ``NoPin``, or the reply to an
+carries for one, or a reply returns, is zero above it. A reply that found no line (``BadNum``, ``NoPin``, ``Miss``, or the reply to an
 address-handle flush) names line 0. Requester completion's lanes send zero in the fields that their
 lock and unlock requests do not use, and the other units' locks and unlocks may still carry stale
 values there.
+
+Context ports
+~~~~~~~~~~~~~
+
+Each client has its own port (``cps_ctx_port``), which keeps a ring of requests in flight and
+answers every request, in request order. The depth is the ``PORT_DEPTH`` parameter of ``cps_ctx``,
+one per port. The responder's QP port has five entries, the depth at which a port takes a request in
+every cycle on hits. The other ports have one entry, because their clients issue one request at a
+time. Today the responder still issues one request at a time too, and its lock stage, which will use
+the depth, is not built yet (see `Pipelined lock stage (not built yet)`_).
+
+A port takes two classes of request. Ordered requests go through the lookup and the line lock. Posted
+requests name a line that the client holds, skip the lookup and never wait behind an ordered
+request. Every request is answered, a posted one with its line and no data, because the existing
+clients wait for the answer of an unlock before they go on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Op
+     - Class
+     - What it does
+   * - ``CtxOpLock``
+     - ordered
+     - Locks the line and reads its banks. The answer carries the data.
+   * - ``CtxOpPeek``
+     - ordered
+     - Reads the banks without a lock. On a port deeper than one, a peek that does not find a valid
+       line is answered ``CtxRspMiss`` with line 0 and no data, after it has started the fill if it
+       could allocate a way.
+   * - ``CtxOpPin``, ``CtxOpUnpin``
+     - ordered
+     - Pins or unpins the QP line and reads it (scheduler only).
+   * - ``CtxOpCreate``, ``CtxOpFlush``
+     - ordered
+     - Only on ports of depth one (the command unit's).
+   * - ``CtxOpWrite``
+     - posted
+     - Writes the banks of ``wr_banks`` and keeps the lock.
+   * - ``CtxOpWriteUnlock``
+     - posted
+     - Writes the banks and releases the lock in the cycle after the write.
+   * - ``CtxOpUnlock``
+     - posted
+     - Releases the lock.
+
+``ctx_op_e`` is four bits wide for ``CtxOpWrite``. The port keeps these order rules:
+
+1. A port answers its requests in request order.
+2. A lock of a port is granted only after every older lock of the port has been granted and every
+   older ordered request of the port has finished its lookup.
+3. Only the oldest unanswered request reads the banks, so read data is never stored in the port.
+4. Posted requests of a port execute in request order and may pass its older ordered requests. A
+   client posts only for a line it holds. It asks for a line it holds only after posting its
+   release, and that lock then waits for the release.
+5. A bank read of a line sees every posted write to that line that was accepted before the read was
+   granted.
+6. Between clients, the order on one line is the grant order of the lock, least recently granted
+   first.
+
+Rule 2 keeps two clients with several locks in flight out of deadlock. If a younger lock could be
+granted first, client X could hold line B behind its lock of A while client Y holds A behind its
+lock of B, and neither answer could ever be given. With grants in order, every line that a port
+holds belongs either to an answered request, which the client releases without waiting for anything
+else, or to a request whose older requests all have their lines and wait only for fills.
+
+Pipeline
+^^^^^^^^
+
+A lock that hits is answered six cycles after it is accepted, and a peek five. The lookup stages are
+shared by all ports, one lookup a cycle, with the ports picked round robin. Within a port the oldest
+request still waiting for its lookup goes first.
+
+.. code-block:: text
+
+   cycle        0        1        2        3        4        5        6        7
+   Lock A       accept   pick     tags     grant    read     data     answer
+   Peek B                accept   pick     tags     -        read     data     answer
+
+``pick`` chooses the port and hashes the number to a set. ``tags`` compares the set's tags and, on
+a miss, allocates a way and a fill entry. ``grant`` asks the line lock, ``read`` wins the bank claim,
+and ``data`` captures the RAM output in the register that the ports share. The peek needs no grant,
+but its read waits a cycle for the older lock's (rule 3), so it is answered in the next cycle. An
+entry is freed when its read is granted, and its line and status then travel through two answer
+registers beside the data. A request that reads nothing (a posted request, a pin, a miss answer, a
+bad number) goes through the same two registers, so an unlock is now answered three cycles after it
+is accepted instead of one. The unit test ``pipelined_hits`` measures five hits on the responder's
+port accepted in five cycles, the first answered after six and the rest one a cycle.
+
+A read is granted only while the client can take the answer two cycles later. The responder's QP
+port has an input for this (``rsp_ctx_rsp_room_i``), which the engine ties high because the
+responder does not use it yet. The other ports have none.
+
+Bank claims go in this order: fill beats, a posted write that has already lost a cycle, victim
+write-back reads, the install, the ports' ordered accesses round robin, and last a new posted write.
+A posted write therefore waits at most one cycle for anything but fill beats and older posted
+writes, and its line stays locked meanwhile. A fill beat or an older posted write on the same RAM
+delays a read by a cycle.
+
+What a request keeps
+^^^^^^^^^^^^^^^^^^^^
+
+An entry keeps the request (``op``, ``kind``, ``num``), the line from the lookup, the answer's
+status, a state (waiting for the lookup, in it, waiting for the grant, for the fill, for the read,
+or to be answered, and the flush and create steps of the command unit's port), and two flags for a
+granted lock and a created line. The five-entry port has three pointers and the release register
+beside it. We have not synthesized the cache since this change, so its flop count and slack are not
+known (see ``known_issues.rst``).
+
+Misses and the hits behind them
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A miss allocates its way and fill entry in the ``tags`` cycle, and its lock is granted on the
+filling line at once. A younger request of the same port looks up meanwhile, and a younger lock is
+granted too (rule 2). Its answer follows the miss's answer in the next cycle, because answers keep
+request order, so it needs no second trip through the pipeline. Other ports are not held at all. For
+example, the responder's port locks A, which misses, then peeks B and locks C, which hit. In the
+unit test ``hit_behind_miss`` A is answered 44 cycles after acceptance, B and C in the next two
+cycles, and a hit on the scheduler's port is answered in six cycles meanwhile.
+
+A lookup that finds no victim or no free fill entry is retried from ``pick``. Younger requests of
+its port may look up meanwhile, but none is granted until the retried one has finished
+(``no_victim``).
+
+Victims and pinning
+^^^^^^^^^^^^^^^^^^^
+
+A way can be a victim only if it is not filling, pinned or locked and is not a port's protected
+line. A port of depth one protects the line of its one request, as the old port did. A deeper port
+protects the line of its oldest lock still waiting for its grant, so that lock is never sent back.
+Younger requests that have a line but neither a lock nor a read do not protect it. Instead, every
+allocation and every line dropped by a flush is compared with the line of each such request, and a
+request whose line is taken goes back to its lookup. On a deeper port a peek that is sent back is
+answered ``CtxRspMiss``. This way a younger request cannot hold back the victim that an older
+request of its port needs.
+
+Pin and unpin act in the ``tags`` stage, one lookup a cycle, so there are never more than two pinned
+ways in a set. Only the scheduler pins, on a port of depth one.
+
+Posted writes and the release register
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every port has a post stage and a release stage. A posted request waits in the post stage until its
+banks are written and then spends one cycle in the release stage, which sets the line's dirty mark
+and releases the lock. Until then the line is locked and cannot be a victim.
+
+On the responder's QP port the post stage is a release register that also keeps the 768 bits of
+data. A posted request is accepted in the cycle it is offered if the register is free, so its ready
+depends on the register alone. The register is free again in the cycle after its write, so this
+port takes a posted request every other cycle (``pipelined_hits`` measures three unlocks accepted in
+cycles 0, 2 and 4). On the other ports the client keeps its data on the port, and a write is
+accepted in the cycle after its banks are written, as before.
+
+Rule 5 follows from this. A lock of the line is granted only after the release, so its read comes at
+least two cycles after the write. A peek takes no lock, so a peek's bank read is not granted while a
+release register holds a write of its line. For example, the responder posts its write-back of A
+while the parser peeks A and the scheduler locks A, all in one cycle:
+
+.. code-block:: text
+
+   cycle              0             1             2             3          4        5        6
+   rsp                WriteUnlock A
+                      accepted
+   release register   -             bank write    release,
+                                                  dirty mark
+   rxp Peek A         accept        pick          tags (hit)    read       data     answer
+   sch Lock A         accept        -             pick          tags (hit) grant    read     data ..
+
+The scheduler's lookup waits a cycle for the parser's, since one lookup runs a cycle. The peek and
+the lock read the new data, and a miss in A's set can take A as a victim only from cycle 3, when its
+write-back carries the new data (``posted_write_races``).
+
+Reset
+^^^^^
+
+The engine's one reset clears every port entry, the answer registers, the post and release stages,
+the holder slots, the fill entries and the lookup stages in the same cycle. A posted write that has
+not reached the banks is lost with the dirty lines, and a fill whose host read is outstanding is
+abandoned, as the interface specification says of every reset. A port takes its first request in
+the second cycle after reset (``reset_mid_pipeline``).
+
+Checks
+^^^^^^
+
+``cps_ctx_lock_chk`` keeps the lines that each client holds. It assumes that a client releases only
+a line it holds, and asserts that the locked lines are the held ones, one holder per line, grants
+only of free lines to clients with a free slot, and grants within its bound. ``cps_ctx_chk`` asserts
+at most the port's depth plus its two answer registers of requests outstanding, no create or flush
+on a deeper port, no grant of a line allocated in the same cycle, no bank read of a line while a
+release register holds a write to it, a posted write that lost a cycle taken in the next unless fill
+beats or older posted writes hold its RAMs, a release only of a locked line, a dirty mark only on a
+locked line, and no victim that is locked, filling, pinned or protected. Rule 2 is not asserted by a
+checker. The unit tests ``no_victim`` and ``crossed_locks`` test it.
 
 Residency
 ---------
@@ -2027,6 +2223,12 @@ targets, which ``make perf`` measures.
    * - Context peek on a hit
      - 5 cycles
      - ``dv/unit/ctx`` (hit_latency)
+   * - Hits on the responder's context port, back to back
+     - one accepted and one answered a cycle, five in flight
+     - ``dv/unit/ctx`` (pipelined_hits)
+   * - Posted requests on the responder's context port
+     - one every other cycle
+     - ``dv/unit/ctx`` (pipelined_hits)
    * - Translation lookup on a hit
      - 5 cycles
      - ``dv/unit/dma``, ``dv/unit/mtt``
@@ -2184,21 +2386,19 @@ Parameters
      - 64 to 2,048
      - translation cache sets
 
-Pipelined context port and lock stage (not built yet)
-----------------------------------------------------
+Pipelined lock stage (not built yet)
+------------------------------------
 
-The next change rebuilds the two paths that set the small-message rate above. A context port will
-keep up to five requests in flight and answer them in request order, with a lock that hits
-answered in six cycles and a new request taken every cycle. Locks of one port are granted in
-request order, a miss does not hold the hits behind it on other lines, and writes and unlocks are
-posted into a release register that keeps the line locked until the cycle after its bank write.
-The responder's lock stage locks and reads the next packet's QP while the current packet is
-decided, takes the context from the stage ahead when both packets belong to one QP, and starts the
+The context port now keeps several requests in flight (see `Context ports`_), but the responder
+still issues one request at a time, so the small-message rate above is unchanged. The next change
+rebuilds the responder's lock stage to lock and read the next packet's QP while the current packet
+is decided, take the context from the stage ahead when both packets belong to one QP, and start the
 key checks from the intake, four lookups in flight on its translation port. On paper a 64 B SEND
 Only then takes 6 cycles in the lock stage (3 for the same QP), and the intake, which holds each
 packet for about one host read, becomes the slowest stage at about 11 cycles against the 13 of the
-target. The design, with its order rules, hazards, cycle tables, flop count and planned tests, is
-in ``pipeline_change.rst``, and its review is in ``design_review.rst``.
+target. That design, with its hazards, cycle tables, flop count and planned tests, is in
+``pipeline_change.rst``, and its review is in ``design_review.rst``. It also needs the
+``line_wanted`` output of the cache and the starved-set count of the tag stage, which are not built.
 
 Rules for parts not built yet
 -----------------------------

@@ -312,8 +312,9 @@ Review of the pipelined context port and lock stage
 The design of the pipelined context port and responder lock stage (``pipeline_change.rst``) was
 reviewed from the requirements and that design alone, before any of its RTL was written. The cases
 worked were two QPs meeting on one line, a lock held across a miss, a write-back racing a lookup and
-a reset in mid-operation. Every fix below is in the design. None of the tests named is written yet,
-and each will fail until the RTL is built.
+a reset in mid-operation. Every fix below is in the design. The context port is now built (see
+Context ports in ``design.rst``) and the responder's lock stage is not, so the fixes and tests that
+belong to the responder or to the pipeline model are still open, and the rows say which.
 
 .. list-table::
    :header-rows: 1
@@ -337,8 +338,10 @@ and each will fail until the RTL is built.
        port but its own lock. A peek on the responder's port protects no line and is answered
        ``CtxRspMiss`` when its line is taken. The pipeline model gets the intake's peeks, re-peeks
        and ``rsp_room_i``, with the switch ``RULE_LOCK_AFTER_PEEK``.
-     - ``dv/unit/rsp`` ``peek_miss_at_head`` (both cases), and the model's liveness property with
-       the switch cleared (``make model``).
+     - Port half built: ``dv/unit/ctx`` ``hit_behind_miss`` (a missing peek answered
+       ``CtxRspMiss``) and ``victim_behind_younger`` (a request whose line is taken looks up
+       again). Not built: the lock stage's rule, ``dv/unit/rsp`` ``peek_miss_at_head`` and the
+       model's ``RULE_LOCK_AFTER_PEEK``.
    * - P2
      - A WRITE Only with R_Key 0x4401 follows a SEND with Invalidate of 0x4401 on the same QP. Its
        early check passes before the SEND is decided, and once the engine has taken the
@@ -348,8 +351,8 @@ and each will fail until the RTL is built.
      - The intake issues no check behind a SEND with Invalidate until the SEND has been handed off,
        as it does behind a Middle or Last packet. A later check is then held and failed by the
        translation unit or failed at the decision, as today.
-     - ``dv/unit/rsp`` ``early_check_behind_send_inv``, and top-level ``send_inv_race`` for the
-       requirements' case.
+     - Not built (responder). ``dv/unit/rsp`` ``early_check_behind_send_inv``, and top-level
+       ``send_inv_race`` for the requirements' case.
    * - P3
      - With the invalidation engine busy with a deregistration and two SENDs with Invalidate
        waiting, a third waits before its lock for invalidation room. The engine takes the first key
@@ -360,7 +363,7 @@ and each will fail until the RTL is built.
      - Invalidation and CQE-job room are not reserved before the lock. The decision checks them and
        refuses a packet that finds none under its lock, as today (RNR NAK on RC, drop on UC and
        UD). Placement, ACK and atomic table room are still reserved before the lock.
-     - ``dv/unit/rsp`` ``send_inv_room_refusal``.
+     - Not built (responder). ``dv/unit/rsp`` ``send_inv_room_refusal``.
    * - P4
      - A streams WRITE Middles at a 256 B MTU, so every decision finds a next packet of A and
        bypasses, and A stays locked for the whole stream. A doorbell of D, in A's set with the other
@@ -371,15 +374,16 @@ and each will fail until the RTL is built.
        last 16 cycles. The decision then unlocks it, and the lock stage asks for it again only 16
        cycles later, after the retried lookup has been picked again. The proof's client rule
        becomes a hold that ends within ``HoldMax`` cycles after the line is wanted.
-     - Top-level ``bypass_yields_to_miss``, ``dv/unit/rsp`` ``bypass_yields_to_lock``, and the
-       responder's checker (16-cycle hold-off).
+     - Not built: ``line_wanted``, the starved set and the bypass. Top-level
+       ``bypass_yields_to_miss``, ``dv/unit/rsp`` ``bypass_yields_to_lock``, and the responder's
+       checker (16-cycle hold-off). ``dv/unit/ctx`` ``no_victim`` covers the retried lookup itself.
    * - P5
      - A UD SEND Only with a GRH and 100 B of payload has its early check made for 100 B, but
        placement writes 140 B from the WQE's address, 20 B past the end of the region.
      - serious
      - The intake adds 40 bytes to the checked length for ``grh_place``, as the lock stage does
        today.
-     - ``dv/unit/rsp`` ``ud_grh_early_check``.
+     - Not built (responder). ``dv/unit/rsp`` ``ud_grh_early_check``.
    * - P6
      - The cycle tables leave out bank conflicts. The posted write of A and the next lock's read
        meet on the same one-port RAMs in cycle 4, which makes a packet take 7 cycles, and the
@@ -391,8 +395,10 @@ and each will fail until the RTL is built.
        wins the next, so the six cycles hold and the write follows a cycle later. The head read goes
        before a check's read. The tables and the budget are corrected, and the intake is the slowest
        stage at about 11 cycles, 15% inside the 13-cycle target.
-     - ``dv/unit/rsp`` ``throughput``, ``dv/unit/ctx`` ``posted_write_races``, and top-level
-       ``perf_message_rate_inline`` (``make perf``).
+     - Port half built: ``dv/unit/ctx`` ``posted_write_races`` (a posted write that loses a cycle to
+       a read, with ``late_post_wins`` in ``cps_ctx_chk``) and ``pipelined_hits`` (six cycles on a
+       hit). Not built: ``dv/unit/rsp`` ``throughput`` and the budget, which wait for the lock
+       stage, and top-level ``perf_message_rate_inline`` (``make perf``), not run.
    * - P7
      - The proof gives every client two holder slots, but the responder's QP client needs three.
        The model's two-request rewind client and the crossed-locks test aim at a case that no
@@ -404,4 +410,5 @@ and each will fail until the RTL is built.
        the intake. ``crossed_locks`` is aimed at the responder against a requester completion lane.
        The port keeps five entries, the depth at which it takes a request every cycle, and the
        design says that three would do for the responder alone.
-     - ``make formal``, ``make model``, ``dv/unit/ctx`` ``crossed_locks``.
+     - Built: ``make formal`` (three clients, client 0 with three slots, the others one) and
+       ``dv/unit/ctx`` ``crossed_locks``. Not built: the model's responder port (``make model``).

@@ -20,6 +20,12 @@ Features not built yet
        because ACKs, NAKs and duplicates have no slot and a ninth QP's header has no place on chip.
        The ring's base register is the deferred read ring's, and its size is set in
        ``DEFER_READ_LOG_SIZE``.
+   * - Pipelined responder lock stage
+     - The responder's context port keeps five requests in flight, but the responder still issues
+       one at a time and ties its answer-room input high, so the small-message rate is unchanged.
+       The cache's ``line_wanted`` output and the tag stage's starved-set count, which only the
+       lock stage's bypass needs, are not built, and the pipeline model of ``make model`` does not
+       have the new port.
 
 Failing tests
 -------------
@@ -154,6 +160,37 @@ Weaknesses found by review, by tests and by reading the design
 
    * - Weakness
      - Detail
+   * - Context cache not synthesized since its ports were pipelined
+     - ``make synth-ctx`` was not run after the change, so the cache's flop count and its slack
+       (221 ps before) are not known. The new logic in a cycle is the pick of the oldest waiting
+       entry among five, a compare of every entry's line with the allocated and the dropped line,
+       and the compare of each port's head line with the responder's release register.
+   * - Answers without data take three cycles
+     - Every request is answered through the port's two answer registers, so an unlock, a pin or a
+       posted write is answered three cycles after it is accepted (one before, and one after the
+       bank write for a write). Every client waits for these answers today. The top-level tests
+       run for the change (ten on the default build and ``basic_ops`` on the minimum build) pass,
+       and ``make perf`` was not run after it.
+   * - Responder's peeks answered ``CtxRspMiss``
+     - A peek on the responder's port that does not find a valid line is now answered
+       ``CtxRspMiss`` after starting the fill, as the pipelined design has it. The responder's
+       intake already treats an answer other than ``CtxRspOk`` as a slot it cannot predict, so such
+       a packet fetches its receive WQE only from the lock stage. The effect on the rates of
+       ``make perf`` was not measured.
+   * - One posted request every other cycle
+     - The responder's release register is free again only in the cycle after its bank write, so
+       that port takes a posted request every other cycle (``pipelined_hits``). The lock stage as
+       designed posts one write-back a packet, so this was left.
+   * - Grant order within a port not asserted
+     - Rule 2 of the context port (a lock granted only after the older locks and lookups of its
+       port) is tested by ``no_victim`` and ``crossed_locks`` but not asserted in ``cps_ctx_chk``,
+       because the checker binds at the cache and does not see the port's entries.
+   * - Context lock proof with the grant rule of today's clients
+     - The unbounded proof has 3 clients, not the 4 of the design, because with 4 it did not finish
+       in the 20 minutes that ``make formal`` gives it. It keeps holds that end within 3 cycles of
+       their grant, not the looser rule that the lock stage's bypass will need (a hold that ends
+       within that time after another client asks for the line), and its grant bound is 11 cycles,
+       one more than one slot a client gives.
    * - SENDs into receive regions that no cache holds
      - Thirty-two SENDs of 100 B to 700 B on eight QPs, each into a receive region registered for
        it alone, had their receive CQEs written up to 52 µs after arrival, about 1.6 µs a SEND, and

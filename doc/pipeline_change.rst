@@ -1,232 +1,20 @@
-Pipelined context port and responder lock stage
-===============================================
+Pipelined responder lock stage (not built)
+==========================================
 
-This is the design of the next change to the context cache's client ports and the responder's lock
-stage. None of it is built yet. Today a port walks one request at a time and the lock stage takes
-one packet at a time, which holds the receiving responder at about 20 cycles a 64 B SEND (see
-Budgets in ``design.rst``). In the new design a port keeps several requests in flight and answers
-them in request order, writes and unlocks are posted, and the lock stage locks and reads the next
-packet's QP while the current packet is decided and written back. The key checks of a packet start
-from the intake. Nothing that software or the peer sees changes, so the interface specification is
-not touched.
+This is the design of the next change to the responder's lock stage. It is not built yet. The
+pipelined context port that it stands on is built and is described as built in ``design.rst``
+(Context ports), with its order rules, pipeline, victims and pinning, line lock slots and release
+register. Today the lock stage takes one packet at a time and the responder issues one request at a
+time on its port, which holds the receiving responder at about 20 cycles a 64 B SEND (see Budgets in
+``design.rst``). In the new design the lock stage locks and reads the next packet's QP while the
+current packet is decided and written back, and the key checks of a packet start from the intake.
+Nothing that software or the peer sees changes, so the interface specification is not touched.
 
-Context port
-------------
-
-A port takes two classes of request. Ordered requests go through the lookup and are answered in
-request order. Posted requests name a line that the client holds, skip the lookup and never wait
-behind an ordered request.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 12 70
-
-   * - Op
-     - Class
-     - What it does
-   * - ``CtxOpLock``
-     - ordered
-     - Locks the line and reads its banks. The answer carries the data.
-   * - ``CtxOpPeek``
-     - ordered
-     - Reads the banks without a lock. On the responder's port a peek that does not find a valid
-       line is answered with the new status ``CtxRspMiss`` and no data, after starting the fill if
-       it could allocate one.
-   * - ``CtxOpPin``, ``CtxOpUnpin``
-     - ordered
-     - As today.
-   * - ``CtxOpCreate``, ``CtxOpFlush``
-     - ordered
-     - As today, and only on ports of depth one (the command unit's).
-   * - ``CtxOpWrite`` (new)
-     - posted
-     - Writes the banks of ``wr_banks`` and keeps the lock.
-   * - ``CtxOpWriteUnlock``
-     - posted
-     - Writes the banks and releases the lock in the cycle after the write.
-   * - ``CtxOpUnlock``
-     - posted
-     - Releases the lock.
-
-``ctx_op_e`` grows to four bits for the new op. The order rules are:
-
-1. A port answers its ordered requests in request order.
-2. A lock of a port is granted only after every older lock of the port has been granted and every
-   older ordered request of the port has finished its lookup.
-3. The bank read for an answer is issued for the oldest unanswered request only, so read data is
-   never stored in the port.
-4. Posted requests of a port execute in request order and may pass its older ordered requests. A
-   client posts only for a line it holds. It never asks for a line it holds, except one whose
-   release it has already posted, and such a lock waits for the release.
-5. A bank read of a line sees every posted write to that line that was accepted before the read
-   was granted.
-6. Between clients, the order on one line is the grant order of the lock, least recently granted
-   first, as today.
-
-Rule 2 keeps two clients with several locks in flight out of deadlock. If a younger lock could be
-granted first, client X could hold line B behind its lock of A while client Y holds A behind its
-lock of B, and neither answer could ever be given. With grants in order, every line that a port
-holds belongs either to an answered request, which the client releases without waiting for
-anything else, or to a request whose older requests have all finished their lookup and wait only
-for fills. The second half of the rule covers a lookup that finds no victim, whose retries then
-never wait for a line that a younger request of its own port was granted.
-
-Pipeline
-~~~~~~~~
-
-A lock that hits is answered six cycles after it is accepted and a peek five, as today, and a port
-takes a new request in every cycle while it has a free entry. The lookup stages are shared by all
-ports, one lookup a cycle, with the ports picked round robin as today. Within a port the oldest
-request still waiting for its lookup goes first.
-
-.. code-block:: text
-
-   cycle        0        1        2        3        4        5        6        7
-   Lock A       accept   pick     tags     grant    read     data     answer
-   Peek B                accept   pick     tags     -        read     data     answer
-
-``pick`` chooses the port and hashes the number to a set. ``tags`` compares the set's tags and, on
-a miss, allocates a way and a fill entry. ``grant`` asks the line lock, ``read`` wins the bank
-claim, and ``data`` captures the RAM output in the shared register. The peek needs no grant, but
-its read waits one cycle for the older lock's read (rule 3), so it is answered in the next cycle.
-An entry is freed when its read is granted, and its line and status then travel with the data
-through two answer registers. A request that reads nothing (a pin, a miss answer, a bad number)
-goes through the same two registers, so it stays in order. With five entries a port sustains one
-request a cycle on hits.
-
-Each stage does the work of today's port stage of the same name. The new logic in a cycle is the
-pick of the oldest waiting entry among five, one compare of each entry's line with the line
-allocated in that cycle (below) and the compare of a peek's line with the release register's
-line in the bank claim. None of these has an adder, and the tag stage keeps its eight reference
-compares, so we expect the cache to keep most of its slack (221 ps at the last synthesis).
-
-A read is granted only while the client can take the answer two cycles later. Each port has a
-``rsp_room_i`` input for this, driven from client flops. Every client but the responder ties it
-high. The responder raises it when the head request is a peek whose answer the intake can take,
-and when it is a lock and the decide stage will be free in time (below).
-
-Bank claims go in this order: fill beats, a posted write that has already lost a cycle, victim
-write-back reads, the install, the port reads round robin, and last a new posted write. A posted
-write therefore waits at most one cycle for anything but fill beats, and its line stays locked
-meanwhile. A fill
-beat or an older posted write on the same RAM delays a read by a cycle, so the six cycles hold when
-no fill is landing.
-
-What a request in flight keeps
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 22 48
-
-   * - Field
-     - Bits
-     - Use
-   * - ``op``, ``kind``, ``num``
-     - 22
-     - The request, kept for a retried lookup
-   * - ``line``
-     - 8 (10 at 1,024 entries)
-     - From the lookup
-   * - ``status``
-     - 2
-     - ``Ok``, ``NoPin``, ``BadNum`` or ``Miss``
-   * - ``state``
-     - 3
-     - Waiting for the lookup, for the grant, for the fill or the read, or to be answered
-
-An entry is 35 bits at the default. The responder's QP port has five entries, the depth at which
-a port takes a request in every cycle on hits. The responder as designed below has at most three
-requests in it (one lock and two intake peeks), so three entries would do for now and save 70
-flops, but the port would then take only three requests in five cycles. Every other port keeps one
-entry, because its client issues one request at a time and is not changed here. It still uses the
-answer registers and the release timing below. The flop count is at the end.
-
-Misses and the hits behind them
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-A miss allocates its way and fill entry in the ``tags`` cycle, and its lock is granted on the
-filling line at once. A younger request of the same port looks up meanwhile, and a younger lock is
-granted too (rule 2). Its answer follows the miss's answer in the next cycle, because answers keep
-request order, so it needs no second trip through the pipeline. Other ports are not held at all.
-For example, the responder's lock stage locks A, which misses, and the intake then peeks B, which
-hits:
-
-.. code-block:: text
-
-   cycle          0        1        2        3        4       ..  F        F+1      F+2      F+3      F+4
-   rsp Lock A     accept   pick     tags     grant    (fill)      valid    read     data     answer
-   rsp Peek B              accept   pick     tags     -           -        -        read     data     answer
-
-Cycle F is the one in which A's last fill beat is written, about one host read after cycle 2. A
-younger lock in B's place would hold B across A's fill, which is a wait on host memory and allowed
-by the lock rules. A lock of C by requester completion, accepted in cycle 2, is answered in cycle 8
-as if the miss were not there.
-
-A lookup that finds no victim or no free fill entry is retried from ``pick``. Younger requests of
-its port may look up meanwhile, but none is granted until the retried one has finished.
-
-Victims and pinning
-~~~~~~~~~~~~~~~~~~~
-
-A way can be a victim only if it is not filling, pinned or locked and is not the line of a port's
-oldest lock still waiting for its grant, or on a port of depth one of its peek waiting for its read
-(one reference a port). Younger requests that have a line but neither a lock nor a read do not
-protect it, and neither does a peek on the responder's port. Instead, every allocation and every
-drop by a flush is compared with the line of each such request, and a request whose line is taken
-goes back to its lookup. The lock never grants a line that is allocated in the same cycle. This
-way a younger request cannot hold back the victim that an older request of its port needs. On the
-five-entry port a peek that is sent back is answered ``CtxRspMiss``, so only a lock can be retried
-there, and rule 2 then keeps every younger lock ungranted until it has its line again.
-
-Pin and unpin act in the ``tags`` stage, one lookup a cycle, so the rule of at most two pinned ways
-a set holds as today. Only the scheduler pins, on a port of depth one.
-
-Line lock
-~~~~~~~~~
-
-``cps_ctx_lock`` keeps a number of holder slots for each client instead of one: three for the
-responder's QP client (the line being written back, the line being decided and the next packet's
-line) and one for every other client. A client still asks for one line at a time, its oldest
-ungranted lock, so the grant logic and its round robin are unchanged. A release names its line, and
-a request waits while its client has no free slot. The cache also tells the responder whether the
-line in its decide stage is wanted (``line_wanted``), which decides the bypass below. A line is
-wanted while another client asks for it, and while a lookup in its set has been retried for lack
-of a victim in the last 16 cycles. For the second case the tag stage keeps the set of the last such
+Two parts of the cache that this design needs were left out of the port change, because only the
+bypass below uses them: the ``line_wanted`` output and the tag stage's starved-set count. A line is
+wanted while another client asks for it, and while a lookup in its set has been retried for lack of
+a victim in the last 16 cycles. For the second case the tag stage keeps the set of the last such
 retry and a 16-cycle count.
-
-A grant looks at the holders as they stood at the start of the cycle, so a line released in cycle
-t can be granted in cycle t + 1 at the earliest.
-
-Posted writes
-~~~~~~~~~~~~~
-
-The responder's port has a release register (op, line, banks and 768 bits of data). A write is
-accepted into it in the cycle it is offered if the register is free, so its ready comes from the
-register alone. The register writes its banks as the first claimant after fill beats, then frees its
-holder slot in the next cycle, the cycle in which the line's dirty mark is set. Until then the line
-is locked and cannot be a victim. On the other ports a write is accepted once its banks are written,
-as today, and their holder slot is also freed in the cycle after the write.
-
-Rule 5 follows from this. A lock of the line is granted only after the release, so its read comes
-at least two cycles after the write. A peek takes no lock, so a peek's bank read is not granted
-while the release register holds a write of its line. For example, the responder posts its
-write-back of A while the parser peeks A and requester completion locks A:
-
-.. code-block:: text
-
-   cycle              0             1             2             3          4        5        6
-   rsp                WriteUnlock A
-                      accepted
-   release register   -             bank write    slot freed,
-                                                  dirty mark
-   rxp Peek A         tags (hit)    read held     read          data       answer
-   rqc Lock A         tags (hit)    grant held    grant held    grant      read     data     answer
-   miss in A's set    -             A locked      A locked      A may be a dirty victim
-
-The peek sees the new data, the lock is granted in cycle 3 and reads it, and a miss in A's set can
-take A as a victim only from cycle 3, when its write-back carries the new data. The same holds
-when the lock in cycle 3 is the responder's own lock of A for a later packet.
 
 Responder lock stage
 --------------------
@@ -482,26 +270,21 @@ hits for a third of it, but would overlap only two key misses.
 Checks, proof and model
 -----------------------
 
-``cps_ctx_lock_chk`` keeps a shadow holder set of slots per client. It assumes that a client asks
-only with a free slot and releases only a line it holds, and asserts that the locked lines are the
-held ones, one holder per line, grants only of free lines and grants within its bound. The port
-checker ``cps_ctx_chk`` adds these assertions: answers of a port in request order, a grant only to
-a port's oldest ungranted lock and only once every older request has finished its lookup, no grant
-of a line allocated in the same cycle, no bank read of a line while a posted write to it waits, a
-posted write that waits at most one cycle for reads, a posted line locked until the cycle after its
-write, and no victim that is locked, filling, pinned or a port's protected line. The responder's
-checker adds that a lock is issued only for a done slot, that no check is issued behind a Middle,
-a Last or a SEND with Invalidate that has not been handed off, and that a line released for a
-starved set is not locked again by the lock stage within 16 cycles.
+The checks and the proof of the context port are built (see Context ports in ``design.rst`` and
+Formal proofs in ``test_plan.rst``). Two things came out differently from this design. The proof
+keeps the client rule that a hold ends within ``HoldMax`` cycles of its grant, because the bypass
+that needs the looser rule is not built, and it needs ``HoldMax`` of 3 for client 0 to fill its
+three slots. At that size it did not finish with four clients within the 20 minutes of
+``make formal``, so it has three. Its grant bound is one cycle longer than 4 x (HoldMax + 1) - 2, because a client that
+asks while it holds lines can be granted in the same cycle as the holder of the line it then asks
+for, and two clients granted together keep their order. Grant order within a port (rule 2) is
+tested (``no_victim``, ``crossed_locks``) but not asserted by a checker.
 
-The proof in ``make formal`` gives one client three holder slots and the other three clients one
-each, with 4 lines, and keeps its properties. The client rule on holds becomes the one the bypass
-keeps: a hold ends within ``HoldMax`` cycles after another client has asked for the line (a hold of
-a client that releases within ``HoldMax`` of its grant keeps it too). A waiting client is still
-passed at most once by every other client, so the grant bound stays 4 x (2 + 1) - 2. If the
-unbounded proof runs too long at that size, it drops to 3 clients and the documents will say so.
+The responder's checker, still to be written, adds that a lock is issued only for a done slot, that
+no check is issued behind a Middle, a Last or a SEND with Invalidate that has not been handed off,
+and that a line released for a starved set is not locked again by the lock stage within 16 cycles.
 The starved-set half of ``line_wanted`` is outside the lock module, and the responder's checker and
-the test ``bypass_yields_to_miss`` cover it.
+the test ``bypass_yields_to_miss`` will cover it.
 
 The pipeline model of ``make model`` gets the responder's port with both of its users: the lock
 stage with one lock in flight, and the intake with two peeks, ``CtxRspMiss`` answers and re-peeks.
@@ -523,7 +306,9 @@ keeps several locks in flight, and the port checker asserts it.
 Tests
 -----
 
-None of these is written yet. Each will fail until the RTL is built.
+The context cache's tests of this change are written and pass. They are listed with the others in
+``test_plan.rst`` (Context cache unit tests). None of the responder's tests below is written yet, and
+each will fail until its RTL is built.
 
 .. list-table::
    :header-rows: 1
@@ -531,24 +316,6 @@ None of these is written yet. Each will fail until the RTL is built.
 
    * - Test
      - What it will check
-   * - ``dv/unit/ctx`` ``pipelined_hits``
-     - Five locks and peeks accepted in five cycles on the responder's port, the first answered 6
-       cycles after acceptance and the rest one a cycle, in request order
-   * - ``dv/unit/ctx`` ``hit_behind_miss``
-     - On the responder's port a peek that hits behind a lock that misses is answered in the cycle
-       after the lock, and another port's hit is answered in 6 cycles meanwhile
-   * - ``dv/unit/ctx`` ``crossed_locks``
-     - The responder's port locks B, then A while a requester completion lane holds A, and the
-       lane's next lock asks for B. Both finish
-   * - ``dv/unit/ctx`` ``posted_write_races``
-     - A peek and a lock of a line offered with its posted write, and a miss in its set, read and
-       write back the new data. A posted write that loses a cycle to a read wins the next
-   * - ``dv/unit/ctx`` ``victim_behind_younger``
-     - An older miss takes a line that a younger request of its port had looked up, and the
-       younger one looks up again
-   * - ``dv/unit/ctx`` ``reset_mid_pipeline``
-     - Reset with a posted write, a granted lock on a filling line and a retried lookup in flight.
-       Nothing is locked after it, and a request in the first cycle is taken in the second
    * - ``dv/unit/rsp`` ``peek_miss_at_head``
      - A SEND of an uncached QP ahead of one of a cached QP, and packets of A, B and A on one set
        with the other two ways pinned. Every packet is placed, and no lock is issued for a slot

@@ -635,6 +635,62 @@ Top-level tests
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.
 
+Context cache unit tests
+------------------------
+
+``dv/unit/ctx/test_ctx.py`` drives the cache at 32 entries against a Python host memory and a
+reference of every context's last written value. A lock's data must equal the reference, and a
+peek's must be a value the context held while the peek was in flight, or exactly the reference where
+the test writes nothing meanwhile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``random_traffic``
+     - 30,000 cycles of locks, posted writes and unlocks, peeks, pins, creates, flushes and
+       address-handle reads from six ports, then every touched context flushed and compared in host
+       memory. Peeks on the responder's port may be answered ``CtxRspMiss``.
+   * - ``hit_latency``
+     - A lock hit answered in 6 cycles, a peek hit in 5, a hit beside another port's miss in 8 or
+       fewer
+   * - ``host_failures``
+     - Failed fills and write-backs reported once each while the completion unit holds its ready low
+   * - ``pipelined_hits``
+     - Three locks and two peeks that hit, offered back to back on the responder's port: accepted in
+       five cycles, the first answered 6 cycles after acceptance, the five answers in five cycles and
+       in request order. Three posted unlocks, one with data, read back by the next lock and peek.
+   * - ``hit_behind_miss``
+     - A peek and a lock that hit, behind a lock that misses on the responder's port, answered in the
+       two cycles after the miss's answer, while a scheduler hit is answered in 8 cycles or fewer. A
+       peek of an uncached line answered ``CtxRspMiss`` with line 0, and a peek after its fill
+       answered in 5 cycles.
+   * - ``crossed_locks``
+     - The responder's port locks B, then A while a requester completion lane holds A, and the
+       lane's next lock asks for B. Neither lock is answered while the other client holds its line,
+       and both finish.
+   * - ``posted_write_races``
+     - A write-unlock posted on the responder's port with a parser peek and a scheduler lock of the
+       line in the same cycle: both read the new data. A posted write that keeps the lock on the
+       scheduler's port, a write-unlock behind it with the responder's lock waiting, a peek on the
+       responder's port behind its own posted write, and a flush that writes the last data to host
+       memory.
+   * - ``no_victim``
+     - A lock whose set has two ways pinned and the third locked is retried, the younger lock behind
+       it takes no grant (the scheduler locks that line within 20 cycles meanwhile), and the answers
+       come in order once the third way is released.
+   * - ``victim_behind_younger``
+     - A retried older lock takes the way that a younger lock of its port had looked up. The younger
+       lock looks up again, waits for the older line's posted release, fills again and is answered
+       second with the data written back by the previous holder.
+   * - ``reset_mid_pipeline``
+     - Reset in the cycle after a write-unlock was posted, with a lock granted on a filling line and
+       a retried lookup on the responder's port. No line is locked in reset, a request offered in the
+       first cycle after reset is taken in the second, and the line then reads what host memory held
+       before the write.
+
 Bound checkers
 --------------
 
@@ -701,21 +757,28 @@ fails or stays undecided fails the target, and so does a failed assertion in sim
      - none of its own. It follows from ``before_matches`` and ``after_matches``, which every
        instance checks.
    * - Context lock: one holder per line, one grant per line and cycle
-     - 4 clients, 4 lines, holds of up to 2 cycles, unbounded (PDR)
+     - 3 clients, client 0 with three holder slots and the others one, 4 lines, holds of up to 3
+       cycles, unbounded (PDR). With 4 clients the proof did not finish in the 20 minutes that
+       ``make formal`` gives it, and a 3-slot client needs holds of 3 cycles to fill its slots.
      - ``cps_ctx_lock_chk``: ``one_holder_per_line``, ``one_grant_per_line``
-   * - Context lock: a grant goes to a requesting client that holds nothing, for a free line
-     - the same
-     - ``grant_needs_request``, ``grant_only_free_line``, with ``no_request_while_holding`` as an
-       assumption
+   * - Context lock: a grant goes to a requesting client with a free slot, for a free line
+     - the same, with a client asking only while it has a free slot as an assumption
+     - ``grant_needs_request``, ``grant_needs_free_slot``, ``grant_only_free_line``
    * - Context lock: the locked lines are exactly the held ones, so no release is lost or doubled
-     - the same
-     - ``locked_lines_held``, ``grant_locks_line``, ``release_frees_line``
-   * - Context lock: a request waits at most 10 cycles for its grant
-     - the same (``Clients * (HoldMax + 1) - 2``)
+     - the same, with a release naming a held line as an assumption
+     - ``locked_lines_held``, ``grant_locks_line``, ``release_frees_line``, with
+       ``release_only_held_line`` as an assumption
+   * - Context lock: a request waits at most 11 cycles for its grant
+     - the same (``Clients * (HoldMax + 1) - 1``)
      - ``grant_within_bound``, at 8,192 cycles, because holders in the engine wait on host memory
 
 The cover tasks reach the half point, both wrap directions and equality of the comparison, and for
-the lock two clients asking for one line, the longest wait and every line locked at once. On the
+the lock two clients asking for one line, the longest wait of client 0 (11 cycles) and one less for
+a one-slot client, client 0 holding three lines, and every line locked at once. The bound is one
+cycle longer than the ``Clients * (HoldMax + 1) - 2`` of one slot a client. A client that may ask
+while it holds lines can be granted a line in the same cycle as the holder of the line it then asks
+for, and two clients granted together keep their order, so that holder may take the line once more
+ahead of it. On the
 shared eight-core machine ``make formal`` took 31 s for the proofs in one run and 4 minutes in
 another under heavier load (the lock's PDR proof varies the most), and 39 s and 110 s for the two
 unit tests. A planted fault in each module (the PSN difference off by one bit, a grant for a held
@@ -770,8 +833,8 @@ unit:
        kept waiting, an epoch note, a push to and a read from the deferred send ring, and two or
        more QPs in that ring
    * - ``cps_ctx_chk``
-     - A line fill, an allocation, a write-back, two locks held at once, a pinned line, and two
-       ports asking in the same cycle
+     - A line fill, an allocation, a write-back, two locks held at once, a pinned line, two ports
+       asking in the same cycle, and a posted write that lost a cycle
    * - ``cps_txb_chk``
      - A retransmission job, a READ response job, a request with a GRH, a payload read that is
        discarded, and the link holding a packet mid-way

@@ -26,7 +26,8 @@ Built and tested at the top level in this version:
   the GRH of a UD packet placed ahead of its payload.
 - Segmentation into First, Middle, Last and Only packets for MTUs from 256 to 4,096 B, 24-bit PSN
   wrap, AckReq on the last packet and every 64th, inline SENDs of up to 64 B.
-- A context cache of QP, CQ and SRQ lines with per-line locks and write-back, an address-handle
+- A context cache of QP, CQ and SRQ lines with per-line locks and write-back, ports that answer
+  several requests in flight in order with posted writes and unlocks, an address-handle
   cache, an active-QP table with pinning, a residency quantum and a deferred send ring.
 - ICRC generation and checking, DLID with LMC, GRH DGID, P_Key and membership, and Q_Key checks,
   with every drop counted by reason.
