@@ -18,4 +18,5 @@ chk/cps_rsp_chk.sv
 chk/cps_rsp_place_chk.sv
 chk/cps_rxp_chk.sv
 chk/cps_sch_chk.sv
+chk/cps_shift_q_chk.sv
 chk/cps_txb_chk.sv

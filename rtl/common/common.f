@@ -2,6 +2,7 @@ pkg/cps_pkg.sv
 common/cps_rst_sync.sv
 common/cps_skid.sv
 common/cps_fifo.sv
+common/cps_shift_q.sv
 common/cps_rr_arb.sv
 common/cps_ram_sp_tile.sv
 common/cps_ram_sp.sv

@@ -56,11 +56,10 @@ module cps_rsp_cqeq
   logic      [            MainW-1:0] main_count;
   logic                              main_pop;
 
-  // Side queue, oldest in entry 0
-  held_cqe_t [        SideDepth-1:0] side_q;
-  logic      [        SideDepth-1:0] side_valid_q;
-  held_cqe_t [        SideDepth-1:0] side_d;
-  logic      [        SideDepth-1:0] side_valid_d;
+  // Side queue
+  logic                              side_push_ready;
+  logic                              side_valid;
+  logic      [$bits(held_cqe_t)-1:0] side_bits;
   logic                              side_push;
   logic                              side_pop;
   held_cqe_t                         side_head;
@@ -94,11 +93,11 @@ module cps_rsp_cqeq
 
   assign main_gap = num_q - main_head.num;
   assign side_gap = num_q - side_head.num;
-  assign window_ok = !(main_valid && main_gap[CqeNumW-1]) && !(side_valid_q[0] && side_gap[CqeNumW-1]);
+  assign window_ok = !(main_valid && main_gap[CqeNumW-1]) && !(side_valid && side_gap[CqeNumW-1]);
 
   assign push_entry = '{inv_wait: push_inv_wait_i, num: num_q, cqe: push_cqe_i};
   assign push_num_o = num_q;
-  assign push_ready_o = window_ok && (push_side_i ? !side_valid_q[SideDepth-1] : main_push_ready);
+  assign push_ready_o = window_ok && (push_side_i ? side_push_ready : main_push_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,48 +126,23 @@ module cps_rsp_cqeq
   );
 
   assign main_head = held_cqe_t'(main_bits);
-  assign side_head = side_q[0];
+  assign side_head = held_cqe_t'(side_bits);
   assign side_push = push_valid_i && push_ready_o && push_side_i;
 
-  always_comb begin
-    side_d       = side_q;
-    side_valid_d = side_valid_q;
-    if (side_pop) begin
-      side_valid_d = side_valid_q >> 1;
-      for (int i = 0; i < SideDepth - 1; i++) begin
-        side_d[i] = side_q[i+1];
-      end
-    end
-    if (side_push) begin
-      for (int i = SideDepth - 1; i >= 0; i--) begin
-        if (!side_valid_d[i] && (i == 0 || side_valid_d[i-1])) begin
-          side_d[i] = push_entry;
-        end
-      end
-      side_valid_d = (side_valid_d << 1) | SideDepth'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      side_valid_q <= '0;
-    end else begin
-      side_valid_q <= side_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (side_push || side_pop) begin
-      side_q <= side_d;
-    end
-  end
-
-  always_comb begin
-    side_count = '0;
-    for (int i = 0; i < SideDepth; i++) begin
-      side_count = side_count + SideW'(side_valid_q[i]);
-    end
-  end
+  cps_fifo #(
+      .Width($bits(held_cqe_t)),
+      .Depth(SideDepth)
+  ) u_side (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(side_push),
+      .push_ready_o(side_push_ready),
+      .push_data_i (push_entry),
+      .pop_valid_o (side_valid),
+      .pop_ready_i (side_pop),
+      .pop_data_o  (side_bits),
+      .count_o     (side_count)
+  );
 
   assign count_o = CountW'(main_count) + CountW'(side_count);
 
@@ -197,8 +171,8 @@ module cps_rsp_cqeq
   logic [CqeNumW-1:0] side_ahead;
 
   assign side_ahead = side_head.num - main_head.num;
-  assign side_older = side_valid_q[0] && (!main_valid || side_ahead[CqeNumW-1]);
-  assign side_ok = side_valid_q[0] && (!side_head.inv_wait || answer_valid);
+  assign side_older = side_valid && (!main_valid || side_ahead[CqeNumW-1]);
+  assign side_ok = side_valid && (!side_head.inv_wait || answer_valid);
   assign pick_side = side_ok && side_older;
   assign pick_main = main_valid && !(ordered_i && side_older);
 

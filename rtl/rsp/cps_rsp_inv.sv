@@ -49,48 +49,26 @@ module cps_rsp_inv
   // Requests not yet accepted, oldest in entry 0
   inv_entry_t [Slots-1:0] entry_q;
   logic [Slots-1:0] entry_valid_q;
+  inv_entry_t push_entry;
   logic accept;
 
+  assign push_entry = '{req: push_req_i, qpn: push_qpn_i};
   assign accept = rsp_mtt_inv_req_valid_o && rsp_mtt_inv_req_ready_i;
   assign rsp_mtt_inv_req_valid_o = entry_valid_q[0];
   assign rsp_mtt_inv_req_o = entry_q[0].req;
 
-  inv_entry_t [Slots-1:0] entry_d;
-  logic [Slots-1:0] entry_valid_d;
-
-  // Shift out the accepted one, then fill the first free entry
-  always_comb begin
-    entry_d = entry_q;
-    entry_valid_d = entry_valid_q;
-    if (accept) begin
-      entry_valid_d = entry_valid_q >> 1;
-      for (int i = 0; i < Slots - 1; i++) begin
-        entry_d[i] = entry_q[i+1];
-      end
-    end
-    if (push_valid_i) begin
-      for (int i = Slots - 1; i >= 0; i--) begin
-        if (!entry_valid_d[i] && (i == 0 || entry_valid_d[i-1])) begin
-          entry_d[i] = '{req: push_req_i, qpn: push_qpn_i};
-        end
-      end
-      entry_valid_d = (entry_valid_d << 1) | Slots'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid_q <= '0;
-    end else begin
-      entry_valid_q <= entry_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept || push_valid_i) begin
-      entry_q <= entry_d;
-    end
-  end
+  cps_shift_q #(
+      .Width($bits(inv_entry_t)),
+      .Depth(Slots)
+  ) u_requests (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (push_valid_i),
+      .push_data_i(push_entry),
+      .pop_i      (accept),
+      .data_o     (entry_q),
+      .valid_o    (entry_valid_q)
+  );
 
   // Key check against the requests not yet accepted
   always_comb begin
@@ -113,8 +91,6 @@ module cps_rsp_inv
   logic [SlotW-1:0] held_q;
   logic [Slots-1:0][QpnW-1:0] side_qpn_q;
   logic [Slots-1:0] side_valid_q;
-  logic [Slots-1:0][QpnW-1:0] side_qpn_d;
-  logic [Slots-1:0] side_valid_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,38 +100,18 @@ module cps_rsp_inv
     end
   end
 
-  always_comb begin
-    side_qpn_d   = side_qpn_q;
-    side_valid_d = side_valid_q;
-    if (side_taken_i) begin
-      side_valid_d = side_valid_q >> 1;
-      for (int i = 0; i < Slots - 1; i++) begin
-        side_qpn_d[i] = side_qpn_q[i+1];
-      end
-    end
-    if (side_push_i) begin
-      for (int i = Slots - 1; i >= 0; i--) begin
-        if (!side_valid_d[i] && (i == 0 || side_valid_d[i-1])) begin
-          side_qpn_d[i] = side_push_qpn_i;
-        end
-      end
-      side_valid_d = (side_valid_d << 1) | Slots'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      side_valid_q <= '0;
-    end else begin
-      side_valid_q <= side_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (side_push_i || side_taken_i) begin
-      side_qpn_q <= side_qpn_d;
-    end
-  end
+  cps_shift_q #(
+      .Width(QpnW),
+      .Depth(Slots)
+  ) u_side_qpns (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_i     (side_push_i),
+      .push_data_i(side_push_qpn_i),
+      .pop_i      (side_taken_i),
+      .data_o     (side_qpn_q),
+      .valid_o    (side_valid_q)
+  );
 
   always_comb begin
     side_hit_o = 1'b0;
