@@ -636,21 +636,39 @@ posts the error (invalid request, remote access or remote operational). Notes of
 plain ACKs are dropped at the queue's input. The queue cannot fill, because each note belongs to a
 window entry that the lock stage handed off, and notes are served first.
 
-A table of eight QPs with atomics open (``cps_rsp_hold``) counts each new aligned atomic from its
-hand-off until ``rdr_rsp_atomic_done`` names its QP. A SEND or WRITE classified while its QP is in
-the table is marked with the QP's table entry and a target, the entry's count of finished atomics
-plus the atomics open at that moment. Its placement job waits at the head of the placement queue
-until the entry's finished count reaches the target, or the entry no longer belongs to the QP. The
-wait holds placement of every QP behind it, but only for host memory latency. A head atomic whose QP
-has no entry and finds the table full waits before its lock.
+Atomics are counted in 16 hold buckets (``cps_rsp_hold``) chosen by the four nibbles of the QPN
+XORed together. Each bucket has a running count of atomics opened and one of atomics done. A new
+aligned atomic bumps the opened count of its QP's bucket when the lock stage hands it off, and
+``rdr_rsp_atomic_done`` bumps the done count when the read responder reports its write acknowledged.
+Both counts are 17 bits wide, which covers every atomic that all QPs of one bucket can hold open
+(4,096 QPs times 16 resources), so no atomic ever waits for room. A SEND or WRITE classified while
+its bucket has atomics open is marked with the bucket and a target, the bucket's opened count at
+that moment. Its placement job is held until the done count reaches the target.
 
-The SEND or WRITE must not wait for the QP's atomics that come after it. Such an atomic is counted
-when the lock stage hands it off, but the ACK stage passes it to ``cps_rdr`` only once the SEND's
-placement writes are issued, so waiting for the whole count would deadlock. For example, a
-fetch-and-add, a SEND and a compare-and-swap of one QP: the SEND waits for the fetch-and-add alone,
-and the compare-and-swap leaves the ACK stage once the SEND is placed. The finished count keeps
-running when an entry is freed and taken again, so a target set before the entry was freed is
-already met.
+The placement queue holds four jobs, and placement takes the oldest job that is not held and has
+no older job of its own QP in the queue, so jobs of other QPs pass a held one. For example, QP 5
+sends a fetch-and-add and then a SEND, and QP 9 sends a WRITE behind them. The SEND waits in the
+queue for the fetch-and-add's write, while the WRITE of QP 9 is placed at once. A later packet of QP
+5 waits behind the SEND even when it is not held itself. Every job carries its push number, so the
+queue can tell which jobs are older. When all four entries hold jobs that cannot go, the lock stage
+waits for room, as it does behind a slow placement.
+
+The done count only identifies a bucket, not an atomic, so the target is exact only if no atomic of
+the bucket counted after the SEND finishes before the SEND is placed. The ACK stage therefore hands a
+READ, atomic or ACK to ``cps_rdr`` only once every older placement job of the same bucket has issued
+its writes. For QP 5 that is the same rule as before, and it also keeps a later READ behind the
+WRITEs before it. A job of another bucket does not wait. The flush of a receive queue counts jobs
+the same way, as the push number of the oldest job placement has not finished.
+
+The SEND must not wait for the QP's atomics that come after it. Such an atomic is counted when the
+lock stage hands it off, but the ACK stage passes it to ``cps_rdr`` only once the SEND's placement
+writes are issued, so the target leaves it out. For example, with a fetch-and-add, a SEND and a
+compare-and-swap of one QP, the SEND waits for the fetch-and-add alone, and the compare-and-swap
+leaves the ACK stage once the SEND is placed.
+
+QPs whose folded QPNs agree share a bucket (QPs 0x12 and 0x21, for example). A SEND of one then
+also waits for the other's atomics counted before it, and a READ or atomic of one waits for the
+other's held jobs. Both waits end once those atomics are done.
 
 Read and atomic responder
 -------------------------
