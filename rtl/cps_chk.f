@@ -16,6 +16,7 @@ chk/cps_rdr_chk.sv
 chk/cps_rqc_chk.sv
 chk/cps_rsp_chk.sv
 chk/cps_rsp_place_chk.sv
+chk/cps_rsp_hold_chk.sv
 chk/cps_rxp_chk.sv
 chk/cps_sch_chk.sv
 chk/cps_txb_chk.sv

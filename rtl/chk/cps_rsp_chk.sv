@@ -52,11 +52,9 @@ module cps_rsp_chk
     input logic                            rsp_rdr_req_valid_o,
     input logic                            rsp_rdr_req_ready_i,
     input rsp_rdr_req_t                    rsp_rdr_req_o,
-    // Internal: retire notes and atomics open
+    // Internal: retire notes
     input logic                            retire_keep,
     input logic                            retire_room,
-    input logic                            atomic_new,
-    input logic                            atomic_room,
 
     // Receive WQE cache clears and tags
     input logic      [                    1:0] rwqe_clear_valid,
@@ -100,10 +98,6 @@ module cps_rsp_chk
   // A retire note has no ready, so its queue must never be full when one comes
   retire_never_lost :
   assert property (retire_keep |-> retire_room);
-
-  // A new atomic is counted only when the table has room for its QP
-  atomic_counted :
-  assert property (atomic_new |-> atomic_room);
 
   ctx_req_stable :
   assert property (rsp_ctx_req_valid_o && !rsp_ctx_req_ready_i |=> rsp_ctx_req_valid_o && $stable(

@@ -141,12 +141,11 @@ module cps_rsp
   logic inv_check_hit;
   logic inv_taken;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // The queue counts are left to the checker
+  /* verilator lint_off UNUSEDSIGNAL */  // The queue count is left to the checker
   logic unused_count;
-  logic [JobCountW-1:0] place_count;
   logic [JobCountW-1:0] ack_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_count = ^{place_count, ack_count};
+  assign unused_count = ^ack_count;
 
   // Prefetch and lock stage
   logic                                head_valid;
@@ -184,14 +183,14 @@ module cps_rsp
   place_job_t                          place_push;
   logic                                place_pop_valid;
   logic                                place_pop_ready;
-  logic       [$bits(place_job_t)-1:0] place_pop_bits;
   logic                                ack_push_valid;
   logic                                ack_push_ready;
   ack_job_t                            ack_ctl_job;
   ack_job_t                            ack_push;
-  logic       [         PlaceSeqW-1:0] place_pushed_q;
-  logic       [         PlaceSeqW-1:0] place_issued_q;
-  logic                                place_noseg_pop;
+  logic       [         PlaceSeqW-1:0] place_pushed;
+  logic       [           RspSeqW-1:0] place_finished;
+  logic       [         PlaceSeqW-1:0] place_mark;
+  logic                                place_clear;
   place_job_t                          place_head;
   logic                                ack_pop_valid;
   logic                                ack_pop_ready;
@@ -291,32 +290,40 @@ module cps_rsp
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Atomics open per QP
-  logic atomic_room;
-  logic atomic_lock_room;
+  // Atomics open per hold bucket, and the placement queue that holds SENDs and
+  // WRITEs behind them
   logic atomic_lock_open;
   logic [HoldIdxW-1:0] atomic_lock_idx;
   logic [HoldCountW-1:0] atomic_lock_target;
   logic atomic_new;
-  logic atomic_place_open;
+  logic place_done;
 
-  cps_rsp_hold u_hold (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .open_valid_i  (atomic_new),
-      .open_qpn_i    (ack_ctl_job.qpn),
-      .open_room_o   (atomic_room),
-      .done_valid_i  (rdr_rsp_atomic_done_valid_i),
-      .done_qpn_i    (rdr_rsp_atomic_done_qpn_i),
-      .lock_qpn_i    (head_desc.qpn),
-      .lock_open_o   (atomic_lock_open),
-      .lock_room_o   (atomic_lock_room),
-      .lock_idx_o    (atomic_lock_idx),
-      .lock_target_o (atomic_lock_target),
-      .place_qpn_i   (place_head.cqe.qpn),
-      .place_idx_i   (place_head.atomic_idx),
-      .place_target_i(place_head.atomic_target),
-      .place_open_o  (atomic_place_open)
+  cps_rsp_hold #(
+      .Depth(JobDepth)
+  ) u_hold (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .open_valid_i (atomic_new),
+      .open_qpn_i   (ack_ctl_job.qpn),
+      .done_valid_i (rdr_rsp_atomic_done_valid_i),
+      .done_qpn_i   (rdr_rsp_atomic_done_qpn_i),
+      .lock_qpn_i   (head_desc.qpn),
+      .lock_open_o  (atomic_lock_open),
+      .lock_idx_o   (atomic_lock_idx),
+      .lock_target_o(atomic_lock_target),
+      .push_valid_i (place_push_valid),
+      .push_ready_o (place_push_ready),
+      .push_job_i   (place_push),
+      .pop_valid_o  (place_pop_valid),
+      .pop_ready_i  (place_pop_ready),
+      .pop_job_o    (place_head),
+      .issued_i     (rsp_mtt_used_o),
+      .finished_i   (place_done),
+      .ack_qpn_i    (rsp_rdr_busy_qpn_o),
+      .ack_mark_i   (place_mark),
+      .ack_clear_o  (place_clear),
+      .pushed_o     (place_pushed),
+      .finished_o   (place_finished)
   );
 
   cps_rsp_ctl #(
@@ -327,7 +334,7 @@ module cps_rsp
       .retire_valid_i     (retire_valid),
       .retire_i           (retire_note_t'(retire_bits)),
       .retire_pop_o       (retire_pop),
-      .atomic_room_i      (atomic_lock_room),
+      .atomic_room_i      (1'b1),
       .atomic_open_i      (atomic_lock_open),
       .atomic_idx_i       (atomic_lock_idx),
       .atomic_target_i    (atomic_lock_target),
@@ -521,71 +528,17 @@ module cps_rsp
   end
 
   // ---------------------------------------------------------------------------
-  // Placement. Jobs are counted as they are pushed and once their writes are
-  // all issued, so that a READ or atomic can wait for the earlier ones.
+  // Placement. Jobs are numbered as they are pushed, so that a READ or atomic
+  // can wait for the earlier ones of its bucket, and a receive flush for every
+  // earlier one.
   // ---------------------------------------------------------------------------
   always_comb begin
     ack_push = ack_ctl_job;
-    ack_push.place_mark = place_pushed_q;
+    ack_push.place_mark = place_pushed;
   end
 
-
-  assign place_head = place_job_t'(place_pop_bits);
-  // A job behind an open atomic of its QP waits at the head
-  logic place_go;
-
-  assign place_go = place_pop_valid && !(place_head.atomic_wait && atomic_place_open);
-  assign place_noseg_pop = place_go && place_pop_ready && place_head.seg0_len == '0 &&
-      place_head.seg1_len == '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      place_pushed_q <= '0;
-      place_issued_q <= '0;
-    end else begin
-      if (place_push_valid && place_push_ready) begin
-        place_pushed_q <= place_pushed_q + 1'b1;
-      end
-      if (place_noseg_pop || rsp_mtt_used_o) begin
-        place_issued_q <= place_issued_q + 1'b1;
-      end
-    end
-  end
-
-  cps_fifo #(
-      .Width($bits(place_job_t)),
-      .Depth(JobDepth)
-  ) u_place_jobs (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(place_push_valid),
-      .push_ready_o(place_push_ready),
-      .push_data_i (place_push),
-      .pop_valid_o (place_pop_valid),
-      .pop_ready_i (place_pop_ready && place_go),
-      .pop_data_o  (place_pop_bits),
-      .count_o     (place_count)
-  );
-
-  // Jobs handed to placement and jobs it finished, so that a flush of a QP's
-  // receive queue can wait for the completions that placement still owes
-  logic place_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_cqe_handed_o <= '0;
-    end else if (place_push_valid && place_push_ready) begin
-      rsp_cqe_handed_o <= rsp_cqe_handed_o + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_cqe_done_o <= '0;
-    end else if (place_done) begin
-      rsp_cqe_done_o <= rsp_cqe_done_o + 1'b1;
-    end
-  end
+  assign rsp_cqe_handed_o = place_pushed[RspSeqW-1:0];
+  assign rsp_cqe_done_o   = place_finished;
 
   /* verilator lint_off PINCONNECTEMPTY */
   cps_rsp_place #(
@@ -594,7 +547,7 @@ module cps_rsp
   ) u_place (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .job_valid_i             (place_go),
+      .job_valid_i             (place_pop_valid),
       .job_ready_o             (place_pop_ready),
       .job_i                   (place_head),
       .rsp_rxp_rd_valid_o      (rsp_rxp_rd_valid_o),
@@ -662,7 +615,8 @@ module cps_rsp
       .rsp_ctx_ah_req_o      (rsp_ctx_ah_req_o),
       .ctx_rsp_ah_rsp_valid_i(ctx_rsp_ah_rsp_valid_i),
       .ctx_rsp_ah_rsp_i      (ctx_rsp_ah_rsp_i),
-      .place_issued_i        (place_issued_q),
+      .place_mark_o          (place_mark),
+      .place_clear_i         (place_clear),
       .rsp_txb_ack_valid_o   (rsp_txb_ack_valid_o),
       .rsp_txb_ack_job_o     (rsp_txb_ack_job_o),
       .rsp_rdr_busy_qpn_o    (rsp_rdr_busy_qpn_o),

@@ -1,8 +1,8 @@
 // Responder ACK stage: looks up the QP's address handle and posts the ACK
 // or NAK to the transmit ACK queue, which has no ready and coalesces. READ
 // and atomic requests, and the ACKs that must follow their responses, go to
-// the read responder instead, once every placement job handed off before
-// them has issued its writes. An ACK also goes there when the read responder
+// the read responder instead. A READ or atomic goes once every placement job
+// of its hold bucket handed off before it has issued its writes. An ACK also goes there when the read responder
 // still holds responses of its QP, which a duplicate READ can have without
 // holding a resource.
 module cps_rsp_ack
@@ -21,8 +21,9 @@ module cps_rsp_ack
     output ah_req_t                      rsp_ctx_ah_req_o,
     input  logic                         ctx_rsp_ah_rsp_valid_i,
     input  ah_rsp_t                      ctx_rsp_ah_rsp_i,
-    // Placement jobs whose writes have all been issued
-    input  logic         [PlaceSeqW-1:0] place_issued_i,
+    // Placement jobs of the bucket before the job have issued their writes
+    output logic         [PlaceSeqW-1:0] place_mark_o,
+    input  logic                         place_clear_i,
     // Transmit ACK queue
     output logic                         rsp_txb_ack_valid_o,
     output tx_job_t                      rsp_txb_ack_job_o,
@@ -42,16 +43,15 @@ module cps_rsp_ack
     AkPost
   } ack_state_e;
 
-  ack_state_e                 state_q;
-  logic       [PlaceSeqW-1:0] place_ahead;
-  logic                       rdr_clear;
-  logic                       busy_q;
-  logic                       to_rdr;
-  ack_job_t                   job_q;
+  ack_state_e state_q;
+  logic       busy_q;
+  logic       rdr_clear;
+  logic       to_rdr;
+  ack_job_t   job_q;
   /* verilator lint_off UNUSEDSIGNAL */  // reserved bits and static rate unused
-  ah_t                        ah_q;
+  ah_t        ah_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       ah_bad_q;
+  logic       ah_bad_q;
 
   assign job_ready_o = (state_q == AkIdle);
   assign rsp_ctx_ah_req_valid_o = (state_q == AkLookup);
@@ -104,11 +104,10 @@ module cps_rsp_ack
   // A bad address handle leaves no path, so the ACK is dropped
   assign rsp_txb_ack_valid_o = (state_q == AkPost) && !ah_bad_q && !to_rdr;
 
-  // Placement jobs before the request: the mark is at most a few jobs ahead
-  // of the issued count, and the count is never a half range past it
-
-  assign place_ahead = job_q.place_mark - place_issued_i;
-  assign rdr_clear = place_ahead == '0 || place_ahead[PlaceSeqW-1];
+  // Only a READ or atomic waits for the placement writes before it. An ACK or
+  // NAK that goes this way does not, as on the direct path.
+  assign place_mark_o = job_q.place_mark;
+  assign rdr_clear = place_clear_i || job_q.opcode == OpAcknowledge;
   assign rsp_rdr_req_valid_o = (state_q == AkPost) && !ah_bad_q && to_rdr && rdr_clear;
 
   always_comb begin

@@ -99,10 +99,10 @@ package cps_rsp_pkg;
     OutHold
   } outcome_e;
 
-  // QPs with atomics open, and the done count a SEND or WRITE waits for
-  localparam int unsigned HoldEntries = 8;
-  localparam int unsigned HoldIdxW = $clog2(HoldEntries);
-  localparam int unsigned HoldCountW = RespSlotIdxW + 1;
+  // Hold buckets of open atomics. A count covers every atomic that all QPs of
+  // one bucket can hold open.
+  localparam int unsigned HoldIdxW = 4;
+  localparam int unsigned HoldCountW = QpnW - HoldIdxW + RespSlotIdxW + 1;
 
   // Placement stage job, one per packet
   typedef struct packed {

@@ -300,9 +300,12 @@ class Bench:
             if not live:
                 self.fail(f"free of packet slot {slot} that is not held")
             else:
+                # Packets of other QPs may pass a SEND or WRITE held behind an atomic, but
+                # those of one QP are freed in arrival order
                 p = live[0]
-                if p is not self.outstanding[0]:
-                    self.fail(f"packet slot {slot} freed out of order")
+                first = next(q for q in self.outstanding if not q["freed"] and q["qpn"] == p["qpn"])
+                if p is not first:
+                    self.fail(f"packet slot {slot} of QP {p['qpn']} freed out of order")
                 p["freed"] = True
                 self.frees += 1
                 self.last_activity = self.cycle

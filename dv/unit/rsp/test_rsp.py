@@ -677,6 +677,70 @@ async def read_atomic_requests(dut):
 
 
 @cocotb.test()
+async def atomic_hold_own_qp(dut):
+    """A WRITE behind an open fetch-and-add waits for the atomic's write, while a WRITE and a READ
+    of another QP pass it, and a later READ of the same QP waits for the held WRITE. Then ten QPs each
+    open an atomic, every one reaches the read responder before any is done, and each QP's WRITE
+    behind it is placed once its own atomic is done."""
+    w = World(dut, stress=False)
+    b = w.bench
+    await start(dut, w)
+
+    async def settle(count):
+        for _ in range(count):
+            await FallingEdge(dut.clk)
+        assert not b.errors, b.errors[:5]
+
+    def fetch_add(s, va):
+        return s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=va, rkey=0x1234_5678, swap_add=1, compare=0))
+
+    def placed(va):
+        return [k for k, (at, _) in enumerate(b.writes) if at == w.keys.phys(WR_KEY, va)]
+
+    # QPNs 50 and 51 fold to different hold buckets
+    qa = w.add_qp(50, P.SvcRc, 1, 100)
+    qb = w.add_qp(51, P.SvcRc, 1, 200)
+    for qpn in (50, 51):
+        b.qpc_set_fields(qpn, common__resp_depth=4)
+    to_a, to_b = w.write_target(64), w.write_target(64)
+    b.queue_packet(fetch_add(qa, 0x7000_1000))
+    b.queue_packet(qa.write(to_a, WR_KEY, 64)[0])
+    b.queue_packet(qb.write(to_b, WR_KEY, 64)[0])
+    b.queue_packet(qb._packet(P.OpReadRequest, b"", va=0x7000_3000, rkey=0x1234_5678, dma_len=8))
+    b.queue_packet(qa._packet(P.OpReadRequest, b"", va=0x7000_2000, rkey=0x1234_5678, dma_len=8))
+    await settle(600)
+    assert placed(to_b) and not placed(to_a), "QP 51's WRITE did not pass QP 50's held WRITE"
+    reads = [(r["qpn"], r["opcode"]) for r in b.rdr_reqs if r["opcode"] != P.OpAcknowledge]
+    assert reads == [(50, P.OpFetchAdd), (51, P.OpReadRequest)], f"read responder got {reads}"
+    b.atomic_dones.append(50)
+    await settle(400)
+    assert placed(to_a), "the WRITE did not follow its atomic's write"
+    reads = [(r["qpn"], r["opcode"]) for r in b.rdr_reqs if r["opcode"] != P.OpAcknowledge]
+    assert reads[-1] == (50, P.OpReadRequest) and len(reads) == 3, f"read responder got {reads}"
+
+    # Ten QPs, more than the eight the old table had, open an atomic each
+    qpns = list(range(60, 70))
+    senders = [w.add_qp(qpn, P.SvcRc, 1, 10 * qpn) for qpn in qpns]
+    for qpn in qpns:
+        b.qpc_set_fields(qpn, common__resp_depth=2)
+    targets = [w.write_target(64) for _ in qpns]
+    base = len(b.rdr_reqs)
+    for k, s in enumerate(senders):
+        b.queue_packet(fetch_add(s, 0x7100_0000 + 8 * k))
+    for k, s in enumerate(senders):
+        b.queue_packet(s.write(targets[k], WR_KEY, 64)[0])
+    await settle(1500)
+    atomics = [r["qpn"] for r in b.rdr_reqs[base:] if r["opcode"] == P.OpFetchAdd]
+    assert atomics == qpns, f"atomics that reached the read responder: {atomics}"
+    assert not any(placed(t) for t in targets), "a WRITE passed its QP's open atomic"
+    for k, qpn in enumerate(qpns):
+        b.atomic_dones.append(qpn)
+        await settle(300)
+        done = [j for j, t in enumerate(targets) if placed(t)]
+        assert done == list(range(k + 1)), f"after the atomic of QP {qpn} is done, WRITEs {done} are placed"
+
+
+@cocotb.test()
 async def cache_clears(dut):
     """A destroyed SRQ and a QP given a new epoch leave nothing in the receive WQE cache. Each ring
     first holds three WQEs, so a SEND's pair read caches WQE 1. The ring is then replaced by a new
@@ -1102,7 +1166,8 @@ def test_rsp():
 
     run(
         toplevel="cps_rsp",
-        sources=read_filelist("rsp/rsp.f") + [RTL / "chk" / "cps_rsp_chk.sv", RTL / "chk" / "cps_rsp_place_chk.sv"],
+        sources=read_filelist("rsp/rsp.f") + [RTL / "chk" / "cps_rsp_chk.sv", RTL / "chk" / "cps_rsp_place_chk.sv",
+                                              RTL / "chk" / "cps_rsp_hold_chk.sv"],
         test_module="test_rsp",
         test_dir=HERE,
         build_name="cps_rsp",
