@@ -182,10 +182,47 @@ async def send_between_atomics(env, build):
     await finish(env)
 
 
+async def atomics_nine_qps_sends(env, build, qps=9):
+    """Nine QPs each send a fetch-and-add on a word of their own and a SEND behind it, all at once,
+    while the responder's host reads take 2 us. Every atomic returns the word's first value and
+    leaves the sum, and each SEND's receive CQE is written at the responder only after its own QP's
+    atomic has written its word."""
+    await env.setup()
+    target = atomic_region(env.b, 8 * qps)
+    pairs, adds = [], []
+    for i in range(qps):
+        qa, qb = await env.connect(SVC_RC, 200 + 2 * i, 201 + 2 * i, mtu=MTU_CODES[1024])
+        pairs.append((qa, qb))
+        set_word(target, 8 * i, 1000 * i)
+        adds.append(post_atomic(env, "A", qa, W_FETCH_ADD, target, 8 * i, swap_add=i + 1))
+        env.post_message("A", qa, 0, 32)
+    if env.mode == "rtl":
+        watched = env.sides["B"].host.watched
+        watched.extend((a, a + n) for a, n in target.pieces(0, 8 * qps))
+        watched.extend((qb.rcq.base, qb.rcq.base + 32 * qb.rcq.size) for _, qb in pairs)
+    for qa, _ in pairs:
+        await env.ring("A", qa)
+    await env.drain(timeout_ns=400_000.0)
+    for i, rec in enumerate(adds):
+        expect_values(env, f"QP {200 + 2 * i} fetch-and-add returned", returned(rec), 1000 * i)
+        expect_values(env, f"QP {200 + 2 * i} word", word(target, 8 * i), 1000 * i + i + 1)
+    if env.mode == "rtl":
+        log = env.sides["B"].host.watch_log
+        for i, (_, qb) in enumerate(pairs):
+            word_at = target.pieces(8 * i, 8)[0][0]
+            wrote = min((t for t, a, n, _ in log if a <= word_at < a + n), default=None)
+            slot = qb.rcq.base
+            cqe_time = min((t for t, a, n, _ in log if a <= slot < a + n), default=None)
+            if wrote is None or cqe_time is None or cqe_time < wrote:
+                env.problems.add(f"QP {qb.qpn}: SEND completed at {cqe_time} ns, its atomic wrote at {wrote} ns")
+    await finish(env)
+
+
 SCENARIOS_ATOMICS = {
     "atomics_every_mtu": (atomics_every_mtu, {}),
     "lossy_random_atomics": (lossy_random_atomics, {}),
     "duplicate_read_behind_atomics": (duplicate_read_behind_atomics, dict(host_latency_ns=2000.0)),
     "send_between_atomics": (send_between_atomics, dict(host_latency_ns=2000.0)),
+    "atomics_nine_qps_sends": (atomics_nine_qps_sends, dict(host_latency_ns=2000.0)),
     "read_large_every_mtu": (read_large_every_mtu, dict(host_latency_ns=100.0)),
 }

@@ -9,7 +9,7 @@ from env.scenarios import (SEND, SEND_INV, WRITE, MTU_CODES, _check_cut, _key_in
 from env.scen_qp import fail_host
 from env.scen_read import (FILL, HOLD_NS, PROBE_LIMIT_NS, PROBE_SENDS, _arrived, _fill_window, _followers,
                            _hold_responses, _probe_qp, _ring_all, atomic_region, expect_values, finish, post_atomic,
-                           post_read, request_packet, responses, returned, word)
+                           post_read, request_packet, responses, returned, set_word, word)
 from model import packet as pk
 from model.endpoint import SVC_RC
 from model.events import ARM_ANY, EQ_ERR, EV_COMPLETION, MSI_ERR, REG_EQ_CTRL, REG_MSI_DATA
@@ -250,11 +250,13 @@ async def long_read_16m_beside_others(env, build):
 async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
     """Thirty-two fetch-and-adds on one word of one QP, which B runs one after another under its
     address lock at one host read and one write each, while eight other QPs send four SENDs each
-    from and into regions registered and cached beforehand. The host model cannot delay one
-    address alone, so the atomics are made slow by their number. Each SEND's receive CQE is
-    written within three host reads (QP context, receive WQE and CQ context) and the lock stage
-    time of all 32 SENDs of its arrival at B, and its send CQE within that and two more host reads
-    of its request leaving A. Neither waits for the atomics."""
+    from and into regions registered and cached beforehand. Once the first atomics have arrived, a
+    further QP sends a fetch-and-add on the next word, which waits behind them, and a SEND that B
+    must hold until that atomic has written. The host model cannot delay one address alone, so the
+    atomics are made slow by their number. Each SEND of the eight QPs has its receive CQE written
+    within three host reads (QP context, receive WQE and CQ context) and the lock stage time of
+    all 32 SENDs of its arrival at B, and its send CQE within that and two more host reads of its
+    request leaving A. Neither waits for the atomics or for the held SEND."""
     await env.setup()
     recv_bound_ns = 3 * host_read_ns(env) + qps * per_qp * LOCK_STAGE_NS
     send_bound_ns = recv_bound_ns + 2 * host_read_ns(env)
@@ -263,17 +265,26 @@ async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
     for i in range(qps):
         qa, _ = await env.connect(SVC_RC, 322 + 2 * i, 323 + 2 * i, mtu=MTU_CODES[1024], cqn_a=2, cqn_b=2)
         senders.append(qa)
+    qh, _ = await env.connect(SVC_RC, 340, 341, mtu=MTU_CODES[1024], cqn_a=1, cqn_b=3)
     share_t = Shared(env, "A", qt, atomics + 2, 64)
+    share_h = Shared(env, "A", qh, 3, 64)
     shares = {qa.qpn: Shared(env, "A", qa, per_qp + 1, 1024) for qa in senders}
-    target = atomic_region(env.b, 8)
-    await warm(env, [share_t] + list(shares.values()), target)
+    target = atomic_region(env.b, 16)
+    set_word(target, 8, 0)
+    await warm(env, [share_t, share_h] + list(shares.values()), target)
     watch_ring(env, "A", env.a.cqs[2])
     watch_ring(env, "B", env.b.cqs[2])
+    watch_ring(env, "B", env.b.cqs[3])
+    if env.mode == "rtl":
+        env.sides["B"].host.watched.extend((a, a + n) for a, n in target.pieces(8, 8))
     adds = []
     for k in range(atomics):
         adds.append((share_t.atomic(target, k + 1), k + 1))
     await env.a.ring_sq(qt)
     await _arrived(env, qt, 5)
+    held_add = post_atomic(env, "A", qh, W_FETCH_ADD, target, 8, swap_add=7)
+    share_h.send(64)
+    await env.ring("A", qh)
     sends = {}
     for qa in senders:
         sends[qa.qpn] = [shares[qa.qpn].send(100 + 200 * k) for k in range(per_qp)]
@@ -289,9 +300,22 @@ async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
     for qa in senders:
         worst_recv = max(worst_recv, check_recv_latency(env, "SEND", qa, recv_bound_ns, skip=1))
         worst_send = max(worst_send, check_send_latency(env, "SEND", qa, sends[qa.qpn], send_bound_ns))
+    held_recv = check_recv_latency(env, "held SEND", qh, float("inf"), skip=1)
+    if env.mode == "rtl":
+        peer = env.b.qps[qh.peer]
+        held_cqe = cqe_written_ns(env, "B", peer.rcq, recv_cqe_positions(peer.rcq, peer.qpn)[-1])
+        word_at = target.pieces(8, 8)[0][0]
+        wrote = max((t for t, a, n, _ in env.sides["B"].host.watch_log if a <= word_at < a + n), default=None)
+        if held_cqe is None or wrote is None or held_cqe < wrote:
+            env.problems.add(f"the held SEND completed at {held_cqe} ns, its atomic wrote at {wrote} ns")
+        if held_recv <= recv_bound_ns:
+            env.problems.add(f"the held SEND completed {held_recv / 1000:.2f} us after it arrived, within the "
+                             "bound, so it did not wait for the atomics and the case was not met")
     env.result = dict(worst_recv_cqe_us=worst_recv / 1000, worst_send_cqe_us=worst_send / 1000,
-                      recv_bound_us=recv_bound_ns / 1000)
+                      recv_bound_us=recv_bound_ns / 1000, held_recv_cqe_us=held_recv / 1000)
     check_fetch_adds(env, "QP 320", adds, target)
+    expect_values(env, "QP 340 fetch-and-add returned", returned(held_add), 0)
+    expect_values(env, "QP 340 word", word(target, 8), 7)
     await finish(env)
 
 

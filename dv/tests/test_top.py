@@ -65,7 +65,8 @@ READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_dup
                "rd_service_matrix", "reads_outstanding_short", "rd_fence_and_depth", "owed_ack_after_duplicate",
                "rnr_flag_before_read", "one_retry_per_lost_read_response", "lost_read_retry", "duplicate_atomic_pending",
                "lossy_random_rd", "read_write_errors", "atomics_every_mtu", "lossy_random_atomics",
-               "duplicate_read_behind_atomics", "send_between_atomics", "rd_intake_ninth_qp",
+               "duplicate_read_behind_atomics", "send_between_atomics", "atomics_nine_qps_sends",
+               "rd_intake_ninth_qp",
                "rd_intake_full_ack", "rd_intake_full_atomic", "rd_intake_full_dup_read", "rd_intake_deferred_atomic",
                "rd_intake_second_ack"]
 LOAD = ["long_read_beside_others", "atomics_beside_sends", "local_invalidate_under_traffic", "ctx_set_collision",
