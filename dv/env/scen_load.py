@@ -303,7 +303,8 @@ async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
     held_recv = check_recv_latency(env, "held SEND", qh, float("inf"), skip=1)
     if env.mode == "rtl":
         peer = env.b.qps[qh.peer]
-        held_cqe = cqe_written_ns(env, "B", peer.rcq, recv_cqe_positions(peer.rcq, peer.qpn)[-1])
+        positions = recv_cqe_positions(peer.rcq, peer.qpn)
+        held_cqe = cqe_written_ns(env, "B", peer.rcq, positions[-1]) if positions else None
         word_at = target.pieces(8, 8)[0][0]
         wrote = max((t for t, a, n, _ in env.sides["B"].host.watch_log if a <= word_at < a + n), default=None)
         if held_cqe is None or wrote is None or held_cqe < wrote:
