@@ -608,9 +608,9 @@ READs and atomics go through the same lock stage. A new one moves the expected P
 response span, bumps the MSN, takes the resource ring slot in ``resp_res_tail`` and counts itself in
 ``resp_res_used``. Past the QP's depth it is an invalid request instead. New and duplicate requests
 leave the lock stage as jobs of the ACK stage, which looks up the path and hands them to ``cps_rdr``
-on ``rsp_rdr_req``. Before it does, it waits until every placement job handed off before the request
-has issued its writes. The DMA then holds the READ's payload read until those writes have their B
-responses (below), so a READ always sees the WRITEs before it.
+on ``rsp_rdr_req``. Before it does, it waits until every placement job of the request's hold bucket
+(below) handed off before it has issued its writes. The DMA then holds the READ's payload read until
+those writes have their B responses (below), so a READ always sees the WRITEs of its QP before it.
 
 We keep the responses of a QP in PSN order without an owed-ACK state. While ``resp_res_used`` is not
 zero, the lock stage sends the QP's ACKs and NAKs the same way as a duplicate READ, as window
@@ -655,10 +655,13 @@ waits for room, as it does behind a slow placement.
 
 The done count only identifies a bucket, not an atomic, so the target is exact only if no atomic of
 the bucket counted after the SEND finishes before the SEND is placed. The ACK stage therefore hands a
-READ, atomic or ACK to ``cps_rdr`` only once every older placement job of the same bucket has issued
-its writes. For QP 5 that is the same rule as before, and it also keeps a later READ behind the
-WRITEs before it. A job of another bucket does not wait. The flush of a receive queue counts jobs
-the same way, as the push number of the oldest job placement has not finished.
+READ or atomic to ``cps_rdr`` only once every older placement job of the same bucket has issued its
+writes. For QP 5 this also keeps a later READ behind the WRITEs before it. A job of another bucket
+does not wait, and neither does an ACK or NAK that goes through ``cps_rdr``, just as one sent
+straight to the builder never waits for placement. Note that the READ or atomic waits at the head
+of the ACK stage, so the jobs of other QPs behind it wait too. The receive flush of the completion
+unit waits for the push number of the oldest job that placement has not finished, rather than for
+a count of finished jobs, because jobs of different QPs can finish out of order.
 
 The SEND must not wait for the QP's atomics that come after it. Such an atomic is counted when the
 lock stage hands it off, but the ACK stage passes it to ``cps_rdr`` only once the SEND's placement

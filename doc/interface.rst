@@ -1299,9 +1299,10 @@ before it are still sent. A requester rewind does not drop queued ACKs or respon
 or RESET does.
 
 While an atomic of a QP has not had its write acknowledged, the placement writes and completions
-of that QP's later SENDs and WRITEs wait, so they land after the atomic's write. A READ's payload
-and an atomic's read are read only after every placement write received before them has its B
-response, so they see that data.
+of that QP's later SENDs and WRITEs wait, so they land after the atomic's write. SENDs and WRITEs
+of other QPs are placed and completed meanwhile. A READ's payload and an atomic's read are read
+only after every placement write of their QP received before them has its B response, so they see
+that data. Against a placement write of another QP received before them the order is free.
 
 Requester completion and recovery
 ---------------------------------

@@ -197,10 +197,21 @@ Weaknesses found by review, by tests and by reading the design
      - An error NAK queued behind a duplicate READ's responses has already posted its error, so the
        QP can move to ERR, and drop the queued responses and the NAK, before they are sent. Its
        retire note posts the error a second time, which the command unit ignores.
-   * - SENDs and WRITEs behind an atomic
-     - The wait for an open atomic is at the head of the responder's placement queue, so it holds
-       the placement of every QP behind it for the atomic's host read and write. The table of QPs
-       with atomics open has eight entries, and a ninth QP's atomic waits before its lock.
+   * - Hold buckets shared by QPs
+     - Open atomics are counted in 16 buckets by the QPN's four nibbles XORed together. A SEND or
+       WRITE also waits for the atomics counted before it of the other QPs in its bucket (QPs 0x12
+       and 0x21, for example), and a READ or atomic waits for their held SENDs and WRITEs, until
+       those atomics are done.
+   * - READ or atomic behind a held SEND or WRITE
+     - A READ or an atomic waits at the head of the ACK stage until the held SEND or WRITE before
+       it in its bucket has issued its writes. ACKs and
+       requests of every QP wait behind it, and once the four-entry ACK queue is full, the lock
+       stage waits too. For example, a fetch-and-add, a SEND and a second fetch-and-add of one QP
+       hold every QP for the first atomic's host read and write, as before this version.
+   * - Placement queue full of held jobs
+     - Four SENDs or WRITEs held behind atomics fill the placement queue, and the lock stage then
+       waits until one of them is released, so the other QPs wait as well. A WRITE of many
+       packets behind an atomic does this.
    * - Retry of an owed flush with a full deferred ring
      - When the deferred ring is full of entries, some left by destroyed QPs, a job that has to owe
        a flush releases the QP's context unchanged and runs again once the flush note register is

@@ -417,6 +417,11 @@ Top-level tests
      - A fetch-and-add, a SEND, a WRITE and a compare-and-swap of one QP while host reads take
        2 µs, so the SEND and WRITE wait for the first atomic while the second is already counted.
        Everything completes, and the compare-and-swap returns the fetch-and-add's result
+   * - ``atomics_nine_qps_sends``
+     - default (CI)
+     - Nine QPs each send a fetch-and-add on a word of their own and a SEND behind it, all at once,
+       while host reads take 2 µs. Every atomic returns its word's first value, and each SEND's
+       receive CQE is written at B after its own atomic's write
    * - ``rd_intake_ninth_qp``, ``rd_intake_full_ack``, ``rd_intake_full_atomic``,
        ``rd_intake_full_dup_read``, ``rd_intake_deferred_atomic``, ``rd_intake_second_ack``
      - default (CI)
@@ -577,11 +582,14 @@ Top-level tests
    * - ``atomics_beside_sends``
      - default (CI)
      - Thirty-two fetch-and-adds on one word of one QP, while eight other QPs send four SENDs each
-       from and into cached regions. The host model cannot slow one address, so the atomics are
-       slow by their number, and the last atomic ACK must leave after the last SEND. Each receive
-       CQE is written within 5.1 µs of its SEND's arrival at B (three host reads and 32 SENDs at
-       the lock stage's 20 cycles), each send CQE within 7.2 µs of its request leaving A, and the
-       atomics return the running sum
+       from and into cached regions. Once five of them have arrived, a tenth QP sends a
+       fetch-and-add on the next word, which waits behind them, and a SEND that B must hold for it.
+       The host model cannot slow one address, so the atomics are slow by their number, and the
+       last atomic ACK must leave after the last SEND. Each receive CQE of the eight QPs is written
+       within 5.1 µs of its SEND's arrival at B (three host reads and 32 SENDs at the lock stage's
+       20 cycles), each send CQE within 7.2 µs of its request leaving A, and the atomics return
+       the running sum. The held SEND's receive CQE must come after its atomic's write and later
+       than that bound after its arrival, or the case was not met
    * - ``local_invalidate_under_traffic``
      - default (CI)
      - A 16 KB SEND from region K, a local invalidate of K and another SEND on one QP, while four
@@ -787,9 +795,10 @@ unit:
    * - ``cps_cqe_chk``
      - Intake from each of the three clients, two clients at once, a flush CQE, an error request
        and an SQ drained event
-   * - ``cps_rsp_chk``, ``cps_rsp_place_chk``
-     - An RNR NAK, a sequence-error NAK, a placement write at an offset, and a GRH placed ahead
-       of a UD payload
+   * - ``cps_rsp_chk``, ``cps_rsp_place_chk``, ``cps_rsp_hold_chk``
+     - An RNR NAK, a sequence-error NAK, a placement write at an offset, a GRH placed ahead
+       of a UD payload, a placement job that passes an older one, a held job released, and the
+       placement queue full
    * - ``cps_rdr_chk``
      - The atomic lock and the read-response window full, a payload read of two segments, a
        retirement, a deferred READ and its push, and an ACK folded into a window entry

@@ -69,7 +69,7 @@ Built and tested at the top level in this version:
   READ responses cut to the MTU, duplicate READs restarted from their own PSN, atomics under an
   8-entry address lock with a replay cache for duplicates, ACKs kept behind pending responses
   (a duplicate READ's included) and folded there, and later SENDs and WRITEs of a QP held behind
-  its open atomic.
+  its open atomics while the placement of other QPs passes them.
 - Receive CQEs of a message whose placement write the host failed written with a local protection
   error, also when the failure comes after the CQE has left the responder, and SENDs of other QPs
   no longer refused while a SEND with Invalidate waits for its invalidation.
