@@ -48,6 +48,18 @@ failing CI.
        left, against the 7.3 µs bound, and the long READ itself takes 84 µs. The SENDs of a third
        QP are acknowledged within 3.2 µs meanwhile. With 16 MiB the others wait up to 1,352 µs,
        the whole of the long READ.
+   * - ``atomics_two_qps_in_flight``
+     - Data corruption at the read responder: two consecutive fetch-and-adds of one QP on one word
+       ran in reverse order (the third and fourth of QP 360 returned 7 and 3 instead of 3 and 6).
+       The version before the placement queue and hold buckets fails this test with the same
+       values, so the fault is older than them. It was not traced.
+   * - ``atomics_beside_held_send``
+     - The reversal above also happens here, for the fetch-and-adds of both atomic QPs, and the
+       first QP's last fetch-and-add was not completed within 1 ms. No SEND of the eight QPs that
+       arrived after the held SEND was completed before it. The held SEND waited 4.9 µs, and the
+       arrival times of the other SENDs against that window were not traced, so it is not known
+       whether they arrived in time. None of this was traced further. The unit test
+       ``atomic_hold_own_qp`` shows another QP's WRITE and READ passing a held WRITE.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its

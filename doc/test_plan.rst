@@ -422,6 +422,10 @@ Top-level tests
      - Nine QPs each send a fetch-and-add on a word of their own and a SEND behind it, all at once,
        while host reads take 2 µs. Every atomic returns its word's first value, and each SEND's
        receive CQE is written at B after its own atomic's write
+   * - ``atomics_two_qps_in_flight``
+     - default (CI), known issue
+     - Two QPs keep up to 16 fetch-and-adds each in flight, 32 and 8 in all, each QP on a word of
+       its own. Each atomic returns the running sum of its QP's adds before it
    * - ``rd_intake_ninth_qp``, ``rd_intake_full_ack``, ``rd_intake_full_atomic``,
        ``rd_intake_full_dup_read``, ``rd_intake_deferred_atomic``, ``rd_intake_second_ack``
      - default (CI)
@@ -582,14 +586,18 @@ Top-level tests
    * - ``atomics_beside_sends``
      - default (CI)
      - Thirty-two fetch-and-adds on one word of one QP, while eight other QPs send four SENDs each
-       from and into cached regions. Once five of them have arrived, a tenth QP sends a
-       fetch-and-add on the next word, which waits behind them, and a SEND that B must hold for it.
-       The host model cannot slow one address, so the atomics are slow by their number, and the
-       last atomic ACK must leave after the last SEND. Each receive CQE of the eight QPs is written
-       within 5.1 µs of its SEND's arrival at B (three host reads and 32 SENDs at the lock stage's
-       20 cycles), each send CQE within 7.2 µs of its request leaving A, and the atomics return
-       the running sum. The held SEND's receive CQE must come after its atomic's write and later
-       than that bound after its arrival, or the case was not met
+       from and into cached regions. The host model cannot slow one address, so the atomics are
+       slow by their number, and the last atomic ACK must leave after the last SEND. Each receive
+       CQE is written within 5.1 µs of its SEND's arrival at B (three host reads and 32 SENDs at
+       the lock stage's 20 cycles), each send CQE within 7.2 µs of its request leaving A, and the
+       atomics return the running sum
+   * - ``atomics_beside_held_send``
+     - default (CI), known issue
+     - The case above with eight atomics in flight on the first QP, and a tenth QP that sends eight
+       fetch-and-adds on a word of its own once five of the first QP's have arrived, then a SEND
+       that B must hold until the last of them has written. The held SEND's receive CQE must come
+       after that write, at least one SEND of the eight QPs that arrived after the held SEND must
+       have its receive CQE written before it, and the bounds above hold
    * - ``local_invalidate_under_traffic``
      - default (CI)
      - A 16 KB SEND from region K, a local invalidate of K and another SEND on one QP, while four

@@ -199,7 +199,8 @@ async def atomics_nine_qps_sends(env, build, qps=9):
     if env.mode == "rtl":
         watched = env.sides["B"].host.watched
         watched.extend((a, a + n) for a, n in target.pieces(0, 8 * qps))
-        watched.extend((qb.rcq.base, qb.rcq.base + 32 * qb.rcq.size) for _, qb in pairs)
+        cqs = {qb.rcq.base: qb.rcq for _, qb in pairs}
+        watched.extend((cq.base, cq.base + 32 * cq.size) for cq in cqs.values())
     for qa, _ in pairs:
         await env.ring("A", qa)
     await env.drain(timeout_ns=400_000.0)
@@ -211,10 +212,41 @@ async def atomics_nine_qps_sends(env, build, qps=9):
         for i, (_, qb) in enumerate(pairs):
             word_at = target.pieces(8 * i, 8)[0][0]
             wrote = min((t for t, a, n, _ in log if a <= word_at < a + n), default=None)
-            slot = qb.rcq.base
-            cqe_time = min((t for t, a, n, _ in log if a <= slot < a + n), default=None)
+            # the QP's receive CQE in the CQ the nine QPs share, found by its place in what was polled
+            cq = qb.rcq
+            position = next((k for k, c in enumerate(cq.polled) if c["qpn"] == qb.qpn and c["is_recv"]), None)
+            cqe_time = None
+            if position is not None:
+                slot = cq.base + 32 * (position % cq.size)
+                times = [t for t, a, n, _ in log if a <= slot < a + n]
+                passes = position // cq.size
+                cqe_time = times[passes] if len(times) > passes else None
             if wrote is None or cqe_time is None or cqe_time < wrote:
                 env.problems.add(f"QP {qb.qpn}: SEND completed at {cqe_time} ns, its atomic wrote at {wrote} ns")
+    await finish(env)
+
+
+async def atomics_two_qps_in_flight(env, build, first=32, second=8):
+    """Two QPs keep up to 16 fetch-and-adds each in flight at once, each QP on a word of its own, 32
+    and 8 in all. Atomics of one QP on one word run in send-queue order, so each returns the
+    running sum of the adds before it."""
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 360, 361, mtu=MTU_CODES[1024], max_rd_atomic=16)
+    qc, _ = await env.connect(SVC_RC, 362, 363, mtu=MTU_CODES[1024], max_rd_atomic=16)
+    target = atomic_region(env.b, 16)
+    set_word(target, 0, 0)
+    set_word(target, 8, 0)
+    adds_a = [(post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=k + 1), k + 1) for k in range(first)]
+    adds_c = [(post_atomic(env, "A", qc, W_FETCH_ADD, target, 8, swap_add=k + 1), k + 1) for k in range(second)]
+    await env.ring("A", qa, rq=False)
+    await env.ring("A", qc, rq=False)
+    await env.drain(timeout_ns=400_000.0)
+    for label, adds, offset in (("QP 360", adds_a, 0), ("QP 362", adds_c, 8)):
+        total = 0
+        for k, (rec, add) in enumerate(adds):
+            expect_values(env, f"{label} fetch-and-add {k} returned", returned(rec), total)
+            total += add
+        expect_values(env, f"{label} word", word(target, offset), total)
     await finish(env)
 
 
@@ -224,5 +256,6 @@ SCENARIOS_ATOMICS = {
     "duplicate_read_behind_atomics": (duplicate_read_behind_atomics, dict(host_latency_ns=2000.0)),
     "send_between_atomics": (send_between_atomics, dict(host_latency_ns=2000.0)),
     "atomics_nine_qps_sends": (atomics_nine_qps_sends, dict(host_latency_ns=2000.0)),
+    "atomics_two_qps_in_flight": (atomics_two_qps_in_flight, {}),
     "read_large_every_mtu": (read_large_every_mtu, dict(host_latency_ns=100.0)),
 }

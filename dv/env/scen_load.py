@@ -147,12 +147,10 @@ def check_send_latency(env, label, qp, recs, bound_ns):
     return worst
 
 
-def check_recv_latency(env, label, qp, bound_ns, skip=0):
-    """Each receive CQE at B of a QP's one-packet SENDs is written within bound_ns of the SEND's last
-    beat entering B. Returns the worst."""
-    worst = 0.0
+def recv_times(env, label, qp, skip=0):
+    """Arrival at B and receive CQE write of each of a QP's one-packet SENDs (engines only)."""
     if env.mode != "rtl":
-        return worst
+        return []
     peer = env.b.qps[qp.peer]
     arrivals = []
     seen = set()
@@ -166,14 +164,25 @@ def check_recv_latency(env, label, qp, bound_ns, skip=0):
     arrivals = arrivals[skip:]
     if len(positions) != len(arrivals):
         env.problems.add(f"{label} QP {peer.qpn}: {len(positions)} receive CQEs for {len(arrivals)} SENDs")
+    times = []
     for k, (position, arrival) in enumerate(zip(positions, arrivals)):
         done = cqe_written_ns(env, "B", peer.rcq, position)
         if done is None or arrival is None:
             env.problems.add(f"{label} QP {peer.qpn} receive {k}: arrival {arrival}, CQE written at {done}")
             continue
+        times.append((arrival, done))
+    return times
+
+
+def check_recv_latency(env, label, qp, bound_ns, skip=0):
+    """Each receive CQE at B of a QP's one-packet SENDs is written within bound_ns of the SEND's last
+    beat entering B. Returns the worst."""
+    worst = 0.0
+    peer_qpn = env.b.qps[qp.peer].qpn if env.mode == "rtl" else None
+    for k, (arrival, done) in enumerate(recv_times(env, label, qp, skip)):
         worst = max(worst, done - arrival)
         if done - arrival > bound_ns:
-            env.problems.add(f"{label} QP {peer.qpn} receive {k}: CQE {(done - arrival) / 1000:.2f} us after the "
+            env.problems.add(f"{label} QP {peer_qpn} receive {k}: CQE {(done - arrival) / 1000:.2f} us after the "
                              f"SEND arrived, bound {bound_ns / 1000:.2f} us")
     return worst
 
@@ -250,13 +259,11 @@ async def long_read_16m_beside_others(env, build):
 async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
     """Thirty-two fetch-and-adds on one word of one QP, which B runs one after another under its
     address lock at one host read and one write each, while eight other QPs send four SENDs each
-    from and into regions registered and cached beforehand. Once the first atomics have arrived, a
-    further QP sends a fetch-and-add on the next word, which waits behind them, and a SEND that B
-    must hold until that atomic has written. The host model cannot delay one address alone, so the
-    atomics are made slow by their number. Each SEND of the eight QPs has its receive CQE written
-    within three host reads (QP context, receive WQE and CQ context) and the lock stage time of
-    all 32 SENDs of its arrival at B, and its send CQE within that and two more host reads of its
-    request leaving A. Neither waits for the atomics or for the held SEND."""
+    from and into regions registered and cached beforehand. The host model cannot delay one
+    address alone, so the atomics are made slow by their number. Each SEND's receive CQE is
+    written within three host reads (QP context, receive WQE and CQ context) and the lock stage
+    time of all 32 SENDs of its arrival at B, and its send CQE within that and two more host reads
+    of its request leaving A. Neither waits for the atomics."""
     await env.setup()
     recv_bound_ns = 3 * host_read_ns(env) + qps * per_qp * LOCK_STAGE_NS
     send_bound_ns = recv_bound_ns + 2 * host_read_ns(env)
@@ -265,26 +272,17 @@ async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
     for i in range(qps):
         qa, _ = await env.connect(SVC_RC, 322 + 2 * i, 323 + 2 * i, mtu=MTU_CODES[1024], cqn_a=2, cqn_b=2)
         senders.append(qa)
-    qh, _ = await env.connect(SVC_RC, 340, 341, mtu=MTU_CODES[1024], cqn_a=1, cqn_b=3)
     share_t = Shared(env, "A", qt, atomics + 2, 64)
-    share_h = Shared(env, "A", qh, 3, 64)
     shares = {qa.qpn: Shared(env, "A", qa, per_qp + 1, 1024) for qa in senders}
-    target = atomic_region(env.b, 16)
-    set_word(target, 8, 0)
-    await warm(env, [share_t, share_h] + list(shares.values()), target)
+    target = atomic_region(env.b, 8)
+    await warm(env, [share_t] + list(shares.values()), target)
     watch_ring(env, "A", env.a.cqs[2])
     watch_ring(env, "B", env.b.cqs[2])
-    watch_ring(env, "B", env.b.cqs[3])
-    if env.mode == "rtl":
-        env.sides["B"].host.watched.extend((a, a + n) for a, n in target.pieces(8, 8))
     adds = []
     for k in range(atomics):
         adds.append((share_t.atomic(target, k + 1), k + 1))
     await env.a.ring_sq(qt)
     await _arrived(env, qt, 5)
-    held_add = post_atomic(env, "A", qh, W_FETCH_ADD, target, 8, swap_add=7)
-    share_h.send(64)
-    await env.ring("A", qh)
     sends = {}
     for qa in senders:
         sends[qa.qpn] = [shares[qa.qpn].send(100 + 200 * k) for k in range(per_qp)]
@@ -300,23 +298,87 @@ async def atomics_beside_sends(env, build, atomics=32, qps=8, per_qp=4):
     for qa in senders:
         worst_recv = max(worst_recv, check_recv_latency(env, "SEND", qa, recv_bound_ns, skip=1))
         worst_send = max(worst_send, check_send_latency(env, "SEND", qa, sends[qa.qpn], send_bound_ns))
-    held_recv = check_recv_latency(env, "held SEND", qh, float("inf"), skip=1)
-    if env.mode == "rtl":
-        peer = env.b.qps[qh.peer]
-        positions = recv_cqe_positions(peer.rcq, peer.qpn)
-        held_cqe = cqe_written_ns(env, "B", peer.rcq, positions[-1]) if positions else None
-        word_at = target.pieces(8, 8)[0][0]
-        wrote = max((t for t, a, n, _ in env.sides["B"].host.watch_log if a <= word_at < a + n), default=None)
-        if held_cqe is None or wrote is None or held_cqe < wrote:
-            env.problems.add(f"the held SEND completed at {held_cqe} ns, its atomic wrote at {wrote} ns")
-        if held_recv <= recv_bound_ns:
-            env.problems.add(f"the held SEND completed {held_recv / 1000:.2f} us after it arrived, within the "
-                             "bound, so it did not wait for the atomics and the case was not met")
     env.result = dict(worst_recv_cqe_us=worst_recv / 1000, worst_send_cqe_us=worst_send / 1000,
-                      recv_bound_us=recv_bound_ns / 1000, held_recv_cqe_us=held_recv / 1000)
+                      recv_bound_us=recv_bound_ns / 1000)
     check_fetch_adds(env, "QP 320", adds, target)
-    expect_values(env, "QP 340 fetch-and-add returned", returned(held_add), 0)
-    expect_values(env, "QP 340 word", word(target, 8), 7)
+    await finish(env)
+
+
+async def atomics_beside_held_send(env, build, atomics=32, qps=8, per_qp=4, held=8):
+    """Thirty-two fetch-and-adds on one word of one QP, which B runs one after another under its
+    address lock at one host read and one write each, while eight other QPs send four SENDs each
+    from and into regions registered and cached beforehand. Once the first atomics have arrived, a
+    tenth QP sends eight fetch-and-adds on a word of its own, which queue behind them, and a SEND
+    that B must hold until the last of its atomics has written. The host model cannot delay one
+    address alone, so the atomics are made slow by their number. Each SEND of the eight QPs has
+    its receive CQE written within three host reads (QP context, receive WQE and CQ context) and
+    the lock stage time of all 32 SENDs of its arrival at B, and its send CQE within that and two
+    more host reads of its request leaving A. Neither waits for the atomics or for the held SEND,
+    so a SEND of theirs that arrives after the held SEND completes before it."""
+    await env.setup()
+    recv_bound_ns = 3 * host_read_ns(env) + qps * per_qp * LOCK_STAGE_NS
+    send_bound_ns = recv_bound_ns + 2 * host_read_ns(env)
+    # Eight atomics of each QP in flight, so B's 16 replay entries always have room
+    qt, _ = await env.connect(SVC_RC, 320, 321, mtu=MTU_CODES[1024], max_rd_atomic=8, cqn_a=1, cqn_b=1)
+    senders = []
+    for i in range(qps):
+        qa, _ = await env.connect(SVC_RC, 322 + 2 * i, 323 + 2 * i, mtu=MTU_CODES[1024], cqn_a=2, cqn_b=2)
+        senders.append(qa)
+    qh, _ = await env.connect(SVC_RC, 340, 341, mtu=MTU_CODES[1024], max_rd_atomic=8, cqn_a=1, cqn_b=3)
+    share_t = Shared(env, "A", qt, atomics + 2, 64)
+    share_h = Shared(env, "A", qh, held + 2, 64)
+    shares = {qa.qpn: Shared(env, "A", qa, per_qp + 1, 1024) for qa in senders}
+    target = atomic_region(env.b, 8)
+    target_h = atomic_region(env.b, 8)
+    set_word(target_h, 0, 0)
+    await warm(env, [share_t, share_h] + list(shares.values()), target)
+    watch_ring(env, "A", env.a.cqs[2])
+    watch_ring(env, "B", env.b.cqs[2])
+    watch_ring(env, "B", env.b.cqs[3])
+    if env.mode == "rtl":
+        env.sides["B"].host.watched.extend((a, a + n) for a, n in target_h.pieces(0, 8))
+    adds = []
+    for k in range(atomics):
+        adds.append((share_t.atomic(target, k + 1), k + 1))
+    await env.a.ring_sq(qt)
+    await _arrived(env, qt, 5)
+    held_adds = [(share_h.atomic(target_h, k + 1), k + 1) for k in range(held)]
+    share_h.send(64)
+    await env.ring("A", qh)
+    sends = {}
+    for qa in senders:
+        sends[qa.qpn] = [shares[qa.qpn].send(100 + 200 * k) for k in range(per_qp)]
+    for qa in senders:
+        await env.ring("A", qa)
+    await env.drain(timeout_ns=1_000_000.0)
+    last_atomic = max((e.left_ns for e in responses(env, qt) if e.packet.op == pk.ATOMIC_ACK), default=None)
+    last_send = max((e.left_ns for qa in senders for e in requests_of(env, qa)), default=None)
+    if env.mode == "rtl" and (last_atomic is None or last_send is None or last_atomic < last_send):
+        env.problems.add(f"the atomics ended at {last_atomic} ns before the last SEND left at {last_send} ns, so "
+                         "the SENDs did not meet them")
+    worst_recv = worst_send = 0.0
+    passed = 0
+    held = recv_times(env, "held SEND", qh, skip=1)
+    for qa in senders:
+        worst_recv = max(worst_recv, check_recv_latency(env, "SEND", qa, recv_bound_ns, skip=1))
+        worst_send = max(worst_send, check_send_latency(env, "SEND", qa, sends[qa.qpn], send_bound_ns))
+        if held:
+            passed += sum(arrival > held[0][0] and done < held[0][1]
+                          for arrival, done in recv_times(env, "SEND", qa, skip=1))
+    held_recv = held[0][1] - held[0][0] if held else 0.0
+    if env.mode == "rtl":
+        word_at = target_h.pieces(0, 8)[0][0]
+        wrote = max((t for t, a, n, _ in env.sides["B"].host.watch_log if a <= word_at < a + n), default=None)
+        if not held or wrote is None or held[0][1] < wrote:
+            env.problems.add(f"the held SEND completed at {held and held[0][1]} ns, its last atomic wrote at "
+                             f"{wrote} ns")
+        if not passed:
+            env.problems.add("no SEND of the eight QPs that arrived after the held SEND completed before it, so "
+                             "their placement waited behind it or the case was not met")
+    env.result = dict(worst_recv_cqe_us=worst_recv / 1000, worst_send_cqe_us=worst_send / 1000,
+                      recv_bound_us=recv_bound_ns / 1000, held_recv_cqe_us=held_recv / 1000, passed_held=passed)
+    check_fetch_adds(env, "QP 320", adds, target)
+    check_fetch_adds(env, "QP 340", held_adds, target_h)
     await finish(env)
 
 
@@ -745,6 +807,7 @@ SCENARIOS_LOAD = {
     "long_read_beside_others": (long_read_beside_others, {}),
     "long_read_16m_beside_others": (long_read_16m_beside_others, {}),
     "atomics_beside_sends": (atomics_beside_sends, {}),
+    "atomics_beside_held_send": (atomics_beside_held_send, {}),
     "local_invalidate_under_traffic": (local_invalidate_under_traffic, {}),
     "ctx_set_collision": (ctx_set_collision, {}),
     "ack_behind_dup_read": (ack_behind_dup_read, {}),

@@ -58,6 +58,11 @@ KNOWN.update({
                                "response",
     "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
                                    "response",
+    "atomics_two_qps_in_flight": "two fetch-and-adds of one QP on one word ran in reverse order at the read "
+                                 "responder",
+    "atomics_beside_held_send": "two fetch-and-adds of one QP on one word ran in reverse order at the read "
+                                "responder, and no SEND of the eight QPs that arrived after the held SEND "
+                                "completed before it",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
@@ -65,11 +70,11 @@ READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_dup
                "rd_service_matrix", "reads_outstanding_short", "rd_fence_and_depth", "owed_ack_after_duplicate",
                "rnr_flag_before_read", "one_retry_per_lost_read_response", "lost_read_retry", "duplicate_atomic_pending",
                "lossy_random_rd", "read_write_errors", "atomics_every_mtu", "lossy_random_atomics",
-               "duplicate_read_behind_atomics", "send_between_atomics", "atomics_nine_qps_sends",
+               "duplicate_read_behind_atomics", "send_between_atomics", "atomics_nine_qps_sends", "atomics_two_qps_in_flight",
                "rd_intake_ninth_qp",
                "rd_intake_full_ack", "rd_intake_full_atomic", "rd_intake_full_dup_read", "rd_intake_deferred_atomic",
                "rd_intake_second_ack"]
-LOAD = ["long_read_beside_others", "atomics_beside_sends", "local_invalidate_under_traffic", "ctx_set_collision",
+LOAD = ["long_read_beside_others", "atomics_beside_sends", "atomics_beside_held_send", "local_invalidate_under_traffic", "ctx_set_collision",
         "ack_behind_dup_read", "send_inv_other_qps", "eq_write_error", "rd_dup_atomic_behind_deferred"]
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",

@@ -125,7 +125,9 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | Branches of `rtl/` taken by `make test` | 90% | 96.6% | `make coverage` |
 
 Every figure that misses its target is listed in the known issues. The `make perf` figures were
-measured on the version before this one and not again on this version.
+measured on the version before this one and not again on this version. The `make synth`
+figures were measured before the responder's placement queue and hold buckets were added, which add
+about 500 flops by a count of their registers, and were not measured again.
 
 Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
