@@ -804,9 +804,9 @@ READs and atomics go through the same lock stage. A new one moves the expected P
 response span, bumps the MSN, takes the resource ring slot in ``resp_res_tail`` and counts itself in
 ``resp_res_used``. Past the QP's depth it is an invalid request instead. New and duplicate requests
 leave the lock stage as jobs of the ACK stage, which looks up the path and hands them to ``cps_rdr``
-on ``rsp_rdr_req``. Before it does, it waits until every placement job handed off before the request
-has issued its writes. The DMA then holds the READ's payload read until those writes have their B
-responses (below), so a READ always sees the WRITEs before it.
+on ``rsp_rdr_req``. Before it does, it waits until every placement job of the request's hold bucket
+(below) handed off before it has issued its writes. The DMA then holds the READ's payload read until
+those writes have their B responses (below), so a READ always sees the WRITEs of its QP before it.
 
 We keep the responses of a QP in PSN order without an owed-ACK state. While ``resp_res_used`` is not
 zero, the lock stage sends the QP's ACKs and NAKs the same way as a duplicate READ, as window
@@ -832,21 +832,42 @@ posts the error (invalid request, remote access or remote operational). Notes of
 plain ACKs are dropped at the queue's input. The queue cannot fill, because each note belongs to a
 window entry that the lock stage handed off, and notes are served first.
 
-A table of eight QPs with atomics open (``cps_rsp_hold``) counts each new aligned atomic from its
-hand-off until ``rdr_rsp_atomic_done`` names its QP. A SEND or WRITE classified while its QP is in
-the table is marked with the QP's table entry and a target, the entry's count of finished atomics
-plus the atomics open at that moment. Its placement job waits at the head of the placement queue
-until the entry's finished count reaches the target, or the entry no longer belongs to the QP. The
-wait holds placement of every QP behind it, but only for host memory latency. A head atomic whose QP
-has no entry and finds the table full waits before its lock.
+Atomics are counted in 16 hold buckets (``cps_rsp_hold``) chosen by the four nibbles of the QPN
+XORed together. Each bucket has a running count of atomics opened and one of atomics done. A new
+aligned atomic bumps the opened count of its QP's bucket when the lock stage hands it off, and
+``rdr_rsp_atomic_done`` bumps the done count when the read responder reports its write acknowledged.
+Both counts are 17 bits wide, which covers every atomic that all QPs of one bucket can hold open
+(4,096 QPs times 16 resources), so no atomic ever waits for room. A SEND or WRITE classified while
+its bucket has atomics open is marked with the bucket and a target, the bucket's opened count at
+that moment. Its placement job is held until the done count reaches the target.
 
-The SEND or WRITE must not wait for the QP's atomics that come after it. Such an atomic is counted
-when the lock stage hands it off, but the ACK stage passes it to ``cps_rdr`` only once the SEND's
-placement writes are issued, so waiting for the whole count would deadlock. For example, a
-fetch-and-add, a SEND and a compare-and-swap of one QP: the SEND waits for the fetch-and-add alone,
-and the compare-and-swap leaves the ACK stage once the SEND is placed. The finished count keeps
-running when an entry is freed and taken again, so a target set before the entry was freed is
-already met.
+The placement queue holds four jobs, and placement takes the oldest job that is not held and has
+no older job of its own QP in the queue, so jobs of other QPs pass a held one. For example, QP 5
+sends a fetch-and-add and then a SEND, and QP 9 sends a WRITE behind them. The SEND waits in the
+queue for the fetch-and-add's write, while the WRITE of QP 9 is placed at once. A later packet of QP
+5 waits behind the SEND even when it is not held itself. Every job carries its push number, so the
+queue can tell which jobs are older. When all four entries hold jobs that cannot go, the lock stage
+waits for room, as it does behind a slow placement.
+
+The done count only identifies a bucket, not an atomic, so the target is exact only if no atomic of
+the bucket counted after the SEND finishes before the SEND is placed. The ACK stage therefore hands a
+READ or atomic to ``cps_rdr`` only once every older placement job of the same bucket has issued its
+writes. For QP 5 this also keeps a later READ behind the WRITEs before it. A job of another bucket
+does not wait, and neither does an ACK or NAK that goes through ``cps_rdr``, just as one sent
+straight to the builder never waits for placement. Note that the READ or atomic waits at the head
+of the ACK stage, so the jobs of other QPs behind it wait too. The receive flush of the completion
+unit waits for the push number of the oldest job that placement has not finished, rather than for
+a count of finished jobs, because jobs of different QPs can finish out of order.
+
+The SEND must not wait for the QP's atomics that come after it. Such an atomic is counted when the
+lock stage hands it off, but the ACK stage passes it to ``cps_rdr`` only once the SEND's placement
+writes are issued, so the target leaves it out. For example, with a fetch-and-add, a SEND and a
+compare-and-swap of one QP, the SEND waits for the fetch-and-add alone, and the compare-and-swap
+leaves the ACK stage once the SEND is placed.
+
+QPs whose folded QPNs agree share a bucket (QPs 0x12 and 0x21, for example). A SEND of one then
+also waits for the other's atomics counted before it, and a READ or atomic of one waits for the
+other's held jobs. Both waits end once those atomics are done.
 
 Read and atomic responder
 -------------------------

@@ -54,6 +54,18 @@ failing CI.
        left, against the 7.3 µs bound, and the long READ itself takes 84 µs. The SENDs of a third
        QP are acknowledged within 3.2 µs meanwhile. With 16 MiB the others wait up to 1,352 µs,
        the whole of the long READ.
+   * - ``atomics_two_qps_in_flight``
+     - Data corruption at the read responder: two consecutive fetch-and-adds of one QP on one word
+       ran in reverse order (the third and fourth of QP 360 returned 7 and 3 instead of 3 and 6).
+       The version before the placement queue and hold buckets fails this test with the same
+       values, so the fault is older than them. It was not traced.
+   * - ``atomics_beside_held_send``
+     - The reversal above also happens here, for the fetch-and-adds of both atomic QPs, and the
+       first QP's last fetch-and-add was not completed within 1 ms. No SEND of the eight QPs that
+       arrived after the held SEND was completed before it. The held SEND waited 4.9 µs, and the
+       arrival times of the other SENDs against that window were not traced, so it is not known
+       whether they arrived in time. None of this was traced further. The unit test
+       ``atomic_hold_own_qp`` shows another QP's WRITE and READ passing a held WRITE.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its
@@ -289,10 +301,21 @@ Weaknesses found by review, by tests and by reading the design
      - An error NAK queued behind a duplicate READ's responses has already posted its error, so the
        QP can move to ERR, and drop the queued responses and the NAK, before they are sent. Its
        retire note posts the error a second time, which the command unit ignores.
-   * - SENDs and WRITEs behind an atomic
-     - The wait for an open atomic is at the head of the responder's placement queue, so it holds
-       the placement of every QP behind it for the atomic's host read and write. The table of QPs
-       with atomics open has eight entries, and a ninth QP's atomic waits before its lock.
+   * - Hold buckets shared by QPs
+     - Open atomics are counted in 16 buckets by the QPN's four nibbles XORed together. A SEND or
+       WRITE also waits for the atomics counted before it of the other QPs in its bucket (QPs 0x12
+       and 0x21, for example), and a READ or atomic waits for their held SENDs and WRITEs, until
+       those atomics are done.
+   * - READ or atomic behind a held SEND or WRITE
+     - A READ or an atomic waits at the head of the ACK stage until the held SEND or WRITE before
+       it in its bucket has issued its writes. ACKs and
+       requests of every QP wait behind it, and once the four-entry ACK queue is full, the lock
+       stage waits too. For example, a fetch-and-add, a SEND and a second fetch-and-add of one QP
+       hold every QP for the first atomic's host read and write, as before this version.
+   * - Placement queue full of held jobs
+     - Four SENDs or WRITEs held behind atomics fill the placement queue, and the lock stage then
+       waits until one of them is released, so the other QPs wait as well. A WRITE of many
+       packets behind an atomic does this.
    * - Second owed flush into a full deferred ring
      - A QP that must owe its flush while the deferred ring is full (of entries of destroyed QPs,
        second entries or entries of failed writes) or has four writes in flight owes it at once

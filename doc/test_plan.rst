@@ -435,6 +435,15 @@ Top-level tests
      - A fetch-and-add, a SEND, a WRITE and a compare-and-swap of one QP while host reads take
        2 µs, so the SEND and WRITE wait for the first atomic while the second is already counted.
        Everything completes, and the compare-and-swap returns the fetch-and-add's result
+   * - ``atomics_nine_qps_sends``
+     - default (CI)
+     - Nine QPs each send a fetch-and-add on a word of their own and a SEND behind it, all at once,
+       while host reads take 2 µs. Every atomic returns its word's first value, and each SEND's
+       receive CQE is written at B after its own atomic's write
+   * - ``atomics_two_qps_in_flight``
+     - default (CI), known issue
+     - Two QPs keep up to 16 fetch-and-adds each in flight, 32 and 8 in all, each QP on a word of
+       its own. Each atomic returns the running sum of its QP's adds before it
    * - ``rd_intake_ninth_qp``, ``rd_intake_full_ack``, ``rd_intake_full_atomic``,
        ``rd_intake_full_dup_read``, ``rd_intake_deferred_atomic``, ``rd_intake_second_ack``
      - default (CI)
@@ -606,6 +615,13 @@ Top-level tests
        CQE is written within 5.1 µs of its SEND's arrival at B (three host reads and 32 SENDs at
        the lock stage's 20 cycles), each send CQE within 7.2 µs of its request leaving A, and the
        atomics return the running sum
+   * - ``atomics_beside_held_send``
+     - default (CI), known issue
+     - The case above with eight atomics in flight on the first QP, and a tenth QP that sends eight
+       fetch-and-adds on a word of its own once five of the first QP's have arrived, then a SEND
+       that B must hold until the last of them has written. The held SEND's receive CQE must come
+       after that write, at least one SEND of the eight QPs that arrived after the held SEND must
+       have its receive CQE written before it, and the bounds above hold
    * - ``local_invalidate_under_traffic``
      - default (CI)
      - A 16 KB SEND from region K, a local invalidate of K and another SEND on one QP, while four
@@ -916,9 +932,10 @@ unit:
    * - ``cps_cqe_chk``
      - Intake from each of the three clients, two clients at once, a flush CQE, an error request
        and an SQ drained event
-   * - ``cps_rsp_chk``, ``cps_rsp_place_chk``
-     - An RNR NAK, a sequence-error NAK, a placement write at an offset, and a GRH placed ahead
-       of a UD payload
+   * - ``cps_rsp_chk``, ``cps_rsp_place_chk``, ``cps_rsp_hold_chk``
+     - An RNR NAK, a sequence-error NAK, a placement write at an offset, a GRH placed ahead
+       of a UD payload, a placement job that passes an older one, a held job released, and the
+       placement queue full
    * - ``cps_rdr_chk``
      - The atomic lock and the read-response window full, a payload read of two segments, a
        retirement, a deferred READ and its push, an ACK folded into a window entry, a deferred

@@ -71,7 +71,7 @@ Built and tested at the top level in this version:
   READ responses cut to the MTU, duplicate READs restarted from their own PSN, atomics under an
   8-entry address lock with a replay cache for duplicates, ACKs kept behind pending responses
   (a duplicate READ's included) and folded there, and later SENDs and WRITEs of a QP held behind
-  its open atomic.
+  its open atomics while the placement of other QPs passes them.
 - Receive CQEs of a message whose placement write the host failed written with a local protection
   error, also when the failure comes after the CQE has left the responder, and SENDs of other QPs
   no longer refused while a SEND with Invalidate waits for its invalidation.
@@ -127,7 +127,9 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | Branches of `rtl/` taken by `make test` | 90% | 96.6% | `make coverage` |
 
 Every figure that misses its target is listed in the known issues. The `make perf` figures were
-measured on the version before this one and not again on this version.
+measured on the version before this one and not again on this version. The `make synth`
+figures were measured before the responder's placement queue and hold buckets were added, which add
+about 500 flops by a count of their registers, and were not measured again.
 
 Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
