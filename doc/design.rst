@@ -762,19 +762,51 @@ duplicate READ's cut by a term of its own, which keeps both off the stage's read
 Window and segmentation
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The read-response window is a ring of 32 entries in a 1R1W RAM. Entries leave it in arrival order,
-so the responses of one QP leave in PSN order and every job carries the epoch its request came
-with. An entry is 182 bits (5.8 Kbit for the window): the request's kind, PSN, MSN, VA, R_Key and
-length, with an atomic's replay index or an ACK's syndrome in place of the R_Key. The fields that
-are the same for all requests of a QP (path, P_Key index, remote QPN, PD, MTU, epoch, 267 bits) sit
-once in an 8-entry header table beside the window, keyed by QPN and epoch. An entry counts every
-request that names it, from the sort stage until the retire note of its last response is released,
-that is until the builder has taken that response. The same match answers the busy query, together
-with the requests still ahead of the sort stage (below). A request of a ninth QP waits in the sort
-stage until an entry frees, and the requests behind it go to the deferred request ring.
+The read-response window holds 32 entries in a 1R1W RAM. An entry is 182 bits (5.8 Kbit for the
+window): the request's kind, PSN, MSN, VA, R_Key and length, with an atomic's replay index or an
+ACK's syndrome in place of the R_Key. The fields that are the same for all requests of a QP (path,
+P_Key index, remote QPN, PD, MTU, epoch, 267 bits) sit once in an 8-entry header table beside the
+window, keyed by QPN and epoch. An entry counts every request that names it, from the sort stage
+until the retire note of its last response is released, that is until the builder has taken that
+response. The same match answers the busy query, together with the requests still ahead of the
+sort stage (below). A request of a ninth QP waits in the sort stage until an entry frees, and the
+requests behind it go to the deferred request ring.
 
-The segmenter reads the head entry and makes one response packet per cycle. Every packet but
-the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only, with an AETH on
+Entries leave the window in a different order from the one they came in, so a free entry is taken
+from a 32-bit free mask (the lowest free index) and each entry is linked into the list of its QPN.
+There are eight lists. A list keeps its QPN and the indices of its oldest and newest entries, and
+every entry keeps the index of the next entry of its QPN. A new entry is appended to the list whose
+QPN it carries, or starts a free list. Entries of one QPN under two epochs share a list, because a
+requester rewind bumps the epoch while the older responses of the QP are still owed. A list is
+never short, since each list holds at least one entry, each entry holds its header entry, and
+entries of two QPNs never share a header entry.
+
+The segmenter has eight lanes, one per list. A lane loads the oldest entry of its list, holds the
+progress of that entry (next PSN, remaining length and VA) and frees the entry when its last
+packet leaves. Loads share the RAM's read port, one a cycle, and go round robin to the lanes that
+wait for one. A load takes two cycles, as the single segmenter took before. One packet is cut per
+cycle, from the current lane, and after every packet the next loaded lane in round robin order
+becomes current. The responses of every QP with entries in the window therefore interleave packet
+by packet, while the entries of one QP still leave one after another in arrival order, which keeps
+each QP's READ responses, atomic ACKs, ACKs and NAKs in PSN order. The current lane stays current
+while its packet is offered and not taken, because an offer to the translation port is never
+withdrawn. A lane whose atomic still waits for its replay entry is passed over, so an atomic no
+longer holds the responses of other QPs.
+
+For example, QP 5 has a 1 MB READ at a 4 KB MTU (256 packets) in the window when QP 9 sends a 64 B
+READ and then a fetch-and-add. The READ of QP 9 is appended to a new list, its lane loads it, and
+the segmenter cuts QP 5's next packet, then QP 9's Only packet, then QP 5 again. QP 9's lane then
+loads the atomic, which is passed over until its replay entry is done, and its atomic ACK leaves
+between two packets of QP 5. If QP 5 sends a WRITE with AckReq meanwhile, its ACK is appended to
+QP 5's list and leaves after the READ's last packet, as before.
+
+Every packet of a lane carries the lane's header index, which the output stage uses to keep a
+failed key check's abort to the entry it belongs to (below). The lanes cost 8 x 214 flops (the
+entry without its VA and length, the progress, the window index and the lane state), the lists 8 x
+27, the next indices 32 x 5 and the free mask 32, about 2.1 Kbit of flops in all, against 0.3 Kbit
+for the single segmenter before. No RAM is added.
+
+Every packet but the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only, with an AETH on
 First, Last and Only that carries the request's MSN and an ACK with the invalid credit count
 (syndrome ``0x1F``). PSNs wrap at 2^24 inside a response. A zero-length READ gets one Only packet
 with no payload and no key check. The last PSN of a READ is its PSN plus ``(length - 1) >> log2(MTU)``,
@@ -785,7 +817,9 @@ for its own range, when it leaves the segmenter. Packets then wait in an 8-entry
 for their answers. A packet that passes sends its two physical segments to the DMA as a payload
 request, and its job goes to the builder's read-response queue in the same cycle with the ticket
 the DMA returns. A packet that fails becomes a remote access NAK (code 2) at its own PSN, and the
-rest of that response is dropped. Atomic execution shares the translation port, and atomics win
+rest of that response is dropped. The queue holds packets of several QPs, so the abort is kept per
+header entry (one flop each) and cleared by the entry's last packet. An entry's packets are never
+interleaved with those of another entry of the same header entry, so one flop is enough. Atomic execution shares the translation port, and atomics win
 it unless a packet's request is already on offer.
 
 A payload request also waits while an atomic holds a word inside either of its segments, so a READ
@@ -831,7 +865,7 @@ the result. An atomic whose word is locked waits at the head of the queue, so at
 run in arrival order while up to eight others overlap. The lock entry is freed when the write is
 acknowledged, and the replay cache entry is then marked done with the original value. A failed
 translation marks it done with a remote access NAK, and a failed host read or write with a remote
-operational NAK. The window entry of the atomic waits at the head until its replay entry is done
+operational NAK. The window entry of the atomic waits in its lane until its replay entry is done
 and its done slot is written (below), then sends the atomic ACK with the original value in the
 AtomicAckETH.
 
@@ -1031,8 +1065,8 @@ Not built yet
   behind it.
 - Two writes to one slot (a done write, then the next request's pending write) rely on the DMA
   keeping same-address plain writes in issue order.
-- An atomic at the window head waits for its execution and holds the responses of other QPs behind
-  it for about two host round trips.
+- An atomic in its lane waits for its execution and holds the later responses of its own QP for
+  about two host round trips. Other QPs' responses pass it.
 
 Unit testbench
 ~~~~~~~~~~~~~~
