@@ -1102,6 +1102,11 @@ for its data beats, and a host that holds its reads still answers ring reads.
    * - ``duplicate_read_mid_response``
      - A duplicate at packet 20 of a 40-packet READ across the wrap cuts it short and kills the
        next READ of the QP. Both are sent again.
+   * - ``interleave_with_duplicate``
+     - Two QPs' 40-packet READs, released together, interleave (at least 20 changes of QP), and
+       an atomic of a third QP leaves before the second READ ends. A duplicate at packet 20 of the
+       first QP's READ cuts that READ and kills its next READ, while the other QP's READ is sent
+       whole, once and in PSN order.
    * - ``duplicate_read_behind_ack``
      - A duplicate READ arrives while an older 20-packet READ of its QP is being segmented with a
        plain ACK behind it. The older READ is cut and the ACK is not sent. With a NAK behind the

@@ -792,7 +792,8 @@ unit:
        of a UD payload
    * - ``cps_rdr_chk``
      - The atomic lock and the read-response window full, a payload read of two segments, a
-       retirement, a deferred READ and its push, and an ACK folded into a window entry
+       retirement, a deferred READ and its push, an ACK folded into a window entry, and packets of
+       two segmenter lanes back to back
    * - ``cps_sch_chk``
      - A payload read of two segments and one for a retransmission, an empty retirement record,
        an error completion, a store written and read in one cycle, a rewind inside a WQE, an RNR

@@ -60,6 +60,13 @@ module cps_rdr_chk
     input logic hdr_release,
     input logic [HdrIdxW-1:0] hdr_release_idx,
     input logic refill_beat,
+    input logic [HdrEntries-1:0] list_valid,
+    input logic [QpnW-1:0] list_qpn[HdrEntries],
+    input logic list_hit_any,
+    input logic [HdrEntries-1:0] lane_active,
+    input logic [ReadWindowEntries-1:0] win_free,
+    input logic seg_fire,
+    input logic [HdrIdxW-1:0] seg_lane,
     // Only the kind and state of a landed slot are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input resp_slot_t refill_slot
@@ -155,6 +162,21 @@ module cps_rdr_chk
   window_fold_single :
   assert property (sort_fold |-> !defer_push && !sort_push);
 
+  // A new QPN always finds a free list, one list per QPN, and the free mask
+  // agrees with the count
+  window_list_free :
+  assert property (win_push && !list_hit_any |-> list_valid != '1);
+  for (genvar a = 0; a < HdrEntries; a++) begin : g_list
+    for (genvar b = a + 1; b < HdrEntries; b++) begin : g_pair
+      window_list_unique :
+      assert property (!(list_valid[a] && list_valid[b] && list_qpn[a] == list_qpn[b]));
+    end
+  end
+  window_free_count :
+  assert property (WinCountW'($countones(~win_free)) == win_count);
+  window_lane_has_list :
+  assert property ((lane_active & ~list_valid) == '0);
+
   // Every released header entry was taken, and no count wraps
   hdr_release_taken :
   assert property (hdr_release |-> hdr_ref[hdr_release_idx] != '0);
@@ -198,6 +220,14 @@ module cps_rdr_chk
   cover property (defer_push);
   cover_fold :
   cover property (sort_fold);
+  cover_lanes_interleave :
+  cover property (seg_fire && $past(
+      seg_fire
+  ) && seg_lane != $past(
+      seg_lane
+  ) && $countones(
+      lane_active
+  ) > 1);
 
   logic unused_ok;
   assign unused_ok = mtt_rdr_rsp_valid_i ^ mtt_rdr_rsp_ready_o ^ rsp_rdr_req_ready_o;
@@ -234,5 +264,12 @@ bind cps_rdr cps_rdr_chk #(
     .hdr_release(note_valid),
     .hdr_release_idx(note_hdr_idx),
     .refill_beat(u_defer.beat),
-    .refill_slot(u_defer.beat_slot)
+    .refill_slot(u_defer.beat_slot),
+    .list_valid(u_win.list_valid_q),
+    .list_qpn(u_win.list_qpn_q),
+    .list_hit_any(u_win.list_hit_any),
+    .lane_active(u_win.lane_active),
+    .win_free(u_win.free_q),
+    .seg_fire(u_win.pkt_fire),
+    .seg_lane(u_win.cur_q)
 );

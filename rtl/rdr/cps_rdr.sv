@@ -4,8 +4,8 @@
 // and new atomics also go to the execution unit and the replay cache. A new
 // READ that finds the window full waits in its ring slot and is read back
 // later. The window's segmenter cuts each READ into MTU-sized response
-// packets, whose key checks and payload reads are issued in order, so the
-// responses of every QP leave in PSN order. A duplicate READ that finds the
+// packets, one QP after another in round robin, and the entries of each QP
+// in arrival order, so the responses of every QP leave in PSN order. A duplicate READ that finds the
 // window full is kept with its QP's header entry until there is room, and a
 // request that cannot be sorted at all waits while later ones go through a
 // ring in host memory. The responder asks whether a QP has responses here,

@@ -1,7 +1,8 @@
 // Response packets from the segmenter wait here for their key check, in
 // order. A packet whose check passes asks the DMA for its payload and goes to
 // the builder with the landing ticket in the same cycle. A failed check turns
-// the packet into a remote access NAK and drops the rest of its response.
+// the packet into a remote access NAK and drops the rest of its response,
+// whose packets may be interleaved with those of other QPs.
 module cps_rdr_out
   import cps_pkg::*;
   import cps_rdr_pkg::*;
@@ -70,7 +71,8 @@ module cps_rdr_out
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Outcome of the head packet
-  logic abort_q;
+  logic [HdrEntries-1:0] abort_q;
+  logic aborted;
   logic key_bad;
   logic send;
   logic payload;
@@ -79,7 +81,8 @@ module cps_rdr_out
   tx_job_t job;
 
   assign key_bad = head.lookup && mtt_rsp_i.status != KeyOk;
-  assign send = head.send && !abort_q;
+  assign aborted = abort_q[head.hdr];
+  assign send = head.send && !aborted;
   assign payload = send && head.lookup && !key_bad;
 
   always_comb begin
@@ -156,26 +159,24 @@ module cps_rdr_out
       .out_data_o (rdr_txb_rd_job_o)
   );
 
-  // A failed check ends the response; the packets already cut are dropped
-  logic error_q;
-  logic [4:0] code_q;
+  // A failed check ends the response, and the packets of that entry already
+  // cut are dropped. The abort is kept per header entry, because the entries
+  // of one header entry never interleave.
   logic fail_now;
 
   assign fail_now = head_pop && send && key_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_q <= 1'b0;
-      error_q <= 1'b0;
-      code_q  <= '0;
-    end else if (head_pop && head.entry_end) begin
-      abort_q <= 1'b0;
-      error_q <= 1'b0;
-      code_q  <= '0;
-    end else if (fail_now) begin
-      abort_q <= 1'b1;
-      error_q <= 1'b1;
-      code_q  <= NakRemoteAccess;
+      abort_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < HdrEntries; h++) begin
+        if (head_pop && head.hdr == HdrIdxW'(h) && head.entry_end) begin
+          abort_q[h] <= 1'b0;
+        end else if (fail_now && head.hdr == HdrIdxW'(h)) begin
+          abort_q[h] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -205,11 +206,9 @@ module cps_rdr_out
     note_push.note.psn = head.entry_psn;
     note_push.note.duplicate = head.duplicate;
     note_push.hdr = head.hdr;
-    note_push.note.error = error_q || fail_now || head.job.aeth.syndrome[7:5] == AethNak;
-    if (fail_now) begin
+    note_push.note.error = aborted || fail_now || head.job.aeth.syndrome[7:5] == AethNak;
+    if (fail_now || aborted) begin
       note_push.note.nak_code = NakRemoteAccess;
-    end else if (error_q) begin
-      note_push.note.nak_code = code_q;
     end else if (head.job.aeth.syndrome[7:5] == AethNak) begin
       note_push.note.nak_code = head.job.aeth.syndrome[4:0];
     end

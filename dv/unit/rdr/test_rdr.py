@@ -832,6 +832,64 @@ async def test_duplicate_read_mid_response(dut):
     assert sum(job["psn"] == later["psn"] for job in mine) == 1, "the older copy of the later READ was not killed"
 
 
+@cocotb.test(skip=RESOURCES < 2)
+async def test_interleave_with_duplicate(dut):
+    """Two QPs' long READs interleave packet by packet, and a duplicate READ of one of them cuts
+    only its own READ. An ACK and an atomic of a third QP leave before either READ ends."""
+    tb = Tb(dut, seed=21, busy=0.1)
+    await tb.start()
+    tb.watchdog(40000)
+    sb = Scoreboard(tb)
+    qp_a = sb.qp(40, mtu=1, psn=PSN_MOD - 10)
+    key_a, base_a = qp_region(tb, sb, qp_a)
+    qp_b = sb.qp(41, mtu=1)
+    key_b, base_b = qp_region(tb, sb, qp_b)
+    qp_c = sb.qp(42, mtu=1)
+    key_c, base_c = qp_region(tb, sb, qp_c)
+    tb.stall_builder = True
+    read_a = sb.read(qp_a, key_a, base_a, 40 * 256)
+    await tb.send(read_a)
+    later_a = sb.read(qp_a, key_a, base_a + 0x8000, 3 * 256)
+    await tb.send(later_a)
+    read_b = sb.read(qp_b, key_b, base_b, 40 * 256)
+    await tb.send(read_b)
+    for _ in range(40):
+        await RisingEdge(dut.clk)
+    tb.stall_builder = False
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+    await tb.send(sb.ack(qp_c), gap=False)
+    await tb.send(sb.atomic(qp_c, key_c, (base_c + 0x47) & ~7, FETCH_ADD, 5), gap=False)
+    # The requester of A resends from packet 20 of its first READ, then the later READ again
+    offset = 20 * 256
+    await tb.send(sb.read(qp_a, key_a, base_a + offset, 40 * 256 - offset, duplicate_of=read_a,
+                          psn=(read_a["psn"] + 20) % PSN_MOD))
+    await tb.send(sb.read(qp_a, key_a, base_a + 0x8000, 3 * 256, duplicate_of=later_a, psn=later_a["psn"]))
+    await tb.settle()
+    sb.check()
+
+    jobs_a = [(index, job) for index, job in enumerate(tb.jobs) if job["qpn"] == 40]
+    jobs_b = [(index, job) for index, job in enumerate(tb.jobs) if job["qpn"] == 41]
+    jobs_c = [(index, job) for index, job in enumerate(tb.jobs) if job["qpn"] == 42]
+    first_psns = {(read_a["psn"] + index) % PSN_MOD for index in range(40)}
+    first_a = [index for index, job in jobs_a if job["psn"] in first_psns]
+    # B's READ is whole, once, and in PSN order
+    psns_b = [job["psn"] for _, job in jobs_b]
+    assert psns_b == [(read_b["psn"] + index) % PSN_MOD for index in range(40)], f"B sent {psns_b}"
+    # A's first READ was cut by its own duplicate, and its later READ went out once
+    assert sum(job["psn"] in first_psns for _, job in jobs_a) < 40 + 20, "A's first READ was not cut"
+    assert sum(job["psn"] == later_a["psn"] for _, job in jobs_a) == 1, "A's later READ was not killed"
+    # The two READs interleave, and the third QP's answers pass both
+    assert jobs_b[0][0] < first_a[-1] and first_a[0] < jobs_b[-1][0], "the READs of A and B did not interleave"
+    both = [job["qpn"] for job in tb.jobs if job["qpn"] in (40, 41)]
+    switches = sum(1 for one, two in zip(both, both[1:]) if one != two)
+    assert switches >= 20, f"only {switches} changes of QP between packets"
+    atomic_c = [index for index, job in jobs_c if job["opcode"] == ATOMIC_ACK]
+    assert len(atomic_c) == 1 and atomic_c[0] < jobs_b[-1][0], (
+        f"the third QP's answers waited for B's READ: {[(index, job['opcode']) for index, job in jobs_c]}, "
+        f"B's last packet at {jobs_b[-1][0]}")
+
+
 @cocotb.test()
 async def test_atomics(dut):
     """Compare-and-swap and fetch-and-add on several QPs, a misaligned atomic and one with a bad key."""
