@@ -800,11 +800,11 @@ loads the atomic, which is passed over until its replay entry is done, and its a
 between two packets of QP 5. If QP 5 sends a WRITE with AckReq meanwhile, its ACK is appended to
 QP 5's list and leaves after the READ's last packet, as before.
 
-Every packet of a lane carries the lane's header index, which the output stage uses to keep a
-failed key check's abort to the entry it belongs to (below). The lanes cost 8 x 214 flops (the
-entry without its VA and length, the progress, the window index and the lane state), the lists 8 x
-27, the next indices 32 x 5 and the free mask 32, about 2.1 Kbit of flops in all, against 0.3 Kbit
-for the single segmenter before. No RAM is added.
+The lanes cost 8 x 209 flops (the entry without its VA and length, the progress and the lane
+state), the lists 8 x 27, the next indices 32 x 5, the free mask 32 and the pointers 13, 2,093
+flops in all against 315 for the single segmenter and ring pointers before. The output stage adds
+17 (below). This was counted from the RTL, not from synthesis, and puts the unit's flop arrays at
+about 24.7 Kbit. No RAM is added.
 
 Every packet but the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only, with an AETH on
 First, Last and Only that carries the request's MSN and an ACK with the invalid credit count
@@ -819,7 +819,14 @@ request, and its job goes to the builder's read-response queue in the same cycle
 the DMA returns. A packet that fails becomes a remote access NAK (code 2) at its own PSN, and the
 rest of that response is dropped. The queue holds packets of several QPs, so the abort is kept per
 header entry (one flop each) and cleared by the entry's last packet. An entry's packets are never
-interleaved with those of another entry of the same header entry, so one flop is enough. Atomic execution shares the translation port, and atomics win
+interleaved with those of another entry of the same header entry, so one flop is enough.
+
+A READ packet with payload is cut only while the packets in the queue carry less than 2 KB of
+payload (a 16-bit count). At a 4 KB MTU a long READ therefore keeps one packet in the queue, and an
+answer of another QP cut after it waits for that packet and the landing buffer only, not for eight
+4 KB packets. The lane whose packet is held this way is passed over like a waiting atomic. The
+count only falls while no packet enters, so a packet whose key check is on offer keeps its room.
+At a 256 B MTU the queue still fills, so a READ streams at one packet a cycle. Atomic execution shares the translation port, and atomics win
 it unless a packet's request is already on offer.
 
 A payload request also waits while an atomic holds a word inside either of its segments, so a READ

@@ -483,6 +483,7 @@ module cps_rdr
   logic pkt_valid;
   logic pkt_ready;
   logic pkt_lookup_ready;
+  logic pkt_pay_room;
   seg_pkt_t pkt;
 
   assign win_push_valid = refill_valid || sort_push;
@@ -515,6 +516,7 @@ module cps_rdr
       .pkt_valid_o        (pkt_valid),
       .pkt_ready_i        (pkt_ready),
       .pkt_lookup_ready_i (pkt_lookup_ready),
+      .pkt_pay_room_i     (pkt_pay_room),
       .pkt_o              (pkt),
       .count_o            (win_count)
   );
@@ -577,6 +579,7 @@ module cps_rdr
       .pkt_valid_i            (pkt_valid && (!pkt.lookup || pkt_lookup_ready)),
       .pkt_ready_o            (pkt_ready),
       .pkt_i                  (pkt),
+      .pay_room_o             (pkt_pay_room),
       .mtt_rsp_valid_i        (pkt_mtt_rsp_valid),
       .mtt_rsp_ready_o        (pkt_mtt_rsp_ready),
       .mtt_rsp_i              (mtt_rdr_rsp_i),

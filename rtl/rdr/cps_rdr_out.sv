@@ -14,6 +14,7 @@ module cps_rdr_out
     input  logic     pkt_valid_i,
     output logic     pkt_ready_o,
     input  seg_pkt_t pkt_i,
+    output logic     pay_room_o,
 
     // Key check answers, in request order
     input  logic     mtt_rsp_valid_i,
@@ -69,6 +70,27 @@ module cps_rdr_out
       .count_o     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // Payload bytes queued. A READ packet with payload is cut only while the
+  // queue holds less than half an MTU of 4 KB, so the responses of other QPs
+  // never wait behind more than one long packet here. The count falls while
+  // no packet enters, so a key check on offer stays on offer.
+  localparam int unsigned QueuedW = $clog2(PktQueueDepth * MaxMtuBytes + 1);
+
+  logic [QueuedW-1:0] queued_q;
+  logic queue_push;
+
+  assign queue_push = pkt_valid_i && pkt_ready_o;
+  assign pay_room_o = queued_q < QueuedW'(MaxMtuBytes / 2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+    end else if ((queue_push && pkt_i.lookup) || (head_pop && head.lookup)) begin
+      queued_q <= queued_q + (queue_push && pkt_i.lookup ? QueuedW'(pkt_i.job.pay_len) : '0) -
+          (head_pop && head.lookup ? QueuedW'(head.job.pay_len) : '0);
+    end
+  end
 
   // Outcome of the head packet
   logic [HdrEntries-1:0] abort_q;

@@ -43,6 +43,7 @@ module cps_rdr_win
     output logic     pkt_valid_o,
     input  logic     pkt_ready_i,
     input  logic     pkt_lookup_ready_i,
+    input  logic     pkt_pay_room_i,
     output seg_pkt_t pkt_o,
 
     output logic [WinCountW-1:0] count_o
@@ -509,7 +510,9 @@ module cps_rdr_win
     pkt_o.hdr = seg_entry.hdr;
   end
 
-  assign pkt_valid_o = lane_active[cur_q] && !atomic_wait;
+  // A READ packet that finds the output queue full of payload is passed over
+  // like a waiting atomic, so the other lanes go on
+  assign pkt_valid_o = lane_active[cur_q] && !atomic_wait && (!pkt_o.lookup || pkt_pay_room_i);
   assign pkt_fire = pkt_valid_o && pkt_ready_i && (!pkt_o.lookup || pkt_lookup_ready_i);
   assign seg_done = pkt_fire && pkt_o.entry_end;
   assign replay_sent_valid_o = pkt_fire && seg_entry.kind == WinAtomic;
