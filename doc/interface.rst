@@ -1288,7 +1288,8 @@ Responses leave in this form:
   whose key check fails is answered with the same NAK, and one whose host read or write fails with
   a remote operational error NAK (code 3).
 
-Responses of one QP, ACKs and NAKs included, leave in PSN order. While a READ or atomic of the QP
+Responses of one QP, ACKs and NAKs included, leave in PSN order. Responses of different QPs are
+interleaved packet by packet, so a long READ of one QP does not hold the responses of another. While a READ or atomic of the QP
 still holds a resource, or any response of the QP (a duplicate READ's included) has not yet been
 handed to the link, its ACKs and NAKs are queued behind those responses instead of in the ACK
 queue. There a plain ACK still queued may be replaced by the QP's next ACK, NAK or atomic

@@ -115,7 +115,8 @@ Targets
        completion 7.4, the command unit 4.9, the parser 4.5 and the completion unit 2.0. Since the
        134.2 Kbit of the version before, the 33-bit timer ticks and wake ticks, the queue of send
        CQEs after the unlock, the responder's atomic operand slots and invalidation queue and the
-       owed duplicate READs added to it. Queuing compact jobs took the builder from 22,838 to
+       owed duplicate READs added to it. The read responder's segmenter lanes and window lists add
+       about 1.8 Kbit more by count of their flops (not synthesized). Queuing compact jobs took the builder from 22,838 to
        18,147 flops earlier (``make synth-txb``). The shorter link FIFO and ACK queue entries then
        took the builder's registers from 19,359 to 17,043, and the shorter translation tags took
        translation's from 15,243 to 14,987 (``make synth-txb`` and ``make synth-mtt``). The
@@ -189,6 +190,14 @@ Weaknesses found by review, by tests and by reading the design
      - The read responder answers the responder's busy query for requests in the ring by the low
        four QPN bits, without the epoch. A QP that shares a bucket with one in the ring is reported
        busy, so its ACKs go through the window behind the ring's requests, later but in order.
+   * - Read responses shared by packet
+     - The read responder's segmenter serves the QPs in its window round robin one packet each, not
+       by bytes, so beside a QP at a 4 KB MTU a QP at 256 B gets a sixteenth of the bytes. A READ
+       packet with payload waits while the output queue holds 2 KB of payload, a fixed figure.
+   * - Segmenter lane timing
+     - The segmenter's packet now comes through an 8:1 lane multiplexer ahead of the header table
+       read and the length compare, one mux level more than before on the path into the key
+       check offer. ``make synth-rdr`` was not run for this change, so its slack is not known.
    * - ACKs behind pending READ and atomic responses
      - A plain ACK behind a QP's pending responses is folded only into the QP's newest window
        entry, while that is a plain ACK the segmenter has not loaded, or into its owed plain ACK.

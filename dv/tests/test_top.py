@@ -54,8 +54,6 @@ PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
     "nak_held_in_queue": "the first retransmission leaves about 430 cycles after the NAK, against 64 plus one "
                          "host read",
-    "long_read_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
-                               "response",
     "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
                                    "response",
 })

@@ -27,11 +27,11 @@ module cps_rdr_win
     input  logic                        fold_valid_i,
     input  win_entry_t                  fold_entry_i,
 
-    // QP header of the segmenter's entry
+    // QP header of the current entry
     output logic    [HdrIdxW-1:0] hdr_idx_o,
     input  qp_hdr_t               hdr_i,
 
-    // Replay cache state of the head atomic
+    // Replay cache state of the current atomic
     output logic [ReplayIdxW-1:0] replay_rd_idx_o,
     input  logic                  replay_rd_done_i,
     input  logic [   AtomicW-1:0] replay_rd_orig_i,

@@ -66,10 +66,10 @@ Built and tested at the top level in this version:
 - Every timeout code and RNR delay given its full time, sixteen READs and atomics outstanding per
   QP, ACKs for packets sent before a rewind applied, and a repeated sequence-error NAK taken once.
 - The responder side of RDMA READ and atomics (`cps_rdr`): responder resources counted per QP,
-  READ responses cut to the MTU, duplicate READs restarted from their own PSN, atomics under an
-  8-entry address lock with a replay cache for duplicates, ACKs kept behind pending responses
-  (a duplicate READ's included) and folded there, and later SENDs and WRITEs of a QP held behind
-  its open atomic.
+  READ responses cut to the MTU and interleaved packet by packet across QPs, duplicate READs
+  restarted from their own PSN, atomics under an 8-entry address lock with a replay cache for
+  duplicates, ACKs kept behind pending responses (a duplicate READ's included) and folded there,
+  and later SENDs and WRITEs of a QP held behind its open atomic.
 - Receive CQEs of a message whose placement write the host failed written with a local protection
   error, also when the failure comes after the CQE has left the responder, and SENDs of other QPs
   no longer refused while a SEND with Invalidate waits for its invalidation.
