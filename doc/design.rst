@@ -777,9 +777,9 @@ from a 32-bit free mask (the lowest free index) and each entry is linked into th
 There are eight lists. A list keeps its QPN and the indices of its oldest and newest entries, and
 every entry keeps the index of the next entry of its QPN. A new entry is appended to the list whose
 QPN it carries, or starts a free list. Entries of one QPN under two epochs share a list, because a
-requester rewind bumps the epoch while the older responses of the QP are still owed. A list is
-never short, since each list holds at least one entry, each entry holds its header entry, and
-entries of two QPNs never share a header entry.
+requester rewind bumps the epoch while the older responses of the QP are still owed. A new QPN
+always finds a free list, because every list in use holds an entry, every entry holds its header
+entry, and entries of two QPNs never share a header entry.
 
 The segmenter has eight lanes, one per list. A lane loads the oldest entry of its list, holds the
 progress of that entry (next PSN, remaining length and VA) and frees the entry when its last
@@ -806,9 +806,9 @@ flops in all against 315 for the single segmenter and ring pointers before. The 
 17 (below). This was counted from the RTL, not from synthesis, and puts the unit's flop arrays at
 about 24.7 Kbit. No RAM is added.
 
-Every packet but the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only, with an AETH on
-First, Last and Only that carries the request's MSN and an ACK with the invalid credit count
-(syndrome ``0x1F``). PSNs wrap at 2^24 inside a response. A zero-length READ gets one Only packet
+Every packet but the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only,
+with an AETH on First, Last and Only that carries the request's MSN and an ACK with the invalid
+credit count (syndrome ``0x1F``). PSNs wrap at 2^24 inside a response. A zero-length READ gets one Only packet
 with no payload and no key check. The last PSN of a READ is its PSN plus ``(length - 1) >> log2(MTU)``,
 a shift, so lengths up to 2^31 bytes need no divider.
 
@@ -817,17 +817,17 @@ for its own range, when it leaves the segmenter. Packets then wait in an 8-entry
 for their answers. A packet that passes sends its two physical segments to the DMA as a payload
 request, and its job goes to the builder's read-response queue in the same cycle with the ticket
 the DMA returns. A packet that fails becomes a remote access NAK (code 2) at its own PSN, and the
-rest of that response is dropped. The queue holds packets of several QPs, so the abort is kept per
-header entry (one flop each) and cleared by the entry's last packet. An entry's packets are never
-interleaved with those of another entry of the same header entry, so one flop is enough.
+rest of that response is dropped. Atomic execution shares the translation port, and atomics win
+it unless a packet's request is already on offer. The queue holds packets of several QPs, so the
+abort is kept per header entry (one flop each) and cleared by the entry's last packet. The packets
+of two entries of one header entry never interleave, so one flop is enough.
 
 A READ packet with payload is cut only while the packets in the queue carry less than 2 KB of
 payload (a 16-bit count). At a 4 KB MTU a long READ therefore keeps one packet in the queue, and an
 answer of another QP cut after it waits for that packet and the landing buffer only, not for eight
 4 KB packets. The lane whose packet is held this way is passed over like a waiting atomic. The
 count only falls while no packet enters, so a packet whose key check is on offer keeps its room.
-At a 256 B MTU the queue still fills, so a READ streams at one packet a cycle. Atomic execution shares the translation port, and atomics win
-it unless a packet's request is already on offer.
+At a 256 B MTU the queue still fills, so a READ streams at one packet a cycle.
 
 A payload request also waits while an atomic holds a word inside either of its segments, so a READ
 never reads a word between an atomic's read and its write.
