@@ -800,6 +800,11 @@ loads the atomic, which is passed over until its replay entry is done, and its a
 between two packets of QP 5. If QP 5 sends a WRITE with AckReq meanwhile, its ACK is appended to
 QP 5's list and leaves after the READ's last packet, as before.
 
+In the top-level test ``long_read_beside_others`` (``make test``), a 1 MiB READ at a 4 KB MTU
+streams while three other QPs run 64 B READs, SENDs and fetch-and-adds. Their CQEs were written at
+most 4.6 µs (READ), 3.1 µs (SEND) and 6.8 µs (atomic) after their requests left, against the test's
+bound of 7.3 µs and up to 83 µs with the single segmenter. The long READ took 87.5 µs.
+
 The lanes cost 8 x 209 flops (the entry without its VA and length, the progress and the lane
 state), the lists 8 x 27, the next indices 32 x 5, the free mask 32 and the pointers 13, 2,093
 flops in all against 315 for the single segmenter and ring pointers before. The output stage adds

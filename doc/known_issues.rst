@@ -42,12 +42,12 @@ failing CI.
        With the 333 cycles of the host read and the builder's 27 cycles to the link measured in an
        earlier run, that leaves about 37 cycles from the NAK's last beat to the parser's offer,
        which was not traced. The parser's share and the return path now set the figure.
-   * - ``long_read_beside_others`` (and ``long_read_16m_beside_others`` in the full run)
-     - While a 1 MiB READ's responses stream, the 64 B READs and fetch-and-adds of another two QPs
-       are answered only after its last response: their CQEs come up to 83 µs after their requests
-       left, against the 7.3 µs bound, and the long READ itself takes 84 µs. The SENDs of a third
-       QP are acknowledged within 3.2 µs meanwhile. With 16 MiB the others wait up to 1,352 µs,
-       the whole of the long READ.
+   * - ``long_read_16m_beside_others`` (full run)
+     - With a 16 MiB READ streaming, the other QPs' READs (at most 6.1 µs) and SENDs (4.4 µs) meet
+       the 7.3 µs bound, but seven of the 16 fetch-and-adds take 7.4 to 10.0 µs, both atomics of
+       rounds 2, 4 and 6 and one of round 7. Before the read responder interleaved its responses
+       they waited up to 1,352 µs. The 1 MiB case passes with 6.8 µs for its atomics. Where the
+       extra 2.7 µs is spent was not traced.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its

@@ -54,8 +54,8 @@ PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
     "nak_held_in_queue": "the first retransmission leaves about 430 cycles after the NAK, against 64 plus one "
                          "host read",
-    "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
-                                   "response",
+    "long_read_16m_beside_others": "beside a 16 MiB READ some fetch-and-adds of another QP complete 7.4 to "
+                                   "10.0 us after their request, against 7.3 us",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
