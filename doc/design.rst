@@ -985,21 +985,58 @@ duplicate READ's cut by a term of its own, which keeps both off the stage's read
 Window and segmentation
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The read-response window is a ring of 32 entries in a 1R1W RAM. Entries leave it in arrival order,
-so the responses of one QP leave in PSN order and every job carries the epoch its request came
-with. An entry is 182 bits (5.8 Kbit for the window): the request's kind, PSN, MSN, VA, R_Key and
-length, with an atomic's replay index or an ACK's syndrome in place of the R_Key. The fields that
-are the same for all requests of a QP (path, P_Key index, remote QPN, PD, MTU, epoch, 267 bits) sit
-once in an 8-entry header table beside the window, keyed by QPN and epoch. An entry counts every
-request that names it, from the sort stage until the retire note of its last response is released,
-that is until the builder has taken that response. The same match answers the busy query, together
-with the requests still ahead of the sort stage (below). A request of a ninth QP waits in the sort
-stage until an entry frees, and the requests behind it go to the deferred request ring.
+The read-response window holds 32 entries in a 1R1W RAM. An entry is 182 bits (5.8 Kbit for the
+window): the request's kind, PSN, MSN, VA, R_Key and length, with an atomic's replay index or an
+ACK's syndrome in place of the R_Key. The fields that are the same for all requests of a QP (path,
+P_Key index, remote QPN, PD, MTU, epoch, 267 bits) sit once in an 8-entry header table beside the
+window, keyed by QPN and epoch. An entry counts every request that names it, from the sort stage
+until the retire note of its last response is released, that is until the builder has taken that
+response. The same match answers the busy query, together with the requests still ahead of the
+sort stage (below). A request of a ninth QP waits in the sort stage until an entry frees, and the
+requests behind it go to the deferred request ring.
 
-The segmenter reads the head entry and makes one response packet per cycle. Every packet but
-the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only, with an AETH on
-First, Last and Only that carries the request's MSN and an ACK with the invalid credit count
-(syndrome ``0x1F``). PSNs wrap at 2^24 inside a response. A zero-length READ gets one Only packet
+Entries leave the window in a different order from the one they came in, so a free entry is taken
+from a 32-bit free mask (the lowest free index) and each entry is linked into the list of its QPN.
+There are eight lists. A list keeps its QPN and the indices of its oldest and newest entries, and
+every entry keeps the index of the next entry of its QPN. A new entry is appended to the list whose
+QPN it carries, or starts a free list. Entries of one QPN under two epochs share a list, because a
+requester rewind bumps the epoch while the older responses of the QP are still owed. A new QPN
+always finds a free list, because every list in use holds an entry, every entry holds its header
+entry, and entries of two QPNs never share a header entry.
+
+The segmenter has eight lanes, one per list. A lane loads the oldest entry of its list, holds the
+progress of that entry (next PSN, remaining length and VA) and frees the entry when its last
+packet leaves. Loads share the RAM's read port, one a cycle, and go round robin to the lanes that
+wait for one. A load takes two cycles, as the single segmenter took before. One packet is cut per
+cycle, from the current lane, and after every packet the next loaded lane in round robin order
+becomes current. The responses of every QP with entries in the window therefore interleave packet
+by packet, while the entries of one QP still leave one after another in arrival order, which keeps
+each QP's READ responses, atomic ACKs, ACKs and NAKs in PSN order. The current lane stays current
+while its packet is offered and not taken, because an offer to the translation port is never
+withdrawn. A lane whose atomic still waits for its replay entry is passed over, so an atomic no
+longer holds the responses of other QPs.
+
+For example, QP 5 has a 1 MB READ at a 4 KB MTU (256 packets) in the window when QP 9 sends a 64 B
+READ and then a fetch-and-add. The READ of QP 9 is appended to a new list, its lane loads it, and
+the segmenter cuts QP 5's next packet, then QP 9's Only packet, then QP 5 again. QP 9's lane then
+loads the atomic, which is passed over until its replay entry is done, and its atomic ACK leaves
+between two packets of QP 5. If QP 5 sends a WRITE with AckReq meanwhile, its ACK is appended to
+QP 5's list and leaves after the READ's last packet, as before.
+
+In the top-level test ``long_read_beside_others`` (``make test``), a 1 MiB READ at a 4 KB MTU
+streams while three other QPs run 64 B READs, SENDs and fetch-and-adds. Their CQEs were written at
+most 4.6 µs (READ), 3.1 µs (SEND) and 6.8 µs (atomic) after their requests left, against the test's
+bound of 7.3 µs and up to 83 µs with the single segmenter. The long READ took 87.5 µs.
+
+The lanes cost 8 x 209 flops (the entry without its VA and length, the progress and the lane
+state), the lists 8 x 27, the next indices 32 x 5, the free mask 32 and the pointers 13, 2,093
+flops in all against 315 for the single segmenter and ring pointers before. The output stage adds
+17 (below). This was counted from the RTL, not from synthesis, and puts the unit's flop arrays at
+about 24.7 Kbit. No RAM is added.
+
+Every packet but the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only,
+with an AETH on First, Last and Only that carries the request's MSN and an ACK with the invalid
+credit count (syndrome ``0x1F``). PSNs wrap at 2^24 inside a response. A zero-length READ gets one Only packet
 with no payload and no key check. The last PSN of a READ is its PSN plus ``(length - 1) >> log2(MTU)``,
 a shift, so lengths up to 2^31 bytes need no divider.
 
@@ -1009,7 +1046,16 @@ for their answers. A packet that passes sends its two physical segments to the D
 request, and its job goes to the builder's read-response queue in the same cycle with the ticket
 the DMA returns. A packet that fails becomes a remote access NAK (code 2) at its own PSN, and the
 rest of that response is dropped. Atomic execution shares the translation port, and atomics win
-it unless a packet's request is already on offer.
+it unless a packet's request is already on offer. The queue holds packets of several QPs, so the
+abort is kept per header entry (one flop each) and cleared by the entry's last packet. The packets
+of two entries of one header entry never interleave, so one flop is enough.
+
+A READ packet with payload is cut only while the packets in the queue carry less than 2 KB of
+payload (a 16-bit count). At a 4 KB MTU a long READ therefore keeps one packet in the queue, and an
+answer of another QP cut after it waits for that packet and the landing buffer only, not for eight
+4 KB packets. The lane whose packet is held this way is passed over like a waiting atomic. The
+count only falls while no packet enters, so a packet whose key check is on offer keeps its room.
+At a 256 B MTU the queue still fills, so a READ streams at one packet a cycle.
 
 A payload request also waits while an atomic holds a word inside either of its segments, so a READ
 never reads a word between an atomic's read and its write.
@@ -1054,7 +1100,7 @@ the result. An atomic whose word is locked waits at the head of the queue, so at
 run in arrival order while up to eight others overlap. The lock entry is freed when the write is
 acknowledged, and the replay cache entry is then marked done with the original value. A failed
 translation marks it done with a remote access NAK, and a failed host read or write with a remote
-operational NAK. The window entry of the atomic waits at the head until its replay entry is done
+operational NAK. The window entry of the atomic waits in its lane until its replay entry is done
 and its done slot is written (below), then sends the atomic ACK with the original value in the
 AtomicAckETH.
 
@@ -1298,8 +1344,8 @@ Not built yet
   behind it.
 - Two writes to one slot (a done write, then the next request's pending write) rely on the DMA
   keeping same-address plain writes in issue order.
-- An atomic at the window head waits for its execution and holds the responses of other QPs behind
-  it for about two host round trips.
+- An atomic in its lane waits for its execution and holds the later responses of its own QP for
+  about two host round trips. Other QPs' responses pass it.
 
 Unit testbench
 ~~~~~~~~~~~~~~
@@ -1335,6 +1381,11 @@ for its data beats, and a host that holds its reads still answers ring reads.
    * - ``duplicate_read_mid_response``
      - A duplicate at packet 20 of a 40-packet READ across the wrap cuts it short and kills the
        next READ of the QP. Both are sent again.
+   * - ``interleave_with_duplicate``
+     - Two QPs' 40-packet READs, released together, interleave (at least 20 changes of QP), and
+       an atomic of a third QP leaves before the second READ ends. A duplicate at packet 20 of the
+       first QP's READ cuts that READ and kills its next READ, while the other QP's READ is sent
+       whole, once and in PSN order.
    * - ``duplicate_read_behind_ack``
      - A duplicate READ arrives while an older 20-packet READ of its QP is being segmented with a
        plain ACK behind it. The older READ is cut and the ACK is not sent. With a NAK behind the

@@ -939,8 +939,8 @@ unit:
    * - ``cps_rdr_chk``
      - The atomic lock and the read-response window full, a payload read of two segments, a
        retirement, a deferred READ and its push, an ACK folded into a window entry, a deferred
-       request ring entry dropped after a failed write and one after a failed read, and an error
-       request of a lost entry taken
+       request ring entry dropped after a failed write and one after a failed read, an error
+       request of a lost entry taken, and packets of two segmenter lanes back to back
    * - ``cps_sch_chk``
      - A payload read of two segments and one for a retransmission, an empty retirement record,
        an error completion, a store written and read in one cycle, a rewind inside a WQE, an RNR

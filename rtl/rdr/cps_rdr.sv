@@ -4,8 +4,8 @@
 // and new atomics also go to the execution unit and the replay cache. A new
 // READ that finds the window full waits in its ring slot and is read back
 // later. The window's segmenter cuts each READ into MTU-sized response
-// packets, whose key checks and payload reads are issued in order, so the
-// responses of every QP leave in PSN order. A duplicate READ that finds the
+// packets, one QP after another in round robin, and the entries of each QP
+// in arrival order, so the responses of every QP leave in PSN order. A duplicate READ that finds the
 // window full is kept with its QP's header entry until there is room, and a
 // request that cannot be sorted at all waits while later ones go through a
 // ring in host memory. The responder asks whether a QP has responses here,
@@ -502,6 +502,7 @@ module cps_rdr
   logic pkt_valid;
   logic pkt_ready;
   logic pkt_lookup_ready;
+  logic pkt_pay_room;
   seg_pkt_t pkt;
 
   assign win_push_valid = refill_valid || sort_push;
@@ -534,6 +535,7 @@ module cps_rdr
       .pkt_valid_o        (pkt_valid),
       .pkt_ready_i        (pkt_ready),
       .pkt_lookup_ready_i (pkt_lookup_ready),
+      .pkt_pay_room_i     (pkt_pay_room),
       .pkt_o              (pkt),
       .count_o            (win_count)
   );
@@ -596,6 +598,7 @@ module cps_rdr
       .pkt_valid_i            (pkt_valid && (!pkt.lookup || pkt_lookup_ready)),
       .pkt_ready_o            (pkt_ready),
       .pkt_i                  (pkt),
+      .pay_room_o             (pkt_pay_room),
       .mtt_rsp_valid_i        (pkt_mtt_rsp_valid),
       .mtt_rsp_ready_o        (pkt_mtt_rsp_ready),
       .mtt_rsp_i              (mtt_rdr_rsp_i),
