@@ -1,4 +1,4 @@
-// Checker for cps_rsp: handshakes, one context request at a time, packet frees and write beats
+// Checker for cps_rsp: handshakes, one context request at a time, key lookups, packet frees and write beats
 module cps_rsp_chk
   import cps_pkg::*;
   import cps_rsp_pkg::*;
@@ -150,16 +150,24 @@ module cps_rsp_chk
   err_open_is_host_bus :
   assert property (rsp_dbc_err_valid_o && rsp_dbc_err_o.msg_open |-> rsp_dbc_err_o.cause == ErrHostBus);
 
-  // One context request and one key lookup outstanding
+  // One context request outstanding, and no more key lookups than the key
+  // check table holds
+  localparam int unsigned KeyChecks = 8;
+
   logic ctx_pending_q;
   logic ah_pending_q;
-  logic mtt_pending_q;
+  logic [$clog2(KeyChecks+1)-1:0] mtt_pending_q;
+  logic mtt_asked;
+  logic mtt_answered;
+
+  assign mtt_asked = rsp_mtt_req_valid_o && rsp_mtt_req_ready_i;
+  assign mtt_answered = mtt_rsp_rsp_valid_i && mtt_rsp_rsp_ready_o;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_pending_q <= 1'b0;
       ah_pending_q  <= 1'b0;
-      mtt_pending_q <= 1'b0;
+      mtt_pending_q <= '0;
     end else begin
       if (rsp_ctx_req_valid_o && rsp_ctx_req_ready_i) begin
         ctx_pending_q <= 1'b1;
@@ -171,11 +179,11 @@ module cps_rsp_chk
       end else if (ctx_rsp_ah_rsp_valid_i) begin
         ah_pending_q <= 1'b0;
       end
-      if (rsp_mtt_req_valid_o && rsp_mtt_req_ready_i) begin
-        mtt_pending_q <= 1'b1;
-      end else if (mtt_rsp_rsp_valid_i && mtt_rsp_rsp_ready_o) begin
-        mtt_pending_q <= 1'b0;
-      end
+      mtt_pending_q <= mtt_pending_q + $bits(
+          mtt_pending_q
+      )'(mtt_asked) - $bits(
+          mtt_pending_q
+      )'(mtt_answered);
     end
   end
 
@@ -183,8 +191,10 @@ module cps_rsp_chk
   assert property (ctx_pending_q |-> !rsp_ctx_req_valid_o);
   ah_one_outstanding :
   assert property (ah_pending_q |-> !rsp_ctx_ah_req_valid_o);
-  mtt_one_outstanding :
-  assert property (mtt_pending_q |-> !rsp_mtt_req_valid_o);
+  mtt_lookups_bounded :
+  assert property (32'(mtt_pending_q) <= KeyChecks);
+  mtt_answer_asked_for :
+  assert property (mtt_rsp_rsp_valid_i |-> mtt_pending_q != '0);
 
   // Only the responder's own context kinds and operations
   ctx_ops_allowed :

@@ -71,14 +71,21 @@ module cps_mtt
     output logic         mtt_sch_inv_rsp_valid_o,
     output mtt_inv_rsp_t mtt_sch_inv_rsp_o,
 
-    // Translations kept after their answer, reaching the DMA or dropped
-    input logic       rsp_mtt_used_i,
-    input logic [1:0] rsp_mtt_drop_i,
-    input logic       rdr_mtt_keep_i,
-    input logic       rdr_mtt_used_i,
-    input logic       rdr_mtt_drop_i,
-    input logic       rqc_mtt_keep_i,
-    input logic       rqc_mtt_used_i,
+    // Translations kept after their answer, reaching the DMA or dropped. The
+    // responder also tells whether its key check table holds a lookup of the
+    // key under invalidation, and when the last of those has left it.
+    output logic               mtt_rsp_inv_accept_o,
+    output logic [KeyIdxW-1:0] mtt_rsp_inv_idx_o,
+    input  logic               rsp_mtt_active_i,
+    input  logic               rsp_mtt_settle_i,
+    input  logic               rsp_mtt_keep_i,
+    input  logic               rsp_mtt_used_i,
+    input  logic [        1:0] rsp_mtt_drop_i,
+    input  logic               rdr_mtt_keep_i,
+    input  logic               rdr_mtt_used_i,
+    input  logic               rdr_mtt_drop_i,
+    input  logic               rqc_mtt_keep_i,
+    input  logic               rqc_mtt_used_i,
 
     // DMA
     output logic                          mtt_dma_rd_req_valid_o,
@@ -199,7 +206,6 @@ module cps_mtt
   logic          [   Ports-1:0] port_active;
   logic          [ KeyIdxW-1:0] accept_idx;
   logic          [   Ports-1:0] port_take;
-  logic                         rsp_take_countable;
 
   // Translation cache wiring
   logic                         xlate_rd_en;
@@ -429,7 +435,10 @@ module cps_mtt
       .accept_idx_o            (accept_idx),
       .port_active_i           (port_active),
       .port_take_i             (port_take),
-      .rsp_take_countable_i    (rsp_take_countable),
+      .accept_o                (mtt_rsp_inv_accept_o),
+      .rsp_mtt_active_i        (rsp_mtt_active_i),
+      .rsp_mtt_settle_i        (rsp_mtt_settle_i),
+      .rsp_mtt_keep_i          (rsp_mtt_keep_i),
       .rsp_mtt_used_i          (rsp_mtt_used_i),
       .rsp_mtt_drop_i          (rsp_mtt_drop_i),
       .rdr_mtt_keep_i          (rdr_mtt_keep_i),
@@ -451,8 +460,7 @@ module cps_mtt
       .dma_mtt_fence_done_i    (dma_mtt_fence_done_i)
   );
 
-  // A responder translation with segments will reach the DMA
-  assign rsp_take_countable = (mtt_rsp_rsp_o.status == KeyOk) && (mtt_rsp_rsp_o.seg0_len != '0);
+  assign mtt_rsp_inv_idx_o  = accept_idx;
 
   // Fill requests: key entries and page-table lines queue apart
   assign key_fill_push.slot = pipe_key_fill_valid ? pipe_key_fill_slot : inv_key_fill_slot;

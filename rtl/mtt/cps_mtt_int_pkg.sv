@@ -27,13 +27,15 @@ package cps_mtt_int_pkg;
   localparam int unsigned PortRetx = 4;
 
   // Lookups a port may have in the unit, a power of two. The scheduler's
-  // packet port keeps one per issue queue entry, so a hit can pass a miss.
+  // packet port keeps one per issue queue entry, and the responder's port
+  // serves its early key checks, so on both a hit can pass a miss.
   localparam int unsigned SchLookups = 4;
+  localparam int unsigned RspLookups = 4;
   localparam int unsigned MaxLookups = SchLookups;
   localparam int unsigned LookupW = $clog2(MaxLookups);
 
   function automatic int unsigned port_lookups(int unsigned port);
-    return (port == PortSch) ? SchLookups : 1;
+    return (port == PortSch) ? SchLookups : (port == PortRsp) ? RspLookups : 1;
   endfunction
 
   // Fill cookies: the top bit tells a page-table line from a key entry

@@ -63,10 +63,13 @@ module cps_mtt_inv
 
     // Translations handed out: the lookup ports, and those that the
     // responder, the atomic unit and requester completion keep for later
+    output logic               accept_o,
     output logic [KeyIdxW-1:0] accept_idx_o,
     input  logic [  Ports-1:0] port_active_i,
     input  logic [  Ports-1:0] port_take_i,
-    input  logic               rsp_take_countable_i,
+    input  logic               rsp_mtt_active_i,
+    input  logic               rsp_mtt_settle_i,
+    input  logic               rsp_mtt_keep_i,
     input  logic               rsp_mtt_used_i,
     input  logic [        1:0] rsp_mtt_drop_i,
     input  logic               rdr_mtt_keep_i,
@@ -135,6 +138,7 @@ module cps_mtt_inv
   logic                                   can_alloc;
 
   logic         [   Ports-1:0]            track_q;
+  logic                                   rsp_table_q;
   logic         [ Holders-1:0]            keep;
   logic         [ Holders-1:0]            keep_tracked;
   logic         [ Holders-1:0]            used;
@@ -188,6 +192,7 @@ module cps_mtt_inv
   end
 
   assign accept_idx_o = turn_req.key[KeyW-1:KeyW-KeyIdxW];
+  assign accept_o = accept;
 
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -239,9 +244,13 @@ module cps_mtt_inv
   // more, and one that a holder keeps joins those owed. Each holder uses its
   // translations in order, so those owed are its oldest and never more than
   // it holds. The responder drops only its newest, and the atomic unit drops
-  // a translation whose read failed, which is its oldest.
-  assign keep = {rqc_mtt_keep_i, rdr_mtt_keep_i, port_take_i[PortRsp] && rsp_take_countable_i};
-  assign keep_tracked = keep & {track_q[PortRqc], track_q[PortRdr], track_q[PortRsp]};
+  // a translation whose read failed, which is its oldest. The responder keeps
+  // a translation only when its lock stage takes it, in packet order, and its
+  // key check table stands in for a port until the checks of the key that it
+  // held at acceptance have left it.
+  assign keep = {rqc_mtt_keep_i, rdr_mtt_keep_i, rsp_mtt_keep_i};
+  assign keep_tracked = keep &
+      {track_q[PortRqc], track_q[PortRdr], track_q[PortRsp] || rsp_table_q};
   assign used = {rqc_mtt_used_i, rdr_mtt_used_i, rsp_mtt_used_i};
   assign drop_oldest = {1'b0, rdr_mtt_drop_i, 1'b0};
   assign drop_newest = {2'b0, 2'b0, rsp_mtt_drop_i};
@@ -260,21 +269,24 @@ module cps_mtt_inv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      track_q <= '0;
-      held_q  <= '0;
-      owed_q  <= '0;
+      track_q     <= '0;
+      rsp_table_q <= 1'b0;
+      held_q      <= '0;
+      owed_q      <= '0;
     end else begin
       held_q <= held_next;
       owed_q <= owed_next;
       if (accept) begin
-        track_q <= port_active_i & ~port_take_i;
+        track_q     <= port_active_i & ~port_take_i;
+        rsp_table_q <= rsp_mtt_active_i && !rsp_mtt_settle_i;
       end else begin
-        track_q <= track_q & ~port_take_i;
+        track_q     <= track_q & ~port_take_i;
+        rsp_table_q <= rsp_table_q && !rsp_mtt_settle_i;
       end
     end
   end
 
-  assign drained = (track_q == '0) && (owed_q == '0);
+  assign drained = (track_q == '0) && !rsp_table_q && (owed_q == '0);
 
   // ---------------------------------------------------------------------------
   // Sequence

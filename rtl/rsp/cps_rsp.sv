@@ -1,6 +1,7 @@
 // Responder (SEND and RDMA WRITE requests of RC, UC and UD QPs).
-// Descriptors queue in the prefetch stage while their receive WQEs are read,
-// then pass one at a time through the lock stage, which checks the PSN,
+// Descriptors queue in the prefetch stage while their receive WQEs are read
+// and their key checks are asked for, then pass one at a time through the
+// lock stage, which checks the PSN,
 // updates the QP context under its lock and hands placement, completion and
 // ACK work to stages that run outside the lock. The context port is shared
 // by the lock stage and the prefetch peeks. Peeks are only let through while
@@ -69,6 +70,11 @@ module cps_rsp
     input  mtt_rsp_t                          mtt_rsp_rsp_i,
     output logic                              rsp_mtt_used_o,
     output logic            [            1:0] rsp_mtt_drop_o,
+    output logic                              rsp_mtt_keep_o,
+    output logic                              rsp_mtt_active_o,
+    output logic                              rsp_mtt_settle_o,
+    input  logic                              mtt_rsp_inv_accept_i,
+    input  logic            [    KeyIdxW-1:0] mtt_rsp_inv_idx_i,
     output logic                              rsp_mtt_inv_req_valid_o,
     input  logic                              rsp_mtt_inv_req_ready_i,
     output mtt_inv_req_t                      rsp_mtt_inv_req_o,
@@ -154,8 +160,10 @@ module cps_rsp
   logic                                head_wqe_valid;
   rwqe_key_t                           head_wqe_key;
   rwqe_t                               head_wqe;
-  logic       [               PdW-1:0] head_pd;
+  logic       [  $clog2(InFlight)-1:0] head_slot;
   logic                                head_pop;
+  logic                                head_pop_soon;
+  logic                                head_walked;
   logic                                head_srq_done;
   logic                                peek_valid;
   logic                                peek_ready;
@@ -177,6 +185,12 @@ module cps_rsp
   logic                                ctl_rsp_valid;
   ctx_rsp_t                            ctl_rsp;
   logic                                ctl_idle;
+  logic                                early_valid;
+  logic                                early_ready;
+  mtt_req_t                            early_req;
+  logic       [  $clog2(InFlight)-1:0] early_slot;
+  logic       [              QpnW-1:0] early_qpn;
+  logic       [              QpnW-1:0] inv_accept_qpn;
 
   // Later stages
   logic                                place_push_valid;
@@ -229,8 +243,10 @@ module cps_rsp
       .head_wqe_valid_o      (head_wqe_valid),
       .head_wqe_key_o        (head_wqe_key),
       .head_wqe_o            (head_wqe),
-      .head_pd_o             (head_pd),
+      .head_slot_o           (head_slot),
+      .head_walked_o         (head_walked),
       .head_pop_i            (head_pop),
+      .head_pop_soon_i       (head_pop_soon),
       .head_srq_done_i       (head_srq_done),
       .peek_valid_o          (peek_valid),
       .peek_ready_i          (peek_ready),
@@ -251,7 +267,12 @@ module cps_rsp
       .rsp_dma_rd_req_ready_i(rsp_dma_rd_req_ready_i),
       .rsp_dma_rd_req_o      (rsp_dma_rd_req_o),
       .dma_rd_rsp_valid_i    (dma_rd_rsp_valid_i),
-      .dma_rd_rsp_i          (dma_rd_rsp_i)
+      .dma_rd_rsp_i          (dma_rd_rsp_i),
+      .early_valid_o         (early_valid),
+      .early_ready_i         (early_ready),
+      .early_req_o           (early_req),
+      .early_slot_o          (early_slot),
+      .early_qpn_o           (early_qpn)
   );
 
   // ---------------------------------------------------------------------------
@@ -320,90 +341,107 @@ module cps_rsp
   );
 
   cps_rsp_ctl #(
-      .RESP_RESOURCES(RESP_RESOURCES)
+      .RESP_RESOURCES(RESP_RESOURCES),
+      .SlotW         ($clog2(InFlight))
   ) u_ctl (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .retire_valid_i     (retire_valid),
-      .retire_i           (retire_note_t'(retire_bits)),
-      .retire_pop_o       (retire_pop),
-      .atomic_room_i      (atomic_lock_room),
-      .atomic_open_i      (atomic_lock_open),
-      .atomic_idx_i       (atomic_lock_idx),
-      .atomic_target_i    (atomic_lock_target),
-      .atomic_new_o       (atomic_new),
-      .head_valid_i       (head_valid),
-      .head_desc_i        (head_desc),
-      .head_wqe_valid_i   (head_wqe_valid),
-      .head_wqe_key_i     (head_wqe_key),
-      .head_wqe_i         (head_wqe),
-      .head_pd_i          (head_pd),
-      .head_pop_o         (head_pop),
-      .head_srq_done_o    (head_srq_done),
-      .ctl_ctx_req_valid_o(ctl_req_valid),
-      .ctl_ctx_req_ready_i(ctl_req_ready),
-      .ctl_ctx_req_o      (ctl_req),
-      .ctl_ctx_rsp_valid_i(ctl_rsp_valid),
-      .ctl_ctx_rsp_i      (ctl_rsp),
-      .ctl_idle_o         (ctl_idle),
-      .srq_note_valid_o   (srq_note_valid),
-      .srq_note_num_o     (srq_note_num),
-      .srq_note_ctx_o     (srq_note_ctx),
-      .srq_limit_valid_o  (srq_limit_valid),
-      .wqe_req_valid_o    (wqe_req_valid),
-      .wqe_req_key_o      (wqe_req_key),
-      .wqe_req_loc_o      (wqe_req_loc),
-      .wqe_rsp_valid_i    (wqe_rsp_valid),
-      .wqe_rsp_data_i     (wqe_rsp_data),
-      .rsp_mtt_req_valid_o(rsp_mtt_req_valid_o),
-      .rsp_mtt_req_ready_i(rsp_mtt_req_ready_i),
-      .rsp_mtt_req_o      (rsp_mtt_req_o),
-      .mtt_rsp_rsp_valid_i(mtt_rsp_rsp_valid_i),
-      .mtt_rsp_rsp_ready_o(mtt_rsp_rsp_ready_o),
-      .mtt_rsp_rsp_i      (mtt_rsp_rsp_i),
-      .rsp_mtt_drop_o     (rsp_mtt_drop_o),
-      .inv_room_i         (inv_room),
-      .cqe_room_i         (cqe_room),
-      .side_hit_i         (side_hit),
-      .inv_push_valid_o   (inv_push_valid),
-      .inv_push_o         (inv_push),
-      .inv_check_qpn_o    (inv_check_qpn),
-      .inv_check_key_o    (inv_check_key),
-      .inv_check_hit_i    (inv_check_hit),
-      .place_room_i       (place_push_ready),
-      .place_job_valid_o  (place_push_valid),
-      .place_job_o        (place_push),
-      .ack_room_i         (ack_push_ready),
-      .ack_job_valid_o    (ack_push_valid),
-      .ack_job_o          (ack_ctl_job),
-      .cnt_inc_o          (ctl_cnt_inc)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .retire_valid_i      (retire_valid),
+      .retire_i            (retire_note_t'(retire_bits)),
+      .retire_pop_o        (retire_pop),
+      .atomic_room_i       (atomic_lock_room),
+      .atomic_open_i       (atomic_lock_open),
+      .atomic_idx_i        (atomic_lock_idx),
+      .atomic_target_i     (atomic_lock_target),
+      .atomic_new_o        (atomic_new),
+      .head_valid_i        (head_valid),
+      .head_desc_i         (head_desc),
+      .head_wqe_valid_i    (head_wqe_valid),
+      .head_wqe_key_i      (head_wqe_key),
+      .head_wqe_i          (head_wqe),
+      .head_slot_i         (head_slot),
+      .head_walked_i       (head_walked),
+      .head_pop_o          (head_pop),
+      .head_pop_soon_o     (head_pop_soon),
+      .head_srq_done_o     (head_srq_done),
+      .ctl_ctx_req_valid_o (ctl_req_valid),
+      .ctl_ctx_req_ready_i (ctl_req_ready),
+      .ctl_ctx_req_o       (ctl_req),
+      .ctl_ctx_rsp_valid_i (ctl_rsp_valid),
+      .ctl_ctx_rsp_i       (ctl_rsp),
+      .ctl_idle_o          (ctl_idle),
+      .srq_note_valid_o    (srq_note_valid),
+      .srq_note_num_o      (srq_note_num),
+      .srq_note_ctx_o      (srq_note_ctx),
+      .srq_limit_valid_o   (srq_limit_valid),
+      .wqe_req_valid_o     (wqe_req_valid),
+      .wqe_req_key_o       (wqe_req_key),
+      .wqe_req_loc_o       (wqe_req_loc),
+      .wqe_rsp_valid_i     (wqe_rsp_valid),
+      .wqe_rsp_data_i      (wqe_rsp_data),
+      .early_valid_i       (early_valid),
+      .early_ready_o       (early_ready),
+      .early_req_i         (early_req),
+      .early_slot_i        (early_slot),
+      .early_qpn_i         (early_qpn),
+      .inv_accept_valid_i  (rsp_mtt_inv_req_valid_o && rsp_mtt_inv_req_ready_i),
+      .inv_accept_key_i    (rsp_mtt_inv_req_o.key),
+      .inv_accept_qpn_i    (inv_accept_qpn),
+      .rsp_mtt_req_valid_o (rsp_mtt_req_valid_o),
+      .rsp_mtt_req_ready_i (rsp_mtt_req_ready_i),
+      .rsp_mtt_req_o       (rsp_mtt_req_o),
+      .mtt_rsp_rsp_valid_i (mtt_rsp_rsp_valid_i),
+      .mtt_rsp_rsp_ready_o (mtt_rsp_rsp_ready_o),
+      .mtt_rsp_rsp_i       (mtt_rsp_rsp_i),
+      .rsp_mtt_drop_o      (rsp_mtt_drop_o),
+      .rsp_mtt_keep_o      (rsp_mtt_keep_o),
+      .rsp_mtt_active_o    (rsp_mtt_active_o),
+      .rsp_mtt_settle_o    (rsp_mtt_settle_o),
+      .mtt_rsp_inv_accept_i(mtt_rsp_inv_accept_i),
+      .mtt_rsp_inv_idx_i   (mtt_rsp_inv_idx_i),
+      .inv_room_i          (inv_room),
+      .cqe_room_i          (cqe_room),
+      .side_hit_i          (side_hit),
+      .inv_push_valid_o    (inv_push_valid),
+      .inv_push_o          (inv_push),
+      .inv_check_qpn_o     (inv_check_qpn),
+      .inv_check_key_o     (inv_check_key),
+      .inv_check_hit_i     (inv_check_hit),
+      .place_room_i        (place_push_ready),
+      .place_job_valid_o   (place_push_valid),
+      .place_job_o         (place_push),
+      .ack_room_i          (ack_push_ready),
+      .ack_job_valid_o     (ack_push_valid),
+      .ack_job_o           (ack_ctl_job),
+      .cnt_inc_o           (ctl_cnt_inc)
   );
 
   // Invalidations waiting for the translation unit
   cps_rsp_inv #(
       .Slots(InvSlots)
   ) u_inv (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .push_valid_i           (inv_push_valid),
-      .push_req_i             (inv_push),
-      .push_qpn_i             (head_desc.qpn),
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid_i(inv_push_valid),
+      .push_req_i(inv_push),
+      .push_qpn_i(head_desc.qpn),
       .side_push_i            (place_push_valid && place_push_ready && place_push.cqe_valid &&
                                (place_push.inv_wait || place_push.cqe_side)),
-      .side_push_qpn_i        (place_push.cqe.qpn),
-      .side_taken_i           (side_taken),
-      .inv_taken_i            (inv_taken),
-      .note_valid_i           (dbc_epoch_note_valid_i),
-      .ordered_o              (ordered),
-      .inv_room_o             (inv_room),
-      .cqe_room_o             (cqe_room),
-      .side_hit_o             (side_hit),
-      .check_qpn_i            (inv_check_qpn),
-      .check_key_i            (inv_check_key),
-      .check_hit_o            (inv_check_hit),
+      .side_push_qpn_i(place_push.cqe.qpn),
+      .side_taken_i(side_taken),
+      .inv_taken_i(inv_taken),
+      .note_valid_i(dbc_epoch_note_valid_i),
+      .ordered_o(ordered),
+      .inv_room_o(inv_room),
+      .cqe_room_o(cqe_room),
+      .side_hit_o(side_hit),
+      .check_qpn_i(inv_check_qpn),
+      .check_key_i(inv_check_key),
+      .check_hit_o(inv_check_hit),
       .rsp_mtt_inv_req_valid_o(rsp_mtt_inv_req_valid_o),
       .rsp_mtt_inv_req_ready_i(rsp_mtt_inv_req_ready_i),
-      .rsp_mtt_inv_req_o      (rsp_mtt_inv_req_o)
+      .rsp_mtt_inv_req_o(rsp_mtt_inv_req_o),
+      .rsp_mtt_inv_qpn_o(inv_accept_qpn)
   );
 
   // SRQ limit events wait here for the completion unit. The lock stage never

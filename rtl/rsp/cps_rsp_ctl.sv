@@ -4,9 +4,9 @@
 // lock, the receive WQE and the key check, all of which wait on host memory
 // at worst. The new context is written back with the unlock, and the
 // placement, completion and ACK work goes to the later stages, whose room
-// was checked before the lock was taken. For a SEND First or Only whose WQE
-// has landed, the key check is asked for together with the lock and is used
-// if the locked context confirms its inputs. Retire notes of the read
+// was checked before the lock was taken. The key check of a SEND or WRITE
+// that starts a message is usually asked for from the intake, and it is used
+// when the locked context gives the same request. Retire notes of the read
 // responder take the same path ahead of packets: they lock the QP to give
 // back its responder resource and post any error that waited for them.
 // A SEND with Invalidate queues its invalidation at the hand-off and never
@@ -15,7 +15,8 @@ module cps_rsp_ctl
   import cps_pkg::*;
   import cps_rsp_pkg::*;
 #(
-    parameter int unsigned RESP_RESOURCES = 16
+    parameter int unsigned RESP_RESOURCES = 16,
+    parameter int unsigned SlotW          = 5
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -25,8 +26,10 @@ module cps_rsp_ctl
     input  logic                           head_wqe_valid_i,
     input  rwqe_key_t                      head_wqe_key_i,
     input  rwqe_t                          head_wqe_i,
-    input  logic         [        PdW-1:0] head_pd_i,
+    input  logic         [      SlotW-1:0] head_slot_i,
+    input  logic                           head_walked_i,
     output logic                           head_pop_o,
+    output logic                           head_pop_soon_o,
     output logic                           head_srq_done_o,
     // Retire notes
     input  logic                           retire_valid_i,
@@ -56,6 +59,16 @@ module cps_rsp_ctl
     output ring_loc_t                      wqe_req_loc_o,
     input  logic                           wqe_rsp_valid_i,
     input  rwqe_t                          wqe_rsp_data_i,
+    // Early key checks of the intake
+    input  logic                           early_valid_i,
+    output logic                           early_ready_o,
+    input  mtt_req_t                       early_req_i,
+    input  logic         [      SlotW-1:0] early_slot_i,
+    input  logic         [       QpnW-1:0] early_qpn_i,
+    // Invalidations accepted by the translation unit
+    input  logic                           inv_accept_valid_i,
+    input  logic         [       KeyW-1:0] inv_accept_key_i,
+    input  logic         [       QpnW-1:0] inv_accept_qpn_i,
     // Key checks
     output logic                           rsp_mtt_req_valid_o,
     input  logic                           rsp_mtt_req_ready_i,
@@ -64,6 +77,11 @@ module cps_rsp_ctl
     output logic                           mtt_rsp_rsp_ready_o,
     input  mtt_rsp_t                       mtt_rsp_rsp_i,
     output logic         [            1:0] rsp_mtt_drop_o,
+    output logic                           rsp_mtt_keep_o,
+    output logic                           rsp_mtt_active_o,
+    output logic                           rsp_mtt_settle_o,
+    input  logic                           mtt_rsp_inv_accept_i,
+    input  logic         [    KeyIdxW-1:0] mtt_rsp_inv_idx_i,
     // Invalidations by SENDs with Invalidate
     input  logic                           inv_room_i,
     input  logic                           cqe_room_i,
@@ -134,17 +152,21 @@ module cps_rsp_ctl
   ack_job_t ack_job_q;
   logic [NumCounters-1:0] cnt_q;
 
-  // Key check requests
-  logic mtt_idle;
-  logic mtt_have;
-  mtt_req_t mtt_req_q;
-  mtt_rsp_t mtt_rsp_q;
-  logic early_q;
-  logic mtt_issue;
-  mtt_req_t mtt_issue_req;
-  logic mtt_take;
-  logic mtt_drop;
-  logic early_fits;
+  // Key checks
+  logic own_q;
+  logic stale_q;
+  logic early_have;
+  logic early_usable;
+  logic early_drop;
+  logic own_valid;
+  logic own_ready;
+  logic select_answered;
+  logic select_stale;
+  logic [KeyW-1:0] select_key;
+  logic [63:0] select_va;
+  logic [PdW-1:0] select_pd;
+  mtt_rsp_t select_rsp;
+  logic check_take;
   logic hand_off;
   logic key_blocked_q;
   logic pay_nonzero;
@@ -200,7 +222,7 @@ module cps_rsp_ctl
       .abandon_i      (abandon_q),
       .abandon_flush_i(abandon_flush_q),
       .rq_ci_i        (rq_ci_q),
-      .key_blocked_i  (key_blocked_q),
+      .key_blocked_i  (key_blocked_q || stale_q),
       .inv_room_i     (inv_room_i),
       .cqe_room_i     (cqe_room_i),
       .side_hit_i     (side_hit_i),
@@ -265,28 +287,17 @@ module cps_rsp_ctl
   assign wqe_req_key_o = wqe_key;
   assign wqe_req_loc_o = wqe_loc;
 
-  // ---------------------------------------------------------------------------
-  // Key checks: one request outstanding, an early one dropped if unused
-  // ---------------------------------------------------------------------------
-  logic start;
-  logic early_start;
-  mtt_req_t early_req;
-  logic head_send_start;
+  // A packet waits unlocked until the walker has passed it and its early
+  // check is answered, so that the context port stays open for the peeks
+  // that let the walker run ahead
+  logic early_answered;
+  logic head_checked;
 
-  assign head_send_start = (desc.opcode[4:0] == OpSendFirst) || (desc.opcode[4:0] == OpSendOnly) ||
-      (desc.opcode[4:0] == OpSendOnlyImm) || (desc.opcode[4:0] == OpSendOnlyInv);
-
-  always_comb begin
-    early_req                  = '0;
-    early_req.key              = head_wqe_i.lkey;
-    early_req.va               = head_wqe_i.laddr;
-    early_req.len              = place_len;
-    early_req.pd               = head_pd_i;
-    early_req.need.local_write = 1'b1;
-  end
+  assign head_checked = head_walked_i && (!early_have || early_answered);
 
   // The next packet starts as soon as the previous unlock is answered, and a
   // retire note goes first
+  logic start;
   logic free_to_start;
   logic begin_any;
 
@@ -298,45 +309,69 @@ module cps_rsp_ctl
 
   assign head_atomic = (desc.opcode[4:0] == OpCompareSwap) || (desc.opcode[4:0] == OpFetchAdd);
   assign start = !retire_valid_i && head_valid_i && ack_room_i && free_to_start &&
-      (atomic_room_i || !head_atomic);
+      (atomic_room_i || !head_atomic) && head_checked;
   assign begin_any = start || start_retire;
   assign retire_pop_o = start_retire;
-  assign early_start = start && head_send_start && head_wqe_valid_i && (place_len != '0) && mtt_idle;
 
-  assign mtt_issue = early_start || ((state_q == CtMtt) && mtt_idle &&
-      !(early_q && mtt_req_q == mtt_need));
-  assign mtt_issue_req = early_start ? early_req : mtt_need;
-  // The early check fits when the WQE came from the head and the PD agrees
-  assign early_fits = early_q && wqe_at_head && wqe_fits && pay_nonzero &&
-      (head_pd_i == qpc_q.common.pd);
-  assign mtt_take = mtt_have && ((state_q == CtMttWait) || (state_q == CtWqe && early_fits));
-  assign mtt_drop = (state_q == CtMtt) && !mtt_idle && !(early_q && mtt_req_q == mtt_need);
+  // ---------------------------------------------------------------------------
+  // Key checks. An early check of the head is used when the locked context
+  // asks for the same lookup, and otherwise dropped for one of our own.
+  // ---------------------------------------------------------------------------
+  assign early_usable = early_have && !own_q && (select_key == mtt_need.key) &&
+      (select_va == mtt_need.va) && (select_pd == mtt_need.pd);
+  assign own_valid = (state_q == CtMtt) && !early_usable;
+  assign check_take = select_answered &&
+      ((state_q == CtMttWait) || ((state_q == CtMtt) && early_usable));
+  assign early_drop = early_have &&
+      (((state_q == CtMtt) && !early_usable && !own_q) || (hand_off && !retire_q));
 
   // A packet that places nothing gives back its own answer
   logic taken_segments;
 
   assign taken_segments = (mtt_q.status == KeyOk) && (mtt_q.seg0_len != '0);
 
-  cps_rsp_keychk u_keychk (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .issue_i            (mtt_issue),
-      .issue_req_i        (mtt_issue_req),
-      .take_i             (mtt_take),
-      .drop_i             (mtt_drop),
-      .release_i          (hand_off && early_q),
-      .unplaced_i         (hand_off && taken_segments && (place_job_q.seg0_len == '0)),
-      .idle_o             (mtt_idle),
-      .have_o             (mtt_have),
-      .req_o              (mtt_req_q),
-      .rsp_o              (mtt_rsp_q),
-      .rsp_mtt_req_valid_o(rsp_mtt_req_valid_o),
-      .rsp_mtt_req_ready_i(rsp_mtt_req_ready_i),
-      .rsp_mtt_req_o      (rsp_mtt_req_o),
-      .mtt_rsp_rsp_valid_i(mtt_rsp_rsp_valid_i),
-      .mtt_rsp_rsp_ready_o(mtt_rsp_rsp_ready_o),
-      .mtt_rsp_rsp_i      (mtt_rsp_rsp_i),
-      .rsp_mtt_drop_o     (rsp_mtt_drop_o)
+  cps_rsp_keychk #(
+      .SlotW(SlotW)
+  ) u_keychk (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .early_valid_i       (early_valid_i),
+      .early_ready_o       (early_ready_o),
+      .early_req_i         (early_req_i),
+      .early_slot_i        (early_slot_i),
+      .early_qpn_i         (early_qpn_i),
+      .head_slot_i         (head_slot_i),
+      .head_qpn_i          (desc.qpn),
+      .early_have_o        (early_have),
+      .early_answered_o    (early_answered),
+      .early_drop_i        (early_drop),
+      .own_valid_i         (own_valid),
+      .own_ready_o         (own_ready),
+      .own_req_i           (mtt_need),
+      .select_own_i        (own_q),
+      .select_answered_o   (select_answered),
+      .select_stale_o      (select_stale),
+      .select_key_o        (select_key),
+      .select_va_o         (select_va),
+      .select_pd_o         (select_pd),
+      .select_rsp_o        (select_rsp),
+      .take_i              (check_take),
+      .unplaced_i          (hand_off && taken_segments && (place_job_q.seg0_len == '0)),
+      .inv_valid_i         (inv_accept_valid_i),
+      .inv_key_i           (inv_accept_key_i),
+      .inv_qpn_i           (inv_accept_qpn_i),
+      .rsp_mtt_req_valid_o (rsp_mtt_req_valid_o),
+      .rsp_mtt_req_ready_i (rsp_mtt_req_ready_i),
+      .rsp_mtt_req_o       (rsp_mtt_req_o),
+      .mtt_rsp_rsp_valid_i (mtt_rsp_rsp_valid_i),
+      .mtt_rsp_rsp_ready_o (mtt_rsp_rsp_ready_o),
+      .mtt_rsp_rsp_i       (mtt_rsp_rsp_i),
+      .rsp_mtt_drop_o      (rsp_mtt_drop_o),
+      .rsp_mtt_keep_o      (rsp_mtt_keep_o),
+      .rsp_mtt_active_o    (rsp_mtt_active_o),
+      .rsp_mtt_settle_o    (rsp_mtt_settle_o),
+      .mtt_rsp_inv_accept_i(mtt_rsp_inv_accept_i),
+      .mtt_rsp_inv_idx_i   (mtt_rsp_inv_idx_i)
   );
 
   // ---------------------------------------------------------------------------
@@ -398,6 +433,7 @@ module cps_rsp_ctl
   end
 
   assign head_pop_o = hand_off && !retire_q;
+  assign head_pop_soon_o = (state_q == CtQpWrite) || (state_q == CtFinish);
   assign place_job_valid_o = hand_off && (!retire_q || place_job_q.err_valid);
   assign place_job_o = place_job_q;
   assign ack_job_valid_o = hand_off && ack_valid_q && !retire_q;
@@ -433,7 +469,7 @@ module cps_rsp_ctl
   assign inv_push_o.check_pd = 1'b1;
   assign inv_check_qpn_o = desc.qpn;
   assign inv_check_key_o     = (head_atomic || desc.opcode[4:0] == OpReadRequest) ? desc.rkey :
-      mtt_req_q.key;
+      select_key;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,13 +534,15 @@ module cps_rsp_ctl
       ack_job_q       <= '0;
       ack_valid_q     <= 1'b0;
       cnt_q           <= '0;
-      early_q         <= 1'b0;
+      own_q           <= 1'b0;
+      stale_q         <= 1'b0;
     end else begin
       unique case (state_q)
         CtIdle: begin
           if (begin_any) begin
             state_q      <= CtLock;
-            early_q      <= early_start;
+            own_q        <= 1'b0;
+            stale_q      <= 1'b0;
             mtt_q.status <= KeyErrState;
           end
         end
@@ -586,13 +624,8 @@ module cps_rsp_ctl
 
         CtWqe: begin
           if (wqe_at_head) begin
-            wqe_q <= head_wqe_i;
-            if (early_fits) begin
-              mtt_q   <= mtt_rsp_q;
-              state_q <= mtt_take ? CtDecide : CtMttWait;
-            end else begin
-              state_q <= (wqe_fits && pay_nonzero) ? CtMtt : CtDecide;
-            end
+            wqe_q   <= head_wqe_i;
+            state_q <= (wqe_fits && pay_nonzero) ? CtMtt : CtDecide;
           end else begin
             state_q <= CtWqeWait;
           end
@@ -610,14 +643,22 @@ module cps_rsp_ctl
         end
 
         CtMtt: begin
-          if (mtt_issue || (early_q && mtt_req_q == mtt_need && !mtt_idle)) begin
+          if (check_take) begin
+            mtt_q   <= select_rsp;
+            stale_q <= select_stale;
+            state_q <= CtDecide;
+          end else if (early_usable) begin
+            state_q <= CtMttWait;
+          end else if (own_ready) begin
+            own_q   <= 1'b1;
             state_q <= CtMttWait;
           end
         end
 
         CtMttWait: begin
-          if (mtt_take) begin
-            mtt_q   <= mtt_rsp_q;
+          if (check_take) begin
+            mtt_q   <= select_rsp;
+            stale_q <= select_stale;
             state_q <= CtDecide;
           end
         end
@@ -655,7 +696,6 @@ module cps_rsp_ctl
 
         CtQpWrite: begin
           if (ctl_ctx_req_ready_i) begin
-            early_q <= 1'b0;
             state_q <= CtQpWriteWait;
           end
         end
@@ -665,13 +705,13 @@ module cps_rsp_ctl
         CtQpWriteWait: begin
           if (ctl_ctx_rsp_valid_i) begin
             state_q      <= begin_any ? CtLock : CtIdle;
-            early_q      <= early_start;
+            own_q        <= 1'b0;
+            stale_q      <= 1'b0;
             mtt_q.status <= KeyErrState;
           end
         end
 
         CtFinish: begin
-          early_q <= 1'b0;
           state_q <= CtIdle;
         end
 

@@ -36,7 +36,8 @@ module cps_rsp_inv
     // Translation unit
     output logic                    rsp_mtt_inv_req_valid_o,
     input  logic                    rsp_mtt_inv_req_ready_i,
-    output mtt_inv_req_t            rsp_mtt_inv_req_o
+    output mtt_inv_req_t            rsp_mtt_inv_req_o,
+    output logic         [QpnW-1:0] rsp_mtt_inv_qpn_o
 );
 
   localparam int unsigned SlotW = $clog2(Slots + 1);
@@ -54,6 +55,7 @@ module cps_rsp_inv
   assign accept = rsp_mtt_inv_req_valid_o && rsp_mtt_inv_req_ready_i;
   assign rsp_mtt_inv_req_valid_o = entry_valid_q[0];
   assign rsp_mtt_inv_req_o = entry_q[0].req;
+  assign rsp_mtt_inv_qpn_o = entry_q[0].qpn;
 
   inv_entry_t [Slots-1:0] entry_d;
   logic [Slots-1:0] entry_valid_d;

@@ -6,7 +6,9 @@
 // one, so host latency overlaps across up to InFlight packets. The head goes
 // to the lock stage only once its own read has landed. Under the QP lock the
 // lock stage asks for the WQE it really needs, which comes from the head's
-// landing entry, from the cache, or from a fresh read.
+// landing entry, from the cache, or from a fresh read. A walker behind the
+// peeks asks for the key check of every SEND or WRITE that starts a message,
+// in packet order, once its WQE is at hand or its PD is known.
 module cps_rsp_prefetch
   import cps_pkg::*;
   import cps_rsp_pkg::*;
@@ -28,8 +30,10 @@ module cps_rsp_prefetch
     output logic                    head_wqe_valid_o,
     output rwqe_key_t               head_wqe_key_o,
     output rwqe_t                   head_wqe_o,
-    output logic        [  PdW-1:0] head_pd_o,
+    output logic        [SlotW-1:0] head_slot_o,
+    output logic                    head_walked_o,
     input  logic                    head_pop_i,
+    input  logic                    head_pop_soon_i,
     input  logic                    head_srq_done_i,
     // Context peeks
     output logic                    peek_valid_o,
@@ -58,8 +62,14 @@ module cps_rsp_prefetch
     output dma_rd_req_t             rsp_dma_rd_req_o,
     input  logic                    dma_rd_rsp_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // Payload tickets belong to the scheduler's reads
-    input  dma_rd_rsp_t             dma_rd_rsp_i
+    input  dma_rd_rsp_t             dma_rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Early key checks
+    output logic                    early_valid_o,
+    input  logic                    early_ready_i,
+    output mtt_req_t                early_req_o,
+    output logic        [SlotW-1:0] early_slot_o,
+    output logic        [ QpnW-1:0] early_qpn_o
 );
 
   localparam int unsigned CountW = $clog2(InFlight + 1);
@@ -95,94 +105,126 @@ module cps_rsp_prefetch
   // ---------------------------------------------------------------------------
   // Slot table
   // ---------------------------------------------------------------------------
-  logic          [   InFlight-1:0]                slot_valid_q;
-  logic          [   InFlight-1:0]                slot_claims_q;
-  logic          [   InFlight-1:0]                slot_needs_wqe_q;
-  logic          [   InFlight-1:0]                slot_done_q;
-  logic          [   InFlight-1:0]                slot_known_q;
-  logic          [   InFlight-1:0]                slot_visible_q;
-  logic          [   InFlight-1:0][     QpnW-1:0] slot_qpn_q;
-  logic          [   InFlight-1:0][      PdW-1:0] slot_pd_q;
-  rq_id_t        [   InFlight-1:0]                slot_queue_q;
-  logic          [   InFlight-1:0]                slot_busy_q;
-  logic          [   InFlight-1:0]                slot_landed_q;
-  logic          [   InFlight-1:0]                slot_pair_q;
-  logic          [   InFlight-1:0]                slot_half_q;
-  rwqe_key_t     [   InFlight-1:0]                slot_key_q;
-  rwqe_key_t     [   InFlight-1:0]                slot_second_key_q;
+  logic          [ InFlight-1:0]           slot_valid_q;
+  logic          [ InFlight-1:0]           slot_claims_q;
+  logic          [ InFlight-1:0]           slot_peeks_q;
+  logic          [ InFlight-1:0]           slot_remote_q;
+  logic          [ InFlight-1:0]           slot_needs_wqe_q;
+  logic          [ InFlight-1:0]           slot_done_q;
+  logic          [ InFlight-1:0]           slot_known_q;
+  logic          [ InFlight-1:0]           slot_visible_q;
+  logic          [ InFlight-1:0][QpnW-1:0] slot_qpn_q;
+  logic          [ InFlight-1:0][ PdW-1:0] slot_pd_q;
+  rq_id_t        [ InFlight-1:0]           slot_queue_q;
+  logic          [ InFlight-1:0]           slot_busy_q;
+  logic          [ InFlight-1:0]           slot_landed_q;
+  logic          [ InFlight-1:0]           slot_pair_q;
+  logic          [ InFlight-1:0]           slot_half_q;
+  rwqe_key_t     [ InFlight-1:0]           slot_key_q;
+  rwqe_key_t     [ InFlight-1:0]           slot_second_key_q;
 
-  logic          [      SlotW-1:0]                head_q;
-  logic          [      SlotW-1:0]                tail_q;
-  logic          [      SlotW-1:0]                scan_q;
-  logic          [     CountW-1:0]                count_q;
-  logic                                           head_loaded_q;
-  logic                                           alive_q;
+  logic          [    SlotW-1:0]           head_q;
+  logic          [    SlotW-1:0]           tail_q;
+  logic          [    SlotW-1:0]           scan_q;
+  logic          [   CountW-1:0]           count_q;
+  logic                                    head_loaded_q;
+  logic                                    alive_q;
 
-  logic                                           push_fire;
-  logic          [      SlotW-1:0]                head_read_slot;
-  logic                                           head_ready;
-  logic                                           head_read;
-  rsp_desc_t                                      push_desc;
-  rsp_desc_ram_t                                  push_stored;
-  logic          [      DescW-1:0]                head_desc_bits;
+  logic                                    push_fire;
+  logic          [    SlotW-1:0]           head_read_slot;
+  logic                                    head_ready;
+  logic                                    head_read;
+  rsp_desc_t                               push_desc;
+  rsp_desc_ram_t                           push_stored;
+  logic          [    DescW-1:0]           desc_rd_bits;
+  logic          [    DescW-1:0]           head_desc_bits;
 
   // Peek and prediction
-  peek_state_e                                    peek_state_q;
-  rq_id_t                                         pred_queue_q;
-  logic                                           pred_loc_ok_q;
-  ring_loc_t                                      pred_loc_q;
-  logic          [   RingIdxW-1:0]                pred_ci_q;
-  logic          [   RingIdxW-1:0]                pred_index_q;
-  logic                                           pred_pair_q;
-  logic          [  HostAddrW-1:0]                pred_addr_q;
+  peek_state_e                             peek_state_q;
+  rq_id_t                                  pred_queue_q;
+  logic                                    pred_loc_ok_q;
+  ring_loc_t                               pred_loc_q;
+  logic          [ RingIdxW-1:0]           pred_ci_q;
+  logic          [ RingIdxW-1:0]           pred_index_q;
+  logic                                    pred_pair_q;
+  logic          [HostAddrW-1:0]           pred_addr_q;
   /* verilator lint_off UNUSEDSIGNAL */  // state, RQ fields, epoch and PD only
-  qpc_common_t                                    peek_common;
+  qpc_common_t                             peek_common;
   /* verilator lint_on UNUSEDSIGNAL */
-  rq_id_t                                         peek_queue;
-  logic                                           peek_receiving;
-  logic          [   InFlight-1:0]                older_match;
-  logic          [     CountW-1:0]                older_count;
-  logic          [   RingIdxW-1:0]                pred_index;
-  logic          [   RingIdxW-1:0]                pred_room;
-  logic          [   RingIdxW-1:0]                ring_mask;
-  logic                                           pred_sane;
-  logic                                           pred_want;
-  logic          [   InFlight-1:0]                second_match_pred;
-  logic                                           probe_hit;
-  logic                                           peek_fetch_taken;
+  rq_id_t                                  peek_queue;
+  logic                                    peek_receiving;
+  logic          [ InFlight-1:0]           older_match;
+  logic          [   CountW-1:0]           older_count;
+  logic          [ RingIdxW-1:0]           pred_index;
+  logic          [ RingIdxW-1:0]           pred_room;
+  logic          [ RingIdxW-1:0]           ring_mask;
+  logic                                    pred_sane;
+  logic                                    pred_want;
+  logic          [ InFlight-1:0]           second_match_pred;
+  logic                                    probe_hit;
+  logic                                    peek_fetch_taken;
 
   // Queue clears
-  logic                                           clear_any;
-  logic                                           shadow_cleared;
-  logic                                           pair_block_q;
+  logic                                    clear_any;
+  logic                                    shadow_cleared;
+  logic                                    pair_block_q;
 
   // SRQ shadow
-  logic                                           shadow_valid_q;
-  logic          [      SrqnW-1:0]                shadow_num_q;
+  logic                                    shadow_valid_q;
+  logic          [    SrqnW-1:0]           shadow_num_q;
   /* verilator lint_off UNUSEDSIGNAL */  // only the ring fields of the shadow
-  srqc_t                                          shadow_ctx_q;
+  srqc_t                                   shadow_ctx_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read request register
-  logic                                           fetch_valid_q;
+  logic                                    fetch_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // key recorded in its slot at queueing
-  fetch_t                                         fetch_q;
+  fetch_t                                  fetch_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           fetch_load;
-  logic                                           fetch_from_demand;
-  fetch_t                                         fetch_next;
-  fetch_t                                         peek_fetch;
-  fetch_t                                         demand_fetch;
+  logic                                    fetch_load;
+  logic                                    fetch_from_demand;
+  fetch_t                                  fetch_next;
+  fetch_t                                  peek_fetch;
+  fetch_t                                  demand_fetch;
 
   // Read responses
-  logic                                           rsp_ours;
-  logic          [      SlotW-1:0]                rsp_slot;
-  logic                                           rsp_half;
-  logic                                           rsp_first_here;
-  logic                                           rsp_second_here;
-  logic          [      RwqeW-1:0]                rsp_first_bits;
-  logic          [      RwqeW-1:0]                rsp_second_bits;
-  rwqe_t                                          landing_data;
+  logic                                    rsp_ours;
+  logic          [    SlotW-1:0]           rsp_slot;
+  logic                                    rsp_half;
+  logic                                    rsp_first_here;
+  logic                                    rsp_second_here;
+  logic          [    RwqeW-1:0]           rsp_first_bits;
+  logic          [    RwqeW-1:0]           rsp_second_bits;
+  rwqe_t                                   landing_data;
+  rwqe_t                                   landing_now;
+  logic                                    desc_fresh_q;
+  logic          [    DescW-1:0]           desc_hold_q;
+  logic                                    landing_fresh_q;
+  rwqe_t                                   landing_hold_q;
+
+  // Key check walker
+  typedef enum logic [1:0] {
+    WkScan,
+    WkForm,
+    WkPush
+  } walk_state_e;
+
+  walk_state_e                                    walk_state_q;
+  logic          [      SlotW-1:0]                walk_slot;
+  logic          [     CountW-1:0]                walked_q;
+  logic                                           walk_step;
+  logic                                           walk_read;
+  logic                                           walk_has;
+  logic                                           walk_settled;
+  logic                                           walk_wants;
+  logic                                           walk_cached;
+  logic                                           walk_look_hit;
+  logic                                           walk_look_hit_q;
+  logic                                           head_may_read;
+  mtt_req_t                                       walk_req_q;
+  mtt_req_t                                       walk_form;
+  logic                                           walk_form_ok;
+  logic          [   InFlight-1:0]                slot_cached_q;
 
   // WQE service
   wqe_state_e                                     wqe_state_q;
@@ -214,6 +256,30 @@ module cps_rsp_prefetch
   assign push_atomic = desc_i.bth.opcode[4:0] == OpCompareSwap ||
       desc_i.bth.opcode[4:0] == OpFetchAdd;
   assign head_stored = rsp_desc_ram_t'(head_desc_bits);
+
+  // The head's descriptor and landed WQE are held in flops once read, so
+  // that the walker can use the read ports meanwhile
+  assign head_desc_bits = desc_fresh_q ? desc_rd_bits : desc_hold_q;
+  assign landing_now = landing_fresh_q ? landing_data : landing_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_fresh_q    <= 1'b0;
+      landing_fresh_q <= 1'b0;
+    end else begin
+      desc_fresh_q    <= head_read;
+      landing_fresh_q <= head_read || wqe_own_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_fresh_q) begin
+      desc_hold_q <= desc_rd_bits;
+    end
+    if (landing_fresh_q) begin
+      landing_hold_q <= landing_data;
+    end
+  end
   assign head_atomic = head_stored.op == OpCompareSwap || head_stored.op == OpFetchAdd;
 
   always_comb begin
@@ -365,6 +431,10 @@ module cps_rsp_prefetch
     return op_needs_wqe(op) || op == OpWriteLastImm || op == OpWriteOnlyImm;
   endfunction
 
+  function automatic logic op_starts_write(logic [4:0] op);
+    return op == OpWriteFirst || op_write_only(op);
+  endfunction
+
   cps_ram_1r1w #(
       .Depth(InFlight),
       .Width(DescW)
@@ -373,9 +443,9 @@ module cps_rsp_prefetch
       .wr_en_i  (push_fire),
       .wr_addr_i(tail_q),
       .wr_data_i(push_stored),
-      .rd_en_i  (head_read),
-      .rd_addr_i(head_read_slot),
-      .rd_data_o(head_desc_bits)
+      .rd_en_i  (head_read || walk_read),
+      .rd_addr_i(walk_read ? walk_slot : head_read_slot),
+      .rd_data_o(desc_rd_bits)
   );
 
   // Head, loaded again in the cycle of a pop when the next packet is ready.
@@ -390,8 +460,8 @@ module cps_rsp_prefetch
   assign head_desc_o = desc_unpack(head_stored, operand_q[head_stored.ext[96+:AtomicSlotW]]);
   assign head_wqe_valid_o = slot_landed_q[head_q] && !slot_busy_q[head_q];
   assign head_wqe_key_o = slot_key_q[head_q];
-  assign head_wqe_o = landing_data;
-  assign head_pd_o = slot_pd_q[head_q];
+  assign head_wqe_o = landing_now;
+  assign head_slot_o = head_q;
 
   // Pointers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -484,6 +554,9 @@ module cps_rsp_prefetch
       .take_key_i    (wqe_key_q),
       .take_hit_o    (wqe_take_hit),
       .take_data_o   (wqe_cache_data),
+      .look_valid_i  (walk_read && walk_cached),
+      .look_key_i    (slot_key_q[walk_slot]),
+      .look_hit_o    (walk_look_hit),
       .clear_valid_i (clear_valid_i),
       .clear_ring_i  (clear_ring_i)
   );
@@ -527,7 +600,7 @@ module cps_rsp_prefetch
       unique case (peek_state_q)
         PkIdle: begin
           if (slot_valid_q[scan_q] && !slot_done_q[scan_q]) begin
-            if (slot_claims_q[scan_q]) begin
+            if (slot_peeks_q[scan_q]) begin
               peek_state_q <= PkPeek;
             end else begin
               scan_q <= scan_q + 1'b1;
@@ -689,8 +762,8 @@ module cps_rsp_prefetch
       .wr_en_i  (rsp_first_here),
       .wr_addr_i(rsp_slot),
       .wr_data_i(rsp_first_bits),
-      .rd_en_i  (wqe_own_hit || head_read),
-      .rd_addr_i((wqe_state_q == WsCheck) ? head_q : head_read_slot),
+      .rd_en_i  (wqe_own_hit || head_read || walk_read),
+      .rd_addr_i((wqe_state_q == WsCheck) ? head_q : walk_read ? walk_slot : head_read_slot),
       .rd_data_o(landing_data)
   );
 
@@ -701,6 +774,9 @@ module cps_rsp_prefetch
     if (!rst_n) begin
       slot_valid_q     <= '0;
       slot_claims_q    <= '0;
+      slot_peeks_q     <= '0;
+      slot_remote_q    <= '0;
+      slot_cached_q    <= '0;
       slot_needs_wqe_q <= '0;
       slot_done_q      <= '0;
       slot_known_q     <= '0;
@@ -713,20 +789,27 @@ module cps_rsp_prefetch
       for (int unsigned i = 0; i < InFlight; i++) begin
         // Intake and pop
         if (push_fire && tail_q == SlotW'(i)) begin
-          slot_valid_q[i]     <= 1'b1;
-          slot_claims_q[i]    <= op_claims(desc_i.bth.opcode[4:0]);
+          slot_valid_q[i] <= 1'b1;
+          slot_claims_q[i] <= op_claims(desc_i.bth.opcode[4:0]);
+          slot_peeks_q[i] <= op_claims(
+              desc_i.bth.opcode[4:0]
+          ) || op_starts_write(
+              desc_i.bth.opcode[4:0]
+          );
+          slot_remote_q[i] <= op_starts_write(desc_i.bth.opcode[4:0]);
+          slot_cached_q[i] <= 1'b0;
           slot_needs_wqe_q[i] <= op_needs_wqe(desc_i.bth.opcode[4:0]);
-          slot_done_q[i]      <= 1'b0;
-          slot_known_q[i]     <= 1'b0;
-          slot_visible_q[i]   <= 1'b0;
-          slot_landed_q[i]    <= 1'b0;
+          slot_done_q[i] <= 1'b0;
+          slot_known_q[i] <= 1'b0;
+          slot_visible_q[i] <= 1'b0;
+          slot_landed_q[i] <= 1'b0;
         end else if (head_pop_i && head_q == SlotW'(i)) begin
           slot_valid_q[i] <= 1'b0;
         end
 
         // Scan
         if (scan_q == SlotW'(i)) begin
-          if (peek_state_q == PkIdle && slot_valid_q[i] && !slot_done_q[i] && !slot_claims_q[i]) begin
+          if (peek_state_q == PkIdle && slot_valid_q[i] && !slot_done_q[i] && !slot_peeks_q[i]) begin
             slot_done_q[i] <= 1'b1;
           end
           if (peek_state_q == PkWait && peek_rsp_valid_i) begin
@@ -737,6 +820,9 @@ module cps_rsp_prefetch
               (peek_state_q == PkProbe && (probe_hit || (|second_match_pred))) ||
               peek_fetch_taken) begin
             slot_done_q[i] <= 1'b1;
+          end
+          if (peek_state_q == PkProbe && (probe_hit || (|second_match_pred))) begin
+            slot_cached_q[i] <= 1'b1;
           end
         end
 
@@ -768,6 +854,9 @@ module cps_rsp_prefetch
       if (peek_state_q == PkWait && peek_rsp_valid_i && scan_q == SlotW'(i)) begin
         slot_queue_q[i] <= peek_queue;
         slot_pd_q[i]    <= peek_common.pd;
+      end
+      if (peek_state_q == PkProbe && scan_q == SlotW'(i)) begin
+        slot_key_q[i] <= {pred_queue_q, pred_index_q};
       end
       if ((demand_taken || peek_fetch_taken) && fetch_next.slot == SlotW'(i)) begin
         slot_key_q[i]              <= fetch_next.key;
@@ -824,6 +913,107 @@ module cps_rsp_prefetch
   end
 
   assign wqe_rsp_valid_o = (wqe_state_q == WsData);
-  assign wqe_rsp_data_o  = wqe_from_cache_q ? wqe_cache_data : landing_data;
+
+  // ---------------------------------------------------------------------------
+  // Key check walker. It follows the peeks in packet order and reads the
+  // descriptor and the landed or cached WQE only in cycles that the head and
+  // the WQE service leave free. The lock stage starts a packet only once the
+  // walker has passed it, so every check of the head is asked for first.
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off UNUSEDSIGNAL */  // length, R_Key and VA only
+  rsp_desc_ram_t walk_stored;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rwqe_t walk_wqe;
+  logic [PktLenW-1:0] walk_len;
+
+  assign walk_slot = head_q + SlotW'(walked_q);
+  assign walk_has = (walked_q < count_q);
+  assign head_walked_o = (walked_q != '0);
+  assign walk_settled = slot_done_q[walk_slot] && !slot_busy_q[walk_slot];
+  assign walk_cached = !slot_remote_q[walk_slot] && !slot_landed_q[walk_slot];
+  assign walk_wants = slot_known_q[walk_slot] && (slot_remote_q[walk_slot] ||
+      (slot_needs_wqe_q[walk_slot] && (slot_landed_q[walk_slot] || slot_cached_q[walk_slot])));
+  assign head_may_read = head_loaded_q ? head_pop_soon_i : head_ready;
+  assign walk_read = (walk_state_q == WkScan) && walk_has && walk_settled && walk_wants &&
+      !head_may_read && (wqe_state_q != WsCheck);
+
+  assign walk_stored = rsp_desc_ram_t'(desc_rd_bits);
+  assign walk_wqe = slot_landed_q[walk_slot] ? landing_data : wqe_cache_data;
+  assign walk_len = walk_stored.pay_len + (walk_stored.grh_place ? PktLenW'(GrhBytes) : '0);
+
+  always_comb begin
+    walk_form     = '0;
+    walk_form.len = walk_len;
+    walk_form.pd  = slot_pd_q[walk_slot];
+    if (slot_remote_q[walk_slot]) begin
+      walk_form.key               = walk_stored.ext[95:64];
+      walk_form.va                = walk_stored.ext[63:0];
+      walk_form.remote            = 1'b1;
+      walk_form.need.remote_write = 1'b1;
+    end else begin
+      walk_form.key              = walk_wqe.lkey;
+      walk_form.va               = walk_wqe.laddr;
+      walk_form.need.local_write = 1'b1;
+    end
+  end
+
+  // A cached WQE that was replaced meanwhile gets no early check
+  assign walk_form_ok = (walk_len != '0) && (!walk_cached || walk_look_hit_q) &&
+      (slot_remote_q[walk_slot] || (!walk_wqe.failed && walk_wqe.length >= 32'(walk_len)));
+
+  assign early_valid_o = (walk_state_q == WkPush);
+  assign early_req_o = walk_req_q;
+  assign early_slot_o = walk_slot;
+  assign early_qpn_o = slot_qpn_q[walk_slot];
+
+  always_comb begin
+    walk_step = 1'b0;
+    unique case (walk_state_q)
+      WkScan:  walk_step = walk_has && walk_settled && !walk_wants;
+      WkForm:  walk_step = !walk_form_ok;
+      WkPush:  walk_step = early_ready_i;
+      default: walk_step = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_state_q <= WkScan;
+      walked_q     <= '0;
+      walk_req_q   <= '0;
+    end else begin
+      walked_q <= walked_q + CountW'(walk_step) - CountW'(head_pop_i);
+      unique case (walk_state_q)
+        WkScan: begin
+          if (walk_read) begin
+            walk_state_q <= WkForm;
+          end
+        end
+        WkForm: begin
+          walk_req_q <= walk_form;
+          if (walk_form_ok) begin
+            walk_state_q <= WkPush;
+          end else begin
+            walk_state_q <= WkScan;
+          end
+        end
+        WkPush: begin
+          if (early_ready_i) begin
+            walk_state_q <= WkScan;
+          end
+        end
+        default: walk_state_q <= WkScan;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_look_hit_q <= 1'b0;
+    end else begin
+      walk_look_hit_q <= walk_look_hit;
+    end
+  end
+  assign wqe_rsp_data_o = wqe_from_cache_q ? wqe_cache_data : landing_now;
 
 endmodule

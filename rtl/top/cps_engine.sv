@@ -354,6 +354,11 @@ module cps_engine
   logic mtt_rsp_inv_rsp_valid;
   logic rsp_mtt_used;
   logic [1:0] rsp_mtt_drop;
+  logic rsp_mtt_keep;
+  logic rsp_mtt_active;
+  logic rsp_mtt_settle;
+  logic mtt_rsp_inv_accept;
+  logic [KeyIdxW-1:0] mtt_rsp_inv_idx;
   logic rdr_mtt_keep;
   logic rdr_mtt_used;
   logic rdr_mtt_drop;
@@ -1004,6 +1009,11 @@ module cps_engine
       .mtt_rsp_rsp_i(mtt_rsp_rsp),
       .rsp_mtt_used_o(rsp_mtt_used),
       .rsp_mtt_drop_o(rsp_mtt_drop),
+      .rsp_mtt_keep_o(rsp_mtt_keep),
+      .rsp_mtt_active_o(rsp_mtt_active),
+      .rsp_mtt_settle_o(rsp_mtt_settle),
+      .mtt_rsp_inv_accept_i(mtt_rsp_inv_accept),
+      .mtt_rsp_inv_idx_i(mtt_rsp_inv_idx),
       .rsp_mtt_inv_req_valid_o(rsp_mtt_inv_req_valid),
       .rsp_mtt_inv_req_ready_i(rsp_mtt_inv_req_ready),
       .rsp_mtt_inv_req_o(rsp_mtt_inv_req),
@@ -1149,6 +1159,11 @@ module cps_engine
       .sch_mtt_inv_req_i(sch_mtt_inv_req),
       .mtt_sch_inv_rsp_valid_o(mtt_sch_inv_rsp_valid),
       .mtt_sch_inv_rsp_o(mtt_sch_inv_rsp),
+      .mtt_rsp_inv_accept_o(mtt_rsp_inv_accept),
+      .mtt_rsp_inv_idx_o(mtt_rsp_inv_idx),
+      .rsp_mtt_active_i(rsp_mtt_active),
+      .rsp_mtt_settle_i(rsp_mtt_settle),
+      .rsp_mtt_keep_i(rsp_mtt_keep),
       .rsp_mtt_used_i(rsp_mtt_used),
       .rsp_mtt_drop_i(rsp_mtt_drop),
       .rdr_mtt_keep_i(rdr_mtt_keep),

@@ -549,6 +549,12 @@ module tb_dma
       .mtt_rsp_inv_rsp_valid_o(),
       .mtt_rsp_inv_rsp_o(),
       // The testbench's responder port hands each translation on as it takes it
+      .mtt_rsp_inv_accept_o(),
+      .mtt_rsp_inv_idx_o(),
+      .rsp_mtt_active_i(1'b0),
+      .rsp_mtt_settle_i(1'b0),
+      .rsp_mtt_keep_i(rsp_mtt_rsp_valid && rsp_mtt_rsp_ready && rsp_mtt_rsp.status == KeyOk &&
+                      rsp_mtt_rsp.seg0_len != '0),
       .rsp_mtt_used_i(rsp_mtt_rsp_valid && rsp_mtt_rsp_ready && rsp_mtt_rsp.status == KeyOk &&
                       rsp_mtt_rsp.seg0_len != '0),
       .rsp_mtt_drop_i(2'b0),

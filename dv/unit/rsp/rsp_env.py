@@ -135,6 +135,7 @@ class Bench:
         self.ah_busy = None
         self.mtt_queue = deque()
         self.mtt_count = 0
+        self.mtt_most = 0
         # Invalidations by SEND with Invalidate, answered by the rule of the interface
         self.inv_due = None
         self.inv_ok = False
@@ -456,6 +457,7 @@ class Bench:
                 if len(segs) > 1:
                     fields.update(seg1_addr=segs[1][0], seg1_len=segs[1][1])
             self.mtt_queue.append([self.lat(self.knobs.mtt_latency), MTT_RSP.pack(**fields), False])
+            self.mtt_most = max(self.mtt_most, len(self.mtt_queue))
 
     def step_inv(self):
         dut = self.dut
@@ -467,8 +469,11 @@ class Bench:
             self.last_activity = self.cycle
         ready = int(self.inv_due is None and not self.inv_hold and self.rdy())
         dut.rsp_mtt_inv_req_ready_i.value = ready
+        dut.mtt_rsp_inv_accept_i.value = 0
         if bits(dut.rsp_mtt_inv_req_valid_o.value) and ready:
             req = MTT_INV_REQ.unpack(bits(dut.rsp_mtt_inv_req_o.value))
+            dut.mtt_rsp_inv_accept_i.value = 1
+            dut.mtt_rsp_inv_idx_i.value = req["key"] >> 8
             if not req["check_pd"]:
                 self.fail(f"invalidation of {req['key']:#x} without the PD check")
             self.inv_requests.append((req["key"], req["pd"]))
@@ -481,9 +486,7 @@ class Bench:
         if not bits(dut.rst_n.value):
             self.mtt_held = 0
             return
-        if bits(dut.mtt_rsp_rsp_valid_i.value) and bits(dut.mtt_rsp_rsp_ready_o.value):
-            rsp = MTT_RSP.unpack(bits(dut.mtt_rsp_rsp_i.value))
-            self.mtt_held += int(rsp["status"] == P.KeyOk and rsp["seg0_len"] != 0)
+        self.mtt_held += bits(dut.rsp_mtt_keep_o.value)
         self.mtt_held -= bits(dut.rsp_mtt_used_o.value) + bits(dut.rsp_mtt_drop_o.value)
         if self.mtt_held < 0:
             self.fail("more translations given back than were taken")
@@ -637,10 +640,10 @@ class Bench:
                      "rsp_dbc_err_ready_i", "rsp_cqe_srq_ready_i", "rsp_mtt_inv_req_ready_i",
                      "mtt_rsp_inv_rsp_valid_i", "rsp_rdr_req_ready_i", "rdr_rsp_retire_valid_i",
                      "rdr_rsp_atomic_done_valid_i", "dbc_epoch_note_valid_i", "rqc_epoch_note_valid_i",
-                     "dbc_rsp_srq_gone_valid_i", "rdr_rsp_busy_i"):
+                     "dbc_rsp_srq_gone_valid_i", "rdr_rsp_busy_i", "mtt_rsp_inv_accept_i"):
             getattr(dut, name).value = 0
         for name in ("rxp_rsp_desc_i", "rxp_rsp_rd_data_i", "ctx_rsp_rsp_i", "ctx_rsp_srq_rsp_i", "ctx_rsp_ah_rsp_i",
                      "dma_rd_rsp_i", "dma_rsp_wr_done_cookie_i", "mtt_rsp_rsp_i", "mtt_rsp_inv_rsp_i",
                      "rdr_rsp_retire_i", "rdr_rsp_atomic_done_qpn_i", "dbc_epoch_note_i", "rqc_epoch_note_i",
-                     "dbc_rsp_srq_gone_i"):
+                     "dbc_rsp_srq_gone_i", "mtt_rsp_inv_idx_i"):
             getattr(dut, name).value = 0

@@ -860,6 +860,45 @@ async def invalidation_keeps_qp_order(dut):
 
 
 @cocotb.test()
+async def early_key_checks(dut):
+    """Key checks start from the intake. With a slow translation unit, WRITE Only packets of eight
+    QPs have several lookups out at once and finish far sooner than one lookup at a time. A WRITE
+    that follows a SEND with Invalidate of its QP and names the same region fails with a remote
+    access error NAK, even though its check was answered before the invalidation was accepted."""
+    w = World(dut, stress=False)
+    await start(dut, w)
+    b = w.bench
+    latency = 300
+
+    qps = [w.add_qp(120 + q, P.SvcRc, 2, 700 * q) for q in range(8)]
+    b.knobs.mtt_latency = (latency, latency)
+    first = b.cycle
+    for _ in range(2):
+        for qp in qps:
+            w.push_all(qp.write(w.write_target(256), WR_KEY, 256))
+    await w.idle(dut)
+    w.compare("writes behind slow key checks")
+    span = b.last_activity - first
+    dut._log.info(f"16 WRITE packets in {span} cycles, {b.mtt_most} lookups out at most")
+    assert b.mtt_most >= 4, f"at most {b.mtt_most} key lookups out at once"
+    assert span < 16 * latency // 3, f"16 WRITE packets took {span} cycles behind {latency}-cycle lookups"
+
+    # The WRITE's early check is answered long before the SEND with Invalidate is handed off, and
+    # the translation unit accepts the invalidation before the WRITE is decided
+    b.knobs.mtt_latency = (3, 3)
+    inv_qp = w.add_qp(130, P.SvcRc, 2, 50)
+    w.post_recv(130, 2, length=256)
+    region = w.keys.regions[INV_KEY]
+    w.push_all(inv_qp.send(100, inv=INV_KEY))
+    region["rw"] = False
+    w.push_all(inv_qp.write(0x5000_0000, INV_KEY, 300))
+    region["rw"] = True
+    await w.idle(dut)
+    w.compare("early check older than an invalidation")
+    assert len(b.inv_requests) == 1
+
+
+@cocotb.test()
 async def late_write_failures(dut):
     """A receive CQE that leaves before its failed write is answered still carries its number, and
     the responder marks that number failed when the answer comes, so the DMA can give the CQE
