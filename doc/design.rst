@@ -521,8 +521,60 @@ sets the same flag. Receive WQEs are read two at a time, and the second one wait
 WRITE packets check the R_Key, rights and bounds through the translation unit on every packet, and
 SEND packets translate the receive buffer the same way. Payload goes from the receive buffer straight
 to host memory. Duplicates are acknowledged again and never placed. The lock stage is
-``cps_rsp_ctl``. Its decision logic sits in ``cps_rsp_decide`` and its key check requests, with the
-count of checks it gives up, in ``cps_rsp_keychk``.
+``cps_rsp_ctl``. Its decision logic sits in ``cps_rsp_decide`` and its key checks in
+``cps_rsp_keychk``.
+
+Key checks
+~~~~~~~~~~
+
+Most key checks are asked for from the intake, long before the packet reaches the lock stage, so
+that a key or page-table miss overlaps the packets ahead. A walker in ``cps_rsp_prefetch`` follows
+the context peeks in packet order. For each SEND First or Only whose receive WQE has landed or sits
+in the WQE cache, and for each WRITE First or Only, it builds the lookup the lock stage would make:
+the WQE's L_Key and address or the RETH's R_Key and VA, the payload length (plus 40 bytes for a UD
+GRH), and the PD that the peek returned. WRITEs are peeked for this reason alone. The walker reads
+the descriptor RAM and the landing RAM (or the WQE cache, without taking the entry) only in cycles
+that the head and the WQE service leave free, and the head's descriptor and WQE are held in flops
+once read, so the walker never disturbs them.
+
+The lock stage starts a packet only once the walker has passed it and its early check, if it has
+one, is answered. It waits without a lock, because peeks are only let through while the lock stage
+holds no line. Had it waited for a miss under the lock, no peek would pass, the walker would stop at
+the first packet it has no PD for, and the checks would go out one at a time as before.
+
+``cps_rsp_keychk`` holds the checks in a table of eight entries, each with its packet's slot, QPN,
+key, VA and PD, and the answer once it is in. The responder's translation port now keeps four
+lookups in flight, with the same ring as the scheduler's packet port, so hits pass misses in the
+unit while answers still come back in request order. A queue of entry numbers, written as each
+request is accepted, tells which entry an answer belongs to. One entry is kept back from the walker
+for the lock stage's own lookups, so the head can always make one.
+
+The lock stage looks its head up by slot. When it reaches the key check it compares the entry's
+key, VA and PD with the lookup that the locked context gives. If they match, it takes the answer, or
+waits for it. If not, because the QP was rewound, the WQE index moved, the PD changed or the packet
+is a middle or last packet that never had one, it drops the entry and makes its own lookup, which
+uses the same table. An entry the packet never reached (a duplicate, a packet of a QP in ERR, an
+RNR NAK) is dropped at the hand-off. A dropped entry whose answer is still out is freed when the
+answer comes. For example, eight WRITE Only packets of eight QPs into regions that no cache holds
+arrive back to back. The walker asks for seven checks (the eighth entry is kept back), the port
+takes four of them into the unit at once, each costing a key read and a page-table read, and by the
+time the lock stage has locked the first QP the later answers are on their way.
+
+An early answer can be older than an invalidation. Two rules keep the outcome right. First, a
+translation counts as handed out (``rsp_mtt_keep``) only when the lock stage takes it, in packet
+order, so the invalidation engine's count of owed responder translations sees them used in the
+order they were kept. Until then the table stands in for a lookup port. When the engine accepts an
+invalidation (``mtt_rsp_inv_accept``, with the key index), the table notes which entries hold a
+check of that key index (``rsp_mtt_active``) and tells the engine when the last of them has been
+taken or dropped (``rsp_mtt_settle``). A check taken in the meantime joins the owed count, so a
+packet whose early check beat a deregistration is placed before the deregistration is reported.
+This is the same drain that covers the scheduler's lookups in flight, and it needs no change in
+the engine's sequence. Second, a SEND with Invalidate must fail the later requests of its QP that
+name the region, even when their checks were answered before the SEND was executed. When the
+engine accepts one of our invalidations, every entry of the same QP and key index is marked stale,
+and a stale check fails its packet with the access error of its kind: a remote access error NAK for
+a WRITE, a local protection error for a SEND's receive buffer. Between the hand-off and the
+acceptance, the pending-invalidation check of ``cps_rsp_inv`` below covers the same case.
 
 The intake stores each descriptor in 230 bits. Only one extension header comes with a request, so
 the RETH, the ImmDt or IETH, the DETH source QP and the fields of the receive CQE share bits, laid
@@ -1544,7 +1596,8 @@ of a key has the same low bits (the set XOR the key index's low bits), so the re
 the lines apart, and the checker asserts that every read and allocation set follows from its tag. At
 the default this is one 64-word RAM, two 64 x 256 macros (32 Kbit), and 4,928 bits of tag flops (77
 a way, 5,184 when the whole tag was kept). The unit has 14,987 registers in ``make synth-mtt``, 256
-fewer than before. The larger remaining arrays are the registers of the five lookup ports (2,756),
+fewer than before. That run came before the responder's port grew from one lookup to four, which
+adds about 1.1 Kbit by count of the flops, not measured again. The larger remaining arrays are the registers of the five lookup ports (2,756),
 the key cache's fields and indices (1,248 and 768) and the fill data FIFO (942). The tag's 24-bit
 key index could become the key cache slot (5 bits), saving 1,216 bits at the default, but only if a
 slot's lines were dropped whenever the slot is given to another key, which the cache does not do
@@ -1577,12 +1630,16 @@ take only when none of the key is left behind it in the acceptance cycle, and fr
 only when the last lookup that was in the port then has been taken. The wait can therefore cover a
 few lookups of other keys, which are answered without the invalidation. The
 responder keeps translations for a while: in its lock stage, in its four-entry job queue and in
-placement. It reports each one when placement's last write request for the packet is accepted by
-the DMA (``rsp_mtt_used``), or when it drops one it will not place (``rsp_mtt_drop``). The engine
-counts the responder's translations in hand and, at acceptance, owes all of them. Uses take the
-oldest first and drops take the newest, so the owed count decreases by one for each use and is
-clamped to the count in hand after drops. A responder lookup of the key still in the unit at
-acceptance is added to those owed if its answer carries segments.
+placement. It tells the engine of each one as its lock stage takes it (``rsp_mtt_keep``), and again
+when placement's last write request for the packet is accepted by the DMA (``rsp_mtt_used``), or
+when it drops one it will not place (``rsp_mtt_drop``). The engine counts the responder's
+translations in hand and, at acceptance, owes all of them. Uses take the oldest first and drops
+take the newest, so the owed count decreases by one for each use and is clamped to the count in
+hand after drops. Answers that wait in the responder's key check table are not in hand yet. The
+table reports, at acceptance, whether it holds a check of the key index, and the engine then waits
+until the table says the last of those has left it, counting every translation kept meanwhile as
+owed (see the responder's key checks). A lookup of the key still in the port at acceptance is
+covered both ways.
 
 For example, a SEND with Invalidate is accepted while the engine is busy with a deregistration.
 The responder queues the invalidation and unlocks the QP at once, and two WRITE packets of other QPs
@@ -2052,10 +2109,10 @@ targets, which ``make perf`` measures.
      - 12 cycles
      - ``dv/unit/sch`` (rewind_mid_message)
    * - Responder, 64 B SENDs over 64 QPs
-     - 12.9 cycles per packet
+     - 12.8 cycles per packet
      - ``dv/unit/rsp`` (throughput)
    * - Responder, 4 KB WRITE packets
-     - 75 cycles per packet
+     - 75.3 cycles per packet
      - ``dv/unit/rsp`` (throughput)
    * - CQEs behind 64 B placement writes at a 1 µs write latency
      - 32.8 million per second
@@ -2194,7 +2251,8 @@ request order, a miss does not hold the hits behind it on other lines, and write
 posted into a release register that keeps the line locked until the cycle after its bank write.
 The responder's lock stage locks and reads the next packet's QP while the current packet is
 decided, takes the context from the stage ahead when both packets belong to one QP, and starts the
-key checks from the intake, four lookups in flight on its translation port. On paper a 64 B SEND
+key checks from the intake, four lookups in flight on its translation port (this last part is
+built, see the responder's key checks). On paper a 64 B SEND
 Only then takes 6 cycles in the lock stage (3 for the same QP), and the intake, which holds each
 packet for about one host read, becomes the slowest stage at about 11 cycles against the 13 of the
 target. The design, with its order rules, hazards, cycle tables, flop count and planned tests, is

@@ -405,3 +405,12 @@ and each will fail until the RTL is built.
        The port keeps five entries, the depth at which it takes a request every cycle, and the
        design says that three would do for the responder alone.
      - ``make formal``, ``make model``, ``dv/unit/ctx`` ``crossed_locks``.
+
+The key checks from the intake are built ahead of the rest of this design, with the context port
+and lock stage as they are today, and two rows are met differently from the fixes above. For P2
+the intake does not stop behind a SEND with Invalidate. Its checks wait in a table until the lock
+stage takes them, and when the translation unit accepts one of the responder's invalidations, every
+check of the same QP and key index in the table is marked stale and fails its packet at the
+decision (``dv/unit/rsp`` ``early_key_checks``). For P5 the intake adds the 40 GRH bytes as stated
+(top-level ``ud_basic``). Because the lock stage still holds its line while it waits, a packet is
+locked only once its early check is answered, so that the peeks the checks need keep flowing.

@@ -2201,7 +2201,10 @@ An invalidation and traffic on the same key
     earlier are placed, and they land before the invalidation is reported. Later packets, of any QP,
     draw a remote access error NAK, so a WRITE message can be cut short with its first packets
     placed. No write or read through the key reaches host memory after the command status or the
-    receive CQE of the invalidation.
+    receive CQE of the invalidation. The responder checks the key of a SEND or WRITE that starts a
+    message as soon as the packet has arrived and its receive WQE or PD is known, so such a packet
+    can be checked before an invalidation that the engine accepts while the packet still waits
+    behind others, and is then placed.
 
 A SEND with Invalidate and the next request of its QP
     From the SEND on, the responder takes the key as invalid for every later request of the QP

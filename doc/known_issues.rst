@@ -50,17 +50,18 @@ failing CI.
        the whole of the long READ.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
-       of 254 µs the receiver had taken 1,154 of the 1,920 messages and the sender had 417 of its
-       completions. The minimum build's version, in CI, passes. Every message of the test registers
-       its own memory region, so every translation misses the key and translation caches and takes
-       two host reads, about 196 cycles at the test's 200 ns host latency. The scheduler's
-       translation port now keeps four lookups in flight. The responder's port still holds one, and
-       in an earlier run cycle counters bound into the units (not kept in the repository) showed
-       the receiver's lock stage waiting on a key check (an R_Key or receive-buffer key) for 92%
-       of the run. The receiver is therefore the likely limit now, which was not measured again.
-       Meeting the bound needs key checks that the responder starts from its intake, ahead of the
-       lock stage, as it does its receive WQE reads, with several lookups in flight on its port.
-       The scheduler's lookups in flight were this bound's second attempt, and it stays open.
+       of 254 µs the receiver had written 833 of its 960 receive CQEs and the sender had 1,693 of
+       its 1,920 completions. Before the responder's key checks started from its intake, the sender
+       had 417. The minimum build's version, in CI, passes. Every message of the test registers its
+       own memory region, so every translation misses the key and translation caches and takes two
+       host reads, about 196 cycles at the test's 200 ns host latency. Both the scheduler's packet
+       port and the responder's port now keep four lookups in flight, which allows about one
+       message every 49 cycles on each engine, while the bound allows 44 (1,920 messages in
+       254 µs). Both engines ended at about that pace, so we take the lookups in flight as the
+       limit on both sides (not traced). Meeting the bound needs more lookups in flight on both
+       ports, the scheduler's tied to its issue queue, or fewer host reads a miss. The scheduler's
+       lookups in flight and the responder's early key checks were this bound's second and third
+       attempts, and it stays open.
 
 Targets
 -------
@@ -121,7 +122,10 @@ Targets
        translation's from 15,243 to 14,987 (``make synth-txb`` and ``make synth-mtt``). The
        engine's figure was not measured again with ``make synth``. The receive CQE numbers and the
        side queue for SENDs with Invalidate add about 0.66 Kbit to the responder by count of their
-       flops (not synthesized). This target has had three attempts and stays open.
+       flops (not synthesized). The responder's early key checks add about 3.9 Kbit by the same
+       count (not synthesized): 2.5 in the key check table, 0.6 in the intake's walker and head
+       registers, and 1.1 for the three more lookups of the responder's translation port, less the
+       0.3 of the old single check. This target has had three attempts and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
@@ -157,12 +161,16 @@ Weaknesses found by review, by tests and by reading the design
    * - SENDs into receive regions that no cache holds
      - Thirty-two SENDs of 100 B to 700 B on eight QPs, each into a receive region registered for
        it alone, had their receive CQEs written up to 52 µs after arrival, about 1.6 µs a SEND, and
-       with the regions cached beforehand at most 1.6 µs after arrival. This fits the responder's
-       one key lookup at a time that the ``busy_qps`` row describes. The load tests therefore use
-       cached regions, so that their bounds judge the case and not the key misses.
+       with the regions cached beforehand at most 1.6 µs after arrival. That run had the
+       responder's one key lookup at a time. Its checks now start from the intake with four
+       lookups in flight, which should cut this case by up to four times, but it was not measured
+       again. The load tests still use cached regions, so that their bounds judge the case and not
+       the key misses.
    * - Packets behind a packet with cache misses of its own
      - The lock stage takes packets in order, and the ACK stage looks up one address handle at a
-       time. In ``send_inv_other_qps`` with QP I left cold, the SENDs of the four other QPs waited
+       time. The key checks of the packets behind now overlap the head's, but the head still waits,
+       unlocked, for its own receive WQE and key check, and they wait behind it. The figures below
+       are from before the early key checks and were not measured again. In ``send_inv_other_qps`` with QP I left cold, the SENDs of the four other QPs waited
        about 3.3 µs behind the SEND with Invalidate's receive WQE, key and page-table reads, then
        1.1 µs while the ACK stage missed QP I's address handle and its four-entry job queue filled,
        and 1.1 µs for the key entry read of a WRITE packet into the invalidated region, whose cache

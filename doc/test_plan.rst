@@ -40,7 +40,12 @@ duplicate's arrival, or by number, once more ACKs at that PSN have left than the
 by leaving after the duplicate's first response packet.
 
 The hardest units also have testbenches of their own under ``dv/unit``, each against a Python
-reference written from the rules of its unit. The bound checkers run with every simulation.
+reference written from the rules of its unit. The bound checkers run with every simulation. In the
+responder's testbench, ``early_key_checks`` gives the translation model a 300-cycle answer time and
+sends two WRITE Only packets on each of eight QPs. At least four lookups must be out at once, and
+the 16 packets must finish within a third of the time that one lookup at a time takes. It then
+sends a SEND with Invalidate and a WRITE of the same QP into the invalidated region, whose check is
+answered before the invalidation is accepted, and the WRITE must draw a remote access error NAK.
 
 Top-level tests
 ---------------
