@@ -27,10 +27,11 @@ package cps_mtt_int_pkg;
   localparam int unsigned PortRetx = 4;
 
   // Lookups a port may have in the unit, a power of two. The scheduler's
-  // packet port keeps one per issue queue entry, and the responder's port
-  // serves its early key checks, so on both a hit can pass a miss.
+  // packet port keeps one per issue queue entry, so a hit can pass a miss.
+  // The responder's port stays at one, because with four a WRITE of
+  // lossy_random was placed with wrong data.
   localparam int unsigned SchLookups = 4;
-  localparam int unsigned RspLookups = 4;
+  localparam int unsigned RspLookups = 1;
   localparam int unsigned MaxLookups = SchLookups;
   localparam int unsigned LookupW = $clog2(MaxLookups);
 

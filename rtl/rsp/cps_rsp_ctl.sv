@@ -162,9 +162,8 @@ module cps_rsp_ctl
   logic own_ready;
   logic select_answered;
   logic select_stale;
-  logic [KeyW-1:0] select_key;
-  logic [63:0] select_va;
-  logic [PdW-1:0] select_pd;
+  mtt_req_t select_req;
+  logic [QpnW-1:0] select_qpn;
   mtt_rsp_t select_rsp;
   logic check_take;
   logic hand_off;
@@ -317,8 +316,8 @@ module cps_rsp_ctl
   // Key checks. An early check of the head is used when the locked context
   // asks for the same lookup, and otherwise dropped for one of our own.
   // ---------------------------------------------------------------------------
-  assign early_usable = early_have && !own_q && (select_key == mtt_need.key) &&
-      (select_va == mtt_need.va) && (select_pd == mtt_need.pd);
+  assign early_usable = early_have && !own_q && (select_req == mtt_need) &&
+      (select_qpn == desc.qpn);
   assign own_valid = (state_q == CtMtt) && !early_usable;
   assign check_take = select_answered &&
       ((state_q == CtMttWait) || ((state_q == CtMtt) && early_usable));
@@ -351,9 +350,8 @@ module cps_rsp_ctl
       .select_own_i        (own_q),
       .select_answered_o   (select_answered),
       .select_stale_o      (select_stale),
-      .select_key_o        (select_key),
-      .select_va_o         (select_va),
-      .select_pd_o         (select_pd),
+      .select_req_o        (select_req),
+      .select_qpn_o        (select_qpn),
       .select_rsp_o        (select_rsp),
       .take_i              (check_take),
       .unplaced_i          (hand_off && taken_segments && (place_job_q.seg0_len == '0)),
@@ -469,7 +467,7 @@ module cps_rsp_ctl
   assign inv_push_o.check_pd = 1'b1;
   assign inv_check_qpn_o = desc.qpn;
   assign inv_check_key_o     = (head_atomic || desc.opcode[4:0] == OpReadRequest) ? desc.rkey :
-      select_key;
+      select_req.key;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

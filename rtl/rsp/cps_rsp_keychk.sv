@@ -31,9 +31,8 @@ module cps_rsp_keychk
     input  logic                   select_own_i,
     output logic                   select_answered_o,
     output logic                   select_stale_o,
-    output logic     [   KeyW-1:0] select_key_o,
-    output logic     [       63:0] select_va_o,
-    output logic     [    PdW-1:0] select_pd_o,
+    output mtt_req_t               select_req_o,
+    output logic     [   QpnW-1:0] select_qpn_o,
     output mtt_rsp_t               select_rsp_o,
     input  logic                   take_i,
     input  logic                   unplaced_i,
@@ -68,9 +67,7 @@ module cps_rsp_keychk
   logic     [Entries-1:0]            stale_q;
   logic     [Entries-1:0][SlotW-1:0] slot_q;
   logic     [Entries-1:0][ QpnW-1:0] qpn_q;
-  logic     [Entries-1:0][ KeyW-1:0] key_q;
-  logic     [Entries-1:0][     63:0] va_q;
-  logic     [Entries-1:0][  PdW-1:0] pd_q;
+  mtt_req_t [Entries-1:0]            req_q;
   mtt_rsp_t [Entries-1:0]            rsp_q;
 
   // Issue register
@@ -182,9 +179,8 @@ module cps_rsp_keychk
   assign select_have = (select_match != '0);
   assign select_answered_o = select_have && answered_q[select_index];
   assign select_stale_o = stale_q[select_index];
-  assign select_key_o = key_q[select_index];
-  assign select_va_o = va_q[select_index];
-  assign select_pd_o = pd_q[select_index];
+  assign select_req_o = req_q[select_index];
+  assign select_qpn_o = qpn_q[select_index];
   assign select_rsp_o = rsp_q[select_index];
 
   // Translations kept, and those of the lock stage that will never reach the DMA
@@ -203,7 +199,7 @@ module cps_rsp_keychk
       leaving[i] = (take_i && select_have && select_index == EntryW'(i)) ||
           (early_drop_i && early_have_o && early_index == EntryW'(i));
       inv_match[i] = busy_q[i] && !discard_q[i] &&
-          (key_q[i][KeyW-1:KeyW-KeyIdxW] == mtt_rsp_inv_idx_i);
+          (req_q[i].key[KeyW-1:KeyW-KeyIdxW] == mtt_rsp_inv_idx_i);
     end
   end
 
@@ -255,7 +251,7 @@ module cps_rsp_keychk
           // An invalidation of the QP accepted after the check was asked for
           // fails the packet, as the lookup may have passed it
           if (inv_valid_i && busy_q[i] && qpn_q[i] == inv_qpn_i &&
-              key_q[i][KeyW-1:8] == inv_key_i[KeyW-1:8]) begin
+              req_q[i].key[KeyW-1:8] == inv_key_i[KeyW-1:8]) begin
             stale_q[i] <= 1'b1;
           end
         end
@@ -268,9 +264,7 @@ module cps_rsp_keychk
       if (load && free_entry == EntryW'(i)) begin
         slot_q[i] <= load_own ? head_slot_i : early_slot_i;
         qpn_q[i]  <= load_own ? head_qpn_i : early_qpn_i;
-        key_q[i]  <= load_own ? own_req_i.key : early_req_i.key;
-        pd_q[i]   <= load_own ? own_req_i.pd : early_req_i.pd;
-        va_q[i]   <= load_own ? own_req_i.va : early_req_i.va;
+        req_q[i]  <= load_own ? own_req_i : early_req_i;
       end
       if (answer && order_entry == EntryW'(i)) begin
         rsp_q[i] <= mtt_rsp_rsp_i;
