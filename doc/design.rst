@@ -542,23 +542,24 @@ one, is answered. It waits without a lock, because peeks are only let through wh
 holds no line. Had it waited for a miss under the lock, no peek would pass, the walker would stop at
 the first packet it has no PD for, and the checks would go out one at a time as before.
 
-``cps_rsp_keychk`` holds the checks in a table of eight entries, each with its packet's slot, QPN,
-key, VA and PD, and the answer once it is in. The responder's translation port now keeps four
-lookups in flight, with the same ring as the scheduler's packet port, so hits pass misses in the
-unit while answers still come back in request order. A queue of entry numbers, written as each
+``cps_rsp_keychk`` holds the checks in a table of eight entries, each with its packet's slot and
+QPN, the whole lookup, and the answer once it is in. The table takes answers in request order from
+the responder's translation port, which is built for the scheduler's ring of lookups but is set to
+one lookup (``RspLookups``). With four, so that hits pass misses in the unit, ``lossy_random``
+placed one WRITE with wrong data (see the known issues), so the checks now overlap the lock stage's
+work but not each other's misses. A queue of entry numbers, written as each
 request is accepted, tells which entry an answer belongs to. One entry is kept back from the walker
 for the lock stage's own lookups, so the head can always make one.
 
 The lock stage looks its head up by slot. When it reaches the key check it compares the entry's
-key, VA and PD with the lookup that the locked context gives. If they match, it takes the answer, or
-waits for it. If not, because the QP was rewound, the WQE index moved, the PD changed or the packet
+QPN and lookup (key, VA, length, rights and PD) with the packet's QPN and the lookup that the locked
+context gives. If they match, it takes the answer, or waits for it. If not, because the QP was rewound, the WQE index moved, the PD changed or the packet
 is a middle or last packet that never had one, it drops the entry and makes its own lookup, which
 uses the same table. An entry the packet never reached (a duplicate, a packet of a QP in ERR, an
 RNR NAK) is dropped at the hand-off. A dropped entry whose answer is still out is freed when the
-answer comes. For example, eight WRITE Only packets of eight QPs into regions that no cache holds
-arrive back to back. The walker asks for seven checks (the eighth entry is kept back), the port
-takes four of them into the unit at once, each costing a key read and a page-table read, and by the
-time the lock stage has locked the first QP the later answers are on their way.
+answer comes. For example, eight WRITE Only packets of eight QPs arrive back to back. The walker
+asks for seven checks (the eighth entry is kept back), the port takes them into the unit one after
+another, and the lock stage finds each answer in the table, or waits for it unlocked.
 
 An early answer can be older than an invalidation. Two rules keep the outcome right. First, a
 translation counts as handed out (``rsp_mtt_keep``) only when the lock stage takes it, in packet
@@ -1596,8 +1597,7 @@ of a key has the same low bits (the set XOR the key index's low bits), so the re
 the lines apart, and the checker asserts that every read and allocation set follows from its tag. At
 the default this is one 64-word RAM, two 64 x 256 macros (32 Kbit), and 4,928 bits of tag flops (77
 a way, 5,184 when the whole tag was kept). The unit has 14,987 registers in ``make synth-mtt``, 256
-fewer than before. That run came before the responder's port grew from one lookup to four, which
-adds about 1.1 Kbit by count of the flops, not measured again. The larger remaining arrays are the registers of the five lookup ports (2,756),
+fewer than before. The larger remaining arrays are the registers of the five lookup ports (2,756),
 the key cache's fields and indices (1,248 and 768) and the fill data FIFO (942). The tag's 24-bit
 key index could become the key cache slot (5 bits), saving 1,216 bits at the default, but only if a
 slot's lines were dropped whenever the slot is given to another key, which the cache does not do
@@ -2251,8 +2251,8 @@ request order, a miss does not hold the hits behind it on other lines, and write
 posted into a release register that keeps the line locked until the cycle after its bank write.
 The responder's lock stage locks and reads the next packet's QP while the current packet is
 decided, takes the context from the stage ahead when both packets belong to one QP, and starts the
-key checks from the intake, four lookups in flight on its translation port (this last part is
-built, see the responder's key checks). On paper a 64 B SEND
+key checks from the intake, four lookups in flight on its translation port (the checks from the
+intake are built, with one lookup in flight, see the responder's key checks). On paper a 64 B SEND
 Only then takes 6 cycles in the lock stage (3 for the same QP), and the intake, which holds each
 packet for about one host read, becomes the slowest stage at about 11 cycles against the 13 of the
 target. The design, with its order rules, hazards, cycle tables, flop count and planned tests, is

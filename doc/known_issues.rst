@@ -54,14 +54,17 @@ failing CI.
        its 1,920 completions. Before the responder's key checks started from its intake, the sender
        had 417. The minimum build's version, in CI, passes. Every message of the test registers its
        own memory region, so every translation misses the key and translation caches and takes two
-       host reads, about 196 cycles at the test's 200 ns host latency. Both the scheduler's packet
-       port and the responder's port now keep four lookups in flight, which allows about one
-       message every 49 cycles on each engine, while the bound allows 44 (1,920 messages in
-       254 µs). Both engines ended at about that pace, so we take the lookups in flight as the
-       limit on both sides (not traced). Meeting the bound needs more lookups in flight on both
-       ports, the scheduler's tied to its issue queue, or fewer host reads a miss. The scheduler's
-       lookups in flight and the responder's early key checks were this bound's second and third
-       attempts, and it stays open.
+       host reads, about 196 cycles at the test's 200 ns host latency. These figures are from a run
+       with the responder's early key checks and four lookups in flight on its translation port,
+       as on the scheduler's. The responder's port is now back at one lookup (see the row on it
+       below), and ``busy_qps`` was not run again with that. The bound allows 44 cycles a message
+       (1,920 messages in 254 µs), and both engines ended at about 50. Four lookups of 196
+       cycles would allow one every 49, which fits, but the earlier receiver, with one lookup at a
+       time, averaged 73 cycles a message, so most lookups must take less than 196 and the limit
+       may lie elsewhere, such as the lock stage taking packets in order or the peeks sharing its
+       context port. Which it is was not traced. The scheduler's lookups in flight and the
+       responder's early key checks were this bound's second and third attempts, and it stays
+       open.
 
 Targets
 -------
@@ -122,10 +125,9 @@ Targets
        translation's from 15,243 to 14,987 (``make synth-txb`` and ``make synth-mtt``). The
        engine's figure was not measured again with ``make synth``. The receive CQE numbers and the
        side queue for SENDs with Invalidate add about 0.66 Kbit to the responder by count of their
-       flops (not synthesized). The responder's early key checks add about 3.9 Kbit by the same
-       count (not synthesized): 2.5 in the key check table, 0.6 in the intake's walker and head
-       registers, and 1.1 for the three more lookups of the responder's translation port, less the
-       0.3 of the old single check. This target has had three attempts and stays open.
+       flops (not synthesized). The responder's early key checks add about 3.0 Kbit by the same
+       count (not synthesized): 2.7 in the key check table and 0.6 in the intake's walker and head
+       registers, less the 0.3 of the old single check. This target has had three attempts and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
@@ -162,10 +164,16 @@ Weaknesses found by review, by tests and by reading the design
      - Thirty-two SENDs of 100 B to 700 B on eight QPs, each into a receive region registered for
        it alone, had their receive CQEs written up to 52 µs after arrival, about 1.6 µs a SEND, and
        with the regions cached beforehand at most 1.6 µs after arrival. That run had the
-       responder's one key lookup at a time. Its checks now start from the intake with four
-       lookups in flight, which should cut this case by up to four times, but it was not measured
-       again. The load tests still use cached regions, so that their bounds judge the case and not
+       responder's one key lookup at a time. Its checks now start from the intake, still one
+       lookup in flight in the translation unit, and the case was not measured again. The load tests still use cached regions, so that their bounds judge the case and not
        the key misses.
+   * - Four lookups in flight on the responder's translation port
+     - With ``RspLookups`` at four, ``lossy_random`` failed twice, on the same WRITE (B QP 103,
+       WRITE 23 of 1,862 B placed at A with wrong data), also with the lock stage comparing the
+       whole lookup and QPN before it uses an early check. With one lookup and nothing else
+       changed it passes. The cause, in the translation unit's handling of several responder
+       lookups or in how the responder takes their answers, was not found, so the port stays at one
+       and the responder's misses do not overlap each other in the unit.
    * - Packets behind a packet with cache misses of its own
      - The lock stage takes packets in order, and the ACK stage looks up one address handle at a
        time. The key checks of the packets behind now overlap the head's, but the head still waits,

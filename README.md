@@ -33,8 +33,8 @@ Built and tested at the top level in this version:
 - Responder PSN checks with one sequence-error NAK per gap, RNR NAKs on an empty RQ or SRQ,
   duplicate detection, SEND and WRITE placement with key checks on every packet, coalesced ACKs.
 - Key checks and page translation for 4 KB and 2 MB pages through a translation cache, with four
-  lookups in flight on the scheduler's port and on the responder's, whose checks start from its
-  intake, so that hits pass misses, and invalidation by
+  lookups in flight on the scheduler's port so that hits pass misses, the responder's checks
+  started from its intake, and invalidation by
   deregistration, SEND with Invalidate or a local invalidate WQE, reported once the accesses
   translated before it have finished.
 - A DMA engine with 32 read tags, a 24 KB landing buffer, a CQE-after-data write fence that lets a
