@@ -717,8 +717,61 @@ sets the same flag. Receive WQEs are read two at a time, and the second one wait
 WRITE packets check the R_Key, rights and bounds through the translation unit on every packet, and
 SEND packets translate the receive buffer the same way. Payload goes from the receive buffer straight
 to host memory. Duplicates are acknowledged again and never placed. The lock stage is
-``cps_rsp_ctl``. Its decision logic sits in ``cps_rsp_decide`` and its key check requests, with the
-count of checks it gives up, in ``cps_rsp_keychk``.
+``cps_rsp_ctl``. Its decision logic sits in ``cps_rsp_decide`` and its key checks in
+``cps_rsp_keychk``.
+
+Key checks
+~~~~~~~~~~
+
+Most key checks are asked for from the intake, long before the packet reaches the lock stage, so
+that a key or page-table miss overlaps the packets ahead. A walker in ``cps_rsp_prefetch`` follows
+the context peeks in packet order. For each SEND First or Only whose receive WQE has landed or sits
+in the WQE cache, and for each WRITE First or Only, it builds the lookup the lock stage would make:
+the WQE's L_Key and address or the RETH's R_Key and VA, the payload length (plus 40 bytes for a UD
+GRH), and the PD that the peek returned. WRITEs are peeked for this reason alone. The walker reads
+the descriptor RAM and the landing RAM (or the WQE cache, without taking the entry) only in cycles
+that the head and the WQE service leave free, and the head's descriptor and WQE are held in flops
+once read, so the walker never disturbs them.
+
+The lock stage starts a packet only once the walker has passed it and its early check, if it has
+one, is answered. It waits without a lock, because peeks are only let through while the lock stage
+holds no line. Had it waited for a miss under the lock, no peek would pass, the walker would stop at
+the first packet it has no PD for, and the checks would go out one at a time as before.
+
+``cps_rsp_keychk`` holds the checks in a table of eight entries, each with its packet's slot and
+QPN, the whole lookup, and the answer once it is in. The table takes answers in request order from
+the responder's translation port, which is built for the scheduler's ring of lookups but is set to
+one lookup (``RspLookups``). With four, so that hits pass misses in the unit, ``lossy_random``
+placed one WRITE with wrong data (see the known issues), so the checks now overlap the lock stage's
+work but not each other's misses. A queue of entry numbers, written as each
+request is accepted, tells which entry an answer belongs to. One entry is kept back from the walker
+for the lock stage's own lookups, so the head can always make one.
+
+The lock stage looks its head up by slot. When it reaches the key check it compares the entry's
+QPN and lookup (key, VA, length, rights and PD) with the packet's QPN and the lookup that the locked
+context gives. If they match, it takes the answer, or waits for it. If not, because the QP was rewound, the WQE index moved, the PD changed or the packet
+is a middle or last packet that never had one, it drops the entry and makes its own lookup, which
+uses the same table. An entry the packet never reached (a duplicate, a packet of a QP in ERR, an
+RNR NAK) is dropped at the hand-off. A dropped entry whose answer is still out is freed when the
+answer comes. For example, eight WRITE Only packets of eight QPs arrive back to back. The walker
+asks for seven checks (the eighth entry is kept back), the port takes them into the unit one after
+another, and the lock stage finds each answer in the table, or waits for it unlocked.
+
+An early answer can be older than an invalidation. Two rules keep the outcome right. First, a
+translation counts as handed out (``rsp_mtt_keep``) only when the lock stage takes it, in packet
+order, so the invalidation engine's count of owed responder translations sees them used in the
+order they were kept. Until then the table stands in for a lookup port. When the engine accepts an
+invalidation (``mtt_rsp_inv_accept``, with the key index), the table notes which entries hold a
+check of that key index (``rsp_mtt_active``) and tells the engine when the last of them has been
+taken or dropped (``rsp_mtt_settle``). A check taken in the meantime joins the owed count, so a
+packet whose early check beat a deregistration is placed before the deregistration is reported.
+This is the same drain that covers the scheduler's lookups in flight, and it needs no change in
+the engine's sequence. Second, a SEND with Invalidate must fail the later requests of its QP that
+name the region, even when their checks were answered before the SEND was executed. When the
+engine accepts one of our invalidations, every entry of the same QP and key index is marked stale,
+and a stale check fails its packet with the access error of its kind: a remote access error NAK for
+a WRITE, a local protection error for a SEND's receive buffer. Between the hand-off and the
+acceptance, the pending-invalidation check of ``cps_rsp_inv`` below covers the same case.
 
 The intake stores each descriptor in 230 bits. Only one extension header comes with a request, so
 the RETH, the ImmDt or IETH, the DETH source QP and the fields of the receive CQE share bits, laid
@@ -1916,12 +1969,16 @@ take only when none of the key is left behind it in the acceptance cycle, and fr
 only when the last lookup that was in the port then has been taken. The wait can therefore cover a
 few lookups of other keys, which are answered without the invalidation. The
 responder keeps translations for a while: in its lock stage, in its four-entry job queue and in
-placement. It reports each one when placement's last write request for the packet is accepted by
-the DMA (``rsp_mtt_used``), or when it drops one it will not place (``rsp_mtt_drop``). The engine
-counts the responder's translations in hand and, at acceptance, owes all of them. Uses take the
-oldest first and drops take the newest, so the owed count decreases by one for each use and is
-clamped to the count in hand after drops. A responder lookup of the key still in the unit at
-acceptance is added to those owed if its answer carries segments.
+placement. It tells the engine of each one as its lock stage takes it (``rsp_mtt_keep``), and again
+when placement's last write request for the packet is accepted by the DMA (``rsp_mtt_used``), or
+when it drops one it will not place (``rsp_mtt_drop``). The engine counts the responder's
+translations in hand and, at acceptance, owes all of them. Uses take the oldest first and drops
+take the newest, so the owed count decreases by one for each use and is clamped to the count in
+hand after drops. Answers that wait in the responder's key check table are not in hand yet. The
+table reports, at acceptance, whether it holds a check of the key index, and the engine then waits
+until the table says the last of those has left it, counting every translation kept meanwhile as
+owed (see the responder's key checks). A lookup of the key still in the port at acceptance is
+covered both ways.
 
 For example, a SEND with Invalidate is accepted while the engine is busy with a deregistration.
 The responder queues the invalidation and unlocks the QP at once, and two WRITE packets of other QPs
@@ -2435,10 +2492,10 @@ targets, which ``make perf`` measures.
      - 12 cycles
      - ``dv/unit/sch`` (rewind_mid_message)
    * - Responder, 64 B SENDs over 64 QPs
-     - 12.9 cycles per packet
+     - 12.8 cycles per packet
      - ``dv/unit/rsp`` (throughput)
    * - Responder, 4 KB WRITE packets
-     - 75 cycles per packet
+     - 75.3 cycles per packet
      - ``dv/unit/rsp`` (throughput)
    * - CQEs behind 64 B placement writes at a 1 µs write latency
      - 32.8 million per second
@@ -2574,7 +2631,8 @@ The context port now keeps several requests in flight (see `Context ports`_), bu
 still issues one request at a time, so the small-message rate above is unchanged. The next change
 rebuilds the responder's lock stage to lock and read the next packet's QP while the current packet
 is decided, take the context from the stage ahead when both packets belong to one QP, and start the
-key checks from the intake, four lookups in flight on its translation port. On paper a 64 B SEND
+key checks from the intake, four lookups in flight on its translation port (the checks from the
+intake are built, with one lookup in flight, see the responder's key checks). On paper a 64 B SEND
 Only then takes 6 cycles in the lock stage (3 for the same QP), and the intake, which holds each
 packet for about one host read, becomes the slowest stage at about 11 cycles against the 13 of the
 target. That design, with its hazards, cycle tables, flop count and planned tests, is in

@@ -416,3 +416,12 @@ belong to the responder or to the pipeline model are still open, and the rows sa
        design says that three would do for the responder alone.
      - Built: ``make formal`` (three clients, client 0 with three slots, the others one) and
        ``dv/unit/ctx`` ``crossed_locks``. Not built: the model's responder port (``make model``).
+
+The key checks from the intake are built ahead of the responder lock stage of this design, which
+is not built yet, and two rows are met differently from the fixes above. For P2
+the intake does not stop behind a SEND with Invalidate. Its checks wait in a table until the lock
+stage takes them, and when the translation unit accepts one of the responder's invalidations, every
+check of the same QP and key index in the table is marked stale and fails its packet at the
+decision (``dv/unit/rsp`` ``early_key_checks``). For P5 the intake adds the 40 GRH bytes as stated
+(top-level ``ud_basic``). Because the lock stage still holds its line while it waits, a packet is
+locked only once its early check is answered, so that the peeks the checks need keep flowing.

@@ -28,12 +28,15 @@ package cps_mtt_int_pkg;
 
   // Lookups a port may have in the unit, a power of two. The scheduler's
   // packet port keeps one per issue queue entry, so a hit can pass a miss.
+  // The responder's port stays at one, because with four a WRITE of
+  // lossy_random was placed with wrong data.
   localparam int unsigned SchLookups = 4;
+  localparam int unsigned RspLookups = 1;
   localparam int unsigned MaxLookups = SchLookups;
   localparam int unsigned LookupW = $clog2(MaxLookups);
 
   function automatic int unsigned port_lookups(int unsigned port);
-    return (port == PortSch) ? SchLookups : 1;
+    return (port == PortSch) ? SchLookups : (port == PortRsp) ? RspLookups : 1;
   endfunction
 
   // Fill cookies: the top bit tells a page-table line from a key entry
