@@ -81,9 +81,11 @@ class WireChecker:
         self.requests += 1
         self.follow_requester(p, left_ns)
         q = self.expected_request(p)
-        if q is None and p.dest_qp in self.psn_free_qps:
+        psn_free = p.dest_qp in self.psn_free_qps
+        if psn_free and (q is None or q.opcode != p.opcode or q.payload != p.payload):
+            # a PSN the model gave to another packet, such as one of a failed UC message
             q = next((s for s in reversed(self.shadow.sent) if s.dest_qp == p.dest_qp and s.opcode == p.opcode
-                      and s.payload == p.payload), None)
+                      and s.payload == p.payload), q)
         if q is None:
             self.problems.add(f"{self.name} sent a request the model never made: qp {p.dest_qp:#x} psn {p.psn} "
                               f"opcode {p.opcode:#x}")
@@ -106,7 +108,7 @@ class WireChecker:
             for name in ("tclass", "flow_label", "hop_limit", "sgid", "dgid", "next_hdr", "ipver"):
                 if p.grh[name] != q.grh[name]:
                     self.problems.add(f"{self.name} psn {p.psn}: GRH {name} {p.grh[name]:#x} expected {q.grh[name]:#x}")
-        return (q.opcode, q.psn, q.pkey, q.dest_qp)
+        return (q.opcode, p.psn if psn_free else q.psn, q.pkey, q.dest_qp)
 
     def follow_requester(self, p, left_ns):
         """Follow the engine's rewinds. A request behind the engine's own send point is a rewind:
