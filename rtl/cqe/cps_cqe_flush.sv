@@ -3,9 +3,9 @@
 // for the send range and then the receive range, and a last-WQE-reached event.
 // The receive range waits until the responder has posted the receive CQEs it
 // owed when the note came, and the closing event, like an SQ drained event,
-// waits until the intake queue ahead of it has drained. A drained event is
-// taken between notes, or between two requests of a range, so it never waits
-// for a long flush.
+// waits until the intake queue ahead of it has drained. A drained event or a
+// lost ring entry's event is taken between notes, or between two requests of a
+// range, so it never waits for a long flush.
 module cps_cqe_flush
   import cps_pkg::*;
 (
@@ -51,6 +51,7 @@ module cps_cqe_flush
 
   localparam int unsigned NoteDepth = 2;
   localparam int unsigned DrainedDepth = 4;
+  localparam int unsigned RingDepth = 2;
 
   typedef enum logic [2:0] {
     FlIdle    = 3'd0,
@@ -59,28 +60,40 @@ module cps_cqe_flush
     FlRecv    = 3'd3,
     FlLast    = 3'd4,
     FlDrained = 3'd5,
-    FlRsp     = 3'd6
+    FlRsp     = 3'd6,
+    FlRing    = 3'd7
   } flush_state_e;
 
   // Note and drained queues
   logic                 note_valid;
   logic                 note_pop;
+  // Lost ring entries go to their own queue, so ring_error is always clear here
+  /* verilator lint_off UNUSEDSIGNAL */
   qp_flush_t            note;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                 drained_valid;
   logic                 drained_pop;
   logic      [QpnW-1:0] drained_qpn;
   logic      [CqnW-1:0] drained_cqn;
+  logic                 note_push_ready;
+  logic                 ring_push_ready;
+  logic                 ring_valid;
+  logic                 ring_pop;
+  logic      [QpnW-1:0] ring_index;
+
+  // A lost ring entry's note only carries its event, so it skips the flushes
+  assign note_ready_o = note_i.ring_error ? ring_push_ready : note_push_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  // Both queues are judged by their flags
+  // The queues are judged by their flags
   cps_fifo #(
       .Width($bits(qp_flush_t)),
       .Depth(NoteDepth)
   ) u_note_fifo (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push_valid_i(note_valid_i),
-      .push_ready_o(note_ready_o),
+      .push_valid_i(note_valid_i && !note_i.ring_error),
+      .push_ready_o(note_push_ready),
       .push_data_i (note_i),
       .pop_valid_o (note_valid),
       .pop_ready_i (note_pop),
@@ -102,6 +115,21 @@ module cps_cqe_flush
       .pop_data_o  ({drained_cqn, drained_qpn}),
       .count_o     ()
   );
+
+  cps_fifo #(
+      .Width(QpnW),
+      .Depth(RingDepth)
+  ) u_ring_fifo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid_i(note_valid_i && note_i.ring_error),
+      .push_ready_o(ring_push_ready),
+      .push_data_i (note_i.qpn),
+      .pop_valid_o (ring_valid),
+      .pop_ready_i (ring_pop),
+      .pop_data_o  (ring_index),
+      .count_o     ()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   flush_state_e                    state_q;
@@ -120,10 +148,13 @@ module cps_cqe_flush
   logic                            rqc_clear;
   logic                            send_go;
   logic                            drain_cut;
+  logic                            ring_cut;
+  logic                            cut_point;
   flush_state_e                    resume_q;
   logic         [     RspSeqW-1:0] rsp_mark_q;
-  logic         [     RspSeqW-1:0] rsp_behind;
+  logic                            rsp_reached_q;
   logic                            rsp_caught_up;
+  logic                            recv_empty;
   logic                            rsp_seen_q;
   logic         [             2:0] rsp_ahead_q;
   logic                            recv_start;
@@ -135,15 +166,17 @@ module cps_cqe_flush
   assign recv_more = (index_q != note.rq_to);
   assign fenced = (state_q == FlLast) || (state_q == FlDrained);
 
-  // A drained event cuts into a range only where no request is left offered
+  // An event cuts into a range only where no request is left offered
   assign range_req = ((state_q == FlSend) && send_go) || ((state_q == FlRecv) && recv_more);
-  assign drain_cut     = drained_valid && (((state_q == FlSend) && send_more) ||
-      ((state_q == FlRecv) && recv_more)) && (req_take || !range_req);
+  assign cut_point = (((state_q == FlSend) && send_more) || ((state_q == FlRecv) && recv_more)) &&
+      (req_take || !range_req);
+  assign ring_cut = ring_valid && cut_point;
+  assign drain_cut = drained_valid && !ring_valid && cut_point;
 
   // Placement has finished every job handed to it before the note was taken
-  assign rsp_behind = rsp_mark_q - rsp_done_i;
-  assign rsp_caught_up = (rsp_behind == '0) || rsp_behind[RspSeqW-1];
+  assign rsp_caught_up = rsp_reached_q || (rsp_done_i == rsp_mark_q);
   assign recv_start = rsp_seen_q && (rsp_ahead_q == '0);
+  assign recv_empty = (note.rq_from == note.rq_to);
 
   // Next step of the note at the queue head, or of a drained event between notes
   always_comb begin
@@ -151,10 +184,13 @@ module cps_cqe_flush
     index_d     = index_q;
     note_pop    = 1'b0;
     drained_pop = 1'b0;
+    ring_pop    = 1'b0;
     fence_start = 1'b0;
     case (state_q)
       FlIdle: begin
-        if (note_valid) begin
+        if (ring_valid) begin
+          state_d = FlRing;
+        end else if (note_valid) begin
           state_d = note.fatal ? FlFatal : FlSend;
           index_d = note.sq_from;
         end else if (drained_valid) begin
@@ -177,6 +213,9 @@ module cps_cqe_flush
           state_d     = FlDrained;
           fence_start = 1'b1;
         end
+        if (ring_cut) begin
+          state_d = FlRing;
+        end
       end
       FlRecv: begin
         if (!recv_more) begin
@@ -190,6 +229,9 @@ module cps_cqe_flush
           state_d     = FlDrained;
           fence_start = 1'b1;
         end
+        if (ring_cut) begin
+          state_d = FlRing;
+        end
       end
       FlLast: begin
         if (event_take) begin
@@ -198,9 +240,15 @@ module cps_cqe_flush
         end
       end
       FlRsp: begin
-        if (!recv_more || recv_start) begin
+        if (recv_empty || recv_start) begin
           state_d = FlRecv;
           index_d = note.rq_from;
+        end
+      end
+      FlRing: begin
+        if (event_take) begin
+          state_d  = resume_q;
+          ring_pop = 1'b1;
         end
       end
       default: begin
@@ -222,11 +270,11 @@ module cps_cqe_flush
     end
   end
 
-  // Where the stream goes on after a drained event
+  // Where the stream goes on after a cut-in event
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resume_q <= FlIdle;
-    end else if (state_q != FlDrained) begin
+    end else if ((state_q != FlDrained) && (state_q != FlRing)) begin
       resume_q <= state_q;
     end
   end
@@ -238,6 +286,19 @@ module cps_cqe_flush
       rsp_mark_q <= '0;
     end else if (state_q == FlIdle) begin
       rsp_mark_q <= rsp_handed_i;
+    end
+  end
+
+  // The done count steps by one behind the handed count, so it meets the mark
+  // exactly once. We keep that meeting, because a long send range lets the
+  // 4-bit counts run far past the mark and wrap.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_reached_q <= 1'b0;
+    end else if (state_q == FlIdle) begin
+      rsp_reached_q <= 1'b0;
+    end else if (rsp_done_i == rsp_mark_q) begin
+      rsp_reached_q <= 1'b1;
     end
   end
 
@@ -300,19 +361,35 @@ module cps_cqe_flush
     req_o.opcode  = (state_q == FlRecv) ? CqeOpRecv : CqeOpSend;
   end
 
-  assign event_valid_o = ((state_q == FlFatal) && rqc_clear) ||
+  assign event_valid_o = ((state_q == FlFatal) && rqc_clear) || (state_q == FlRing) ||
       (fenced && (ahead_q == '0) && rqc_clear);
 
   always_comb begin
     case (state_q)
-      FlFatal: event_type_o = note.ring_error ? EvDeferRingError : EvQpFatal;
+      FlFatal: event_type_o = EvQpFatal;
+      FlRing:  event_type_o = EvDeferRingError;
       FlLast:  event_type_o = EvLastWqeReached;
       default: event_type_o = EvSqDrained;
     endcase
   end
 
-  assign event_cause_o = (state_q == FlFatal) ? note.cause : ErrNone;
-  assign event_qpn_o   = (state_q == FlDrained) ? drained_qpn : note.qpn;
-  assign event_cqn_o   = (state_q == FlDrained) ? drained_cqn : note.send_cqn;
+  always_comb begin
+    event_cause_o = ErrNone;
+    event_qpn_o   = note.qpn;
+    event_cqn_o   = note.send_cqn;
+    case (state_q)
+      FlFatal: event_cause_o = note.cause;
+      FlRing: begin
+        event_cause_o = ErrHostBus;
+        event_qpn_o   = ring_index;
+        event_cqn_o   = '0;
+      end
+      FlDrained: begin
+        event_qpn_o = drained_qpn;
+        event_cqn_o = drained_cqn;
+      end
+      default: ;
+    endcase
+  end
 
 endmodule

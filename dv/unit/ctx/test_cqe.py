@@ -41,7 +41,7 @@ BANK_MASK = (1 << 256) - 1
 EVENT = [("owner", 1), ("rsvd0", 63), ("rsvd1", 28), ("cause", 4), ("number", 24),
          ("event_type", 8)]
 EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EV_SQ_DRAINED, EV_SRQ_LIMIT, EV_LAST_WQE = 0, 1, 2, 3, 4, 5
-EV_DEFER_READ_RING_ERROR = 7
+EV_DEFER_RING_ERROR, EV_DEFER_READ_RING_ERROR = 6, 7
 ST_LOC_PROT = 4
 ST_FLUSH = 5
 OP_SEND, OP_RECV = 0, 0x80
@@ -743,7 +743,7 @@ async def flush_stream(dut):
     await start(dut)
     bench = Bench(dut, rng, eq_log_size=6)
     notes_seen = 0
-    for rnd in range(36):
+    for rnd in range(48):
         bench.eq.ci = bench.eq.pi
         bench.drive_cfg()
         first_event = len(bench.ref.events)
@@ -1230,6 +1230,48 @@ async def context_failures_behind_lock(dut):
 
 
 @cocotb.test()
+async def placement_runs_past_long_send_range(dut):
+    """Placement finishes the jobs owed to a note while its long send range runs, and then more,
+    until the 4-bit counts have run more than half their range past the note's mark. The receive
+    range still starts once the send range ends. A note without a receive range never waits for
+    placement, so a second note flushes while placement lags."""
+    rng = random.Random(71)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=6)
+    for n in range(2):
+        bench.ctx[n]["log_size"] = bench.ref.cq[n]["log_size"] = 10
+    bench.rsp_progress = (5, 2, 0)
+    note = dict(qpn=320, fatal=0, cause=0, sq_from=0, sq_to=300, send_cqn=0,
+                rq_from=7, rq_to=10, recv_cqn=1, last_wqe=0)
+    first = len(bench.flush_taken)
+    bench.fatal_queue.append(note)
+    while len(bench.flush_taken) - first < 20:
+        await bench.step()
+    # done steps one job a cycle from 2 to 14, with handed one ahead
+    for done in range(3, 15):
+        bench.rsp_progress = (min(done + 1, 14), done, 0)
+        await bench.step()
+    await bench.settle(watchdog=bench.now + 20000)
+    recvs = [c for c, recv in bench.flush_taken[first:] if recv]
+    assert len(recvs) == 3, f"receive range of {len(recvs)} requests after placement ran past the mark"
+
+    # Placement lags by two jobs and never catches up during these notes
+    bench.rsp_progress = (1, 15, 0)
+    first = len(bench.flush_taken)
+    for k in range(2):
+        bench.fatal_queue.append(dict(qpn=330 + k, fatal=0, cause=0, sq_from=100, sq_to=104, send_cqn=0,
+                                      rq_from=k, rq_to=k, recv_cqn=1, last_wqe=0))
+    for _ in range(200):
+        await bench.step()
+    sends = [c for c, recv in bench.flush_taken[first:] if not recv]
+    assert len(sends) == 8, f"{len(sends)} send requests of two notes without a receive range"
+    bench.rsp_progress = (1, 1, 0)
+    await bench.settle(watchdog=bench.now + 20000)
+    bench.consume_cqes(everything=True)
+    bench.check_completions()
+
+
+@cocotb.test()
 async def drained_during_long_flush(dut):
     """An SQ drained event raised while a long flush runs is written before the flush has
     finished, after the CQEs the unit had taken when it came up, and the flush goes on from the
@@ -1260,6 +1302,46 @@ async def drained_during_long_flush(dut):
             f"trial {trial}: drained entry at {drained_at}, the flush ended at {taken[-1]}"
         bench.eq.deliver((EV_QP_FATAL, qpn, 2), bench.fatal_needs[-1])
         bench.eq.deliver((EV_SQ_DRAINED, 700 + trial, 0), bench.drained_taken[-1][1])
+        bench.check_entries()
+        bench.eq.ci = bench.eq.pi
+        bench.drive_cfg()
+        bench.consume_cqes(everything=True)
+    bench.check_completions()
+
+
+@cocotb.test()
+async def ring_error_during_long_flush(dut):
+    """A lost ring entry's note that comes while a long flush runs, and while a second long note
+    waits, has its DEFER_RING_ERROR entry written before the first flush has finished. Both
+    flushes go on from the WQE they had reached."""
+    rng = random.Random(73)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=4)
+    for n in range(2):
+        bench.ctx[n]["log_size"] = bench.ref.cq[n]["log_size"] = 11
+    for trial in range(2):
+        first_taken, first_entry = len(bench.flush_taken), len(bench.entries)
+        long_notes = [dict(qpn=540 + 2 * trial + k, fatal=1, cause=2, sq_from=0xFF00, sq_to=0x0100,
+                           send_cqn=k, rq_from=40, rq_to=300, recv_cqn=k, last_wqe=0) for k in range(2)]
+        bench.fatal_queue.extend(long_notes)
+        while len(bench.flush_taken) - first_taken < (60 if trial == 0 else 400):
+            await bench.step()
+        index = 0x1230 + trial
+        bench.fatal_queue.append(dict(qpn=index, fatal=1, cause=CAUSE_HOST_BUS, sq_from=0, sq_to=0,
+                                      send_cqn=0, rq_from=0, rq_to=0, recv_cqn=0, last_wqe=0,
+                                      ring_error=1))
+        await bench.settle(watchdog=bench.now + 200000)
+        taken = [c for c, _ in bench.flush_taken[first_taken:]]
+        assert len(taken) == 2 * (0x200 + 260)
+        written = [(e["event_type"], e["number"], e["cause"]) for _, e in bench.entries[first_entry:]]
+        assert written == [(EV_QP_FATAL, long_notes[0]["qpn"], 2), (EV_DEFER_RING_ERROR, index, CAUSE_HOST_BUS),
+                           (EV_QP_FATAL, long_notes[1]["qpn"], 2)], f"trial {trial}: entries {written}"
+        ring_at = bench.entry_times[first_entry + 1]
+        assert ring_at < taken[0x200 + 260 - 1] - 100, \
+            f"trial {trial}: ring error entry at {ring_at}, the first flush ended at {taken[0x200 + 259]}"
+        needs = bench.fatal_needs[-3:]
+        for event, need in zip(written, [needs[0], 0, needs[1]]):
+            bench.eq.deliver(event, need)
         bench.check_entries()
         bench.eq.ci = bench.eq.pi
         bench.drive_cfg()
