@@ -102,6 +102,17 @@ async def idle_qps(env, side, first_qpn, count, wqes, first_cqn):
     return qps
 
 
+def ring_cqes(driver, cq):
+    """The CQEs of the first pass over a CQ ring, read from host memory, polled or not."""
+    got = []
+    for slot in range(cq.size):
+        cqe = S_CQE.unpack(S_CQE.from_bytes(bytes(driver.mem.read(cq.base + 32 * slot, 32))))
+        if not cqe["owner"]:
+            break
+        got.append((cqe["qpn"], cqe["wqe_idx"], cqe["status"], cqe["byte_len"]))
+    return got
+
+
 def check_flushed_ring(env, side, qp, wqes, label):
     """The send CQ of a QP that flushed wqes posted WQEs and wrote nothing else: one flush-error CQE
     per WQE in ring order, read from the CQ ring itself."""
@@ -316,15 +327,21 @@ async def placement_error_owed_flush(env, build, cut=4, fillers=3, behind=3, pac
     await go_to_err(env, "B", busy)
     for qa, _ in pairs:
         await env.a.ring_sq(qa)
+    # the owed flushes are handed over behind the idle QPs' 12,288 flush CQEs, and the interface
+    # gives no rate for those, so the wait covers them and the time taken is reported
+    since = env.sim.now()
     for qa, qb in pairs:
-        await env.b.poll_cq(qb.rcq, 1 + behind, timeout_ns=150_000.0)
+        await env.b.poll_cq(qb.rcq, 1 + behind, timeout_ns=500_000.0)
+    cut_done_us = (env.sim.now() - since) / 1000
     await env.sim.sleep(5_000.0)
     missing = [qb.qpn for _, qb in pairs if len(cqes_of(qb.rcq, qb.qpn, True)) < 1 + behind]
     if missing:
         owes = [(qp.qpn, *await query_qp(env.b, qp.qpn)) for qp in busy] + \
             [(qpn, *await query_qp(env.b, qpn)) for qpn in missing]
+        rings = {qb.qpn: ring_cqes(env.b, qb.rcq) for _, qb in pairs if qb.qpn in missing}
         env.problems.add(f"receive CQEs missing for QPs {missing} ({await engine_state(env, 'B')}, (QPN, state, "
-                         f"flush_owed) {owes}, deferred ring writes (index, QPN) {tap.writes})")
+                         f"flush_owed) {owes}, deferred ring writes (index, QPN) {tap.writes}, written to "
+                         f"their CQ rings (QPN, index, status, byte_len) {rings})")
     for qa, qb in pairs:
         got = cqes_of(qb.rcq, qb.qpn, True)
         head = [(c["wqe_idx"], c["status"], c["byte_len"]) for c in got[:1]]
@@ -342,7 +359,7 @@ async def placement_error_owed_flush(env, build, cut=4, fillers=3, behind=3, pac
     if not owed:
         env.problems.add(f"no flush of the cut QPs went through the deferred send ring (ring writes {tap.writes}), "
                          "so the case did not meet a taken note register")
-    env.result = dict(owed_flushes=len(owed))
+    env.result = dict(owed_flushes=len(owed), cut_cqes_after_us=round(cut_done_us, 1))
     await idle_flushes_done(env, "B", busy, FILLER_WQES)
     for qp in busy:
         check_flushed_ring(env, "B", qp, FILLER_WQES, "idle QPs beside the cut SENDs")

@@ -59,8 +59,6 @@ KNOWN.update({
                                "response",
     "long_read_16m_beside_others": "a long READ holds the READ and atomic answers of other QPs until its last "
                                    "response",
-    "placement_error_owed_flush": "placement failures whose flushes are owed behind long flushes stop the "
-                                  "completion unit after the first flush",
     "uc_read_errors_beyond_four": "a fifth open UC payload read failure completes with status 5 after one packet, "
                                   "not status 2 after the last",
     "rd_ring_host_errors": "the outcomes of a failed deferred request ring write and read are not built in this "
