@@ -1860,7 +1860,19 @@ finishes (4-bit counts, ``rsp_cqe_handed`` and ``rsp_cqe_done``), and shows how 
 placement holds in its output queue. The stream marks the handed count when it takes the note, waits
 until the finished count reaches it, and then waits for the CQEs that placement had queued to be
 taken into the intake. Every receive completion of a packet checked before the move to ERR then sits
-ahead of the flush-error CQEs in the intake.
+ahead of the flush-error CQEs in the intake. The finished count steps by one and cannot pass the
+handed count, so it meets the mark exactly once, and the stream keeps a flag from that cycle on.
+Comparing the two counts only when the send range has ended is not enough, because placement can
+finish more than eight jobs during a long send range, and the 4-bit difference then looks like jobs
+still owed. A note with an empty receive range does not wait for placement at all.
+
+A lost deferred ring entry reaches the completion unit as a note too, but that note only carries
+its ``DEFER_RING_ERROR`` event. ``cps_cqe_flush`` puts it in a two-entry queue of its own and takes
+it between notes or between two requests of a range, like a drained event but without a fence, so
+it does not wait for the flushes queued ahead of it. For example, a failed ring write reported while
+three idle QPs flush 4,096 WQEs each used to wait for all 12,288 CQEs. Now it waits at most for the
+flush note register, which a note holds only while the two-note queue is full, that is until the
+flush being expanded has ended.
 
 Everything else already happens on the epoch change. The scheduler entry of the QP halts on the
 epoch note, empties its WQE list without records, writes back its send state and unpins its line,

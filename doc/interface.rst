@@ -714,6 +714,13 @@ QP 12 in ERR that owes its flush is queued at index 5, and the read of index 5 f
 flush-error CQEs of QP 12 are written once its new entry pops. At most four ring writes are in
 flight, so that every failed write can be reported and appended again.
 
+The event does not wait for flushes queued ahead of it, but it can wait for one. The engine hands a
+failed write's event to the completion unit, and appends the QP again, only once no flush is waiting
+to be taken by the completion unit, so it can wait for the end of the flush that is being written
+when the failure comes (one flush-error CQE a cycle while the host takes the CQE writes, up to
+65,535 WQEs for each queue). A failed read is found by a pop, which waits for the same thing, so
+its event follows the failed read at once.
+
 Deferred request ring
 ---------------------
 

@@ -61,18 +61,6 @@ failing CI.
        Meeting the bound needs key checks that the responder starts from its intake, ahead of the
        lock stage, as it does its receive WQE reads, with several lookups in flight on its port.
        The scheduler's lookups in flight were this bound's second attempt, and it stays open.
-   * - ``placement_error_owed_flush``
-     - Three idle QPs at B move to ERR with 4,096 WQEs each, and four QPs then meet a failed
-       placement write on the first packet of a 24-packet SEND. The four QPs go to ERR with
-       ``flush_owed`` set and are written to ring indices 0 to 3, which is the case the test
-       wants, but after the first idle QP's 4,096 CQEs nothing more is written: the other two
-       idle QPs show ``flush_owed`` 0 and have written none of their CQEs, no ``QP_FATAL`` entry
-       is written, the ring is never read (``STATUS`` bit 2 stays set), and the four QPs get none
-       of their receive CQEs in 600 µs. The completion unit appears to stop on the second flush.
-       With one cut QP instead of four the same happens. Without the idle QPs the four cut QPs
-       get their receive CQEs as the interface gives them (status 4 and ``byte_len`` 0, then status
-       5) and their ``QP_FATAL`` entries, and none of their flushes is owed. Those two variants were
-       run once each and are not kept in the suite.
    * - ``uc_read_errors_beyond_four``
      - Six UC QPs each send a six-packet SEND whose first payload read fails, at once. The first
        four send all six packets and complete with status 2. The fifth and sixth (QPs 708 and
@@ -202,17 +190,14 @@ Weaknesses found by review, by tests and by reading the design
    * - Sets of the context cache in ``ctx_set_collision``
      - The test picks its QPNs by the set rule of ``design.rst`` (the QPN XOR-folded into 6-bit
        slices at 256 entries) and cannot see that the engine put the lines in one set.
-   * - Late ``DEFER_RING_ERROR`` entries
-     - In ``defer_ring_host_errors`` the entry for a failed deferred send ring write is written
-       149 µs after the host's error answer, and the entry for a failed read 100 µs after it.
-       In an earlier run of the same case the three idle QPs' 12,288 flush-error CQEs were
-       written and the ring was read again 47 µs after the failed write, and the QP of the
-       failed write was appended again 50 µs after it, well before its event. ``design.rst``
-       says a failed entry read is popped and reported at once. The interface gives no bound, so the test waits up
-       to 300 µs and reports both times (``ring_error_after_write_us``,
-       ``ring_error_after_read_us``). Software that waits for the event to issue ``REQUEUE_QP``
-       leaves the QP's flush owed that long. An earlier version of the test waited 100 µs and
-       then took the late entry of its first half for the second.
+   * - Late ``DEFER_RING_ERROR`` entries after a failed write
+     - The event of a failed deferred send ring write no longer waits behind the flushes queued
+       in the completion unit, but the job that reports it and appends the QP again still waits
+       until no flush note waits to be taken, that is for the end of the flush being written. In
+       ``defer_ring_host_errors``, where three idle QPs flush 4,096 WQEs each, the entry came
+       49.7 µs after the host's error answer (149 µs before), and the entry of a failed read
+       0.4 µs after it (100 µs before). The interface states this bound. Removing the rest needs a
+       path for the ring error beside the flush note register of the command unit.
    * - Requests behind one that waits in the read responder
      - A request that cannot be sorted (for example a READ of a ninth QP while eight QPs hold the
        header entries) waits in the sort stage, and every later request of every QP goes through

@@ -57,7 +57,12 @@ completions for that CQ. The command unit tests ``owed_flush_with_full_ring`` an
 that the QP owes its flush at once, that an error request of the completion unit is taken during
 the wait, and that the parked append runs once a pop or a write response makes room.
 ``owed_flush_keeps_failed_claim`` checks that an owed flush still starts with the receive WQE a
-SEND had claimed and gives it status 4 when the error marked its message failed. The top-level
+SEND had claimed and gives it status 4 when the error marked its message failed. The completion
+unit test ``placement_runs_past_long_send_range`` lets placement finish its jobs one a cycle during
+a 300-CQE send range until the 4-bit job counts have run 9 past the note's mark, and checks that
+the receive range still starts, and that notes without a receive range flush while placement lags.
+``ring_error_during_long_flush`` checks that a lost ring entry's ``DEFER_RING_ERROR`` is written
+in the middle of a 772-CQE flush, ahead of a second long note that was waiting. The top-level
 tests cannot hold these waits, so they run the same paths only in their ordinary timing.
 
 Top-level tests
@@ -671,8 +676,10 @@ Top-level tests
      - Three idle QPs at B flush 4,096 WQEs each, and right behind them four QPs of A send a
        24-packet SEND whose first placement write at B fails. Each of B's QPs raises ``QP_FATAL``
        cause 10, its claimed receive WQE completes with status 4 and ``byte_len`` 0 and the three
-       behind it with status 5 in RQ order, and at least one of their flushes must have gone
-       through the deferred send ring. ``HOST_ERRORS`` is 4
+       behind it with status 5 in RQ order, within 500 µs of the SENDs' doorbells because they
+       follow the idle QPs' 12,288 flush CQEs (the time is reported as ``cut_cqes_after_us``), and
+       at least one of their flushes must have gone through the deferred send ring.
+       ``HOST_ERRORS`` is 4
    * - ``uc_read_errors_beyond_four``
      - default (CI)
      - Six UC QPs at A each send a six-packet SEND whose first packet's payload read fails, all at
