@@ -83,16 +83,6 @@ failing CI.
        context port. Which it is was not traced. The scheduler's lookups in flight and the
        responder's early key checks were this bound's second and third attempts, and it stays
        open.
-   * - ``uc_read_errors_beyond_four``
-     - Six UC QPs each send a six-packet SEND whose first payload read fails, at once. The first
-       four send all six packets and complete with status 2. The fifth and sixth (QPs 708 and
-       710) send only their spoiled first packet, complete with status 5 and ``byte_len`` 0, and
-       their next SEND after SQE to RTS starts two and three PSNs later. The interface gives
-       status 2 and every packet up to the last for each of them. ``design.rst`` sends a failure
-       that finds the packet builder's four-entry table full to requester completion, which
-       moves the QP to SQE at once, so its last packet is dropped as stale. The packet and tshark
-       mismatches in the same report follow from this, because the shadow model holds the Middle
-       packets of the failed SEND at the PSNs that the next SEND reuses.
    * - ``rd_ring_host_errors``
      - The test follows the outcomes of a failed deferred request ring write and read that are
        being added to ``interface.rst``, and this version does not build them yet. After the host

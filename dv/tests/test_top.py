@@ -57,8 +57,6 @@ KNOWN.update({
                          "host read",
     "long_read_16m_beside_others": "beside a 16 MiB READ some fetch-and-adds of another QP complete 7.4 to "
                                    "10.0 us after their request, against 7.3 us",
-    "uc_read_errors_beyond_four": "a fifth open UC payload read failure completes with status 5 after one packet, "
-                                  "not status 2 after the last",
     "rd_ring_host_errors": "the outcomes of a failed deferred request ring write and read are not built in this "
                            "version",
     "atomics_two_qps_in_flight": "two fetch-and-adds of one QP on one word ran in reverse order at the read "
