@@ -56,15 +56,29 @@ failing CI.
        the whole of the long READ.
    * - ``atomics_two_qps_in_flight``
      - Data corruption at the read responder: two consecutive fetch-and-adds of one QP on one word
-       ran in reverse order (the third and fourth of QP 360 returned 7 and 3 instead of 3 and 6).
-       The version before the placement queue and hold buckets fails this test with the same
-       values, so the fault is older than them. It was not traced.
+       ran in reverse order (the third and fourth of QP 360 returned 7 and 3 instead of 3 and 6,
+       and the 30th and 31st did the same). The requests reached B in PSN order, and the atomic
+       ACK of the fourth left first, so the two were sorted in reverse. The cause is in the
+       deferred request ring (``cps_rdr_spill``). It keeps up to four entry reads in flight, all
+       with one cookie, and lands them in the order their beats arrive. Reads on different AXI IDs
+       can come back in any order, so two entries whose reads pass each other are handed to the
+       sort stage swapped. With the host's read jitter set to zero, which keeps reads in issue
+       order, the test passes. A fix would carry each read's landing row in its cookie and hand
+       entries on in ring order once their own rows have landed.
+   * - ``test_rdr_reads_reordered`` (``dv/unit/rdr``)
+     - The unit test ``test_atomics_two_qps_one_line`` with a host model that lets reads on
+       different IDs pass each other. Two QPs send 16 fetch-and-adds each back to back, so the
+       later ones go through the deferred request ring. The answer of QP 362's atomic at PSN 4 is
+       missing and the one at PSN 6 comes in its place. The test passes in ``test_rdr``, where
+       reads come back in order, and also passes when only the ring entry reads are kept in
+       order, so the atomic unit, the replay cache and the resource ring keep their order.
    * - ``atomics_beside_held_send``
-     - The reversal above also happens here, for the fetch-and-adds of both atomic QPs, and the
-       first QP's last fetch-and-add was not completed within 1 ms. No SEND of the eight QPs that
-       arrived after the held SEND was completed before it. The held SEND waited 4.9 µs, and the
-       arrival times of the other SENDs against that window were not traced, so it is not known
-       whether they arrived in time. None of this was traced further. The unit test
+     - The reversal above also happens here, for the fetch-and-adds of both atomic QPs (the 22nd
+       and 23rd of QP 320, the 7th and 8th of QP 340). QP 320's last fetch-and-add was not
+       completed within 1 ms, and no SEND of the eight QPs that arrived after the held SEND was
+       completed before it. The held SEND waited 4.9 µs, and the arrival times of the other SENDs
+       against that window were not traced, so it is not known whether they arrived in time. The
+       missing completion and the SENDs were not traced further. The unit test
        ``atomic_hold_own_qp`` shows another QP's WRITE and READ passing a held WRITE.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
@@ -202,6 +216,16 @@ Weaknesses found by review, by tests and by reading the design
 
    * - Weakness
      - Detail
+   * - Deferred READ slot reads paired in issue order
+     - The refill of deferred READs (``cps_rdr_defer``) keeps up to four slot reads in flight with
+       one cookie and pairs each landed beat with the oldest read in its queue. Reads on different
+       AXI IDs can come back in any order, so a slot could be taken for the wrong half line or
+       header entry, like the ring entries of ``atomics_two_qps_in_flight``. This was found by
+       reading the design and was not run.
+   * - Unit test host model returns reads in order
+     - The read responder's unit testbench answers host reads in issue order unless a test asks
+       for reordering, as only ``test_rdr_reads_reordered`` does, so its other tests do not cover
+       reads that pass each other.
    * - Context cache not synthesized since its ports were pipelined
      - ``make synth-ctx`` was not run after the change, so the cache's flop count and its slack
        (221 ps before) are not known. The new logic in a cycle is the pick of the oldest waiting

@@ -60,6 +60,13 @@ the wait, and that the parked append runs once a pop or a write response makes r
 SEND had claimed and gives it status 4 when the error marked its message failed. The top-level
 tests cannot hold these waits, so they run the same paths only in their ordinary timing.
 
+The read responder's unit test ``test_atomics_two_qps_one_line`` sends 16 fetch-and-adds of each
+of two QPs back to back, each QP on its own word of one host line, so the later ones pass through the
+deferred request ring. Every atomic must return the running sum of its QP's adds before it, in PSN
+order. ``test_rdr`` runs it with host reads answered in order, and ``test_rdr_reads_reordered``
+runs it alone with a host model that lets reads on different IDs pass each other, as the DMA
+allows. The second is a known issue.
+
 Top-level tests
 ---------------
 

@@ -66,7 +66,8 @@ KNOWN.update({
     "rd_ring_host_errors": "the outcomes of a failed deferred request ring write and read are not built in this "
                            "version",
     "atomics_two_qps_in_flight": "two fetch-and-adds of one QP on one word ran in reverse order at the read "
-                                 "responder",
+                                 "responder, because deferred request ring reads that pass each other are "
+                                 "handed on swapped",
     "atomics_beside_held_send": "two fetch-and-adds of one QP on one word ran in reverse order at the read "
                                 "responder, and no SEND of the eight QPs that arrived after the held SEND "
                                 "completed before it",

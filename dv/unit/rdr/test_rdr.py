@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
@@ -17,6 +18,8 @@ from rdr_ref import (ACK_SYNDROME, ATOMIC_ACK, ACKNOWLEDGE, COMPARE_SWAP, FETCH_
                      AtomicMemory, must_send, read_packets)
 
 SEED_OFFSET = int(os.environ.get("CPS_SEED", "0"))
+# Host reads on different AXI IDs pass each other only in the run that asks for it
+REORDER_READS = os.environ.get("CPS_RDR_REORDER_READS", "") == "1"
 
 PAGE = 4096
 PHYS_PAGES = 512
@@ -78,7 +81,7 @@ REQ = Layout(("qpn", 16), ("epoch", 8), ("psn", 24), ("opcode", 5), ("duplicate"
 JOB = Layout(("qpn", 16), ("epoch", 8), ("path", PATH), ("opcode", 8), ("se", 1), ("pkey_index", 4),
              ("dest_qp", 24), ("ack_req", 1), ("psn", 24), ("reth", 128), ("deth", 64), ("atomic_eth", 224),
              ("syndrome", 8), ("msn", 24), ("atomic_orig", 64), ("imm_ieth", 32), ("pay_src", 2),
-             ("pay_ticket", 7), ("pay_offset", 6), ("pay_len", 13), ("cpl_valid", 1), ("cpl", 77))
+             ("pay_ticket", 7), ("pay_offset", 6), ("pay_len", 13), ("cpl_valid", 1), ("cpl", 78))
 MTT_REQ = Layout(("key", 32), ("va", 64), ("len", 13), ("pd", 16), ("need", 4), ("remote", 1))
 MTT_RSP = Layout(("status", 3), ("seg0_addr", 64), ("seg0_len", 13), ("seg1_addr", 64), ("seg1_len", 13))
 PAY_REQ = Layout(("seg0_addr", 64), ("seg0_len", 13), ("seg1_addr", 64), ("seg1_len", 13), ("retx", 1))
@@ -176,6 +179,7 @@ class Tb:
         self.host = Host(self.rng)
         self.cycle = 0
         self.hold_reads = False
+        self.reorder_reads = False
         self.read_errors = set()
         # Deferred request ring entries to fail once, by the (QPN, PSN) of the request they hold
         self.fail_ring_writes = set()
@@ -367,6 +371,9 @@ class Tb:
             # A held host still answers reads of the deferred request ring, which only wait for
             # its own writes
             pick = 0 if self.rd_pending and not self.hold_reads else None
+            if pick is not None and self.reorder_reads:
+                # Reads on different AXI IDs may pass each other, the beats of one read never
+                pick = min(range(len(self.rd_pending)), key=lambda i: (self.rd_pending[i][0], i))
             if self.hold_reads:
                 pick = next((i for i, (_, r) in enumerate(self.rd_pending) if r["cookie"] & 0xC00 == 0x400),
                             None)
@@ -961,6 +968,35 @@ async def test_address_lock(dut):
     tb.hold_reads = False
     await tb.settle()
     sb.check()
+
+
+@cocotb.test(skip=RESOURCES < 16)
+async def test_atomics_two_qps_one_line(dut):
+    """Two QPs send sixteen fetch-and-adds each back to back, each QP on a word of its own in one
+    host line, so the later ones pass through the deferred request ring. Every atomic returns the
+    running sum of its QP's adds before it, in PSN order."""
+    tb = Tb(dut, seed=21, busy=0.2)
+    tb.reorder_reads = REORDER_READS
+    await tb.start()
+    tb.watchdog(60000)
+    sb = Scoreboard(tb)
+    qps = [sb.qp(360), sb.qp(362)]
+    qps[1]["pd"] = qps[0]["pd"]
+    rkey, base = qp_region(tb, sb, qps[0], size=4 * PAGE)
+    line = (base + 63) & ~63
+    for offset in (0, 8):
+        tb.host.set_word(tb.host.phys(rkey, line + offset), 0)
+    order = [0] * 16 + [1] * 16
+    tb.rng.shuffle(order)
+    sent = [0, 0]
+    for index in order:
+        sent[index] += 1
+        await tb.send(sb.atomic(qps[index], rkey, line + 8 * index, FETCH_ADD, sent[index]), gap=False)
+    await tb.settle()
+    assert tb.spill_reads > 0, "no atomic went through the deferred request ring"
+    sb.check()
+    for index in range(2):
+        assert tb.host.word(tb.host.phys(rkey, line + 8 * index)) == 16 * 17 // 2
 
 
 @cocotb.test()
@@ -1710,12 +1746,12 @@ async def test_reset_mid_traffic(dut):
     sb.check(since)
 
 
-def run_rdr(resources):
+def run_rdr(resources, build_name=None):
     # The unit is not in the engine yet, so its checker is not in the shared checker list
     sources = read_filelist("rdr/rdr.f") + [RTL / "chk" / "cps_rdr_chk.sv"]
     os.environ["CPS_RESP_RESOURCES"] = str(resources)
     run(toplevel="cps_rdr", sources=sources, test_module="test_rdr", test_dir=Path(__file__).resolve().parent,
-        parameters={"RESP_RESOURCES": resources}, build_name=f"rdr_r{resources}")
+        parameters={"RESP_RESOURCES": resources}, build_name=build_name or f"rdr_r{resources}")
 
 
 def test_rdr():
@@ -1724,3 +1760,21 @@ def test_rdr():
 
 def test_rdr_one_resource():
     run_rdr(1)
+
+
+# The deferred request ring lands its reads in arrival order, so two ring entries whose reads pass
+# each other are sorted in reverse
+@pytest.mark.xfail(reason="known issue: deferred request ring entries whose host reads pass each other "
+                          "are sorted in reverse order", strict=False)
+def test_rdr_reads_reordered():
+    saved = {name: os.environ.get(name) for name in ("CPS_RDR_REORDER_READS", "COCOTB_TEST_FILTER")}
+    os.environ["CPS_RDR_REORDER_READS"] = "1"
+    os.environ["COCOTB_TEST_FILTER"] = r"\.test_atomics_two_qps_one_line$"
+    try:
+        run_rdr(16, build_name="rdr_r16_reorder")
+    finally:
+        for name, value in saved.items():
+            if value is None:
+                os.environ.pop(name, None)
+            else:
+                os.environ[name] = value
