@@ -950,8 +950,8 @@ What lives where:
    * - Host memory, resource rings
      - Every new READ's and atomic's slot, as before. Deferred READs are read back from them.
    * - On chip, intake
-     - The skid register, the write and read pointers of the ring, an 8-entry landing RAM for ring
-       reads in flight, 16 counts of ring requests by the low four QPN bits for the busy
+     - The skid register, the write and read pointers of the ring, a landing RAM of four entries
+       for ring reads in flight, 16 counts of ring requests by the low four QPN bits for the busy
        query, and the state of the 32 ring writes in flight and of the new atomics in the ring
        (below).
    * - On chip, sort and later
@@ -962,9 +962,15 @@ Each stage waits only for the one after it or for host memory. The ring writer w
 port, which it shares with slot and atomic writes. A ring entry is read only after both its beats
 have been taken by the write port, because the DMA orders a read behind the writes it already holds.
 Reads are issued while the landing rows have a free entry, up to four in flight, and landed entries
-go to the sort stage in ring order. The sort stage waits for the header table, the owed answers,
-the window and the replay cache, all of which the builder and host memory free. None of them waits
-for the intake, so the wait in the sort stage always ends.
+go to the sort stage in ring order. Each read has a tag and AXI ID of its own, so the host may
+answer them in any order and may interleave their beats. The read therefore names its landing entry
+(the low two bits of its ring pointer) in the low bits of its cookie, every beat is written to the
+row that its cookie and ``last`` give, and a landed bit per entry, set by the last beat, lets the
+hand-out stage take the entry at the ring's head. For example, with entries 3, 4 and 5 in flight,
+the beats of 5 can land first. Entry 5 then waits in its own rows until 3 and 4 have been handed on.
+The sort stage waits for the header table, the owed answers, the window and the replay cache, all of
+which the builder and host memory free. None of them waits for the intake, so the wait in the sort
+stage always ends.
 
 Order is kept because the sort stage sees every request in arrival order, as it did before the
 ring: a request goes to the ring exactly while an earlier one is in the ring or still waiting to
@@ -1015,12 +1021,13 @@ reused only after its write is answered and any failure dropped. A failed write 
 tag (a 32 x 16 bit RAM written with every write) and sends the QP to the command unit with cause 10,
 lowest tag first. When the entry comes up for hand-out it is dropped unread, which frees the tag.
 
-A failed read is seen in the landing rows, where the error bits of both beats are kept with the
-entry. The hand-out stage drops it, offers ``DEFER_READ_RING_ERROR`` with the ring index to the
-completion unit, and once that is taken, for a new atomic, offers the QP's error request. The order
-puts the event entry ahead of the QP's ``QP_FATAL``. The hand-out stage waits for both handshakes,
-so failures that come close together are reported one after the other, in ring order, and none is
-lost. An entry whose write failed raises no event, whatever its read returned.
+A failed read is seen in the landing rows, where the error flag of the entry's last beat is kept
+with the entry, because the DMA flags every beat from the failing one on. The hand-out stage drops
+it, offers ``DEFER_READ_RING_ERROR`` with the ring index to the completion unit, and once that is
+taken, for a new atomic, offers the QP's error request. The order puts the event entry ahead of the
+QP's ``QP_FATAL``. The hand-out stage waits for both handshakes, so failures that come close
+together are reported one after the other, in ring order, and none is lost. An entry whose write
+failed raises no event, whatever its read returned.
 
 Only new atomics need their QP named after a failed read, because a lost atomic has no slot and its
 duplicate would otherwise be dropped for good while the QP stays in RTS. The writer keeps the ring
@@ -1034,7 +1041,7 @@ After a drop every QP is reported busy until the ring is empty, and then every c
 from zero. That costs the latency of the ring for ACKs of other QPs for a while, and never order.
 
 This adds 96 flops of tag bits, the 512-bit QPN RAM (in flops at this size), 264 flops of atomic
-records, the 4 landing error bits and about 30 flops of control to the unit.
+records, the 4 landing error bits, the 4 landed bits and about 30 flops of control to the unit.
 
 For example, the ring writes of entries 40 and 41 fail. Their QPs are posted to the command unit
 from tags 8 and 9 as their B responses arrive. When entry 40 reaches the hand-out stage it is
@@ -1087,18 +1094,22 @@ Not built yet
 Unit testbench
 ~~~~~~~~~~~~~~
 
-``dv/unit/rdr`` drives the request port as the responder would, with at most ``RESP_RESOURCES``
-new requests of a QP outstanding, and models translation (scattered 4 KB pages, keys with PD,
-rights and bounds), the payload port with its tickets, host reads and writes, and the builder, each
-with its own random backpressure. Its reference (``rdr_ref.py``) gives the packets every request is
-owed. A READ cut by a later duplicate is owed only its packets before the duplicate's PSN and may
-send more, and a plain ACK at or after the duplicate's PSN may be dropped, with or without its
-retire note. Every test also checks the last request in each ring slot against the layout above. The
-bound checker ``cps_rdr_chk`` runs in every test. The tests run at ``RESP_RESOURCES`` 16 and 1, and
-at 1 the tests that need several READs of one QP outstanding are skipped. A plain ACK is owed
-unless the QP's next ACK, NAK or atomic answer follows it, because that one may replace it. The reference expects only each QP's own order, so a deferred READ may leave after later READs of other
-QPs. The host model asserts that no slot or ring entry is read back while its write is still waiting
-for its data beats, and a host that holds its reads still answers ring reads.
+``dv/unit/rdr`` drives the request port as the responder would, with at most ``RESP_RESOURCES`` new
+requests of a QP outstanding, and models translation (scattered 4 KB pages, keys with PD, rights and
+bounds), the payload port with its tickets, host reads and writes, and the builder, each with its
+own random backpressure. The host model answers the reads of deferred request ring entries in a
+random order among themselves and interleaves their beats, as the DMA may deliver reads of different
+AXI IDs, and answers every other read in request order. Its reference (``rdr_ref.py``) gives the
+packets every request is owed. A READ cut by a later duplicate is owed only its packets before the
+duplicate's PSN and may send more, and a plain ACK at or after the duplicate's PSN may be dropped,
+with or without its retire note. Every test also checks the last request in each ring slot against
+the layout above. The bound checker ``cps_rdr_chk`` runs in every test. The tests run at
+``RESP_RESOURCES`` 16 and 1, and at 1 the tests that need several READs of one QP outstanding are
+skipped. A plain ACK is owed unless the QP's next ACK, NAK or atomic answer follows it, because that
+one may replace it. The reference expects only each QP's own order, so a deferred READ may leave
+after later READs of other QPs. The host model asserts that no slot or ring entry is read back while
+its write is still waiting for its data beats, and a host that holds its reads still answers ring
+reads.
 
 .. list-table::
    :header-rows: 1

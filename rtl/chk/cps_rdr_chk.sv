@@ -72,6 +72,10 @@ module cps_rdr_chk
     input logic [4:0] spill_done_tag,
     input logic spill_drop,
     input logic spill_drop_write,
+    input logic spill_land_last,
+    input logic [1:0] spill_land_idx,
+    input logic [1:0] spill_out_land,
+    input logic [3:0] spill_landed,
     // Only the kind and state of a landed slot are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input resp_slot_t refill_slot
@@ -147,6 +151,8 @@ module cps_rdr_chk
   assert property (spill_done |-> spill_pending[spill_done_tag]);
   ring_write_drop_quiet :
   assert property (spill_drop && spill_drop_write |-> !rdr_cqe_ring_err_valid_o);
+  ring_land_free :
+  assert property (spill_land_last |-> !spill_landed[spill_land_idx]);
 
   // Deferred request ring entries are two beats, read and written whole
   spill_rd_len :
@@ -232,6 +238,8 @@ module cps_rdr_chk
   cover property (spill_drop && spill_drop_write);
   cover_ring_read_drop :
   cover property (spill_drop && !spill_drop_write);
+  cover_ring_land_ahead :
+  cover property (spill_land_last && spill_land_idx != spill_out_land && !spill_landed[spill_out_land]);
   cover_ring_err :
   cover property (rdr_dbc_err_valid_o && rdr_dbc_err_ready_i);
 
@@ -275,5 +283,9 @@ bind cps_rdr cps_rdr_chk #(
     .spill_done_tag(u_sort.u_spill.done_tag),
     .spill_drop(u_sort.u_spill.drop_fire),
     .spill_drop_write(u_sort.u_spill.out_wr_failed),
+    .spill_land_last(u_sort.u_spill.land_last),
+    .spill_land_idx(u_sort.u_spill.land_idx),
+    .spill_out_land(u_sort.u_spill.out_land),
+    .spill_landed(u_sort.u_spill.landed_q),
     .refill_slot(u_defer.beat_slot)
 );

@@ -89,7 +89,6 @@ module cps_rdr_spill
   logic [PtrW-1:0] take_ptr_q;
   logic [PtrW-1:0] read_ptr_q;
   logic [PtrW-1:0] out_ptr_q;
-  logic [PtrW-1:0] land_ptr_q;
   logic [PtrW-1:0] ring_used;
   logic [PtrW-1:0] ring_size;
   logic [PtrW-1:0] ring_mask;
@@ -289,6 +288,7 @@ module cps_rdr_spill
   // port, and while the landing RAM has an entry for it.
   logic rd_valid_q;
   logic [HostAddrW-1:0] rd_addr_q;
+  logic [LandIdxW-1:0] rd_land_q;
   logic rd_issue;
   logic [PtrW-1:0] land_used;
 
@@ -309,6 +309,7 @@ module cps_rdr_spill
   always_ff @(posedge clk) begin
     if (rd_issue) begin
       rd_addr_q <= ring_base_i + (HostAddrW'(read_ptr_q & ring_mask) << EntryShift);
+      rd_land_q <= read_ptr_q[LandIdxW-1:0];
     end
   end
 
@@ -317,11 +318,14 @@ module cps_rdr_spill
     rd_req_o = '0;
     rd_req_o.addr = rd_addr_q;
     rd_req_o.len = DmaRdLenW'(2 * BeatBytes);
-    rd_req_o.cookie = RingCookie;
+    rd_req_o.cookie = RingCookie | DmaCookieW'(rd_land_q);
   end
 
-  // Landing RAM, two rows an entry. Reads come back in issue order.
+  // Landing RAM, two rows an entry. Each read has its own AXI ID, so reads
+  // may come back in any order, and a beat lands in the entry that its
+  // cookie names.
   logic land_beat;
+  logic [LandIdxW-1:0] land_idx;
   logic [LandIdxW:0] land_wr_row;
   logic [LandIdxW:0] land_rd_row;
   logic land_rd_en;
@@ -329,7 +333,8 @@ module cps_rdr_spill
 
   assign land_beat = dma_rd_rsp_valid_i && dma_rd_rsp_i.client == DmaClientRdr &&
       !dma_rd_rsp_i.cookie[DmaCookieW-1] && dma_rd_rsp_i.cookie[DmaCookieW-2];
-  assign land_wr_row = {land_ptr_q[LandIdxW-1:0], dma_rd_rsp_i.last};
+  assign land_idx = dma_rd_rsp_i.cookie[LandIdxW-1:0];
+  assign land_wr_row = {land_idx, dma_rd_rsp_i.last};
 
   cps_ram_1r1w #(
       .Depth(2 * LandEntries),
@@ -344,15 +349,36 @@ module cps_rdr_spill
       .rd_data_o(land_rd_data)
   );
 
-  // Read errors of the landed entries
+  // Landed entries and their read errors. The DMA flags every beat from
+  // the failing one on, so the last beat tells.
+  logic [LandIdxW-1:0] out_land;
+  logic [LandEntries-1:0] landed_q;
   logic [LandEntries-1:0] land_error_q;
+  logic land_last;
+  logic out_done;
+
+  assign out_land  = out_ptr_q[LandIdxW-1:0];
+  assign land_last = land_beat && dma_rd_rsp_i.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < LandEntries; e++) begin
+        if (land_last && land_idx == LandIdxW'(e)) begin
+          landed_q[e] <= 1'b1;
+        end else if (out_done && out_land == LandIdxW'(e)) begin
+          landed_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       land_error_q <= '0;
-    end else if (land_beat) begin
-      land_error_q[land_ptr_q[LandIdxW-1:0]] <= dma_rd_rsp_i.error ||
-          (dma_rd_rsp_i.last && land_error_q[land_ptr_q[LandIdxW-1:0]]);
+    end else if (land_last) begin
+      land_error_q[land_idx] <= dma_rd_rsp_i.error;
     end
   end
 
@@ -387,7 +413,6 @@ module cps_rdr_spill
   logic out_event;
   logic out_error;
   logic out_atomic;
-  logic out_done;
   logic event_sent_q;
   logic drop_error_valid;
   logic drop_error_fire;
@@ -398,8 +423,8 @@ module cps_rdr_spill
   // it, raises the event and then, for a new atomic, the QP's error, so the
   // event entry comes first.
   assign out_atomic = record_valid && record_head.ptr == out_ptr_q;
-  assign out_drop = out_wr_failed || land_error_q[out_ptr_q[LandIdxW-1:0]];
-  assign out_event = !out_wr_failed && land_error_q[out_ptr_q[LandIdxW-1:0]];
+  assign out_drop = out_wr_failed || land_error_q[out_land];
+  assign out_event = !out_wr_failed && land_error_q[out_land];
   assign out_error = out_event && out_atomic;
 
   assign event_valid_o = out_state_q == OutOffer && out_event && !event_sent_q;
@@ -412,8 +437,8 @@ module cps_rdr_spill
   assign out_fire = out_valid_land && out_ready_i;
   assign out_done = out_fire || drop_fire;
   assign record_pop = out_done && out_atomic;
-  assign land_rd_en = out_state_q != OutIdle || land_ptr_q != out_ptr_q;
-  assign land_rd_row = {out_ptr_q[LandIdxW-1:0], out_state_q == OutIdle};
+  assign land_rd_en = out_state_q != OutIdle || landed_q[out_land];
+  assign land_rd_row = {out_land, out_state_q == OutIdle};
 
   always_comb begin
     failed_clear = '0;
@@ -427,7 +452,7 @@ module cps_rdr_spill
     end else begin
       unique case (out_state_q)
         OutIdle: begin
-          if (land_ptr_q != out_ptr_q && !out_wr_waiting) begin
+          if (landed_q[out_land] && !out_wr_waiting) begin
             out_state_q <= OutUpper;
           end
         end
@@ -515,16 +540,12 @@ module cps_rdr_spill
       take_ptr_q <= '0;
       read_ptr_q <= '0;
       out_ptr_q  <= '0;
-      land_ptr_q <= '0;
     end else begin
       if (wr_finish) begin
         take_ptr_q <= take_ptr_q + 1'b1;
       end
       if (rd_issue) begin
         read_ptr_q <= read_ptr_q + 1'b1;
-      end
-      if (land_beat && dma_rd_rsp_i.last) begin
-        land_ptr_q <= land_ptr_q + 1'b1;
       end
       if (out_done) begin
         out_ptr_q <= out_ptr_q + 1'b1;

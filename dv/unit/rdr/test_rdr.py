@@ -78,7 +78,7 @@ REQ = Layout(("qpn", 16), ("epoch", 8), ("psn", 24), ("opcode", 5), ("duplicate"
 JOB = Layout(("qpn", 16), ("epoch", 8), ("path", PATH), ("opcode", 8), ("se", 1), ("pkey_index", 4),
              ("dest_qp", 24), ("ack_req", 1), ("psn", 24), ("reth", 128), ("deth", 64), ("atomic_eth", 224),
              ("syndrome", 8), ("msn", 24), ("atomic_orig", 64), ("imm_ieth", 32), ("pay_src", 2),
-             ("pay_ticket", 7), ("pay_offset", 6), ("pay_len", 13), ("cpl_valid", 1), ("cpl", 77))
+             ("pay_ticket", 7), ("pay_offset", 6), ("pay_len", 13), ("cpl_valid", 1), ("cpl", 78))
 MTT_REQ = Layout(("key", 32), ("va", 64), ("len", 13), ("pd", 16), ("need", 4), ("remote", 1))
 MTT_RSP = Layout(("status", 3), ("seg0_addr", 64), ("seg0_len", 13), ("seg1_addr", 64), ("seg1_len", 13))
 PAY_REQ = Layout(("seg0_addr", 64), ("seg0_len", 13), ("seg1_addr", 64), ("seg1_len", 13), ("retx", 1))
@@ -172,6 +172,7 @@ class Tb:
         self.spill_writes = 0
         self.spill_reads = 0
         self.rng = random.Random(seed + SEED_OFFSET)
+        self.read_rng = random.Random(f"reads-{seed + SEED_OFFSET}")
         self.busy = busy
         self.host = Host(self.rng)
         self.cycle = 0
@@ -364,13 +365,8 @@ class Tb:
                 self.locked[req["cookie"]] = req["addr"]
                 self.rd_pending.append((self.cycle + self.rng.randint(4, 30),
                                         req | {"line": req["addr"] & ~63, "last": True}))
-            # A held host still answers reads of the deferred request ring, which only wait for
-            # its own writes
-            pick = 0 if self.rd_pending and not self.hold_reads else None
-            if self.hold_reads:
-                pick = next((i for i, (_, r) in enumerate(self.rd_pending) if r["cookie"] & 0xC00 == 0x400),
-                            None)
-            if pick is not None and self.rd_pending[pick][0] <= self.cycle:
+            pick = self._pick_read()
+            if pick is not None:
                 _, req = self.rd_pending.pop(pick)
                 line = req["line"]
                 data = int.from_bytes(self.host.mem[line:line + 64], "little")
@@ -378,6 +374,23 @@ class Tb:
                 dut.dma_rd_rsp_i.value = RD_RSP.pack({"client": CLIENT_RDR, "cookie": req["cookie"],
                                                        "last": int(req["last"]), "data": data, "error": error})
                 dut.dma_rd_rsp_valid_i.value = 1
+
+    def _pick_read(self):
+        """The pending beat answered this cycle, if any. Each ring entry read has an AXI ID of its own,
+        so those reads may pass each other and their beats may interleave, while every other read
+        keeps its place. A held host still answers ring entry reads, which only wait for their own
+        writes."""
+        ready, seen, other = [], set(), False
+        for index, (due, req) in enumerate(self.rd_pending):
+            if req["cookie"] & 0xC00 != 0x400:
+                if not other and not self.hold_reads and due <= self.cycle:
+                    ready.append(index)
+                other = True
+            elif req["addr"] not in seen:
+                seen.add(req["addr"])
+                if due <= self.cycle:
+                    ready.append(index)
+        return self.read_rng.choice(ready) if ready else None
 
     async def _writes(self):
         dut = self.dut
