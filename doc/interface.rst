@@ -733,6 +733,11 @@ ring, and when it reaches the 32nd entry after one whose write failed before tha
 dropped (see `Failed ring accesses`_). The ring is empty whenever the engine is idle, so its
 size may be changed while the engine is disabled and idle.
 
+Entries are numbered in the order they are written, from 0 after reset, and the count goes on when
+the ring empties. Entry ``i`` is written to slot ``i mod 2^DEFER_READ_LOG_SIZE``, at the ring base
+plus 128 B times the slot, and that slot is the entry's ring index. For example, if the first
+burst of deferred requests after reset wrote entries 0 to 2, the next burst starts at slot 3.
+
 A plain ACK owed behind a QP's pending responses, or behind an owed duplicate READ, NAK or atomic
 answer, is merged with the plain ACK already owed there, so the one sent carries the later PSN and
 MSN. It leaves after those responses and never waits at intake.
@@ -754,8 +759,8 @@ still issued, and a failure of that read is counted but raises no event, because
 as usual.
 
 When the host answers the read of an entry with an error, the entry is dropped and
-``DEFER_READ_RING_ERROR`` is raised on event queue 0 with cause 10 and the entry's ring index
-(``i mod 2^DEFER_READ_LOG_SIZE``) in the number field. The entry is not read again, and the
+``DEFER_READ_RING_ERROR`` is raised on event queue 0 with cause 10 and the entry's ring index (its
+slot, whose address the failed read named) in the number field. The entry is not read again, and the
 entries after it are handed on as usual. The engine does not know the QP of most dropped entries,
 so what follows depends on the request the entry held:
 

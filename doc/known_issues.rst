@@ -83,13 +83,6 @@ failing CI.
        moves the QP to SQE at once, so its last packet is dropped as stale. The packet and tshark
        mismatches in the same report follow from this, because the shadow model holds the Middle
        packets of the failed SEND at the PSNs that the next SEND reuses.
-   * - ``rd_ring_host_errors``
-     - The test follows the outcomes of a failed deferred request ring write and read that are
-       being added to ``interface.rst``, and this version does not build them yet. After the host
-       fails the write of the entry that holds a ninth QP's second 32 KB READ, the QP stays in
-       RTS, no ``QP_FATAL`` is written, and the responder sends a READ Response Only of 0 B at a
-       PSN of that QP that no READ explains. After a failed read of an entry, no
-       ``DEFER_READ_RING_ERROR`` is written. ``HOST_ERRORS`` counts both failures.
 
 Targets
 -------

@@ -696,7 +696,10 @@ Top-level tests
        answered. The case runs again with another ninth QP and the first read of the first entry
        written fails: ``DEFER_READ_RING_ERROR`` (0x07) names that slot with cause 10 and no
        ``QP_FATAL`` follows, the requester sends the dropped READ again, and every READ completes
-       with its data. ``HOST_ERRORS`` is 2
+       with its data. The second case's entries follow the first case's in the ring, so the slot
+       is not 0. ``HOST_ERRORS`` is 2. B's model has no ring, so the test moves the first ninth QP
+       to ERR in the model as its entry write fails, and the model then counts the requester's
+       repeats as ``DROP_QP_STATE``
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

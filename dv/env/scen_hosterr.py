@@ -495,7 +495,8 @@ def _heal(env, side, span):
 # ------------------------------------------------------------ deferred request ring
 class RequestRingTap:
     """Fails the next entry write of the read responder's deferred request ring at one side's
-    host, or the first read of the next entry written, and keeps the slot of each."""
+    host, or the first read of the next entry written, and keeps the slot of each. on_failed_write
+    is called as a write fails."""
 
     def __init__(self, env, side):
         driver = env.sides[side].driver
@@ -507,6 +508,7 @@ class RequestRingTap:
         self.read_entry = None
         self.failed_write_slots = []
         self.failed_read_slots = []
+        self.on_failed_write = None
         ram = env.sides[side].ram_write
         self._write = ram._write
         ram._write = self._tap_write
@@ -521,6 +523,8 @@ class RequestRingTap:
             if self.fail_write:
                 self.fail_write = False
                 self.failed_write_slots.append(self.slot(address))
+                if self.on_failed_write is not None:
+                    self.on_failed_write()
                 raise OSError(f"deferred request ring write at {address:#x} failed")
             if self.fail_read:
                 self.fail_read = False
@@ -575,7 +579,10 @@ async def rd_ring_host_errors(env, build, reads=4):
     again, _ = await env.connect(SVC_RC, 752, 753, mtu=MTU_CODES[1024], cqn_a=96, cqn_b=97, max_rd_atomic=8,
                                  timeout=5)
 
-    # a failed entry write
+    # a failed entry write. B's model sorts every request at once and has no ring, so the test
+    # moves the QP there itself, as the interface specifies for a failed entry write.
+    model = env.sides["B"].model
+    tap.on_failed_write = lambda: model.qp_fatal(model.qps[lost.peer], CAUSE_HOST_BUS)
     tap.fail_write = True
     started, recs = await _held_ninth_qp(env, holders, lost, reads)
     forget(env, "A", (lost.qpn,), (94,))

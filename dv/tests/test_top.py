@@ -63,8 +63,6 @@ KNOWN.update({
                                   "completion unit after the first flush",
     "uc_read_errors_beyond_four": "a fifth open UC payload read failure completes with status 5 after one packet, "
                                   "not status 2 after the last",
-    "rd_ring_host_errors": "the outcomes of a failed deferred request ring write and read are not built in this "
-                           "version",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
