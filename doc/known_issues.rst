@@ -97,13 +97,6 @@ failing CI.
        context port. Which it is was not traced. The scheduler's lookups in flight and the
        responder's early key checks were this bound's second and third attempts, and it stays
        open.
-   * - ``rd_ring_host_errors``
-     - The test follows the outcomes of a failed deferred request ring write and read that are
-       being added to ``interface.rst``, and this version does not build them yet. After the host
-       fails the write of the entry that holds a ninth QP's second 32 KB READ, the QP stays in
-       RTS, no ``QP_FATAL`` is written, and the responder sends a READ Response Only of 0 B at a
-       PSN of that QP that no READ explains. After a failed read of an entry, no
-       ``DEFER_READ_RING_ERROR`` is written. ``HOST_ERRORS`` counts both failures.
 
 Targets
 -------

@@ -175,6 +175,7 @@ class Tb:
         self.spill_writes = 0
         self.spill_reads = 0
         self.rng = random.Random(seed + SEED_OFFSET)
+        self.read_rng = random.Random(f"reads-{seed + SEED_OFFSET}")
         self.busy = busy
         self.host = Host(self.rng)
         self.cycle = 0
@@ -368,16 +369,8 @@ class Tb:
                 self.locked[req["cookie"]] = req["addr"]
                 self.rd_pending.append((self.cycle + self.rng.randint(4, 30),
                                         req | {"line": req["addr"] & ~63, "last": True}))
-            # A held host still answers reads of the deferred request ring, which only wait for
-            # its own writes
-            pick = 0 if self.rd_pending and not self.hold_reads else None
-            if pick is not None and self.reorder_reads:
-                # Reads on different AXI IDs may pass each other, the beats of one read never
-                pick = min(range(len(self.rd_pending)), key=lambda i: (self.rd_pending[i][0], i))
-            if self.hold_reads:
-                pick = next((i for i, (_, r) in enumerate(self.rd_pending) if r["cookie"] & 0xC00 == 0x400),
-                            None)
-            if pick is not None and self.rd_pending[pick][0] <= self.cycle:
+            pick = self._pick_read()
+            if pick is not None:
                 _, req = self.rd_pending.pop(pick)
                 line = req["line"]
                 data = int.from_bytes(self.host.mem[line:line + 64], "little")
@@ -385,6 +378,24 @@ class Tb:
                 dut.dma_rd_rsp_i.value = RD_RSP.pack({"client": CLIENT_RDR, "cookie": req["cookie"],
                                                        "last": int(req["last"]), "data": data, "error": error})
                 dut.dma_rd_rsp_valid_i.value = 1
+
+    def _pick_read(self):
+        """The pending beat answered this cycle, if any. Each ring entry read has an AXI ID of its own,
+        so those reads may pass each other and their beats may interleave, while every other read
+        keeps its place unless the test asks for every read to be reordered. A held host still answers
+        ring entry reads, which only wait for their own writes."""
+        ready, seen, other = [], set(), False
+        for index, (due, req) in enumerate(self.rd_pending):
+            free = req["cookie"] & 0xC00 == 0x400 or (self.reorder_reads and not self.hold_reads)
+            if not free:
+                if not other and not self.hold_reads and due <= self.cycle:
+                    ready.append(index)
+                other = True
+            elif req["addr"] not in seen:
+                seen.add(req["addr"])
+                if due <= self.cycle:
+                    ready.append(index)
+        return self.read_rng.choice(ready) if ready else None
 
     async def _writes(self):
         dut = self.dut
