@@ -1184,9 +1184,11 @@ counted against its QP's header table entry, which it keeps taken like a window 
 entries with deferred READs wait in an 8-entry queue in the order of their first deferral. The
 refill takes the entry at the head and reads its deferred slots back one by one, oldest first, until
 none is left. Each slot read is 32 B, reserves a window entry when it is issued, and up to four are
-in flight. The slot gives the READ's PSN, MSN, VA, R_Key and length, and the header entry gives the
-rest, so the window entry is the one the READ would have had. A landed slot is written to the window
-in the next cycle, and the sort stage sees no room in that cycle or while reserved entries fill the
+in flight. Reads on different AXI IDs can pass each other, so each read carries one of four buffer
+indices in its cookie, lands its slot there, and the slots are handed on in issue order. The slot
+gives the READ's PSN, MSN, VA, R_Key and length, and the header entry gives the rest, so the window
+entry is the one the READ would have had. A slot handed on is written to the window in the next
+cycle, and the sort stage sees no room in that cycle or while reserved entries fill the
 window.
 
 A slot is read only after its own write has been taken by the write port, because the DMA orders a

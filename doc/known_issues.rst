@@ -194,16 +194,6 @@ Weaknesses found by review, by tests and by reading the design
 
    * - Weakness
      - Detail
-   * - Deferred READ slot reads paired in issue order
-     - The refill of deferred READs (``cps_rdr_defer``) keeps up to four slot reads in flight with
-       one cookie and pairs each landed beat with the oldest read in its queue. Reads on different
-       AXI IDs can come back in any order, so a slot could be taken for the wrong half line or
-       header entry, like the ring entries of ``atomics_two_qps_in_flight``. This was found by
-       reading the design and was not run.
-   * - Unit test host model returns reads in order
-     - The read responder's unit testbench answers host reads in issue order unless a test asks
-       for reordering, as only ``test_rdr_reads_reordered`` does, so its other tests do not cover
-       reads that pass each other.
    * - Context cache not synthesized since its ports were pipelined
      - ``make synth-ctx`` was not run after the change, so the cache's flop count and its slack
        (221 ps before) are not known. The new logic in a cycle is the pick of the oldest waiting

@@ -73,9 +73,11 @@ tests cannot hold these waits, so they run the same paths only in their ordinary
 The read responder's unit test ``test_atomics_two_qps_one_line`` sends 16 fetch-and-adds of each
 of two QPs back to back, each QP on its own word of one host line, so the later ones pass through the
 deferred request ring. Every atomic must return the running sum of its QP's adds before it, in PSN
-order. ``test_rdr`` runs it with host reads answered in order, and ``test_rdr_reads_reordered``
-runs it alone with a host model that lets reads on different IDs pass each other, as the DMA
-allows. The second is a known issue.
+order. ``test_rdr`` answers the deferred request ring's entry reads in random order among
+themselves and every other read in order, and ``test_rdr_reads_reordered`` runs every test of the
+unit again with a host model that lets any read pass the others, as reads on different AXI IDs
+may. With the deferred READ refill pairing its slots with reads in issue order, as it did before,
+that run fails from ``test_mixed_traffic`` on.
 
 Top-level tests
 ---------------

@@ -83,11 +83,13 @@ module cps_rdr_defer
   // Cookie of a slot read: the ring bit and bit 10, which ring lookups leave clear
   localparam logic [DmaCookieW-1:0] ReadCookie = DmaCookieW'(3) << (DmaCookieW - 2);
 
+  localparam int unsigned RefillIdxW = $clog2(RefillReads);
+
   typedef struct packed {
     logic [HdrIdxW-1:0] hdr;
     logic [QpnW-1:0] qpn;
     mtu_code_t mtu;
-    logic upper_half;
+    logic [RefillIdxW-1:0] idx;
   } refill_rd_t;
 
   // Per header entry: deferred READs not yet read, not yet in the window, the
@@ -387,13 +389,25 @@ module cps_rdr_defer
     end
   end
 
+  // Reads in flight take buffer indices in issue order. At most RefillReads
+  // are issued or offered at once, so an index is free again when taken.
+  logic [RefillIdxW-1:0] next_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_idx_q <= '0;
+    end else if (issue) begin
+      next_idx_q <= next_idx_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (issue) begin
-      rd_addr_q       <= issue_addr;
-      rd_q.hdr        <= cur_hdr_q;
-      rd_q.qpn        <= issue_hdr_i.qpn;
-      rd_q.mtu        <= issue_hdr_i.mtu;
-      rd_q.upper_half <= issue_addr[5];
+      rd_addr_q <= issue_addr;
+      rd_q.hdr  <= cur_hdr_q;
+      rd_q.qpn  <= issue_hdr_i.qpn;
+      rd_q.mtu  <= issue_hdr_i.mtu;
+      rd_q.idx  <= next_idx_q;
     end
   end
 
@@ -402,15 +416,23 @@ module cps_rdr_defer
     rd_req_o        = '0;
     rd_req_o.addr   = rd_addr_q;
     rd_req_o.len    = DmaRdLenW'(RespRingStride);
-    rd_req_o.cookie = ReadCookie;
+    rd_req_o.cookie = ReadCookie | DmaCookieW'(rd_q.idx);
   end
 
-  // Reads in flight, answered in order
+  // Reads in flight. Reads on different AXI IDs can pass each other, so each
+  // slot lands at its own index and is handed on in issue order.
+  logic rsp_beat;
+  logic [RefillIdxW-1:0] rsp_idx;
   logic beat;
   refill_rd_t pend_head;
+  logic pend_valid;
+  logic [RefillReads-1:0] landed_q;
+  resp_slot_t [RefillReads-1:0] landed_slot_q;
 
-  assign beat = dma_rd_rsp_valid_i && dma_rd_rsp_i.client == DmaClientRdr &&
+  assign rsp_beat = dma_rd_rsp_valid_i && dma_rd_rsp_i.client == DmaClientRdr &&
       dma_rd_rsp_i.cookie[DmaCookieW-1] && dma_rd_rsp_i.cookie[DmaCookieW-2];
+  assign rsp_idx = dma_rd_rsp_i.cookie[RefillIdxW-1:0];
+  assign beat = pend_valid && landed_q[pend_head.idx];
 
   /* verilator lint_off PINCONNECTEMPTY */
   cps_fifo #(
@@ -422,7 +444,7 @@ module cps_rdr_defer
       .push_valid_i(rd_fire),
       .push_ready_o(),
       .push_data_i (rd_q),
-      .pop_valid_o (),
+      .pop_valid_o (pend_valid),
       .pop_ready_i (beat),
       .pop_data_o  (pend_head),
       .count_o     (pend_count)
@@ -431,13 +453,44 @@ module cps_rdr_defer
 
   // Landed slot or owed ACK, written to the window in the next cycle. A failed
   // read is used as it is, like every other host read of the engine today.
+  resp_slot_t rsp_slot;
   resp_slot_t beat_slot;
 
-  assign beat_slot = pend_head.upper_half ? dma_rd_rsp_i.data[RespRingStride*8+:$bits(
+  logic [RefillReads-1:0] upper_half_q;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      upper_half_q[next_idx_q] <= issue_addr[5];
+    end
+  end
+
+  assign rsp_slot = upper_half_q[rsp_idx] ? dma_rd_rsp_i.data[RespRingStride*8+:$bits(
       resp_slot_t
   )] : dma_rd_rsp_i.data[$bits(
       resp_slot_t
   )-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < RefillReads; i++) begin
+        if (rsp_beat && rsp_idx == RefillIdxW'(i)) begin
+          landed_q[i] <= 1'b1;
+        end else if (beat && pend_head.idx == RefillIdxW'(i)) begin
+          landed_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_beat) begin
+      landed_slot_q[rsp_idx] <= rsp_slot;
+    end
+  end
+
+  assign beat_slot = landed_slot_q[pend_head.idx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -180,7 +180,7 @@ class Tb:
         self.host = Host(self.rng)
         self.cycle = 0
         self.hold_reads = False
-        self.reorder_reads = False
+        self.reorder_reads = REORDER_READS
         self.read_errors = set()
         # Deferred request ring entries to fail once, by the (QPN, PSN) of the request they hold
         self.fail_ring_writes = set()
@@ -1831,14 +1831,11 @@ def test_rdr_one_resource():
     run_rdr(1)
 
 
-# The deferred request ring lands its reads in arrival order, so two ring entries whose reads pass
-# each other are sorted in reverse
-@pytest.mark.xfail(reason="known issue: deferred request ring entries whose host reads pass each other "
-                          "are sorted in reverse order", strict=False)
+# Every host read may pass the others here, as reads on different AXI IDs may, so the deferred
+# request ring and the deferred READ refill must put what lands back in issue order
 def test_rdr_reads_reordered():
-    saved = {name: os.environ.get(name) for name in ("CPS_RDR_REORDER_READS", "COCOTB_TEST_FILTER")}
+    saved = {name: os.environ.get(name) for name in ("CPS_RDR_REORDER_READS",)}
     os.environ["CPS_RDR_REORDER_READS"] = "1"
-    os.environ["COCOTB_TEST_FILTER"] = r"\.test_atomics_two_qps_one_line$"
     try:
         run_rdr(16, build_name="rdr_r16_reorder")
     finally:
