@@ -54,32 +54,13 @@ failing CI.
        rounds 2, 4 and 6 and one of round 7. Before the read responder interleaved its responses
        they waited up to 1,352 µs. The 1 MiB case passes with 6.8 µs for its atomics. Where the
        extra 2.7 µs is spent was not traced.
-   * - ``atomics_two_qps_in_flight``
-     - Data corruption at the read responder: two consecutive fetch-and-adds of one QP on one word
-       ran in reverse order (the third and fourth of QP 360 returned 7 and 3 instead of 3 and 6,
-       and the 30th and 31st did the same). The requests reached B in PSN order, and the atomic
-       ACK of the fourth left first, so the two were sorted in reverse. The cause is in the
-       deferred request ring (``cps_rdr_spill``). It keeps up to four entry reads in flight, all
-       with one cookie, and lands them in the order their beats arrive. Reads on different AXI IDs
-       can come back in any order, so two entries whose reads pass each other are handed to the
-       sort stage swapped. With the host's read jitter set to zero, which keeps reads in issue
-       order, the test passes. A fix would carry each read's landing row in its cookie and hand
-       entries on in ring order once their own rows have landed.
-   * - ``test_rdr_reads_reordered`` (``dv/unit/rdr``)
-     - The unit test ``test_atomics_two_qps_one_line`` with a host model that lets reads on
-       different IDs pass each other. Two QPs send 16 fetch-and-adds each back to back, so the
-       later ones go through the deferred request ring. The answer of QP 362's atomic at PSN 4 is
-       missing and the one at PSN 6 comes in its place. The test passes in ``test_rdr``, where
-       reads come back in order, and also passes when only the ring entry reads are kept in
-       order, so the atomic unit, the replay cache and the resource ring keep their order.
    * - ``atomics_beside_held_send``
-     - The reversal above also happens here, for the fetch-and-adds of both atomic QPs (the 22nd
-       and 23rd of QP 320, the 7th and 8th of QP 340). QP 320's last fetch-and-add was not
-       completed within 1 ms, and no SEND of the eight QPs that arrived after the held SEND was
-       completed before it. The held SEND waited 4.9 µs, and the arrival times of the other SENDs
-       against that window were not traced, so it is not known whether they arrived in time. The
-       missing completion and the SENDs were not traced further. The unit test
-       ``atomic_hold_own_qp`` shows another QP's WRITE and READ passing a held WRITE.
+     - No SEND of the eight QPs that arrived after the held SEND was completed before it. The held
+       SEND waited 4.9 µs, and the arrival times of the other SENDs against that window were not
+       traced, so it is not known whether they arrived in time or waited behind it. The unit test
+       ``atomic_hold_own_qp`` shows another QP's WRITE and READ passing a held WRITE. The
+       fetch-and-adds that ran in reverse order here and in ``atomics_two_qps_in_flight`` came
+       from deferred request ring reads that passed each other, and are fixed.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had written 833 of its 960 receive CQEs and the sender had 1,693 of

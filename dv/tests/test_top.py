@@ -57,12 +57,7 @@ KNOWN.update({
                          "host read",
     "long_read_16m_beside_others": "beside a 16 MiB READ some fetch-and-adds of another QP complete 7.4 to "
                                    "10.0 us after their request, against 7.3 us",
-    "atomics_two_qps_in_flight": "two fetch-and-adds of one QP on one word ran in reverse order at the read "
-                                 "responder, because deferred request ring reads that pass each other are "
-                                 "handed on swapped",
-    "atomics_beside_held_send": "two fetch-and-adds of one QP on one word ran in reverse order at the read "
-                                "responder, and no SEND of the eight QPs that arrived after the held SEND "
-                                "completed before it",
+    "atomics_beside_held_send": "no SEND of the eight QPs that arrived after the held SEND completed before it",
 })
 READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_duplicate_mid_response",
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
