@@ -460,7 +460,7 @@ Top-level tests
        while host reads take 2 µs. Every atomic returns its word's first value, and each SEND's
        receive CQE is written at B after its own atomic's write
    * - ``atomics_two_qps_in_flight``
-     - default (CI), known issue
+     - default (CI)
      - Two QPs keep up to 16 fetch-and-adds each in flight, 32 and 8 in all, each QP on a word of
        its own. Each atomic returns the running sum of its QP's adds before it
    * - ``rd_intake_ninth_qp``, ``rd_intake_full_ack``, ``rd_intake_full_atomic``,
