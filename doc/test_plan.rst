@@ -713,7 +713,7 @@ Top-level tests
    * - ``uc_read_errors_beyond_four``
      - default (CI)
      - Six UC QPs at A each send a six-packet SEND whose first packet's payload read fails, all at
-       once, more than the packet builder's four-entry table of open failed messages. Each WQE
+       once. The spoiled first packet of each is sent, and the ones after it may be. Each WQE
        completes with status 2 against the model, each QP is in SQE by ``QUERY_QP`` with no event,
        ``HOST_ERRORS`` is 6, a WRITE posted in SQE is flushed, and after SQE to RTS a SEND on
        each QP completes with status 0
