@@ -113,36 +113,29 @@ Targets
      - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
-     - -60.3 ps on the whole engine (total -3.0 ns). Every one of the 82 failing endpoints starts in
-       the DMA's read front check stage (``check_job_q``), whose hazard check and accept reach the
-       DMA's landing ticket flags (-58.3 ps) and, through the WQE read's ready, the scheduler's
-       prefetch index (``fetch_idx_q``, -60.3 ps). The scheduler's SQD drain index
-       (``drain_idx_q``), the worst path of the version before at -45.4 ps, is no longer among the
-       200 worst endpoints, since the pick arbiter and the deferred ring's flag no longer reach it.
-       The margin moves with the netlist by up to 150 ps between runs of nearly the same RTL.
-       Synthesized alone, under 1,200 ps spent outside every border port, the scheduler misses by
-       204.5 ps (total -1.7 ns, against 238.4 ps and -179.5 ns before) on paths from the context
-       response (``ctx_sch_rsp_i``) into the first PSN that an admission loads (``load_first_q``),
-       and its drain indices have more than +70 ps (``make synth-sch``).
+     - -332.0 ps on the whole engine at this version's final RTL (total -26.6 ns), every failing
+       endpoint in the context cache. The worst paths run from the responder port's head pointer
+       (``head_q``) through about 55 gates of the new pipelined port's entry updates into its
+       entries (``entry_q``), and others reach the bank write data, the fill's victim number and the
+       tag flags. Every other unit has at least +18.2 ps (the scheduler). An earlier run of this
+       version's context cache, before the read responder's last fixes, gave -31.3 ps on the whole
+       engine, with the scheduler's READ packet count worst and the cache at -2.6 ps, so the port's
+       paths move by hundreds of picoseconds with the netlist. The best figure of this target is
+       +33.3 ps, measured on the version before the pipelined port. The port's entry update has to
+       be cut into stages in the RTL. The scheduler's READ packet count, the worst path of that
+       earlier run, now rounds up from the remainder bits without an adder ahead of the shift. This
+       target has had two attempts before this version and stays listed.
      - ``make synth``
    * - Flop arrays
      - 40 Kbit
-     - 140.0 Kbit: the scheduler 40.1, the DMA 18.4, the read and atomic responder 17.8, the
-       builder 14.1, translation 12.9, the responder 12.8, the context cache 8.4, requester
-       completion 7.4, the command unit 4.9, the parser 4.5 and the completion unit 2.0. Since the
-       134.2 Kbit of the version before, the 33-bit timer ticks and wake ticks, the queue of send
-       CQEs after the unlock, the responder's atomic operand slots and invalidation queue and the
-       owed duplicate READs added to it. The read responder's segmenter lanes and window lists add
-       about 1.8 Kbit more by count of their flops (not synthesized). Queuing compact jobs took the builder from 22,838 to
-       18,147 flops earlier (``make synth-txb``). The shorter link FIFO and ACK queue entries then
-       took the builder's registers from 19,359 to 17,043, and the shorter translation tags took
-       translation's from 15,243 to 14,987 (``make synth-txb`` and ``make synth-mtt``). The
-       engine's figure was not measured again with ``make synth``. The receive CQE numbers and the
-       side queue for SENDs with Invalidate add about 0.66 Kbit to the responder by count of their
-       flops (not synthesized), the read responder's tracking of failed deferred request ring
-       accesses adds about 0.9 Kbit the same way, and the responder's early key checks about 3.0 Kbit
-       (2.7 in the key check table and 0.6 in the intake's walker and head registers, less the 0.3 of
-       the old single check). This target has had three attempts and stays open.
+     - 150.1 Kbit: the scheduler 40.1, the read and atomic responder 26.0, the DMA 18.4, the
+       responder 16.9, translation 12.6, the builder 11.8, the context cache 8.9, requester
+       completion 7.4, the command unit 5.0, the parser 4.5 and the completion unit 2.1. Since the
+       142.9 Kbit of the version before, the read responder's segmenter lanes and window lists, its
+       tracking of failed deferred request ring accesses and the deferred READ refill's landing
+       buffer, and the responder's early key checks and placement queue added to it, while the
+       builder lost its table of failed UC messages. This target has had three attempts and stays
+       open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
@@ -175,11 +168,6 @@ Weaknesses found by review, by tests and by reading the design
 
    * - Weakness
      - Detail
-   * - Context cache not synthesized since its ports were pipelined
-     - ``make synth-ctx`` was not run after the change, so the cache's flop count and its slack
-       (221 ps before) are not known. The new logic in a cycle is the pick of the oldest waiting
-       entry among five, a compare of every entry's line with the allocated and the dropped line,
-       and the compare of each port's head line with the responder's release register.
    * - Answers without data take three cycles
      - Every request is answered through the port's two answer registers, so an unlock, a pin or a
        posted write is answered three cycles after it is accepted (one before, and one after the
@@ -388,6 +376,14 @@ Weaknesses found by review, by tests and by reading the design
      - A QP context is read in two beats written straight into the banks. If only the second beat
        fails, the common and requester banks are good and the responder bank is zeros, so the QP
        keeps its state. ``QP_FATAL`` with cause 10 tells software.
+   * - Failed responder resource ring accesses
+     - The host error table of ``interface.rst`` does not list the read responder's own slots in
+       the responder resource ring, and the engine does not act on their failures beyond counting
+       them in ``HOST_ERRORS``. A failed slot write is not seen, and a failed slot read of the
+       deferred READ refill is used as it was read, so such a READ can be answered from wrong
+       fields (a wrong R_Key then fails it with a remote access NAK). A duplicate atomic's slot
+       lookup takes a failed read as a miss. Found by reading the design, and no test fails these
+       accesses.
    * - Failed invalidation writes
      - When the key entry write of an invalidation fails, the invalidation is reported as failed,
        but the key's slot is emptied as after any invalidation, so the next lookup reads the host

@@ -55,7 +55,8 @@ Built and tested at the top level in this version:
 - The flush of a QP that enters ERR (both queues) or SQE (send queue), with flush-error CQEs in
   queue order for outstanding and posted WQEs, SQD with its drained event, and an epoch that
   survives re-creation of a QP.
-- A reaction to every host response other than `OKAY`: failed read data is never used, the WQE
+- A reaction to every host response other than `OKAY`, apart from the read responder's resource
+  ring slots (see the known issues): failed read data is never used, the WQE
   involved completes in error and its QP leaves RTS, or an event is raised, with every failure
   counted. A failed write of a READ response or atomic result completes its WQE with a local
   protection error, a failed page-table read fails the lookups that waited for it, a lost
@@ -121,25 +122,23 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 430 cycles | `make perf` |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.54 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | -45.4 ps (scheduler's SQD drain index) | `make synth` |
+| Worst setup slack, whole engine, slow corner | 0 ps | -332.0 ps (context cache's pipelined responder port) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 140.0 Kbit | `make synth` |
-| SRAM and flop arrays together | none | 779.2 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 150.1 Kbit | `make synth` |
+| SRAM and flop arrays together | none | 789.3 Kbit | `make synth` |
 | Lines of `rtl/` run by `make test` | 90% | 98.9% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 96.6% | `make coverage` |
 
-Every figure that misses its target is listed in the known issues. The `make perf` figures were
-measured on the version before this one and not again on this version. The `make synth`
-figures were measured before the responder's placement queue and hold buckets were added, which add
-about 500 flops by a count of their registers, and were not measured again.
+Every figure that misses its target is listed in the known issues. The `make synth` figures
+are from this version's final RTL.
 
 Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +357.3 ps | Responder (`cps_rsp`) | +174.2 ps |
-| Context cache (`cps_ctx`) | +221.2 ps | Read and atomic responder (`cps_rdr`) | +223.4 ps |
-| Send scheduler (`cps_sch`) | -45.4 ps | Translation (`cps_mtt`) | +159.8 ps |
-| Requester completion (`cps_rqc`) | +195.1 ps | DMA (`cps_dma`) | +151.0 ps |
-| Packet builder (`cps_txb`) | +798.5 ps | Completions and events (`cps_cqe`) | +257.8 ps |
-| Receive parser (`cps_rxp`) | +396.0 ps | | |
+| Doorbell and command (`cps_dbc`) | +275.0 ps | Responder (`cps_rsp`) | +117.1 ps |
+| Context cache (`cps_ctx`) | -332.0 ps | Read and atomic responder (`cps_rdr`) | +177.1 ps |
+| Send scheduler (`cps_sch`) | +18.2 ps | Translation (`cps_mtt`) | +187.3 ps |
+| Requester completion (`cps_rqc`) | +106.4 ps | DMA (`cps_dma`) | +204.7 ps |
+| Packet builder (`cps_txb`) | +464.6 ps | Completions and events (`cps_cqe`) | +354.5 ps |
+| Receive parser (`cps_rxp`) | +500.1 ps | | |
