@@ -382,8 +382,8 @@ Weaknesses found by review, by tests and by reading the design
        them in ``HOST_ERRORS``. A failed slot write is not seen, and a failed slot read of the
        deferred READ refill is used as it was read, so such a READ can be answered from wrong
        fields (a wrong R_Key then fails it with a remote access NAK). A duplicate atomic's slot
-       lookup takes a failed read as a miss. Found by reading the design, and no test fails these
-       accesses.
+       lookup takes a failed read as a slot that is not done. Found by reading the design, and no
+       test fails these accesses.
    * - Failed invalidation writes
      - When the key entry write of an invalidation fails, the invalidation is reported as failed,
        but the key's slot is emptied as after any invalidation, so the next lookup reads the host
