@@ -96,9 +96,14 @@ Targets
      - ``make perf``
    * - 64 B inline RC SENDs over 64 QPs
      - 25 Mpps
-     - 16.40 Mpps, set by the receiving responder's lock stage at about 20 cycles a SEND: its
-       context port carries one request at a time and alternates intake peeks with the lock
-       stage's lock, read and write-back (see Budgets in ``design.rst``). The sending engine
+     - 14.88 Mpps on this version, down from 16.40 on the version before. The rate is set by the
+       receiving responder's lock stage at about 20 cycles a SEND, which still issues one request
+       at a time on its context port and alternates intake peeks with the lock stage's lock, read
+       and write-back (see Budgets in ``design.rst``). This version's context port answers an
+       unlock or write-back three cycles after it is accepted instead of one, answers the
+       responder's peeks that miss with ``CtxRspMiss``, and the lock stage waits for a packet's
+       early key check before its lock. Which of these costs the 1.5 Mpps was not measured. The
+       sending engine
        waits on the link for 90% of the run, and alone reaches 41.8 Mpps. Serving the intake's
        peeks on the SRQ client while a QP lock is held was tried and dropped the rate to 3.34 Mpps:
        the prefetch ran further ahead, and the receive WQE cache evicted predicted entries before
@@ -140,7 +145,7 @@ Targets
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
      - 459 cycles from the NAK's last beat at the receive port to the retransmission's first beat
-       (``perf_recovery`` alone, this version). It was 430 while a retransmission started on the
+       (``perf_recovery``, this version and the one before). It was 430 while a retransmission started on the
        DMA's early flag, and 1,005 before the scheduler's retransmission lane. In one run of that
        earlier version with the host model's AR and R times printed (not kept in the repository),
        the payload read left 44 cycles after the NAK, within the 64, its first beat came back 333
@@ -155,7 +160,7 @@ Targets
      - ``make perf`` (``perf_recovery``), ``make test`` (``nak_latency``, ``rewind_mid_message``)
    * - Recovery latency after a lost ACK (met)
      - one timer tick (4.095 µs) past the programmed timeout
-     - 2.54 µs past a 65.5 µs timeout. The figure moves within the tick with the phase of the
+     - 2.44 µs past a 65.5 µs timeout (2.54 µs on the version before). The figure moves within the tick with the phase of the
        timer wheel (1.34 µs in an earlier version)
      - ``make perf`` (``perf_recovery``)
 

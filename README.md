@@ -116,12 +116,12 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| RDMA WRITE payload throughput, A to B and B to A at once | 95 Gb/s | 99.08 and 99.09 Gb/s | `make perf` |
-| 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 16.40 Mpps | `make perf` |
+| RDMA WRITE payload throughput, A to B and B to A at once | 95 Gb/s | 99.07 and 99.09 Gb/s | `make perf` |
+| 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 14.88 Mpps (16.40 in the version before) | `make perf` |
 | The same with payload read from host memory | none | 5.84 Mpps | `make perf` |
-| Inline, one SRQ and one receive CQ on the receiver | none | 9.13 Mpps | `make perf` |
-| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 430 cycles | `make perf` |
-| First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.54 µs | `make perf` |
+| Inline, one SRQ and one receive CQ on the receiver | none | 9.82 Mpps | `make perf` |
+| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 459 cycles | `make perf` |
+| First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.44 µs | `make perf` |
 | Worst setup slack, whole engine, slow corner | 0 ps | -332.0 ps (context cache's pipelined responder port) | `make synth` |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
 | Flop arrays at default parameters | 40 Kbit | 150.1 Kbit | `make synth` |
@@ -129,8 +129,8 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | Lines of `rtl/` run by `make test` | 90% | 98.9% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 96.6% | `make coverage` |
 
-Every figure that misses its target is listed in the known issues. The `make synth` figures
-are from this version's final RTL.
+Every figure that misses its target is listed in the known issues. The `make perf` and
+`make synth` figures are from this version's final RTL.
 
 Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
