@@ -2553,8 +2553,9 @@ million packets per second. Inline, it costs half a read, so the small-message f
 SENDs.
 
 Small-message rate as measured. ``make perf`` (``perf_message_rate_inline``) sends 64 B inline SENDs
-over 64 QPs at 16.40 million packets per second, about 20 cycles a packet, and the receiving
-engine's responder sets that pace. These figures were taken from cycle counters bound into the
+over 64 QPs at 14.88 million packets per second on this version (16.40 on the version before,
+about 20 cycles a packet), and the receiving engine's responder sets that pace. The breakdown
+below is of the version before. Its figures were taken from cycle counters bound into the
 responder and the builder for one run of that test (they are not kept in the repository). The lock
 stage takes one packet at a time, and its context port carries one request at a time, alternating
 the intake's peeks for later packets with the lock stage's own requests. A SEND Only spends about 7
