@@ -109,12 +109,14 @@ Targets
        the prefetch ran further ahead, and the receive WQE cache evicted predicted entries before
        their packets were taken. It was not kept. This target has had two attempts and stays open.
      - ``make perf`` (``perf_message_rate_inline``)
-   * - Lines, branches and every cover point of the checkers hit (met)
+   * - Lines, branches and every cover point of the checkers hit
      - 90% of lines and of branches, every cover point hit
      - ``make coverage`` fails below 90% of lines and 90% of branches. The line and branch target
-       is met, with 98.9% and 96.6% of ``rtl/`` from the ``make test`` run of ``.ci/run`` on this
-       version's final tree. The cover points are counted from the unit and the top-level runs,
-       and no cover point is a known miss.
+       is met, with 98.6% and 97.0% of ``rtl/`` from the ``make test`` run of ``.ci/run`` on this
+       version's final tree. The cover points are counted from the unit and the top-level runs.
+       One is a known miss: ``rtl/chk/cps_rsp_hold_chk.sv:78``, a placement job refused because the
+       responder's four-entry placement queue is full. No test fills that queue with SENDs or
+       WRITEs held behind atomics (the case of the row "Placement queue full of held jobs").
      - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
