@@ -126,11 +126,12 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
 | Flop arrays at default parameters | 40 Kbit | 150.1 Kbit | `make synth` |
 | SRAM and flop arrays together | none | 789.3 Kbit | `make synth` |
-| Lines of `rtl/` run by `make test` | 90% | 98.9% | `make coverage` |
-| Branches of `rtl/` taken by `make test` | 90% | 96.6% | `make coverage` |
+| Lines of `rtl/` run by `make test` | 90% | 98.6% | `make coverage` |
+| Branches of `rtl/` taken by `make test` | 90% | 97.0% | `make coverage` |
 
-Every figure that misses its target is listed in the known issues. The `make perf` and
-`make synth` figures are from this version's final RTL.
+Every figure that misses its target is listed in the known issues. The `make perf`, `make synth`
+and `make coverage` figures are from this version's final RTL. One checker cover point is not hit
+(a full placement queue in the responder) and is listed.
 
 Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
