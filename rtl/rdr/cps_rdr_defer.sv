@@ -452,7 +452,7 @@ module cps_rdr_defer
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Landed slot or owed ACK, written to the window in the next cycle. A failed
-  // read is used as it is, like every other host read of the engine today.
+  // slot read is used as it is (a known issue), unlike the engine's other reads.
   resp_slot_t rsp_slot;
   resp_slot_t beat_slot;
 
