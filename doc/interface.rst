@@ -75,7 +75,7 @@ report raises an event with cause 10 (host bus error) instead.
    * - Access
      - Outcome
    * - Send WQE read
-     - The WQE is not sent. It completes with status 2, byte length 0 and the send opcode, and
+     - The WQE is not sent. It completes with status 2, byte length 0 and opcode 0, and
        the QP goes to ERR (cause 7). A failed inline payload slot is handled as a payload read.
    * - Payload read of a request packet
      - The packet leaves with its ICRC inverted, so the peer drops it (``DROP_ICRC``). On RC the
@@ -176,12 +176,15 @@ While reset is asserted every ``valid`` and ``ready`` output is low, so no port 
 while the logic behind it is in reset. A reset discards all on-chip state, including dirty context
 lines, queued packets and outstanding reads, and returns every register to its reset value. An AXI4
 transaction that was outstanding when reset asserted is abandoned, so the host-memory model must
-tolerate lost responses. Software re-creates its QPs, CQs, SRQs and address handles after a reset.
-The peer sees a QP that stops answering, and its requests time out.
+tolerate lost responses. ``rst_n`` also resets the far ends of the AXI4, AXI4-Lite and stream ports
+(the host interconnect, the AXI4-Lite master and the link layer), so no response, write beat or
+stream beat of a transfer begun before the reset reaches the engine afterwards. Software re-creates
+its QPs, CQs, SRQs and address handles after a reset. The peer sees a QP that stops answering, and
+its requests time out.
 
-The first cycle after ``rst_n`` is released (after the two-flop synchronizer) every port is ready to
-take a transfer. The engine issues nothing on the host port until a doorbell, command or received
-packet asks for it.
+Every port is ready to take a transfer from the third rising edge of ``clk`` after ``rst_n`` rises,
+the two-flop synchronizer taking the first two. The engine issues nothing on the host port until a
+doorbell, command or received packet asks for it.
 
 Registers
 ---------
@@ -221,7 +224,7 @@ to a read-only register is ignored and answered ``OKAY``. A read of a doorbell r
      - ``PORT_LID``
      - RW
      - 0
-     - LID in bits 15:0, LMC in bits 18:16.
+     - Base LID in bits 15:0, whose low LMC bits are zero, and LMC in bits 18:16.
    * - 0x014
      - ``QP_LIMIT``
      - RW
@@ -619,25 +622,27 @@ state machine or the flush, so the rules below are our own, after the usual verb
 A QP that enters ERR from INIT, RTR, RTS, SQD or SQE, by an error or by ``MODIFY_QP``, flushes its
 queues. In the same context update as the state change, ``sq_ci`` is set to ``sq_pi`` and, unless
 the QP uses an SRQ, ``rq_ci`` to ``rq_pi``. Every WQE that these indices skip, outstanding or only
-posted, gets a flush-error CQE. The completion unit writes, in this order:
+posted, gets a flush-error CQE. If an error moved the QP (not for ``MODIFY_QP``), the completion
+unit raises ``QP_FATAL``. Its entry is written after the B responses of the QP's CQEs written before
+the error, and the flush-error CQEs may be written before or after it. The completion unit writes,
+in this order:
 
-1. the ``QP_FATAL`` event, if an error moved the QP (not for ``MODIFY_QP``);
-2. one CQE per send WQE from the old ``sq_ci`` to ``sq_pi`` - 1, in ring order, on ``send_cqn``;
-3. one CQE per receive WQE from the old ``rq_ci`` to ``rq_pi`` - 1, in ring order, on
+1. one CQE per send WQE from the old ``sq_ci`` to ``sq_pi`` - 1, in ring order, on ``send_cqn``;
+2. one CQE per receive WQE from the old ``rq_ci`` to ``rq_pi`` - 1, in ring order, on
    ``recv_cqn`` (none for a QP on an SRQ, whose WQEs stay with the SRQ), preceded by the CQE of
    the receive WQE that a SEND still in progress has claimed, described below;
-4. for a QP on an SRQ, the ``LAST_WQE_REACHED`` event.
+3. for a QP on an SRQ, the ``LAST_WQE_REACHED`` event.
 
 A SEND First claims its receive WQE, and ``rq_ci`` (or the SRQ's ``ci``) moves past it, but its
 CQE waits for the SEND Last. If the QP enters ERR while an RC or UC SEND is in progress
 (``place_kind`` 1 in the responder bank), that WQE is outstanding too, and it gets a flush-error CQE
 ahead of the posted ones. Its index is the one the responder keeps in the low 16 bits of ``qkey``.
-On an RQ it is the WQE just before the old ``rq_ci``, so step 3 starts one WQE earlier. On an SRQ
+On an RQ it is the WQE just before the old ``rq_ci``, so step 2 starts one WQE earlier. On an SRQ
 it is the SRQ WQE that the SEND took, and it is the only receive CQE of the flush. For example, an
 RC QP with ``rq_ci`` 1 and ``rq_pi`` 3 whose SEND First took WQE 0, and whose last packet never
 came, gets flush-error CQEs for receive WQEs 0, 1 and 2 when it enters ERR.
 
-A UC or UD QP that enters SQE flushes its send queue the same way (step 2 only), and its receive
+A UC or UD QP that enters SQE flushes its send queue the same way (step 1 only), and its receive
 queue keeps working. A QP that leaves RESET for ERR has nothing posted and flushes nothing.
 
 Flush-error CQEs are written for every WQE, signaled or not, and they follow every completion of
@@ -654,9 +659,10 @@ flush overflows its CQ goes from SQE to ERR, raises ``QP_FATAL`` and then flushe
 and any send WQEs posted since the SQE.
 
 For example, a QP with ``sq_ci`` 10, ``sq_pi`` 13, ``rq_ci`` 4 and ``rq_pi`` 6 that exhausts its
-retries gets the CQE of WQE 10 with status 12, then ``QP_FATAL`` with cause 2, then flush-error CQEs
-for send WQEs 11 and 12 and receive WQEs 4 and 5. A later SQ doorbell with index 15 adds flush-error
-CQEs for send WQEs 13 and 14.
+retries gets the CQE of WQE 10 with status 12, then flush-error CQEs for send WQEs 11 and 12 and
+receive WQEs 4 and 5, and ``QP_FATAL`` with cause 2, whose entry follows the B response of the CQE
+of WQE 10 and may land before or after the flush-error CQEs. A later SQ doorbell with index 15 adds
+flush-error CQEs for send WQEs 13 and 14.
 
 The command unit hands the completion unit one flush at a time. A QP that needs a flush while the
 one before is still waiting to be taken owes it. Its state and epoch change at once, but ``sq_ci``
@@ -667,14 +673,14 @@ above, and the indices move. Until then:
 
 - a doorbell of the QP moves only its producer index, and the owed flush covers the new WQEs;
 - an error that moves the QP from SQE to ERR makes the owed flush cover both queues, with the
-  ``QP_FATAL`` event of that error first;
+  ``QP_FATAL`` event of that error;
 - ``MODIFY_QP`` to RESET drops the owed flush, and no CQE is written for it;
 - ``MODIFY_QP`` from SQE to RTS is refused with status ``BAD_STATE``, and software retries it once
   the flush-error CQEs of the SQE have started to arrive.
 
 An owed flush can therefore be written after the flushes of QPs that entered ERR after it. The
 order within one QP is kept. An owed flush into ERR keeps the receive WQE that a SEND had claimed
-when the QP entered ERR, and its status (step 3 above, and the placement write in `Ports and
+when the QP entered ERR, and its status (step 2 above, and the placement write in `Ports and
 timing`_), so it writes the same CQEs as a flush handed over at once.
 
 A QP that is not queued finds the ring full only when the ring holds entries of destroyed QPs,
@@ -956,6 +962,9 @@ Bits       Field            Meaning
 CQ and SRQ contexts
 ~~~~~~~~~~~~~~~~~~~
 
+Software may use CQ and SRQ numbers below ``MAX_QPS``. ``CREATE_CQ`` and ``CREATE_SRQ`` refuse a
+number at or above it with status 0x11, whatever ``QP_LIMIT`` holds.
+
 =========  ===============  ==========================================================
 Bits       CQ field         Meaning
 =========  ===============  ==========================================================
@@ -989,7 +998,7 @@ Bits       Field            Meaning
 =========  ===============  ==========================================================
 15:0       dlid             destination LID
 19:16      sl               service level
-26:20      src_path_bits    added to the port LID under the LMC mask to form the SLID
+26:20      src_path_bits    the low LMC bits of the SLID
 30         grh              send a GRH
 34:31      sgid_index       source GID table index
 162:35     dgid             destination GID
@@ -1192,7 +1201,7 @@ AETH syndromes use the encodings of scapy's RoCE layer and tshark's InfiniBand d
 
 - The LRH has VL 0, LVer 0 and the SL of the path. LNH is 2 without a GRH and 3 with one. PktLen
   counts 4-byte words from the first LRH byte through the ICRC.
-- The SLID is the port LID with its low LMC bits replaced by the path's source path bits.
+- The SLID is the port LID with the path's source path bits as its low LMC bits.
 - The BTH carries the path's P_Key from the QP's P_Key table entry, M = 0, TVer 0, and PadCnt so
   that payload plus pad is a multiple of four bytes. Pad bytes are zero.
 - ACKs carry the invalid credit count (0x1F). The requester ignores credit fields.
@@ -1287,7 +1296,8 @@ opcode against the service type (10), the P_Key (7) and, on UD, the Q_Key (8).
      - transport timeouts taken by the requester
    * - 23
      - ``REWINDS``
-     - go-back-N rewinds, for a sequence-error NAK, a timeout or an implicit NAK
+     - go-back-N rewinds, for a sequence-error NAK, a timeout or an implicit NAK (an RNR NAK's
+       rewind is not counted)
    * - 24
      - ``RNR_WAITS``
      - RNR NAKs received and waited out
@@ -1323,9 +1333,10 @@ Later packets of the gap are dropped silently, as after a sequence-error NAK. Er
 request, remote access error, remote operational error) and RNR NAKs carry the PSN of the packet that
 caused them and leave the MSN unchanged.
 
-An ACK is sent for a request with AckReq set, for every duplicate and with every NAK. The MSN
-counts completed messages. UC requests get no ACK or NAK, and a UC packet out of sequence abandons
-the message in progress. UD SENDs are single packets with no PSN check.
+An ACK is sent for a request with AckReq set, for every duplicate and with every NAK. A plain ACK
+still queued for the link may be replaced by a newer ACK or NAK of its QP, and a NAK never is. The
+MSN counts completed messages. UC requests get no ACK or NAK, and a UC packet out of sequence
+abandons the message in progress. UD SENDs are single packets with no PSN check.
 
 A UD SEND whose packet carries a GRH places the 40 GRH bytes, as received, in the first 40 bytes of
 the receive buffer and the payload behind them, so the buffer must hold the payload plus 40 bytes.
@@ -1340,10 +1351,13 @@ address A writes the GRH at A to A + 39 and the payload at A + 40 to A + 139, an
 A request is an invalid request (NAK code 1, and the QP goes to ERR) when its opcode is out of order
 within a message, a First or Middle packet does not carry exactly the MTU, a Last or Only packet
 carries more, or a WRITE's total does not match the RETH length. A SEND longer than its receive
-buffer completes the receive WQE with a local length error. A WRITE whose R_Key, rights or bounds
-fail draws a remote access error NAK (code 2), and the QP goes to ERR. A SEND whose receive buffer's
-L_Key fails draws a remote operational error NAK (code 3) and completes the receive WQE with a local
-protection error.
+buffer completes the receive WQE with a local length error, draws an invalid request NAK (code 1),
+and the QP goes to ERR with cause 9. A WRITE whose R_Key, rights or bounds fail draws a remote
+access error NAK (code 2), and the QP goes to ERR. A zero-length WRITE is not checked against its
+R_Key. A SEND whose receive buffer's L_Key fails draws a remote operational error NAK (code 3),
+completes the receive WQE with a local protection error, and the QP goes to ERR with cause 8. A copy
+of a request that drew an error NAK, such as one the link duplicated, can arrive before the QP has
+entered ERR, and it may draw the NAK again.
 
 READ and atomic requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1368,6 +1382,7 @@ dropped as opcode errors (counter 10). They follow the PSN rules above, with the
   of the first execution, or dropped while that execution is still in progress, because the
   original's ACK answers it. A dropped duplicate is counted in ``DUP_DROPS``.
 - An atomic whose virtual address is not a multiple of 8 draws an invalid request NAK.
+- A compare-and-swap whose compare fails writes the original value back unchanged.
 
 Responses leave in this form:
 
@@ -1547,14 +1562,14 @@ RNR wait
 ~~~~~~~~
 
 An RNR NAK that does not exhaust its count sets ``rnr_wait``, stops the transport timer, counts one
-in ``RNR_WAITS`` and rewinds to ``p`` as above, except that nothing is sent for the QP until the
-timer tick reaches the wake tick, which is the tick of the NAK plus the delay from the table below.
-The delay is the IBA RNR NAK timer value of the AETH's five-bit code, converted to ticks of
-4.096 us and rounded up, so it scales with ``TIMER_TICK`` like the ACK timeout. While a QP waits it may give up its scheduler
-entry, so sixteen or more QPs waiting at once never keep another QP from sending. A QP that has
-given up its entry has nothing outstanding for the range check (``next_psn`` counts as
-``una_psn``), so until it is readmitted at its wake tick only an ACK at ``una_psn - 1`` is taken and
-every other ACK or NAK is dropped.
+in ``RNR_WAITS`` and rewinds to ``p`` as above, without counting in ``REWINDS``, except that nothing
+is sent for the QP until the timer tick reaches the wake tick, which is the tick of the NAK plus the
+delay from the table below. The delay is the IBA RNR NAK timer value of the AETH's five-bit code,
+converted to ticks of 4.096 us and rounded up, so it scales with ``TIMER_TICK`` like the ACK
+timeout. While a QP waits it may give up its scheduler entry, so sixteen or more QPs waiting at once
+never keep another QP from sending. A QP that has given up its entry has nothing outstanding for the
+range check (``next_psn`` counts as ``una_psn``), so until it is readmitted at its wake tick only an
+ACK at ``una_psn - 1`` is taken and every other ACK or NAK is dropped.
 
 .. list-table::
    :header-rows: 1
@@ -2044,7 +2059,7 @@ after it accepted the invalidation always see it.
        after the report point above.
      - The entry is not written. The payload is placed and the SEND is acknowledged as usual. The
        receive CQE has status 9 (remote invalid request), ``inv_valid`` = 0 and the R_Key in
-       ``imm_inv``, and the QP goes to ERR.
+       ``imm_inv``, and the QP goes to ERR with cause 5.
    * - Local invalidate
      - The send CQE has opcode 5, status 0 and byte length 0, and is written after the report
        point above. A local invalidate that is not signaled, on a QP without ``sig_all``, writes
@@ -2147,9 +2162,9 @@ The engine raises every event type today.
   raises ``CQ_ERROR``, with cause 10 (see the host port).
 - ``QP_FATAL`` is raised when an error found by any unit (the causes listed with the event entry)
   moves a QP to ERR. An error that finds the QP already in RESET or ERR, an error that moves a UC or
-  UD QP to SQE, and a ``MODIFY_QP`` to ERR raise no event. The flush-error CQEs of the QP follow
-  the entry. A failed QP context read or write-back raises ``QP_FATAL`` with cause 10 without
-  moving the QP.
+  UD QP to SQE, and a ``MODIFY_QP`` to ERR raise no event. The entry follows the B responses of the
+  QP's CQEs written before the error, and its flush-error CQEs may land before or after it. A failed
+  QP context read or write-back raises ``QP_FATAL`` with cause 10 without moving the QP.
 - ``DEFER_RING_ERROR`` is raised, with cause 10, when the host fails the read or the write of a
   deferred send ring entry (see `Deferred send ring`_). It names no QP or CQ.
 - ``DEFER_READ_RING_ERROR`` is raised, with cause 10, when the host fails the read of a deferred
