@@ -869,6 +869,11 @@ priority cannot move them ahead. An error found while responses are pending does
 QP-to-ERR request at once. Its NAK travels through the window, and the error is posted when the NAK's
 retire note comes back, so the QP's earlier responses still leave before its epoch changes.
 
+An invalid request or remote access error inside a SEND leaves ``place_kind`` at SEND and the
+claimed WQE's index in ``qkey``, because the responder does not complete that WQE itself. The
+flush of the move to ERR completes it, ahead of the posted WQEs. A length or protection error
+completes the WQE with its own CQE and clears ``place_kind``.
+
 A duplicate READ holds no resource, so ``resp_res_used`` can be zero while its responses wait. The
 ACK stage therefore also asks ``cps_rdr`` whether it holds responses of the job's QP and epoch
 (``rsp_rdr_busy_qpn``, ``rsp_rdr_busy_epoch`` and ``rdr_rsp_busy``), in the cycle the path lookup

@@ -491,6 +491,12 @@ Top-level tests
      - default (CI)
      - QP states: a SEND loses its last packet and the receiving QP is moved to ERR. The receive
        WQE the SEND took and the two behind it complete with flush errors in RQ order
+   * - ``invalid_request_mid_send``
+     - default (CI)
+     - QP states: the link lengthens the last packet of a two-packet SEND to 260 B at a 256 B MTU.
+       The receiving QP answers with an invalid request NAK, and its four receive WQEs complete
+       with flush errors in RQ order, the one the SEND First took first. The SEND completes with
+       status 9
    * - ``fatal_then_flush``
      - default (CI)
      - QP states and events: a remote access error NAK completes the WRITE with status 10, then

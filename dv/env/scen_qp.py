@@ -10,7 +10,7 @@ from model.endpoint import CQE_OPCODE, ERR, RTR, RTS, S_KEY, SQD, SQE, SVC_RC, S
 from model.events import EVENT_BYTES, EV_CQ_ERROR, EV_LAST_WQE_REACHED, EV_SQ_DRAINED, Event
 from model.pkgdefs import PKG_DEFS as P
 
-ST_OK, ST_LOC_LEN, ST_LOC_QP_OP, ST_LOC_PROT, ST_FLUSH = 0, 1, 2, 4, 5
+ST_OK, ST_LOC_LEN, ST_LOC_QP_OP, ST_LOC_PROT, ST_FLUSH, ST_REM_INV_REQ = 0, 1, 2, 4, 5, 9
 RECV_OPS = (SEND, SEND_IMM, SEND_INV, WRITE_IMM)
 # every message here completes within a few microseconds, so a failing run ends early
 DRAIN_NS = 150_000.0
@@ -344,6 +344,46 @@ async def err_mid_message(env, build):
                          "taken by the SEND whose last packet was lost")
     # the receive side is judged here, and its CQEs against the model
     env.b.qps.pop(311)
+    await env.finish()
+
+
+async def invalid_request_mid_send(env, build):
+    """The last packet of a two-packet SEND reaches B with 4 B more than the MTU, an invalid
+    request. B answers with NAK code 1 and moves its QP to ERR, and the flush completes the receive
+    WQE that the SEND First took (index 0) ahead of the three posted behind it. A's SEND completes
+    with status 9."""
+    await env.setup()
+    mtu = 256
+    qa, qb = await env.connect(SVC_RC, 330, 331, mtu=MTU_CODES[mtu], cqn_a=106, cqn_b=107)
+
+    def grow(data):
+        p = pk.decode(data)
+        p.payload = p.payload + bytes(4)
+        p.pad_cnt = None
+        p.icrc = None
+        return pk.encode(p)
+
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 331 and p.op == pk.SEND_LAST, grow, 1])
+    rec = env.post_message("A", qa, SEND, 2 * mtu, post_recv=False)
+    rec.expect_status = ST_REM_INV_REQ
+    env.intent.lost.add(("A", qa.qpn, rec.idx))
+    for _ in range(4):
+        env.b.post_recv(qb, env.b.reg_mr(1024), 0, 1024)
+    await env.b.ring_rq(qb)
+    await env.ring("A", qa, rq=False)
+    await poll_until(env, env.b, qb.rcq, lambda polled: len(cqes_of(qb.rcq, 331, True)) >= 4, 60_000.0)
+    await poll_until(env, env.a, qa.cq, lambda polled: len(cqes_of(qa.cq, 330, False)) >= 1, 20_000.0)
+    if env.dirs["AB"].stats["mutated"] != 1:
+        env.problems.add(f"the link changed {env.dirs['AB'].stats['mutated']} SEND packets, expected 1")
+    got = [(c["wqe_idx"], c["status"]) for c in cqes_of(qb.rcq, 331, True)]
+    if got != [(k, ST_FLUSH) for k in range(4)]:
+        env.problems.add(f"B receive CQEs {got}, expected flush errors for receive WQEs 0 to 3, the first "
+                         "taken by the SEND that the invalid request cut")
+    got = [(c["wqe_idx"], c["status"]) for c in cqes_of(qa.cq, 330, False)]
+    if got != [(rec.idx, ST_REM_INV_REQ)]:
+        env.problems.add(f"A send CQEs {got}, expected status 9 for the SEND")
+    forget(env, "A", (330,), (106,))
+    forget(env, "B", (331,), (107,))
     await env.finish()
 
 
@@ -1028,6 +1068,7 @@ SCENARIOS_QP = {
     "flush_full_cq": (flush_full_cq, {}),
     "err_mid_message": (err_mid_message, {}),
     "fatal_then_flush": (fatal_then_flush, {}),
+    "invalid_request_mid_send": (invalid_request_mid_send, {}),
     "sqd_under_traffic": (sqd_under_traffic, {}),
     "sqe_uc_ud": (sqe_uc_ud, {}),
     "sqe_flush_overflow": (sqe_flush_overflow, {}),

@@ -44,7 +44,7 @@ QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traf
              "sqe_flush_overflow", "qp_recreate", "srq_recreate",
              "uc_ud_send_completions", "local_invalidate", "srq_limit",
              "host_error_outcomes", "ud_grh", "err_mid_message",
-             "fatal_then_flush"]
+             "fatal_then_flush", "invalid_request_mid_send"]
 RECOVERY_MIN = ["gaps_on_two_qps"]
 DEFECTS = ["defect_local_err_behind_acks", "defect_read_resp_length", "defect_sixteen_reads", "defect_timeout_codes",
            "defect_repeated_nak", "defect_send_inv_links_full", "defect_host_errors_burst",

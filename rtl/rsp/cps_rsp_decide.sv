@@ -445,7 +445,13 @@ module cps_rsp_decide
           next_write_resp = 1'b1;
           next_write_common = 1'b1;
         end
-        OutInvalid, OutAccess, OutLength, OutProtection: begin
+        // An invalid request or access error leaves place_kind alone, because
+        // the flush completes the receive WQE that a SEND in progress claimed
+        OutInvalid, OutAccess: begin
+          next_qpc.resp.nak_suppress = 1'b1;
+          next_write_resp            = 1'b1;
+        end
+        OutLength, OutProtection: begin
           next_qpc.resp.nak_suppress = 1'b1;
           next_qpc.resp.place_kind   = PlaceIdle;
           next_qpc.resp.recv_bytes   = '0;

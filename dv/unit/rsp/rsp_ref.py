@@ -193,12 +193,12 @@ class Reference:
                 self._ack(res, qp, ACK_SYNDROME, qp.epsn - 1, qp.msn)
                 self._count(res, "dup")
                 return res
+            # The message in progress stays as it was, so that the flush completes the
+            # receive WQE of a SEND
             if not (kind_ok(qp.place_kind) and len_ok and wlen_ok):
                 fail_nak(P.NakInvalidRequest)
                 res.errs.append(dict(qpn=qp.qpn, cause=P.ErrRespInvalid))
                 qp.nak_suppress = 1
-                qp.place_kind = PLACE_IDLE
-                qp.recv_bytes = 0
                 return res
         elif uc:
             in_seq = psn == qp.epsn and kind_ok(qp.place_kind)
@@ -284,8 +284,6 @@ class Reference:
                     fail_nak(P.NakRemoteAccess)
                     res.errs.append(dict(qpn=qp.qpn, cause=P.ErrRespAccess))
                     qp.nak_suppress = 1
-                    qp.place_kind = PLACE_IDLE
-                    qp.recv_bytes = 0
                 else:
                     qp.place_kind = PLACE_IDLE
                     qp.recv_bytes = 0

@@ -17,7 +17,7 @@ sys.path.insert(0, str(HERE))
 from memory import SparseMem  # noqa: E402
 from pkgdefs import PKG_DEFS as P  # noqa: E402
 from rsp_env import AH, QPC, SRQC, Bench, Keys, Knobs, bits  # noqa: E402
-from rsp_ref import PLACE_IDLE, QpState, Reference, SrqState  # noqa: E402
+from rsp_ref import PLACE_IDLE, PLACE_SEND, QpState, Reference, SrqState  # noqa: E402
 
 SEED = 11
 WATCHDOG_CYCLES = 60000
@@ -532,6 +532,26 @@ async def qp_states(dut):
     # Eight QPs take their messages, three CQEs each, and the four fault QPs that take them fail
     assert len(w.bench.cqes) == 8 * 3 + 4
     assert len(w.bench.errs) == 4
+
+
+@cocotb.test()
+async def invalid_request_keeps_send_claim(dut):
+    """An invalid request that cuts an RC SEND leaves the SEND in progress in the context, with the
+    index of the receive WQE it claimed, so that the move to ERR flushes that WQE."""
+    w = World(dut, stress=False)
+    await start(dut, w)
+    s = w.add_qp(44, P.SvcRc, 1, 0x300)
+    w.post_recv(44, 4)
+    message = s.send(3 * 256)
+    w.push(message[0])
+    s.psn = message[1]["psn"]
+    w.push(s._packet(P.OpSendLast, w.rng.randbytes(260), ack_req=1))
+    await w.idle(dut)
+    w.compare("invalid request inside a SEND")
+    resp = QPC.unpack(w.bench.qpc[44])["resp"]
+    assert resp["place_kind"] == PLACE_SEND, f"place_kind {resp['place_kind']} after the invalid request"
+    assert resp["qkey"] & 0xFFFF == 0 and resp["nak_suppress"] == 1
+    assert [(e["qpn"], e["cause"]) for e in w.bench.errs] == [(44, P.ErrRespInvalid)]
 
 
 @cocotb.test()
