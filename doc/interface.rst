@@ -1353,7 +1353,8 @@ dropped as opcode errors (counter 10). They follow the PSN rules above, with the
 
 - A new READ moves the expected PSN past its whole response, that is by ``ceil(length / MTU)``,
   or by one for a zero-length READ. A new atomic moves it by one. Either one counts as a message, so
-  the MSN goes up by one, and its responses carry the new MSN.
+  the MSN goes up by one, and its responses carry the new MSN. An error NAK that answers it
+  carries the MSN from before it, as every error NAK does.
 - A new READ or atomic takes a responder resource of its QP. With ``resp_res_used`` already at the
   QP's depth (``resp_depth``, see the QP context), the request is an invalid request (NAK code 1)
   and the QP goes to ERR. A READ longer than 2^31 bytes is an invalid request too. The resource is

@@ -436,7 +436,7 @@ module cps_rdr
       .second_valid_i    (second_defer_valid),
       .ack_kind_i        (entry.kind),
       .ack_psn_i         (sort_req.psn),
-      .ack_msn_i         (sort_req.msn),
+      .ack_msn_i         (entry.msn),
       .ack_syndrome_i    (ack_tag.syndrome),
       .ack_replay_i      (ack_tag.replay_idx),
       .ack_slot_i        (sort_req.resource_slot),

@@ -113,9 +113,11 @@ module cps_rdr_out
       job.pay_ticket = dma_rdr_pay_ticket_i;
       job.pay_offset = mtt_rsp_i.seg0_addr[BeatOffW-1:0];
     end
+    // A new READ was counted as a message, and its NAK leaves it out
     if (send && key_bad) begin
       job.opcode = {TransRc, OpAcknowledge};
       job.aeth.syndrome = {AethNak, NakRemoteAccess};
+      job.aeth.msn = head.job.aeth.msn - MsnW'(!head.duplicate);
       job.pay_src = PaySrcNone;
       job.pay_len = '0;
     end

@@ -375,8 +375,11 @@ module cps_rdr_sort
       need_exec = !misaligned;
       need_slot = !misaligned;
       win_entry_o.kind = misaligned ? WinNak : WinAtomic;
+      // The lock stage counted a new atomic as a message, but its NAK, and
+      // the replay of that NAK to a duplicate, carry the MSN from before it
       if (misaligned) begin
         tag.syndrome = {AethNak, NakInvalidRequest};
+        win_entry_o.msn = sort_q.msn - MsnW'(!sort_q.duplicate);
       end
       if (hdr_deferred || !win_room_i) begin
         need_ack_defer = 1'b1;
@@ -388,7 +391,7 @@ module cps_rdr_sort
       need_win = 1'b1;
       win_entry_o.kind = lookup_code_i != '0 ? WinNak : WinReplay;
       win_entry_o.va_orig = lookup_orig_i;
-      win_entry_o.msn = lookup_msn_i;
+      win_entry_o.msn = lookup_msn_i - MsnW'(lookup_code_i != '0);
       tag.syndrome = {AethNak, lookup_code_i};
     end else if (is_atomic && lookup_hit_i) begin
       dup_drop = 1'b1;
@@ -399,7 +402,7 @@ module cps_rdr_sort
       need_win = ring_found_i && ring_done_i;
       win_entry_o.kind = ring_code_i != '0 ? WinNak : WinReplay;
       win_entry_o.va_orig = ring_orig_i;
-      win_entry_o.msn = ring_msn_i;
+      win_entry_o.msn = ring_msn_i - MsnW'(ring_code_i != '0);
       tag.syndrome = {AethNak, ring_code_i};
       dup_drop = ring_found_i && !ring_done_i;
       dup_miss = !ring_found_i;

@@ -470,15 +470,17 @@ module cps_rdr_win
         job.opcode  = {TransRc, read_op};
         job.pay_len = pkt_len;
         job.pay_src = pkt_len != '0 ? PaySrcLanding : PaySrcNone;
-        // Middle packets carry no AETH
+        // Middle packets carry no AETH. Their MSN stays for a NAK that may
+        // replace them.
         if (read_op == OpReadRespMiddle) begin
-          job.aeth = '0;
+          job.aeth.syndrome = '0;
         end
       end
       WinAtomic: begin
         if (replay_rd_code_i != '0) begin
           job.opcode = {TransRc, OpAcknowledge};
           job.aeth.syndrome = {AethNak, replay_rd_code_i};
+          job.aeth.msn = seg_entry.msn - 1'b1;
         end else begin
           job.opcode = {TransRc, OpAtomicAck};
           job.atomic_orig = replay_rd_orig_i;

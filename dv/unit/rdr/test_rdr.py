@@ -783,7 +783,12 @@ class Scoreboard:
         assert job["ack_req"] == 0 and job["se"] == 0
         if syndrome is not None:
             assert job["syndrome"] == syndrome, f"syndrome {job['syndrome']:#x} for {syndrome:#x}"
-            assert job["msn"] == req["msn"]
+            # The NAK of a READ or atomic leaves out the message that the request counted
+            msn = req["msn"]
+            if syndrome >> 5 == NAK >> 5 and req["opcode"] != ACKNOWLEDGE and \
+                    (req["opcode"] != READ_REQUEST or not req.get("duplicate")):
+                msn = (msn - 1) % (1 << 24)
+            assert job["msn"] == msn, f"MSN {job['msn']:#x} for {msn:#x}"
         if opcode == ATOMIC_ACK:
             assert job["atomic_orig"] == payload, f"orig {job['atomic_orig']:#x} for {payload:#x}"
             assert job["pay_src"] == 0
