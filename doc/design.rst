@@ -875,10 +875,11 @@ flush of the move to ERR completes it, ahead of the posted WQEs. A length or pro
 completes the WQE with its own CQE and clears ``place_kind``.
 
 A duplicate READ holds no resource, so ``resp_res_used`` can be zero while its responses wait. The
-ACK stage therefore also asks ``cps_rdr`` whether it holds responses of the job's QP and epoch
-(``rsp_rdr_busy_qpn``, ``rsp_rdr_busy_epoch`` and ``rdr_rsp_busy``), in the cycle the path lookup
-returns, and if so hands the ACK or NAK over like the ones above. Only the ACK stage hands requests
-to ``cps_rdr``, so a QP that is not busy at the lookup cannot become busy before the post. An error
+ACK stage therefore also asks ``cps_rdr`` whether it holds responses of the job's QP
+(``rsp_rdr_busy_qpn`` and ``rdr_rsp_busy``), in the cycle the path lookup returns, and if so hands
+the ACK or NAK over like the ones above. Only the ACK stage hands requests to ``cps_rdr``, so a QP
+that is not busy at the lookup cannot become busy before the post. The query names no epoch, because
+a rewind of the QP's own requester moves the epoch while the older responses still wait. An error
 NAK sent this way has already posted its error from the lock stage, and its retire note posts it
 again, which the command unit ignores for a QP in ERR. ``cps_rdr`` folds a plain ACK into the QP's
 newest owed plain ACK where it can (below), so a stream of WRITEs behind a long READ costs one
@@ -950,7 +951,8 @@ the output stage (``cps_rdr_out``) and the arbiter of its host read and key chec
 
 Responses carry the QP's epoch, and the builder's read-response and ACK queues hear only the
 command unit's epoch notes. A requester rewind bumps the same epoch, but it leaves the responder's
-queued work alone, while a move to ERR or RESET drops it.
+queued work alone, while a move to ERR or RESET drops it. ``cps_rdr`` hears the command unit's
+notes too, to retire the QP's header entry (below).
 
 Ports
 ~~~~~
@@ -967,10 +969,13 @@ Every port but the notes is a valid/ready handshake with the types of ``cps_pkg`
    * - ``rsp_rdr_req``
      - ``rsp_rdr_req_t``
      - Requests from the responder
-   * - ``rsp_rdr_busy_qpn``, ``rsp_rdr_busy_epoch``, ``rdr_rsp_busy``
-     - QPN, epoch, 1 bit
-     - Query without a handshake: the unit holds a request or response of that QP and epoch that
-       the builder has not taken yet
+   * - ``rsp_rdr_busy_qpn``, ``rdr_rsp_busy``
+     - QPN, 1 bit
+     - Query without a handshake: the unit holds a request or response of that QP that the
+       builder has not taken yet, from a header entry that no epoch note has retired
+   * - ``dbc_epoch_note``
+     - ``epoch_note_t``, pulse
+     - The command unit's epoch notes
    * - ``rdr_mtt_req``, ``mtt_rdr_rsp``
      - ``mtt_req_t``, ``mtt_rsp_t``
      - Key checks of READ packets and atomics, answered in request order
@@ -1047,20 +1052,23 @@ The read-response window holds 32 entries in a 1R1W RAM. An entry is 182 bits (5
 window): the request's kind, PSN, MSN, VA, R_Key and length, with an atomic's replay index or an
 ACK's syndrome in place of the R_Key. The fields that are the same for all requests of a QP (path,
 P_Key index, remote QPN, PD, MTU, epoch, 267 bits) sit once in an 8-entry header table beside the
-window, keyed by QPN and epoch. An entry counts every request that names it, from the sort stage
-until the retire note of its last response is released, that is until the builder has taken that
-response. The same match answers the busy query, together with the requests still ahead of the
-sort stage (below). A request of a ninth QP waits in the sort stage until an entry frees, and the
-requests behind it go to the deferred request ring.
+window, keyed by QPN. An entry counts every request that names it, from the sort stage until the
+retire note of its last response is released, that is until the builder has taken that response. The
+same match answers the busy query, together with the requests still ahead of the sort stage (below).
+A requester rewind moves the QP's epoch, and the requests after it still join the entry, whose
+responses keep the epoch of its first request. That epoch only matters against the command unit's
+notes. Such a note with another epoch marks the QP's entry stale (one flop per entry), so the entry
+no longer matches and a QP created again under the same number takes a new one. A request of a ninth
+QP waits in the sort stage until an entry frees, and the requests behind it go to the deferred
+request ring.
 
 Entries leave the window in a different order from the one they came in, so a free entry is taken
 from a 32-bit free mask (the lowest free index) and each entry is linked into the list of its QPN.
 There are eight lists. A list keeps its QPN and the indices of its oldest and newest entries, and
 every entry keeps the index of the next entry of its QPN. A new entry is appended to the list whose
-QPN it carries, or starts a free list. Entries of one QPN under two epochs share a list, because a
-requester rewind bumps the epoch while the older responses of the QP are still owed. A new QPN
-always finds a free list, because every list in use holds an entry, every entry holds its header
-entry, and entries of two QPNs never share a header entry.
+QPN it carries, or starts a free list. Entries of a stale header entry and of the new one of the
+same QPN share a list. A new QPN always finds a free list, because every list in use holds an entry,
+every entry holds its header entry, and entries of two QPNs never share a header entry.
 
 The segmenter has eight lanes, one per list. A lane loads the oldest entry of its list, holds the
 progress of that entry (next PSN, remaining length and VA) and frees the entry when its last

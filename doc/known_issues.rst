@@ -266,7 +266,7 @@ Weaknesses found by review, by tests and by reading the design
        throughput.
    * - Busy query by QPN bucket
      - The read responder answers the responder's busy query for requests in the ring by the low
-       four QPN bits, without the epoch. A QP that shares a bucket with one in the ring is reported
+       four QPN bits. A QP that shares a bucket with one in the ring is reported
        busy, so its ACKs go through the window behind the ring's requests, later but in order.
    * - Read responses shared by packet
      - The read responder's segmenter serves the QPs in its window round robin one packet each, not

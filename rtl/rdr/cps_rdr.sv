@@ -29,9 +29,12 @@ module cps_rdr
     input  rsp_rdr_req_t rsp_rdr_req_i,
 
     // QP with responses not yet taken by the builder
-    input  logic [  QpnW-1:0] rsp_rdr_busy_qpn_i,
-    input  logic [EpochW-1:0] rsp_rdr_busy_epoch_i,
-    output logic              rdr_rsp_busy_o,
+    input  logic [QpnW-1:0] rsp_rdr_busy_qpn_i,
+    output logic            rdr_rsp_busy_o,
+
+    // QPs whose epoch the command unit moved
+    input logic        dbc_epoch_note_valid_i,
+    input epoch_note_t dbc_epoch_note_i,
 
     // Notes to the responder
     output logic                       rdr_rsp_retire_valid_o,
@@ -165,7 +168,6 @@ module cps_rdr
       .req_ready_o          (rsp_rdr_req_ready_o),
       .req_i                (rsp_rdr_req_i),
       .query_qpn_i          (rsp_rdr_busy_qpn_i),
-      .query_epoch_i        (rsp_rdr_busy_epoch_i),
       .query_hit_o          (sort_busy),
       .sort_o               (sort_req),
       .sort_atomic_o        (sort_atomic),
@@ -480,8 +482,9 @@ module cps_rdr
       .take_i       (hdr_take),
       .release_i    (note_valid),
       .release_idx_i(note_hdr_idx),
+      .note_valid_i (dbc_epoch_note_valid_i),
+      .note_i       (dbc_epoch_note_i),
       .query_qpn_i  (rsp_rdr_busy_qpn_i),
-      .query_epoch_i(rsp_rdr_busy_epoch_i),
       .query_hit_o  (hdr_busy),
       .rd_idx_i     (seg_hdr_idx),
       .rd_hdr_o     (seg_hdr),

@@ -1,10 +1,11 @@
-// QP header table of the read-response window. Window entries of one QP and
-// epoch share one entry here, which holds the path and BTH fields of their
-// responses, so the window RAM keeps only the fields of each request. An entry
-// counts the requests that name it until the builder has taken their last
-// response, so a match also tells the responder that an ACK of the QP must
-// queue behind them. While every entry is taken by other QPs, a new QP's
-// request waits at intake.
+// QP header table of the read-response window. Window entries of one QP share
+// one entry here, which holds the path and BTH fields of their responses, so
+// the window RAM keeps only the fields of each request. An entry counts the
+// requests that name it until the builder has taken their last response, so a
+// match also tells the responder that an ACK of the QP must queue behind them.
+// A requester rewind moves the QP's epoch but not its entry. Only the command
+// unit's epoch note retires an entry from matching. While every entry is taken
+// by other QPs, a new QP's request waits at intake.
 module cps_rdr_hdr
   import cps_pkg::*;
   import cps_rdr_pkg::*;
@@ -23,10 +24,13 @@ module cps_rdr_hdr
     input logic               release_i,
     input logic [HdrIdxW-1:0] release_idx_i,
 
+    // QP whose epoch the command unit moved
+    input logic        note_valid_i,
+    input epoch_note_t note_i,
+
     // Does a QP have responses here
-    input  logic [  QpnW-1:0] query_qpn_i,
-    input  logic [EpochW-1:0] query_epoch_i,
-    output logic              query_hit_o,
+    input  logic [QpnW-1:0] query_qpn_i,
+    output logic            query_hit_o,
 
     // Header of the segmenter's entry
     input  logic    [HdrIdxW-1:0] rd_idx_i,
@@ -38,6 +42,8 @@ module cps_rdr_hdr
 );
 
   logic    [HdrEntries-1:0]              used;
+  logic    [HdrEntries-1:0]              stale_q;
+  logic    [HdrEntries-1:0]              live;
   logic    [HdrEntries-1:0][HdrRefW-1:0] ref_q;
   qp_hdr_t                               hdr_q    [HdrEntries];
   logic    [HdrEntries-1:0]              match;
@@ -54,7 +60,8 @@ module cps_rdr_hdr
     free_idx = '0;
     for (int e = HdrEntries - 1; e >= 0; e--) begin
       used[e]  = ref_q[e] != '0;
-      match[e] = used[e] && hdr_q[e].qpn == find_hdr_i.qpn && hdr_q[e].epoch == find_hdr_i.epoch;
+      live[e]  = used[e] && !stale_q[e];
+      match[e] = live[e] && hdr_q[e].qpn == find_hdr_i.qpn;
       if (match[e]) begin
         hit     = 1'b1;
         hit_idx = HdrIdxW'(e);
@@ -69,7 +76,7 @@ module cps_rdr_hdr
   always_comb begin
     query_hit_o = 1'b0;
     for (int unsigned e = 0; e < HdrEntries; e++) begin
-      if (used[e] && hdr_q[e].qpn == query_qpn_i && hdr_q[e].epoch == query_epoch_i) begin
+      if (live[e] && hdr_q[e].qpn == query_qpn_i) begin
         query_hit_o = 1'b1;
       end
     end
@@ -90,6 +97,21 @@ module cps_rdr_hdr
         end else if (!(take_i && find_idx_o == HdrIdxW'(e)) && release_i &&
                      release_idx_i == HdrIdxW'(e)) begin
           ref_q[e] <= ref_q[e] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stale entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < HdrEntries; e++) begin
+        if (take_i && !hit && free_idx == HdrIdxW'(e)) begin
+          stale_q[e] <= 1'b0;
+        end else if (note_valid_i && note_i.qpn == hdr_q[e].qpn && note_i.epoch != hdr_q[e].epoch) begin
+          stale_q[e] <= 1'b1;
         end
       end
     end

@@ -21,9 +21,8 @@ module cps_rdr_sort
     input  rsp_rdr_req_t req_i,
 
     // Requests of a QP still inside this stage
-    input  logic [  QpnW-1:0] query_qpn_i,
-    input  logic [EpochW-1:0] query_epoch_i,
-    output logic              query_hit_o,
+    input  logic [QpnW-1:0] query_qpn_i,
+    output logic            query_hit_o,
 
     // Sorted request
     output rsp_rdr_req_t sort_o,
@@ -198,13 +197,8 @@ module cps_rdr_sort
   // in the sort register and those in the ring
   localparam int unsigned Inside = 2;
 
-  typedef struct packed {
-    logic [QpnW-1:0]   qpn;
-    logic [EpochW-1:0] epoch;
-  } inside_t;
-
   logic [1:0] inside_count_q;
-  inside_t inside_q[Inside];
+  logic [QpnW-1:0] inside_q[Inside];
   logic req_fire;
   logic skid_fire;
 
@@ -221,8 +215,7 @@ module cps_rdr_sort
 
   always_ff @(posedge clk) begin
     if (req_fire) begin
-      inside_q[0].qpn   <= req_i.qpn;
-      inside_q[0].epoch <= req_i.epoch;
+      inside_q[0] <= req_i.qpn;
       for (int unsigned k = 1; k < Inside; k++) begin
         inside_q[k] <= inside_q[k-1];
       end
@@ -230,11 +223,9 @@ module cps_rdr_sort
   end
 
   always_comb begin
-    query_hit_o = spill_hit || (sort_valid_q && sort_q.qpn == query_qpn_i &&
-                                sort_q.epoch == query_epoch_i);
+    query_hit_o = spill_hit || (sort_valid_q && sort_q.qpn == query_qpn_i);
     for (int unsigned k = 0; k < Inside; k++) begin
-      if (2'(k) < inside_count_q && inside_q[k].qpn == query_qpn_i &&
-          inside_q[k].epoch == query_epoch_i) begin
+      if (2'(k) < inside_count_q && inside_q[k] == query_qpn_i) begin
         query_hit_o = 1'b1;
       end
     end

@@ -88,7 +88,6 @@ module cps_rsp
     input  logic                              rsp_rdr_req_ready_i,
     output rsp_rdr_req_t                      rsp_rdr_req_o,
     output logic            [       QpnW-1:0] rsp_rdr_busy_qpn_o,
-    output logic            [     EpochW-1:0] rsp_rdr_busy_epoch_o,
     input  logic                              rdr_rsp_busy_i,
     input  logic                              rdr_rsp_retire_valid_i,
     input  logic                              rdr_rsp_atomic_done_valid_i,
@@ -154,68 +153,68 @@ module cps_rsp
   assign unused_count = ^ack_count;
 
   // Prefetch and lock stage
-  logic                                head_valid;
-  rsp_desc_t                           head_desc;
-  logic                                head_wqe_valid;
-  rwqe_key_t                           head_wqe_key;
-  rwqe_t                               head_wqe;
-  logic       [  $clog2(InFlight)-1:0] head_slot;
-  logic                                head_pop;
-  logic                                head_pop_soon;
-  logic                                head_walked;
-  logic                                head_srq_done;
-  logic                                peek_valid;
-  logic                                peek_ready;
-  logic       [              QpnW-1:0] peek_num;
-  logic                                peek_rsp_valid;
-  logic                                srq_note_valid;
-  logic                                srq_limit_valid;
-  logic       [       NumCounters-1:0] ctl_cnt_inc;
-  logic       [             SrqnW-1:0] srq_note_num;
-  srqc_t                               srq_note_ctx;
-  logic                                wqe_req_valid;
-  rwqe_key_t                           wqe_req_key;
-  ring_loc_t                           wqe_req_loc;
-  logic                                wqe_rsp_valid;
-  rwqe_t                               wqe_rsp_data;
-  logic                                ctl_req_valid;
-  logic                                ctl_req_ready;
-  ctx_req_t                            ctl_req;
-  logic                                ctl_rsp_valid;
-  ctx_rsp_t                            ctl_rsp;
-  logic                                ctl_idle;
-  logic                                early_valid;
-  logic                                early_ready;
-  mtt_req_t                            early_req;
-  logic       [  $clog2(InFlight)-1:0] early_slot;
-  logic       [              QpnW-1:0] early_qpn;
-  logic       [              QpnW-1:0] inv_accept_qpn;
+  logic                              head_valid;
+  rsp_desc_t                         head_desc;
+  logic                              head_wqe_valid;
+  rwqe_key_t                         head_wqe_key;
+  rwqe_t                             head_wqe;
+  logic       [$clog2(InFlight)-1:0] head_slot;
+  logic                              head_pop;
+  logic                              head_pop_soon;
+  logic                              head_walked;
+  logic                              head_srq_done;
+  logic                              peek_valid;
+  logic                              peek_ready;
+  logic       [            QpnW-1:0] peek_num;
+  logic                              peek_rsp_valid;
+  logic                              srq_note_valid;
+  logic                              srq_limit_valid;
+  logic       [     NumCounters-1:0] ctl_cnt_inc;
+  logic       [           SrqnW-1:0] srq_note_num;
+  srqc_t                             srq_note_ctx;
+  logic                              wqe_req_valid;
+  rwqe_key_t                         wqe_req_key;
+  ring_loc_t                         wqe_req_loc;
+  logic                              wqe_rsp_valid;
+  rwqe_t                             wqe_rsp_data;
+  logic                              ctl_req_valid;
+  logic                              ctl_req_ready;
+  ctx_req_t                          ctl_req;
+  logic                              ctl_rsp_valid;
+  ctx_rsp_t                          ctl_rsp;
+  logic                              ctl_idle;
+  logic                              early_valid;
+  logic                              early_ready;
+  mtt_req_t                          early_req;
+  logic       [$clog2(InFlight)-1:0] early_slot;
+  logic       [            QpnW-1:0] early_qpn;
+  logic       [            QpnW-1:0] inv_accept_qpn;
 
   // Later stages
-  logic                                place_push_valid;
-  logic                                place_push_ready;
-  place_job_t                          place_push;
-  logic                                place_pop_valid;
-  logic                                place_pop_ready;
-  logic                                ack_push_valid;
-  logic                                ack_push_ready;
-  ack_job_t                            ack_ctl_job;
-  ack_job_t                            ack_push;
-  logic       [         PlaceSeqW-1:0] place_pushed;
-  logic       [           RspSeqW-1:0] place_finished;
-  logic       [         PlaceSeqW-1:0] place_mark;
-  logic                                place_clear;
-  place_job_t                          place_head;
-  logic                                ack_pop_valid;
-  logic                                ack_pop_ready;
-  logic       [  $bits(ack_job_t)-1:0] ack_pop_bits;
+  logic                              place_push_valid;
+  logic                              place_push_ready;
+  place_job_t                        place_push;
+  logic                              place_pop_valid;
+  logic                              place_pop_ready;
+  logic                              ack_push_valid;
+  logic                              ack_push_ready;
+  ack_job_t                          ack_ctl_job;
+  ack_job_t                          ack_push;
+  logic       [       PlaceSeqW-1:0] place_pushed;
+  logic       [         RspSeqW-1:0] place_finished;
+  logic       [       PlaceSeqW-1:0] place_mark;
+  logic                              place_clear;
+  place_job_t                        place_head;
+  logic                              ack_pop_valid;
+  logic                              ack_pop_ready;
+  logic       [$bits(ack_job_t)-1:0] ack_pop_bits;
 
   // Receive WQE cache entries of a QP die with its epoch, and those of an
   // SRQ with the SRQ. The command unit sends an epoch note or an SRQ destroy
   // in a cycle, never both, so it needs one clear port and requester
   // completion the other.
-  logic       [                   1:0] rwqe_clear_valid;
-  rq_id_t     [                   1:0] rwqe_clear_ring;
+  logic       [                 1:0] rwqe_clear_valid;
+  rq_id_t     [                 1:0] rwqe_clear_ring;
 
   always_comb begin
     rwqe_clear_valid = {rqc_epoch_note_valid_i, dbc_epoch_note_valid_i || dbc_rsp_srq_gone_valid_i};
@@ -658,7 +657,6 @@ module cps_rsp
       .rsp_txb_ack_valid_o   (rsp_txb_ack_valid_o),
       .rsp_txb_ack_job_o     (rsp_txb_ack_job_o),
       .rsp_rdr_busy_qpn_o    (rsp_rdr_busy_qpn_o),
-      .rsp_rdr_busy_epoch_o  (rsp_rdr_busy_epoch_o),
       .rdr_rsp_busy_i        (rdr_rsp_busy_i),
       .rsp_rdr_req_valid_o   (rsp_rdr_req_valid_o),
       .rsp_rdr_req_ready_i   (rsp_rdr_req_ready_i),

@@ -29,7 +29,6 @@ module cps_rsp_ack
     output tx_job_t                      rsp_txb_ack_job_o,
     // Read responder
     output logic         [     QpnW-1:0] rsp_rdr_busy_qpn_o,
-    output logic         [   EpochW-1:0] rsp_rdr_busy_epoch_o,
     input  logic                         rdr_rsp_busy_i,
     output logic                         rsp_rdr_req_valid_o,
     input  logic                         rsp_rdr_req_ready_i,
@@ -98,7 +97,6 @@ module cps_rsp_ack
   // Only this stage hands requests to the read responder, so the QP cannot
   // become busy there between the query and the post
   assign rsp_rdr_busy_qpn_o = job_q.qpn;
-  assign rsp_rdr_busy_epoch_o = job_q.epoch;
   assign to_rdr = job_q.to_rdr || busy_q;
 
   // A bad address handle leaves no path, so the ACK is dropped

@@ -502,7 +502,6 @@ module cps_engine
   logic rdr_cqe_ring_err_ready;
   logic rdr_cqe_ring_err_valid;
   logic [QpnW-1:0] rsp_rdr_busy_qpn;
-  logic [EpochW-1:0] rsp_rdr_busy_epoch;
   logic rdr_rsp_busy;
   logic [NumCounters-1:0] rsp_rdr_cnt_inc;
 
@@ -1026,7 +1025,6 @@ module cps_engine
       .rsp_rdr_req_ready_i(rsp_rdr_req_ready),
       .rsp_rdr_req_o(rsp_rdr_req),
       .rsp_rdr_busy_qpn_o(rsp_rdr_busy_qpn),
-      .rsp_rdr_busy_epoch_o(rsp_rdr_busy_epoch),
       .rdr_rsp_busy_i(rdr_rsp_busy),
       .rdr_rsp_retire_valid_i(rdr_rsp_retire_valid),
       .rdr_rsp_retire_i(rdr_rsp_retire),
@@ -1066,8 +1064,9 @@ module cps_engine
       .rsp_rdr_req_ready_o(rsp_rdr_req_ready),
       .rsp_rdr_req_i(rsp_rdr_req),
       .rsp_rdr_busy_qpn_i(rsp_rdr_busy_qpn),
-      .rsp_rdr_busy_epoch_i(rsp_rdr_busy_epoch),
       .rdr_rsp_busy_o(rdr_rsp_busy),
+      .dbc_epoch_note_valid_i(dbc_epoch_note_valid),
+      .dbc_epoch_note_i(dbc_epoch_note),
       .rdr_rsp_retire_valid_o(rdr_rsp_retire_valid),
       .rdr_rsp_retire_o(rdr_rsp_retire),
       .rdr_rsp_atomic_done_valid_o(rdr_rsp_atomic_done_valid),

@@ -209,7 +209,8 @@ class Tb:
                      "mtt_rdr_rsp_i", "rdr_dma_pay_req_ready_i", "dma_rdr_pay_ticket_i", "rdr_dma_rd_req_ready_i",
                      "dma_rd_rsp_valid_i", "dma_rd_rsp_i", "rdr_dma_wr_req_ready_i", "rdr_dma_wr_beat_ready_i",
                      "dma_rdr_wr_done_i", "dma_rdr_wr_done_error_i", "dma_rdr_wr_done_cookie_i",
-                     "rdr_txb_rd_ready_i", "txb_rdr_rd_pop_i", "rsp_rdr_busy_qpn_i", "rsp_rdr_busy_epoch_i",
+                     "rdr_txb_rd_ready_i", "txb_rdr_rd_pop_i", "rsp_rdr_busy_qpn_i", "dbc_epoch_note_valid_i",
+                     "dbc_epoch_note_i",
                      "rdr_dbc_err_ready_i", "rdr_cqe_ring_err_ready_i"):
             getattr(dut, name).value = 0
         dut.cfg_resp_ring_base_i.value = RING_BASE
@@ -789,6 +790,7 @@ class Scoreboard:
                     (req["opcode"] != READ_REQUEST or not req.get("duplicate")):
                 msn = (msn - 1) % (1 << 24)
             assert job["msn"] == msn, f"MSN {job['msn']:#x} for {msn:#x}"
+
         if opcode == ATOMIC_ACK:
             assert job["atomic_orig"] == payload, f"orig {job['atomic_orig']:#x} for {payload:#x}"
             assert job["pay_src"] == 0
@@ -1254,7 +1256,8 @@ async def test_window_full(dut):
 async def test_busy_query(dut):
     """The responder asks whether a QP has responses still to leave. A duplicate READ holds no
     resource, but its QP is busy from the cycle after intake takes it until the builder has taken
-    its last response, and another QP is not."""
+    its last response, and another QP is not. A requester rewind moves the QP's epoch and leaves it
+    busy, and only an epoch note of the command unit clears it, as for a QP created again."""
     tb = Tb(dut, seed=12, busy=0.2)
     await tb.start()
     tb.watchdog(20000)
@@ -1265,7 +1268,6 @@ async def test_busy_query(dut):
     # A READ answered before this test began, which the requester asks for again
     orig = {"psn": qp["psn"], "msn": qp["msn"]}
     dut.rsp_rdr_busy_qpn_i.value = qp["qpn"]
-    dut.rsp_rdr_busy_epoch_i.value = qp["epoch"]
     await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
     assert sig(dut.rdr_rsp_busy_o) == 0, "a QP with nothing sent is busy"
@@ -1276,21 +1278,37 @@ async def test_busy_query(dut):
         await FallingEdge(dut.clk)
         assert sig(dut.rdr_rsp_busy_o) == 1, "the QP of a waiting duplicate READ is not busy"
     dut.rsp_rdr_busy_qpn_i.value = other["qpn"]
-    dut.rsp_rdr_busy_epoch_i.value = other["epoch"]
     await FallingEdge(dut.clk)
     assert sig(dut.rdr_rsp_busy_o) == 0, "another QP is busy"
     dut.rsp_rdr_busy_qpn_i.value = qp["qpn"]
-    dut.rsp_rdr_busy_epoch_i.value = (qp["epoch"] + 1) % 256
+
+    # A requester rewind moves the QP's epoch, and the QP's next ACK must still find it busy.
+    # That ACK shares the READ's header entry, so its job carries the READ's epoch.
+    epoch = qp["epoch"]
     await FallingEdge(dut.clk)
-    assert sig(dut.rdr_rsp_busy_o) == 0, "the QP's next epoch is busy"
-    dut.rsp_rdr_busy_epoch_i.value = qp["epoch"]
+    assert sig(dut.rdr_rsp_busy_o) == 1, "the QP is not busy for a job after a requester rewind"
+    qp["epoch"] = (epoch + 1) % 256
+    ack = sb.ack(qp)
+    qp["epoch"] = epoch
+    await tb.send(ack, gap=False)
+    for _ in range(20):
+        await FallingEdge(dut.clk)
+        assert sig(dut.rdr_rsp_busy_o) == 1, "a requester rewind cleared the QP's busy state"
+
+    # The command unit's note marks the QP's entry stale
+    dut.dbc_epoch_note_i.value = (qp["qpn"] << 8) | ((qp["epoch"] + 2) % 256)
+    dut.dbc_epoch_note_valid_i.value = 1
+    await FallingEdge(dut.clk)
+    dut.dbc_epoch_note_valid_i.value = 0
+    await FallingEdge(dut.clk)
+    assert sig(dut.rdr_rsp_busy_o) == 0, "a QP moved by the command unit is still busy"
     tb.stall_builder = False
     while True:
         await FallingEdge(dut.clk)
         if not sig(dut.rdr_rsp_busy_o):
             break
-    assert tb.popped == len(tb.jobs) == 3, f"busy ended with {tb.popped} of {len(tb.jobs)} jobs taken"
     await tb.settle()
+    assert tb.popped == len(tb.jobs) == 4, f"{tb.popped} of {len(tb.jobs)} jobs taken"
     assert sig(dut.rdr_rsp_busy_o) == 0
     sb.check()
 
