@@ -865,9 +865,19 @@ We keep the responses of a QP in PSN order without an owed-ACK state. While ``re
 zero, the lock stage sends the QP's ACKs and NAKs the same way as a duplicate READ, as window
 entries of ``cps_rdr`` with opcode Acknowledge and the AETH syndrome. The window sends them behind
 the QP's earlier responses, and they go to the builder's read-response queue, so the ACK queue's
-priority cannot move them ahead. An error found while responses are pending does not post its
-QP-to-ERR request at once. Its NAK travels through the window, and the error is posted when the NAK's
-retire note comes back, so the QP's earlier responses still leave before its epoch changes.
+priority cannot move them ahead.
+
+Every RC error NAK (invalid request, remote access error, remote operational error) takes this path,
+pending responses or not, and the lock stage posts no QP-to-ERR request for it. The error is posted
+when the NAK's retire note comes back, that is once the builder has taken the NAK, so the move to
+ERR cannot drop the NAK or the responses before it. Posting it at once would let the epoch note of
+the move to ERR mark a NAK still in the ACK queue stale. The ACK queue also drops a NAK that finds
+it full, while the read-response queue has a ready. The retire note carries only the NAK code, so
+the lock stage keeps the cause in the context (``err_cause``, see the QP context), and the retire
+note takes it from there and clears it. For example, a SEND longer than its receive buffer writes
+its CQE with status 1 at once, and its invalid request NAK then leaves through the window, and its
+retire note posts cause 9 (local length error). A READ or atomic whose error the read responder
+finds itself leaves ``err_cause`` at zero, and the NAK code gives the cause.
 
 An invalid request or remote access error inside a SEND leaves ``place_kind`` at SEND and the
 claimed WQE's index in ``qkey``, because the responder does not complete that WQE itself. The
@@ -878,18 +888,17 @@ A duplicate READ holds no resource, so ``resp_res_used`` can be zero while its r
 ACK stage therefore also asks ``cps_rdr`` whether it holds responses of the job's QP
 (``rsp_rdr_busy_qpn`` and ``rdr_rsp_busy``), in the cycle the path lookup returns, and if so hands
 the ACK or NAK over like the ones above. Only the ACK stage hands requests to ``cps_rdr``, so a QP
-that is not busy at the lookup cannot become busy before the post. The query names no epoch, because
-a rewind of the QP's own requester moves the epoch while the older responses still wait. An error
-NAK sent this way has already posted its error from the lock stage, and its retire note posts it
-again, which the command unit ignores for a QP in ERR. ``cps_rdr`` folds a plain ACK into the QP's
-newest owed plain ACK where it can (below), so a stream of WRITEs behind a long READ costs one
-window entry rather than one per ACK.
+that is not busy at the lookup cannot become busy before the post. The query names no epoch,
+because a rewind of the QP's own requester moves the epoch while the older responses still wait.
+``cps_rdr`` folds a plain ACK into the QP's newest owed plain ACK where it can (below), so a stream
+of WRITEs behind a long READ costs one window entry rather than one per ACK.
 
 Retire notes (``rdr_rsp_retire``) wait in a 32-entry queue and go through the lock stage ahead of
 packets. A note of a new request gives its resource back, and a note with a NAK code from 1 to 3
-posts the error (invalid request, remote access or remote operational). Notes of duplicates and of
-plain ACKs are dropped at the queue's input. The queue cannot fill, because each note belongs to a
-window entry that the lock stage handed off, and notes are served first.
+posts the error, with the cause left in ``err_cause`` or else the one of its NAK code (invalid
+request, remote access or remote operational). Notes of duplicates and of plain ACKs are dropped at
+the queue's input. The queue cannot fill, because each note belongs to a window entry that the lock
+stage handed off, and notes are served first.
 
 Atomics are counted in 16 hold buckets (``cps_rsp_hold``) chosen by the four nibbles of the QPN
 XORed together. Each bucket has a running count of atomics opened and one of atomics done. A new

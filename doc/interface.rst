@@ -950,7 +950,8 @@ Bits       Field            Meaning
 240        rnr_suppress     an RNR NAK was sent for this gap (engine)
 241        nak_suppress     a sequence-error NAK was sent for this gap (engine)
 242        owed_ack         not used; the engine leaves it zero
-250:243    owed_syndrome    not used; the engine leaves it zero
+246:243    err_cause        ``QP_FATAL`` cause of an RC error whose NAK has not yet started
+                            (engine)
 =========  ===============  ==========================================================
 
 CQ and SRQ contexts
@@ -1389,9 +1390,9 @@ still holds a resource, or any response of the QP (a duplicate READ's included) 
 handed to the link, its ACKs and NAKs are queued behind those responses instead of in the ACK
 queue. There a plain ACK still queued may be replaced by the QP's next ACK, NAK or atomic
 answer, even with READ responses between them, because those responses acknowledge every request
-before them. A NAK, RNR NAK or atomic answer is never replaced. An error that moves the QP to ERR
-while a resource is held is posted only after its NAK has started on the link, so the responses
-before it are still sent. A requester rewind does not drop queued ACKs or responses; a move to ERR
+before them. A NAK, RNR NAK or atomic answer is never replaced. An error NAK always takes this path, and the
+error that moves the QP to ERR is posted only after the NAK has started on the link, so the NAK and
+the responses before it are still sent. A requester rewind does not drop queued ACKs or responses; a move to ERR
 or RESET does.
 
 While an atomic of a QP has not had its write acknowledged, the placement writes and completions

@@ -280,10 +280,13 @@ Weaknesses found by review, by tests and by reading the design
      - A plain ACK behind a QP's pending responses is folded only into the QP's newest window
        entry, while that is a plain ACK the segmenter has not loaded, or into its owed plain ACK.
        ACKs separated by an atomic or a READ in the window, and every NAK, each take an entry.
-   * - Error NAK behind a duplicate READ
-     - An error NAK queued behind a duplicate READ's responses has already posted its error, so the
-       QP can move to ERR, and drop the queued responses and the NAK, before they are sent. Its
-       retire note posts the error a second time, which the command unit ignores.
+   * - Error NAKs through the read responder
+     - Every RC error NAK takes a header entry and a window entry of the read responder, so while
+       eight other QPs hold every header entry, the NAK waits in the sort stage, and the ACK stage
+       waits behind it. The error cause that waits in the context for the NAK's retire note is
+       taken by the next error retire note of the QP. If a READ or atomic of the QP fails in the
+       read responder ahead of that NAK, its retire note posts the later error's cause, and the
+       NAK's own note posts the cause of its NAK code.
    * - Hold buckets shared by QPs
      - Open atomics are counted in 16 buckets by the QPN's four nibbles XORed together. A SEND or
        WRITE also waits for the atomics counted before it of the other QPs in its bucket (QPs 0x12

@@ -257,6 +257,7 @@ package cps_dbc_pkg;
     qpc.resp.rnr_suppress = 1'b0;
     qpc.resp.nak_suppress = 1'b0;
     qpc.resp.owed_ack = 1'b0;
+    qpc.resp.err_cause = ErrNone;
     return qpc;
   endfunction
 

@@ -423,8 +423,10 @@ package cps_pkg;
 
   // QP context, responder bank (bytes 64-95)
   typedef struct packed {
-    logic [4:0] rsvd;
-    logic [7:0] owed_syndrome;
+    logic [8:0] rsvd;
+    // Cause of an RC error whose NAK went to the read responder, posted when
+    // the NAK has started
+    logic [3:0] err_cause;
     logic owed_ack;
     logic nak_suppress;
     logic rnr_suppress;

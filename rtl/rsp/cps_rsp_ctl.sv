@@ -256,6 +256,9 @@ module cps_rsp_ctl
     if (!note_q.duplicate && qpc_q.common.resp_res_used != '0) begin
       retire_qpc.common.resp_res_used = qpc_q.common.resp_res_used - 1'b1;
     end
+    if (note_q.error) begin
+      retire_qpc.resp.err_cause = ErrNone;
+    end
   end
 
   always_comb begin
@@ -268,6 +271,10 @@ module cps_rsp_ctl
       NakRemoteOperational: retire_place.err.cause = ErrLocalProt;
       default: retire_place.err.cause = ErrRespInvalid;
     endcase
+    // A NAK of the lock stage left its own cause in the context
+    if (qpc_q.resp.err_cause != ErrNone) begin
+      retire_place.err.cause = qp_err_e'(qpc_q.resp.err_cause);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -663,7 +670,7 @@ module cps_rsp_ctl
 
         CtDecide: begin
           new_qpc_q <= retire_q ? retire_qpc : next_qpc;
-          wr_banks_q <= retire_q ? CtxBanks'(!note_q.duplicate) : next_banks;
+          wr_banks_q <= retire_q ? {note_q.error, 1'b0, !note_q.duplicate} : next_banks;
           srq_claim_q <= srq_claim;
           srq_limit_q <= srq_limit;
           new_srqc_q <= next_srqc;

@@ -387,6 +387,18 @@ module cps_rsp_decide
   assign claimed = claims_i &&
       (final_outcome == OutAccept || final_outcome == OutLength || final_outcome == OutProtection);
 
+  // Cause of an error outcome
+  qp_err_e place_cause;
+
+  always_comb begin
+    unique case (final_outcome)
+      OutLength: place_cause = ErrLocalLen;
+      OutProtection: place_cause = wqe_i.failed ? ErrLocalOp : ErrLocalProt;
+      OutAccess: place_cause = ErrRespAccess;
+      default: place_cause = ErrRespInvalid;
+    endcase
+  end
+
   // An armed SRQ that falls below its limit with this claim raises its event
   // once and disarms
   logic srq_low;
@@ -449,10 +461,12 @@ module cps_rsp_decide
         // the flush completes the receive WQE that a SEND in progress claimed
         OutInvalid, OutAccess: begin
           next_qpc.resp.nak_suppress = 1'b1;
+          next_qpc.resp.err_cause    = place_cause;
           next_write_resp            = 1'b1;
         end
         OutLength, OutProtection: begin
           next_qpc.resp.nak_suppress = 1'b1;
+          next_qpc.resp.err_cause    = place_cause;
           next_qpc.resp.place_kind   = PlaceIdle;
           next_qpc.resp.recv_bytes   = '0;
           next_write_resp            = 1'b1;
@@ -535,6 +549,7 @@ module cps_rsp_decide
     next_place.cqe.sl = desc.sl;
     next_place.cqe.pkey_index = qpc_i.common.pkey_index;
     next_place.err.qpn = desc.qpn;
+    next_place.err.cause = place_cause;
     next_place.cqe_side = side_hit_i;
 
     unique case (final_outcome)
@@ -550,7 +565,6 @@ module cps_rsp_decide
         next_place.cqe.imm_valid = 1'b0;
         next_place.cqe.inv_valid = 1'b0;
         next_place.err_valid    = !is_ud;
-        next_place.err.cause    = ErrLocalLen;
       end
       // A receive WQE whose read failed takes this path with its own status
       OutProtection: begin
@@ -560,22 +574,14 @@ module cps_rsp_decide
         next_place.cqe.imm_valid = 1'b0;
         next_place.cqe.inv_valid = 1'b0;
         next_place.err_valid    = 1'b1;
-        next_place.err.cause    = wqe_i.failed ? ErrLocalOp : ErrLocalProt;
-      end
-      OutInvalid: begin
-        next_place.err_valid = 1'b1;
-        next_place.err.cause = ErrRespInvalid;
-      end
-      OutAccess: begin
-        next_place.err_valid = 1'b1;
-        next_place.err.cause = ErrRespAccess;
       end
       default: ;
     endcase
 
-    // With responses pending, the error is posted once the NAK has followed
-    // them out
-    if (is_rc && pending) begin
+    // An RC error NAK goes through the read responder, whose retire note posts
+    // the error once the NAK has started. Posted here, the move to ERR would
+    // drop the NAK from the ACK queue.
+    if (is_rc) begin
       next_place.err_valid = 1'b0;
     end
 
@@ -652,14 +658,17 @@ module cps_rsp_decide
         end
         OutInvalid, OutLength: begin
           next_ack = 1'b1;
+          next_ack_job.to_rdr = 1'b1;
           next_ack_job.aeth.syndrome = {AethNak, NakInvalidRequest};
         end
         OutAccess: begin
           next_ack = 1'b1;
+          next_ack_job.to_rdr = 1'b1;
           next_ack_job.aeth.syndrome = {AethNak, NakRemoteAccess};
         end
         OutProtection: begin
           next_ack = 1'b1;
+          next_ack_job.to_rdr = 1'b1;
           next_ack_job.aeth.syndrome = {AethNak, NakRemoteOperational};
         end
         default: ;

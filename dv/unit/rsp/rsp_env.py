@@ -159,8 +159,11 @@ class Bench:
         self.cqe_hold = False
         self.rdr_hold = False
 
-        # Read responder: requests taken, and notes to send back one a cycle
+        # Read responder: requests taken, and notes to send back one a cycle. With rdr_echo
+        # set, an ACK or NAK sent there is taken as sent on the link at once: it joins acks,
+        # and an error NAK gets its retire note.
         self.rdr_reqs = []
+        self.rdr_echo = True
         self.retires = deque()
         self.atomic_dones = deque()
 
@@ -213,7 +216,7 @@ class Bench:
         self.srqc[srqn] = SRQC.pack(**d)
 
     def idle(self):
-        return (not self.pending and not self.outstanding and self.desc_cur is None
+        return (not self.pending and not self.outstanding and self.desc_cur is None and not self.retires
                 and self.ctx_lock_qp is None and self.wr_cur is None and not self.wr_reqs
                 and self.inv_due is None and not bits(self.dut.rsp_mtt_inv_req_valid_o.value)
                 and not bits(self.dut.rsp_cqe_req_valid_o.value)
@@ -580,6 +583,17 @@ class Bench:
     # ------------------------------------------------------------------
     # Sinks
     # ------------------------------------------------------------------
+    def _echo_ack(self, req):
+        syndrome = req["syndrome"]
+        self.acks.append(dict(qpn=req["qpn"], epoch=req["epoch"], psn=req["psn"], dest_qp=req["remote_qpn"],
+                              pkey_index=req["pkey_index"], aeth=dict(syndrome=syndrome, msn=req["msn"]),
+                              opcode=P.OpAcknowledge, dlid=req["path"]["dlid"], sl=req["path"]["sl"],
+                              pay_src=P.PaySrcNone, ack_req=0, via_rdr=True))
+        code = syndrome & 0x1F
+        if syndrome >> 5 == P.AethNak and code != P.NakPsnSeqError:
+            self.retires.append(dict(qpn=req["qpn"], psn=req["psn"], duplicate=req["duplicate"], error=1,
+                                     nak_code=code))
+
     def step_sinks(self):
         dut = self.dut
         if bits(dut.rsp_txb_ack_valid_o.value):
@@ -588,7 +602,10 @@ class Bench:
         ready = int(self.rdy() and not self.rdr_hold)
         dut.rsp_rdr_req_ready_i.value = ready
         if bits(dut.rsp_rdr_req_valid_o.value) and ready:
-            self.rdr_reqs.append(RDR_REQ.unpack(bits(dut.rsp_rdr_req_o.value)))
+            req = RDR_REQ.unpack(bits(dut.rsp_rdr_req_o.value))
+            self.rdr_reqs.append(req)
+            if self.rdr_echo and req["opcode"] == P.OpAcknowledge:
+                self._echo_ack(req)
             self.last_activity = self.cycle
         dut.rdr_rsp_retire_valid_i.value = 0
         if self.retires:

@@ -256,8 +256,11 @@ class World:
                     if value is not None:
                         assert got[name] == value, \
                             f"{tag}: QP {qpn} CQE {i} {name}={got[name]:#x} expected {value:#x}"
-        errs = [dict(qpn=e["qpn"], cause=e["cause"]) for e in b.errs]
-        assert errs == exp["errs"], f"{tag}: error requests {errs} expected {exp['errs']}"
+        # An RC error waits for its NAK, so error requests keep their order only within a QP
+        for qpn in {e["qpn"] for e in exp["errs"] + b.errs}:
+            errs = [e["cause"] for e in b.errs if e["qpn"] == qpn]
+            want = [e["cause"] for e in exp["errs"] if e["qpn"] == qpn]
+            assert errs == want, f"{tag}: QP {qpn} error causes {errs} expected {want}"
         names = {"dup": P.CntDupRequests, "seq": P.CntSeqNaks, "rnr": P.CntRnrNaks}
         for name, index in names.items():
             assert b.counters.get(index, 0) == self.counters.get(name, 0), f"{tag}: counter {name}"
@@ -555,6 +558,43 @@ async def invalid_request_keeps_send_claim(dut):
 
 
 @cocotb.test()
+async def error_nak_goes_before_err(dut):
+    """An RC error NAK goes through the read responder even with no READ pending, and the error
+    request that moves the QP to ERR waits for its retire note, with the cause that the lock
+    stage found: an unknown R_Key, a SEND longer than its buffer and an opcode out of order."""
+    w = World(dut, stress=False)
+    b = w.bench
+    b.rdr_echo = False
+    await start(dut, w)
+    access = w.add_qp(45, P.SvcRc, 2, 0x10, msn=3)
+    length = w.add_qp(46, P.SvcRc, 2, 0x20, msn=4)
+    invalid = w.add_qp(47, P.SvcRc, 2, 0x30, msn=5)
+    w.post_recv(46, 1, length=100)
+    w.push_all(access.write(w.write_target(64), 0x0BAD_0001, 64) + length.send(200)
+               + [invalid._packet(P.OpSendMiddle, w.rng.randbytes(512))])
+    await w.idle(dut)
+    assert not b.acks, f"error NAK in the ACK queue: {[(a['qpn'], a['aeth']['syndrome']) for a in b.acks]}"
+    assert not b.errs, f"error request before its NAK started: {b.errs}"
+    naks = {r["qpn"]: r for r in b.rdr_reqs}
+    want = {45: (P.NakRemoteAccess, 0x10, 3), 46: (P.NakInvalidRequest, 0x20, 4),
+            47: (P.NakInvalidRequest, 0x30, 5)}
+    assert sorted(naks) == sorted(want) and len(b.rdr_reqs) == 3, b.rdr_reqs
+    for qpn, (code, psn, msn) in want.items():
+        r = naks[qpn]
+        assert r["opcode"] == P.OpAcknowledge and r["duplicate"] == 1
+        assert (r["syndrome"], r["psn"], r["msn"]) == ((P.AethNak << 5) | code, psn, msn), f"QP {qpn}: {r}"
+    assert [(c["qpn"], c["status"]) for c in b.cqes] == [(46, P.StLocLenErr)]
+
+    for qpn, (code, psn, _) in want.items():
+        b.retires.append(dict(qpn=qpn, psn=psn, duplicate=1, error=1, nak_code=code))
+    await w.idle(dut)
+    causes = {e["qpn"]: e["cause"] for e in b.errs}
+    assert len(b.errs) == 3 and causes == {45: P.ErrRespAccess, 46: P.ErrLocalLen, 47: P.ErrRespInvalid}, b.errs
+    for qpn in want:
+        assert QPC.unpack(b.qpc[qpn])["resp"]["err_cause"] == 0, f"QP {qpn} kept its error cause"
+
+
+@cocotb.test()
 async def duplicates_need_no_wqe(dut):
     """A replayed SEND is acknowledged again even when the RQ is empty or its next buffer is short."""
     w = World(dut, stress=True)
@@ -613,6 +653,7 @@ async def read_atomic_requests(dut):
     only after its NAK has gone."""
     w = World(dut, stress=True)
     b = w.bench
+    b.rdr_echo = False
     await start(dut, w)
     qpn, start_psn, msn = 40, 0xFFFFFE, 10
     s = w.add_qp(qpn, P.SvcRc, 1, start_psn, msn=msn)
