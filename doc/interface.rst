@@ -1325,8 +1325,9 @@ request, remote access error, remote operational error) and RNR NAKs carry the P
 caused them and leave the MSN unchanged.
 
 An ACK is sent for a request with AckReq set, for every duplicate and with every NAK. The MSN
-counts completed messages. UC requests get no ACK or NAK, and a UC packet out of sequence abandons
-the message in progress. UD SENDs are single packets with no PSN check.
+counts completed messages. UC requests get no ACK or NAK. A UC packet out of sequence, or one whose
+length is wrong for the message in progress, abandons that message. An abandoned SEND gives its
+receive WQE back to the RQ, or completes it with a flush error on an SRQ. UD SENDs are single packets with no PSN check.
 
 A UD SEND whose packet carries a GRH places the 40 GRH bytes, as received, in the first 40 bytes of
 the receive buffer and the payload behind them, so the buffer must hold the payload plus 40 bytes.

@@ -80,15 +80,16 @@ may. With the deferred READ refill pairing its slots with reads in issue order, 
 that run fails from ``test_mixed_traffic`` on.
 
 The responder's error NAKs are checked at the unit level, where the testbench plays the read
-responder. ``error_nak_goes_before_err`` sends an unknown R_Key, a SEND longer than its buffer and
-a SEND Middle out of order on three RC QPs with no READ pending. Each NAK must go to the read
-responder with the MSN unchanged, no error request may leave before the NAK's retire note, and
-then each QP's error request must carry its own cause (4, 9 and 5). ``invalid_request_keeps_send_claim``
+responder. ``error_nak_goes_before_err`` sends an unknown R_Key, a SEND longer than its buffer and a
+SEND Middle out of order on three RC QPs with no READ pending. Each NAK must go to the read
+responder with the MSN unchanged, no error request may leave before the NAK's retire note, and then
+each QP's error request must carry its own cause (4, 9 and 5). ``invalid_request_keeps_send_claim``
 checks that an invalid request inside a SEND leaves ``place_kind`` and the claimed WQE's index in
-the context. In the read responder's testbench every NAK that answers a new READ or atomic, or
-replays an atomic's NAK, must carry the MSN from before the request, and ``test_busy_query``
-checks that an ACK under the epoch of a requester rewind keeps the QP busy and that only the
-command unit's epoch note clears it.
+the context, and ``uc_bad_length_returns_wqe`` that a SEND Middle of the wrong length abandons a UC
+SEND, whose receive WQE then goes back to the RQ or is flushed on an SRQ. In the read responder's
+testbench every NAK that answers a new READ or atomic, or replays an atomic's NAK, must carry the
+MSN from before the request, and ``test_busy_query`` checks that an ACK under the epoch of a
+requester rewind keeps the QP busy and that only the command unit's epoch note clears it.
 
 Top-level tests
 ---------------

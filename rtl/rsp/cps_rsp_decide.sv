@@ -186,8 +186,9 @@ module cps_rsp_decide
 
   assign request_span = is_read ? read_span + PsnOne : PsnOne;
 
-  // A UC packet out of sequence drops the message in progress
-  assign uc_in_seq = psn_equal && known_op &&
+  // A UC packet out of sequence, or of a bad length, drops the message in
+  // progress, which gives back the receive WQE of a SEND
+  assign uc_in_seq = psn_equal && known_op && len_ok && write_len_ok &&
       (starts ? (qpc_i.resp.place_kind == PlaceIdle) :
        is_send ? (qpc_i.resp.place_kind == PlaceSend) : (qpc_i.resp.place_kind == PlaceWrite));
   assign uc_abandon = is_uc && !uc_in_seq && (qpc_i.resp.place_kind != PlaceIdle);

@@ -201,7 +201,7 @@ class Reference:
                 qp.nak_suppress = 1
                 return res
         elif uc:
-            in_seq = psn == qp.epsn and kind_ok(qp.place_kind)
+            in_seq = psn == qp.epsn and kind_ok(qp.place_kind) and len_ok and wlen_ok
             qp.epsn = (psn + 1) % PSN_MOD
             if not in_seq and qp.place_kind != PLACE_IDLE:
                 # The message in progress is dropped

@@ -558,6 +558,31 @@ async def invalid_request_keeps_send_claim(dut):
 
 
 @cocotb.test()
+async def uc_bad_length_returns_wqe(dut):
+    """A SEND Middle of the wrong length inside a UC SEND abandons the message like a packet out of
+    sequence: on an RQ the claimed receive WQE goes back, so the next SEND takes it, and on an SRQ
+    it completes with a flush error."""
+    w = World(dut, stress=False)
+    await start(dut, w)
+    rq = w.add_qp(48, P.SvcUc, 1, 0x40)
+    w.post_recv(48, 2)
+    w.add_srq(12)
+    srq = w.add_qp(49, P.SvcUc, 1, 0x50, srqn=12)
+    w.post_recv(None, 2, srqn=12)
+    for s in (rq, srq):
+        message = s.send(3 * 256)
+        w.push(message[0])
+        s.psn = message[1]["psn"]
+        w.push(s._packet(P.OpSendMiddle, w.rng.randbytes(100)))
+        w.push_all(s.send(64))
+    await w.idle(dut)
+    w.compare("bad length inside a UC SEND")
+    got = [(c["qpn"], c["wqe_idx"], c["status"]) for c in w.bench.cqes]
+    assert sorted(got) == [(48, 0, P.StSuccess), (49, 0, P.StWrFlushErr), (49, 1, P.StSuccess)], got
+    assert QPC.unpack(w.bench.qpc[48])["common"]["rq_ci"] == 1
+
+
+@cocotb.test()
 async def error_nak_goes_before_err(dut):
     """An RC error NAK goes through the read responder even with no READ pending, and the error
     request that moves the QP to ERR waits for its retire note, with the cause that the lock
