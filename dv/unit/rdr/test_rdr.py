@@ -1288,8 +1288,10 @@ async def test_busy_query(dut):
     await FallingEdge(dut.clk)
     assert sig(dut.rdr_rsp_busy_o) == 1, "the QP is not busy for a job after a requester rewind"
     qp["epoch"] = (epoch + 1) % 256
+    qp["psn"] = (orig["psn"] + 3) % PSN_MOD
     ack = sb.ack(qp)
     qp["epoch"] = epoch
+    await RisingEdge(dut.clk)
     await tb.send(ack, gap=False)
     for _ in range(20):
         await FallingEdge(dut.clk)
