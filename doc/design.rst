@@ -896,8 +896,8 @@ of WRITEs behind a long READ costs one window entry rather than one per ACK.
 Retire notes (``rdr_rsp_retire``) wait in a 32-entry queue and go through the lock stage ahead of
 packets. A note of a new request gives its resource back, and a note with a NAK code from 1 to 3
 posts the error, with the cause left in ``err_cause`` or else the one of its NAK code (invalid
-request, remote access or remote operational). Notes of duplicates and of plain ACKs are dropped at
-the queue's input. The queue cannot fill, because each note belongs to a window entry that the lock
+request, remote access or remote operational). Other notes of duplicates, and those of plain ACKs,
+are dropped at the queue's input. The queue cannot fill, because each note belongs to a window entry that the lock
 stage handed off, and notes are served first.
 
 Atomics are counted in 16 hold buckets (``cps_rsp_hold``) chosen by the four nibbles of the QPN
