@@ -1,10 +1,10 @@
-// Responder ACK stage: looks up the QP's address handle and posts the ACK
-// or NAK to the transmit ACK queue, which has no ready and coalesces. READ
-// and atomic requests, and the ACKs that must follow their responses, go to
-// the read responder instead. A READ or atomic goes once every placement job
-// of its hold bucket handed off before it has issued its writes. An ACK also
-// goes there when the read responder still holds responses of its QP, which a
-// duplicate READ can have without holding a resource.
+// Responder ACK stage: looks up the QP's address handle and posts the ACK or
+// NAK to the transmit ACK queue, which has no ready and coalesces. READ and
+// atomic requests, RC error NAKs, and the ACKs that must follow responses go
+// to the read responder instead. A READ or atomic goes once every placement
+// job of its hold bucket handed off before it has issued its writes. An ACK
+// also goes there when the read responder still holds responses of its QP,
+// which a duplicate READ can have without holding a resource.
 module cps_rsp_ack
   import cps_pkg::*;
   import cps_rsp_pkg::*;
