@@ -2697,7 +2697,8 @@ in the test plan.
 - Responses of one QP leave in PSN order. An ACK or NAK of a QP with a READ or atomic response
   pending is kept as owed in the responder bank and sent after that response. The requester treats
   an ACK or NAK beyond an unanswered READ or atomic as an implicit NAK for it.
-- Responder jobs carry a responder epoch that requester rewinds leave alone. A responder error
+- Requester rewinds leave responder jobs alone, although they move the epoch those jobs carry,
+  and only the command unit's epoch notes drop them (see the read responder). A responder error
   stops the QP accepting new requests at once, but the QP enters ERR only after its pending
   responses and the error NAK have been sent, so a valid READ ahead of a bad WRITE still completes.
 - Atomics execute from an execution queue that waits only on host memory, never on the read
