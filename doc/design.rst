@@ -865,25 +865,40 @@ We keep the responses of a QP in PSN order without an owed-ACK state. While ``re
 zero, the lock stage sends the QP's ACKs and NAKs the same way as a duplicate READ, as window
 entries of ``cps_rdr`` with opcode Acknowledge and the AETH syndrome. The window sends them behind
 the QP's earlier responses, and they go to the builder's read-response queue, so the ACK queue's
-priority cannot move them ahead. An error found while responses are pending does not post its
-QP-to-ERR request at once. Its NAK travels through the window, and the error is posted when the NAK's
-retire note comes back, so the QP's earlier responses still leave before its epoch changes.
+priority cannot move them ahead.
+
+Every RC error NAK (invalid request, remote access error, remote operational error) takes this path,
+pending responses or not, and the lock stage posts no QP-to-ERR request for it. The error is posted
+when the NAK's retire note comes back, that is once the builder has taken the NAK, so the move to
+ERR cannot drop the NAK or the responses before it. Posting it at once would let the epoch note of
+the move to ERR mark a NAK still in the ACK queue stale. The ACK queue also drops a NAK that finds
+it full, while the read-response queue has a ready. The retire note carries only the NAK code, so
+the lock stage keeps the cause in the context (``err_cause``, see the QP context), and the retire
+note takes it from there and clears it. For example, a SEND longer than its receive buffer writes
+its CQE with status 1 at once, and its invalid request NAK then leaves through the window, and its
+retire note posts cause 9 (local length error). A READ or atomic whose error the read responder
+finds itself leaves ``err_cause`` at zero, and the NAK code gives the cause.
+
+An invalid request or remote access error inside a SEND leaves ``place_kind`` at SEND and the
+claimed WQE's index in ``qkey``, because the responder does not complete that WQE itself. The
+flush of the move to ERR completes it, ahead of the posted WQEs. A length or protection error
+completes the WQE with its own CQE and clears ``place_kind``.
 
 A duplicate READ holds no resource, so ``resp_res_used`` can be zero while its responses wait. The
-ACK stage therefore also asks ``cps_rdr`` whether it holds responses of the job's QP and epoch
-(``rsp_rdr_busy_qpn``, ``rsp_rdr_busy_epoch`` and ``rdr_rsp_busy``), in the cycle the path lookup
-returns, and if so hands the ACK or NAK over like the ones above. Only the ACK stage hands requests
-to ``cps_rdr``, so a QP that is not busy at the lookup cannot become busy before the post. An error
-NAK sent this way has already posted its error from the lock stage, and its retire note posts it
-again, which the command unit ignores for a QP in ERR. ``cps_rdr`` folds a plain ACK into the QP's
-newest owed plain ACK where it can (below), so a stream of WRITEs behind a long READ costs one
-window entry rather than one per ACK.
+ACK stage therefore also asks ``cps_rdr`` whether it holds responses of the job's QP
+(``rsp_rdr_busy_qpn`` and ``rdr_rsp_busy``), in the cycle the path lookup returns, and if so hands
+the ACK or NAK over like the ones above. Only the ACK stage hands requests to ``cps_rdr``, so a QP
+that is not busy at the lookup cannot become busy before the post. The query names no epoch,
+because a rewind of the QP's own requester moves the epoch while the older responses still wait.
+``cps_rdr`` folds a plain ACK into the QP's newest owed plain ACK where it can (below), so a stream
+of WRITEs behind a long READ costs one window entry rather than one per ACK.
 
 Retire notes (``rdr_rsp_retire``) wait in a 32-entry queue and go through the lock stage ahead of
 packets. A note of a new request gives its resource back, and a note with a NAK code from 1 to 3
-posts the error (invalid request, remote access or remote operational). Notes of duplicates and of
-plain ACKs are dropped at the queue's input. The queue cannot fill, because each note belongs to a
-window entry that the lock stage handed off, and notes are served first.
+posts the error, with the cause left in ``err_cause`` or else the one of its NAK code (invalid
+request, remote access or remote operational). Other notes of duplicates, and those of plain ACKs,
+are dropped at the queue's input. The queue cannot fill, because each note belongs to a window entry that the lock
+stage handed off, and notes are served first.
 
 Atomics are counted in 16 hold buckets (``cps_rsp_hold``) chosen by the four nibbles of the QPN
 XORed together. Each bucket has a running count of atomics opened and one of atomics done. A new
@@ -945,7 +960,8 @@ the output stage (``cps_rdr_out``) and the arbiter of its host read and key chec
 
 Responses carry the QP's epoch, and the builder's read-response and ACK queues hear only the
 command unit's epoch notes. A requester rewind bumps the same epoch, but it leaves the responder's
-queued work alone, while a move to ERR or RESET drops it.
+queued work alone, while a move to ERR or RESET drops it. ``cps_rdr`` hears the command unit's
+notes too, to retire the QP's header entry (below).
 
 Ports
 ~~~~~
@@ -962,10 +978,13 @@ Every port but the notes is a valid/ready handshake with the types of ``cps_pkg`
    * - ``rsp_rdr_req``
      - ``rsp_rdr_req_t``
      - Requests from the responder
-   * - ``rsp_rdr_busy_qpn``, ``rsp_rdr_busy_epoch``, ``rdr_rsp_busy``
-     - QPN, epoch, 1 bit
-     - Query without a handshake: the unit holds a request or response of that QP and epoch that
-       the builder has not taken yet
+   * - ``rsp_rdr_busy_qpn``, ``rdr_rsp_busy``
+     - QPN, 1 bit
+     - Query without a handshake: the unit holds a request or response of that QP that the
+       builder has not taken yet, from a header entry that no epoch note has retired
+   * - ``dbc_epoch_note``
+     - ``epoch_note_t``, pulse
+     - The command unit's epoch notes
    * - ``rdr_mtt_req``, ``mtt_rdr_rsp``
      - ``mtt_req_t``, ``mtt_rsp_t``
      - Key checks of READ packets and atomics, answered in request order
@@ -1042,20 +1061,23 @@ The read-response window holds 32 entries in a 1R1W RAM. An entry is 182 bits (5
 window): the request's kind, PSN, MSN, VA, R_Key and length, with an atomic's replay index or an
 ACK's syndrome in place of the R_Key. The fields that are the same for all requests of a QP (path,
 P_Key index, remote QPN, PD, MTU, epoch, 267 bits) sit once in an 8-entry header table beside the
-window, keyed by QPN and epoch. An entry counts every request that names it, from the sort stage
-until the retire note of its last response is released, that is until the builder has taken that
-response. The same match answers the busy query, together with the requests still ahead of the
-sort stage (below). A request of a ninth QP waits in the sort stage until an entry frees, and the
-requests behind it go to the deferred request ring.
+window, keyed by QPN. An entry counts every request that names it, from the sort stage until the
+retire note of its last response is released, that is until the builder has taken that response. The
+same match answers the busy query, together with the requests still ahead of the sort stage (below).
+A requester rewind moves the QP's epoch, and the requests after it still join the entry, whose
+responses keep the epoch of its first request. That epoch only matters against the command unit's
+notes. Such a note with another epoch marks the QP's entry stale (one flop per entry), so the entry
+no longer matches and a QP created again under the same number takes a new one. A request of a ninth
+QP waits in the sort stage until an entry frees, and the requests behind it go to the deferred
+request ring.
 
 Entries leave the window in a different order from the one they came in, so a free entry is taken
 from a 32-bit free mask (the lowest free index) and each entry is linked into the list of its QPN.
 There are eight lists. A list keeps its QPN and the indices of its oldest and newest entries, and
 every entry keeps the index of the next entry of its QPN. A new entry is appended to the list whose
-QPN it carries, or starts a free list. Entries of one QPN under two epochs share a list, because a
-requester rewind bumps the epoch while the older responses of the QP are still owed. A new QPN
-always finds a free list, because every list in use holds an entry, every entry holds its header
-entry, and entries of two QPNs never share a header entry.
+QPN it carries, or starts a free list. Entries of a stale header entry and of the new one of the
+same QPN share a list. A new QPN always finds a free list, because every list in use holds an entry,
+every entry holds its header entry, and entries of two QPNs never share a header entry.
 
 The segmenter has eight lanes, one per list. A lane loads the oldest entry of its list, holds the
 progress of that entry (next PSN, remaining length and VA) and frees the entry when its last
@@ -2675,7 +2697,8 @@ in the test plan.
 - Responses of one QP leave in PSN order. An ACK or NAK of a QP with a READ or atomic response
   pending is kept as owed in the responder bank and sent after that response. The requester treats
   an ACK or NAK beyond an unanswered READ or atomic as an implicit NAK for it.
-- Responder jobs carry a responder epoch that requester rewinds leave alone. A responder error
+- Requester rewinds leave responder jobs alone, although they move the epoch those jobs carry,
+  and only the command unit's epoch notes drop them (see the read responder). A responder error
   stops the QP accepting new requests at once, but the QP enters ERR only after its pending
   responses and the error NAK have been sent, so a valid READ ahead of a bad WRITE still completes.
 - Atomics execute from an execution queue that waits only on host memory, never on the read

@@ -956,7 +956,8 @@ Bits       Field            Meaning
 240        rnr_suppress     an RNR NAK was sent for this gap (engine)
 241        nak_suppress     a sequence-error NAK was sent for this gap (engine)
 242        owed_ack         not used; the engine leaves it zero
-250:243    owed_syndrome    not used; the engine leaves it zero
+246:243    err_cause        ``QP_FATAL`` cause of an RC error whose NAK has not yet started
+                            (engine)
 =========  ===============  ==========================================================
 
 CQ and SRQ contexts
@@ -1335,8 +1336,10 @@ caused them and leave the MSN unchanged.
 
 An ACK is sent for a request with AckReq set, for every duplicate and with every NAK. A plain ACK
 still queued for the link may be replaced by a newer ACK or NAK of its QP, and a NAK never is. The
-MSN counts completed messages. UC requests get no ACK or NAK, and a UC packet out of sequence
-abandons the message in progress. UD SENDs are single packets with no PSN check.
+MSN counts completed messages. UC requests get no ACK or NAK. A UC packet out of sequence, or one
+whose length is wrong for the message in progress, abandons that message. An abandoned SEND gives
+its receive WQE back to the RQ, or completes it with a flush error on an SRQ. UD SENDs are single
+packets with no PSN check.
 
 A UD SEND whose packet carries a GRH places the 40 GRH bytes, as received, in the first 40 bytes of
 the receive buffer and the payload behind them, so the buffer must hold the payload plus 40 bytes.
@@ -1367,7 +1370,8 @@ dropped as opcode errors (counter 10). They follow the PSN rules above, with the
 
 - A new READ moves the expected PSN past its whole response, that is by ``ceil(length / MTU)``,
   or by one for a zero-length READ. A new atomic moves it by one. Either one counts as a message, so
-  the MSN goes up by one, and its responses carry the new MSN.
+  the MSN goes up by one, and its responses carry the new MSN. An error NAK that answers it
+  carries the MSN from before it, as every error NAK does.
 - A new READ or atomic takes a responder resource of its QP. With ``resp_res_used`` already at the
   QP's depth (``resp_depth``, see the QP context), the request is an invalid request (NAK code 1)
   and the QP goes to ERR. A READ longer than 2^31 bytes is an invalid request too. The resource is
@@ -1403,9 +1407,9 @@ still holds a resource, or any response of the QP (a duplicate READ's included) 
 handed to the link, its ACKs and NAKs are queued behind those responses instead of in the ACK
 queue. There a plain ACK still queued may be replaced by the QP's next ACK, NAK or atomic
 answer, even with READ responses between them, because those responses acknowledge every request
-before them. A NAK, RNR NAK or atomic answer is never replaced. An error that moves the QP to ERR
-while a resource is held is posted only after its NAK has started on the link, so the responses
-before it are still sent. A requester rewind does not drop queued ACKs or responses; a move to ERR
+before them. A NAK, RNR NAK or atomic answer is never replaced. An error NAK always takes this path, and the
+error that moves the QP to ERR is posted only after the NAK has started on the link, so the NAK and
+the responses before it are still sent. A requester rewind does not drop queued ACKs or responses; a move to ERR
 or RESET does.
 
 While an atomic of a QP has not had its write acknowledged, the placement writes and completions

@@ -21,9 +21,8 @@ module cps_rdr_sort
     input  rsp_rdr_req_t req_i,
 
     // Requests of a QP still inside this stage
-    input  logic [  QpnW-1:0] query_qpn_i,
-    input  logic [EpochW-1:0] query_epoch_i,
-    output logic              query_hit_o,
+    input  logic [QpnW-1:0] query_qpn_i,
+    output logic            query_hit_o,
 
     // Sorted request
     output rsp_rdr_req_t sort_o,
@@ -198,13 +197,8 @@ module cps_rdr_sort
   // in the sort register and those in the ring
   localparam int unsigned Inside = 2;
 
-  typedef struct packed {
-    logic [QpnW-1:0]   qpn;
-    logic [EpochW-1:0] epoch;
-  } inside_t;
-
   logic [1:0] inside_count_q;
-  inside_t inside_q[Inside];
+  logic [QpnW-1:0] inside_q[Inside];
   logic req_fire;
   logic skid_fire;
 
@@ -221,8 +215,7 @@ module cps_rdr_sort
 
   always_ff @(posedge clk) begin
     if (req_fire) begin
-      inside_q[0].qpn   <= req_i.qpn;
-      inside_q[0].epoch <= req_i.epoch;
+      inside_q[0] <= req_i.qpn;
       for (int unsigned k = 1; k < Inside; k++) begin
         inside_q[k] <= inside_q[k-1];
       end
@@ -230,11 +223,9 @@ module cps_rdr_sort
   end
 
   always_comb begin
-    query_hit_o = spill_hit || (sort_valid_q && sort_q.qpn == query_qpn_i &&
-                                sort_q.epoch == query_epoch_i);
+    query_hit_o = spill_hit || (sort_valid_q && sort_q.qpn == query_qpn_i);
     for (int unsigned k = 0; k < Inside; k++) begin
-      if (2'(k) < inside_count_q && inside_q[k].qpn == query_qpn_i &&
-          inside_q[k].epoch == query_epoch_i) begin
+      if (2'(k) < inside_count_q && inside_q[k] == query_qpn_i) begin
         query_hit_o = 1'b1;
       end
     end
@@ -375,8 +366,11 @@ module cps_rdr_sort
       need_exec = !misaligned;
       need_slot = !misaligned;
       win_entry_o.kind = misaligned ? WinNak : WinAtomic;
+      // The lock stage counted a new atomic as a message, but its NAK, and
+      // the replay of that NAK to a duplicate, carry the MSN from before it
       if (misaligned) begin
         tag.syndrome = {AethNak, NakInvalidRequest};
+        win_entry_o.msn = sort_q.msn - MsnW'(!sort_q.duplicate);
       end
       if (hdr_deferred || !win_room_i) begin
         need_ack_defer = 1'b1;
@@ -388,7 +382,7 @@ module cps_rdr_sort
       need_win = 1'b1;
       win_entry_o.kind = lookup_code_i != '0 ? WinNak : WinReplay;
       win_entry_o.va_orig = lookup_orig_i;
-      win_entry_o.msn = lookup_msn_i;
+      win_entry_o.msn = lookup_msn_i - MsnW'(lookup_code_i != '0);
       tag.syndrome = {AethNak, lookup_code_i};
     end else if (is_atomic && lookup_hit_i) begin
       dup_drop = 1'b1;
@@ -399,7 +393,7 @@ module cps_rdr_sort
       need_win = ring_found_i && ring_done_i;
       win_entry_o.kind = ring_code_i != '0 ? WinNak : WinReplay;
       win_entry_o.va_orig = ring_orig_i;
-      win_entry_o.msn = ring_msn_i;
+      win_entry_o.msn = ring_msn_i - MsnW'(ring_code_i != '0);
       tag.syndrome = {AethNak, ring_code_i};
       dup_drop = ring_found_i && !ring_done_i;
       dup_miss = !ring_found_i;
