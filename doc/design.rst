@@ -2193,16 +2193,22 @@ take it, but they reach the completion unit only after the unlock. The stream th
 send CQEs that requester completion holds when a note comes up (``rqc_cqe_queued``) and sends no
 flush-error CQE and no QP-fatal event until that many have been taken into the intake. Receive
 completions are posted by the responder's placement stage after the QP's lock is released, so the
-receive range waits. The responder counts the jobs it hands to placement and the jobs placement
-finishes (4-bit counts, ``rsp_cqe_handed`` and ``rsp_cqe_done``), and shows how many receive CQEs
-placement holds in its output queue. The stream marks the handed count when it takes the note, waits
-until the finished count reaches it, and then waits for the CQEs that placement had queued to be
-taken into the intake. Every receive completion of a packet checked before the move to ERR then sits
-ahead of the flush-error CQEs in the intake. The finished count steps by one and cannot pass the
-handed count, so it meets the mark exactly once, and the stream keeps a flag from that cycle on.
-Comparing the two counts only when the send range has ended is not enough, because placement can
-finish more than eight jobs during a long send range, and the 4-bit difference then looks like jobs
-still owed. A note with an empty receive range does not wait for placement at all.
+receive range waits. The responder numbers the jobs it hands to placement and shows the number of
+the next job and of the oldest job not finished (4-bit counts, ``rsp_cqe_handed`` and
+``rsp_cqe_done``), and how many receive CQEs placement holds in its output queue. The stream marks
+the handed count when it takes the note, waits until the finished count is at or past the mark, and
+then waits for the CQEs that placement had queued to be taken into the intake. Every receive
+completion of a packet checked before the move to ERR then sits ahead of the flush-error CQEs in the
+intake.
+
+The finished count does not step by one. When an older job finishes after younger ones, for example
+a SEND held behind an atomic, it jumps over all of them and can pass the mark without ever equalling
+it (from 7 to 10 past a mark of 9). It trails the handed count by at most six (the four queued
+jobs, the one in placement and a cycle of delay) and moves by no more than that in a cycle, so the
+stream takes it as at or past the mark while the top bit of ``done - mark`` is clear, and keeps a
+flag from the first such cycle. The flag is needed because placement can finish more than eight
+jobs during a long send range, and the 4-bit difference then looks like jobs still owed. A note
+with an empty receive range does not wait for placement at all.
 
 A lost deferred ring entry reaches the completion unit as a note too, but that note only carries
 its ``DEFER_RING_ERROR`` event. ``cps_cqe_flush`` puts it in a two-entry queue of its own and takes

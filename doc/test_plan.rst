@@ -66,6 +66,9 @@ SEND had claimed and gives it status 4 when the error marked its message failed.
 unit test ``placement_runs_past_long_send_range`` lets placement finish its jobs one a cycle during
 a 300-CQE send range until the 4-bit job counts have run 9 past the note's mark, and checks that
 the receive range still starts, and that notes without a receive range flush while placement lags.
+``placement_count_jumps`` makes the finished count jump past the mark without meeting it (from 7
+to 10 past 9, and across the wrap), once in a long send range after which it runs 12 past, and
+checks that the receive range starts each time but not while the count is five jobs behind.
 ``ring_error_during_long_flush`` checks that a lost ring entry's ``DEFER_RING_ERROR`` is written
 in the middle of a 772-CQE flush, ahead of a second long note that was waiting. The top-level
 tests cannot hold these waits, so they run the same paths only in their ordinary timing.

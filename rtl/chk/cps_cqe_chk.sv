@@ -42,6 +42,10 @@ module cps_cqe_chk
     input logic [EqnW-1:0] entry_eqn,
     input logic [EqnW-1:0] msi_eqn,
 
+    // Placement job counts
+    input logic [RspSeqW-1:0] rsp_handed,
+    input logic [RspSeqW-1:0] rsp_done,
+
     input logic     flush_req_valid,
     input logic     flush_req_ready,
     input cqe_req_t flush_req,
@@ -212,6 +216,16 @@ module cps_cqe_chk
   msi_after_entry :
   assert property (wr_req_valid && is_msi |-> entry_since_msi_q[msi_eqn]);
 
+  // The flush takes the finished count as at or past its mark while the top
+  // bit of their difference is clear, which needs placement to trail by less
+  // than half the count range
+  logic [RspSeqW-1:0] rsp_lag;
+
+  assign rsp_lag = rsp_handed - rsp_done;
+
+  placement_lag :
+  assert property (!rsp_lag[RspSeqW-1]);
+
   write_stable :
   assert property (wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(wr_req));
 
@@ -310,6 +324,8 @@ bind cps_cqe cps_cqe_chk u_cqe_chk (
     .lock_wait(state_q == CsLockWait),
     .entry_eqn(u_wr.eq_sel),
     .msi_eqn(u_wr.msi_queue_q),
+    .rsp_handed(rsp_cqe_handed_i),
+    .rsp_done(rsp_cqe_done_i),
     .flush_req_valid(flush_req_valid),
     .flush_req_ready(flush_req_ready),
     .flush_req(flush_req),

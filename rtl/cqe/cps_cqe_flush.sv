@@ -153,6 +153,8 @@ module cps_cqe_flush
   flush_state_e                    resume_q;
   logic         [     RspSeqW-1:0] rsp_mark_q;
   logic                            rsp_reached_q;
+  logic         [     RspSeqW-1:0] rsp_lead;
+  logic                            rsp_at_mark;
   logic                            rsp_caught_up;
   logic                            recv_empty;
   logic                            rsp_seen_q;
@@ -174,7 +176,9 @@ module cps_cqe_flush
   assign drain_cut = drained_valid && !ring_valid && cut_point;
 
   // Placement has finished every job handed to it before the note was taken
-  assign rsp_caught_up = rsp_reached_q || (rsp_done_i == rsp_mark_q);
+  assign rsp_lead = rsp_done_i - rsp_mark_q;
+  assign rsp_at_mark = !rsp_lead[RspSeqW-1];
+  assign rsp_caught_up = rsp_reached_q || rsp_at_mark;
   assign recv_start = rsp_seen_q && (rsp_ahead_q == '0);
   assign recv_empty = (note.rq_from == note.rq_to);
 
@@ -289,15 +293,17 @@ module cps_cqe_flush
     end
   end
 
-  // The done count steps by one behind the handed count, so it meets the mark
-  // exactly once. We keep that meeting, because a long send range lets the
-  // 4-bit counts run far past the mark and wrap.
+  // The done count names the oldest job not finished, so it jumps when an older
+  // job finishes after younger ones. It trails the handed count by at most six
+  // and moves no further in a cycle, so we take it as at or past the mark while
+  // the top bit of its lead is clear. A long send range lets it run further and
+  // wrap, so we keep a flag from the first cycle it got there.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_reached_q <= 1'b0;
     end else if (state_q == FlIdle) begin
       rsp_reached_q <= 1'b0;
-    end else if (rsp_done_i == rsp_mark_q) begin
+    end else if (rsp_at_mark) begin
       rsp_reached_q <= 1'b1;
     end
   end

@@ -1394,6 +1394,49 @@ async def reset_mid_traffic(dut):
         assert bench.msis == 1
 
 
+@cocotb.test()
+async def placement_count_jumps(dut):
+    """Placement's finished count names the oldest job not finished, so it jumps when an older job
+    finishes after younger ones and can pass the note's mark without meeting it, across the wrap
+    too. The receive range starts once the count is at or past the mark, and not while it is up to
+    five jobs behind. A jump during a long send range, after which the count runs on more than half
+    its range past the mark, still lets the receive range start."""
+    rng = random.Random(83)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=6)
+    for n in range(2):
+        bench.ctx[n]["log_size"] = bench.ref.cq[n]["log_size"] = 10
+    for trial, (mark, behind, jump) in enumerate(((9, 7, 10), (15, 13, 1), (2, 13, 4), (4, 0, 6))):
+        bench.rsp_progress = (mark, behind, 0)
+        note = dict(qpn=340 + trial, fatal=0, cause=0, sq_from=20, sq_to=22, send_cqn=0,
+                    rq_from=5, rq_to=7, recv_cqn=1, last_wqe=0)
+        first = len(bench.flush_taken)
+        bench.fatal_queue.append(note)
+        for _ in range(120):
+            await bench.step()
+        taken = [recv for _, recv in bench.flush_taken[first:]]
+        assert taken == [0, 0], f"trial {trial}: requests {taken} with placement {mark - behind & 15} behind"
+        bench.rsp_progress = ((jump + 1) % 16, jump, 0)
+        await bench.settle(watchdog=bench.now + 20000)
+        recvs = [c for c, recv in bench.flush_taken[first:] if recv]
+        assert len(recvs) == 2, f"trial {trial}: {len(recvs)} receive requests after the count went {behind} to {jump}"
+
+    bench.rsp_progress = (11, 9, 0)
+    first = len(bench.flush_taken)
+    bench.fatal_queue.append(dict(qpn=350, fatal=0, cause=0, sq_from=0, sq_to=300, send_cqn=0,
+                                  rq_from=30, rq_to=33, recv_cqn=1, last_wqe=0))
+    while len(bench.flush_taken) - first < 20:
+        await bench.step()
+    for done in [14] + list(range(15, 24)):
+        bench.rsp_progress = ((done + 1) % 16, done % 16, 0)
+        await bench.step()
+    assert len(bench.flush_taken) - first < 300, "the send range ended before the count ran on"
+    await bench.settle(watchdog=bench.now + 20000)
+    recvs = [c for c, recv in bench.flush_taken[first:] if recv]
+    assert len(recvs) == 3, f"{len(recvs)} receive requests after a jump in a long send range"
+    bench.check_completions()
+
+
 def test_cqe():
     from runner import RTL, read_filelist, run
 
