@@ -1879,12 +1879,16 @@ behind the data it reports. Its cookie carries one of 32 tags, busy from the req
 done pulse returns the cookie, and a CQE waits if its tag is still busy. An event leaves the item
 queue for one of two event slots, with a mask of the tags busy at that moment. That mask is exactly
 the CQEs written before the event, so when it clears, the CQE that raised the event and every
-earlier one are in memory. Later CQEs go on meanwhile. The entry is then a plain 16 B write at its
+earlier one are in memory. Later CQEs go on meanwhile. The entry is then a fenced 16 B write at its
 event queue's producer index, or it is dropped and counted when that queue is full. The four
 queues share this one write path, and their state is only a 16-bit producer index and an owed-MSI
-flag each. Once no event is waiting, one fenced 4 B MSI write follows for each queue that owes one,
-lowest queue first, and the DMA holds each until the entries before it have their B responses.
-Events raised while an earlier entry is still waiting therefore share one MSI per queue.
+flag each. The DMA holds a fenced write only behind placement writes, never behind another fenced
+write, so the writer itself counts the entries still waiting for their B response. Once no event
+is waiting and that count is zero, one fenced 4 B MSI write follows for each queue that owes one,
+lowest queue first. Only then does the MSI read its queue's ``MSI_ADDR``, ``MSI_DATA``, ``MSI_EN``
+and ``EQ_EN``, and a queue with either enable clear drops the MSI it owes. Events raised while an
+earlier entry is still waiting therefore share one MSI per queue. The count is five bits wide, and
+a further entry waits while 31 are in flight.
 
 The writer takes a ready event first, then an owed MSI, then the next CQE. The address and full
 flag of the oldest event's queue are registered from that queue's producer index, which is safe
@@ -2061,8 +2065,9 @@ released they take an entry of a second 32-entry ring on IDs 16 to 31. Each ring
 so entries ``i`` and ``i + 16`` share an ID, their bursts reach AW in ring order, and a generation
 bit per ID tells which of the two a B response belongs to.
 
-A fenced write waits only for placement writes, which are the plain writes of the responder's,
-requester completion's and the completion unit's ports. The plain ring keeps a data head that steps over retired entries and
+A fenced write waits only for placement writes, which are the plain writes of the responder's and
+requester completion's ports. The completion unit's port also counts as a placement port, but every
+write of that unit is fenced. The plain ring keeps a data head that steps over retired entries and
 over entries of other clients, and a parked write is released once the data head has reached its
 mark. Releases are in order, and a released write goes to AW ahead of plain bursts made later. For a
 64 B receive SEND with its CQE at a 1 µs write latency, each message holds a plain entry for one

@@ -69,6 +69,10 @@ the receive range still starts, and that notes without a receive range flush whi
 ``placement_count_jumps`` makes the finished count jump past the mark without meeting it (from 7
 to 10 past 9, and across the wrap), once in a long send range after which it runs 12 past, and
 checks that the receive range starts each time but not while the count is five jobs behind.
+``msi_waits_for_entry_response`` holds an entry's B for 200 cycles while the testbench changes
+``MSI_DATA`` or clears ``MSI_EN`` or ``EQ_EN``, and checks that the MSI follows the B with the new
+value or is not written. Every test of that unit fails an MSI issued before the B of an entry
+written ahead of it.
 ``ring_error_during_long_flush`` checks that a lost ring entry's ``DEFER_RING_ERROR`` is written
 in the middle of a 772-CQE flush, ahead of a second long note that was waiting. The top-level
 tests cannot hold these waits, so they run the same paths only in their ordinary timing.
@@ -285,6 +289,12 @@ Top-level tests
      - Events: a full event queue drops and counts in ``EVENT_DROPS``, a dropped event still
        disarms, the queue's second pass, no entry while ``EQ_EN`` is 0, no MSI while ``MSI_EN`` is
        0, and a CQ overflow raising ``CQ_ERROR`` and then ``QP_FATAL`` with cause 6
+   * - ``msi_at_issue``
+     - default (CI)
+     - Events: B's entries and MSIs on AXI write IDs 16 to 31. The host holds every B response for
+       600 ns once an entry's data arrives, and software writes a register meanwhile. The MSI
+       follows the entry's B, carries an ``MSI_DATA`` written during the hold, and is not issued
+       when ``MSI_EN`` was cleared during the hold
    * - ``host_errors``
      - default (CI)
      - Ports and timing: a SEND's payload read and a CQE write answered ``SLVERR`` count once each

@@ -1,7 +1,7 @@
 """Top-level tests of the event queues that a CQ's eqn selects."""
 
 from env.events import EventQueue, WriteMonitor, check_event_writes, event_keys
-from env.scenarios import SEND, WRITE, MTU_CODES, _cq_ranges
+from env.scenarios import SEND, WRITE, MTU_CODES, _cq_ranges, _events_match, _events_setup
 from model.endpoint import RTS, SQD, SVC_RC
 from model.events import (ARM_ANY, EQ_EN, EVENT_BYTES, EV_COMPLETION, EV_QP_FATAL, EV_SQ_DRAINED, MSI_EN, NUM_EQS,
                           REG_EQ_BASE_HI, REG_EQ_BASE_LO, REG_EQ_CI, REG_EQ_CTRL, REG_MSI_ADDR_HI, REG_MSI_ADDR_LO,
@@ -120,6 +120,74 @@ async def cq_events_eqn(env, build):
     await env.finish()
 
 
+async def msi_at_issue(env, build, hold_ns=600.0):
+    """B's event entries and MSIs go on AXI write IDs 16 to 31. Once an entry's data reaches the
+    host, the host holds every B response for 600 ns, and software writes a register meanwhile. The
+    MSI is issued after the entry's B, carries an MSI_DATA written while the B was held, and is not
+    issued at all when MSI_EN was cleared meanwhile."""
+    await env.setup()
+    queues, monitors = await _events_setup(env, "B")
+    queue, monitor = queues["B"], monitors["B"]
+    qa, _ = await env.connect(SVC_RC, 216, 217, cqn_a=44, cqn_b=45, mtu=MTU_CODES[1024])
+    side = env.sides["B"]
+    entry_lo, entry_hi = queue.base, queue.base + (EVENT_BYTES << queue.log_size)
+
+    # The B hold starts in the write of the entry's data, before its B is queued
+    held_until = [0.0]
+    note_write = side.host.note_write
+
+    def note_and_hold(addr, data):
+        note_write(addr, data)
+        if entry_lo <= addr < entry_hi:
+            held_until[0] = env.sim.now() + hold_ns
+
+    def pauses():
+        while True:
+            yield env.sim.now() < held_until[0]
+
+    side.host.note_write = note_and_hold
+    side.ram_write.b_channel.set_pause_generator(pauses())
+
+    async def event(label, change, msi):
+        start = env.sim.now()
+        await queue.arm(45, ARM_ANY)
+        env.post_message("A", qa, SEND, 256)
+        await env.ring("A", qa)
+        waited = 0.0
+        while held_until[0] < start and waited < 100_000.0:
+            await env.sim.sleep(15.0)
+            waited += 15.0
+        if change is not None:
+            await change()
+        await env.drain()
+        await env.sim.sleep(2 * hold_ns)
+        _events_match(env, queue, [(EV_COMPLETION, 45, 0)], label)
+        check_event_writes(env, monitor, queue, _cq_ranges(env.b), since=start, msi_expected=msi,
+                           until=env.sim.now())
+        line = queue.msi_addr & ~0x3F
+        msis = monitor.within([(line, line + 64)], start)
+        if len(msis) != int(msi):
+            env.problems.add(f"{label}: {len(msis)} MSIs, expected {int(msi)}")
+        for write in monitor.within([(entry_lo, entry_hi)], start) + msis:
+            if write["id"] < 16:
+                env.problems.add(f"{label}: event write at {write['addr']:#x} on AXI ID {write['id']}")
+
+    async def new_data():
+        queue.msi_data ^= 0x00770000
+        await env.b.dev.reg_write(queue.reg(REG_MSI_DATA), queue.msi_data)
+
+    async def msi_off():
+        await queue.control(True, msi=False)
+
+    await event("registers unchanged", None, True)
+    await event("MSI_DATA written while the B is held", new_data, True)
+    await event("MSI_EN cleared while the B is held", msi_off, False)
+    await queue.control(True, msi=True)
+    await event("MSI_EN set again", None, True)
+    await env.finish()
+
+
 SCENARIOS_EVENTS = {
     "cq_events_eqn": (cq_events_eqn, {}),
+    "msi_at_issue": (msi_at_issue, {}),
 }

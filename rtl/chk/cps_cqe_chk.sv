@@ -121,15 +121,15 @@ module cps_cqe_chk
   assert property (ctx_req_valid |-> (ctx_req.op == CtxOpLock && !holding_q) ||
                    (ctx_req.op == CtxOpWriteUnlock && holding_q && ctx_req.wr_banks == 3'b001));
 
-  // Host writes, each one beat after its request: a fenced 32 B CQE, a plain
-  // 16 B event entry or a fenced 4 B MSI
+  // Host writes, each one beat after its request and all fenced: a 32 B CQE,
+  // a 16 B event entry or a 4 B MSI
   logic beat_due_q;
   logic is_cqe;
   logic is_entry;
   logic is_msi;
 
   assign is_cqe   = wr_req.fence && wr_req.len == 13'd32;
-  assign is_entry = !wr_req.fence && wr_req.len == 13'd16;
+  assign is_entry = wr_req.fence && wr_req.len == 13'd16;
   assign is_msi   = wr_req.fence && wr_req.len == 13'd4;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -156,9 +156,12 @@ module cps_cqe_chk
   logic [          6:0] outstanding_q;
   logic [(1<<TagW)-1:0] tag_busy_q;
   logic [   NumEqs-1:0] entry_since_msi_q;
+  logic [          6:0] entries_open_q;
   logic                 done_tagged;
+  logic                 done_entry;
 
   assign done_tagged = wr_done && !wr_done_cookie[TagW];
+  assign done_entry  = wr_done && wr_done_cookie[TagW] && !wr_done_cookie[EqnW];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,6 +181,15 @@ module cps_cqe_chk
       if (wr_req_valid && wr_req_ready && is_cqe) begin
         tag_busy_q[wr_req.cookie[TagW-1:0]] <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entries_open_q <= '0;
+    end else begin
+      entries_open_q <= entries_open_q + 7'(wr_req_valid && wr_req_ready && is_entry) -
+          7'(done_entry);
     end
   end
 
@@ -215,6 +227,9 @@ module cps_cqe_chk
 
   msi_after_entry :
   assert property (wr_req_valid && is_msi |-> entry_since_msi_q[msi_eqn]);
+
+  msi_after_entry_response :
+  assert property (wr_req_valid && is_msi |-> entries_open_q == '0);
 
   // The flush takes the finished count as at or past its mark while the top
   // bit of their difference is clear, which needs placement to trail by less

@@ -1,12 +1,12 @@
 // Host writes of the completion unit: CQEs, event entries and MSIs.
-// Items leave the queue in order. A CQE goes out as a fenced write, so it stays
-// behind its data, and carries a tag in its cookie that stays busy until its B
-// response. An event moves to one of two event slots with a mask of the tags
-// busy at that moment, and its entry is written, as a plain write at its event
-// queue's producer index, once those CQEs have landed, while later CQEs go on.
-// Every queue owes its own MSI after an entry. When no further event is waiting,
-// the owed MSIs go out one at a time as fenced writes, so the DMA holds each back
-// until the entries before it are written. Failed CQE writes and failed context
+// Items leave the queue in order. Every write is fenced, so the DMA holds it
+// behind the placement data written before it. A CQE carries a tag in its
+// cookie that stays busy until its B response. An event moves to one of two
+// event slots with a mask of the tags busy at that moment, and its entry is
+// written at its event queue's producer index once those CQEs have landed,
+// while later CQEs go on. Every queue owes its own MSI after an entry, and the
+// owed MSIs go out one at a time once no event is waiting and every entry
+// written has had its B response. Failed CQE writes and failed context
 // accesses take event slots ahead of the queue. A failed entry write stops its
 // queue until software enables it again, and a failed MSI is only flagged.
 module cps_cqe_wr
@@ -118,6 +118,11 @@ module cps_cqe_wr
   logic                          event_pop;
   logic                          cqe_due;
   logic                          eq_open;
+  logic         [      TagW-1:0] entry_open_q;
+  logic                          entry_sent;
+  logic                          entry_back;
+  logic                          entry_full;
+  logic                          msi_allowed;
 
   // CQE tags
   logic         [      Tags-1:0] tag_busy_q;
@@ -262,7 +267,7 @@ module cps_cqe_wr
       };
 
   assign event_room = !slot_valid_q[EventSlots-1];
-  assign event_ready = slot_valid_q[0] && (slot_wait_q[0] == '0);
+  assign event_ready = slot_valid_q[0] && (slot_wait_q[0] == '0) && !entry_full;
   assign head_event = '{
           event_type: head.event_type,
           cause: head.cause,
@@ -390,7 +395,8 @@ module cps_cqe_wr
 
   // Ready events go first, then an owed MSI, then CQEs. An MSI waits while
   // another event is queued, so back-to-back events share one.
-  assign msi_due = (msi_owed_q != '0) && !slot_valid_q[0] && !(head_valid && head.event_valid);
+  assign msi_due = (msi_owed_q != '0) && !slot_valid_q[0] && !(head_valid && head.event_valid) &&
+      (entry_open_q == '0);
   assign cqe_due = head_valid && head.cqe_valid && !cqe_done_q && !tag_busy_q[tag_next_q] &&
       !tag_failed_q[tag_next_q];
   assign eq_open = eq_enable_i[eq_sel] && !eq_full_q && !eq_err_q[eq_sel];
@@ -414,7 +420,7 @@ module cps_cqe_wr
           if (event_ready) begin
             state_q <= WsDecide;
           end else if (msi_due) begin
-            state_q <= msi_enable_i[msi_pick] ? WsMsi : WsIdle;
+            state_q <= msi_allowed ? WsMsi : WsIdle;
           end else if (cqe_due) begin
             state_q <= WsCqe;
           end
@@ -435,7 +441,7 @@ module cps_cqe_wr
     msi_clear = '0;
     if (state_q == WsMsi && write_done) begin
       msi_clear[msi_queue_q] = 1'b1;
-    end else if (state_q == WsIdle && !event_ready && msi_due && !msi_enable_i[msi_pick]) begin
+    end else if (state_q == WsIdle && !event_ready && msi_due && !msi_allowed) begin
       msi_clear[msi_pick] = 1'b1;
     end
   end
@@ -449,6 +455,25 @@ module cps_cqe_wr
       end else if (msi_clear[q]) begin
         msi_owed_q[q] <= 1'b0;
       end
+    end
+  end
+
+  // Entries still waiting for their B response. The DMA orders a fenced write
+  // only behind placement data, so an MSI waits here until its entries have
+  // landed and only then reads the registers. A queue that software has
+  // disabled meanwhile drops its owed MSI.
+  assign entry_sent  = (state_q == WsEntry) && write_done;
+  assign entry_back  = dma_cqe_wr_done_i && done_cookie[TagW] && !done_cookie[CookieMsiBit];
+  assign msi_allowed = msi_enable_i[msi_pick] && eq_enable_i[msi_pick];
+
+  // A new entry waits while the count is at its top, so it cannot wrap
+  assign entry_full  = (entry_open_q == '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_open_q <= '0;
+    end else if (entry_sent != entry_back) begin
+      entry_open_q <= entry_sent ? entry_open_q + 1'b1 : entry_open_q - 1'b1;
     end
   end
 
@@ -508,7 +533,6 @@ module cps_cqe_wr
     if (state_q == WsEntry) begin
       out_req.addr   = {eq_addr_q, 4'b0};
       out_req.len    = DmaRdLenW'(EventStride);
-      out_req.fence  = 1'b0;
       out_req.cookie = UntaggedCookie | DmaCookieW'(eq_sel);
       out_data       = 256'(entry);
     end else if (state_q == WsMsi) begin

@@ -153,6 +153,7 @@ class Bench:
         self.eqs = [EqReference(eq_log_size, EQ_BASES[q], self.eq_entries) for q in range(NUM_EQS)]
         self.eq = self.eqs[0]
         self.msi_enable = msi_enable
+        self.msi_datas = list(MSI_DATAS)
         self.ctx = {n: dict(v) for n, v in self.ref.cq.items()}  # the context cache's copy
         self.clients = {"rsp": [], "rqc": []}
         self.presenting = {"rsp": None, "rqc": None}
@@ -218,7 +219,7 @@ class Bench:
                             eq_ci=join([e.ci for e in self.eqs], 16),
                             eq_enable=join([int(e.enabled) for e in self.eqs], 1),
                             msi_enable=join([self.msi_enable] * NUM_EQS, 1),
-                            msi_addr=join(MSI_ADDRS, 64), msi_data=join(MSI_DATAS, 32))
+                            msi_addr=join(MSI_ADDRS, 64), msi_data=join(self.msi_datas, 32))
 
     def entry_queue(self, addr):
         for q, e in enumerate(self.eqs):
@@ -293,17 +294,9 @@ class Bench:
         self.complete_one_write()
 
     def complete_one_write(self):
-        """One B response a cycle, in any order, but a fenced write only after every plain write
-        accepted before it, as the DMA's fence works."""
-        eligible = []
-        plain_open = False
+        """One B response a cycle, in any order."""
         held = self.now < self.b_hold_until
-        for w in ([] if held else self.host_writes):
-            if w["done"]:
-                continue
-            if w["due"] <= self.now and (not w["fence"] or not plain_open):
-                eligible.append(w)
-            plain_open = plain_open or not w["fence"]
+        eligible = [w for w in ([] if held else self.host_writes) if w["due"] <= self.now]
         done = self.rng.choice(eligible) if eligible and self.rng.random() < 0.7 else None
         self.dut.dma_cqe_wr_done_i.value = int(done is not None)
         failing = {"cqe": self.failing_cqes, "entry": self.failing_entries,
@@ -315,10 +308,6 @@ class Bench:
             self.dut.dma_cqe_wr_done_cookie_i.value = done["cookie"]
             if done["kind"] == "cqe":
                 self.cqe_done_at[done["index"]] = self.now
-            if done["kind"] == "msi":
-                for w in self.host_writes:
-                    if w["seq"] < done["seq"] and w["kind"] == "entry" and not w["done"]:
-                        self.fail("MSI in memory before an entry written ahead of it")
         self.host_writes = [w for w in self.host_writes if not w["done"]]
 
     def sample(self):
@@ -383,7 +372,8 @@ class Bench:
     def host_write(self, req, beat):
         if not beat["last"]:
             self.fail("write of more than one beat")
-        kinds = {(32, 1): "cqe", (16, 0): "entry", (4, 1): "msi"}
+        # Every write of the unit is fenced, which puts it on AXI IDs 16 to 31
+        kinds = {(32, 1): "cqe", (16, 1): "entry", (4, 1): "msi"}
         kind = kinds.get((req["len"], req["fence"]))
         if kind is None or req["src_off"] != 0:
             self.fail(f"write request {req}")
@@ -391,7 +381,6 @@ class Bench:
         data = beat["data"]
         if data >> (8 * req["len"]):
             self.fail(f"{kind} beat has data beyond its {req['len']} bytes")
-        seq = self.now * 4 + len(self.host_writes)
         index = {"cqe": len(self.writes), "entry": len(self.entries), "msi": self.msis}[kind]
         if kind == "cqe":
             self.writes.append((req["addr"], unpack(CQE, data & BANK_MASK)))
@@ -405,18 +394,20 @@ class Bench:
                 self.since_msi[q] += 1
         else:
             q = next((q for q in range(NUM_EQS) if req["addr"] == MSI_ADDRS[q] & ~3), None)
-            if q is None or data != MSI_DATAS[q]:
+            if q is None or data != self.msi_datas[q]:
                 self.fail(f"MSI to {req['addr']:#x} with {data:#x}")
                 return
-            if not self.msi_enable:
-                self.fail("MSI while MSI_EN is clear")
+            if not self.msi_enable or not self.eqs[q].enabled:
+                self.fail(f"MSI of queue {q} while MSI_EN or EQ_EN is clear")
+            if any(w["kind"] == "entry" for w in self.host_writes):
+                self.fail(f"MSI of queue {q} before the B response of an entry written ahead of it")
             if self.since_msi[q] == 0:
                 self.fail(f"MSI of queue {q} with no entry of it written since its last one")
             self.msi_after_entry.append(len(self.entries))
             self.msi_queues.append(q)
             self.since_msi[q] = 0
             self.msis += 1
-        self.host_writes.append(dict(kind=kind, seq=seq, fence=req["fence"], done=False, index=index,
+        self.host_writes.append(dict(kind=kind, done=False, index=index,
                                      cookie=req["cookie"], due=self.now + self.rng.randrange(3, 60)))
 
     def ctx_request(self, req):
@@ -739,7 +730,7 @@ async def flush_stream(dut):
     marked recv_failed gives the first receive CQE status 4. Flush CQEs
     meet completions of the two clients, overflow a CQ with an error request for their QP, and are
     discarded and counted on a CQ in error."""
-    rng = random.Random(41)
+    rng = random.Random(43)
     await start(dut)
     bench = Bench(dut, rng, eq_log_size=6)
     notes_seen = 0
@@ -1434,6 +1425,51 @@ async def placement_count_jumps(dut):
     await bench.settle(watchdog=bench.now + 20000)
     recvs = [c for c, recv in bench.flush_taken[first:] if recv]
     assert len(recvs) == 3, f"{len(recvs)} receive requests after a jump in a long send range"
+    bench.check_completions()
+
+
+@cocotb.test()
+async def msi_waits_for_entry_response(dut):
+    """An MSI is issued only after the B response of the entry it follows, with the registers of
+    that moment. Software that writes a new MSI_DATA while the host holds the entry's B gets the
+    new value, and clearing MSI_EN or EQ_EN meanwhile cancels the MSI owed."""
+    rng = random.Random(79)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=3)
+
+    def new_data():
+        bench.msi_datas[0] ^= 0x0055_AA00
+
+    def msi_off():
+        bench.msi_enable = 0
+
+    def eq_off():
+        bench.eq.enabled = False
+        bench.eq.pi = bench.eq.ci = 0
+
+    for k, change in enumerate([None, new_data, msi_off, None, eq_off, None, new_data]):
+        n = k % 3
+        bench.eq.ci = bench.eq.pi
+        bench.drive_cfg()
+        bench.arm(n, ARM_ANY)
+        first, entries, msis = len(bench.ref.events), len(bench.entries), bench.msis
+        bench.clients["rsp"].append(bench.random_request(n))
+        while len(bench.entries) == entries:
+            await bench.step()
+            assert bench.now < 100000, "watchdog: no entry written"
+        bench.eq.deliver(bench.ref.events[first], bench.ref.event_needs[first])
+        # The host holds the entry's B for 200 cycles, and software writes meanwhile
+        bench.b_hold_until = bench.now + 200
+        if change is not None:
+            change()
+            bench.drive_cfg()
+        await bench.settle(watchdog=bench.now + 20000)
+        bench.check_entries()
+        want = 0 if change in (msi_off, eq_off) else 1
+        assert bench.msis - msis == want, f"event {k}: {bench.msis - msis} MSIs, expected {want}"
+        bench.msi_enable = 1
+        bench.eq.enabled = True
+        bench.consume_cqes(everything=True)
     bench.check_completions()
 
 
