@@ -1236,8 +1236,9 @@ package cps_pkg;
     logic msg_open;
   } qp_err_req_t;
 
-  // Counters of responder jobs handed to placement and finished by it, modulo
-  // 2^RspSeqW, well above the jobs that can be between the two
+  // Responder placement progress, modulo 2^RspSeqW: the number of the next job
+  // handed to placement and of the oldest job not finished. The second jumps
+  // when an older job finishes last, and trails the first by at most six.
   localparam int unsigned RspSeqW = 4;
 
   // Send CQEs that requester completion holds after the unlock: the most one
