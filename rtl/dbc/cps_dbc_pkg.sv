@@ -240,23 +240,40 @@ package cps_dbc_pkg;
     qpc = block;
     qpc.common.state = QpsReset;
     qpc.common.epoch = old_epoch + 1'b1;
+    qpc.common.rq_ci = '0;
     qpc.common.in_defer_ring = 1'b0;
-    qpc.common.flush_owed = 1'b0;
+    qpc.common.resp_res_used = '0;
+    qpc.common.resp_res_tail = '0;
     qpc.common.flush_cause = ErrNone;
+    qpc.common.flush_owed = 1'b0;
     qpc.common.flush_claim = 1'b0;
     qpc.common.flush_failed = 1'b0;
-    qpc.common.resp_res_used = '0;
+
+    qpc.req.sq_ci = '0;
     qpc.req.una_psn = block.req.next_psn;
+    qpc.req.send_idx = '0;
+    qpc.req.send_offset = '0;
     qpc.req.active = 1'b0;
     qpc.req.act_idx = '0;
     qpc.req.retry_left = block.req.retry_init;
     qpc.req.rnr_retry_left = block.req.rnr_retry_init;
     qpc.req.rnr_wait = 1'b0;
     qpc.req.timer_armed = 1'b0;
+    qpc.req.expiry_tick = '0;
+    qpc.req.implicit_nak = 1'b0;
+    qpc.req.timer_park = 1'b0;
+    qpc.req.park_started = '0;
+
+    qpc.resp.msn = '0;
+    qpc.resp.place_va = '0;
+    qpc.resp.place_key = '0;
+    qpc.resp.place_remain = '0;
+    qpc.resp.recv_bytes = '0;
     qpc.resp.place_kind = PlaceIdle;
     qpc.resp.rnr_suppress = 1'b0;
     qpc.resp.nak_suppress = 1'b0;
     qpc.resp.owed_ack = 1'b0;
+    qpc.resp.owed_syndrome = '0;
     return qpc;
   endfunction
 

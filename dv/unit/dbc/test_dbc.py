@@ -48,6 +48,17 @@ RC, UC, UD = 0, 1, 2
 KIND_QP, KIND_CQ, KIND_SRQ, KIND_AH = 0, 1, 2, 3
 OP_LOCK, OP_WRITE_UNLOCK, OP_UNLOCK, OP_CREATE, OP_FLUSH = 0, 1, 2, 6, 7
 
+# Run-time fields of the QP context, which CreateQp clears (retry_left and rnr_retry_left take their
+# initial values)
+ENGINE_FIELDS = (
+    "common__rq_ci", "common__in_defer_ring", "common__resp_res_used", "common__resp_res_tail",
+    "common__flush_cause", "common__flush_owed", "common__flush_claim", "common__flush_failed",
+    "req__sq_ci", "req__send_idx", "req__send_offset", "req__active", "req__act_idx", "req__rnr_wait",
+    "req__timer_armed", "req__expiry_tick", "req__implicit_nak", "req__timer_park", "req__park_started",
+    "resp__msn", "resp__place_va", "resp__place_key", "resp__place_remain", "resp__recv_bytes",
+    "resp__place_kind", "resp__rnr_suppress", "resp__nak_suppress", "resp__owed_ack", "resp__owed_syndrome",
+)
+
 # ModifyQp mask bits as the register description gives them
 MOD = {
     "state": 0, "svc": 1, "mtu": 2, "pkey_index": 3, "remote_qpn": 4, "ahn": 5, "pd": 6,
@@ -836,17 +847,14 @@ async def object_commands(dut):
     # the QP's previous context
     env.ctx[(KIND_QP, 12)] = fset(QPC, random_qpc(env.rng, RESET), "common__epoch", 0xFF)
     block = random_qpc(env.rng, RTS)
-    block = fset(QPC, block, "common__in_defer_ring", 1)
+    for path in ENGINE_FIELDS:
+        block = fset(QPC, block, path, (1 << _locate(QPC, path)[1]) - 1)
     put_block(env, PARAM_BASE, MODIFY.pack(mask=0, common=block & ((1 << 256) - 1),
                                            req=block >> 256 & ((1 << 256) - 1), resp=block >> 512), 128)
     assert await command(env, axil, P.CmdCreateQp, 12, PARAM_BASE) == P.CmdStOk
-    expect = block
-    for path, value in (("common__state", RESET), ("common__epoch", 0), ("common__in_defer_ring", 0),
-                        ("common__resp_res_used", 0), ("req__active", 0), ("req__act_idx", 0),
-                        ("req__rnr_wait", 0), ("req__timer_armed", 0),
-                        ("resp__place_kind", 0), ("resp__rnr_suppress", 0), ("resp__nak_suppress", 0),
-                        ("resp__owed_ack", 0)):
-        expect = fset(QPC, expect, path, value)
+    expect = fset(QPC, fset(QPC, block, "common__state", RESET), "common__epoch", 0)
+    for path in ENGINE_FIELDS:
+        expect = fset(QPC, expect, path, 0)
     for dst, src in (("req__una_psn", "req__next_psn"), ("req__retry_left", "req__retry_init"),
                      ("req__rnr_retry_left", "req__rnr_retry_init")):
         expect = fset(QPC, expect, dst, fget(QPC, block, src))
