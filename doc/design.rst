@@ -309,10 +309,14 @@ Checks
 ^^^^^^
 
 ``cps_ctx_lock_chk`` keeps the lines that each client holds. It assumes that a client releases only
-a line it holds, and asserts that the locked lines are the held ones, one holder per line, grants
-only of free lines to clients with a free slot, and grants within its bound. ``cps_ctx_chk`` asserts
+a line it holds and that a waiting request keeps its line, and asserts that the locked lines are the
+held ones, one holder per line, grants only of free lines to clients with a free slot, and grants
+within its bound. A waiting request may be withdrawn. A port does that when its line is flushed or
+allocated under it, because a grant of that line would then lock another context, and it asks again
+after a new lookup. ``cps_ctx_chk`` asserts
 at most the port's depth plus its two answer registers of requests outstanding, no create or flush
-on a deeper port, no grant of a line allocated in the same cycle, no bank read of a line while a
+on a deeper port, no grant of a line allocated in the same cycle, no withdrawn request without an
+allocation or flush in the cycle before, no bank read of a line while a
 release register holds a write to it, a posted write that lost a cycle taken in the next unless fill
 beats or older posted writes hold its RAMs, a release only of a locked line, a dirty mark only on a
 locked line, and no victim that is locked, filling, pinned or protected. Rule 2 is not asserted by a

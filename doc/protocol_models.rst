@@ -365,7 +365,8 @@ Two PSNs exactly 2^23 apart are neither before nor after each other, and ``diff_
 and the requester's range checks use the strict flags.
 
 ``formal/cps_ctx_lock.sby`` proves ``cps_ctx_lock`` with 4 clients and 4 lines, unbounded (PDR),
-under these client rules: a request stays up with a stable line until granted, a client does not
+under these client rules: a waiting request keeps its line until it is granted or withdrawn (a
+context port withdraws one whose line is flushed or allocated), a client does not
 request while holding, and a holder releases within 2 cycles of its grant. Releases from clients
 that hold nothing are allowed, so a stray or repeated release is covered. The proved properties
 are:

@@ -783,6 +783,10 @@ the test writes nothing meanwhile.
        scheduler's port, a write-unlock behind it with the responder's lock waiting, a peek on the
        responder's port behind its own posted write, and a flush that writes the last data to host
        memory.
+   * - ``lock_behind_flush``
+     - The command port's flush and the scheduler's lock wait for a line that a lane holds. The
+       flush is granted first and drops the line, the scheduler's request is withdrawn exactly once
+       and looks up again, and its lock fills the context anew and is answered after the flush.
    * - ``no_victim``
      - A lock whose set has two ways pinned and the third locked is retried, the younger lock behind
        it takes no grant (the scheduler locks that line within 20 cycles meanwhile), and the answers
@@ -875,12 +879,15 @@ fails or stays undecided fails the target, and so does a failed assertion in sim
      - ``locked_lines_held``, ``grant_locks_line``, ``release_frees_line``, with
        ``release_only_held_line`` as an assumption
    * - Context lock: a request waits at most 11 cycles for its grant
-     - the same (``Clients * (HoldMax + 1) - 1``)
-     - ``grant_within_bound``, at 8,192 cycles, because holders in the engine wait on host memory
+     - the same (``Clients * (HoldMax + 1) - 1``), with a waiting request keeping its line until it
+       is granted or withdrawn as an assumption
+     - ``grant_within_bound``, at 8,192 cycles, because holders in the engine wait on host memory,
+       with ``request_line_held`` as an assumption
 
 The cover tasks reach the half point, both wrap directions and equality of the comparison, and for
 the lock two clients asking for one line, the longest wait of client 0 (11 cycles) and one less for
-a one-slot client, client 0 holding three lines, and every line locked at once. The bound is one
+a one-slot client, client 0 holding three lines, every line locked at once, and a line granted to
+one client in the cycle after another client withdrew its request for it. The bound is one
 cycle longer than the ``Clients * (HoldMax + 1) - 2`` of one slot a client. A client that may ask
 while it holds lines can be granted a line in the same cycle as the holder of the line it then asks
 for, and two clients granted together keep their order, so that holder may take the line once more

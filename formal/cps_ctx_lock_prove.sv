@@ -3,9 +3,11 @@
 // The harness keeps its own record of the lines each client holds, built only from grants and
 // releases at the ports, and checks the lock against it. Client 0 has WideSlots holder slots and
 // the others one each, as the responder's QP client has in the cache. Clients follow the port
-// rules: a request stays up with a stable line until granted, a client asks only while it has a
-// free slot (possibly for a line it holds itself, which then waits for its release), a release
-// names a line the client holds, and every hold ends within HoldMax cycles of its grant.
+// rules: a waiting request keeps its line until it is granted or withdrawn, a client asks only
+// while it has a free slot (possibly for a line it holds itself, which then waits for its
+// release), a release names a line the client holds, and every hold ends within HoldMax cycles
+// of its grant. A context port withdraws a request whose line is flushed or allocated under it,
+// so the solver may withdraw any waiting request.
 module cps_ctx_lock_prove #(
     parameter  int unsigned Clients   = 3,
     parameter  int unsigned Lines     = 4,
@@ -113,7 +115,7 @@ module cps_ctx_lock_prove #(
     if (rst_n) begin
       for (int c = 0; c < Clients; c++) begin
         assume (!acq_valid_i[c] || $countones(held_q[c]) < slots_of(c));
-        assume (!request_pending_q[c] || (acq_valid_i[c] && acq_line_i[c] == request_line_q[c]));
+        assume (!request_pending_q[c] || !acq_valid_i[c] || acq_line_i[c] == request_line_q[c]);
         assume (!rel_valid_i[c] || held_q[c][rel_line_i[c]]);
         for (int l = 0; l < Lines; l++) begin
           assume (!(held_q[c][l] && 32'(hold_count_q[c][l]) >= HoldMax - 1) ||
@@ -184,6 +186,9 @@ module cps_ctx_lock_prove #(
       cover (32'(wait_count_q[1]) == WaitMax - 1);
       cover ($countones(held_q[0]) == WideSlots);
       cover (&line_locked);
+      // A request withdrawn while another client waits for the same line, which is then granted
+      cover (request_pending_q[1] && !acq_valid_i[1] && acq_valid_i[2] && acq_grant[2] &&
+             acq_line_i[2] == request_line_q[1]);
     end
   end
 

@@ -17,6 +17,7 @@ module cps_ctx_chk
     input logic     [CtxPorts-1:0] rsp_valid,
 
     // Locks and references
+    input logic [LockClients-1:0]            acq_valid,
     input logic [LockClients-1:0]            acq_grant,
     input logic [LockClients-1:0][LineW-1:0] acq_line,
     input logic [LockClients-1:0]            rel_valid,
@@ -50,6 +51,7 @@ module cps_ctx_chk
     input logic [CtxPortIdxW-1:0] bank_port_ptr,
     input logic                   alloc_valid,
     input logic [      LineW-1:0] alloc_line,
+    input logic                   flush_drop,
     input logic                   fill_done,
     input logic [      LineW-1:0] fill_done_line,
 
@@ -141,6 +143,12 @@ module cps_ctx_chk
 
     no_grant_of_allocated_line :
     assert property (acq_grant[client] && alloc_valid |-> acq_line[client] != alloc_line);
+
+    // A port takes back a waiting request only when a line of its requests is
+    // allocated or flushed, and looks it up again
+    request_withdrawn_with_line :
+    assert property (acq_valid[client] && !acq_grant[client] && !alloc_valid && !flush_drop |=>
+                     acq_valid[client]);
   end
 
   // A posted write that lost a cycle waits only for fill beats and older posted writes
@@ -270,6 +278,7 @@ bind cps_ctx cps_ctx_chk #(
       ctx_sch_rsp_valid_o,
       ctx_dbc_rsp_valid_o
     }),
+    .acq_valid(acq_valid[LockClients-1:0]),
     .acq_grant(acq_grant[LockClients-1:0]),
     .acq_line(acq_line[LockClients-1:0]),
     .rel_valid(rel_valid[LockClients-1:0]),
@@ -295,6 +304,7 @@ bind cps_ctx cps_ctx_chk #(
     .bank_port_ptr(u_bank.port_ptr_q),
     .alloc_valid(alloc_valid),
     .alloc_line(alloc.line[LineW-1:0]),
+    .flush_drop(drop[PortDbc]),
     .fill_done(fill_done),
     .fill_done_line(fill_done_line),
     .rd_valid(ctx_dma_rd_req_valid_o),

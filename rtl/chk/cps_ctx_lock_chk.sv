@@ -71,9 +71,11 @@ module cps_ctx_lock_chk #(
   for (genvar c = 0; c < Clients; c++) begin : g_client
     localparam int unsigned ClientSlots = (c == WideClient) ? WideSlots : 1;
 
-    // Client rules
-    request_held_until_grant :
-    assume property (acq_valid_i[c] && !acq_grant_o[c] |=> acq_valid_i[c] && $stable(
+    // Client rules. A client may withdraw a waiting request, as a context port
+    // does when the line is flushed or allocated under it, but never moves it
+    // to another line while it waits.
+    request_line_held :
+    assume property (acq_valid_i[c] && !acq_grant_o[c] |=> !acq_valid_i[c] || $stable(
         acq_line_i[c]
     ));
 

@@ -981,6 +981,48 @@ async def posted_write_races(dut):
 
 
 @cocotb.test()
+async def lock_behind_flush(dut):
+    """The scheduler waits for a line that the command port then flushes. The flush wins the lock,
+    so the scheduler's request is withdrawn with the line and looks up again, which must fill the
+    context anew and lock it."""
+    bench = await directed_bench(dut, SEED + 16)
+    dbc = Stream(bench, "dbc")
+    sch = Stream(bench, "sch")
+    rqc = Stream(bench, "rqc")
+    target = 6
+    # The lock goes to the client granted least recently, which must be the command port
+    await warm(bench, dbc, [target])
+    await warm(bench, sch, [target])
+    rqc.offer(num=target)
+    await run_until(bench, rqc.idle)
+    dbc.offer(op=OP_FLUSH, num=target)
+    sch.offer(num=target)
+    await run_cycles(bench, 20)
+    assert not sch.answers[2:] and not dbc.answers[2:], "a lock was granted while the line was held"
+
+    withdrawn = 0
+
+    async def watch():
+        nonlocal withdrawn
+        asking = False
+        while True:
+            await FallingEdge(dut.clk)
+            valid = int(dut.acq_valid.value) >> 1 & 1
+            if asking and not valid:
+                withdrawn += 1
+            asking = bool(valid) and not int(dut.acq_grant.value) >> 1 & 1
+
+    watcher = cocotb.start_soon(watch())
+    rqc.unlock(rqc.answers[-1])
+    await run_until(bench, lambda: dbc.idle() and sch.idle() and rqc.idle())
+    watcher.cancel()
+    assert withdrawn == 1, f"the scheduler's request was withdrawn {withdrawn} times"
+    assert dbc.answers[-1]["answered"] < sch.answers[-1]["answered"], "the flush did not go first"
+    sch.unlock(sch.answers[-1], data=bench.rng.getrandbits(768))
+    await run_until(bench, sch.idle)
+
+
+@cocotb.test()
 async def no_victim(dut):
     """A lock on the responder's port whose set has no victim (two ways pinned, the third locked)
     is retried. The younger lock behind it looks up but takes no grant, so the scheduler can lock
