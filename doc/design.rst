@@ -1970,11 +1970,13 @@ the key wait. While the engine looks for the slot, new lookups of the same key i
 at the pipeline's first stage, so a lookup accepted after the invalidation never misses it. A slot
 that the engine locks is never offered as a lookup's victim in that cycle. With the slot ready the
 engine checks the entry as the interface specifies (the responder's requests also need a remote
-right), marks the slot invalid with the next generation, poisons pending page-table fills of the key
-and writes bytes 3 to 6 of the host entry, with cookie 0 because only one such write is in flight.
-A generation that wraps to zero also clears every valid
-bit of the translation cache. After the write's B response the slot is emptied, so the next lookup
-reads the entry from host memory and fails on its state.
+right), poisons pending page-table fills of the key and writes bytes 3 to 6 of the host entry with
+the invalid state and the next generation, with cookie 0 because only one such write is in flight.
+The slot itself is not changed. After the write's B response the slot is emptied, so the next lookup
+reads the entry from host memory and fails on its state. A good B for a generation that wraps to
+zero also clears every valid bit of the translation cache. After a failed B the next lookup reads
+the entry that is still valid, and the poisoned fills are simply read again, so the region stays
+usable and a second ``DEREG_MR`` can succeed.
 
 The engine then waits for every translation handed out before the lock to reach the DMA, and puts a
 DMA fence behind them. The fence's done pulse releases the answer. A translation is handed out when

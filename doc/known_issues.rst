@@ -391,11 +391,6 @@ Weaknesses found by review, by tests and by reading the design
        fields (a wrong R_Key then fails it with a remote access NAK). A duplicate atomic's slot
        lookup takes a failed read as a slot that is not done. Found by reading the design, and no
        test fails these accesses.
-   * - Failed invalidation writes
-     - When the key entry write of an invalidation fails, the invalidation is reported as failed,
-       but the key's slot is emptied as after any invalidation, so the next lookup reads the host
-       entry, which is still valid, and the region stays usable until software deregisters it
-       again.
    * - One local invalidate at a time
      - The scheduler handles one local invalidate at a time, from its cut to its completion, so a
        local invalidate of a second QP waits for the first one's invalidation, a few microseconds

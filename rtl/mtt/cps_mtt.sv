@@ -198,7 +198,6 @@ module cps_mtt
   slot_status_e                 inv_status;
   key_fields_t                  inv_fields;
   logic                         inv_lock;
-  logic                         inv_mark;
   logic                         inv_release;
   logic                         inv_drop;
   logic                         key_event;
@@ -286,7 +285,6 @@ module cps_mtt
       .inv_status_o    (inv_status),
       .inv_fields_o    (inv_fields),
       .inv_lock_i      (inv_lock),
-      .inv_mark_i      (inv_mark),
       .inv_release_i   (inv_release),
       .inv_drop_i      (inv_drop),
       .event_o         (key_event)
@@ -421,7 +419,6 @@ module cps_mtt
       .key_victim_valid_i      (key_victim_valid),
       .key_victim_slot_i       (key_victim_slot),
       .key_lock_o              (inv_lock),
-      .key_mark_o              (inv_mark),
       .key_release_o           (inv_release),
       .key_drop_o              (inv_drop),
       .hold_o                  (inv_hold),

@@ -1,8 +1,8 @@
 // Key invalidation, for deregistration commands, SENDs with Invalidate and
 // local invalidate WQEs. One invalidation runs at a time. We find or fill the key's cache slot and
-// lock it, check the entry, mark it invalid with the next generation, poison
-// pending page-table fills of the key and rewrite bytes 3 to 6 of the host
-// entry. Once that write has its B, the slot is emptied so that the next
+// lock it, check the entry, poison pending page-table fills of the key and
+// rewrite bytes 3 to 6 of the host entry with the invalid state and the next
+// generation. Once that write has its B, the slot is emptied so that the next
 // lookup reads the host entry again. The answer waits until every
 // translation handed out before the lock has reached the DMA and a DMA
 // fence behind them has completed.
@@ -44,7 +44,6 @@ module cps_mtt_inv
     input  logic                        key_victim_valid_i,
     input  logic         [KeySlotW-1:0] key_victim_slot_i,
     output logic                        key_lock_o,
-    output logic                        key_mark_o,
     output logic                        key_release_o,
     output logic                        key_drop_o,
     // Lookups of the key wait from acceptance until the lock
@@ -136,6 +135,7 @@ module cps_mtt_inv
   logic                                   rights_ok;
   logic                                   entry_ok;
   logic                                   can_alloc;
+  logic                                   written;
 
   logic         [   Ports-1:0]            track_q;
   logic                                   rsp_table_q;
@@ -224,15 +224,18 @@ module cps_mtt_inv
       (key_fields_i.key_byte == req_q.key[7:0]) &&
       (!req_q.check_pd || key_fields_i.pd == req_q.pd) && rights_ok;
 
-  assign key_mark_o = (state_q == InvCheck) && entry_ok;
   assign key_release_o = (state_q == InvCheck) && !entry_ok &&
       (key_fields_i.state == KeyStateValid);
   assign key_drop_o = ((state_q == InvCheck) && !entry_ok &&
                        (key_fields_i.state != KeyStateValid)) ||
       ((state_q == InvDone) && dma_mtt_wr_done_i);
-  assign poison_valid_o = key_mark_o;
+  assign poison_valid_o = (state_q == InvCheck) && entry_ok;
   assign poison_idx_o = key_idx_o;
-  assign flush_o = key_mark_o && (key_fields_i.generation == 8'hff);
+
+  // A generation that wraps clears the translation cache only once the host
+  // entry has it, so that a failed write leaves the cache as it was
+  assign written = (state_q == InvDone) && dma_mtt_wr_done_i && !dma_mtt_wr_done_error_i;
+  assign flush_o = written && (key_fields_i.generation == 8'hff);
 
   // ---------------------------------------------------------------------------
   // Translations handed out before the lock
@@ -367,7 +370,7 @@ module cps_mtt_inv
     if (state_q == InvFind) begin
       slot_q <= key_match_i ? key_match_slot_i : key_victim_slot_i;
     end
-    if (key_mark_o) begin
+    if (state_q == InvCheck && entry_ok) begin
       patch_q <= {
         key_fields_i.generation + 1'b1,
         7'b0,

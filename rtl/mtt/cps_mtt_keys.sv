@@ -53,7 +53,6 @@ module cps_mtt_keys
     output slot_status_e                inv_status_o,
     output key_fields_t                 inv_fields_o,
     input  logic                        inv_lock_i,
-    input  logic                        inv_mark_i,
     input  logic                        inv_release_i,
     input  logic                        inv_drop_i,
 
@@ -227,9 +226,6 @@ module cps_mtt_keys
         fields_q[slot].state      <= install_entry_i.state;
         fields_q[slot].pd         <= install_entry_i.pd;
         fields_q[slot].key_byte   <= install_entry_i.key_byte;
-      end else if (inv_mark_i && inv_slot_i == KeySlotW'(slot)) begin
-        fields_q[slot].state      <= KeyStateInvalid;
-        fields_q[slot].generation <= fields_q[slot].generation + 1'b1;
       end
     end
   end

@@ -77,6 +77,7 @@ module tb_mtt
     output logic [     DataW-1:0] wb_data,
     output logic                  wb_last,
     input  logic                  wr_done,
+    input  logic                  wr_error,
     output logic                  fence_valid,
     input  logic                  fence_ready,
     input  logic                  fence_done
@@ -208,7 +209,7 @@ module tb_mtt
       .mtt_dma_wr_beat_ready_i(wb_ready),
       .mtt_dma_wr_beat_o(wr_beat),
       .dma_mtt_wr_done_i(wr_done),
-      .dma_mtt_wr_done_error_i(1'b0),
+      .dma_mtt_wr_done_error_i(wr_error),
       .dma_mtt_wr_done_cookie_i('0),
       .mtt_dma_fence_valid_o(fence_valid),
       .mtt_dma_fence_ready_i(fence_ready),

@@ -49,6 +49,7 @@ class Env:
         self.hold_read = None
         self.fail_lines = set()
         self.writes = []
+        self.fail_writes = 0
         self.accesses = []
         self.held = []
         self.use_share = 0.1
@@ -58,7 +59,7 @@ class Env:
         self.port_lock = {"sch": False, "rsp": False}
         for name in ("key_base", "sch_req_valid", "rsp_req_valid", "sch_rsp_ready", "rsp_rsp_ready", "sch_cancel",
                      "rsp_used", "rsp_drop", "dbc_inv_valid", "rsp_inv_valid", "rd_ready", "fill_valid",
-                     "fill_cookie", "fill_data", "fill_error", "wr_ready", "wb_ready", "wr_done", "fence_ready",
+                     "fill_cookie", "fill_data", "fill_error", "wr_ready", "wb_ready", "wr_done", "wr_error", "fence_ready",
                      "fence_done"):
             getattr(dut, name).value = 0
         dut.key_base.value = KEY_BASE
@@ -128,6 +129,7 @@ class Env:
             dut.wb_ready.value = int(self.rng.random() >= self.busy)
             await RisingEdge(dut.clk)
             dut.wr_done.value = 0
+            dut.wr_error.value = 0
             if sig(dut.wr_valid) and sig(dut.wr_ready):
                 assert req is None, "one key-table write at a time"
                 assert sig(dut.wr_cookie) == 0, "a key-table write carries cookie 0"
@@ -142,7 +144,12 @@ class Env:
             if due:
                 write = due[0]
                 self.writes.remove(write)
-                self.mem.write(write["addr"], write["data"])
+                # A failed write stores nothing, as the host's slave error does
+                if self.fail_writes:
+                    self.fail_writes -= 1
+                    dut.wr_error.value = 1
+                else:
+                    self.mem.write(write["addr"], write["data"])
                 self.accesses.append({"start": self.cycle, "done": self.cycle, "idx": None})
                 dut.wr_done.value = 1
 
@@ -239,9 +246,11 @@ class Env:
 
     # Invalidation ----------------------------------------------------------------------------
 
-    async def invalidate(self, port, key, pd=0, check_pd=0):
+    async def invalidate(self, port, key, pd=0, check_pd=0, write_fails=False):
         dut = self.dut
-        expect_ok = self.ref.may_invalidate(key, pd, check_pd, remote=port == "rsp")
+        expect_ok = self.ref.may_invalidate(key, pd, check_pd, remote=port == "rsp") and not write_fails
+        before = self.ref.entry(key).encode()
+        self.fail_writes = int(write_fails)
         after = self.ref.invalidated(key)
         self.inv_busy.add(key >> 8)
         for name, value in {"key": key, "pd": pd, "check_pd": check_pd}.items():
@@ -258,6 +267,9 @@ class Env:
                 break
         ok = sig(getattr(dut, f"{port}_inv_rsp_ok"))
         assert ok == int(expect_ok), f"invalidation of {key:#x} by {port} answered {ok}"
+        assert self.fail_writes == 0, f"the invalidation of {key:#x} wrote no key entry"
+        if not ok:
+            assert self.ref.entry(key).encode() == before, f"a failed invalidation changed the entry of {key:#x}"
         if ok:
             entry = self.ref.entry(key)
             assert entry.state == STATE_INVALID and entry.generation == after.generation, \
@@ -734,6 +746,43 @@ async def test_invalidation_drain(dut):
         await task
     assert reported >= 20
     dut._log.info("%d invalidations under traffic, %d accesses, %d cycles", reported, len(env.accesses), env.cycle)
+
+
+@cocotb.test()
+async def test_failed_invalidation_write(dut):
+    """An invalidation whose key entry write fails changes nothing: cached page-table lines stay,
+    also at generation 255, the region keeps translating and a second invalidation succeeds, with
+    the key cached and after it was pushed out."""
+    env = Env(dut, seed=19)
+    await env.start()
+    env.watchdog(200000)
+    cached = Region(env, 80, 0x81, 4, LOCAL_WRITE | REMOTE_WRITE, 0, 0x8000000, 8 * PAGE, generation=0xFF)
+    evicted = Region(env, 81, 0x82, 4, LOCAL_WRITE | REMOTE_WRITE, 0, 0x9000000, 8 * PAGE)
+    others = [Region(env, 90 + n, 0x40 + n, 4, LOCAL_WRITE, 0, 0x10000000 + n * 0x100000, 4 * PAGE)
+              for n in range(KEY_SLOTS + 4)]
+
+    def table_reads():
+        return sum(addr >= PT_BASE for _, addr in env.read_log)
+
+    for region in (cached, evicted):
+        for port in ("sch", "rsp"):
+            await env.lookup(port, region.key, region.base_va + 0x100, 64, region.pd, 0)
+            await env.lookup(port, others[0].key, others[0].base_va, 64, others[0].pd, 0)
+        await env.idle(100)
+        reads = table_reads()
+        assert await env.invalidate("dbc", region.key, write_fails=True) == 0
+        if region is evicted:
+            for other in others:
+                await env.lookup("rsp", other.key, other.base_va, 64, other.pd, 0)
+            reads = table_reads()
+        for port in ("sch", "rsp"):
+            got = await env.lookup(port, region.key, region.base_va + 0x200, 64, region.pd, 0)
+            assert got[0] == KEY_OK, f"{port} lookup after a failed invalidation answered {got}"
+            await env.lookup(port, others[0].key, others[0].base_va + 8, 64, others[0].pd, 0)
+        assert table_reads() == reads, "a failed invalidation dropped cached page-table lines"
+        assert await env.invalidate("rsp", region.key, pd=region.pd, check_pd=1) == 1
+        got = await env.lookup("sch", region.key, region.base_va + 8, 64, region.pd, 0)
+        assert got[0] == KEY_ERR_STATE
 
 
 def source_files():
