@@ -1942,7 +1942,12 @@ Translation cache
 ~~~~~~~~~~~~~~~~~
 
 The cache has ``XLATE_ENTRIES / 32`` sets of four ways, and each way holds one line of eight page
-frames. The set is the line number XOR the key index. Tags (key index, key generation, line
+frames. A line is a 64 B line of host memory, counted from the line that holds the start of the
+page table. A table needs only 8 B alignment, so stage 3 adds the entry's place in its first line
+(``pt_addr`` bits 5:3) to the page number before splitting it into line and entry. For example, a
+table at 0x1020 has page 3 in entry 7 of line 0 and page 4 in entry 0 of line 1. The region's last
+line and the prefetch of the next line are counted the same way. The set is the line number XOR the
+key index. Tags (key index, key generation, line
 number), valid and pending bits are flops. The tag compare runs at the end of the third pipeline
 stage, and the hit way addresses one frame RAM of ``XLATE_ENTRIES / 8`` words by 416 bits, which
 holds every way of every set. The RAM read of the hit way is the only RAM access of a lookup, and

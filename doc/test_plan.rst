@@ -614,6 +614,12 @@ Top-level tests
      - Every page-table read of a SEND's source region fails. Within 200 µs the SEND gets an error
        CQE (status other than 0) or its QP a ``QP_FATAL`` event, and a second QP completes eight
        messages meanwhile
+   * - ``defect_page_table_offset``
+     - default (CI)
+     - Regions of 4 KB and 2 MB pages whose page tables start 0x08 to 0x38 bytes into a 64 B line.
+       WRITEs read their local buffers from later pages, one across a page boundary, and WRITEs
+       and a SEND of the peer are placed through such regions. Payloads and placed bytes match
+       the model
    * - ``defect_park_two_acks``
      - min (CI)
      - A QP parked on its timer beside QPs with a dead peer gets two ACKs back to back, the second

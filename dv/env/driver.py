@@ -241,8 +241,9 @@ class Driver:
         self.mem.write(self.ah_base + 32 * ahn, S_AH.to_bytes(S_AH.pack(**fields)))
         await self.command(P.CmdCreateAh, ahn, 0)
 
-    def reg_mr(self, length, pd=1, rights=0xF, page_2m=False, scatter=True):
-        """Register a region: key entry and page table written by software."""
+    def reg_mr(self, length, pd=1, rights=0xF, page_2m=False, scatter=True, pt_offset=0):
+        """Register a region: key entry and page table written by software. A page table may start
+        pt_offset bytes into its 64 B line, behind the addresses of other pages."""
         shift = 21 if page_2m else 12
         page = 1 << shift
         offset = self.rng.randrange(0, 64) * 64 + (self.rng.randrange(0, 8) if not page_2m else 0)
@@ -257,7 +258,11 @@ class Driver:
         key_byte = self.rng.randrange(1, 256)
         key = (index << 8) | key_byte
         # room for the translation cache to read the line after the last entry
-        pt = self.rings.take(8 * npages + 128, 64)
+        pt = self.rings.take(8 * npages + 128 + pt_offset, 64)
+        if pt_offset:
+            others = [self.data.take(page, page) for _ in range(pt_offset // 8)]
+            self.mem.write(pt, b"".join(a.to_bytes(8, "little") for a in others))
+            pt += pt_offset
         self.mem.write(pt, b"".join(a.to_bytes(8, "little") for a in phys))
         entry = S_KEY.pack(key_byte=key_byte, pd=pd, state=1, rights=rights, page_2m=int(page_2m),
                            base_va=va, length=length, pt_addr=pt)

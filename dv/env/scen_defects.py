@@ -678,6 +678,37 @@ async def defect_page_table_read_error(env, build):
     await env.finish()
 
 
+async def defect_page_table_offset(env, build):
+    """Regions whose page tables start inside a 64 B line, at 0x08 to 0x38 past its start, for
+    4 KB and 2 MB pages. WRITEs from such regions read their local buffers in later pages, and
+    WRITEs and SENDs of the peer are placed through such regions. The payloads and the placed
+    bytes must match the model, which reads entry p at the table's address plus 8 p."""
+    await env.setup()
+    mtu = 1024
+    qa, qb = await env.connect(SVC_RC, 140, 141, mtu=MTU_CODES[mtu])
+    page = 4096
+    for pt_offset in (0x08, 0x20, 0x38):
+        source = env.a.reg_mr(6 * page, pt_offset=pt_offset)
+        target = env.b.reg_mr(6 * page, pt_offset=0x40 - pt_offset)
+        start = page - source.va % page
+        # Inside page 3, and across pages 4 and 5
+        env.post_message("A", qa, WRITE, 2000, src_mr=source, src_offset=start + 2 * page + 100,
+                         dst_mr=target, dst_offset=start + 3 * page + 64)
+        env.post_message("A", qa, WRITE, 1500, src_mr=source, src_offset=start + 4 * page - 700,
+                         dst_mr=target, dst_offset=start + 2 * page + 8)
+        receive = env.a.reg_mr(6 * page, pt_offset=pt_offset)
+        env.post_message("B", qb, SEND, 3000, dst_mr=receive, dst_offset=page - receive.va % page + 3 * page - 1000)
+    large = env.a.reg_mr(3 << 21, page_2m=True, pt_offset=0x10)
+    remote = env.b.reg_mr(3 << 21, page_2m=True, pt_offset=0x30)
+    edge = (1 << 21) - large.va % (1 << 21)
+    env.post_message("A", qa, WRITE, 1800, src_mr=large, src_offset=edge + (1 << 21) - 900,
+                     dst_mr=remote, dst_offset=edge + (1 << 21) + 300)
+    await env.ring("A", qa)
+    await env.ring("B", qb)
+    await env.drain()
+    await env.finish()
+
+
 # ------------------------------------------------------------- parked QPs
 async def defect_park_two_acks(env, build, dead=9):
     """A QP's two WRITEs reach the peer, whose ACKs are lost, while QPs with a dead peer keep every
@@ -742,5 +773,6 @@ SCENARIOS_DEFECTS = {
     "defect_placement_write_error": (defect_placement_write_error, {}),
     "defect_owed_placement_write_error": (defect_owed_placement_write_error, {}),
     "defect_page_table_read_error": (defect_page_table_read_error, {}),
+    "defect_page_table_offset": (defect_page_table_offset, {}),
     "defect_park_two_acks": (defect_park_two_acks, {}),
 }

@@ -168,6 +168,7 @@ module cps_mtt_pipe
   logic          [  PageNumW-1:0]                s2_page_idx;
   logic          [  PageOffW-1:0]                s2_page_off;
   logic          [   HostAddrW:0]                s2_region_end;
+  logic          [   PteSelW-1:0]                s2_pt_entry;
 
   // Stage 3
   op_e                                           s3_op_q;
@@ -418,8 +419,13 @@ module cps_mtt_pipe
       ({PageNumW{s2_small_q}} & s2_page_idx_small);
   assign s2_page_off = s2_fields_q.page_2m ? s2_req_q.va[PageOffW-1:0] :
       PageOffW'(s2_req_q.va[SmallPageShift-1:0]);
-  assign s2_region_end = (s2_fields_q.page_2m ? (HostAddrW + 1)'(key_rd_body_i.base_va[LargePageShift-1:0]) :
-      (HostAddrW + 1)'(key_rd_body_i.base_va[SmallPageShift-1:0])) +
+  // The entry offset of the table inside its line counts as pages ahead of the
+  // region, so that lines and entries follow host memory lines. It sits above
+  // the in-page bits of the base and joins them without an adder.
+  assign s2_pt_entry = key_rd_body_i.pt_addr[BeatOffW-1:BeatOffW-PteSelW];
+  assign s2_region_end = (s2_fields_q.page_2m ?
+      (HostAddrW + 1)'({s2_pt_entry, key_rd_body_i.base_va[LargePageShift-1:0]}) :
+      (HostAddrW + 1)'({s2_pt_entry, key_rd_body_i.base_va[SmallPageShift-1:0]})) +
       (HostAddrW + 1)'(key_rd_body_i.length);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -472,7 +478,8 @@ module cps_mtt_pipe
   assign s3_seg0_len = s3_cross ? PktLenW'(s3_page_size - (PageOffW + 1)'(s3_page_off_q)) :
       s3_len_q;
 
-  assign s3_target = s3_page_idx_q + PageNumW'(s3_phase2_q);
+  assign s3_target = s3_page_idx_q + PageNumW'(s3_pt_addr_q[BeatOffW-1:BeatOffW-PteSelW]) +
+      PageNumW'(s3_phase2_q);
   assign s3_region_last = s3_region_end_q - 1'b1;
   assign s3_last_line = s3_page_2m_q ?
       PtLineW'(s3_region_last >> (LargePageShift + PteSelW)) :

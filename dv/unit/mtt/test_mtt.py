@@ -288,7 +288,7 @@ class Env:
 
 class Region:
     def __init__(self, env, index, key_byte, pd, rights, page_2m, base_va, length, state=STATE_VALID,
-                 generation=None):
+                 generation=None, pt_offset=0):
         self.env = env
         self.index = index
         self.key = index << 8 | key_byte
@@ -296,7 +296,7 @@ class Region:
         self.shift = 21 if page_2m else 12
         self.base_va = base_va
         self.length = length
-        self.pt_addr = PT_BASE + index * 0x1000
+        self.pt_addr = PT_BASE + index * 0x1000 + pt_offset
         pages = ((base_va % (1 << self.shift)) + length + (1 << self.shift) - 1) >> self.shift
         frames = [env.rng.randrange(1, 1 << 30) << self.shift for _ in range(pages)]
         env.mem.write(self.pt_addr, b"".join(f.to_bytes(8, "little") for f in frames))
@@ -746,6 +746,46 @@ async def test_invalidation_drain(dut):
         await task
     assert reported >= 20
     dut._log.info("%d invalidations under traffic, %d accesses, %d cycles", reported, len(env.accesses), env.cycle)
+
+
+@cocotb.test()
+async def test_page_table_offsets(dut):
+    """Page tables that start inside a 64 B line: every page of both sizes, lookups that cross into
+    the next line, and prefetched lines, on both ports."""
+    env = Env(dut, seed=18)
+    await env.start()
+    env.watchdog(200000)
+    rng = env.rng
+    regions = []
+    for n, offset in enumerate(range(8, LINE, 8)):
+        for page_2m in (0, 1):
+            index = 70 + 2 * n + page_2m
+            # Other frames around the table, so that an entry read from the wrong place is seen
+            line = PT_BASE + index * 0x1000
+            env.mem.write(line, b"".join((rng.randrange(1, 1 << 30) << 21).to_bytes(8, "little")
+                                         for _ in range(48)))
+            size = 1 << (21 if page_2m else 12)
+            regions.append(Region(env, index, 0x30 + index, 6, LOCAL_WRITE | REMOTE_WRITE, page_2m,
+                                  0x10000000000 * (1 + index) + size // 2, 19 * size, pt_offset=offset))
+
+    async def walk(port, region):
+        size = 1 << region.shift
+        for page in range(20):
+            for offset, length in ((0x40, 64), (size - 0x40, 200)):
+                va = region.base_va - size // 2 + page * size + offset
+                if region.base_va <= va and va + length <= region.base_va + region.length:
+                    got = await env.lookup(port, region.key, va, length, region.pd, 0)
+                    assert got[0] == KEY_OK
+
+    for region in regions:
+        tasks = [cocotb.start_soon(walk(port, region)) for port in ("sch", "rsp")]
+        for task in tasks:
+            await task
+    for region in regions:
+        first = region.pt_addr // LINE * LINE
+        reads = {addr for _, addr in env.read_log if first <= addr < first + 0x1000}
+        assert reads == {first + LINE * n for n in range(len(reads))}, \
+            f"page-table lines of the table at {region.pt_addr:#x} read at {sorted(reads)}"
 
 
 @cocotb.test()
