@@ -620,6 +620,11 @@ Top-level tests
        WRITEs read their local buffers from later pages, one across a page boundary, and WRITEs
        and a SEND of the peer are placed through such regions. Payloads and placed bytes match
        the model
+   * - ``defect_dereg_write_error``
+     - default (CI)
+     - A ``DEREG_MR`` whose key entry write the host fails ends with status 0x11. A SEND and a WRITE
+       from the region then complete with status 0, and a second ``DEREG_MR`` succeeds and leaves
+       the entry invalid with generation 1
    * - ``defect_park_two_acks``
      - min (CI)
      - A QP parked on its timer beside QPs with a dead peer gets two ACKs back to back, the second

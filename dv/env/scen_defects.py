@@ -709,6 +709,33 @@ async def defect_page_table_offset(env, build):
     await env.finish()
 
 
+async def defect_dereg_write_error(env, build):
+    """DEREG_MR of a region whose key entry write the host fails once ends with status 0x11 and
+    changes nothing: a SEND and a WRITE from the region then complete with success, and a second
+    DEREG_MR succeeds and leaves the entry invalid with the next generation."""
+    from env.scen_qp import fail_host
+    from env.scenarios import _key_invalidated
+
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 150, 151, mtu=MTU_CODES[1024])
+    region = env.a.reg_mr(3 * 4096)
+    env.post_message("A", qa, SEND, 500, src_mr=region)
+    await env.ring("A", qa)
+    await env.drain()
+    entry = env.a.key_base + 64 * (region.key >> 8)
+    fail_host(env, "A", writes=[(entry, entry + 64)])
+    await env.a.command(P.CmdDeregMr, region.key, expect=P.CmdStBadObject)
+    env.sides["A"].model.write_errors.remove((entry, entry + 64))
+    env.sides["A"].host.write_errors.remove((entry, entry + 64))
+    env.post_message("A", qa, SEND, 700, src_mr=region, src_offset=4000)
+    env.post_message("A", qa, WRITE, 900, src_mr=region, src_offset=100)
+    await env.ring("A", qa)
+    await env.drain()
+    await env.a.dereg_mr(region)
+    _key_invalidated(env, env.a, region, "the second DEREG_MR")
+    await env.finish()
+
+
 # ------------------------------------------------------------- parked QPs
 async def defect_park_two_acks(env, build, dead=9):
     """A QP's two WRITEs reach the peer, whose ACKs are lost, while QPs with a dead peer keep every
@@ -774,5 +801,6 @@ SCENARIOS_DEFECTS = {
     "defect_owed_placement_write_error": (defect_owed_placement_write_error, {}),
     "defect_page_table_read_error": (defect_page_table_read_error, {}),
     "defect_page_table_offset": (defect_page_table_offset, {}),
+    "defect_dereg_write_error": (defect_dereg_write_error, {}),
     "defect_park_two_acks": (defect_park_two_acks, {}),
 }

@@ -34,6 +34,10 @@ class Invalidation:
             return False
         if remote and not entry["rights"] & REMOTE_RIGHTS:
             return False
+        # The engine writes bytes 3 to 6 of the entry. A failed write fails the invalidation and
+        # leaves the region as it was.
+        if self.host_write_fails(addr + 3, 4):
+            return False
         entry["state"] = KEY_INVALID
         entry["generation"] = (entry["generation"] + 1) & 0xFF
         self.mem.write(addr, self.KEY_STRUCT.to_bytes(self.KEY_STRUCT.pack(**entry)))

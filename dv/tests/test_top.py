@@ -49,7 +49,7 @@ RECOVERY_MIN = ["gaps_on_two_qps"]
 DEFECTS = ["defect_local_err_behind_acks", "defect_read_resp_length", "defect_sixteen_reads", "defect_timeout_codes",
            "defect_repeated_nak", "defect_send_inv_links_full", "defect_host_errors_burst",
            "defect_placement_write_error", "defect_owed_placement_write_error",
-           "defect_page_table_read_error", "defect_page_table_offset"]
+           "defect_page_table_read_error", "defect_page_table_offset", "defect_dereg_write_error"]
 PARK = ["sqd_rnr_wait"]
 PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
