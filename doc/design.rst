@@ -309,10 +309,14 @@ Checks
 ^^^^^^
 
 ``cps_ctx_lock_chk`` keeps the lines that each client holds. It assumes that a client releases only
-a line it holds, and asserts that the locked lines are the held ones, one holder per line, grants
-only of free lines to clients with a free slot, and grants within its bound. ``cps_ctx_chk`` asserts
+a line it holds and that a waiting request keeps its line, and asserts that the locked lines are the
+held ones, one holder per line, grants only of free lines to clients with a free slot, and grants
+within its bound. A waiting request may be withdrawn. A port does that when its line is flushed or
+allocated under it, because a grant of that line would then lock another context, and it asks again
+after a new lookup. ``cps_ctx_chk`` asserts
 at most the port's depth plus its two answer registers of requests outstanding, no create or flush
-on a deeper port, no grant of a line allocated in the same cycle, no bank read of a line while a
+on a deeper port, no grant of a line allocated in the same cycle, no withdrawn request without an
+allocation or flush in the cycle before, no bank read of a line while a
 release register holds a write to it, a posted write that lost a cycle taken in the next unless fill
 beats or older posted writes hold its RAMs, a release only of a locked line, a dirty mark only on a
 locked line, and no victim that is locked, filling, pinned or protected. Rule 2 is not asserted by a
@@ -1964,7 +1968,12 @@ Translation cache
 ~~~~~~~~~~~~~~~~~
 
 The cache has ``XLATE_ENTRIES / 32`` sets of four ways, and each way holds one line of eight page
-frames. The set is the line number XOR the key index. Tags (key index, key generation, line
+frames. A line is a 64 B line of host memory, counted from the line that holds the start of the
+page table. A table needs only 8 B alignment, so stage 3 adds the entry's place in its first line
+(``pt_addr`` bits 5:3) to the page number before splitting it into line and entry. For example, a
+table at 0x1020 has page 3 in entry 7 of line 0 and page 4 in entry 0 of line 1. The region's last
+line and the prefetch of the next line are counted the same way. The set is the line number XOR the
+key index. Tags (key index, key generation, line
 number), valid and pending bits are flops. The tag compare runs at the end of the third pipeline
 stage, and the hit way addresses one frame RAM of ``XLATE_ENTRIES / 8`` words by 416 bits, which
 holds every way of every set. The RAM read of the hit way is the only RAM access of a lookup, and
@@ -1992,11 +2001,13 @@ the key wait. While the engine looks for the slot, new lookups of the same key i
 at the pipeline's first stage, so a lookup accepted after the invalidation never misses it. A slot
 that the engine locks is never offered as a lookup's victim in that cycle. With the slot ready the
 engine checks the entry as the interface specifies (the responder's requests also need a remote
-right), marks the slot invalid with the next generation, poisons pending page-table fills of the key
-and writes bytes 3 to 6 of the host entry, with cookie 0 because only one such write is in flight.
-A generation that wraps to zero also clears every valid
-bit of the translation cache. After the write's B response the slot is emptied, so the next lookup
-reads the entry from host memory and fails on its state.
+right), poisons pending page-table fills of the key and writes bytes 3 to 6 of the host entry with
+the invalid state and the next generation, with cookie 0 because only one such write is in flight.
+The slot itself is not changed. After the write's B response the slot is emptied, so the next lookup
+reads the entry from host memory and fails on its state. A good B for a generation that wraps to
+zero also clears every valid bit of the translation cache. After a failed B the next lookup reads
+the entry that is still valid, and the poisoned fills are simply read again, so the region stays
+usable and a second ``DEREG_MR`` can succeed.
 
 The engine then waits for every translation handed out before the lock to reach the DMA, and puts a
 DMA fence behind them. The fence's done pulse releases the answer. A translation is handed out when

@@ -645,6 +645,17 @@ Top-level tests
      - Every page-table read of a SEND's source region fails. Within 200 µs the SEND gets an error
        CQE (status other than 0) or its QP a ``QP_FATAL`` event, and a second QP completes eight
        messages meanwhile
+   * - ``defect_page_table_offset``
+     - default (CI)
+     - Regions of 4 KB and 2 MB pages whose page tables start 0x08 to 0x38 bytes into a 64 B line.
+       WRITEs read their local buffers from later pages, one across a page boundary, and WRITEs
+       and a SEND of the peer are placed through such regions. Payloads and placed bytes match
+       the model
+   * - ``defect_dereg_write_error``
+     - default (CI)
+     - A ``DEREG_MR`` whose key entry write the host fails ends with status 0x11. A SEND and a WRITE
+       from the region then complete with status 0, and a second ``DEREG_MR`` succeeds and leaves
+       the entry invalid with generation 1
    * - ``defect_park_two_acks``
      - min (CI)
      - A QP parked on its timer beside QPs with a dead peer gets two ACKs back to back, the second
@@ -814,6 +825,10 @@ the test writes nothing meanwhile.
        scheduler's port, a write-unlock behind it with the responder's lock waiting, a peek on the
        responder's port behind its own posted write, and a flush that writes the last data to host
        memory.
+   * - ``lock_behind_flush``
+     - The command port's flush and the scheduler's lock wait for a line that a lane holds. The
+       flush is granted first and drops the line, the scheduler's request is withdrawn exactly once
+       and looks up again, and its lock fills the context anew and is answered after the flush.
    * - ``no_victim``
      - A lock whose set has two ways pinned and the third locked is retried, the younger lock behind
        it takes no grant (the scheduler locks that line within 20 cycles meanwhile), and the answers
@@ -906,12 +921,15 @@ fails or stays undecided fails the target, and so does a failed assertion in sim
      - ``locked_lines_held``, ``grant_locks_line``, ``release_frees_line``, with
        ``release_only_held_line`` as an assumption
    * - Context lock: a request waits at most 11 cycles for its grant
-     - the same (``Clients * (HoldMax + 1) - 1``)
-     - ``grant_within_bound``, at 8,192 cycles, because holders in the engine wait on host memory
+     - the same (``Clients * (HoldMax + 1) - 1``), with a waiting request keeping its line until it
+       is granted or withdrawn as an assumption
+     - ``grant_within_bound``, at 8,192 cycles, because holders in the engine wait on host memory,
+       with ``request_line_held`` as an assumption
 
 The cover tasks reach the half point, both wrap directions and equality of the comparison, and for
 the lock two clients asking for one line, the longest wait of client 0 (11 cycles) and one less for
-a one-slot client, client 0 holding three lines, and every line locked at once. The bound is one
+a one-slot client, client 0 holding three lines, every line locked at once, and a line granted to
+one client in the cycle after another client withdrew its request for it. The bound is one
 cycle longer than the ``Clients * (HoldMax + 1) - 2`` of one slot a client. A client that may ask
 while it holds lines can be granted a line in the same cycle as the holder of the line it then asks
 for, and two clients granted together keep their order, so that holder may take the line once more
