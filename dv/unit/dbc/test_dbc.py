@@ -56,7 +56,7 @@ ENGINE_FIELDS = (
     "req__sq_ci", "req__send_idx", "req__send_offset", "req__active", "req__act_idx", "req__rnr_wait",
     "req__timer_armed", "req__expiry_tick", "req__implicit_nak", "req__timer_park", "req__park_started",
     "resp__msn", "resp__place_va", "resp__place_key", "resp__place_remain", "resp__recv_bytes",
-    "resp__place_kind", "resp__rnr_suppress", "resp__nak_suppress", "resp__owed_ack", "resp__owed_syndrome",
+    "resp__place_kind", "resp__rnr_suppress", "resp__nak_suppress", "resp__owed_ack", "resp__err_cause",
 )
 
 # ModifyQp mask bits as the register description gives them
