@@ -62,6 +62,16 @@ RECOVERY_LEAD_RESET = 400
 CLOCK_NS = 3.0
 MAX_TIMEOUT_CODE = 31
 
+# Run-time fields that CREATE_QP clears, whatever the parameter block holds. The consumer
+# indices and send_idx are set from the producer indices below instead.
+ENGINE_FIELDS = {
+    "common": ("in_defer_ring", "resp_res_used", "resp_res_tail", "flush_cause", "flush_owed", "flush_claim",
+               "flush_failed"),
+    "req": ("send_offset", "active", "act_idx", "rnr_wait", "timer_armed", "expiry_tick", "implicit_nak",
+            "timer_park", "park_started"),
+    "resp": ("msn", "place_va", "place_key", "place_remain", "recv_bytes", "place_kind", "rnr_suppress",
+             "nak_suppress"),
+}
 LEGAL = {(RESET, INIT), (INIT, INIT), (INIT, RTR), (RTR, RTS), (RTS, RTS), (RTS, SQD),
          (SQD, RTS), (SQD, SQD), (SQE, RTS)}
 
@@ -305,6 +315,8 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             fields = S_MODIFY.unpack(S_MODIFY.from_bytes(self.mem.read(param, 128)))
             if not 1 <= fields["common"]["mtu"] <= 5:
                 return P.CmdStBadParam
+            for bank, names in ENGINE_FIELDS.items():
+                fields[bank].update(dict.fromkeys(names, 0))
             qp = Qp(obj, fields["common"], fields["req"], fields["resp"])
             qp.c["state"] = RESET
             qp.c["epoch"] = 0
