@@ -34,6 +34,10 @@ class Invalidation:
             return False
         if remote and not entry["rights"] & REMOTE_RIGHTS:
             return False
+        # bytes 3 to 6 of the entry carry the new state and generation in one write
+        if self.host_write_fails(addr + 3, 4):
+            self.count("CntHostErrors")
+            return False
         entry["state"] = KEY_INVALID
         entry["generation"] = (entry["generation"] + 1) & 0xFF
         self.mem.write(addr, self.KEY_STRUCT.to_bytes(self.KEY_STRUCT.pack(**entry)))
