@@ -271,7 +271,8 @@ class Driver:
 
     async def create_qp(self, qpn, svc, cq, rcq=None, mtu=5, pd=1, sq_log=6, rq_log=6, srq=None, ahn=0,
                         remote_qpn=0, psn=0, epsn=0, qkey=0, pkey_index=0, min_rnr_timer=1,
-                        retry=7, rnr_retry=7, timeout=14, sig_all=False, max_rd_atomic=4, state=RTS):
+                        retry=7, rnr_retry=7, timeout=14, sig_all=False, max_rd_atomic=4, state=RTS, stale=None):
+        """stale gives values, by bank, for fields of the block that CREATE_QP must not take."""
         rcq = rcq or cq
         sq_base = self.rings.take(128 << sq_log, 4096)
         rq_base = self.rings.take(32 << rq_log, 4096)
@@ -282,6 +283,8 @@ class Driver:
         req = dict(sq_base=sq_base >> 7, sq_log_size=sq_log, next_psn=psn, una_psn=psn, max_rd_atomic=max_rd_atomic,
                    retry_init=retry, rnr_retry_init=rnr_retry, timeout=timeout)
         resp = dict(epsn=epsn, qkey=qkey)
+        for bank, values in (stale or {}).items():
+            dict(common=common, req=req, resp=resp)[bank].update(values)
         word = S_MODIFY.pack(mask=(1 << 256) - 1, common=common, req=req, resp=resp)
         self.mem.write(self.param, S_MODIFY.to_bytes(word))
         await self.command(P.CmdCreateQp, qpn, self.param)

@@ -29,6 +29,9 @@ class Config:
     max_qps: int = 65536
     host_latency_ns: float = 1000.0
     jitter_ns: float = 60.0
+    # B responses of host writes, from the last W beat; 0 answers at once
+    host_write_latency_ns: float = 0.0
+    write_jitter_ns: float = 0.0
     backpressure: float = 0.1
     faults_ab: ln.Faults = field(default_factory=ln.Faults)
     faults_ba: ln.Faults = field(default_factory=ln.Faults)

@@ -207,6 +207,50 @@ class DelayedAxiRead:
                 self.beats += 1
 
 
+class DelayedB:
+    """Stands in for a write slave's B channel and holds each response until latency_ns (plus
+    seeded jitter) after the slave took the burst's last beat. Responses keep their order."""
+
+    def __init__(self, channel, reset, latency_ns, rng, jitter_ns=0.0):
+        self.channel = channel
+        self.latency_ns = latency_ns
+        self.jitter_ns = jitter_ns
+        self.rng = rng
+        self.pending = []
+        self.last_due = 0.0
+        self.wake = cocotb.triggers.Event()
+        cocotb.start_soon(self._answer())
+        cocotb.start_soon(self._watch_reset(reset))
+
+    def __getattr__(self, name):
+        return getattr(self.channel, name)
+
+    async def send(self, b):
+        due = get_sim_time("ns") + self.latency_ns + self.rng.random() * self.jitter_ns
+        self.last_due = max(due, self.last_due + CLOCK_NS)
+        self.pending.append((self.last_due, b))
+        self.wake.set()
+
+    async def _watch_reset(self, reset):
+        while True:
+            await FallingEdge(reset)
+            self.pending.clear()
+
+    async def _answer(self):
+        while True:
+            if not self.pending:
+                self.wake.clear()
+                await self.wake.wait()
+                continue
+            due, b = self.pending[0]
+            now = get_sim_time("ns")
+            if due > now:
+                await Timer(math.ceil((due - now) / CLOCK_NS) * CLOCK_NS, "ns")
+                continue
+            self.pending.pop(0)
+            await self.channel.send(b)
+
+
 class RtlDevice:
     """Register access through AXI4-Lite; each write goes to the shadow model first."""
 
@@ -258,6 +302,9 @@ class RtlSide(Side):
             for channel in (self.axil.write_if.aw_channel, self.axil.write_if.w_channel,
                             self.axil.read_if.ar_channel):
                 channel.set_pause_generator(pause_generator(random.Random(rng.random()), cfg.backpressure))
+        if cfg.host_write_latency_ns:
+            self.ram_write.b_channel = DelayedB(self.ram_write.b_channel, self.rst, cfg.host_write_latency_ns,
+                                                random.Random(rng.random()), cfg.write_jitter_ns)
         for item in (self.axil.write_if, self.axil.read_if, self.ram_write, self.tx, self.rx):
             item.log.setLevel(logging.WARNING)
         for channel in (self.ram_write.aw_channel, self.ram_write.w_channel, self.ram_write.b_channel,
