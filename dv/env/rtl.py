@@ -209,7 +209,8 @@ class DelayedAxiRead:
 
 class DelayedB:
     """Stands in for a write slave's B channel and holds each response until latency_ns (plus
-    seeded jitter) after the slave took the burst's last beat. Responses keep their order."""
+    seeded jitter) after the slave took the burst's last beat. Responses of one ID keep their
+    order, and responses of different IDs may pass each other."""
 
     def __init__(self, channel, reset, latency_ns, rng, jitter_ns=0.0):
         self.channel = channel
@@ -217,7 +218,8 @@ class DelayedB:
         self.jitter_ns = jitter_ns
         self.rng = rng
         self.pending = []
-        self.last_due = 0.0
+        self.seq = itertools.count()
+        self.last_due = {}
         self.wake = cocotb.triggers.Event()
         cocotb.start_soon(self._answer())
         cocotb.start_soon(self._watch_reset(reset))
@@ -226,15 +228,18 @@ class DelayedB:
         return getattr(self.channel, name)
 
     async def send(self, b):
+        bid = int(b.bid)
         due = get_sim_time("ns") + self.latency_ns + self.rng.random() * self.jitter_ns
-        self.last_due = max(due, self.last_due + CLOCK_NS)
-        self.pending.append((self.last_due, b))
+        due = max(due, self.last_due.get(bid, 0.0) + CLOCK_NS)
+        self.last_due[bid] = due
+        heapq.heappush(self.pending, (due, next(self.seq), b))
         self.wake.set()
 
     async def _watch_reset(self, reset):
         while True:
             await FallingEdge(reset)
             self.pending.clear()
+            self.last_due.clear()
 
     async def _answer(self):
         while True:
@@ -242,13 +247,12 @@ class DelayedB:
                 self.wake.clear()
                 await self.wake.wait()
                 continue
-            due, b = self.pending[0]
+            due = self.pending[0][0]
             now = get_sim_time("ns")
             if due > now:
                 await Timer(math.ceil((due - now) / CLOCK_NS) * CLOCK_NS, "ns")
                 continue
-            self.pending.pop(0)
-            await self.channel.send(b)
+            await self.channel.send(heapq.heappop(self.pending)[2])
 
 
 class RtlDevice:
