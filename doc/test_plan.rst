@@ -737,6 +737,73 @@ Top-level tests
        is not 0. ``HOST_ERRORS`` is 2. B's model has no ring, so the test moves the first ninth QP
        to ERR in the model as its entry write fails, and the model then counts the requester's
        repeats as ``DROP_QP_STATE``
+   * - ``send_last_over_mtu``
+     - default, min (CI)
+     - An RC SEND First of 256 B (MTU 256 B) takes receive WQE 0, and the link lengthens its SEND
+       Last to 260 B. B answers NAK 0x61 at the Last's PSN with MSN 0 and raises ``QP_FATAL``
+       cause 5, and receive WQEs 0 to 3 complete with status 5 in RQ order, the claimed WQE 0
+       first. A's SEND completes with status 9 and A raises ``QP_FATAL`` cause 1
+   * - ``atomic_nak_keeps_msn``
+     - default, min (CI)
+     - On three QPs a SEND (MSN 1) is followed by an atomic that fails at B: a compare-and-swap at
+       a VA that is not a multiple of 8, a fetch-and-add whose R_Key lacks the atomic right, and
+       one past its region. The NAKs are 0x61, 0x62 and 0x62 at the atomic's PSN, each with MSN 1,
+       the atomics complete with status 9, 10 and 10, the target is unchanged, and ``QP_FATAL``
+       causes 5, 4 and 4 at B and 1 at A are written
+   * - ``create_qp_clears_run_time_fields``
+     - default, min (CI)
+     - ``CREATE_QP`` is given a block with ``msn`` 0x5A5A5A and ``resp_res_tail`` 11. The first
+       SEND is acknowledged with MSN 1, and the READ behind it writes responder resource slot 0 of
+       its QP and is answered with MSN 2
+   * - ``qp_limit_lowered_and_restored``
+     - default, min (CI)
+     - An RC QP n sends one SEND, and 0, 100 or 200 cycles after its CQE write
+       ``QP_LIMIT`` is set to n, each delay on a QP of its own. 3,000 cycles later the limit goes
+       back to ``MAX_QPS``, and a SEND posted then must be sent and complete with status 0
+   * - ``dereg_failed_key_write``
+     - default, min (CI)
+     - The host answers the key entry write of a ``DEREG_MR`` with SLVERR once, for a region whose
+       key a SEND has just used and for one never used. Each command ends with 0x11 and the host
+       entry still reads valid, a SEND from each region then completes with status 0, and a second
+       ``DEREG_MR`` of each ends with 0x02 and leaves the entry invalid. ``HOST_ERRORS`` is 2
+   * - ``event_writes_on_completion_ids``
+     - default, min (CI)
+     - A ``COMPLETION`` event of an armed CQ and the ``QP_FATAL`` events of a WRITE with an absent
+       R_Key, on both engines. Every CQE, event entry and MSI is written on an AXI ID from 16 to
+       31, and the entries and MSIs keep the ordering rules
+   * - ``msi_waits_for_entry_b``
+     - default, min (CI)
+     - The host answers A's writes 150 to 250 cycles after their data, with ``MSI_EN`` set. An RC
+       QP exhausts its retries with two WQEs behind the failing one (``QP_FATAL`` cause 2), and then
+       a CQ of four entries overflows (``CQ_ERROR``, then ``QP_FATAL`` cause 6). Each MSI is issued
+       after the B response of every entry it follows, and never without an entry that no earlier
+       MSI covered
+   * - ``msi_registers_at_issue``
+     - default, min (CI)
+     - B's event queue 1 has ``MSI_EN`` set and the host answers writes 120 cycles after their
+       data. As soon as the AW of a ``COMPLETION`` entry is seen, software clears ``MSI_EN``, and
+       no MSI may follow. With ``MSI_EN`` set again, software changes ``MSI_DATA`` as soon as the
+       next entry's AW is seen, before its B, and the one MSI must carry the new value
+   * - ``flushes_after_access_errors``
+     - default (CI)
+     - Fourteen RC QPs of B with four receive WQEs each, host reads of 300 to 400 cycles. A sends
+       each a 6,000 B READ, and once every READ request has left, QPs 2, 6, 10 and 14 a WRITE with
+       an absent R_Key, and QPs 4, 8 and 12 a fetch-and-add and a 64 B SEND. Each of the four raises ``QP_FATAL`` cause 4 at B and
+       cause 1 at A, and flushes its four receive WQEs in RQ order. A later ``MODIFY_QP`` of QP 1
+       to ERR flushes its four receive WQEs too
+   * - ``acks_in_order_across_rewind``
+     - default (CI)
+     - B's QP 64 (MTU 2,048 B) takes two 16 KB READs, a WRITE with immediate and a SEND with SE,
+       the first round from PSN 0xFFFFEF, while its own WRITEs to A lose one packet a round, so A's
+       sequence NAK rewinds B's requester as the READ responses leave. Four rounds start A 0 to
+       900 ns after B. Every ACK leaves after the READ responses at earlier PSNs, and the ACKs
+       leave in PSN order
+   * - ``access_nak_under_load``
+     - min (CI)
+     - Sixteen RC QPs of B (48 to 63) take READs, WRITEs, SENDs and fetch-and-adds. QP 54 takes
+       four 2-packet SENDs from PSN 0 and then a WRITE Only at PSN 8 with an absent R_Key and no
+       READ pending. B must send NAK 0x62 at PSN 8 with MSN 4, A's WRITE completes with status 10
+       (a retry error means the NAK was lost), and ``QP_FATAL`` causes 1 and 4 are written
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

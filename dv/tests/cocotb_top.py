@@ -18,6 +18,7 @@ from env.scenarios import PERF, SCENARIOS, config_for  # noqa: E402
 from env.scen_defects import SCENARIOS_DEFECTS  # noqa: E402
 from env.scen_load import SCENARIOS_LOAD  # noqa: E402
 from env.scen_hosterr import SCENARIOS_HOSTERR  # noqa: E402
+from env.scen_responder import SCENARIOS_RESPONDER  # noqa: E402
 from model import packet as pk  # noqa: E402
 from model.endpoint import SVC_RC  # noqa: E402
 
@@ -29,7 +30,12 @@ WATCHDOG_CYCLES = {"large_messages": 3_000_000, "busy_qps": 3_000_000, "lossy_rc
                    "lossy_random": 2_000_000, "lossy_random_long": 6_000_000, "perf_recovery": 3_000_000,
                    "read_large": 3_000_000, "reads_outstanding": 3_000_000, "lossy_random_rd": 2_000_000,
                    "lossy_random_atomics": 2_000_000, "read_large_every_mtu": 3_000_000,
-                   "long_read_16m_beside_others": 3_000_000}
+                   "long_read_16m_beside_others": 3_000_000, "send_last_over_mtu": 60_000,
+                   "atomic_nak_keeps_msn": 60_000, "create_qp_clears_run_time_fields": 60_000,
+                   "qp_limit_lowered_and_restored": 100_000, "dereg_failed_key_write": 100_000,
+                   "event_writes_on_completion_ids": 60_000, "msi_waits_for_entry_b": 150_000,
+                   "msi_registers_at_issue": 80_000, "flushes_after_access_errors": 150_000,
+                   "acks_in_order_across_rewind": 150_000, "access_nak_under_load": 300_000}
 
 
 async def watchdog(dut, cycles, name, env=None):
@@ -83,6 +89,7 @@ def _make(name):
 SCENARIOS.update(SCENARIOS_DEFECTS)
 SCENARIOS.update(SCENARIOS_LOAD)
 SCENARIOS.update(SCENARIOS_HOSTERR)
+SCENARIOS.update(SCENARIOS_RESPONDER)
 
 for _name in list(SCENARIOS) + list(PERF):
     globals()[f"test_{_name}"] = _make(_name)

@@ -73,14 +73,36 @@ LOAD = ["long_read_beside_others", "atomics_beside_sends", "atomics_beside_held_
         "ack_behind_dup_read", "send_inv_other_qps", "eq_write_error", "rd_dup_atomic_behind_deferred"]
 HOST_ERRORS = ["defer_ring_host_errors", "placement_error_owed_flush", "uc_read_errors_beyond_four",
                "msi_and_entry_errors", "rd_ring_host_errors"]
+RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "create_qp_clears_run_time_fields",
+             "qp_limit_lowered_and_restored", "dereg_failed_key_write", "event_writes_on_completion_ids",
+             "msi_waits_for_entry_b", "msi_registers_at_issue"]
+RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
+RESPONDER_MIN = ["access_nak_under_load"]
+KNOWN.update({
+    "send_last_over_mtu": "the receive WQE that a SEND First claimed gets no flush-error CQE when an invalid "
+                          "SEND Last moves the QP to ERR",
+    "atomic_nak_keeps_msn": "an atomic's error NAK carries the MSN plus one",
+    "create_qp_clears_run_time_fields": "CREATE_QP takes msn and resp_res_tail from the parameter block",
+    "qp_limit_lowered_and_restored": "a QP whose CQE is written just before QP_LIMIT is lowered never sends "
+                                     "again once the limit is restored",
+    "dereg_failed_key_write": "a DEREG_MR whose key entry write fails leaves the region unusable",
+    "event_writes_on_completion_ids": "event entries are written on AXI IDs 0 to 15",
+    "msi_waits_for_entry_b": "an MSI can be issued before the B response of its entry",
+    "msi_registers_at_issue": "an MSI takes MSI_EN and MSI_DATA before it is issued",
+    "flushes_after_access_errors": "a receive flush that waits for ever stops every later flush and QP_FATAL",
+    "acks_in_order_across_rewind": "after a rewind of the QP's own requester an ACK can overtake older READ "
+                                   "responses and ACKs",
+    "access_nak_under_load": "a remote access error NAK still queued when its QP enters ERR is dropped",
+})
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "cq_events_eqn", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
-                + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS,
-    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN + PARK_MIN,
+                + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS + RESPONDER + RESPONDER_DEFAULT,
+    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN + PARK_MIN
+           + RESPONDER + RESPONDER_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)

@@ -1,0 +1,566 @@
+"""Top-level tests of responder answers, receive flushes, event and MSI writes, and commands."""
+
+import dataclasses
+
+from env.events import EventQueue, WriteMonitor, check_event_writes
+from env.scenarios import (SEND, WRITE, WRITE_IMM, MTU_CODES, _cq_ranges, _events_match, _events_setup,
+                           ack_timeout_ns, requests_of, responses_to, tick_ns, wait_until)
+from env.scen_defects import expect_error, statuses
+from env.scen_qp import cqes_of, fail_host, poll_until
+from env.scen_read import atomic_region, finish as finish_reads, post_atomic, post_read, responses
+from model import packet as pk
+from model.endpoint import ERR, S_KEY, SVC_RC
+from model.events import (ARM_ANY, CAUSE_CQ_OVERFLOW, CAUSE_REMOTE_NAK, CAUSE_RESP_ACCESS, CAUSE_RESP_INVALID,
+                          CAUSE_RETRY, EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EVENT_BYTES, MSI_EN, REG_EQ_CTRL,
+                          REG_MSI_DATA)
+from model.pkgdefs import PKG_DEFS as P
+from model.read_atomic import W_CMP_SWAP, W_FETCH_ADD
+
+ST_OK, ST_FLUSH, ST_REM_INV_REQ, ST_REM_ACCESS = 0, 5, 9, 10
+NAK_INVALID = pk.AETH_NAK << 5 | pk.NAK_INVALID_REQ
+NAK_ACCESS = pk.AETH_NAK << 5 | pk.NAK_REMOTE_ACCESS
+CMD_OK, CMD_BAD_OBJECT = 0x02, 0x11
+AXI_ID_COMPLETION = range(16, 32)
+# every message here completes within a few microseconds, so a failing run ends early
+DRAIN_NS = 40_000.0
+# a key index that no test registers
+ABSENT_KEY = (4000 << 8) | 0x3C
+
+
+# ------------------------------------------------------------------ helpers
+def grow_payload(extra):
+    """A link mutation that adds extra zero bytes to a packet's payload and gives it a good ICRC."""
+    def change(data):
+        p = pk.decode(data)
+        p.payload = p.payload + bytes(extra)
+        p.pad_cnt = None
+        p.icrc = None
+        return pk.encode(p)
+
+    return change
+
+
+def naks_to(env, qp):
+    return [e.packet for e in responses_to(env, qp) if e.packet.op == pk.ACKNOWLEDGE
+            and e.packet.aeth[0] >> 5 == pk.AETH_NAK]
+
+
+def check_nak(env, label, qp, psn, syndrome, msn):
+    naks = [(p.psn, p.aeth[0], p.aeth[1]) for p in naks_to(env, qp)]
+    if naks != [(psn, syndrome, msn)]:
+        env.problems.add(f"{label}: NAKs (psn, syndrome, msn) {[(hex(a), hex(b), c) for a, b, c in naks]}, "
+                         f"expected [({psn:#x}, {syndrome:#x}, {msn})]")
+
+
+def check_recv_flush(env, label, qp, indices):
+    got = [(c["wqe_idx"], c["status"]) for c in cqes_of(qp.rcq, qp.qpn, True)]
+    want = [(i, ST_FLUSH) for i in indices]
+    if got != want:
+        env.problems.add(f"{label}: QP {qp.qpn} receive CQEs (index, status) {got}, expected {want}")
+
+
+def post_receives(driver, qp, count, length=512):
+    for _ in range(count):
+        driver.post_recv(qp, driver.reg_mr(length), 0, length)
+
+
+def aligned_region(driver, length, rights):
+    mr = driver.reg_mr(length + 8, rights=rights)
+    return dataclasses.replace(mr, va=mr.va + (-mr.va) % 8, length=length)
+
+
+async def next_write(env, side, lo, hi, limit_cycles):
+    """Wait for the AW handshake of a host write into [lo, hi); its address, or None."""
+    from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+    sig = lambda name: getattr(env.dut, f"{side.lower()}_m_axi_{name}")  # noqa: E731
+    for _ in range(limit_cycles):
+        await RisingEdge(env.dut.clk)
+        await ReadOnly()
+        if sig("awvalid").value.is_resolvable and int(sig("awvalid").value) and int(sig("awready").value):
+            address = int(sig("awaddr").value)
+            if lo <= address < hi:
+                await Timer(1, "ns")
+                return address
+    return None
+
+
+def forget_peer(env, side, qps):
+    """Leave receive CQEs that a test has checked itself out of the common receive checks."""
+    for qp in qps:
+        env.sides[side].driver.qps[qp.qpn].peer = None
+
+
+# ----------------------------------------------------- SEND cut by an invalid Last
+async def send_last_over_mtu(env, build):
+    """An RC SEND First of 256 B takes receive WQE 0 and is placed, and its SEND Last arrives with
+    260 B, more than the MTU. The responder answers NAK 0x61 at the Last's PSN, raises QP_FATAL
+    cause 5 and writes flush-error CQEs for receive WQEs 0, 1, 2 and 3, WQE 0 first. The requester
+    completes the SEND with status 9 and raises QP_FATAL cause 1."""
+    await env.setup()
+    queues, _ = await _events_setup(env, "AB")
+    mtu = 256
+    qa, qb = await env.connect(SVC_RC, 30, 31, mtu=MTU_CODES[mtu], cqn_a=30, cqn_b=31)
+    last = pk.psn_add(qa.start_psn, 1)
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 31 and p.psn == last, grow_payload(4), 1])
+    rec = env.post_message("A", qa, SEND, 2 * mtu)
+    expect_error(env, rec, ST_REM_INV_REQ, qpn=qa.qpn)
+    post_receives(env.b, qb, 3)
+    await env.ring("A", qa)
+    await poll_until(env, env.b, qb.rcq, lambda polled: len(cqes_of(qb.rcq, 31, True)) >= 4, 20_000.0)
+    await env.sim.sleep(3_000.0)
+    await env.b.poll_cq(qb.rcq, 16, timeout_ns=0.0)
+    if env.dirs["AB"].stats["mutated"] != 1:
+        env.problems.add("the link did not lengthen the SEND Last")
+    check_nak(env, "SEND Last over the MTU", qa, last, NAK_INVALID, 0)
+    check_recv_flush(env, "SEND Last over the MTU", qb, range(4))
+    forget_peer(env, "B", [qb])
+    await env.drain(timeout_ns=DRAIN_NS)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 30, CAUSE_REMOTE_NAK)], "invalid Last, requester")
+    _events_match(env, queues["B"], [(EV_QP_FATAL, 31, CAUSE_RESP_INVALID)], "invalid Last, responder")
+    await env.finish()
+
+
+# ------------------------------------------------------- error NAKs of atomics
+async def atomic_nak_keeps_msn(env, build):
+    """On each of three QPs one SEND (MSN 1) is followed by an atomic that fails at the responder:
+    a compare-and-swap at a VA that is not a multiple of 8 (NAK 0x61), a fetch-and-add whose R_Key
+    lacks the atomic right, and one that lies past its region (NAK 0x62 both). Each NAK carries the
+    atomic's PSN and MSN 1, the atomic completes with status 9 or 10, and both sides raise
+    QP_FATAL."""
+    await env.setup()
+    queues, _ = await _events_setup(env, "AB")
+    target = atomic_region(env.b, 64)
+    no_atomic = aligned_region(env.b, 64, rights=0x7)
+    cases = ((W_CMP_SWAP, target, 4, NAK_INVALID, ST_REM_INV_REQ, CAUSE_RESP_INVALID),
+             (W_FETCH_ADD, no_atomic, 0, NAK_ACCESS, ST_REM_ACCESS, CAUSE_RESP_ACCESS),
+             (W_FETCH_ADD, target, 128, NAK_ACCESS, ST_REM_ACCESS, CAUSE_RESP_ACCESS))
+    qps = []
+    for k, (op, region, offset, _, status, _) in enumerate(cases):
+        qa, qb = await env.connect(SVC_RC, 40 + 2 * k, 41 + 2 * k, mtu=MTU_CODES[1024], cqn_a=40, cqn_b=41)
+        env.post_message("A", qa, SEND, 100)
+        rec = post_atomic(env, "A", qa, op, region, offset, swap_add=3)
+        rec.expect_status = status
+        qps.append((qa, qb))
+    for qa, _ in qps:
+        await env.ring("A", qa)
+    await env.drain(timeout_ns=DRAIN_NS)
+    for (qa, qb), (op, _, offset, syndrome, _, _) in zip(qps, cases):
+        check_nak(env, f"{'compare-and-swap' if op == W_CMP_SWAP else 'fetch-and-add'} at offset {offset}",
+                  qa, pk.psn_add(qa.start_psn, 1), syndrome, 1)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, qa.qpn, CAUSE_REMOTE_NAK) for qa, _ in qps],
+                  "atomic errors, requester", ordered=False)
+    _events_match(env, queues["B"], [(EV_QP_FATAL, qb.qpn, case[5]) for (_, qb), case in zip(qps, cases)],
+                  "atomic errors, responder", ordered=False)
+    if target.read(0, 16) != bytes(16):
+        env.problems.add("a failed atomic changed its target")
+    await finish_reads(env)
+
+
+# ------------------------------------------------------------ CREATE_QP fields
+async def create_qp_clears_run_time_fields(env, build):
+    """CREATE_QP with a parameter block whose msn is 0x5A5A5A and whose resp_res_tail is 11. The
+    first SEND is acknowledged with MSN 1, and the READ behind it takes responder resource slot 0
+    of its QP and is answered with MSN 2."""
+    await env.setup()
+    stale = dict(resp=dict(msn=0x5A5A5A), common=dict(resp_res_tail=11))
+    qa, qb = await env.connect(SVC_RC, 50, 51, mtu=MTU_CODES[1024], cqn_a=50, cqn_b=51, stale=stale)
+    resources = build.get("RESP_RESOURCES", 16)
+    host = env.sides["B"].host
+    ring = env.b.resp_ring_base
+    host.watched.append((ring, ring + 32 * 16 * build.get("MAX_QPS", 65536)))
+    env.post_message("A", qa, SEND, 100)
+    await env.ring("A", qa)
+    await env.drain(timeout_ns=DRAIN_NS)
+    post_read(env, "A", qa, 300)
+    await env.ring("A", qa, rq=False)
+    await env.drain(timeout_ns=DRAIN_NS)
+    answers = [(p.op, p.psn, p.aeth[1]) for p in (e.packet for e in responses(env, qa)) if p.aeth]
+    want = [(pk.ACKNOWLEDGE, qa.start_psn, 1), (pk.READ_RESP_ONLY, pk.psn_add(qa.start_psn, 1), 2)]
+    if answers != want:
+        env.problems.add(f"answers (opcode, psn, msn) {answers}, expected {want}")
+    slots = sorted({(a - ring) // 32 - 51 * resources for _, a, _, _ in host.watch_log if a >= ring})
+    if slots != [0]:
+        env.problems.add(f"the READ wrote responder resource slots {slots} of QP 51, expected slot 0")
+    await finish_reads(env)
+
+
+# ------------------------------------------------------------ QP_LIMIT lowered
+async def qp_limit_lowered_and_restored(env, build, delays=(0, 100, 200)):
+    """An RC QP n sends one SEND, and 0 to 200 cycles after its CQE is written QP_LIMIT is set to
+    n. 3,000 cycles later it goes back to MAX_QPS, and a SEND posted then is sent and completes.
+    Each delay has a QP of its own, above the QPs of the earlier delays."""
+    await env.setup()
+    max_qps = build.get("MAX_QPS", 65536)
+    host = env.sides["A"].host
+    for k, delay in enumerate(delays):
+        qa, _ = await env.connect(SVC_RC, 20 + k, 40 + k, mtu=MTU_CODES[1024], cqn_a=20 + k, cqn_b=40)
+        ring = (qa.cq.base, qa.cq.base + 32 * qa.cq.size)
+        host.watched.append(ring)
+        env.post_message("A", qa, SEND, 200)
+        await env.ring("A", qa)
+        if not await wait_until(env, lambda: any(ring[0] <= a < ring[1] for _, a, _, _ in host.watch_log),
+                                20_000.0, 3.0):
+            env.problems.add(f"QP {qa.qpn}: no CQE for the first SEND")
+        await env.sim.cycles(delay)
+        await env.a.dev.reg_write(P.RegQpLimit, qa.qpn)
+        await env.sim.cycles(3000)
+        await env.a.dev.reg_write(P.RegQpLimit, max_qps)
+        env.post_message("A", qa, SEND, 300)
+        await env.ring("A", qa)
+        await env.drain(timeout_ns=20_000.0)
+        sent = len(requests_of(env, qa))
+        if sent != 2:
+            env.problems.add(f"QP {qa.qpn}, QP_LIMIT lowered {delay} cycles after the CQE: {sent} SENDs left, "
+                             "expected 2")
+    await env.finish()
+
+
+# ------------------------------------------------------------ failed DEREG_MR
+def key_state(driver, mr):
+    entry = driver.key_base + 64 * (mr.key >> 8)
+    return S_KEY.unpack(S_KEY.from_bytes(bytes(driver.mem.read(entry, 64))))["state"]
+
+
+async def dereg_failed_key_write(env, build):
+    """A DEREG_MR whose key entry write the host answers with SLVERR ends with status 0x11 and
+    changes nothing, for a region whose key a SEND has just used and for one never used. A SEND
+    from each region then completes with status 0, a second DEREG_MR succeeds, and only then does
+    the host entry read invalid."""
+    await env.setup()
+    qa, _ = await env.connect(SVC_RC, 60, 61, mtu=MTU_CODES[1024], cqn_a=60, cqn_b=61)
+    used, unused = env.a.reg_mr(2048), env.a.reg_mr(2048)
+    env.post_message("A", qa, SEND, 1000, src_mr=used)
+    await env.ring("A", qa)
+    await env.drain(timeout_ns=DRAIN_NS)
+    for mr in (used, unused):
+        entry = env.a.key_base + 64 * (mr.key >> 8)
+        failing = (entry + 3, entry + 7)
+        fail_host(env, "A", writes=[failing])
+        status = await env.a.command(P.CmdDeregMr, mr.key, expect=None)
+        env.sides["A"].host.write_errors.remove(failing)
+        env.sides["A"].model.write_errors.remove(failing)
+        if status != CMD_BAD_OBJECT or key_state(env.a, mr) != 1:
+            env.problems.add(f"DEREG_MR of key {mr.key:#x} with a failed key entry write ended with {status:#x} "
+                             f"and left host state {key_state(env.a, mr)}, expected 0x11 and 1")
+
+    for mr in (used, unused):
+        env.post_message("A", qa, SEND, 1000, src_mr=mr, src_offset=500)
+    await env.ring("A", qa)
+    await env.drain(timeout_ns=DRAIN_NS)
+    got = statuses(qa.cq, qa.qpn)
+    if got != [(k, ST_OK) for k in range(3)]:
+        env.problems.add(f"send CQEs (index, status) {got}, expected the SENDs from both regions to succeed")
+    for mr in (used, unused):
+        status = await env.a.command(P.CmdDeregMr, mr.key, expect=None)
+        if status != CMD_OK or key_state(env.a, mr) != 2:
+            env.problems.add(f"the second DEREG_MR of key {mr.key:#x} ended with {status:#x} and left host state "
+                             f"{key_state(env.a, mr)}, expected 0x02 and 2")
+    await env.expect_counter("A", "CntHostErrors", 2)
+    await env.finish()
+
+
+# ------------------------------------------------------- event writes on AXI
+async def event_writes_on_completion_ids(env, build):
+    """A COMPLETION event of an armed CQ and the QP_FATAL events of a WRITE with a bad R_Key, on
+    both engines. Every CQE, event entry and MSI is written on an AXI ID from 16 to 31."""
+    await env.setup()
+    queues, monitors = await _events_setup(env, "AB")
+    qa, qb = await env.connect(SVC_RC, 70, 71, mtu=MTU_CODES[1024], cqn_a=70, cqn_b=71)
+    await queues["B"].arm(71, ARM_ANY)
+    env.post_message("A", qa, SEND, 200)
+    await env.ring("A", qa)
+    await env.drain(timeout_ns=DRAIN_NS)
+    bad = env.post_message("A", qa, WRITE, 100, dst_mr=dataclasses.replace(env.b.reg_mr(100), key=ABSENT_KEY))
+    bad.expect_status, bad.may_be_lost = ST_REM_ACCESS, True
+    await env.ring("A", qa)
+    await env.drain(timeout_ns=DRAIN_NS)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 70, CAUSE_REMOTE_NAK)], "requester")
+    _events_match(env, queues["B"], [(EV_COMPLETION, 71, 0), (EV_QP_FATAL, 71, CAUSE_RESP_ACCESS)], "responder")
+    for side, monitor in monitors.items():
+        queue = queues[side]
+        driver = queue.driver
+        ranges = {"CQE": list(_cq_ranges(driver).values()), "event entry": [(queue.base, queue.base + 16 * 1024)],
+                  "MSI": [(queue.msi_addr & ~0x3F, (queue.msi_addr & ~0x3F) + 64)]}
+        for kind, where in ranges.items():
+            writes = monitor.within(where)
+            if not writes:
+                env.problems.add(f"{side}: no {kind} write seen")
+            wrong = sorted({w["id"] for w in writes if w["id"] not in AXI_ID_COMPLETION})
+            if wrong:
+                env.problems.add(f"{side}: {kind} writes on AXI IDs {wrong}, expected 16 to 31")
+        check_event_writes(env, monitor, queue, _cq_ranges(driver))
+    await env.finish()
+
+
+# --------------------------------------------------- MSI behind its entry's B
+async def msi_waits_for_entry_b(env, build, retry=1, code=2):
+    """The host answers writes 150 to 250 cycles after their data, with MSI_EN set. An RC QP
+    exhausts its retries with two WQEs behind the failing one, so QP_FATAL cause 2 is raised, and
+    then a CQ of four entries overflows, raising CQ_ERROR and QP_FATAL cause 6 on the same queue.
+    Each MSI is issued after the B response of every entry it follows, and no MSI is issued
+    without an entry that no earlier MSI covered."""
+    await env.setup()
+    queues, monitors = await _events_setup(env, "A")
+    qa, _ = await env.connect(SVC_RC, 80, 81, mtu=MTU_CODES[1024], cqn_a=80, cqn_b=81, timeout=code,
+                              retry=retry)
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 81, "drop", 1000])
+    for k in range(3):
+        rec = env.post_message("A", qa, (WRITE, SEND, WRITE)[k], 300, post_recv=False)
+        expect_error(env, rec, 12 if k == 0 else ST_FLUSH, qpn=80)
+    await env.ring("A", qa, rq=False)
+    limit = (retry + 3) * 2 * ack_timeout_ns(env, code)
+    await wait_until(env, lambda: sum(e.packet.psn == qa.start_psn for e in requests_of(env, qa)) > retry, limit)
+    await env.sim.sleep(ack_timeout_ns(env, code) + 2 * tick_ns(env))
+    env.sides["A"].model.timeout(qa.qpn)
+    await env.drain(timeout_ns=limit)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 80, CAUSE_RETRY)], "retries exhausted")
+
+    small = await env.a.create_cq(82, 2)
+    qo, _ = await env.connect(SVC_RC, 82, 83, mtu=MTU_CODES[1024], cqn_a=82, cqn_b=81)
+    for k in range(6):
+        env.post_message("A", qo, WRITE, 64 + k)
+    await env.ring("A", qo, rq=False)
+    # software never polls the small CQ, and the model judges its CQEs
+    env.a.cqs.pop(82)
+    env.a.qps.pop(82)
+    env.intent.messages[("A", 82)] = []
+    await env.sim.sleep(15_000.0)
+    _events_match(env, queues["A"], [(EV_CQ_ERROR, 82, 0), (EV_QP_FATAL, 82, CAUSE_CQ_OVERFLOW)], "CQ overflow")
+    env.a.cqs[82] = small
+    queue = queues["A"]
+    line = queue.msi_addr & ~0x3F
+    for write in monitors["A"].within([(queue.base, queue.base + 16 * 1024), (line, line + 64)]):
+        kind = "MSI" if write["addr"] == line else "entry"
+        print(f"{kind} AW {write['aw']:.0f} ns, B {write['b']} ns, ID {write['id']}")
+    check_event_writes(env, monitors["A"], queue, _cq_ranges(env.a))
+    env.a.cqs.pop(82)
+    await env.finish(check_model=False)
+
+
+# ------------------------------------------------- MSI registers at issue time
+async def _completion_entry(env, queue, qa, cqn, limit_cycles=20_000):
+    """Arm cqn, send one SEND to it, and return once the COMPLETION entry's AW has been seen."""
+    await queue.arm(cqn, ARM_ANY)
+    env.post_message("A", qa, SEND, 64)
+    await env.ring("A", qa)
+    return await next_write(env, "B", queue.base, queue.base + (EVENT_BYTES << queue.log_size), limit_cycles)
+
+
+async def msi_registers_at_issue(env, build):
+    """Event queue 1 of B, with MSI_EN, and host writes answered 120 cycles after their data. A
+    COMPLETION entry is written for an armed CQ of queue 1, and as soon as its AW is seen software
+    clears MSI_EN: no MSI may follow. Then, with MSI_EN set again, software changes MSI_DATA as
+    soon as the next entry's AW is seen: the MSI carries the new value."""
+    await env.setup()
+    queue = EventQueue(env, "B", 4, msi=True, eqn=1)
+    await queue.start()
+    monitor = WriteMonitor(env, "B")
+    host = env.sides["B"].host
+    host.watched += [(queue.msi_addr, queue.msi_addr + 4), (queue.base, queue.base + (EVENT_BYTES << 4))]
+    # the shadow writes its MSI when it raises the event, which is earlier than the engine may
+    env.memory_exempt["B"] = [(queue.msi_addr, 4)]
+    await env.b.create_cq(91, 6, eqn=1)
+    qa, qb = await env.connect(SVC_RC, 90, 91, mtu=MTU_CODES[1024], cqn_a=90, cqn_b=91)
+    control = queue.reg(REG_EQ_CTRL)
+
+    since = env.sim.now()
+    if await _completion_entry(env, queue, qa, 91) is None:
+        env.problems.add("no COMPLETION entry for the first SEND")
+    await env.b.dev.reg_write(control, queue.log_size | (1 << 8))
+    cleared_at = env.sim.now()
+    readback = await env.b.dev.reg_read(control)
+    await env.drain(timeout_ns=DRAIN_NS)
+    await env.sim.sleep(2_000.0)
+    line = (queue.msi_addr & ~0x3F, (queue.msi_addr & ~0x3F) + 64)
+    msis = monitor.within([line], since)
+    if readback & MSI_EN or msis:
+        env.problems.add(f"MSI_EN cleared at {cleared_at:.0f} ns (EQ_CTRL reads {readback:#x}), yet MSIs were "
+                         f"issued at {[round(m['aw']) for m in msis]} ns")
+
+    await queue.control(True, True)
+    since = env.sim.now()
+    new_data = queue.msi_data ^ 0x5A5A
+    if await _completion_entry(env, queue, qa, 91) is None:
+        env.problems.add("no COMPLETION entry for the second SEND")
+    await env.b.dev.reg_write(queue.reg(REG_MSI_DATA), new_data)
+    changed_at = env.sim.now()
+    await env.drain(timeout_ns=DRAIN_NS)
+    await env.sim.sleep(2_000.0)
+    msis = monitor.within([line], since)
+    data = [int.from_bytes(d[:4], "little") for t, a, n, d in host.watch_log if t >= since and a == queue.msi_addr]
+    if len(msis) != 1 or data != [new_data]:
+        env.problems.add(f"MSI_DATA changed to {new_data:#x} at {changed_at:.0f} ns, then {len(msis)} MSIs at "
+                         f"{[round(m['aw']) for m in msis]} ns wrote {[hex(d) for d in data]}")
+    elif msis[0]["aw"] < changed_at:
+        env.problems.add(f"the MSI was issued at {msis[0]['aw']:.0f} ns, before MSI_DATA changed, so the case "
+                         "was not met")
+    entries = monitor.within([(queue.base, queue.base + (EVENT_BYTES << 4))])
+    if any(w["b"] is not None and w["b"] <= changed_at for w in entries[-1:]):
+        env.problems.add("the entry's B came before MSI_DATA changed, so the case was not met")
+    await env.finish()
+
+
+# ------------------------------------------------ flushes behind access errors
+async def flushes_after_access_errors(env, build, qps=14):
+    """Fourteen RC QPs on B with four receive WQEs each and host reads of 300 to 400 cycles. A sends
+    each a 6,000 B READ, and once every READ request has left, QPs 2, 6, 10 and 14 a WRITE whose
+    R_Key does not exist, and QPs 4, 8 and 12 a fetch-and-add and a 64 B SEND. Each WRITE draws NAK
+    0x62, and its QP raises QP_FATAL cause 4 and flushes its four receive WQEs. A later MODIFY_QP
+    of QP 1 to ERR flushes its four receive WQEs too."""
+    await env.setup()
+    queues, _ = await _events_setup(env, "AB", log_size=5)
+    target = atomic_region(env.b, 8 * qps)
+    pairs = {}
+    for n in range(1, qps + 1):
+        pairs[n] = await env.connect(SVC_RC, 100 + n, n, cqn_a=100, cqn_b=101)
+    failing = [2, 6, 10, 14]
+    for qa, qb in pairs.values():
+        post_read(env, "A", qa, 6000)
+        post_receives(env.b, qb, 4)
+        await env.b.ring_rq(qb)
+    for qa, _ in pairs.values():
+        await env.a.ring_sq(qa)
+    await wait_until(env, lambda: all(requests_of(env, qa) for qa, _ in pairs.values()), 20_000.0, 100.0)
+    for n, (qa, qb) in pairs.items():
+        if n in failing:
+            bad = env.post_message("A", qa, WRITE, 200, dst_mr=dataclasses.replace(env.b.reg_mr(200),
+                                                                                   key=ABSENT_KEY))
+            bad.expect_status, bad.may_be_lost = ST_REM_ACCESS, True
+        elif n % 4 == 0:
+            post_atomic(env, "A", qa, W_FETCH_ADD, target, 8 * n, swap_add=n)
+            env.post_message("A", qa, SEND, 64, post_recv=False)
+    for qa, _ in pairs.values():
+        await env.a.ring_sq(qa)
+    victims = [pairs[n][1] for n in failing]
+    flushed = lambda polled: sum(1 for c in polled if c["status"] == ST_FLUSH) >= 4 * len(victims)  # noqa: E731
+    await poll_until(env, env.b, victims[0].rcq, flushed, 60_000.0)
+    for qb in victims:
+        check_recv_flush(env, "WRITE with an absent R_Key", qb, range(4))
+    await env.drain(timeout_ns=DRAIN_NS)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 100 + n, CAUSE_REMOTE_NAK) for n in failing],
+                  "absent R_Keys, requester", ordered=False)
+    _events_match(env, queues["B"], [(EV_QP_FATAL, n, CAUSE_RESP_ACCESS) for n in failing],
+                  "absent R_Keys, responder", ordered=False)
+
+    later = pairs[1][1]
+    await env.b.modify_qp(later, ERR)
+    await poll_until(env, env.b, later.rcq, lambda polled: len(cqes_of(later.rcq, 1, True)) >= 4, 20_000.0)
+    check_recv_flush(env, "MODIFY_QP to ERR", later, range(4))
+    forget_peer(env, "B", victims + [later])
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    await finish_reads(env)
+
+
+# ------------------------------------------------ answers across a rewind
+def check_answer_order(env, qa):
+    """Every ACK and NAK to qa leaves after the READ responses at earlier PSNs, and ACKs leave in
+    PSN order."""
+    start = qa.start_psn
+    read_ops = (pk.READ_RESP_FIRST, pk.READ_RESP_MIDDLE, pk.READ_RESP_LAST, pk.READ_RESP_ONLY)
+    seen = [e.packet for e in sorted(responses(env, qa), key=lambda e: e.left_ns)]
+    last_ack = None
+    for k, p in enumerate(seen):
+        if p.op != pk.ACKNOWLEDGE:
+            continue
+        offset = pk.psn_diff(p.psn, start)
+        later = [q.psn for q in seen[k + 1:] if q.op in read_ops and pk.psn_diff(q.psn, start) < offset]
+        if later:
+            env.problems.add(f"ACK psn {p.psn:#x} msn {p.aeth[1]} left before the READ response at psn {later[0]:#x}")
+            return
+        if last_ack is not None and offset < last_ack[0]:
+            env.problems.add(f"ACK psn {p.psn:#x} msn {p.aeth[1]} left after the ACK at psn "
+                             f"{pk.psn_add(start, last_ack[0]):#x} msn {last_ack[1]}")
+            return
+        last_ack = (offset, p.aeth[1])
+
+
+async def acks_in_order_across_rewind(env, build, rounds=4, read_length=16 << 10):
+    """B's QP 64 (MTU 2,048 B) receives from A two READs, a WRITE with immediate and a SEND with SE,
+    the first round from PSN 0xFFFFEF, while it sends WRITEs of its own to A, of which the link
+    drops one in each round, so that A's sequence NAK rewinds B's requester while the READ
+    responses leave. Each round starts A a little later against B's WRITEs. Every ACK leaves after
+    the READ responses at earlier PSNs, and the ACKs leave in PSN order."""
+    await env.setup()
+    mtu = 2048
+    qa, qb = await env.connect(SVC_RC, 65, 64, mtu=MTU_CODES[mtu], cqn_a=64, cqn_b=64, psn_a=0xFFFFEF)
+    dropped = set()
+    for r in range(rounds):
+        first = pk.psn_add(qb.start_psn, 8 * r + 2)
+        dropped.add(first)
+        env.dirs["BA"].rules.append([lambda i, p, psn=first: p.dest_qp == 65 and p.psn == psn
+                                     and p.op not in pk.RESPONSE_OPS, "drop", 1])
+        for _ in range(8):
+            env.post_message("B", qb, WRITE, mtu)
+        post_read(env, "A", qa, read_length)
+        post_read(env, "A", qa, read_length)
+        env.post_message("A", qa, WRITE_IMM, 64)
+        env.post_message("A", qa, SEND, 64, solicited=True)
+        await env.ring("B", qb, rq=False)
+        await env.sim.sleep(300.0 * r)
+        await env.ring("A", qa)
+        await env.drain(timeout_ns=DRAIN_NS)
+    if env.dirs["BA"].stats["dropped"] != rounds:
+        env.problems.add(f"the link dropped {env.dirs['BA'].stats['dropped']} of B's WRITEs, expected {rounds}")
+    rewinds = await env.sides["B"].driver.counter("CntRewinds")
+    if rewinds < rounds:
+        env.problems.add(f"B rewound {rewinds} times, expected at least {rounds}")
+    check_answer_order(env, qa)
+    env.extra_counters = ()
+    await finish_reads(env, counters=False)
+
+
+# ------------------------------------------------- error NAK under load
+async def access_nak_under_load(env, build, qps=16):
+    """Sixteen RC QPs of B (48 to 63) take READs, WRITEs, SENDs and fetch-and-adds from A. QP 54 takes
+    four 2-packet SENDs from PSN 0, then a WRITE Only at PSN 8 whose R_Key does not exist, with no
+    READ of its own pending. B answers NAK 0x62 at PSN 8 with MSN 4 before its QP enters ERR, A's
+    WRITE completes with status 10, and the two sides raise QP_FATAL causes 1 and 4."""
+    await env.setup()
+    queues, _ = await _events_setup(env, "AB", log_size=5)
+    mtu = 1024
+    target = atomic_region(env.b, 8 * qps)
+    victim = None
+    pairs = []
+    for k in range(qps):
+        qa, qb = await env.connect(SVC_RC, 16 + k, 48 + k, mtu=MTU_CODES[mtu], cqn_a=1, cqn_b=2,
+                                   psn_a=0 if 48 + k == 54 else None, timeout=5, retry=1, max_rd_atomic=1)
+        pairs.append((qa, qb))
+        if qb.qpn == 54:
+            victim = qa
+    for qa, qb in pairs:
+        if qa is victim:
+            for _ in range(4):
+                env.post_message("A", qa, SEND, 2 * mtu - 100)
+            bad = env.post_message("A", qa, WRITE, 200, dst_mr=dataclasses.replace(env.b.reg_mr(200),
+                                                                                   key=ABSENT_KEY))
+            bad.expect_status, bad.may_be_lost = ST_REM_ACCESS, True
+            continue
+        for j in range(3):
+            post_read(env, "A", qa, 3000 + 100 * j)
+            env.post_message("A", qa, WRITE, 2500)
+            env.post_message("A", qa, SEND, 1500)
+            post_atomic(env, "A", qa, W_FETCH_ADD, target, 8 * (qa.qpn - 16), swap_add=1)
+    for qa, _ in pairs:
+        await env.ring("A", qa)
+    await env.drain(timeout_ns=350_000.0)
+    check_nak(env, "WRITE with an absent R_Key under load", victim, 8, NAK_ACCESS, 4)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, victim.qpn, CAUSE_REMOTE_NAK)], "access error, requester")
+    _events_match(env, queues["B"], [(EV_QP_FATAL, 54, CAUSE_RESP_ACCESS)], "access error, responder")
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    await finish_reads(env)
+
+
+SCENARIOS_RESPONDER = {
+    "send_last_over_mtu": (send_last_over_mtu, {}),
+    "atomic_nak_keeps_msn": (atomic_nak_keeps_msn, {}),
+    "create_qp_clears_run_time_fields": (create_qp_clears_run_time_fields, {}),
+    "qp_limit_lowered_and_restored": (qp_limit_lowered_and_restored, {}),
+    "dereg_failed_key_write": (dereg_failed_key_write, {}),
+    "event_writes_on_completion_ids": (event_writes_on_completion_ids, {}),
+    "msi_waits_for_entry_b": (msi_waits_for_entry_b, dict(host_write_latency_ns=450.0, write_jitter_ns=300.0)),
+    "msi_registers_at_issue": (msi_registers_at_issue, dict(host_write_latency_ns=360.0)),
+    "flushes_after_access_errors": (flushes_after_access_errors, dict(host_latency_ns=900.0, jitter_ns=300.0)),
+    "acks_in_order_across_rewind": (acks_in_order_across_rewind, {}),
+    "access_nak_under_load": (access_nak_under_load, {}),
+}
