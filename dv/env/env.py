@@ -32,6 +32,9 @@ class Config:
     # B responses of host writes, from the last W beat; 0 answers at once
     host_write_latency_ns: float = 0.0
     write_jitter_ns: float = 0.0
+    # added to the B latency of writes on AXI IDs 0 to 15, so that they finish after later writes
+    # on IDs 16 to 31
+    low_id_write_extra_ns: float = 0.0
     backpressure: float = 0.1
     faults_ab: ln.Faults = field(default_factory=ln.Faults)
     faults_ba: ln.Faults = field(default_factory=ln.Faults)

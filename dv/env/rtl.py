@@ -212,9 +212,10 @@ class DelayedB:
     seeded jitter) after the slave took the burst's last beat. Responses of one ID keep their
     order, and responses of different IDs may pass each other."""
 
-    def __init__(self, channel, reset, latency_ns, rng, jitter_ns=0.0):
+    def __init__(self, channel, reset, latency_ns, rng, jitter_ns=0.0, low_id_extra_ns=0.0):
         self.channel = channel
         self.latency_ns = latency_ns
+        self.low_id_extra_ns = low_id_extra_ns
         self.jitter_ns = jitter_ns
         self.rng = rng
         self.pending = []
@@ -230,6 +231,8 @@ class DelayedB:
     async def send(self, b):
         bid = int(b.bid)
         due = get_sim_time("ns") + self.latency_ns + self.rng.random() * self.jitter_ns
+        if bid < 16:
+            due += self.low_id_extra_ns
         due = max(due, self.last_due.get(bid, 0.0) + CLOCK_NS)
         self.last_due[bid] = due
         heapq.heappush(self.pending, (due, next(self.seq), b))
@@ -308,7 +311,8 @@ class RtlSide(Side):
                 channel.set_pause_generator(pause_generator(random.Random(rng.random()), cfg.backpressure))
         if cfg.host_write_latency_ns:
             self.ram_write.b_channel = DelayedB(self.ram_write.b_channel, self.rst, cfg.host_write_latency_ns,
-                                                random.Random(rng.random()), cfg.write_jitter_ns)
+                                                random.Random(rng.random()), cfg.write_jitter_ns,
+                                                cfg.low_id_write_extra_ns)
         for item in (self.axil.write_if, self.axil.read_if, self.ram_write, self.tx, self.rx):
             item.log.setLevel(logging.WARNING)
         for channel in (self.ram_write.aw_channel, self.ram_write.w_channel, self.ram_write.b_channel,
