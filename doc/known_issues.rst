@@ -78,6 +78,27 @@ failing CI.
        context port. Which it is was not traced. The scheduler's lookups in flight and the
        responder's early key checks were this bound's second and third attempts, and it stays
        open.
+   * - ``send_last_over_mtu``
+     - When a SEND Last longer than the MTU moves the QP to ERR, the receive WQE that its SEND
+       First claimed gets no CQE. Receive WQEs 1 to 3 are flushed and WQE 0 stays with the engine.
+   * - ``atomic_nak_keeps_msn``
+     - The error NAK of a misaligned compare-and-swap, and of a fetch-and-add that fails its
+       rights or bounds, carries MSN 2 after one SEND, where the MSN must stay 1.
+   * - ``create_qp_clears_run_time_fields``
+     - ``CREATE_QP`` keeps ``msn`` and ``resp_res_tail`` from the parameter block, so the ACK
+       carries MSN 0x5A5A5B and the READ takes slot 11. On the minimum build that slot lies in
+       another QP's part of the ring and the bound checker stops the run.
+   * - ``qp_limit_lowered_and_restored``
+     - A QP whose CQE is written 0 to 200 cycles before ``QP_LIMIT`` is lowered to its QPN never
+       sends the SEND posted after the limit is restored.
+   * - ``event_writes_on_completion_ids``
+     - Event entries are written on AXI IDs 0 to 2 instead of 16 to 31.
+   * - ``msi_waits_for_entry_b``
+     - After a CQ overflow, two MSIs follow the ``CQ_ERROR`` and ``QP_FATAL`` entries, so the
+       second MSI covers no new entry.
+   * - ``msi_registers_at_issue``
+     - An MSI takes ``MSI_EN`` and ``MSI_DATA`` when its event is raised. It is issued after
+       software has cleared ``MSI_EN``, and with the old ``MSI_DATA``.
 
 Targets
 -------

@@ -773,11 +773,11 @@ Top-level tests
        31, and the entries and MSIs keep the ordering rules
    * - ``msi_waits_for_entry_b``
      - default, min (CI)
-     - The host answers A's writes 150 to 250 cycles after their data, with ``MSI_EN`` set. An RC
-       QP exhausts its retries with two WQEs behind the failing one (``QP_FATAL`` cause 2), and then
-       a CQ of four entries overflows (``CQ_ERROR``, then ``QP_FATAL`` cause 6). Each MSI is issued
-       after the B response of every entry it follows, and never without an entry that no earlier
-       MSI covered
+     - The host answers A's writes on AXI IDs 16 to 31 about 150 cycles after their data and those
+       on IDs 0 to 15 about 250 cycles after, with ``MSI_EN`` set. An RC QP exhausts its retries
+       with two WQEs behind the failing one (``QP_FATAL`` cause 2), and then a CQ of four entries
+       overflows (``CQ_ERROR``, then ``QP_FATAL`` cause 6). Each MSI is issued after the B
+       response of every entry it follows, and never without an entry that no earlier MSI covered
    * - ``msi_registers_at_issue``
      - default, min (CI)
      - B's event queue 1 has ``MSI_EN`` set and the host answers writes 120 cycles after their
@@ -793,11 +793,12 @@ Top-level tests
        to ERR flushes its four receive WQEs too
    * - ``acks_in_order_across_rewind``
      - default (CI)
-     - B's QP 64 (MTU 2,048 B) takes two 16 KB READs, a WRITE with immediate and a SEND with SE,
-       the first round from PSN 0xFFFFEF, while its own WRITEs to A lose one packet a round, so A's
-       sequence NAK rewinds B's requester as the READ responses leave. Four rounds start A 0 to
-       900 ns after B. Every ACK leaves after the READ responses at earlier PSNs, and the ACKs
-       leave in PSN order
+     - B's QP 64 (MTU 2,048 B) takes one-packet READs, the first round at PSNs 0xFFFFEF and
+       0xFFFFF0, a WRITE with immediate and a SEND with SE, with B's host reads at 6 µs so that the
+       READ responses wait. B's own two WRITEs of each round are lost, and once A's READs and WRITE
+       have reached B the test puts a sequence-error NAK on the link, so B's requester rewinds. The
+       five rounds ring A's SEND from 1.5 µs before the NAK to 0.3 µs after it. Every ACK must
+       leave after the READ responses at earlier PSNs and in PSN order
    * - ``access_nak_under_load``
      - min (CI)
      - Sixteen RC QPs of B (48 to 63) take READs, WRITEs, SENDs and fetch-and-adds. QP 54 takes

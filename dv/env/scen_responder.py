@@ -6,7 +6,7 @@ from env.events import EventQueue, WriteMonitor, check_event_writes
 from env.scenarios import (SEND, WRITE, WRITE_IMM, MTU_CODES, _cq_ranges, _events_match, _events_setup,
                            ack_timeout_ns, requests_of, responses_to, tick_ns, wait_until)
 from env.scen_defects import expect_error, statuses
-from env.scen_qp import cqes_of, fail_host, poll_until
+from env.scen_qp import arrivals, cqes_of, fail_host, poll_until
 from env.scen_read import atomic_region, finish as finish_reads, post_atomic, post_read, responses
 from model import packet as pk
 from model.endpoint import ERR, S_KEY, SVC_RC
@@ -266,8 +266,8 @@ async def event_writes_on_completion_ids(env, build):
     both engines. Every CQE, event entry and MSI is written on an AXI ID from 16 to 31."""
     await env.setup()
     queues, monitors = await _events_setup(env, "AB")
-    qa, qb = await env.connect(SVC_RC, 70, 71, mtu=MTU_CODES[1024], cqn_a=70, cqn_b=71)
-    await queues["B"].arm(71, ARM_ANY)
+    qa, qb = await env.connect(SVC_RC, 10, 11, mtu=MTU_CODES[1024], cqn_a=10, cqn_b=11)
+    await queues["B"].arm(11, ARM_ANY)
     env.post_message("A", qa, SEND, 200)
     await env.ring("A", qa)
     await env.drain(timeout_ns=DRAIN_NS)
@@ -275,8 +275,8 @@ async def event_writes_on_completion_ids(env, build):
     bad.expect_status, bad.may_be_lost = ST_REM_ACCESS, True
     await env.ring("A", qa)
     await env.drain(timeout_ns=DRAIN_NS)
-    _events_match(env, queues["A"], [(EV_QP_FATAL, 70, CAUSE_REMOTE_NAK)], "requester")
-    _events_match(env, queues["B"], [(EV_COMPLETION, 71, 0), (EV_QP_FATAL, 71, CAUSE_RESP_ACCESS)], "responder")
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 10, CAUSE_REMOTE_NAK)], "requester")
+    _events_match(env, queues["B"], [(EV_COMPLETION, 11, 0), (EV_QP_FATAL, 11, CAUSE_RESP_ACCESS)], "responder")
     for side, monitor in monitors.items():
         queue = queues[side]
         driver = queue.driver
@@ -295,46 +295,50 @@ async def event_writes_on_completion_ids(env, build):
 
 # --------------------------------------------------- MSI behind its entry's B
 async def msi_waits_for_entry_b(env, build, retry=1, code=2):
-    """The host answers writes 150 to 250 cycles after their data, with MSI_EN set. An RC QP
-    exhausts its retries with two WQEs behind the failing one, so QP_FATAL cause 2 is raised, and
-    then a CQ of four entries overflows, raising CQ_ERROR and QP_FATAL cause 6 on the same queue.
-    Each MSI is issued after the B response of every entry it follows, and no MSI is issued
-    without an entry that no earlier MSI covered."""
+    """The host answers writes on AXI IDs 16 to 31 about 150 cycles after their data and those on
+    IDs 0 to 15 about 250 cycles after, and MSI_EN is set. An RC QP exhausts its retries with two
+    WQEs behind the failing one, so QP_FATAL cause 2 is raised, and then a CQ of four entries
+    overflows, raising CQ_ERROR and QP_FATAL cause 6 on the same queue. Each MSI is issued after
+    the B response of every entry it follows, and no MSI is issued without an entry that no
+    earlier MSI covered."""
     await env.setup()
     queues, monitors = await _events_setup(env, "A")
-    qa, _ = await env.connect(SVC_RC, 80, 81, mtu=MTU_CODES[1024], cqn_a=80, cqn_b=81, timeout=code,
+    qa, _ = await env.connect(SVC_RC, 12, 13, mtu=MTU_CODES[1024], cqn_a=12, cqn_b=13, timeout=code,
                               retry=retry)
-    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 81, "drop", 1000])
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 13, "drop", 1000])
     for k in range(3):
         rec = env.post_message("A", qa, (WRITE, SEND, WRITE)[k], 300, post_recv=False)
-        expect_error(env, rec, 12 if k == 0 else ST_FLUSH, qpn=80)
+        expect_error(env, rec, 12 if k == 0 else ST_FLUSH, qpn=12)
     await env.ring("A", qa, rq=False)
     limit = (retry + 3) * 2 * ack_timeout_ns(env, code)
     await wait_until(env, lambda: sum(e.packet.psn == qa.start_psn for e in requests_of(env, qa)) > retry, limit)
     await env.sim.sleep(ack_timeout_ns(env, code) + 2 * tick_ns(env))
     env.sides["A"].model.timeout(qa.qpn)
     await env.drain(timeout_ns=limit)
-    _events_match(env, queues["A"], [(EV_QP_FATAL, 80, CAUSE_RETRY)], "retries exhausted")
+    _events_match(env, queues["A"], [(EV_QP_FATAL, 12, CAUSE_RETRY)], "retries exhausted")
 
-    small = await env.a.create_cq(82, 2)
-    qo, _ = await env.connect(SVC_RC, 82, 83, mtu=MTU_CODES[1024], cqn_a=82, cqn_b=81)
+    small = await env.a.create_cq(14, 2)
+    qo, _ = await env.connect(SVC_RC, 14, 15, mtu=MTU_CODES[1024], cqn_a=14, cqn_b=13)
     for k in range(6):
         env.post_message("A", qo, WRITE, 64 + k)
     await env.ring("A", qo, rq=False)
     # software never polls the small CQ, and the model judges its CQEs
-    env.a.cqs.pop(82)
-    env.a.qps.pop(82)
-    env.intent.messages[("A", 82)] = []
-    await env.sim.sleep(15_000.0)
-    _events_match(env, queues["A"], [(EV_CQ_ERROR, 82, 0), (EV_QP_FATAL, 82, CAUSE_CQ_OVERFLOW)], "CQ overflow")
-    env.a.cqs[82] = small
+    env.a.cqs.pop(14)
+    env.a.qps.pop(14)
+    env.intent.messages[("A", 14)] = []
+    model = env.sides["A"].model
+    raised = len(model.events)
+    await wait_until(env, lambda: len(model.events) >= raised + 2, 40_000.0, 500.0)
+    await env.sim.sleep(5_000.0)
+    _events_match(env, queues["A"], [(EV_CQ_ERROR, 14, 0), (EV_QP_FATAL, 14, CAUSE_CQ_OVERFLOW)], "CQ overflow")
+    env.a.cqs[14] = small
     queue = queues["A"]
     line = queue.msi_addr & ~0x3F
     for write in monitors["A"].within([(queue.base, queue.base + 16 * 1024), (line, line + 64)]):
         kind = "MSI" if write["addr"] == line else "entry"
         print(f"{kind} AW {write['aw']:.0f} ns, B {write['b']} ns, ID {write['id']}")
     check_event_writes(env, monitors["A"], queue, _cq_ranges(env.a))
-    env.a.cqs.pop(82)
+    env.a.cqs.pop(14)
     await env.finish(check_model=False)
 
 
@@ -360,12 +364,12 @@ async def msi_registers_at_issue(env, build):
     host.watched += [(queue.msi_addr, queue.msi_addr + 4), (queue.base, queue.base + (EVENT_BYTES << 4))]
     # the shadow writes its MSI when it raises the event, which is earlier than the engine may
     env.memory_exempt["B"] = [(queue.msi_addr, 4)]
-    await env.b.create_cq(91, 6, eqn=1)
-    qa, qb = await env.connect(SVC_RC, 90, 91, mtu=MTU_CODES[1024], cqn_a=90, cqn_b=91)
+    await env.b.create_cq(17, 6, eqn=1)
+    qa, qb = await env.connect(SVC_RC, 16, 17, mtu=MTU_CODES[1024], cqn_a=16, cqn_b=17)
     control = queue.reg(REG_EQ_CTRL)
 
     since = env.sim.now()
-    if await _completion_entry(env, queue, qa, 91) is None:
+    if await _completion_entry(env, queue, qa, 17) is None:
         env.problems.add("no COMPLETION entry for the first SEND")
     await env.b.dev.reg_write(control, queue.log_size | (1 << 8))
     cleared_at = env.sim.now()
@@ -381,7 +385,7 @@ async def msi_registers_at_issue(env, build):
     await queue.control(True, True)
     since = env.sim.now()
     new_data = queue.msi_data ^ 0x5A5A
-    if await _completion_entry(env, queue, qa, 91) is None:
+    if await _completion_entry(env, queue, qa, 17) is None:
         env.problems.add("no COMPLETION entry for the second SEND")
     await env.b.dev.reg_write(queue.reg(REG_MSI_DATA), new_data)
     changed_at = env.sim.now()
@@ -475,38 +479,51 @@ def check_answer_order(env, qa):
         last_ack = (offset, p.aeth[1])
 
 
-async def acks_in_order_across_rewind(env, build, rounds=4, read_length=16 << 10):
-    """B's QP 64 (MTU 2,048 B) receives from A two READs, a WRITE with immediate and a SEND with SE,
-    the first round from PSN 0xFFFFEF, while it sends WRITEs of its own to A, of which the link
-    drops one in each round, so that A's sequence NAK rewinds B's requester while the READ
-    responses leave. Each round starts A a little later against B's WRITEs. Every ACK leaves after
-    the READ responses at earlier PSNs, and the ACKs leave in PSN order."""
+async def acks_in_order_across_rewind(env, build, offsets=(-1500.0, -800.0, -300.0, 0.0, 300.0),
+                                      read_latency_ns=6000.0):
+    """B's QP 64 (MTU 2,048 B) takes from A one-packet READs, the first round at PSNs 0xFFFFEF and
+    0xFFFFF0, a WRITE with immediate behind them and a SEND with SE. B's host reads take 6 us, so
+    the READ responses wait. Meanwhile B's own two WRITEs of the round are lost on the link, and
+    once A's READs and WRITE have reached B the test puts a sequence-error NAK on the link, which
+    rewinds B's requester. Each round rings A's SEND at another offset from the NAK. Every ACK must
+    leave after the READ responses at earlier PSNs, and the ACKs in PSN order."""
     await env.setup()
     mtu = 2048
     qa, qb = await env.connect(SVC_RC, 65, 64, mtu=MTU_CODES[mtu], cqn_a=64, cqn_b=64, psn_a=0xFFFFEF)
-    dropped = set()
-    for r in range(rounds):
-        first = pk.psn_add(qb.start_psn, 8 * r + 2)
-        dropped.add(first)
-        env.dirs["BA"].rules.append([lambda i, p, psn=first: p.dest_qp == 65 and p.psn == psn
-                                     and p.op not in pk.RESPONSE_OPS, "drop", 1])
-        for _ in range(8):
-            env.post_message("B", qb, WRITE, mtu)
-        post_read(env, "A", qa, read_length)
-        post_read(env, "A", qa, read_length)
-        env.post_message("A", qa, WRITE_IMM, 64)
-        env.post_message("A", qa, SEND, 64, solicited=True)
+    env.sides["B"].ram_read.latency_ns = read_latency_ns
+    sent = 0
+    for r, offset in enumerate(offsets):
+        env.dirs["BA"].rules.append([lambda i, p: p.dest_qp == 65 and p.op not in pk.RESPONSE_OPS, "drop", 2])
+        for _ in range(2):
+            env.post_message("B", qb, WRITE, 2000)
         await env.ring("B", qb, rq=False)
-        await env.sim.sleep(300.0 * r)
+        if not await wait_until(env, lambda: env.dirs["BA"].stats["dropped"] == 2 * (r + 1), 40_000.0, 100.0):
+            env.problems.add(f"round {r}: B's two WRITEs never left")
+
+        post_read(env, "A", qa, 2000)
+        post_read(env, "A", qa, 2000)
+        env.post_message("A", qa, WRITE_IMM, 64)
         await env.ring("A", qa)
+        sent += 3
+        if not await wait_until(env, lambda: len(requests_of(env, qa)) >= sent, 20_000.0, 30.0):
+            env.problems.add(f"round {r}: A's READs and WRITE never left")
+        await env.sim.sleep(1_000.0)
+        nak = pk.Packet(opcode=pk.RC | pk.ACKNOWLEDGE, psn=pk.psn_add(qb.start_psn, 2 * r), dest_qp=64,
+                        aeth=(pk.AETH_NAK << 5 | pk.NAK_PSN_SEQ, 0), dlid=env.b.lid, slid=env.a.lid, pkey=0xFFFF)
+        if offset >= 0:
+            env.inject("AB", nak)
+            await env.sim.sleep(offset)
+        env.post_message("A", qa, SEND, 64, inline=True, solicited=True)
+        await env.ring("A", qa)
+        sent += 1
+        if offset < 0:
+            await env.sim.sleep(-offset)
+            env.inject("AB", nak)
         await env.drain(timeout_ns=DRAIN_NS)
-    if env.dirs["BA"].stats["dropped"] != rounds:
-        env.problems.add(f"the link dropped {env.dirs['BA'].stats['dropped']} of B's WRITEs, expected {rounds}")
-    rewinds = await env.sides["B"].driver.counter("CntRewinds")
-    if rewinds < rounds:
-        env.problems.add(f"B rewound {rewinds} times, expected at least {rounds}")
+    rewinds = await env.b.counter("CntRewinds")
+    if rewinds != len(offsets):
+        env.problems.add(f"B's requester rewound {rewinds} times on {len(offsets)} sequence NAKs")
     check_answer_order(env, qa)
-    env.extra_counters = ()
     await finish_reads(env, counters=False)
 
 
@@ -558,7 +575,8 @@ SCENARIOS_RESPONDER = {
     "qp_limit_lowered_and_restored": (qp_limit_lowered_and_restored, {}),
     "dereg_failed_key_write": (dereg_failed_key_write, {}),
     "event_writes_on_completion_ids": (event_writes_on_completion_ids, {}),
-    "msi_waits_for_entry_b": (msi_waits_for_entry_b, dict(host_write_latency_ns=450.0, write_jitter_ns=300.0)),
+    "msi_waits_for_entry_b": (msi_waits_for_entry_b, dict(host_write_latency_ns=450.0, write_jitter_ns=60.0,
+                                                          low_id_write_extra_ns=300.0)),
     "msi_registers_at_issue": (msi_registers_at_issue, dict(host_write_latency_ns=360.0)),
     "flushes_after_access_errors": (flushes_after_access_errors, dict(host_latency_ns=900.0, jitter_ns=300.0)),
     "acks_in_order_across_rewind": (acks_in_order_across_rewind, {}),
