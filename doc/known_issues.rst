@@ -94,8 +94,18 @@ failing CI.
    * - ``event_writes_on_completion_ids``
      - Event entries are written on AXI IDs 0 to 2 instead of 16 to 31.
    * - ``msi_waits_for_entry_b``
-     - After a CQ overflow, two MSIs follow the ``CQ_ERROR`` and ``QP_FATAL`` entries, so the
-       second MSI covers no new entry.
+     - After a CQ overflow, the MSI that follows the ``CQ_ERROR`` and ``QP_FATAL`` entries is
+       issued 16 cycles before the B response of the ``QP_FATAL`` entry, when writes on AXI IDs 0
+       to 15 are answered later than those on IDs 16 to 31. A second MSI follows with no new entry.
+   * - ``flushes_after_access_errors``
+     - QP 2's remote access error NAK is never sent, although B raises its ``QP_FATAL`` and
+       flushes its receive WQEs, so A's WRITE on that QP never completes. The other three QPs
+       get their NAKs. The stall of every later flush that this case was first seen with did not
+       show here.
+   * - ``access_nak_under_load`` (minimum build)
+     - B sends QP 54's NAK as it must, but A then writes one CQE of the QP's five WQEs and no
+       ``QP_FATAL``, two other QPs each lose their last CQE, and two local result buffers stay
+       unwritten after 350 µs. Where A stops was not traced.
    * - ``msi_registers_at_issue``
      - An MSI takes ``MSI_EN`` and ``MSI_DATA`` when its event is raised. It is issued after
        software has cleared ``MSI_EN``, and with the old ``MSI_DATA``.

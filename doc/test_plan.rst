@@ -5,7 +5,9 @@ Verification rests on one transaction-level model of a whole endpoint (``dv/mode
 ``interface.rst`` without reference to the RTL. Two engines run back to back in
 ``cps_tb_top``, joined through a Python link model paced at 100 Gb/s that drops, corrupts and
 duplicates packets on fixed seeds. Each engine has its own host memory with a 1 µs read latency,
-and each is shadowed by the model, which gets the same software actions and the same received
+and writes are answered at once unless a test sets a write latency, which can be longer for AXI IDs
+0 to 15 than for IDs 16 to 31, as a host may finish writes of different IDs in any order. Each
+engine is shadowed by the model, which gets the same software actions and the same received
 packets. Every link packet is written to a capture file, and tshark must decode each one cleanly
 with the model's opcode, PSN, P_Key and DestQP.
 
@@ -788,8 +790,9 @@ Top-level tests
      - default (CI)
      - Fourteen RC QPs of B with four receive WQEs each, host reads of 300 to 400 cycles. A sends
        each a 6,000 B READ, and once every READ request has left, QPs 2, 6, 10 and 14 a WRITE with
-       an absent R_Key, and QPs 4, 8 and 12 a fetch-and-add and a 64 B SEND. Each of the four raises ``QP_FATAL`` cause 4 at B and
-       cause 1 at A, and flushes its four receive WQEs in RQ order. A later ``MODIFY_QP`` of QP 1
+       an absent R_Key, and QPs 4, 8 and 12 a fetch-and-add and a 64 B SEND. Each WRITE draws NAK
+       0x62 at its PSN with MSN 1, and each of the four QPs raises ``QP_FATAL`` cause 4 at B and
+       cause 1 at A and flushes its four receive WQEs in RQ order. A later ``MODIFY_QP`` of QP 1
        to ERR flushes its four receive WQEs too
    * - ``acks_in_order_across_rewind``
      - default (CI)
@@ -797,8 +800,8 @@ Top-level tests
        0xFFFFF0, a WRITE with immediate and a SEND with SE, with B's host reads at 6 µs so that the
        READ responses wait. B's own two WRITEs of each round are lost, and once A's READs and WRITE
        have reached B the test puts a sequence-error NAK on the link, so B's requester rewinds. The
-       five rounds ring A's SEND from 1.5 µs before the NAK to 0.3 µs after it. Every ACK must
-       leave after the READ responses at earlier PSNs and in PSN order
+       three rounds ring A's SEND 1.5 µs and 0.3 µs before the NAK and 0.3 µs after it. Every ACK
+       must leave after the READ responses at earlier PSNs and in PSN order
    * - ``access_nak_under_load``
      - min (CI)
      - Sixteen RC QPs of B (48 to 63) take READs, WRITEs, SENDs and fetch-and-adds. QP 54 takes

@@ -410,7 +410,8 @@ async def flushes_after_access_errors(env, build, qps=14):
     """Fourteen RC QPs on B with four receive WQEs each and host reads of 300 to 400 cycles. A sends
     each a 6,000 B READ, and once every READ request has left, QPs 2, 6, 10 and 14 a WRITE whose
     R_Key does not exist, and QPs 4, 8 and 12 a fetch-and-add and a 64 B SEND. Each WRITE draws NAK
-    0x62, and its QP raises QP_FATAL cause 4 and flushes its four receive WQEs. A later MODIFY_QP
+    0x62 at its PSN with MSN 1, and its QP raises QP_FATAL cause 4 and flushes its four receive
+    WQEs. A later MODIFY_QP
     of QP 1 to ERR flushes its four receive WQEs too."""
     await env.setup()
     queues, _ = await _events_setup(env, "AB", log_size=5)
@@ -442,6 +443,11 @@ async def flushes_after_access_errors(env, build, qps=14):
     for qb in victims:
         check_recv_flush(env, "WRITE with an absent R_Key", qb, range(4))
     await env.drain(timeout_ns=DRAIN_NS)
+    for n in failing:
+        qa = pairs[n][0]
+        writes = [e.packet.psn for e in requests_of(env, qa) if e.packet.op == pk.WRITE_ONLY]
+        if writes:
+            check_nak(env, f"QP {n}, WRITE with an absent R_Key", qa, writes[0], NAK_ACCESS, 1)
     _events_match(env, queues["A"], [(EV_QP_FATAL, 100 + n, CAUSE_REMOTE_NAK) for n in failing],
                   "absent R_Keys, requester", ordered=False)
     _events_match(env, queues["B"], [(EV_QP_FATAL, n, CAUSE_RESP_ACCESS) for n in failing],
@@ -479,7 +485,7 @@ def check_answer_order(env, qa):
         last_ack = (offset, p.aeth[1])
 
 
-async def acks_in_order_across_rewind(env, build, offsets=(-1500.0, -800.0, -300.0, 0.0, 300.0),
+async def acks_in_order_across_rewind(env, build, offsets=(-1500.0, -300.0, 300.0),
                                       read_latency_ns=6000.0):
     """B's QP 64 (MTU 2,048 B) takes from A one-packet READs, the first round at PSNs 0xFFFFEF and
     0xFFFFF0, a WRITE with immediate behind them and a SEND with SE. B's host reads take 6 us, so

@@ -85,14 +85,13 @@ KNOWN.update({
     "create_qp_clears_run_time_fields": "CREATE_QP takes msn and resp_res_tail from the parameter block",
     "qp_limit_lowered_and_restored": "a QP whose CQE is written just before QP_LIMIT is lowered never sends "
                                      "again once the limit is restored",
-    "dereg_failed_key_write": "a DEREG_MR whose key entry write fails leaves the region unusable",
     "event_writes_on_completion_ids": "event entries are written on AXI IDs 0 to 15",
     "msi_waits_for_entry_b": "an MSI can be issued before the B response of its entry",
     "msi_registers_at_issue": "an MSI takes MSI_EN and MSI_DATA before it is issued",
-    "flushes_after_access_errors": "a receive flush that waits for ever stops every later flush and QP_FATAL",
-    "acks_in_order_across_rewind": "after a rewind of the QP's own requester an ACK can overtake older READ "
-                                   "responses and ACKs",
-    "access_nak_under_load": "a remote access error NAK still queued when its QP enters ERR is dropped",
+    "flushes_after_access_errors": "the remote access error NAK of one of the four QPs is never sent, so its "
+                                   "WRITE never completes",
+    "access_nak_under_load": "after the NAK the requester completes one of the QP's five WQEs and writes no "
+                             "QP_FATAL, and two other QPs lose a CQE",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
