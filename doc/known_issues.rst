@@ -97,7 +97,7 @@ failing CI.
      - After a CQ overflow, the MSI that follows the ``CQ_ERROR`` and ``QP_FATAL`` entries is
        issued 16 cycles before the B response of the ``QP_FATAL`` entry, when writes on AXI IDs 0
        to 15 are answered later than those on IDs 16 to 31. A second MSI follows with no new entry.
-   * - ``flushes_after_access_errors``
+   * - ``flushes_after_access_errors`` (default build)
      - QP 2's remote access error NAK is never sent, although B raises its ``QP_FATAL`` and
        flushes its receive WQEs, so A's WRITE on that QP never completes. The other three QPs
        get their NAKs. The stall of every later flush that this case was first seen with did not

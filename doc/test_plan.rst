@@ -787,7 +787,7 @@ Top-level tests
        no MSI may follow. With ``MSI_EN`` set again, software changes ``MSI_DATA`` as soon as the
        next entry's AW is seen, before its B, and the one MSI must carry the new value
    * - ``flushes_after_access_errors``
-     - default (CI)
+     - default, min (CI)
      - Fourteen RC QPs of B with four receive WQEs each, host reads of 300 to 400 cycles. A sends
        each a 6,000 B READ, and once every READ request has left, QPs 2, 6, 10 and 14 a WRITE with
        an absent R_Key, and QPs 4, 8 and 12 a fetch-and-add and a 64 B SEND. Each WRITE draws NAK

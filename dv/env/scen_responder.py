@@ -416,9 +416,12 @@ async def flushes_after_access_errors(env, build, qps=14):
     await env.setup()
     queues, _ = await _events_setup(env, "AB", log_size=5)
     target = atomic_region(env.b, 8 * qps)
+    # A's QPs sit above B's, below MAX_QPS on the minimum build
+    base = 100 if build.get("MAX_QPS", 65536) > 128 else 20
     pairs = {}
     for n in range(1, qps + 1):
-        pairs[n] = await env.connect(SVC_RC, 100 + n, n, cqn_a=100, cqn_b=101)
+        pairs[n] = await env.connect(SVC_RC, base + n, n, cqn_a=base, cqn_b=base + 1,
+                                     max_rd_atomic=min(4, build.get("RESP_RESOURCES", 16)))
     failing = [2, 6, 10, 14]
     for qa, qb in pairs.values():
         post_read(env, "A", qa, 6000)
@@ -448,7 +451,7 @@ async def flushes_after_access_errors(env, build, qps=14):
         writes = [e.packet.psn for e in requests_of(env, qa) if e.packet.op == pk.WRITE_ONLY]
         if writes:
             check_nak(env, f"QP {n}, WRITE with an absent R_Key", qa, writes[0], NAK_ACCESS, 1)
-    _events_match(env, queues["A"], [(EV_QP_FATAL, 100 + n, CAUSE_REMOTE_NAK) for n in failing],
+    _events_match(env, queues["A"], [(EV_QP_FATAL, base + n, CAUSE_REMOTE_NAK) for n in failing],
                   "absent R_Keys, requester", ordered=False)
     _events_match(env, queues["B"], [(EV_QP_FATAL, n, CAUSE_RESP_ACCESS) for n in failing],
                   "absent R_Keys, responder", ordered=False)

@@ -77,7 +77,7 @@ RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "create_qp_clears_run
              "qp_limit_lowered_and_restored", "dereg_failed_key_write", "event_writes_on_completion_ids",
              "msi_waits_for_entry_b", "msi_registers_at_issue"]
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
-RESPONDER_MIN = ["access_nak_under_load"]
+RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors"]
 KNOWN.update({
     "send_last_over_mtu": "the receive WQE that a SEND First claimed gets no flush-error CQE when an invalid "
                           "SEND Last moves the QP to ERR",
@@ -88,8 +88,8 @@ KNOWN.update({
     "event_writes_on_completion_ids": "event entries are written on AXI IDs 0 to 15",
     "msi_waits_for_entry_b": "an MSI can be issued before the B response of its entry",
     "msi_registers_at_issue": "an MSI takes MSI_EN and MSI_DATA before it is issued",
-    "flushes_after_access_errors": "the remote access error NAK of one of the four QPs is never sent, so its "
-                                   "WRITE never completes",
+    ("default", "flushes_after_access_errors"): "the remote access error NAK of one of the four QPs is never "
+                                                "sent, so its WRITE never completes",
     "access_nak_under_load": "after the NAK the requester completes one of the QP's five WQEs and writes no "
                              "QP_FATAL, and two other QPs lose a CQE",
 })
