@@ -103,9 +103,10 @@ failing CI.
        get their NAKs. The stall of every later flush that this case was first seen with did not
        show here.
    * - ``access_nak_under_load`` (minimum build)
-     - B sends QP 54's NAK as it must, but A then writes one CQE of the QP's five WQEs and no
-       ``QP_FATAL``, two other QPs each lose their last CQE, and two local result buffers stay
-       unwritten after 350 µs. Where A stops was not traced.
+     - B sends QP 54's NAK at PSN 8 with MSN 4 as it must. A, whose ``una_psn`` is then 8, goes
+       back to PSN 2 with no NAK or timeout there, writes one CQE of the QP's five WQEs and no
+       ``QP_FATAL``. With three rounds of traffic instead of two, two other QPs also lost their
+       last CQE. Where A goes wrong was not traced.
    * - ``msi_registers_at_issue``
      - An MSI takes ``MSI_EN`` and ``MSI_DATA`` when its event is raised. It is issued after
        software has cleared ``MSI_EN``, and with the old ``MSI_DATA``.

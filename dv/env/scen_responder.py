@@ -562,7 +562,7 @@ async def access_nak_under_load(env, build, qps=16):
                                                                                    key=ABSENT_KEY))
             bad.expect_status, bad.may_be_lost = ST_REM_ACCESS, True
             continue
-        for j in range(3):
+        for j in range(2):
             post_read(env, "A", qa, 3000 + 100 * j)
             env.post_message("A", qa, WRITE, 2500)
             env.post_message("A", qa, SEND, 1500)

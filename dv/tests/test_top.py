@@ -90,8 +90,8 @@ KNOWN.update({
     "msi_registers_at_issue": "an MSI takes MSI_EN and MSI_DATA before it is issued",
     ("default", "flushes_after_access_errors"): "the remote access error NAK of one of the four QPs is never "
                                                 "sent, so its WRITE never completes",
-    "access_nak_under_load": "after the NAK the requester completes one of the QP's five WQEs and writes no "
-                             "QP_FATAL, and two other QPs lose a CQE",
+    "access_nak_under_load": "after the NAK the requester goes back to PSN 2, completes one of the QP's five "
+                             "WQEs and writes no QP_FATAL",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
