@@ -87,7 +87,7 @@ failing CI.
    * - ``create_qp_clears_run_time_fields``
      - ``CREATE_QP`` keeps ``msn`` and ``resp_res_tail`` from the parameter block, so the ACK
        carries MSN 0x5A5A5B and the READ takes slot 11. On the minimum build that slot lies in
-       another QP's part of the ring and the bound checker stops the run.
+       another QP's part of the ring, and ``req_slot`` of ``cps_rdr_chk`` stops the run.
    * - ``qp_limit_lowered_and_restored``
      - A QP whose CQE is written 0 to 200 cycles before ``QP_LIMIT`` is lowered to its QPN never
        sends the SEND posted after the limit is restored.
@@ -100,16 +100,16 @@ failing CI.
    * - ``flushes_after_access_errors`` (default build)
      - QP 2's remote access error NAK is never sent, although B raises its ``QP_FATAL`` and
        flushes its receive WQEs, so A's WRITE on that QP never completes. The other three QPs
-       get their NAKs. The stall of every later flush that this case was first seen with did not
-       show here.
+       get their NAKs, and every flush, the later one of QP 1 included, is written.
    * - ``access_nak_under_load`` (minimum build)
      - B sends QP 54's NAK at PSN 8 with MSN 4 as it must. A, whose ``una_psn`` is then 8, goes
        back to PSN 2 with no NAK or timeout there, writes one CQE of the QP's five WQEs and no
        ``QP_FATAL``. With three rounds of traffic instead of two, two other QPs also lost their
        last CQE. Where A goes wrong was not traced.
    * - ``msi_registers_at_issue``
-     - An MSI takes ``MSI_EN`` and ``MSI_DATA`` when its event is raised. It is issued after
-       software has cleared ``MSI_EN``, and with the old ``MSI_DATA``.
+     - An MSI is still issued when software clears ``MSI_EN`` between the entry's write and the
+       MSI, and it carries the old ``MSI_DATA`` when software changes that register in the same
+       window.
 
 Targets
 -------
