@@ -78,6 +78,38 @@ failing CI.
        context port. Which it is was not traced. The scheduler's lookups in flight and the
        responder's early key checks were this bound's second and third attempts, and it stays
        open.
+   * - ``send_last_over_mtu``
+     - When a SEND Last longer than the MTU moves the QP to ERR, the receive WQE that its SEND
+       First claimed gets no CQE. Receive WQEs 1 to 3 are flushed and WQE 0 stays with the engine.
+   * - ``atomic_nak_keeps_msn``
+     - The error NAK of a misaligned compare-and-swap, and of a fetch-and-add that fails its
+       rights or bounds, carries MSN 2 after one SEND, where the MSN must stay 1.
+   * - ``create_qp_clears_run_time_fields``
+     - ``CREATE_QP`` keeps ``msn`` and ``resp_res_tail`` from the parameter block, so the ACK
+       carries MSN 0x5A5A5B and the READ takes slot 11. On the minimum build that slot lies in
+       another QP's part of the ring, and ``req_slot`` of ``cps_rdr_chk`` stops the run.
+   * - ``qp_limit_lowered_and_restored``
+     - A QP whose CQE is written 0 to 200 cycles before ``QP_LIMIT`` is lowered to its QPN never
+       sends the SEND posted after the limit is restored.
+   * - ``event_writes_on_completion_ids``
+     - Event entries are written on AXI IDs 0 to 2 instead of 16 to 31.
+   * - ``msi_waits_for_entry_b``
+     - After a CQ overflow, the MSI that follows the ``CQ_ERROR`` and ``QP_FATAL`` entries is
+       issued 16 cycles before the B response of the ``QP_FATAL`` entry, when writes on AXI IDs 0
+       to 15 are answered later than those on IDs 16 to 31. A second MSI follows with no new entry.
+   * - ``flushes_after_access_errors`` (default build)
+     - QP 2's remote access error NAK is never sent, although B raises its ``QP_FATAL`` and
+       flushes its receive WQEs, so A's WRITE on that QP never completes. The other three QPs
+       get their NAKs, and every flush, the later one of QP 1 included, is written.
+   * - ``access_nak_under_load`` (minimum build)
+     - B sends QP 54's NAK at PSN 8 with MSN 4 as it must. A, whose ``una_psn`` is then 8, goes
+       back to PSN 2 with no NAK or timeout there, writes one CQE of the QP's five WQEs and no
+       ``QP_FATAL``. With three rounds of traffic instead of two, two other QPs also lost their
+       last CQE. Where A goes wrong was not traced.
+   * - ``msi_registers_at_issue``
+     - An MSI is still issued when software clears ``MSI_EN`` between the entry's write and the
+       MSI, and it carries the old ``MSI_DATA`` when software changes that register in the same
+       window.
 
 Targets
 -------

@@ -37,6 +37,7 @@ class Invalidation:
         # The engine writes bytes 3 to 6 of the entry. A failed write fails the invalidation and
         # leaves the region as it was.
         if self.host_write_fails(addr + 3, 4):
+            self.count("CntHostErrors")
             return False
         entry["state"] = KEY_INVALID
         entry["generation"] = (entry["generation"] + 1) & 0xFF
