@@ -409,7 +409,7 @@ CPS_STATIC_ASSERT(sizeof(struct cps_defer_entry) == 4, "deferred ring entry is 4
 #define CPS_QPC_RNR_SUPPRESS  752, 1
 #define CPS_QPC_NAK_SUPPRESS  753, 1
 #define CPS_QPC_OWED_ACK      754, 1
-#define CPS_QPC_OWED_SYNDROME 755, 8
+#define CPS_QPC_ERR_CAUSE     755, 4
 
 /* CQ context */
 #define CPS_CQC_BASE       0, 59
