@@ -237,24 +237,27 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         elif P.RegPkeyBase <= addr < P.RegPkeyBase + 4 * P.PkeyEntries:
             self.pkeys[(addr - P.RegPkeyBase) // 4] = value & 0xFFFF
         elif addr == P.RegSqDoorbell:
-            self.count("CntDoorbellDrops")
             self.sq_doorbell(value & 0xFFFF, value >> 16)
         elif addr == P.RegRqDoorbell:
-            self.count("CntDoorbellDrops")
-            qp = self.qps.get(value & 0xFFFF)
-            if qp is not None and qp.state != RESET:
+            qpn = value & 0xFFFF
+            qp = self.qps.get(qpn)
+            if qpn < self.qp_limit and qp is not None and qp.state != RESET:
                 qp.c["rq_pi"] = value >> 16
                 self.rq_posted_in_error(qp)
+            else:
+                self.count("CntDoorbellDrops")
         elif addr == P.RegSrqDoorbell:
-            self.count("CntDoorbellDrops")
             srq = self.srqs.get(value & 0xFFFF)
-            if srq is not None:
+            if srq is not None and srq["valid"]:
                 srq["pi"] = value >> 16
+            else:
+                self.count("CntDoorbellDrops")
         elif addr == P.RegCqDoorbell:
-            self.count("CntDoorbellDrops")
             cq = self.cqs.get(value & 0xFFFF)
             if cq is not None:
                 cq["ci"] = value >> 16
+            else:
+                self.count("CntDoorbellDrops")
         elif addr == REG_SRQ_ARM:
             srq = self.srqs.get(value & 0xFFFF)
             if srq is not None and srq["valid"]:
@@ -428,6 +431,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
     def sq_doorbell(self, qpn, pi):
         qp = self.qps.get(qpn)
         if qpn >= self.qp_limit or qp is None or qp.state == RESET:
+            self.count("CntDoorbellDrops")
             return
         qp.r["sq_pi"] = pi
         if not self.sq_posted_in_error(qp):
