@@ -681,9 +681,10 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             qp.rnr_left -= 1
         self.count("CntRnrWaits")
         self._cancel_timer(qp)
+        # the wait keeps the highest PSN sent, so a NAK at una_psn after it is still a repeat
+        # until the retransmission has resent that PSN
+        self._start_retransmission(qp, psn)
         self._set_send_point(qp, psn)
-        # an RNR wait gives up the scheduler entry, and the end of the retransmission with it
-        qp.retx_end = None
         self._end_rnr_wait(qp)
         qp.rnr_wait = True
         qp.rnr_since = self.sim.now() if self.sim is not None else 0.0
