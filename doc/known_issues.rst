@@ -61,6 +61,28 @@ failing CI.
        ``atomic_hold_own_qp`` shows another QP's WRITE and READ passing a held WRITE. The
        fetch-and-adds that ran in reverse order here and in ``atomics_two_qps_in_flight`` came
        from deferred request ring reads that passed each other, and are fixed.
+   * - ``nak_inside_message_being_cut``
+     - The NAK at the seventh packet of the 60-packet WRITE arrives while the WRITE is still being
+       cut, and the WRITE completes with status 0 about 140 ns later. The lost packet is never
+       sent again and packets 19 to 60 are never sent, so the target does not hold the data.
+   * - ``seq_nak_after_full_retransmission`` (both builds)
+     - The sequence-error NAK at ``una_psn`` that comes after the retransmission has resent the
+       highest PSN is dropped (``ACK_DROPS`` 1), and nothing is resent until the transport timeout
+       16,789 cycles later (``TIMEOUTS`` 1).
+   * - ``rnr_wait_keeps_retransmission_end`` (both builds)
+     - After the RNR wait the NAK at PSN 12 arrives before PSN 31 is resent, and the QP rewinds to
+       PSN 12 about 1.2 µs later instead of dropping the NAK (``ACK_DROPS`` 0 and ``TIMEOUTS`` 1,
+       against 1 and 2).
+   * - ``no_resend_after_ack_retires``
+     - Both resent SENDs leave after their CQEs, and the second carries the new contents that
+       software wrote into its buffer after the CQE.
+   * - ``uc_resend_after_readmission``
+     - The UC QP starts nine messages for eight WQEs. WQE 6 (a WRITE with immediate) is sent
+       again at the PSN that WQE 7 should have had, so the peer places it twice and completes its
+       receive with WQE 6's length and immediate.
+   * - ``doorbell_per_wqe``
+     - QP 9 sends its first SEND and never the second, whose doorbell came 150 ns after the first
+       SEND's ACK left the peer. ``DOORBELL_DROPS`` stays 0.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had written 833 of its 960 receive CQEs and the sender had 1,693 of

@@ -229,6 +229,43 @@ Top-level tests
      - WRITEs of two QPs interleaved at line rate after enough other QPs that their contexts start
        cold, one loss on each. One NAK per gap and no timeout (pipeline model rule
        ``RULE_RESPONDER_LOCKS``)
+   * - ``nak_inside_message_being_cut``
+     - default (CI)
+     - A 2-packet WRITE loses its first packet and recovers, then a 60-packet WRITE loses its
+       seventh, whose NAK arrives while the WRITE is still being cut. The QP goes back into the
+       WRITE, every packet reaches the peer, two rewinds, and no packet of a WQE leaves after its
+       CQE
+   * - ``seq_nak_after_full_retransmission``
+     - default (CI), min (CI)
+     - Sixteen packets sent, a loss at the fifth, and in the retransmission a loss at the
+       fourteenth, whose NAK at ``una_psn`` comes after the highest PSN has been resent. The NAK is
+       taken at once: two rewinds, no timeout and no ACK drop, at a ``TIMER_TICK`` of 16 cycles
+   * - ``rnr_wait_keeps_retransmission_end``
+     - default (CI), min (CI)
+     - A timeout rewinds eight WRITEs (PSNs 0 to 31) to PSN 0, and the test answers the resend
+       with an RNR NAK. After the wait a sequence-error NAK at PSN 12 arrives before PSN 31 is
+       resent, so it is dropped. One RNR wait, one ACK drop, and the loss recovered by a second
+       timeout
+   * - ``no_resend_after_ack_retires``
+     - min (CI)
+     - Two SENDs whose ACKs are lost are resent on a timeout, and the test puts an ACK of both on
+       the link while the second one's payload is read again. Nothing of either leaves after its
+       CQE, and the second buffer, which software then reuses, is not read after the CQE
+   * - ``uc_resend_after_readmission``
+     - min (CI)
+     - A UC QP cuts its last WQE while its link is held, leaves the active table and is readmitted
+       by the next doorbell before that WQE completes. Every WQE starts exactly one message, in
+       ring order
+   * - ``doorbell_per_wqe``
+     - default (CI)
+     - Sixteen RC QPs post eight 64 B SENDs each, one doorbell per WQE, each doorbell rung 0 to
+       870 ns after the ACK of the previous SEND leaves the peer, with a 120 ns host. Every WQE is
+       sent and completed and no doorbell is dropped
+   * - ``rnr_waiters_leave_room``
+     - default (CI)
+     - Sixty-eight QPs with unlimited RNR retry each post ten SENDs to an empty receive queue and
+       draw RNR NAKs of 40,000 cycles. Every QP sends its first SEND within 10,000 cycles, and
+       ERR then flushes every WQE
    * - ``perf_recovery``
      - default
      - A 4,096 B packet dropped under the 8-QP WRITE load: the first retransmission leaves within 64

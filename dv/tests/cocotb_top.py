@@ -18,6 +18,7 @@ from env.scenarios import PERF, SCENARIOS, config_for  # noqa: E402
 from env.scen_defects import SCENARIOS_DEFECTS  # noqa: E402
 from env.scen_load import SCENARIOS_LOAD  # noqa: E402
 from env.scen_hosterr import SCENARIOS_HOSTERR  # noqa: E402
+from env.scen_requester import SCENARIOS_REQUESTER  # noqa: E402
 from model import packet as pk  # noqa: E402
 from model.endpoint import SVC_RC  # noqa: E402
 
@@ -83,6 +84,7 @@ def _make(name):
 SCENARIOS.update(SCENARIOS_DEFECTS)
 SCENARIOS.update(SCENARIOS_LOAD)
 SCENARIOS.update(SCENARIOS_HOSTERR)
+SCENARIOS.update(SCENARIOS_REQUESTER)
 
 for _name in list(SCENARIOS) + list(PERF):
     globals()[f"test_{_name}"] = _make(_name)

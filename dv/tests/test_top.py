@@ -71,6 +71,22 @@ READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_dup
                "rd_intake_second_ack"]
 LOAD = ["long_read_beside_others", "atomics_beside_sends", "atomics_beside_held_send", "local_invalidate_under_traffic", "ctx_set_collision",
         "ack_behind_dup_read", "send_inv_other_qps", "eq_write_error", "rd_dup_atomic_behind_deferred"]
+REQUESTER = ["nak_inside_message_being_cut", "doorbell_per_wqe", "seq_nak_after_full_retransmission",
+             "rnr_wait_keeps_retransmission_end", "rnr_waiters_leave_room"]
+REQUESTER_MIN = ["uc_resend_after_readmission", "seq_nak_after_full_retransmission",
+                 "rnr_wait_keeps_retransmission_end", "no_resend_after_ack_retires"]
+KNOWN.update({
+    "nak_inside_message_being_cut": "a NAK inside a WRITE that is still being cut completes the WRITE before its "
+                                    "last packet is sent",
+    "uc_resend_after_readmission": "a UC QP that leaves the active table before its last WQE completes sends that "
+                                   "WQE again when it is readmitted",
+    "doorbell_per_wqe": "an SQ doorbell that reaches a QP whose entry is leaving is lost",
+    "seq_nak_after_full_retransmission": "a sequence-error NAK at una_psn after the retransmission has resent the "
+                                         "highest PSN is dropped, and the QP waits for its timeout",
+    "rnr_wait_keeps_retransmission_end": "an RNR wait forgets the retransmission's highest PSN, so a repeat NAK "
+                                         "rewinds and spends a retry",
+    "no_resend_after_ack_retires": "a queued packet of a WQE that an ACK retired still leaves after its CQE",
+})
 HOST_ERRORS = ["defer_ring_host_errors", "placement_error_owed_flush", "uc_read_errors_beyond_four",
                "msi_and_entry_errors", "rd_ring_host_errors"]
 CI = {
@@ -79,8 +95,9 @@ CI = {
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "cq_events_eqn", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
-                + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS,
-    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN + PARK_MIN,
+                + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS + REQUESTER,
+    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN + PARK_MIN
+           + REQUESTER_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)
