@@ -83,6 +83,9 @@ failing CI.
    * - ``doorbell_per_wqe``
      - QP 9 sends its first SEND and never the second, whose doorbell came 150 ns after the first
        SEND's ACK left the peer. ``DOORBELL_DROPS`` stays 0.
+   * - ``rnr_waiters_leave_room``
+     - When the RNR NAKs of 64 active QPs arrive together, the four QPs in the deferred ring send
+       nothing in the next 5,167 cycles, although every one of the 64 is waiting out its NAK.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had written 833 of its 960 receive CQEs and the sender had 1,693 of

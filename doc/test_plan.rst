@@ -263,9 +263,10 @@ Top-level tests
        sent and completed and no doorbell is dropped
    * - ``rnr_waiters_leave_room``
      - default (CI)
-     - Sixty-eight QPs with unlimited RNR retry each post ten SENDs to an empty receive queue and
-       draw RNR NAKs of 40,000 cycles. Every QP sends its first SEND within 10,000 cycles, and
-       ERR then flushes every WQE
+     - Sixty-eight QPs with unlimited RNR retry each post ten SENDs to an empty receive queue. The
+       test keeps the RNR NAKs (40,000 cycles) on the link until every active entry is taken and
+       delivers them together. The four QPs left in the deferred ring send within 5,000 cycles,
+       and ERR then flushes every WQE
    * - ``perf_recovery``
      - default
      - A 4,096 B packet dropped under the 8-QP WRITE load: the first retransmission leaves within 64

@@ -80,6 +80,28 @@ def reached_before(env, response, request):
     return arrival is not None and (request is None or arrival < request.left_ns)
 
 
+async def connect_many(env, count, first_a, first_b, **kw):
+    """Connected RC pairs on one address handle and CQ 0. After the first pair the QPs of the two
+    sides are created at once, which halves the set-up time of a test with many QPs."""
+    first, _ = await env.connect(SVC_RC, first_a, first_b, **kw)
+    psns = [(env.rng.randrange(1 << 24), env.rng.randrange(1 << 24)) for _ in range(count - 1)]
+
+    async def side(driver, own, peer, flip):
+        cq = driver.cqs[0]
+        made = []
+        for i, pair in enumerate(psns, 1):
+            psn, epsn = reversed(pair) if flip else pair
+            qp = await driver.create_qp(own + i, SVC_RC, cq, cq, ahn=first.ahn, remote_qpn=peer + i, psn=psn,
+                                        epsn=epsn, qkey=first.qkey, **kw)
+            qp.peer, qp.start_psn, qp.ahn, qp.qkey = peer + i, psn, first.ahn, first.qkey
+            made.append(qp)
+        return made
+
+    tasks = [env.sim.start(side(env.a, first_a, first_b, False)), env.sim.start(side(env.b, first_b, first_a, True))]
+    made = [await env.sim.join(task) for task in tasks]
+    return [first] + made[0]
+
+
 async def set_tick(env, cycles):
     for driver in (env.a, env.b):
         await driver.dev.reg_write(P.RegTimerTick, cycles)
@@ -337,31 +359,54 @@ async def no_resend_after_ack_retires(env, build, length=100):
 
 
 # ------------------------------------------------------- many QPs in RNR waits
-async def rnr_waiters_leave_room(env, build, qps=68, per_qp=10, code=20):
+async def rnr_waiters_leave_room(env, build, qps=68, per_qp=10, code=20, hold_ns=10_000.0):
     """Sixty-eight RC QPs with unlimited RNR retry post ten 64 B SENDs each to peers with no
-    receive WQEs, so each QP's first SEND draws an RNR NAK of 2,500 ticks (40,000 cycles). Long
-    before the first wait ends every QP must have sent its first SEND, as waiting QPs give up
-    their entries and store entries. The QPs are then moved to ERR, which flushes every WQE."""
+    receive WQEs, so each QP's first SEND draws an RNR NAK of 2,500 ticks (40,000 cycles). The
+    NAKs reach the requester together, when every active entry is taken and four QPs wait in the
+    deferred ring. Those four must send within 5,000 cycles, long before the first wait ends. The
+    QPs are then moved to ERR, which flushes every WQE."""
     env.extra_counters = RECOVERY_COUNTERS
     await env.setup()
     await set_tick(env, SHORT_TICK)
-    pairs = []
-    ahn = None
-    for i in range(qps):
-        qa, _ = await env.connect(SVC_RC, 400 + i, 500 + i, mtu=MTU_CODES[1024], sq_log=4, rq_log=4, ahn=ahn,
-                                  rnr_retry=7, min_rnr_timer=code, timeout=14, cq_log=10)
-        ahn = qa.ahn
-        pairs.append(qa)
+    pairs = await connect_many(env, qps, 400, 500, mtu=MTU_CODES[1024], sq_log=4, rq_log=4, rnr_retry=7,
+                               min_rnr_timer=code, timeout=14)
     for qa in pairs:
         for _ in range(per_qp):
             expect_error(env, env.post_message("A", qa, SEND, 64, post_recv=False), ST_FLUSH, qpn=qa.qpn)
+
+    # The RNR NAKs are kept on the link while every QP starts and then delivered together, so
+    # that every active entry holds a waiting QP and the last QPs are still in the deferred ring.
+    # Holding the peer's link instead would overflow its ACK queue and lose some of them.
+    held = []
+    holding = [True]
+    qpns = {qa.qpn for qa in pairs}
+
+    def keep(_index, p):
+        if p.dest_qp in qpns and is_rnr_nak(p) and holding[0]:
+            held.append(p)
+            return True
+        return False
+
+    env.dirs["BA"].rules.insert(0, [keep, "drop", 1 << 30])
     for qa in pairs:
         await env.a.ring_sq(qa)
+    await env.sim.sleep(hold_ns)
+    holding[0] = False
+    rx = getattr(env.sides["A"], "rx", None)
+    for p in held:
+        while rx is not None and rx.full():
+            await env.sim.cycles(1)
+        env.inject("BA", p)
+    refused = {p.dest_qp for p in held}
 
     start = env.sim.now()
-    bound = 10_000 * CYCLE_NS
+    bound = 5_000 * CYCLE_NS
     await wait_until(env, lambda: all(requests_of(env, qa) for qa in pairs), bound, 500.0)
     silent = [qa.qpn for qa in pairs if not requests_of(env, qa)]
+    unanswered = [qa.qpn for qa in pairs if qa.qpn not in silent and qa.qpn not in refused
+                  and not any(is_rnr_nak(e.packet) for e in responses_to(env, qa))]
+    if unanswered:
+        env.problems.add(f"QPs {unanswered} drew no RNR NAK")
     if silent:
         env.problems.add(f"{len(silent)} QPs sent nothing in {(env.sim.now() - start) / CYCLE_NS:.0f} cycles while "
                          f"others waited out RNR NAKs: {silent}")
