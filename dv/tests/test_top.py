@@ -86,8 +86,8 @@ KNOWN.update({
     "rnr_wait_keeps_retransmission_end": "an RNR wait forgets the retransmission's highest PSN, so a repeat NAK "
                                          "rewinds and spends a retry",
     "no_resend_after_ack_retires": "a queued packet of a WQE that an ACK retired still leaves after its CQE",
-    "rnr_waiters_leave_room": "QPs in RNR waits keep their entries, so QPs in the deferred ring cannot send until "
-                              "the waits end",
+    "rnr_waiters_leave_room": "QPs waiting out RNR NAKs keep the QPs in the deferred ring from sending until the "
+                              "waits end",
 })
 HOST_ERRORS = ["defer_ring_host_errors", "placement_error_owed_flush", "uc_read_errors_beyond_four",
                "msi_and_entry_errors", "rd_ring_host_errors"]
