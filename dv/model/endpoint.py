@@ -247,24 +247,27 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         elif P.RegPkeyBase <= addr < P.RegPkeyBase + 4 * P.PkeyEntries:
             self.pkeys[(addr - P.RegPkeyBase) // 4] = value & 0xFFFF
         elif addr == P.RegSqDoorbell:
-            self.count("CntDoorbellDrops")
             self.sq_doorbell(value & 0xFFFF, value >> 16)
         elif addr == P.RegRqDoorbell:
-            self.count("CntDoorbellDrops")
-            qp = self.qps.get(value & 0xFFFF)
-            if qp is not None and qp.state != RESET:
+            qpn = value & 0xFFFF
+            qp = self.qps.get(qpn)
+            if qpn < self.qp_limit and qp is not None and qp.state != RESET:
                 qp.c["rq_pi"] = value >> 16
                 self.rq_posted_in_error(qp)
+            else:
+                self.count("CntDoorbellDrops")
         elif addr == P.RegSrqDoorbell:
-            self.count("CntDoorbellDrops")
             srq = self.srqs.get(value & 0xFFFF)
-            if srq is not None:
+            if srq is not None and srq["valid"]:
                 srq["pi"] = value >> 16
+            else:
+                self.count("CntDoorbellDrops")
         elif addr == P.RegCqDoorbell:
-            self.count("CntDoorbellDrops")
             cq = self.cqs.get(value & 0xFFFF)
             if cq is not None:
                 cq["ci"] = value >> 16
+            else:
+                self.count("CntDoorbellDrops")
         elif addr == REG_SRQ_ARM:
             srq = self.srqs.get(value & 0xFFFF)
             if srq is not None and srq["valid"]:
@@ -440,6 +443,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
     def sq_doorbell(self, qpn, pi):
         qp = self.qps.get(qpn)
         if qpn >= self.qp_limit or qp is None or qp.state == RESET:
+            self.count("CntDoorbellDrops")
             return
         qp.r["sq_pi"] = pi
         if not self.sq_posted_in_error(qp):
@@ -689,9 +693,10 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             qp.rnr_left -= 1
         self.count("CntRnrWaits")
         self._cancel_timer(qp)
+        # the wait keeps the highest PSN sent, so a NAK at una_psn after it is still a repeat
+        # until the retransmission has resent that PSN
+        self._start_retransmission(qp, psn)
         self._set_send_point(qp, psn)
-        # an RNR wait gives up the scheduler entry, and the end of the retransmission with it
-        qp.retx_end = None
         self._end_rnr_wait(qp)
         qp.rnr_wait = True
         qp.rnr_since = self.sim.now() if self.sim is not None else 0.0

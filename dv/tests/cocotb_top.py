@@ -19,6 +19,7 @@ from env.scen_defects import SCENARIOS_DEFECTS  # noqa: E402
 from env.scen_load import SCENARIOS_LOAD  # noqa: E402
 from env.scen_hosterr import SCENARIOS_HOSTERR  # noqa: E402
 from env.scen_responder import SCENARIOS_RESPONDER  # noqa: E402
+from env.scen_requester import SCENARIOS_REQUESTER  # noqa: E402
 from model import packet as pk  # noqa: E402
 from model.endpoint import SVC_RC  # noqa: E402
 
@@ -90,6 +91,7 @@ SCENARIOS.update(SCENARIOS_DEFECTS)
 SCENARIOS.update(SCENARIOS_LOAD)
 SCENARIOS.update(SCENARIOS_HOSTERR)
 SCENARIOS.update(SCENARIOS_RESPONDER)
+SCENARIOS.update(SCENARIOS_REQUESTER)
 
 for _name in list(SCENARIOS) + list(PERF):
     globals()[f"test_{_name}"] = _make(_name)
