@@ -50,16 +50,17 @@ foreach group [list $host_outputs $link_outputs $config_outputs] {
 # Host ports
 # The host interconnect meets both AXI ports with a register slice that may sit across the
 # die, so its clock-to-output and the route take up to 900 ps each way. At the fast corner
-# the same register can sit at our pins, which leaves its 20 ps clock-to-output on inputs
-# and its 10 ps hold time on outputs.
+# the same register can sit at our pins with no route between. Inputs then change 20 ps
+# after the edge (its clock-to-output), and outputs must hold for its 10 ps hold time,
+# which is a minimum output delay of -10 ps.
 delay_inputs $host_inputs 900 20
-delay_outputs $host_outputs 900 10
+delay_outputs $host_outputs 900 -10
 
 # Link ports
 # The link layer registers both streams at its edge. Its place beside the engine is not
 # known yet, so it gets the budget of the host ports.
 delay_inputs $link_inputs 900 20
-delay_outputs $link_outputs 900 10
+delay_outputs $link_outputs 900 -10
 
 # Unit borders
 # A unit synthesized alone sees 1200 ps, 40% of the cycle, spent on the far side of each
@@ -68,7 +69,7 @@ delay_outputs $link_outputs 900 10
 # valid across the unit. The whole engine times the real paths between units. Minimum
 # delays are those of a register next to the pin, as above.
 delay_inputs $border_inputs 1200 20
-delay_outputs $border_outputs 1200 10
+delay_outputs $border_outputs 1200 -10
 
 # Configuration
 # The command unit drives its configuration (dbc_cfg and the P_Key and GID tables) straight
@@ -76,14 +77,19 @@ delay_outputs $border_outputs 1200 10
 # edge (an output delay of 2500 ps, less the uncertainty), which the clock-to-output of a
 # register and its route meet, and readers take them as 400 ps late.
 delay_inputs $config_inputs 400 20
-delay_outputs $config_outputs 2500 10
+delay_outputs $config_outputs 2500 -10
 
 # Reset
-# rst_n asserts asynchronously and is released through the reset synchronizer, so no path
-# from it is timed to the clock. In a unit it is the synchronized reset, whose tree is
-# built and checked in layout. Its delays are those of the host ports.
+# At the top, rst_n asserts asynchronously and meets only the reset synchronizer, so the
+# paths from it into the synchronizer's two registers are false. Everything after the
+# synchronizer is timed. In a unit synthesized alone rst_n is already the synchronized
+# reset, which leaves a register of the synchronizer, so it is timed for recovery and removal
+# with the delays of the host ports.
 delay_inputs $reset_ports 900 20
-set_false_path -from $reset_ports
+set reset_synchronizer [get_cells -quiet -hierarchical {u_rst_sync/* u_rst_sync.*}]
+if {[llength $reset_synchronizer] > 0} {
+  set_false_path -from $reset_ports -to $reset_synchronizer
+}
 
 # Drive and load
 # Inputs are driven by a two-times buffer, and every output sees the pin of a register
