@@ -13,6 +13,22 @@ synth_lint = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches $(addprefix
 # Simulation with assertions: $(1) file list, $(2) top, $(3) seed.
 sim_run = $(SIM_TOOL) sim -f $(1) --top $(2) --seed $(3)
 
+# Static timing at both corners, by the router's own timer: $(1) top, $(2) SDC, $(3) output
+# folder, $(4) a netlist, or $(4) a DEF and $(5) its SPEF for a routed design.
+PNR_TOOL ?= laypnr
+timing_run = TIMING_TOP=$(1) TIMING_SDC=$(2) TIMING_OUT=$(3) \
+  $(if $(5),TIMING_DEF=$(4) TIMING_SPEF=$(5),TIMING_NETLIST=$(4)) \
+  $(PNR_TOOL) -no_init -no_splash -threads $(PNR_THREADS) -exit $(abspath tools/timing.tcl) \
+  > $(3)/timing.log 2>&1
+
+# Layout of one unit under OpenROAD-flow-scripts, with the router standing in for openroad:
+# $(1) the layout config, $(2) the unit's work folder, $(3) its results folder, $(4) extra
+# words for the flow's make. The netlist and SDC are placed in the results folder beforehand,
+# and -o keeps the flow from running its own synthesis over them.
+pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(1) WORK_HOME=$(2) OPENROAD_EXE=$(shell command -v $(PNR_TOOL)) \
+  NUM_CORES=$(PNR_THREADS) -o $(3)/1_2_yosys.v -o $(3)/1_2_yosys.sdc $(4)
+
 # Tools that CI runs: ours above, and the open ones that the Makefile lists in CI_TOOLS
 .PHONY: tools-check
 tools-check:
