@@ -9,6 +9,7 @@ include mk/model.mk
 include mk/formal.mk
 include mk/sva.mk
 include mk/synth.mk
+include mk/pnr.mk
 include mk/mutants.mk
 include mk/coverage.mk
 

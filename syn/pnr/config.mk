@@ -1,0 +1,39 @@
+# Layout of one unit on ASAP7, from its synthesized netlist
+# The make target sets PNR_UNIT, PNR_NETLIST and PNR_SDC for the unit in hand.
+
+export PLATFORM = asap7
+export DESIGN_NAME = cps_$(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+
+# Corners
+# Setup is repaired at the slow corner and hold at the fast one. The RAM macros have a
+# single typical library, which is read at both corners.
+export CORNER = WC
+export CORNERS = WC BC
+export MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_2048x39 \
+  fakeram_256x128 fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+# A unit has thousands of border ports (4,198 on the completion unit), so the die is sized
+# for its pins as much as for its cells. Pins take every track of M4 and M5, and the core
+# is filled to 30%. Macros sit on a 2 um halo, as the platform's grid for macros assumes.
+export CORE_UTILIZATION = 30
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Repair
+# Hold is repaired with 10 ps to spare, which covers the gap between the router's
+# estimate and extraction at the fast corner.
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 0
+export TNS_END_PERCENT = 100
