@@ -1,17 +1,18 @@
 # gatesyn script: one top at the slow ASAP7 corner, with the reports of make synth
 #   gatesyn tools/synth.tcl top=T files=LIST.f sdc=FILE out=DIR [margin=FILE] [keep=M,M..]
-#     [threads=N] [NAME=VALUE..]
+#     [threads=N] [stages=DIR] [NAME=VALUE..]
 # Run it from rtl/. Other NAME=VALUE words set parameters of the top. The margin file holds
 # derates that apply while the netlist is built and not to the reports. Modules named by
-# keep stay modules, so that each gets its own figures.
+# keep stay modules, so that each gets its own figures. The stages
+# folder guides the equivalence check of the netlist and does not change it.
 
-set options [dict create keep {} threads 8 margin {}]
+set options [dict create keep {} threads 8 margin {} stages {}]
 set parameters {}
 foreach word $argv {
   if {![regexp {^([A-Za-z_][A-Za-z0-9_]*)=(.*)$} $word -> key value]} {
     error "synth.tcl: expected KEY=VALUE, got '$word'"
   }
-  if {$key in {top files sdc out margin keep threads}} {
+  if {$key in {top files sdc out margin keep threads stages}} {
     dict set options $key $value
   } else {
     lappend parameters $key=$value
@@ -94,7 +95,11 @@ if {[dict get $options margin] ne ""} {
   read_sdc [dict get $options margin]
 }
 
-synthesize -removed $out/removed.tsv
+set synthesize_options [list -removed $out/removed.tsv]
+if {[dict get $options stages] ne ""} {
+  lappend synthesize_options -stages [dict get $options stages]
+}
+synthesize {*}$synthesize_options
 unset_timing_derate
 
 # Results

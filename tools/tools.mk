@@ -21,6 +21,10 @@ timing_run = TIMING_TOP=$(1) TIMING_SDC=$(2) TIMING_OUT=$(3) \
   $(PNR_TOOL) -no_init -no_splash -threads $(PNR_THREADS) -exit $(abspath tools/timing.tcl) \
   > $(3)/timing.log 2>&1
 
+# Equivalence of a routed unit with its RTL, run from rtl/: $(1) top, $(2) file list, $(3) the
+# routed netlist, $(4) the stages folder of its synthesis, $(5) the work folder.
+equivalence_run = bash $(abspath tools/equivalence.sh) $(1) $(2) $(3) $(4) $(5)
+
 # Layout of one unit under OpenROAD-flow-scripts, with the router standing in for openroad:
 # $(1) the layout config, $(2) the unit's work folder, $(3) its results folder, $(4) extra
 # words for the flow's make. The netlist and SDC are placed in the results folder beforehand,
