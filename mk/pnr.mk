@@ -10,8 +10,11 @@ TIMING_DIR := $(abspath $(BUILD_DIR))/timing
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
+$(addprefix pnr-,$(SYNTH_UNITS)): SYNTH_STAGES := 1
+
 # The unit's netlist from synthesis is taken as it is, and the flow carries it to a routed
-# and timed layout. The summary is read from the flow's own reports afterwards.
+# and timed layout. The routed netlist is then proved equal to the RTL, and the summary is
+# read from the flow's own reports.
 $(addprefix pnr-,$(SYNTH_UNITS)): pnr-%: synth-%
 	mkdir -p $(PNR_DIR)/$*/results/asap7/$*/base
 	cp $(abspath $(SYNTH_DIR))/units/$*/netlist.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
@@ -22,6 +25,7 @@ $(addprefix pnr-,$(SYNTH_UNITS)): pnr-%: synth-%
 	mkdir -p $(PNR_DIR)/$*/timing
 	$(call timing_run,cps_$*,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.sdc,$(PNR_DIR)/$*/timing,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.def,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.spef) \
 	  || { tail -n 40 $(PNR_DIR)/$*/timing/timing.log; exit 1; }
+	cd rtl && $(call equivalence_run,cps_$*,$*/$*.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(abspath $(SYNTH_DIR))/units/$*/stages,$(PNR_DIR)/$*/equivalence)
 	$(PYTHON) syn/pnr_summary.py --unit $* --work $(PNR_DIR)/$* --timing $(PNR_DIR)/$*/timing/summary.tsv
 
 # Synthesized netlists with ideal clocks: setup at the slow corner, hold at the fast one

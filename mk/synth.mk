@@ -7,6 +7,8 @@ SYNTH_SCRIPT := $(abspath tools/synth.tcl)
 SYNTH_THREADS ?= $(JOBS)
 SYNTH_PARAMS ?= $(PARAMS_default)
 SYNTH_UNITS := dbc ctx sch rqc txb rxp rsp rdr mtt dma cqe
+# Set to keep the inner stages that guide the equivalence check (make pnr sets it)
+SYNTH_STAGES ?=
 
 # Units stay modules in the engine's netlist, so each gets its own figures
 synth_comma := ,
@@ -36,6 +38,7 @@ $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	mkdir -p $(SYNTH_DIR)/units/$*
 	cd rtl && $(SYNTH_TOOL) $(SYNTH_SCRIPT) top=cps_$* files=$*/$*.f sdc=$(SYNTH_SDC) \
 	  margin=$(SYNTH_MARGIN) out=$(abspath $(SYNTH_DIR))/units/$* threads=$(SYNTH_THREADS) \
+	  $(if $(SYNTH_STAGES),stages=$(abspath $(SYNTH_DIR))/units/$*/stages) \
 	  > $(abspath $(SYNTH_DIR))/units/$*/synth.log 2>&1 \
 	  || { tail -n 40 $(abspath $(SYNTH_DIR))/units/$*/synth.log; exit 1; }
 	cat $(SYNTH_DIR)/units/$*/results.txt
