@@ -27,6 +27,18 @@ Features not built yet
        lock stage's bypass needs, are not built, and the pipeline model of ``make model`` does not
        have the new port.
 
+   * - Layout of ten of the eleven units
+     - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
+       engine (924,958 cells in ``make synth``) is far past what one layout takes. Only the
+       completion unit (``make pnr-cqe``) has been run. The other ten, and with them every unit
+       with RAM macros, were not laid out, routed, timed after layout or proved equal to their
+       RTL.
+   * - Top-level test of the synthesized netlist
+     - No target runs a top-level test on the netlist of ``make synth``.
+   * - Netlist started from X
+     - No target starts the synthesized netlist from unknown values in the simulator to see that
+       every control output is known once reset is released.
+
 Failing tests
 -------------
 
@@ -131,8 +143,27 @@ Targets
        +33.3 ps, measured on the version before the pipelined port. The port's entry update has to
        be cut into stages in the RTL. The scheduler's READ packet count, the worst path of that
        earlier run, now rounds up from the remainder bits without an adder ahead of the shift. This
-       target has had two attempts before this version and stays listed.
+       target has had two attempts before this version and stays listed. A second ``make synth``
+       of the same RTL, after the change to the minimum output delays and the reset constraint,
+       gave +65.8 ps on the whole engine (read and atomic responder worst, context cache +102.2 ps),
+       which shows how far the figure moves between runs.
      - ``make synth``
+   * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
+     - 0 ps slack
+     - -22.2 ps on the whole engine, at 2,578 write data and write address pins of RAM macros (1,295
+       on ``fakeregfile_32x46``, 866 on ``fakeregfile_128x64`` and 417 on ``fakeram7_64x256``). No
+       register misses hold. The netlist is timed without wires and with an ideal clock, so this is
+       a figure before the repair of layout, which adds the hold buffers. The setup figure of the
+       same run, +578.9 ps at the slow corner, is optimistic for the same reason.
+     - ``make timing``
+   * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
+       slack at WC or hold slack at BC, routed netlist equal to the RTL
+     - all eleven units
+     - Met by the completion unit alone: 0 DRC violations and 0 wiring faults, +174.8 ps of setup
+       slack at WC and +14.5 ps of hold slack at BC with extracted parasitics, and the routed
+       netlist proved equal to the RTL. The other ten units were not laid out (see "Layout of ten
+       of the eleven units").
+     - ``make pnr-cqe``, ``make pnr``
    * - Flop arrays
      - 40 Kbit
      - 150.1 Kbit: the scheduler 40.1, the read and atomic responder 26.0, the DMA 18.4, the
@@ -147,18 +178,24 @@ Targets
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
      - 459 cycles from the NAK's last beat at the receive port to the retransmission's first beat
-       (``perf_recovery``, this version and the one before). It was 430 while a retransmission started on the
-       DMA's early flag, and 1,005 before the scheduler's retransmission lane. In one run of that
-       earlier version with the host model's AR and R times printed (not kept in the repository),
-       the payload read left 44 cycles after the NAK, within the 64, its first beat came back 333
-       cycles later, and the packet's first beat reached the link 52 cycles after that. A
-       retransmission now waits for its whole payload to land, so that a slow host can never leave a
-       gap inside the packet, and this return path grew by about 30 cycles. Under that rule a 4 KB
-       retransmission cannot start before its 64th beat lands, at least 63 cycles after the first,
-       so the target cannot be met for a 4 KB packet at a 1 µs host read whatever the path from the
-       NAK to the read. Meeting it would need a start before the payload has landed, which a host
-       that pauses can turn into a gap. The early build described under "Retransmission waits for
-       its whole payload" would give back about 10 cycles. The target stays open.
+       taken on the transmit port, for the one dropped packet of ``perf_recovery`` (measured by
+       ``make perf`` on this version and the one before). The same load with four sequence-error
+       NAKs for four QPs in turn gave 457, 459, 521 and 522 cycles. Those four figures come from a
+       run outside the repository's targets, in which a fault in the handling of a sequence-error
+       NAK inside a message that is still being cut was corrected locally. Without that correction
+       the third of these messages completes unsent instead. No target of the repository measures
+       four NAKs in turn. The one-NAK figure was 430 while a retransmission started on the DMA's
+       early flag, and 1,005 before the scheduler's retransmission lane. In one run of that earlier
+       version with the host model's AR and R times printed (not kept in the repository), the
+       payload read left 44 cycles after the NAK, within the 64, its first beat came back 333 cycles
+       later, and the packet's first beat reached the link 52 cycles after that. A retransmission
+       now waits for its whole payload to land, so that a slow host can never leave a gap inside the
+       packet, and this return path grew by about 30 cycles. Under that rule a 4 KB retransmission
+       cannot start before its 64th beat lands, at least 63 cycles after the first, so the target
+       cannot be met for a 4 KB packet at a 1 µs host read whatever the path from the NAK to the
+       read. Meeting it would need a start before the payload has landed, which a host that pauses
+       can turn into a gap. The early build described under "Retransmission waits for its whole
+       payload" would give back about 10 cycles. The target stays open.
      - ``make perf`` (``perf_recovery``), ``make test`` (``nak_latency``, ``rewind_mid_message``)
    * - Recovery latency after a lost ACK (met)
      - one timer tick (4.095 µs) past the programmed timeout
@@ -554,3 +591,17 @@ Weaknesses found by review, by tests and by reading the design
        message's WQE, or to leave ``msg_open`` clear once the message's last packet has passed its
        context stage, in the error request. The case has no directed test, because the
        completion unit and command unit testbenches cannot order the responder's stages.
+   * - RAM macros timed from a typical library
+     - The platform gives each RAM macro one typical library, so the macros are timed from it at
+       both the slow and the fast corner, in synthesis, in ``make timing`` and in layout. Their
+       setup and hold times at WC and BC are not known.
+   * - Two arcs of the fast library passed by
+     - One timing group from A to Y of ``XOR2x2`` and of ``XNOR2x2`` in the fast corner's library
+       has no counterpart in the slow library, which the cells are linked to, and the timer passes
+       it by at BC with a warning. Hold through these two cells is timed on their other arcs.
+   * - Timing before layout
+     - ``make timing`` times a netlist without wires, takes nets of more than 256 loads as ideal
+       (203 nets in the whole engine, the synchronized reset's among them), and judges only
+       the clock group. Recovery and removal of the reset tree are checked only on a routed unit
+       in ``make pnr``, where the completion unit has +1,726.2 ps of recovery and +54.6 ps of
+       removal slack.

@@ -96,13 +96,17 @@ and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 | `make formal` | the SymbiYosys proofs, then the same properties as SVA in two unit tests on the simulator with assertions |
 | `make coverage` | line and branch coverage of `rtl/` and the checkers' cover points, from a `make test` run with `CPS_COVERAGE=1` |
 | `make synth`, `make synth-units` | synthesis at the ASAP7 slow corner, with timing and the RAM report |
+| `make timing` | the synthesized netlist timed for setup at the slow corner (WC) and hold at the fast corner (BC) |
+| `make pnr`, `make pnr-<unit>` | each unit synthesized, placed, routed, timed at WC and BC, and proved equal to its RTL |
 | `make test-sva` | the unit tests on the simulator with assertions, every checker bound |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.csv`, each against its unit test |
 
 CI runs `bash .ci/run`, which installs the Python packages and tshark, checks its tools with
 `make tools-check`, and then runs `make lint`, `make elab`, `make test` with coverage, `make formal`,
-`make coverage` and `make mutants`. The tools behind the synthesis and simulation steps are listed in
-[tools/README.rst](tools/README.rst).
+`make coverage` and `make mutants`. `make timing` and `make pnr` run outside CI, as part of a release.
+The engine is laid out unit by unit from one config (`syn/pnr/config.mk`) and the engine's SDC,
+because it is far past the size of one layout. The tools behind the synthesis, simulation, layout and
+equivalence steps are listed in [tools/README.rst](tools/README.rst).
 
 ## Documents
 
@@ -120,9 +124,12 @@ CI runs `bash .ci/run`, which installs the Python packages and tshark, checks it
 | 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 14.88 Mpps (16.40 in the version before) | `make perf` |
 | The same with payload read from host memory | none | 5.84 Mpps | `make perf` |
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.82 Mpps | `make perf` |
-| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 459 cycles | `make perf` |
+| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 459 cycles for one NAK (`make perf`). 457, 459, 521 and 522 cycles for four NAKs of four QPs in turn, from a run outside the repository's targets | `make perf` (`perf_recovery`) |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.44 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | -332.0 ps (context cache's pipelined responder port) | `make synth` |
+| Worst setup slack, whole engine, slow corner | 0 ps | -332.0 ps (context cache's pipelined responder port), and +65.8 ps in a second run of the same RTL | `make synth` |
+| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,578 RAM macro input pins | `make timing` |
+| Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +174.8 ps, +14.5 ps, routed netlist equal to the RTL | `make pnr-cqe` |
+| Units laid out | 11 | 1 (the completion unit) | `make pnr` |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
 | Flop arrays at default parameters | 40 Kbit | 150.1 Kbit | `make synth` |
 | SRAM and flop arrays together | none | 789.3 Kbit | `make synth` |
