@@ -13,6 +13,10 @@ synth_lint = $(SYNTH_TOOL) lint --top $(1) --rules chip --no-latches $(addprefix
 # Simulation with assertions: $(1) file list, $(2) top, $(3) seed.
 sim_run = $(SIM_TOOL) sim -f $(1) --top $(2) --seed $(3)
 
+# Gate-level simulation without timing, from unknown register values: $(1) file list, $(2) top.
+gate_sim_run = $(SIM_TOOL) sim -f $(1) --top $(2) --seed 1 -nospecify --timescale 1ns/1ps \
+  --threads 1
+
 # Static timing at both corners, by the router's own timer: $(1) top, $(2) SDC, $(3) output
 # folder, $(4) a netlist, or $(4) a DEF and $(5) its SPEF for a routed design.
 PNR_TOOL ?= laypnr
