@@ -10,6 +10,7 @@ include mk/formal.mk
 include mk/sva.mk
 include mk/synth.mk
 include mk/pnr.mk
+include mk/gate.mk
 include mk/mutants.mk
 include mk/coverage.mk
 

@@ -35,9 +35,6 @@ Features not built yet
        RTL.
    * - Top-level test of the synthesized netlist
      - No target runs a top-level test on the netlist of ``make synth``.
-   * - Netlist started from X
-     - No target starts the synthesized netlist from unknown values in the simulator to see that
-       every control output is known once reset is released.
 
 Failing tests
 -------------
@@ -605,3 +602,7 @@ Weaknesses found by review, by tests and by reading the design
        the clock group. Recovery and removal of the reset tree are checked only on a routed unit
        in ``make pnr``, where the completion unit has +1,726.2 ps of recovery and +54.6 ps of
        removal slack.
+   * - Last flags unknown after reset
+     - Started from unknown values (``make gate-reset``), the synthesized engine leaves reset with
+       ``m_axi_wlast`` and ``m_axis_tx_tlast`` unknown while their valids are low. AXI allows
+       this, but a link or host model that samples the flag without its valid will see x.

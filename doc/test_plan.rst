@@ -1018,3 +1018,27 @@ sets, so the proof no longer holds and the requester-completion test now kills t
 
 Later draws only add rows: ``dv/mutants/draw.sh UNIT CLASS COUNT TEST FILE...`` appends rows with
 new numbers, drawn with ``shuf`` from the same random source and a fixed list of operators.
+
+Netlist checks
+--------------
+
+Two checks run on netlists rather than RTL, outside CI, because they need the synthesized engine
+(``make synth``) or a routed unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Target
+     - Checks
+   * - ``make gate-reset``
+     - ``cps_reset_from_x_tb`` runs the synthesized engine with the platform's cell models and no
+       cell timing, so every register starts unknown. Reset is held for 4 cycles and released
+       with every input idle, and from the cycle after the synchronizer lets go each valid and
+       ready of the register, host-memory and link ports must be known for 8 cycles. The last flags
+       are payload and are checked only while their valid is asserted. With the resets of the
+       packet builder's registers tied off in a copy of the netlist, the check failed on
+       ``m_axis_tx_tvalid``.
+   * - ``make pnr-<unit>``
+     - The routed unit is proved equal to its RTL. The proof takes the RTL's unknown values as
+       free, so the netlist may hold any value where the RTL has an x.

@@ -98,12 +98,13 @@ and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 | `make synth`, `make synth-units` | synthesis at the ASAP7 slow corner, with timing and the RAM report |
 | `make timing` | the synthesized netlist timed for setup at the slow corner (WC) and hold at the fast corner (BC) |
 | `make pnr`, `make pnr-<unit>` | each unit synthesized, placed, routed, timed at WC and BC, and proved equal to its RTL |
+| `make gate-reset` | the synthesized engine in the simulator from unknown register values, every valid and ready known after reset |
 | `make test-sva` | the unit tests on the simulator with assertions, every checker bound |
 | `make mutants` | the planted test bugs of `dv/mutants/mutants.csv`, each against its unit test |
 
 CI runs `bash .ci/run`, which installs the Python packages and tshark, checks its tools with
 `make tools-check`, and then runs `make lint`, `make elab`, `make test` with coverage, `make formal`,
-`make coverage` and `make mutants`. `make timing` and `make pnr` run outside CI, as part of a release.
+`make coverage` and `make mutants`. `make timing`, `make pnr` and `make gate-reset` run outside CI, as part of a release.
 The engine is laid out unit by unit from one config (`syn/pnr/config.mk`) and the engine's SDC,
 because it is far past the size of one layout. The tools behind the synthesis, simulation, layout and
 equivalence steps are listed in [tools/README.rst](tools/README.rst).
@@ -130,6 +131,8 @@ equivalence steps are listed in [tools/README.rst](tools/README.rst).
 | Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,578 RAM macro input pins | `make timing` |
 | Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +174.8 ps, +14.5 ps, routed netlist equal to the RTL | `make pnr-cqe` |
 | Units laid out | 11 | 1 (the completion unit) | `make pnr` |
+| Synthesized engine from unknown values, valids and readies after reset | all known | all known | `make gate-reset` |
+| Top-level test on the synthesized netlist | passes | not built | none |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
 | Flop arrays at default parameters | 40 Kbit | 150.1 Kbit | `make synth` |
 | SRAM and flop arrays together | none | 789.3 Kbit | `make synth` |
