@@ -28,12 +28,13 @@ $(addprefix pnr-,$(SYNTH_UNITS)): pnr-%: synth-%
 	cd rtl && $(call equivalence_run,cps_$*,$*/$*.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(abspath $(SYNTH_DIR))/units/$*/stages,$(PNR_DIR)/$*/equivalence)
 	$(PYTHON) syn/pnr_summary.py --unit $* --work $(PNR_DIR)/$* --timing $(PNR_DIR)/$*/timing/summary.tsv
 
-# Synthesized netlists with ideal clocks: setup at the slow corner, hold at the fast one
+# Synthesized netlists with ideal clocks: setup at the slow corner, hold at the fast one. A
+# negative slack or a port without both delays fails the target.
 timing:
 	mkdir -p $(TIMING_DIR)/$(TOP)
 	$(call timing_run,$(TOP),$(SYNTH_SDC),$(TIMING_DIR)/$(TOP),$(abspath $(SYNTH_DIR))/$(TOP)/netlist.v) \
 	  || { tail -n 40 $(TIMING_DIR)/$(TOP)/timing.log; exit 1; }
-	cat $(TIMING_DIR)/$(TOP)/summary.tsv
+	$(PYTHON) syn/pnr_summary.py --unit $(TOP) --timing $(TIMING_DIR)/$(TOP)/summary.tsv
 
 timing-units: $(addprefix timing-,$(SYNTH_UNITS))
 
@@ -41,4 +42,4 @@ $(addprefix timing-,$(SYNTH_UNITS)): timing-%:
 	mkdir -p $(TIMING_DIR)/units/$*
 	$(call timing_run,cps_$*,$(SYNTH_SDC),$(TIMING_DIR)/units/$*,$(abspath $(SYNTH_DIR))/units/$*/netlist.v) \
 	  || { tail -n 40 $(TIMING_DIR)/units/$*/timing.log; exit 1; }
-	cat $(TIMING_DIR)/units/$*/summary.tsv
+	$(PYTHON) syn/pnr_summary.py --unit cps_$* --timing $(TIMING_DIR)/units/$*/summary.tsv
