@@ -27,12 +27,12 @@ Features not built yet
        lock stage's bypass needs, are not built, and the pipeline model of ``make model`` does not
        have the new port.
 
-   * - Layout of ten of the eleven units
+   * - Layout of nine of the eleven units
      - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
        engine (924,958 cells in ``make synth``) is far past what one layout takes. Only the
-       completion unit (``make pnr-cqe``) has been run. The other ten, and with them every unit
-       with RAM macros, were not laid out, routed, timed after layout or proved equal to their
-       RTL.
+       completion unit (``make pnr-cqe``) and requester completion (``make pnr-rqc``) have been
+       run. The other nine, and with them every unit with RAM macros, were not laid out, routed,
+       timed after layout or proved equal to their RTL.
    * - Top-level test of the synthesized netlist
      - No target runs a top-level test on the netlist of ``make synth``.
 
@@ -156,11 +156,29 @@ Targets
    * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
        slack at WC or hold slack at BC, routed netlist equal to the RTL
      - all eleven units
-     - Met by the completion unit alone: 0 DRC violations and 0 wiring faults, +174.8 ps of setup
-       slack at WC and +14.5 ps of hold slack at BC with extracted parasitics, and the routed
-       netlist proved equal to the RTL. The other ten units were not laid out (see "Layout of ten
-       of the eleven units").
-     - ``make pnr-cqe``, ``make pnr``
+     - Met by the two units laid out, each with 0 DRC violations and 0 wiring faults, timed with
+       extracted parasitics, and its routed netlist proved equal to the RTL. The other nine units
+       were not laid out (see "Layout of nine of the eleven units").
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Unit
+            - Cells synthesized
+            - Cells routed
+            - Setup at WC
+            - Hold at BC
+          * - Completion unit (``cps_cqe``)
+            - 11,767
+            - 20,308
+            - +174.8 ps
+            - +14.5 ps
+          * - Requester completion (``cps_rqc``)
+            - 49,289
+            - 83,562
+            - +52.7 ps
+            - +8.0 ps
+     - ``make pnr-cqe``, ``make pnr-rqc``, ``make pnr``
    * - Flop arrays
      - 40 Kbit
      - 150.1 Kbit: the scheduler 40.1, the read and atomic responder 26.0, the DMA 18.4, the
@@ -601,8 +619,14 @@ Weaknesses found by review, by tests and by reading the design
        (203 nets in the whole engine, the synchronized reset's among them), and judges only
        the clock group. Recovery and removal of the reset tree are checked only on a routed unit
        in ``make pnr``, where the completion unit has +1,726.2 ps of recovery and +54.6 ps of
-       removal slack.
+       removal slack, and requester completion +1,463.1 ps and +42.0 ps.
    * - Last flags unknown after reset
      - Started from unknown values (``make gate-reset``), the synthesized engine leaves reset with
        ``m_axi_wlast`` and ``m_axis_tx_tlast`` unknown while their valids are low. AXI allows
        this, but a link or host model that samples the flag without its valid will see x.
+   * - Hold buffers behind the input ports
+     - Input delays are given against the clock at the port, while the registers behind them see
+       the clock tree's latency (5 levels in requester completion), so layout pads the input paths
+       for hold. Requester completion grew from 49,289 cells to 83,562, most of them hold buffers,
+       and its worst hold paths started at input ports and ``rst_n``. Giving the port delays against a clock that follows
+       the tree would save them, once the engine's own tree sets that latency.

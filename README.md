@@ -130,7 +130,8 @@ equivalence steps are listed in [tools/README.rst](tools/README.rst).
 | Worst setup slack, whole engine, slow corner | 0 ps | -332.0 ps (context cache's pipelined responder port), and +65.8 ps in a second run of the same RTL | `make synth` |
 | Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,578 RAM macro input pins | `make timing` |
 | Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +174.8 ps, +14.5 ps, routed netlist equal to the RTL | `make pnr-cqe` |
-| Units laid out | 11 | 1 (the completion unit) | `make pnr` |
+| Requester completion laid out, the same figures | 0, 0 ps, 0 ps | 0, +52.7 ps, +8.0 ps, routed netlist equal to the RTL | `make pnr-rqc` |
+| Units laid out | 11 | 2 (the completion unit and requester completion) | `make pnr` |
 | Synthesized engine from unknown values, valids and readies after reset | all known | all known | `make gate-reset` |
 | Top-level test on the synthesized netlist | passes | not built | none |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
