@@ -29,10 +29,11 @@ Features not built yet
 
    * - Layout of nine of the eleven units
      - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
-       engine (924,958 cells in ``make synth``) is far past what one layout takes. Only the
-       completion unit (``make pnr-cqe``) and requester completion (``make pnr-rqc``) have been
-       run. The other nine, and with them every unit with RAM macros, were not laid out, routed,
-       timed after layout or proved equal to their RTL.
+       engine (924,958 cells in ``make synth``) is far past what one layout takes. The completion
+       unit (``make pnr-cqe``) and requester completion (``make pnr-rqc``) pass. The receive
+       parser fails (see "Router DRC violations around RAM macros"), and the other eight units
+       were not run, so no unit with RAM macros has been laid out, timed after layout or proved
+       equal to its RTL.
    * - Top-level test of the synthesized netlist
      - No target runs a top-level test on the netlist of ``make synth``.
 
@@ -156,9 +157,10 @@ Targets
    * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
        slack at WC or hold slack at BC, routed netlist equal to the RTL
      - all eleven units
-     - Met by the two units laid out, each with 0 DRC violations and 0 wiring faults, timed with
-       extracted parasitics, and its routed netlist proved equal to the RTL. The other nine units
-       were not laid out (see "Layout of nine of the eleven units").
+     - Met by the two units without RAM macros, each with 0 DRC violations and 0 wiring faults,
+       timed with extracted parasitics, and its routed netlist proved equal to the RTL. The receive
+       parser fails in routing, and eight units were not run (see "Layout of nine of the eleven
+       units").
 
        .. list-table::
           :header-rows: 1
@@ -630,3 +632,11 @@ Weaknesses found by review, by tests and by reading the design
        for hold. Requester completion grew from 49,289 cells to 83,562, most of them hold buffers,
        and its worst hold paths started at input ports and ``rst_n``. Giving the port delays against a clock that follows
        the tree would save them, once the engine's own tree sets that latency.
+   * - Router DRC violations around RAM macros
+     - ``make pnr-rxp`` (48,998 cells and 16 ``fakeregfile_128x64`` macros) fails in detailed
+       routing. With the macros on the config's 2 um halo the router left unrouted nets and 1,723
+       violations, 1,598 of them on M4, mostly spacing and end-of-line rules, and 1,266 against a
+       supply net. The first of them lie at the macros' edges. One try with a 10 um halo routed every net but
+       left 3,154 violations (2,749 on M4), and extraction refused the layout. The macro placer
+       puts the macros off the routing grid (at x = 24.966 um, for example), which is the first
+       thing to look at. The config keeps the 2 um halo.

@@ -131,6 +131,7 @@ equivalence steps are listed in [tools/README.rst](tools/README.rst).
 | Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,578 RAM macro input pins | `make timing` |
 | Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +174.8 ps, +14.5 ps, routed netlist equal to the RTL | `make pnr-cqe` |
 | Requester completion laid out, the same figures | 0, 0 ps, 0 ps | 0, +52.7 ps, +8.0 ps, routed netlist equal to the RTL | `make pnr-rqc` |
+| Receive parser laid out (16 RAM macros) | 0 DRC violations | 1,723 violations and unrouted nets | `make pnr-rxp` |
 | Units laid out | 11 | 2 (the completion unit and requester completion) | `make pnr` |
 | Synthesized engine from unknown values, valids and readies after reset | all known | all known | `make gate-reset` |
 | Top-level test on the synthesized netlist | passes | not built | none |
