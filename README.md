@@ -104,10 +104,10 @@ and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 
 CI runs `bash .ci/run`, which installs the Python packages and tshark, checks its tools with
 `make tools-check`, and then runs `make lint`, `make elab`, `make test` with coverage, `make formal`,
-`make coverage` and `make mutants`. `make timing`, `make pnr` and `make gate-reset` run outside CI, as part of a release.
-The engine is laid out unit by unit from one config (`syn/pnr/config.mk`) and the engine's SDC,
-because it is far past the size of one layout. The tools behind the synthesis, simulation, layout and
-equivalence steps are listed in [tools/README.rst](tools/README.rst).
+`make coverage` and `make mutants`. `make timing`, `make pnr` and `make gate-reset` run outside CI,
+as part of a release. The engine is laid out unit by unit from one config (`syn/pnr/config.mk`) and
+the engine's SDC, because it is far past the size of one layout. The tools behind the synthesis,
+simulation, layout and equivalence steps are listed in [tools/README.rst](tools/README.rst).
 
 ## Documents
 
