@@ -27,6 +27,16 @@ Features not built yet
        lock stage's bypass needs, are not built, and the pipeline model of ``make model`` does not
        have the new port.
 
+   * - Layout of nine of the eleven units
+     - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
+       engine (924,958 cells in ``make synth``) is far past what one layout takes. The completion
+       unit (``make pnr-cqe``) and requester completion (``make pnr-rqc``) pass. The receive
+       parser fails (see "Router DRC violations around RAM macros"), and the other eight units
+       were not run, so no unit with RAM macros has been laid out, timed after layout or proved
+       equal to its RTL.
+   * - Top-level test of the synthesized netlist
+     - No target runs a top-level test on the netlist of ``make synth``.
+
 Failing tests
 -------------
 
@@ -188,8 +198,46 @@ Targets
        +33.3 ps, measured on the version before the pipelined port. The port's entry update has to
        be cut into stages in the RTL. The scheduler's READ packet count, the worst path of that
        earlier run, now rounds up from the remainder bits without an adder ahead of the shift. This
-       target has had two attempts before this version and stays listed.
+       target has had two attempts before this version and stays listed. A second ``make synth``
+       of the same RTL, after the change to the minimum output delays and the reset constraint,
+       gave +65.8 ps on the whole engine (read and atomic responder worst, context cache +102.2 ps),
+       which shows how far the figure moves between runs.
      - ``make synth``
+   * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
+     - 0 ps slack
+     - -22.2 ps on the whole engine, at 2,578 write data and write address pins of RAM macros (1,295
+       on ``fakeregfile_32x46``, 866 on ``fakeregfile_128x64`` and 417 on ``fakeram7_64x256``). No
+       register misses hold. The netlist is timed without wires and with an ideal clock, so this is
+       a figure before the repair of layout, which adds the hold buffers. The setup figure of the
+       same run, +578.9 ps at the slow corner, is optimistic for the same reason.
+     - ``make timing``
+   * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
+       slack at WC or hold slack at BC, routed netlist equal to the RTL
+     - all eleven units
+     - Met by the two units without RAM macros, each with 0 DRC violations and 0 wiring faults,
+       timed with extracted parasitics, and its routed netlist proved equal to the RTL. The receive
+       parser fails in routing, and eight units were not run (see "Layout of nine of the eleven
+       units").
+
+       .. list-table::
+          :header-rows: 1
+
+          * - Unit
+            - Cells synthesized
+            - Cells routed
+            - Setup at WC
+            - Hold at BC
+          * - Completion unit (``cps_cqe``)
+            - 11,767
+            - 20,308
+            - +174.8 ps
+            - +14.5 ps
+          * - Requester completion (``cps_rqc``)
+            - 49,289
+            - 83,562
+            - +52.7 ps
+            - +8.0 ps
+     - ``make pnr-cqe``, ``make pnr-rqc``, ``make pnr``
    * - Flop arrays
      - 40 Kbit
      - 150.1 Kbit: the scheduler 40.1, the read and atomic responder 26.0, the DMA 18.4, the
@@ -204,18 +252,24 @@ Targets
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)
      - 459 cycles from the NAK's last beat at the receive port to the retransmission's first beat
-       (``perf_recovery``, this version and the one before). It was 430 while a retransmission started on the
-       DMA's early flag, and 1,005 before the scheduler's retransmission lane. In one run of that
-       earlier version with the host model's AR and R times printed (not kept in the repository),
-       the payload read left 44 cycles after the NAK, within the 64, its first beat came back 333
-       cycles later, and the packet's first beat reached the link 52 cycles after that. A
-       retransmission now waits for its whole payload to land, so that a slow host can never leave a
-       gap inside the packet, and this return path grew by about 30 cycles. Under that rule a 4 KB
-       retransmission cannot start before its 64th beat lands, at least 63 cycles after the first,
-       so the target cannot be met for a 4 KB packet at a 1 µs host read whatever the path from the
-       NAK to the read. Meeting it would need a start before the payload has landed, which a host
-       that pauses can turn into a gap. The early build described under "Retransmission waits for
-       its whole payload" would give back about 10 cycles. The target stays open.
+       taken on the transmit port, for the one dropped packet of ``perf_recovery`` (measured by
+       ``make perf`` on this version and the one before). The same load with four sequence-error
+       NAKs for four QPs in turn gave 457, 459, 521 and 522 cycles. Those four figures come from a
+       run outside the repository's targets, in which a fault in the handling of a sequence-error
+       NAK inside a message that is still being cut was corrected locally. Without that correction
+       the third of these messages completes unsent instead. No target of the repository measures
+       four NAKs in turn. The one-NAK figure was 430 while a retransmission started on the DMA's
+       early flag, and 1,005 before the scheduler's retransmission lane. In one run of that earlier
+       version with the host model's AR and R times printed (not kept in the repository), the
+       payload read left 44 cycles after the NAK, within the 64, its first beat came back 333 cycles
+       later, and the packet's first beat reached the link 52 cycles after that. A retransmission
+       now waits for its whole payload to land, so that a slow host can never leave a gap inside the
+       packet, and this return path grew by about 30 cycles. Under that rule a 4 KB retransmission
+       cannot start before its 64th beat lands, at least 63 cycles after the first, so the target
+       cannot be met for a 4 KB packet at a 1 µs host read whatever the path from the NAK to the
+       read. Meeting it would need a start before the payload has landed, which a host that pauses
+       can turn into a gap. The early build described under "Retransmission waits for its whole
+       payload" would give back about 10 cycles. The target stays open.
      - ``make perf`` (``perf_recovery``), ``make test`` (``nak_latency``, ``rewind_mid_message``)
    * - Recovery latency after a lost ACK (met)
      - one timer tick (4.095 µs) past the programmed timeout
@@ -615,3 +669,35 @@ Weaknesses found by review, by tests and by reading the design
        message's WQE, or to leave ``msg_open`` clear once the message's last packet has passed its
        context stage, in the error request. The case has no directed test, because the
        completion unit and command unit testbenches cannot order the responder's stages.
+   * - RAM macros timed from a typical library
+     - The platform gives each RAM macro one typical library, so the macros are timed from it at
+       both the slow and the fast corner, in synthesis, in ``make timing`` and in layout. Their
+       setup and hold times at WC and BC are not known.
+   * - Two arcs of the fast library passed by
+     - One timing group from A to Y of ``XOR2x2`` and of ``XNOR2x2`` in the fast corner's library
+       has no counterpart in the slow library, which the cells are linked to, and the timer passes
+       it by at BC with a warning. Hold through these two cells is timed on their other arcs.
+   * - Timing before layout
+     - ``make timing`` times a netlist without wires, takes nets of more than 256 loads as ideal
+       (203 nets in the whole engine, the synchronized reset's among them), and judges only
+       the clock group. Recovery and removal of the reset tree are checked only on a routed unit
+       in ``make pnr``, where the completion unit has +1,726.2 ps of recovery and +54.6 ps of
+       removal slack, and requester completion +1,463.1 ps and +42.0 ps.
+   * - Last flags unknown after reset
+     - Started from unknown values (``make gate-reset``), the synthesized engine leaves reset with
+       ``m_axi_wlast`` and ``m_axis_tx_tlast`` unknown while their valids are low. AXI allows
+       this, but a link or host model that samples the flag without its valid will see x.
+   * - Hold buffers behind the input ports
+     - Input delays are given against the clock at the port, while the registers behind them see
+       the clock tree's latency (5 levels in requester completion), so layout pads the input paths
+       for hold. Requester completion grew from 49,289 cells to 83,562, most of them hold buffers,
+       and its worst hold paths started at input ports and ``rst_n``. Giving the port delays against a clock that follows
+       the tree would save them, once the engine's own tree sets that latency.
+   * - Router DRC violations around RAM macros
+     - ``make pnr-rxp`` (48,998 cells and 16 ``fakeregfile_128x64`` macros) fails in detailed
+       routing. With the macros on the config's 2 um halo the router left unrouted nets and 1,723
+       violations, 1,598 of them on M4, mostly spacing and end-of-line rules, and 1,266 against a
+       supply net. The first of them lie at the macros' edges. One try with a 10 um halo routed every net but
+       left 3,154 violations (2,749 on M4), and extraction refused the layout. The macro placer
+       puts the macros off the routing grid (at x = 24.966 um, for example), which is the first
+       thing to look at. The config keeps the 2 um halo.
