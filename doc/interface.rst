@@ -227,6 +227,8 @@ to a read-only register is ignored and answered ``OKAY``. A read of a doorbell r
      - RW
      - ``MAX_QPS``
      - Bits 16:0. QPNs at or above it are refused. A larger value is stored as ``MAX_QPS``.
+       A QP that holds a scheduler entry when the limit is lowered below it still has its send
+       state written back when the entry leaves.
    * - 0x018
      - ``TIMER_TICK``
      - RW

@@ -773,6 +773,10 @@ the test writes nothing meanwhile.
        two cycles after the miss's answer, while a scheduler hit is answered in 8 cycles or fewer. A
        peek of an uncached line answered ``CtxRspMiss`` with line 0, and a peek after its fill
        answered in 5 cycles.
+   * - ``lowered_limit_spares_pinned_line``
+     - ``QP_LIMIT`` lowered below a QP whose line the scheduler has pinned. The scheduler's lock,
+       write-unlock and unpin of it succeed, while its pin and another port's lock of it are refused
+       (``CtxRspBadNum``), and the QP is usable again once the limit is raised.
    * - ``crossed_locks``
      - The responder's port locks B, then A while a requester completion lane holds A, and the
        lane's next lock asks for B. Neither lock is answered while the other client holds its line,

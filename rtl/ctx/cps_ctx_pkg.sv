@@ -8,6 +8,7 @@ package cps_ctx_pkg;
   localparam int unsigned CtxPortIdxW = $clog2(CtxPorts);
   localparam int unsigned LockClients = 7;
   localparam int unsigned PortDbc = 0;
+  localparam int unsigned PortSch = 1;
   localparam int unsigned PortRsp = 2;
   localparam int unsigned PeekPort = 7;
 

@@ -107,6 +107,7 @@ module cps_ctx_tags
   ctx_op_e                               pick_op;
   logic      [       QpnW-1:0]           pick_num;
   logic                                  pick_bad;
+  logic                                  pick_over;
 
   cps_rr_arb #(
       .N(CtxPorts)
@@ -126,8 +127,8 @@ module cps_ctx_tags
   assign pick_num = (int'(pick_idx) < CtxPorts) ? lkp_num_i[pick_idx] : '0;
   assign pick_kind = (pick_op == CtxOpPin || pick_op == CtxOpUnpin) ? CtxKindQp :
       (int'(pick_idx) < CtxPorts) ? lkp_kind_i[pick_idx] : CtxKindQp;
-  assign pick_bad = ({1'b0, pick_num} >= (QpnW + 1)'(MaxQps)) ||
-      (pick_kind == CtxKindQp && {1'b0, pick_num} >= qp_limit_i);
+  assign pick_bad = ({1'b0, pick_num} >= (QpnW + 1)'(MaxQps));
+  assign pick_over = (pick_kind == CtxKindQp && {1'b0, pick_num} >= qp_limit_i);
 
   logic                        s1_valid_q;
   logic      [CtxPortIdxW-1:0] s1_port_q;
@@ -135,6 +136,7 @@ module cps_ctx_tags
   ctx_kind_e                   s1_kind_q;
   logic      [       QpnW-1:0] s1_num_q;
   logic                        s1_bad_q;
+  logic                        s1_over_q;
   logic      [     QpSetW-1:0] s1_qp_set_q;
   logic      [     CqSetW-1:0] s1_cq_set_q;
 
@@ -153,6 +155,7 @@ module cps_ctx_tags
       s1_kind_q   <= CtxKindQp;
       s1_num_q    <= '0;
       s1_bad_q    <= 1'b0;
+      s1_over_q   <= 1'b0;
       s1_qp_set_q <= '0;
       s1_cq_set_q <= '0;
     end else if (|lkp_valid_i) begin
@@ -161,6 +164,7 @@ module cps_ctx_tags
       s1_kind_q   <= pick_kind;
       s1_num_q    <= pick_num;
       s1_bad_q    <= pick_bad;
+      s1_over_q   <= pick_over;
       s1_qp_set_q <= qp_fold(pick_num);
       s1_cq_set_q <= cq_fold(pick_num, pick_kind == CtxKindSrq);
     end
@@ -285,6 +289,16 @@ module cps_ctx_tags
 
   assign can_alloc = victim_found && mshr_found;
 
+  // QP_LIMIT does not refuse the scheduler's lock or unpin of a line it has
+  // pinned, so that the exit of a QP it holds can write back and let go after
+  // the limit has been lowered
+  logic held_by_sch;
+  logic refused;
+
+  assign held_by_sch = (s1_port_q == CtxPortIdxW'(PortSch)) && (s1_op_q != CtxOpPin) && hit &&
+      way_pinned[hit_way];
+  assign refused = s1_bad_q || (s1_over_q && !held_by_sch);
+
   // Decision
   logic alloc;
   logic alloc_pin;
@@ -301,7 +315,7 @@ module cps_ctx_tags
     pin_set          = 1'b0;
     pin_clear        = 1'b0;
 
-    if (s1_bad_q) begin
+    if (refused) begin
       res_o.act    = ActRespond;
       res_o.status = CtxRspBadNum;
     end else begin

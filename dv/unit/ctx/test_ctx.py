@@ -892,6 +892,55 @@ async def hit_behind_miss(dut):
 
 
 @cocotb.test()
+async def lowered_limit_spares_pinned_line(dut):
+    """QP_LIMIT is lowered below a QP whose line the scheduler has pinned. The scheduler's lock,
+    write and unpin of that line still go through, because they write back a QP the engine holds,
+    while a pin of it and another port's lock of it are refused."""
+    bench = await directed_bench(dut, SEED + 18)
+    sch = Stream(bench, "sch")
+    rsp = Stream(bench, "rsp")
+    held = 37
+    sch.offer(op=OP_PIN, num=held)
+    await run_until(bench, sch.idle)
+    sch.offer(num=held)
+    await run_until(bench, sch.idle)
+    sch.unlock(sch.answers[-1])
+    await run_until(bench, sch.idle)
+
+    class Limit:
+        """Drives the register with the other inputs, after the falling edge."""
+        value = held
+
+        def drive(self):
+            dut.dbc_cfg_i.value = pack(CFG, dict(qp_limit=self.value, qpc_base=QPC_BASE,
+                                                 cqc_base=CQC_BASE, srqc_base=SRQC_BASE,
+                                                 ah_base=AH_BASE, enable=1))
+
+        def sample(self):
+            pass
+
+    limit = Limit()
+    bench.drivers.append(limit)
+    await run_cycles(bench, 3)
+    sch.offer(num=held)
+    await run_until(bench, sch.idle)
+    sch.unlock(sch.answers[-1], data=bench.rng.getrandbits(768))
+    rsp.offer(num=held, status=ST_BADNUM)
+    await run_until(bench, lambda: sch.idle() and rsp.idle())
+    sch.offer(op=OP_UNPIN, num=held)
+    await run_until(bench, sch.idle)
+    sch.offer(op=OP_PIN, num=held, status=ST_BADNUM)
+    sch.offer(num=held, status=ST_BADNUM)
+    await run_until(bench, sch.idle)
+    limit.value = QP_LIMIT
+    await run_cycles(bench, 3)
+    rsp.offer(num=held)
+    await run_until(bench, rsp.idle)
+    rsp.unlock(rsp.answers[-1])
+    await run_until(bench, rsp.idle)
+
+
+@cocotb.test()
 async def crossed_locks(dut):
     """The responder's port locks B, then A while a requester completion lane holds A, and the
     lane's next lock asks for B. Both finish, each lock granted once its holder lets go."""
