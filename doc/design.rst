@@ -330,6 +330,11 @@ scheduler admits the QP if an active entry is free and its line can be pinned. O
 to the tail of the deferred send ring in host memory. A flag in the context keeps a QP in the ring at
 most once. Doorbell intake never waits on residency.
 
+An entry leaves when it is idle, has spent its quantum, is drained for SQD, halted or parked, and
+its exit writes ``next_psn``, ``send_idx`` and ``send_offset`` back. A doorbell note that reaches
+the entry after it has decided to leave still raises its producer index, and the exit then appends
+the QP to the ring, because the send state it writes back predates the note.
+
 Residency has a quantum of 16 WQEs. While the deferred ring is not empty, an active QP that has
 started 16 WQEs since admission starts no more. It leaves once its requests are acknowledged and
 rejoins at the ring tail. A QP popped from the ring whose set has no pinnable way goes back to the

@@ -420,7 +420,9 @@ module cps_sch_adm
           req_bank_q.park_started <= exit_q.started;
         end
       end
-      requeue_q <= same_qp & exit_q.requeue & (rsp_qpc.req.sq_pi != exit_q.send_idx);
+      // The requeue flag is read live, because a doorbell note can reach the
+      // entry after the exit has started
+      requeue_q <= same_qp & exit_info_i.requeue & (rsp_qpc.req.sq_pi != exit_q.send_idx);
     end
   end
 

@@ -190,6 +190,7 @@ module cps_sch_residency
   logic [ActEntries-1:0] park_want;
   logic [ActEntries-1:0][PsnW-1:0] outstanding;
   logic [ActEntries-1:0] note_here;
+  logic [ActEntries-1:0] note_requeue;
 
   // The deferred ring's pending flag reaches every entry's pick, prefetch and
   // leave conditions, so it is registered. A cycle late it moves one pick,
@@ -213,6 +214,10 @@ module cps_sch_residency
       quiet[e] = ~busy_q[e] & ~cool_q[e] & (jobs_i[e] == '0) & ~fetch_busy_i[e];
       note_here[e] = note_upd_valid_i & (note_upd_idx_i == EntIdxW'(e));
       idle[e] = (list_len_i[e] == '0) & (sq_pi_i[e] == fetch_idx_i[e]) & ~note_here[e];
+      // A doorbell that reaches an entry on its way out queues the QP again,
+      // because the exit writes back the send state from before the note. A
+      // parked QP picks the new index up at its wake instead.
+      note_requeue[e] = note_here[e] & ~note_upd_drain_i & ~park_i[e];
       quantum_spent[e] = (started_total_i[e] >= QuantumLimit);
 
       // SQD: WQEs before the drain boundary may still be cut, retransmissions after a rewind
@@ -404,7 +409,9 @@ module cps_sch_residency
           if (leave_halt[e] || leave_quantum[e] || leave_idle[e] || leave_park[e] ||
               leave_drain[e]) begin
             leaving_q[e] <= 1'b1;
-            requeue_q[e] <= leave_quantum[e] & ~leave_halt[e] & ~leave_park[e];
+            requeue_q[e] <= (leave_quantum[e] & ~leave_halt[e] & ~leave_park[e]) | note_requeue[e];
+          end else if (leaving_q[e] && note_requeue[e]) begin
+            requeue_q[e] <= 1'b1;
           end
 
           // Every note names the queue's state: a drain note sets the boundary, any

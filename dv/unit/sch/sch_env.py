@@ -177,7 +177,8 @@ class Qp:
 
 class Env:
     def __init__(self, dut, seed=1, ah_lat=2, ctx_lat=3, mtt_lat=3, wqe_lat=40, txb_ready=1.0,
-                 pay_ready=1.0, retx_ready=1.0, pay_lead=0, pay_reject=0.0, inv_lat=(5, 40)):
+                 pay_ready=1.0, retx_ready=1.0, pay_lead=0, pay_reject=0.0, inv_lat=(5, 40),
+                 ring_lat=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
@@ -199,6 +200,10 @@ class Env:
         self.notes = deque()
         self.defer_pending = 0
         self.deferred = []
+        # With ring_lat set, deferred QPs come back as ring notes that many cycles later, in
+        # order and each at most once, while the scheduler has room
+        self.ring_lat = ring_lat
+        self.ring = deque()         # (due, QPN)
         self.epoch_notes = deque()
         self.ctx_rsps = deque()        # (due, rsp int)
         self.ctx_log = []
@@ -360,11 +365,14 @@ class Env:
     def drive_inputs(self):
         cyc = self.cycle
         # doorbell unit
+        if self.ring and self.ring[0][0] <= cyc and self.get("sch_dbc_room_o"):
+            qp = self.qps[self.ring.popleft()[1]]
+            self.ring_doorbell(qp, from_ring=1)
         self.drive("dbc_sch_note_valid_i", int(bool(self.notes)))
         if self.notes:
             self.drive("dbc_sch_note_i", self.notes[0])
         self.drive("sch_dbc_defer_ready_i", 1)
-        self.drive("dbc_sch_defer_pending_i", self.defer_pending)
+        self.drive("dbc_sch_defer_pending_i", int(bool(self.defer_pending or self.ring)))
         if self.epoch_notes:
             self.drive("dbc_epoch_note_valid_i", 1)
             self.drive("dbc_epoch_note_i", self.epoch_notes.popleft())
@@ -488,7 +496,10 @@ class Env:
         if self.notes and g("dbc_sch_note_ready_o"):
             self.notes.popleft()
         if g("sch_dbc_defer_valid_o"):
-            self.deferred.append(g("sch_dbc_defer_o"))
+            qpn = g("sch_dbc_defer_o")
+            self.deferred.append(qpn)
+            if self.ring_lat is not None and all(q != qpn for _, q in self.ring):
+                self.ring.append((cyc + self.ring_lat, qpn))
         if g("sch_rqc_park_valid_o"):
             self.park_reqs.append((cyc, g("sch_rqc_park_idx_o")))
         if g("sch_ctx_req_valid_o"):

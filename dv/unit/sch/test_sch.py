@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from sch_env import (  # noqa: E402
     ACK_KIND, CMP_SWAP, FETCH_ADD, NAK_KIND, PSN_MASK, READ, RC, RNR_KIND, SEND, SEND_IMM,
     SEND_INV, ST_LOC_LEN, ST_LOC_PROT, ST_LOC_QP_OP, STOP, TIMEOUT_KIND, UC, UD, WRITE, WRITE_IMM,
-    Env, Qp, mtu_bytes, psn_before, EPOCH, QPS_RTS, QPS_SQD, LOCAL_INV,
+    Env, Qp, mtu_bytes, psn_before, EPOCH, QPS_RTS, QPS_SQD, LOCAL_INV, OP_LOCK,
 )
 
 CLK_NS = 3
@@ -935,6 +935,44 @@ async def answer_while_held(dut):
     assert len(held.seen) > seen and env.tick == 0x100
     env.tick = 0x400
     await finish(env, waiting, limit=60000)
+
+
+@cocotb.test()
+async def doorbell_reaches_leaving_entry(dut):
+    """Two idle RC QPs leave at once. While the slow context port serves the first exit, a
+    doorbell reaches the second QP, whose entry is already leaving. The exit writes back the
+    send state from before the doorbell, so it must queue the QP again, and the WQE is sent."""
+    env = await start(dut, seed=103, ring_lat=30)
+    pair = [env.add_qp(Qp(64 + i, RC, mtu=1, psn=0x300 * (i + 1))) for i in range(2)]
+    for qp in pair:
+        env.post(qp, SEND, 64)
+        env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: drained(env, pair), limit=800)
+    assert all(qp.req["active"] for qp in pair), "a QP left before the test made it leave"
+    mark = len(env.ctx_log)
+    env.ctx_lat = 40
+    env.defer_pending = 1
+    await settle(env, 0, until=lambda: any(op == OP_LOCK for _, op, _ in env.ctx_log[mark:]),
+                 limit=4000)
+    first = next(num for _, op, num in env.ctx_log[mark:] if op == OP_LOCK)
+    late = pair[1] if first == pair[0].qpn else pair[0]
+    residency = dut.u_table.u_residency
+    await settle(env, 0, until=lambda: (int(residency.leaving_q.value) >> late.req["act_idx"]) & 1,
+                 limit=100)
+    assert not any(num == late.qpn for _, op, num in env.ctx_log[mark:] if op == OP_LOCK), \
+        "the second exit started before the doorbell"
+    env.post(late, SEND, 100)
+    env.ring_doorbell(late)
+    await settle(env, 0, until=lambda: not env.notes, limit=200)
+    env.defer_pending = 0
+    await settle(env, 0, until=lambda: late.req["active"] == 0 and not late.pinned, limit=4000)
+    env.ctx_lat = 3
+    # The unpin is answered 40 cycles after its request, and the QP is queued after that
+    await settle(env, 100)
+    assert late.qpn in env.deferred, "the QP was not queued again after its exit"
+    await settle(env, 0, until=lambda: not late.exp_pkts, limit=4000)
+    await finish(env, pair)
+    assert late.req["send_idx"] == 2
 
 
 @cocotb.test()
