@@ -333,7 +333,12 @@ most once. Doorbell intake never waits on residency.
 An entry leaves when it is idle, has spent its quantum, is drained for SQD, halted or parked, and
 its exit writes ``next_psn``, ``send_idx`` and ``send_offset`` back. A doorbell note that reaches
 the entry after it has decided to leave still raises its producer index, and the exit then appends
-the QP to the ring, because the send state it writes back predates the note.
+the QP to the ring, because the send state it writes back predates the note. A readmitted RC QP
+starts fetching, sending and retiring at ``sq_ci``. A UC or UD QP can leave while the builder still
+owes the completions of WQEs it has cut, so its ``sq_ci`` may lag, and it starts at ``send_idx``
+when that lies between ``sq_ci`` and ``sq_pi``. For example, a UC QP that has cut WQEs 15 to 17 and
+leaves before their completions holds ``sq_ci`` 15 and ``send_idx`` 18, and it goes on with WQE 18
+at the ``next_psn`` it wrote back.
 
 Residency has a quantum of 16 WQEs. While the deferred ring is not empty, an active QP that has
 started 16 WQEs since admission starts no more. It leaves once its requests are acknowledged and

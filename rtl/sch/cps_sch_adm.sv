@@ -462,6 +462,15 @@ module cps_sch_adm
     endcase
   end
 
+  // A UC or UD QP can leave while the builder still owes completions of WQEs it
+  // has cut, so sq_ci may lag, and the entry starts at send_idx instead. A
+  // send_idx outside sq_ci to sq_pi was passed by a flush.
+  logic [RingIdxW-1:0] rsp_sent_ahead;
+  logic [RingIdxW-1:0] rsp_posted;
+
+  assign rsp_sent_ahead = rsp_qpc.req.send_idx - rsp_qpc.req.sq_ci;
+  assign rsp_posted = rsp_qpc.req.sq_pi - rsp_qpc.req.sq_ci;
+
   // Table updates
   always_comb begin
     adm_load_o = '0;
@@ -477,7 +486,8 @@ module cps_sch_adm
     adm_load_o.fixed.sq_log_size = rsp_qpc.req.sq_log_size;
     adm_load_o.epoch = rsp_qpc.common.epoch;
     adm_load_o.sq_pi = rsp_qpc.req.sq_pi;
-    adm_load_o.sq_ci = rsp_qpc.req.sq_ci;
+    adm_load_o.sq_ci = (rsp_qpc.common.svc != SvcRc && rsp_sent_ahead <= rsp_posted) ?
+        rsp_qpc.req.send_idx : rsp_qpc.req.sq_ci;
     adm_load_o.fixed.timeout = rsp_qpc.req.timeout;
     adm_load_o.next_psn = rsp_qpc.req.next_psn;
     adm_load_o.una_psn = rsp_qpc.req.una_psn;

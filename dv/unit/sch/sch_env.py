@@ -178,7 +178,7 @@ class Qp:
 class Env:
     def __init__(self, dut, seed=1, ah_lat=2, ctx_lat=3, mtt_lat=3, wqe_lat=40, txb_ready=1.0,
                  pay_ready=1.0, retx_ready=1.0, pay_lead=0, pay_reject=0.0, inv_lat=(5, 40),
-                 ring_lat=None):
+                 cpl_lat=(2, 20), ring_lat=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
@@ -204,6 +204,7 @@ class Env:
         # order and each at most once, while the scheduler has room
         self.ring_lat = ring_lat
         self.ring = deque()         # (due, QPN)
+        self.cpl_lat = cpl_lat
         self.epoch_notes = deque()
         self.ctx_rsps = deque()        # (due, rsp int)
         self.ctx_log = []
@@ -676,7 +677,7 @@ class Env:
         self.jobs.append((self.cycle, j))
         # The builder posts a UC or UD send's completion once the packet is out
         if j["cpl_valid"]:
-            self.txb_cpls.append((self.cycle + self.rng.randrange(2, 20), j["cpl"]))
+            self.txb_cpls.append((self.cycle + self.rng.randrange(*self.cpl_lat), j["cpl"]))
         if qp.ignore_jobs:
             return
         if not qp.exp_pkts:

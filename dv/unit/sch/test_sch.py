@@ -938,6 +938,33 @@ async def answer_while_held(dut):
 
 
 @cocotb.test()
+async def uc_leaves_before_completions(dut):
+    """A UC QP cuts its three WQEs and leaves the table while the builder still owes their
+    completions, so sq_ci in the context lags send_idx. Admitted again on a doorbell, it goes on
+    with the new WQE, and every WQE is sent and completes once, in order."""
+    env = await start(dut, seed=101, cpl_lat=(1500, 1501))
+    uc = env.add_qp(Qp(60, UC, mtu=1, psn=0x14D340))
+    for length in (300, 400, 500):
+        env.post(uc, SEND, length)
+    env.ring_doorbell(uc)
+    await settle(env, 0, until=lambda: not uc.exp_pkts, limit=3000)
+    env.defer_pending = 1
+    await settle(env, 0, until=lambda: uc.req["active"] == 0 and not uc.pinned, limit=3000)
+    env.defer_pending = 0
+    assert uc.req["send_idx"] == 3 and uc.req["sq_ci"] == 0, f"write-back {uc.req}"
+    assert not env.cpls, "completed before the builder answered"
+    env.post(uc, WRITE_IMM, 700)
+    env.ring_doorbell(uc)
+    await settle(env, 0, until=lambda: not uc.exp_pkts and not uc.exp_cpls, limit=6000)
+    await settle(env, 200)
+    assert [c["sq_idx"] for c in env.cpls] == [0, 1, 2, 3]
+    assert uc.req["sq_ci"] == 4
+    await settle(env, 10, until=lambda: idle_exit_done(env, [uc]), limit=5000)
+    assert uc.req["send_idx"] == 4 and uc.req["next_psn"] == uc.exp_psn
+    check_tickets(env)
+
+
+@cocotb.test()
 async def doorbell_reaches_leaving_entry(dut):
     """Two idle RC QPs leave at once. While the slow context port serves the first exit, a
     doorbell reaches the second QP, whose entry is already leaving. The exit writes back the
