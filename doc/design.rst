@@ -624,25 +624,30 @@ RNR waits
 An RNR NAK rewinds the same way, and the QP then sends nothing until the timer-wheel tick reaches
 the wake tick in the request. If the wake tick has already passed, there is no wait. A QP in a wait
 would otherwise hold its active entry, its WQE store entries (up to ten) and its pinned context
-line, so sixteen QPs in unlimited RNR retry would fill the 160-entry store. When requester
-completion asks for it with ``park``, the scheduler parks the QP instead:
+line, so sixteen QPs in unlimited RNR retry would fill the 160-entry store. Requester completion
+asks for every RNR wait with ``park``, and the scheduler parks the QP instead:
 
-1. A slot of the 16-entry wake list is reserved at the rewind.
-2. The entry leaves the table as soon as no packet of it is in flight. Its store entries are freed,
+1. The entry leaves the table as soon as no packet of it is in flight. Its store entries are freed,
    and the exit writes ``next_psn``, ``send_idx`` and ``send_offset`` (the resume point) and
    ``rnr_wait`` into the requester bank, then unpins the line. Requester completion has already
    written the wake tick into ``expiry_tick`` under its lock.
-3. The QPN and the wake tick read from the context go into the wake list while the exit holds the
-   lock. When the tick reaches the wake tick, the wake list hands the QPN to admission, which
-   readmits it like a doorbell and resumes it at the saved point. A wake note that reaches
-   admission before the exit has freed the entry waits at the head of the note queue.
+2. While the exit holds the lock, the QPN and the wake tick read from the context go into the
+   16-entry wake list if it has a free slot. Otherwise the exit appends the QP to the deferred send
+   ring.
+3. When the tick reaches the wake tick, the wake list hands the QPN to admission, which readmits
+   it like a doorbell and resumes it at the saved point. A wake note that reaches admission before
+   the exit has freed the entry waits at the head of the note queue.
 
-Admission checks ``rnr_wait`` and ``expiry_tick`` in the context, so a doorbell that arrives during
-the wait does not bring the QP back early. The doorbell's new producer index is in the context and
-is picked up at the wake. If the wake list is full, the QP waits in place, holding what it has, and does not leave the table
-before its wake tick, because its exit would clear the wait in the context. A
-QP resumed after a park sends its packets on the request queue, because the end of the
-retransmission is not kept in the context.
+Admission checks ``rnr_wait`` and ``expiry_tick`` in the context, so neither a doorbell nor a ring
+entry brings a waiting QP back early. The doorbell's new producer index is in the context and is
+picked up at the wake. Such a note also keeps the QP in the wake list or the ring. If the list
+does not hold its QPN, admission pushes it there under the lock, or appends it to the ring again
+when the list is full. A QP that waits in the ring comes round once per pass and moves into the
+wake list as soon as a slot is free, so nothing on chip grows with the number of waiting QPs. For
+example, with 20 QPs in RNR waits, 16 sit in the wake list and 4 go round the ring, each pass
+costing a ring read and write and a pin, lock, unlock and unpin of the context, until a slot frees
+or the wait ends. A QP resumed after a park sends its packets on the request queue, because the
+end of the retransmission is not kept in the context.
 
 Parks on the transport timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -673,7 +678,8 @@ list can, so the expiry moves there.
    sends an RNR-kind retire request at ``una_psn`` with ``rewind`` and ``park``. Otherwise it does
    nothing and the bucket fires at the expiry as usual.
 5. From there the RNR park path does the rest: the rewind to ``una_psn``, the exit with the resume
-   point and the push into the wake list at the expiry tick.
+   point and the push into the wake list at the expiry tick, or into the ring when the list has
+   filled since the request.
 
 A late answer ends the park early. When a lane finds ``timer_park`` set and an ACK or NAK at or
 after ``una_psn``, it clears ``timer_park``, sets ``expiry_tick`` to the current tick and sends the
@@ -688,9 +694,8 @@ the wake lands depends on how far the park has gone:
   wake tick from the context it locks, not from the rewind, and pushes the slot while it holds that
   lock. An answer decided before the exit's lock therefore gives a slot that is due at once, and one
   decided after it finds the slot already in the list.
-- The park found the wake list full and waits in place. The wake clears the entry's hold. If the
-  park's rewind has not landed yet, the entry keeps the wake until it does, so the rewind then
-  starts no hold.
+- The QP waits in the deferred ring, because the wake list was full at its exit. The wake finds
+  no slot, and the ring brings the QP back on its next pass, when admission finds the wait over.
 
 If the park's rewind has not reached the scheduler yet, the answer can still lie inside the range
 sent, and it is then also applied like any ACK or NAK. The resent packets are duplicates at the

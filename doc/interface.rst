@@ -690,7 +690,9 @@ Deferred send ring
 ------------------
 
 The ring holds ``MAX_QPS`` entries of 4 B (QPN in bits 15:0). The engine appends a QP that has
-work but cannot become active, and pops the head when the scheduler has room. The context flag
+work but cannot become active, and pops the head when the scheduler has room. A QP parked for an
+RNR wait or on its transport timer can wait in the ring too, when the scheduler has no room to
+keep it on chip, and it is appended again each time it pops before its wake tick. The context flag
 ``in_defer_ring`` keeps a QP in the ring at most once. An entry whose QP has the flag clear when
 popped (a QP destroyed and created again while queued) is discarded. The ring also carries owed
 flushes (see `Flush`_). A pop hands over the flush that its QP owes, so it waits while a flush is
@@ -1552,8 +1554,8 @@ An RNR NAK that does not exhaust its count sets ``rnr_wait``, stops the transpor
 in ``RNR_WAITS`` and rewinds to ``p`` as above, except that nothing is sent for the QP until the
 timer tick reaches the wake tick, which is the tick of the NAK plus the delay from the table below.
 The delay is the IBA RNR NAK timer value of the AETH's five-bit code, converted to ticks of
-4.096 us and rounded up, so it scales with ``TIMER_TICK`` like the ACK timeout. While a QP waits it may give up its scheduler
-entry, so sixteen or more QPs waiting at once never keep another QP from sending. A QP that has
+4.096 us and rounded up, so it scales with ``TIMER_TICK`` like the ACK timeout. While a QP waits it gives up its scheduler
+entry, so any number of QPs waiting at once never keep another QP from sending. A QP that has
 given up its entry has nothing outstanding for the range check (``next_psn`` counts as
 ``una_psn``), so until it is readmitted at its wake tick only an ACK at ``una_psn - 1`` is taken and
 every other ACK or NAK is dropped.
@@ -1734,9 +1736,8 @@ PSN 103, sends PSNs 100 to 103 again, and both WRITEs complete with the ACK of t
 Any other response to a parked QP is dropped.
 
 The same holds from the moment the park is decided, not only once the QP has left the scheduler.
-An ACK or NAK that arrives while the QP is still leaving its entry, a second one before the QP is
-admitted again, and one that arrives while a park that found the wake list full waits in place
-each wake the QP, and none leaves it to wait for its expiry. One that arrives before the
+An ACK or NAK that arrives while the QP is still leaving its entry, and a second one before the QP
+is admitted again, each wake the QP, and none leaves it to wait for its expiry. One that arrives before the
 scheduler has rewound the QP and that lies inside the range sent is applied as it would be to an
 active QP, and it wakes the QP as well.
 

@@ -329,6 +329,13 @@ Weaknesses found by review, by tests and by reading the design
      - The PSN a QP had reached before its rewind is not kept in the context, so after a park the
        resent packets go to the request queue with ``retx`` clear. They are sent in PSN order
        either way.
+   * - RNR waits beyond the wake list
+     - A QP in an RNR wait that finds the 16 wake list slots taken waits in the deferred send ring,
+       and each time the ring brings it back before its wake tick it costs a ring read and write
+       and four context operations (pin, lock, unlock, unpin) before it goes back. With many such
+       QPs and nothing else in the ring, the ring goes round continuously until a slot frees or the
+       waits end, which takes host bandwidth and admission slots from other QPs. The doorbells of
+       other QPs queue behind the waiting ones, one pass of the ring later.
    * - Parks on the transport timer
      - A park takes the timeout early, so it counts in ``TIMEOUTS`` even when the peer's ACK then
        comes before the expiry, although that ACK reloads the retry count. The ACK wakes the QP at
@@ -514,10 +521,10 @@ Weaknesses found by review, by tests and by reading the design
        level by ``eq_write_error``.
    * - Parked QPs
      - ``defect_park_two_acks`` posts a second ACK before the parked QP is admitted again. An ACK
-       that comes while the QP leaves its active entry, and a QP that parked with the wake list
-       full, are not reached at the top level, because the testbench cannot time a response to the
-       cycle of the park or see the wake list. The scheduler's unit tests ``answer_while_leaving``
-       and ``answer_while_held`` post them.
+       that comes while the QP leaves its active entry, and one that ends the wait of a QP parked
+       in the deferred ring, are not reached at the top level, because the testbench cannot time a
+       response to the cycle of the park or see the wake list. The scheduler's unit tests
+       ``answer_while_leaving`` and ``answer_while_in_ring`` post them.
    * - Dropped READ responses
      - The endpoint model retires nothing on a READ response or atomic ACK that the response checks
        drop. No directed test puts such a response on the link behind unacknowledged SENDs or WRITEs,

@@ -195,8 +195,11 @@ Top-level tests
    * - ``rnr_wake_list_full``
      - default (CI)
      - The same with seventeen waiting QPs, one more than the wake list holds, so one of them
-       waits in place with its active entry and store entries. An eighteenth QP must still finish
-       within the same bound
+       waits in the deferred ring. An eighteenth QP must still finish within the same bound
+   * - ``rnr_waits_beyond_wake_list``
+     - default (CI)
+     - The same with 36 waiting QPs of ten SENDs each. The twenty beyond the wake list would hold
+       more than the 160 store entries if they kept their active entries
    * - ``timeouts_park``
      - min (CI)
      - Ten QPs whose peer drops every request fill the eight active entries and wait on 4.2 ms

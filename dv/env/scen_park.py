@@ -2,7 +2,7 @@
 
 from env.scen_qp import event_keys, event_log, requests_from
 from env.scenarios import SEND, WRITE, MTU_CODES, _events_setup, expect_counters, is_rnr_nak, rc_ack, responses_to, \
-    wait_until
+    rnr_waits_free_the_store, wait_until
 from model import packet as pk
 from model.endpoint import ERR, RTS, SQD, SVC_RC
 from model.events import EV_SQ_DRAINED
@@ -205,8 +205,16 @@ async def late_ack_after_park(env, build, dead=9):
     await env.finish(check_model=False)
 
 
+async def rnr_waits_beyond_wake_list(env, build):
+    """Thirty-six QPs wait on RNR NAKs, twenty more than the wake list holds. Waiting in place,
+    those twenty would hold about ten WQE store entries each, more than the 160 entries of the
+    store, so every one of them must give up its entry. A free QP must still get through."""
+    await rnr_waits_free_the_store(env, build, waiting=36, per_qp=10, free_qpns=(200, 240))
+
+
 SCENARIOS_PARK = {
     "sqd_rnr_wait": (sqd_rnr_wait, {}),
     "timeouts_park": (timeouts_park, {}),
     "late_ack_after_park": (late_ack_after_park, {}),
+    "rnr_waits_beyond_wake_list": (rnr_waits_beyond_wake_list, {}),
 }

@@ -1459,7 +1459,7 @@ async def rnr_srq_back_to_back(env, build, sends=6):
     await env.finish()
 
 
-async def rnr_waits_free_the_store(env, build, waiting=16, per_qp=12, messages=16):
+async def rnr_waits_free_the_store(env, build, waiting=16, per_qp=12, messages=16, free_qpns=(150, 180)):
     """QPs in unlimited RNR retry, each with a full send queue, must not keep one more QP from
     sending and completing its messages. The free QP sends the same messages alone first, and
     with the others waiting it may take at most twice as long plus 20 us."""
@@ -1472,7 +1472,7 @@ async def rnr_waits_free_the_store(env, build, waiting=16, per_qp=12, messages=1
                                   rnr_retry=7, timeout=8, ahn=ahn, cq_log=10)
         ahn = qa.ahn
         stuck.append(qa)
-    free, _ = await env.connect(SVC_RC, 150, 180, mtu=MTU_CODES[1024], sq_log=7, ahn=ahn, cqn_a=1, cqn_b=1)
+    free, _ = await env.connect(SVC_RC, *free_qpns, mtu=MTU_CODES[1024], sq_log=7, ahn=ahn, cqn_a=1, cqn_b=1)
 
     async def free_run():
         done = len([c for c in env.a.cqs[1].polled if c["qpn"] == free.qpn and not c["is_recv"]]) + messages
@@ -1512,7 +1512,7 @@ async def rnr_waits_free_the_store(env, build, waiting=16, per_qp=12, messages=1
 
 async def rnr_wake_list_full(env, build):
     """Seventeen QPs wait on RNR NAKs, one more than the wake list holds, so one of them waits in
-    place with its active entry and store entries. An eighteenth QP must still get through."""
+    the deferred ring. An eighteenth QP must still get through."""
     await rnr_waits_free_the_store(env, build, waiting=17)
 
 

@@ -50,7 +50,7 @@ DEFECTS = ["defect_local_err_behind_acks", "defect_read_resp_length", "defect_si
            "defect_repeated_nak", "defect_send_inv_links_full", "defect_host_errors_burst",
            "defect_placement_write_error", "defect_owed_placement_write_error",
            "defect_page_table_read_error"]
-PARK = ["sqd_rnr_wait"]
+PARK = ["sqd_rnr_wait", "rnr_waits_beyond_wake_list"]
 PARK_MIN = ["timeouts_park", "late_ack_after_park", "defect_park_two_acks"]
 KNOWN.update({
     "nak_held_in_queue": "the first retransmission leaves about 430 cycles after the NAK, against 64 plus one "

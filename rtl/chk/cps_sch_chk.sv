@@ -247,8 +247,8 @@ module cps_sch_chk
   assert property (sch_rqc_sent_valid_o |-> sch_rqc_sent_o.qpn ==
       (sch_rqc_sent_o.retx ? sch_txb_retx_o.qpn : sch_txb_req_o.qpn));
 
-  // A rewind lands while no packet of any entry is being picked, and a park
-  // always has its wake slot
+  // A rewind lands while no packet of any entry is being picked, and a push
+  // into the wake list always finds a slot
   rewind_no_pick :
   assert property (rewind_valid |-> !pick_valid);
   // The SQD boundary of a doorbell note has no term for a pick in its cycle
@@ -256,8 +256,8 @@ module cps_sch_chk
   assert property (pick_valid && note_upd |-> pick_idx != note_upd_idx);
   rewind_hold_or_park :
   assert property (rewind_valid |-> !(rewind.hold && rewind.park));
-  park_has_room :
-  assert property (rewind_valid && rewind.park |-> wake_room);
+  push_has_room :
+  assert property (wake_push |-> wake_room);
 
   // A request to park on the transport timer names an entry in the table
   // that is not parked already

@@ -283,6 +283,8 @@ module cps_sch
   logic                            wake_push;
   logic           [      QpnW-1:0] wake_push_qpn;
   logic           [     TimeW-1:0] wake_push_tick;
+  logic           [      QpnW-1:0] wake_find_qpn;
+  logic                            wake_found;
 
   // WQE store
   logic                            store_rd_en;
@@ -308,6 +310,9 @@ module cps_sch
       .wake_push_o            (wake_push),
       .wake_push_qpn_o        (wake_push_qpn),
       .wake_push_tick_o       (wake_push_tick),
+      .wake_room_i            (wake_room),
+      .wake_find_qpn_o        (wake_find_qpn),
+      .wake_found_i           (wake_found),
       .tick_i                 (rqc_sch_tick_i),
       .sch_ctx_req_valid_o    (sch_ctx_req_valid_o),
       .sch_ctx_req_ready_i    (sch_ctx_req_ready_i),
@@ -643,7 +648,6 @@ module cps_sch
       .walk_mtu_i            (walk_mtu),
       .walk_quiet_i          (walk_quiet),
       .tick_i                (rqc_sch_tick_i),
-      .wake_room_i           (wake_room),
       .rewind_valid_o        (rewind_valid),
       .rewind_o              (rewind),
       .walk_head_i           (walk_head),
@@ -788,10 +792,11 @@ module cps_sch
       .rst_n        (rst_n),
       .tick_i       (rqc_sch_tick_i),
       .room_o       (wake_room),
-      .reserve_i    (rewind_valid & rewind.park),
       .push_valid_i (wake_push),
       .push_qpn_i   (wake_push_qpn),
       .push_tick_i  (wake_push_tick),
+      .find_qpn_i   (wake_find_qpn),
+      .found_o      (wake_found),
       .early_valid_i(rqc_sch_wake_valid_i),
       .early_qpn_i  (rqc_sch_wake_qpn_i),
       .wake_valid_o (wake_valid),

@@ -4,8 +4,10 @@
 // the context port (pin, lock, mark active) or sent to the deferred ring.
 // The same context sequencer writes the send state back and unpins a QP that
 // leaves the active table, one QP at a time. A QP parked for an RNR wait is
-// written out with its resume point and wake tick, and comes back through a
-// wake note; until its wake tick it is not admitted on a doorbell. A drain note
+// written out with its resume point and wake tick, and goes to the wake list,
+// or to the deferred ring while the list is full. Until its wake tick it is not
+// admitted, whichever note brings it, and such a note moves it into the wake
+// list when it is not listed and there is room, or back to the ring. A drain note
 // for SQD stops an active QP at its next message boundary; the QP leaves once
 // its sent WQEs are retired, and the exit, or a check under the lock for a QP
 // that was not active, raises the SQ drained event.
@@ -38,6 +40,9 @@ module cps_sch_adm
     output logic             wake_push_o,
     output logic [ QpnW-1:0] wake_push_qpn_o,
     output logic [TimeW-1:0] wake_push_tick_o,
+    input  logic             wake_room_i,
+    output logic [ QpnW-1:0] wake_find_qpn_o,
+    input  logic             wake_found_i,
     input  logic [TimeW-1:0] tick_i,
 
     // Context port
@@ -100,7 +105,7 @@ module cps_sch_adm
     SeqExWriteWait   = 5'd15,
     SeqExUnpinReq    = 5'd16,
     SeqExUnpinWait   = 5'd17,
-    SeqExDefer       = 5'd18,
+    SeqRequeue       = 5'd18,
     SeqChkLockReq    = 5'd19,
     SeqChkLockWait   = 5'd20,
     SeqChkUnlockReq  = 5'd21,
@@ -220,7 +225,7 @@ module cps_sch_adm
   logic           [   EntIdxW-1:0] exit_gnt_idx;
 
   assign seq_idle = (state_q == SeqIdle);
-  assign seq_defer = ((state_q == SeqAdmDefer) | (state_q == SeqExDefer)) & defer_room;
+  assign seq_defer = ((state_q == SeqAdmDefer) | (state_q == SeqRequeue)) & defer_room;
   assign exit_any = |exit_want_i;
 
   assign note_qpn_o = note.qpn;
@@ -287,7 +292,10 @@ module cps_sch_adm
   logic rsp_rts;
   logic rsp_sqd;
   logic rsp_waiting;
+  logic rsp_ready;
   logic rsp_admit;
+  logic rsp_held;
+  logic held_push;
 
   assign rsp_qpc = qpc_t'(ctx_sch_rsp_i.rdata);
   assign rsp_ok = (ctx_sch_rsp_i.status == CtxRspOk);
@@ -298,7 +306,15 @@ module cps_sch_adm
   // that entered SQD meanwhile comes back to finish the messages it had
   // started, and then drains.
   assign rsp_waiting = rsp_qpc.req.rnr_wait & expiry_after(rsp_qpc.req.expiry_tick, tick_i);
-  assign rsp_admit = (rsp_rts | (rsp_sqd & rsp_qpc.req.rnr_wait)) & ~rsp_waiting;
+  assign rsp_ready = rsp_rts | (rsp_sqd & rsp_qpc.req.rnr_wait);
+  assign rsp_admit = rsp_ready & ~rsp_waiting;
+  assign rsp_held = rsp_ready & rsp_waiting;
+
+  // A waiting QP that the wake list does not hold goes there, or back to the
+  // deferred ring when the list is full, so that nothing loses its wake
+  assign held_push = (state_q == SeqAdmLockWait) & ctx_sch_rsp_valid_i & rsp_ok & rsp_held &
+      ~wake_found_i & wake_room_i;
+  assign wake_find_qpn_o = qpn_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -350,7 +366,11 @@ module cps_sch_adm
         SeqAdmUnlockReq:  if (sch_ctx_req_ready_i) state_q <= SeqAdmUnlockWait;
         SeqAdmUnlockWait: if (ctx_sch_rsp_valid_i) state_q <= SeqAdmUnpinReq;
         SeqAdmUnpinReq:   if (sch_ctx_req_ready_i) state_q <= SeqAdmUnpinWait;
-        SeqAdmUnpinWait:  if (ctx_sch_rsp_valid_i) state_q <= SeqIdle;
+        SeqAdmUnpinWait: begin
+          if (ctx_sch_rsp_valid_i) begin
+            state_q <= requeue_q ? SeqRequeue : SeqIdle;
+          end
+        end
         SeqAdmDefer:      if (defer_room) state_q <= SeqIdle;
 
         // Exit
@@ -365,10 +385,10 @@ module cps_sch_adm
         SeqExUnpinReq:  if (sch_ctx_req_ready_i) state_q <= SeqExUnpinWait;
         SeqExUnpinWait: begin
           if (ctx_sch_rsp_valid_i) begin
-            state_q <= requeue_q ? SeqExDefer : SeqIdle;
+            state_q <= requeue_q ? SeqRequeue : SeqIdle;
           end
         end
-        SeqExDefer:     if (defer_room) state_q <= SeqIdle;
+        SeqRequeue:     if (defer_room) state_q <= SeqIdle;
 
         // Drain check of a QP without an entry
         SeqChkLockReq:    if (sch_ctx_req_ready_i) state_q <= SeqChkLockWait;
@@ -400,6 +420,7 @@ module cps_sch_adm
     end
 
     if (state_q == SeqAdmLockWait && ctx_sch_rsp_valid_i) begin
+      requeue_q               <= rsp_ok & rsp_held & ~wake_found_i & ~wake_room_i;
       req_bank_q              <= rsp_qpc.req;
       req_bank_q.active       <= 1'b1;
       req_bank_q.act_idx      <= 9'(idx_q);
@@ -422,7 +443,8 @@ module cps_sch_adm
       end
       // The requeue flag is read live, because a doorbell note can reach the
       // entry after the exit has started
-      requeue_q <= same_qp & exit_info_i.requeue & (rsp_qpc.req.sq_pi != exit_q.send_idx);
+      requeue_q <= (same_qp & exit_info_i.requeue & (rsp_qpc.req.sq_pi != exit_q.send_idx)) |
+          (exit_q.park & ~wake_room_i);
     end
   end
 
@@ -539,11 +561,12 @@ module cps_sch_adm
   end
 
   // The parked QP joins the wake list while the exit holds its lock, so a lane
-  // that sees it parked always finds its slot. A wake note that fires before
-  // the entry is free waits at the head of the note queue.
-  assign wake_push_o = (state_q == SeqExLockWait) & ctx_sch_rsp_valid_i & exit_q.park;
+  // that sees it parked finds its slot. A wake note that fires before the
+  // entry is free waits at the head of the note queue.
+  assign wake_push_o = ((state_q == SeqExLockWait) & ctx_sch_rsp_valid_i & exit_q.park &
+      wake_room_i) | held_push;
   assign wake_push_qpn_o = qpn_q;
-  assign wake_push_tick_o = (rsp_ok & same_qp) ? expiry_unpack(
+  assign wake_push_tick_o = (rsp_ok & (same_qp | (state_q == SeqAdmLockWait))) ? expiry_unpack(
       rsp_qpc.req.expiry_tick, tick_i
   ) : exit_q.wake_tick;
 

@@ -2,10 +2,11 @@
 // A QP parked for an RNR wait or on its transport timer has left the active
 // table, and its resume point and wake tick are in its context. The list
 // keeps its QPN and wake tick until the timer-wheel tick reaches it, then
-// hands the QPN to admission as a wake note. A slot is reserved when the
-// rewind decides to park, so the push at the end of the exit always finds
-// room. An early wake from requester completion marks the QP's slot due at
-// once, so any number of early wakes can wait together.
+// hands the QPN to admission as a wake note. Admission pushes a QP under its
+// context lock, at an exit or when it finds a waiting QP that is not listed,
+// and a QP that finds the list full waits in the deferred ring instead. An
+// early wake from requester completion marks the QP's slot due at once, so
+// any number of early wakes can wait together.
 module cps_sch_wake
   import cps_pkg::*;
 #(
@@ -18,14 +19,13 @@ module cps_sch_wake
 
     input logic [TimeW-1:0] tick_i,
 
-    // Reservation at the rewind
-    output logic room_o,
-    input  logic reserve_i,
-
-    // Parked QP after its exit
-    input logic             push_valid_i,
-    input logic [ QpnW-1:0] push_qpn_i,
-    input logic [TimeW-1:0] push_tick_i,
+    // Pushes from admission
+    output logic             room_o,
+    input  logic             push_valid_i,
+    input  logic [ QpnW-1:0] push_qpn_i,
+    input  logic [TimeW-1:0] push_tick_i,
+    input  logic [ QpnW-1:0] find_qpn_i,
+    output logic             found_o,
 
     // Early wake of a QP whose peer answered during its park
     input logic            early_valid_i,
@@ -52,6 +52,7 @@ module cps_sch_wake
   logic [Entries-1:0]            early_q;
 
   always_comb begin
+    found_o   = 1'b0;
     free_any  = 1'b0;
     free_slot = '0;
     due_any   = 1'b0;
@@ -65,6 +66,9 @@ module cps_sch_wake
         due_any  = 1'b1;
         due_slot = SlotW'(i);
       end
+      if (valid_q[i] && qpn_q[i] == find_qpn_i) begin
+        found_o = 1'b1;
+      end
     end
   end
 
@@ -73,13 +77,13 @@ module cps_sch_wake
   assign wake_qpn_o   = qpn_q[due_slot];
   assign wake_fire    = due_any & wake_ready_i;
 
-  // The exit pushes its slot before it lets go of the context lock, so an
+  // Admission pushes a slot before it lets go of the context lock, so an
   // early wake that finds no slot has a wake note on its way already
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
     end else begin
-      count_q <= count_q + CountW'(reserve_i) - CountW'(wake_fire);
+      count_q <= count_q + CountW'(push_valid_i) - CountW'(wake_fire);
     end
   end
 

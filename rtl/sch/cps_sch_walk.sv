@@ -45,7 +45,6 @@ module cps_sch_walk
     input  mtu_code_t                    walk_mtu_i,
     input  logic                         walk_quiet_i,
     input  logic        [     TimeW-1:0] tick_i,
-    input  logic                         wake_room_i,
     output logic                         rewind_valid_o,
     output sch_rewind_t                  rewind_o,
     input  logic        [ StoreIdxW-1:0] walk_head_i,
@@ -635,9 +634,9 @@ module cps_sch_walk
   // ---------------------------------------------------------------------------
   // Rewind
   // ---------------------------------------------------------------------------
-  // An RNR wait that has already expired is not held at all. The wake list
-  // takes the QP only while it has room, and otherwise the entry waits in
-  // place.
+  // An RNR wait that has already expired is not held at all. A wait that
+  // requester completion lets park always gives up the entry, and its exit
+  // finds the QP a wake list slot or a place in the deferred ring.
   logic [TimeW-1:0] wake_distance;
   logic             wake_later;
   logic             rnr_wait;
@@ -652,8 +651,8 @@ module cps_sch_walk
     rewind_o             = '0;
     rewind_o.send_offset = (MsgLenW - 1)'(delta_q) << mtu_shift(walk_mtu_i);
     rewind_o.psn         = rewind_psn_q;
-    rewind_o.park        = rnr_wait & req_q.park & wake_room_i;
-    rewind_o.hold        = rnr_wait & ~(req_q.park & wake_room_i);
+    rewind_o.park        = rnr_wait & req_q.park;
+    rewind_o.hold        = rnr_wait & ~req_q.park;
     rewind_o.wake_tick   = req_q.wake_tick;
   end
 

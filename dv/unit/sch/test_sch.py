@@ -785,9 +785,10 @@ async def rnr_hold_and_park(dut):
 
 @cocotb.test()
 async def rnr_wake_list(dut):
-    """Seventeen QPs in RNR waits: sixteen park in the wake list and the last waits in place,
-    and a busy QP keeps sending the whole time."""
-    env = await start(dut, seed=43, wqe_lat=30)
+    """Seventeen QPs in RNR waits all leave the table: sixteen park in the wake list and the
+    last, finding it full, in the deferred ring, which brings it back and takes it again while
+    it waits. A busy QP keeps sending the whole time, and at the wake tick every QP resumes."""
+    env = await start(dut, seed=43, wqe_lat=30, ring_lat=40)
     env.tick = 0x100
     waiting = [env.add_qp(Qp(140 + i, RC, mtu=1, psn=0x100 * i)) for i in range(17)]
     for qp in waiting:
@@ -797,18 +798,20 @@ async def rnr_wake_list(dut):
         env.ring_doorbell(qp)
     await settle(env, 0, until=lambda: all(len(q.seen) >= 16 for q in waiting), limit=20000)
     for qp in waiting:
-        # The seventeenth finds the wake list full
         await go_back(env, qp, qp.seen[3][0], kind=RNR_KIND, park=1, wake_tick=0x120,
-                      parked=qp is not waiting[-1])
+                      parked=True)
     await settle(env, 0, until=lambda: all(q.req["active"] == 0 and not q.pinned
-                                           for q in waiting[:16]), limit=20000)
-    assert waiting[-1].req["active"] == 1
+                                           for q in waiting), limit=20000)
+    last = waiting[-1]
+    await settle(env, 0, until=lambda: env.deferred.count(last.qpn) >= 2, limit=3000)
+    assert set(env.deferred) == {last.qpn}, f"deferred {env.deferred}"
     busy = env.add_qp(Qp(170, RC, mtu=5, psn=0x7000))
     for k in range(30):
         env.post(busy, WRITE, 5000)
     env.ring_doorbell(busy)
     await settle(env, 0, until=lambda: drained(env, [busy]), limit=30000)
     assert all(len(q.seen) == 16 for q in waiting), "a waiting QP sent"
+    assert last.req["rnr_wait"] == 1 and last.req["active"] == 0
     env.tick = 0x120
     await finish(env, waiting + [busy], limit=60000)
 
@@ -816,8 +819,8 @@ async def rnr_wake_list(dut):
 @cocotb.test()
 async def early_wake_frees_slot(dut):
     """Sixteen QPs park with a far wake tick and are each woken early and readmitted. Their slots
-    must be free again, so a seventeenth QP that parks leaves the table instead of waiting in
-    place."""
+    must be free again, so a seventeenth QP that parks goes to the wake list, not to the deferred
+    ring."""
     env = await start(dut, seed=47, wqe_lat=30)
     env.tick = 0x100
     waiting = [env.add_qp(Qp(140 + i, RC, mtu=1, psn=0x100 * i)) for i in range(17)]
@@ -843,6 +846,7 @@ async def early_wake_frees_slot(dut):
     await go_back(env, last, last.seen[1][0], kind=RNR_KIND, park=1, wake_tick=0x120, parked=True)
     await settle(env, 0, until=lambda: last.req["active"] == 0 and not last.pinned, limit=3000)
     assert last.req["rnr_wait"] == 1 and last.req["expiry_tick"] == 0x120
+    assert last.qpn not in env.deferred, "the wake list had no free slot"
     env.tick = 0x120
     await finish(env, waiting, limit=60000)
 
@@ -907,11 +911,12 @@ async def early_wakes_together(dut):
 
 
 @cocotb.test()
-async def answer_while_held(dut):
-    """Sixteen QPs fill the wake list and a seventeenth timer park waits in place. When its peer
-    answers, requester completion wakes it by its entry, and it sends again from the rewound PSN
-    without waiting for its wake tick."""
-    env = await start(dut, seed=97, wqe_lat=30)
+async def answer_while_in_ring(dut):
+    """Sixteen QPs fill the wake list and a seventeenth timer park goes to the deferred ring.
+    When its peer answers, requester completion ends the wait in the context, and the ring
+    brings the QP back before its wake tick to send again from the rewound PSN. A doorbell of
+    a parked QP that is listed leaves it in the wake list, and does not queue it twice."""
+    env = await start(dut, seed=97, wqe_lat=30, ring_lat=60)
     env.tick = 0x100
     waiting = [env.add_qp(Qp(180 + i, RC, mtu=1, psn=0x100 * i)) for i in range(17)]
     for qp in waiting:
@@ -922,17 +927,22 @@ async def answer_while_held(dut):
     await settle(env, 0, until=lambda: all(not q.exp_pkts for q in waiting), limit=20000)
     for qp in waiting:
         await go_back(env, qp, qp.seen[1][0], kind=RNR_KIND, park=1, wake_tick=0x400,
-                      parked=qp is not waiting[-1])
+                      parked=True)
     await settle(env, 0, until=lambda: all(q.req["active"] == 0 and not q.pinned
-                                           for q in waiting[:16]), limit=20000)
-    held = waiting[-1]
-    await settle(env, 300)
-    assert held.req["active"] == 1 and held.exp_pkts, "the held QP did not wait"
-    seen = len(held.seen)
-    held.req["timer_park"], held.req["expiry_tick"] = 0, env.tick
-    env.early_wakes.append((held.qpn, held.req["act_idx"]))
-    await settle(env, 0, until=lambda: not held.exp_pkts, limit=5000)
-    assert len(held.seen) > seen and env.tick == 0x100
+                                           for q in waiting), limit=20000)
+    ringed = waiting[-1]
+    await settle(env, 0, until=lambda: ringed.qpn in env.deferred, limit=3000)
+    listed = waiting[0]
+    env.ring_doorbell(listed)
+    await settle(env, 400)
+    assert env.deferred.count(listed.qpn) <= 1 and all(q != listed.qpn for _, q in env.ring), \
+        "a listed QP goes round the ring"
+    counts = [len(q.seen) for q in waiting]
+    ringed.req["timer_park"], ringed.req["expiry_tick"] = 0, env.tick
+    env.early_wakes.append(ringed.qpn)
+    await settle(env, 0, until=lambda: not ringed.exp_pkts, limit=5000)
+    assert len(ringed.seen) > counts[-1] and env.tick == 0x100
+    assert [len(q.seen) for q in waiting[:16]] == counts[:16], "a listed QP sent before its tick"
     env.tick = 0x400
     await finish(env, waiting, limit=60000)
 
