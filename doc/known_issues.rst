@@ -61,6 +61,13 @@ failing CI.
        ``atomic_hold_own_qp`` shows another QP's WRITE and READ passing a held WRITE. The
        fetch-and-adds that ran in reverse order here and in ``atomics_two_qps_in_flight`` came
        from deferred request ring reads that passed each other, and are fixed.
+   * - ``rnr_waits_beyond_wake_list``
+     - The free QP meets its bound (42 µs alone, 52 µs beside the 36 waiting QPs), but 600 µs
+       after the receives are posted the waiting QPs still lack 94 of their 360 SEND completions,
+       each with 7 to 9 of its 10 done. The design before every RNR wait was parked left 98
+       missing, so the shortfall is not caused by the ring. Where the time goes was not traced.
+       The scheduler's unit test ``rnr_wake_list`` shows a QP beyond the wake list leaving the
+       table and resuming at its wake tick.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had written 833 of its 960 receive CQEs and the sender had 1,693 of

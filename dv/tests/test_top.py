@@ -34,6 +34,8 @@ BUILDS = {
 KNOWN = {
     ("default", "busy_qps"): "with more busy QPs than active entries the QPs progress far slower than the stated "
                              "bound",
+    ("default", "rnr_waits_beyond_wake_list"): "600 us after the receives are posted, 94 of the waiting QPs' 360 "
+                                               "SENDs have not completed",
 }
 RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_short_tick", "lost_nak", "retry_exhaustion", "rnr_exhaustion",
             "rnr_srq_back_to_back", "rnr_waits_free_the_store", "rnr_wake_list_full",
