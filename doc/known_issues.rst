@@ -96,6 +96,13 @@ failing CI.
    * - ``rnr_waiters_leave_room``
      - When the RNR NAKs of 64 active QPs arrive together, the four QPs in the deferred ring send
        nothing in the next 5,167 cycles, although every one of the 64 is waiting out its NAK.
+   * - ``rnr_waits_beyond_wake_list`` (outside the CI selection, about 35 minutes a run)
+     - The free QP meets its bound (42 µs alone, 52 µs beside the 36 waiting QPs), but 600 µs
+       after the receives are posted the waiting QPs still lack 94 of their 360 SEND completions,
+       each with 7 to 9 of its 10 done. The design before every RNR wait was parked left 98
+       missing, so the shortfall is not caused by the ring. Where the time goes was not traced.
+       The scheduler's unit test ``rnr_wake_list`` shows a QP beyond the wake list leaving the
+       table and resuming at its wake tick.
    * - ``busy_qps`` at the default build (outside the CI selection)
      - With 96 busy QPs on 64 active entries every QP progresses evenly, but at the stated bound
        of 254 µs the receiver had written 833 of its 960 receive CQEs and the sender had 1,693 of
@@ -443,6 +450,13 @@ Weaknesses found by review, by tests and by reading the design
      - The PSN a QP had reached before its rewind is not kept in the context, so after a park the
        resent packets go to the request queue with ``retx`` clear. They are sent in PSN order
        either way.
+   * - RNR waits beyond the wake list
+     - A QP in an RNR wait that finds the 16 wake list slots taken waits in the deferred send ring,
+       and each time the ring brings it back before its wake tick it costs a ring read and write
+       and four context operations (pin, lock, unlock, unpin) before it goes back. With many such
+       QPs and nothing else in the ring, the ring goes round continuously until a slot frees or the
+       waits end, which takes host bandwidth and admission slots from other QPs. The doorbells of
+       other QPs queue behind the waiting ones, one pass of the ring later.
    * - Parks on the transport timer
      - A park takes the timeout early, so it counts in ``TIMEOUTS`` even when the peer's ACK then
        comes before the expiry, although that ACK reloads the retry count. The ACK wakes the QP at
@@ -629,10 +643,10 @@ Weaknesses found by review, by tests and by reading the design
        level by ``eq_write_error``.
    * - Parked QPs
      - ``defect_park_two_acks`` posts a second ACK before the parked QP is admitted again. An ACK
-       that comes while the QP leaves its active entry, and a QP that parked with the wake list
-       full, are not reached at the top level, because the testbench cannot time a response to the
-       cycle of the park or see the wake list. The scheduler's unit tests ``answer_while_leaving``
-       and ``answer_while_held`` post them.
+       that comes while the QP leaves its active entry, and one that ends the wait of a QP parked
+       in the deferred ring, are not reached at the top level, because the testbench cannot time a
+       response to the cycle of the park or see the wake list. The scheduler's unit tests
+       ``answer_while_leaving`` and ``answer_while_in_ring`` post them.
    * - Dropped READ responses
      - The endpoint model retires nothing on a READ response or atomic ACK that the response checks
        drop. No directed test puts such a response on the link behind unacknowledged SENDs or WRITEs,

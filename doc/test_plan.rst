@@ -216,8 +216,11 @@ Top-level tests
    * - ``rnr_wake_list_full``
      - default (CI)
      - The same with seventeen waiting QPs, one more than the wake list holds, so one of them
-       waits in place with its active entry and store entries. An eighteenth QP must still finish
-       within the same bound
+       waits in the deferred ring. An eighteenth QP must still finish within the same bound
+   * - ``rnr_waits_beyond_wake_list``
+     - default (CI)
+     - The same with 36 waiting QPs of ten SENDs each. The twenty beyond the wake list would hold
+       more than the 160 store entries if they kept their active entries
    * - ``timeouts_park``
      - min (CI)
      - Ten QPs whose peer drops every request fill the eight active entries and wait on 4.2 ms
@@ -924,6 +927,10 @@ the test writes nothing meanwhile.
        two cycles after the miss's answer, while a scheduler hit is answered in 8 cycles or fewer. A
        peek of an uncached line answered ``CtxRspMiss`` with line 0, and a peek after its fill
        answered in 5 cycles.
+   * - ``lowered_limit_spares_pinned_line``
+     - ``QP_LIMIT`` lowered below a QP whose line the scheduler has pinned. The scheduler's lock,
+       write-unlock and unpin of it succeed, while its pin and another port's lock of it are refused
+       (``CtxRspBadNum``), and the QP is usable again once the limit is raised.
    * - ``crossed_locks``
      - The responder's port locks B, then A while a requester completion lane holds A, and the
        lane's next lock asks for B. Neither lock is answered while the other client holds its line,

@@ -34,6 +34,8 @@ BUILDS = {
 KNOWN = {
     ("default", "busy_qps"): "with more busy QPs than active entries the QPs progress far slower than the stated "
                              "bound",
+    ("default", "rnr_waits_beyond_wake_list"): "600 us after the receives are posted, 94 of the waiting QPs' 360 "
+                                               "SENDs have not completed",
 }
 RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_short_tick", "lost_nak", "retry_exhaustion", "rnr_exhaustion",
             "rnr_srq_back_to_back", "rnr_waits_free_the_store", "rnr_wake_list_full",
@@ -125,7 +127,7 @@ CI = {
 # Long runs, outside the default selection (see conftest.py)
 FULL = {
     "default": ["large_messages", "busy_qps", "lossy_rc", "read_large", "read_large_every_mtu",
-                "reads_outstanding", "long_read_16m_beside_others"] + RECOVERY_FULL,
+                "reads_outstanding", "long_read_16m_beside_others", "rnr_waits_beyond_wake_list"] + RECOVERY_FULL,
     "min": ["shared_cq_srq"],
     "max": ["mtu_sweep"],
 }
