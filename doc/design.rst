@@ -532,7 +532,9 @@ live send point (``sch_rqc_retx_end``, valid while ``sch_rqc_retx`` is set). An 
 point would retire WQEs that the rewind made unsent again, and a retirement never moves the send
 point, so requester completion sends it as a rewind to the PSN after the ACK instead. The walker
 counts a WQE as sent for a rewind request when its first PSN lies before the request's PSN, since
-only a WQE sent once can start there. Before it frees such a WQE it waits until no packet of the
+only a WQE sent once can start there, and its last packet has been cut at least once. The store
+keeps a flag beside each entry's last PSN for that, because the PSN field holds the previous WQE's
+value until the last packet is cut. Before it frees such a WQE it waits until no packet of the
 entry is in the segmenter, and the free also takes the WQE off the unsent and landed counts. The
 rewind that follows sets the send pointer, ``next_psn`` and the offset from the new head as usual.
 The same path serves a NAK that lies past the send point. A sequence-error NAK at ``una_psn`` while

@@ -70,6 +70,12 @@ the receive range still starts, and that notes without a receive range flush whi
 in the middle of a 772-CQE flush, ahead of a second long note that was waiting. The top-level
 tests cannot hold these waits, so they run the same paths only in their ordinary timing.
 
+The scheduler's recovery rules that depend on how far a QP has cut are tested in its unit test,
+where requester completion is a model. ``nak_inside_message_being_cut`` fills store entries with
+short SENDs first, so that the entry of a 24-packet WRITE holds an older WQE's last PSN, and then
+rewinds to the WRITE's second packet while the rest is still being cut. The walk must not retire
+the WRITE.
+
 The read responder's unit test ``test_atomics_two_qps_one_line`` sends 16 fetch-and-adds of each
 of two QPs back to back, each QP on its own word of one host line, so the later ones pass through the
 deferred request ring. Every atomic must return the running sum of its QP's adds before it, in PSN

@@ -238,10 +238,12 @@ module cps_sch
   logic                            walk_head_sent;
   logic                            walk_head_started;
   logic                            walk_head_rdat;
+  logic                            walk_head_cut;
   logic                            walk_head_err;
   logic           [      PsnW-1:0] walk_head_last_psn;
   logic                            walk_next_sent;
   logic                            walk_next_rdat;
+  logic                            walk_next_cut;
   logic                            walk_next_err;
   logic           [      PsnW-1:0] walk_next_last_psn;
   cqe_status_e                     walk_err_status;
@@ -427,10 +429,12 @@ module cps_sch
       .walk_head_sent_o      (walk_head_sent),
       .walk_head_started_o   (walk_head_started),
       .walk_head_rdat_o      (walk_head_rdat),
+      .walk_head_cut_o       (walk_head_cut),
       .walk_head_err_o       (walk_head_err),
       .walk_head_last_psn_o  (walk_head_last_psn),
       .walk_next_sent_o      (walk_next_sent),
       .walk_next_rdat_o      (walk_next_rdat),
+      .walk_next_cut_o       (walk_next_cut),
       .walk_next_err_o       (walk_next_err),
       .walk_next_last_psn_o  (walk_next_last_psn),
       .walk_err_status_o     (walk_err_status),
@@ -651,10 +655,12 @@ module cps_sch
       .walk_head_sent_i      (walk_head_sent),
       .walk_head_started_i   (walk_head_started),
       .walk_head_rdat_i      (walk_head_rdat),
+      .walk_head_cut_i       (walk_head_cut),
       .walk_head_err_i       (walk_head_err),
       .walk_head_last_psn_i  (walk_head_last_psn),
       .walk_next_sent_i      (walk_next_sent),
       .walk_next_rdat_i      (walk_next_rdat),
+      .walk_next_cut_i       (walk_next_cut),
       .walk_next_err_i       (walk_next_err),
       .walk_next_last_psn_i  (walk_next_last_psn),
       .walk_err_status_i     (walk_err_status),

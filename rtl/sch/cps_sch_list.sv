@@ -85,8 +85,10 @@ module cps_sch_list
     output logic [ StoreIdxW-1:0] walk_head_o,
     output logic [ StoreIdxW-1:0] walk_next_o,
     output logic                  walk_head_rdat_o,
+    output logic                  walk_head_cut_o,
     output logic [      PsnW-1:0] walk_head_last_psn_o,
     output logic                  walk_next_rdat_o,
+    output logic                  walk_next_cut_o,
     output logic [      PsnW-1:0] walk_next_last_psn_o
 );
 
@@ -277,9 +279,11 @@ module cps_sch_list
       .info_ticket_o       (info_ticket_o),
       .walk_head_i         (walk_head_o),
       .walk_head_rdat_o    (walk_head_rdat_o),
+      .walk_head_cut_o     (walk_head_cut_o),
       .walk_head_last_psn_o(walk_head_last_psn_o),
       .walk_next_o         (walk_next_o),
       .walk_next_rdat_o    (walk_next_rdat_o),
+      .walk_next_cut_o     (walk_next_cut_o),
       .walk_next_last_psn_o(walk_next_last_psn_o)
   );
 

@@ -55,15 +55,18 @@ module cps_sch_store
     // Retire walker view of a list head and the entry behind it
     input  logic [StoreIdxW-1:0] walk_head_i,
     output logic                 walk_head_rdat_o,
+    output logic                 walk_head_cut_o,
     output logic [     PsnW-1:0] walk_head_last_psn_o,
     output logic [StoreIdxW-1:0] walk_next_o,
     output logic                 walk_next_rdat_o,
+    output logic                 walk_next_cut_o,
     output logic [     PsnW-1:0] walk_next_last_psn_o
 );
 
   logic [StoreEntries-1:0][ StoreIdxW-1:0] next_q;
   logic [StoreEntries-1:0]                 rdat_q;
   logic [StoreEntries-1:0][      PsnW-1:0] last_psn_q;
+  logic [StoreEntries-1:0]                 cut_q;
   logic [StoreEntries-1:0][PayTicketW-1:0] ticket_q;
   logic [StoreEntries-1:0]                 tk_held_q;
   logic [StoreEntries-1:0]                 free_q;
@@ -131,11 +134,21 @@ module cps_sch_store
       if (!rst_n) begin
         free_q[s]    <= 1'b1;
         tk_held_q[s] <= 1'b0;
+        cut_q[s]     <= 1'b0;
       end else begin
         if (alloc_s) begin
           free_q[s] <= 1'b0;
         end else if (free_s) begin
           free_q[s] <= 1'b1;
+        end
+
+        // The last PSN holds the previous WQE's value until the last packet
+        // is cut, so the walker must not judge the entry by it before then.
+        // A rewind cuts the same PSNs again and leaves the flag set.
+        if (alloc_s) begin
+          cut_q[s] <= 1'b0;
+        end else if (seg_s && seg_last_i) begin
+          cut_q[s] <= 1'b1;
         end
 
         if (alloc_s || free_s) begin
@@ -190,8 +203,10 @@ module cps_sch_store
   assign walk_next            = in_range(walk_head_i) ? next_q[walk_head_i] : '0;
   assign walk_next_o          = walk_next;
   assign walk_head_rdat_o     = in_range(walk_head_i) ? rdat_q[walk_head_i] : 1'b0;
+  assign walk_head_cut_o      = in_range(walk_head_i) ? cut_q[walk_head_i] : 1'b0;
   assign walk_head_last_psn_o = in_range(walk_head_i) ? last_psn_q[walk_head_i] : '0;
   assign walk_next_rdat_o     = in_range(walk_next) ? rdat_q[walk_next] : 1'b0;
+  assign walk_next_cut_o      = in_range(walk_next) ? cut_q[walk_next] : 1'b0;
   assign walk_next_last_psn_o = in_range(walk_next) ? last_psn_q[walk_next] : '0;
 
 endmodule

@@ -108,10 +108,12 @@ module cps_sch_table
     output logic                         walk_head_sent_o,
     output logic                         walk_head_started_o,
     output logic                         walk_head_rdat_o,
+    output logic                         walk_head_cut_o,
     output logic                         walk_head_err_o,
     output logic        [      PsnW-1:0] walk_head_last_psn_o,
     output logic                         walk_next_sent_o,
     output logic                         walk_next_rdat_o,
+    output logic                         walk_next_cut_o,
     output logic                         walk_next_err_o,
     output logic        [      PsnW-1:0] walk_next_last_psn_o,
     output cqe_status_e                  walk_err_status_o,
@@ -304,8 +306,10 @@ module cps_sch_table
       .walk_head_o         (walk_head),
       .walk_next_o         (walk_next),
       .walk_head_rdat_o    (walk_head_rdat_o),
+      .walk_head_cut_o     (walk_head_cut_o),
       .walk_head_last_psn_o(walk_head_last_psn_o),
       .walk_next_rdat_o    (walk_next_rdat_o),
+      .walk_next_cut_o     (walk_next_cut_o),
       .walk_next_last_psn_o(walk_next_last_psn_o)
   );
 

@@ -53,10 +53,12 @@ module cps_sch_walk
     input  logic                         walk_head_sent_i,
     input  logic                         walk_head_started_i,
     input  logic                         walk_head_rdat_i,
+    input  logic                         walk_head_cut_i,
     input  logic                         walk_head_err_i,
     input  logic        [      PsnW-1:0] walk_head_last_psn_i,
     input  logic                         walk_next_sent_i,
     input  logic                         walk_next_rdat_i,
+    input  logic                         walk_next_cut_i,
     input  logic                         walk_next_err_i,
     input  logic        [      PsnW-1:0] walk_next_last_psn_i,
     input  cqe_status_e                  walk_err_status_i,
@@ -166,6 +168,7 @@ module cps_sch_walk
   logic            next_live_q;
   logic            next_sent_q;
   logic            next_rdat_q;
+  logic            next_cut_q;
   logic            next_err_q;
   logic [PsnW-1:0] next_last_psn_q;
 
@@ -294,9 +297,10 @@ module cps_sch_walk
   assign head_open = (walk_list_len_i != '0) & walk_head_sent_i & walk_head_rdat_i;
   // A rewind may also retire WQEs that an earlier rewind made unsent again.
   // Every WQE that starts before the PSN of a NAK the range took was sent
-  // once, and only such a WQE can end before that PSN.
-  assign head_sent_ok = walk_head_sent_i | (req_rewind_q & first_before);
-  assign next_sent_ok = next_sent_q | (req_rewind_q & cand_before);
+  // once, and only such a WQE can end before that PSN. One still being cut
+  // for the first time has no last PSN yet and is never retired this way.
+  assign head_sent_ok = walk_head_sent_i | (req_rewind_q & first_before & walk_head_cut_i);
+  assign next_sent_ok = next_sent_q | (req_rewind_q & cand_before & next_cut_q);
   assign head_done = req_retire_q & (walk_list_len_i != '0) & head_sent_ok &
       (~walk_head_rdat_i | req_q.answer) & ~walk_head_err_i &
       (head_before | (head_equal & ~req_nak_q));
@@ -477,6 +481,7 @@ module cps_sch_walk
       next_live_q     <= (walk_list_len_i > WqeListW'(1));
       next_sent_q     <= walk_next_sent_i;
       next_rdat_q     <= walk_next_rdat_i;
+      next_cut_q      <= walk_next_cut_i;
       next_err_q      <= walk_next_err_i;
       next_last_psn_q <= walk_next_last_psn_i;
     end

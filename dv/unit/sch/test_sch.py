@@ -527,6 +527,31 @@ async def rewind_mid_message(dut):
 
 
 @cocotb.test()
+async def nak_inside_message_being_cut(dut):
+    """A sequence-error NAK at the second packet of a WRITE that is still being cut, once with the
+    SEND before it unretired and once with it retired. The WRITE's store entry still holds the
+    last PSN of the WQE that used it before, so the walk must leave the WRITE alone and rewind
+    into it."""
+    env = await start(dut, seed=29, txb_ready=0.3, retx_ready=0.6)
+    for qpn, psn, ack_first in ((60, 0x100, False), (61, 0x300, True)):
+        qp = env.add_qp(Qp(qpn, RC, mtu=1, psn=psn))
+        # Earlier WQEs leave their last PSNs behind in the store entries
+        for _ in range(4):
+            env.post(qp, SEND, 100)
+        env.ring_doorbell(qp)
+        await settle(env, 0, until=lambda: drained(env, [qp]), limit=4000)
+        qp.no_ack = True
+        env.post(qp, SEND, 200)
+        env.post(qp, WRITE, 24 * 256)
+        env.ring_doorbell(qp)
+        await settle(env, 0, until=lambda: len(qp.seen) >= 7, limit=4000)
+        if ack_first:
+            env.retire_req(qp, psn + 4, ACK_KIND)
+        await go_back(env, qp, psn + 6)
+        await finish(env, [qp], limit=40000)
+
+
+@cocotb.test()
 async def rewind_across_wrap(dut):
     """A transport timeout at the first PSN of a message that crosses the 24-bit wrap, then a
     NAK at a PSN past the wrap inside it."""
