@@ -538,8 +538,9 @@ value until the last packet is cut. Before it frees such a WQE it waits until no
 entry is in the segmenter, and the free also takes the WQE off the unsent and landed counts. The
 rewind that follows sets the send pointer, ``next_psn`` and the offset from the new head as usual.
 The same path serves a NAK that lies past the send point. A sequence-error NAK at ``una_psn`` while
-``sch_rqc_retx`` is set (from the epoch note until the retransmission ends) repeats the loss being
-resent, and is dropped.
+``sch_rqc_retx`` is set repeats the loss being resent, and is dropped. The flag runs from the epoch
+note until the cut of the packet that resends the PSN before the end, which is the packet whose
+next PSN reaches the end, and a retransmission that ends exactly there clears it too.
 
 Every packet cut below the end of the retransmission is a retransmission. Its job goes to the
 builder's retransmission queue and its payload read carries ``retx``. The WQE itself stays in the

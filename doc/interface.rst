@@ -1532,11 +1532,11 @@ the highest sent rewinds there in the same way. Error NAKs, READ responses and a
 still checked against ``next_psn``, and so is every response while the QP is parked or waits out
 an RNR NAK.
 
-A sequence-error NAK whose PSN equals ``una_psn`` is not taken as a new loss while a rewind is in
-progress, that is from the rewind until the retransmission has passed the highest PSN sent before
-it. It is dropped and counted in ``ACK_DROPS``, spends no retry and does not rewind again. A NAK
-that the link duplicates is the usual case. Once the retransmission has passed that point, the
-same NAK is taken again.
+A sequence-error NAK whose PSN equals ``una_psn`` is not taken as a new loss from the rewind until
+the retransmission has resent the highest PSN sent before it. It is dropped and counted in
+``ACK_DROPS``, spends no retry and does not rewind again. A NAK that the link duplicates is the
+usual case. Once the retransmission has resent that PSN, the same NAK is taken again, also when the
+QP has nothing new to send.
 
 A sequence-error NAK is ignored, and counted in ``ACK_DROPS``, when its PSN equals ``una_psn``
 while an RNR wait is armed (``rnr_wait`` set and the wake tick not reached). Without this rule, a

@@ -74,7 +74,8 @@ The scheduler's recovery rules that depend on how far a QP has cut are tested in
 where requester completion is a model. ``nak_inside_message_being_cut`` fills store entries with
 short SENDs first, so that the entry of a 24-packet WRITE holds an older WQE's last PSN, and then
 rewinds to the WRITE's second packet while the rest is still being cut. The walk must not retire
-the WRITE.
+the WRITE. ``retransmission_ends_at_highest_sent`` checks that a retransmission ending exactly at
+the highest PSN sent clears ``sch_rqc_retx``.
 
 The read responder's unit test ``test_atomics_two_qps_one_line`` sends 16 fetch-and-adds of each
 of two QPs back to back, each QP on its own word of one host line, so the later ones pass through the

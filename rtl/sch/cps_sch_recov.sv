@@ -41,6 +41,7 @@ module cps_sch_recov
     input logic                         seg_valid_i,
     input logic        [   EntIdxW-1:0] seg_idx_i,
     input logic                         seg_retx_i,
+    input logic        [      PsnW-1:0] seg_next_psn_i,
 
     // Holds
     output logic [ActEntries-1:0] rewind_wait_o,
@@ -107,6 +108,14 @@ module cps_sch_recov
   end
 
   assign head_free_first = head_free_last_q + 1'b1;
+
+  // The cut packet against the end of its entry's retransmission, looked up
+  // once for all entries
+  logic [PsnW-1:0] seg_end_distance;
+  logic            seg_reached;
+
+  assign seg_end_distance = seg_next_psn_i - retx_end_q[seg_idx_i];
+  assign seg_reached = ~seg_end_distance[PsnW-1];
 
   // Wheel tick, registered once for the per-entry wake compares
   always_ff @(posedge clk or negedge rst_n) begin
@@ -178,10 +187,11 @@ module cps_sch_recov
           woken_q[e] <= 1'b1;
         end
 
-        // The first packet cut at or past the old PSN ends the retransmission
+        // The packet that resends the last PSN sent before the rewind ends
+        // the retransmission
         if (rewind_here) begin
           retx_active_q[e] <= 1'b1;
-        end else if (seg_here && !seg_retx_i) begin
+        end else if (seg_here && (!seg_retx_i || seg_reached)) begin
           retx_active_q[e] <= 1'b0;
         end
       end

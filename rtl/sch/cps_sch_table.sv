@@ -624,6 +624,7 @@ module cps_sch_table
       .seg_valid_i         (seg_packet),
       .seg_idx_i           (seg_idx),
       .seg_retx_i          (seg_upd_i.retx),
+      .seg_next_psn_i      (seg_upd_i.next_psn),
       .rewind_wait_o       (rewind_wait),
       .park_o              (park),
       .rnr_wait_o          (rnr_wait),

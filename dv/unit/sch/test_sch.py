@@ -772,6 +772,25 @@ async def retransmission_passes_stalled_reads(dut):
 
 
 @cocotb.test()
+async def retransmission_ends_at_highest_sent(dut):
+    """A retransmission that resends exactly up to the highest PSN sent before its rewind ends
+    with that packet, so a later sequence-error NAK at una_psn is a new loss."""
+    env = await start(dut, seed=31, txb_ready=0.6)
+    qp = env.add_qp(Qp(62, RC, mtu=1, psn=0x400))
+    qp.no_ack = True
+    env.post(qp, WRITE, 10 * 256)
+    env.post(qp, SEND, 3 * 256)
+    env.post(qp, SEND, 3 * 256)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) == 16 and not qp.exp_pkts, limit=4000)
+    await go_back(env, qp, 0x404)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=4000)
+    await settle(env, 20)
+    assert int(dut.sch_rqc_retx_o.value) == 0, "retransmission still in progress"
+    await finish(env, [qp])
+
+
+@cocotb.test()
 async def rnr_hold_and_park(dut):
     """An RNR NAK held in place, and one parked out of the active table and woken by the
     tick; a doorbell during the park does not bring the QP back early."""
