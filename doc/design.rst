@@ -633,9 +633,16 @@ completion asks for it with ``park``, the scheduler parks the QP instead:
 Admission checks ``rnr_wait`` and ``expiry_tick`` in the context, so a doorbell that arrives during
 the wait does not bring the QP back early. The doorbell's new producer index is in the context and
 is picked up at the wake. If the wake list is full, the QP waits in place, holding what it has, and does not leave the table
-before its wake tick, because its exit would clear the wait in the context. A
-QP resumed after a park sends its packets on the request queue, because the end of the
-retransmission is not kept in the context.
+before its wake tick, because its exit would clear the wait in the context.
+
+Every exit writes the PSNs between the resume point and the end of a retransmission in progress
+into ``act_idx``, which means nothing while the QP holds no entry, and saturates it at 511.
+Admission turns it back into an end PSN and sets the entry's resume flag, which ``sch_rqc_resume``
+shows. The flag keeps the sequence-error NAK rule going until the packet whose next PSN reaches the
+end is cut, and it keeps the end through any rewind meanwhile. The entry does not count as
+retransmitting, though. Its WQEs were fetched again into new store entries, whose last PSNs are not
+known until they are cut, so the range check stays at the live send point and the walker never has
+to retire a WQE it has not cut. For the same reason the resent packets go on the request queue.
 
 Parks on the transport timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

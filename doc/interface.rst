@@ -915,7 +915,8 @@ Bits       Field            Meaning
 157:142    send_idx         WQE being segmented, or where a parked QP resumes (engine)
 188:158    send_offset      byte offset within it (engine)
 189        active           the QP holds a scheduler entry (engine)
-198:190    act_idx          that entry (engine)
+198:190    act_idx          that entry, and while ``active`` is clear, the PSNs that the
+                            QP's retransmission has still to resend, up to 511 (engine)
 203:199    max_rd_atomic    initiator depth, 0 to 16 (0 acts as 1, above 16 as 16)
 206:204    retry_init       transport retry count
 209:207    rnr_retry_init   RNR retry count, 7 is unlimited
@@ -1662,6 +1663,15 @@ every other ACK or NAK is dropped.
      - 31
      - 491.52
      - 120,000
+
+A QP that gives up its entry during a retransmission keeps the number of PSNs still to resend in
+``act_idx``, and the rule for a sequence-error NAK at ``una_psn`` holds after the readmission until
+the QP has resent the highest PSN sent before the rewind. A rest above 511 PSNs is kept as 511, so
+the rule then ends 511 PSNs after the resume point. Until it has resent that PSN, a readmitted QP
+checks ACKs, sequence-error NAKs and RNR NAKs against its live send point, like the other responses,
+also after a later rewind. For example, a QP that had sent PSNs 0 to 31, took an RNR NAK at 0 and
+parked, drops a sequence-error NAK at 12 (its ``una_psn``) after the wake until it has resent PSN
+31, but drops an ACK at 20 while it has only resent up to 15.
 
 Transport timer
 ~~~~~~~~~~~~~~~

@@ -39,6 +39,16 @@ failing CI.
 
    * - Test
      - Reason
+   * - ``no_resend_after_retire`` (scheduler unit test, marked to fail)
+     - An ACK that covers packets a retransmission has already cut retires their WQEs with a plain
+       walk while the resent packets still wait in the scheduler under the current epoch, so a
+       packet of a retired WQE can leave, and its payload be read, after the WQE's CQE. Only an
+       ACK past the retransmission's send point moves the send point and the epoch. Moving the
+       send point for every such ACK drops the queued packets but sends again those that had
+       already left, which the top-level scoreboard reports as a step back with no NAK to explain
+       it. In a run with that change, ``lossy_random``, ``rnr_recovery`` and ``gaps_on_two_qps``
+       failed this way. Dropping each queued job whose PSN is below the entry's ``una_psn`` in the
+       issue stage would avoid both, and is not built.
    * - ``nak_held_in_queue``
      - The first retransmission leaves 429 cycles after the sequence-error NAK reaches the receive
        port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). In one
@@ -314,11 +324,6 @@ Weaknesses found by review, by tests and by reading the design
        wait until the scheduler has room for a QP, because the entries ahead of it may be QPs that
        wait to send. While every active entry is held by QPs with long sends, the flush-error CQEs
        of the owing QP wait too. Its ``MODIFY_QP`` from SQE to RTS is refused until then.
-   * - ACKs behind a rewind
-     - After a rewind the outstanding range ends at the retransmission's send point, not at the
-       highest PSN sent, so an ACK for a packet sent before the rewind is dropped until the
-       retransmission reaches it. Recovery is slower than it could be on a lossy link, and a NAK
-       repeated by the link rewinds and spends a retry again.
    * - Timeout codes and RNR delays
      - Timeout codes above 14 act as 14 (67 ms at the default tick), and RNR delays above 32,767
        ticks (codes 0 and 28 to 31) are cut to 32,767 ticks, because ticks are 16 bits wide.
@@ -326,9 +331,12 @@ Weaknesses found by review, by tests and by reading the design
      - ``RECOVERY_LEAD`` is applied within the tick before the expiry only, so a lead of one tick
        or more checks the timer at the start of that tick.
    * - Retransmissions after a park
-     - The PSN a QP had reached before its rewind is not kept in the context, so after a park the
-       resent packets go to the request queue with ``retx`` clear. They are sent in PSN order
-       either way.
+     - A QP readmitted in the middle of a retransmission keeps its end only for the
+       sequence-error NAK rule, because its WQEs are fetched again and their last
+       PSNs are not known until they are cut. Its resent packets go to the request queue with
+       ``retx`` clear, and ACKs and NAKs for packets it has not resent yet are dropped, so the
+       recovery of a QP that takes a second loss after its wake can be slower. A rest above 511
+       PSNs is kept as 511, and the NAK rule then ends early.
    * - Parks on the transport timer
      - A park takes the timeout early, so it counts in ``TIMEOUTS`` even when the peer's ACK then
        comes before the expiry, although that ACK reloads the retry count. The ACK wakes the QP at

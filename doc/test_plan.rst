@@ -73,9 +73,14 @@ tests cannot hold these waits, so they run the same paths only in their ordinary
 The scheduler's recovery rules that depend on how far a QP has cut are tested in its unit test,
 where requester completion is a model. ``nak_inside_message_being_cut`` fills store entries with
 short SENDs first, so that the entry of a 24-packet WRITE holds an older WQE's last PSN, and then
-rewinds to the WRITE's second packet while the rest is still being cut. The walk must not retire
-the WRITE. ``retransmission_ends_at_highest_sent`` checks that a retransmission ending exactly at
-the highest PSN sent clears ``sch_rqc_retx``.
+rewinds to the WRITE's second packet while the rest is still being cut. The walk must not retire the
+WRITE. ``retransmission_ends_at_highest_sent`` checks that a retransmission ending exactly at the
+highest PSN sent clears ``sch_rqc_retx``. ``retransmission_kept_across_park`` parks a QP on an RNR
+NAK in the middle of a 32-packet retransmission, reads the 32 left from ``act_idx`` in the context,
+and checks the resumed entry's flags after the wake, and the requester completion unit test
+``repeated_nak_after_readmission`` checks that such an entry drops a repeated NAK.
+``no_resend_after_retire`` holds two resent SENDs in the scheduler, retires them with an ACK and
+fails if either leaves afterwards. It is marked to fail until that is mended.
 
 The read responder's unit test ``test_atomics_two_qps_one_line`` sends 16 fetch-and-adds of each
 of two QPs back to back, each QP on its own word of one host line, so the later ones pass through the

@@ -15,6 +15,7 @@ module cps_rqc_decide
     input logic [ PsnW-1:0] sch_next_psn_i,
     input logic [ PsnW-1:0] sch_sent_psn_i,
     input logic             sch_retx_i,
+    input logic             sch_resume_i,
     input logic [TimeW-1:0] tick_i,
     input logic [TimeW-1:0] horizon_i,
     input logic             check_withdrawn_i,
@@ -194,7 +195,7 @@ module cps_rqc_decide
     // the loss that started it, for example a NAK the link duplicated
     taken = state_ok & ((ev_i.kind == EvAck) ? ack_in : ((seq_error | (ev_i.kind == EvRnr)) ? nak_in :
         nak_in_live)) & ~(seq_error & rnr_armed & (nak_offset == '0)) &
-        ~(seq_error & bank_i.active & sch_retx_i & (nak_offset == '0));
+        ~(seq_error & bank_i.active & (sch_retx_i | sch_resume_i) & (nak_offset == '0));
 
     case (ev_i.kind)
       EvAck, EvNak, EvRnr, EvHost: begin

@@ -59,6 +59,7 @@ module cps_rqc_exec
     input  logic             [   PsnW-1:0] sch_rqc_next_psn_i,
     input  logic                           sch_rqc_retx_i,
     input  logic             [   PsnW-1:0] sch_rqc_retx_end_i,
+    input  logic                           sch_rqc_resume_i,
     output logic                           rqc_epoch_note_valid_o,
     output epoch_note_t                    rqc_epoch_note_o,
     output logic                           rqc_sch_wake_valid_o,
@@ -174,6 +175,7 @@ module cps_rqc_exec
   logic [PsnW-1:0] sch_next_psn_q;
   logic [PsnW-1:0] sch_sent_psn_q;
   logic            sch_retx_q;
+  logic            sch_resume_q;
   logic [PsnW-1:0] retx_ahead;
 
   assign retx_ahead = sch_rqc_retx_end_i - sch_rqc_next_psn_i;
@@ -184,6 +186,7 @@ module cps_rqc_exec
       sch_sent_psn_q <= (sch_rqc_retx_i && !retx_ahead[PsnW-1]) ? sch_rqc_retx_end_i :
           sch_rqc_next_psn_i;
       sch_retx_q <= sch_rqc_retx_i;
+      sch_resume_q <= sch_rqc_resume_i;
     end
   end
 
@@ -217,6 +220,7 @@ module cps_rqc_exec
       .sch_next_psn_i    (sch_next_psn_q),
       .sch_sent_psn_i    (sch_sent_psn_q),
       .sch_retx_i        (sch_retx_q),
+      .sch_resume_i      (sch_resume_q),
       .tick_i            (tick_i),
       .horizon_i         (horizon_i),
       .check_withdrawn_i (check_withdrawn_i),

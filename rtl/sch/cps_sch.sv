@@ -106,6 +106,7 @@ module cps_sch
     output logic             [   PsnW-1:0] sch_rqc_next_psn_o,
     output logic                           sch_rqc_retx_o,
     output logic             [   PsnW-1:0] sch_rqc_retx_end_o,
+    output logic                           sch_rqc_resume_o,
     input  logic                           rqc_epoch_note_valid_i,
     input  epoch_note_t                    rqc_epoch_note_i,
     output logic                           sch_rqc_park_valid_o,
@@ -459,6 +460,7 @@ module cps_sch
       .next_psn_o            (sch_rqc_next_psn_o),
       .retx_o                (sch_rqc_retx_o),
       .retx_end_o            (sch_rqc_retx_end_o),
+      .resume_o              (sch_rqc_resume_o),
       .park_valid_o          (sch_rqc_park_valid_o),
       .park_idx_o            (sch_rqc_park_idx_o)
   );

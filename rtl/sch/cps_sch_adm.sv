@@ -414,6 +414,7 @@ module cps_sch_adm
         req_bank_q.send_idx    <= exit_q.send_idx;
         req_bank_q.send_offset <= exit_q.send_offset;
         req_bank_q.rnr_wait    <= exit_q.park;
+        req_bank_q.act_idx     <= exit_q.retx_left;
         // The wake tick is the context's own, which an answer that came during
         // the exit has already moved to its tick
         if (exit_q.park) begin
@@ -490,6 +491,9 @@ module cps_sch_adm
     // Back from an RNR wait or a park that an answer ended early
     adm_load_o.woken = rsp_qpc.req.rnr_wait & ~rsp_qpc.req.timer_park;
     adm_load_o.drain_idx = rsp_qpc.req.sq_ci + RingIdxW'(rsp_qpc.req.park_started);
+    // A QP without an entry keeps the rest of its retransmission in act_idx
+    adm_load_o.retx_left = rsp_qpc.req.act_idx;
+    adm_load_o.retx_started = rsp_qpc.req.park_started;
   end
 
   // A QP destroyed and created again while its entry was leaving has a new epoch

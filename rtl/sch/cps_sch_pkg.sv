@@ -33,6 +33,8 @@ package cps_sch_pkg;
     logic                drain;
     logic [RingIdxW-1:0] drain_idx;
     logic                woken;
+    logic [ActIdxW-1:0]  retx_left;
+    logic [3:0]          retx_started;
   } sch_adm_load_t;
 
   // Send state written back when an entry leaves
@@ -47,6 +49,7 @@ package cps_sch_pkg;
     logic                drained;
     logic [EpochW-1:0]   epoch;
     logic [TimeW-1:0]    wake_tick;
+    logic [ActIdxW-1:0]  retx_left;
   } sch_exit_info_t;
 
   // Snapshot of an entry for the segmenter

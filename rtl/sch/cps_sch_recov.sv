@@ -2,8 +2,10 @@
 // An entry stops cutting packets from requester completion's epoch note until
 // its rewind lands. The rewind keeps the PSN the entry had reached, below
 // which the packets cut again are retransmissions, and may start an RNR wait
-// in place or a park. The first PSN of each list head is kept here so that a
-// rewind finds its byte offset with one subtraction.
+// in place or a park. An entry readmitted in the middle of a retransmission
+// gets that PSN back from the context and only uses it for the NAK rule. The
+// first PSN of each list head is kept here so that a rewind finds its byte
+// offset with one subtraction.
 module cps_sch_recov
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -22,6 +24,9 @@ module cps_sch_recov
     input logic               load_valid_i,
     input logic [EntIdxW-1:0] load_idx_i,
     input logic [   PsnW-1:0] load_first_psn_i,
+    input logic [   PsnW-1:0] load_next_psn_i,
+    input logic [ActIdxW-1:0] load_retx_left_i,
+    input logic [        3:0] load_started_i,
     input logic               head_free_valid_i,
     input logic [EntIdxW-1:0] head_free_idx_i,
     input logic [   PsnW-1:0] head_free_last_psn_i,
@@ -57,9 +62,12 @@ module cps_sch_recov
     input  logic [EntIdxW-1:0] psn_idx_i,
     output logic               psn_retx_o,
     output logic [   PsnW-1:0] psn_retx_end_o,
+    output logic               psn_resume_o,
     input  logic [EntIdxW-1:0] exit_idx_i,
+    input  logic [   PsnW-1:0] exit_next_psn_i,
     output logic [  TimeW-1:0] exit_wake_tick_o,
     output logic [        3:0] exit_started_o,
+    output logic [ActIdxW-1:0] exit_retx_left_o,
 
     // Retransmissions in progress, for the SQD boundary
     output logic [ActEntries-1:0]               retx_active_o,
@@ -68,6 +76,7 @@ module cps_sch_recov
 
   logic [ActEntries-1:0][    PsnW-1:0] head_first_q;
   logic [ActEntries-1:0]               retx_active_q;
+  logic [ActEntries-1:0]               resume_q;
   logic [ActEntries-1:0][    PsnW-1:0] retx_end_q;
   logic [ActEntries-1:0][   TimeW-1:0] wake_tick_q;
   logic [ActEntries-1:0][WqeListW-1:0] started_q;
@@ -81,6 +90,9 @@ module cps_sch_recov
   logic                                load_q;
   logic [   EntIdxW-1:0]               load_idx_q;
   logic [      PsnW-1:0]               load_first_q;
+  logic [      PsnW-1:0]               load_retx_end_q;
+  logic                                load_resume_q;
+  logic [           3:0]               load_started_q;
   logic                                head_free_q;
   logic [   EntIdxW-1:0]               head_free_idx_q;
   logic [      PsnW-1:0]               head_free_last_q;
@@ -98,8 +110,11 @@ module cps_sch_recov
 
   always_ff @(posedge clk) begin
     if (load_valid_i) begin
-      load_idx_q   <= load_idx_i;
-      load_first_q <= load_first_psn_i;
+      load_idx_q      <= load_idx_i;
+      load_first_q    <= load_first_psn_i;
+      load_retx_end_q <= load_next_psn_i + PsnW'(load_retx_left_i);
+      load_resume_q   <= (load_retx_left_i != '0);
+      load_started_q  <= load_started_i;
     end
     if (head_free_valid_i) begin
       head_free_idx_q  <= head_free_idx_i;
@@ -128,11 +143,13 @@ module cps_sch_recov
 
   for (genvar e = 0; e < ActEntries; e++) begin : g_entry
     logic alloc_here;
+    logic load_here;
     logic rewind_here;
     logic seg_here;
     logic wake_here;
 
     assign alloc_here  = alloc_valid_i & (alloc_idx_i == EntIdxW'(e));
+    assign load_here   = load_q & (load_idx_q == EntIdxW'(e));
     assign rewind_here = rewind_valid_i & (rewind_idx_i == EntIdxW'(e));
     assign seg_here    = seg_valid_i & (seg_idx_i == EntIdxW'(e));
     assign wake_here   = wake_valid_i & (wake_idx_i == EntIdxW'(e));
@@ -144,7 +161,9 @@ module cps_sch_recov
         started_q[e] <= '0;
       end else if (alloc_here) begin
         started_q[e] <= '0;
-      end else if (rewind_here && !retx_active_q[e]) begin
+      end else if (load_here) begin
+        started_q[e] <= WqeListW'(load_started_q);
+      end else if (rewind_here && !retx_active_q[e] && !resume_q[e]) begin
         started_q[e] <= rewind_started_i;
       end else if (retire_valid_i && head_free_idx_i == EntIdxW'(e) && started_q[e] != '0) begin
         started_q[e] <= started_q[e] - 1'b1;
@@ -158,12 +177,14 @@ module cps_sch_recov
         park_o[e]        <= 1'b0;
         rnr_wait_o[e]    <= 1'b0;
         retx_active_q[e] <= 1'b0;
+        resume_q[e]      <= 1'b0;
         woken_q[e]       <= 1'b0;
       end else if (alloc_here) begin
         rewind_wait_o[e] <= 1'b0;
         park_o[e]        <= 1'b0;
         rnr_wait_o[e]    <= 1'b0;
         retx_active_q[e] <= 1'b0;
+        resume_q[e]      <= 1'b0;
         woken_q[e]       <= 1'b0;
       end else begin
         if (epoch_hit_i[e]) begin
@@ -188,11 +209,19 @@ module cps_sch_recov
         end
 
         // The packet that resends the last PSN sent before the rewind ends
-        // the retransmission
+        // the retransmission. A readmitted entry holds no last PSN for the
+        // WQEs it sent before it left, so its rewinds keep the range check
+        // at what it has cut since, and only the NAK rule runs to the end.
         if (rewind_here) begin
-          retx_active_q[e] <= 1'b1;
+          retx_active_q[e] <= ~resume_q[e];
         end else if (seg_here && (!seg_retx_i || seg_reached)) begin
           retx_active_q[e] <= 1'b0;
+        end
+
+        if (load_here) begin
+          resume_q[e] <= load_resume_q;
+        end else if (seg_here && seg_reached) begin
+          resume_q[e] <= 1'b0;
         end
       end
     end
@@ -205,11 +234,13 @@ module cps_sch_recov
       end
 
       // A second rewind during a retransmission keeps the first one's end
+      if (load_here) begin
+        retx_end_q[e] <= load_retx_end_q;
+      end else if (rewind_here && !retx_active_q[e] && !resume_q[e]) begin
+        retx_end_q[e] <= rewind_next_psn_i;
+      end
       if (rewind_here) begin
         wake_tick_q[e] <= rewind_i.wake_tick;
-        if (!retx_active_q[e]) begin
-          retx_end_q[e] <= rewind_next_psn_i;
-        end
       end
     end
   end
@@ -218,12 +249,26 @@ module cps_sch_recov
   assign info_retx_end_o = retx_end_q[info_idx_i];
   assign exit_wake_tick_o = wake_tick_q[exit_idx_i];
 
-  // A rewind is in progress from its epoch note until the retransmission ends
-  assign psn_retx_o = rewind_wait_o[psn_idx_i] | retx_active_q[psn_idx_i];
+  // A rewind is in progress from its epoch note until the retransmission
+  // ends. The range of a readmitted entry does not reach back to its end.
+  assign psn_retx_o = (rewind_wait_o[psn_idx_i] & ~resume_q[psn_idx_i]) | retx_active_q[psn_idx_i];
   assign psn_retx_end_o = retx_end_q[psn_idx_i];
+  assign psn_resume_o = resume_q[psn_idx_i];
   // The context keeps four bits, so a longer count saturates
   assign exit_started_o = (started_q[exit_idx_i] > WqeListW'(15)) ? 4'd15 :
       started_q[exit_idx_i][3:0];
+
+  // PSNs left to resend, for the context's act_idx while the QP holds no
+  // entry. A longer rest saturates, which ends the NAK rule early.
+  logic [PsnW-1:0] exit_left;
+
+  assign exit_left = retx_end_q[exit_idx_i] - exit_next_psn_i;
+  always_comb begin
+    exit_retx_left_o = '0;
+    if ((retx_active_q[exit_idx_i] || resume_q[exit_idx_i]) && !exit_left[PsnW-1]) begin
+      exit_retx_left_o = (exit_left > PsnW'({ActIdxW{1'b1}})) ? '1 : ActIdxW'(exit_left);
+    end
+  end
   assign retx_active_o = retx_active_q;
   assign started_o = started_q;
 

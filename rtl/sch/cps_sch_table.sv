@@ -149,6 +149,7 @@ module cps_sch_table
     output logic [   PsnW-1:0] next_psn_o,
     output logic               retx_o,
     output logic [   PsnW-1:0] retx_end_o,
+    output logic               resume_o,
 
     // Park requests to the timer wheel
     output logic               park_valid_o,
@@ -587,6 +588,7 @@ module cps_sch_table
   // Go-back-N state
   logic [   TimeW-1:0] exit_wake_tick;
   logic [         3:0] exit_started;
+  logic [ ActIdxW-1:0] exit_retx_left;
   logic [WqeListW-1:0] rewind_started;
 
   assign rewind_started = WqeListW'(send_idx_q[rewind_idx] - retire_idx_q[rewind_idx]) +
@@ -594,6 +596,7 @@ module cps_sch_table
 
   logic            psn_retx;
   logic [PsnW-1:0] psn_retx_end;
+  logic            psn_resume;
 
   cps_sch_recov #(
       .ActEntries(ActEntries)
@@ -606,6 +609,9 @@ module cps_sch_table
       .load_valid_i        (adm_load_valid_i),
       .load_idx_i          (adm_load_idx_i),
       .load_first_psn_i    (adm_load_i.first_psn),
+      .load_next_psn_i     (adm_load_i.next_psn),
+      .load_retx_left_i    (adm_load_i.retx_left),
+      .load_started_i      (adm_load_i.retx_started),
       .head_free_valid_i   (free_head_valid),
       .head_free_idx_i     (free_head_idx),
       .head_free_last_psn_i(free_last_psn),
@@ -618,6 +624,7 @@ module cps_sch_table
       .psn_idx_i           (psn_idx_i[EntIdxW-1:0]),
       .psn_retx_o          (psn_retx),
       .psn_retx_end_o      (psn_retx_end),
+      .psn_resume_o        (psn_resume),
       .wake_valid_i        (wake_valid_i),
       .wake_idx_i          (wake_idx_i[EntIdxW-1:0]),
       .rewind_started_i    (rewind_started),
@@ -634,8 +641,10 @@ module cps_sch_table
       .walk_idx_i          (walk_idx_i),
       .walk_head_first_o   (walk_head_first_o),
       .exit_idx_i          (exit_idx_i),
+      .exit_next_psn_i     (next_psn_q[exit_idx_i]),
       .exit_wake_tick_o    (exit_wake_tick),
       .exit_started_o      (exit_started),
+      .exit_retx_left_o    (exit_retx_left),
       .retx_active_o       (retx_active),
       .started_o           (retx_started)
   );
@@ -670,6 +679,7 @@ module cps_sch_table
     exit_info_o.drained     = drain[exit_idx_i];
     exit_info_o.epoch       = epoch_q[exit_idx_i];
     exit_info_o.wake_tick   = exit_wake_tick;
+    exit_info_o.retx_left   = exit_retx_left;
   end
 
   assign fetch_sq_base_o     = fixed_q[fetch_view_idx_i].sq_base;
@@ -704,6 +714,7 @@ module cps_sch_table
     next_psn_o <= next_psn_q[psn_idx_i[EntIdxW-1:0]];
     retx_o     <= psn_retx;
     retx_end_o <= psn_retx_end;
+    resume_o   <= psn_resume;
   end
 
 endmodule

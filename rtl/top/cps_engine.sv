@@ -432,6 +432,7 @@ module cps_engine
   logic [PsnW-1:0] sch_rqc_next_psn;
   logic sch_rqc_retx;
   logic [PsnW-1:0] sch_rqc_retx_end;
+  logic sch_rqc_resume;
   sch_retire_rec_t sch_rqc_rec;
   sch_retire_stop_t sch_rqc_stop;
   logic sch_rqc_rec_ready;
@@ -780,6 +781,7 @@ module cps_engine
       .sch_rqc_next_psn_o(sch_rqc_next_psn),
       .sch_rqc_retx_o(sch_rqc_retx),
       .sch_rqc_retx_end_o(sch_rqc_retx_end),
+      .sch_rqc_resume_o(sch_rqc_resume),
       .rqc_epoch_note_valid_i(rqc_epoch_note_valid),
       .rqc_epoch_note_i(rqc_epoch_note),
       .sch_rqc_park_valid_o(sch_rqc_park_valid),
@@ -836,6 +838,7 @@ module cps_engine
       .sch_rqc_next_psn_i(sch_rqc_next_psn),
       .sch_rqc_retx_i(sch_rqc_retx),
       .sch_rqc_retx_end_i(sch_rqc_retx_end),
+      .sch_rqc_resume_i(sch_rqc_resume),
       .rqc_epoch_note_valid_o(rqc_epoch_note_valid),
       .rqc_epoch_note_o(rqc_epoch_note),
       .sch_rqc_park_valid_i(sch_rqc_park_valid),

@@ -90,9 +90,11 @@ class RefQp:
                         timeout=timeout, rnr_wait=0, timer_armed=0, expiry_tick=0,
                         implicit_nak=0)
         self.live_next = nxt
-        # A retransmission in progress, and the PSN the QP had reached before its rewind
+        # A retransmission in progress, and the PSN the QP had reached before its rewind. An
+        # entry readmitted part way through the retransmission resumes it for the NAK rule alone.
         self.retx = 0
         self.retx_end = nxt
+        self.resume = 0
         self.wqes = deque(w if isinstance(w, Wqe) else Wqe(*w) for w in wqes)
         first = una
         for w in self.wqes:
@@ -160,7 +162,7 @@ class RefQp:
             offset = (psn - una) & M
             taken = offset < (wide if seq or kind == RNR else span)
         rnr_armed = r["rnr_wait"] and expiry_after(r["expiry_tick"], now)
-        repeat = seq and r["active"] and self.retx and offset == 0
+        repeat = seq and r["active"] and (self.retx or self.resume) and offset == 0
         if not self._state_ok() or not taken or (seq and rnr_armed and offset == 0) or repeat:
             out.counts[CNT_ACK_DROPS] = 1
             return out

@@ -136,6 +136,7 @@ class RqcEnv:
         self.next_psn = 0
         self.retx = 0
         self.retx_end = 0
+        self.resume = 0
         self.tick_cfg = (tick, lead)
         self.out = defaultdict(lambda: defaultdict(list))   # QPN -> kind -> list
         self.counts = defaultdict(int)
@@ -260,6 +261,7 @@ class RqcEnv:
         self.drive("sch_rqc_next_psn_i", self.next_psn)
         self.drive("sch_rqc_retx_i", self.retx)
         self.drive("sch_rqc_retx_end_i", self.retx_end)
+        self.drive("sch_rqc_resume_i", self.resume)
         self.drive("rqc_cqe_req_ready_i", int(self.rng.random() < self.cqe_ready))
         self.drive("rqc_dbc_err_ready_i", int(self.rng.random() < self.err_ready))
         self.drive("rqc_rxp_rd_ready_i", 1)
@@ -293,6 +295,7 @@ class RqcEnv:
         self.next_psn = self.model[owner].live_next if owner is not None else 0
         self.retx = self.model[owner].retx if owner is not None else 0
         self.retx_end = self.model[owner].retx_end if owner is not None else 0
+        self.resume = self.model[owner].resume if owner is not None else 0
         err_valid = g("rqc_dbc_err_valid_o")
         if err_valid and not self.err_seen:
             # The command unit takes the QP's lock for the error, so it must be free when offered
@@ -801,6 +804,25 @@ async def acks_after_rewind(dut):
     assert q.req["una_psn"] == 0x19 and q.req["retry_left"] == 3
     assert [r["psn"] for r in env.out[40]["retire"]] == [0x12, 0x19], env.out[40]["retire"]
     assert env.model[41].req["retry_left"] == 2
+
+
+@cocotb.test()
+async def repeated_nak_after_readmission(dut):
+    """An entry readmitted part way through a retransmission drops a sequence-error NAK at
+    una_psn without spending a retry. A QP without one takes the same NAK as a new loss."""
+    env = await start(dut)
+    resumed = env.add_qp(RefQp(42, 14, una=0x50, nxt=0x52, retry=3,
+                               wqes=[(8, SEND, 1, 64, 0x51), (9, SEND, 1, 64, 0x55)]))
+    resumed.resume, resumed.retx_end = 1, 0x56
+    env.add_qp(RefQp(43, 15, una=0x60, nxt=0x62, retry=3,
+                     wqes=[(10, SEND, 1, 64, 0x61), (11, SEND, 1, 64, 0x63)]))
+    env.respond(42, 0x50, NAK << 5, pkt=1)         # repeats the loss before the park
+    env.respond(43, 0x60, NAK << 5, pkt=2)         # no resumed retransmission: a new loss
+    await wait_idle(env)
+    env.compare()
+    assert not env.out[42]["retire"] and resumed.req["retry_left"] == 3
+    assert [r["rewind"] for r in env.out[43]["retire"]] == [1]
+    assert env.model[43].req["retry_left"] == 2
 
 
 @cocotb.test()

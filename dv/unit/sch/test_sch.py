@@ -123,11 +123,18 @@ async def send_segmentation(dut):
     await settle(env, 50, until=lambda: drained(env, qps), limit=40000)
     sent = len(env.jobs)
     assert sent > 250, f"only {sent} jobs"
-    # The live next PSN port
+    # The live next PSN port, for the QPs that still hold their entries. A QP that has left
+    # keeps something else in act_idx, and its next_psn is checked in the context below.
+    checked = 0
     for qp in qps:
+        if not qp.req["active"]:
+            continue
         env.psn_idx = qp.req["act_idx"]
         await settle(env, 3)
-        assert int(dut.sch_rqc_next_psn_o.value) == qp.exp_psn, f"QP {qp.qpn} live PSN"
+        if qp.req["active"]:
+            assert int(dut.sch_rqc_next_psn_o.value) == qp.exp_psn, f"QP {qp.qpn} live PSN"
+            checked += 1
+    assert checked, "every QP left before the live PSN check"
     # Idle QPs leave after the idle ticks and write their send state back
     await settle(env, 10, until=lambda: idle_exit_done(env, qps), limit=5000)
     for qp in qps:
@@ -787,6 +794,64 @@ async def retransmission_ends_at_highest_sent(dut):
     await settle(env, 0, until=lambda: not qp.exp_pkts, limit=4000)
     await settle(env, 20)
     assert int(dut.sch_rqc_retx_o.value) == 0, "retransmission still in progress"
+    await finish(env, [qp])
+
+
+@cocotb.test()
+async def retransmission_kept_across_park(dut):
+    """An RNR wait that parks a QP in the middle of its retransmission keeps the rest of it in the
+    context's act_idx. Readmitted, the entry resumes the retransmission for the NAK rule until it
+    has cut the highest PSN sent before the rewind, without widening the range check."""
+    env = await start(dut, seed=47, txb_ready=0.3)
+    env.tick = 0x100
+    qp = env.add_qp(Qp(63, RC, mtu=1, psn=0x900))
+    qp.no_ack = True
+    for _ in range(8):
+        env.post(qp, SEND, 1024)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) == 32 and not qp.exp_pkts, limit=8000)
+    await go_back(env, qp, 0x900, kind=RNR_KIND, park=1, wake_tick=0x180)
+    await settle(env, 0, until=lambda: qp.req["active"] == 0 and not qp.pinned, limit=3000)
+    assert qp.req["act_idx"] == 0x20, f"act_idx {qp.req['act_idx']:#x} while parked"
+    env.tick = 0x181
+    await settle(env, 0, until=lambda: qp.req["active"] == 1 and len(qp.seen) >= 36, limit=4000)
+    env.psn_idx = qp.req["act_idx"]
+    await settle(env, 3)
+    assert int(dut.sch_rqc_resume_o.value) == 1, "readmitted without the retransmission"
+    assert int(dut.sch_rqc_retx_end_o.value) == 0x920
+    assert int(dut.sch_rqc_retx_o.value) == 0, "range widened past what the entry has cut"
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=6000)
+    await settle(env, 20)
+    assert int(dut.sch_rqc_resume_o.value) == 0, "resumed retransmission did not end"
+    await finish(env, [qp])
+
+
+@cocotb.test(expect_fail=True)
+async def no_resend_after_retire(dut):
+    """Known to fail. A QP resends two SENDs after a rewind, and an ACK of both arrives while the
+    resent packets still wait in the scheduler. Once the walk has retired the SENDs, neither
+    packet may leave."""
+    env = await start(dut, seed=53)
+    qp = env.add_qp(Qp(64, RC, mtu=1, psn=0x600))
+    qp.no_ack = True
+    env.post(qp, SEND, 100)
+    env.post(qp, SEND, 100)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) == 2 and not qp.exp_pkts, limit=3000)
+    env.txb_ready = 0.0
+    env.retx_ready = 0.0
+    await go_back(env, qp, 0x600)
+    await settle(env, 40)
+    # The peer had both from before the rewind, so the ACK retires both SENDs
+    for w in qp.posted:
+        w["sent"] = True
+    env.retire_req(qp, 0x601, ACK_KIND)
+    await settle(env, 0, until=lambda: env.retire_busy is None and not env.retire_q, limit=500)
+    # The reference sends nothing more, so any job of the QP from here on fails the test
+    qp.exp_pkts.clear()
+    env.txb_ready = 1.0
+    env.retx_ready = 1.0
+    await settle(env, 200)
     await finish(env, [qp])
 
 
