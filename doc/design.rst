@@ -546,12 +546,15 @@ live send point (``sch_rqc_retx_end``, valid while ``sch_rqc_retx`` is set). An 
 point would retire WQEs that the rewind made unsent again, and a retirement never moves the send
 point, so requester completion sends it as a rewind to the PSN after the ACK instead. The walker
 counts a WQE as sent for a rewind request when its first PSN lies before the request's PSN, since
-only a WQE sent once can start there. Before it frees such a WQE it waits until no packet of the
+only a WQE sent once can start there, and its last packet has been cut at least once. The store
+keeps a flag beside each entry's last PSN for that, because the PSN field holds the previous WQE's
+value until the last packet is cut. Before it frees such a WQE it waits until no packet of the
 entry is in the segmenter, and the free also takes the WQE off the unsent and landed counts. The
 rewind that follows sets the send pointer, ``next_psn`` and the offset from the new head as usual.
 The same path serves a NAK that lies past the send point. A sequence-error NAK at ``una_psn`` while
-``sch_rqc_retx`` is set (from the epoch note until the retransmission ends) repeats the loss being
-resent, and is dropped.
+``sch_rqc_retx`` is set repeats the loss being resent, and is dropped. The flag runs from the epoch
+note until the cut of the packet that resends the PSN before the end, which is the packet whose
+next PSN reaches the end, and a retransmission that ends exactly there clears it too.
 
 Every packet cut below the end of the retransmission is a retransmission. Its job goes to the
 builder's retransmission queue and its payload read carries ``retx``. The WQE itself stays in the
@@ -650,8 +653,16 @@ when the list is full. A QP that waits in the ring comes round once per pass and
 wake list as soon as a slot is free, so nothing on chip grows with the number of waiting QPs. For
 example, with 20 QPs in RNR waits, 16 sit in the wake list and 4 go round the ring, each pass
 costing a ring read and write and a pin, lock, unlock and unpin of the context, until a slot frees
-or the wait ends. A QP resumed after a park sends its packets on the request queue, because the
-end of the retransmission is not kept in the context.
+or the wait ends.
+
+Every exit writes the PSNs between the resume point and the end of a retransmission in progress
+into ``act_idx``, which means nothing while the QP holds no entry, and saturates it at 511.
+Admission turns it back into an end PSN and sets the entry's resume flag, which ``sch_rqc_resume``
+shows. The flag keeps the sequence-error NAK rule going until the packet whose next PSN reaches the
+end is cut, and it keeps the end through any rewind meanwhile. The entry does not count as
+retransmitting, though. Its WQEs were fetched again into new store entries, whose last PSNs are not
+known until they are cut, so the range check stays at the live send point and the walker never has
+to retire a WQE it has not cut. For the same reason the resent packets go on the request queue.
 
 Parks on the transport timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -925,7 +925,8 @@ Bits       Field            Meaning
 157:142    send_idx         WQE being segmented, or where a parked QP resumes (engine)
 188:158    send_offset      byte offset within it (engine)
 189        active           the QP holds a scheduler entry (engine)
-198:190    act_idx          that entry (engine)
+198:190    act_idx          that entry, and while ``active`` is clear, the PSNs that the
+                            QP's retransmission has still to resend, up to 511 (engine)
 203:199    max_rd_atomic    initiator depth, 0 to 16 (0 acts as 1, above 16 as 16)
 206:204    retry_init       transport retry count
 209:207    rnr_retry_init   RNR retry count, 7 is unlimited
@@ -1555,11 +1556,11 @@ the highest sent rewinds there in the same way. Error NAKs, READ responses and a
 still checked against ``next_psn``, and so is every response while the QP is parked or waits out
 an RNR NAK.
 
-A sequence-error NAK whose PSN equals ``una_psn`` is not taken as a new loss while a rewind is in
-progress, that is from the rewind until the retransmission has passed the highest PSN sent before
-it. It is dropped and counted in ``ACK_DROPS``, spends no retry and does not rewind again. A NAK
-that the link duplicates is the usual case. Once the retransmission has passed that point, the
-same NAK is taken again.
+A sequence-error NAK whose PSN equals ``una_psn`` is not taken as a new loss from the rewind until
+the retransmission has resent the highest PSN sent before it. It is dropped and counted in
+``ACK_DROPS``, spends no retry and does not rewind again. A NAK that the link duplicates is the
+usual case. Once the retransmission has resent that PSN, the same NAK is taken again, also when the
+QP has nothing new to send.
 
 A sequence-error NAK is ignored, and counted in ``ACK_DROPS``, when its PSN equals ``una_psn``
 while an RNR wait is armed (``rnr_wait`` set and the wake tick not reached). Without this rule, a
@@ -1685,6 +1686,15 @@ ACK at ``una_psn - 1`` is taken and every other ACK or NAK is dropped.
      - 31
      - 491.52
      - 120,000
+
+A QP that gives up its entry during a retransmission keeps the number of PSNs still to resend in
+``act_idx``, and the rule for a sequence-error NAK at ``una_psn`` holds after the readmission until
+the QP has resent the highest PSN sent before the rewind. A rest above 511 PSNs is kept as 511, so
+the rule then ends 511 PSNs after the resume point. Until it has resent that PSN, a readmitted QP
+checks ACKs, sequence-error NAKs and RNR NAKs against its live send point, like the other responses,
+also after a later rewind. For example, a QP that had sent PSNs 0 to 31, took an RNR NAK at 0 and
+parked, drops a sequence-error NAK at 12 (its ``una_psn``) after the wake until it has resent PSN
+31, but drops an ACK at 20 while it has only resent up to 15.
 
 Transport timer
 ~~~~~~~~~~~~~~~
