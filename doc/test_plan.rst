@@ -582,7 +582,7 @@ Top-level tests
      - QP states and events: a remote access error NAK completes the WRITE with status 10, then
        ``QP_FATAL`` cause 1 and the flush of three WQEs and two receive WQEs, and the responder
        raises cause 4 and flushes its receive WQEs. CQEs, events and MSIs match the model, and
-       each flush CQE is issued after its QP's ``QP_FATAL`` entry
+       the requester's ``QP_FATAL`` entry is issued after the B of the failed WQE's CQE
    * - ``flush_full_cq``
      - default (CI)
      - QP states: ten posted receive WQEs flushed into a four-entry CQ give four flush CQEs, one

@@ -392,7 +392,7 @@ async def fatal_then_flush(env, build):
     status 10, QP_FATAL with cause 1 is written, and then the three WQEs behind it and the two
     posted receive WQEs complete with flush errors. The responder raises QP_FATAL with cause 4 and
     flushes its own two receive WQEs. CQEs, events and MSIs match the model, and on the host port
-    each flush CQE is issued after its QP's QP_FATAL entry."""
+    the requester's QP_FATAL entry is issued after the B of the CQE of the failed WQE."""
     from model.events import EV_QP_FATAL
 
     await env.setup()
@@ -429,10 +429,13 @@ async def fatal_then_flush(env, build):
         base = env.sides[side].driver.eq_base
         entries = monitors[side].within([(base, base + EVENT_BYTES * 16)])
         cqes = monitors[side].within([(qp.cq.base, qp.cq.base + 32 * qp.cq.size)])
-        first_flush = 1 if side == "A" else 0
-        if entries and len(cqes) > first_flush and cqes[first_flush]["aw"] < entries[0]["aw"]:
-            env.problems.add(f"{side}: a flush CQE was issued at {cqes[first_flush]['aw']:.0f} ns, before the "
-                             f"QP_FATAL entry at {entries[0]['aw']:.0f} ns")
+        # the entry follows the B of the CQEs written before the error, and the flush CQEs may land on
+        # either side of it
+        before_error = cqes[:1] if side == "A" else []
+        for cqe in before_error:
+            if entries and (cqe["b"] is None or cqe["b"] >= entries[0]["aw"]):
+                env.problems.add(f"{side}: the QP_FATAL entry was issued at {entries[0]['aw']:.0f} ns, before the "
+                                 f"B of the CQE written before the error")
     # the receive flushes are judged above, and their CQEs against the model
     for side, qp in (("A", qa), ("B", qb)):
         env.sides[side].driver.qps[qp.qpn].peer = None
