@@ -294,10 +294,10 @@ module cps_cqe_flush
   end
 
   // The done count names the oldest job not finished, so it jumps when an older
-  // job finishes after younger ones. It trails the handed count by at most six
-  // and moves no further in a cycle, so we take it as at or past the mark while
-  // the top bit of its lead is clear. A long send range lets it run further and
-  // wrap, so we keep a flag from the first cycle it got there.
+  // job finishes after younger ones. It trails the handed count by less than
+  // half the count range, so we take it as at or past the mark while the top
+  // bit of its lead is clear. A long send range lets it run further and wrap,
+  // so we keep a flag from the first cycle it got there.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_reached_q <= 1'b0;

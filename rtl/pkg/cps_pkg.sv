@@ -1240,8 +1240,10 @@ package cps_pkg;
 
   // Responder placement progress, modulo 2^RspSeqW: the number of the next job
   // handed to placement and of the oldest job not finished. The second jumps
-  // when an older job finishes last, and trails the first by at most six.
-  localparam int unsigned RspSeqW = 4;
+  // when an older job finishes last. A SEND held behind an atomic lets jobs of
+  // other QPs pass it, so the second can trail by more than the placement
+  // queue's depth, and the counts are as wide as the responder's own.
+  localparam int unsigned RspSeqW = 8;
 
   // Send CQEs that requester completion holds after the unlock: the most one
   // event can retire, for each of its two lanes

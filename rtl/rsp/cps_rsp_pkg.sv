@@ -139,7 +139,7 @@ package cps_rsp_pkg;
 
   // Placement jobs are numbered so that a READ or atomic can wait for the
   // placement writes handed off before it
-  localparam int unsigned PlaceSeqW = 8;
+  localparam int unsigned PlaceSeqW = RspSeqW;
 
   // ACK, NAK or READ and atomic request waiting for its path. A job for the
   // read responder names the request in opcode, and an ACK or NAK goes

@@ -820,7 +820,7 @@ async def flush_waits_for_placement(dut):
     rng = random.Random(53)
     await start(dut)
     bench = Bench(dut, rng, eq_log_size=6)
-    for trial, (handed, done) in enumerate(((3, 1), (1, 14), (9, 9))):
+    for trial, (handed, done) in enumerate(((3, 1), (1, 254), (9, 9))):
         bench.rsp_progress = (handed, done, 0)
         note = dict(qpn=300 + trial, fatal=0, cause=0, sq_from=10, sq_to=12, send_cqn=0,
                     rq_from=0xFFFF, rq_to=1, recv_cqn=1, last_wqe=0)
@@ -1247,7 +1247,7 @@ async def placement_runs_past_long_send_range(dut):
     assert len(recvs) == 3, f"receive range of {len(recvs)} requests after placement ran past the mark"
 
     # Placement lags by two jobs and never catches up during these notes
-    bench.rsp_progress = (1, 15, 0)
+    bench.rsp_progress = (1, 255, 0)
     first = len(bench.flush_taken)
     for k in range(2):
         bench.fatal_queue.append(dict(qpn=330 + k, fatal=0, cause=0, sq_from=100, sq_to=104, send_cqn=0,
@@ -1397,7 +1397,7 @@ async def placement_count_jumps(dut):
     bench = Bench(dut, rng, eq_log_size=6)
     for n in range(2):
         bench.ctx[n]["log_size"] = bench.ref.cq[n]["log_size"] = 10
-    for trial, (mark, behind, jump) in enumerate(((9, 7, 10), (15, 13, 1), (2, 13, 4), (4, 0, 6))):
+    for trial, (mark, behind, jump) in enumerate(((9, 7, 10), (255, 253, 1), (2, 253, 4), (4, 0, 6))):
         bench.rsp_progress = (mark, behind, 0)
         note = dict(qpn=340 + trial, fatal=0, cause=0, sq_from=20, sq_to=22, send_cqn=0,
                     rq_from=5, rq_to=7, recv_cqn=1, last_wqe=0)
@@ -1406,8 +1406,8 @@ async def placement_count_jumps(dut):
         for _ in range(120):
             await bench.step()
         taken = [recv for _, recv in bench.flush_taken[first:]]
-        assert taken == [0, 0], f"trial {trial}: requests {taken} with placement {mark - behind & 15} behind"
-        bench.rsp_progress = ((jump + 1) % 16, jump, 0)
+        assert taken == [0, 0], f"trial {trial}: requests {taken} with placement {mark - behind & 255} behind"
+        bench.rsp_progress = ((jump + 1) % 256, jump, 0)
         await bench.settle(watchdog=bench.now + 20000)
         recvs = [c for c, recv in bench.flush_taken[first:] if recv]
         assert len(recvs) == 2, f"trial {trial}: {len(recvs)} receive requests after the count went {behind} to {jump}"
@@ -1418,8 +1418,9 @@ async def placement_count_jumps(dut):
                                   rq_from=30, rq_to=33, recv_cqn=1, last_wqe=0))
     while len(bench.flush_taken) - first < 20:
         await bench.step()
-    for done in [14] + list(range(15, 24)):
-        bench.rsp_progress = ((done + 1) % 16, done % 16, 0)
+    # past half the count range, so only the flag taken at the mark lets the range start
+    for done in [14] + list(range(15, 160)):
+        bench.rsp_progress = ((done + 1) % 256, done % 256, 0)
         await bench.step()
     assert len(bench.flush_taken) - first < 300, "the send range ended before the count ran on"
     await bench.settle(watchdog=bench.now + 20000)
