@@ -81,14 +81,6 @@ failing CI.
        ``atomic_hold_own_qp`` shows another QP's WRITE and READ passing a held WRITE. The
        fetch-and-adds that ran in reverse order here and in ``atomics_two_qps_in_flight`` came
        from deferred request ring reads that passed each other, and are fixed.
-   * - ``nak_inside_message_being_cut``
-     - The NAK at the seventh packet of the 60-packet WRITE arrives while the WRITE is still being
-       cut, and the WRITE completes with status 0 about 140 ns later. The lost packet is never
-       sent again and packets 19 to 60 are never sent, so the target does not hold the data.
-   * - ``seq_nak_after_full_retransmission`` (both builds)
-     - The sequence-error NAK at ``una_psn`` that comes after the retransmission has resent the
-       highest PSN is dropped (``ACK_DROPS`` 1), and nothing is resent until the transport timeout
-       16,789 cycles later (``TIMEOUTS`` 1).
    * - ``rnr_wait_keeps_retransmission_end`` (both builds)
      - After the RNR wait the NAK at PSN 12 arrives before PSN 31 is resent, and the QP rewinds to
        PSN 12 about 1.2 µs later instead of dropping the NAK (``ACK_DROPS`` 0 and ``TIMEOUTS`` 1,
@@ -96,16 +88,6 @@ failing CI.
    * - ``no_resend_after_ack_retires``
      - Both resent SENDs leave after their CQEs, and the second carries the new contents that
        software wrote into its buffer after the CQE.
-   * - ``uc_resend_after_readmission``
-     - The UC QP starts nine messages for eight WQEs. WQE 6 (a WRITE with immediate) is sent
-       again at the PSN that WQE 7 should have had, so the peer places it twice and completes its
-       receive with WQE 6's length and immediate.
-   * - ``doorbell_per_wqe``
-     - QP 9 sends its first SEND and never the second, whose doorbell came 150 ns after the first
-       SEND's ACK left the peer. ``DOORBELL_DROPS`` stays 0.
-   * - ``rnr_waiters_leave_room``
-     - When the RNR NAKs of 64 active QPs arrive together, the four QPs in the deferred ring send
-       nothing in the next 5,167 cycles, although every one of the 64 is waiting out its NAK.
    * - ``rnr_waits_beyond_wake_list`` (outside the CI selection, about 35 minutes a run)
      - The free QP meets its bound (42 µs alone, 52 µs beside the 36 waiting QPs), but 600 µs
        after the receives are posted the waiting QPs still lack 94 of their 360 SEND completions,
@@ -130,38 +112,11 @@ failing CI.
        context port. Which it is was not traced. The scheduler's lookups in flight and the
        responder's early key checks were this bound's second and third attempts, and it stays
        open.
-   * - ``send_last_over_mtu``
-     - When a SEND Last longer than the MTU moves the QP to ERR, the receive WQE that its SEND
-       First claimed gets no CQE. Receive WQEs 1 to 3 are flushed and WQE 0 stays with the engine.
-   * - ``atomic_nak_keeps_msn``
-     - The error NAK of a misaligned compare-and-swap, and of a fetch-and-add that fails its
-       rights or bounds, carries MSN 2 after one SEND, where the MSN must stay 1.
-   * - ``create_qp_clears_run_time_fields``
-     - ``CREATE_QP`` keeps ``msn`` and ``resp_res_tail`` from the parameter block, so the ACK
-       carries MSN 0x5A5A5B and the READ takes slot 11. On the minimum build that slot lies in
-       another QP's part of the ring, and ``req_slot`` of ``cps_rdr_chk`` stops the run.
-   * - ``qp_limit_lowered_and_restored``
-     - A QP whose CQE is written 0 to 200 cycles before ``QP_LIMIT`` is lowered to its QPN never
-       sends the SEND posted after the limit is restored.
-   * - ``event_writes_on_completion_ids``
-     - Event entries are written on AXI IDs 0 to 2 instead of 16 to 31.
-   * - ``msi_waits_for_entry_b``
-     - After a CQ overflow, the MSI that follows the ``CQ_ERROR`` and ``QP_FATAL`` entries is
-       issued 16 cycles before the B response of the ``QP_FATAL`` entry, when writes on AXI IDs 0
-       to 15 are answered later than those on IDs 16 to 31. A second MSI follows with no new entry.
-   * - ``flushes_after_access_errors`` (default build)
-     - QP 2's remote access error NAK is never sent, although B raises its ``QP_FATAL`` and
-       flushes its receive WQEs, so A's WRITE on that QP never completes. The other three QPs
-       get their NAKs, and every flush, the later one of QP 1 included, is written.
    * - ``access_nak_under_load`` (minimum build)
      - B sends QP 54's NAK at PSN 8 with MSN 4 as it must. A, whose ``una_psn`` is then 8, goes
        back to PSN 2 with no NAK or timeout there, writes one CQE of the QP's five WQEs and no
        ``QP_FATAL``. With three rounds of traffic instead of two, two other QPs also lost their
        last CQE. Where A goes wrong was not traced.
-   * - ``msi_registers_at_issue``
-     - An MSI is still issued when software clears ``MSI_EN`` between the entry's write and the
-       MSI, and it carries the old ``MSI_DATA`` when software changes that register in the same
-       window.
 
 Targets
 -------

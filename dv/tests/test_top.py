@@ -78,18 +78,9 @@ REQUESTER = ["nak_inside_message_being_cut", "doorbell_per_wqe", "seq_nak_after_
 REQUESTER_MIN = ["uc_resend_after_readmission", "seq_nak_after_full_retransmission",
                  "rnr_wait_keeps_retransmission_end", "no_resend_after_ack_retires"]
 KNOWN.update({
-    "nak_inside_message_being_cut": "a NAK inside a WRITE that is still being cut completes the WRITE before its "
-                                    "last packet is sent",
-    "uc_resend_after_readmission": "a UC QP that leaves the active table before its last WQE completes sends that "
-                                   "WQE again when it is readmitted",
-    "doorbell_per_wqe": "an SQ doorbell that reaches a QP whose entry is leaving is lost",
-    "seq_nak_after_full_retransmission": "a sequence-error NAK at una_psn after the retransmission has resent the "
-                                         "highest PSN is dropped, and the QP waits for its timeout",
     "rnr_wait_keeps_retransmission_end": "an RNR wait forgets the retransmission's highest PSN, so a repeat NAK "
                                          "rewinds and spends a retry",
     "no_resend_after_ack_retires": "a queued packet of a WQE that an ACK retired still leaves after its CQE",
-    "rnr_waiters_leave_room": "QPs waiting out RNR NAKs keep the QPs in the deferred ring from sending until the "
-                              "waits end",
 })
 HOST_ERRORS = ["defer_ring_host_errors", "placement_error_owed_flush", "uc_read_errors_beyond_four",
                "msi_and_entry_errors", "rd_ring_host_errors"]
@@ -99,17 +90,6 @@ RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "create_qp_clears_run
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
 RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors"]
 KNOWN.update({
-    "send_last_over_mtu": "the receive WQE that a SEND First claimed gets no flush-error CQE when an invalid "
-                          "SEND Last moves the QP to ERR",
-    "atomic_nak_keeps_msn": "an atomic's error NAK carries the MSN plus one",
-    "create_qp_clears_run_time_fields": "CREATE_QP takes msn and resp_res_tail from the parameter block",
-    "qp_limit_lowered_and_restored": "a QP whose CQE is written just before QP_LIMIT is lowered never sends "
-                                     "again once the limit is restored",
-    "event_writes_on_completion_ids": "event entries are written on AXI IDs 0 to 15",
-    "msi_waits_for_entry_b": "an MSI can be issued before the B response of its entry",
-    "msi_registers_at_issue": "an MSI takes MSI_EN and MSI_DATA before it is issued",
-    ("default", "flushes_after_access_errors"): "the remote access error NAK of one of the four QPs is never "
-                                                "sent, so its WRITE never completes",
     "access_nak_under_load": "after the NAK the requester goes back to PSN 2, completes one of the QP's five "
                              "WQEs and writes no QP_FATAL",
 })
