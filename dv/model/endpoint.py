@@ -738,12 +738,22 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         a repeat. The engine's retransmission had ended when it took the NAK, although its last
         packets had not left yet, so the shadow takes the NAK after all."""
         entry = next((e for e in qp.repeat_naks if e[0] == psn), None)
-        if entry is None or psn != qp.r["una_psn"]:
+        if entry is None or psn != qp.r["una_psn"] or self._timer_ran_out(qp):
             return False
         qp.repeat_naks.remove(entry)
         self.count("CntAckDrops", -1)
         self._retry(qp, psn)
         return True
+
+    def _timer_ran_out(self, qp):
+        """An engine that took the NAK goes back right behind its last request. After a quiet spell
+        of a whole timer period the step back is a timeout, also when the retransmission ran on
+        after the NAK, as it does after an RNR wait that kept its end."""
+        code = min(qp.r["timeout"], MAX_TIMEOUT_CODE)
+        last = qp.engine_last_request_ns
+        if not code or last is None:
+            return False
+        return self._now() - last >= ((1 << code) + 1) * self.tick_ns()
 
     def _retransmitting(self, qp):
         if self.timers:
