@@ -127,14 +127,15 @@ async def msi_at_issue(env, build, hold_ns=600.0):
     issued at all when MSI_EN was cleared meanwhile."""
     await env.setup()
     queues, monitors = await _events_setup(env, "B")
-    queue, monitor = queues["B"], monitors["B"]
+    # A model pair has no host port, so only the events themselves are checked there
+    queue, monitor = queues["B"], monitors.get("B")
     qa, _ = await env.connect(SVC_RC, 216, 217, cqn_a=44, cqn_b=45, mtu=MTU_CODES[1024])
     side = env.sides["B"]
     entry_lo, entry_hi = queue.base, queue.base + (EVENT_BYTES << queue.log_size)
 
     # The B hold starts in the write of the entry's data, before its B is queued
     held_until = [0.0]
-    note_write = side.host.note_write
+    note_write = side.host.note_write if monitor is not None else None
 
     def note_and_hold(addr, data):
         note_write(addr, data)
@@ -145,8 +146,9 @@ async def msi_at_issue(env, build, hold_ns=600.0):
         while True:
             yield env.sim.now() < held_until[0]
 
-    side.host.note_write = note_and_hold
-    side.ram_write.b_channel.set_pause_generator(pauses())
+    if monitor is not None:
+        side.host.note_write = note_and_hold
+        side.ram_write.b_channel.set_pause_generator(pauses())
 
     async def event(label, change, msi):
         start = env.sim.now()
@@ -154,7 +156,7 @@ async def msi_at_issue(env, build, hold_ns=600.0):
         env.post_message("A", qa, SEND, 256)
         await env.ring("A", qa)
         waited = 0.0
-        while held_until[0] < start and waited < 100_000.0:
+        while monitor is not None and held_until[0] < start and waited < 100_000.0:
             await env.sim.sleep(15.0)
             waited += 15.0
         if change is not None:
@@ -162,6 +164,8 @@ async def msi_at_issue(env, build, hold_ns=600.0):
         await env.drain()
         await env.sim.sleep(2 * hold_ns)
         _events_match(env, queue, [(EV_COMPLETION, 45, 0)], label)
+        if monitor is None:
+            return
         check_event_writes(env, monitor, queue, _cq_ranges(env.b), since=start, msi_expected=msi,
                            until=env.sim.now())
         line = queue.msi_addr & ~0x3F
