@@ -81,10 +81,6 @@ failing CI.
        ``atomic_hold_own_qp`` shows another QP's WRITE and READ passing a held WRITE. The
        fetch-and-adds that ran in reverse order here and in ``atomics_two_qps_in_flight`` came
        from deferred request ring reads that passed each other, and are fixed.
-   * - ``rnr_wait_keeps_retransmission_end`` (both builds)
-     - After the RNR wait the NAK at PSN 12 arrives before PSN 31 is resent, and the QP rewinds to
-       PSN 12 about 1.2 µs later instead of dropping the NAK (``ACK_DROPS`` 0 and ``TIMEOUTS`` 1,
-       against 1 and 2).
    * - ``no_resend_after_ack_retires``
      - Both resent SENDs leave after their CQEs, and the second carries the new contents that
        software wrote into its buffer after the CQE.
