@@ -44,14 +44,17 @@ Built and tested at the top level in this version:
 - Requester completion as a pipeline of two locking lanes, and requester recovery: go-back-N rewinds
   to the WQE and byte offset of a sequence-error NAK or a timeout, a path of its own through the
   scheduler for the retransmission, RNR waits and long transport timer waits that give up the QP's
-  scheduler entry, retry and RNR retry counts, and a 32-bucket timer wheel over the active QPs.
+  scheduler entry (RNR waits past the 16-entry wake list wait in the deferred send ring), the end of
+  a retransmission kept across such a wait, retry and RNR retry counts, and a 32-bucket timer wheel
+  over the active QPs.
 - RDMA READ and atomics at the requester: requests under the QP's initiator depth and fence, READ
   responses placed at their offset with the L_Key and the length checked on every packet, the
   atomic's original value written back, and implicit NAKs that rewind to an unanswered READ or
   atomic once per gap.
 - CQ arming for the next or the next solicited completion, four event queues in host memory,
   chosen by each CQ's `eqn`, with completion, CQ error, QP-fatal, SQ drained, SRQ limit and
-  last-WQE-reached events, and an MSI write per queue.
+  last-WQE-reached events, and an MSI write per queue, issued after the B responses of the entries
+  it follows.
 - The flush of a QP that enters ERR (both queues) or SQE (send queue), with flush-error CQEs in
   queue order for outstanding and posted WQEs, SQD with its drained event, and an epoch that
   survives re-creation of a QP.
