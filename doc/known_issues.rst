@@ -153,23 +153,14 @@ Targets
        responder's four-entry placement queue is full. No test fills that queue with SENDs or
        WRITEs held behind atomics (the case of the row "Placement queue full of held jobs").
      - ``make coverage``
-   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
+   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met in this run)
      - 0 ps slack
-     - -332.0 ps on the whole engine at this version's final RTL (total -26.6 ns), every failing
-       endpoint in the context cache. The worst paths run from the responder port's head pointer
-       (``head_q``) through about 55 gates of the new pipelined port's entry updates into its
-       entries (``entry_q``), and others reach the bank write data, the fill's victim number and the
-       tag flags. Every other unit has at least +18.2 ps (the scheduler). An earlier run of this
-       version's context cache, before the read responder's last fixes, gave -31.3 ps on the whole
-       engine, with the scheduler's READ packet count worst and the cache at -2.6 ps, so the port's
-       paths move by hundreds of picoseconds with the netlist. The best figure of this target is
-       +33.3 ps, measured on the version before the pipelined port. The port's entry update has to
-       be cut into stages in the RTL. The scheduler's READ packet count, the worst path of that
-       earlier run, now rounds up from the remainder bits without an adder ahead of the shift. This
-       target has had two attempts before this version and stays listed. A second ``make synth``
-       of the same RTL, after the change to the minimum output delays and the reset constraint,
-       gave +65.8 ps on the whole engine (read and atomic responder worst, context cache +102.2 ps),
-       which shows how far the figure moves between runs.
+     - +74.5 ps on the whole engine at this version's final RTL, with the scheduler's exit
+       register worst and the context cache at +114.8 ps. The version before gave -332.0 ps in the
+       context cache's pipelined port, and a second run of that RTL after the change to the
+       minimum output delays and the reset constraint gave +65.8 ps, so the figure moves by
+       hundreds of picoseconds between netlists and the port's entry update is still the path to
+       watch. Hold and the fast corner are in the rows on ``make timing`` and ``make pnr``.
      - ``make synth``
    * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
      - 0 ps slack
