@@ -118,7 +118,8 @@ report raises an event with cause 10 (host bus error) instead.
        lookup of the line reads it again, so a line that keeps failing holds no lookup.
    * - Key entry write of an invalidation
      - The invalidation fails: ``DEREG_MR`` ends with status 0x11 and a SEND with Invalidate
-       completes as a failed invalidation.
+       completes as a failed invalidation. The engine's copy of the key is not changed, and later
+       lookups read the entry as host memory holds it.
    * - QP context read
      - The failed bank is taken as zeros, so a QP whose common bank failed is in RESET.
        ``QP_FATAL`` is raised with cause 10, and the QP is not moved to ERR.
@@ -1557,10 +1558,11 @@ still checked against ``next_psn``, and so is every response while the QP is par
 an RNR NAK.
 
 A sequence-error NAK whose PSN equals ``una_psn`` is not taken as a new loss from the rewind until
-the retransmission has resent the highest PSN sent before it. It is dropped and counted in
-``ACK_DROPS``, spends no retry and does not rewind again. A NAK that the link duplicates is the
-usual case. Once the retransmission has resent that PSN, the same NAK is taken again, also when the
-QP has nothing new to send.
+the retransmission has handed the packet of the highest PSN sent before it to the packet builder.
+It is dropped and counted in ``ACK_DROPS``, spends no retry and does not rewind again. A NAK that
+the link duplicates is the usual case. Once it has handed that packet to the builder, the same NAK
+is taken again, also when the QP has nothing new to send, and also while the packet's payload is
+still being read.
 
 A sequence-error NAK is ignored, and counted in ``ACK_DROPS``, when its PSN equals ``una_psn``
 while an RNR wait is armed (``rnr_wait`` set and the wake tick not reached). Without this rule, a
@@ -1689,12 +1691,13 @@ ACK at ``una_psn - 1`` is taken and every other ACK or NAK is dropped.
 
 A QP that gives up its entry during a retransmission keeps the number of PSNs still to resend in
 ``act_idx``, and the rule for a sequence-error NAK at ``una_psn`` holds after the readmission until
-the QP has resent the highest PSN sent before the rewind. A rest above 511 PSNs is kept as 511, so
-the rule then ends 511 PSNs after the resume point. Until it has resent that PSN, a readmitted QP
-checks ACKs, sequence-error NAKs and RNR NAKs against its live send point, like the other responses,
-also after a later rewind. For example, a QP that had sent PSNs 0 to 31, took an RNR NAK at 0 and
-parked, drops a sequence-error NAK at 12 (its ``una_psn``) after the wake until it has resent PSN
-31, but drops an ACK at 20 while it has only resent up to 15.
+the QP has handed the packet of the highest PSN sent before the rewind to the packet builder. A
+rest above 511 PSNs is kept as 511, so the rule then ends 511 PSNs after the resume point. Until it
+has handed that packet to the builder, a readmitted QP checks ACKs, sequence-error NAKs and RNR
+NAKs against its live send point, like the other responses, also after a later rewind. For
+example, a QP that had sent PSNs 0 to 31, took an RNR NAK at 0 and parked, drops a sequence-error
+NAK at 12 (its ``una_psn``) after the wake until it has handed PSN 31 to the builder again, but
+drops an ACK at 20 while it has only resent up to 15.
 
 Transport timer
 ~~~~~~~~~~~~~~~

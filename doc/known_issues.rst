@@ -387,9 +387,6 @@ Weaknesses found by review, by tests and by reading the design
        wait until the scheduler has room for a QP, because the entries ahead of it may be QPs that
        wait to send. While every active entry is held by QPs with long sends, the flush-error CQEs
        of the owing QP wait too. Its ``MODIFY_QP`` from SQE to RTS is refused until then.
-   * - Timeout codes and RNR delays
-     - Timeout codes above 14 act as 14 (67 ms at the default tick), and RNR delays above 32,767
-       ticks (codes 0 and 28 to 31) are cut to 32,767 ticks, because ticks are 16 bits wide.
    * - Recovery lead
      - ``RECOVERY_LEAD`` is applied within the tick before the expiry only, so a lead of one tick
        or more checks the timer at the start of that tick.
