@@ -88,8 +88,8 @@ RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "create_qp_clears_run
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
 RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors"]
 KNOWN.update({
-    "access_nak_under_load": "after the NAK the requester goes back to PSN 2, completes one of the QP's five "
-                             "WQEs and writes no QP_FATAL",
+    "access_nak_under_load": "the QP parks on its timer while its last packets still wait in the builder, so "
+                             "the NAK at PSN 8 comes before its readmission and is dropped",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
