@@ -2370,9 +2370,7 @@ A doorbell or command and a reset
 A response and a park of one QP
     They are handled in the order they reach requester completion. A response taken before the
     park acts on the resident QP, and one taken after it ends the park as described in `Parks on
-    the transport timer`_. A response that comes while the QP is leaving its entry, after the park
-    was decided, is checked against the rewound range and dropped, and the QP then waits for its
-    wake tick.
+    the transport timer`_, also while the QP is still leaving its entry.
 
 An SQ doorbell and an RNR wait on one QP
     The new ``sq_pi`` is written to the context at once. The QP sends nothing before its wake tick,
