@@ -3,9 +3,10 @@
 import random
 from dataclasses import dataclass, field
 
-from model.endpoint import (INIT, RESET, RTR, RTS, S_AH, S_COMMON, S_CQC, S_CQE, S_KEY, S_MODIFY, S_RWQE,
+from model.endpoint import (INIT, RESET, RTR, RTS, W_LOCAL_INV, W_WRITE, W_WRITE_IMM, S_AH, S_COMMON, S_CQC, S_CQE, S_KEY, S_MODIFY, S_RWQE,
                             S_SRQC, S_SWQE)
 from model.pkgdefs import PKG_DEFS as P
+from model.read_atomic import W_CMP_SWAP, W_FETCH_ADD, W_READ
 
 PAGE_4K = 4096
 TABLE_BASE = 0x0100_0000
@@ -92,6 +93,30 @@ class SendRecord:
 
 
 @dataclass
+class LedgerEntry:
+    """A send WQE as posted: the PSNs it owns and its buffer's bytes at post time."""
+
+    idx: int
+    op: int
+    length: int
+    first_psn: int
+    seq: int  # PSNs the QP's earlier WQEs own
+    span: int
+    mtu: int
+    data: bytes
+    raddr: int
+    rkey: int
+    swap_add: int
+    compare: int
+    imm: int
+    mr: object = None
+    offset: int = 0
+    # when the CQE of this WQE, or of a later one of its QP, was written to host memory
+    retired_ns: float = None
+    retired_by: int = None
+
+
+@dataclass
 class RecvRecord:
     idx: int
     mr: Mr
@@ -120,6 +145,11 @@ class Qp:
     recv_posted: dict = field(default_factory=dict)
     sig_all: bool = False
     peer: object = None
+    # send WQEs in post order with the PSNs they own, for the wire checks
+    ledger: list = field(default_factory=list)
+    ledger_psn: int = 0
+    ledger_seq: int = 0
+    ledger_done: int = 0
 
 
 class Allocator:
@@ -160,6 +190,12 @@ class Driver:
         self.pkeys = [0xFFFF] + [0] * (P.PkeyEntries - 1)
         self.gids = [0] * P.GidEntries
         self.key_slots = 4096
+        # pages of regions that serve as READ or atomic buffers, and the windows the engine may write
+        self.sink_pages = {}
+        self.write_windows = {}
+        self.mr_by_key = {}
+        self.peer = None
+        self.qp_creates = 0
 
     # ---------------------------------------------------------------- set-up
     async def init(self, qp_limit=None, pkeys=None, gids=None, lmc=0, nqps=None):
@@ -269,6 +305,7 @@ class Driver:
         self.mem.write(self.key_base + 64 * index, S_KEY.to_bytes(entry))
         mr = Mr(key, va, length, pd, rights, shift, phys, self)
         self.mrs.append(mr)
+        self.mr_by_key[key] = mr
         return mr
 
     async def dereg_mr(self, mr):
@@ -293,8 +330,9 @@ class Driver:
         word = S_MODIFY.pack(mask=(1 << 256) - 1, common=common, req=req, resp=resp)
         self.mem.write(self.param, S_MODIFY.to_bytes(word))
         await self.command(P.CmdCreateQp, qpn, self.param)
-        qp = Qp(qpn, svc, mtu, pd, sq_base, sq_log, rq_base, rq_log, cq, rcq, srq, sig_all=sig_all)
+        qp = Qp(qpn, svc, mtu, pd, sq_base, sq_log, rq_base, rq_log, cq, rcq, srq, sig_all=sig_all, ledger_psn=psn)
         self.qps[qpn] = qp
+        self.qp_creates += 1
         self.qp_common = getattr(self, "qp_common", {})
         self.qp_common[qpn] = common
         for st in (INIT, RTR, RTS):
@@ -337,9 +375,92 @@ class Driver:
         inline_bytes = bytes(data[:64]).ljust(64, b"\0") if inline else bytes(64)
         self.mem.write(qp.sq_base + 128 * slot, S_SWQE.to_bytes(S_SWQE.pack(**fields)) + inline_bytes)
         rec = SendRecord(idx, op, length, bytes(data), signaled or qp.sig_all, imm, raddr, rkey, solicited, ud)
+        self._enter(qp, idx, op, length, data, mr, offset, inline, raddr, rkey, swap_add, compare, imm)
         qp.posted[idx] = rec
         qp.sq_pi = (idx + 1) & 0xFFFF
         return rec
+
+    def _enter(self, qp, idx, op, length, data, mr, offset, inline, raddr, rkey, swap_add, compare, imm):
+        mtu = 1 << (qp.mtu + 7)
+        if op == W_LOCAL_INV:
+            span = 0
+        elif op in (W_CMP_SWAP, W_FETCH_ADD):
+            span = 1
+        else:
+            span = max(1, -(-length // mtu))
+        if inline:
+            content = bytes(data[:length])
+        elif length and op not in (W_READ, W_CMP_SWAP, W_FETCH_ADD):
+            content = mr.read(offset, length)
+        else:
+            content = b""
+        qp.ledger.append(LedgerEntry(idx, op, length, qp.ledger_psn, qp.ledger_seq, span, mtu, content, raddr, rkey,
+                                     swap_add, compare, imm, mr, offset))
+        qp.ledger_psn = (qp.ledger_psn + span) & 0xFFFFFF
+        qp.ledger_seq += span
+        if op in (W_READ, W_CMP_SWAP, W_FETCH_ADD) and mr is not None:
+            self.allow_write(mr, offset, length if op == W_READ else 8, sink=True)
+        target = self.peer.mr_by_key.get(rkey) if self.peer is not None else None
+        if target is not None and op in (W_WRITE, W_WRITE_IMM, W_CMP_SWAP, W_FETCH_ADD):
+            self.peer.allow_write(target, raddr - target.va, 8 if op != W_WRITE and op != W_WRITE_IMM else length)
+
+    def rewrite_entry(self, qp, idx, **changes):
+        """A test changed fields of a posted send WQE in host memory."""
+        entry = next(e for e in reversed(qp.ledger) if e.idx == idx)
+        for name in ("raddr", "rkey", "swap_add", "compare"):
+            if name in changes:
+                setattr(entry, name, changes[name])
+        if {"lkey", "laddr"} & set(changes) and entry.data:
+            # the payload now comes from wherever the new fields point, which is not checked
+            entry.data = None
+
+    def allow_write(self, mr, offset, length, sink=False):
+        """The engine may place data at [offset, offset + length) of mr."""
+        if sink:
+            for index, page in enumerate(mr.pages):
+                self.sink_pages[page] = (mr, index)
+        if length:
+            self.write_windows.setdefault(mr.key, []).append((offset, offset + length))
+
+    def sink_write_problem(self, addr, length):
+        """Where an engine write lands in a region of READ or atomic buffers outside every window
+        the engine may write, a description of it."""
+        found = self.sink_pages.get(addr & ~0xFFF) or self.sink_pages.get(addr & ~0x1FFFFF)
+        if found is None:
+            return None
+        mr, index = found
+        size = 1 << mr.page_shift
+        if addr >= mr.pages[index] + size:
+            return None
+        start = index * size + (addr & (size - 1)) - (mr.va & (size - 1))
+        end = start + length
+        for lo, hi in sorted(self.write_windows.get(mr.key, [])):
+            if lo <= start < hi:
+                start = hi
+            if start >= end:
+                return None
+        windows = ", ".join(f"[{lo}, {hi})" for lo, hi in self.write_windows.get(mr.key, [])[-4:])
+        return (f"engine wrote {length} B at byte {end - length} of region {mr.key:#x}, outside its READ and atomic "
+                f"buffers and every other window it may write (last windows {windows or 'none'})")
+
+    def cqe_written(self, addr, data, now):
+        """Engine write to host memory: every send CQE in it retires its WQE and the earlier ones."""
+        for cq in self.cqs.values():
+            if not cq.base <= addr < cq.base + 32 * cq.size:
+                continue
+            for at in range(-(-addr // 32) * 32, addr + len(data) - 31, 32):
+                raw = bytes(data[at - addr:at - addr + 32])
+                cqe = S_CQE.unpack(S_CQE.from_bytes(raw))
+                qp = self.qps.get(cqe["qpn"])
+                if cqe["is_recv"] or qp is None:
+                    continue
+                for j in range(qp.ledger_done, len(qp.ledger)):
+                    if qp.ledger[j].idx == cqe["wqe_idx"]:
+                        for entry in qp.ledger[qp.ledger_done:j + 1]:
+                            entry.retired_ns, entry.retired_by = now, cqe["wqe_idx"]
+                        qp.ledger_done = j + 1
+                        break
+            return
 
     async def ring_sq(self, qp):
         await self.dev.reg_write(P.RegSqDoorbell, qp.qpn | (qp.sq_pi << 16))
@@ -350,6 +471,7 @@ class Driver:
         log = target.log_size if qp.srq is not None else qp.rq_log
         base = target.base if qp.srq is not None else qp.rq_base
         wqe = S_RWQE.pack(laddr=mr.va + offset, lkey=mr.key, length=length)
+        self.allow_write(mr, offset, length)
         self.mem.write(base + 32 * (idx & ((1 << log) - 1)), S_RWQE.to_bytes(wqe))
         rec = RecvRecord(idx, mr, offset, length)
         if qp.srq is not None:

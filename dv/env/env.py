@@ -119,7 +119,18 @@ class Env:
             env.sides[name] = Side(name, lid, driver, shadow or model, mem)
             env.wire[direction] = WireChecker(name, shadow or model, env.problems)
         env.busy_until = {"AB": 0.0, "BA": 0.0}
+        env.join_software()
         return env
+
+    def join_software(self):
+        """Each side's software learns of its peer's regions, and each wire checker of the
+        software whose send queues own its requests' PSNs."""
+        sides = [self.sides.get(name) for name in ("A", "B")]
+        if None in sides:
+            return
+        a, b = sides[0].driver, sides[1].driver
+        a.peer, b.peer = b, a
+        self.wire["AB"].driver, self.wire["BA"].driver = a, b
 
     def _model_tx(self, direction):
         def send(p):
@@ -147,13 +158,13 @@ class Env:
         self.busy_until[direction] = start + ln.serialize_ns(len(data))
         return start
 
-    def _on_link(self, direction, data, deliver, left_ns=None):
+    def _on_link(self, direction, data, deliver, left_ns=None, presented_ns=None):
         """A packet left an endpoint: check it, capture it, apply the link's fault.
 
         left_ns is when its first beat left the engine, where the link stream saw it."""
         start = self._wire_time(direction, data)
         arrival = start + ln.serialize_ns(len(data)) + ln.LINK_LATENCY_NS
-        expected = self.wire[direction].check(data, start if left_ns is None else left_ns)
+        expected = self.wire[direction].check(data, start if left_ns is None else left_ns, presented_ns)
         self.capture.add(start, direction, data)
         self.tshark_expected.append(expected)
         d = self.dirs[direction]

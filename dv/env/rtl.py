@@ -1,5 +1,6 @@
 """Bus models around cps_tb_top: host memory with read latency, AXI4-Lite master, link streams."""
 
+import collections
 import heapq
 import itertools
 import logging
@@ -7,7 +8,7 @@ import math
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotb.utils import get_sim_time, get_time_from_sim_steps
 from cocotbext.axi import (AxiBus, AxiLiteBus, AxiLiteMaster, AxiRamWrite, AxiResp, AxiStreamBus,
                            AxiStreamFrame, AxiStreamSink, AxiStreamSource)
@@ -117,6 +118,12 @@ class CheckedRamWrite(AxiRamWrite):
                                    "software allocated")
             return
         self.write(address % self.size, data)
+        driver = self.host.driver
+        if driver is not None:
+            driver.cqe_written(address, data, get_sim_time("ns"))
+            problem = driver.sink_write_problem(address, len(data))
+            if problem:
+                self.host.problems.add(f"{self.host.name} {problem}")
 
 
 class DelayedAxiRead:
@@ -299,6 +306,9 @@ class RtlSide(Side):
         self.tx = AxiStreamSink(AxiStreamBus.from_prefix(dut, f"{prefix}_m_axis_tx"), clk, self.rst,
                                 reset_active_level=False)
         self.tx.queue_occupancy_limit_frames = 2
+        self.tx_valid_rises = collections.deque(maxlen=64)
+        self.tx_last_end = None
+        cocotb.start_soon(self._watch_tx_valid())
         self.rx = AxiStreamSource(AxiStreamBus.from_prefix(dut, f"{prefix}_s_axis_rx"), clk, self.rst,
                                   reset_active_level=False)
         self.rx.queue_occupancy_limit_frames = 2
@@ -322,6 +332,23 @@ class RtlSide(Side):
         super().__init__(prefix.upper(), lid, None, None, self.host)
         self.renew(env)
 
+    async def _watch_tx_valid(self):
+        valid = getattr(self.dut, f"{self.prefix}_m_axis_tx_tvalid")
+        while True:
+            await RisingEdge(valid)
+            self.tx_valid_rises.append(get_sim_time("ns"))
+
+    def presented_ns(self, frame):
+        """When the engine first offered the frame: at its first rise of TVALID after the previous
+        frame's last beat, or at that beat if TVALID stayed high. A stalled sink may take the first
+        beat much later."""
+        start = get_time_from_sim_steps(frame.sim_time_start, "ns")
+        previous, self.tx_last_end = self.tx_last_end, get_time_from_sim_steps(frame.sim_time_end, "ns")
+        rises = [t for t in self.tx_valid_rises if (previous is None or t > previous) and t <= start]
+        if rises:
+            return rises[0]
+        return start if previous is None else previous
+
     def renew(self, env, previous=None):
         """New software and shadow model on the same buses, as after a reset of this engine.
 
@@ -344,6 +371,7 @@ class RtlSide(Side):
         direction = "AB" if self.name == "A" else "BA"
         if direction in env.wire:
             env.wire[direction].shadow = shadow
+            env.join_software()
 
 
 async def start_clock(dut):
@@ -427,6 +455,7 @@ def rtl_pair(dut, cfg):
         env.sides[prefix.upper()] = RtlSide(env, dut, prefix, lid)
     env.wire["AB"] = WireChecker("A", env.sides["A"].model, env.problems)
     env.wire["BA"] = WireChecker("B", env.sides["B"].model, env.problems)
+    env.join_software()
     env.link_tasks = [cocotb.start_soon(_link_direction(env, "AB")), cocotb.start_soon(_link_direction(env, "BA"))]
     return env
 
@@ -451,7 +480,8 @@ async def _link_direction(env, direction):
         if keep[:count] != [1] * count or len(keep) - count >= 64:
             env.problems.add(f"{src.name} TX frame keep is not contiguous from byte 0 or has an empty beat")
         data = bytes(frame.tdata[:count])
-        env._on_link(direction, data, deliver, left_ns=get_time_from_sim_steps(frame.sim_time_start, "ns"))
+        env._on_link(direction, data, deliver, left_ns=get_time_from_sim_steps(frame.sim_time_start, "ns"),
+                     presented_ns=src.presented_ns(frame))
         for item in out:
             await dst.rx.send(item)
         out.clear()

@@ -416,6 +416,7 @@ def _rewrite_wqe(driver, qp, rec, **changes):
     fields = S_SWQE.unpack(S_SWQE.from_bytes(driver.mem.read(addr, 64)))
     fields.update(changes)
     driver.mem.write(addr, S_SWQE.to_bytes(S_SWQE.pack(**fields)))
+    driver.rewrite_entry(qp, rec.idx, **changes)
 
 
 async def rd_errors(env, build):

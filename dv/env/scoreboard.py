@@ -1,9 +1,11 @@
 """Checks: each link packet against the shadow model, CQEs and memory against intent and model."""
 
+import bisect
+
 from model import packet as pk
 from model.endpoint import CQE_OPCODE, CQE_RECV, CQE_RECV_WRITE_IMM, CQE_SEND, CQE_WRITE, SVC_RC, SVC_UD
-from model.endpoint import CLOCK_NS, MAX_TIMEOUT_CODE, W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE_IMM
-from model.read_atomic import ACK_SYNDROME, READ_RESPONSE_OPS, packets_of
+from model.endpoint import CLOCK_NS, MAX_TIMEOUT_CODE, W_SEND, W_SEND_IMM, W_SEND_INV, W_WRITE, W_WRITE_IMM
+from model.read_atomic import ACK_SYNDROME, READ_RESPONSE_OPS, W_CMP_SWAP, W_FETCH_ADD, W_READ, packets_of
 
 CQE_FIELDS = ("opcode", "status", "imm_valid", "inv_valid", "is_recv", "solicited", "grh", "qpn", "wqe_idx",
               "byte_len", "imm_inv")
@@ -26,6 +28,18 @@ TIMER_START_SLACK_NS = 10_000.0
 # A QP parks on its transport timer after eight full idle periods of 1,024 cycles at the least
 PARK_IDLE_NS = 8 * 1024 * CLOCK_NS
 
+# Request opcodes of a send WQE by its packet's place in the message: only, first, middle, last
+MESSAGE_OPCODES = {
+    W_SEND: (pk.SEND_ONLY, pk.SEND_FIRST, pk.SEND_MIDDLE, pk.SEND_LAST),
+    W_SEND_IMM: (pk.SEND_ONLY_IMM, pk.SEND_FIRST, pk.SEND_MIDDLE, pk.SEND_LAST_IMM),
+    W_SEND_INV: (pk.SEND_ONLY_INV, pk.SEND_FIRST, pk.SEND_MIDDLE, pk.SEND_LAST_INV),
+    W_WRITE: (pk.WRITE_ONLY, pk.WRITE_FIRST, pk.WRITE_MIDDLE, pk.WRITE_LAST),
+    W_WRITE_IMM: (pk.WRITE_ONLY_IMM, pk.WRITE_FIRST, pk.WRITE_MIDDLE, pk.WRITE_LAST_IMM),
+}
+OP_NAMES = {W_SEND: "SEND", W_SEND_IMM: "SEND with immediate", W_SEND_INV: "SEND with invalidate",
+            W_WRITE: "WRITE", W_WRITE_IMM: "WRITE with immediate", W_READ: "READ",
+            W_CMP_SWAP: "compare-and-swap", W_FETCH_ADD: "fetch-and-add"}
+
 
 class Problems(list):
     def add(self, text):
@@ -47,12 +61,17 @@ class WireChecker:
         self.loose_acks = set()  # destination QPs whose ACKs the shadow cannot judge for a while
         self.psn_free_qps = set()  # UC and UD destination QPs whose PSNs the specification leaves open
         self.spoiled_qps = set()  # destination QPs whose requests may carry a spoiled ICRC
+        self.driver = None  # software of the sending side, whose send queues own the PSNs
+        self.by_remote = {}
+        self.by_remote_key = None
 
     def expected_request(self, p):
         return self.shadow.sent_index.get((p.dest_qp, p.psn, p.deth[1] if p.deth else None))
 
-    def check(self, data, left_ns=None):
-        """Returns the (opcode, psn, pkey, dest_qp) that the model gives for the packet."""
+    def check(self, data, left_ns=None, presented_ns=None):
+        """Returns the (opcode, psn, pkey, dest_qp) that the model gives for the packet.
+
+        presented_ns is when the engine first offered the packet on its transmit stream."""
         self.count += 1
         try:
             p = pk.decode(data)
@@ -79,6 +98,7 @@ class WireChecker:
             self.check_ack(p)
             return model
         self.requests += 1
+        self.check_owner(p, left_ns if presented_ns is None else presented_ns)
         self.follow_requester(p, left_ns)
         q = self.expected_request(p)
         psn_free = p.dest_qp in self.psn_free_qps
@@ -109,6 +129,68 @@ class WireChecker:
                 if p.grh[name] != q.grh[name]:
                     self.problems.add(f"{self.name} psn {p.psn}: GRH {name} {p.grh[name]:#x} expected {q.grh[name]:#x}")
         return (q.opcode, p.psn if psn_free else q.psn, q.pkey, q.dest_qp)
+
+    def sender_qp(self, dest_qp):
+        driver = self.driver
+        key = (id(driver), driver.qp_creates)
+        if key != self.by_remote_key:
+            self.by_remote_key = key
+            self.by_remote = {driver.qp_common[qp.qpn]["remote_qpn"]: qp for qp in driver.qps.values()
+                              if qp.svc == SVC_RC}
+        return self.by_remote.get(dest_qp)
+
+    def check_owner(self, p, presented_ns):
+        """An RC request must be the packet at its PSN of the send WQE that owns the PSN, with the
+        bytes its buffer held when it was posted, and must not leave once that WQE is retired."""
+        if self.driver is None or p.service != pk.RC:
+            return
+        qp = self.sender_qp(p.dest_qp)
+        if qp is None or not qp.ledger:
+            return
+        where = f"{self.name} QP {qp.qpn} psn {p.psn:#x} (opcode {p.opcode:#x})"
+        pos = (p.psn - qp.ledger[0].first_psn) & pk.PSN_MASK
+        i = bisect.bisect_right(qp.ledger, pos, key=lambda e: e.seq) - 1
+        while i >= 0 and not qp.ledger[i].span:
+            i -= 1
+        if i < 0 or pos >= qp.ledger[i].seq + qp.ledger[i].span:
+            self.problems.add(f"{where}: no posted WQE owns the PSN (PSNs {qp.ledger[0].first_psn:#x} to "
+                              f"{pk.psn_add(qp.ledger_psn, -1):#x} are posted)")
+            return
+        e = qp.ledger[i]
+        k = pos - e.seq
+        what = f"{where}: WQE {e.idx} ({OP_NAMES.get(e.op, e.op)}, first psn {e.first_psn:#x}, packet {k} of {e.span})"
+        if e.retired_ns is not None and presented_ns is not None and presented_ns > e.retired_ns:
+            self.problems.add(f"{what} left at {presented_ns:.0f} ns, after the CQE of WQE {e.retired_by} was "
+                              f"written at {e.retired_ns:.0f} ns")
+        expected = self.owner_fields(e, k)
+        seen = dict(opcode=p.opcode, reth=p.reth, atomic_eth=p.atomic_eth, imm=p.imm, ieth=p.ieth)
+        for name, exp in expected.items():
+            if name == "payload" or seen[name] == exp:
+                continue
+            self.problems.add(f"{what}: {name} expected {_shown(name, exp)}, seen {_shown(name, seen[name])}")
+        exp = expected.get("payload", b"")
+        loose = p.dest_qp in self.loose_qps or not p.icrc_ok or exp is None
+        if p.payload != exp and not loose:
+            self.problems.add(f"{what}: payload expected {len(exp)} B at byte {k * e.mtu} of the buffer as posted, "
+                              f"seen {len(p.payload)} B ({_first_diff(p.payload, exp)})")
+
+    @staticmethod
+    def owner_fields(e, k):
+        """The fields of packet k of the WQE in ledger entry e, from the WQE alone."""
+        if e.op == W_READ:
+            return dict(opcode=pk.READ_REQUEST, reth=((e.raddr + k * e.mtu) & ((1 << 64) - 1), e.rkey,
+                                                      e.length - k * e.mtu), atomic_eth=None, payload=b"")
+        if e.op in (W_CMP_SWAP, W_FETCH_ADD):
+            return dict(opcode=pk.CMP_SWAP if e.op == W_CMP_SWAP else pk.FETCH_ADD, reth=None,
+                        atomic_eth=(e.raddr, e.rkey, e.swap_add, e.compare), payload=b"")
+        only, first, middle, last = MESSAGE_OPCODES[e.op]
+        opcode = only if e.span == 1 else first if k == 0 else last if k == e.span - 1 else middle
+        payload = None if e.data is None else e.data[k * e.mtu:(k + 1) * e.mtu]
+        fields = dict(opcode=opcode, reth=(e.raddr, e.rkey, e.length) if opcode in pk.RETH_OPS else None,
+                      atomic_eth=None, payload=payload)
+        fields["imm"] = e.imm if opcode in pk.IMM_OPS else None
+        fields["ieth"] = e.imm if opcode in pk.IETH_OPS else None
+        return fields
 
     def follow_requester(self, p, left_ns):
         """Follow the engine's rewinds. A request behind the engine's own send point is a rewind:
@@ -383,6 +465,16 @@ class Intent:
                     if placed != rec.data:
                         self.problems.add(f"{driver.name} QP {qp.qpn}: receive buffer {cqe['wqe_idx']} data differs "
                                           f"from {peer.name} idx {rec.idx} ({_first_diff(placed, rec.data)})")
+
+
+def _shown(name, value):
+    if name == "reth" and value is not None:
+        return f"VA {value[0]:#x} R_Key {value[1]:#x} DMA length {value[2]}"
+    if name == "atomic_eth" and value is not None:
+        return f"VA {value[0]:#x} R_Key {value[1]:#x} swap/add {value[2]:#x} compare {value[3]:#x}"
+    if name == "opcode":
+        return f"{value:#x}"
+    return f"{value:#x}" if isinstance(value, int) else str(value)
 
 
 def _first_diff(a, b):
