@@ -18,6 +18,16 @@ the drop and NAK counters equal the model's, and that the host port stays within
 touches only memory that software allocated. The link and host channels carry random back-pressure,
 and a cycle watchdog ends every test.
 
+The requests are also checked against software's own record of its send queues, which needs no
+model. Each RC request must be the packet at its PSN of the WQE that owns that PSN, counting from the
+QP's initial PSN in posting order. Its opcode must fit its place in the message, and its RETH,
+AtomicETH, immediate and payload must come from the WQE and from the buffer's bytes at posting time.
+A READ request at a PSN inside its READ carries the WQE's VA plus the PSN offset times the MTU and
+the bytes that remain. Once a send CQE has been written to host memory, no request of that WQE or
+of an earlier one of its QP may be offered on the transmit stream. Each engine write into a region
+that holds READ or atomic results must stay inside a READ or atomic buffer, a posted receive buffer
+or a window that the peer's WRITEs and atomics name.
+
 In the recovery tests the shadow model also follows the requester's rewinds. A request sent behind
 the engine's own send point must be explained by a sequence-error or RNR NAK that the model took at
 that PSN, or else it is a transport timeout at ``una_psn``, which the model is then told of because
@@ -524,6 +534,12 @@ Top-level tests
      - Compare-and-swap that hits and misses and fetch-and-add mixed with READs, SENDs and WRITEs
        both ways through the lossy link. Each QP has its own target word, so every returned value
        and every final word is known from the send-queue order
+   * - ``lossy_reads_atomics_mixed``
+     - min (CI)
+     - READs of one byte to five MTUs, compare-and-swap, fetch-and-add, SENDs and WRITEs both ways on
+       four RC QPs of different MTUs, one READ or atomic in flight per QP, through a link that drops
+       3% of the packets each way and nothing else. Returned values and final words come from the
+       send-queue order, and completions and host memory are compared with the models
    * - ``duplicate_read_behind_atomics``
      - default (CI)
      - Two QPs queue atomics while host reads take 2 µs, and a 1 B READ request behind a waiting

@@ -122,6 +122,69 @@ async def lossy_random_atomics(env, build, qps=2, messages=20, drop=0.02, corrup
     await finish(env)
 
 
+async def lossy_reads_atomics_mixed(env, build, qps=4, messages=14, drop=0.03):
+    """READs over several MTUs, compare-and-swap, fetch-and-add, SENDs and WRITEs both ways on four
+    RC QPs, through a link that only drops, about 3% of the packets each way, responses included.
+    Each QP has one READ or atomic in flight, as one responder resource allows. The returned
+    values and final words come from send-queue order, and the finish compares every completion
+    and the host memory with the models."""
+    await env.setup()
+    for d in env.dirs.values():
+        d.faults.drop = drop
+    rng = env.rng
+    targets = {"A": atomic_region(env.b, 8 * qps), "B": atomic_region(env.a, 8 * qps)}
+    mtus = (256, 1024, 2048, 4096)
+    pairs = []
+    for i in range(qps):
+        mtu = mtus[(i + env.cfg.seed) % len(mtus)]
+        psn = rng.choice((None, (1 << 24) - 4))
+        pair = await env.connect(SVC_RC, 40 + 2 * i, 41 + 2 * i, mtu=MTU_CODES[mtu], sq_log=7, rq_log=7,
+                                 timeout=3, retry=7, rnr_retry=7, max_rd_atomic=1, psn_a=psn, psn_b=psn)
+        pairs.append((mtu, pair))
+    values = {}
+    for src in targets:
+        for i in range(qps):
+            values[(src, i)] = rng.getrandbits(64)
+            set_word(targets[src], 8 * i, values[(src, i)])
+
+    atomics = []
+    for _ in range(messages):
+        for i, (mtu, (qa, qb)) in enumerate(pairs):
+            for src, qp in (("A", qa), ("B", qb)):
+                kind = rng.random()
+                if kind < 0.3:
+                    post_read(env, src, qp, rng.choice((1, mtu, mtu + 1, rng.randrange(2 * mtu, 5 * mtu))))
+                elif kind < 0.5:
+                    value = values[(src, i)]
+                    if kind < 0.36:
+                        op, swap_add, compare = W_CMP_SWAP, rng.getrandbits(64), value
+                    elif kind < 0.4:
+                        op, swap_add, compare = W_CMP_SWAP, rng.getrandbits(64), value ^ (1 << rng.randrange(64))
+                    else:
+                        op, swap_add, compare = W_FETCH_ADD, rng.getrandbits(rng.choice((8, 40, 64))), 0
+                    rec = post_atomic(env, src, qp, op, targets[src], 8 * i, swap_add=swap_add, compare=compare)
+                    atomics.append((src, i, rec, value))
+                    values[(src, i)] = _apply(op, value, swap_add, compare)
+                else:
+                    length = rng.choice((4, 64, rng.randrange(1, 3 * mtu + 2)))
+                    env.post_message(src, qp, rng.choice((0, 1, 3, 4)), length, signaled=rng.random() < 0.8,
+                                     inline=length <= 64 and rng.random() < 0.5)
+    for mtu, (qa, qb) in pairs:
+        await env.ring("A", qa)
+        await env.ring("B", qb)
+    await env.drain(timeout_ns=2_000_000.0)
+
+    for src, i, rec, value in atomics:
+        expect_values(env, f"{src} QP pair {i} atomic idx {rec.idx} returned", returned(rec), value)
+    for (src, i), value in values.items():
+        expect_values(env, f"{src} word {i}", word(targets[src], 8 * i), value)
+    lost = {(direction, packet.op in pk.RESPONSE_OPS) for direction, action, packet in env.link_log
+            if action == "drop"}
+    if not any(response for _, response in lost) or not any(not response for _, response in lost):
+        env.problems.add(f"the link dropped no {'response' if lost else 'packet'}; change the seed or the rate")
+    await finish(env)
+
+
 async def duplicate_read_behind_atomics(env, build):
     """Two QPs queue atomics at once while the responder's host reads take 2 us. Behind the
     fetch-and-add of one of them come a WRITE, a SEND and a 1 B READ whose request the link
@@ -253,6 +316,7 @@ async def atomics_two_qps_in_flight(env, build, first=32, second=8):
 SCENARIOS_ATOMICS = {
     "atomics_every_mtu": (atomics_every_mtu, {}),
     "lossy_random_atomics": (lossy_random_atomics, {}),
+    "lossy_reads_atomics_mixed": (lossy_reads_atomics_mixed, {}),
     "duplicate_read_behind_atomics": (duplicate_read_behind_atomics, dict(host_latency_ns=2000.0)),
     "send_between_atomics": (send_between_atomics, dict(host_latency_ns=2000.0)),
     "atomics_nine_qps_sends": (atomics_nine_qps_sends, dict(host_latency_ns=2000.0)),

@@ -30,7 +30,7 @@ WATCHDOG_CYCLES = {"large_messages": 3_000_000, "busy_qps": 3_000_000, "lossy_rc
                    "perf_message_rate_dma": 6_000_000, "perf_message_rate_shared": 6_000_000,
                    "lossy_random": 2_000_000, "lossy_random_long": 6_000_000, "perf_recovery": 3_000_000,
                    "read_large": 3_000_000, "reads_outstanding": 3_000_000, "lossy_random_rd": 2_000_000,
-                   "lossy_random_atomics": 2_000_000, "read_large_every_mtu": 3_000_000,
+                   "lossy_random_atomics": 2_000_000, "lossy_reads_atomics_mixed": 2_000_000, "read_large_every_mtu": 3_000_000,
                    "long_read_16m_beside_others": 3_000_000, "send_last_over_mtu": 60_000,
                    "atomic_nak_keeps_msn": 60_000, "create_qp_clears_run_time_fields": 60_000,
                    "qp_limit_lowered_and_restored": 100_000, "dereg_failed_key_write": 100_000,

@@ -47,7 +47,7 @@ QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traf
              "uc_ud_send_completions", "local_invalidate", "srq_limit",
              "host_error_outcomes", "ud_grh", "err_mid_message",
              "fatal_then_flush", "invalid_request_mid_send"]
-RECOVERY_MIN = ["gaps_on_two_qps"]
+RECOVERY_MIN = ["gaps_on_two_qps", "lossy_reads_atomics_mixed"]
 DEFECTS = ["defect_local_err_behind_acks", "defect_read_resp_length", "defect_sixteen_reads", "defect_timeout_codes",
            "defect_repeated_nak", "defect_send_inv_links_full", "defect_host_errors_burst",
            "defect_placement_write_error", "defect_owed_placement_write_error",
