@@ -197,6 +197,8 @@ class Env:
         self.err_queues = {name: [] for name in ("sch", "rsp", "rqc", "cqe")}
         self.flush_notes = []
         self.flush_ready_rate = 0.5
+        # the completion unit takes no flush note while its error queue holds requests
+        self.flush_behind_cqe_errors = False
         self.cnt_pulses = []
         self.cnt_log = []
 
@@ -390,6 +392,8 @@ class Env:
                     getattr(dut, f"{name}_dbc_err_i").value = queue[0]
                 driven[name] = valid
             flush_ready = self.rng.random() < self.flush_ready_rate
+            if self.flush_behind_cqe_errors and self.err_queues["cqe"]:
+                flush_ready = False
             dut.cqe_dbc_flush_ready_i.value = int(flush_ready)
             pulses = self.cnt_pulses.pop(0) if self.cnt_pulses else {}
             for unit in ("rxp", "txb", "rsp", "rqc", "cqe", "sch", "dma"):
@@ -1307,8 +1311,8 @@ async def ring_entry_write_fails(dut):
 @cocotb.test()
 async def owed_flush_waits_for_ring_room(dut):
     """With four ring writes waiting for their responses, an error that has to owe its flush
-    moves its QP to ERR and owes the flush at once, and only the QP's append waits, parked
-    without a lock, until a response has come."""
+    moves its QP to ERR and owes the flush at once, and only the QP's append waits, without a
+    lock, until a response has come."""
     env, axil = await start(dut, 16, cycles=60000)
     env.note_ready_rate = 1.0
     await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
@@ -1599,10 +1603,10 @@ async def flush_owed_while_note_waits(dut):
 async def owed_flush_with_full_ring(dut):
     """A full deferred ring holds a stale entry, here made by clearing a queued QP's flag as a
     re-created QP has it. An error of that QP while a flush note waits has no place in the ring,
-    so the QP goes to ERR and owes its flush at once, and only its append is parked. Meanwhile
-    the sequencer takes further error requests and doorbells, which is what lets the completion
-    unit drain its error queue and take the waiting note. Once pops make room, the parked
-    append runs, and every owed flush is handed over when its QP's entry pops."""
+    so the QP goes to ERR and owes its flush at once, and only its append waits. Meanwhile the
+    sequencer takes further error requests and doorbells, which is what lets the completion
+    unit drain its error queue and take the waiting note. Once pops make room, the append
+    runs, and every owed flush is handed over when its QP's entry pops."""
     env, axil = await start(dut, 13, cycles=80000)
     await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
     await wr32(axil, REG["RegDeferSendBaseHi"], 0)
@@ -1639,7 +1643,7 @@ async def owed_flush_with_full_ring(dut):
     assert fget(QPC, ctx, "common__state") == ERROR and fget(QPC, ctx, "common__flush_owed") == 1
     assert len([e for e in env.ctx_log[mark:] if e[0] == OP_LOCK and e[2] == 5]) == 1
 
-    # The note goes, pops make room, and the parked append runs
+    # The note goes, pops make room, and the append runs
     env.flush_ready_rate = 1.0
     env.room = 1
     await settle(env)
@@ -1654,6 +1658,78 @@ async def owed_flush_with_full_ring(dut):
     assert env.wr_log[-1][0]["addr"] == RING_BASE, "QP 5's append not at the first freed slot"
     assert int.from_bytes(env.mem_read(RING_BASE, 4), "little") == 5
     assert len([e for e in env.ctx_log[mark:] if e[0] == OP_LOCK and e[2] == 5]) >= 2
+    check_no_errors(env)
+
+
+@cocotb.test()
+async def owed_flushes_behind_full_error_queue(dut):
+    """Several QPs owe flushes into a deferred ring that is full of stale entries while a flush
+    note waits, and the completion unit takes that note only once its error queue has drained.
+    Every error request is still taken, each QP moves to ERR and owes its flush at once, and
+    once the note goes and pops make room, each owing QP is appended exactly once, one of them
+    moved to ERR by MODIFY_QP. A re-created QP between them that owes nothing is not appended."""
+    env, axil = await start(dut, 18, cycles=60000)
+    await wr32(axil, REG["RegDeferSendBaseLo"], RING_BASE)
+    await wr32(axil, REG["RegDeferSendBaseHi"], 0)
+    for qpn in range(MAX_QPS):
+        env.ctx[(KIND_QP, qpn)] = fset(QPC, random_qpc(env.rng, RTS), "common__use_srq", 0)
+    env.defer_queue += list(range(MAX_QPS))
+    await settle(env)
+    assert len(env.wr_log) == MAX_QPS
+    stale = (5, 9, 11, 12, 30)
+    for qpn in stale:
+        env.ctx[(KIND_QP, qpn)] = fset(QPC, env.ctx[(KIND_QP, qpn)], "common__in_defer_ring", 0)
+    before = {qpn: env.ctx[(KIND_QP, qpn)] for qpn in range(MAX_QPS)}
+
+    # QP 6's note waits
+    env.flush_ready_rate = 0.0
+    env.err_queues["rsp"].append(ERR.pack(qpn=6, cause=P.ErrRemoteNak))
+    while not int(dut.dbc_cqe_flush_valid_o.value):
+        await RisingEdge(dut.clk)
+
+    # Two QPs with no ring entry owe their flushes into the full ring
+    env.err_queues["rqc"] += [ERR.pack(qpn=12, cause=P.ErrRetryExc),
+                              ERR.pack(qpn=5, cause=P.ErrRetryExc)]
+    while env.err_queues["rqc"]:
+        await RisingEdge(dut.clk)
+
+    # MODIFY_QP moves a third one to ERR; its status is read at the end
+    put_block(env, PARAM_BASE, modify_block(1, {"common": ERROR}), 128)
+    await wr32(axil, REG["RegCmdObject"], 30)
+    await wr32(axil, REG["RegCmdParamLo"], PARAM_BASE)
+    await wr32(axil, REG["RegCmdParamHi"], 0)
+    await wr32(axil, REG["RegCmdOpcode"], P.CmdModifyQp)
+
+    # The completion unit holds more overflow errors than the unit's input slice takes, and it
+    # takes the note only once they have all been handed over. A fourth QP with no entry errs
+    # alongside.
+    overflows = (7, 8, 10, 13, 14)
+    env.flush_behind_cqe_errors = True
+    env.flush_ready_rate = 1.0
+    env.err_queues["cqe"] += [ERR.pack(qpn=qpn, cause=P.ErrCqOverflow) for qpn in overflows]
+    env.err_queues["rsp"].append(ERR.pack(qpn=9, cause=P.ErrRemoteNak))
+    env.room = 1
+    await settle(env)
+    env.room = 0
+    status, _ = await rd32(axil, REG["RegCmdStatus"])
+    assert status == P.CmdStOk
+
+    causes = {6: P.ErrRemoteNak, 12: P.ErrRetryExc, 5: P.ErrRetryExc, 9: P.ErrRemoteNak, 30: 0}
+    causes.update({qpn: P.ErrCqOverflow for qpn in overflows})
+    assert env.flush_notes[0] == flush_note(before[6], 6, True, cause=P.ErrRemoteNak)
+    assert sorted(n["qpn"] for n in env.flush_notes) == sorted(causes)
+    for note in env.flush_notes[1:]:
+        qpn = note["qpn"]
+        assert note == flush_note(before[qpn], qpn, True, cause=causes[qpn]), f"QP {qpn}"
+    for qpn in causes:
+        ctx = env.ctx[(KIND_QP, qpn)]
+        assert fget(QPC, ctx, "common__state") == ERROR, f"QP {qpn}"
+        assert fget(QPC, ctx, "common__flush_owed") == 0, f"QP {qpn}"
+        assert fget(QPC, ctx, "common__in_defer_ring") == 0, f"QP {qpn}"
+    appended = [beat["data"] & 0xFFFF for _, beat in env.wr_log[MAX_QPS:]]
+    assert sorted(appended) == [5, 9, 12, 30], f"appended again: {appended}"
+    assert env.ctx[(KIND_QP, 11)] == before[11], "a QP that owes nothing was changed"
+    assert int(dut.dbc_sch_defer_pending_o.value) == 0
     check_no_errors(env)
 
 
