@@ -2182,8 +2182,8 @@ These rules keep two engines wired back to back free of deadlock.
 4. Doorbell intake never waits on residency, and residency has a quantum, so every QP with work is
    eventually served.
 5. The command unit takes error requests at all times, so a unit that waits for room in its error
-   queue always gets it. A job that has to wait for room in the deferred ring parks its append
-   and lets the sequencer go on, with the one exception listed in ``known_issues.rst``.
+   queue always gets it. A job that finds no room in the deferred ring leaves its append to the
+   job intake and lets the sequencer go on.
 6. Failed context accesses leave the context cache without waiting for a CQ lock, so a failure
    held in a miss entry or write tracker never waits for the lock that needs that entry.
 
@@ -2328,16 +2328,25 @@ live QP owns. Four ring writes in flight block an append the same way. Waiting f
 sequencer would bring the loop back, because pops are sequencer jobs that wait for the note
 register, the note waits for the completion unit, and the completion unit may wait for the
 sequencer to take its error. So the job does everything but the append (the state, the epoch and
-the owed flush are written at once), and parks the QP's append in a one-entry register of the job
-intake (``cps_dbc_take``). The sequencer goes back to taking jobs, pops included, and the parked
-append runs as a job of its own once the ring has room, taking its turn in the round robin. A
-``REQUEUE_QP`` that finds no room is parked whole and reports its status when it has run. Only a
-second QP that must owe a flush while the register is taken waits in the sequencer as before,
-releasing its line unchanged until the note register is free or the ring has room, which
-``known_issues.rst`` lists. The unit tests ``owed_flush_with_full_ring`` and
-``owed_flush_waits_for_ring_room`` cover the two kinds of wait, and
-``owed_flush_keeps_failed_claim`` covers the two bits. The park register holds a job's kind, QPN,
-index, cause and flags (about 45 flops), and the command unit was not synthesized again with it.
+the owed flush are written at once) and leaves the append to the job intake (``cps_dbc_take``).
+The intake keeps the lowest and the highest QPN that still owe an entry, and once the ring has room
+it walks that range one QP per job, taking its turn in the round robin like any other class. Each
+step locks the QP and appends it only if it still owes its flush and has no entry, so a QP between
+the two ends that owes nothing is released unchanged. A QP that joins during the walk widens the
+range, and one below the walk's position restarts it from there. Any number of QPs can therefore owe
+an entry at once, and the sequencer never waits for the ring. For example, with QPs 12 and 5 owing
+entries the walk visits QPs 5 to 12, appends 5 and 12 and releases the six in between. The cost is a
+lock per QP of the range, which is small when the owing QPs lie close together and reaches
+``QP_LIMIT`` locks when they lie at both ends.
+
+A ``REQUEUE_QP`` that finds no room is parked whole in a one-entry register of the intake and
+reports its status when it has run. The mailbox holds one command at a time and the job of a lost
+ring write always finds room, so the register is never taken when a job is parked. The unit tests
+``owed_flush_with_full_ring``, ``owed_flush_waits_for_ring_room`` and
+``owed_flushes_behind_full_error_queue`` cover the wait, the last with four QPs that owe entries
+while the completion unit holds its note behind a full error queue, and
+``owed_flush_keeps_failed_claim`` covers the two bits. The range takes 33 flops and the park
+register 38, and the command unit was not synthesized again with them.
 
 For example, when five RC QPs with 20,000 WQEs posted each exhaust their retries together, the
 first two notes go into the completion unit's two-note queue, the third waits in the note register,

@@ -687,10 +687,9 @@ timing`_), so it writes the same CQEs as a flush handed over at once.
 
 A QP that is not queued finds the ring full only when the ring holds entries of destroyed QPs,
 second entries of ``REQUEUE_QP`` or entries of failed writes (see `Deferred send ring`_). Its
-state, epoch and owed flush are written at once all the same, and the engine appends it once a pop
-has made room, so its flush is handed over when that entry pops. While one QP waits this way, a
-second one that finds the ring full waits until the flush before it has been taken and then hands
-its own flush over directly.
+state, epoch and owed flush are written at once all the same, and the engine appends it once pops
+have made room, so its flush is handed over when that entry pops. Any number of QPs can wait for
+an entry this way, and error requests, doorbells and commands are taken meanwhile.
 
 Deferred send ring
 ------------------

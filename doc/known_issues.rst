@@ -372,16 +372,14 @@ Weaknesses found by review, by tests and by reading the design
      - Four SENDs or WRITEs held behind atomics fill the placement queue, and the lock stage then
        waits until one of them is released, so the other QPs wait as well. A WRITE of many
        packets behind an atomic does this.
-   * - Second owed flush into a full deferred ring
-     - A QP that must owe its flush while the deferred ring is full (of entries of destroyed QPs,
-       second entries or entries of failed writes) or has four writes in flight owes it at once
-       and parks its append in a one-entry register, and the command unit goes on taking jobs. A
-       second QP that finds the ring blocked while the register is taken still releases its
-       context unchanged and waits in the sequencer until the flush note register is free or the
-       ring has room. During that wait no error request is taken, so the wait cycle with the
-       completion unit's error queue can return when two QPs owe flushes into a blocked ring at
-       once while a note waits. No test reaches it. ``owed_flush_with_full_ring`` covers the
-       parked append, with an error request of the completion unit taken during the wait.
+   * - Owed ring entries found by a walk
+     - QPs that owe their flush while the deferred ring is full (of entries of destroyed QPs,
+       second entries or entries of failed writes) or has four writes in flight wait for their
+       entries in a range of QPNs, which the command unit walks once the ring has room. The walk
+       locks every QP from the lowest to the highest of them, so with owing QPs at both ends of the
+       QP numbers it takes up to ``QP_LIMIT`` locks, each a host read when the context is not
+       cached, and their flushes wait that long. A list of the owing QPNs would avoid the walk,
+       but it would need a QPN of storage for every QP that can wait.
    * - Owed flushes wait for scheduler room
      - An owed flush is handed over when its QP's entry pops from the deferred send ring, and pops
        wait until the scheduler has room for a QP, because the entries ahead of it may be QPs that

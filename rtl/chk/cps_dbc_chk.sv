@@ -62,9 +62,12 @@ module cps_dbc_chk
     input logic                lost_retry,
     input logic                lost_requeue,
 
-    // Parked job register of the job intake
-    input logic park,
-    input logic park_valid
+    // Parked job register and owed range of the job intake
+    input logic            park,
+    input logic            park_valid,
+    input logic            owed_valid,
+    input logic [QpnW-1:0] owed_first,
+    input logic [QpnW-1:0] owed_last
 );
 
   default clocking cb @(posedge clk);
@@ -107,12 +110,16 @@ module cps_dbc_chk
   cover_lost_write_appended_again :
   cover property (lost_requeue);
 
-  // A parked job is never overwritten, and error requests are taken while one waits
+  // A parked command is never overwritten, and error requests are taken while QPs owe ring
+  // entries
   park_into_empty_register :
   assert property (park |-> !park_valid);
 
-  cover_error_taken_while_parked :
-  cover property (park_valid && (sch_dbc_err_ready_o || rsp_dbc_err_ready_o || rqc_dbc_err_ready_o ||
+  owed_range_ordered :
+  assert property (owed_valid |-> owed_first <= owed_last);
+
+  cover_error_taken_while_entries_owed :
+  cover property (owed_valid && (sch_dbc_err_ready_o || rsp_dbc_err_ready_o || rqc_dbc_err_ready_o ||
                                  cqe_dbc_err_ready_o));
 
   ctx_req_held :
@@ -364,5 +371,8 @@ bind cps_dbc cps_dbc_chk #(
     .lost_retry             (u_seq.retry_q && u_seq.job_q == cps_dbc_pkg::JobRingLost),
     .lost_requeue           (u_seq.wr_issue_o && u_seq.job_q == cps_dbc_pkg::JobRingLost),
     .park                   (u_seq.park),
-    .park_valid             (u_seq.park_valid)
+    .park_valid             (u_seq.park_valid),
+    .owed_valid             (u_seq.owed_valid),
+    .owed_first             (u_seq.u_take.owed_first_q),
+    .owed_last              (u_seq.u_take.owed_last_q)
 );

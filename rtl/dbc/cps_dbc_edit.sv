@@ -213,6 +213,8 @@ module cps_dbc_edit
           end
         end
       end
+      // A QP of the owed range that still lacks its entry
+      JobOwedAppend: append_o = owed && !line_qp.common.in_defer_ring;
       JobDestroyQp: begin
         flush_o = 1'b1;
         if (line_qp.common.state != QpsReset) begin

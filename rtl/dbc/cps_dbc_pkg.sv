@@ -31,6 +31,7 @@ package cps_dbc_pkg;
     JobAppend,
     JobPop,
     JobRingLost,
+    JobOwedAppend,
     JobNop,
     JobBadOpcode,
     JobCreateQp,

@@ -103,7 +103,6 @@ module cps_dbc_seq
     StReleased,
     StNote,
     StInv,
-    StRetry,
     StDone
   } state_e;
 
@@ -168,8 +167,9 @@ module cps_dbc_seq
   logic                     retry_q;
   logic                     retry_d;
   logic                     park;
-  job_e                     park_job;
   logic                     park_valid;
+  logic                     owe;
+  logic                     owed_valid;
 
   // Flush note to the completion unit
   logic      [  EpochW-1:0] old_epoch_q;
@@ -207,8 +207,10 @@ module cps_dbc_seq
       .lost_pop_o       (ring_lost_pop_o),
       .ring_room_i      (ring_room_i),
       .park_i           (park),
-      .park_job_i       (park_job),
       .park_valid_o     (park_valid),
+      .owe_i            (owe),
+      .owe_num_i        (ctx_num_q),
+      .owed_valid_o     (owed_valid),
       .take_o           (take),
       .job_o            (job_q),
       .num_o            (num_q),
@@ -369,7 +371,7 @@ module cps_dbc_seq
     flush_after_d = flush_after_q;
     retry_d = retry_q;
     park = 1'b0;
-    park_job = JobAppend;
+    owe = 1'b0;
     flush_pend_d = flush_pend_q;
     flush_note_d = dbc_cqe_flush_o;
     write_banks_d = write_banks_q;
@@ -475,16 +477,6 @@ module cps_dbc_seq
           cur_state_d = line_qp.common.state;
           rd_issue_o = 1'b1;
           state_d = StRead;
-        end else if (edit_append && ring_blocked && park_valid) begin
-          // A full ring holds stale entries of re-created QPs, so an owed flush has no place
-          // in it, and four ring writes in flight leave no room to report a failed one. The
-          // first such QP has its append parked below. A second one releases the line
-          // unchanged and runs again once the note register is free or the ring has room.
-          ctx_issue = 1'b1;
-          ctx_op_d = CtxOpUnlock;
-          ctx_banks_d = '0;
-          retry_d = 1'b1;
-          state_d = StCtx;
         end else begin
           ctx_issue = 1'b1;
           ctx_op_d = edit_write ? CtxOpWriteUnlock : CtxOpUnlock;
@@ -498,8 +490,10 @@ module cps_dbc_seq
           flush_pend_d = edit_flush_note;
           if (edit_flush_note) flush_note_d = edit_flush_note_data;
           if (edit_append && ring_blocked) begin
-            // The QP owes its flush at once, and only its append waits for the ring
-            park = 1'b1;
+            // A full ring holds stale entries of re-created QPs, and four ring writes in
+            // flight leave no room to report a failed one. The QP owes its flush at once
+            // all the same, and joins the owed range for its append.
+            owe = 1'b1;
             state_d = StCtx;
           end else if (edit_append) begin
             ctx_issue = 1'b0;
@@ -590,36 +584,28 @@ module cps_dbc_seq
 
       // ModifyQp checks; a refused command releases the line unchanged
       StModify: begin
-        if ((modify_status == CmdStOk) && modify_append && ring_blocked && park_valid) begin
-          ctx_issue = 1'b1;
-          ctx_op_d = CtxOpUnlock;
-          ctx_banks_d = '0;
-          retry_d = 1'b1;
-          state_d = StCtx;
-        end else begin
-          ctx_issue = 1'b1;
-          ctx_op_d = CtxOpUnlock;
-          ctx_banks_d = '0;
-          state_d = StCtx;
-          status_d = modify_status;
-          if (modify_status == CmdStOk) begin
-            line_d = modify_line;
-            line_en = 1'b1;
-            ctx_op_d = CtxOpWriteUnlock;
-            ctx_banks_d = BankAll;
-            epoch_pend_d = modify_epoch;
-            note_pend_d = modify_note;
-            note_d = modify_note_data;
-            flush_pend_d = modify_flush;
-            if (modify_flush) flush_note_d = modify_flush_data;
-            if (modify_append && ring_blocked) begin
-              park = 1'b1;
-            end else if (modify_append) begin
-              ctx_issue = 1'b0;
-              wr_issue_o = 1'b1;
-              write_banks_d = BankAll;
-              state_d = StWrite;
-            end
+        ctx_issue = 1'b1;
+        ctx_op_d = CtxOpUnlock;
+        ctx_banks_d = '0;
+        state_d = StCtx;
+        status_d = modify_status;
+        if (modify_status == CmdStOk) begin
+          line_d = modify_line;
+          line_en = 1'b1;
+          ctx_op_d = CtxOpWriteUnlock;
+          ctx_banks_d = BankAll;
+          epoch_pend_d = modify_epoch;
+          note_pend_d = modify_note;
+          note_d = modify_note_data;
+          flush_pend_d = modify_flush;
+          if (modify_flush) flush_note_d = modify_flush_data;
+          if (modify_append && ring_blocked) begin
+            owe = 1'b1;
+          end else if (modify_append) begin
+            ctx_issue = 1'b0;
+            wr_issue_o = 1'b1;
+            write_banks_d = BankAll;
+            state_d = StWrite;
           end
         end
       end
@@ -637,17 +623,16 @@ module cps_dbc_seq
         end
       end
 
-      // A job that must run again is parked when the register is free, and the
-      // sequencer takes other jobs meanwhile. A second one waits here.
+      // A job that must run again is parked, and the sequencer takes other jobs
+      // meanwhile. Only a REQUEUE_QP gets here, because a lost ring write's job
+      // always finds room, and the mailbox holds one command at a time, so the
+      // register is always free.
       StReleased: begin
         epoch_pend_d = 1'b0;
-        if (retry_q && !park_valid) begin
+        if (retry_q) begin
           park = 1'b1;
-          park_job = job_q;
           retry_d = 1'b0;
           state_d = StIdle;
-        end else if (retry_q) begin
-          state_d = StRetry;
         end else if (flush_after_q) begin
           flush_after_d = 1'b0;
           ctx_issue = 1'b1;
@@ -663,14 +648,6 @@ module cps_dbc_seq
         if (note_push_ready_i) begin
           note_pend_d = 1'b0;
           state_d = StDone;
-        end
-      end
-
-      // Unlocked wait of a job that found the ring full, then the job from its start
-      StRetry: begin
-        if (!flush_valid_q || !ring_blocked) begin
-          retry_d = 1'b0;
-          state_d = StStart;
         end
       end
 
@@ -793,7 +770,7 @@ module cps_dbc_seq
   end
 
   assign cmd_result_o = result_q;
-  assign busy_o = (state_q != StIdle) || park_valid;
+  assign busy_o = (state_q != StIdle) || park_valid || owed_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */  // response fields this client does not use
   logic unused_rsp;

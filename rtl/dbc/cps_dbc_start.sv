@@ -49,7 +49,7 @@ module cps_dbc_start
         ctx_o = 1'b1;
         ctx_kind_o = (job_i == JobDbSrq || job_i == JobDbSrqArm) ? CtxKindSrq : CtxKindCq;
       end
-      JobErr, JobAppend, JobRingLost: ctx_o = !num_out_of_range;
+      JobErr, JobAppend, JobRingLost, JobOwedAppend: ctx_o = !num_out_of_range;
       JobPop: begin
         read_o = 1'b1;
         ring_o = 1'b1;

@@ -1,6 +1,6 @@
 // Job intake of the command sequencer: round robin over error requests, commands,
-// ring appends, ring pops, doorbells, lost ring writes and a parked job, and the
-// job registers
+// ring appends, ring pops, doorbells, lost ring writes, a parked job and the walk
+// over QPs that owe a ring entry, and the job registers
 module cps_dbc_take
   import cps_pkg::*;
   import cps_dbc_pkg::*;
@@ -39,10 +39,14 @@ module cps_dbc_take
     output logic            lost_pop_o,
     input  logic            ring_room_i,
 
-    // A job that found the ring blocked, held here until it can run again
+    // A command that found the ring blocked, held here until it can run again
     input  logic park_i,
-    input  job_e park_job_i,
     output logic park_valid_o,
+
+    // A QP that owes its flush and found the ring blocked
+    input  logic            owe_i,
+    input  logic [QpnW-1:0] owe_num_i,
+    output logic            owed_valid_o,
 
     output logic                   take_o,
     output job_e                   job_o,
@@ -61,7 +65,8 @@ module cps_dbc_take
   localparam int unsigned ClassDb = 4;
   localparam int unsigned ClassLost = 5;
   localparam int unsigned ClassPark = 6;
-  localparam int unsigned Classes = 7;
+  localparam int unsigned ClassOwed = 7;
+  localparam int unsigned Classes = 8;
 
   logic    [        Classes-1:0] class_req;
   logic    [        Classes-1:0] class_gnt;
@@ -71,9 +76,10 @@ module cps_dbc_take
   job_e                          park_job_q;
   logic    [           QpnW-1:0] park_num_q;
   logic    [       RingIdxW-1:0] park_index_q;
-  logic                          park_send_side_q;
-  qp_err_e                       park_cause_q;
-  logic                          park_msg_open_q;
+
+  logic                          owed_valid_q;
+  logic    [           QpnW-1:0] owed_first_q;
+  logic    [           QpnW-1:0] owed_last_q;
 
   // Jobs that can end in a scheduler note start only with a free note slot, so the
   // sequencer never waits on the scheduler and keeps taking its ring appends. A
@@ -81,8 +87,9 @@ module cps_dbc_take
   // Errors are never held back, because the completion unit may be waiting for
   // its error queue to drain before it can take the flush note ahead of them.
   // An append waits for ring room, which the host's answers to ring writes
-  // free. Another job that finds no room is parked here, so the sequencer goes
-  // on taking errors while it waits.
+  // and the pops free. A job that finds no room does not wait for it either.
+  // A REQUEUE_QP is parked here, and a QP that owes its flush joins the range
+  // of QPs that the intake walks once the ring has room.
   assign class_req[ClassErr] = err_valid_i;
   assign class_req[ClassCmd] = cmd_valid_i && note_push_ready_i;
   assign class_req[ClassAppend] = defer_valid_i && !ring_full_i && ring_room_i;
@@ -91,8 +98,8 @@ module cps_dbc_take
   assign class_req[ClassDb] = db_valid_i && ((db_entry_i.kind != DbSq) || note_push_ready_i);
   // A lost ring write queues its QP again, so it waits for a ring with room
   assign class_req[ClassLost] = lost_valid_i && !flush_busy_i && !ring_full_i;
-  // A parked append, or a command that appends, runs once the ring has room
   assign class_req[ClassPark] = park_valid_q && !ring_full_i && ring_room_i;
+  assign class_req[ClassOwed] = owed_valid_q && !ring_full_i && ring_room_i;
 
   cps_rr_arb #(
       .N(Classes)
@@ -126,20 +133,36 @@ module cps_dbc_take
       park_job_q <= JobNop;
       park_num_q <= '0;
       park_index_q <= '0;
-      park_send_side_q <= 1'b0;
-      park_cause_q <= ErrNone;
-      park_msg_open_q <= 1'b0;
     end else if (park_i) begin
-      park_job_q <= park_job_i;
+      park_job_q <= job_o;
       park_num_q <= num_o;
       park_index_q <= index_o;
-      park_send_side_q <= send_side_o;
-      park_cause_q <= cause_o;
-      park_msg_open_q <= msg_open_o;
     end
   end
 
   assign park_valid_o = park_valid_q;
+
+  // Owed ring entries. The range only widens while QPs join it, so any number of
+  // QPs can owe an entry at once. The walk visits one QP per job and appends it
+  // only if it still owes its flush without an entry. A QP joins while the
+  // sequencer holds a job and a step starts only while it is idle, so the two
+  // never fall in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_valid_q <= 1'b0;
+      owed_first_q <= '0;
+      owed_last_q  <= '0;
+    end else if (owe_i) begin
+      owed_valid_q <= 1'b1;
+      if (!owed_valid_q || (owe_num_i < owed_first_q)) owed_first_q <= owe_num_i;
+      if (!owed_valid_q || (owe_num_i > owed_last_q)) owed_last_q <= owe_num_i;
+    end else if (class_gnt[ClassOwed]) begin
+      owed_valid_q <= (owed_first_q != owed_last_q);
+      owed_first_q <= owed_first_q + 1'b1;
+    end
+  end
+
+  assign owed_valid_o = owed_valid_q;
 
   // Job registers
   job_e                   job_d;
@@ -177,12 +200,13 @@ module cps_dbc_take
         index_d = RingIdxW'(lost_index_i);
       end
       ClassPark: begin
-        job_d = park_job_q;
-        num_d = park_num_q;
+        job_d   = park_job_q;
+        num_d   = park_num_q;
         index_d = park_index_q;
-        send_side_d = park_send_side_q;
-        cause_d = park_cause_q;
-        msg_open_d = park_msg_open_q;
+      end
+      ClassOwed: begin
+        job_d = JobOwedAppend;
+        num_d = owed_first_q;
       end
       default: begin
         job_d   = doorbell_job(db_entry_i.kind);
