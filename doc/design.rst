@@ -2346,7 +2346,8 @@ ring write always finds room, so the register is never taken when a job is parke
 ``owed_flushes_behind_full_error_queue`` cover the wait, the last with four QPs that owe entries
 while the completion unit holds its note behind a full error queue, and
 ``owed_flush_keeps_failed_claim`` covers the two bits. The range takes 33 flops and the park
-register 38, and the command unit was not synthesized again with them.
+register 38. In ``make synth-dbc`` the command unit has 7,033 registers, 27 more than with the
+one-entry park of appends, and 80.8 ps of slack.
 
 For example, when five RC QPs with 20,000 WQEs posted each exhaust their retries together, the
 first two notes go into the completion unit's two-note queue, the third waits in the note register,
