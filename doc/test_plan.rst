@@ -107,9 +107,14 @@ responder with the MSN unchanged, no error request may leave before the NAK's re
 each QP's error request must carry its own cause (4, 9 and 5). ``invalid_request_keeps_send_claim``
 checks that an invalid request inside a SEND leaves ``place_kind`` and the claimed WQE's index in
 the context, and ``uc_bad_length_returns_wqe`` that a SEND Middle of the wrong length abandons a UC
-SEND, whose receive WQE then goes back to the RQ or is flushed on an SRQ. In the read responder's
-testbench every NAK that answers a new READ or atomic, or replays an atomic's NAK, must carry the
-MSN from before the request, and ``test_busy_query`` checks that an ACK under the epoch of a
+SEND, whose receive WQE then goes back to the RQ or is flushed on an SRQ. ``misaligned_atomic_twice``
+sends a fetch-and-add at a VA that is not a multiple of 8 twice back to back. Both copies must go to
+the read responder as invalid request NAKs with the MSN from before them, and the context must keep
+its expected PSN and MSN and take no resource. In the read responder's testbench every NAK that
+answers a new READ or atomic, or replays an atomic's NAK, must carry the MSN from before the
+request. ``test_duplicate_failed_atomic`` sends copies of an atomic with a bad key and of one whose
+host read fails, first close behind the original and then from the replay cache and the ring, and
+every NAK must carry the original's MSN. ``test_busy_query`` checks that an ACK under the epoch of a
 requester rewind keeps the QP busy and that only the command unit's epoch note clears it.
 
 Top-level tests
@@ -847,6 +852,18 @@ Top-level tests
        one past its region. The NAKs are 0x61, 0x62 and 0x62 at the atomic's PSN, each with MSN 1,
        the atomics complete with status 9, 10 and 10, the target is unchanged, and ``QP_FATAL``
        causes 5, 4 and 4 at B and 1 at A are written
+   * - ``doubled_atomic_nak``
+     - default, min (CI)
+     - Two QPs of B (MTU 256 B) answer a compare-and-swap at PSN 0 and a 700 B READ at PSNs 1 to
+       3, so their MSN is 2. A fetch-and-add at PSN 4 then fails, on QP 59 at a VA that is not a
+       multiple of 8 and on QP 25 for lack of the atomic right, and the link delivers each twice
+       back to back. Every NAK of either is 0x61 or 0x62 at PSN 4 with MSN 2, one or two of them,
+       and ``QP_FATAL`` causes 5 and 4 at B and 1 at A are written
+   * - ``doubled_read_nak``
+     - default, min (CI)
+     - As ``doubled_atomic_nak``, with a 300 B READ at PSN 4 whose R_Key does not exist in place
+       of the fetch-and-add. Every NAK is 0x62 at PSN 4 with MSN 2, and ``QP_FATAL`` cause 4 at
+       B and 1 at A are written
    * - ``create_qp_clears_run_time_fields``
      - default, min (CI)
      - ``CREATE_QP`` is given a block with ``msn`` 0x5A5A5A and ``resp_res_tail`` 11. The first

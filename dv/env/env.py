@@ -93,6 +93,7 @@ class Env:
         self.link_log = []
         self.memory_exempt = {}  # side -> [(physical address, length)]
         self.counter_groups = []  # counters compared only by their sum, where the split is timing's
+        self.counters_checked = ()  # counters a scenario checks against its own figures instead of the model
         self.events = []
         self.extra_counters = ()
         self.shadowed = False
@@ -375,7 +376,7 @@ class Env:
                 for name in ("A", "B"):
                     side = self.sides[name]
                     got = await side.driver.counters()
-                    grouped = {c for group in self.counter_groups for c in group}
+                    grouped = {c for group in self.counter_groups for c in group} | set(self.counters_checked)
                     for cname in COMPARED_COUNTERS + tuple(self.extra_counters):
                         i = P.enums["counter_e"][cname]
                         if cname not in grouped and got[i] != side.model.counters[i]:

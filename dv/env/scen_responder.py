@@ -157,6 +157,93 @@ async def atomic_nak_keeps_msn(env, build):
     await finish_reads(env)
 
 
+# ------------------------------------------------------- doubled failing requests
+def check_repeated_nak(env, label, qp, psn, syndrome, msn):
+    """One or two NAKs at psn, because a copy that arrives before the QP enters ERR may draw the
+    NAK again, and every one of them with msn."""
+    naks = [(p.psn, p.aeth[0], p.aeth[1]) for p in naks_to(env, qp)]
+    if not naks or any(nak != (psn, syndrome, msn) for nak in naks) or len(naks) > 2:
+        env.problems.add(f"{label}: NAKs (psn, syndrome, msn) {[(hex(a), hex(b), c) for a, b, c in naks]}, "
+                         f"expected one or two of ({psn:#x}, {syndrome:#x}, {msn})")
+    print(f"{label}: {len(naks)} NAKs")
+
+
+async def doubled_atomic_nak(env, build):
+    """B's QP 59 (MTU 256 B) answers a compare-and-swap at PSN 0 and a 700 B READ at PSNs 1 to 3,
+    so its MSN is 2, and A keeps one READ or atomic outstanding. A's fetch-and-add at PSN 4 aims at a VA that is not a multiple of 8, and the
+    link delivers it twice, back to back. B's QP 25 takes the same three requests, but its
+    fetch-and-add lacks the atomic right. Every NAK of either fetch-and-add carries PSN 4 and MSN
+    2, the fetch-and-adds complete with status 9 and 10, and B raises QP_FATAL causes 5 and 4."""
+    await env.setup()
+    queues, _ = await _events_setup(env, "AB")
+    mtu = 256
+    target = atomic_region(env.b, 64)
+    no_atomic = aligned_region(env.b, 64, rights=0x7)
+    cases = ((58, 59, target, 4, NAK_INVALID, ST_REM_INV_REQ, CAUSE_RESP_INVALID),
+             (24, 25, no_atomic, 8, NAK_ACCESS, ST_REM_ACCESS, CAUSE_RESP_ACCESS))
+    qps = []
+    for qpn_a, qpn_b, region, offset, _, status, _ in cases:
+        qa, qb = await env.connect(SVC_RC, qpn_a, qpn_b, mtu=MTU_CODES[mtu], cqn_a=58, cqn_b=59, psn_a=0,
+                                   max_rd_atomic=1)
+        post_atomic(env, "A", qa, W_CMP_SWAP, target, 16 + 8 * len(qps), swap_add=5, compare=0)
+        post_read(env, "A", qa, 700)
+        rec = post_atomic(env, "A", qa, W_FETCH_ADD, region, offset, swap_add=3)
+        rec.expect_status = status
+        env.dirs["AB"].rules.append([lambda i, p, n=qpn_b: p.dest_qp == n and p.op == pk.FETCH_ADD,
+                                     "duplicate", 1])
+        qps.append((qa, qb))
+    for qa, _ in qps:
+        await env.ring("A", qa)
+    await env.drain(timeout_ns=DRAIN_NS)
+    if env.dirs["AB"].stats["duplicated"] != len(cases):
+        env.problems.add(f"the link doubled {env.dirs['AB'].stats['duplicated']} fetch-and-adds, "
+                         f"expected {len(cases)}")
+    for (qa, _), case in zip(qps, cases):
+        check_repeated_nak(env, f"doubled fetch-and-add of QP {case[1]}", qa, 4, case[4], 2)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, qa.qpn, CAUSE_REMOTE_NAK) for qa, _ in qps],
+                  "doubled fetch-and-adds, requester", ordered=False)
+    _events_match(env, queues["B"], [(EV_QP_FATAL, qb.qpn, case[6]) for (_, qb), case in zip(qps, cases)],
+                  "doubled fetch-and-adds, responder", ordered=False)
+    if target.read(0, 16) != bytes(16):
+        env.problems.add("a failed fetch-and-add changed its target")
+    # The model moves its QP to ERR with the NAK and drops each copy for the QP's state. B takes
+    # QP 25's copy as a duplicate, and QP 59's as new, because the first never moved the PSN.
+    await env.expect_counter("B", "CntDupRequests", 1)
+    env.counters_checked = ("CntDupRequests",)
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    await finish_reads(env)
+
+
+async def doubled_read_nak(env, build):
+    """B's QP 57 (MTU 256 B) answers a compare-and-swap at PSN 0 and a 700 B READ at PSNs 1 to 3,
+    so its MSN is 2, and A keeps one READ or atomic outstanding. A's 300 B READ at PSN 4 names an R_Key that does not exist, and the link
+    delivers it twice, back to back. Every NAK of that READ carries PSN 4, syndrome 0x62 and MSN
+    2, the READ completes with status 10, and B raises QP_FATAL cause 4."""
+    await env.setup()
+    queues, _ = await _events_setup(env, "AB")
+    target = atomic_region(env.b, 64)
+    qa, qb = await env.connect(SVC_RC, 56, 57, mtu=MTU_CODES[256], cqn_a=56, cqn_b=57, psn_a=0,
+                               max_rd_atomic=1)
+    post_atomic(env, "A", qa, W_CMP_SWAP, target, 0, swap_add=5, compare=0)
+    post_read(env, "A", qa, 700)
+    rec = post_read(env, "A", qa, 300, rkey=ABSENT_KEY)
+    rec.expect_status = ST_REM_ACCESS
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp == 57 and p.op == pk.READ_REQUEST and p.psn == 4,
+                                 "duplicate", 1])
+    await env.ring("A", qa)
+    await env.drain(timeout_ns=DRAIN_NS)
+    if env.dirs["AB"].stats["duplicated"] != 1:
+        env.problems.add("the link did not double the READ with the absent R_Key")
+    check_repeated_nak(env, "doubled READ with an absent R_Key", qa, 4, NAK_ACCESS, 2)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, qa.qpn, CAUSE_REMOTE_NAK)], "doubled READ, requester")
+    _events_match(env, queues["B"], [(EV_QP_FATAL, qb.qpn, CAUSE_RESP_ACCESS)], "doubled READ, responder")
+    # The model drops the copy for its QP's state, and B takes it as a duplicate
+    await env.expect_counter("B", "CntDupRequests", 1)
+    env.counters_checked = ("CntDupRequests",)
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    await finish_reads(env)
+
+
 # ------------------------------------------------------------ CREATE_QP fields
 async def create_qp_clears_run_time_fields(env, build):
     """CREATE_QP with a parameter block whose msn is 0x5A5A5A and whose resp_res_tail is 11. The
@@ -580,6 +667,8 @@ async def access_nak_under_load(env, build, qps=16):
 SCENARIOS_RESPONDER = {
     "send_last_over_mtu": (send_last_over_mtu, {}),
     "atomic_nak_keeps_msn": (atomic_nak_keeps_msn, {}),
+    "doubled_atomic_nak": (doubled_atomic_nak, {}),
+    "doubled_read_nak": (doubled_read_nak, {}),
     "create_qp_clears_run_time_fields": (create_qp_clears_run_time_fields, {}),
     "qp_limit_lowered_and_restored": (qp_limit_lowered_and_restored, {}),
     "dereg_failed_key_write": (dereg_failed_key_write, {}),

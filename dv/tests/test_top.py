@@ -82,7 +82,7 @@ KNOWN.update({
 })
 HOST_ERRORS = ["defer_ring_host_errors", "placement_error_owed_flush", "uc_read_errors_beyond_four",
                "msi_and_entry_errors", "rd_ring_host_errors"]
-RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "create_qp_clears_run_time_fields",
+RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "doubled_atomic_nak", "doubled_read_nak", "create_qp_clears_run_time_fields",
              "qp_limit_lowered_and_restored", "dereg_failed_key_write", "event_writes_on_completion_ids",
              "msi_waits_for_entry_b", "msi_registers_at_issue"]
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
@@ -90,6 +90,8 @@ RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors"]
 KNOWN.update({
     "access_nak_under_load": "after the NAK the requester goes back to PSN 2, completes one of the QP's five "
                              "WQEs and writes no QP_FATAL",
+    "doubled_read_nak": "the READ's copy runs again as a duplicate and draws its NAK with MSN 3, after the "
+                        "first NAK with MSN 2",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",

@@ -1095,6 +1095,44 @@ async def test_atomic_host_error(dut):
 
 
 @cocotb.test()
+async def test_duplicate_failed_atomic(dut):
+    """Copies of an atomic with a bad key and of one whose host read fails: one close behind its
+    original is dropped, and later ones, from the replay cache and then from the ring, replay the
+    original NAK with the MSN from before the atomic."""
+    tb = Tb(dut, seed=12)
+    await tb.start()
+    tb.watchdog(40000)
+    sb = Scoreboard(tb)
+    # One QP each, so that the ring keeps both slots on the build with one resource
+    qps = [sb.qp(31), sb.qp(33)]
+    rkey, base = qp_region(tb, sb, qps[1], size=PAGE)
+    bad = (base + 15) & ~7
+    tb.read_errors.add(tb.host.phys(rkey, bad))
+    failed = [sb.atomic(qps[0], 0x99, bad, FETCH_ADD, 1), sb.atomic(qps[1], rkey, bad, FETCH_ADD, 1, host_error=True)]
+    for qp, original in zip(qps, failed):
+        await tb.send(original, gap=False)
+        await tb.send(sb.atomic(qp, rkey, bad, FETCH_ADD, 1, duplicate_of=original, outcome="pending"), gap=False)
+    await tb.settle()
+    assert tb.dup_drops == 2
+    for qp, original in zip(qps, failed):
+        await tb.send(sb.atomic(qp, rkey, bad, FETCH_ADD, 1, duplicate_of=original, outcome="done"))
+    await tb.settle()
+
+    # Sixteen atomics of another QP push both out of the cache
+    other = sb.qp(32)
+    okey, obase = qp_region(tb, sb, other, size=4 * PAGE)
+    for step in range(REPLAY):
+        await tb.send(sb.atomic(other, okey, ((obase + 7) & ~7) + 8 * (step % 4), FETCH_ADD, step))
+    await tb.settle()
+    reads = tb.ring_reads
+    for qp, original in zip(qps, failed):
+        await tb.send(sb.atomic(qp, rkey, bad, FETCH_ADD, 1, duplicate_of=original, outcome="done"))
+    await tb.settle()
+    assert tb.ring_reads == reads + 2
+    sb.check()
+
+
+@cocotb.test()
 async def test_read_waits_on_lock(dut):
     """A READ packet that covers a word an atomic holds waits for the atomic's write, then reads the new value."""
     tb = Tb(dut, seed=10, busy=0.1)

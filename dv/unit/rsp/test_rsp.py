@@ -763,6 +763,34 @@ async def read_atomic_requests(dut):
 
 
 @cocotb.test()
+async def misaligned_atomic_twice(dut):
+    """A fetch-and-add at a VA that is not a multiple of 8, delivered twice back to back, is an
+    invalid request both times. Neither copy counts as a message or takes a resource, so both
+    NAKs go to the read responder at the atomic's PSN with the MSN from before it."""
+    w = World(dut, stress=False)
+    b = w.bench
+    b.rdr_echo = False
+    await start(dut, w)
+    qpn, psn, msn = 59, 4, 2
+    s = w.add_qp(qpn, P.SvcRc, 1, psn, msn=msn)
+    nak_invalid = (P.AethNak << 5) | P.NakInvalidRequest
+    for _ in range(2):
+        s.psn = psn
+        b.queue_packet(s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=0x7000_1004, rkey=0x1234_5678,
+                                                                    swap_add=3, compare=0)))
+    for _ in range(400):
+        await FallingEdge(dut.clk)
+    assert not b.errors, b.errors[:5]
+    seen = [(r["psn"], r["opcode"], r["duplicate"], r["syndrome"], r["msn"]) for r in b.rdr_reqs]
+    want = [(psn, P.OpAcknowledge, 1, nak_invalid, msn)] * 2
+    assert seen == want, f"requests (psn, opcode, duplicate, syndrome, msn) {seen}, expected {want}"
+    ctx = QPC.unpack(b.qpc[qpn])
+    assert ctx["resp"]["epsn"] == psn and ctx["resp"]["msn"] == msn and ctx["common"]["resp_res_used"] == 0, \
+        f"epsn {ctx['resp']['epsn']:#x} msn {ctx['resp']['msn']} resp_res_used {ctx['common']['resp_res_used']}"
+    assert ctx["resp"]["err_cause"] == P.ErrRespInvalid
+
+
+@cocotb.test()
 async def atomic_hold_own_qp(dut):
     """A WRITE behind an open fetch-and-add waits for the atomic's write, while a WRITE and a READ
     of another QP pass it, and a later READ of the same QP waits for the held WRITE. Then ten QPs each
