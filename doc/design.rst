@@ -885,7 +885,9 @@ READ and atomic requests
 
 READs and atomics go through the same lock stage. A new one moves the expected PSN past its
 response span, bumps the MSN, takes the resource ring slot in ``resp_res_tail`` and counts itself in
-``resp_res_used``. Past the QP's depth it is an invalid request instead. New and duplicate requests
+``resp_res_used``. Past the QP's depth, or as an atomic at a VA that is not a multiple of 8, it is an
+invalid request instead, which moves neither the expected PSN nor the MSN. A copy of it is then new
+again and draws the same NAK with the same MSN. New and duplicate requests
 leave the lock stage as jobs of the ACK stage, which looks up the path and hands them to ``cps_rdr``
 on ``rsp_rdr_req``. Before it does, it waits until every placement job of the request's hold bucket
 (below) handed off before it has issued its writes. The DMA then holds the READ's payload read until
@@ -932,7 +934,7 @@ stage handed off, and notes are served first.
 
 Atomics are counted in 16 hold buckets (``cps_rsp_hold``) chosen by the four nibbles of the QPN
 XORed together. Each bucket has a running count of atomics opened and one of atomics done. A new
-aligned atomic bumps the opened count of its QP's bucket when the lock stage hands it off, and
+atomic bumps the opened count of its QP's bucket when the lock stage hands it off, and
 ``rdr_rsp_atomic_done`` bumps the done count when the read responder reports its write acknowledged.
 Both counts are 17 bits wide, which covers every atomic that all QPs of one bucket can hold open
 (4,096 QPs times 16 resources), so no atomic ever waits for room. A SEND or WRITE classified while
@@ -1065,8 +1067,6 @@ duplicate READ's cut by a term of its own, which keeps both off the stage's read
        instead of taking a window entry when the window is full or its QP has a deferred READ
        (below), and a duplicate is owed in the QP's header entry in those cases. A duplicate also
        cuts the same QP's older READs when it enters the window.
-   * - Atomic with a VA not 8-byte aligned
-     - Window entry that answers with an invalid request NAK (code 1), or an owed answer (below).
    * - New atomic
      - Window entry, a pending replay cache entry, a pending ring slot and a place in the execution
        queue, all in one cycle. When the window is full or the QP has deferred READs, the window
@@ -1513,7 +1513,7 @@ reads.
        and a new READ of its QP are taken within 40 cycles. Once the builder runs, the duplicate
        cuts the old READ and the new READ follows it.
    * - ``atomics``
-     - Compare-and-swap and fetch-and-add on four QPs, a misaligned atomic and one with a bad key.
+     - Compare-and-swap and fetch-and-add on four QPs, and one with a bad key.
        Returned values and final memory against sequential execution.
    * - ``address_lock``
      - 24 fetch-and-adds of six QPs, 16 of them on one word. No two atomics hold a word at once,
@@ -1524,6 +1524,10 @@ reads.
    * - ``read_waits_on_lock``
      - A READ packet over a held word leaves only after the atomic's write and carries the new
        value.
+   * - ``duplicate_failed_atomic``
+     - Copies of an atomic with a bad key and of one whose host read fails. A copy close behind
+       its original is dropped, and later copies, from the replay cache and from the ring, carry
+       the original NAK and MSN.
    * - ``duplicate_atomic``
      - A duplicate of a pending atomic is dropped, and one of a done atomic is answered with the
        same value without a second write. After 16 atomics of another QP it is answered from the

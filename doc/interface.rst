@@ -1390,7 +1390,9 @@ dropped as opcode errors (counter 10). They follow the PSN rules above, with the
 - A duplicate atomic is never executed again. It is answered with the original value and the MSN
   of the first execution, or dropped while that execution is still in progress, because the
   original's ACK answers it. A dropped duplicate is counted in ``DUP_DROPS``.
-- An atomic whose virtual address is not a multiple of 8 draws an invalid request NAK.
+- An atomic whose virtual address is not a multiple of 8 is an invalid request (NAK code 1). It
+  moves neither the expected PSN nor the MSN and takes no resource, so a copy of it draws the same
+  NAK with the same MSN.
 - A compare-and-swap whose compare fails writes the original value back unchanged.
 
 Responses leave in this form:

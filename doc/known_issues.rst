@@ -113,6 +113,16 @@ failing CI.
        back to PSN 2 with no NAK or timeout there, writes one CQE of the QP's five WQEs and no
        ``QP_FATAL``. With three rounds of traffic instead of two, two other QPs also lost their
        last CQE. Where A goes wrong was not traced.
+   * - ``doubled_read_nak``
+     - A READ whose R_Key does not exist draws NAK 0x62 with MSN 2, and its copy, which the link
+       delivered right behind it, draws it again with MSN 3. The lock stage counts a new READ as a
+       message before the read responder checks the key of its packets, and the NAK takes the
+       count back only for the READ itself. The copy is a duplicate, which runs again and carries
+       the MSN that the failed READ counted. The lock stage cannot tell the outcome in advance,
+       because the translation port checks one packet's bytes, not a READ's whole length. An
+       atomic does not have this issue: a misaligned one is refused at the lock stage, and a copy
+       of one that fails later is dropped or answered from the replay cache with the first NAK's
+       MSN.
 
 Targets
 -------

@@ -236,7 +236,6 @@ module cps_rdr_sort
   logic is_atomic;
   logic is_ack;
   logic plain_ack;
-  logic misaligned;
   logic hdr_hit;
   logic hdr_deferred;
 
@@ -244,7 +243,6 @@ module cps_rdr_sort
   assign is_ack = sort_q.opcode == OpAcknowledge;
   assign is_atomic = sort_q.opcode == OpCompareSwap || sort_q.opcode == OpFetchAdd;
   assign plain_ack = sort_q.syndrome[7:5] == AethAck;
-  assign misaligned = sort_q.atomic_eth.va[2:0] != '0;
 
   // Per-entry flags are taken through the match vector rather than the found
   // index, to keep the encoder off the ready path. A free entry owes nothing.
@@ -359,19 +357,13 @@ module cps_rdr_sort
       win_entry_o.va_orig = sort_q.reth.va;
       win_entry_o.rkey = sort_q.reth.rkey;
       win_entry_o.len = sort_q.reth.dma_len;
-    end else if (is_atomic && (misaligned || !sort_q.duplicate)) begin
-      // A new atomic executes at once. Its answer, like the NAK of a
-      // misaligned one, is owed like an ACK when its QP has deferred READs or
-      // the window is full, and may replace an owed plain ACK.
-      need_exec = !misaligned;
-      need_slot = !misaligned;
-      win_entry_o.kind = misaligned ? WinNak : WinAtomic;
-      // The lock stage counted a new atomic as a message, but its NAK, and
-      // the replay of that NAK to a duplicate, carry the MSN from before it
-      if (misaligned) begin
-        tag.syndrome = {AethNak, NakInvalidRequest};
-        win_entry_o.msn = sort_q.msn - MsnW'(!sort_q.duplicate);
-      end
+    end else if (is_atomic && !sort_q.duplicate) begin
+      // A new atomic executes at once. Its answer is owed like an ACK when
+      // its QP has deferred READs or the window is full, and may replace an
+      // owed plain ACK.
+      need_exec = 1'b1;
+      need_slot = 1'b1;
+      win_entry_o.kind = WinAtomic;
       if (hdr_deferred || !win_room_i) begin
         need_ack_defer = 1'b1;
         ack_defer_fold = ack_fold_any;

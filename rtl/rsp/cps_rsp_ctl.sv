@@ -443,8 +443,7 @@ module cps_rsp_ctl
   assign place_job_o = place_job_q;
   assign ack_job_valid_o = hand_off && ack_valid_q && !retire_q;
   assign atomic_new_o = ack_job_valid_o && ack_job_q.to_rdr && !ack_job_q.duplicate &&
-      (ack_job_q.opcode == OpCompareSwap || ack_job_q.opcode == OpFetchAdd) &&
-      (ack_job_q.eth.va[2:0] == '0);
+      (ack_job_q.opcode == OpCompareSwap || ack_job_q.opcode == OpFetchAdd);
   assign ack_job_o = ack_job_q;
   // Counter pulses leave from a flop, so they do not follow the port ready
   always_ff @(posedge clk or negedge rst_n) begin

@@ -69,7 +69,7 @@ module cps_rsp_decide
   logic [4:0] op;
   logic send_first, send_middle, send_last, send_only;
   logic write_first, write_middle, write_last, write_only;
-  logic is_send, is_write, is_read, is_atomic, rd_atomic, starts, ends, known_op;
+  logic is_send, is_write, is_read, is_atomic, rd_atomic, starts, ends, known_op, misaligned;
   logic has_imm, has_inv, claims, needs_wqe;
 
   assign op = desc.opcode[4:0];
@@ -86,6 +86,7 @@ module cps_rsp_decide
   assign is_read = (op == OpReadRequest);
   assign is_atomic = (op == OpCompareSwap) || (op == OpFetchAdd);
   assign rd_atomic = is_read || is_atomic;
+  assign misaligned = is_atomic && desc.va[2:0] != '0;
   assign known_op = is_send || is_write || rd_atomic;
   assign starts = send_first || send_only || write_first || write_only || rd_atomic;
   assign ends = send_last || send_only || write_last || write_only || rd_atomic;
@@ -217,7 +218,7 @@ module cps_rsp_decide
       end else if (psn_after) begin
         cls_outcome = (qpc_i.resp.nak_suppress || qpc_i.resp.rnr_suppress) ? OutDrop : OutSeqNak;
         cls_decided = 1'b1;
-      end else if (!seq_ok || !len_ok || !write_len_ok || !read_len_ok ||
+      end else if (!seq_ok || !len_ok || !write_len_ok || !read_len_ok || misaligned ||
                    (rd_atomic && res_full)) begin
         cls_outcome = OutInvalid;
         cls_decided = 1'b1;

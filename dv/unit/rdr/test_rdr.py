@@ -612,8 +612,6 @@ class Scoreboard:
             packets = [] if outcome in ("pending", "miss") else list(duplicate_of["packets"])
         elif lost:
             packets = []
-        elif va % 8:
-            packets = [(req["psn"], ACKNOWLEDGE, b"", NAK | NAK_INVALID_REQUEST)]
         elif (region is None or region["pd"] != qp["pd"] or not region["rights"] & REMOTE_ATOMIC
               or va < region["base"] or va + 8 > region["base"] + region["length"]):
             packets = [(req["psn"], ACKNOWLEDGE, b"", NAK | NAK_REMOTE_ACCESS)]
@@ -744,8 +742,7 @@ class Scoreboard:
         last = {}
         for entry in entries:
             req = entry["req"]
-            misaligned = req["opcode"] not in (READ_REQUEST, ACKNOWLEDGE) and req["atomic_va"] % 8
-            if entry["new"] and not misaligned:
+            if entry["new"]:
                 last[req["resource_slot"]] = entry
         for index, entry in last.items():
             req = entry["req"]
@@ -966,7 +963,7 @@ async def test_interleave_with_duplicate(dut):
 
 @cocotb.test()
 async def test_atomics(dut):
-    """Compare-and-swap and fetch-and-add on several QPs, a misaligned atomic and one with a bad key."""
+    """Compare-and-swap and fetch-and-add on several QPs, and one with a bad key."""
     tb = Tb(dut, seed=4)
     await tb.start()
     tb.watchdog(40000)
@@ -987,7 +984,6 @@ async def test_atomics(dut):
             if round_ == 2:
                 await tb.send(sb.read(qp, rkey, base + 64, 700))
     rkey, base = keys[0]
-    await tb.send(sb.atomic(qps[0], rkey, (base | 7) + 4, FETCH_ADD, 1))
     await tb.send(sb.atomic(qps[1], 0x99, (base + 7) & ~7, FETCH_ADD, 1))
     await tb.settle()
     sb.check()
