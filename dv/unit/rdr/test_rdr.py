@@ -612,8 +612,6 @@ class Scoreboard:
             packets = [] if outcome in ("pending", "miss") else list(duplicate_of["packets"])
         elif lost:
             packets = []
-        elif va % 8:
-            packets = [(req["psn"], ACKNOWLEDGE, b"", NAK | NAK_INVALID_REQUEST)]
         elif (region is None or region["pd"] != qp["pd"] or not region["rights"] & REMOTE_ATOMIC
               or va < region["base"] or va + 8 > region["base"] + region["length"]):
             packets = [(req["psn"], ACKNOWLEDGE, b"", NAK | NAK_REMOTE_ACCESS)]
@@ -744,8 +742,7 @@ class Scoreboard:
         last = {}
         for entry in entries:
             req = entry["req"]
-            misaligned = req["opcode"] not in (READ_REQUEST, ACKNOWLEDGE) and req["atomic_va"] % 8
-            if entry["new"] and not misaligned:
+            if entry["new"]:
                 last[req["resource_slot"]] = entry
         for index, entry in last.items():
             req = entry["req"]
@@ -966,7 +963,7 @@ async def test_interleave_with_duplicate(dut):
 
 @cocotb.test()
 async def test_atomics(dut):
-    """Compare-and-swap and fetch-and-add on several QPs, a misaligned atomic and one with a bad key."""
+    """Compare-and-swap and fetch-and-add on several QPs, and one with a bad key."""
     tb = Tb(dut, seed=4)
     await tb.start()
     tb.watchdog(40000)
@@ -987,7 +984,6 @@ async def test_atomics(dut):
             if round_ == 2:
                 await tb.send(sb.read(qp, rkey, base + 64, 700))
     rkey, base = keys[0]
-    await tb.send(sb.atomic(qps[0], rkey, (base | 7) + 4, FETCH_ADD, 1))
     await tb.send(sb.atomic(qps[1], 0x99, (base + 7) & ~7, FETCH_ADD, 1))
     await tb.settle()
     sb.check()
@@ -1092,6 +1088,44 @@ async def test_atomic_host_error(dut):
     await tb.settle()
     sb.check()
     assert tb.host.word(tb.host.phys(rkey, bad)) == before
+
+
+@cocotb.test()
+async def test_duplicate_failed_atomic(dut):
+    """Copies of an atomic with a bad key and of one whose host read fails: one close behind its
+    original is dropped, and later ones, from the replay cache and then from the ring, replay the
+    original NAK with the MSN from before the atomic."""
+    tb = Tb(dut, seed=12)
+    await tb.start()
+    tb.watchdog(40000)
+    sb = Scoreboard(tb)
+    # One QP each, so that the ring keeps both slots on the build with one resource
+    qps = [sb.qp(31), sb.qp(33)]
+    rkey, base = qp_region(tb, sb, qps[1], size=PAGE)
+    bad = (base + 15) & ~7
+    tb.read_errors.add(tb.host.phys(rkey, bad))
+    failed = [sb.atomic(qps[0], 0x99, bad, FETCH_ADD, 1), sb.atomic(qps[1], rkey, bad, FETCH_ADD, 1, host_error=True)]
+    for qp, original in zip(qps, failed):
+        await tb.send(original, gap=False)
+        await tb.send(sb.atomic(qp, rkey, bad, FETCH_ADD, 1, duplicate_of=original, outcome="pending"), gap=False)
+    await tb.settle()
+    assert tb.dup_drops == 2
+    for qp, original in zip(qps, failed):
+        await tb.send(sb.atomic(qp, rkey, bad, FETCH_ADD, 1, duplicate_of=original, outcome="done"))
+    await tb.settle()
+
+    # Sixteen atomics of another QP push both out of the cache
+    other = sb.qp(32)
+    okey, obase = qp_region(tb, sb, other, size=4 * PAGE)
+    for step in range(REPLAY):
+        await tb.send(sb.atomic(other, okey, ((obase + 7) & ~7) + 8 * (step % 4), FETCH_ADD, step))
+    await tb.settle()
+    reads = tb.ring_reads
+    for qp, original in zip(qps, failed):
+        await tb.send(sb.atomic(qp, rkey, bad, FETCH_ADD, 1, duplicate_of=original, outcome="done"))
+    await tb.settle()
+    assert tb.ring_reads == reads + 2
+    sb.check()
 
 
 @cocotb.test()
