@@ -1937,9 +1937,10 @@ queues share this one write path, and their state is only a 16-bit producer inde
 flag each. The DMA holds a fenced write only behind placement writes, never behind another fenced
 write, so the writer itself counts the entries still waiting for their B response. Once no event
 is waiting and that count is zero, one fenced 4 B MSI write follows for each queue that owes one,
-lowest queue first. Only then does the MSI read its queue's ``MSI_ADDR``, ``MSI_DATA``, ``MSI_EN``
-and ``EQ_EN``, and a queue with either enable clear drops the MSI it owes. Events raised while an
-earlier entry is still waiting therefore share one MSI per queue. The count is five bits wide, and
+lowest queue first. The request carries only the queue, in its cookie, and no address or data.
+The DMA can still hold it behind placement writes for up to one host write latency, so the
+registers are read only when the DMA queues the MSI's AW (see the DMA's park below). Events raised
+while an earlier entry is still waiting share one MSI per queue. The count is five bits wide, and
 a further entry waits while 31 are in flight.
 
 The writer takes a ready event first, then an owed MSI, then the next CQE. The address and full
@@ -2139,6 +2140,16 @@ A CQE write (a whole 32 B write of the completion unit) is patched as it leaves 
 number is set, it is written with status 4 and ``inv_valid`` clear. The bit is looked up in the
 cycle after the release and registered, so a released write waits one cycle more before its AW.
 
+An MSI of the completion unit is filled in as it leaves the park. The DMA shows the released head's
+cookie to the completion unit, which decodes it and answers in the same cycle with the queue's
+``MSI_ADDR`` and ``MSI_DATA`` and whether ``MSI_EN`` and ``EQ_EN`` are both set. When they are, the
+MSI takes its line from that address in the cycle its AW enters the AW register slice, and its data
+and word position are kept in a register until its W beat, which can trail the W beats of plain
+bursts already queued. When they are not, the MSI leaves the park without an AW, a W or a done
+pulse. The values are those of the cycle before ``awvalid`` rises, unless the host holds an earlier
+AW in the slice. A register write that the host sees answered before the MSI's AW is therefore
+always seen by the MSI, because the registers change a cycle before the AXI-Lite B response.
+
 The read and atomic responder's reads (its payload port and its direct-landing port) first pass an
 order gate. When a request shows up, the gate notes the plain ring's tail, and it passes the request
 on once the data head has reached that mark, that is once every placement write accepted before it
@@ -2168,7 +2179,7 @@ last R beat. Accesses accepted in the fence's own cycle or later are not waited 
 a snapshot of the busy read tags and ring entries and clears each bit as that access finishes. A
 read that was accepted but has not yet taken a tag (while the address channel is held up) is added
 when its first burst takes one, and parked fenced writes are added as they take fenced ring entries,
-which they do in order. One fence is open at a time, so the done pulses come in fence order, and a
+which they do in order. A parked MSI that is dropped only counts down the parked writes. One fence is open at a time, so the done pulses come in fence order, and a
 fence with nothing to wait for is done two cycles after its handshake.
 
 Progress rules

@@ -149,7 +149,8 @@ module cps_cqe_chk
   assert property (wr_req_valid |-> (is_cqe && wr_req.addr[4:0] == '0) ||
                    (is_entry && wr_req.addr[3:0] == '0) || (is_msi && wr_req.addr[1:0] == '0));
 
-  // Writes still without their B response, the CQE tags in flight, and
+  // CQE and entry writes still without their B response (the DMA drops an MSI
+  // of a disabled queue with no done pulse), the CQE tags in flight, and
   // whether each queue had an entry written since its last MSI
   localparam int unsigned TagW = 5;
 
@@ -159,15 +160,18 @@ module cps_cqe_chk
   logic [          6:0] entries_open_q;
   logic                 done_tagged;
   logic                 done_entry;
+  logic                 done_msi;
 
   assign done_tagged = wr_done && !wr_done_cookie[TagW];
   assign done_entry  = wr_done && wr_done_cookie[TagW] && !wr_done_cookie[EqnW];
+  assign done_msi    = wr_done && wr_done_cookie[TagW] && wr_done_cookie[EqnW];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + 7'(wr_req_valid && wr_req_ready) - 7'(wr_done);
+      outstanding_q <= outstanding_q + 7'(wr_req_valid && wr_req_ready && !is_msi) -
+          7'(wr_done && !done_msi);
     end
   end
 
@@ -223,7 +227,7 @@ module cps_cqe_chk
   assert property (done_tagged |-> tag_busy_q[wr_done_cookie[TagW-1:0]]);
 
   done_has_write :
-  assert property (wr_done |-> outstanding_q != '0);
+  assert property (wr_done && !done_msi |-> outstanding_q != '0);
 
   msi_after_entry :
   assert property (wr_req_valid && is_msi |-> entry_since_msi_q[msi_eqn]);

@@ -80,7 +80,11 @@ module cps_dma_chk
     input logic              park_waiting,
     input logic [WrSeqW-1:0] park_mark,
     input logic [WrSeqW-1:0] plain_tail,
-    input logic [WrSeqW-1:0] data_head
+    input logic [WrSeqW-1:0] data_head,
+
+    // Fenced writes leaving the park, to AW or dropped
+    input logic park_go,
+    input logic park_drop
 );
 
   default clocking @(posedge clk);
@@ -168,7 +172,8 @@ module cps_dma_chk
   // Fenced writes reach AW only after the last B of every placement write
   // accepted before them. We follow plain requests from acceptance through
   // their bursts, and match B responses to bursts by ID in AW order, without
-  // looking at the design's rings.
+  // looking at the design's rings. A dropped MSI takes its mark with it, and it
+  // leaves the park behind the fenced writes still on their way to AW.
   typedef struct {
     int unsigned lines_left;
     int unsigned open;
@@ -180,6 +185,7 @@ module cps_dma_chk
   int unsigned plain_by_id   [WrIdsPerRing] [$];
   int unsigned fenced_marks  [           $];
   int unsigned plain_seq_q;
+  int unsigned fenced_going_q;
   logic        aw_fire;
   logic        b_fire;
 
@@ -197,7 +203,13 @@ module cps_dma_chk
         plain_by_id[id].delete();
       end
       plain_seq_q <= 0;
+      fenced_going_q <= 0;
     end else begin
+      fenced_going_q <= fenced_going_q + int'(park_go) -
+          int'(aw_fire && m_axi_awid[AxiIdW-1]);
+      if (park_drop) begin
+        fenced_marks.delete(fenced_going_q);
+      end
       if (write_start && write_fence) begin
         fenced_marks.push_back(plain_seq_q);
       end else if (write_start) begin
@@ -362,5 +374,7 @@ bind cps_dma cps_dma_chk u_dma_chk (
     .park_waiting(u_wr.park_release_q != u_wr.park_push_q),
     .park_mark(u_wr.release_mark),
     .plain_tail(u_wr_track.plain_tail_q),
-    .data_head(u_wr_track.data_head_q)
+    .data_head(u_wr_track.data_head_q),
+    .park_go(u_wr.fenced_alloc_o),
+    .park_drop(u_wr.fenced_drop_o)
 );

@@ -54,6 +54,8 @@ module cps_cqe
     input  logic                          dma_cqe_wr_done_i,
     input  logic                          dma_cqe_wr_done_error_i,
     input  logic         [DmaCookieW-1:0] dma_cqe_wr_done_cookie_i,
+    input  logic         [DmaCookieW-1:0] dma_cqe_msi_cookie_i,
+    output dma_msi_t                      cqe_dma_msi_o,
 
     // QP and CQ contexts whose host access failed
     input  logic          ctx_cqe_err_valid_i,
@@ -559,6 +561,8 @@ module cps_cqe
       .dma_cqe_wr_done_i       (dma_cqe_wr_done_i),
       .dma_cqe_wr_done_error_i (dma_cqe_wr_done_error_i),
       .dma_cqe_wr_done_cookie_i(dma_cqe_wr_done_cookie_i),
+      .msi_cookie_i            (dma_cqe_msi_cookie_i),
+      .msi_o                   (cqe_dma_msi_o),
       .eq_err_o                (cqe_dbc_eq_err_o),
       .msi_err_o               (cqe_dbc_msi_err_o),
       .event_drop_o            (event_drop)

@@ -6,9 +6,11 @@
 // written at its event queue's producer index once those CQEs have landed,
 // while later CQEs go on. Every queue owes its own MSI after an entry, and the
 // owed MSIs go out one at a time once no event is waiting and every entry
-// written has had its B response. Failed CQE writes and failed context
-// accesses take event slots ahead of the queue. A failed entry write stops its
-// queue until software enables it again, and a failed MSI is only flagged.
+// written has had its B response. An MSI request carries only its queue in the
+// cookie, and the DMA looks up the queue's enables, address and data here when
+// it queues the MSI's AW. Failed CQE writes and failed context accesses take
+// event slots ahead of the queue. A failed entry write stops its queue until
+// software enables it again, and a failed MSI is only flagged.
 module cps_cqe_wr
   import cps_pkg::*;
   import cps_cqe_pkg::*;
@@ -46,6 +48,10 @@ module cps_cqe_wr
     input  logic                          dma_cqe_wr_done_i,
     input  logic                          dma_cqe_wr_done_error_i,
     input  logic         [DmaCookieW-1:0] dma_cqe_wr_done_cookie_i,
+
+    // MSI values for the cookie of the DMA's released fenced write
+    input  logic     [DmaCookieW-1:0] msi_cookie_i,
+    output dma_msi_t                  msi_o,
 
     // Failed entry and MSI writes, per queue, until EQ_EN is cleared
     output logic [NumEqs-1:0] eq_err_o,
@@ -122,7 +128,6 @@ module cps_cqe_wr
   logic                          entry_sent;
   logic                          entry_back;
   logic                          entry_full;
-  logic                          msi_allowed;
 
   // CQE tags
   logic         [      Tags-1:0] tag_busy_q;
@@ -420,7 +425,7 @@ module cps_cqe_wr
           if (event_ready) begin
             state_q <= WsDecide;
           end else if (msi_due) begin
-            state_q <= msi_allowed ? WsMsi : WsIdle;
+            state_q <= WsMsi;
           end else if (cqe_due) begin
             state_q <= WsCqe;
           end
@@ -441,8 +446,6 @@ module cps_cqe_wr
     msi_clear = '0;
     if (state_q == WsMsi && write_done) begin
       msi_clear[msi_queue_q] = 1'b1;
-    end else if (state_q == WsIdle && !event_ready && msi_due && !msi_allowed) begin
-      msi_clear[msi_pick] = 1'b1;
     end
   end
 
@@ -460,11 +463,9 @@ module cps_cqe_wr
 
   // Entries still waiting for their B response. The DMA orders a fenced write
   // only behind placement data, so an MSI waits here until its entries have
-  // landed and only then reads the registers. A queue that software has
-  // disabled meanwhile drops its owed MSI.
-  assign entry_sent  = (state_q == WsEntry) && write_done;
-  assign entry_back  = dma_cqe_wr_done_i && done_cookie[TagW] && !done_cookie[CookieMsiBit];
-  assign msi_allowed = msi_enable_i[msi_pick] && eq_enable_i[msi_pick];
+  // landed.
+  assign entry_sent = (state_q == WsEntry) && write_done;
+  assign entry_back = dma_cqe_wr_done_i && done_cookie[TagW] && !done_cookie[CookieMsiBit];
 
   // A new entry waits while the count is at its top, so it cannot wrap
   assign entry_full  = (entry_open_q == '1);
@@ -477,22 +478,23 @@ module cps_cqe_wr
     end
   end
 
-  // The MSI's address and data are taken when it starts, so its request stays
-  // stable whatever software writes meanwhile
-  logic [HostAddrW-1:2] msi_addr_q;
-  logic [         31:0] msi_data_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      msi_addr_q  <= '0;
-      msi_data_q  <= '0;
       msi_queue_q <= '0;
     end else if (state_q == WsIdle && !event_ready && msi_due) begin
-      msi_addr_q  <= msi_addr_i[msi_pick];
-      msi_data_q  <= msi_data_i[msi_pick];
       msi_queue_q <= msi_pick;
     end
   end
+
+  // MSI values at the DMA's AW. A queue that software has disabled by then
+  // has its MSI dropped there.
+  logic [EqnW-1:0] look_queue;
+
+  assign look_queue = msi_cookie_i[EqnW-1:0];
+  assign msi_o.msi  = msi_cookie_i[TagW] && msi_cookie_i[CookieMsiBit];
+  assign msi_o.live = msi_enable_i[look_queue] && eq_enable_i[look_queue];
+  assign msi_o.addr = msi_addr_i[look_queue];
+  assign msi_o.data = msi_data_i[look_queue];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -536,10 +538,10 @@ module cps_cqe_wr
       out_req.cookie = UntaggedCookie | DmaCookieW'(eq_sel);
       out_data       = 256'(entry);
     end else if (state_q == WsMsi) begin
-      out_req.addr   = {msi_addr_q, 2'b0};
+      out_req.addr   = '0;
       out_req.len    = DmaRdLenW'(MsiStride);
       out_req.cookie = UntaggedCookie | DmaCookieW'({1'b1, msi_queue_q});
-      out_data       = 256'(msi_data_q);
+      out_data       = '0;
     end
   end
 

@@ -7,7 +7,8 @@
 // write path. Plain writes are tracked in one ring and hold reads back from
 // lines still being written; fenced writes wait in a park until the placement
 // writes accepted before them have their B responses, and then use a ring of
-// their own.
+// their own. An MSI of the completion unit takes its address and data, or is
+// dropped, as its AW is queued.
 module cps_dma
   import cps_pkg::*;
   import cps_dma_int_pkg::*;
@@ -87,6 +88,8 @@ module cps_dma
     output logic                          dma_cqe_wr_done_o,
     output logic                          dma_cqe_wr_done_error_o,
     output logic         [DmaCookieW-1:0] dma_cqe_wr_done_cookie_o,
+    output logic         [DmaCookieW-1:0] dma_cqe_msi_cookie_o,
+    input  dma_msi_t                      cqe_dma_msi_i,
     input  logic                          dbc_dma_wr_req_valid_i,
     output logic                          dbc_dma_wr_req_ready_o,
     input  dma_wr_req_t                   dbc_dma_wr_req_i,
@@ -364,6 +367,7 @@ module cps_dma
   logic       [  WrClientW-1:0] fenced_client;
   logic       [ DmaCookieW-1:0] fenced_cookie;
   logic       [   ParkIdxW+1:0] fenced_waiting;
+  logic                         fenced_drop;
   logic                         aw_issue;
   logic       [   WrEntryW-1:0] aw_entry;
   logic                         aw_last;
@@ -605,7 +609,10 @@ module cps_dma
       .fenced_client_o (fenced_client),
       .fenced_cookie_o (fenced_cookie),
       .fenced_waiting_o(fenced_waiting),
+      .fenced_drop_o   (fenced_drop),
       .cqe_failed_i    (rsp_dma_cqe_failed_i),
+      .msi_cookie_o    (dma_cqe_msi_cookie_o),
+      .msi_i           (cqe_dma_msi_i),
       .m_axi_awvalid_o (m_axi_awvalid_o),
       .m_axi_awready_i (m_axi_awready_i),
       .m_axi_awid_o    (m_axi_awid_o),
@@ -646,6 +653,7 @@ module cps_dma
       .fenced_retire_i (fenced_retire),
       .fenced_waiting_i(fenced_waiting),
       .fenced_alloc_i  (fenced_alloc),
+      .fenced_drop_i   (fenced_drop),
       .fenced_entry_i  (fenced_entry)
   );
 

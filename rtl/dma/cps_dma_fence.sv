@@ -5,7 +5,8 @@
 // B response. One fence is held at a time. A read accepted before the fence
 // that has not taken its tag yet is caught when its first burst allocates one,
 // and fenced writes still parked are caught as they take fenced ring entries,
-// which they do in acceptance order.
+// which they do in acceptance order. A parked MSI dropped at its release only
+// counts down.
 module cps_dma_fence
   import cps_pkg::*;
   import cps_dma_int_pkg::*;
@@ -30,6 +31,7 @@ module cps_dma_fence
     input logic [WrEntries-1:0] fenced_retire_i,
     input logic [ ParkIdxW+1:0] fenced_waiting_i,
     input logic                 fenced_alloc_i,
+    input logic                 fenced_drop_i,
     input logic [ WrEntryW-1:0] fenced_entry_i
 );
 
@@ -79,7 +81,7 @@ module cps_dma_fence
         rd_wait_q     <= ~tag_free_i | alloc_onehot;
         plain_wait_q  <= plain_busy_i & ~plain_retire_i;
         fenced_wait_q <= (fenced_busy_i & ~fenced_retire_i) | fenced_onehot;
-        parked_wait_q <= fenced_waiting_i - (ParkIdxW + 2)'(fenced_alloc_i);
+        parked_wait_q <= fenced_waiting_i - (ParkIdxW + 2)'(fenced_alloc_i || fenced_drop_i);
       end else if (busy_q) begin
         busy_q <= !finished;
         wait_alloc_q <= wait_alloc_q && !alloc_valid_i;
@@ -87,7 +89,8 @@ module cps_dma_fence
         plain_wait_q <= plain_wait_q & ~plain_retire_i;
         fenced_wait_q <= (fenced_wait_q & ~fenced_retire_i) |
             ((parked_wait_q != '0) ? fenced_onehot : '0);
-        parked_wait_q <= parked_wait_q - (ParkIdxW + 2)'(fenced_alloc_i && parked_wait_q != '0);
+        parked_wait_q <= parked_wait_q -
+            (ParkIdxW + 2)'((fenced_alloc_i || fenced_drop_i) && parked_wait_q != '0);
       end
     end
   end

@@ -9,7 +9,10 @@
 // ring's tail at its acceptance, released in order once the data head has
 // passed that point, and sent ahead of the plain bursts made later. A receive
 // CQE released from the park takes status 4 if the responder marked its number
-// failed, which it does within a cycle of the B response of such a write.
+// failed, which it does within a cycle of the B response of such a write. An
+// MSI of the completion unit takes the address and data that unit gives for
+// its cookie in the cycle its AW is queued, or leaves the park unwritten when
+// the unit says its queue is disabled.
 module cps_dma_wr
   import cps_pkg::*;
   import cps_dma_int_pkg::*;
@@ -46,9 +49,14 @@ module cps_dma_wr
     output logic [ WrClientW-1:0] fenced_client_o,
     output logic [DmaCookieW-1:0] fenced_cookie_o,
     output logic [  ParkIdxW+1:0] fenced_waiting_o,
+    output logic                  fenced_drop_o,
 
     // Responder's failed CQE numbers
     input logic [CqeNums-1:0] cqe_failed_i,
+
+    // Completion unit's MSI values for the released head's cookie
+    output logic [DmaCookieW-1:0] msi_cookie_o,
+    input  dma_msi_t              msi_i,
 
     // AXI write address and data
     output logic                 m_axi_awvalid_o,
@@ -148,6 +156,7 @@ module cps_dma_wr
   park_entry_t                   park_entry;
   park_entry_t                   park_head;
   logic                          fenced_go;
+  logic                          head_due;
   wr_aw_t                        fenced_aw;
   wr_w_t                         fenced_w;
   logic         [    ParkSeqW:0] fenced_waiting_q;
@@ -161,6 +170,12 @@ module cps_dma_wr
   logic                          head_checked_q;
   logic                          head_failed_q;
   cqe_t                          out_cqe;
+
+  // MSI values
+  logic                          head_msi;
+  logic                          msi_w_q;
+  logic         [          31:0] msi_data_q;
+  logic         [           3:0] msi_word_q;
 
   // AW choice and W order
   logic                          aw_pick_valid;
@@ -476,8 +491,9 @@ module cps_dma_wr
       end else if (fenced_alloc_o) begin
         park_head_sent_q <= 1'b1;
       end
-      if ((start && start_req.fence) != fenced_alloc_o) begin
-        fenced_waiting_q <= fenced_alloc_o ? fenced_waiting_q - 1'b1 : fenced_waiting_q + 1'b1;
+      if ((start && start_req.fence) != (fenced_alloc_o || fenced_drop_o)) begin
+        fenced_waiting_q <= (start && start_req.fence) ? fenced_waiting_q + 1'b1 :
+            fenced_waiting_q - 1'b1;
       end
     end
   end
@@ -524,18 +540,38 @@ module cps_dma_wr
     end
   end
 
-  // The released head takes a fenced ring entry at its AW
-  assign fenced_go = park_head_valid_q && head_checked_q && !park_head_sent_q &&
-      (park_release_q != park_pop_q) && fenced_ready_i;
+  // An MSI reads its queue's registers in the cycle its AW is queued, which
+  // is the cycle before awvalid unless the host holds an earlier AW. Its data
+  // is kept from then until its W beat, which may trail plain beats.
+  assign msi_cookie_o = park_head.cookie;
+  assign head_msi = (park_head.client == WrClientW'(WrCqe)) && msi_i.msi;
+
+  always_ff @(posedge clk) begin
+    if (fenced_alloc_o) begin
+      msi_w_q <= head_msi;
+    end
+    if (fenced_alloc_o && head_msi) begin
+      msi_data_q <= msi_i.data;
+      msi_word_q <= msi_i.addr[BeatOffW-1:2];
+    end
+  end
+
+  // The released head takes a fenced ring entry at its AW, or leaves the park
+  // at once when it is an MSI of a disabled queue
+  assign head_due = park_head_valid_q && head_checked_q && !park_head_sent_q &&
+      (park_release_q != park_pop_q);
+  assign fenced_go = head_due && fenced_ready_i && !(head_msi && !msi_i.live);
+  assign fenced_drop_o = head_due && head_msi && !msi_i.live;
 
   assign fenced_aw.fenced = 1'b1;
   assign fenced_aw.entry = fenced_entry_i;
-  assign fenced_aw.line = park_head.line;
+  assign fenced_aw.line = head_msi ? msi_i.addr[HostAddrW-1:BeatOffW] : park_head.line;
   assign fenced_aw.len = '0;
   assign fenced_aw.last_burst = 1'b1;
-  assign fenced_w.data = park_head.upper ? {out_cqe, HalfW'(0)} : {HalfW'(0), out_cqe};
-  assign fenced_w.strb = park_head.upper ? {park_head.strb, HalfBytes'(0)} :
-      {HalfBytes'(0), park_head.strb};
+  assign fenced_w.data = msi_w_q ? {(DataW / 32) {msi_data_q}} :
+      (park_head.upper ? {out_cqe, HalfW'(0)} : {HalfW'(0), out_cqe});
+  assign fenced_w.strb = msi_w_q ? KeepW'(4'hF) << {msi_word_q, 2'b00} :
+      (park_head.upper ? {park_head.strb, HalfBytes'(0)} : {HalfBytes'(0), park_head.strb});
   assign fenced_w.last = 1'b1;
 
   assign fenced_alloc_o = aw_take && fenced_go;
@@ -587,7 +623,8 @@ module cps_dma_wr
   assign m_axi_wvalid_o = order_valid && (order_fenced ? park_head_valid_q : plain_w_valid);
   assign w_out = order_fenced ? fenced_w : plain_w;
   assign plain_w_pop = order_valid && !order_fenced && m_axi_wready_i;
-  assign park_pop = order_valid && order_fenced && park_head_valid_q && m_axi_wready_i;
+  assign park_pop = (order_valid && order_fenced && park_head_valid_q && m_axi_wready_i) ||
+      fenced_drop_o;
   assign order_pop = m_axi_wvalid_o && m_axi_wready_i && w_out.last;
 
   // -------------------------------------------------------------------------

@@ -926,6 +926,15 @@ package cps_pkg;
     logic last;
   } dma_wr_beat_t;
 
+  // MSI values that the completion unit looks up for the DMA by the cookie of
+  // a released fenced write, in the cycle its AW is queued
+  typedef struct packed {
+    logic msi;
+    logic live;
+    logic [HostAddrW-1:2] addr;
+    logic [31:0] data;
+  } dma_msi_t;
+
   // ---------------------------------------------------------------------------
   // Translation and protection
   // ---------------------------------------------------------------------------

@@ -227,6 +227,8 @@ module cps_engine
   // DMA channels
   logic dma_cqe_wr_done;
   logic [DmaCookieW-1:0] dma_cqe_wr_done_cookie;
+  logic [DmaCookieW-1:0] dma_cqe_msi_cookie;
+  dma_msi_t cqe_dma_msi;
   logic dma_ctx_wr_done;
   logic [DmaCookieW-1:0] dma_ctx_wr_done_cookie;
   logic dma_dbc_wr_done;
@@ -1272,6 +1274,8 @@ module cps_engine
       .dma_cqe_wr_done_o(dma_cqe_wr_done),
       .dma_cqe_wr_done_error_o(dma_cqe_wr_done_error),
       .dma_cqe_wr_done_cookie_o(dma_cqe_wr_done_cookie),
+      .dma_cqe_msi_cookie_o(dma_cqe_msi_cookie),
+      .cqe_dma_msi_i(cqe_dma_msi),
       .dbc_dma_wr_req_valid_i(dbc_dma_wr_req_valid),
       .dbc_dma_wr_req_ready_o(dbc_dma_wr_req_ready),
       .dbc_dma_wr_req_i(dbc_dma_wr_req),
@@ -1379,6 +1383,8 @@ module cps_engine
       .ctx_cqe_err_ready_o(ctx_cqe_err_ready),
       .ctx_cqe_err_i(ctx_cqe_err),
       .dma_cqe_wr_done_cookie_i(dma_cqe_wr_done_cookie),
+      .dma_cqe_msi_cookie_i(dma_cqe_msi_cookie),
+      .cqe_dma_msi_o(cqe_dma_msi),
       .cqe_dbc_err_valid_o(cqe_dbc_err_valid),
       .cqe_dbc_err_ready_i(cqe_dbc_err_ready),
       .cqe_dbc_err_o(cqe_dbc_err),

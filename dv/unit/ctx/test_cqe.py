@@ -56,6 +56,8 @@ MSI_ADDRS = [MSI_ADDR + 0x100 * q for q in range(NUM_EQS)]
 MSI_DATAS = [MSI_DATA + q for q in range(NUM_EQS)]
 
 CFG = P.struct("cfg_t")
+DMA_MSI = P.struct("dma_msi_t")
+MSI_COOKIE = 0x24  # the untagged bit 5 and the MSI bit 2, above the queue
 
 
 class CqReference:
@@ -183,6 +185,11 @@ class Bench:
         self.entries_checked = 0
         self.cqe_done_at = {}  # CQE index to the cycle of its B response
         self.msis = 0
+        self.msi_parked = []  # MSIs handed to the DMA and not yet at AW: queue and cycle due
+        self.msi_presented = None
+        self.msi_hold = (0, 40)  # cycles from an MSI's handover to its AW
+        self.msi_handed = []  # cycle of each MSI's handover
+        self.msi_cancelled = 0
         self.msi_after_entry = []  # entries written before each MSI
         self.since_msi = [0] * NUM_EQS  # entries of each queue since its last MSI
         self.msi_queues = []  # the queue of each MSI
@@ -214,6 +221,8 @@ class Bench:
         def join(values, width):
             return sum(v << (width * q) for q, v in enumerate(values))
 
+        self.cfg_values = dict(msi_enable=self.msi_enable, msi_datas=list(self.msi_datas),
+                               enabled=[e.enabled for e in self.eqs])
         self.cfg = CFG.pack(eq_base=join(EQ_BASES, 64),
                             eq_log_size=join([e.log_size for e in self.eqs], P.EqLogSizeW),
                             eq_ci=join([e.ci for e in self.eqs], 16),
@@ -231,6 +240,12 @@ class Bench:
         dut = self.dut
         rng = self.rng
         dut.dbc_cfg_i.value = self.cfg
+        self.driven = self.cfg_values
+        # The DMA holds an MSI behind placement writes for a while, and looks up its values at AW
+        self.msi_presented = None
+        if self.msi_parked and self.msi_parked[0][1] <= self.now:
+            self.msi_presented = self.msi_parked[0][0]
+        dut.dma_cqe_msi_cookie_i.value = 0 if self.msi_presented is None else MSI_COOKIE | self.msi_presented
         for name in ("rsp", "rqc"):
             if self.presenting[name] is None and self.clients[name]:
                 self.presenting[name] = self.clients[name].pop(0)
@@ -363,6 +378,9 @@ class Bench:
                 self.fail("write beat before its request")
             else:
                 self.host_write(self.dma_reqs.pop(0), beat)
+        if self.msi_presented is not None:
+            self.msi_at_aw(self.msi_presented, DMA_MSI.unpack(int(dut.cqe_dma_msi_o.value)))
+            self.msi_parked.pop(0)
         if self.err_ready and int(dut.cqe_dbc_err_valid_o.value):
             self.err_reqs.append(unpack(QP_ERR, int(dut.cqe_dbc_err_o.value)))
         counts = int(dut.cqe_cnt_inc_o.value)
@@ -393,22 +411,41 @@ class Bench:
             else:
                 self.since_msi[q] += 1
         else:
-            q = next((q for q in range(NUM_EQS) if req["addr"] == MSI_ADDRS[q] & ~3), None)
-            if q is None or data != self.msi_datas[q]:
-                self.fail(f"MSI to {req['addr']:#x} with {data:#x}")
+            # The request names only the queue, and the DMA fills in the rest at AW
+            q = req["cookie"] & (NUM_EQS - 1)
+            if req["cookie"] & ~(NUM_EQS - 1) != MSI_COOKIE or req["addr"] != 0 or data != 0:
+                self.fail(f"MSI request {req} with {data:#x}")
                 return
-            if not self.msi_enable or not self.eqs[q].enabled:
-                self.fail(f"MSI of queue {q} while MSI_EN or EQ_EN is clear")
             if any(w["kind"] == "entry" for w in self.host_writes):
                 self.fail(f"MSI of queue {q} before the B response of an entry written ahead of it")
             if self.since_msi[q] == 0:
                 self.fail(f"MSI of queue {q} with no entry of it written since its last one")
-            self.msi_after_entry.append(len(self.entries))
-            self.msi_queues.append(q)
             self.since_msi[q] = 0
-            self.msis += 1
+            self.msi_parked.append((q, self.now + self.rng.randrange(*self.msi_hold)))
+            self.msi_handed.append(self.now)
+            return
         self.host_writes.append(dict(kind=kind, done=False, index=index,
                                      cookie=req["cookie"], due=self.now + self.rng.randrange(3, 60)))
+
+    def msi_at_aw(self, q, got):
+        """The unit's answer for an MSI the DMA is issuing: this cycle's registers of its queue."""
+        regs = self.driven
+        live = int(regs["msi_enable"] and regs["enabled"][q])
+        if got["msi"] != 1 or got["live"] != live:
+            self.fail(f"MSI of queue {q} looked up as {got}, MSI_EN {regs['msi_enable']}, "
+                      f"EQ_EN {regs['enabled'][q]}")
+            return
+        if not live:
+            self.msi_cancelled += 1
+            return
+        if got["addr"] != MSI_ADDRS[q] >> 2 or got["data"] != regs["msi_datas"][q]:
+            self.fail(f"MSI of queue {q} to {got['addr'] << 2:#x} with {got['data']:#x}")
+            return
+        self.msi_after_entry.append(len(self.entries))
+        self.msi_queues.append(q)
+        self.host_writes.append(dict(kind="msi", done=False, index=self.msis, cookie=MSI_COOKIE | q,
+                                     due=self.now + self.rng.randrange(3, 60)))
+        self.msis += 1
 
     def ctx_request(self, req):
         self.ctx_outstanding = True
@@ -464,7 +501,7 @@ class Bench:
                 and self.drained_presenting is None
                 and not self.side_notes and self.side_presenting is None
                 and self.locked is None and not self.ctx_outstanding and self.ctx_pending is None
-                and not self.host_writes and not self.dma_reqs
+                and not self.host_writes and not self.dma_reqs and not self.msi_parked
                 and not int(dut.cqe_dma_wr_req_valid_o.value)
                 and not int(dut.cqe_dma_wr_beat_valid_o.value)
                 and not int(dut.cqe_dbc_err_valid_o.value))
@@ -544,6 +581,7 @@ async def start(dut):
     dut.cqe_dma_wr_beat_ready_i.value = 0
     dut.dma_cqe_wr_done_i.value = 0
     dut.dma_cqe_wr_done_cookie_i.value = 0
+    dut.dma_cqe_msi_cookie_i.value = 0
     dut.dma_cqe_wr_done_error_i.value = 0
     dut.rsp_cqe_srq_valid_i.value = 0
     dut.rsp_cqe_srq_i.value = 0
@@ -1471,6 +1509,59 @@ async def msi_waits_for_entry_response(dut):
         bench.msi_enable = 1
         bench.eq.enabled = True
         bench.consume_cqes(everything=True)
+    bench.check_completions()
+
+
+@cocotb.test()
+async def msi_values_at_dma_issue(dut):
+    """The DMA holds each MSI 120 cycles behind placement writes, and software clears MSI_EN, or
+    EQ_EN, or writes MSI_DATA 0 to 156 cycles after the unit handed the MSI over, one try each 12
+    cycles. The unit answers the DMA's lookup at AW with the registers of that cycle, so the MSI is
+    cancelled, or carries the new value, exactly when the change came first."""
+    rng = random.Random(83)
+    await start(dut)
+    bench = Bench(dut, rng, eq_log_size=3)
+    bench.msi_hold = (120, 121)
+    seen = {}
+    for kind in ("MSI_EN", "EQ_EN", "MSI_DATA"):
+        for offset in range(0, 157, 12):
+            n = offset % 3
+            bench.eq.ci = bench.eq.pi
+            bench.drive_cfg()
+            bench.arm(n, ARM_ANY)
+            first, handed, msis = len(bench.ref.events), len(bench.msi_handed), bench.msis
+            cancelled = bench.msi_cancelled
+            bench.clients["rsp"].append(bench.random_request(n))
+            while len(bench.msi_handed) == handed:
+                await bench.step()
+                assert bench.now < 100000, "watchdog: no MSI handed to the DMA"
+            bench.eq.deliver(bench.ref.events[first], bench.ref.event_needs[first])
+            for _ in range(offset):
+                await bench.step()
+            if kind == "MSI_EN":
+                bench.msi_enable = 0
+            elif kind == "EQ_EN":
+                bench.eq.enabled = False
+            else:
+                bench.msi_datas[0] ^= 0x0077_0000
+            bench.drive_cfg()
+            await bench.settle(watchdog=bench.now + 20000)
+            bench.check_entries()
+            # The change is driven from the step after the offset, so the MSI sees it from 120 on
+            before = offset >= 120
+            if kind == "MSI_DATA":
+                assert (bench.msis - msis, bench.msi_cancelled - cancelled) == (1, 0), f"{kind} at {offset}"
+            else:
+                assert (bench.msis - msis, bench.msi_cancelled - cancelled) == (int(before), int(not before)), \
+                    f"{kind} cleared {offset} cycles after the handover: {bench.msis - msis} MSIs"
+            seen.setdefault(kind, set()).add(before)
+            bench.msi_enable = 1
+            if not bench.eq.enabled:
+                bench.eq.enabled = True
+                bench.eq.pi = bench.eq.ci = 0
+            bench.drive_cfg()
+            bench.consume_cqes(everything=True)
+    assert all(seen[kind] == {True, False} for kind in seen)
     bench.check_completions()
 
 

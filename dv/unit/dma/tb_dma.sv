@@ -158,6 +158,10 @@ module tb_dma
     output logic [1:0] host_error_count,
     input logic fence_valid,
     input logic [CqeNums-1:0] cqe_failed,
+    input logic msi_lookup,
+    input logic [NumEqs-1:0] msi_live,
+    input logic [NumEqs-1:0][HostAddrW-1:2] msi_addr,
+    input logic [NumEqs-1:0][31:0] msi_data,
     output logic fence_ready,
     output logic fence_done,
     output logic m_axi_awvalid,
@@ -204,6 +208,9 @@ module tb_dma
   dma_wr_req_t rsp_wr_req;
   dma_wr_beat_t rsp_wb;
   dma_wr_req_t cqe_wr_req;
+  logic [DmaCookieW-1:0] msi_cookie;
+  dma_msi_t msi_values;
+  logic [EqnW-1:0] msi_queue;
   dma_wr_beat_t cqe_wb;
   dma_wr_req_t dbc_wr_req;
   dma_wr_beat_t dbc_wb;
@@ -268,6 +275,14 @@ module tb_dma
   assign rsp_wr_req.cookie = rsp_wr_cookie;
   assign rsp_wb.data = rsp_wb_data;
   assign rsp_wb.last = rsp_wb_last;
+  // The completion unit's MSI lookup: the untagged bit 5 with the MSI bit 2
+  // above the queue, while a test asks for it
+  assign msi_queue = msi_cookie[EqnW-1:0];
+  assign msi_values.msi = msi_lookup && msi_cookie[5] && msi_cookie[EqnW];
+  assign msi_values.live = msi_live[msi_queue];
+  assign msi_values.addr = msi_addr[msi_queue];
+  assign msi_values.data = msi_data[msi_queue];
+
   assign cqe_wr_req.addr = cqe_wr_addr;
   assign cqe_wr_req.len = cqe_wr_len;
   assign cqe_wr_req.src_off = cqe_wr_src_off;
@@ -448,6 +463,8 @@ module tb_dma
       .dma_rqc_wr_done_cookie_o(),
       .dma_dbc_cnt_inc_o(cnt_inc),
       .rsp_dma_cqe_failed_i(cqe_failed),
+      .dma_cqe_msi_cookie_o(msi_cookie),
+      .cqe_dma_msi_i(msi_values),
       .mtt_dma_fence_valid_i(fence_valid || mtt_fence_valid),
       .mtt_dma_fence_ready_o(fence_ready),
       .dma_mtt_fence_done_o(fence_done),

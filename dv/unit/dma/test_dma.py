@@ -295,7 +295,8 @@ class Env:
         dut = self.dut
         inputs = ["pay_valid", "pay_seg0_addr", "pay_seg0_len", "pay_seg1_addr", "pay_seg1_len", "pay_retx",
                   "txb_rd_valid", "txb_rd_ticket", "txb_rd_discard", "beat_ready", "free_valid",
-                  "free_ticket", "key_base", "inv_valid", "inv_key", "inv_pd", "inv_check_pd", "fence_valid"]
+                  "free_ticket", "key_base", "inv_valid", "inv_key", "inv_pd", "inv_check_pd", "fence_valid",
+                  "msi_lookup", "msi_live", "msi_addr", "msi_data"]
         for port in READ_PORTS:
             inputs += [f"{port}_rd_{f}" for f in ("valid", "addr", "len", "cookie", "land_odd")]
         for port in WRITE_PORTS:
@@ -1038,6 +1039,127 @@ async def test_fence_pipeline(dut):
     assert env.monitor.fence_overlaps >= pairs // 2, "CQEs did not overlap each other's round trips"
     assert len(release_delays) >= pairs // 2 and max(release_delays) <= 8
     assert rate >= target_rate, f"{rate / 1e6:.1f} million CQEs/s, under {target_rate / 1e6:.0f} million"
+
+
+# Cookies of the completion unit's event entries and MSIs: the untagged bit 5, the MSI bit 2 and the
+# queue in bits 1:0
+MSI_COOKIE = 0x24
+MSI_LINES = 0xF00000
+
+
+def pack_queues(values, width):
+    return sum(v << (width * q) for q, v in enumerate(values))
+
+
+@cocotb.test()
+async def test_msi_values_at_aw(dut):
+    """An MSI of the completion unit waits in the park behind eight 4 KB placement writes whose B
+    comes 120 cycles after their data, and software clears MSI_EN, changes MSI_DATA or moves
+    MSI_ADDR 0 to 312 cycles after the MSI is handed over, one try each 12 cycles. An MSI whose AW
+    comes after the change uses the new values, and none is written once MSI_EN is cleared. One
+    whose AW came before it uses the old values. Every MSI follows the B of each placement write
+    accepted before it, writes its 4 bytes alone, and gets its done pulse."""
+    env = Env(dut, seed=71, latency=(120, 120), busy=0.0)
+    await env.start()
+    env.watchdog(150000)
+    rng = env.rng
+    regions = WriteRegions(0x200000, MSI_LINES)
+    placement = {}
+    live, addrs, datas = [1] * 4, [0] * 4, [0] * 4
+    fenced_aws = []
+    drops = []
+    msi_dones = []
+
+    def drive_registers():
+        dut.msi_live.value = pack_queues(live, 1)
+        dut.msi_addr.value = pack_queues([a >> 2 for a in addrs], 62)
+        dut.msi_data.value = pack_queues(datas, 32)
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            if sig(dut.m_axi_awvalid) and sig(dut.m_axi_awready) and sig(dut.m_axi_awid) >= 16:
+                fenced_aws.append((env.cycle, sig(dut.m_axi_awaddr)))
+            if sig(dut.u_dma.u_wr.fenced_drop_o):
+                drops.append(env.cycle)
+            if sig(dut.cqe_wr_done):
+                msi_dones.append(sig(dut.cqe_wr_done_cookie))
+
+    cocotb.start_soon(watch())
+    dut.msi_lookup.value = 1
+    outcomes = {}
+    trial = 0
+    written_count = 0
+    for kind in ("enable", "data", "address"):
+        for offset in range(0, 313, 12):
+            trial += 1
+            q = trial % 4
+            line = MSI_LINES + 128 * trial
+            old_addr, new_addr = line + 4 * rng.randrange(16), line + 64 + 4 * rng.randrange(16)
+            old_data = rng.getrandbits(32) | 1
+            new_data = old_data ^ 0x00770000
+            addrs[q], datas[q], live[q] = old_addr, old_data, 1
+            drive_registers()
+            env.mem.write(line, bytes(128))
+            for n in range(8):
+                await write_request(env, "rsp", 1000 + 8 * trial + n, regions.take(4096, rng), 4096,
+                                    rng.randrange(LINE), 0, placement)
+            aws_before, drops_before, dones_before = len(fenced_aws), len(drops), len(msi_dones)
+            await env.handshake("cqe_wr", {"addr": 0, "len": 4, "src_off": 0, "fence": 1,
+                                           "cookie": MSI_COOKIE | q})
+            env.monitor.add_write({"port": "cqe", "addr": old_addr, "len": 4, "fence": 1})
+            await env.handshake("cqe_wb", {"data": 0, "last": 1})
+            await env.idle(offset)
+            if kind == "enable":
+                live[q] = 0
+            elif kind == "data":
+                datas[q] = new_data
+            else:
+                addrs[q] = new_addr
+                env.monitor.add_write({"port": "cqe", "addr": new_addr, "len": 4, "fence": 1})
+            drive_registers()
+            changed = env.cycle
+            while sig(dut.u_dma.u_wr.park_push_q) != sig(dut.u_dma.u_wr.park_pop_q):
+                await RisingEdge(dut.clk)
+            await env.idle(300)
+
+            label = f"{kind} changed {offset} cycles after the MSI was handed over (cycle {changed})"
+            aws = fenced_aws[aws_before:]
+            assert len(aws) + len(drops) - drops_before == 1, f"{label}: AWs {aws}, drops {drops[drops_before:]}"
+            memory = env.mem.read(line, 128)
+            if not aws:
+                assert kind == "enable" and drops[-1] >= changed, f"{label}: MSI dropped in cycle {drops[-1]}"
+                assert memory == bytes(128), f"{label}: dropped MSI wrote memory"
+                assert len(msi_dones) == dones_before, f"{label}: done pulse for a dropped MSI"
+                outcomes.setdefault(kind, set()).add("after")
+                continue
+            # The AW handshake follows the cycle in which the MSI took its values
+            cycle, aw_addr = aws[0]
+            old = (old_addr, old_data)
+            new = {"enable": None, "data": (old_addr, new_data), "address": (new_addr, old_data)}[kind]
+            if cycle >= changed + 2:
+                assert new is not None, f"{label}: MSI at AW in cycle {cycle} after MSI_EN was cleared"
+                allowed = [new]
+                outcomes.setdefault(kind, set()).add("after")
+            elif cycle < changed:
+                allowed = [old]
+                outcomes.setdefault(kind, set()).add("before")
+            else:
+                allowed = [old] if new is None else [old, new]
+            written = []
+            for want_addr, want_data in allowed:
+                expected = bytearray(128)
+                expected[want_addr - line:want_addr - line + 4] = want_data.to_bytes(4, "little")
+                if aw_addr == want_addr & ~(LINE - 1) and memory == bytes(expected):
+                    written.append(want_addr)
+            assert written, f"{label}: MSI AW in cycle {cycle} at {aw_addr:#x}, line holds {memory.hex()}"
+            written_count += 1
+            assert msi_dones[dones_before:] == [MSI_COOKIE | q], f"{label}: done pulses {msi_dones[dones_before:]}"
+    assert all(outcomes.get(kind) == {"before", "after"} for kind in ("enable", "data", "address")), \
+        f"the sweep did not straddle the MSI's AW: {outcomes}"
+    assert env.monitor.fence_checks == written_count
+    dut._log.info("%d MSIs written and %d dropped, %d fenced AWs checked", written_count, len(drops),
+                  env.monitor.fence_checks)
 
 
 class ReadTracker:
