@@ -2,7 +2,7 @@
 
 import dataclasses
 
-from env.events import EventQueue, WriteMonitor, check_event_writes
+from env.events import EventQueue, WriteMonitor, check_event_writes, event_keys
 from env.scenarios import (SEND, WRITE, WRITE_IMM, MTU_CODES, _cq_ranges, _events_match, _events_setup,
                            ack_timeout_ns, requests_of, responses_to, tick_ns, wait_until)
 from env.scen_defects import expect_error, statuses
@@ -11,8 +11,8 @@ from env.scen_read import atomic_region, finish as finish_reads, post_atomic, po
 from model import packet as pk
 from model.endpoint import ERR, S_KEY, SVC_RC
 from model.events import (ARM_ANY, CAUSE_CQ_OVERFLOW, CAUSE_REMOTE_NAK, CAUSE_RESP_ACCESS, CAUSE_RESP_INVALID,
-                          CAUSE_RETRY, EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EVENT_BYTES, MSI_EN, REG_EQ_CTRL,
-                          REG_MSI_DATA)
+                          CAUSE_RETRY, EQ_EN, EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EVENT_BYTES, MSI_EN,
+                          REG_EQ_CTRL, REG_MSI_DATA)
 from model.pkgdefs import PKG_DEFS as P
 from model.read_atomic import W_CMP_SWAP, W_FETCH_ADD
 
@@ -405,6 +405,101 @@ async def msi_registers_at_issue(env, build):
     await env.finish()
 
 
+async def msi_registers_swept(env, build, cycle_ns=3.0):
+    """Event queue 1 of B, with MSI_EN, host writes answered 120 cycles after their data and host
+    reads in 150 ns. RC QP 0x31 of B has its receive CQ armed on queue 1. A sends eight 4,096 B
+    WRITEs on QP 0x36, and once their placement has started a 16 B SEND on QP 0x31, so placement
+    writes are in flight while the COMPLETION entry waits for its B and the MSI for those writes.
+    Software clears MSI_EN 0 to 312 cycles after the entry's AW, one try each 12 cycles, and sets it
+    again after each try. Then it changes MSI_DATA instead. No MSI is issued after the write that
+    cleared MSI_EN is answered, an MSI issued after the MSI_DATA write is answered carries the new
+    value, and one issued before the write started carries the old one."""
+    await env.setup()
+    queue = EventQueue(env, "B", 6, msi=True, eqn=1)
+    await queue.start()
+    monitor = WriteMonitor(env, "B")
+    host = env.sides["B"].host
+    eq_range = (queue.base, queue.base + (EVENT_BYTES << queue.log_size))
+    host.watched += [(queue.msi_addr, queue.msi_addr + 4), eq_range]
+    # the shadow writes its MSI when it raises the event, which is earlier than the engine may
+    env.memory_exempt["B"] = [(queue.msi_addr, 4)]
+    await env.b.create_cq(0x31, 7, eqn=1)
+    qa, _ = await env.connect(SVC_RC, 0x30, 0x31, mtu=MTU_CODES[1024], cqn_a=0x30, cqn_b=0x31)
+    qw, _ = await env.connect(SVC_RC, 0x35, 0x36, mtu=MTU_CODES[1024], cqn_a=0x35, cqn_b=0x36)
+    control = queue.reg(REG_EQ_CTRL)
+    line = (queue.msi_addr & ~0x3F, (queue.msi_addr & ~0x3F) + 64)
+    outcomes = {}
+
+    for kind in ("MSI_EN", "MSI_DATA"):
+        for offset in range(0, 313, 12):
+            label = f"{kind} written {offset} cycles after the entry's AW"
+            since = env.sim.now()
+            await queue.arm(0x31, ARM_ANY)
+            for _ in range(8):
+                env.post_message("A", qw, WRITE, 4096)
+            await env.ring("A", qw)
+            # The SEND goes once the WRITEs' placement has started, so that its entry and MSI meet
+            # placement writes still waiting for their B
+            while not any(w["id"] < 16 for w in monitor.writes if w["aw"] >= since):
+                await env.sim.sleep(30.0)
+            env.post_message("A", qa, SEND, 16)
+            await env.ring("A", qa)
+            if await next_write(env, "B", *eq_range, 20_000) is None:
+                env.problems.add(f"{label}: no COMPLETION entry")
+                continue
+            await env.sim.sleep(offset * cycle_ns)
+            old_data, new_data = queue.msi_data, queue.msi_data ^ 0x00770000
+            started = env.sim.now()
+            if kind == "MSI_EN":
+                await env.b.dev.reg_write(control, queue.log_size | EQ_EN)
+            else:
+                await env.b.dev.reg_write(queue.reg(REG_MSI_DATA), new_data)
+                queue.msi_data = new_data
+            answered = env.sim.now()
+            await env.drain(timeout_ns=DRAIN_NS)
+            await env.sim.sleep(2_000.0)
+
+            entries = queue.poll()
+            await queue.consume()
+            if event_keys(entries) != [(EV_COMPLETION, 0x31, 0)]:
+                env.problems.add(f"{label}: entries {event_keys(entries)}")
+            msis = monitor.within([line], since)
+            data = [int.from_bytes(d[:4], "little") for t, a, n, d in host.watch_log
+                    if t >= since and a == queue.msi_addr]
+            if len(msis) > 1 or len(data) != len(msis):
+                env.problems.add(f"{label}: {len(msis)} MSI AWs and {len(data)} MSI data beats")
+                continue
+            for msi, value in zip(msis, data):
+                if kind == "MSI_EN" and msi["aw"] > answered:
+                    env.problems.add(f"{label}: MSI issued at {msi['aw']:.0f} ns, after MSI_EN was cleared at "
+                                     f"{answered:.0f} ns")
+                elif msi["aw"] > answered and value != new_data:
+                    env.problems.add(f"{label}: MSI issued at {msi['aw']:.0f} ns wrote {value:#x}, after MSI_DATA "
+                                     f"became {new_data:#x} at {answered:.0f} ns")
+                elif msi["aw"] < started and value != old_data:
+                    env.problems.add(f"{label}: MSI issued at {msi['aw']:.0f} ns wrote {value:#x}, expected "
+                                     f"{old_data:#x}")
+                writes = monitor.within([eq_range], since)
+                early = [e for e in writes if e["aw"] < msi["aw"] and (e["b"] is None or e["b"] >= msi["aw"])]
+                if early:
+                    env.problems.add(f"{label}: MSI issued at {msi['aw']:.0f} ns before the B of its entry")
+            if not msis:
+                outcomes.setdefault(kind, set()).add("no MSI")
+            elif msis[0]["aw"] < started:
+                outcomes.setdefault(kind, set()).add("MSI before the write")
+            elif msis[0]["aw"] > answered:
+                outcomes.setdefault(kind, set()).add("MSI after the write")
+            if kind == "MSI_EN":
+                await queue.control(True, True)
+    # Both orders must occur, or the sweep missed the time the MSI is held
+    wanted = {"MSI_EN": {"MSI before the write", "no MSI"},
+              "MSI_DATA": {"MSI before the write", "MSI after the write"}}
+    for kind, want in wanted.items():
+        if not want <= outcomes.get(kind, set()):
+            env.problems.add(f"{kind}: the tries gave {sorted(outcomes.get(kind, set()))}, expected {sorted(want)}")
+    await env.finish()
+
+
 # ------------------------------------------------ flushes behind access errors
 async def flushes_after_access_errors(env, build, qps=14):
     """Fourteen RC QPs on B with four receive WQEs each and host reads of 300 to 400 cycles. A sends
@@ -587,6 +682,7 @@ SCENARIOS_RESPONDER = {
     "msi_waits_for_entry_b": (msi_waits_for_entry_b, dict(host_write_latency_ns=450.0, write_jitter_ns=60.0,
                                                           low_id_write_extra_ns=300.0)),
     "msi_registers_at_issue": (msi_registers_at_issue, dict(host_write_latency_ns=360.0)),
+    "msi_registers_swept": (msi_registers_swept, dict(host_write_latency_ns=360.0, host_latency_ns=150.0)),
     "flushes_after_access_errors": (flushes_after_access_errors, dict(host_latency_ns=900.0, jitter_ns=300.0)),
     "acks_in_order_across_rewind": (acks_in_order_across_rewind, {}),
     "access_nak_under_load": (access_nak_under_load, {}),

@@ -35,7 +35,8 @@ WATCHDOG_CYCLES = {"large_messages": 3_000_000, "busy_qps": 3_000_000, "lossy_rc
                    "atomic_nak_keeps_msn": 60_000, "create_qp_clears_run_time_fields": 60_000,
                    "qp_limit_lowered_and_restored": 100_000, "dereg_failed_key_write": 100_000,
                    "event_writes_on_completion_ids": 60_000, "msi_waits_for_entry_b": 150_000,
-                   "msi_registers_at_issue": 80_000, "flushes_after_access_errors": 150_000,
+                   "msi_registers_at_issue": 80_000,
+                   "msi_registers_swept": 600_000, "flushes_after_access_errors": 150_000,
                    "acks_in_order_across_rewind": 150_000, "access_nak_under_load": 300_000}
 
 
