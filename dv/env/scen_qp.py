@@ -6,7 +6,8 @@ from env.scenarios import (SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, MTU_CODES
 from env.env import LID_B
 from env.events import check_event_writes
 from model import packet as pk
-from model.endpoint import CQE_OPCODE, ERR, RTR, RTS, S_KEY, SQD, SQE, SVC_RC, SVC_UC, SVC_UD, W_LOCAL_INV
+from model.endpoint import (CQE_OPCODE, ERR, RESET, RTR, RTS, S_KEY, S_QPC, SQD, SQE, SVC_RC, SVC_UC, SVC_UD,
+                            W_LOCAL_INV)
 from model.events import EVENT_BYTES, EV_CQ_ERROR, EV_LAST_WQE_REACHED, EV_SQ_DRAINED, Event
 from model.pkgdefs import PKG_DEFS as P
 
@@ -704,6 +705,80 @@ async def qp_recreate(env, build):
     await env.finish()
 
 
+def host_context(driver, qpn):
+    """The QP's context as DESTROY_QP left it in the QP context table."""
+    return S_QPC.unpack(S_QPC.from_bytes(bytes(driver.mem.read(driver.qpc_base + 128 * qpn, 96))))
+
+
+def check_destroyed(env, side, qpn, next_psn, send_idx, epoch=None):
+    """The context table holds the QP's final send state, with no active entry, once its DESTROY_QP
+    has ended."""
+    ctx = host_context(env.sides[side].driver, qpn)
+    common, req = ctx["common"], ctx["req"]
+    got = (common["state"], req["next_psn"], req["una_psn"], req["send_idx"], req["sq_ci"], req["active"])
+    want = (RESET, next_psn, next_psn, send_idx, send_idx, 0)
+    if got != want:
+        env.problems.add(f"{side} QP {qpn:#x} after DESTROY_QP: (state, next_psn, una_psn, send_idx, sq_ci, active) "
+                         f"= ({', '.join(f'{v:#x}' for v in got)}), expected ({', '.join(f'{v:#x}' for v in want)})")
+    if epoch is not None and common["epoch"] != epoch:
+        env.problems.add(f"{side} QP {qpn:#x} after DESTROY_QP: epoch {common['epoch']}, expected {epoch}")
+    return common["epoch"]
+
+
+async def destroy_writes_send_state(env, build):
+    """Six RC QP pairs (A's QPs 0x41 to 0x46 start at PSN 0x123456, MTU 512 B) each carry a 1,500 B
+    SEND and a 700 B WRITE from A and a 600 B SEND and a 300 B WRITE from B. Once every CQE is
+    written, each QP is destroyed while it still holds its scheduler entry, some at once and some a
+    little later. The QP context read back from host memory after each DESTROY_QP holds the final
+    send state (A: next_psn = una_psn = 0x12345B, send_idx = sq_ci = 2) and no active entry. The
+    QPs are created again with new PSNs, carry the same traffic and are destroyed again, and host
+    memory then holds their new final state and an epoch two above the first destroy's."""
+    await env.setup()
+    mtu = 512
+    count = 6
+    plan = {"A": ((SEND, 1500), (WRITE, 700)), "B": ((SEND, 600), (WRITE, 300))}
+    packets = {side: sum(-(-n // mtu) for _, n in ops) for side, ops in plan.items()}
+    drivers = {"A": env.a, "B": env.b}
+
+    async def generation(psn_a, psn_b, cqn_a, cqn_b, epochs):
+        pairs = []
+        for k in range(count):
+            qa, qb = await env.connect(SVC_RC, 0x41 + k, 0x61 + k, mtu=MTU_CODES[mtu], cqn_a=cqn_a, cqn_b=cqn_b,
+                                       psn_a=psn_a, psn_b=pk.psn_add(psn_b, k), ahn=pairs[0][0].ahn if pairs else None)
+            pairs.append((qa, qb))
+        for qa, qb in pairs:
+            for side, qp in (("A", qa), ("B", qb)):
+                for op, n in plan[side]:
+                    env.post_message(side, qp, op, n)
+        for qa, qb in pairs:
+            await env.ring("A", qa)
+            await env.ring("B", qb)
+        # two send CQEs and one receive CQE per QP on each side
+        cqs = {"A": env.a.cqs[cqn_a], "B": env.b.cqs[cqn_b]}
+        start = env.sim.now()
+        while any(len(cq.polled) < 3 * count for cq in cqs.values()) and env.sim.now() - start < DRAIN_NS:
+            for side, cq in cqs.items():
+                await drivers[side].poll_cq(cq, 64, timeout_ns=0.0)
+            await env.sim.cycles(16)
+        if any(len(cq.polled) < 3 * count for cq in cqs.values()):
+            env.problems.add(f"CQEs missing before the destroy: A {len(cqs['A'].polled)}, B {len(cqs['B'].polled)}")
+        for k, (qa, qb) in enumerate(pairs):
+            await env.sim.cycles(40 * (k % 3))
+            for side, qp, first in (("A", qa, psn_a), ("B", qb, pk.psn_add(psn_b, k))):
+                await drivers[side].command(P.CmdDestroyQp, qp.qpn)
+                epoch = epochs.get((side, qp.qpn))
+                epochs[(side, qp.qpn)] = check_destroyed(env, side, qp.qpn, pk.psn_add(first, packets[side]),
+                                                         len(plan[side]), None if epoch is None else (epoch + 2) % 256)
+        return pairs
+
+    epochs = {}
+    pairs = await generation(0x123456, 0x654321, 90, 91, epochs)
+    forget(env, "A", [qa.qpn for qa, _ in pairs], (90,))
+    forget(env, "B", [qb.qpn for _, qb in pairs], (91,))
+    await generation(0x200000, 0x700000, 92, 93, epochs)
+    await env.finish()
+
+
 # --------------------------------------------------- UC and UD completions
 async def uc_ud_send_completions(env, build):
     """UC and UD SENDs whose payload is read from host memory complete only once that payload has
@@ -1076,6 +1151,7 @@ SCENARIOS_QP = {
     "sqe_uc_ud": (sqe_uc_ud, {}),
     "sqe_flush_overflow": (sqe_flush_overflow, {}),
     "qp_recreate": (qp_recreate, dict(backpressure=0.0)),
+    "destroy_writes_send_state": (destroy_writes_send_state, {}),
     "srq_recreate": (srq_recreate, {}),
     "uc_ud_send_completions": (uc_ud_send_completions, dict(jitter_ns=300.0)),
     "local_invalidate": (local_invalidate, {}),

@@ -43,7 +43,7 @@ RECOVERY = ["lossy_random", "nak_in_wrapped_message", "lost_ack", "lost_ack_shor
             "nak_held_in_queue"]
 RECOVERY_FULL = ["lossy_random_long"]
 QP_STATES = ["err_under_traffic", "err_on_srq", "flush_full_cq", "sqd_under_traffic", "sqe_uc_ud",
-             "sqe_flush_overflow", "qp_recreate", "srq_recreate",
+             "sqe_flush_overflow", "qp_recreate", "destroy_writes_send_state", "srq_recreate",
              "uc_ud_send_completions", "local_invalidate", "srq_limit",
              "host_error_outcomes", "ud_grh", "err_mid_message",
              "fatal_then_flush", "invalid_request_mid_send"]
@@ -98,7 +98,8 @@ CI = {
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "cq_events_eqn", "msi_at_issue", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
                 + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS + RESPONDER + RESPONDER_DEFAULT + REQUESTER,
-    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource"] + RECOVERY_MIN + PARK_MIN
+    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource", "destroy_writes_send_state"]
+           + RECOVERY_MIN + PARK_MIN
            + RESPONDER + RESPONDER_MIN + REQUESTER_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }

@@ -947,6 +947,52 @@ async def object_commands(dut):
 
 
 @cocotb.test()
+async def destroy_waits_for_scheduler_exit(dut):
+    """DESTROY_QP of a QP whose context is marked active moves it to RESET with one epoch note, then
+    stays busy and flushes nothing until the scheduler's exit has cleared the mark. Doorbells of
+    other QPs are taken meanwhile. The flush comes after the exit's write, so it takes the final send
+    state with it."""
+    env, axil = await start(dut, 31, cycles=60000)
+    env.note_ready_rate = 1.0
+    qpn, other = 20, 21
+    ctx = fset(QPC, random_qpc(env.rng, RTS), "req__active", 1)
+    env.ctx[(KIND_QP, qpn)] = ctx
+    env.ctx[(KIND_QP, other)] = fset(QPC, random_qpc(env.rng, RTS), "req__sq_pi", 7)
+    epoch = fget(QPC, ctx, "common__epoch")
+
+    await wr32(axil, REG["RegCmdObject"], qpn)
+    await wr32(axil, REG["RegCmdOpcode"], P.CmdDestroyQp)
+    await ClockCycles(dut.clk, 400)
+    await wr32(axil, REG["RegSqDoorbell"], 9 << 16 | other)
+    await ClockCycles(dut.clk, 400)
+
+    status, _ = await rd32(axil, REG["RegCmdStatus"])
+    assert status == P.CmdStBusy, f"DESTROY_QP ended with {status:#x} while the QP was active"
+    assert fget(QPC, env.ctx[(KIND_QP, qpn)], "common__state") == RESET
+    assert env.epoch_notes == [{"qpn": qpn, "epoch": (epoch + 1) % 256}]
+    assert not [e for e in env.ctx_log if e[0] == OP_FLUSH], "flush issued while the QP was active"
+    assert env.notes == [{"qpn": other, "sq_pi": 9, "from_ring": 0, "drain": 0}]
+
+    # the exit writes the send state and clears the mark under the lock
+    while env.ctx_held is not None:
+        await RisingEdge(dut.clk)
+    final = fset(QPC, fset(QPC, env.ctx[(KIND_QP, qpn)], "req__active", 0), "req__next_psn", 0x12345B)
+    env.ctx[(KIND_QP, qpn)] = final
+    exit_at = len(env.ctx_log)
+    for _ in range(400):
+        status, _ = await rd32(axil, REG["RegCmdStatus"])
+        if status != P.CmdStBusy:
+            break
+    assert status == P.CmdStOk
+    flushes = [e for e in env.ctx_log[exit_at:] if e[0] == OP_FLUSH]
+    assert flushes == [(OP_FLUSH, KIND_QP, qpn, 0)]
+    assert env.ctx_log[-1][0] == OP_FLUSH
+    assert env.ctx[(KIND_QP, qpn)] == final
+    assert len(env.epoch_notes) == 1
+    check_no_errors(env)
+
+
+@cocotb.test()
 async def doorbells(dut):
     env, axil = await start(dut, 6, cycles=60000)
     env.note_ready_rate = 1.0
