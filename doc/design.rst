@@ -2217,6 +2217,15 @@ A job that can end in a scheduler note starts only when the note FIFO has room, 
 never waits on the scheduler. It never waits on the completion unit either, because a job that
 finds the flush note register taken owes its flush (see `Flush`_).
 
+``DESTROY_QP`` is the one command that can take several turns. A QP whose context is marked
+``active`` still holds its scheduler entry, and only the entry's exit writes the send state
+(``next_psn``, ``send_idx``) into the line. The first turn moves the QP to RESET and sends the
+epoch note that makes the entry leave, and every turn that still finds the mark releases the line
+unchanged and puts the command back in the mailbox without ending it. The sequencer then takes
+other jobs, such as the deferred-ring appends that the exit may be waiting for, before the next
+turn. Once the exit has cleared the mark, the line is flushed, so host memory gets the final send
+state and no later lock of the exit can bring the destroyed context back into the cache.
+
 Errors and state changes
 ------------------------
 
@@ -2405,11 +2414,12 @@ the prefetch reads nothing ahead for a QP whose context shows it no longer recei
 RTR, RTS, SQD and SQE), so a packet left in the intake of a destroyed QP caches nothing under the
 epoch that ``CREATE_QP`` will move on from without a note.
 
-The old QP's scheduler entry may still be leaving when the new QP is created, because the exit
-waits for its queued packets to drain. ``DESTROY_QP`` dropped the pinned line, so the exit's lock
-fetches the new context. The entry's epoch follows every epoch note, and only ``CREATE_QP`` moves
-the context's epoch without one, so the exit compares the two. If they differ it clears the
-``active`` flag and writes nothing else, and the new QP keeps its own send state.
+``DESTROY_QP`` ends only after the old QP's scheduler entry has written its send state (see
+`Command sequencer`_). A QP that is created again without a destroy can still have an entry
+leaving, and its exit then locks the new context. The entry's epoch follows every epoch note, and
+only ``CREATE_QP`` moves the context's epoch without one, so the exit compares the two. If they
+differ it clears the ``active`` flag and writes nothing else, and the new QP keeps its own send
+state.
 
 Host errors
 -----------

@@ -435,6 +435,8 @@ A failed command changes nothing.
    * - 0x03
      - ``DESTROY_QP``
      - Moves the QP to RESET, writes its context back to host memory and drops it from the cache.
+       A QP that still holds a scheduler entry is written back only after the entry has left with
+       its send state, so the command stays busy until the QP's queued packets have left.
    * - 0x04, 0x05
      - ``CREATE_CQ``, ``DESTROY_CQ``
      - Installs the 32 B CQ context from the block (32 B aligned), or writes it back and drops it.

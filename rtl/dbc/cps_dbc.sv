@@ -183,6 +183,7 @@ module cps_dbc
   logic        [         31:0] cmd_object;
   logic        [         63:0] cmd_param;
   logic                        cmd_done;
+  logic                        cmd_again;
   cmd_status_e                 cmd_status;
   logic        [          3:0] cmd_result;
   logic                        db_pop_valid;
@@ -216,6 +217,7 @@ module cps_dbc
       .cmd_object_o         (cmd_object),
       .cmd_param_o          (cmd_param),
       .cmd_done_i           (cmd_done),
+      .cmd_again_i          (cmd_again),
       .cmd_status_i         (cmd_status),
       .cmd_result_i         (cmd_result),
       .db_pending_i         (db_pop_valid),
@@ -407,6 +409,7 @@ module cps_dbc
       .cmd_object_i           (cmd_object),
       .cmd_param_low_i        (cmd_param[6:0]),
       .cmd_done_o             (cmd_done),
+      .cmd_again_o            (cmd_again),
       .cmd_status_o           (cmd_status),
       .cmd_result_o           (cmd_result),
       .dbc_ctx_req_valid_o    (dbc_ctx_req_valid_o),

@@ -27,7 +27,8 @@ module cps_dbc_edit
     output logic                     flush_o,
     output logic                     flush_note_o,
     output qp_flush_t                flush_note_data_o,
-    output logic                     append_o
+    output logic                     append_o,
+    output logic                     again_o
 );
 
   localparam logic [CtxBanks-1:0] BankCommon = 3'b001;
@@ -68,6 +69,7 @@ module cps_dbc_edit
     flush_note_o = 1'b0;
     flush_note_data_o = flush_note(line_qp, num_i, 1'b0);
     append_o = 1'b0;
+    again_o = 1'b0;
 
     case (job_i)
       // WQEs posted to a queue that is being flushed are flushed at once
@@ -213,8 +215,12 @@ module cps_dbc_edit
           end
         end
       end
+      // An active QP still holds its scheduler entry, whose exit writes the send
+      // state into the line. The flush waits for that exit, and the command runs
+      // again until the mark is clear.
       JobDestroyQp: begin
-        flush_o = 1'b1;
+        flush_o = !line_qp.req.active;
+        again_o = line_qp.req.active;
         if (line_qp.common.state != QpsReset) begin
           qp_next.common.state = QpsReset;
           qp_next.common.flush_owed = 1'b0;

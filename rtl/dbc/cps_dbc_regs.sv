@@ -42,6 +42,7 @@ module cps_dbc_regs
     output logic        [31:0] cmd_object_o,
     output logic        [63:0] cmd_param_o,
     input  logic               cmd_done_i,
+    input  logic               cmd_again_i,
     input  cmd_status_e        cmd_status_i,
     input  logic        [ 3:0] cmd_result_i,
 
@@ -503,8 +504,8 @@ module cps_dbc_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmd_pending_q <= 1'b0;
-    end else if (wr_cmd_opcode || cmd_ready_i) begin
-      cmd_pending_q <= wr_cmd_opcode;
+    end else if (wr_cmd_opcode || cmd_again_i || cmd_ready_i) begin
+      cmd_pending_q <= wr_cmd_opcode || cmd_again_i;
     end
   end
 

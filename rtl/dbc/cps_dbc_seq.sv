@@ -38,6 +38,7 @@ module cps_dbc_seq
     input  logic        [31:0] cmd_object_i,
     input  logic        [ 6:0] cmd_param_low_i,
     output logic               cmd_done_o,
+    output logic               cmd_again_o,
     output cmd_status_e        cmd_status_o,
     output logic        [ 3:0] cmd_result_o,
 
@@ -167,6 +168,8 @@ module cps_dbc_seq
   logic                     flush_after_d;
   logic                     retry_q;
   logic                     retry_d;
+  logic                     again_q;
+  logic                     again_d;
   logic                     park;
   job_e                     park_job;
   logic                     park_valid;
@@ -230,6 +233,7 @@ module cps_dbc_seq
   logic                     edit_flush_note;
   qp_flush_t                edit_flush_note_data;
   logic                     edit_append;
+  logic                     edit_again;
 
   cps_dbc_edit u_edit (
       .job_i            (job_q),
@@ -251,7 +255,8 @@ module cps_dbc_seq
       .flush_o          (edit_flush),
       .flush_note_o     (edit_flush_note),
       .flush_note_data_o(edit_flush_note_data),
-      .append_o         (edit_append)
+      .append_o         (edit_append),
+      .again_o          (edit_again)
   );
 
   // Parameter blocks
@@ -368,6 +373,7 @@ module cps_dbc_seq
     note_d = note_q;
     flush_after_d = flush_after_q;
     retry_d = retry_q;
+    again_d = again_q;
     park = 1'b0;
     park_job = JobAppend;
     flush_pend_d = flush_pend_q;
@@ -393,6 +399,7 @@ module cps_dbc_seq
           flush_after_d = 1'b0;
           flush_pend_d = 1'b0;
           retry_d = 1'b0;
+          again_d = 1'b0;
         end
       end
 
@@ -495,6 +502,7 @@ module cps_dbc_seq
           note_d = edit_note_data;
           epoch_pend_d = edit_epoch;
           flush_after_d = edit_flush;
+          again_d = edit_again;
           flush_pend_d = edit_flush_note;
           if (edit_flush_note) flush_note_d = edit_flush_note_data;
           if (edit_append && ring_blocked) begin
@@ -681,8 +689,10 @@ module cps_dbc_seq
         end
       end
 
+      // A command that must run again goes back to the mailbox unfinished, so the
+      // jobs queued behind it are taken before its next turn
       default: begin
-        cmd_done_o = (job_q >= JobNop);
+        cmd_done_o = (job_q >= JobNop) && !again_q;
         state_d = StIdle;
       end
     endcase
@@ -699,6 +709,7 @@ module cps_dbc_seq
       note_pend_q <= 1'b0;
       flush_after_q <= 1'b0;
       retry_q <= 1'b0;
+      again_q <= 1'b0;
       flush_pend_q <= 1'b0;
       cur_state_q <= QpsReset;
       new_state_q <= QpsReset;
@@ -714,6 +725,7 @@ module cps_dbc_seq
       note_pend_q <= note_pend_d;
       flush_after_q <= flush_after_d;
       retry_q <= retry_d;
+      again_q <= again_d;
       flush_pend_q <= flush_pend_d;
       cur_state_q <= cur_state_d;
       new_state_q <= new_state_d;
@@ -780,6 +792,7 @@ module cps_dbc_seq
   assign srq_gone_valid_o = (state_q == StReleased) && flush_after_q && (job_q == JobDestroySrq);
   assign srq_gone_o = SrqnW'(ctx_num_q);
   assign cmd_status_o = status_q;
+  assign cmd_again_o = (state_q == StDone) && again_q;
 
   // QUERY_QP result: the state and the owed-flush mark of the locked line
   logic [3:0] result_q;

@@ -530,10 +530,11 @@ module cps_sch_adm
     adm_load_o.retx_started = rsp_qpc.req.park_started;
   end
 
-  // A QP destroyed and created again while its entry was leaving has a new epoch
-  // that no note brought, and its exit then clears only the active flag, so the
-  // old send state is not written over the new QP's. A parked exit still goes to
-  // the wake list, whose slot it holds, and the wake finds the new context.
+  // A QP created again while its entry was leaving has a new epoch that no note
+  // brought, and its exit then clears only the active flag, so the old send state
+  // is not written over the new QP's. DESTROY_QP waits for the exit's write, so
+  // this is a create without a destroy. A parked exit still goes to the wake list,
+  // whose slot it holds, and the wake finds the new context.
   assign same_qp = (rsp_qpc.common.epoch == exit_info_i.epoch);
 
   // SQ drained: a QP in SQD that left by its drain, or that had no entry, no
