@@ -610,6 +610,13 @@ Top-level tests
      - QP states: both QPs of a pair are destroyed while a WRITE and SENDs are in flight and
        created again at once with new rings and PSNs. No packet of the old QP leaves after its
        ``DESTROY_QP``, none of its data lands after the peer's, and the new QPs run clean
+   * - ``destroy_writes_send_state``
+     - default, min (CI)
+     - QP states: six RC QP pairs are destroyed right after their CQEs, while they still hold
+       their scheduler entries. The QP context table read back after each ``DESTROY_QP`` holds
+       the final ``next_psn``, ``una_psn``, ``send_idx`` and ``sq_ci`` with ``active`` clear. The
+       QPs are created again with new PSNs, and their second destroy writes the new final state
+       and an epoch two above the first
    * - ``srq_recreate``
      - default (CI)
      - QP states: an SRQ whose WQE 1 sits in the receive WQE cache is destroyed and created again
