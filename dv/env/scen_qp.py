@@ -712,7 +712,9 @@ def host_context(driver, qpn):
 
 def check_destroyed(env, side, qpn, next_psn, send_idx, epoch=None):
     """The context table holds the QP's final send state, with no active entry, once its DESTROY_QP
-    has ended."""
+    has ended. The endpoint model keeps its contexts to itself, so only an engine is checked."""
+    if env.mode != "rtl":
+        return None
     ctx = host_context(env.sides[side].driver, qpn)
     common, req = ctx["common"], ctx["req"]
     got = (common["state"], req["next_psn"], req["una_psn"], req["send_idx"], req["sq_ci"], req["active"])
