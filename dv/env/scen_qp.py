@@ -728,7 +728,8 @@ def check_destroyed(env, side, qpn, next_psn, send_idx, epoch=None):
 
 
 async def destroy_writes_send_state(env, build):
-    """Six RC QP pairs (A's QPs 0x41 to 0x46 start at PSN 0x123456, MTU 512 B) each carry a 1,500 B
+    """Six RC QP pairs (A's QPs 0x41 to 0x46, or 0x21 to 0x26 on a build of 64 QPs, start at PSN
+    0x123456, MTU 512 B) each carry a 1,500 B
     SEND and a 700 B WRITE from A and a 600 B SEND and a 300 B WRITE from B. Once every CQE is
     written, each QP is destroyed while it still holds its scheduler entry, some at once and some a
     little later. The QP context read back from host memory after each DESTROY_QP holds the final
@@ -741,11 +742,13 @@ async def destroy_writes_send_state(env, build):
     plan = {"A": ((SEND, 1500), (WRITE, 700)), "B": ((SEND, 600), (WRITE, 300))}
     packets = {side: sum(-(-n // mtu) for _, n in ops) for side, ops in plan.items()}
     drivers = {"A": env.a, "B": env.b}
+    base_a = 0x41 if build.get("MAX_QPS", 65536) > 0x80 else 0x21
+    base_b = base_a + 0x10
 
     async def generation(psn_a, psn_b, cqn_a, cqn_b, epochs):
         pairs = []
         for k in range(count):
-            qa, qb = await env.connect(SVC_RC, 0x41 + k, 0x61 + k, mtu=MTU_CODES[mtu], cqn_a=cqn_a, cqn_b=cqn_b,
+            qa, qb = await env.connect(SVC_RC, base_a + k, base_b + k, mtu=MTU_CODES[mtu], cqn_a=cqn_a, cqn_b=cqn_b,
                                        psn_a=psn_a, psn_b=pk.psn_add(psn_b, k), ahn=pairs[0][0].ahn if pairs else None)
             pairs.append((qa, qb))
         for qa, qb in pairs:
@@ -774,10 +777,10 @@ async def destroy_writes_send_state(env, build):
         return pairs
 
     epochs = {}
-    pairs = await generation(0x123456, 0x654321, 90, 91, epochs)
-    forget(env, "A", [qa.qpn for qa, _ in pairs], (90,))
-    forget(env, "B", [qb.qpn for _, qb in pairs], (91,))
-    await generation(0x200000, 0x700000, 92, 93, epochs)
+    pairs = await generation(0x123456, 0x654321, 40, 41, epochs)
+    forget(env, "A", [qa.qpn for qa, _ in pairs], (40,))
+    forget(env, "B", [qb.qpn for _, qb in pairs], (41,))
+    await generation(0x200000, 0x700000, 42, 43, epochs)
     await env.finish()
 
 
