@@ -84,9 +84,9 @@ HOST_ERRORS = ["defer_ring_host_errors", "placement_error_owed_flush", "uc_read_
                "msi_and_entry_errors", "rd_ring_host_errors"]
 RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "doubled_atomic_nak", "doubled_read_nak", "create_qp_clears_run_time_fields",
              "qp_limit_lowered_and_restored", "dereg_failed_key_write", "event_writes_on_completion_ids",
-             "msi_waits_for_entry_b", "msi_registers_at_issue", "msi_registers_swept"]
+             "msi_waits_for_entry_b", "msi_registers_at_issue"]
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
-RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors"]
+RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors", "msi_registers_swept"]
 KNOWN.update({
     "access_nak_under_load": "the QP parks on its timer while its last packets still wait in the builder, so "
                              "the NAK at PSN 8 comes before its readmission and is dropped",
