@@ -49,6 +49,13 @@ failing CI.
 
    * - Test
      - Reason
+   * - ``lossy_reads_atomics_mixed`` with ``CPS_SEED=3`` (minimum build; CI runs seed 1)
+     - QP 42's WRITE at PSN 0x8FC0E6 leaves at 59.2 µs and its ACK is dropped. The next request, a
+       READ, leaves only at 105.1 µs, while A's transmit stream was idle from 91.7 to 104.3 µs with
+       another QP's WRITE half sent, and the engine resends PSN 0x8FC0E6 at 111.7 µs. The
+       scoreboard reports a step back 7,056 ns after the last request, too soon for a timeout of
+       code 3. Either the engine held the READ for about 30 µs between the hand-off to the builder
+       and the link, or the scoreboard's allowance for a timer restart is too small. Not traced.
    * - ``no_resend_after_retire`` (scheduler unit test, marked to fail)
      - An ACK that covers packets a retransmission has already cut retires their WQEs with a plain
        walk while the resent packets still wait in the scheduler under the current epoch, so a
@@ -265,6 +272,18 @@ Weaknesses found by review, by tests and by reading the design
 
    * - Weakness
      - Detail
+   * - Link faults use one seed
+     - The testbench link draws its drop pattern from a seed of 1 in every test, so ``CPS_SEED``
+       changes the traffic but not which packet positions are dropped, and the lossy tests explore
+       less than their seeds suggest.
+   * - Request checks against the posted WQE cover RC only
+     - Every RC request is checked against the send WQE that owns its PSN, and against that WQE's
+       CQE time. UC and UD requests are checked against the shadow model alone, and the CQE-time
+       and READ-buffer checks run on the engines, not in the model pair.
+   * - ``DESTROY_QP`` waits for the scheduler entry by polling
+     - A destroy of a QP that still holds its scheduler entry runs again, one context lock each
+       turn, until the entry's exit has written the send state. The command stays busy as long as
+       the exit takes, and no bound is given for it.
    * - Answers without data take three cycles
      - Every request is answered through the port's two answer registers, so an unlock, a pin or a
        posted write is answered three cycles after it is accepted (one before, and one after the
