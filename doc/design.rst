@@ -556,6 +556,20 @@ The same path serves a NAK that lies past the send point. A sequence-error NAK a
 note until the cut of the packet that resends the PSN before the end, which is the packet whose
 next PSN reaches the end, and a retransmission that ends exactly there clears it too.
 
+An ACK or response that lies below the send point retires its WQEs with a plain walk, and the send
+point and the epoch stay where they are. Resent packets of those WQEs may still wait in the issue
+stage or in the builder's queues, with their payload reads still to come, so the walker names each
+retired WQE in a retire note (``sch_txb_retire_note``: the QPN and the PSN after the WQE), a cycle
+after it frees the store entry. The issue stage's output buffer and the builder's request and
+retransmission queues mark every job of that QP before the note's PSN stale, as they do for an
+epoch note, and drop it with its payload ticket. Packets still in the issue lanes are checked at
+the lane head instead. An RC packet whose PSN lies before the first PSN of its entry's list head
+belongs to a retired WQE and is dropped there, before it asks for its payload. The packets after
+the ACK keep their place, so the retransmission goes on without a second rewind. For example, with
+SENDs at PSNs 0x700 to 0x702 resent and waiting, an ACK at 0x700 drops the resent 0x700 and leaves
+0x701 and 0x702 to be sent. Only walker retirements send the note, because the WQE of a UC or UD
+send is freed by the issue stage while its packets are still on their way to the link.
+
 Every packet cut below the end of the retransmission is a retransmission. Its job goes to the
 builder's retransmission queue and its payload read carries ``retx``. The WQE itself stays in the
 store, so a retransmission costs one host read, of its payload. An inline WQE whose payload was

@@ -1290,7 +1290,7 @@ opcode against the service type (10), the P_Key (7) and, on UD, the Q_Key (8).
      - completions discarded for a CQ in error
    * - 19
      - ``STALE_JOBS``
-     - transmit jobs dropped for a stale epoch
+     - transmit jobs dropped for a stale epoch or a retired WQE
    * - 20
      - ``DOORBELL_DROPS``
      - doorbells dropped
@@ -1547,14 +1547,18 @@ last PSN.
 After a rewind to ``p``, ``next_psn`` is ``p`` again and moves on as the retransmission is sent,
 but the range that ACKs, sequence-error NAKs and RNR NAKs are checked against still ends at the
 highest PSN sent before the rewind. An ACK for a packet sent before the rewind retires the WQEs it
-covers and moves ``una_psn`` as usual, also when the retransmission has not reached it yet. The
-retransmission then goes on from the PSN after the ACK, which costs no retry and counts no rewind
-(the epoch advances, as for any move of the send point). For example, with WRITEs at PSNs 0x600
+covers and moves ``una_psn`` as usual, also when the retransmission has not reached it yet. In
+that case the retransmission goes on from the PSN after the ACK, which costs no retry and counts no
+rewind (the epoch advances, as for any move of the send point). For example, with WRITEs at PSNs 0x600
 to 0x60B sent and a rewind to 0x600, an ACK at 0x607 that arrives while the retransmission is at
-0x602 completes the WQEs up to 0x607 and the QP sends 0x608 to 0x60B again. A NAK at a PSN up to
-the highest sent rewinds there in the same way. Error NAKs, READ responses and atomic ACKs are
-still checked against ``next_psn``, and so is every response while the QP is parked or waits out
-an RNR NAK.
+0x602 completes the WQEs up to 0x607 and the QP sends 0x608 to 0x60B again. An ACK for a packet
+that the retransmission has already resent retires its WQEs without moving the send point. Resent
+packets of those WQEs that have not left yet are dropped, and no payload read for them is issued
+after the retirement. In the same example, an ACK at 0x601 that arrives while the retransmission
+is at 0x605 completes the WQEs up to 0x601, drops a resent 0x600 or 0x601 that is still queued, and
+the QP goes on from 0x605. A NAK at a PSN up to the highest sent rewinds there in the same way.
+Error NAKs, READ responses and atomic ACKs are still checked against ``next_psn``, and so is every
+response while the QP is parked or waits out an RNR NAK.
 
 A sequence-error NAK whose PSN equals ``una_psn`` is not taken as a new loss from the rewind until
 the retransmission has resent the highest PSN sent before it. It is dropped and counted in

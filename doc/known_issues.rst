@@ -49,16 +49,6 @@ failing CI.
 
    * - Test
      - Reason
-   * - ``no_resend_after_retire`` (scheduler unit test, marked to fail)
-     - An ACK that covers packets a retransmission has already cut retires their WQEs with a plain
-       walk while the resent packets still wait in the scheduler under the current epoch, so a
-       packet of a retired WQE can leave, and its payload be read, after the WQE's CQE. Only an
-       ACK past the retransmission's send point moves the send point and the epoch. Moving the
-       send point for every such ACK drops the queued packets but sends again those that had
-       already left, which the top-level scoreboard reports as a step back with no NAK to explain
-       it. In a run with that change, ``lossy_random``, ``rnr_recovery`` and ``gaps_on_two_qps``
-       failed this way. Dropping each queued job whose PSN is below the entry's ``una_psn`` in the
-       issue stage would avoid both, and is not built.
    * - ``nak_held_in_queue``
      - The first retransmission leaves 429 cycles after the sequence-error NAK reaches the receive
        port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). In one
@@ -81,9 +71,6 @@ failing CI.
        ``atomic_hold_own_qp`` shows another QP's WRITE and READ passing a held WRITE. The
        fetch-and-adds that ran in reverse order here and in ``atomics_two_qps_in_flight`` came
        from deferred request ring reads that passed each other, and are fixed.
-   * - ``no_resend_after_ack_retires``
-     - Both resent SENDs leave after their CQEs, and the second carries the new contents that
-       software wrote into its buffer after the CQE.
    * - ``rnr_waits_beyond_wake_list`` (outside the CI selection, about 35 minutes a run)
      - The free QP meets its bound (42 µs alone, 52 µs beside the 36 waiting QPs), but 600 µs
        after the receives are posted the waiting QPs still lack 94 of their 360 SEND completions,

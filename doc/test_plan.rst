@@ -89,7 +89,9 @@ NAK in the middle of a 32-packet retransmission, reads the 32 left from ``act_id
 and checks the resumed entry's flags after the wake, and the requester completion unit test
 ``repeated_nak_after_readmission`` checks that such an entry drops a repeated NAK.
 ``no_resend_after_retire`` holds two resent SENDs in the scheduler, retires them with an ACK and
-fails if either leaves afterwards. It is marked to fail until that is mended.
+fails if either leaves afterwards or if more than the one offered to the builder reaches it.
+``resend_past_partial_ack`` holds three resent SENDs and acknowledges only the first, which must
+not leave while the other two must.
 
 The read responder's unit test ``test_atomics_two_qps_one_line`` sends 16 fetch-and-adds of each
 of two QPs back to back, each QP on its own word of one host line, so the later ones pass through the

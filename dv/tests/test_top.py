@@ -77,9 +77,6 @@ REQUESTER = ["nak_inside_message_being_cut", "doorbell_per_wqe", "seq_nak_after_
              "rnr_wait_keeps_retransmission_end", "rnr_waiters_leave_room"]
 REQUESTER_MIN = ["uc_resend_after_readmission", "seq_nak_after_full_retransmission",
                  "rnr_wait_keeps_retransmission_end", "no_resend_after_ack_retires"]
-KNOWN.update({
-    "no_resend_after_ack_retires": "a queued packet of a WQE that an ACK retired still leaves after its CQE",
-})
 HOST_ERRORS = ["defer_ring_host_errors", "placement_error_owed_flush", "uc_read_errors_beyond_four",
                "msi_and_entry_errors", "rd_ring_host_errors"]
 RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "create_qp_clears_run_time_fields",

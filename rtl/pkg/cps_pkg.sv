@@ -1142,6 +1142,12 @@ package cps_pkg;
     logic [EpochW-1:0] epoch;
   } epoch_note_t;
 
+  // An ACK or response has retired a QP's WQEs up to psn, exclusive
+  typedef struct packed {
+    logic [QpnW-1:0] qpn;
+    logic [PsnW-1:0] psn;
+  } sq_retire_note_t;
+
   localparam int unsigned ActIdxW = 9;
 
   typedef enum logic [1:0] {
@@ -1285,6 +1291,14 @@ package cps_pkg;
                                      logic [QpnW-1:0] qpn, logic [EpochW-1:0] epoch);
     return (note_valid[0] && notes[0].qpn == qpn && notes[0].epoch != epoch) ||
         (note_valid[1] && notes[1].qpn == qpn && notes[1].epoch != epoch);
+  endfunction
+
+  // The retire note names the QP and the job's PSN lies before its first unretired PSN
+  function automatic logic sq_retire_hits(logic note_valid, sq_retire_note_t note,
+                                          logic [QpnW-1:0] qpn, logic [PsnW-1:0] psn);
+    logic [PsnW-1:0] distance;
+    distance = psn - note.psn;
+    return note_valid && note.qpn == qpn && distance[PsnW-1];
   endfunction
   // ---------------------------------------------------------------------------
   function automatic logic [PktLenW-1:0] mtu_bytes(mtu_code_t code);

@@ -80,16 +80,18 @@ module cps_sch
     output logic         [PayTicketW-1:0] sch_dma_free_ticket_o,
 
     // Packet builder
-    output logic         sch_txb_req_valid_o,
-    input  logic         sch_txb_req_ready_i,
-    output tx_job_t      sch_txb_req_o,
-    output logic         sch_txb_retx_valid_o,
-    input  logic         sch_txb_retx_ready_i,
-    output tx_job_t      sch_txb_retx_o,
-    input  logic         txb_sch_cpl_valid_i,
-    output logic         txb_sch_cpl_ready_o,
-    input  sch_cpl_req_t txb_sch_cpl_i,
-    input  logic         txb_sch_cpl_drop_i,
+    output logic            sch_txb_req_valid_o,
+    input  logic            sch_txb_req_ready_i,
+    output tx_job_t         sch_txb_req_o,
+    output logic            sch_txb_retx_valid_o,
+    input  logic            sch_txb_retx_ready_i,
+    output tx_job_t         sch_txb_retx_o,
+    output logic            sch_txb_retire_note_valid_o,
+    output sq_retire_note_t sch_txb_retire_note_o,
+    input  logic            txb_sch_cpl_valid_i,
+    output logic            txb_sch_cpl_ready_o,
+    input  sch_cpl_req_t    txb_sch_cpl_i,
+    input  logic            txb_sch_cpl_drop_i,
 
     // Requester completion
     input  logic                           rqc_sch_retire_valid_i,
@@ -183,6 +185,7 @@ module cps_sch
   logic           [   EntIdxW-1:0] view_idx;
   logic           [    EpochW-1:0] view_epoch;
   logic                            view_drop;
+  logic           [      PsnW-1:0] view_head_first;
   logic                            job_done_valid;
   logic                            job_done_ready;
   sch_job_done_t                   job_done;
@@ -396,6 +399,9 @@ module cps_sch
       .view_idx_i            (view_idx),
       .view_epoch_o          (view_epoch),
       .view_drop_o           (view_drop),
+      .view_head_first_o     (view_head_first),
+      .retire_note_valid_o   (sch_txb_retire_note_valid_o),
+      .retire_note_o         (sch_txb_retire_note_o),
       .job_done_valid_i      (job_done_valid),
       .job_done_ready_o      (job_done_ready),
       .job_done_i            (job_done),
@@ -619,6 +625,9 @@ module cps_sch
       .view_idx_o              (view_idx),
       .view_epoch_i            (view_epoch),
       .view_drop_i             (view_drop),
+      .view_head_first_i       (view_head_first),
+      .retire_valid_i          (sch_txb_retire_note_valid_o),
+      .retire_i                (sch_txb_retire_note_o),
       .job_done_valid_o        (job_done_valid),
       .job_done_ready_i        (job_done_ready),
       .job_done_o              (job_done),

@@ -7,9 +7,10 @@
 // ticket and leaves as a complete transmit job, on the builder's
 // retransmission queue when it is one. A failed lookup sends nothing and is
 // reported to the table, which completes the WQE in SQ order. Jobs of an old
-// epoch are dropped here, both in the lanes and in the output buffer. A local
-// invalidate leaves the packet lane once translation has taken its request,
-// and waits for the answer in a register of its own while its QP is held.
+// epoch or of a retired WQE are dropped here, both in the lanes and in the
+// output buffer. A local invalidate leaves the packet lane once translation
+// has taken its request, and waits for the answer in a register of its own
+// while its QP is held.
 module cps_sch_issue
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -97,16 +98,19 @@ module cps_sch_issue
     input epoch_note_t rqc_epoch_note_i,
 
     // Table
-    output logic          [   EntIdxW-1:0] view_idx_o,
-    input  logic          [    EpochW-1:0] view_epoch_i,
-    input  logic                           view_drop_i,
-    output logic                           job_done_valid_o,
-    input  logic                           job_done_ready_i,
-    output sch_job_done_t                  job_done_o,
-    output logic                           tk_free_valid_o,
-    output logic          [PayTicketW-1:0] tk_free_ticket_o,
-    output logic                           tk_stale_valid_o,
-    output logic          [PayTicketW-1:0] tk_stale_ticket_o
+    output logic            [   EntIdxW-1:0] view_idx_o,
+    input  logic            [    EpochW-1:0] view_epoch_i,
+    input  logic                             view_drop_i,
+    input  logic            [      PsnW-1:0] view_head_first_i,
+    input  logic                             retire_valid_i,
+    input  sq_retire_note_t                  retire_i,
+    output logic                             job_done_valid_o,
+    input  logic                             job_done_ready_i,
+    output sch_job_done_t                    job_done_o,
+    output logic                             tk_free_valid_o,
+    output logic            [PayTicketW-1:0] tk_free_ticket_o,
+    output logic                             tk_stale_valid_o,
+    output logic            [PayTicketW-1:0] tk_stale_ticket_o
 );
 
   // ---------------------------------------------------------------------------
@@ -238,6 +242,8 @@ module cps_sch_issue
   logic                        ah_ok;
   logic                        mtt_ok;
   logic                        stale;
+  logic                        retired;
+  logic       [      PsnW-1:0] head_distance;
   logic                        bad_ah;
   logic                        bad_mtt;
   logic                        failed;
@@ -275,7 +281,10 @@ module cps_sch_issue
   assign mtt_ok = sel_retx ? retx_mtt_ok : pkt_mtt_ok;
 
   assign view_idx_o = EntIdxW'(item.act_idx);
-  assign stale = (view_epoch_i != item.hdr.epoch) | item.stale;
+  // An RC packet before its entry's head WQE belongs to a retired WQE
+  assign head_distance = item.hdr.psn - view_head_first_i;
+  assign retired = item.note & head_distance[PsnW-1];
+  assign stale = (view_epoch_i != item.hdr.epoch) | item.stale | retired;
   assign drop = item_valid & (stale | view_drop_i);
   assign bad_ah = item.need_ah & ah_rsp.bad;
   assign bad_mtt = item.need_mtt & (mtt_rsp.status != KeyOk);
@@ -499,10 +508,11 @@ module cps_sch_issue
   // retransmission queue, so a retransmission's payload read never waits for
   // request queue room. One of the two is offered at a time, so one sent note
   // leaves per cycle: the buffer's head once it has been offered, else a
-  // waiting retransmission. A job may wait here after its epoch has moved on,
-  // when the lanes no longer see it, so a job that the epoch notes hit before
-  // it is offered is dropped here with its payload ticket freed. A job once
-  // offered stays offered, and the builder marks it from the same notes.
+  // waiting retransmission. A job may wait here after its epoch has moved on
+  // or its WQE has been retired, when the lanes no longer see it, so a job
+  // that the epoch or retire notes hit before it is offered is dropped here
+  // with its payload ticket freed. A job once offered stays offered, and the
+  // builder marks it from the same notes.
   sch_job_side_t side;
   sch_job_side_t head_side_q;
   logic          out_take;
@@ -525,17 +535,25 @@ module cps_sch_issue
   sch_job_side_t spare_side_q;
   tx_job_t       spare_job_q;
   logic          in_hit;
+  logic          in_retired;
+  logic          spare_retired;
+  logic          head_retired;
   logic          spare_hit;
   logic          head_hit;
   logic          head_offered_q;
 
   assign out_ready = buf_ready_q;
-  assign in_fire   = fire & send & buf_ready_q & ~item.li & ~item.hdr.retx;
-  assign out_load  = ~head_valid_q | out_take;
+  assign in_fire = fire & send & buf_ready_q & ~item.li & ~item.hdr.retx;
+  assign out_load = ~head_valid_q | out_take;
 
-  assign in_hit    = note_hits(note_valid, note, job.qpn, job.epoch);
-  assign spare_hit = note_hits(note_valid, note, spare_job_q.qpn, spare_job_q.epoch);
-  assign head_hit  = note_hits(note_valid, note, head_job_q.qpn, head_job_q.epoch);
+  assign in_retired = sq_retire_hits(retire_valid_i, retire_i, job.qpn, job.psn);
+  assign in_hit = note_hits(note_valid, note, job.qpn, job.epoch) | in_retired;
+  assign spare_retired = sq_retire_hits(retire_valid_i, retire_i, spare_job_q.qpn, spare_job_q.psn);
+  assign spare_hit = note_hits(
+      note_valid, note, spare_job_q.qpn, spare_job_q.epoch
+  ) | spare_retired;
+  assign head_retired = sq_retire_hits(retire_valid_i, retire_i, head_job_q.qpn, head_job_q.psn);
+  assign head_hit = note_hits(note_valid, note, head_job_q.qpn, head_job_q.epoch) | head_retired;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -586,13 +604,19 @@ module cps_sch_issue
   sch_job_side_t retx_out_side_q;
   tx_job_t       retx_out_job_q;
   logic          retx_out_hit;
+  logic          retx_out_retired;
   logic          retx_out_take;
   logic          head_drop;
   logic          retx_out_drop;
 
   assign retx_out_ready = ~retx_out_valid_q;
   assign retx_in_fire = fire & send & ~item.li & item.hdr.retx;
-  assign retx_out_hit = note_hits(note_valid, note, retx_out_job_q.qpn, retx_out_job_q.epoch);
+  assign retx_out_retired = sq_retire_hits(
+      retire_valid_i, retire_i, retx_out_job_q.qpn, retx_out_job_q.psn
+  );
+  assign retx_out_hit = note_hits(
+      note_valid, note, retx_out_job_q.qpn, retx_out_job_q.epoch
+  ) | retx_out_retired;
 
   // One stale job is dropped per cycle, the head's first
   assign head_drop = head_valid_q & head_stale_q;

@@ -59,6 +59,9 @@ module cps_sch_recov
     output logic [   PsnW-1:0] info_retx_end_o,
     input  logic [EntIdxW-1:0] walk_idx_i,
     output logic [   PsnW-1:0] walk_head_first_o,
+    input  logic [EntIdxW-1:0] view_idx_i,
+    output logic [   PsnW-1:0] view_head_first_o,
+    output logic [   PsnW-1:0] head_free_first_o,
     input  logic [EntIdxW-1:0] psn_idx_i,
     output logic               psn_retx_o,
     output logic [   PsnW-1:0] psn_retx_end_o,
@@ -282,5 +285,10 @@ module cps_sch_recov
       walk_head_first_o = head_first_q[walk_idx_i];
     end
   end
+
+  // Issue stage's view, which the retire note covers in the cycle before
+  // a head free lands
+  assign view_head_first_o = head_first_q[view_idx_i];
+  assign head_free_first_o = head_free_first;
 
 endmodule

@@ -62,12 +62,15 @@ module cps_sch_table
     input  sch_seg_upd_t                    seg_upd_i,
 
     // Issue stage
-    input  logic          [EntIdxW-1:0] view_idx_i,
-    output logic          [ EpochW-1:0] view_epoch_o,
-    output logic                        view_drop_o,
-    input  logic                        job_done_valid_i,
-    output logic                        job_done_ready_o,
-    input  sch_job_done_t               job_done_i,
+    input  logic            [EntIdxW-1:0] view_idx_i,
+    output logic            [ EpochW-1:0] view_epoch_o,
+    output logic                          view_drop_o,
+    output logic            [   PsnW-1:0] view_head_first_o,
+    output logic                          retire_note_valid_o,
+    output sq_retire_note_t               retire_note_o,
+    input  logic                          job_done_valid_i,
+    output logic                          job_done_ready_o,
+    input  sch_job_done_t                 job_done_i,
 
     // Fetch
     output logic [ActEntries-1:0] fetch_want_o,
@@ -208,6 +211,7 @@ module cps_sch_table
   logic                                           free_retired;
   logic                                           free_err;
   logic                                           done_free;
+  logic           [      PsnW-1:0]                retire_psn;
 
   assign seg_idx           = seg_upd_i.idx[EntIdxW-1:0];
   assign done_idx          = job_done_i.idx[EntIdxW-1:0];
@@ -640,6 +644,9 @@ module cps_sch_table
       .info_retx_end_o     (info_o.retx_end),
       .walk_idx_i          (walk_idx_i),
       .walk_head_first_o   (walk_head_first_o),
+      .view_idx_i          (view_idx_i),
+      .view_head_first_o   (view_head_first_o),
+      .head_free_first_o   (retire_psn),
       .exit_idx_i          (exit_idx_i),
       .exit_next_psn_i     (next_psn_q[exit_idx_i]),
       .exit_wake_tick_o    (exit_wake_tick),
@@ -648,6 +655,28 @@ module cps_sch_table
       .retx_active_o       (retx_active),
       .started_o           (retx_started)
   );
+
+  // A WQE that the walker retires may still have packets queued or waiting
+  // for their payload, so we name its QP and the PSN after it to the issue
+  // stage and the builder, which drop them. The note leaves a cycle after the
+  // free, when the issue stage's view of the list head moves on too.
+  logic [QpnW-1:0] retire_qpn_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_note_valid_o <= 1'b0;
+    end else begin
+      retire_note_valid_o <= free_head_valid & free_retired;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (free_head_valid && free_retired) begin
+      retire_qpn_q <= qpn_q[walk_idx_i];
+    end
+  end
+
+  assign retire_note_o = '{qpn: retire_qpn_q, psn: retire_psn};
 
   // ---------------------------------------------------------------------------
   // Read views

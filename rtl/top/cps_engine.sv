@@ -443,6 +443,8 @@ module cps_engine
   tx_job_t sch_txb_retx;
   logic sch_txb_retx_ready;
   logic sch_txb_retx_valid;
+  sq_retire_note_t sch_txb_retire_note;
+  logic sch_txb_retire_note_valid;
 
   // Packet builder channels
   logic [NumCounters-1:0] txb_cnt_inc;
@@ -762,6 +764,8 @@ module cps_engine
       .sch_txb_retx_valid_o(sch_txb_retx_valid),
       .sch_txb_retx_ready_i(sch_txb_retx_ready),
       .sch_txb_retx_o(sch_txb_retx),
+      .sch_txb_retire_note_valid_o(sch_txb_retire_note_valid),
+      .sch_txb_retire_note_o(sch_txb_retire_note),
       .txb_sch_cpl_valid_i(txb_sch_cpl_valid),
       .txb_sch_cpl_ready_o(txb_sch_cpl_ready),
       .txb_sch_cpl_i(txb_sch_cpl),
@@ -898,6 +902,8 @@ module cps_engine
       .dbc_epoch_note_i(dbc_epoch_note),
       .rqc_epoch_note_valid_i(rqc_epoch_note_valid),
       .rqc_epoch_note_i(rqc_epoch_note),
+      .sch_retire_note_valid_i(sch_txb_retire_note_valid),
+      .sch_retire_note_i(sch_txb_retire_note),
       .dbc_cfg_i(dbc_cfg),
       .dbc_pkey_table_i(dbc_pkey_table),
       .dbc_gid_table_i(dbc_gid_table),

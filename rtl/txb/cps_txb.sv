@@ -36,6 +36,10 @@ module cps_txb
     input logic        rqc_epoch_note_valid_i,
     input epoch_note_t rqc_epoch_note_i,
 
+    // Retired WQEs of requester QPs
+    input logic            sch_retire_note_valid_i,
+    input sq_retire_note_t sch_retire_note_i,
+
     // Configuration
     input cfg_t                              dbc_cfg_i,
     input logic [PkeyEntries-1:0][PkeyW-1:0] dbc_pkey_table_i,
@@ -117,17 +121,19 @@ module cps_txb
   cps_txb_jobq #(
       .Depth(RetxDepth)
   ) u_retxq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(sch_txb_retx_valid_i),
-      .push_ready_o(sch_txb_retx_ready_o),
-      .push_job_i  (retx_push_job),
-      .note_valid_i(note_valid),
-      .note_i      (note),
-      .head_valid_o(retx_valid),
-      .head_job_o  (retx_job),
-      .head_stale_o(retx_stale),
-      .pop_i       (retx_pop)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid_i  (sch_txb_retx_valid_i),
+      .push_ready_o  (sch_txb_retx_ready_o),
+      .push_job_i    (retx_push_job),
+      .note_valid_i  (note_valid),
+      .note_i        (note),
+      .retire_valid_i(sch_retire_note_valid_i),
+      .retire_note_i (sch_retire_note_i),
+      .head_valid_o  (retx_valid),
+      .head_job_o    (retx_job),
+      .head_stale_o  (retx_stale),
+      .pop_i         (retx_pop)
   );
 
   logic     rd_valid;
@@ -142,17 +148,19 @@ module cps_txb
       .Depth   (ReadRespDepth),
       .ExtKeepW(ReadRespExtW)
   ) u_rdq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(rdr_txb_rd_valid_i),
-      .push_ready_o(rdr_txb_rd_ready_o),
-      .push_job_i  (rd_push_job),
-      .note_valid_i(resp_note_valid),
-      .note_i      (note),
-      .head_valid_o(rd_valid),
-      .head_job_o  (rd_job),
-      .head_stale_o(rd_stale),
-      .pop_i       (rd_pop)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid_i  (rdr_txb_rd_valid_i),
+      .push_ready_o  (rdr_txb_rd_ready_o),
+      .push_job_i    (rd_push_job),
+      .note_valid_i  (resp_note_valid),
+      .note_i        (note),
+      .retire_valid_i(1'b0),
+      .retire_note_i ('0),
+      .head_valid_o  (rd_valid),
+      .head_job_o    (rd_job),
+      .head_stale_o  (rd_stale),
+      .pop_i         (rd_pop)
   );
 
   logic     req_valid;
@@ -163,17 +171,19 @@ module cps_txb
   cps_txb_jobq #(
       .Depth(ReqDepth)
   ) u_reqq (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .push_valid_i(sch_txb_req_valid_i),
-      .push_ready_o(sch_txb_req_ready_o),
-      .push_job_i  (req_push_job),
-      .note_valid_i(note_valid),
-      .note_i      (note),
-      .head_valid_o(req_valid),
-      .head_job_o  (req_job),
-      .head_stale_o(req_stale),
-      .pop_i       (req_pop)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push_valid_i  (sch_txb_req_valid_i),
+      .push_ready_o  (sch_txb_req_ready_o),
+      .push_job_i    (req_push_job),
+      .note_valid_i  (note_valid),
+      .note_i        (note),
+      .retire_valid_i(sch_retire_note_valid_i),
+      .retire_note_i (sch_retire_note_i),
+      .head_valid_o  (req_valid),
+      .head_job_o    (req_job),
+      .head_stale_o  (req_stale),
+      .pop_i         (req_pop)
   );
 
   // Arbitration
@@ -204,6 +214,8 @@ module cps_txb
       .req_pop_o       (req_pop),
       .note_valid_i    (note_valid),
       .note_i          (note),
+      .retire_valid_i  (sch_retire_note_valid_i),
+      .retire_note_i   (sch_retire_note_i),
       .dma_txb_landed_i(dma_txb_landed_i),
       .job_valid_o     (job_valid),
       .job_ready_i     (job_ready),

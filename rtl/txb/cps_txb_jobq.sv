@@ -1,7 +1,8 @@
 // Job queue in flops with a stale flag per entry. An epoch note marks every
-// queued job of its QP whose epoch differs, including a job pushed in the
-// same cycle and a job offered at the input while the queue is full. Only
-// the top ExtKeepW bits of the extension headers are kept.
+// queued job of its QP whose epoch differs, and a retire note every one
+// before its PSN, including a job pushed in the same cycle and a job offered
+// at the input while the queue is full. Only the top ExtKeepW bits of the
+// extension headers are kept.
 module cps_txb_jobq
   import cps_pkg::*;
   import cps_txb_pkg::*;
@@ -16,8 +17,10 @@ module cps_txb_jobq
     output logic     push_ready_o,
     input  txb_job_t push_job_i,
 
-    input logic        [1:0] note_valid_i,
-    input epoch_note_t [1:0] note_i,
+    input logic            [1:0] note_valid_i,
+    input epoch_note_t     [1:0] note_i,
+    input logic                  retire_valid_i,
+    input sq_retire_note_t       retire_note_i,
 
     output logic     head_valid_o,
     output txb_job_t head_job_o,
@@ -64,7 +67,11 @@ module cps_txb_jobq
   assign head_stale_o = stale_q[rd_ptr_q];
 
 
-  assign push_hit = note_hits(note_valid_i, note_i, push_job_i.qpn, push_job_i.epoch);
+  assign push_hit = note_hits(
+      note_valid_i, note_i, push_job_i.qpn, push_job_i.epoch
+  ) | sq_retire_hits(
+      retire_valid_i, retire_note_i, push_job_i.qpn, push_job_i.psn
+  );
 
   // An offered job stays offered until it is taken, so a note that hits it
   // while it waits is kept for its push
@@ -106,8 +113,12 @@ module cps_txb_jobq
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign write_here = push_fire && wr_ptr_q == PtrW'(slot);
-    assign slot_job   = to_job(job_q[slot]);
-    assign note_here  = note_hits(note_valid_i, note_i, slot_job.qpn, slot_job.epoch);
+    assign slot_job = to_job(job_q[slot]);
+    assign note_here = note_hits(
+        note_valid_i, note_i, slot_job.qpn, slot_job.epoch
+    ) | sq_retire_hits(
+        retire_valid_i, retire_note_i, slot_job.qpn, slot_job.psn
+    );
 
     always_ff @(posedge clk) begin
       if (write_here) begin

@@ -30,8 +30,10 @@ module cps_txb_sel
     input  logic     req_stale_i,
     output logic     req_pop_o,
 
-    input logic        [1:0] note_valid_i,
-    input epoch_note_t [1:0] note_i,
+    input logic            [1:0] note_valid_i,
+    input epoch_note_t     [1:0] note_i,
+    input logic                  retire_valid_i,
+    input sq_retire_note_t       retire_note_i,
 
     input logic [PayTickets-1:0] dma_txb_landed_i,
 
@@ -90,9 +92,17 @@ module cps_txb_sel
 
   assign resp_note_valid = {1'b0, note_valid_i[0]};
   assign ack_hit = note_hits(resp_note_valid, note_i, ack_job_i.qpn, ack_job_i.epoch);
-  assign retx_hit = note_hits(note_valid_i, note_i, retx_job_i.qpn, retx_job_i.epoch);
+  assign retx_hit = note_hits(
+      note_valid_i, note_i, retx_job_i.qpn, retx_job_i.epoch
+  ) | sq_retire_hits(
+      retire_valid_i, retire_note_i, retx_job_i.qpn, retx_job_i.psn
+  );
   assign rd_hit = note_hits(resp_note_valid, note_i, rd_job_i.qpn, rd_job_i.epoch);
-  assign req_hit = note_hits(note_valid_i, note_i, req_job_i.qpn, req_job_i.epoch);
+  assign req_hit = note_hits(
+      note_valid_i, note_i, req_job_i.qpn, req_job_i.epoch
+  ) | sq_retire_hits(
+      retire_valid_i, retire_note_i, req_job_i.qpn, req_job_i.psn
+  );
 
   always_comb begin
     if (ack_valid_i) begin

@@ -253,6 +253,8 @@ module pkt_tb
       .dbc_epoch_note_i        (dbc_note),
       .rqc_epoch_note_valid_i  (rqc_note_valid),
       .rqc_epoch_note_i        (rqc_note),
+      .sch_retire_note_valid_i (1'b0),
+      .sch_retire_note_i       ('0),
       .dbc_cfg_i               (cfg),
       .dbc_pkey_table_i        (pkey_rows),
       .dbc_gid_table_i         (gid_rows),

@@ -32,6 +32,7 @@ PAY_REQ = P.struct("dma_pay_req_t")
 JOB = P.struct("tx_job_t")
 NOTE = P.struct("sq_note_t")
 EPOCH = P.struct("epoch_note_t")
+RETIRED = P.struct("sq_retire_note_t")
 RETIRE = P.struct("sch_retire_req_t")
 STOP = P.struct("sch_retire_stop_t")
 REC = P.struct("sch_retire_rec_t")
@@ -172,6 +173,7 @@ class Qp:
         self.retx_end = None
         self.cur_high = None    # newest PSN sent in the current epoch
         self.stale = 0          # jobs of an old epoch that reached the builder
+        self.retired_drops = 0  # offered jobs of retired WQEs that the builder dropped
         self.retx_seen = 0
 
 
@@ -254,6 +256,7 @@ class Env:
         self.inv_answers = []       # cycles of the invalidation answers
         self.cpl_at = []            # (cycle, completion) as requester completion takes them
         self.taken = []             # jobs the builder took this cycle, for the sent notes
+        self.offer_retired = {False: False, True: False}  # offered job named by a retire note
         self.notes_seen = 0
         self.rewind_start = None
         self.recovery = []          # cycles from a rewind's retire request to its payload read
@@ -545,6 +548,14 @@ class Env:
             self.freed.append(ticket)
             self.freed_at.append((cyc, ticket))
             self.release_ticket(ticket, "free port")
+        # The builder marks an offered job that a retire note names, and drops it when taken
+        if g("sch_txb_retire_note_valid_o"):
+            note = RETIRED.unpack(g("sch_txb_retire_note_o"))
+            for retx, port in ((False, "sch_txb_req"), (True, "sch_txb_retx")):
+                if g(f"{port}_valid_o"):
+                    offered = JOB.unpack(g(f"{port}_o"))
+                    if offered["qpn"] == note["qpn"] and psn_before(offered["psn"], note["psn"]):
+                        self.offer_retired[retx] = True
         self.taken = []
         if self.cache.get("sch_txb_req_ready_i") and g("sch_txb_req_valid_o"):
             self.job(JOB.unpack(g("sch_txb_req_o")), retx=False)
@@ -669,10 +680,14 @@ class Env:
             return
         if j["pay_src"] == 1:
             self.release_ticket(j["pay_ticket"], "job")
+        retired, self.offer_retired[retx] = self.offer_retired[retx], False
         # The builder drops a job of an old epoch
         if j["epoch"] in qp.old_epochs and j["epoch"] != qp.common["epoch"]:
             qp.stale += 1
             self.txb_cpl_drops += j["cpl_valid"]
+            return
+        if retired:
+            qp.retired_drops += 1
             return
         self.jobs.append((self.cycle, j))
         # The builder posts a UC or UD send's completion once the packet is out

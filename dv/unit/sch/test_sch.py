@@ -826,9 +826,9 @@ async def retransmission_kept_across_park(dut):
     await finish(env, [qp])
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def no_resend_after_retire(dut):
-    """Known to fail. A QP resends two SENDs after a rewind, and an ACK of both arrives while the
+    """A QP resends two SENDs after a rewind, and an ACK of both arrives while the
     resent packets still wait in the scheduler. Once the walk has retired the SENDs, neither
     packet may leave."""
     env = await start(dut, seed=53)
@@ -852,6 +852,35 @@ async def no_resend_after_retire(dut):
     env.txb_ready = 1.0
     env.retx_ready = 1.0
     await settle(env, 200)
+    # The builder drops at most the job offered to it, and the scheduler the other
+    assert qp.retired_drops <= 1, f"{qp.retired_drops} retired jobs reached the builder"
+    await finish(env, [qp])
+
+
+@cocotb.test()
+async def resend_past_partial_ack(dut):
+    """Three resent SENDs wait in the scheduler when an ACK of the first arrives. The first
+    may not leave, and the other two still do, on the retransmission queue."""
+    env = await start(dut, seed=59)
+    qp = env.add_qp(Qp(65, RC, mtu=1, psn=0x700))
+    qp.no_ack = True
+    for _ in range(3):
+        env.post(qp, SEND, 100)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) == 3 and not qp.exp_pkts, limit=3000)
+    env.txb_ready = 0.0
+    env.retx_ready = 0.0
+    await go_back(env, qp, 0x700)
+    await settle(env, 40)
+    qp.posted[0]["sent"] = True
+    env.retire_req(qp, 0x700, ACK_KIND)
+    await settle(env, 0, until=lambda: env.retire_busy is None and not env.retire_q, limit=500)
+    assert [p["psn"] for p in qp.exp_pkts] == [0x700, 0x701, 0x702]
+    qp.exp_pkts.popleft()
+    env.txb_ready = 1.0
+    env.retx_ready = 1.0
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=2000)
+    assert qp.retired_drops <= 1, f"{qp.retired_drops} retired jobs reached the builder"
     await finish(env, [qp])
 
 
