@@ -54,7 +54,7 @@ Built and tested at the top level in this version:
 - CQ arming for the next or the next solicited completion, four event queues in host memory,
   chosen by each CQ's `eqn`, with completion, CQ error, QP-fatal, SQ drained, SRQ limit and
   last-WQE-reached events, and an MSI write per queue, issued after the B responses of the entries
-  it follows.
+  it follows, with the queue's MSI registers as they stand when its address goes out.
 - The flush of a QP that enters ERR (both queues) or SQE (send queue), with flush-error CQEs in
   queue order for outstanding and posted WQEs, SQD with its drained event, and an epoch that
   survives re-creation of a QP.
