@@ -536,9 +536,9 @@ The first PSN of every list head is kept in the entry, so the offset needs one s
 shift. For example, with a 512 B MTU and a WRITE whose first PSN is 0xFFFFFA, a NAK at PSN 0x000002
 resumes the WRITE at byte 4,096. A READ resumed part way sends a new request for the rest of its
 data, with the RETH address and length moved on by the offset. If the head after the retirement
-is a sent READ or atomic that starts before ``p``, its responses were lost, so the walker rewinds
-to its resume point instead: the request's ``resume_psn`` (requester completion's old ``una_psn``)
-if that lies inside the READ, and its first PSN otherwise.
+is a READ or atomic that starts before ``p`` and has been sent, its responses were lost, so the
+walker rewinds to its resume point instead: the request's ``resume_psn`` (requester completion's
+old ``una_psn``) if that lies inside the READ, and its first PSN otherwise.
 
 A second rewind during a retransmission keeps the first one's end. Requester completion checks
 ACKs and sequence-error and RNR NAKs against that end, which the next-PSN lookup returns beside the
@@ -1820,8 +1820,11 @@ READ responses, atomic ACKs and implicit NAKs
 A READ or atomic stays in the scheduler's WQE store until its last response retires it, so the
 store is where we find its local buffer. The retire walker stops at the first READ or atomic it
 meets unless the request answers it, and every walk leaves a stop note beside the records: whether
-the WQE it stopped at is a sent READ or atomic, its first and last PSN, and the PSN a rewind went
-back to. A request with ``peek`` also reads that WQE from the store and adds its opcode, ``laddr``,
+the WQE it stopped at is a READ or atomic that has been sent, its first and last PSN, and the PSN a
+rewind went back to. A READ or atomic that a rewind has made unsent again counts as sent as long as
+its request was cut once (the store entry's ``cut`` flag), because it still owes its responses. An
+ACK beyond it that arrives before the resend is then judged against it like any other, for example
+dropped as the same gap after an implicit NAK, and never moves ``una_psn`` past it. A request with ``peek`` also reads that WQE from the store and adds its opcode, ``laddr``,
 ``lkey`` and ``length`` to the note. The note stays put until the next walk ends, and requester
 completion reads it together with the last record.
 

@@ -292,8 +292,12 @@ module cps_sch_walk
       ((req_q.kind == AckKindAck) | (req_q.kind == AckKindNak) | req_q.rewind);
 
   // A NAK acknowledges only the PSNs before its own, and a timeout none. A
-  // READ or atomic is retired only by a request that answers it.
-  assign head_open = (walk_list_len_i != '0) & walk_head_sent_i & walk_head_rdat_i;
+  // READ or atomic is retired only by a request that answers it. One that a
+  // rewind made unsent again still owes its responses, so it stays open once
+  // it has been cut. Otherwise an ACK beyond it that comes before the resend
+  // would move una_psn past it.
+  assign head_open = (walk_list_len_i != '0) & (walk_head_sent_i | walk_head_cut_i) &
+      walk_head_rdat_i;
   // A rewind may also retire WQEs that an earlier rewind made unsent again.
   // Every WQE that starts before the PSN of a NAK the range took was sent
   // once, and only such a WQE can end before that PSN. One still being cut
@@ -335,14 +339,18 @@ module cps_sch_walk
   endfunction
 
   // Stop note of a walk that ends with a retirement, judged in the read cycle
+  logic cand_rdat;
+
+  assign cand_rdat = next_live_q & (next_sent_q | next_cut_q) & next_rdat_q;
+
   always_ff @(posedge clk) begin
     if (state_q == WalkRead) begin
-      cand_open_q <= next_live_q & next_sent_q & next_rdat_q;
-      cand_gap_q <= next_live_q & next_sent_q & next_rdat_q & cand_before;
+      cand_open_q <= cand_rdat;
+      cand_gap_q <= cand_rdat & cand_before;
       cand_first_q <= cand_first;
       cand_beyond_q <= beyond(cand_before, cand_equal, cand_resume_before);
       cand_resume_q <= cand_resume_before ? cand_first : req_q.resume_psn;
-      cand_rewind_q <= ~(next_live_q & next_sent_q & next_rdat_q & cand_before) ? req_q.psn :
+      cand_rewind_q <= ~(cand_rdat & cand_before) ? req_q.psn :
           (cand_resume_before ? cand_first : req_q.resume_psn);
     end
   end

@@ -712,6 +712,112 @@ async def read_parked_and_resumed(dut):
 
 
 @cocotb.test()
+async def ack_beyond_rewound_read(dut):
+    """Rewinds to an unanswered READ or atomic leave it unsent until the builder takes it again.
+    An ACK beyond it in that time must still stop at it and report it: after an implicit NAK
+    (QP 107, the ACK of the SEND behind the READ), and after timeouts, where the ACK lies past
+    the send point and its rewind must go back to the READ or atomic, whether that WQE is at the
+    head (QPs 108 and 109) or behind a SEND the walk retires (QP 110)."""
+    env = await start(dut, seed=67)
+
+    async def walked():
+        await settle(env, 4, until=lambda: env.retire_busy is None and not env.retire_q,
+                     limit=1000)
+        return stop_note(env)
+
+    # Retransmissions of other QPs that the builder does not take fill both issue lanes
+    others = [env.add_qp(Qp(qpn, RC, mtu=1, psn=0x100 * qpn)) for qpn in (100, 101)]
+
+    async def hold_rewind(qp, psn, kind=NAK_KIND):
+        sends = []
+        for other in others:
+            other.no_ack = True
+            sends.append(env.post(other, WRITE, 8 * 256))
+            env.ring_doorbell(other)
+        await settle(env, 0, until=lambda: all(not o.exp_pkts for o in others), limit=3000)
+        env.txb_ready = env.retx_ready = 0.0
+        for other, send in zip(others, sends):
+            await go_back(env, other, send["first_psn"])
+        await settle(env, 30)
+        reached = await go_back(env, qp, psn, kind=kind)
+        await walked()
+        return reached
+
+    def release():
+        env.txb_ready = env.retx_ready = 1.0
+
+    # Implicit NAK at the READ's Middle response, then the ACK of the SEND
+    qp = env.add_qp(Qp(107, RC, mtu=5, psn=0xA0F082))
+    qp.no_ack = True
+    read = env.post(qp, READ, 9618)
+    send = env.post(qp, SEND, 3085)
+    adds = [env.post(qp, FETCH_ADD, 8, laddr=0x5000_0300 + 8 * i) for i in range(2)]
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=3000)
+    assert (read["last_psn"], send["first_psn"], adds[1]["first_psn"]) == \
+        (0xA0F084, 0xA0F085, 0xA0F087)
+    await hold_rewind(qp, 0xA0F082)
+    env.retire_req(qp, 0xA0F085, ACK_KIND, resume_psn=0xA0F082)
+    stop = await walked()
+    assert qp.retire_ptr == 0
+    assert (stop["rdat"], stop["gap"], stop["first_psn"], stop["resume_psn"]) == \
+        (1, 1, 0xA0F082, 0xA0F082), stop
+    # Requester completion drops the ACK, and the timeout resends the whole READ
+    qp.req["una_psn"] = 0xA0F082
+    release()
+    await go_back(env, qp, 0xA0F082, kind=TIMEOUT_KIND)
+    await settle(env, 20, until=lambda: not qp.exp_pkts, limit=3000)
+    env.retire_req(qp, read["last_psn"], ACK_KIND, answer=1)
+    env.retire_req(qp, send["last_psn"], ACK_KIND)
+    for w in adds:
+        env.retire_req(qp, w["last_psn"], ACK_KIND, answer=1)
+    await finish(env, [qp] + others)
+
+    # Timeout at the READ or atomic at the head, then an ACK past it
+    for qpn, op, length, mtu, psn in ((108, READ, 5000, 3, 0x3F0), (109, FETCH_ADD, 8, 1, 0x8FFFFF)):
+        qp = env.add_qp(Qp(qpn, RC, mtu=mtu, psn=psn))
+        qp.no_ack = True
+        head = env.post(qp, op, length, laddr=0x5000_0400)
+        send = env.post(qp, SEND, 100)
+        env.ring_doorbell(qp)
+        await settle(env, 0, until=lambda: not qp.exp_pkts, limit=3000)
+        await hold_rewind(qp, psn, kind=TIMEOUT_KIND)
+        env.new_epoch(qp)
+        await settle(env, 12)
+        ahead = (send["last_psn"] + 1) & PSN_MASK
+        env.retire_req(qp, ahead, NAK_KIND, rewind=1, resume_psn=psn)
+        env.rewind_model(qp, psn, ahead)
+        stop = await walked()
+        assert qp.retire_ptr == 0
+        assert (stop["rdat"], stop["implicit"], stop["rewind_psn"]) == (1, 1, psn), stop
+        release()
+        await settle(env, 20, until=lambda: not qp.exp_pkts, limit=3000)
+        env.retire_req(qp, head["last_psn"], ACK_KIND, answer=1)
+        await finish(env, [qp] + others)
+
+    # The same with a SEND ahead of the READ, which the rewind retires
+    qp = env.add_qp(Qp(110, RC, mtu=1, psn=0x7A0))
+    qp.no_ack = True
+    env.post(qp, SEND, 100)
+    read = env.post(qp, READ, 600, laddr=0x5000_0600)
+    send = env.post(qp, SEND, 200)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=3000)
+    await hold_rewind(qp, 0x7A0, kind=TIMEOUT_KIND)
+    release()
+    env.new_epoch(qp)
+    await settle(env, 12)
+    env.retire_req(qp, 0x7A5, NAK_KIND, rewind=1, resume_psn=0x7A0)
+    env.rewind_model(qp, 0x7A1, 0x7A5)
+    stop = await walked()
+    assert qp.retire_ptr == 1
+    assert (stop["rdat"], stop["implicit"], stop["rewind_psn"]) == (1, 1, 0x7A1), stop
+    await settle(env, 20, until=lambda: not qp.exp_pkts, limit=3000)
+    env.retire_req(qp, read["last_psn"], ACK_KIND, answer=1)
+    await finish(env, [qp])
+
+
+@cocotb.test()
 async def fence(dut):
     """A fenced WQE waits for an earlier READ to be answered, but not for an earlier WRITE or
     SEND to be acknowledged."""
