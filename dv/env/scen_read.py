@@ -722,6 +722,58 @@ async def lost_read_retry(env, build):
     await finish(env)
 
 
+async def ack_beyond_rewound_read(env, build):
+    """Two QPs each send a READ of 9,618 B (three PSNs at a 4 KB MTU), a SEND of 3,085 B and two
+    fetch-and-adds, and the link drops each READ's First response. B's answers are held back
+    until A's link is held too, with a third QP's WRITEs queued in the scheduler, so the READs
+    asked for again after the implicit NAKs cannot all be cut at once. The peer's ACK of the SEND
+    behind a READ that waits is the same gap. una_psn stays at the READ, so every request sent
+    again is a READ from its first PSN or a WQE at its own PSN, and everything completes."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    mtu = 4096
+    hold = getattr(env, "hold_link", None)
+    target = atomic_region(env.b, 32)
+    cases = []
+    for k, (qpn, psn) in enumerate(((107, 0xA0F082), (108, 0x3F0))):
+        qa, _ = await env.connect(SVC_RC, qpn, qpn + 100, mtu=MTU_CODES[mtu], psn_a=psn, timeout=6)
+        env.dirs["BA"].rules.append([lambda i, p, q=qpn: p.dest_qp == q and p.op == pk.READ_RESP_FIRST, "drop", 1])
+        read = post_read(env, "A", qa, 9618)
+        env.post_message("A", qa, SEND, 3085)
+        adds = [post_atomic(env, "A", qa, W_FETCH_ADD, target, 16 * k + 8 * i, swap_add=5 + i) for i in range(2)]
+        cases.append((qa, read, adds))
+    loader, _ = await env.connect(SVC_RC, 109, 209, mtu=MTU_CODES[mtu], timeout=6)
+    if hold is not None:
+        env.sim.start(hold("BA", 12_000.0))
+    for qa, _, _ in cases:
+        await env.ring("A", qa)
+    if hold is not None:
+        await wait_until(env, lambda: all(len(requests_of(env, qa)) >= 4 for qa, _, _ in cases), 10_000.0, 100.0)
+        env.sim.start(hold("AB", 20_000.0))
+        for _ in range(16):
+            env.post_message("A", loader, WRITE, 4 * mtu)
+        await env.ring("A", loader)
+    await env.drain()
+    for k, (qa, read, adds) in enumerate(cases):
+        first = {}
+        for e in requests_of(env, qa):
+            first.setdefault(e.packet.psn, e.packet)
+        for _, e in resends(env, qa):
+            p = e.packet
+            if p.op == pk.READ_REQUEST:
+                skip = pk.psn_diff(p.psn, qa.start_psn)
+                if not 0 <= skip < 3 or p.reth[2] != read.length - skip * mtu:
+                    env.problems.add(f"QP {qa.qpn}: READ request sent again at {p.psn:#x} with DMA length "
+                                     f"{p.reth[2]}")
+            elif p.op != first[p.psn].op:
+                env.problems.add(f"QP {qa.qpn}: request {p.op:#x} sent again at {p.psn:#x}, first sent as "
+                                 f"{first[p.psn].op:#x}")
+        for i, add in enumerate(adds):
+            expect_values(env, f"QP {qa.qpn} fetch-and-add {i} returned", returned(add), 0)
+            expect_values(env, f"QP {qa.qpn} counter {i}", word(target, 16 * k + 8 * i), 5 + i)
+    await finish(env)
+
+
 async def duplicate_atomic_pending(env, build):
     """RULE_REPLAY_PENDING_DROP: the responder's host reads take 2 us, and the link duplicates a
     fetch-and-add, so the copy arrives while the original waits. It runs once."""
@@ -1286,6 +1338,7 @@ SCENARIOS = {
     "rnr_flag_before_read": (rnr_flag_before_read, {}),
     "one_retry_per_lost_read_response": (one_retry_per_lost_read_response, {}),
     "lost_read_retry": (lost_read_retry, {}),
+    "ack_beyond_rewound_read": (ack_beyond_rewound_read, {}),
     "duplicate_atomic_pending": (duplicate_atomic_pending, dict(host_latency_ns=2000.0)),
     "lossy_random_rd": (lossy_random_rd, {}),
     "read_write_errors": (read_write_errors, {}),

@@ -65,7 +65,8 @@ READ_ATOMIC = ["read_atomic_basic", "read_mtu_sweep", "read_psn_wrap", "read_dup
                "atomic_duplicate", "atomic_then_write", "atomics_seventeen_qps", "read_then_bad_write", "rd_errors",
                "read_dereg_rkey", "nak_inside_read", "read_dereg_lkey", "atomic_dereg",
                "rd_service_matrix", "reads_outstanding_short", "rd_fence_and_depth", "owed_ack_after_duplicate",
-               "rnr_flag_before_read", "one_retry_per_lost_read_response", "lost_read_retry", "duplicate_atomic_pending",
+               "rnr_flag_before_read", "one_retry_per_lost_read_response", "lost_read_retry", "ack_beyond_rewound_read",
+               "duplicate_atomic_pending",
                "lossy_random_rd", "read_write_errors", "atomics_every_mtu", "lossy_random_atomics",
                "duplicate_read_behind_atomics", "send_between_atomics", "atomics_nine_qps_sends", "atomics_two_qps_in_flight",
                "rd_intake_ninth_qp",
@@ -77,6 +78,10 @@ REQUESTER = ["nak_inside_message_being_cut", "doorbell_per_wqe", "seq_nak_after_
              "rnr_wait_keeps_retransmission_end", "rnr_waiters_leave_room"]
 REQUESTER_MIN = ["uc_resend_after_readmission", "seq_nak_after_full_retransmission",
                  "rnr_wait_keeps_retransmission_end", "no_resend_after_ack_retires"]
+KNOWN.update({
+    "ack_beyond_rewound_read": "QP 108's READ, rewound by the implicit NAK while the issue lanes were full, is never "
+                               "sent again and its four WQEs never complete",
+})
 KNOWN.update({
     "no_resend_after_ack_retires": "a queued packet of a WQE that an ACK retired still leaves after its CQE",
 })
