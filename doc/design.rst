@@ -1824,7 +1824,11 @@ the WQE it stopped at is a READ or atomic that has been sent, its first and last
 rewind went back to. A READ or atomic that a rewind has made unsent again counts as sent as long as
 its request was cut once (the store entry's ``cut`` flag), because it still owes its responses. An
 ACK beyond it that arrives before the resend is then judged against it like any other, for example
-dropped as the same gap after an implicit NAK, and never moves ``una_psn`` past it. A request with ``peek`` also reads that WQE from the store and adds its opcode, ``laddr``,
+dropped as the same gap after an implicit NAK, and never moves ``una_psn`` past it. The scheduler
+keeps its own ``una_psn`` per entry for the window of outstanding PSNs, and the walker writes it the
+same way. A walk that stops at such a WQE with the request's PSN beyond it leaves that copy at the
+resume PSN, not at the request's PSN plus one. Otherwise a READ waiting at ``next_psn`` to be sent
+again would see a window that counts as full and would never be cut. A request with ``peek`` also reads that WQE from the store and adds its opcode, ``laddr``,
 ``lkey`` and ``length`` to the note. The note stays put until the next walk ends, and requester
 completion reads it together with the last record.
 

@@ -262,6 +262,8 @@ module cps_sch_walk
   logic                             unsent_q;
   logic                             head_open;
   logic                             head_gap;
+  logic                             head_beyond;
+  logic             [     PsnW-1:0] head_resume;
   logic             [     PsnW-1:0] rewind_psn;
   logic             [     PsnW-1:0] rewind_psn_q;
   logic                             peek_now;
@@ -317,7 +319,8 @@ module cps_sch_walk
       ~(head_gap & ~req_q.exhausted);
 
   // A rewind past an unanswered READ or atomic goes back to its resume point
-  assign rewind_psn = ~head_gap ? req_q.psn : (resume_before ? walk_head_first_i : req_q.resume_psn);
+  assign head_resume = resume_before ? walk_head_first_i : req_q.resume_psn;
+  assign rewind_psn = ~head_gap ? req_q.psn : head_resume;
   assign peek_now = req_q.peek & hit & head_open;
   assign peek_after = req_q.peek & cand_open_q & (step_q == StepRetire);
 
@@ -338,8 +341,11 @@ module cps_sch_walk
     return result;
   endfunction
 
+  assign head_beyond = head_open & beyond(first_before, first_equal, resume_before);
+
   // Stop note of a walk that ends with a retirement, judged in the read cycle
   logic cand_rdat;
+  logic cand_stop_gap;
 
   assign cand_rdat = next_live_q & (next_sent_q | next_cut_q) & next_rdat_q;
 
@@ -529,8 +535,14 @@ module cps_sch_walk
   assign store_rd_addr_o = walk_head_i;
   assign wqe = send_wqe_t'(store_rd_data_i);
 
-  assign walk_una_valid_o = (state_q == WalkScan) & hit & req_retire_q;
-  assign walk_una_o = req_nak_q ? req_q.psn : req_q.psn + 1'b1;
+  // A walk that stops at an open READ or atomic leaves una_psn at its resume
+  // PSN, as requester completion does. Past it, the PSN window of a READ that
+  // a rewind left unsent counts as full, and the READ is never cut again.
+  assign cand_stop_gap = cand_open_q & (step_q == StepRetire) & cand_beyond_q;
+  assign walk_una_valid_o = ((state_q == WalkScan) & hit & req_retire_q) |
+      (emitting & step_fire & last_q & cand_stop_gap);
+  assign walk_una_o = (state_q != WalkScan) ? cand_resume_q :
+      ((head_beyond & ~head_done) ? head_resume : (req_nak_q ? req_q.psn : req_q.psn + 1'b1));
 
   // Head free, record or completion
   always_comb begin
@@ -606,15 +618,15 @@ module cps_sch_walk
     end else begin
       if (state_q == WalkEmpty && rec_room) begin
         stop_q.rdat       <= hit & head_open;
-        stop_q.gap        <= hit & head_open & beyond(first_before, first_equal, resume_before);
+        stop_q.gap        <= hit & head_beyond;
         stop_q.implicit   <= rewind_go_q & head_gap;
         stop_q.first_psn  <= walk_head_first_i;
         stop_q.last_psn   <= walk_head_last_psn_i;
-        stop_q.resume_psn <= resume_before ? walk_head_first_i : req_q.resume_psn;
+        stop_q.resume_psn <= head_resume;
         stop_q.rewind_psn <= rewind_psn;
       end else if (emitting && step_q != StepError && step_fire && last_q) begin
         stop_q.rdat       <= cand_open_q & (step_q == StepRetire);
-        stop_q.gap        <= cand_open_q & (step_q == StepRetire) & cand_beyond_q;
+        stop_q.gap        <= cand_stop_gap;
         stop_q.implicit   <= rewind_go_q & cand_gap_q;
         stop_q.first_psn  <= cand_first_q;
         stop_q.last_psn   <= next_last_psn_q;

@@ -818,6 +818,52 @@ async def ack_beyond_rewound_read(dut):
 
 
 @cocotb.test()
+async def read_resent_after_dropped_ack(dut):
+    """An implicit NAK rewinds to a READ that the full issue lanes keep unsent, and the ACK of
+    the SEND behind it is then dropped as the same gap. The rewind stopped the timer, so no
+    timeout comes: once the lanes free up, the READ and the WQEs behind it must be sent again
+    on their own."""
+    env = await start(dut, seed=71)
+    others = [env.add_qp(Qp(qpn, RC, mtu=1, psn=0x100 * qpn)) for qpn in (100, 101)]
+    qp = env.add_qp(Qp(108, RC, mtu=5, psn=0x3F0))
+    qp.no_ack = True
+    read = env.post(qp, READ, 9618)
+    send = env.post(qp, SEND, 3085)
+    adds = [env.post(qp, FETCH_ADD, 8, laddr=0x5000_0300 + 8 * i) for i in range(2)]
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=3000)
+
+    # Retransmissions of other QPs fill both issue lanes before the implicit NAK
+    for other in others:
+        other.no_ack = True
+        env.post(other, WRITE, 8 * 256)
+        env.ring_doorbell(other)
+    await settle(env, 0, until=lambda: all(not o.exp_pkts for o in others), limit=3000)
+    env.txb_ready = env.retx_ready = 0.0
+    for other in others:
+        await go_back(env, other, other.posted[0]["first_psn"])
+    await settle(env, 30)
+    await go_back(env, qp, read["first_psn"])
+    await settle(env, 4, until=lambda: env.retire_busy is None and not env.retire_q, limit=1000)
+
+    env.retire_req(qp, send["last_psn"], ACK_KIND, resume_psn=read["first_psn"])
+    await settle(env, 4, until=lambda: env.retire_busy is None and not env.retire_q, limit=1000)
+    stop = stop_note(env)
+    assert qp.retire_ptr == 0
+    assert (stop["rdat"], stop["gap"], stop["resume_psn"]) == (1, 1, read["first_psn"]), stop
+
+    # Requester completion keeps una_psn at the READ and leaves the timer stopped
+    env.txb_ready = env.retx_ready = 1.0
+    await settle(env, 20, until=lambda: not qp.exp_pkts, limit=6000)
+    assert qp.retx_seen > 0
+    env.retire_req(qp, read["last_psn"], ACK_KIND, answer=1)
+    env.retire_req(qp, send["last_psn"], ACK_KIND)
+    for w in adds:
+        env.retire_req(qp, w["last_psn"], ACK_KIND, answer=1)
+    await finish(env, [qp] + others)
+
+
+@cocotb.test()
 async def fence(dut):
     """A fenced WQE waits for an earlier READ to be answered, but not for an earlier WRITE or
     SEND to be acknowledged."""
