@@ -108,14 +108,6 @@ failing CI.
        context port. Which it is was not traced. The scheduler's lookups in flight and the
        responder's early key checks were this bound's second and third attempts, and it stays
        open.
-   * - ``ack_beyond_rewound_read``
-     - QP 108's Middle response is an implicit NAK while A's link is held and the scheduler's
-       issue lanes are full, so its READ waits to be sent again, and the ACK of the SEND behind
-       it is dropped as the same gap, as it must be. Once the link is released the READ is never
-       sent again. The rewind stopped the transport timer and nothing restarts it, so the QP's
-       four WQEs never complete. QP 107, whose READ was sent again at once, completes. Where the
-       resend is lost was not traced. Before the ACK was dropped it restarted the timer, and the
-       timeout then went back past the READ.
    * - ``access_nak_under_load`` (minimum build)
      - B sends QP 54's NAK at PSN 8 with MSN 4 as it must. A, whose ``una_psn`` is then 8, goes
        back to PSN 2 with no NAK or timeout there, writes one CQE of the QP's five WQEs and no

@@ -79,10 +79,6 @@ REQUESTER = ["nak_inside_message_being_cut", "doorbell_per_wqe", "seq_nak_after_
 REQUESTER_MIN = ["uc_resend_after_readmission", "seq_nak_after_full_retransmission",
                  "rnr_wait_keeps_retransmission_end", "no_resend_after_ack_retires"]
 KNOWN.update({
-    "ack_beyond_rewound_read": "QP 108's READ, rewound by the implicit NAK while the issue lanes were full, is never "
-                               "sent again and its four WQEs never complete",
-})
-KNOWN.update({
     "no_resend_after_ack_retires": "a queued packet of a WQE that an ACK retired still leaves after its CQE",
 })
 HOST_ERRORS = ["defer_ring_host_errors", "placement_error_owed_flush", "uc_read_errors_beyond_four",
