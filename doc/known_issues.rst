@@ -49,6 +49,22 @@ failing CI.
 
    * - Test
      - Reason
+   * - ``send_inv_race``
+     - The check of every request against the WQE that owns its PSN finds resent packets 32 and 38
+       of two 40-packet WRITEs (QPs 158 and 166) leaving 24 to 48 ns after their WQE's CQE was
+       written. The ACK of the WRITE's last packet, sent before a rewind, arrives while the resent
+       packet has already been taken by the builder, which no longer drops it. Its payload was
+       read before the CQE, so the buffer is not read after it, but the rule that a retired WQE
+       is never sent again is broken.
+   * - ``long_read_beside_others``
+     - The check of host writes into READ buffers finds the engine writing 60 B at 64 B before a
+       64 B READ buffer (region 0x228), inside the region's first page, which holds nothing else.
+       Not traced.
+   * - ``busy_qps`` (minimum build)
+     - QP 48 sends PSN 0xC41363 again 23.6 µs after its last request, with no NAK and long before
+       its timeout (code 14), and the scoreboard reports the step back. Before the mend that drops
+       packets of WQEs retired during a retransmission, the same run instead sent PSNs 0xC41360 to
+       0xC41362 after their CQEs. Not traced.
    * - ``lossy_reads_atomics_mixed`` with ``CPS_SEED=3`` (minimum build; CI runs seed 1)
      - QP 42's WRITE at PSN 0x8FC0E6 leaves at 59.2 µs and its ACK is dropped. The next request, a
        READ, leaves only at 105.1 µs, while A's transmit stream was idle from 91.7 to 104.3 µs with

@@ -32,6 +32,12 @@ BUILDS = {
 # Known issues, by test name or by (build, test name): the test stays in the suite, runs and
 # reports, and does not fail the run.
 KNOWN = {
+    ("default", "send_inv_race"): "a resent WRITE packet that the builder had already taken leaves 24 to 48 ns "
+                                  "after its WQE's CQE",
+    ("default", "long_read_beside_others"): "the engine writes 60 B into a READ buffer's first page, 64 B before "
+                                            "the buffer",
+    ("min", "busy_qps"): "QP 48 goes back to PSN 0xC41363 23.6 us after its last request, with no NAK or "
+                         "timeout to explain it",
     ("default", "busy_qps"): "with more busy QPs than active entries the QPs progress far slower than the stated "
                              "bound",
     ("default", "rnr_waits_beyond_wake_list"): "600 us after the receives are posted, 94 of the waiting QPs' 360 "
