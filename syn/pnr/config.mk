@@ -33,7 +33,8 @@ export MACRO_PLACE_HALO = 2 2
 
 # Repair
 # Hold is repaired with 10 ps to spare, which covers the gap between the router's
-# estimate and extraction at the fast corner.
+# estimate and extraction at the fast corner. Setup is repaired with 20 ps to spare,
+# because hold buffers on border inputs later eat into paths that repair left just met.
 export HOLD_SLACK_MARGIN = 10
-export SETUP_SLACK_MARGIN = 0
+export SETUP_SLACK_MARGIN = 20
 export TNS_END_PERCENT = 100
