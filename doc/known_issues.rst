@@ -49,10 +49,11 @@ failing CI.
 
    * - Test
      - Reason
-   * - ``send_inv_race``
+   * - ``send_inv_race``, ``dereg_stream``
      - The check of every request against the WQE that owns its PSN finds resent packets 32 and 38
        of two 40-packet WRITEs (QPs 158 and 166) leaving 24 to 48 ns after their WQE's CQE was
-       written. The ACK of the WRITE's last packet, sent before a rewind, arrives while the resent
+       written, and in ``dereg_stream`` packet 19 of a 64-packet WRITE (QP 180) leaving 93 ns after
+       it. The ACK of the WRITE's last packet, sent before a rewind, arrives while the resent
        packet has already been taken by the builder, which no longer drops it. Its payload was
        read before the CQE, so the buffer is not read after it, but the rule that a retired WQE
        is never sent again is broken.
