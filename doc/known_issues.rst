@@ -29,11 +29,11 @@ Features not built yet
 
    * - Layout of nine of the eleven units
      - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
-       engine (924,958 cells in ``make synth``) is far past what one layout takes. The completion
-       unit (``make pnr-cqe``) and requester completion (``make pnr-rqc``) pass. The receive
-       parser fails (see "Router DRC violations around RAM macros"), and the other eight units
-       were not run, so no unit with RAM macros has been laid out, timed after layout or proved
-       equal to its RTL.
+       engine (930,522 cells in ``make synth``) is far past what one layout takes. The completion
+       unit (``make pnr-cqe``) passes, and requester completion (``make pnr-rqc``) misses setup
+       (see the targets). The receive parser fails (see "Router DRC violations around RAM
+       macros"), and the other eight units were not run, so no unit with RAM macros has been laid
+       out, timed after layout or proved equal to its RTL.
    * - Top-level test of the synthesized netlist
      - No target runs a top-level test on the netlist of ``make synth``.
 
@@ -204,29 +204,34 @@ Targets
    * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
        slack at WC or hold slack at BC, routed netlist equal to the RTL
      - all eleven units
-     - Met by the two units without RAM macros, each with 0 DRC violations and 0 wiring faults,
-       timed with extracted parasitics, and its routed netlist proved equal to the RTL. The receive
-       parser fails in routing, and eight units were not run (see "Layout of nine of the eleven
-       units").
+     - Met by the completion unit. Requester completion routes with 0 DRC violations and 0 wiring
+       faults, and its routed netlist is proved equal to the RTL, but it misses setup at WC by
+       10.7 ps on 13 endpoints, all in the request registers of its two lanes (``req_q``). Their
+       paths start at border inputs (such as the scheduler's stop note, ``sch_rqc_stop_i``),
+       whose 20 ps minimum input delay makes the repair put about 300 ps of hold buffers at the
+       pin, ahead of the adders. The first attempt on this RTL gave -28.8 ps, and repairing setup
+       with 20 ps to spare gave -10.7 ps, the best figure, so the miss stays listed. The layout
+       before this version's changes to the unit gave +52.7 ps. The receive parser fails in
+       routing, and eight units were not run (see "Layout of nine of the eleven units").
 
        .. list-table::
           :header-rows: 1
 
           * - Unit
             - Cells synthesized
-            - Cells routed
+            - Router DRC violations
             - Setup at WC
             - Hold at BC
           * - Completion unit (``cps_cqe``)
-            - 11,767
-            - 20,308
-            - +174.8 ps
-            - +14.5 ps
+            - 11,601
+            - 0
+            - +68.0 ps
+            - +14.0 ps
           * - Requester completion (``cps_rqc``)
-            - 49,289
-            - 83,562
-            - +52.7 ps
-            - +8.0 ps
+            - 48,978
+            - 0
+            - -10.7 ps
+            - +11.9 ps
      - ``make pnr-cqe``, ``make pnr-rqc``, ``make pnr``
    * - Flop arrays
      - 40 Kbit

@@ -132,10 +132,10 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.44 µs | `make perf` |
 | Worst setup slack, whole engine, slow corner | 0 ps | +74.5 ps (-332.0 ps in the version before) | `make synth` |
 | Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,578 RAM macro input pins | `make timing` |
-| Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +174.8 ps, +14.5 ps, routed netlist equal to the RTL | `make pnr-cqe` |
-| Requester completion laid out, the same figures | 0, 0 ps, 0 ps | 0, +52.7 ps, +8.0 ps, routed netlist equal to the RTL | `make pnr-rqc` |
+| Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +68.0 ps, +14.0 ps, routed netlist equal to the RTL | `make pnr-cqe` |
+| Requester completion laid out, the same figures | 0, 0 ps, 0 ps | 0, -10.7 ps, +11.9 ps, routed netlist equal to the RTL | `make pnr-rqc` |
 | Receive parser laid out (16 RAM macros) | 0 DRC violations | 1,723 violations and unrouted nets | `make pnr-rxp` |
-| Units laid out | 11 | 2 (the completion unit and requester completion) | `make pnr` |
+| Units laid out and signed off | 11 | 1 (the completion unit) | `make pnr` |
 | Synthesized engine from unknown values, valids and readies after reset | all known | all known | `make gate-reset` |
 | Top-level test on the synthesized netlist | passes | not built | none |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
