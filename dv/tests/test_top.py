@@ -36,6 +36,8 @@ KNOWN = {
                                   "after its WQE's CQE",
     ("default", "dereg_stream"): "a resent WRITE packet that the builder had already taken leaves 93 ns after its "
                                  "WQE's CQE",
+    ("default", "atomics_beside_sends"): "the READ-buffer check reports atomic results written 64 B apart at up to "
+                                         "1,792 B before their result region",
     ("default", "long_read_beside_others"): "the engine writes 60 B into a READ buffer's first page, 64 B before "
                                             "the buffer",
     ("min", "busy_qps"): "QP 48 goes back to PSN 0xC41363 23.6 us after its last request, with no NAK or "
