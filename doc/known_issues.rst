@@ -29,7 +29,7 @@ Features not built yet
 
    * - Layout of nine of the eleven units
      - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
-       engine (930,522 cells in ``make synth``) is far past what one layout takes. The completion
+       engine (933,128 cells in ``make synth``) is far past what one layout takes. The completion
        unit (``make pnr-cqe``) passes, and requester completion (``make pnr-rqc``) misses setup
        (see the targets). The receive parser fails (see "Router DRC violations around RAM
        macros"), and the other eight units were not run, so no unit with RAM macros has been laid
@@ -180,20 +180,21 @@ Targets
    * - Lines, branches and every cover point of the checkers hit
      - 90% of lines and of branches, every cover point hit
      - ``make coverage`` fails below 90% of lines and 90% of branches. The line and branch target
-       is met, with 98.6% and 97.0% of ``rtl/`` from the ``make test`` run of ``.ci/run`` on this
-       version's final tree. The cover points are counted from the unit and the top-level runs.
+       is met, with 98.8% and 97.1% of ``rtl/`` from the ``make test`` run of ``.ci/run`` at commit
+       273c8d4, whose RTL is this version's final RTL. The cover points are counted from the unit and the top-level runs.
        One is a known miss: ``rtl/chk/cps_rsp_hold_chk.sv:78``, a placement job refused because the
        responder's four-entry placement queue is full. No test fills that queue with SENDs or
        WRITEs held behind atomics (the case of the row "Placement queue full of held jobs").
      - ``make coverage``
-   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met in this run)
+   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
-     - +74.5 ps on the whole engine at this version's final RTL, with the scheduler's exit
-       register worst and the context cache at +114.8 ps. The version before gave -332.0 ps in the
-       context cache's pipelined port, and a second run of that RTL after the change to the
-       minimum output delays and the reset constraint gave +65.8 ps, so the figure moves by
-       hundreds of picoseconds between netlists and the port's entry update is still the path to
-       watch. Hold and the fast corner are in the rows on ``make timing`` and ``make pnr``.
+     - -26.8 ps on the whole engine at this version's final RTL (total -266.7 ps, 63 endpoints),
+       every failing endpoint a write data pin of the context cache's bank RAM macros, from the
+       port pointer (``port_ptr_q``). The cache's RTL did not change in this version, and the run
+       of the version before gave +74.5 ps with the cache at +114.8 ps, so the figure moves by
+       about 140 ps with the rest of the netlist. Every other unit has at least +53.4 ps (the
+       DMA). The path from the port pointer through the port mux to the bank write data has to be
+       shortened or registered in the RTL.
      - ``make synth``
    * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
      - 0 ps slack
@@ -237,7 +238,7 @@ Targets
      - ``make pnr-cqe``, ``make pnr-rqc``, ``make pnr``
    * - Flop arrays
      - 40 Kbit
-     - 150.1 Kbit: the scheduler 40.1, the read and atomic responder 26.0, the DMA 18.4, the
+     - 150.0 Kbit: the scheduler 40.1, the read and atomic responder 26.0, the DMA 18.4, the
        responder 16.9, translation 12.6, the builder 11.8, the context cache 8.9, requester
        completion 7.4, the command unit 5.0, the parser 4.5 and the completion unit 2.1. Since the
        142.9 Kbit of the version before, the read responder's segmenter lanes and window lists, its
