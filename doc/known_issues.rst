@@ -198,11 +198,13 @@ Targets
      - ``make synth``
    * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
      - 0 ps slack
-     - -22.2 ps on the whole engine, at 2,578 write data and write address pins of RAM macros (1,295
-       on ``fakeregfile_32x46``, 866 on ``fakeregfile_128x64`` and 417 on ``fakeram7_64x256``). No
-       register misses hold. The netlist is timed without wires and with an ideal clock, so this is
-       a figure before the repair of layout, which adds the hold buffers. The setup figure of the
-       same run, +578.9 ps at the slow corner, is optimistic for the same reason.
+     - -22.2 ps on the whole engine at this version's final RTL, at 2,902 write data and address
+       pins of RAM macros (1,286 on ``fakeregfile_32x46``, 1,200 on ``fakeregfile_128x64`` and 416
+       on ``fakeram7_64x256``) and two registers of the command unit's AXI-Lite port (``b_valid_q``
+       at -1.6 ps and ``r_valid_q`` at -0.8 ps, from host inputs). The netlist is timed without
+       wires and with an ideal clock, so this is a figure before the repair of layout, which adds
+       the hold buffers. The setup figure of the same run, +569.3 ps at the slow corner, is
+       optimistic for the same reason.
      - ``make timing``
    * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
        slack at WC or hold slack at BC, routed netlist equal to the RTL

@@ -131,7 +131,7 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 459 cycles for one NAK (`make perf`). 457, 459, 521 and 522 cycles for four NAKs of four QPs in turn, from a run outside the repository's targets | `make perf` (`perf_recovery`) |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.44 µs | `make perf` |
 | Worst setup slack, whole engine, slow corner | 0 ps | -26.8 ps, in the context cache's bank write data (+74.5 ps in the version before) | `make synth` |
-| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,578 RAM macro input pins | `make timing` |
+| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,902 RAM macro input pins and 2 registers | `make timing` |
 | Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +68.0 ps, +14.0 ps, routed netlist equal to the RTL | `make pnr-cqe` |
 | Requester completion laid out, the same figures | 0, 0 ps, 0 ps | 0, -10.7 ps, +11.9 ps, routed netlist equal to the RTL | `make pnr-rqc` |
 | Receive parser laid out (16 RAM macros) | 0 DRC violations | 1,723 violations and unrouted nets | `make pnr-rxp` |
@@ -144,8 +144,8 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Lines of `rtl/` run by `make test` | 90% | 98.8% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 97.1% | `make coverage` |
 
-Every figure that misses its target is listed in the known issues. The `make synth`, `make pnr-cqe`
-and `make pnr-rqc` figures and the `make coverage` figures (from the CI run at commit 273c8d4) are
+Every figure that misses its target is listed in the known issues. The `make synth`, `make timing`,
+`make pnr-cqe` and `make pnr-rqc` figures and the `make coverage` figures (from the CI run at commit 273c8d4) are
 from this version's final RTL. The `make perf` figures are from earlier versions (commit 94e00c8),
 except the recovery after a NAK, which `perf_recovery` measured again in the version before this
 one. One checker cover point is not hit (a full placement queue in the responder) and is listed.
