@@ -136,6 +136,20 @@ failing CI.
        packets leave the builder, or a parked QP should keep an error NAK, is not decided. The
        report of two other QPs losing their last CQE with three rounds of traffic was not run
        again.
+   * - ``late_responses_under_load`` (minimum build)
+     - The check of every request against the WQE that owns its PSN finds packets that were
+       queued while A's link was held leaving after their WQE's CQE. With seed 1, QP 19 resends
+       PSNs 0xCCF692 to 0xCCF696 after a park, the peer's ACK at 0xCCF696 retires its last SEND
+       at 296.6 µs, and the SEND's resent last packet (0xCCF696) is offered to the link at
+       311.0 µs. QP 22 likewise offers 0x4BA8FD and 0x4BA8FE of its last WRITE 2.7 µs after that
+       WRITE's CQE. QP 22's resend starts at 0x4BA8F0, so it parked before the first late ACK
+       reached it at 259.9 µs, and its eight idle periods began before 235.3 µs, while its packets
+       0x4BA8FB to 0x4BA8FE still waited for the link (they left from 237.9 to 256.8 µs). With
+       seeds 2 and 3, QP 30's WRITE at PSN 8 draws NAK 0x62, the QP goes to
+       ERR and the two WRITEs behind it get flush-error CQEs, but packets of those WRITEs that
+       were already queued still leave, PSN 12 offered 0.6 µs after its CQE with seed 2 and PSN 9
+       8.4 µs after it with seed 3, although entering ERR moves the epoch.
+       Every CQE status and count, the data and the PSN order were right in all three runs.
    * - ``doubled_read_nak``
      - A READ whose R_Key does not exist draws NAK 0x62 with MSN 2, and its copy, which the link
        delivered right behind it, draws it again with MSN 3. The lock stage counts a new READ as a

@@ -304,6 +304,15 @@ Top-level tests
      - Two SENDs whose ACKs are lost are resent on a timeout, and the test puts an ACK of both on
        the link while the second one's payload is read again. Nothing of either leaves after its
        CQE, and the second buffer, which software then reuses, is not read after the CQE
+   * - ``late_responses_under_load``
+     - min (CI)
+     - Fifteen RC QPs, more than the active entries, send SENDs, WRITEs of two to five packets,
+       READs and fetch-and-adds while A's link ready is held low in bursts of 3 to 25 µs. The link
+       holds every response for up to 8 µs, one in five for 26 to 39 µs so that QPs park, and drops
+       or doubles a few. One QP's WRITE at PSN 8 has an absent R_Key, and B drops the two WRITEs
+       behind it in ERR. Every signaled WQE completes once, the bad WRITE with status 10 and the two
+       behind it flushed, no request leaves after its WQE's CQE, READ and fetch-and-add results
+       match, and each QP's PSNs follow the rewinds that NAKs, timeouts and parks explain
    * - ``uc_resend_after_readmission``
      - min (CI)
      - A UC QP cuts its last WQE while its link is held, leaves the active table and is readmitted

@@ -1,11 +1,18 @@
 """Top-level tests of the requester and the scheduler: rewinds, RNR waits, doorbells and residency."""
 
+import dataclasses
+import random
+
 from env.scenarios import (RECOVERY_COUNTERS, SEND, WRITE, WRITE_IMM, MTU_CODES, _psn_plan, expect_counters,
                            is_rnr_nak, is_seq_nak, rc_ack, requests_of, responses_to, wait_until)
 from env.scen_defects import expect_error, hold_tx
+from env.scen_load import check_fetch_adds
+from env.scen_read import ST_REM_ACCESS, atomic_region, finish as finish_reads, post_atomic, post_read, set_word
+from env.scen_responder import ABSENT_KEY
 from model import packet as pk
 from model.endpoint import ERR, S_CQE, SVC_RC, SVC_UC
 from model.pkgdefs import PKG_DEFS as P
+from model.read_atomic import W_FETCH_ADD
 
 CYCLE_NS = 3.0
 SHORT_TICK = 16
@@ -417,6 +424,153 @@ async def rnr_waiters_leave_room(env, build, qps=68, per_qp=10, code=20, hold_ns
     await env.finish()
 
 
+# ------------------------------------------------- late responses under load
+PARK_IDLE_NS = 8 * 1024 * CYCLE_NS
+
+
+def late_responses(env, qpns, victim, rng, late=0.2, drop=0.03, double=0.04):
+    """Hold every response to the QPs qpns on the link for a random time, in order per QP. About
+    one in five waits past the eight idle periods before a park. Responses to QPs other than the
+    victim are sometimes dropped or delivered twice. The victim's responses come within 8 us, so
+    its error NAK reaches it before it could park."""
+    last = {}
+    stats = dict(held=0, late=0, dropped=0, doubled=0)
+
+    async def deliver(p, at, copies):
+        await env.sim.sleep(at - env.sim.now())
+        for _ in range(copies):
+            env.inject("BA", p)
+
+    def hold(_index, p):
+        if p.dest_qp not in qpns or p.op not in pk.RESPONSE_OPS:
+            return False
+        plain = p.dest_qp != victim
+        roll = rng.random()
+        if plain and roll < drop:
+            stats["dropped"] += 1
+            return True
+        copies = 2 if plain and roll < drop + double else 1
+        if plain and rng.random() < late:
+            delay = rng.uniform(1.05, 1.6) * PARK_IDLE_NS
+            stats["late"] += 1
+        else:
+            delay = rng.uniform(200.0, 8_000.0)
+        # a later response of the QP never overtakes an earlier one
+        at = max(env.sim.now() + delay, last.get(p.dest_qp, 0.0) + 10.0)
+        last[p.dest_qp] = at
+        stats["held"] += 1
+        stats["doubled"] += copies - 1
+        env.sim.start(deliver(p, at, copies))
+        return True
+
+    env.dirs["BA"].rules.insert(0, [hold, "drop", 1 << 30])
+    return stats
+
+
+async def stall_tx(env, side, rng, running, hold_ns=(3_000.0, 25_000.0), run_ns=(1_000.0, 8_000.0)):
+    """Hold an engine's link ready low in random bursts while running[0] is set."""
+    while running[0]:
+        release = hold_tx(env, side)
+        await env.sim.sleep(rng.uniform(*hold_ns))
+        release()
+        await env.sim.sleep(rng.uniform(*run_ns))
+
+
+def post_mixed(env, rng, qa, count, mtu, target, adds, rd=True):
+    """SENDs, WRITEs of two to five packets, READs and fetch-and-adds in random order."""
+    kinds = ("send", "write", "read", "add") if rd else ("send", "write")
+    for k in range(count):
+        kind = rng.choice(kinds)
+        signaled = k == count - 1 or rng.random() < 0.85
+        if kind == "send":
+            env.post_message("A", qa, SEND, rng.randint(1, 3 * mtu), signaled=signaled)
+        elif kind == "write":
+            env.post_message("A", qa, WRITE, rng.randint(mtu + 1, 5 * mtu), signaled=signaled)
+        elif kind == "read":
+            post_read(env, "A", qa, rng.randint(1, 3 * mtu))
+        else:
+            add = rng.randint(1, 1000)
+            adds.append((post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=add), add))
+
+
+async def late_responses_under_load(env, build, qps=14, per_qp=8):
+    """Fifteen RC QPs of A, more than the active entries, send SENDs, WRITEs, READs and
+    fetch-and-adds while A's link ready is held low in bursts of 3 to 25 us. Every response from
+    B is held for up to 8 us, about one in five past the eight idle periods of a park, and a few
+    are dropped or delivered twice. One QP sends three SENDs and a WRITE, then a WRITE with an
+    absent R_Key and two more WRITEs. B answers the bad WRITE with NAK 0x62 and drops the rest in
+    ERR, so that WRITE completes with status 10 and the two behind it are flushed. Every other
+    signaled WQE completes once with status 0, no request leaves after its WQE's CQE, READ and
+    atomic results match, and each QP's PSNs on the link follow the rewinds that NAKs, timeouts
+    and parks explain."""
+    await env.setup()
+    active = build.get("CTX_ENTRIES", 256) // 4
+    if env.mode == "rtl" and qps + 1 <= active:
+        env.problems.add(f"{qps + 1} QPs do not exceed {active} active entries")
+    rng = random.Random(f"late-{env.cfg.seed}")
+    mtu = 1024
+    pairs = await connect_many(env, qps, 16, 48, mtu=MTU_CODES[mtu], timeout=5, retry=7, max_rd_atomic=1)
+    # Short timer and two retries, so that a NAK lost to a park ends in retries exceeded within
+    # about 200 us instead of holding the run
+    victim, _ = await env.connect(SVC_RC, 16 + qps, 48 + qps, mtu=MTU_CODES[mtu], ahn=pairs[0].ahn, timeout=4,
+                                  retry=2, max_rd_atomic=1)
+
+    # A request can wait in the builder for a whole hold, after its timer restarted
+    hold_ns, run_ns = (3_000.0, 25_000.0), (1_000.0, 8_000.0)
+    env.wire["AB"].start_slack_ns = hold_ns[1] + 10_000.0
+    stats = late_responses(env, {qa.qpn for qa in pairs} | {victim.qpn}, victim.qpn, rng)
+    running = [True]
+    stall = env.sim.start(stall_tx(env, "A", random.Random(rng.random()), running, hold_ns, run_ns))
+
+    targets = []
+    for qa in pairs:
+        target = atomic_region(env.b, 8)
+        set_word(target, 0, 0)
+        targets.append((qa, target, []))
+
+    # the victim's bad WRITE at offset 8, behind four messages of two packets
+    for _ in range(3):
+        env.post_message("A", victim, SEND, 2 * mtu - 100)
+    env.post_message("A", victim, WRITE, 2 * mtu - 300)
+    bad = env.post_message("A", victim, WRITE, 200, dst_mr=dataclasses.replace(env.b.reg_mr(200), key=ABSENT_KEY))
+    bad.expect_status, bad.may_be_lost = ST_REM_ACCESS, True
+    for _ in range(2):
+        rec = env.post_message("A", victim, WRITE, 1500)
+        rec.expect_status, rec.may_be_lost = ST_FLUSH, True
+
+    # two rounds, the second while the first still waits for its responses
+    half = per_qp // 2
+    for count in (half, per_qp - half):
+        for i, (qa, target, adds) in enumerate(targets):
+            post_mixed(env, rng, qa, count, mtu, target, adds, rd=i % 3 != 0)
+        for qa, _, _ in targets:
+            await env.ring("A", qa)
+        if count == half:
+            await env.ring("A", victim)
+            await env.sim.sleep(20_000.0)
+    await env.drain(timeout_ns=1_200_000.0, settle_ns=5_000.0)
+    running[0] = False
+    await env.sim.join(stall)
+    await env.drain(timeout_ns=100_000.0)
+
+    for qa, target, adds in targets:
+        check_fetch_adds(env, f"QP {qa.qpn}", adds, target)
+    naks = [e.packet.psn for e in env.events if e.direction == "BA" and e.action != "inject"
+            and e.packet is not None and e.packet.dest_qp == victim.qpn and e.packet.op == pk.ACKNOWLEDGE
+            and e.packet.aeth[0] == pk.AETH_NAK << 5 | pk.NAK_REMOTE_ACCESS]
+    if pk.psn_add(victim.start_psn, 8) not in naks:
+        env.problems.add(f"B sent no NAK 0x62 at PSN {pk.psn_add(victim.start_psn, 8):#x} for the bad WRITE, "
+                         f"NAKs 0x62 at {[hex(n) for n in naks]}")
+    if not stats["late"] or not stats["dropped"] or not stats["doubled"]:
+        env.problems.add(f"the link did not hold, drop and double responses as planned: {stats}")
+    timeouts = await env.a.counter("CntTimeouts")
+    rewinds = await env.a.counter("CntRewinds")
+    env.result = dict(responses_held=stats["held"], responses_late=stats["late"], responses_dropped=stats["dropped"],
+                      responses_doubled=stats["doubled"], timeouts=timeouts, rewinds=rewinds)
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    await finish_reads(env)
+
+
 SCENARIOS_REQUESTER = {
     "nak_inside_message_being_cut": (nak_inside_message_being_cut, {}),
     "uc_resend_after_readmission": (uc_resend_after_readmission, {}),
@@ -425,4 +579,5 @@ SCENARIOS_REQUESTER = {
     "rnr_wait_keeps_retransmission_end": (rnr_wait_keeps_retransmission_end, dict(backpressure=0.0, jitter_ns=0.0)),
     "no_resend_after_ack_retires": (no_resend_after_ack_retires, dict(backpressure=0.0, jitter_ns=0.0)),
     "rnr_waiters_leave_room": (rnr_waiters_leave_room, dict(host_latency_ns=60.0, jitter_ns=120.0)),
+    "late_responses_under_load": (late_responses_under_load, {}),
 }

@@ -64,6 +64,7 @@ class WireChecker:
         self.driver = None  # software of the sending side, whose send queues own the PSNs
         self.by_remote = {}
         self.by_remote_key = None
+        self.start_slack_ns = TIMER_START_SLACK_NS
 
     def expected_request(self, p):
         return self.shadow.sent_index.get((p.dest_qp, p.psn, p.deth[1] if p.deth else None))
@@ -252,7 +253,7 @@ class WireChecker:
         last = qp.engine_last_request_ns
         if last is None or left_ns is None or not min(qp.r["timeout"], MAX_TIMEOUT_CODE):
             return False
-        idle_from = last - TIMER_START_SLACK_NS
+        idle_from = last - self.start_slack_ns
         wakes = [(t, retry_left) for u, t, retry_left in qp.una_history
                  if u == psn and t + ACK_FLIGHT_NS >= idle_from + PARK_IDLE_NS]
         if not wakes or left_ns < idle_from + PARK_IDLE_NS:
@@ -285,7 +286,7 @@ class WireChecker:
         if last is None or left_ns is None:
             return
         tick = self.shadow.tick_ns()
-        least = ((1 << code) - 1) * tick - TIMER_START_SLACK_NS
+        least = ((1 << code) - 1) * tick - self.start_slack_ns
         if left_ns - last < least:
             self.problems.add(f"{self.name} QP {qp.qpn} went back to psn {psn} {left_ns - last:.0f} ns after its last "
                               f"request, too soon for a timeout of code {code} (at least {least:.0f} ns) and with no "

@@ -87,7 +87,7 @@ LOAD = ["long_read_beside_others", "atomics_beside_sends", "atomics_beside_held_
 REQUESTER = ["nak_inside_message_being_cut", "doorbell_per_wqe", "seq_nak_after_full_retransmission",
              "rnr_wait_keeps_retransmission_end", "rnr_waiters_leave_room"]
 REQUESTER_MIN = ["uc_resend_after_readmission", "seq_nak_after_full_retransmission",
-                 "rnr_wait_keeps_retransmission_end", "no_resend_after_ack_retires"]
+                 "rnr_wait_keeps_retransmission_end", "no_resend_after_ack_retires", "late_responses_under_load"]
 HOST_ERRORS = ["defer_ring_host_errors", "placement_error_owed_flush", "uc_read_errors_beyond_four",
                "msi_and_entry_errors", "rd_ring_host_errors"]
 RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "doubled_atomic_nak", "doubled_read_nak", "create_qp_clears_run_time_fields",
@@ -100,6 +100,9 @@ KNOWN.update({
                              "the NAK at PSN 8 comes before its readmission and is dropped",
     "doubled_read_nak": "the READ's copy runs again as a duplicate and draws its NAK with MSN 3, after the "
                         "first NAK with MSN 2",
+    "late_responses_under_load": "request packets already queued for the held link leave after their WQE's CQE: "
+                                 "resent packets of WQEs that a late ACK retired, and the first packet of a "
+                                 "WRITE flushed by the error NAK",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
