@@ -925,6 +925,26 @@ its CQE with status 1 at once, and its invalid request NAK then leaves through t
 retire note posts cause 9 (local length error). A READ or atomic whose error the read responder
 finds itself leaves ``err_cause`` at zero, and the NAK code gives the cause.
 
+Such a READ or atomic was counted in the MSN before its outcome was known. The lock stage first
+learns of the failure from the request's retire note, so a retire note with an error and without
+the duplicate flag takes one off the context's ``msn``, and answers made from then on leave the
+failed request out. Answers made before then carry the counted MSN, and because the request still
+held a resource they all wait in ``cps_rdr`` behind its NAK. The output stage of ``cps_rdr`` keeps
+the QPN, epoch and counted MSN of the last new request that failed (49 flops), and takes one off
+the MSN of every later job of that QP whose MSN is at or past the counted one. Such jobs can still
+leave after the QP's move to ERR, so the register is cleared by the QP's next epoch note after that
+move (a reset, for example). For example, after MSN 2 a READ at PSN 4 counts MSN 3, and a copy of
+it right behind is a duplicate READ with MSN 3. The READ's key check fails, its NAK leaves with MSN
+2 and sets the register to MSN 3, so the copy's NAK leaves with MSN 2 as well. Copies that arrive
+after the retire note are answered with MSN 2 from the context.
+
+The register holds one QP, so a failure of a second QP replaces it, and answers of the first QP
+still queued then keep the count. A new request that arrives after the retire note but before the
+QP is in ERR has a job MSN at the counted one, and its answer is taken one off as well when it
+passes through ``cps_rdr``. A copy that reaches the
+window before any packet of its READ was cut kills that READ (see Duplicate READs), so only the copy
+draws the NAK, and as a duplicate it keeps the count.
+
 An invalid request or remote access error inside a SEND leaves ``place_kind`` at SEND and the
 claimed WQE's index in ``qkey``, because the responder does not complete that WQE itself. The
 flush of the move to ERR completes it, ahead of the posted WQEs. A length or protection error
@@ -1510,6 +1530,9 @@ reads.
        cycles (measured).
    * - ``bad_key_read``
      - A READ without the remote read right and one with an unknown key get a remote access NAK.
+   * - ``bad_key_read_copy``
+     - After the NAK of a READ with an unknown key, a copy of the READ and an ACK that carry the
+       READ's MSN leave with the MSN from before it.
    * - ``duplicate_read_mid_response``
      - A duplicate at packet 20 of a 40-packet READ across the wrap cuts it short and kills the
        next READ of the QP. Both are sent again.

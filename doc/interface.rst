@@ -1378,7 +1378,11 @@ dropped as opcode errors (counter 10). They follow the PSN rules above, with the
 - A new READ moves the expected PSN past its whole response, that is by ``ceil(length / MTU)``,
   or by one for a zero-length READ. A new atomic moves it by one. Either one counts as a message, so
   the MSN goes up by one, and its responses carry the new MSN. An error NAK that answers it
-  carries the MSN from before it, as every error NAK does.
+  carries the MSN from before it, as every error NAK does. Such a request no longer counts once
+  it has failed, so every later answer of the QP (a repeated NAK, a duplicate's ACK or READ
+  response, or the answer to a request that arrived behind it) carries an MSN without it. For
+  example, after MSN 2 a READ at PSN 4 whose R_Key does not exist draws NAK 0x62 with MSN 2, and
+  so does a copy of it that arrives before the QP has entered ERR.
 - A new READ or atomic takes a responder resource of its QP. With ``resp_res_used`` already at the
   QP's depth (``resp_depth``, see the QP context), the request is an invalid request (NAK code 1)
   and the QP goes to ERR. A READ longer than 2^31 bytes is an invalid request too. The resource is

@@ -136,16 +136,6 @@ failing CI.
        packets leave the builder, or a parked QP should keep an error NAK, is not decided. The
        report of two other QPs losing their last CQE with three rounds of traffic was not run
        again.
-   * - ``doubled_read_nak``
-     - A READ whose R_Key does not exist draws NAK 0x62 with MSN 2, and its copy, which the link
-       delivered right behind it, draws it again with MSN 3. The lock stage counts a new READ as a
-       message before the read responder checks the key of its packets, and the NAK takes the
-       count back only for the READ itself. The copy is a duplicate, which runs again and carries
-       the MSN that the failed READ counted. The lock stage cannot tell the outcome in advance,
-       because the translation port checks one packet's bytes, not a READ's whole length. An
-       atomic does not have this issue: a misaligned one is refused at the lock stage, and a copy
-       of one that fails later is dropped or answered from the replay cache with the first NAK's
-       MSN.
 
 Targets
 -------
@@ -290,6 +280,13 @@ Weaknesses found by review, by tests and by reading the design
      - The testbench link draws its drop pattern from a seed of 1 in every test, so ``CPS_SEED``
        changes the traffic but not which packet positions are dropped, and the lossy tests explore
        less than their seeds suggest.
+   * - MSN after a failed READ or atomic, three cases left
+     - The read responder keeps the counted MSN of one failed request, so answers still queued
+       behind a failed READ or atomic of one QP keep its count when another QP's request fails
+       first. A request counted after the failure's retire note and before ERR is taken one off
+       by mistake. A copy of a READ that arrives before the segmenter has cut any packet of the
+       READ kills it, so only the copy draws the NAK, and as a duplicate it keeps the count. No
+       test covers these cases.
    * - Request checks against the posted WQE cover RC only
      - Every RC request is checked against the send WQE that owns its PSN, and against that WQE's
        CQE time. UC and UD requests are checked against the shadow model alone, and the CQE-time

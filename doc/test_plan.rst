@@ -122,7 +122,10 @@ the context, and ``uc_bad_length_returns_wqe`` that a SEND Middle of the wrong l
 SEND, whose receive WQE then goes back to the RQ or is flushed on an SRQ. ``misaligned_atomic_twice``
 sends a fetch-and-add at a VA that is not a multiple of 8 twice back to back. Both copies must go to
 the read responder as invalid request NAKs with the MSN from before them, and the context must keep
-its expected PSN and MSN and take no resource. In the read responder's testbench every NAK that
+its expected PSN and MSN and take no resource. ``failed_read_takes_back_msn`` counts a READ and
+then gives it a retire note with a remote access error. The context's MSN must be back at its value
+from before the READ, and a copy of the READ and a duplicate WRITE sent after that must go out with
+that MSN. In the read responder's testbench every NAK that
 answers a new READ or atomic, or replays an atomic's NAK, must carry the MSN from before the
 request. ``test_duplicate_failed_atomic`` sends copies of an atomic with a bad key and of one whose
 host read fails, first close behind the original and then from the replay cache and the ring, and

@@ -98,8 +98,6 @@ RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors", "msi_re
 KNOWN.update({
     "access_nak_under_load": "the QP parks on its timer while its last packets still wait in the builder, so "
                              "the NAK at PSN 8 comes before its readmission and is dropped",
-    "doubled_read_nak": "the READ's copy runs again as a duplicate and draws its NAK with MSN 3, after the "
-                        "first NAK with MSN 2",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",

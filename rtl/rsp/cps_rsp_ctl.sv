@@ -259,6 +259,11 @@ module cps_rsp_ctl
     if (note_q.error) begin
       retire_qpc.resp.err_cause = ErrNone;
     end
+    // A new READ or atomic that ended in an error NAK was counted as a message
+    // at intake, so the count is taken back
+    if (note_q.error && !note_q.duplicate) begin
+      retire_qpc.resp.msn = qpc_q.resp.msn - 1'b1;
+    end
   end
 
   always_comb begin

@@ -692,15 +692,19 @@ class Scoreboard:
             seen = jobs.pop(qpn, [])
             at = 0
             sent = []
+            # MSN counted by the QP's last new READ or atomic that drew an error NAK
+            failed = None
             for entry in entries:
                 req = entry["req"]
                 owed = 0 if entry.get("optional") else must_send(entry["packets"], entry["later_dups"])
                 went = False
                 for index, expected in enumerate(entry["packets"]):
-                    if at < len(seen) and self.matches(seen[at], expected, req, qp):
+                    if at < len(seen) and self.matches(seen[at], expected, req, qp, failed):
                         at += 1
                         checked += 1
                         went = True
+                        if entry["new"] and expected[3] is not None and expected[3] & 0xE0 == NAK:
+                            failed = req["msn"]
                         continue
                     assert index >= owed, (f"QP {qpn} request at PSN {req['psn']:#x}: packet {index} "
                                            f"{self.describe(expected)} missing, got "
@@ -771,7 +775,7 @@ class Scoreboard:
         return f"(psn {job['psn']:#x} op {job['opcode']:#x} len {job['pay_len']})"
 
     @staticmethod
-    def matches(job, expected, req, qp):
+    def matches(job, expected, req, qp, failed=None):
         psn, opcode, payload, syndrome = expected
         if job["psn"] != psn or job["opcode"] != opcode:
             return False
@@ -785,6 +789,11 @@ class Scoreboard:
             msn = req["msn"]
             if syndrome >> 5 == NAK >> 5 and req["opcode"] != ACKNOWLEDGE and \
                     (req["opcode"] != READ_REQUEST or not req.get("duplicate")):
+                msn = (msn - 1) % (1 << 24)
+            # Answers made before the responder took back the count of a failed request still
+            # carry it, a READ's own NAK included, and leave with one less
+            carried = req["msn"] if req["opcode"] == READ_REQUEST else msn
+            if failed is not None and (carried - failed) % (1 << 24) < 1 << 23:
                 msn = (msn - 1) % (1 << 24)
             assert job["msn"] == msn, f"MSN {job['msn']:#x} for {msn:#x}"
 
@@ -863,6 +872,30 @@ async def test_bad_key_read(dut):
     await tb.send(sb.read(qp, 0x77, base, 100))
     await tb.settle()
     sb.check()
+
+
+@cocotb.test()
+async def test_bad_key_read_copy(dut):
+    """A READ with an unknown R_Key draws its NAK and retires, and then a copy of it and an ACK
+    arrive that the responder made before it took the retire note, with the MSN that the READ
+    counted. All three leave with the MSN from before the READ."""
+    tb = Tb(dut, seed=13)
+    await tb.start()
+    tb.watchdog(20000)
+    sb = Scoreboard(tb)
+    qp = sb.qp(7, mtu=1)
+    _, base = qp_region(tb, sb, qp)
+    original = sb.read(qp, 0x77, base, 300)
+    await tb.send(original, gap=False)
+    while not tb.retires:
+        await RisingEdge(dut.clk)
+    await tb.send(sb.read(qp, 0x77, base, 300, duplicate_of=original, psn=original["psn"]), gap=False)
+    await tb.send(sb.ack(qp), gap=False)
+    await tb.settle()
+    sb.check()
+    msns = [job["msn"] for job in tb.jobs]
+    counted = original["msn"]
+    assert msns == [(counted - 1) % (1 << 24)] * 2 + [counted], f"MSNs {msns} after MSN {counted:#x}"
 
 
 @cocotb.test(skip=RESOURCES < 2)

@@ -791,6 +791,51 @@ async def misaligned_atomic_twice(dut):
 
 
 @cocotb.test()
+async def failed_read_takes_back_msn(dut):
+    """A READ at PSN 4 after MSN 2 is counted (MSN 3) and then retires with a remote access
+    error. The responder takes the count back, so a copy of the READ and a duplicate WRITE that
+    arrive after the retire are answered with MSN 2, and the QP goes to ERR with cause 4."""
+    w = World(dut, stress=False)
+    b = w.bench
+    b.rdr_echo = False
+    await start(dut, w)
+    qpn, psn, msn = 57, 4, 2
+    s = w.add_qp(qpn, P.SvcRc, 1, psn, msn=msn)
+    ack = (P.AethAck << 5) | P.CreditInvalid
+
+    def read():
+        s.psn = psn
+        return s._packet(P.OpReadRequest, b"", va=0x7000_0040, rkey=0x0BAD_0000, dma_len=300)
+
+    async def settle(cycles):
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        assert not b.errors, b.errors[:5]
+
+    b.queue_packet(read())
+    await settle(300)
+    seen = [(r["psn"], r["opcode"], r["duplicate"], r["msn"]) for r in b.rdr_reqs]
+    assert seen == [(psn, P.OpReadRequest, 0, msn + 1)], f"requests (psn, opcode, duplicate, msn) {seen}"
+    b.retires.append(dict(qpn=qpn, psn=psn, duplicate=0, error=1, nak_code=P.NakRemoteAccess))
+    await settle(300)
+    assert [(e["qpn"], e["cause"]) for e in b.errs] == [(qpn, P.ErrRespAccess)]
+    ctx = QPC.unpack(b.qpc[qpn])
+    assert ctx["resp"]["msn"] == msn and ctx["common"]["resp_res_used"] == 0, \
+        f"msn {ctx['resp']['msn']} resp_res_used {ctx['common']['resp_res_used']} after the failed READ"
+
+    # The copy goes to the read responder as a duplicate, and the WRITE's ACK to the ACK queue
+    b.queue_packet(read())
+    s.psn = psn - 1
+    b.queue_packet(s.write(w.write_target(64), WR_KEY, 64)[0])
+    await settle(400)
+    seen = [(r["psn"], r["opcode"], r["duplicate"], r["msn"]) for r in b.rdr_reqs[1:]]
+    assert seen == [(psn, P.OpReadRequest, 1, msn)], f"copy (psn, opcode, duplicate, msn) {seen}"
+    acks = [(a["psn"], a["aeth"]["syndrome"], a["aeth"]["msn"]) for a in b.acks]
+    want = [(psn + 1, ack, msn)]
+    assert acks == want, f"ACKs (psn, syndrome, msn) {acks}, expected {want}"
+
+
+@cocotb.test()
 async def atomic_hold_own_qp(dut):
     """A WRITE behind an open fetch-and-add waits for the atomic's write, while a WRITE and a READ
     of another QP pass it, and a later READ of the same QP waits for the held WRITE. Then ten QPs each
