@@ -271,7 +271,7 @@ module cps_sch_walk
   logic                             cand_open_q;
   logic                             cand_gap_q;
   logic             [     PsnW-1:0] cand_first_q;
-  logic             [     PsnW-1:0] cand_rewind_q;
+  logic             [     PsnW-1:0] cand_rewind;
   logic             [     PsnW-1:0] cand_resume_q;
   logic                             stop_push;
   sch_retire_stop_t                 stop_q;
@@ -356,10 +356,11 @@ module cps_sch_walk
       cand_first_q <= cand_first;
       cand_beyond_q <= beyond(cand_before, cand_equal, cand_resume_before);
       cand_resume_q <= cand_resume_before ? cand_first : req_q.resume_psn;
-      cand_rewind_q <= ~(cand_rdat & cand_before) ? req_q.psn :
-          (cand_resume_before ? cand_first : req_q.resume_psn);
     end
   end
+
+  // The request stays put from the read cycle to the end of the walk
+  assign cand_rewind = cand_gap_q ? cand_resume_q : req_q.psn;
 
   // One record at most is in flight between the room check and its push
   assign rec_room = (32'(rec_count) < RecDepth);
@@ -513,7 +514,7 @@ module cps_sch_walk
     if (state_q == WalkEmpty) begin
       rewind_psn_q <= rewind_psn;
     end else if (emitting && step_fire && last_q) begin
-      rewind_psn_q <= cand_rewind_q;
+      rewind_psn_q <= cand_rewind;
     end
     if (state_q == WalkDelta) begin
       delta_q <= rewind_psn_q - walk_head_first_i;
@@ -631,7 +632,7 @@ module cps_sch_walk
         stop_q.first_psn  <= cand_first_q;
         stop_q.last_psn   <= next_last_psn_q;
         stop_q.resume_psn <= cand_resume_q;
-        stop_q.rewind_psn <= cand_rewind_q;
+        stop_q.rewind_psn <= cand_rewind;
       end
       if (state_q == WalkData && step_q == StepPeek) begin
         stop_q.opcode <= wqe.opcode;
