@@ -2262,6 +2262,16 @@ other jobs, such as the deferred-ring appends that the exit may be waiting for, 
 turn. Once the exit has cleared the mark, the line is flushed, so host memory gets the final send
 state and no later lock of the exit can bring the destroyed context back into the cache.
 
+The wait needs no bound of its own, because the exit comes in every state. The epoch note halts the
+entry, and a halted entry leaves as soon as its packets already cut have left the issue stage, its
+WQE fetch has landed and the walker has emptied its list. An RNR wait, an SQD drain boundary and a
+held local error do not keep it, a QP parked for an RNR wait or on its timer holds no entry at all,
+and an owed flush belongs to the command unit, not to the entry. The exit then waits only for its
+turn in the scheduler's context sequencer, which alternates exits with admissions, and for the QP's
+lock, which the destroy gives up every turn. A destroy therefore takes a few host latencies plus
+the time the QP's cut packets need to reach the builder. The top-level test
+``destroy_in_every_state`` destroys QPs in each of these states.
+
 Errors and state changes
 ------------------------
 

@@ -296,8 +296,11 @@ Weaknesses found by review, by tests and by reading the design
        and READ-buffer checks run on the engines, not in the model pair.
    * - ``DESTROY_QP`` waits for the scheduler entry by polling
      - A destroy of a QP that still holds its scheduler entry runs again, one context lock each
-       turn, until the entry's exit has written the send state. The command stays busy as long as
-       the exit takes, and no bound is given for it.
+       turn, until the entry's exit has written the send state. The exit comes in every QP state
+       (see Command sequencer in ``design.rst``), so the wait ends, but each turn costs a lock on
+       context port 0, and a destroy behind a busy issue stage lasts as long as the QP's cut
+       packets take to pass it. In ``destroy_in_every_state`` every destroy ended within 0.3 us
+       of its opcode write.
    * - Answers without data take three cycles
      - Every request is answered through the port's two answer registers, so an unlock, a pin or a
        posted write is answered three cycles after it is accepted (one before, and one after the

@@ -640,6 +640,14 @@ Top-level tests
        the final ``next_psn``, ``una_psn``, ``send_idx`` and ``sq_ci`` with ``active`` clear. The
        QPs are created again with new PSNs, and their second destroy writes the new final state
        and an epoch two above the first
+   * - ``destroy_in_every_state``
+     - min (CI)
+     - QP states: RC QPs are destroyed while they wait for ACKs from a peer that drops every
+       request, in SQD with WQEs unacknowledged, in ERR with their flush owed, just after an RNR
+       NAK, and parked on their transport timer. Every ``DESTROY_QP`` ends within 20 us, and the
+       context table then holds the send state of the QP's last exit with ``active`` clear. The
+       QPs are created again, carry traffic, and their second destroy writes the exact final state
+       and an epoch two above the first
    * - ``srq_recreate``
      - default (CI)
      - QP states: an SRQ whose WQE 1 sits in the receive WQE cache is destroyed and created again

@@ -2,7 +2,7 @@
 accesses."""
 
 from env.scenarios import (SEND, SEND_IMM, SEND_INV, WRITE, WRITE_IMM, MTU_CODES, _cq_ranges, _events_match,
-                           _events_setup, _watch, _writes_into)
+                           _events_setup, _watch, _writes_into, is_rnr_nak, requests_of, responses_to, wait_until)
 from env.env import LID_B
 from env.events import check_event_writes
 from model import packet as pk
@@ -784,6 +784,160 @@ async def destroy_writes_send_state(env, build):
     await env.finish()
 
 
+
+def check_left_state(env, qp, sent, packets, wqes, owed=False):
+    """The context that DESTROY_QP left in host memory holds the send state of the QP's last exit,
+    with no active entry. A QP that took an RNR NAK or parked on its timer was rewound to its
+    first PSN and WQE, and any other QP holds the PSN and WQE after the last ones it cut. Its flush,
+    if owed, was dropped by the destroy, so sq_ci is still 0, unless the flush was handed over
+    before the destroy. Returns the epoch and the RNR wait and park flags. Only an engine is
+    checked, as in check_destroyed."""
+    if env.mode != "rtl":
+        return None, False, False
+    ctx = host_context(env.a, qp.qpn)
+    common, req = ctx["common"], ctx["req"]
+    rewound = req["rnr_wait"] or not sent
+    first = qp.start_psn
+    want = (RESET, first if rewound else pk.psn_add(first, packets), first, 0 if rewound else wqes, 0, 0)
+    got = (common["state"], req["next_psn"], req["una_psn"], req["send_idx"], req["sq_ci"], req["active"])
+    if owed and got[4] == wqes:
+        want = want[:4] + (wqes,) + want[5:]
+    if got != want:
+        env.problems.add(f"A QP {qp.qpn:#x} after DESTROY_QP: (state, next_psn, una_psn, send_idx, sq_ci, active) "
+                         f"= ({', '.join(f'{v:#x}' for v in got)}), expected ({', '.join(f'{v:#x}' for v in want)})")
+    return common["epoch"], bool(req["rnr_wait"]), bool(req["timer_park"])
+
+
+async def destroy_in_every_state(env, build, bound_ns=20_000.0):
+    """A's RC QPs are destroyed in every state that can keep a scheduler entry busy: waiting for
+    ACKs from a peer that drops every request, in SQD with WQEs unacknowledged, in ERR with its
+    flush owed behind three idle QPs that flush 4,096 WQEs each, just after an RNR NAK (0, 150, 400
+    and 2,000 ns after it was seen leaving the peer), and parked on the transport timer among ten such QPs
+    on eight active entries. Every DESTROY_QP ends within 20 us, and host memory then holds the
+    QP's final send state (see check_left_state). Each QP and its peer are then created again with
+    new PSNs, six pairs at a time, carry a SEND and a WRITE, and are destroyed again, after which
+    host memory holds the exact final state and an epoch two above the first destroy's."""
+    from env.scen_hosterr import FILLER_WQES, idle_qps, query_qp
+
+    await env.setup()
+    mtu = 1024
+    dead = set()
+    env.dirs["AB"].rules.append([lambda i, p: p.dest_qp in dead, "drop", 1 << 30])
+    peer_of = 0x14
+    slow = dict(mtu=MTU_CODES[mtu], sq_log=4, rq_log=4, timeout=10, retry=7, cqn_a=40, cqn_b=41)
+    cases = []  # (QP, peer QP, packets, WQEs, flush owed)
+    longest = [0.0]
+    ahn = []
+
+    async def destroy(side, qpn):
+        start = env.sim.now()
+        await env.sides[side].driver.command(P.CmdDestroyQp, qpn)
+        took = env.sim.now() - start
+        if took > longest[0]:
+            longest[0] = took
+        if took > bound_ns:
+            env.problems.add(f"{side} QP {qpn:#x}: DESTROY_QP took {took:.0f} ns, bound {bound_ns:.0f} ns")
+
+    def sent(qp):
+        return bool(requests_of(env, qp))
+
+    async def dead_pair(qpn, writes):
+        qa, qb = await env.connect(SVC_RC, qpn, qpn + peer_of, ahn=ahn[0] if ahn else None, **slow)
+        ahn[:] = [qa.ahn]
+        dead.add(qb.qpn)
+        for _ in range(writes):
+            env.post_message("A", qa, WRITE, 1500)
+        return qa, qb
+
+    # Waiting for ACKs, and in SQD and in ERR with the same WQEs unacknowledged
+    waiting, waiting_peer = await dead_pair(0x10, 2)
+    sqd, sqd_peer = await dead_pair(0x11, 2)
+    err, err_peer = await dead_pair(0x12, 2)
+    for qa in (waiting, sqd, err):
+        await env.ring("A", qa)
+    if not await wait_until(env, lambda: all(len(requests_of(env, qa)) >= 4 for qa in (waiting, sqd, err)),
+                            50_000.0, 100.0):
+        env.problems.add("the WRITEs to the dead peers did not all leave")
+    await env.a.modify_qp(sqd, SQD)
+    fillers = await idle_qps(env, "A", 0x18, 3, FILLER_WQES, 50)
+    for qp in fillers:
+        await env.a.modify_qp(qp, ERR)
+    await env.a.modify_qp(err, ERR)
+    # The endpoint model has no QUERY_QP and never owes a flush
+    state, owed = await query_qp(env.a, err.qpn) if env.mode == "rtl" else (ERR, 1)
+    if (state, owed) != (ERR, 1):
+        env.problems.add(f"QP {err.qpn:#x} moved to ERR behind the fillers: (state, flush_owed) = ({state}, {owed}), "
+                         f"expected ({ERR}, 1)")
+    for qa in (err, sqd, waiting):
+        await destroy("A", qa.qpn)
+    cases += [(waiting, waiting_peer, 4, 2, False), (sqd, sqd_peer, 4, 2, False), (err, err_peer, 4, 2, True)]
+
+    # Just after an RNR NAK, while the QP rewinds and parks
+    for k, delay in enumerate((0.0, 150.0, 400.0, 2000.0)):
+        qa, qb = await env.connect(SVC_RC, 0x13 + k, 0x13 + k + peer_of, min_rnr_timer=20, rnr_retry=7,
+                                   ahn=ahn[0], **slow)
+        env.post_message("A", qa, SEND, 300, post_recv=False)
+        await env.ring("A", qa)
+        if not await wait_until(env, lambda: any(is_rnr_nak(e.packet) for e in responses_to(env, qa)), 50_000.0,
+                                10.0):
+            env.problems.add(f"QP {qa.qpn:#x}: no RNR NAK for a SEND to an empty receive queue")
+        await env.sim.sleep(delay)
+        await destroy("A", qa.qpn)
+        cases.append((qa, qb, 1, 1, False))
+
+    # Parked on the transport timer: ten waiting QPs on eight entries, destroyed 45 us on, a few
+    # cycles apart
+    parked = [await dead_pair(0x20 + k, 1) for k in range(10)]
+    for qa, _ in parked:
+        await env.ring("A", qa)
+    await env.sim.sleep(45_000.0)
+    for k, (qa, qb) in enumerate(parked):
+        await env.sim.cycles(17 * (k % 4))
+        await destroy("A", qa.qpn)
+        cases.append((qa, qb, 2, 1, False))
+
+    epochs, seen = {}, set()
+    for qa, _, packets, wqes, owed in cases:
+        epoch, rnr, park = check_left_state(env, qa, sent(qa), packets, wqes, owed)
+        epochs[qa.qpn] = epoch
+        seen |= {"rnr"} if rnr and not park else set()
+        seen |= {"park"} if park else set()
+    if env.mode == "rtl" and seen != {"rnr", "park"}:
+        env.problems.add(f"destroyed QPs seen after an RNR NAK or a park: {sorted(seen)}, expected both")
+    for _, qb, _, _, _ in cases:
+        await destroy("B", qb.qpn)
+
+    # Created again and carried live traffic, six QPs at a time so that no QP waits for an entry
+    # and none parks
+    dead.clear()
+    forget(env, "A", [qa.qpn for qa, _, _, _, _ in cases] + [qp.qpn for qp in fillers], (40, 50, 51, 52))
+    forget(env, "B", [qb.qpn for _, qb, _, _, _ in cases], (41,))
+    for first in range(0, len(cases), 6):
+        again = []
+        for k, (qa, qb, _, _, _) in enumerate(cases[first:first + 6], first):
+            pair = await env.connect(SVC_RC, qa.qpn, qb.qpn, mtu=MTU_CODES[mtu], cqn_a=42, cqn_b=43,
+                                     psn_a=0x300000 + k, psn_b=0x500000 + k, ahn=ahn[0])
+            again.append((k, pair[0]))
+            env.post_message("A", pair[0], SEND, 1500)
+            env.post_message("A", pair[0], WRITE, 700)
+        for _, qa in again:
+            await env.ring("A", qa)
+        cq = env.a.cqs[42]
+        start = env.sim.now()
+        while len([c for c in cq.polled if not c["is_recv"]]) < 2 * (first + len(again)) and \
+                env.sim.now() - start < DRAIN_NS:
+            await env.a.poll_cq(cq, 64, timeout_ns=0.0)
+            await env.sim.cycles(16)
+        for k, qa in again:
+            await destroy("A", qa.qpn)
+            epoch = epochs[qa.qpn]
+            check_destroyed(env, "A", qa.qpn, pk.psn_add(0x300000 + k, 3), 2,
+                            None if epoch is None else (epoch + 2) % 256)
+    env.result = dict(longest_destroy_ns=longest[0])
+    await env.drain(timeout_ns=DRAIN_NS)
+    await env.finish(check_model=False)
+
+
 # --------------------------------------------------- UC and UD completions
 async def uc_ud_send_completions(env, build):
     """UC and UD SENDs whose payload is read from host memory complete only once that payload has
@@ -1157,6 +1311,7 @@ SCENARIOS_QP = {
     "sqe_flush_overflow": (sqe_flush_overflow, {}),
     "qp_recreate": (qp_recreate, dict(backpressure=0.0)),
     "destroy_writes_send_state": (destroy_writes_send_state, {}),
+    "destroy_in_every_state": (destroy_in_every_state, {}),
     "srq_recreate": (srq_recreate, {}),
     "uc_ud_send_completions": (uc_ud_send_completions, dict(jitter_ns=300.0)),
     "local_invalidate": (local_invalidate, {}),

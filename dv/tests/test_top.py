@@ -108,7 +108,8 @@ CI = {
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "cq_events_eqn", "msi_at_issue", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
                 + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS + RESPONDER + RESPONDER_DEFAULT + REQUESTER,
-    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource", "destroy_writes_send_state"]
+    "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource", "destroy_writes_send_state",
+            "destroy_in_every_state"]
            + RECOVERY_MIN + PARK_MIN
            + RESPONDER + RESPONDER_MIN + REQUESTER_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
