@@ -57,12 +57,6 @@ failing CI.
        packet has already been taken by the builder, which no longer drops it. Its payload was
        read before the CQE, so the buffer is not read after it, but the rule that a retired WQE
        is never sent again is broken.
-   * - ``long_read_beside_others``, ``atomics_beside_sends``
-     - The check of host writes into READ and atomic buffers finds the engine writing 60 B at 64 B
-       before a 64 B READ buffer (region 0x228), and in ``atomics_beside_sends`` 8 B atomic results
-       64 B apart at 1,792 B to 64 B before their result region (0x1b4), each inside the region's
-       own pages. Both tests passed their memory comparisons with the reference model before the
-       check was added, so the check's windows may be wrong rather than the engine. Not traced.
    * - ``busy_qps`` (minimum build)
      - QP 48 sends PSN 0xC41363 again 23.6 µs after its last request, with no NAK and long before
        its timeout (code 14), and the scoreboard reports the step back. Before the mend that drops

@@ -415,12 +415,17 @@ class Driver:
             entry.data = None
 
     def allow_write(self, mr, offset, length, sink=False):
-        """The engine may place data at [offset, offset + length) of mr."""
+        """The engine may place data at [offset, offset + length) of mr.
+
+        Pages and windows are kept by virtual address, because tests hand out views of one region
+        (the same key and pages, another base VA) for many WQEs."""
+        size = 1 << mr.page_shift
+        first_page_va = mr.va >> mr.page_shift << mr.page_shift
         if sink:
             for index, page in enumerate(mr.pages):
-                self.sink_pages[page] = (mr, index)
+                self.sink_pages[page] = (mr.key, first_page_va + index * size, size)
         if length:
-            self.write_windows.setdefault(mr.key, []).append((offset, offset + length))
+            self.write_windows.setdefault(mr.key, []).append((mr.va + offset, mr.va + offset + length))
 
     def sink_write_problem(self, addr, length):
         """Where an engine write lands in a region of READ or atomic buffers outside every window
@@ -428,20 +433,22 @@ class Driver:
         found = self.sink_pages.get(addr & ~0xFFF) or self.sink_pages.get(addr & ~0x1FFFFF)
         if found is None:
             return None
-        mr, index = found
-        size = 1 << mr.page_shift
-        if addr >= mr.pages[index] + size:
+        key, page_va, size = found
+        page = addr & ~(size - 1)
+        if self.sink_pages.get(page) is not found:
             return None
-        start = index * size + (addr & (size - 1)) - (mr.va & (size - 1))
+        start = page_va + addr - page
         end = start + length
-        for lo, hi in sorted(self.write_windows.get(mr.key, [])):
+        for lo, hi in sorted(self.write_windows.get(key, [])):
             if lo <= start < hi:
                 start = hi
             if start >= end:
                 return None
-        windows = ", ".join(f"[{lo}, {hi})" for lo, hi in self.write_windows.get(mr.key, [])[-4:])
-        return (f"engine wrote {length} B at byte {end - length} of region {mr.key:#x}, outside its READ and atomic "
-                f"buffers and every other window it may write (last windows {windows or 'none'})")
+        base = self.mr_by_key[key].va if key in self.mr_by_key else page_va
+        windows = ", ".join(f"[{lo - base}, {hi - base})" for lo, hi in self.write_windows.get(key, [])[-4:])
+        return (f"engine wrote {length} B at byte {end - length - base} of region {key:#x} (VA {end - length:#x}), "
+                f"outside its READ and atomic buffers and every other window it may write (last windows "
+                f"{windows or 'none'})")
 
     def cqe_written(self, addr, data, now):
         """Engine write to host memory: every send CQE in it retires its WQE and the earlier ones."""

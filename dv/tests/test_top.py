@@ -36,10 +36,6 @@ KNOWN = {
                                   "after its WQE's CQE",
     ("default", "dereg_stream"): "a resent WRITE packet that the builder had already taken leaves 93 ns after its "
                                  "WQE's CQE",
-    ("default", "atomics_beside_sends"): "the READ-buffer check reports atomic results written 64 B apart at up to "
-                                         "1,792 B before their result region",
-    ("default", "long_read_beside_others"): "the engine writes 60 B into a READ buffer's first page, 64 B before "
-                                            "the buffer",
     ("min", "busy_qps"): "QP 48 goes back to PSN 0xC41363 23.6 us after its last request, with no NAK or "
                          "timeout to explain it",
     ("default", "busy_qps"): "with more busy QPs than active entries the QPs progress far slower than the stated "
@@ -90,7 +86,8 @@ REQUESTER_MIN = ["uc_resend_after_readmission", "seq_nak_after_full_retransmissi
                  "rnr_wait_keeps_retransmission_end", "no_resend_after_ack_retires"]
 HOST_ERRORS = ["defer_ring_host_errors", "placement_error_owed_flush", "uc_read_errors_beyond_four",
                "msi_and_entry_errors", "rd_ring_host_errors"]
-RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "doubled_atomic_nak", "doubled_read_nak", "create_qp_clears_run_time_fields",
+RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "doubled_atomic_nak", "doubled_read_nak", "doubled_error_naks",
+             "create_qp_clears_run_time_fields",
              "qp_limit_lowered_and_restored", "dereg_failed_key_write", "event_writes_on_completion_ids",
              "msi_waits_for_entry_b", "msi_registers_at_issue"]
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
