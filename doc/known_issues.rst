@@ -57,11 +57,6 @@ failing CI.
        packet has already been taken by the builder, which no longer drops it. Its payload was
        read before the CQE, so the buffer is not read after it, but the rule that a retired WQE
        is never sent again is broken.
-   * - ``busy_qps`` (minimum build)
-     - QP 48 sends PSN 0xC41363 again 23.6 µs after its last request, with no NAK and long before
-       its timeout (code 14), and the scoreboard reports the step back. Before the mend that drops
-       packets of WQEs retired during a retransmission, the same run instead sent PSNs 0xC41360 to
-       0xC41362 after their CQEs. Not traced.
    * - ``lossy_reads_atomics_mixed`` with ``CPS_SEED=3`` (minimum build; CI runs seed 1)
      - QP 42's WRITE at PSN 0x8FC0E6 leaves at 59.2 µs and its ACK is dropped. The next request, a
        READ, leaves only at 105.1 µs, while A's transmit stream was idle from 91.7 to 104.3 µs with

@@ -244,31 +244,36 @@ class WireChecker:
     def woken_from_park(self, qp, psn, left_ns):
         """A QP parked on its transport timer is woken by an ACK or NAK at or after its una_psn and
         then sends from that una_psn once it is admitted again, which may take a while when every
-        active entry is busy. The shadow took the waking response, so the resend goes back to an
-        una_psn that the response moved on, and the QP sent nothing in between. It is explained
-        only when the QP could have parked: its timer ran with retries left, it had no READ or
-        atomic outstanding, and it had sent nothing for eight idle periods before the response
-        reached it."""
+        active entry is busy. The engine drops such a response, while the shadow took it, so the
+        resend goes back to an una_psn that the response moved on. A response that reaches the QP
+        after the park was decided but before the scheduler rewound it, and that lies inside the
+        range sent, is applied as on an active QP and wakes it too, so the resend starts at the
+        una_psn that the response moved to. Either way the QP sent nothing in between. It is
+        explained only when the QP could have parked: its timer ran with retries left, it had no
+        READ or atomic outstanding, and it had sent nothing for eight idle periods before the
+        response reached it."""
         last = qp.engine_last_request_ns
         if last is None or left_ns is None or not min(qp.r["timeout"], MAX_TIMEOUT_CODE):
             return False
         idle_from = last - TIMER_START_SLACK_NS
-        wakes = [(t, retry_left) for u, t, retry_left in qp.una_history
-                 if u == psn and t + ACK_FLIGHT_NS >= idle_from + PARK_IDLE_NS]
+        afters = [u for u, _, _ in qp.una_history[1:]] + [qp.r["una_psn"]]
+        wakes = [(t, retry_left, u != psn) for (u, t, retry_left), after in zip(qp.una_history, afters)
+                 if psn in (u, after) and t + ACK_FLIGHT_NS >= idle_from + PARK_IDLE_NS]
         if not wakes or left_ns < idle_from + PARK_IDLE_NS:
             return False
-        woken_at, retry_left = wakes[-1]
+        woken_at, retry_left, applied = wakes[-1]
         if not retry_left:
             return False
         if any(self.shadow.is_rd(w) and pk.psn_diff(w.first_psn, qp.engine_next) < 0 for w in qp.outstanding):
             return False
 
-        # The engine dropped the waking response and those that followed it until the resend, a
-        # NAK among them, so their rewinds are not looked for
+        # The engine dropped the responses that followed the waking one until the resend, a NAK
+        # among them, so their rewinds are not looked for. It dropped the waking one as well,
+        # unless it was applied before the rewind.
         absorbed = [entry for entry in qp.nak_rewinds if entry[1] >= woken_at]
         for entry in absorbed:
             qp.nak_rewinds.remove(entry)
-        dropped = sum(1 for _, t, _ in qp.una_history if t >= woken_at)
+        dropped = sum(1 for _, t, _ in qp.una_history if t > woken_at or (t == woken_at and not applied))
         self.shadow.park_wake(qp.qpn, bool(absorbed), dropped)
         return True
 

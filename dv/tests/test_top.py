@@ -36,8 +36,6 @@ KNOWN = {
                                   "after its WQE's CQE",
     ("default", "dereg_stream"): "a resent WRITE packet that the builder had already taken leaves 93 ns after its "
                                  "WQE's CQE",
-    ("min", "busy_qps"): "QP 48 goes back to PSN 0xC41363 23.6 us after its last request, with no NAK or "
-                         "timeout to explain it",
     ("default", "busy_qps"): "with more busy QPs than active entries the QPs progress far slower than the stated "
                              "bound",
     ("default", "rnr_waits_beyond_wake_list"): "600 us after the receives are posted, 94 of the waiting QPs' 360 "
