@@ -1134,13 +1134,15 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
             idx, rwqe = msg["recv"]
             if msg["offset"] + len(data) > rwqe["length"]:
                 qp.rx_msg = None
+                if qp.c["svc"] == SVC_RC:
+                    self.receive_buffer_failed(qp, idx, ST_LOC_LEN)
                 return pk.NAK_INVALID_REQ
             if data:
                 entry = self.check_key(rwqe["lkey"], rwqe["laddr"] + msg["offset"], len(data), qp.c["pd"],
                                        RIGHT_LOCAL_WRITE)
                 if entry is None:
                     qp.rx_msg = None
-                    self.receive_buffer_failed(qp, idx)
+                    self.receive_buffer_failed(qp, idx, ST_LOC_PROT)
                     return pk.NAK_REMOTE_OP
                 if self.place_request(entry, rwqe["laddr"] + msg["offset"], data):
                     msg["failed"] = True

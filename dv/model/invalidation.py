@@ -2,14 +2,14 @@
 check that every WRITE packet makes."""
 
 from . import packet as pk
-from .events import CAUSE_LOCAL_PROT, CAUSE_RESP_ACCESS, CAUSE_RESP_INVALID
+from .events import CAUSE_LOCAL_PROT, CAUSE_RESP_ACCESS, CAUSE_RESP_INVALID, STATUS_CAUSE
 from .pkgdefs import PKG_DEFS as P
 
 KEY_VALID, KEY_INVALID = 1, 2
 REMOTE_RIGHTS = 0xE
 ST_LOC_PROT = 4
 ST_REM_INV_REQ = 9
-# the specification moves the QP to ERR on these two, and is silent on a remote operational error
+# causes of error NAKs that no failed receive buffer explains
 RESPONDER_ERROR_CAUSE = {pk.NAK_INVALID_REQ: CAUSE_RESP_INVALID, pk.NAK_REMOTE_ACCESS: CAUSE_RESP_ACCESS}
 
 
@@ -78,10 +78,13 @@ class Invalidation:
         self._send_cqe(qp, w, 0)
         return True
 
-    def receive_buffer_failed(self, qp, idx):
-        """A receive buffer whose L_Key fails completes with a local protection error."""
-        self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=0x80, status=ST_LOC_PROT, is_recv=1, qpn=qp.qpn,
+    def receive_buffer_failed(self, qp, idx, status):
+        """A receive buffer whose L_Key fails completes with a local protection error, and one that
+        a SEND overruns with a local length error. The NAK that follows moves the QP to ERR with the
+        matching local cause."""
+        self._post_cqe(qp.c["recv_cqn"], qp, dict(opcode=0x80, status=status, is_recv=1, qpn=qp.qpn,
                                                   wqe_idx=idx))
+        qp.error_cause = STATUS_CAUSE[status]
 
     def after_request(self, qp):
         cause = getattr(qp, "fatal_after_request", None)
@@ -90,6 +93,9 @@ class Invalidation:
             self.qp_fatal(qp, cause)
 
     def responder_error(self, qp, code):
-        """An invalid request or a remote access error NAK moves the responder's QP to ERR."""
-        if code in RESPONDER_ERROR_CAUSE and qp.c["svc"] == 0:
-            self.qp_fatal(qp, RESPONDER_ERROR_CAUSE[code])
+        """An error NAK moves the responder's QP to ERR, with the cause of a failed receive buffer
+        when there was one."""
+        cause = getattr(qp, "error_cause", None) or RESPONDER_ERROR_CAUSE.get(code)
+        qp.error_cause = None
+        if cause is not None and qp.c["svc"] == 0:
+            self.qp_fatal(qp, cause)
