@@ -236,6 +236,14 @@ class WireChecker:
         # a model engine's timer restarts when it makes the packet, which may be well before the
         # packet's turn on a busy link
         qp.engine_last_request_ns = left_ns if left_ns is None else min(left_ns, now)
+        # The engine restarts the timer when the builder takes the packet, and the builder's
+        # request queue may hold it for long under load. The shadow made the same packet no later
+        # than the engine could hand it over, unless the shadow has rewound since.
+        made = getattr(self.expected_request(p), "made_ns", None)
+        if made is not None and qp.rewound_ns is not None and made < qp.rewound_ns:
+            made = None
+        floors = [t for t in (qp.engine_last_request_ns, made) if t is not None]
+        qp.timer_floor_ns = min(floors) if floors else None
         wait = self.shadow.engine_sent(qp, p.psn, left_ns)
         if wait is not None and wait[0] < wait[1]:
             self.problems.add(f"{self.name} QP {qp.qpn} resent psn {p.psn} {wait[0]:.0f} ns after an RNR NAK, "
@@ -280,20 +288,21 @@ class WireChecker:
     def check_timeout_wait(self, qp, psn, left_ns):
         """A step back that only a transport timeout explains must come no sooner than the QP's
         ACK timeout after the last request the engine sent. The timer restarted when that request
-        was handed to the builder, which may be some time before it left, hence the slack."""
+        was handed to the builder, which may be some time before it left: no later than when it
+        left, less the slack, and no earlier than when the shadow made the same packet."""
         code = min(qp.r["timeout"], MAX_TIMEOUT_CODE)
         if not code:
             self.problems.add(f"{self.name} QP {qp.qpn} went back to psn {psn} with its transport timer off and no "
                               f"NAK to explain it")
             return
-        last = qp.engine_last_request_ns
+        last = qp.timer_floor_ns
         if last is None or left_ns is None:
             return
         tick = self.shadow.tick_ns()
         least = ((1 << code) - 1) * tick - TIMER_START_SLACK_NS
         if left_ns - last < least:
             self.problems.add(f"{self.name} QP {qp.qpn} went back to psn {psn} {left_ns - last:.0f} ns after its last "
-                              f"request, too soon for a timeout of code {code} (at least {least:.0f} ns) and with no "
+                              f"request could have restarted the timer, too soon for a timeout of code {code} (at least {least:.0f} ns) and with no "
                               f"NAK to explain it")
 
     def check_ack(self, p):

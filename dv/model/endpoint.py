@@ -128,6 +128,10 @@ class Qp:
     retx_started: bool = False
     repeat_naks: list = field(default_factory=list)
     engine_last_request_ns: float = None
+    # the earliest time the engine can have restarted the timer for its last request, and when
+    # this model last rewound the QP
+    timer_floor_ns: float = None
+    rewound_ns: float = None
     acks_made: dict = field(default_factory=dict)
     acks_seen: dict = field(default_factory=dict)
     rnr_since: float = 0.0
@@ -609,6 +613,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
 
     def transmit(self, p, qp=None):
         self.count("CntTxPackets")
+        p.made_ns = self._now()
         self.sent.append(p)
         if p.op == pk.ACKNOWLEDGE and qp is not None:
             qp.acks_made[p.psn] = qp.acks_made.get(p.psn, 0) + 1
@@ -766,6 +771,7 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         qp.cursor = None
         qp.epoch = (qp.epoch + 1) & 0xFF
         qp.c["epoch"] = qp.epoch
+        qp.rewound_ns = self._now()
 
     def timeout(self, qpn):
         """The transport timer of a QP expired. Tests call it on a shadow model, whose engine keeps
