@@ -128,6 +128,16 @@ failing CI.
        atomic does not have this issue: a misaligned one is refused at the lock stage, and a copy
        of one that fails later is dropped or answered from the replay cache with the first NAK's
        MSN.
+   * - ``doubled_error_naks``
+     - Of seven requests that draw an error NAK, each delivered twice, five behave as the
+       specification asks and two kinds do not. The copies of the READ whose R_Key does not exist
+       and of the READ past its region's end draw NAK 0x62 with the MSN one higher than the first
+       NAK's (3 after 2, and 4 after 3), as in ``doubled_read_nak``. The copies of the SEND longer
+       than its receive buffer and of the SEND whose receive buffer's L_Key fails draw an RNR NAK
+       (0x21) at the same PSN right behind the error NAK, with the right MSN. The first SEND has
+       taken the only receive WQE posted, and the copy, still at the expected PSN, finds the
+       queue empty before the QP has entered ERR. The interface lets such a copy draw the same
+       NAK again, and says nothing of an RNR NAK. Both builds show the same.
 
 Targets
 -------

@@ -889,6 +889,18 @@ Top-level tests
      - As ``doubled_atomic_nak``, with a 300 B READ at PSN 4 whose R_Key does not exist in place
        of the fetch-and-add. Every NAK is 0x62 at PSN 4 with MSN 2, and ``QP_FATAL`` cause 4 at
        B and 1 at A are written
+   * - ``doubled_error_naks``
+     - default, min (CI), known issue
+     - Seven QPs of A (MTU 256 B) each send two to five good requests (SENDs, a 2-packet WRITE, a
+       2-packet READ, a fetch-and-add) and then one request that B refuses, which the link delivers
+       twice back to back: a READ whose R_Key does not exist, a READ past the end of its region, a
+       WRITE whose R_Key does not exist, a fetch-and-add at a VA that is not a multiple of 8, a
+       fetch-and-add whose R_Key does not exist, a SEND longer than its receive buffer and a SEND
+       whose receive buffer's L_Key does not exist. One or two NAKs (0x62, 0x62, 0x62, 0x61, 0x62,
+       0x61, 0x63) come at the refused request's PSN, every one with the MSN of the good requests,
+       and every ACK, READ response and atomic ACK carries the MSN of the good messages up to its
+       PSN. The receive WQEs of the two SENDs complete with status 1 and 4, A's WQEs with the
+       NAK's status, and ``QP_FATAL`` causes 4, 4, 4, 5, 4, 9 and 8 at B and 1 at A are written
    * - ``create_qp_clears_run_time_fields``
      - default, min (CI)
      - ``CREATE_QP`` is given a block with ``msn`` 0x5A5A5A and ``resp_res_tail`` 11. The first

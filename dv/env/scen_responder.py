@@ -10,15 +10,17 @@ from env.scen_qp import arrivals, cqes_of, fail_host, poll_until
 from env.scen_read import atomic_region, finish as finish_reads, post_atomic, post_read, responses
 from model import packet as pk
 from model.endpoint import ERR, S_KEY, SVC_RC
-from model.events import (ARM_ANY, CAUSE_CQ_OVERFLOW, CAUSE_REMOTE_NAK, CAUSE_RESP_ACCESS, CAUSE_RESP_INVALID,
-                          CAUSE_RETRY, EQ_EN, EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EVENT_BYTES, MSI_EN,
+from model.events import (ARM_ANY, CAUSE_CQ_OVERFLOW, CAUSE_LOCAL_LEN, CAUSE_LOCAL_PROT, CAUSE_REMOTE_NAK,
+                          CAUSE_RESP_ACCESS, CAUSE_RESP_INVALID, CAUSE_RETRY, EQ_EN, EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EVENT_BYTES, MSI_EN,
                           REG_EQ_CTRL, REG_MSI_DATA)
 from model.pkgdefs import PKG_DEFS as P
 from model.read_atomic import W_CMP_SWAP, W_FETCH_ADD
 
 ST_OK, ST_FLUSH, ST_REM_INV_REQ, ST_REM_ACCESS = 0, 5, 9, 10
+ST_LOC_LEN, ST_LOC_PROT, ST_REM_OP = 1, 4, 11
 NAK_INVALID = pk.AETH_NAK << 5 | pk.NAK_INVALID_REQ
 NAK_ACCESS = pk.AETH_NAK << 5 | pk.NAK_REMOTE_ACCESS
+NAK_REMOTE_OP = pk.AETH_NAK << 5 | pk.NAK_REMOTE_OP
 CMD_OK, CMD_BAD_OBJECT = 0x02, 0x11
 AXI_ID_COMPLETION = range(16, 32)
 # every message here completes within a few microseconds, so a failing run ends early
@@ -242,6 +244,128 @@ async def doubled_read_nak(env, build):
     env.counters_checked = ("CntDupRequests",)
     env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
     await finish_reads(env)
+
+
+async def doubled_error_naks(env, build, mtu=256):
+    """Seven RC QP pairs (A 10 to 22, B 11 to 23, MTU 256 B). Each A QP sends two to five good
+    requests (SENDs, a 2-packet WRITE, a 2-packet READ, a fetch-and-add), and then one request
+    that B must refuse with an error NAK, which the link delivers twice, back to back: a READ with
+    an R_Key that does not exist, a READ past the end of its region, a WRITE with an R_Key that
+    does not exist, a fetch-and-add at a VA that is not a multiple of 8, a fetch-and-add with an R_Key
+    that does not exist, a SEND longer than its receive buffer, and a SEND whose receive buffer's
+    L_Key does not exist. A SEND with no receive posted draws an RNR NAK, not an error NAK, so it
+    is not among them. Every NAK that B sends (one, or two when the copy arrives before the QP
+    has entered ERR) carries the failed request's PSN, its syndrome and the MSN of the good
+    requests alone. Every ACK, READ response and atomic ACK carries the MSN of the good messages
+    up to its PSN, also when it answers the copy as a duplicate. A's failed WQEs complete with
+    the NAK's status and both sides raise QP_FATAL."""
+    await env.setup()
+    queues, _ = await _events_setup(env, "AB", log_size=5)
+    target = atomic_region(env.b, 128)
+    short = env.b.reg_mr(128)
+
+    def bad_read(qa):
+        return post_read(env, "A", qa, 300, rkey=ABSENT_KEY)
+
+    def read_past_end(qa):
+        return post_read(env, "A", qa, 200, source=short, data=bytes(200))
+
+    def bad_write(qa):
+        rec = env.post_message("A", qa, WRITE, 200, dst_mr=dataclasses.replace(env.b.reg_mr(200), key=ABSENT_KEY))
+        rec.may_be_lost = True
+        return rec
+
+    def misaligned_atomic(qa):
+        return post_atomic(env, "A", qa, W_FETCH_ADD, target, 4, swap_add=7)
+
+    def bad_key_atomic(qa):
+        return post_atomic(env, "A", qa, W_FETCH_ADD, target, 8, swap_add=7, rkey=ABSENT_KEY)
+
+    def send_too_long(qa):
+        rec = env.post_message("A", qa, SEND, 200, recv_size=100)
+        rec.expect_recv_status = ST_LOC_LEN
+        return rec
+
+    def send_bad_lkey(qa):
+        rec = env.post_message("A", qa, SEND, 100, post_recv=False)
+        qb = env.b.qps[qa.peer]
+        env.b.post_recv(qb, dataclasses.replace(env.b.reg_mr(128), key=ABSENT_KEY), 0, 128)
+        rec.expect_recv_status = ST_LOC_PROT
+        return rec
+
+    cases = ((bad_read, NAK_ACCESS, ST_REM_ACCESS, CAUSE_RESP_ACCESS),
+             (read_past_end, NAK_ACCESS, ST_REM_ACCESS, CAUSE_RESP_ACCESS),
+             (bad_write, NAK_ACCESS, ST_REM_ACCESS, CAUSE_RESP_ACCESS),
+             (misaligned_atomic, NAK_INVALID, ST_REM_INV_REQ, CAUSE_RESP_INVALID),
+             (bad_key_atomic, NAK_ACCESS, ST_REM_ACCESS, CAUSE_RESP_ACCESS),
+             (send_too_long, NAK_INVALID, ST_REM_INV_REQ, CAUSE_LOCAL_LEN),
+             (send_bad_lkey, NAK_REMOTE_OP, ST_REM_OP, CAUSE_LOCAL_PROT))
+    goods = (lambda qa: env.post_message("A", qa, SEND, 100),
+             lambda qa: env.post_message("A", qa, WRITE, 300),
+             lambda qa: post_read(env, "A", qa, 300),
+             lambda qa: post_atomic(env, "A", qa, W_FETCH_ADD, target, 16 + 4 * (qa.qpn - 10), swap_add=1),
+             lambda qa: env.post_message("A", qa, SEND, 40))
+    runs = []
+    for k, (make_bad, syndrome, status, cause) in enumerate(cases):
+        qa, qb = await env.connect(SVC_RC, 10 + 2 * k, 11 + 2 * k, mtu=MTU_CODES[mtu], cqn_a=10, cqn_b=11,
+                                   max_rd_atomic=1)
+        good = [goods[j % len(goods)](qa) for j in range(k, k + 2 + k % 4)]
+        spans = [(e.first_psn, pk.psn_add(e.first_psn, e.span - 1)) for e in qa.ledger]
+        rec = make_bad(qa)
+        rec.expect_status = status
+        bad_psn = qa.ledger[-1].first_psn
+        env.dirs["AB"].rules.append([lambda i, p, n=qb.qpn, psn=bad_psn: p.dest_qp == n and p.psn == psn,
+                                     "duplicate", 1])
+        runs.append((qa, qb, make_bad.__name__, len(good), spans, bad_psn, syndrome, cause))
+    for qa, *_ in runs:
+        await env.ring("A", qa)
+    # every READ and atomic waits for the one before it, at several host reads each
+    await env.drain(timeout_ns=10 * DRAIN_NS)
+    if env.dirs["AB"].stats["duplicated"] != len(cases):
+        env.problems.add(f"the link doubled {env.dirs['AB'].stats['duplicated']} requests, expected {len(cases)}")
+    for qa, qb, label, count, spans, bad_psn, syndrome, _ in runs:
+        check_error_nak_msns(env, f"{label} (QP {qb.qpn})", qa, count, spans, bad_psn, syndrome)
+    _events_match(env, queues["A"], [(EV_QP_FATAL, run[0].qpn, CAUSE_REMOTE_NAK) for run in runs],
+                  "doubled error NAKs, requester", ordered=False)
+    _events_match(env, queues["B"], [(EV_QP_FATAL, run[1].qpn, run[7]) for run in runs],
+                  "doubled error NAKs, responder", ordered=False)
+    if target.read(0, 16) != bytes(16):
+        env.problems.add("a failed fetch-and-add changed its target")
+    # The model moves each QP to ERR with its NAK and drops the copy for the QP's state. The
+    # engine may take the copy as new or as a duplicate before its QP has moved.
+    env.counters_checked = ("CntDupRequests",)
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    await finish_reads(env)
+
+
+def check_error_nak_msns(env, label, qa, good, spans, bad_psn, syndrome):
+    """Answers of B to qa, whose first good messages own the PSN ranges spans and whose request at
+    bad_psn drew an error NAK. An ACK at psn carries the count of good messages that end at or
+    before it, a READ response or atomic ACK that of the good messages that start at or before it,
+    and every NAK, which must be at bad_psn with syndrome, the count of all good messages. A copy
+    may draw the same NAK again and nothing else, so an RNR NAK is reported too."""
+    base = spans[0][0]
+    naks = []
+    for e in env.events:
+        p = e.packet
+        if e.direction != "BA" or p is None or p.dest_qp != qa.qpn or p.aeth is None or e.action == "inject":
+            continue
+        offset = pk.psn_diff(p.psn, base)
+        if p.op == pk.ACKNOWLEDGE and p.aeth[0] >> 5 != pk.AETH_ACK:
+            naks.append(p)
+            expected = good
+        elif p.op == pk.ACKNOWLEDGE:
+            expected = sum(1 for _, last in spans if pk.psn_diff(last, base) <= offset)
+        else:
+            expected = sum(1 for first, _ in spans if pk.psn_diff(first, base) <= offset)
+        if p.aeth[1] != expected:
+            env.problems.add(f"{label}: opcode {p.opcode:#x} psn {p.psn:#x} syndrome {p.aeth[0]:#x} carries MSN "
+                             f"{p.aeth[1]}, expected {expected}")
+    shown = [(hex(p.psn), hex(p.aeth[0])) for p in naks]
+    if not naks or len(naks) > 2 or any((p.psn, p.aeth[0]) != (bad_psn, syndrome) for p in naks):
+        env.problems.add(f"{label}: NAKs (psn, syndrome) {shown}, expected one or two of ({bad_psn:#x}, "
+                         f"{syndrome:#x})")
+    print(f"{label}: {len(naks)} NAKs {shown}, MSN {good}")
 
 
 # ------------------------------------------------------------ CREATE_QP fields
@@ -764,6 +888,7 @@ SCENARIOS_RESPONDER = {
     "atomic_nak_keeps_msn": (atomic_nak_keeps_msn, {}),
     "doubled_atomic_nak": (doubled_atomic_nak, {}),
     "doubled_read_nak": (doubled_read_nak, {}),
+    "doubled_error_naks": (doubled_error_naks, {}),
     "create_qp_clears_run_time_fields": (create_qp_clears_run_time_fields, {}),
     "qp_limit_lowered_and_restored": (qp_limit_lowered_and_restored, {}),
     "dereg_failed_key_write": (dereg_failed_key_write, {}),

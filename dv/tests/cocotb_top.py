@@ -33,7 +33,7 @@ WATCHDOG_CYCLES = {"large_messages": 3_000_000, "busy_qps": 3_000_000, "lossy_rc
                    "lossy_random_atomics": 2_000_000, "lossy_reads_atomics_mixed": 2_000_000, "read_large_every_mtu": 3_000_000,
                    "long_read_16m_beside_others": 3_000_000, "send_last_over_mtu": 60_000,
                    "atomic_nak_keeps_msn": 60_000, "doubled_atomic_nak": 60_000,
-                   "doubled_read_nak": 60_000, "create_qp_clears_run_time_fields": 60_000,
+                   "doubled_read_nak": 60_000, "doubled_error_naks": 300_000, "create_qp_clears_run_time_fields": 60_000,
                    "qp_limit_lowered_and_restored": 100_000, "dereg_failed_key_write": 100_000,
                    "event_writes_on_completion_ids": 60_000, "msi_waits_for_entry_b": 150_000,
                    "msi_registers_at_issue": 80_000,

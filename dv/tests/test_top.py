@@ -95,6 +95,8 @@ KNOWN.update({
                              "the NAK at PSN 8 comes before its readmission and is dropped",
     "doubled_read_nak": "the READ's copy runs again as a duplicate and draws its NAK with MSN 3, after the "
                         "first NAK with MSN 2",
+    "doubled_error_naks": "the copies of the two failing READs draw their NAK with the MSN one higher, and the "
+                          "copies of the two failing SENDs draw an RNR NAK after the error NAK",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
