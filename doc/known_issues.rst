@@ -605,10 +605,12 @@ Weaknesses found by review, by tests and by reading the design
    * - Timeouts seen by the shadow model
      - A shadow model keeps no time, so the testbench tells it of a transport timeout when the
        engine resends ``una_psn``, or an ``una_psn`` that an ACK moved on in the last 20 µs, with
-       no NAK to explain it. Only the earliest time of such a timeout is checked. The timer is
-       taken to have restarted no later than 10 µs before the last request left, or when the
-       shadow made the same packet if that was earlier, because the builder's request queue can
-       hold a packet for longer under load. A timeout that comes late passes.
+       no NAK to explain it. Only the earliest time of such a timeout is checked, against the
+       latest restart the testbench can be sure of: the response that moved ``una_psn`` to the
+       resent PSN, or the last request, taken as handed to the builder 10 µs before it left or
+       when the shadow made it (at the post or the rewind), whichever is earlier, because the
+       builder's request queue can hold a packet for longer under load. A timeout that comes late
+       passes.
        The shadow then spends a retry at its own ``una_psn``, which can differ from the engine's
        count when the ACK lands just after the timeout.
    * - Where recovery latency is measured

@@ -289,7 +289,8 @@ class WireChecker:
         """A step back that only a transport timeout explains must come no sooner than the QP's
         ACK timeout after the last request the engine sent. The timer restarted when that request
         was handed to the builder, which may be some time before it left: no later than when it
-        left, less the slack, and no earlier than when the shadow made the same packet."""
+        left, less the slack, and no earlier than when the shadow made the same packet, which it
+        does as soon as the WQE is posted or the QP rewound."""
         code = min(qp.r["timeout"], MAX_TIMEOUT_CODE)
         if not code:
             self.problems.add(f"{self.name} QP {qp.qpn} went back to psn {psn} with its transport timer off and no "
@@ -298,6 +299,10 @@ class WireChecker:
         last = qp.timer_floor_ns
         if last is None or left_ns is None:
             return
+        # The engine had also taken the response that moved its una_psn to psn, and that restarted
+        # or stopped the timer.
+        afters = [u for u, _, _ in qp.una_history[1:]] + [qp.r["una_psn"]]
+        last = max([last] + [t for (_, t, _), after in zip(qp.una_history, afters) if after == psn])
         tick = self.shadow.tick_ns()
         least = ((1 << code) - 1) * tick - TIMER_START_SLACK_NS
         if left_ns - last < least:
