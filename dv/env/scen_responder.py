@@ -11,8 +11,8 @@ from env.scen_read import atomic_region, finish as finish_reads, post_atomic, po
 from model import packet as pk
 from model.endpoint import ERR, S_KEY, SVC_RC
 from model.events import (ARM_ANY, CAUSE_CQ_OVERFLOW, CAUSE_LOCAL_LEN, CAUSE_LOCAL_PROT, CAUSE_REMOTE_NAK,
-                          CAUSE_RESP_ACCESS, CAUSE_RESP_INVALID, CAUSE_RETRY, EQ_EN, EV_COMPLETION, EV_CQ_ERROR, EV_QP_FATAL, EVENT_BYTES, MSI_EN,
-                          REG_EQ_CTRL, REG_MSI_DATA)
+                          CAUSE_RESP_ACCESS, CAUSE_RESP_INVALID, CAUSE_RETRY, EQ_EN, EV_COMPLETION, EV_CQ_ERROR,
+                          EV_QP_FATAL, EVENT_BYTES, MSI_EN, REG_EQ_CTRL, REG_MSI_DATA)
 from model.pkgdefs import PKG_DEFS as P
 from model.read_atomic import W_CMP_SWAP, W_FETCH_ADD
 

@@ -307,8 +307,8 @@ class WireChecker:
         least = ((1 << code) - 1) * tick - TIMER_START_SLACK_NS
         if left_ns - last < least:
             self.problems.add(f"{self.name} QP {qp.qpn} went back to psn {psn} {left_ns - last:.0f} ns after its last "
-                              f"request could have restarted the timer, too soon for a timeout of code {code} (at least {least:.0f} ns) and with no "
-                              f"NAK to explain it")
+                              f"request could have restarted the timer, too soon for a timeout of code {code} (at "
+                              f"least {least:.0f} ns) and with no NAK to explain it")
 
     def check_ack(self, p):
         if p.dest_qp in self.loose_acks:
