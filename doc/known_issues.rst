@@ -57,24 +57,6 @@ failing CI.
        packet has already been taken by the builder, which no longer drops it. Its payload was
        read before the CQE, so the buffer is not read after it, but the rule that a retired WQE
        is never sent again is broken.
-   * - ``long_read_beside_others``, ``atomics_beside_sends``
-     - The check of host writes into READ and atomic buffers finds the engine writing 60 B at 64 B
-       before a 64 B READ buffer (region 0x228), and in ``atomics_beside_sends`` 8 B atomic results
-       64 B apart at 1,792 B to 64 B before their result region (0x1b4), each inside the region's
-       own pages. Both tests passed their memory comparisons with the reference model before the
-       check was added, so the check's windows may be wrong rather than the engine. Not traced.
-   * - ``busy_qps`` (minimum build)
-     - QP 48 sends PSN 0xC41363 again 23.6 µs after its last request, with no NAK and long before
-       its timeout (code 14), and the scoreboard reports the step back. Before the mend that drops
-       packets of WQEs retired during a retransmission, the same run instead sent PSNs 0xC41360 to
-       0xC41362 after their CQEs. Not traced.
-   * - ``lossy_reads_atomics_mixed`` with ``CPS_SEED=3`` (minimum build; CI runs seed 1)
-     - QP 42's WRITE at PSN 0x8FC0E6 leaves at 59.2 µs and its ACK is dropped. The next request, a
-       READ, leaves only at 105.1 µs, while A's transmit stream was idle from 91.7 to 104.3 µs with
-       another QP's WRITE half sent, and the engine resends PSN 0x8FC0E6 at 111.7 µs. The
-       scoreboard reports a step back 7,056 ns after the last request, too soon for a timeout of
-       code 3. Either the engine held the READ for about 30 µs between the hand-off to the builder
-       and the link, or the scoreboard's allowance for a timer restart is too small. Not traced.
    * - ``nak_held_in_queue``
      - The first retransmission leaves 429 cycles after the sequence-error NAK reaches the receive
        port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). In one
@@ -150,6 +132,14 @@ failing CI.
        were already queued still leave, PSN 12 offered 0.6 µs after its CQE with seed 2 and PSN 9
        8.4 µs after it with seed 3, although entering ERR moves the epoch.
        Every CQE status and count, the data and the PSN order were right in all three runs.
+   * - ``doubled_error_naks``
+     - Of seven requests that draw an error NAK, each delivered twice, two kinds do not behave as
+       the specification asks. The copies of the SEND longer than its receive buffer and of the
+       SEND whose receive buffer's L_Key fails draw an RNR NAK (0x21) at the same PSN right behind
+       the error NAK, with the right MSN. The first SEND has taken the only receive WQE posted,
+       and the copy, still at the expected PSN, finds the queue empty before the QP has entered
+       ERR. The interface lets such a copy draw the same NAK again, and says nothing of an RNR
+       NAK. Both builds show the same.
 
 Targets
 -------
@@ -627,8 +617,12 @@ Weaknesses found by review, by tests and by reading the design
    * - Timeouts seen by the shadow model
      - A shadow model keeps no time, so the testbench tells it of a transport timeout when the
        engine resends ``una_psn``, or an ``una_psn`` that an ACK moved on in the last 20 µs, with
-       no NAK to explain it. Only the earliest time of such a timeout is checked, with 10 µs of
-       slack for the wait between the builder and the link, so a timeout that comes late passes.
+       no NAK to explain it. Only the earliest time of such a timeout is checked, against the
+       latest restart the testbench can be sure of: the response that moved ``una_psn`` to the
+       resent PSN, or the last request, taken as handed to the builder 10 µs before it left or
+       when the shadow made it (at the post or the rewind), whichever is earlier, because the
+       builder's request queue can hold a packet for longer under load. A timeout that comes late
+       passes.
        The shadow then spends a retry at its own ``una_psn``, which can differ from the engine's
        count when the ACK lands just after the timeout.
    * - Where recovery latency is measured

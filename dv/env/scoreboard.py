@@ -237,6 +237,14 @@ class WireChecker:
         # a model engine's timer restarts when it makes the packet, which may be well before the
         # packet's turn on a busy link
         qp.engine_last_request_ns = left_ns if left_ns is None else min(left_ns, now)
+        # The engine restarts the timer when the builder takes the packet, and the builder's
+        # request queue may hold it for long under load. The shadow made the same packet no later
+        # than the engine could hand it over, unless the shadow has rewound since.
+        made = getattr(self.expected_request(p), "made_ns", None)
+        if made is not None and qp.rewound_ns is not None and made < qp.rewound_ns:
+            made = None
+        floors = [t for t in (qp.engine_last_request_ns, made) if t is not None]
+        qp.timer_floor_ns = min(floors) if floors else None
         wait = self.shadow.engine_sent(qp, p.psn, left_ns)
         if wait is not None and wait[0] < wait[1]:
             self.problems.add(f"{self.name} QP {qp.qpn} resent psn {p.psn} {wait[0]:.0f} ns after an RNR NAK, "
@@ -245,52 +253,63 @@ class WireChecker:
     def woken_from_park(self, qp, psn, left_ns):
         """A QP parked on its transport timer is woken by an ACK or NAK at or after its una_psn and
         then sends from that una_psn once it is admitted again, which may take a while when every
-        active entry is busy. The shadow took the waking response, so the resend goes back to an
-        una_psn that the response moved on, and the QP sent nothing in between. It is explained
-        only when the QP could have parked: its timer ran with retries left, it had no READ or
-        atomic outstanding, and it had sent nothing for eight idle periods before the response
-        reached it."""
+        active entry is busy. The engine drops such a response, while the shadow took it, so the
+        resend goes back to an una_psn that the response moved on. A response that reaches the QP
+        after the park was decided but before the scheduler rewound it, and that lies inside the
+        range sent, is applied as on an active QP and wakes it too, so the resend starts at the
+        una_psn that the response moved to. Either way the QP sent nothing in between. It is
+        explained only when the QP could have parked: its timer ran with retries left, it had no
+        READ or atomic outstanding, and it had sent nothing for eight idle periods before the
+        response reached it."""
         last = qp.engine_last_request_ns
         if last is None or left_ns is None or not min(qp.r["timeout"], MAX_TIMEOUT_CODE):
             return False
         idle_from = last - self.start_slack_ns
-        wakes = [(t, retry_left) for u, t, retry_left in qp.una_history
-                 if u == psn and t + ACK_FLIGHT_NS >= idle_from + PARK_IDLE_NS]
+        afters = [u for u, _, _ in qp.una_history[1:]] + [qp.r["una_psn"]]
+        wakes = [(t, retry_left, u != psn) for (u, t, retry_left), after in zip(qp.una_history, afters)
+                 if psn in (u, after) and t + ACK_FLIGHT_NS >= idle_from + PARK_IDLE_NS]
         if not wakes or left_ns < idle_from + PARK_IDLE_NS:
             return False
-        woken_at, retry_left = wakes[-1]
+        woken_at, retry_left, applied = wakes[-1]
         if not retry_left:
             return False
         if any(self.shadow.is_rd(w) and pk.psn_diff(w.first_psn, qp.engine_next) < 0 for w in qp.outstanding):
             return False
 
-        # The engine dropped the waking response and those that followed it until the resend, a
-        # NAK among them, so their rewinds are not looked for
+        # The engine dropped the responses that followed the waking one until the resend, a NAK
+        # among them, so their rewinds are not looked for. It dropped the waking one as well,
+        # unless it was applied before the rewind.
         absorbed = [entry for entry in qp.nak_rewinds if entry[1] >= woken_at]
         for entry in absorbed:
             qp.nak_rewinds.remove(entry)
-        dropped = sum(1 for _, t, _ in qp.una_history if t >= woken_at)
+        dropped = sum(1 for _, t, _ in qp.una_history if t > woken_at or (t == woken_at and not applied))
         self.shadow.park_wake(qp.qpn, bool(absorbed), dropped)
         return True
 
     def check_timeout_wait(self, qp, psn, left_ns):
         """A step back that only a transport timeout explains must come no sooner than the QP's
         ACK timeout after the last request the engine sent. The timer restarted when that request
-        was handed to the builder, which may be some time before it left, hence the slack."""
+        was handed to the builder, which may be some time before it left: no later than when it
+        left, less the slack, and no earlier than when the shadow made the same packet, which it
+        does as soon as the WQE is posted or the QP rewound."""
         code = min(qp.r["timeout"], MAX_TIMEOUT_CODE)
         if not code:
             self.problems.add(f"{self.name} QP {qp.qpn} went back to psn {psn} with its transport timer off and no "
                               f"NAK to explain it")
             return
-        last = qp.engine_last_request_ns
+        last = qp.timer_floor_ns
         if last is None or left_ns is None:
             return
+        # The engine had also taken the response that moved its una_psn to psn, and that restarted
+        # or stopped the timer.
+        afters = [u for u, _, _ in qp.una_history[1:]] + [qp.r["una_psn"]]
+        last = max([last] + [t for (_, t, _), after in zip(qp.una_history, afters) if after == psn])
         tick = self.shadow.tick_ns()
         least = ((1 << code) - 1) * tick - self.start_slack_ns
         if left_ns - last < least:
             self.problems.add(f"{self.name} QP {qp.qpn} went back to psn {psn} {left_ns - last:.0f} ns after its last "
-                              f"request, too soon for a timeout of code {code} (at least {least:.0f} ns) and with no "
-                              f"NAK to explain it")
+                              f"request could have restarted the timer, too soon for a timeout of code {code} (at "
+                              f"least {least:.0f} ns) and with no NAK to explain it")
 
     def check_ack(self, p):
         if p.dest_qp in self.loose_acks:
