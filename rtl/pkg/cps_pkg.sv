@@ -1309,6 +1309,14 @@ package cps_pkg;
     distance = psn - note.psn;
     return note_valid && note.qpn == qpn && distance[PsnW-1];
   endfunction
+
+  // A send-queue job is stale by its epoch or belongs to a retired WQE
+  function automatic logic sq_job_hits(
+      logic [1:0] note_valid, epoch_note_t [1:0] notes, logic retire_valid, sq_retire_note_t retire,
+      logic [QpnW-1:0] qpn, logic [EpochW-1:0] epoch, logic [PsnW-1:0] psn);
+    return note_hits(note_valid, notes, qpn, epoch) |
+        sq_retire_hits(retire_valid, retire, qpn, psn);
+  endfunction
   // ---------------------------------------------------------------------------
   function automatic logic [PktLenW-1:0] mtu_bytes(mtu_code_t code);
     logic [PktLenW-1:0] bytes;

@@ -535,9 +535,6 @@ module cps_sch_issue
   sch_job_side_t spare_side_q;
   tx_job_t       spare_job_q;
   logic          in_hit;
-  logic          in_retired;
-  logic          spare_retired;
-  logic          head_retired;
   logic          spare_hit;
   logic          head_hit;
   logic          head_offered_q;
@@ -546,14 +543,21 @@ module cps_sch_issue
   assign in_fire = fire & send & buf_ready_q & ~item.li & ~item.hdr.retx;
   assign out_load = ~head_valid_q | out_take;
 
-  assign in_retired = sq_retire_hits(retire_valid_i, retire_i, job.qpn, job.psn);
-  assign in_hit = note_hits(note_valid, note, job.qpn, job.epoch) | in_retired;
-  assign spare_retired = sq_retire_hits(retire_valid_i, retire_i, spare_job_q.qpn, spare_job_q.psn);
-  assign spare_hit = note_hits(
-      note_valid, note, spare_job_q.qpn, spare_job_q.epoch
-  ) | spare_retired;
-  assign head_retired = sq_retire_hits(retire_valid_i, retire_i, head_job_q.qpn, head_job_q.psn);
-  assign head_hit = note_hits(note_valid, note, head_job_q.qpn, head_job_q.epoch) | head_retired;
+  assign in_hit = sq_job_hits(
+      note_valid, note, retire_valid_i, retire_i, job.qpn, job.epoch, job.psn
+  );
+  assign spare_hit = sq_job_hits(
+      note_valid,
+      note,
+      retire_valid_i,
+      retire_i,
+      spare_job_q.qpn,
+      spare_job_q.epoch,
+      spare_job_q.psn
+  );
+  assign head_hit = sq_job_hits(
+      note_valid, note, retire_valid_i, retire_i, head_job_q.qpn, head_job_q.epoch, head_job_q.psn
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -604,19 +608,21 @@ module cps_sch_issue
   sch_job_side_t retx_out_side_q;
   tx_job_t       retx_out_job_q;
   logic          retx_out_hit;
-  logic          retx_out_retired;
   logic          retx_out_take;
   logic          head_drop;
   logic          retx_out_drop;
 
   assign retx_out_ready = ~retx_out_valid_q;
   assign retx_in_fire = fire & send & ~item.li & item.hdr.retx;
-  assign retx_out_retired = sq_retire_hits(
-      retire_valid_i, retire_i, retx_out_job_q.qpn, retx_out_job_q.psn
+  assign retx_out_hit = sq_job_hits(
+      note_valid,
+      note,
+      retire_valid_i,
+      retire_i,
+      retx_out_job_q.qpn,
+      retx_out_job_q.epoch,
+      retx_out_job_q.psn
   );
-  assign retx_out_hit = note_hits(
-      note_valid, note, retx_out_job_q.qpn, retx_out_job_q.epoch
-  ) | retx_out_retired;
 
   // One stale job is dropped per cycle, the head's first
   assign head_drop = head_valid_q & head_stale_q;

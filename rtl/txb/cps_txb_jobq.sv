@@ -67,10 +67,14 @@ module cps_txb_jobq
   assign head_stale_o = stale_q[rd_ptr_q];
 
 
-  assign push_hit = note_hits(
-      note_valid_i, note_i, push_job_i.qpn, push_job_i.epoch
-  ) | sq_retire_hits(
-      retire_valid_i, retire_note_i, push_job_i.qpn, push_job_i.psn
+  assign push_hit = sq_job_hits(
+      note_valid_i,
+      note_i,
+      retire_valid_i,
+      retire_note_i,
+      push_job_i.qpn,
+      push_job_i.epoch,
+      push_job_i.psn
   );
 
   // An offered job stays offered until it is taken, so a note that hits it
@@ -114,10 +118,14 @@ module cps_txb_jobq
 
     assign write_here = push_fire && wr_ptr_q == PtrW'(slot);
     assign slot_job = to_job(job_q[slot]);
-    assign note_here = note_hits(
-        note_valid_i, note_i, slot_job.qpn, slot_job.epoch
-    ) | sq_retire_hits(
-        retire_valid_i, retire_note_i, slot_job.qpn, slot_job.psn
+    assign note_here = sq_job_hits(
+        note_valid_i,
+        note_i,
+        retire_valid_i,
+        retire_note_i,
+        slot_job.qpn,
+        slot_job.epoch,
+        slot_job.psn
     );
 
     always_ff @(posedge clk) begin

@@ -92,16 +92,24 @@ module cps_txb_sel
 
   assign resp_note_valid = {1'b0, note_valid_i[0]};
   assign ack_hit = note_hits(resp_note_valid, note_i, ack_job_i.qpn, ack_job_i.epoch);
-  assign retx_hit = note_hits(
-      note_valid_i, note_i, retx_job_i.qpn, retx_job_i.epoch
-  ) | sq_retire_hits(
-      retire_valid_i, retire_note_i, retx_job_i.qpn, retx_job_i.psn
+  assign retx_hit = sq_job_hits(
+      note_valid_i,
+      note_i,
+      retire_valid_i,
+      retire_note_i,
+      retx_job_i.qpn,
+      retx_job_i.epoch,
+      retx_job_i.psn
   );
   assign rd_hit = note_hits(resp_note_valid, note_i, rd_job_i.qpn, rd_job_i.epoch);
-  assign req_hit = note_hits(
-      note_valid_i, note_i, req_job_i.qpn, req_job_i.epoch
-  ) | sq_retire_hits(
-      retire_valid_i, retire_note_i, req_job_i.qpn, req_job_i.psn
+  assign req_hit = sq_job_hits(
+      note_valid_i,
+      note_i,
+      retire_valid_i,
+      retire_note_i,
+      req_job_i.qpn,
+      req_job_i.epoch,
+      req_job_i.psn
   );
 
   always_comb begin
