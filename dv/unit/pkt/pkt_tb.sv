@@ -77,6 +77,11 @@ module pkt_tb
     input logic [QpnW-1:0] rqc_note_qpn,
     input logic [EpochW-1:0] rqc_note_epoch,
 
+    // Retire notes
+    input logic sch_note_valid,
+    input logic [QpnW-1:0] sch_note_qpn,
+    input logic [PsnW-1:0] sch_note_psn,
+
     // Landing buffer
     input logic [PayTickets-1:0] landed,
     output logic pay_rd_valid,
@@ -159,12 +164,13 @@ module pkt_tb
     output logic [NumCounters-1:0] rxp_cnt
 );
 
-  cfg_t                                     cfg;
-  logic        [PkeyEntries-1:0][PkeyW-1:0] pkey_rows;
-  logic        [ GidEntries-1:0][ GidW-1:0] gid_rows;
-  tx_job_t                                  job;
-  epoch_note_t                              dbc_note;
-  epoch_note_t                              rqc_note;
+  cfg_t                                         cfg;
+  logic            [PkeyEntries-1:0][PkeyW-1:0] pkey_rows;
+  logic            [ GidEntries-1:0][ GidW-1:0] gid_rows;
+  tx_job_t                                      job;
+  epoch_note_t                                  dbc_note;
+  epoch_note_t                                  rqc_note;
+  sq_retire_note_t                              sch_note;
 
   always_comb begin
     cfg = '0;
@@ -218,6 +224,8 @@ module pkt_tb
     dbc_note.epoch = dbc_note_epoch;
     rqc_note.qpn = rqc_note_qpn;
     rqc_note.epoch = rqc_note_epoch;
+    sch_note.qpn = sch_note_qpn;
+    sch_note.psn = sch_note_psn;
   end
 
   // Builder
@@ -253,8 +261,8 @@ module pkt_tb
       .dbc_epoch_note_i        (dbc_note),
       .rqc_epoch_note_valid_i  (rqc_note_valid),
       .rqc_epoch_note_i        (rqc_note),
-      .sch_retire_note_valid_i (1'b0),
-      .sch_retire_note_i       ('0),
+      .sch_retire_note_valid_i (sch_note_valid),
+      .sch_retire_note_i       (sch_note),
       .dbc_cfg_i               (cfg),
       .dbc_pkey_table_i        (pkey_rows),
       .dbc_gid_table_i         (gid_rows),

@@ -89,6 +89,9 @@ class Bench:
         self.notes = deque()
         self.note_at = {}
         self.rd_first = {}
+        self.rd_fire = {}
+        self.start_at = None
+        self.link_starts = []
         self.hold_frees = False
         self.rx_stalled_cycles = 0
 
@@ -98,7 +101,7 @@ class Bench:
         cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
         dut.rst_n.value = 0
         for name in ("push_ack", "push_retx", "push_rd", "push_req", "dbc_note_valid",
-                     "rqc_note_valid", "pay_rd_ready", "pay_beat_valid", "link_stall",
+                     "rqc_note_valid", "sch_note_valid", "pay_rd_ready", "pay_beat_valid", "link_stall",
                      "corrupt_arm", "bad_arm", "ctx_req_ready", "ctx_rsp_valid",
                      "rsp_desc_ready", "rqc_desc_ready", "rsp_rd_valid", "rqc_rd_valid",
                      "rsp_free_valid", "rqc_free_valid", "pay_beat_error", "job_cpl_valid"):
@@ -185,14 +188,15 @@ class Bench:
                 self.drive_job(self.push_current)
         if self.push_current is not None:
             getattr(dut, "push_" + self.push_current.queue).value = 1
-        # epoch notes
+        # epoch notes, and retire notes from the scheduler ("sch", with a PSN)
         dut.dbc_note_valid.value = 0
         dut.rqc_note_valid.value = 0
+        dut.sch_note_valid.value = 0
         if self.notes or self.cycle in self.note_at:
-            source, qpn, epoch = self.note_at.pop(self.cycle, None) or self.notes.popleft()
+            source, qpn, value = self.note_at.pop(self.cycle, None) or self.notes.popleft()
             getattr(dut, source + "_note_valid").value = 1
             getattr(dut, source + "_note_qpn").value = qpn
-            getattr(dut, source + "_note_epoch").value = epoch
+            getattr(dut, source + ("_note_psn" if source == "sch" else "_note_epoch")).value = value
         # landing buffer
         for ticket, at in list(self.land_at.items()):
             if self.cycle >= at:
@@ -256,6 +260,7 @@ class Bench:
             ticket = int(dut.pay_rd_ticket.value)
             discard = int(dut.pay_rd_discard.value)
             assert (self.landed >> ticket) & 1, f"read of ticket {ticket} before it landed"
+            self.rd_fire[ticket] = self.cycle
             self.pay_rd_log.append((ticket, discard))
             job = self.tickets.pop(ticket)
             self.landed &= ~(1 << ticket)
@@ -276,6 +281,8 @@ class Bench:
             self.rx_stalled_cycles += 1
         if self.in_packet and not valid:
             self.gap_errors += 1
+        if valid and not self.in_packet and self.start_at is None:
+            self.start_at = self.cycle
         if valid and int(dut.tx_tready.value):
             keep = int(dut.tx_tkeep.value)
             count = bin(keep).count("1")
@@ -289,6 +296,8 @@ class Bench:
                 self.link_packets.append((packet, int(dut.corrupt_armed.value),
                                           int(dut.bad_armed.value)))
                 self.link_beats = []
+                self.link_starts.append(self.start_at)
+                self.start_at = None
                 if packet[8 + (40 if (packet[1] & 3) == 3 else 0)] == 0x11:
                     self.ack_in_flight -= 1
         # context peeks
@@ -876,6 +885,130 @@ async def note_at_pick(dut):
     check_link(bench)
     assert len(bench.link_packets) == outcomes.count(False)
     assert bench.txb_cnt[CNT["StaleJobs"]] == outcomes.count(True)
+
+
+@cocotb.test()
+async def notes_after_take(dut):
+    """A note that hits a packet the builder has already taken drops it whole, with its payload
+    drained, when the note comes before the packet's first beat is valid on the link, and a payload
+    read issued after the note is a discard. The sweep moves a retire note, a requester epoch note
+    and a command epoch note from before the pick to past the first beat, for a two-beat and a
+    17-beat packet. A read response hears only the command unit's note. A packet waiting in the
+    link FIFO behind a stalled packet is dropped too, and the packet after it is sent."""
+    cocotb.start_soon(watchdog(dut, 60000))
+    bench = Bench(dut, seed=61)
+    await bench.start()
+    bench.pay_rd_ready_p = 1.0
+    rng = bench.rng
+    psn = iter(range(0x700000, 0x701000))
+    qpn = iter(range(500, 4000))
+    sources = {"sch": lambda made: made.psn + 1, "rqc": lambda made: (made.epoch + 1) % 256,
+               "dbc": lambda made: (made.epoch + 1) % 256}
+    dropped = 0
+
+    def job(pay_len, opcode=0x04, queue="retx"):
+        made = random_job(rng, next(psn), opcode=opcode, pay_len=pay_len, grh=False)
+        made.dest_qp = next(qpn)
+        made.qpn = made.dest_qp
+        made.queue = queue
+        made.landing = True
+        made.pay_offset = 8
+        bench.qps[made.dest_qp] = context_for(made)
+        return made
+
+    async def run(made, source=None, delay=0, hits=True):
+        """Land the job's payload six cycles on and put the note delay cycles after that. Returns
+        the landing cycle, the note's cycle and the cycle the first beat was valid (None if the
+        packet was dropped)."""
+        bench.queue_job(made, land_delay=None)
+        await bench.wait_until(lambda: getattr(made, "push_cycle", None) is not None, 200)
+        land = bench.cycle + 6
+        bench.land_at[made.ticket] = land
+        note = land + delay
+        if source is not None:
+            bench.note_at[note] = (source, made.qpn, sources[source](made))
+        ticket = made.ticket
+        await bench.wait_until(lambda: ticket not in bench.tickets and not bench.note_at, 500)
+        await ClockCycles(dut.clk, 120)
+        assert not bench.pay_stream, "payload beats left in the stream"
+        keys = [packet_key(p) for p, _, _ in bench.link_packets]
+        key = (made.dest_qp, made.psn)
+        start = bench.link_starts[keys.index(key)] if key in keys else None
+        discard = (ticket, 1) in bench.pay_rd_log
+        assert discard == (source is not None and hits and note < bench.rd_fire[ticket]), \
+            f"{source} note {delay} cycles after the landing: read {'a discard' if discard else 'a send'}"
+        return land, note, start
+
+    for pay_len in (100, 1000):
+        # Reference: the cycles from the landing to the first beat
+        land, _, start = await run(job(pay_len))
+        offset = start - land
+        dut._log.info(f"{pay_len} B: first beat {offset} cycles after the landing")
+        for source in sources:
+            outcomes = []
+            for delay in range(-2, offset + 3):
+                made = job(pay_len, queue="retx" if source == "sch" else rng.choice(["req", "retx"]))
+                land, note, start = await run(made, source, delay)
+                expect_drop = delay < offset
+                if start is None:
+                    assert expect_drop, f"{pay_len} B, {source} note {delay} cycles after the " \
+                        f"landing: dropped, but its first beat was due at {offset}"
+                    del bench.expected[(made.dest_qp, made.psn)]
+                    dropped += 1
+                else:
+                    assert not expect_drop, f"{pay_len} B, {source} note {delay} cycles after " \
+                        f"the landing: first beat at {start - land}, {land + offset - note} " \
+                        f"cycles after the note"
+                    assert start - land == offset
+                outcomes.append(start is None)
+            assert outcomes.count(True) == offset + 2 and outcomes.count(False) == 3
+
+    # A read response of the QP is not a request, so only the command unit's note drops it
+    for source in sources:
+        made = job(1000, opcode=0x10, queue="rd")
+        _, _, start = await run(made, source, 5, hits=source == "dbc")
+        assert (start is None) == (source == "dbc"), f"read response and {source} note"
+        if start is None:
+            del bench.expected[(made.dest_qp, made.psn)]
+            dropped += 1
+
+    # A packet built behind a stalled one waits in the link FIFO and is dropped there. Ten more
+    # one-beat packets behind it fill the list of taken packets, which then holds the header stage.
+    bench.stall_p = 1.0
+    first = job(0)
+    first.landing = False
+    bench.queue_job(first)
+    await bench.wait_until(lambda: bench.start_at is not None, 500)
+    held = job(100)
+    bench.queue_job(held)
+    await bench.wait_until(lambda: held.ticket is not None and held.ticket not in bench.tickets, 500)
+    behind = []
+    for _ in range(10):
+        made = job(0, queue="req")
+        made.landing = False
+        bench.queue_job(made)
+        behind.append(made)
+    await bench.wait_until(lambda: not int(dut.u_txb.u_kill.room_o.value), 500)
+    await ClockCycles(dut.clk, 20)
+    bench.notes.append(("sch", held.qpn, held.psn + 1))
+    await ClockCycles(dut.clk, 5)
+    bench.stall_p = 0.0
+    await bench.wait_until(lambda: (behind[-1].dest_qp, behind[-1].psn) in
+                           [packet_key(p) for p, _, _ in bench.link_packets], 1000)
+    keys = [packet_key(p) for p, _, _ in bench.link_packets]
+    assert (held.dest_qp, held.psn) not in keys, "the packet in the link FIFO was sent"
+    for made in [first] + behind:
+        assert (made.dest_qp, made.psn) in keys
+    del bench.expected[(held.dest_qp, held.psn)]
+    dropped += 1
+
+    await ClockCycles(dut.clk, 100)
+    check_link(bench)
+    assert bench.gap_errors == 0
+    assert not bench.pay_stream
+    assert bench.txb_cnt[CNT["StaleJobs"]] == dropped
+    assert bench.txb_cnt[CNT["TxPackets"]] == len(bench.link_packets)
+    assert len(bench.consumers["rsp"].done) + len(bench.consumers["rqc"].done) == len(bench.link_packets)
 
 
 @cocotb.test()
