@@ -455,8 +455,33 @@ with status 2 and posts the QP error. Read responses are only spoiled.
 When a QP's epoch changes (on ERR or a rewind), its queued jobs with the old epoch are dropped and
 their payload slots freed. The epoch note marks the jobs of the QP that are queued at that moment,
 including one pushed in the same cycle and one offered at a full queue's input. A note in the cycle
-that a job is picked is checked against the queue heads as the job goes to the header stage. A job
-that has reached the header stage is sent.
+that a job is picked is checked against the queue heads as the job goes to the header stage.
+
+A picked job can still be hit until its first beat leaves, because the link stage may hold a
+packet for a while (the start lag, a long packet ahead of it, or a stalled link). So we keep a list
+of the packets taken and not yet started (``cps_txb_kill``), oldest first, with each packet's QPN,
+epoch, PSN, whether it is a request, and a kill flag. An entry is added as the header stage takes a
+live job and removed as the packet's first beat is loaded for the link. Every epoch and retire note
+is checked against every entry with the same hit functions as the queues, and a hit sets the flag.
+The header stage reads the flag of its own job before the payload read, and a killed job reads its
+payload as a discard and is built without payload. A killed packet whose read already went out is
+built with its payload, so the DMA's beats are taken as usual. Either way its beats, ICRC and
+start token go through the link FIFO, and when its first beat comes up with the flag set (or with
+a note in that very cycle) the link stage takes them without loading any of it for the link, and
+counts it in ``STALE_JOBS``. A packet whose first beat has left is always finished. For example,
+in the builder's unit testbench the first beat of a 17-beat packet is valid on the link 13 cycles
+after its pick. A retire note 10 cycles after the pick finds its first beats in the link FIFO, and
+they are dropped there with the rest, while a note 13 cycles after the pick lets it go out whole.
+
+The list has eight entries, and the header stage takes no job while it is full. A two-beat packet
+with payload stays in it for 14 cycles in the same testbench, whose payload beats come three
+cycles after the read, so eight entries keep up with the header stage's one job every two cycles.
+
+The beat engine posts a packet's reports at its last beat without waiting for the link stage's
+decision. A killed UC or UD last packet therefore still posts its completion. It is discarded
+without a CQE, because only entering RESET, SQE or ERR moves the epoch of a UC or UD QP, and a
+completion for a QP in one of those states is discarded. A killed request whose payload read
+failed still reports the failure, and its QP goes to ERR as for any failed payload read.
 
 The producers hand over the whole ``tx_job_t`` (854 bits), but the queues keep a compact job
 (``txb_job_t``, 611 bits). An opcode allows only one combination of extension headers (RETH with or
@@ -562,8 +587,9 @@ stage or in the builder's queues, with their payload reads still to come, so the
 retired WQE in a retire note (``sch_txb_retire_note``: the QPN and the PSN after the WQE), a cycle
 after it frees the store entry. The issue stage's output buffer and the builder's request and
 retransmission queues mark every job of that QP before the note's PSN stale, as they do for an
-epoch note, and drop it with its payload ticket. Packets still in the issue lanes are checked at
-the lane head instead. An RC packet whose PSN lies before the first PSN of its entry's list head
+epoch note, and drop it with its payload ticket. The builder also drops a packet that it has
+already taken, up to its first beat (see `Transmit`_). Packets still in the issue lanes are checked
+at the lane head instead. An RC packet whose PSN lies before the first PSN of its entry's list head
 belongs to a retired WQE and is dropped there, before it asks for its payload. The packets after
 the ACK keep their place, so the retransmission goes on without a second rewind. For example, with
 SENDs at PSNs 0x700 to 0x702 resent and waiting, an ACK at 0x700 drops the resent 0x700 and leaves

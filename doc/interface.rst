@@ -612,10 +612,11 @@ job, a receive WQE cache entry or a context line stamped by a destroyed QP never
 created in its place, unless 256 epoch changes happen while the stale item is still queued. The
 destroyed QP's send state is never written into the new QP's context.
 
-A packet whose epoch moves while its payload is being read is not sent. Once the DMA has taken a
-payload read from the scheduler, the read is issued and its landing buffer space is used by exactly
-that packet or given back after the read has landed, so a stale packet never leaks landing space or
-hands its payload to another packet.
+A packet whose epoch moves before its first beat is valid on the transmit stream is not sent, and
+one whose first beat has left is sent whole. Once the DMA has taken a payload read from the
+scheduler, the read is issued and its landing buffer space is used by exactly that packet or given
+back after the read has landed, so a stale packet never leaks landing space or hands its payload to
+another packet.
 
 Flush
 ~~~~~
@@ -1557,12 +1558,12 @@ rewind (the epoch advances, as for any move of the send point). For example, wit
 to 0x60B sent and a rewind to 0x600, an ACK at 0x607 that arrives while the retransmission is at
 0x602 completes the WQEs up to 0x607 and the QP sends 0x608 to 0x60B again. An ACK for a packet
 that the retransmission has already resent retires its WQEs without moving the send point. Resent
-packets of those WQEs that have not left yet are dropped, and no payload read for them is issued
-after the retirement. In the same example, an ACK at 0x601 that arrives while the retransmission
-is at 0x605 completes the WQEs up to 0x601, drops a resent 0x600 or 0x601 that is still queued, and
-the QP goes on from 0x605. A NAK at a PSN up to the highest sent rewinds there in the same way.
-Error NAKs, READ responses and atomic ACKs are still checked against ``next_psn``, and so is every
-response while the QP is parked or waits out an RNR NAK.
+packets of those WQEs whose first beat has not left yet are dropped, and no payload read for them
+is issued after the retirement. In the same example, an ACK at 0x601 that arrives while the
+retransmission is at 0x605 completes the WQEs up to 0x601, drops a resent 0x600 or 0x601 that has
+not left, and the QP goes on from 0x605. A NAK at a PSN up to the highest sent rewinds there in
+the same way. Error NAKs, READ responses and atomic ACKs are still checked against ``next_psn``,
+and so is every response while the QP is parked or waits out an RNR NAK.
 
 A sequence-error NAK whose PSN equals ``una_psn`` is not taken as a new loss from the rewind until
 the retransmission has handed the packet of the highest PSN sent before it to the packet builder.

@@ -49,14 +49,6 @@ failing CI.
 
    * - Test
      - Reason
-   * - ``send_inv_race``, ``dereg_stream``
-     - The check of every request against the WQE that owns its PSN finds resent packets 32 and 38
-       of two 40-packet WRITEs (QPs 158 and 166) leaving 24 to 48 ns after their WQE's CQE was
-       written, and in ``dereg_stream`` packet 19 of a 64-packet WRITE (QP 180) leaving 93 ns after
-       it. The ACK of the WRITE's last packet, sent before a rewind, arrives while the resent
-       packet has already been taken by the builder, which no longer drops it. Its payload was
-       read before the CQE, so the buffer is not read after it, but the rule that a retired WQE
-       is never sent again is broken.
    * - ``long_read_beside_others``, ``atomics_beside_sends``
      - The check of host writes into READ and atomic buffers finds the engine writing 60 B at 64 B
        before a 64 B READ buffer (region 0x228), and in ``atomics_beside_sends`` 8 B atomic results

@@ -347,6 +347,6 @@ each will fail until its RTL is built.
        leaves within 10 µs and the WRITE completes
    * - Top-level ``send_inv_race``
      - The requirements' case of a SEND with Invalidate aimed at a key that an in-flight WRITE uses
-       (an existing test, a known issue today for another reason)
+       (an existing test)
    * - Top-level ``perf_message_rate_inline``
      - The 25 Mpps target (``make perf``)

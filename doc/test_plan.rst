@@ -101,7 +101,12 @@ and checks the resumed entry's flags after the wake, and the requester completio
 ``no_resend_after_retire`` holds two resent SENDs in the scheduler, retires them with an ACK and
 fails if either leaves afterwards or if more than the one offered to the builder reaches it.
 ``resend_past_partial_ack`` holds three resent SENDs and acknowledges only the first, which must
-not leave while the other two must.
+not leave while the other two must. The builder's share of the rule is tested in ``dv/unit/pkt``.
+``notes_after_take`` moves a retire note, a requester epoch note and a command epoch note cycle by
+cycle from before the pick of a two-beat and of a 17-beat packet to past its first beat. The
+packet must be dropped exactly when the note comes before its first beat is valid on the link,
+its payload read must be a discard exactly when the note comes before the read, and no payload
+beat may be left over. A packet held in the link FIFO behind a stalled one is dropped too.
 
 The read responder's unit test ``test_atomics_two_qps_one_line`` sends 16 fetch-and-adds of each
 of two QPs back to back, each QP on its own word of one host line, so the later ones pass through the

@@ -32,10 +32,6 @@ BUILDS = {
 # Known issues, by test name or by (build, test name): the test stays in the suite, runs and
 # reports, and does not fail the run.
 KNOWN = {
-    ("default", "send_inv_race"): "a resent WRITE packet that the builder had already taken leaves 24 to 48 ns "
-                                  "after its WQE's CQE",
-    ("default", "dereg_stream"): "a resent WRITE packet that the builder had already taken leaves 93 ns after its "
-                                 "WQE's CQE",
     ("default", "atomics_beside_sends"): "the READ-buffer check reports atomic results written 64 B apart at up to "
                                          "1,792 B before their result region",
     ("default", "long_read_beside_others"): "the engine writes 60 B into a READ buffer's first page, 64 B before "

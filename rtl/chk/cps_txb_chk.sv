@@ -56,7 +56,12 @@ module cps_txb_chk
     input logic report_cpl_valid,
     input logic report_cpl_room,
     input logic report_err_valid,
-    input logic report_err_room
+    input logic report_err_room,
+    input logic taken_push,
+    input logic taken_room,
+    input logic taken_any,
+    input logic link_start,
+    input logic link_drop
 );
 
   default clocking cb @(posedge clk);
@@ -150,6 +155,14 @@ module cps_txb_chk
   report_err_room_taken :
   assert property (report_err_valid |-> report_err_room);
 
+  // The list of taken packets never overflows, and holds every packet that
+  // reaches its first beat
+  taken_list_room :
+  assert property (taken_push |-> taken_room);
+
+  link_start_was_taken :
+  assert property (link_start |-> taken_any);
+
   early_cpl_is_error :
   assert property (report_cpl_valid && report_cpl.early |-> report_cpl.status == StLocQpOpErr);
 
@@ -166,6 +179,10 @@ module cps_txb_chk
   cover property (txb_dma_pay_rd_valid_o && txb_dma_pay_rd_ready_i && txb_dma_pay_rd_o.discard);
   cover_link_stall_in_packet :
   cover property (out_in_packet && m_axis_tx_tvalid_o && !m_axis_tx_tready_i);
+  cover_taken_packet_dropped :
+  cover property (link_drop);
+  cover_taken_list_full :
+  cover property (!taken_room);
 
 endmodule
 
@@ -212,5 +229,10 @@ bind cps_txb cps_txb_chk u_txb_chk (
     .report_cpl_valid        (cpl_valid),
     .report_cpl_room         (cpl_room),
     .report_err_valid        (host_err_valid),
-    .report_err_room         (host_err_room)
+    .report_err_room         (host_err_room),
+    .taken_push              (u_kill.push),
+    .taken_room              (u_kill.room_o),
+    .taken_any               (u_kill.count_q != '0),
+    .link_start              (u_out.head_start_o),
+    .link_drop               (u_out.head_drop_o)
 );

@@ -3,8 +3,9 @@
 // compact form with its extension headers already in wire order. Each
 // picked job becomes a header and a payload read, the beat engine lays
 // header, realigned payload and pad into beats at one per cycle, and the
-// link stage appends the ICRC. Jobs made stale by an epoch note are
-// dropped with their payload freed.
+// link stage appends the ICRC. Jobs made stale by an epoch or retire note
+// are dropped with their payload freed, in their queue or, once taken, at the
+// link stage up to their first beat.
 module cps_txb
   import cps_pkg::*;
   import cps_txb_pkg::*;
@@ -223,6 +224,35 @@ module cps_txb
       .job_stale_o     (job_stale)
   );
 
+  // Taken packets
+  txb_owner_t owner;
+  logic       take_room;
+  logic       take_kill;
+  logic       head_kill;
+  logic       head_start;
+  logic       head_drop;
+
+  assign owner.qpn     = job.qpn;
+  assign owner.epoch   = job.epoch;
+  assign owner.psn     = job.psn;
+  assign owner.request = is_request(job.opcode);
+
+  cps_txb_kill u_kill (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .take_i        (job_valid & job_ready),
+      .keep_i        (~job_stale),
+      .owner_i       (owner),
+      .room_o        (take_room),
+      .newest_kill_o (take_kill),
+      .note_valid_i  (note_valid),
+      .note_i        (note),
+      .retire_valid_i(sch_retire_note_valid_i),
+      .retire_note_i (sch_retire_note_i),
+      .oldest_kill_o (head_kill),
+      .pop_i         (head_start)
+  );
+
   // Headers and payload reads
   logic    pkt_valid;
   logic    pkt_ready;
@@ -239,6 +269,8 @@ module cps_txb
       .job_ready_o           (job_ready),
       .job_i                 (job),
       .job_stale_i           (job_stale),
+      .room_i                (take_room),
+      .kill_i                (take_kill),
       .txb_dma_pay_rd_valid_o(txb_dma_pay_rd_valid_o),
       .txb_dma_pay_rd_ready_i(txb_dma_pay_rd_ready_i),
       .txb_dma_pay_rd_o      (txb_dma_pay_rd_o),
@@ -358,6 +390,9 @@ module cps_txb
       .beat_room_o       (beat_room),
       .beat_i            (beat),
       .start_token_i     (start_token),
+      .head_kill_i       (head_kill),
+      .head_start_o      (head_start),
+      .head_drop_o       (head_drop),
       .crc_valid_i       (crc_valid),
       .crc_first_i       (crc_first),
       .crc_last_i        (crc_last),
@@ -372,17 +407,24 @@ module cps_txb
       .tx_packet_o       (tx_packet)
   );
 
-  // Counters
+  // Counters. A stale pick and a drop at the link can come in one cycle, so
+  // the second is counted in a later one.
   logic [NumCounters-1:0] cnt_inc_q;
+  logic [            2:0] stale_owed_q;
+  logic [            3:0] stale_total;
+
+  assign stale_total = 4'(stale_owed_q) + 4'(stale_drop) + 4'(head_drop);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_inc_q <= '0;
+      cnt_inc_q    <= '0;
+      stale_owed_q <= '0;
     end else begin
       cnt_inc_q                  <= '0;
       cnt_inc_q[CntTxPackets]    <= tx_packet;
       cnt_inc_q[CntAckQueueFull] <= ack_full_drop;
-      cnt_inc_q[CntStaleJobs]    <= stale_drop;
+      cnt_inc_q[CntStaleJobs]    <= (stale_total != '0);
+      stale_owed_q               <= (stale_total != '0) ? 3'(stale_total - 1'b1) : '0;
     end
   end
 

@@ -3,7 +3,9 @@
 // has come: at its StartLag-th beat for a long packet, or when its ICRC is
 // ready for a short one. From then on the FIFO never runs dry inside the
 // packet, so tvalid stays high to tlast. The ICRC is laid into the last
-// four bytes on the way out.
+// four bytes on the way out. A packet whose kill flag is set when its first
+// beat comes up is dropped: its beats, ICRC and token are taken as if it were
+// sent, but none of it is loaded for the link.
 module cps_txb_out
   import cps_pkg::*;
   import cps_txb_pkg::*;
@@ -15,6 +17,11 @@ module cps_txb_out
     output logic     beat_room_o,
     input  tx_beat_t beat_i,
     input  logic     start_token_i,
+
+    // The packet whose first beat is next, and its leaving
+    input  logic head_kill_i,
+    output logic head_start_o,
+    output logic head_drop_o,
 
     input logic             crc_valid_i,
     input logic             crc_first_i,
@@ -134,6 +141,8 @@ module cps_txb_out
   logic [                KeepW-1:0] out_keep_q;
   logic                             out_last_q;
   logic                             in_packet_q;
+  logic                             drop_q;
+  logic                             drop_beat;
 
   logic                             out_free;
   logic                             may_send;
@@ -150,6 +159,9 @@ module cps_txb_out
   assign head_pop = load;
   assign icrc_pop = load & head.last;
   assign token_use = load & ~in_packet_q;
+  assign drop_beat = in_packet_q ? drop_q : head_kill_i;
+  assign head_start_o = token_use;
+  assign head_drop_o = token_use & head_kill_i;
 
   // ICRC byte k lands at beat byte icrc_pos - 3 + k; bytes before the beat
   // fall off the bottom
@@ -169,12 +181,16 @@ module cps_txb_out
     if (!rst_n) begin
       out_valid_q <= 1'b0;
       in_packet_q <= 1'b0;
+      drop_q      <= 1'b0;
     end else begin
       if (out_free) begin
-        out_valid_q <= load;
+        out_valid_q <= load & ~drop_beat;
       end
       if (load) begin
         in_packet_q <= ~head.last;
+      end
+      if (token_use) begin
+        drop_q <= head_kill_i;
       end
     end
   end
@@ -199,7 +215,7 @@ module cps_txb_out
     if (!rst_n) begin
       tx_packet_q <= 1'b0;
     end else begin
-      tx_packet_q <= token_use;
+      tx_packet_q <= token_use & ~head_kill_i;
     end
   end
 

@@ -50,6 +50,16 @@ package cps_txb_pkg;
     logic [ExtW-1:0]       ext;
   } txb_job_t;
 
+  // Owner of a packet between the pick and the link, which is what the notes
+  // are checked against. Only requests hear requester rewinds and retire
+  // notes.
+  typedef struct packed {
+    logic [QpnW-1:0]   qpn;
+    logic [EpochW-1:0] epoch;
+    logic [PsnW-1:0]   psn;
+    logic              request;
+  } txb_owner_t;
+
   // ACK queue entry. Every job of the queue is an RC Acknowledge with SE and
   // AckReq clear, so only the fields that vary are kept.
   typedef struct packed {
@@ -163,6 +173,23 @@ package cps_txb_pkg;
     return data;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read responses and ACKs are the only packets that answer a request
+  function automatic logic is_request(ib_opcode_t opcode);
+    return !(opcode_transport(opcode) == TransRc && opcode[4:0] >= OpReadRespFirst &&
+             opcode[4:0] <= OpAtomicAck);
+  endfunction
+
+  // An epoch note or a retire note hits the packet
+  function automatic logic owner_hits(logic [1:0] note_valid, epoch_note_t [1:0] notes,
+                                      logic retire_valid, sq_retire_note_t retire,
+                                      txb_owner_t owner);
+    logic [1:0] heard;
+    heard = {note_valid[1] & owner.request, note_valid[0]};
+    return sq_job_hits(
+        heard, notes, retire_valid & owner.request, retire, owner.qpn, owner.epoch, owner.psn
+    );
+  endfunction
 
   // A job reads the landing buffer when it names it and carries bytes
   function automatic logic job_has_payload(pay_src_e pay_src, logic [PktLenW-1:0] pay_len);

@@ -852,9 +852,10 @@ async def transmit_rules(dut):
 
 @cocotb.test()
 async def note_at_pick(dut):
-    """An epoch note at each cycle around the pick of a waiting job. The job is dropped, its
-    payload read as a discard, exactly when the note comes no later than the cycle the job enters
-    the header stage, which is the cycle before its payload read is first seen."""
+    """An epoch note at each cycle around the pick of a waiting job. The payload is read as a
+    discard exactly when the note comes no later than the cycle the job enters the header stage,
+    which is the cycle before its payload read is first seen. Every note of the sweep comes before
+    the packet's first beat could leave, so no packet is sent."""
     cocotb.start_soon(watchdog(dut, 20000))
     bench = Bench(dut, seed=53)
     await bench.start()
@@ -878,13 +879,10 @@ async def note_at_pick(dut):
         assert (made.ticket, int(stale)) in bench.pay_rd_log, \
             f"note {delay} cycles after the landing: expected {'a discard' if stale else 'a send'}"
         outcomes.append(stale)
-        if stale:
-            del bench.expected[(made.dest_qp, made.psn)]
         await ClockCycles(dut.clk, 60)
     assert set(outcomes) == {True, False}, "the sweep did not cross the pick"
-    check_link(bench)
-    assert len(bench.link_packets) == outcomes.count(False)
-    assert bench.txb_cnt[CNT["StaleJobs"]] == outcomes.count(True)
+    assert not bench.link_packets and not bench.pay_stream
+    assert bench.txb_cnt[CNT["StaleJobs"]] == len(outcomes)
 
 
 @cocotb.test()
