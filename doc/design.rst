@@ -463,12 +463,12 @@ of the packets taken and not yet started (``cps_txb_kill``), oldest first, with 
 epoch, PSN, whether it is a request, and a kill flag. An entry is added as the header stage takes a
 live job and removed as the packet's first beat is loaded for the link. Every epoch and retire note
 is checked against every entry with the same hit functions as the queues, and a hit sets the flag.
-The header stage reads the flag of its own job before the payload read, and a killed job reads its
-payload as a discard and is built without payload. A killed packet whose read already went out is
-built with its payload, so the DMA's beats are taken as usual. Either way its beats, ICRC and
-start token go through the link FIFO, and when its first beat comes up with the flag set (or with
-a note in that very cycle) the link stage takes them without loading any of it for the link, and
-counts it in ``STALE_JOBS``. A packet whose first beat has left is always finished. For example,
+A killed packet is built as usual, with its payload, so the DMA's beats are drained. Its read of the
+landing buffer is not turned into a discard, because an offered read must stay as it is until the
+DMA takes it, and the payload came from host memory before the pick anyway. The packet's beats,
+ICRC and start token go through the link FIFO, and when its first beat comes up with the flag set
+(or with a note in that very cycle) the link stage takes them without loading any of it for the
+link, and counts it in ``STALE_JOBS``. A packet whose first beat has left is always finished. For example,
 in the builder's unit testbench the first beat of a 17-beat packet is valid on the link 13 cycles
 after its pick. A retire note 10 cycles after the pick finds its first beats in the link FIFO, and
 they are dropped there with the rest, while a note 13 cycles after the pick lets it go out whole.
@@ -476,10 +476,10 @@ they are dropped there with the rest, while a note 13 cycles after the pick lets
 The list has eight entries, and the header stage takes no job while it is full. A two-beat packet
 with payload stays in it for 14 cycles in the same testbench, whose payload beats come three
 cycles after the read, so eight entries keep up with the header stage's one job every two cycles.
-In ``make synth-txb`` the list takes 410 registers, and the builder has 17,344 registers and
-74,329 cells against 16,929 and 72,937 without it. ``make timing-txb`` gives the builder +141.7 ps
+In ``make synth-txb`` the list takes 410 registers, and the builder has 17,343 registers and
+73,968 cells against 16,929 and 72,937 without it. ``make timing-txb`` gives the builder +127.1 ps
 of setup slack at WC. The worst path through the list, from the retire note through the oldest
-entry's flag to the drop count, has +314.7 ps.
+entry's flag to the drop count, has +348.4 ps.
 
 The beat engine posts a packet's reports at its last beat without waiting for the link stage's
 decision. A killed UC or UD last packet therefore still posts its completion. It is discarded

@@ -105,8 +105,9 @@ not leave while the other two must. The builder's share of the rule is tested in
 ``notes_after_take`` moves a retire note, a requester epoch note and a command epoch note cycle by
 cycle from before the pick of a two-beat and of a 17-beat packet to past its first beat. The
 packet must be dropped exactly when the note comes before its first beat is valid on the link,
-its payload read must be a discard exactly when the note comes before the read, and no payload
-beat may be left over. A packet held in the link FIFO behind a stalled one is dropped too.
+its payload read must be a discard exactly when the job was stale at its pick, and no payload beat
+may be left over. A packet whose payload read waits for the DMA, and one held in the link FIFO
+behind a stalled one, are dropped too.
 
 The read responder's unit test ``test_atomics_two_qps_one_line`` sends 16 fetch-and-adds of each
 of two QPs back to back, each QP on its own word of one host line, so the later ones pass through the

@@ -227,7 +227,6 @@ module cps_txb
   // Taken packets
   txb_owner_t owner;
   logic       take_room;
-  logic       take_kill;
   logic       head_kill;
   logic       head_start;
   logic       head_drop;
@@ -244,7 +243,6 @@ module cps_txb
       .keep_i        (~job_stale),
       .owner_i       (owner),
       .room_o        (take_room),
-      .newest_kill_o (take_kill),
       .note_valid_i  (note_valid),
       .note_i        (note),
       .retire_valid_i(sch_retire_note_valid_i),
@@ -270,7 +268,6 @@ module cps_txb
       .job_i                 (job),
       .job_stale_i           (job_stale),
       .room_i                (take_room),
-      .kill_i                (take_kill),
       .txb_dma_pay_rd_valid_o(txb_dma_pay_rd_valid_o),
       .txb_dma_pay_rd_ready_i(txb_dma_pay_rd_ready_i),
       .txb_dma_pay_rd_o      (txb_dma_pay_rd_o),

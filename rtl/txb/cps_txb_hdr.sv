@@ -1,9 +1,7 @@
 // Header stage. A stale job only returns its payload to the DMA (a discard
 // read) and is counted. Any other job is turned into its header bytes and
 // lengths for the beat engine, and its payload read is issued at the same
-// time so the first beats are on their way while the header goes out. A job
-// killed by a note before its read also reads as a discard, and is built
-// without payload for the link stage to drop.
+// time so the first beats are on their way while the header goes out.
 module cps_txb_hdr
   import cps_pkg::*;
   import cps_txb_pkg::*;
@@ -22,9 +20,8 @@ module cps_txb_hdr
     input  txb_job_t job_i,
     input  logic     job_stale_i,
 
-    // Room for one more taken packet, and the kill flag of this one
+    // Room for one more taken packet
     input logic room_i,
-    input logic kill_i,
 
     output logic        txb_dma_pay_rd_valid_o,
     input  logic        txb_dma_pay_rd_ready_i,
@@ -46,23 +43,14 @@ module cps_txb_hdr
   logic     stale_q;
   logic     rd_pending_q;
   logic     pkt_pending_q;
-  logic     pay_gone_q;
   logic     rd_fire;
   logic     pkt_load;
   logic     accept;
-  logic     discard;
-  logic     pay_kept;
 
   assign job_ready_o = ~busy_q & room_i;
   assign accept = job_valid_i & job_ready_o;
   assign rd_fire = rd_pending_q & txb_dma_pay_rd_ready_i;
-  assign discard = stale_q | kill_i;
-
-  // The packet is loaded with its read or after it, so that it knows whether
-  // the payload will come
-  assign pkt_load = pkt_pending_q & (~pkt_valid_o | pkt_ready_i) &
-      (~rd_pending_q | txb_dma_pay_rd_ready_i);
-  assign pay_kept = job_q.payload & ~(rd_pending_q ? kill_i : pay_gone_q);
+  assign pkt_load = pkt_pending_q & (~pkt_valid_o | pkt_ready_i);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,14 +79,11 @@ module cps_txb_hdr
       job_q   <= job_i;
       stale_q <= job_stale_i;
     end
-    if (rd_fire) begin
-      pay_gone_q <= discard;
-    end
   end
 
   assign txb_dma_pay_rd_valid_o   = rd_pending_q;
   assign txb_dma_pay_rd_o.ticket  = job_q.pay_ticket;
-  assign txb_dma_pay_rd_o.discard = discard;
+  assign txb_dma_pay_rd_o.discard = stale_q;
 
   // Stale drops are counted as they are accepted, and a dropped completion
   // is given back to the scheduler
@@ -208,7 +193,7 @@ module cps_txb_hdr
       pkt_q.pay_len        <= pay_len;
       pkt_q.total_len      <= total_len;
       pkt_q.beats          <= BeatCountW'((total_len + PktLenW'(BeatBytes - 1)) >> BeatOffW);
-      pkt_q.payload        <= pay_kept;
+      pkt_q.payload        <= job_q.payload;
       pkt_q.dma_beats      <= BeatCountW'(dma_span >> BeatOffW);
       pkt_q.dma_prefill    <= shift_bytes < 0;
       pkt_q.dma_late       <= shift_bytes >= $signed((PktLenW + 1)'(BeatBytes));

@@ -1,9 +1,8 @@
 // Packets that the builder has taken and not yet started on the link, oldest
 // first, each with its owner and a kill flag. A packet joins as the header
 // stage takes its job and leaves as its first beat is loaded for the link.
-// An epoch or retire note that hits a packet in between sets its flag, so the
-// header stage turns a payload read still to come into a discard and the link
-// stage drops the packet when its first beat comes up.
+// An epoch or retire note that hits a packet in between sets its flag, and
+// the link stage drops the packet when its first beat comes up.
 module cps_txb_kill
   import cps_pkg::*;
   import cps_txb_pkg::*;
@@ -18,7 +17,6 @@ module cps_txb_kill
     input  logic       keep_i,
     input  txb_owner_t owner_i,
     output logic       room_o,
-    output logic       newest_kill_o,
 
     input logic            [1:0] note_valid_i,
     input epoch_note_t     [1:0] note_i,
@@ -38,13 +36,11 @@ module cps_txb_kill
   logic       [ Depth-1:0] hit;
   logic       [  PtrW-1:0] wr_ptr_q;
   logic       [  PtrW-1:0] rd_ptr_q;
-  logic       [  PtrW-1:0] newest;
   logic       [CountW-1:0] count_q;
   logic                    push;
 
   assign push   = take_i & keep_i;
   assign room_o = (count_q != CountW'(Depth));
-  assign newest = (wr_ptr_q == '0) ? LastSlot : wr_ptr_q - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,10 +88,7 @@ module cps_txb_kill
     end
   end
 
-  // The header stage gets the flag without this cycle's note, which keeps the
-  // compare off the DMA's discard input. The link stage gets this cycle's
-  // note too.
-  assign newest_kill_o = kill_q[newest];
+  // A note in the cycle of the first beat still counts
   assign oldest_kill_o = kill_q[rd_ptr_q] | hit[rd_ptr_q];
 
 endmodule

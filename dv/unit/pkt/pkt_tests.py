@@ -89,7 +89,6 @@ class Bench:
         self.notes = deque()
         self.note_at = {}
         self.rd_first = {}
-        self.rd_fire = {}
         self.start_at = None
         self.link_starts = []
         self.hold_frees = False
@@ -136,6 +135,7 @@ class Bench:
     # ----------------------------------------------------------------- jobs
     def new_ticket(self, job):
         job.ticket = self.free_tickets.popleft()
+        self.rd_first.pop(job.ticket, None)
         lines = (job.pay_offset + len(job.payload) + 63) // 64
         junk = bytes(self.rng.getrandbits(8) for _ in range(lines * 64))
         job.host_lines = (junk[:job.pay_offset] + job.payload
@@ -260,7 +260,6 @@ class Bench:
             ticket = int(dut.pay_rd_ticket.value)
             discard = int(dut.pay_rd_discard.value)
             assert (self.landed >> ticket) & 1, f"read of ticket {ticket} before it landed"
-            self.rd_fire[ticket] = self.cycle
             self.pay_rd_log.append((ticket, discard))
             job = self.tickets.pop(ticket)
             self.landed &= ~(1 << ticket)
@@ -888,11 +887,12 @@ async def note_at_pick(dut):
 @cocotb.test()
 async def notes_after_take(dut):
     """A note that hits a packet the builder has already taken drops it whole, with its payload
-    drained, when the note comes before the packet's first beat is valid on the link, and a payload
-    read issued after the note is a discard. The sweep moves a retire note, a requester epoch note
-    and a command epoch note from before the pick to past the first beat, for a two-beat and a
-    17-beat packet. A read response hears only the command unit's note. A packet waiting in the
-    link FIFO behind a stalled packet is dropped too, and the packet after it is sent."""
+    drained, when the note comes before the packet's first beat is valid on the link. The payload
+    read is a discard only for a job that was stale at its pick, because an offered read stays as
+    it is. The sweep moves a retire note, a requester epoch note and a command epoch note from
+    before the pick to past the first beat, for a two-beat and a 17-beat packet. A read response
+    hears only the command unit's note. A packet whose payload read waits for the DMA, and one in
+    the link FIFO behind a stalled packet, are dropped too, and the packets after it are sent."""
     cocotb.start_soon(watchdog(dut, 60000))
     bench = Bench(dut, seed=61)
     await bench.start()
@@ -933,7 +933,7 @@ async def notes_after_take(dut):
         key = (made.dest_qp, made.psn)
         start = bench.link_starts[keys.index(key)] if key in keys else None
         discard = (ticket, 1) in bench.pay_rd_log
-        assert discard == (source is not None and hits and note < bench.rd_fire[ticket]), \
+        assert discard == (source is not None and hits and note < bench.rd_first[ticket]), \
             f"{source} note {delay} cycles after the landing: read {'a discard' if discard else 'a send'}"
         return land, note, start
 
@@ -969,6 +969,26 @@ async def notes_after_take(dut):
         if start is None:
             del bench.expected[(made.dest_qp, made.psn)]
             dropped += 1
+
+    # A note while the payload read waits for the DMA leaves the read as offered, and the packet
+    # is built with its payload and dropped
+    made = job(1000)
+    bench.pay_rd_ready_p = 0.0
+    bench.queue_job(made, land_delay=None)
+    await bench.wait_until(lambda: getattr(made, "push_cycle", None) is not None, 200)
+    land = bench.cycle + 6
+    bench.land_at[made.ticket] = land
+    bench.note_at[land + 3] = ("rqc", made.qpn, (made.epoch + 1) % 256)
+    await bench.wait_until(lambda: bench.cycle >= land + 8, 100)
+    assert bench.rd_first.get(made.ticket, land + 8) <= land + 1, "the read was not waiting"
+    bench.pay_rd_ready_p = 1.0
+    await bench.wait_until(lambda: made.ticket not in bench.tickets, 100)
+    assert (made.ticket, 0) in bench.pay_rd_log, "the offered read changed"
+    await ClockCycles(dut.clk, 120)
+    assert (made.dest_qp, made.psn) not in [packet_key(p) for p, _, _ in bench.link_packets]
+    assert not bench.pay_stream
+    del bench.expected[(made.dest_qp, made.psn)]
+    dropped += 1
 
     # A packet built behind a stalled one waits in the link FIFO and is dropped there. Ten more
     # one-beat packets behind it fill the list of taken packets, which then holds the header stage.
