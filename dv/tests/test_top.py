@@ -32,10 +32,6 @@ BUILDS = {
 # Known issues, by test name or by (build, test name): the test stays in the suite, runs and
 # reports, and does not fail the run.
 KNOWN = {
-    ("default", "send_inv_race"): "a resent WRITE packet that the builder had already taken leaves 24 to 48 ns "
-                                  "after its WQE's CQE",
-    ("default", "dereg_stream"): "a resent WRITE packet that the builder had already taken leaves 93 ns after its "
-                                 "WQE's CQE",
     ("default", "busy_qps"): "with more busy QPs than active entries the QPs progress far slower than the stated "
                              "bound",
     ("default", "rnr_waits_beyond_wake_list"): "600 us after the receives are posted, 94 of the waiting QPs' 360 "

@@ -20,6 +20,9 @@ module cps_txb_hdr
     input  txb_job_t job_i,
     input  logic     job_stale_i,
 
+    // Room for one more taken packet
+    input logic room_i,
+
     output logic        txb_dma_pay_rd_valid_o,
     input  logic        txb_dma_pay_rd_ready_i,
     output dma_pay_rd_t txb_dma_pay_rd_o,
@@ -44,8 +47,8 @@ module cps_txb_hdr
   logic     pkt_load;
   logic     accept;
 
-  assign job_ready_o = ~busy_q;
-  assign accept = job_valid_i & ~busy_q;
+  assign job_ready_o = ~busy_q & room_i;
+  assign accept = job_valid_i & job_ready_o;
   assign rd_fire = rd_pending_q & txb_dma_pay_rd_ready_i;
   assign pkt_load = pkt_pending_q & (~pkt_valid_o | pkt_ready_i);
 
@@ -170,13 +173,6 @@ module cps_txb_hdr
   assign dma_span = (PktLenW + 1)'(job_q.pay_offset) + (PktLenW + 1)'(pay_len) + (PktLenW + 1)'(BeatBytes - 1);
   assign shift_bytes = $signed((PktLenW + 1)'(hdr_len)) - $signed((PktLenW + 1)'(job_q.pay_offset));
 
-  // Read responses and ACKs are the only packets that answer a request
-  logic request;
-
-  assign request = !(opcode_transport(
-      job_q.opcode
-  ) == TransRc && job_q.opcode[4:0] >= OpReadRespFirst && job_q.opcode[4:0] <= OpAtomicAck);
-
   logic    pkt_valid_q;
   tx_pkt_t pkt_q;
 
@@ -204,7 +200,7 @@ module cps_txb_hdr
       pkt_q.dma_byte_shift <= shift_bytes[BeatOffW-1:0];
       pkt_q.cpl_valid      <= job_q.cpl_valid;
       pkt_q.cpl            <= job_q.cpl;
-      pkt_q.request        <= request;
+      pkt_q.request        <= is_request(job_q.opcode);
       pkt_q.note.qpn       <= job_q.qpn;
       pkt_q.note.psn       <= job_q.psn;
       pkt_q.uc             <= (opcode_transport(job_q.opcode) == TransUc);
