@@ -59,6 +59,7 @@ KEY_OK, KEY_ERR_PD = 0, 3
 ACK_KIND, NAK_KIND, RNR_KIND, TIMEOUT_KIND = range(4)
 NAK_PSN_SEQ = 0
 PAY_TICKETS = 128
+TXB_REQ_DEPTH, TXB_RETX_DEPTH = 4, 2     # the builder queue depths that cps_sch takes by default
 PSN_MASK = (1 << 24) - 1
 PHYS_BASE = 0x40_0000_0000
 TRACE = bool(os.environ.get("SCH_TRACE"))
@@ -264,6 +265,17 @@ class Env:
         self.park_reqs = []         # (cycle, entry) of requests to park on the transport timer
         self.early_wakes = deque()  # QPNs that requester completion wakes early
         self.drained_ready = 1.0
+        # Builder queues (request, retransmission) as (cycle taken, dropped) of each job, and the
+        # cycles at which picked jobs entered the header stage and beat engine, which hold two.
+        # A job is picked two cycles after it was taken at the earliest and built two cycles
+        # after its pick, retransmissions first. While txb_hold is set nothing is built, as
+        # behind a held link, and the picks stop once the two are full.
+        self.txb_queue = {False: deque(), True: deque()}
+        self.txb_depth = {False: TXB_REQ_DEPTH, True: TXB_RETX_DEPTH}
+        self.txb_pipe = deque()
+        self.txb_hold = False
+        self.txb_left = []          # cycles at which a job was dropped at its pick or built
+        self.txb_reports = hasattr(dut, "txb_sch_req_pop_i")
 
     # ------------------------------------------------------------------ helpers
     def drive(self, name, value):
@@ -458,8 +470,28 @@ class Env:
         self.drive("dma_sch_pay_ticket_i", self.tickets_free[0] if self.tickets_free else 0)
         self.drive("sch_dma_free_ready_i", int(self.rng.random() < 0.8))
         # builder
-        self.drive("sch_txb_req_ready_i", int(self.rng.random() < self.txb_ready))
-        self.drive("sch_txb_retx_ready_i", int(self.rng.random() < self.retx_ready))
+        sent = bool(self.txb_pipe) and not self.txb_hold and self.txb_pipe[0] <= cyc - 2
+        if sent:
+            self.txb_pipe.popleft()
+            self.txb_left.append(cyc)
+        pick = None
+        for retx in (True, False):
+            queue = self.txb_queue[retx]
+            if pick is None and queue and queue[0][0] <= cyc - 2 and len(self.txb_pipe) < 2:
+                pick = (retx, queue.popleft()[1])
+                if pick[1]:
+                    self.txb_left.append(cyc)
+                else:
+                    self.txb_pipe.append(cyc)
+        if self.txb_reports:
+            self.drive("txb_sch_req_pop_i", int(pick is not None and not pick[0]))
+            self.drive("txb_sch_retx_pop_i", int(pick is not None and pick[0]))
+            self.drive("txb_sch_drop_i", int(pick is not None and pick[1]))
+            self.drive("txb_sch_sent_i", int(sent))
+        for retx, port in ((False, "req"), (True, "retx")):
+            room = len(self.txb_queue[retx]) < self.txb_depth[retx]
+            ready = self.txb_ready if not retx else self.retx_ready
+            self.drive(f"sch_txb_{port}_ready_i", int(room and self.rng.random() < ready))
         self.drive("txb_sch_cpl_drop_i", int(self.txb_cpl_drops > 0))
         self.txb_cpl_drops -= int(self.txb_cpl_drops > 0)
         cpl_due = bool(self.txb_cpls) and self.txb_cpls[0][0] <= self.cycle
@@ -671,6 +703,8 @@ class Env:
     # ---------------------------------------------------------------- builder
     def job(self, j, retx):
         self.taken.append((j, retx))
+        entry = [self.cycle, False]
+        self.txb_queue[retx].append(entry)
         if TRACE:
             print(f"cycle {self.cycle}: job QP {j['qpn']} psn {j['psn']:#x} op {j['opcode']:#x}"
                   f"{' retx' if retx else ''} epoch {j['epoch']}")
@@ -685,9 +719,11 @@ class Env:
         if j["epoch"] in qp.old_epochs and j["epoch"] != qp.common["epoch"]:
             qp.stale += 1
             self.txb_cpl_drops += j["cpl_valid"]
+            entry[1] = True
             return
         if retired:
             qp.retired_drops += 1
+            entry[1] = True
             return
         self.jobs.append((self.cycle, j))
         # The builder posts a UC or UD send's completion once the packet is out

@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from sch_env import (  # noqa: E402
     ACK_KIND, CMP_SWAP, FETCH_ADD, NAK_KIND, PSN_MASK, READ, RC, RNR_KIND, SEND, SEND_IMM,
     SEND_INV, ST_LOC_LEN, ST_LOC_PROT, ST_LOC_QP_OP, STOP, TIMEOUT_KIND, UC, UD, WRITE, WRITE_IMM,
-    Env, Qp, mtu_bytes, psn_before, EPOCH, QPS_RTS, QPS_SQD, LOCAL_INV, OP_LOCK,
+    Env, Qp, mtu_bytes, psn_before, EPOCH, QPS_RTS, QPS_SQD, LOCAL_INV, OP_LOCK, TXB_REQ_DEPTH,
 )
 
 CLK_NS = 3
@@ -28,6 +28,8 @@ INPUTS = [
     "mtt_sch_retx_rsp_valid_i",
     "dma_sch_pay_taken_i",
 ]
+# Leave reports of the builder's queues, which the model's builder drives when the design has them
+TXB_REPORTS = ["txb_sch_req_pop_i", "txb_sch_retx_pop_i", "txb_sch_drop_i", "txb_sch_sent_i"]
 OUTPUT_VALIDS = [
     "sch_dbc_defer_valid_o", "sch_ctx_req_valid_o", "sch_ctx_ah_req_valid_o",
     "sch_mtt_req_valid_o", "sch_dma_rd_req_valid_o", "sch_dma_pay_req_valid_o",
@@ -42,7 +44,7 @@ OUTPUT_VALIDS = [
 async def start(dut, **kwargs):
     """Clock, reset with every valid and ready output checked low, and the model loop."""
     cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
-    for name in INPUTS:
+    for name in INPUTS + [n for n in TXB_REPORTS if hasattr(dut, n)]:
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 3)
@@ -403,7 +405,7 @@ async def reset_in_traffic(dut):
     await settle(env, 0, until=lambda: len(env.jobs) >= 10, limit=3000)
     env.stopped = True
     await FallingEdge(dut.clk)
-    for name in INPUTS:
+    for name in INPUTS + [n for n in TXB_REPORTS if hasattr(dut, n)]:
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     for _ in range(3):
@@ -1444,6 +1446,40 @@ async def woken_qp_parks_after_retire(dut):
     # The first WRITE retires, and the wait for the second may end in a park
     env.retire_req(qp, (0x500 + per_wqe - 1) & PSN_MASK, ACK_KIND)
     await settle(env, 0, until=lambda: env.park_reqs, limit=12000)
+    assert env.park_reqs[0][1] == qp.req["act_idx"], f"park request {env.park_reqs}"
+    env.defer_pending = 0
+    await finish(env, [qp])
+
+
+@cocotb.test()
+async def park_waits_for_builder(dut):
+    """A QP whose last packets wait in the builder's header stage and beat engine and in its
+    request queue, as behind a held link, does not ask to park, however long they wait, while
+    another QP waits for an entry. Its wait starts when the builder has built the last of them,
+    and it asks to park eight to nine idle periods after that."""
+    env = await start(dut, seed=83)
+    env.tick = 0x200
+    qp = env.add_qp(Qp(96, RC, mtu=1, psn=0x700))
+    qp.no_ack = True
+    per_wqe = -(-600 // mtu_bytes(1))
+    for _ in range(2):
+        env.post(qp, WRITE, 600)
+    assert 2 * per_wqe == 2 + TXB_REQ_DEPTH
+    env.txb_hold = True
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(qp.seen) == 2 + TXB_REQ_DEPTH, limit=4000)
+    env.defer_pending = 1
+    await settle(env, 12 * 1024)
+    assert len(qp.seen) == 2 + TXB_REQ_DEPTH, f"{len(qp.seen)} jobs taken by a full builder"
+    assert len(env.txb_pipe) == 2, f"{len(env.txb_pipe)} jobs picked"
+    assert not env.park_reqs, f"asked to park with packets still in the builder: {env.park_reqs}"
+
+    env.txb_hold = False
+    await settle(env, 0, until=lambda: not env.txb_queue[False] and not env.txb_pipe, limit=300)
+    left = env.txb_left[-1]
+    await settle(env, 0, until=lambda: env.park_reqs, limit=12000)
+    delay = env.park_reqs[0][0] - left
+    assert 8 * 1024 - 50 <= delay <= 9 * 1024 + 50, f"park request {delay} cycles after the last left"
     assert env.park_reqs[0][1] == qp.req["act_idx"], f"park request {env.park_reqs}"
     env.defer_pending = 0
     await finish(env, [qp])
