@@ -688,25 +688,38 @@ retransmission held until the expiry. The wheel cannot follow a QP out of the ta
 list can, so the expiry moves there.
 
 1. The residency module marks an entry as waiting when it is an RC entry in the active state,
-   quiet, with packets outstanding, nothing it may pick or prefetch, no READ or atomic outstanding,
-   and no RNR wait, rewind or drain. A four-bit age counts idle ticks (every 1,024 cycles) while
-   the entry waits, up to 9, and any break in the wait clears it.
-2. An entry whose age has saturated asks once per wait to park, while the deferred ring is not
+   quiet, with packets outstanding, nothing it may pick or prefetch, no packet on its way to the
+   link, no READ or atomic outstanding, and no RNR wait, rewind or drain. A four-bit age counts
+   idle ticks (every 1,024 cycles) while the entry waits, up to 9, and any break in the wait
+   clears it. A packet is on its way from the segmenter's cut until the beat engine has built its
+   last beat, or the builder has dropped it at its pick.
+2. The issue stage follows each job it hands over by its entry index, in three rings
+   (``cps_sch_txq``): one for the request queue, one for the retransmission queue, and one of two
+   slots for the header stage and beat engine, which take one job after another. The builder
+   reports a cycle late each pick from either queue (``txb_sch_req_pop``, ``txb_sch_retx_pop``),
+   whether the pick drops the job (``txb_sch_drop``), and each request packet whose last beat is
+   built (``txb_sch_sent``). A pick moves the head of its queue's ring into the third ring unless
+   the job is dropped, and a built packet frees that ring's head. A registered flag is raised for
+   each entry with a job in a ring or in the issue stage's own output buffer. In
+   ``access_nak_under_load`` the last four packets of a QP were handed over by 226 us but reached
+   the link only between 240 and 250 us, and a wait counted from the hand-off parked the QP before
+   the peer's answers came, so they were dropped.
+3. An entry whose age has saturated asks once per wait to park, while the deferred ring is not
    empty and the wake list has room. The request is registered and goes to the timer wheel by
    entry index (``sch_rqc_park_valid``). An entry admitted from an RNR wait or from a park that
    an answer ended early does not ask until one of its WQEs retires. Under load the answer to its
    resend can take as long as the wait before a park (we saw 25 us in ``busy_qps``), and a second
    park would drop that answer and only wake the QP to resend the same packets again.
-3. The wheel looks up the entry's bucket. If the entry sits in one, it gets an early timer check
+4. The wheel looks up the entry's bucket. If the entry sits in one, it gets an early timer check
    with ``park`` set and the bucket's tick, and its bucket bit stays. The entry is dropped from
    the request otherwise, for example when its timer has just been stopped.
-4. The decision stage takes the check like any other. It parks the QP when the expiry (the later of
+5. The decision stage takes the check like any other. It parks the QP when the expiry (the later of
    the bucket's and the context's, since a restart by an ACK moves only the context) lies at least
    two ticks past the horizon and ``retry_left`` is not 0. It spends the retry, counts the timeout,
    stops the timer, sets ``rnr_wait`` and ``timer_park`` with the expiry in ``expiry_tick``, and
    sends an RNR-kind retire request at ``una_psn`` with ``rewind`` and ``park``. Otherwise it does
    nothing and the bucket fires at the expiry as usual.
-5. From there the RNR park path does the rest: the rewind to ``una_psn``, the exit with the resume
+6. From there the RNR park path does the rest: the rewind to ``una_psn``, the exit with the resume
    point and the push into the wake list at the expiry tick, or into the ring when the list has
    filled since the request.
 

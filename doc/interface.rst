@@ -1749,6 +1749,7 @@ from sending. The engine parks an RC QP in RTS when all of these hold:
 
 - it has requests outstanding and can send nothing more for now (nothing is left to send, or its
   PSN window, its limit of sent WQEs or its residency quantum holds it);
+- none of its packets waits in the scheduler or in the builder;
 - it has no READ or atomic outstanding and no RNR wait;
 - if it came back from an RNR wait, or from a park that a response ended early, a WQE has retired
   since;
@@ -1756,6 +1757,10 @@ from sending. The engine parks an RC QP in RTS when all of these hold:
   not empty, and a wake list slot is free;
 - its transport timer runs, the expiry tick lies at least two ticks after the tick of the next
   timer check, and ``retry_left`` is not 0.
+
+The wait therefore starts once the builder has passed the last beat of the QP's last packet to its
+link stage, or has dropped that packet, not when the scheduler hands the packet over. Under load a
+packet can wait in the builder for tens of microseconds.
 
 A park takes the timeout early. It spends one from ``retry_left``, counts one in ``TIMEOUTS`` and
 one in ``REWINDS``, advances the epoch and rewinds to ``una_psn`` as a timeout does. It then sets

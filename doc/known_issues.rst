@@ -121,21 +121,6 @@ failing CI.
        context port. Which it is was not traced. The scheduler's lookups in flight and the
        responder's early key checks were this bound's second and third attempts, and it stays
        open.
-   * - ``access_nak_under_load`` (minimum build)
-     - A's QP 22 hands its last packet (PSN 8) to the builder at 226 µs, but under this load the
-       request queue holds packets for up to 24 µs, so PSNs 5 to 8 reach the link between 240 and
-       250 µs. The scheduler counts the idle wait before a park from the hand-off, so at 249 µs
-       the QP parks on its timer with ``una_psn`` 2 and gives up its entry. B's ACK at PSN 3 then
-       only wakes it. The ACKs at PSNs 5 and 7 and the NAK 0x62 at PSN 8 arrive before the QP is
-       admitted again and are dropped, as the range check of a QP without an entry requires. B's
-       QP is in ERR by then, so A's resends from PSN 2 go unanswered. With a drain of 800 µs
-       every WQE gets its CQE at 658 µs, but WQE 1 ends with status 12 and ``QP_FATAL`` cause 2,
-       and WQEs 2 to 4 are flushed, although B placed SENDs 1 to 3. The park and the drops follow
-       the rules in the interface specification, which do not cover a responder that sends an
-       error NAK once and then drops every repeat. Whether the park's wait should start when the
-       packets leave the builder, or a parked QP should keep an error NAK, is not decided. The
-       report of two other QPs losing their last CQE with three rounds of traffic was not run
-       again.
    * - ``doubled_read_nak``
      - A READ whose R_Key does not exist draws NAK 0x62 with MSN 2, and its copy, which the link
        delivered right behind it, draws it again with MSN 3. The lock stage counts a new READ as a

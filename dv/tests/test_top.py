@@ -96,8 +96,6 @@ RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "doubled_atomic_nak",
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
 RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors", "msi_registers_swept"]
 KNOWN.update({
-    "access_nak_under_load": "the QP parks on its timer while its last packets still wait in the builder, so "
-                             "the NAK at PSN 8 comes before its readmission and is dropped",
     "doubled_read_nak": "the READ's copy runs again as a duplicate and draws its NAK with MSN 3, after the "
                         "first NAK with MSN 2",
 })

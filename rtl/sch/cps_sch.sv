@@ -13,6 +13,8 @@ module cps_sch
     parameter  int unsigned IssueDepth  = 4,
     parameter  int unsigned RetxDepth   = 1,
     parameter  int unsigned WakeEntries = 16,
+    parameter  int unsigned TxbReqDepth  = 4,
+    parameter  int unsigned TxbRetxDepth = 2,
     localparam int unsigned ActEntries  = CTX_ENTRIES / 4,
     localparam int unsigned EntIdxW     = (ActEntries > 1) ? $clog2(ActEntries) : 1
 ) (
@@ -92,6 +94,10 @@ module cps_sch
     output logic            txb_sch_cpl_ready_o,
     input  sch_cpl_req_t    txb_sch_cpl_i,
     input  logic            txb_sch_cpl_drop_i,
+    input  logic            txb_sch_req_pop_i,
+    input  logic            txb_sch_retx_pop_i,
+    input  logic            txb_sch_drop_i,
+    input  logic            txb_sch_sent_i,
 
     // Requester completion
     input  logic                           rqc_sch_retire_valid_i,
@@ -189,6 +195,7 @@ module cps_sch
   logic                            job_done_valid;
   logic                            job_done_ready;
   sch_job_done_t                   job_done;
+  logic           [ActEntries-1:0] flight;
 
   // Fetch
   logic           [ActEntries-1:0] fetch_want;
@@ -472,6 +479,7 @@ module cps_sch
       .retx_o                (sch_rqc_retx_o),
       .retx_end_o            (sch_rqc_retx_end_o),
       .resume_o              (sch_rqc_resume_o),
+      .flight_i              (flight),
       .park_valid_o          (sch_rqc_park_valid_o),
       .park_idx_o            (sch_rqc_park_idx_o)
   );
@@ -562,7 +570,9 @@ module cps_sch
   cps_sch_issue #(
       .ActEntries(ActEntries),
       .IssueDepth(IssueDepth),
-      .RetxDepth (RetxDepth)
+      .RetxDepth   (RetxDepth),
+      .TxbReqDepth (TxbReqDepth),
+      .TxbRetxDepth(TxbRetxDepth)
   ) u_issue (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -605,6 +615,11 @@ module cps_sch
       .sch_txb_retx_o          (sch_txb_retx_o),
       .sch_rqc_sent_valid_o    (sch_rqc_sent_valid_o),
       .sch_rqc_sent_o          (sch_rqc_sent_o),
+      .txb_sch_req_pop_i       (txb_sch_req_pop_i),
+      .txb_sch_retx_pop_i      (txb_sch_retx_pop_i),
+      .txb_sch_drop_i          (txb_sch_drop_i),
+      .txb_sch_sent_i          (txb_sch_sent_i),
+      .flight_o                (flight),
       .cpl_hold_i              (cpl_hold),
       .cpl_issue_o             (cpl_issue),
       .cpl_stale_o             (cpl_stale),

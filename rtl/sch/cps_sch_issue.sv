@@ -10,7 +10,9 @@
 // epoch or of a retired WQE are dropped here, both in the lanes and in the
 // output buffer. A local invalidate leaves the packet lane once translation
 // has taken its request, and waits for the answer in a register of its own
-// while its QP is held.
+// while its QP is held. The stage also follows which entries have jobs in its
+// output buffer or in the builder, so a QP never parks before the builder has
+// built or dropped its last packet.
 module cps_sch_issue
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -18,6 +20,8 @@ module cps_sch_issue
     parameter  int unsigned ActEntries = 64,
     parameter  int unsigned IssueDepth = 4,
     parameter  int unsigned RetxDepth  = 1,
+    parameter  int unsigned TxbReqDepth  = 4,
+    parameter  int unsigned TxbRetxDepth = 2,
     localparam int unsigned EntIdxW    = (ActEntries > 1) ? $clog2(ActEntries) : 1,
     localparam int unsigned SpaceW     = $clog2(IssueDepth + 1),
     localparam int unsigned RetxSpaceW = $clog2(RetxDepth + 1)
@@ -72,6 +76,13 @@ module cps_sch_issue
     output tx_job_t        sch_txb_retx_o,
     output logic           sch_rqc_sent_valid_o,
     output sch_sent_note_t sch_rqc_sent_o,
+
+    // Leave reports of the builder, and the entries with jobs here or there
+    input  logic                  txb_sch_req_pop_i,
+    input  logic                  txb_sch_retx_pop_i,
+    input  logic                  txb_sch_drop_i,
+    input  logic                  txb_sch_sent_i,
+    output logic [ActEntries-1:0] flight_o,
 
     // UC and UD completions riding on jobs: counted out here, and held while
     // an error completion waits for them
@@ -664,6 +675,77 @@ module cps_sch_issue
       sch_rqc_sent_o.act_idx = head_side_q.act_idx;
       sch_rqc_sent_o.qpn     = head_job_q.qpn;
       sch_rqc_sent_o.timeout = head_side_q.timeout;
+    end
+  end
+
+  // Jobs on their way to the link. A picked job is dropped at once or built
+  // by the header stage and the beat engine, which hold two at most.
+  logic [ActEntries-1:0] req_held;
+  logic [ActEntries-1:0] retx_held;
+  logic [ActEntries-1:0] pipe_held;
+  logic [ActEntries-1:0] buffer_held;
+  logic [   EntIdxW-1:0] req_head_idx;
+  logic [   EntIdxW-1:0] retx_head_idx;
+
+  cps_sch_txq #(
+      .ActEntries(ActEntries),
+      .Depth     (TxbReqDepth)
+  ) u_req_txq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_i    (sch_txb_req_valid_o & sch_txb_req_ready_i),
+      .push_idx_i(EntIdxW'(head_side_q.act_idx)),
+      .pop_i     (txb_sch_req_pop_i),
+      .head_idx_o(req_head_idx),
+      .held_o    (req_held)
+  );
+
+  cps_sch_txq #(
+      .ActEntries(ActEntries),
+      .Depth     (TxbRetxDepth)
+  ) u_retx_txq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_i    (sch_txb_retx_valid_o & sch_txb_retx_ready_i),
+      .push_idx_i(EntIdxW'(retx_out_side_q.act_idx)),
+      .pop_i     (txb_sch_retx_pop_i),
+      .head_idx_o(retx_head_idx),
+      .held_o    (retx_held)
+  );
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cps_sch_txq #(
+      .ActEntries(ActEntries),
+      .Depth     (2)
+  ) u_pipe_txq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_i    ((txb_sch_req_pop_i | txb_sch_retx_pop_i) & ~txb_sch_drop_i),
+      .push_idx_i(txb_sch_req_pop_i ? req_head_idx : retx_head_idx),
+      .pop_i     (txb_sch_sent_i),
+      .head_idx_o(),
+      .held_o    (pipe_held)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_comb begin
+    buffer_held = '0;
+    if (head_valid_q) begin
+      buffer_held[EntIdxW'(head_side_q.act_idx)] = 1'b1;
+    end
+    if (spare_valid_q) begin
+      buffer_held[EntIdxW'(spare_side_q.act_idx)] = 1'b1;
+    end
+    if (retx_out_valid_q) begin
+      buffer_held[EntIdxW'(retx_out_side_q.act_idx)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_o <= '0;
+    end else begin
+      flight_o <= req_held | retx_held | pipe_held | buffer_held;
     end
   end
 

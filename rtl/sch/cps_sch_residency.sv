@@ -84,6 +84,8 @@ module cps_sch_residency
     input logic [ ActEntries-1:0]                rewind_wait_i,
     input logic [ ActEntries-1:0]                park_i,
     input logic [ ActEntries-1:0]                rnr_wait_i,
+    // Entries with packets on their way to the link
+    input logic [ ActEntries-1:0]                flight_i,
 
     // Entry conditions
     output logic        [ActEntries-1:0]                mid_wqe_o,
@@ -268,10 +270,12 @@ module cps_sch_residency
       outstanding[e] = next_psn_i[e] - una_psn_i[e];
 
       // An RC entry that can send nothing more and waits on acknowledgments
-      // only, with no READ or atomic outstanding
+      // only, with no READ or atomic outstanding. The wait starts once its last
+      // packet has left the builder's queues, which can hold packets for tens
+      // of microseconds under load.
       waiting[e] = active_ok[e] & quiet[e] & (fixed_i[e].svc == SvcRc) & (outstanding[e] != '0) &
           (rd_out_i[e] == '0) & ~pick_ready_o[e] & ~fetch_want_o[e] & ~rnr_wait_i[e] &
-          ~rewind_wait_i[e] & ~drain_q[e];
+          ~rewind_wait_i[e] & ~drain_q[e] & ~flight_i[e];
       // A QP woken early waits for the answer to its resend before it parks again, because
       // an answer that comes after that park only wakes it to resend the same packets.
       park_want[e] = waiting_q[e] & active_ok[e] & (wait_age_q[e] == ParkAge) & ~park_asked_q[e] &

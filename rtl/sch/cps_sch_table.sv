@@ -71,6 +71,7 @@ module cps_sch_table
     input  logic                          job_done_valid_i,
     output logic                          job_done_ready_o,
     input  sch_job_done_t                 job_done_i,
+    input  logic          [ActEntries-1:0] flight_i,
 
     // Fetch
     output logic [ActEntries-1:0] fetch_want_o,
@@ -440,6 +441,7 @@ module cps_sch_table
       .send_ptr_i         (send_ptr),
       .rewind_wait_i      (rewind_wait),
       .park_i             (park),
+      .flight_i           (flight_i),
       .rnr_wait_i         (rnr_wait),
       .mid_wqe_o          (mid_wqe),
       .busy_o             (busy),

@@ -8,6 +8,7 @@ sch/cps_sch_table.sv
 sch/cps_sch_fetch.sv
 sch/cps_sch_seg.sv
 sch/cps_sch_lane.sv
+sch/cps_sch_txq.sv
 sch/cps_sch_issue.sv
 sch/cps_sch_walk.sv
 sch/cps_sch_wake.sv

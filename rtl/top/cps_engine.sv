@@ -454,6 +454,10 @@ module cps_engine
   logic txb_sch_cpl_ready;
   logic txb_sch_cpl_valid;
   logic txb_sch_cpl_drop;
+  logic txb_sch_req_pop;
+  logic txb_sch_retx_pop;
+  logic txb_sch_drop;
+  logic txb_sch_sent;
   txb_host_err_t txb_rqc_err;
   logic txb_rqc_err_ready;
   logic txb_rqc_err_valid;
@@ -704,7 +708,9 @@ module cps_engine
   );
 
   cps_sch #(
-      .CTX_ENTRIES(CTX_ENTRIES)
+      .CTX_ENTRIES (CTX_ENTRIES),
+      .TxbReqDepth (cps_txb_pkg::ReqDepth),
+      .TxbRetxDepth(cps_txb_pkg::RetxDepth)
   ) u_sch (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -772,6 +778,10 @@ module cps_engine
       .txb_sch_cpl_ready_o(txb_sch_cpl_ready),
       .txb_sch_cpl_i(txb_sch_cpl),
       .txb_sch_cpl_drop_i(txb_sch_cpl_drop),
+      .txb_sch_req_pop_i(txb_sch_req_pop),
+      .txb_sch_retx_pop_i(txb_sch_retx_pop),
+      .txb_sch_drop_i(txb_sch_drop),
+      .txb_sch_sent_i(txb_sch_sent),
       .rqc_sch_retire_valid_i(rqc_sch_retire_valid),
       .rqc_sch_retire_ready_o(rqc_sch_retire_ready),
       .rqc_sch_retire_i(rqc_sch_retire),
@@ -900,6 +910,10 @@ module cps_engine
       .sch_txb_req_valid_i(sch_txb_req_valid),
       .sch_txb_req_ready_o(sch_txb_req_ready),
       .sch_txb_req_job_i(sch_txb_req),
+      .txb_sch_req_pop_o(txb_sch_req_pop),
+      .txb_sch_retx_pop_o(txb_sch_retx_pop),
+      .txb_sch_drop_o(txb_sch_drop),
+      .txb_sch_sent_o(txb_sch_sent),
       .dbc_epoch_note_valid_i(dbc_epoch_note_valid),
       .dbc_epoch_note_i(dbc_epoch_note),
       .rqc_epoch_note_valid_i(rqc_epoch_note_valid),

@@ -29,6 +29,12 @@ module cps_txb
     input  logic    sch_txb_req_valid_i,
     output logic    sch_txb_req_ready_o,
     input  tx_job_t sch_txb_req_job_i,
+    // Requester jobs picked from their queues, the picks that are dropped,
+    // and request packets whose last beat is built, each a cycle late
+    output logic    txb_sch_req_pop_o,
+    output logic    txb_sch_retx_pop_o,
+    output logic    txb_sch_drop_o,
+    output logic    txb_sch_sent_o,
 
     // Epoch notes
     input logic        dbc_epoch_note_valid_i,
@@ -371,6 +377,21 @@ module cps_txb
       .m_axis_tx_tlast_o (m_axis_tx_tlast_o),
       .tx_packet_o       (tx_packet)
   );
+
+  // Leave reports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txb_sch_req_pop_o  <= 1'b0;
+      txb_sch_retx_pop_o <= 1'b0;
+      txb_sch_drop_o     <= 1'b0;
+      txb_sch_sent_o     <= 1'b0;
+    end else begin
+      txb_sch_req_pop_o  <= req_pop;
+      txb_sch_retx_pop_o <= retx_pop;
+      txb_sch_drop_o     <= job_stale;
+      txb_sch_sent_o     <= pkt_valid & pkt_ready & pkt.request;
+    end
+  end
 
   // Counters
   logic [NumCounters-1:0] cnt_inc_q;
