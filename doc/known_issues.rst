@@ -64,10 +64,11 @@ failing CI.
        own pages. Both tests passed their memory comparisons with the reference model before the
        check was added, so the check's windows may be wrong rather than the engine. Not traced.
    * - ``busy_qps`` (minimum build)
-     - QP 48 sends PSN 0xC41363 again 23.6 µs after its last request, with no NAK and long before
-       its timeout (code 14), and the scoreboard reports the step back. Before the mend that drops
-       packets of WQEs retired during a retransmission, the same run instead sent PSNs 0xC41360 to
-       0xC41362 after their CQEs. Not traced.
+     - QP 33 sends PSN 0xC040CA again 26.1 µs after its last request, with no NAK and long before
+       its timeout (code 14), and the scoreboard reports the step back. The delay fits a park on
+       the transport timer that a late ACK ended, counted from the packet's build as the interface
+       specification now requires. Before that rule the same run showed QP 48 going back to PSN
+       0xC41363 after 23.6 µs. Not traced further.
    * - ``lossy_reads_atomics_mixed`` with ``CPS_SEED=3`` (minimum build; CI runs seed 1)
      - QP 42's WRITE at PSN 0x8FC0E6 leaves at 59.2 µs and its ACK is dropped. The next request, a
        READ, leaves only at 105.1 µs, while A's transmit stream was idle from 91.7 to 104.3 µs with
@@ -121,6 +122,20 @@ failing CI.
        context port. Which it is was not traced. The scheduler's lookups in flight and the
        responder's early key checks were this bound's second and third attempts, and it stays
        open.
+   * - ``access_nak_three_rounds`` (minimum build, full run)
+     - With three rounds of traffic on the other QPs, A's QP 22 puts PSN 8 on the link at 253.7 µs
+       as captured, and B answers ACK 5 at 265.0 µs, ACK 7 at 267.3 µs and NAK 0x62 at PSN 8 at
+       267.5 µs. ACK 5 is applied, and between it and ACK 7 the QP parks on its timer with
+       ``una_psn`` 6, so its idle wait began at about 240 µs, when the builder had built PSN 8. ACK
+       7 and the NAK only end the park, as the interface specification requires, and the QP sends
+       PSNs 6 to 8 again at 269.7 µs and 404.5 µs. B's QP is in ERR and answers neither, so WQE 3
+       ends with status 12 and ``QP_FATAL`` cause 2, and WQE 4 (the WRITE) is flushed instead of
+       ending with status 10. Every other WQE gets its one CQE with the right status. The testbench
+       link hands a frame to B only when B's receive stream takes it and holds two frames on each
+       side, so under this load a packet can reach B more than 10 µs after it leaves A, and B's
+       answer comes later than the eight idle periods. The specification does not cover a
+       responder that sends an error NAK once and then drops every repeat, and whether a parked QP
+       should keep such a NAK is not decided.
    * - ``doubled_read_nak``
      - A READ whose R_Key does not exist draws NAK 0x62 with MSN 2, and its copy, which the link
        delivered right behind it, draws it again with MSN 3. The lock stage counts a new READ as a

@@ -945,6 +945,10 @@ Top-level tests
        four 2-packet SENDs from PSN 0 and then a WRITE Only at PSN 8 with an absent R_Key and no
        READ pending. B must send NAK 0x62 at PSN 8 with MSN 4, A's WRITE completes with status 10
        (a retry error means the NAK was lost), and ``QP_FATAL`` causes 1 and 4 are written
+   * - ``access_nak_three_rounds``
+     - min (full)
+     - The same with three rounds of a READ, a WRITE, a SEND and a fetch-and-add on each of the
+       other fifteen QPs, so every signaled WQE of the busier load must still get its one CQE
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

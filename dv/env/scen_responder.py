@@ -719,11 +719,12 @@ async def acks_in_order_across_rewind(env, build, offsets=(-1500.0, -300.0, 300.
 
 
 # ------------------------------------------------- error NAK under load
-async def access_nak_under_load(env, build, qps=16):
+async def access_nak_under_load(env, build, qps=16, rounds=2):
     """Sixteen RC QPs of B (48 to 63) take READs, WRITEs, SENDs and fetch-and-adds from A. QP 54 takes
     four 2-packet SENDs from PSN 0, then a WRITE Only at PSN 8 whose R_Key does not exist, with no
     READ of its own pending. B answers NAK 0x62 at PSN 8 with MSN 4 before its QP enters ERR, A's
-    WRITE completes with status 10, and the two sides raise QP_FATAL causes 1 and 4."""
+    WRITE completes with status 10, and the two sides raise QP_FATAL causes 1 and 4. Each other QP
+    takes `rounds` rounds of one of each."""
     await env.setup()
     queues, _ = await _events_setup(env, "AB", log_size=5)
     mtu = 1024
@@ -744,19 +745,24 @@ async def access_nak_under_load(env, build, qps=16):
                                                                                    key=ABSENT_KEY))
             bad.expect_status, bad.may_be_lost = ST_REM_ACCESS, True
             continue
-        for j in range(2):
+        for j in range(rounds):
             post_read(env, "A", qa, 3000 + 100 * j)
             env.post_message("A", qa, WRITE, 2500)
             env.post_message("A", qa, SEND, 1500)
             post_atomic(env, "A", qa, W_FETCH_ADD, target, 8 * (qa.qpn - 16), swap_add=1)
     for qa, _ in pairs:
         await env.ring("A", qa)
-    await env.drain(timeout_ns=350_000.0)
+    await env.drain(timeout_ns=175_000.0 * rounds)
     check_nak(env, "WRITE with an absent R_Key under load", victim, 8, NAK_ACCESS, 4)
     _events_match(env, queues["A"], [(EV_QP_FATAL, victim.qpn, CAUSE_REMOTE_NAK)], "access error, requester")
     _events_match(env, queues["B"], [(EV_QP_FATAL, 54, CAUSE_RESP_ACCESS)], "access error, responder")
     env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
     await finish_reads(env)
+
+
+async def access_nak_three_rounds(env, build):
+    """The same with three rounds of traffic on the other QPs."""
+    await access_nak_under_load(env, build, rounds=3)
 
 
 SCENARIOS_RESPONDER = {
@@ -775,4 +781,5 @@ SCENARIOS_RESPONDER = {
     "flushes_after_access_errors": (flushes_after_access_errors, dict(host_latency_ns=900.0, jitter_ns=300.0)),
     "acks_in_order_across_rewind": (acks_in_order_across_rewind, {}),
     "access_nak_under_load": (access_nak_under_load, {}),
+    "access_nak_three_rounds": (access_nak_three_rounds, {}),
 }

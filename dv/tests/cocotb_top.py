@@ -38,7 +38,8 @@ WATCHDOG_CYCLES = {"large_messages": 3_000_000, "busy_qps": 3_000_000, "lossy_rc
                    "event_writes_on_completion_ids": 60_000, "msi_waits_for_entry_b": 150_000,
                    "msi_registers_at_issue": 80_000,
                    "msi_registers_swept": 600_000, "flushes_after_access_errors": 150_000,
-                   "acks_in_order_across_rewind": 150_000, "access_nak_under_load": 300_000}
+                   "acks_in_order_across_rewind": 150_000, "access_nak_under_load": 300_000,
+                   "access_nak_three_rounds": 450_000}
 
 
 async def watchdog(dut, cycles, name, env=None):

@@ -40,7 +40,7 @@ KNOWN = {
                                          "1,792 B before their result region",
     ("default", "long_read_beside_others"): "the engine writes 60 B into a READ buffer's first page, 64 B before "
                                             "the buffer",
-    ("min", "busy_qps"): "QP 48 goes back to PSN 0xC41363 23.6 us after its last request, with no NAK or "
+    ("min", "busy_qps"): "QP 33 goes back to PSN 0xC040CA 26.1 us after its last request, with no NAK or "
                          "timeout to explain it",
     ("default", "busy_qps"): "with more busy QPs than active entries the QPs progress far slower than the stated "
                              "bound",
@@ -96,6 +96,8 @@ RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "doubled_atomic_nak",
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
 RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors", "msi_registers_swept"]
 KNOWN.update({
+    "access_nak_three_rounds": "B answers QP 22's last packets after it has parked on its timer, so the NAK at "
+                               "PSN 8 only wakes it and its resends go unanswered",
     "doubled_read_nak": "the READ's copy runs again as a duplicate and draws its NAK with MSN 3, after the "
                         "first NAK with MSN 2",
 })
@@ -115,7 +117,7 @@ CI = {
 FULL = {
     "default": ["large_messages", "busy_qps", "lossy_rc", "read_large", "read_large_every_mtu",
                 "reads_outstanding", "long_read_16m_beside_others", "rnr_waits_beyond_wake_list"] + RECOVERY_FULL,
-    "min": ["shared_cq_srq"],
+    "min": ["shared_cq_srq", "access_nak_three_rounds"],
     "max": ["mtu_sweep"],
 }
 MB = {"large_messages", "read_large", "read_large_every_mtu"}
