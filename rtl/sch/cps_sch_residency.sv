@@ -270,9 +270,9 @@ module cps_sch_residency
       outstanding[e] = next_psn_i[e] - una_psn_i[e];
 
       // An RC entry that can send nothing more and waits on acknowledgments
-      // only, with no READ or atomic outstanding. The wait starts once its last
-      // packet has left the builder's queues, which can hold packets for tens
-      // of microseconds under load.
+      // only, with no READ or atomic outstanding. The wait starts once the
+      // builder has built or dropped its last packet, because the builder can
+      // hold packets for tens of microseconds under load.
       waiting[e] = active_ok[e] & quiet[e] & (fixed_i[e].svc == SvcRc) & (outstanding[e] != '0) &
           (rd_out_i[e] == '0) & ~pick_ready_o[e] & ~fetch_want_o[e] & ~rnr_wait_i[e] &
           ~rewind_wait_i[e] & ~drain_q[e] & ~flight_i[e];
