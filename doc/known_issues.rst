@@ -49,6 +49,12 @@ failing CI.
 
    * - Test
      - Reason
+   * - ``busy_qps`` (minimum build)
+     - QP 33 sends PSN 0xC040CA again 26.1 µs after its last request, with no NAK and long before
+       its timeout (code 14), and the scoreboard reports the step back. The delay fits a park on
+       the transport timer that a late ACK ended, counted from the packet's build as the interface
+       specification now requires. Before that rule the same run showed QP 48 going back to PSN
+       0xC41363 after 23.6 µs. Not traced further.
    * - ``nak_held_in_queue``
      - The first retransmission leaves 429 cycles after the sequence-error NAK reaches the receive
        port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). In one
@@ -95,21 +101,20 @@ failing CI.
        context port. Which it is was not traced. The scheduler's lookups in flight and the
        responder's early key checks were this bound's second and third attempts, and it stays
        open.
-   * - ``access_nak_under_load`` (minimum build)
-     - A's QP 22 hands its last packet (PSN 8) to the builder at 226 µs, but under this load the
-       request queue holds packets for up to 24 µs, so PSNs 5 to 8 reach the link between 240 and
-       250 µs. The scheduler counts the idle wait before a park from the hand-off, so at 249 µs
-       the QP parks on its timer with ``una_psn`` 2 and gives up its entry. B's ACK at PSN 3 then
-       only wakes it. The ACKs at PSNs 5 and 7 and the NAK 0x62 at PSN 8 arrive before the QP is
-       admitted again and are dropped, as the range check of a QP without an entry requires. B's
-       QP is in ERR by then, so A's resends from PSN 2 go unanswered. With a drain of 800 µs
-       every WQE gets its CQE at 658 µs, but WQE 1 ends with status 12 and ``QP_FATAL`` cause 2,
-       and WQEs 2 to 4 are flushed, although B placed SENDs 1 to 3. The park and the drops follow
-       the rules in the interface specification, which do not cover a responder that sends an
-       error NAK once and then drops every repeat. Whether the park's wait should start when the
-       packets leave the builder, or a parked QP should keep an error NAK, is not decided. The
-       report of two other QPs losing their last CQE with three rounds of traffic was not run
-       again.
+   * - ``access_nak_three_rounds`` (minimum build, full run)
+     - With three rounds of traffic on the other QPs, A's QP 22 puts PSN 8 on the link at 253.7 µs
+       as captured, and B answers ACK 5 at 265.0 µs, ACK 7 at 267.3 µs and NAK 0x62 at PSN 8 at
+       267.5 µs. ACK 5 is applied, and between it and ACK 7 the QP parks on its timer with
+       ``una_psn`` 6, so its idle wait began at about 240 µs, when the builder had built PSN 8. ACK
+       7 and the NAK only end the park, as the interface specification requires, and the QP sends
+       PSNs 6 to 8 again at 269.7 µs and 404.5 µs. B's QP is in ERR and answers neither, so WQE 3
+       ends with status 12 and ``QP_FATAL`` cause 2, and WQE 4 (the WRITE) is flushed instead of
+       ending with status 10. Every other WQE gets its one CQE with the right status. The testbench
+       link hands a frame to B only when B's receive stream takes it and holds two frames on each
+       side, so under this load a packet can reach B more than 10 µs after it leaves A, and B's
+       answer comes later than the eight idle periods. The specification does not cover a
+       responder that sends an error NAK once and then drops every repeat, and whether a parked QP
+       should keep such a NAK is not decided.
    * - ``late_responses_under_load`` (minimum build)
      - The check of every request against the WQE that owns its PSN finds packets that were
        queued while A's link was held leaving after their WQE's CQE. With seed 1, QP 19 resends

@@ -40,7 +40,7 @@ WATCHDOG_CYCLES = {"large_messages": 3_000_000, "busy_qps": 3_000_000, "lossy_rc
                    "msi_registers_at_issue": 80_000,
                    "msi_registers_swept": 600_000, "flushes_after_access_errors": 150_000,
                    "acks_in_order_across_rewind": 150_000, "access_nak_under_load": 300_000,
-                   "late_responses_under_load": 900_000}
+                   "late_responses_under_load": 900_000, "access_nak_three_rounds": 450_000}
 
 
 async def watchdog(dut, cycles, name, env=None):
