@@ -619,6 +619,26 @@ async def error_nak_goes_before_err(dut):
         assert QPC.unpack(b.qpc[qpn])["resp"]["err_cause"] == 0, f"QP {qpn} kept its error cause"
 
 
+@cocotb.test(expect_fail=True)
+async def send_copy_after_error_nak(dut):
+    """Known to fail. A SEND longer than the only receive buffer, delivered twice back to back,
+    must draw the invalid request NAK and no RNR NAK for the copy, which finds the receive queue
+    that the first SEND emptied, and complete no other receive WQE."""
+    w = World(dut, stress=False)
+    b = w.bench
+    b.rdr_echo = False
+    await start(dut, w)
+    qp = w.add_qp(49, P.SvcRc, 2, 0x40, msn=6)
+    w.post_recv(49, 1, length=100)
+    send = qp.send(200)
+    w.push_all(send + [dict(pkt) for pkt in send])
+    await w.idle(dut)
+    assert not b.acks, f"answer in the ACK queue: {[(a['qpn'], a['aeth']['syndrome']) for a in b.acks]}"
+    seen = [(r["psn"], r["syndrome"], r["msn"]) for r in b.rdr_reqs]
+    assert seen == [(0x40, (P.AethNak << 5) | P.NakInvalidRequest, 6)], f"answers (psn, syndrome, msn) {seen}"
+    assert [(c["qpn"], c["status"]) for c in b.cqes] == [(49, P.StLocLenErr)], b.cqes
+
+
 @cocotb.test()
 async def duplicates_need_no_wqe(dut):
     """A replayed SEND is acknowledged again even when the RQ is empty or its next buffer is short."""
