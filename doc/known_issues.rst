@@ -49,12 +49,6 @@ failing CI.
 
    * - Test
      - Reason
-   * - ``busy_qps`` (minimum build)
-     - QP 33 sends PSN 0xC040CA again 26.1 µs after its last request, with no NAK and long before
-       its timeout (code 14), and the scoreboard reports the step back. The delay fits a park on
-       the transport timer that a late ACK ended, counted from the packet's build as the interface
-       specification now requires. Before that rule the same run showed QP 48 going back to PSN
-       0xC41363 after 23.6 µs. Not traced further.
    * - ``nak_held_in_queue``
      - The first retransmission leaves 429 cycles after the sequence-error NAK reaches the receive
        port on an otherwise idle engine, against 397 (64 cycles plus one host read of 1 µs). In one
@@ -115,28 +109,17 @@ failing CI.
        answer comes later than the eight idle periods. The specification does not cover a
        responder that sends an error NAK once and then drops every repeat, and whether a parked QP
        should keep such a NAK is not decided.
-   * - ``late_responses_under_load`` (minimum build)
-     - The check of every request against the WQE that owns its PSN finds packets that were
-       queued while A's link was held leaving after their WQE's CQE. With seed 1, QP 19 resends
-       PSNs 0xCCF692 to 0xCCF696 after a park, the peer's ACK at 0xCCF696 retires its last SEND
-       at 296.6 µs, and the SEND's resent last packet (0xCCF696) is offered to the link at
-       311.0 µs. QP 22 likewise offers 0x4BA8FD and 0x4BA8FE of its last WRITE 2.7 µs after that
-       WRITE's CQE. QP 22's resend starts at 0x4BA8F0, so it parked before the first late ACK
-       reached it at 259.9 µs, and its eight idle periods began before 235.3 µs, while its packets
-       0x4BA8FB to 0x4BA8FE still waited for the link (they left from 237.9 to 256.8 µs). With
-       seeds 2 and 3, QP 30's WRITE at PSN 8 draws NAK 0x62, the QP goes to
-       ERR and the two WRITEs behind it get flush-error CQEs, but packets of those WRITEs that
-       were already queued still leave, PSN 12 offered 0.6 µs after its CQE with seed 2 and PSN 9
-       8.4 µs after it with seed 3, although entering ERR moves the epoch.
-       Every CQE status and count, the data and the PSN order were right in all three runs.
-   * - ``doubled_error_naks``
-     - Of seven requests that draw an error NAK, each delivered twice, two kinds do not behave as
+   * - ``doubled_error_naks``, and the unit test ``send_copy_after_error_nak``
+     - Of seven requests that draw an error NAK, each delivered twice, the SENDs do not behave as
        the specification asks. The copies of the SEND longer than its receive buffer and of the
        SEND whose receive buffer's L_Key fails draw an RNR NAK (0x21) at the same PSN right behind
        the error NAK, with the right MSN. The first SEND has taken the only receive WQE posted,
        and the copy, still at the expected PSN, finds the queue empty before the QP has entered
        ERR. The interface lets such a copy draw the same NAK again, and says nothing of an RNR
-       NAK. Both builds show the same.
+       NAK. Dropping every request at the expected PSN while the lock stage's error cause is held
+       in the context mends both tests, but then ``flushes_after_access_errors`` (both builds) and
+       ``read_then_bad_write`` lose the NAKs of later WRITEs with absent R_Keys on other QPs, so
+       that change was not kept. Why the cause is still held there was not traced.
 
 Targets
 -------

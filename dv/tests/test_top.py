@@ -32,8 +32,6 @@ BUILDS = {
 # Known issues, by test name or by (build, test name): the test stays in the suite, runs and
 # reports, and does not fail the run.
 KNOWN = {
-    ("min", "busy_qps"): "QP 33 goes back to PSN 0xC040CA 26.1 us after its last request, with no NAK or "
-                         "timeout to explain it",
     ("default", "busy_qps"): "with more busy QPs than active entries the QPs progress far slower than the stated "
                              "bound",
     ("default", "rnr_waits_beyond_wake_list"): "600 us after the receives are posted, 94 of the waiting QPs' 360 "
@@ -89,9 +87,6 @@ RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "doubled_atomic_nak",
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
 RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors", "msi_registers_swept"]
 KNOWN.update({
-    "late_responses_under_load": "request packets already queued for the held link leave after their WQE's CQE: "
-                                 "resent packets of WQEs that a late ACK retired, and the first packet of a "
-                                 "WRITE flushed by the error NAK",
     "doubled_error_naks": "the copies of the two failing SENDs draw an RNR NAK after the error NAK",
     "access_nak_three_rounds": "B answers QP 22's last packets after it has parked on its timer, so the NAK at "
                                "PSN 8 only wakes it and its resends go unanswered",
