@@ -29,7 +29,7 @@ Features not built yet
 
    * - Layout of nine of the eleven units
      - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
-       engine (933,128 cells in ``make synth``) is far past what one layout takes. The completion
+       engine (939,420 cells in ``make synth``) is far past what one layout takes. The completion
        unit (``make pnr-cqe``) passes, and requester completion (``make pnr-rqc``) misses setup
        (see the targets). The receive parser fails (see "Router DRC violations around RAM
        macros"), and the other eight units were not run, so no unit with RAM macros has been laid
@@ -162,23 +162,24 @@ Targets
      - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
-     - -26.8 ps on the whole engine at this version's final RTL (total -266.7 ps, 63 endpoints),
-       every failing endpoint a write data pin of the context cache's bank RAM macros, from the
-       port pointer (``port_ptr_q``). The cache's RTL did not change in this version, and the run
-       of the version before gave +74.5 ps with the cache at +114.8 ps, so the figure moves by
-       about 140 ps with the rest of the netlist. Every other unit has at least +53.4 ps (the
-       DMA). The path from the port pointer through the port mux to the bank write data has to be
-       shortened or registered in the RTL.
+     - -91.6 ps on the whole engine at this version's final RTL (total -243.0 ps, 4 endpoints),
+       every failing endpoint a bit of the read responder's spill pointer (``take_ptr_q`` in the
+       spill of its sort stage), from the DMA's write side (``park_push_q``). The path crosses
+       from the DMA to the read responder through two gates with fan-outs of 18 and 84 that the
+       synthesis estimate times before any buffering. Neither the spill nor the DMA's write side
+       changed in this version, and the run of the version before gave +53.4 ps for the DMA and
+       +111.3 ps for the read responder, with its worst path (-26.8 ps) in the context cache,
+       which now has +61.2 ps. The figure moves by 100 to 150 ps with the rest of the netlist.
+       The DMA's write acceptance has to be registered before the read responder uses it.
      - ``make synth``
    * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
      - 0 ps slack
-     - -22.2 ps on the whole engine at this version's final RTL, at 2,902 write data and address
-       pins of RAM macros (1,286 on ``fakeregfile_32x46``, 1,200 on ``fakeregfile_128x64`` and 416
-       on ``fakeram7_64x256``) and two registers of the command unit's AXI-Lite port (``b_valid_q``
-       at -1.6 ps and ``r_valid_q`` at -0.8 ps, from host inputs). The netlist is timed without
-       wires and with an ideal clock, so this is a figure before the repair of layout, which adds
-       the hold buffers. The setup figure of the same run, +569.3 ps at the slow corner, is
-       optimistic for the same reason.
+     - -22.2 ps on the whole engine at this version's final RTL, at 3,047 write data and address
+       pins of RAM macros (1,285 on ``fakeregfile_32x46``, 1,346 on ``fakeregfile_128x64`` and 416
+       on ``fakeram7_64x256``) and one register of the command unit's AXI-Lite port (``b_valid_q``
+       at -2.1 ps, from host inputs). The netlist is timed without wires and with an ideal clock,
+       so this is a figure before the repair of layout, which adds the hold buffers. The setup
+       figure of the same run, +573.2 ps at the slow corner, is optimistic for the same reason.
      - ``make timing``
    * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
        slack at WC or hold slack at BC, routed netlist equal to the RTL
@@ -214,14 +215,12 @@ Targets
      - ``make pnr-cqe``, ``make pnr-rqc``, ``make pnr``
    * - Flop arrays
      - 40 Kbit
-     - 150.0 Kbit: the scheduler 40.1, the read and atomic responder 26.0, the DMA 18.4, the
-       responder 16.9, translation 12.6, the builder 11.8, the context cache 8.9, requester
+     - 150.5 Kbit: the scheduler 40.2, the read and atomic responder 26.0, the DMA 18.4, the
+       responder 16.9, translation 12.6, the builder 12.2, the context cache 8.9, requester
        completion 7.4, the command unit 5.0, the parser 4.5 and the completion unit 2.1. Since the
-       142.9 Kbit of the version before, the read responder's segmenter lanes and window lists, its
-       tracking of failed deferred request ring accesses and the deferred READ refill's landing
-       buffer, and the responder's early key checks and placement queue added to it, while the
-       builder lost its table of failed UC messages. This target has had three attempts and stays
-       open.
+       150.0 Kbit of the version before, the builder's list of taken packets, which a note can
+       still drop before their first beat, added to it. This target has had three attempts and
+       stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)

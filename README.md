@@ -130,8 +130,8 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.82 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 459 cycles for one NAK (`make perf`). 457, 459, 521 and 522 cycles for four NAKs of four QPs in turn, from a run outside the repository's targets | `make perf` (`perf_recovery`) |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.44 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | -26.8 ps, in the context cache's bank write data (+74.5 ps in the version before) | `make synth` |
-| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,902 RAM macro input pins and 2 registers | `make timing` |
+| Worst setup slack, whole engine, slow corner | 0 ps | -91.6 ps, from the DMA's write side into the read responder's spill pointer (-26.8 ps in the version before, in the context cache) | `make synth` |
+| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 3,047 RAM macro input pins and 1 register | `make timing` |
 | Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +68.0 ps, +14.0 ps, routed netlist equal to the RTL | `make pnr-cqe` |
 | Requester completion laid out, the same figures | 0, 0 ps, 0 ps | 0, -10.7 ps, +11.9 ps, routed netlist equal to the RTL | `make pnr-rqc` |
 | Receive parser laid out (16 RAM macros) | 0 DRC violations | 1,723 violations and unrouted nets | `make pnr-rxp` |
@@ -139,14 +139,15 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Synthesized engine from unknown values, valids and readies after reset | all known | all known | `make gate-reset` |
 | Top-level test on the synthesized netlist | passes | not built | none |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 150.0 Kbit | `make synth` |
-| SRAM and flop arrays together | none | 789.2 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 150.5 Kbit | `make synth` |
+| SRAM and flop arrays together | none | 789.7 Kbit | `make synth` |
 | Lines of `rtl/` run by `make test` | 90% | 98.8% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 97.1% | `make coverage` |
 
-Every figure that misses its target is listed in the known issues. The `make synth`, `make timing`,
-`make pnr-cqe` and `make pnr-rqc` figures and the `make coverage` figures (from the CI run at commit 273c8d4) are
-from this version's final RTL. The `make perf` figures are from earlier versions (commit 94e00c8),
+Every figure that misses its target is listed in the known issues. The `make synth` and
+`make timing` figures are from this version's final RTL. The `make pnr-cqe` and `make pnr-rqc`
+figures are of those two units' RTL, which did not change in this version. The `make coverage`
+figures are from the CI run at commit 273c8d4, before this version's changes. The `make perf` figures are from earlier versions (commit 94e00c8),
 except the recovery after a NAK, which `perf_recovery` measured again in the version before this
 one. One checker cover point is not hit (a full placement queue in the responder) and is listed.
 
@@ -154,9 +155,9 @@ Worst setup slack of each unit at the slow corner, in the same whole-engine run 
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +385.8 ps | Responder (`cps_rsp`) | +80.6 ps |
-| Context cache (`cps_ctx`) | -26.8 ps | Read and atomic responder (`cps_rdr`) | +111.3 ps |
-| Send scheduler (`cps_sch`) | +103.1 ps | Translation (`cps_mtt`) | +149.3 ps |
-| Requester completion (`cps_rqc`) | +254.3 ps | DMA (`cps_dma`) | +53.4 ps |
-| Packet builder (`cps_txb`) | +531.3 ps | Completions and events (`cps_cqe`) | +453.0 ps |
-| Receive parser (`cps_rxp`) | +528.8 ps | | |
+| Doorbell and command (`cps_dbc`) | +197.6 ps | Responder (`cps_rsp`) | +149.8 ps |
+| Context cache (`cps_ctx`) | +61.2 ps | Read and atomic responder (`cps_rdr`) | -91.6 ps |
+| Send scheduler (`cps_sch`) | +129.0 ps | Translation (`cps_mtt`) | +98.4 ps |
+| Requester completion (`cps_rqc`) | +66.6 ps | DMA (`cps_dma`) | +133.9 ps |
+| Packet builder (`cps_txb`) | +669.4 ps | Completions and events (`cps_cqe`) | +336.1 ps |
+| Receive parser (`cps_rxp`) | +735.1 ps | | |
