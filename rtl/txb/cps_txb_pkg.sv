@@ -51,8 +51,7 @@ package cps_txb_pkg;
   } txb_job_t;
 
   // Owner of a packet between the pick and the link, which is what the notes
-  // are checked against. Only requests hear requester rewinds and retire
-  // notes.
+  // are checked against. Only requests hear them there.
   typedef struct packed {
     logic [QpnW-1:0]   qpn;
     logic [EpochW-1:0] epoch;
@@ -180,14 +179,14 @@ package cps_txb_pkg;
              opcode[4:0] <= OpAtomicAck);
   endfunction
 
-  // An epoch note or a retire note hits the packet
+  // An epoch note or a retire note hits a request. A response is never
+  // killed after the pick, because an error NAK moves its own QP to ERR as
+  // soon as the builder has taken it and must still be sent.
   function automatic logic owner_hits(logic [1:0] note_valid, epoch_note_t [1:0] notes,
                                       logic retire_valid, sq_retire_note_t retire,
                                       txb_owner_t owner);
-    logic [1:0] heard;
-    heard = {note_valid[1] & owner.request, note_valid[0]};
-    return sq_job_hits(
-        heard, notes, retire_valid & owner.request, retire, owner.qpn, owner.epoch, owner.psn
+    return owner.request & sq_job_hits(
+        note_valid, notes, retire_valid, retire, owner.qpn, owner.epoch, owner.psn
     );
   endfunction
 

@@ -891,7 +891,7 @@ async def notes_after_take(dut):
     read is a discard only for a job that was stale at its pick, because an offered read stays as
     it is. The sweep moves a retire note, a requester epoch note and a command epoch note from
     before the pick to past the first beat, for a two-beat and a 17-beat packet. A read response
-    hears only the command unit's note. A packet whose payload read waits for the DMA, and one in
+    that has been taken is never dropped. A packet whose payload read waits for the DMA, and one in
     the link FIFO behind a stalled packet, are dropped too, and the packets after it are sent."""
     cocotb.start_soon(watchdog(dut, 60000))
     bench = Bench(dut, seed=61)
@@ -961,14 +961,11 @@ async def notes_after_take(dut):
                 outcomes.append(start is None)
             assert outcomes.count(True) == offset + 2 and outcomes.count(False) == 3
 
-    # A read response of the QP is not a request, so only the command unit's note drops it
+    # A read response is not a request, so no note drops it once it has been taken
     for source in sources:
         made = job(1000, opcode=0x10, queue="rd")
-        _, _, start = await run(made, source, 5, hits=source == "dbc")
-        assert (start is None) == (source == "dbc"), f"read response and {source} note"
-        if start is None:
-            del bench.expected[(made.dest_qp, made.psn)]
-            dropped += 1
+        _, _, start = await run(made, source, 5, hits=False)
+        assert start is not None, f"read response dropped after its take by a {source} note"
 
     # A note while the payload read waits for the DMA leaves the read as offered, and the packet
     # is built with its payload and dropped
