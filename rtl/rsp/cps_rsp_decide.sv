@@ -218,6 +218,11 @@ module cps_rsp_decide
       end else if (psn_after) begin
         cls_outcome = (qpc_i.resp.nak_suppress || qpc_i.resp.rnr_suppress) ? OutDrop : OutSeqNak;
         cls_decided = 1'b1;
+      end else if (qpc_i.resp.err_cause != ErrNone) begin
+        // An error NAK of the lock stage is on its way, so a copy of its
+        // request must not find the receive queue it emptied and draw an RNR NAK
+        cls_outcome = OutDrop;
+        cls_decided = 1'b1;
       end else if (!seq_ok || !len_ok || !write_len_ok || !read_len_ok || misaligned ||
                    (rd_atomic && res_full)) begin
         cls_outcome = OutInvalid;

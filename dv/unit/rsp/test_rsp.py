@@ -619,11 +619,11 @@ async def error_nak_goes_before_err(dut):
         assert QPC.unpack(b.qpc[qpn])["resp"]["err_cause"] == 0, f"QP {qpn} kept its error cause"
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def send_copy_after_error_nak(dut):
-    """Known to fail. A SEND longer than the only receive buffer, delivered twice back to back,
-    must draw the invalid request NAK and no RNR NAK for the copy, which finds the receive queue
-    that the first SEND emptied, and complete no other receive WQE."""
+    """A SEND longer than the only receive buffer, delivered twice back to back, draws one invalid
+    request NAK. The copy finds the error decided and is dropped, so it neither draws an RNR NAK
+    for the empty receive queue nor completes another receive WQE."""
     w = World(dut, stress=False)
     b = w.bench
     b.rdr_echo = False
@@ -785,8 +785,9 @@ async def read_atomic_requests(dut):
 @cocotb.test()
 async def misaligned_atomic_twice(dut):
     """A fetch-and-add at a VA that is not a multiple of 8, delivered twice back to back, is an
-    invalid request both times. Neither copy counts as a message or takes a resource, so both
-    NAKs go to the read responder at the atomic's PSN with the MSN from before it."""
+    invalid request. It counts no message and takes no resource, so its NAK goes to the read
+    responder at the atomic's PSN with the MSN from before it, and the copy, which finds the error
+    decided, is dropped."""
     w = World(dut, stress=False)
     b = w.bench
     b.rdr_echo = False
@@ -802,7 +803,7 @@ async def misaligned_atomic_twice(dut):
         await FallingEdge(dut.clk)
     assert not b.errors, b.errors[:5]
     seen = [(r["psn"], r["opcode"], r["duplicate"], r["syndrome"], r["msn"]) for r in b.rdr_reqs]
-    want = [(psn, P.OpAcknowledge, 1, nak_invalid, msn)] * 2
+    want = [(psn, P.OpAcknowledge, 1, nak_invalid, msn)]
     assert seen == want, f"requests (psn, opcode, duplicate, syndrome, msn) {seen}, expected {want}"
     ctx = QPC.unpack(b.qpc[qpn])
     assert ctx["resp"]["epsn"] == psn and ctx["resp"]["msn"] == msn and ctx["common"]["resp_res_used"] == 0, \
