@@ -462,7 +462,9 @@ packet for a while (the start lag, a long packet ahead of it, or a stalled link)
 of the packets taken and not yet started (``cps_txb_kill``), oldest first, with each packet's QPN,
 epoch, PSN, whether it is a request, and a kill flag. An entry is added as the header stage takes a
 live job and removed as the packet's first beat is loaded for the link. Every epoch and retire note
-is checked against every entry with the same hit functions as the queues, and a hit sets the flag.
+is checked against every request entry with the same hit functions as the queues, and a hit sets
+the flag. Responses are never killed here, because the error NAK that moves its QP to ERR is taken
+by the builder before that move's epoch note comes.
 A killed packet is built as usual, with its payload, so the DMA's beats are drained. Its read of the
 landing buffer is not turned into a discard, because an offered read must stay as it is until the
 DMA takes it, and the payload came from host memory before the pick anyway. The packet's beats,

@@ -612,8 +612,10 @@ job, a receive WQE cache entry or a context line stamped by a destroyed QP never
 created in its place, unless 256 epoch changes happen while the stale item is still queued. The
 destroyed QP's send state is never written into the new QP's context.
 
-A packet whose epoch moves before its first beat is valid on the transmit stream is not sent, and
-one whose first beat has left is sent whole. Once the DMA has taken a payload read from the
+A request packet whose epoch moves before its first beat is valid on the transmit stream is not
+sent, and one whose first beat has left is sent whole. A response (ACK, NAK, READ response or atomic
+ACK) is dropped for its epoch only until the builder takes it, because an error NAK moves its own QP
+to ERR as soon as it has been taken, and it must still be sent. Once the DMA has taken a payload read from the
 scheduler, the read is issued and its landing buffer space is used by exactly that packet or given
 back after the read has landed, so a stale packet never leaks landing space or hands its payload to
 another packet.
@@ -1368,7 +1370,9 @@ access error NAK (code 2), and the QP goes to ERR. A zero-length WRITE is not ch
 R_Key. A SEND whose receive buffer's L_Key fails draws a remote operational error NAK (code 3),
 completes the receive WQE with a local protection error, and the QP goes to ERR with cause 8. A copy
 of a request that drew an error NAK, such as one the link duplicated, can arrive before the QP has
-entered ERR, and it may draw the NAK again.
+entered ERR. A copy of a READ or atomic may draw the NAK again. While an error NAK decided by the
+lock stage has not yet left, requests at the expected PSN are dropped, so the copy of a SEND that
+took the only receive WQE draws no RNR NAK.
 
 READ and atomic requests
 ~~~~~~~~~~~~~~~~~~~~~~~~

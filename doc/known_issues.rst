@@ -109,17 +109,6 @@ failing CI.
        answer comes later than the eight idle periods. The specification does not cover a
        responder that sends an error NAK once and then drops every repeat, and whether a parked QP
        should keep such a NAK is not decided.
-   * - ``doubled_error_naks``, and the unit test ``send_copy_after_error_nak``
-     - Of seven requests that draw an error NAK, each delivered twice, the SENDs do not behave as
-       the specification asks. The copies of the SEND longer than its receive buffer and of the
-       SEND whose receive buffer's L_Key fails draw an RNR NAK (0x21) at the same PSN right behind
-       the error NAK, with the right MSN. The first SEND has taken the only receive WQE posted,
-       and the copy, still at the expected PSN, finds the queue empty before the QP has entered
-       ERR. The interface lets such a copy draw the same NAK again, and says nothing of an RNR
-       NAK. Dropping every request at the expected PSN while the lock stage's error cause is held
-       in the context mends both tests, but then ``flushes_after_access_errors`` (both builds) and
-       ``read_then_bad_write`` lose the NAKs of later WRITEs with absent R_Keys on other QPs, so
-       that change was not kept. Why the cause is still held there was not traced.
 
 Targets
 -------

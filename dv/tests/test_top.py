@@ -87,7 +87,6 @@ RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "doubled_atomic_nak",
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
 RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors", "msi_registers_swept"]
 KNOWN.update({
-    "doubled_error_naks": "the copies of the two failing SENDs draw an RNR NAK after the error NAK",
     "access_nak_three_rounds": "B answers QP 22's last packets after it has parked on its timer, so the NAK at "
                                "PSN 8 only wakes it and its resends go unanswered",
 })
