@@ -144,14 +144,14 @@ Targets
      - 90% of lines and of branches, every cover point hit
      - ``make coverage`` fails below 90% of lines and 90% of branches. The line and branch target
        is met, with 98.8% and 97.1% of ``rtl/`` from the ``make test`` run of ``.ci/run`` at commit
-       273c8d4, whose RTL is this version's final RTL. The cover points are counted from the unit and the top-level runs.
+       936e020, whose RTL is this version's final RTL. The cover points are counted from the unit and the top-level runs.
        One is a known miss: ``rtl/chk/cps_rsp_hold_chk.sv:78``, a placement job refused because the
        responder's four-entry placement queue is full. No test fills that queue with SENDs or
        WRITEs held behind atomics (the case of the row "Placement queue full of held jobs").
      - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
      - 0 ps slack
-     - -91.6 ps on the whole engine at this version's final RTL (total -243.0 ps, 4 endpoints),
+     - -91.6 ps on the whole engine at commit 13268da (total -243.0 ps, 4 endpoints),
        every failing endpoint a bit of the read responder's spill pointer (``take_ptr_q`` in the
        spill of its sort stage), from the DMA's write side (``park_push_q``). The path crosses
        from the DMA to the read responder through two gates with fan-outs of 18 and 84 that the
@@ -163,7 +163,7 @@ Targets
      - ``make synth``
    * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
      - 0 ps slack
-     - -22.2 ps on the whole engine at this version's final RTL, at 3,047 write data and address
+     - -22.2 ps on the whole engine at commit 13268da, at 3,047 write data and address
        pins of RAM macros (1,285 on ``fakeregfile_32x46``, 1,346 on ``fakeregfile_128x64`` and 416
        on ``fakeram7_64x256``) and one register of the command unit's AXI-Lite port (``b_valid_q``
        at -2.1 ps, from host inputs). The netlist is timed without wires and with an ideal clock,

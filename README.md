@@ -145,9 +145,11 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Branches of `rtl/` taken by `make test` | 90% | 97.1% | `make coverage` |
 
 Every figure that misses its target is listed in the known issues. The `make synth` and
-`make timing` figures are from this version's final RTL. The `make pnr-cqe` and `make pnr-rqc`
+`make timing` figures are from this version's RTL at commit 13268da, before its last two changes
+(the builder's list of taken packets no longer kills responses, and the responder's lock stage
+drops requests while its error NAK is on its way), which were not synthesized. The `make pnr-cqe` and `make pnr-rqc`
 figures are of those two units' RTL, which did not change in this version. The `make coverage`
-figures are from the CI run at commit 273c8d4, before this version's changes. The `make perf` figures are from earlier versions (commit 94e00c8),
+figures are from the CI run at commit 936e020, this version's final RTL. The `make perf` figures are from earlier versions (commit 94e00c8),
 except the recovery after a NAK, which `perf_recovery` measured again in the version before this
 one. One checker cover point is not hit (a full placement queue in the responder) and is listed.
 
