@@ -4,8 +4,8 @@
 // picked job becomes a header and a payload read, the beat engine lays
 // header, realigned payload and pad into beats at one per cycle, and the
 // link stage appends the ICRC. Jobs made stale by an epoch or retire note
-// are dropped with their payload freed, in their queue or, once taken, at the
-// link stage up to their first beat.
+// are dropped with their payload freed, in their queue or, for a request once
+// taken, at the link stage up to its first beat.
 module cps_txb
   import cps_pkg::*;
   import cps_txb_pkg::*;

@@ -1,8 +1,9 @@
 // Packets that the builder has taken and not yet started on the link, oldest
 // first, each with its owner and a kill flag. A packet joins as the header
 // stage takes its job and leaves as its first beat is loaded for the link.
-// An epoch or retire note that hits a packet in between sets its flag, and
-// the link stage drops the packet when its first beat comes up.
+// An epoch or retire note that hits a request in between sets its flag, and
+// the link stage drops the packet when its first beat comes up. Responses
+// are listed only to keep the order and are never flagged.
 module cps_txb_kill
   import cps_pkg::*;
   import cps_txb_pkg::*;
