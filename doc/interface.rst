@@ -582,8 +582,9 @@ SQD
 ~~~
 
 ``MODIFY_QP`` from RTS to SQD stops the send queue at a message boundary. A message whose first
-packet has been handed to the packet builder is finished, a retransmission that a NAK or a timeout
-asks for is still sent, and no later WQE is started. WQEs posted in SQD wait. When every WQE started
+packet the scheduler has made into a transmit job is finished, though that packet may still wait in
+the scheduler and the builder. A retransmission that a NAK or a timeout asks for is still sent, and
+no later WQE is started. WQEs posted in SQD wait. When every WQE started
 before the boundary has been retired (acknowledged on RC, completed on UC and UD), the engine raises
 ``SQ_DRAINED`` for the QP, once, behind the CQEs of those WQEs. A QP with nothing outstanding raises
 it right after the command. The receive side works as in RTS.
