@@ -1317,7 +1317,7 @@ package cps_pkg;
     return note_hits(note_valid, notes, qpn, epoch) |
         sq_retire_hits(retire_valid, retire, qpn, psn);
   endfunction
-  // ---------------------------------------------------------------------------
+
   function automatic logic [PktLenW-1:0] mtu_bytes(mtu_code_t code);
     logic [PktLenW-1:0] bytes;
     unique case (code)
