@@ -33,8 +33,9 @@ export MACRO_PLACE_HALO = 2 2
 
 # Repair
 # Hold is repaired with 10 ps to spare, which covers the gap between the router's
-# estimate and extraction at the fast corner. Setup is repaired with 20 ps to spare,
-# because hold buffers on border inputs later eat into paths that repair left just met.
+# estimate and extraction at the fast corner. Setup is repaired with 50 ps to spare,
+# because the hold buffers that repair then puts on border inputs, and the routed wires,
+# eat into paths that repair left just met.
 export HOLD_SLACK_MARGIN = 10
-export SETUP_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 50
 export TNS_END_PERCENT = 100
