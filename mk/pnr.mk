@@ -14,8 +14,11 @@ $(addprefix pnr-,$(SYNTH_UNITS)): SYNTH_STAGES := 1
 
 # The unit's netlist from synthesis is taken as it is, and the flow carries it to a routed
 # and timed layout. The routed netlist is then proved equal to the RTL, and the summary is
-# read from the flow's own reports.
+# read from the flow's own reports. The flow is told never to remake its netlist, and so
+# it would keep every stage of an earlier run as well. The unit's folder is cleared first
+# to avoid that.
 $(addprefix pnr-,$(SYNTH_UNITS)): pnr-%: synth-%
+	rm -rf $(PNR_DIR)/$*
 	mkdir -p $(PNR_DIR)/$*/results/asap7/$*/base
 	cp $(abspath $(SYNTH_DIR))/units/$*/netlist.v $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.v
 	cp $(SYNTH_SDC) $(PNR_DIR)/$*/results/asap7/$*/base/1_2_yosys.sdc
