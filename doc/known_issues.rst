@@ -30,10 +30,10 @@ Features not built yet
    * - Layout of nine of the eleven units
      - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
        engine (939,420 cells in ``make synth``) is far past what one layout takes. The completion
-       unit (``make pnr-cqe``) passes, and requester completion (``make pnr-rqc``) misses setup
-       (see the targets). The receive parser fails (see "Router DRC violations around RAM
-       macros"), and the other eight units were not run, so no unit with RAM macros has been laid
-       out, timed after layout or proved equal to its RTL.
+       unit (``make pnr-cqe``) and requester completion (``make pnr-rqc``) pass (see the
+       targets). The receive parser fails (see "Router DRC violations around RAM macros"), and the
+       other eight units were not run, so no unit with RAM macros has been laid out, timed after
+       layout or proved equal to its RTL.
    * - Top-level test of the synthesized netlist
      - No target runs a top-level test on the netlist of ``make synth``.
 
@@ -173,15 +173,16 @@ Targets
    * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
        slack at WC or hold slack at BC, routed netlist equal to the RTL
      - all eleven units
-     - Met by the completion unit. Requester completion routes with 0 DRC violations and 0 wiring
-       faults, and its routed netlist is proved equal to the RTL, but it misses setup at WC by
-       10.7 ps on 13 endpoints, all in the request registers of its two lanes (``req_q``). Their
-       paths start at border inputs (such as the scheduler's stop note, ``sch_rqc_stop_i``),
-       whose 20 ps minimum input delay makes the repair put about 300 ps of hold buffers at the
-       pin, ahead of the adders. The first attempt on this RTL gave -28.8 ps, and repairing setup
-       with 20 ps to spare gave -10.7 ps, the best figure, so the miss stays listed. The layout
-       before this version's changes to the unit gave +52.7 ps. The receive parser fails in
-       routing, and eight units were not run (see "Layout of nine of the eleven units").
+     - Met by the completion unit and by requester completion. Both route with 0 DRC violations
+       and 0 wiring faults, and their routed netlists are proved equal to the RTL. Layout repairs
+       setup with 50 ps to spare (``SETUP_SLACK_MARGIN`` in ``syn/pnr/config.mk``), because the
+       hold buffers it adds afterwards and the routed wires take part of what repair left.
+       Requester completion's closest paths start at the scheduler's stop note
+       (``sch_rqc_stop_i``), which is taken as arriving 1,200 ps into the cycle. They run through
+       PSN subtractions into the placement offset (``offset_q``, +49.8 ps) and the request
+       registers of the lanes (``req_q``, +79.9 ps). Each of the two carries 300 to 400 ps of
+       hold buffers, which the 20 ps minimum delay of the same inputs draws. The receive parser
+       fails in routing, and eight units were not run (see "Layout of nine of the eleven units").
 
        .. list-table::
           :header-rows: 1
@@ -194,13 +195,13 @@ Targets
           * - Completion unit (``cps_cqe``)
             - 11,601
             - 0
-            - +68.0 ps
+            - +95.8 ps
             - +14.0 ps
           * - Requester completion (``cps_rqc``)
             - 48,978
             - 0
-            - -10.7 ps
-            - +11.9 ps
+            - +49.8 ps
+            - +10.2 ps
      - ``make pnr-cqe``, ``make pnr-rqc``, ``make pnr``
    * - Flop arrays
      - 40 Kbit
@@ -668,8 +669,8 @@ Weaknesses found by review, by tests and by reading the design
      - ``make timing`` times a netlist without wires, takes nets of more than 256 loads as ideal
        (203 nets in the whole engine, the synchronized reset's among them), and judges only
        the clock group. Recovery and removal of the reset tree are checked only on a routed unit
-       in ``make pnr``, where the completion unit has +1,726.2 ps of recovery and +54.6 ps of
-       removal slack, and requester completion +1,463.1 ps and +42.0 ps.
+       in ``make pnr``, where the completion unit has +1,528.3 ps of recovery and +50.7 ps of
+       removal slack, and requester completion +1,397.5 ps and +42.2 ps.
    * - Last flags unknown after reset
      - Started from unknown values (``make gate-reset``), the synthesized engine leaves reset with
        ``m_axi_wlast`` and ``m_axis_tx_tlast`` unknown while their valids are low. AXI allows
