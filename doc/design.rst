@@ -1871,13 +1871,15 @@ expiry. For example, a check leaves at tick 40 for a QP whose timeout has passed
 hands over a new request of that QP two cycles later. The send note puts the entry 2^t + 1 ticks
 ahead and sets the bit, so the check that reaches the decision a few cycles later does nothing.
 
-An ACK that makes progress decides its timer only when its walk has stopped. If it lies beyond an
-unanswered READ, it can turn out to be an implicit NAK already taken for the same gap, and then it
-must be dropped with the timer left running. Had the decision stopped or restarted the timer from
-the ACK's own PSN, as it does for an ACK that covers everything sent, the QP would wait forever once
-the READ's last response and its re-request were both lost. A remote error NAK waits for the stop
-in the same way. Once the stop shows no implicit NAK, an ACK stops the timer if the scheduler's
-current next PSN equals the new ``una_psn`` and restarts it otherwise, and a NAK stops it.
+An ACK that repeats an implicit NAK already taken for the same gap must be dropped with the timer
+left running. Had the timer been stopped or restarted from the ACK's own PSN, as it is for an ACK
+that covers everything sent, the QP would wait forever once the READ's last response and its
+re-request were both lost. The decision drops such an ACK itself (see below). Any other ACK that
+makes progress decides its timer only when its walk has stopped, because it can still turn out to
+be a new implicit NAK, which stops the timer. A remote error NAK waits for the stop too, because
+only the walk shows whether it repeats an implicit NAK. Once the stop shows no implicit NAK, an ACK
+stops the timer if the scheduler's current next PSN equals the new ``una_psn`` and restarts it
+otherwise, and a NAK stops it.
 
 RNR delays are a constant table of the 32 IBA timer values converted to ticks of 4.096 us at
 elaboration, so no division is done in hardware and the delay scales with the tick like the ACK
@@ -1909,8 +1911,12 @@ meets unless the request answers it, and every walk leaves a stop note beside th
 the WQE it stopped at is a READ or atomic that has been sent, its first and last PSN, and the PSN a
 rewind went back to. A READ or atomic that a rewind has made unsent again counts as sent as long as
 its request was cut once (the store entry's ``cut`` flag), because it still owes its responses. An
-ACK beyond it that arrives before the resend is then judged against it like any other, for example
-dropped as the same gap after an implicit NAK, and never moves ``una_psn`` past it. The scheduler
+ACK beyond it that arrives before the resend, after a timeout for example, is then judged against it
+like any other and never moves ``una_psn`` past it. After an implicit NAK, requester completion
+needs no walk for that. While ``implicit_nak`` is set, ``una_psn`` sits at the resume PSN of the
+READ or atomic, so the decision drops an ACK with progress as the same gap and sends no retire
+request. That still holds after the exit of the QP's entry has emptied its WQE list, when the
+walker no longer finds the WQE. The scheduler
 keeps its own ``una_psn`` per entry for the window of outstanding PSNs, and the walker writes it the
 same way. A walk that stops at such a WQE with the request's PSN beyond it leaves that copy at the
 resume PSN, not at the request's PSN plus one. Otherwise a READ waiting at ``next_psn`` to be sent

@@ -162,6 +162,7 @@ module cps_rqc_decide
     logic       rnr_unlimited;
     logic       taken;
     logic       seq_error;
+    logic       repeat_ack;
 
     dec_req_bank_o = bank_i;
     dec_write_o = 1'b0;
@@ -191,11 +192,16 @@ module cps_rqc_decide
     rnr_left = progress ? bank_i.rnr_retry_init : bank_i.rnr_retry_left;
     rnr_unlimited = (bank_i.rnr_retry_init == 3'd7);
     seq_error = (ev_i.kind == EvNak) & (ev_i.code == NakPsnSeqError);
+    // While implicit_nak holds una_psn at the resume PSN of an unanswered READ
+    // or atomic, an ACK with progress is that gap again. It is dropped here,
+    // because a walk after the exit's drain no longer finds the WQE.
+    repeat_ack = (ev_i.kind == EvAck) & progress & bank_i.implicit_nak;
     // A sequence-error NAK at the PSN of a rewind still in progress repeats
     // the loss that started it, for example a NAK the link duplicated
     taken = state_ok & ((ev_i.kind == EvAck) ? ack_in : ((seq_error | (ev_i.kind == EvRnr)) ? nak_in :
         nak_in_live)) & ~(seq_error & rnr_armed & (nak_offset == '0)) &
-        ~(seq_error & bank_i.active & (sch_retx_i | sch_resume_i) & (nak_offset == '0));
+        ~(seq_error & bank_i.active & (sch_retx_i | sch_resume_i) & (nak_offset == '0)) &
+        ~repeat_ack;
 
     case (ev_i.kind)
       EvAck, EvNak, EvRnr, EvHost: begin
@@ -239,20 +245,18 @@ module cps_rqc_decide
 
           // An ACK past the retransmission's send point retires through a
           // rewind to the PSN after it, which also moves the send point there.
-          // The NAK form of the request covers the same WQEs. While an implicit
-          // NAK holds una_psn at an unanswered READ or atomic, the walker would
-          // turn that rewind into a second one for the same gap, so the ACK
-          // goes the usual way and the stop stage drops it.
-          if (ev_i.kind == EvAck && ack_ahead && !bank_i.implicit_nak) begin
+          // The NAK form of the request covers the same WQEs.
+          if (ev_i.kind == EvAck && ack_ahead) begin
             dec_retire_req_o.kind   = AckKindNak;
             dec_retire_req_o.code   = NakPsnSeqError;
             dec_retire_req_o.psn    = ev_i.psn + 1'b1;
             dec_retire_req_o.rewind = 1'b1;
           end
 
-          // An ACK or remote error NAK that walks can still turn out to repeat an
-          // implicit NAK, which must leave the timer running, so we settle its timer
-          // when the walk stops. Rewinds and failed reads stop it here.
+          // An ACK or remote error NAK that walks can still turn out to be an
+          // implicit NAK, and the NAK a repeat of one, which must leave the timer
+          // running, so we settle its timer when the walk stops. Rewinds and
+          // failed reads stop it here.
           dec_settle_o = (ev_i.kind == EvAck) ? progress : ((ev_i.kind == EvNak) & ~seq_error);
           if (!dec_settle_o && (ev_i.kind != EvAck || next_psn == dec_req_bank_o.una_psn)) begin
             dec_req_bank_o.timer_armed = 1'b0;

@@ -167,6 +167,10 @@ class RefQp:
             out.counts[CNT_ACK_DROPS] = 1
             return out
         progress = offset != 0
+        # una_psn sits at the READ or atomic of the gap, so an ACK with progress repeats it
+        if kind == ACK and progress and r["implicit_nak"]:
+            out.counts[CNT_ACK_DROPS] = 1
+            return out
         if progress:
             r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = r["retry_init"], r["rnr_retry_init"], 0
         if kind == ACK:

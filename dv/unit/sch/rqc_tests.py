@@ -807,6 +807,51 @@ async def acks_after_rewind(dut):
 
 
 @cocotb.test()
+async def ack_repeats_implicit_nak(dut):
+    """While implicit_nak holds una_psn at an unanswered READ or atomic, an ACK with progress is
+    the same gap and is dropped without a walk. QP 28 took the implicit NAK for its fetch-and-add
+    at PSN 4, and its WQE list was then emptied for an exit: a second ACK at 4 leaves una_psn at
+    4, and the resent fetch-and-add completes with its answer. QP 29 has a READ part answered
+    and the READ still in the list, and takes ACKs past the send point and inside the range."""
+    env = await start(dut)
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    atomic = RefQp(28, 3, una=0x4, nxt=0x4, mtu=1, keys=keys, wqes=[
+        Wqe(4, FETCH_ADD, 1, 8, 0x4, laddr=0x10040, lkey=K1)])
+    atomic.req["implicit_nak"] = 1
+    atomic.retx, atomic.retx_end = 1, 0x5
+    env.add_qp(atomic)
+    env.sch_wqes[28].clear()
+    read = RefQp(29, 4, una=0x102, nxt=0x103, mtu=1, keys=keys, retry=7, wqes=[
+        Wqe(0, READ, 1, 600, 0x103, laddr=0x11000, lkey=K1, first_psn=0x101),
+        Wqe(1, SEND, 1, 8, 0x104)])
+    read.req["implicit_nak"] = 1
+    read.req["retry_left"] = 5
+    read.retx, read.retx_end = 1, 0x105
+    env.add_qp(read)
+    env.respond(28, 0x4, ack(), pkt=1)
+    env.respond(29, 0x104, ack(), pkt=2)          # past the send point
+    env.respond(29, 0x102, ack(), pkt=3)          # inside the range resent
+    await wait_idle(env)
+    for qpn, una in ((28, 0x4), (29, 0x102)):
+        req = env.ctx[qpn]["req"]
+        assert (req["una_psn"], req["implicit_nak"]) == (una, 1), (qpn, hex(req["una_psn"]))
+    assert env.ctx[29]["req"]["retry_left"] == 5
+    assert not env.out[28]["retire"] and not env.out[29]["retire"], \
+        (env.out[28]["retire"], env.out[29]["retire"])
+
+    # The readmitted QP fetches the fetch-and-add again and resends it at PSN 4
+    env.sch_wqes[28].extend(atomic.wqes)
+    atomic.live_next, atomic.retx = 0x5, 0
+    env.read_resp(28, 0x4, OP_ATOMIC_ACK, pkt=4, orig=0x1234)
+    await wait_idle(env, limit=20000)
+    env.compare()
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[28]["cqe"]] == [(4, 0)]
+    assert env.ctx[28]["req"]["una_psn"] == 0x5 and env.ctx[28]["req"]["implicit_nak"] == 0
+    assert env.counts[("got", CNT_ACK_DROPS)] == 3 and env.counts[("got", CNT_REWINDS)] == 0
+    assert all(env.host[0x8000_0040 + i] == b for i, b in enumerate((0x1234).to_bytes(8, "little")))
+
+
+@cocotb.test()
 async def repeated_nak_after_readmission(dut):
     """An entry readmitted part way through a retransmission drops a sequence-error NAK at
     una_psn without spending a retry. A QP without one takes the same NAK as a new loss."""
