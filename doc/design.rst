@@ -1936,7 +1936,11 @@ checks of the interface specification. An implicit NAK rewrites ``una_psn`` in t
 the requester bank, sends the epoch note and a second retire request with ``rewind`` and the
 READ's resume PSN. A sequence-error or RNR NAK already carries ``rewind``, so the walker itself
 moves the rewind back to the resume PSN (``resume_psn`` in the request is the old ``una_psn``) and
-reports it in the note, and the epoch note has gone out before the retire request as usual.
+reports it in the note, and the epoch note has gone out before the retire request as usual. So does
+an ACK past the retransmission's send point, whose request is a rewind to the PSN after it. The
+decision counted nothing for that rewind and left the timer and the retry counts as for an ACK, so
+when the note shows an implicit NAK the stop counts one in ``REWINDS``, stops the timer, and keeps
+the retry counts and the RNR wait as they were if the resume PSN is the old ``una_psn``.
 
 An error NAK whose PSN lies after the READ's first PSN and at or before its last one is not an
 implicit NAK, because the responder has sent it in place of one of the READ's responses. The walker

@@ -1562,7 +1562,8 @@ but the range that ACKs, sequence-error NAKs and RNR NAKs are checked against st
 highest PSN sent before the rewind. An ACK for a packet sent before the rewind retires the WQEs it
 covers and moves ``una_psn`` as usual, also when the retransmission has not reached it yet. In
 that case the retransmission goes on from the PSN after the ACK, which costs no retry and counts no
-rewind (the epoch advances, as for any move of the send point). For example, with WRITEs at PSNs 0x600
+rewind (the epoch advances, as for any move of the send point), unless the ACK is an implicit NAK.
+For example, with WRITEs at PSNs 0x600
 to 0x60B sent and a rewind to 0x600, an ACK at 0x607 that arrives while the retransmission is at
 0x602 completes the WQEs up to 0x607 and the QP sends 0x608 to 0x60B again. An ACK for a packet
 that the retransmission has already resent retires its WQEs without moving the send point. Resent

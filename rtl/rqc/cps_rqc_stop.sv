@@ -110,6 +110,18 @@ module cps_rqc_stop
         stop_req_bank_o.una_psn      = stop_i.rewind_psn;
         stop_req_bank_o.implicit_nak = 1'b1;
       end
+      // An ACK past the send point rewinds for the implicit NAK alone, so its
+      // count, timer stop and progress to the resume PSN are settled here
+      if (stop_i.implicit && ev_i.kind == EvAck) begin
+        if (resume_psn_o == una_before_i) begin
+          stop_req_bank_o.retry_left     = retry_before_i;
+          stop_req_bank_o.rnr_retry_left = rnr_retry_before_i;
+          stop_req_bank_o.rnr_wait       = rnr_wait_before_i;
+        end
+        stop_req_bank_o.timer_armed = 1'b0;
+        stop_wheel_op_o             = WheelStop;
+        stop_counts_o[CntRewinds]   = 1'b1;
+      end
     end else if (phase_i == WalkFirst && cut_read) begin
       if (bank_i.una_psn != una_before_i) begin
         stop_req_bank_o.implicit_nak = 1'b0;

@@ -175,7 +175,8 @@ class RefQp:
             r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = r["retry_init"], r["rnr_retry_init"], 0
         if kind == ACK:
             r["una_psn"] = (psn + 1) & M
-            if progress and offset > span:
+            ahead = progress and offset > span
+            if ahead:
                 # past the retransmission's send point: a rewind to the PSN after the ACK
                 self._rewind(out, KIND_NAK, (psn + 1) & M, code=0)
                 self._retire(out, lambda last: ((psn - last) & M) < (1 << 23))
@@ -190,7 +191,8 @@ class RefQp:
             if progress:
                 resume = self._gap(una, lambda first: not before(psn, first))
                 if resume is not None:
-                    self._implicit(out, una, resume)
+                    # The walker moves the rewind of an ACK past the send point back itself
+                    self._implicit(out, una, resume, rewound=ahead)
                 elif r["una_psn"] != una:
                     r["implicit_nak"] = 0
             return out
@@ -257,9 +259,10 @@ class RefQp:
             return None
         return una_old if not before(una_old, w.first_psn) else w.first_psn
 
-    def _implicit(self, out, una_old, resume):
+    def _implicit(self, out, una_old, resume, rewound=False):
         """Rewind to the READ or atomic, once per gap. Returns whether it rewound. Progress, with
-        its reload of the retry counts, is only what the WQEs before the READ or atomic give."""
+        its reload of the retry counts, is only what the WQEs before the READ or atomic give. With
+        rewound the event's own rewind request has gone back to the READ or atomic already."""
         r = self.req
         if resume != una_old:
             r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = \
@@ -271,10 +274,11 @@ class RefQp:
             out.counts[CNT_ACK_DROPS] = out.counts.get(CNT_ACK_DROPS, 0) + 1
             return False
         r["una_psn"], r["implicit_nak"], r["timer_armed"] = resume, 1, 0
-        self.common["epoch"] = (self.common["epoch"] + 1) & 0xFF
-        out.retires.append(dict(kind=KIND_NAK, psn=resume, rewind=1, code=0,
-                                epoch=self.common["epoch"]))
-        out.note = (self.qpn, self.common["epoch"])
+        if not rewound:
+            self.common["epoch"] = (self.common["epoch"] + 1) & 0xFF
+            out.retires.append(dict(kind=KIND_NAK, psn=resume, rewind=1, code=0,
+                                    epoch=self.common["epoch"]))
+            out.note = (self.qpn, self.common["epoch"])
         out.counts[CNT_REWINDS] = out.counts.get(CNT_REWINDS, 0) + 1
         return True
 

@@ -852,6 +852,44 @@ async def ack_repeats_implicit_nak(dut):
 
 
 @cocotb.test()
+async def ack_past_send_point_implicit(dut):
+    """An ACK past the retransmission's send point that lies beyond an unanswered READ or atomic
+    is an implicit NAK. Its rewind, which the walker moves back to the READ or atomic, counts one
+    in REWINDS and stops the transport timer. QP 78 retires a WRITE and rewinds to its
+    fetch-and-add, so the retry counts reload. QP 79's READ is at una_psn, so they keep their
+    values."""
+    env = await start(dut)
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    qps = []
+    for qpn, act_idx, una, nxt, end, wqes in (
+            (78, 5, 0x0EB69C, 0x0EB69D, 0x0EB6A2, [
+                Wqe(1, WRITE, 1, 5 * 256, 0x0EB6A0),
+                Wqe(2, FETCH_ADD, 1, 8, 0x0EB6A1, laddr=0x10080, lkey=K1)]),
+            (79, 6, 0x3F, 0x5F, 0x61, [
+                Wqe(0, READ, 1, 300, 0x40, laddr=0x12000, lkey=K1),
+                Wqe(1, WRITE, 1, 31 * 256, 0x5F),
+                Wqe(2, SEND, 1, 8, 0x60)])):
+        qp = RefQp(qpn, act_idx, una=una, nxt=nxt, mtu=1, keys=keys, retry=7, rnr_retry=3,
+                   timeout=14, wqes=wqes)
+        qp.req.update(retry_left=2, rnr_retry_left=1, timer_armed=1,
+                      expiry_tick=expiry_pack(0x4000, False))
+        qp.retx, qp.retx_end = 1, end
+        qps.append(env.add_qp(qp))
+    env.respond(78, 0x0EB6A1, ack(), pkt=1)
+    env.respond(79, 0x60, ack(), pkt=2)
+    await wait_idle(env)
+    env.compare()
+    for qp, psn, resume, retry in ((qps[0], 0x0EB6A2, 0x0EB6A1, 7), (qps[1], 0x61, 0x3F, 2)):
+        req = env.ctx[qp.qpn]["req"]
+        retires = [(r["psn"], r["rewind"]) for r in env.out[qp.qpn]["retire"]]
+        assert retires == [(psn, 1)], retires
+        assert (req["una_psn"], req["implicit_nak"], req["retry_left"]) == (resume, 1, retry), req
+        assert req["timer_armed"] == 0, f"QP {qp.qpn} timer still armed"
+    assert [c["wqe_idx"] for c in env.out[78]["cqe"]] == [1] and not env.out[79]["cqe"]
+    assert env.counts[("got", CNT_REWINDS)] == 2, env.counts[("got", CNT_REWINDS)]
+
+
+@cocotb.test()
 async def repeated_nak_after_readmission(dut):
     """An entry readmitted part way through a retransmission drops a sequence-error NAK at
     una_psn without spending a retry. A QP without one takes the same NAK as a new loss."""
