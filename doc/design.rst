@@ -1914,8 +1914,9 @@ its request was cut once (the store entry's ``cut`` flag), because it still owes
 ACK beyond it that arrives before the resend, after a timeout for example, is then judged against it
 like any other and never moves ``una_psn`` past it. After an implicit NAK, requester completion
 needs no walk for that. While ``implicit_nak`` is set, ``una_psn`` sits at the resume PSN of the
-READ or atomic, so the decision drops an ACK with progress as the same gap and sends no retire
-request. That still holds after the exit of the QP's entry has emptied its WQE list, when the
+READ or atomic. So the decision drops an ACK with progress as the same gap and sends no retire
+request, and a sequence-error or RNR NAK keeps ``una_psn`` and asks for its rewind there instead of
+at its own PSN. Both still hold after the exit of the QP's entry has emptied its WQE list, when the
 walker no longer finds the WQE. The scheduler
 keeps its own ``una_psn`` per entry for the window of outstanding PSNs, and the walker writes it the
 same way. A walk that stops at such a WQE with the request's PSN beyond it leaves that copy at the

@@ -223,6 +223,12 @@ module cps_rqc_decide
         end else begin
           dec_write_o = 1'b1;
           dec_req_bank_o.una_psn = (ev_i.kind == EvAck) ? ev_i.psn + 1'b1 : ev_i.psn;
+          // A sequence-error or RNR NAK after an implicit NAK rewinds to the READ
+          // or atomic at una_psn, which a walk after the exit's drain cannot find
+          if ((seq_error || ev_i.kind == EvRnr) && bank_i.implicit_nak) begin
+            dec_req_bank_o.una_psn = bank_i.una_psn;
+            dec_retire_req_o.psn   = bank_i.una_psn;
+          end
           // The peer has acknowledged nothing new, so a failed payload read
           // completes the oldest unacknowledged WQE in error and the flush on
           // entering ERR takes the rest, in SQ order

@@ -196,7 +196,9 @@ class RefQp:
                 elif r["una_psn"] != una:
                     r["implicit_nak"] = 0
             return out
-        r["una_psn"] = psn
+        # After an implicit NAK a rewinding NAK goes back to the READ or atomic at una_psn
+        rewind_psn = una if r["implicit_nak"] and (seq or kind == RNR) else psn
+        r["una_psn"] = rewind_psn
         r["timer_armed"] = 0
         self._retire(out, lambda last: last != psn and ((psn - last) & M) < (1 << 23))
         resume = self._gap(una, lambda first: before(first, psn))
@@ -223,11 +225,11 @@ class RefQp:
             r["implicit_nak"] = 0
         if seq:
             if r["retry_left"] == 0:
-                out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0)
+                out.retire = dict(kind=KIND_NAK, psn=rewind_psn, rewind=0)
                 self._fail(out, ST_RETRY_EXC, ERR_RETRY_EXC)
             else:
                 r["retry_left"] -= 1
-                self._rewind(out, KIND_NAK, psn, code=0)
+                self._rewind(out, KIND_NAK, rewind_psn, code=0)
                 out.counts[CNT_REWINDS] = 1
         elif kind == NAK:
             out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code)
@@ -235,14 +237,14 @@ class RefQp:
         else:
             unlimited = r["rnr_retry_init"] == 7
             if not unlimited and r["rnr_retry_left"] == 0:
-                out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0)
+                out.retire = dict(kind=KIND_NAK, psn=rewind_psn, rewind=0)
                 self._fail(out, ST_RNR_EXC, ERR_RNR_EXC)
             else:
                 if not unlimited:
                     r["rnr_retry_left"] -= 1
                 wake = (now + RNR_TICKS[code]) & TICK_MASK
                 r["rnr_wait"], r["expiry_tick"] = 1, expiry_pack(wake, False)
-                self._rewind(out, KIND_RNR, psn, park=1, wake_tick=wake)
+                self._rewind(out, KIND_RNR, rewind_psn, park=1, wake_tick=wake)
                 out.counts[CNT_RNR_WAITS] = 1
         if resume is not None and out.retire and out.retire.get("rewind"):
             r["una_psn"] = resume

@@ -852,6 +852,45 @@ async def ack_repeats_implicit_nak(dut):
 
 
 @cocotb.test()
+async def rewinding_nak_after_implicit_nak(dut):
+    """A sequence-error or RNR NAK beyond the READ or atomic of an implicit NAK already taken
+    rewinds to una_psn, where that READ or atomic resumes, without the walk having to find it:
+    QPs 30 and 31 have their WQE lists emptied for an exit, and QP 32 still holds its READ."""
+    env = await start(dut)
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    qps = []
+    for qpn, act_idx, una, wqes, drained in (
+            (30, 7, 0x20, [Wqe(3, FETCH_ADD, 1, 8, 0x20, laddr=0x10100, lkey=K1),
+                           Wqe(4, SEND, 1, 8, 0x21)], True),
+            (31, 8, 0x30, [Wqe(5, CMP_SWAP, 1, 8, 0x30, laddr=0x10108, lkey=K1),
+                           Wqe(6, WRITE, 1, 600, 0x33)], True),
+            (32, 9, 0x41, [Wqe(0, READ, 1, 700, 0x42, laddr=0x11000, lkey=K1, first_psn=0x40),
+                           Wqe(1, SEND, 1, 8, 0x43)], False)):
+        last = wqes[-1].last_psn
+        qp = RefQp(qpn, act_idx, una=una, nxt=una, mtu=1, keys=keys, retry=7, rnr_retry=7,
+                   wqes=wqes)
+        qp.req.update(implicit_nak=1, retry_left=4)
+        qp.retx, qp.retx_end = 1, (last + 1) & M
+        qps.append(env.add_qp(qp))
+        if drained:
+            env.sch_wqes[qpn].clear()
+    env.respond(30, 0x21, NAK << 5, pkt=1)
+    env.respond(31, 0x32, RNR << 5 | 3, pkt=2)
+    env.respond(32, 0x43, NAK << 5, pkt=3)
+    await wait_idle(env)
+    for qp in qps:
+        req = env.ctx[qp.qpn]["req"]
+        una = qp.wqes[0].first_psn if qp.qpn != 32 else 0x41
+        assert (req["una_psn"], req["implicit_nak"]) == (una, 1), (qp.qpn, hex(req["una_psn"]))
+        retires = [(r["psn"], r["rewind"]) for r in env.out[qp.qpn]["retire"]]
+        assert retires == [(una, 1)], (qp.qpn, retires)
+    env.compare()
+    assert env.ctx[30]["req"]["retry_left"] == 6 and env.ctx[32]["req"]["retry_left"] == 6
+    assert env.ctx[31]["req"]["rnr_wait"] == 1
+    assert env.counts[("got", CNT_REWINDS)] == 2 and env.counts[("got", CNT_RNR_WAITS)] == 1
+
+
+@cocotb.test()
 async def ack_past_send_point_implicit(dut):
     """An ACK past the retransmission's send point that lies beyond an unanswered READ or atomic
     is an implicit NAK. Its rewind, which the walker moves back to the READ or atomic, counts one
