@@ -167,11 +167,16 @@ class RefQp:
             out.counts[CNT_ACK_DROPS] = 1
             return out
         progress = offset != 0
+        # una_psn sits at the READ or atomic of the gap, so an ACK with progress repeats it
+        if kind == ACK and progress and r["implicit_nak"]:
+            out.counts[CNT_ACK_DROPS] = 1
+            return out
         if progress:
             r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = r["retry_init"], r["rnr_retry_init"], 0
         if kind == ACK:
             r["una_psn"] = (psn + 1) & M
-            if progress and offset > span:
+            ahead = progress and offset > span
+            if ahead:
                 # past the retransmission's send point: a rewind to the PSN after the ACK
                 self._rewind(out, KIND_NAK, (psn + 1) & M, code=0)
                 self._retire(out, lambda last: ((psn - last) & M) < (1 << 23))
@@ -186,11 +191,14 @@ class RefQp:
             if progress:
                 resume = self._gap(una, lambda first: not before(psn, first))
                 if resume is not None:
-                    self._implicit(out, una, resume)
+                    # The walker moves the rewind of an ACK past the send point back itself
+                    self._implicit(out, una, resume, rewound=ahead)
                 elif r["una_psn"] != una:
                     r["implicit_nak"] = 0
             return out
-        r["una_psn"] = psn
+        # After an implicit NAK a rewinding NAK goes back to the READ or atomic at una_psn
+        rewind_psn = una if r["implicit_nak"] and (seq or kind == RNR) else psn
+        r["una_psn"] = rewind_psn
         r["timer_armed"] = 0
         self._retire(out, lambda last: last != psn and ((psn - last) & M) < (1 << 23))
         resume = self._gap(una, lambda first: before(first, psn))
@@ -217,11 +225,11 @@ class RefQp:
             r["implicit_nak"] = 0
         if seq:
             if r["retry_left"] == 0:
-                out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0)
+                out.retire = dict(kind=KIND_NAK, psn=rewind_psn, rewind=0)
                 self._fail(out, ST_RETRY_EXC, ERR_RETRY_EXC)
             else:
                 r["retry_left"] -= 1
-                self._rewind(out, KIND_NAK, psn, code=0)
+                self._rewind(out, KIND_NAK, rewind_psn, code=0)
                 out.counts[CNT_REWINDS] = 1
         elif kind == NAK:
             out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code)
@@ -229,14 +237,14 @@ class RefQp:
         else:
             unlimited = r["rnr_retry_init"] == 7
             if not unlimited and r["rnr_retry_left"] == 0:
-                out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0)
+                out.retire = dict(kind=KIND_NAK, psn=rewind_psn, rewind=0)
                 self._fail(out, ST_RNR_EXC, ERR_RNR_EXC)
             else:
                 if not unlimited:
                     r["rnr_retry_left"] -= 1
                 wake = (now + RNR_TICKS[code]) & TICK_MASK
                 r["rnr_wait"], r["expiry_tick"] = 1, expiry_pack(wake, False)
-                self._rewind(out, KIND_RNR, psn, park=1, wake_tick=wake)
+                self._rewind(out, KIND_RNR, rewind_psn, park=1, wake_tick=wake)
                 out.counts[CNT_RNR_WAITS] = 1
         if resume is not None and out.retire and out.retire.get("rewind"):
             r["una_psn"] = resume
@@ -253,9 +261,10 @@ class RefQp:
             return None
         return una_old if not before(una_old, w.first_psn) else w.first_psn
 
-    def _implicit(self, out, una_old, resume):
+    def _implicit(self, out, una_old, resume, rewound=False):
         """Rewind to the READ or atomic, once per gap. Returns whether it rewound. Progress, with
-        its reload of the retry counts, is only what the WQEs before the READ or atomic give."""
+        its reload of the retry counts, is only what the WQEs before the READ or atomic give. With
+        rewound the event's own rewind request has gone back to the READ or atomic already."""
         r = self.req
         if resume != una_old:
             r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = \
@@ -267,10 +276,11 @@ class RefQp:
             out.counts[CNT_ACK_DROPS] = out.counts.get(CNT_ACK_DROPS, 0) + 1
             return False
         r["una_psn"], r["implicit_nak"], r["timer_armed"] = resume, 1, 0
-        self.common["epoch"] = (self.common["epoch"] + 1) & 0xFF
-        out.retires.append(dict(kind=KIND_NAK, psn=resume, rewind=1, code=0,
-                                epoch=self.common["epoch"]))
-        out.note = (self.qpn, self.common["epoch"])
+        if not rewound:
+            self.common["epoch"] = (self.common["epoch"] + 1) & 0xFF
+            out.retires.append(dict(kind=KIND_NAK, psn=resume, rewind=1, code=0,
+                                    epoch=self.common["epoch"]))
+            out.note = (self.qpn, self.common["epoch"])
         out.counts[CNT_REWINDS] = out.counts.get(CNT_REWINDS, 0) + 1
         return True
 

@@ -807,6 +807,128 @@ async def acks_after_rewind(dut):
 
 
 @cocotb.test()
+async def ack_repeats_implicit_nak(dut):
+    """While implicit_nak holds una_psn at an unanswered READ or atomic, an ACK with progress is
+    the same gap and is dropped without a walk. QP 28 took the implicit NAK for its fetch-and-add
+    at PSN 4, and its WQE list was then emptied for an exit: a second ACK at 4 leaves una_psn at
+    4, and the resent fetch-and-add completes with its answer. QP 29 has a READ part answered
+    and the READ still in the list, and takes ACKs past the send point and inside the range."""
+    env = await start(dut)
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    atomic = RefQp(28, 3, una=0x4, nxt=0x4, mtu=1, keys=keys, wqes=[
+        Wqe(4, FETCH_ADD, 1, 8, 0x4, laddr=0x10040, lkey=K1)])
+    atomic.req["implicit_nak"] = 1
+    atomic.retx, atomic.retx_end = 1, 0x5
+    env.add_qp(atomic)
+    env.sch_wqes[28].clear()
+    read = RefQp(29, 4, una=0x102, nxt=0x103, mtu=1, keys=keys, retry=7, wqes=[
+        Wqe(0, READ, 1, 600, 0x103, laddr=0x11000, lkey=K1, first_psn=0x101),
+        Wqe(1, SEND, 1, 8, 0x104)])
+    read.req["implicit_nak"] = 1
+    read.req["retry_left"] = 5
+    read.retx, read.retx_end = 1, 0x105
+    env.add_qp(read)
+    env.respond(28, 0x4, ack(), pkt=1)
+    env.respond(29, 0x104, ack(), pkt=2)          # past the send point
+    env.respond(29, 0x102, ack(), pkt=3)          # inside the range resent
+    await wait_idle(env)
+    for qpn, una in ((28, 0x4), (29, 0x102)):
+        req = env.ctx[qpn]["req"]
+        assert (req["una_psn"], req["implicit_nak"]) == (una, 1), (qpn, hex(req["una_psn"]))
+    assert env.ctx[29]["req"]["retry_left"] == 5
+    assert not env.out[28]["retire"] and not env.out[29]["retire"], \
+        (env.out[28]["retire"], env.out[29]["retire"])
+
+    # The readmitted QP fetches the fetch-and-add again and resends it at PSN 4
+    env.sch_wqes[28].extend(atomic.wqes)
+    atomic.live_next, atomic.retx = 0x5, 0
+    env.read_resp(28, 0x4, OP_ATOMIC_ACK, pkt=4, orig=0x1234)
+    await wait_idle(env, limit=20000)
+    env.compare()
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[28]["cqe"]] == [(4, 0)]
+    assert env.ctx[28]["req"]["una_psn"] == 0x5 and env.ctx[28]["req"]["implicit_nak"] == 0
+    assert env.counts[("got", CNT_ACK_DROPS)] == 3 and env.counts[("got", CNT_REWINDS)] == 0
+    assert all(env.host[0x8000_0040 + i] == b for i, b in enumerate((0x1234).to_bytes(8, "little")))
+
+
+@cocotb.test()
+async def rewinding_nak_after_implicit_nak(dut):
+    """A sequence-error or RNR NAK beyond the READ or atomic of an implicit NAK already taken
+    rewinds to una_psn, where that READ or atomic resumes, without the walk having to find it:
+    QPs 30 and 31 have their WQE lists emptied for an exit, and QP 32 still holds its READ."""
+    env = await start(dut)
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    qps = []
+    for qpn, act_idx, una, wqes, drained in (
+            (30, 7, 0x20, [Wqe(3, FETCH_ADD, 1, 8, 0x20, laddr=0x10100, lkey=K1),
+                           Wqe(4, SEND, 1, 8, 0x21)], True),
+            (31, 8, 0x30, [Wqe(5, CMP_SWAP, 1, 8, 0x30, laddr=0x10108, lkey=K1),
+                           Wqe(6, WRITE, 1, 600, 0x33)], True),
+            (32, 9, 0x41, [Wqe(0, READ, 1, 700, 0x42, laddr=0x11000, lkey=K1, first_psn=0x40),
+                           Wqe(1, SEND, 1, 8, 0x43)], False)):
+        last = wqes[-1].last_psn
+        qp = RefQp(qpn, act_idx, una=una, nxt=una, mtu=1, keys=keys, retry=7, rnr_retry=7,
+                   wqes=wqes)
+        qp.req.update(implicit_nak=1, retry_left=4)
+        qp.retx, qp.retx_end = 1, (last + 1) & M
+        qps.append(env.add_qp(qp))
+        if drained:
+            env.sch_wqes[qpn].clear()
+    env.respond(30, 0x21, NAK << 5, pkt=1)
+    env.respond(31, 0x32, RNR << 5 | 3, pkt=2)
+    env.respond(32, 0x43, NAK << 5, pkt=3)
+    await wait_idle(env)
+    for qp in qps:
+        req = env.ctx[qp.qpn]["req"]
+        una = qp.wqes[0].first_psn if qp.qpn != 32 else 0x41
+        assert (req["una_psn"], req["implicit_nak"]) == (una, 1), (qp.qpn, hex(req["una_psn"]))
+        retires = [(r["psn"], r["rewind"]) for r in env.out[qp.qpn]["retire"]]
+        assert retires == [(una, 1)], (qp.qpn, retires)
+    env.compare()
+    assert env.ctx[30]["req"]["retry_left"] == 6 and env.ctx[32]["req"]["retry_left"] == 6
+    assert env.ctx[31]["req"]["rnr_wait"] == 1
+    assert env.counts[("got", CNT_REWINDS)] == 2 and env.counts[("got", CNT_RNR_WAITS)] == 1
+
+
+@cocotb.test()
+async def ack_past_send_point_implicit(dut):
+    """An ACK past the retransmission's send point that lies beyond an unanswered READ or atomic
+    is an implicit NAK. Its rewind, which the walker moves back to the READ or atomic, counts one
+    in REWINDS and stops the transport timer. QP 78 retires a WRITE and rewinds to its
+    fetch-and-add, so the retry counts reload. QP 79's READ is at una_psn, so they keep their
+    values."""
+    env = await start(dut)
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    qps = []
+    for qpn, act_idx, una, nxt, end, wqes in (
+            (78, 5, 0x0EB69C, 0x0EB69D, 0x0EB6A2, [
+                Wqe(1, WRITE, 1, 5 * 256, 0x0EB6A0),
+                Wqe(2, FETCH_ADD, 1, 8, 0x0EB6A1, laddr=0x10080, lkey=K1)]),
+            (79, 6, 0x3F, 0x5F, 0x61, [
+                Wqe(0, READ, 1, 300, 0x40, laddr=0x12000, lkey=K1),
+                Wqe(1, WRITE, 1, 31 * 256, 0x5F),
+                Wqe(2, SEND, 1, 8, 0x60)])):
+        qp = RefQp(qpn, act_idx, una=una, nxt=nxt, mtu=1, keys=keys, retry=7, rnr_retry=3,
+                   timeout=14, wqes=wqes)
+        qp.req.update(retry_left=2, rnr_retry_left=1, timer_armed=1,
+                      expiry_tick=expiry_pack(0x4000, False))
+        qp.retx, qp.retx_end = 1, end
+        qps.append(env.add_qp(qp))
+    env.respond(78, 0x0EB6A1, ack(), pkt=1)
+    env.respond(79, 0x60, ack(), pkt=2)
+    await wait_idle(env)
+    env.compare()
+    for qp, psn, resume, retry in ((qps[0], 0x0EB6A2, 0x0EB6A1, 7), (qps[1], 0x61, 0x3F, 2)):
+        req = env.ctx[qp.qpn]["req"]
+        retires = [(r["psn"], r["rewind"]) for r in env.out[qp.qpn]["retire"]]
+        assert retires == [(psn, 1)], retires
+        assert (req["una_psn"], req["implicit_nak"], req["retry_left"]) == (resume, 1, retry), req
+        assert req["timer_armed"] == 0, f"QP {qp.qpn} timer still armed"
+    assert [c["wqe_idx"] for c in env.out[78]["cqe"]] == [1] and not env.out[79]["cqe"]
+    assert env.counts[("got", CNT_REWINDS)] == 2, env.counts[("got", CNT_REWINDS)]
+
+
+@cocotb.test()
 async def repeated_nak_after_readmission(dut):
     """An entry readmitted part way through a retransmission drops a sequence-error NAK at
     una_psn without spending a retry. A QP without one takes the same NAK as a new loss."""
