@@ -1461,7 +1461,8 @@ All PSN arithmetic is modulo 2^24. An ACK with PSN ``p`` is taken when ``p`` lie
 or NAK for a QP that is not RC or not in RTS or SQD. A dropped ACK or NAK changes nothing. For
 example, with ``una_psn`` 0xFFFFFE and ``next_psn`` 0x000003, ACKs at 0xFFFFFD to 0x000002 are
 taken and an ACK at 0x000003 or 0xFFFFFC is dropped. During a retransmission the range of ACKs,
-sequence-error NAKs and RNR NAKs ends at the highest PSN sent instead (see `Go-back-N rewind`_).
+sequence-error NAKs and RNR NAKs ends at the highest PSN sent instead (see `Go-back-N rewind`_), and
+the range of error NAKs always does.
 
 The MSN and the credit count of the AETH are not checked. The responder of this engine always
 advertises an invalid credit count, and the requester never waits for credits.
@@ -1570,8 +1571,17 @@ packets of those WQEs whose first beat has not left yet are dropped, and no payl
 is issued after the retirement. In the same example, an ACK at 0x601 that arrives while the
 retransmission is at 0x605 completes the WQEs up to 0x601, drops a resent 0x600 or 0x601 that has
 not left, and the QP goes on from 0x605. A NAK at a PSN up to the highest sent rewinds there in
-the same way. Error NAKs, READ responses and atomic ACKs are still checked against ``next_psn``,
-and so is every response while the QP is parked or waits out an RNR NAK.
+the same way. READ responses and atomic ACKs are still checked against ``next_psn``, and so is every
+response other than an error NAK while the QP is parked or waits out an RNR NAK.
+
+An error NAK (0x61 to 0x7F) is taken when its PSN lies from ``una_psn`` up to the highest PSN the
+QP has sent, also after a rewind or a park has moved ``next_psn`` back before it, and also while the
+QP is parked, waits out an RNR NAK or is leaving its scheduler entry. This follows the IBA: the
+responder that sent it has gone to ERR and answers no retransmission, so the NAK must not be lost.
+It acknowledges the PSNs before it, completes the WQE that holds its PSN with its status and moves
+the QP to ERR, as in `NAK codes`_. In the example above, an error NAK at 0x609 that arrives while
+the retransmission is at 0x602 completes the WQEs whose last PSN is before 0x609, fails the WQE that
+holds 0x609, and the WQEs after it are flushed.
 
 A sequence-error NAK whose PSN equals ``una_psn`` is not taken as a new loss from the rewind until
 the retransmission has handed the packet of the highest PSN sent before it to the packet builder.
@@ -1596,7 +1606,8 @@ converted to ticks of 4.096 us and rounded up, so it scales with ``TIMER_TICK`` 
 timeout. While a QP waits it gives up its scheduler entry, so any number of QPs waiting at once
 never keep another QP from sending. A QP that has given up its entry has nothing outstanding for the
 range check (``next_psn`` counts as ``una_psn``), so until it is readmitted at its wake tick only an
-ACK at ``una_psn - 1`` is taken and every other ACK or NAK is dropped.
+ACK at ``una_psn - 1`` or an error NAK (see `Go-back-N rewind`_) is taken and every other ACK or NAK
+is dropped.
 
 .. list-table::
    :header-rows: 1
@@ -1783,7 +1794,9 @@ While a QP is parked, ``next_psn`` equals ``una_psn``, as for an RNR wait. An AC
 whose PSN is at or after ``una_psn`` ends the park at once, because it shows that the peer is
 alive. It is counted in ``ACK_DROPS``. An ACK reloads the retry counts, and so does a NAK whose PSN
 is after ``una_psn``. The QP is admitted again and sends from ``una_psn``. The responder answers that
-retransmission as duplicates, and its ACK retires the WQEs. For example, a QP that parks with two
+retransmission as duplicates, and its ACK retires the WQEs. An error NAK up to the highest PSN sent
+is taken instead, as on an active QP (see `Go-back-N rewind`_), and moves the QP to ERR. It is not
+counted in ``ACK_DROPS``. For example, a QP that parks with two
 WRITEs of two packets each outstanding (PSNs 100 to 103), and then receives the peer's late ACK at
 PSN 103, sends PSNs 100 to 103 again, and both WRITEs complete with the ACK of the resent packets.
 Any other response to a parked QP is dropped.
@@ -2393,7 +2406,8 @@ A doorbell or command and a reset
 A response and a park of one QP
     They are handled in the order they reach requester completion. A response taken before the
     park acts on the resident QP, and one taken after it ends the park as described in `Parks on
-    the transport timer`_, also while the QP is still leaving its entry.
+    the transport timer`_, also while the QP is still leaving its entry. An error NAK taken after
+    the park moves the QP to ERR instead.
 
 An SQ doorbell and an RNR wait on one QP
     The new ``sq_pi`` is written to the context at once. The QP sends nothing before its wake tick,
