@@ -645,15 +645,13 @@ class Endpoint(QpStates, HostErrors, EventUnit, Invalidation, ReadAtomic):
         # An ACK may repeat the last acknowledged PSN; a NAK names an unacknowledged one
         low = -1 if kind == pk.AETH_ACK else 0
         ahead = pk.psn_diff(psn, qp.r["una_psn"])
-        # An ACK, sequence-error NAK or RNR NAK may reach the highest PSN sent, also while a
-        # rewind has moved the send point back. Other NAKs keep to the send point, which a shadow
-        # cannot see, so tests that lose packets at random do not compare the counts that depend
-        # on it. A QP parked for an RNR wait has nothing outstanding for the range check. The
-        # model takes every waiting QP as parked, as the engine does while its wake list has room.
+        # Every ACK and NAK may reach the highest PSN sent, also while a rewind has moved the send
+        # point back. A QP parked for an RNR wait has nothing outstanding for the range check, except
+        # for an error NAK. The model takes every waiting QP as parked, as the engine does while its
+        # wake list has room.
         code = syndrome & 0x1F
-        wide = kind in (pk.AETH_ACK, pk.AETH_RNR) or code == pk.NAK_PSN_SEQ
-        top = qp.r["next_psn"] if self.timers and not wide else qp.sent_end
-        sent = 0 if qp.rnr_wait else pk.psn_diff(top, qp.r["una_psn"])
+        error = kind == pk.AETH_NAK and code != pk.NAK_PSN_SEQ
+        sent = 0 if qp.rnr_wait and not error else pk.psn_diff(qp.sent_end, qp.r["una_psn"])
         if (qp.c["svc"] != SVC_RC or qp.state not in (RTS, SQD) or kind not in (pk.AETH_ACK, pk.AETH_RNR, pk.AETH_NAK)
                 or not low <= ahead < sent):
             self.count("CntAckDrops")
