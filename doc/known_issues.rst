@@ -100,15 +100,40 @@ failing CI.
        as captured, and B answers ACK 5 at 265.0 µs, ACK 7 at 267.3 µs and NAK 0x62 at PSN 8 at
        267.5 µs. ACK 5 is applied, and between it and ACK 7 the QP parks on its timer with
        ``una_psn`` 6, so its idle wait began at about 240 µs, when the builder had built PSN 8. ACK
-       7 and the NAK only end the park, as the interface specification requires, and the QP sends
+       7 and the NAK only end the park, and the QP sends
        PSNs 6 to 8 again at 269.7 µs and 404.5 µs. B's QP is in ERR and answers neither, so WQE 3
        ends with status 12 and ``QP_FATAL`` cause 2, and WQE 4 (the WRITE) is flushed instead of
        ending with status 10. Every other WQE gets its one CQE with the right status. The testbench
        link hands a frame to B only when B's receive stream takes it and holds two frames on each
        side, so under this load a packet can reach B more than 10 µs after it leaves A, and B's
-       answer comes later than the eight idle periods. The specification does not cover a
-       responder that sends an error NAK once and then drops every repeat, and whether a parked QP
-       should keep such a NAK is not decided.
+       answer comes later than the eight idle periods. The interface specification now has a
+       parked QP take an error NAK up to the highest PSN it sent, so WQE 4 must end with status 10,
+       and the requester does not do that yet (see ``error_nak_while_parked``).
+   * - ``error_nak_while_parked`` (minimum build)
+     - Three QPs park on their timers with three WRITEs unacknowledged, and each gets an error NAK
+       (0x61, 0x62, 0x63) at its second WRITE's PSN. Each NAK only ends the park. The QPs send
+       their WRITEs again from the first, and the peer's ACKs complete all nine with status 0,
+       where the second WRITE of each must fail with the NAK's status, the third must be flushed
+       and each QP must go to ERR with ``QP_FATAL`` cause 1. No event is raised.
+   * - ``error_nak_after_rewind`` (minimum build)
+     - A sequence-error NAK at the third of eight WRITEs rewinds the QP, and a remote access error
+       NAK at the seventh follows it before the retransmission has reached that PSN. The error NAK
+       is dropped (``ACK_DROPS`` 1), the QP sends the WRITEs again up to the eighth, and once the
+       peer's held answers pass, after a timeout, all eight complete with status 0. The seventh
+       must end with status 10, the eighth must be flushed and the QP must go to ERR with
+       ``QP_FATAL`` cause 1.
+   * - ``implicit_nak_past_send_point``
+     - QP 78's ACK at 0x0EB6AC, the fetch-and-add's PSN, reaches it while the retransmission is still
+       inside the WRITE before it. The WRITE retires and the QP sends the fetch-and-add again at
+       its own PSN, but ``REWINDS`` reads 1 at the end, for the timeout alone, where the implicit
+       NAK must count a second.
+   * - ``implicit_nak_across_exit`` (minimum build)
+     - QP 28 rewinds to its fetch-and-add on an implicit NAK and leaves its scheduler entry on its
+       quantum, while the link doubles the ACK every ten cycles. ``ACK_DROPS`` reads 0 where each of
+       the 221 copies must be dropped as the same gap, so a copy was taken and moved ``una_psn``
+       past the fetch-and-add. The QP never sends the fetch-and-add again and it gets no CQE. With
+       a copy every 100 ns instead, every copy is dropped and the test passes, so the case needs a
+       copy close behind the first ACK.
 
 Targets
 -------

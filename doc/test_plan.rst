@@ -322,6 +322,30 @@ Top-level tests
        behind it in ERR. Every signaled WQE completes once, the bad WRITE with status 10 and the two
        behind it flushed, no request leaves after its WQE's CQE, READ and fetch-and-add results
        match, and each QP's PSNs follow the rewinds that NAKs, timeouts and parks explain
+   * - ``error_nak_while_parked``
+     - min (CI)
+     - Three QPs park on their timers with three one-packet WRITEs unacknowledged, and each gets an
+       error NAK (0x61, 0x62, 0x63) at its second PSN. The first WRITE completes with status 0, the
+       second with status 9, 10 or 11, the third is flushed, each QP raises ``QP_FATAL`` with cause
+       1, and neither of the first two WRITEs is sent again
+   * - ``error_nak_after_rewind``
+     - min (CI)
+     - A sequence-error NAK at the third of eight WRITEs rewinds the QP, and a remote access error
+       NAK at the seventh follows it. WRITEs one to six complete with status 0, the seventh with
+       status 10 and the eighth is flushed, with ``QP_FATAL`` cause 1, one rewind and no ACK drop
+   * - ``implicit_nak_past_send_point``
+     - default (CI)
+     - A compare-and-swap, a 16-packet WRITE and a fetch-and-add lose every answer and time out.
+       The ACK at the fetch-and-add's PSN arrives while the retransmission is inside the WRITE. It
+       is an implicit NAK: the WRITE retires, the fetch-and-add is sent again at its own PSN, and
+       ``REWINDS`` counts it beside the timeout
+   * - ``implicit_nak_across_exit``
+     - min (CI)
+     - QP 28 has started sixteen WQEs, the last a READ, three WRITE packets and a fetch-and-add, and
+       another QP waits for an entry. After a timeout and the READ's answer, the ACK at the
+       fetch-and-add's PSN is an implicit NAK, and the QP leaves its entry. The link doubles that
+       ACK every ten cycles until the waiting QP is in, every copy is counted in ``ACK_DROPS``,
+       and the readmitted QP sends the fetch-and-add at its own PSN and completes it
    * - ``uc_resend_after_readmission``
      - min (CI)
      - A UC QP cuts its last WQE while its link is held, leaves the active table and is readmitted

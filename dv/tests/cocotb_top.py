@@ -263,3 +263,10 @@ async def _first_handshakes(dut, prefix):
 async def test_random_initial_state(dut):
     """basic_ops from a random initial state (the run gives +verilator+rand+reset+2 and a seed)."""
     await run_scenario(dut, "basic_ops")
+
+
+from env.scen_requester_naks import SCENARIOS_REQUESTER_NAKS  # noqa: E402
+
+SCENARIOS.update(SCENARIOS_REQUESTER_NAKS)
+for _name in SCENARIOS_REQUESTER_NAKS:
+    globals()[f"test_{_name}"] = _make(_name)

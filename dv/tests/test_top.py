@@ -90,17 +90,30 @@ KNOWN.update({
     "access_nak_three_rounds": "B answers QP 22's last packets after it has parked on its timer, so the NAK at "
                                "PSN 8 only wakes it and its resends go unanswered",
 })
+REQUESTER_NAKS = ["implicit_nak_past_send_point"]
+REQUESTER_NAKS_MIN = ["error_nak_while_parked", "error_nak_after_rewind", "implicit_nak_across_exit"]
+KNOWN.update({
+    "implicit_nak_past_send_point": "the ACK past the send point that is an implicit NAK for the fetch-and-add "
+                                    "rewinds without counting in REWINDS",
+    "error_nak_while_parked": "an error NAK to a parked QP only ends the park, so the QP sends its WRITEs again "
+                              "and they all complete with success",
+    "error_nak_after_rewind": "an error NAK at a PSN that the rewound QP has not sent again is dropped, so the "
+                              "QP resends and every WRITE completes with success",
+    "implicit_nak_across_exit": "a copy of the ACK at the fetch-and-add's PSN is taken instead of dropped as the "
+                                "same gap, una_psn moves past the fetch-and-add and it never completes",
+})
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "cq_events_eqn", "msi_at_issue", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
-                + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS + RESPONDER + RESPONDER_DEFAULT + REQUESTER,
+                + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS + RESPONDER + RESPONDER_DEFAULT + REQUESTER
+                + REQUESTER_NAKS,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource", "destroy_writes_send_state",
             "destroy_in_every_state"]
            + RECOVERY_MIN + PARK_MIN
-           + RESPONDER + RESPONDER_MIN + REQUESTER_MIN,
+           + RESPONDER + RESPONDER_MIN + REQUESTER_MIN + REQUESTER_NAKS_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)
