@@ -127,6 +127,10 @@ failing CI.
        inside the WRITE before it. The WRITE retires and the QP sends the fetch-and-add again at
        its own PSN, but ``REWINDS`` reads 1 at the end, for the timeout alone, where the implicit
        NAK must count a second.
+   * - ``implicit_nak_past_send_point_read`` (minimum build)
+     - The same with a READ at 0x3F whose responses are lost twice. The ACK at 0x52, the SEND's PSN,
+       reaches QP 38 while the retransmission is inside the WRITE, and the QP asks for the READ
+       again, but ``REWINDS`` reads 1 at the end where it must read 2.
    * - ``implicit_nak_across_exit`` (minimum build)
      - QP 28 rewinds to its fetch-and-add on an implicit NAK and leaves its scheduler entry on its
        quantum, while the link doubles the ACK every ten cycles. ``ACK_DROPS`` reads 0 where each of

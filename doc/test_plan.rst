@@ -339,6 +339,12 @@ Top-level tests
        The ACK at the fetch-and-add's PSN arrives while the retransmission is inside the WRITE. It
        is an implicit NAK: the WRITE retires, the fetch-and-add is sent again at its own PSN, and
        ``REWINDS`` counts it beside the timeout
+   * - ``implicit_nak_past_send_point_read``
+     - min (CI)
+     - A 3-packet READ at 0x3F, a 16-packet WRITE and a SEND time out, and the READ's responses are
+       lost again. The ACK at the SEND's PSN arrives while the retransmission is inside the WRITE.
+       It is an implicit NAK for the READ, which is asked for again, and ``REWINDS`` counts it
+       beside the timeout
    * - ``implicit_nak_across_exit``
      - min (CI)
      - QP 28 has started sixteen WQEs, the last a READ, three WRITE packets and a fetch-and-add, and

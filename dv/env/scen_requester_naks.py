@@ -5,7 +5,7 @@ from env.scen_qp import requests_from
 from env.scen_read import ST_REM_ACCESS, ST_REM_INV_REQ, atomic_region, expect_values, finish, post_atomic, \
     post_read, returned, word
 from env.scen_requester import set_tick
-from env.scenarios import RECOVERY_COUNTERS, WRITE, MTU_CODES, _events_match, _events_setup, expect_counters, \
+from env.scenarios import RECOVERY_COUNTERS, SEND, WRITE, MTU_CODES, _events_match, _events_setup, expect_counters, \
     rc_ack, requests_of, wait_until
 from model import packet as pk
 from model.endpoint import SVC_RC
@@ -158,7 +158,8 @@ async def error_nak_after_rewind(env, build):
              and error_at is not None and e.left_ns < error_at]
     if early:
         env.problems.add("the seventh WRITE was sent again before the error NAK arrived")
-    late = [e for e in resent_after(env, qa, answered_at) if e.packet.psn == seventh]
+    late = [e for e in resent_after(env, qa, answered_at) if e.packet.psn == seventh
+            and (error_at is None or e.left_ns > error_at)]
     if late:
         env.problems.add("the seventh WRITE, which the error NAK completed, was sent again")
     _events_match(env, queues["A"], [(EV_QP_FATAL, qa.qpn, CAUSE_REMOTE_NAK)], "error NAK after a rewind")
@@ -262,6 +263,58 @@ async def implicit_nak_past_send_point(env, build):
     expect_values(env, "added word", word(target, 8), 7)
     # one rewind for the timeout and one for the implicit NAK
     await expect_counters(env, "A", CntTimeouts=1, CntRewinds=2, CntAckDrops=0)
+    await finish(env)
+
+
+async def implicit_nak_past_send_point_read(env, build):
+    """A 3-packet READ, a 16-packet WRITE and a SEND lose every answer and time out. The resent
+    READ's responses are lost again, and the peer answers the resent WRITE First with its latest
+    ACK, at the SEND's PSN, while the retransmission is still inside the WRITE. The ACK is an
+    implicit NAK for the READ: nothing retires, the QP rewinds to the READ and counts a rewind.
+    From then on every answer passes and all three complete."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    await set_tick(env, SHORT_TICK)
+    mtu = 1024
+    qa, _ = await env.connect(SVC_RC, 38, 48, mtu=MTU_CODES[mtu], psn_a=0x3F, timeout=8, retry=7)
+    post_read(env, "A", qa, 3 * mtu - 100)
+    env.post_message("A", qa, WRITE, 16 * mtu - 200)
+    env.post_message("A", qa, SEND, 64)
+    first = qa.start_psn
+    write_first, last_write, send_psn = (pk.psn_add(first, k) for k in (3, 18, 19))
+
+    opened = []
+    steer = Steer(env, qa, first, lambda p: bool(opened))
+    acked = []
+
+    def answered(_index, p):
+        if p.dest_qp == qa.peer and p.psn == write_first and p.op == pk.WRITE_FIRST and steer.resent and not acked:
+            acked.append(env.sim.now())
+            env.sim.start(late_ack())
+        return False
+
+    async def late_ack():
+        await env.sim.sleep(300.0)
+        env.inject("BA", rc_ack(env, qa, send_psn, pk.CREDIT_INVALID, msn=3))
+        await env.sim.sleep(200.0)
+        opened.append(env.sim.now())
+
+    env.dirs["AB"].rules.insert(0, [answered, "pass", 1 << 30])
+    await env.ring("A", qa)
+    await env.drain(timeout_ns=200_000.0)
+
+    if not acked:
+        env.problems.add("the WRITE was never sent again, so the ACK was not sent")
+    else:
+        arrived = env.arrival_ns(next(e for e in env.events if e.action == "inject"))
+        reached = first_resend(env, qa, last_write)
+        if arrived is None or (reached is not None and reached < arrived):
+            env.problems.add(f"the retransmission resent PSN {last_write:#x} at {reached} ns, before the ACK at "
+                             f"{send_psn:#x} arrived at {arrived} ns, so the ACK was not past the send point")
+        if first_resend(env, qa, first, arrived or 0.0) is None:
+            env.problems.add(f"the READ was not asked for again at {first:#x} after the ACK")
+    # one rewind for the timeout and one for the implicit NAK
+    await expect_counters(env, "A", CntTimeouts=1, CntRewinds=2)
     await finish(env)
 
 
@@ -376,5 +429,6 @@ SCENARIOS_REQUESTER_NAKS = {
     "error_nak_while_parked": (error_nak_while_parked, {}),
     "error_nak_after_rewind": (error_nak_after_rewind, dict(backpressure=0.0, jitter_ns=0.0)),
     "implicit_nak_past_send_point": (implicit_nak_past_send_point, dict(backpressure=0.0, jitter_ns=0.0)),
+    "implicit_nak_past_send_point_read": (implicit_nak_past_send_point_read, dict(backpressure=0.0, jitter_ns=0.0)),
     "implicit_nak_across_exit": (implicit_nak_across_exit, dict(backpressure=0.0, jitter_ns=0.0)),
 }
