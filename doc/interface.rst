@@ -2031,7 +2031,8 @@ an RNR wait or a park is armed, ``expiry_tick`` holds its wake tick.
      - ``ACK_DROPS``
      - ACK, NAK, READ response or atomic ACK dropped by the range check, the QP state or the
        response checks, sequence-error NAK ignored at an armed RNR wait, implicit NAK not taken
-       again for the same gap, and ACK or NAK that ends a park on the transport timer
+       again for the same gap, and ACK or NAK other than an error NAK that ends a park on the
+       transport timer
    * - 22
      - ``TIMEOUTS``
      - timeout that rewinds (not one that exhausts the retry count), and park on the
