@@ -122,6 +122,11 @@ failing CI.
        peer's held answers pass, after a timeout, all eight complete with status 0. The seventh
        must end with status 10, the eighth must be flushed and the QP must go to ERR with
        ``QP_FATAL`` cause 1.
+   * - ``error_nak_during_rnr_wait`` (minimum build)
+     - A remote operational error NAK at the PSN of an RNR NAK arrives while the QP waits out the
+       RNR delay. It is dropped (``ACK_DROPS`` 1), the QP sends the third and fourth SENDs again
+       after the wait, and the next RNR NAK exhausts its one RNR retry, so the third SEND ends with
+       status 13 and ``QP_FATAL`` cause 3, where it must end with status 11 and cause 1.
    * - ``implicit_nak_past_send_point``
      - QP 78's ACK at 0x0EB6AC, the fetch-and-add's PSN, reaches it while the retransmission is still
        inside the WRITE before it. The WRITE retires and the QP sends the fetch-and-add again at

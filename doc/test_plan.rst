@@ -333,6 +333,11 @@ Top-level tests
      - A sequence-error NAK at the third of eight WRITEs rewinds the QP, and a remote access error
        NAK at the seventh follows it. WRITEs one to six complete with status 0, the seventh with
        status 10 and the eighth is flushed, with ``QP_FATAL`` cause 1, one rewind and no ACK drop
+   * - ``error_nak_during_rnr_wait``
+     - min (CI)
+     - Four SENDs to a peer with two receive WQEs, and a remote operational error NAK at the third
+       SEND's PSN while the QP waits out the RNR NAK. The first two complete with status 0, the
+       third with status 11 and the fourth is flushed, with ``QP_FATAL`` cause 1 and no resend
    * - ``implicit_nak_past_send_point``
      - default (CI)
      - A compare-and-swap, a 16-packet WRITE and a fetch-and-add lose every answer and time out.

@@ -6,7 +6,7 @@ from env.scen_read import ST_REM_ACCESS, ST_REM_INV_REQ, atomic_region, expect_v
     post_read, returned, word
 from env.scen_requester import set_tick
 from env.scenarios import RECOVERY_COUNTERS, SEND, WRITE, MTU_CODES, _events_match, _events_setup, expect_counters, \
-    rc_ack, requests_of, wait_until
+    is_rnr_nak, rc_ack, requests_of, responses_to, wait_until
 from model import packet as pk
 from model.endpoint import SVC_RC
 from model.events import EV_QP_FATAL
@@ -165,6 +165,41 @@ async def error_nak_after_rewind(env, build):
     _events_match(env, queues["A"], [(EV_QP_FATAL, qa.qpn, CAUSE_REMOTE_NAK)], "error NAK after a rewind")
     await env.drain(timeout_ns=100_000.0)
     await expect_counters(env, "A", CntRewinds=1, CntTimeouts=0, CntAckDrops=0)
+    await env.finish()
+
+
+async def error_nak_during_rnr_wait(env, build):
+    """A QP sends four SENDs to a peer with two receive WQEs, so the third draws an RNR NAK and the
+    QP waits out the delay without its scheduler entry. During the wait a remote operational error
+    NAK arrives at the third SEND's PSN, its una_psn. The third SEND completes with status 11, the
+    fourth is flushed and the QP goes to ERR, with no resend after the NAK. One RNR retry is
+    allowed, so a QP that dropped the NAK would exhaust it at the next RNR NAK instead."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    qa, _ = await env.connect(SVC_RC, 47, 57, mtu=MTU_CODES[1024], sq_log=4, timeout=LONG_TIMEOUT, retry=7,
+                              rnr_retry=1, min_rnr_timer=4, cqn_a=1, cqn_b=1)
+    recs = [env.post_message("A", qa, SEND, 64, post_recv=k < 2) for k in range(4)]
+    error_outcome(env, qa, recs, (2, ST_REM_OP))
+    await env.ring("A", qa)
+    if not await wait_until(env, lambda: any(is_rnr_nak(e.packet) for e in responses_to(env, qa)), 50_000.0, 200.0):
+        env.problems.add("no RNR NAK came back for the third SEND")
+    await env.sim.sleep(3_000.0)
+
+    third = pk.psn_add(qa.start_psn, 2)
+    answered_at = env.sim.now()
+    env.inject("BA", rc_ack(env, qa, third, nak(pk.NAK_REMOTE_OP), msn=2))
+    done = await env.a.poll_cq(env.a.cqs[1], 4, timeout_ns=150_000.0)
+    got = [(c["wqe_idx"], c["status"]) for c in done if c["qpn"] == qa.qpn]
+    want = [(rec.idx, getattr(rec, "expect_status", 0)) for rec in recs]
+    if got != want:
+        env.problems.add(f"CQEs (index, status) {got}, expected {want}")
+    again = [hex(e.packet.psn) for e in resent_after(env, qa, answered_at) if e.packet.psn == third]
+    if again:
+        env.problems.add("the third SEND, which the error NAK completed, was sent again")
+    _events_match(env, queues["A"], [(EV_QP_FATAL, qa.qpn, CAUSE_REMOTE_NAK)], "error NAK during an RNR wait")
+    await env.drain(timeout_ns=100_000.0)
+    await expect_counters(env, "A", CntRnrWaits=1, CntRewinds=0, CntTimeouts=0, CntAckDrops=0)
     await env.finish()
 
 
@@ -428,6 +463,7 @@ async def implicit_nak_across_exit(env, build):
 SCENARIOS_REQUESTER_NAKS = {
     "error_nak_while_parked": (error_nak_while_parked, {}),
     "error_nak_after_rewind": (error_nak_after_rewind, dict(backpressure=0.0, jitter_ns=0.0)),
+    "error_nak_during_rnr_wait": (error_nak_during_rnr_wait, dict(backpressure=0.0, jitter_ns=0.0)),
     "implicit_nak_past_send_point": (implicit_nak_past_send_point, dict(backpressure=0.0, jitter_ns=0.0)),
     "implicit_nak_past_send_point_read": (implicit_nak_past_send_point_read, dict(backpressure=0.0, jitter_ns=0.0)),
     "implicit_nak_across_exit": (implicit_nak_across_exit, dict(backpressure=0.0, jitter_ns=0.0)),

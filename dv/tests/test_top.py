@@ -91,13 +91,16 @@ KNOWN.update({
                                "PSN 8 only wakes it and its resends go unanswered",
 })
 REQUESTER_NAKS = ["implicit_nak_past_send_point"]
-REQUESTER_NAKS_MIN = ["error_nak_while_parked", "error_nak_after_rewind", "implicit_nak_past_send_point_read",
+REQUESTER_NAKS_MIN = ["error_nak_while_parked", "error_nak_after_rewind", "error_nak_during_rnr_wait",
+                      "implicit_nak_past_send_point_read",
                       "implicit_nak_across_exit"]
 KNOWN.update({
     "implicit_nak_past_send_point": "the ACK past the send point that is an implicit NAK for the fetch-and-add "
                                     "rewinds without counting in REWINDS",
     "implicit_nak_past_send_point_read": "the ACK past the send point that is an implicit NAK for the READ "
                                          "rewinds without counting in REWINDS",
+    "error_nak_during_rnr_wait": "an error NAK during an RNR wait is dropped, so the SEND is sent again and ends "
+                                 "with status 13 at the next RNR NAK",
     "error_nak_while_parked": "an error NAK to a parked QP only ends the park, so the QP sends its WRITEs again "
                               "and they all complete with success",
     "error_nak_after_rewind": "an error NAK at a PSN that the rewound QP has not sent again is dropped, so the "
