@@ -51,6 +51,23 @@ def test_model_shadowed(name):
     run_scenario(name, shadowed=True)
 
 
+# Requester NAK tests of the top level that the endpoint model passes as well. The others depend on
+# the engine's own timing, such as a scheduler exit or a retransmission that waits for host reads.
+REQUESTER_NAKS = ["error_nak_while_parked", "error_nak_during_rnr_wait", "implicit_nak_past_send_point_read"]
+
+
+@pytest.mark.parametrize("name", REQUESTER_NAKS)
+def test_model_requester_naks(name):
+    from env.env import Config
+    from env.scen_requester_naks import SCENARIOS_REQUESTER_NAKS
+
+    fn, extra = SCENARIOS_REQUESTER_NAKS[name]
+    cfg = Config(seed=1, **extra)
+    cfg.capture = str(build_dir() / "model" / f"{name}.pcap")
+    env = Env.model_pair(cfg)
+    env.sim.run_main(fn(env, {}), until_ns=200_000_000.0)
+
+
 @pytest.mark.perf
 @pytest.mark.parametrize("name", sorted(PERF))
 def test_model_perf(name):
