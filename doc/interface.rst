@@ -1579,7 +1579,8 @@ QP has sent, also after a rewind or a park has moved ``next_psn`` back before it
 QP is parked, waits out an RNR NAK or is leaving its scheduler entry. This follows the IBA: the
 responder that sent it has gone to ERR and answers no retransmission, so the NAK must not be lost.
 It acknowledges the PSNs before it, completes the WQE that holds its PSN with its status and moves
-the QP to ERR, as in `NAK codes`_. In the example above, an error NAK at 0x609 that arrives while
+the QP to ERR, as in `NAK codes`_, unless it is an implicit NAK (see `Implicit NAK`_). In the
+example above, an error NAK at 0x609 that arrives while
 the retransmission is at 0x602 completes the WQEs whose last PSN is before 0x609, fails the WQE that
 holds 0x609, and the WQEs after it are flushed.
 
@@ -1794,12 +1795,12 @@ While a QP is parked, ``next_psn`` equals ``una_psn``, as for an RNR wait. An AC
 whose PSN is at or after ``una_psn`` ends the park at once, because it shows that the peer is
 alive. It is counted in ``ACK_DROPS``. An ACK reloads the retry counts, and so does a NAK whose PSN
 is after ``una_psn``. The QP is admitted again and sends from ``una_psn``. The responder answers that
-retransmission as duplicates, and its ACK retires the WQEs. An error NAK up to the highest PSN sent
-is taken instead, as on an active QP (see `Go-back-N rewind`_), and moves the QP to ERR. It is not
-counted in ``ACK_DROPS``. For example, a QP that parks with two
+retransmission as duplicates, and its ACK retires the WQEs. For example, a QP that parks with two
 WRITEs of two packets each outstanding (PSNs 100 to 103), and then receives the peer's late ACK at
 PSN 103, sends PSNs 100 to 103 again, and both WRITEs complete with the ACK of the resent packets.
-Any other response to a parked QP is dropped.
+An error NAK up to the highest PSN sent is taken instead, as on an active QP (see `Go-back-N
+rewind`_), and moves the QP to ERR. It is not counted in ``ACK_DROPS``. Any other response to a
+parked QP is dropped.
 
 The same holds from the moment the park is decided, not only once the QP has left the scheduler.
 An ACK or NAK that arrives while the QP is still leaving its entry, and a second one before the QP
