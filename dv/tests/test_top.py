@@ -92,8 +92,7 @@ KNOWN.update({
 })
 REQUESTER_NAKS = ["implicit_nak_past_send_point"]
 REQUESTER_NAKS_MIN = ["error_nak_while_parked", "error_nak_after_rewind", "error_nak_during_rnr_wait",
-                      "implicit_nak_past_send_point_read",
-                      "implicit_nak_across_exit"]
+                      "implicit_nak_past_send_point_read", "implicit_nak_across_exit"]
 KNOWN.update({
     "implicit_nak_past_send_point": "the ACK past the send point that is an implicit NAK for the fetch-and-add "
                                     "rewinds without counting in REWINDS",
