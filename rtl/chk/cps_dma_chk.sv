@@ -84,7 +84,8 @@ module cps_dma_chk
 
     // Fenced writes leaving the park, to AW or dropped
     input logic park_go,
-    input logic park_drop
+    input logic park_drop,
+    input logic park_go_msi
 );
 
   default clocking @(posedge clk);
@@ -180,10 +181,10 @@ module cps_dma_chk
     logic        data;
   } plain_req_t;
 
-  plain_req_t  plain_reqs    [int unsigned];
-  int unsigned plain_aw_order[           $];
-  int unsigned plain_by_id   [WrIdsPerRing] [$];
-  int unsigned fenced_marks  [           $];
+  plain_req_t  plain_reqs     [int unsigned];
+  int unsigned plain_aw_order [           $];
+  int unsigned plain_by_id    [WrIdsPerRing] [$];
+  int unsigned fenced_marks   [           $];
   int unsigned plain_seq_q;
   int unsigned fenced_going_q;
   logic        aw_fire;
@@ -205,8 +206,7 @@ module cps_dma_chk
       plain_seq_q <= 0;
       fenced_going_q <= 0;
     end else begin
-      fenced_going_q <= fenced_going_q + int'(park_go) -
-          int'(aw_fire && m_axi_awid[AxiIdW-1]);
+      fenced_going_q <= fenced_going_q + int'(park_go) - int'(aw_fire && m_axi_awid[AxiIdW-1]);
       if (park_drop) begin
         fenced_marks.delete(fenced_going_q);
       end
@@ -295,6 +295,11 @@ module cps_dma_chk
   fence_not_ready_while_open :
   assert property (fence_open_q && !fence_done |-> !fence_ready);
 
+  // An MSI is loaded only into an empty AW register, so it is offered in the
+  // next cycle with the register values it was loaded with
+  msi_into_empty_aw :
+  assert property (park_go_msi |-> !m_axi_awvalid ##1 m_axi_awvalid && m_axi_awid[AxiIdW-1]);
+
 endmodule
 
 bind cps_dma cps_dma_chk u_dma_chk (
@@ -376,5 +381,6 @@ bind cps_dma cps_dma_chk u_dma_chk (
     .plain_tail(u_wr_track.plain_tail_q),
     .data_head(u_wr_track.data_head_q),
     .park_go(u_wr.fenced_alloc_o),
-    .park_drop(u_wr.fenced_drop_o)
+    .park_drop(u_wr.fenced_drop_o),
+    .park_go_msi(u_wr.fenced_alloc_o && u_wr.head_msi)
 );

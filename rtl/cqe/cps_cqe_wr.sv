@@ -8,7 +8,7 @@
 // owed MSIs go out one at a time once no event is waiting and every entry
 // written has had its B response. An MSI request carries only its queue in the
 // cookie, and the DMA looks up the queue's enables, address and data here when
-// it queues the MSI's AW. Failed CQE writes and failed context accesses take
+// it loads the MSI's AW into its empty AW register. Failed CQE writes and failed context accesses take
 // event slots ahead of the queue. A failed entry write stops its queue until
 // software enables it again, and a failed MSI is only flagged.
 module cps_cqe_wr

@@ -10,9 +10,9 @@
 // passed that point, and sent ahead of the plain bursts made later. A receive
 // CQE released from the park takes status 4 if the responder marked its number
 // failed, which it does within a cycle of the B response of such a write. An
-// MSI of the completion unit takes the address and data that unit gives for
-// its cookie in the cycle its AW is queued, or leaves the park unwritten when
-// the unit says its queue is disabled.
+// MSI of the completion unit waits until the AW register is empty and then
+// takes the address and data that unit gives for its cookie as it is loaded
+// there, or leaves the park unwritten when the unit says its queue is disabled.
 module cps_dma_wr
   import cps_pkg::*;
   import cps_dma_int_pkg::*;
@@ -55,8 +55,8 @@ module cps_dma_wr
     input logic [CqeNums-1:0] cqe_failed_i,
 
     // Completion unit's MSI values for the released head's cookie
-    output logic [DmaCookieW-1:0] msi_cookie_o,
-    input  dma_msi_t              msi_i,
+    output logic     [DmaCookieW-1:0] msi_cookie_o,
+    input  dma_msi_t                  msi_i,
 
     // AXI write address and data
     output logic                 m_axi_awvalid_o,
@@ -173,6 +173,7 @@ module cps_dma_wr
 
   // MSI values
   logic                          head_msi;
+  logic                          msi_wait;
   logic                          msi_w_q;
   logic         [          31:0] msi_data_q;
   logic         [           3:0] msi_word_q;
@@ -540,9 +541,11 @@ module cps_dma_wr
     end
   end
 
-  // An MSI reads its queue's registers in the cycle its AW is queued, which
-  // is the cycle before awvalid unless the host holds an earlier AW. Its data
-  // is kept from then until its W beat, which may trail plain beats.
+  // An MSI reads its queue's registers in the cycle its AW is loaded into the
+  // empty AW register, the cycle before awvalid rises. It waits, and holds
+  // plain AWs back, while an earlier AW is offered, because the host may hold
+  // that one for any time. Its data is kept until its W beat, which may trail
+  // plain beats.
   assign msi_cookie_o = park_head.cookie;
   assign head_msi = (park_head.client == WrClientW'(WrCqe)) && msi_i.msi;
 
@@ -560,7 +563,8 @@ module cps_dma_wr
   // at once when it is an MSI of a disabled queue
   assign head_due = park_head_valid_q && head_checked_q && !park_head_sent_q &&
       (park_release_q != park_pop_q);
-  assign fenced_go = head_due && fenced_ready_i && !(head_msi && !msi_i.live);
+  assign msi_wait = head_due && head_msi && m_axi_awvalid_o;
+  assign fenced_go = head_due && fenced_ready_i && !msi_wait && !(head_msi && !msi_i.live);
   assign fenced_drop_o = head_due && head_msi && !msi_i.live;
 
   assign fenced_aw.fenced = 1'b1;
@@ -582,7 +586,7 @@ module cps_dma_wr
   // AW choice
   // -------------------------------------------------------------------------
   // A released fenced write goes ahead of plain ones, which were made later
-  assign aw_pick_valid = fenced_go || plain_aw_valid;
+  assign aw_pick_valid = fenced_go || (plain_aw_valid && !msi_wait);
   assign aw_pick = fenced_go ? fenced_aw : plain_aw;
   assign aw_take = aw_pick_valid && aw_skid_ready && order_push_ready;
   assign plain_aw_pop = aw_take && !fenced_go;
