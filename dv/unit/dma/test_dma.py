@@ -1162,6 +1162,154 @@ async def test_msi_values_at_aw(dut):
                   env.monitor.fence_checks)
 
 
+@cocotb.test()
+async def test_msi_behind_held_aw(dut):
+    """The host takes an AW in 2% of the cycles. An MSI waits in the park behind eight 4 KB
+    placement writes, and 64 B context writes made after it keep AWs queued ahead of it once it is
+    released. Software clears MSI_EN, changes MSI_DATA or moves MSI_ADDR 0 to 588 cycles after the
+    MSI is handed over, one try each 12 cycles. An MSI whose AW is first offered two or more cycles
+    after the change uses the new values, none is offered once MSI_EN is cleared, and one offered
+    before the change uses the old values. Several changes must fall after the MSI's release and
+    before its AW, while the host holds an earlier AW."""
+    env = Env(dut, seed=73, latency=(120, 120), busy=0.0)
+    await env.start()
+    env.mem.wr.aw_channel.set_pause_generator(random_pause(env.rng, 0.98))
+    env.watchdog(900000)
+    rng = env.rng
+    regions = WriteRegions(0x200000, MSI_LINES)
+    writes = {}
+    live, addrs, datas = [1] * 4, [0] * 4, [0] * 4
+    offers = []
+    drops = []
+    released = []
+    msi_dones = []
+    plain_dones = []
+
+    def drive_registers():
+        dut.msi_live.value = pack_queues(live, 1)
+        dut.msi_addr.value = pack_queues([a >> 2 for a in addrs], 62)
+        dut.msi_data.value = pack_queues(datas, 32)
+
+    # First offer of each fenced AW, the first cycle each MSI was due to leave the park, drops and
+    # done pulses
+    async def watch():
+        held = False
+        due = False
+        while True:
+            await RisingEdge(dut.clk)
+            valid = sig(dut.m_axi_awvalid)
+            if valid and not held and sig(dut.m_axi_awid) >= 16:
+                offers.append((env.cycle, sig(dut.m_axi_awaddr)))
+            held = valid and not sig(dut.m_axi_awready)
+            msi_due = sig(dut.u_dma.u_wr.head_due) and sig(dut.u_dma.u_wr.head_msi)
+            if msi_due and not due:
+                released.append(env.cycle)
+            due = msi_due
+            if sig(dut.u_dma.u_wr.fenced_drop_o):
+                drops.append(env.cycle)
+            if sig(dut.cqe_wr_done):
+                msi_dones.append(sig(dut.cqe_wr_done_cookie))
+            plain_dones.extend(port for port in ("ctx", "rsp") if sig(getattr(dut, f"{port}_wr_done")))
+
+    async def context_writes(stop):
+        count = 0
+        while not stop:
+            await write_request(env, "ctx", 3000 + count, regions.take(64, rng) // LINE * LINE, 64, 0, 0, writes)
+            count += 1
+        return count
+
+    cocotb.start_soon(watch())
+    dut.msi_lookup.value = 1
+    outcomes = {}
+    waited = 0
+    trial = 0
+    written_count = 0
+    placed = 0
+    for kind in ("enable", "data", "address"):
+        for offset in range(0, 589, 12):
+            trial += 1
+            q = trial % 4
+            line = MSI_LINES + 128 * trial
+            old_addr, new_addr = line + 4 * rng.randrange(16), line + 64 + 4 * rng.randrange(16)
+            old_data = rng.getrandbits(32) | 1
+            new_data = old_data ^ 0x00770000
+            addrs[q], datas[q], live[q] = old_addr, old_data, 1
+            drive_registers()
+            env.mem.write(line, bytes(128))
+            for n in range(8):
+                await write_request(env, "rsp", 1000 + 8 * trial + n, regions.take(4096, rng), 4096,
+                                    rng.randrange(LINE), 0, writes)
+            placed += 8
+            offers_before, drops_before, dones_before = len(offers), len(drops), len(msi_dones)
+            released_before = len(released)
+            await env.handshake("cqe_wr", {"addr": 0, "len": 4, "src_off": 0, "fence": 1,
+                                           "cookie": MSI_COOKIE | q})
+            env.monitor.add_write({"port": "cqe", "addr": old_addr, "len": 4, "fence": 1})
+            await env.handshake("cqe_wb", {"data": 0, "last": 1})
+            stop = []
+            filler = cocotb.start_soon(context_writes(stop))
+            await env.idle(offset)
+            if kind == "enable":
+                live[q] = 0
+            elif kind == "data":
+                datas[q] = new_data
+            else:
+                addrs[q] = new_addr
+                env.monitor.add_write({"port": "cqe", "addr": new_addr, "len": 4, "fence": 1})
+            drive_registers()
+            changed = env.cycle
+            while len(offers) == offers_before and len(drops) == drops_before:
+                await RisingEdge(dut.clk)
+            stop.append(True)
+            placed += await filler
+            while len(plain_dones) < placed or sig(dut.u_dma.u_wr.park_push_q) != sig(dut.u_dma.u_wr.park_pop_q):
+                await RisingEdge(dut.clk)
+            await env.idle(50)
+
+            label = f"{kind} changed {offset} cycles after the MSI was handed over (cycle {changed})"
+            aws = offers[offers_before:]
+            assert len(aws) + len(drops) - drops_before == 1, f"{label}: AWs {aws}, drops {drops[drops_before:]}"
+            assert len(released) == released_before + 1, f"{label}: released in cycles {released[released_before:]}"
+            release = released[-1]
+            memory = env.mem.read(line, 128)
+            if not aws:
+                assert kind == "enable" and drops[-1] >= changed, f"{label}: MSI dropped in cycle {drops[-1]}"
+                assert memory == bytes(128), f"{label}: dropped MSI wrote memory"
+                assert len(msi_dones) == dones_before, f"{label}: done pulse for a dropped MSI"
+                outcomes.setdefault(kind, set()).add("after")
+                waited += release <= changed
+                continue
+            cycle, aw_addr = aws[0]
+            old = (old_addr, old_data)
+            new = {"enable": None, "data": (old_addr, new_data), "address": (new_addr, old_data)}[kind]
+            if cycle >= changed + 2:
+                assert new is not None, f"{label}: MSI offered on AW in cycle {cycle} after MSI_EN was cleared"
+                allowed = [new]
+                outcomes.setdefault(kind, set()).add("after")
+                waited += release <= changed
+            elif cycle < changed:
+                allowed = [old]
+                outcomes.setdefault(kind, set()).add("before")
+            else:
+                allowed = [old] if new is None else [old, new]
+            written = []
+            for want_addr, want_data in allowed:
+                expected = bytearray(128)
+                expected[want_addr - line:want_addr - line + 4] = want_data.to_bytes(4, "little")
+                if aw_addr == want_addr & ~(LINE - 1) and memory == bytes(expected):
+                    written.append(want_addr)
+            assert written, (f"{label}: MSI released in cycle {release} and offered on AW in cycle {cycle} at "
+                             f"{aw_addr:#x}, line holds {memory.hex()}")
+            written_count += 1
+            assert msi_dones[dones_before:] == [MSI_COOKIE | q], f"{label}: done pulses {msi_dones[dones_before:]}"
+    assert all(outcomes.get(kind) == {"before", "after"} for kind in ("enable", "data", "address")), \
+        f"the sweep did not straddle the MSI's AW: {outcomes}"
+    assert waited >= 10, f"only {waited} changes fell between an MSI's release and its AW"
+    assert env.monitor.fence_checks == written_count
+    dut._log.info("%d MSIs written and %d dropped, %d changes while the MSI waited, %d cycles", written_count,
+                  len(drops), waited, env.cycle)
+
+
 class ReadTracker:
     """Follows read bursts by AXI ID: the cycle of each burst's last R beat, in AR order per ID."""
 
