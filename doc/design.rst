@@ -2025,16 +2025,16 @@ done pulse returns the cookie, and a CQE waits if its tag is still busy. An even
 queue for one of two event slots, with a mask of the tags busy at that moment. That mask is exactly
 the CQEs written before the event, so when it clears, the CQE that raised the event and every
 earlier one are in memory. Later CQEs go on meanwhile. The entry is then a fenced 16 B write at its
-event queue's producer index, or it is dropped and counted when that queue is full. The four
-queues share this one write path, and their state is only a 16-bit producer index and an owed-MSI
-flag each. The DMA holds a fenced write only behind placement writes, never behind another fenced
-write, so the writer itself counts the entries still waiting for their B response. Once no event
-is waiting and that count is zero, one fenced 4 B MSI write follows for each queue that owes one,
-lowest queue first. The request carries only the queue, in its cookie, and no address or data.
-The DMA can still hold it behind placement writes for up to one host write latency, so the
-registers are read only when the DMA queues the MSI's AW (see the DMA's park below). Events raised
-while an earlier entry is still waiting share one MSI per queue. The count is five bits wide, and
-a further entry waits while 31 are in flight.
+event queue's producer index, or it is dropped and counted when that queue is full. The four queues
+share this one write path, and their state is only a 16-bit producer index and an owed-MSI flag
+each. The DMA holds a fenced write only behind placement writes, never behind another fenced write,
+so the writer itself counts the entries still waiting for their B response. Once no event is waiting
+and that count is zero, one fenced 4 B MSI write follows for each queue that owes one, lowest queue
+first. The request carries only the queue, in its cookie, and no address or data. The DMA can still
+hold it behind placement writes for up to one host write latency, so the registers are read only
+when the DMA loads the MSI's AW into its AW register (see the DMA's park below). Events raised while
+an earlier entry is still waiting share one MSI per queue. The count is five bits wide, and a
+further entry waits while 31 are in flight.
 
 The writer takes a ready event first, then an owed MSI, then the next CQE. The address and full
 flag of the oldest event's queue are registered from that queue's producer index, which is safe
@@ -2236,12 +2236,19 @@ cycle after the release and registered, so a released write waits one cycle more
 An MSI of the completion unit is filled in as it leaves the park. The DMA shows the released head's
 cookie to the completion unit, which decodes it and answers in the same cycle with the queue's
 ``MSI_ADDR`` and ``MSI_DATA`` and whether ``MSI_EN`` and ``EQ_EN`` are both set. When they are, the
-MSI takes its line from that address in the cycle its AW enters the AW register slice, and its data
-and word position are kept in a register until its W beat, which can trail the W beats of plain
-bursts already queued. When they are not, the MSI leaves the park without an AW, a W or a done
-pulse. The values are those of the cycle before ``awvalid`` rises, unless the host holds an earlier
-AW in the slice. A register write that the host sees answered before the MSI's AW is therefore
-always seen by the MSI, because the registers change a cycle before the AXI-Lite B response.
+MSI takes its line from that address as its AW is loaded into the AW register, and its data and
+word position are kept in a register until its W beat, which can trail the W beats of plain bursts
+already queued. When they are not, the MSI leaves the park without an AW, a W or a done pulse.
+
+The AW register slice holds two AWs, and the host may hold the one it offers for as long as it
+likes. An MSI that took its values on entering the slice could sit behind such an AW while software
+changes the registers, so a released MSI waits until ``awvalid`` is low, and plain AWs wait with it
+so that they cannot keep the slice busy. It then goes straight into the output register, and the
+values it carries are those of the cycle before ``awvalid`` rises. The registers change in the cycle
+in which the AXI-Lite B response is first offered, so a register write whose B the host has taken
+before the MSI is offered is always seen by the MSI. The cost is a cycle or two per MSI in which no
+AW is queued. The queue's registers are chosen by the cookie in the park's read data, so the mux in
+front of the AW register has a registered select.
 
 The read and atomic responder's reads (its payload port and its direct-landing port) first pass an
 order gate. When a request shows up, the gate notes the plain ring's tail, and it passes the request

@@ -603,11 +603,6 @@ Weaknesses found by review, by tests and by reading the design
      - Each event entry waits for the B responses of the CQEs written before it, and only two
        events wait at a time. A third event, with the CQEs behind it, waits in turn, so a burst of
        events separated by CQEs runs at about two events per host write latency.
-   * - MSI registers while the host holds AW
-     - An MSI takes ``MSI_ADDR``, ``MSI_DATA``, ``MSI_EN`` and ``EQ_EN`` in the cycle its AW enters
-       the DMA's AW register slice. When the host holds ``awready`` low, an earlier AW can keep the
-       MSI's AW in the slice for longer, and a register write answered in that time does not
-       change it. No test holds ``awready`` low while software writes these registers.
    * - Host errors not posted
      - No top-level test fails a deferred-send-ring entry read or write, or a deferred request
        ring entry write or read. The unit tests of the doorbell unit (``ring_entry_read_fails``,
