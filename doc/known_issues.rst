@@ -127,22 +127,6 @@ failing CI.
        RNR delay. It is dropped (``ACK_DROPS`` 1), the QP sends the third and fourth SENDs again
        after the wait, and the next RNR NAK exhausts its one RNR retry, so the third SEND ends with
        status 13 and ``QP_FATAL`` cause 3, where it must end with status 11 and cause 1.
-   * - ``implicit_nak_past_send_point``
-     - QP 78's ACK at 0x0EB6AC, the fetch-and-add's PSN, reaches it while the retransmission is still
-       inside the WRITE before it. The WRITE retires and the QP sends the fetch-and-add again at
-       its own PSN, but ``REWINDS`` reads 1 at the end, for the timeout alone, where the implicit
-       NAK must count a second.
-   * - ``implicit_nak_past_send_point_read`` (minimum build)
-     - The same with a READ at 0x3F whose responses are lost twice. The ACK at 0x52, the SEND's PSN,
-       reaches QP 38 while the retransmission is inside the WRITE, and the QP asks for the READ
-       again, but ``REWINDS`` reads 1 at the end where it must read 2.
-   * - ``implicit_nak_across_exit`` (minimum build)
-     - QP 28 rewinds to its fetch-and-add on an implicit NAK and leaves its scheduler entry on its
-       quantum, while the link doubles the ACK every ten cycles. ``ACK_DROPS`` reads 0 where each of
-       the 221 copies must be dropped as the same gap, so a copy was taken and moved ``una_psn``
-       past the fetch-and-add. The QP never sends the fetch-and-add again and it gets no CQE. With
-       a copy every 100 ns instead, every copy is dropped and the test passes, so the case needs a
-       copy close behind the first ACK.
 
 Targets
 -------

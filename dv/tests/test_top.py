@@ -94,18 +94,12 @@ REQUESTER_NAKS = ["implicit_nak_past_send_point"]
 REQUESTER_NAKS_MIN = ["error_nak_while_parked", "error_nak_after_rewind", "error_nak_during_rnr_wait",
                       "implicit_nak_past_send_point_read", "implicit_nak_across_exit"]
 KNOWN.update({
-    "implicit_nak_past_send_point": "the ACK past the send point that is an implicit NAK for the fetch-and-add "
-                                    "rewinds without counting in REWINDS",
-    "implicit_nak_past_send_point_read": "the ACK past the send point that is an implicit NAK for the READ "
-                                         "rewinds without counting in REWINDS",
     "error_nak_during_rnr_wait": "an error NAK during an RNR wait is dropped, so the SEND is sent again and ends "
                                  "with status 13 at the next RNR NAK",
     "error_nak_while_parked": "an error NAK to a parked QP only ends the park, so the QP sends its WRITEs again "
                               "and they all complete with success",
     "error_nak_after_rewind": "an error NAK at a PSN that the rewound QP has not sent again is dropped, so the "
                               "QP resends and every WRITE completes with success",
-    "implicit_nak_across_exit": "a copy of the ACK at the fetch-and-add's PSN is taken instead of dropped as the "
-                                "same gap, una_psn moves past the fetch-and-add and it never completes",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
