@@ -82,7 +82,8 @@ def event_keys(events):
 
 
 class WriteMonitor:
-    """AW and B handshakes of one engine's host port, each write with its AW and B times."""
+    """AW and B handshakes of one engine's host port, each write with its AW and B times, and the
+    time its AW was first offered (awvalid), which is earlier when the host holds awready low."""
 
     def __init__(self, env, side):
         import cocotb
@@ -102,15 +103,20 @@ class WriteMonitor:
         pending = {}
         signals = [self._sig(n) for n in ("awvalid", "awready", "awid", "awaddr", "bvalid", "bready", "bid", "bresp")]
         clk = self.dut.clk
+        offered = None
         while True:
             await RisingEdge(clk)
             await ReadOnly()
             awvalid, awready, awid, awaddr, bvalid, bready, bid, bresp = signals
             now = get_sim_time("ns")
-            if awvalid.value.is_resolvable and int(awvalid.value) and int(awready.value):
-                rec = dict(aw=now, addr=int(awaddr.value), id=int(awid.value), b=None, resp=None)
-                pending.setdefault(rec["id"], deque()).append(rec)
-                self.writes.append(rec)
+            if awvalid.value.is_resolvable and int(awvalid.value):
+                offered = now if offered is None else offered
+                if int(awready.value):
+                    rec = dict(aw=now, offered=offered, addr=int(awaddr.value), id=int(awid.value), b=None,
+                               resp=None)
+                    pending.setdefault(rec["id"], deque()).append(rec)
+                    self.writes.append(rec)
+                    offered = None
             if bvalid.value.is_resolvable and int(bvalid.value) and int(bready.value):
                 queue = pending.get(int(bid.value))
                 if queue:

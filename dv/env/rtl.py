@@ -332,6 +332,11 @@ class RtlSide(Side):
         super().__init__(prefix.upper(), lid, None, None, self.host)
         self.renew(env)
 
+    def pace_aw(self, take, seed=0):
+        """Let the host take an AW in about take of the cycles, holding awready low otherwise."""
+        rng = random.Random(f"aw-{self.prefix}-{seed}")
+        self.ram_write.aw_channel.set_pause_generator(pause_generator(rng, 1.0 - take))
+
     async def _watch_tx_valid(self):
         valid = getattr(self.dut, f"{self.prefix}_m_axis_tx_tvalid")
         while True:
