@@ -109,6 +109,15 @@ failing CI.
        answer comes later than the eight idle periods. The specification does not cover a
        responder that sends an error NAK once and then drops every repeat, and whether a parked QP
        should keep such a NAK is not decided.
+   * - ``failed_reads_two_qps``
+     - B answers 0x60's READ with NAK 0x62 and MSN 2 at 46.0 µs and 0x61's with MSN 2 at 48.2 µs,
+       and then the copy of 0x60's READ with MSN 3 at 50.3 µs, against 2. This is the first case
+       of the weakness "MSN after a failed READ or atomic" below.
+   * - ``failed_read_copy_back_to_back``
+     - A failing READ and its copy, back to back, draw two NAKs with MSN 2 on an idle responder. Right
+       behind another QP's 16 KB READ, each of the three cases (absent R_Key, past the end of the
+       region, no remote read right) draws one NAK only, with MSN 3, the third case of the same
+       weakness.
 
 Targets
 -------
@@ -257,8 +266,11 @@ Weaknesses found by review, by tests and by reading the design
        behind a failed READ or atomic of one QP keep its count when another QP's request fails
        first. A request counted after the failure's retire note and before ERR is taken one off
        by mistake. A copy of a READ that arrives before the segmenter has cut any packet of the
-       READ kills it, so only the copy draws the NAK, and as a duplicate it keeps the count. No
-       test covers these cases.
+       READ kills it, so only the copy draws the NAK, and as a duplicate it keeps the count.
+       ``failed_reads_two_qps`` and ``failed_read_copy_back_to_back`` show the first and the third
+       case. ``requests_behind_failed_read``, with a WRITE or a READ 0 to 900 ns behind the failed
+       READ's NAK, and ``failed_atomics_two_qps``, with failing atomics, pass today, so no test
+       shows the second case yet.
    * - Request checks against the posted WQE cover RC only
      - Every RC request is checked against the send WQE that owns its PSN, and against that WQE's
        CQE time. UC and UD requests are checked against the shadow model alone, and the CQE-time

@@ -987,6 +987,31 @@ Top-level tests
      - min (full)
      - The same with three rounds of a READ, a WRITE, a SEND and a fetch-and-add on each of the
        other fifteen QPs, so every signaled WQE of the busier load must still get its one CQE
+   * - ``failed_reads_two_qps``
+     - default (CI), known issue
+     - B's RC QPs 0x60 and 0x61 (MTU 1,024 B) have answered two SENDs each, so their MSN is 2. The
+       link then delivers back to back a 3,000 B READ to 0x60 whose R_Key does not exist, the same
+       to 0x61, and a copy of 0x60's READ. Every answer is NAK 0x62 at the READ's PSN with MSN 2
+       (one for 0x61, one or two for 0x60), both QPs are in ERR by ``QUERY_QP`` 30 µs later, and
+       ``QP_FATAL`` cause 4 is written for each. B's answers are dropped on the link, so A never sees them
+   * - ``failed_atomics_two_qps``
+     - default (CI)
+     - The same pattern on fresh QP pairs with a fetch-and-add or compare-and-swap whose R_Key does
+       not exist or lacks the atomic right, the copy of the first atomic 0 or 120 ns behind the
+       second, and four more rounds of a failing READ with a failing atomic between it and its
+       copy. Every NAK is 0x62 with MSN 2 and the targets are unchanged
+   * - ``requests_behind_failed_read``
+     - default (CI)
+     - A 3,000 B READ with an absent R_Key at PSN p, then a 64 B WRITE Only with AckReq or a valid
+       100 B READ at p + 3, 0 to 400 ns after the READ or 0 to 900 ns after its NAK has left, one
+       QP each. The NAK carries MSN 2, and an answer to the later request, if one comes, follows the
+       NAK and carries MSN 3 (an ACK for the WRITE, a READ response Only for the READ)
+   * - ``failed_read_copy_back_to_back``
+     - default (CI), known issue
+     - A 3,000 B READ whose R_Key does not exist, that runs past its region, or whose region lacks
+       the remote read right, followed back to back by its copy, on an idle responder and again
+       right behind another QP's valid 16 KB READ. Each failing QP answers NAK 0x62 with MSN 2, once
+       or twice and nothing else, and the valid READ's response carries MSN 3
 
 ``known_issues.rst`` lists the tests that fail today. They stay in the suite and report as
 expected failures.

@@ -263,3 +263,14 @@ async def _first_handshakes(dut, prefix):
 async def test_random_initial_state(dut):
     """basic_ops from a random initial state (the run gives +verilator+rand+reset+2 and a seed)."""
     await run_scenario(dut, "basic_ops")
+
+
+# ------------------------------------------------- MSNs after failed requests
+from env.scen_failed_msn import SCENARIOS_FAILED_MSN  # noqa: E402
+
+WATCHDOG_CYCLES.update({"failed_reads_two_qps": 100_000, "failed_atomics_two_qps": 600_000,
+                        "requests_behind_failed_read": 600_000, "failed_read_copy_back_to_back": 200_000})
+SCENARIOS.update(SCENARIOS_FAILED_MSN)
+for _name in SCENARIOS_FAILED_MSN:
+    globals()[f"test_{_name}"] = _make(_name)
+

@@ -90,13 +90,21 @@ KNOWN.update({
     "access_nak_three_rounds": "B answers QP 22's last packets after it has parked on its timer, so the NAK at "
                                "PSN 8 only wakes it and its resends go unanswered",
 })
+FAILED_MSN = ["failed_reads_two_qps", "failed_atomics_two_qps", "requests_behind_failed_read",
+              "failed_read_copy_back_to_back"]
+KNOWN.update({
+    "failed_reads_two_qps": "the copy of 0x60's READ draws NAK 0x62 with MSN 3 once 0x61's READ has failed",
+    "failed_read_copy_back_to_back": "behind another QP's READ only the copy of the failed READ draws a NAK, with "
+                                     "MSN 3",
+})
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
                 "cq_overflow", "reset_engine_mid_traffic", "random_initial_state", "acks_at_queue_head",
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "cq_events_eqn", "msi_at_issue", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
-                + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS + RESPONDER + RESPONDER_DEFAULT + REQUESTER,
+                + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS + RESPONDER + RESPONDER_DEFAULT + REQUESTER
+                + FAILED_MSN,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource", "destroy_writes_send_state",
             "destroy_in_every_state"]
            + RECOVERY_MIN + PARK_MIN
