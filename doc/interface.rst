@@ -2297,10 +2297,11 @@ each queue, while its ``MSI_EN`` stays 1:
   so software that takes the interrupt finds those entries in memory;
 - a dropped event sends no MSI of its own.
 
-An MSI uses the register values at the time it is issued. Clearing a queue's ``MSI_EN`` cancels an MSI that
-is owed but not yet issued. A write to ``EQ_CTRL``, ``MSI_ADDR`` or ``MSI_DATA`` whose AXI-Lite B
-response comes before the MSI's AW handshake is seen by the MSI, as long as the host takes every
-AW as it is offered (see the known issues for a host that holds ``awready`` low).
+An MSI uses the register values at the time it is issued, that is when its AW is first offered
+(``awvalid``). Clearing a queue's ``MSI_EN`` cancels an MSI that is owed but not yet offered. A
+write to ``EQ_CTRL``, ``MSI_ADDR`` or ``MSI_DATA`` whose AXI-Lite B response comes before the MSI's
+AW is first offered is seen by the MSI, however long the host holds ``awready`` low before or
+during that time.
 
 Reset
 ~~~~~

@@ -274,3 +274,11 @@ SCENARIOS.update(SCENARIOS_FAILED_MSN)
 for _name in SCENARIOS_FAILED_MSN:
     globals()[f"test_{_name}"] = _make(_name)
 
+
+# ------------------------------------------- MSI registers under a slow host
+from env.scen_msi_held_aw import SCENARIOS_MSI_HELD_AW  # noqa: E402
+
+WATCHDOG_CYCLES.update({"msi_enable_held_aw": 1_500_000, "msi_data_held_aw": 1_500_000})
+SCENARIOS.update(SCENARIOS_MSI_HELD_AW)
+for _name in SCENARIOS_MSI_HELD_AW:
+    globals()[f"test_{_name}"] = _make(_name)

@@ -92,10 +92,15 @@ KNOWN.update({
 })
 FAILED_MSN = ["failed_reads_two_qps", "failed_atomics_two_qps", "requests_behind_failed_read",
               "failed_read_copy_back_to_back"]
+MSI_HELD_AW = ["msi_enable_held_aw", "msi_data_held_aw"]
 KNOWN.update({
     "failed_reads_two_qps": "the copy of 0x60's READ draws NAK 0x62 with MSN 3 once 0x61's READ has failed",
     "failed_read_copy_back_to_back": "behind another QP's READ only the copy of the failed READ draws a NAK, with "
                                      "MSN 3",
+    "msi_enable_held_aw": "an MSI is first offered after the write that cleared MSI_EN was answered, while the "
+                          "host holds awready low",
+    "msi_data_held_aw": "an MSI first offered after the MSI_DATA write was answered carries the old value, while "
+                        "the host holds awready low",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
@@ -108,15 +113,16 @@ CI = {
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource", "destroy_writes_send_state",
             "destroy_in_every_state"]
            + RECOVERY_MIN + PARK_MIN
-           + RESPONDER + RESPONDER_MIN + REQUESTER_MIN,
+           + RESPONDER + RESPONDER_MIN + REQUESTER_MIN + MSI_HELD_AW,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)
 FULL = {
     "default": ["large_messages", "busy_qps", "lossy_rc", "read_large", "read_large_every_mtu",
-                "reads_outstanding", "long_read_16m_beside_others", "rnr_waits_beyond_wake_list"] + RECOVERY_FULL,
+                "reads_outstanding", "long_read_16m_beside_others", "rnr_waits_beyond_wake_list"] + RECOVERY_FULL
+               + MSI_HELD_AW,
     "min": ["shared_cq_srq", "access_nak_three_rounds"],
-    "max": ["mtu_sweep"],
+    "max": ["mtu_sweep"] + MSI_HELD_AW,
 }
 MB = {"large_messages", "read_large", "read_large_every_mtu"}
 PERF = ["perf_write_throughput", "perf_message_rate_inline", "perf_message_rate_dma", "perf_message_rate_shared",
