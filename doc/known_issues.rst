@@ -127,6 +127,27 @@ failing CI.
        RNR delay. It is dropped (``ACK_DROPS`` 1), the QP sends the third and fourth SENDs again
        after the wait, and the next RNR NAK exhausts its one RNR retry, so the third SEND ends with
        status 13 and ``QP_FATAL`` cause 3, where it must end with status 11 and cause 1.
+   * - ``failed_reads_two_qps``
+     - B answers 0x60's READ with NAK 0x62 and MSN 2 at 46.0 µs and 0x61's with MSN 2 at 48.2 µs,
+       and then the copy of 0x60's READ with MSN 3 at 50.3 µs, against 2. This is the first case
+       of the weakness "MSN after a failed READ or atomic" below.
+   * - ``failed_read_copy_back_to_back``
+     - A failing READ and its copy, back to back, draw two NAKs with MSN 2 on an idle responder. Right
+       behind another QP's 16 KB READ, each of the three cases (absent R_Key, past the end of the
+       region, no remote read right) draws one NAK only, with MSN 3, the third case of the same
+       weakness.
+   * - ``msi_enable_held_aw``
+     - With the host taking an AW in about 2% of the cycles, two of the 50 tries on the default
+       build (``MSI_EN`` cleared 288 and 396 cycles after the entry's data) saw an MSI first
+       offered 19 and 15 cycles after the write that cleared ``MSI_EN`` was answered, as the
+       weakness "MSI registers while the host holds AW" below describes. The minimum and maximum
+       builds gave the same tries and figures. The test is in the CI selection on the minimum
+       build only, because it runs about four minutes on the default build and five on the
+       maximum build.
+   * - ``msi_data_held_aw``
+     - In the same set-up, three of the 50 tries on each build
+       (``MSI_DATA`` written 264, 396 and 432 cycles after the entry's data) saw an MSI that was
+       first offered 15 to 51 cycles after the write was answered carry the old value.
 
 Targets
 -------
@@ -276,8 +297,11 @@ Weaknesses found by review, by tests and by reading the design
        behind a failed READ or atomic of one QP keep its count when another QP's request fails
        first. A request counted after the failure's retire note and before ERR is taken one off
        by mistake. A copy of a READ that arrives before the segmenter has cut any packet of the
-       READ kills it, so only the copy draws the NAK, and as a duplicate it keeps the count. No
-       test covers these cases.
+       READ kills it, so only the copy draws the NAK, and as a duplicate it keeps the count.
+       ``failed_reads_two_qps`` and ``failed_read_copy_back_to_back`` show the first and the third
+       case. ``requests_behind_failed_read``, with a WRITE or a READ 0 to 900 ns behind the failed
+       READ's NAK, and ``failed_atomics_two_qps``, with failing atomics, pass today, so no test
+       shows the second case yet.
    * - Request checks against the posted WQE cover RC only
      - Every RC request is checked against the send WQE that owns its PSN, and against that WQE's
        CQE time. UC and UD requests are checked against the shadow model alone, and the CQE-time

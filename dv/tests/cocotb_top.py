@@ -270,3 +270,22 @@ from env.scen_requester_naks import SCENARIOS_REQUESTER_NAKS  # noqa: E402
 SCENARIOS.update(SCENARIOS_REQUESTER_NAKS)
 for _name in SCENARIOS_REQUESTER_NAKS:
     globals()[f"test_{_name}"] = _make(_name)
+
+
+# ------------------------------------------------- MSNs after failed requests
+from env.scen_failed_msn import SCENARIOS_FAILED_MSN  # noqa: E402
+
+WATCHDOG_CYCLES.update({"failed_reads_two_qps": 100_000, "failed_atomics_two_qps": 600_000,
+                        "requests_behind_failed_read": 600_000, "failed_read_copy_back_to_back": 200_000})
+SCENARIOS.update(SCENARIOS_FAILED_MSN)
+for _name in SCENARIOS_FAILED_MSN:
+    globals()[f"test_{_name}"] = _make(_name)
+
+
+# ------------------------------------------- MSI registers under a slow host
+from env.scen_msi_held_aw import SCENARIOS_MSI_HELD_AW  # noqa: E402
+
+WATCHDOG_CYCLES.update({"msi_enable_held_aw": 1_500_000, "msi_data_held_aw": 1_500_000})
+SCENARIOS.update(SCENARIOS_MSI_HELD_AW)
+for _name in SCENARIOS_MSI_HELD_AW:
+    globals()[f"test_{_name}"] = _make(_name)
