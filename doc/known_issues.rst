@@ -136,18 +136,6 @@ failing CI.
        behind another QP's 16 KB READ, each of the three cases (absent R_Key, past the end of the
        region, no remote read right) draws one NAK only, with MSN 3, the third case of the same
        weakness.
-   * - ``msi_enable_held_aw``
-     - With the host taking an AW in about 2% of the cycles, two of the 50 tries on the default
-       build (``MSI_EN`` cleared 288 and 396 cycles after the entry's data) saw an MSI first
-       offered 19 and 15 cycles after the write that cleared ``MSI_EN`` was answered, as the
-       weakness "MSI registers while the host holds AW" below describes. The minimum and maximum
-       builds gave the same tries and figures. The test is in the CI selection on the minimum
-       build only, because it runs about four minutes on the default build and five on the
-       maximum build.
-   * - ``msi_data_held_aw``
-     - In the same set-up, three of the 50 tries on each build
-       (``MSI_DATA`` written 264, 396 and 432 cycles after the entry's data) saw an MSI that was
-       first offered 15 to 51 cycles after the write was answered carry the old value.
 
 Targets
 -------

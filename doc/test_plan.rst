@@ -1048,7 +1048,7 @@ Top-level tests
        right behind another QP's valid 16 KB READ. Each failing QP answers NAK 0x62 with MSN 2, once
        or twice and nothing else, and the valid READ's response carries MSN 3
    * - ``msi_enable_held_aw``
-     - min (CI), default, max (full), known issue
+     - min (CI), default, max (full)
      - B's event queue 1 has ``MSI_EN`` set and RC QP 0x31 has its receive CQ armed on it. The host
        takes an AW of B in about 2% of the cycles and answers writes 120 cycles after their data.
        Each try, A sends eight 4,096 B WRITEs on QP 0x36 and a 16 B SEND on QP 0x31, and software
@@ -1056,7 +1056,7 @@ Top-level tests
        each 12 cycles. No MSI may be first offered (``awvalid``) after the write that cleared
        ``MSI_EN`` was answered
    * - ``msi_data_held_aw``
-     - min (CI), default, max (full), known issue
+     - min (CI), default, max (full)
      - The same with ``MSI_DATA`` changed instead. An MSI first offered after the write was
        answered carries the new value, and one offered before the write started the old one
 

@@ -106,10 +106,6 @@ KNOWN.update({
     "failed_reads_two_qps": "the copy of 0x60's READ draws NAK 0x62 with MSN 3 once 0x61's READ has failed",
     "failed_read_copy_back_to_back": "behind another QP's READ only the copy of the failed READ draws a NAK, with "
                                      "MSN 3",
-    "msi_enable_held_aw": "an MSI is first offered after the write that cleared MSI_EN was answered, while the "
-                          "host holds awready low",
-    "msi_data_held_aw": "an MSI first offered after the MSI_DATA write was answered carries the old value, while "
-                        "the host holds awready low",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
