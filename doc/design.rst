@@ -815,9 +815,11 @@ Key checks
 Most key checks are asked for from the intake, long before the packet reaches the lock stage, so
 that a key or page-table miss overlaps the packets ahead. A walker in ``cps_rsp_prefetch`` follows
 the context peeks in packet order. For each SEND First or Only whose receive WQE has landed or sits
-in the WQE cache, and for each WRITE First or Only, it builds the lookup the lock stage would make:
-the WQE's L_Key and address or the RETH's R_Key and VA, the payload length (plus 40 bytes for a UD
-GRH), and the PD that the peek returned. WRITEs are peeked for this reason alone. The walker reads
+in the WQE cache, and for each WRITE First or Only, READ and atomic, it builds the lookup the lock
+stage would make: the WQE's L_Key and address or the R_Key and VA of the RETH or AtomicETH, the
+payload length (plus 40 bytes for a UD GRH), the READ's length or its first byte (see READ and
+atomic requests below) or the atomic's 8 bytes, and the PD that the peek returned. WRITEs, READs
+and atomics are peeked for this reason alone. The walker reads
 the descriptor RAM and the landing RAM (or the WQE cache, without taking the entry) only in cycles
 that the head and the WQE service leave free, and the head's descriptor and WQE are held in flops
 once read, so the walker never disturbs them.
@@ -971,13 +973,14 @@ its CQE with status 1 at once, and its invalid request NAK then leaves through t
 retire note posts cause 9 (local length error). A READ or atomic whose error the read responder
 finds itself leaves ``err_cause`` at zero, and the NAK code gives the cause.
 
-The lock stage checks a new READ's or atomic's R_Key with lookups of its own, through the same
-table as a WRITE's (``cps_rsp_keychk``), before it counts the request. This way a request that
+The lock stage checks a new READ's or atomic's R_Key before it counts the request, with the early
+check that the walker asked for or a lookup of its own, through the same table as a WRITE's
+(``cps_rsp_keychk``). This way a request that
 fails is never counted, and no answer of the QP needs its MSN corrected later. A lookup carries
 a length of at most 8,191 bytes, so a READ up to that length is checked in one lookup over its
-whole range. A longer READ is checked at its first byte and then at its last, one byte each. The
-region is contiguous, so the two lookups bound the whole READ, and the key, PD and right are
-checked twice. The address of the last byte is computed in the classify cycle and held in a
+whole range. A longer READ is checked at its first byte (the early check) and then at its last,
+one byte each, with a lookup of the lock stage's own. The region is contiguous, so the two lookups
+bound the whole READ, and the key, PD and right are checked twice. The address of the last byte is computed in the classify cycle and held in a
 64-bit register (``read_end_va_q``), so the adder stays off the lookup path. An atomic is checked
 over its 8 bytes with the remote atomic right. A failed check, or a pending invalidation of the
 key by the QP's own SEND with Invalidate, turns the outcome into a remote access error with the

@@ -393,6 +393,11 @@ module cps_rsp_ctl
       .mtt_rsp_inv_idx_i   (mtt_rsp_inv_idx_i)
   );
 
+  // A long READ that passed at its first byte is checked again at its last
+  logic read_again;
+
+  assign read_again = read_long && !read_end_q && (select_rsp.status == KeyOk);
+
   // Last byte of a READ, for its second lookup
   always_ff @(posedge clk) begin
     if (state_q == CtClassify) begin
@@ -670,9 +675,11 @@ module cps_rsp_ctl
 
         CtMtt: begin
           if (check_take) begin
-            mtt_q   <= select_rsp;
-            stale_q <= select_stale;
-            state_q <= CtDecide;
+            mtt_q      <= select_rsp;
+            stale_q    <= stale_q || select_stale;
+            read_end_q <= read_again;
+            own_q      <= 1'b0;
+            state_q    <= read_again ? CtMtt : CtDecide;
           end else if (early_usable) begin
             state_q <= CtMttWait;
           end else if (own_ready) begin
@@ -681,18 +688,13 @@ module cps_rsp_ctl
           end
         end
 
-        // A long READ that passed at its first byte is checked again at its last
         CtMttWait: begin
           if (check_take) begin
-            mtt_q   <= select_rsp;
-            stale_q <= stale_q || select_stale;
-            if (read_long && !read_end_q && select_rsp.status == KeyOk) begin
-              read_end_q <= 1'b1;
-              own_q      <= 1'b0;
-              state_q    <= CtMtt;
-            end else begin
-              state_q <= CtDecide;
-            end
+            mtt_q      <= select_rsp;
+            stale_q    <= stale_q || select_stale;
+            read_end_q <= read_again;
+            own_q      <= 1'b0;
+            state_q    <= read_again ? CtMtt : CtDecide;
           end
         end
 
