@@ -815,11 +815,9 @@ Key checks
 Most key checks are asked for from the intake, long before the packet reaches the lock stage, so
 that a key or page-table miss overlaps the packets ahead. A walker in ``cps_rsp_prefetch`` follows
 the context peeks in packet order. For each SEND First or Only whose receive WQE has landed or sits
-in the WQE cache, and for each WRITE First or Only, READ and atomic, it builds the lookup the lock
-stage would make: the WQE's L_Key and address or the R_Key and VA of the RETH or AtomicETH, the
-payload length (plus 40 bytes for a UD GRH), the READ's length or its first byte (see READ and
-atomic requests below) or the atomic's 8 bytes, and the PD that the peek returned. WRITEs, READs
-and atomics are peeked for this reason alone. The walker reads
+in the WQE cache, and for each WRITE First or Only, it builds the lookup the lock stage would make:
+the WQE's L_Key and address or the RETH's R_Key and VA, the payload length (plus 40 bytes for a UD
+GRH), and the PD that the peek returned. WRITEs are peeked for this reason alone. The walker reads
 the descriptor RAM and the landing RAM (or the WQE cache, without taking the entry) only in cycles
 that the head and the WQE service leave free, and the head's descriptor and WQE are held in flops
 once read, so the walker never disturbs them.
@@ -944,12 +942,11 @@ on another QP is placed if its key check comes first, as the interface allows.
 READ and atomic requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-READs and atomics go through the same lock stage. A new one first has its R_Key checked (below).
-If the check passes, it moves the expected PSN past its response span, bumps the MSN, takes the
-resource ring slot in ``resp_res_tail`` and counts itself in ``resp_res_used``. Past the QP's depth,
-or as an atomic at a VA that is not a multiple of 8, it is an invalid request instead, and with a
-failed check a remote access error. Neither moves the expected PSN or the MSN. A copy of it is
-then new again and draws the same NAK with the same MSN. New and duplicate requests
+READs and atomics go through the same lock stage. A new one moves the expected PSN past its
+response span, bumps the MSN, takes the resource ring slot in ``resp_res_tail`` and counts itself in
+``resp_res_used``. Past the QP's depth, or as an atomic at a VA that is not a multiple of 8, it is an
+invalid request instead, which moves neither the expected PSN nor the MSN. A copy of it is then new
+again and draws the same NAK with the same MSN. New and duplicate requests
 leave the lock stage as jobs of the ACK stage, which looks up the path and hands them to ``cps_rdr``
 on ``rsp_rdr_req``. Before it does, it waits until every placement job of the request's hold bucket
 (below) handed off before it has issued its writes. The DMA then holds the READ's payload read until
@@ -973,30 +970,25 @@ its CQE with status 1 at once, and its invalid request NAK then leaves through t
 retire note posts cause 9 (local length error). A READ or atomic whose error the read responder
 finds itself leaves ``err_cause`` at zero, and the NAK code gives the cause.
 
-The lock stage checks a new READ's or atomic's R_Key before it counts the request, with the early
-check that the walker asked for or a lookup of its own, through the same table as a WRITE's
-(``cps_rsp_keychk``). This way a request that
-fails is never counted, and no answer of the QP needs its MSN corrected later. A lookup carries
-a length of at most 8,191 bytes, so a READ up to that length is checked in one lookup over its
-whole range. A longer READ is checked at its first byte (the early check) and then at its last,
-one byte each, with a lookup of the lock stage's own. The region is contiguous, so the two lookups
-bound the whole READ, and the key, PD and right are checked twice. The address of the last byte is computed in the classify cycle and held in a
-64-bit register (``read_end_va_q``), so the adder stays off the lookup path. An atomic is checked
-over its 8 bytes with the remote atomic right. A failed check, or a pending invalidation of the
-key by the QP's own SEND with Invalidate, turns the outcome into a remote access error with the
-MSN held in the context, as for a WRITE. These checks never count as kept translations
-(``rsp_mtt_keep``), because nothing is placed with them and the read responder translates every
-packet again. For example, after MSN 2 a 3,000 B READ at PSN 4 whose R_Key does not exist draws
-NAK 0x62 with MSN 2. A copy right behind it finds ``err_cause`` set and is dropped, and a copy that
-comes after the retire note, before the QP is in ERR, fails its check again and draws the same
-NAK.
+Such a READ or atomic was counted in the MSN before its outcome was known. The lock stage first
+learns of the failure from the request's retire note, so a retire note with an error and without
+the duplicate flag takes one off the context's ``msn``, and answers made from then on leave the
+failed request out. Answers made before then carry the counted MSN, and because the request still
+held a resource they all wait in ``cps_rdr`` behind its NAK. The output stage of ``cps_rdr`` keeps
+the QPN, epoch and counted MSN of the last new request that failed (49 flops), and takes one off
+the MSN of every later job of that QP whose MSN is at or past the counted one. Such jobs can still
+leave after the QP's move to ERR, so the register is cleared by the QP's next epoch note after that
+move (a reset, for example). For example, after MSN 2 a READ at PSN 4 counts MSN 3, and a copy of
+it right behind is a duplicate READ with MSN 3. The READ's key check fails, its NAK leaves with MSN
+2 and sets the register to MSN 3, so the copy's NAK leaves with MSN 2 as well. Copies that arrive
+after the retire note are answered with MSN 2 from the context.
 
-The read responder still checks the R_Key of every packet and of every atomic, for the
-translation and for the requests the lock stage does not check: duplicates, and invalidations
-accepted between the two checks. A duplicate carries the current MSN, so its NAK needs no change.
-A new request that fails in the read responder was counted, and stays counted, as the interface
-specifies. Its NAK, every later answer and the context all carry the MSN with it, so no stage
-corrects an MSN. The same holds for an atomic whose host read or write fails.
+The register holds one QP, so a failure of a second QP replaces it, and answers of the first QP
+still queued then keep the count. A new request that arrives after the retire note but before the
+QP is in ERR has a job MSN at the counted one, and its answer is taken one off as well when it
+passes through ``cps_rdr``. A copy that reaches the
+window before any packet of its READ was cut kills that READ (see Duplicate READs), so only the copy
+draws the NAK, and as a duplicate it keeps the count.
 
 An invalid request or remote access error inside a SEND leaves ``place_kind`` at SEND and the
 claimed WQE's index in ``qkey``, because the responder does not complete that WQE itself. The
@@ -1236,9 +1228,9 @@ Each packet with payload asks the translation unit to check its R_Key, remote re
 for its own range, when it leaves the segmenter. Packets then wait in an 8-entry queue, in order,
 for their answers. A packet that passes sends its two physical segments to the DMA as a payload
 request, and its job goes to the builder's read-response queue in the same cycle with the ticket
-the DMA returns. A packet that fails becomes a remote access NAK (code 2) at its own PSN with the
-MSN of its request, and the rest of that response is dropped. Atomic execution shares the
-translation port, and atomics win it unless a packet's request is already on offer. The queue holds packets of several QPs, so the
+the DMA returns. A packet that fails becomes a remote access NAK (code 2) at its own PSN, and the
+rest of that response is dropped. Atomic execution shares the translation port, and atomics win
+it unless a packet's request is already on offer. The queue holds packets of several QPs, so the
 abort is kept per header entry (one flop each) and cleared by the entry's last packet. The packets
 of two entries of one header entry never interleave, so one flop is enough.
 
@@ -1584,13 +1576,8 @@ reads.
    * - ``bad_key_read``
      - A READ without the remote read right and one with an unknown key get a remote access NAK.
    * - ``bad_key_read_copy``
-     - After the NAK of a new READ whose key fails in the read responder, a copy of the READ and
-       an ACK leave with the MSNs they came with.
-   * - ``failed_reads_in_turn``
-     - New READs of two QPs fail their key checks in turn, and a copy of the first follows. Every
-       NAK carries the MSN its READ counted.
-   * - ``request_after_failed_read``
-     - A READ of the QP counted after a failed one and its retire note keeps its MSN.
+     - After the NAK of a READ with an unknown key, a copy of the READ and an ACK that carry the
+       READ's MSN leave with the MSN from before it.
    * - ``duplicate_read_mid_response``
      - A duplicate at packet 20 of a 40-packet READ across the wrap cuts it short and kills the
        next READ of the QP. Both are sent again.
@@ -1622,7 +1609,7 @@ reads.
    * - ``duplicate_failed_atomic``
      - Copies of an atomic with a bad key and of one whose host read fails. A copy close behind
        its original is dropped, and later copies, from the replay cache and from the ring, carry
-       the original NAK and the MSN the atomic counted.
+       the original NAK and MSN.
    * - ``duplicate_atomic``
      - A duplicate of a pending atomic is dropped, and one of a done atomic is answered with the
        same value without a second write. After 16 atomics of another QP it is answered from the

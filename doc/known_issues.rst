@@ -252,6 +252,13 @@ Weaknesses found by review, by tests and by reading the design
      - The testbench link draws its drop pattern from a seed of 1 in every test, so ``CPS_SEED``
        changes the traffic but not which packet positions are dropped, and the lossy tests explore
        less than their seeds suggest.
+   * - MSN after a failed READ or atomic, three cases left
+     - The read responder keeps the counted MSN of one failed request, so answers still queued
+       behind a failed READ or atomic of one QP keep its count when another QP's request fails
+       first. A request counted after the failure's retire note and before ERR is taken one off
+       by mistake. A copy of a READ that arrives before the segmenter has cut any packet of the
+       READ kills it, so only the copy draws the NAK, and as a duplicate it keeps the count. No
+       test covers these cases.
    * - Request checks against the posted WQE cover RC only
      - Every RC request is checked against the send WQE that owns its PSN, and against that WQE's
        CQE time. UC and UD requests are checked against the shadow model alone, and the CQE-time

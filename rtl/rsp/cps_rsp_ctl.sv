@@ -6,9 +6,7 @@
 // placement, completion and ACK work goes to the later stages, whose room
 // was checked before the lock was taken. The key check of a SEND or WRITE
 // that starts a message is usually asked for from the intake, and it is used
-// when the locked context gives the same request. A READ or atomic has its
-// R_Key checked here before it is counted, so one that fails is refused with
-// the MSN it found, as a WRITE is. Retire notes of the read
+// when the locked context gives the same request. Retire notes of the read
 // responder take the same path ahead of packets: they lock the QP to give
 // back its responder resource and post any error that waited for them.
 // A SEND with Invalidate queues its invalidation at the hand-off and never
@@ -171,10 +169,6 @@ module cps_rsp_ctl
   logic hand_off;
   logic key_blocked_q;
   logic pay_nonzero;
-  logic read_check;
-  logic read_long;
-  logic read_end_q;
-  logic [63:0] read_end_va_q;
 
   assign desc = head_desc_i;
 
@@ -228,16 +222,12 @@ module cps_rsp_ctl
       .abandon_flush_i(abandon_flush_q),
       .rq_ci_i        (rq_ci_q),
       .key_blocked_i  (key_blocked_q || stale_q),
-      .read_end_i     (read_end_q),
-      .read_end_va_i  (read_end_va_q),
       .inv_room_i     (inv_room_i),
       .cqe_room_i     (cqe_room_i),
       .side_hit_i     (side_hit_i),
       .wqe_key_o      (wqe_key),
       .wqe_loc_o      (wqe_loc),
       .mtt_req_o      (mtt_need),
-      .read_check_o   (read_check),
-      .read_long_o    (read_long),
       .next_qpc_o     (next_qpc),
       .next_banks_o   (next_banks),
       .next_srqc_o    (next_srqc),
@@ -268,6 +258,11 @@ module cps_rsp_ctl
     end
     if (note_q.error) begin
       retire_qpc.resp.err_cause = ErrNone;
+    end
+    // A new READ or atomic that ended in an error NAK was counted as a message
+    // at intake, so the count is taken back
+    if (note_q.error && !note_q.duplicate) begin
+      retire_qpc.resp.msn = qpc_q.resp.msn - 1'b1;
     end
   end
 
@@ -322,10 +317,8 @@ module cps_rsp_ctl
   assign start_retire = retire_valid_i && free_to_start;
   // A head atomic starts only when it could be counted
   logic head_atomic;
-  logic head_rd_atomic;
 
   assign head_atomic = (desc.opcode[4:0] == OpCompareSwap) || (desc.opcode[4:0] == OpFetchAdd);
-  assign head_rd_atomic = head_atomic || (desc.opcode[4:0] == OpReadRequest);
   assign start = !retire_valid_i && head_valid_i && ack_room_i && free_to_start &&
       (atomic_room_i || !head_atomic) && head_checked;
   assign begin_any = start || start_retire;
@@ -343,11 +336,10 @@ module cps_rsp_ctl
   assign early_drop = early_have &&
       (((state_q == CtMtt) && !early_usable && !own_q) || (hand_off && !retire_q));
 
-  // A packet that places nothing gives back its own answer. The check of a
-  // READ or atomic is never kept, as the read responder translates again.
+  // A packet that places nothing gives back its own answer
   logic taken_segments;
 
-  assign taken_segments = (mtt_q.status == KeyOk) && (mtt_q.seg0_len != '0) && !head_rd_atomic;
+  assign taken_segments = (mtt_q.status == KeyOk) && (mtt_q.seg0_len != '0);
 
   cps_rsp_keychk #(
       .SlotW(SlotW)
@@ -374,7 +366,6 @@ module cps_rsp_ctl
       .select_qpn_o        (select_qpn),
       .select_rsp_o        (select_rsp),
       .take_i              (check_take),
-      .take_keeps_i        (!head_rd_atomic),
       .unplaced_i          (hand_off && taken_segments && (place_job_q.seg0_len == '0)),
       .inv_valid_i         (inv_accept_valid_i),
       .inv_key_i           (inv_accept_key_i),
@@ -392,18 +383,6 @@ module cps_rsp_ctl
       .mtt_rsp_inv_accept_i(mtt_rsp_inv_accept_i),
       .mtt_rsp_inv_idx_i   (mtt_rsp_inv_idx_i)
   );
-
-  // A long READ that passed at its first byte is checked again at its last
-  logic read_again;
-
-  assign read_again = read_long && !read_end_q && (select_rsp.status == KeyOk);
-
-  // Last byte of a READ, for its second lookup
-  always_ff @(posedge clk) begin
-    if (state_q == CtClassify) begin
-      read_end_va_q <= desc.va + 64'(desc.dma_len) - 64'd1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Context port requests
@@ -498,7 +477,8 @@ module cps_rsp_ctl
   assign inv_push_o.pd = qpc_q.common.pd;
   assign inv_push_o.check_pd = 1'b1;
   assign inv_check_qpn_o = desc.qpn;
-  assign inv_check_key_o = head_rd_atomic ? desc.rkey : select_req.key;
+  assign inv_check_key_o     = (head_atomic || desc.opcode[4:0] == OpReadRequest) ? desc.rkey :
+      select_req.key;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -565,7 +545,6 @@ module cps_rsp_ctl
       cnt_q           <= '0;
       own_q           <= 1'b0;
       stale_q         <= 1'b0;
-      read_end_q      <= 1'b0;
     end else begin
       unique case (state_q)
         CtIdle: begin
@@ -573,7 +552,6 @@ module cps_rsp_ctl
             state_q      <= CtLock;
             own_q        <= 1'b0;
             stale_q      <= 1'b0;
-            read_end_q   <= 1'b0;
             mtt_q.status <= KeyErrState;
           end
         end
@@ -610,7 +588,7 @@ module cps_rsp_ctl
           abandon_flush_q <= abandon_flush;
           rq_ci_q         <= rq_ci_now;
           if (cls_decided) begin
-            state_q <= (cls_outcome == OutRead && read_check) ? CtMtt : CtDecide;
+            state_q <= CtDecide;
           end else if (claims && qpc_q.common.use_srq) begin
             state_q <= CtSrqLock;
           end else if (claims && rq_empty_now) begin
@@ -675,11 +653,9 @@ module cps_rsp_ctl
 
         CtMtt: begin
           if (check_take) begin
-            mtt_q      <= select_rsp;
-            stale_q    <= stale_q || select_stale;
-            read_end_q <= read_again;
-            own_q      <= 1'b0;
-            state_q    <= read_again ? CtMtt : CtDecide;
+            mtt_q   <= select_rsp;
+            stale_q <= select_stale;
+            state_q <= CtDecide;
           end else if (early_usable) begin
             state_q <= CtMttWait;
           end else if (own_ready) begin
@@ -690,11 +666,9 @@ module cps_rsp_ctl
 
         CtMttWait: begin
           if (check_take) begin
-            mtt_q      <= select_rsp;
-            stale_q    <= stale_q || select_stale;
-            read_end_q <= read_again;
-            own_q      <= 1'b0;
-            state_q    <= read_again ? CtMtt : CtDecide;
+            mtt_q   <= select_rsp;
+            stale_q <= select_stale;
+            state_q <= CtDecide;
           end
         end
 
@@ -742,7 +716,6 @@ module cps_rsp_ctl
             state_q      <= begin_any ? CtLock : CtIdle;
             own_q        <= 1'b0;
             stale_q      <= 1'b0;
-            read_end_q   <= 1'b0;
             mtt_q.status <= KeyErrState;
           end
         end

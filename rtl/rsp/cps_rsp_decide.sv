@@ -39,9 +39,6 @@ module cps_rsp_decide
     // another invalidation or a CQE set aside may be handed off, and whether
     // this QP's CQEs are set aside behind one
     input  logic                         key_blocked_i,
-    // Second lookup of a long READ, at its last byte
-    input  logic                         read_end_i,
-    input  logic       [           63:0] read_end_va_i,
     input  logic                         inv_room_i,
     input  logic                         cqe_room_i,
     input  logic                         side_hit_i,
@@ -49,8 +46,6 @@ module cps_rsp_decide
     output rwqe_key_t                    wqe_key_o,
     output ring_loc_t                    wqe_loc_o,
     output mtt_req_t                     mtt_req_o,
-    output logic                         read_check_o,
-    output logic                         read_long_o,
     // Decision
     output qpc_t                         next_qpc_o,
     output logic       [   CtxBanks-1:0] next_banks_o,
@@ -304,23 +299,13 @@ module cps_rsp_decide
 
   logic [63:0] place_va;
   logic [KeyW-1:0] place_key;
-  logic read_check;
-  logic read_long;
-
-  // A READ or atomic is checked over its whole range before it counts. A READ
-  // longer than one lookup covers is checked at its first and its last byte,
-  // which bounds it as the region is contiguous.
-  assign read_check = is_atomic || (is_read && desc.dma_len != '0);
-  assign read_long = is_read && (desc.dma_len[MsgLenW-1:PktLenW] != '0);
-  assign read_check_o = read_check;
-  assign read_long_o = read_long;
 
   always_comb begin
     if (send_first || send_only) begin
       place_va  = wqe_i.laddr;
       place_key = wqe_i.lkey;
-    end else if (write_first || write_only || rd_atomic) begin
-      place_va  = read_end_i ? read_end_va_i : desc.va;
+    end else if (write_first || write_only) begin
+      place_va  = desc.va;
       place_key = desc.rkey;
     end else begin
       place_va  = qpc_i.resp.place_va;
@@ -334,15 +319,9 @@ module cps_rsp_decide
     mtt_req_o.va     = place_va;
     mtt_req_o.len    = place_len;
     mtt_req_o.pd     = qpc_i.common.pd;
-    mtt_req_o.remote = is_write || rd_atomic;
+    mtt_req_o.remote = is_write;
     mtt_req_o.need   = '0;
-    if (is_read) begin
-      mtt_req_o.len = read_long ? PktLenW'(1) : PktLenW'(desc.dma_len);
-      mtt_req_o.need.remote_read = 1'b1;
-    end else if (is_atomic) begin
-      mtt_req_o.len = PktLenW'(AtomicW / 8);
-      mtt_req_o.need.remote_atomic = 1'b1;
-    end else if (is_write) begin
+    if (is_write) begin
       mtt_req_o.need.remote_write = 1'b1;
     end else begin
       mtt_req_o.need.local_write = 1'b1;
@@ -398,7 +377,7 @@ module cps_rsp_decide
           checked_outcome = is_rc ? OutAccess : OutDrop;
         end
       end
-    end else if (outcome_i == OutRead && (key_blocked_i || (read_check && !mtt_ok))) begin
+    end else if (outcome_i == OutRead && key_blocked_i) begin
       checked_outcome = OutAccess;
     end
   end

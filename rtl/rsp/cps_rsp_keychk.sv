@@ -35,7 +35,6 @@ module cps_rsp_keychk
     output logic     [   QpnW-1:0] select_qpn_o,
     output mtt_rsp_t               select_rsp_o,
     input  logic                   take_i,
-    input  logic                   take_keeps_i,
     input  logic                   unplaced_i,
     // Invalidations of this responder accepted by the translation unit
     input  logic                   inv_valid_i,
@@ -185,8 +184,8 @@ module cps_rsp_keychk
   assign select_rsp_o = rsp_q[select_index];
 
   // Translations kept, and those of the lock stage that will never reach the DMA
-  assign rsp_mtt_keep_o = take_i && take_keeps_i && select_answered_o &&
-      (select_rsp_o.status == KeyOk) && (select_rsp_o.seg0_len != '0);
+  assign rsp_mtt_keep_o = take_i && select_answered_o && (select_rsp_o.status == KeyOk) &&
+      (select_rsp_o.seg0_len != '0);
   assign rsp_mtt_drop_o = 2'(unplaced_i);
 
   // Entries that leave this cycle, or are given up and will never be used

@@ -27,9 +27,6 @@ RX_KEY = 0x0000_1100
 WR_KEY = 0x0000_22AB
 RO_KEY = 0x0000_33CD
 INV_KEY = 0x0000_44EF
-RD_KEY = 0x1234_5678
-RD_BASE = 0x7000_0000
-ABSENT_KEY = 0x0BAD_0000
 PD = 7
 RX_BASE = 0x2000_0000
 WR_BASE = 0x3000_0000
@@ -114,8 +111,6 @@ class World:
         self.keys.add(WR_KEY, PD, WR_BASE, 8 << 20, 0x9000_0000, remote_write=True)
         self.keys.add(RO_KEY, PD, 0x4000_0000, 1 << 20, 0xA000_0000)
         self.keys.add(INV_KEY, PD, 0x5000_0000, 1 << 20, 0xB000_0000, remote_write=True)
-        self.keys.add(RD_KEY, PD, RD_BASE, 32 << 20, 0xC000_0000, remote_read=True, remote_atomic=True,
-                      shuffle=False)
         self.knobs = Knobs(stress)
         self.bench = Bench(dut, self.rng, self.keys, self.mem, self.knobs)
         self.ref = Reference(self.mem, self.keys.translate, self.keys.may_invalidate)
@@ -713,11 +708,11 @@ async def read_atomic_requests(dut):
 
     def read(psn, va, length):
         s.psn = psn
-        return s._packet(P.OpReadRequest, b"", va=va, rkey=RD_KEY, dma_len=length)
+        return s._packet(P.OpReadRequest, b"", va=va, rkey=0x1234_5678, dma_len=length)
 
     def fetch_add(psn, va, add):
         s.psn = psn
-        return s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=va, rkey=RD_KEY, swap_add=add, compare=0))
+        return s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=va, rkey=0x1234_5678, swap_add=add, compare=0))
 
     def write(psn, length):
         s.psn = psn
@@ -745,7 +740,7 @@ async def read_atomic_requests(dut):
     assert len(b.rdr_reqs) == 3 and not b.acks and len(b.writes) == 1
     expect_req(0, qpn=qpn, epoch=qpn % 251, psn=start_psn, opcode=P.OpReadRequest, duplicate=0,
                resource_slot=0, msn=11, mtu=1, pkey_index=qpn % 16, remote_qpn=0x1000 + qpn, pd=PD,
-               path__dlid=0x42, path__sl=3, reth__va=0x7000_0010, reth__rkey=RD_KEY,
+               path__dlid=0x42, path__sl=3, reth__va=0x7000_0010, reth__rkey=0x1234_5678,
                reth__dma_len=1000)
     expect_req(1, psn=0x000002, opcode=P.OpAcknowledge, duplicate=1, syndrome=ack, msn=12)
     expect_req(2, psn=0xFFFFFF, opcode=P.OpReadRequest, duplicate=1, reth__dma_len=744)
@@ -802,7 +797,7 @@ async def misaligned_atomic_twice(dut):
     nak_invalid = (P.AethNak << 5) | P.NakInvalidRequest
     for _ in range(2):
         s.psn = psn
-        b.queue_packet(s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=0x7000_1004, rkey=RD_KEY,
+        b.queue_packet(s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=0x7000_1004, rkey=0x1234_5678,
                                                                     swap_add=3, compare=0)))
     for _ in range(400):
         await FallingEdge(dut.clk)
@@ -817,12 +812,10 @@ async def misaligned_atomic_twice(dut):
 
 
 @cocotb.test()
-async def failed_read_not_counted(dut):
-    """A READ at PSN 4 after MSN 2 names an R_Key that does not exist. The lock stage checks the
-    key before it counts the READ, so the READ draws NAK 0x62 with MSN 2 and moves neither the
-    expected PSN nor the MSN. After the retire note the error is posted with cause 4, and a copy of
-    the READ that arrives before the QP has entered ERR draws the same NAK, while a duplicate WRITE
-    is acknowledged with MSN 2."""
+async def failed_read_takes_back_msn(dut):
+    """A READ at PSN 4 after MSN 2 is counted (MSN 3) and then retires with a remote access
+    error. The responder takes the count back, so a copy of the READ and a duplicate WRITE that
+    arrive after the retire are answered with MSN 2, and the QP goes to ERR with cause 4."""
     w = World(dut, stress=False)
     b = w.bench
     b.rdr_echo = False
@@ -830,11 +823,10 @@ async def failed_read_not_counted(dut):
     qpn, psn, msn = 57, 4, 2
     s = w.add_qp(qpn, P.SvcRc, 1, psn, msn=msn)
     ack = (P.AethAck << 5) | P.CreditInvalid
-    nak_access = (P.AethNak << 5) | P.NakRemoteAccess
 
     def read():
         s.psn = psn
-        return s._packet(P.OpReadRequest, b"", va=RD_BASE + 0x40, rkey=ABSENT_KEY, dma_len=300)
+        return s._packet(P.OpReadRequest, b"", va=0x7000_0040, rkey=0x0BAD_0000, dma_len=300)
 
     async def settle(cycles):
         for _ in range(cycles):
@@ -843,154 +835,25 @@ async def failed_read_not_counted(dut):
 
     b.queue_packet(read())
     await settle(300)
-    seen = [(r["psn"], r["opcode"], r["syndrome"], r["msn"]) for r in b.rdr_reqs]
-    assert seen == [(psn, P.OpAcknowledge, nak_access, msn)], f"answers (psn, opcode, syndrome, msn) {seen}"
-    b.retires.append(dict(qpn=qpn, psn=psn, duplicate=1, error=1, nak_code=P.NakRemoteAccess))
+    seen = [(r["psn"], r["opcode"], r["duplicate"], r["msn"]) for r in b.rdr_reqs]
+    assert seen == [(psn, P.OpReadRequest, 0, msn + 1)], f"requests (psn, opcode, duplicate, msn) {seen}"
+    b.retires.append(dict(qpn=qpn, psn=psn, duplicate=0, error=1, nak_code=P.NakRemoteAccess))
     await settle(300)
     assert [(e["qpn"], e["cause"]) for e in b.errs] == [(qpn, P.ErrRespAccess)]
     ctx = QPC.unpack(b.qpc[qpn])
-    assert (ctx["resp"]["epsn"], ctx["resp"]["msn"], ctx["common"]["resp_res_used"]) == (psn, msn, 0), \
-        f"epsn {ctx['resp']['epsn']} msn {ctx['resp']['msn']} resp_res_used {ctx['common']['resp_res_used']}"
+    assert ctx["resp"]["msn"] == msn and ctx["common"]["resp_res_used"] == 0, \
+        f"msn {ctx['resp']['msn']} resp_res_used {ctx['common']['resp_res_used']} after the failed READ"
 
-    # The copy is new again and fails again, and the WRITE's ACK goes to the ACK queue
+    # The copy goes to the read responder as a duplicate, and the WRITE's ACK to the ACK queue
     b.queue_packet(read())
     s.psn = psn - 1
     b.queue_packet(s.write(w.write_target(64), WR_KEY, 64)[0])
     await settle(400)
-    seen = [(r["psn"], r["opcode"], r["syndrome"], r["msn"]) for r in b.rdr_reqs[1:]]
-    assert seen == [(psn, P.OpAcknowledge, nak_access, msn)], f"copy (psn, opcode, syndrome, msn) {seen}"
+    seen = [(r["psn"], r["opcode"], r["duplicate"], r["msn"]) for r in b.rdr_reqs[1:]]
+    assert seen == [(psn, P.OpReadRequest, 1, msn)], f"copy (psn, opcode, duplicate, msn) {seen}"
     acks = [(a["psn"], a["aeth"]["syndrome"], a["aeth"]["msn"]) for a in b.acks]
-    want = [(psn - 1, ack, msn)]
+    want = [(psn + 1, ack, msn)]
     assert acks == want, f"ACKs (psn, syndrome, msn) {acks}, expected {want}"
-
-
-async def failing_requests_in_turn(dut, make):
-    """QPs 0x60 and 0x61 at PSN 4 and MSN 2 each take a request from make(sender, qp_index) that
-    fails its key check, back to back, then a copy of 0x60's, and once both retire notes are in,
-    another copy of 0x60's. Returns the answers that reached the read responder."""
-    w = World(dut, stress=False)
-    b = w.bench
-    b.rdr_echo = False
-    await start(dut, w)
-    psn, msn = 4, 2
-    senders = [w.add_qp(qpn, P.SvcRc, 1, psn, msn=msn) for qpn in (0x60, 0x61)]
-
-    def request(index):
-        senders[index].psn = psn
-        return make(senders[index], index)
-
-    for packet in (request(0), request(1), request(0)):
-        b.queue_packet(packet)
-    for _ in range(400):
-        await FallingEdge(dut.clk)
-    for qpn in (0x60, 0x61):
-        b.retires.append(dict(qpn=qpn, psn=psn, duplicate=1, error=1, nak_code=P.NakRemoteAccess))
-    for _ in range(200):
-        await FallingEdge(dut.clk)
-    b.queue_packet(request(0))
-    for _ in range(400):
-        await FallingEdge(dut.clk)
-    assert not b.errors, b.errors[:5]
-    for qpn in (0x60, 0x61):
-        ctx = QPC.unpack(b.qpc[qpn])
-        assert (ctx["resp"]["epsn"], ctx["resp"]["msn"], ctx["common"]["resp_res_used"]) == (psn, msn, 0), \
-            f"QP {qpn:#x}: epsn {ctx['resp']['epsn']} msn {ctx['resp']['msn']} " \
-            f"resp_res_used {ctx['common']['resp_res_used']}"
-    assert sorted((e["qpn"], e["cause"]) for e in b.errs) == [(0x60, P.ErrRespAccess), (0x61, P.ErrRespAccess)]
-    return [(r["qpn"], r["psn"], r["opcode"], r["syndrome"], r["msn"]) for r in b.rdr_reqs]
-
-
-@cocotb.test()
-async def failed_reads_in_turn(dut):
-    """A 3,000 B READ whose R_Key does not exist reaches QP 0x60 and then QP 0x61, both at MSN 2,
-    followed by a copy of 0x60's READ right behind, before any answer has left. Each READ draws
-    NAK 0x62 with MSN 2 and is never counted, the copy finds the error decided and is dropped, and
-    a later copy that arrives after the retire note, before the QP enters ERR, draws NAK 0x62 with
-    MSN 2 again."""
-    def make(sender, _):
-        return sender._packet(P.OpReadRequest, b"", va=RD_BASE + 0x100, rkey=ABSENT_KEY, dma_len=3000)
-
-    seen = await failing_requests_in_turn(dut, make)
-    nak = (P.AethNak << 5) | P.NakRemoteAccess
-    want = [(0x60, 4, P.OpAcknowledge, nak, 2), (0x61, 4, P.OpAcknowledge, nak, 2),
-            (0x60, 4, P.OpAcknowledge, nak, 2)]
-    assert seen == want, f"answers (qpn, psn, opcode, syndrome, msn) {seen}, expected {want}"
-
-
-@cocotb.test()
-async def failed_atomics_in_turn(dut):
-    """The atomic variant: a fetch-and-add on QP 0x60 whose region grants no atomic right and a
-    compare-and-swap on QP 0x61 past the end of its region, both at MSN 2, then copies of 0x60's
-    as above. Every answer is NAK 0x62 with MSN 2, and neither atomic is counted or opened."""
-    def make(sender, index):
-        if index == 0:
-            return sender._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=WR_BASE + 0x40, rkey=WR_KEY, swap_add=1,
-                                                                     compare=0))
-        return sender._packet(P.OpCompareSwap, b"", atomic_eth=dict(va=RD_BASE + (32 << 20), rkey=RD_KEY,
-                                                                    swap_add=1, compare=0))
-
-    seen = await failing_requests_in_turn(dut, make)
-    nak = (P.AethNak << 5) | P.NakRemoteAccess
-    want = [(0x60, 4, P.OpAcknowledge, nak, 2), (0x61, 4, P.OpAcknowledge, nak, 2),
-            (0x60, 4, P.OpAcknowledge, nak, 2)]
-    assert seen == want, f"answers (qpn, psn, opcode, syndrome, msn) {seen}, expected {want}"
-
-
-@cocotb.test()
-async def read_copy_before_cut(dut):
-    """A 3,000 B READ at PSN 4 after MSN 2 whose R_Key does not exist arrives twice, back to back,
-    as a copy that would reach the read responder before any packet of the READ is cut. Only the
-    NAK 0x62 with MSN 2 reaches the read responder, because the copy finds the error decided."""
-    w = World(dut, stress=True)
-    b = w.bench
-    b.rdr_echo = False
-    await start(dut, w)
-    qpn, psn, msn = 0x62, 4, 2
-    s = w.add_qp(qpn, P.SvcRc, 2, psn, msn=msn)
-    for _ in range(2):
-        s.psn = psn
-        b.queue_packet(s._packet(P.OpReadRequest, b"", va=RD_BASE + 0x200, rkey=ABSENT_KEY, dma_len=3000))
-    for _ in range(600):
-        await FallingEdge(dut.clk)
-    assert not b.errors, b.errors[:5]
-    seen = [(r["psn"], r["opcode"], r["syndrome"], r["msn"]) for r in b.rdr_reqs]
-    want = [(psn, P.OpAcknowledge, (P.AethNak << 5) | P.NakRemoteAccess, msn)]
-    assert seen == want, f"answers (psn, opcode, syndrome, msn) {seen}, expected {want}"
-    ctx = QPC.unpack(b.qpc[qpn])
-    assert (ctx["resp"]["epsn"], ctx["resp"]["msn"], ctx["common"]["resp_res_used"]) == (psn, msn, 0), ctx
-
-
-@cocotb.test()
-async def long_read_checked_at_both_ends(dut):
-    """A READ longer than one lookup covers is checked at its first and at its last byte. A
-    20,000 B READ inside its region is counted (MSN 3) and handed on, while one that starts inside
-    the region and ends 1 B past it draws NAK 0x62 with the MSN from before it. A 4 KB READ with
-    the remote read right missing fails too."""
-    w = World(dut, stress=True)
-    b = w.bench
-    b.rdr_echo = False
-    await start(dut, w)
-    good, past, no_right = (w.add_qp(qpn, P.SvcRc, 1, 0x20, msn=2) for qpn in (0x70, 0x71, 0x72))
-    b.queue_packet(good._packet(P.OpReadRequest, b"", va=RD_BASE + 0x10, rkey=RD_KEY, dma_len=20000))
-    b.queue_packet(past._packet(P.OpReadRequest, b"", va=RD_BASE + (32 << 20) - 19999, rkey=RD_KEY,
-                                dma_len=20000))
-    b.queue_packet(no_right._packet(P.OpReadRequest, b"", va=WR_BASE + 0x10, rkey=WR_KEY, dma_len=4096))
-    for _ in range(800):
-        await FallingEdge(dut.clk)
-    assert not b.errors, b.errors[:5]
-    nak = (P.AethNak << 5) | P.NakRemoteAccess
-    seen = sorted((r["qpn"], r["opcode"], r["duplicate"], r["syndrome"], r["msn"]) for r in b.rdr_reqs)
-    ack = (P.AethAck << 5) | P.CreditInvalid
-    want = [(0x70, P.OpReadRequest, 0, ack, 3), (0x71, P.OpAcknowledge, 1, nak, 2),
-            (0x72, P.OpAcknowledge, 1, nak, 2)]
-    assert seen == want, f"answers (qpn, opcode, duplicate, syndrome, msn) {seen}, expected {want}"
-    ends = sorted((m["key"], m["va"], m["len"], m["ok"]) for m in b.mtt_log if m["need"] == 0b0100)
-    assert ends == [(WR_KEY, WR_BASE + 0x10, 4096, False),
-                    (RD_KEY, RD_BASE + 0x10, 1, True), (RD_KEY, RD_BASE + 0x10 + 19999, 1, True),
-                    (RD_KEY, RD_BASE + (32 << 20) - 19999, 1, True), (RD_KEY, RD_BASE + (32 << 20), 1, False)], \
-        f"READ lookups {ends}"
-    ctx = QPC.unpack(b.qpc[0x70])
-    assert (ctx["resp"]["epsn"], ctx["resp"]["msn"]) == (0x20 + 79, 3), ctx["resp"]
 
 
 @cocotb.test()
@@ -1009,7 +872,7 @@ async def atomic_hold_own_qp(dut):
         assert not b.errors, b.errors[:5]
 
     def fetch_add(s, va):
-        return s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=va, rkey=RD_KEY, swap_add=1, compare=0))
+        return s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=va, rkey=0x1234_5678, swap_add=1, compare=0))
 
     def placed(va):
         return [k for k, (at, _) in enumerate(b.writes) if at == w.keys.phys(WR_KEY, va)]
@@ -1023,8 +886,8 @@ async def atomic_hold_own_qp(dut):
     b.queue_packet(fetch_add(qa, 0x7000_1000))
     b.queue_packet(qa.write(to_a, WR_KEY, 64)[0])
     b.queue_packet(qb.write(to_b, WR_KEY, 64)[0])
-    b.queue_packet(qb._packet(P.OpReadRequest, b"", va=0x7000_3000, rkey=RD_KEY, dma_len=8))
-    b.queue_packet(qa._packet(P.OpReadRequest, b"", va=0x7000_2000, rkey=RD_KEY, dma_len=8))
+    b.queue_packet(qb._packet(P.OpReadRequest, b"", va=0x7000_3000, rkey=0x1234_5678, dma_len=8))
+    b.queue_packet(qa._packet(P.OpReadRequest, b"", va=0x7000_2000, rkey=0x1234_5678, dma_len=8))
     await settle(600)
     assert placed(to_b) and not placed(to_a), "QP 51's WRITE did not pass QP 50's held WRITE"
     reads = [(r["qpn"], r["opcode"]) for r in b.rdr_reqs if r["opcode"] != P.OpAcknowledge]
@@ -1494,7 +1357,7 @@ async def atomic_operand_slots(dut):
         s.psn = psn + k
         op = P.OpCompareSwap if k % 3 == 0 else P.OpFetchAdd
         b.queue_packet(s._packet(op, b"", atomic_eth=dict(
-            va=0x7100_0000 + 8 * k, rkey=RD_KEY, swap_add=0x1111_0000_0000_0000 + k,
+            va=0x7100_0000 + 8 * k, rkey=0x1234_5678, swap_add=0x1111_0000_0000_0000 + k,
             compare=0x2222_0000_0000_0000 + 3 * k)))
     for _ in range(1500):
         await FallingEdge(dut.clk)
