@@ -257,8 +257,14 @@ Weaknesses found by review, by tests and by reading the design
        behind a failed READ or atomic of one QP keep its count when another QP's request fails
        first. A request counted after the failure's retire note and before ERR is taken one off
        by mistake. A copy of a READ that arrives before the segmenter has cut any packet of the
-       READ kills it, so only the copy draws the NAK, and as a duplicate it keeps the count. No
-       test covers these cases.
+       READ kills it, so only the copy draws the NAK, and as a duplicate it keeps the count. The
+       unit tests ``failed_reads_in_turn``, ``failed_atomics_in_turn`` and ``read_copy_before_cut``
+       of the responder cover the first and third case and are marked as expected failures. A check
+       of the R_Key in the lock stage before the request is counted would mend all three, but the
+       lock stage then waits on every new READ's lookup. While the responder's transmit link is
+       held, such a lookup took tens of microseconds, so the probe SENDs of the ``rd_intake_*``
+       tests missed their 15 us bound, also with the first lookup asked for from the intake
+       walker. The check needs a path that does not hold the lock stage.
    * - Request checks against the posted WQE cover RC only
      - Every RC request is checked against the send WQE that owns its PSN, and against that WQE's
        CQE time. UC and UD requests are checked against the shadow model alone, and the CQE-time

@@ -62,12 +62,14 @@ class Keys:
         self.regions = {}
         self.rng = rng
 
-    def add(self, key, pd, base_va, length, phys_base, local_write=False, remote_write=False):
+    def add(self, key, pd, base_va, length, phys_base, local_write=False, remote_write=False,
+            remote_read=False, remote_atomic=False, shuffle=True):
         pages = (length + PAGE - 1) // PAGE
         order = list(range(pages))
-        self.rng.shuffle(order)
-        self.regions[key] = dict(pd=pd, base=base_va, length=length, lw=local_write,
-                                 rw=remote_write, frames=[phys_base + o * PAGE for o in order])
+        if shuffle:
+            self.rng.shuffle(order)
+        self.regions[key] = dict(pd=pd, base=base_va, length=length, lw=local_write, rw=remote_write,
+                                 rr=remote_read, ra=remote_atomic, frames=[phys_base + o * PAGE for o in order])
 
     def phys(self, key, va):
         r = self.regions[key]
@@ -79,13 +81,13 @@ class Keys:
         r = self.regions.get(key)
         return r is not None and r["pd"] == pd and r["rw"]
 
-    def translate(self, key, va, length, pd, remote_write):
+    def translate(self, key, va, length, pd, remote_write, right=None):
         r = self.regions.get(key)
         if r is None or r["pd"] != pd:
             return False, []
-        if remote_write and not r["rw"]:
-            return False, []
-        if not remote_write and not r["lw"]:
+        if right is None:
+            right = "rw" if remote_write else "lw"
+        if not r[right]:
             return False, []
         if va < r["base"] or va + length > r["base"] + r["length"]:
             return False, []
@@ -135,6 +137,7 @@ class Bench:
         self.ah_busy = None
         self.mtt_queue = deque()
         self.mtt_count = 0
+        self.mtt_log = []
         self.mtt_most = 0
         # Invalidations by SEND with Invalidate, answered by the rule of the interface
         self.inv_due = None
@@ -452,11 +455,12 @@ class Bench:
             self.mtt_count += 1
             remote = bool(req["remote"])
             need = MTT_REQ.get(word, "need")
-            if remote and need != 0b0010:
-                self.fail(f"remote lookup asks for rights {need:#x}")
-            if not remote and need != 0b0001:
-                self.fail(f"local lookup asks for rights {need:#x}")
-            ok, segs = self.keys.translate(req["key"], req["va"], req["len"], req["pd"], remote)
+            rights = {0b0001: "lw", 0b0010: "rw", 0b0100: "rr", 0b1000: "ra"}
+            if need not in rights or (need == 0b0001) == remote:
+                self.fail(f"{'remote' if remote else 'local'} lookup asks for rights {need:#x}")
+            ok, segs = self.keys.translate(req["key"], req["va"], req["len"], req["pd"], remote,
+                                           right=rights.get(need))
+            self.mtt_log.append(dict(key=req["key"], va=req["va"], len=req["len"], need=need, ok=ok))
             fields = dict(status=P.KeyOk if ok else P.KeyErrBounds)
             if ok and segs:
                 fields.update(seg0_addr=segs[0][0], seg0_len=segs[0][1])

@@ -27,6 +27,9 @@ RX_KEY = 0x0000_1100
 WR_KEY = 0x0000_22AB
 RO_KEY = 0x0000_33CD
 INV_KEY = 0x0000_44EF
+RD_KEY = 0x1234_5678
+RD_BASE = 0x7000_0000
+ABSENT_KEY = 0x0BAD_0000
 PD = 7
 RX_BASE = 0x2000_0000
 WR_BASE = 0x3000_0000
@@ -111,6 +114,8 @@ class World:
         self.keys.add(WR_KEY, PD, WR_BASE, 8 << 20, 0x9000_0000, remote_write=True)
         self.keys.add(RO_KEY, PD, 0x4000_0000, 1 << 20, 0xA000_0000)
         self.keys.add(INV_KEY, PD, 0x5000_0000, 1 << 20, 0xB000_0000, remote_write=True)
+        self.keys.add(RD_KEY, PD, RD_BASE, 32 << 20, 0xC000_0000, remote_read=True, remote_atomic=True,
+                      shuffle=False)
         self.knobs = Knobs(stress)
         self.bench = Bench(dut, self.rng, self.keys, self.mem, self.knobs)
         self.ref = Reference(self.mem, self.keys.translate, self.keys.may_invalidate)
@@ -708,11 +713,11 @@ async def read_atomic_requests(dut):
 
     def read(psn, va, length):
         s.psn = psn
-        return s._packet(P.OpReadRequest, b"", va=va, rkey=0x1234_5678, dma_len=length)
+        return s._packet(P.OpReadRequest, b"", va=va, rkey=RD_KEY, dma_len=length)
 
     def fetch_add(psn, va, add):
         s.psn = psn
-        return s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=va, rkey=0x1234_5678, swap_add=add, compare=0))
+        return s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=va, rkey=RD_KEY, swap_add=add, compare=0))
 
     def write(psn, length):
         s.psn = psn
@@ -740,7 +745,7 @@ async def read_atomic_requests(dut):
     assert len(b.rdr_reqs) == 3 and not b.acks and len(b.writes) == 1
     expect_req(0, qpn=qpn, epoch=qpn % 251, psn=start_psn, opcode=P.OpReadRequest, duplicate=0,
                resource_slot=0, msn=11, mtu=1, pkey_index=qpn % 16, remote_qpn=0x1000 + qpn, pd=PD,
-               path__dlid=0x42, path__sl=3, reth__va=0x7000_0010, reth__rkey=0x1234_5678,
+               path__dlid=0x42, path__sl=3, reth__va=0x7000_0010, reth__rkey=RD_KEY,
                reth__dma_len=1000)
     expect_req(1, psn=0x000002, opcode=P.OpAcknowledge, duplicate=1, syndrome=ack, msn=12)
     expect_req(2, psn=0xFFFFFF, opcode=P.OpReadRequest, duplicate=1, reth__dma_len=744)
@@ -797,7 +802,7 @@ async def misaligned_atomic_twice(dut):
     nak_invalid = (P.AethNak << 5) | P.NakInvalidRequest
     for _ in range(2):
         s.psn = psn
-        b.queue_packet(s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=0x7000_1004, rkey=0x1234_5678,
+        b.queue_packet(s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=0x7000_1004, rkey=RD_KEY,
                                                                     swap_add=3, compare=0)))
     for _ in range(400):
         await FallingEdge(dut.clk)
@@ -856,6 +861,106 @@ async def failed_read_takes_back_msn(dut):
     assert acks == want, f"ACKs (psn, syndrome, msn) {acks}, expected {want}"
 
 
+# The three tests below expect a READ or atomic whose R_Key fails to be refused by the lock stage
+# before it is counted, as a WRITE is. The lock stage counts it and leaves the key to the read
+# responder, so they are expected to fail (see "MSN after a failed READ or atomic" in the known
+# issues).
+async def failing_requests_in_turn(dut, make):
+    """QPs 0x60 and 0x61 at PSN 4 and MSN 2 each take a request from make(sender, qp_index) that
+    fails its key check, back to back, then a copy of 0x60's, and once both retire notes are in,
+    another copy of 0x60's. Returns the answers that reached the read responder."""
+    w = World(dut, stress=False)
+    b = w.bench
+    b.rdr_echo = False
+    await start(dut, w)
+    psn, msn = 4, 2
+    senders = [w.add_qp(qpn, P.SvcRc, 1, psn, msn=msn) for qpn in (0x60, 0x61)]
+
+    def request(index):
+        senders[index].psn = psn
+        return make(senders[index], index)
+
+    for packet in (request(0), request(1), request(0)):
+        b.queue_packet(packet)
+    for _ in range(400):
+        await FallingEdge(dut.clk)
+    for qpn in (0x60, 0x61):
+        b.retires.append(dict(qpn=qpn, psn=psn, duplicate=1, error=1, nak_code=P.NakRemoteAccess))
+    for _ in range(200):
+        await FallingEdge(dut.clk)
+    b.queue_packet(request(0))
+    for _ in range(400):
+        await FallingEdge(dut.clk)
+    assert not b.errors, b.errors[:5]
+    for qpn in (0x60, 0x61):
+        ctx = QPC.unpack(b.qpc[qpn])
+        assert (ctx["resp"]["epsn"], ctx["resp"]["msn"], ctx["common"]["resp_res_used"]) == (psn, msn, 0), \
+            f"QP {qpn:#x}: epsn {ctx['resp']['epsn']} msn {ctx['resp']['msn']} " \
+            f"resp_res_used {ctx['common']['resp_res_used']}"
+    assert sorted((e["qpn"], e["cause"]) for e in b.errs) == [(0x60, P.ErrRespAccess), (0x61, P.ErrRespAccess)]
+    return [(r["qpn"], r["psn"], r["opcode"], r["syndrome"], r["msn"]) for r in b.rdr_reqs]
+
+
+@cocotb.test(expect_fail=True)
+async def failed_reads_in_turn(dut):
+    """A 3,000 B READ whose R_Key does not exist reaches QP 0x60 and then QP 0x61, both at MSN 2,
+    followed by a copy of 0x60's READ right behind, before any answer has left. Each READ draws
+    NAK 0x62 with MSN 2 and is never counted, the copy finds the error decided and is dropped, and
+    a later copy that arrives after the retire note, before the QP enters ERR, draws NAK 0x62 with
+    MSN 2 again."""
+    def make(sender, _):
+        return sender._packet(P.OpReadRequest, b"", va=RD_BASE + 0x100, rkey=ABSENT_KEY, dma_len=3000)
+
+    seen = await failing_requests_in_turn(dut, make)
+    nak = (P.AethNak << 5) | P.NakRemoteAccess
+    want = [(0x60, 4, P.OpAcknowledge, nak, 2), (0x61, 4, P.OpAcknowledge, nak, 2),
+            (0x60, 4, P.OpAcknowledge, nak, 2)]
+    assert seen == want, f"answers (qpn, psn, opcode, syndrome, msn) {seen}, expected {want}"
+
+
+@cocotb.test(expect_fail=True)
+async def failed_atomics_in_turn(dut):
+    """The atomic variant: a fetch-and-add on QP 0x60 whose region grants no atomic right and a
+    compare-and-swap on QP 0x61 past the end of its region, both at MSN 2, then copies of 0x60's
+    as above. Every answer is NAK 0x62 with MSN 2, and neither atomic is counted or opened."""
+    def make(sender, index):
+        if index == 0:
+            return sender._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=WR_BASE + 0x40, rkey=WR_KEY, swap_add=1,
+                                                                     compare=0))
+        return sender._packet(P.OpCompareSwap, b"", atomic_eth=dict(va=RD_BASE + (32 << 20), rkey=RD_KEY,
+                                                                    swap_add=1, compare=0))
+
+    seen = await failing_requests_in_turn(dut, make)
+    nak = (P.AethNak << 5) | P.NakRemoteAccess
+    want = [(0x60, 4, P.OpAcknowledge, nak, 2), (0x61, 4, P.OpAcknowledge, nak, 2),
+            (0x60, 4, P.OpAcknowledge, nak, 2)]
+    assert seen == want, f"answers (qpn, psn, opcode, syndrome, msn) {seen}, expected {want}"
+
+
+@cocotb.test(expect_fail=True)
+async def read_copy_before_cut(dut):
+    """A 3,000 B READ at PSN 4 after MSN 2 whose R_Key does not exist arrives twice, back to back,
+    as a copy that would reach the read responder before any packet of the READ is cut. Only the
+    NAK 0x62 with MSN 2 reaches the read responder, because the copy finds the error decided."""
+    w = World(dut, stress=True)
+    b = w.bench
+    b.rdr_echo = False
+    await start(dut, w)
+    qpn, psn, msn = 0x62, 4, 2
+    s = w.add_qp(qpn, P.SvcRc, 2, psn, msn=msn)
+    for _ in range(2):
+        s.psn = psn
+        b.queue_packet(s._packet(P.OpReadRequest, b"", va=RD_BASE + 0x200, rkey=ABSENT_KEY, dma_len=3000))
+    for _ in range(600):
+        await FallingEdge(dut.clk)
+    assert not b.errors, b.errors[:5]
+    seen = [(r["psn"], r["opcode"], r["syndrome"], r["msn"]) for r in b.rdr_reqs]
+    want = [(psn, P.OpAcknowledge, (P.AethNak << 5) | P.NakRemoteAccess, msn)]
+    assert seen == want, f"answers (psn, opcode, syndrome, msn) {seen}, expected {want}"
+    ctx = QPC.unpack(b.qpc[qpn])
+    assert (ctx["resp"]["epsn"], ctx["resp"]["msn"], ctx["common"]["resp_res_used"]) == (psn, msn, 0), ctx
+
+
 @cocotb.test()
 async def atomic_hold_own_qp(dut):
     """A WRITE behind an open fetch-and-add waits for the atomic's write, while a WRITE and a READ
@@ -872,7 +977,7 @@ async def atomic_hold_own_qp(dut):
         assert not b.errors, b.errors[:5]
 
     def fetch_add(s, va):
-        return s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=va, rkey=0x1234_5678, swap_add=1, compare=0))
+        return s._packet(P.OpFetchAdd, b"", atomic_eth=dict(va=va, rkey=RD_KEY, swap_add=1, compare=0))
 
     def placed(va):
         return [k for k, (at, _) in enumerate(b.writes) if at == w.keys.phys(WR_KEY, va)]
@@ -886,8 +991,8 @@ async def atomic_hold_own_qp(dut):
     b.queue_packet(fetch_add(qa, 0x7000_1000))
     b.queue_packet(qa.write(to_a, WR_KEY, 64)[0])
     b.queue_packet(qb.write(to_b, WR_KEY, 64)[0])
-    b.queue_packet(qb._packet(P.OpReadRequest, b"", va=0x7000_3000, rkey=0x1234_5678, dma_len=8))
-    b.queue_packet(qa._packet(P.OpReadRequest, b"", va=0x7000_2000, rkey=0x1234_5678, dma_len=8))
+    b.queue_packet(qb._packet(P.OpReadRequest, b"", va=0x7000_3000, rkey=RD_KEY, dma_len=8))
+    b.queue_packet(qa._packet(P.OpReadRequest, b"", va=0x7000_2000, rkey=RD_KEY, dma_len=8))
     await settle(600)
     assert placed(to_b) and not placed(to_a), "QP 51's WRITE did not pass QP 50's held WRITE"
     reads = [(r["qpn"], r["opcode"]) for r in b.rdr_reqs if r["opcode"] != P.OpAcknowledge]
@@ -1357,7 +1462,7 @@ async def atomic_operand_slots(dut):
         s.psn = psn + k
         op = P.OpCompareSwap if k % 3 == 0 else P.OpFetchAdd
         b.queue_packet(s._packet(op, b"", atomic_eth=dict(
-            va=0x7100_0000 + 8 * k, rkey=0x1234_5678, swap_add=0x1111_0000_0000_0000 + k,
+            va=0x7100_0000 + 8 * k, rkey=RD_KEY, swap_add=0x1111_0000_0000_0000 + k,
             compare=0x2222_0000_0000_0000 + 3 * k)))
     for _ in range(1500):
         await FallingEdge(dut.clk)
