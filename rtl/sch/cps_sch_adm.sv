@@ -294,10 +294,12 @@ module cps_sch_adm
   logic rsp_waiting;
   logic rsp_ready;
   logic rsp_admit;
+  logic rsp_nak_held;
   logic rsp_held;
   logic held_push;
 
   assign rsp_qpc = qpc_t'(ctx_sch_rsp_i.rdata);
+  assign rsp_nak_held = (rsp_qpc.req.send_offset[1:0] != '0);
   assign rsp_ok = (ctx_sch_rsp_i.status == CtxRspOk);
   assign rsp_rts = (rsp_qpc.common.state == QpsRts);
   assign rsp_sqd = (rsp_qpc.common.state == QpsSqd);
@@ -436,6 +438,12 @@ module cps_sch_adm
         req_bank_q.send_offset <= exit_q.send_offset;
         req_bank_q.rnr_wait    <= exit_q.park;
         req_bank_q.act_idx     <= exit_q.retx_left;
+        // A park keeps the error NAK that requester completion holds, whose
+        // PSN sits in next_psn and whose status in the low offset bits
+        if (exit_q.park && rsp_nak_held) begin
+          req_bank_q.next_psn         <= rsp_qpc.req.next_psn;
+          req_bank_q.send_offset[1:0] <= rsp_qpc.req.send_offset[1:0];
+        end
         // The wake tick is the context's own, which an answer that came during
         // the exit has already moved to its tick
         if (exit_q.park) begin
@@ -512,14 +520,15 @@ module cps_sch_adm
     adm_load_o.sq_ci = (rsp_qpc.common.svc != SvcRc && rsp_sent_ahead <= rsp_posted) ?
         rsp_qpc.req.send_idx : rsp_qpc.req.sq_ci;
     adm_load_o.fixed.timeout = rsp_qpc.req.timeout;
-    adm_load_o.next_psn = rsp_qpc.req.next_psn;
+    adm_load_o.next_psn = rsp_nak_held ? rsp_qpc.req.una_psn : rsp_qpc.req.next_psn;
     adm_load_o.una_psn = rsp_qpc.req.una_psn;
 
-    // A woken QP resumes inside its head WQE
+    // A woken QP resumes inside its head WQE. A parked one resumes at
+    // una_psn, which stands in for next_psn while that holds an error NAK.
     if (rsp_qpc.req.rnr_wait) begin
-      adm_load_o.send_offset = rsp_qpc.req.send_offset;
+      adm_load_o.send_offset = {rsp_qpc.req.send_offset[MsgLenW-2:2], 2'b00};
     end
-    adm_load_o.first_psn = rsp_qpc.req.next_psn -
+    adm_load_o.first_psn = adm_load_o.next_psn -
         PsnW'(adm_load_o.send_offset >> mtu_shift(rsp_qpc.common.mtu));
     adm_load_o.drain = rsp_sqd;
     // Back from an RNR wait or a park that an answer ended early
