@@ -14,6 +14,7 @@ module cps_rqc_decide
 
     input logic [ PsnW-1:0] sch_next_psn_i,
     input logic [ PsnW-1:0] sch_sent_psn_i,
+    input logic [ PsnW-1:0] sch_high_psn_i,
     input logic             sch_retx_i,
     input logic             sch_resume_i,
     input logic [TimeW-1:0] tick_i,
@@ -70,6 +71,8 @@ module cps_rqc_decide
   logic                ack_in;
   logic                nak_in;
   logic                nak_in_live;
+  logic [    PsnW-1:0] sent_span;
+  logic                nak_hold;
   logic                ack_ahead;
   logic                rnr_armed;
   logic [         4:0] timeout_log2;
@@ -99,6 +102,13 @@ module cps_rqc_decide
   assign ack_in = (ack_offset <= span);
   assign nak_in = (nak_offset < span);
   assign nak_in_live = (nak_offset < live_span);
+  // An error NAK up to the highest PSN sent that the live range does not hold
+  // is kept in the context until the resend has passed it (see cps_rqc_exec).
+  // A parked QP keeps the PSNs it had sent beyond una_psn in act_idx.
+  assign sent_span = bank_i.active ? sch_high_psn_i - bank_i.una_psn :
+      (bank_i.rnr_wait ? PsnW'(bank_i.act_idx) : '0);
+  assign nak_hold = state_ok & (ev_i.kind == EvNak) & (ev_i.code != NakPsnSeqError) &
+      ~nak_in_live & (nak_offset < sent_span) & (bank_i.send_offset[1:0] == '0);
   assign ack_ahead = (ack_offset > live_span);
   assign state_ok = (common_i.svc == SvcRc) & ((common_i.state == QpsRts) | (common_i.state == QpsSqd));
   assign rnr_armed = bank_i.rnr_wait & expiry_after(bank_i.expiry_tick, tick_i);
@@ -206,14 +216,15 @@ module cps_rqc_decide
           dec_req_bank_o.expiry_tick = expiry_pack(tick_i, 1'b0);
           dec_req_bank_o.retry_left = retry_left;
           dec_req_bank_o.rnr_retry_left = rnr_left;
-          dec_counts_o[CntAckDrops] = 1'b1;
+          dec_counts_o[CntAckDrops] = ~nak_hold;
         end else if (!taken && ev_i.kind == EvHost) begin
           // Not an outstanding packet of an RC QP in RTS or SQD: the QP still
           // goes to ERR, without a CQE
           dec_err_o   = (common_i.state != QpsReset) & (common_i.state != QpsErr);
           dec_cause_o = ErrLocalOp;
         end else if (!taken) begin
-          dec_counts_o[CntAckDrops] = 1'b1;
+          dec_write_o = nak_hold;
+          dec_counts_o[CntAckDrops] = ~nak_hold;
         end else begin
           dec_write_o = 1'b1;
           dec_req_bank_o.una_psn = (ev_i.kind == EvAck) ? ev_i.psn + 1'b1 : ev_i.psn;
@@ -390,6 +401,14 @@ module cps_rqc_decide
       end
     end
 
+    // Held error NAK: its PSN in next_psn, which means nothing while the QP
+    // is active and equals una_psn while it is parked, and its status in the
+    // low bits of send_offset, which are always zero
+    if (nak_hold) begin
+      dec_req_bank_o.next_psn = ev_i.psn;
+      dec_req_bank_o.send_offset[1:0] = nak_class(ev_i.status);
+    end
+
     // An exhausted count completes the WQE at the PSN through an error retire
     if (dec_fail_o) begin
       dec_err_o = 1'b1;
@@ -403,6 +422,11 @@ module cps_rqc_decide
 
     if (dec_retire_req_o.rewind) begin
       dec_common_o = 1'b1;
+    end
+
+    // A QP on its way to ERR drops a held NAK
+    if (dec_err_o) begin
+      dec_req_bank_o.send_offset[1:0] = '0;
     end
 
     // A QP without an active entry has no timer to touch

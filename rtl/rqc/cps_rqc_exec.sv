@@ -155,7 +155,10 @@ module cps_rqc_exec
   hold_note_t  note;
   lane_done_t  held_result;
 
-  assign ev = lane_ev_i[cur_idx];
+  rqc_ev_t     lane_ev;
+
+  assign lane_ev = lane_ev_i[cur_idx];
+
   assign common = lane_common_i[cur_idx];
   assign bank = lane_req_bank_i[cur_idx];
   assign note = lane_note_i[cur_idx];
@@ -174,6 +177,8 @@ module cps_rqc_exec
   // a retransmission the range sent ends at the PSN reached before the rewind.
   logic [PsnW-1:0] sch_next_psn_q;
   logic [PsnW-1:0] sch_sent_psn_q;
+  logic [PsnW-1:0] sch_high_psn_q;
+  logic [     1:0] held_class_q;
   logic            sch_retx_q;
   logic            sch_resume_q;
   logic [PsnW-1:0] retx_ahead;
@@ -185,8 +190,38 @@ module cps_rqc_exec
       sch_next_psn_q <= sch_rqc_next_psn_i;
       sch_sent_psn_q <= (sch_rqc_retx_i && !retx_ahead[PsnW-1]) ? sch_rqc_retx_end_i :
           sch_rqc_next_psn_i;
+      // A readmitted entry's resume end is the highest PSN sent, for error NAKs
+      sch_high_psn_q <= ((sch_rqc_retx_i || sch_rqc_resume_i) && !retx_ahead[PsnW-1]) ?
+          sch_rqc_retx_end_i : sch_rqc_next_psn_i;
       sch_retx_q <= sch_rqc_retx_i;
       sch_resume_q <= sch_rqc_resume_i;
+    end
+  end
+
+  // Registered with the next PSN, so the event's select comes from a flop,
+  // and kept after the decision clears the bank's copy. A lane back from its
+  // wait skips that state, so the class clears at idle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_class_q <= '0;
+    end else if (state_q == ExecIdle) begin
+      held_class_q <= '0;
+    end else if (state_q == ExecPsn && lane_ev.kind == EvTimer && bank.active && !bank.rnr_wait &&
+                 !bank.timer_park &&
+                 (bank.next_psn - bank.una_psn < sch_rqc_next_psn_i - bank.una_psn)) begin
+      held_class_q <= bank.send_offset[1:0];
+    end
+  end
+
+  // A timer check of a QP that holds an error NAK applies the NAK instead,
+  // once the resend has passed its PSN, so the walk finds its WQEs cut
+  always_comb begin
+    ev = lane_ev;
+    if (held_class_q != '0) begin
+      ev.kind   = EvNak;
+      ev.psn    = bank.next_psn;
+      ev.code   = 5'(held_class_q);
+      ev.status = nak_class_status(held_class_q);
     end
   end
 
@@ -219,6 +254,7 @@ module cps_rqc_exec
       .bank_i            (bank),
       .sch_next_psn_i    (sch_next_psn_q),
       .sch_sent_psn_i    (sch_sent_psn_q),
+      .sch_high_psn_i    (sch_high_psn_q),
       .sch_retx_i        (sch_retx_q),
       .sch_resume_i      (sch_resume_q),
       .tick_i            (tick_i),

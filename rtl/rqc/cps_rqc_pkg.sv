@@ -102,6 +102,27 @@ package cps_rqc_pkg;
     logic [PsnW-1:0] first_psn;
   } hold_note_t;
 
+  // Status of an error NAK held in the requester bank, zero for none
+  function automatic logic [1:0] nak_class(cqe_status_e status);
+    logic [1:0] result;
+    case (status)
+      StRemInvReqErr: result = 2'd1;
+      StRemAccessErr: result = 2'd2;
+      default:        result = 2'd3;
+    endcase
+    return result;
+  endfunction
+
+  function automatic cqe_status_e nak_class_status(logic [1:0] held);
+    cqe_status_e result;
+    case (held)
+      2'd1:    result = StRemInvReqErr;
+      2'd2:    result = StRemAccessErr;
+      default: result = StRemOpErr;
+    endcase
+    return result;
+  endfunction
+
   function automatic logic expiry_coarse(logic [4:0] code);
     return code >= 5'(CoarseTimeoutCode);
   endfunction

@@ -95,6 +95,8 @@ class RefQp:
         self.retx = 0
         self.retx_end = nxt
         self.resume = 0
+        # An error NAK that the context holds until the resend has passed its PSN: (PSN, code)
+        self.held = None
         self.wqes = deque(w if isinstance(w, Wqe) else Wqe(*w) for w in wqes)
         first = una
         for w in self.wqes:
@@ -161,6 +163,25 @@ class RefQp:
         else:
             offset = (psn - una) & M
             taken = offset < (wide if seq or kind == RNR else span)
+        # An error NAK up to the highest PSN sent that the live range does not take is held. A
+        # parked QP knows how far it had sent from the PSNs it keeps in act_idx.
+        high = nxt
+        if r["active"] and (self.retx or self.resume) and ((self.retx_end - nxt) & M) < (1 << 23):
+            high = self.retx_end
+        sent_span = ((high - una) & M) if r["active"] else (r["act_idx"] if r["rnr_wait"] else 0)
+        hold = kind == NAK and not seq and not taken and self._state_ok() and self.held is None and \
+            offset < sent_span
+        # An answer to a QP parked on its timer wakes it
+        if r.get("timer_park") and not r["active"] and self._state_ok() and \
+                ((psn - una) & M) < (1 << 23):
+            r["timer_park"] = 0
+            if ((psn - una + (kind == ACK)) & M) != 0:
+                r["retry_left"], r["rnr_retry_left"] = r["retry_init"], r["rnr_retry_init"]
+            taken = False
+        if hold:
+            self.held = (psn, {ST_REM_INV: 1, ST_REM_ACCESS: 2}.get(NAK_STATUS.get(code, ST_REM_OP), 3))
+            r["next_psn"] = psn
+            return out
         rnr_armed = r["rnr_wait"] and expiry_after(r["expiry_tick"], now)
         repeat = seq and r["active"] and (self.retx or self.resume) and offset == 0
         if not self._state_ok() or not taken or (seq and rnr_armed and offset == 0) or repeat:
@@ -351,6 +372,17 @@ class RefQp:
         out.cqes.append(self._cqe(w, status))
         out.err = cause
         return out
+
+    def timer_check(self, now=0):
+        """A timer check that finds the expiry reached. A held error NAK whose PSN the live range
+        now takes is applied instead, as if it had just arrived."""
+        r = self.req
+        if self.held is not None and r["active"] and not r["rnr_wait"] and not r.get("timer_park"):
+            psn, code = self.held
+            if ((psn - r["una_psn"]) & M) < ((self.live_next - r["una_psn"]) & M):
+                self.held = None
+                return self.response(NAK << 5 | code, psn, now)
+        return self.timeout()
 
     def timeout(self):
         """A timer check that finds the expiry reached."""

@@ -954,6 +954,63 @@ async def timeouts(dut):
 
 
 @cocotb.test()
+async def held_error_naks(dut):
+    """Error NAKs beyond the live range and up to the highest PSN sent. QP 60 is parked on its timer
+    with PSNs 0x300 to 0x305 sent (six kept in act_idx) and takes NAK 0x62 at 0x304. QP 61 has
+    rewound to 0x401 after sending up to 0x407 and takes NAK 0x64 at 0x406. QP 62 has been
+    admitted again after a park, has resent 0x500 and takes NAK 0x63 at 0x504 of the 0x500 to
+    0x505 it had sent before. Each NAK is held in the context, the park is ended, and nothing is
+    dropped. Once each QP has resent past its NAK, its timer check applies the NAK: the WQEs before
+    it complete, the one that holds it fails with the NAK's status, and the QP goes to ERR."""
+    tick, lead = 20, 6
+    env = await start(dut, tick=tick, lead=lead)
+    parked = RefQp(60, 6, una=0x300, nxt=0x300, retry=1, timeout=2, active=0,
+                   wqes=[(0, SEND, 1, 64, 0x301), (1, SEND, 1, 64, 0x303), (2, WRITE, 1, 64, 0x304),
+                         (3, SEND, 1, 8, 0x305)])
+    parked.req.update(rnr_wait=1, timer_park=1, retry_left=0, expiry_tick=expiry_pack(900, False))
+    env.add_qp(parked)
+    rewound = env.add_qp(RefQp(61, 22, una=0x400, nxt=0x401, retry=1, timeout=2,
+                               wqes=[(4, SEND, 1, 64, 0x401), (5, WRITE, 1, 900, 0x405),
+                                     (6, SEND, 1, 8, 0x407)]))
+    rewound.retx, rewound.retx_end = 1, 0x408
+    resumed = env.add_qp(RefQp(62, 23, una=0x500, nxt=0x501, retry=1, timeout=2,
+                               wqes=[(7, SEND, 1, 64, 0x502), (8, SEND, 1, 64, 0x504),
+                                     (9, SEND, 1, 8, 0x505)]))
+    resumed.resume, resumed.retx_end = 1, 0x506
+    env.respond(60, 0x304, NAK << 5 | 2, pkt=1)
+    env.respond(61, 0x406, NAK << 5 | 4, pkt=2)
+    env.respond(62, 0x504, NAK << 5 | 3, pkt=3)
+    await wait_idle(env)
+    assert not any(env.out[qpn]["retire"] for qpn in (60, 61, 62))
+    assert env.counts[("got", CNT_ACK_DROPS)] == 0
+    held = {qpn: (env.ctx[qpn]["req"]["next_psn"], env.ctx[qpn]["req"]["send_offset"] & 3)
+            for qpn in (60, 61, 62)}
+    assert held == {60: (0x304, 2), 61: (0x406, 1), 62: (0x504, 3)}, held
+    assert env.ctx[60]["req"]["timer_park"] == 0 and env.ctx[60]["req"]["rnr_wait"] == 1
+
+    # QP 60 is admitted again and resends up to 0x305, QP 61's retransmission reaches its end
+    for bank in (env.ctx[60]["req"], parked.req):
+        bank.update(active=1, act_idx=21, rnr_wait=0)
+    env.live[21] = 60
+    parked.live_next = 0x306
+    rewound.live_next, rewound.retx = 0x408, 0
+    resumed.live_next, resumed.resume = 0x506, 0
+    for cycle, (idx, qpn) in enumerate(((21, 60), (22, 61), (23, 62))):
+        env.notes.append((env.cycle + 2 + cycle, note(idx, qpn, 2)))
+    for qp in (parked, rewound, resumed):
+        env.expect(qp.qpn, qp.timer_check())
+    await run_until(env, env.cycle + 10 * tick)
+    await wait_idle(env)
+    env.compare()
+    statuses = {qpn: [(c["wqe_idx"], c["status"]) for c in env.out[qpn]["cqe"]] for qpn in (60, 61, 62)}
+    assert statuses == {60: [(0, 0), (1, 0), (2, ST_REM_ACCESS)], 61: [(4, 0), (5, 0), (6, ST_REM_INV)],
+                        62: [(7, 0), (8, ST_REM_OP)]}, statuses
+    assert env.out[60]["err"] == env.out[61]["err"] == env.out[62]["err"] == [ERR_REMOTE_NAK]
+    assert not any(env.ctx[qpn]["req"]["send_offset"] & 3 for qpn in (60, 61, 62))
+    assert env.counts[("got", CNT_TIMEOUTS)] == 0
+
+
+@cocotb.test()
 async def long_timeouts(dut):
     """Timeout code 15 fires after its full 2^15 ticks, not at 2^14. A QP with code 30 keeps its
     expiry 2^30 + 1 ticks after its send, in the context's coarse form, and does not time out
