@@ -776,6 +776,32 @@ sent, and it is then also applied like any ACK or NAK. The resent packets are du
 responder, whose ACK then retires the WQEs through the normal path, so we never need the store of a
 QP that is not resident.
 
+An error NAK cannot wait for such an ACK, because the responder that sent it is in ERR and answers
+nothing more. Its WQE can only be completed by the walker, and the walker judges a WQE by the last
+PSN that the segmenter wrote when it cut the WQE's last packet. A parked QP has no WQEs in the
+store, and a rewound one has WQEs that count as unsent, so we hold the NAK until the resend has cut
+past it and let the next timer check apply it:
+
+- The decision takes an error NAK up to the highest PSN sent. That is the end of a retransmission
+  in progress or of a readmitted entry's resume (``sch_rqc_retx_end``), or for a QP without an
+  entry ``una_psn`` plus the rest kept in ``act_idx``.
+- A NAK that the live range does not take is written into the requester bank: its PSN in
+  ``next_psn`` and its status class in bits 1:0 of ``send_offset``. Neither field means anything
+  to requester completion, and they cost no new context bits. ``next_psn`` is dead while the QP
+  holds an entry, because the exit writes it and only admission reads it. While the QP is parked it
+  equals ``una_psn``, so admission resumes a QP with a held NAK at ``una_psn`` instead. The low
+  offset bits are always zero, because every offset is a multiple of the MTU. Admission masks
+  them, and a park's exit keeps both fields. Any other exit writes them over, which drops the NAK.
+- A QP parked on its timer is woken by the lane's usual park answer, and one in an RNR wait is
+  admitted at its wake tick. Either resends from ``una_psn``.
+- When the decision stage registers the scheduler's next PSN for a timer check, it also registers
+  whether the bank holds a NAK that the live range now takes. If so, the check enters the decision
+  and stop stages as that NAK, and from there on it is an ordinary error NAK. Its walk retires
+  the WQEs before the NAK, fails the one that holds it, and the lane posts the move to ERR.
+
+The timer restarts with every resent packet, so the NAK completes one ACK timeout after the resend
+has passed it. In ``access_nak_three_rounds`` (timeout code 5) that is about 135 us.
+
 Parking costs a lock, the rewind, the exit, and later an admission, a WQE fetch and a payload read,
 so a QP parks only once another QP waits for an entry and only after it has waited eight to nine
 idle periods (25 to 28 us). In the minimum build's ``busy_qps`` test, where twelve busy QPs share

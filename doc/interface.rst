@@ -925,10 +925,12 @@ Bits       Field            Meaning
 61:57      sq_log_size      log2 of the send ring entries
 77:62      sq_pi            send producer index (written by the SQ doorbell)
 93:78      sq_ci            oldest unretired WQE (engine)
-117:94     next_psn         PSN of the next new packet; software sets the initial PSN here
+117:94     next_psn         PSN of the next new packet; software sets the initial PSN here.
+                            Holds the PSN of a held error NAK (engine)
 141:118    una_psn          oldest unacknowledged PSN; software sets it equal to ``next_psn``
 157:142    send_idx         WQE being segmented, or where a parked QP resumes (engine)
-188:158    send_offset      byte offset within it (engine)
+188:158    send_offset      byte offset within it (engine). Bits 1:0 are the status of a held
+                            error NAK, 0 for none; software writes 0
 189        active           the QP holds a scheduler entry (engine)
 198:190    act_idx          that entry, and while ``active`` is clear, the PSNs that the
                             QP's retransmission has still to resend, up to 511 (engine)
@@ -1461,7 +1463,8 @@ All PSN arithmetic is modulo 2^24. An ACK with PSN ``p`` is taken when ``p`` lie
 or NAK for a QP that is not RC or not in RTS or SQD. A dropped ACK or NAK changes nothing. For
 example, with ``una_psn`` 0xFFFFFE and ``next_psn`` 0x000003, ACKs at 0xFFFFFD to 0x000002 are
 taken and an ACK at 0x000003 or 0xFFFFFC is dropped. During a retransmission the range of ACKs,
-sequence-error NAKs and RNR NAKs ends at the highest PSN sent instead (see `Go-back-N rewind`_).
+sequence-error NAKs and RNR NAKs ends at the highest PSN sent instead (see `Go-back-N rewind`_),
+and so does the range of error NAKs at all times (see `Error NAKs`_).
 
 The MSN and the credit count of the AETH are not checked. The responder of this engine always
 advertises an invalid credit count, and the requester never waits for credits.
@@ -1525,6 +1528,31 @@ command unit after the CQE, so the flush of the QP's other WQEs (status 5) follo
 outstanding WQE holds ``p``, the QP still goes to ERR. A remote error NAK does not change the
 epoch itself, because entering ERR does.
 
+Error NAKs
+~~~~~~~~~~
+
+The error NAKs are the syndromes 0x61 to 0x7F. The responder that sends one has gone to ERR and
+answers no retransmission, so an error NAK is taken whenever ``p`` lies from ``una_psn`` up to the
+highest PSN the QP has sent. That holds while the QP is parked, waits out an RNR NAK or is leaving
+its scheduler entry, and after a rewind or a park has moved ``next_psn`` back before ``p``. A
+parked QP counts as having sent the PSNs from ``una_psn`` that it keeps in ``act_idx`` (at most
+511).
+
+An error NAK whose ``p`` lies before ``next_psn`` acts at once, as the table above says. One at or
+after ``next_psn`` is held in the requester bank: ``next_psn`` keeps ``p`` and bits 1:0 of
+``send_offset`` its status (1 for status 9, 2 for 10, 3 for 11). Nothing is counted, and a QP
+parked on its timer is woken as by any answer (see `Parks on the transport timer`_). The QP goes on
+resending from ``una_psn``, and the first timer check after its resend has passed ``p`` takes the
+NAK in place of the timeout. The NAK then retires the WQEs before ``p`` with their CQEs, completes
+the WQE that holds ``p`` with its status and moves the QP to ERR, as if it had just arrived. A QP
+holds one error NAK at a time, and a second one at or after ``next_psn`` is dropped and counted in
+``ACK_DROPS``. A move to ERR by requester completion drops a held NAK.
+
+For example, a QP parks on its timer with ``una_psn`` 6 after sending PSNs up to 8, and the
+peer's NAK 0x62 at 8 arrives late. The NAK ends the park and is held. The QP resends PSNs 6 to 8,
+which the peer does not answer, and one ACK timeout after the resend the WQE that ends at 7
+completes with status 0, the WQE at 8 with status 10, and the QP goes to ERR with cause 1.
+
 Retry counts
 ~~~~~~~~~~~~
 
@@ -1570,8 +1598,9 @@ packets of those WQEs whose first beat has not left yet are dropped, and no payl
 is issued after the retirement. In the same example, an ACK at 0x601 that arrives while the
 retransmission is at 0x605 completes the WQEs up to 0x601, drops a resent 0x600 or 0x601 that has
 not left, and the QP goes on from 0x605. A NAK at a PSN up to the highest sent rewinds there in
-the same way. Error NAKs, READ responses and atomic ACKs are still checked against ``next_psn``,
-and so is every response while the QP is parked or waits out an RNR NAK.
+the same way. READ responses and atomic ACKs are still checked against ``next_psn``, and so is
+every response other than an error NAK while the QP is parked or waits out an RNR NAK. Error NAKs
+follow `Error NAKs`_.
 
 A sequence-error NAK whose PSN equals ``una_psn`` is not taken as a new loss from the rewind until
 the retransmission has handed the packet of the highest PSN sent before it to the packet builder.
@@ -1596,7 +1625,8 @@ converted to ticks of 4.096 us and rounded up, so it scales with ``TIMER_TICK`` 
 timeout. While a QP waits it gives up its scheduler entry, so any number of QPs waiting at once
 never keep another QP from sending. A QP that has given up its entry has nothing outstanding for the
 range check (``next_psn`` counts as ``una_psn``), so until it is readmitted at its wake tick only an
-ACK at ``una_psn - 1`` is taken and every other ACK or NAK is dropped.
+ACK at ``una_psn - 1`` and an error NAK as in `Error NAKs`_ are taken, and every other ACK or NAK
+is dropped.
 
 .. list-table::
    :header-rows: 1
@@ -1779,11 +1809,13 @@ sends from ``una_psn``, so its retransmission leaves about two host reads after 
 expiry tick, later than after a timeout taken in place, whose check comes ``RECOVERY_LEAD`` cycles
 before the tick. A QP that does not meet the rules keeps its entry and times out in place.
 
-While a QP is parked, ``next_psn`` equals ``una_psn``, as for an RNR wait. An ACK, NAK or RNR NAK
-whose PSN is at or after ``una_psn`` ends the park at once, because it shows that the peer is
-alive. It is counted in ``ACK_DROPS``. An ACK reloads the retry counts, and so does a NAK whose PSN
-is after ``una_psn``. The QP is admitted again and sends from ``una_psn``. The responder answers that
-retransmission as duplicates, and its ACK retires the WQEs. For example, a QP that parks with two
+While a QP is parked, ``next_psn`` equals ``una_psn``, as for an RNR wait, unless it holds an error
+NAK. An ACK, NAK or RNR NAK whose PSN is at or after ``una_psn`` ends the park at once, because it
+shows that the peer is alive. It is counted in ``ACK_DROPS``, except for an error NAK up to the
+highest PSN sent, which is held and later completes its WQE (see `Error NAKs`_). An ACK reloads the
+retry counts, and so does a NAK whose PSN is after ``una_psn``. The QP is admitted again and sends
+from ``una_psn``. The responder answers that retransmission as duplicates, and its ACK retires the
+WQEs. For example, a QP that parks with two
 WRITEs of two packets each outstanding (PSNs 100 to 103), and then receives the peer's late ACK at
 PSN 103, sends PSNs 100 to 103 again, and both WRITEs complete with the ACK of the resent packets.
 Any other response to a parked QP is dropped.
@@ -2004,7 +2036,8 @@ Fields and counters
 
 Requester completion writes these context fields, always under the QP's lock: ``una_psn``,
 ``sq_ci``, ``retry_left``, ``rnr_retry_left``, ``rnr_wait``, ``timer_armed``, ``expiry_tick``,
-``implicit_nak`` and ``timer_park`` in the requester bank, and ``epoch`` in the common bank. While
+``implicit_nak``, ``timer_park``, and for a held error NAK ``next_psn`` and bits 1:0 of
+``send_offset`` in the requester bank, and ``epoch`` in the common bank. While
 an RNR wait or a park is armed, ``expiry_tick`` holds its wake tick.
 
 .. list-table::
@@ -2393,7 +2426,9 @@ A doorbell or command and a reset
 A response and a park of one QP
     They are handled in the order they reach requester completion. A response taken before the
     park acts on the resident QP, and one taken after it ends the park as described in `Parks on
-    the transport timer`_, also while the QP is still leaving its entry.
+    the transport timer`_, also while the QP is still leaving its entry. An error NAK taken after
+    the park is held as well, and completes its WQE with its status once the QP has resent past
+    it (see `Error NAKs`_).
 
 An SQ doorbell and an RNR wait on one QP
     The new ``sq_pi`` is written to the context at once. The QP sends nothing before its wake tick,

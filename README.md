@@ -45,8 +45,9 @@ Built and tested at the top level in this version:
   to the WQE and byte offset of a sequence-error NAK or a timeout, a path of its own through the
   scheduler for the retransmission, RNR waits and long transport timer waits that give up the QP's
   scheduler entry (RNR waits past the 16-entry wake list wait in the deferred send ring), the end of
-  a retransmission kept across such a wait, retry and RNR retry counts, and a 32-bucket timer wheel
-  over the active QPs.
+  a retransmission kept across such a wait, retry and RNR retry counts, a 32-bucket timer wheel
+  over the active QPs, and error NAKs taken up to the highest PSN sent, held while a parked or
+  rewound QP resends up to them.
 - RDMA READ and atomics at the requester: requests under the QP's initiator depth and fence, READ
   responses placed at their offset with the L_Key and the length checked on every packet, the
   atomic's original value written back, and implicit NAKs that rewind to an unanswered READ or
