@@ -95,20 +95,6 @@ failing CI.
        context port. Which it is was not traced. The scheduler's lookups in flight and the
        responder's early key checks were this bound's second and third attempts, and it stays
        open.
-   * - ``access_nak_three_rounds`` (minimum build, full run)
-     - With three rounds of traffic on the other QPs, A's QP 22 puts PSN 8 on the link at 253.7 µs
-       as captured, and B answers ACK 5 at 265.0 µs, ACK 7 at 267.3 µs and NAK 0x62 at PSN 8 at
-       267.5 µs. ACK 5 is applied, and between it and ACK 7 the QP parks on its timer with
-       ``una_psn`` 6, so its idle wait began at about 240 µs, when the builder had built PSN 8. ACK
-       7 and the NAK only end the park, as the interface specification requires, and the QP sends
-       PSNs 6 to 8 again at 269.7 µs and 404.5 µs. B's QP is in ERR and answers neither, so WQE 3
-       ends with status 12 and ``QP_FATAL`` cause 2, and WQE 4 (the WRITE) is flushed instead of
-       ending with status 10. Every other WQE gets its one CQE with the right status. The testbench
-       link hands a frame to B only when B's receive stream takes it and holds two frames on each
-       side, so under this load a packet can reach B more than 10 µs after it leaves A, and B's
-       answer comes later than the eight idle periods. The specification does not cover a
-       responder that sends an error NAK once and then drops every repeat, and whether a parked QP
-       should keep such a NAK is not decided.
 
 Targets
 -------

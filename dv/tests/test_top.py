@@ -86,10 +86,6 @@ RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "doubled_atomic_nak",
              "msi_waits_for_entry_b", "msi_registers_at_issue"]
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
 RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors", "msi_registers_swept"]
-KNOWN.update({
-    "access_nak_three_rounds": "B answers QP 22's last packets after it has parked on its timer, so the NAK at "
-                               "PSN 8 only wakes it and its resends go unanswered",
-})
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
