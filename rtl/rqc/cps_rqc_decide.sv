@@ -71,7 +71,8 @@ module cps_rqc_decide
   logic                ack_in;
   logic                nak_in;
   logic                nak_in_live;
-  logic [    PsnW-1:0] sent_span;
+  logic [    PsnW-1:0] sent_ahead;
+  logic                nak_in_sent;
   logic                nak_hold;
   logic                ack_ahead;
   logic                rnr_armed;
@@ -105,10 +106,11 @@ module cps_rqc_decide
   // An error NAK up to the highest PSN sent that the live range does not hold
   // is kept in the context until the resend has passed it (see cps_rqc_exec).
   // A parked QP keeps the PSNs it had sent beyond una_psn in act_idx.
-  assign sent_span = bank_i.active ? sch_high_psn_i - bank_i.una_psn :
-      (bank_i.rnr_wait ? PsnW'(bank_i.act_idx) : '0);
+  assign sent_ahead = sch_high_psn_i - ev_i.psn;
+  assign nak_in_sent = bank_i.active ? (sent_ahead != '0) & ~sent_ahead[PsnW-1] & ~nak_offset[PsnW-1] :
+      bank_i.rnr_wait & (nak_offset < PsnW'(bank_i.act_idx));
   assign nak_hold = state_ok & (ev_i.kind == EvNak) & (ev_i.code != NakPsnSeqError) &
-      ~nak_in_live & (nak_offset < sent_span) & (bank_i.send_offset[1:0] == '0);
+      ~nak_in_live & nak_in_sent & (bank_i.send_offset[1:0] == '0);
   assign ack_ahead = (ack_offset > live_span);
   assign state_ok = (common_i.svc == SvcRc) & ((common_i.state == QpsRts) | (common_i.state == QpsSqd));
   assign rnr_armed = bank_i.rnr_wait & expiry_after(bank_i.expiry_tick, tick_i);

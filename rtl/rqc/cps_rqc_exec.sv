@@ -179,6 +179,9 @@ module cps_rqc_exec
   logic [PsnW-1:0] sch_sent_psn_q;
   logic [PsnW-1:0] sch_high_psn_q;
   logic [     1:0] held_class_q;
+  logic [PsnW-1:0] held_psn_q;
+  logic [PsnW-1:0] held_ahead;
+  logic [PsnW-1:0] held_behind;
   logic            sch_retx_q;
   logic            sch_resume_q;
   logic [PsnW-1:0] retx_ahead;
@@ -198,18 +201,27 @@ module cps_rqc_exec
     end
   end
 
-  // Registered with the next PSN, so the event's select comes from a flop,
-  // and kept after the decision clears the bank's copy. A lane back from its
-  // wait skips that state, so the class clears at idle.
+  // Registered with the next PSN, so the event comes from flops, and kept
+  // after the decision clears the bank's copy. A lane back from its wait
+  // skips that state, so the class clears at idle.
+  assign held_ahead  = sch_rqc_next_psn_i - bank.next_psn;
+  assign held_behind = bank.next_psn - bank.una_psn;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_class_q <= '0;
     end else if (state_q == ExecIdle) begin
       held_class_q <= '0;
     end else if (state_q == ExecPsn && lane_ev.kind == EvTimer && bank.active && !bank.rnr_wait &&
-                 !bank.timer_park &&
-                 (bank.next_psn - bank.una_psn < sch_rqc_next_psn_i - bank.una_psn)) begin
+                 !bank.timer_park && held_ahead != '0 && !held_ahead[PsnW-1] &&
+                 !held_behind[PsnW-1]) begin
       held_class_q <= bank.send_offset[1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ExecPsn) begin
+      held_psn_q <= bank.next_psn;
     end
   end
 
@@ -219,7 +231,7 @@ module cps_rqc_exec
     ev = lane_ev;
     if (held_class_q != '0) begin
       ev.kind   = EvNak;
-      ev.psn    = bank.next_psn;
+      ev.psn    = held_psn_q;
       ev.code   = 5'(held_class_q);
       ev.status = nak_class_status(held_class_q);
     end
@@ -556,7 +568,9 @@ module cps_rqc_exec
       if (stop_err_clear) begin
         result_q.err <= 1'b0;
       end
-      offset_q <= MsgLenW'(ev.psn - stop.first_psn) << mtu_shift(common.mtu);
+      // Only READ responses and atomic ACKs are placed, never a held NAK, so
+      // the offset keeps the event's select off its input-delay path
+      offset_q <= MsgLenW'(lane_ev.psn - stop.first_psn) << mtu_shift(common.mtu);
       laddr_q  <= stop.laddr;
       length_q <= stop.length;
     end
