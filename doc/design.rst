@@ -795,12 +795,20 @@ past it and let the next timer check apply it:
 - A QP parked on its timer is woken by the lane's usual park answer, and one in an RNR wait is
   admitted at its wake tick. Either resends from ``una_psn``.
 - When the decision stage registers the scheduler's next PSN for a timer check, it also registers
-  whether the bank holds a NAK that the live range now takes. If so, the check enters the decision
+  the held NAK's PSN and class if the live range now takes it. The check then enters the decision
   and stop stages as that NAK, and from there on it is an ordinary error NAK. Its walk retires
-  the WQEs before the NAK, fails the one that holds it, and the lane posts the move to ERR.
+  the WQEs before the NAK, fails the one that holds it, and the lane posts the move to ERR. The
+  placement offset keeps reading the lane's own event, because only READ responses and atomic
+  ACKs are placed, which keeps the NAK's select off the stop note's input-delay path.
 
 The timer restarts with every resent packet, so the NAK completes one ACK timeout after the resend
-has passed it. In ``access_nak_three_rounds`` (timeout code 5) that is about 135 us.
+has passed it. In ``access_nak_three_rounds`` (timeout code 5) that is 33 ticks, about 135 us.
+
+The hold costs 50 flops (the NAK's PSN and class, and the highest PSN sent) and, in ``make
+synth-rqc``, 974 cells. That run gave a worst slack of +14.1 ps against -8.1 ps without the hold,
+both at the slow corner before any repair. The paths from the stop note into the lanes' requester
+banks came out at 18 ps against 68 ps, although the hold adds no gate after the note's arrival on
+them. The layout was not run again.
 
 Parking costs a lock, the rewind, the exit, and later an admission, a WQE fetch and a payload read,
 so a QP parks only once another QP waits for an entry and only after it has waited eight to nine
