@@ -86,10 +86,6 @@ RESPONDER = ["send_last_over_mtu", "atomic_nak_keeps_msn", "doubled_atomic_nak",
              "msi_waits_for_entry_b", "msi_registers_at_issue"]
 RESPONDER_DEFAULT = ["flushes_after_access_errors", "acks_in_order_across_rewind"]
 RESPONDER_MIN = ["access_nak_under_load", "flushes_after_access_errors", "msi_registers_swept"]
-KNOWN.update({
-    "access_nak_three_rounds": "B answers QP 22's last packets after it has parked on its timer, so the NAK at "
-                               "PSN 8 only wakes it and its resends go unanswered",
-})
 REQUESTER_NAKS = ["implicit_nak_past_send_point"]
 REQUESTER_NAKS_MIN = ["error_nak_while_parked", "error_nak_after_rewind", "error_nak_during_rnr_wait",
                       "implicit_nak_past_send_point_read", "implicit_nak_across_exit"]
