@@ -1547,7 +1547,7 @@ resending from ``una_psn``, and the first timer check after its resend has passe
 NAK in place of the timeout. The NAK then retires the WQEs before ``p`` with their CQEs, completes
 the WQE that holds ``p`` with its status and moves the QP to ERR, as if it had just arrived. A QP
 holds one error NAK at a time, and a second one at or after ``next_psn`` is dropped and counted in
-``ACK_DROPS``. A move to ERR by requester completion drops a held NAK.
+``ACK_DROPS``. A move to ERR by requester completion and ``MODIFY_QP`` to RESET drop a held NAK.
 
 For example, a QP parks on its timer with ``una_psn`` 6 after sending PSNs up to 8, and the
 peer's NAK 0x62 at 8 arrives late. The NAK ends the park and is held. The QP resends PSNs 6 to 8,

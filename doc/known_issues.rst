@@ -97,22 +97,22 @@ failing CI.
        open.
    * - ``error_nak_while_parked`` (minimum build)
      - Three QPs park on their timers with three WRITEs unacknowledged, and each gets an error NAK
-       (0x61, 0x62, 0x63) at its second WRITE's PSN. Each NAK only ends the park. The QPs send
-       their WRITEs again from the first, and the peer's ACKs complete all nine with status 0,
-       where the second WRITE of each must fail with the NAK's status, the third must be flushed
-       and each QP must go to ERR with ``QP_FATAL`` cause 1. No event is raised.
+       (0x61, 0x62, 0x63) at its second WRITE's PSN. Each NAK ends the park and is held until the
+       resend has passed its PSN (see "Error NAKs held until a timer check"). The peer, which
+       this test keeps out of ERR, acknowledges the resent WRITEs first, and that ACK passes the
+       held NAK, so all nine complete with status 0, where the second WRITE of each must fail with
+       the NAK's status, the third must be flushed and each QP must go to ERR with ``QP_FATAL``
+       cause 1.
    * - ``error_nak_after_rewind`` (minimum build)
      - A sequence-error NAK at the third of eight WRITEs rewinds the QP, and a remote access error
-       NAK at the seventh follows it before the retransmission has reached that PSN. The error NAK
-       is dropped (``ACK_DROPS`` 1), the QP sends the WRITEs again up to the eighth, and once the
-       peer's held answers pass, after a timeout, all eight complete with status 0. The seventh
-       must end with status 10, the eighth must be flushed and the QP must go to ERR with
-       ``QP_FATAL`` cause 1.
+       NAK at the seventh follows it before the retransmission has reached that PSN. The NAK is
+       held until the resend has passed its PSN, so the seventh WRITE is sent again, where the NAK
+       must complete it with status 10 at once and the eighth must be flushed.
    * - ``error_nak_during_rnr_wait`` (minimum build)
      - A remote operational error NAK at the PSN of an RNR NAK arrives while the QP waits out the
-       RNR delay. It is dropped (``ACK_DROPS`` 1), the QP sends the third and fourth SENDs again
-       after the wait, and the next RNR NAK exhausts its one RNR retry, so the third SEND ends with
-       status 13 and ``QP_FATAL`` cause 3, where it must end with status 11 and cause 1.
+       RNR delay. It does not take effect, the QP sends the third and fourth SENDs again after the
+       wait, and the next RNR NAK exhausts its one RNR retry, so the third SEND ends with status 13
+       and ``QP_FATAL`` cause 3, where it must end with status 11 and cause 1.
    * - ``failed_reads_two_qps``
      - B answers 0x60's READ with NAK 0x62 and MSN 2 at 46.0 µs and 0x61's with MSN 2 at 48.2 µs,
        and then the copy of 0x60's READ with MSN 3 at 50.3 µs, against 2. This is the first case
@@ -462,6 +462,18 @@ Weaknesses found by review, by tests and by reading the design
        parks, so a QP parked while its ACK was on the way shows there as an unexplained rewind.
        With a wait of two idle periods before a park, the minimum build's ``busy_qps`` failed
        this way, and the wait is now eight periods.
+   * - Error NAKs held until a timer check
+     - An error NAK past ``next_psn`` is held in the requester bank and takes effect at the first
+       timer check after the resend has passed its PSN, so its WQE completes one ACK timeout after
+       the resend (about 135 µs in ``access_nak_three_rounds``), and never at timeout code 0. If
+       the resend has not passed the PSN by that check, a plain timeout is taken and spends a
+       retry. A QP that holds such a NAK and leaves its scheduler entry for any reason other than a
+       park (its quantum or an SQD drain) loses the NAK, and the retries can then end in status 12
+       as before. A second error NAK while one is held is dropped, and a held NAK that a later ACK
+       has passed stays held until ERR. A parked QP's range ends at ``una_psn`` + 511, where
+       ``act_idx`` saturates. ``QUERY_QP`` shows the held PSN in ``next_psn``. An error NAK during
+       an RNR wait does not take effect. ``error_nak_while_parked``, ``error_nak_after_rewind``
+       and ``error_nak_during_rnr_wait`` fail on these points.
    * - Scheduler flop arrays
      - The active table, its WQE lists and go-back-N state and the store bookkeeping are 36.7 Kbit
        of flop arrays at the default build, nearly the whole budget for the engine's flop arrays.

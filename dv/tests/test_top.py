@@ -93,12 +93,13 @@ FAILED_MSN = ["failed_reads_two_qps", "failed_atomics_two_qps", "requests_behind
               "failed_read_copy_back_to_back"]
 MSI_HELD_AW = ["msi_enable_held_aw", "msi_data_held_aw"]
 KNOWN.update({
-    "error_nak_during_rnr_wait": "an error NAK during an RNR wait is dropped, so the SEND is sent again and ends "
-                                 "with status 13 at the next RNR NAK",
-    "error_nak_while_parked": "an error NAK to a parked QP only ends the park, so the QP sends its WRITEs again "
-                              "and they all complete with success",
-    "error_nak_after_rewind": "an error NAK at a PSN that the rewound QP has not sent again is dropped, so the "
-                              "QP resends and every WRITE completes with success",
+    "error_nak_during_rnr_wait": "an error NAK during an RNR wait does not take effect, so the SEND is sent again "
+                                 "and ends with status 13 at the next RNR NAK",
+    "error_nak_while_parked": "the NAK ends the park and is held until the resend has passed it, and the peer, "
+                              "which this test keeps out of ERR, acknowledges the resend first, so every WRITE "
+                              "completes with success",
+    "error_nak_after_rewind": "the NAK past next_psn is held until the resend has passed it, so the seventh "
+                              "WRITE is sent again",
     "failed_reads_two_qps": "the copy of 0x60's READ draws NAK 0x62 with MSN 3 once 0x61's READ has failed",
     "failed_read_copy_back_to_back": "behind another QP's READ only the copy of the failed READ draws a NAK, with "
                                      "MSN 3",

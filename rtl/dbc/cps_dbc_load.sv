@@ -138,6 +138,8 @@ module cps_dbc_load
       qp_next.common.flush_claim   = 1'b0;
       qp_next.common.flush_failed  = 1'b0;
       qp_next.common.in_defer_ring = 1'b0;
+      // A reset also drops an error NAK that requester completion holds
+      qp_next.req.send_offset[1:0] = '0;
     end
     if ((next_state_i == QpsErr) && (cur_state_i != QpsErr) && (cur_state_i != QpsReset) &&
         !line_qp.common.flush_owed) begin

@@ -797,6 +797,9 @@ async def qp_state_transitions(dut):
                 expect = before
                 if new == ERROR and cur not in (ERROR, RESET):
                     expect = flushed(before, True)
+                if new == RESET:
+                    # A held error NAK's status, in the low offset bits, goes with the reset
+                    expect = fset(QPC, expect, "req__send_offset", fget(QPC, expect, "req__send_offset") & ~3)
                 untouched = fset(QPC, fset(QPC, fset(QPC, after, "common__state", cur),
                                            "common__pd", fget(QPC, before, "common__pd")),
                                  "common__epoch", fget(QPC, before, "common__epoch"))
