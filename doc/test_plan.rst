@@ -323,18 +323,18 @@ Top-level tests
        behind it flushed, no request leaves after its WQE's CQE, READ and fetch-and-add results
        match, and each QP's PSNs follow the rewinds that NAKs, timeouts and parks explain
    * - ``error_nak_while_parked``
-     - min (CI)
+     - min (CI), known issue
      - Three QPs park on their timers with three one-packet WRITEs unacknowledged, and each gets an
        error NAK (0x61, 0x62, 0x63) at its second PSN. The first WRITE completes with status 0, the
        second with status 9, 10 or 11, the third is flushed, each QP raises ``QP_FATAL`` with cause
        1, and neither of the first two WRITEs is sent again
    * - ``error_nak_after_rewind``
-     - min (CI)
+     - min (CI), known issue
      - A sequence-error NAK at the third of eight WRITEs rewinds the QP, and a remote access error
        NAK at the seventh follows it. WRITEs one to six complete with status 0, the seventh with
        status 10 and the eighth is flushed, with ``QP_FATAL`` cause 1, one rewind and no ACK drop
    * - ``error_nak_during_rnr_wait``
-     - min (CI)
+     - min (CI), known issue
      - Four SENDs to a peer with two receive WQEs, and a remote operational error NAK at the third
        SEND's PSN while the QP waits out the RNR NAK. The first two complete with status 0, the
        third with status 11 and the fourth is flushed, with ``QP_FATAL`` cause 1 and no resend
