@@ -29,7 +29,7 @@ Features not built yet
 
    * - Layout of nine of the eleven units
      - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
-       engine (939,420 cells in ``make synth``) is far past what one layout takes. The completion
+       engine (938,726 cells in ``make synth``) is far past what one layout takes. The completion
        unit (``make pnr-cqe``) and requester completion (``make pnr-rqc``) pass (see the
        targets). The receive parser fails (see "Router DRC violations around RAM macros"), and the
        other eight units were not run, so no unit with RAM macros has been laid out, timed after
@@ -140,13 +140,14 @@ Targets
      - ``make perf``
    * - 64 B inline RC SENDs over 64 QPs
      - 25 Mpps
-     - 14.88 Mpps on this version, down from 16.40 on the version before. The rate is set by the
-       receiving responder's lock stage at about 20 cycles a SEND, which still issues one request
-       at a time on its context port and alternates intake peeks with the lock stage's lock, read
-       and write-back (see Budgets in ``design.rst``). This version's context port answers an
-       unlock or write-back three cycles after it is accepted instead of one, answers the
-       responder's peeks that miss with ``CtxRspMiss``, and the lock stage waits for a packet's
-       early key check before its lock. Which of these costs the 1.5 Mpps was not measured. The
+     - 14.88 Mpps, as in the version before, down from 16.40 in an earlier one. The rate is set by
+       the receiving responder's lock stage at about 20 cycles a SEND, which still issues one
+       request at a time on its context port and alternates intake peeks with the lock stage's
+       lock, read and write-back (see Budgets in ``design.rst``). Since the version at 16.40, the
+       context port answers an unlock or write-back three cycles after it is accepted instead of
+       one, answers the responder's peeks that miss with ``CtxRspMiss``, and the lock stage waits
+       for a packet's early key check before its lock. Which of these costs the 1.5 Mpps was not
+       measured. The
        sending engine
        waits on the link for 90% of the run, and alone reaches 41.8 Mpps. Serving the intake's
        peeks on the SRQ client while a QP lock is held was tried and dropped the rate to 3.34 Mpps:
@@ -162,26 +163,25 @@ Targets
        responder's four-entry placement queue is full. No test fills that queue with SENDs or
        WRITEs held behind atomics (the case of the row "Placement queue full of held jobs").
      - ``make coverage``
-   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only
+   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
-     - -91.6 ps on the whole engine at commit 13268da (total -243.0 ps, 4 endpoints),
-       every failing endpoint a bit of the read responder's spill pointer (``take_ptr_q`` in the
-       spill of its sort stage), from the DMA's write side (``park_push_q``). The path crosses
-       from the DMA to the read responder through two gates with fan-outs of 18 and 84 that the
-       synthesis estimate times before any buffering. Neither the spill nor the DMA's write side
-       changed in this version, and the run of the version before gave +53.4 ps for the DMA and
-       +111.3 ps for the read responder, with its worst path (-26.8 ps) in the context cache,
-       which now has +61.2 ps. The figure moves by 100 to 150 ps with the rest of the netlist.
-       The DMA's write acceptance has to be registered before the read responder uses it.
+     - +56.4 ps on the whole engine, at a write data pin of a context cache RAM macro, with no
+       failing endpoint. The read responder's worst path is still its spill pointer
+       (``take_ptr_q`` in the spill of its sort stage) from the DMA's write side
+       (``park_push_q``), now at +58.8 ps, where the version before gave -91.6 ps. In that run the
+       path crossed from the DMA to the read responder through two gates with fan-outs of 18 and
+       84 that the synthesis estimate times before any buffering, and its figure moves by 100 to
+       150 ps with the rest of the netlist. The DMA's write acceptance should be registered before the
+       read responder uses it.
      - ``make synth``
    * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
      - 0 ps slack
-     - -22.2 ps on the whole engine at commit 13268da, at 3,047 write data and address
-       pins of RAM macros (1,285 on ``fakeregfile_32x46``, 1,346 on ``fakeregfile_128x64`` and 416
-       on ``fakeram7_64x256``) and one register of the command unit's AXI-Lite port (``b_valid_q``
-       at -2.1 ps, from host inputs). The netlist is timed without wires and with an ideal clock,
-       so this is a figure before the repair of layout, which adds the hold buffers. The setup
-       figure of the same run, +573.2 ps at the slow corner, is optimistic for the same reason.
+     - -22.2 ps on the whole engine, at 2,788 write data and address pins of RAM macros (1,300
+       on ``fakeregfile_32x46``, 1,072 on ``fakeregfile_128x64`` and 416 on ``fakeram7_64x256``)
+       and one register of the command unit's AXI-Lite port (``b_valid_q`` at -1.6 ps, from host
+       inputs). The netlist is timed without wires and with an ideal clock, so this is a figure
+       before the repair of layout, which adds the hold buffers. The setup figure of the same run,
+       +505.5 ps at the slow corner, is optimistic for the same reason.
      - ``make timing``
    * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
        slack at WC or hold slack at BC, routed netlist equal to the RTL
@@ -190,11 +190,12 @@ Targets
        and 0 wiring faults, and their routed netlists are proved equal to the RTL. Layout repairs
        setup with 50 ps to spare (``SETUP_SLACK_MARGIN`` in ``syn/pnr/config.mk``), because the
        hold buffers it adds afterwards and the routed wires take part of what repair left.
-       Requester completion's closest paths start at the scheduler's stop note
-       (``sch_rqc_stop_i``), which is taken as arriving 1,200 ps into the cycle. They run through
-       PSN subtractions into the placement offset (``offset_q``, +49.8 ps) and the request
-       registers of the lanes (``req_q``, +79.9 ps). Each of the two carries 300 to 400 ps of
-       hold buffers, which the 20 ps minimum delay of the same inputs draws. The receive parser
+       Requester completion's closest paths start at the scheduler's border inputs, which are
+       taken as arriving 1,200 ps into the cycle: the retransmission's end
+       (``sch_rqc_retx_end_i``) into the registered send points (``sch_high_psn_q``, +36.0 ps,
+       and ``sch_sent_psn_q``, +57.1 ps), and the stop note (``sch_rqc_stop_i``) into the request
+       registers of the lanes (``req_q``, +67.5 ps). Such paths carry 300 to 400 ps of hold
+       buffers, which the 20 ps minimum delay of the same inputs draws. The receive parser
        fails in routing, and eight units were not run (see "Layout of nine of the eleven units").
 
        .. list-table::
@@ -211,10 +212,10 @@ Targets
             - +95.8 ps
             - +14.0 ps
           * - Requester completion (``cps_rqc``)
-            - 48,978
+            - 49,017
             - 0
-            - +49.8 ps
-            - +10.2 ps
+            - +36.0 ps
+            - +10.9 ps
      - ``make pnr-cqe``, ``make pnr-rqc``, ``make pnr``
    * - Flop arrays
      - 40 Kbit

@@ -126,17 +126,17 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | RDMA WRITE payload throughput, A to B and B to A at once | 95 Gb/s | 99.07 and 99.09 Gb/s | `make perf` |
-| 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 14.88 Mpps (16.40 in the version before) | `make perf` |
+| 64 B inline RC SENDs over 64 QPs, packets sent | 25 Mpps | 14.88 Mpps | `make perf` |
 | The same with payload read from host memory | none | 5.84 Mpps | `make perf` |
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.82 Mpps | `make perf` |
-| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 459 cycles for one NAK (`make perf`). 457, 459, 521 and 522 cycles for four NAKs of four QPs in turn, from a run outside the repository's targets | `make perf` (`perf_recovery`) |
+| First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 459 cycles for one NAK (`make perf`). 457, 459, 521 and 522 cycles for four NAKs of four QPs in turn, from a run of an earlier version outside the repository's targets | `make perf` (`perf_recovery`) |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.44 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | -91.6 ps, from the DMA's write side into the read responder's spill pointer (-26.8 ps in the version before, in the context cache) | `make synth` |
-| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 3,047 RAM macro input pins and 1 register | `make timing` |
-| Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +68.0 ps, +14.0 ps, routed netlist equal to the RTL | `make pnr-cqe` |
-| Requester completion laid out, the same figures | 0, 0 ps, 0 ps | 0, -10.7 ps, +11.9 ps, routed netlist equal to the RTL | `make pnr-rqc` |
+| Worst setup slack, whole engine, slow corner | 0 ps | +56.4 ps, at a context cache RAM macro (-91.6 ps in the version before, in the read responder) | `make synth` |
+| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,788 RAM macro input pins and 1 register | `make timing` |
+| Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +95.8 ps, +14.0 ps, routed netlist equal to the RTL | `make pnr-cqe` |
+| Requester completion laid out, the same figures | 0, 0 ps, 0 ps | 0, +36.0 ps, +10.9 ps, routed netlist equal to the RTL | `make pnr-rqc` |
 | Receive parser laid out (16 RAM macros) | 0 DRC violations | 1,723 violations and unrouted nets | `make pnr-rxp` |
-| Units laid out and signed off | 11 | 1 (the completion unit) | `make pnr` |
+| Units laid out and signed off | 11 | 2 (the completion unit and requester completion) | `make pnr` |
 | Synthesized engine from unknown values, valids and readies after reset | all known | all known | `make gate-reset` |
 | Top-level test on the synthesized netlist | passes | not built | none |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
@@ -145,22 +145,18 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Lines of `rtl/` run by `make test` | 90% | 98.8% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 97.1% | `make coverage` |
 
-Every figure that misses its target is listed in the known issues. The `make synth` and
-`make timing` figures are from this version's RTL at commit 13268da, before its last two changes
-(the builder's list of taken packets no longer kills responses, and the responder's lock stage
-drops requests while its error NAK is on its way), which were not synthesized. The `make pnr-cqe` and `make pnr-rqc`
-figures are of those two units' RTL, which did not change in this version. The `make coverage`
-figures are from the CI run at commit 936e020, this version's final RTL. The `make perf` figures are from earlier versions (commit 94e00c8),
-except the recovery after a NAK, which `perf_recovery` measured again in the version before this
-one. One checker cover point is not hit (a full placement queue in the responder) and is listed.
+Every figure that misses its target is listed in the known issues. The `make synth`,
+`make timing`, `make pnr-cqe`, `make pnr-rqc` and `make perf` figures are from this version's
+final RTL (commit d8f4c37), and so are the `make coverage` figures, from the CI run at that commit.
+One checker cover point is not hit (a full placement queue in the responder) and is listed.
 
 Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +197.6 ps | Responder (`cps_rsp`) | +149.8 ps |
-| Context cache (`cps_ctx`) | +61.2 ps | Read and atomic responder (`cps_rdr`) | -91.6 ps |
-| Send scheduler (`cps_sch`) | +129.0 ps | Translation (`cps_mtt`) | +98.4 ps |
-| Requester completion (`cps_rqc`) | +66.6 ps | DMA (`cps_dma`) | +133.9 ps |
-| Packet builder (`cps_txb`) | +669.4 ps | Completions and events (`cps_cqe`) | +336.1 ps |
-| Receive parser (`cps_rxp`) | +735.1 ps | | |
+| Doorbell and command (`cps_dbc`) | +206.1 ps | Responder (`cps_rsp`) | +150.4 ps |
+| Context cache (`cps_ctx`) | +56.4 ps | Read and atomic responder (`cps_rdr`) | +58.8 ps |
+| Send scheduler (`cps_sch`) | +92.3 ps | Translation (`cps_mtt`) | +88.6 ps |
+| Requester completion (`cps_rqc`) | +218.6 ps | DMA (`cps_dma`) | +109.7 ps |
+| Packet builder (`cps_txb`) | +488.9 ps | Completions and events (`cps_cqe`) | +237.9 ps |
+| Receive parser (`cps_rxp`) | +551.6 ps | | |
