@@ -233,7 +233,7 @@ module cps_rqc_exec
       ev.kind   = EvNak;
       ev.psn    = held_psn_q;
       ev.code   = 5'(held_class_q);
-      ev.status = nak_class_status(held_class_q);
+      ev.status = nak_status(ev.code);
     end
   end
 

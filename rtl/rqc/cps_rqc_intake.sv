@@ -114,13 +114,7 @@ module cps_rqc_intake
   assign desc_kind = rxp_rqc_desc_i.aeth.syndrome[7:5];
   assign desc_code = rxp_rqc_desc_i.aeth.syndrome[4:0];
 
-  always_comb begin
-    case (desc_code)
-      NakInvalidRequest, NakInvalidRdRequest: desc_status = StRemInvReqErr;
-      NakRemoteAccess:                        desc_status = StRemAccessErr;
-      default:                                desc_status = StRemOpErr;
-    endcase
-  end
+  assign desc_status = nak_status(desc_code);
 
   always_comb begin
     desc_ev = '0;

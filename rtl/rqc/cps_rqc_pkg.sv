@@ -113,12 +113,13 @@ package cps_rqc_pkg;
     return result;
   endfunction
 
-  function automatic cqe_status_e nak_class_status(logic [1:0] held);
+  // Completion status of a NAK, by its AETH code
+  function automatic cqe_status_e nak_status(logic [4:0] code);
     cqe_status_e result;
-    case (held)
-      2'd1:    result = StRemInvReqErr;
-      2'd2:    result = StRemAccessErr;
-      default: result = StRemOpErr;
+    case (code)
+      NakInvalidRequest, NakInvalidRdRequest: result = StRemInvReqErr;
+      NakRemoteAccess:                        result = StRemAccessErr;
+      default:                                result = StRemOpErr;
     endcase
     return result;
   endfunction
