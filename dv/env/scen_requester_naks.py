@@ -237,6 +237,43 @@ def first_resend(env, qa, psn, after_ns=0.0):
     return next((t for t in sent[1:] if t > after_ns), None)
 
 
+def ack_after_write_first(env, qa, steer, write_first, ack_psn, opened=None):
+    """Once the retransmission sends the WRITE First at write_first again, the peer's ACK at
+    ack_psn is injected 300 ns later, and 200 ns after that the time is added to opened. The
+    returned list holds the time the WRITE First was seen."""
+    acked = []
+
+    def answered(_index, p):
+        if p.dest_qp == qa.peer and p.psn == write_first and p.op == pk.WRITE_FIRST and steer.resent and not acked:
+            acked.append(env.sim.now())
+            env.sim.start(late_ack())
+        return False
+
+    async def late_ack():
+        await env.sim.sleep(300.0)
+        env.inject("BA", rc_ack(env, qa, ack_psn, pk.CREDIT_INVALID, msn=3))
+        if opened is not None:
+            await env.sim.sleep(200.0)
+            opened.append(env.sim.now())
+
+    env.dirs["AB"].rules.insert(0, [answered, "pass", 1 << 30])
+    return acked
+
+
+def ack_past_send_point(env, qa, acked, last_write, ack_psn):
+    """The injected ACK must arrive before the retransmission sends last_write again. The time to
+    look for resends after is returned, or None when the WRITE was never sent again."""
+    if not acked:
+        env.problems.add("the WRITE was never sent again, so the ACK was not sent")
+        return None
+    arrived = env.arrival_ns(next(e for e in env.events if e.action == "inject"))
+    reached = first_resend(env, qa, last_write)
+    if arrived is None or (reached is not None and reached < arrived):
+        env.problems.add(f"the retransmission resent PSN {last_write:#x} at {reached} ns, before the ACK at "
+                         f"{ack_psn:#x} arrived at {arrived} ns, so the ACK was not past the send point")
+    return arrived or 0.0
+
+
 async def implicit_nak_past_send_point(env, build):
     """A compare-and-swap, a 16-packet WRITE and a fetch-and-add go out, and the link drops every
     answer, so the transport timer rewinds the QP to the compare-and-swap. The resent
@@ -259,33 +296,13 @@ async def implicit_nak_past_send_point(env, build):
     # After the timeout only atomic ACKs pass. The ACK of the resent WRITE First is the test's own,
     # sent as the peer's responder would answer it.
     steer = Steer(env, qa, first, lambda p: p.op == pk.ATOMIC_ACK)
-    acked = []
-
-    def answered(_index, p):
-        write_first = pk.psn_add(first, 1)
-        if p.dest_qp == qa.peer and p.psn == write_first and p.op == pk.WRITE_FIRST and steer.resent and not acked:
-            acked.append(env.sim.now())
-            env.sim.start(late_ack())
-        return False
-
-    async def late_ack():
-        await env.sim.sleep(300.0)
-        env.inject("BA", rc_ack(env, qa, add_psn, pk.CREDIT_INVALID, msn=3))
-
-    env.dirs["AB"].rules.insert(0, [answered, "pass", 1 << 30])
+    acked = ack_after_write_first(env, qa, steer, pk.psn_add(first, 1), add_psn)
     await env.ring("A", qa)
     await env.drain(timeout_ns=200_000.0)
 
-    if not acked:
-        env.problems.add("the WRITE was never sent again, so the ACK was not sent")
-    else:
-        ack_event = next(e for e in env.events if e.action == "inject")
-        arrived = env.arrival_ns(ack_event)
-        reached = first_resend(env, qa, last_write)
-        if arrived is None or (reached is not None and reached < arrived):
-            env.problems.add(f"the retransmission resent PSN {last_write:#x} at {reached} ns, before the ACK at "
-                             f"{add_psn:#x} arrived at {arrived} ns, so the ACK was not past the send point")
-        again = first_resend(env, qa, add_psn, arrived or 0.0)
+    after = ack_past_send_point(env, qa, acked, last_write, add_psn)
+    if after is not None:
+        again = first_resend(env, qa, add_psn, after)
         if again is None:
             env.problems.add(f"the fetch-and-add was not sent again at {add_psn:#x} after the ACK")
         behind = [hex(e.packet.psn) for e in requests_of(env, qa) if again is not None and e.left_ns > again
@@ -320,34 +337,13 @@ async def implicit_nak_past_send_point_read(env, build):
 
     opened = []
     steer = Steer(env, qa, first, lambda p: bool(opened))
-    acked = []
-
-    def answered(_index, p):
-        if p.dest_qp == qa.peer and p.psn == write_first and p.op == pk.WRITE_FIRST and steer.resent and not acked:
-            acked.append(env.sim.now())
-            env.sim.start(late_ack())
-        return False
-
-    async def late_ack():
-        await env.sim.sleep(300.0)
-        env.inject("BA", rc_ack(env, qa, send_psn, pk.CREDIT_INVALID, msn=3))
-        await env.sim.sleep(200.0)
-        opened.append(env.sim.now())
-
-    env.dirs["AB"].rules.insert(0, [answered, "pass", 1 << 30])
+    acked = ack_after_write_first(env, qa, steer, write_first, send_psn, opened)
     await env.ring("A", qa)
     await env.drain(timeout_ns=200_000.0)
 
-    if not acked:
-        env.problems.add("the WRITE was never sent again, so the ACK was not sent")
-    else:
-        arrived = env.arrival_ns(next(e for e in env.events if e.action == "inject"))
-        reached = first_resend(env, qa, last_write)
-        if arrived is None or (reached is not None and reached < arrived):
-            env.problems.add(f"the retransmission resent PSN {last_write:#x} at {reached} ns, before the ACK at "
-                             f"{send_psn:#x} arrived at {arrived} ns, so the ACK was not past the send point")
-        if first_resend(env, qa, first, arrived or 0.0) is None:
-            env.problems.add(f"the READ was not asked for again at {first:#x} after the ACK")
+    after = ack_past_send_point(env, qa, acked, last_write, send_psn)
+    if after is not None and first_resend(env, qa, first, after) is None:
+        env.problems.add(f"the READ was not asked for again at {first:#x} after the ACK")
     # one rewind for the timeout and one for the implicit NAK
     await expect_counters(env, "A", CntTimeouts=1, CntRewinds=2)
     await finish(env)
