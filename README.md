@@ -147,7 +147,9 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 
 Every figure that misses its target is listed in the known issues. The `make synth`,
 `make timing`, `make pnr-cqe`, `make pnr-rqc` and `make perf` figures are from this version's
-final RTL (commit d8f4c37), and so are the `make coverage` figures, from the CI run at that commit.
+RTL at commit d8f4c37, and so are the `make coverage` figures, from the CI run at that commit. The
+one RTL change after it moves requester completion's mapping of a NAK's code to its status into a
+package function, with the same logic, and `make pnr-rqc` gave the same figures after it.
 One checker cover point is not hit (a full placement queue in the responder) and is listed.
 
 Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
