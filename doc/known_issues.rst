@@ -158,8 +158,9 @@ Targets
      - 90% of lines and of branches, every cover point hit
      - ``make coverage`` fails below 90% of lines and 90% of branches. The line and branch target
        is met, with 98.8% and 97.2% of ``rtl/`` from the ``make test`` run of ``.ci/run`` at commit
-       d8f4c37, whose RTL is this version's final RTL. The cover points are counted from the unit
-       and the top-level runs.
+       d8f4c37, whose RTL differs from this version's final RTL only in where requester completion
+       maps a NAK's code to its status. The cover points are counted from the unit and the
+       top-level runs.
        One is a known miss: ``rtl/chk/cps_rsp_hold_chk.sv:78``, a placement job refused because the
        responder's four-entry placement queue is full. No test fills that queue with SENDs or
        WRITEs held behind atomics (the case of the row "Placement queue full of held jobs").
