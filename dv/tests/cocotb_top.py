@@ -289,3 +289,11 @@ WATCHDOG_CYCLES.update({"msi_enable_held_aw": 1_500_000, "msi_data_held_aw": 1_5
 SCENARIOS.update(SCENARIOS_MSI_HELD_AW)
 for _name in SCENARIOS_MSI_HELD_AW:
     globals()[f"test_{_name}"] = _make(_name)
+
+
+# ------------------------------ implicit NAKs for a READ or atomic at una_psn
+from env.scen_implicit_gap import SCENARIOS_IMPLICIT_GAP  # noqa: E402
+
+SCENARIOS.update(SCENARIOS_IMPLICIT_GAP)
+for _name in SCENARIOS_IMPLICIT_GAP:
+    globals()[f"test_{_name}"] = _make(_name)

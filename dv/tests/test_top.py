@@ -92,6 +92,12 @@ REQUESTER_NAKS_MIN = ["error_nak_while_parked", "error_nak_after_rewind", "error
 FAILED_MSN = ["failed_reads_two_qps", "failed_atomics_two_qps", "requests_behind_failed_read",
               "failed_read_copy_back_to_back"]
 MSI_HELD_AW = ["msi_enable_held_aw", "msi_data_held_aw"]
+IMPLICIT_GAP_MIN = ["implicit_nak_timeout_on_atomic_exit"]
+KNOWN.update({
+    "implicit_nak_timeout_on_atomic_exit": "an ACK past the fetch-and-add that arrives while the QP leaves its "
+                                           "entry after the timeout moves una_psn past it, and the fetch-and-add "
+                                           "never completes",
+})
 KNOWN.update({
     "error_nak_during_rnr_wait": "an error NAK during an RNR wait does not take effect, so the SEND is sent again "
                                  "and ends with status 13 at the next RNR NAK",
@@ -115,7 +121,7 @@ CI = {
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource", "destroy_writes_send_state",
             "destroy_in_every_state"]
            + RECOVERY_MIN + PARK_MIN
-           + RESPONDER + RESPONDER_MIN + REQUESTER_MIN + REQUESTER_NAKS_MIN + MSI_HELD_AW,
+           + RESPONDER + RESPONDER_MIN + REQUESTER_MIN + REQUESTER_NAKS_MIN + MSI_HELD_AW + IMPLICIT_GAP_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)
