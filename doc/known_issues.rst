@@ -108,6 +108,14 @@ failing CI.
        NAK at the seventh follows it before the retransmission has reached that PSN. The NAK is
        held until the resend has passed its PSN, so the seventh WRITE is sent again, where the NAK
        must complete it with status 10 at once and the eighth must be flushed.
+   * - ``implicit_nak_timeout_on_atomic_exit`` (minimum build)
+     - The transport timer rewinds a QP to its fetch-and-add at ``una_psn``, and the QP leaves its
+       entry because its quantum is spent. The peer's held ACK for the WRITE behind the
+       fetch-and-add is released at 26 delays, 10 ns apart. Where it reaches the engine while the
+       QP leaves (4 of 26 tries in one run, between 2,980 and 3,020 ns after the WRITE left), it
+       counts no rewind and no drop, the fetch-and-add is never sent again, and its CQE and the
+       WRITE's never come, where the ACK must be an implicit NAK (see "Implicit NAKs that only
+       the retire walk sees").
    * - ``error_nak_during_rnr_wait`` (minimum build)
      - A remote operational error NAK at the PSN of an RNR NAK arrives while the QP waits out the
        RNR delay. It does not take effect, the QP sends the third and fourth SENDs again after the
@@ -485,8 +493,9 @@ Weaknesses found by review, by tests and by reading the design
        has written the context is still taken as a rewind to the PSN after it, the walk finds no
        gap, and ``una_psn`` moves past the unanswered READ or atomic. Likewise, with
        ``implicit_nak`` set and the list drained, an error NAK past the READ or atomic is taken
-       as an error NAK instead of being dropped as the same gap. Both were found by reading, and
-       no test covers them.
+       as an error NAK instead of being dropped as the same gap. Both were found by reading. The
+       first is reproduced by ``implicit_nak_timeout_on_atomic_exit``, and no test covers the
+       second.
    * - Retired WRITE resent after an ACK past the send point
      - In one early version of ``implicit_nak_past_send_point``, in which the ACK at the
        fetch-and-add's PSN arrived before the retransmission of the WRITE had begun, the engine
