@@ -113,6 +113,27 @@ failing CI.
        RNR delay. It does not take effect, the QP sends the third and fourth SENDs again after the
        wait, and the next RNR NAK exhausts its one RNR retry, so the third SEND ends with status 13
        and ``QP_FATAL`` cause 3, where it must end with status 11 and cause 1.
+   * - ``error_nak_without_timer`` (minimum build)
+     - A QP with timeout code 0 is rewound by a sequence-error NAK, and an invalid request NAK
+       past its send point follows. The NAK is held, PSN 6 is sent again 2.3 µs later and WRITE
+       6 never completes, where it must complete with status 9 within 5 µs.
+   * - ``error_nak_then_later_ack`` (minimum build)
+     - After a rewind, a remote access error NAK past the send point is held, and an ACK past it
+       2 µs later completes every WRITE with success, where WRITE 5 must end with status 10 and the
+       rest must be flushed.
+   * - ``error_nak_sqd_drain`` (minimum build)
+     - The QP that gets its error NAK before its send point in SQD goes to ERR as it must. The QP
+       rewound in SQD holds its NAK past the send point, sends PSN 7 again and never completes
+       WRITE 7, where it must end with status 11 within 5 µs.
+   * - ``error_nak_read_atomic_after_rewind``, ``error_naks_two_qps`` (minimum build)
+     - Both fail on the current RTL. The details of their failures were not read.
+   * - ``error_nak_query_qp`` (minimum build)
+     - The parked QP shows RTS in every ``QUERY_QP`` for 10 µs after the NAK, and its WRITE is
+       sent again and completes 128 µs after the NAK, where it must complete within 5 µs.
+   * - ``error_nak_quantum_spent`` (minimum build)
+     - Within 100 µs the three QPs had not all sent the 16 WRITEs of their quantum, and they
+       parked (12 timeouts were counted), so the test's set-up does not yet hold. The error NAKs
+       after the rewinds completed nothing.
    * - ``failed_reads_two_qps``
      - B answers 0x60's READ with NAK 0x62 and MSN 2 at 46.0 µs and 0x61's with MSN 2 at 48.2 µs,
        and then the copy of 0x60's READ with MSN 3 at 50.3 µs, against 2. This is the first case

@@ -289,3 +289,12 @@ WATCHDOG_CYCLES.update({"msi_enable_held_aw": 1_500_000, "msi_data_held_aw": 1_5
 SCENARIOS.update(SCENARIOS_MSI_HELD_AW)
 for _name in SCENARIOS_MSI_HELD_AW:
     globals()[f"test_{_name}"] = _make(_name)
+
+
+# ------------------------------------- error NAKs to rewound, draining or parked QPs
+from env.scen_error_nak_states import SCENARIOS_ERROR_NAK_STATES  # noqa: E402
+
+WATCHDOG_CYCLES.update({"error_nak_quantum_spent": 600_000, "error_nak_query_qp": 600_000})
+SCENARIOS.update(SCENARIOS_ERROR_NAK_STATES)
+for _name in SCENARIOS_ERROR_NAK_STATES:
+    globals()[f"test_{_name}"] = _make(_name)

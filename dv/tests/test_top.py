@@ -92,6 +92,9 @@ REQUESTER_NAKS_MIN = ["error_nak_while_parked", "error_nak_after_rewind", "error
 FAILED_MSN = ["failed_reads_two_qps", "failed_atomics_two_qps", "requests_behind_failed_read",
               "failed_read_copy_back_to_back"]
 MSI_HELD_AW = ["msi_enable_held_aw", "msi_data_held_aw"]
+ERROR_NAK_STATES_MIN = ["error_nak_quantum_spent", "error_nak_sqd_drain", "error_nak_without_timer",
+                        "error_nak_read_atomic_after_rewind", "error_nak_then_later_ack", "error_naks_two_qps",
+                        "error_nak_query_qp"]
 KNOWN.update({
     "error_nak_during_rnr_wait": "an error NAK during an RNR wait does not take effect, so the SEND is sent again "
                                  "and ends with status 13 at the next RNR NAK",
@@ -104,6 +107,21 @@ KNOWN.update({
     "failed_read_copy_back_to_back": "behind another QP's READ only the copy of the failed READ draws a NAK, with "
                                      "MSN 3",
 })
+KNOWN.update({
+    "error_nak_quantum_spent": "the three QPs did not reach the end of their quantum within 100 us and parked, and "
+                               "the error NAKs after their rewinds completed nothing",
+    "error_nak_sqd_drain": "the error NAK past the send point of the QP rewound in SQD is held, so its WRITE is "
+                           "sent again and never completes",
+    "error_nak_without_timer": "with no transport timer the NAK past the send point is held forever and its "
+                               "WRITE is sent again",
+    "error_nak_read_atomic_after_rewind": "the error NAKs at the READ and the atomic after a rewind do not "
+                                          "complete them at once",
+    "error_nak_then_later_ack": "the held NAK is passed by the later ACK, so every WRITE completes with success",
+    "error_naks_two_qps": "the error NAKs past the send points of two rewound QPs do not complete their WQEs at "
+                          "once",
+    "error_nak_query_qp": "the parked QP stays in RTS after the NAK and its WRITE completes 128 us later, after "
+                          "being sent again",
+})
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
@@ -115,7 +133,7 @@ CI = {
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource", "destroy_writes_send_state",
             "destroy_in_every_state"]
            + RECOVERY_MIN + PARK_MIN
-           + RESPONDER + RESPONDER_MIN + REQUESTER_MIN + REQUESTER_NAKS_MIN + MSI_HELD_AW,
+           + RESPONDER + RESPONDER_MIN + REQUESTER_MIN + REQUESTER_NAKS_MIN + MSI_HELD_AW + ERROR_NAK_STATES_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)

@@ -1,0 +1,492 @@
+"""Top-level tests of error NAKs that reach a QP which is rewound, draining, waiting or parked."""
+
+from env.scen_hosterr import query_qp
+from env.scen_park import LONG_TIMEOUT, _dead_qps, _flush_dead, _post_dead
+from env.scen_qp import S_QPC, forget, host_context, requests_from
+from env.scen_read import ST_REM_ACCESS, ST_REM_INV_REQ, atomic_region, finish, post_atomic, post_read
+from env.scen_requester_naks import CAUSE_REMOTE_NAK, PARK_IDLE_NS, ST_FLUSH, ST_REM_OP, nak, response_rule
+from env.scenarios import RECOVERY_COUNTERS, WRITE, MTU_CODES, _events_match, _events_setup, expect_counters, \
+    rc_ack, requests_of, wait_until
+from model import packet as pk
+from model.endpoint import ERR, RTS, SQD, SVC_RC
+from model.events import EV_QP_FATAL, EV_SQ_DRAINED
+from model.pkgdefs import PKG_DEFS as P
+from model.read_atomic import W_FETCH_ADD
+
+# An error NAK must complete its WQE within this time of its arrival
+TAKE_LIMIT_NS = 5_000.0
+# Answers to a resend that may have started before the move to ERR stay held this long
+HOLD_NS = 20_000.0
+STATUS_OF = {pk.NAK_INVALID_REQ: ST_REM_INV_REQ, pk.NAK_REMOTE_ACCESS: ST_REM_ACCESS, pk.NAK_REMOTE_OP: ST_REM_OP}
+
+
+class Case:
+    """One QP, its WQEs, and the error NAK it gets at the first PSN of recs[failed]."""
+
+    def __init__(self, env, qa, recs, failed, code):
+        self.qa = qa
+        self.recs = recs
+        self.failed = failed
+        self.code = code
+        self.status = STATUS_OF[code]
+        self.nak = None
+        self.ack_after = None
+        for k, rec in enumerate(recs):
+            if k == failed:
+                rec.expect_status = self.status
+            elif k > failed:
+                rec.expect_status = ST_FLUSH
+            if k >= failed:
+                env.intent.lost.add(("A", qa.qpn, rec.idx))
+
+    def psn(self, k):
+        return first_psn(self.qa, self.recs[k])
+
+    @property
+    def nak_psn(self):
+        return self.psn(self.failed)
+
+    def want(self):
+        return [(rec.idx, getattr(rec, "expect_status", 0)) for rec in self.recs]
+
+
+def first_psn(qa, rec):
+    return next(e.first_psn for e in qa.ledger if e.idx == rec.idx)
+
+
+def inject_ack(env, qa, psn, syndrome):
+    env.inject("BA", rc_ack(env, qa, psn, syndrome, msn=0))
+    return env.events[-1]
+
+
+def inject_error_nak(env, case):
+    case.nak = inject_ack(env, case.qa, case.nak_psn, nak(case.code))
+
+
+async def sent_through(env, cases, count, limit_ns=100_000.0):
+    """Wait until every case's QP has sent its first count PSNs."""
+    def done():
+        return all(len({e.packet.psn for e in requests_of(env, c.qa)}) >= count for c in cases)
+
+    if not await wait_until(env, done, limit_ns, 200.0):
+        env.problems.add(f"the QPs did not all send their first {count} PSNs")
+
+
+async def collect(env, cq, cases, timeout_ns=100_000.0):
+    """Poll cq for every WQE of the cases and check each QP's CQEs in order."""
+    total = sum(len(c.recs) for c in cases)
+    done = await env.a.poll_cq(cq, total, timeout_ns=timeout_ns)
+    for c in cases:
+        got = [(x["wqe_idx"], x["status"]) for x in done if x["qpn"] == c.qa.qpn and not x["is_recv"]]
+        if got != c.want():
+            env.problems.add(f"QP {c.qa.qpn} after NAK {nak(c.code):#x} at {c.nak_psn:#x}: CQEs (index, status) "
+                             f"{got}, expected {c.want()}")
+
+
+def check_taken(env, case):
+    """The NAK's WQE completed soon after the NAK arrived, and the NAK's PSN never left again."""
+    qa = case.qa
+    arrived = env.arrival_ns(case.nak) if case.nak is not None else None
+    if arrived is None:
+        env.problems.add(f"QP {qa.qpn}: the error NAK never entered the engine")
+        return
+    entry = next(e for e in qa.ledger if e.idx == case.recs[case.failed].idx)
+    if entry.retired_ns is None or entry.retired_ns - arrived > TAKE_LIMIT_NS:
+        at = "never" if entry.retired_ns is None else f"{entry.retired_ns - arrived:.0f} ns after it"
+        env.problems.add(f"QP {qa.qpn}: WQE {entry.idx} completed {at}, where the NAK {nak(case.code):#x} that "
+                         f"arrived at {arrived:.0f} ns must complete it within {TAKE_LIMIT_NS:.0f} ns")
+    again = [e.left_ns for e in requests_of(env, qa) if e.packet.psn == case.nak_psn and e.left_ns > arrived]
+    if again:
+        env.problems.add(f"QP {qa.qpn}: PSN {case.nak_psn:#x} sent again at {again[0]:.0f} ns, after its error "
+                         f"NAK arrived at {arrived:.0f} ns")
+
+
+def check_fatal(env, queue, cases, label):
+    _events_match(env, queue, [(EV_QP_FATAL, c.qa.qpn, CAUSE_REMOTE_NAK) for c in cases], label, ordered=False)
+
+
+async def rewound_writes(env, qa, count, held_from):
+    """count one-packet WRITEs whose answers from PSN index held_from on the link drops."""
+    start = qa.start_psn
+    held = response_rule(env, lambda p: p.dest_qp == qa.qpn and pk.psn_diff(p.psn, pk.psn_add(start, held_from)) >= 0)
+    recs = [env.post_message("A", qa, WRITE, 200) for _ in range(count)]
+    return held, recs
+
+
+# ---------------------------------------------------------------- quantum
+async def error_nak_quantum_spent(env, build):
+    """Three QPs each post 20 one-packet WRITEs while eight busy QPs keep the deferred send ring
+    from emptying, so each of the three stops after the 16 WQEs of its quantum and waits to leave
+    its entry. The link drops the answers to their last four WRITEs (PSNs 12 to 15). Each QP gets
+    a sequence-error NAK at PSN 12, which rewinds it, and 0, 300 or 600 ns later an error NAK
+    (0x61, 0x62, 0x63) at PSN 14, past its send point. The error NAK completes WRITEs 12 and 13
+    with success and WRITE 14 with its status within 5 us, and the QP goes to ERR, which flushes
+    WRITEs 15 to 19. WRITE 14 is never sent again."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    codes = (pk.NAK_INVALID_REQ, pk.NAK_REMOTE_ACCESS, pk.NAK_REMOTE_OP)
+    cases = []
+    for k, code in enumerate(codes):
+        qa, _ = await env.connect(SVC_RC, 10 + k, 30 + k, mtu=MTU_CODES[1024], sq_log=5, timeout=LONG_TIMEOUT,
+                                  retry=7, cqn_a=1, cqn_b=1)
+        held, recs = await rewound_writes(env, qa, 20, 12)
+        cases.append(Case(env, qa, recs, 14, code))
+        cases[-1].held = held
+    busy = []
+    for k in range(8):
+        qb, _ = await env.connect(SVC_RC, 20 + k, 40 + k, mtu=MTU_CODES[1024], cqn_a=2, cqn_b=2,
+                                  ahn=cases[0].qa.ahn)
+        busy.append(qb)
+        for _ in range(24):
+            env.post_message("A", qb, WRITE, 256)
+    for c in cases:
+        await env.ring("A", c.qa)
+    for qb in busy:
+        await env.ring("A", qb)
+
+    await sent_through(env, cases, 16)
+    await env.sim.sleep(2_000.0)
+    beyond = [c.qa.qpn for c in cases if len({e.packet.psn for e in requests_of(env, c.qa)}) > 16]
+    if beyond:
+        env.problems.add(f"QPs {beyond} started WQEs past their quantum, so the deferred ring was empty")
+    for k, c in enumerate(cases):
+        inject_ack(env, c.qa, c.psn(12), nak(pk.NAK_PSN_SEQ))
+        if k:
+            await env.sim.sleep(300.0 * k)
+        inject_error_nak(env, c)
+    await env.sim.sleep(HOLD_NS)
+    for c in cases:
+        c.held[2] = 0
+    await collect(env, env.a.cqs[1], cases)
+    for c in cases:
+        check_taken(env, c)
+    check_fatal(env, queues["A"], cases, "error NAKs with the quantum spent")
+    await env.drain(timeout_ns=300_000.0)
+    await expect_counters(env, "A", CntRewinds=len(cases), CntTimeouts=0, CntAckDrops=0)
+    await env.finish()
+
+
+# -------------------------------------------------------------- SQD drain
+async def error_nak_sqd_drain(env, build):
+    """Two QPs each post twelve one-packet WRITEs. The link passes the answers to PSNs 0 and 1
+    and drops the rest, so WRITEs 2 to 9 are sent and unanswered (the limit of eight sent WQEs)
+    when MODIFY_QP moves both QPs to SQD, and WRITEs 10 and 11 wait behind the drain boundary.
+    The first QP gets a remote access error NAK at PSN 5, before its send point. The second gets a
+    sequence-error NAK at PSN 3, which rewinds it inside the drain, and right behind it a remote
+    operational error NAK at PSN 7, past its send point. Each NAK completes the WRITEs before its
+    PSN with success and its own WRITE with status 10 or 11 within 5 us, and each QP goes to ERR
+    with QP_FATAL cause 1, which flushes the rest."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    cases = []
+    for k, (failed, code) in enumerate(((5, pk.NAK_REMOTE_ACCESS), (7, pk.NAK_REMOTE_OP))):
+        qa, _ = await env.connect(SVC_RC, 14 + k, 34 + k, mtu=MTU_CODES[1024], sq_log=5, timeout=LONG_TIMEOUT,
+                                  retry=7, cqn_a=1, cqn_b=1)
+        held, recs = await rewound_writes(env, qa, 12, 2)
+        cases.append(Case(env, qa, recs, failed, code))
+        cases[-1].held = held
+        await env.ring("A", qa)
+    await sent_through(env, cases, 10)
+    await env.sim.sleep(2_000.0)
+    beyond = [c.qa.qpn for c in cases if len({e.packet.psn for e in requests_of(env, c.qa)}) > 10]
+    if beyond:
+        env.problems.add(f"QPs {beyond} sent more than ten WRITEs with eight unanswered")
+    for c in cases:
+        await env.a.modify_qp(c.qa, SQD)
+    await env.sim.sleep(1_000.0)
+
+    inject_error_nak(env, cases[0])
+    inject_ack(env, cases[1].qa, cases[1].psn(3), nak(pk.NAK_PSN_SEQ))
+    inject_error_nak(env, cases[1])
+    await env.sim.sleep(HOLD_NS)
+    for c in cases:
+        c.held[2] = 0
+    await collect(env, env.a.cqs[1], cases)
+    for c in cases:
+        check_taken(env, c)
+    # Whether a QP that leaves SQD for ERR still raises SQ_DRAINED is not specified, so such an
+    # entry is reported and set aside.
+    got = queues["A"].poll()
+    drained = [(e.event_type, e.number) for e in got if e.event_type == EV_SQ_DRAINED]
+    if drained:
+        env.result = dict(sq_drained_entries=len(drained))
+    fatal = sorted((e.event_type, e.number, e.cause) for e in got if e.event_type != EV_SQ_DRAINED)
+    want = sorted((EV_QP_FATAL, c.qa.qpn, CAUSE_REMOTE_NAK) for c in cases)
+    if fatal != want:
+        env.problems.add(f"error NAKs during an SQD drain: events {fatal} besides SQ_DRAINED, expected {want}")
+    await env.drain(timeout_ns=100_000.0)
+    await expect_counters(env, "A", CntRewinds=1, CntTimeouts=0, CntAckDrops=0)
+    await env.finish()
+
+
+# -------------------------------------------------- no transport timer
+async def error_nak_without_timer(env, build):
+    """A QP with ACK timeout code 0, so it has no transport timer, sends eight one-packet WRITEs
+    whose answers the link drops. A sequence-error NAK at PSN 2 rewinds it, and right behind it an
+    invalid request NAK arrives at PSN 6, past its send point. Nothing but that NAK can complete
+    WRITE 6: it must complete WRITEs 2 to 5 with success and WRITE 6 with status 9 within 5 us,
+    and move the QP to ERR, which flushes WRITE 7."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    qa, _ = await env.connect(SVC_RC, 16, 36, mtu=MTU_CODES[1024], sq_log=4, timeout=0, retry=7, cqn_a=1, cqn_b=1)
+    held, recs = await rewound_writes(env, qa, 8, 0)
+    case = Case(env, qa, recs, 6, pk.NAK_INVALID_REQ)
+    await env.ring("A", qa)
+    await sent_through(env, [case], 8)
+    await env.sim.sleep(3_000.0)
+
+    inject_ack(env, qa, case.psn(2), nak(pk.NAK_PSN_SEQ))
+    inject_error_nak(env, case)
+    await env.sim.sleep(HOLD_NS)
+    held[2] = 0
+    await collect(env, env.a.cqs[1], [case])
+    check_taken(env, case)
+    check_fatal(env, queues["A"], [case], "error NAK without a transport timer")
+    await env.drain(timeout_ns=100_000.0)
+    await expect_counters(env, "A", CntRewinds=1, CntTimeouts=0, CntAckDrops=0)
+    await env.finish()
+
+
+# --------------------------------------------------- READ and atomic
+async def error_nak_read_atomic_after_rewind(env, build):
+    """Two QPs each send a WRITE, a WRITE, then a 3-packet READ (PSNs 2 to 4) or a fetch-and-add
+    (PSN 2), then a WRITE. The link passes the answer to PSN 0 only. A sequence-error NAK at PSN 1
+    rewinds each QP, and right behind it comes a remote access error NAK at the READ's PSN, or a
+    remote operational error NAK at the atomic's, past the send point. The second WRITE completes
+    with success, the READ with status 10 and the atomic with status 11, within 5 us, and the last
+    WRITE is flushed. The READ's buffer is never written."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    mtu = 1024
+    cases = []
+    target = atomic_region(env.b, 8)
+    for k, code in enumerate((pk.NAK_REMOTE_ACCESS, pk.NAK_REMOTE_OP)):
+        qa, _ = await env.connect(SVC_RC, 17 + k, 37 + k, mtu=MTU_CODES[mtu], sq_log=4, timeout=LONG_TIMEOUT,
+                                  retry=7, cqn_a=1, cqn_b=1)
+        start = qa.start_psn
+        held = response_rule(env, lambda p, q=qa.qpn, s=start: p.dest_qp == q and pk.psn_diff(p.psn, s) >= 1)
+        recs = [env.post_message("A", qa, WRITE, 300) for _ in range(2)]
+        if k == 0:
+            recs.append(post_read(env, "A", qa, 3 * mtu - 100))
+        else:
+            recs.append(post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=5))
+        recs.append(env.post_message("A", qa, WRITE, 300))
+        cases.append(Case(env, qa, recs, 2, code))
+        cases[-1].held = held
+    read = cases[0].recs[2]
+    if env.mode == "rtl":
+        env.sides["A"].host.watched += [(a, a + n) for a, n in read.sink.pieces(0, read.length)]
+    for c in cases:
+        await env.ring("A", c.qa)
+    await sent_through(env, cases[:1], 6)
+    await sent_through(env, cases[1:], 4)
+    await env.sim.sleep(3_000.0)
+
+    for c in cases:
+        inject_ack(env, c.qa, c.psn(1), nak(pk.NAK_PSN_SEQ))
+        inject_error_nak(env, c)
+    await env.sim.sleep(HOLD_NS)
+    for c in cases:
+        c.held[2] = 0
+    await collect(env, env.a.cqs[1], cases)
+    for c in cases:
+        check_taken(env, c)
+    if env.mode == "rtl" and env.sides["A"].host.watch_log:
+        env.problems.add(f"the failed READ's buffer was written {len(env.sides['A'].host.watch_log)} times")
+    check_fatal(env, queues["A"], cases, "error NAKs at a READ and an atomic")
+    await env.drain(timeout_ns=100_000.0)
+    await expect_counters(env, "A", CntRewinds=2, CntTimeouts=0, CntAckDrops=0)
+    await finish(env)
+
+
+# -------------------------------------------------- ACK past the NAK
+async def error_nak_then_later_ack(env, build):
+    """A QP sends eight one-packet WRITEs whose answers the link drops. A sequence-error NAK at
+    PSN 2 rewinds it, a remote access error NAK follows at PSN 5, past the send point, and 2 us
+    later an ACK at PSN 7, past the NAK, arrives. The error NAK completes WRITEs 2 to 4 with
+    success and WRITE 5 with status 10 within 5 us and moves the QP to ERR, so the ACK completes
+    nothing and WRITEs 6 and 7 are flushed."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    qa, _ = await env.connect(SVC_RC, 18, 38, mtu=MTU_CODES[1024], sq_log=4, timeout=LONG_TIMEOUT, retry=7,
+                              cqn_a=1, cqn_b=1)
+    held, recs = await rewound_writes(env, qa, 8, 0)
+    case = Case(env, qa, recs, 5, pk.NAK_REMOTE_ACCESS)
+    await env.ring("A", qa)
+    await sent_through(env, [case], 8)
+    await env.sim.sleep(3_000.0)
+
+    inject_ack(env, qa, case.psn(2), nak(pk.NAK_PSN_SEQ))
+    inject_error_nak(env, case)
+    await env.sim.sleep(2_000.0)
+    inject_ack(env, qa, case.psn(7), pk.CREDIT_INVALID)
+    await env.sim.sleep(HOLD_NS)
+    held[2] = 0
+    await collect(env, env.a.cqs[1], [case])
+    check_taken(env, case)
+    check_fatal(env, queues["A"], [case], "error NAK and a later ACK")
+    await env.drain(timeout_ns=100_000.0)
+    await expect_counters(env, "A", CntRewinds=1, CntTimeouts=0)
+    # The ACK reaches a QP in ERR
+    env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
+    await env.finish()
+
+
+# ------------------------------------------------------------ two QPs
+async def error_naks_two_qps(env, build):
+    """Two QPs each send eight one-packet WRITEs whose answers the link drops. Each is rewound by a
+    sequence-error NAK at PSN 2, and then both error NAKs, invalid request at PSN 5 of the first
+    and remote operational error at PSN 6 of the second, enter the engine back to back. Each
+    completes the WRITEs before its PSN with success and its own with status 9 or 11 within 5 us,
+    and each QP goes to ERR with QP_FATAL cause 1, which flushes the rest."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    cases = []
+    for k, (failed, code) in enumerate(((5, pk.NAK_INVALID_REQ), (6, pk.NAK_REMOTE_OP))):
+        qa, _ = await env.connect(SVC_RC, 19 + k, 39 + k, mtu=MTU_CODES[1024], sq_log=4, timeout=LONG_TIMEOUT,
+                                  retry=7, cqn_a=1, cqn_b=1)
+        held, recs = await rewound_writes(env, qa, 8, 0)
+        cases.append(Case(env, qa, recs, failed, code))
+        cases[-1].held = held
+        await env.ring("A", qa)
+    await sent_through(env, cases, 8)
+    await env.sim.sleep(3_000.0)
+
+    for c in cases:
+        inject_ack(env, c.qa, c.psn(2), nak(pk.NAK_PSN_SEQ))
+    for c in cases:
+        inject_error_nak(env, c)
+    await env.sim.sleep(HOLD_NS)
+    for c in cases:
+        c.held[2] = 0
+    await collect(env, env.a.cqs[1], cases)
+    for c in cases:
+        check_taken(env, c)
+    check_fatal(env, queues["A"], cases, "error NAKs on two QPs")
+    await env.drain(timeout_ns=100_000.0)
+    await expect_counters(env, "A", CntRewinds=2, CntTimeouts=0, CntAckDrops=0)
+    await env.finish()
+
+
+# ---------------------------------------------------- QUERY_QP and next_psn
+def context_log(env, qa):
+    """(time, next_psn, state) of every write of the QP's context entry to host memory."""
+    base = env.a.qpc_base + 128 * qa.qpn
+    image = bytearray(env.a.mem.read(base, 96))
+    out = []
+    for when, addr, length, data in env.sides["A"].host.watch_log:
+        lo, hi = max(addr, base), min(addr + length, base + 96)
+        if lo >= hi:
+            continue
+        image[lo - base:hi - base] = data[lo - addr:hi - addr]
+        ctx = S_QPC.unpack(S_QPC.from_bytes(bytes(image)))
+        out.append((when, ctx["req"]["next_psn"], ctx["common"]["state"]))
+    return out
+
+
+def sent_since(env, qa, rewind_psn, since_ns, at_ns):
+    """The PSN after the highest one the QP sent from since_ns to at_ns, counted from rewind_psn,
+    or rewind_psn if it sent nothing."""
+    offsets = [pk.psn_diff(e.packet.psn, rewind_psn) for e in requests_of(env, qa) if since_ns < e.left_ns <= at_ns]
+    return pk.psn_add(rewind_psn, max([o + 1 for o in offsets if o >= 0], default=0))
+
+
+async def error_nak_query_qp(env, build):
+    """A QP sends four one-packet WRITEs whose answers the link drops, and QPs with a dead peer
+    take every other active entry, so it parks on its timer, rewound to PSN 0. An invalid request
+    NAK then arrives at PSN 2, past its send point. From then on QUERY_QP runs on the QP and on the
+    dead QPs, whose locks make the cache write lines back. Every QUERY_QP of the QP shows RTS until
+    the NAK is taken and ERR after it, ERR at the latest 5 us after the NAK. WRITEs 0 and 1
+    complete with success, WRITE 2 with status 9 and WRITE 3 is flushed. Every write of the QP's
+    context to host memory after the NAK, and the context that DESTROY_QP leaves, holds a next_psn
+    no further than the PSN after the highest one the QP has sent since the park."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    qa, _ = await env.connect(SVC_RC, 1, 2, mtu=MTU_CODES[1024], sq_log=4, timeout=LONG_TIMEOUT, retry=7,
+                              cqn_a=1, cqn_b=1)
+    stuck = await _dead_qps(env, 9, 3, 13, qa.ahn)
+    held, recs = await rewound_writes(env, qa, 4, 0)
+    case = Case(env, qa, recs, 2, pk.NAK_INVALID_REQ)
+    if env.mode == "rtl":
+        base = env.a.qpc_base + 128 * qa.qpn
+        env.sides["A"].host.watched.append((base, base + 128))
+    await env.ring("A", qa)
+    await sent_through(env, [case], 4)
+    last_sent = max(e.left_ns for e in requests_of(env, qa))
+
+    await env.sim.sleep(PARK_IDLE_NS + 5_000.0)
+    _post_dead(env, stuck)
+    for qd in stuck:
+        await env.a.ring_sq(qd)
+    if not await wait_until(env, lambda: all(requests_from(env, "AB", q.peer) for q in stuck), 200_000.0):
+        env.problems.add("QPs with a dead peer were never admitted, so the QP did not park")
+    if env.mode == "rtl" and await env.a.counter("CntTimeouts") < 1:
+        env.problems.add("no QP parked")
+    if len(requests_of(env, qa)) > 4:
+        env.problems.add("the QP sent again before its NAK, so it timed out instead of parking")
+
+    inject_error_nak(env, case)
+    nak_sent = env.sim.now()
+    states = []
+    others = [q.qpn for q in stuck]
+    turn = 0
+    while env.sim.now() - nak_sent < 2 * TAKE_LIMIT_NS:
+        issued = env.sim.now()
+        state, _ = await query_qp(env.a, qa.qpn) if env.mode == "rtl" else (ERR, 0)
+        states.append((issued, state))
+        for _ in range(3):
+            await query_qp(env.a, others[turn % len(others)]) if env.mode == "rtl" else None
+            turn += 1
+    arrived = env.arrival_ns(case.nak) or nak_sent
+    shown = [s for _, s in states]
+    if any(s not in (RTS, ERR) for s in shown) or ERR not in shown or shown[shown.index(ERR):].count(RTS):
+        env.problems.add(f"QUERY_QP states after the NAK {shown}, expected RTS and then ERR only")
+    late = [t - arrived for t, s in states if s != ERR and t - arrived > TAKE_LIMIT_NS]
+    if late:
+        env.problems.add(f"QUERY_QP issued {late[0]:.0f} ns after the NAK's arrival did not yet show ERR")
+
+    await env.sim.sleep(HOLD_NS)
+    held[2] = 0
+    await collect(env, env.a.cqs[1], [case])
+    check_taken(env, case)
+    check_fatal(env, queues["A"], [case], "error NAK to a parked QP under QUERY_QP")
+    await _flush_dead(env, stuck)
+    await env.drain(timeout_ns=200_000.0)
+
+    # The park rewound the QP to its first PSN, and it sent nothing else before the NAK
+    if env.mode == "rtl":
+        await env.a.command(P.CmdDestroyQp, qa.qpn)
+        destroyed = env.sim.now()
+        for when, next_psn, state in context_log(env, qa):
+            if when < arrived:
+                continue
+            limit = sent_since(env, qa, qa.start_psn, last_sent, when)
+            if not 0 <= pk.psn_diff(next_psn, qa.start_psn) <= pk.psn_diff(limit, qa.start_psn):
+                env.problems.add(f"context written at {when:.0f} ns (state {state}) holds next_psn {next_psn:#x}, "
+                                 f"outside {qa.start_psn:#x} to {limit:#x}, the PSNs sent since the park")
+        next_psn = host_context(env.a, qa.qpn)["req"]["next_psn"]
+        limit = sent_since(env, qa, qa.start_psn, last_sent, destroyed)
+        if not 0 <= pk.psn_diff(next_psn, qa.start_psn) <= pk.psn_diff(limit, qa.start_psn):
+            env.problems.add(f"after DESTROY_QP the context holds next_psn {next_psn:#x}, outside "
+                             f"{qa.start_psn:#x} to {limit:#x}, the PSNs sent since the park")
+        env.result = dict(context_writes_after_nak=len([w for w in context_log(env, qa) if w[0] >= arrived]))
+        forget(env, "A", [qa.qpn])
+    await env.finish(check_model=False)
+
+
+SCENARIOS_ERROR_NAK_STATES = {
+    "error_nak_quantum_spent": (error_nak_quantum_spent, dict(backpressure=0.0, jitter_ns=0.0)),
+    "error_nak_sqd_drain": (error_nak_sqd_drain, dict(backpressure=0.0, jitter_ns=0.0)),
+    "error_nak_without_timer": (error_nak_without_timer, dict(backpressure=0.0, jitter_ns=0.0)),
+    "error_nak_read_atomic_after_rewind": (error_nak_read_atomic_after_rewind, dict(backpressure=0.0, jitter_ns=0.0)),
+    "error_nak_then_later_ack": (error_nak_then_later_ack, dict(backpressure=0.0, jitter_ns=0.0)),
+    "error_naks_two_qps": (error_naks_two_qps, dict(backpressure=0.0, jitter_ns=0.0)),
+    "error_nak_query_qp": (error_nak_query_qp, {}),
+}
