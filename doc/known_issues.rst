@@ -125,8 +125,14 @@ failing CI.
      - The QP that gets its error NAK before its send point in SQD goes to ERR as it must. The QP
        rewound in SQD holds its NAK past the send point, sends PSN 7 again and never completes
        WRITE 7, where it must end with status 11 within 5 µs.
-   * - ``error_nak_read_atomic_after_rewind``, ``error_naks_two_qps`` (minimum build)
-     - Both fail on the current RTL. The details of their failures were not read.
+   * - ``error_nak_read_atomic_after_rewind`` (minimum build)
+     - After a rewind, the error NAKs at a READ's PSN (0x62) and an atomic's (0x63) are held. Both
+       requests are sent again about 1.2 and 2.3 µs later and never complete, where they must end
+       with status 10 and 11 within 5 µs.
+   * - ``error_naks_two_qps`` (minimum build)
+     - Two rewound QPs get their error NAKs back to back. Both are held, both PSNs are sent again,
+       and 20.7 µs later the released ACKs complete every WRITE with success, where the NAKs'
+       WRITEs must end with status 9 and 11 within 5 µs.
    * - ``error_nak_query_qp`` (minimum build)
      - The parked QP shows RTS in every ``QUERY_QP`` for 10 µs after the NAK, and its WRITE is
        sent again and completes 128 µs after the NAK, where it must complete within 5 µs.

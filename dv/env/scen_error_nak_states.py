@@ -54,13 +54,17 @@ def first_psn(qa, rec):
     return next(e.first_psn for e in qa.ledger if e.idx == rec.idx)
 
 
-def inject_ack(env, qa, psn, syndrome):
+async def inject_ack(env, qa, psn, syndrome):
+    # The receive source queues two frames, so back-to-back injections wait for room
+    rx = getattr(env.sides["A"], "rx", None)
+    while rx is not None and rx.full():
+        await env.sim.cycles(1)
     env.inject("BA", rc_ack(env, qa, psn, syndrome, msn=0))
     return env.events[-1]
 
 
-def inject_error_nak(env, case):
-    case.nak = inject_ack(env, case.qa, case.nak_psn, nak(case.code))
+async def inject_error_nak(env, case):
+    case.nak = await inject_ack(env, case.qa, case.nak_psn, nak(case.code))
 
 
 async def sent_through(env, cases, count, limit_ns=100_000.0):
@@ -151,10 +155,10 @@ async def error_nak_quantum_spent(env, build):
     if beyond:
         env.problems.add(f"QPs {beyond} started WQEs past their quantum, so the deferred ring was empty")
     for k, c in enumerate(cases):
-        inject_ack(env, c.qa, c.psn(12), nak(pk.NAK_PSN_SEQ))
+        await inject_ack(env, c.qa, c.psn(12), nak(pk.NAK_PSN_SEQ))
         if k:
             await env.sim.sleep(300.0 * k)
-        inject_error_nak(env, c)
+        await inject_error_nak(env, c)
     await env.sim.sleep(HOLD_NS)
     for c in cases:
         c.held[2] = 0
@@ -197,9 +201,9 @@ async def error_nak_sqd_drain(env, build):
         await env.a.modify_qp(c.qa, SQD)
     await env.sim.sleep(1_000.0)
 
-    inject_error_nak(env, cases[0])
-    inject_ack(env, cases[1].qa, cases[1].psn(3), nak(pk.NAK_PSN_SEQ))
-    inject_error_nak(env, cases[1])
+    await inject_error_nak(env, cases[0])
+    await inject_ack(env, cases[1].qa, cases[1].psn(3), nak(pk.NAK_PSN_SEQ))
+    await inject_error_nak(env, cases[1])
     await env.sim.sleep(HOLD_NS)
     for c in cases:
         c.held[2] = 0
@@ -238,8 +242,8 @@ async def error_nak_without_timer(env, build):
     await sent_through(env, [case], 8)
     await env.sim.sleep(3_000.0)
 
-    inject_ack(env, qa, case.psn(2), nak(pk.NAK_PSN_SEQ))
-    inject_error_nak(env, case)
+    await inject_ack(env, qa, case.psn(2), nak(pk.NAK_PSN_SEQ))
+    await inject_error_nak(env, case)
     await env.sim.sleep(HOLD_NS)
     held[2] = 0
     await collect(env, env.a.cqs[1], [case])
@@ -282,13 +286,13 @@ async def error_nak_read_atomic_after_rewind(env, build):
         env.sides["A"].host.watched += [(a, a + n) for a, n in read.sink.pieces(0, read.length)]
     for c in cases:
         await env.ring("A", c.qa)
-    await sent_through(env, cases[:1], 6)
-    await sent_through(env, cases[1:], 4)
+    # A READ request is one packet, so each QP sends four
+    await sent_through(env, cases, 4)
     await env.sim.sleep(3_000.0)
 
     for c in cases:
-        inject_ack(env, c.qa, c.psn(1), nak(pk.NAK_PSN_SEQ))
-        inject_error_nak(env, c)
+        await inject_ack(env, c.qa, c.psn(1), nak(pk.NAK_PSN_SEQ))
+        await inject_error_nak(env, c)
     await env.sim.sleep(HOLD_NS)
     for c in cases:
         c.held[2] = 0
@@ -321,10 +325,10 @@ async def error_nak_then_later_ack(env, build):
     await sent_through(env, [case], 8)
     await env.sim.sleep(3_000.0)
 
-    inject_ack(env, qa, case.psn(2), nak(pk.NAK_PSN_SEQ))
-    inject_error_nak(env, case)
+    await inject_ack(env, qa, case.psn(2), nak(pk.NAK_PSN_SEQ))
+    await inject_error_nak(env, case)
     await env.sim.sleep(2_000.0)
-    inject_ack(env, qa, case.psn(7), pk.CREDIT_INVALID)
+    await inject_ack(env, qa, case.psn(7), pk.CREDIT_INVALID)
     await env.sim.sleep(HOLD_NS)
     held[2] = 0
     await collect(env, env.a.cqs[1], [case])
@@ -359,9 +363,9 @@ async def error_naks_two_qps(env, build):
     await env.sim.sleep(3_000.0)
 
     for c in cases:
-        inject_ack(env, c.qa, c.psn(2), nak(pk.NAK_PSN_SEQ))
+        await inject_ack(env, c.qa, c.psn(2), nak(pk.NAK_PSN_SEQ))
     for c in cases:
-        inject_error_nak(env, c)
+        await inject_error_nak(env, c)
     await env.sim.sleep(HOLD_NS)
     for c in cases:
         c.held[2] = 0
@@ -432,7 +436,7 @@ async def error_nak_query_qp(env, build):
     if len(requests_of(env, qa)) > 4:
         env.problems.add("the QP sent again before its NAK, so it timed out instead of parking")
 
-    inject_error_nak(env, case)
+    await inject_error_nak(env, case)
     nak_sent = env.sim.now()
     states = []
     others = [q.qpn for q in stuck]

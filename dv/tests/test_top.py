@@ -114,11 +114,11 @@ KNOWN.update({
                            "sent again and never completes",
     "error_nak_without_timer": "with no transport timer the NAK past the send point is held forever and its "
                                "WRITE is sent again",
-    "error_nak_read_atomic_after_rewind": "the error NAKs at the READ and the atomic after a rewind do not "
-                                          "complete them at once",
+    "error_nak_read_atomic_after_rewind": "the error NAKs at the READ and the atomic after a rewind are held, "
+                                          "both are sent again and never complete",
     "error_nak_then_later_ack": "the held NAK is passed by the later ACK, so every WRITE completes with success",
-    "error_naks_two_qps": "the error NAKs past the send points of two rewound QPs do not complete their WQEs at "
-                          "once",
+    "error_naks_two_qps": "the error NAKs of two rewound QPs are held, their PSNs are sent again and the "
+                          "released ACKs then complete every WRITE with success",
     "error_nak_query_qp": "the parked QP stays in RTS after the NAK and its WRITE completes 128 us later, after "
                           "being sent again",
 })
