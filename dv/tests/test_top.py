@@ -98,6 +98,9 @@ KNOWN.update({
                                            "entry after the timeout moves una_psn past it, and the fetch-and-add "
                                            "never completes",
 })
+ERROR_NAK_STATES_MIN = ["error_nak_quantum_spent", "error_nak_sqd_drain", "error_nak_without_timer",
+                        "error_nak_read_atomic_after_rewind", "error_nak_then_later_ack", "error_naks_two_qps",
+                        "error_nak_query_qp"]
 KNOWN.update({
     "error_nak_during_rnr_wait": "an error NAK during an RNR wait does not take effect, so the SEND is sent again "
                                  "and ends with status 13 at the next RNR NAK",
@@ -110,6 +113,21 @@ KNOWN.update({
     "failed_read_copy_back_to_back": "behind another QP's READ only the copy of the failed READ draws a NAK, with "
                                      "MSN 3",
 })
+KNOWN.update({
+    "error_nak_quantum_spent": "the three QPs did not reach the end of their quantum within 100 us and parked, and "
+                               "the error NAKs after their rewinds completed nothing",
+    "error_nak_sqd_drain": "the error NAK past the send point of the QP rewound in SQD is held, so its WRITE is "
+                           "sent again and never completes",
+    "error_nak_without_timer": "with no transport timer the NAK past the send point is held forever and its "
+                               "WRITE is sent again",
+    "error_nak_read_atomic_after_rewind": "the error NAKs at the READ and the atomic after a rewind are held, "
+                                          "both are sent again and never complete",
+    "error_nak_then_later_ack": "the held NAK is passed by the later ACK, so every WRITE completes with success",
+    "error_naks_two_qps": "the error NAKs of two rewound QPs are held, their PSNs are sent again and the "
+                          "released ACKs then complete every WRITE with success",
+    "error_nak_query_qp": "the parked QP stays in RTS after the NAK and its WRITE completes 128 us later, after "
+                          "being sent again",
+})
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
@@ -121,7 +139,8 @@ CI = {
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource", "destroy_writes_send_state",
             "destroy_in_every_state"]
            + RECOVERY_MIN + PARK_MIN
-           + RESPONDER + RESPONDER_MIN + REQUESTER_MIN + REQUESTER_NAKS_MIN + MSI_HELD_AW + IMPLICIT_GAP_MIN,
+           + RESPONDER + RESPONDER_MIN + REQUESTER_MIN + REQUESTER_NAKS_MIN + MSI_HELD_AW + IMPLICIT_GAP_MIN
+           + ERROR_NAK_STATES_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)
