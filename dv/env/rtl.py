@@ -433,7 +433,13 @@ def receive_frame(data, link_bad):
 def _deliver_injected(env, direction, data, _arrival_ns):
     dst = env.sides["B" if direction == "AB" else "A"]
     item, arrival = receive_frame(data, False)
-    dst.rx.send_nowait(item)
+    # An injected packet has no coroutine that could wait for room, so it is queued past the
+    # stream's frame limit. The link's own packets then wait until the queue has drained.
+    limit, dst.rx.queue_occupancy_limit_frames = dst.rx.queue_occupancy_limit_frames, -1
+    try:
+        dst.rx.send_nowait(item)
+    finally:
+        dst.rx.queue_occupancy_limit_frames = limit
     dst.model.rx(data, False)
     return arrival
 
