@@ -122,6 +122,20 @@ failing CI.
        behind another QP's 16 KB READ, each of the three cases (absent R_Key, past the end of the
        region, no remote read right) draws one NAK only, with MSN 3, the third case of the same
        weakness.
+   * - ``failed_reads_three_qps``
+     - Three QPs each take a failing READ and its copy, interleaved. In every round some QPs
+       answer with one NAK 0x62 carrying MSN 3, and others with a NAK carrying MSN 2 followed by
+       one carrying MSN 3 (seven of the twelve QPs), where every NAK must carry MSN 2. These are
+       the first and third cases of the weakness "MSN after a failed READ or atomic" below.
+   * - ``failed_read_behind_reads``
+     - A failing READ that the link delivers twice, while three READs of its QP (MSN 1 to 3) are
+       still being read, draws one NAK only, with MSN 4, where it must carry MSN 3. The responses
+       of the three READs carry MSN 1, 2 and 3 as they must, and on the QP whose failing READ is
+       delivered once the NAK carries MSN 3. This is the third case of the same weakness.
+   * - ``failed_read_copy_while_busy``
+     - Behind one or two 64 KB READs of other QPs, a copy 0 or 60 ns behind a failing READ draws
+       the only NAK, with MSN 3. With the copy 120 ns or more behind, both NAKs carry MSN 2. This
+       is the third case of the same weakness.
 
 Targets
 -------
@@ -279,8 +293,10 @@ Weaknesses found by review, by tests and by reading the design
        first and the third case, and so do the responder's unit tests ``failed_reads_in_turn``,
        ``failed_atomics_in_turn`` and ``read_copy_before_cut``, which are marked as expected
        failures. ``requests_behind_failed_read``, with a WRITE or a READ 0 to 900 ns behind the
-       failed READ's NAK, and ``failed_atomics_two_qps``, with failing atomics, pass today, so no
-       test shows the second case yet. A check of the R_Key in the lock stage before the request is
+       failed READ's NAK, ``failed_atomics_two_qps`` and ``failed_atomics_right_and_bounds``, with
+       failing atomics (a missing atomic right, a region's end, a misaligned VA), pass today, and
+       ``request_behind_failed_read_swept``, with a WRITE, READ or fetch-and-add swept behind a
+       failing 16 KB READ on a loaded or held link, did not show the second case either. A check of the R_Key in the lock stage before the request is
        counted would mend all three, but the lock stage then waits on every new READ's lookup.
        While the responder's transmit link is held, such a lookup took tens of microseconds, so the
        probe SENDs of the ``rd_intake_*`` tests missed their 15 us bound, also with the first

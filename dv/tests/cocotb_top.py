@@ -289,3 +289,14 @@ WATCHDOG_CYCLES.update({"msi_enable_held_aw": 1_500_000, "msi_data_held_aw": 1_5
 SCENARIOS.update(SCENARIOS_MSI_HELD_AW)
 for _name in SCENARIOS_MSI_HELD_AW:
     globals()[f"test_{_name}"] = _make(_name)
+
+
+# ------------------------------------ MSNs around failed READs and atomics
+from env.scen_msn_after_failure import SCENARIOS_MSN_AFTER_FAILURE  # noqa: E402
+
+WATCHDOG_CYCLES.update({"failed_atomics_right_and_bounds": 600_000, "failed_reads_three_qps": 300_000,
+                        "failed_read_behind_reads": 200_000, "failed_read_copy_while_busy": 400_000,
+                        "request_behind_failed_read_swept": 1_500_000})
+SCENARIOS.update(SCENARIOS_MSN_AFTER_FAILURE)
+for _name in SCENARIOS_MSN_AFTER_FAILURE:
+    globals()[f"test_{_name}"] = _make(_name)

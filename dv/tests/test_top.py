@@ -91,6 +91,8 @@ REQUESTER_NAKS_MIN = ["error_nak_while_parked", "error_nak_after_rewind", "error
                       "implicit_nak_past_send_point_read", "implicit_nak_across_exit"]
 FAILED_MSN = ["failed_reads_two_qps", "failed_atomics_two_qps", "requests_behind_failed_read",
               "failed_read_copy_back_to_back"]
+MSN_AFTER_FAILURE = ["failed_atomics_right_and_bounds", "failed_reads_three_qps", "failed_read_behind_reads",
+                     "failed_read_copy_while_busy"]
 MSI_HELD_AW = ["msi_enable_held_aw", "msi_data_held_aw"]
 KNOWN.update({
     "error_nak_during_rnr_wait": "an error NAK during an RNR wait does not take effect, so the SEND is sent again "
@@ -103,6 +105,12 @@ KNOWN.update({
     "failed_reads_two_qps": "the copy of 0x60's READ draws NAK 0x62 with MSN 3 once 0x61's READ has failed",
     "failed_read_copy_back_to_back": "behind another QP's READ only the copy of the failed READ draws a NAK, with "
                                      "MSN 3",
+    "failed_reads_three_qps": "with failing READs and copies of three QPs interleaved, some QPs answer with a NAK "
+                              "carrying MSN 3, alone or after the NAK with MSN 2",
+    "failed_read_behind_reads": "a failing READ delivered twice behind three READs in flight draws one NAK, with "
+                                "MSN 4",
+    "failed_read_copy_while_busy": "a copy 0 or 60 ns behind a failing READ that waits behind a 64 KB READ draws "
+                                   "the only NAK, with MSN 3",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
@@ -111,7 +119,7 @@ CI = {
                 "uc_drops", "ud_paths", "pkey_members", "send_inv_race", "dereg_stream", "cq_events",
                 "eq_overflow", "cq_events_eqn", "msi_at_issue", "host_errors", "local_invalidate_keys", "qp_flush", "sqd_drain", "sqe_flush"] + RECOVERY + QP_STATES
                 + READ_ATOMIC + PARK + DEFECTS + LOAD + HOST_ERRORS + RESPONDER + RESPONDER_DEFAULT + REQUESTER
-                + REQUESTER_NAKS + FAILED_MSN,
+                + REQUESTER_NAKS + FAILED_MSN + MSN_AFTER_FAILURE,
     "min": ["ports_in_reset", "basic_ops", "busy_qps", "drop_checks", "rd_one_resource", "destroy_writes_send_state",
             "destroy_in_every_state"]
            + RECOVERY_MIN + PARK_MIN
@@ -121,7 +129,8 @@ CI = {
 # Long runs, outside the default selection (see conftest.py)
 FULL = {
     "default": ["large_messages", "busy_qps", "lossy_rc", "read_large", "read_large_every_mtu",
-                "reads_outstanding", "long_read_16m_beside_others", "rnr_waits_beyond_wake_list"] + RECOVERY_FULL
+                "reads_outstanding", "long_read_16m_beside_others", "rnr_waits_beyond_wake_list",
+                "request_behind_failed_read_swept"] + RECOVERY_FULL
                + MSI_HELD_AW,
     "min": ["shared_cq_srq", "access_nak_three_rounds"],
     "max": ["mtu_sweep"] + MSI_HELD_AW,
