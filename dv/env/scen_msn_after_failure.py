@@ -286,8 +286,7 @@ async def request_behind_failed_read_swept(env, build, sweeps=SWEEPS, kinds=("WR
                                            read_length=16384, load_length=16384):
     """B's QPs (MTU 1,024 B, MSN 2 each) take a 16 KB READ (16 PSNs) whose R_Key does not exist at
     PSN p and then, after a delay swept in 100 ns steps (loaded link) or 200 ns steps (held link), a
-    new request at p + 16: a 64 B
-    WRITE Only with AckReq, a 100 B READ or a fetch-and-add of zero. In the first sweep two other
+    new request at p + 16: a 64 B WRITE Only with AckReq, a 100 B READ or a fetch-and-add of zero. In the first sweep two other
     QPs stream 16 KB READ responses on B's link meanwhile, and in the second B's link is held for
     1,500 ns from the failing READ on. The failing READ draws exactly one NAK 0x62 at p with MSN 2,
     and the QP moves to ERR with QP_FATAL cause 4. The later request may be answered if it arrives
