@@ -146,6 +146,28 @@ module cps_rqc
   // The decision's PSN index is the QP's entry, so it also picks the check's bit
   assign exec_withdrawn = check_withdrawn[$clog2(ActEntries)'(rqc_sch_psn_idx_o)];
 
+  // Entries whose last walked event rewound onto an unanswered READ or atomic
+  // at una_psn, until they send again. A new QP's first packet clears it too.
+  logic [ActEntries-1:0] landed_q;
+  logic                  landed_upd;
+  logic                  landed;
+  logic                  exec_landed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      landed_q <= '0;
+    end else begin
+      if (sch_rqc_sent_valid_i) begin
+        landed_q[$clog2(ActEntries)'(sch_rqc_sent_i.act_idx)] <= 1'b0;
+      end
+      if (landed_upd) begin
+        landed_q[$clog2(ActEntries)'(rqc_sch_psn_idx_o)] <= landed;
+      end
+    end
+  end
+
+  assign exec_landed = landed_q[$clog2(ActEntries)'(rqc_sch_psn_idx_o)];
+
   assign rqc_sch_tick_o = tick;
 
   // ---------------------------------------------------------------------------
@@ -308,6 +330,9 @@ module cps_rqc
       .tick_i                (tick),
       .horizon_i             (horizon),
       .check_withdrawn_i     (exec_withdrawn),
+      .landed_i              (exec_landed),
+      .landed_upd_o          (landed_upd),
+      .landed_o              (landed),
       .wheel_cmd_valid_o     (wheel_cmd_valid),
       .wheel_cmd_o           (wheel_cmd),
       .rqc_sch_retire_valid_o(rqc_sch_retire_valid_o),

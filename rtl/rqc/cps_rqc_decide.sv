@@ -20,6 +20,7 @@ module cps_rqc_decide
     input logic [TimeW-1:0] tick_i,
     input logic [TimeW-1:0] horizon_i,
     input logic             check_withdrawn_i,
+    input logic             landed_i,
 
     // Values the stop stage shares
     output logic [  PsnW-1:0] next_psn_o,
@@ -88,6 +89,11 @@ module cps_rqc_decide
   logic [  EpochW-1:0] next_epoch;
   logic [RingIdxW-1:0] cpl_behind;
   logic                cpl_done;
+
+  // The flag is per scheduler entry, so only an active QP's counts
+  logic landed;
+
+  assign landed = landed_i & bank_i.active;
 
   // ACKs, sequence-error NAKs and RNR NAKs are checked against everything
   // sent, which after a rewind reaches past the retransmission's send point.
@@ -236,11 +242,16 @@ module cps_rqc_decide
         end else begin
           dec_write_o = 1'b1;
           dec_req_bank_o.una_psn = (ev_i.kind == EvAck) ? ev_i.psn + 1'b1 : ev_i.psn;
-          // A sequence-error or RNR NAK after an implicit NAK rewinds to the READ
-          // or atomic at una_psn, which a walk after the exit's drain cannot find
-          if ((seq_error || ev_i.kind == EvRnr) && bank_i.implicit_nak) begin
+          // A sequence-error or RNR NAK after an implicit NAK, or after a rewind
+          // that landed on a READ or atomic, rewinds to that WQE at una_psn, which
+          // a walk after the exit's drain cannot find. Past it, the NAK is the
+          // implicit NAK.
+          if ((seq_error || ev_i.kind == EvRnr) && (bank_i.implicit_nak || landed)) begin
             dec_req_bank_o.una_psn = bank_i.una_psn;
             dec_retire_req_o.psn   = bank_i.una_psn;
+            if (progress) begin
+              dec_req_bank_o.implicit_nak = 1'b1;
+            end
           end
           // The peer has acknowledged nothing new, so a failed payload read
           // completes the oldest unacknowledged WQE in error and the flush on
@@ -272,11 +283,30 @@ module cps_rqc_decide
             dec_retire_req_o.rewind = 1'b1;
           end
 
+          // After a rewind that landed on a READ or atomic at una_psn, an ACK with
+          // progress is an implicit NAK that rewinds there again, with the retry
+          // counts kept. It is decided here, because a walk after the exit's
+          // drain would no longer find the WQE.
+          if (ev_i.kind == EvAck && landed && progress) begin
+            dec_req_bank_o.una_psn        = bank_i.una_psn;
+            dec_req_bank_o.retry_left     = bank_i.retry_left;
+            dec_req_bank_o.rnr_retry_left = bank_i.rnr_retry_left;
+            dec_req_bank_o.rnr_wait       = bank_i.rnr_wait;
+            dec_req_bank_o.implicit_nak   = 1'b1;
+            dec_req_bank_o.timer_armed    = 1'b0;
+            dec_wheel_op_o                = WheelStop;
+            dec_retire_req_o.kind         = AckKindNak;
+            dec_retire_req_o.code         = NakPsnSeqError;
+            dec_retire_req_o.psn          = bank_i.una_psn;
+            dec_retire_req_o.rewind       = 1'b1;
+            dec_counts_o[CntRewinds]      = 1'b1;
+          end
+
           // An ACK or remote error NAK that walks can still turn out to be an
           // implicit NAK, and the NAK a repeat of one, which must leave the timer
           // running, so we settle its timer when the walk stops. Rewinds and
           // failed reads stop it here.
-          dec_settle_o = (ev_i.kind == EvAck) ? progress : ((ev_i.kind == EvNak) & ~seq_error);
+          dec_settle_o = (ev_i.kind == EvAck) ? (progress & ~landed) : ((ev_i.kind == EvNak) & ~seq_error);
           if (!dec_settle_o && (ev_i.kind != EvAck || next_psn == dec_req_bank_o.una_psn)) begin
             dec_req_bank_o.timer_armed = 1'b0;
             dec_wheel_op_o = WheelStop;

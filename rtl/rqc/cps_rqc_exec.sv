@@ -42,6 +42,9 @@ module cps_rqc_exec
     input  logic       [TimeW-1:0] tick_i,
     input  logic       [TimeW-1:0] horizon_i,
     input  logic                   check_withdrawn_i,
+    input  logic                   landed_i,
+    output logic                   landed_upd_o,
+    output logic                   landed_o,
     output logic                   wheel_cmd_valid_o,
     output wheel_cmd_t             wheel_cmd_o,
 
@@ -184,6 +187,7 @@ module cps_rqc_exec
   logic [PsnW-1:0] held_behind;
   logic            sch_retx_q;
   logic            sch_resume_q;
+  logic            landed_q;
   logic [PsnW-1:0] retx_ahead;
 
   assign retx_ahead = sch_rqc_retx_end_i - sch_rqc_next_psn_i;
@@ -198,6 +202,7 @@ module cps_rqc_exec
           sch_rqc_retx_end_i : sch_rqc_next_psn_i;
       sch_retx_q <= sch_rqc_retx_i;
       sch_resume_q <= sch_rqc_resume_i;
+      landed_q <= landed_i;
     end
   end
 
@@ -272,6 +277,7 @@ module cps_rqc_exec
       .tick_i            (tick_i),
       .horizon_i         (horizon_i),
       .check_withdrawn_i (check_withdrawn_i),
+      .landed_i          (landed_q),
       .next_psn_o        (next_psn),
       .timeout_log2_o    (timeout_log2),
       .restart_expiry_o  (restart_expiry),
@@ -317,6 +323,7 @@ module cps_rqc_exec
   logic             [NumCounters-1:0] stop_counts;
   stop_next_e                         stop_next;
   logic                               stop_rewind_load;
+  logic                               stop_landed;
   wheel_op_e                          stop_wheel_op;
   logic             [      TimeW-1:0] stop_wheel_expiry;
 
@@ -347,6 +354,7 @@ module cps_rqc_exec
       .stop_counts_o      (stop_counts),
       .stop_next_o        (stop_next),
       .stop_rewind_load_o (stop_rewind_load),
+      .stop_landed_o      (stop_landed),
       .stop_wheel_op_o    (stop_wheel_op),
       .stop_wheel_expiry_o(stop_wheel_expiry)
   );
@@ -652,6 +660,10 @@ module cps_rqc_exec
       note_q.epoch <= next_epoch;
     end
   end
+
+  // Each first walk leaves its verdict on the entry
+  assign landed_upd_o = stop_take & (phase_q == WalkFirst);
+  assign landed_o     = stop_landed;
 
   assign rqc_epoch_note_valid_o = note_valid_q;
   assign rqc_epoch_note_o       = note_q;

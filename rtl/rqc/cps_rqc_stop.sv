@@ -37,6 +37,7 @@ module cps_rqc_stop
     output logic       [NumCounters-1:0] stop_counts_o,
     output stop_next_e                   stop_next_o,
     output logic                         stop_rewind_load_o,
+    output logic                         stop_landed_o,
     output wheel_op_e                    stop_wheel_op_o,
     output logic       [      TimeW-1:0] stop_wheel_expiry_o
 );
@@ -84,6 +85,17 @@ module cps_rqc_stop
   // The rewind request may be loaded without the READ compare, because a
   // failing READ sends its own request instead
   assign stop_rewind_load_o = gap & ~first_rewound_i & ~repeat_gap;
+
+  // A rewind of the decision that the walker did not move lands on a READ or
+  // atomic that starts at its PSN
+  assign stop_landed_o = (phase_i == WalkFirst) & first_rewound_i & stop_i.rdat & ~stop_i.implicit;
+
+  // With implicit_nak set, una_psn sits at an unanswered READ or atomic, so a
+  // walk that finds no READ or atomic met a list emptied for the exit
+  logic lost_gap;
+
+  assign lost_gap = bank_i.implicit_nak & ~stop_i.rdat & (ev_i.kind == EvNak) & ~first_rewound_i &
+      ~exhausted_i;
 
   assign resp_op_ok = ev_i.resp_atomic ? ((stop_i.opcode == WqeCmpSwap) | (stop_i.opcode == WqeFetchAdd)) :
       (stop_i.opcode == WqeRead);
@@ -154,6 +166,14 @@ module cps_rqc_stop
         stop_counts_o[CntRewinds]    = 1'b1;
         stop_next_o                  = StopRewind;
       end
+    end else if (phase_i == WalkFirst && lost_gap && bank_i.una_psn != una_before_i) begin
+      // An error NAK past it is the same gap, as when the walk finds it
+      stop_req_bank_o.una_psn        = una_before_i;
+      stop_req_bank_o.retry_left     = retry_before_i;
+      stop_req_bank_o.rnr_retry_left = rnr_retry_before_i;
+      stop_req_bank_o.rnr_wait       = rnr_wait_before_i;
+      stop_err_clear_o               = 1'b1;
+      stop_counts_o[CntAckDrops]     = 1'b1;
     end else if (phase_i == WalkFirst && ev_i.kind == EvResp) begin
       if (!stop_i.rdat || !resp_op_ok || !resp_pos_ok) begin
         stop_counts_o[CntAckDrops] = 1'b1;

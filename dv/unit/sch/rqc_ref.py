@@ -97,6 +97,9 @@ class RefQp:
         self.resume = 0
         # An error NAK that the context holds until the resend has passed its PSN: (PSN, code)
         self.held = None
+        # The last rewind went to an unanswered READ or atomic that starts at una_psn, and the
+        # entry has sent nothing since
+        self.landed = False
         self.wqes = deque(w if isinstance(w, Wqe) else Wqe(*w) for w in wqes)
         first = una
         for w in self.wqes:
@@ -192,6 +195,16 @@ class RefQp:
         if kind == ACK and progress and r["implicit_nak"]:
             out.counts[CNT_ACK_DROPS] = 1
             return out
+        landed = self.landed and r["active"]
+        if progress or kind != ACK:
+            self.landed = False
+        if kind == ACK and progress and landed:
+            # an implicit NAK for the READ or atomic at una_psn, found without the walk
+            self._rewind(out, KIND_NAK, una, code=0)
+            r["implicit_nak"], r["timer_armed"] = 1, 0
+            out.counts[CNT_REWINDS] = 1
+            self._land(una)
+            return out
         if progress:
             r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = r["retry_init"], r["rnr_retry_init"], 0
         if kind == ACK:
@@ -214,11 +227,14 @@ class RefQp:
                 if resume is not None:
                     # The walker moves the rewind of an ACK past the send point back itself
                     self._implicit(out, una, resume, rewound=ahead)
-                elif r["una_psn"] != una:
-                    r["implicit_nak"] = 0
+                else:
+                    if r["una_psn"] != una:
+                        r["implicit_nak"] = 0
+                    if ahead:
+                        self._land(r["una_psn"])
             return out
         # After an implicit NAK a rewinding NAK goes back to the READ or atomic at una_psn
-        rewind_psn = una if r["implicit_nak"] and (seq or kind == RNR) else psn
+        rewind_psn = una if (r["implicit_nak"] or landed) and (seq or kind == RNR) else psn
         r["una_psn"] = rewind_psn
         r["timer_armed"] = 0
         self._retire(out, lambda last: last != psn and ((psn - last) & M) < (1 << 23))
@@ -269,7 +285,15 @@ class RefQp:
                 out.counts[CNT_RNR_WAITS] = 1
         if resume is not None and out.retire and out.retire.get("rewind"):
             r["una_psn"] = resume
+        elif out.retire and out.retire.get("rewind"):
+            self._land(rewind_psn)
         return out
+
+    def _land(self, psn):
+        """A rewind that the walker left at psn lands on a READ or atomic starting there."""
+        self.landed = False
+        if self.wqes and self.wqes[0].opcode in RDAT and self.wqes[0].first_psn == psn:
+            self.landed = True
 
     # --- implicit NAK
     def _gap(self, una_old, limit_ok):
@@ -318,6 +342,7 @@ class RefQp:
             out.counts[CNT_ACK_DROPS] = 1
             return out
         out.retires.append(dict(kind=KIND_ACK, psn=(psn - 1) & M, rewind=0, peek=1))
+        self.landed = False
         retired = self._retire(out, lambda last_psn: not before(psn, last_psn) and last_psn != psn)
         if not self.wqes or self.wqes[0].opcode not in RDAT:
             return self._dropped(out, retired, nxt, now)
@@ -408,6 +433,7 @@ class RefQp:
         else:
             r["retry_left"] -= 1
             self._rewind(out, KIND_TIMEOUT, r["una_psn"])
+            self._land(r["una_psn"])
             out.counts[CNT_TIMEOUTS] = 1
             out.counts[CNT_REWINDS] = 1
         return out

@@ -250,7 +250,12 @@ class RqcEnv:
         note = self.notes and self.notes[0][0] <= self.cycle
         self.drive("sch_rqc_sent_valid_i", int(bool(note)))
         if note:
-            self.drive("sch_rqc_sent_i", self.notes.popleft()[1])
+            word = self.notes.popleft()[1]
+            self.drive("sch_rqc_sent_i", word)
+            # A send clears the entry's landed rewind
+            owner = self.live.get(NOTE.unpack(word)["act_idx"])
+            if owner is not None:
+                self.model[owner].landed = False
         for port in self.ports:
             port.drive(self.cycle)
         self.drive("rqc_sch_retire_ready_i", int(self.rng.random() < self.retire_ready))
@@ -926,6 +931,38 @@ async def ack_past_send_point_implicit(dut):
         assert req["timer_armed"] == 0, f"QP {qp.qpn} timer still armed"
     assert [c["wqe_idx"] for c in env.out[78]["cqe"]] == [1] and not env.out[79]["cqe"]
     assert env.counts[("got", CNT_REWINDS)] == 2, env.counts[("got", CNT_REWINDS)]
+
+
+@cocotb.test()
+async def implicit_nak_after_drain(dut):
+    """QP 33's sequence-error NAK at its fetch-and-add rewinds onto it at una_psn, and the exit
+    then empties its WQE list. An ACK past the fetch-and-add is still the implicit NAK: una_psn
+    stays there and the QP rewinds to it again. QP 34 holds implicit_nak with its list emptied,
+    and an error NAK past its compare-and-swap is dropped as the same gap instead of failing it."""
+    env = await start(dut)
+    keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
+    atomic = env.add_qp(RefQp(33, 10, una=0x70, nxt=0x72, mtu=1, keys=keys, retry=5, wqes=[
+        Wqe(6, FETCH_ADD, 1, 8, 0x70, laddr=0x10040, lkey=K1),
+        Wqe(7, SEND, 1, 8, 0x71)]))
+    env.respond(33, 0x70, NAK << 5, pkt=1)
+    await wait_idle(env)
+    atomic.live_next, atomic.retx, atomic.retx_end = 0x70, 1, 0x72
+    env.sch_wqes[33].clear()
+    env.respond(33, 0x71, ack(), pkt=2)
+    held = RefQp(34, 11, una=0x90, nxt=0x92, mtu=1, keys=keys, retry=7, wqes=[
+        Wqe(2, CMP_SWAP, 1, 8, 0x90, laddr=0x10080, lkey=K1),
+        Wqe(3, SEND, 1, 8, 0x91)])
+    held.req.update(implicit_nak=1, retry_left=4)
+    env.add_qp(held)
+    env.sch_wqes[34].clear()
+    env.respond(34, 0x91, NAK << 5 | 2, pkt=3)
+    await wait_idle(env)
+    env.compare()
+    req = env.ctx[33]["req"]
+    assert (req["una_psn"], req["implicit_nak"]) == (0x70, 1), hex(req["una_psn"])
+    assert [(r["psn"], r["rewind"]) for r in env.out[33]["retire"]] == [(0x70, 1), (0x70, 1)]
+    assert env.ctx[34]["req"]["una_psn"] == 0x90 and not env.out[34]["err"], env.out[34]
+    assert env.ctx[34]["req"]["retry_left"] == 4 and env.counts[("got", CNT_ACK_DROPS)] == 1
 
 
 @cocotb.test()
