@@ -1951,7 +1951,13 @@ needs no walk for that. While ``implicit_nak`` is set, ``una_psn`` sits at the r
 READ or atomic. So the decision drops an ACK with progress as the same gap and sends no retire
 request, and a sequence-error or RNR NAK keeps ``una_psn`` and asks for its rewind there instead of
 at its own PSN. Both still hold after the exit of the QP's entry has emptied its WQE list, when the
-walker no longer finds the WQE. The scheduler
+walker no longer finds the WQE. A rewind that lands exactly on a READ or atomic at ``una_psn`` (a
+timeout, or a NAK at its first PSN) sets no ``implicit_nak``, so requester completion keeps a flag
+per scheduler entry instead. Every first walk's stop writes it, and the entry's next send note
+clears it. While it is set, the decision takes an ACK with progress as the implicit NAK (a rewind to
+``una_psn``) and rewinds a sequence-error or RNR NAK there, without the walk. With
+``implicit_nak`` set, an error NAK whose walk finds no READ or atomic has met a drained list, and the
+stop drops it as the same gap. The scheduler
 keeps its own ``una_psn`` per entry for the window of outstanding PSNs, and the walker writes it the
 same way. A walk that stops at such a WQE with the request's PSN beyond it leaves that copy at the
 resume PSN, not at the request's PSN plus one. Otherwise a READ waiting at ``next_psn`` to be sent

@@ -477,22 +477,19 @@ Weaknesses found by review, by tests and by reading the design
        ``act_idx`` saturates. ``QUERY_QP`` shows the held PSN in ``next_psn``. An error NAK during
        an RNR wait does not take effect. ``error_nak_while_parked``, ``error_nak_after_rewind``
        and ``error_nak_during_rnr_wait`` fail on these points.
-   * - Implicit NAKs that only the retire walk sees
-     - Requester completion holds ``una_psn`` at a READ or atomic once an implicit NAK has set
-       ``implicit_nak``, also after the QP's WQE list has been emptied for its exit. After a
-       timeout or a rewind that lands exactly on a READ or atomic at ``una_psn``, ``implicit_nak``
-       is not set, so an ACK past that WQE that arrives after the exit's drain and before the exit
-       has written the context is still taken as a rewind to the PSN after it, the walk finds no
-       gap, and ``una_psn`` moves past the unanswered READ or atomic. Likewise, with
-       ``implicit_nak`` set and the list drained, an error NAK past the READ or atomic is taken
-       as an error NAK instead of being dropped as the same gap. Both were found by reading, and
-       no test covers them.
+   * - Implicit NAKs after the exit's drain
+     - Once the exit has emptied a QP's WQE list, requester completion judges implicit NAKs from
+       ``implicit_nak`` and from its per-entry flag of a rewind that landed on a READ or atomic.
+       With ``implicit_nak`` set, every error NAK past ``una_psn`` that comes in that window is
+       dropped as the same gap, also one inside a READ's own responses that would fail the READ,
+       so that READ is asked for again and its NAK comes back with the resend. The flag is cleared
+       by any send note of the entry, so a note of a packet cut before the rewind that comes after
+       its stop clears it early.
    * - Retired WRITE resent after an ACK past the send point
-     - In one early version of ``implicit_nak_past_send_point``, in which the ACK at the
-       fetch-and-add's PSN arrived before the retransmission of the WRITE had begun, the engine
-       still sent the retired WRITE's PSNs 0x0EB69C to 0x0EB6A1 one to two and a half µs after
-       the ACK, where a retired WQE must never be sent again. The final test no longer sets up
-       that case, and the cause was not looked for.
+     - ``implicit_nak_past_send_point`` with the test's ACK at the fetch-and-add's PSN injected
+       400 ns or 800 ns after the resent compare-and-swap, before the WRITE's retransmission has
+       begun, sees the WRITE's PSNs 0x0EB69C to 0x0EB6A1 sent again 0.3 to 2.1 µs after the ACK
+       arrived. The cause has not been found yet, and no test of the CI selection sets up this case.
    * - Scheduler flop arrays
      - The active table, its WQE lists and go-back-N state and the store bookkeeping are 36.7 Kbit
        of flop arrays at the default build, nearly the whole budget for the engine's flop arrays.
