@@ -111,11 +111,12 @@ failing CI.
    * - ``implicit_nak_timeout_on_atomic_exit`` (minimum build)
      - The transport timer rewinds a QP to its fetch-and-add at ``una_psn``, and the QP leaves its
        entry because its quantum is spent. The peer's held ACK for the WRITE behind the
-       fetch-and-add is released at 26 delays, 10 ns apart. Where it reaches the engine while the
-       QP leaves (4 of 26 tries in one run, between 2,980 and 3,020 ns after the WRITE left), it
-       counts no rewind and no drop, the fetch-and-add is never sent again, and its CQE and the
-       WRITE's never come, where the ACK must be an implicit NAK (see "Implicit NAKs that only
-       the retire walk sees").
+       fetch-and-add is released at 26 delays, 10 ns apart. In one run, where it reached the
+       engine while the QP left (3,050 ns after the WRITE left, one of 26 tries), the counters
+       moved by one timeout, two rewinds and one ACK drop and ``una_psn`` moved past the
+       fetch-and-add, whose CQE and the WRITE's never came. Four other tries in that window were
+       taken as implicit NAKs after the timeout, as required (see "Implicit NAKs after the exit's
+       drain").
    * - ``error_nak_during_rnr_wait`` (minimum build)
      - A remote operational error NAK at the PSN of an RNR NAK arrives while the QP waits out the
        RNR delay. It does not take effect, the QP sends the third and fourth SENDs again after the
@@ -535,7 +536,8 @@ Weaknesses found by review, by tests and by reading the design
        dropped as the same gap, also one inside a READ's own responses that would fail the READ,
        so that READ is asked for again and its NAK comes back with the resend. The flag is cleared
        by any send note of the entry, so a note of a packet cut before the rewind that comes after
-       its stop clears it early.
+       its stop clears it early. ``implicit_nak_timeout_on_atomic_exit`` still finds one ACK delay
+       at which ``una_psn`` moves past the fetch-and-add, and its cause has not been found.
    * - Retired WRITE resent after an ACK past the send point
      - ``implicit_nak_past_send_point`` with the test's ACK at the fetch-and-add's PSN injected
        400 ns or 800 ns after the resent compare-and-swap, before the WRITE's retransmission has
