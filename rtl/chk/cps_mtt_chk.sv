@@ -79,7 +79,7 @@ module cps_mtt_chk
     localparam int unsigned Depth = port_lookups(port);
     localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
 
-    // Lengths of the lookups in the unit, oldest first
+    // Lengths of the lookups in the unit, oldest first, none for a key check
     logic [Depth-1:0][PktLenW-1:0] held_len_q;
     logic [ PtrW-1:0]              head_q;
     logic [ PtrW-1:0]              tail_q;
@@ -264,7 +264,7 @@ bind cps_mtt cps_mtt_chk u_mtt_chk (
       sch_mtt_retx_req_i.len,
       rqc_mtt_req_i.len,
       rdr_mtt_req_i.len,
-      rsp_mtt_req_i.len,
+      rsp_mtt_req_i.check ? cps_pkg::PktLenW'(0) : rsp_mtt_req_i.len,
       sch_mtt_req_i.len
     }),
     .rsp_valid(rsp_valid),

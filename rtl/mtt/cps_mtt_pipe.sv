@@ -8,7 +8,9 @@
 // installs, so a later lookup of the same port can hit meanwhile. Fills
 // install through the same stages (key entries in stage 1, page-table lines in
 // stage 3), and a lookup that touches the second half of a line queues a
-// prefetch of the next one. A port can cancel its oldest lookup.
+// prefetch of the next one. A key check alone (check) is answered in stage 4
+// from the key entry and the bounds, with no frame and no page-table fill.
+// A port can cancel its oldest lookup.
 module cps_mtt_pipe
   import cps_pkg::*;
   import cps_mtt_int_pkg::*;
@@ -176,6 +178,8 @@ module cps_mtt_pipe
   logic          [   LookupW-1:0]                s3_lookup_q;
   logic          [   KeyIdxW-1:0]                s3_key_idx_q;
   logic          [   PktLenW-1:0]                s3_len_q;
+  logic          [   MsgLenW-1:0]                s3_span_q;
+  logic                                          s3_check_only_q;
   logic                                          s3_phase2_q;
   logic                                          s3_zero_q;
   logic                                          s3_page_2m_q;
@@ -211,6 +215,7 @@ module cps_mtt_pipe
   logic          [   PktLenW-1:0]                s4_len_q;
   logic                                          s4_phase2_q;
   logic                                          s4_zero_q;
+  logic                                          s4_check_only_q;
   logic                                          s4_page_2m_q;
   key_status_e                                   s4_status_q;
   logic                                          s4_cross_q;
@@ -318,7 +323,8 @@ module cps_mtt_pipe
   // Stage 1: key cache
   // -------------------------------------------------------------------------
   assign key_lookup_idx_o = s1_req_q.key[KeyW-1:KeyW-KeyIdxW];
-  assign s1_zero = (s1_req_q.len == '0);
+  // A check always has bytes, even when its low length bits are zero
+  assign s1_zero = (s1_req_q.len == '0) && !s1_req_q.check;
   assign s1_hit = (s1_op_q == OpLookup) && !s1_zero && key_lookup_match_i && !key_lookup_busy_i;
   assign s1_alloc = (s1_op_q == OpLookup) && !s1_zero && !key_lookup_match_i &&
       key_victim_valid_i && key_fill_ready_i;
@@ -436,11 +442,18 @@ module cps_mtt_pipe
     end
   end
 
+  // Whole length of a key check, packet length otherwise
+  logic [MsgLenW-1:0] s2_span;
+
+  assign s2_span = {s2_req_q.check ? s2_req_q.len_high : (MsgLenW - PktLenW)'(0), s2_req_q.len};
+
   always_ff @(posedge clk) begin
     s3_port_q               <= s2_port_q;
     s3_lookup_q             <= s2_lookup_q;
     s3_key_idx_q            <= s2_req_q.key[KeyW-1:KeyW-KeyIdxW];
     s3_len_q                <= s2_req_q.len;
+    s3_span_q               <= s2_span;
+    s3_check_only_q         <= s2_req_q.check;
     s3_phase2_q             <= s2_phase2_q;
     s3_zero_q               <= s2_zero_q;
     s3_page_2m_q            <= s2_fields_q.page_2m;
@@ -467,7 +480,7 @@ module cps_mtt_pipe
     s3_offset_low_q[OffsetSplit] ? s3_offset_high_borrow_q : s3_offset_high_q,
     s3_offset_low_q[OffsetSplit-1:0]
   };
-  assign s3_end = (HostAddrW + 1)'(s3_offset[HostAddrW-1:0]) + (HostAddrW + 1)'(s3_len_q);
+  assign s3_end = (HostAddrW + 1)'(s3_offset[HostAddrW-1:0]) + (HostAddrW + 1)'(s3_span_q);
   assign s3_bounds_ok = !s3_offset[HostAddrW] && (s3_end <= (HostAddrW + 1)'(s3_length_q));
   assign s3_status = s3_zero_q ? KeyOk :
       ((s3_check_q != KeyOk) ? s3_check_q : (s3_bounds_ok ? KeyOk : KeyErrBounds));
@@ -522,6 +535,7 @@ module cps_mtt_pipe
     s4_len_q            <= s3_len_q;
     s4_phase2_q         <= s3_phase2_q;
     s4_zero_q           <= s3_zero_q;
+    s4_check_only_q     <= s3_check_only_q;
     s4_page_2m_q        <= s3_page_2m_q;
     s4_status_q         <= s3_status;
     s4_cross_q          <= s3_cross;
@@ -547,7 +561,7 @@ module cps_mtt_pipe
 
   // A line whose page-table read failed answers with a host error
   assign s4_lookup = (s4_op_q == OpLookup);
-  assign s4_needs_frame = s4_lookup && !s4_zero_q && (s4_status_q == KeyOk);
+  assign s4_needs_frame = s4_lookup && !s4_zero_q && !s4_check_only_q && (s4_status_q == KeyOk);
   assign s4_bad_frame = s4_needs_frame && s4_hit && xlate_cmp_failed_i;
   assign s4_second_pass = s4_needs_frame && s4_hit && !xlate_cmp_failed_i && s4_cross_q &&
       !s4_phase2_q && (s4_sel_q == PteSelW'(PtesPerLine - 1));

@@ -945,6 +945,9 @@ package cps_pkg;
     logic [PdW-1:0] pd;
     access_t need;
     logic remote;
+    // Key check alone, without a translation, over len_high:len bytes
+    logic check;
+    logic [MsgLenW-1:PktLenW] len_high;
   } mtt_req_t;
 
   typedef struct packed {

@@ -74,9 +74,9 @@ class Reference:
     def entry(self, key):
         return KeyEntry.decode(self.mem.read(self.entry_addr(key), 64))
 
-    def lookup(self, key, va, length, pd, need):
-        """Status and the two physical segments of a lookup."""
-        if length == 0:
+    def lookup(self, key, va, length, pd, need, check=False):
+        """Status and the two physical segments of a lookup. A check gives the status alone."""
+        if length == 0 and not check:
             return (KEY_OK, 0, 0, 0, 0)
         entry = self.entry(key)
         if entry.state != STATE_VALID:
@@ -91,7 +91,7 @@ class Reference:
             status = KEY_ERR_BOUNDS
         else:
             status = KEY_OK
-        if status != KEY_OK:
+        if status != KEY_OK or check:
             return (status, 0, 0, 0, 0)
         shift = LARGE_SHIFT if entry.page_2m else SMALL_SHIFT
         size = 1 << shift

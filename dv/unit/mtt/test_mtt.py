@@ -11,7 +11,7 @@ from cocotb.triggers import RisingEdge, ReadOnly
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from runner import RTL, read_filelist, run  # noqa: E402
-from mtt_ref import (KEY_ERR_STATE, KEY_OK, LINE, LOCAL_WRITE, REMOTE_ATOMIC, REMOTE_READ,  # noqa: E402
+from mtt_ref import (KEY_ERR_BOUNDS, KEY_ERR_RIGHTS, KEY_ERR_STATE, KEY_OK, LINE, LOCAL_WRITE, REMOTE_ATOMIC, REMOTE_READ,  # noqa: E402
                      REMOTE_WRITE, STATE_FREE, STATE_INVALID, STATE_VALID, KeyEntry, Memory, Reference)
 
 import random  # noqa: E402
@@ -19,6 +19,7 @@ import random  # noqa: E402
 KEY_BASE = 0xC00000
 PT_BASE = 0x4000000
 PAGE = 4096
+PKT_LEN_W = 13
 KEY_ERR_HOST = 7
 KEY_SLOTS = 32
 RSP_HELD_MAX = 6
@@ -58,8 +59,8 @@ class Env:
         self.reported = {}
         self.port_lock = {"sch": False, "rsp": False}
         for name in ("key_base", "sch_req_valid", "rsp_req_valid", "sch_rsp_ready", "rsp_rsp_ready", "sch_cancel",
-                     "rsp_used", "rsp_drop", "dbc_inv_valid", "rsp_inv_valid", "rd_ready", "fill_valid",
-                     "fill_cookie", "fill_data", "fill_error", "wr_ready", "wb_ready", "wr_done", "wr_error", "fence_ready",
+                     "rsp_used", "rsp_drop", "rsp_req_check", "rsp_req_len_high", "dbc_inv_valid", "rsp_inv_valid",
+                     "rd_ready", "fill_valid", "fill_cookie", "fill_data", "fill_error", "wr_ready", "wb_ready", "wr_done", "wr_error", "fence_ready",
                      "fence_done"):
             getattr(dut, name).value = 0
         dut.key_base.value = KEY_BASE
@@ -192,12 +193,15 @@ class Env:
 
     # Lookups ---------------------------------------------------------------------------------
 
-    async def lookup(self, port, key, va, length, pd, need, take_delay=(0, 3), host_error=False):
+    async def lookup(self, port, key, va, length, pd, need, take_delay=(0, 3), host_error=False, check=False):
         dut = self.dut
         while self.port_lock[port]:
             await RisingEdge(dut.clk)
         self.port_lock[port] = True
-        fields = {"key": key, "va": va, "len": length, "pd": pd, "need": need, "remote": int(port == "rsp")}
+        fields = {"key": key, "va": va, "len": length % (1 << PKT_LEN_W), "pd": pd, "need": need,
+                  "remote": int(port == "rsp")}
+        if port == "rsp":
+            fields.update(check=int(check), len_high=length >> PKT_LEN_W)
         for name, value in fields.items():
             getattr(dut, f"{port}_req_{name}").value = value
         getattr(dut, f"{port}_req_valid").value = 1
@@ -207,13 +211,13 @@ class Env:
                 break
         getattr(dut, f"{port}_req_valid").value = 0
         racing = (key >> 8) in self.inv_busy
-        expected = self.ref.lookup(key, va, length, pd, need)
+        expected = self.ref.lookup(key, va, length, pd, need, check)
         # The entry may be registered again while the lookup runs, so any state it had counts
         allowed = {expected}
         while not sig(getattr(dut, f"{port}_rsp_valid")):
             await RisingEdge(dut.clk)
             racing = racing or (key >> 8) in self.inv_busy
-            allowed.add(self.ref.lookup(key, va, length, pd, need))
+            allowed.add(self.ref.lookup(key, va, length, pd, need, check))
         answered = self.cycle
         await self.idle(self.rng.randint(*take_delay))
         # The responder holds at most six translations
@@ -547,6 +551,53 @@ async def test_lookups_in_flight(dut):
     env.hold_read = None
     got = await env.lookup("sch", late.key, late.base_va + 0x80, 64, late.pd, 0)
     assert got[0] == KEY_OK
+
+
+@cocotb.test()
+async def test_key_checks(dut):
+    """A key check of the responder's port gives the status over its whole range from the key
+    entry alone, with no page-table read, also past one packet's length and when the low length
+    bits are zero. Four checks of cold keys in a row overlap their key reads."""
+    env = Env(dut, seed=19, rd_latency=(150, 150), busy=0.0)
+    await env.start()
+    env.watchdog(50000)
+    read = Region(env, 60, 0x31, 4, REMOTE_READ, 0, 0x40000000, 8 * PAGE)
+    pt_lines = range(PT_BASE, PT_BASE + 0x100000)
+    cases = [(read.base_va + 0x10, 20000, REMOTE_READ, KEY_OK),
+             (read.base_va + 8 * PAGE - 8192, 8192, REMOTE_READ, KEY_OK),
+             (read.base_va + 8 * PAGE - 8191, 8192, REMOTE_READ, KEY_ERR_BOUNDS),
+             (read.base_va + 0x10, 8, REMOTE_ATOMIC, KEY_ERR_RIGHTS)]
+    for va, length, need, status in cases:
+        got = await env.lookup("rsp", read.key, va, length, read.pd, need, check=True)
+        assert got == (status, 0, 0, 0, 0), f"check va {va:#x} len {length} need {need}: {got}"
+    assert not [a for _, a in env.read_log if a in pt_lines], f"page-table reads {env.read_log}"
+
+    cold = [Region(env, 70 + n, 0x40 + n, 4, REMOTE_READ, 0, 0x50000000 + n * 0x100000, 4 * PAGE)
+            for n in range(4)]
+    start = env.cycle
+    dut.rsp_req_check.value = 1
+    dut.rsp_req_len_high.value = 0
+    for region in cold:
+        for name, value in (("key", region.key), ("va", region.base_va), ("len", 4096), ("pd", region.pd),
+                            ("need", REMOTE_READ), ("remote", 1)):
+            getattr(dut, f"rsp_req_{name}").value = value
+        dut.rsp_req_valid.value = 1
+        while True:
+            await RisingEdge(dut.clk)
+            if sig(dut.rsp_req_ready):
+                break
+    dut.rsp_req_valid.value = 0
+    dut.rsp_rsp_ready.value = 1
+    answers = []
+    while len(answers) < 4:
+        await RisingEdge(dut.clk)
+        if sig(dut.rsp_rsp_valid):
+            answers.append(sig(dut.rsp_rsp_status))
+    dut.rsp_rsp_ready.value = 0
+    dut.rsp_req_check.value = 0
+    assert answers == [KEY_OK] * 4, f"statuses {answers}"
+    assert env.cycle - start < 2 * 150, f"four cold checks took {env.cycle - start} cycles, so their key reads " \
+                                        "did not overlap"
 
 
 # -------------------------------------------------------------------------------------------

@@ -82,7 +82,8 @@ JOB = Layout(("qpn", 16), ("epoch", 8), ("path", PATH), ("opcode", 8), ("se", 1)
              ("dest_qp", 24), ("ack_req", 1), ("psn", 24), ("reth", 128), ("deth", 64), ("atomic_eth", 224),
              ("syndrome", 8), ("msn", 24), ("atomic_orig", 64), ("imm_ieth", 32), ("pay_src", 2),
              ("pay_ticket", 7), ("pay_offset", 6), ("pay_len", 13), ("cpl_valid", 1), ("cpl", 78))
-MTT_REQ = Layout(("key", 32), ("va", 64), ("len", 13), ("pd", 16), ("need", 4), ("remote", 1))
+MTT_REQ = Layout(("key", 32), ("va", 64), ("len", 13), ("pd", 16), ("need", 4), ("remote", 1),
+                  ("check", 1), ("len_high", 19))
 MTT_RSP = Layout(("status", 3), ("seg0_addr", 64), ("seg0_len", 13), ("seg1_addr", 64), ("seg1_len", 13))
 PAY_REQ = Layout(("seg0_addr", 64), ("seg0_len", 13), ("seg1_addr", 64), ("seg1_len", 13), ("retx", 1))
 RD_REQ = Layout(("addr", 64), ("len", 13), ("cookie", 12), ("land_odd", 1))
