@@ -209,8 +209,8 @@ async def doubled_atomic_nak(env, build):
     if target.read(0, 16) != bytes(16):
         env.problems.add("a failed fetch-and-add changed its target")
     # The model moves its QP to ERR with the NAK and drops each copy for the QP's state. B takes
-    # QP 25's copy as a duplicate, and QP 59's as new, because the first never moved the PSN.
-    await env.expect_counter("B", "CntDupRequests", 1)
+    # both copies as new, because neither failed fetch-and-add moved the PSN.
+    await env.expect_counter("B", "CntDupRequests", 0)
     env.counters_checked = ("CntDupRequests",)
     env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
     await finish_reads(env)
@@ -239,8 +239,9 @@ async def doubled_read_nak(env, build):
     check_repeated_nak(env, "doubled READ with an absent R_Key", qa, 4, NAK_ACCESS, 2)
     _events_match(env, queues["A"], [(EV_QP_FATAL, qa.qpn, CAUSE_REMOTE_NAK)], "doubled READ, requester")
     _events_match(env, queues["B"], [(EV_QP_FATAL, qb.qpn, CAUSE_RESP_ACCESS)], "doubled READ, responder")
-    # The model drops the copy for its QP's state, and B takes it as a duplicate
-    await env.expect_counter("B", "CntDupRequests", 1)
+    # The model drops the copy for its QP's state, and B takes it as new, because the READ's failed
+    # key check never moved the PSN
+    await env.expect_counter("B", "CntDupRequests", 0)
     env.counters_checked = ("CntDupRequests",)
     env.counter_groups.append(("CntRxPackets", "CntDropQpState"))
     await finish_reads(env)

@@ -100,9 +100,6 @@ KNOWN.update({
                               "completes with success",
     "error_nak_after_rewind": "the NAK past next_psn is held until the resend has passed it, so the seventh "
                               "WRITE is sent again",
-    "failed_reads_two_qps": "the copy of 0x60's READ draws NAK 0x62 with MSN 3 once 0x61's READ has failed",
-    "failed_read_copy_back_to_back": "behind another QP's READ only the copy of the failed READ draws a NAK, with "
-                                     "MSN 3",
 })
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",

@@ -28,10 +28,12 @@ package cps_mtt_int_pkg;
 
   // Lookups a port may have in the unit, a power of two. The scheduler's
   // packet port keeps one per issue queue entry, so a hit can pass a miss.
-  // The responder's port stays at one, because with four a WRITE of
-  // lossy_random was placed with wrong data.
+  // The responder's port holds four so that the key fills of its READ and
+  // atomic checks overlap, while its translations still go one at a time
+  // (with four translations in flight a WRITE of lossy_random was placed
+  // with wrong data).
   localparam int unsigned SchLookups = 4;
-  localparam int unsigned RspLookups = 1;
+  localparam int unsigned RspLookups = 4;
   localparam int unsigned MaxLookups = SchLookups;
   localparam int unsigned LookupW = $clog2(MaxLookups);
 

@@ -605,8 +605,6 @@ module cps_rdr
       .mtt_rsp_valid_i        (pkt_mtt_rsp_valid),
       .mtt_rsp_ready_o        (pkt_mtt_rsp_ready),
       .mtt_rsp_i              (mtt_rdr_rsp_i),
-      .epoch_note_valid_i     (dbc_epoch_note_valid_i),
-      .epoch_note_i           (dbc_epoch_note_i),
       .lock_valid_i           (lock_valid),
       .lock_addr_i            (lock_addr),
       .rdr_dma_pay_req_valid_o(rdr_dma_pay_req_valid_o),

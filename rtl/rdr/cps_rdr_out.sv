@@ -21,10 +21,6 @@ module cps_rdr_out
     output logic     mtt_rsp_ready_o,
     input  mtt_rsp_t mtt_rsp_i,
 
-    // QPs whose epoch the command unit moved
-    input logic        epoch_note_valid_i,
-    input epoch_note_t epoch_note_i,
-
     // Words held by atomics
     input logic [AtomicLockEntries-1:0] lock_valid_i,
     input logic [HostAddrW-1:3] lock_addr_i[AtomicLockEntries],
@@ -111,56 +107,15 @@ module cps_rdr_out
   assign send = head.send && !aborted;
   assign payload = send && head.lookup && !key_bad;
 
-  // Last new READ or atomic that ended in an error NAK, with the MSN that
-  // counted it (an atomic's NAK left the count out in the window already).
-  // The responder takes the count back only at the retire note, so answers of
-  // the QP made before then, a copy of the request among them, leave here
-  // with one less. They can still leave after the QP's move to ERR, so only
-  // the epoch move after that one ends the correction.
-  logic failed_valid_q;
-  logic [QpnW-1:0] failed_qpn_q;
-  logic [EpochW-1:0] failed_epoch_q;
-  logic [MsnW-1:0] failed_msn_q;
-  logic fail_new;
-  logic [MsnW-1:0] msn_past;
-  logic counted_back;
-
-  assign fail_new = head_pop && send && !head.duplicate &&
-      (key_bad || head.job.aeth.syndrome[7:5] == AethNak);
-  assign msn_past = head.job.aeth.msn - failed_msn_q;
-  assign counted_back = failed_valid_q && head.job.qpn == failed_qpn_q && !msn_past[MsnW-1];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      failed_valid_q <= 1'b0;
-    end else if (fail_new) begin
-      failed_valid_q <= 1'b1;
-    end else if (epoch_note_valid_i && epoch_note_i.qpn == failed_qpn_q &&
-                 epoch_note_i.epoch != failed_epoch_q + 1'b1) begin
-      failed_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fail_new) begin
-      failed_qpn_q <= head.job.qpn;
-      failed_epoch_q <= head.job.epoch;
-      failed_msn_q <= head.job.aeth.msn + MsnW'(!key_bad);
-    end
-  end
-
   always_comb begin
     job = head.job;
     if (payload) begin
       job.pay_ticket = dma_rdr_pay_ticket_i;
       job.pay_offset = mtt_rsp_i.seg0_addr[BeatOffW-1:0];
     end
-    job.aeth.msn = head.job.aeth.msn - MsnW'(counted_back);
-    // A new READ was counted as a message, and its NAK leaves it out
     if (send && key_bad) begin
       job.opcode = {TransRc, OpAcknowledge};
       job.aeth.syndrome = {AethNak, NakRemoteAccess};
-      job.aeth.msn = head.job.aeth.msn - MsnW'(counted_back) - MsnW'(!head.duplicate);
       job.pay_src = PaySrcNone;
       job.pay_len = '0;
     end

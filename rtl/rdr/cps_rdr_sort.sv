@@ -374,7 +374,7 @@ module cps_rdr_sort
       need_win = 1'b1;
       win_entry_o.kind = lookup_code_i != '0 ? WinNak : WinReplay;
       win_entry_o.va_orig = lookup_orig_i;
-      win_entry_o.msn = lookup_msn_i - MsnW'(lookup_code_i != '0);
+      win_entry_o.msn = lookup_msn_i;
       tag.syndrome = {AethNak, lookup_code_i};
     end else if (is_atomic && lookup_hit_i) begin
       dup_drop = 1'b1;
@@ -385,7 +385,7 @@ module cps_rdr_sort
       need_win = ring_found_i && ring_done_i;
       win_entry_o.kind = ring_code_i != '0 ? WinNak : WinReplay;
       win_entry_o.va_orig = ring_orig_i;
-      win_entry_o.msn = ring_msn_i - MsnW'(ring_code_i != '0);
+      win_entry_o.msn = ring_msn_i;
       tag.syndrome = {AethNak, ring_code_i};
       dup_drop = ring_found_i && !ring_done_i;
       dup_miss = !ring_found_i;

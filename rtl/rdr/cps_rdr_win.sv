@@ -480,7 +480,6 @@ module cps_rdr_win
         if (replay_rd_code_i != '0) begin
           job.opcode = {TransRc, OpAcknowledge};
           job.aeth.syndrome = {AethNak, replay_rd_code_i};
-          job.aeth.msn = seg_entry.msn - 1'b1;
         end else begin
           job.opcode = {TransRc, OpAtomicAck};
           job.atomic_orig = replay_rd_orig_i;

@@ -6,7 +6,10 @@
 // placement, completion and ACK work goes to the later stages, whose room
 // was checked before the lock was taken. The key check of a SEND or WRITE
 // that starts a message is usually asked for from the intake, and it is used
-// when the locked context gives the same request. Retire notes of the read
+// when the locked context gives the same request. A new READ or atomic is
+// counted only once its R_Key has passed a key check alone, asked for early
+// in the same way, so one that fails is refused with the MSN it found, as a
+// WRITE is. Retire notes of the read
 // responder take the same path ahead of packets: they lock the QP to give
 // back its responder resource and post any error that waited for them.
 // A SEND with Invalidate queues its invalidation at the hand-off and never
@@ -169,6 +172,7 @@ module cps_rsp_ctl
   logic hand_off;
   logic key_blocked_q;
   logic pay_nonzero;
+  logic read_check;
 
   assign desc = head_desc_i;
 
@@ -228,6 +232,7 @@ module cps_rsp_ctl
       .wqe_key_o      (wqe_key),
       .wqe_loc_o      (wqe_loc),
       .mtt_req_o      (mtt_need),
+      .read_check_o   (read_check),
       .next_qpc_o     (next_qpc),
       .next_banks_o   (next_banks),
       .next_srqc_o    (next_srqc),
@@ -258,11 +263,6 @@ module cps_rsp_ctl
     end
     if (note_q.error) begin
       retire_qpc.resp.err_cause = ErrNone;
-    end
-    // A new READ or atomic that ended in an error NAK was counted as a message
-    // at intake, so the count is taken back
-    if (note_q.error && !note_q.duplicate) begin
-      retire_qpc.resp.msn = qpc_q.resp.msn - 1'b1;
     end
   end
 
@@ -588,7 +588,7 @@ module cps_rsp_ctl
           abandon_flush_q <= abandon_flush;
           rq_ci_q         <= rq_ci_now;
           if (cls_decided) begin
-            state_q <= CtDecide;
+            state_q <= (cls_outcome == OutRead && read_check) ? CtMtt : CtDecide;
           end else if (claims && qpc_q.common.use_srq) begin
             state_q <= CtSrqLock;
           end else if (claims && rq_empty_now) begin

@@ -46,6 +46,7 @@ module cps_rsp_decide
     output rwqe_key_t                    wqe_key_o,
     output ring_loc_t                    wqe_loc_o,
     output mtt_req_t                     mtt_req_o,
+    output logic                         read_check_o,
     // Decision
     output qpc_t                         next_qpc_o,
     output logic       [   CtxBanks-1:0] next_banks_o,
@@ -299,12 +300,17 @@ module cps_rsp_decide
 
   logic [63:0] place_va;
   logic [KeyW-1:0] place_key;
+  logic read_check;
+
+  // A READ or atomic has its key checked over its whole range before it counts
+  assign read_check   = is_atomic || (is_read && desc.dma_len != '0);
+  assign read_check_o = read_check;
 
   always_comb begin
     if (send_first || send_only) begin
       place_va  = wqe_i.laddr;
       place_key = wqe_i.lkey;
-    end else if (write_first || write_only) begin
+    end else if (write_first || write_only || rd_atomic) begin
       place_va  = desc.va;
       place_key = desc.rkey;
     end else begin
@@ -319,9 +325,17 @@ module cps_rsp_decide
     mtt_req_o.va     = place_va;
     mtt_req_o.len    = place_len;
     mtt_req_o.pd     = qpc_i.common.pd;
-    mtt_req_o.remote = is_write;
+    mtt_req_o.remote = is_write || rd_atomic;
     mtt_req_o.need   = '0;
-    if (is_write) begin
+    mtt_req_o.check  = rd_atomic;
+    if (is_read) begin
+      mtt_req_o.len = desc.dma_len[PktLenW-1:0];
+      mtt_req_o.len_high = desc.dma_len[MsgLenW-1:PktLenW];
+      mtt_req_o.need.remote_read = 1'b1;
+    end else if (is_atomic) begin
+      mtt_req_o.len = PktLenW'(AtomicW / 8);
+      mtt_req_o.need.remote_atomic = 1'b1;
+    end else if (is_write) begin
       mtt_req_o.need.remote_write = 1'b1;
     end else begin
       mtt_req_o.need.local_write = 1'b1;
@@ -377,7 +391,7 @@ module cps_rsp_decide
           checked_outcome = is_rc ? OutAccess : OutDrop;
         end
       end
-    end else if (outcome_i == OutRead && key_blocked_i) begin
+    end else if (outcome_i == OutRead && (key_blocked_i || (read_check && !mtt_ok))) begin
       checked_outcome = OutAccess;
     end
   end

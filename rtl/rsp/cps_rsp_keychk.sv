@@ -4,6 +4,9 @@
 // translation unit's in-order answers to their entries. A translation counts
 // as kept only when the lock stage takes it, and until then an invalidation
 // waits on the entries that held a check of its key when it was accepted.
+// Key checks of READs and atomics may overlap in the translation unit, while
+// a translation is sent only when no other lookup is out, and blocks the
+// lookups behind it until its answer.
 module cps_rsp_keychk
   import cps_pkg::*;
 #(
@@ -75,6 +78,9 @@ module cps_rsp_keychk
   mtt_req_t                          issue_req_q;
   logic     [ EntryW-1:0]            issue_entry_q;
   logic                              issue_free;
+  logic                              issue_open;
+  logic                              issue_send;
+  logic                              xlate_out;
   logic                              load_own;
   logic                              load_early;
   logic                              load;
@@ -109,14 +115,16 @@ module cps_rsp_keychk
 
   // One entry stays free for the lock stage, so early checks never take the
   // last one while the head waits for its own
-  assign issue_free = !issue_valid_q || rsp_mtt_req_ready_i;
+  assign issue_open = issue_req_q.check ? !xlate_out : !order_valid;
+  assign issue_send = issue_valid_q && issue_open && rsp_mtt_req_ready_i;
+  assign issue_free = !issue_valid_q || issue_send;
   assign own_ready_o = issue_free && (free_count != '0);
   assign load_own = own_valid_i && own_ready_o;
   assign early_ready_o = issue_free && !own_valid_i && (free_count > CountW'(1));
   assign load_early = early_valid_i && early_ready_o;
   assign load = load_own || load_early;
 
-  assign rsp_mtt_req_valid_o = issue_valid_q;
+  assign rsp_mtt_req_valid_o = issue_valid_q && issue_open;
   assign rsp_mtt_req_o = issue_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -142,7 +150,7 @@ module cps_rsp_keychk
   ) u_order (
       .clk         (clk),
       .rst_n       (rst_n),
-      .push_valid_i(issue_valid_q && rsp_mtt_req_ready_i),
+      .push_valid_i(issue_send),
       .push_ready_o(),
       .push_data_i (issue_entry_q),
       .pop_valid_o (order_valid),
@@ -154,6 +162,9 @@ module cps_rsp_keychk
 
   assign mtt_rsp_rsp_ready_o = order_valid;
   assign answer = mtt_rsp_rsp_valid_i && order_valid;
+
+  // A translation out is alone, so it is the oldest
+  assign xlate_out = order_valid && !req_q[order_entry].check;
 
   // Lock stage matches
   always_comb begin

@@ -435,6 +435,11 @@ module cps_rsp_prefetch
     return op == OpWriteFirst || op_write_only(op);
   endfunction
 
+  // Requests whose R_Key the lock stage checks
+  function automatic logic op_names_rkey(logic [4:0] op);
+    return op_starts_write(op) || op == OpReadRequest || op == OpCompareSwap || op == OpFetchAdd;
+  endfunction
+
   cps_ram_1r1w #(
       .Depth(InFlight),
       .Width(DescW)
@@ -793,10 +798,10 @@ module cps_rsp_prefetch
           slot_claims_q[i] <= op_claims(desc_i.bth.opcode[4:0]);
           slot_peeks_q[i] <= op_claims(
               desc_i.bth.opcode[4:0]
-          ) || op_starts_write(
+          ) || op_names_rkey(
               desc_i.bth.opcode[4:0]
           );
-          slot_remote_q[i] <= op_starts_write(desc_i.bth.opcode[4:0]);
+          slot_remote_q[i] <= op_names_rkey(desc_i.bth.opcode[4:0]);
           slot_cached_q[i] <= 1'b0;
           slot_needs_wqe_q[i] <= op_needs_wqe(desc_i.bth.opcode[4:0]);
           slot_done_q[i] <= 1'b0;
@@ -941,15 +946,32 @@ module cps_rsp_prefetch
   assign walk_wqe = slot_landed_q[walk_slot] ? landing_data : wqe_cache_data;
   assign walk_len = walk_stored.pay_len + (walk_stored.grh_place ? PktLenW'(GrhBytes) : '0);
 
+  // A READ is checked over its whole range and an atomic over its 8 bytes,
+  // as the lock stage asks
+  logic walk_read_op;
+  logic walk_atomic_op;
+
+  assign walk_read_op   = (walk_stored.op == OpReadRequest);
+  assign walk_atomic_op = (walk_stored.op == OpCompareSwap) || (walk_stored.op == OpFetchAdd);
+
   always_comb begin
     walk_form     = '0;
     walk_form.len = walk_len;
     walk_form.pd  = slot_pd_q[walk_slot];
     if (slot_remote_q[walk_slot]) begin
-      walk_form.key               = walk_stored.ext[95:64];
-      walk_form.va                = walk_stored.ext[63:0];
-      walk_form.remote            = 1'b1;
-      walk_form.need.remote_write = 1'b1;
+      walk_form.key                = walk_stored.ext[95:64];
+      walk_form.va                 = walk_stored.ext[63:0];
+      walk_form.remote             = 1'b1;
+      walk_form.check              = walk_read_op || walk_atomic_op;
+      walk_form.need.remote_read   = walk_read_op;
+      walk_form.need.remote_atomic = walk_atomic_op;
+      walk_form.need.remote_write  = !walk_read_op && !walk_atomic_op;
+      if (walk_read_op) begin
+        walk_form.len      = walk_stored.ext[96+:PktLenW];
+        walk_form.len_high = walk_stored.ext[127:96+PktLenW];
+      end else if (walk_atomic_op) begin
+        walk_form.len = PktLenW'(AtomicW / 8);
+      end
     end else begin
       walk_form.key              = walk_wqe.lkey;
       walk_form.va               = walk_wqe.laddr;
@@ -958,7 +980,7 @@ module cps_rsp_prefetch
   end
 
   // A cached WQE that was replaced meanwhile gets no early check
-  assign walk_form_ok = (walk_len != '0) && (!walk_cached || walk_look_hit_q) &&
+  assign walk_form_ok = ({walk_form.len_high, walk_form.len} != '0) && (!walk_cached || walk_look_hit_q) &&
       (slot_remote_q[walk_slot] || (!walk_wqe.failed && walk_wqe.length >= 32'(walk_len)));
 
   assign early_valid_o = (walk_state_q == WkPush);

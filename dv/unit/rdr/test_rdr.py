@@ -693,19 +693,15 @@ class Scoreboard:
             seen = jobs.pop(qpn, [])
             at = 0
             sent = []
-            # MSN counted by the QP's last new READ or atomic that drew an error NAK
-            failed = None
             for entry in entries:
                 req = entry["req"]
                 owed = 0 if entry.get("optional") else must_send(entry["packets"], entry["later_dups"])
                 went = False
                 for index, expected in enumerate(entry["packets"]):
-                    if at < len(seen) and self.matches(seen[at], expected, req, qp, failed):
+                    if at < len(seen) and self.matches(seen[at], expected, req, qp):
                         at += 1
                         checked += 1
                         went = True
-                        if entry["new"] and expected[3] is not None and expected[3] & 0xE0 == NAK:
-                            failed = req["msn"]
                         continue
                     assert index >= owed, (f"QP {qpn} request at PSN {req['psn']:#x}: packet {index} "
                                            f"{self.describe(expected)} missing, got "
@@ -776,7 +772,7 @@ class Scoreboard:
         return f"(psn {job['psn']:#x} op {job['opcode']:#x} len {job['pay_len']})"
 
     @staticmethod
-    def matches(job, expected, req, qp, failed=None):
+    def matches(job, expected, req, qp):
         psn, opcode, payload, syndrome = expected
         if job["psn"] != psn or job["opcode"] != opcode:
             return False
@@ -786,17 +782,9 @@ class Scoreboard:
         assert job["ack_req"] == 0 and job["se"] == 0
         if syndrome is not None:
             assert job["syndrome"] == syndrome, f"syndrome {job['syndrome']:#x} for {syndrome:#x}"
-            # The NAK of a READ or atomic leaves out the message that the request counted
-            msn = req["msn"]
-            if syndrome >> 5 == NAK >> 5 and req["opcode"] != ACKNOWLEDGE and \
-                    (req["opcode"] != READ_REQUEST or not req.get("duplicate")):
-                msn = (msn - 1) % (1 << 24)
-            # Answers made before the responder took back the count of a failed request still
-            # carry it, a READ's own NAK included, and leave with one less
-            carried = req["msn"] if req["opcode"] == READ_REQUEST else msn
-            if failed is not None and (carried - failed) % (1 << 24) < 1 << 23:
-                msn = (msn - 1) % (1 << 24)
-            assert job["msn"] == msn, f"MSN {job['msn']:#x} for {msn:#x}"
+            # A READ or atomic that fails here was counted, so every answer, its NAK included,
+            # carries the MSN of its request
+            assert job["msn"] == req["msn"], f"MSN {job['msn']:#x} for {req['msn']:#x}"
 
         if opcode == ATOMIC_ACK:
             assert job["atomic_orig"] == payload, f"orig {job['atomic_orig']:#x} for {payload:#x}"
@@ -877,9 +865,9 @@ async def test_bad_key_read(dut):
 
 @cocotb.test()
 async def test_bad_key_read_copy(dut):
-    """A READ with an unknown R_Key draws its NAK and retires, and then a copy of it and an ACK
-    arrive that the responder made before it took the retire note, with the MSN that the READ
-    counted. All three leave with the MSN from before the READ."""
+    """A READ whose key fails here (its region was invalidated after the responder's check) draws
+    its NAK and retires, and then a copy of it and an ACK arrive. The READ was counted, so its NAK
+    and the copy's carry the MSN that it counted, and the ACK its own, none of them corrected."""
     tb = Tb(dut, seed=13)
     await tb.start()
     tb.watchdog(20000)
@@ -891,12 +879,59 @@ async def test_bad_key_read_copy(dut):
     while not tb.retires:
         await RisingEdge(dut.clk)
     await tb.send(sb.read(qp, 0x77, base, 300, duplicate_of=original, psn=original["psn"]), gap=False)
-    await tb.send(sb.ack(qp), gap=False)
+    ack = sb.ack(qp)
+    await tb.send(ack, gap=False)
     await tb.settle()
     sb.check()
     msns = [job["msn"] for job in tb.jobs]
     counted = original["msn"]
-    assert msns == [(counted - 1) % (1 << 24)] * 2 + [counted], f"MSNs {msns} after MSN {counted:#x}"
+    assert msns == [counted, counted, ack["msn"]], f"MSNs {msns} after MSN {counted:#x}"
+
+
+@cocotb.test()
+async def test_failed_reads_in_turn(dut):
+    """New READs of QPs 0x60 and 0x61 fail their key checks here, back to back, and a copy of
+    0x60's follows once both NAKs are out. Every NAK, the copy's included, carries the MSN that
+    its READ counted."""
+    tb = Tb(dut, seed=14)
+    await tb.start()
+    tb.watchdog(20000)
+    sb = Scoreboard(tb)
+    qps = [sb.qp(0x60, mtu=2), sb.qp(0x61, mtu=2)]
+    bases = [qp_region(tb, sb, qp)[1] for qp in qps]
+    originals = [sb.read(qp, 0x77, base, 3000) for qp, base in zip(qps, bases)]
+    for original in originals:
+        await tb.send(original, gap=False)
+    while len(tb.jobs) < 2:
+        await RisingEdge(dut.clk)
+    await tb.send(sb.read(qps[0], 0x77, bases[0], 3000, duplicate_of=originals[0], psn=originals[0]["psn"]),
+                  gap=False)
+    await tb.settle()
+    sb.check()
+    naks = [(job["qpn"], job["msn"]) for job in tb.jobs if job["syndrome"] == NAK | NAK_REMOTE_ACCESS]
+    want = {0x60: originals[0]["msn"], 0x61: originals[1]["msn"]}
+    assert len(naks) == 3 and all(msn == want[qpn] for qpn, msn in naks), f"NAKs (qpn, msn) {naks}, counted {want}"
+
+
+@cocotb.test()
+async def test_request_after_failed_read(dut):
+    """A new READ of a QP fails its key check here and retires, and the QP's next READ, counted
+    after the failure and before the QP enters ERR, keeps the MSN that it counted."""
+    tb = Tb(dut, seed=15)
+    await tb.start()
+    tb.watchdog(20000)
+    sb = Scoreboard(tb)
+    qp = sb.qp(9, mtu=1)
+    rkey, base = qp_region(tb, sb, qp)
+    await tb.send(sb.read(qp, 0x77, base, 300), gap=False)
+    while not tb.retires:
+        await RisingEdge(dut.clk)
+    later = sb.read(qp, rkey, base, 300)
+    await tb.send(later)
+    await tb.settle()
+    sb.check()
+    msns = [job["msn"] for job in tb.jobs if job["psn"] == later["psn"]]
+    assert msns == [later["msn"]], f"MSNs {msns} of the later READ, counted {later['msn']:#x}"
 
 
 @cocotb.test(skip=RESOURCES < 2)
@@ -1128,7 +1163,7 @@ async def test_atomic_host_error(dut):
 async def test_duplicate_failed_atomic(dut):
     """Copies of an atomic with a bad key and of one whose host read fails: one close behind its
     original is dropped, and later ones, from the replay cache and then from the ring, replay the
-    original NAK with the MSN from before the atomic."""
+    original NAK with the MSN that the atomic counted."""
     tb = Tb(dut, seed=12)
     await tb.start()
     tb.watchdog(40000)

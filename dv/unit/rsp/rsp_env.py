@@ -458,15 +458,23 @@ class Bench:
             rights = {0b0001: "lw", 0b0010: "rw", 0b0100: "rr", 0b1000: "ra"}
             if need not in rights or (need == 0b0001) == remote:
                 self.fail(f"{'remote' if remote else 'local'} lookup asks for rights {need:#x}")
-            ok, segs = self.keys.translate(req["key"], req["va"], req["len"], req["pd"], remote,
+            # A key check alone covers len_high:len bytes and is answered without a frame
+            check = bool(req["check"])
+            length = (req["len_high"] << P.PktLenW) | req["len"] if check else req["len"]
+            ok, segs = self.keys.translate(req["key"], req["va"], length, req["pd"], remote,
                                            right=rights.get(need))
-            self.mtt_log.append(dict(key=req["key"], va=req["va"], len=req["len"], need=need, ok=ok))
+            self.mtt_log.append(dict(key=req["key"], va=req["va"], len=length, need=need, ok=ok,
+                                     check=check))
             fields = dict(status=P.KeyOk if ok else P.KeyErrBounds)
-            if ok and segs:
+            if ok and segs and not check:
                 fields.update(seg0_addr=segs[0][0], seg0_len=segs[0][1])
                 if len(segs) > 1:
                     fields.update(seg1_addr=segs[1][0], seg1_len=segs[1][1])
-            self.mtt_queue.append([self.lat(self.knobs.mtt_latency), MTT_RSP.pack(**fields), False])
+            # Translations go one at a time, while key checks alone may overlap
+            if any(not entry[3] for entry in self.mtt_queue) or (self.mtt_queue and not check):
+                self.fail(f"{'key check' if check else 'translation'} of {req['key']:#x} sent beside "
+                          f"a translation")
+            self.mtt_queue.append([self.lat(self.knobs.mtt_latency), MTT_RSP.pack(**fields), False, check])
             self.mtt_most = max(self.mtt_most, len(self.mtt_queue))
 
     def step_inv(self):

@@ -817,10 +817,12 @@ async def misaligned_atomic_twice(dut):
 
 
 @cocotb.test()
-async def failed_read_takes_back_msn(dut):
-    """A READ at PSN 4 after MSN 2 is counted (MSN 3) and then retires with a remote access
-    error. The responder takes the count back, so a copy of the READ and a duplicate WRITE that
-    arrive after the retire are answered with MSN 2, and the QP goes to ERR with cause 4."""
+async def failed_read_not_counted(dut):
+    """A READ at PSN 4 after MSN 2 names an R_Key that does not exist. The lock stage checks the
+    key before it counts the READ, so the READ draws NAK 0x62 with MSN 2 and moves neither the
+    expected PSN nor the MSN. After the retire note the error is posted with cause 4, and a copy of
+    the READ that arrives before the QP has entered ERR draws the same NAK, while a duplicate WRITE
+    is acknowledged with MSN 2."""
     w = World(dut, stress=False)
     b = w.bench
     b.rdr_echo = False
@@ -828,10 +830,11 @@ async def failed_read_takes_back_msn(dut):
     qpn, psn, msn = 57, 4, 2
     s = w.add_qp(qpn, P.SvcRc, 1, psn, msn=msn)
     ack = (P.AethAck << 5) | P.CreditInvalid
+    nak_access = (P.AethNak << 5) | P.NakRemoteAccess
 
     def read():
         s.psn = psn
-        return s._packet(P.OpReadRequest, b"", va=0x7000_0040, rkey=0x0BAD_0000, dma_len=300)
+        return s._packet(P.OpReadRequest, b"", va=RD_BASE + 0x40, rkey=ABSENT_KEY, dma_len=300)
 
     async def settle(cycles):
         for _ in range(cycles):
@@ -840,31 +843,27 @@ async def failed_read_takes_back_msn(dut):
 
     b.queue_packet(read())
     await settle(300)
-    seen = [(r["psn"], r["opcode"], r["duplicate"], r["msn"]) for r in b.rdr_reqs]
-    assert seen == [(psn, P.OpReadRequest, 0, msn + 1)], f"requests (psn, opcode, duplicate, msn) {seen}"
-    b.retires.append(dict(qpn=qpn, psn=psn, duplicate=0, error=1, nak_code=P.NakRemoteAccess))
+    seen = [(r["psn"], r["opcode"], r["syndrome"], r["msn"]) for r in b.rdr_reqs]
+    assert seen == [(psn, P.OpAcknowledge, nak_access, msn)], f"answers (psn, opcode, syndrome, msn) {seen}"
+    b.retires.append(dict(qpn=qpn, psn=psn, duplicate=1, error=1, nak_code=P.NakRemoteAccess))
     await settle(300)
     assert [(e["qpn"], e["cause"]) for e in b.errs] == [(qpn, P.ErrRespAccess)]
     ctx = QPC.unpack(b.qpc[qpn])
-    assert ctx["resp"]["msn"] == msn and ctx["common"]["resp_res_used"] == 0, \
-        f"msn {ctx['resp']['msn']} resp_res_used {ctx['common']['resp_res_used']} after the failed READ"
+    assert (ctx["resp"]["epsn"], ctx["resp"]["msn"], ctx["common"]["resp_res_used"]) == (psn, msn, 0), \
+        f"epsn {ctx['resp']['epsn']} msn {ctx['resp']['msn']} resp_res_used {ctx['common']['resp_res_used']}"
 
-    # The copy goes to the read responder as a duplicate, and the WRITE's ACK to the ACK queue
+    # The copy is new again and fails again, and the WRITE's ACK goes to the ACK queue
     b.queue_packet(read())
     s.psn = psn - 1
     b.queue_packet(s.write(w.write_target(64), WR_KEY, 64)[0])
     await settle(400)
-    seen = [(r["psn"], r["opcode"], r["duplicate"], r["msn"]) for r in b.rdr_reqs[1:]]
-    assert seen == [(psn, P.OpReadRequest, 1, msn)], f"copy (psn, opcode, duplicate, msn) {seen}"
+    seen = [(r["psn"], r["opcode"], r["syndrome"], r["msn"]) for r in b.rdr_reqs[1:]]
+    assert seen == [(psn, P.OpAcknowledge, nak_access, msn)], f"copy (psn, opcode, syndrome, msn) {seen}"
     acks = [(a["psn"], a["aeth"]["syndrome"], a["aeth"]["msn"]) for a in b.acks]
-    want = [(psn + 1, ack, msn)]
+    want = [(psn - 1, ack, msn)]
     assert acks == want, f"ACKs (psn, syndrome, msn) {acks}, expected {want}"
 
 
-# The three tests below expect a READ or atomic whose R_Key fails to be refused by the lock stage
-# before it is counted, as a WRITE is. The lock stage counts it and leaves the key to the read
-# responder, so they are expected to fail (see "MSN after a failed READ or atomic" in the known
-# issues).
 async def failing_requests_in_turn(dut, make):
     """QPs 0x60 and 0x61 at PSN 4 and MSN 2 each take a request from make(sender, qp_index) that
     fails its key check, back to back, then a copy of 0x60's, and once both retire notes are in,
@@ -901,7 +900,7 @@ async def failing_requests_in_turn(dut, make):
     return [(r["qpn"], r["psn"], r["opcode"], r["syndrome"], r["msn"]) for r in b.rdr_reqs]
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def failed_reads_in_turn(dut):
     """A 3,000 B READ whose R_Key does not exist reaches QP 0x60 and then QP 0x61, both at MSN 2,
     followed by a copy of 0x60's READ right behind, before any answer has left. Each READ draws
@@ -918,7 +917,7 @@ async def failed_reads_in_turn(dut):
     assert seen == want, f"answers (qpn, psn, opcode, syndrome, msn) {seen}, expected {want}"
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def failed_atomics_in_turn(dut):
     """The atomic variant: a fetch-and-add on QP 0x60 whose region grants no atomic right and a
     compare-and-swap on QP 0x61 past the end of its region, both at MSN 2, then copies of 0x60's
@@ -937,7 +936,7 @@ async def failed_atomics_in_turn(dut):
     assert seen == want, f"answers (qpn, psn, opcode, syndrome, msn) {seen}, expected {want}"
 
 
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def read_copy_before_cut(dut):
     """A 3,000 B READ at PSN 4 after MSN 2 whose R_Key does not exist arrives twice, back to back,
     as a copy that would reach the read responder before any packet of the READ is cut. Only the
@@ -959,6 +958,38 @@ async def read_copy_before_cut(dut):
     assert seen == want, f"answers (psn, opcode, syndrome, msn) {seen}, expected {want}"
     ctx = QPC.unpack(b.qpc[qpn])
     assert (ctx["resp"]["epsn"], ctx["resp"]["msn"], ctx["common"]["resp_res_used"]) == (psn, msn, 0), ctx
+
+
+@cocotb.test()
+async def long_read_checked_over_its_range(dut):
+    """A READ longer than one translation covers has its key checked once, over its whole range. A
+    20,000 B READ inside its region is counted (MSN 3) and handed on, while one that starts inside
+    the region and ends 1 B past it draws NAK 0x62 with the MSN from before it. A 4 KB READ with
+    the remote read right missing fails too."""
+    w = World(dut, stress=True)
+    b = w.bench
+    b.rdr_echo = False
+    await start(dut, w)
+    good, past, no_right = (w.add_qp(qpn, P.SvcRc, 1, 0x20, msn=2) for qpn in (0x70, 0x71, 0x72))
+    b.queue_packet(good._packet(P.OpReadRequest, b"", va=RD_BASE + 0x10, rkey=RD_KEY, dma_len=20000))
+    b.queue_packet(past._packet(P.OpReadRequest, b"", va=RD_BASE + (32 << 20) - 19999, rkey=RD_KEY,
+                                dma_len=20000))
+    b.queue_packet(no_right._packet(P.OpReadRequest, b"", va=WR_BASE + 0x10, rkey=WR_KEY, dma_len=4096))
+    for _ in range(800):
+        await FallingEdge(dut.clk)
+    assert not b.errors, b.errors[:5]
+    nak = (P.AethNak << 5) | P.NakRemoteAccess
+    seen = sorted((r["qpn"], r["opcode"], r["duplicate"], r["syndrome"], r["msn"]) for r in b.rdr_reqs)
+    ack = (P.AethAck << 5) | P.CreditInvalid
+    want = [(0x70, P.OpReadRequest, 0, ack, 3), (0x71, P.OpAcknowledge, 1, nak, 2),
+            (0x72, P.OpAcknowledge, 1, nak, 2)]
+    assert seen == want, f"answers (qpn, opcode, duplicate, syndrome, msn) {seen}, expected {want}"
+    checks = sorted((m["key"], m["va"], m["len"], m["check"], m["ok"]) for m in b.mtt_log if m["need"] == 0b0100)
+    want = sorted([(WR_KEY, WR_BASE + 0x10, 4096, True, False), (RD_KEY, RD_BASE + 0x10, 20000, True, True),
+                   (RD_KEY, RD_BASE + (32 << 20) - 19999, 20000, True, False)])
+    assert checks == want, f"READ lookups (key, va, len, check, ok) {checks}, expected {want}"
+    ctx = QPC.unpack(b.qpc[0x70])
+    assert (ctx["resp"]["epsn"], ctx["resp"]["msn"]) == (0x20 + 79, 3), ctx["resp"]
 
 
 @cocotb.test()
@@ -1211,9 +1242,11 @@ async def invalidation_keeps_qp_order(dut):
 @cocotb.test()
 async def early_key_checks(dut):
     """Key checks start from the intake. With a slow translation unit, WRITE Only packets of eight
-    QPs have several lookups out at once and finish far sooner than one lookup at a time. A WRITE
-    that follows a SEND with Invalidate of its QP and names the same region fails with a remote
-    access error NAK, even though its check was answered before the invalidation was accepted."""
+    QPs are placed correctly with their translations sent one at a time, and READs of eight QPs
+    have several key checks out at once and are handed on far sooner than one check at a time. A
+    WRITE that follows a SEND with Invalidate of its QP and names the same region fails with a
+    remote access error NAK, even though its check was answered before the invalidation was
+    accepted."""
     w = World(dut, stress=False)
     await start(dut, w)
     b = w.bench
@@ -1227,10 +1260,7 @@ async def early_key_checks(dut):
             w.push_all(qp.write(w.write_target(256), WR_KEY, 256))
     await w.idle(dut)
     w.compare("writes behind slow key checks")
-    span = b.last_activity - first
-    dut._log.info(f"16 WRITE packets in {span} cycles, {b.mtt_most} lookups out at most")
-    assert b.mtt_most >= 4, f"at most {b.mtt_most} key lookups out at once"
-    assert span < 16 * latency // 3, f"16 WRITE packets took {span} cycles behind {latency}-cycle lookups"
+    dut._log.info(f"16 WRITE packets in {b.last_activity - first} cycles")
 
     # The WRITE's early check is answered long before the SEND with Invalidate is handed off, and
     # the translation unit accepts the invalidation before the WRITE is decided
@@ -1245,6 +1275,27 @@ async def early_key_checks(dut):
     await w.idle(dut)
     w.compare("early check older than an invalidation")
     assert len(b.inv_requests) == 1
+
+    # READ checks overlap
+    readers = [w.add_qp(140 + q, P.SvcRc, 1, 300 * q, msn=5) for q in range(8)]
+    b.rdr_echo = False
+    b.knobs.mtt_latency = (latency, latency)
+    b.mtt_most = 0
+    first = b.cycle
+    taken = len(b.rdr_reqs)
+    for q, qp in enumerate(readers):
+        b.queue_packet(qp._packet(P.OpReadRequest, b"", va=RD_BASE + 0x1000 * q, rkey=RD_KEY, dma_len=3000))
+    while len(b.rdr_reqs) < taken + len(readers):
+        assert b.cycle - first < 8 * latency + 2000, f"{len(b.rdr_reqs) - taken} of 8 READs handed on"
+        await FallingEdge(dut.clk)
+        assert not b.errors, b.errors[:5]
+    span = b.cycle - first
+    dut._log.info(f"8 READs handed on in {span} cycles, {b.mtt_most} key checks out at most")
+    ack = (P.AethAck << 5) | P.CreditInvalid
+    seen = sorted((r["qpn"], r["opcode"], r["syndrome"], r["msn"]) for r in b.rdr_reqs[taken:])
+    assert seen == [(140 + q, P.OpReadRequest, ack, 6) for q in range(8)], f"READs handed on {seen}"
+    assert b.mtt_most >= 4, f"at most {b.mtt_most} key checks out at once"
+    assert span < 8 * latency // 3, f"8 READs took {span} cycles behind {latency}-cycle key checks"
 
 
 @cocotb.test()
