@@ -9,9 +9,9 @@
 // when the locked context gives the same request. A new READ or atomic is
 // counted only once its R_Key has passed a key check alone, asked for early
 // in the same way, so one that fails is refused with the MSN it found, as a
-// WRITE is. Retire notes of the read
-// responder take the same path ahead of packets: they lock the QP to give
-// back its responder resource and post any error that waited for them.
+// WRITE is. Retire notes of the read responder take the same path ahead of
+// packets: they lock the QP to give back its responder resource and post any
+// error that waited for them.
 // A SEND with Invalidate queues its invalidation at the hand-off and never
 // waits for the translation unit.
 module cps_rsp_ctl
