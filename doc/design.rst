@@ -849,12 +849,14 @@ Key checks
 Most key checks are asked for from the intake, long before the packet reaches the lock stage, so
 that a key or page-table miss overlaps the packets ahead. A walker in ``cps_rsp_prefetch`` follows
 the context peeks in packet order. For each SEND First or Only whose receive WQE has landed or sits
-in the WQE cache, and for each WRITE First or Only, it builds the lookup the lock stage would make:
-the WQE's L_Key and address or the RETH's R_Key and VA, the payload length (plus 40 bytes for a UD
-GRH), and the PD that the peek returned. WRITEs are peeked for this reason alone. The walker reads
-the descriptor RAM and the landing RAM (or the WQE cache, without taking the entry) only in cycles
-that the head and the WQE service leave free, and the head's descriptor and WQE are held in flops
-once read, so the walker never disturbs them.
+in the WQE cache, for each WRITE First or Only, and for each READ and atomic, it builds the lookup
+the lock stage would make: the WQE's L_Key and address or the R_Key and VA of the RETH or AtomicETH,
+the payload length (plus 40 bytes for a UD GRH), and the PD that the peek returned. A READ asks for
+a key check alone over its whole DMA length with the remote read right, and an atomic over its
+8 bytes with the remote atomic right. WRITEs, READs and atomics are peeked for this reason alone.
+The walker reads the descriptor RAM and the landing RAM (or the WQE cache, without taking the entry)
+only in cycles that the head and the WQE service leave free, and the head's descriptor and WQE are
+held in flops once read, so the walker never disturbs them.
 
 The lock stage starts a packet only once the walker has passed it and its early check, if it has
 one, is answered. It waits without a lock, because peeks are only let through while the lock stage
@@ -863,10 +865,12 @@ the first packet it has no PD for, and the checks would go out one at a time as 
 
 ``cps_rsp_keychk`` holds the checks in a table of eight entries, each with its packet's slot and
 QPN, the whole lookup, and the answer once it is in. The table takes answers in request order from
-the responder's translation port, which is built for the scheduler's ring of lookups but is set to
-one lookup (``RspLookups``). With four, so that hits pass misses in the unit, ``lossy_random``
-placed one WRITE with wrong data (see the known issues), so the checks now overlap the lock stage's
-work but not each other's misses. A queue of entry numbers, written as each
+the responder's translation port, which is built for the scheduler's ring of lookups and holds
+four (``RspLookups``). Only key checks alone overlap there. A translation is sent only when no
+other lookup is out, and the lookups behind it wait for its answer, because with four translations
+in flight ``lossy_random`` placed one WRITE with wrong data (see the known issues). READ and atomic
+checks from the intake therefore overlap each other's key misses, while SEND and WRITE checks
+overlap the lock stage's work but not each other's misses. A queue of entry numbers, written as each
 request is accepted, tells which entry an answer belongs to. One entry is kept back from the walker
 for the lock stage's own lookups, so the head can always make one.
 
@@ -976,11 +980,12 @@ on another QP is placed if its key check comes first, as the interface allows.
 READ and atomic requests
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-READs and atomics go through the same lock stage. A new one moves the expected PSN past its
-response span, bumps the MSN, takes the resource ring slot in ``resp_res_tail`` and counts itself in
-``resp_res_used``. Past the QP's depth, or as an atomic at a VA that is not a multiple of 8, it is an
-invalid request instead, which moves neither the expected PSN nor the MSN. A copy of it is then new
-again and draws the same NAK with the same MSN. New and duplicate requests
+READs and atomics go through the same lock stage. A new one first has its R_Key checked (below).
+If the check passes, it moves the expected PSN past its response span, bumps the MSN, takes the
+resource ring slot in ``resp_res_tail`` and counts itself in ``resp_res_used``. Past the QP's depth,
+or as an atomic at a VA that is not a multiple of 8, it is an invalid request instead, and with a
+failed check a remote access error. Neither moves the expected PSN or the MSN. A copy of it is
+then new again and draws the same NAK with the same MSN. New and duplicate requests
 leave the lock stage as jobs of the ACK stage, which looks up the path and hands them to ``cps_rdr``
 on ``rsp_rdr_req``. Before it does, it waits until every placement job of the request's hold bucket
 (below) handed off before it has issued its writes. The DMA then holds the READ's payload read until
@@ -1004,25 +1009,31 @@ its CQE with status 1 at once, and its invalid request NAK then leaves through t
 retire note posts cause 9 (local length error). A READ or atomic whose error the read responder
 finds itself leaves ``err_cause`` at zero, and the NAK code gives the cause.
 
-Such a READ or atomic was counted in the MSN before its outcome was known. The lock stage first
-learns of the failure from the request's retire note, so a retire note with an error and without
-the duplicate flag takes one off the context's ``msn``, and answers made from then on leave the
-failed request out. Answers made before then carry the counted MSN, and because the request still
-held a resource they all wait in ``cps_rdr`` behind its NAK. The output stage of ``cps_rdr`` keeps
-the QPN, epoch and counted MSN of the last new request that failed (49 flops), and takes one off
-the MSN of every later job of that QP whose MSN is at or past the counted one. Such jobs can still
-leave after the QP's move to ERR, so the register is cleared by the QP's next epoch note after that
-move (a reset, for example). For example, after MSN 2 a READ at PSN 4 counts MSN 3, and a copy of
-it right behind is a duplicate READ with MSN 3. The READ's key check fails, its NAK leaves with MSN
-2 and sets the register to MSN 3, so the copy's NAK leaves with MSN 2 as well. Copies that arrive
-after the retire note are answered with MSN 2 from the context.
+The lock stage checks a new READ's or atomic's R_Key through the same table as a WRITE's
+(``cps_rsp_keychk``) before it counts the request, so a request that fails is never counted and no
+answer of the QP needs its MSN corrected later. The check is a key check alone (``check`` in
+``mtt_req_t``), which carries the upper length bits in ``len_high``, so a READ of any length is
+checked in one lookup over its whole range. The translation unit answers it from the key entry and
+the bounds, with no frame and no page-table read. An atomic is checked over its 8 bytes with the
+remote atomic right. The check is normally asked for by the intake walker (see `Key checks`_), so
+the lock stage finds its answer in the table and several READs of different keys overlap their
+key misses. With the responder's transmit link held, 40 READs with 40 distinct R_Keys would
+otherwise have waited for a key-entry read and one or two page-table reads each, one READ at a
+time, and stalled the SENDs behind them. A failed check, or a pending invalidation of the
+key by the QP's own SEND with Invalidate, turns the outcome into a remote access error with the
+MSN held in the context, as for a WRITE. These checks never count as kept translations
+(``rsp_mtt_keep``), because nothing is placed with them and the read responder translates every
+packet again. For example, after MSN 2 a 3,000 B READ at PSN 4 whose R_Key does not exist draws
+NAK 0x62 with MSN 2. A copy right behind it finds ``err_cause`` set and is dropped, and a copy that
+comes after the retire note, before the QP is in ERR, fails its check again and draws the same
+NAK.
 
-The register holds one QP, so a failure of a second QP replaces it, and answers of the first QP
-still queued then keep the count. A new request that arrives after the retire note but before the
-QP is in ERR has a job MSN at the counted one, and its answer is taken one off as well when it
-passes through ``cps_rdr``. A copy that reaches the
-window before any packet of its READ was cut kills that READ (see Duplicate READs), so only the copy
-draws the NAK, and as a duplicate it keeps the count.
+The read responder still checks the R_Key of every packet and of every atomic, for the
+translation and for the requests the lock stage does not check: duplicates, and invalidations
+accepted between the two checks. A duplicate carries the current MSN, so its NAK needs no change.
+A new request that fails in the read responder was counted, and stays counted, as the interface
+specifies. Its NAK, every later answer and the context all carry the MSN with it, so no stage
+corrects an MSN. The same holds for an atomic whose host read or write fails.
 
 An invalid request or remote access error inside a SEND leaves ``place_kind`` at SEND and the
 claimed WQE's index in ``qkey``, because the responder does not complete that WQE itself. The
@@ -1262,11 +1273,12 @@ Each packet with payload asks the translation unit to check its R_Key, remote re
 for its own range, when it leaves the segmenter. Packets then wait in an 8-entry queue, in order,
 for their answers. A packet that passes sends its two physical segments to the DMA as a payload
 request, and its job goes to the builder's read-response queue in the same cycle with the ticket
-the DMA returns. A packet that fails becomes a remote access NAK (code 2) at its own PSN, and the
-rest of that response is dropped. Atomic execution shares the translation port, and atomics win
-it unless a packet's request is already on offer. The queue holds packets of several QPs, so the
-abort is kept per header entry (one flop each) and cleared by the entry's last packet. The packets
-of two entries of one header entry never interleave, so one flop is enough.
+the DMA returns. A packet that fails becomes a remote access NAK (code 2) at its own PSN with the
+MSN of its request, and the rest of that response is dropped. Atomic execution shares the
+translation port, and atomics win it unless a packet's request is already on offer. The queue
+holds packets of several QPs, so the abort is kept per header entry (one flop each) and cleared by
+the entry's last packet. The packets of two entries of one header entry never interleave, so one
+flop is enough.
 
 A READ packet with payload is cut only while the packets in the queue carry less than 2 KB of
 payload (a 16-bit count). At a 4 KB MTU a long READ therefore keeps one packet in the queue, and an
@@ -1610,8 +1622,13 @@ reads.
    * - ``bad_key_read``
      - A READ without the remote read right and one with an unknown key get a remote access NAK.
    * - ``bad_key_read_copy``
-     - After the NAK of a READ with an unknown key, a copy of the READ and an ACK that carry the
-       READ's MSN leave with the MSN from before it.
+     - After the NAK of a new READ whose key fails in the read responder, a copy of the READ and
+       an ACK leave with the MSNs they came with.
+   * - ``failed_reads_in_turn``
+     - New READs of two QPs fail their key checks in turn, and a copy of the first follows. Every
+       NAK carries the MSN its READ counted.
+   * - ``request_after_failed_read``
+     - A READ of the QP counted after a failed one and its retire note keeps its MSN.
    * - ``duplicate_read_mid_response``
      - A duplicate at packet 20 of a 40-packet READ across the wrap cuts it short and kills the
        next READ of the QP. Both are sent again.
@@ -1643,7 +1660,7 @@ reads.
    * - ``duplicate_failed_atomic``
      - Copies of an atomic with a bad key and of one whose host read fails. A copy close behind
        its original is dropped, and later copies, from the replay cache and from the ring, carry
-       the original NAK and MSN.
+       the original NAK and the MSN the atomic counted.
    * - ``duplicate_atomic``
      - A duplicate of a pending atomic is dropped, and one of a done atomic is answered with the
        same value without a second write. After 16 atomics of another QP it is answered from the
@@ -2112,14 +2129,15 @@ PD, rights and bounds, and returns at most two physical segments split at a page
 
 The scheduler has two lookup ports, one for each lane of its issue stage, and the responder, the
 read and atomic responder and requester completion have one each. Each port keeps its lookups in a
-small ring and answers them in request order: four at once on the scheduler's packet port, one on
-the others. The ports are picked round robin, and within a port the oldest lookup that is ready to
-run goes first, so a hit can run while an older lookup of the same port waits for a fill. Its answer
-is kept until the older one has been taken. A port can cancel its oldest lookup, which the
-scheduler does for a packet that a rewind made stale. A cancelled lookup that is in the pipeline
-keeps its place in the ring until it leaves the pipeline, so the place is not reused under it.
-Each ring is an instance of ``cps_mtt_port`` in the lookup pipeline (``cps_mtt_pipe``). It also
-tells the invalidation engine whether the port holds a lookup of the key being invalidated.
+small ring and answers them in request order: four at once on the scheduler's packet port and on
+the responder's port, one on the others. The ports are picked round robin, and within a port the
+oldest lookup that is ready to run goes first, so a hit can run while an older lookup of the same
+port waits for a fill. Its answer is kept until the older one has been taken. A port can cancel its
+oldest lookup, which the scheduler does for a packet that a rewind made stale. A cancelled lookup
+that is in the pipeline keeps its place in the ring until it leaves the pipeline, so the place is
+not reused under it. Each ring is an instance of ``cps_mtt_port`` in the lookup pipeline
+(``cps_mtt_pipe``). It also tells the invalidation engine whether the port holds a lookup of the key
+being invalidated.
 
 A lookup goes through a five-stage pipeline: port pick, key-cache match, entry checks and page
 arithmetic (two stages), then the answer. A lookup whose key or page-table line is missing starts a
@@ -2128,6 +2146,13 @@ lookup that reaches the upper half of a page-table line queues a prefetch of the
 region, so a message streamed through a region does not wait on the page table. When several checks
 fail, the status reports the first of state, key byte, PD, rights and bounds. A lookup of length
 zero passes without a check.
+
+The responder can ask for a key check alone (``check`` set in ``mtt_req_t``). Its length is
+``len_high`` and ``len`` together, up to 2^31 bytes, so a whole READ fits in one check. It takes the
+key-cache stage like any lookup, key fill included, and the bounds check uses the full length, but
+stage 4 answers it with the status alone. It needs no frame, so it never waits for a page-table
+fill and returns no segments. For example, a 20,000 B READ at the end of its region is answered
+``KeyOk`` or a bounds error as soon as its key entry is in the cache.
 
 Translation cache
 ~~~~~~~~~~~~~~~~~
@@ -2914,7 +2939,8 @@ still issues one request at a time, so the small-message rate above is unchanged
 rebuilds the responder's lock stage to lock and read the next packet's QP while the current packet
 is decided, take the context from the stage ahead when both packets belong to one QP, and start the
 key checks from the intake, four lookups in flight on its translation port (the checks from the
-intake are built, with one lookup in flight, see the responder's key checks). On paper a 64 B SEND
+intake are built, and only key checks alone of READs and atomics overlap on the port, see the
+responder's key checks). On paper a 64 B SEND
 Only then takes 6 cycles in the lock stage (3 for the same QP), and the intake, which holds each
 packet for about one host read, becomes the slowest stage at about 11 cycles against the 13 of the
 target. That design, with its hazards, cycle tables, flop count and planned tests, is in

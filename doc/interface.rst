@@ -1383,14 +1383,23 @@ READ and atomic requests
 READ, compare-and-swap and fetch-and-add requests are accepted on RC only. On UC and UD they are
 dropped as opcode errors (counter 10). They follow the PSN rules above, with these additions.
 
-- A new READ moves the expected PSN past its whole response, that is by ``ceil(length / MTU)``,
-  or by one for a zero-length READ. A new atomic moves it by one. Either one counts as a message, so
-  the MSN goes up by one, and its responses carry the new MSN. An error NAK that answers it
-  carries the MSN from before it, as every error NAK does. Such a request no longer counts once
-  it has failed, so every later answer of the QP (a repeated NAK, a duplicate's ACK or READ
-  response, or the answer to a request that arrived behind it) carries an MSN without it. For
-  example, after MSN 2 a READ at PSN 4 whose R_Key does not exist draws NAK 0x62 with MSN 2, and
-  so does a copy of it that arrives before the QP has entered ERR.
+- A new READ or atomic is checked against its R_Key before it counts: the key, the PD, the
+  remote read or remote atomic right, and the bounds of the whole READ or of the atomic's 8 bytes.
+  A zero-length READ is not checked. A request that passes moves the expected PSN past its whole
+  response, that is by ``ceil(length / MTU)``, or by one for a zero-length READ or an atomic. It
+  counts as a message, so the MSN goes up by one, and its responses carry the new MSN. A request
+  that fails draws a remote access error NAK (code 2), and the QP goes to ERR. It moves neither
+  the expected PSN nor the MSN, so its NAK and every later answer of the QP carry the MSN from
+  before it. For example, after MSN 2 a READ at PSN 4 whose R_Key does not exist draws NAK 0x62
+  with MSN 2, and so does a copy of it that arrives before the QP has entered ERR.
+- A READ or atomic that passed its check stays counted when its response fails later. That
+  happens when an invalidation of its region is accepted after the check, so a READ packet or the
+  atomic is translated after it (see `Memory invalidation`_), and when an atomic's host read or
+  write fails. The NAK and every later answer of the QP carry the MSN with the request in it. For
+  example, after MSN 2 a 3,000 B READ at PSN 4 (MTU 1,024 B) passes its check, and a
+  ``DEREG_MR`` of its region is accepted before its second packet is translated. The first packet
+  leaves with MSN 3, the second is replaced by NAK 0x62 at PSN 5 with MSN 3, and a copy of the READ
+  that arrives before the QP has entered ERR is answered with MSN 3 too.
 - A new READ or atomic takes a responder resource of its QP. With ``resp_res_used`` already at the
   QP's depth (``resp_depth``, see the QP context), the request is an invalid request (NAK code 1)
   and the QP goes to ERR. A READ longer than 2^31 bytes is an invalid request too. The resource is

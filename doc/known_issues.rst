@@ -113,15 +113,6 @@ failing CI.
        RNR delay. It does not take effect, the QP sends the third and fourth SENDs again after the
        wait, and the next RNR NAK exhausts its one RNR retry, so the third SEND ends with status 13
        and ``QP_FATAL`` cause 3, where it must end with status 11 and cause 1.
-   * - ``failed_reads_two_qps``
-     - B answers 0x60's READ with NAK 0x62 and MSN 2 at 46.0 µs and 0x61's with MSN 2 at 48.2 µs,
-       and then the copy of 0x60's READ with MSN 3 at 50.3 µs, against 2. This is the first case
-       of the weakness "MSN after a failed READ or atomic" below.
-   * - ``failed_read_copy_back_to_back``
-     - A failing READ and its copy, back to back, draw two NAKs with MSN 2 on an idle responder. Right
-       behind another QP's 16 KB READ, each of the three cases (absent R_Key, past the end of the
-       region, no remote read right) draws one NAK only, with MSN 3, the third case of the same
-       weakness.
 
 Targets
 -------
@@ -269,23 +260,6 @@ Weaknesses found by review, by tests and by reading the design
      - The testbench link draws its drop pattern from a seed of 1 in every test, so ``CPS_SEED``
        changes the traffic but not which packet positions are dropped, and the lossy tests explore
        less than their seeds suggest.
-   * - MSN after a failed READ or atomic, three cases left
-     - The read responder keeps the counted MSN of one failed request, so answers still queued
-       behind a failed READ or atomic of one QP keep its count when another QP's request fails
-       first. A request counted after the failure's retire note and before ERR is taken one off
-       by mistake. A copy of a READ that arrives before the segmenter has cut any packet of the
-       READ kills it, so only the copy draws the NAK, and as a duplicate it keeps the count.
-       The top-level tests ``failed_reads_two_qps`` and ``failed_read_copy_back_to_back`` show the
-       first and the third case, and so do the responder's unit tests ``failed_reads_in_turn``,
-       ``failed_atomics_in_turn`` and ``read_copy_before_cut``, which are marked as expected
-       failures. ``requests_behind_failed_read``, with a WRITE or a READ 0 to 900 ns behind the
-       failed READ's NAK, and ``failed_atomics_two_qps``, with failing atomics, pass today, so no
-       test shows the second case yet. A check of the R_Key in the lock stage before the request is
-       counted would mend all three, but the lock stage then waits on every new READ's lookup.
-       While the responder's transmit link is held, such a lookup took tens of microseconds, so the
-       probe SENDs of the ``rd_intake_*`` tests missed their 15 us bound, also with the first
-       lookup asked for from the intake walker. The check needs a path that does not hold the lock
-       stage.
    * - Request checks against the posted WQE cover RC only
      - Every RC request is checked against the send WQE that owns its PSN, and against that WQE's
        CQE time. UC and UD requests are checked against the shadow model alone, and the CQE-time
@@ -328,15 +302,17 @@ Weaknesses found by review, by tests and by reading the design
        it alone, had their receive CQEs written up to 52 µs after arrival, about 1.6 µs a SEND, and
        with the regions cached beforehand at most 1.6 µs after arrival. That run had the
        responder's one key lookup at a time. Its checks now start from the intake, still one
-       lookup in flight in the translation unit, and the case was not measured again. The load tests still use cached regions, so that their bounds judge the case and not
+       translation in flight in the translation unit, and the case was not measured again. The load tests still use cached regions, so that their bounds judge the case and not
        the key misses.
-   * - Four lookups in flight on the responder's translation port
-     - With ``RspLookups`` at four, ``lossy_random`` failed twice, on the same WRITE (B QP 103,
-       WRITE 23 of 1,862 B placed at A with wrong data), also with the lock stage comparing the
-       whole lookup and QPN before it uses an early check. With one lookup and nothing else
-       changed it passes. The cause, in the translation unit's handling of several responder
-       lookups or in how the responder takes their answers, was not found, so the port stays at one
-       and the responder's misses do not overlap each other in the unit.
+   * - Four translations in flight on the responder's translation port
+     - With four responder translations in flight, ``lossy_random`` failed twice, on the same WRITE
+       (B QP 103, WRITE 23 of 1,862 B placed at A with wrong data), also with the lock stage
+       comparing the whole lookup and QPN before it uses an early check. With one lookup and
+       nothing else changed it passes. The cause, in the translation unit's handling of several
+       responder lookups or in how the responder takes their answers, was not found. The port now
+       holds four lookups (``RspLookups``), but only key checks alone of READs and atomics
+       overlap there. ``cps_rsp_keychk`` sends a translation only when no other lookup is out, so
+       the misses of SENDs and WRITEs still do not overlap each other in the unit.
    * - Packets behind a packet with cache misses of its own
      - The lock stage takes packets in order, and the ACK stage looks up one address handle at a
        time. The key checks of the packets behind now overlap the head's, but the head still waits,

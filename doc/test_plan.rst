@@ -54,10 +54,13 @@ by leaving after the duplicate's first response packet.
 The hardest units also have testbenches of their own under ``dv/unit``, each against a Python
 reference written from the rules of its unit. The bound checkers run with every simulation. In the
 responder's testbench, ``early_key_checks`` gives the translation model a 300-cycle answer time and
-sends two WRITE Only packets on each of eight QPs. At least four lookups must be out at once, and
-the 16 packets must finish within a third of the time that one lookup at a time takes. It then
-sends a SEND with Invalidate and a WRITE of the same QP into the invalidated region, whose check is
-answered before the invalidation is accepted, and the WRITE must draw a remote access error NAK.
+sends two WRITE Only packets on each of eight QPs, which must be placed as the reference says. It
+then sends a SEND with Invalidate and a WRITE of the same QP into the invalidated region, whose
+check is answered before the invalidation is accepted, and the WRITE must draw a remote access
+error NAK. Last, eight QPs each take a 3,000 B READ with the slow answers. At least four key checks
+must be out at once, and the READs must reach the read responder within a third of the time that
+one check at a time takes. The translation model fails any lookup sent while a translation is out,
+and any translation sent beside another lookup.
 
 Some rules are checked only there. A failed payload read of a UC packet before the message's last
 one is covered by ``uc_message_errors`` in ``dv/unit/pkt``, where the messages of eight QPs fail
@@ -128,15 +131,23 @@ the context, and ``uc_bad_length_returns_wqe`` that a SEND Middle of the wrong l
 SEND, whose receive WQE then goes back to the RQ or is flushed on an SRQ. ``misaligned_atomic_twice``
 sends a fetch-and-add at a VA that is not a multiple of 8 twice back to back. Both copies must go to
 the read responder as invalid request NAKs with the MSN from before them, and the context must keep
-its expected PSN and MSN and take no resource. ``failed_read_takes_back_msn`` counts a READ and
-then gives it a retire note with a remote access error. The context's MSN must be back at its value
-from before the READ, and a copy of the READ and a duplicate WRITE sent after that must go out with
-that MSN. In the read responder's testbench every NAK that
-answers a new READ or atomic, or replays an atomic's NAK, must carry the MSN from before the
-request. ``test_duplicate_failed_atomic`` sends copies of an atomic with a bad key and of one whose
-host read fails, first close behind the original and then from the replay cache and the ring, and
-every NAK must carry the original's MSN. ``test_busy_query`` checks that an ACK under the epoch of a
-requester rewind keeps the QP busy and that only the command unit's epoch note clears it.
+its expected PSN and MSN and take no resource. ``failed_read_not_counted`` sends a READ whose
+R_Key does not exist. It must go to the read responder as a remote access NAK with the MSN from
+before it, the context must keep its expected PSN and MSN, and a copy of the READ and a duplicate
+WRITE sent after the retire note must go out with that MSN. ``failed_reads_in_turn`` and
+``failed_atomics_in_turn`` send such a READ, or an atomic without the atomic right or past its
+region, to two QPs back to back and a copy of the first right behind, and every NAK must carry
+the MSN from before the request. ``read_copy_before_cut`` sends a failing READ and its copy back
+to back to one QP, and ``long_read_checked_over_its_range`` checks that a 20,000 B READ is
+checked in one key check over its whole range. In the read responder's testbench every answer must
+carry the MSN of its request, a NAK of a new READ or atomic included, because such a request was
+counted before the read responder saw it. ``test_duplicate_failed_atomic`` sends copies of an atomic
+with a bad key and of one whose host read fails, first close behind the original and then from the
+replay cache and the ring, and every NAK must carry the original's MSN.
+``test_failed_reads_in_turn`` and ``test_request_after_failed_read`` check that a failure of one QP
+changes no MSN of another and no MSN of a later request. ``test_busy_query`` checks that an ACK
+under the epoch of a requester rewind keeps the QP busy and that only the command unit's epoch note
+clears it.
 
 Top-level tests
 ---------------
