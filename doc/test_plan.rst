@@ -1034,7 +1034,7 @@ Top-level tests
      - The same with three rounds of a READ, a WRITE, a SEND and a fetch-and-add on each of the
        other fifteen QPs, so every signaled WQE of the busier load must still get its one CQE
    * - ``failed_reads_two_qps``
-     - default (CI), known issue
+     - default (CI)
      - B's RC QPs 0x60 and 0x61 (MTU 1,024 B) have answered two SENDs each, so their MSN is 2. The
        link then delivers back to back a 3,000 B READ to 0x60 whose R_Key does not exist, the same
        to 0x61, and a copy of 0x60's READ. Every answer is NAK 0x62 at the READ's PSN with MSN 2
@@ -1053,7 +1053,7 @@ Top-level tests
        QP each. The NAK carries MSN 2, and an answer to the later request, if one comes, follows the
        NAK and carries MSN 3 (an ACK for the WRITE, a READ response Only for the READ)
    * - ``failed_read_copy_back_to_back``
-     - default (CI), known issue
+     - default (CI)
      - A 3,000 B READ whose R_Key does not exist, that runs past its region, or whose region lacks
        the remote read right, followed back to back by its copy, on an idle responder and again
        right behind another QP's valid 16 KB READ. Each failing QP answers NAK 0x62 with MSN 2, once
