@@ -111,9 +111,6 @@ KNOWN.update({
                               "completes with success",
     "error_nak_after_rewind": "the NAK past next_psn is held until the resend has passed it, so the seventh "
                               "WRITE is sent again",
-    "failed_reads_two_qps": "the copy of 0x60's READ draws NAK 0x62 with MSN 3 once 0x61's READ has failed",
-    "failed_read_copy_back_to_back": "behind another QP's READ only the copy of the failed READ draws a NAK, with "
-                                     "MSN 3",
     "failed_reads_three_qps": "with failing READs and copies of three QPs interleaved, some QPs answer with a NAK "
                               "carrying MSN 3, alone or after the NAK with MSN 2",
     "failed_read_behind_reads": "a failing READ delivered twice behind three READs in flight draws one NAK, with "
