@@ -149,20 +149,6 @@ failing CI.
      - Within 100 µs the three QPs had not all sent the 16 WRITEs of their quantum, and they
        parked (12 timeouts were counted), so the test's set-up does not yet hold. The error NAKs
        after the rewinds completed nothing.
-   * - ``failed_reads_three_qps``
-     - Three QPs each take a failing READ and its copy, interleaved. In every round some QPs
-       answer with one NAK 0x62 carrying MSN 3, and others with a NAK carrying MSN 2 followed by
-       one carrying MSN 3 (seven of the twelve QPs), where every NAK must carry MSN 2. These are
-       the first and third cases of the weakness "MSN after a failed READ or atomic" below.
-   * - ``failed_read_behind_reads``
-     - A failing READ that the link delivers twice, while three READs of its QP (MSN 1 to 3) are
-       still being read, draws one NAK only, with MSN 4, where it must carry MSN 3. The responses
-       of the three READs carry MSN 1, 2 and 3 as they must, and on the QP whose failing READ is
-       delivered once the NAK carries MSN 3. This is the third case of the same weakness.
-   * - ``failed_read_copy_while_busy``
-     - Behind one or two 64 KB READs of other QPs, a copy 0 or 60 ns behind a failing READ draws
-       the only NAK, with MSN 3. With the copy 120 ns or more behind, both NAKs carry MSN 2. This
-       is the third case of the same weakness.
 
 Targets
 -------

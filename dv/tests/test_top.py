@@ -111,12 +111,6 @@ KNOWN.update({
                               "completes with success",
     "error_nak_after_rewind": "the NAK past next_psn is held until the resend has passed it, so the seventh "
                               "WRITE is sent again",
-    "failed_reads_three_qps": "with failing READs and copies of three QPs interleaved, some QPs answer with a NAK "
-                              "carrying MSN 3, alone or after the NAK with MSN 2",
-    "failed_read_behind_reads": "a failing READ delivered twice behind three READs in flight draws one NAK, with "
-                                "MSN 4",
-    "failed_read_copy_while_busy": "a copy 0 or 60 ns behind a failing READ that waits behind a 64 KB READ draws "
-                                   "the only NAK, with MSN 3",
 })
 KNOWN.update({
     "error_nak_quantum_spent": "the three QPs did not reach the end of their quantum within 100 us and parked, and "
