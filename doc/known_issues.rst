@@ -29,7 +29,7 @@ Features not built yet
 
    * - Layout of nine of the eleven units
      - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
-       engine (938,726 cells in ``make synth``) is far past what one layout takes. The completion
+       engine (944,096 cells in ``make synth``) is far past what one layout takes. The completion
        unit (``make pnr-cqe``) and requester completion (``make pnr-rqc``) pass (see the
        targets). The receive parser fails (see "Router DRC violations around RAM macros"), and the
        other eight units were not run, so no unit with RAM macros has been laid out, timed after
@@ -194,23 +194,22 @@ Targets
      - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
      - 0 ps slack
-     - +56.4 ps on the whole engine, at a write data pin of a context cache RAM macro, with no
-       failing endpoint. The read responder's worst path is still its spill pointer
-       (``take_ptr_q`` in the spill of its sort stage) from the DMA's write side
-       (``park_push_q``), now at +58.8 ps, where the version before gave -91.6 ps. In that run the
-       path crossed from the DMA to the read responder through two gates with fan-outs of 18 and
-       84 that the synthesis estimate times before any buffering, and its figure moves by 100 to
-       150 ps with the rest of the netlist. The DMA's write acceptance should be registered before the
-       read responder uses it.
+     - +8.6 ps on the whole engine, at a write data pin of a context cache RAM macro, with no
+       failing endpoint, in a run with three synthesis threads (``make synth SYNTH_THREADS=3``).
+       The figure moves with the thread count and the rest of the netlist: a run with eight
+       threads (the default of ``make synth`` on this machine) of the RTL just before the
+       responder's last change, whose scheduler RTL is the same, gave -52.3 ps and 44 failing
+       endpoints in the scheduler's WQE list (``send_ptr_o`` and ``head_o`` from the issue
+       stage's packet FIFO), where the three-thread run gives the scheduler +117.4 ps. The
+       estimate times wires by fan-out alone and before any buffering, so paths within about
+       100 ps of the clock are not settled by it.
      - ``make synth``
    * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
      - 0 ps slack
-     - -22.2 ps on the whole engine, at 2,788 write data and address pins of RAM macros (1,300
-       on ``fakeregfile_32x46``, 1,072 on ``fakeregfile_128x64`` and 416 on ``fakeram7_64x256``)
-       and one register of the command unit's AXI-Lite port (``b_valid_q`` at -1.6 ps, from host
-       inputs). The netlist is timed without wires and with an ideal clock, so this is a figure
+     - -22.2 ps on the whole engine, at 2,614 write data and address pins of RAM macros, and at
+       no register. The netlist is timed without wires and with an ideal clock, so this is a figure
        before the repair of layout, which adds the hold buffers. The setup figure of the same run,
-       +505.5 ps at the slow corner, is optimistic for the same reason.
+       +548.6 ps at the slow corner, is optimistic for the same reason.
      - ``make timing``
    * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
        slack at WC or hold slack at BC, routed netlist equal to the RTL
@@ -220,12 +219,9 @@ Targets
        setup with 50 ps to spare (``SETUP_SLACK_MARGIN`` in ``syn/pnr/config.mk``), because the
        hold buffers it adds afterwards and the routed wires take part of what repair left.
        Requester completion's closest paths start at the scheduler's border inputs, which are
-       taken as arriving 1,200 ps into the cycle: the retransmission's end
-       (``sch_rqc_retx_end_i``) into the registered send points (``sch_high_psn_q``, +36.0 ps,
-       and ``sch_sent_psn_q``, +57.1 ps), and the stop note (``sch_rqc_stop_i``) into the request
-       registers of the lanes (``req_q``, +67.5 ps). Such paths carry 300 to 400 ps of hold
-       buffers, which the 20 ps minimum delay of the same inputs draws. The receive parser
-       fails in routing, and eight units were not run (see "Layout of nine of the eleven units").
+       taken as arriving 1,200 ps into the cycle: the stop note (``sch_rqc_stop_i``) into the
+       lanes' registers (``common_q``, +77.8 ps). The receive parser fails in routing, and
+       eight units were not run (see "Layout of nine of the eleven units").
 
        .. list-table::
           :header-rows: 1
@@ -241,19 +237,19 @@ Targets
             - +95.8 ps
             - +14.0 ps
           * - Requester completion (``cps_rqc``)
-            - 49,017
+            - 50,806
             - 0
-            - +36.0 ps
-            - +10.9 ps
+            - +77.8 ps
+            - +10.3 ps
      - ``make pnr-cqe``, ``make pnr-rqc``, ``make pnr``
    * - Flop arrays
      - 40 Kbit
-     - 150.5 Kbit: the scheduler 40.2, the read and atomic responder 26.0, the DMA 18.4, the
-       responder 16.9, translation 12.6, the builder 12.2, the context cache 8.9, requester
+     - 151.7 Kbit: the scheduler 40.2, the read and atomic responder 26.0, the DMA 18.4, the
+       responder 17.1, translation 13.7, the builder 12.2, the context cache 8.9, requester
        completion 7.4, the command unit 5.0, the parser 4.5 and the completion unit 2.1. Since the
-       150.0 Kbit of the version before, the builder's list of taken packets, which a note can
-       still drop before their first beat, added to it. This target has had three attempts and
-       stays open.
+       150.5 Kbit of the version before, the responder's translation port, which now holds four
+       lookups so that key checks of READs and atomics overlap, added to it. This target has had
+       three attempts and stays open.
      - ``make synth``
    * - Recovery latency after a dropped 4,096 B packet under the 8-QP WRITE load
      - 64 cycles plus one host read (397 cycles at 1 µs)

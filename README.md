@@ -131,34 +131,35 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.82 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 459 cycles for one NAK (`make perf`). 457, 459, 521 and 522 cycles for four NAKs of four QPs in turn, from a run of an earlier version outside the repository's targets | `make perf` (`perf_recovery`) |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.44 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | +56.4 ps, at a context cache RAM macro (-91.6 ps in the version before, in the read responder) | `make synth` |
-| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,788 RAM macro input pins and 1 register | `make timing` |
+| Worst setup slack, whole engine, slow corner | 0 ps | +8.6 ps, at a context cache RAM macro, with three synthesis threads. A run with eight threads of the RTL before the responder's last change gave -52.3 ps in the scheduler (see the known issues) | `make synth SYNTH_THREADS=3` |
+| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,614 RAM macro input pins | `make timing` |
 | Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +95.8 ps, +14.0 ps, routed netlist equal to the RTL | `make pnr-cqe` |
-| Requester completion laid out, the same figures | 0, 0 ps, 0 ps | 0, +36.0 ps, +10.9 ps, routed netlist equal to the RTL | `make pnr-rqc` |
+| Requester completion laid out, the same figures | 0, 0 ps, 0 ps | 0, +77.8 ps, +10.3 ps, routed netlist equal to the RTL | `make pnr-rqc` |
 | Receive parser laid out (16 RAM macros) | 0 DRC violations | 1,723 violations and unrouted nets | `make pnr-rxp` |
 | Units laid out and signed off | 11 | 2 (the completion unit and requester completion) | `make pnr` |
 | Synthesized engine from unknown values, valids and readies after reset | all known | all known | `make gate-reset` |
 | Top-level test on the synthesized netlist | passes | not built | none |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 150.5 Kbit | `make synth` |
-| SRAM and flop arrays together | none | 789.7 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 151.7 Kbit | `make synth` |
+| SRAM and flop arrays together | none | 790.9 Kbit | `make synth` |
 | Lines of `rtl/` run by `make test` | 90% | 98.8% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 97.2% | `make coverage` |
 
 Every figure that misses its target is listed in the known issues. The `make synth`,
-`make timing`, `make pnr-cqe`, `make pnr-rqc` and `make perf` figures are from this version's
-RTL at commit d8f4c37, and so are the `make coverage` figures, from the CI run at that commit. The
-one RTL change after it moves requester completion's mapping of a NAK's code to its status into a
-package function, with the same logic, and `make pnr-rqc` gave the same figures after it.
+`make timing`, `make pnr-rqc` and `make perf` figures are from this version's final RTL, which
+has not changed since commit 1d486ae, and so are the `make coverage` figures, from the CI run at
+that commit. The `make pnr-cqe` figures are from commit d8f4c37. The completion unit's RTL has
+not changed since, and the package change since then adds two fields to a lookup request that it
+does not use.
 One checker cover point is not hit (a full placement queue in the responder) and is listed.
 
-Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
+Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth SYNTH_THREADS=3`):
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +206.1 ps | Responder (`cps_rsp`) | +150.4 ps |
-| Context cache (`cps_ctx`) | +56.4 ps | Read and atomic responder (`cps_rdr`) | +58.8 ps |
-| Send scheduler (`cps_sch`) | +92.3 ps | Translation (`cps_mtt`) | +88.6 ps |
-| Requester completion (`cps_rqc`) | +218.6 ps | DMA (`cps_dma`) | +109.7 ps |
-| Packet builder (`cps_txb`) | +488.9 ps | Completions and events (`cps_cqe`) | +237.9 ps |
-| Receive parser (`cps_rxp`) | +551.6 ps | | |
+| Doorbell and command (`cps_dbc`) | +208.6 ps | Responder (`cps_rsp`) | +189.7 ps |
+| Context cache (`cps_ctx`) | +8.6 ps | Read and atomic responder (`cps_rdr`) | +153.2 ps |
+| Send scheduler (`cps_sch`) | +117.4 ps | Translation (`cps_mtt`) | +123.6 ps |
+| Requester completion (`cps_rqc`) | +92.3 ps | DMA (`cps_dma`) | +173.8 ps |
+| Packet builder (`cps_txb`) | +593.9 ps | Completions and events (`cps_cqe`) | +149.7 ps |
+| Receive parser (`cps_rxp`) | +628.9 ps | | |
