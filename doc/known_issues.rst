@@ -108,15 +108,6 @@ failing CI.
        NAK at the seventh follows it before the retransmission has reached that PSN. The NAK is
        held until the resend has passed its PSN, so the seventh WRITE is sent again, where the NAK
        must complete it with status 10 at once and the eighth must be flushed.
-   * - ``implicit_nak_timeout_on_atomic_exit`` (minimum build)
-     - The transport timer rewinds a QP to its fetch-and-add at ``una_psn``, and the QP leaves its
-       entry because its quantum is spent. The peer's held ACK for the WRITE behind the
-       fetch-and-add is released at 26 delays, 10 ns apart. In one run, where it reached the
-       engine while the QP left (3,050 ns after the WRITE left, one of 26 tries), the counters
-       moved by one timeout, two rewinds and one ACK drop and ``una_psn`` moved past the
-       fetch-and-add, whose CQE and the WRITE's never came. Four other tries in that window were
-       taken as implicit NAKs after the timeout, as required (see "Implicit NAKs after the exit's
-       drain").
    * - ``error_nak_during_rnr_wait`` (minimum build)
      - A remote operational error NAK at the PSN of an RNR NAK arrives while the QP waits out the
        RNR delay. It does not take effect, the QP sends the third and fourth SENDs again after the
@@ -184,9 +175,8 @@ Targets
    * - Lines, branches and every cover point of the checkers hit
      - 90% of lines and of branches, every cover point hit
      - ``make coverage`` fails below 90% of lines and 90% of branches. The line and branch target
-       is met, with 98.8% and 97.2% of ``rtl/`` from the ``make test`` run of ``.ci/run`` at commit
-       d8f4c37, whose RTL differs from this version's final RTL only in where requester completion
-       maps a NAK's code to its status. The cover points are counted from the unit and the
+       is met, with 98.8% and 97.1% of ``rtl/`` from the ``make test`` run of ``.ci/run`` at commit
+       1d486ae, whose RTL is this version's final RTL. The cover points are counted from the unit and the
        top-level runs.
        One is a known miss: ``rtl/chk/cps_rsp_hold_chk.sv:78``, a placement job refused because the
        responder's four-entry placement queue is full. No test fills that queue with SENDs or
@@ -492,8 +482,12 @@ Weaknesses found by review, by tests and by reading the design
        dropped as the same gap, also one inside a READ's own responses that would fail the READ,
        so that READ is asked for again and its NAK comes back with the resend. The flag is cleared
        by any send note of the entry, so a note of a packet cut before the rewind that comes after
-       its stop clears it early. ``implicit_nak_timeout_on_atomic_exit`` still finds one ACK delay
-       at which ``una_psn`` moves past the fetch-and-add, and its cause has not been found.
+       its stop clears it early. ``implicit_nak_timeout_on_atomic_exit`` sweeps a late ACK over 26
+       delays across the QP's exit after a timeout on its fetch-and-add. It passes on the final RTL,
+       but on the RTL just before the responder's last change one delay (3,050 ns after the WRITE
+       left) still moved ``una_psn`` past the fetch-and-add, with one timeout, two rewinds and one
+       ACK drop counted. That cause was not found, and the window can lie at delays the sweep does
+       not try.
    * - Retired WRITE resent after an ACK past the send point
      - ``implicit_nak_past_send_point`` with the test's ACK at the fetch-and-add's PSN injected
        400 ns or 800 ns after the resent compare-and-swap, before the WRITE's retransmission has

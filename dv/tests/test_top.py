@@ -95,11 +95,6 @@ MSN_AFTER_FAILURE = ["failed_atomics_right_and_bounds", "failed_reads_three_qps"
                      "failed_read_copy_while_busy"]
 MSI_HELD_AW = ["msi_enable_held_aw", "msi_data_held_aw"]
 IMPLICIT_GAP_MIN = ["implicit_nak_timeout_on_atomic_exit"]
-KNOWN.update({
-    "implicit_nak_timeout_on_atomic_exit": "at one ACK delay in the window of the QP's exit after the "
-                                           "timeout, una_psn moves past the fetch-and-add, which never "
-                                           "completes",
-})
 ERROR_NAK_STATES_MIN = ["error_nak_quantum_spent", "error_nak_sqd_drain", "error_nak_without_timer",
                         "error_nak_read_atomic_after_rewind", "error_nak_then_later_ack", "error_naks_two_qps",
                         "error_nak_query_qp"]

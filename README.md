@@ -143,7 +143,7 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Flop arrays at default parameters | 40 Kbit | 151.7 Kbit | `make synth` |
 | SRAM and flop arrays together | none | 790.9 Kbit | `make synth` |
 | Lines of `rtl/` run by `make test` | 90% | 98.8% | `make coverage` |
-| Branches of `rtl/` taken by `make test` | 90% | 97.2% | `make coverage` |
+| Branches of `rtl/` taken by `make test` | 90% | 97.1% | `make coverage` |
 
 Every figure that misses its target is listed in the known issues. The `make synth`,
 `make timing`, `make pnr-rqc` and `make perf` figures are from this version's final RTL, which
