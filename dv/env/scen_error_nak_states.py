@@ -23,9 +23,10 @@ STATUS_OF = {pk.NAK_INVALID_REQ: ST_REM_INV_REQ, pk.NAK_REMOTE_ACCESS: ST_REM_AC
 class Case:
     """One QP, its WQEs, and the error NAK it gets at the first PSN of recs[failed]."""
 
-    def __init__(self, env, qa, recs, failed, code):
+    def __init__(self, env, qa, recs, failed, code, held=None):
         self.qa = qa
         self.recs = recs
+        self.held = held
         self.failed = failed
         self.code = code
         self.status = STATUS_OF[code]
@@ -109,12 +110,13 @@ def check_fatal(env, queue, cases, label):
     _events_match(env, queue, [(EV_QP_FATAL, c.qa.qpn, CAUSE_REMOTE_NAK) for c in cases], label, ordered=False)
 
 
-async def rewound_writes(env, qa, count, held_from):
-    """count one-packet WRITEs whose answers from PSN index held_from on the link drops."""
+def rewound_case(env, qa, count, held_from, failed, code):
+    """count one-packet WRITEs whose answers from PSN index held_from on the link drops, with the
+    error NAK code at the first PSN of WRITE failed."""
     start = qa.start_psn
     held = response_rule(env, lambda p: p.dest_qp == qa.qpn and pk.psn_diff(p.psn, pk.psn_add(start, held_from)) >= 0)
     recs = [env.post_message("A", qa, WRITE, 200) for _ in range(count)]
-    return held, recs
+    return Case(env, qa, recs, failed, code, held)
 
 
 # ---------------------------------------------------------------- quantum
@@ -134,9 +136,7 @@ async def error_nak_quantum_spent(env, build):
     for k, code in enumerate(codes):
         qa, _ = await env.connect(SVC_RC, 10 + k, 30 + k, mtu=MTU_CODES[1024], sq_log=5, timeout=LONG_TIMEOUT,
                                   retry=7, cqn_a=1, cqn_b=1)
-        held, recs = await rewound_writes(env, qa, 20, 12)
-        cases.append(Case(env, qa, recs, 14, code))
-        cases[-1].held = held
+        cases.append(rewound_case(env, qa, 20, 12, 14, code))
     busy = []
     for k in range(8):
         qb, _ = await env.connect(SVC_RC, 20 + k, 40 + k, mtu=MTU_CODES[1024], cqn_a=2, cqn_b=2,
@@ -188,9 +188,7 @@ async def error_nak_sqd_drain(env, build):
     for k, (failed, code) in enumerate(((5, pk.NAK_REMOTE_ACCESS), (7, pk.NAK_REMOTE_OP))):
         qa, _ = await env.connect(SVC_RC, 14 + k, 34 + k, mtu=MTU_CODES[1024], sq_log=5, timeout=LONG_TIMEOUT,
                                   retry=7, cqn_a=1, cqn_b=1)
-        held, recs = await rewound_writes(env, qa, 12, 2)
-        cases.append(Case(env, qa, recs, failed, code))
-        cases[-1].held = held
+        cases.append(rewound_case(env, qa, 12, 2, failed, code))
         await env.ring("A", qa)
     await sent_through(env, cases, 10)
     await env.sim.sleep(2_000.0)
@@ -236,8 +234,7 @@ async def error_nak_without_timer(env, build):
     await env.setup()
     queues, _ = await _events_setup(env, "A")
     qa, _ = await env.connect(SVC_RC, 16, 36, mtu=MTU_CODES[1024], sq_log=4, timeout=0, retry=7, cqn_a=1, cqn_b=1)
-    held, recs = await rewound_writes(env, qa, 8, 0)
-    case = Case(env, qa, recs, 6, pk.NAK_INVALID_REQ)
+    case = rewound_case(env, qa, 8, 0, 6, pk.NAK_INVALID_REQ)
     await env.ring("A", qa)
     await sent_through(env, [case], 8)
     await env.sim.sleep(3_000.0)
@@ -245,7 +242,7 @@ async def error_nak_without_timer(env, build):
     await inject_ack(env, qa, case.psn(2), nak(pk.NAK_PSN_SEQ))
     await inject_error_nak(env, case)
     await env.sim.sleep(HOLD_NS)
-    held[2] = 0
+    case.held[2] = 0
     await collect(env, env.a.cqs[1], [case])
     check_taken(env, case)
     check_fatal(env, queues["A"], [case], "error NAK without a transport timer")
@@ -279,8 +276,7 @@ async def error_nak_read_atomic_after_rewind(env, build):
         else:
             recs.append(post_atomic(env, "A", qa, W_FETCH_ADD, target, 0, swap_add=5))
         recs.append(env.post_message("A", qa, WRITE, 300))
-        cases.append(Case(env, qa, recs, 2, code))
-        cases[-1].held = held
+        cases.append(Case(env, qa, recs, 2, code, held))
     read = cases[0].recs[2]
     if env.mode == "rtl":
         env.sides["A"].host.watched += [(a, a + n) for a, n in read.sink.pieces(0, read.length)]
@@ -319,8 +315,7 @@ async def error_nak_then_later_ack(env, build):
     queues, _ = await _events_setup(env, "A")
     qa, _ = await env.connect(SVC_RC, 18, 38, mtu=MTU_CODES[1024], sq_log=4, timeout=LONG_TIMEOUT, retry=7,
                               cqn_a=1, cqn_b=1)
-    held, recs = await rewound_writes(env, qa, 8, 0)
-    case = Case(env, qa, recs, 5, pk.NAK_REMOTE_ACCESS)
+    case = rewound_case(env, qa, 8, 0, 5, pk.NAK_REMOTE_ACCESS)
     await env.ring("A", qa)
     await sent_through(env, [case], 8)
     await env.sim.sleep(3_000.0)
@@ -330,7 +325,7 @@ async def error_nak_then_later_ack(env, build):
     await env.sim.sleep(2_000.0)
     await inject_ack(env, qa, case.psn(7), pk.CREDIT_INVALID)
     await env.sim.sleep(HOLD_NS)
-    held[2] = 0
+    case.held[2] = 0
     await collect(env, env.a.cqs[1], [case])
     check_taken(env, case)
     check_fatal(env, queues["A"], [case], "error NAK and a later ACK")
@@ -355,9 +350,7 @@ async def error_naks_two_qps(env, build):
     for k, (failed, code) in enumerate(((5, pk.NAK_INVALID_REQ), (6, pk.NAK_REMOTE_OP))):
         qa, _ = await env.connect(SVC_RC, 19 + k, 39 + k, mtu=MTU_CODES[1024], sq_log=4, timeout=LONG_TIMEOUT,
                                   retry=7, cqn_a=1, cqn_b=1)
-        held, recs = await rewound_writes(env, qa, 8, 0)
-        cases.append(Case(env, qa, recs, failed, code))
-        cases[-1].held = held
+        cases.append(rewound_case(env, qa, 8, 0, failed, code))
         await env.ring("A", qa)
     await sent_through(env, cases, 8)
     await env.sim.sleep(3_000.0)
@@ -416,8 +409,7 @@ async def error_nak_query_qp(env, build):
     qa, _ = await env.connect(SVC_RC, 1, 2, mtu=MTU_CODES[1024], sq_log=4, timeout=LONG_TIMEOUT, retry=7,
                               cqn_a=1, cqn_b=1)
     stuck = await _dead_qps(env, 9, 3, 13, qa.ahn)
-    held, recs = await rewound_writes(env, qa, 4, 0)
-    case = Case(env, qa, recs, 2, pk.NAK_INVALID_REQ)
+    case = rewound_case(env, qa, 4, 0, 2, pk.NAK_INVALID_REQ)
     if env.mode == "rtl":
         base = env.a.qpc_base + 128 * qa.qpn
         env.sides["A"].host.watched.append((base, base + 128))
@@ -457,7 +449,7 @@ async def error_nak_query_qp(env, build):
         env.problems.add(f"QUERY_QP issued {late[0]:.0f} ns after the NAK's arrival did not yet show ERR")
 
     await env.sim.sleep(HOLD_NS)
-    held[2] = 0
+    case.held[2] = 0
     await collect(env, env.a.cqs[1], [case])
     check_taken(env, case)
     check_fatal(env, queues["A"], [case], "error NAK to a parked QP under QUERY_QP")
