@@ -1177,7 +1177,9 @@ package cps_pkg;
   // for the WQE at the head once the WQEs before it are retired, and with
   // answer it retires that READ or atomic. An exhausted retry count, or an
   // error NAK inside a READ's responses, fails the WQE at the head even where
-  // a READ or atomic there is unanswered.
+  // a READ or atomic there is unanswered. An error NAK at or past the entry's
+  // send point comes with ahead: every listed WQE that starts before psn
+  // counts as sent, with its last PSN from its cut or from its length.
   typedef struct packed {
     logic [8:0] act_idx;
     logic [QpnW-1:0] qpn;
@@ -1191,6 +1193,7 @@ package cps_pkg;
     logic peek;
     logic answer;
     logic exhausted;
+    logic ahead;
     logic [PsnW-1:0] resume_psn;
   } sch_retire_req_t;
 

@@ -63,6 +63,10 @@ module cps_rqc
     output epoch_note_t                    rqc_epoch_note_o,
     input  logic                           sch_rqc_park_valid_i,
     input  logic             [ActIdxW-1:0] sch_rqc_park_idx_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                           sch_rqc_nak_valid_i,
+    input  logic             [ActIdxW-1:0] sch_rqc_nak_idx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                           rqc_sch_wake_valid_o,
     output logic             [   QpnW-1:0] rqc_sch_wake_qpn_o,
     output logic                           rqc_sch_wake_held_o,

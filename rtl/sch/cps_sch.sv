@@ -119,6 +119,8 @@ module cps_sch
     input  epoch_note_t                    rqc_epoch_note_i,
     output logic                           sch_rqc_park_valid_o,
     output logic             [ActIdxW-1:0] sch_rqc_park_idx_o,
+    output logic                           sch_rqc_nak_valid_o,
+    output logic             [ActIdxW-1:0] sch_rqc_nak_idx_o,
     input  logic                           rqc_sch_wake_valid_i,
     input  logic             [   QpnW-1:0] rqc_sch_wake_qpn_i,
     input  logic                           rqc_sch_wake_held_i,
@@ -835,5 +837,9 @@ module cps_sch
       .wake_ready_i (wake_ready),
       .wake_qpn_o   (wake_qpn)
   );
+
+  // Entries admitted with a held error NAK
+  assign sch_rqc_nak_valid_o = 1'b0;
+  assign sch_rqc_nak_idx_o   = '0;
 
 endmodule

@@ -305,6 +305,8 @@ module cps_engine
   logic rqc_epoch_note_valid;
   logic sch_rqc_park_valid;
   logic [ActIdxW-1:0] sch_rqc_park_idx;
+  logic sch_rqc_nak_valid;
+  logic [ActIdxW-1:0] sch_rqc_nak_idx;
   logic rqc_sch_wake_valid;
   logic [QpnW-1:0] rqc_sch_wake_qpn;
   logic rqc_sch_wake_held;
@@ -801,6 +803,8 @@ module cps_engine
       .rqc_epoch_note_i(rqc_epoch_note),
       .sch_rqc_park_valid_o(sch_rqc_park_valid),
       .sch_rqc_park_idx_o(sch_rqc_park_idx),
+      .sch_rqc_nak_valid_o(sch_rqc_nak_valid),
+      .sch_rqc_nak_idx_o(sch_rqc_nak_idx),
       .rqc_sch_wake_valid_i(rqc_sch_wake_valid),
       .rqc_sch_wake_qpn_i(rqc_sch_wake_qpn),
       .rqc_sch_wake_held_i(rqc_sch_wake_held),
@@ -858,6 +862,8 @@ module cps_engine
       .rqc_epoch_note_o(rqc_epoch_note),
       .sch_rqc_park_valid_i(sch_rqc_park_valid),
       .sch_rqc_park_idx_i(sch_rqc_park_idx),
+      .sch_rqc_nak_valid_i(sch_rqc_nak_valid),
+      .sch_rqc_nak_idx_i(sch_rqc_nak_idx),
       .rqc_sch_wake_valid_o(rqc_sch_wake_valid),
       .rqc_sch_wake_qpn_o(rqc_sch_wake_qpn),
       .rqc_sch_wake_held_o(rqc_sch_wake_held),
