@@ -140,6 +140,20 @@ failing CI.
      - Within 100 µs the three QPs had not all sent the 16 WRITEs of their quantum, and they
        parked (12 timeouts were counted), so the test's set-up does not yet hold. The error NAKs
        after the rewinds completed nothing.
+   * - ``error_nak_inside_read_after_drain`` (minimum build)
+     - The Middle response at PSN f + 1 of a 4-packet READ is taken as an implicit NAK (one rewind,
+       no timeout), and the QP, whose quantum is spent, leaves its entry 5.7 µs later. The remote
+       access error NAK at f + 2 that arrives just after the exit completes nothing and raises no
+       event. Once the other QPs free their entries at the end of the test, the QP is admitted
+       again, asks for the READ from f eight times and ends it with status 12, where the NAK must
+       complete it with status 10 within 5 µs and move the QP to ERR with ``QP_FATAL`` cause 1
+       (see "Implicit NAKs after the exit's drain").
+   * - ``error_nak_at_atomic_parked`` (minimum build)
+     - The outstanding fetch-and-add keeps the QP from parking, so it times out in place and
+       rewinds to the 16-packet WRITE before it. The remote operational error NAK at the
+       fetch-and-add's PSN, which arrives while the resend is inside the WRITE, is held. The
+       fetch-and-add is sent again 5.3 µs after the NAK and completes with status 11 6.8 µs after
+       it, at the next timer check, where it must complete within 5 µs and never be sent again.
 
 Targets
 -------
@@ -482,7 +496,8 @@ Weaknesses found by review, by tests and by reading the design
        dropped as the same gap, also one inside a READ's own responses that would fail the READ,
        so that READ is asked for again and its NAK comes back with the resend. The flag is cleared
        by any send note of the entry, so a note of a packet cut before the rewind that comes after
-       its stop clears it early. ``implicit_nak_timeout_on_atomic_exit`` sweeps a late ACK over 26
+       its stop clears it early. ``error_nak_inside_read_after_drain`` fails on this point.
+       ``implicit_nak_timeout_on_atomic_exit`` sweeps a late ACK over 26
        delays across the QP's exit after a timeout on its fetch-and-add. It passes on the final RTL,
        but on the RTL just before the responder's last change one delay (3,050 ns after the WRITE
        left) still moved ``una_psn`` past the fetch-and-add, with one timeout, two rewinds and one

@@ -317,3 +317,11 @@ WATCHDOG_CYCLES.update({"failed_atomics_right_and_bounds": 600_000, "failed_read
 SCENARIOS.update(SCENARIOS_MSN_AFTER_FAILURE)
 for _name in SCENARIOS_MSN_AFTER_FAILURE:
     globals()[f"test_{_name}"] = _make(_name)
+
+
+# ------------------------------- error NAKs at READs and atomics after rewinds and exits
+from env.scen_error_nak_read import SCENARIOS_ERROR_NAK_READ  # noqa: E402
+
+SCENARIOS.update(SCENARIOS_ERROR_NAK_READ)
+for _name in SCENARIOS_ERROR_NAK_READ:
+    globals()[f"test_{_name}"] = _make(_name)

@@ -98,6 +98,14 @@ IMPLICIT_GAP_MIN = ["implicit_nak_timeout_on_atomic_exit"]
 ERROR_NAK_STATES_MIN = ["error_nak_quantum_spent", "error_nak_sqd_drain", "error_nak_without_timer",
                         "error_nak_read_atomic_after_rewind", "error_nak_then_later_ack", "error_naks_two_qps",
                         "error_nak_query_qp"]
+ERROR_NAK_READ_MIN = ["error_nak_inside_read_after_drain", "error_nak_inside_read_implicit_active",
+                      "error_nak_at_atomic_parked", "error_nak_past_read_gap"]
+KNOWN.update({
+    "error_nak_inside_read_after_drain": "the error NAK inside the READ after the exit's drain completes nothing, "
+                                         "and the READ is asked for again after readmission and ends with status 12",
+    "error_nak_at_atomic_parked": "the error NAK at the atomic past the send point is held, so the atomic is sent "
+                                  "again and completes 6.8 us after the NAK",
+})
 KNOWN.update({
     "error_nak_during_rnr_wait": "an error NAK during an RNR wait does not take effect, so the SEND is sent again "
                                  "and ends with status 13 at the next RNR NAK",
@@ -134,7 +142,7 @@ CI = {
             "destroy_in_every_state"]
            + RECOVERY_MIN + PARK_MIN
            + RESPONDER + RESPONDER_MIN + REQUESTER_MIN + REQUESTER_NAKS_MIN + MSI_HELD_AW + IMPLICIT_GAP_MIN
-           + ERROR_NAK_STATES_MIN,
+           + ERROR_NAK_STATES_MIN + ERROR_NAK_READ_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)
