@@ -137,9 +137,17 @@ failing CI.
      - The parked QP shows RTS in every ``QUERY_QP`` for 10 µs after the NAK, and its WRITE is
        sent again and completes 128 µs after the NAK, where it must complete within 5 µs.
    * - ``error_nak_quantum_spent`` (minimum build)
-     - Within 100 µs the three QPs had not all sent the 16 WRITEs of their quantum, and they
-       parked (12 timeouts were counted), so the test's set-up does not yet hold. The error NAKs
-       after the rewinds completed nothing.
+     - Each of the three QPs has spent its quantum, and after the sequence-error NAK at PSN 12 it
+       leaves its entry and is appended to the deferred ring about 1.3 µs later. None of the
+       error NAKs at PSN 14 takes effect, whether it arrives while the QP leaves or while it waits
+       in the ring. 30 µs later WRITEs 12 to 14 have no CQE and no ``QP_FATAL`` has been raised,
+       where WRITE 14 must end with the NAK's status within 5 µs and the QP must go to ERR.
+   * - ``error_nak_leaving_for_park`` (minimum build)
+     - Of the 15 tries, the two whose NAK arrives before the park's decision pass. In the 13 from
+       120 ns before the park is first seen to 3 µs after it, covering the exit and the time after
+       the waiting QP's ring read, the NAK completes nothing within 6 µs, and in 12 of them its
+       PSN is sent again 2.4 to 5.1 µs after it. The second WRITE must end with the NAK's status
+       within 5 µs and the QP must go to ERR.
 
 Targets
 -------

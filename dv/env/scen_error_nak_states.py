@@ -1,6 +1,7 @@
 """Top-level tests of error NAKs that reach a QP which is rewound, draining, waiting or parked."""
 
 from env.scen_hosterr import query_qp
+from env.scen_implicit_gap import QUANTUM, entry_holders
 from env.scen_park import LONG_TIMEOUT, _dead_qps, _flush_dead, _post_dead
 from env.scen_qp import S_QPC, forget, host_context, requests_from
 from env.scen_read import ST_REM_ACCESS, ST_REM_INV_REQ, atomic_region, finish, post_atomic, post_read
@@ -18,6 +19,7 @@ TAKE_LIMIT_NS = 5_000.0
 # Answers to a resend that may have started before the move to ERR stay held this long
 HOLD_NS = 20_000.0
 STATUS_OF = {pk.NAK_INVALID_REQ: ST_REM_INV_REQ, pk.NAK_REMOTE_ACCESS: ST_REM_ACCESS, pk.NAK_REMOTE_OP: ST_REM_OP}
+STATUS_CODES = tuple(STATUS_OF)
 
 
 class Case:
@@ -74,7 +76,9 @@ async def sent_through(env, cases, count, limit_ns=100_000.0):
         return all(len({e.packet.psn for e in requests_of(env, c.qa)}) >= count for c in cases)
 
     if not await wait_until(env, done, limit_ns, 200.0):
-        env.problems.add(f"the QPs did not all send their first {count} PSNs")
+        sent = {c.qa.qpn: len({e.packet.psn for e in requests_of(env, c.qa)}) for c in cases}
+        env.problems.add(f"the QPs did not all send their first {count} PSNs within {limit_ns / 1000:.0f} us "
+                         f"(PSNs sent by QP: {sent})")
 
 
 async def collect(env, cq, cases, timeout_ns=100_000.0):
@@ -120,55 +124,239 @@ def rewound_case(env, qa, count, held_from, failed, code):
 
 
 # ---------------------------------------------------------------- quantum
+class RingWrites:
+    """When the engine wrote each deferred send ring entry at side A, and the QPN it wrote."""
+
+    def __init__(self, env, build):
+        self.base = env.sides["A"].driver.defer_send_base
+        self.top = self.base + 4 * build.get("MAX_QPS", 65536)
+        self.sim = env.sim
+        self.log = []
+        ram = env.sides["A"].ram_write
+        self._write = ram._write
+        ram._write = self._tap
+
+    async def _tap(self, address, data):
+        if self.base <= address < self.top:
+            self.log.append((self.sim.now(), int.from_bytes(bytes(data[:2]), "little")))
+        await self._write(address, data)
+
+    def of(self, qpn, after_ns):
+        return [t for t, q in self.log if q == qpn and t > after_ns]
+
+
+def sent_between(env, qa, start_ns, end_ns):
+    return [e for e in requests_of(env, qa) if start_ns < e.left_ns <= end_ns]
+
+
+async def crowd(env, build, cases):
+    """Fill every active entry that the cases' QPs do not take with a QP that never leaves it, ring
+    the cases, and then queue one QP per case in the deferred ring, so that a case QP that leaves
+    its entry is appended to the ring behind them. Returns the entry holders."""
+    active = build.get("CTX_ENTRIES", 256) // 4
+    holders = await entry_holders(env, active - len(cases), 20, 40, cases[0].qa.ahn)
+    waiters = []
+    for k in range(len(cases)):
+        qw, _ = await env.connect(SVC_RC, 26 + k, 46 + k, mtu=MTU_CODES[1024], cqn_a=2, cqn_b=2,
+                                  ahn=cases[0].qa.ahn)
+        waiters.append(qw)
+    for c in cases:
+        await env.ring("A", c.qa)
+    if not await wait_until(env, lambda: all(requests_of(env, c.qa) for c in cases), 20_000.0, 50.0):
+        env.problems.add("the QPs under test were not all admitted beside the entry holders")
+    for qw in waiters:
+        for _ in range(8):
+            env.post_message("A", qw, WRITE, 1024)
+        await env.ring("A", qw)
+    return holders
+
+
+def check_left(env, ring, cases):
+    """Each case QP sent nothing from its rewind to its error NAK and was appended to the deferred
+    ring after the rewind. Returns, by QPN, how long after that append the NAK arrived."""
+    reached = {}
+    for c in cases:
+        rewound, arrived = env.arrival_ns(c.rewind), env.arrival_ns(c.nak)
+        if rewound is None or arrived is None:
+            env.problems.add(f"QP {c.qa.qpn}: a NAK never entered the engine")
+            continue
+        again = sent_between(env, c.qa, rewound, arrived)
+        queued = ring.of(c.qa.qpn, rewound)
+        if again:
+            env.problems.add(f"QP {c.qa.qpn} sent PSN {again[0].packet.psn:#x} at {again[0].left_ns:.0f} ns, "
+                             f"between its rewind at {rewound:.0f} ns and its error NAK at {arrived:.0f} ns, so it "
+                             "had not left its entry")
+        elif not queued:
+            env.problems.add(f"QP {c.qa.qpn} was never appended to the deferred ring after its rewind at "
+                             f"{rewound:.0f} ns, so it did not leave its entry")
+        else:
+            reached[c.qa.qpn] = arrived - queued[0]
+    return reached
+
+
 async def error_nak_quantum_spent(env, build):
-    """Three QPs each post 20 one-packet WRITEs while eight busy QPs keep the deferred send ring
-    from emptying, so each of the three stops after the 16 WQEs of its quantum and waits to leave
-    its entry. The link drops the answers to their last four WRITEs (PSNs 12 to 15). Each QP gets
-    a sequence-error NAK at PSN 12, which rewinds it, and 0, 300 or 600 ns later an error NAK
-    (0x61, 0x62, 0x63) at PSN 14, past its send point. The error NAK completes WRITEs 12 and 13
-    with success and WRITE 14 with its status within 5 us, and the QP goes to ERR, which flushes
-    WRITEs 15 to 19. WRITE 14 is never sent again."""
+    """QPs with no transport timer and a dead peer hold all but three active entries, and three QPs
+    each post 20 one-packet WRITEs. Three more QPs then wait in the deferred send ring, so each of
+    the three stops after the 16 WQEs of its quantum. The link drops every answer from PSN 12 on,
+    as a responder in ERR would. A sequence-error NAK at PSN 12 rewinds each QP, which then leaves
+    its entry on its spent quantum and is appended to the ring. An error NAK at PSN 14, past the
+    send point, follows: right behind the rewind for the first QP (0x61), while it leaves, and
+    once the QP is in the ring for the other two (0x62 at once, 0x63 1 us later). Each NAK
+    completes WRITEs 12 and 13 with success and WRITE 14 with its status within 5 us, and the QP
+    goes to ERR with QP_FATAL cause 1, which flushes WRITEs 15 to 19. WRITE 14 is never sent
+    again. The test fails if a QP sends anything between its rewind and its error NAK, or never
+    shows up in the ring after its rewind."""
     env.extra_counters = RECOVERY_COUNTERS
     await env.setup()
     queues, _ = await _events_setup(env, "A")
+    ring = RingWrites(env, build)
     codes = (pk.NAK_INVALID_REQ, pk.NAK_REMOTE_ACCESS, pk.NAK_REMOTE_OP)
     cases = []
     for k, code in enumerate(codes):
         qa, _ = await env.connect(SVC_RC, 10 + k, 30 + k, mtu=MTU_CODES[1024], sq_log=5, timeout=LONG_TIMEOUT,
                                   retry=7, cqn_a=1, cqn_b=1)
         cases.append(rewound_case(env, qa, 20, 12, 14, code))
-    busy = []
-    for k in range(8):
-        qb, _ = await env.connect(SVC_RC, 20 + k, 40 + k, mtu=MTU_CODES[1024], cqn_a=2, cqn_b=2,
-                                  ahn=cases[0].qa.ahn)
-        busy.append(qb)
-        for _ in range(24):
-            env.post_message("A", qb, WRITE, 256)
-    for c in cases:
-        await env.ring("A", c.qa)
-    for qb in busy:
-        await env.ring("A", qb)
+    holders = await crowd(env, build, cases)
 
-    await sent_through(env, cases, 16)
-    await env.sim.sleep(2_000.0)
-    beyond = [c.qa.qpn for c in cases if len({e.packet.psn for e in requests_of(env, c.qa)}) > 16]
+    await sent_through(env, cases, QUANTUM, 150_000.0)
+    await env.sim.sleep(1_000.0)
+    beyond = [c.qa.qpn for c in cases if len({e.packet.psn for e in requests_of(env, c.qa)}) > QUANTUM]
     if beyond:
         env.problems.add(f"QPs {beyond} started WQEs past their quantum, so the deferred ring was empty")
+    queued = [c.qa.qpn for c in cases if ring.of(c.qa.qpn, 0.0)]
+    if queued:
+        env.problems.add(f"QPs {queued} went to the deferred ring before their rewind")
+    if await env.a.counter("CntTimeouts"):
+        env.problems.add("a QP parked or timed out before the NAKs")
+
     for k, c in enumerate(cases):
-        await inject_ack(env, c.qa, c.psn(12), nak(pk.NAK_PSN_SEQ))
+        c.rewind = await inject_ack(env, c.qa, c.psn(12), nak(pk.NAK_PSN_SEQ))
         if k:
-            await env.sim.sleep(300.0 * k)
+            if not await wait_until(env, lambda: ring.of(c.qa.qpn, env.arrival_ns(c.rewind) or 0.0), 5_000.0, 3.0):
+                env.problems.add(f"QP {c.qa.qpn} did not go to the deferred ring within 5 us of its rewind")
+            await env.sim.sleep(1_000.0 * (k - 1))
         await inject_error_nak(env, c)
-    await env.sim.sleep(HOLD_NS)
-    for c in cases:
-        c.held[2] = 0
-    await collect(env, env.a.cqs[1], cases)
+    await env.sim.sleep(TAKE_LIMIT_NS)
+
+    reached = check_left(env, ring, cases)
+    env.result = {f"qp{q}_nak_after_ring_write_us": t / 1000 for q, t in reached.items()}
+
+    await collect(env, env.a.cqs[1], cases, timeout_ns=30_000.0)
     for c in cases:
         check_taken(env, c)
     check_fatal(env, queues["A"], cases, "error NAKs with the quantum spent")
+    # A QP whose NAK was lost would wait out its 4.2 ms timer for answers that never come
+    for c in cases:
+        if any(rec.idx not in {x["wqe_idx"] for x in env.a.cqs[1].polled if x["qpn"] == c.qa.qpn}
+               for rec in c.recs):
+            await env.a.modify_qp(c.qa, ERR)
+    await _flush_dead(env, holders)
     await env.drain(timeout_ns=300_000.0)
     await expect_counters(env, "A", CntRewinds=len(cases), CntTimeouts=0, CntAckDrops=0)
     await env.finish()
+
+
+# ------------------------------------------------- NAK across a park's exit
+IDLE_PERIOD_NS = 1024 * 3.0
+# Error NAK times after the park was first seen, from before its decision to after the exit
+PARK_OFFSETS_NS = [-600.0, -150.0, -120.0, -90.0, -60.0, -30.0, 0.0, 30.0, 60.0, 120.0, 240.0, 480.0, 960.0, 1_920.0]
+PARK_CLASSES = ("before the park", "after the park, before the ring read of the waiting QP",
+                "after the ring read of the waiting QP")
+
+
+async def park_try(env, k, waiter, offset_ns, park_after):
+    """QP 1 + k sends three one-packet WRITEs that are never answered and parks on its timer, and
+    its error NAK at the second PSN comes offset_ns after the time park_after[0] after its doorbell
+    at which the park was first seen. The first try has no such time yet: it finds it by polling
+    TIMEOUTS and sends its NAK 3 us after. Returns the case and where the NAK landed, which the
+    ring read that pops the waiting QP into the freed entry divides."""
+    code = STATUS_CODES[k % len(STATUS_CODES)]
+    qa, _ = await env.connect(SVC_RC, 1 + k, 1 + k, mtu=MTU_CODES[1024], sq_log=4, timeout=LONG_TIMEOUT, retry=7,
+                              cqn_a=3 + k, cqn_b=1, cq_log=6, ahn=waiter.ahn)
+    held = response_rule(env, lambda p, q=qa.qpn: p.dest_qp == q)
+    case = Case(env, qa, [env.post_message("A", qa, WRITE, 1000) for _ in range(3)], 1, code, held)
+    parks = await env.a.counter("CntTimeouts")
+
+    # Ring at the same phase of the idle period in every try, so that the park falls at the same
+    # time after the doorbell
+    await env.sim.sleep(IDLE_PERIOD_NS - env.sim.now() % IDLE_PERIOD_NS)
+    rung = env.sim.now()
+    await env.ring("A", qa)
+    if not await wait_until(env, lambda: len(requests_of(env, qa)) >= 3, 20_000.0, 30.0):
+        env.problems.add(f"QP {qa.qpn} did not send its three WRITEs")
+        return case, None
+    env.post_message("A", waiter, WRITE, 64, inline=True)
+    await env.ring("A", waiter)
+
+    if park_after[0] is None:
+        await env.sim.sleep(rung + 8 * IDLE_PERIOD_NS - env.sim.now())
+        while await env.a.counter("CntTimeouts") == parks:
+            if env.sim.now() - rung > 60_000.0:
+                env.problems.add(f"QP {qa.qpn} did not park within 60 us of its doorbell")
+                return case, None
+        park_after[0] = env.sim.now() - rung
+        at = env.sim.now() + 3_000.0
+    else:
+        at = rung + park_after[0] + offset_ns
+    await env.sim.sleep(at - env.sim.now())
+    await inject_error_nak(env, case)
+
+    await collect(env, qa.cq, [case], timeout_ns=TAKE_LIMIT_NS + 1_000.0)
+    check_taken(env, case)
+    parked = await env.a.counter("CntTimeouts") - parks
+    arrived = env.arrival_ns(case.nak) or env.sim.now()
+    host = env.sides["A"].host
+    popped = next((t for t, _, _ in host.read_log if t > rung), None)
+    if len(qa.cq.polled) < len(case.recs):
+        # A NAK that was not taken would leave the QP waiting on answers that never come
+        await env.a.modify_qp(qa, ERR)
+    if not (await env.a.poll_cq(waiter.cq, 1, timeout_ns=40_000.0)):
+        env.problems.add(f"the waiting QP's WRITE did not complete after the try of QP {qa.qpn}")
+        return case, None
+    if not parked:
+        return case, PARK_CLASSES[0]
+    return case, PARK_CLASSES[1] if popped is None or arrived < popped else PARK_CLASSES[2]
+
+
+async def error_nak_leaving_for_park(env, build):
+    """QPs with no transport timer and a dead peer hold all but one active entry. In each try a new
+    QP sends three one-packet WRITEs whose answers never come, another QP then waits in the
+    deferred ring, and the QP parks on its timer after eight idle periods, giving its entry to the
+    waiting QP. An error NAK at the second WRITE's PSN arrives at a time that the tries sweep from
+    before the park's decision, through the cycles in which the park rewinds the QP to PSN 0 and
+    its entry leaves, to after the exit. Wherever it lands it completes the first WRITE with
+    success and the second with the NAK's status within 5 us, the QP goes to ERR with QP_FATAL
+    cause 1, the third WRITE is flushed, and the second is never sent again. The sweep must have
+    tries before the park (no timeout counted), after it but before the ring read that pops the
+    waiting QP into the freed entry, and after that read."""
+    env.extra_counters = RECOVERY_COUNTERS
+    await env.setup()
+    queues, _ = await _events_setup(env, "A")
+    active = build.get("CTX_ENTRIES", 256) // 4
+    waiter, _ = await env.connect(SVC_RC, 48, 58, mtu=MTU_CODES[1024], cqn_a=2, cqn_b=2)
+    holders = await entry_holders(env, active - 1, 40, 50, waiter.ahn)
+    driver = env.sides["A"].driver
+    env.sides["A"].host.watched_reads.append((driver.defer_send_base,
+                                              driver.defer_send_base + 4 * build.get("MAX_QPS", 65536)))
+    park_after = [None]
+    seen = {}
+    cases = []
+    for k, offset in enumerate([None] + PARK_OFFSETS_NS):
+        case, where = await park_try(env, k, waiter, offset, park_after)
+        cases.append(case)
+        if where is None:
+            break
+        seen.setdefault(where, []).append(offset)
+    print(f"error_nak_leaving_for_park: park seen {park_after[0]} ns after the doorbell, NAK offsets by outcome "
+          f"{seen}")
+    missing = [c for c in PARK_CLASSES if c not in seen]
+    if missing:
+        env.problems.add(f"no try landed {missing}, NAK offsets by outcome {seen}")
+    check_fatal(env, queues["A"], cases, "error NAKs across a park's exit")
+    await _flush_dead(env, holders)
+    await env.drain(timeout_ns=200_000.0)
+    # The shadow has no active table, so it never parks
+    await env.finish(check_model=False)
 
 
 # -------------------------------------------------------------- SQD drain
@@ -479,6 +667,7 @@ async def error_nak_query_qp(env, build):
 
 SCENARIOS_ERROR_NAK_STATES = {
     "error_nak_quantum_spent": (error_nak_quantum_spent, dict(backpressure=0.0, jitter_ns=0.0)),
+    "error_nak_leaving_for_park": (error_nak_leaving_for_park, dict(backpressure=0.0, jitter_ns=0.0)),
     "error_nak_sqd_drain": (error_nak_sqd_drain, dict(backpressure=0.0, jitter_ns=0.0)),
     "error_nak_without_timer": (error_nak_without_timer, dict(backpressure=0.0, jitter_ns=0.0)),
     "error_nak_read_atomic_after_rewind": (error_nak_read_atomic_after_rewind, dict(backpressure=0.0, jitter_ns=0.0)),

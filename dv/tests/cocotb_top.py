@@ -302,7 +302,8 @@ for _name in SCENARIOS_IMPLICIT_GAP:
 # ------------------------------------- error NAKs to rewound, draining or parked QPs
 from env.scen_error_nak_states import SCENARIOS_ERROR_NAK_STATES  # noqa: E402
 
-WATCHDOG_CYCLES.update({"error_nak_quantum_spent": 600_000, "error_nak_query_qp": 600_000})
+WATCHDOG_CYCLES.update({"error_nak_quantum_spent": 600_000, "error_nak_query_qp": 600_000,
+                        "error_nak_leaving_for_park": 600_000})
 SCENARIOS.update(SCENARIOS_ERROR_NAK_STATES)
 for _name in SCENARIOS_ERROR_NAK_STATES:
     globals()[f"test_{_name}"] = _make(_name)

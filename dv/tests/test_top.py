@@ -95,9 +95,9 @@ MSN_AFTER_FAILURE = ["failed_atomics_right_and_bounds", "failed_reads_three_qps"
                      "failed_read_copy_while_busy"]
 MSI_HELD_AW = ["msi_enable_held_aw", "msi_data_held_aw"]
 IMPLICIT_GAP_MIN = ["implicit_nak_timeout_on_atomic_exit"]
-ERROR_NAK_STATES_MIN = ["error_nak_quantum_spent", "error_nak_sqd_drain", "error_nak_without_timer",
-                        "error_nak_read_atomic_after_rewind", "error_nak_then_later_ack", "error_naks_two_qps",
-                        "error_nak_query_qp"]
+ERROR_NAK_STATES_MIN = ["error_nak_quantum_spent", "error_nak_leaving_for_park", "error_nak_sqd_drain",
+                        "error_nak_without_timer", "error_nak_read_atomic_after_rewind", "error_nak_then_later_ack",
+                        "error_naks_two_qps", "error_nak_query_qp"]
 KNOWN.update({
     "error_nak_during_rnr_wait": "an error NAK during an RNR wait does not take effect, so the SEND is sent again "
                                  "and ends with status 13 at the next RNR NAK",
@@ -108,8 +108,12 @@ KNOWN.update({
                               "WRITE is sent again",
 })
 KNOWN.update({
-    "error_nak_quantum_spent": "the three QPs did not reach the end of their quantum within 100 us and parked, and "
-                               "the error NAKs after their rewinds completed nothing",
+    "error_nak_quantum_spent": "the QPs leave their entries on their spent quantum after the rewind, and no error "
+                               "NAK that arrives while they leave or wait in the deferred ring takes effect, so "
+                               "WRITEs 12 to 14 get no CQE and no QP_FATAL comes within 30 us",
+    "error_nak_leaving_for_park": "the NAK is taken only before the park's decision, and in the 13 tries from then "
+                                  "on, through the exit and after it, it completes nothing within 6 us and 12 of "
+                                  "them send its PSN again",
     "error_nak_sqd_drain": "the error NAK past the send point of the QP rewound in SQD is held, so its WRITE is "
                            "sent again and never completes",
     "error_nak_without_timer": "with no transport timer the NAK past the send point is held forever and its "
