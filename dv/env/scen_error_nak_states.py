@@ -172,25 +172,39 @@ async def crowd(env, build, cases):
 
 
 def check_left(env, ring, cases):
-    """Each case QP sent nothing from its rewind to its error NAK and was appended to the deferred
-    ring after the rewind. Returns, by QPN, how long after that append the NAK arrived."""
-    reached = {}
+    """Each case QP sent nothing from its rewind to its error NAK, and was in the deferred ring when
+    the NAK arrived or was still on its way there: its NAK came sooner after the rewind than the
+    QPs that reached the ring before their NAK took to get there. Returns, by QPN, how long after
+    the QP's append to the ring its NAK arrived."""
+    times = {}
     for c in cases:
         rewound, arrived = env.arrival_ns(c.rewind), env.arrival_ns(c.nak)
         if rewound is None or arrived is None:
             env.problems.add(f"QP {c.qa.qpn}: a NAK never entered the engine")
             continue
+        times[c.qa.qpn] = rewound, arrived, ring.of(c.qa.qpn, rewound)
+    lags = [queued[0] - rewound for rewound, arrived, queued in times.values() if queued and queued[0] <= arrived]
+    if not lags:
+        env.problems.add("no QP was appended to the deferred ring between its rewind and its error NAK, so none "
+                         "was seen to leave its entry on its quantum")
+    reached = {}
+    for c in cases:
+        if c.qa.qpn not in times:
+            continue
+        rewound, arrived, queued = times[c.qa.qpn]
         again = sent_between(env, c.qa, rewound, arrived)
-        queued = ring.of(c.qa.qpn, rewound)
         if again:
             env.problems.add(f"QP {c.qa.qpn} sent PSN {again[0].packet.psn:#x} at {again[0].left_ns:.0f} ns, "
                              f"between its rewind at {rewound:.0f} ns and its error NAK at {arrived:.0f} ns, so it "
                              "had not left its entry")
-        elif not queued:
-            env.problems.add(f"QP {c.qa.qpn} was never appended to the deferred ring after its rewind at "
-                             f"{rewound:.0f} ns, so it did not leave its entry")
-        else:
+        elif queued and queued[0] <= arrived:
             reached[c.qa.qpn] = arrived - queued[0]
+        elif lags and arrived - rewound < min(lags):
+            reached[c.qa.qpn] = arrived - (queued[0] if queued else rewound + min(lags))
+        elif lags:
+            env.problems.add(f"QP {c.qa.qpn} was not in the deferred ring when its error NAK arrived "
+                             f"{arrived - rewound:.0f} ns after its rewind, while the others took {min(lags):.0f} ns "
+                             "to get there")
     return reached
 
 
@@ -204,8 +218,8 @@ async def error_nak_quantum_spent(env, build):
     once the QP is in the ring for the other two (0x62 at once, 0x63 1 us later). Each NAK
     completes WRITEs 12 and 13 with success and WRITE 14 with its status within 5 us, and the QP
     goes to ERR with QP_FATAL cause 1, which flushes WRITEs 15 to 19. WRITE 14 is never sent
-    again. The test fails if a QP sends anything between its rewind and its error NAK, or never
-    shows up in the ring after its rewind."""
+    again. The test fails if a QP sends anything between its rewind and its error NAK, or if its
+    NAK finds it neither in the ring nor on its way there."""
     env.extra_counters = RECOVERY_COUNTERS
     await env.setup()
     queues, _ = await _events_setup(env, "A")
