@@ -382,7 +382,8 @@ the invalidation waits for the lookups that were in the scheduler's packet port 
 The answer comes back to a register of the issue stage, which passes the completion (status 0 or 4)
 on to requester completion once every UC or UD completion handed to the builder has come back, and
 holds further UC and UD last packets while it waits, as for an error completion. In the next cycle
-it reports the WQE to the table, which frees its store entry and lets the QP be picked again. If
+it reports the WQE to the table, which frees its store entry, and the QP can be picked again once
+the report has reached the table. If
 the QP's epoch moves before the completion has left, the completion is dropped and the WQE is left
 to the flush.
 
@@ -643,6 +644,17 @@ from the same notes while they are not offered, and such a job is dropped there,
 going back to the DMA (the head's first, when both are dropped in one cycle). A job already offered
 stays offered, so the builder's queue keeps the note that hit its waiting input and marks the job as
 it is pushed.
+
+The issue stage reports every job that leaves it, sent, dropped or failed, to the table through a
+register, so the table hears of a job a cycle after it leaves. The table then frees the WQE of a UC
+or UD send once its last packet has left, counts the job out of its entry and flags a failed lookup. Without
+the register the lane choice, the table view, the drop decision, the head free and the store's link
+lookup made one path of about 55 gates into the WQE list pointers (``head`` and ``send_ptr``), and
+its slack at the slow corner moved between -52 and +117 ps from one synthesis run of the same
+scheduler RTL to another. With the register every list pointer has more than 450 ps. Because a
+failed lookup's entry is flagged only when the report arrives, the issue stage drops the entry's
+next packet itself in the cycle between, as the table's flag would. The later count only delays a
+park or an exit by that cycle.
 
 The scheduler's share of the recovery path, from the retire request to the retransmission's payload
 read, is counted below. With no WQE to retire and a 5-cycle translation hit it is 14 cycles.

@@ -266,6 +266,8 @@ module cps_sch_issue
   logic                        li_ready;
   logic                        li_report;
   logic                        li_cpl_wait;
+  logic                        report_ready;
+  logic                        report_err_hit;
   tx_job_t                     job;
 
   // Payload request taken by the DMA. From its capture to its ready the DMA
@@ -296,7 +298,7 @@ module cps_sch_issue
   assign head_distance = item.hdr.psn - view_head_first_i;
   assign retired = item.note & head_distance[PsnW-1];
   assign stale = (view_epoch_i != item.hdr.epoch) | item.stale | retired;
-  assign drop = item_valid & (stale | view_drop_i);
+  assign drop = item_valid & (stale | view_drop_i | report_err_hit);
   assign bad_ah = item.need_ah & ah_rsp.bad;
   assign bad_mtt = item.need_mtt & (mtt_rsp.status != KeyOk);
   assign failed = ~drop & (bad_ah | bad_mtt);
@@ -305,7 +307,7 @@ module cps_sch_issue
 
   // The job report port is the local invalidate's in its report cycle, and
   // UC and UD completions are held while its completion waits for them
-  assign ready_all = item_valid & ah_ok & mtt_ok & job_done_ready_i & li_ready & ~li_report &
+  assign ready_all = item_valid & ah_ok & mtt_ok & report_ready & li_ready & ~li_report &
       (~send | item.li | (item.hdr.retx ? retx_out_ready : out_ready)) &
       ~(item.cpl_valid & (cpl_hold_i | li_cpl_wait));
   assign fire = ready_all & (~(need_dma | pay_owed) | pay_in);
@@ -410,6 +412,7 @@ module cps_sch_issue
 
   li_state_e                    li_state_q;
   logic                         li_hold_q;
+  logic                         li_release_q;
   logic         [  EntIdxW-1:0] li_idx_q;
   logic                         li_ok_q;
   logic                         li_stale_q;
@@ -441,14 +444,17 @@ module cps_sch_issue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      li_state_q <= LiIdle;
-      li_hold_q  <= 1'b0;
-      li_ok_q    <= 1'b0;
-      li_stale_q <= 1'b0;
+      li_state_q   <= LiIdle;
+      li_hold_q    <= 1'b0;
+      li_release_q <= 1'b0;
+      li_ok_q      <= 1'b0;
+      li_stale_q   <= 1'b0;
     end else begin
+      // The QP is held until its report has left the report register
+      li_release_q <= li_drop | li_report;
       if (li_push) begin
         li_hold_q <= 1'b1;
-      end else if (li_drop || li_report) begin
+      end else if (li_release_q) begin
         li_hold_q <= 1'b0;
       end
 
@@ -766,21 +772,48 @@ module cps_sch_issue
   assign tk_stale_ticket_o = head_drop ? head_job_q.pay_ticket : retx_out_job_q.pay_ticket;
 
   // Table report, a local invalidate's once its completion has left
+  sch_job_done_t report;
+  logic          report_valid_q;
+  sch_job_done_t report_q;
+
   always_comb begin
-    job_done_valid_o     = fire | li_report;
-    job_done_o           = '0;
-    job_done_o.idx       = item.act_idx;
-    job_done_o.free_head = send & item.free_head;
-    job_done_o.error     = failed;
-    job_done_o.store_idx = item.store_idx;
-    job_done_o.status    = bad_mtt ? StLocProtErr : StLocQpOpErr;
+    report           = '0;
+    report.idx       = item.act_idx;
+    report.free_head = send & item.free_head;
+    report.error     = failed;
+    report.store_idx = item.store_idx;
+    report.status    = bad_mtt ? StLocProtErr : StLocQpOpErr;
     if (li_report) begin
-      job_done_o.idx       = ActIdxW'(li_idx_q);
-      job_done_o.free_head = ~li_stale_q;
-      job_done_o.error     = 1'b0;
-      job_done_o.store_idx = li_store_idx_q;
+      report.idx       = ActIdxW'(li_idx_q);
+      report.free_head = ~li_stale_q;
+      report.error     = 1'b0;
+      report.store_idx = li_store_idx_q;
     end
   end
+
+  // The report reaches the table a cycle after the job leaves, which keeps
+  // the table view and the lookups off the path into the WQE lists. The
+  // table flags a failed lookup's entry only when the report arrives, so
+  // until then the entry's next packet is dropped here, as the flag would.
+  assign report_ready = ~report_valid_q | job_done_ready_i;
+  assign report_err_hit = report_valid_q & report_q.error & (report_q.idx == item.act_idx);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_valid_q <= 1'b0;
+    end else if (report_ready) begin
+      report_valid_q <= fire | li_report;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (report_ready && (fire || li_report)) begin
+      report_q <= report;
+    end
+  end
+
+  assign job_done_valid_o = report_valid_q;
+  assign job_done_o = report_q;
 
   // A payload that will not be sent goes back to the DMA: an inline one, or
   // the read of an item that turned stale after the DMA took its request

@@ -172,6 +172,7 @@ module cps_sch_seg
   logic        [    PsnW-1:0] p2_read_whole;
   logic                       p2_read_part;
   logic        [    PsnW-1:0] p2_npkts;
+  logic                       p2_npkts_up;
   logic                       p2_hold_fence;
   logic                       p2_hold_rd;
   logic        [ MsgLenW-1:0] p2_offset;
@@ -222,7 +223,8 @@ module cps_sch_seg
   assign p2_pay_len   = (p2_is_send | p2_is_write) ?
       (p2_last ? PktLenW'(p2_remaining) : p2_mtu_bytes) : '0;
   assign p2_pkt_phase = 6'(p2_offset >> p2_shift);
-  // Packets of a READ response, rounded up without an adder ahead of the shift
+  // Packets of a READ response. The round-up bit is added in P3 as the carry
+  // into the PSN sums, which keeps an adder off the store read's path.
   assign p2_read_whole = PsnW'(p2_remaining >> p2_shift);
   assign p2_read_part = (p2_remaining & MsgLenW'(p2_mtu_bytes - 1'b1)) != '0;
 
@@ -234,9 +236,11 @@ module cps_sch_seg
   assign p2_slot = p2_info_q.send_idx & RingIdxW'((17'd1 << p2_info_q.fixed.sq_log_size) - 17'd1);
 
   always_comb begin
-    p2_npkts = PsnW'(1);
+    p2_npkts    = PsnW'(1);
+    p2_npkts_up = 1'b0;
     if (p2_is_read && p2_wqe.length != '0) begin
-      p2_npkts = p2_read_whole + PsnW'(p2_read_part);
+      p2_npkts    = p2_read_whole;
+      p2_npkts_up = p2_read_part;
     end else if (p2_is_li) begin
       p2_npkts = '0;
     end
@@ -265,6 +269,7 @@ module cps_sch_seg
   logic           [  PktLenW-1:0] p3_pay_len_q;
   logic                           p3_ack_phase_q;
   logic           [     PsnW-1:0] p3_npkts_q;
+  logic                           p3_npkts_up_q;
   logic                           p3_hold_q;
   logic                           p3_hold_rd_q;
   logic                           p3_retx_q;
@@ -286,6 +291,7 @@ module cps_sch_seg
       p3_pay_len_q   <= p2_pay_len;
       p3_ack_phase_q <= (p2_pkt_phase == AckReqPhase);
       p3_npkts_q     <= p2_npkts;
+      p3_npkts_up_q  <= p2_npkts_up;
       p3_hold_q      <= p2_hold_fence | p2_hold_rd;
       p3_hold_rd_q   <= p2_hold_rd;
       p3_retx_q      <= p2_retx;
@@ -420,9 +426,9 @@ module cps_sch_seg
     seg_upd_o.last = p3_last_q;
     seg_upd_o.rd_atomic = (p3_action == SegHold) ? p3_hold_rd_q : (p3_is_read_q | p3_is_atomic_q);
     seg_upd_o.counted = p3_rc & ~p3_is_li_q;
-    seg_upd_o.next_psn = p3_info_q.next_psn + p3_npkts_q;
+    seg_upd_o.next_psn = p3_info_q.next_psn + p3_npkts_q + PsnW'(p3_npkts_up_q);
     seg_upd_o.send_offset = p3_last_q ? '0 : (MsgLenW - 1)'(p3_offset + MsgLenW'(p3_pay_len_q));
-    seg_upd_o.last_psn = p3_info_q.next_psn + p3_npkts_q - 1'b1;
+    seg_upd_o.last_psn = p3_info_q.next_psn + p3_npkts_q - PsnW'(!p3_npkts_up_q);
     seg_upd_o.ticket_taken = p3_info_q.ticket_held;
     seg_upd_o.retx = p3_retx_q;
     seg_upd_o.status = p3_status_q;
