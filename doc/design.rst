@@ -383,9 +383,8 @@ The answer comes back to a register of the issue stage, which passes the complet
 on to requester completion once every UC or UD completion handed to the builder has come back, and
 holds further UC and UD last packets while it waits, as for an error completion. In the next cycle
 it reports the WQE to the table, which frees its store entry, and the QP can be picked again once
-the report has reached the table. If
-the QP's epoch moves before the completion has left, the completion is dropped and the WQE is left
-to the flush.
+the report has reached the table. If the QP's epoch moves before the completion has left, the
+completion is dropped and the WQE is left to the flush.
 
 For example, an RC QP posts a SEND, a local invalidate of a key that misses in the key cache, and a
 WRITE. The local invalidate is cut once the SEND is acknowledged and leaves the packet lane as soon
@@ -647,11 +646,11 @@ it is pushed.
 
 The issue stage reports every job that leaves it, sent, dropped or failed, to the table through a
 register, so the table hears of a job a cycle after it leaves. The table then frees the WQE of a UC
-or UD send once its last packet has left, counts the job out of its entry and flags a failed lookup. Without
-the register the lane choice, the table view, the drop decision, the head free and the store's link
-lookup made one path of about 55 gates into the WQE list pointers (``head`` and ``send_ptr``), and
-its slack at the slow corner moved between -52 and +117 ps from one synthesis run of the same
-scheduler RTL to another. With the register every list pointer has more than 450 ps. Because a
+or UD send once its last packet has left, counts the job out of its entry and flags a failed lookup.
+The register keeps the lane choice, the table view, the drop decision, the head free and the store's
+link lookup out of one cycle. Together they would make a path of about 55 gates into the WQE list
+pointers (``head`` and ``send_ptr``), whose slack at the slow corner changes sign from one synthesis
+run to the next. With the register the worst list pointer has 416.7 ps in ``make synth``. Because a
 failed lookup's entry is flagged only when the report arrives, the issue stage drops the entry's
 next packet itself in the cycle between, as the table's flag would. The later count only delays a
 park or an exit by that cycle.
