@@ -344,6 +344,12 @@ when that lies between ``sq_ci`` and ``sq_pi``. For example, a UC QP that has cu
 leaves before their completions holds ``sq_ci`` 15 and ``send_idx`` 18, and it goes on with WQE 18
 at the ``next_psn`` it wrote back.
 
+Entries that want to leave are picked round robin, and one exit runs at a time. The pick goes into
+a register, and the table reads the leaving entry's send state by that register, so the pick over
+the whole table and the read of the send state fall in separate cycles. This costs one cycle per
+exit. A pick is taken only while the context sequencer is idle, and it is dropped if its entry no
+longer wants to leave.
+
 Residency has a quantum of 16 WQEs. While the deferred ring is not empty, an active QP that has
 started 16 WQEs since admission starts no more. It leaves once its requests are acknowledged and
 rejoins at the ring tail. A QP popped from the ring whose set has no pinnable way goes back to the

@@ -221,12 +221,16 @@ module cps_sch_adm
   logic                            start_admit;
   logic                            start_check;
   logic                            start_exit;
-  logic                            exit_any;
+  logic                            exit_take;
+  logic                            exit_ready;
   logic           [   EntIdxW-1:0] exit_gnt_idx;
+  logic                            exit_pick_valid_q;
+  logic           [   EntIdxW-1:0] exit_pick_idx_q;
 
   assign seq_idle = (state_q == SeqIdle);
   assign seq_defer = ((state_q == SeqAdmDefer) | (state_q == SeqRequeue)) & defer_room;
-  assign exit_any = |exit_want_i;
+  assign exit_take = seq_idle & ~exit_pick_valid_q & (|exit_want_i);
+  assign exit_ready = exit_pick_valid_q & exit_want_i[exit_pick_idx_q];
 
   assign note_qpn_o = note.qpn;
 
@@ -243,9 +247,9 @@ module cps_sch_adm
       ~(dbc_sch_defer_pending_i & ~note.from_ring);
   assign note_check = note_valid & ~note_hit_i & note.drain & sch_cqe_drained_ready_i;
 
-  assign start_admit = seq_idle & note_admit & (~exit_any | ~prefer_exit_q);
-  assign start_check = seq_idle & note_check & (~exit_any | ~prefer_exit_q);
-  assign start_exit = seq_idle & exit_any & ~start_admit & ~start_check &
+  assign start_admit = seq_idle & note_admit & (~exit_ready | ~prefer_exit_q);
+  assign start_check = seq_idle & note_check & (~exit_ready | ~prefer_exit_q);
+  assign start_exit = seq_idle & exit_ready & ~start_admit & ~start_check &
       (sch_cqe_drained_ready_i | ~exit_info_i.drained);
 
   assign note_pop = note_raise | note_drop | note_defer | start_admit | start_check;
@@ -268,11 +272,28 @@ module cps_sch_adm
       .req_i    (exit_want_i),
       .gnt_o    (),
       .gnt_idx_o(exit_gnt_idx),
-      .advance_i(start_exit)
+      .advance_i(exit_take)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign exit_idx_o = seq_idle ? exit_gnt_idx : idx_q;
+  // The grant is registered, and the table reads the exit's send state by that
+  // register, which keeps the pick over the table out of the read. A grant is taken
+  // only while the sequencer is idle, so the register still names the entry
+  // throughout its exit. The arbiter moves on as it grants, and a pick whose
+  // entry no longer wants to leave is dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_pick_valid_q <= 1'b0;
+      exit_pick_idx_q   <= '0;
+    end else if (exit_take) begin
+      exit_pick_valid_q <= 1'b1;
+      exit_pick_idx_q   <= exit_gnt_idx;
+    end else if (start_exit || !exit_want_i[exit_pick_idx_q]) begin
+      exit_pick_valid_q <= 1'b0;
+    end
+  end
+
+  assign exit_idx_o = exit_pick_idx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,7 +433,7 @@ module cps_sch_adm
       idx_q <= free_idx_i;
       qpn_q <= note.qpn;
     end else if (start_exit) begin
-      idx_q  <= exit_gnt_idx;
+      idx_q  <= exit_pick_idx_q;
       qpn_q  <= exit_info_i.qpn;
       exit_q <= exit_info_i;
     end
@@ -590,7 +611,7 @@ module cps_sch_adm
   assign adm_load_valid_o = (state_q == SeqAdmLockWait) & ctx_sch_rsp_valid_i & rsp_ok & rsp_admit;
   assign adm_load_idx_o = idx_q;
   assign adm_exit_valid_o = start_exit;
-  assign adm_exit_idx_o = exit_gnt_idx;
+  assign adm_exit_idx_o = exit_pick_idx_q;
   assign adm_free_valid_o  = ((state_q == SeqAdmPinWait) & ctx_sch_rsp_valid_i &
                               (ctx_sch_rsp_i.status != CtxRspOk) &
                               (ctx_sch_rsp_i.status != CtxRspNoPin)) |
