@@ -264,7 +264,11 @@ class Env:
         self.drained_events = []    # QPNs of SQ drained events
         self.park_reqs = []         # (cycle, entry) of requests to park on the transport timer
         self.early_wakes = deque()  # QPNs that requester completion wakes early
-        self.drained_ready = 1.0
+        # The completion unit's queue of drained events, which only our events fill, and the
+        # chance that it takes one in a cycle
+        self.drained_room = 4
+        self.drained_take = 1.0
+        self.drained_queued = 0
         # Builder queues (request, retransmission) as (cycle taken, dropped) of each job, and the
         # cycles at which picked jobs entered the header stage and beat engine, which hold two.
         # A job is picked two cycles after it was taken at the earliest and built two cycles
@@ -523,8 +527,11 @@ class Env:
             self.drive("rqc_sch_wake_qpn_i", qpn)
             self.drive("rqc_sch_wake_held_i", int(idx is not None))
             self.drive("rqc_sch_wake_idx_i", idx or 0)
-        # completion unit
-        self.drive("sch_cqe_drained_ready_i", int(self.rng.random() < self.drained_ready))
+        # completion unit, with one draw a cycle so that other tests keep their random stream
+        take = self.rng.random() < self.drained_take
+        if self.drained_queued and take:
+            self.drained_queued -= 1
+        self.drive("sch_cqe_drained_ready_i", int(self.drained_queued < self.drained_room))
 
     def sample(self):
         cyc = self.cycle
@@ -608,6 +615,7 @@ class Env:
             self.completion(CPL.unpack(g("sch_rqc_cpl_o")))
         if g("sch_cqe_drained_valid_o"):
             self.check(self.cache.get("sch_cqe_drained_ready_i"), "drained event with no room")
+            self.drained_queued += 1
             self.drained_events.append(g("sch_cqe_drained_qpn_o"))
         if self.cache.get("txb_sch_cpl_valid_i") and g("txb_sch_cpl_ready_o"):
             self.txb_cpls.popleft()

@@ -1311,7 +1311,9 @@ async def sqd_drain(dut):
     resumes the queue. A drain note for a QP without an entry is checked under the lock: the event
     is raised for a QP still in SQD with no RNR wait, and not otherwise."""
     env = await start(dut, seed=31)
-    env.drained_ready = 0.7
+    # One slot, taken slowly, so that the later checks wait for room
+    env.drained_room = 1
+    env.drained_take = 0.02
     qp = env.add_qp(Qp(80, RC, mtu=1, psn=0x100))
     per_wqe = -(-1500 // mtu_bytes(1))
     for _ in range(6):
