@@ -1340,6 +1340,28 @@ package cps_pkg;
     return 4'(int'(code) + 7);
   endfunction
 
+  // Packets of a message, or responses of a READ, rounded up without an adder
+  // ahead of the shift; an empty message takes one
+  function automatic logic [PsnW-1:0] psn_span(logic [MsgLenW-1:0] length, mtu_code_t code);
+    logic [PsnW-1:0] whole;
+    logic            part;
+    whole = PsnW'(length >> mtu_shift(code));
+    part  = (length & MsgLenW'(mtu_bytes(code) - 1'b1)) != '0;
+    return (length == '0) ? PsnW'(1) : whole + PsnW'(part);
+  endfunction
+
+  // PSNs a whole WQE takes
+  function automatic logic [PsnW-1:0] wqe_psn_count(wqe_op_e opcode, logic [MsgLenW-1:0] length,
+                                                    mtu_code_t code);
+    logic [PsnW-1:0] count;
+    case (opcode)
+      WqeCmpSwap, WqeFetchAdd: count = PsnW'(1);
+      WqeLocalInv:             count = '0;
+      default:                 count = psn_span(length, code);
+    endcase
+    return count;
+  endfunction
+
   function automatic logic [2:0] opcode_transport(ib_opcode_t opcode);
     return opcode[7:5];
   endfunction

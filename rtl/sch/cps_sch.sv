@@ -268,6 +268,11 @@ module cps_sch
   logic                            walk_free_retired;
   logic                            walk_free_err;
   logic                            walk_free_unsent;
+  logic                            walk_free_sized;
+  logic            [     PsnW-1:0] walk_free_last_psn;
+  logic                            ahead_end_valid;
+  logic            [  EntIdxW-1:0] ahead_end_idx;
+  logic                            ahead_end_gap;
   logic                            walk_claim;
   logic                            walk_rd_en;
   logic           [ StoreIdxW-1:0] walk_rd_addr;
@@ -467,6 +472,11 @@ module cps_sch
       .walk_free_retired_i   (walk_free_retired),
       .walk_free_err_i       (walk_free_err),
       .walk_free_unsent_i    (walk_free_unsent),
+      .walk_free_sized_i     (walk_free_sized),
+      .walk_free_last_psn_i  (walk_free_last_psn),
+      .ahead_end_valid_i     (ahead_end_valid),
+      .ahead_end_idx_i       (ahead_end_idx),
+      .ahead_end_gap_i       (ahead_end_gap),
       .walk_head_first_o     (walk_head_first),
       .walk_mtu_o            (walk_mtu),
       .walk_quiet_o          (walk_quiet),
@@ -483,7 +493,9 @@ module cps_sch
       .resume_o              (sch_rqc_resume_o),
       .flight_i              (flight),
       .park_valid_o          (sch_rqc_park_valid_o),
-      .park_idx_o            (sch_rqc_park_idx_o)
+      .park_idx_o            (sch_rqc_park_idx_o),
+      .nak_valid_o           (sch_rqc_nak_valid_o),
+      .nak_idx_o             (sch_rqc_nak_idx_o)
   );
 
   cps_sch_fetch #(
@@ -704,6 +716,11 @@ module cps_sch
       .walk_free_retired_o   (walk_free_retired),
       .walk_free_err_o       (walk_free_err),
       .walk_free_unsent_o    (walk_free_unsent),
+      .walk_free_sized_o     (walk_free_sized),
+      .walk_free_last_psn_o  (walk_free_last_psn),
+      .ahead_end_valid_o     (ahead_end_valid),
+      .ahead_end_idx_o       (ahead_end_idx),
+      .ahead_end_gap_o       (ahead_end_gap),
       .walk_claim_o          (walk_claim),
       .store_rd_en_o         (walk_rd_en),
       .store_rd_addr_o       (walk_rd_addr),
@@ -837,9 +854,5 @@ module cps_sch
       .wake_ready_i (wake_ready),
       .wake_qpn_o   (wake_qpn)
   );
-
-  // Entries admitted with a held error NAK
-  assign sch_rqc_nak_valid_o = 1'b0;
-  assign sch_rqc_nak_idx_o   = '0;
 
 endmodule

@@ -10,7 +10,8 @@
 // list when it is not listed and there is room, or back to the ring. A drain note
 // for SQD stops an active QP at its next message boundary; the QP leaves once
 // its sent WQEs are retired, and the exit, or a check under the lock for a QP
-// that was not active, raises the SQ drained event.
+// that was not active, raises the SQ drained event. A QP whose context holds
+// an error NAK is admitted at once in RTS or SQD, and every exit keeps the NAK.
 module cps_sch_adm
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -306,9 +307,10 @@ module cps_sch_adm
 
   // A parked QP stays out until its wake tick, whichever note brings it. One
   // that entered SQD meanwhile comes back to finish the messages it had
-  // started, and then drains.
-  assign rsp_waiting = rsp_qpc.req.rnr_wait & expiry_after(rsp_qpc.req.expiry_tick, tick_i);
-  assign rsp_ready = rsp_rts | (rsp_sqd & rsp_qpc.req.rnr_wait);
+  // started, and then drains. A QP holding an error NAK never waits.
+  assign rsp_waiting = rsp_qpc.req.rnr_wait & expiry_after(rsp_qpc.req.expiry_tick, tick_i) &
+      ~rsp_nak_held;
+  assign rsp_ready = rsp_rts | (rsp_sqd & (rsp_qpc.req.rnr_wait | rsp_nak_held));
   assign rsp_admit = rsp_ready & ~rsp_waiting;
   assign rsp_held = rsp_ready & rsp_waiting;
 
@@ -438,9 +440,10 @@ module cps_sch_adm
         req_bank_q.send_offset <= exit_q.send_offset;
         req_bank_q.rnr_wait    <= exit_q.park;
         req_bank_q.act_idx     <= exit_q.retx_left;
-        // A park keeps the error NAK that requester completion holds, whose
-        // PSN sits in next_psn and whose status in the low offset bits
-        if (exit_q.park && rsp_nak_held) begin
+        // Every exit keeps the error NAK that requester completion holds,
+        // whose PSN sits in next_psn and whose status in the low offset bits.
+        // The resume point it writes over is una_psn, which admission takes.
+        if (rsp_nak_held) begin
           req_bank_q.next_psn         <= rsp_qpc.req.next_psn;
           req_bank_q.send_offset[1:0] <= rsp_qpc.req.send_offset[1:0];
         end
@@ -451,9 +454,10 @@ module cps_sch_adm
         end
       end
       // The requeue flag is read live, because a doorbell note can reach the
-      // entry after the exit has started
+      // entry after the exit has started. A QP that holds an error NAK and
+      // does not park goes to the ring, so that admission takes the NAK.
       requeue_q <= (same_qp & exit_info_i.requeue & (rsp_qpc.req.sq_pi != exit_q.send_idx)) |
-          (exit_q.park & ~wake_room_i);
+          (exit_q.park & ~wake_room_i) | (same_qp & rsp_nak_held & ~exit_q.park);
     end
   end
 
@@ -525,7 +529,7 @@ module cps_sch_adm
 
     // A woken QP resumes inside its head WQE. A parked one resumes at
     // una_psn, which stands in for next_psn while that holds an error NAK.
-    if (rsp_qpc.req.rnr_wait) begin
+    if (rsp_qpc.req.rnr_wait || rsp_nak_held) begin
       adm_load_o.send_offset = {rsp_qpc.req.send_offset[MsgLenW-2:2], 2'b00};
     end
     adm_load_o.first_psn = adm_load_o.next_psn -
@@ -534,8 +538,10 @@ module cps_sch_adm
     // Back from an RNR wait or a park that an answer ended early
     adm_load_o.woken = rsp_qpc.req.rnr_wait & ~rsp_qpc.req.timer_park;
     adm_load_o.drain_idx = rsp_qpc.req.sq_ci + RingIdxW'(rsp_qpc.req.park_started);
-    // A QP without an entry keeps the rest of its retransmission in act_idx
-    adm_load_o.retx_left = rsp_qpc.req.act_idx;
+    // A QP without an entry keeps the rest of its retransmission in act_idx.
+    // One that holds an error NAK sends nothing, so it resumes nothing.
+    adm_load_o.held = rsp_nak_held;
+    adm_load_o.retx_left = rsp_nak_held ? '0 : rsp_qpc.req.act_idx;
     adm_load_o.retx_started = rsp_qpc.req.park_started;
   end
 
@@ -553,10 +559,10 @@ module cps_sch_adm
       drained_q <= 1'b0;
     end else if (ctx_sch_rsp_valid_i && state_q == SeqChkLockWait) begin
       drained_q <= rsp_ok & (rsp_qpc.common.state == QpsSqd) & ~rsp_qpc.req.rnr_wait &
-          ~rsp_qpc.req.active;
+          ~rsp_qpc.req.active & ~rsp_nak_held;
     end else if (ctx_sch_rsp_valid_i && state_q == SeqExLockWait) begin
       drained_q <= rsp_ok & same_qp & (rsp_qpc.common.state == QpsSqd) & exit_q.drained &
-          ~exit_q.park;
+          ~exit_q.park & ~rsp_nak_held;
     end
   end
 

@@ -33,6 +33,7 @@ package cps_sch_pkg;
     logic                drain;
     logic [RingIdxW-1:0] drain_idx;
     logic                woken;
+    logic                held;
     logic [ActIdxW-1:0]  retx_left;
     logic [3:0]          retx_started;
   } sch_adm_load_t;

@@ -3,7 +3,9 @@
 // flags here decide when it may be picked, prefetch, or leave (idle, spent
 // quantum, drained for SQD, halted, or parked). Holds for fences and the
 // READ and atomic limit, and the first local error of the QP, are kept here
-// as well. The send state itself is the table's.
+// as well. An entry admitted with an error NAK held in its context cuts
+// nothing, fetches its WQEs and then asks requester completion to take the
+// NAK. The send state itself is the table's.
 module cps_sch_residency
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -25,6 +27,7 @@ module cps_sch_residency
     input  logic [   EntIdxW-1:0] adm_load_idx_i,
     input  logic                  adm_load_drain_i,
     input  logic                  adm_load_woken_i,
+    input  logic                  adm_load_held_i,
     input  logic                  adm_exit_valid_i,
     input  logic [   EntIdxW-1:0] adm_exit_idx_i,
     input  logic                  adm_free_valid_i,
@@ -54,6 +57,9 @@ module cps_sch_residency
     /* verilator lint_on UNUSEDSIGNAL */
     input logic          [   EntIdxW-1:0] walk_idx_i,
     input logic                           walk_halt_valid_i,
+    input logic                           ahead_end_valid_i,
+    input logic          [   EntIdxW-1:0] ahead_end_idx_i,
+    input logic                           ahead_end_gap_i,
     input logic                           rewind_valid_i,
     input logic                           retired_valid_i,
     input logic          [   EntIdxW-1:0] retired_idx_i,
@@ -103,7 +109,11 @@ module cps_sch_residency
 
     // Park request to the timer wheel
     output logic               park_valid_o,
-    output logic [EntIdxW-1:0] park_idx_o
+    output logic [EntIdxW-1:0] park_idx_o,
+
+    // Held error NAK to requester completion
+    output logic               nak_valid_o,
+    output logic [EntIdxW-1:0] nak_idx_o
 );
 
   localparam int unsigned IdleTickW = 10;
@@ -114,6 +124,8 @@ module cps_sch_residency
   // READs and atomics outstanding are bounded by the initiator depth, not by this limit
   localparam logic [WqeListW-1:0] SentLimit = WqeListW'(SentWqeLimit);
   localparam logic [PsnW-1:0] WindowLimit = PsnW'(PsnWindow);
+  // Every WQE that a QP may have sent and not retired, with room for a prefetch
+  localparam logic [WqeListW-1:0] HeldListLimit = WqeListW'(SentWqeLimit + MaxRdAtomic);
 
   typedef enum logic [1:0] {
     EntAdmit  = 2'd0,
@@ -137,6 +149,9 @@ module cps_sch_residency
   logic       [ActEntries-1:0]      win_room_q;
   logic       [ActEntries-1:0]      park_asked_q;
   logic       [ActEntries-1:0]      woken_q;
+  logic       [ActEntries-1:0]      held_q;
+  logic       [ActEntries-1:0]      nak_armed_q;
+  logic       [ActEntries-1:0]      nak_seen_q;
   logic       [ActEntries-1:0][3:0] wait_age_q;
   logic       [ IdleTickW-1:0]      idle_count_q;
   logic                             idle_tick;
@@ -193,6 +208,9 @@ module cps_sch_residency
   logic [ActEntries-1:0][PsnW-1:0] outstanding;
   logic [ActEntries-1:0] note_here;
   logic [ActEntries-1:0] note_requeue;
+  logic [ActEntries-1:0] held_ok;
+  logic [ActEntries-1:0] held_more;
+  logic [ActEntries-1:0] nak_want;
 
   // The deferred ring's pending flag reaches every entry's pick, prefetch and
   // leave conditions, so it is registered. A cycle late it moves one pick,
@@ -211,7 +229,9 @@ module cps_sch_residency
   always_comb begin
     for (int e = 0; e < ActEntries; e++) begin
       active_ok[e] = valid_q[e] & (state_q[e] == EntActive) & ~halted_q[e] & ~leaving_q[e] &
-          ~err_wait_q[e] & ~park_i[e];
+          ~err_wait_q[e] & ~park_i[e] & ~held_q[e];
+      held_ok[e] = valid_q[e] & (state_q[e] == EntActive) & held_q[e] & ~halted_q[e] &
+          ~leaving_q[e];
       mid_wqe[e] = (send_offset_i[e] != '0);
       quiet[e] = ~busy_q[e] & ~cool_q[e] & (jobs_i[e] == '0) & ~fetch_busy_i[e];
       note_here[e] = note_upd_valid_i & (note_upd_idx_i == EntIdxW'(e));
@@ -237,9 +257,19 @@ module cps_sch_residency
           (({1'b0, started_unretired_i[e]} < {1'b0, SentLimit} + {1'b0, rd_out_i[e]}) | mid_wqe[e]) &
           (~quantum_spent[e] | ~defer_pending_q | mid_wqe[e]) & drain_allow[e] & ~note_here[e];
 
-      fetch_want_o[e] = active_ok[e] & ~fetch_busy_i[e] & (unsent_i[e] == '0) &
-          (~drain_q[e] | drain_fetch[e]) & (sq_pi_i[e] != fetch_idx_i[e]) & (~quantum_spent[e] | ~defer_pending_q) &
+      // An entry that holds an error NAK fetches every WQE the NAK may name
+      held_more[e] = (sq_pi_i[e] != fetch_idx_i[e]) &
+          ({1'b0, list_len_i[e]} + (WqeListW + 1)'(PrefetchWqes) <= {1'b0, HeldListLimit});
+
+      fetch_want_o[e] = ((active_ok[e] & (unsent_i[e] == '0) & (~drain_q[e] | drain_fetch[e]) &
+          (sq_pi_i[e] != fetch_idx_i[e]) & (~quantum_spent[e] | ~defer_pending_q)) |
+          (held_ok[e] & held_more[e])) & ~fetch_busy_i[e] &
           (free_count_i >= StoreCountW'(PrefetchWqes));
+
+      // Its fetch is over once nothing more comes or the store has no room,
+      // though not with an empty list while WQEs wait for that room
+      nak_want[e] = held_ok[e] & nak_armed_q[e] & ~fetch_busy_i[e] & ~fetch_want_o[e] &
+          (~held_more[e] | (list_len_i[e] != '0));
 
       leave_halt[e] = valid_q[e] & (state_q[e] == EntActive) & halted_q[e] & ~leaving_q[e] &
           quiet[e];
@@ -314,6 +344,35 @@ module cps_sch_residency
     end
   end
 
+  // Held NAKs, one entry a cycle
+  logic               nak_any;
+  logic [EntIdxW-1:0] nak_pick;
+
+  always_comb begin
+    nak_any  = 1'b0;
+    nak_pick = '0;
+    for (int e = ActEntries - 1; e >= 0; e--) begin
+      if (nak_want[e]) begin
+        nak_any  = 1'b1;
+        nak_pick = EntIdxW'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_valid_o <= 1'b0;
+    end else begin
+      nak_valid_o <= nak_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (nak_any) begin
+      nak_idx_o <= nak_pick;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Per-entry update
   // ---------------------------------------------------------------------------
@@ -328,6 +387,7 @@ module cps_sch_residency
     logic walk_halt_here;
     logic rewind_here;
     logic retire_here;
+    logic ahead_end_here;
 
     assign alloc_here = adm_alloc_valid_i & (adm_alloc_idx_i == EntIdxW'(e));
     assign load_here = adm_load_valid_i & (adm_load_idx_i == EntIdxW'(e));
@@ -339,6 +399,38 @@ module cps_sch_residency
     assign walk_halt_here = walk_halt_valid_i & (walk_idx_i == EntIdxW'(e));
     assign rewind_here = rewind_valid_i & (walk_idx_i == EntIdxW'(e));
     assign retire_here = retired_valid_i & (retired_idx_i == EntIdxW'(e));
+    assign ahead_end_here = ahead_end_valid_i & (ahead_end_idx_i == EntIdxW'(e));
+
+    // A held NAK is asked for once the fetch is over. An ahead walk that
+    // emptied the list without finding the NAK's WQE, while more WQEs wait to
+    // be fetched, asks again after the next fetch. The entry stays held until
+    // the walk fails a WQE or a rewind gives it a send point, for example the
+    // implicit NAK of a READ that the walk stopped at.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[e]      <= 1'b0;
+        nak_armed_q[e] <= 1'b0;
+        nak_seen_q[e]  <= 1'b0;
+      end else if (alloc_here) begin
+        held_q[e]      <= 1'b0;
+        nak_armed_q[e] <= 1'b0;
+        nak_seen_q[e]  <= 1'b0;
+      end else if (load_here) begin
+        held_q[e]      <= adm_load_held_i;
+        nak_armed_q[e] <= adm_load_held_i;
+        nak_seen_q[e]  <= adm_load_held_i;
+      end else begin
+        if (nak_any && nak_pick == EntIdxW'(e)) begin
+          nak_armed_q[e] <= 1'b0;
+        end else if (ahead_end_here && held_q[e] && !ahead_end_gap_i && list_len_i[e] == '0 &&
+                     held_more[e]) begin
+          nak_armed_q[e] <= 1'b1;
+        end
+        if (walk_halt_here || rewind_here) begin
+          held_q[e] <= 1'b0;
+        end
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -480,7 +572,9 @@ module cps_sch_residency
 
   assign valid_o     = valid_q;
   assign requeue_o   = requeue_q;
-  assign drain_o     = drain_q;
+  // An entry admitted with a held NAK raises no SQ drained event, because its
+  // QP goes to ERR once the NAK is taken
+  assign drain_o     = drain_q & ~nak_seen_q;
   assign mid_wqe_o   = mid_wqe;
   assign busy_o      = busy_q;
   assign cool_o      = cool_q;

@@ -169,8 +169,6 @@ module cps_sch_seg
   logic                       p2_last;
   logic        [ PktLenW-1:0] p2_pay_len;
   logic        [         5:0] p2_pkt_phase;
-  logic        [    PsnW-1:0] p2_read_whole;
-  logic                       p2_read_part;
   logic        [    PsnW-1:0] p2_npkts;
   logic                       p2_hold_fence;
   logic                       p2_hold_rd;
@@ -222,10 +220,6 @@ module cps_sch_seg
   assign p2_pay_len   = (p2_is_send | p2_is_write) ?
       (p2_last ? PktLenW'(p2_remaining) : p2_mtu_bytes) : '0;
   assign p2_pkt_phase = 6'(p2_offset >> p2_shift);
-  // Packets of a READ response, rounded up without an adder ahead of the shift
-  assign p2_read_whole = PsnW'(p2_remaining >> p2_shift);
-  assign p2_read_part = (p2_remaining & MsgLenW'(p2_mtu_bytes - 1'b1)) != '0;
-
   // Retransmission up to the PSN reached before the rewind
   assign p2_retx_distance = p2_info_q.next_psn - p2_info_q.retx_end;
   assign p2_retx = p2_info_q.retx_active & p2_retx_distance[PsnW-1];
@@ -235,8 +229,8 @@ module cps_sch_seg
 
   always_comb begin
     p2_npkts = PsnW'(1);
-    if (p2_is_read && p2_wqe.length != '0) begin
-      p2_npkts = p2_read_whole + PsnW'(p2_read_part);
+    if (p2_is_read) begin
+      p2_npkts = psn_span(p2_remaining, p2_info_q.fixed.mtu);
     end else if (p2_is_li) begin
       p2_npkts = '0;
     end

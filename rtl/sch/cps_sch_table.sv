@@ -129,6 +129,11 @@ module cps_sch_table
     input  logic                         walk_free_retired_i,
     input  logic                         walk_free_err_i,
     input  logic                         walk_free_unsent_i,
+    input  logic                         walk_free_sized_i,
+    input  logic        [      PsnW-1:0] walk_free_last_psn_i,
+    input  logic                         ahead_end_valid_i,
+    input  logic        [   EntIdxW-1:0] ahead_end_idx_i,
+    input  logic                         ahead_end_gap_i,
     output logic        [      PsnW-1:0] walk_head_first_o,
     output mtu_code_t                    walk_mtu_o,
     output logic                         walk_quiet_o,
@@ -157,7 +162,11 @@ module cps_sch_table
 
     // Park requests to the timer wheel
     output logic               park_valid_o,
-    output logic [ActIdxW-1:0] park_idx_o
+    output logic [ActIdxW-1:0] park_idx_o,
+
+    // Entries that hold an error NAK and have fetched their WQEs
+    output logic               nak_valid_o,
+    output logic [ActIdxW-1:0] nak_idx_o
 );
 
   localparam int unsigned StoreCountW = $clog2(WqeStoreEntries + 1);
@@ -195,6 +204,7 @@ module cps_sch_table
   logic           [ActEntries-1:0]                park;
   logic           [ActEntries-1:0]                rnr_wait;
   logic           [   EntIdxW-1:0]                park_idx;
+  logic           [   EntIdxW-1:0]                nak_idx;
   logic           [ActEntries-1:0]                retx_active;
   logic           [ActEntries-1:0][ WqeListW-1:0] retx_started;
 
@@ -213,6 +223,7 @@ module cps_sch_table
   logic                                           free_err;
   logic                                           done_free;
   logic           [      PsnW-1:0]                retire_psn;
+  logic           [      PsnW-1:0]                head_free_last_psn;
 
   assign seg_idx           = seg_upd_i.idx[EntIdxW-1:0];
   assign done_idx          = job_done_i.idx[EntIdxW-1:0];
@@ -393,6 +404,7 @@ module cps_sch_table
       .adm_load_idx_i     (adm_load_idx_i),
       .adm_load_drain_i   (adm_load_i.drain),
       .adm_load_woken_i   (adm_load_i.woken),
+      .adm_load_held_i    (adm_load_i.held),
       .adm_exit_valid_i   (adm_exit_valid_i),
       .adm_exit_idx_i     (adm_exit_idx_i),
       .adm_free_valid_i   (adm_free_valid_i),
@@ -416,6 +428,9 @@ module cps_sch_table
       .job_done_i         (job_done_i),
       .walk_idx_i         (walk_idx_i),
       .walk_halt_valid_i  (walk_halt_valid_i),
+      .ahead_end_valid_i  (ahead_end_valid_i),
+      .ahead_end_idx_i    (ahead_end_idx_i),
+      .ahead_end_gap_i    (ahead_end_gap_i),
       .rewind_valid_i     (rewind_valid),
       .retired_valid_i    (free_head_valid & (free_retired | free_err | done_free)),
       .retired_idx_i      (free_head_idx),
@@ -456,10 +471,13 @@ module cps_sch_table
       .drain_want_o       (drain_want_o),
       .err_want_o         (err_want_o),
       .park_valid_o       (park_valid_o),
-      .park_idx_o         (park_idx)
+      .park_idx_o         (park_idx),
+      .nak_valid_o        (nak_valid_o),
+      .nak_idx_o          (nak_idx)
   );
 
   assign park_idx_o = ActIdxW'(park_idx);
+  assign nak_idx_o  = ActIdxW'(nak_idx);
 
   // SQD boundary of a note that comes during a retransmission: the send index
   // reached before the rewind, so that every WQE started then is finished
@@ -620,7 +638,7 @@ module cps_sch_table
       .load_started_i      (adm_load_i.retx_started),
       .head_free_valid_i   (free_head_valid),
       .head_free_idx_i     (free_head_idx),
-      .head_free_last_psn_i(free_last_psn),
+      .head_free_last_psn_i(head_free_last_psn),
       .retire_valid_i      (free_head_valid & (free_retired | free_err | done_free)),
       .epoch_hit_i         (rqc_epoch_hit),
       .rewind_valid_i      (rewind_valid),
@@ -657,6 +675,11 @@ module cps_sch_table
       .retx_active_o       (retx_active),
       .started_o           (retx_started)
   );
+
+  // A head that was never cut holds a stale last PSN in the store, so the
+  // walker gives the one it worked out from the WQE's length
+  assign head_free_last_psn = (~done_free & walk_free_sized_i) ? walk_free_last_psn_i :
+      free_last_psn;
 
   // A WQE that the walker retires may still have packets queued or waiting
   // for their payload, so we name its QP and the PSN after it to the issue

@@ -8,7 +8,9 @@
 // and empties the list of an entry that is leaving the active table. A
 // go-back-N request retires up to the rewound PSN first, so the head then
 // holds that PSN, and the rewind is applied to the table once no packet of
-// the entry is being cut.
+// the entry is being cut. An error NAK past the send point comes ahead: every
+// WQE that starts before its PSN counts as sent, and one never cut gets its
+// last PSN from its length, read from the store before it is judged.
 module cps_sch_walk
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -69,6 +71,11 @@ module cps_sch_walk
     output logic                         walk_free_retired_o,
     output logic                         walk_free_err_o,
     output logic                         walk_free_unsent_o,
+    output logic                         walk_free_sized_o,
+    output logic        [      PsnW-1:0] walk_free_last_psn_o,
+    output logic                         ahead_end_valid_o,
+    output logic        [   EntIdxW-1:0] ahead_end_idx_o,
+    output logic                         ahead_end_gap_o,
 
     // WQE store read
     output logic                 walk_claim_o,
@@ -87,7 +94,10 @@ module cps_sch_walk
     WalkEmpty  = 4'd6,
     WalkDrain  = 4'd7,
     WalkDelta  = 4'd8,
-    WalkRewind = 4'd9
+    WalkRewind = 4'd9,
+    WalkSize   = 4'd10,
+    WalkCount  = 4'd11,
+    WalkSum    = 4'd12
   } walk_state_e;
 
   localparam int unsigned RecDepth = 4;
@@ -109,6 +119,7 @@ module cps_sch_walk
   logic                          req_fail_q;
   logic                          req_retire_q;
   logic                          req_rewind_q;
+  logic                          req_ahead_q;
   logic            [   PsnW-1:0] delta_q;
   logic                          rewind_go_q;
   logic            [EntIdxW-1:0] idx_q;
@@ -120,6 +131,16 @@ module cps_sch_walk
   wqe_op_e                       hold_opcode_q;
   logic                          hold_signaled_q;
   logic            [MsgLenW-1:0] hold_len_q;
+
+  // Last PSN of a head that was never cut, from its length
+  logic                          sized_q;
+  logic            [   PsnW-1:0] size_count_q;
+  logic            [   PsnW-1:0] size_last_q;
+  logic                          size_rdat_q;
+  logic                          size_none_q;
+  logic            [   PsnW-1:0] head_last;
+  logic                          head_rdat;
+  logic                          head_spans;
 
   logic                          err_any;
   logic            [EntIdxW-1:0] err_idx;
@@ -144,6 +165,11 @@ module cps_sch_walk
   end
 
   assign walk_idx_o = idx_q;
+
+  assign head_last  = sized_q ? size_last_q : walk_head_last_psn_i;
+  assign head_rdat  = sized_q ? size_rdat_q : walk_head_rdat_i;
+  // A local invalidate takes no PSN, so it never counts as sent
+  assign head_spans = sized_q ? ~size_none_q : walk_head_cut_i;
 
   // PSN coverage of the head and the one behind it
   logic            head_equal;
@@ -176,7 +202,7 @@ module cps_sch_walk
   cps_psn_cmp #(
       .PSN_W(PsnW)
   ) u_head_cmp (
-      .psn_a_i     (walk_head_last_psn_i),
+      .psn_a_i     (head_last),
       .psn_b_i     (req_q.psn),
       .diff_o      (),
       .equal_o     (head_equal),
@@ -208,7 +234,7 @@ module cps_sch_walk
   );
 
   // The same for the WQE behind the head, whose first PSN follows the head's last
-  assign cand_first = walk_head_last_psn_i + 1'b1;
+  assign cand_first = head_last + 1'b1;
 
   // The resume PSN of the request against its PSN, for a peek
   cps_psn_cmp #(
@@ -278,6 +304,10 @@ module cps_sch_walk
   logic                             head_done;
   logic                             next_done;
   logic                             head_fail;
+  logic                             head_started;
+  logic                             size_need;
+  logic                             free_wait;
+  logic                             ahead_go_q;
   logic                             rec_room;
   logic                             rec_push;
   logic                             free_fire;
@@ -298,16 +328,17 @@ module cps_sch_walk
   // rewind made unsent again still owes its responses, so it stays open once
   // it has been cut. Otherwise an ACK beyond it that comes before the resend
   // would move una_psn past it.
-  assign head_open = (walk_list_len_i != '0) & (walk_head_sent_i | walk_head_cut_i) &
-      walk_head_rdat_i;
+  assign head_open = (walk_list_len_i != '0) &
+      (walk_head_sent_i | walk_head_cut_i | (req_ahead_q & head_spans & first_before)) & head_rdat;
   // A rewind may also retire WQEs that an earlier rewind made unsent again.
   // Every WQE that starts before the PSN of a NAK the range took was sent
   // once, and only such a WQE can end before that PSN. One still being cut
   // for the first time has no last PSN yet and is never retired this way.
-  assign head_sent_ok = walk_head_sent_i | (req_rewind_q & first_before & walk_head_cut_i);
+  assign head_sent_ok = walk_head_sent_i | (req_rewind_q & first_before & walk_head_cut_i) |
+      (req_ahead_q & first_before & head_spans);
   assign next_sent_ok = next_sent_q | (req_rewind_q & cand_before & next_cut_q);
   assign head_done = req_retire_q & (walk_list_len_i != '0) & head_sent_ok &
-      (~walk_head_rdat_i | req_q.answer) & ~walk_head_err_i &
+      (~head_rdat | req_q.answer) & ~walk_head_err_i &
       (head_before | (head_equal & ~req_nak_q));
   assign next_done = next_live_q & next_sent_ok & ~next_rdat_q & ~next_err_q &
       (next_before | (next_equal & ~req_nak_q));
@@ -315,8 +346,16 @@ module cps_sch_walk
   // A READ or atomic left unanswered ahead of the PSN is not failed by the
   // NAK. Requester completion takes it as an implicit NAK instead.
   assign head_gap = head_open & first_before;
-  assign head_fail = (walk_list_len_i != '0) & walk_head_started_i & ~head_done &
+  // Ahead, the WQE that holds the PSN fails whether or not it was sent
+  assign head_started = walk_head_started_i |
+      (req_ahead_q & (first_before | first_equal) & head_spans);
+  assign head_fail = (walk_list_len_i != '0) & head_started & ~head_done &
       ~(head_gap & ~req_q.exhausted);
+
+  // An ahead walk reads a head that was never cut before it judges it, and
+  // frees an unsent one only once no packet of the entry is being cut
+  assign size_need = req_ahead_q & (walk_list_len_i != '0) & ~walk_head_cut_i & ~sized_q;
+  assign free_wait = ~walk_head_sent_i & (head_done | (req_ahead_q & head_fail)) & ~walk_quiet_i;
 
   // A rewind past an unanswered READ or atomic goes back to its resume point
   assign head_resume = resume_before ? walk_head_first_i : req_q.resume_psn;
@@ -391,6 +430,27 @@ module cps_sch_walk
 
   assign emitting = (state_q == WalkData) | (state_q == WalkHold);
 
+  // The sized last PSN belongs to the head until the head is freed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sized_q <= 1'b0;
+    end else if (state_q == WalkIdle || free_fire) begin
+      sized_q <= 1'b0;
+    end else if (state_q == WalkSum) begin
+      sized_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_go_q <= 1'b0;
+    end else if (state_q == WalkIdle) begin
+      ahead_go_q <= 1'b0;
+    end else if (state_q == WalkScan && hit) begin
+      ahead_go_q <= req_ahead_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= WalkIdle;
@@ -409,7 +469,9 @@ module cps_sch_walk
         WalkScan: begin
           if (!hit) begin
             state_q <= WalkEmpty;
-          end else if (rec_room && (walk_head_sent_i || !head_done || walk_quiet_i)) begin
+          end else if (size_need) begin
+            state_q <= WalkSize;
+          end else if (rec_room && !free_wait) begin
             state_q <= (head_done || (req_fail_q && head_fail)) ? WalkRead : WalkEmpty;
           end
         end
@@ -442,6 +504,15 @@ module cps_sch_walk
         WalkDelta: begin
           state_q <= WalkRewind;
         end
+        WalkSize: begin
+          state_q <= WalkCount;
+        end
+        WalkCount: begin
+          state_q <= WalkSum;
+        end
+        WalkSum: begin
+          state_q <= WalkScan;
+        end
         WalkRewind: begin
           if (walk_quiet_i) begin
             state_q <= WalkIdle;
@@ -467,6 +538,7 @@ module cps_sch_walk
         req_fail_q <= (rqc_sch_retire_i.kind == AckKindNak) & ~rqc_sch_retire_i.rewind;
         req_retire_q <= (rqc_sch_retire_i.kind != AckKindTimeout);
         req_rewind_q <= rqc_sch_retire_i.rewind;
+        req_ahead_q <= rqc_sch_retire_i.ahead;
         idx_q <= EntIdxW'(rqc_sch_retire_i.act_idx);
       end else if (err_any) begin
         idx_q  <= err_idx;
@@ -481,7 +553,7 @@ module cps_sch_walk
       unsent_q <= ~walk_head_sent_i;
     end
 
-    if (state_q == WalkScan && hit && rec_room && (walk_head_sent_i || !head_done || walk_quiet_i)) begin
+    if (state_q == WalkScan && hit && !size_need && rec_room && !free_wait) begin
       if (head_done) begin
         step_q <= StepRetire;
         last_q <= ~req_fail_q;
@@ -520,6 +592,16 @@ module cps_sch_walk
       delta_q <= rewind_psn_q - walk_head_first_i;
     end
 
+    if (state_q == WalkCount) begin
+      size_count_q <= wqe_psn_count(wqe.opcode, wqe.length, walk_mtu_i);
+      size_rdat_q  <= (wqe.opcode == WqeRead) | (wqe.opcode == WqeCmpSwap) |
+          (wqe.opcode == WqeFetchAdd);
+    end
+    if (state_q == WalkSum) begin
+      size_last_q <= walk_head_first_i + size_count_q - 1'b1;
+      size_none_q <= (size_count_q == '0);
+    end
+
     if (state_q == WalkData) begin
       hold_opcode_q   <= wqe.opcode;
       hold_signaled_q <= wqe.signaled;
@@ -532,7 +614,7 @@ module cps_sch_walk
   // The claim also keeps the segmenter off the entry while a rewind waits
   assign walk_claim_o = (state_q == WalkScan) | (state_q == WalkClaim) |
       (state_q == WalkDelta) | (state_q == WalkRewind);
-  assign store_rd_en_o = (state_q == WalkRead);
+  assign store_rd_en_o = (state_q == WalkRead) | (state_q == WalkSize);
   assign store_rd_addr_o = walk_head_i;
   assign wqe = send_wqe_t'(store_rd_data_i);
 
@@ -555,13 +637,16 @@ module cps_sch_walk
       walk_free_valid_o   = (step_q != StepError) | cpl_ready_i;
       walk_free_retired_o = (step_q == StepRetire);
       walk_free_err_o     = (step_q != StepRetire);
-      walk_free_unsent_o  = (step_q == StepRetire) & unsent_q;
+      walk_free_unsent_o  = ((step_q == StepRetire) | (req_ahead_q & (step_q == StepFail))) &
+          unsent_q;
     end else if (state_q == WalkDrain) begin
       walk_free_valid_o = (walk_list_len_i != '0);
     end
   end
 
   assign free_fire = walk_free_valid_o & walk_free_ready_i;
+  assign walk_free_sized_o = sized_q;
+  assign walk_free_last_psn_o = size_last_q;
   assign step_fire = emitting & free_fire;
   assign stop_push         = ((state_q == WalkEmpty) & rec_room & ~peek_now) |
       (emitting & (step_q == StepPeek) & rec_room);
@@ -622,7 +707,7 @@ module cps_sch_walk
         stop_q.gap        <= hit & head_beyond;
         stop_q.implicit   <= rewind_go_q & head_gap;
         stop_q.first_psn  <= walk_head_first_i;
-        stop_q.last_psn   <= walk_head_last_psn_i;
+        stop_q.last_psn   <= head_last;
         stop_q.resume_psn <= head_resume;
         stop_q.rewind_psn <= rewind_psn;
       end else if (emitting && step_q != StepError && step_fire && last_q) begin
@@ -644,6 +729,23 @@ module cps_sch_walk
   end
 
   assign sch_rqc_stop_o = stop_q;
+
+  // End of an ahead walk that neither failed a WQE nor retired up to one,
+  // and whether it stopped at an unanswered READ or atomic
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_end_valid_o <= 1'b0;
+    end else begin
+      ahead_end_valid_o <= stop_push & ahead_go_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stop_push) begin
+      ahead_end_idx_o <= idx_q;
+      ahead_end_gap_o <= (state_q == WalkEmpty) & head_beyond;
+    end
+  end
 
   // Error completion of the head WQE
   always_comb begin

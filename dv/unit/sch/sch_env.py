@@ -263,6 +263,10 @@ class Env:
         self.recovery = []          # cycles from a rewind's retire request to its payload read
         self.drained_events = []    # QPNs of SQ drained events
         self.park_reqs = []         # (cycle, entry) of requests to park on the transport timer
+        self.nak_pulses = []        # (cycle, entry) of held error NAKs handed to requester completion
+        self.retire_notes = []      # (QPN, PSN) of the walker's retire notes
+        self.wqe_fetched = {}       # WQEs read per QPN
+        self.raw_walks = []         # records of walks that the test judges itself
         self.early_wakes = deque()  # QPNs that requester completion wakes early
         self.drained_ready = 1.0
         # Builder queues (request, retransmission) as (cycle taken, dropped) of each job, and the
@@ -538,6 +542,8 @@ class Env:
                 self.ring.append((cyc + self.ring_lat, qpn))
         if g("sch_rqc_park_valid_o"):
             self.park_reqs.append((cyc, g("sch_rqc_park_idx_o")))
+        if g("sch_rqc_nak_valid_o"):
+            self.nak_pulses.append((cyc, g("sch_rqc_nak_idx_o")))
         if g("sch_ctx_req_valid_o"):
             word = self.get_free("sch_ctx_req_o", CTX_REQ, ("op", "kind", "num"))
             req = CTX_REQ.unpack(word)
@@ -583,6 +589,7 @@ class Env:
         # The builder marks an offered job that a retire note names, and drops it when taken
         if g("sch_txb_retire_note_valid_o"):
             note = RETIRED.unpack(g("sch_txb_retire_note_o"))
+            self.retire_notes.append((note["qpn"], note["psn"]))
             for retx, port in ((False, "sch_txb_req"), (True, "sch_txb_retx")):
                 if g(f"{port}_valid_o"):
                     offered = JOB.unpack(g(f"{port}_o"))
@@ -686,6 +693,7 @@ class Env:
             return
         slot = line - qp.sq_base
         count = r["len"] // 128
+        self.wqe_fetched[qp.qpn] = self.wqe_fetched.get(qp.qpn, 0) + count
         self.check(slot + count <= 1 << qp.log_size, "WQE read crosses the ring end")
         beats = []
         for k in range(count):
@@ -833,6 +841,10 @@ class Env:
         cur["got"].append(rec)
         if not rec["last"]:
             return
+        if cur.get("raw"):
+            self.raw_walks.append(cur["got"])
+            self.retire_busy = None
+            return
         qp = cur["qp"]
         exp = cur["expect"]
         got = cur["got"]
@@ -924,6 +936,13 @@ class Env:
             i += 1
         qp.retire_ptr = i
         self.retire_q.append(dict(word=word, qp=qp, psn=psn, kind=kind, expect=expect, got=[]))
+
+    def retire_raw(self, qp, psn, code, ahead=1, exhausted=0):
+        """Queue an error NAK's retire request whose records the test checks itself."""
+        word = RETIRE.pack(act_idx=qp.req["act_idx"], qpn=qp.qpn, psn=psn, kind=NAK_KIND,
+                           code=code, epoch=qp.common["epoch"], ahead=ahead, exhausted=exhausted,
+                           resume_psn=psn)
+        self.retire_q.append(dict(word=word, qp=qp, psn=psn, kind=NAK_KIND, raw=True, got=[]))
 
     def new_epoch(self, qp):
         """Requester completion writes a new epoch and tells the scheduler."""

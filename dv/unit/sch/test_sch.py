@@ -1639,6 +1639,163 @@ async def payload_taken_then_stale(dut):
     check_tickets(env)
 
 
+
+# ---------------------------------------------------------------------------
+# Error NAKs past the send point
+# ---------------------------------------------------------------------------
+def hold_nak(qp, psn, status_class):
+    """Requester completion's held error NAK: its PSN in next_psn, its status class in the low
+    offset bits. Nothing of the QP may be sent from here on."""
+    qp.req["next_psn"], qp.req["send_offset"] = psn, status_class
+    qp.exp_pkts.clear()
+
+
+def take_nak(qp):
+    """Requester completion clears the held NAK under the lock before it asks for the walk."""
+    qp.req["next_psn"], qp.req["send_offset"] = qp.req["una_psn"], 0
+
+
+async def raw_walk(env, qp, psn, code, **kw):
+    count = len(env.raw_walks)
+    env.retire_raw(qp, psn, code, **kw)
+    await settle(env, 4, until=lambda: len(env.raw_walks) > count, limit=2000)
+    return [(r["empty"], r["sq_idx"], r["opcode"], r["failed"]) for r in env.raw_walks[-1]]
+
+
+def jobs_of(env, qp):
+    return [j for _, j in env.jobs if j["qpn"] == qp.qpn]
+
+
+@cocotb.test()
+async def ahead_walk_after_rewind(dut):
+    """An error NAK past the send point of a QP that an RNR NAK inside its first WRITE has
+    rewound, during the RNR wait. The WQEs before the NAK were cut once and count as sent, so
+    they retire, and the multi-packet WRITE that holds the NAK's PSN fails."""
+    env = await start(dut, seed=79)
+    env.tick = 0x100
+    qp = env.add_qp(Qp(123, RC, mtu=1, psn=0x600))
+    qp.no_ack = True
+    env.post(qp, WRITE, 700)
+    env.post(qp, SEND, 100)
+    env.post(qp, WRITE, 512)
+    env.post(qp, SEND, 10)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=4000)
+    await go_back(env, qp, 0x601, kind=RNR_KIND, wake_tick=0x300)
+    await settle(env, 100)
+    recs = await raw_walk(env, qp, 0x605, 1)
+    assert recs == [(0, 0, WRITE, 0), (0, 1, SEND, 0), (0, 2, WRITE, 1)], recs
+    assert [p for q, p in env.retire_notes if q == qp.qpn] == [0x603, 0x604]
+    # Requester completion moves the QP to ERR, and the halted entry leaves
+    env.new_epoch(qp)
+    qp.ignore_jobs = True
+    await settle(env, 20, until=lambda: qp.req["active"] == 0 and not qp.pinned, limit=4000)
+    assert not qp.seen[7:], "sent again during the wait"
+
+
+@cocotb.test()
+async def held_nak_ahead_walk(dut):
+    """Two QPs come back holding an error NAK, one in RTS and one in SQD. Neither sends, and the
+    ahead walks count WQEs that were never cut as sent, with last PSNs from their lengths. On
+    QP 120 two multi-packet WRITEs retire and the walk stops at the READ that holds the NAK's
+    PSN, with the READ's real last PSN in the stop note, until an exhausted request fails it. On
+    QP 121, whose PSNs wrap, a NAK inside a WRITE fails it, and no SQ drained event comes."""
+    env = await start(dut, seed=71)
+    a = env.add_qp(Qp(120, RC, mtu=1, psn=0x200))
+    env.post(a, WRITE, 700)
+    env.post(a, WRITE, 300)
+    read = env.post(a, READ, 600)
+    env.post(a, SEND, 10)
+    assert (read["first_psn"], read["last_psn"]) == (0x205, 0x207)
+    b = env.add_qp(Qp(121, RC, mtu=2, psn=0xFFFFFE))
+    env.post(b, WRITE, 512)
+    env.post(b, WRITE, 2000)
+    env.post(b, SEND, 0)
+    hold_nak(a, 0x206, 2)
+    hold_nak(b, 0x000001, 3)
+    b.common["state"] = QPS_SQD
+    for qp in (a, b):
+        env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: len(env.nak_pulses) == 2, limit=4000)
+    assert sorted(i for _, i in env.nak_pulses) == sorted((a.req["act_idx"], b.req["act_idx"]))
+    assert env.wqe_fetched == {120: 4, 121: 3}, env.wqe_fetched
+
+    take_nak(a)
+    recs = await raw_walk(env, a, 0x206, 2)
+    assert recs == [(0, 0, WRITE, 0), (0, 1, WRITE, 0), (1, 0, 0, 0)], recs
+    stop = stop_note(env)
+    assert (stop["rdat"], stop["gap"], stop["first_psn"], stop["last_psn"]) == \
+        (1, 1, 0x205, 0x207), stop
+    assert [p for q, p in env.retire_notes if q == a.qpn] == [0x203, 0x205]
+    recs = await raw_walk(env, a, 0x206, 2, exhausted=1)
+    assert recs == [(0, 2, READ, 1)], recs
+
+    take_nak(b)
+    recs = await raw_walk(env, b, 0x000001, 3)
+    assert recs == [(0, 0, WRITE, 0), (0, 1, WRITE, 1)], recs
+    assert [p for q, p in env.retire_notes if q == b.qpn] == [0xFFFFFF]
+    await settle(env, 50, until=lambda: all(q.req["active"] == 0 and not q.pinned
+                                            for q in (a, b)), limit=4000)
+    assert not jobs_of(env, a) and not jobs_of(env, b)
+    assert not env.drained_events, env.drained_events
+    assert len(env.nak_pulses) == 2
+
+
+@cocotb.test()
+async def held_nak_pulse_after_fetch(dut):
+    """A QP in an RNR wait that holds an error NAK is admitted at once, although its wake tick
+    is far off. It fetches 24 of its 30 WQEs, as many as it can have sent, sends nothing, and
+    names its entry to requester completion exactly once, after the last WQE has landed."""
+    env = await start(dut, seed=73)
+    env.tick = 0x100
+    qp = env.add_qp(Qp(122, RC, mtu=1, psn=0x500))
+    for _ in range(30):
+        env.post(qp, SEND, 40)
+    hold_nak(qp, 0x507, 1)
+    qp.req["rnr_wait"], qp.req["expiry_tick"] = 1, 0x8000
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: env.nak_pulses, limit=6000)
+    assert env.wqe_fetched.get(qp.qpn) == 24, env.wqe_fetched
+    assert not env.wqe_reads and not env.wqe_beats, "pulse before the WQEs landed"
+    assert env.nak_pulses[0][1] == qp.req["act_idx"] and qp.req["active"] == 1
+    await settle(env, 2000)
+    assert len(env.nak_pulses) == 1, env.nak_pulses
+    assert not jobs_of(env, qp)
+
+    take_nak(qp)
+    recs = await raw_walk(env, qp, 0x507, 1)
+    assert recs == [(0, i, SEND, 0) for i in range(7)] + [(0, 7, SEND, 1)], recs
+    await settle(env, 50, until=lambda: qp.req["active"] == 0 and not qp.pinned, limit=4000)
+    assert not jobs_of(env, qp) and len(env.nak_pulses) == 1
+
+
+@cocotb.test()
+async def held_nak_kept_by_drain_exit(dut):
+    """Requester completion holds an error NAK while the QP drains for SQD. The drain's exit
+    keeps the NAK in the context, raises no SQ drained event and puts the QP in the deferred
+    ring, from which it is admitted in SQD and pulses its entry once."""
+    env = await start(dut, seed=83, ring_lat=200)
+    qp = env.add_qp(Qp(124, RC, mtu=1, psn=0x700))
+    qp.no_ack = True
+    for _ in range(3):
+        env.post(qp, SEND, 100)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: not qp.exp_pkts, limit=4000)
+    qp.common["state"] = QPS_SQD
+    env.ring_doorbell(qp, drain=1)
+    await settle(env, 50)
+    hold_nak(qp, 0x702, 2)
+    ack_all(env, qp)
+    await settle(env, 0, until=lambda: qp.req["active"] == 0 and not qp.pinned, limit=4000)
+    assert (qp.req["next_psn"], qp.req["send_offset"] & 3) == (0x702, 2), qp.req
+    await settle(env, 0, until=lambda: qp.qpn in env.deferred, limit=100)
+    assert not env.drained_events, env.drained_events
+    await settle(env, 0, until=lambda: env.nak_pulses, limit=4000)
+    assert env.nak_pulses[0][1] == qp.req["act_idx"] and qp.req["active"] == 1
+    await settle(env, 1000)
+    assert len(env.nak_pulses) == 1 and not env.drained_events
+
+
 def test_sch():
     sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
     from runner import RTL, read_filelist, run
