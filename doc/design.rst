@@ -707,8 +707,10 @@ Admission turns it back into an end PSN and sets the entry's resume flag, which 
 shows. The flag keeps the sequence-error NAK rule going until the packet whose next PSN reaches the
 end is cut, and it keeps the end through any rewind meanwhile. The entry does not count as
 retransmitting, though. Its WQEs were fetched again into new store entries, whose last PSNs are not
-known until they are cut, so the range check stays at the live send point and the walker never has
-to retire a WQE it has not cut. For the same reason the resent packets go on the request queue.
+known until they are cut, so the range check stays at the live send point, and an ACK or a
+sequence-error NAK never retires a WQE that the entry has not cut. For the same reason the resent
+packets go on the request queue. Only an error NAK's walk works out such a WQE's last PSN from its
+length (see `Parks on the transport timer`_).
 
 Parks on the transport timer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -777,38 +779,56 @@ responder, whose ACK then retires the WQEs through the normal path, so we never 
 QP that is not resident.
 
 An error NAK cannot wait for such an ACK, because the responder that sent it is in ERR and answers
-nothing more. Its WQE can only be completed by the walker, and the walker judges a WQE by the last
-PSN that the segmenter wrote when it cut the WQE's last packet. A parked QP has no WQEs in the
-store, and a rewound one has WQEs that count as unsent, so we hold the NAK until the resend has cut
-past it and let the next timer check apply it:
+nothing more. Its WQEs can only be completed by the walker, which needs them in the store, so the
+NAK goes to the walker when it arrives if the QP has an entry, and at the QP's next admission
+otherwise. Nothing waits for a resend or a timer check.
 
-- The decision takes an error NAK up to the highest PSN sent. That is the end of a retransmission
-  in progress or of a readmitted entry's resume (``sch_rqc_retx_end``), or for a QP without an
-  entry ``una_psn`` plus the rest kept in ``act_idx``.
-- A NAK that the live range does not take is written into the requester bank: its PSN in
-  ``next_psn`` and its status class in bits 1:0 of ``send_offset``. Neither field means anything
-  to requester completion, and they cost no new context bits. ``next_psn`` is dead while the QP
-  holds an entry, because the exit writes it and only admission reads it. While the QP is parked it
-  equals ``una_psn``, so admission resumes a QP with a held NAK at ``una_psn`` instead. The low
-  offset bits are always zero, because every offset is a multiple of the MTU. Admission masks
-  them, and a park's exit keeps both fields. Any other exit writes them over, which drops the NAK.
-- A QP parked on its timer is woken by the lane's usual park answer, and one in an RNR wait is
-  admitted at its wake tick. Either resends from ``una_psn``.
-- When the decision stage registers the scheduler's next PSN for a timer check, it also registers
-  the held NAK's PSN and class if the live range now takes it. The check then enters the decision
-  and stop stages as that NAK, and from there on it is an ordinary error NAK. Its walk retires
-  the WQEs before the NAK, fails the one that holds it, and the lane posts the move to ERR. The
-  placement offset keeps reading the lane's own event, because only READ responses and atomic
-  ACKs are placed, which keeps the NAK's select off the stop note's input-delay path.
+For a QP with an entry, requester completion sends an error NAK whose PSN ``p`` lies at or after
+``next_psn`` (after a rewind, in an RNR wait, while a park is leaving, or in a readmitted entry's
+resume) as a retire request with ``ahead`` set. The walker then counts every listed WQE that starts
+before ``p`` as sent. A WQE's last PSN is the one its cut wrote into the store, and a WQE that was
+never cut in this list, because it was fetched again at admission, gets its last PSN from its
+length. The walker reads such a WQE from the store and adds its PSN count (``wqe_psn_count`` in
+the package, whose READ span the segmenter shares) to its first PSN, which costs three cycles per
+WQE. When the walker frees it, the head's first PSN moves on by that value, not by the stale one in
+the store. From there on the walk is that of any error NAK. The WQEs that end before ``p`` retire,
+a READ or atomic left unanswered before ``p`` stops the walk with a gap (the stop note carries the
+READ's computed last PSN, so requester completion can tell whether ``p`` lies inside it), and
+otherwise the WQE that holds ``p`` fails and the entry halts. A walk that misses the entry, or runs
+out of WQEs before ``p``, ends with an empty record as usual.
 
-The timer restarts with every resent packet, so the NAK completes one ACK timeout after the resend
-has passed it. In ``access_nak_three_rounds`` (timeout code 5) that is 33 ticks, about 135 us.
+A QP without an entry holds the NAK in the requester bank instead, and so does one whose walk did
+not find the WQE that holds ``p``:
 
-The hold costs 50 flops (the NAK's PSN and class, and the highest PSN sent) and, in ``make
-synth-rqc``, 974 cells. That run gave a worst slack of +14.1 ps against -8.1 ps without the hold,
-both at the slow corner before any repair. The paths from the stop note into the lanes' requester
-banks came out at 18 ps against 68 ps, although the hold adds no gate after the note's arrival on
-them. The layout was not run again.
+- The NAK's PSN goes into ``next_psn`` and its status class into bits 1:0 of ``send_offset``.
+  Neither field means anything to requester completion, and they cost no new context bits.
+  ``next_psn`` is dead while the QP holds an entry, because the exit writes it and only admission
+  reads it. The resume point of a QP without an entry equals ``una_psn`` whenever a NAK can be
+  held, so admission resumes from ``una_psn`` instead. The low offset bits are always zero,
+  because every offset is a multiple of the MTU, and admission masks them.
+- Requester completion wakes the QP at once, a parked one as by any answer and one in an RNR wait
+  by moving its wake tick to the current tick. Every exit keeps a NAK that the context shows under the exit's
+  lock, and an exit that does not park puts the QP in the deferred ring, so admission always
+  finds it.
+- Admission takes a QP that holds a NAK as soon as it comes up, in RTS or SQD, whatever its wake
+  tick. Its entry is loaded held: it cuts nothing, resumes nothing and never parks, but it fetches
+  its WQEs from ``sq_ci``, with the head's first PSN set from ``una_psn`` and the saved offset, and
+  goes on fetching past the usual two until it lists 24 WQEs (every WQE it can have sent) or
+  reaches ``sq_pi``.
+- Once that fetch is over, the entry's index goes to requester completion on ``sch_rqc_nak``, once
+  per admission. The lane takes the NAK out of the bank and sends it ahead as above. If the store
+  has no room for the whole fetch, the pulse goes out with what is listed, and a walk that empties
+  the list before ``p`` makes the entry ask again after its next fetch.
+- The entry stays held until the walk fails a WQE, which halts it, or a rewind gives it a send
+  point, for example the implicit NAK of a READ that the walk stopped at. Its exit raises no SQ
+  drained event, because its QP goes to ERR.
+
+For example, a QP parks on its timer with ``una_psn`` 6 after sending PSNs up to 8, and the peer's
+NAK 0x62 at 8 arrives late. The NAK is held and wakes the QP, which is admitted held. The fetch
+brings the WQE that ends at 7 and the one at 8, the pulse follows, and the walk completes the first
+with status 0 and the second with status 10, after which the QP goes to ERR with cause 1. Nothing
+is sent again. In the scheduler's unit testbench a held QP with 30 posted WQEs pulses once, after
+its 24th WQE has landed.
 
 Parking costs a lock, the rewind, the exit, and later an admission, a WQE fetch and a payload read,
 so a QP parks only once another QP waits for an entry and only after it has waited eight to nine

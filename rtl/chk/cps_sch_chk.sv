@@ -60,6 +60,9 @@ module cps_sch_chk
     input logic            [   ActIdxW-1:0] sch_rqc_park_idx_o,
     input logic            [ActEntries-1:0] entry_valid,
     input logic            [ActEntries-1:0] entry_park,
+    input logic                             sch_rqc_nak_valid_o,
+    input logic            [   ActIdxW-1:0] sch_rqc_nak_idx_o,
+    input logic            [ActEntries-1:0] entry_held,
 
     // Internal
     input logic seg_rd_en,
@@ -265,6 +268,14 @@ module cps_sch_chk
   assert property (sch_rqc_park_valid_o |-> sch_rqc_park_idx_o < ActIdxW'(ActEntries) &&
       entry_valid[EntIdxW'(sch_rqc_park_idx_o)] && !entry_park[EntIdxW'(sch_rqc_park_idx_o)]);
 
+  // A held error NAK is asked for by an entry in the table, and an entry
+  // that holds one cuts nothing
+  nak_request_entry :
+  assert property (sch_rqc_nak_valid_o |-> sch_rqc_nak_idx_o < ActIdxW'(ActEntries) &&
+      entry_valid[EntIdxW'(sch_rqc_nak_idx_o)]);
+  held_not_picked :
+  assert property (pick_valid |-> !entry_held[pick_idx]);
+
   // An entry lists at most its sent WQEs, its READs and atomics and one
   // prefetch, also after a rewind, and a rewind leaves every listed WQE unsent
   logic list_over;
@@ -320,6 +331,8 @@ module cps_sch_chk
   cover property (rewind_valid && rewind.send_offset != '0);
   cover_park :
   cover property (wake_push);
+  cover_held_nak :
+  cover property (sch_rqc_nak_valid_o);
   inv_held :
   assert property (sch_mtt_inv_req_valid_o && !sch_mtt_inv_req_ready_i |=>
       sch_mtt_inv_req_valid_o && $stable(
@@ -434,6 +447,9 @@ bind cps_sch cps_sch_chk #(
     .sch_rqc_park_idx_o     (sch_rqc_park_idx_o),
     .entry_valid            (u_table.valid),
     .entry_park             (u_table.park),
+    .sch_rqc_nak_valid_o    (sch_rqc_nak_valid_o),
+    .sch_rqc_nak_idx_o      (sch_rqc_nak_idx_o),
+    .entry_held             (u_table.u_residency.held_q),
     .cpl_out                (cpl_out_q),
     .cpl_issue              (cpl_issue),
     .cpl_stale              (cpl_stale),
