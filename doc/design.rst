@@ -807,16 +807,16 @@ not find the WQE that holds ``p``:
   held, so admission resumes from ``una_psn`` instead. The low offset bits are always zero,
   because every offset is a multiple of the MTU, and admission masks them.
 - Requester completion wakes the QP at once, a parked one as by any answer and one in an RNR wait
-  by moving its wake tick to the current tick. Every exit keeps a NAK that the context shows under the exit's
-  lock, and an exit that does not park puts the QP in the deferred ring, so admission always
-  finds it.
+  by moving its wake tick to the current tick. Every exit keeps a NAK that the context shows under
+  the exit's lock, and an exit that does not park puts the QP in the deferred ring, so admission
+  always finds it.
 - Admission takes a QP that holds a NAK as soon as it comes up, in RTS or SQD, whatever its wake
   tick. Its entry is loaded held: it cuts nothing, resumes nothing and never parks, but it fetches
   its WQEs from ``sq_ci``, with the head's first PSN set from ``una_psn`` and the saved offset, and
   goes on fetching past the usual two until it lists 24 WQEs (every WQE it can have sent) or
   reaches ``sq_pi``.
-- Once that fetch is over, the entry's index goes to requester completion on ``sch_rqc_nak``, once
-  per admission. The lane takes the NAK out of the bank and sends it ahead as above. If the store
+- Once that fetch is over, the entry's index goes to requester completion on ``sch_rqc_nak`` for
+  one cycle. The lane takes the NAK out of the bank and sends it ahead as above. If the store
   has no room for the whole fetch, the pulse goes out with what is listed, and a walk that empties
   the list before ``p`` makes the entry ask again after its next fetch.
 - The entry stays held until the walk fails a WQE, which halts it, or a rewind gives it a send
