@@ -121,6 +121,7 @@ module cps_sch
     output logic             [ActIdxW-1:0] sch_rqc_park_idx_o,
     output logic                           sch_rqc_nak_valid_o,
     output logic             [ActIdxW-1:0] sch_rqc_nak_idx_o,
+    output logic             [   QpnW-1:0] sch_rqc_nak_qpn_o,
     input  logic                           rqc_sch_wake_valid_i,
     input  logic             [   QpnW-1:0] rqc_sch_wake_qpn_i,
     input  logic                           rqc_sch_wake_held_i,
@@ -495,7 +496,8 @@ module cps_sch
       .park_valid_o          (sch_rqc_park_valid_o),
       .park_idx_o            (sch_rqc_park_idx_o),
       .nak_valid_o           (sch_rqc_nak_valid_o),
-      .nak_idx_o             (sch_rqc_nak_idx_o)
+      .nak_idx_o             (sch_rqc_nak_idx_o),
+      .nak_qpn_o             (sch_rqc_nak_qpn_o)
   );
 
   cps_sch_fetch #(

@@ -166,7 +166,8 @@ module cps_sch_table
 
     // Entries that hold an error NAK and have fetched their WQEs
     output logic               nak_valid_o,
-    output logic [ActIdxW-1:0] nak_idx_o
+    output logic [ActIdxW-1:0] nak_idx_o,
+    output logic [   QpnW-1:0] nak_qpn_o
 );
 
   localparam int unsigned StoreCountW = $clog2(WqeStoreEntries + 1);
@@ -478,6 +479,8 @@ module cps_sch_table
 
   assign park_idx_o = ActIdxW'(park_idx);
   assign nak_idx_o  = ActIdxW'(nak_idx);
+  // A held entry sends nothing, so requester completion learns its QPN here
+  assign nak_qpn_o  = qpn_q[nak_idx];
 
   // SQD boundary of a note that comes during a retransmission: the send index
   // reached before the rewind, so that every WQE started then is finished

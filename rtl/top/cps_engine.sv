@@ -307,6 +307,9 @@ module cps_engine
   logic [ActIdxW-1:0] sch_rqc_park_idx;
   logic sch_rqc_nak_valid;
   logic [ActIdxW-1:0] sch_rqc_nak_idx;
+  /* verilator lint_off UNUSEDSIGNAL */  // Requester completion does not read it yet
+  logic [QpnW-1:0] sch_rqc_nak_qpn;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rqc_sch_wake_valid;
   logic [QpnW-1:0] rqc_sch_wake_qpn;
   logic rqc_sch_wake_held;
@@ -805,6 +808,7 @@ module cps_engine
       .sch_rqc_park_idx_o(sch_rqc_park_idx),
       .sch_rqc_nak_valid_o(sch_rqc_nak_valid),
       .sch_rqc_nak_idx_o(sch_rqc_nak_idx),
+      .sch_rqc_nak_qpn_o(sch_rqc_nak_qpn),
       .rqc_sch_wake_valid_i(rqc_sch_wake_valid),
       .rqc_sch_wake_qpn_i(rqc_sch_wake_qpn),
       .rqc_sch_wake_held_i(rqc_sch_wake_held),

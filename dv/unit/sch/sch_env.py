@@ -263,7 +263,7 @@ class Env:
         self.recovery = []          # cycles from a rewind's retire request to its payload read
         self.drained_events = []    # QPNs of SQ drained events
         self.park_reqs = []         # (cycle, entry) of requests to park on the transport timer
-        self.nak_pulses = []        # (cycle, entry) of held error NAKs handed to requester completion
+        self.nak_pulses = []        # (cycle, entry, QPN) of held error NAKs for requester completion
         self.retire_notes = []      # (QPN, PSN) of the walker's retire notes
         self.wqe_fetched = {}       # WQEs read per QPN
         self.raw_walks = []         # records of walks that the test judges itself
@@ -543,7 +543,7 @@ class Env:
         if g("sch_rqc_park_valid_o"):
             self.park_reqs.append((cyc, g("sch_rqc_park_idx_o")))
         if g("sch_rqc_nak_valid_o"):
-            self.nak_pulses.append((cyc, g("sch_rqc_nak_idx_o")))
+            self.nak_pulses.append((cyc, g("sch_rqc_nak_idx_o"), g("sch_rqc_nak_qpn_o")))
         if g("sch_ctx_req_valid_o"):
             word = self.get_free("sch_ctx_req_o", CTX_REQ, ("op", "kind", "num"))
             req = CTX_REQ.unpack(word)

@@ -1717,7 +1717,8 @@ async def held_nak_ahead_walk(dut):
     for qp in (a, b):
         env.ring_doorbell(qp)
     await settle(env, 0, until=lambda: len(env.nak_pulses) == 2, limit=4000)
-    assert sorted(i for _, i in env.nak_pulses) == sorted((a.req["act_idx"], b.req["act_idx"]))
+    assert sorted(p[1:] for p in env.nak_pulses) == sorted(
+        (q.req["act_idx"], q.qpn) for q in (a, b)), env.nak_pulses
     assert env.wqe_fetched == {120: 4, 121: 3}, env.wqe_fetched
 
     take_nak(a)
@@ -1757,7 +1758,7 @@ async def held_nak_pulse_after_fetch(dut):
     await settle(env, 0, until=lambda: env.nak_pulses, limit=6000)
     assert env.wqe_fetched.get(qp.qpn) == 24, env.wqe_fetched
     assert not env.wqe_reads and not env.wqe_beats, "pulse before the WQEs landed"
-    assert env.nak_pulses[0][1] == qp.req["act_idx"] and qp.req["active"] == 1
+    assert env.nak_pulses[0][1:] == (qp.req["act_idx"], qp.qpn) and qp.req["active"] == 1
     await settle(env, 2000)
     assert len(env.nak_pulses) == 1, env.nak_pulses
     assert not jobs_of(env, qp)
@@ -1791,7 +1792,7 @@ async def held_nak_kept_by_drain_exit(dut):
     await settle(env, 0, until=lambda: qp.qpn in env.deferred, limit=100)
     assert not env.drained_events, env.drained_events
     await settle(env, 0, until=lambda: env.nak_pulses, limit=4000)
-    assert env.nak_pulses[0][1] == qp.req["act_idx"] and qp.req["active"] == 1
+    assert env.nak_pulses[0][1:] == (qp.req["act_idx"], qp.qpn) and qp.req["active"] == 1
     await settle(env, 1000)
     assert len(env.nak_pulses) == 1 and not env.drained_events
 
