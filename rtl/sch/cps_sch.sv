@@ -264,6 +264,7 @@ module cps_sch
   logic                            walk_una_valid;
   logic           [      PsnW-1:0] walk_una;
   logic                            walk_halt_valid;
+  logic                            walk_halt_ahead;
   logic                            walk_free_valid;
   logic                            walk_free_ready;
   logic                            walk_free_retired;
@@ -468,6 +469,7 @@ module cps_sch
       .walk_una_valid_i      (walk_una_valid),
       .walk_una_i            (walk_una),
       .walk_halt_valid_i     (walk_halt_valid),
+      .walk_halt_ahead_i     (walk_halt_ahead),
       .walk_free_valid_i     (walk_free_valid),
       .walk_free_ready_o     (walk_free_ready),
       .walk_free_retired_i   (walk_free_retired),
@@ -713,6 +715,7 @@ module cps_sch
       .walk_una_valid_o      (walk_una_valid),
       .walk_una_o            (walk_una),
       .walk_halt_valid_o     (walk_halt_valid),
+      .walk_halt_ahead_o     (walk_halt_ahead),
       .walk_free_valid_o     (walk_free_valid),
       .walk_free_ready_i     (walk_free_ready),
       .walk_free_retired_o   (walk_free_retired),

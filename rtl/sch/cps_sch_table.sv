@@ -124,6 +124,7 @@ module cps_sch_table
     input  logic                         walk_una_valid_i,
     input  logic        [      PsnW-1:0] walk_una_i,
     input  logic                         walk_halt_valid_i,
+    input  logic                         walk_halt_ahead_i,
     input  logic                         walk_free_valid_i,
     output logic                         walk_free_ready_o,
     input  logic                         walk_free_retired_i,
@@ -593,10 +594,12 @@ module cps_sch_table
       end else if (seg_here && seg_packet) begin
         send_offset_q[e] <= seg_upd_i.send_offset;
         next_psn_q[e]    <= seg_upd_i.next_psn;
-      end else if (walk_here && walk_halt_valid_i) begin
+      end else if (walk_here && walk_halt_valid_i && !walk_halt_ahead_i) begin
         // A WQE that failed its local checks gives back the PSNs cut for it and
         // behind it, none of which were sent, so a UC or UD QP that returns from
-        // SQE goes on from the failed WQE's first PSN
+        // SQE goes on from the failed WQE's first PSN. The WQE that an error
+        // NAK fails ahead may not have been sent in this residency, and the
+        // send point stays where it is.
         next_psn_q[e] <= walk_head_first_o;
       end
 

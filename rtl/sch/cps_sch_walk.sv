@@ -66,6 +66,7 @@ module cps_sch_walk
     output logic                         walk_una_valid_o,
     output logic        [      PsnW-1:0] walk_una_o,
     output logic                         walk_halt_valid_o,
+    output logic                         walk_halt_ahead_o,
     output logic                         walk_free_valid_o,
     input  logic                         walk_free_ready_i,
     output logic                         walk_free_retired_o,
@@ -653,6 +654,7 @@ module cps_sch_walk
 
   // The last retirement ends the walk, unless a peek follows it
   assign walk_halt_valid_o = step_fire & (step_q != StepRetire);
+  assign walk_halt_ahead_o = req_ahead_q;
 
   assign out_opcode = (state_q == WalkHold) ? hold_opcode_q : wqe.opcode;
   assign out_signaled = (state_q == WalkHold) ? hold_signaled_q : wqe.signaled;
