@@ -812,14 +812,14 @@ not find the WQE that holds ``p``:
   always finds it.
 - Admission takes a QP that holds a NAK as soon as it comes up, in RTS or SQD, whatever its wake
   tick. Its entry is loaded held: it cuts nothing, resumes nothing and never parks, but it fetches
-  its WQEs from ``sq_ci``, with the head's first PSN set from ``una_psn`` and the saved offset, and
-  goes on fetching past the usual two until it lists 24 WQEs (every WQE it can have sent) or
-  reaches ``sq_pi``.
-- Once that fetch is over, the entry's index and QPN go to requester completion on
-  ``sch_rqc_nak`` for one cycle. The QPN comes along because a held entry sends no packet that
-  requester completion could learn it from. The lane takes the NAK out of the bank and sends it ahead as above. If the store
-  has no room for the whole fetch, the pulse goes out with what is listed, and a walk that empties
-  the list before ``p`` makes the entry ask again after its next fetch.
+  its WQEs from ``sq_ci``, with the head's first PSN set from ``una_psn`` and the saved offset,
+  and goes on fetching past the usual two until it lists at least 24 WQEs (every WQE it can have
+  sent) or reaches ``sq_pi``.
+- Once that fetch is over, the entry's index and QPN go to requester completion on ``sch_rqc_nak``
+  for one cycle. The QPN comes along because a held entry sends no packet that requester
+  completion could learn it from. The lane takes the NAK out of the bank and sends it ahead as
+  above. If the store has no room for the whole fetch, the pulse goes out with what is listed, and
+  a walk that empties the list before ``p`` makes the entry ask again after its next fetch.
 - The entry stays held until the walk fails a WQE, which halts it, or a rewind gives it a send
   point, for example the implicit NAK of a READ that the walk stopped at. Its exit raises no SQ
   drained event, because its QP goes to ERR.

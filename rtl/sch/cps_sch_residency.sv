@@ -124,7 +124,7 @@ module cps_sch_residency
   // READs and atomics outstanding are bounded by the initiator depth, not by this limit
   localparam logic [WqeListW-1:0] SentLimit = WqeListW'(SentWqeLimit);
   localparam logic [PsnW-1:0] WindowLimit = PsnW'(PsnWindow);
-  // Every WQE that a QP may have sent and not retired, with room for a prefetch
+  // Every WQE that a QP may have sent and not retired
   localparam logic [WqeListW-1:0] HeldListLimit = WqeListW'(SentWqeLimit + MaxRdAtomic);
 
   typedef enum logic [1:0] {
@@ -258,8 +258,7 @@ module cps_sch_residency
           (~quantum_spent[e] | ~defer_pending_q | mid_wqe[e]) & drain_allow[e] & ~note_here[e];
 
       // An entry that holds an error NAK fetches every WQE the NAK may name
-      held_more[e] = (sq_pi_i[e] != fetch_idx_i[e]) &
-          ({1'b0, list_len_i[e]} + (WqeListW + 1)'(PrefetchWqes) <= {1'b0, HeldListLimit});
+      held_more[e] = (sq_pi_i[e] != fetch_idx_i[e]) & (list_len_i[e] < HeldListLimit);
 
       fetch_want_o[e] = ((active_ok[e] & (unsent_i[e] == '0) & (~drain_q[e] | drain_fetch[e]) &
           (sq_pi_i[e] != fetch_idx_i[e]) & (~quantum_spent[e] | ~defer_pending_q)) |
