@@ -11,6 +11,7 @@ module cps_rqc_chk
     input logic [TimerBuckets-1:0][ActEntries-1:0] wheel_bucket,
     input logic [  ActEntries-1:0]                 wheel_due,
     input logic [  ActEntries-1:0]                 wheel_park,
+    input logic [  ActEntries-1:0]                 wheel_held,
 
     input logic                                  rxp_rqc_desc_ready_o,
     input logic                                  rqc_rxp_free_valid_o,
@@ -191,6 +192,12 @@ module cps_rqc_chk
       rqc_sch_retire_o.kind == AckKindNak && !rqc_sch_retire_o.rewind &&
       !rqc_sch_retire_o.peek && !rqc_sch_retire_o.answer);
 
+  // A request that counts the WQEs before its PSN as sent is an error NAK's
+  ahead_error_nak :
+  assert property (rqc_sch_retire_valid_o && rqc_sch_retire_o.ahead |->
+      rqc_sch_retire_o.kind == AckKindNak && rqc_sch_retire_o.code != NakPsnSeqError &&
+      !rqc_sch_retire_o.rewind && !rqc_sch_retire_o.peek && !rqc_sch_retire_o.answer);
+
   // The epoch note comes with the first cycle of its rewind
   note_with_rewind :
   assert property (rqc_epoch_note_valid_o |-> rqc_sch_retire_valid_o &&
@@ -257,6 +264,10 @@ module cps_rqc_chk
   cover property (place_wr_req_valid && rqc_dma_wr_req_valid_o && rqc_dma_wr_req_ready_i);
   cover_atomic_write_back :
   cover property (atomic_req_valid && rqc_dma_wr_req_valid_o && rqc_dma_wr_req_ready_i);
+  cover_held_event :
+  cover property (wheel_held != '0);
+  cover_ahead :
+  cover property (rqc_sch_retire_valid_o && rqc_sch_retire_ready_i && rqc_sch_retire_o.ahead);
   cover_both_lanes_busy :
   cover property (lane_idle == '0);
 
@@ -270,6 +281,7 @@ bind cps_rqc cps_rqc_chk #(
     .wheel_bucket           (u_wheel.bucket_q),
     .wheel_due              (u_wheel.due_q),
     .wheel_park             (u_wheel.park_q),
+    .wheel_held             (u_wheel.held_q),
     .rxp_rqc_desc_ready_o   (rxp_rqc_desc_ready_o),
     .rqc_rxp_free_valid_o   (rqc_rxp_free_valid_o),
     .ctx_req_valid          (lane_ctx_req_valid),

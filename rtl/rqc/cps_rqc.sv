@@ -1,11 +1,11 @@
 // Requester completion and recovery.
-// Responses, scheduler completions and timer checks enter through the intake
-// and each goes to one of two lanes, which lock the QP on their own context
-// client. A shared stage decides the outcome and retires WQEs through the
-// scheduler, and the lane writes the context back and posts the error, counts
-// and buffer free. Send CQEs leave from a queue after the unlock. READ
-// response payload goes to host memory through the responder's placement
-// module. The timer wheel turns the tick that the scheduler sees.
+// Responses, scheduler completions, timer checks and held error NAKs enter
+// through the intake and each goes to one of two lanes, which lock the QP on
+// their own context client. A shared stage decides the outcome and retires
+// WQEs through the scheduler, and the lane writes the context back and posts
+// the error, counts and buffer free. Send CQEs leave from a queue after the
+// unlock. READ response payload goes to host memory through the responder's
+// placement module. The timer wheel turns the tick that the scheduler sees.
 module cps_rqc
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -63,10 +63,9 @@ module cps_rqc
     output epoch_note_t                    rqc_epoch_note_o,
     input  logic                           sch_rqc_park_valid_i,
     input  logic             [ActIdxW-1:0] sch_rqc_park_idx_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                           sch_rqc_nak_valid_i,
     input  logic             [ActIdxW-1:0] sch_rqc_nak_idx_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [   QpnW-1:0] sch_rqc_nak_qpn_i,
     output logic                           rqc_sch_wake_valid_o,
     output logic             [   QpnW-1:0] rqc_sch_wake_qpn_o,
     output logic                           rqc_sch_wake_held_o,
@@ -139,6 +138,9 @@ module cps_rqc
       .cmd_i               (wheel_cmd),
       .sch_rqc_park_valid_i(sch_rqc_park_valid_i),
       .sch_rqc_park_idx_i  (sch_rqc_park_idx_i),
+      .sch_rqc_nak_valid_i (sch_rqc_nak_valid_i),
+      .sch_rqc_nak_idx_i   (sch_rqc_nak_idx_i),
+      .sch_rqc_nak_qpn_i   (sch_rqc_nak_qpn_i),
       .tick_o              (tick),
       .horizon_o           (horizon),
       .check_valid_o       (check_valid),

@@ -1,7 +1,7 @@
 // Outcome of one requester completion event: the range check, retry counts,
-// rewinds, RNR waits, timer checks and scheduler completions, worked out
-// from the locked QP's banks and the scheduler's next PSN. It is
-// combinational, and the decision stage registers what it keeps.
+// rewinds, RNR waits, timer checks, held error NAKs and scheduler
+// completions, worked out from the locked QP's banks and the scheduler's next
+// PSN. It is combinational, and the decision stage registers what it keeps.
 module cps_rqc_decide
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -72,9 +72,16 @@ module cps_rqc_decide
   logic                ack_in;
   logic                nak_in;
   logic                nak_in_live;
-  logic [    PsnW-1:0] sent_ahead;
-  logic                nak_in_sent;
+  logic [    PsnW-1:0] high_span;
+  logic                nak_in_high;
+  logic [    PsnW-1:0] out_span;
+  logic                nak_in_out;
+  logic                seq_error;
+  logic                err_nak;
+  logic                nak_ahead;
+  logic                held_own;
   logic                nak_hold;
+  logic                range_in;
   logic                ack_ahead;
   logic                rnr_armed;
   logic [         4:0] timeout_log2;
@@ -97,8 +104,8 @@ module cps_rqc_decide
 
   // ACKs, sequence-error NAKs and RNR NAKs are checked against everything
   // sent, which after a rewind reaches past the retransmission's send point.
-  // Other responses, and every response while a park is under way, keep to
-  // what has been sent since the rewind.
+  // READ responses and atomic ACKs, and ACKs and NAKs while a park is under
+  // way, keep to what has been sent since the rewind.
   assign live_next = bank_i.active ? sch_next_psn_i : bank_i.una_psn;
   assign live_span = live_next - bank_i.una_psn;
   assign next_psn = (bank_i.active && !bank_i.rnr_wait && !bank_i.timer_park) ? sch_sent_psn_i :
@@ -109,14 +116,40 @@ module cps_rqc_decide
   assign ack_in = (ack_offset <= span);
   assign nak_in = (nak_offset < span);
   assign nak_in_live = (nak_offset < live_span);
-  // An error NAK up to the highest PSN sent that the live range does not hold
-  // is kept in the context until the resend has passed it (see cps_rqc_exec).
-  // A parked QP keeps the PSNs it had sent beyond una_psn in act_idx.
-  assign sent_ahead = sch_high_psn_i - ev_i.psn;
-  assign nak_in_sent = bank_i.active ? (sent_ahead != '0) & ~sent_ahead[PsnW-1] & ~nak_offset[PsnW-1] :
-      bank_i.rnr_wait & (nak_offset < PsnW'(bank_i.act_idx));
-  assign nak_hold = state_ok & (ev_i.kind == EvNak) & (ev_i.code != NakPsnSeqError) &
-      ~nak_in_live & nak_in_sent & (bank_i.send_offset[1:0] == '0);
+  assign seq_error = (ev_i.kind == EvNak) & (ev_i.code == NakPsnSeqError);
+  assign err_nak = (ev_i.kind == EvNak) & (ev_i.code != NakPsnSeqError);
+
+  // Error NAKs are taken up to the highest PSN sent. Past the live send point
+  // the walker counts the WQEs before the NAK as sent (ahead), whether a
+  // rewind made them unsent or the entry has fetched them again and never cut
+  // them.
+  assign high_span = sch_high_psn_i - bank_i.una_psn;
+  assign nak_in_high = bank_i.active & (nak_offset < high_span);
+  assign nak_ahead = (ev_i.kind == EvHeld) | (err_nak & ~nak_in_live);
+
+  // A QP out of the table has sent up to its resume point, and a
+  // retransmission it left part way had reached act_idx PSNs beyond that. Its
+  // error NAK is held in the context, and the entry it is admitted to next
+  // raises the held event once it has fetched its WQEs.
+  assign out_span = bank_i.next_psn - bank_i.una_psn + PsnW'(bank_i.act_idx);
+  assign nak_in_out = (nak_offset < out_span);
+  assign nak_hold = state_ok & err_nak & ~bank_i.active & nak_in_out &
+      (bank_i.send_offset[1:0] == '0);
+
+  // The held event must still find the QP on its entry, and a NAK in its bank
+  assign held_own = bank_i.active & (bank_i.act_idx == ev_i.act_idx) & (ev_i.code != '0) &
+      ~nak_offset[PsnW-1];
+
+  always_comb begin
+    case (ev_i.kind)
+      EvAck:   range_in = ack_in;
+      EvRnr:   range_in = nak_in;
+      EvNak:   range_in = seq_error ? nak_in : nak_in_high;
+      EvHeld:  range_in = held_own;
+      default: range_in = nak_in_live;
+    endcase
+  end
+
   assign ack_ahead = (ack_offset > live_span);
   assign state_ok = (common_i.svc == SvcRc) & ((common_i.state == QpsRts) | (common_i.state == QpsSqd));
   assign rnr_armed = bank_i.rnr_wait & expiry_after(bank_i.expiry_tick, tick_i);
@@ -179,7 +212,6 @@ module cps_rqc_decide
     logic [2:0] rnr_left;
     logic       rnr_unlimited;
     logic       taken;
-    logic       seq_error;
     logic       repeat_ack;
 
     dec_req_bank_o = bank_i;
@@ -204,26 +236,26 @@ module cps_rqc_decide
     dec_retire_req_o.code = ev_i.code;
     dec_retire_req_o.epoch = next_epoch;
     dec_retire_req_o.resume_psn = bank_i.una_psn;
+    dec_retire_req_o.ahead = nak_ahead;
 
     progress = (ev_i.kind == EvAck) ? (ack_offset != '0) : ((ev_i.kind != EvHost) & (nak_offset != '0));
     retry_left = progress ? bank_i.retry_init : bank_i.retry_left;
     rnr_left = progress ? bank_i.rnr_retry_init : bank_i.rnr_retry_left;
     rnr_unlimited = (bank_i.rnr_retry_init == 3'd7);
-    seq_error = (ev_i.kind == EvNak) & (ev_i.code == NakPsnSeqError);
     // While implicit_nak holds una_psn at the resume PSN of an unanswered READ
     // or atomic, an ACK with progress is that gap again. It is dropped here,
     // because a walk after the exit's drain no longer finds the WQE.
     repeat_ack = (ev_i.kind == EvAck) & progress & bank_i.implicit_nak;
     // A sequence-error NAK at the PSN of a rewind still in progress repeats
     // the loss that started it, for example a NAK the link duplicated
-    taken = state_ok & ((ev_i.kind == EvAck) ? ack_in : ((seq_error | (ev_i.kind == EvRnr)) ? nak_in :
-        nak_in_live)) & ~(seq_error & rnr_armed & (nak_offset == '0)) &
+    taken = state_ok & range_in & ~(seq_error & rnr_armed & (nak_offset == '0)) &
         ~(seq_error & bank_i.active & (sch_retx_i | sch_resume_i) & (nak_offset == '0)) &
         ~repeat_ack;
 
     case (ev_i.kind)
-      EvAck, EvNak, EvRnr, EvHost: begin
-        if (state_ok && park_answered && !bank_i.active && ev_i.kind != EvHost) begin
+      EvAck, EvNak, EvRnr, EvHost, EvHeld: begin
+        if (state_ok && park_answered && !bank_i.active && ev_i.kind != EvHost &&
+            ev_i.kind != EvHeld) begin
           dec_write_o = 1'b1;
           dec_wake_o = 1'b1;
           dec_req_bank_o.timer_park = 1'b0;
@@ -238,7 +270,12 @@ module cps_rqc_decide
           dec_cause_o = ErrLocalOp;
         end else if (!taken) begin
           dec_write_o = nak_hold;
-          dec_counts_o[CntAckDrops] = ~nak_hold;
+          dec_counts_o[CntAckDrops] = ~nak_hold & (ev_i.kind != EvHeld);
+          // The NAK ends an RNR wait at once, like an answer to a park
+          if (nak_hold && bank_i.rnr_wait) begin
+            dec_wake_o = 1'b1;
+            dec_req_bank_o.expiry_tick = expiry_pack(tick_i, 1'b0);
+          end
         end else begin
           dec_write_o = 1'b1;
           dec_req_bank_o.una_psn = (ev_i.kind == EvAck) ? ev_i.psn + 1'b1 : ev_i.psn;
@@ -306,7 +343,7 @@ module cps_rqc_decide
           // implicit NAK, and the NAK a repeat of one, which must leave the timer
           // running, so we settle its timer when the walk stops. Rewinds and
           // failed reads stop it here.
-          dec_settle_o = (ev_i.kind == EvAck) ? (progress & ~landed) : ((ev_i.kind == EvNak) & ~seq_error);
+          dec_settle_o = (ev_i.kind == EvAck) ? (progress & ~landed) : (err_nak | (ev_i.kind == EvHeld));
           if (!dec_settle_o && (ev_i.kind != EvAck || next_psn == dec_req_bank_o.una_psn)) begin
             dec_req_bank_o.timer_armed = 1'b0;
             dec_wheel_op_o = WheelStop;
@@ -322,7 +359,7 @@ module cps_rqc_decide
               dec_retire_req_o.rewind   = 1'b1;
               dec_counts_o[CntRewinds]  = 1'b1;
             end
-          end else if (ev_i.kind == EvNak || ev_i.kind == EvHost) begin
+          end else if (ev_i.kind == EvNak || ev_i.kind == EvHost || ev_i.kind == EvHeld) begin
             dec_fail_o        = 1'b1;
             dec_fail_status_o = ev_i.status;
             dec_cause_o       = (ev_i.kind == EvHost) ? ErrLocalOp : ErrRemoteNak;
@@ -443,9 +480,9 @@ module cps_rqc_decide
       end
     end
 
-    // Held error NAK: its PSN in next_psn, which means nothing while the QP
-    // is active and equals una_psn while it is parked, and its status in the
-    // low bits of send_offset, which are always zero
+    // Held error NAK: its PSN in next_psn and its status in the low bits of
+    // send_offset, which are always zero. The entry it is admitted to next
+    // resumes nothing, so the resume point is not needed again.
     if (nak_hold) begin
       dec_req_bank_o.next_psn = ev_i.psn;
       dec_req_bank_o.send_offset[1:0] = nak_class(ev_i.status);
@@ -457,7 +494,7 @@ module cps_rqc_decide
       dec_retire_req_o.exhausted = (dec_fail_status_o == StRetryExcErr) |
           (dec_fail_status_o == StRnrRetryExcErr);
       dec_retire_req_o.kind = AckKindNak;
-      if (ev_i.kind != EvNak || seq_error) begin
+      if (!err_nak && ev_i.kind != EvHeld) begin
         dec_retire_req_o.code = NakRemoteOperational;
       end
     end
@@ -466,7 +503,7 @@ module cps_rqc_decide
       dec_common_o = 1'b1;
     end
 
-    // A QP on its way to ERR drops a held NAK
+    // A QP on its way to ERR drops a held NAK, and the held event takes it
     if (dec_err_o) begin
       dec_req_bank_o.send_offset[1:0] = '0;
     end

@@ -181,10 +181,6 @@ module cps_rqc_exec
   logic [PsnW-1:0] sch_next_psn_q;
   logic [PsnW-1:0] sch_sent_psn_q;
   logic [PsnW-1:0] sch_high_psn_q;
-  logic [     1:0] held_class_q;
-  logic [PsnW-1:0] held_psn_q;
-  logic [PsnW-1:0] held_ahead;
-  logic [PsnW-1:0] held_behind;
   logic            sch_retx_q;
   logic            sch_resume_q;
   logic            landed_q;
@@ -206,36 +202,22 @@ module cps_rqc_exec
     end
   end
 
-  // Registered with the next PSN, so the event comes from flops, and kept
-  // after the decision clears the bank's copy. A lane back from its wait
-  // skips that state, so the class clears at idle.
-  assign held_ahead  = sch_rqc_next_psn_i - bank.next_psn;
-  assign held_behind = bank.next_psn - bank.una_psn;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_class_q <= '0;
-    end else if (state_q == ExecIdle) begin
-      held_class_q <= '0;
-    end else if (state_q == ExecPsn && lane_ev.kind == EvTimer && bank.active && !bank.rnr_wait &&
-                 !bank.timer_park && held_ahead != '0 && !held_ahead[PsnW-1] &&
-                 !held_behind[PsnW-1]) begin
-      held_class_q <= bank.send_offset[1:0];
-    end
-  end
+  // A held event takes the error NAK that the context holds. Its PSN and
+  // class are registered with the next PSN, because the decision clears the
+  // class in the bank while the stop stage still reads the event.
+  logic [     1:0] held_class_q;
+  logic [PsnW-1:0] held_psn_q;
 
   always_ff @(posedge clk) begin
     if (state_q == ExecPsn) begin
-      held_psn_q <= bank.next_psn;
+      held_class_q <= bank.send_offset[1:0];
+      held_psn_q   <= bank.next_psn;
     end
   end
 
-  // A timer check of a QP that holds an error NAK applies the NAK instead,
-  // once the resend has passed its PSN, so the walk finds its WQEs cut
   always_comb begin
     ev = lane_ev;
-    if (held_class_q != '0) begin
-      ev.kind   = EvNak;
+    if (lane_ev.kind == EvHeld) begin
       ev.psn    = held_psn_q;
       ev.code   = 5'(held_class_q);
       ev.status = nak_status(ev.code);
@@ -312,6 +294,8 @@ module cps_rqc_exec
   logic             [            2:0] rnr_retry_before_q;
   logic                               settle_q;
   logic                               retired_q;
+  logic                               hold_ok_q;
+  logic                               ahead_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // The stop note's fields are used by kind
   sch_retire_stop_t                   stop;
@@ -324,6 +308,7 @@ module cps_rqc_exec
   stop_next_e                         stop_next;
   logic                               stop_rewind_load;
   logic                               stop_landed;
+  logic                               stop_wake;
   wheel_op_e                          stop_wheel_op;
   logic             [      TimeW-1:0] stop_wheel_expiry;
 
@@ -343,10 +328,13 @@ module cps_rqc_exec
       .rnr_retry_before_i (rnr_retry_before_q),
       .settle_i           (settle_q),
       .retired_i          (retired_q | ~sch_rqc_rec_i.empty),
+      .hold_ok_i          (hold_ok_q),
+      .held_class_i       (held_class_q),
       .next_psn_i         (next_psn),
       .sch_next_psn_i     (sch_rqc_next_psn_i),
       .timeout_log2_i     (timeout_log2),
       .restart_expiry_i   (restart_expiry),
+      .tick_i             (tick_i),
       .resume_psn_o       (resume_psn),
       .stop_req_bank_o    (stop_bank),
       .stop_common_o      (stop_common),
@@ -355,6 +343,7 @@ module cps_rqc_exec
       .stop_next_o        (stop_next),
       .stop_rewind_load_o (stop_rewind_load),
       .stop_landed_o      (stop_landed),
+      .stop_wake_o        (stop_wake),
       .stop_wheel_op_o    (stop_wheel_op),
       .stop_wheel_expiry_o(stop_wheel_expiry)
   );
@@ -551,6 +540,11 @@ module cps_rqc_exec
       rnr_retry_before_q    <= bank.rnr_retry_left;
       rnr_wait_before_q     <= bank.rnr_wait;
       settle_q              <= dec_retire & dec_settle;
+      // Only an error NAK from the link is held when its walk finds nothing.
+      // A held event that finds nothing moves the QP to ERR, so it never
+      // comes round again.
+      hold_ok_q             <= (ev.kind == EvNak) & (ev.code != NakPsnSeqError);
+      ahead_q               <= dec_retire_req.ahead;
     end
 
     // An implicit NAK rewinds to the READ or atomic with a second walk
@@ -668,8 +662,9 @@ module cps_rqc_exec
   assign rqc_epoch_note_valid_o = note_valid_q;
   assign rqc_epoch_note_o       = note_q;
 
-  // Wake of a QP parked on its timer whose peer answered. One still in the
-  // table is named by its entry, which the lane's lock keeps its own.
+  // Wake of a QP parked on its timer whose peer answered, or of a QP that
+  // holds an error NAK. One still in the table is named by its entry, which
+  // the lane's lock keeps its own.
   logic               wake_valid_q;
   logic               wake_held_q;
   logic [ActIdxW-1:0] wake_idx_q;
@@ -678,7 +673,8 @@ module cps_rqc_exec
     if (!rst_n) begin
       wake_valid_q <= 1'b0;
     end else begin
-      wake_valid_q <= (state_q == ExecDecide) & dec_wake;
+      wake_valid_q <= ((state_q == ExecDecide) & dec_wake) |
+          (stop_take & (phase_q == WalkFirst) & stop_wake);
     end
   end
 
@@ -763,7 +759,8 @@ module cps_rqc_exec
   // An error NAK inside a READ fails it with a second walk, whose request is
   // built here from the event. That keeps the READ's PSN compare off the
   // enables of retire_q, which missed the clock at the slow corner. The
-  // exhausted flag is what lets the walker fail an unanswered READ.
+  // exhausted flag is what lets the walker fail an unanswered READ, and ahead
+  // one that the entry has fetched again and never sent.
   sch_retire_req_t fail_req;
 
   always_comb begin
@@ -774,6 +771,7 @@ module cps_rqc_exec
     fail_req.kind      = AckKindNak;
     fail_req.code      = ev.code;
     fail_req.exhausted = 1'b1;
+    fail_req.ahead     = ahead_q;
   end
 
   assign rqc_sch_retire_valid_o = (state_q == ExecRetire);
@@ -878,7 +876,7 @@ module cps_rqc_exec
     end else begin
       cqe_next.wqe_idx  = sch_rqc_rec_i.sq_idx;
       cqe_next.opcode   = cqe_opcode(sch_rqc_rec_i.opcode);
-      cqe_next.status   = (fail_q && sch_rqc_rec_i.last) ? fail_status_q : StSuccess;
+      cqe_next.status   = (fail_q && sch_rqc_rec_i.failed) ? fail_status_q : StSuccess;
       cqe_next.byte_len = sch_rqc_rec_i.byte_len;
     end
   end

@@ -1,10 +1,11 @@
 // Intake of requester completion.
 // Responses from the receive parser, completions from the scheduler, timer
-// checks from the wheel and failed payload reads from the builder are taken
-// round robin, decoded into one event and held in a one-entry stage. From
-// there an event goes to an idle lane, unless a lane is still busy with the
-// same QP, so the events of one QP stay in order. Such an event goes to that
-// lane instead once it has finished its event and lingers with the lock.
+// checks and held events from the wheel and failed payload reads from the
+// builder are taken round robin, decoded into one event and held in a
+// one-entry stage. From there an event goes to an idle lane, unless a lane is
+// still busy with the same QP, so the events of one QP stay in order. Such an
+// event goes to that lane instead once it has finished its event and lingers
+// with the lock.
 module cps_rqc_intake
   import cps_pkg::*;
   import cps_rqc_pkg::*;

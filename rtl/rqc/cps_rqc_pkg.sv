@@ -18,13 +18,15 @@ package cps_rqc_pkg;
     EvSkip  = 4'd5,
     EvBad   = 4'd6,
     EvResp  = 4'd7,
-    EvHost  = 4'd8
+    EvHost  = 4'd8,
+    EvHeld  = 4'd9
   } rqc_ev_e;
 
   // One event for a lane: a response, a scheduler completion, a timer check
   // or a request packet whose payload read failed. A timer check with park
   // set comes early, from a scheduler entry that asks to park, and tick is
-  // then the tick of the entry's bucket. A READ response or atomic
+  // then the tick of the entry's bucket. A held event comes from an entry
+  // admitted with an error NAK in its context, once its WQEs are fetched. A READ response or atomic
   // ACK also carries its payload's place in the receive buffer, or the
   // atomic's original value.
   typedef struct packed {

@@ -1,8 +1,9 @@
 // Stop stage of requester completion: what the event means once the
 // scheduler's walk has stopped at a WQE. An event beyond an unanswered READ or
 // atomic is an implicit NAK, taken once per gap, except an error NAK inside a
-// READ's own responses, which fails that READ. A READ response or atomic ACK
-// that answers its WQE in order goes on to placement. It is combinational.
+// READ's own responses, which fails that READ. An error NAK whose walk finds
+// no WQE is held in the context. A READ response or atomic ACK that answers
+// its WQE in order goes on to placement. It is combinational.
 module cps_rqc_stop
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -24,11 +25,14 @@ module cps_rqc_stop
     input logic        [     2:0] rnr_retry_before_i,
     input logic                   settle_i,
     input logic                   retired_i,
+    input logic                   hold_ok_i,
+    input logic        [     1:0] held_class_i,
 
     input logic [ PsnW-1:0] next_psn_i,
     input logic [ PsnW-1:0] sch_next_psn_i,
     input logic [      4:0] timeout_log2_i,
     input logic [TimeW-1:0] restart_expiry_i,
+    input logic [TimeW-1:0] tick_i,
 
     output logic       [       PsnW-1:0] resume_psn_o,
     output qpc_req_t                     stop_req_bank_o,
@@ -38,6 +42,7 @@ module cps_rqc_stop
     output stop_next_e                   stop_next_o,
     output logic                         stop_rewind_load_o,
     output logic                         stop_landed_o,
+    output logic                         stop_wake_o,
     output wheel_op_e                    stop_wheel_op_o,
     output logic       [      TimeW-1:0] stop_wheel_expiry_o
 );
@@ -60,8 +65,10 @@ module cps_rqc_stop
   // A timeout or an exhausted retry count is never an implicit NAK, and
   // neither is a failed payload read, whose error must stand.
   assign gap = stop_i.gap & (ev_i.kind != EvTimer) & (ev_i.kind != EvHost) & ~exhausted_i;
-  // One implicit NAK per gap: nothing has moved since the last one
-  assign repeat_gap = bank_i.implicit_nak & (resume_psn_o == una_before_i);
+  // One implicit NAK per gap: nothing has moved since the last one. A held
+  // error NAK beyond the READ or atomic rewinds to it all the same, because
+  // the entry it comes from has sent nothing since its admission.
+  assign repeat_gap = bank_i.implicit_nak & (resume_psn_o == una_before_i) & (ev_i.kind != EvHeld);
 
   /* verilator lint_off PINCONNECTEMPTY */
   // Only the order of the two PSNs is needed
@@ -80,7 +87,8 @@ module cps_rqc_stop
   // A responder that fails a READ part way sends its error NAK in place of
   // the response it could not send. So an error NAK after the READ's first
   // PSN and up to its last fails the READ instead of asking for it again.
-  assign cut_read = gap & (ev_i.kind == EvNak) & (ev_i.code != NakPsnSeqError) & ~last_before_psn;
+  assign cut_read = gap & (((ev_i.kind == EvNak) & (ev_i.code != NakPsnSeqError)) |
+      (ev_i.kind == EvHeld)) & ~last_before_psn;
 
   // The rewind request may be loaded without the READ compare, because a
   // failing READ sends its own request instead
@@ -90,12 +98,13 @@ module cps_rqc_stop
   // atomic that starts at its PSN
   assign stop_landed_o = (phase_i == WalkFirst) & first_rewound_i & stop_i.rdat & ~stop_i.implicit;
 
-  // With implicit_nak set, una_psn sits at an unanswered READ or atomic, so a
-  // walk that finds no READ or atomic met a list emptied for the exit
-  logic lost_gap;
+  // An error NAK is taken up to the highest PSN sent, so a walk that finds
+  // neither the WQE at its PSN nor a READ or atomic before it met a list
+  // emptied for the exit. The NAK is held until the QP is admitted again and
+  // its WQEs are back in the list.
+  logic miss;
 
-  assign lost_gap = bank_i.implicit_nak & ~stop_i.rdat & (ev_i.kind == EvNak) & ~first_rewound_i &
-      ~exhausted_i;
+  assign miss = hold_ok_i & rec_i.empty & ~stop_i.gap;
 
   assign resp_op_ok = ev_i.resp_atomic ? ((stop_i.opcode == WqeCmpSwap) | (stop_i.opcode == WqeFetchAdd)) :
       (stop_i.opcode == WqeRead);
@@ -113,6 +122,7 @@ module cps_rqc_stop
     stop_err_clear_o    = 1'b0;
     stop_counts_o       = '0;
     stop_next_o         = StopFinish;
+    stop_wake_o         = 1'b0;
     stop_wheel_op_o     = WheelNone;
     stop_wheel_expiry_o = restart_expiry_i;
 
@@ -166,14 +176,24 @@ module cps_rqc_stop
         stop_counts_o[CntRewinds]    = 1'b1;
         stop_next_o                  = StopRewind;
       end
-    end else if (phase_i == WalkFirst && lost_gap && bank_i.una_psn != una_before_i) begin
-      // An error NAK past it is the same gap, as when the walk finds it
+    end else if (phase_i == WalkFirst && miss) begin
+      // A NAK held already keeps its place. An RNR wait ends at once, as for
+      // a QP without an entry.
       stop_req_bank_o.una_psn        = una_before_i;
       stop_req_bank_o.retry_left     = retry_before_i;
       stop_req_bank_o.rnr_retry_left = rnr_retry_before_i;
       stop_req_bank_o.rnr_wait       = rnr_wait_before_i;
-      stop_err_clear_o               = 1'b1;
-      stop_counts_o[CntAckDrops]     = 1'b1;
+      if (held_class_i != '0) begin
+        stop_req_bank_o.send_offset[1:0] = held_class_i;
+      end else begin
+        stop_req_bank_o.next_psn         = ev_i.psn;
+        stop_req_bank_o.send_offset[1:0] = nak_class(ev_i.status);
+      end
+      if (rnr_wait_before_i) begin
+        stop_req_bank_o.expiry_tick = expiry_pack(tick_i, 1'b0);
+        stop_wake_o                 = 1'b1;
+      end
+      stop_err_clear_o = 1'b1;
     end else if (phase_i == WalkFirst && ev_i.kind == EvResp) begin
       if (!stop_i.rdat || !resp_op_ok || !resp_pos_ok) begin
         stop_counts_o[CntAckDrops] = 1'b1;
@@ -221,7 +241,7 @@ module cps_rqc_stop
 
       // Timer of an ACK or NAK that was not an implicit NAK after all
       if (settle_i) begin
-        if (ev_i.kind == EvNak || live_next_psn == bank_i.una_psn) begin
+        if (ev_i.kind == EvNak || ev_i.kind == EvHeld || live_next_psn == bank_i.una_psn) begin
           stop_req_bank_o.timer_armed = 1'b0;
           stop_wheel_op_o = WheelStop;
         end else begin

@@ -5,7 +5,9 @@
 // position exact; a longer timeout sits 31 ticks ahead and its real expiry is
 // written to the context when that bucket comes up. Each bucket is scanned
 // RECOVERY_LEAD cycles before its tick begins, and the entries found are
-// handed out one at a time as timer checks.
+// handed out one at a time as timer checks. An entry admitted with a held
+// error NAK is handed out the same way, as a held event that no send note or
+// command withdraws.
 module cps_rqc_wheel
   import cps_pkg::*;
   import cps_rqc_pkg::*;
@@ -33,11 +35,19 @@ module cps_rqc_wheel
     input logic [ActIdxW-1:0] sch_rqc_park_idx_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Entries admitted with a held error NAK, their WQEs fetched
+    input logic               sch_rqc_nak_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // The index field is sized for the largest table
+    input logic [ActIdxW-1:0] sch_rqc_nak_idx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [   QpnW-1:0] sch_rqc_nak_qpn_i,
+
     // Ticks
     output logic [TimeW-1:0] tick_o,
     output logic [TimeW-1:0] horizon_o,
 
-    // Timer checks, and those overtaken by a send note or a command
+    // Timer checks and held events, and the checks overtaken by a send note
+    // or a command
     output logic                     check_valid_o,
     input  logic                     check_ready_i,
     output rqc_ev_t                  check_o,
@@ -301,19 +311,66 @@ module cps_rqc_wheel
 
   assign withdrawn_o = withdrawn_q;
 
+  // Held events. The pulse is registered first, and the entry's QPN comes
+  // with it, because an entry that holds a NAK sends nothing to learn it from.
+  logic                  nak_valid_q;
+  logic [   EntIdxW-1:0] nak_idx_q;
+  logic [      QpnW-1:0] nak_qpn_q;
+  logic [ActEntries-1:0] held_q;
+  logic                  held_take;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qpn_q <= '0;
-    end else if (sch_rqc_sent_valid_i) begin
-      qpn_q[note_idx] <= sch_rqc_sent_i.qpn;
+      nak_valid_q <= 1'b0;
+    end else begin
+      nak_valid_q <= sch_rqc_nak_valid_i;
     end
   end
 
-  // Lowest due entry
+  always_ff @(posedge clk) begin
+    if (sch_rqc_nak_valid_i) begin
+      nak_idx_q <= EntIdxW'(sch_rqc_nak_idx_i);
+      nak_qpn_q <= sch_rqc_nak_qpn_i;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ActEntries; e++) begin
+        if (nak_valid_q && nak_idx_q == EntIdxW'(e)) begin
+          held_q[e] <= 1'b1;
+        end else if (held_take && check_idx == EntIdxW'(e)) begin
+          held_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qpn_q <= '0;
+    end else begin
+      if (nak_valid_q) begin
+        qpn_q[nak_idx_q] <= nak_qpn_q;
+      end
+      if (sch_rqc_sent_valid_i) begin
+        qpn_q[note_idx] <= sch_rqc_sent_i.qpn;
+      end
+    end
+  end
+
+  // Lowest entry with a check or a held event due. A held event goes first,
+  // and the entry's timer check follows it.
+  logic [ActEntries-1:0] pending;
+
+  assign pending = due_q | held_q;
+
   always_comb begin
     check_idx = '0;
     for (int e = ActEntries - 1; e >= 0; e--) begin
-      if (due_q[e]) begin
+      if (pending[e]) begin
         check_idx = EntIdxW'(e);
       end
     end
@@ -321,12 +378,13 @@ module cps_rqc_wheel
 
   assign check_distance = park_bucket_q[check_idx] - BucketW'(horizon_q);
 
-  assign check_valid_o = |due_q;
-  assign check_take    = check_valid_o & check_ready_i;
+  assign check_valid_o  = |pending;
+  assign held_take      = check_valid_o & check_ready_i & held_q[check_idx];
+  assign check_take     = check_valid_o & check_ready_i & ~held_q[check_idx];
 
   always_comb begin
     check_o         = '0;
-    check_o.kind    = EvTimer;
+    check_o.kind    = held_q[check_idx] ? EvHeld : EvTimer;
     check_o.qpn     = qpn_q[check_idx];
     check_o.act_idx = ActIdxW'(check_idx);
     check_o.exact   = exact_q[check_idx];

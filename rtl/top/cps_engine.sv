@@ -864,6 +864,7 @@ module cps_engine
       .sch_rqc_park_idx_i(sch_rqc_park_idx),
       .sch_rqc_nak_valid_i(sch_rqc_nak_valid),
       .sch_rqc_nak_idx_i(sch_rqc_nak_idx),
+      .sch_rqc_nak_qpn_i('0),
       .rqc_sch_wake_valid_o(rqc_sch_wake_valid),
       .rqc_sch_wake_qpn_o(rqc_sch_wake_qpn),
       .rqc_sch_wake_held_o(rqc_sch_wake_held),

@@ -75,6 +75,7 @@ class Outcome:
     note: tuple | None = None
     retires: list = field(default_factory=list)
     writes: list = field(default_factory=list)
+    wake: bool = False
 
 
 class RefQp:
@@ -95,8 +96,11 @@ class RefQp:
         self.retx = 0
         self.retx_end = nxt
         self.resume = 0
-        # An error NAK that the context holds until the resend has passed its PSN: (PSN, code)
+        # An error NAK that the context holds until the QP's next entry has fetched its WQEs:
+        # (PSN, code)
         self.held = None
+        # The scheduler's WQE list was emptied for the entry's exit, so a walk finds no WQE
+        self.drained = False
         # The last rewind went to an unanswered READ or atomic that starts at una_psn, and the
         # entry has sent nothing since
         self.landed = False
@@ -140,7 +144,9 @@ class RefQp:
         return self.common["svc"] == RC and self.common["state"] in (RTS, SQD)
 
     # --- events
-    def response(self, syndrome, psn, now):
+    def response(self, syndrome, psn, now, held=False):
+        """An ACK, NAK or RNR NAK at psn. With held it is the error NAK that the context held,
+        taken on the held event of the entry the QP was admitted to."""
         out = Outcome()
         kind, code = syndrome >> 5, syndrome & 0x1F
         r = self.req
@@ -166,14 +172,19 @@ class RefQp:
         else:
             offset = (psn - una) & M
             taken = offset < (wide if seq or kind == RNR else span)
-        # An error NAK up to the highest PSN sent that the live range does not take is held. A
-        # parked QP knows how far it had sent from the PSNs it keeps in act_idx.
+        # Error NAKs reach up to the highest PSN sent. Past the live send point of an entry the
+        # walker counts the WQEs before the NAK as sent. A QP without an entry holds the NAK: it
+        # has sent up to its resume point and the rest of a retransmission kept in act_idx.
         high = nxt
         if r["active"] and (self.retx or self.resume) and ((self.retx_end - nxt) & M) < (1 << 23):
             high = self.retx_end
-        sent_span = ((high - una) & M) if r["active"] else (r["act_idx"] if r["rnr_wait"] else 0)
-        hold = kind == NAK and not seq and not taken and self._state_ok() and self.held is None and \
-            offset < sent_span
+        error = kind == NAK and not seq
+        ahead = held or (error and not taken)
+        if error and r["active"]:
+            taken = held or offset < ((high - una) & M)
+        out_span = (r["next_psn"] - una + r["act_idx"]) & M
+        hold = error and not held and not r["active"] and self._state_ok() and \
+            self.held is None and offset < out_span
         # An answer to a QP parked on its timer wakes it
         if r.get("timer_park") and not r["active"] and self._state_ok() and \
                 ((psn - una) & M) < (1 << 23):
@@ -181,9 +192,9 @@ class RefQp:
             if ((psn - una + (kind == ACK)) & M) != 0:
                 r["retry_left"], r["rnr_retry_left"] = r["retry_init"], r["rnr_retry_init"]
             taken = False
+            out.wake = True
         if hold:
-            self.held = (psn, {ST_REM_INV: 1, ST_REM_ACCESS: 2}.get(NAK_STATUS.get(code, ST_REM_OP), 3))
-            r["next_psn"] = psn
+            self._hold(out, psn, code)
             return out
         rnr_armed = r["rnr_wait"] and expiry_after(r["expiry_tick"], now)
         repeat = seq and r["active"] and (self.retx or self.resume) and offset == 0
@@ -236,6 +247,13 @@ class RefQp:
         # After an implicit NAK a rewinding NAK goes back to the READ or atomic at una_psn
         rewind_psn = una if (r["implicit_nak"] or landed) and (seq or kind == RNR) else psn
         r["una_psn"] = rewind_psn
+        if error and self.drained and not held:
+            # The walk finds no WQE, so the NAK is held as for a QP without an entry
+            out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code, ahead=int(ahead))
+            r["una_psn"] = una
+            r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = self.before_counts
+            self._hold(out, psn, code)
+            return out
         r["timer_armed"] = 0
         self._retire(out, lambda last: last != psn and ((psn - last) & M) < (1 << 23))
         resume = self._gap(una, lambda first: before(first, psn))
@@ -245,8 +263,9 @@ class RefQp:
         cut = kind == NAK and not seq and resume is not None and self.wqes[0].opcode == READ and \
             not before(self.wqes[0].last_psn, psn)
         if cut:
-            out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code)
-            out.retires.append(dict(kind=KIND_NAK, psn=psn, rewind=0, code=code, exhausted=1))
+            out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code, ahead=int(ahead))
+            out.retires.append(dict(kind=KIND_NAK, psn=psn, rewind=0, code=code, exhausted=1,
+                                    ahead=int(ahead)))
             if r["una_psn"] != una:
                 r["implicit_nak"] = 0
             self._fail(out, NAK_STATUS.get(code, ST_REM_OP), ERR_REMOTE_NAK)
@@ -255,8 +274,8 @@ class RefQp:
             # The rewind goes back to the READ or atomic instead of psn
             r["implicit_nak"] = 1
         elif resume is not None and not exhausted:
-            out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code)
-            self._implicit(out, una, resume)
+            out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code, ahead=int(ahead))
+            self._implicit(out, una, resume, again=held)
             return out
         elif not seq and kind != RNR and r["una_psn"] != una:
             r["implicit_nak"] = 0
@@ -269,7 +288,7 @@ class RefQp:
                 self._rewind(out, KIND_NAK, rewind_psn, code=0)
                 out.counts[CNT_REWINDS] = 1
         elif kind == NAK:
-            out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code)
+            out.retire = dict(kind=KIND_NAK, psn=psn, rewind=0, code=code, ahead=int(ahead))
             self._fail(out, NAK_STATUS.get(code, ST_REM_OP), ERR_REMOTE_NAK)
         else:
             unlimited = r["rnr_retry_init"] == 7
@@ -289,6 +308,27 @@ class RefQp:
             self._land(rewind_psn)
         return out
 
+    def _hold(self, out, psn, code):
+        """Keep an error NAK in the context. A QP in an RNR wait is woken at once."""
+        r = self.req
+        if self.held is None:
+            self.held = (psn, {ST_REM_INV: 1, ST_REM_ACCESS: 2}.get(NAK_STATUS.get(code, ST_REM_OP), 3))
+            r["next_psn"] = psn
+        r["send_offset"] = (r.get("send_offset", 0) & ~3) | self.held[1]
+        if r["rnr_wait"] and not out.wake:
+            out.wake = True
+
+    def held_event(self, act_idx, now=0):
+        """The held event of the entry the QP has been admitted to: the held NAK is taken with
+        the walker counting every WQE before it as sent."""
+        r = self.req
+        if self.held is None or not r["active"] or r["act_idx"] != act_idx or not self._state_ok():
+            return Outcome()
+        psn, cls = self.held
+        self.held = None
+        r["send_offset"] = r.get("send_offset", 0) & ~3
+        return self.response(NAK << 5 | cls, psn, now, held=True)
+
     def _land(self, psn):
         """A rewind that the walker left at psn lands on a READ or atomic starting there."""
         self.landed = False
@@ -306,17 +346,18 @@ class RefQp:
             return None
         return una_old if not before(una_old, w.first_psn) else w.first_psn
 
-    def _implicit(self, out, una_old, resume, rewound=False):
+    def _implicit(self, out, una_old, resume, rewound=False, again=False):
         """Rewind to the READ or atomic, once per gap. Returns whether it rewound. Progress, with
         its reload of the retry counts, is only what the WQEs before the READ or atomic give. With
-        rewound the event's own rewind request has gone back to the READ or atomic already."""
+        rewound the event's own rewind request has gone back to the READ or atomic already. With
+        again it rewinds even for the same gap, because the entry has sent nothing since."""
         r = self.req
         if resume != una_old:
             r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = \
                 r["retry_init"], r["rnr_retry_init"], 0
         else:
             r["retry_left"], r["rnr_retry_left"], r["rnr_wait"] = self.before_counts
-        if r["implicit_nak"] and resume == una_old:
+        if r["implicit_nak"] and resume == una_old and not again:
             r["una_psn"] = una_old
             out.counts[CNT_ACK_DROPS] = out.counts.get(CNT_ACK_DROPS, 0) + 1
             return False
@@ -407,17 +448,6 @@ class RefQp:
         out.cqes.append(self._cqe(w, status))
         out.err = cause
         return out
-
-    def timer_check(self, now=0):
-        """A timer check that finds the expiry reached. A held error NAK whose PSN the live range
-        now takes is applied instead, as if it had just arrived."""
-        r = self.req
-        if self.held is not None and r["active"] and not r["rnr_wait"] and not r.get("timer_park"):
-            psn, code = self.held
-            if ((psn - r["una_psn"]) & M) < ((self.live_next - r["una_psn"]) & M):
-                self.held = None
-                return self.response(NAK << 5 | code, psn, now)
-        return self.timeout()
 
     def timeout(self):
         """A timer check that finds the expiry reached."""

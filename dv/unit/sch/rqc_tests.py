@@ -130,6 +130,7 @@ class RqcEnv:
         self.descs = deque()
         self.cpl_in = deque()
         self.notes = deque()
+        self.pulses = deque()   # (cycle, act_idx, QPN) of entries admitted with a held NAK
         self.rec_out = deque()
         self.rec_latency = rec_latency
         self.retire_ready, self.cqe_ready, self.err_ready = ready
@@ -227,6 +228,8 @@ class RqcEnv:
             exp["exp_err"].append(outcome.err)
         if outcome.note:
             exp["exp_note"].append(outcome.note)
+        if outcome.wake:
+            exp["exp_wake"].append(qpn)
         for bit, n in outcome.counts.items():
             self.counts[("exp", bit)] += n
 
@@ -256,6 +259,12 @@ class RqcEnv:
             owner = self.live.get(NOTE.unpack(word)["act_idx"])
             if owner is not None:
                 self.model[owner].landed = False
+        pulse = self.pulses and self.pulses[0][0] <= self.cycle
+        self.drive("sch_rqc_nak_valid_i", int(bool(pulse)))
+        if pulse:
+            _, act_idx, qpn = self.pulses.popleft()
+            self.drive("sch_rqc_nak_idx_i", act_idx)
+            self.drive("sch_rqc_nak_qpn_i", qpn)
         for port in self.ports:
             port.drive(self.cycle)
         self.drive("rqc_sch_retire_ready_i", int(self.rng.random() < self.retire_ready))
@@ -322,6 +331,9 @@ class RqcEnv:
             self.cqe_cycle[(c["qpn"], c["wqe_idx"])] = self.cycle
             self.out[c["qpn"]]["cqe"].append({k: c[k] for k in ("cqn", "qpn", "wqe_idx", "opcode",
                                                                "status", "byte_len")})
+        if g("rqc_sch_wake_valid_o"):
+            self.out[g("rqc_sch_wake_qpn_o")]["wake"].append(
+                (g("rqc_sch_wake_held_o"), g("rqc_sch_wake_idx_o")))
         if g("rqc_epoch_note_valid_o"):
             n = EPOCH.unpack(g("rqc_epoch_note_o"))
             self.out[n["qpn"]]["note"].append((n["qpn"], n["epoch"]))
@@ -382,7 +394,7 @@ class RqcEnv:
         self.check(any(p.held == qpn for p in self.ports), f"retire for QP {qpn} without its lock")
         got = dict(kind=r["kind"], psn=r["psn"], rewind=r["rewind"], epoch=r["epoch"], park=r["park"],
                    wake_tick=r["wake_tick"], code=r["code"], act_idx=r["act_idx"], cycle=self.cycle,
-                   peek=r["peek"], answer=r["answer"], exhausted=r["exhausted"])
+                   peek=r["peek"], answer=r["answer"], exhausted=r["exhausted"], ahead=r["ahead"])
         self.out[qpn]["retire"].append(got)
         wqes = self.sch_wqes[qpn]
         # An ACK, or a NAK other than a sequence error, neither rewinds nor parks the QP
@@ -445,6 +457,8 @@ class RqcEnv:
             assert o["cqe"] == o["exp_cqe"], f"QP {qpn} CQEs {o['cqe']} expected {o['exp_cqe']}"
             assert o["err"] == o["exp_err"], f"QP {qpn} errors {o['err']} expected {o['exp_err']}"
             assert o["note"] == o["exp_note"], f"QP {qpn} notes {o['note']} expected {o['exp_note']}"
+            assert len(o["wake"]) == len(o["exp_wake"]), \
+                f"QP {qpn} wakes {o['wake']} expected {len(o['exp_wake'])}"
         for bit in (CNT_ACK_DROPS, CNT_TIMEOUTS, CNT_REWINDS, CNT_RNR_WAITS):
             assert self.counts[("got", bit)] == self.counts[("exp", bit)], \
                 f"counter {bit}: {self.counts[('got', bit)]} expected {self.counts[('exp', bit)]}"
@@ -466,7 +480,7 @@ async def start(dut, **kw):
                  "rqc_dbc_err_ready_i", "sch_rqc_sent_valid_i", "dma_rqc_wr_done_i",
                  "dma_rqc_wr_done_error_i", "dma_rqc_wr_done_cookie_i", "txb_rqc_err_valid_i",
                  "rqc_dma_wr_req_ready_i", "rqc_dma_wr_beat_ready_i", "rqc_mtt_req_ready_i",
-                 "mtt_rqc_rsp_valid_i", "rqc_rxp_rd_ready_i"):
+                 "mtt_rqc_rsp_valid_i", "rqc_rxp_rd_ready_i", "sch_rqc_nak_valid_i"):
         getattr(dut, name).value = 0
     dut.dbc_cfg_i.value = 0
     dut.rst_n.value = 0
@@ -484,7 +498,7 @@ async def start(dut, **kw):
 
 
 def busy(env):
-    return (env.descs or env.cpl_in or env.rec_out or any(p.held is not None or p.busy_until
+    return (env.descs or env.cpl_in or env.pulses or env.rec_out or any(p.held is not None or p.busy_until
                                                           for p in env.ports)
             or env.wr_answers or int(env.dut.rqc_cqe_req_valid_o.value)
             or int(env.dut.rqc_dbc_err_valid_o.value))
@@ -933,12 +947,27 @@ async def ack_past_send_point_implicit(dut):
     assert env.counts[("got", CNT_REWINDS)] == 2, env.counts[("got", CNT_REWINDS)]
 
 
+def admit(env, qp, act_idx):
+    """The scheduler admits a QP that holds an error NAK to entry act_idx: the entry is halted at
+    una_psn and fetches the WQEs from sq_ci again."""
+    for bank in (env.ctx[qp.qpn]["req"], qp.req):
+        bank.update(active=1, act_idx=act_idx, rnr_wait=0, timer_park=0)
+    env.live[act_idx] = qp.qpn
+    env.sch_wqes[qp.qpn] = deque(qp.wqes)
+    qp.drained = False
+    qp.live_next, qp.retx, qp.resume = qp.req["una_psn"], 0, 0
+
+
 @cocotb.test()
 async def implicit_nak_after_drain(dut):
     """QP 33's sequence-error NAK at its fetch-and-add rewinds onto it at una_psn, and the exit
     then empties its WQE list. An ACK past the fetch-and-add is still the implicit NAK: una_psn
     stays there and the QP rewinds to it again. QP 34 holds implicit_nak with its list emptied,
-    and an error NAK past its compare-and-swap is dropped as the same gap instead of failing it."""
+    and an error NAK past its compare-and-swap is held, because only the list can tell whether it
+    lies inside a READ. Its next entry's held event finds the compare-and-swap and rewinds to it,
+    although nothing has moved since the implicit NAK, because the entry has sent nothing since.
+    QP 35's READ was part answered, and its error NAK inside the READ is held in the same way and
+    fails the READ on the held event."""
     env = await start(dut)
     keys = {K1: (0x10000, 0x30000, 0x8000_0000)}
     atomic = env.add_qp(RefQp(33, 10, una=0x70, nxt=0x72, mtu=1, keys=keys, retry=5, wqes=[
@@ -954,15 +983,40 @@ async def implicit_nak_after_drain(dut):
         Wqe(3, SEND, 1, 8, 0x91)])
     held.req.update(implicit_nak=1, retry_left=4)
     env.add_qp(held)
-    env.sch_wqes[34].clear()
+    read = RefQp(35, 13, una=0x102, nxt=0x104, mtu=1, keys=keys, retry=7, wqes=[
+        Wqe(0, READ, 1, 1000, 0x103, laddr=0x11000, lkey=K1, first_psn=0x100)])
+    read.req.update(implicit_nak=1, retry_left=4)
+    env.add_qp(read)
+    for qp in (held, read):
+        env.sch_wqes[qp.qpn].clear()
+        qp.drained = True
     env.respond(34, 0x91, NAK << 5 | 2, pkt=3)
+    env.respond(35, 0x103, NAK << 5 | 2, pkt=4)
     await wait_idle(env)
     env.compare()
     req = env.ctx[33]["req"]
     assert (req["una_psn"], req["implicit_nak"]) == (0x70, 1), hex(req["una_psn"])
     assert [(r["psn"], r["rewind"]) for r in env.out[33]["retire"]] == [(0x70, 1), (0x70, 1)]
-    assert env.ctx[34]["req"]["una_psn"] == 0x90 and not env.out[34]["err"], env.out[34]
-    assert env.ctx[34]["req"]["retry_left"] == 4 and env.counts[("got", CNT_ACK_DROPS)] == 1
+    for qp, psn, una in ((held, 0x91, 0x90), (read, 0x103, 0x102)):
+        req = env.ctx[qp.qpn]["req"]
+        assert (req["next_psn"], req["send_offset"] & 3) == (psn, 2), req
+        assert (req["una_psn"], req["retry_left"]) == (una, 4), req
+        assert not env.out[qp.qpn]["err"] and not env.out[qp.qpn]["cqe"], env.out[qp.qpn]
+    assert env.counts[("got", CNT_ACK_DROPS)] == 0
+
+    # Both QPs are admitted again, halted at una_psn, with their WQEs fetched
+    for qp, act_idx in ((held, 20), (read, 21)):
+        admit(env, qp, act_idx)
+        env.pulses.append((env.cycle + 2 + act_idx, act_idx, qp.qpn))
+        env.expect(qp.qpn, qp.held_event(act_idx))
+    await wait_idle(env)
+    env.compare()
+    assert [(r["psn"], r["rewind"], r["ahead"]) for r in env.out[34]["retire"]][-2:] == \
+        [(0x91, 0, 1), (0x90, 1, 0)], env.out[34]["retire"]
+    assert env.ctx[34]["req"]["una_psn"] == 0x90 and not env.out[34]["err"]
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[35]["cqe"]] == [(0, ST_REM_ACCESS)]
+    assert env.out[35]["err"] == [ERR_REMOTE_NAK]
+    assert [r["exhausted"] for r in env.out[35]["retire"]][-2:] == [0, 1]
 
 
 @cocotb.test()
@@ -1113,60 +1167,150 @@ async def timeouts(dut):
 
 
 @cocotb.test()
-async def held_error_naks(dut):
-    """Error NAKs beyond the live range and up to the highest PSN sent. QP 60 is parked on its timer
-    with PSNs 0x300 to 0x305 sent (six kept in act_idx) and takes NAK 0x62 at 0x304. QP 61 has
-    rewound to 0x401 after sending up to 0x407 and takes NAK 0x64 at 0x406. QP 62 has been
-    admitted again after a park, has resent 0x500 and takes NAK 0x63 at 0x504 of the 0x500 to
-    0x505 it had sent before. Each NAK is held in the context, the park is ended, and nothing is
-    dropped. Once each QP has resent past its NAK, its timer check applies the NAK: the WQEs before
-    it complete, the one that holds it fails with the NAK's status, and the QP goes to ERR."""
-    tick, lead = 20, 6
-    env = await start(dut, tick=tick, lead=lead)
-    parked = RefQp(60, 6, una=0x300, nxt=0x300, retry=1, timeout=2, active=0,
-                   wqes=[(0, SEND, 1, 64, 0x301), (1, SEND, 1, 64, 0x303), (2, WRITE, 1, 64, 0x304),
-                         (3, SEND, 1, 8, 0x305)])
-    parked.req.update(rnr_wait=1, timer_park=1, retry_left=0, expiry_tick=expiry_pack(900, False))
-    env.add_qp(parked)
-    rewound = env.add_qp(RefQp(61, 22, una=0x400, nxt=0x401, retry=1, timeout=2,
+async def error_nak_ahead(dut):
+    """Error NAKs past the live send point of an entry act when they arrive, with a retire request
+    that counts the WQEs before the NAK as sent. QP 61 has rewound to 0x401 after sending up to
+    0x407 and takes NAK 0x64 at 0x406. QP 62 has been admitted again after a park, has resent
+    0x500 and takes NAK 0x63 at 0x504 of the 0x500 to 0x505 it had sent before. QP 63 has rewound
+    to its WRITE at 0x600 and takes NAK 0x62 inside the READ at 0x601 to 0x603 behind it. The
+    WQEs before each NAK complete, the one that holds it fails with the NAK's status, nothing is
+    rewound, and the QP goes to ERR."""
+    env = await start(dut)
+    rewound = env.add_qp(RefQp(61, 22, una=0x400, nxt=0x401, retry=1,
                                wqes=[(4, SEND, 1, 64, 0x401), (5, WRITE, 1, 900, 0x405),
                                      (6, SEND, 1, 8, 0x407)]))
     rewound.retx, rewound.retx_end = 1, 0x408
-    resumed = env.add_qp(RefQp(62, 23, una=0x500, nxt=0x501, retry=1, timeout=2,
+    resumed = env.add_qp(RefQp(62, 23, una=0x500, nxt=0x501, retry=1,
                                wqes=[(7, SEND, 1, 64, 0x502), (8, SEND, 1, 64, 0x504),
                                      (9, SEND, 1, 8, 0x505)]))
     resumed.resume, resumed.retx_end = 1, 0x506
-    env.respond(60, 0x304, NAK << 5 | 2, pkt=1)
-    env.respond(61, 0x406, NAK << 5 | 4, pkt=2)
-    env.respond(62, 0x504, NAK << 5 | 3, pkt=3)
-    await wait_idle(env)
-    assert not any(env.out[qpn]["retire"] for qpn in (60, 61, 62))
-    assert env.counts[("got", CNT_ACK_DROPS)] == 0
-    held = {qpn: (env.ctx[qpn]["req"]["next_psn"], env.ctx[qpn]["req"]["send_offset"] & 3)
-            for qpn in (60, 61, 62)}
-    assert held == {60: (0x304, 2), 61: (0x406, 1), 62: (0x504, 3)}, held
-    assert env.ctx[60]["req"]["timer_park"] == 0 and env.ctx[60]["req"]["rnr_wait"] == 1
-
-    # QP 60 is admitted again and resends up to 0x305, QP 61's retransmission reaches its end
-    for bank in (env.ctx[60]["req"], parked.req):
-        bank.update(active=1, act_idx=21, rnr_wait=0)
-    env.live[21] = 60
-    parked.live_next = 0x306
-    rewound.live_next, rewound.retx = 0x408, 0
-    resumed.live_next, resumed.resume = 0x506, 0
-    for cycle, (idx, qpn) in enumerate(((21, 60), (22, 61), (23, 62))):
-        env.notes.append((env.cycle + 2 + cycle, note(idx, qpn, 2)))
-    for qp in (parked, rewound, resumed):
-        env.expect(qp.qpn, qp.timer_check())
-    await run_until(env, env.cycle + 10 * tick)
+    read = env.add_qp(RefQp(63, 24, una=0x600, nxt=0x600, mtu=1, wqes=[
+        Wqe(0, WRITE, 1, 64, 0x600), Wqe(1, READ, 1, 600, 0x603, laddr=0x11000, lkey=K1),
+        Wqe(2, SEND, 1, 8, 0x604)]))
+    read.retx, read.retx_end = 1, 0x605
+    env.respond(61, 0x406, NAK << 5 | 4, pkt=1)
+    env.respond(62, 0x504, NAK << 5 | 3, pkt=2)
+    env.respond(63, 0x602, NAK << 5 | 2, pkt=3)
     await wait_idle(env)
     env.compare()
-    statuses = {qpn: [(c["wqe_idx"], c["status"]) for c in env.out[qpn]["cqe"]] for qpn in (60, 61, 62)}
-    assert statuses == {60: [(0, 0), (1, 0), (2, ST_REM_ACCESS)], 61: [(4, 0), (5, 0), (6, ST_REM_INV)],
-                        62: [(7, 0), (8, ST_REM_OP)]}, statuses
-    assert env.out[60]["err"] == env.out[61]["err"] == env.out[62]["err"] == [ERR_REMOTE_NAK]
-    assert not any(env.ctx[qpn]["req"]["send_offset"] & 3 for qpn in (60, 61, 62))
-    assert env.counts[("got", CNT_TIMEOUTS)] == 0
+    for qpn, psn in ((61, 0x406), (62, 0x504), (63, 0x602)):
+        first = env.out[qpn]["retire"][0]
+        assert (first["psn"], first["ahead"], first["rewind"]) == (psn, 1, 0), env.out[qpn]["retire"]
+        assert not env.out[qpn]["note"], f"QP {qpn} rewound"
+    statuses = {qpn: [(c["wqe_idx"], c["status"]) for c in env.out[qpn]["cqe"]] for qpn in (61, 62, 63)}
+    assert statuses == {61: [(4, 0), (5, 0), (6, ST_REM_INV)], 62: [(7, 0), (8, ST_REM_OP)],
+                        63: [(0, 0), (1, ST_REM_ACCESS)]}, statuses
+    assert all(env.out[qpn]["err"] == [ERR_REMOTE_NAK] for qpn in (61, 62, 63))
+    assert [r["exhausted"] for r in env.out[63]["retire"]] == [0, 1]
+    assert env.counts[("got", CNT_ACK_DROPS)] == 0
+
+
+@cocotb.test()
+async def error_nak_without_entry(dut):
+    """A QP without an entry holds an error NAK up to the highest PSN it has sent: QP 60 is parked
+    on its timer with PSNs 0x300 to 0x305 sent (six kept in act_idx), QP 64 waits in the
+    deferred ring after its quantum with PSNs 0x700 to 0x703 sent (resume point 0x704), and QP 65
+    left during a retransmission with resume point 0x802 and three PSNs still to resend. The NAK
+    goes into the context, the parked QP is woken, and nothing is counted. A NAK past what QP 65
+    had sent is dropped. Once each QP is admitted again and its entry has fetched its WQEs, the
+    entry's held event takes the NAK: the WQEs before it complete, the one that holds it fails
+    with its status, and the QP goes to ERR. QP 66 has lost its held NAK to a MODIFY_QP, and
+    its held event does nothing."""
+    env = await start(dut)
+    parked = RefQp(60, 6, una=0x300, nxt=0x300, retry=1, active=0,
+                   wqes=[(0, SEND, 1, 64, 0x301), (1, SEND, 1, 64, 0x303), (2, WRITE, 1, 64, 0x304),
+                         (3, SEND, 1, 8, 0x305)])
+    parked.req.update(rnr_wait=1, timer_park=1, retry_left=0, expiry_tick=expiry_pack(900, False))
+    quantum = RefQp(64, 0, una=0x700, nxt=0x704, active=0,
+                    wqes=[(10, WRITE, 1, 300, 0x701), (11, SEND, 0, 8, 0x702), (12, SEND, 1, 8, 0x703)])
+    drained = RefQp(65, 3, una=0x800, nxt=0x802, active=0,
+                    wqes=[(20, SEND, 1, 8, 0x800), (21, WRITE, 1, 600, 0x803), (22, SEND, 1, 8, 0x804)])
+    dropped = RefQp(66, 30, una=0x900, nxt=0x901, wqes=[(30, SEND, 1, 8, 0x900)])
+    for qp in (parked, quantum, drained, dropped):
+        env.add_qp(qp)
+    env.respond(60, 0x304, NAK << 5 | 2, pkt=1)
+    env.respond(64, 0x702, NAK << 5 | 1, pkt=2)
+    env.respond(65, 0x805, NAK << 5 | 3, pkt=3)    # past the retransmission's end
+    env.respond(65, 0x804, NAK << 5 | 3, pkt=4)
+    await wait_idle(env)
+    env.compare()
+    assert not any(env.out[qpn]["retire"] for qpn in (60, 64, 65))
+    held = {qpn: (env.ctx[qpn]["req"]["next_psn"], env.ctx[qpn]["req"]["send_offset"] & 3)
+            for qpn in (60, 64, 65)}
+    assert held == {60: (0x304, 2), 64: (0x702, 1), 65: (0x804, 3)}, held
+    assert env.ctx[60]["req"]["timer_park"] == 0 and env.ctx[60]["req"]["rnr_wait"] == 1
+    assert [w[0] for w in env.out[60]["wake"]] == [0] and not env.out[64]["wake"]
+    assert env.counts[("got", CNT_ACK_DROPS)] == 1
+
+    # Admitted again, each halted entry raises its held event once its WQEs are fetched
+    for qp, act_idx in ((parked, 21), (quantum, 22), (drained, 23)):
+        admit(env, qp, act_idx)
+    for i, (act_idx, qpn) in enumerate(((21, 60), (22, 64), (23, 65), (30, 66))):
+        env.pulses.append((env.cycle + 3 + 2 * i, act_idx, qpn))
+        env.expect(qpn, env.model[qpn].held_event(act_idx))
+    await wait_idle(env)
+    env.compare()
+    statuses = {qpn: [(c["wqe_idx"], c["status"]) for c in env.out[qpn]["cqe"]] for qpn in (60, 64, 65)}
+    assert statuses == {60: [(0, 0), (1, 0), (2, ST_REM_ACCESS)], 64: [(10, 0), (11, ST_REM_INV)],
+                        65: [(20, 0), (21, 0), (22, ST_REM_OP)]}, statuses
+    for qpn in (60, 64, 65):
+        assert env.out[qpn]["err"] == [ERR_REMOTE_NAK], (qpn, env.out[qpn]["err"])
+        assert [r["ahead"] for r in env.out[qpn]["retire"]] == [1], env.out[qpn]["retire"]
+        assert env.ctx[qpn]["req"]["send_offset"] & 3 == 0
+    assert not env.out[66]["retire"] and not env.out[66]["err"]
+    assert env.counts[("got", CNT_ACK_DROPS)] == 1 and env.counts[("got", CNT_TIMEOUTS)] == 0
+
+
+@cocotb.test()
+async def error_nak_in_rnr_wait(dut):
+    """Error NAKs during an RNR wait. QP 70 waits out of the table, with PSNs 0x900 to 0x903 sent:
+    its NAK is held, its wake tick becomes the current tick and the scheduler is told to wake it,
+    and its held event after the readmission takes the NAK. QP 71 is still leaving its entry for
+    the wait, so its NAK goes to the walker at once. QP 72 is leaving too, but its WQE list has
+    been emptied for the exit: the walk finds nothing, the NAK is held and the QP woken, with the
+    entry named."""
+    env = await start(dut)
+    far = expiry_pack(1 << 24, False)
+    waiting = RefQp(70, 0, una=0x900, nxt=0x900, active=0, rnr_retry=3,
+                    wqes=[(0, SEND, 1, 64, 0x901), (1, SEND, 1, 64, 0x903)])
+    waiting.req.update(act_idx=4, rnr_wait=1, rnr_retry_left=1, expiry_tick=far)
+    leaving = RefQp(71, 8, una=0xA00, nxt=0xA00, rnr_retry=3,
+                    wqes=[(2, SEND, 1, 64, 0xA01), (3, WRITE, 1, 64, 0xA03)])
+    leaving.req.update(rnr_wait=1, rnr_retry_left=1, expiry_tick=far)
+    leaving.retx, leaving.retx_end = 1, 0xA04
+    emptied = RefQp(72, 9, una=0xB00, nxt=0xB00, rnr_retry=3,
+                    wqes=[(4, SEND, 1, 64, 0xB01), (5, SEND, 1, 64, 0xB02)])
+    emptied.req.update(rnr_wait=1, rnr_retry_left=1, expiry_tick=far)
+    emptied.retx, emptied.retx_end = 1, 0xB03
+    for qp in (waiting, leaving, emptied):
+        env.add_qp(qp)
+    env.sch_wqes[72].clear()
+    emptied.drained = True
+    env.respond(70, 0x902, NAK << 5 | 3, pkt=1)
+    env.respond(71, 0xA02, NAK << 5 | 3, pkt=2)
+    env.respond(72, 0xB01, NAK << 5 | 3, pkt=3)
+    await wait_idle(env)
+    env.compare()
+    assert not env.out[70]["retire"]
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[71]["cqe"]] == [(2, 0), (3, ST_REM_OP)]
+    assert env.out[71]["err"] == [ERR_REMOTE_NAK] and env.out[71]["retire"][0]["ahead"] == 1
+    assert not env.out[72]["cqe"] and not env.out[72]["err"]
+    assert env.out[70]["wake"] == [(0, 4)] and env.out[72]["wake"] == [(1, 9)], \
+        (env.out[70]["wake"], env.out[72]["wake"])
+    for qpn, psn, una in ((70, 0x902, 0x900), (72, 0xB01, 0xB00)):
+        req = env.ctx[qpn]["req"]
+        assert (req["next_psn"], req["send_offset"] & 3, req["rnr_wait"]) == (psn, 3, 1), req
+        assert req["expiry_tick"] != far and req["una_psn"] == una, req
+        assert req["rnr_retry_left"] == 1
+    assert env.counts[("got", CNT_ACK_DROPS)] == 0
+
+    admit(env, waiting, 5)
+    env.pulses.append((env.cycle + 2, 5, 70))
+    env.expect(70, waiting.held_event(5))
+    await wait_idle(env)
+    env.compare()
+    assert [(c["wqe_idx"], c["status"]) for c in env.out[70]["cqe"]] == [(0, 0), (1, ST_REM_OP)]
+    assert env.out[70]["err"] == [ERR_REMOTE_NAK]
 
 
 @cocotb.test()
