@@ -777,38 +777,52 @@ responder, whose ACK then retires the WQEs through the normal path, so we never 
 QP that is not resident.
 
 An error NAK cannot wait for such an ACK, because the responder that sent it is in ERR and answers
-nothing more. Its WQE can only be completed by the walker, and the walker judges a WQE by the last
-PSN that the segmenter wrote when it cut the WQE's last packet. A parked QP has no WQEs in the
-store, and a rewound one has WQEs that count as unsent, so we hold the NAK until the resend has cut
-past it and let the next timer check apply it:
+nothing more. Its WQE can only be completed by the walker, so the decision takes every error NAK
+up to the highest PSN sent. That is the end of a retransmission in progress or of a readmitted
+entry's resume (``sch_rqc_retx_end``), or for a QP without an entry its resume point
+(``next_psn``) plus the rest kept in ``act_idx``. A NAK at or past the live send point of an entry
+goes to the walker at once, with ``ahead`` set in its retire request. The walker then counts every
+listed WQE that starts before the NAK's PSN as sent, whether a rewind made it unsent again or the
+entry fetched it again at admission and never cut it, and the walk goes on as for any error NAK.
+The WQEs before the PSN retire, a READ or atomic left unanswered before it stops the walk for the
+stop stage, and otherwise the WQE that holds the PSN fails and the entry halts. The second request
+that fails a READ around the NAK's PSN carries ``ahead`` too, because that READ may never have
+been cut.
 
-- The decision takes an error NAK up to the highest PSN sent. That is the end of a retransmission
-  in progress or of a readmitted entry's resume (``sch_rqc_retx_end``), or for a QP without an
-  entry ``una_psn`` plus the rest kept in ``act_idx``.
-- A NAK that the live range does not take is written into the requester bank: its PSN in
-  ``next_psn`` and its status class in bits 1:0 of ``send_offset``. Neither field means anything
-  to requester completion, and they cost no new context bits. ``next_psn`` is dead while the QP
-  holds an entry, because the exit writes it and only admission reads it. While the QP is parked it
-  equals ``una_psn``, so admission resumes a QP with a held NAK at ``una_psn`` instead. The low
-  offset bits are always zero, because every offset is a multiple of the MTU. Admission masks
-  them, and a park's exit keeps both fields. Any other exit writes them over, which drops the NAK.
-- A QP parked on its timer is woken by the lane's usual park answer, and one in an RNR wait is
-  admitted at its wake tick. Either resends from ``una_psn``.
-- When the decision stage registers the scheduler's next PSN for a timer check, it also registers
-  the held NAK's PSN and class if the live range now takes it. The check then enters the decision
-  and stop stages as that NAK, and from there on it is an ordinary error NAK. Its walk retires
-  the WQEs before the NAK, fails the one that holds it, and the lane posts the move to ERR. The
-  placement offset keeps reading the lane's own event, because only READ responses and atomic
-  ACKs are placed, which keeps the NAK's select off the stop note's input-delay path.
+A QP without an entry has no WQEs in the store, so its NAK waits in the context until they are
+back:
 
-The timer restarts with every resent packet, so the NAK completes one ACK timeout after the resend
-has passed it. In ``access_nak_three_rounds`` (timeout code 5) that is 33 ticks, about 135 us.
+- The decision writes the NAK into the requester bank, its PSN in ``next_psn`` and its status class
+  in bits 1:0 of ``send_offset``. That costs no context bits. The resume point in ``next_psn`` is
+  not needed again, because the admission that follows resumes nothing, and the low offset bits
+  are always zero, because every offset is a multiple of the MTU. Nothing is counted.
+- The QP is woken at once. One parked on its timer gets the lane's usual park answer, and one in
+  an RNR wait has its wake tick set to the current tick and is sent to the scheduler
+  (``rqc_sch_wake``) the same way. A QP in the deferred ring comes round on its next pass.
+- The scheduler admits the QP with its entry halted, fetches its WQEs and then names the entry and
+  the QPN on ``sch_rqc_nak_valid``. The wheel keeps a held bit per entry beside its due set, which
+  no send note or command clears, and hands the entry to the intake as a held event, ahead of a
+  timer check of the same entry. The QPN comes with the pulse, because a halted entry sends no
+  packet that the wheel could learn it from.
+- The lane locks the QP and checks that it still holds the entry and a NAK. The decision stage
+  registers the NAK's PSN and class with the scheduler's next PSN, and the event goes through the
+  decision and stop stages as that NAK, with ``ahead`` set. From there it is an ordinary error
+  NAK, except that a READ or atomic before it is asked for again even when its gap was taken
+  already, because the entry has sent nothing since its admission. The move to ERR clears the
+  class.
 
-The hold costs 50 flops (the NAK's PSN and class, and the highest PSN sent) and, in ``make
-synth-rqc``, 974 cells. That run gave a worst slack of +14.1 ps against -8.1 ps without the hold,
-both at the slow corner before any repair. The paths from the stop note into the lanes' requester
-banks came out at 18 ps against 68 ps, although the hold adds no gate after the note's arrival on
-them. The layout was not run again.
+The same hold serves an entry that is leaving. An error NAK whose first walk ends with an empty
+record and no gap has met a list that the exit has emptied, because an entry lists every WQE it
+has sent. The stop stage then puts ``una_psn`` and the retry counts back as they were, writes the
+hold, drops the move to ERR and ends an RNR wait as above. This is also how an error NAK inside a
+READ reaches the READ after an implicit NAK and the exit's drain. A held event that finds nothing
+is not held again, and the QP goes to ERR, so a QP never cycles between admission and hold.
+
+The hold of a QP without an entry is decided from the event and the banks, which come from flops.
+On a miss the stop stage only chooses one more set of bank values, and the range that ``taken``
+uses is still chosen by the event's kind from compares of registered values. The wheel's held bits
+and registered pulse are 87 flops at the default of 64 active entries. Synthesis was not run again
+for this version.
 
 Parking costs a lock, the rewind, the exit, and later an admission, a WQE fetch and a payload read,
 so a QP parks only once another QP waits for an entry and only after it has waited eight to nine
@@ -1972,9 +1986,10 @@ walker no longer finds the WQE. A rewind that lands exactly on a READ or atomic 
 timeout, or a NAK at its first PSN) sets no ``implicit_nak``, so requester completion keeps a flag
 per scheduler entry instead. Every first walk's stop writes it, and the entry's next send note
 clears it. While it is set, the decision takes an ACK with progress as the implicit NAK (a rewind to
-``una_psn``) and rewinds a sequence-error or RNR NAK there, without the walk. With
-``implicit_nak`` set, an error NAK whose walk finds no READ or atomic has met a drained list, and the
-stop drops it as the same gap. The scheduler
+``una_psn``) and rewinds a sequence-error or RNR NAK there, without the walk. An error NAK cannot
+be judged without the READ, because it may lie inside it, so one whose walk meets the drained list
+is held until the QP's next entry has fetched the READ again (see `Parks on the transport timer`_).
+The scheduler
 keeps its own ``una_psn`` per entry for the window of outstanding PSNs, and the walker writes it the
 same way. A walk that stops at such a WQE with the request's PSN beyond it leaves that copy at the
 resume PSN, not at the request's PSN plus one. Otherwise a READ waiting at ``next_psn`` to be sent

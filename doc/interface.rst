@@ -927,11 +927,13 @@ Bits       Field            Meaning
 77:62      sq_pi            send producer index (written by the SQ doorbell)
 93:78      sq_ci            oldest unretired WQE (engine)
 117:94     next_psn         PSN of the next new packet; software sets the initial PSN here.
-                            Holds the PSN of a held error NAK (engine)
+                            While ``active`` is clear, the resume point or the PSN of
+                            a held error NAK (engine)
 141:118    una_psn          oldest unacknowledged PSN; software sets it equal to ``next_psn``
 157:142    send_idx         WQE being segmented, or where a parked QP resumes (engine)
 188:158    send_offset      byte offset within it (engine). Bits 1:0 are the status of a held
-                            error NAK, 0 for none; software writes 0
+                            error NAK until the QP's next entry takes it, 0 for none;
+                            software writes 0
 189        active           the QP holds a scheduler entry (engine)
 198:190    act_idx          that entry, and while ``active`` is clear, the PSNs that the
                             QP's retransmission has still to resend, up to 511 (engine)
@@ -1544,24 +1546,33 @@ Error NAKs
 The error NAKs are the syndromes 0x61 to 0x7F. The responder that sends one has gone to ERR and
 answers no retransmission, so an error NAK is taken whenever ``p`` lies from ``una_psn`` up to the
 highest PSN the QP has sent. That holds while the QP is parked, waits out an RNR NAK or is leaving
-its scheduler entry, and after a rewind or a park has moved ``next_psn`` back before ``p``. A
-parked QP counts as having sent the PSNs from ``una_psn`` that it keeps in ``act_idx`` (at most
-511).
+its scheduler entry, and after a rewind or a park has moved ``next_psn`` back before ``p``. A QP
+without a scheduler entry counts as having sent the PSNs from ``una_psn`` up to its resume point
+(``next_psn``), and beyond it the PSNs of a retransmission that it keeps in ``act_idx`` (at most
+511). A parked QP's resume point is ``una_psn``.
 
-An error NAK whose ``p`` lies before ``next_psn`` acts at once, as the table above says. One at or
-after ``next_psn`` is held in the requester bank: ``next_psn`` keeps ``p`` and bits 1:0 of
-``send_offset`` its status (1 for status 9, 2 for 10, 3 for 11). Nothing is counted, and a QP
-parked on its timer is woken as by any answer (see `Parks on the transport timer`_). The QP goes on
-resending from ``una_psn``, and the first timer check after its resend has passed ``p`` takes the
-NAK in place of the timeout. The NAK then retires the WQEs before ``p`` with their CQEs, completes
-the WQE that holds ``p`` with its status and moves the QP to ERR, as if it had just arrived. A QP
-holds one error NAK at a time, and a second one at or after ``next_psn`` is dropped and counted in
-``ACK_DROPS``. A move to ERR by requester completion and ``MODIFY_QP`` to RESET drop a held NAK.
+Such a NAK acts when it arrives, as the table above says, also when ``p`` lies at or after
+``next_psn``. The WQEs before ``p`` count as sent even where a rewind made them unsent again, so
+they retire with their CQEs, the WQE that holds ``p`` completes with the NAK's status and the QP
+goes to ERR. The WQE that holds ``p`` is not sent again. A QP without an entry holds the NAK in
+the requester bank until its WQEs are back in the scheduler, and so does a QP whose entry is
+leaving and has already given up its WQEs. ``next_psn`` then keeps ``p`` and bits 1:0 of
+``send_offset`` its status (1 for status 9, 2 for 10, 3 for 11). Nothing is counted, and the QP
+is woken at once. A park on the
+transport timer ends as for any answer (see `Parks on the transport timer`_), and an RNR wait ends
+with its wake tick set to the current tick. A QP that waits in the deferred send ring comes back
+on its next pass. The QP is admitted again without sending anything, fetches its WQEs, and the
+NAK then acts as above, with the WQEs before ``p`` counted as sent. A QP holds one error NAK at a
+time, and a second one for a QP without an entry is dropped and counted in ``ACK_DROPS``. A move
+to ERR by requester completion and ``MODIFY_QP`` to RESET drop a held NAK.
 
-For example, a QP parks on its timer with ``una_psn`` 6 after sending PSNs up to 8, and the
-peer's NAK 0x62 at 8 arrives late. The NAK ends the park and is held. The QP resends PSNs 6 to 8,
-which the peer does not answer, and one ACK timeout after the resend the WQE that ends at 7
-completes with status 0, the WQE at 8 with status 10, and the QP goes to ERR with cause 1.
+For example, a QP has sent WRITEs of one packet each at PSNs 0 to 7 when a sequence-error NAK at 2
+rewinds it. An invalid request NAK at 6 that arrives while the retransmission is at 3 completes
+WRITEs 2 to 5 with status 0 and WRITE 6 with status 9 at once, the QP goes to ERR with cause 1,
+and WRITE 7 is flushed with status 5. A QP that parks on its timer with ``una_psn`` 6 after sending
+PSNs up to 8, and then receives the peer's late NAK 0x62 at 8, holds the NAK and is woken. Once it
+has been admitted again and has fetched its WQEs, the WQE that ends at 7 completes with status 0,
+the WQE at 8 with status 10, and the QP goes to ERR with cause 1. Neither WQE is sent again.
 
 Retry counts
 ~~~~~~~~~~~~
@@ -1823,13 +1834,13 @@ before the tick. A QP that does not meet the rules keeps its entry and times out
 While a QP is parked, ``next_psn`` equals ``una_psn``, as for an RNR wait, unless it holds an error
 NAK. An ACK, NAK or RNR NAK whose PSN is at or after ``una_psn`` ends the park at once, because it
 shows that the peer is alive. It is counted in ``ACK_DROPS``, except for an error NAK up to the
-highest PSN sent, which is held and later completes its WQE (see `Error NAKs`_). An ACK reloads the
-retry counts, and so does a NAK whose PSN is after ``una_psn``. The QP is admitted again and sends
-from ``una_psn``. The responder answers that retransmission as duplicates, and its ACK retires the
-WQEs. For example, a QP that parks with two
-WRITEs of two packets each outstanding (PSNs 100 to 103), and then receives the peer's late ACK at
-PSN 103, sends PSNs 100 to 103 again, and both WRITEs complete with the ACK of the resent packets.
-Any other response to a parked QP is dropped.
+highest PSN sent, which is held and completes its WQE as soon as the QP is back in the scheduler
+(see `Error NAKs`_). An ACK reloads the retry counts, and so does a NAK whose PSN is after
+``una_psn``. The QP is admitted again and sends from ``una_psn``, unless it holds an error NAK.
+The responder answers that retransmission as duplicates, and its ACK retires the WQEs. For
+example, a QP that parks with two WRITEs of two packets each outstanding (PSNs 100 to 103), and
+then receives the peer's late ACK at PSN 103, sends PSNs 100 to 103 again, and both WRITEs
+complete with the ACK of the resent packets. Any other response to a parked QP is dropped.
 
 The same holds from the moment the park is decided, not only once the QP has left the scheduler.
 An ACK or NAK that arrives while the QP is still leaving its entry, and a second one before the QP
@@ -2033,7 +2044,8 @@ rewinds to ``una_psn``, which is ``r`` when the oldest unanswered READ has part 
 An implicit NAK is taken once per gap. It sets ``implicit_nak``, and progress clears it. While it is
 set, an event that would be an implicit NAK with ``r`` equal to ``una_psn`` is dropped and counted
 in ``ACK_DROPS``, after the WQEs before the READ or atomic have been retired. A sequence-error NAK or
-an RNR NAK is not dropped this way.
+an RNR NAK is not dropped this way, and neither is an error NAK that the QP held (see `Error
+NAKs`_), because the QP has sent nothing since it was admitted again.
 
 For example, take a READ of 600 B at PSNs 0x101 to 0x103 with a 256 B MTU, and ``una_psn`` 0x101.
 The First response at 0x101 is written at ``laddr`` and moves ``una_psn`` to 0x102. The Middle
