@@ -1564,7 +1564,8 @@ with its wake tick set to the current tick. A QP that waits in the deferred send
 on its next pass. The QP is admitted again without sending anything, fetches its WQEs, and the
 NAK then acts as above, with the WQEs before ``p`` counted as sent. A QP holds one error NAK at a
 time, and a second one for a QP without an entry is dropped and counted in ``ACK_DROPS``. A move
-to ERR by requester completion and ``MODIFY_QP`` to RESET drop a held NAK.
+to ERR by requester completion drops a held NAK, and ``next_psn`` then returns to the ``una_psn``
+that the QP had before the event. ``MODIFY_QP`` to RESET drops a held NAK too.
 
 For example, a QP has sent WRITEs of one packet each at PSNs 0 to 7 when a sequence-error NAK at 2
 rewinds it. An invalid request NAK at 6 that arrives while the retransmission is at 3 completes

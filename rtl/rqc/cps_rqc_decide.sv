@@ -503,9 +503,13 @@ module cps_rqc_decide
       dec_common_o = 1'b1;
     end
 
-    // A QP on its way to ERR drops a held NAK, and the held event takes it
+    // A QP on its way to ERR drops a held NAK, and the held event takes it.
+    // next_psn goes back to una_psn, where a held QP's entry was admitted.
     if (dec_err_o) begin
       dec_req_bank_o.send_offset[1:0] = '0;
+      if (bank_i.send_offset[1:0] != '0) begin
+        dec_req_bank_o.next_psn = bank_i.una_psn;
+      end
     end
 
     // A QP without an active entry has no timer to touch

@@ -330,6 +330,7 @@ module cps_rqc_exec
       .retired_i          (retired_q | ~sch_rqc_rec_i.empty),
       .hold_ok_i          (hold_ok_q),
       .held_class_i       (held_class_q),
+      .held_psn_i         (held_psn_q),
       .next_psn_i         (next_psn),
       .sch_next_psn_i     (sch_rqc_next_psn_i),
       .timeout_log2_i     (timeout_log2),

@@ -27,6 +27,7 @@ module cps_rqc_stop
     input logic                   retired_i,
     input logic                   hold_ok_i,
     input logic        [     1:0] held_class_i,
+    input logic        [PsnW-1:0] held_psn_i,
 
     input logic [ PsnW-1:0] next_psn_i,
     input logic [ PsnW-1:0] sch_next_psn_i,
@@ -184,6 +185,7 @@ module cps_rqc_stop
       stop_req_bank_o.rnr_retry_left = rnr_retry_before_i;
       stop_req_bank_o.rnr_wait       = rnr_wait_before_i;
       if (held_class_i != '0) begin
+        stop_req_bank_o.next_psn         = held_psn_i;
         stop_req_bank_o.send_offset[1:0] = held_class_i;
       end else begin
         stop_req_bank_o.next_psn         = ev_i.psn;

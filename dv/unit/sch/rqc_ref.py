@@ -327,6 +327,7 @@ class RefQp:
         psn, cls = self.held
         self.held = None
         r["send_offset"] = r.get("send_offset", 0) & ~3
+        r["next_psn"] = r["una_psn"]
         return self.response(NAK << 5 | cls, psn, now, held=True)
 
     def _land(self, psn):

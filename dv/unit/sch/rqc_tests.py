@@ -1257,6 +1257,8 @@ async def error_nak_without_entry(dut):
         assert env.out[qpn]["err"] == [ERR_REMOTE_NAK], (qpn, env.out[qpn]["err"])
         assert [r["ahead"] for r in env.out[qpn]["retire"]] == [1], env.out[qpn]["retire"]
         assert env.ctx[qpn]["req"]["send_offset"] & 3 == 0
+    # next_psn is back at the send point of the halted entry
+    assert [env.ctx[qpn]["req"]["next_psn"] for qpn in (60, 64, 65)] == [0x300, 0x700, 0x800]
     assert not env.out[66]["retire"] and not env.out[66]["err"]
     assert env.counts[("got", CNT_ACK_DROPS)] == 1 and env.counts[("got", CNT_TIMEOUTS)] == 0
 
