@@ -821,8 +821,9 @@ is not held again, and the QP goes to ERR, so a QP never cycles between admissio
 The hold of a QP without an entry is decided from the event and the banks, which come from flops.
 On a miss the stop stage only chooses one more set of bank values, and the range that ``taken``
 uses is still chosen by the event's kind from compares of registered values. The wheel's held bits
-and registered pulse are 87 flops at the default of 64 active entries. Synthesis was not run again
-for this version.
+and registered pulse are 87 flops at the default of 64 active entries. In ``make synth-rqc`` the
+unit came out 82 flops larger and 88 cells smaller than with the replay at the timer check, run the
+same day, with the placement offset's change below included.
 
 Parking costs a lock, the rewind, the exit, and later an admission, a WQE fetch and a payload read,
 so a QP parks only once another QP waits for an entry and only after it has waited eight to nine
@@ -1950,15 +1951,12 @@ RNR delays are a constant table of the 32 IBA timer values converted to ticks of
 elaboration, so no division is done in hardware and the delay scales with the tick like the ACK
 timeout.
 
-Synthesized alone at the slow corner (``make synth-rqc``), the unit has 49,287 cells and 10,814
-flops and misses the 3.0 ns clock by 100.9 ps at one endpoint, the CQE room flag (``cqe_room_q``),
-on a path from the decision stage's grant through the CQE push and the reservations into the sum
-of the count and the reservations. The version before the lane's wait and chaining, run the same
-day, missed by 116.6 ps on the same flag (222 endpoints), and an intermediate version missed by
-46.4 ps on the placement offset (``offset_q``) from the stop note's input, which is taken as
-arriving 1,200 ps into the cycle. These figures move with the netlist as much as with the RTL.
-Summing the count and reservations at their own widths (six bits), and registering the READ's first
-PSN at the stop, are the likely fixes. Neither was made in this version.
+Synthesized alone at the slow corner (``make synth-rqc``), the unit has 50,256 cells and 11,012
+flops and meets the 3.0 ns clock with 27.4 ps to spare, on a lane's state from the stop note's last
+PSN. The stop note's input is taken as arriving 1,200 ps into the cycle. The placement offset once
+missed by up to 46.4 ps from the same input, so the stop now registers the READ's first PSN and the
+offset is worked out from that flop in the next state. These figures move with the netlist as much
+as with the RTL.
 The compare of the stop note with the READ's last PSN once also chose the contents of the retire
 request register (``retire_q``) and missed by 32 ps there, so the request that fails the READ is now built from the event at the
 port instead.

@@ -369,7 +369,8 @@ module cps_rqc_exec
   logic                          decide_done;
 
   // Placement state
-  logic            [MsgLenW-1:0] offset_q;
+  logic            [   PsnW-1:0] first_psn_q;
+  logic            [MsgLenW-1:0] offset;
   logic            [MsgLenW-1:0] length_q;
   logic            [       63:0] laddr_q;
   logic            [       63:0] va_q;
@@ -403,7 +404,12 @@ module cps_rqc_exec
   logic end_bad;
   logic mtu_bad;
 
-  assign end_bad = (33'(offset_q) + 33'(ev.pay_len)) != 33'(length_q);
+  // The READ's first PSN is registered at the stop and the offset worked out
+  // from it here, which keeps the subtraction and shift off the stop note's
+  // input delay. Only READ responses and atomic ACKs are placed, so the
+  // offset reads the lane's own event, never a held NAK.
+  assign offset = MsgLenW'(lane_ev.psn - first_psn_q) << mtu_shift(common.mtu);
+  assign end_bad = (33'(offset) + 33'(ev.pay_len)) != 33'(length_q);
   assign mtu_bad = (ev.pay_len != mtu_bytes(common.mtu));
   assign len_bad = ~ev.resp_atomic & (ev.resp_last ? end_bad : mtu_bad);
 
@@ -571,16 +577,14 @@ module cps_rqc_exec
       if (stop_err_clear) begin
         result_q.err <= 1'b0;
       end
-      // Only READ responses and atomic ACKs are placed, never a held NAK, so
-      // the offset keeps the event's select off its input-delay path
-      offset_q <= MsgLenW'(lane_ev.psn - stop.first_psn) << mtu_shift(common.mtu);
-      laddr_q  <= stop.laddr;
-      length_q <= stop.length;
+      first_psn_q <= stop.first_psn;
+      laddr_q     <= stop.laddr;
+      length_q    <= stop.length;
     end
 
     // The last response retires its WQE, and a local error fails it
     if (state_q == ExecAddr) begin
-      va_q <= laddr_q + 64'(offset_q);
+      va_q <= laddr_q + 64'(offset);
     end
     if (state_q == ExecMttWait && mtt_rsp_valid_i) begin
       mtt_q <= mtt_rsp_i;
