@@ -806,7 +806,7 @@ resume) as a retire request with ``ahead`` set. The walker then counts every lis
 before ``p`` as sent. A WQE's last PSN is the one its cut wrote into the store, and a WQE that was
 never cut in this list, because it was fetched again at admission, gets its last PSN from its
 length. The walker reads such a WQE from the store and adds its PSN count (``wqe_psn_count`` in
-the package, whose READ span the segmenter shares) to its first PSN, which costs three cycles per
+the package) to its first PSN, which costs three cycles per
 WQE. When the walker frees it, the head's first PSN moves on by that value, not by the stale one in
 the store. From there on the walk is that of any error NAK. The WQEs that end before ``p`` retire,
 a READ or atomic left unanswered before ``p`` stops the walk with a gap (the stop note carries the
@@ -840,6 +840,30 @@ not find the WQE that holds ``p``:
 - The entry stays held until the walk fails a WQE, which halts it, or a rewind gives it a send
   point, for example the implicit NAK of a READ that the walk stopped at. Its exit raises no SQ
   drained event, because its QP goes to ERR.
+
+On requester completion's side, the wheel keeps a held bit per entry beside its due set, which no
+send note or command clears, and hands the pulsed entry to the intake as a held event, ahead of a
+timer check of the same entry. The lane locks the QP and checks that it still holds the entry and
+a NAK. The decision stage registers the NAK's PSN and class with the scheduler's next PSN, and the
+event goes through the decision and stop stages as that NAK, with ``ahead`` set. From there it is
+an ordinary error NAK, except that a READ or atomic before it is asked for again even when its gap
+was taken already, because the entry has sent nothing since its admission. The second request
+that fails a READ around the NAK's PSN carries ``ahead`` too, because that READ may never have
+been cut. The move to ERR clears the class.
+
+The same hold serves an entry that is leaving. An error NAK whose first walk ends with an empty
+record and no gap has met a list that the exit has emptied, because an entry lists every WQE it
+has sent. The stop stage then puts ``una_psn`` and the retry counts back as they were, writes the
+hold, drops the move to ERR and ends an RNR wait as above. This is also how an error NAK inside a
+READ reaches the READ after an implicit NAK and the exit's drain. A held event that finds nothing
+is not held again, and the QP goes to ERR, so a QP never cycles between admission and hold.
+
+The hold of a QP without an entry is decided from the event and the banks, which come from flops.
+On a miss the stop stage only chooses one more set of bank values, and the range that ``taken``
+uses is still chosen by the event's kind from compares of registered values. The wheel's held bits
+and registered pulse are 87 flops at the default of 64 active entries. In ``make synth-rqc`` the
+unit came out 82 flops larger and 88 cells smaller than with the replay at the timer check, with
+the placement offset's change below included.
 
 For example, a QP parks on its timer with ``una_psn`` 6 after sending PSNs up to 8, and the peer's
 NAK 0x62 at 8 arrives late. The NAK is held and wakes the QP, which is admitted held. The fetch
@@ -1974,15 +1998,12 @@ RNR delays are a constant table of the 32 IBA timer values converted to ticks of
 elaboration, so no division is done in hardware and the delay scales with the tick like the ACK
 timeout.
 
-Synthesized alone at the slow corner (``make synth-rqc``), the unit has 49,287 cells and 10,814
-flops and misses the 3.0 ns clock by 100.9 ps at one endpoint, the CQE room flag (``cqe_room_q``),
-on a path from the decision stage's grant through the CQE push and the reservations into the sum
-of the count and the reservations. The version before the lane's wait and chaining, run the same
-day, missed by 116.6 ps on the same flag (222 endpoints), and an intermediate version missed by
-46.4 ps on the placement offset (``offset_q``) from the stop note's input, which is taken as
-arriving 1,200 ps into the cycle. These figures move with the netlist as much as with the RTL.
-Summing the count and reservations at their own widths (six bits), and registering the READ's first
-PSN at the stop, are the likely fixes. Neither was made in this version.
+Synthesized alone at the slow corner (``make synth-rqc``), the unit has 50,256 cells and 11,012
+flops and meets the 3.0 ns clock with 27.4 ps to spare, on a lane's state from the stop note's last
+PSN. The stop note's input is taken as arriving 1,200 ps into the cycle. The placement offset once
+missed by up to 46.4 ps from the same input, so the stop now registers the READ's first PSN and the
+offset is worked out from that flop in the next state. These figures move with the netlist as much
+as with the RTL.
 The compare of the stop note with the READ's last PSN once also chose the contents of the retire
 request register (``retire_q``) and missed by 32 ps there, so the request that fails the READ is now built from the event at the
 port instead.
@@ -2010,9 +2031,10 @@ walker no longer finds the WQE. A rewind that lands exactly on a READ or atomic 
 timeout, or a NAK at its first PSN) sets no ``implicit_nak``, so requester completion keeps a flag
 per scheduler entry instead. Every first walk's stop writes it, and the entry's next send note
 clears it. While it is set, the decision takes an ACK with progress as the implicit NAK (a rewind to
-``una_psn``) and rewinds a sequence-error or RNR NAK there, without the walk. With
-``implicit_nak`` set, an error NAK whose walk finds no READ or atomic has met a drained list, and the
-stop drops it as the same gap. The scheduler
+``una_psn``) and rewinds a sequence-error or RNR NAK there, without the walk. An error NAK cannot
+be judged without the READ, because it may lie inside it, so one whose walk meets the drained list
+is held until the QP's next entry has fetched the READ again (see `Parks on the transport timer`_).
+The scheduler
 keeps its own ``una_psn`` per entry for the window of outstanding PSNs, and the walker writes it the
 same way. A walk that stops at such a WQE with the request's PSN beyond it leaves that copy at the
 resume PSN, not at the request's PSN plus one. Otherwise a READ waiting at ``next_psn`` to be sent
