@@ -77,7 +77,6 @@ module cps_rqc_wheel
   logic [BucketW-1:0] scan_bucket;
 
   assign tick_len = (timer_tick_i == '0) ? TickW'(1) : timer_tick_i;
-  assign tick_end = (phase_q >= tick_len - 1'b1);
 
   always_comb begin
     if (recovery_lead_i >= tick_len) begin
@@ -89,7 +88,24 @@ module cps_rqc_wheel
     end
   end
 
-  assign scan        = (phase_q == scan_phase);
+  // The phase limits come from the registers through two subtractions, and the
+  // scan fans out to every bucket bit, so the limits are registered. A register
+  // write takes effect a cycle later.
+  logic [TickW-1:0] tick_last_q;
+  logic [TickW-1:0] scan_phase_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tick_last_q  <= '1;
+      scan_phase_q <= '1;
+    end else begin
+      tick_last_q  <= tick_len - 1'b1;
+      scan_phase_q <= scan_phase;
+    end
+  end
+
+  assign tick_end = (phase_q >= tick_last_q);
+  assign scan     = (phase_q == scan_phase_q);
   assign scan_bucket = BucketW'(tick_q + 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
