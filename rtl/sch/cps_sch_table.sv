@@ -187,6 +187,25 @@ module cps_sch_table
   logic           [ActEntries-1:0][  MsgLenW-2:0] send_offset_q;
   logic           [ActEntries-1:0][     PsnW-1:0] next_psn_q;
   logic           [ActEntries-1:0][     PsnW-1:0] una_psn_q;
+
+  // The walker's una_psn reaches the table a cycle late. It comes from two
+  // list lookups and the PSN compares, and only the PSN window reads it.
+  logic                 walk_una_valid_q;
+  logic [  EntIdxW-1:0] walk_una_idx_q;
+  logic [     PsnW-1:0] walk_una_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_una_valid_q <= 1'b0;
+    end else begin
+      walk_una_valid_q <= walk_una_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    walk_una_idx_q <= walk_idx_i;
+    walk_una_q     <= walk_una_i;
+  end
   logic           [ActEntries-1:0][ RingIdxW-1:0] drain_idx_q;
 
   // Residency flags
@@ -606,8 +625,8 @@ module cps_sch_table
       // Every rewind goes back to the oldest unacknowledged PSN
       if (load_here) begin
         una_psn_q[e] <= adm_load_i.una_psn;
-      end else if (walk_here && walk_una_valid_i) begin
-        una_psn_q[e] <= walk_una_i;
+      end else if (walk_una_valid_q && walk_una_idx_q == EntIdxW'(e)) begin
+        una_psn_q[e] <= walk_una_q;
       end else if (rewind_here) begin
         una_psn_q[e] <= rewind_i.psn;
       end

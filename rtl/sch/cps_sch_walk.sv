@@ -234,8 +234,14 @@ module cps_sch_walk
       .a_after_b_o ()
   );
 
-  // The same for the WQE behind the head, whose first PSN follows the head's last
-  assign cand_first = head_last + 1'b1;
+  // The same for the WQE behind the head, whose first PSN follows the head's
+  // last. It is judged only in the read cycle, which always follows a scan, so
+  // the sum is registered in the scan cycle, off the lookups' path.
+  always_ff @(posedge clk) begin
+    if (state_q == WalkScan) begin
+      cand_first <= head_last + 1'b1;
+    end
+  end
 
   // The resume PSN of the request against its PSN, for a peek
   cps_psn_cmp #(
