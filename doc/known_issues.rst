@@ -140,6 +140,16 @@ failing CI.
      - Within 100 µs the three QPs had not all sent the 16 WRITEs of their quantum, and they
        parked (12 timeouts were counted), so the test's set-up does not yet hold. The error NAKs
        after the rewinds completed nothing.
+   * - ``error_nak_state_sweep`` and ``error_nak_state_sweep_long`` (minimum build, the second
+       outside the CI selection)
+     - Tries of one or two QPs get an error NAK at a random PSN from ``una_psn`` up to the highest
+       PSN sent, in a state drawn at random (seeds 1 and 2, 10 and 60 tries), and each is checked
+       5 µs after the NAK. Every try fails in which the QP is parked on its timer (9 of 9) or
+       waits out an RNR NAK (13 of 13): the WQEs from the NAK's on get no CQE and no
+       ``QP_FATAL`` is raised within 20 µs more. After a sequence-error NAK's rewind, 4 of 23
+       tries fail the same way, each with the NAK past the send point and the QP sending the
+       NAK's PSN again. Tries with nothing else going on, during the retransmission and just
+       after the readmission from a park pass (57 tries).
 
 Targets
 -------

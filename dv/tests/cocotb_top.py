@@ -308,6 +308,15 @@ for _name in SCENARIOS_ERROR_NAK_STATES:
     globals()[f"test_{_name}"] = _make(_name)
 
 
+# ------------------------------------------ error NAKs swept over QP states
+from env.scen_error_nak_sweep import SCENARIOS_ERROR_NAK_SWEEP  # noqa: E402
+
+WATCHDOG_CYCLES.update({"error_nak_state_sweep": 1_500_000, "error_nak_state_sweep_long": 6_000_000})
+SCENARIOS.update(SCENARIOS_ERROR_NAK_SWEEP)
+for _name in SCENARIOS_ERROR_NAK_SWEEP:
+    globals()[f"test_{_name}"] = _make(_name)
+
+
 # ------------------------------------ MSNs around failed READs and atomics
 from env.scen_msn_after_failure import SCENARIOS_MSN_AFTER_FAILURE  # noqa: E402
 

@@ -122,6 +122,14 @@ KNOWN.update({
     "error_nak_query_qp": "the parked QP stays in RTS after the NAK and its WRITE completes 128 us later, after "
                           "being sent again",
 })
+ERROR_NAK_SWEEP_MIN = ["error_nak_state_sweep"]
+KNOWN.update({
+    "error_nak_state_sweep": "error NAKs to a parked QP, during an RNR wait or past the send point after a rewind "
+                             "complete nothing within 5 us and raise no QP_FATAL",
+    "error_nak_state_sweep_long": "error NAKs to a parked QP, during an RNR wait or past the send point after a "
+                                  "rewind complete nothing within 5 us and raise no QP_FATAL",
+})
+ERROR_NAK_SWEEP_FULL_MIN = ["error_nak_state_sweep_long"]
 CI = {
     "default": ["ports_in_reset", "basic_ops", "ud_basic", "mtu_sweep", "inline_sends", "unsignaled",
                 "shared_cq_srq", "psn_wrap", "rnr_recovery", "rnr_recovery_srq", "drop_checks", "duplicates",
@@ -134,7 +142,7 @@ CI = {
             "destroy_in_every_state"]
            + RECOVERY_MIN + PARK_MIN
            + RESPONDER + RESPONDER_MIN + REQUESTER_MIN + REQUESTER_NAKS_MIN + MSI_HELD_AW + IMPLICIT_GAP_MIN
-           + ERROR_NAK_STATES_MIN,
+           + ERROR_NAK_STATES_MIN + ERROR_NAK_SWEEP_MIN,
     "max": ["ports_in_reset", "basic_ops", "psn_wrap"],
 }
 # Long runs, outside the default selection (see conftest.py)
@@ -143,7 +151,7 @@ FULL = {
                 "reads_outstanding", "long_read_16m_beside_others", "rnr_waits_beyond_wake_list",
                 "request_behind_failed_read_swept"] + RECOVERY_FULL
                + MSI_HELD_AW,
-    "min": ["shared_cq_srq", "access_nak_three_rounds"],
+    "min": ["shared_cq_srq", "access_nak_three_rounds"] + ERROR_NAK_SWEEP_FULL_MIN,
     "max": ["mtu_sweep"] + MSI_HELD_AW,
 }
 MB = {"large_messages", "read_large", "read_large_every_mtu"}
