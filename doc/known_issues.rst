@@ -95,47 +95,6 @@ failing CI.
        context port. Which it is was not traced. The scheduler's lookups in flight and the
        responder's early key checks were this bound's second and third attempts, and it stays
        open.
-   * - ``error_nak_while_parked`` (minimum build)
-     - Three QPs park on their timers with three WRITEs unacknowledged, and each gets an error NAK
-       (0x61, 0x62, 0x63) at its second WRITE's PSN. Each NAK ends the park and is held until the
-       resend has passed its PSN (see "Error NAKs held until a timer check"). The peer, which
-       this test keeps out of ERR, acknowledges the resent WRITEs first, and that ACK passes the
-       held NAK, so all nine complete with status 0, where the second WRITE of each must fail with
-       the NAK's status, the third must be flushed and each QP must go to ERR with ``QP_FATAL``
-       cause 1.
-   * - ``error_nak_after_rewind`` (minimum build)
-     - A sequence-error NAK at the third of eight WRITEs rewinds the QP, and a remote access error
-       NAK at the seventh follows it before the retransmission has reached that PSN. The NAK is
-       held until the resend has passed its PSN, so the seventh WRITE is sent again, where the NAK
-       must complete it with status 10 at once and the eighth must be flushed.
-   * - ``error_nak_during_rnr_wait`` (minimum build)
-     - A remote operational error NAK at the PSN of an RNR NAK arrives while the QP waits out the
-       RNR delay. It does not take effect, the QP sends the third and fourth SENDs again after the
-       wait, and the next RNR NAK exhausts its one RNR retry, so the third SEND ends with status 13
-       and ``QP_FATAL`` cause 3, where it must end with status 11 and cause 1.
-   * - ``error_nak_without_timer`` (minimum build)
-     - A QP with timeout code 0 is rewound by a sequence-error NAK, and an invalid request NAK
-       past its send point follows. The NAK is held, PSN 6 is sent again 2.3 µs later and WRITE
-       6 never completes, where it must complete with status 9 within 5 µs.
-   * - ``error_nak_then_later_ack`` (minimum build)
-     - After a rewind, a remote access error NAK past the send point is held, and an ACK past it
-       2 µs later completes every WRITE with success, where WRITE 5 must end with status 10 and the
-       rest must be flushed.
-   * - ``error_nak_sqd_drain`` (minimum build)
-     - The QP that gets its error NAK before its send point in SQD goes to ERR as it must. The QP
-       rewound in SQD holds its NAK past the send point, sends PSN 7 again and never completes
-       WRITE 7, where it must end with status 11 within 5 µs.
-   * - ``error_nak_read_atomic_after_rewind`` (minimum build)
-     - After a rewind, the error NAKs at a READ's PSN (0x62) and an atomic's (0x63) are held. Both
-       requests are sent again about 1.2 and 2.3 µs later and never complete, where they must end
-       with status 10 and 11 within 5 µs.
-   * - ``error_naks_two_qps`` (minimum build)
-     - Two rewound QPs get their error NAKs back to back. Both are held, both PSNs are sent again,
-       and 20.7 µs later the released ACKs complete every WRITE with success, where the NAKs'
-       WRITEs must end with status 9 and 11 within 5 µs.
-   * - ``error_nak_query_qp`` (minimum build)
-     - The parked QP shows RTS in every ``QUERY_QP`` for 10 µs after the NAK, and its WRITE is
-       sent again and completes 128 µs after the NAK, where it must complete within 5 µs.
    * - ``error_nak_quantum_spent`` (minimum build)
      - Each of the three QPs has spent its quantum, and after the sequence-error NAK at PSN 12 it
        leaves its entry and is appended to the deferred ring about 1.3 µs later. None of the
@@ -143,35 +102,24 @@ failing CI.
        in the ring. 30 µs later WRITEs 12 to 14 have no CQE and no ``QP_FATAL`` has been raised,
        where WRITE 14 must end with the NAK's status within 5 µs and the QP must go to ERR.
    * - ``error_nak_leaving_for_park`` (minimum build)
-     - Of the 15 tries, the two whose NAK arrives before the park's decision pass. In the 13 from
-       120 ns before the park is first seen to 3 µs after it, covering the exit and the time after
-       the waiting QP's ring read, the NAK completes nothing within 6 µs, and in 12 of them its
-       PSN is sent again 2.4 to 5.1 µs after it. The second WRITE must end with the NAK's status
-       within 5 µs and the QP must go to ERR.
+     - An error NAK at the second of three unanswered WRITEs is swept in 15 tries across the QP's
+       park and exit. 13 tries pass. In one the second WRITE completes 5,076 ns after the NAK,
+       where 5 µs is allowed, and in the try of QP 15 it never completes and no ``QP_FATAL`` is
+       raised.
    * - ``error_nak_inside_read_after_drain`` (minimum build)
-     - The Middle response at PSN f + 1 of a 4-packet READ is taken as an implicit NAK (one rewind,
-       no timeout), and the QP, whose quantum is spent, leaves its entry 5.7 µs later. The remote
-       access error NAK at f + 2 that arrives just after the exit completes nothing and raises no
-       event. Once the other QPs free their entries at the end of the test, the QP is admitted
-       again, asks for the READ from f eight times and ends it with status 12, where the NAK must
-       complete it with status 10 within 5 µs and move the QP to ERR with ``QP_FATAL`` cause 1
-       (see "Implicit NAKs after the exit's drain").
-   * - ``error_nak_at_atomic_parked`` (minimum build)
-     - The outstanding fetch-and-add keeps the QP from parking, so it times out in place and
-       rewinds to the 16-packet WRITE before it. The remote operational error NAK at the
-       fetch-and-add's PSN, which arrives while the resend is inside the WRITE, is held. The
-       fetch-and-add is sent again 5.3 µs after the NAK and completes with status 11 6.8 µs after
-       it, at the next timer check, where it must complete within 5 µs and never be sent again.
-   * - ``error_nak_state_sweep`` and ``error_nak_state_sweep_long`` (minimum build, the second
-       outside the CI selection)
+     - A Middle response of a 4-packet READ is taken as an implicit NAK, and the QP, whose quantum
+       is spent, then leaves its entry. The remote access error NAK inside the READ that arrives
+       just after the exit completes nothing within 5 µs and raises no event, where it must
+       complete the READ with status 10 and move the QP to ERR with ``QP_FATAL`` cause 1.
+   * - ``error_nak_state_sweep`` (minimum build) and ``error_nak_state_sweep_long`` (outside the
+       CI selection)
      - Tries of one or two QPs get an error NAK at a random PSN from ``una_psn`` up to the highest
        PSN sent, in a state drawn at random (seeds 1 and 2, 10 and 60 tries), and each is checked
-       5 µs after the NAK. Every try fails in which the QP is parked on its timer (9 of 9) or
-       waits out an RNR NAK (13 of 13): the WQEs from the NAK's on get no CQE and no
-       ``QP_FATAL`` is raised within 20 µs more. After a sequence-error NAK's rewind, 4 of 23
-       tries fail the same way, each with the NAK past the send point and the QP sending the
-       NAK's PSN again. Tries with nothing else going on, during the retransmission and just
-       after the readmission from a park pass (57 tries).
+       5 µs after the NAK. In the CI case, try 1 fails: a QP parked on its timer with three
+       one-packet WRITEs gets the NAK at its last PSN sent, which is also ``una_psn``, and the NAK
+       completes nothing and raises no ``QP_FATAL`` within 25 µs. The other 13 QPs' tries pass,
+       among them a second parked QP and two RNR waits. The long case was not run on this
+       version.
 
 Targets
 -------
@@ -495,29 +443,26 @@ Weaknesses found by review, by tests and by reading the design
        parks, so a QP parked while its ACK was on the way shows there as an unexplained rewind.
        With a wait of two idle periods before a park, the minimum build's ``busy_qps`` failed
        this way, and the wait is now eight periods.
-   * - Error NAKs held until a timer check
-     - An error NAK past ``next_psn`` is held in the requester bank and takes effect at the first
-       timer check after the resend has passed its PSN, so its WQE completes one ACK timeout after
-       the resend (about 135 µs in ``access_nak_three_rounds``), and never at timeout code 0. If
-       the resend has not passed the PSN by that check, a plain timeout is taken and spends a
-       retry. A QP that holds such a NAK and leaves its scheduler entry for any reason other than a
-       park (its quantum or an SQD drain) loses the NAK, and the retries can then end in status 12
-       as before. A second error NAK while one is held is dropped, and a held NAK that a later ACK
-       has passed stays held until ERR. A parked QP's range ends at ``una_psn`` + 511, where
-       ``act_idx`` saturates. ``QUERY_QP`` shows the held PSN in ``next_psn``. An error NAK during
-       an RNR wait does not take effect. ``error_nak_while_parked``, ``error_nak_after_rewind``
-       and ``error_nak_during_rnr_wait`` fail on these points.
+   * - Error NAKs held for a QP without a scheduler entry
+     - An error NAK past the send point of a QP with an entry is taken at once, but a QP without
+       an entry, or one whose leaving entry has already given up its WQEs, holds the NAK in the
+       requester bank until it is admitted again and has fetched its WQEs. A QP in the deferred
+       ring is admitted only when its turn comes and an entry is free, so the NAK waits for that.
+       ``error_nak_quantum_spent``, ``error_nak_leaving_for_park``,
+       ``error_nak_inside_read_after_drain`` and ``error_nak_state_sweep`` fail on this path, and
+       the cause of each was not traced. A second error NAK for a QP that already holds one is
+       dropped. A held entry whose walk finds no WQE holding the NAK's PSN and has nothing more
+       to fetch stays held until a command or a timer rewind moves it. A live walk ahead of the
+       send point that runs out of WQEs before the NAK's PSN moves the QP to ERR without the CQE
+       of the WQE that holds it. A held QP in SQD that a rewind releases drains to the boundary it
+       was admitted with.
    * - Implicit NAKs after the exit's drain
      - Once the exit has emptied a QP's WQE list, requester completion judges implicit NAKs from
        ``implicit_nak`` and from its per-entry flag of a rewind that landed on a READ or atomic.
-       With ``implicit_nak`` set, every error NAK past ``una_psn`` that comes in that window is
-       dropped as the same gap, also one inside a READ's own responses that would fail the READ,
-       so that READ is asked for again and its NAK comes back with the resend. The flag is cleared
-       by any send note of the entry, so a note of a packet cut before the rewind that comes after
-       its stop clears it early. ``error_nak_inside_read_after_drain`` fails on this point.
-       ``implicit_nak_timeout_on_atomic_exit`` sweeps a late ACK over 26
-       delays across the QP's exit after a timeout on its fetch-and-add. It passes on the final RTL,
-       but on the RTL just before the responder's last change one delay (3,050 ns after the WRITE
+       The flag is cleared by any send note of the entry, so a note of a packet cut before the
+       rewind that comes after its stop clears it early. ``implicit_nak_timeout_on_atomic_exit``
+       sweeps a late ACK over 26 delays across the QP's exit after a timeout on its fetch-and-add.
+       It passes, but on an earlier version of the responder one delay (3,050 ns after the WRITE
        left) still moved ``una_psn`` past the fetch-and-add, with one timeout, two rewinds and one
        ACK drop counted. That cause was not found, and the window can lie at delays the sweep does
        not try.

@@ -480,8 +480,9 @@ async def error_nak_read_atomic_after_rewind(env, build):
         recs.append(env.post_message("A", qa, WRITE, 300))
         cases.append(Case(env, qa, recs, 2, code, held))
     read = cases[0].recs[2]
+    read_ranges = [(a, a + n) for a, n in read.sink.pieces(0, read.length)]
     if env.mode == "rtl":
-        env.sides["A"].host.watched += [(a, a + n) for a, n in read.sink.pieces(0, read.length)]
+        env.sides["A"].host.watched += read_ranges
     for c in cases:
         await env.ring("A", c.qa)
     # A READ request is one packet, so each QP sends four
@@ -497,8 +498,11 @@ async def error_nak_read_atomic_after_rewind(env, build):
     await collect(env, env.a.cqs[1], cases)
     for c in cases:
         check_taken(env, c)
-    if env.mode == "rtl" and env.sides["A"].host.watch_log:
-        env.problems.add(f"the failed READ's buffer was written {len(env.sides['A'].host.watch_log)} times")
+    # The event queue and its MSI address are watched too
+    read_writes = [w for w in env.sides["A"].host.watch_log if env.mode == "rtl" and
+                   any(lo < w[1] + w[2] and w[1] < hi for lo, hi in read_ranges)]
+    if read_writes:
+        env.problems.add(f"the failed READ's buffer was written {len(read_writes)} times")
     check_fatal(env, queues["A"], cases, "error NAKs at a READ and an atomic")
     await env.drain(timeout_ns=100_000.0)
     await expect_counters(env, "A", CntRewinds=2, CntTimeouts=0, CntAckDrops=0)

@@ -101,45 +101,20 @@ ERROR_NAK_STATES_MIN = ["error_nak_quantum_spent", "error_nak_leaving_for_park",
 ERROR_NAK_READ_MIN = ["error_nak_inside_read_after_drain", "error_nak_inside_read_implicit_active",
                       "error_nak_at_atomic_parked", "error_nak_past_read_gap"]
 KNOWN.update({
-    "error_nak_inside_read_after_drain": "the error NAK inside the READ after the exit's drain completes nothing, "
-                                         "and the READ is asked for again after readmission and ends with status 12",
-    "error_nak_at_atomic_parked": "the error NAK at the atomic past the send point is held, so the atomic is sent "
-                                  "again and completes 6.8 us after the NAK",
-})
-KNOWN.update({
-    "error_nak_during_rnr_wait": "an error NAK during an RNR wait does not take effect, so the SEND is sent again "
-                                 "and ends with status 13 at the next RNR NAK",
-    "error_nak_while_parked": "the NAK ends the park and is held until the resend has passed it, and the peer, "
-                              "which this test keeps out of ERR, acknowledges the resend first, so every WRITE "
-                              "completes with success",
-    "error_nak_after_rewind": "the NAK past next_psn is held until the resend has passed it, so the seventh "
-                              "WRITE is sent again",
-})
-KNOWN.update({
+    "error_nak_inside_read_after_drain": "the error NAK inside the READ that arrives after the exit's drain "
+                                         "completes nothing within 5 us and raises no QP_FATAL",
     "error_nak_quantum_spent": "the QPs leave their entries on their spent quantum after the rewind, and no error "
                                "NAK that arrives while they leave or wait in the deferred ring takes effect, so "
                                "WRITEs 12 to 14 get no CQE and no QP_FATAL comes within 30 us",
-    "error_nak_leaving_for_park": "the NAK is taken only before the park's decision, and in the 13 tries from then "
-                                  "on, through the exit and after it, it completes nothing within 6 us and 12 of "
-                                  "them send its PSN again",
-    "error_nak_sqd_drain": "the error NAK past the send point of the QP rewound in SQD is held, so its WRITE is "
-                           "sent again and never completes",
-    "error_nak_without_timer": "with no transport timer the NAK past the send point is held forever and its "
-                               "WRITE is sent again",
-    "error_nak_read_atomic_after_rewind": "the error NAKs at the READ and the atomic after a rewind are held, "
-                                          "both are sent again and never complete",
-    "error_nak_then_later_ack": "the held NAK is passed by the later ACK, so every WRITE completes with success",
-    "error_naks_two_qps": "the error NAKs of two rewound QPs are held, their PSNs are sent again and the "
-                          "released ACKs then complete every WRITE with success",
-    "error_nak_query_qp": "the parked QP stays in RTS after the NAK and its WRITE completes 128 us later, after "
-                          "being sent again",
+    "error_nak_leaving_for_park": "13 of the 15 tries pass, but in one the NAK completes its WQE 5,076 ns after it "
+                                  "arrived and in another (QP 15) never",
 })
 ERROR_NAK_SWEEP_MIN = ["error_nak_state_sweep"]
 KNOWN.update({
-    "error_nak_state_sweep": "error NAKs to a parked QP, during an RNR wait or past the send point after a rewind "
-                             "complete nothing within 5 us and raise no QP_FATAL",
-    "error_nak_state_sweep_long": "error NAKs to a parked QP, during an RNR wait or past the send point after a "
-                                  "rewind complete nothing within 5 us and raise no QP_FATAL",
+    "error_nak_state_sweep": "in try 1 a QP parked on its timer gets its error NAK at its last PSN sent, and the "
+                             "NAK completes nothing and raises no QP_FATAL within 25 us",
+    "error_nak_state_sweep_long": "not run on this version; on the version before the error-NAK mend its tries of "
+                                  "parked QPs and RNR waits failed, and the CI case still fails on a parked QP",
 })
 ERROR_NAK_SWEEP_FULL_MIN = ["error_nak_state_sweep_long"]
 CI = {
