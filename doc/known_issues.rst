@@ -29,9 +29,9 @@ Features not built yet
 
    * - Layout of nine of the eleven units
      - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
-       engine (944,096 cells in ``make synth``) is far past what one layout takes. The completion
-       unit (``make pnr-cqe``) and requester completion (``make pnr-rqc``) pass (see the
-       targets). The receive parser fails (see "Router DRC violations around RAM macros"), and the
+       engine (948,025 cells in ``make synth``) is far past what one layout takes. The completion
+       unit (``make pnr-cqe``) passes, and requester completion (``make pnr-rqc``) passed at
+       commit 1d486ae and misses hold on the final RTL (see the targets). The receive parser fails (see "Router DRC violations around RAM macros"), and the
        other eight units were not run, so no unit with RAM macros has been laid out, timed after
        layout or proved equal to its RTL.
    * - Top-level test of the synthesized netlist
@@ -162,35 +162,43 @@ Targets
        responder's four-entry placement queue is full. No test fills that queue with SENDs or
        WRITEs held behind atomics (the case of the row "Placement queue full of held jobs").
      - ``make coverage``
-   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met)
+   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met in the last run)
      - 0 ps slack
-     - +8.6 ps on the whole engine, at a write data pin of a context cache RAM macro, with no
-       failing endpoint, in a run with three synthesis threads (``make synth SYNTH_THREADS=3``).
-       The figure moves with the thread count and the rest of the netlist: a run with eight
-       threads (the default of ``make synth`` on this machine) of the RTL just before the
-       responder's last change, whose scheduler RTL is the same, gave -52.3 ps and 44 failing
-       endpoints in the scheduler's WQE list (``send_ptr_o`` and ``head_o`` from the issue
-       stage's packet FIFO), where the three-thread run gives the scheduler +117.4 ps. The
-       estimate times wires by fan-out alone and before any buffering, so paths within about
-       100 ps of the clock are not settled by it.
+     - +36.4 ps on the whole engine in the default ``make synth`` of the final RTL, at a context
+       cache register (``u_tags.pinned_q``), with no failing endpoint. The scheduler has +136.3 ps
+       and requester completion +100.6 ps. The figure moves by more than the margin between runs
+       of nearly the same RTL, because any change of the text changes the order in which
+       synthesis meets the gates: the same scheduler RTL gave +117.4, +71.7 and -52.3 ps in three
+       runs, and on the way to the final RTL one run gave -192.4 ps in the retire walker and one
+       -135.8 ps at the timer wheel's buckets. Those paths were shortened in the RTL (the issue
+       stage's job report, the exit pick, the walker's ``una_psn`` and the sum behind the head's
+       last PSN, and the wheel's phase limits are now registered). The context cache's claim
+       chain into its RAM write data and the timer wheel's bucket update have no such margin yet,
+       and a run of the final RTL with a small change in the context cache gave -22.4 ps at the
+       wheel. The estimate times wires by fan-out alone and before any buffering, so paths
+       within about 100 ps of the clock are not settled by it.
      - ``make synth``
    * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
      - 0 ps slack
-     - -22.2 ps on the whole engine, at 2,614 write data and address pins of RAM macros, and at
+     - -22.2 ps on the whole engine, at 2,968 write data and address pins of RAM macros, and at
        no register. The netlist is timed without wires and with an ideal clock, so this is a figure
        before the repair of layout, which adds the hold buffers. The setup figure of the same run,
-       +548.6 ps at the slow corner, is optimistic for the same reason.
+       +530.8 ps at the slow corner, is optimistic for the same reason.
      - ``make timing``
    * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
        slack at WC or hold slack at BC, routed netlist equal to the RTL
      - all eleven units
-     - Met by the completion unit and by requester completion. Both route with 0 DRC violations
-       and 0 wiring faults, and their routed netlists are proved equal to the RTL. Layout repairs
+     - Met by the completion unit. Requester completion, laid out from the final RTL (49,797
+       cells), routes with 0 DRC violations and 0 wiring faults and its routed netlist is proved
+       equal to the RTL, but it misses hold at BC by 97.1 ps at three registers of a lane's
+       context request (``req_q``) fed through two gates from the context port's input
+       (``ctx_rqc_rsp_i``), whose setup at WC has only +7.5 ps, so repair left them. Its last
+       layout that passed sign-off is of commit 1d486ae (figures below). Layout repairs
        setup with 50 ps to spare (``SETUP_SLACK_MARGIN`` in ``syn/pnr/config.mk``), because the
        hold buffers it adds afterwards and the routed wires take part of what repair left.
-       Requester completion's closest paths start at the scheduler's border inputs, which are
-       taken as arriving 1,200 ps into the cycle: the stop note (``sch_rqc_stop_i``) into the
-       lanes' registers (``common_q``, +77.8 ps). The receive parser fails in routing, and
+       At commit 1d486ae requester completion's closest paths started at the scheduler's border
+       inputs, which are taken as arriving 1,200 ps into the cycle: the stop note
+       (``sch_rqc_stop_i``) into the lanes' registers (``common_q``, +77.8 ps). The receive parser fails in routing, and
        eight units were not run (see "Layout of nine of the eleven units").
 
        .. list-table::
@@ -206,7 +214,12 @@ Targets
             - 0
             - +95.8 ps
             - +14.0 ps
-          * - Requester completion (``cps_rqc``)
+          * - Requester completion (``cps_rqc``), final RTL
+            - 49,797
+            - 0
+            - +7.5 ps
+            - -97.1 ps
+          * - Requester completion (``cps_rqc``), commit 1d486ae
             - 50,806
             - 0
             - +77.8 ps

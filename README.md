@@ -46,8 +46,9 @@ Built and tested at the top level in this version:
   scheduler for the retransmission, RNR waits and long transport timer waits that give up the QP's
   scheduler entry (RNR waits past the 16-entry wake list wait in the deferred send ring), the end of
   a retransmission kept across such a wait, retry and RNR retry counts, a 32-bucket timer wheel
-  over the active QPs, and error NAKs taken up to the highest PSN sent, held while a parked or
-  rewound QP resends up to them.
+  over the active QPs, and error NAKs taken up to the highest PSN sent, at once past a rewound
+  QP's send point, and for a QP without a scheduler entry once it is admitted again and has
+  fetched its WQEs (some cases of the latter fail, see the known issues).
 - RDMA READ and atomics at the requester: requests under the QP's initiator depth and fence, READ
   responses placed at their offset with the L_Key and the length checked on every packet, the
   atomic's original value written back, and implicit NAKs that rewind to an unanswered READ or
@@ -131,12 +132,12 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.82 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 459 cycles for one NAK (`make perf`). 457, 459, 521 and 522 cycles for four NAKs of four QPs in turn, from a run of an earlier version outside the repository's targets | `make perf` (`perf_recovery`) |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.44 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | +8.6 ps, at a context cache RAM macro, with three synthesis threads. A run with eight threads of the RTL before the responder's last change gave -52.3 ps in the scheduler (see the known issues) | `make synth SYNTH_THREADS=3` |
-| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,614 RAM macro input pins | `make timing` |
+| Worst setup slack, whole engine, slow corner | 0 ps | +36.4 ps, at a context cache register, with no failing endpoint. Runs of nearly the same RTL have moved the worst slack by over 100 ps (see the known issues) | `make synth` |
+| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,968 RAM macro input pins | `make timing` |
 | Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +95.8 ps, +14.0 ps, routed netlist equal to the RTL | `make pnr-cqe` |
-| Requester completion laid out, the same figures | 0, 0 ps, 0 ps | 0, +77.8 ps, +10.3 ps, routed netlist equal to the RTL | `make pnr-rqc` |
+| Requester completion laid out, the same figures | 0, 0 ps, 0 ps | Final RTL: 0, +7.5 ps, -97.1 ps at three lane registers fed from the context port, routed netlist equal to the RTL, so sign-off fails on hold. Last layout that passed, of commit 1d486ae: 0, +77.8 ps, +10.3 ps, routed netlist equal to the RTL | `make pnr-rqc` |
 | Receive parser laid out (16 RAM macros) | 0 DRC violations | 1,723 violations and unrouted nets | `make pnr-rxp` |
-| Units laid out and signed off | 11 | 2 (the completion unit and requester completion) | `make pnr` |
+| Units laid out and signed off | 11 | 1 on the final RTL (the completion unit). Requester completion passed at commit 1d486ae and misses hold on the final RTL | `make pnr` |
 | Synthesized engine from unknown values, valids and readies after reset | all known | all known | `make gate-reset` |
 | Top-level test on the synthesized netlist | passes | not built | none |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
@@ -146,20 +147,20 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Branches of `rtl/` taken by `make test` | 90% | 97.1% | `make coverage` |
 
 Every figure that misses its target is listed in the known issues. The `make synth`,
-`make timing`, `make pnr-rqc` and `make perf` figures are from this version's final RTL, which
-has not changed since commit 1d486ae, and so are the `make coverage` figures, from the CI run at
-that commit. The `make pnr-cqe` figures are from commit d8f4c37. The completion unit's RTL has
-not changed since, and the package change since then adds two fields to a lookup request that it
-does not use.
+`make timing`, `make pnr-rqc` and `make perf` figures are from this version's final RTL. The
+`make coverage` figures are from the CI run at commit 1d486ae and were not measured again on the
+final RTL. The last `make pnr-rqc` that passed sign-off is of commit 1d486ae, and the `make
+pnr-cqe` figures are from commit d8f4c37. The completion unit's RTL has not changed since, and
+the package changes since then add fields to structures that it does not use.
 One checker cover point is not hit (a full placement queue in the responder) and is listed.
 
-Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth SYNTH_THREADS=3`):
+Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +208.6 ps | Responder (`cps_rsp`) | +189.7 ps |
-| Context cache (`cps_ctx`) | +8.6 ps | Read and atomic responder (`cps_rdr`) | +153.2 ps |
-| Send scheduler (`cps_sch`) | +117.4 ps | Translation (`cps_mtt`) | +123.6 ps |
-| Requester completion (`cps_rqc`) | +92.3 ps | DMA (`cps_dma`) | +173.8 ps |
-| Packet builder (`cps_txb`) | +593.9 ps | Completions and events (`cps_cqe`) | +149.7 ps |
-| Receive parser (`cps_rxp`) | +628.9 ps | | |
+| Doorbell and command (`cps_dbc`) | +278.9 ps | Responder (`cps_rsp`) | +186.0 ps |
+| Context cache (`cps_ctx`) | +36.4 ps | Read and atomic responder (`cps_rdr`) | +221.9 ps |
+| Send scheduler (`cps_sch`) | +136.3 ps | Translation (`cps_mtt`) | +186.0 ps |
+| Requester completion (`cps_rqc`) | +100.6 ps | DMA (`cps_dma`) | +98.9 ps |
+| Packet builder (`cps_txb`) | +518.4 ps | Completions and events (`cps_cqe`) | +368.5 ps |
+| Receive parser (`cps_rxp`) | +462.3 ps | | |
