@@ -1975,7 +1975,11 @@ park and the rehome rebuild a full tick from it.
 A bucket is scanned ``RECOVERY_LEAD`` cycles before its tick begins. Its bits move to a due set, and
 the lowest due entry goes to the intake as a timer check. A send note, restart or stop of the entry
 clears its due bit. The tick divider counts ``TIMER_TICK`` cycles and drives ``rqc_sch_tick`` for
-the scheduler's RNR wake compare.
+the scheduler's RNR wake compare. Its two phase limits (the tick's last cycle and the scan's) are
+worked out from the timer registers and registered, because the scan they decide reaches every
+bucket bit, and in the whole-engine synthesis the subtraction in front of that fan-out missed the
+clock by 135.8 ps. A write to ``TIMER_TICK`` or ``RECOVERY_LEAD`` therefore takes effect a cycle
+later.
 
 Once a check has left for the intake it can no longer be pulled back, so each entry also has a
 withdrawn bit, cleared when its check leaves and set by any later send note or command for the
