@@ -118,8 +118,9 @@ failing CI.
        5 µs after the NAK. In the CI case, try 1 fails: a QP parked on its timer with three
        one-packet WRITEs gets the NAK at its last PSN sent, which is also ``una_psn``, and the NAK
        completes nothing and raises no ``QP_FATAL`` within 25 µs. The other 13 QPs' tries pass,
-       among them a second parked QP and two RNR waits. The long case was not run on this
-       version.
+       among them a second parked QP and two RNR waits. In the long case 5 of the 7 tries of a
+       parked QP fail the same way, with the NAK anywhere from ``una_psn`` to the last PSN sent,
+       and the other 67 QP tries pass, 11 RNR waits among them.
 
 Targets
 -------
