@@ -148,8 +148,7 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 
 Every figure that misses its target is listed in the known issues. The `make synth`,
 `make timing`, `make pnr-rqc` and `make perf` figures are from this version's final RTL. The
-`make coverage` figures are from the CI run at commit 1d486ae and were not measured again on the
-final RTL. The last `make pnr-rqc` that passed sign-off is of commit 1d486ae, and the `make
+`make coverage` figures are from a `.ci/run` of commit 0f90e80, whose RTL is the final RTL. The last `make pnr-rqc` that passed sign-off is of commit 1d486ae, and the `make
 pnr-cqe` figures are from commit d8f4c37. The completion unit's RTL has not changed since, and
 the package changes since then add fields to structures that it does not use.
 One checker cover point is not hit (a full placement queue in the responder) and is listed.
