@@ -312,22 +312,26 @@ module cps_sch_residency
     end
   end
 
+  // Lowest entry of a set
+  function automatic logic [EntIdxW-1:0] lowest(logic [ActEntries-1:0] want);
+    logic [EntIdxW-1:0] pick;
+    pick = '0;
+    for (int e = ActEntries - 1; e >= 0; e--) begin
+      if (want[e]) begin
+        pick = EntIdxW'(e);
+      end
+    end
+    return pick;
+  endfunction
+
   // Park requests, one at a time. An entry that has waited long enough while
   // another QP waits for an entry asks once per wait, and requester
   // completion decides.
   logic               park_any;
   logic [EntIdxW-1:0] park_pick;
 
-  always_comb begin
-    park_any  = 1'b0;
-    park_pick = '0;
-    for (int e = ActEntries - 1; e >= 0; e--) begin
-      if (park_want[e]) begin
-        park_any  = 1'b1;
-        park_pick = EntIdxW'(e);
-      end
-    end
-  end
+  assign park_any  = |park_want;
+  assign park_pick = lowest(park_want);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,16 +351,8 @@ module cps_sch_residency
   logic               nak_any;
   logic [EntIdxW-1:0] nak_pick;
 
-  always_comb begin
-    nak_any  = 1'b0;
-    nak_pick = '0;
-    for (int e = ActEntries - 1; e >= 0; e--) begin
-      if (nak_want[e]) begin
-        nak_any  = 1'b1;
-        nak_pick = EntIdxW'(e);
-      end
-    end
-  end
+  assign nak_any  = |nak_want;
+  assign nak_pick = lowest(nak_want);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

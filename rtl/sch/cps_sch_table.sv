@@ -187,6 +187,7 @@ module cps_sch_table
   logic           [ActEntries-1:0][  MsgLenW-2:0] send_offset_q;
   logic           [ActEntries-1:0][     PsnW-1:0] next_psn_q;
   logic           [ActEntries-1:0][     PsnW-1:0] una_psn_q;
+  logic           [ActEntries-1:0][ RingIdxW-1:0] drain_idx_q;
 
   // The walker's una_psn reaches the table a cycle late. It comes from two
   // list lookups and the PSN compares, and only the PSN window reads it.
@@ -206,7 +207,6 @@ module cps_sch_table
     walk_una_idx_q <= walk_idx_i;
     walk_una_q     <= walk_una_i;
   end
-  logic           [ActEntries-1:0][ RingIdxW-1:0] drain_idx_q;
 
   // Residency flags
   logic           [ActEntries-1:0]                valid;
