@@ -29,7 +29,7 @@ Features not built yet
 
    * - Layout of nine of the eleven units
      - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
-       engine (948,025 cells in ``make synth``) is far past what one layout takes. The completion
+       engine (948,743 cells in ``make synth``) is far past what one layout takes. The completion
        unit (``make pnr-cqe``) passes, and requester completion (``make pnr-rqc``) passed at
        commit 1d486ae and misses hold on the final RTL (see the targets). The receive parser fails (see "Router DRC violations around RAM macros"), and the
        other eight units were not run, so no unit with RAM macros has been laid out, timed after
@@ -163,28 +163,32 @@ Targets
        responder's four-entry placement queue is full. No test fills that queue with SENDs or
        WRITEs held behind atomics (the case of the row "Placement queue full of held jobs").
      - ``make coverage``
-   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (met in the last run)
+   * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (missed)
      - 0 ps slack
-     - +36.4 ps on the whole engine in the default ``make synth`` of the final RTL, at a context
-       cache register (``u_tags.pinned_q``), with no failing endpoint. The scheduler has +136.3 ps
-       and requester completion +100.6 ps. The figure moves by more than the margin between runs
-       of nearly the same RTL, because any change of the text changes the order in which
-       synthesis meets the gates: the same scheduler RTL gave +117.4, +71.7 and -52.3 ps in three
-       runs, and on the way to the final RTL one run gave -192.4 ps in the retire walker and one
-       -135.8 ps at the timer wheel's buckets. Those paths were shortened in the RTL (the issue
-       stage's job report, the exit pick, the walker's ``una_psn`` and the sum behind the head's
-       last PSN, and the wheel's phase limits are now registered). The context cache's claim
-       chain into its RAM write data and the timer wheel's bucket update have no such margin yet,
-       and a run of the final RTL with a small change in the context cache gave -22.4 ps at the
-       wheel. The estimate times wires by fan-out alone and before any buffering, so paths
-       within about 100 ps of the clock are not settled by it.
+     - -5.8 ps on the whole engine in the default ``make synth`` of the final RTL, at one context
+       cache register (``g_port[2].u_port.entry_q``, from the port's ``head_q``), the only failing
+       endpoint. The scheduler has +47.8 ps and requester completion +145.8 ps. The text just
+       before the final one, which differs only by a scheduler clean-up of the same behaviour and
+       leaves the context cache's RTL as it is, gave +36.4 ps, at another context cache register.
+       The figure moves by more than the margin between runs of nearly the same RTL, because any
+       change of the text changes the order in which synthesis meets the gates: the same
+       scheduler RTL gave +117.4, +71.7 and -52.3 ps in three runs, and on the way to the final
+       RTL one run gave -192.4 ps in the retire walker and one -135.8 ps at the timer wheel's
+       buckets. Those paths were shortened in the RTL (the issue stage's job report, the exit
+       pick, the walker's ``una_psn`` and the sum behind the head's last PSN, and the wheel's
+       phase limits are now registered). The context cache's claim chain, from a port's head
+       into the RAM write data and the other ports' registers, has no such margin yet, and
+       neither has the timer wheel's bucket update: a run with a context cache change gave
+       -22.4 ps at the wheel. The estimate times wires by fan-out alone and before any buffering,
+       so paths within about 100 ps of the clock are not settled by it.
      - ``make synth``
    * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
      - 0 ps slack
-     - -22.2 ps on the whole engine, at 2,968 write data and address pins of RAM macros, and at
-       no register. The netlist is timed without wires and with an ideal clock, so this is a figure
-       before the repair of layout, which adds the hold buffers. The setup figure of the same run,
-       +530.8 ps at the slow corner, is optimistic for the same reason.
+     - -22.2 ps on the whole engine, at 3,089 endpoints: write data and address pins of RAM
+       macros, and two registers of the doorbell unit's AXI-Lite port (``b_valid_q`` -1.6 ps,
+       ``r_valid_q`` -0.8 ps). The netlist is timed without wires and with an ideal clock, so
+       this is a figure before the repair of layout, which adds the hold buffers. The setup figure of the same run,
+       +591.6 ps at the slow corner, is optimistic for the same reason.
      - ``make timing``
    * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
        slack at WC or hold slack at BC, routed netlist equal to the RTL

@@ -132,8 +132,8 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.82 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 459 cycles for one NAK (`make perf`). 457, 459, 521 and 522 cycles for four NAKs of four QPs in turn, from a run of an earlier version outside the repository's targets | `make perf` (`perf_recovery`) |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.44 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | +36.4 ps, at a context cache register, with no failing endpoint. Runs of nearly the same RTL have moved the worst slack by over 100 ps (see the known issues) | `make synth` |
-| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 2,968 RAM macro input pins | `make timing` |
+| Worst setup slack, whole engine, slow corner | 0 ps | -5.8 ps (missed), at one context cache register. The text before the last scheduler clean-up, with the same behaviour, gave +36.4 ps, so the figure moves by more than its margin between runs (see the known issues) | `make synth` |
+| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 3,089 endpoints: RAM macro input pins, and two doorbell registers (-1.6 and -0.8 ps) | `make timing` |
 | Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +95.8 ps, +14.0 ps, routed netlist equal to the RTL | `make pnr-cqe` |
 | Requester completion laid out, the same figures | 0, 0 ps, 0 ps | Final RTL: 0, +7.5 ps, -97.1 ps at three lane registers fed from the context port, routed netlist equal to the RTL, so sign-off fails on hold. Last layout that passed, of commit 1d486ae: 0, +77.8 ps, +10.3 ps, routed netlist equal to the RTL | `make pnr-rqc` |
 | Receive parser laid out (16 RAM macros) | 0 DRC violations | 1,723 violations and unrouted nets | `make pnr-rxp` |
@@ -146,20 +146,22 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Lines of `rtl/` run by `make test` | 90% | 98.8% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 97.1% | `make coverage` |
 
-Every figure that misses its target is listed in the known issues. The `make synth`,
-`make timing`, `make pnr-rqc` and `make perf` figures are from this version's final RTL. The
-`make coverage` figures are from a `.ci/run` of commit 0f90e80, whose RTL is the final RTL. The last `make pnr-rqc` that passed sign-off is of commit 1d486ae, and the `make
-pnr-cqe` figures are from commit d8f4c37. The completion unit's RTL has not changed since, and
-the package changes since then add fields to structures that it does not use.
+Every figure that misses its target is listed in the known issues. The `make synth` and
+`make timing` figures are from this version's final RTL. The `make pnr-rqc`, `make perf` and
+`make coverage` figures (the last from a `.ci/run`) are of commit 0f90e80, whose RTL differs from
+the final RTL only by a scheduler clean-up of the same behaviour, and requester completion's RTL
+is the same. The last `make pnr-rqc` that passed sign-off is of commit 1d486ae, and the
+`make pnr-cqe` figures are from commit d8f4c37. The completion unit's RTL has not changed since,
+and the package changes since then add fields to structures that it does not use.
 One checker cover point is not hit (a full placement queue in the responder) and is listed.
 
 Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +278.9 ps | Responder (`cps_rsp`) | +186.0 ps |
-| Context cache (`cps_ctx`) | +36.4 ps | Read and atomic responder (`cps_rdr`) | +221.9 ps |
-| Send scheduler (`cps_sch`) | +136.3 ps | Translation (`cps_mtt`) | +186.0 ps |
-| Requester completion (`cps_rqc`) | +100.6 ps | DMA (`cps_dma`) | +98.9 ps |
-| Packet builder (`cps_txb`) | +518.4 ps | Completions and events (`cps_cqe`) | +368.5 ps |
-| Receive parser (`cps_rxp`) | +462.3 ps | | |
+| Doorbell and command (`cps_dbc`) | +252.8 ps | Responder (`cps_rsp`) | +147.4 ps |
+| Context cache (`cps_ctx`) | -5.8 ps | Read and atomic responder (`cps_rdr`) | +200.4 ps |
+| Send scheduler (`cps_sch`) | +47.8 ps | Translation (`cps_mtt`) | +367.8 ps |
+| Requester completion (`cps_rqc`) | +145.8 ps | DMA (`cps_dma`) | +315.0 ps |
+| Packet builder (`cps_txb`) | +432.0 ps | Completions and events (`cps_cqe`) | +447.8 ps |
+| Receive parser (`cps_rxp`) | +660.5 ps | | |
