@@ -656,7 +656,7 @@ or UD send once its last packet has left, counts the job out of its entry and fl
 The register keeps the lane choice, the table view, the drop decision, the head free and the store's
 link lookup out of one cycle. Together they would make a path of about 55 gates into the WQE list
 pointers (``head`` and ``send_ptr``), whose slack at the slow corner changes sign from one synthesis
-run to the next. With the register the worst list pointer has 416.7 ps in ``make synth``. Because a
+run to the next. With the register the worst list pointer had 416.7 ps in the ``make synth`` run of that change. Because a
 failed lookup's entry is flagged only when the report arrives, the issue stage drops the entry's
 next packet itself in the cycle between, as the table's flag would. The later count only delays a
 park or an exit by that cycle.
