@@ -36,9 +36,13 @@ for macro in $macros; do
 done
 
 # Reference
+# The RAM macros are read from their libraries, as cells of the reference.
 reference_libraries=()
 for library in $cell_libraries; do
   reference_libraries+=(--lib "$work/in/lib/$library")
+done
+for macro in $macros; do
+  reference_libraries+=(--lib "$work/in/lib/$macro.lib")
 done
 gatesyn ref --top "$top" "${reference_libraries[@]}" "${blackboxes[@]}" -o "$work/in/ref.v" \
   --findings "$work/findings.txt" -f "$file_list" > "$work/ref.log" 2>&1
