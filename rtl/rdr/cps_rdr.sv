@@ -95,6 +95,19 @@ module cps_rdr
     input  logic    txb_rdr_rd_pop_i
 );
 
+  // Ring settings
+  // Software sets these up before the engine takes requests, so they are used a cycle
+  // late. The ring address adders then start from flops instead of the border.
+  logic [HostAddrW-1:0] resp_ring_base_q;
+  logic [HostAddrW-1:0] defer_read_base_q;
+  logic [DeferReadLogW-1:0] defer_read_log_size_q;
+
+  always_ff @(posedge clk) begin
+    resp_ring_base_q <= cfg_resp_ring_base_i;
+    defer_read_base_q <= cfg_defer_read_base_i;
+    defer_read_log_size_q <= cfg_defer_read_log_size_i;
+  end
+
   // Intake and sort stage
   // The sort stage keeps the fields that the window and execution use
   /* verilator lint_off UNUSEDSIGNAL */
@@ -162,8 +175,8 @@ module cps_rdr
   cps_rdr_sort u_sort (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .ring_base_i          (cfg_defer_read_base_i),
-      .ring_log_size_i      (cfg_defer_read_log_size_i),
+      .ring_base_i          (defer_read_base_q),
+      .ring_log_size_i      (defer_read_log_size_q),
       .req_valid_i          (rsp_rdr_req_valid_i),
       .req_ready_o          (rsp_rdr_req_ready_o),
       .req_i                (rsp_rdr_req_i),
@@ -252,6 +265,7 @@ module cps_rdr
   logic replay_sent_valid;
   logic [ReplayEntries-1:0] slot_written;
   logic [ReplayIdxW-1:0] replay_sent_idx;
+  logic [QpnW-1:0] atomic_done_qpn;
 
   cps_rdr_replay u_replay (
       .clk          (clk),
@@ -273,7 +287,7 @@ module cps_rdr
       .done_idx_i   (atomic_done_idx),
       .done_orig_i  (atomic_done_orig),
       .done_code_i  (atomic_done_code),
-      .done_qpn_o   (rdr_rsp_atomic_done_qpn_o),
+      .done_qpn_o   (atomic_done_qpn),
       .rd_idx_i     (replay_rd_idx),
       .rd_done_o    (replay_rd_done),
       .rd_orig_o    (replay_rd_orig),
@@ -283,7 +297,21 @@ module cps_rdr
       .written_i    (slot_written)
   );
 
-  assign rdr_rsp_atomic_done_valid_o = atomic_done_valid;
+  // The done note leaves from a flop, because its QPN is looked up through the write
+  // response's cookie. A note a cycle late only holds the responder's jobs a cycle longer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdr_rsp_atomic_done_valid_o <= 1'b0;
+    end else begin
+      rdr_rsp_atomic_done_valid_o <= atomic_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (atomic_done_valid) begin
+      rdr_rsp_atomic_done_qpn_o <= atomic_done_qpn;
+    end
+  end
 
   // Atomic execution
   logic atomic_rd_valid;
@@ -361,7 +389,7 @@ module cps_rdr
   ) u_ring (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .ring_base_i             (cfg_resp_ring_base_i),
+      .ring_base_i             (resp_ring_base_q),
       .accept_valid_i          (slot_valid),
       .accept_ready_o          (slot_ready),
       .accept_qpn_i            (sort_req.qpn),
@@ -428,7 +456,7 @@ module cps_rdr
   ) u_defer (
       .clk               (clk),
       .rst_n             (rst_n),
-      .ring_base_i       (cfg_resp_ring_base_i),
+      .ring_base_i       (resp_ring_base_q),
       .sort_hdr_idx_i    (hdr_idx),
       .deferred_o        (hdr_deferred_vec),
       .ack_free_o        (ack_free_vec),
@@ -469,6 +497,8 @@ module cps_rdr
   // last response of a request that names it.
   logic [HdrIdxW-1:0] seg_hdr_idx;
   qp_hdr_t seg_hdr;
+  logic [HdrIdxW-1:0] load_hdr_idx;
+  mtu_code_t load_mtu;
   logic note_valid;
   logic [HdrIdxW-1:0] note_hdr_idx;
 
@@ -489,7 +519,9 @@ module cps_rdr
       .rd_idx_i     (seg_hdr_idx),
       .rd_hdr_o     (seg_hdr),
       .issue_idx_i  (issue_hdr_idx),
-      .issue_hdr_o  (issue_hdr)
+      .issue_hdr_o  (issue_hdr),
+      .load_idx_i   (load_hdr_idx),
+      .load_mtu_o   (load_mtu)
   );
 
   // Window intake. Read-back READs have room reserved and go first, and the
@@ -529,6 +561,8 @@ module cps_rdr
       .fold_entry_i       (entry),
       .hdr_idx_o          (seg_hdr_idx),
       .hdr_i              (seg_hdr),
+      .load_hdr_idx_o     (load_hdr_idx),
+      .load_mtu_i         (load_mtu),
       .replay_rd_idx_o    (replay_rd_idx),
       .replay_rd_done_i   (replay_rd_done && slot_written[replay_rd_idx]),
       .replay_rd_orig_i   (replay_rd_orig),

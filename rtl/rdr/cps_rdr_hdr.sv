@@ -38,7 +38,9 @@ module cps_rdr_hdr
 
     // Header of the QP whose deferred READs are read back
     input  logic    [HdrIdxW-1:0] issue_idx_i,
-    output qp_hdr_t               issue_hdr_o
+    output qp_hdr_t               issue_hdr_o,
+    input  logic    [HdrIdxW-1:0] load_idx_i,
+    output mtu_code_t             load_mtu_o
 );
 
   logic    [HdrEntries-1:0]              used;
@@ -128,5 +130,6 @@ module cps_rdr_hdr
 
   assign rd_hdr_o = hdr_q[rd_idx_i];
   assign issue_hdr_o = hdr_q[issue_idx_i];
+  assign load_mtu_o = hdr_q[load_idx_i].mtu;
 
 endmodule

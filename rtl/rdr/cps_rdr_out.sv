@@ -92,12 +92,32 @@ module cps_rdr_out
     end
   end
 
+  // Key check answer as it was offered in the cycle before. An answer stays on offer until
+  // it is taken, so from its second cycle on these flops hold it.
+  logic peek_valid_q;
+  mtt_rsp_t peek_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peek_valid_q <= 1'b0;
+    end else begin
+      peek_valid_q <= mtt_rsp_valid_i && !mtt_rsp_ready_o;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mtt_rsp_valid_i) begin
+      peek_q <= mtt_rsp_i;
+    end
+  end
+
   // Outcome of the head packet
   logic [HdrEntries-1:0] abort_q;
   logic aborted;
   logic key_bad;
   logic send;
   logic payload;
+  logic payload_seen;
   logic job_valid;
   logic job_ready;
   tx_job_t job;
@@ -106,6 +126,7 @@ module cps_rdr_out
   assign aborted = abort_q[head.hdr];
   assign send = head.send && !aborted;
   assign payload = send && head.lookup && !key_bad;
+  assign payload_seen = send && head.lookup && peek_q.status == KeyOk;
 
   always_comb begin
     job = head.job;
@@ -129,18 +150,18 @@ module cps_rdr_out
   /* verilator lint_on UNUSEDSIGNAL */
   logic locked;
 
-  assign seg0_end = mtt_rsp_i.seg0_addr + HostAddrW'(mtt_rsp_i.seg0_len) - 1'b1;
-  assign seg1_end = mtt_rsp_i.seg1_addr + HostAddrW'(mtt_rsp_i.seg1_len) - 1'b1;
+  assign seg0_end = peek_q.seg0_addr + HostAddrW'(peek_q.seg0_len) - 1'b1;
+  assign seg1_end = peek_q.seg1_addr + HostAddrW'(peek_q.seg1_len) - 1'b1;
 
   always_comb begin
     locked = 1'b0;
     for (int unsigned e = 0; e < AtomicLockEntries; e++) begin
-      if (lock_valid_i[e] && lock_addr_i[e] >= mtt_rsp_i.seg0_addr[HostAddrW-1:3] &&
+      if (lock_valid_i[e] && lock_addr_i[e] >= peek_q.seg0_addr[HostAddrW-1:3] &&
           lock_addr_i[e] <= seg0_end[HostAddrW-1:3]) begin
         locked = 1'b1;
       end
-      if (lock_valid_i[e] && mtt_rsp_i.seg1_len != '0 &&
-          lock_addr_i[e] >= mtt_rsp_i.seg1_addr[HostAddrW-1:3] &&
+      if (lock_valid_i[e] && peek_q.seg1_len != '0 &&
+          lock_addr_i[e] >= peek_q.seg1_addr[HostAddrW-1:3] &&
           lock_addr_i[e] <= seg1_end[HostAddrW-1:3]) begin
         locked = 1'b1;
       end
@@ -150,10 +171,20 @@ module cps_rdr_out
   // The head waits for its key check, then for the job queue, then for the
   // payload request, and all three move in one cycle. The last packet of an
   // entry also needs room for its retire note.
+  //
+  // The port's ready must not wait on the answer's own bits, so an answer is taken in its
+  // first cycle only while no atomic holds a word and both the job queue and the payload
+  // port are ready, whatever the check says. Otherwise it is taken from its second cycle on,
+  // decided from the flops. The translation still goes to the DMA in the cycle it is taken,
+  // which the invalidation drain relies on.
   logic mtt_ok;
+  logic first_ok;
+  logic seen_ok;
   logic note_room;
 
-  assign mtt_ok = (!head.lookup || (mtt_rsp_valid_i && !(payload && locked))) &&
+  assign first_ok = lock_valid_i == '0 && (!send || (job_ready && rdr_dma_pay_req_ready_i));
+  assign seen_ok = peek_valid_q && !(payload_seen && locked);
+  assign mtt_ok = (!head.lookup || (mtt_rsp_valid_i && (first_ok || seen_ok))) &&
       (!head.entry_end || note_room);
   assign rdr_dma_pay_req_valid_o = head_valid && mtt_ok && payload && job_ready;
   always_comb begin
@@ -164,8 +195,9 @@ module cps_rdr_out
     rdr_dma_pay_req_o.seg1_len = mtt_rsp_i.seg1_len;
   end
 
-  assign job_valid = head_valid && mtt_ok && send && (!payload || rdr_dma_pay_req_ready_i);
-  assign head_pop = head_valid && mtt_ok && (!send || (job_ready && (!payload || rdr_dma_pay_req_ready_i)));
+  assign job_valid = head_valid && mtt_ok && send && (!payload_seen || rdr_dma_pay_req_ready_i);
+  assign head_pop = head_valid && mtt_ok &&
+      (!send || (job_ready && (!payload_seen || rdr_dma_pay_req_ready_i)));
   assign mtt_rsp_ready_o = head_valid && head.lookup && head_pop;
 
   cps_skid #(

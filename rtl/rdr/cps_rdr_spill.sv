@@ -587,25 +587,44 @@ module cps_rdr_spill
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bucket_q <= '0;
-    end else if (recount) begin
-      bucket_q <= '0;
-    end else begin
-      for (int unsigned b = 0; b < Buckets; b++) begin
-        logic add;
-        logic remove;
-        add = added_q && added_bucket_q == BucketW'(b);
-        remove = out_fire && out_bucket == BucketW'(b);
-        if (add != remove) begin
-          bucket_q[b] <= add ? bucket_q[b] + 1'b1 : bucket_q[b] - 1'b1;
-        end
+  logic [Buckets-1:0][PtrW-1:0] bucket_next;
+  logic [Buckets-1:0] bucket_add;
+  logic [Buckets-1:0] bucket_remove;
+  logic [Buckets-1:0] bucket_busy_q;
+
+  always_comb begin
+    for (int unsigned b = 0; b < Buckets; b++) begin
+      bucket_add[b] = added_q && added_bucket_q == BucketW'(b);
+      bucket_remove[b] = out_fire && out_bucket == BucketW'(b);
+      bucket_next[b] = bucket_q[b];
+      if (recount) begin
+        bucket_next[b] = '0;
+      end else if (bucket_add[b] != bucket_remove[b]) begin
+        bucket_next[b] = bucket_add[b] ? bucket_q[b] + 1'b1 : bucket_q[b] - 1'b1;
       end
     end
   end
 
-  assign query_hit_o = unsure_q || bucket_q[query_qpn_i[BucketW-1:0]] != '0 ||
-      (added_q && added_bucket_q == query_qpn_i[BucketW-1:0]);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bucket_q <= '0;
+    end else begin
+      bucket_q <= bucket_next;
+    end
+  end
+
+  // Busy buckets, a write finished last cycle included, are kept decoded in flops, so the
+  // query is a mux on its QPN bits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bucket_busy_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < Buckets; b++) begin
+        bucket_busy_q[b] <= bucket_next[b] != '0 || (wr_finish && in_bucket == BucketW'(b));
+      end
+    end
+  end
+
+  assign query_hit_o = unsure_q || bucket_busy_q[query_qpn_i[BucketW-1:0]];
 
 endmodule

@@ -27,9 +27,13 @@ module cps_rdr_win
     input  logic                        fold_valid_i,
     input  win_entry_t                  fold_entry_i,
 
-    // QP header of the current entry
+    // QP header of the current entry, and MTU of the entry a lane loads
     output logic    [HdrIdxW-1:0] hdr_idx_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // the lane keeps its own MTU
     input  qp_hdr_t               hdr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic    [HdrIdxW-1:0] load_hdr_idx_o,
+    input  mtu_code_t             load_mtu_i,
 
     // Replay cache state of the current atomic
     output logic [ReplayIdxW-1:0] replay_rd_idx_o,
@@ -333,6 +337,7 @@ module cps_rdr_win
   logic [PsnW-1:0] lane_psn_q[Lanes];
   logic [MsgLenW-1:0] lane_remain_q[Lanes];
   logic [63:0] lane_va_q[Lanes];
+  logic [PktLenW-1:0] lane_mtu_len_q[Lanes];
   logic [Lanes-1:0] lane_first_q;
   logic [Lanes-1:0] load_req;
   logic [Lanes-1:0] lane_active;
@@ -361,6 +366,7 @@ module cps_rdr_win
 
   assign ram_rd_en = load_req != '0;
   assign load_addr = list_head_q[load_lane];
+  assign load_hdr_idx_o = ram_rd_data.hdr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,6 +385,7 @@ module cps_rdr_win
   logic [PsnW-1:0] seg_psn;
   logic [MsgLenW-1:0] seg_remain;
   logic [63:0] seg_va;
+  logic [PktLenW-1:0] seg_mtu_len;
   logic seg_first;
   logic [LaneIdxW-1:0] next_lane;
   logic cur_hold;
@@ -387,6 +394,7 @@ module cps_rdr_win
   assign seg_psn = lane_psn_q[cur_q];
   assign seg_remain = lane_remain_q[cur_q];
   assign seg_va = lane_va_q[cur_q];
+  assign seg_mtu_len = lane_mtu_len_q[cur_q];
   assign seg_first = lane_first_q[cur_q];
   assign done_idx = list_head_q[cur_q];
 
@@ -410,9 +418,22 @@ module cps_rdr_win
 
   assign hdr_idx_o = seg_entry.hdr;
   assign tag = win_tag_t'(seg_entry.rkey);
-  assign mtu_len = mtu_bytes(hdr_i.mtu);
+  assign mtu_len = seg_mtu_len;
   assign fits = seg_remain <= MsgLenW'(mtu_len);
   assign pkt_len = fits ? seg_remain[PktLenW-1:0] : mtu_len;
+
+  // A lane's next VA and remainder are summed for both packet lengths, and the compare
+  // picks one, to keep the compare and the 64-bit add in parallel
+  logic [63:0] va_after_mtu;
+  logic [63:0] va_after_rest;
+  logic [63:0] va_next;
+  logic [MsgLenW-1:0] remain_next;
+
+  assign va_after_mtu = seg_va + 64'(mtu_len);
+  assign va_after_rest = seg_va + 64'(seg_remain[PktLenW-1:0]);
+  assign va_next = fits ? va_after_rest : va_after_mtu;
+  assign remain_next = fits ? seg_remain - MsgLenW'(seg_remain[PktLenW-1:0]) :
+      seg_remain - MsgLenW'(mtu_len);
 
   /* verilator lint_off PINCONNECTEMPTY */
   cps_psn_cmp u_cut_cmp (
@@ -579,11 +600,12 @@ module cps_rdr_win
         lane_psn_q[l] <= ram_rd_data.psn;
         lane_remain_q[l] <= ram_rd_data.len;
         lane_va_q[l] <= ram_rd_data.va_orig;
+        lane_mtu_len_q[l] <= mtu_bytes(load_mtu_i);
         lane_first_q[l] <= 1'b1;
       end else if (pkt_fire && cur_q == LaneIdxW'(l)) begin
         lane_psn_q[l] <= seg_psn + 1'b1;
-        lane_remain_q[l] <= seg_remain - MsgLenW'(pkt_len);
-        lane_va_q[l] <= seg_va + 64'(pkt_len);
+        lane_remain_q[l] <= remain_next;
+        lane_va_q[l] <= va_next;
         lane_first_q[l] <= 1'b0;
       end
     end
