@@ -1234,6 +1234,9 @@ Every port but the notes is a valid/ready handshake with the types of ``cps_pkg`
      - 64 bits, 5 bits
      - Base and size of the deferred request ring
 
+The unit registers the three settings and uses them a cycle later, so the ring address adders start
+from flops. Software sets them up before the engine takes requests.
+
 Intake
 ~~~~~~
 
@@ -1319,11 +1322,15 @@ streams while three other QPs run 64 B READs, SENDs and fetch-and-adds. Their CQ
 most 4.6 µs (READ), 3.1 µs (SEND) and 6.8 µs (atomic) after their requests left, against the test's
 bound of 7.3 µs and up to 83 µs with the single segmenter. The long READ took 87.5 µs.
 
-The lanes cost 8 x 209 flops (the entry without its VA and length, the progress and the lane
-state), the lists 8 x 27, the next indices 32 x 5, the free mask 32 and the pointers 13, 2,093
-flops in all against 315 for the single segmenter and ring pointers before. The output stage adds
-17 (below). This was counted from the RTL, not from synthesis, and puts the unit's flop arrays at
-about 24.7 Kbit. No RAM is added.
+The lanes cost 8 x 222 flops (the entry without its VA and length, the progress, the length of the
+QP's MTU and the lane state), the lists 8 x 27, the next indices 32 x 5, the free mask 32 and the
+pointers 13, 2,197 flops in all against 315 for the single segmenter and ring pointers before. The
+output stage adds 17 (below). This was counted from the RTL, not from synthesis, and puts the unit's
+flop arrays at about 24.8 Kbit. No RAM is added.
+
+A lane takes its MTU from the header table when it loads an entry, through a read port of its own,
+and the next VA and remaining length are summed for both packet lengths at once. The header table's
+MTU stays out of the path from the current lane to the 64-bit VA adder.
 
 Every packet but the last carries exactly the QP's MTU. Opcodes are First, Middle, Last or Only,
 with an AETH on First, Last and Only that carries the request's MSN and an ACK with the invalid
@@ -1351,6 +1358,14 @@ At a 256 B MTU the queue still fills, so a READ streams at one packet a cycle.
 
 A payload request also waits while an atomic holds a word inside either of its segments, so a READ
 never reads a word between an atomic's read and its write.
+
+The translation port's ready does not depend on the bits of the answer. An answer is taken in the
+cycle it appears only while no atomic holds a word and both the job queue and the payload port are
+ready. Otherwise it is taken from its second cycle on, when a copy of it sits in flops and the lock
+compare and the check's status are read from there. This relies on the translation unit keeping an
+answer on offer until it is taken. A READ then streams at one packet a cycle as before, and an answer
+costs one more cycle while an atomic holds a word. The payload request still goes to the DMA in the
+cycle its answer is taken, which the invalidation drain relies on.
 
 Duplicate READs
 ~~~~~~~~~~~~~~~
@@ -1624,8 +1639,9 @@ Notes to the responder
        the responder gives back the resource, and after a NAK code from 1 to 3 it moves the QP to
        ERR.
    * - ``rdr_rsp_atomic_done``
-     - An atomic's write is acknowledged. The responder releases that QP's later SENDs and
-       WRITEs once none of its atomics is open.
+     - An atomic's write is acknowledged. The note leaves from a flop, a cycle after the write
+       response. The responder releases that QP's later SENDs and WRITEs once none of its
+       atomics is open.
    * - ``rdr_rsp_dup_drop``, ``rdr_rsp_dup_miss``
      - One pulse per dropped duplicate atomic. The top level counts both in ``DUP_DROPS``.
 
