@@ -10,6 +10,7 @@ ctx/cps_ctx_ah.sv
 ctx/cps_ctx.sv
 dbc/cps_dbc_pkg.sv
 dbc/cps_dbc_axil.sv
+dbc/cps_dbc_cfg_reg.sv
 dbc/cps_dbc_regs.sv
 dbc/cps_dbc_cnt.sv
 dbc/cps_dbc_edit.sv

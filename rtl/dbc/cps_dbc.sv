@@ -189,6 +189,8 @@ module cps_dbc
   logic                        db_pop_valid;
   logic                        seq_busy;
   logic                        ring_writes_pending;
+  logic        [       QpnW:0] qp_limit;
+  logic        [HostAddrW-1:0] defer_send_base;
 
   cps_dbc_regs #(
       .MAX_QPS(MAX_QPS)
@@ -226,6 +228,8 @@ module cps_dbc
       .ring_writes_pending_i(ring_writes_pending),
       .eq_err_i             (cqe_dbc_eq_err_i),
       .msi_err_i            (cqe_dbc_msi_err_i),
+      .qp_limit_o           (qp_limit),
+      .defer_send_base_o    (defer_send_base),
       .dbc_cfg_o            (dbc_cfg_o),
       .dbc_pkey_table_o     (dbc_pkey_table_o),
       .dbc_gid_table_o      (dbc_gid_table_o)
@@ -389,7 +393,7 @@ module cps_dbc
   cps_dbc_seq u_seq (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .qp_limit_i             (dbc_cfg_o.qp_limit),
+      .qp_limit_i             (qp_limit),
       .db_valid_i             (db_pop_valid),
       .db_ready_o             (db_pop_ready),
       .db_entry_i             (db_pop_entry),
@@ -455,7 +459,7 @@ module cps_dbc
   ) u_host (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .defer_send_base_i      (dbc_cfg_o.defer_send_base),
+      .defer_send_base_i      (defer_send_base),
       .rd_issue_i             (rd_issue),
       .rd_ring_i              (rd_ring),
       .rd_param_addr_i        (cmd_param),

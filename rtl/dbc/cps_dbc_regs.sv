@@ -56,7 +56,9 @@ module cps_dbc_regs
     input logic [NumEqs-1:0] eq_err_i,
     input logic [NumEqs-1:0] msi_err_i,
 
-    // Configuration
+    // Configuration, for the unit's own logic and for the other units
+    output logic [         QpnW:0]            qp_limit_o,
+    output logic [  HostAddrW-1:0]            defer_send_base_o,
     output cfg_t                              dbc_cfg_o,
     output logic [PkeyEntries-1:0][PkeyW-1:0] dbc_pkey_table_o,
     output logic [ GidEntries-1:0][ GidW-1:0] dbc_gid_table_o
@@ -153,6 +155,24 @@ module cps_dbc_regs
   cmd_status_e                                   cmd_status_q;
   logic                                          cmd_pending_q;
 
+  // Port copies of the configuration
+  logic                                          enable_port;
+  logic        [       LidW-1:0]                 lid_port;
+  logic        [            2:0]                 lmc_port;
+  logic        [         QpnW:0]                 qp_limit_port;
+  logic        [      TickW-1:0]                 timer_tick_port;
+  logic        [      TickW-1:0]                 recovery_lead_port;
+  logic        [ TableBases-1:0][ HostAddrW-1:0] base_port;
+  logic        [ GidEntries-1:0][      GidW-1:0] gid_port;
+  logic        [PkeyEntries-1:0][     PkeyW-1:0] pkey_port;
+  logic        [     NumEqs-1:0][ HostAddrW-1:0] eq_base_port;
+  logic        [     NumEqs-1:0][EqLogSizeW-1:0] eq_log_size_port;
+  logic        [     NumEqs-1:0]                 eq_enable_port;
+  logic        [     NumEqs-1:0]                 msi_enable_port;
+  logic        [     NumEqs-1:0][  RingIdxW-1:0] eq_ci_port;
+  logic        [     NumEqs-1:0][ HostAddrW-1:0] msi_addr_port;
+  logic        [     NumEqs-1:0][          31:0] msi_data_port;
+
   logic                                          cmd_busy;
   assign cmd_busy = (cmd_status_q == CmdStBusy);
 
@@ -225,6 +245,7 @@ module cps_dbc_regs
   logic [31:0] defer_read_log_value;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [DeferReadLogW-1:0] defer_read_log_q;
+  logic [DeferReadLogW-1:0] defer_read_log_port;
   logic [QpnW:0] qp_limit_d;
 
   assign wr_ctrl = wr_take && (wr_word == word_of(RegCtrl));
@@ -240,57 +261,76 @@ module cps_dbc_regs
   assign qp_limit_value = apply_strobes(32'(qp_limit_q), wr_data_i, wr_strb_i);
   assign qp_limit_d = (qp_limit_value > 32'(QpLimitMax)) ? QpLimitMax : qp_limit_value[QpnW:0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enable_q <= 1'b0;
-    end else if (wr_ctrl) begin
-      enable_q <= wr_strb_i[0] ? wr_data_i[0] : enable_q;
-    end
-  end
+  cps_dbc_cfg_reg #(
+      .Width(1)
+  ) u_enable (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .load_i (wr_ctrl),
+      .value_i(wr_strb_i[0] ? wr_data_i[0] : enable_q),
+      .q_o    (enable_q),
+      .port_o (enable_port)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lid_q <= '0;
-      lmc_q <= '0;
-    end else if (wr_port_lid) begin
-      lid_q <= port_lid_value[LidW-1:0];
-      lmc_q <= port_lid_value[18:16];
-    end
-  end
+  cps_dbc_cfg_reg #(
+      .Width(LidW + 3)
+  ) u_port_lid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .load_i (wr_port_lid),
+      .value_i({port_lid_value[18:16], port_lid_value[LidW-1:0]}),
+      .q_o    ({lmc_q, lid_q}),
+      .port_o ({lmc_port, lid_port})
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      qp_limit_q <= QpLimitMax;
-    end else if (wr_qp_limit) begin
-      qp_limit_q <= qp_limit_d;
-    end
-  end
+  cps_dbc_cfg_reg #(
+      .Width     (QpnW + 1),
+      .ResetValue(QpLimitMax)
+  ) u_qp_limit (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .load_i (wr_qp_limit),
+      .value_i(qp_limit_d),
+      .q_o    (qp_limit_q),
+      .port_o (qp_limit_port)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timer_tick_q <= TimerTickReset;
-    end else if (wr_timer_tick) begin
-      timer_tick_q <= timer_tick_value[TickW-1:0];
-    end
-  end
+  cps_dbc_cfg_reg #(
+      .Width     (TickW),
+      .ResetValue(TimerTickReset)
+  ) u_timer_tick (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .load_i (wr_timer_tick),
+      .value_i(timer_tick_value[TickW-1:0]),
+      .q_o    (timer_tick_q),
+      .port_o (timer_tick_port)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recovery_lead_q <= RecoveryLeadReset;
-    end else if (wr_recovery_lead) begin
-      recovery_lead_q <= recovery_lead_value[TickW-1:0];
-    end
-  end
+  cps_dbc_cfg_reg #(
+      .Width     (TickW),
+      .ResetValue(RecoveryLeadReset)
+  ) u_recovery_lead (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .load_i (wr_recovery_lead),
+      .value_i(recovery_lead_value[TickW-1:0]),
+      .q_o    (recovery_lead_q),
+      .port_o (recovery_lead_port)
+  );
 
   // Deferred request ring size of the read responder, held at 2^16 entries at most
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      defer_read_log_q <= '0;
-    end else if (wr_defer_read_log) begin
-      defer_read_log_q <= (defer_read_log_value > 32'(DeferReadLogMax)) ?
-          DeferReadLogW'(DeferReadLogMax) : defer_read_log_value[DeferReadLogW-1:0];
-    end
-  end
+  cps_dbc_cfg_reg #(
+      .Width(DeferReadLogW)
+  ) u_defer_read_log (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load_i(wr_defer_read_log),
+      .value_i((defer_read_log_value > 32'(DeferReadLogMax)) ?
+          DeferReadLogW'(DeferReadLogMax) : defer_read_log_value[DeferReadLogW-1:0]),
+      .q_o(defer_read_log_q),
+      .port_o(defer_read_log_port)
+  );
 
   // Event queues and their MSIs
   logic [   EqnW-1:0]       wr_eq_queue;
@@ -323,65 +363,82 @@ module cps_dbc_regs
     assign ctrl_value = apply_strobes(eq_ctrl_word[q], wr_data_i, wr_strb_i);
     assign ci_value   = apply_strobes(32'(eq_ci_q[q]), wr_data_i, wr_strb_i);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        eq_base_q[q][31:0] <= '0;
-      end else if (wr_queue && wr_eq_word == EqWordBaseLo) begin
-        eq_base_q[q][31:0] <= apply_strobes(eq_base_q[q][31:0], wr_data_i, wr_strb_i);
-      end
-    end
+    cps_dbc_cfg_reg #(
+        .Width(32)
+    ) u_base_lo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load_i (wr_queue && wr_eq_word == EqWordBaseLo),
+        .value_i(apply_strobes(eq_base_q[q][31:0], wr_data_i, wr_strb_i)),
+        .q_o    (eq_base_q[q][31:0]),
+        .port_o (eq_base_port[q][31:0])
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        eq_base_q[q][63:32] <= '0;
-      end else if (wr_queue && wr_eq_word == EqWordBaseHi) begin
-        eq_base_q[q][63:32] <= apply_strobes(eq_base_q[q][63:32], wr_data_i, wr_strb_i);
-      end
-    end
+    cps_dbc_cfg_reg #(
+        .Width(32)
+    ) u_base_hi (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load_i (wr_queue && wr_eq_word == EqWordBaseHi),
+        .value_i(apply_strobes(eq_base_q[q][63:32], wr_data_i, wr_strb_i)),
+        .q_o    (eq_base_q[q][63:32]),
+        .port_o (eq_base_port[q][63:32])
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        eq_log_size_q[q] <= '0;
-        eq_enable_q[q]   <= 1'b0;
-        msi_enable_q[q]  <= 1'b0;
-      end else if (wr_queue && wr_eq_word == EqWordCtrl) begin
-        eq_log_size_q[q] <= ctrl_value[EqLogSizeW-1:0];
-        eq_enable_q[q]   <= ctrl_value[EqEnableBit];
-        msi_enable_q[q]  <= ctrl_value[MsiEnableBit];
-      end
-    end
+    cps_dbc_cfg_reg #(
+        .Width(EqLogSizeW + 2)
+    ) u_ctrl (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load_i (wr_queue && wr_eq_word == EqWordCtrl),
+        .value_i({ctrl_value[MsiEnableBit], ctrl_value[EqEnableBit], ctrl_value[EqLogSizeW-1:0]}),
+        .q_o    ({msi_enable_q[q], eq_enable_q[q], eq_log_size_q[q]}),
+        .port_o ({msi_enable_port[q], eq_enable_port[q], eq_log_size_port[q]})
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        eq_ci_q[q] <= '0;
-      end else if (wr_queue && wr_eq_word == EqWordCi) begin
-        eq_ci_q[q] <= ci_value[RingIdxW-1:0];
-      end
-    end
+    cps_dbc_cfg_reg #(
+        .Width(RingIdxW)
+    ) u_ci (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load_i (wr_queue && wr_eq_word == EqWordCi),
+        .value_i(ci_value[RingIdxW-1:0]),
+        .q_o    (eq_ci_q[q]),
+        .port_o (eq_ci_port[q])
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        msi_addr_q[q][31:0] <= '0;
-      end else if (wr_queue && wr_eq_word == EqWordMsiAddrLo) begin
-        msi_addr_q[q][31:0] <= apply_strobes(msi_addr_q[q][31:0], wr_data_i, wr_strb_i);
-      end
-    end
+    cps_dbc_cfg_reg #(
+        .Width(32)
+    ) u_msi_addr_lo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load_i (wr_queue && wr_eq_word == EqWordMsiAddrLo),
+        .value_i(apply_strobes(msi_addr_q[q][31:0], wr_data_i, wr_strb_i)),
+        .q_o    (msi_addr_q[q][31:0]),
+        .port_o (msi_addr_port[q][31:0])
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        msi_addr_q[q][63:32] <= '0;
-      end else if (wr_queue && wr_eq_word == EqWordMsiAddrHi) begin
-        msi_addr_q[q][63:32] <= apply_strobes(msi_addr_q[q][63:32], wr_data_i, wr_strb_i);
-      end
-    end
+    cps_dbc_cfg_reg #(
+        .Width(32)
+    ) u_msi_addr_hi (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load_i (wr_queue && wr_eq_word == EqWordMsiAddrHi),
+        .value_i(apply_strobes(msi_addr_q[q][63:32], wr_data_i, wr_strb_i)),
+        .q_o    (msi_addr_q[q][63:32]),
+        .port_o (msi_addr_port[q][63:32])
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        msi_data_q[q] <= '0;
-      end else if (wr_queue && wr_eq_word == EqWordMsiData) begin
-        msi_data_q[q] <= apply_strobes(msi_data_q[q], wr_data_i, wr_strb_i);
-      end
-    end
+    cps_dbc_cfg_reg #(
+        .Width(32)
+    ) u_msi_data (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load_i (wr_queue && wr_eq_word == EqWordMsiData),
+        .value_i(apply_strobes(msi_data_q[q], wr_data_i, wr_strb_i)),
+        .q_o    (msi_data_q[q]),
+        .port_o (msi_data_port[q])
+    );
   end
 
   // Table bases, low word then high word of each
@@ -393,21 +450,27 @@ module cps_dbc_regs
     assign wr_lo = wr_take && (wr_word == LoWord);
     assign wr_hi = wr_take && (wr_word == LoWord + 1'b1);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        base_q[t][31:0] <= '0;
-      end else if (wr_lo) begin
-        base_q[t][31:0] <= apply_strobes(base_q[t][31:0], wr_data_i, wr_strb_i);
-      end
-    end
+    cps_dbc_cfg_reg #(
+        .Width(32)
+    ) u_lo (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load_i (wr_lo),
+        .value_i(apply_strobes(base_q[t][31:0], wr_data_i, wr_strb_i)),
+        .q_o    (base_q[t][31:0]),
+        .port_o (base_port[t][31:0])
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        base_q[t][63:32] <= '0;
-      end else if (wr_hi) begin
-        base_q[t][63:32] <= apply_strobes(base_q[t][63:32], wr_data_i, wr_strb_i);
-      end
-    end
+    cps_dbc_cfg_reg #(
+        .Width(32)
+    ) u_hi (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load_i (wr_hi),
+        .value_i(apply_strobes(base_q[t][63:32], wr_data_i, wr_strb_i)),
+        .q_o    (base_q[t][63:32]),
+        .port_o (base_port[t][63:32])
+    );
   end
 
   // GID table: word 0 of an entry is the most significant
@@ -418,14 +481,16 @@ module cps_dbc_regs
       assign wr_gid_word = wr_take && wr_gid && (wr_addr_i[7:4] == 4'(i)) &&
           (wr_addr_i[3:2] == 2'(w));
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          gid_q[i][GidW-1-32*w-:32] <= '0;
-        end else if (wr_gid_word) begin
-          gid_q[i][GidW-1-32*w-:32] <=
-              apply_strobes(gid_q[i][GidW-1-32*w-:32], wr_data_i, wr_strb_i);
-        end
-      end
+      cps_dbc_cfg_reg #(
+          .Width(32)
+      ) u_word (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .load_i (wr_gid_word),
+          .value_i(apply_strobes(gid_q[i][GidW-1-32*w-:32], wr_data_i, wr_strb_i)),
+          .q_o    (gid_q[i][GidW-1-32*w-:32]),
+          .port_o (gid_port[i][GidW-1-32*w-:32])
+      );
     end
   end
 
@@ -440,13 +505,17 @@ module cps_dbc_regs
     assign wr_pkey_entry = wr_take && wr_pkey && (wr_addr_i[5:2] == 4'(i));
     assign pkey_value = apply_strobes(32'(pkey_q[i]), wr_data_i, wr_strb_i);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pkey_q[i] <= ResetKey;
-      end else if (wr_pkey_entry) begin
-        pkey_q[i] <= pkey_value[PkeyW-1:0];
-      end
-    end
+    cps_dbc_cfg_reg #(
+        .Width     (PkeyW),
+        .ResetValue(ResetKey)
+    ) u_entry (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .load_i (wr_pkey_entry),
+        .value_i(pkey_value[PkeyW-1:0]),
+        .q_o    (pkey_q[i]),
+        .port_o (pkey_port[i])
+    );
   end
 
   // Command mailbox. Writes while a command runs are ignored so that the
@@ -584,36 +653,39 @@ module cps_dbc_regs
     end
   end
 
-  assign rd_data_o  = rd_value;
+  assign rd_data_o = rd_value;
   assign rd_error_o = rd_unmapped;
 
   // Configuration out
+  assign qp_limit_o = qp_limit_q;
+  assign defer_send_base_o = base_q[6];
+
   always_comb begin
-    dbc_cfg_o.lid             = lid_q;
-    dbc_cfg_o.lmc             = lmc_q;
-    dbc_cfg_o.qp_limit        = qp_limit_q;
-    dbc_cfg_o.timer_tick      = timer_tick_q;
-    dbc_cfg_o.recovery_lead   = recovery_lead_q;
-    dbc_cfg_o.qpc_base        = base_q[0];
-    dbc_cfg_o.cqc_base        = base_q[1];
-    dbc_cfg_o.srqc_base       = base_q[2];
-    dbc_cfg_o.ah_base         = base_q[3];
-    dbc_cfg_o.key_base        = base_q[4];
-    dbc_cfg_o.resp_ring_base  = base_q[5];
-    dbc_cfg_o.defer_send_base = base_q[6];
-    dbc_cfg_o.defer_read_base = base_q[7];
-    dbc_cfg_o.defer_read_log_size = defer_read_log_q;
-    dbc_cfg_o.enable          = enable_q;
-    dbc_cfg_o.eq_base         = eq_base_q;
-    dbc_cfg_o.eq_log_size     = eq_log_size_q;
-    dbc_cfg_o.eq_ci           = eq_ci_q;
-    dbc_cfg_o.eq_enable       = eq_enable_q;
-    dbc_cfg_o.msi_enable      = msi_enable_q;
-    dbc_cfg_o.msi_addr        = msi_addr_q;
-    dbc_cfg_o.msi_data        = msi_data_q;
+    dbc_cfg_o.lid                 = lid_port;
+    dbc_cfg_o.lmc                 = lmc_port;
+    dbc_cfg_o.qp_limit            = qp_limit_port;
+    dbc_cfg_o.timer_tick          = timer_tick_port;
+    dbc_cfg_o.recovery_lead       = recovery_lead_port;
+    dbc_cfg_o.qpc_base            = base_port[0];
+    dbc_cfg_o.cqc_base            = base_port[1];
+    dbc_cfg_o.srqc_base           = base_port[2];
+    dbc_cfg_o.ah_base             = base_port[3];
+    dbc_cfg_o.key_base            = base_port[4];
+    dbc_cfg_o.resp_ring_base      = base_port[5];
+    dbc_cfg_o.defer_send_base     = base_port[6];
+    dbc_cfg_o.defer_read_base     = base_port[7];
+    dbc_cfg_o.defer_read_log_size = defer_read_log_port;
+    dbc_cfg_o.enable              = enable_port;
+    dbc_cfg_o.eq_base             = eq_base_port;
+    dbc_cfg_o.eq_log_size         = eq_log_size_port;
+    dbc_cfg_o.eq_ci               = eq_ci_port;
+    dbc_cfg_o.eq_enable           = eq_enable_port;
+    dbc_cfg_o.msi_enable          = msi_enable_port;
+    dbc_cfg_o.msi_addr            = msi_addr_port;
+    dbc_cfg_o.msi_data            = msi_data_port;
   end
 
-  assign dbc_pkey_table_o = pkey_q;
-  assign dbc_gid_table_o  = gid_q;
+  assign dbc_pkey_table_o = pkey_port;
+  assign dbc_gid_table_o  = gid_port;
 
 endmodule

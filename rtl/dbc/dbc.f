@@ -1,6 +1,7 @@
 -f common/common.f
 dbc/cps_dbc_pkg.sv
 dbc/cps_dbc_axil.sv
+dbc/cps_dbc_cfg_reg.sv
 dbc/cps_dbc_regs.sv
 dbc/cps_dbc_cnt.sv
 dbc/cps_dbc_edit.sv
