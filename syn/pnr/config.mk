@@ -37,6 +37,12 @@ export MACRO_PLACE_HALO = 2 2
 # 1,723 violations to none.
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))snap_macros.tcl
 
+# Clock tree
+# Left to itself the tree builder skews the clock by up to 270 ps where a unit has RAM
+# macros, and the hold buffers on the border inputs then overran repair's buffer limit (the
+# responder). A 40 ps bound keeps the tree balanced.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
+
 # Repair
 # Hold is repaired with 10 ps to spare, which covers the gap between the router's
 # estimate and extraction at the fast corner. Setup is repaired with 50 ps to spare,
