@@ -223,6 +223,19 @@ A posted write therefore waits at most one cycle for anything but fill beats and
 writes, and its line stays locked meanwhile. A fill beat or an older posted write on the same RAM
 delays a read by a cycle.
 
+A port's claim always lies within one part (the three QP RAMs or the CQ RAM), and a port that is
+not partial claims its whole part. The RAMs taken ahead of a port's turn therefore follow from the
+needs of the ports before it, not from their grants: a partial claim takes what it needs, a CQ claim
+leaves the CQ RAM taken whether it won or not, and a whole QP claim wins only as the first QP claim
+while the claimants above left the QP RAMs free. This keeps the turns off a chain through each other.
+The checker asserts both properties. The responder's room input arrives late in the cycle, so the
+bank decides its grants both with and without the responder's read and the room only picks one.
+
+The cache registers the context and address-handle bases from the configuration, because the hold
+buffers that layout puts on a border input leave no room for the address sums behind them. A base
+written by the host reaches the cache one cycle later. The address-handle cache likewise sums a
+handle's address from its registered number while the port looks up.
+
 What a request keeps
 ^^^^^^^^^^^^^^^^^^^^
 

@@ -30,6 +30,7 @@ module cps_ctx_chk
 
     // Ordered reads and posted writes
     input logic [CtxPorts-1:0][  LineW-1:0] head_line,
+    input logic [CtxPorts-1:0][CtxRams-1:0] read_needs,
     input logic [CtxPorts-1:0][CtxRams-1:0] read_gnt,
     input logic [CtxPorts-1:0]              read_write,
     input logic [CtxPorts-1:0][CtxRams-1:0] post_needs,
@@ -48,7 +49,7 @@ module cps_ctx_chk
     // Indexes that the lookup pick and the bank arbiter use
     input logic [   CtxPorts-1:0] pick,
     input logic [CtxPortIdxW-1:0] pick_idx,
-    input logic [CtxPortIdxW-1:0] bank_port_ptr,
+    input logic [   CtxPorts-1:0] bank_port_first,
     input logic                   alloc_valid,
     input logic [      LineW-1:0] alloc_line,
     input logic                   flush_drop,
@@ -122,6 +123,17 @@ module cps_ctx_chk
     if (PORT_DEPTH[port] > 3'd1) begin : g_deep
       no_create_or_flush :
       assert property (req_valid[port] |-> !(req[port].op inside {CtxOpCreate, CtxOpFlush}));
+    end
+
+    // The bank's claim rule needs every claim within one part, and a whole part unless the
+    // claim is partial (a write, or the peek port)
+    claim_in_one_part :
+    assert property ((read_needs[port] & QpRams) == '0 || (read_needs[port] & CqRams) == '0);
+
+    if (port != PeekPort) begin : g_whole
+      read_takes_whole_part :
+      assert property (read_needs[port] == '0 || read_write[port] ||
+                       read_needs[port] == QpRams || read_needs[port] == CqRams);
     end
 
     // A read never passes a posted write of its line that waits in a release register
@@ -213,12 +225,12 @@ module cps_ctx_chk
   victim_not_pinned :
   assert property (alloc_valid |-> !line_pinned[victim]);
 
-  // The pick and bank muxes never reach their zero padding
+  // The pick mux never reaches its zero padding, and the bank round robin marks one port
   pick_is_a_port :
   assert property (pick != '0 |-> int'(pick_idx) < CtxPorts && pick[pick_idx]);
 
-  bank_pointer_is_a_port :
-  assert property (int'(bank_port_ptr) < CtxPorts);
+  bank_first_is_one_port :
+  assert property ($onehot(bank_port_first));
 
   victim_not_locked :
   assert property (alloc_valid |-> !victim_locked && !victim_referenced);
@@ -289,6 +301,7 @@ bind cps_ctx cps_ctx_chk #(
     .dirty_set(dirty_set),
     .dirty_line(dirty_line),
     .head_line(head_line),
+    .read_needs(port_ram_needs),
     .read_gnt(port_ram_gnt),
     .read_write(port_ram_write),
     .post_needs(post_needs),
@@ -301,7 +314,7 @@ bind cps_ctx cps_ctx_chk #(
     .line_pinned(u_tags.pinned_q),
     .pick(u_tags.pick),
     .pick_idx(u_tags.pick_idx),
-    .bank_port_ptr(u_bank.port_ptr_q),
+    .bank_port_first(u_bank.port_first_q),
     .alloc_valid(alloc_valid),
     .alloc_line(alloc.line[LineW-1:0]),
     .flush_drop(drop[PortDbc]),

@@ -380,9 +380,17 @@ module cps_ctx
   // ---------------------------------------------------------------------------
   // Fills and write-backs
   // ---------------------------------------------------------------------------
-  ctx_bases_t bases;
+  // The bases are registered where they enter. Layout puts hold buffers on every border input,
+  // and behind them the address sums of the fill, write-back and handle reads no longer fit in a
+  // cycle. A base written by the host therefore reaches these sums one cycle later.
+  ctx_bases_t                 bases_q;
+  logic       [HostAddrW-1:0] ah_base_q;
 
-  assign bases = '{qpc: dbc_cfg_i.qpc_base, cqc: dbc_cfg_i.cqc_base, srqc: dbc_cfg_i.srqc_base};
+  always_ff @(posedge clk) begin
+    bases_q   <= '{qpc: dbc_cfg_i.qpc_base, cqc: dbc_cfg_i.cqc_base, srqc: dbc_cfg_i.srqc_base};
+    ah_base_q <= dbc_cfg_i.ah_base;
+  end
+
   localparam int unsigned WbRequesters = MshrCount + 1;
 
   logic          [   MshrCount-1:0]               victim_req;
@@ -423,7 +431,7 @@ module cps_ctx
   ) u_fill (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .bases_i               (bases),
+      .bases_i               (bases_q),
       .alloc_valid_i         (alloc_valid),
       .alloc_i               (alloc),
       .mshr_free_o           (mshr_free),
@@ -490,7 +498,7 @@ module cps_ctx
   ) u_wb (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .bases_i                 (bases),
+      .bases_i                 (bases_q),
       .alloc_req_i             (wb_alloc_req),
       .alloc_line_i            (wb_alloc_line),
       .alloc_kind_i            (wb_alloc_kind),
@@ -596,11 +604,13 @@ module cps_ctx
   end
 
   cps_ctx_bank #(
-      .Entries(CTX_ENTRIES)
+      .Entries     (CTX_ENTRIES),
+      .HeldClaimant(ClaimPort + PortRsp)
   ) u_bank (
       .clk      (clk),
       .rst_n    (rst_n),
       .needs_i  (claim_needs),
+      .hold_i   (!rsp_ctx_rsp_room_i),
       .write_i  (claim_write),
       .partial_i(claim_partial),
       .line_i   (claim_line),
@@ -715,7 +725,7 @@ module cps_ctx
   cps_ctx_ah u_ah (
       .clk         (clk),
       .rst_n       (rst_n),
-      .ah_base_i   (dbc_cfg_i.ah_base),
+      .ah_base_i   (ah_base_q),
       .req_valid_i (ah_req_valid),
       .req_ready_o (ah_req_ready),
       .req_i       (ah_req),

@@ -77,6 +77,7 @@ module cps_ctx_ah
   logic      [Entries-1:0]                entry_used;
   logic                                   victim_found;
   logic      [ EntryW-1:0]                victim_entry;
+  logic      [Entries-1:0]                victim_onehot;
   logic                                   alloc;
 
   logic                                   read_turn_q;
@@ -129,15 +130,32 @@ module cps_ctx_ah
     end
   end
 
+  // The lowest set bit, found by OR-ing in what lies below in doubling spans, so the search is
+  // five gates deep and no chain through the entries
+  function automatic logic [Entries-1:0] lowest_set(logic [Entries-1:0] bits);
+    logic [Entries-1:0] below;
+    below = bits << 1;
+    for (int unsigned span = 1; span < Entries; span *= 2) begin
+      below |= below << span;
+    end
+    return bits & ~below;
+  endfunction
+
+  // The first free entry from the pointer on: the lowest free one at or above the pointer, else
+  // the lowest free one
   always_comb begin
-    logic [EntryW-1:0] entry;
-    victim_found = 1'b0;
-    victim_entry = '0;
-    for (int unsigned step = 0; step < Entries; step++) begin
-      entry = victim_ptr_q + EntryW'(step);
-      if (!victim_found && !entry_used[entry]) begin
-        victim_found = 1'b1;
-        victim_entry = entry;
+    logic [Entries-1:0] free;
+    logic [Entries-1:0] free_above;
+    free = ~entry_used;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      free_above[entry] = free[entry] && EntryW'(entry) >= victim_ptr_q;
+    end
+    victim_found  = free != '0;
+    victim_onehot = (free_above != '0) ? lowest_set(free_above) : lowest_set(free);
+    victim_entry  = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (victim_onehot[entry]) begin
+        victim_entry |= EntryW'(entry);
       end
     end
   end
@@ -173,7 +191,7 @@ module cps_ctx_ah
     logic alloc_here;
     logic fill_here;
 
-    assign alloc_here = alloc && victim_entry == EntryW'(entry);
+    assign alloc_here = alloc && victim_onehot[entry];
     assign fill_here  = beat_valid_i && beat_entry_i == EntryW'(entry);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -200,7 +218,7 @@ module cps_ctx_ah
         half_q[entry] <= 1'b0;
       end else if (alloc_here) begin
         tag_q[entry]  <= lookup_ahn;
-        half_q[entry] <= lookup_pick[1] ? addr_q[1][5] : addr_q[0][5];
+        half_q[entry] <= ah_base_i[5] ^ lookup_ahn[0];
       end
     end
   end
@@ -243,7 +261,11 @@ module cps_ctx_ah
 
   // Entry address, the base plus 32 B a handle. The handle reaches bit 20
   // only, so the bits above take the base or the base plus one by the carry
-  // of the low sum, which keeps the long carry off the request's path.
+  // of the low sum, which keeps the long carry off the request's path. The
+  // sum is taken from the registered handle while the port looks up, because
+  // the request comes from the border behind hold buffers; the address is
+  // first read in the fetch state, and the half of the beat (address bit 5)
+  // is the base's bit 5 flipped by the handle's bit 0.
   localparam int unsigned AhLowW = AhnW + 5;
 
   logic [HostAddrW-1:AhLowW] ah_base_high_next;
@@ -253,7 +275,7 @@ module cps_ctx_ah
   for (genvar port = 0; port < AhPorts; port++) begin : g_port
     logic [AhLowW:0] addr_low;
 
-    assign addr_low = {1'b0, ah_base_i[AhLowW-1:0]} + {1'b0, req_i[port].ahn, 5'b0};
+    assign addr_low = {1'b0, ah_base_i[AhLowW-1:0]} + {1'b0, ahn_q[port], 5'b0};
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -308,6 +330,7 @@ module cps_ctx_ah
         addr_q[port] <= '0;
       end else if (state_q[port] == AsIdle && req_valid_i[port]) begin
         ahn_q[port] <= req_i[port].ahn;
+      end else if (state_q[port] == AsLookup) begin
         addr_q[port] <= {
           addr_low[AhLowW] ? ah_base_high_next : ah_base_i[HostAddrW-1:AhLowW], addr_low[AhLowW-1:0]
         };

@@ -9,13 +9,16 @@ module cps_ctx_bank
   import cps_pkg::*;
   import cps_ctx_pkg::*;
 #(
-    parameter  int unsigned Entries = 256,
-    localparam int unsigned LineW   = $clog2(Entries)
+    parameter  int unsigned Entries      = 256,
+    // Claimant whose needs the late hold input withdraws
+    parameter  int unsigned HeldClaimant = ClaimPort + PortRsp,
+    localparam int unsigned LineW        = $clog2(Entries)
 ) (
     input logic clk,
     input logic rst_n,
 
     input  logic [Claimants-1:0][CtxRams-1:0]               needs_i,
+    input  logic                                            hold_i,
     input  logic [Claimants-1:0]                            write_i,
     input  logic [Claimants-1:0]                            partial_i,
     input  logic [Claimants-1:0][  LineW-1:0]               line_i,
@@ -32,76 +35,99 @@ module cps_ctx_bank
   localparam int unsigned QpAddrW = $clog2(QpLines);
   localparam int unsigned CqAddrW = $clog2(CqLines);
 
-  logic [CtxPortIdxW-1:0]              port_ptr_q;
+  logic [   CtxPorts-1:0]              port_first_q;
   logic [  Claimants-1:0][CtxRams-1:0] gnt;
+  logic [  Claimants-1:0][CtxRams-1:0] gnt_open;
+  logic [  Claimants-1:0][CtxRams-1:0] gnt_held;
+  logic [  Claimants-1:0][CtxRams-1:0] needs_held;
   logic [  Claimants-1:0][CtxRams-1:0] back_q;
   logic                                port_granted;
 
-  // Greedy claim in priority order. The ports go round robin from port_ptr_q. Their requests are
-  // rotated into that order first and their grants rotated back, so the claim chain passes each
-  // port once rather than in two passes over all of them.
-  logic [   CtxPorts-1:0][CtxRams-1:0] turn_needs;
-  logic [   CtxPorts-1:0]              turn_partial;
-  logic [   CtxPorts-1:0][CtxRams-1:0] turn_gnt;
+  // Greedy claim in priority order. The ports go round robin from the one marked in first. Their
+  // requests are rotated into that order first and their grants rotated back, so the claim chain
+  // passes each port once rather than in two passes over all of them. The first port is kept one
+  // hot, so each rotation is a single AND-OR.
+  function automatic logic [Claimants-1:0][CtxRams-1:0] claim(
+      logic [Claimants-1:0][CtxRams-1:0] needs, logic [Claimants-1:0] partial,
+      logic [CtxPorts-1:0] first);
+    logic [Claimants-1:0][CtxRams-1:0] granted;
+    logic [CtxPorts-1:0][CtxRams-1:0] turn_needs;
+    logic [CtxPorts-1:0] turn_partial;
+    logic [CtxPorts-1:0][CtxRams-1:0] turn_gnt;
+    logic [CtxRams-1:0] claimed;
+    logic [CtxRams-1:0] free_needed;
+    logic qp_free;
+    logic qp_asked;
 
-  function automatic logic [CtxPortIdxW-1:0] port_at_turn(logic [CtxPortIdxW-1:0] ptr,
-                                                          logic [CtxPortIdxW-1:0] turn);
-    logic [CtxPortIdxW:0] index;
-    index = (CtxPortIdxW + 1)'(ptr) + (CtxPortIdxW + 1)'(turn);
-    if (index >= (CtxPortIdxW + 1)'(CtxPorts)) begin
-      index = index - (CtxPortIdxW + 1)'(CtxPorts);
-    end
-    return CtxPortIdxW'(index);
-  endfunction
-
-  always_comb begin
+    // Port p takes turn t when the first port is p - t
+    turn_needs   = '0;
+    turn_partial = '0;
     for (int unsigned turn = 0; turn < CtxPorts; turn++) begin
-      turn_needs[turn]   = '0;
-      turn_partial[turn] = 1'b0;
       for (int unsigned port = 0; port < CtxPorts; port++) begin
-        if (port_at_turn(port_ptr_q, CtxPortIdxW'(turn)) == CtxPortIdxW'(port)) begin
-          turn_needs[turn]   = needs_i[ClaimPort+port];
-          turn_partial[turn] = partial_i[ClaimPort+port];
+        if (first[(port+CtxPorts-turn)%CtxPorts]) begin
+          turn_needs[turn]   |= needs[ClaimPort+port];
+          turn_partial[turn] |= partial[ClaimPort+port];
         end
       end
     end
-  end
 
-  always_comb begin
-    logic [CtxRams-1:0] claimed;
-    logic [CtxRams-1:0] free_needed;
-    gnt      = '0;
+    granted  = '0;
     turn_gnt = '0;
     claimed  = '0;
     for (int unsigned claimant = 0; claimant < ClaimPort; claimant++) begin
-      free_needed = needs_i[claimant] & ~claimed;
-      if (partial_i[claimant] || free_needed == needs_i[claimant]) begin
-        gnt[claimant] = free_needed;
+      free_needed = needs[claimant] & ~claimed;
+      if (partial[claimant] || free_needed == needs[claimant]) begin
+        granted[claimant] = free_needed;
       end
-      claimed |= gnt[claimant];
+      claimed |= granted[claimant];
     end
+    // A port's needs lie in one part, the QP RAMs or the CQ RAM, and a port that is not partial
+    // needs the whole part (cps_ctx_chk). The RAMs taken before a turn then follow from the needs
+    // alone, not from the grants of the turns before: a partial port adds its needs, a CQ port
+    // leaves the CQ RAM taken either way, and a whole QP port takes its part only as the first
+    // port to ask for a QP RAM while the claimants above left the part free. This keeps the
+    // turns' grants off a chain through each other.
+    qp_free  = (claimed & QpRams) == '0;
+    qp_asked = 1'b0;
     for (int unsigned turn = 0; turn < CtxPorts; turn++) begin
       free_needed = turn_needs[turn] & ~claimed;
       if (turn_partial[turn] || free_needed == turn_needs[turn]) begin
         turn_gnt[turn] = free_needed;
       end
-      claimed |= turn_gnt[turn];
+      if (turn_partial[turn]) begin
+        claimed |= turn_needs[turn];
+      end else begin
+        claimed |= turn_needs[turn] & (CqRams | ((qp_free && !qp_asked) ? QpRams : '0));
+      end
+      qp_asked |= (turn_needs[turn] & QpRams) != '0;
     end
-    for (int unsigned turn = 0; turn < CtxPorts; turn++) begin
-      for (int unsigned port = 0; port < CtxPorts; port++) begin
-        if (port_at_turn(port_ptr_q, CtxPortIdxW'(turn)) == CtxPortIdxW'(port)) begin
-          gnt[ClaimPort+port] = turn_gnt[turn];
+    for (int unsigned port = 0; port < CtxPorts; port++) begin
+      for (int unsigned turn = 0; turn < CtxPorts; turn++) begin
+        if (first[(port+CtxPorts-turn)%CtxPorts]) begin
+          granted[ClaimPort+port] |= turn_gnt[turn];
         end
       end
     end
     for (int unsigned claimant = ClaimPostNew; claimant < Claimants; claimant++) begin
-      free_needed = needs_i[claimant] & ~claimed;
-      if (partial_i[claimant] || free_needed == needs_i[claimant]) begin
-        gnt[claimant] = free_needed;
+      free_needed = needs[claimant] & ~claimed;
+      if (partial[claimant] || free_needed == needs[claimant]) begin
+        granted[claimant] = free_needed;
       end
-      claimed |= gnt[claimant];
+      claimed |= granted[claimant];
     end
+    return granted;
+  endfunction
+
+  // The hold comes from a client's input late in the cycle, so the claim is made both with and
+  // without the held claimant and the hold only picks one.
+  always_comb begin
+    needs_held               = needs_i;
+    needs_held[HeldClaimant] = '0;
   end
+
+  assign gnt_open = claim(needs_i, partial_i, port_first_q);
+  assign gnt_held = claim(needs_held, partial_i, port_first_q);
+  assign gnt = hold_i ? gnt_held : gnt_open;
 
   assign gnt_o = gnt;
 
@@ -116,9 +142,9 @@ module cps_ctx_bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_ptr_q <= '0;
+      port_first_q <= CtxPorts'(1);
     end else if (port_granted) begin
-      port_ptr_q <= (port_ptr_q == CtxPortIdxW'(CtxPorts - 1)) ? '0 : port_ptr_q + 1'b1;
+      port_first_q <= {port_first_q[CtxPorts-2:0], port_first_q[CtxPorts-1]};
     end
   end
 

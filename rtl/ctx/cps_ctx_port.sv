@@ -178,41 +178,87 @@ module cps_ctx_port
 
   assign head = entry_q[head_q];
 
-  always_comb begin
-    logic [IdxW-1:0] idx;
-    logic            looking;
-    logic            ungranted;
-    lookup_found       = 1'b0;
-    lookup_idx         = head_q;
-    lock_found         = 1'b0;
-    lock_idx           = head_q;
-    lookup_before_lock = 1'b0;
-    for (int unsigned step = 0; step < Depth; step++) begin
-      idx = ring_add(head_q, (IdxW + 1)'(step));
-      looking = entry_q[idx].state inside {EsLookup, EsPipe};
-      ungranted = is_locking(entry_q[idx].op) && !entry_q[idx].held &&
-          (looking || entry_q[idx].state == EsAcquire);
-      if (entry_q[idx].state == EsLookup && !lookup_found) begin
-        lookup_found = 1'b1;
-        lookup_idx   = idx;
-      end
-      if (looking && !lock_found) begin
-        lookup_before_lock = 1'b1;
-      end
-      if (ungranted && !lock_found) begin
-        lock_found = 1'b1;
-        lock_idx   = idx;
+  // Each search takes the lowest marked entry at or above the head, else the lowest marked entry,
+  // which is the ring order from the head. The entries are marked straight from their flops, so
+  // no search waits on a mux of the ring.
+  function automatic logic [Depth-1:0] first_from_head(logic [Depth-1:0] marked,
+                                                       logic [Depth-1:0] at_or_above);
+    logic [Depth-1:0] pool;
+    logic [Depth-1:0] first;
+    pool  = ((marked & at_or_above) != '0) ? (marked & at_or_above) : marked;
+    first = '0;
+    for (int unsigned e = 0; e < Depth; e++) begin
+      if (pool[e] && first == '0) begin
+        first[e] = 1'b1;
       end
     end
+    return first;
+  endfunction
+
+  function automatic logic [IdxW-1:0] index_of(logic [Depth-1:0] one_hot);
+    logic [IdxW-1:0] index;
+    index = '0;
+    for (int unsigned e = 0; e < Depth; e++) begin
+      if (one_hot[e]) begin
+        index |= IdxW'(e);
+      end
+    end
+    return index;
+  endfunction
+
+  logic [Depth-1:0] head_onehot;
+  logic [Depth-1:0] from_head;
+  logic [Depth-1:0] marked_lookup;
+  logic [Depth-1:0] marked_looking;
+  logic [Depth-1:0] marked_ungranted;
+  logic [Depth-1:0] first_lookup;
+  logic [Depth-1:0] first_ungranted;
+  logic [Depth-1:0] first_either;
+  logic [Depth-1:0] lookup_sel;
+  logic [Depth-1:0] lock_sel;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Depth; e++) begin
+      head_onehot[e]      = (head_q == IdxW'(e));
+      from_head[e]        = (IdxW'(e) >= head_q);
+      marked_lookup[e]    = entry_q[e].state == EsLookup;
+      marked_looking[e]   = entry_q[e].state inside {EsLookup, EsPipe};
+      marked_ungranted[e] = is_locking(entry_q[e].op) && !entry_q[e].held &&
+          (marked_looking[e] || entry_q[e].state == EsAcquire);
+    end
   end
+
+  // The oldest ungranted lock, and whether a lookup comes before it (or is it)
+  assign first_lookup       = first_from_head(marked_lookup, from_head);
+  assign first_ungranted    = first_from_head(marked_ungranted, from_head);
+  assign first_either       = first_from_head(marked_looking | marked_ungranted, from_head);
+  assign lookup_found       = marked_lookup != '0;
+  assign lock_found         = marked_ungranted != '0;
+  assign lookup_before_lock = (first_either & marked_looking) != '0;
+  assign lookup_sel         = lookup_found ? first_lookup : head_onehot;
+  assign lock_sel           = lock_found ? first_ungranted : head_onehot;
+  assign lookup_idx         = index_of(lookup_sel);
+  assign lock_idx           = index_of(lock_sel);
 
   // The oldest ungranted lock keeps its line from being a victim. A port of depth one keeps the
   // line of its one request, as a peek or pin waiting for a fill needs it too.
   /* verilator lint_off UNUSEDSIGNAL */  // only the state, op and line of the lock are looked at
   entry_t lock_entry;
+  entry_t lookup_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign lock_entry = entry_q[lock_idx];
+  always_comb begin
+    lock_entry   = '0;
+    lookup_entry = '0;
+    for (int unsigned e = 0; e < Depth; e++) begin
+      if (lock_sel[e]) begin
+        lock_entry = entry_t'(lock_entry | entry_q[e]);
+      end
+      if (lookup_sel[e]) begin
+        lookup_entry = entry_t'(lookup_entry | entry_q[e]);
+      end
+    end
+  end
 
   always_comb begin
     if (Deep) begin
@@ -229,9 +275,9 @@ module cps_ctx_port
   assign acq_line_o = lock_entry.line;
 
   assign lkp_valid_o = lookup_found;
-  assign lkp_op_o = entry_q[lookup_idx].op;
-  assign lkp_kind_o = entry_q[lookup_idx].kind;
-  assign lkp_num_o = entry_q[lookup_idx].num;
+  assign lkp_op_o = lookup_entry.op;
+  assign lkp_kind_o = lookup_entry.kind;
+  assign lkp_num_o = lookup_entry.num;
 
   // ---------------------------------------------------------------------------
   // Posted requests: post stage, then release stage
@@ -454,10 +500,12 @@ module cps_ctx_port
           end
         end
 
+        // The bank withdraws this claim while the client has no room, so the room only gates
+        // the pop here and stays off the claim chain
         EsReady: begin
-          if (rsp_room_i && !read_block_i) begin
+          if (!read_block_i) begin
             ram_needs_o = read_needs;
-            pop         = read_done;
+            pop         = rsp_room_i && read_done;
           end
         end
 
