@@ -69,8 +69,13 @@ module cps_rqc_lane
 
   lane_state_e                  state_q;
   rqc_ev_t                      ev_q;
-  qpc_common_t                  common_q;
+  qpc_common_t                  lock_common_q;
+  qpc_req_t                     lock_req_q;
+  logic                         lock_copy_q;
   qpc_req_t                     req_q;
+  logic        [    EpochW-1:0] epoch_q;
+  qpc_common_t                  common;
+  qpc_req_t                     req_bank;
   logic        [CtxLineIdW-1:0] line_q;
   lane_done_t                   done_q;
   hold_note_t                   note_q;
@@ -177,16 +182,40 @@ module cps_rqc_lane
     end
 
     if (state_q == LaneLockWait && ctx_rsp_valid_i) begin
-      line_q   <= ctx_rsp_i.line;
-      common_q <= rsp_qpc.common;
-      req_q    <= rsp_qpc.req;
+      line_q        <= ctx_rsp_i.line;
+      lock_common_q <= rsp_qpc.common;
+      lock_req_q    <= rsp_qpc.req;
     end
 
     if (exec_grant_i && dec_upd_i) begin
-      req_q          <= dec_req_bank_i;
-      common_q.epoch <= dec_epoch_i;
+      req_q   <= dec_req_bank_i;
+      epoch_q <= dec_epoch_i;
     end else if (exec_grant_i && sq_ci_upd_i) begin
+      req_q       <= req_bank;
       req_q.sq_ci <= sq_ci_i;
+      epoch_q     <= common.epoch;
+    end
+  end
+
+  // Banks as the lock read them, until the first update. The context port and
+  // the decision load separate registers, because hold repair on a shared data
+  // pin would pad the decision's path from the scheduler as well.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_copy_q <= 1'b0;
+    end else if (exec_grant_i && (dec_upd_i || sq_ci_upd_i)) begin
+      lock_copy_q <= 1'b0;
+    end else if (state_q == LaneLockWait && ctx_rsp_valid_i) begin
+      lock_copy_q <= 1'b1;
+    end
+  end
+
+  assign req_bank = lock_copy_q ? lock_req_q : req_q;
+
+  always_comb begin
+    common = lock_common_q;
+    if (!lock_copy_q) begin
+      common.epoch = epoch_q;
     end
   end
 
@@ -236,7 +265,7 @@ module cps_rqc_lane
       ctx_req_o.op       = CtxOpWriteUnlock;
       ctx_req_o.line     = line_q;
       ctx_req_o.wr_banks = {1'b0, 1'b1, done_q.write_common | chain_common_q};
-      ctx_req_o.wdata    = {CtxBankW'(0), req_q, common_q};
+      ctx_req_o.wdata    = {CtxBankW'(0), req_bank, common};
     end else begin
       ctx_req_o.op   = CtxOpUnlock;
       ctx_req_o.line = line_q;
@@ -253,8 +282,8 @@ module cps_rqc_lane
   assign qpn_o = ev_q.qpn;
   assign exec_req_o = (state_q == LaneExec) | ((state_q == LaneSettle) & settled_i);
   assign ev_o = ev_q;
-  assign common_o = common_q;
-  assign req_bank_o = req_q;
+  assign common_o = common;
+  assign req_bank_o = req_bank;
   // The post is asked for with the write-back's response, to save a cycle. A
   // lingering lane asks for it to hand over the event it has finished.
   assign post_req_o = (state_q == LanePost) | ((state_q == LaneWriteWait) & ctx_rsp_valid_i) |
