@@ -364,18 +364,44 @@ module cps_rqc_wheel
     end
   end
 
+  // The send note's QPN is registered before it fans out to the table, so the
+  // port's hold padding is paid once per bit rather than once per entry. A
+  // note and a held event now land in the same cycle, and the held event wins
+  // because its port pulse came first. A check reads the note while it waits.
+  logic                  sent_valid_q;
+  logic [   EntIdxW-1:0] sent_idx_q;
+  logic [      QpnW-1:0] sent_qpn_q;
+  logic [      QpnW-1:0] check_qpn;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_valid_q <= 1'b0;
+    end else begin
+      sent_valid_q <= sch_rqc_sent_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sch_rqc_sent_valid_i) begin
+      sent_idx_q <= note_idx;
+      sent_qpn_q <= sch_rqc_sent_i.qpn;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qpn_q <= '0;
     end else begin
+      if (sent_valid_q) begin
+        qpn_q[sent_idx_q] <= sent_qpn_q;
+      end
       if (nak_valid_q) begin
         qpn_q[nak_idx_q] <= nak_qpn_q;
       end
-      if (sch_rqc_sent_valid_i) begin
-        qpn_q[note_idx] <= sch_rqc_sent_i.qpn;
-      end
     end
   end
+
+  assign check_qpn = (sent_valid_q && sent_idx_q == check_idx) ? sent_qpn_q : qpn_q[check_idx];
 
   // Lowest entry with a check or a held event due. A held event goes first,
   // and the entry's timer check follows it.
@@ -401,7 +427,7 @@ module cps_rqc_wheel
   always_comb begin
     check_o         = '0;
     check_o.kind    = held_q[check_idx] ? EvHeld : EvTimer;
-    check_o.qpn     = qpn_q[check_idx];
+    check_o.qpn     = check_qpn;
     check_o.act_idx = ActIdxW'(check_idx);
     check_o.exact   = exact_q[check_idx];
     check_o.park    = park_q[check_idx];
