@@ -112,14 +112,47 @@ foreach inst [$block getInsts] {
       set shift_x [snap_offset $grid x $center_x]
     }
   }
-  if { $shift_x == 0 && $shift_y == 0 } {
-    continue
+  if { $shift_x != 0 || $shift_y != 0 } {
+    set status [$inst getPlacementStatus]
+    $inst setPlacementStatus PLACED
+    lassign [$inst getOrigin] x y
+    $inst setOrigin [expr { $x + $shift_x }] [expr { $y + $shift_y }]
+    $inst setPlacementStatus $status
+    puts "snap_macros: [$inst getName] moved by [ord::dbu_to_microns $shift_x] [ord::dbu_to_microns $shift_y] um"
   }
 
-  set status [$inst getPlacementStatus]
-  $inst setPlacementStatus PLACED
-  lassign [$inst getOrigin] x y
-  $inst setOrigin [expr { $x + $shift_x }] [expr { $y + $shift_y }]
-  $inst setPlacementStatus $status
-  puts "snap_macros: [$inst getName] moved by [ord::dbu_to_microns $shift_x] [ord::dbu_to_microns $shift_y] um"
+  # no vias on the inner half of a pin
+  # Where the outer track is taken, the router would still land a via on an inner one, and
+  # its metal then reaches the rails (one short at a tied write mask pin of the DMA).
+  if { $above == "" } {
+    continue
+  }
+  set cut [$pin_layer getUpperLayer]
+  set inst_box [$inst getBBox]
+  foreach iterm [$inst getITerms] {
+    if { [lsearch {POWER GROUND} [$iterm getSigType]] >= 0 } {
+      continue
+    }
+    set box [$iterm getBBox]
+    set x1 [$box xMin]
+    set y1 [$box yMin]
+    set x2 [$box xMax]
+    set y2 [$box yMax]
+    if { [$above getDirection] == "VERTICAL" } {
+      set middle [expr { ($x1 + $x2) / 2 }]
+      if { 2 * $middle < [$inst_box xMin] + [$inst_box xMax] } {
+        set x1 $middle
+      } else {
+        set x2 $middle
+      }
+    } else {
+      set middle [expr { ($y1 + $y2) / 2 }]
+      if { 2 * $middle < [$inst_box yMin] + [$inst_box yMax] } {
+        set y1 $middle
+      } else {
+        set y2 $middle
+      }
+    }
+    odb::dbObstruction_create $block $cut $x1 $y1 $x2 $y2
+  }
 }
