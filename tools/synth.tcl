@@ -95,6 +95,11 @@ if {[dict get $options margin] ne ""} {
   read_sdc [dict get $options margin]
 }
 
+# RAM macros
+# Every macro stays where the RTL puts it, also one whose outputs nothing reads in the end,
+# so that the equivalence check pairs the macros one to one.
+set_dont_touch [get_cells -hierarchical -filter "is_macro == true" *]
+
 set synthesize_options [list -removed $out/removed.tsv]
 if {[dict get $options stages] ne ""} {
   lappend synthesize_options -stages [dict get $options stages]
