@@ -553,8 +553,6 @@ module cps_sch_adm
     if (rsp_qpc.req.rnr_wait || rsp_nak_held) begin
       adm_load_o.send_offset = {rsp_qpc.req.send_offset[MsgLenW-2:2], 2'b00};
     end
-    adm_load_o.first_psn = adm_load_o.next_psn -
-        PsnW'(adm_load_o.send_offset >> mtu_shift(rsp_qpc.common.mtu));
     adm_load_o.drain = rsp_sqd;
     // Back from an RNR wait or a park that an answer ended early
     adm_load_o.woken = rsp_qpc.req.rnr_wait & ~rsp_qpc.req.timer_park;

@@ -261,6 +261,7 @@ module cps_sch_issue
   logic                        send;
   logic                        need_dma;
   logic                        ready_all;
+  logic [1:0]                  fire_if_bad;
   logic                        out_ready;
   logic                        retx_out_ready;
   logic                        li_ready;
@@ -310,7 +311,23 @@ module cps_sch_issue
   assign ready_all = item_valid & ah_ok & mtt_ok & report_ready & li_ready & ~li_report &
       (~send | item.li | (item.hdr.retx ? retx_out_ready : out_ready)) &
       ~(item.cpl_valid & (cpl_hold_i | li_cpl_wait));
-  assign fire = ready_all & (~(need_dma | pay_owed) | pay_in);
+  assign fire = fire_if_bad[bad_mtt];
+
+  // The key check's status arrives late in the cycle and the translation ready answers in
+  // the same cycle, so we work out fire for both outcomes and let the status pick one.
+  always_comb begin
+    for (int bad = 0; bad < 2; bad++) begin
+      logic send_if;
+      logic need_dma_if;
+      logic ready_if;
+      send_if = ~drop & ~bad_ah & ~(bad != 0);
+      need_dma_if = send_if & (item.need_mtt | item.reread);
+      ready_if = item_valid & ah_ok & mtt_ok & report_ready & li_ready & ~li_report &
+          (~send_if | item.li | (item.hdr.retx ? retx_out_ready : out_ready)) &
+          ~(item.cpl_valid & (cpl_hold_i | li_cpl_wait));
+      fire_if_bad[bad] = ready_if & (~(need_dma_if | pay_owed) | pay_in);
+    end
+  end
 
   assign sch_dma_pay_req_valid_o = dma_sch_pay_taken_i |
       (ready_all & need_dma & ~swap & ~pay_got_q);

@@ -29,7 +29,6 @@ package cps_sch_pkg;
     logic [PsnW-1:0]     next_psn;
     logic [PsnW-1:0]     una_psn;
     logic [MsgLenW-2:0]  send_offset;
-    logic [PsnW-1:0]     first_psn;
     logic                drain;
     logic [RingIdxW-1:0] drain_idx;
     logic                woken;

@@ -23,7 +23,8 @@ module cps_sch_recov
     input logic [EntIdxW-1:0] alloc_idx_i,
     input logic               load_valid_i,
     input logic [EntIdxW-1:0] load_idx_i,
-    input logic [   PsnW-1:0] load_first_psn_i,
+    input logic [MsgLenW-2:0] load_send_offset_i,
+    input mtu_code_t          load_mtu_i,
     input logic [   PsnW-1:0] load_next_psn_i,
     input logic [ActIdxW-1:0] load_retx_left_i,
     input logic [        3:0] load_started_i,
@@ -92,8 +93,12 @@ module cps_sch_recov
   // pending value.
   logic                                load_q;
   logic [   EntIdxW-1:0]               load_idx_q;
-  logic [      PsnW-1:0]               load_first_q;
-  logic [      PsnW-1:0]               load_retx_end_q;
+  logic [      PsnW-1:0]               load_next_q;
+  logic [   MsgLenW-2:0]               load_offset_q;
+  mtu_code_t                           load_mtu_q;
+  logic [   ActIdxW-1:0]               load_retx_left_q;
+  logic [      PsnW-1:0]               load_first;
+  logic [      PsnW-1:0]               load_retx_end;
   logic                                load_resume_q;
   logic [           3:0]               load_started_q;
   logic                                head_free_q;
@@ -113,17 +118,24 @@ module cps_sch_recov
 
   always_ff @(posedge clk) begin
     if (load_valid_i) begin
-      load_idx_q      <= load_idx_i;
-      load_first_q    <= load_first_psn_i;
-      load_retx_end_q <= load_next_psn_i + PsnW'(load_retx_left_i);
-      load_resume_q   <= (load_retx_left_i != '0);
-      load_started_q  <= load_started_i;
+      load_idx_q       <= load_idx_i;
+      load_next_q      <= load_next_psn_i;
+      load_offset_q    <= load_send_offset_i;
+      load_mtu_q       <= load_mtu_i;
+      load_retx_left_q <= load_retx_left_i;
+      load_resume_q    <= (load_retx_left_i != '0);
+      load_started_q   <= load_started_i;
     end
     if (head_free_valid_i) begin
       head_free_idx_q  <= head_free_idx_i;
       head_free_last_q <= head_free_last_psn_i;
     end
   end
+
+  // The head's first PSN and the end of a resumed retransmission, from the
+  // registered load, so that the context's answer only meets registers
+  assign load_first = load_next_q - PsnW'(load_offset_q >> mtu_shift(load_mtu_q));
+  assign load_retx_end = load_next_q + PsnW'(load_retx_left_q);
 
   assign head_free_first = head_free_last_q + 1'b1;
 
@@ -231,14 +243,14 @@ module cps_sch_recov
 
     always_ff @(posedge clk) begin
       if (load_q && load_idx_q == EntIdxW'(e)) begin
-        head_first_q[e] <= load_first_q;
+        head_first_q[e] <= load_first;
       end else if (head_free_q && head_free_idx_q == EntIdxW'(e)) begin
         head_first_q[e] <= head_free_first;
       end
 
       // A second rewind during a retransmission keeps the first one's end
       if (load_here) begin
-        retx_end_q[e] <= load_retx_end_q;
+        retx_end_q[e] <= load_retx_end;
       end else if (rewind_here && !retx_active_q[e] && !resume_q[e]) begin
         retx_end_q[e] <= rewind_next_psn_i;
       end
@@ -278,7 +290,7 @@ module cps_sch_recov
   // Walker's view, with a pending load or head free first
   always_comb begin
     if (load_q && load_idx_q == walk_idx_i) begin
-      walk_head_first_o = load_first_q;
+      walk_head_first_o = load_first;
     end else if (head_free_q && head_free_idx_q == walk_idx_i) begin
       walk_head_first_o = head_free_first;
     end else begin
