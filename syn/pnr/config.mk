@@ -44,10 +44,13 @@ export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))snap_macros.tcl
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 40
 
 # Repair
-# Hold is repaired with 10 ps to spare, which covers the gap between the router's
-# estimate and extraction at the fast corner. Setup is repaired with 50 ps to spare,
-# because the hold buffers that repair then puts on border inputs, and the routed wires,
-# eat into paths that repair left just met.
-export HOLD_SLACK_MARGIN = 10
+# Hold is repaired with 25 ps to spare, which covers the gap between the router's
+# estimate and extraction at the fast corner (10 ps left the context cache's RAM write
+# data 10.8 ps short after routing). Setup is repaired with 50 ps to spare, because the
+# hold buffers that repair then puts on border inputs, and the routed wires, eat into
+# paths that repair left just met. Hold repair after the clock tree goes on past the
+# flow's own cap on buffers.
+export HOLD_SLACK_MARGIN = 25
 export SETUP_SLACK_MARGIN = 50
 export TNS_END_PERCENT = 100
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
