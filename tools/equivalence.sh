@@ -62,7 +62,8 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
-budget_wall_s: 1800
+budget_wall_s: 5400
+threads: 4
 report_json: report.json
 log_file: eqcheck.log
 EOF
