@@ -50,6 +50,8 @@ module cps_sch_wake
   logic [  SlotW-1:0]            due_slot;
   logic                          wake_fire;
   logic [Entries-1:0]            early_q;
+  logic [Entries-1:0]            tick_wait_q;
+  logic [  TimeW-1:0]            push_tick_q;
 
   always_comb begin
     found_o   = 1'b0;
@@ -87,6 +89,14 @@ module cps_sch_wake
     end
   end
 
+  // The wake tick is unpacked from the context in the push cycle, so it is
+  // written a cycle later, and the slot cannot be due until then
+  always_ff @(posedge clk) begin
+    if (push_valid_i) begin
+      push_tick_q <= push_tick_i;
+    end
+  end
+
   for (genvar i = 0; i < Entries; i++) begin : g_slot
     logic             push_here;
     logic             pop_here;
@@ -101,7 +111,8 @@ module cps_sch_wake
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         valid_q[i] <= 1'b0;
-        due_q[i]   <= 1'b0;
+        due_q[i] <= 1'b0;
+        tick_wait_q[i] <= 1'b0;
         early_q[i] <= 1'b0;
       end else begin
         if (push_here) begin
@@ -114,14 +125,17 @@ module cps_sch_wake
         end else if (early_valid_i && valid_q[i] && qpn_q[i] == early_qpn_i) begin
           early_q[i] <= 1'b1;
         end
-        due_q[i] <= valid_q[i] & ~push_here & (~distance[TimeW-1] | early_q[i]);
+        tick_wait_q[i] <= push_here;
+        due_q[i] <= valid_q[i] & ~push_here & ~tick_wait_q[i] & (~distance[TimeW-1] | early_q[i]);
       end
     end
 
     always_ff @(posedge clk) begin
       if (push_here) begin
-        qpn_q[i]  <= push_qpn_i;
-        tick_q[i] <= push_tick_i;
+        qpn_q[i] <= push_qpn_i;
+      end
+      if (tick_wait_q[i]) begin
+        tick_q[i] <= push_tick_q;
       end
     end
   end
