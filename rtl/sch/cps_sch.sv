@@ -9,14 +9,14 @@ module cps_sch
   import cps_pkg::*;
   import cps_sch_pkg::*;
 #(
-    parameter  int unsigned CTX_ENTRIES = 256,
-    parameter  int unsigned IssueDepth  = 4,
-    parameter  int unsigned RetxDepth   = 1,
-    parameter  int unsigned WakeEntries = 16,
+    parameter  int unsigned CTX_ENTRIES  = 256,
+    parameter  int unsigned IssueDepth   = 4,
+    parameter  int unsigned RetxDepth    = 1,
+    parameter  int unsigned WakeEntries  = 16,
     parameter  int unsigned TxbReqDepth  = 4,
     parameter  int unsigned TxbRetxDepth = 2,
-    localparam int unsigned ActEntries  = CTX_ENTRIES / 4,
-    localparam int unsigned EntIdxW     = (ActEntries > 1) ? $clog2(ActEntries) : 1
+    localparam int unsigned ActEntries   = CTX_ENTRIES / 4,
+    localparam int unsigned EntIdxW      = (ActEntries > 1) ? $clog2(ActEntries) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -227,7 +227,9 @@ module cps_sch
   logic           [PayTicketW-1:0] land_ticket;
   logic                            store_wr_en;
   logic           [ StoreIdxW-1:0] store_wr_addr;
+  /* verilator lint_off UNUSEDSIGNAL */  // The reserved top bits are not stored
   logic           [     DataW-1:0] store_wr_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Tickets
   logic                            tk_table_valid;
@@ -271,9 +273,9 @@ module cps_sch
   logic                            walk_free_err;
   logic                            walk_free_unsent;
   logic                            walk_free_sized;
-  logic            [     PsnW-1:0] walk_free_last_psn;
+  logic           [      PsnW-1:0] walk_free_last_psn;
   logic                            ahead_end_valid;
-  logic            [  EntIdxW-1:0] ahead_end_idx;
+  logic           [   EntIdxW-1:0] ahead_end_idx;
   logic                            ahead_end_gap;
   logic                            walk_claim;
   logic                            walk_rd_en;
@@ -743,14 +745,17 @@ module cps_sch
   localparam int unsigned StoreHighEntries = WqeStoreEntries - StoreLowEntries;
   localparam int unsigned StoreLowW = $clog2(StoreLowEntries);
   localparam int unsigned StoreHighW = $clog2(StoreHighEntries);
+  // The WQE's top 16 bits are reserved (rsvd0), so the store leaves them out,
+  // and the high bank takes eleven of the 46-bit macros instead of twelve
+  localparam int unsigned StoreW = DataW - 16;
 
   logic                  store_wr_high;
   logic                  store_rd_high;
   logic                  store_rd_high_q;
   logic [StoreHighW-1:0] store_wr_high_addr;
   logic [StoreHighW-1:0] store_rd_high_addr;
-  logic [     DataW-1:0] store_low_rd_data;
-  logic [     DataW-1:0] store_high_rd_data;
+  logic [    StoreW-1:0] store_low_rd_data;
+  logic [    StoreW-1:0] store_high_rd_data;
 
   assign store_wr_high      = (store_wr_addr >= StoreIdxW'(StoreLowEntries));
   assign store_rd_high      = (store_rd_addr >= StoreIdxW'(StoreLowEntries));
@@ -759,12 +764,12 @@ module cps_sch
 
   cps_ram_1r1w #(
       .Depth(StoreLowEntries),
-      .Width(DataW)
+      .Width(StoreW)
   ) u_store_low (
       .clk      (clk),
       .wr_en_i  (store_wr_en & ~store_wr_high),
       .wr_addr_i(store_wr_addr[StoreLowW-1:0]),
-      .wr_data_i(store_wr_data),
+      .wr_data_i(store_wr_data[StoreW-1:0]),
       .rd_en_i  (store_rd_en & ~store_rd_high),
       .rd_addr_i(store_rd_addr[StoreLowW-1:0]),
       .rd_data_o(store_low_rd_data)
@@ -772,12 +777,12 @@ module cps_sch
 
   cps_ram_1r1w #(
       .Depth(StoreHighEntries),
-      .Width(DataW)
+      .Width(StoreW)
   ) u_store_high (
       .clk      (clk),
       .wr_en_i  (store_wr_en & store_wr_high),
       .wr_addr_i(store_wr_high_addr),
-      .wr_data_i(store_wr_data),
+      .wr_data_i(store_wr_data[StoreW-1:0]),
       .rd_en_i  (store_rd_en & store_rd_high),
       .rd_addr_i(store_rd_high_addr),
       .rd_data_o(store_high_rd_data)
@@ -791,7 +796,7 @@ module cps_sch
     end
   end
 
-  assign store_rd_data = store_rd_high_q ? store_high_rd_data : store_low_rd_data;
+  assign store_rd_data = DataW'(store_rd_high_q ? store_high_rd_data : store_low_rd_data);
 
   // Completions for requester completion. A UC or UD send completes in the
   // builder once its packet is out, so an error completion of the walker,
