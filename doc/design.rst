@@ -2916,6 +2916,33 @@ packets in its intake while their receive WQEs are fetched, so SENDs to many QPs
 latency. The DMA keeps 32 reads in flight, one per AXI ID, 32 plain writes and 32 fenced writes, with 32
 more fenced writes parked.
 
+Unit borders and layout
+-----------------------
+
+Each unit is laid out alone from the engine's SDC, in which a border input arrives 1,200 ps into
+the 3,000 ps cycle and a border output must leave 1,200 ps before its end. The border inputs also
+meet a clock that the tree delays by 200 to 400 ps, so layout puts up to several hundred
+picoseconds of hold buffers behind them. A unit therefore keeps its border paths short, and a few
+places are built for it:
+
+- The command unit drives its configuration ports (``dbc_cfg_o`` and the P_Key and GID tables)
+  from a second copy of each register (``cps_dbc_cfg_reg``). The copy has no reset, stores the
+  value inverted so that the flop's own output drives the port buffer, and loads whatever the
+  register loads, so it follows the register from the first clock edge of reset on. Software
+  reads back the register itself.
+- Requester completion's lanes keep the context banks of their lock answer in registers of their
+  own, apart from the banks that the decision writes, and the wheel registers the send note's QPN
+  before it fans out to the 64-entry QPN table. Both take the context and scheduler ports off
+  paths that hold repair would otherwise have to slow.
+- The scheduler's issue stage works out whether it fires for both outcomes of the key check and
+  lets the translation's status pick one, because the translation ready answers in the same cycle.
+  The recovery block sums the head's first PSN and the end of a resumed retransmission after its
+  load register. The wake list writes a slot's wake tick a cycle after the push, and the slot is
+  not due in that cycle, so a wake whose tick has already passed leaves one cycle later than the
+  push would allow.
+- The read responder and the context cache take their ring and context bases from flops (see
+  their sections), so a base that software writes takes effect a cycle later.
+
 Budgets
 -------
 
