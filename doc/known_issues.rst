@@ -27,15 +27,13 @@ Features not built yet
        lock stage's bypass needs, are not built, and the pipeline model of ``make model`` does not
        have the new port.
 
-   * - Layout of nine of the eleven units
-     - ``make pnr`` lays out each unit from one config and the engine's SDC, because the whole
-       engine (948,743 cells in ``make synth``) is far past what one layout takes. The completion
-       unit (``make pnr-cqe``) passes, and requester completion (``make pnr-rqc``) passed at
-       commit 1d486ae and misses hold on the final RTL (see the targets). The receive parser fails (see "Router DRC violations around RAM macros"), and the
-       other eight units were not run, so no unit with RAM macros has been laid out, timed after
-       layout or proved equal to its RTL.
    * - Top-level test of the synthesized netlist
-     - No target runs a top-level test on the netlist of ``make synth``.
+     - No target runs a top-level test on the netlist of ``make synth``. In a trial outside the
+       repository's targets, the simulator took the two engines' netlists with the platform's
+       cell models and our RAM models in about 95 s and 11 GB and then ran about 0.75 cycles a
+       second, so a short test that only checks the ports in reset passed in 3 minutes, while
+       ``basic_ops`` (about 38,000 cycles) would take some 14 hours. Verilator ran out of memory
+       on one engine's netlist.
 
 Failing tests
 -------------
@@ -165,46 +163,45 @@ Targets
      - ``make coverage``
    * - Timing at 333 MHz, ASAP7 slow corner, synthesis only (missed)
      - 0 ps slack
-     - -5.8 ps on the whole engine in the default ``make synth`` of the final RTL, at one context
-       cache register (``g_port[2].u_port.entry_q``, from the port's ``head_q``), the only failing
-       endpoint. The scheduler has +47.8 ps and requester completion +145.8 ps. The text just
-       before the final one, which differs only by a scheduler clean-up of the same behaviour and
-       leaves the context cache's RTL as it is, gave +36.4 ps, at another context cache register.
+     - -0.7 ps on the whole engine in the default ``make synth`` of the final RTL, at one
+       register of the scheduler's admission note queue (``u_adm.u_note_fifo.count_q``), the only
+       failing endpoint. Its path runs from the queue's read pointer through a read mux that
+       synthesis leaves driving 103 loads with a 454 ps slew, then through admission's decision
+       to the pop. Layout buffers such a net, and the scheduler's layout does not fail there. The
+       commit before the final one, whose RTL differs only in the width of the scheduler's WQE
+       store, gave +66.2 ps, and the version before this one -5.8 ps at a context cache register.
        The figure moves by more than the margin between runs of nearly the same RTL, because any
        change of the text changes the order in which synthesis meets the gates: the same
-       scheduler RTL gave +117.4, +71.7 and -52.3 ps in three runs, and on the way to the final
-       RTL one run gave -192.4 ps in the retire walker and one -135.8 ps at the timer wheel's
-       buckets. Those paths were shortened in the RTL (the issue stage's job report, the exit
-       pick, the walker's ``una_psn`` and the sum behind the head's last PSN, and the wheel's
-       phase limits are now registered). The context cache's claim chain, from a port's head
-       into the RAM write data and the other ports' registers, has no such margin yet, and
-       neither has the timer wheel's bucket update: a run with a context cache change gave
-       -22.4 ps at the wheel. The estimate times wires by fan-out alone and before any buffering,
-       so paths within about 100 ps of the clock are not settled by it.
+       scheduler RTL once gave +117.4, +71.7 and -52.3 ps in three runs. The estimate times wires
+       by fan-out alone and before any buffering, so paths within about 100 ps of the clock are
+       not settled by it.
      - ``make synth``
    * - Hold at 333 MHz, ASAP7 fast corner, synthesized netlist
      - 0 ps slack
-     - -22.2 ps on the whole engine, at 3,089 endpoints: write data and address pins of RAM
+     - -23.1 ps on the whole engine, at 2,850 endpoints: write data and address pins of RAM
        macros, and two registers of the doorbell unit's AXI-Lite port (``b_valid_q`` -1.6 ps,
        ``r_valid_q`` -0.8 ps). The netlist is timed without wires and with an ideal clock, so
-       this is a figure before the repair of layout, which adds the hold buffers. The setup figure of the same run,
-       +591.6 ps at the slow corner, is optimistic for the same reason.
+       this is a figure before the repair of layout, which adds the hold buffers (the doorbell
+       unit's layout has +24.3 ps of hold slack). The setup figure of the same run, +531.3 ps at
+       the slow corner, is optimistic for the same reason.
      - ``make timing``
    * - Layout sign-off at 333 MHz: every net routed, no router DRC violation, no negative setup
        slack at WC or hold slack at BC, routed netlist equal to the RTL
      - all eleven units
-     - Met by the completion unit. Requester completion, laid out from the final RTL (49,797
-       cells), routes with 0 DRC violations and 0 wiring faults and its routed netlist is proved
-       equal to the RTL, but it misses hold at BC by 97.1 ps at three registers of a lane's
-       context request (``req_q``) fed through two gates from the context port's input
-       (``ctx_rqc_rsp_i``), whose setup at WC has only +7.5 ps, so repair left them. Its last
-       layout that passed sign-off is of commit 1d486ae (figures below). Layout repairs
-       setup with 50 ps to spare (``SETUP_SLACK_MARGIN`` in ``syn/pnr/config.mk``), because the
-       hold buffers it adds afterwards and the routed wires take part of what repair left.
-       At commit 1d486ae requester completion's closest paths started at the scheduler's border
-       inputs, which are taken as arriving 1,200 ps into the cycle: the stop note
-       (``sch_rqc_stop_i``) into the lanes' registers (``common_q``, +77.8 ps). The receive parser fails in routing, and
-       eight units were not run (see "Layout of nine of the eleven units").
+     - Met by ten of the eleven units. Every unit was laid out from the final RTL, with every net
+       routed, no router DRC violation and no wiring fault: ten by one ``make -k -j3 pnr`` run (76
+       minutes on 8 cores beside other work), and the scheduler, whose RTL changed after that run
+       had started, by ``make pnr-sch``. The context cache meets timing and routes clean, but the
+       equivalence check of its routed netlist ends with no answer after 14 minutes: it finds no
+       relation between the registers of the RTL and of the netlist, and lists 245 registers of
+       the RTL that synthesis found constant and 11 with no partner. This came with the context
+       cache's new claim pointers and base registers. The same check of the version before was
+       proved equal in one run and ended with no answer in another on a loaded machine. A run of
+       the check with the reset named in its job, which ``make pnr`` does not do, was not
+       finished. Layout repairs setup with 50 ps and hold with 25 ps to spare
+       (``syn/pnr/config.mk``), because the hold buffers that it adds afterwards and the routed
+       wires take part of what repair left, and because 10 ps left the context cache's RAM write
+       data 10.8 ps short of hold after routing.
 
        .. list-table::
           :header-rows: 1
@@ -214,22 +211,74 @@ Targets
             - Router DRC violations
             - Setup at WC
             - Hold at BC
-          * - Completion unit (``cps_cqe``)
+            - Equivalence
+          * - Doorbell and command (``cps_dbc``)
+            - 37,517
+            - 0
+            - +12.7 ps
+            - +24.3 ps
+            - equal
+          * - Context cache (``cps_ctx``)
+            - 77,689
+            - 0
+            - +50.2 ps
+            - +3.9 ps
+            - no answer
+          * - Send scheduler (``cps_sch``)
+            - 276,044
+            - 0
+            - +34.1 ps
+            - +14.6 ps
+            - equal
+          * - Requester completion (``cps_rqc``)
+            - 52,672
+            - 0
+            - +108.7 ps
+            - +23.9 ps
+            - equal
+          * - Packet builder (``cps_txb``)
+            - 73,981
+            - 0
+            - +80.3 ps
+            - +22.9 ps
+            - equal
+          * - Receive parser (``cps_rxp``)
+            - 48,998
+            - 0
+            - +207.6 ps
+            - +22.4 ps
+            - equal
+          * - Responder (``cps_rsp``)
+            - 104,800
+            - 0
+            - +40.1 ps
+            - +23.3 ps
+            - equal
+          * - Read and atomic responder (``cps_rdr``)
+            - 128,339
+            - 0
+            - +80.5 ps
+            - +19.3 ps
+            - equal
+          * - Translation (``cps_mtt``)
+            - 61,622
+            - 0
+            - +262.8 ps
+            - +20.4 ps
+            - equal
+          * - DMA (``cps_dma``)
+            - 108,509
+            - 0
+            - +102.7 ps
+            - +15.9 ps
+            - equal
+          * - Completions and events (``cps_cqe``)
             - 11,601
             - 0
-            - +95.8 ps
-            - +14.0 ps
-          * - Requester completion (``cps_rqc``), final RTL
-            - 49,797
-            - 0
-            - +7.5 ps
-            - -97.1 ps
-          * - Requester completion (``cps_rqc``), commit 1d486ae
-            - 50,806
-            - 0
-            - +77.8 ps
-            - +10.3 ps
-     - ``make pnr-cqe``, ``make pnr-rqc``, ``make pnr``
+            - +83.4 ps
+            - +24.5 ps
+            - equal
+     - ``make pnr``, ``make pnr-<unit>``
    * - Flop arrays
      - 40 Kbit
      - 151.7 Kbit: the scheduler 40.2, the read and atomic responder 26.0, the DMA 18.4, the
@@ -714,23 +763,31 @@ Weaknesses found by review, by tests and by reading the design
      - ``make timing`` times a netlist without wires, takes nets of more than 256 loads as ideal
        (203 nets in the whole engine, the synchronized reset's among them), and judges only
        the clock group. Recovery and removal of the reset tree are checked only on a routed unit
-       in ``make pnr``, where the completion unit has +1,528.3 ps of recovery and +50.7 ps of
-       removal slack, and requester completion +1,397.5 ps and +42.2 ps.
+       in ``make pnr``, where the completion unit has +1,566.1 ps of recovery and +42.4 ps of
+       removal slack, and requester completion +1,224.7 ps and +69.1 ps.
    * - Last flags unknown after reset
      - Started from unknown values (``make gate-reset``), the synthesized engine leaves reset with
        ``m_axi_wlast`` and ``m_axis_tx_tlast`` unknown while their valids are low. AXI allows
        this, but a link or host model that samples the flag without its valid will see x.
    * - Hold buffers behind the input ports
      - Input delays are given against the clock at the port, while the registers behind them see
-       the clock tree's latency (5 levels in requester completion), so layout pads the input paths
-       for hold. Requester completion grew from 49,289 cells to 83,562, most of them hold buffers,
-       and its worst hold paths started at input ports and ``rst_n``. Giving the port delays against a clock that follows
-       the tree would save them, once the engine's own tree sets that latency.
-   * - Router DRC violations around RAM macros
-     - ``make pnr-rxp`` (48,998 cells and 16 ``fakeregfile_128x64`` macros) fails in detailed
-       routing. With the macros on the config's 2 um halo the router left unrouted nets and 1,723
-       violations, 1,598 of them on M4, mostly spacing and end-of-line rules, and 1,266 against a
-       supply net. The first of them lie at the macros' edges. One try with a 10 um halo routed every net but
-       left 3,154 violations (2,749 on M4), and extraction refused the layout. The macro placer
-       puts the macros off the routing grid (at x = 24.966 um, for example), which is the first
-       thing to look at. The config keeps the 2 um halo.
+       the clock tree's latency (230 to 400 ps at WC in the laid-out units), so layout pads every
+       border input for hold. Hold repair inserted 31,173 buffers in requester completion (52,672
+       cells synthesized), 62,688 in the responder (104,800) and 50,363 in the context cache
+       (77,689), which is why the config lets it go past the flow's own cap. These buffers also
+       lengthen the border inputs' setup paths by several hundred picoseconds (about 650 ps on the scheduler's closest path). Giving the port delays against a
+       clock that follows the tree would save them, once the engine's own tree sets that latency.
+   * - Configuration copies unknown before the first clock of reset
+     - The command unit drives its configuration ports from register copies without a reset,
+       which load the register's reset value at the first clock edge while ``rst_n`` is low. Until
+       that edge the ports are unknown. Every reader is held in reset meanwhile, and
+       ``make gate-reset`` passes.
+   * - Settings a cycle late
+     - The read responder takes the response ring's base and the deferred read log's base and
+       size, and the context cache its context and address-handle bases, from registers of
+       their own, so a write to those registers reaches them a cycle later. Software sets them
+       before it enables a QP, and no test writes them under traffic.
+   * - Wake ticks written a cycle after the push
+     - The scheduler's wake list writes a slot's wake tick a cycle after the push and keeps the
+       slot from being due in that cycle, so a QP whose wake tick has already passed when it is
+       parked is woken one cycle later than before.

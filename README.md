@@ -110,9 +110,15 @@ and missed target, is in [doc/known_issues.rst](doc/known_issues.rst).
 CI runs `bash .ci/run`, which installs the Python packages and tshark, checks its tools with
 `make tools-check`, and then runs `make lint`, `make elab`, `make test` with coverage, `make formal`,
 `make coverage` and `make mutants`. `make timing`, `make pnr` and `make gate-reset` run outside CI,
-as part of a release. The engine is laid out unit by unit from one config (`syn/pnr/config.mk`) and
-the engine's SDC, because it is far past the size of one layout. The tools behind the synthesis,
-simulation, layout and equivalence steps are listed in [tools/README.rst](tools/README.rst).
+as part of a release. The engine is laid out unit by unit, because it is far past the size of one
+layout: `make pnr` synthesizes each of the eleven units alone from the engine's SDC, whose border
+delays then apply to the unit's own ports, and takes it through the flow with one config
+(`syn/pnr/config.mk`). The config moves each RAM macro onto the routing grid
+(`syn/pnr/snap_macros.tcl`), bounds the clock tree's skew and lets hold repair pad the border
+inputs past the flow's own cap on buffers (`syn/pnr/hold_repair.tcl`). `make pnr` runs the units
+one after another and stops at the first that fails, and `make -k -j3 pnr` runs three at once and
+goes on past a failure (about 80 minutes on 8 cores). The tools behind the synthesis, simulation,
+layout and equivalence steps are listed in [tools/README.rst](tools/README.rst).
 
 ## Documents
 
@@ -132,36 +138,31 @@ simulation, layout and equivalence steps are listed in [tools/README.rst](tools/
 | Inline, one SRQ and one receive CQ on the receiver | none | 9.82 Mpps | `make perf` |
 | First retransmission after a sequence-error NAK, 4 KB packet under the 8-QP WRITE load | 64 cycles + one host read (397) | 459 cycles for one NAK (`make perf`). 457, 459, 521 and 522 cycles for four NAKs of four QPs in turn, from a run of an earlier version outside the repository's targets | `make perf` (`perf_recovery`) |
 | First retransmission after a lost ACK, past the programmed timeout | one tick (4.095 µs) | 2.44 µs | `make perf` |
-| Worst setup slack, whole engine, slow corner | 0 ps | -5.8 ps (missed), at one context cache register. The text before the last scheduler clean-up, with the same behaviour, gave +36.4 ps, so the figure moves by more than its margin between runs (see the known issues) | `make synth` |
-| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -22.2 ps, at 3,089 endpoints: RAM macro input pins, and two doorbell registers (-1.6 and -0.8 ps) | `make timing` |
-| Completion unit laid out: router DRC violations, setup slack at WC, hold slack at BC | 0, 0 ps, 0 ps | 0, +95.8 ps, +14.0 ps, routed netlist equal to the RTL | `make pnr-cqe` |
-| Requester completion laid out, the same figures | 0, 0 ps, 0 ps | Final RTL: 0, +7.5 ps, -97.1 ps at three lane registers fed from the context port, routed netlist equal to the RTL, so sign-off fails on hold. Last layout that passed, of commit 1d486ae: 0, +77.8 ps, +10.3 ps, routed netlist equal to the RTL | `make pnr-rqc` |
-| Receive parser laid out (16 RAM macros) | 0 DRC violations | 1,723 violations and unrouted nets | `make pnr-rxp` |
-| Units laid out and signed off | 11 | 1 on the final RTL (the completion unit). Requester completion passed at commit 1d486ae and misses hold on the final RTL | `make pnr` |
+| Worst setup slack, whole engine, slow corner | 0 ps | -0.7 ps (missed), at one register of the scheduler's admission note queue. The run one commit before, whose RTL differed only in the width of the scheduler's WQE store, gave +66.2 ps, so the figure moves by more than its margin between runs (see the known issues) | `make synth` |
+| Worst hold slack, whole engine, fast corner, before layout | 0 ps | -23.1 ps, at 2,850 endpoints: RAM macro input pins, and two doorbell registers (-1.6 and -0.8 ps) | `make timing` |
+| Units laid out and signed off: every net routed, no router DRC violation, no negative setup slack at WC or hold slack at BC, routed netlist proved equal to the RTL | 11 | 10 (per unit in the known issues). The context cache meets timing and routes clean, but the equivalence check of its routed netlist ends with no answer, so `make pnr-ctx` fails | `make pnr` |
 | Synthesized engine from unknown values, valids and readies after reset | all known | all known | `make gate-reset` |
 | Top-level test on the synthesized netlist | passes | not built | none |
 | SRAM at default parameters | 640 Kbit | 639.2 Kbit | `make synth` |
-| Flop arrays at default parameters | 40 Kbit | 151.7 Kbit | `make synth` |
-| SRAM and flop arrays together | none | 790.9 Kbit | `make synth` |
+| Flop arrays at default parameters | 40 Kbit | 148.3 Kbit | `make synth` |
+| SRAM and flop arrays together | none | 787.5 Kbit | `make synth` |
 | Lines of `rtl/` run by `make test` | 90% | 98.8% | `make coverage` |
 | Branches of `rtl/` taken by `make test` | 90% | 97.1% | `make coverage` |
 
-Every figure that misses its target is listed in the known issues. The `make synth` and
-`make timing` figures are from this version's final RTL. The `make pnr-rqc`, `make perf` and
-`make coverage` figures (the last from a `.ci/run`) are of commit 0f90e80, whose RTL differs from
-the final RTL only by a scheduler clean-up of the same behaviour, and requester completion's RTL
-is the same. The last `make pnr-rqc` that passed sign-off is of commit 1d486ae, and the
-`make pnr-cqe` figures are from commit d8f4c37. The completion unit's RTL has not changed since,
-and the package changes since then add fields to structures that it does not use.
+Every figure that misses its target is listed in the known issues. The `make synth`, `make timing`
+and `make gate-reset` figures are from this version's final RTL, and the coverage figures from a
+`.ci/run` of it. The layouts are of the final RTL too (see below). `make perf` was not run again
+after this version's changes to the context cache, the scheduler, requester completion, the read
+responder and the command unit, so its figures are of commit 0f90e80.
 One checker cover point is not hit (a full placement queue in the responder) and is listed.
 
 Worst setup slack of each unit at the slow corner, in the same whole-engine run (`make synth`):
 
 | Unit | Slack | Unit | Slack |
 |---|---|---|---|
-| Doorbell and command (`cps_dbc`) | +252.8 ps | Responder (`cps_rsp`) | +147.4 ps |
-| Context cache (`cps_ctx`) | -5.8 ps | Read and atomic responder (`cps_rdr`) | +200.4 ps |
-| Send scheduler (`cps_sch`) | +47.8 ps | Translation (`cps_mtt`) | +367.8 ps |
-| Requester completion (`cps_rqc`) | +145.8 ps | DMA (`cps_dma`) | +315.0 ps |
-| Packet builder (`cps_txb`) | +432.0 ps | Completions and events (`cps_cqe`) | +447.8 ps |
-| Receive parser (`cps_rxp`) | +660.5 ps | | |
+| Doorbell and command (`cps_dbc`) | +334.7 ps | Responder (`cps_rsp`) | +145.1 ps |
+| Context cache (`cps_ctx`) | +205.7 ps | Read and atomic responder (`cps_rdr`) | +137.9 ps |
+| Send scheduler (`cps_sch`) | -0.7 ps | Translation (`cps_mtt`) | +183.3 ps |
+| Requester completion (`cps_rqc`) | +91.9 ps | DMA (`cps_dma`) | +53.6 ps |
+| Packet builder (`cps_txb`) | +544.8 ps | Completions and events (`cps_cqe`) | +451.8 ps |
+| Receive parser (`cps_rxp`) | +597.1 ps | | |
