@@ -252,6 +252,7 @@ module cps_sch
   logic           [ StoreIdxW-1:0] walk_head;
   logic           [  RingIdxW-1:0] walk_retire_idx;
   logic                            walk_head_sent;
+  logic                            walk_head_landed;
   logic                            walk_head_started;
   logic                            walk_head_rdat;
   logic                            walk_head_cut;
@@ -278,6 +279,7 @@ module cps_sch
   logic           [   EntIdxW-1:0] ahead_end_idx;
   logic                            ahead_end_gap;
   logic                            walk_claim;
+  logic                            walk_hold;
   logic                            walk_rd_en;
   logic           [ StoreIdxW-1:0] walk_rd_addr;
   logic                            walk_cpl_valid;
@@ -457,6 +459,7 @@ module cps_sch
       .walk_head_o           (walk_head),
       .walk_retire_idx_o     (walk_retire_idx),
       .walk_head_sent_o      (walk_head_sent),
+      .walk_head_landed_o    (walk_head_landed),
       .walk_head_started_o   (walk_head_started),
       .walk_head_rdat_o      (walk_head_rdat),
       .walk_head_cut_o       (walk_head_cut),
@@ -561,7 +564,7 @@ module cps_sch
   ) u_seg (
       .clk               (clk),
       .rst_n             (rst_n),
-      .pick_ready_i      (pick_ready),
+      .pick_ready_i      (pick_ready & ~(ActEntries'(walk_hold) << walk_idx)),
       .walk_claim_i      (walk_claim),
       .issue_space_i     (issue_space),
       .retx_space_i      (retx_space),
@@ -703,6 +706,7 @@ module cps_sch
       .walk_head_i           (walk_head),
       .walk_retire_idx_i     (walk_retire_idx),
       .walk_head_sent_i      (walk_head_sent),
+      .walk_head_landed_i    (walk_head_landed),
       .walk_head_started_i   (walk_head_started),
       .walk_head_rdat_i      (walk_head_rdat),
       .walk_head_cut_i       (walk_head_cut),
@@ -729,6 +733,7 @@ module cps_sch
       .ahead_end_idx_o       (ahead_end_idx),
       .ahead_end_gap_o       (ahead_end_gap),
       .walk_claim_o          (walk_claim),
+      .walk_hold_o           (walk_hold),
       .store_rd_en_o         (walk_rd_en),
       .store_rd_addr_o       (walk_rd_addr),
       .store_rd_data_i       (store_rd_data)

@@ -110,6 +110,7 @@ module cps_sch_table
     output logic        [ StoreIdxW-1:0] walk_head_o,
     output logic        [  RingIdxW-1:0] walk_retire_idx_o,
     output logic                         walk_head_sent_o,
+    output logic                         walk_head_landed_o,
     output logic                         walk_head_started_o,
     output logic                         walk_head_rdat_o,
     output logic                         walk_head_cut_o,
@@ -780,6 +781,8 @@ module cps_sch_table
   assign walk_head_o = walk_head;
   assign walk_retire_idx_o = retire_idx_q[walk_idx_i];
   assign walk_head_sent_o = (walk_sent != '0);
+  // WQEs land in list order, so an unsent head has landed once any unsent one has
+  assign walk_head_landed_o = (walk_sent != '0) | (landed[walk_idx_i] != '0);
   assign walk_head_started_o = (walk_sent != '0) |
       ((list_len[walk_idx_i] != '0) & mid_wqe[walk_idx_i]);
   assign walk_head_err_o = err_wait[walk_idx_i] & (err_idx[walk_idx_i] == walk_head);

@@ -10,7 +10,9 @@
 // holds that PSN, and the rewind is applied to the table once no packet of
 // the entry is being cut. An error NAK past the send point comes ahead: every
 // WQE that starts before its PSN counts as sent, and one never cut gets its
-// last PSN from its length, read from the store before it is judged.
+// last PSN from its length, read from the store before it is judged. A step
+// that reads a WQE which has not landed yet waits for it without claiming the
+// store, and the entry is not picked meanwhile.
 module cps_sch_walk
   import cps_pkg::*;
   import cps_sch_pkg::*;
@@ -52,6 +54,7 @@ module cps_sch_walk
     input  logic        [ StoreIdxW-1:0] walk_head_i,
     input  logic        [  RingIdxW-1:0] walk_retire_idx_i,
     input  logic                         walk_head_sent_i,
+    input  logic                         walk_head_landed_i,
     input  logic                         walk_head_started_i,
     input  logic                         walk_head_rdat_i,
     input  logic                         walk_head_cut_i,
@@ -78,8 +81,9 @@ module cps_sch_walk
     output logic        [   EntIdxW-1:0] ahead_end_idx_o,
     output logic                         ahead_end_gap_o,
 
-    // WQE store read
+    // WQE store read and pick hold
     output logic                 walk_claim_o,
+    output logic                 walk_hold_o,
     output logic                 store_rd_en_o,
     output logic [StoreIdxW-1:0] store_rd_addr_o,
     input  logic [    DataW-1:0] store_rd_data_i
@@ -98,7 +102,8 @@ module cps_sch_walk
     WalkRewind = 4'd9,
     WalkSize   = 4'd10,
     WalkCount  = 4'd11,
-    WalkSum    = 4'd12
+    WalkSum    = 4'd12,
+    WalkWait   = 4'd13
   } walk_state_e;
 
   localparam int unsigned RecDepth = 4;
@@ -313,6 +318,7 @@ module cps_sch_walk
   logic                             head_fail;
   logic                             head_started;
   logic                             size_need;
+  logic                             land_wait;
   logic                             free_wait;
   logic                             ahead_go_q;
   logic                             rec_room;
@@ -363,6 +369,10 @@ module cps_sch_walk
   // frees an unsent one only once no packet of the entry is being cut
   assign size_need = req_ahead_q & (walk_list_len_i != '0) & ~walk_head_cut_i & ~sized_q;
   assign free_wait = ~walk_head_sent_i & (head_done | (req_ahead_q & head_fail)) & ~walk_quiet_i;
+
+  // The store slot of a head that has not landed still holds the WQE of its
+  // previous user, so a step that reads it waits for the landing
+  assign land_wait = ~walk_head_landed_i & (size_need | head_done | (req_fail_q & head_fail));
 
   // A rewind past an unanswered READ or atomic goes back to its resume point
   assign head_resume = resume_before ? walk_head_first_i : req_q.resume_psn;
@@ -476,6 +486,8 @@ module cps_sch_walk
         WalkScan: begin
           if (!hit) begin
             state_q <= WalkEmpty;
+          end else if (land_wait) begin
+            state_q <= WalkWait;
           end else if (size_need) begin
             state_q <= WalkSize;
           end else if (rec_room && !free_wait) begin
@@ -525,6 +537,11 @@ module cps_sch_walk
             state_q <= WalkIdle;
           end
         end
+        WalkWait: begin
+          if (walk_head_landed_i || walk_list_len_i == '0) begin
+            state_q <= WalkScan;
+          end
+        end
         WalkDrain: begin
           if (walk_list_len_i == '0 || (walk_list_len_i == WqeListW'(1) && free_fire)) begin
             state_q <= WalkIdle;
@@ -560,7 +577,7 @@ module cps_sch_walk
       unsent_q <= ~walk_head_sent_i;
     end
 
-    if (state_q == WalkScan && hit && !size_need && rec_room && !free_wait) begin
+    if (state_q == WalkScan && hit && !land_wait && !size_need && rec_room && !free_wait) begin
       if (head_done) begin
         step_q <= StepRetire;
         last_q <= ~req_fail_q;
@@ -624,6 +641,10 @@ module cps_sch_walk
   assign store_rd_en_o = (state_q == WalkRead) | (state_q == WalkSize);
   assign store_rd_addr_o = walk_head_i;
   assign wqe = send_wqe_t'(store_rd_data_i);
+
+  // The segmenter would otherwise cut a WQE of the entry as soon as it lands,
+  // or between the steps of an ahead walk, which counts it as sent
+  assign walk_hold_o = (state_q == WalkWait) | ahead_go_q;
 
   // A walk that stops at an open READ or atomic leaves una_psn at its resume
   // PSN, as requester completion does. Past it, the PSN window of a READ that

@@ -1696,6 +1696,48 @@ async def ahead_walk_after_rewind(dut):
 
 
 @cocotb.test()
+async def ahead_walk_before_landing(dut):
+    """An error NAK past the send point of a QP whose WQE fetch is still on its way. The two
+    WQEs fetched take the store slots of two retired WQEs of other lengths. The walk waits for
+    them to land, retires the first with its own length, fails the second, and nothing is
+    freed, recorded or sent before the landing."""
+    env = await start(dut, seed=89)
+    qp = env.add_qp(Qp(125, RC, mtu=1, psn=0x300))
+    env.post(qp, WRITE, 214)
+    env.post(qp, WRITE, 499)
+    env.ring_doorbell(qp)
+    await settle(env, 10, until=lambda: drained(env, [qp]), limit=4000)
+
+    env.auto_ack = False
+    env.wqe_lat = 400
+    env.post(qp, WRITE, 69)
+    env.post(qp, WRITE, 1)
+    env.post(qp, WRITE, 112)
+    env.ring_doorbell(qp)
+    await settle(env, 0, until=lambda: env.wqe_reads, limit=500)
+    qp.exp_pkts.clear()
+    jobs = len(jobs_of(env, qp))
+
+    count = len(env.raw_walks)
+    env.retire_raw(qp, 0x304, 2)
+    early = []
+    while len(env.raw_walks) == count:
+        await settle(env, 1, limit=2000)
+        busy = env.retire_busy
+        if busy is not None and busy.get("got") and (env.wqe_reads or env.wqe_beats):
+            early.append(env.cycle)
+    recs = [(r["empty"], r["sq_idx"], r["opcode"], r["byte_len"], r["failed"])
+            for r in env.raw_walks[-1]]
+    assert recs == [(0, 2, WRITE, 69, 0), (0, 3, WRITE, 1, 1)], recs
+    assert not early, f"records before the WQEs landed, at cycles {early}"
+
+    env.new_epoch(qp)
+    await settle(env, 20, until=lambda: qp.req["active"] == 0 and not qp.pinned, limit=4000)
+    assert len(jobs_of(env, qp)) == jobs, "sent after the NAK"
+    assert env.wqe_fetched[qp.qpn] == 4, env.wqe_fetched
+
+
+@cocotb.test()
 async def held_nak_ahead_walk(dut):
     """Two QPs come back holding an error NAK, one in RTS and one in SQD. Neither sends, and the
     ahead walks count WQEs that were never cut as sent, with last PSNs from their lengths. On
