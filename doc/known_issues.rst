@@ -95,10 +95,17 @@ failing CI.
        open.
    * - ``error_nak_quantum_spent`` (minimum build)
      - Each of the three QPs has spent its quantum, and after the sequence-error NAK at PSN 12 it
-       leaves its entry and is appended to the deferred ring about 1.3 µs later. None of the
-       error NAKs at PSN 14 takes effect, whether it arrives while the QP leaves or while it waits
-       in the ring. 30 µs later WRITEs 12 to 14 have no CQE and no ``QP_FATAL`` has been raised,
-       where WRITE 14 must end with the NAK's status within 5 µs and the QP must go to ERR.
+       leaves its entry and is appended to the deferred ring behind the three waiting QPs, which
+       take the freed entries. Every error NAK at PSN 14 is held as it should be, but the QP is
+       admitted again only once an entry is free. The peer places one WRITE every 2.1 µs, because
+       every message registers its own memory region and misses the translation caches, so the
+       waiting QPs get their first ACK about 45 µs after their admission. They keep their entries
+       until they park on the transport timer, and the test counts those parks as timeouts. 30 µs
+       after the NAKs, WRITEs 12 to 14 have no CQE and no ``QP_FATAL`` has been raised, where
+       WRITE 14 must end with the NAK's status within 5 µs. With a longer wait, each QP is
+       admitted held after a waiting QP parks, and its NAK then acts as specified, 45 to 77 µs
+       after it arrived. Even with an entry free at once, the ring read and the held fetch of
+       eight WQEs, two per host read, take about 5.3 µs at the test's host latency of 1 µs.
    * - ``error_nak_leaving_for_park`` (minimum build)
      - An error NAK at the second of three unanswered WRITEs is swept in 15 tries across the QP's
        park and exit. 13 tries pass. In one the second WRITE completes 5,076 ns after the NAK,
@@ -516,12 +523,17 @@ Weaknesses found by review, by tests and by reading the design
        requester bank until it is admitted again and has fetched its WQEs. A QP in the deferred
        ring is admitted only when its turn comes and an entry is free, so the NAK waits for that.
        ``error_nak_quantum_spent``, ``error_nak_leaving_for_park``,
-       ``error_nak_inside_read_after_drain`` and ``error_nak_state_sweep`` fail on this path, and
-       the cause of each was not traced. A second error NAK for a QP that already holds one is
+       ``error_nak_inside_read_after_drain`` and ``error_nak_state_sweep`` fail on this path. The
+       first waits for a free entry (see its row), and the causes of the other three were not
+       traced. A second error NAK for a QP that already holds one is
        dropped. A held entry whose walk finds no WQE holding the NAK's PSN and has nothing more
        to fetch stays held until a command or a timer rewind moves it. A live walk ahead of the
        send point that runs out of WQEs before the NAK's PSN moves the QP to ERR without the CQE
-       of the WQE that holds it. A held QP in SQD that a rewind releases drains to the boundary it
+       of the WQE that holds it. This also happens to a QP that gets the NAK just after its
+       readmission, while its first fetch has listed fewer WQEs than reach the NAK's PSN: the
+       walk waits for those WQEs to land and retires them with their own lengths, and the WQE
+       that holds the PSN is then flushed with status 5 and no ``QP_FATAL`` is raised. This was
+       seen in a draft top-level test of that case, which is not in the suite yet. A held QP in SQD that a rewind releases drains to the boundary it
        was admitted with.
    * - Implicit NAKs after the exit's drain
      - Once the exit has emptied a QP's WQE list, requester completion judges implicit NAKs from

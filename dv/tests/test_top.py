@@ -103,9 +103,9 @@ ERROR_NAK_READ_MIN = ["error_nak_inside_read_after_drain", "error_nak_inside_rea
 KNOWN.update({
     "error_nak_inside_read_after_drain": "the error NAK inside the READ that arrives after the exit's drain "
                                          "completes nothing within 5 us and raises no QP_FATAL",
-    "error_nak_quantum_spent": "the QPs leave their entries on their spent quantum after the rewind, and no error "
-                               "NAK that arrives while they leave or wait in the deferred ring takes effect, so "
-                               "WRITEs 12 to 14 get no CQE and no QP_FATAL comes within 30 us",
+    "error_nak_quantum_spent": "the held QPs wait in the deferred ring until a waiting QP parks, because the slow "
+                               "peer keeps every entry busy, so WRITEs 12 to 14 get no CQE and no QP_FATAL comes "
+                               "within 30 us, and the parks count as timeouts",
     "error_nak_leaving_for_park": "13 of the 15 tries pass, but in one the NAK completes its WQE 5,076 ns after it "
                                   "arrived and in another (QP 15) never",
 })
